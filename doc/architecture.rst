@@ -1,0 +1,601 @@
+==============================
+Bolero-DEMOD Architecture
+==============================
+
+1 Design
+========
+
+Bolero-DEMOD is a multi-channel DVB-T2 and DVB-T demodulator front end. Each
+channel takes complex baseband from its own dual ADC, acquires and tracks the
+signal, and produces equalized cells with per-cell CSI, the channel impulse
+response and per-carrier MER. The channel datapaths are replicated by a
+generate loop over ``NCH``. One FFT engine (``bol_fft``), one output mux
+(``bol_cell_mux``) and one register block (``bol_csr``) are shared by all
+channels.
+
+The build parameters are listed in the table below.
+
+=================  ==================  ========  ==========
+Parameter          Range               Default   make pnr
+=================  ==================  ========  ==========
+``NCH``            1 to 4              2         1
+``MAX_FFT_LOG2``   13 to 15            15        13
+``ADC_W``          10 to 14            12        12
+=================  ==================  ========  ==========
+
+::
+
+                per channel (x NCH)                                  shared
+    ADC --> bol_adc --> bol_rsmp --+--> bol_p1 ------------+
+   48 MHz   FIFO, DC,   CORDIC,    |                       | P1 jobs
+            IQ, AGC,    chan filt, +--> bol_gi ------------+-----> bol_fft ---+
+            HB 1/2      Farrow          GI metric, ring,   | data   engine,   | unload bus
+            ^ gain      ^  ^            windows  <---------+ jobs   banks,    | (fo_*)
+          tuner         |  +---------- bol_trk <------------------- scheduler |
+                        +------------- CP, CPE, FLL, SCO, window <------------+
+                                                                              v
+    AXI4-Stream <-- bol_cell_mux <-- bol_cell <-- bol_eq <-- bol_chest <------+
+    cells, L1 cells                  maps, tags   1/x, CSI   pilots, delay,
+                                                  MER        time + Wiener
+    APB4 <--> bol_csr (registers, banks, tables, captures, interrupts)
+              bol_ctl per channel (acquisition and lock)
+
+2 Clocks, Resets and Rates
+==========================
+
+2.1 Clocks
+----------
+
+The core clock ``clk`` runs at 400 MHz. Each channel has its own ADC clock
+``adc_clk[c]`` of 48 MHz. APB4 and both AXI4-Stream ports are synchronous to
+the core clock. The only crossing is the ADC FIFO inside ``bol_adc``. Its gray
+pointers pass through ``bol_sync2``.
+
+2.2 Resets
+----------
+
+Every reset is active low, asserted asynchronously and released through
+``bol_rst_sync`` in its own domain. Control state is reset. RAM contents are
+not, and no logic reads a RAM word before writing it.
+
+A reset of one ADC domain alone flushes both sides of that channel's FIFO. The
+core side sees no samples while it lasts, ``adc_sig_present`` falls, and
+``bol_ctl`` reports loss of signal and restarts acquisition once samples
+return.
+
+A core reset alone resets everything in the core domain. The write side of
+every ADC FIFO discards samples until the core side is out of reset. While the
+core domain is in reset, ``pready`` is low and both ``tvalid`` outputs are low,
+so no port accepts or offers a transfer.
+
+2.3 Rates
+---------
+
+The sample rates set how many core cycles each unit has per sample.
+
+==============================  ======================  ======================
+Point                           Rate                    Core cycles a sample
+==============================  ======================  ======================
+ADC input                       48 MS/s                 8.33
+After half-band decimation      24 MS/s                 16.7
+Elementary rate                 up to 12 MS/s           33.3 or more
+==============================  ======================  ======================
+
+Front-end units fold their arithmetic over these cycles. Every internal stream
+uses valid/ready. A consumer that is specified for a rate asserts ready at that
+rate, and a concurrent assertion checks that it never refuses a beat the rate
+allows.
+
+3 Units
+=======
+
+The units and their main RAMs are listed below.
+
+=================  ==========  =============================================  ===========================
+Unit               Instances   Function                                       Main RAMs
+=================  ==========  =============================================  ===========================
+``bol_adc``        channel     async FIFO, DC removal, blind IQ correction,   FIFO
+                               AGC with tuner gain word, half-band 48 to 24
+``bol_rsmp``       channel     CORDIC derotator, channel filter, cubic        none
+                               Farrow, 48-bit phase accumulators
+``bol_p1``         channel     C-A-B correlators, SFN-aware peak, P1 job,     delay lines, bin RAM
+                               integer search, S1/S2, FEF recognition
+``bol_gi``         channel     guard-interval metric, sample ring, frame      sample ring
+                               flywheel, symbol windows, data jobs
+``bol_fft``        shared      radix-2^2 engine, block floating point,        four bank pairs, small set
+                               EDF scheduler, load and unload
+``bol_trk``        channel     CP integer check, CPE, FLL, sampling offset,   previous CP values
+                               window placement
+``bol_chest``      channel     reference sequence, pilots, time filter,       pilot memory, data delay
+                               Wiener interpolation, delay spread, CIR source
+``bol_eq``         channel     Newton-Raphson reciprocal, Alamouti, noise     MER accumulators
+                               variance, CSI, MER
+``bol_cell``       channel     carrier classifier, maps, tags, L1 routing     none
+``bol_cell_mux``   shared      cell-by-cell channel interleave, two ports     none
+``bol_ctl``        channel     acquisition and lock state machine             none
+``bol_csr``        shared      APB4, registers, banks, tables, interrupts     capture RAMs
+=================  ==========  =============================================  ===========================
+
+The carrier classifier ``bol_cell_class`` belongs to ``bol_cell`` and is
+instantiated in ``bol_trk``, ``bol_chest`` and ``bol_cell``, so all three agree
+by construction. Each instance holds its own copy of the carrier flag table,
+written together by the table bus, so the three never contend for a read port.
+
+Every RAM is a ``bol_ram_sp`` instance. An array over 4,096 bits is tiled onto
+the PDK's ``fakeram7_2048x39`` macros (``fakeram7_256x32`` for 256 words or
+fewer). Smaller arrays stay in flops.
+
+4 Sample Ring and Symbol Window
+===============================
+
+4.1 Sample ring
+---------------
+
+``bol_rsmp`` numbers every elementary-rate sample with a free-running 32-bit
+absolute index ``smp_sidx``. Every event (P1 position, window start) is given
+in that index, and comparisons are made modulo 2^32.
+
+``bol_gi`` writes every sample into a ring of ``2 * MAX_FFT`` words of 24 bits
+(``{q, i}``), held in four banks interleaved by sample index (bank
+``sidx % 4``, word ``(sidx / 4) % (MAX_FFT / 2)``). The ring serves the
+guard-interval metric and every transform load. A read returns four
+consecutive samples from any start index. A ring write takes priority, so a
+read request is not granted in a cycle that writes.
+
+4.2 Frame flywheel and windows
+------------------------------
+
+A window is a start index and a length ``N``. The symbol logic counts symbols
+of ``N + N_G`` samples from the frame start given by P1 (T2) or by the
+guard-interval peak (DVB-T), places each FFT window at
+``symbol start + N_G - advance + offset``, and issues one data job per symbol
+with its tags. ``advance`` is ``CTL_WADV``. ``offset`` is the window offset set
+by ``bol_trk``. The P1 itself occupies 2,048 samples ahead of the first P2
+symbol.
+
+``bol_trk`` requests window offsets as absolute values, computed from the
+tagged offset of the symbol whose measurement it used, and ``bol_gi`` sets the
+offset rather than adding to it, so a measurement taken before a move never
+applies that move twice. A new offset takes effect at the next symbol whose
+window has not been issued.
+
+At lock the frame timing runs as a flywheel. The flywheel schedules T2 frames
+and FEF parts from the frame configuration. A T2 frame lasts
+``2048 + (N_P2 + L_data) * (N + N_G)`` samples. After every ``CFG_FEFINT`` T2
+frames (zero means never) a FEF part of ``CFG_FEFLEN`` samples follows. A P1 is
+accepted only inside a gate of plus or minus ``N_G`` samples around its
+expected position. The windows of the first symbol after the gate are held
+until the P1 decision.
+
+=====================================  ==========================================
+P1 outcome inside the gate             Action
+=====================================  ==========================================
+decoded T2 P1 of the locked mode       releases the held window, frame restarts
+                                       its count from this P1
+decoded FEF P1                         cancels every window until the next
+                                       T2 P1 gate, loops frozen
+missed or failed decode, T2 slot       releases the held window with the current
+                                       configuration at gate close, P1 miss
+missed or failed decode, FEF slot      cancels windows until the next T2 gate,
+                                       P1 miss
+decoded P1 of another FFT size or      re-acquisition (``bol_ctl``)
+transmission type
+=====================================  ==========================================
+
+4.3 Ring overrun
+----------------
+
+A job whose samples would be overwritten before the engine loads them is
+dropped. ``bol_fft`` checks this when a job starts its load, from the job's
+window start and the channel's ring write index ``ring_widx``, and announces
+the drop on ``fo_drop_*``. The drop is counted, raises ``EV_OVERRUN`` and is
+reported to ``bol_chest``.
+
+5 FFT Engine and Scheduler
+==========================
+
+5.1 Engine
+----------
+
+``bol_fft`` performs forward and inverse transforms of 1K to ``MAX_FFT``
+points. Each pass applies one radix-2^2 butterfly per cycle to four samples,
+so a pass takes ``N/4`` cycles, and a transform takes ``ceil(log2(N)/2)``
+passes, the last one radix-2 when ``log2(N)`` is odd. Complex multiplies take
+three pipeline stages. The engine drains between passes.
+
+The working memory is four banks. Each bank is a pair of single-port memories
+of ``MAX_FFT/4`` words, one read and one written in each pass. The
+address-to-bank mapping puts every group of four samples accessed together, in
+every pass, the load and the unload, into four distinct banks (bank = sum of
+the base-4 address digits modulo 4, the radix-2 bit weighted by two). A
+second set of four bank pairs of 1K words serves jobs of 4K points or less.
+Such a job may run between two passes of a larger job, whose data stays in the
+large set meanwhile.
+
+The inverse transform swaps real and imaginary parts at load and unload.
+
+5.2 Block floating point
+------------------------
+
+Each pass scales by the shift found from the maximum of the previous pass. The
+job's block exponent ``fo_exp`` leaves with its output. For input samples
+``x[n]`` as loaded (ring integers, or CIR source integers), the output mantissa
+``m[k]`` satisfies ``X[k] = m[k] * 2^fo_exp`` to within the transform's
+rounding, where ``X[k] = sum x[n] exp(-j 2 pi n k / N)`` for a forward job and
+``sum x[n] exp(+j 2 pi n k / N)`` for an inverse job. All arithmetic after the
+FFT aligns these exponents, and CSI is computed with them.
+
+5.3 Unload
+----------
+
+A job unloads ``JT_NOUT`` bins, one per cycle with no gap, starting at bin
+``JT_BIN0`` and counting up modulo ``N``. The first bin carries the label
+``fo_k = JT_K0`` and each next bin the label plus one. Data jobs unload the
+active carriers in carrier order plus a margin of ``CTL_CPRNG`` carriers on
+each side for the CP integer check. Carrier ``k`` (0 to ``K_total - 1``) lies
+in bin ``(k - (K_total - 1)/2) mod N``. P1 jobs unload all 1024 bins. CIR jobs
+unload their taps. The destination never stalls an unload.
+
+5.4 Scheduler
+-------------
+
+The scheduler takes requests of three kinds, P1, data and CIR, from every
+channel. A job's deadline is its accept time plus ``JT_BUDGET`` core cycles,
+where the requester sets the budget to one symbol time
+(``(N + N_G) * CTL_CPS``, the P1 length for a P1 job) and requests the job once
+its window has closed. The scheduler serves earliest-deadline first. A job of
+4K points or less preempts a larger job at the next pass boundary, and also
+interrupts a larger job's load or unload at the next 1,024-word boundary, the
+larger job keeping its addresses and destination state. A job is started only
+when its destination's room signal is high, so an unload is never stalled.
+Jobs of one channel and kind are never reordered.
+
+A completion after the deadline is counted, raises ``EV_DEADLINE`` and is
+checked by a concurrent assertion that is enabled in every test whose output
+ports are always ready.
+
+A ``ch_flush[c]`` pulse (channel restart) removes the channel's queued jobs and
+aborts its running job. Output beats carry the job's generation ``JT_GEN``,
+and every destination ignores beats whose generation differs from the
+channel's current ``ctl_gen``.
+
+The budget at four channels, 12 MS/s and the shortest guard is given below
+(D, the drain of one pass, taken as 32 cycles).
+
+=================================  ========  ====================  =========  ===============
+Job                                Load      Passes                Unload     Cycles
+=================================  ========  ====================  =========  ===============
+32K data, forward                  8,192     8 x (8,192 + D)       27,841     about 102,000
+16K CIR, inverse (32K, Dx = 3)     16,384    7 x (4,096 + D)       16,384     about 62,000
+1K data, forward                   256       5 x (256 + D)         853        about 2,600
+512 CIR, inverse (1K, Dx = 3)      512       5 x (128 + D)         512        about 1,800
+1K P1, forward                     1,024     5 x (256 + D)         1,024      about 3,500
+=================================  ========  ====================  =========  ===============
+
+With load and unload interruptible every 1,024 words, a 1K job arriving while
+a 32K job runs waits at most one 8,224-cycle pass. Three 1K data jobs and their
+CIR jobs then need about 8,224 + 3 x (2,600 + 1,800) = 21,400 cycles against a
+1K symbol of 34,400 cycles.
+
+6 Post-FFT Processing
+=====================
+
+6.1 Two passes
+--------------
+
+Each channel processes a symbol in two passes. The unload pass runs at one
+cell per cycle as the engine unloads. ``bol_trk`` accumulates the CP power
+pattern over the integer-offset candidates and the CP phase against the
+previous symbol, and stores this symbol's CP values. ``bol_chest`` forms the
+least-squares estimate at every pilot, writes it to the pilot memory, and
+writes every active cell to a free slot of the data delay. At the end of the
+unload ``bol_trk`` gives the symbol's CPE on ``trk_cpe_*``.
+
+The equalization pass of a symbol starts once the pilots that its time filter
+needs are in the pilot memory, or once the frame has no later symbol to give
+them. It reads the symbol's cells from the data delay in carrier order and runs
+at a sustained rate of at least one cell every four cycles. ``bol_chest``
+rotates every pilot observation to the window and CPE of the symbol being
+equalized, time-filters it, interpolates in frequency with the selected Wiener
+bank and passes each carrier on ``ce_*``. ``bol_eq`` equalizes, ``bol_cell``
+keeps data cells only.
+
+6.2 Time filter
+---------------
+
+In non-causal mode (``Dy`` up to 4) each pilot column is interpolated
+linearly between the observations on either side of the symbol. The pilot
+memory keeps two observations per column plus a third bank for P2 and
+frame-closing pilots. In causal mode (any ``Dy`` up to 16) each column keeps a
+per-pilot recursive estimate with coefficient ``2^-CFG_ALPHA``.
+
+``bol_chest`` raises ``dat_room`` only when a data-delay slot is free and the
+next unload overwrites no observation or estimate that a symbol waiting for
+its equalization pass, or a CIR job not yet loaded, still needs. The rule is
+derived from ``Dy``, the filter mode and the third bank, so a stalled output
+port holds jobs back instead of corrupting a waiting symbol.
+
+The data delay has four slots of ``K_max`` cells per channel, three symbols
+waiting and one being written. The requirements give a three-symbol delay.
+Three slots deadlock at ``Dy = 4``, because the oldest symbol frees its slot
+only after the pilots of the symbol that would be written into it have been
+unloaded, and the CPE of that symbol is known only at the end of its own
+unload.
+
+P2 and frame-closing symbols are equalized by frequency interpolation of their
+own pilots. The P2 estimate is the earlier observation of every column for the
+first data symbols of a frame. At the end of a frame the waiting symbols are
+released. They take the frame-closing estimate as their later observation
+when the frame has one, and hold their latest observation when it has none.
+
+On a dropped job (``fo_drop_*``) or a channel restart, the waiting symbols are
+first released as at a frame end, holding their latest observations, and the
+filter history restarts only after they have been equalized. The first symbol
+after the restart carries the discontinuity flag.
+
+6.3 Output
+----------
+
+The output mux interleaves channels cell by cell, with ``TID`` giving the
+channel, so a long symbol on one channel never blocks another. Within a
+channel, cells leave in carrier order and ``TLAST`` closes each symbol.
+Backpressure from either port stops the equalization pass, then fills the data
+delay, then holds that channel's FFT jobs, and finally overruns its ring. No
+cell is lost before the ring overruns.
+
+7 Acquisition and Tracking
+==========================
+
+``bol_ctl`` runs the acquisition sequence of a T2 channel.
+
+1. ``ctl_restart`` returns the derotator, Farrow and loop integrators to their
+   programmed nominal values and increments ``ctl_gen``. AGC acquires with the
+   fast loop constant, DC and IQ loops converge.
+2. ``bol_p1`` runs on the elementary-rate stream. A detection gives the coarse
+   timing from the peak and the fractional offset from the argument of the
+   combined correlator output. The split peak of an SFN echo is handled by
+   taking the centre of the region above a fraction of the maximum. P1 events
+   seen before step 1 has settled are discarded.
+3. The 1K transform of part A gives the integer offset over plus or minus 64
+   P1 spacings and S1/S2. Each bin's power is limited to ``CTL_P1LIM`` times
+   the mean bin power before both correlations. ``bol_ctl`` sets
+   ``ctl_frq_off`` to the measured offset times ``CTL_P1SP``.
+4. ``bol_gi`` confirms the guard among the host-listed hypotheses, using the
+   FFT size from S1/S2.
+5. Windows start. ``bol_trk`` runs the CP integer check and corrects any
+   residual integer offset through ``trk_frq``, then closes the FLL and
+   sampling loops. The sampling offset is measured from the phase difference
+   of CP products ``CTL_CPDIST`` carriers apart, and the CPE is summed after
+   that slope is removed.
+6. P2 cells go to the L1 port. Firmware decodes L1, writes the frame
+   configuration and commits it. The configuration takes effect at the
+   following frame start, and data cells leave from then on.
+
+The FFT size comes from S2 bits 3 to 1 as listed below. Bit 0 of S2 is not
+used by the block.
+
+==========  ======  ======  ======  ======  ======  ======  ======  ======
+S2[3:1]     0       1       2       3       4       5       6       7
+FFT size    2K      8K      4K      1K      16K     32K     8K      32K
+==========  ======  ======  ======  ======  ======  ======  ======  ======
+
+During acquisition ``bol_gi`` windows symbols with the FFT size from S2 and the
+guard it has confirmed, and issues the P2 symbols after every decoded P1 with
+no flywheel. The post-FFT units take everything else from the configuration
+bank. Firmware therefore answers ``EV_P1_FOUND`` by reading S2 from the P1
+status, writing the acquisition configuration for that size (``K_total`` of the
+normal carrier mode, ``N_P2``, P2 pilot spacing, amplitudes, seed) and
+committing it, which loads at once because the channel is in acquisition.
+``bol_ctl`` waits for ``csr_cfg_loaded`` before it enables windows. After
+decoding L1 from the P2 cells, firmware writes the full frame configuration
+and commits it. It loads at the next frame start, ``bol_ctl`` declares lock,
+the flywheel takes over and data cells leave from that frame on.
+
+A DVB-T channel skips P1. The guard-interval metric tests up to eight
+(FFT size, guard) hypotheses, the CP check gives the integer offset, and TPS
+cells go to the L1 port.
+
+Loss of lock is declared on ``CTL_LOSS`` consecutive P1 misses, on a collapse
+of the CP correlation or on a timeout. ``bol_ctl`` then restarts from step 1
+without a reset, so a signal that returns at another offset is searched from
+the nominal setting.
+
+All frequency corrections go to the derotator, and the FFT bin mapping is fixed
+for each size. All sampling corrections go to the Farrow accumulator.
+``bol_trk`` freezes its loops through FEF parts.
+
+8 Registers, Banks and Tables
+=============================
+
+8.1 Configuration banks
+-----------------------
+
+Each channel has a pending copy of the frame configuration (``CFG_R0`` to
+``CFG_R11``) and two active banks. Firmware writes the pending copy and then
+writes ``C_COMMIT``. At the channel's next frame start (``gi_frame_start``),
+or at once while ``ctl_acq`` is high, a committed pending copy is loaded as one
+set into the free bank, ``csr_cfg_cur`` switches to it and
+``csr_cfg_loaded`` pulses. A write to a pending register while a commit is
+outstanding is refused with ``pslverr`` and changes nothing. Every job carries
+its bank index in ``JT_BANK``, and every post-FFT unit reads the bank named by
+the symbol it processes. A bank is freed when ``bol_cell`` reports
+(``cell_frame_done``) that the last frame using it has left. If no bank is
+free at a frame start, the load waits for the next frame start.
+
+Control registers (``C_CTRL`` to ``C_EQCFG``) steer acquisition and the loops,
+not the processing of a frame's symbols, and take effect when written.
+
+8.2 Table bus
+-------------
+
+``bol_csr`` reaches the table RAMs over a per-channel table bus. It raises
+``tbl_req[c]`` with ``tbl_we``, ``tbl_id``, ``tbl_addr`` and ``tbl_wdata``
+stable until the owning unit of that channel pulses ``tbl_ack`` for one cycle.
+For a read, ``tbl_rdata`` is valid in the cycle of ``tbl_ack``. A unit drives
+``tbl_ack`` and ``tbl_rdata`` low for table ids it does not own. A broadcast
+write raises every channel's request and completes when all have acked. The
+table ids and shapes are given in the interface specification.
+
+A table is written only while its channel is stopped (``CTL_RUN`` low), except
+a Wiener bank that no active configuration bank selects. Such writes take the
+RAM port at once. An access to a RAM that the datapath uses (a Wiener bank in
+use for reading, the MER accumulators) waits for a free cycle, at most
+``TBL_WAIT_MAX`` cycles, because the datapath reads such a RAM at most one
+cycle in four.
+
+9 Memories
+==========
+
+The RAM sizes are listed below, per channel unless marked shared.
+
+=======================================  ===================  ===================
+RAM                                      Default (32K) bits   make pnr (8K) bits
+=======================================  ===================  ===================
+Sample ring, 2 x MAX_FFT x 24            1,572,864            393,216
+FFT banks, 2 x MAX_FFT x 32, shared      2,097,152            524,288
+FFT small banks, 2 x 4K x 32, shared     262,144              262,144
+Data delay, 4 x K_max x 32               3,563,648            884,864
+Pilot memory, 3 x ceil(K_max/3) x 32     890,976              221,280
+MER accumulators, K_max x 32             890,912              221,216
+P1 delay lines and bins                  about 150,000        about 150,000
+Tables and captures                      about 250,000        about 250,000
+=======================================  ===================  ===================
+
+``K_max`` is 27,841 at 32K and 6,913 at 8K.
+
+10 Errors
+=========
+
+Each error is counted, raises a sticky status bit, and can raise the interrupt.
+
+=========================================  ==============================================
+Error                                      Action
+=========================================  ==============================================
+ADC FIFO overflow                          samples dropped, loss of signal reported
+Ring overrun                               job dropped, waiting symbols released, time
+                                           filter restarted, next symbol flagged
+P1 not found before timeout                interrupt, search continues
+P1 decode below threshold                  in acquisition, no detection; at lock, a P1
+                                           miss and the frame continues
+FFT job completes after its deadline       counted and flagged; cannot happen while
+                                           every output port is ready
+Loss of lock                               re-acquisition from step 1 of section 7
+APB access to an unmapped address or a     ``pslverr``, no write
+bad value
+=========================================  ==============================================
+
+11 Unit Interfaces
+==================
+
+11.1 Conventions
+----------------
+
+Every stream is valid/ready. A beat passes in a cycle where both are high, and
+valid, once raised, holds with its payload until accepted. Pulse outputs
+(``*_valid`` without a ready) are one cycle long. Multi-channel vectors place
+channel ``c`` at ``[c*W +: W]``.
+
+11.2 Job request and unload bus
+-------------------------------
+
+``p1_job_*``, ``dat_job_*`` and ``cir_job_*`` carry a job tag (``JT_*`` in
+``bol_defs.vh``). The requester fills every field. ``JT_BUDGET`` is the
+deadline budget in core cycles. ``JT_FRAC`` (P1 jobs) is the fractional offset
+to remove, signed Q1.15 in P1 carrier spacings. The FFT loads part A through a
+rotator multiplying sample ``n`` by ``exp(-j 2 pi JT_FRAC n / 1024)``.
+``JT_WSTART`` is the first sample of the window. A CIR job loads
+``2^JT_LOG2`` samples from ``cl_*`` of its channel.
+
+The unload bus ``fo_*`` is broadcast to every channel's destinations.
+``fo_first`` and ``fo_last`` mark the first and last bin of a job, and
+``fo_tag`` holds the job tag through the unload, so a destination selects its
+beats by ``JT_CH``, ``JT_KIND`` and ``JT_GEN``. Beats of two jobs never
+interleave inside a 1,024-bin block.
+
+``p1_room``, ``dat_room`` and ``cir_room`` say that the destination of the
+channel's next job of that kind can take its whole output.
+
+11.3 Ring read port
+-------------------
+
+``rr_req[c]`` with ``rr_sidx`` asks for samples ``rr_sidx`` to ``rr_sidx + 3``.
+``rr_gnt[c]`` accepts the request in its cycle, and ``rr_valid[c]`` with
+``rr_data`` follows exactly ``RING_RD_LAT`` cycles later, sample ``rr_sidx + j``
+in ``rr_data[24*j +: 24]``. ``ring_widx[c]`` is the index of the next sample to
+be written.
+
+11.4 P1 results
+---------------
+
+``p1_det_valid`` pulses when a correlation peak passes the threshold.
+``p1_det_sidx`` is the absolute index of the first sample of P1 (start of
+part C). ``p1_dec_valid`` pulses when the decode of that P1 is done, with
+``p1_dec_ok`` (quality above ``CTL_P1Q``), S1, S2, ``p1_dec_fef`` (S1 says
+FEF), the integer offset in P1 spacings and the fractional offset (signed
+Q1.15 P1 spacings). The total offset in derotator units is
+``(p1_dec_int + p1_dec_frac / 2^15) * CTL_P1SP``.
+
+11.5 Tracking outputs
+---------------------
+
+``trk_frq`` and ``trk_tim`` are signed corrections in the LSB of the 48-bit
+carrier and timing accumulators, added to the nominal values and to
+``ctl_frq_off``. ``trk_cpe`` is the symbol's common phase error, 2 pi =
+2^16, with the tag of that symbol. ``trk_win_off`` is the absolute window
+offset requested.
+
+11.6 Channel estimate to equalizer
+----------------------------------
+
+One beat per carrier from ``k = 0`` to ``K_total - 1`` of a symbol, in order.
+``ce_cell`` is the received cell with exponent ``ce_exp_cell``, ``ce_h`` the
+channel estimate with exponent ``ce_exp_h`` (``ce_h2`` the second
+transmitter's in MISO), ``ce_cls`` the carrier class, ``ce_ref`` the
+transmitted pilot value (signed Q2.14, real) for pilots and zero for data.
+Both exponents are constant over a symbol.
+
+11.7 Equalizer to cell mapper
+-----------------------------
+
+One beat per carrier, in order. ``eq_re`` and ``eq_im`` are the equalized
+cell in constellation units, signed Q3.12. ``eq_csi`` is ``|H|^2 / sigma^2``,
+unsigned Q12.4, saturated.
+
+11.8 Cell streams and output mux
+--------------------------------
+
+``co_*`` carry data cells of one channel in carrier order, ``co_l1`` routing
+P2 and TPS cells to the L1 port. The mux arbitrates round-robin, cell by cell,
+between channels with a beat ready, for each port independently.
+
+11.9 Carrier classes
+--------------------
+
+``bol_cell_class`` decides the class of carrier ``k`` of a symbol as listed
+below, the first matching row winning. Carriers outside ``0`` to
+``K_total - 1`` are ``CLS_NULL``. The continual-pilot, reserved-tone and TPS
+sets come from the carrier flag table. Reserved tones count only when
+``CFG_RT`` is set.
+
+==================  ==============================================================  ==========
+Symbol type         Condition                                                       Class
+==================  ==============================================================  ==========
+P2                  ``k = 0``, ``k = K_total - 1`` or ``k mod CFG_P2DX = 0``        CLS_P2P
+closing (FC)        ``k = 0``, ``k = K_total - 1`` or ``k mod Dx = 0``              CLS_P2P
+data, DVB-T         ``k = 0``, ``k = K_total - 1`` or
+                    ``k mod (Dx * Dy) = Dx * (l mod Dy)``                            CLS_SP
+any                 continual-pilot flag                                            CLS_CP
+DVB-T               TPS flag                                                        CLS_TPS
+T2                  reserved-tone flag and ``CFG_RT``                               CLS_RT
+any                 otherwise                                                       CLS_DATA
+==================  ==============================================================  ==========
+
+``l`` is the symbol index in the frame, the first P2 symbol being 0. ``Dy`` is
+a power of two. A pilot is sent as ``+A`` or ``-A`` on the real axis. ``A`` is
+``CFG_ASP`` for scattered pilots, ``CFG_ACP`` for continual pilots,
+``CFG_AP2`` for P2 pilots and ``CFG_AFC`` for closing-symbol pilots (unsigned
+Q2.14). The sign is ``-A`` when ``w_k xor p_l`` is 1, where ``w_k`` is the
+reference bit of carrier ``k`` and ``p_l`` the frame pilot sign of symbol
+``l`` (table ``TBL_PN``). The reference bits come from an 11-bit shift
+register ``s`` loaded with ``CFG_SEED``. For each carrier from ``k = 0``,
+``w_k = s[10]``, then ``s`` shifts left by one with ``s[0] = s[10] xor s[1]``.

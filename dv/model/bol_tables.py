@@ -1,0 +1,294 @@
+#!/usr/bin/env python3
+# ============================================================================
+# bol_tables.py : the project's own table set and its hex images
+# ============================================================================
+"""Table set with the shapes of the standard's tables.
+
+The values are the project's own, drawn from fixed seeds. They are not the
+standard's values and nothing built on them claims conformance. Only the
+active-carrier counts are the usual ones, because the requirements name them.
+
+Packing of the hex images (one 32-bit word a line, as the table bus takes it):
+  bitmaps and bit sequences: element 32*w + b is bit b of word w;
+  carrier flags:             carrier 8*w + j is nibble j of word w, with
+                             bit 0 continual pilot, bit 1 reserved tone,
+                             bit 2 TPS;
+  Wiener banks:              word b*256 + p*8 + t, signed Q1.14 in [15:0].
+
+Run with --hex DIR to write every image into DIR.
+"""
+import argparse
+import os
+
+import numpy as np
+
+P1_CARRIERS = 853
+P1_ACTIVE = 384
+P1_CENTRE = 426
+S1_BITS = 64
+S2_BITS = 256
+
+_K_NORMAL = {10: 853, 11: 1705, 12: 3409, 13: 6817, 14: 13633, 15: 27265}
+_K_EXTENDED = {13: 6913, 14: 13921, 15: 27841}
+
+
+# ---------------------------------------------------------------------------
+# P1
+# ---------------------------------------------------------------------------
+def p1_carrier_map():
+    """Sorted indices (0..852) of the 384 P1 carriers that carry signalling."""
+    rng = np.random.default_rng(0x5031_0001)
+    chosen = rng.choice(np.arange(1, P1_CARRIERS - 1), P1_ACTIVE - 2, replace=False)
+    return np.sort(np.concatenate(([0, P1_CARRIERS - 1], chosen))).astype(int)
+
+
+def _balanced_patterns(seed, count, length, min_distance):
+    rng = np.random.default_rng(seed)
+    patterns = []
+    while len(patterns) < count:
+        candidate = rng.integers(0, 2, length)
+        if all(np.sum(candidate != p) >= min_distance for p in patterns):
+            patterns.append(candidate)
+    return np.array(patterns, dtype=int)
+
+
+def s1_patterns():
+    """Eight 64-bit S1 patterns, one row each."""
+    return _balanced_patterns(0x5031_0002, 8, S1_BITS, 24)
+
+
+def s2_patterns():
+    """Sixteen 256-bit S2 patterns, one row each."""
+    return _balanced_patterns(0x5031_0003, 16, S2_BITS, 100)
+
+
+def p1_scramble():
+    """The 384-bit P1 scrambling sequence."""
+    return np.random.default_rng(0x5031_0004).integers(0, 2, P1_ACTIVE).astype(int)
+
+
+def p1_bits(s1, s2):
+    """The 384 signalling bits of a P1 before DBPSK: S1 | S2 | S1, scrambled."""
+    seq = np.concatenate((s1_patterns()[s1], s2_patterns()[s2], s1_patterns()[s1]))
+    return seq ^ p1_scramble()
+
+
+S2_LOG2 = {0: 11, 1: 13, 2: 12, 3: 10, 4: 14, 5: 15, 6: 13, 7: 15}
+
+
+def s2_for_log2(log2n):
+    """An S2 value whose bits 3..1 select this FFT size (bit 0 clear)."""
+    for field, size in S2_LOG2.items():
+        if size == log2n:
+            return field << 1
+    raise ValueError(log2n)
+
+
+# ---------------------------------------------------------------------------
+# Carrier sets
+# ---------------------------------------------------------------------------
+def k_total(log2n, ext=False):
+    if ext:
+        return _K_EXTENDED[log2n]
+    return _K_NORMAL[log2n]
+
+
+def _positions(seed, count, ktot, exclude=()):
+    rng = np.random.default_rng(seed)
+    pool = np.setdiff1d(np.arange(1, ktot - 1), np.asarray(exclude, dtype=int))
+    return np.sort(rng.choice(pool, count, replace=False)).astype(int)
+
+
+def cp_positions(log2n, ext=False):
+    """Continual-pilot carriers, about 2.2 % of the active carriers."""
+    ktot = k_total(log2n, ext)
+    return _positions(0x4350_0000 + 2 * log2n + int(ext), int(round(ktot * 0.022)), ktot)
+
+
+def rt_positions(log2n, ext=False):
+    """Reserved-tone carriers, about 1 % of the active carriers, no CP among them."""
+    ktot = k_total(log2n, ext)
+    return _positions(0x5254_0000 + 2 * log2n + int(ext), int(round(ktot * 0.01)), ktot,
+                      cp_positions(log2n, ext))
+
+
+def tps_positions(log2n):
+    """TPS carriers of a DVB-T symbol (2K and 8K)."""
+    ktot = k_total(log2n)
+    count = {11: 17, 13: 68}.get(log2n, ktot // 100)
+    return _positions(0x5450_0000 + log2n, count, ktot, cp_positions(log2n))
+
+
+# ---------------------------------------------------------------------------
+# Reference sequence and pilot signs
+# ---------------------------------------------------------------------------
+def ref_prbs(ktot, seed=0x7FF):
+    """Carrier reference bits w_k, k = 0..ktot-1.
+
+    An 11-bit shift register s, loaded with seed (s bit i = seed bit i), gives
+    w_k = s[10] and then shifts left with s[0] = s[10] xor s[1].
+    """
+    state = seed & 0x7FF
+    out = np.zeros(ktot, dtype=int)
+    for k in range(ktot):
+        msb = (state >> 10) & 1
+        out[k] = msb
+        state = ((state << 1) | (msb ^ ((state >> 1) & 1))) & 0x7FF
+    return out
+
+
+def pn_sequence():
+    """Frame pilot signs, bit l for symbol l of the frame (first P2 is l = 0)."""
+    return np.random.default_rng(0x504E_0000).integers(0, 2, 4096).astype(int)
+
+
+def pilot_sign_bits(ktot, symbol, seed=0x7FF):
+    """Sign bit of every carrier of a symbol (1 means -A)."""
+    return ref_prbs(ktot, seed) ^ pn_sequence()[symbol]
+
+
+def amplitudes():
+    """Pilot amplitudes: floats and their unsigned Q2.14 register codes."""
+    values = {"sp": 4.0 / 3.0, "cp": 4.0 / 3.0, "p2": np.sqrt(31.0) / 5.0,
+              "fc": np.sqrt(10.0) / 3.0, "tps": 1.0}
+    codes = {name: int(round(value * 2**14)) for name, value in values.items()}
+    return values, codes
+
+
+def scattered_pilots(ktot, dx, dy, symbol):
+    """Scattered-pilot carriers of a data symbol, edges included."""
+    k = np.arange(ktot)
+    mask = (k % (dx * dy)) == dx * (symbol % dy)
+    mask[0] = mask[-1] = True
+    return np.nonzero(mask)[0]
+
+
+# ---------------------------------------------------------------------------
+# Wiener banks
+# ---------------------------------------------------------------------------
+WIENER_TAPS = 8
+WIENER_PHASES = 32
+
+
+def wiener_bank(spacing, delay_fraction, snr_db=30.0):
+    """Coefficients [phase][tap] for pilots `spacing` carriers apart.
+
+    The channel is taken as a uniform power delay profile over delay_fraction
+    of the useful symbol, so its frequency correlation is a sinc. Tap t sits at
+    (t - 3) * spacing from the pilot column at or below the carrier.
+    """
+    coeff = np.zeros((WIENER_PHASES, WIENER_TAPS))
+    offsets = (np.arange(WIENER_TAPS) - 3) * spacing
+
+    def corr(delta):
+        return np.sinc(delay_fraction * delta)
+
+    noise = 10 ** (-snr_db / 10)
+    r_pp = corr(offsets[:, None] - offsets[None, :]) + noise * np.eye(WIENER_TAPS)
+    for phase in range(min(spacing, WIENER_PHASES)):
+        r_dp = corr(phase - offsets)
+        coeff[phase] = np.linalg.solve(r_pp, r_dp)
+    return coeff
+
+
+def wiener_banks(spacing, fft_size, guard):
+    """Eight banks for one pilot spacing, bank b sized for delays up to (b+1)/8 of the guard."""
+    banks = []
+    for bank in range(8):
+        delay = guard * (bank + 1) / 8.0 / fft_size
+        banks.append(wiener_bank(spacing, max(delay, 1.0 / fft_size)))
+    return np.array(banks)
+
+
+# ---------------------------------------------------------------------------
+# Hex images
+# ---------------------------------------------------------------------------
+def pack_bits(bits, words):
+    out = np.zeros(words, dtype=np.uint64)
+    for index, bit in enumerate(bits):
+        if bit:
+            out[index // 32] |= np.uint64(1 << (index % 32))
+    return [int(word) for word in out]
+
+
+def p1_map_words():
+    bitmap = np.zeros(1024, dtype=int)
+    bitmap[p1_carrier_map()] = 1
+    return pack_bits(bitmap, 32)
+
+
+def s12_words():
+    words = []
+    for pattern in s1_patterns():
+        words += pack_bits(pattern, 2)
+    for pattern in s2_patterns():
+        words += pack_bits(pattern, 8)
+    return words
+
+
+def p1_scr_words():
+    return pack_bits(p1_scramble(), 12)
+
+
+def cflag_words(log2n, ext=False, dvbt=False):
+    ktot = k_total(log2n, ext)
+    nibble = np.zeros(ktot, dtype=int)
+    nibble[cp_positions(log2n, ext)] |= 1
+    if not dvbt:
+        nibble[rt_positions(log2n, ext)] |= 2
+    else:
+        nibble[tps_positions(log2n)] |= 4
+    words = [0] * ((ktot + 7) // 8)
+    for carrier, value in enumerate(nibble):
+        words[carrier // 8] |= int(value) << (4 * (carrier % 8))
+    return words
+
+
+def pn_words():
+    return pack_bits(pn_sequence(), 128)
+
+
+def wiener_words(banks):
+    words = []
+    for bank in banks:
+        for phase in range(WIENER_PHASES):
+            for tap in range(WIENER_TAPS):
+                code = int(round(np.clip(bank[phase][tap], -2.0, 2.0 - 2**-14) * 2**14))
+                words.append(code & 0xFFFF)
+    return words
+
+
+def write_hex(path, words):
+    with open(path, "w") as handle:
+        for word in words:
+            handle.write(f"{word & 0xFFFFFFFF:08x}\n")
+
+
+def write_all(directory):
+    os.makedirs(directory, exist_ok=True)
+    write_hex(os.path.join(directory, "p1_map.hex"), p1_map_words())
+    write_hex(os.path.join(directory, "s12.hex"), s12_words())
+    write_hex(os.path.join(directory, "p1_scr.hex"), p1_scr_words())
+    write_hex(os.path.join(directory, "pn.hex"), pn_words())
+    for log2n in range(10, 16):
+        write_hex(os.path.join(directory, f"cflag_{log2n}.hex"), cflag_words(log2n))
+        if log2n in _K_EXTENDED:
+            write_hex(os.path.join(directory, f"cflag_{log2n}_ext.hex"),
+                      cflag_words(log2n, ext=True))
+    for log2n in (11, 13):
+        write_hex(os.path.join(directory, f"cflag_{log2n}_dvbt.hex"),
+                  cflag_words(log2n, dvbt=True))
+    for spacing in (3, 6, 12, 24, 32):
+        banks = wiener_banks(spacing, 1024, 256)
+        write_hex(os.path.join(directory, f"wiener_dx{spacing}.hex"), wiener_words(banks))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--hex", required=True, help="output folder")
+    args = parser.parse_args()
+    write_all(args.hex)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,123 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_tests.py : runs the registered tests and prints the tally
+# ============================================================================
+"""Test lists are dv/unit/*/tests.txt and dv/top/tests.txt, one test a line:
+
+    name | timeout in seconds | shell command run from the repository root
+
+A test passes when its command exits 0 and prints TEST PASSED. A test named
+in dv/known_issues.txt still runs; its failure is reported as a known issue
+and does not fail the run, and its pass is reported so the list can be
+brought up to date.
+"""
+import argparse
+import concurrent.futures
+import fnmatch
+import glob
+import os
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+
+
+def load_tests():
+    tests = []
+    lists = sorted(glob.glob(os.path.join(ROOT, "dv/unit/*/tests.txt")))
+    lists += sorted(glob.glob(os.path.join(ROOT, "dv/top/tests.txt")))
+    for path in lists:
+        with open(path) as handle:
+            for number, line in enumerate(handle, 1):
+                line = line.strip()
+                if not line or line.startswith("#"):
+                    continue
+                fields = [field.strip() for field in line.split("|", 2)]
+                if len(fields) != 3:
+                    sys.exit(f"{path}:{number}: unparsed line")
+                tests.append((fields[0], int(fields[1]), fields[2]))
+    return tests
+
+
+def load_known():
+    known = {}
+    path = os.path.join(ROOT, "dv/known_issues.txt")
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    name, _, reason = line.partition("|")
+                    known[name.strip()] = reason.strip()
+    return known
+
+
+def run_one(test, log_dir):
+    name, timeout, command = test
+    log_path = os.path.join(log_dir, name + ".log")
+    start = time.time()
+    env = dict(os.environ, BUILD_ROOT=os.path.join(ROOT, "build"))
+    with open(log_path, "w") as log:
+        try:
+            proc = subprocess.run(command, shell=True, cwd=ROOT, stdout=subprocess.PIPE,
+                                  stderr=subprocess.STDOUT, timeout=timeout, env=env,
+                                  stdin=subprocess.DEVNULL)
+            output = proc.stdout.decode(errors="replace")
+            status = "pass" if proc.returncode == 0 and "TEST PASSED" in output else "fail"
+            if proc.returncode != 0:
+                output += f"\nexit status {proc.returncode}\n"
+        except subprocess.TimeoutExpired as err:
+            output = (err.stdout or b"").decode(errors="replace")
+            output += f"\nwall-clock limit of {timeout} s reached\n"
+            status = "fail"
+        log.write(output)
+    return name, status, time.time() - start, output
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--test", default="*", help="glob of test names")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) - 1))
+    parser.add_argument("--list", action="store_true")
+    args = parser.parse_args()
+
+    tests = [t for t in load_tests() if fnmatch.fnmatch(t[0], args.test)]
+    known = load_known()
+    if args.list:
+        for name, timeout, command in tests:
+            print(f"{name:40s} {timeout:6d}  {command}")
+        return 0
+    log_dir = os.path.join(ROOT, "build", "tests")
+    os.makedirs(log_dir, exist_ok=True)
+
+    passed = failed = known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, t, log_dir) for t in tests]
+        for future in concurrent.futures.as_completed(futures):
+            name, status, seconds, output = future.result()
+            figures = [l for l in output.splitlines() if l.startswith("FIGURE")]
+            if status == "pass":
+                passed += 1
+                note = "  (listed as a known issue, now passes)" if name in known else ""
+                print(f"PASS  {name}  {seconds:.0f} s{note}", flush=True)
+            elif name in known:
+                known_failed += 1
+                print(f"KNOWN {name}  {seconds:.0f} s  {known[name]}", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL  {name}  {seconds:.0f} s  log: build/tests/{name}.log", flush=True)
+                for line in output.splitlines()[-15:]:
+                    print(f"      {line}")
+            for line in figures:
+                print(f"      {line}")
+    if not tests:
+        print("no test matched")
+        return 1
+    print(f"{known_failed} known-issue tests failed as listed")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,2 @@
+-f rtl/bol_demod.f
+-f rtl/macros/macros.f

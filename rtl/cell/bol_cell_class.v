@@ -1,0 +1,233 @@
+// ============================================================================
+// bol_cell_class.v : carrier classifier with its carrier flag table
+// ============================================================================
+module bol_cell_class #(
+    parameter MAX_FFT_LOG2 = 15,
+    parameter READ_PORT    = 0
+) (
+    clk,
+    rst_n,
+    tbl_req,
+    tbl_we,
+    tbl_id,
+    tbl_addr,
+    tbl_wdata,
+    tbl_ack,
+    tbl_rdata,
+    cls_in_valid,
+    cls_in_first,
+    cls_in_k,
+    cls_in_stype,
+    cls_in_sym,
+    cls_in_cfg,
+    cls_out_valid,
+    cls_out_cls,
+    cls_out_k
+);
+
+  `include "bol_defs.vh"
+  `include "bol_regs.vh"
+
+  localparam FLAG_DEPTH = 1 << (MAX_FFT_LOG2 - 3);
+  localparam FLAG_AW = MAX_FFT_LOG2 - 3;
+  localparam PERIOD_W = CFG_DX_W + CFG_DY_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire tbl_req;
+  input wire tbl_we;
+  input wire [TBL_ID_W-1:0] tbl_id;
+  // Upper address and symbol bits are not needed at this table size
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [TBL_ADDR_W-1:0] tbl_addr;
+  input wire [31:0] tbl_wdata;
+  output wire tbl_ack;
+  output wire [31:0] tbl_rdata;
+
+  input wire cls_in_valid;
+  input wire cls_in_first;
+  input signed [K_W-1:0] cls_in_k;
+  input wire [STYPE_W-1:0] cls_in_stype;
+  input wire [SYM_W-1:0] cls_in_sym;
+  input wire [CFG_W-1:0] cls_in_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  output reg cls_out_valid;
+  output reg [CLS_W-1:0] cls_out_cls;
+  output reg signed [K_W-1:0] cls_out_k;
+
+  // ==========================================================================
+  // Table port
+  // ==========================================================================
+  wire tbl_hit = tbl_req && (tbl_id == TBL_CFLAG);
+  reg  tbl_ack_q;
+  wire tbl_start = tbl_hit && !tbl_ack_q;
+  wire tbl_write = (READ_PORT != 0) ? (tbl_start && tbl_we) : (tbl_hit && tbl_we);
+  wire tbl_read = (READ_PORT != 0) && tbl_start && !tbl_we;
+  wire tbl_take = tbl_write || tbl_read;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tbl_ack_q <= 1'b0;
+    else tbl_ack_q <= (READ_PORT != 0) && tbl_start;
+  end
+
+  wire [31:0] flag_word;
+
+  assign tbl_ack   = tbl_ack_q;
+  assign tbl_rdata = tbl_ack_q ? flag_word : 32'd0;
+
+  // ==========================================================================
+  // Carrier flag table
+  // ==========================================================================
+  wire [FLAG_AW-1:0] flag_addr = tbl_take ? tbl_addr[FLAG_AW-1:0] : cls_in_k[FLAG_AW+2:3];
+
+  bol_ram_sp #(
+      .DEPTH(FLAG_DEPTH),
+      .WIDTH(32)
+  ) u_flags (
+      .clk  (clk),
+      .ce   (tbl_take || cls_in_valid),
+      .we   (tbl_write),
+      .addr (flag_addr),
+      .wdata(tbl_wdata),
+      .rdata(flag_word)
+  );
+
+  // ==========================================================================
+  // Stage 1: symbol fields and carrier position
+  // ==========================================================================
+  reg                         valid_s1;
+  reg signed [       K_W-1:0] k_s1;
+  reg        [   STYPE_W-1:0] stype_s1;
+  reg        [  CFG_DX_W-1:0] dx_s1;
+  reg        [  PERIOD_W-1:0] period_s1;
+  reg        [  PERIOD_W-1:0] sp_phase_s1;
+  reg        [CFG_P2DX_W-1:0] p2dx_s1;
+  reg        [CFG_KTOT_W-1:0] ktot_s1;
+  reg                         rt_en_s1;
+
+  wire       [  CFG_DX_W-1:0] cfg_dx = cls_in_cfg[CFG_DX_LSB+:CFG_DX_W];
+  wire       [  CFG_DY_W-1:0] cfg_dy = cls_in_cfg[CFG_DY_LSB+:CFG_DY_W];
+  wire       [  CFG_DY_W-1:0] sym_mod_dy = cls_in_sym[CFG_DY_W-1:0] & (cfg_dy - 1'b1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1    <= 1'b0;
+      k_s1        <= {K_W{1'b0}};
+      stype_s1    <= STYPE_P1;
+      dx_s1       <= {CFG_DX_W{1'b0}};
+      period_s1   <= {PERIOD_W{1'b0}};
+      sp_phase_s1 <= {PERIOD_W{1'b0}};
+      p2dx_s1     <= {CFG_P2DX_W{1'b0}};
+      ktot_s1     <= {CFG_KTOT_W{1'b0}};
+      rt_en_s1    <= 1'b0;
+    end else begin
+      valid_s1 <= cls_in_valid;
+      if (cls_in_valid) begin
+        k_s1 <= cls_in_k;
+      end
+      if (cls_in_valid && cls_in_first) begin
+        stype_s1    <= cls_in_stype;
+        dx_s1       <= cfg_dx;
+        period_s1   <= cfg_dx * cfg_dy;
+        sp_phase_s1 <= cfg_dx * sym_mod_dy;
+        p2dx_s1     <= cls_in_cfg[CFG_P2DX_LSB+:CFG_P2DX_W];
+        ktot_s1     <= cls_in_cfg[CFG_KTOT_LSB+:CFG_KTOT_W];
+        rt_en_s1    <= cls_in_cfg[CFG_RT_LSB];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Position counters
+  // ==========================================================================
+  // The counters hold k modulo each period for the previous beat. They are
+  // forced to zero at k = 0, so a symbol that starts at a negative label (the
+  // CP-check margin) still lands on the right phase.
+  reg [PERIOD_W-1:0] sp_count_q;
+  reg [CFG_DX_W-1:0] dx_count_q;
+  reg [CFG_P2DX_W-1:0] p2_count_q;
+
+  wire at_or_below_zero = (k_s1 <= 0);
+  wire [  PERIOD_W-1:0] sp_count = at_or_below_zero ? {PERIOD_W{1'b0}}
+                                 : (sp_count_q == period_s1 - 1'b1) ? {PERIOD_W{1'b0}}
+                                 : sp_count_q + 1'b1;
+  wire [  CFG_DX_W-1:0] dx_count = at_or_below_zero ? {CFG_DX_W{1'b0}}
+                                 : (dx_count_q == dx_s1 - 1'b1) ? {CFG_DX_W{1'b0}}
+                                 : dx_count_q + 1'b1;
+  wire [CFG_P2DX_W-1:0] p2_count = at_or_below_zero ? {CFG_P2DX_W{1'b0}}
+                                 : (p2_count_q == p2dx_s1 - 1'b1) ? {CFG_P2DX_W{1'b0}}
+                                 : p2_count_q + 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sp_count_q <= {PERIOD_W{1'b0}};
+      dx_count_q <= {CFG_DX_W{1'b0}};
+      p2_count_q <= {CFG_P2DX_W{1'b0}};
+    end else if (valid_s1) begin
+      sp_count_q <= sp_count;
+      dx_count_q <= dx_count;
+      p2_count_q <= p2_count;
+    end
+  end
+
+  // ==========================================================================
+  // Class decision
+  // ==========================================================================
+  wire [      3:0] flags = flag_word[{k_s1[2:0], 2'b00}+:4];
+  wire             in_band = !k_s1[K_W-1] && (k_s1 < $signed({1'b0, ktot_s1}));
+  wire             edge_carrier = (k_s1 == 0) || (k_s1 == $signed({1'b0, ktot_s1}) - 1);
+  wire             is_cp = flags[CF_CP];
+  wire             is_rt = flags[CF_RT] && rt_en_s1;
+  wire             is_tps = flags[CF_TPS];
+  reg  [CLS_W-1:0] cls_s1;
+
+  always @(*) begin
+    cls_s1 = CLS_NULL;
+    if (in_band) begin
+      case (stype_s1)
+        STYPE_P2: begin
+          if (edge_carrier || (p2_count == 0)) cls_s1 = CLS_P2P;
+          else if (is_cp) cls_s1 = CLS_CP;
+          else if (is_rt) cls_s1 = CLS_RT;
+          else cls_s1 = CLS_DATA;
+        end
+        STYPE_FC: begin
+          if (edge_carrier || (dx_count == 0)) cls_s1 = CLS_P2P;
+          else if (is_cp) cls_s1 = CLS_CP;
+          else if (is_rt) cls_s1 = CLS_RT;
+          else cls_s1 = CLS_DATA;
+        end
+        STYPE_DATA: begin
+          if (edge_carrier || (sp_count == sp_phase_s1)) cls_s1 = CLS_SP;
+          else if (is_cp) cls_s1 = CLS_CP;
+          else if (is_rt) cls_s1 = CLS_RT;
+          else cls_s1 = CLS_DATA;
+        end
+        STYPE_TDATA: begin
+          if (edge_carrier || (sp_count == sp_phase_s1)) cls_s1 = CLS_SP;
+          else if (is_cp) cls_s1 = CLS_CP;
+          else if (is_tps) cls_s1 = CLS_TPS;
+          else cls_s1 = CLS_DATA;
+        end
+        default: cls_s1 = CLS_NULL;
+      endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cls_out_valid <= 1'b0;
+      cls_out_cls   <= CLS_NULL;
+      cls_out_k     <= {K_W{1'b0}};
+    end else begin
+      cls_out_valid <= valid_s1;
+      if (valid_s1) begin
+        cls_out_cls <= cls_s1;
+        cls_out_k   <= k_s1;
+      end
+    end
+  end
+
+endmodule

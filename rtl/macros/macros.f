@@ -1,0 +1,2 @@
+rtl/macros/fakeram7_2048x39.v
+rtl/macros/fakeram7_256x32.v
