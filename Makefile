@@ -1,0 +1,61 @@
+# ============================================================================
+# Makefile : lint, elaboration and tests
+# ============================================================================
+# Tool commands live in tools/flow.mk; see tools/README.rst.
+
+SHELL        := /bin/bash
+MACRO_MODELS := rtl/macros/fakeram7_2048x39.v rtl/macros/fakeram7_256x32.v
+
+# shipped builds: default, one channel at 8K, four channels, ADC widths
+BUILDS       := default \
+                NCH=1,MAX_FFT_LOG2=13 \
+                NCH=4,MAX_FFT_LOG2=15 \
+                ADC_W=10 \
+                ADC_W=14
+
+TEST ?=
+FFT  ?=
+SEED ?=
+
+include tools/flow.mk
+
+params = $(if $(filter default,$(1)),,$(subst $(comma), ,$(1)))
+comma := ,
+
+.PHONY: all lint elab test tables clean
+
+all: lint elab test
+
+lint:
+	@set -e; for build in $(BUILDS); do \
+	  echo "lint: $$build"; \
+	  $(MAKE) --no-print-directory lint-one BUILD=$$build; \
+	done
+	@echo "lint: every build clean"
+
+lint-one:
+	$(call LINT_VERILATOR,$(call params,$(BUILD)))
+	$(call LINT_SLANG,$(call params,$(BUILD)))
+
+elab:
+	@set -e; for build in $(BUILDS); do \
+	  echo "elab: $$build"; \
+	  $(MAKE) --no-print-directory elab-one BUILD=$$build; \
+	done
+	@echo "elab: every build clean"
+
+elab-one:
+	$(call ELAB_CMD,$(call params,$(BUILD)))
+
+tables:
+	python3 dv/model/bol_tables.py --hex build/tables
+
+test: tables
+ifneq ($(FFT)$(SEED),)
+	python3 dv/top/run_top.py --test $(or $(TEST),t2_awgn) --fft $(or $(FFT),1K) --seed $(or $(SEED),1)
+else
+	python3 dv/run_tests.py --test '$(or $(TEST),*)'
+endif
+
+clean:
+	rm -rf build

@@ -1,0 +1,186 @@
+==============================
+Bolero-DEMOD Design Review
+==============================
+
+1 Method
+========
+
+The plan was reviewed twice before design work by reviewers who had no part in
+it and read only the requirements and the plan. They worked concrete cases
+through it and report only faults they could show with a failing case. Each
+row below gives the case, its severity, the fix now in the architecture, and
+the test or run that covers it. A row whose test does not exist yet says so.
+
+2 First Review
+==============
+
+The first review also recomputed the FFT cycle table (50.8 % to 59.4 % engine
+load at four channels and 12 MS/s), the bank mapping, a transform SQNR of
+about 68 dB for 16-bit block floating point, and the memory arithmetic, and
+found them consistent.
+
+The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - 32K at lock on a 0 dB SFN channel. A P1 is detected but S1/S2 fails, the
+       held first window is never released, every later job queues behind it
+       and the ring overruns.
+     - high
+     - Frame timing is a flywheel at lock. A P1 that fails to decode or is
+       missed releases the held window with the current configuration at gate
+       close and counts as a miss. Only a decoded FEF P1 cancels windows.
+     - ``gi_flywheel`` (unit); top-level test not written yet
+   * - R2
+     - PP7 to PP4 at a frame start with the non-causal filter. Symbols of the
+       old frame still in the data delay are classified with the new pattern.
+     - high
+     - Two active configuration banks. Every job carries its bank index, every
+       unit reads the bank its symbol names, and a bank is freed when its last
+       frame has left ``bol_cell``.
+     - ``csr_banks`` (unit); top-level pattern change not written yet
+   * - R3
+     - Offset of 20.5 P1 spacings at 0 dB. Part A is transformed with its
+       fractional offset, every P1 carrier splits over two bins and half the
+       decisions are one spacing off.
+     - high
+     - The P1 job loads part A through a rotator that removes the measured
+       fractional offset.
+     - ``p1_*`` detection tests with fractional parts near plus or minus 0.5
+   * - R4
+     - Locked at +50 spacings, the signal is lost and returns at -40. The
+       derotator keeps the old correction and part A appears at -90, outside
+       the search.
+     - high
+     - Loss of lock restarts from step 1, which returns the derotator, Farrow
+       and loop integrators to nominal. Measured offsets are added to nominal.
+     - ``ctl_reacq`` (unit); top-level signal-loss test not written yet
+   * - R5
+     - A CW tone at signal power on an unused P1 carrier outweighs the carrier
+       pattern in the integer search.
+     - high
+     - Each bin's power is limited to a programmable multiple of the mean bin
+       power before the integer search and S1/S2.
+     - ``p1_cw_*`` (unit)
+   * - R6
+     - One channel at 32K and one at 1K. A 32K job runs 102,000 cycles without
+       preemption, so the 1K symbols finish several symbol times late.
+     - high
+     - A small bank set serves jobs of 4K or less between passes of a large
+       job. Earliest-deadline-first scheduling with a deadline one symbol
+       after the window closes.
+     - ``fft_sched_*`` (unit)
+   * - R7
+     - 2K, a 20-sample pre-echo appears. CIRs of three symbols windowed
+       before the move each request the same shift, and the window moves 80
+       samples.
+     - high
+     - Window requests are absolute, computed from the tagged window offset of
+       the CIR's own symbol, and ``bol_gi`` sets the offset rather than adding.
+     - ``gi_window_offset`` (unit); the CIR path is not built yet
+   * - R8
+     - 50 ppm at 32K turns the edge carriers by 5 rad between symbols. The
+       symbol-differential CPE comes out pi off and the sampling loop runs
+       away.
+     - high
+     - The sampling offset comes from the phase difference of CP products a
+       bounded number of carriers apart, and the CPE is summed after that
+       slope is removed.
+     - ``trk_sco_*`` (unit); top-level 50 ppm target not run yet
+   * - R9
+     - 32K, Dy = 4, a frame without a closing symbol. The last three data
+       symbols never get later pilots, never start, and the ring overruns every
+       frame. P2 pilots have nowhere to go.
+     - high
+     - At the frame end the waiting symbols are released with the closing
+       symbol's estimate, or their latest observation. A third pilot bank
+       holds P2 and closing pilots.
+     - ``chest_frame_end`` (unit)
+   * - R10
+     - Three data-delay slots, as the requirements state, deadlock at Dy = 4.
+     - medium
+     - Four slots, three waiting and one being written (a deviation from the
+       requirements' three-symbol delay, stated in the architecture).
+     - ``chest_full_rate`` (unit)
+   * - R11
+     - At 1K, a 32K job of another channel delays CIR job m past the unload of
+       symbol m + 5, which overwrites pilot history that CIR m needs.
+     - medium
+     - Folded into the general rule of R12: a data job starts only when its
+       unload overwrites nothing that a waiting symbol or CIR job needs.
+     - not built yet (the CIR path is later work)
+
+3 Second Review
+===============
+
+The second review found the cases below in the plan. Each was settled in the
+specification before the units were built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R12
+     - Non-causal mode, Dy = 2, the demapper stalls as symbol s starts its
+       equalization. Later unloads overwrite the observations of s - 1 that
+       s still needs, and wrong cells leave unflagged. The same holds for the
+       causal filter, the third bank and the CIR interlock.
+     - high
+     - ``bol_chest`` raises ``dat_room`` only when the next unload overwrites
+       no observation or estimate that a waiting symbol or CIR job needs,
+       derived from Dy, the filter mode and the third bank.
+     - ``chest_stall_dy2`` (unit)
+   * - R13
+     - Dy = 4, a held port overruns the ring and job m + 4 is dropped. The
+       waiting symbols need observations that only m + 8 would bring, which can
+       never be unloaded, so the channel deadlocks.
+     - high
+     - On a dropped job or a restart the waiting symbols are first released as
+       at a frame end, holding their latest observations. The history restarts
+       after they have left.
+     - ``chest_drop`` (unit)
+   * - R14
+     - Firmware writes a new pilot pattern, the frame start comes before its
+       next write, and a half-written configuration is loaded.
+     - high
+     - A commit register. The pending copy loads as one set only once
+       committed, and writes to it while a commit is outstanding are refused
+       with ``pslverr``.
+     - ``csr_commit`` (unit)
+   * - R15
+     - A missed P1 before a FEF demodulates the FEF as a T2 frame, and the
+       flywheel then rejects the true T2 P1.
+     - high
+     - The frame configuration holds the FEF length and interval, and the
+       flywheel schedules T2 frames and FEF parts. A missed P1 cancels windows
+       in a FEF slot and releases them in a T2 slot.
+     - ``gi_fef_slot`` (unit)
+   * - R16
+     - NCH = 4, one channel at 32K, three at 1K. The three 1K windows close as
+       the 32K unload of 27,841 cycles starts, and the last 1K job misses its
+       deadline.
+     - high
+     - A job of 4K or less also interrupts a larger job's load and unload at
+       1,024-word boundaries. The worst case is recomputed in the architecture
+       (about 21,400 cycles against 34,400).
+     - ``fft_sched_mixed`` (unit)
+   * - R17
+     - The error table restarted from step 2, which keeps the old derotator
+       setting, so a signal returning 50 kHz away is acquired 100 kHz off.
+     - high
+     - Loss of lock restarts from step 1 everywhere in the specification, and
+       P1 events seen before step 1 has settled are discarded.
+     - ``ctl_reacq`` (unit)

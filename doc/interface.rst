@@ -1,0 +1,172 @@
+==============================
+Bolero-DEMOD Interface
+==============================
+
+1 Block
+=======
+
+``bol_demod`` is the top module. It has three build parameters.
+
+=================  ========  =========  ==============================================
+Parameter          Default   Range      Meaning
+=================  ========  =========  ==============================================
+``NCH``            2         1 to 4     channels, each with its own ADC
+``MAX_FFT_LOG2``   15        13 to 15   largest FFT size, log2 (8K to 32K)
+``ADC_W``          12        10 to 14   ADC word width, per part
+=================  ========  =========  ==============================================
+
+2 Ports
+=======
+
+2.1 Clocks and resets
+---------------------
+
+The ports below are listed per channel where their width contains ``NCH``.
+Channel ``c`` occupies bits ``[c*W +: W]`` of a vector of ``NCH*W`` bits.
+
+=====================  =====  ===========  ===================================================
+Port                   Dir    Width        Description
+=====================  =====  ===========  ===================================================
+``clk``                in     1            core clock, 400 MHz
+``rst_n``              in     1            core reset, active low, asynchronous assert
+``adc_clk``            in     NCH          ADC clock of each channel, 48 MHz
+``adc_rst_n``          in     NCH          ADC reset of each channel, active low
+=====================  =====  ===========  ===================================================
+
+2.2 ADC and tuner
+-----------------
+
+The ADC inputs are sampled on the rising edge of the channel's ``adc_clk``.
+The tuner gain word is driven from the core clock and changes at most once
+every 16 core cycles.
+
+=====================  =====  ===========  ===================================================
+Port                   Dir    Width        Description
+=====================  =====  ===========  ===================================================
+``adc_i``              in     NCH*ADC_W    in-phase sample, two's complement
+``adc_q``              in     NCH*ADC_W    quadrature sample, two's complement
+``tuner_gain``         out    NCH*10       tuner gain, gain in dB = word / 16
+=====================  =====  ===========  ===================================================
+
+2.3 APB4 slave
+--------------
+
+The APB4 slave is synchronous to ``clk``. ``pprot`` is ignored.
+
+=====================  =====  ===========  ===================================================
+Port                   Dir    Width        Description
+=====================  =====  ===========  ===================================================
+``psel``               in     1            select
+``penable``            in     1            access phase
+``pwrite``             in     1            write
+``paddr``              in     24           byte address, bits 1 and 0 ignored
+``pwdata``             in     32           write data
+``pstrb``              in     4            byte strobes of a write
+``pprot``              in     3            protection, ignored
+``prdata``             out    32           read data, valid with ``pready``
+``pready``             out    1            transfer done, low during core reset
+``pslverr``            out    1            error, valid with ``pready``
+=====================  =====  ===========  ===================================================
+
+2.4 AXI4-Stream ports
+---------------------
+
+Both stream ports are synchronous to ``clk`` and follow the AXI4-Stream rules.
+``TVALID`` is low while the core domain is in reset. The cell port carries
+data cells to the demapper. The L1 port carries P2 cells (T2) and TPS cells
+(DVB-T) to the L1 decoder.
+
+=====================  =====  ===========  ===================================================
+Port                   Dir    Width        Description
+=====================  =====  ===========  ===================================================
+``cell_tvalid``        out    1            cell port valid
+``cell_tready``        in     1            cell port ready
+``cell_tdata``         out    48           equalized cell and CSI, see 3.1
+``cell_tuser``         out    40           cell tags, see 3.2
+``cell_tid``           out    2            channel
+``cell_tlast``         out    1            last cell of a symbol
+``l1_tvalid``          out    1            L1 port valid
+``l1_tready``          in     1            L1 port ready
+``l1_tdata``           out    48           as ``cell_tdata``
+``l1_tuser``           out    40           as ``cell_tuser``
+``l1_tid``             out    2            channel
+``l1_tlast``           out    1            last cell of a symbol
+``irq``                out    1            interrupt, level, active high
+=====================  =====  ===========  ===================================================
+
+3 Stream Formats
+================
+
+3.1 TDATA
+---------
+
+Every beat carries one cell.
+
+=========  =======  ====================================================================
+Bits       Field    Format
+=========  =======  ====================================================================
+[15:0]     I        equalized in-phase part, signed Q3.12, constellation units
+[31:16]    Q        equalized quadrature part, signed Q3.12
+[47:32]    CSI      ``|H|^2 / sigma^2`` of the cell, unsigned Q12.4, saturated
+=========  =======  ====================================================================
+
+Constellations have unit average power, so a 16QAM point of value 3 lies at
+``3 / sqrt(10)``.
+
+3.2 TUSER
+---------
+
+The tags identify each cell.
+
+=========  ===========  ================================================================
+Bits       Field        Meaning
+=========  ===========  ================================================================
+[14:0]     cell index   data cell index within the symbol, from 0 in carrier order
+[26:15]    symbol       symbol index within the frame, first P2 symbol is 0
+[29:27]    type         1 P2, 2 data, 3 frame closing, 4 DVB-T
+[37:30]    frame        frame index, modulo 256
+[38]       discont      first symbol after lost or dropped data on this channel
+[39]       MISO         the cell was combined from two transmitters
+=========  ===========  ================================================================
+
+3.3 Ordering
+------------
+
+Within a channel and port, cells leave in carrier order and symbols in time
+order. ``TLAST`` is set on the last cell of each symbol. The two ports are
+independent. Each port interleaves the channels cell by cell, round-robin
+between the channels that have a cell for it, so the order between channels
+is free and a test must not rely on it. A held ``TREADY`` on one port stops
+the channels' equalization passes one by one as their buffers fill, and never
+drops a cell before the channel's ring overruns (architecture section 6.3).
+
+4 Registers and Tables
+======================
+
+The register map, the table RAMs with their shapes, and the outcome of every
+request that can meet another on one address or resource are given in the
+register specification (``registers.rst``). The C header ``sw/bol_regs.h``
+gives the same offsets and fields to software, and a test compares it with
+the RTL include files.
+
+The address fields of ``paddr`` are listed below.
+
+=========  ==============================================================================
+Bits       Field
+=========  ==============================================================================
+[23:21]    select: 0 to 3 channel, 4 global block, 7 table broadcast (writes only)
+[20:17]    table id, 0 for registers
+[16:2]     word address
+=========  ==============================================================================
+
+5 Resets
+========
+
+A reset of one ADC domain alone flushes that channel's FIFO. The core domain
+sees no samples until it ends, reports loss of signal, and re-acquires.
+
+A core reset alone resets every register and the whole datapath. ``pready``
+and both ``TVALID`` outputs stay low while it lasts, and the ADC FIFOs discard
+samples until the core domain is out of reset. Every register returns to its
+reset value, so firmware must reload tables and registers after a core reset
+because table RAM contents are not guaranteed.

@@ -1,0 +1,111 @@
+#!/usr/bin/env python3
+# ============================================================================
+# draw.py : draws the mutant lines and writes the mutant table
+# ============================================================================
+"""Draws RTL lines with shuf from a fixed random source, half of them from
+control logic, and gives each the first fault of the fixed operator list that
+applies to it. The table is written once; a later draw only appends rows.
+
+Mutants are deliberate test bugs. Each is applied to a copy of the tree by
+run.py, never to the product.
+"""
+import argparse
+import csv
+import glob
+import os
+import re
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+TABLE = os.path.join(ROOT, "dv/mutants/mutants.csv")
+UNITS = ["adc", "rsmp", "p1", "gi", "fft", "trk", "chest", "eq", "cell", "ctl", "csr"]
+
+# fixed operator list, tried in this order on the drawn line
+OPERATORS = [
+    ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-to-eq", r"!=(?!=)", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("lt-to-le", r"(?<![<=])<(?![<=])", "<="),
+    ("gt-to-ge", r"(?<![>=-])>(?![>=])", ">="),
+    ("plus-to-minus", r"(?<![+])\+(?![+:])", "-"),
+    ("minus-to-plus", r"(?<![-])-(?![-:>])", "+"),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?!=)(?=[A-Za-z_(])", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(\w*state\w*|\w*valid\w*|\w*ready\w*|\w*req\w*|\w*ack\w*|\w*gnt\w*|\w*busy\w*|"
+    r"\w*pend\w*|\w*first\w*|\w*last\w*|\w*count\w*|\w*cnt\w*|\w*done\w*|\w*start\w*|"
+    r"\w*_en\w*|\w*flush\w*|\w*drop\w*|\w*bank\w*|\w*room\w*)\b")
+SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|wire\s*\[|reg\s*\[|module|\.|\)|genvar)")
+
+
+def candidates():
+    control, datapath = [], []
+    for unit in UNITS:
+        for path in sorted(glob.glob(os.path.join(ROOT, "rtl", unit, "*.v"))):
+            rel = os.path.relpath(path, ROOT)
+            with open(path) as handle:
+                text = handle.read()
+            if "generated" in text.splitlines()[1].lower() if len(text.splitlines()) > 1 else False:
+                continue
+            for number, line in enumerate(text.splitlines(), 1):
+                code = line.split("//")[0]
+                if not code.strip() or SKIP.match(code) or "$" in code:
+                    continue
+                if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
+                    continue
+                row = f"{rel}:{number}"
+                (control if CONTROL_WORDS.search(code) else datapath).append(row)
+    return control, datapath
+
+
+def shuf(rows, count, seed):
+    source = os.path.join(ROOT, "build", "mutants", f"random_{seed}")
+    os.makedirs(os.path.dirname(source), exist_ok=True)
+    with open(source, "wb") as handle:
+        handle.write(bytes((seed * 7919 + i * 104729) % 251 for i in range(1 << 16)))
+    out = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                         input="\n".join(rows) + "\n", capture_output=True, text=True, check=True)
+    return out.stdout.split()
+
+
+def mutate(line):
+    for name, pattern, replacement in OPERATORS:
+        code = line.split("//")[0]
+        match = re.search(pattern, code)
+        if match:
+            return name, code[:match.start()] + replacement + code[match.end():] + line[len(code):]
+    return None, None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", type=int, default=20261220)
+    args = parser.parse_args()
+    if os.path.exists(TABLE):
+        sys.exit("mutants.csv exists: the draw is made once; later draws only append rows")
+    control, datapath = candidates()
+    half = args.count // 2
+    drawn = [(row, "control") for row in shuf(control, half, args.seed)]
+    drawn += [(row, "datapath") for row in shuf(datapath, args.count - half, args.seed + 1)]
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.writer(handle)
+        writer.writerow(["id", "file", "line", "class", "operator", "old", "new", "test"])
+        for index, (row, kind) in enumerate(drawn, 1):
+            path, number = row.rsplit(":", 1)
+            with open(os.path.join(ROOT, path)) as source:
+                line = source.read().splitlines()[int(number) - 1]
+            name, new = mutate(line)
+            unit = path.split("/")[1]
+            writer.writerow([f"M{index:02d}", path, number, kind, name, line.strip(),
+                             new.strip(), f"{unit}_*"])
+    print(f"wrote {TABLE} with {len(drawn)} rows")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,114 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py : applies each mutant to a copy and runs its test
+# ============================================================================
+"""Each row of mutants.csv is a deliberate test bug. It is applied to a copy of
+the tree under build/mutants/, never to the product, and the row's tests are
+run on that copy. A mutant is killed when a test fails on a check, assertion
+or the cycle watchdog. A copy that does not build, or a test that reaches its
+wall-clock limit, is no kill. Rows listed in waivers.txt are reported apart.
+"""
+import argparse
+import concurrent.futures
+import csv
+import os
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+TABLE = os.path.join(ROOT, "dv/mutants/mutants.csv")
+WAIVERS = os.path.join(ROOT, "dv/mutants/waivers.txt")
+COPY_ITEMS = ["rtl", "dv", "tools", "Makefile"]
+
+
+def load_waivers():
+    waived = {}
+    if os.path.exists(WAIVERS):
+        with open(WAIVERS) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    name, _, reason = line.partition("|")
+                    waived[name.strip()] = reason.strip()
+    return waived
+
+
+def make_copy(row):
+    tree = os.path.join(ROOT, "build", "mutants", row["id"])
+    shutil.rmtree(tree, ignore_errors=True)
+    os.makedirs(tree)
+    for item in COPY_ITEMS:
+        source = os.path.join(ROOT, item)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(tree, item))
+        else:
+            shutil.copy(source, tree)
+    path = os.path.join(tree, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"]) - 1
+    if lines[number].strip() != row["old"]:
+        return tree, "line gone"
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return tree, None
+
+
+def builds(tree, row):
+    unit = row["file"].split("/")[1]
+    command = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "-Irtl/include", "-f", "rtl/common/common.f", "-f", f"rtl/{unit}/{unit}.f"]
+    result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
+    return result.returncode == 0
+
+
+def run_row(row):
+    tree, problem = make_copy(row)
+    if problem:
+        return row, problem
+    if not builds(tree, row):
+        return row, "does not build"
+    result = subprocess.run([sys.executable, "dv/run_tests.py", "--jobs", "1", "--test",
+                             row["test"]], cwd=tree, capture_output=True, text=True)
+    output = result.stdout
+    failed = [line for line in output.splitlines() if line.startswith("FAIL")]
+    timed_out = "wall-clock limit" in output
+    if failed and not timed_out:
+        return row, "killed"
+    if timed_out:
+        return row, "time-out, no kill"
+    return row, "survived"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", default="", help="comma list of units to run, default all")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) - 1))
+    args = parser.parse_args()
+    if not os.path.exists(TABLE):
+        print("mutants.csv is missing")
+        return 1
+    with open(TABLE) as handle:
+        rows = list(csv.DictReader(handle))
+    if args.units:
+        wanted = set(args.units.split(","))
+        rows = [r for r in rows if r["file"].split("/")[1] in wanted]
+    waived = load_waivers()
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict in pool.map(run_row, rows):
+            results.append((row, verdict))
+            print(f"{row['id']}  {row['file']}:{row['line']}  {row['operator']:14s} {verdict}",
+                  flush=True)
+    survivors = [r for r, v in results if v == "survived" and r["id"] not in waived]
+    unclear = [r for r, v in results if v not in ("killed", "survived")]
+    killed = sum(1 for _, v in results if v == "killed")
+    print(f"mutants: {killed} killed, {len(survivors)} survived unwaived, "
+          f"{len(unclear)} without a verdict, {len(waived)} waived")
+    return 1 if survivors or unclear else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
