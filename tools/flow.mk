@@ -1,0 +1,26 @@
+# ============================================================================
+# tools/flow.mk : tool commands behind the project's make targets
+# ============================================================================
+# The Makefile includes this file and names only the variables below, so the
+# project can change a tool by editing this file alone.
+
+SIM_SCRIPT   := tools/sim
+
+# elaboration check: no latch, loop, undriven or multiply driven net
+ELAB_CMD      = gatesyn lint --top bol_demod --rules chip --no-latches \
+                $(foreach m,$(MACRO_MODELS),--ours $(m)) \
+                $(foreach g,$(1),-G $(g)) -f rtl/bol_demod.f
+
+# lint on the simulation-independent open tools
+LINT_VERILATOR = verilator --lint-only -Wall -Irtl/include --top-module bol_demod \
+                 rtl/lint.vlt $(foreach g,$(1),-G$(g)) -f rtl/bol_demod.f $(MACRO_MODELS)
+LINT_SLANG     = slang -q -Irtl/include --top bol_demod $(foreach g,$(1),-G $(g)) \
+                 -f rtl/bol_demod.f $(MACRO_MODELS)
+
+tool-versions:
+	@gatesyn --version | head -1
+	@poppy --version | head -1
+	@laypnr -version 2>&1 | head -1
+	@eqcheck --version | head -1
+	@verilator --version
+	@slang --version
