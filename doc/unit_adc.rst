@@ -1,0 +1,164 @@
+==========================
+bol_adc ADC Front End
+==========================
+
+1 Function
+==========
+
+``bol_adc`` takes one complex sample of ``ADC_W`` bits per ADC clock (48 MHz)
+into the core clock through an asynchronous FIFO, removes DC, corrects IQ
+gain and phase blindly, measures power for the tuner AGC, and decimates by two
+in a half-band filter. The output is a 24 MS/s stream of 16-bit samples with
+valid/ready. ADC full scale maps to 16-bit full scale: the ADC word is
+placed in the upper ``ADC_W`` bits and the lower ``16 - ADC_W`` bits are zero,
+and the half-band has unity gain at DC.
+
+The ports are listed below.
+
+===================  =====  =========  ==============================================
+Port                 Dir    Width      Description
+===================  =====  =========  ==============================================
+``adc_clk``          in     1          ADC clock, 48 MHz
+``adc_rst_n``        in     1          ADC domain reset, asynchronous, active low
+``adc_i``, ``adc_q`` in     ADC_W      two's complement ADC samples, ``adc_clk``
+``clk``, ``rst_n``   in     1          core clock and synchronized core reset
+``ctl_vec``          in     1024       control vector (DC, IQ and AGC fields)
+``ctl_restart``      in     1          returns DC, IQ and AGC loops to nominal
+``ctl_agc_fast``     in     1          AGC uses ``CTL_AGC_FAST`` while high
+``ctl_fe_freeze``    in     1          holds every loop
+``adc_out_*``        out    16         24 MS/s stream, valid/ready
+``tuner_gain``       out    10         tuner gain word, 1/16 dB per LSB
+``adc_sig_present``  out    1          samples are arriving
+``adc_ev_ovf``       out    1          one pulse per sample lost to FIFO overflow
+``adc_stat``         out    64         status word, section 5
+===================  =====  =========  ==============================================
+
+2 Algorithm and Pipeline
+========================
+
+2.1 Crossing
+------------
+
+The FIFO has eight entries held in flops of the ADC domain. Gray pointers
+cross through ``bol_sync2``. Both resets are combined, so either one asserts
+both sides at once and each side is released by its own ``bol_rst_sync``.
+The write side writes only after it has seen the read side out of reset
+through a synchronizer, so samples arriving while either side is in reset are
+discarded. A sample that finds the FIFO full is dropped and toggles a flag
+that crosses to the core domain, where each change pulses ``adc_ev_ovf`` and
+increments the overflow count.
+
+``adc_sig_present`` falls 512 core cycles after the last write seen on the
+core side, and is held low for 512 cycles after an overflow, so firmware sees
+a loss of signal. The core side must have at least six core cycles per ADC
+sample for the half-band to keep up.
+
+2.2 DC removal
+--------------
+
+Each part subtracts its DC estimate and the estimate integrates the
+corrected sample with the constant ``2^-(CTL_DC_SH + 6)``. The offset of six
+is chosen because the loop removes the signal within its noise bandwidth
+around DC as well. With OFDM that error lands on the centre carrier, and its
+power relative to the whole signal is about ``fs / (4 * 2^(CTL_DC_SH + 6) * B)``
+for a signal of bandwidth ``B`` sampled at ``fs``. ``CTL_DC_SH`` of 15 gives
+about -58 dB for an 8 MHz channel.
+
+2.3 IQ correction
+-----------------
+
+I is the reference. Q is replaced by ``g * Q - p * I``, with ``g`` and ``p``
+in Q2.16. ``g`` integrates ``I^2 - Q^2`` and ``p`` integrates ``I * Q`` of the
+corrected samples, each with the constant ``2^-(CTL_IQ_SH + 4)``, so the
+corrected parts have equal power and no correlation. The jitter of the
+estimates falls by 3 dB for each step of ``CTL_IQ_SH``.
+
+2.4 AGC
+-------
+
+The power ``I^2 + Q^2`` of the DC-corrected samples is summed over blocks of
+256 ADC samples (5.3 us). At the end of a block the sum and the target power
+``CTL_AGC_TGT^2 * 256`` pass the same piecewise-linear log2 (leading one and
+eight mantissa bits), and the gain word moves by 48 words per log2 unit of
+error (3.01 dB) shifted right by ``CTL_AGC_FAST`` or ``CTL_AGC_SLOW``. One
+block of delay in the loop and a fast shift of 1 (loop gain 0.5) keep the loop
+stable with a tuner that settles within a few microseconds.
+
+``CTL_AGC_TGT`` is the RMS of the complex sample ``sqrt(E[I^2 + Q^2])`` in
+16-bit output LSBs (8192 is -12 dBFS). The gain word is limited to 0 to 1023
+and its nominal value is 512 (32 dB).
+
+2.5 Half-band
+-------------
+
+The half-band has 15 taps from a least-squares design with a 3.9 MHz
+passband. Its coefficients in Q1.15 are -61, 486, -2116, 9884 and the centre
+16384 (``run.py`` in the unit tests designs the float filter). A job per
+output folds the five symmetric terms over one pair of multipliers, about ten
+core cycles against 16.7 available. Samples wait in a 32-entry buffer, and a
+credit of six samples in flight stops the FIFO reads before the buffer could
+overwrite a sample that a running job still reads.
+
+3 Fixed-Point Table
+===================
+
+The quantization points and their measured contribution are listed below.
+Every figure was measured at -12 dBFS against the float model of the test.
+
+===========================  ==========  ==========  ==========  ============================  ================
+Point                        Width       Rounding    Saturation  Contribution                  Measured by
+===========================  ==========  ==========  ==========  ============================  ================
+ADC input to 16 bits         16          exact       none        none                          by construction
+DC-corrected sample          16          exact       yes         not measured alone            adc_loops
+DC estimate                  16 + 24     truncation  none        -87 dB residual (mean)        adc_loops
+IQ-corrected Q               16          nearest     yes         not measured alone            adc_loops
+IQ estimates g, p            Q2.16       truncation  yes         see section 4                 adc_loops
+Half-band coefficients       Q1.15       nearest     none        82.8 dB stopband              adc_hb
+Half-band output             16          nearest     yes         83.8 dB SNR against float     adc_hb
+AGC log2                     Q6.8        truncation  none        +0.3 dB level bias            adc_loops
+===========================  ==========  ==========  ==========  ============================  ================
+
+4 Tests
+=======
+
+The tests are listed below with the figures of the last run.
+
+===========  ==================================================================  =====================
+Test         Checks                                                              Result
+===========  ==================================================================  =====================
+adc_fifo     counter stream at ADC/core ratios 48/400, 40/400, 62/400 and        pass
+             48/300 MHz, ADC_W 10, 12 and 14, random initial state, Verilator;
+             six ADC and six core resets alone in traffic, output stalls that
+             overflow; every popped sample follows the previous one, a gap
+             equals the overflows counted, the first sample after a reset is
+             newer than the release, presence follows a long ADC reset
+adc_hb       tone response against the float design, stopband rejection,        deviation 0.0007 dB,
+             error against the float half-band on band-limited noise             82.8 dB, 83.8 dB
+adc_loops    tuner model with 2 us delay and 1 us settling, start 15 dB low      see below
+             and 10 dB high, 0.05 gain and 0.05 rad phase imbalance, DC of
+             40 and -25 LSB, 800,000 ADC samples
+===========  ==================================================================  =====================
+
+In adc_loops the AGC settles +0.30 and +0.32 dB from the target with 0.31 dB of
+gain swing while tracking (target 0.5 dB each). The mean DC estimate is within
+-87 dB of the applied offset. The image rejection of the mean IQ estimate is
+51.8 dB and 54.0 dB against a target of 55 dB, so the test fails. The
+instantaneous image rejection at ``CTL_IQ_SH`` of 6 is 43 to 45 dB, limited by
+the jitter of the estimates. The DC test signal has no content within 100 kHz
+of DC, so it measures the loop and not the signal near DC.
+
+5 Status Word
+=============
+
+The fields of ``adc_stat`` are listed below.
+
+=========  ==================================================================
+Bits       Field
+=========  ==================================================================
+[9:0]      tuner gain word
+[21:10]    DC estimate of I, 16 output LSBs per LSB, signed
+[33:22]    DC estimate of Q, 16 output LSBs per LSB, signed
+[43:34]    ``g - 1``, 2^-12 per LSB, signed, saturated
+[53:44]    ``p``, 2^-12 per LSB, signed, saturated
+[63:54]    overflow count since the core reset, saturating
+=========  ==================================================================

@@ -1,0 +1,63 @@
+// ============================================================================
+// adc_chk.sv : bol_adc bound checker
+// ============================================================================
+module adc_chk (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        adc_out_valid,
+    input wire        adc_out_ready,
+    input wire [15:0] adc_out_i,
+    input wire [15:0] adc_out_q,
+    input wire        fifo_pop,
+    input wire        fifo_valid,
+    input wire [ 2:0] hb_pend,
+    input wire [ 1:0] hb_pairs,
+    input wire [ 9:0] tuner_gain
+);
+
+  // ==========================================================================
+  // Output stream
+  // ==========================================================================
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    adc_out_valid && !adc_out_ready |=> adc_out_valid && $stable({adc_out_i, adc_out_q}))
+  else $error("output beat changed before it was accepted");
+
+  a_out_known :
+  assert property (@(posedge clk) disable iff (!rst_n) adc_out_valid |-> !$isunknown({adc_out_i, adc_out_q}))
+  else $error("unknown output sample");
+
+  // ==========================================================================
+  // FIFO and half-band invariants
+  // ==========================================================================
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> fifo_valid)
+  else $error("FIFO popped while empty");
+
+  a_pend_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) hb_pend <= 3'd6)
+  else $error("half-band credit above six samples");
+
+  a_pairs_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) hb_pairs <= 2'd3)
+  else $error("half-band pair count out of range");
+
+  a_gain_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(tuner_gain))
+  else $error("unknown tuner gain word");
+
+endmodule
+
+bind bol_adc adc_chk u_adc_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .adc_out_valid(adc_out_valid),
+    .adc_out_ready(adc_out_ready),
+    .adc_out_i    (adc_out_i),
+    .adc_out_q    (adc_out_q),
+    .fifo_pop     (fifo_pop),
+    .fifo_valid   (fifo_valid),
+    .hb_pend      (u_hb.pend_q),
+    .hb_pairs     (u_hb.pairs_q),
+    .tuner_gain   (tuner_gain)
+);

@@ -1,0 +1,268 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py : bol_adc unit tests, stimulus and float reference
+# ============================================================================
+"""Runs one bol_adc test: fifo, hb or loops. Stimulus and results go to
+build/adc/. Expected values come from the float model in this file."""
+import argparse
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+BUILD = os.path.join(ROOT, "build", "adc")
+SOURCES = ["-f", "rtl/common/common.f", "-f", "rtl/macros/macros.f", "-f", "rtl/adc/adc.f",
+           "dv/checkers/adc_chk.sv", "dv/unit/adc/tb_adc.sv"]
+
+ADC_FS_MHZ = 48.0
+PASS_MHZ = 3.9
+HB_TAPS = 15
+
+
+def sim(name, plusargs, defines=(), verilator=False, random_init=None):
+    """Compiles and runs the testbench; returns its output or exits on failure."""
+    command = [os.path.join(ROOT, "tools", "sim"), "--top", "tb_adc",
+               "--build", os.path.join(BUILD, name)]
+    if verilator:
+        command.append("--verilator")
+    env = dict(os.environ)
+    if random_init is not None:
+        command += ["--random-init", str(random_init)]
+        env["RANDOM_INIT_MODULE"] = "bol_adc"
+    command += list(defines) + SOURCES + list(plusargs)
+    proc = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                          env=env)
+    output = proc.stdout.decode(errors="replace")
+    for line in output.splitlines():
+        if line.startswith(("FIGURE", "ERROR", "FATAL", "STAT", "%Error")) or "rror" in line:
+            print(line)
+    if proc.returncode != 0 or "SIM DONE" not in output:
+        print(output[-3000:])
+        print(f"simulation {name} failed (exit {proc.returncode})")
+        sys.exit(1)
+    return output
+
+
+def half_band_float():
+    """Least-squares half-band design, unquantized, independent of the RTL."""
+    unique = (HB_TAPS + 1) // 4
+    freq = np.linspace(0.0, PASS_MHZ / ADC_FS_MHZ, 400)
+    basis = np.stack([2 * np.cos(2 * np.pi * freq * (2 * k - 1)) for k in range(1, unique + 1)], 1)
+    coef = np.linalg.lstsq(basis, 0.5 * np.ones_like(freq), rcond=None)[0]
+    taps = np.zeros(HB_TAPS)
+    mid = (HB_TAPS - 1) // 2
+    taps[mid] = 0.5
+    for k in range(1, unique + 1):
+        taps[mid + 2 * k - 1] = taps[mid - 2 * k + 1] = coef[k - 1]
+    return taps
+
+
+def write_stim(path, samples):
+    with open(path, "w") as handle:
+        for value in samples:
+            handle.write(f"{int(value.real)} {int(value.imag)}\n")
+
+
+def read_out(path):
+    data = np.loadtxt(path, dtype=np.int64, ndmin=2)
+    return data[:, 0] + 1j * data[:, 1]
+
+
+def align(out, ref_full, decim=2, search=400):
+    """Finds the offset of out[k] against ref_full[decim*k + offset]."""
+    best = None
+    count = min(len(out) - 50, (len(ref_full) - search) // decim - 10)
+    seg = out[50:50 + count]
+    for offset in range(search):
+        ref = ref_full[offset + decim * 50: offset + decim * (50 + count): decim]
+        if len(ref) != len(seg):
+            break
+        err = np.mean(np.abs(seg - ref) ** 2)
+        if best is None or err < best[0]:
+            best = (err, offset)
+    return best[1]
+
+
+def band_noise(rng, count, rms, fs, band):
+    spec = np.zeros(count, complex)
+    freq = np.fft.fftfreq(count, 1.0 / fs)
+    mask = np.abs(freq) < band
+    spec[mask] = rng.standard_normal(mask.sum()) + 1j * rng.standard_normal(mask.sum())
+    sig = np.fft.ifft(spec)
+    return sig * rms / np.sqrt(np.mean(np.abs(sig) ** 2))
+
+
+# ============================================================================
+# Tests
+# ============================================================================
+def test_fifo(args):
+    ratios = [("48_400", 10417, 1250), ("40_400", 12345, 1250), ("62_400", 8000, 1250),
+              ("48_300", 10417, 1667)]
+    for name, adc_half, core_half in ratios:
+        out = sim("fifo_" + name, [f"+MODE=fifo", f"+ADC_HALF={adc_half}", f"+CORE_HALF={core_half}",
+                                   "+READY_PCT=70"])
+        print(f"FIGURE adc fifo ratio {name} passed")
+    sim("fifo_w10", ["+MODE=fifo", "+READY_PCT=60"], defines=["-DTB_ADC_W=10"])
+    sim("fifo_w14", ["+MODE=fifo"], defines=["-DTB_ADC_W=14"], random_init=11)
+    if args.verilator:
+        sim("fifo_verilator", ["+MODE=fifo", "+READY_PCT=80"], verilator=True)
+    return True
+
+
+def test_hb(args):
+    adc_w = 12
+    full = 2 ** (adc_w - 1)
+    count = 8192 * 3
+    ok = True
+
+    # tone response, coherent bins of a 4096-point output FFT
+    pass_bins = [85, 290, 529, 650, -200, -600]
+    stop_bins = [3500, 3800, 4300, 4700]
+    amp = 0.09 * full
+    n = np.arange(count)
+    sig = sum(amp * np.exp(2j * np.pi * k * n / 8192) for k in pass_bins + stop_bins)
+    quant = np.round(sig.real) + 1j * np.round(sig.imag)
+    stim = os.path.join(BUILD, "hb_tones.txt")
+    os.makedirs(BUILD, exist_ok=True)
+    write_stim(stim, quant * 16)
+    out_path = os.path.join(BUILD, "hb_tones_out.txt")
+    sim("hb_tones", ["+MODE=file", f"+STIM={stim}", f"+OUT={out_path}", f"+NSAMP={count - 200}",
+                     "+READY_PCT=50"])
+    out = read_out(out_path)
+    seg = out[200:200 + 4096] / (16.0 * amp)
+    spec = np.fft.fft(seg) / 4096
+    taps = half_band_float()
+    worst_ripple = 0.0
+    for k in pass_bins:
+        gain = np.abs(spec[k % 4096])
+        design = np.abs(np.sum(taps * np.exp(-2j * np.pi * k / 8192 * np.arange(HB_TAPS))))
+        worst_ripple = max(worst_ripple, abs(20 * np.log10(gain / design)))
+    worst_stop = max(20 * np.log10(np.abs(spec[(k - 4096) % 4096]) + 1e-12) for k in stop_bins)
+    print(f"FIGURE adc hb passband deviation from float design {worst_ripple:.4f} dB (target 0.01)")
+    print(f"FIGURE adc hb stopband rejection {-worst_stop:.1f} dB (target 80)")
+    ok &= worst_ripple < 0.01 and -worst_stop > 80.0
+
+    # error against float on band-limited noise at -12 dBFS
+    rng = np.random.default_rng(5)
+    sig = band_noise(rng, count, 0.25 * full, ADC_FS_MHZ, PASS_MHZ)
+    quant = np.clip(np.round(sig.real), -full, full - 1) + 1j * np.clip(np.round(sig.imag), -full, full - 1)
+    stim = os.path.join(BUILD, "hb_noise.txt")
+    write_stim(stim, quant * 16)
+    out_path = os.path.join(BUILD, "hb_noise_out.txt")
+    sim("hb_noise", ["+MODE=file", f"+STIM={stim}", f"+OUT={out_path}", f"+NSAMP={count - 200}",
+                     "+READY_PCT=100"])
+    out = read_out(out_path)
+    ref_full = np.convolve(quant * 2 ** (16 - adc_w), taps)
+    offset = align(out, ref_full)
+    ref = ref_full[offset + 2 * 100: offset + 2 * (len(out) - 10): 2]
+    seg = out[100:len(out) - 10]
+    size = min(len(ref), len(seg))
+    ref, seg = ref[:size], seg[:size]
+    snr = 10 * np.log10(np.mean(np.abs(ref) ** 2) / np.mean(np.abs(seg - ref) ** 2))
+    print(f"FIGURE adc hb error against float {snr:.1f} dB SNR at -12 dBFS (target 55)")
+    ok &= snr > 55.0
+    return ok
+
+
+def test_loops(args):
+    count = args.samples
+    target = 8192
+    imb_gain, imb_phase, dc_i, dc_q = 0.05, 0.05, 40.0, -25.0
+    ok = True
+    rng = np.random.default_rng(7)
+
+    # ideal correction, Q' = g Q - p I with I as the reference
+    g_ideal = (1 + imb_gain) / ((1 - imb_gain) * np.cos(imb_phase))
+    p_ideal = np.tan(imb_phase)
+
+    def image_rejection(gain, phase):
+        a_gain = 1 + imb_gain
+        b_gain = gain * (1 - imb_gain) * np.cos(imb_phase)
+        cross = gain * (1 - imb_gain) * np.sin(imb_phase) - phase * (1 + imb_gain)
+        return 20 * np.log10(abs(a_gain + b_gain + 1j * cross) / abs(a_gain - b_gain + 1j * cross))
+
+    for case, level_db in (("low", -15.0), ("high", 10.0)):
+        rms = target / 16.0 * 10 ** (level_db / 20)
+        # the source has no content within 100 kHz of DC, so the DC estimate
+        # measures the loop and not the signal near DC
+        sig = band_noise(rng, count + 400, rms, ADC_FS_MHZ, 3.8)
+        spec = np.fft.fft(sig)
+        spec[np.abs(np.fft.fftfreq(len(sig), 1.0 / ADC_FS_MHZ)) < 0.1] = 0
+        sig = np.fft.ifft(spec)
+        stim = os.path.join(BUILD, f"loops_{case}.txt")
+        write_stim(stim, np.round(sig * 16))
+        out_path = os.path.join(BUILD, f"loops_{case}_out.txt")
+        gain_path = os.path.join(BUILD, f"loops_{case}_gain.txt")
+        freeze_at = count * 3 // 4
+        sim(f"loops_{case}", ["+MODE=tuner", f"+STIM={stim}", f"+OUT={out_path}",
+                              f"+GAINLOG={gain_path}", f"+NSAMP={count}",
+                              "+DC_EN=1", "+IQ_EN=1", "+DC_SH=6", "+IQ_SH=6",
+                              f"+AGC_TGT={target}", "+AGC_FAST=1", "+AGC_SLOW=6",
+                              "+FAST_SAMPLES=8000", f"+FREEZE_AT={freeze_at}",
+                              f"+IMB_GAIN={imb_gain}", f"+IMB_PHASE={imb_phase}",
+                              f"+DC_I={dc_i}", f"+DC_Q={dc_q}", "+READY_PCT=90"])
+        out = read_out(out_path)
+        log = np.loadtxt(gain_path, dtype=np.int64, ndmin=2)
+        window = (log[:, 0] > count // 5) & (log[:, 0] < freeze_at)
+        gains = log[window, 1]
+        swing = (gains.max() - gains.min()) / 16.0
+
+        # AGC: RMS at the ADC from the source, the tuner gain and the imbalance
+        gain_db = log[window, 1].mean() / 16.0 - 32.0
+        rms_adc = 16.0 * rms * 10 ** (gain_db / 20) * np.sqrt(((1 + imb_gain) ** 2 + (1 - imb_gain) ** 2) / 2)
+        agc_err = 20 * np.log10(rms_adc / target)
+
+        # IQ and DC: mean estimates against the imbalance applied
+        g_mean = log[window, 4].mean() / 2 ** 16
+        p_mean = log[window, 5].mean() / 2 ** 16
+        irr_mean = image_rejection(g_mean, p_mean)
+        irr_jitter = np.mean([image_rejection(g / 2 ** 16, p / 2 ** 16)
+                              for g, p in zip(log[window, 4], log[window, 5])])
+        dc_err = np.hypot(log[window, 2].mean() - 16 * dc_i, log[window, 3].mean() - 16 * dc_q)
+        dc_db = 20 * np.log10(dc_err / target + 1e-9)
+
+        # frozen correction, regression of the output on the source
+        taps = half_band_float()
+        src = np.convolve(sig, taps)
+        frozen = out[len(out) * 4 // 5:]
+        offset = align(out / np.sqrt(np.mean(np.abs(out[-2000:]) ** 2)),
+                       src / np.sqrt(np.mean(np.abs(src) ** 2)))
+        ref = src[offset + 2 * (len(out) - len(frozen)): offset + 2 * len(out): 2]
+        size = min(len(ref), len(frozen))
+        ref, frozen = ref[:size], frozen[:size]
+        basis = np.stack([ref, np.conj(ref), np.ones_like(ref)], 1)
+        coef, *_ = np.linalg.lstsq(basis, frozen, rcond=None)
+        resid = frozen - basis @ coef
+        irr_frozen = 20 * np.log10(np.abs(coef[0]) / np.abs(coef[1]))
+        snr = 10 * np.log10(np.mean(np.abs(basis[:, 0] * coef[0]) ** 2) / np.mean(np.abs(resid) ** 2))
+
+        print(f"FIGURE adc agc {case} start {level_db:+.0f} dB settled {agc_err:+.2f} dB from target "
+              f"(target within 0.5 dB), tracking gain swing {swing:.2f} dB (target 0.5)")
+        print(f"FIGURE adc iq {case} estimate g {g_mean:.5f} (ideal {g_ideal:.5f}) "
+              f"p {p_mean:.5f} (ideal {p_ideal:.5f})")
+        print(f"FIGURE adc iq {case} image rejection of the mean estimate {irr_mean:.1f} dB (target 55)")
+        print(f"FIGURE adc iq {case} image rejection at IQ_SH=6, instantaneous {irr_jitter:.1f} dB, "
+              f"frozen {irr_frozen:.1f} dB (jitter-limited, reported)")
+        print(f"FIGURE adc dc {case} residual of the mean estimate {dc_db:.1f} dB below RMS (target -55)")
+        print(f"FIGURE adc loops {case} output against float after freeze {snr:.1f} dB, "
+              f"12-bit ADC quantization included")
+        ok &= abs(agc_err) < 0.5 and swing <= 0.5 and irr_mean > 55.0 and dc_db < -55.0
+    return ok
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("test", choices=["fifo", "hb", "loops"])
+    parser.add_argument("--verilator", action="store_true")
+    parser.add_argument("--samples", type=int, default=800000)
+    args = parser.parse_args()
+    os.makedirs(BUILD, exist_ok=True)
+    ok = {"fifo": test_fifo, "hb": test_hb, "loops": test_loops}[args.test](args)
+    print("TEST PASSED" if ok else "TEST FAILED")
+    sys.exit(0 if ok else 1)
+
+
+if __name__ == "__main__":
+    main()

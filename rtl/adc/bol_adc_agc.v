@@ -1,0 +1,179 @@
+// ============================================================================
+// bol_adc_agc.v : tuner gain loop on block power
+// ============================================================================
+module bol_adc_agc (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               restart,
+    input  wire               freeze,
+    input  wire               fast,
+    input  wire        [15:0] target,
+    input  wire        [ 3:0] fast_shift,
+    input  wire        [ 3:0] slow_shift,
+    input  wire               in_valid,
+    input  wire signed [15:0] in_i,
+    input  wire signed [15:0] in_q,
+    output wire        [ 9:0] gain_word
+);
+
+  // Signed operands are extended to the width of the result on purpose.
+  /* verilator lint_off WIDTHEXPAND */
+
+  localparam BLK_LOG2 = 8;
+  localparam POW_W = 32;
+  localparam SUM_W = POW_W + BLK_LOG2;
+  localparam LOG_FRAC = 8;
+  localparam LOG_W = 6 + LOG_FRAC;
+  localparam GAIN_FRAC = 8;
+  localparam GAIN_ACC_W = 20;
+  localparam [GAIN_ACC_W-1:0] GAIN_NOM = 20'd512 << GAIN_FRAC;
+  localparam [GAIN_ACC_W-1:0] GAIN_MAX = (20'd1024 << GAIN_FRAC) - 20'd1;
+
+  // ==========================================================================
+  // Block power
+  // ==========================================================================
+  reg                        pow_valid;
+  reg         [   POW_W-1:0] pow_q;
+  reg         [   SUM_W-1:0] sum_q;
+  reg         [BLK_LOG2-1:0] blk_cnt_q;
+  reg                        blk_done;
+  reg         [   SUM_W-1:0] blk_sum;
+
+  wire signed [        31:0] pow_i = in_i * in_i;
+  wire signed [        31:0] pow_q_part = in_q * in_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pow_valid <= 1'b0;
+      pow_q     <= {POW_W{1'b0}};
+    end else begin
+      pow_valid <= in_valid;
+      if (in_valid) pow_q <= $unsigned(pow_i) + $unsigned(pow_q_part);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_q     <= {SUM_W{1'b0}};
+      blk_cnt_q <= {BLK_LOG2{1'b0}};
+      blk_done  <= 1'b0;
+      blk_sum   <= {SUM_W{1'b0}};
+    end else if (restart) begin
+      sum_q     <= {SUM_W{1'b0}};
+      blk_cnt_q <= {BLK_LOG2{1'b0}};
+      blk_done  <= 1'b0;
+    end else begin
+      blk_done <= 1'b0;
+      if (pow_valid) begin
+        blk_cnt_q <= blk_cnt_q + 1'b1;
+        if (&blk_cnt_q) begin
+          blk_sum  <= sum_q + {{BLK_LOG2{1'b0}}, pow_q};
+          blk_done <= 1'b1;
+          sum_q    <= {SUM_W{1'b0}};
+        end else begin
+          sum_q <= sum_q + {{BLK_LOG2{1'b0}}, pow_q};
+        end
+      end
+    end
+  end
+
+  // target power over one block, target^2 * 2^BLK_LOG2
+  reg  [SUM_W-1:0] tgt_sum_q;
+  wire [     31:0] tgt_pow = target * target;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tgt_sum_q <= {SUM_W{1'b0}};
+    else tgt_sum_q <= {tgt_pow, {BLK_LOG2{1'b0}}};
+  end
+
+  // ==========================================================================
+  // Piecewise-linear log2, Q6.8
+  // ==========================================================================
+  // Measured and target power pass the same approximation, so the loop
+  // settles where the two powers are equal and the mantissa error cancels.
+  reg             log_stage1;
+  reg             log_stage2;
+  reg [      5:0] lead_meas_q;
+  reg [      5:0] lead_tgt_q;
+  reg [SUM_W-1:0] val_meas_q;
+  reg [SUM_W-1:0] val_tgt_q;
+  reg [LOG_W-1:0] log_meas_q;
+  reg [LOG_W-1:0] log_tgt_q;
+
+  function [5:0] lead_one;
+    input [SUM_W-1:0] value;
+    integer bit_index;
+    begin
+      lead_one = 6'd0;
+      for (bit_index = 0; bit_index < SUM_W; bit_index = bit_index + 1)
+      if (value[bit_index]) lead_one = bit_index[5:0];
+    end
+  endfunction
+
+  // only the mantissa bits below the leading one are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [LOG_W-1:0] log_of;
+    input [5:0] lead;
+    input [SUM_W-1:0] value;
+    reg [SUM_W-1:0] norm;
+    begin
+      norm   = value << (SUM_W - 1 - lead);
+      log_of = {lead, norm[SUM_W-2-:LOG_FRAC]};
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_stage1  <= 1'b0;
+      log_stage2  <= 1'b0;
+      lead_meas_q <= 6'd0;
+      lead_tgt_q  <= 6'd0;
+      val_meas_q  <= {SUM_W{1'b0}};
+      val_tgt_q   <= {SUM_W{1'b0}};
+      log_meas_q  <= {LOG_W{1'b0}};
+      log_tgt_q   <= {LOG_W{1'b0}};
+    end else begin
+      log_stage1 <= blk_done & ~restart;
+      log_stage2 <= log_stage1 & ~restart;
+      if (blk_done) begin
+        lead_meas_q <= lead_one(blk_sum);
+        lead_tgt_q  <= lead_one(tgt_sum_q);
+        val_meas_q  <= blk_sum;
+        val_tgt_q   <= tgt_sum_q;
+      end
+      if (log_stage1) begin
+        log_meas_q <= log_of(lead_meas_q, val_meas_q);
+        log_tgt_q  <= log_of(lead_tgt_q, val_tgt_q);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Gain integrator
+  // ==========================================================================
+  // One word is 1/16 dB and one log2 unit of power is 3.01 dB, so the error
+  // in words is 48 times the log2 error (48.16 exactly, 0.3 % of loop gain).
+  reg [GAIN_ACC_W-1:0] gain_acc_q;
+
+  wire signed [LOG_W:0] log_err = $signed({1'b0, log_meas_q}) - $signed({1'b0, log_tgt_q});
+  wire signed [GAIN_ACC_W+1:0] err_words = ($signed(log_err) <<< 5) + ($signed(log_err) <<< 4);
+  wire [3:0] loop_shift = fast ? fast_shift : slow_shift;
+  wire signed [GAIN_ACC_W+1:0] gain_step = err_words >>> loop_shift;
+  wire signed [GAIN_ACC_W+1:0] gain_next = $signed({2'b00, gain_acc_q}) - gain_step;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_acc_q <= GAIN_NOM;
+    end else if (restart) begin
+      gain_acc_q <= GAIN_NOM;
+    end else if (log_stage2 && !freeze) begin
+      if (gain_next < 0) gain_acc_q <= {GAIN_ACC_W{1'b0}};
+      else if (gain_next > $signed({2'b00, GAIN_MAX})) gain_acc_q <= GAIN_MAX;
+      else gain_acc_q <= gain_next[GAIN_ACC_W-1:0];
+    end
+  end
+
+  assign gain_word = gain_acc_q[GAIN_FRAC+9:GAIN_FRAC];
+
+endmodule

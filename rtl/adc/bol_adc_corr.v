@@ -1,0 +1,206 @@
+// ============================================================================
+// bol_adc_corr.v : DC removal and blind IQ correction
+// ============================================================================
+module bol_adc_corr (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               restart,
+    input  wire               freeze,
+    input  wire               dc_en,
+    input  wire        [ 3:0] dc_shift,
+    input  wire               iq_en,
+    input  wire        [ 3:0] iq_shift,
+    input  wire               in_valid,
+    input  wire signed [15:0] in_i,
+    input  wire signed [15:0] in_q,
+    output reg                dc_valid,
+    output reg signed  [15:0] dc_i,
+    output reg signed  [15:0] dc_q,
+    output reg                out_valid,
+    output reg signed  [15:0] out_i,
+    output reg signed  [15:0] out_q,
+    output wire signed [15:0] dc_est_i,
+    output wire signed [15:0] dc_est_q,
+    output wire signed [17:0] iq_gain,
+    output wire signed [17:0] iq_phase
+);
+
+  // Signed operands are extended to the width of the result on purpose.
+  /* verilator lint_off WIDTHEXPAND */
+
+  localparam SMP_MAX = 32767;
+  localparam SMP_MIN = -32768;
+  localparam DC_FRAC = 24;
+  localparam DC_ACC_W = 16 + DC_FRAC;
+  localparam DC_SH_BASE = 6;
+  localparam IQ_SH_BASE = 4;
+  localparam IQ_FRAC = 30;
+  localparam IQ_ACC_W = 36;
+  localparam COEF_W = 18;
+  localparam COEF_FRAC = 16;
+  localparam [IQ_ACC_W-1:0] IQ_ONE = {{(IQ_ACC_W - IQ_FRAC - 1) {1'b0}}, 1'b1, {IQ_FRAC{1'b0}}};
+
+  function signed [15:0] sat16;
+    input signed [19:0] value;
+    begin
+      if (value > SMP_MAX) sat16 = SMP_MAX[15:0];
+      else if (value < SMP_MIN) sat16 = SMP_MIN[15:0];
+      else sat16 = value[15:0];
+    end
+  endfunction
+
+  function signed [COEF_W-1:0] coef_of;
+    input signed [IQ_ACC_W-1:0] acc;
+    reg signed [IQ_ACC_W-1:0] shifted;
+    begin
+      shifted = acc >>> (IQ_FRAC - COEF_FRAC);
+      if (shifted > $signed({{(IQ_ACC_W - COEF_W + 1) {1'b0}}, {(COEF_W - 1) {1'b1}}}))
+        coef_of = {1'b0, {(COEF_W - 1) {1'b1}}};
+      else if (shifted < $signed({{(IQ_ACC_W - COEF_W + 1) {1'b1}}, {(COEF_W - 1) {1'b0}}}))
+        coef_of = {1'b1, {(COEF_W - 1) {1'b0}}};
+      else coef_of = shifted[COEF_W-1:0];
+    end
+  endfunction
+
+  // ==========================================================================
+  // DC removal
+  // ==========================================================================
+  reg signed [DC_ACC_W-1:0] dc_acc_i_q;
+  reg signed [DC_ACC_W-1:0] dc_acc_q_q;
+
+  assign dc_est_i = dc_acc_i_q[DC_ACC_W-1:DC_FRAC];
+  assign dc_est_q = dc_acc_q_q[DC_ACC_W-1:DC_FRAC];
+
+  wire signed [19:0] dc_diff_i = in_i - (dc_en ? dc_est_i : 16'sd0);
+  wire signed [19:0] dc_diff_q = in_q - (dc_en ? dc_est_q : 16'sd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_valid <= 1'b0;
+      dc_i     <= 16'sd0;
+      dc_q     <= 16'sd0;
+    end else begin
+      dc_valid <= in_valid;
+      if (in_valid) begin
+        dc_i <= sat16(dc_diff_i);
+        dc_q <= sat16(dc_diff_q);
+      end
+    end
+  end
+
+  // first-order loop on the corrected sample, constant 2^-(dc_shift + 6)
+  wire [4:0] dc_shift_eff = {1'b0, dc_shift} + DC_SH_BASE[4:0];
+  wire signed [DC_ACC_W-1:0] dc_step_i = $signed({dc_i, {DC_FRAC{1'b0}}}) >>> dc_shift_eff;
+  wire signed [DC_ACC_W-1:0] dc_step_q = $signed({dc_q, {DC_FRAC{1'b0}}}) >>> dc_shift_eff;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_acc_i_q <= {DC_ACC_W{1'b0}};
+      dc_acc_q_q <= {DC_ACC_W{1'b0}};
+    end else if (restart) begin
+      dc_acc_i_q <= {DC_ACC_W{1'b0}};
+      dc_acc_q_q <= {DC_ACC_W{1'b0}};
+    end else if (dc_valid && dc_en && !freeze) begin
+      dc_acc_i_q <= dc_acc_i_q + dc_step_i;
+      dc_acc_q_q <= dc_acc_q_q + dc_step_q;
+    end
+  end
+
+  // ==========================================================================
+  // IQ correction, Q' = g * Q - p * I
+  // ==========================================================================
+  reg signed [IQ_ACC_W-1:0] gain_acc_q;
+  reg signed [IQ_ACC_W-1:0] phase_acc_q;
+
+  assign iq_gain  = coef_of(gain_acc_q);
+  assign iq_phase = coef_of(phase_acc_q);
+
+  reg               mul_valid;
+  reg signed [15:0] mul_i;
+  reg signed [15:0] mul_q;
+  reg signed [33:0] mul_gain;
+  reg signed [33:0] mul_phase;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mul_valid <= 1'b0;
+      mul_i     <= 16'sd0;
+      mul_q     <= 16'sd0;
+      mul_gain  <= 34'sd0;
+      mul_phase <= 34'sd0;
+    end else begin
+      mul_valid <= dc_valid;
+      if (dc_valid) begin
+        mul_i     <= dc_i;
+        mul_q     <= dc_q;
+        mul_gain  <= dc_q * iq_gain;
+        mul_phase <= dc_i * iq_phase;
+      end
+    end
+  end
+
+  // the fraction of the sum is dropped after rounding
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [35:0] corr_sum = mul_gain - mul_phase + (36'sd1 <<< (COEF_FRAC - 1));
+  wire signed [19:0] corr_q = corr_sum[35:COEF_FRAC];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      out_i     <= 16'sd0;
+      out_q     <= 16'sd0;
+    end else begin
+      out_valid <= mul_valid;
+      if (mul_valid) begin
+        out_i <= mul_i;
+        out_q <= iq_en ? sat16(corr_q) : mul_q;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Statistics and loops
+  // ==========================================================================
+  // E[I^2] - E[Q^2] drives the gain, E[IQ] drives the phase term
+  reg               stat_valid;
+  reg signed [32:0] stat_pow;
+  reg signed [31:0] stat_cross;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_valid <= 1'b0;
+      stat_pow   <= 33'sd0;
+      stat_cross <= 32'sd0;
+    end else begin
+      stat_valid <= out_valid;
+      if (out_valid) begin
+        stat_pow   <= out_i * out_i - out_q * out_q;
+        stat_cross <= out_i * out_q;
+      end
+    end
+  end
+
+  // loop constant 2^-(iq_shift + 4)
+  wire [4:0] iq_shift_eff = {1'b0, iq_shift} + IQ_SH_BASE[4:0];
+  wire signed [IQ_ACC_W-1:0] gain_step = $signed(
+      {{(IQ_ACC_W - 33) {stat_pow[32]}}, stat_pow}
+  ) >>> iq_shift_eff;
+  wire signed [IQ_ACC_W-1:0] phase_step = $signed(
+      {{(IQ_ACC_W - 32) {stat_cross[31]}}, stat_cross}
+  ) >>> iq_shift_eff;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_acc_q  <= IQ_ONE;
+      phase_acc_q <= {IQ_ACC_W{1'b0}};
+    end else if (restart) begin
+      gain_acc_q  <= IQ_ONE;
+      phase_acc_q <= {IQ_ACC_W{1'b0}};
+    end else if (stat_valid && iq_en && !freeze) begin
+      gain_acc_q  <= gain_acc_q + gain_step;
+      phase_acc_q <= phase_acc_q + phase_step;
+    end
+  end
+
+endmodule

@@ -1,0 +1,163 @@
+// ============================================================================
+// bol_adc_fifo.v : ADC to core clock crossing FIFO
+// ============================================================================
+module bol_adc_fifo #(
+    parameter DATA_W = 24,
+    parameter ADDR_W = 3
+) (
+    input  wire              wr_clk,
+    input  wire              wr_rst_n,
+    input  wire [DATA_W-1:0] wr_data,
+    input  wire              rd_clk,
+    input  wire              rd_rst_n,
+    input  wire              rd_en,
+    output wire              rd_valid,
+    output wire [DATA_W-1:0] rd_data,
+    output wire              rd_arrival,
+    output wire              rd_ovf
+);
+
+  localparam DEPTH = 1 << ADDR_W;
+  localparam PTR_W = ADDR_W + 1;
+
+  // ==========================================================================
+  // Resets
+  // ==========================================================================
+  // Either reset asserts both sides at once, so a reset of one domain alone
+  // flushes the whole FIFO. Each side is released in its own clock domain.
+  wire both_rst_n = wr_rst_n & rd_rst_n;
+  wire wr_side_rst_n;
+  wire rd_side_rst_n;
+  wire rd_alive_wr;
+
+  bol_rst_sync u_rst_wr (
+      .clk      (wr_clk),
+      .rst_n_in (both_rst_n),
+      .rst_n_out(wr_side_rst_n)
+  );
+
+  bol_rst_sync u_rst_rd (
+      .clk      (rd_clk),
+      .rst_n_in (both_rst_n),
+      .rst_n_out(rd_side_rst_n)
+  );
+
+  // The write side waits until the read side is out of reset. The read-side
+  // reset is sampled here as data on purpose.
+  /* verilator lint_off SYNCASYNCNET */
+  bol_sync2 #(
+      .WIDTH      (1),
+      .RESET_VALUE(0)
+  ) u_sync_alive (
+      .clk  (wr_clk),
+      .rst_n(wr_side_rst_n),
+      .d    (rd_side_rst_n),
+      .q    (rd_alive_wr)
+  );
+
+  // ==========================================================================
+  // Write side
+  // ==========================================================================
+  reg [DATA_W-1:0] mem_q[0:DEPTH-1];
+  reg [DATA_W-1:0] in_data_q;
+  reg in_valid_q;
+  reg [PTR_W-1:0] wptr_bin_q;
+  reg [PTR_W-1:0] rptr_gray_q;
+  reg [PTR_W-1:0] wptr_gray_q;
+  reg ovf_toggle_q;
+  wire [PTR_W-1:0] rptr_gray_wr;
+
+  wire [PTR_W-1:0] wptr_bin_next = wptr_bin_q + 1'b1;
+  wire wr_full = (wptr_gray_q == {~rptr_gray_wr[PTR_W-1:PTR_W-2], rptr_gray_wr[PTR_W-3:0]});
+  wire wr_push = in_valid_q & ~wr_full;
+  wire wr_drop = in_valid_q & wr_full;
+
+  // input register, no reset on data
+  always @(posedge wr_clk) begin
+    in_data_q <= wr_data;
+  end
+
+  always @(posedge wr_clk) begin
+    if (wr_push) mem_q[wptr_bin_q[ADDR_W-1:0]] <= in_data_q;
+  end
+
+  always @(posedge wr_clk or negedge wr_side_rst_n) begin
+    if (!wr_side_rst_n) begin
+      in_valid_q   <= 1'b0;
+      wptr_bin_q   <= {PTR_W{1'b0}};
+      wptr_gray_q  <= {PTR_W{1'b0}};
+      ovf_toggle_q <= 1'b0;
+    end else begin
+      in_valid_q <= rd_alive_wr;
+      if (wr_push) begin
+        wptr_bin_q  <= wptr_bin_next;
+        wptr_gray_q <= wptr_bin_next ^ (wptr_bin_next >> 1);
+      end
+      if (wr_drop) ovf_toggle_q <= ~ovf_toggle_q;
+    end
+  end
+
+  bol_sync2 #(
+      .WIDTH      (PTR_W),
+      .RESET_VALUE(0)
+  ) u_sync_rptr (
+      .clk  (wr_clk),
+      .rst_n(wr_side_rst_n),
+      .d    (rptr_gray_q),
+      .q    (rptr_gray_wr)
+  );
+
+  // ==========================================================================
+  // Read side
+  // ==========================================================================
+  reg  [PTR_W-1:0] rptr_bin_q;
+  reg  [PTR_W-1:0] wptr_gray_seen_q;
+  reg              ovf_toggle_seen_q;
+  wire [PTR_W-1:0] wptr_gray_rd;
+  wire             ovf_toggle_rd;
+
+  wire [PTR_W-1:0] rptr_bin_next = rptr_bin_q + 1'b1;
+  wire             rd_pop = rd_en & rd_valid;
+
+  assign rd_valid   = (rptr_gray_q != wptr_gray_rd);
+  assign rd_data    = mem_q[rptr_bin_q[ADDR_W-1:0]];
+  assign rd_arrival = (wptr_gray_rd != wptr_gray_seen_q);
+  assign rd_ovf     = (ovf_toggle_rd != ovf_toggle_seen_q);
+
+  always @(posedge rd_clk or negedge rd_side_rst_n) begin
+    if (!rd_side_rst_n) begin
+      rptr_bin_q        <= {PTR_W{1'b0}};
+      rptr_gray_q       <= {PTR_W{1'b0}};
+      wptr_gray_seen_q  <= {PTR_W{1'b0}};
+      ovf_toggle_seen_q <= 1'b0;
+    end else begin
+      if (rd_pop) begin
+        rptr_bin_q  <= rptr_bin_next;
+        rptr_gray_q <= rptr_bin_next ^ (rptr_bin_next >> 1);
+      end
+      wptr_gray_seen_q  <= wptr_gray_rd;
+      ovf_toggle_seen_q <= ovf_toggle_rd;
+    end
+  end
+
+  bol_sync2 #(
+      .WIDTH      (PTR_W),
+      .RESET_VALUE(0)
+  ) u_sync_wptr (
+      .clk  (rd_clk),
+      .rst_n(rd_side_rst_n),
+      .d    (wptr_gray_q),
+      .q    (wptr_gray_rd)
+  );
+
+  bol_sync2 #(
+      .WIDTH      (1),
+      .RESET_VALUE(0)
+  ) u_sync_ovf (
+      .clk  (rd_clk),
+      .rst_n(rd_side_rst_n),
+      .d    (ovf_toggle_q),
+      .q    (ovf_toggle_rd)
+  );
+
+endmodule

@@ -1,0 +1,146 @@
+// ============================================================================
+// bol_rsmp.v : derotator, channel filter and Farrow resampler
+// ============================================================================
+module bol_rsmp (
+    input  wire                 clk,
+    input  wire                 rst_n,
+    // the unit reads the NOMF and NOMT fields only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire        [1023:0] ctl_vec,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                 ctl_restart,
+    input  wire        [  47:0] ctl_frq_off,
+    input  wire signed [  31:0] trk_frq,
+    input  wire signed [  31:0] trk_tim,
+    input  wire                 tbl_req,
+    input  wire                 tbl_we,
+    input  wire        [   3:0] tbl_id,
+    input  wire        [  14:0] tbl_addr,
+    input  wire        [  31:0] tbl_wdata,
+    output wire                 tbl_ack,
+    output wire        [  31:0] tbl_rdata,
+    input  wire                 in_valid,
+    output wire                 in_ready,
+    input  wire signed [  15:0] in_i,
+    input  wire signed [  15:0] in_q,
+    output wire                 rsmp_valid,
+    input  wire                 rsmp_ready,
+    output wire signed [  11:0] rsmp_i,
+    output wire signed [  11:0] rsmp_q,
+    output wire        [  31:0] rsmp_sidx,
+    output wire        [  63:0] rsmp_stat
+);
+
+  `include "bol_defs.vh"
+  `include "bol_regs.vh"
+
+  localparam PH_OUT_W = 24;
+
+  // ==========================================================================
+  // Frequency word and timing step
+  // ==========================================================================
+  // Both are registered sums, so a change of a loop correction alters the
+  // rate from the next sample and never steps the accumulated phase.
+  reg  [FRQ_W-1:0] freq_word_q;
+  reg  [FRQ_W-1:0] tim_step_q;
+
+  wire [FRQ_W-1:0] ctl_nomf = ctl_vec[CTL_NOMF_LSB+:FRQ_W];
+  wire [FRQ_W-1:0] ctl_nomt = ctl_vec[CTL_NOMT_LSB+:FRQ_W];
+  wire [FRQ_W-1:0] trk_frq_ext = {{(FRQ_W - TRK_FRQ_W) {trk_frq[TRK_FRQ_W-1]}}, trk_frq};
+  wire [FRQ_W-1:0] trk_tim_ext = {{(FRQ_W - TRK_FRQ_W) {trk_tim[TRK_FRQ_W-1]}}, trk_tim};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq_word_q <= {FRQ_W{1'b0}};
+      tim_step_q  <= {FRQ_W{1'b0}};
+    end else begin
+      freq_word_q <= ctl_nomf + ctl_frq_off + trk_frq_ext;
+      tim_step_q  <= ctl_nomt + trk_tim_ext;
+    end
+  end
+
+  // ==========================================================================
+  // Carrier phase and derotator
+  // ==========================================================================
+  reg         [FRQ_W-1:0] phase_acc_q;
+  wire                    cordic_valid;
+  wire signed [     17:0] cordic_i;
+  wire signed [     17:0] cordic_q;
+  wire                    filt_ready;
+  wire                    cordic_advance = ~cordic_valid | filt_ready;
+  wire                    in_take = in_valid & cordic_advance;
+
+  assign in_ready = cordic_advance;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) phase_acc_q <= {FRQ_W{1'b0}};
+    else if (ctl_restart) phase_acc_q <= {FRQ_W{1'b0}};
+    else if (in_take) phase_acc_q <= phase_acc_q + freq_word_q;
+  end
+
+  bol_rsmp_cordic u_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .advance  (cordic_advance),
+      .in_valid (in_valid),
+      .in_i     (in_i),
+      .in_q     (in_q),
+      .in_phase (phase_acc_q[FRQ_W-1-:PH_OUT_W]),
+      .out_valid(cordic_valid),
+      .out_i    (cordic_i),
+      .out_q    (cordic_q)
+  );
+
+  // ==========================================================================
+  // Channel filter
+  // ==========================================================================
+  wire               filt_valid;
+  wire signed [17:0] filt_i;
+  wire signed [17:0] filt_q;
+  wire               farrow_ready;
+
+  bol_rsmp_chfilt u_chfilt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .tbl_req  (tbl_req),
+      .tbl_we   (tbl_we),
+      .tbl_id   (tbl_id),
+      .tbl_addr (tbl_addr),
+      .tbl_wdata(tbl_wdata),
+      .tbl_ack  (tbl_ack),
+      .tbl_rdata(tbl_rdata),
+      .in_valid (cordic_valid),
+      .in_ready (filt_ready),
+      .in_i     (cordic_i),
+      .in_q     (cordic_q),
+      .out_valid(filt_valid),
+      .out_ready(farrow_ready),
+      .out_i    (filt_i),
+      .out_q    (filt_q)
+  );
+
+  // ==========================================================================
+  // Farrow resampler
+  // ==========================================================================
+  bol_rsmp_farrow u_farrow (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .restart  (ctl_restart),
+      .step     (tim_step_q),
+      .in_valid (filt_valid),
+      .in_ready (farrow_ready),
+      .in_i     (filt_i),
+      .in_q     (filt_q),
+      .out_valid(rsmp_valid),
+      .out_ready(rsmp_ready),
+      .out_i    (rsmp_i),
+      .out_q    (rsmp_q),
+      .out_sidx (rsmp_sidx)
+  );
+
+  // ==========================================================================
+  // Status word
+  // ==========================================================================
+  assign rsmp_stat = {tim_step_q[FRQ_W-1:16], freq_word_q[FRQ_W-1:16]};
+
+endmodule
