@@ -1,0 +1,168 @@
+=====================================
+bol_ctl: Acquisition and Lock Control
+=====================================
+
+1 Function
+==========
+
+``bol_ctl`` sequences the acquisition of one channel, declares lock, detects
+loss of lock and restarts the channel without a reset. It enables the other
+units step by step, loads the frequency offset measured from P1 and gathers
+the channel's event pulses. The ports follow the ``u_ctl`` instance of
+``bol_demod``.
+
+The settle times are build parameters, listed below.
+
+===============  ========  ==========================================================
+Parameter        Default   Use
+===============  ========  ==========================================================
+``RESTART_CYC``  64        cycles held in RESTART before AGC
+``AGC_CYC``      65,536    cycles of fast AGC before the P1 or guard search
+``TRACK_CYC``    65,536    cycles of loop tracking before P2 or TPS cells are used
+===============  ========  ==========================================================
+
+2 States
+========
+
+The machine leaves IDLE only while ``CTL_RUN`` is high, and returns to IDLE
+whenever it is low. The states and their exits are listed below.
+
+=============  ===========================================  =================================
+State          Outputs                                      Exit
+=============  ===========================================  =================================
+IDLE           none                                         ``CTL_RUN`` high
+RESTART        ``ctl_restart`` pulse on entry, ``ctl_gen``  settle time over and
+               stepped, ``ctl_agc_fast``                    ``adc_sig_present`` high
+AGC            ``ctl_agc_fast``                             settle time over, to P1_SEARCH
+                                                            (T2) or GI (DVB-T)
+P1_SEARCH      ``ctl_p1_en``                                decoded T2 P1 (``p1_dec_ok``)
+P1_OFFSET      ``ctl_p1_en``, offset multiply               offset loaded, to WAIT_CFG
+WAIT_CFG       ``ctl_p1_en``                                ``csr_cfg_loaded``, to GI (T2)
+                                                            or WINDOWS (DVB-T)
+GI             ``ctl_gi_en``                                ``gi_found_valid``, to WINDOWS
+                                                            (T2) or WAIT_CFG (DVB-T)
+WINDOWS        ``ctl_win_en``, ``ctl_cp_en``                ``trk_cp_valid`` with ``trk_cp_ok``
+TRACK          as WINDOWS and ``ctl_trk_en``                settle time over
+WAIT_L1        as TRACK                                     ``csr_cfg_loaded`` with
+                                                            ``CFG_LDATA`` non-zero
+LOCK           as TRACK and ``ctl_out_en``                  loss of lock
+=============  ===========================================  =================================
+
+``ctl_acq`` is high in every state but LOCK. Events of P1 seen in IDLE,
+RESTART and AGC are discarded. ``ctl_p1_en`` stays high from P1_SEARCH on for
+T2, so P1 keeps feeding the frame flywheel, and is never raised for DVB-T.
+WAIT_L1 and LOCK check ``CFG_LDATA`` one cycle after ``csr_cfg_loaded``, once
+the bank switch has reached ``cfg_vec``.
+
+3 Offset
+========
+
+The offset is loaded as
+
+    ctl_frq_off = floor((p1_dec_int * 2^15 + p1_dec_frac) * CTL_P1SP / 2^15)
+
+in 48 bits. The 24-bit signed total is multiplied by the 48-bit spacing one
+16-bit slice at a time, with the slice product and the accumulation in
+separate register stages, and the result is loaded within six cycles of the
+decode. The only quantization is the floor of the final shift, below one LSB
+of the derotator word. ``ctl_frq_off`` returns to zero at every restart.
+
+4 Timeouts and Loss of Lock
+===========================
+
+Both timeouts count in units of 65,536 cycles from a shared prescaler, so a
+timeout fires between ``T - 1`` and ``T`` units after its start, and a value of
+zero disables it. The conditions below restart the channel from RESTART.
+
+==================================  ================================================
+Condition                           Events
+==================================  ================================================
+``CTL_TOUT_P1`` in P1_SEARCH        ``EV_TIMEOUT``, search continues, no restart
+``CTL_TOUT_LOCK`` from the end of   ``EV_TIMEOUT``, ``EV_LOSS``
+the P1 search (T2) or AGC (DVB-T)
+to LOCK
+``CTL_LOSS`` consecutive            ``EV_LOSS``; a decoded T2 P1 clears the count,
+``gi_ev_p1_miss`` at T2 lock        zero disables
+``trk_collapse`` in TRACK, WAIT_L1  ``EV_LOSS``
+or LOCK
+decoded T2 P1 of another FFT size   ``EV_LOSS``
+or S1 at lock
+``adc_sig_present`` falling         ``EV_SIG_LOSS``; RESTART then waits for the signal
+``csr_restart``                     none
+==================================  ================================================
+
+A restart pulses ``ctl_restart``, steps ``ctl_gen`` and clears the offset, so
+every loop returns to its nominal setting.
+
+5 FEF
+=====
+
+``gi_ev_fef`` sets ``ctl_trk_freeze`` until the next decoded T2 P1 or the next
+``gi_frame_start``. At lock ``ctl_fe_freeze`` follows it, so the front-end
+loops do not track the FEF part.
+
+6 Events and Status
+===================
+
+``ctl_ev`` carries one-cycle pulses, registered one cycle after their cause.
+
+=================  ==============================================================
+Event              Cause
+=================  ==============================================================
+``EV_P1_FOUND``    decoded P1 after AGC
+``EV_P1_MISS``     ``gi_ev_p1_miss`` at lock
+``EV_GI_FOUND``    ``gi_found_valid`` in GI
+``EV_LOCK``        entry into LOCK
+``EV_LOSS``        loss of lock (section 4)
+``EV_TIMEOUT``     either timeout
+``EV_FEF``         ``gi_ev_fef`` after the P1 search
+``EV_OVERRUN``     ``fft_drop``
+``EV_DEADLINE``    ``fft_late``
+``EV_DISCONT``     ``cell_discont``
+``EV_FIFO_OVF``    ``adc_ev_ovf``
+``EV_P1_BAD``      failed P1 decode after AGC
+``EV_CFG_LOAD``    ``csr_cfg_loaded``
+``EV_CP_FOUND``    ``trk_cp_valid`` with ``trk_cp_ok`` in WINDOWS
+``EV_L1_READY``    entry into WAIT_L1
+``EV_SIG_LOSS``    ``adc_sig_present`` falling while running
+=================  ==============================================================
+
+The fields of ``ctl_stat`` are listed below.
+
+==========  ================================================================
+Bits        Field
+==========  ================================================================
+3:0         state, in the order of section 2 from IDLE = 0 to LOCK = 10
+4           locked
+5           FEF freeze
+6           DVB-T
+10:8        S1 of the acquired P1
+13:11       S2[3:1] of the acquired P1
+15:14       ``ctl_gen``
+23:16       consecutive P1 misses
+31:24       restarts since reset
+39:32       last P1 integer offset
+55:40       last P1 fractional offset
+==========  ================================================================
+
+7 Tests
+=======
+
+The tests are registered in ``dv/unit/ctl/tests.txt``.
+``dv/checkers/ctl_chk.sv`` is bound to ``bol_ctl`` and checks the state
+encoding, the restart pulse and generation step, IDLE without ``CTL_RUN``, the
+cleared offset at restart and the consistency of the enables.
+
+===========================  ================================================================
+Test                         Content
+===========================  ================================================================
+``ctl_sequence``             every state and every event visited, the P1 decode during AGC
+                             discarded, a failed decode, the offset against an independent
+                             128-bit model for five offsets, loss on misses with a good P1
+                             between, P1 of another size and another S1, CP collapse, loss
+                             of signal held until it returns, both timeouts, host restart,
+                             ``CTL_RUN`` low, the DVB-T sequence, reset in mid-sequence with
+                             a decode in the first cycle after it
+``ctl_sequence_verilator``   the same in Verilator
+``ctl_random_init``          the same from a random initial state of ``bol_ctl``
+===========================  ================================================================

@@ -1,0 +1,307 @@
+==========================================
+bol_gi: Guard Interval, Ring and Windows
+==========================================
+
+1 Function
+==========
+
+``bol_gi`` holds a channel's sample ring, measures the guard-interval metric
+during acquisition and runs the frame timing that places every FFT window and
+requests one data job per symbol. It consists of three blocks.
+
+==================  ==========================================================
+Block               Function
+==================  ==========================================================
+``bol_gi_ring``     four-bank ring, write port, metric and transform reads
+``bol_gi_metric``   guard-interval metric over up to eight hypotheses
+``bol_gi_win``      frame flywheel, P1 gate, windows, job tags
+==================  ==========================================================
+
+The ports follow the ``u_gi`` instance of ``bol_demod``. The only parameter is
+``MAX_FFT_LOG2``.
+
+2 Sample Ring
+=============
+
+2.1 Write
+---------
+
+Every accepted sample is registered and written in the following cycle into
+bank ``sidx % 4`` at word ``(sidx / 4) % (MAX_FFT / 2)``. Each bank is a
+``bol_ram_sp`` of ``MAX_FFT / 2`` words of 24 bits (``{q, i}``). ``gi_widx``
+is the index of the last written sample plus one.
+
+``smp_ready`` is low only while the metric sequences the reads of the previous
+sample, 3 cycles per active hypothesis, one per inactive one and two more.
+With eight hypotheses this stays below the 33 cycles of the elementary rate,
+and the bound checker asserts that a beat arriving 32 or more cycles after the
+previous one is taken.
+
+2.2 Read arbitration
+--------------------
+
+The banks serve three requesters with a fixed priority, listed below.
+
+==========  ==================  =============================================
+Priority    Requester           Access
+==========  ==================  =============================================
+1           ring write          one bank, the cycle after the sample is taken
+2           metric read         one sample, while ``ctl_gi_en`` is high
+3           transform read      four consecutive samples (``rr_*``)
+==========  ==================  =============================================
+
+``rr_gnt`` is withheld in any cycle that writes or that carries a metric read.
+Otherwise the request is granted in its own cycle and ``rr_valid`` follows
+exactly ``RING_RD_LAT`` = 2 cycles later. A read starting at index ``s``
+addresses bank ``b`` at word ``s / 4`` plus one when ``b < s % 4``, and the
+outputs are rotated by ``s % 4`` in the register stage. The metric reads only
+while the channel has no windows enabled, so it costs the transform port
+nothing in normal operation.
+
+3 Guard-Interval Metric
+=======================
+
+3.1 Algorithm
+-------------
+
+For each hypothesis ``h`` (FFT size ``N``, guard ``N_G``) the metric of the
+adaptive guard-interval synchronization reference (section 3) is evaluated
+at every sample ``m``::
+
+    P(m) = sum_{k=m-L+1}^{m} r_k conj(r_{k-N})
+    E(m) = sum_{k=m-L+1}^{m} |r_k|^2 + |r_{k-N}|^2
+    M(m) = |P(m)| - rho / 2 * E(m)
+
+``L`` is the filter length, initially ``N_G``. The sums are kept as sliding
+sums. Each sample adds the new term from the incoming sample and
+``r[m-N]``, and subtracts the term leaving the window, recomputed from
+``r[m-L]`` and ``r[m-L-N]`` read back from the ring. After a clear the sums
+fill for ``L`` samples before anything is subtracted, and only full sums take
+part in the peak search.
+
+The samples are cut into periods of ``N + N_G`` from the first sample the
+hypothesis processes. The first maximum of ``M`` in each period (strictly
+greater) is the period's peak. A period whose every sample had a full sum is
+evaluated as follows.
+
+1. The normalized peak ``q = 2 |P| / E`` is formed in Q0.12 by a 13-step
+   restoring division, saturated at 4,095 (0 when ``E`` is zero).
+2. ``rho`` is the running average of ``q``. The first evaluation sets it, and
+   later ones move it by ``(q - rho) >> s`` with ``s`` the smaller of
+   ``floor(log2(n))`` and ``CTL_GIAVG``, ``n`` being the number of earlier
+   evaluations. The average therefore grows to ``2^CTL_GIAVG`` symbols.
+3. If ``rho`` is below ``CTL_GITHR`` and ``L`` is above ``N_G / 4``, ``L`` is
+   reduced by ``N_G / 8`` (at least 1, never below ``N_G / 4``), the sums are
+   cleared and the consistency history is dropped. This is the adaptive filter
+   length of the reference, which shortens the window when ISI lowers the peak.
+4. Otherwise the peak is consistent when it lies within ``N_G / 4`` of the
+   previous peak plus ``N + N_G``. A consistent peak with ``q >= CTL_GITHR``
+   is a hit, and the second hit in a row declares the hypothesis found.
+
+The first hypothesis to be found pulses ``gi_found_valid`` with its guard,
+``log2(N)`` and ``gi_found_sidx = peak + N_G - L + 1``, the start of the
+symbol that follows the peak. A wrong guard gives a period that does not match
+the symbol, so its peaks drift and are never consistent.
+
+``CTL_GIHYP`` words ``0`` to ``CTL_GIN - 1`` with a non-zero guard are used.
+For T2 only hypotheses whose size equals the size from S2 of the last decoded
+P1 are active. For DVB-T (``CFG_DVBT``) all are. The set is fixed when
+``ctl_gi_en`` rises, which also clears every sum and average. A hypothesis
+starts only once the ring has been written ``N + N_G`` times since reset or
+restart, so the metric never reads a ring word before it is written.
+
+3.2 Pipeline
+------------
+
+The read sequencer issues the three reads of each active hypothesis in turn.
+Each read carries its hypothesis and slot to the return, and the arithmetic
+runs in seven stages.
+
+======  ====================================================================
+Stage   Operation
+======  ====================================================================
+C0      collect ``r[m-N]``, ``r[m-L]``, ``r[m-L-N]`` with the sample
+C1      eight 12 x 12 products and four squared magnitudes
+C2      new and leaving terms of ``P`` and ``E``
+C3      sliding sums, 40 bits, read-modify-write of the hypothesis entry
+C4      ``|Re|``, ``|Im|`` ordered, ``rho x E`` in two 12 x 20 products
+C5      magnitude approximation, weight ``rho E / 2``
+C6      metric ``M``
+C7      peak and period bookkeeping, evaluation request
+======  ====================================================================
+
+Each hypothesis entry is touched in one stage only, so samples may overlap in
+the pipeline. Evaluations are served one at a time, lowest hypothesis first,
+in 16 cycles each.
+
+3.3 Fixed point
+---------------
+
+The quantization points of the metric are listed below. The figures come from
+the tests of section 6, which compare the quality of every evaluated peak
+with a floating-point ``2|P|/E`` over the same samples.
+
+========================  ==========  ==============  ===========  ===================================  ==========================
+Point                     Width       Rounding        Saturation   Measured against float               Test
+========================  ==========  ==============  ===========  ===================================  ==========================
+products and terms        25 bits     exact           none         exact                                all metric tests
+sliding sums              40 bits     exact           none (1)     exact                                all metric tests
+``|P|``                   40 bits     approximation   none         within 3 % by construction           not measured alone
+weight ``rho E / 2``      40 bits     floor           none         not measured                         not measured
+quality ``q``             Q0.12       floor           4,095        0.0028 (AWGN 15 dB), 0.0074 (3 dB)   ``gi_metric_dvbt_awgn``, ``gi_metric_dvbt_2k_low_snr``
+average ``rho``           Q0.12       floor shift     none         not measured                         not measured
+========================  ==========  ==============  ===========  ===================================  ==========================
+
+(1) 8,192 terms of at most 2^24 fit in 37 bits.
+
+4 Frame Timing and Windows
+==========================
+
+4.1 Symbols and jobs
+--------------------
+
+A frame starts at a sample ``f`` (T2: decoded P1 plus 2,048; DVB-T: the
+guard-interval result). Symbol ``k`` starts at ``f + k (N + N_G)`` and its
+window at ``f + k (N + N_G) + N_G - CTL_WADV + offset``. Once ``gi_widx`` has
+passed the window end, the job is requested with the tag fields below.
+
+===============  ==============================================================
+Field            Value
+===============  ==============================================================
+``JT_CH``        ``ch_id``
+``JT_KIND``      ``KIND_DATA``
+``JT_LOG2``      size from S2 (acquisition), ``CFG_LOG2`` (locked), or the
+                 guard-interval result (DVB-T acquisition)
+``JT_FRM``       frame counter, stepped at every frame start
+``JT_SYM``       ``k``, 0 for the first P2 symbol
+``JT_STYPE``     P2 for ``k < N_P2``, FC for the last symbol of a locked frame
+                 with ``CFG_FC``, DATA otherwise, TDATA for DVB-T
+``JT_BANK``      ``cfg_bank`` latched two cycles after the frame start pulse
+``JT_WSTART``    window start
+``JT_WOFF``      offset in force when the window was computed
+``JT_GI``        guard in use
+``JT_DISC``      first job after reset, restart, a skipped window or a
+                 cancelled stretch
+``JT_BUDGET``    ``(N + N_G) * CTL_CPS >> 8``, saturated to 24 bits
+``JT_GEN``       ``ctl_gen``
+``JT_BIN0``      ``(-(K_total - 1)/2 - CTL_CPRNG) mod N``
+``JT_NOUT``      ``K_total + 2 CTL_CPRNG``
+``JT_K0``        ``-CTL_CPRNG``
+``JT_FRAC``      0
+===============  ==============================================================
+
+``trk_win_valid`` replaces the offset. The window of the next symbol not yet
+requested is recomputed with it, so a job carries the offset that placed it.
+
+A window that ended more than ``MAX_FFT`` samples before ``gi_widx`` is
+skipped and the next job carries ``JT_DISC``. This happens only when the
+frame timing starts from an old reference or the job port has been held for
+a long time.
+
+4.2 Acquisition
+---------------
+
+While the configuration bank has ``CFG_LDATA`` zero, every decoded T2 P1
+restarts the frame, and symbols are counted with no end. When windows are
+enabled, the frame starts from the last decoded P1 (T2) or the guard-interval
+result (DVB-T). A detected P1 holds every window that reaches past its start
+until the decode arrives. A decoded FEF P1 stops the windows until the next
+decoded T2 P1.
+
+In DVB-T the first frame alignment comes from the firmware. When the bank
+changes during acquisition, the next symbol becomes symbol 0 of a frame and
+the frame timing restarts there.
+
+4.3 Flywheel at lock
+--------------------
+
+A frame that starts with ``CFG_LDATA`` non-zero in the bank is locked. It
+ends after ``N_P2 + L_data`` symbols, where the next P1 is expected at ``e``.
+After ``CFG_FEFINT`` locked T2 frames the slot at ``e`` is a FEF slot. The
+outcomes at the gate are listed below. The gate accepts a decoded P1 within
+``e +- N_G`` and closes when ``gi_widx`` passes ``e + N_G + 4,608`` (P1 length,
+P1 job budget and a margin of 512 samples). Until the decision every window of
+the next frame is held.
+
+=========================================  ===================================================
+P1 outcome inside the gate                 Action
+=========================================  ===================================================
+decoded T2 P1 of the locked size           frame restarts from this P1
+decoded FEF P1                             ``gi_ev_fef``, no windows until the T2 gate at
+                                           P1 + ``CFG_FEFLEN``
+decoded P1 of another size, failed decode  no action until the gate closes
+gate closes, T2 slot                       ``gi_ev_p1_miss``, frame starts at ``e + 2,048``,
+                                           held windows released
+gate closes, FEF slot                      ``gi_ev_p1_miss`` and ``gi_ev_fef``, no windows until
+                                           the T2 gate at ``e + CFG_FEFLEN``
+=========================================  ===================================================
+
+A DVB-T locked frame restarts every ``L_data`` symbols.
+
+5 Status
+========
+
+The fields of ``gi_stat`` are listed below.
+
+==========  ================================================================
+Bits        Field
+==========  ================================================================
+11:0        quality ``q`` of the peak that declared the guard
+18:16       hypothesis found
+19          guard found
+20          current frame locked
+23:21       frame state (0 idle, 1 start, 2 run, 3 gate, 4 wait for T2 P1)
+31:24       frame counter
+43:32       symbol counter
+59:44       window offset
+63:60       ``log2(N)`` of the guard found
+==========  ================================================================
+
+6 Tests
+=======
+
+The tests are registered in ``dv/unit/gi/tests.txt``. Every testbench has a
+cycle watchdog. ``dv/checkers/gi_chk.sv`` is bound to ``bol_gi`` in the ring
+and metric tests and checks the sample rate, the write priority, the read
+latency, the write index, the job hold and the pulse widths.
+
+=================================  ==========================================================
+Test                               Content
+=================================  ==========================================================
+``gi_ring``                        40,000 samples at 33 to 40 cycles, random transform reads
+                                   against a reference model of the ring contents, metric
+                                   reads with four hypotheses, reset in mid-traffic with a
+                                   read request in the first cycle after it
+``gi_ring_verilator``              the same in Verilator (random initial state)
+``gi_ring_random_init``            the same from a random initial state of ``bol_gi``
+``gi_win``                         ``bol_gi_win`` with a job port ready two cycles in three:
+                                   two acquisition frames (a window held by a detected P1),
+                                   lock with the bank latched per frame, T2 slot with a
+                                   decoded P1, FEF slot with a decoded FEF P1, missed P1 in a
+                                   T2 slot with held windows, P1 of another size, missed P1
+                                   in a FEF slot, offsets set twice to the same value and
+                                   then changed, reset with a decode in the first cycle after
+                                   it. Every tag field is checked.
+``gi_win_verilator``               the same in Verilator (random initial state)
+``gi_win_random_init``             the same from a random initial state of ``bol_gi_win``
+``gi_metric_*``                    NumPy stimulus, every period evaluation (hypothesis,
+                                   ``q``, peak index, ``L``, ``rho``) and the result compared
+                                   with the bit-exact model ``dv/unit/gi/gi_metric_model.py``
+=================================  ==========================================================
+
+The metric cases are listed below with the figures measured by the last run.
+
+======================  ==============================================  =========================
+Case                    Signal and hypotheses                           Result
+======================  ==============================================  =========================
+``dvbt_awgn``           1K, 1/8, 15 dB, seven hypotheses of 1K and 2K   1K 1/8 found, q 0.964
+``dvbt_2k_low_snr``     2K, 1/32, 3 dB, six hypotheses                  2K 1/32 found, q 0.751
+``dvbt_echo_adapt``     1K, 1/4, 0.9 echo at 200 samples                ``L`` shrinks 256 to 96,
+                                                                        1K 1/4 found, q 0.877
+``t2_confirm``          1K, 1/4, 12 dB, S2 gives 1K, 2K hypotheses      only 1K hypotheses run,
+                        listed                                          1K 1/4 found, q 0.948
+======================  ==============================================  =========================
+
+The metric is not tested with eight hypotheses at the full elementary rate,
+and the offset restart of the DVB-T frame alignment and the skipped-window
+rule are not exercised by any test.

@@ -1,0 +1,79 @@
+// ============================================================================
+// ctl_chk.sv : bound assertions for the acquisition state machine
+// ============================================================================
+module ctl_chk (
+    input wire        clk,
+    input wire        rst_n,
+    input wire [ 3:0] state_q,
+    input wire        run,
+    input wire        ctl_restart,
+    input wire [ 1:0] ctl_gen,
+    input wire        ctl_acq,
+    input wire        ctl_out_en,
+    input wire        ctl_win_en,
+    input wire        ctl_trk_en,
+    input wire        ctl_gi_en,
+    input wire [47:0] ctl_frq_off,
+    input wire [15:0] ctl_ev
+);
+
+  localparam [3:0] S_IDLE = 4'd0;
+  localparam [3:0] S_RESTART = 4'd1;
+  localparam [3:0] S_LOCK = 4'd10;
+
+  // legal encoding
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q <= S_LOCK);
+
+  // restart is a pulse and steps the generation
+  a_restart_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_restart |=> !ctl_restart);
+  a_gen_step :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_restart |-> ctl_gen == $past(
+      ctl_gen
+  ) + 2'd1);
+  a_gen_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !ctl_restart && $past(
+      rst_n
+  ) |-> ctl_gen == $past(
+      ctl_gen
+  ));
+
+  // only run leaves idle
+  a_idle_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state_q == S_IDLE) && !run |=> state_q == S_IDLE);
+
+  // the offset is nominal after every restart
+  a_offset_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_restart |-> ctl_frq_off == 48'd0);
+
+  // acquisition flag and output enable are complements
+  a_acq_out :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> ctl_acq == !ctl_out_en);
+  a_out_needs_loops :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_out_en |-> ctl_win_en && ctl_trk_en);
+  a_gi_not_windows :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ctl_gi_en && ctl_win_en));
+
+  // a restart pulse leaves the RESTART state entered
+  a_restart_state :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_restart |-> state_q == S_RESTART);
+
+endmodule
+
+bind bol_ctl ctl_chk u_ctl_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .state_q    (state_q),
+    .run        (run),
+    .ctl_restart(ctl_restart),
+    .ctl_gen    (ctl_gen),
+    .ctl_acq    (ctl_acq),
+    .ctl_out_en (ctl_out_en),
+    .ctl_win_en (ctl_win_en),
+    .ctl_trk_en (ctl_trk_en),
+    .ctl_gi_en  (ctl_gi_en),
+    .ctl_frq_off(ctl_frq_off),
+    .ctl_ev     (ctl_ev)
+);

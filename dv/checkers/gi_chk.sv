@@ -1,0 +1,105 @@
+// ============================================================================
+// gi_chk.sv : bound assertions for the ring, metric and windows
+// ============================================================================
+module gi_chk (
+    input wire         clk,
+    input wire         rst_n,
+    input wire         ctl_restart,
+    input wire         smp_valid,
+    input wire         smp_ready,
+    input wire         wr_valid_q,
+    input wire [ 31:0] wr_sidx_q,
+    input wire         rr_req,
+    input wire [ 31:0] rr_sidx,
+    input wire         rr_gnt,
+    input wire         rr_valid,
+    input wire         mr_req,
+    input wire         mr_gnt,
+    input wire [ 31:0] gi_widx,
+    input wire         gi_job_valid,
+    input wire         gi_job_ready,
+    input wire [183:0] gi_job_tag,
+    input wire         gi_frame_start,
+    input wire         gi_found_valid,
+    input wire         gi_ev_p1_miss,
+    input wire         gi_ev_fef
+);
+
+  // elementary rate: 33.3 core cycles a sample, so a beat 32 cycles after the
+  // previous one must be taken
+  localparam RATE_CYC = 32;
+
+  integer since_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_q <= RATE_CYC;
+    else if (smp_valid && smp_ready) since_q <= 0;
+    else if (since_q < RATE_CYC) since_q <= since_q + 1;
+  end
+
+  a_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   smp_valid && (since_q >= RATE_CYC) |-> smp_ready);
+
+  // ring port: writes first, reads answered two cycles after the grant
+  a_no_grant_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n) rr_gnt |-> !wr_valid_q && rr_req);
+  a_metric_first :
+  assert property (@(posedge clk) disable iff (!rst_n) rr_gnt |-> !mr_req);
+  a_metric_gnt :
+  assert property (@(posedge clk) disable iff (!rst_n) mr_gnt |-> !wr_valid_q && mr_req);
+  a_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) rr_gnt |-> ##2 rr_valid);
+  a_read_origin :
+  assert property (@(posedge clk) disable iff (!rst_n) rr_valid |-> $past(
+      rr_gnt, 2
+  ) && $past(
+      rst_n, 2
+  ));
+  a_write_index :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid_q |=> gi_widx == $past(
+      wr_sidx_q
+  ) + 32'd1);
+
+  // job request holds with its tag until taken
+  a_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gi_job_valid && !gi_job_ready |=> ctl_restart || (gi_job_valid
+                   && $stable(
+      gi_job_tag
+  )));
+
+  // pulses
+  a_frame_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) gi_frame_start |=> !gi_frame_start);
+  a_found_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) gi_found_valid |=> !gi_found_valid);
+  a_miss_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) gi_ev_p1_miss |=> !gi_ev_p1_miss);
+  a_fef_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) gi_ev_fef |=> !gi_ev_fef);
+
+endmodule
+
+bind bol_gi gi_chk u_gi_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ctl_restart   (ctl_restart),
+    .smp_valid     (smp_valid),
+    .smp_ready     (smp_ready),
+    .wr_valid_q    (wr_valid_q),
+    .wr_sidx_q     (wr_sidx_q),
+    .rr_req        (rr_req),
+    .rr_sidx       (rr_sidx),
+    .rr_gnt        (rr_gnt),
+    .rr_valid      (rr_valid),
+    .mr_req        (mr_req),
+    .mr_gnt        (mr_gnt),
+    .gi_widx       (gi_widx),
+    .gi_job_valid  (gi_job_valid),
+    .gi_job_ready  (gi_job_ready),
+    .gi_job_tag    (gi_job_tag),
+    .gi_frame_start(gi_frame_start),
+    .gi_found_valid(gi_found_valid),
+    .gi_ev_p1_miss (gi_ev_p1_miss),
+    .gi_ev_fef     (gi_ev_fef)
+);

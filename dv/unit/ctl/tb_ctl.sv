@@ -1,0 +1,412 @@
+// ============================================================================
+// tb_ctl.sv : acquisition state machine testbench
+// ============================================================================
+`timescale 1ns / 1ps
+module tb_ctl;
+
+  `include "bol_defs.vh"
+  `include "bol_regs.vh"
+
+  localparam RESTART_CYC = 8;
+  localparam AGC_CYC = 50;
+  localparam TRACK_CYC = 40;
+  localparam WATCHDOG = 2_000_000;
+
+  localparam S_IDLE = 0, S_RESTART = 1, S_AGC = 2, S_P1_SEARCH = 3, S_P1_OFFSET = 4;
+  localparam S_WAIT_CFG = 5, S_GI = 6, S_WINDOWS = 7, S_TRACK = 8, S_WAIT_L1 = 9, S_LOCK = 10;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #1.25 clk = ~clk;
+
+  reg [CTL_W-1:0] ctl_vec = '0;
+  reg [CFG_W-1:0] cfg_vec = '0;
+  reg csr_restart = 0, csr_cfg_loaded = 0, adc_sig_present = 1, adc_ev_ovf = 0;
+  reg p1_det_valid = 0, p1_dec_valid = 0, p1_dec_ok = 0, p1_dec_fef = 0;
+  reg [2:0] p1_dec_s1 = 0;
+  reg [3:0] p1_dec_s2 = 0;
+  reg signed [7:0] p1_dec_int = 0;
+  reg signed [15:0] p1_dec_frac = 0;
+  reg gi_found_valid = 0, gi_frame_start = 0, gi_ev_p1_miss = 0, gi_ev_fef = 0;
+  reg trk_cp_valid = 0, trk_cp_ok = 0, trk_collapse = 0;
+  reg fft_drop = 0, fft_late = 0, cell_discont = 0;
+
+  wire ctl_restart, ctl_agc_fast, ctl_fe_freeze, ctl_p1_en, ctl_gi_en, ctl_win_en;
+  wire ctl_cp_en, ctl_trk_en, ctl_trk_freeze, ctl_out_en, ctl_acq;
+  wire [ 1:0] ctl_gen;
+  wire [47:0] ctl_frq_off;
+  wire [15:0] ctl_ev;
+  wire [63:0] ctl_stat;
+
+  bol_ctl #(
+      .RESTART_CYC(RESTART_CYC),
+      .AGC_CYC    (AGC_CYC),
+      .TRACK_CYC  (TRACK_CYC)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctl_vec        (ctl_vec),
+      .cfg_vec        (cfg_vec),
+      .csr_restart    (csr_restart),
+      .csr_cfg_loaded (csr_cfg_loaded),
+      .adc_sig_present(adc_sig_present),
+      .adc_ev_ovf     (adc_ev_ovf),
+      .p1_det_valid   (p1_det_valid),
+      .p1_dec_valid   (p1_dec_valid),
+      .p1_dec_ok      (p1_dec_ok),
+      .p1_dec_s1      (p1_dec_s1),
+      .p1_dec_s2      (p1_dec_s2),
+      .p1_dec_fef     (p1_dec_fef),
+      .p1_dec_int     (p1_dec_int),
+      .p1_dec_frac    (p1_dec_frac),
+      .gi_found_valid (gi_found_valid),
+      .gi_frame_start (gi_frame_start),
+      .gi_ev_p1_miss  (gi_ev_p1_miss),
+      .gi_ev_fef      (gi_ev_fef),
+      .trk_cp_valid   (trk_cp_valid),
+      .trk_cp_ok      (trk_cp_ok),
+      .trk_collapse   (trk_collapse),
+      .fft_drop       (fft_drop),
+      .fft_late       (fft_late),
+      .cell_discont   (cell_discont),
+      .ctl_restart    (ctl_restart),
+      .ctl_gen        (ctl_gen),
+      .ctl_agc_fast   (ctl_agc_fast),
+      .ctl_fe_freeze  (ctl_fe_freeze),
+      .ctl_p1_en      (ctl_p1_en),
+      .ctl_gi_en      (ctl_gi_en),
+      .ctl_win_en     (ctl_win_en),
+      .ctl_cp_en      (ctl_cp_en),
+      .ctl_trk_en     (ctl_trk_en),
+      .ctl_trk_freeze (ctl_trk_freeze),
+      .ctl_out_en     (ctl_out_en),
+      .ctl_acq        (ctl_acq),
+      .ctl_frq_off    (ctl_frq_off),
+      .ctl_ev         (ctl_ev),
+      .ctl_stat       (ctl_stat)
+  );
+
+  // ==========================================================================
+  // Bookkeeping
+  // ==========================================================================
+  integer errors = 0;
+  integer cycle = 0;
+  integer ev_cnt[0:EV_W-1];
+  integer restarts = 0;
+  integer visited[0:15];
+  integer k;
+
+  initial begin
+    for (k = 0; k < EV_W; k = k + 1) ev_cnt[k] = 0;
+    for (k = 0; k < 16; k = k + 1) visited[k] = 0;
+  end
+
+  integer m;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $error("watchdog: no completion after %0d cycles", WATCHDOG);
+      $finish;
+    end
+    if (rst_n) begin
+      for (m = 0; m < EV_W; m = m + 1) if (ctl_ev[m]) ev_cnt[m] = ev_cnt[m] + 1;
+      if (ctl_restart) restarts = restarts + 1;
+      visited[ctl_stat[3:0]] = visited[ctl_stat[3:0]] + 1;
+    end
+  end
+
+  function automatic integer state();
+    state = ctl_stat[3:0];
+  endfunction
+
+  task automatic fail(input string what);
+    errors = errors + 1;
+    $display("ERROR t=%0d %s (state %0d)", cycle, what, state());
+  endtask
+
+  task automatic tick(input integer n = 1);
+    repeat (n) @(posedge clk);
+    #0.1;
+  endtask
+
+  task automatic expect_state(input integer st, input string what);
+    if (state() != st) fail($sformatf("%s: expected state %0d", what, st));
+  endtask
+
+  task automatic wait_state(input integer st, input integer limit, input string what);
+    integer n;
+    n = 0;
+    while (state() != st && n < limit) begin
+      tick();
+      n = n + 1;
+    end
+    if (state() != st) fail($sformatf("%s: state %0d not reached", what, st));
+  endtask
+
+  task automatic pulse(ref reg sig);
+    sig = 1'b1;
+    tick();
+    sig = 1'b0;
+  endtask
+
+  task automatic p1_decode(input bit ok, input bit fef, input [2:0] s1, input [3:0] s2,
+                           input integer ioff, input integer frac);
+    p1_dec_ok   = ok;
+    p1_dec_fef  = fef;
+    p1_dec_s1   = s1;
+    p1_dec_s2   = s2;
+    p1_dec_int  = ioff;
+    p1_dec_frac = frac;
+    pulse(p1_dec_valid);
+  endtask
+
+  // independent model of the offset: floor((int*2^15 + frac) * P1SP / 2^15) mod 2^48
+  function automatic [47:0] offset_model(input integer ioff, input integer frac, input [47:0] sp);
+    logic signed [127:0] total;
+    logic signed [127:0] prod;
+    total = ioff * 32768 + frac;
+    prod = total * $signed({80'd0, sp});
+    offset_model = prod[62:15];
+  endfunction
+
+  // full acquisition, T2, from RESTART to LOCK
+  task automatic acquire_t2(input integer ioff, input integer frac, input [3:0] s2);
+    wait_state(S_AGC, 200, "restart settle");
+    // a decode while the front end settles is discarded
+    k = ev_cnt[EV_P1_FOUND];
+    p1_decode(1, 0, 3'd0, s2, 1, 0);
+    if (ev_cnt[EV_P1_FOUND] != k) fail("P1 event during settling");
+    expect_state(S_AGC, "decode during AGC");
+    if (!ctl_agc_fast) fail("agc_fast low in AGC");
+    wait_state(S_P1_SEARCH, AGC_CYC + 10, "AGC settle");
+    tick();
+    if (!ctl_p1_en) fail("p1_en low in P1_SEARCH");
+    // failed decode
+    k = ev_cnt[EV_P1_BAD];
+    p1_decode(0, 0, 3'd0, s2, 0, 0);
+    tick();
+    if (ev_cnt[EV_P1_BAD] != k + 1) fail("P1 bad event");
+    expect_state(S_P1_SEARCH, "bad decode keeps searching");
+    p1_decode(1, 0, 3'd0, s2, ioff, frac);
+    expect_state(S_P1_OFFSET, "offset load");
+    wait_state(S_WAIT_CFG, 10, "offset multiply");
+    tick();
+    if (ctl_frq_off !== offset_model(ioff, frac, ctl_vec[CTL_P1SP_LSB+:48]))
+      fail(
+          $sformatf(
+          "frq_off %h expected %h", ctl_frq_off, offset_model(ioff, frac, ctl_vec[CTL_P1SP_LSB+:48])
+          ));
+    tick(5);
+    expect_state(S_WAIT_CFG, "waits for configuration");
+    pulse(csr_cfg_loaded);
+    tick();
+    expect_state(S_GI, "GI after configuration");
+    tick();
+    if (!ctl_gi_en) fail("gi_en low in GI");
+    pulse(gi_found_valid);
+    tick();
+    expect_state(S_WINDOWS, "windows after guard");
+    tick();
+    if (!ctl_win_en || !ctl_cp_en || ctl_gi_en) fail("enables in WINDOWS");
+    trk_cp_ok = 0;
+    pulse(trk_cp_valid);
+    tick();
+    expect_state(S_WINDOWS, "CP check failed keeps windows");
+    trk_cp_ok = 1;
+    pulse(trk_cp_valid);
+    trk_cp_ok = 0;
+    expect_state(S_TRACK, "track after CP");
+    tick();
+    if (!ctl_trk_en) fail("trk_en low in TRACK");
+    wait_state(S_WAIT_L1, TRACK_CYC + 10, "track settle");
+    cfg_vec[CFG_LDATA_LSB+:CFG_LDATA_W] = 0;
+    pulse(csr_cfg_loaded);
+    tick(2);
+    expect_state(S_WAIT_L1, "acquisition reload is not lock");
+    cfg_vec[CFG_LDATA_LSB+:CFG_LDATA_W] = 60;
+    pulse(csr_cfg_loaded);
+    tick(2);
+    expect_state(S_LOCK, "lock on full configuration");
+    tick();
+    if (!ctl_out_en || ctl_acq) fail("out_en or acq at lock");
+  endtask
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+  integer gen0;
+  initial begin
+    ctl_vec[CTL_P1SP_LSB+:48] = 48'h0123_4567_89AB;
+    ctl_vec[CTL_LOSS_LSB+:8] = 3;
+    ctl_vec[CTL_TOUT_P1_LSB+:16] = 1;
+    ctl_vec[CTL_TOUT_LOCK_LSB+:16] = 0;
+
+    // event in the first cycle after reset, machine not running
+    tick(3);
+    rst_n = 1'b1;
+    p1_decode(1, 0, 0, 4'h2, 0, 0);
+    tick(20);
+    expect_state(S_IDLE, "idle without run");
+    if (restarts != 0) fail("restart without run");
+
+    // run: full acquisition
+    ctl_vec[CTL_RUN_LSB] = 1'b1;
+    tick(2);
+    expect_state(S_RESTART, "restart on run");
+    if (ctl_gen != 2'd1) fail("generation after first restart");
+    acquire_t2(-5, 16'sh3000, 4'h2);
+
+    // FEF freezes tracking until the next T2 P1
+    pulse(gi_ev_fef);
+    tick(2);
+    if (!ctl_trk_freeze || !ctl_fe_freeze) fail("freeze on FEF");
+    p1_decode(1, 1, 3'd0, 4'h2, 0, 0);
+    tick(2);
+    if (!ctl_trk_freeze) fail("FEF P1 ends the freeze");
+    p1_decode(1, 0, 3'd0, 4'h2, 0, 0);
+    tick(2);
+    if (ctl_trk_freeze) fail("T2 P1 keeps the freeze");
+    expect_state(S_LOCK, "lock after FEF");
+
+    // two misses, a good P1, two misses: still locked
+    pulse(gi_ev_p1_miss);
+    pulse(gi_ev_p1_miss);
+    p1_decode(1, 0, 3'd0, 4'h2, 0, 0);
+    pulse(gi_ev_p1_miss);
+    pulse(gi_ev_p1_miss);
+    tick(2);
+    expect_state(S_LOCK, "misses below the limit");
+    // third consecutive miss: loss
+    gen0 = ctl_gen;
+    k = ev_cnt[EV_LOSS];
+    pulse(gi_ev_p1_miss);
+    tick(2);
+    expect_state(S_RESTART, "loss on misses");
+    if (ev_cnt[EV_LOSS] != k + 1) fail("loss event");
+    if (ctl_frq_off != 48'd0) fail("frq_off not cleared at restart");
+    if (ctl_gen != gen0 + 1) fail("generation at re-acquisition");
+    if (!ctl_acq || ctl_out_en) fail("acq after loss");
+
+    // re-acquisition at another offset, then a P1 of another size
+    acquire_t2(7, -16'sh0800, 4'h2);
+    p1_decode(1, 0, 3'd0, 4'h6, 0, 0);
+    tick(2);
+    expect_state(S_RESTART, "restart on P1 of another size");
+    acquire_t2(0, 16'sh0100, 4'h2);
+    p1_decode(1, 0, 3'd1, 4'h2, 0, 0);
+    tick(2);
+    expect_state(S_RESTART, "restart on P1 of another S1");
+    acquire_t2(1, 0, 4'h2);
+
+    // CP collapse
+    pulse(trk_collapse);
+    tick(2);
+    expect_state(S_RESTART, "restart on collapse");
+
+    // signal loss holds the restart
+    acquire_t2(2, 0, 4'h2);
+    k = ev_cnt[EV_SIG_LOSS];
+    adc_sig_present = 0;
+    tick(2);
+    expect_state(S_RESTART, "restart on loss of signal");
+    if (ev_cnt[EV_SIG_LOSS] != k + 1) fail("signal loss event");
+    tick(100);
+    expect_state(S_RESTART, "holds while no signal");
+    adc_sig_present = 1;
+    wait_state(S_AGC, 50, "signal back");
+
+    // P1 search timeout raises the event and keeps searching
+    wait_state(S_P1_SEARCH, AGC_CYC + 10, "to search");
+    k = ev_cnt[EV_TIMEOUT];
+    tick(65536 + 10);
+    if (ev_cnt[EV_TIMEOUT] != k + 1) fail("P1 timeout event");
+    expect_state(S_P1_SEARCH, "search continues after timeout");
+
+    // lock timeout restarts
+    ctl_vec[CTL_TOUT_LOCK_LSB+:16] = 1;
+    p1_decode(1, 0, 3'd0, 4'h2, 0, 0);
+    wait_state(S_WAIT_CFG, 10, "to wait for configuration");
+    k = ev_cnt[EV_TIMEOUT];
+    wait_state(S_RESTART, 65536 + 100, "lock timeout");
+    tick(2);
+    if (ev_cnt[EV_TIMEOUT] != k + 1) fail("lock timeout event");
+    ctl_vec[CTL_TOUT_LOCK_LSB+:16] = 0;
+
+    // host restart in mid-sequence
+    wait_state(S_AGC, 50, "after timeout");
+    wait_state(S_P1_SEARCH, AGC_CYC + 10, "search again");
+    p1_decode(1, 0, 3'd0, 4'h2, 0, 0);
+    wait_state(S_WAIT_CFG, 10, "cfg wait");
+    pulse(csr_cfg_loaded);
+    tick();
+    pulse(csr_restart);
+    tick();
+    expect_state(S_RESTART, "host restart");
+
+    // run low returns to idle
+    ctl_vec[CTL_RUN_LSB] = 1'b0;
+    tick(2);
+    expect_state(S_IDLE, "idle on run low");
+    tick(20);
+    expect_state(S_IDLE, "stays idle");
+
+    // DVB-T
+    cfg_vec[CFG_DVBT_LSB] = 1'b1;
+    ctl_vec[CTL_RUN_LSB]  = 1'b1;
+    wait_state(S_AGC, 200, "DVB-T restart");
+    wait_state(S_GI, AGC_CYC + 10, "DVB-T guard search");
+    if (ctl_p1_en) fail("p1_en in DVB-T");
+    pulse(gi_found_valid);
+    tick();
+    expect_state(S_WAIT_CFG, "DVB-T waits for configuration");
+    pulse(csr_cfg_loaded);
+    tick();
+    expect_state(S_WINDOWS, "DVB-T windows");
+    trk_cp_ok = 1;
+    pulse(trk_cp_valid);
+    trk_cp_ok = 0;
+    wait_state(S_WAIT_L1, TRACK_CYC + 10, "DVB-T TPS");
+    cfg_vec[CFG_LDATA_LSB+:CFG_LDATA_W] = 68;
+    pulse(csr_cfg_loaded);
+    tick(2);
+    expect_state(S_LOCK, "DVB-T lock");
+    pulse(gi_ev_p1_miss);
+    pulse(gi_ev_p1_miss);
+    pulse(gi_ev_p1_miss);
+    tick(2);
+    if (state() != S_LOCK) fail("DVB-T lock counts no P1 miss");
+
+    // reset in mid-sequence with an event in the first cycle after reset
+    cfg_vec[CFG_DVBT_LSB] = 1'b0;
+    pulse(csr_restart);
+    wait_state(S_P1_SEARCH, 200, "before reset");
+    rst_n = 1'b0;
+    tick(2);
+    rst_n = 1'b1;
+    p1_decode(1, 0, 3'd0, 4'h2, 0, 0);
+    tick();
+    if (state() != S_RESTART) fail("restart after reset with run high");
+    wait_state(S_AGC, 200, "after reset");
+
+    // other event pulses pass through
+    k = ev_cnt[EV_OVERRUN] + ev_cnt[EV_DEADLINE] + ev_cnt[EV_DISCONT] + ev_cnt[EV_FIFO_OVF];
+    pulse(fft_drop);
+    pulse(fft_late);
+    pulse(cell_discont);
+    pulse(adc_ev_ovf);
+    tick(2);
+    if (ev_cnt[EV_OVERRUN] + ev_cnt[EV_DEADLINE] + ev_cnt[EV_DISCONT] + ev_cnt[EV_FIFO_OVF] != k + 4)
+      fail("pass-through events");
+
+    for (k = S_IDLE; k <= S_LOCK; k = k + 1)
+    if (visited[k] == 0) fail($sformatf("state %0d never visited", k));
+    for (k = 0; k < EV_W; k = k + 1)
+    if (ev_cnt[k] == 0) fail($sformatf("event %0d never raised", k));
+
+    $display("FIGURE ctl restarts %0d cycles %0d", restarts, cycle);
+    if (errors == 0) $display("TEST PASSED");
+    else $error("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

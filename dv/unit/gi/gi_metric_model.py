@@ -1,0 +1,166 @@
+#!/usr/bin/env python3
+# ============================================================================
+# gi_metric_model.py : NumPy model of the guard-interval metric
+# ============================================================================
+"""Bit-exact model of the guard-interval metric as doc/unit_gi.rst section 3
+describes it, written from that description and the adaptive guard-interval
+synchronization reference (section 3, the metric and its adaptive filter).
+
+The metric of hypothesis h at sample m is
+
+    M(m) = |P(m)| - rho/2 * E(m)
+    P(m) = sum_{k=m-L+1}^{m} r_k conj(r_{k-N})
+    E(m) = sum_{k=m-L+1}^{m} |r_k|^2 + |r_{k-N}|^2
+
+with the magnitude approximated and rho taken from the average normalized
+peak of earlier symbols.
+"""
+import numpy as np
+
+Q_ONE = 4095
+MASK32 = (1 << 32) - 1
+
+
+def s32(value):
+    value &= MASK32
+    return value - (1 << 32) if value >> 31 else value
+
+
+def magnitude(re, im):
+    hi, lo = max(abs(re), abs(im)), min(abs(re), abs(im))
+    alt = hi - (hi >> 3) + (lo >> 1)
+    return max(alt, hi)
+
+
+def quality(mag, energy):
+    if energy == 0:
+        return 0
+    if 2 * mag >= energy:
+        return Q_ONE
+    q = (8192 * mag) // energy
+    return Q_ONE if q >= 4096 else q
+
+
+class Hypothesis:
+    def __init__(self, log2n, gi):
+        self.log2n = log2n
+        self.n = 1 << log2n
+        self.gi = gi
+        self.ng = self.n + gi
+        self.lmin = 1 if gi < 4 else gi >> 2
+        self.step = 1 if gi < 8 else gi >> 3
+        self.length = gi
+        self.rho = Q_ONE
+        self.acc = [0, 0, 0]
+        self.fill = 0
+        self.clear = True
+        self.per = 0
+        self.per_ok = True
+        self.seen = False
+        self.pk = None
+        self.prev_sidx = 0
+        self.prev_ok = False
+        self.hits = 0
+        self.nev = 0
+
+
+def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2):
+    """samples: complex int array from reset; start: index of the first
+    sample the metric processes. Returns (evals, found)."""
+    xi = samples.real.astype(np.int64)
+    xq = samples.imag.astype(np.int64)
+    active = []
+    for index, (log2n, gi) in enumerate(hyps):
+        ok = index < gin and gi != 0 and (dvbt or log2n == t2_log2)
+        active.append(Hypothesis(log2n, gi) if ok else None)
+    evals = []
+    found = None
+    for n in range(start, len(samples)):
+        sidx = (sidx0 + n) & MASK32
+        pending = []
+        for h, hyp in enumerate(active):
+            if hyp is None or n < hyp.ng:
+                continue
+            a = n - hyp.n
+            b = n - hyp.length
+            c = n - hyp.length - hyp.n
+            in_re = xi[n] * xi[a] + xq[n] * xq[a]
+            in_im = xq[n] * xi[a] - xi[n] * xq[a]
+            in_e = xi[n] ** 2 + xq[n] ** 2 + xi[a] ** 2 + xq[a] ** 2
+            out_re = xi[b] * xi[c] + xq[b] * xq[c]
+            out_im = xq[b] * xi[c] - xi[b] * xq[c]
+            out_e = xi[b] ** 2 + xq[b] ** 2 + xi[c] ** 2 + xq[c] ** 2
+            if hyp.clear:
+                hyp.acc = [0, 0, 0]
+                hyp.fill = 0
+                hyp.clear = False
+            full = hyp.fill == hyp.length
+            if full:
+                hyp.acc[0] += int(in_re - out_re)
+                hyp.acc[1] += int(in_im - out_im)
+                hyp.acc[2] += int(in_e - out_e)
+            else:
+                hyp.acc[0] += int(in_re)
+                hyp.acc[1] += int(in_im)
+                hyp.acc[2] += int(in_e)
+                hyp.fill += 1
+            full_after = hyp.fill == hyp.length
+            mag = magnitude(hyp.acc[0], hyp.acc[1])
+            energy = hyp.acc[2]
+            metric = mag - ((hyp.rho * energy) >> 13)
+            better = full_after and (not hyp.seen or metric > hyp.pk[0])
+            if hyp.per == hyp.ng - 1:
+                if hyp.per_ok and full_after:
+                    peak = (metric, mag, energy, sidx) if better else hyp.pk
+                    pending.append((h, peak))
+                hyp.per = 0
+                hyp.seen = False
+                hyp.per_ok = True
+            else:
+                hyp.per += 1
+                if not full_after:
+                    hyp.per_ok = False
+                if better:
+                    hyp.seen = True
+                    hyp.pk = (metric, mag, energy, sidx)
+        for h, peak in sorted(pending):
+            hyp = active[h]
+            _, mag, energy, pk_sidx = peak
+            q = quality(mag, energy)
+            nev = hyp.nev
+            msb = nev.bit_length() - 1 if nev else 0
+            shift = min(msb, giavg)
+            rho_new = q if nev == 0 else (hyp.rho + ((q - hyp.rho) >> shift)) & 0xFFF
+            delta = s32(pk_sidx - hyp.prev_sidx - hyp.ng)
+            tol = hyp.gi >> 2
+            cons = hyp.prev_ok and -tol <= delta <= tol
+            hit = cons and q >= thr
+            shrink = rho_new < thr and hyp.length > hyp.lmin
+            evals.append((h, q, pk_sidx, hyp.length, rho_new))
+            length_before = hyp.length
+            hits_before = hyp.hits
+            hyp.rho = rho_new
+            hyp.nev = min(nev + 1, 255)
+            hyp.prev_sidx = pk_sidx
+            if shrink:
+                hyp.length = (hyp.length - hyp.step if hyp.length > hyp.lmin + hyp.step
+                              else hyp.lmin)
+                hyp.clear = True
+                hyp.prev_ok = False
+                hyp.hits = 0
+            else:
+                hyp.prev_ok = True
+                hyp.hits = min(hyp.hits + 1, 3) if hit else 0
+            if not shrink and hit and hits_before == 1 and found is None:
+                found = (hyp.gi, hyp.log2n, (pk_sidx + hyp.gi - length_before + 1) & MASK32, h,
+                         q)
+    return evals, found
+
+
+def float_quality(samples, n_fft, length, pk_index):
+    """Exact normalized correlation 2|P|/E at one sample, floating point."""
+    x = samples.astype(np.complex128)
+    k = np.arange(pk_index - length + 1, pk_index + 1)
+    p = np.sum(x[k] * np.conj(x[k - n_fft]))
+    e = np.sum(np.abs(x[k]) ** 2 + np.abs(x[k - n_fft]) ** 2)
+    return 2 * abs(p) / e if e else 0.0

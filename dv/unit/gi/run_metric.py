@@ -1,0 +1,178 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_metric.py : guard-interval metric test against the NumPy model
+# ============================================================================
+import argparse
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import gi_metric_model as model  # noqa: E402
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(
+    os.path.abspath(__file__)))))
+
+# name: dvbt, true (log2, gi), hypotheses, threshold, average, SNR dB, echo
+# (delay, gain), expected (gi, log2) or None, S2 for T2, length in periods
+# of the longest hypothesis
+CASES = {
+    "dvbt_awgn": dict(dvbt=1, true=(10, 128), snr=15.0, echo=None, thr=2458, avg=2,
+                      hyps=[(10, 256), (10, 128), (10, 64), (10, 32), (11, 512), (11, 256),
+                            (11, 64)],
+                      expect=(128, 10), s2=None, seed=1),
+    "dvbt_2k_low_snr": dict(dvbt=1, true=(11, 64), snr=3.0, echo=None, thr=1638, avg=3,
+                            hyps=[(10, 256), (10, 128), (11, 512), (11, 256), (11, 128),
+                                  (11, 64)],
+                            expect=(64, 11), s2=None, seed=2),
+    "dvbt_echo_adapt": dict(dvbt=1, true=(10, 256), snr=25.0, echo=(200, 0.9), thr=3000, avg=1,
+                            hyps=[(10, 256), (10, 128), (11, 256)],
+                            expect=(256, 10), s2=None, seed=3, periods=10),
+    "t2_confirm": dict(dvbt=0, true=(10, 256), snr=12.0, echo=None, thr=2458, avg=2,
+                       hyps=[(11, 512), (11, 256), (10, 256), (10, 128), (10, 64), (11, 64)],
+                       expect=(256, 10), s2=0b0110, seed=4),
+}
+
+
+def make_signal(case, total):
+    rng = np.random.default_rng(case["seed"])
+    log2n, gi = case["true"]
+    n = 1 << log2n
+    pieces = []
+    count = 0
+    while count < total + n:
+        carriers = np.zeros(n, complex)
+        active = int(n * 0.85)
+        idx = (np.arange(active) - active // 2) % n
+        carriers[idx] = (rng.choice([-1, 1], active) + 1j * rng.choice([-1, 1], active))
+        sym = np.fft.ifft(carriers) * np.sqrt(n / active)
+        pieces.append(np.concatenate([sym[-gi:], sym]))
+        count += n + gi
+    x = np.concatenate(pieces)
+    offset = int(rng.integers(0, n + gi))
+    x = x[offset:offset + total]
+    if case["echo"]:
+        delay, gain = case["echo"]
+        x = x + gain * np.concatenate([np.zeros(delay), x[:-delay]])
+    power = np.mean(np.abs(x) ** 2)
+    noise = np.sqrt(power / 10 ** (case["snr"] / 10) / 2)
+    x = x + noise * (rng.standard_normal(total) + 1j * rng.standard_normal(total))
+    scale = 350.0 / np.sqrt(np.mean(np.abs(x) ** 2))
+    xi = np.clip(np.round(x.real * scale), -2048, 2047).astype(np.int64)
+    xq = np.clip(np.round(x.imag * scale), -2048, 2047).astype(np.int64)
+    return xi + 1j * xq, offset
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--case", required=True, choices=sorted(CASES))
+    parser.add_argument("--verilator", action="store_true")
+    args = parser.parse_args()
+    case = CASES[args.case]
+    build = os.path.join(ROOT, "build", "gi", "metric_" + args.case + ("_v" if args.verilator
+                                                                         else ""))
+    os.makedirs(build, exist_ok=True)
+
+    longest = max((1 << l) + g for l, g in case["hyps"])
+    en_at = longest + 16
+    total = en_at + case.get("periods", 6) * longest
+    samples, _ = make_signal(case, total)
+    sidx0 = 0xFFFF0000
+    stim = os.path.join(build, "stim.hex")
+    with open(stim, "w") as handle:
+        for value in samples:
+            word = ((int(value.imag) & 0xFFF) << 12) | (int(value.real) & 0xFFF)
+            handle.write(f"{word:06x}\n")
+
+    t2_log2 = {0b011: 10}.get((case["s2"] or 0) >> 1, 0)
+    evals, found = model.run(samples, sidx0, en_at, case["hyps"], len(case["hyps"]), case["thr"],
+                             case["avg"], case["dvbt"], t2_log2)
+
+    plus = [f"+stim={stim}", f"+n={total}", f"+en_at={en_at}", f"+sidx0={sidx0}",
+            f"+gin={len(case['hyps'])}", f"+thr={case['thr']}", f"+avg={case['avg']}",
+            f"+dvbt={case['dvbt']}"]
+    for h, (log2n, gi) in enumerate(case["hyps"]):
+        plus.append(f"+hyp{h}={(log2n << 13) | gi}")
+    if case["s2"] is not None:
+        plus.append(f"+s2={case['s2']}")
+    cmd = [os.path.join(ROOT, "tools", "sim"), "--top", "tb_gi_metric", "--build", build,
+           "-f", "rtl/common/common.f", "-f", "rtl/macros/macros.f", "-f", "rtl/gi/gi.f",
+           "dv/checkers/gi_chk.sv", "dv/unit/gi/tb_gi_metric.sv"] + plus
+    if args.verilator:
+        cmd.insert(1, "--verilator")
+    result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    with open(os.path.join(build, "sim.log"), "w") as handle:
+        handle.write(log)
+    errors = 0
+    if result.returncode != 0 or "DONE" not in log:
+        print(log[-3000:])
+        print(f"ERROR simulation failed, exit {result.returncode}")
+        errors += 1
+
+    rtl_evals, rtl_found, start = [], None, None
+    for line in log.splitlines():
+        fields = line.split()
+        if not fields:
+            continue
+        if fields[0] == "EVAL":
+            rtl_evals.append(tuple(int(v) for v in fields[1:6]))
+        elif fields[0] == "FOUND":
+            rtl_found = tuple(int(v) for v in fields[1:6])
+        elif fields[0] == "START":
+            start = int(fields[1])
+    if start != ((sidx0 + en_at) & model.MASK32):
+        print(f"ERROR first processed sample {start}, expected {(sidx0 + en_at) & model.MASK32}")
+        errors += 1
+
+    model_evals = [tuple(int(v) for v in e) for e in evals]
+    by_h_rtl = {}
+    by_h_model = {}
+    for e in rtl_evals:
+        by_h_rtl.setdefault(e[0], []).append(e)
+    for e in model_evals:
+        by_h_model.setdefault(e[0], []).append(e)
+    for h in sorted(set(by_h_rtl) | set(by_h_model)):
+        a, b = by_h_rtl.get(h, []), by_h_model.get(h, [])
+        common = min(len(a), len(b))
+        if abs(len(a) - len(b)) > 1:
+            print(f"ERROR hypothesis {h}: {len(a)} evaluations, model {len(b)}")
+            errors += 1
+        for i in range(common):
+            if a[i] != b[i]:
+                print(f"ERROR hypothesis {h} evaluation {i}: design {a[i]} model {b[i]}")
+                errors += 1
+                break
+    model_found = None if found is None else tuple(int(v) for v in found)
+    if (rtl_found is None) != (model_found is None) or (rtl_found and rtl_found != model_found):
+        print(f"ERROR found: design {rtl_found} model {model_found}")
+        errors += 1
+    if case["expect"] is not None:
+        if model_found is None or model_found[:2] != case["expect"]:
+            print(f"ERROR model did not find the transmitted guard {case['expect']}: {model_found}")
+            errors += 1
+
+    # quality against a floating-point metric at the same peaks
+    worst = 0.0
+    for h, q, pk_sidx, length, _ in model_evals:
+        log2n, _ = case["hyps"][h]
+        pk_index = (pk_sidx - sidx0) & model.MASK32
+        qf = model.float_quality(samples, 1 << log2n, length, pk_index)
+        worst = max(worst, abs(q / 4096.0 - min(qf, 4095 / 4096.0)))
+    print(f"FIGURE gi metric {args.case} evaluations {len(rtl_evals)} (model {len(model_evals)})")
+    print(f"FIGURE gi metric {args.case} quality error against float {worst:.4f} "
+          f"(magnitude approximation bound 0.03)")
+    if rtl_found:
+        print(f"FIGURE gi metric {args.case} found guard {rtl_found[0]} log2 {rtl_found[1]} "
+              f"hypothesis {rtl_found[3]} quality {rtl_found[4] / 4096:.3f}")
+    if errors:
+        print(f"TEST FAILED with {errors} errors")
+        return 1
+    print("TEST PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

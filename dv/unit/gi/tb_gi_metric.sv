@@ -1,0 +1,177 @@
+// ============================================================================
+// tb_gi_metric.sv : guard-interval metric testbench, NumPy stimulus
+// ============================================================================
+`timescale 1ns / 1ps
+module tb_gi_metric;
+
+  `include "bol_defs.vh"
+  `include "bol_regs.vh"
+
+  localparam MAX_FFT_LOG2 = 13;
+  localparam MAX_SAMPLES = 65536;
+  localparam GAP = 47;
+  localparam WATCHDOG = 8_000_000;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #1.25 clk = ~clk;
+
+  reg  [CTL_W-1:0] ctl_vec = '0;
+  reg  [CFG_W-1:0] cfg_vec = '0;
+  reg              ctl_gi_en = 1'b0;
+  reg              smp_valid = 1'b0;
+  wire             smp_ready;
+  reg  [     31:0] smp_sidx;
+  reg  [     23:0] stim                [0:MAX_SAMPLES-1];
+  reg              p1_dec_valid = 1'b0;
+  reg  [      3:0] p1_dec_s2 = 4'd0;
+  wire rr_gnt, rr_valid;
+  wire [95:0] rr_data;
+  wire [31:0] gi_widx;
+  wire gi_job_valid, gi_found_valid, gi_frame_start, gi_ev_p1_miss, gi_ev_fef;
+  wire [JT_W-1:0] gi_job_tag;
+  wire [    12:0] gi_found_len;
+  wire [     3:0] gi_found_log2;
+  wire [    31:0] gi_found_sidx;
+  wire [    63:0] gi_stat;
+  integer n_samples, en_at, index = 0;
+
+  wire [23:0] smp_word = stim[index];
+
+  bol_gi #(
+      .MAX_FFT_LOG2(MAX_FFT_LOG2)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ch_id         (2'd0),
+      .ctl_vec       (ctl_vec),
+      .cfg_vec       (cfg_vec),
+      .cfg_bank      (1'b0),
+      .ctl_restart   (1'b0),
+      .ctl_gen       (2'd0),
+      .ctl_gi_en     (ctl_gi_en),
+      .ctl_win_en    (1'b0),
+      .smp_valid     (smp_valid),
+      .smp_ready     (smp_ready),
+      .smp_i         (smp_word[11:0]),
+      .smp_q         (smp_word[23:12]),
+      .smp_sidx      (smp_sidx),
+      .p1_det_valid  (1'b0),
+      .p1_det_sidx   (32'd0),
+      .p1_dec_valid  (p1_dec_valid),
+      .p1_dec_ok     (1'b1),
+      .p1_dec_s2     (p1_dec_s2),
+      .p1_dec_fef    (1'b0),
+      .p1_dec_sidx   (32'd0),
+      .trk_win_valid (1'b0),
+      .trk_win_off   (16'sd0),
+      .gi_job_valid  (gi_job_valid),
+      .gi_job_ready  (1'b1),
+      .gi_job_tag    (gi_job_tag),
+      .rr_req        (1'b0),
+      .rr_sidx       (32'd0),
+      .rr_gnt        (rr_gnt),
+      .rr_valid      (rr_valid),
+      .rr_data       (rr_data),
+      .gi_widx       (gi_widx),
+      .gi_found_valid(gi_found_valid),
+      .gi_found_len  (gi_found_len),
+      .gi_found_log2 (gi_found_log2),
+      .gi_found_sidx (gi_found_sidx),
+      .gi_frame_start(gi_frame_start),
+      .gi_ev_p1_miss (gi_ev_p1_miss),
+      .gi_ev_fef     (gi_ev_fef),
+      .gi_stat       (gi_stat)
+  );
+
+  integer cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $error("watchdog: no completion after %0d cycles", WATCHDOG);
+      $finish;
+    end
+  end
+
+  // ==========================================================================
+  // Source
+  // ==========================================================================
+  integer gap = 0;
+  always @(posedge clk) begin
+    if (smp_valid && smp_ready) begin
+      smp_valid <= 1'b0;
+      smp_sidx  <= smp_sidx + 1;
+      index     <= index + 1;
+      gap       <= GAP;
+      if (index + 1 == en_at) ctl_gi_en <= 1'b1;
+    end else if (gap > 0) begin
+      gap <= gap - 1;
+    end else if (rst_n && index < n_samples) begin
+      smp_valid <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Monitors
+  // ==========================================================================
+  reg started = 1'b0;
+  always @(posedge clk) begin
+    if (rst_n && !started && dut.u_metric.seq_q) begin
+      started = 1'b1;
+      $display("START %0d", dut.u_metric.x_sidx_q);
+    end
+    if (rst_n && dut.u_metric.ev_st_q == 2'd3) begin
+      $display("EVAL %0d %0d %0d %0d %0d", dut.u_metric.ev_h_q, dut.u_metric.ev_q_q,
+               dut.u_metric.ev_sidx_q[dut.u_metric.ev_h_q],
+               dut.u_metric.len_q[dut.u_metric.ev_h_q], dut.u_metric.rho_new_q);
+    end
+    if (rst_n && gi_found_valid) begin
+      $display("FOUND %0d %0d %0d %0d %0d", gi_found_len, gi_found_log2, gi_found_sidx,
+               gi_stat[18:16], gi_stat[11:0]);
+    end
+  end
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  reg [1023:0] stim_path;
+  integer v, h;
+  initial begin
+    if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "no +stim");
+    if (!$value$plusargs("n=%d", n_samples)) $fatal(1, "no +n");
+    if (!$value$plusargs("en_at=%d", en_at)) $fatal(1, "no +en_at");
+    $readmemh(stim_path, stim, 0, n_samples - 1);
+    if (!$value$plusargs("sidx0=%d", v)) v = 0;
+    smp_sidx = v;
+    if ($value$plusargs("gin=%d", v)) ctl_vec[CTL_GIN_LSB+:4] = v;
+    if ($value$plusargs("thr=%d", v)) ctl_vec[CTL_GITHR_LSB+:12] = v;
+    if ($value$plusargs("avg=%d", v)) ctl_vec[CTL_GIAVG_LSB+:4] = v;
+    if ($value$plusargs("dvbt=%d", v)) cfg_vec[CFG_DVBT_LSB] = v;
+    if ($value$plusargs("hyp0=%d", v)) ctl_vec[CTL_GIHYP_LSB+32*0+:17] = v;
+    if ($value$plusargs("hyp1=%d", v)) ctl_vec[CTL_GIHYP_LSB+32*1+:17] = v;
+    if ($value$plusargs("hyp2=%d", v)) ctl_vec[CTL_GIHYP_LSB+32*2+:17] = v;
+    if ($value$plusargs("hyp3=%d", v)) ctl_vec[CTL_GIHYP_LSB+32*3+:17] = v;
+    if ($value$plusargs("hyp4=%d", v)) ctl_vec[CTL_GIHYP_LSB+32*4+:17] = v;
+    if ($value$plusargs("hyp5=%d", v)) ctl_vec[CTL_GIHYP_LSB+32*5+:17] = v;
+    if ($value$plusargs("hyp6=%d", v)) ctl_vec[CTL_GIHYP_LSB+32*6+:17] = v;
+    if ($value$plusargs("hyp7=%d", v)) ctl_vec[CTL_GIHYP_LSB+32*7+:17] = v;
+
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    // T2: the FFT size comes from S2 of a decoded P1
+    if ($value$plusargs("s2=%d", v)) begin
+      @(posedge clk);
+      #0.1;
+      p1_dec_s2 = v;
+      p1_dec_valid = 1'b1;
+      @(posedge clk);
+      #0.1;
+      p1_dec_valid = 1'b0;
+    end
+    wait (index >= n_samples);
+    repeat (200) @(posedge clk);
+    $display("DONE");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,391 @@
+// ============================================================================
+// bol_ctl.v : channel acquisition and lock state machine
+// ============================================================================
+module bol_ctl #(
+    parameter RESTART_CYC = 64,
+    parameter AGC_CYC     = 65536,
+    parameter TRACK_CYC   = 65536
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire        [32*32-1:0] ctl_vec,
+    input  wire        [32*12-1:0] cfg_vec,
+    input  wire                    csr_restart,
+    input  wire                    csr_cfg_loaded,
+    input  wire                    adc_sig_present,
+    input  wire                    adc_ev_ovf,
+    input  wire                    p1_det_valid,
+    input  wire                    p1_dec_valid,
+    input  wire                    p1_dec_ok,
+    input  wire        [      2:0] p1_dec_s1,
+    input  wire        [      3:0] p1_dec_s2,
+    input  wire                    p1_dec_fef,
+    input  wire signed [      7:0] p1_dec_int,
+    input  wire signed [     15:0] p1_dec_frac,
+    input  wire                    gi_found_valid,
+    input  wire                    gi_frame_start,
+    input  wire                    gi_ev_p1_miss,
+    input  wire                    gi_ev_fef,
+    input  wire                    trk_cp_valid,
+    input  wire                    trk_cp_ok,
+    input  wire                    trk_collapse,
+    input  wire                    fft_drop,
+    input  wire                    fft_late,
+    input  wire                    cell_discont,
+    output reg                     ctl_restart,
+    output reg         [      1:0] ctl_gen,
+    output reg                     ctl_agc_fast,
+    output reg                     ctl_fe_freeze,
+    output reg                     ctl_p1_en,
+    output reg                     ctl_gi_en,
+    output reg                     ctl_win_en,
+    output reg                     ctl_cp_en,
+    output reg                     ctl_trk_en,
+    output reg                     ctl_trk_freeze,
+    output reg                     ctl_out_en,
+    output reg                     ctl_acq,
+    output reg         [     47:0] ctl_frq_off,
+    output reg         [     15:0] ctl_ev,
+    output wire        [     63:0] ctl_stat
+);
+
+  // the shared include files define more names than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bol_defs.vh"
+  `include "bol_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ==========================================================================
+  // States
+  // ==========================================================================
+  localparam ST_W = 4;
+  localparam [ST_W-1:0] S_IDLE = 4'd0;
+  localparam [ST_W-1:0] S_RESTART = 4'd1;
+  localparam [ST_W-1:0] S_AGC = 4'd2;
+  localparam [ST_W-1:0] S_P1_SEARCH = 4'd3;
+  localparam [ST_W-1:0] S_P1_OFFSET = 4'd4;
+  localparam [ST_W-1:0] S_WAIT_CFG = 4'd5;
+  localparam [ST_W-1:0] S_GI = 4'd6;
+  localparam [ST_W-1:0] S_WINDOWS = 4'd7;
+  localparam [ST_W-1:0] S_TRACK = 4'd8;
+  localparam [ST_W-1:0] S_WAIT_L1 = 4'd9;
+  localparam [ST_W-1:0] S_LOCK = 4'd10;
+
+  localparam SETTLE_W = 20;
+  localparam TOUT_PRE_W = 16;
+  localparam TOUT_W = 16;
+  localparam MUL_STEPS = 3;
+
+  // ==========================================================================
+  // Control fields
+  // ==========================================================================
+  wire run = ctl_vec[CTL_RUN_LSB];
+  wire [47:0] p1_spacing = ctl_vec[CTL_P1SP_LSB+:48];
+  wire [TOUT_W-1:0] tout_p1 = ctl_vec[CTL_TOUT_P1_LSB+:TOUT_W];
+  wire [TOUT_W-1:0] tout_lock = ctl_vec[CTL_TOUT_LOCK_LSB+:TOUT_W];
+  wire [7:0] loss_misses = ctl_vec[CTL_LOSS_LSB+:8];
+  wire dvbt = cfg_vec[CFG_DVBT_LSB];
+  wire [CFG_LDATA_W-1:0] ldata = cfg_vec[CFG_LDATA_LSB+:CFG_LDATA_W];
+
+  // fields of other units and the detection pulse, which moves no state
+  wire unused_inputs = &{1'b0, ctl_vec, cfg_vec, p1_det_valid, p1_dec_s2[0]};
+
+  // ==========================================================================
+  // State register and timers
+  // ==========================================================================
+  reg [ST_W-1:0] state_q;
+  reg [SETTLE_W-1:0] settle_q;
+  reg [TOUT_PRE_W-1:0] pre_q;
+  reg [TOUT_W-1:0] tout_p1_q;
+  reg [TOUT_W-1:0] tout_lock_q;
+  reg lock_timing_q;
+  reg [7:0] miss_q;
+  reg sig_q;
+  reg loaded_q;
+  reg [2:0] lock_s1_q;
+  reg [2:0] lock_s2_q;
+  reg fef_q;
+  reg [7:0] restarts_q;
+  reg signed [7:0] last_int_q;
+  reg signed [15:0] last_frac_q;
+
+  // offset multiply
+  reg signed [23:0] mul_a_q;
+  reg [1:0] mul_step_q;
+  reg mul_busy_q;
+  reg signed [71:0] mul_acc_q;
+  reg signed [40:0] mul_part_q;
+  reg [1:0] mul_shift_q;
+  reg mul_part_v_q;
+
+  wire pre_wrap = (pre_q == {TOUT_PRE_W{1'b1}});
+  wire settled = (settle_q == {SETTLE_W{1'b0}});
+  wire p1_good = p1_dec_valid && p1_dec_ok;
+  wire running = (state_q != S_IDLE) && (state_q != S_RESTART);
+  wire sig_fall = sig_q && !adc_sig_present;
+
+  // lock timeout counts from the end of the P1 search (T2) or AGC (DVB-T)
+  wire tout_p1_hit = (state_q == S_P1_SEARCH) && pre_wrap && (tout_p1 != {TOUT_W{1'b0}})
+                     && (tout_p1_q >= tout_p1 - 1'b1);
+  wire tout_lock_hit = lock_timing_q && pre_wrap && (tout_lock != {TOUT_W{1'b0}})
+                       && (tout_lock_q >= tout_lock - 1'b1);
+
+  // P1 of another mode while locked
+  wire p1_other = (state_q == S_LOCK) && !dvbt && p1_good && !p1_dec_fef
+                  && ((p1_dec_s1 != lock_s1_q) || (p1_dec_s2[3:1] != lock_s2_q));
+
+  wire miss_loss = (state_q == S_LOCK) && !dvbt && gi_ev_p1_miss && (loss_misses != 8'd0)
+                   && (miss_q + 1'b1 >= {1'b0, loss_misses});
+
+  wire collapse_loss = ((state_q == S_TRACK) || (state_q == S_WAIT_L1) || (state_q == S_LOCK))
+                       && trk_collapse;
+
+  wire lock_loss = miss_loss || collapse_loss || p1_other || tout_lock_hit;
+  wire do_restart = run && (csr_restart || (running && (sig_fall || lock_loss)));
+
+  // ==========================================================================
+  // Next state
+  // ==========================================================================
+  reg [ST_W-1:0] state_d;
+
+  always @(*) begin
+    state_d = state_q;
+    case (state_q)
+      S_IDLE: state_d = S_IDLE;
+      S_RESTART: if (settled && adc_sig_present) state_d = S_AGC;
+      S_AGC: if (settled) state_d = dvbt ? S_GI : S_P1_SEARCH;
+      S_P1_SEARCH: if (p1_good && !p1_dec_fef) state_d = S_P1_OFFSET;
+      S_P1_OFFSET: if (!mul_busy_q) state_d = S_WAIT_CFG;
+      S_WAIT_CFG: if (loaded_q) state_d = dvbt ? S_WINDOWS : S_GI;
+      S_GI: if (gi_found_valid) state_d = dvbt ? S_WAIT_CFG : S_WINDOWS;
+      S_WINDOWS: if (trk_cp_valid && trk_cp_ok) state_d = S_TRACK;
+      S_TRACK: if (settled) state_d = S_WAIT_L1;
+      S_WAIT_L1: if (loaded_q && (ldata != {CFG_LDATA_W{1'b0}})) state_d = S_LOCK;
+      S_LOCK: state_d = S_LOCK;
+      default: state_d = S_IDLE;
+    endcase
+    if (!run) state_d = S_IDLE;
+    else if (do_restart || (state_q == S_IDLE)) state_d = S_RESTART;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= S_IDLE;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // ==========================================================================
+  // Settle timer
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= {SETTLE_W{1'b0}};
+    end else if (state_d != state_q) begin
+      case (state_d)
+        S_RESTART: settle_q <= RESTART_CYC[SETTLE_W-1:0];
+        S_AGC:     settle_q <= AGC_CYC[SETTLE_W-1:0];
+        S_TRACK:   settle_q <= TRACK_CYC[SETTLE_W-1:0];
+        default:   settle_q <= {SETTLE_W{1'b0}};
+      endcase
+    end else if (!settled) begin
+      settle_q <= settle_q - 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Timeouts
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_q         <= {TOUT_PRE_W{1'b0}};
+      tout_p1_q     <= {TOUT_W{1'b0}};
+      tout_lock_q   <= {TOUT_W{1'b0}};
+      lock_timing_q <= 1'b0;
+    end else begin
+      if ((state_d == S_RESTART) || (state_d == S_IDLE)) pre_q <= {TOUT_PRE_W{1'b0}};
+      else pre_q <= pre_q + 1'b1;
+
+      if ((state_q != S_P1_SEARCH) || tout_p1_hit) tout_p1_q <= {TOUT_W{1'b0}};
+      else if (pre_wrap && (tout_p1_q != {TOUT_W{1'b1}})) tout_p1_q <= tout_p1_q + 1'b1;
+
+      if (!lock_timing_q) tout_lock_q <= {TOUT_W{1'b0}};
+      else if (pre_wrap && (tout_lock_q != {TOUT_W{1'b1}})) tout_lock_q <= tout_lock_q + 1'b1;
+
+      if ((state_d == S_LOCK) || (state_d == S_RESTART) || (state_d == S_IDLE))
+        lock_timing_q <= 1'b0;
+      else if (((state_q == S_P1_SEARCH) && (state_d == S_P1_OFFSET))
+               || ((state_q == S_AGC) && (state_d == S_GI)))
+        lock_timing_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Offset from the P1 decode
+  // ==========================================================================
+  // total = int + frac / 2^15 in P1 spacings, multiplied by the 48-bit
+  // spacing word one 16-bit slice per cycle; the slice product and its
+  // accumulation sit in separate stages
+  wire        [63:0] spacing_ext = {16'd0, p1_spacing};
+  wire signed [16:0] mul_slice = {1'b0, spacing_ext[16*mul_step_q+:16]};
+  wire signed [40:0] mul_part = mul_a_q * mul_slice;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mul_a_q      <= 24'sd0;
+      mul_step_q   <= 2'd0;
+      mul_busy_q   <= 1'b0;
+      mul_part_q   <= 41'sd0;
+      mul_shift_q  <= 2'd0;
+      mul_part_v_q <= 1'b0;
+      mul_acc_q    <= 72'sd0;
+      ctl_frq_off  <= 48'd0;
+    end else begin
+      mul_part_v_q <= 1'b0;
+      if (state_d == S_RESTART) begin
+        mul_busy_q  <= 1'b0;
+        ctl_frq_off <= 48'd0;
+      end else if ((state_q == S_P1_SEARCH) && (state_d == S_P1_OFFSET)) begin
+        mul_a_q <= ({{1{p1_dec_int[7]}}, p1_dec_int, 15'd0}) + {{8{p1_dec_frac[15]}}, p1_dec_frac};
+        mul_step_q <= 2'd0;
+        mul_busy_q <= 1'b1;
+        mul_acc_q <= 72'sd0;
+      end else if (mul_busy_q) begin
+        mul_part_q   <= mul_part;
+        mul_shift_q  <= mul_step_q;
+        mul_part_v_q <= 1'b1;
+        mul_step_q   <= mul_step_q + 1'b1;
+        if (mul_step_q == MUL_STEPS) mul_busy_q <= 1'b0;
+      end else if (state_q == S_P1_OFFSET) begin
+        ctl_frq_off <= mul_acc_q[62:15];
+      end
+      if (mul_part_v_q && (mul_shift_q != MUL_STEPS))
+        mul_acc_q <= mul_acc_q + ($signed(
+            {{31{mul_part_q[40]}}, mul_part_q}
+        ) <<< (16 * mul_shift_q));
+    end
+  end
+
+  // ==========================================================================
+  // Lock bookkeeping
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_q      <= 8'd0;
+      sig_q       <= 1'b0;
+      loaded_q    <= 1'b0;
+      lock_s1_q   <= 3'd0;
+      lock_s2_q   <= 3'd0;
+      fef_q       <= 1'b0;
+      restarts_q  <= 8'd0;
+      last_int_q  <= 8'sd0;
+      last_frac_q <= 16'sd0;
+    end else begin
+      sig_q    <= adc_sig_present;
+      loaded_q <= csr_cfg_loaded;
+
+      if ((state_q != S_LOCK) || (p1_good && !p1_dec_fef)) miss_q <= 8'd0;
+      else if (gi_ev_p1_miss && (miss_q != 8'hFF)) miss_q <= miss_q + 1'b1;
+
+      if ((state_q == S_P1_SEARCH) && (state_d == S_P1_OFFSET)) begin
+        lock_s1_q   <= p1_dec_s1;
+        lock_s2_q   <= p1_dec_s2[3:1];
+        last_int_q  <= p1_dec_int;
+        last_frac_q <= p1_dec_frac;
+      end
+
+      if ((state_d == S_RESTART) || (state_d == S_IDLE)) fef_q <= 1'b0;
+      else if (gi_ev_fef) fef_q <= 1'b1;
+      else if ((p1_good && !p1_dec_fef) || gi_frame_start) fef_q <= 1'b0;
+
+      if ((state_d == S_RESTART) && (state_q != S_RESTART)) restarts_q <= restarts_q + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  wire after_p1 = (state_q == S_P1_OFFSET) || (state_q == S_WAIT_CFG) || (state_q == S_GI)
+                  || (state_q == S_WINDOWS) || (state_q == S_TRACK) || (state_q == S_WAIT_L1)
+                  || (state_q == S_LOCK);
+  wire win_state = (state_q == S_WINDOWS) || (state_q == S_TRACK) || (state_q == S_WAIT_L1)
+                   || (state_q == S_LOCK);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_restart    <= 1'b0;
+      ctl_gen        <= 2'd0;
+      ctl_agc_fast   <= 1'b0;
+      ctl_fe_freeze  <= 1'b0;
+      ctl_p1_en      <= 1'b0;
+      ctl_gi_en      <= 1'b0;
+      ctl_win_en     <= 1'b0;
+      ctl_cp_en      <= 1'b0;
+      ctl_trk_en     <= 1'b0;
+      ctl_trk_freeze <= 1'b0;
+      ctl_out_en     <= 1'b0;
+      ctl_acq        <= 1'b1;
+    end else begin
+      ctl_restart <= (state_d == S_RESTART) && (state_q != S_RESTART);
+      if ((state_d == S_RESTART) && (state_q != S_RESTART)) ctl_gen <= ctl_gen + 1'b1;
+      ctl_agc_fast   <= (state_q == S_RESTART) || (state_q == S_AGC);
+      ctl_fe_freeze  <= (state_q == S_LOCK) && fef_q;
+      ctl_p1_en      <= !dvbt && ((state_q == S_P1_SEARCH) || after_p1);
+      ctl_gi_en      <= (state_q == S_GI);
+      ctl_win_en     <= win_state;
+      ctl_cp_en      <= win_state;
+      ctl_trk_en     <= (state_q == S_TRACK) || (state_q == S_WAIT_L1) || (state_q == S_LOCK);
+      ctl_trk_freeze <= fef_q && after_p1;
+      ctl_out_en     <= (state_q == S_LOCK);
+      ctl_acq        <= (state_q != S_LOCK);
+    end
+  end
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+  wire [EV_W-1:0] ev_d;
+
+  assign ev_d[EV_P1_FOUND] = running && (state_q != S_AGC) && p1_good;
+  assign ev_d[EV_P1_MISS]  = gi_ev_p1_miss && (state_q == S_LOCK);
+  assign ev_d[EV_GI_FOUND] = (state_q == S_GI) && gi_found_valid;
+  assign ev_d[EV_LOCK]     = (state_q == S_WAIT_L1) && (state_d == S_LOCK);
+  assign ev_d[EV_LOSS]     = run && running && lock_loss;
+  assign ev_d[EV_TIMEOUT]  = run && (tout_p1_hit || tout_lock_hit);
+  assign ev_d[EV_FEF]      = gi_ev_fef && after_p1;
+  assign ev_d[EV_OVERRUN]  = fft_drop;
+  assign ev_d[EV_DEADLINE] = fft_late;
+  assign ev_d[EV_DISCONT]  = cell_discont;
+  assign ev_d[EV_FIFO_OVF] = adc_ev_ovf;
+  assign ev_d[EV_P1_BAD]   = running && (state_q != S_AGC) && p1_dec_valid && !p1_dec_ok;
+  assign ev_d[EV_CFG_LOAD] = csr_cfg_loaded;
+  assign ev_d[EV_CP_FOUND] = (state_q == S_WINDOWS) && trk_cp_valid && trk_cp_ok;
+  assign ev_d[EV_L1_READY] = (state_q == S_TRACK) && (state_d == S_WAIT_L1);
+  assign ev_d[EV_SIG_LOSS] = running && sig_fall;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ctl_ev <= {EV_W{1'b0}};
+    else ctl_ev <= ev_d;
+  end
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+  assign ctl_stat = {
+    8'd0,
+    last_frac_q,
+    last_int_q,
+    restarts_q,
+    miss_q,
+    ctl_gen,
+    lock_s2_q,
+    lock_s1_q,
+    1'b0,
+    dvbt,
+    fef_q,
+    (state_q == S_LOCK),
+    state_q
+  };
+
+endmodule

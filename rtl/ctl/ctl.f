@@ -1,0 +1,1 @@
+rtl/ctl/bol_ctl.v

@@ -1,0 +1,234 @@
+// ============================================================================
+// bol_gi.v : guard interval, sample ring and symbol windows
+// ============================================================================
+module bol_gi #(
+    parameter MAX_FFT_LOG2 = 15
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire        [      1:0] ch_id,
+    input  wire        [32*32-1:0] ctl_vec,
+    input  wire        [32*12-1:0] cfg_vec,
+    input  wire                    cfg_bank,
+    input  wire                    ctl_restart,
+    input  wire        [      1:0] ctl_gen,
+    input  wire                    ctl_gi_en,
+    input  wire                    ctl_win_en,
+    // elementary-rate samples
+    input  wire                    smp_valid,
+    output wire                    smp_ready,
+    input  wire signed [     11:0] smp_i,
+    input  wire signed [     11:0] smp_q,
+    input  wire        [     31:0] smp_sidx,
+    // P1 results
+    input  wire                    p1_det_valid,
+    input  wire        [     31:0] p1_det_sidx,
+    input  wire                    p1_dec_valid,
+    input  wire                    p1_dec_ok,
+    input  wire        [      3:0] p1_dec_s2,
+    input  wire                    p1_dec_fef,
+    input  wire        [     31:0] p1_dec_sidx,
+    // window offset
+    input  wire                    trk_win_valid,
+    input  wire signed [     15:0] trk_win_off,
+    // data jobs
+    output wire                    gi_job_valid,
+    input  wire                    gi_job_ready,
+    output wire        [    183:0] gi_job_tag,
+    // ring read port
+    input  wire                    rr_req,
+    input  wire        [     31:0] rr_sidx,
+    output wire                    rr_gnt,
+    output wire                    rr_valid,
+    output wire        [     95:0] rr_data,
+    output wire        [     31:0] gi_widx,
+    // results and events
+    output wire                    gi_found_valid,
+    output wire        [     12:0] gi_found_len,
+    output wire        [      3:0] gi_found_log2,
+    output wire        [     31:0] gi_found_sidx,
+    output wire                    gi_frame_start,
+    output wire                    gi_ev_p1_miss,
+    output wire                    gi_ev_fef,
+    output wire        [     63:0] gi_stat
+);
+
+  // the shared include files define more names than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bol_defs.vh"
+  `include "bol_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ==========================================================================
+  // Sample intake
+  // ==========================================================================
+  wire metric_busy;
+  wire smp_fire = smp_valid && smp_ready;
+
+  // S2[3:1] to FFT size
+  reg [3:0] s2_log2;
+  always @(*) begin
+    case (p1_dec_s2[3:1])
+      3'd0: s2_log2 = 4'd11;
+      3'd1: s2_log2 = 4'd13;
+      3'd2: s2_log2 = 4'd12;
+      3'd3: s2_log2 = 4'd10;
+      3'd4: s2_log2 = 4'd14;
+      3'd5: s2_log2 = 4'd15;
+      3'd6: s2_log2 = 4'd13;
+      default: s2_log2 = 4'd15;
+    endcase
+  end
+
+  reg        wr_valid_q;
+  reg [31:0] wr_sidx_q;
+  reg [23:0] wr_data_q;
+  reg [ 3:0] t2_log2_q;
+
+  assign smp_ready = !metric_busy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_valid_q <= 1'b0;
+      wr_sidx_q  <= 32'd0;
+      wr_data_q  <= 24'd0;
+      t2_log2_q  <= 4'd0;
+    end else begin
+      wr_valid_q <= smp_fire;
+      if (smp_fire) begin
+        wr_sidx_q <= smp_sidx;
+        wr_data_q <= {smp_q, smp_i};
+      end
+      if (p1_dec_valid && p1_dec_ok && !p1_dec_fef) t2_log2_q <= s2_log2;
+    end
+  end
+
+  // ==========================================================================
+  // Ring
+  // ==========================================================================
+  wire        mr_req;
+  wire [31:0] mr_sidx;
+  wire        mr_gnt;
+  wire        mr_valid;
+  wire [23:0] mr_data;
+
+  bol_gi_ring #(
+      .MAX_FFT_LOG2(MAX_FFT_LOG2)
+  ) u_ring (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(wr_valid_q),
+      .wr_sidx (wr_sidx_q),
+      .wr_data (wr_data_q),
+      .mr_req  (mr_req),
+      .mr_sidx (mr_sidx),
+      .mr_gnt  (mr_gnt),
+      .mr_valid(mr_valid),
+      .mr_data (mr_data),
+      .rr_req  (rr_req),
+      .rr_sidx (rr_sidx),
+      .rr_gnt  (rr_gnt),
+      .rr_valid(rr_valid),
+      .rr_data (rr_data),
+      .widx    (gi_widx)
+  );
+
+  // ==========================================================================
+  // Guard-interval metric
+  // ==========================================================================
+  wire [15:0] stat_peak;
+  wire [ 2:0] stat_hyp;
+  wire        stat_found;
+
+  bol_gi_metric u_metric (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctl_vec    (ctl_vec),
+      .cfg_dvbt   (cfg_vec[CFG_DVBT_LSB]),
+      .ctl_restart(ctl_restart),
+      .ctl_gi_en  (ctl_gi_en),
+      .t2_log2    (t2_log2_q),
+      .in_valid   (smp_fire),
+      .in_i       (smp_i),
+      .in_q       (smp_q),
+      .in_sidx    (smp_sidx),
+      .busy       (metric_busy),
+      .mr_req     (mr_req),
+      .mr_sidx    (mr_sidx),
+      .mr_gnt     (mr_gnt),
+      .mr_valid   (mr_valid),
+      .mr_data    (mr_data),
+      .found_valid(gi_found_valid),
+      .found_len  (gi_found_len),
+      .found_log2 (gi_found_log2),
+      .found_sidx (gi_found_sidx),
+      .stat_peak  (stat_peak),
+      .stat_hyp   (stat_hyp),
+      .stat_found (stat_found)
+  );
+
+  // ==========================================================================
+  // Frame timing and windows
+  // ==========================================================================
+  wire [ 7:0] stat_frm;
+  wire [11:0] stat_sym;
+  wire [15:0] stat_off;
+  wire [ 2:0] stat_state;
+  wire        stat_locked;
+
+  bol_gi_win #(
+      .MAX_FFT_LOG2(MAX_FFT_LOG2),
+      .TAG_W       (JT_W)
+  ) u_win (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ch_id        (ch_id),
+      .ctl_vec      (ctl_vec),
+      .cfg_vec      (cfg_vec),
+      .cfg_bank     (cfg_bank),
+      .ctl_restart  (ctl_restart),
+      .ctl_gen      (ctl_gen),
+      .ctl_win_en   (ctl_win_en),
+      .widx         (gi_widx),
+      .p1_det_valid (p1_det_valid),
+      .p1_det_sidx  (p1_det_sidx),
+      .p1_dec_valid (p1_dec_valid),
+      .p1_dec_ok    (p1_dec_ok),
+      .p1_dec_s2    (p1_dec_s2),
+      .p1_dec_fef   (p1_dec_fef),
+      .p1_dec_sidx  (p1_dec_sidx),
+      .found_valid  (gi_found_valid),
+      .found_len    (gi_found_len),
+      .found_log2   (gi_found_log2),
+      .found_sidx   (gi_found_sidx),
+      .trk_win_valid(trk_win_valid),
+      .trk_win_off  (trk_win_off),
+      .job_valid    (gi_job_valid),
+      .job_ready    (gi_job_ready),
+      .job_tag      (gi_job_tag),
+      .frame_start  (gi_frame_start),
+      .ev_p1_miss   (gi_ev_p1_miss),
+      .ev_fef       (gi_ev_fef),
+      .stat_frm     (stat_frm),
+      .stat_sym     (stat_sym),
+      .stat_off     (stat_off),
+      .stat_state   (stat_state),
+      .stat_locked  (stat_locked)
+  );
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+  assign gi_stat = {
+    gi_found_log2,
+    stat_off,
+    stat_sym,
+    stat_frm,
+    stat_state,
+    stat_locked,
+    stat_found,
+    stat_hyp,
+    stat_peak
+  };
+
+endmodule

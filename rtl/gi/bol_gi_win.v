@@ -1,0 +1,563 @@
+// ============================================================================
+// bol_gi_win.v : frame flywheel, symbol windows and data jobs
+// ============================================================================
+module bol_gi_win #(
+    parameter MAX_FFT_LOG2 = 15,
+    parameter GATE_CLOSE   = 4608,
+    parameter TAG_W        = 184
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire        [      1:0] ch_id,
+    input  wire        [32*32-1:0] ctl_vec,
+    input  wire        [32*12-1:0] cfg_vec,
+    input  wire                    cfg_bank,
+    input  wire                    ctl_restart,
+    input  wire        [      1:0] ctl_gen,
+    input  wire                    ctl_win_en,
+    input  wire        [     31:0] widx,
+    input  wire                    p1_det_valid,
+    input  wire        [     31:0] p1_det_sidx,
+    input  wire                    p1_dec_valid,
+    input  wire                    p1_dec_ok,
+    input  wire        [      3:0] p1_dec_s2,
+    input  wire                    p1_dec_fef,
+    input  wire        [     31:0] p1_dec_sidx,
+    input  wire                    found_valid,
+    input  wire        [     12:0] found_len,
+    input  wire        [      3:0] found_log2,
+    input  wire        [     31:0] found_sidx,
+    input  wire                    trk_win_valid,
+    input  wire signed [     15:0] trk_win_off,
+    output reg                     job_valid,
+    input  wire                    job_ready,
+    output reg         [TAG_W-1:0] job_tag,
+    output reg                     frame_start,
+    output reg                     ev_p1_miss,
+    output reg                     ev_fef,
+    output wire        [      7:0] stat_frm,
+    output wire        [     11:0] stat_sym,
+    output wire        [     15:0] stat_off,
+    output wire        [      2:0] stat_state,
+    output wire                    stat_locked
+);
+
+  // the shared include files define more names than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bol_defs.vh"
+  `include "bol_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ==========================================================================
+  // Frame states
+  // ==========================================================================
+  localparam FS_W = 3;
+  localparam [FS_W-1:0] F_IDLE = 3'd0;
+  localparam [FS_W-1:0] F_START = 3'd1;
+  localparam [FS_W-1:0] F_RUN = 3'd2;
+  localparam [FS_W-1:0] F_GATE = 3'd3;
+  localparam [FS_W-1:0] F_WAIT = 3'd4;
+
+  localparam P1_LEN = 2048;
+  localparam MAX_FFT = 1 << MAX_FFT_LOG2;
+  localparam BUDGET_MAX = (1 << BUDGET_W) - 1;
+
+  // ==========================================================================
+  // Live fields
+  // ==========================================================================
+  wire [         12:0] wadv = ctl_vec[CTL_WADV_LSB+:13];
+  wire [CTL_CPS_W-1:0] cps = ctl_vec[CTL_CPS_LSB+:CTL_CPS_W];
+  wire [          6:0] cprng = ctl_vec[CTL_CPRNG_LSB+:7];
+  wire                 cfg_dvbt = cfg_vec[CFG_DVBT_LSB];
+
+  // S2[3:1] to FFT size
+  reg  [          3:0] s2_log2;
+  always @(*) begin
+    case (p1_dec_s2[3:1])
+      3'd0: s2_log2 = 4'd11;
+      3'd1: s2_log2 = 4'd13;
+      3'd2: s2_log2 = 4'd12;
+      3'd3: s2_log2 = 4'd10;
+      3'd4: s2_log2 = 4'd14;
+      3'd5: s2_log2 = 4'd15;
+      3'd6: s2_log2 = 4'd13;
+      default: s2_log2 = 4'd15;
+    endcase
+  end
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  reg         [    FS_W-1:0] fs_q;
+  reg         [         2:0] start_cnt_q;
+  reg         [        31:0] start_f_q;
+
+  // frame reference for acquisition
+  reg                        ref_valid_q;
+  reg         [        31:0] ref_sidx_q;
+  reg         [         3:0] ref_log2_q;
+  reg         [        12:0] ref_gi_q;
+
+  // frame parameters, latched at frame start
+  reg                        lk_locked_q;
+  reg                        lk_dvbt_q;
+  reg                        lk_bank_q;
+  reg         [         3:0] lk_log2_q;
+  reg         [        12:0] lk_gi_q;
+  reg         [         3:0] lk_np2_q;
+  reg         [        11:0] lk_ldata_q;
+  reg                        lk_fc_q;
+  reg         [         7:0] lk_fefint_q;
+  reg         [        23:0] lk_feflen_q;
+  reg         [        14:0] lk_ktot_q;
+  reg         [        12:0] nsym_q;
+  reg         [        16:0] ng_q;
+  reg signed  [        16:0] lead_q;
+  reg signed  [        17:0] lead_end_q;
+  reg         [        15:0] bin0_q;
+  reg         [        15:0] nout_q;
+  reg         [        15:0] k0_q;
+  reg         [        32:0] budget_prod_q;
+  reg         [BUDGET_W-1:0] budget_q;
+  reg                        bank_seen_q;
+
+  // symbol counting
+  reg         [        31:0] sym_start_q;
+  reg         [        11:0] sym_q;
+  reg         [         7:0] frm_q;
+  reg         [         1:0] pipe_q;
+  reg signed  [        15:0] off_q;
+  reg         [        31:0] wstart_q;
+  reg         [        31:0] wend_q;
+  reg signed  [        15:0] woff_q;
+  reg                        closed_q;
+  reg                        stale_q;
+  reg                        blocked_q;
+  reg                        disc_q;
+
+  // P1 gate
+  reg         [        31:0] gate_e_q;
+  reg         [        31:0] gate_end_q;
+  reg                        gate_fef_q;
+  reg         [         7:0] t2cnt_q;
+  reg         [         1:0] gate_pipe_q;
+  reg                        gate_closed_q;
+  reg signed  [        32:0] gate_diff_q;
+
+  // P1 events
+  reg                        dec_pend_q;
+  reg                        dec_ok_q;
+  reg                        dec_fef_q;
+  reg         [         3:0] dec_log2_q;
+  reg         [        31:0] dec_sidx_q;
+  reg                        det_q;
+  reg         [        31:0] det_sidx_q;
+
+  wire                       job_fire = job_valid && job_ready;
+
+  // fields of other units, S2 bit 0 and the rounded-off budget bits
+  wire                       unused_inputs = &{1'b0, ctl_vec, p1_dec_s2[0], budget_prod_q[7:0]};
+
+  // ==========================================================================
+  // Window pipeline
+  // ==========================================================================
+  wire        [        31:0] sym_lead = sym_start_q + {{15{lead_q[16]}}, lead_q};
+  wire        [        31:0] sym_lead_end = sym_start_q + {{14{lead_end_q[17]}}, lead_end_q};
+  wire signed [        31:0] close_diff = $signed(widx - wend_q);
+  wire signed [        31:0] det_diff = $signed(wend_q - det_sidx_q);
+  wire                       pipe_ok = (pipe_q == 2'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wstart_q  <= 32'd0;
+      wend_q    <= 32'd0;
+      woff_q    <= 16'sd0;
+      closed_q  <= 1'b0;
+      stale_q   <= 1'b0;
+      blocked_q <= 1'b0;
+    end else begin
+      wstart_q  <= sym_lead + {{16{off_q[15]}}, off_q};
+      wend_q    <= sym_lead_end + {{16{off_q[15]}}, off_q};
+      woff_q    <= off_q;
+      closed_q  <= (close_diff >= 0);
+      stale_q   <= (close_diff > MAX_FFT);
+      blocked_q <= det_q && !lk_locked_q && (det_diff > 0);
+    end
+  end
+
+  // ==========================================================================
+  // Decisions
+  // ==========================================================================
+  wire gate_in = (gate_diff_q >= -$signed(
+      {20'd0, lk_gi_q}
+  )) && (gate_diff_q <= $signed(
+      {20'd0, lk_gi_q}
+  ));
+  wire gate_good = dec_ok_q && !dec_fef_q && (dec_log2_q == lk_log2_q);
+  wire frame_end_t2 = lk_locked_q && !lk_dvbt_q && ({1'b0, sym_q} == nsym_q);
+  wire frame_end_t = lk_locked_q && lk_dvbt_q && (sym_q == lk_ldata_q);
+  wire dvbt_align = lk_dvbt_q && !lk_locked_q && (cfg_bank != bank_seen_q);
+  wire acq_dec = !lk_locked_q && dec_pend_q;
+  wire run_step = (fs_q == F_RUN) && pipe_ok && !job_valid;
+  wire gate_step = (fs_q == F_GATE) && (gate_pipe_q == 2'd0);
+
+  reg [FS_W-1:0] fs_d;
+  reg go_start;
+  reg [31:0] go_f;
+  reg advance;
+  reg issue;
+  reg skip;
+  reg enter_gate;
+  reg fef_cancel;
+  reg dec_take;
+  reg miss;
+  reg gate_t2_start;
+
+  always @(*) begin
+    fs_d          = fs_q;
+    go_start      = 1'b0;
+    go_f          = sym_start_q;
+    advance       = 1'b0;
+    issue         = 1'b0;
+    skip          = 1'b0;
+    enter_gate    = 1'b0;
+    fef_cancel    = 1'b0;
+    dec_take      = 1'b0;
+    miss          = 1'b0;
+    gate_t2_start = 1'b0;
+    case (fs_q)
+      F_IDLE, F_WAIT: begin
+        if (dec_pend_q) begin
+          dec_take = 1'b1;
+          if (dec_ok_q && !dec_fef_q && ctl_win_en && !cfg_dvbt) begin
+            go_start = 1'b1;
+            go_f     = dec_sidx_q + P1_LEN;
+          end
+        end else if ((fs_q == F_IDLE) && ctl_win_en && ref_valid_q) begin
+          go_start = 1'b1;
+          go_f     = ref_sidx_q;
+        end
+      end
+      F_RUN: begin
+        if (run_step) begin
+          if (frame_end_t2) begin
+            enter_gate = 1'b1;
+          end else if (frame_end_t || dvbt_align) begin
+            go_start = 1'b1;
+          end else if (acq_dec) begin
+            dec_take = 1'b1;
+            if (dec_ok_q && !dec_fef_q && !lk_dvbt_q) begin
+              go_start = 1'b1;
+              go_f     = dec_sidx_q + P1_LEN;
+            end else if (dec_ok_q && dec_fef_q) begin
+              fef_cancel = 1'b1;
+            end
+          end else if (closed_q && !blocked_q) begin
+            if (stale_q) skip = 1'b1;
+            else issue = 1'b1;
+          end
+        end
+        if (job_fire) advance = 1'b1;
+      end
+      F_GATE: begin
+        if (gate_step) begin
+          if (dec_pend_q) begin
+            dec_take = 1'b1;
+            if (gate_in && gate_good) begin
+              go_start      = 1'b1;
+              go_f          = dec_sidx_q + P1_LEN;
+              gate_t2_start = 1'b1;
+            end else if (gate_in && dec_ok_q && dec_fef_q) begin
+              fef_cancel = 1'b1;
+            end
+          end else if (gate_closed_q) begin
+            miss = 1'b1;
+            if (gate_fef_q) begin
+              fef_cancel = 1'b1;
+            end else begin
+              go_start      = 1'b1;
+              go_f          = gate_e_q + P1_LEN;
+              gate_t2_start = 1'b1;
+            end
+          end
+        end
+      end
+      default: ;
+    endcase
+
+    if (go_start) fs_d = F_START;
+    else if (enter_gate) fs_d = F_GATE;
+    else if (fef_cancel && (fs_q == F_RUN)) fs_d = F_WAIT;
+    else if ((fs_q == F_START) && (start_cnt_q == 3'd4)) fs_d = F_RUN;
+
+    if (!ctl_win_en && (fs_q != F_IDLE) && !job_valid) fs_d = F_IDLE;
+  end
+
+  // ==========================================================================
+  // Frame timing
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fs_q          <= F_IDLE;
+      start_cnt_q   <= 3'd0;
+      start_f_q     <= 32'd0;
+      sym_start_q   <= 32'd0;
+      sym_q         <= 12'd0;
+      frm_q         <= 8'd0;
+      pipe_q        <= 2'd3;
+      disc_q        <= 1'b1;
+      gate_e_q      <= 32'd0;
+      gate_end_q    <= 32'd0;
+      gate_fef_q    <= 1'b0;
+      t2cnt_q       <= 8'd0;
+      gate_pipe_q   <= 2'd3;
+      gate_closed_q <= 1'b0;
+      gate_diff_q   <= 33'sd0;
+      frame_start   <= 1'b0;
+      ev_p1_miss    <= 1'b0;
+      ev_fef        <= 1'b0;
+    end else if (ctl_restart) begin
+      fs_q          <= F_IDLE;
+      start_cnt_q   <= 3'd0;
+      sym_q         <= 12'd0;
+      pipe_q        <= 2'd3;
+      disc_q        <= 1'b1;
+      t2cnt_q       <= 8'd0;
+      gate_pipe_q   <= 2'd3;
+      gate_closed_q <= 1'b0;
+      frame_start   <= 1'b0;
+      ev_p1_miss    <= 1'b0;
+      ev_fef        <= 1'b0;
+    end else begin
+      fs_q        <= fs_d;
+      frame_start <= go_start;
+      ev_p1_miss  <= miss;
+      ev_fef      <= fef_cancel;
+
+      // frame start sequence
+      if (go_start) begin
+        start_cnt_q <= 3'd0;
+        start_f_q   <= go_f;
+        frm_q       <= frm_q + 1'b1;
+      end else if (fs_q == F_START) begin
+        start_cnt_q <= start_cnt_q + 1'b1;
+      end
+
+      if (gate_t2_start) t2cnt_q <= (gate_fef_q || (t2cnt_q == 8'hFF)) ? 8'd1 : t2cnt_q + 1'b1;
+      else if ((fs_q == F_START) && (start_cnt_q == 3'd2) && !lk_locked_q) t2cnt_q <= 8'd1;
+
+      // symbol count
+      if ((fs_q == F_START) && (start_cnt_q == 3'd4)) begin
+        sym_start_q <= start_f_q;
+        sym_q       <= 12'd0;
+        pipe_q      <= 2'd3;
+      end else if (advance || skip) begin
+        sym_start_q <= sym_start_q + {15'd0, ng_q};
+        sym_q       <= sym_q + 1'b1;
+        pipe_q      <= 2'd3;
+      end else if (trk_win_valid) begin
+        pipe_q <= 2'd3;
+      end else if (!pipe_ok) begin
+        pipe_q <= pipe_q - 1'b1;
+      end
+
+      // discontinuity, cleared by the first accepted job
+      if (skip || fef_cancel) disc_q <= 1'b1;
+      else if (job_fire) disc_q <= 1'b0;
+
+      // P1 gate
+      if (enter_gate) begin
+        gate_e_q   <= sym_start_q;
+        gate_fef_q <= (lk_fefint_q != 8'd0) && (t2cnt_q >= lk_fefint_q);
+      end else if (fef_cancel && (fs_q == F_GATE)) begin
+        gate_e_q   <= (dec_take ? dec_sidx_q : gate_e_q) + {8'd0, lk_feflen_q};
+        gate_fef_q <= 1'b0;
+        t2cnt_q    <= 8'd0;
+      end
+      gate_end_q    <= gate_e_q + {19'd0, lk_gi_q} + GATE_CLOSE;
+      gate_diff_q   <= $signed({dec_sidx_q[31], dec_sidx_q}) - $signed({gate_e_q[31], gate_e_q});
+      gate_closed_q <= ($signed(widx - gate_end_q) >= 0);
+      // the gate compares run two cycles behind any change of their inputs
+      if (enter_gate || fef_cancel || dec_take || p1_dec_valid) gate_pipe_q <= 2'd3;
+      else if (gate_pipe_q != 2'd0) gate_pipe_q <= gate_pipe_q - 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Frame parameters
+  // ==========================================================================
+  wire latch_now = (fs_q == F_START) && (start_cnt_q == 3'd2);
+  wire derive_now = (fs_q == F_START) && (start_cnt_q == 3'd3);
+  wire [CFG_LDATA_W-1:0] cfg_ldata = cfg_vec[CFG_LDATA_LSB+:CFG_LDATA_W];
+  wire [16:0] n_samples = 17'd1 << lk_log2_q;
+  wire [15:0] half_k = {2'd0, lk_ktot_q[14:1]} - {15'd0, ~lk_ktot_q[0]};
+  wire [15:0] bin0_raw = 16'd0 - half_k - {9'd0, cprng};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_locked_q   <= 1'b0;
+      lk_dvbt_q     <= 1'b0;
+      lk_bank_q     <= 1'b0;
+      lk_log2_q     <= 4'd10;
+      lk_gi_q       <= 13'd0;
+      lk_np2_q      <= 4'd0;
+      lk_ldata_q    <= 12'd0;
+      lk_fc_q       <= 1'b0;
+      lk_fefint_q   <= 8'd0;
+      lk_feflen_q   <= 24'd0;
+      lk_ktot_q     <= 15'd0;
+      nsym_q        <= 13'd0;
+      ng_q          <= 17'd0;
+      lead_q        <= 17'sd0;
+      lead_end_q    <= 18'sd0;
+      bin0_q        <= 16'd0;
+      nout_q        <= 16'd0;
+      k0_q          <= 16'd0;
+      budget_prod_q <= 33'd0;
+      budget_q      <= {BUDGET_W{1'b0}};
+      bank_seen_q   <= 1'b0;
+    end else begin
+      if (ctl_restart) begin
+        lk_locked_q <= 1'b0;
+        lk_dvbt_q   <= 1'b0;
+      end else if (latch_now) begin
+        lk_dvbt_q   <= cfg_dvbt;
+        lk_locked_q <= (cfg_ldata != {CFG_LDATA_W{1'b0}});
+        lk_bank_q   <= cfg_bank;
+        bank_seen_q <= cfg_bank;
+        lk_np2_q    <= cfg_vec[CFG_NP2_LSB+:CFG_NP2_W];
+        lk_ldata_q  <= cfg_ldata;
+        lk_fc_q     <= cfg_vec[CFG_FC_LSB];
+        lk_fefint_q <= cfg_vec[CFG_FEFINT_LSB+:CFG_FEFINT_W];
+        lk_feflen_q <= cfg_vec[CFG_FEFLEN_LSB+:CFG_FEFLEN_W];
+        lk_ktot_q   <= cfg_vec[CFG_KTOT_LSB+:CFG_KTOT_W];
+        if (cfg_ldata != {CFG_LDATA_W{1'b0}}) begin
+          lk_log2_q <= cfg_vec[CFG_LOG2_LSB+:CFG_LOG2_W];
+          lk_gi_q   <= cfg_vec[CFG_GI_LSB+:CFG_GI_W];
+        end else begin
+          lk_log2_q <= ref_log2_q;
+          lk_gi_q   <= ref_gi_q;
+        end
+      end
+
+      if (derive_now) begin
+        nsym_q <= {9'd0, lk_np2_q} + {1'b0, lk_ldata_q};
+        ng_q <= n_samples + {4'd0, lk_gi_q};
+        lead_q <= $signed({4'd0, lk_gi_q}) - $signed({4'd0, wadv});
+        lead_end_q <= $signed({5'd0, lk_gi_q}) - $signed({5'd0, wadv}) + $signed({1'b0, n_samples});
+        bin0_q <= bin0_raw & (n_samples[15:0] - 16'd1);
+        nout_q <= {1'b0, lk_ktot_q} + {8'd0, cprng, 1'b0};
+        k0_q <= 16'd0 - {9'd0, cprng};
+        budget_prod_q <= {16'd0, n_samples + {4'd0, lk_gi_q}} * {17'd0, cps};
+      end
+      if ((fs_q == F_START) && (start_cnt_q == 3'd4)) begin
+        budget_q <= (budget_prod_q[32:8] > BUDGET_MAX) ? BUDGET_MAX[BUDGET_W-1:0]
+                                                       : budget_prod_q[8+:BUDGET_W];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // P1 events and acquisition reference
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_pend_q  <= 1'b0;
+      dec_ok_q    <= 1'b0;
+      dec_fef_q   <= 1'b0;
+      dec_log2_q  <= 4'd0;
+      dec_sidx_q  <= 32'd0;
+      det_q       <= 1'b0;
+      det_sidx_q  <= 32'd0;
+      ref_valid_q <= 1'b0;
+      ref_sidx_q  <= 32'd0;
+      ref_log2_q  <= 4'd10;
+      ref_gi_q    <= 13'd0;
+      off_q       <= 16'sd0;
+    end else if (ctl_restart) begin
+      dec_pend_q  <= 1'b0;
+      det_q       <= 1'b0;
+      ref_valid_q <= 1'b0;
+      off_q       <= 16'sd0;
+    end else begin
+      if (p1_dec_valid) begin
+        dec_pend_q <= 1'b1;
+        dec_ok_q   <= p1_dec_ok;
+        dec_fef_q  <= p1_dec_fef;
+        dec_log2_q <= s2_log2;
+        dec_sidx_q <= p1_dec_sidx;
+      end else if (dec_take) begin
+        dec_pend_q <= 1'b0;
+      end
+
+      if (p1_det_valid) begin
+        det_q      <= 1'b1;
+        det_sidx_q <= p1_det_sidx;
+      end else if (dec_take || ($signed(widx - det_sidx_q) > GATE_CLOSE)) begin
+        det_q <= 1'b0;
+      end
+
+      // T2 references the last decoded P1, DVB-T the guard-interval result
+      if (p1_dec_valid && p1_dec_ok && !p1_dec_fef && !cfg_dvbt) begin
+        ref_valid_q <= 1'b1;
+        ref_sidx_q  <= p1_dec_sidx + P1_LEN;
+        ref_log2_q  <= s2_log2;
+      end else if (found_valid && cfg_dvbt) begin
+        ref_valid_q <= 1'b1;
+        ref_sidx_q  <= found_sidx;
+        ref_log2_q  <= found_log2;
+      end
+      if (found_valid) ref_gi_q <= found_len;
+
+      if (trk_win_valid) off_q <= trk_win_off;
+    end
+  end
+
+  // ==========================================================================
+  // Job
+  // ==========================================================================
+  wire [2:0] stype = lk_dvbt_q ? STYPE_TDATA
+                   : (sym_q < {8'd0, lk_np2_q}) ? STYPE_P2
+                   : (lk_locked_q && lk_fc_q && ({1'b0, sym_q} == nsym_q - 1'b1)) ? STYPE_FC
+                   : STYPE_DATA;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_valid <= 1'b0;
+      job_tag   <= {TAG_W{1'b0}};
+    end else if (ctl_restart) begin
+      job_valid <= 1'b0;
+    end else if (issue) begin
+      job_valid                        <= 1'b1;
+      job_tag[JT_CH_LSB+:CH_W]         <= ch_id;
+      job_tag[JT_KIND_LSB+:KIND_W]     <= KIND_DATA;
+      job_tag[JT_LOG2_LSB+:4]          <= lk_log2_q;
+      job_tag[JT_FRM_LSB+:FRM_W]       <= frm_q;
+      job_tag[JT_SYM_LSB+:SYM_W]       <= sym_q;
+      job_tag[JT_STYPE_LSB+:STYPE_W]   <= stype;
+      job_tag[JT_BANK_LSB]             <= lk_bank_q;
+      job_tag[JT_WSTART_LSB+:SIDX_W]   <= wstart_q;
+      job_tag[JT_WOFF_LSB+:WOFF_W]     <= woff_q;
+      job_tag[JT_GI_LSB+:GI_LEN_W]     <= lk_gi_q;
+      job_tag[JT_DISC_LSB]             <= disc_q;
+      job_tag[JT_FRAC_LSB+:PH_W]       <= {PH_W{1'b0}};
+      job_tag[JT_BUDGET_LSB+:BUDGET_W] <= budget_q;
+      job_tag[JT_GEN_LSB+:GEN_W]       <= ctl_gen;
+      job_tag[JT_BIN0_LSB+:16]         <= bin0_q;
+      job_tag[JT_NOUT_LSB+:16]         <= nout_q;
+      job_tag[JT_K0_LSB+:K_W]          <= k0_q;
+    end else if (job_fire) begin
+      job_valid <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+  assign stat_frm    = frm_q;
+  assign stat_sym    = sym_q;
+  assign stat_off    = off_q;
+  assign stat_state  = fs_q;
+  assign stat_locked = lk_locked_q;
+
+endmodule

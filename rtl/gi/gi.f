@@ -1,0 +1,4 @@
+rtl/gi/bol_gi_ring.v
+rtl/gi/bol_gi_metric.v
+rtl/gi/bol_gi_win.v
+rtl/gi/bol_gi.v
