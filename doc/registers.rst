@@ -1,0 +1,266 @@
+==============================
+Bolero-DEMOD Register Map
+==============================
+
+1 Address Space
+===============
+
+The register block is an APB4 slave on the core clock with a 24-bit byte
+address. The address is split as listed below. Bits 1 and 0 are ignored, byte
+lanes are selected by ``pstrb``, and ``pprot`` is not checked.
+
+==========  ===========  =====================================================
+Bits        Field        Meaning
+==========  ===========  =====================================================
+23:21       select       0 to 3 channel, 4 global, 7 table broadcast (write only)
+20:17       table        0 registers, 1 to 15 table id
+16:2        word         register word or table word
+==========  ===========  =====================================================
+
+A register access completes in the second cycle of the access phase
+(``pready`` is high in that cycle and low in the first). A table access holds
+``pready`` low until every addressed channel has acknowledged it. While the
+core domain is in reset ``pready`` is low.
+
+An access ends with ``pslverr`` and changes nothing in any of these cases:
+
+* an unmapped address, including any select of 5 or 6 and a channel select at
+  or above ``NCH``;
+* a write to a read-only register;
+* a broadcast read, or a broadcast with table id 0;
+* a write to a pending configuration register while a commit is outstanding;
+* a written field value outside its legal range (section 3.2);
+* a table write with ``pstrb`` other than 4'hF;
+* a table access refused by section 5.2, or one that waits longer than
+  ``TBL_WAIT_MAX`` (64) request cycles.
+
+A refused read returns zero. The software header ``sw/bol_regs.h`` carries
+every offset, field, table id and address macro of this map, and the test
+``csr_header`` checks it against the include files.
+
+2 Global Registers
+==================
+
+The global block is at select 4, table 0. Its registers are listed below.
+
+==========  ==============  ======  ============  ==========================================
+Offset      Name            Access  Reset         Fields
+==========  ==============  ======  ============  ==========================================
+0x000       ``G_ID``        RO      0x424F4C44    [31:0] block identifier
+0x004       ``G_PARAM``     RO      build         [7:0] NCH, [15:8] MAX_FFT_LOG2,
+                                                  [23:16] ADC_W
+0x008       ``G_IRQ``       RO      0x00000000    [NCH-1:0] channel c has an enabled
+                                                  status bit set
+0x00C       ``G_FFT_STAT``  RO      input         [31:0] low word of the FFT status
+                                                  (deadline misses, drops)
+0x010       ``G_SCRATCH``   RW      0x00000000    [31:0] scratch, no effect
+==========  ==============  ======  ============  ==========================================
+
+3 Channel Registers
+===================
+
+Channel c is at select c, table 0. Offsets 0x030 to 0x03C, 0x0BC, 0x0C4 to
+0x0DC and from 0x140 up are unmapped.
+
+3.1 Frame configuration, pending copy
+-------------------------------------
+
+The pending copy is written by firmware and loaded as one set into a
+configuration bank (section 4). Reserved bits read as zero and ignore writes.
+The registers are listed below. A write to any of them while ``C_COMMIT``
+reads 1 is refused.
+
+==========  ================  ======  ==========  ====================================================
+Offset      Name              Access  Reset       Fields (bit position, width)
+==========  ================  ======  ==========  ====================================================
+0x000       ``C_CFG_MODE``    RW      0x00000014  DVBT [0], LOG2 [4:1] FFT size 10 to MAX_FFT_LOG2,
+                                                  EXT [5], MISO [6], CONST [8:7], CAUSAL [9],
+                                                  WBANK [12:10] Wiener bank, ALPHA [16:13],
+                                                  FC [17] closing symbol present,
+                                                  RT [18] reserved tones in use
+0x004       ``C_CFG_GUARD``   RW      0x00000000  GI [12:0] guard length in samples
+0x008       ``C_CFG_PILOT``   RW      0x00000103  DX [5:0] 1 to 32, DY [10:6] 1, 2, 4, 8 or 16,
+                                                  P2DX [14:11] P2 pilot spacing
+0x00C       ``C_CFG_FRAME``   RW      0x00000000  LDATA [11:0] data symbols with the closing one,
+                                                  NP2 [15:12], FEFINT [23:16] frames between FEF
+                                                  parts (0 none)
+0x010       ``C_CFG_KTOT``    RW      0x00000000  KTOT [14:0] active carriers
+0x014       ``C_CFG_FEF``     RW      0x00000000  FEFLEN [23:0] FEF part length in samples
+0x018       ``C_CFG_AMP0``    RW      0x00000000  ASP [15:0], ACP [31:16], unsigned Q2.14
+0x01C       ``C_CFG_AMP1``    RW      0x00000000  AP2 [15:0], AFC [31:16], unsigned Q2.14
+0x020       ``C_CFG_SEED``    RW      0x00000000  SEED [10:0] reference sequence seed
+0x024       ``C_CFG_CELLS``   RW      0x00000000  CDATA [14:0] data cells of a data symbol,
+                                                  CFC [30:16] of the closing symbol
+0x028       ``C_CFG_P2``      RW      0x00000000  CP2 [14:0] data cells of a P2 symbol
+0x02C       ``C_CFG_RSV``     RW      0x00000000  reserved, no fields
+==========  ================  ======  ==========  ====================================================
+
+3.2 Control registers
+---------------------
+
+Control registers take effect when written. Register n of this group (offset
+0x040 + 4n) is word n of the control vector given to the channel, with
+``C_COMMIT`` appearing as its flag and ``C_IRQEN`` and ``C_IRQST`` as their
+values. The registers are listed below. Every reset value is zero.
+
+==========  ==============  ======  ===================================================================
+Offset      Name            Access  Fields
+==========  ==============  ======  ===================================================================
+0x040       ``C_CTRL``      RW      RUN [0], RESTART [1] (write 1 pulses ``csr_restart``, reads 0),
+                                    STOP_TABLES [2]
+0x044       ``C_COMMIT``    W1      [0] write 1 commits the pending copy, reads 1 while the commit
+                                    is outstanding
+0x048       ``C_NOMF_LO``   RW      nominal carrier word [31:0]
+0x04C       ``C_NOMF_HI``   RW      nominal carrier word [47:32] in [15:0]
+0x050       ``C_NOMT_LO``   RW      Farrow step [31:0], unsigned Q4.44
+0x054       ``C_NOMT_HI``   RW      Farrow step [47:32] in [15:0]
+0x058       ``C_P1SP_LO``   RW      derotator word of one P1 spacing [31:0]
+0x05C       ``C_P1SP_HI``   RW      [47:32] in [15:0]
+0x060       ``C_CPS``       RW      [15:0] core cycles a sample, Q8.8
+0x064       ``C_AGC``       RW      target RMS [15:0], fast shift [19:16], slow shift [23:20]
+0x068       ``C_FELOOP``    RW      DC shift [3:0], IQ shift [7:4], IQ enable [8], DC enable [9]
+0x06C       ``C_P1DET``     RW      threshold [15:0] U1.15, split fraction [23:16] U0.8,
+                                    bin limit [31:24] U4.4
+0x070       ``C_P1DEC``     RW      decode quality threshold [15:0]
+0x074       ``C_GIHYP0``    RW      eight registers to 0x090, each guard length [12:0] and
+                                    FFT log2 [16:13]
+0x094       ``C_GICFG``     RW      hypotheses in use [3:0] 0 to 8, threshold [15:4],
+                                    longest filter [19:16]
+0x098       ``C_WIN``       RW      window advance [12:0]
+0x09C       ``C_TRK0``      RW      FLL KP [4:0], FLL KI [9:5], SCO KP [14:10], SCO KI [19:15],
+                                    CP search range [26:20] 0 to 64
+0x0A0       ``C_TRK1``      RW      CP slope distance [7:0], CP collapse threshold [15:8]
+0x0A4       ``C_TOUT``      RW      P1 timeout [15:0], lock timeout [31:16], 65,536-cycle units
+0x0A8       ``C_LOSS``      RW      consecutive P1 misses for loss [7:0]
+0x0AC       ``C_MERCFG``    RW      symbols to accumulate [15:0]
+0x0B0       ``C_EQCFG``     RW      noise averaging shift [3:0]
+0x0B4       ``C_IRQEN``     RW      [16:0] interrupt enable, one per status bit
+0x0B8       ``C_IRQST``     W1C     [15:0] sticky ``EV_*`` events, [16] table access timed out
+==========  ==============  ======  ===================================================================
+
+3.3 Status registers
+--------------------
+
+The status registers are listed below. A write to a read-only status register
+is refused.
+
+==============  ================  ======  ==========  ===========================================
+Offset          Name              Access  Reset       Fields
+==============  ================  ======  ==========  ===========================================
+0x0C0           ``C_ST_STATE``    RO      0x00000200  [7:0] bits 7:0 of the control unit's status
+                                                      word, [8] current bank, [9] bank 0 busy,
+                                                      [10] bank 1 busy, [11] commit outstanding,
+                                                      [12] in acquisition, [31:16] table accesses
+                                                      timed out (saturating)
+0x0E0 to 0x0FC  ``C_ST_EVCNT``    WC      0x00000000  word w holds the counter of event 2w in
+                                                      [15:0] and of event 2w+1 in [31:16]
+0x100 to 0x13C  ``C_ST_UNIT``     RO      input       unit u status bits [31:0] at 0x100 + 8u,
+                                                      [63:32] at 0x104 + 8u, units in ``ST_*``
+                                                      order
+==============  ================  ======  ==========  ===========================================
+
+Each event counter is 16 bits wide and saturates at 0xFFFF. A write to an
+event counter word clears the low counter when ``pstrb[1:0]`` is not zero and
+the high counter when ``pstrb[3:2]`` is not zero. ``EV_DEADLINE`` counts the
+FFT engine's deadline events for the channel as well as the channel's own
+event bit (once when both fall in one cycle).
+
+3.4 Interrupts
+--------------
+
+Every event pulse on the channel's event vector, the FFT deadline event of the
+channel and a timed-out table access set their bit of ``C_IRQST``. A bit stays
+set until written with 1. ``G_IRQ`` bit c is high when channel c has a status
+bit set whose ``C_IRQEN`` bit is set, and ``irq`` is the registered OR of
+``G_IRQ``.
+
+4 Configuration Banks
+=====================
+
+Each channel has two active banks. At reset both hold the reset value of the
+pending copy, bank 0 is current and bank 1 is free. A commit loads the pending
+copy as one set into the free bank in the cycle of the next ``gi_frame_start``,
+or in any cycle while ``ctl_acq`` is high. In the following cycle
+``csr_cfg_cur`` names the new bank, ``csr_cfg_loaded`` pulses and
+``C_COMMIT`` reads 0. The bank that was current stays busy.
+
+A ``cell_frame_done`` pulse frees the non-current bank. A pulse naming the
+non-current bank reports that its last frame has left. A pulse naming the
+current bank reports a frame that started after the switch, and because frames
+leave in order, it also means that the older bank has no frame left. A rising
+edge of ``ctl_acq`` (channel restart) frees the non-current bank as well. When
+no bank is free at a frame start, the commit waits for the next frame start
+(in acquisition, for the next cycle with a free bank). A bank is never written
+while it is current or busy.
+
+5 Table RAMs
+============
+
+5.1 Shapes
+----------
+
+The table ids and shapes are listed below. Every table word is 32 bits and a
+write takes the whole word.
+
+====  ================  ================  ===================================================
+Id    Name              Words             Layout
+====  ================  ================  ===================================================
+1     ``TBL_P1_MAP``    32                P1 carrier bitmap, element 32w + b in bit b of word w
+2     ``TBL_S12``       144               S1 and S2 patterns, bit sequences packed as above
+3     ``TBL_P1_SCR``    12                P1 scrambling sequence, packed as above
+4     ``TBL_CFLAG``     2^(MAX_FFT_LOG2   word w holds carriers 8w to 8w + 7, nibble j for
+                        - 3)              carrier 8w + j, bit 0 ``CF_CP``, bit 1 ``CF_RT``,
+                                          bit 2 ``CF_TPS``
+5     ``TBL_PN``        128               frame pilot signs, bit l for symbol l of the frame
+6     ``TBL_WIENER``    2,048             word b*256 + p*8 + t for bank b, phase p, tap t,
+                                          coefficient Q1.14 in [15:0]
+7     ``TBL_CHFILT``    32                channel filter coefficients, layout in the resampler
+                                          section
+8     ``TBL_MER``       2^MAX_FFT_LOG2    MER accumulators, one word per carrier, read only,
+                                          layout in the equalizer section
+9     ``TBL_CIR_CAP``   none              reserved, every access refused
+10    ``TBL_CON_CAP``   none              reserved, every access refused
+====  ================  ================  ===================================================
+
+A word address at or beyond a table's size is refused. Ids 11 to 15 are
+unmapped.
+
+5.2 Access while a channel runs
+-------------------------------
+
+A table is reached only while its channel is stopped (``C_CTRL.RUN`` low),
+except for the accesses below. For a broadcast write the rule applies to every
+channel, and one running channel refuses the whole write.
+
+* A read of any ``TBL_WIENER`` word.
+* A write of a ``TBL_WIENER`` bank that neither active bank nor the pending
+  copy selects in ``CFG_WBANK``.
+* A read of ``TBL_MER``. A write of ``TBL_MER`` is always refused.
+
+6 Outcome of Concurrent Requests
+================================
+
+The outcome wherever two requests meet on one address or resource is given
+below.
+
+=============================================  ================================================
+Requests                                       Outcome
+=============================================  ================================================
+APB access and the datapath on one table RAM   the owner acknowledges in a free cycle; with no
+                                               acknowledge in 64 request cycles the access
+                                               ends with ``pslverr`` in its 66th access cycle,
+                                               the request is withdrawn, ``C_ST_STATE[31:16]``
+                                               counts it and ``C_IRQST[16]`` is set
+Pending register write in the cycle of a bank  the write is refused with ``pslverr``, because
+load                                           a load needs an outstanding commit; the load
+                                               copies the values written before the commit
+``C_COMMIT`` write in the cycle of a frame     the commit is recorded at the end of that
+start                                          cycle and loads at the next frame start
+Host write to a Wiener bank in use             refused with ``pslverr``, no write
+Frame-done pulse in the cycle of a load        ignored; the older bank is freed by the next
+                                               pulse
+``C_IRQST`` clear and a new event on one bit   the event wins and the bit stays set
+Event counter clear and a new event            the clear wins and the counter reads 0
+Cells of two channels for one output port      round-robin cell by cell, ``TID`` is the
+                                               channel, order within a channel is kept
+=============================================  ================================================

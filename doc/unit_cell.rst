@@ -1,0 +1,144 @@
+==================================
+bol_cell Cell Mapper and Output Mux
+==================================
+
+1 Function
+==========
+
+``bol_cell`` takes the equalized carriers of one channel, one beat per carrier
+in carrier order, classifies each carrier with its own ``bol_cell_class``
+instance, and passes on only data cells with their tags. P2 cells and the TPS
+cells of DVB-T symbols go to the L1 port, every other data cell to the
+demapper port. ``bol_cell_mux`` interleaves the cell streams of all channels
+onto the two AXI4-Stream ports.
+
+2 Ports
+=======
+
+The ports of ``bol_cell`` are listed below.
+
+==========================  ======  ============  ================================================
+Port                        Dir     Width         Meaning
+==========================  ======  ============  ================================================
+``cfg_banks``               in      2 x 384       configuration banks, bank 0 in the low half
+``ctl_restart``             in      1             channel restart
+``ctl_out_en``              in      1             data cells enabled, taken at a symbol's first
+                                                  carrier
+``tbl_*``                   in/out                table bus, answered by the classifier for
+                                                  ``TBL_CFLAG``
+``eq_*``                    in      stream        carrier beats with ``eq_tag`` (``JT_*``)
+``co_valid``, ``co_ready``  out/in  1, 1          cell stream to the mux
+``co_data``                 out     48            ``{csi, q, i}`` at ``OUT_*``
+``co_user``                 out     40            tags at ``OU_*``
+``co_last``                 out     1             last cell of the symbol on its port
+``co_l1``                   out     1             cell for the L1 port
+``cell_frame_done``         out     1             pulse, a frame has left
+``cell_frame_done_bank``    out     1             bank of that frame
+``cell_ev_discont``         out     1             pulse, a symbol with the discontinuity flag
+==========================  ======  ============  ================================================
+
+3 Operation
+===========
+
+3.1 Pipeline
+------------
+
+An accepted beat enters the classifier and a two-stage delay that matches its
+latency. At the classifier output a cell is kept when its class is
+``CLS_DATA``, or ``CLS_TPS`` in a DVB-T symbol. It goes to the L1 port when
+the symbol is a P2 symbol or the cell is a TPS cell. A cell for the demapper
+port is dropped when ``ctl_out_en`` was low at the symbol's first carrier, so
+a symbol leaves whole or not at all. Each port has its own cell index, which
+starts at 0 in every symbol.
+
+The tags are the cell index, the symbol index, the symbol type, the frame
+index and the discontinuity flag of the job tag, and the MISO flag of the
+symbol's bank.
+
+3.2 Last cell
+-------------
+
+The last data cell of a symbol is rarely the last carrier, so each port keeps
+its newest cell in a one-cell hold (``bol_cell_hold``). The held cell is
+written out when the next cell of the same port arrives (``TLAST`` low), or
+when the symbol's last carrier, the next symbol's first carrier or a restart
+shows that nothing of its symbol can follow (``TLAST`` high).
+
+3.3 Output FIFO and ready
+-------------------------
+
+Both holds can release a cell in the same cycle, so the eight-entry output
+FIFO takes two writes a cycle. ``eq_ready`` is high when the FIFO count plus
+every beat in the delay and every held cell is below eight. Each of these
+becomes at most one FIFO entry, so the FIFO never overflows and no cell is
+lost. With the output ready the unit takes one beat every cycle.
+
+3.4 Frame completion
+--------------------
+
+``cell_frame_done`` pulses with the bank when the last carrier of symbol
+``N_P2 + L_data - 1`` of the frame's bank leaves the classifier, or when the
+first carrier of a symbol of another frame arrives while the previous frame is
+still open. A restart closes the open frame without a pulse.
+
+3.5 Output mux
+--------------
+
+Each port of ``bol_cell_mux`` is a ``bol_cell_mux_port``: a round-robin
+arbiter over the channels with a beat for that port, searching from the
+channel after the last one served, and a registered output stage that loads
+when empty or accepted. A channel with a beat waits for at most ``NCH - 1``
+cells of other channels on its port. ``TID`` is the channel index. A channel
+whose head cell is for a stalled port holds its later cells behind it, which
+keeps the order within the channel.
+
+4 Fixed Point
+=============
+
+The unit passes the equalizer's values through unchanged. It has no
+quantization point, as listed below.
+
+==============  ======  ========  ===========  =============  ==============
+Point           Width   Rounding  Saturation   Contribution   Measured by
+==============  ======  ========  ===========  =============  ==============
+Cell, CSI       48      none      none         none (copy)    ``cell_t2``
+==============  ======  ========  ===========  =============  ==============
+
+5 Verification
+==============
+
+The bound checker ``dv/checkers/cell_chk.sv`` asserts that the classifier
+answers every beat after two cycles with the class and label carried by the
+stream (``eq_cls``, ``eq_k``), that the FIFO stays within its depth, that
+``co_*`` and both AXI4-Stream ports hold their payload while not accepted,
+that both ports are quiet in reset, and that ``TID`` is a valid channel. It
+reports, without stalling, a symbol whose count of ``CLS_DATA`` carriers
+differs from ``CFG_CDATA``, ``CFG_CFC`` or ``CFG_CP2`` of its bank when that
+count is not zero.
+
+The expected cells come from ``gen_cell.py``, which classifies every carrier
+from the project's table set with the pattern rules written independently of
+the classifier. The tests are listed below.
+
+==============  =============================================================  ======================
+Test            Content                                                        Result
+==============  =============================================================  ======================
+``cell_t2``     1K T2, two banks with different pilot patterns, P2, data and   15,354 beats, 7,759
+                closing symbols, reserved tones, ``ctl_out_en`` low for some   cells, 3,868 L1 cells,
+                symbols, a frame ended by the next frame, random input gaps    4 frame ends, exact
+                and output backpressure, reset in mid-traffic with the stream
+                starting in the first cycle after it, carrier flag table
+                written and read back
+``cell_dvbt``   2K DVB-T with TPS cells to the L1 port, MISO flag, same        23,870 beats, 18,142
+                pacing                                                         cells, 218 L1 cells,
+                                                                               3 frame ends, exact
+``cell_t2_vl``  ``cell_t2`` under Verilator (seed 3)                           exact
+``cell_mux``    three channels, runs of cells for either port, random valid    longest wait 2 cells
+                and ready, each port stalled alone, reset in mid-traffic,      (bound 2), order and
+                order, ``TID``, ``TLAST`` and round-robin bound per port       tags exact
+``cell_mux_vl`` ``cell_mux`` under Verilator (seed 2)                          longest wait 2 cells
+==============  =============================================================  ======================
+
+Not covered: ``bol_cell`` behind ``bol_cell_mux`` in one testbench, a restart
+in the middle of a symbol, and line and branch coverage figures, which have
+not been collected.

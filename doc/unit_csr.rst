@@ -1,0 +1,151 @@
+==========================
+bol_csr Register Block
+==========================
+
+1 Function
+==========
+
+``bol_csr`` is the APB4 slave of the block. It holds the global registers, and
+for each channel the pending frame configuration, two active configuration
+banks, the control registers, the status and event counters and the interrupt
+status. It drives the table bus to the table RAMs of the channels. The
+register map, the table shapes and the outcome of concurrent requests are
+given in the register map document.
+
+The unit is split into ``bol_csr`` (APB transfer, address decode, global
+registers, table bus, interrupt output) and one ``bol_csr_chan`` per channel
+(register storage, banks, counters and interrupt status).
+
+2 Ports
+=======
+
+The ports are listed below. Vectors over channels place channel c at
+``[c*W +: W]``.
+
+===========================  ======  ===================  ==========================================
+Port                         Dir     Width                Meaning
+===========================  ======  ===================  ==========================================
+``psel`` ... ``pprot``       in      APB4                 slave inputs, ``paddr`` 24 bits
+``prdata``, ``pready``,      out     32, 1, 1             registered response
+``pslverr``
+``csr_cfg``                  out     NCH x 2 x 384        bank 0 then bank 1 of each channel
+``csr_cfg_cur``              out     NCH                  current bank
+``csr_ctl``                  out     NCH x 1,024          control vector
+``csr_restart``              out     NCH                  one-cycle pulse from ``C_CTRL[1]``
+``csr_cfg_loaded``           out     NCH                  one-cycle pulse after a bank load
+``gi_frame_start``           in      NCH                  frame start pulse
+``ctl_acq``                  in      NCH                  channel in acquisition
+``cell_frame_done``,         in      NCH, NCH             frame has left the cell mapper, its bank
+``cell_frame_done_bank``
+``tbl_req``                  out     NCH                  table request per channel
+``tbl_we`` ... ``tbl_wdata`` out     1, 4, 15, 32         table request fields, shared
+``tbl_ack``, ``tbl_rdata``   in      NCH, NCH x 32        acknowledge and read data
+``ch_ev``                    in      NCH x 16             event pulses
+``ch_stat``                  in      NCH x 8 x 64         unit status words
+``fft_ev_deadline``,         in      1, 2                 FFT deadline event and its channel
+``fft_ev_ch``
+``fft_stat``                 in      64                   FFT status
+``irq``                      out     1                    level interrupt
+===========================  ======  ===================  ==========================================
+
+3 Operation
+===========
+
+3.1 APB transfer
+----------------
+
+A three-state machine (idle, table wait, response) serves one transfer at a
+time, as APB allows. In the first cycle of the access phase the address is
+decoded, the legality of the access is decided, the read data is selected and
+registered, and an accepted register write is performed. ``pready`` is
+registered and high in the second cycle, with ``pslverr`` and ``prdata``. The
+read multiplexer therefore has one full cycle from ``paddr``, which the APB
+setup phase already holds stable.
+
+The decoder takes the first access-phase cycle as the start of a transfer, so
+a master that holds an access phase across a core reset is served in the
+first cycle after the reset.
+
+3.2 Configuration banks
+-----------------------
+
+A bank load copies the 384-bit pending vector into the free bank in one cycle.
+The load needs an outstanding commit, and pending writes are refused while a
+commit is outstanding, so a load never meets a pending write. The bank
+release rule is described in the register map document. It never frees a bank
+early, and it may keep a bank busy for up to one more frame than necessary
+when the older bank's last frame left before the switch.
+
+3.3 Table bus
+-------------
+
+A table access is checked in the first access cycle (id, size, ``pstrb``,
+running channels and their Wiener banks) and then raises ``tbl_req`` for the
+addressed channel, or for every channel on a broadcast write. Each channel's
+request falls in the cycle after its acknowledge, and the transfer ends when no
+request remains. A wait counter withdraws every remaining request after 64
+request cycles and ends the transfer with ``pslverr``. The channels that did
+not answer count the timeout and set ``C_IRQST[16]``.
+
+3.4 Pipeline and timing
+-----------------------
+
+Every output is registered except the configuration and control vectors,
+which come straight from flops. The longest paths are the read multiplexer
+(``paddr`` to ``prdata``, about 100 words per channel and a channel select),
+the legality check (a byte merge and a range compare) and the 16 event
+counters of each channel (16-bit increment with saturation). Synthesis has
+not been run on the unit.
+
+4 Fixed Point
+=============
+
+The unit carries no arithmetic on signal values. Its only counters are the
+16-bit saturating event and timeout counters, listed below.
+
+=====================  ======  ========  ===========  ======================  ==============
+Point                  Width   Rounding  Saturation   Contribution            Measured by
+=====================  ======  ========  ===========  ======================  ==============
+Event counters         16      none      at 0xFFFF    exact below saturation  ``csr_regs``
+Table timeout counter  16      none      at 0xFFFF    exact below saturation  not measured
+=====================  ======  ========  ===========  ======================  ==============
+
+5 Verification
+==============
+
+The bound checker ``dv/checkers/csr_chk.sv`` asserts that ``pready`` is high
+only in an access phase and for one cycle, that ``pslverr`` comes only with
+``pready``, that ``pready`` is low in reset, that a table request holds its
+fields until acknowledged or withdrawn and falls after its acknowledge, that a
+bank never changes while it is current or busy, that the current bank changes
+only at a frame start or in acquisition with a commit, and that no pending
+write is performed with a commit outstanding.
+
+The tests are listed below. All run the same testbench ``tb_csr.sv``, whose
+expected register masks are built from the field definitions of the include
+file and whose table owners are models with programmable acknowledge delay.
+
+=================  ==========================================================  ====================
+Test               Content                                                     Result
+=================  ==========================================================  ====================
+``csr_regs``       reset value of every register, access type and byte         2,219 checks,
+                   strobes of every register, control vector mirror, restart   0 errors
+                   pulse, every ``pslverr`` case, bank load at a frame start,
+                   write in the load cycle, no free bank, release, load at
+                   once in acquisition, table reads and writes with random
+                   owner delay, broadcast, acknowledge in the last allowed
+                   cycle and one cycle later, silent owner, running-channel
+                   rules, interrupts, event counters with saturation, core
+                   reset during a table wait with an access in the first
+                   cycle after it
+``csr_regs_vl``    the same under Verilator (seed 2)                           2,219 checks,
+                                                                               0 errors
+``csr_regs_rinit`` the same from a random initial state of ``bol_csr``         2,219 checks,
+                                                                               0 errors
+``csr_header``     ``sw/bol_regs.h`` against ``bol_regs.vh`` and the table,    191 names,
+                   event and field names of ``bol_defs.vh``                    0 mismatches
+=================  ==========================================================  ====================
+
+The following are not covered: ``NCH`` other than 2 in simulation (lint only
+at 1 and 4), ``MAX_FFT_LOG2`` other than 15 in simulation, and line and branch
+coverage figures, which have not been collected.

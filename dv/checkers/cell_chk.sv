@@ -1,0 +1,155 @@
+// ============================================================================
+// cell_chk.sv : cell mapper and output mux assertions
+// ============================================================================
+module bol_cell_chk (
+    input wire           clk,
+    input wire           rst_n,
+    input wire [767:0]   cfg_banks,
+    input wire           cls_out_valid,
+    input wire [2:0]     cls_out_cls,
+    input wire [15:0]    cls_out_k,
+    input wire           valid_s2,
+    input wire           first_s2,
+    input wire           last_s2,
+    input wire [2:0]     eq_cls_s2,
+    input wire [15:0]    k_s2,
+    input wire [2:0]     stype_s2,
+    input wire           bank_s2,
+    input wire [3:0]     count_q,
+    input wire           co_valid,
+    input wire           co_ready,
+    input wire [47:0]    co_data,
+    input wire [39:0]    co_user,
+    input wire           co_last,
+    input wire           co_l1
+);
+
+`include "bol_defs.vh"
+`include "bol_regs.vh"
+
+  // ==========================================================================
+  // Classifier against the carrier classes of the stream
+  // ==========================================================================
+  a_class_latency : assert property (@(posedge clk) disable iff (!rst_n)
+      cls_out_valid == valid_s2);
+  a_class_agrees : assert property (@(posedge clk) disable iff (!rst_n)
+      valid_s2 |-> (cls_out_cls == eq_cls_s2) && (cls_out_k == k_s2));
+
+  // ==========================================================================
+  // Output FIFO and stream
+  // ==========================================================================
+  a_fifo_bound : assert property (@(posedge clk) disable iff (!rst_n)
+      count_q <= 4'd8);
+  a_co_hold : assert property (@(posedge clk) disable iff (!rst_n)
+      co_valid && !co_ready |=> co_valid && $stable({co_data, co_user, co_last, co_l1}));
+
+  // ==========================================================================
+  // Data cells per symbol against the bank's count, reported only
+  // ==========================================================================
+  int data_count;
+  int expected;
+  wire [CFG_W-1:0] bank = bank_s2 ? cfg_banks[CFG_W+:CFG_W] : cfg_banks[0+:CFG_W];
+
+  always @(posedge clk) begin
+    if (!rst_n) data_count <= 0;
+    else if (valid_s2) begin
+      automatic int count = (first_s2 ? 0 : data_count) + (cls_out_cls == CLS_DATA);
+      data_count <= count;
+      if (last_s2) begin
+        case (stype_s2)
+          STYPE_DATA, STYPE_TDATA: expected = bank[CFG_CDATA_LSB+:CFG_CIDX_W];
+          STYPE_FC: expected = bank[CFG_CFC_LSB+:CFG_CIDX_W];
+          STYPE_P2: expected = bank[CFG_CP2_LSB+:CFG_CIDX_W];
+          default: expected = 0;
+        endcase
+        a_cell_count : assert (expected == 0 || expected == count)
+        else $error("symbol type %0d has %0d data cells, bank says %0d", stype_s2, count, expected);
+      end
+    end
+  end
+
+endmodule
+
+module bol_cell_mux_chk #(
+    parameter NCH = 2
+) (
+    input wire           clk,
+    input wire           rst_n,
+    input wire [NCH-1:0] in_valid,
+    input wire [NCH-1:0] in_ready,
+    input wire           cell_tvalid,
+    input wire           cell_tready,
+    input wire [47:0]    cell_tdata,
+    input wire [39:0]    cell_tuser,
+    input wire [1:0]     cell_tid,
+    input wire           cell_tlast,
+    input wire           l1_tvalid,
+    input wire           l1_tready,
+    input wire [47:0]    l1_tdata,
+    input wire [39:0]    l1_tuser,
+    input wire [1:0]     l1_tid,
+    input wire           l1_tlast
+);
+
+  // ==========================================================================
+  // AXI4-Stream rules on both ports
+  // ==========================================================================
+  a_cell_hold : assert property (@(posedge clk) disable iff (!rst_n)
+      cell_tvalid && !cell_tready |=> cell_tvalid &&
+      $stable({cell_tdata, cell_tuser, cell_tid, cell_tlast}));
+  a_l1_hold : assert property (@(posedge clk) disable iff (!rst_n)
+      l1_tvalid && !l1_tready |=> l1_tvalid && $stable({l1_tdata, l1_tuser, l1_tid, l1_tlast}));
+  a_reset_quiet : assert property (@(posedge clk)
+      !rst_n |-> !cell_tvalid && !l1_tvalid);
+  a_cell_tid : assert property (@(posedge clk) disable iff (!rst_n)
+      cell_tvalid |-> cell_tid < NCH);
+  a_l1_tid : assert property (@(posedge clk) disable iff (!rst_n)
+      l1_tvalid |-> l1_tid < NCH);
+  a_take_valid : assert property (@(posedge clk) disable iff (!rst_n)
+      (in_ready & ~in_valid) == '0);
+
+endmodule
+
+bind bol_cell bol_cell_chk u_cell_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .cfg_banks    (cfg_banks),
+    .cls_out_valid(cls_out_valid),
+    .cls_out_cls  (cls_out_cls),
+    .cls_out_k    (cls_out_k),
+    .valid_s2     (valid_s2),
+    .first_s2     (first_s2),
+    .last_s2      (last_s2),
+    .eq_cls_s2    (eq_cls_s2),
+    .k_s2         (k_s2),
+    .stype_s2     (stype_s2),
+    .bank_s2      (bank_s2),
+    .count_q      (count_q),
+    .co_valid     (co_valid),
+    .co_ready     (co_ready),
+    .co_data      (co_data),
+    .co_user      (co_user),
+    .co_last      (co_last),
+    .co_l1        (co_l1)
+);
+
+bind bol_cell_mux bol_cell_mux_chk #(
+    .NCH(NCH)
+) u_mux_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid   (in_valid),
+    .in_ready   (in_ready),
+    .cell_tvalid(cell_tvalid),
+    .cell_tready(cell_tready),
+    .cell_tdata (cell_tdata),
+    .cell_tuser (cell_tuser),
+    .cell_tid   (cell_tid),
+    .cell_tlast (cell_tlast),
+    .l1_tvalid  (l1_tvalid),
+    .l1_tready  (l1_tready),
+    .l1_tdata   (l1_tdata),
+    .l1_tuser   (l1_tuser),
+    .l1_tid     (l1_tid),
+    .l1_tlast   (l1_tlast)
+);

@@ -1,0 +1,112 @@
+// ============================================================================
+// csr_chk.sv : APB, table bus and bank assertions
+// ============================================================================
+module bol_csr_chk #(
+    parameter NCH = 2
+) (
+    input wire           clk,
+    input wire           rst_n,
+    input wire           psel,
+    input wire           penable,
+    input wire           pready,
+    input wire           pslverr,
+    input wire [NCH-1:0] tbl_req,
+    input wire [NCH-1:0] tbl_ack,
+    input wire           tbl_we,
+    input wire [3:0]     tbl_id,
+    input wire [14:0]    tbl_addr,
+    input wire [31:0]    tbl_wdata,
+    input wire           tbl_expire
+);
+
+  // ==========================================================================
+  // APB response
+  // ==========================================================================
+  a_ready_in_access : assert property (@(posedge clk) disable iff (!rst_n)
+      pready |-> psel && penable);
+  a_err_with_ready : assert property (@(posedge clk) disable iff (!rst_n)
+      pslverr |-> pready);
+  a_one_cycle_ready : assert property (@(posedge clk) disable iff (!rst_n)
+      pready |=> !pready);
+  a_ready_low_in_reset : assert property (@(posedge clk)
+      !rst_n |-> !pready);
+
+  // ==========================================================================
+  // Table request held until acknowledged or expired
+  // ==========================================================================
+  genvar ch;
+  generate
+    for (ch = 0; ch < NCH; ch = ch + 1) begin : g_ch
+      a_req_hold : assert property (@(posedge clk) disable iff (!rst_n)
+          tbl_req[ch] && !tbl_ack[ch] && !tbl_expire |=> tbl_req[ch]);
+      a_req_stable : assert property (@(posedge clk) disable iff (!rst_n)
+          tbl_req[ch] && !tbl_ack[ch] && !tbl_expire |=>
+          $stable({tbl_we, tbl_id, tbl_addr, tbl_wdata}));
+      a_req_drop : assert property (@(posedge clk) disable iff (!rst_n)
+          tbl_req[ch] && tbl_ack[ch] |=> !tbl_req[ch]);
+    end
+  endgenerate
+
+endmodule
+
+module bol_csr_chan_chk #(
+    parameter CFG_W = 384
+) (
+    input wire             clk,
+    input wire             rst_n,
+    input wire [CFG_W-1:0] bank0_q,
+    input wire [CFG_W-1:0] bank1_q,
+    input wire             cur_q,
+    input wire             other_busy_q,
+    input wire             commit_q,
+    input wire             gi_frame_start,
+    input wire             ctl_acq,
+    input wire             wr_cfg
+);
+
+  // ==========================================================================
+  // Banks in use never change
+  // ==========================================================================
+  a_bank0_stable : assert property (@(posedge clk) disable iff (!rst_n)
+      !$stable(bank0_q) |-> $past(cur_q && !other_busy_q));
+  a_bank1_stable : assert property (@(posedge clk) disable iff (!rst_n)
+      !$stable(bank1_q) |-> $past(!cur_q && !other_busy_q));
+  a_switch_at_start : assert property (@(posedge clk) disable iff (!rst_n)
+      !$stable(cur_q) |-> $past((gi_frame_start || ctl_acq) && commit_q));
+  a_pending_locked : assert property (@(posedge clk) disable iff (!rst_n)
+      wr_cfg |-> !commit_q);
+
+endmodule
+
+bind bol_csr bol_csr_chk #(
+    .NCH(NCH)
+) u_csr_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .psel      (psel),
+    .penable   (penable),
+    .pready    (pready),
+    .pslverr   (pslverr),
+    .tbl_req   (tbl_req),
+    .tbl_ack   (tbl_ack),
+    .tbl_we    (tbl_we),
+    .tbl_id    (tbl_id),
+    .tbl_addr  (tbl_addr),
+    .tbl_wdata (tbl_wdata),
+    .tbl_expire(tbl_expire)
+);
+
+bind bol_csr_chan bol_csr_chan_chk #(
+    .CFG_W(CFG_W)
+) u_chan_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .bank0_q       (bank0_q),
+    .bank1_q       (bank1_q),
+    .cur_q         (cur_q),
+    .other_busy_q  (other_busy_q),
+    .commit_q      (commit_q),
+    .gi_frame_start(gi_frame_start),
+    .ctl_acq       (ctl_acq),
+    .wr_cfg        (wr_cfg)
+);

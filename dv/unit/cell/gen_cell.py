@@ -1,0 +1,184 @@
+#!/usr/bin/env python3
+# ============================================================================
+# gen_cell.py : carrier stream and expected cells for tb_cell
+# ============================================================================
+"""Writes the stimulus and the expected output of the cell mapper test.
+
+The carrier classes come from the pattern rules applied to the project's
+table set (dv/model/bol_tables.py), written here independently of the RTL
+classifier: P2 pilots every P2 spacing, closing-symbol pilots every Dx,
+scattered pilots from the scattered-pilot listing, then continual pilots,
+reserved tones (T2, when enabled) and TPS (DVB-T), edges always pilots.
+
+Files, one record a line, hexadecimal fields separated by spaces:
+  tbl.hex    carrier flag words
+  cfg.hex    24 words, bank 0 then bank 1, register n of a bank on line n
+  beats.hex  k first last cls re im csi sym stype frm bank disc out_en
+  cell.hex   data user last, cells expected on the demapper port
+  l1.hex     data user last, cells expected on the L1 port
+  done.hex   bank of every expected frame-done pulse, in order
+  disc.hex   count of expected discontinuity pulses
+"""
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "../../model"))
+import bol_tables as tables  # noqa: E402
+
+CLS_DATA, CLS_SP, CLS_CP, CLS_P2P, CLS_TPS, CLS_RT = 0, 1, 2, 3, 4, 5
+ST_P2, ST_DATA, ST_FC, ST_TDATA = 1, 2, 3, 4
+
+
+def classes(ktot, stype, sym, bank, cp, rt, tps):
+    k = np.arange(ktot)
+    cls = np.full(ktot, CLS_DATA)
+    pilot = np.zeros(ktot, dtype=bool)
+    pilot[[0, ktot - 1]] = True
+    if stype == ST_P2:
+        pilot |= (k % bank["p2dx"]) == 0
+        pilot_cls = CLS_P2P
+    elif stype == ST_FC:
+        pilot |= (k % bank["dx"]) == 0
+        pilot_cls = CLS_P2P
+    else:
+        pilot[tables.scattered_pilots(ktot, bank["dx"], bank["dy"], sym)] = True
+        pilot_cls = CLS_SP
+    is_cp = np.isin(k, cp)
+    is_rt = np.isin(k, rt) if bank["rt"] else np.zeros(ktot, dtype=bool)
+    is_tps = np.isin(k, tps) if stype == ST_TDATA else np.zeros(ktot, dtype=bool)
+    cls[is_tps] = CLS_TPS
+    cls[is_rt & (stype != ST_TDATA)] = CLS_RT
+    cls[is_cp] = CLS_CP
+    cls[pilot] = pilot_cls
+    return cls
+
+
+def bank_words(bank, log2n, ktot, dvbt):
+    words = [0] * 12
+    words[0] = dvbt | (log2n << 1) | (bank["miso"] << 6) | (bank["rt"] << 18) | (1 << 17)
+    words[1] = 1 << 7
+    words[2] = bank["dx"] | (bank["dy"] << 6) | (bank["p2dx"] << 11)
+    words[3] = bank["ldata"] | (bank["np2"] << 12)
+    words[4] = ktot
+    words[9] = bank["cdata"] | (bank["cfc"] << 16)
+    words[10] = bank["cp2"]
+    return words
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--mode", choices=["t2", "dvbt"], default="t2")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    dvbt = int(args.mode == "dvbt")
+    log2n = 11 if dvbt else 10
+    ktot = tables.k_total(log2n)
+    cp = tables.cp_positions(log2n)
+    rt = tables.rt_positions(log2n) if not dvbt else np.array([], dtype=int)
+    tps = tables.tps_positions(log2n) if dvbt else np.array([], dtype=int)
+
+    if dvbt:
+        banks = [dict(dx=3, dy=4, p2dx=3, np2=0, ldata=6, rt=0, miso=0),
+                 dict(dx=3, dy=4, p2dx=3, np2=0, ldata=5, rt=0, miso=1)]
+        # (frame, bank, symbols present, out_en per symbol, disc of the first)
+        frames = [(0, 0, range(0, 6), [0, 1, 1, 1, 1, 1], 1),
+                  (1, 1, range(0, 3), [1, 1, 0], 0),
+                  (2, 1, range(0, 5), [1, 1, 1, 1, 1], 1)]
+    else:
+        banks = [dict(dx=6, dy=4, p2dx=3, np2=1, ldata=4, rt=1, miso=0),
+                 dict(dx=12, dy=2, p2dx=6, np2=2, ldata=3, rt=0, miso=1)]
+        frames = [(0, 0, range(0, 5), [0, 0, 1, 1, 1], 1),
+                  (1, 1, range(0, 5), [1, 1, 1, 1, 1], 0),
+                  (2, 0, range(0, 3), [1, 1, 1], 0),
+                  (3, 1, range(0, 5), [1, 1, 0, 1, 1], 1)]
+
+    # expected data-cell counts from the listing, per symbol type and bank
+    def stype_of(bank, sym):
+        if dvbt:
+            return ST_TDATA
+        if sym < bank["np2"]:
+            return ST_P2
+        return ST_FC if sym == bank["np2"] + bank["ldata"] - 1 else ST_DATA
+
+    for bank in banks:
+        bank["cdata"], bank["cfc"], bank["cp2"] = 0, 0, 0
+        counts = {}
+        for sym in range(bank["np2"] + bank["ldata"]):
+            stype = stype_of(bank, sym)
+            count = int(np.sum(classes(ktot, stype, sym, bank, cp, rt, tps) == CLS_DATA))
+            counts.setdefault(stype, set()).add(count)
+        # a count is programmed only where every symbol of the type agrees
+        for stype, name in ((ST_DATA, "cdata"), (ST_TDATA, "cdata"), (ST_FC, "cfc"),
+                            (ST_P2, "cp2")):
+            if stype in counts and len(counts[stype]) == 1:
+                bank[name] = counts[stype].pop()
+
+    os.makedirs(args.out, exist_ok=True)
+    beats, cells, l1, done = [], [], [], []
+    discs = 0
+    open_frame = None
+    for frame, bank_index, symbols, out_en, disc_first in frames:
+        bank = banks[bank_index]
+        last_sym = bank["np2"] + bank["ldata"] - 1
+        for position, sym in enumerate(symbols):
+            stype = stype_of(bank, sym)
+            cls = classes(ktot, stype, sym, bank, cp, rt, tps)
+            disc = disc_first if position == 0 else 0
+            discs += disc
+            if open_frame is not None and open_frame[0] != frame:
+                done.append(open_frame[1])
+            open_frame = (frame, bank_index)
+            re = rng.integers(-32768, 32768, ktot)
+            im = rng.integers(-32768, 32768, ktot)
+            csi = rng.integers(0, 65536, ktot)
+            index_cell, index_l1 = 0, 0
+            sym_cells, sym_l1 = [], []
+            for k in range(ktot):
+                beats.append(f"{k & 0xFFFF:x} {int(k == 0)} {int(k == ktot - 1)} {cls[k]:x} "
+                             f"{re[k] & 0xFFFF:x} {im[k] & 0xFFFF:x} {csi[k]:x} {sym:x} "
+                             f"{stype:x} {frame:x} {bank_index:x} {disc:x} "
+                             f"{out_en[position]:x}")
+                keep = cls[k] == CLS_DATA or (stype == ST_TDATA and cls[k] == CLS_TPS)
+                to_l1 = stype == ST_P2 or (stype == ST_TDATA and cls[k] == CLS_TPS)
+                if not keep or (not to_l1 and not out_en[position]):
+                    continue
+                data = (int(csi[k]) << 32) | ((int(im[k]) & 0xFFFF) << 16) | (int(re[k]) & 0xFFFF)
+                index = index_l1 if to_l1 else index_cell
+                user = (index | (sym << 15) | (stype << 27) | (frame << 30) | (disc << 38)
+                        | (bank["miso"] << 39))
+                (sym_l1 if to_l1 else sym_cells).append([data, user, 0])
+                if to_l1:
+                    index_l1 += 1
+                else:
+                    index_cell += 1
+            for group in (sym_cells, sym_l1):
+                if group:
+                    group[-1][2] = 1
+            cells += sym_cells
+            l1 += sym_l1
+            if sym == last_sym:
+                done.append(bank_index)
+                open_frame = None
+
+    def dump(name, rows):
+        with open(os.path.join(args.out, name), "w") as handle:
+            for row in rows:
+                handle.write(row + "\n")
+
+    dump("tbl.hex", [f"{w:08x}" for w in tables.cflag_words(log2n, dvbt=bool(dvbt))])
+    dump("cfg.hex", [f"{w:08x}" for b in banks for w in bank_words(b, log2n, ktot, dvbt)])
+    dump("beats.hex", beats)
+    dump("cell.hex", [f"{d:012x} {u:010x} {t:x}" for d, u, t in cells])
+    dump("l1.hex", [f"{d:012x} {u:010x} {t:x}" for d, u, t in l1])
+    dump("done.hex", [f"{b:x}" for b in done])
+    dump("disc.hex", [f"{discs:x}"])
+    print(f"beats {len(beats)}, cells {len(cells)}, L1 cells {len(l1)}, frame ends {len(done)}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,334 @@
+// ============================================================================
+// tb_cell.sv : cell mapper testbench
+// ============================================================================
+module tb_cell;
+
+`include "bol_defs.vh"
+`include "bol_regs.vh"
+
+  localparam WATCHDOG = 400000;
+  localparam MAX_BEATS = 32768;
+  localparam MAX_CELLS = 32768;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  always #1 clk = ~clk;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+  logic [2*CFG_W-1:0] cfg_banks = '0;
+  logic               ctl_restart = 0, ctl_out_en = 0;
+  logic               tbl_req = 0, tbl_we = 0;
+  logic [3:0]         tbl_id = 0;
+  logic [14:0]        tbl_addr = 0;
+  logic [31:0]        tbl_wdata = 0;
+  wire                tbl_ack;
+  wire  [31:0]        tbl_rdata;
+  logic               eq_valid = 0;
+  wire                eq_ready;
+  logic [15:0]        eq_re = 0, eq_im = 0, eq_csi = 0, eq_k = 0;
+  logic [2:0]         eq_cls = 0;
+  logic               eq_first = 0, eq_last = 0;
+  logic [JT_W-1:0]    eq_tag = '0;
+  wire                co_valid, co_last, co_l1;
+  logic               co_ready = 0;
+  wire  [47:0]        co_data;
+  wire  [39:0]        co_user;
+  wire                cell_frame_done, cell_frame_done_bank, cell_ev_discont;
+
+  bol_cell dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_banks           (cfg_banks),
+      .ctl_restart         (ctl_restart),
+      .ctl_out_en          (ctl_out_en),
+      .tbl_req             (tbl_req),
+      .tbl_we              (tbl_we),
+      .tbl_id              (tbl_id),
+      .tbl_addr            (tbl_addr),
+      .tbl_wdata           (tbl_wdata),
+      .tbl_ack             (tbl_ack),
+      .tbl_rdata           (tbl_rdata),
+      .eq_valid            (eq_valid),
+      .eq_ready            (eq_ready),
+      .eq_re               (eq_re),
+      .eq_im               (eq_im),
+      .eq_csi              (eq_csi),
+      .eq_cls              (eq_cls),
+      .eq_k                (eq_k),
+      .eq_first            (eq_first),
+      .eq_last             (eq_last),
+      .eq_tag              (eq_tag),
+      .co_valid            (co_valid),
+      .co_ready            (co_ready),
+      .co_data             (co_data),
+      .co_user             (co_user),
+      .co_last             (co_last),
+      .co_l1               (co_l1),
+      .cell_frame_done     (cell_frame_done),
+      .cell_frame_done_bank(cell_frame_done_bank),
+      .cell_ev_discont     (cell_ev_discont)
+  );
+
+  // ==========================================================================
+  // Bookkeeping
+  // ==========================================================================
+  int errors = 0;
+  int cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $error("watchdog: %0d cycles", cycle);
+      $finish;
+    end
+  end
+
+  task automatic check(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      if (errors < 20) $error("%s", what);
+    end
+  endtask
+
+  // ==========================================================================
+  // Stimulus and expected files
+  // ==========================================================================
+  typedef struct {
+    logic [15:0] k, re, im, csi;
+    logic first, last, bank, disc, out_en;
+    logic [2:0] cls, stype;
+    logic [11:0] sym;
+    logic [7:0] frm;
+  } beat_t;
+
+  typedef struct {
+    logic [47:0] data;
+    logic [39:0] user;
+    logic last;
+  } cell_t;
+
+  beat_t beats[$];
+  cell_t expect_cell[$], expect_l1[$], got_cell[$], got_l1[$];
+  logic [31:0] tbl_words[$];
+  int expect_done[$], got_done[$];
+  int expect_disc, got_disc;
+
+  task automatic read_files(input string dir);
+    int fd, n;
+    logic [31:0] word;
+    beat_t b;
+    cell_t c;
+    logic [47:0] data;
+    logic [39:0] user;
+    logic [31:0] k, first, last, cls, re, im, csi, sym, stype, frm, bank, disc, out_en, flag;
+    fd = $fopen({dir, "/tbl.hex"}, "r");
+    if (fd == 0) $fatal(1, "missing %s/tbl.hex", dir);
+    while ($fscanf(fd, "%h", word) == 1) tbl_words.push_back(word);
+    $fclose(fd);
+    fd = $fopen({dir, "/cfg.hex"}, "r");
+    for (int i = 0; i < 24; i++) begin
+      n = $fscanf(fd, "%h", word);
+      cfg_banks[i*32+:32] = word;
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/beats.hex"}, "r");
+    while ($fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h", k, first, last, cls, re, im, csi,
+                   sym, stype, frm, bank, disc, out_en) == 13) begin
+      b.k = k;
+      b.first = first;
+      b.last = last;
+      b.cls = cls;
+      b.re = re;
+      b.im = im;
+      b.csi = csi;
+      b.sym = sym;
+      b.stype = stype;
+      b.frm = frm;
+      b.bank = bank;
+      b.disc = disc;
+      b.out_en = out_en;
+      beats.push_back(b);
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/cell.hex"}, "r");
+    while ($fscanf(fd, "%h %h %h", data, user, flag) == 3) begin
+      c.data = data;
+      c.user = user;
+      c.last = flag;
+      expect_cell.push_back(c);
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/l1.hex"}, "r");
+    while ($fscanf(fd, "%h %h %h", data, user, flag) == 3) begin
+      c.data = data;
+      c.user = user;
+      c.last = flag;
+      expect_l1.push_back(c);
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/done.hex"}, "r");
+    while ($fscanf(fd, "%h", word) == 1) expect_done.push_back(word);
+    $fclose(fd);
+    fd = $fopen({dir, "/disc.hex"}, "r");
+    n = $fscanf(fd, "%h", expect_disc);
+    $fclose(fd);
+    if (beats.size() == 0) $fatal(1, "no beats read from %s", dir);
+  endtask
+
+  // ==========================================================================
+  // Table bus, as the register block drives it
+  // ==========================================================================
+  task automatic tbl_access(input bit we, input int addr, input logic [31:0] data,
+                            output logic [31:0] rdata);
+    int wait_cycles = 0;
+    @(negedge clk);
+    tbl_req   = 1'b1;
+    tbl_we    = we;
+    tbl_id    = TBL_CFLAG;
+    tbl_addr  = addr[14:0];
+    tbl_wdata = data;
+    do begin
+      @(posedge clk);
+      wait_cycles++;
+      if (wait_cycles > TBL_WAIT_MAX) $fatal(1, "table access not acknowledged");
+    end while (!tbl_ack);
+    rdata = tbl_rdata;
+    @(negedge clk);
+    tbl_req = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Monitors, sampled at the falling edge
+  // ==========================================================================
+  int ready_percent = 70;
+  bit monitor_on = 0;
+
+  // co_ready is set for the coming rising edge, and a beat is taken when
+  // co_valid is high with it
+  always @(negedge clk) begin
+    co_ready = ($urandom_range(0, 99) < ready_percent);
+    if (monitor_on) begin
+      if (co_valid && co_ready) begin
+        cell_t c;
+        c.data = co_data;
+        c.user = co_user;
+        c.last = co_last;
+        if (co_l1) got_l1.push_back(c);
+        else got_cell.push_back(c);
+      end
+      if (cell_frame_done) got_done.push_back(cell_frame_done_bank);
+      if (cell_ev_discont) got_disc++;
+    end
+  end
+
+  task automatic drive(input beat_t b);
+    eq_k     = b.k;
+    eq_first = b.first;
+    eq_last  = b.last;
+    eq_cls   = b.cls;
+    eq_re    = b.re;
+    eq_im    = b.im;
+    eq_csi   = b.csi;
+    eq_tag   = '0;
+    eq_tag[JT_SYM_LSB+:SYM_W]     = b.sym;
+    eq_tag[JT_STYPE_LSB+:STYPE_W] = b.stype;
+    eq_tag[JT_FRM_LSB+:FRM_W]     = b.frm;
+    eq_tag[JT_BANK_LSB]           = b.bank;
+    eq_tag[JT_DISC_LSB]           = b.disc;
+    eq_tag[JT_CH_LSB+:CH_W]       = 2'd1;
+    eq_tag[JT_WSTART_LSB+:SIDX_W] = $urandom();
+  endtask
+
+  // ==========================================================================
+  // Test
+  // ==========================================================================
+  initial begin
+    string dir;
+    int seed, index, valid_percent, stall;
+    logic [31:0] rdata;
+    bit fire;
+    rst_n = 1'b0;
+    if (!$value$plusargs("dir=%s", dir)) $fatal(1, "+dir= is required");
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    read_files(dir);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // carrier flags in and read back
+    foreach (tbl_words[i]) tbl_access(1, i, tbl_words[i], rdata);
+    for (int i = 0; i < 16; i++) begin
+      automatic int w = $urandom_range(0, tbl_words.size() - 1);
+      tbl_access(0, w, 0, rdata);
+      check(rdata == tbl_words[w], $sformatf("flag word %0d read %08h", w, rdata));
+    end
+
+    // traffic cut by a core reset, then the stream from the first cycle after it
+    index = 0;
+    fire = 0;
+    for (int i = 0; i < 300; i++) begin
+      if (fire) index++;
+      drive(beats[index]);
+      eq_valid = $urandom_range(0, 1);
+      fire = eq_valid && eq_ready;
+      @(negedge clk);
+    end
+    rst_n = 1'b0;
+    @(negedge clk);
+    check(!co_valid && !cell_frame_done, "outputs quiet in reset");
+    rst_n = 1'b1;
+    monitor_on = 1;
+    ctl_restart = 1'b0;
+
+    index = 0;
+    valid_percent = 80;
+    fire = 0;
+    while (index < beats.size()) begin
+      if (fire) index++;
+      if (index >= beats.size()) break;
+      drive(beats[index]);
+      if (beats[index].first) ctl_out_en = beats[index].out_en;
+      eq_valid = ($urandom_range(0, 99) < valid_percent);
+      // change pacing now and then: long stalls of the output, bursts of input
+      if ($urandom_range(0, 999) == 0) begin
+        ready_percent = $urandom_range(5, 100);
+        valid_percent = $urandom_range(30, 100);
+      end
+      fire = eq_valid && eq_ready;
+      @(negedge clk);
+    end
+    eq_valid = 1'b0;
+    ready_percent = 100;
+    repeat (200) @(negedge clk);
+
+    // compare
+    check(got_cell.size() == expect_cell.size(),
+          $sformatf("cells %0d, expected %0d", got_cell.size(), expect_cell.size()));
+    check(got_l1.size() == expect_l1.size(),
+          $sformatf("L1 cells %0d, expected %0d", got_l1.size(), expect_l1.size()));
+    foreach (expect_cell[i])
+      if (i < got_cell.size())
+        check(got_cell[i] == expect_cell[i],
+              $sformatf("cell %0d: %012h %010h %0d, expected %012h %010h %0d", i,
+                        got_cell[i].data, got_cell[i].user, got_cell[i].last,
+                        expect_cell[i].data, expect_cell[i].user, expect_cell[i].last));
+    foreach (expect_l1[i])
+      if (i < got_l1.size())
+        check(got_l1[i] == expect_l1[i],
+              $sformatf("L1 cell %0d: %012h %010h %0d, expected %012h %010h %0d", i,
+                        got_l1[i].data, got_l1[i].user, got_l1[i].last,
+                        expect_l1[i].data, expect_l1[i].user, expect_l1[i].last));
+    check(got_done == expect_done, $sformatf("frame done banks %p, expected %p", got_done,
+                                             expect_done));
+    check(got_disc == expect_disc, $sformatf("discontinuities %0d, expected %0d", got_disc,
+                                             expect_disc));
+    $display("FIGURE cell beats %0d, cells %0d, L1 cells %0d, frame ends %0d, cycles %0d",
+             beats.size(), got_cell.size(), got_l1.size(), got_done.size(), cycle);
+    if (errors == 0) $display("TEST PASSED");
+    else $error("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

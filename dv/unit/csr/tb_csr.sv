@@ -1,0 +1,826 @@
+// ============================================================================
+// tb_csr.sv : register block testbench
+// ============================================================================
+module tb_csr;
+
+`include "bol_defs.vh"
+`include "bol_regs.vh"
+
+  localparam NCH = 2;
+  localparam MAXL = 15;
+  localparam WATCHDOG = 400000;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n;
+  always #1.25 clk = ~clk;
+
+  logic                        psel = 0, penable = 0, pwrite = 0;
+  logic [23:0]                 paddr = 0;
+  logic [31:0]                 pwdata = 0;
+  logic [3:0]                  pstrb = 0;
+  wire  [31:0]                 prdata;
+  wire                         pready, pslverr;
+  wire  [NCH*2*CFG_W-1:0]      csr_cfg;
+  wire  [NCH-1:0]              csr_cfg_cur, csr_restart, csr_cfg_loaded;
+  wire  [NCH*CTL_W-1:0]        csr_ctl;
+  logic [NCH-1:0]              gi_frame_start = 0, ctl_acq = 0;
+  logic [NCH-1:0]              cell_frame_done = 0, cell_frame_done_bank = 0;
+  wire  [NCH-1:0]              tbl_req;
+  wire                         tbl_we;
+  wire  [3:0]                  tbl_id;
+  wire  [14:0]                 tbl_addr;
+  wire  [31:0]                 tbl_wdata;
+  logic [NCH-1:0]              tbl_ack = 0;
+  logic [NCH*32-1:0]           tbl_rdata = 0;
+  logic [NCH*EV_W-1:0]         ch_ev = 0;
+  logic [NCH*ST_NUNIT*STAT_W-1:0] ch_stat = 0;
+  logic                        fft_ev_deadline = 0;
+  logic [1:0]                  fft_ev_ch = 0;
+  logic [63:0]                 fft_stat = 0;
+  wire                         irq;
+
+  bol_csr #(
+      .NCH         (NCH),
+      .MAX_FFT_LOG2(MAXL),
+      .ADC_W       (12)
+  ) dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .psel                (psel),
+      .penable             (penable),
+      .pwrite              (pwrite),
+      .paddr               (paddr),
+      .pwdata              (pwdata),
+      .pstrb               (pstrb),
+      .pprot               (3'd0),
+      .prdata              (prdata),
+      .pready              (pready),
+      .pslverr             (pslverr),
+      .csr_cfg             (csr_cfg),
+      .csr_cfg_cur         (csr_cfg_cur),
+      .csr_ctl             (csr_ctl),
+      .csr_restart         (csr_restart),
+      .csr_cfg_loaded      (csr_cfg_loaded),
+      .gi_frame_start      (gi_frame_start),
+      .ctl_acq             (ctl_acq),
+      .cell_frame_done     (cell_frame_done),
+      .cell_frame_done_bank(cell_frame_done_bank),
+      .tbl_req             (tbl_req),
+      .tbl_we              (tbl_we),
+      .tbl_id              (tbl_id),
+      .tbl_addr            (tbl_addr),
+      .tbl_wdata           (tbl_wdata),
+      .tbl_ack             (tbl_ack),
+      .tbl_rdata           (tbl_rdata),
+      .ch_ev               (ch_ev),
+      .ch_stat             (ch_stat),
+      .fft_ev_deadline     (fft_ev_deadline),
+      .fft_ev_ch           (fft_ev_ch),
+      .fft_stat            (fft_stat),
+      .irq                 (irq)
+  );
+
+  // ==========================================================================
+  // Bookkeeping
+  // ==========================================================================
+  int errors = 0;
+  int checks = 0;
+  int cycle = 0;
+  int restart_seen[NCH];
+  int loaded_seen[NCH];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $error("watchdog: %0d cycles", cycle);
+      $finish;
+    end
+    for (int c = 0; c < NCH; c++) begin
+      if (csr_restart[c]) restart_seen[c]++;
+      if (csr_cfg_loaded[c]) loaded_seen[c]++;
+    end
+  end
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("%s", what);
+    end
+  endtask
+
+  // ==========================================================================
+  // Table owners, one per channel, with a RAM per table and a set delay
+  // ==========================================================================
+  int owner_delay[NCH];
+  bit owner_random[NCH];
+  logic [31:0] owner_mem[NCH][int];
+  int owner_writes[NCH];
+
+  for (genvar c = 0; c < NCH; c++) begin : g_owner
+    int count = 0;
+    bit done = 0;
+    int target = 0;
+    always @(posedge clk) begin
+      tbl_ack[c] <= 1'b0;
+      tbl_rdata[c*32+:32] <= 32'd0;
+      if (!tbl_req[c] || !rst_n) begin
+        count <= 0;
+        done  <= 0;
+        target <= owner_random[c] ? $urandom_range(0, 12) : owner_delay[c];
+      end else if (!done) begin
+        if (count >= target && target >= 0) begin
+          tbl_ack[c] <= 1'b1;
+          done <= 1;
+          if (tbl_we) begin
+            owner_mem[c][{tbl_id, tbl_addr}] = tbl_wdata;
+            owner_writes[c]++;
+          end else begin
+            tbl_rdata[c*32+:32] <= owner_mem[c].exists({tbl_id, tbl_addr}) ?
+                                   owner_mem[c][{tbl_id, tbl_addr}] : 32'hDEAD_0000 + tbl_addr;
+          end
+        end
+        count <= count + 1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // APB master
+  // ==========================================================================
+  int gap_max = 3;
+
+  // Inputs change at the falling edge and outputs are sampled there, so the
+  // testbench never races the design in either simulator.
+  task automatic apb(input bit wr, input logic [23:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit err,
+                     output int access_cycles);
+    repeat ($urandom_range(0, gap_max)) @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = wr;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = wr ? strb : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    access_cycles = 1;
+    @(negedge clk);
+    while (!pready) begin
+      access_cycles++;
+      if (access_cycles > 200) begin
+        $error("APB transfer never completed");
+        $finish;
+      end
+      @(negedge clk);
+    end
+    access_cycles++;
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  function automatic logic [23:0] reg_addr(int sel, logic [11:0] offset);
+    return {sel[2:0], 4'd0, 5'd0, offset};
+  endfunction
+
+  function automatic logic [23:0] tbl_address(int sel, logic [3:0] id, int word);
+    return {sel[2:0], id, word[14:0], 2'b00};
+  endfunction
+
+  task automatic wr(input logic [23:0] addr, input logic [31:0] data, input bit expect_err = 0,
+                    input logic [3:0] strb = 4'hF);
+    logic [31:0] rd;
+    bit err;
+    int n;
+    apb(1, addr, data, strb, rd, err, n);
+    check(err == expect_err, $sformatf("write %06h = %08h: pslverr %0d, expected %0d", addr, data,
+                                       err, expect_err));
+    if (addr[20:17] == 0) check(n == 2, $sformatf("write %06h took %0d access cycles", addr, n));
+  endtask
+
+  task automatic rd_check(input logic [23:0] addr, input logic [31:0] expect_data,
+                          input bit expect_err = 0, input logic [31:0] mask = 32'hFFFF_FFFF);
+    logic [31:0] rd;
+    bit err;
+    int n;
+    apb(0, addr, 0, 0, rd, err, n);
+    check(err == expect_err, $sformatf("read %06h: pslverr %0d, expected %0d", addr, err,
+                                       expect_err));
+    if (!expect_err)
+      check((rd & mask) == (expect_data & mask),
+            $sformatf("read %06h = %08h, expected %08h", addr, rd, expect_data));
+    if (addr[20:17] == 0) check(n == 2, $sformatf("read %06h took %0d access cycles", addr, n));
+  endtask
+
+  task automatic rd_value(input logic [23:0] addr, output logic [31:0] value);
+    bit err;
+    int n;
+    apb(0, addr, 0, 0, value, err, n);
+    check(!err, $sformatf("read %06h: unexpected pslverr", addr));
+  endtask
+
+  // ==========================================================================
+  // Register specification
+  // ==========================================================================
+  typedef enum {
+    RO,
+    RW,
+    W1,
+    W1C,
+    WC,
+    NONE
+  } access_t;
+
+  function automatic logic [31:0] field(int lsb, int width);
+    return ((64'd1 << width) - 1) << (lsb % 32);
+  endfunction
+
+  // access, writable mask and reset value of a channel register
+  function automatic void chan_spec(input logic [11:0] offset, output access_t acc,
+                                    output logic [31:0] mask, output logic [31:0] reset);
+    int n;
+    acc = NONE;
+    mask = 0;
+    reset = 0;
+    if (offset < 12'h030) begin
+      acc = RW;
+      case (offset)
+        C_CFG_MODE:
+        mask = field(CFG_DVBT_LSB, 1) | field(CFG_LOG2_LSB, CFG_LOG2_W) | field(CFG_EXT_LSB, 1) |
+               field(CFG_MISO_LSB, 1) | field(CFG_CONST_LSB, CFG_CONST_W) |
+               field(CFG_CAUSAL_LSB, 1) | field(CFG_WBANK_LSB, CFG_WBANK_W) |
+               field(CFG_ALPHA_LSB, CFG_ALPHA_W) | field(CFG_FC_LSB, 1) | field(CFG_RT_LSB, 1);
+        C_CFG_GUARD: mask = field(CFG_GI_LSB, CFG_GI_W);
+        C_CFG_PILOT:
+        mask = field(CFG_DX_LSB, CFG_DX_W) | field(CFG_DY_LSB, CFG_DY_W) |
+               field(CFG_P2DX_LSB, CFG_P2DX_W);
+        C_CFG_FRAME:
+        mask = field(CFG_LDATA_LSB, CFG_LDATA_W) | field(CFG_NP2_LSB, CFG_NP2_W) |
+               field(CFG_FEFINT_LSB, CFG_FEFINT_W);
+        C_CFG_KTOT: mask = field(CFG_KTOT_LSB, CFG_KTOT_W);
+        C_CFG_FEF: mask = field(CFG_FEFLEN_LSB, CFG_FEFLEN_W);
+        C_CFG_AMP0: mask = field(CFG_ASP_LSB, CFG_AMP_W) | field(CFG_ACP_LSB, CFG_AMP_W);
+        C_CFG_AMP1: mask = field(CFG_AP2_LSB, CFG_AMP_W) | field(CFG_AFC_LSB, CFG_AMP_W);
+        C_CFG_SEED: mask = field(CFG_SEED_LSB, CFG_SEED_W);
+        C_CFG_CELLS: mask = field(CFG_CDATA_LSB, CFG_CIDX_W) | field(CFG_CFC_LSB, CFG_CIDX_W);
+        C_CFG_P2: mask = field(CFG_CP2_LSB, CFG_CIDX_W);
+        default: mask = 0;
+      endcase
+      if (offset == C_CFG_MODE) reset = 10 << CFG_LOG2_LSB;
+      if (offset == C_CFG_PILOT) reset = (3 << (CFG_DX_LSB % 32)) | (4 << (CFG_DY_LSB % 32));
+      return;
+    end
+    case (offset)
+      C_CTRL: begin
+        acc  = RW;
+        mask = 32'h5;
+      end
+      C_COMMIT: acc = W1;
+      C_NOMF_LO, C_NOMT_LO, C_P1SP_LO: begin
+        acc  = RW;
+        mask = 32'hFFFF_FFFF;
+      end
+      C_NOMF_HI, C_NOMT_HI, C_P1SP_HI: begin
+        acc  = RW;
+        mask = 32'h0000_FFFF;
+      end
+      C_CPS: begin
+        acc  = RW;
+        mask = field(CTL_CPS_LSB, CTL_CPS_W);
+      end
+      C_AGC: begin
+        acc  = RW;
+        mask = field(CTL_AGC_TGT_LSB, 16) | field(CTL_AGC_FAST_LSB, 4) | field(CTL_AGC_SLOW_LSB, 4);
+      end
+      C_FELOOP: begin
+        acc  = RW;
+        mask = field(CTL_DC_SH_LSB, 4) | field(CTL_IQ_SH_LSB, 4) | field(CTL_IQ_EN_LSB, 1) |
+               field(CTL_DC_EN_LSB, 1);
+      end
+      C_P1DET: begin
+        acc  = RW;
+        mask = field(CTL_P1THR_LSB, 16) | field(CTL_P1FRAC_LSB, 8) | field(CTL_P1LIM_LSB, 8);
+      end
+      C_P1DEC: begin
+        acc  = RW;
+        mask = field(CTL_P1Q_LSB, 16);
+      end
+      C_GICFG: begin
+        acc  = RW;
+        mask = field(CTL_GIN_LSB, 4) | field(CTL_GITHR_LSB, 12) | field(CTL_GIAVG_LSB, 4);
+      end
+      C_WIN: begin
+        acc  = RW;
+        mask = field(CTL_WADV_LSB, 13);
+      end
+      C_TRK0: begin
+        acc  = RW;
+        mask = field(CTL_FLL_KP_LSB, CTL_SH_W) | field(CTL_FLL_KI_LSB, CTL_SH_W) |
+               field(CTL_SCO_KP_LSB, CTL_SH_W) | field(CTL_SCO_KI_LSB, CTL_SH_W) |
+               field(CTL_CPRNG_LSB, 7);
+      end
+      C_TRK1: begin
+        acc  = RW;
+        mask = field(CTL_CPDIST_LSB, 8) | field(CTL_CPCOL_LSB, 8);
+      end
+      C_TOUT: begin
+        acc  = RW;
+        mask = field(CTL_TOUT_P1_LSB, 16) | field(CTL_TOUT_LOCK_LSB, 16);
+      end
+      C_LOSS: begin
+        acc  = RW;
+        mask = field(CTL_LOSS_LSB, 8);
+      end
+      C_MERCFG: begin
+        acc  = RW;
+        mask = field(CTL_MERN_LSB, 16);
+      end
+      C_EQCFG: begin
+        acc  = RW;
+        mask = field(CTL_NVSH_LSB, 4);
+      end
+      C_IRQEN: begin
+        acc  = RW;
+        mask = 32'h0001_FFFF;
+      end
+      C_IRQST: begin
+        acc  = W1C;
+        mask = 32'h0001_FFFF;
+      end
+      C_ST_STATE: acc = RO;
+      default: begin
+        if (offset >= C_GIHYP0 && offset <= C_GIHYP0 + 28) begin
+          acc  = RW;
+          mask = 32'h0001_FFFF;
+        end else if (offset >= C_ST_EVCNT && offset < C_ST_EVCNT + 32) acc = WC;
+        else if (offset >= C_ST_UNIT && offset < C_ST_UNIT + 64) acc = RO;
+      end
+    endcase
+  endfunction
+
+  function automatic bit is_legal(logic [11:0] offset, logic [31:0] v);
+    int dy = v[(CFG_DY_LSB%32)+:CFG_DY_W];
+    int dx = v[(CFG_DX_LSB%32)+:CFG_DX_W];
+    int log2 = v[CFG_LOG2_LSB+:CFG_LOG2_W];
+    case (offset)
+      C_CFG_MODE: return log2 >= 10 && log2 <= MAXL;
+      C_CFG_PILOT: return dx >= 1 && dx <= 32 && dy inside {1, 2, 4, 8, 16};
+      C_GICFG: return v[(CTL_GIN_LSB%32)+:4] <= 8;
+      C_TRK0: return v[(CTL_CPRNG_LSB%32)+:7] <= 64;
+      default: return 1;
+    endcase
+  endfunction
+
+  // legal random value for a register
+  function automatic logic [31:0] legal_value(logic [11:0] offset, logic [31:0] raw);
+    logic [31:0] v = raw;
+    if (offset == C_CFG_MODE) v[CFG_LOG2_LSB+:CFG_LOG2_W] = 10 + raw[31:29] % (MAXL - 9);
+    if (offset == C_CFG_PILOT) begin
+      v[(CFG_DX_LSB%32)+:CFG_DX_W] = 1 + raw[31:27];
+      v[(CFG_DY_LSB%32)+:CFG_DY_W] = 1 << (raw[26:24] % 5);
+    end
+    if (offset == C_GICFG) v[(CTL_GIN_LSB%32)+:4] = raw[31:28] % 9;
+    if (offset == C_TRK0) v[(CTL_CPRNG_LSB%32)+:7] = raw[31:25] % 65;
+    return v;
+  endfunction
+
+  // ==========================================================================
+  // Helpers for the bank tests
+  // ==========================================================================
+  function automatic logic [CFG_W-1:0] bank_of(int c, int b);
+    return csr_cfg[(c*2+b)*CFG_W+:CFG_W];
+  endfunction
+
+  task automatic frame_start(input int c);
+    @(negedge clk);
+    gi_frame_start[c] = 1'b1;
+    @(negedge clk);
+    gi_frame_start[c] = 1'b0;
+  endtask
+
+  task automatic frame_done(input int c, input bit bank);
+    @(negedge clk);
+    cell_frame_done[c]      = 1'b1;
+    cell_frame_done_bank[c] = bank;
+    @(negedge clk);
+    cell_frame_done[c] = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+  logic [31:0] model_reg[NCH][logic [11:0]];
+  logic [31:0] scratch_model;
+
+  task automatic test_reset_values();
+    access_t acc;
+    logic [31:0] mask, reset_value;
+    rd_check(reg_addr(4, G_ID), BOL_ID);
+    rd_check(reg_addr(4, G_PARAM), {8'd0, 8'd12, 8'(MAXL), 8'(NCH)});
+    rd_check(reg_addr(4, G_IRQ), 0);
+    rd_check(reg_addr(4, G_FFT_STAT), fft_stat[31:0]);
+    rd_check(reg_addr(4, G_SCRATCH), 0);
+    for (int c = 0; c < NCH; c++) begin
+      for (int off = 0; off < 12'h180; off += 4) begin
+        chan_spec(off[11:0], acc, mask, reset_value);
+        if (acc == NONE) rd_check(reg_addr(c, off[11:0]), 0, 1);
+        else if (off == C_ST_STATE) rd_check(reg_addr(c, off[11:0]), 32'h0000_0200);
+        else if (off >= C_ST_UNIT)
+          rd_check(reg_addr(c, off[11:0]), ch_stat[(c*ST_NUNIT*2+(off-C_ST_UNIT)/4)*32+:32]);
+        else rd_check(reg_addr(c, off[11:0]), reset_value);
+        model_reg[c][off[11:0]] = reset_value;
+      end
+      check(csr_cfg_cur[c] == 0, "current bank after reset");
+      check(bank_of(c, 0) == bank_of(c, 1), "banks after reset");
+      check(bank_of(c, 0)[31:0] == (10 << CFG_LOG2_LSB), "bank 0 mode after reset");
+    end
+  endtask
+
+  task automatic test_access_types();
+    access_t acc;
+    logic [31:0] mask, reset_value, value, expect_value;
+    logic [3:0] strb;
+    for (int c = 0; c < NCH; c++) begin
+      for (int off = 0; off < 12'h180; off += 4) begin
+        chan_spec(off[11:0], acc, mask, reset_value);
+        value = $urandom();
+        case (acc)
+          RW: begin
+            if (off == C_CTRL) value = value & ~32'h3;
+            value = legal_value(off[11:0], value);
+            strb  = 4'hF;
+            if ($urandom_range(0, 2) == 0) strb = 4'($urandom_range(1, 15));
+            expect_value = ((model_reg[c][off[11:0]] & ~{{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}},
+                                                         {8{strb[0]}}}) |
+                            (value & {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}}))
+                           & mask;
+            // a partial write may leave an illegal merged value, which is refused
+            if (!is_legal(off[11:0], expect_value)) begin
+              wr(reg_addr(c, off[11:0]), value, 1, strb);
+              expect_value = model_reg[c][off[11:0]];
+            end else wr(reg_addr(c, off[11:0]), value, 0, strb);
+            model_reg[c][off[11:0]] = expect_value;
+            rd_check(reg_addr(c, off[11:0]), expect_value);
+            if (off >= CTL_BASE && off != C_IRQEN && off != C_IRQST)
+              check(csr_ctl[c*CTL_W+((off-CTL_BASE)/4)*32+:32] == expect_value,
+                    $sformatf("control vector word %03h", off));
+          end
+          RO: begin
+            rd_value(reg_addr(c, off[11:0]), expect_value);
+            wr(reg_addr(c, off[11:0]), value, 1);
+            rd_check(reg_addr(c, off[11:0]), expect_value);
+          end
+          NONE: wr(reg_addr(c, off[11:0]), value, 1);
+          default: ;
+        endcase
+      end
+      // restart pulse from C_CTRL bit 1, not stored
+      restart_seen[c] = 0;
+      wr(reg_addr(c, C_CTRL), 32'h2);
+      repeat (2) @(negedge clk);
+      check(restart_seen[c] == 1, "restart pulse");
+      rd_check(reg_addr(c, C_CTRL), 0);
+      restart_seen[c] = 0;
+      wr(reg_addr(c, C_CTRL), 32'h2, 0, 4'hE);
+      repeat (2) @(negedge clk);
+      check(restart_seen[c] == 0, "restart with byte 0 masked");
+    end
+    // global block
+    wr(reg_addr(4, G_SCRATCH), 32'h1234_5678);
+    wr(reg_addr(4, G_SCRATCH), 32'hAABB_CCDD, 0, 4'b0101);
+    rd_check(reg_addr(4, G_SCRATCH), 32'h12BB_56DD);
+    wr(reg_addr(4, G_ID), 0, 1);
+    wr(reg_addr(4, G_PARAM), 0, 1);
+    wr(reg_addr(4, G_IRQ), 0, 1);
+    wr(reg_addr(4, G_FFT_STAT), 0, 1);
+    rd_check(reg_addr(4, G_ID), BOL_ID);
+    rd_check(reg_addr(4, 12'h014), 0, 1);
+    wr(reg_addr(4, 12'h014), 0, 1);
+  endtask
+
+  task automatic test_bad_values();
+    logic [31:0] prior;
+    int c = 1;
+    rd_value(reg_addr(c, C_CFG_MODE), prior);
+    wr(reg_addr(c, C_CFG_MODE), 9 << CFG_LOG2_LSB, 1);
+    wr(reg_addr(c, C_CFG_MODE), (MAXL + 1) << CFG_LOG2_LSB, 1);
+    wr(reg_addr(c, C_CFG_MODE), 0, 1);
+    rd_check(reg_addr(c, C_CFG_MODE), prior);
+    rd_value(reg_addr(c, C_CFG_PILOT), prior);
+    wr(reg_addr(c, C_CFG_PILOT), 33 | (4 << 6), 1);
+    wr(reg_addr(c, C_CFG_PILOT), 0 | (4 << 6), 1);
+    wr(reg_addr(c, C_CFG_PILOT), 3 | (3 << 6), 1);
+    wr(reg_addr(c, C_CFG_PILOT), 3 | (0 << 6), 1);
+    wr(reg_addr(c, C_CFG_PILOT), 3 | (17 << 6), 1);
+    rd_check(reg_addr(c, C_CFG_PILOT), prior);
+    wr(reg_addr(c, C_CFG_PILOT), 32 | (16 << 6));
+    wr(reg_addr(c, C_CFG_PILOT), prior);
+    wr(reg_addr(c, C_GICFG), 9, 1);
+    wr(reg_addr(c, C_TRK0), 65 << 20, 1);
+    // selects and broadcast
+    rd_check(reg_addr(2, C_CTRL), 0, 1);
+    wr(reg_addr(3, C_CTRL), 1, 1);
+    rd_check(reg_addr(5, 0), 0, 1);
+    rd_check(reg_addr(6, 0), 0, 1);
+    wr(reg_addr(7, C_CTRL), 1, 1);
+    rd_check(reg_addr(7, C_CTRL), 0, 1);
+    rd_check(tbl_address(7, TBL_PN, 0), 0, 1);
+    rd_check(tbl_address(4, TBL_PN, 0), 0, 1);
+    rd_check({3'd0, 4'd0, 15'h0400, 2'b00}, 0, 1);
+  endtask
+
+  task automatic test_banks();
+    logic [CFG_W-1:0] b0, b1;
+    logic [31:0] rd;
+    bit err;
+    int n;
+    int c = 0;
+    // commit, lock, load at the frame start into the free bank
+    wr(reg_addr(c, C_CFG_KTOT), 1705);
+    wr(reg_addr(c, C_COMMIT), 1);
+    rd_check(reg_addr(c, C_COMMIT), 1);
+    wr(reg_addr(c, C_CFG_KTOT), 999, 1);
+    rd_check(reg_addr(c, C_CFG_KTOT), 1705);
+    b0 = bank_of(c, 0);
+    loaded_seen[c] = 0;
+    frame_start(c);
+    repeat (2) @(negedge clk);
+    check(csr_cfg_cur[c] == 1, "switch to bank 1");
+    check(loaded_seen[c] == 1, "loaded pulse");
+    check(bank_of(c, 1)[CFG_KTOT_LSB+:CFG_KTOT_W] == 1705, "bank 1 holds the commit");
+    check(bank_of(c, 0) == b0, "bank 0 untouched");
+    rd_check(reg_addr(c, C_COMMIT), 0);
+    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_0700);
+
+    // no free bank: the load waits for a frame start after the release
+    wr(reg_addr(c, C_CFG_KTOT), 6817);
+    wr(reg_addr(c, C_COMMIT), 1);
+    loaded_seen[c] = 0;
+    frame_start(c);
+    repeat (2) @(negedge clk);
+    check(csr_cfg_cur[c] == 1 && loaded_seen[c] == 0, "no load without a free bank");
+    check(bank_of(c, 0) == b0, "busy bank untouched");
+    frame_done(c, 0);
+    repeat (2) @(negedge clk);
+    check(csr_cfg_cur[c] == 1 && loaded_seen[c] == 0, "release alone does not load");
+    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_0D00);
+    frame_start(c);
+    repeat (2) @(negedge clk);
+    check(csr_cfg_cur[c] == 0 && loaded_seen[c] == 1, "load after release");
+    check(bank_of(c, 0)[CFG_KTOT_LSB+:CFG_KTOT_W] == 6817, "bank 0 holds the second commit");
+
+    // a pending write in the cycle of the load is refused, the load copies
+    // the committed value
+    frame_done(c, 0);
+    wr(reg_addr(c, C_CFG_KTOT), 3409);
+    wr(reg_addr(c, C_COMMIT), 1);
+    repeat ($urandom_range(0, 3)) @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = reg_addr(c, C_CFG_KTOT);
+    pwdata  = 32'd111;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    gi_frame_start[c] = 1'b1;
+    @(negedge clk);
+    gi_frame_start[c] = 1'b0;
+    check(pready && pslverr, "pending write in the load cycle refused");
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    @(negedge clk);
+    check(bank_of(c, 1)[CFG_KTOT_LSB+:CFG_KTOT_W] == 3409, "load took the committed value");
+    rd_check(reg_addr(c, C_CFG_KTOT), 3409);
+    rd_check(reg_addr(c, C_COMMIT), 0);
+
+    // acquisition: restart frees the other bank and a commit loads at once
+    wr(reg_addr(c, C_CFG_KTOT), 853);
+    wr(reg_addr(c, C_COMMIT), 1);
+    repeat (5) @(negedge clk);
+    check(csr_cfg_cur[c] == 1, "no load while the other bank is busy");
+    loaded_seen[c] = 0;
+    @(negedge clk);
+    ctl_acq[c] = 1'b1;
+    repeat (4) @(negedge clk);
+    check(csr_cfg_cur[c] == 0 && loaded_seen[c] == 1, "load at once in acquisition");
+    check(bank_of(c, 0)[CFG_KTOT_LSB+:CFG_KTOT_W] == 853, "acquisition load");
+    b1 = bank_of(c, 1);
+    wr(reg_addr(c, C_CFG_KTOT), 1000);
+    wr(reg_addr(c, C_COMMIT), 1);
+    repeat (4) @(negedge clk);
+    check(csr_cfg_cur[c] == 0 && bank_of(c, 1) == b1, "second acquisition commit waits");
+    frame_done(c, 0);
+    repeat (3) @(negedge clk);
+    check(csr_cfg_cur[c] == 1 && bank_of(c, 1)[CFG_KTOT_LSB+:CFG_KTOT_W] == 1000,
+          "acquisition load after release");
+    ctl_acq[c] = 1'b0;
+    frame_done(c, 1);
+    // the other channel never moved
+    check(csr_cfg_cur[1] == 0, "channel 1 bank unchanged");
+  endtask
+
+  task automatic test_tables();
+    int wbank_a, wbank_b, wbank_free;
+    logic [31:0] rd, data;
+    bit err;
+    int n;
+    // stopped channel, random owner delays
+    owner_random[0] = 1;
+    owner_random[1] = 1;
+    for (int i = 0; i < 40; i++) begin
+      int c = $urandom_range(0, NCH - 1);
+      logic [3:0] id = 4'($urandom_range(1, 7));
+      int word = $urandom_range(0, 11);
+      data = $urandom();
+      apb(1, tbl_address(c, id, word), data, 4'hF, rd, err, n);
+      check(!err, "table write");
+      apb(0, tbl_address(c, id, word), 0, 0, rd, err, n);
+      check(!err && rd == data, $sformatf("table read back %08h, expected %08h", rd, data));
+    end
+    // broadcast write reaches every channel
+    data = 32'hB0CA_57ED;
+    apb(1, tbl_address(7, TBL_PN, 5), data, 4'hF, rd, err, n);
+    check(!err, "broadcast write");
+    for (int c = 0; c < NCH; c++)
+      check(owner_mem[c][{TBL_PN, 15'd5}] == data, "broadcast write on every channel");
+    // one channel slow: the broadcast waits for both
+    owner_random[1] = 0;
+    owner_delay[1] = 30;
+    apb(1, tbl_address(7, TBL_PN, 6), data, 4'hF, rd, err, n);
+    check(!err && n >= 30, $sformatf("broadcast waits for the slow channel, %0d cycles", n));
+    // bounds: an ack in the last allowed cycle passes, one later fails (an
+    // owner delay of d acknowledges in request cycle d + 2)
+    owner_random[0] = 0;
+    owner_delay[0] = TBL_WAIT_MAX - 2;
+    apb(0, tbl_address(0, TBL_PN, 5), 0, 0, rd, err, n);
+    check(!err && rd == data, $sformatf("ack in the last cycle, %0d cycles", n));
+    owner_delay[0] = TBL_WAIT_MAX - 1;
+    apb(0, tbl_address(0, TBL_PN, 5), 0, 0, rd, err, n);
+    check(err, "ack after the bound gives pslverr");
+    check(n == TBL_WAIT_MAX + 2, $sformatf("expired access took %0d cycles", n));
+    owner_delay[0] = -1;
+    apb(1, tbl_address(0, TBL_PN, 7), 1, 4'hF, rd, err, n);
+    check(err, "owner that never answers");
+    rd_check(reg_addr(0, C_ST_STATE), 32'h0002_0000, 0, 32'hFFFF_0000);
+    rd_check(reg_addr(0, C_IRQST), 32'h0001_0000, 0, 32'h0001_0000);
+    wr(reg_addr(0, C_IRQST), 32'h0001_0000);
+    owner_random[0] = 1;
+    owner_random[1] = 1;
+    // refused accesses
+    rd_check(tbl_address(0, TBL_CIR_CAP, 0), 0, 1);
+    rd_check(tbl_address(0, TBL_CON_CAP, 0), 0, 1);
+    rd_check(tbl_address(0, 4'd11, 0), 0, 1);
+    rd_check(tbl_address(0, TBL_P1_MAP, 32), 0, 1);
+    rd_check(tbl_address(0, TBL_S12, 144), 0, 1);
+    rd_check(tbl_address(0, TBL_P1_SCR, 12), 0, 1);
+    rd_check(tbl_address(0, TBL_PN, 128), 0, 1);
+    rd_check(tbl_address(0, TBL_WIENER, 2048), 0, 1);
+    rd_check(tbl_address(0, TBL_CHFILT, 32), 0, 1);
+    rd_check(tbl_address(0, TBL_CFLAG, 1 << (MAXL - 3)), 0, 1);
+    wr(tbl_address(0, TBL_PN, 1), 1, 1, 4'h7);
+    wr(tbl_address(0, TBL_MER, 1), 1, 1);
+    owner_writes[0] = 0;
+    // running channel: only free Wiener banks and MER reads
+    wr(reg_addr(0, C_CFG_MODE), (10 << CFG_LOG2_LSB) | (5 << CFG_WBANK_LSB));
+    wr(reg_addr(0, C_CTRL), 1);
+    wr(tbl_address(0, TBL_P1_MAP, 1), 1, 1);
+    rd_check(tbl_address(0, TBL_CFLAG, 1), 0, 1);
+    wr(tbl_address(7, TBL_PN, 1), 1, 1);
+    wr(tbl_address(0, TBL_MER, 1), 1, 1);
+    wbank_a = bank_of(0, 0)[CFG_WBANK_LSB+:CFG_WBANK_W];
+    wbank_b = bank_of(0, 1)[CFG_WBANK_LSB+:CFG_WBANK_W];
+    wbank_free = 0;
+    while (wbank_free inside {5, wbank_a, wbank_b}) wbank_free++;
+    wr(tbl_address(0, TBL_WIENER, 5 * 256 + 3), 1, 1);
+    wr(tbl_address(0, TBL_WIENER, wbank_a * 256 + 3), 1, 1);
+    wr(tbl_address(0, TBL_WIENER, wbank_b * 256 + 3), 1, 1);
+    check(owner_writes[0] == 0, "refused table writes reach no owner");
+    apb(0, tbl_address(0, TBL_WIENER, 5 * 256 + 3), 0, 0, rd, err, n);
+    check(!err, "read of a selected Wiener bank while running");
+    apb(0, tbl_address(0, TBL_MER, 100), 0, 0, rd, err, n);
+    check(!err, "MER read while running");
+    wr(tbl_address(0, TBL_WIENER, wbank_free * 256 + 3), 32'h0000_1234);
+    rd_check(tbl_address(0, TBL_WIENER, wbank_free * 256 + 3), 32'h0000_1234);
+    wr(tbl_address(1, TBL_P1_MAP, 1), 1);
+    wr(reg_addr(0, C_CTRL), 0);
+    wr(tbl_address(0, TBL_P1_MAP, 1), 1);
+  endtask
+
+  task automatic test_interrupts();
+    logic [31:0] value;
+    int c = 1;
+    wr(reg_addr(c, C_IRQST), 32'h0001_FFFF);
+    for (int w = 0; w < 8; w++) wr(reg_addr(c, C_ST_EVCNT + 4 * w), 0);
+    wr(reg_addr(c, C_IRQEN), 0);
+    // events raise sticky status and counters
+    for (int e = 0; e < EV_W; e++) begin
+      repeat (e + 1) begin
+        @(negedge clk);
+        ch_ev[c*EV_W+e] = 1'b1;
+        @(negedge clk);
+        ch_ev[c*EV_W+e] = 1'b0;
+      end
+    end
+    @(negedge clk);
+    fft_ev_deadline = 1'b1;
+    fft_ev_ch = 2'(c);
+    @(negedge clk);
+    fft_ev_deadline = 1'b0;
+    rd_check(reg_addr(c, C_IRQST), 32'h0000_FFFF);
+    rd_check(reg_addr(0, C_IRQST), 32'h0000_0000, 0, 32'h0000_FFFF);
+    for (int w = 0; w < 8; w++)
+      rd_check(reg_addr(c, C_ST_EVCNT + 4 * w),
+               {16'(2 * w + 2 + (2 * w + 1 == EV_DEADLINE)), 16'(2 * w + 1 + (2 * w == EV_DEADLINE))});
+    check(!irq, "no interrupt while disabled");
+    wr(reg_addr(c, C_IRQEN), 32'h0000_0010);
+    repeat (2) @(negedge clk);
+    check(irq, "interrupt raised");
+    rd_check(reg_addr(4, G_IRQ), 1 << c);
+    wr(reg_addr(c, C_IRQST), 32'h0000_FFEF);
+    check(irq, "interrupt held by its own bit");
+    wr(reg_addr(c, C_IRQST), 32'h0000_0010);
+    repeat (2) @(negedge clk);
+    check(!irq, "interrupt cleared");
+    rd_check(reg_addr(c, C_IRQST), 0);
+    // clear on write by half
+    wr(reg_addr(c, C_ST_EVCNT), 0, 0, 4'b0011);
+    rd_check(reg_addr(c, C_ST_EVCNT), 32'h0002_0000);
+    // saturation
+    @(negedge clk);
+    ch_ev[c*EV_W+EV_LOCK] = 1'b1;
+    repeat (70000) @(negedge clk);
+    ch_ev[c*EV_W+EV_LOCK] = 1'b0;
+    rd_value(reg_addr(c, C_ST_EVCNT + 4), value);
+    check(value[31:16] == 16'hFFFF, "event counter saturates");
+    wr(reg_addr(c, C_IRQST), 32'h0001_FFFF);
+  endtask
+
+  task automatic test_reset_in_access();
+    // core reset during a table wait and a register access in the first
+    // cycle after the reset
+    owner_random[0] = 0;
+    owner_delay[0] = 40;
+    psel    = 1'b1;
+    pwrite  = 1'b0;
+    penable = 1'b0;
+    paddr   = tbl_address(0, TBL_PN, 5);
+    @(negedge clk);
+    penable = 1'b1;
+    repeat (10) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    check(!pready && tbl_req == 0, "ready and requests low in reset");
+    paddr = reg_addr(4, G_ID);
+    @(negedge clk);
+    check(!pready, "ready low in reset");
+    rst_n = 1'b1;
+    @(negedge clk);
+    check(pready && !pslverr && prdata == BOL_ID, "access in the first cycle after reset");
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    @(negedge clk);
+    owner_random[0] = 1;
+  endtask
+
+  initial begin
+    int seed;
+    rst_n = 1'b0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    for (int c = 0; c < NCH; c++) begin
+      owner_random[c] = 1;
+      owner_delay[c]  = 0;
+      owner_writes[c] = 0;
+    end
+    for (int i = 0; i < NCH * ST_NUNIT * 2; i++) ch_stat[i*32+:32] = $urandom();
+    for (int c = 0; c < NCH; c++) ch_stat[(c*ST_NUNIT+ST_CTL)*STAT_W+:8] = 8'h00;
+    fft_stat = {$urandom(), $urandom()};
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+
+    test_reset_values();
+    test_access_types();
+    test_bad_values();
+    test_banks();
+    test_tables();
+    test_interrupts();
+    test_reset_in_access();
+    test_reset_values();
+
+    $display("FIGURE csr checks %0d, errors %0d", checks, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $error("TEST FAILED");
+    $finish;
+  end
+
+endmodule

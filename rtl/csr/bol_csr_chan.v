@@ -1,0 +1,357 @@
+// ============================================================================
+// bol_csr_chan.v : channel registers, banks and events
+// ============================================================================
+module bol_csr_chan #(
+    parameter MAX_FFT_LOG2 = 15
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // register access, shared by all channels
+    input  wire [ 6:0] acc_word,
+    input  wire        acc_write,
+    input  wire [31:0] acc_wdata,
+    input  wire [ 3:0] acc_strb,
+    input  wire        acc_wr_en,
+    output reg  [31:0] acc_rdata,
+    output reg         acc_err,
+
+    // frame and bank events
+    input wire            gi_frame_start,
+    input wire            ctl_acq,
+    input wire            cell_frame_done,
+    // Either bank value releases the non-current bank, see below; the port
+    // is kept for the bound checker.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire            cell_frame_done_bank,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [    15:0] ch_ev,
+    input wire            fft_deadline,
+    input wire            tbl_timeout,
+    input wire [8*64-1:0] ch_stat,
+
+    // configuration and control
+    output wire [2*32*12-1:0] cfg_banks,
+    output wire               cfg_cur,
+    output wire [  32*32-1:0] ctl_vec,
+    output reg                restart,
+    output reg                cfg_loaded,
+    output wire               run,
+    output wire [        7:0] wbank_used,
+    output wire               irq_pend
+);
+
+  `include "bol_defs.vh"
+  `include "bol_regs.vh"
+
+  // ==========================================================================
+  // Word map
+  // ==========================================================================
+  localparam [6:0] W_CFG_LAST = 7'd11;
+  localparam [6:0] W_CTRL = 7'd16;
+  localparam [6:0] W_COMMIT = 7'd17;
+  localparam [6:0] W_EQCFG = 7'd44;
+  localparam [6:0] W_IRQEN = 7'd45;
+  localparam [6:0] W_IRQST = 7'd46;
+  localparam [6:0] W_STATE = 7'd48;
+  localparam [6:0] W_EVCNT = 7'd56;
+  localparam [6:0] W_EVLAST = 7'd63;
+  localparam [6:0] W_UNIT = 7'd64;
+  localparam [6:0] W_UNITLAST = 7'd79;
+
+  localparam IRQ_W = EV_W + 1;
+  localparam CNT_W = 16;
+  localparam [4:0] MAX_LOG2 = MAX_FFT_LOG2[4:0];
+
+  localparam [CFG_W-1:0] CFG_RESET = {
+    {(CFG_W - 96) {1'b0}}, 32'h0000_0103, 32'h0000_0000, 32'h0000_0014
+  };
+
+  // ==========================================================================
+  // Field masks and legal values
+  // ==========================================================================
+  function [31:0] cfg_mask;
+    input [3:0] index;
+    begin
+      case (index)
+        4'd0:    cfg_mask = 32'h0007_FFFF;
+        4'd1:    cfg_mask = 32'h0000_1FFF;
+        4'd2:    cfg_mask = 32'h0000_7FFF;
+        4'd3:    cfg_mask = 32'h00FF_FFFF;
+        4'd4:    cfg_mask = 32'h0000_7FFF;
+        4'd5:    cfg_mask = 32'h00FF_FFFF;
+        4'd6:    cfg_mask = 32'hFFFF_FFFF;
+        4'd7:    cfg_mask = 32'hFFFF_FFFF;
+        4'd8:    cfg_mask = 32'h0000_07FF;
+        4'd9:    cfg_mask = 32'h7FFF_7FFF;
+        4'd10:   cfg_mask = 32'h0000_7FFF;
+        default: cfg_mask = 32'h0000_0000;
+      endcase
+    end
+  endfunction
+
+  function [31:0] ctl_mask;
+    input [4:0] index;
+    begin
+      case (index)
+        5'd0:                                                   ctl_mask = 32'h0000_0005;
+        5'd3, 5'd5, 5'd7, 5'd8, 5'd12, 5'd24, 5'd27:            ctl_mask = 32'h0000_FFFF;
+        5'd2, 5'd4, 5'd6, 5'd11, 5'd25:                         ctl_mask = 32'hFFFF_FFFF;
+        5'd9:                                                   ctl_mask = 32'h00FF_FFFF;
+        5'd10:                                                  ctl_mask = 32'h0000_03FF;
+        5'd13, 5'd14, 5'd15, 5'd16, 5'd17, 5'd18, 5'd19, 5'd20: ctl_mask = 32'h0001_FFFF;
+        5'd21:                                                  ctl_mask = 32'h000F_FFFF;
+        5'd22:                                                  ctl_mask = 32'h0000_1FFF;
+        5'd23:                                                  ctl_mask = 32'h07FF_FFFF;
+        5'd26:                                                  ctl_mask = 32'h0000_00FF;
+        5'd28:                                                  ctl_mask = 32'h0000_000F;
+        default:                                                ctl_mask = 32'h0000_0000;
+      endcase
+    end
+  endfunction
+
+  // FFT size, pilot spacings, hypothesis count and CP search range
+  function cfg_legal;
+    input [3:0] index;
+    input [10:0] value;
+    reg [4:0] log2;
+    reg [5:0] dx;
+    reg [4:0] dy;
+    begin
+      log2 = {1'b0, value[CFG_LOG2_LSB+:CFG_LOG2_W]};
+      dx   = value[(CFG_DX_LSB-64)+:CFG_DX_W];
+      dy   = value[(CFG_DY_LSB-64)+:CFG_DY_W];
+      case (index)
+        4'd0: cfg_legal = (log2 >= 5'd10) && (log2 <= MAX_LOG2);
+        4'd2:
+        cfg_legal = (dx != 6'd0) && (dx <= 6'd32) && (dy != 5'd0) && ((dy & (dy - 5'd1)) == 5'd0);
+        default: cfg_legal = 1'b1;
+      endcase
+    end
+  endfunction
+
+  function ctl_legal;
+    input [4:0] index;
+    input [3:0] gin;
+    input [6:0] cprng;
+    begin
+      case (index)
+        5'd21:   ctl_legal = (gin <= 4'd8);
+        5'd23:   ctl_legal = (cprng <= 7'd64);
+        default: ctl_legal = 1'b1;
+      endcase
+    end
+  endfunction
+
+  // ==========================================================================
+  // Access decode
+  // ==========================================================================
+  wire [31:0] acc_bytes = {{8{acc_strb[3]}}, {8{acc_strb[2]}}, {8{acc_strb[1]}}, {8{acc_strb[0]}}};
+  wire [3:0] cfg_index = acc_word[3:0];
+  wire [4:0] ctl_index = acc_word[4:0] - 5'd16;
+  wire acc_cfg = (acc_word <= W_CFG_LAST);
+  wire acc_ctl = (acc_word >= W_CTRL) && (acc_word <= W_EQCFG) && (acc_word != W_COMMIT);
+  wire acc_evcnt = (acc_word >= W_EVCNT) && (acc_word <= W_EVLAST);
+  wire acc_unit = (acc_word >= W_UNIT) && (acc_word <= W_UNITLAST);
+  wire acc_ro = (acc_word == W_STATE) || acc_unit;
+  wire acc_mapped = acc_cfg || acc_ctl || acc_evcnt || acc_ro || (acc_word == W_COMMIT) ||
+                    (acc_word == W_IRQEN) || (acc_word == W_IRQST);
+
+  reg [CFG_W-1:0] pend_q;
+  reg [CTL_W-1:0] ctl_q;
+  reg commit_q;
+
+  wire [31:0] cfg_old = pend_q[{cfg_index, 5'd0}+:32];
+  wire [31:0] cfg_new = ((cfg_old & ~acc_bytes) | (acc_wdata & acc_bytes)) & cfg_mask(cfg_index);
+  wire [31:0] ctl_old = ctl_q[{ctl_index, 5'd0}+:32];
+  wire [31:0] ctl_new = ((ctl_old & ~acc_bytes) | (acc_wdata & acc_bytes)) & ctl_mask(ctl_index);
+
+  always @(*) begin
+    acc_err = 1'b0;
+    if (!acc_mapped) acc_err = 1'b1;
+    else if (acc_write) begin
+      if (acc_ro) acc_err = 1'b1;
+      else if (acc_cfg) acc_err = commit_q || !cfg_legal(cfg_index, cfg_new[10:0]);
+      else if (acc_ctl)
+        acc_err = !ctl_legal(
+          ctl_index, ctl_new[(CTL_GIN_LSB-32*21)+:4], ctl_new[(CTL_CPRNG_LSB-32*23)+:7]
+        );
+    end
+  end
+
+  wire wr_cfg = acc_wr_en && acc_cfg;
+  wire wr_ctl = acc_wr_en && acc_ctl;
+  wire wr_commit = acc_wr_en && (acc_word == W_COMMIT) && acc_strb[0] && acc_wdata[0];
+  wire wr_irqen = acc_wr_en && (acc_word == W_IRQEN);
+  wire wr_irqst = acc_wr_en && (acc_word == W_IRQST);
+  wire wr_evcnt = acc_wr_en && acc_evcnt;
+
+  // ==========================================================================
+  // Pending copy and control registers
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_q <= CFG_RESET;
+    end else if (wr_cfg) begin
+      pend_q[{cfg_index, 5'd0}+:32] <= cfg_new;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_q <= {CTL_W{1'b0}};
+    end else if (wr_ctl) begin
+      ctl_q[{ctl_index, 5'd0}+:32] <= ctl_new;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) restart <= 1'b0;
+    else restart <= acc_wr_en && (acc_word == W_CTRL) && acc_strb[0] && acc_wdata[1];
+  end
+
+  assign run = ctl_q[CTL_RUN_LSB];
+
+  // ==========================================================================
+  // Active banks
+  // ==========================================================================
+  reg  [CFG_W-1:0] bank0_q;
+  reg  [CFG_W-1:0] bank1_q;
+  reg              cur_q;
+  reg              other_busy_q;
+  reg              acq_q;
+
+  wire             acq_rise = ctl_acq && !acq_q;
+  wire             bank_load = commit_q && !other_busy_q && (gi_frame_start || ctl_acq);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank0_q <= CFG_RESET;
+      bank1_q <= CFG_RESET;
+    end else if (bank_load) begin
+      if (cur_q) bank0_q <= pend_q;
+      else bank1_q <= pend_q;
+    end
+  end
+
+  // Any frame-done pulse outside a load frees the non-current bank. A done for
+  // the current bank implies, because frames leave in order, that every frame
+  // of the older bank has left, so it is released as well.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_q        <= 1'b0;
+      other_busy_q <= 1'b0;
+      commit_q     <= 1'b0;
+      cfg_loaded   <= 1'b0;
+      acq_q        <= 1'b0;
+    end else begin
+      acq_q      <= ctl_acq;
+      cfg_loaded <= bank_load;
+      if (bank_load) begin
+        cur_q        <= ~cur_q;
+        other_busy_q <= 1'b1;
+        commit_q     <= 1'b0;
+      end else begin
+        if (wr_commit) commit_q <= 1'b1;
+        if (acq_rise || cell_frame_done) other_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign cfg_banks = {bank1_q, bank0_q};
+  assign cfg_cur   = cur_q;
+
+  wire [CFG_WBANK_W-1:0] wbank0 = bank0_q[CFG_WBANK_LSB+:CFG_WBANK_W];
+  wire [CFG_WBANK_W-1:0] wbank1 = bank1_q[CFG_WBANK_LSB+:CFG_WBANK_W];
+  wire [CFG_WBANK_W-1:0] wbankp = pend_q[CFG_WBANK_LSB+:CFG_WBANK_W];
+  assign wbank_used = (8'd1 << wbank0) | (8'd1 << wbank1) | (8'd1 << wbankp);
+
+  // ==========================================================================
+  // Event counters
+  // ==========================================================================
+  wire [      EV_W-1:0] ev_in = ch_ev | ({{(EV_W - 1) {1'b0}}, fft_deadline} << EV_DEADLINE);
+  reg  [EV_W*CNT_W-1:0] evcnt_q;
+  reg  [          15:0] tout_cnt_q;
+  wire [           2:0] evcnt_word = acc_word[2:0];
+
+  // A clear and an event in the same cycle leave the counter at zero.
+  genvar ev;
+  generate
+    for (ev = 0; ev < EV_W; ev = ev + 1) begin : g_evcnt
+      localparam [2:0] WORD = 3'(ev / 2);
+      localparam HIGH = ev % 2;
+      wire clear = wr_evcnt && (evcnt_word == WORD) &&
+                   ((HIGH != 0) ? (|acc_strb[3:2]) : (|acc_strb[1:0]));
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) evcnt_q[ev*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
+        else if (clear) evcnt_q[ev*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
+        else if (ev_in[ev] && !(&evcnt_q[ev*CNT_W+:CNT_W]))
+          evcnt_q[ev*CNT_W+:CNT_W] <= evcnt_q[ev*CNT_W+:CNT_W] + 1'b1;
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tout_cnt_q <= 16'd0;
+    else if (tbl_timeout && !(&tout_cnt_q)) tout_cnt_q <= tout_cnt_q + 1'b1;
+  end
+
+  // ==========================================================================
+  // Interrupt status
+  // ==========================================================================
+  reg [IRQ_W-1:0] irqen_q;
+  reg [IRQ_W-1:0] irqst_q;
+  wire [IRQ_W-1:0] irq_set = {tbl_timeout, ev_in};
+  wire [IRQ_W-1:0] irq_clr = wr_irqst ? (acc_wdata[IRQ_W-1:0] & acc_bytes[IRQ_W-1:0]) : {IRQ_W{1'b0}};
+  wire [IRQ_W-1:0] irqen_new = (irqen_q & ~acc_bytes[IRQ_W-1:0]) | (acc_wdata[IRQ_W-1:0] & acc_bytes[IRQ_W-1:0]);
+
+  // a new event wins over a clear in the same cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irqen_q <= {IRQ_W{1'b0}};
+      irqst_q <= {IRQ_W{1'b0}};
+    end else begin
+      if (wr_irqen) irqen_q <= irqen_new;
+      irqst_q <= (irqst_q & ~irq_clr) | irq_set;
+    end
+  end
+
+  assign irq_pend = |(irqst_q & irqen_q);
+
+  // ==========================================================================
+  // Control vector
+  // ==========================================================================
+  assign ctl_vec = {
+    32'd0,
+    {(32 - IRQ_W) {1'b0}},
+    irqst_q,
+    {(32 - IRQ_W) {1'b0}},
+    irqen_q,
+    ctl_q[29*32-1:2*32],
+    31'd0,
+    commit_q,
+    ctl_q[31:0]
+  };
+
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+  wire [1:0] bank_busy = cur_q ? {1'b1, other_busy_q} : {other_busy_q, 1'b1};
+  wire [31:0] state_word = {
+    tout_cnt_q, 3'd0, ctl_acq, commit_q, bank_busy, cur_q, ch_stat[ST_CTL*STAT_W+:8]
+  };
+  wire [3:0] unit_word = acc_word[3:0];
+
+  always @(*) begin
+    acc_rdata = 32'd0;
+    if (acc_cfg) acc_rdata = pend_q[{cfg_index, 5'd0}+:32];
+    else if (acc_ctl) acc_rdata = ctl_q[{ctl_index, 5'd0}+:32];
+    else if (acc_word == W_COMMIT) acc_rdata = {31'd0, commit_q};
+    else if (acc_word == W_IRQEN) acc_rdata = {{(32 - IRQ_W) {1'b0}}, irqen_q};
+    else if (acc_word == W_IRQST) acc_rdata = {{(32 - IRQ_W) {1'b0}}, irqst_q};
+    else if (acc_word == W_STATE) acc_rdata = state_word;
+    else if (acc_evcnt) acc_rdata = evcnt_q[{evcnt_word, 5'd0}+:32];
+    else if (acc_unit) acc_rdata = ch_stat[{unit_word, 5'd0}+:32];
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/csr/bol_csr_chan.v
+rtl/csr/bol_csr.v
