@@ -176,8 +176,12 @@ module tb_cell_mux;
     check(!cell_tvalid && !l1_tvalid, "ports quiet in reset");
     @(posedge clk);
     #2;
+    // the arbiter's pointer restarts, so the wait count restarts with it
     for (int p = 0; p < 2; p++)
-      for (int ch = 0; ch < NCH; ch++) expect_q[p][ch].delete();
+      for (int ch = 0; ch < NCH; ch++) begin
+        expect_q[p][ch].delete();
+        waiting[p][ch] = 0;
+      end
     rst_n = 1'b1;
 
     // stall phases: one port stopped while the other runs

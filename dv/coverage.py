@@ -1,0 +1,101 @@
+#!/usr/bin/env python3
+# ============================================================================
+# coverage.py : line and branch coverage of the RTL over the test suite
+# ============================================================================
+"""Runs every registered test built with coverage, merges the data and
+reports line and branch coverage of the files under rtl/ (the PDK macro
+models excluded). Lines listed in dv/coverage_exclusions.txt, each with its
+reason, are left out of both counts. The run fails below 90 % of either, and
+when no coverage data was written.
+"""
+import argparse
+import collections
+import glob
+import os
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+OUT = os.path.join(ROOT, "build", "coverage")
+TARGET = 90.0
+
+
+def load_exclusions():
+    excluded = {}
+    path = os.path.join(ROOT, "dv", "coverage_exclusions.txt")
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    where, _, reason = line.partition("|")
+                    if not reason.strip():
+                        sys.exit(f"coverage exclusion without a reason: {line}")
+                    excluded[where.strip()] = reason.strip()
+    return excluded
+
+
+def parse_info(path, excluded):
+    lines = collections.defaultdict(dict)
+    branches = collections.defaultdict(dict)
+    current = None
+    with open(path) as handle:
+        for raw in handle:
+            raw = raw.strip()
+            if raw.startswith("SF:"):
+                name = os.path.relpath(os.path.realpath(raw[3:]), ROOT)
+                keep = name.startswith("rtl/") and not name.startswith("rtl/macros/")
+                current = name if keep else None
+            elif current and raw.startswith("DA:"):
+                number, count = raw[3:].split(",")[:2]
+                if f"{current}:{number}" not in excluded:
+                    lines[current][number] = max(lines[current].get(number, 0), int(count))
+            elif current and raw.startswith("BRDA:"):
+                number, block, branch, count = raw[5:].split(",")
+                if f"{current}:{number}" not in excluded:
+                    key = (number, block, branch)
+                    hits = 0 if count == "-" else int(count)
+                    branches[current][key] = max(branches[current].get(key, 0), hits)
+    return lines, branches
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--test", default="*")
+    parser.add_argument("--no-run", action="store_true", help="merge existing data only")
+    args = parser.parse_args()
+    data_dir = os.path.join(OUT, "dat")
+    if not args.no_run:
+        subprocess.run(["rm", "-rf", data_dir])
+        os.makedirs(data_dir)
+        env = dict(os.environ, SIM_COVERAGE="1", COVERAGE_DIR=data_dir)
+        subprocess.run([sys.executable, os.path.join(ROOT, "dv/run_tests.py"), "--test",
+                        args.test], env=env, cwd=ROOT)
+    files = sorted(glob.glob(os.path.join(data_dir, "*.dat")))
+    if not files:
+        print("coverage: no coverage data was written")
+        return 1
+    info = os.path.join(OUT, "merged.info")
+    subprocess.run(["verilator_coverage", "--write-info", info] + files, check=True,
+                   stdout=subprocess.DEVNULL)
+    lines, branches = parse_info(info, load_exclusions())
+    total_lines = hit_lines = total_branches = hit_branches = 0
+    print(f"{'file':44s} {'lines':>12s} {'branches':>12s}")
+    for name in sorted(set(lines) | set(branches)):
+        line_total = len(lines[name])
+        line_hit = sum(1 for c in lines[name].values() if c > 0)
+        branch_total = len(branches[name])
+        branch_hit = sum(1 for c in branches[name].values() if c > 0)
+        total_lines += line_total
+        hit_lines += line_hit
+        total_branches += branch_total
+        hit_branches += branch_hit
+        print(f"{name:44s} {line_hit:5d}/{line_total:<6d} {branch_hit:5d}/{branch_total:<6d}")
+    line_pct = 100.0 * hit_lines / max(total_lines, 1)
+    branch_pct = 100.0 * hit_branches / max(total_branches, 1)
+    print(f"FIGURE coverage lines {line_pct:.1f} % branches {branch_pct:.1f} % (target {TARGET:.0f})")
+    return 0 if line_pct >= TARGET and branch_pct >= TARGET else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
