@@ -1,0 +1,210 @@
+// ============================================================================
+// p1_chk.sv : bol_p1 interface and invariant assertions
+// ============================================================================
+module p1_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         ctl_restart,
+    input logic         ctl_p1_en,
+    input logic [  1:0] ctl_gen,
+    input logic [  1:0] ch_id,
+    input logic         tbl_req,
+    input logic         tbl_ack,
+    input logic [ 31:0] tbl_rdata,
+    input logic         smp_valid,
+    input logic         smp_ready,
+    input logic         p1_job_valid,
+    input logic         p1_job_ready,
+    input logic [183:0] p1_job_tag,
+    input logic         p1_room,
+    input logic         p1_det_valid,
+    input logic         p1_dec_valid,
+    input logic         p1_dec_fef,
+    input logic [  2:0] p1_dec_s1,
+    input logic         fo_valid
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bol_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  wire clear = ctl_restart || !ctl_p1_en;
+
+  // every sample offered at the elementary rate is taken at once
+  a_smp_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) smp_valid |-> smp_ready)
+  else $error("ERROR p1_chk: sample refused");
+
+  // a job request holds with its tag until accepted, unless the channel clears
+  a_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p1_job_valid && !p1_job_ready && !clear |=> p1_job_valid && $stable(
+      p1_job_tag
+  ))
+  else $error("ERROR p1_chk: job request dropped or changed");
+
+  // fixed tag fields of a P1 job
+  a_job_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p1_job_valid |-> p1_job_tag[JT_KIND_LSB+:KIND_W] == KIND_P1
+                    && p1_job_tag[JT_CH_LSB+:CH_W] == ch_id
+                    && p1_job_tag[JT_LOG2_LSB+:4] == 4'd10
+                    && p1_job_tag[JT_STYPE_LSB+:STYPE_W] == STYPE_P1
+                    && p1_job_tag[JT_GEN_LSB+:GEN_W] == ctl_gen
+                    && p1_job_tag[JT_BIN0_LSB+:16] == 16'd512
+                    && p1_job_tag[JT_NOUT_LSB+:16] == 16'd1024
+                    && p1_job_tag[JT_K0_LSB+:K_W] == -16'sd512)
+  else $error("ERROR p1_chk: job tag field");
+
+  // result pulses last one cycle
+  a_det_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) p1_det_valid |=> !p1_det_valid)
+  else $error("ERROR p1_chk: detection pulse longer than a cycle");
+
+  a_dec_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) p1_dec_valid |=> !p1_dec_valid)
+  else $error("ERROR p1_chk: decode pulse longer than a cycle");
+
+  a_fef :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p1_dec_valid |-> p1_dec_fef == (p1_dec_s1 == 3'b010))
+  else $error("ERROR p1_chk: FEF flag disagrees with S1");
+
+  // nothing is detected while the unit is disabled
+  a_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !ctl_p1_en && $past(
+      !ctl_p1_en
+  ) |-> !p1_det_valid && !p1_dec_valid)
+  else $error("ERROR p1_chk: result while disabled");
+
+  // table bus acknowledge is one cycle and read data is low outside it
+  a_tbl_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_ack |=> !tbl_ack)
+  else $error("ERROR p1_chk: table acknowledge longer than a cycle");
+
+  a_tbl_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !tbl_ack |-> tbl_rdata == 32'd0)
+  else $error("ERROR p1_chk: table read data outside an acknowledge");
+
+  a_tbl_req :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_ack |-> tbl_req)
+  else $error("ERROR p1_chk: acknowledge without a request");
+
+  // control outputs are never unknown out of reset
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {smp_ready, p1_job_valid, p1_room, p1_det_valid, p1_dec_valid, tbl_ack}
+  ))
+  else $error("ERROR p1_chk: unknown control output");
+
+  c_job :
+  cover property (@(posedge clk) p1_job_valid && p1_job_ready);
+  c_room_low_unload :
+  cover property (@(posedge clk) fo_valid && !p1_room);
+
+endmodule
+
+bind bol_p1 p1_chk u_p1_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .ctl_restart (ctl_restart),
+    .ctl_p1_en   (ctl_p1_en),
+    .ctl_gen     (ctl_gen),
+    .ch_id       (ch_id),
+    .tbl_req     (tbl_req),
+    .tbl_ack     (tbl_ack),
+    .tbl_rdata   (tbl_rdata),
+    .smp_valid   (smp_valid),
+    .smp_ready   (smp_ready),
+    .p1_job_valid(p1_job_valid),
+    .p1_job_ready(p1_job_ready),
+    .p1_job_tag  (p1_job_tag),
+    .p1_room     (p1_room),
+    .p1_det_valid(p1_det_valid),
+    .p1_dec_valid(p1_dec_valid),
+    .p1_dec_fef  (p1_dec_fef),
+    .p1_dec_s1   (p1_dec_s1),
+    .fo_valid    (fo_valid)
+);
+
+// ============================================================================
+// Decoder RAM ports and room
+// ============================================================================
+module p1_dec_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 3:0] dec_state,
+    input logic        p1_room,
+    input logic        cap_valid,
+    input logic        pass_bin_rd,
+    input logic        list_we,
+    input logic        pass_issue,
+    input logic [10:0] cap_count
+);
+
+  localparam logic [3:0] ST_CAPT = 4'd3;
+
+  // bins are never read by a pass while a capture writes them
+  a_bin_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cap_valid && pass_bin_rd))
+  else $error("ERROR p1_dec_chk: bin RAM written and read together");
+
+  a_list_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(list_we && pass_issue))
+  else $error("ERROR p1_dec_chk: carrier list written and read together");
+
+  // room is withdrawn from the first captured bin to the end of the decode
+  a_room :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_state >= ST_CAPT |-> !p1_room)
+  else $error("ERROR p1_dec_chk: room while capturing or decoding");
+
+  a_cap_count :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_state == ST_CAPT |-> cap_count < 11'd1024)
+  else $error("ERROR p1_dec_chk: capture beyond 1,024 bins");
+
+endmodule
+
+bind bol_p1_dec p1_dec_chk u_p1_dec_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .dec_state  (dec_state),
+    .p1_room    (p1_room),
+    .cap_valid  (cap_valid),
+    .pass_bin_rd(pass_bin_rd),
+    .list_we    (list_we),
+    .pass_issue (pass_issue),
+    .cap_count  (cap_count)
+);
+
+// ============================================================================
+// Metric history port
+// ============================================================================
+module p1_peak_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic hist_we,
+    input logic scan_run,
+    input logic met_valid,
+    input logic div_busy
+);
+
+  // the history scan never overlaps a history write
+  a_hist_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(hist_we && scan_run))
+  else $error("ERROR p1_peak_chk: history written during its scan");
+
+  // a new metric never arrives while the divider still works on the last one
+  a_div_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) met_valid |-> !div_busy)
+  else $error("ERROR p1_peak_chk: metric faster than the divider");
+
+endmodule
+
+bind bol_p1_peak p1_peak_chk u_p1_peak_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .hist_we  (hist_we),
+    .scan_run (scan_run),
+    .met_valid(met_valid),
+    .div_busy (div_busy)
+);

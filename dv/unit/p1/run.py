@@ -1,0 +1,251 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py : bol_p1 unit tests, stimulus, simulation and scoring
+# ============================================================================
+"""Builds the NumPy stimulus of one test, runs tb_p1 in the simulator and
+scores every frame against the values the stimulus was built from.
+
+A frame counts as found when a detection lies within the timing tolerance of
+its P1 (the first path, or anywhere up to the echo for an echo channel) and
+its decode reports ok with the transmitted S1 and S2, the integer offset and
+a fractional offset within 0.1 P1 spacings of the applied one.
+"""
+import argparse
+import os
+import re
+import subprocess
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(HERE)))
+sys.path.insert(0, HERE)
+import p1_stim  # noqa: E402
+
+TIMING_TOL = 128
+FRAC_TOL = 0.1
+
+
+def cw_carriers():
+    """A signalling carrier and an unused carrier next to the band centre."""
+    carriers = p1_stim.bol_tables.p1_carrier_map()
+    used = int(carriers[len(carriers) // 2])
+    unused = next(c for c in range(used + 1, 853) if c not in set(carriers))
+    return used, unused
+
+
+def offsets_for(frames, rng):
+    """Integers across -64..64 with the range edges first, fractions near +-0.5."""
+    integers = np.round(np.linspace(-64, 64, frames)).astype(int)
+    rng.shuffle(integers)
+    integers[0], integers[1] = 64, -64
+    signs = np.where(rng.random(frames) < 0.5, -1.0, 1.0)
+    fractions = signs * (0.42 + 0.06 * rng.random(frames))
+    return [(int(i), float(f)) for i, f in zip(integers, fractions)]
+
+
+def make_stimulus(args, build_dir):
+    rng = np.random.default_rng(args.seed + 1000)
+    offsets = offsets_for(args.frames, rng)
+    kwargs = {}
+    if args.test == "cw":
+        used, unused = cw_carriers()
+        tone = {"dc": ("dc", 0), "used": ("used", used), "unused": ("unused", unused)}[args.cw]
+        kwargs["cw"] = [tone] * args.frames
+    if args.test == "sfn":
+        kwargs["echo_delay"] = args.echo
+        kwargs["echo_gain_db"] = 0.0
+    if args.test == "noise":
+        kwargs["with_p1"] = False
+    samples, info = p1_stim.build(args.frames, args.seed, offsets=offsets, **kwargs)
+    p1_stim.write_samples(os.path.join(build_dir, "stim.txt"), samples)
+    p1_stim.write_frames(os.path.join(build_dir, "frames.txt"), info)
+    p1_stim.write_tables(build_dir)
+    return info, samples
+
+
+def float_reference(samples, info, echo):
+    """Floating-point C-A-B detector on the same 12-bit stream, with the
+    centre rule at one half and the fraction from the angle at the peak."""
+    x = samples[:, 0] + 1j * samples[:, 1]
+    total = len(x)
+    shift = x * np.exp(-2j * np.pi * np.arange(total) / 1024)
+    c_ca = np.zeros(total, dtype=complex)
+    c_ab = np.zeros(total, dtype=complex)
+    c_ca[542:] = shift[:-542] * np.conj(x[542:])
+    c_ab[482:] = shift[482:] * np.conj(x[:-482])
+
+    def window(values, length):
+        out = np.zeros_like(values)
+        run = np.cumsum(values)
+        out[length:] = run[length:] - run[:-length]
+        return out
+
+    s_ca = np.zeros(total, dtype=complex)
+    s_ca[1024:] = window(c_ca, 1024)[:-1024]
+    s_ab = window(c_ab, 1024)
+    energy = window(np.abs(x) ** 2, 2048)
+    product = np.conj(s_ca) * s_ab
+    metric = 16 * np.abs(product) / np.maximum(energy, 1.0) ** 2
+    timing = []
+    offset = []
+    for entry in info:
+        first = entry["start"] - 1024
+        seg = metric[first:entry["start"] + echo + 4096]
+        peak = int(np.argmax(seg))
+        region = np.nonzero(seg >= 0.5 * seg[peak])[0]
+        centre = first + (region[0] + region[-1]) / 2.0
+        timing.append(centre - 2338 - entry["start"])
+        measured = np.angle(product[first + peak]) / (2 * np.pi)
+        offset.append((measured - entry["offset"] + 0.5) % 1.0 - 0.5)
+    return np.array(timing), np.array(offset)
+
+
+def run_sim(args, build_dir):
+    cmd = [os.path.join(ROOT, "tools", "sim"), "--top", "tb_p1", "--build", build_dir,
+           "-f", "rtl/common/common.f", "-f", "rtl/macros/macros.f", "-f", "rtl/p1/p1.f",
+           "dv/checkers/p1_chk.sv", "dv/unit/p1/tb_p1.sv",
+           f"+stim={build_dir}/stim.txt", f"+frames={build_dir}/frames.txt",
+           f"+tables={build_dir}", f"+nframes={args.frames}", f"+seed={args.seed}"]
+    if args.verilator:
+        cmd.insert(1, "--verilator")
+    if args.random_init:
+        cmd[1:1] = ["--random-init", str(args.seed)]
+    cmd += args.plus
+    env = dict(os.environ, RANDOM_INIT_MODULE="bol_p1")
+    result = subprocess.run(cmd, cwd=ROOT, env=env, capture_output=True, text=True)
+    with open(os.path.join(build_dir, "sim.log"), "w") as handle:
+        handle.write(result.stdout)
+        handle.write(result.stderr)
+    return result
+
+
+def score(info, output, args):
+    detections = [int(m.group(1)) for m in re.finditer(r"^P1DET (\d+)", output, re.M)]
+    decodes = []
+    for m in re.finditer(r"^P1DEC (\S+) (\S+) (\S+) (\S+) (\S+) (\S+) (\S+)", output, re.M):
+        decodes.append([int(v) for v in m.groups()])
+    excluded = set(args.skip)
+    found = 0
+    timing_err = []
+    frac_err = []
+    failures = []
+    for frame, entry in enumerate(info):
+        if frame in excluded:
+            continue
+        low = entry["start"] - TIMING_TOL
+        high = entry["start"] + entry["echo"] + TIMING_TOL
+        det = [d for d in detections if low <= d <= high]
+        dec = [d for d in decodes if low <= d[6] <= high]
+        reason = None
+        if not det:
+            reason = "not detected"
+        elif not dec:
+            reason = "no decode"
+        else:
+            ok, s1, s2, fef, integer, frac, _ = dec[0]
+            frac_value = frac / 32768.0
+            total = integer + frac_value
+            timing_err.append(det[0] - entry["start"])
+            frac_err.append(total - entry["offset"])
+            if not ok:
+                reason = "decode not ok"
+            elif s1 != entry["s1"] or s2 != entry["s2"]:
+                reason = f"S1/S2 {s1}/{s2} against {entry['s1']}/{entry['s2']}"
+            elif fef != int(entry["s1"] == 2):
+                reason = "FEF flag"
+            elif abs(total - entry["offset"]) > FRAC_TOL:
+                reason = f"offset {total:.3f} against {entry['offset']:.3f}"
+        if reason is None:
+            found += 1
+        else:
+            failures.append((frame, reason))
+    # frames that must stay silent
+    silent_bad = 0
+    for frame in args.silent:
+        entry = info[frame]
+        if any(entry["start"] - TIMING_TOL <= d[6] <= entry["start"] + TIMING_TOL for d in decodes):
+            silent_bad += 1
+            failures.append((frame, "decoded while it had to be discarded"))
+    return found, len(info) - len(excluded), timing_err, frac_err, failures, silent_bad
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--test", choices=("awgn", "cw", "sfn", "ctl", "noise"), required=True)
+    parser.add_argument("--name", required=True)
+    parser.add_argument("--frames", type=int, default=50)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--echo", type=int, default=0)
+    parser.add_argument("--cw", choices=("dc", "used", "unused"), default="dc")
+    parser.add_argument("--target", type=float, required=True,
+                        help="required fraction of frames found")
+    parser.add_argument("--skip", type=int, nargs="*", default=[],
+                        help="frames left out of the count")
+    parser.add_argument("--silent", type=int, nargs="*", default=[],
+                        help="frames that must give no decode")
+    parser.add_argument("--verilator", action="store_true")
+    parser.add_argument("--random-init", action="store_true")
+    parser.add_argument("--plus", nargs="*", default=[], help="plusargs for the testbench")
+    args = parser.parse_args()
+
+    build_dir = os.path.join(ROOT, "build", "p1", args.name)
+    os.makedirs(build_dir, exist_ok=True)
+    info, samples = make_stimulus(args, build_dir)
+    result = run_sim(args, build_dir)
+    output = result.stdout + result.stderr
+    if result.returncode != 0 or "TB DONE" not in output:
+        print(output[-4000:])
+        print(f"ERROR simulation failed, exit {result.returncode}")
+        sys.exit(1)
+    errors = [line for line in output.splitlines() if "ERROR" in line or "Assertion" in line]
+    if args.test == "noise":
+        detections = len(re.findall(r"^P1DET ", output, re.M))
+        accepted = len(re.findall(r"^P1DEC 1 ", output, re.M))
+        print(f"FIGURE p1 {args.name} detections {detections}, decodes ok {accepted} in "
+              f"{len(samples)} samples of noise at the signal level (no target)")
+        for line in errors[:20]:
+            print(line)
+        if accepted == 0 and not errors:
+            print("TEST PASSED")
+            return
+        print("TEST FAILED")
+        sys.exit(1)
+    found, total, timing_err, frac_err, failures, silent_bad = score(info, output, args)
+    for frame, reason in failures:
+        print(f"frame {frame}: {reason}")
+    required = int(np.ceil(args.target * total))
+    label = {"awgn": "AWGN 0 dB", "cw": f"CW on the {args.cw} position at signal power, AWGN 0 dB",
+             "sfn": f"0 dB echo at {args.echo} samples, AWGN 0 dB",
+             "ctl": "control and reset"}[args.test]
+    print(f"FIGURE p1 {args.name} found {found} of {total}, {label} "
+          f"(target {required} of {total})")
+    if timing_err:
+        print(f"FIGURE p1 {args.name} timing error rms {np.sqrt(np.mean(np.square(timing_err))):.1f} "
+              f"samples, max {np.max(np.abs(timing_err))} (no target)")
+        print(f"FIGURE p1 {args.name} total offset error rms {np.sqrt(np.mean(np.square(frac_err))):.4f} "
+              f"P1 spacings (no target)")
+    unloads = [int(v) for v in re.findall(r"^P1UNLOAD (\d+)", output, re.M)]
+    dec_cycles = [int(v) for v in re.findall(r"^P1DEC(?: \S+){7} (\d+)", output, re.M)]
+    latency = [d - max(u for u in unloads if u < d) for d in dec_cycles if any(u < d for u in unloads)]
+    if latency:
+        print(f"FIGURE p1 {args.name} decode time from the last bin, max {max(latency)} cycles "
+              f"(no target)")
+    if args.test != "ctl":
+        ref_timing, ref_offset = float_reference(samples, info, args.echo)
+        print(f"FIGURE p1 {args.name} float reference timing error rms "
+              f"{np.sqrt(np.mean(np.square(ref_timing))):.1f} samples, total offset error rms "
+              f"{np.sqrt(np.mean(np.square(ref_offset))):.4f} P1 spacings (no target)")
+    if errors:
+        for line in errors[:20]:
+            print(line)
+    if found >= required and not errors and silent_bad == 0:
+        print("TEST PASSED")
+        return
+    print("TEST FAILED")
+    sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,294 @@
+// ============================================================================
+// bol_p1_peak.v : P1 threshold, split-peak centre and coarse timing
+// ============================================================================
+module bol_p1_peak (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              peak_clear,
+    input  wire       [15:0] cfg_thr,
+    input  wire       [ 7:0] cfg_frac,
+    input  wire              met_valid,
+    input  wire       [28:0] met_mag,
+    input  wire       [15:0] met_ang,
+    input  wire       [15:0] met_em,
+    input  wire       [31:0] met_sidx,
+    input  wire              met_full,
+    output reg               det_valid,
+    output reg        [31:0] det_sidx,
+    output reg signed [15:0] det_frac,
+    output reg        [15:0] det_peak
+);
+
+  // --------------------------------------------------------------------------
+  // Constants
+  // --------------------------------------------------------------------------
+  localparam HIST_AW = 10;
+  localparam HIST_W = 16;
+  // CORDIC gain in Q1.15
+  localparam [16:0] CORDIC_GAIN = 17'd53961;
+  // groups before the trigger and samples after it
+  localparam [8:0] PRE_GROUPS = 9'd256;
+  localparam [11:0] POST_SAMPLES = 12'd3072;
+  // metric index of the region centre, counted from the start of part C
+  localparam [31:0] CENTRE_OFFSET = 32'd2338;
+  localparam [31:0] WINDOW_SPAN = 32'd4092;
+
+  localparam [1:0] ST_SEARCH = 2'd0;
+  localparam [1:0] ST_COLLECT = 2'd1;
+  localparam [1:0] ST_SCAN = 2'd2;
+  localparam [1:0] ST_REPORT = 2'd3;
+
+  // --------------------------------------------------------------------------
+  // Normalized metric, mu = 16 |P| / Em^2 in U1.15
+  // --------------------------------------------------------------------------
+  // The CORDIC magnitude carries its gain and the 2^-10 output scaling of the
+  // correlator, so mu = 2^29 mag / (gain Em^2). A serial restoring divider
+  // forms it once per sample and saturates at 65,535.
+  reg  [31:0] em_sq;
+  reg  [33:0] den_hi;
+  reg  [33:0] den_lo;
+  reg  [49:0] div_den_shift;
+  reg  [57:0] div_rem;
+  reg  [14:0] div_quot;
+  reg  [ 4:0] div_step;
+  reg         div_busy;
+  reg         cur_valid;
+  reg  [15:0] cur_metric;
+  reg  [ 1:0] front_valid;
+  reg  [28:0] front_mag;
+  reg  [15:0] front_ang;
+  reg  [31:0] front_sidx;
+  reg         front_full;
+  reg  [15:0] cur_ang;
+  reg  [31:0] cur_sidx;
+  reg         cur_full;
+  wire [49:0] den_sum = {den_hi, 16'd0} + {16'd0, den_lo};
+  // the low bits of the sum are below the Q1.15 gain resolution
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [49:0] den_full = den_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [33:0] den_next = den_full[48:15];
+  wire [57:0] num_next = {front_mag, 29'd0};
+  wire        div_sat = num_next >= {8'd0, den_next, 16'd0};
+  wire [57:0] div_trial = div_rem - {8'd0, div_den_shift};
+  wire        div_take = div_rem >= {8'd0, div_den_shift};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_sq         <= 32'd0;
+      den_hi        <= 34'd0;
+      den_lo        <= 34'd0;
+      div_den_shift <= 50'd0;
+      div_rem       <= 58'd0;
+      div_quot      <= 15'd0;
+      div_step      <= 5'd0;
+      div_busy      <= 1'b0;
+      cur_valid     <= 1'b0;
+      cur_metric    <= 16'd0;
+      front_valid   <= 2'd0;
+      front_mag     <= 29'd0;
+      front_ang     <= 16'd0;
+      front_sidx    <= 32'd0;
+      front_full    <= 1'b0;
+      cur_ang       <= 16'd0;
+      cur_sidx      <= 32'd0;
+      cur_full      <= 1'b0;
+    end else begin
+      front_valid <= {front_valid[0], met_valid} & {2{!peak_clear}};
+      cur_valid   <= 1'b0;
+      if (met_valid) begin
+        em_sq      <= met_em * met_em;
+        front_mag  <= met_mag;
+        front_ang  <= met_ang;
+        front_sidx <= met_sidx;
+        front_full <= met_full;
+      end
+      if (front_valid[0]) begin
+        den_hi <= em_sq[31:16] * CORDIC_GAIN;
+        den_lo <= em_sq[15:0] * CORDIC_GAIN;
+      end
+      if (front_valid[1]) begin
+        cur_ang  <= front_ang;
+        cur_sidx <= front_sidx;
+        cur_full <= front_full;
+        if (den_next == 34'd0 || div_sat) begin
+          // no energy gives no metric, an overrange quotient saturates
+          div_busy   <= 1'b0;
+          cur_valid  <= 1'b1;
+          cur_metric <= (den_next == 34'd0) ? 16'd0 : 16'hFFFF;
+        end else begin
+          div_busy      <= 1'b1;
+          div_step      <= 5'd0;
+          div_den_shift <= {den_next, 16'd0} >> 1;
+          div_rem       <= num_next;
+          div_quot      <= 15'd0;
+        end
+      end else if (div_busy) begin
+        div_step      <= div_step + 5'd1;
+        div_den_shift <= div_den_shift >> 1;
+        div_quot      <= {div_quot[13:0], div_take};
+        if (div_take) div_rem <= div_trial;
+        if (div_step == 5'd15) begin
+          div_busy   <= 1'b0;
+          cur_valid  <= 1'b1;
+          cur_metric <= {div_quot[14:0], div_take};
+        end
+      end
+    end
+  end
+
+  wire met_above = cur_metric >= cfg_thr;
+  wire [15:0] cur_hist = cur_metric;
+
+  // --------------------------------------------------------------------------
+  // Detection state
+  // --------------------------------------------------------------------------
+  reg [1:0] det_state;
+  reg [1:0] grp_phase;
+  reg [HIST_W-1:0] grp_max;
+  reg [31:0] grp_first_sidx;
+  reg [31:0] last_group_sidx;
+  reg [HIST_AW-1:0] hist_widx;
+  reg [8:0] pre_count;
+  reg [11:0] post_count;
+  reg [15:0] peak_metric;
+  reg [15:0] peak_ang;
+  reg [HIST_W-1:0] scan_limit;
+  reg [HIST_AW:0] scan_issue;
+  reg scan_data_valid;
+  reg [HIST_AW-1:0] scan_data_idx;
+  reg region_found;
+  reg [HIST_AW-1:0] region_first;
+  reg [HIST_AW-1:0] region_last;
+  wire hist_write_en = cur_valid && (det_state == ST_SEARCH || det_state == ST_COLLECT);
+  wire [HIST_W-1:0]         grp_value = (grp_phase == 2'd0) ? cur_hist
+                                      : ((cur_hist > grp_max) ? cur_hist : grp_max);
+  wire hist_we = hist_write_en && grp_phase == 2'd3;
+  wire scan_run = det_state == ST_SCAN && !scan_issue[HIST_AW];
+  wire [HIST_AW-1:0] hist_addr = scan_run ? hist_widx + scan_issue[HIST_AW-1:0] : hist_widx;
+  wire [HIST_W-1:0] hist_rdata;
+  wire [HIST_W-1:0] peak_hist = peak_metric;
+  // the low product bits are the dropped U0.8 fraction
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [23:0] limit_prod = peak_hist * cfg_frac;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bol_ram_sp #(
+      .DEPTH(1 << HIST_AW),
+      .WIDTH(HIST_W)
+  ) u_hist (
+      .clk  (clk),
+      .ce   (hist_we || scan_run),
+      .we   (hist_we),
+      .addr (hist_addr),
+      .wdata(grp_value),
+      .rdata(hist_rdata)
+  );
+
+  // region centre, in metric index, and the start of part C
+  wire        [     31:0] window_base = last_group_sidx - WINDOW_SPAN;
+  wire        [HIST_AW:0] region_sum = {1'b0, region_first} + {1'b0, region_last};
+  wire        [     31:0] centre_sidx = window_base + {20'd0, region_sum, 1'b0} + 32'd1;
+
+  // angle in 2 pi = 2^16 to Q1.15 P1 spacings, half an LSB dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        [     15:0] peak_ang_w = peak_ang;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [     15:0] frac_q15 = {peak_ang_w[15], peak_ang_w[15:1]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_state       <= ST_SEARCH;
+      grp_phase       <= 2'd0;
+      grp_max         <= {HIST_W{1'b0}};
+      grp_first_sidx  <= 32'd0;
+      last_group_sidx <= 32'd0;
+      hist_widx       <= {HIST_AW{1'b0}};
+      pre_count       <= 9'd0;
+      post_count      <= 12'd0;
+      peak_metric     <= 16'd0;
+      peak_ang        <= 16'd0;
+      scan_limit      <= {HIST_W{1'b0}};
+      scan_issue      <= {(HIST_AW + 1) {1'b0}};
+      scan_data_valid <= 1'b0;
+      scan_data_idx   <= {HIST_AW{1'b0}};
+      region_found    <= 1'b0;
+      region_first    <= {HIST_AW{1'b0}};
+      region_last     <= {HIST_AW{1'b0}};
+      det_valid       <= 1'b0;
+      det_sidx        <= 32'd0;
+      det_frac        <= 16'sd0;
+      det_peak        <= 16'd0;
+    end else if (peak_clear) begin
+      det_state       <= ST_SEARCH;
+      grp_phase       <= 2'd0;
+      pre_count       <= 9'd0;
+      scan_data_valid <= 1'b0;
+      det_valid       <= 1'b0;
+    end else begin
+      det_valid <= 1'b0;
+
+      // history of group maxima, four metric samples a group
+      if (hist_write_en) begin
+        grp_phase <= grp_phase + 2'd1;
+        grp_max   <= grp_value;
+        if (grp_phase == 2'd0) grp_first_sidx <= cur_sidx;
+        if (grp_phase == 2'd3) begin
+          hist_widx       <= hist_widx + {{(HIST_AW - 1) {1'b0}}, 1'b1};
+          last_group_sidx <= grp_first_sidx;
+          if (pre_count != PRE_GROUPS) pre_count <= pre_count + 9'd1;
+        end
+      end
+
+      case (det_state)
+        ST_SEARCH: begin
+          if (cur_valid && met_above && cur_full && pre_count == PRE_GROUPS) begin
+            det_state  <= ST_COLLECT;
+            post_count <= 12'd1;
+            peak_metric <= cur_metric;
+            peak_ang    <= cur_ang;
+          end
+        end
+
+        ST_COLLECT: begin
+          if (cur_valid) begin
+            if (post_count != POST_SAMPLES) post_count <= post_count + 12'd1;
+            if (cur_metric > peak_metric) begin
+              peak_metric <= cur_metric;
+              peak_ang    <= cur_ang;
+            end
+            if (post_count == POST_SAMPLES && grp_phase == 2'd3) begin
+              det_state    <= ST_SCAN;
+              scan_issue   <= {(HIST_AW + 1) {1'b0}};
+              region_found <= 1'b0;
+            end
+          end
+        end
+
+        ST_SCAN: begin
+          if (scan_issue == {(HIST_AW + 1) {1'b0}}) scan_limit <= limit_prod[23:8];
+          if (scan_run) scan_issue <= scan_issue + {{HIST_AW{1'b0}}, 1'b1};
+          scan_data_valid <= scan_run;
+          scan_data_idx   <= scan_issue[HIST_AW-1:0];
+          if (scan_data_valid && hist_rdata >= scan_limit) begin
+            if (!region_found) region_first <= scan_data_idx;
+            region_found <= 1'b1;
+            region_last  <= scan_data_idx;
+          end
+          if (!scan_run && !scan_data_valid) det_state <= ST_REPORT;
+        end
+
+        default: begin
+          det_state <= ST_SEARCH;
+          pre_count <= 9'd0;
+          grp_phase <= 2'd0;
+          det_valid <= 1'b1;
+          det_sidx  <= centre_sidx - CENTRE_OFFSET;
+          det_frac  <= frac_q15;
+          det_peak  <= peak_hist;
+        end
+      endcase
+    end
+  end
+
+endmodule
