@@ -22,7 +22,7 @@ include tools/flow.mk
 params = $(if $(filter default,$(1)),,$(subst $(comma), ,$(1)))
 comma := ,
 
-.PHONY: all lint elab test tables clean
+.PHONY: all lint elab test tables coverage mutants mutants-draw clean
 
 all: lint elab test
 
@@ -56,6 +56,15 @@ ifneq ($(FFT)$(SEED),)
 else
 	python3 dv/run_tests.py --test '$(or $(TEST),*)'
 endif
+
+coverage: tables
+	python3 dv/coverage.py
+
+mutants-draw:
+	python3 dv/mutants/draw.py
+
+mutants: tables
+	python3 dv/mutants/run.py $(if $(UNITS),--units $(UNITS))
 
 clean:
 	rm -rf build
