@@ -1,0 +1,191 @@
+// ============================================================================
+// bol_fft.v : shared transform engine and job scheduler
+// ============================================================================
+module bol_fft #(
+    parameter NCH          = 2,
+    parameter MAX_FFT_LOG2 = 15
+) (
+    clk,
+    rst_n,
+
+    // job requests
+    p1_job_valid,
+    p1_job_ready,
+    p1_job_tag,
+    dat_job_valid,
+    dat_job_ready,
+    dat_job_tag,
+    cir_job_valid,
+    cir_job_ready,
+    cir_job_tag,
+    p1_room,
+    dat_room,
+    cir_room,
+    ch_flush,
+
+    // ring read
+    rr_req,
+    rr_sidx,
+    rr_gnt,
+    rr_valid,
+    rr_data,
+    ring_widx,
+
+    // impulse response source
+    cl_ready,
+    cl_valid,
+    cl_re,
+    cl_im,
+
+    // unload
+    fo_valid,
+    fo_k,
+    fo_re,
+    fo_im,
+    fo_exp,
+    fo_first,
+    fo_last,
+    fo_tag,
+    fo_drop_valid,
+    fo_drop_tag,
+
+    // events and status
+    fft_ev_deadline,
+    fft_ev_ch,
+    fft_stat
+);
+
+  `include "bol_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // job requests
+  input wire [NCH-1:0] p1_job_valid;
+  output wire [NCH-1:0] p1_job_ready;
+  input wire [NCH*JT_W-1:0] p1_job_tag;
+  input wire [NCH-1:0] dat_job_valid;
+  output wire [NCH-1:0] dat_job_ready;
+  input wire [NCH*JT_W-1:0] dat_job_tag;
+  input wire [NCH-1:0] cir_job_valid;
+  output wire [NCH-1:0] cir_job_ready;
+  input wire [NCH*JT_W-1:0] cir_job_tag;
+  input wire [NCH-1:0] p1_room;
+  input wire [NCH-1:0] dat_room;
+  input wire [NCH-1:0] cir_room;
+  input wire [NCH-1:0] ch_flush;
+
+  // ring read
+  output wire [NCH-1:0] rr_req;
+  output wire [NCH*SIDX_W-1:0] rr_sidx;
+  input wire [NCH-1:0] rr_gnt;
+  input wire [NCH-1:0] rr_valid;
+  input wire [NCH*4*RING_W-1:0] rr_data;
+  input wire [NCH*SIDX_W-1:0] ring_widx;
+
+  // impulse response source
+  output wire [NCH-1:0] cl_ready;
+  input wire [NCH-1:0] cl_valid;
+  input wire [NCH*FFT_W-1:0] cl_re;
+  input wire [NCH*FFT_W-1:0] cl_im;
+
+  // unload
+  output wire fo_valid;
+  output signed [K_W-1:0] fo_k;
+  output signed [FFT_W-1:0] fo_re;
+  output signed [FFT_W-1:0] fo_im;
+  output signed [EXP_W-1:0] fo_exp;
+  output wire fo_first;
+  output wire fo_last;
+  output wire [JT_W-1:0] fo_tag;
+  output wire fo_drop_valid;
+  output wire [JT_W-1:0] fo_drop_tag;
+
+  // events and status
+  output wire fft_ev_deadline;
+  output wire [CH_W-1:0] fft_ev_ch;
+  output wire [STAT_W-1:0] fft_stat;
+
+  wire            launch_valid;
+  wire            launch_slot;
+  wire [JT_W-1:0] launch_tag;
+  wire [     1:0] abort;
+  wire            small_wait;
+  wire [     1:0] slot_act;
+  wire            fin_valid;
+  wire            fin_slot;
+  wire            fin_drop;
+  wire            eng_busy;
+
+  bol_fft_sched #(
+      .NCH(NCH)
+  ) u_sched (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .p1_job_valid   (p1_job_valid),
+      .p1_job_ready   (p1_job_ready),
+      .p1_job_tag     (p1_job_tag),
+      .dat_job_valid  (dat_job_valid),
+      .dat_job_ready  (dat_job_ready),
+      .dat_job_tag    (dat_job_tag),
+      .cir_job_valid  (cir_job_valid),
+      .cir_job_ready  (cir_job_ready),
+      .cir_job_tag    (cir_job_tag),
+      .p1_room        (p1_room),
+      .dat_room       (dat_room),
+      .cir_room       (cir_room),
+      .ch_flush       (ch_flush),
+      .slot_act       (slot_act),
+      .fin_valid      (fin_valid),
+      .fin_slot       (fin_slot),
+      .fin_drop       (fin_drop),
+      .eng_busy       (eng_busy),
+      .launch_valid   (launch_valid),
+      .launch_slot    (launch_slot),
+      .launch_tag     (launch_tag),
+      .abort          (abort),
+      .small_wait     (small_wait),
+      .fft_ev_deadline(fft_ev_deadline),
+      .fft_ev_ch      (fft_ev_ch),
+      .fft_stat       (fft_stat)
+  );
+
+  bol_fft_core #(
+      .NCH         (NCH),
+      .MAX_FFT_LOG2(MAX_FFT_LOG2)
+  ) u_core (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .launch_valid (launch_valid),
+      .launch_slot  (launch_slot),
+      .launch_tag   (launch_tag),
+      .abort        (abort),
+      .small_wait   (small_wait),
+      .slot_act     (slot_act),
+      .fin_valid    (fin_valid),
+      .fin_slot     (fin_slot),
+      .fin_drop     (fin_drop),
+      .eng_busy     (eng_busy),
+      .rr_req       (rr_req),
+      .rr_sidx      (rr_sidx),
+      .rr_gnt       (rr_gnt),
+      .rr_valid     (rr_valid),
+      .rr_data      (rr_data),
+      .ring_widx    (ring_widx),
+      .cl_ready     (cl_ready),
+      .cl_valid     (cl_valid),
+      .cl_re        (cl_re),
+      .cl_im        (cl_im),
+      .fo_valid     (fo_valid),
+      .fo_k         (fo_k),
+      .fo_re        (fo_re),
+      .fo_im        (fo_im),
+      .fo_exp       (fo_exp),
+      .fo_first     (fo_first),
+      .fo_last      (fo_last),
+      .fo_tag       (fo_tag),
+      .fo_drop_valid(fo_drop_valid),
+      .fo_drop_tag  (fo_drop_tag)
+  );
+
+endmodule

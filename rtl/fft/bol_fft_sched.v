@@ -1,0 +1,365 @@
+// ============================================================================
+// bol_fft_sched.v : job queue and earliest-deadline-first scheduler
+// ============================================================================
+// One queue entry per channel and kind. A rolling scan over the entries finds
+// the earliest eligible deadline for each slot every 3 * NCH cycles.
+module bol_fft_sched #(
+    parameter NCH = 2
+) (
+    clk,
+    rst_n,
+
+    // requests
+    p1_job_valid,
+    p1_job_ready,
+    p1_job_tag,
+    dat_job_valid,
+    dat_job_ready,
+    dat_job_tag,
+    cir_job_valid,
+    cir_job_ready,
+    cir_job_tag,
+    p1_room,
+    dat_room,
+    cir_room,
+    ch_flush,
+
+    // engine slots
+    slot_act,
+    fin_valid,
+    fin_slot,
+    fin_drop,
+    eng_busy,
+    launch_valid,
+    launch_slot,
+    launch_tag,
+    abort,
+    small_wait,
+
+    // events and status
+    fft_ev_deadline,
+    fft_ev_ch,
+    fft_stat
+);
+
+  `include "bol_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // requests
+  input wire [NCH-1:0] p1_job_valid;
+  output wire [NCH-1:0] p1_job_ready;
+  input wire [NCH*JT_W-1:0] p1_job_tag;
+  input wire [NCH-1:0] dat_job_valid;
+  output wire [NCH-1:0] dat_job_ready;
+  input wire [NCH*JT_W-1:0] dat_job_tag;
+  input wire [NCH-1:0] cir_job_valid;
+  output wire [NCH-1:0] cir_job_ready;
+  input wire [NCH*JT_W-1:0] cir_job_tag;
+  input wire [NCH-1:0] p1_room;
+  input wire [NCH-1:0] dat_room;
+  input wire [NCH-1:0] cir_room;
+  input wire [NCH-1:0] ch_flush;
+
+  // engine slots
+  input wire [1:0] slot_act;
+  input wire fin_valid;
+  input wire fin_slot;
+  input wire fin_drop;
+  input wire eng_busy;
+  output wire launch_valid;
+  output reg launch_slot;
+  output reg [JT_W-1:0] launch_tag;
+  output wire [1:0] abort;
+  output reg small_wait;
+
+  // events and status
+  output reg fft_ev_deadline;
+  output reg [CH_W-1:0] fft_ev_ch;
+  output wire [STAT_W-1:0] fft_stat;
+
+  localparam NE = 3 * NCH;
+  localparam EW = (NE > 1) ? $clog2(NE) : 1;
+  localparam integer LAST_ENTRY = NE - 1;
+  localparam [EW-1:0] NE_LAST = LAST_ENTRY[EW-1:0];
+  localparam SMALL_LOG2 = 12;
+  localparam CNT_W = 16;
+
+  // ==========================================================================
+  // Queue
+  // ==========================================================================
+  reg  [     NE-1:0] q_valid;
+  reg  [   JT_W-1:0] q_tag     [0:NE-1];
+  reg  [       31:0] q_deadline[0:NE-1];
+  reg  [       31:0] now;
+
+  wire [     NE-1:0] req_valid;
+  wire [NE*JT_W-1:0] req_tag;
+  wire [     NE-1:0] ent_room;
+  wire [     NE-1:0] ent_flush;
+  wire [     NE-1:0] ent_ready;
+
+  assign req_valid = {cir_job_valid, dat_job_valid, p1_job_valid};
+  assign req_tag = {cir_job_tag, dat_job_tag, p1_job_tag};
+  assign ent_room = {cir_room, dat_room, p1_room};
+  assign ent_flush = {ch_flush, ch_flush, ch_flush};
+  assign ent_ready = ~q_valid & ~ent_flush;
+
+  assign p1_job_ready = ent_ready[0*NCH+:NCH];
+  assign dat_job_ready = ent_ready[1*NCH+:NCH];
+  assign cir_job_ready = ent_ready[2*NCH+:NCH];
+
+  // channel and kind of an entry
+  // Entry numbers are small, so the high bits of the quotient and remainder
+  // are always zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [CH_W-1:0] ent_ch;
+    input integer e;
+    integer r;
+    begin
+      r      = e % NCH;
+      ent_ch = r[CH_W-1:0];
+    end
+  endfunction
+
+  function [KIND_W-1:0] ent_kind;
+    input integer e;
+    integer r;
+    begin
+      r        = e / NCH;
+      ent_kind = r[KIND_W-1:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function flush_of;
+    input [NCH-1:0] flush;
+    input [CH_W-1:0] ch;
+    integer c;
+    begin
+      flush_of = 1'b0;
+      for (c = 0; c < NCH; c = c + 1) if (ch == c[CH_W-1:0]) flush_of = flush[c];
+    end
+  endfunction
+
+  // slot records
+  reg [       1:0] sr_busy;
+  reg [  CH_W-1:0] sr_ch      [0:1];
+  reg [KIND_W-1:0] sr_kind    [0:1];
+  reg [      31:0] sr_deadline[0:1];
+
+  // A launch still in flight to the engine is cancelled by a flush of its
+  // channel in the same cycle.
+  reg              launch_q;
+
+  assign launch_valid = launch_q && !flush_of(ch_flush, sr_ch[launch_slot]);
+  assign abort[0] = (slot_act[0] || (launch_q && !launch_slot)) && flush_of(ch_flush, sr_ch[0]);
+  assign abort[1] = (slot_act[1] || (launch_q && launch_slot)) && flush_of(ch_flush, sr_ch[1]);
+
+  // eligibility: room, no flush, no job of the same channel and kind running
+  reg [NE-1:0] ent_ok;
+  reg [NE-1:0] ent_small;
+  integer e;
+  always @(*) begin
+    for (e = 0; e < NE; e = e + 1) begin
+      ent_small[e] = (ent_kind(e) == KIND_P1) || (q_tag[e][JT_LOG2_LSB+:4] <= SMALL_LOG2[3:0]);
+      ent_ok[e] = q_valid[e] && ent_room[e] && !ent_flush[e] &&
+          !(sr_busy[0] && (sr_ch[0] == ent_ch(e)) && (sr_kind[0] == ent_kind(e))) &&
+          !(sr_busy[1] && (sr_ch[1] == ent_ch(e)) && (sr_kind[1] == ent_kind(e)));
+    end
+  end
+
+  // ==========================================================================
+  // Deadline scan
+  // ==========================================================================
+  reg     [EW-1:0] scan_idx;
+  reg     [   1:0] run_valid;
+  reg     [EW-1:0] run_idx       [0:1];
+  reg     [  31:0] run_deadline  [0:1];
+  reg     [   1:0] best_valid;
+  reg     [EW-1:0] best_idx      [0:1];
+
+  // entry reads by number, never past the last entry for any NCH
+  reg              scan_class;
+  reg     [  31:0] scan_deadline;
+  reg              scan_ok;
+  reg     [   1:0] best_ok;
+  integer          r;
+  always @(*) begin
+    scan_class    = 1'b0;
+    scan_deadline = 32'd0;
+    scan_ok       = 1'b0;
+    best_ok       = 2'b00;
+    for (r = 0; r < NE; r = r + 1) begin
+      if (scan_idx == r[EW-1:0]) begin
+        scan_class    = ent_small[r];
+        scan_deadline = q_deadline[r];
+        scan_ok       = ent_ok[r];
+      end
+      if (best_idx[0] == r[EW-1:0]) best_ok[0] = ent_ok[r];
+      if (best_idx[1] == r[EW-1:0]) best_ok[1] = ent_ok[r];
+    end
+  end
+
+  // deadlines compare modulo 2^32 by the sign of their difference
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] scan_lead = scan_deadline - run_deadline[scan_class];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire scan_earlier = scan_lead[31];
+  wire scan_take = scan_ok && (!run_valid[scan_class] || scan_earlier);
+  wire scan_wrap = (scan_idx == NE_LAST);
+
+  // ==========================================================================
+  // Launch
+  // ==========================================================================
+  wire launch_small = best_valid[1] && !slot_act[1] && !sr_busy[1] && best_ok[1];
+  wire launch_large = best_valid[0] && !slot_act[0] && !sr_busy[0] && best_ok[0] && !launch_small;
+  wire launch_now = launch_small || launch_large;
+  wire [EW-1:0] launch_idx = launch_small ? best_idx[1] : best_idx[0];
+
+  reg [JT_W-1:0] launch_entry_tag;
+  reg [31:0] launch_deadline;
+  integer l;
+  always @(*) begin
+    launch_entry_tag = {JT_W{1'b0}};
+    launch_deadline  = 32'd0;
+    for (l = 0; l < NE; l = l + 1) begin
+      if (launch_idx == l[EW-1:0]) begin
+        launch_entry_tag = q_tag[l];
+        launch_deadline  = q_deadline[l];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+  reg [CNT_W-1:0] late_count;
+  reg [CNT_W-1:0] drop_count;
+  reg [CNT_W-1:0] done_count;
+  reg [3:0] queued;
+
+  wire [31:0] fin_lateness = now - sr_deadline[fin_slot];
+
+  integer k;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_valid         <= {NE{1'b0}};
+      now             <= 32'd0;
+      sr_busy         <= 2'b00;
+      scan_idx        <= {EW{1'b0}};
+      run_valid       <= 2'b00;
+      best_valid      <= 2'b00;
+      launch_q        <= 1'b0;
+      launch_slot     <= 1'b0;
+      fft_ev_deadline <= 1'b0;
+      fft_ev_ch       <= {CH_W{1'b0}};
+      late_count      <= {CNT_W{1'b0}};
+      drop_count      <= {CNT_W{1'b0}};
+      done_count      <= {CNT_W{1'b0}};
+      queued          <= 4'd0;
+      small_wait      <= 1'b0;
+      for (k = 0; k < 2; k = k + 1) begin
+        sr_ch[k]        <= {CH_W{1'b0}};
+        sr_kind[k]      <= {KIND_W{1'b0}};
+        sr_deadline[k]  <= 32'd0;
+        run_idx[k]      <= {EW{1'b0}};
+        run_deadline[k] <= 32'd0;
+        best_idx[k]     <= {EW{1'b0}};
+      end
+    end else begin
+      now             <= now + 32'd1;
+      launch_q        <= launch_now;
+      fft_ev_deadline <= 1'b0;
+
+      // accept and flush
+      for (k = 0; k < NE; k = k + 1) begin
+        if (req_valid[k] && ent_ready[k]) begin
+          q_valid[k] <= 1'b1;
+          q_deadline[k] <= now + {{(32 - BUDGET_W) {1'b0}},
+                                  req_tag[k*JT_W+JT_BUDGET_LSB+:BUDGET_W]};
+        end
+        if (ent_flush[k]) q_valid[k] <= 1'b0;
+        if (launch_now && (launch_idx == k[EW-1:0])) q_valid[k] <= 1'b0;
+      end
+
+      // scan
+      scan_idx <= scan_wrap ? {EW{1'b0}} : scan_idx + 1'b1;
+      if (scan_wrap) begin
+        run_valid <= 2'b00;
+        for (k = 0; k < 2; k = k + 1) begin
+          if (scan_take && (scan_class == k[0])) begin
+            best_valid[k] <= 1'b1;
+            best_idx[k]   <= scan_idx;
+          end else begin
+            best_valid[k] <= run_valid[k];
+            best_idx[k]   <= run_idx[k];
+          end
+        end
+      end else if (scan_take) begin
+        run_valid[scan_class]    <= 1'b1;
+        run_idx[scan_class]      <= scan_idx;
+        run_deadline[scan_class] <= scan_deadline;
+      end
+
+      // launch
+      if (launch_now) begin
+        best_valid[launch_small?1 : 0]  <= 1'b0;
+        launch_slot                     <= launch_small;
+        sr_busy[launch_small?1 : 0]     <= 1'b1;
+        sr_ch[launch_small?1 : 0]       <= ent_ch({{(32 - EW) {1'b0}}, launch_idx});
+        sr_kind[launch_small?1 : 0]     <= ent_kind({{(32 - EW) {1'b0}}, launch_idx});
+        sr_deadline[launch_small?1 : 0] <= launch_deadline;
+      end
+
+      // completion, drop and abort
+      for (k = 0; k < 2; k = k + 1) begin
+        if (abort[k]) sr_busy[k] <= 1'b0;
+      end
+      if (fin_valid && sr_busy[fin_slot]) begin
+        sr_busy[fin_slot] <= 1'b0;
+        if (fin_drop) begin
+          drop_count <= drop_count + 1'b1;
+        end else begin
+          done_count <= done_count + 1'b1;
+          if (!fin_lateness[31] && (fin_lateness != 32'd0)) begin
+            late_count      <= late_count + 1'b1;
+            fft_ev_deadline <= 1'b1;
+            fft_ev_ch       <= sr_ch[fin_slot];
+          end
+        end
+      end
+
+      queued     <= q_count(q_valid);
+      small_wait <= |(ent_ok & ent_small);
+    end
+  end
+
+  // tags, channel and kind fields set from the port
+  always @(posedge clk) begin
+    for (k = 0; k < NE; k = k + 1) begin
+      if (req_valid[k] && ent_ready[k]) begin
+        q_tag[k] <= req_tag[k*JT_W+:JT_W];
+        q_tag[k][JT_CH_LSB+:CH_W] <= ent_ch(k);
+        q_tag[k][JT_KIND_LSB+:KIND_W] <= ent_kind(k);
+      end
+    end
+    if (launch_now) launch_tag <= launch_entry_tag;
+  end
+
+  function [3:0] q_count;
+    input [NE-1:0] bits;
+    integer b;
+    begin
+      q_count = 4'd0;
+      for (b = 0; b < NE; b = b + 1) q_count = q_count + {3'd0, bits[b]};
+    end
+  endfunction
+
+  // status word
+  assign fft_stat = {
+    8'd0, queued, 1'b0, sr_busy[1], sr_busy[0], eng_busy, done_count, drop_count, late_count
+  };
+
+endmodule
