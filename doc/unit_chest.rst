@@ -1,0 +1,459 @@
+==========================================
+bol_chest Channel Estimator and Data Delay
+==========================================
+
+1 Function
+==========
+
+``bol_chest`` estimates the channel of one channel's symbols and delays their
+cells until the estimate is ready. It takes the channel's data-job unloads
+from the broadcast bus ``fo_*``, forms the least-squares estimate at every
+scattered, P2 and frame-closing pilot column, keeps the active cells in a
+four-slot data delay, and then equalization-passes each symbol in carrier
+order. The pass rotates every pilot observation to the window offset and
+common phase of the symbol, filters it in time (linear interpolation or a
+causal recursion), interpolates in frequency with a host-loaded Wiener bank
+and hands cell, estimate, class and pilot reference to ``bol_eq`` on ``ce_*``.
+The unit also measures the frequency correlation of the channel estimate, from
+which the host derives the delay spread, and it feeds the pilot columns of one
+data symbol at a time to the transform engine as impulse-response (CIR) jobs.
+
+The unit consists of the modules below.
+
+======================  ===========================================================
+Module                  Function
+======================  ===========================================================
+``bol_chest``           memories, table port, tie-offs, status
+``bol_chest_unload``    beat selection, classifier, reference sequence, estimates
+``bol_chest_recip``     reciprocals of the pilot amplitudes, serial divider
+``bol_chest_ctrl``      data-delay slots, symbol metadata, release rules, room
+``bol_chest_col``       pilot column read, rotation, time filter, column queue
+``bol_chest_rot``       pipelined CORDIC rotator (two instances)
+``bol_chest_eq``        carrier walk, Wiener window and MAC, output queue
+``bol_chest_spread``    frequency correlation of the column estimates
+``bol_chest_cir``       CIR job requests, column replay and zero padding
+``bol_cell_class``      carrier classifier of ``bol_cell`` (one instance)
+======================  ===========================================================
+
+2 Interface
+===========
+
+The parameter is listed below.
+
+=================  ========  ==========================================
+Parameter          Range     Meaning
+=================  ========  ==========================================
+``MAX_FFT_LOG2``   13 to 15  sizes ``K_max`` (6,913, 13,921 or 27,841)
+=================  ========  ==========================================
+
+The ports follow section 11 of the architecture and are listed below.
+
+======================  ===  ============  ========================================================
+Port                    Dir  Width         Function
+======================  ===  ============  ========================================================
+``ch_id``               in   2             channel of this instance
+``ctl_vec``             in   CTL_W         control vector, only ``CTL_RUN`` is used
+``cfg_banks``           in   2 x CFG_W     both active configuration banks
+``ctl_restart``         in   1             channel restart
+``ctl_gen``             in   2             current generation of the channel
+``tbl_*``               i/o                table bus, ``TBL_PN``, ``TBL_WIENER`` and ``TBL_CFLAG``
+``fo_*``                in                 unload bus, beats of ``JT_CH = ch_id``, data kind,
+                                           ``JT_GEN = ctl_gen``
+``fo_drop_valid``/tag   in   1, JT_W       dropped job
+``dat_room``            out  1             the next data job of the channel can unload
+``cir_room``            out  1             held high, section 3.10
+``trk_cpe_*``           in   1, 16, JT_W   accumulated CPE of a symbol and its tag
+``cir_job_*``           i/o  1, JT_W       CIR job request (valid/ready)
+``cl_*``                i/o  1, 16 x 2     CIR samples to the transform (valid/ready)
+``ce_*``                out                equalization pass, section 11.6 of the architecture
+``chest_stat``          out  64            frequency correlation, section 3.9
+======================  ===  ============  ========================================================
+
+3 Operation
+===========
+
+3.1 Unload pass
+---------------
+
+A beat is taken when ``fo_valid`` is high and ``fo_tag`` names this channel,
+the data kind and the current generation. Every beat, margin included, passes
+through ``bol_cell_class``, whose class comes out two cycles later. Carriers
+0 to ``K_total - 1`` are kept. The reference bit ``w_k`` comes from the 11-bit
+shift register loaded with ``CFG_SEED`` at ``k = 0``, and the pilot sign is
+``w_k`` XOR bit ``l`` of ``TBL_PN``, read once at the first beat of the
+symbol.
+
+Each kept carrier is written to its data-delay slot at address ``k`` as 36
+bits: real and imaginary mantissa, class and sign. A pilot column is written
+to the pilot memory as the least-squares estimate ``Y * s / A`` (``s`` the
+sign, ``A`` the amplitude of the class from the symbol's configuration bank).
+The columns are listed below.
+
+================  ==================================================  ===========  =================
+Symbol            Carriers that give a column                         Bank         Address
+================  ==================================================  ===========  =================
+data              ``k mod (Dx Dy) = Dx (l mod Dy)``, class SP          0 or 1       ``k / Dx``
+P2                ``k mod P2DX = 0``, class P2P                        2            ``k / P2DX``
+frame-closing     ``k mod Dx = 0``, class P2P                          2            ``k / Dx``
+================  ==================================================  ===========  =================
+
+A data observation goes to bank ``floor(d / Dy) mod 2``, where
+``d = l - N_P2`` is the data index, so each column holds its two latest
+observations. In causal mode every data observation goes to bank 1. Edge
+pilots away from a column position and continual pilots are classified and
+carried to ``ce_ref`` but give no column. The divisions above are counters
+that step with ``k``.
+
+3.2 Symbol metadata and release
+-------------------------------
+
+Each slot keeps the symbol's tag, ``fo_exp``, data index and CPE. A ring of 32
+entries indexed by ``d mod 32`` keeps the window offset ``JT_WOFF``, the
+exponent and the CPE of every data symbol, and two registers keep those of the
+latest P2 and frame-closing symbol. ``trk_cpe`` is matched to its slot by
+symbol and frame index.
+
+A symbol whose unload follows the previous one (``l`` one higher, same epoch)
+continues the epoch. A P2 with ``l = 0``, any other break in the sequence, and
+the first symbol after a dropped job or a restart start a new epoch, and the
+symbols still waiting are released. The oldest slot starts its equalization
+pass under the first rule that holds in the table below.
+
+====================================  ==============================================
+Symbol                                Ready when
+====================================  ==============================================
+P2 or frame-closing                   its own CPE is known
+data, causal mode                     its own CPE is known
+data, released by drop or restart     its own CPE is known, latest observations held
+data, frame with a closing symbol     the closing symbol's CPE is known
+data, non-causal                      the CPE of data symbol ``min(d + a, L_data - 1)``
+                                      is known, ``a = min(Dy - 1, 3)``
+====================================  ==============================================
+
+A release by a drop or restart holds the latest observations. After a drop or
+restart the next unloaded symbol carries ``JT_DISC`` in ``ce_tag``, and the
+filter history restarts with it.
+
+3.3 Time filter
+---------------
+
+In non-causal mode, column ``c`` of data symbol ``d`` uses the observation
+``p1`` (the latest at or before ``d`` at symbols with ``l mod Dy = c mod Dy``)
+and ``p2 = p1 + Dy``, with ``H = H1 + (H2 - H1) (d - p1) / Dy``. The cases are
+listed below. ``high`` is ``min(latest data symbol with a CPE, d + a)`` at the
+start of the pass, and ``low`` is the first data index of the epoch.
+
+===========================================  ==============================================
+Case                                         Column estimate
+===========================================  ==============================================
+``p1 >= low`` and ``p2 <= high``             linear interpolation
+``p1 >= low``, ``p2`` missing, closing       interpolation with the closing pilot as ``p2``
+symbol known
+``p1 >= low``, ``p2`` missing                ``H1`` held
+``p1 < 0``                                   the P2 estimate stands for ``p1``, valid once
+                                             the P2 has been equalized in this epoch
+``p1`` not valid, ``p2`` valid               ``H2``
+neither valid                                zero
+===========================================  ==============================================
+
+The P2 and closing pilots take the position that the missing observation
+would have had (``p1`` or ``p2``), so the weights stay multiples of
+``1/Dy``. The P2 estimate is the P2's own Wiener output at the carriers
+``c * Dx``, written to bank 1 during the P2 pass (bank 0 in causal mode).
+
+With ``Dy`` above 4 the look-ahead stops at three symbols, so columns whose
+``p2`` lies further ahead hold ``H1``. ``Dy`` of 8 or 16 is meant for the
+causal mode.
+
+In causal mode bank 0 holds one recursive estimate per column, referred to
+the symbol that last updated it. A column observed in symbol ``d`` is updated
+as ``R = R' + (Y - R') / 2^CFG_ALPHA``, where ``R'`` is the estimate rotated
+to ``d``, and written back. The first observation of an epoch loads ``R``
+directly, seeded by the P2 estimate where there is one. Other columns pass
+their rotated estimate.
+
+Every observation from symbol ``m`` used in symbol ``l`` is first aligned from
+exponent ``fo_exp(m)`` to ``fo_exp(l)`` and then turned by
+``trk_cpe(l) - trk_cpe(m) + 2 pi k (JT_WOFF(l) - JT_WOFF(m)) / N``, with
+``k`` the carrier index of the column.
+
+3.4 Frequency interpolation
+---------------------------
+
+Carrier ``k`` of a symbol whose columns are ``S`` carriers apart (``Dx``, or
+``P2DX`` for a P2) lies at phase ``p = k - j S`` above column ``j = floor(k / S)``.
+The estimate is ``sum_t w[b][p][t] C[j + t - 3]`` for taps ``t`` of 0 to 7,
+with ``w`` the signed Q1.14 coefficient of ``TBL_WIENER`` word
+``b * 256 + p * 8 + t``.
+
+The band-edge rule repeats the edge columns: a tap index below 0 takes column
+0 and one above the last column takes the last column. The coefficients are
+not changed at the edges. The last column is ``floor((K_total - 1) / S)``, so
+the upper edge pilot gives a column only when ``K_total - 1`` is a multiple of
+``S``.
+
+Data and frame-closing symbols use bank ``b = CFG_WBANK``. P2 symbols, whose
+pilots are ``P2DX`` apart, use bank ``CFG_WBANK + 1`` modulo 8. A Wiener bank
+is therefore in use while either value of either active configuration bank
+names it.
+
+3.5 Equalization pipeline
+-------------------------
+
+The pass reads one carrier every four cycles, so each Wiener RAM is read at
+most one cycle in four. The column producer runs ahead of it, one column a
+cycle when the column queue has room, and its output fills the column queue
+(16 entries). An eight-column window slides along the queue. The stages of
+one carrier are listed below.
+
+=========  ===========================================================
+Cycle      Step
+=========  ===========================================================
+0          read the data delay at ``k``, the eight Wiener RAMs at ``{b, p}``
+1          capture cell, coefficients and the column window
+2 to 5     two taps a cycle, four 16 x 16 products
+3 to 6     36-bit accumulation
+7          round and saturate, push to the eight-entry output queue
+=========  ===========================================================
+
+The column producer reads the three pilot banks at ``c``, aligns the
+exponents, forms the turn angles (two 16 x 16 products modulo ``2^16``),
+rotates both observations in parallel (17 cycles) and applies the time
+filter. A pilot-memory write always takes the port, and the producer waits for
+a free cycle.
+
+A new symbol starts when the previous one has left the output queue. Both
+exponents of ``ce_*`` are the symbol's ``fo_exp``. ``ce_h2_*`` is zero.
+
+3.6 Data delay and room
+-----------------------
+
+The four slots are used in order. ``dat_room`` is high when the reciprocals
+are valid and the rule of the table below holds for the next symbol, which is
+predicted from the last one unloaded and its configuration bank.
+
+====================================  ==============================================
+Next symbol                           ``dat_room`` needs
+====================================  ==============================================
+P2, first after a drop or restart,    every slot free, no CIR job pending
+after a closing or last data symbol
+frame-closing                         a free slot and no P2 waiting
+data ``d_n``, non-causal              a free slot, the oldest waiting symbol a data
+                                      symbol with ``d >= d_n - Dy`` and a pending
+                                      CIR job of such a symbol
+data ``d_n``, causal                  the same with ``d > d_n - Dy``
+====================================  ==============================================
+
+The unload of ``d_n`` overwrites the observations of ``d_n - 2 Dy``
+(non-causal) or the raw observations of ``d_n - Dy`` (causal), so these rules
+keep every observation a waiting symbol still needs. A stalled ``ce_ready``
+therefore holds jobs back. ``dat_room`` refers to the job after the last one
+unloaded, so the scheduler must not start a second data job of the channel
+before the first has unloaded.
+
+3.7 Drops and restarts
+----------------------
+
+``fo_drop_valid`` for this channel, data kind and generation, or
+``ctl_restart``, marks every slot released. A restart also frees a slot that
+was being written and gives a slot still waiting for its CPE the last CPE
+received. The next unload starts a new epoch once every slot is free.
+
+3.8 Table port
+--------------
+
+The table port serves the tables below. ``TBL_CFLAG`` belongs to the
+classifier instance, which writes without an acknowledge.
+
+==============  =========  ===========================================================
+Table           Words      Access
+==============  =========  ===========================================================
+``TBL_PN``      128        written only while ``CTL_RUN`` is low, read at any time
+``TBL_WIENER``  2,048      written while stopped, or to a bank that no active
+                           configuration bank uses (section 3.4), read at any time
+==============  =========  ===========================================================
+
+A refused write is acknowledged and changes nothing. An access waits for a
+cycle in which the datapath does not read that RAM, at most one cycle, and is
+acknowledged one cycle later. A request that stays high after its acknowledge
+is not served again until it falls. A Wiener read returns the coefficient
+sign-extended to 32 bits.
+
+3.9 Delay spread
+----------------
+
+For every data symbol the unit sums, over the time-filtered columns ``C_c``
+for ``c >= 1``, ``P = sum |C_c|^2`` and ``R = sum C_c conj(C_(c-1))`` in 48
+bits. At the end of the symbol the three sums are shifted right together until
+``P`` fits 20 bits and are latched in ``chest_stat`` as listed below.
+
+==========  ========================================
+Bits        Field
+==========  ========================================
+[63:44]     ``P``, unsigned
+[43:22]     ``Re R``, signed
+[21:0]      ``Im R``, signed
+==========  ========================================
+
+The host takes ``rho = |R| / P``, the correlation of the channel at a
+separation of ``Dx / T_U``. The rms delay spread in samples is
+``tau = sqrt(2 (1 - rho)) N / (2 pi Dx)``, which holds while
+``2 pi Dx tau / N`` is small.
+
+3.10 Impulse-response source
+----------------------------
+
+The first data symbol of the current generation whose pass starts while no
+CIR job is pending is taken. When its pass ends the unit requests a CIR job
+with the fields below and a second column producer computes the symbol's
+time-filtered columns again. They leave on ``cl_*`` in column order, followed
+by zeros up to ``M`` samples.
+
+============  ==============================================================
+Field         Value
+============  ==============================================================
+``JT_KIND``   ``KIND_CIR``
+``JT_LOG2``   ``log2 M``, ``M`` the least power of two at or above the number
+              of columns, and at least 512
+``JT_NOUT``   ``M``, every tap
+``JT_BIN0``   0
+``JT_K0``     0
+``JT_GEN``    ``ctl_gen``
+other         as the tag of the symbol (window start, offset, budget, symbol)
+============  ==============================================================
+
+The replay reads the pilot memory only in cycles that the pass and the writes
+leave free. A pending job counts as a waiting symbol in the room rule of
+section 3.6, so in non-causal mode with ``Dy = 4`` the data job of ``m + 5``
+waits until CIR job ``m`` has loaded. In causal mode the next equalization
+pass waits until the job has loaded, because it would update the recursive
+estimates that the replay reads. ``cir_room`` is held high, because the taps
+go to ``bol_trk`` and the capture, which take every unload beat. A restart
+abandons a pending job.
+
+4 Fixed Point
+=============
+
+Every quantization point is listed below. The combined error of the estimate
+against the floating-point reference was measured by the tests of section 6,
+run through ``python3 dv/run_tests.py --test 'chest*'``. The single
+contributions were not measured.
+
+=============================  =============  =================  ================  ===================
+Point                          Width          Rounding           Saturation        Measured
+=============================  =============  =================  ================  ===================
+amplitude reciprocal           16, U1.15      truncation         0xFFFF below 0.5  not measured
+least-squares estimate         16 x 2         round half up      16-bit            not measured
+exponent alignment             16 x 2         round half up      16-bit, shift     not measured
+                                              (right shift)      at most 15
+turn angle                     16             modulo 2^16        none              not measured
+CORDIC rotation, 14 stages     20 x 2, angle  truncation inside  16-bit            not measured
+                               18             round at output
+linear time interpolation      16 x 2         round half up      none needed       not measured
+causal recursion               18 x 2         round half up      16-bit            not measured
+Wiener sum                     36 x 2         round half up      16-bit            not measured
+P2 estimate in bank 1 or 0     16 x 2         as Wiener sum      16-bit            not measured
+correlation sums               48 x 3         truncation         none              not measured
+whole estimate                 16 x 2                                              -65.8 to -69.6 dB,
+                                                                                   worst 3.7 LSB
+=============================  =============  =================  ================  ===================
+
+5 Memories
+==========
+
+The RAMs of one instance are listed below (``MAX_FFT_LOG2 = 15``). Every RAM is
+a ``bol_ram_sp``.
+
+==================  =========================  ==============================
+RAM                 Words x bits               Use
+==================  =========================  ==============================
+data delay          4 x 27,841 x 36            one RAM a slot
+pilot memory        3 x 9,281 x 32             banks 0, 1 and 2
+Wiener banks        8 x 256 x 16               one RAM a tap, flops
+pilot signs         128 x 32                   ``TBL_PN``, flops
+carrier flags       4,096 x 32                 inside ``bol_cell_class``
+==================  =========================  ==============================
+
+The slot word is 36 bits against the 32 of the architecture's memory table,
+because class and sign travel with the cell. The 39-bit macros hold it at no
+extra cost.
+
+6 Verification
+==============
+
+The testbench ``tb_chest`` reads a command file written by
+``dv/unit/chest/run.py`` (configuration, table writes and readbacks, unloads
+with their CPE, drops, restarts, resets, backpressure and stalls) and writes
+every ``ce_*`` beat. A stand-in for the transform engine accepts each CIR job
+after up to 200 cycles, starts its load up to 300 cycles later, takes ``cl_*``
+with ready high 70 % of cycles and abandons the job on a restart. The script
+compares the beats with the NumPy reference ``dv/unit/chest/chest_model.py``,
+written from the description above. Cells, classes, pilot references,
+exponents, carrier order and the tag fields must match exactly, every symbol
+must appear exactly once, and the estimate must lie within 12 LSB of the
+reference. Every CIR job must carry the fields of section 3.10, its columns
+must lie within 12 LSB of the reference columns of its symbol and its padding
+must be zero. The bound checker ``chest_chk`` asserts the output handshake, the
+memory port rules, the slot count, the start of a pass, the table acknowledge,
+the CIR request and sample handshakes and an output gap of at most four cycles
+while ``ce_ready`` is high. The tests run at 1K (``K_total = 853``) with
+``MAX_FFT_LOG2 = 13``, a three-path channel with slow path drift, random CPE
+steps, window moves and exponents of 3 and 4.
+
+The tests and their figures are listed below. Each figure was measured by the
+named test through ``python3 dv/run_tests.py --test 'chest*'``.
+
+==============================  =========================================  ==========  ===========  =========
+Test                            Case                                       Estimate    Model        CIR jobs,
+                                                                           against     against      worst
+                                                                           reference   channel      column
+==============================  =========================================  ==========  ===========  =========
+``chest_pattern_dx3_dy4_fc``    Dx 3, Dy 4, closing symbol, three frames   -69.4 dB    -45.4 dB     15, 2.2
+``chest_pattern_dx6_dy2_nofc``  Dx 6, Dy 2, no closing symbol              -69.1 dB    -45.5 dB     15, 2.1
+``chest_pattern_dx6_dy4_nofc``  Dx 6, Dy 4, no closing symbol              -68.2 dB    -35.3 dB     18, 2.4
+``chest_pattern_dx12_dy16_fc``  Dx 12, Dy 16, non-causal                   -67.0 dB    -24.9 dB     15, 2.2
+``chest_causal_dx3_dy4``        causal, alpha 2                            -65.9 dB    -16.2 dB     38, 4.9
+``chest_causal_dx6_dy16``       causal, Dy 16                              -65.8 dB    -13.2 dB     38, 3.3
+``chest_wiener``                bank 5, table rules while running          -67.5 dB    -33.7 dB     4, 2.3
+``chest_full_rate``             Dy 4, one symbol every 20 K_total cycles,  -69.4 dB    -46.5 dB     28, 2.2
+                                no job held by ``dat_room``
+``chest_stall_dy2``             Dy 2, output stalled 60,000 cycles, 21     -69.2 dB    -46.3 dB     12, 2.0
+                                jobs held
+``chest_drop``                  job dropped in mid-frame                   -69.4 dB    -38.7 dB     13, 1.8
+``chest_restart``               restarts between and inside unloads        -68.1 dB    -19.0 dB     8, 2.0
+``chest_backpressure``          ``ce_ready`` high 40 % of cycles           -67.6 dB    -38.2 dB     10, 2.0
+``chest_reset``                 reset in mid-traffic, table access in the  -69.6 dB    -47.4 dB     6, 1.7
+                                first cycle after it
+``chest_reset_verilator``       the same, second simulator                 -69.6 dB    -47.4 dB     6, 1.7
+==============================  =========================================  ==========  ===========  =========
+
+The worst estimate error of any test is 3.7 LSB (``chest_causal_dx3_dy4``)
+against the limit of 12. Every test also checks the measured correlation
+``rho`` against the reference within 0.002 and prints the delay spread beside
+the channel's rms delay spread (6.34 samples). The simulator tests start from a random state of the
+unit. The model-against-channel figure includes the lag of the filters behind
+the path drift and, after a restart or in causal mode, columns without a valid
+observation. It is printed for information and has no limit.
+
+A copy of ``bol_chest_ctrl`` without the data-symbol room rule, made under
+``build/`` as a deliberate test bug, was run on the ``chest_stall_dy2``
+stimulus: 16 symbols failed, off by up to 3,455 LSB.
+
+7 Timing
+========
+
+Every multiplier is 16 x 16 or narrower and is followed by a register, except
+the two products of the correlation sums, which share a stage with their add.
+The longest adder chains are the 36-bit accumulation of two products and the
+48-bit correlation sums. The column choice in ``bol_chest_col`` (data index
+arithmetic and the 32-to-1 metadata selection) and the transform-size search
+in ``bol_chest_cir`` are the deepest logic ahead of a register. None of this
+was checked by synthesis.
+
+8 Not Built
+===========
+
+MISO is not built, and ``ce_h2_*`` is zero. Continual pilots and edge pilots
+away from a column position give no estimate. The unit was not run at 32K in
+simulation, and the full-rate test paces symbols from a cycle count rather than
+from a transform engine.

@@ -1,0 +1,166 @@
+// ============================================================================
+// chest_chk.sv : bound assertions for bol_chest
+// ============================================================================
+module chest_chk #(
+    parameter PAYLOAD_W = 300,
+    parameter JT_W_P    = 204
+) (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire                 ce_valid,
+    input wire                 ce_ready,
+    input wire                 ce_first,
+    input wire                 ce_last,
+    input wire [PAYLOAD_W-1:0] ce_payload,
+    input wire                 ctl_restart,
+    input wire                 ul_start,
+    input wire                 ul_dd_we,
+    input wire [          1:0] ul_slot,
+    input wire                 eq_dd_rd,
+    input wire [          1:0] eq_slot,
+    input wire                 ul_pm_we,
+    input wire                 pe_we,
+    input wire                 eq_start,
+    input wire                 eq_idle,
+    input wire [          2:0] slot_count,
+    input wire                 own_tbl_ack,
+    input wire                 dat_room,
+    input wire                 cir_job_valid,
+    input wire                 cir_job_ready,
+    input wire [   JT_W_P-1:0] cir_job_tag,
+    input wire                 cl_valid,
+    input wire                 cl_ready,
+    input wire [         31:0] cl_data
+);
+
+  // --------------------------------------------------------------------------
+  // Output handshake
+  // --------------------------------------------------------------------------
+  a_ce_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ce_valid && !ce_ready |=> ce_valid && $stable(
+      ce_payload
+  ))
+  else $error("ce beat changed or withdrawn under backpressure");
+
+  // a restart flushes the channel's CIR job, so the request may fall
+  a_cir_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cir_job_valid && !cir_job_ready && !ctl_restart |=> cir_job_valid && $stable(
+      cir_job_tag
+  ))
+  else $error("CIR request changed or withdrawn before it was accepted");
+
+  a_cl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cl_valid && !cl_ready && !ctl_restart |=> cl_valid && $stable(
+      cl_data
+  ))
+  else $error("CIR sample changed or withdrawn before it was taken");
+
+  // --------------------------------------------------------------------------
+  // Memory ports
+  // --------------------------------------------------------------------------
+  a_slot_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(ul_dd_we && eq_dd_rd && (ul_slot == eq_slot)))
+  else $error("data-delay slot written and read in one cycle");
+
+  a_pilot_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ul_pm_we && pe_we))
+  else $error("unload and P2 estimate write the pilot memory together");
+
+  // --------------------------------------------------------------------------
+  // Slots and sequencing
+  // --------------------------------------------------------------------------
+  a_slot_count :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_count <= 3'd4)
+  else $error("more than four data-delay slots in use");
+
+  a_unload_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) ul_start |-> slot_count < 3'd4)
+  else $error("unload started with every slot in use");
+
+  a_eq_start :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_start |-> $past(eq_idle))
+  else $error("equalization started while the pass was busy");
+
+  a_tbl_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) own_tbl_ack |=> !own_tbl_ack)
+  else $error("table acknowledge longer than one cycle");
+
+  // --------------------------------------------------------------------------
+  // Equalization rate: with the port ready, beats of a symbol are at most four
+  // cycles apart
+  // --------------------------------------------------------------------------
+  reg in_symbol;
+  integer gap;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_symbol <= 1'b0;
+      gap       <= 0;
+    end else begin
+      if (ce_valid && ce_ready) begin
+        in_symbol <= !ce_last;
+        gap       <= 0;
+      end else if (in_symbol) begin
+        gap <= ce_ready ? gap + 1 : 0;
+      end
+    end
+  end
+
+  a_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) gap <= 4)
+  else $error("equalization slower than one cell every four cycles");
+
+  c_room_low :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(dat_room));
+
+endmodule
+
+bind bol_chest chest_chk #(
+    .PAYLOAD_W(7 * FFT_W + 2 * EXP_W + CLS_W + K_W + 2 + JT_W),
+    .JT_W_P   (JT_W)
+) u_chest_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ce_valid(ce_valid),
+    .ce_ready(ce_ready),
+    .ce_first(ce_first),
+    .ce_last(ce_last),
+    .ce_payload({
+      ce_cell_re,
+      ce_cell_im,
+      ce_h_re,
+      ce_h_im,
+      ce_h2_re,
+      ce_h2_im,
+      ce_exp_cell,
+      ce_exp_h,
+      ce_cls,
+      ce_ref,
+      ce_k,
+      ce_first,
+      ce_last,
+      ce_tag
+    }),
+    .ctl_restart(ctl_restart),
+    .ul_start(ul_start),
+    .ul_dd_we(ul_dd_we),
+    .ul_slot(ul_slot),
+    .eq_dd_rd(eq_dd_rd),
+    .eq_slot(eq_slot),
+    .ul_pm_we(ul_pm_we),
+    .pe_we(pe_we),
+    .eq_start(eq_start),
+    .eq_idle(eq_idle),
+    .slot_count(u_ctrl.count_q),
+    .own_tbl_ack(tbl_ack_q),
+    .dat_room(dat_room),
+    .cir_job_valid(cir_job_valid),
+    .cir_job_ready(cir_job_ready),
+    .cir_job_tag(cir_job_tag),
+    .cl_valid(cl_valid),
+    .cl_ready(cl_ready),
+    .cl_data({cl_im, cl_re})
+);

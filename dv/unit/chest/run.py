@@ -1,0 +1,480 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py : bol_chest unit tests against the NumPy reference
+# ============================================================================
+"""Builds a scenario, runs tb_chest in the simulator and checks every beat.
+
+Cells, classes, pilot references, exponents, tags and symbol order must match
+exactly. The channel estimate must match the reference within H_TOL_LSB.
+"""
+import argparse
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import chest_model as cm  # noqa: E402
+
+ROOT = cm.ROOT
+H_TOL_LSB = 12
+
+OP_END, OP_CFG, OP_RUN, OP_TABLE, OP_UNLOAD = 0, 1, 2, 3, 4
+OP_DROP, OP_RESTART, OP_WAIT, OP_DRAIN, OP_RESET, OP_READY, OP_STALL = 5, 6, 7, 8, 9, 10, 11
+
+
+def sign16(word):
+    return ((word ^ 0x8000) - 0x8000) & 0xFFFFFFFF
+
+
+class Scenario:
+    def __init__(self, name, cfg, seed):
+        self.name = name
+        self.cfg = cfg
+        self.rng = np.random.default_rng(seed)
+        self.lines = []
+        self.wiener, self.wiener_words = cm.wiener_tables(cfg)
+        self.ref = cm.Reference(cfg, self.wiener)
+        self.segments = [self.ref]
+        self.channel = cm.Channel(self.rng, 1 << cfg["log2n"])
+        self.time = 0
+        self.gen = 0
+        self.cpe = 0
+        self.woff = 0
+        self.frame = 0
+        self.expected_beats = 0
+
+    def emit(self, *fields):
+        self.lines.append(" ".join(str(f) for f in fields))
+
+    def setup(self, run=True, readback=True):
+        self.emit(OP_CFG, 0, *["%08x" % w for w in cm.pack_cfg(self.cfg)])
+        self.emit(OP_CFG, 1, *["%08x" % w for w in cm.pack_cfg(self.cfg)])
+        self.emit(OP_RUN, 0)
+        for addr, word in enumerate(cm.bol_tables.pn_words()):
+            self.emit(OP_TABLE, cm.TBL_PN, addr, 1, "%08x" % word)
+        for addr, word in enumerate(self.wiener_words):
+            self.emit(OP_TABLE, cm.TBL_WIENER, addr, 1, "%08x" % word)
+        for addr, word in enumerate(cm.cflag_words(self.cfg)):
+            self.emit(OP_TABLE, cm.TBL_CFLAG, addr, 1, "%08x" % word)
+        if readback:
+            pn = cm.bol_tables.pn_words()
+            for addr in (0, 5, 127):
+                self.emit(OP_TABLE, cm.TBL_PN, addr, 0, "%08x" % pn[addr])
+            for addr in (0, 77, 2047):
+                word = self.wiener_words[addr]
+                self.emit(OP_TABLE, cm.TBL_WIENER, addr, 0, "%08x" % sign16(word))
+        if run:
+            self.emit(OP_RUN, 1)
+
+    def symbol(self, stype, sym, gap=40, exp=None, push=True, cut=-1):
+        if exp is None:
+            exp = int(self.rng.integers(3, 5))
+        self.cpe = (self.cpe + int(self.rng.integers(-3000, 3000))) % 65536
+        if self.rng.random() < 0.3:
+            self.woff += int(self.rng.integers(-3, 4))
+        symbol = cm.make_symbol(self.rng, self.cfg, self.channel, stype, self.frame % 256, sym,
+                                self.time, exp, self.cpe, self.woff, self.gen)
+        self.time += 1
+        self.emit(OP_UNLOAD, "%x" % symbol["tag"], exp, len(symbol["cells"]), symbol["cpe"], gap,
+                  cut)
+        for k, re, im in symbol["cells"]:
+            self.lines.append("%d %d %d" % (k, re, im))
+        if cut >= 0:
+            # restart in mid-unload: the symbol is lost and the generation moves on
+            self.gen = (self.gen + 1) % 4
+            self.ref.drop()
+        elif push:
+            self.ref.unload(symbol)
+        return symbol
+
+    def frame_symbols(self, gap=40, skip=(), fc=None):
+        cfg = self.cfg
+        fc = cfg["fc"] if fc is None else fc
+        for sym in range(cfg["np2"]):
+            self.symbol(cm.STYPE_P2, sym, gap)
+        for index in range(cfg["ldata"]):
+            sym = cfg["np2"] + index
+            if sym in skip:
+                self.drop_symbol(sym)
+                continue
+            last = index == cfg["ldata"] - 1
+            self.symbol(cm.STYPE_FC if (last and fc) else cm.STYPE_DATA, sym, gap)
+        self.frame += 1
+
+    def drop_symbol(self, sym):
+        tag = cm.pack_tag(ch=1, kind=cm.P["KIND_DATA"], log2=self.cfg["log2n"],
+                          frm=self.frame % 256, sym=sym, stype=cm.STYPE_DATA, gen=self.gen)
+        self.emit(OP_DROP, "%x" % tag)
+        self.ref.drop()
+
+    def restart(self):
+        self.emit(OP_RESTART)
+        self.gen = (self.gen + 1) % 4
+        self.ref.drop()
+
+    def reset(self, cycles=7):
+        self.emit(OP_RESET, cycles)
+        self.gen = 0
+        self.ref = cm.Reference(self.cfg, self.wiener)
+        self.segments.append(self.ref)
+
+    def drain(self):
+        total = len(self.segments[-1].out) * self.cfg["ktot"]
+        self.emit(OP_DRAIN, total)
+
+    def write(self, path):
+        with open(path, "w") as handle:
+            handle.write("\n".join(self.lines + [str(OP_END)]) + "\n")
+
+
+# ---------------------------------------------------------------------------
+# Checking
+# ---------------------------------------------------------------------------
+def parse_output(path):
+    segments = [[]]
+    cirs = [[]]
+    info = {}
+    with open(path) as handle:
+        for line in handle:
+            parts = line.split()
+            if not parts:
+                continue
+            if parts[0] == "B":
+                segments[-1].append([int(v) for v in parts[1:12]] + [int(parts[12], 16)])
+            elif parts[0] == "CIR":
+                cirs[-1].append((int(parts[1], 16), []))
+            elif parts[0] == "CABORT":
+                cirs[-1].pop()
+            elif parts[0] == "L":
+                cirs[-1][-1][1].append(int(parts[1]) + 1j * int(parts[2]))
+            elif parts[0] == "RESET":
+                segments.append([])
+                cirs.append([])
+            else:
+                info[parts[0]] = parts[1]
+    return segments, cirs, info
+
+
+def check_cir(scenario, cirs, prefix_segments):
+    """Every CIR job: tag fields and the column estimates, zero padded."""
+    failures = []
+    checked = 0
+    worst = 0.0
+    for seg_index, ref in enumerate(scenario.segments):
+        records = cirs[seg_index] if seg_index < len(cirs) else []
+        symbols = {(item["symbol"]["frame"], item["symbol"]["sym"]): item["symbol"]
+                   for item in ref.out}
+        for tag, samples in records:
+            frame = cm.tag_field(tag, "FRM", 8)
+            sym = cm.tag_field(tag, "SYM", 12)
+            name = "CIR segment %d frame %d sym %d" % (seg_index, frame, sym)
+            symbol = symbols.get((frame, sym))
+            if symbol is None or "columns" not in symbol:
+                failures.append("%s: no such data symbol" % name)
+                continue
+            cols = symbol["columns"]
+            size = 1 << cm.tag_field(tag, "LOG2", 4)
+            want = max(512, 1 << int(np.ceil(np.log2(len(cols)))))
+            if size != want:
+                failures.append("%s: size %d, expected %d" % (name, size, want))
+            if cm.tag_field(tag, "KIND", 2) != cm.P["KIND_CIR"]:
+                failures.append("%s: kind" % name)
+            if cm.tag_field(tag, "NOUT", 16) != size or cm.tag_field(tag, "CH", 2) != 1:
+                failures.append("%s: taps or channel" % name)
+            if cm.tag_field(tag, "GEN", 2) != symbol["gen"]:
+                failures.append("%s: generation" % name)
+            if len(samples) != size:
+                if not (seg_index in prefix_segments and samples is records[-1][1]):
+                    failures.append("%s: %d samples, expected %d" % (name, len(samples), size))
+                continue
+            got = np.array(samples)
+            err = np.abs(np.concatenate(((got[:len(cols)] - cols).real,
+                                         (got[:len(cols)] - cols).imag)))
+            worst = max(worst, float(np.max(err)))
+            if np.max(err) > H_TOL_LSB:
+                failures.append("%s: column off by %.1f LSB" % (name, float(np.max(err))))
+            if np.any(got[len(cols):] != 0):
+                failures.append("%s: padding not zero" % name)
+            checked += 1
+    if checked == 0:
+        failures.append("no CIR job checked")
+    print("FIGURE chest %s CIR jobs checked %d, worst column error %.1f LSB (limit %d)" % (
+        scenario.name, checked, worst, H_TOL_LSB))
+    return failures
+
+
+def check(scenario, beats_by_segment, prefix_segments):
+    cfg = scenario.cfg
+    ktot = cfg["ktot"]
+    failures = []
+    err_sq = 0.0
+    sig_sq = 0.0
+    true_err = 0.0
+    true_sig = 0.0
+    max_err = 0
+    symbols = 0
+    for seg_index, ref in enumerate(scenario.segments):
+        beats = beats_by_segment[seg_index] if seg_index < len(beats_by_segment) else []
+        expected = ref.out
+        partial = seg_index in prefix_segments
+        if not partial and len(beats) != len(expected) * ktot:
+            failures.append("segment %d: %d beats, expected %d" % (seg_index, len(beats),
+                                                                   len(expected) * ktot))
+        for number, item in enumerate(expected):
+            chunk = beats[number * ktot:(number + 1) * ktot]
+            if partial and len(chunk) < ktot:
+                break
+            symbol = item["symbol"]
+            name = "segment %d symbol %d (frame %d sym %d)" % (seg_index, number,
+                                                               symbol["frame"], symbol["sym"])
+            beat = np.array([b[:11] for b in chunk])
+            tags = [b[11] for b in chunk]
+            if len(chunk) != ktot:
+                failures.append("%s: %d beats" % (name, len(chunk)))
+                continue
+            if not np.array_equal(beat[:, 0], np.arange(ktot)):
+                failures.append("%s: carrier order" % name)
+            if beat[0, 9] != 1 or beat[-1, 10] != 1 or beat[1:, 9].any() or beat[:-1, 10].any():
+                failures.append("%s: first/last flags" % name)
+            tag = tags[0]
+            for field, width, want in (("SYM", 12, symbol["sym"]), ("FRM", 8, symbol["frame"]),
+                                       ("STYPE", 3, symbol["stype"]), ("GEN", 2, symbol["gen"]),
+                                       ("DISC", 1, symbol["disc"])):
+                got = cm.tag_field(tag, field, width)
+                if got != want:
+                    failures.append("%s: tag %s %d, expected %d" % (name, field, got, want))
+            if not np.array_equal(beat[:, 1], symbol["cls"]):
+                failures.append("%s: classes differ at %d carriers" % (
+                    name, int(np.sum(beat[:, 1] != symbol["cls"]))))
+            if not np.array_equal(beat[:, 2], symbol["ref"]):
+                failures.append("%s: pilot references differ" % name)
+            if not (np.array_equal(beat[:, 3], symbol["re"]) and np.array_equal(beat[:, 4],
+                                                                                symbol["im"])):
+                failures.append("%s: cells differ" % name)
+            if not (np.all(beat[:, 7] == symbol["exp"]) and np.all(beat[:, 8] == symbol["exp"])):
+                failures.append("%s: exponents" % name)
+            h_rtl = beat[:, 5] + 1j * beat[:, 6]
+            h_ref = item["h"]
+            diff = np.abs(np.concatenate(((h_rtl - h_ref).real, (h_rtl - h_ref).imag)))
+            worst = float(np.max(diff))
+            max_err = max(max_err, worst)
+            if worst > H_TOL_LSB:
+                failures.append("%s: estimate off by %.1f LSB at carrier %d" % (
+                    name, worst, int(np.argmax(diff) % ktot)))
+            err_sq += float(np.sum(np.abs(h_rtl - h_ref) ** 2))
+            sig_sq += float(np.sum(np.abs(h_ref) ** 2))
+            h_true = symbol["h_true"] * 2.0**14 / 2.0**symbol["exp"]
+            true_err += float(np.sum(np.abs(h_ref - h_true) ** 2))
+            true_sig += float(np.sum(np.abs(h_true) ** 2))
+            symbols += 1
+    return failures, {"rtl_vs_ref_db": 10 * np.log10(max(err_sq, 1e-30) / max(sig_sq, 1e-30)),
+                      "ref_vs_true_db": 10 * np.log10(max(true_err, 1e-30) / max(true_sig, 1e-30)),
+                      "max_err": max_err, "symbols": symbols}
+
+
+def check_spread(scenario, info):
+    """Frequency correlation of the last data symbol against the reference."""
+    ref = scenario.segments[-1]
+    if ref.spread is None or "STAT" not in info:
+        return ["no delay-spread figure to check"]
+    stat = int(info["STAT"], 16)
+
+    def signed(value, width):
+        return value - (1 << width) if value >> (width - 1) else value
+
+    power = stat >> 44
+    corr = signed((stat >> 22) & 0x3FFFFF, 22) + 1j * signed(stat & 0x3FFFFF, 22)
+    if power == 0:
+        return ["delay-spread power is zero"]
+    rho_rtl = abs(corr) / power
+    rho_ref = abs(ref.spread[1]) / ref.spread[0]
+    cfg = scenario.cfg
+    size = 1 << cfg["log2n"]
+
+    def spread(rho):
+        return np.sqrt(max(2 * (1 - rho), 0.0)) * size / (2 * np.pi * cfg["dx"])
+
+    channel = scenario.channel
+    weight = np.abs(channel.gains) ** 2
+    mean = np.sum(weight * channel.delays) / np.sum(weight)
+    true_rms = np.sqrt(np.sum(weight * (channel.delays - mean) ** 2) / np.sum(weight))
+    print("FIGURE chest %s delay spread %.2f samples (reference %.2f, channel rms %.2f), "
+          "correlation %.5f (reference %.5f)" % (scenario.name, spread(rho_rtl), spread(rho_ref),
+                                                 true_rms, rho_rtl, rho_ref))
+    if abs(rho_rtl - rho_ref) > 2e-3:
+        return ["correlation %.5f, reference %.5f" % (rho_rtl, rho_ref)]
+    return []
+
+
+# ---------------------------------------------------------------------------
+# Tests
+# ---------------------------------------------------------------------------
+def build(name, seed):
+    if name.startswith("pattern_"):
+        _, dx, dy, fc = name.split("_")
+        dx, dy, fc = int(dx[2:]), int(dy[2:]), int(fc == "fc")
+        cfg = cm.make_cfg(dx=dx, dy=dy, p2dx=3 if dx % 3 == 0 else dx, fc=fc, ldata=10)
+        sc = Scenario(name, cfg, seed)
+        sc.setup()
+        for _ in range(3):
+            sc.frame_symbols(gap=40)
+        sc.drain()
+        return sc, []
+    if name.startswith("causal_"):
+        _, dx, dy = name.split("_")
+        cfg = cm.make_cfg(dx=int(dx[2:]), dy=int(dy[2:]), ldata=20, fc=1, causal=1, alpha=2)
+        sc = Scenario(name, cfg, seed)
+        sc.setup()
+        for _ in range(2):
+            sc.frame_symbols(gap=40)
+        sc.drain()
+        return sc, []
+    if name == "wiener":
+        cfg = cm.make_cfg(dx=6, dy=4, ldata=8, fc=0, wbank=5)
+        sc = Scenario(name, cfg, seed)
+        sc.setup()
+        # while running: a bank in use and the sign table refuse writes,
+        # a free bank takes them
+        used = 5 * 256 + 3 * 8 + 2
+        free = 1 * 256 + 9 * 8 + 7
+        pn = cm.bol_tables.pn_words()
+        sc.emit(OP_TABLE, cm.TBL_WIENER, used, 1, "%08x" % 0x1234)
+        sc.emit(OP_TABLE, cm.TBL_WIENER, used, 0, "%08x" % sign16(sc.wiener_words[used]))
+        sc.emit(OP_TABLE, cm.TBL_WIENER, free, 1, "%08x" % 0x8765)
+        sc.emit(OP_TABLE, cm.TBL_WIENER, free, 0, "%08x" % sign16(0x8765))
+        sc.emit(OP_TABLE, cm.TBL_PN, 9, 1, "%08x" % (pn[9] ^ 0xFFFF))
+        sc.emit(OP_TABLE, cm.TBL_PN, 9, 0, "%08x" % pn[9])
+        sc.frame_symbols(gap=40)
+        sc.drain()
+        return sc, []
+    if name == "full_rate":
+        cfg = cm.make_cfg(dx=3, dy=4, ldata=16, fc=1)
+        sc = Scenario(name, cfg, seed)
+        sc.setup()
+        # One symbol every 20 K_total cycles, five equalization passes. The
+        # sample rate gives about 40 K_total cycles at the shortest guard.
+        for _ in range(2):
+            sc.frame_symbols(gap=20 * cfg["ktot"] - len(range(-2, cfg["ktot"] + 2)))
+        sc.drain()
+        return sc, []
+    if name == "stall_dy2":
+        cfg = cm.make_cfg(dx=6, dy=2, ldata=12, fc=0)
+        sc = Scenario(name, cfg, seed)
+        sc.setup()
+        sc.emit(OP_STALL, 60000)
+        for _ in range(2):
+            sc.frame_symbols(gap=20)
+        sc.drain()
+        return sc, []
+    if name == "drop":
+        cfg = cm.make_cfg(dx=3, dy=4, ldata=14, fc=1)
+        sc = Scenario(name, cfg, seed)
+        sc.setup()
+        sc.frame_symbols(gap=40, skip=(7,))
+        sc.frame_symbols(gap=40)
+        sc.drain()
+        return sc, []
+    if name == "restart":
+        cfg = cm.make_cfg(dx=6, dy=4, ldata=12, fc=1)
+        sc = Scenario(name, cfg, seed)
+        sc.setup()
+        for sym in range(cfg["np2"]):
+            sc.symbol(cm.STYPE_P2, sym)
+        for sym in range(1, 6):
+            sc.symbol(cm.STYPE_DATA, sym)
+        sc.restart()
+        for sym in range(6, 10):
+            sc.symbol(cm.STYPE_DATA, sym)
+        sc.symbol(cm.STYPE_DATA, 10, cut=300)
+        sc.symbol(cm.STYPE_DATA, 11)
+        sc.frame += 1
+        sc.frame_symbols(gap=40)
+        sc.drain()
+        return sc, []
+    if name == "backpressure":
+        cfg = cm.make_cfg(dx=12, dy=4, ldata=10, fc=1)
+        sc = Scenario(name, cfg, seed)
+        sc.setup()
+        sc.emit(OP_READY, 40)
+        for _ in range(2):
+            sc.frame_symbols(gap=10)
+        sc.drain()
+        return sc, []
+    if name == "reset":
+        cfg = cm.make_cfg(dx=3, dy=2, ldata=10, fc=0)
+        sc = Scenario(name, cfg, seed)
+        sc.setup()
+        for sym in range(cfg["np2"]):
+            sc.symbol(cm.STYPE_P2, sym)
+        for sym in range(1, 5):
+            sc.symbol(cm.STYPE_DATA, sym)
+        sc.emit(OP_WAIT, 2500)
+        sc.reset()
+        sc.frame += 1
+        sc.frame_symbols(gap=40)
+        sc.drain()
+        return sc, [0]
+    raise SystemExit("unknown test %s" % name)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="bol_chest unit test")
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--verilator", action="store_true")
+    parser.add_argument("--random-init", type=int, default=0,
+                        help="random start state of the unit (simulator default only)")
+    args = parser.parse_args()
+
+    build_dir = os.path.join(ROOT, "build", "chest", args.test + ("_vl" if args.verilator else ""))
+    os.makedirs(build_dir, exist_ok=True)
+    scenario, prefix = build(args.test, args.seed)
+    stim = os.path.join(build_dir, "stim.txt")
+    out = os.path.join(build_dir, "out.txt")
+    scenario.write(stim)
+    command = [os.path.join(ROOT, "tools", "sim"), "--top", "tb_chest", "--build", build_dir,
+               "-f", "rtl/common/common.f", "-f", "rtl/macros/macros.f", "rtl/cell/bol_cell_class.v",
+               "-f", "rtl/chest/chest.f",
+               "dv/checkers/chest_chk.sv", "dv/unit/chest/tb_chest.sv",
+               "+stim=" + stim, "+out=" + out, "+watchdog=3000000"]
+    if args.verilator:
+        command.insert(1, "--verilator")
+    elif args.random_init:
+        command[1:1] = ["--random-init", str(args.random_init)]
+    env = dict(os.environ, SEED=str(args.seed), RANDOM_INIT_MODULE="bol_chest")
+    result = subprocess.run(command, cwd=ROOT, env=env, capture_output=True, text=True)
+    sys.stdout.write(result.stdout[-3000:])
+    sys.stderr.write(result.stderr[-3000:])
+    if result.returncode != 0:
+        print("TEST FAILED: simulator exit %d" % result.returncode)
+        return 1
+    segments, cirs, info = parse_output(out)
+    failures, figures = check(scenario, segments, prefix)
+    failures += check_cir(scenario, cirs, prefix)
+    print("FIGURE chest %s estimate against reference %.1f dB, worst %.1f LSB (limit %d)" % (
+        args.test, figures["rtl_vs_ref_db"], figures["max_err"], H_TOL_LSB))
+    print("FIGURE chest %s reference estimate against true channel %.1f dB" % (
+        args.test, figures["ref_vs_true_db"]))
+    print("chest %s: %d symbols checked, %s cycles, room high %s cycles, stat %s" % (
+        args.test, figures["symbols"], info.get("CYCLES"), info.get("ROOM"), info.get("STAT")))
+    failures += check_spread(scenario, info)
+    stalled = int(info.get("STALLED", "-1"))
+    print("FIGURE chest %s jobs held by dat_room %d, %s cycles" % (args.test, stalled,
+                                                                   info.get("STALLCYCLES")))
+    if args.test == "full_rate" and stalled != 0:
+        failures.append("full-rate run held %d jobs" % stalled)
+    if args.test == "stall_dy2" and stalled <= 0:
+        failures.append("the stalled output never held a job")
+    for failure in failures[:20]:
+        print("ERROR", failure)
+    if failures or figures["symbols"] == 0:
+        print("TEST FAILED: %d errors" % len(failures))
+        return 1
+    print("TEST PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

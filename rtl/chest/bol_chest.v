@@ -1,0 +1,603 @@
+// ============================================================================
+// bol_chest.v : channel estimator and data delay of one channel
+// ============================================================================
+module bol_chest #(
+    parameter MAX_FFT_LOG2 = 15
+) (
+    clk,
+    rst_n,
+    ch_id,
+    ctl_vec,
+    cfg_banks,
+    ctl_restart,
+    ctl_gen,
+    tbl_req,
+    tbl_we,
+    tbl_id,
+    tbl_addr,
+    tbl_wdata,
+    tbl_ack,
+    tbl_rdata,
+    fo_valid,
+    fo_k,
+    fo_re,
+    fo_im,
+    fo_exp,
+    fo_first,
+    fo_last,
+    fo_tag,
+    fo_drop_valid,
+    fo_drop_tag,
+    dat_room,
+    cir_room,
+    trk_cpe_valid,
+    trk_cpe,
+    trk_cpe_tag,
+    cir_job_valid,
+    cir_job_ready,
+    cir_job_tag,
+    cl_ready,
+    cl_valid,
+    cl_re,
+    cl_im,
+    ce_valid,
+    ce_ready,
+    ce_cell_re,
+    ce_cell_im,
+    ce_h_re,
+    ce_h_im,
+    ce_h2_re,
+    ce_h2_im,
+    ce_exp_cell,
+    ce_exp_h,
+    ce_cls,
+    ce_ref,
+    ce_k,
+    ce_first,
+    ce_last,
+    ce_tag,
+    chest_stat
+);
+
+  `include "bol_defs.vh"
+  `include "bol_regs.vh"
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam K_MAX = (MAX_FFT_LOG2 >= 15) ? 27841 : (MAX_FFT_LOG2 == 14) ? 13921 : 6913;
+  localparam DD_AW = $clog2(K_MAX);
+  localparam DD_W = 36;
+  localparam PM_DEPTH = (K_MAX + 2) / 3;
+  localparam PM_AW = $clog2(PM_DEPTH);
+  localparam NSLOT = 4;
+  localparam TAPS = 8;
+  localparam IDX_W = SYM_W + 1;
+  localparam META_W = PH_W + WOFF_W + EXP_W;
+  localparam RING = 32;
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+  input wire clk;
+  input wire rst_n;
+  input wire [CH_W-1:0] ch_id;
+  // Only the run bit of the control vector is used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [CTL_W-1:0] ctl_vec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [2*CFG_W-1:0] cfg_banks;
+  input wire ctl_restart;
+  input wire [GEN_W-1:0] ctl_gen;
+
+  input wire tbl_req;
+  input wire tbl_we;
+  input wire [TBL_ID_W-1:0] tbl_id;
+  input wire [TBL_ADDR_W-1:0] tbl_addr;
+  input wire [31:0] tbl_wdata;
+  output wire tbl_ack;
+  output wire [31:0] tbl_rdata;
+
+  input wire fo_valid;
+  input signed [K_W-1:0] fo_k;
+  input signed [FFT_W-1:0] fo_re;
+  input signed [FFT_W-1:0] fo_im;
+  input signed [EXP_W-1:0] fo_exp;
+  input wire fo_first;
+  input wire fo_last;
+  input wire [JT_W-1:0] fo_tag;
+  input wire fo_drop_valid;
+  input wire [JT_W-1:0] fo_drop_tag;
+  output wire dat_room;
+  output wire cir_room;
+
+  input wire trk_cpe_valid;
+  input signed [PH_W-1:0] trk_cpe;
+  input wire [JT_W-1:0] trk_cpe_tag;
+
+  output wire cir_job_valid;
+  input wire cir_job_ready;
+  input wire cl_ready;
+  output wire [JT_W-1:0] cir_job_tag;
+  output wire cl_valid;
+  output signed [FFT_W-1:0] cl_re;
+  output signed [FFT_W-1:0] cl_im;
+
+  output wire ce_valid;
+  input wire ce_ready;
+  output signed [FFT_W-1:0] ce_cell_re;
+  output signed [FFT_W-1:0] ce_cell_im;
+  output signed [FFT_W-1:0] ce_h_re;
+  output signed [FFT_W-1:0] ce_h_im;
+  output signed [FFT_W-1:0] ce_h2_re;
+  output signed [FFT_W-1:0] ce_h2_im;
+  output signed [EXP_W-1:0] ce_exp_cell;
+  output signed [EXP_W-1:0] ce_exp_h;
+  output wire [CLS_W-1:0] ce_cls;
+  output signed [FFT_W-1:0] ce_ref;
+  output signed [K_W-1:0] ce_k;
+  output wire ce_first;
+  output wire ce_last;
+  output wire [JT_W-1:0] ce_tag;
+  output wire [STAT_W-1:0] chest_stat;
+
+  // The CIR taps go to bol_trk and the capture, which take every unload beat
+  assign cir_room = 1'b1;
+
+  // ==========================================================================
+  // Nets
+  // ==========================================================================
+  wire [8*16-1:0] recip;
+  wire recip_ready;
+  wire ctrl_room;
+  wire cls_tbl_ack;
+  wire [31:0] cls_tbl_rdata;
+  wire pn_rd;
+  wire [6:0] pn_addr;
+  wire [31:0] pn_word;
+  wire ul_start;
+  wire ul_end;
+  wire [JT_W-1:0] ul_tag;
+  wire signed [EXP_W-1:0] ul_exp;
+  wire [1:0] ul_slot;
+  wire ul_dd_we;
+  wire [DD_AW-1:0] ul_dd_addr;
+  wire [DD_W-1:0] ul_dd_wdata;
+  wire ul_pm_we;
+  wire [1:0] ul_pm_bank;
+  wire [PM_AW-1:0] ul_pm_addr;
+  wire [31:0] ul_pm_wdata;
+
+  wire eq_idle;
+  wire eq_done;
+  wire eq_start;
+  wire [1:0] eq_slot;
+  wire [JT_W-1:0] eq_tag;
+  wire signed [EXP_W-1:0] eq_exp;
+  wire signed [IDX_W-1:0] eq_index;
+  wire signed [IDX_W-1:0] eq_low;
+  wire signed [IDX_W-1:0] eq_high;
+  wire eq_p2_ok;
+  wire eq_fc_ok;
+  wire [PH_W-1:0] eq_cpe;
+  wire [WOFF_W-1:0] eq_woff;
+  wire [RING*META_W-1:0] meta_ring;
+  wire [META_W-1:0] meta_p2;
+  wire [META_W-1:0] meta_fc;
+  wire [CFG_W-1:0] eq_cfg = eq_tag[JT_BANK_LSB] ? cfg_banks[CFG_W+:CFG_W] : cfg_banks[0+:CFG_W];
+
+  wire col_rd;
+  wire cir_rd;
+  wire [PM_AW-1:0] cir_rd_addr;
+  wire cir_pending;
+  wire signed [IDX_W-1:0] cir_index;
+  wire cir_hold;
+  wire [PM_AW-1:0] col_rd_addr;
+  wire [31:0] pm_rdata[0:2];
+  wire col_valid;
+  wire col_pop;
+  wire signed [15:0] col_re;
+  wire signed [15:0] col_im;
+  wire col_last;
+  wire col_push;
+  wire signed [15:0] col_push_re;
+  wire signed [15:0] col_push_im;
+  wire col_push_last;
+
+  wire eq_dd_rd;
+  wire [DD_AW-1:0] eq_dd_addr;
+  wire [DD_W-1:0] dd_rdata[0:NSLOT-1];
+  wire eq_w_rd;
+  wire [7:0] eq_w_addr;
+  wire [TAPS*16-1:0] w_rdata;
+  wire pe_we;
+  wire pe_bank;
+  wire wb_we;
+  wire [PM_AW-1:0] wb_addr;
+  wire [31:0] wb_wdata;
+  wire [PM_AW-1:0] pe_addr;
+  wire [31:0] pe_wdata;
+
+  // ==========================================================================
+  // Amplitude reciprocals
+  // ==========================================================================
+  bol_chest_recip u_recip (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg_banks  (cfg_banks),
+      .recip      (recip),
+      .recip_ready(recip_ready)
+  );
+
+  // ==========================================================================
+  // Unload pass
+  // ==========================================================================
+  bol_chest_unload #(
+      .MAX_FFT_LOG2(MAX_FFT_LOG2),
+      .DD_AW       (DD_AW),
+      .PM_AW       (PM_AW)
+  ) u_unload (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ch_id        (ch_id),
+      .ctl_gen      (ctl_gen),
+      .ctl_restart  (ctl_restart),
+      .cfg_banks    (cfg_banks),
+      .tbl_req      (tbl_req),
+      .tbl_we       (tbl_we),
+      .tbl_id       (tbl_id),
+      .tbl_addr     (tbl_addr),
+      .tbl_wdata    (tbl_wdata),
+      .cls_tbl_ack  (cls_tbl_ack),
+      .cls_tbl_rdata(cls_tbl_rdata),
+      .fo_valid     (fo_valid),
+      .fo_k         (fo_k),
+      .fo_re        (fo_re),
+      .fo_im        (fo_im),
+      .fo_exp       (fo_exp),
+      .fo_first     (fo_first),
+      .fo_last      (fo_last),
+      .fo_tag       (fo_tag),
+      .recip        (recip),
+      .pn_rd        (pn_rd),
+      .pn_addr      (pn_addr),
+      .pn_word      (pn_word),
+      .ul_start     (ul_start),
+      .ul_end       (ul_end),
+      .ul_tag       (ul_tag),
+      .ul_exp       (ul_exp),
+      .dd_we        (ul_dd_we),
+      .dd_addr      (ul_dd_addr),
+      .dd_wdata     (ul_dd_wdata),
+      .pm_we        (ul_pm_we),
+      .pm_bank      (ul_pm_bank),
+      .pm_addr      (ul_pm_addr),
+      .pm_wdata     (ul_pm_wdata)
+  );
+
+  // ==========================================================================
+  // Slots, release and room
+  // ==========================================================================
+  bol_chest_ctrl u_ctrl (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ch_id        (ch_id),
+      .ctl_gen      (ctl_gen),
+      .ctl_restart  (ctl_restart),
+      .cfg_banks    (cfg_banks),
+      .ul_start     (ul_start),
+      .ul_end       (ul_end),
+      .ul_tag       (ul_tag),
+      .ul_exp       (ul_exp),
+      .ul_slot      (ul_slot),
+      .trk_cpe_valid(trk_cpe_valid),
+      .trk_cpe      (trk_cpe),
+      .trk_cpe_tag  (trk_cpe_tag),
+      .fo_drop_valid(fo_drop_valid),
+      .fo_drop_tag  (fo_drop_tag),
+      .eq_idle      (eq_idle),
+      .eq_done      (eq_done),
+      .cir_pending  (cir_pending),
+      .cir_index    (cir_index),
+      .cir_hold     (cir_hold),
+      .eq_start     (eq_start),
+      .eq_slot      (eq_slot),
+      .eq_tag       (eq_tag),
+      .eq_exp       (eq_exp),
+      .eq_index     (eq_index),
+      .eq_low       (eq_low),
+      .eq_high      (eq_high),
+      .eq_p2_ok     (eq_p2_ok),
+      .eq_fc_ok     (eq_fc_ok),
+      .eq_cpe       (eq_cpe),
+      .eq_woff      (eq_woff),
+      .meta_ring    (meta_ring),
+      .meta_p2      (meta_p2),
+      .meta_fc      (meta_fc),
+      .dat_room     (ctrl_room)
+  );
+
+  // no data job until the amplitude reciprocals are valid after a reset
+  assign dat_room = ctrl_room && recip_ready;
+
+  // ==========================================================================
+  // Column producer and equalization pass
+  // ==========================================================================
+  wire pm_busy = ul_pm_we || pe_we || wb_we;
+
+  bol_chest_col #(
+      .PM_AW(PM_AW)
+  ) u_col (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .eq_start     (eq_start),
+      .replay       (1'b0),
+      .eq_cfg       (eq_cfg),
+      .eq_tag       (eq_tag),
+      .eq_exp       (eq_exp),
+      .eq_index     (eq_index),
+      .eq_low       (eq_low),
+      .eq_high      (eq_high),
+      .eq_p2_ok     (eq_p2_ok),
+      .eq_fc_ok     (eq_fc_ok),
+      .eq_cpe       (eq_cpe),
+      .eq_woff      (eq_woff),
+      .meta_ring    (meta_ring),
+      .meta_p2      (meta_p2),
+      .meta_fc      (meta_fc),
+      .pm_busy      (pm_busy),
+      .pm_rd        (col_rd),
+      .pm_rd_addr   (col_rd_addr),
+      .pm_rdata0    (pm_rdata[0]),
+      .pm_rdata1    (pm_rdata[1]),
+      .pm_rdata2    (pm_rdata[2]),
+      .col_valid    (col_valid),
+      .col_pop      (col_pop),
+      .col_re       (col_re),
+      .col_im       (col_im),
+      .col_last     (col_last),
+      .col_push     (col_push),
+      .col_push_re  (col_push_re),
+      .col_push_im  (col_push_im),
+      .col_push_last(col_push_last),
+      .wb_we        (wb_we),
+      .wb_addr      (wb_addr),
+      .wb_wdata     (wb_wdata)
+  );
+
+  bol_chest_eq #(
+      .DD_AW(DD_AW),
+      .PM_AW(PM_AW)
+  ) u_eq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .eq_start   (eq_start),
+      .eq_cfg     (eq_cfg),
+      .eq_tag     (eq_tag),
+      .eq_exp     (eq_exp),
+      .eq_idle    (eq_idle),
+      .eq_done    (eq_done),
+      .col_valid  (col_valid),
+      .col_pop    (col_pop),
+      .col_re     (col_re),
+      .col_im     (col_im),
+      .col_last   (col_last),
+      .dd_rd      (eq_dd_rd),
+      .dd_rd_addr (eq_dd_addr),
+      .dd_rdata   (dd_rdata[eq_slot]),
+      .w_rd       (eq_w_rd),
+      .w_rd_addr  (eq_w_addr),
+      .w_rdata    (w_rdata),
+      .pe_we      (pe_we),
+      .pe_bank    (pe_bank),
+      .pe_addr    (pe_addr),
+      .pe_wdata   (pe_wdata),
+      .ce_valid   (ce_valid),
+      .ce_ready   (ce_ready),
+      .ce_cell_re (ce_cell_re),
+      .ce_cell_im (ce_cell_im),
+      .ce_h_re    (ce_h_re),
+      .ce_h_im    (ce_h_im),
+      .ce_h2_re   (ce_h2_re),
+      .ce_h2_im   (ce_h2_im),
+      .ce_exp_cell(ce_exp_cell),
+      .ce_exp_h   (ce_exp_h),
+      .ce_cls     (ce_cls),
+      .ce_ref     (ce_ref),
+      .ce_k       (ce_k),
+      .ce_first   (ce_first),
+      .ce_last    (ce_last),
+      .ce_tag     (ce_tag)
+  );
+
+  // ==========================================================================
+  // Impulse-response source, below the pass in pilot-memory priority
+  // ==========================================================================
+  bol_chest_cir #(
+      .PM_AW(PM_AW)
+  ) u_cir (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ch_id        (ch_id),
+      .ctl_gen      (ctl_gen),
+      .ctl_restart  (ctl_restart),
+      .eq_start     (eq_start),
+      .eq_done      (eq_done),
+      .eq_cfg       (eq_cfg),
+      .eq_tag       (eq_tag),
+      .eq_exp       (eq_exp),
+      .eq_index     (eq_index),
+      .eq_low       (eq_low),
+      .eq_high      (eq_high),
+      .eq_p2_ok     (eq_p2_ok),
+      .eq_fc_ok     (eq_fc_ok),
+      .eq_cpe       (eq_cpe),
+      .eq_woff      (eq_woff),
+      .meta_ring    (meta_ring),
+      .meta_p2      (meta_p2),
+      .meta_fc      (meta_fc),
+      .pm_busy      (pm_busy || col_rd),
+      .pm_rd        (cir_rd),
+      .pm_rd_addr   (cir_rd_addr),
+      .pm_rdata0    (pm_rdata[0]),
+      .pm_rdata1    (pm_rdata[1]),
+      .pm_rdata2    (pm_rdata[2]),
+      .cir_job_valid(cir_job_valid),
+      .cir_job_ready(cir_job_ready),
+      .cir_job_tag  (cir_job_tag),
+      .cl_ready     (cl_ready),
+      .cl_valid     (cl_valid),
+      .cl_re        (cl_re),
+      .cl_im        (cl_im),
+      .cir_pending  (cir_pending),
+      .cir_index    (cir_index),
+      .cir_hold     (cir_hold)
+  );
+
+  // ==========================================================================
+  // Data delay, one RAM a slot
+  // ==========================================================================
+  genvar slot;
+  generate
+    for (slot = 0; slot < NSLOT; slot = slot + 1) begin : g_slot
+      wire slot_write = ul_dd_we && (ul_slot == slot);
+      wire slot_read = eq_dd_rd && (eq_slot == slot);
+      bol_ram_sp #(
+          .DEPTH(K_MAX),
+          .WIDTH(DD_W)
+      ) u_delay (
+          .clk  (clk),
+          .ce   (slot_write || slot_read),
+          .we   (slot_write),
+          .addr (slot_write ? ul_dd_addr : eq_dd_addr),
+          .wdata(ul_dd_wdata),
+          .rdata(dd_rdata[slot])
+      );
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Pilot memory: banks 0 and 1 hold two observations a column (causal mode:
+  // the recursive estimate and the raw observations), bank 2 the P2 and
+  // frame-closing pilots
+  // ==========================================================================
+  genvar bank;
+  generate
+    for (bank = 0; bank < 3; bank = bank + 1) begin : g_bank
+      wire unload_write = ul_pm_we && (ul_pm_bank == bank);
+      wire update_write = wb_we && (bank == 0) && !unload_write;
+      wire estimate_write = pe_we && (bank == (pe_bank ? 1 : 0)) && !unload_write;
+      wire bank_write = unload_write || update_write || estimate_write;
+      wire [PM_AW-1:0] write_addr = unload_write ? ul_pm_addr : update_write ? wb_addr : pe_addr;
+      wire [31:0] write_data = unload_write ? ul_pm_wdata : update_write ? wb_wdata : pe_wdata;
+      bol_ram_sp #(
+          .DEPTH(PM_DEPTH),
+          .WIDTH(32)
+      ) u_pilot (
+          .clk  (clk),
+          .ce   (bank_write || col_rd || cir_rd),
+          .we   (bank_write),
+          .addr (bank_write ? write_addr : col_rd ? col_rd_addr : cir_rd_addr),
+          .wdata(write_data),
+          .rdata(pm_rdata[bank])
+      );
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Table port: TBL_PN and TBL_WIENER
+  // ==========================================================================
+  // The datapath reads the Wiener banks at most one cycle in four and the
+  // sign table once a symbol, so a table access waits at most one cycle.
+  wire ctl_run = ctl_vec[CTL_RUN_LSB];
+  wire tbl_is_pn = (tbl_id == TBL_PN);
+  wire tbl_is_wiener = (tbl_id == TBL_WIENER);
+  reg tbl_ack_q;
+  reg tbl_hold_q;
+  reg tbl_pn_q;
+  reg [2:0] tbl_tap_q;
+
+  wire [CFG_WBANK_W-1:0] wbank0 = cfg_banks[CFG_WBANK_LSB+:CFG_WBANK_W];
+  wire [CFG_WBANK_W-1:0] wbank1 = cfg_banks[CFG_W+CFG_WBANK_LSB+:CFG_WBANK_W];
+  wire [CFG_WBANK_W-1:0] tbl_wbank = tbl_addr[10:8];
+  wire wbank_in_use = (tbl_wbank == wbank0) || (tbl_wbank == wbank0 + 1'b1)
+                    || (tbl_wbank == wbank1) || (tbl_wbank == wbank1 + 1'b1);
+
+  wire tbl_pn_go = tbl_req && tbl_is_pn && !tbl_ack_q && !tbl_hold_q && !pn_rd;
+  wire tbl_w_go = tbl_req && tbl_is_wiener && !tbl_ack_q && !tbl_hold_q && !eq_w_rd;
+  wire tbl_pn_write = tbl_pn_go && tbl_we && !ctl_run;
+  wire tbl_w_write = tbl_w_go && tbl_we && (!ctl_run || !wbank_in_use);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_ack_q  <= 1'b0;
+      tbl_hold_q <= 1'b0;
+      tbl_pn_q   <= 1'b0;
+      tbl_tap_q  <= 3'd0;
+    end else begin
+      tbl_ack_q <= tbl_pn_go || tbl_w_go;
+      if (tbl_pn_go || tbl_w_go) begin
+        tbl_pn_q  <= tbl_pn_go;
+        tbl_tap_q <= tbl_addr[2:0];
+      end
+      // a request that stays high after its ack is not served twice
+      if (tbl_ack_q) tbl_hold_q <= 1'b1;
+      else if (!tbl_req) tbl_hold_q <= 1'b0;
+    end
+  end
+
+  bol_ram_sp #(
+      .DEPTH(128),
+      .WIDTH(32)
+  ) u_pn (
+      .clk  (clk),
+      .ce   (pn_rd || tbl_pn_go),
+      .we   (tbl_pn_write),
+      .addr (tbl_pn_go ? tbl_addr[6:0] : pn_addr),
+      .wdata(tbl_wdata),
+      .rdata(pn_word)
+  );
+
+  genvar tap;
+  generate
+    for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_tap
+      wire tap_write = tbl_w_write && (tbl_addr[2:0] == tap);
+      bol_ram_sp #(
+          .DEPTH(256),
+          .WIDTH(16)
+      ) u_wiener (
+          .clk  (clk),
+          .ce   (eq_w_rd || (tbl_w_go && !tbl_we) || tap_write),
+          .we   (tap_write),
+          .addr (tbl_w_go ? tbl_addr[10:3] : eq_w_addr),
+          .wdata(tbl_wdata[15:0]),
+          .rdata(w_rdata[tap*16+:16])
+      );
+    end
+  endgenerate
+
+  wire [15:0] tbl_w_word = w_rdata[tbl_tap_q*16+:16];
+  wire [31:0] tbl_own_rdata = !tbl_ack_q ? 32'd0 : tbl_pn_q ? pn_word
+                            : {{16{tbl_w_word[15]}}, tbl_w_word};
+
+  assign tbl_ack   = tbl_ack_q | cls_tbl_ack;
+  assign tbl_rdata = tbl_own_rdata | cls_tbl_rdata;
+
+  // ==========================================================================
+  // Delay spread from the frequency correlation of data-symbol columns
+  // ==========================================================================
+  wire [STYPE_W-1:0] eq_stype = eq_tag[JT_STYPE_LSB+:STYPE_W];
+
+  bol_chest_spread u_spread (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (eq_start),
+      .enable     ((eq_stype == STYPE_DATA) || (eq_stype == STYPE_TDATA)),
+      .push       (col_push),
+      .push_re    (col_push_re),
+      .push_im    (col_push_im),
+      .push_last  (col_push_last),
+      .spread_stat(chest_stat)
+  );
+
+endmodule

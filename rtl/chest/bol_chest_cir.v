@@ -1,0 +1,277 @@
+// ============================================================================
+// bol_chest_cir.v : impulse-response job source from pilot columns
+// ============================================================================
+module bol_chest_cir #(
+    parameter PM_AW = 14
+) (
+    clk,
+    rst_n,
+    ch_id,
+    ctl_gen,
+    ctl_restart,
+    eq_start,
+    eq_done,
+    eq_cfg,
+    eq_tag,
+    eq_exp,
+    eq_index,
+    eq_low,
+    eq_high,
+    eq_p2_ok,
+    eq_fc_ok,
+    eq_cpe,
+    eq_woff,
+    meta_ring,
+    meta_p2,
+    meta_fc,
+    pm_busy,
+    pm_rd,
+    pm_rd_addr,
+    pm_rdata0,
+    pm_rdata1,
+    pm_rdata2,
+    cir_job_valid,
+    cir_job_ready,
+    cir_job_tag,
+    cl_ready,
+    cl_valid,
+    cl_re,
+    cl_im,
+    cir_pending,
+    cir_index,
+    cir_hold
+);
+
+  `include "bol_defs.vh"
+  `include "bol_regs.vh"
+
+  localparam IDX_W = SYM_W + 1;
+  localparam META_W = PH_W + WOFF_W + EXP_W;
+  localparam RING = 32;
+  localparam [3:0] MIN_LOG2 = 4'd9;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CH_W-1:0] ch_id;
+  input wire [GEN_W-1:0] ctl_gen;
+  input wire ctl_restart;
+  input wire eq_start;
+  input wire eq_done;
+  input wire [CFG_W-1:0] eq_cfg;
+  input wire [JT_W-1:0] eq_tag;
+  input signed [EXP_W-1:0] eq_exp;
+  input signed [IDX_W-1:0] eq_index;
+  input signed [IDX_W-1:0] eq_low;
+  input signed [IDX_W-1:0] eq_high;
+  input wire eq_p2_ok;
+  input wire eq_fc_ok;
+  input wire [PH_W-1:0] eq_cpe;
+  input wire [WOFF_W-1:0] eq_woff;
+  input wire [RING*META_W-1:0] meta_ring;
+  input wire [META_W-1:0] meta_p2;
+  input wire [META_W-1:0] meta_fc;
+
+  input wire pm_busy;
+  output wire pm_rd;
+  output wire [PM_AW-1:0] pm_rd_addr;
+  input wire [31:0] pm_rdata0;
+  input wire [31:0] pm_rdata1;
+  input wire [31:0] pm_rdata2;
+
+  output reg cir_job_valid;
+  input wire cir_job_ready;
+  output reg [JT_W-1:0] cir_job_tag;
+  input wire cl_ready;
+  output wire cl_valid;
+  output signed [FFT_W-1:0] cl_re;
+  output signed [FFT_W-1:0] cl_im;
+  output reg cir_pending;
+  output reg signed [IDX_W-1:0] cir_index;
+  output wire cir_hold;
+
+  // ==========================================================================
+  // Symbol taken for the impulse response
+  // ==========================================================================
+  // The first data symbol of the current generation that starts its pass
+  // while no job is pending is taken. Its pass parameters are kept and its
+  // columns are computed again once the pass is over, so a causal estimate
+  // is read as that symbol left it.
+  wire [STYPE_W-1:0] eq_stype = eq_tag[JT_STYPE_LSB+:STYPE_W];
+  wire eq_is_data = (eq_stype == STYPE_DATA) || (eq_stype == STYPE_TDATA);
+  // a symbol unloaded before a restart gives no impulse response
+  wire eq_current = (eq_tag[JT_GEN_LSB+:GEN_W] == ctl_gen);
+
+  reg taken_q;
+  reg running_q;
+  reg [CFG_W-1:0] cfg_q;
+  reg [JT_W-1:0] tag_q;
+  reg signed [EXP_W-1:0] exp_q;
+  reg signed [IDX_W-1:0] low_q;
+  reg signed [IDX_W-1:0] high_q;
+  reg p2_ok_q;
+  reg fc_ok_q;
+  reg [PH_W-1:0] cpe_q;
+  reg [WOFF_W-1:0] woff_q;
+  reg [15:0] sent_q;
+  reg [15:0] size_q;
+  reg columns_done_q;
+
+  // transform size: the least power of two with (K_total - 1) < 2^j Dx
+  wire [CFG_KTOT_W-1:0] ktot = eq_cfg[CFG_KTOT_LSB+:CFG_KTOT_W];
+  wire [CFG_DX_W-1:0] dx = eq_cfg[CFG_DX_LSB+:CFG_DX_W];
+  wire [CFG_KTOT_W-1:0] k_last = ktot - 1'b1;
+  reg [3:0] size_log2;
+  integer j;
+
+  always @(*) begin
+    size_log2 = 4'd15;
+    for (j = 15; j >= 0; j = j - 1) begin
+      if ({6'd0, k_last} < ({15'd0, dx} << j)) size_log2 = j[3:0];
+    end
+    if (size_log2 < MIN_LOG2) size_log2 = MIN_LOG2;
+  end
+
+  // The replay starts in the cycle the pass ends, so its column queue is
+  // cleared before the samples are offered.
+  wire replay_launch = taken_q && eq_done && !ctl_restart;
+  wire cl_fire = cl_valid && cl_ready;
+  wire last_beat = cl_fire && (sent_q == size_q - 1'b1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q       <= 1'b0;
+      running_q     <= 1'b0;
+      cir_pending   <= 1'b0;
+      cir_index     <= {IDX_W{1'b0}};
+      cir_job_valid <= 1'b0;
+      cir_job_tag   <= {JT_W{1'b0}};
+      cfg_q         <= {CFG_W{1'b0}};
+      tag_q         <= {JT_W{1'b0}};
+      exp_q         <= {EXP_W{1'b0}};
+      low_q         <= {IDX_W{1'b0}};
+      high_q        <= {IDX_W{1'b0}};
+      p2_ok_q       <= 1'b0;
+      fc_ok_q       <= 1'b0;
+      cpe_q         <= {PH_W{1'b0}};
+      woff_q        <= {WOFF_W{1'b0}};
+      sent_q        <= 16'd0;
+      size_q        <= 16'd0;
+    end else if (ctl_restart) begin
+      taken_q       <= 1'b0;
+      running_q     <= 1'b0;
+      cir_pending   <= 1'b0;
+      cir_job_valid <= 1'b0;
+    end else begin
+      if (eq_start && eq_is_data && eq_current && !cir_pending) begin
+        taken_q                          <= 1'b1;
+        cir_pending                      <= 1'b1;
+        cir_index                        <= eq_index;
+        cfg_q                            <= eq_cfg;
+        tag_q                            <= eq_tag;
+        exp_q                            <= eq_exp;
+        low_q                            <= eq_low;
+        high_q                           <= eq_high;
+        p2_ok_q                          <= eq_p2_ok;
+        fc_ok_q                          <= eq_fc_ok;
+        cpe_q                            <= eq_cpe;
+        woff_q                           <= eq_woff;
+        size_q                           <= 16'd1 << size_log2;
+        cir_job_tag                      <= eq_tag;
+        cir_job_tag[JT_CH_LSB+:CH_W]     <= ch_id;
+        cir_job_tag[JT_KIND_LSB+:KIND_W] <= KIND_CIR;
+        cir_job_tag[JT_LOG2_LSB+:4]      <= size_log2;
+        cir_job_tag[JT_GEN_LSB+:GEN_W]   <= ctl_gen;
+        cir_job_tag[JT_BIN0_LSB+:16]     <= 16'd0;
+        cir_job_tag[JT_NOUT_LSB+:16]     <= 16'd1 << size_log2;
+        cir_job_tag[JT_K0_LSB+:K_W]      <= {K_W{1'b0}};
+      end
+      if (replay_launch) begin
+        taken_q       <= 1'b0;
+        running_q     <= 1'b1;
+        cir_job_valid <= 1'b1;
+        sent_q        <= 16'd0;
+      end
+      if (cir_job_valid && cir_job_ready) cir_job_valid <= 1'b0;
+      if (cl_fire) sent_q <= sent_q + 16'd1;
+      if (last_beat) begin
+        running_q   <= 1'b0;
+        cir_pending <= 1'b0;
+      end
+    end
+  end
+
+  // the next causal pass waits, because it would change the estimates read here
+  assign cir_hold = cir_pending && cfg_q[CFG_CAUSAL_LSB];
+
+  // ==========================================================================
+  // Column replay and zero padding
+  // ==========================================================================
+  wire col_valid;
+  wire col_pop;
+  wire signed [15:0] col_re;
+  wire signed [15:0] col_im;
+  wire col_last;
+
+  // Only the column queue of the replay is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire col_push;
+  wire signed [15:0] col_push_re;
+  wire signed [15:0] col_push_im;
+  wire col_push_last;
+  wire wb_we;
+  wire [PM_AW-1:0] wb_addr;
+  wire [31:0] wb_wdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bol_chest_col #(
+      .PM_AW(PM_AW)
+  ) u_replay (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .eq_start     (replay_launch),
+      .replay       (1'b1),
+      .eq_cfg       (cfg_q),
+      .eq_tag       (tag_q),
+      .eq_exp       (exp_q),
+      .eq_index     (cir_index),
+      .eq_low       (low_q),
+      .eq_high      (high_q),
+      .eq_p2_ok     (p2_ok_q),
+      .eq_fc_ok     (fc_ok_q),
+      .eq_cpe       (cpe_q),
+      .eq_woff      (woff_q),
+      .meta_ring    (meta_ring),
+      .meta_p2      (meta_p2),
+      .meta_fc      (meta_fc),
+      .pm_busy      (pm_busy),
+      .pm_rd        (pm_rd),
+      .pm_rd_addr   (pm_rd_addr),
+      .pm_rdata0    (pm_rdata0),
+      .pm_rdata1    (pm_rdata1),
+      .pm_rdata2    (pm_rdata2),
+      .col_valid    (col_valid),
+      .col_pop      (col_pop),
+      .col_re       (col_re),
+      .col_im       (col_im),
+      .col_last     (col_last),
+      .col_push     (col_push),
+      .col_push_re  (col_push_re),
+      .col_push_im  (col_push_im),
+      .col_push_last(col_push_last),
+      .wb_we        (wb_we),
+      .wb_addr      (wb_addr),
+      .wb_wdata     (wb_wdata)
+  );
+
+  assign cl_valid = running_q && (columns_done_q || col_valid);
+  assign cl_re = columns_done_q ? {FFT_W{1'b0}} : col_re;
+  assign cl_im = columns_done_q ? {FFT_W{1'b0}} : col_im;
+  assign col_pop = cl_fire && !columns_done_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) columns_done_q <= 1'b0;
+    else if (ctl_restart || replay_launch) columns_done_q <= 1'b0;
+    else if (col_pop && col_last) columns_done_q <= 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,428 @@
+// ============================================================================
+// bol_chest_eq.v : equalization pass, Wiener interpolation and output
+// ============================================================================
+module bol_chest_eq #(
+    parameter DD_AW = 15,
+    parameter PM_AW = 14
+) (
+    clk,
+    rst_n,
+    eq_start,
+    eq_cfg,
+    eq_tag,
+    eq_exp,
+    eq_idle,
+    eq_done,
+    col_valid,
+    col_pop,
+    col_re,
+    col_im,
+    col_last,
+    dd_rd,
+    dd_rd_addr,
+    dd_rdata,
+    w_rd,
+    w_rd_addr,
+    w_rdata,
+    pe_we,
+    pe_bank,
+    pe_addr,
+    pe_wdata,
+    ce_valid,
+    ce_ready,
+    ce_cell_re,
+    ce_cell_im,
+    ce_h_re,
+    ce_h_im,
+    ce_h2_re,
+    ce_h2_im,
+    ce_exp_cell,
+    ce_exp_h,
+    ce_cls,
+    ce_ref,
+    ce_k,
+    ce_first,
+    ce_last,
+    ce_tag
+);
+
+  `include "bol_defs.vh"
+  `include "bol_regs.vh"
+
+  localparam DD_W = 36;
+  localparam TAPS = 8;
+  localparam OUT_DEPTH = 8;
+  localparam OUT_AW = 3;
+  localparam ACC_W = 36;
+  localparam OUT_W = K_W + 2 + CLS_W + 16 + 4 * FFT_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire eq_start;
+  // only some fields of the configuration vector are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [CFG_W-1:0] eq_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [JT_W-1:0] eq_tag;
+  input signed [EXP_W-1:0] eq_exp;
+  output wire eq_idle;
+  output reg eq_done;
+
+  input wire col_valid;
+  output wire col_pop;
+  input signed [15:0] col_re;
+  input signed [15:0] col_im;
+  input wire col_last;
+
+  output wire dd_rd;
+  output wire [DD_AW-1:0] dd_rd_addr;
+  input wire [DD_W-1:0] dd_rdata;
+
+  output wire w_rd;
+  output wire [7:0] w_rd_addr;
+  input wire [TAPS*16-1:0] w_rdata;
+
+  output reg pe_we;
+  output reg pe_bank;
+  output reg [PM_AW-1:0] pe_addr;
+  output reg [31:0] pe_wdata;
+
+  output wire ce_valid;
+  input wire ce_ready;
+  output signed [FFT_W-1:0] ce_cell_re;
+  output signed [FFT_W-1:0] ce_cell_im;
+  output signed [FFT_W-1:0] ce_h_re;
+  output signed [FFT_W-1:0] ce_h_im;
+  output signed [FFT_W-1:0] ce_h2_re;
+  output signed [FFT_W-1:0] ce_h2_im;
+  output signed [EXP_W-1:0] ce_exp_cell;
+  output signed [EXP_W-1:0] ce_exp_h;
+  output wire [CLS_W-1:0] ce_cls;
+  output signed [FFT_W-1:0] ce_ref;
+  output signed [K_W-1:0] ce_k;
+  output wire ce_first;
+  output wire ce_last;
+  output wire [JT_W-1:0] ce_tag;
+
+  // ==========================================================================
+  // Symbol fields
+  // ==========================================================================
+  wire [STYPE_W-1:0] eq_stype = eq_tag[JT_STYPE_LSB+:STYPE_W];
+  wire is_p2 = (eq_stype == STYPE_P2);
+  wire is_fc = (eq_stype == STYPE_FC);
+  wire [CFG_DX_W-1:0] dx = eq_cfg[CFG_DX_LSB+:CFG_DX_W];
+  wire [CFG_DX_W-1:0] spacing = is_p2
+      ? {{(CFG_DX_W - CFG_P2DX_W) {1'b0}}, eq_cfg[CFG_P2DX_LSB+:CFG_P2DX_W]} : dx;
+  wire [CFG_KTOT_W-1:0] ktot = eq_cfg[CFG_KTOT_LSB+:CFG_KTOT_W];
+  // P2 symbols take the bank above the configured one, because their pilots
+  // are P2DX apart rather than Dx.
+  wire [CFG_WBANK_W-1:0] wbank = eq_cfg[CFG_WBANK_LSB+:CFG_WBANK_W] + {2'b00, is_p2};
+
+  // ==========================================================================
+  // Carrier walk
+  // ==========================================================================
+  reg run_q;
+  reg [CFG_KTOT_W-1:0] carrier_q;
+  reg [CFG_DX_W-1:0] phase_q;
+  reg [CFG_DX_W-1:0] dx_phase_q;
+  reg [PM_AW-1:0] dx_col_q;
+  reg [1:0] gap_q;
+  reg [2:0] shift_pend_q;
+  reg fill_first_q;
+  reg exhausted_q;
+  reg [1:0] inflight_q;
+  reg [OUT_AW:0] out_count_q;
+  reg [6:0] pipe_q;
+
+  wire credit_ok = ({1'b0, inflight_q} + out_count_q) < OUT_DEPTH;
+  wire issue = run_q && (shift_pend_q == 3'd0) && (gap_q == 2'd0) && credit_ok;
+  wire last_carrier = (carrier_q == ktot - 1'b1);
+  wire phase_wrap = (phase_q == spacing - 1'b1);
+  wire dx_wrap = (dx_phase_q == dx - 1'b1);
+
+  assign dd_rd = issue;
+  assign dd_rd_addr = carrier_q[DD_AW-1:0];
+  assign w_rd = issue;
+  assign w_rd_addr = {wbank, phase_q[4:0]};
+
+  // window shift: pop a column, or repeat the top one past the band edge
+  wire shift_step = (shift_pend_q != 3'd0) && (exhausted_q || col_valid);
+  assign col_pop = shift_step && !exhausted_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q        <= 1'b0;
+      carrier_q    <= {CFG_KTOT_W{1'b0}};
+      phase_q      <= {CFG_DX_W{1'b0}};
+      dx_phase_q   <= {CFG_DX_W{1'b0}};
+      dx_col_q     <= {PM_AW{1'b0}};
+      gap_q        <= 2'd0;
+      shift_pend_q <= 3'd0;
+      fill_first_q <= 1'b0;
+      exhausted_q  <= 1'b0;
+    end else if (eq_start) begin
+      run_q        <= 1'b1;
+      carrier_q    <= {CFG_KTOT_W{1'b0}};
+      phase_q      <= {CFG_DX_W{1'b0}};
+      dx_phase_q   <= {CFG_DX_W{1'b0}};
+      dx_col_q     <= {PM_AW{1'b0}};
+      gap_q        <= 2'd0;
+      shift_pend_q <= 3'd5;
+      fill_first_q <= 1'b1;
+      exhausted_q  <= 1'b0;
+    end else begin
+      if (gap_q != 2'd0) gap_q <= gap_q - 2'd1;
+      if (shift_step) begin
+        fill_first_q <= 1'b0;
+        if (col_pop && col_last) exhausted_q <= 1'b1;
+      end
+      if (issue) begin
+        gap_q      <= 2'd3;
+        run_q      <= !last_carrier;
+        carrier_q  <= carrier_q + 1'b1;
+        phase_q    <= phase_wrap ? {CFG_DX_W{1'b0}} : phase_q + 1'b1;
+        dx_phase_q <= dx_wrap ? {CFG_DX_W{1'b0}} : dx_phase_q + 1'b1;
+        dx_col_q   <= dx_wrap ? dx_col_q + 1'b1 : dx_col_q;
+      end
+      shift_pend_q <= shift_pend_q - {2'b00, shift_step} + {2'b00, issue && phase_wrap && !last_carrier};
+    end
+  end
+
+  // ==========================================================================
+  // Estimate window, columns j-3 to j+4 around the column j at or below k
+  // ==========================================================================
+  reg signed [15:0] win_re[0:TAPS-1];
+  reg signed [15:0] win_im[0:TAPS-1];
+  integer tap;
+
+  always @(posedge clk) begin
+    if (shift_step) begin
+      for (tap = 0; tap < TAPS - 1; tap = tap + 1) begin
+        win_re[tap] <= fill_first_q ? col_re : win_re[tap+1];
+        win_im[tap] <= fill_first_q ? col_im : win_im[tap+1];
+      end
+      win_re[TAPS-1] <= exhausted_q ? win_re[TAPS-1] : col_re;
+      win_im[TAPS-1] <= exhausted_q ? win_im[TAPS-1] : col_im;
+    end
+  end
+
+  // ==========================================================================
+  // Capture: cell, coefficients and window
+  // ==========================================================================
+  reg signed [15:0] op_re[0:TAPS-1];
+  reg signed [15:0] op_im[0:TAPS-1];
+  reg signed [15:0] op_coef[0:TAPS-1];
+  reg [DD_W-1:0] cell_c;
+  reg [CFG_KTOT_W-1:0] carrier_i;
+  reg last_i;
+  reg estimate_i;
+  reg [PM_AW-1:0] estimate_addr_i;
+  reg [CFG_KTOT_W-1:0] carrier_c;
+  reg last_c;
+  reg estimate_c;
+  reg [PM_AW-1:0] estimate_addr_c;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_q          <= 7'd0;
+      carrier_i       <= {CFG_KTOT_W{1'b0}};
+      last_i          <= 1'b0;
+      estimate_i      <= 1'b0;
+      estimate_addr_i <= {PM_AW{1'b0}};
+      carrier_c       <= {CFG_KTOT_W{1'b0}};
+      last_c          <= 1'b0;
+      estimate_c      <= 1'b0;
+      estimate_addr_c <= {PM_AW{1'b0}};
+      cell_c          <= {DD_W{1'b0}};
+    end else begin
+      pipe_q <= {pipe_q[5:0], issue};
+      if (issue) begin
+        carrier_i       <= carrier_q;
+        last_i          <= last_carrier;
+        estimate_i      <= is_p2 && (dx_phase_q == {CFG_DX_W{1'b0}});
+        estimate_addr_i <= dx_col_q;
+      end
+      if (pipe_q[0]) cell_c <= dd_rdata;
+      if (pipe_q[3]) begin
+        carrier_c       <= carrier_i;
+        last_c          <= last_i;
+        estimate_c      <= estimate_i;
+        estimate_addr_c <= estimate_addr_i;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pipe_q[0]) begin
+      for (tap = 0; tap < TAPS; tap = tap + 1) begin
+        op_re[tap]   <= win_re[tap];
+        op_im[tap]   <= win_im[tap];
+        op_coef[tap] <= $signed(w_rdata[tap*16+:16]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Multiply-accumulate, two taps a cycle
+  // ==========================================================================
+  reg [1:0] step;
+  always @(*) begin
+    case (pipe_q[4:1])
+      4'b0010: step = 2'd1;
+      4'b0100: step = 2'd2;
+      4'b1000: step = 2'd3;
+      default: step = 2'd0;
+    endcase
+  end
+
+  wire mac_on = |pipe_q[4:1];
+  reg signed [31:0] prod_re0;
+  reg signed [31:0] prod_im0;
+  reg signed [31:0] prod_re1;
+  reg signed [31:0] prod_im1;
+  reg signed [ACC_W-1:0] acc_re;
+  reg signed [ACC_W-1:0] acc_im;
+  reg [DD_W-1:0] cell_m;
+  wire signed [ACC_W-1:0] pair_re = {{(ACC_W - 32) {prod_re0[31]}}, prod_re0}
+                                  + {{(ACC_W - 32) {prod_re1[31]}}, prod_re1};
+  wire signed [ACC_W-1:0] pair_im = {{(ACC_W - 32) {prod_im0[31]}}, prod_im0}
+                                  + {{(ACC_W - 32) {prod_im1[31]}}, prod_im1};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prod_re0 <= 32'sd0;
+      prod_im0 <= 32'sd0;
+      prod_re1 <= 32'sd0;
+      prod_im1 <= 32'sd0;
+      acc_re   <= {ACC_W{1'b0}};
+      acc_im   <= {ACC_W{1'b0}};
+      cell_m   <= {DD_W{1'b0}};
+    end else begin
+      if (mac_on) begin
+        prod_re0 <= op_coef[{step, 1'b0}] * op_re[{step, 1'b0}];
+        prod_im0 <= op_coef[{step, 1'b0}] * op_im[{step, 1'b0}];
+        prod_re1 <= op_coef[{step, 1'b1}] * op_re[{step, 1'b1}];
+        prod_im1 <= op_coef[{step, 1'b1}] * op_im[{step, 1'b1}];
+      end
+      if (pipe_q[2]) begin
+        acc_re <= pair_re;
+        acc_im <= pair_im;
+      end else if (pipe_q[3] || pipe_q[4] || pipe_q[5]) begin
+        acc_re <= acc_re + pair_re;
+        acc_im <= acc_im + pair_im;
+      end
+      if (pipe_q[4]) cell_m <= cell_c;
+    end
+  end
+
+  // ==========================================================================
+  // Round, reference value and output queue
+  // ==========================================================================
+  function signed [15:0] round_q14;
+    input signed [ACC_W-1:0] value;
+    reg signed [ACC_W-1:0] scaled;
+    begin
+      scaled = (value + 36'sd8192) >>> 14;
+      if (scaled > 32767) round_q14 = 16'sd32767;
+      else if (scaled < -32768) round_q14 = -16'sd32768;
+      else round_q14 = scaled[15:0];
+    end
+  endfunction
+
+  wire [CLS_W-1:0] cell_cls = cell_m[34:32];
+  wire cell_sign = cell_m[35];
+  reg [CFG_AMP_W-1:0] amp;
+  reg is_pilot;
+
+  always @(*) begin
+    is_pilot = 1'b1;
+    case (cell_cls)
+      CLS_SP:  amp = eq_cfg[CFG_ASP_LSB+:CFG_AMP_W];
+      CLS_CP:  amp = eq_cfg[CFG_ACP_LSB+:CFG_AMP_W];
+      CLS_P2P: amp = is_fc ? eq_cfg[CFG_AFC_LSB+:CFG_AMP_W] : eq_cfg[CFG_AP2_LSB+:CFG_AMP_W];
+      default: begin
+        amp      = {CFG_AMP_W{1'b0}};
+        is_pilot = 1'b0;
+      end
+    endcase
+  end
+
+  wire signed [15:0] amp_clip = amp[15] ? 16'sd32767 : $signed(amp);
+  wire signed [15:0] ref_value = !is_pilot ? 16'sd0 : cell_sign ? -amp_clip : amp_clip;
+  wire signed [15:0] h_re = round_q14(acc_re);
+  wire signed [15:0] h_im = round_q14(acc_im);
+
+  reg [OUT_W-1:0] out_q[0:OUT_DEPTH-1];
+  reg [OUT_AW-1:0] out_wr_q;
+  reg [OUT_AW-1:0] out_rd_q;
+  wire out_push = pipe_q[6];
+  wire out_pop = ce_valid && ce_ready;
+  wire [K_W-1:0] out_k = {{(K_W - CFG_KTOT_W) {1'b0}}, carrier_c};
+
+  always @(posedge clk) begin
+    if (out_push) begin
+      out_q[out_wr_q] <= {
+        out_k,
+        carrier_c == {CFG_KTOT_W{1'b0}},
+        last_c,
+        cell_cls,
+        ref_value,
+        h_im,
+        h_re,
+        cell_m[31:16],
+        cell_m[15:0]
+      };
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_wr_q    <= {OUT_AW{1'b0}};
+      out_rd_q    <= {OUT_AW{1'b0}};
+      out_count_q <= {(OUT_AW + 1) {1'b0}};
+      inflight_q  <= 2'd0;
+      eq_done     <= 1'b0;
+      pe_we       <= 1'b0;
+      pe_bank     <= 1'b0;
+      pe_addr     <= {PM_AW{1'b0}};
+      pe_wdata    <= 32'd0;
+    end else begin
+      if (out_push) out_wr_q <= out_wr_q + 1'b1;
+      if (out_pop) out_rd_q <= out_rd_q + 1'b1;
+      out_count_q <= out_count_q + {{OUT_AW{1'b0}}, out_push} - {{OUT_AW{1'b0}}, out_pop};
+      inflight_q  <= inflight_q + {1'b0, issue} - {1'b0, out_push};
+      eq_done     <= out_push && last_c;
+      pe_we       <= out_push && estimate_c;
+      if (out_push && estimate_c) begin
+        pe_addr  <= estimate_addr_c;
+        // the P2 estimate seeds the recursive estimate in causal mode
+        pe_bank  <= !eq_cfg[CFG_CAUSAL_LSB];
+        pe_wdata <= {h_im, h_re};
+      end
+    end
+  end
+
+  assign eq_idle = !run_q && (inflight_q == 2'd0) && (out_count_q == 0) && !eq_done && !eq_start;
+
+  // ==========================================================================
+  // Output port
+  // ==========================================================================
+  wire [OUT_W-1:0] head = out_q[out_rd_q];
+
+  assign ce_valid    = (out_count_q != 0);
+  assign ce_cell_re  = head[15:0];
+  assign ce_cell_im  = head[31:16];
+  assign ce_h_re     = head[47:32];
+  assign ce_h_im     = head[63:48];
+  assign ce_ref      = head[79:64];
+  assign ce_cls      = head[80+:CLS_W];
+  assign ce_last     = head[80+CLS_W];
+  assign ce_first    = head[81+CLS_W];
+  assign ce_k        = head[82+CLS_W+:K_W];
+  assign ce_h2_re    = {FFT_W{1'b0}};
+  assign ce_h2_im    = {FFT_W{1'b0}};
+  assign ce_exp_cell = eq_exp;
+  assign ce_exp_h    = eq_exp;
+  assign ce_tag      = eq_tag;
+
+endmodule

@@ -1,0 +1,131 @@
+// ============================================================================
+// bol_chest_spread.v : frequency correlation of the column estimates
+// ============================================================================
+module bol_chest_spread (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               start,
+    input  wire               enable,
+    input  wire               push,
+    input  wire signed [15:0] push_re,
+    input  wire signed [15:0] push_im,
+    input  wire               push_last,
+    output reg         [63:0] spread_stat
+);
+
+  // --------------------------------------------------------------------------
+  // Fields of the status word
+  // --------------------------------------------------------------------------
+  localparam ACC_W = 48;
+  localparam POWER_W = 20;
+  localparam CORR_W = 22;
+
+  reg               active_q;
+  reg               have_prev_q;
+  reg signed [15:0] prev_re_q;
+  reg signed [15:0] prev_im_q;
+
+  // --------------------------------------------------------------------------
+  // Products of adjacent columns
+  // --------------------------------------------------------------------------
+  reg               prod_valid_q;
+  reg               prod_last_q;
+  reg signed [31:0] re_re_q;
+  reg signed [31:0] im_im_q;
+  reg signed [31:0] re_prev_re_q;
+  reg signed [31:0] im_prev_im_q;
+  reg signed [31:0] im_prev_re_q;
+  reg signed [31:0] re_prev_im_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q     <= 1'b0;
+      have_prev_q  <= 1'b0;
+      prev_re_q    <= 16'sd0;
+      prev_im_q    <= 16'sd0;
+      prod_valid_q <= 1'b0;
+      prod_last_q  <= 1'b0;
+      re_re_q      <= 32'sd0;
+      im_im_q      <= 32'sd0;
+      re_prev_re_q <= 32'sd0;
+      im_prev_im_q <= 32'sd0;
+      im_prev_re_q <= 32'sd0;
+      re_prev_im_q <= 32'sd0;
+    end else begin
+      if (start) begin
+        active_q    <= enable;
+        have_prev_q <= 1'b0;
+      end else if (push && push_last) begin
+        active_q <= 1'b0;
+      end
+      prod_valid_q <= active_q && push && have_prev_q;
+      prod_last_q  <= active_q && push && push_last;
+      if (active_q && push) begin
+        have_prev_q  <= 1'b1;
+        prev_re_q    <= push_re;
+        prev_im_q    <= push_im;
+        re_re_q      <= push_re * push_re;
+        im_im_q      <= push_im * push_im;
+        re_prev_re_q <= push_re * prev_re_q;
+        im_prev_im_q <= push_im * prev_im_q;
+        im_prev_re_q <= push_im * prev_re_q;
+        re_prev_im_q <= push_re * prev_im_q;
+      end
+    end
+  end
+
+  function signed [ACC_W-1:0] widen;
+    input signed [31:0] value;
+    begin
+      widen = {{(ACC_W - 32) {value[31]}}, value};
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Sums over the symbol and normalization
+  // --------------------------------------------------------------------------
+  // The three sums are shifted right together, one bit a cycle, until the
+  // power fits its field; the ratio of the sums is what the host reads.
+  reg signed [ACC_W-1:0] power_sum_q;
+  reg signed [ACC_W-1:0] corr_re_sum_q;
+  reg signed [ACC_W-1:0] corr_im_sum_q;
+  reg                    normalize_q;
+
+  wire                   power_fits = (power_sum_q >>> POWER_W) == 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_sum_q   <= {ACC_W{1'b0}};
+      corr_re_sum_q <= {ACC_W{1'b0}};
+      corr_im_sum_q <= {ACC_W{1'b0}};
+      normalize_q   <= 1'b0;
+      spread_stat   <= 64'd0;
+    end else begin
+      if (start) begin
+        power_sum_q   <= {ACC_W{1'b0}};
+        corr_re_sum_q <= {ACC_W{1'b0}};
+        corr_im_sum_q <= {ACC_W{1'b0}};
+        normalize_q   <= 1'b0;
+      end else if (normalize_q) begin
+        if (power_fits) begin
+          normalize_q <= 1'b0;
+          spread_stat <= {
+            power_sum_q[POWER_W-1:0], corr_re_sum_q[CORR_W-1:0], corr_im_sum_q[CORR_W-1:0]
+          };
+        end else begin
+          power_sum_q   <= power_sum_q >>> 1;
+          corr_re_sum_q <= corr_re_sum_q >>> 1;
+          corr_im_sum_q <= corr_im_sum_q >>> 1;
+        end
+      end else begin
+        if (prod_valid_q) begin
+          power_sum_q   <= power_sum_q + widen(re_re_q) + widen(im_im_q);
+          corr_re_sum_q <= corr_re_sum_q + widen(re_prev_re_q) + widen(im_prev_im_q);
+          corr_im_sum_q <= corr_im_sum_q + widen(im_prev_re_q) - widen(re_prev_im_q);
+        end
+        if (prod_last_q) normalize_q <= 1'b1;
+      end
+    end
+  end
+
+endmodule
