@@ -73,20 +73,37 @@ module bol_ram_sp #(
         end
       end
 
+      // row select as an AND-OR mux, so a row count that is not a power of
+      // two leaves no out-of-range read
       // Pad bits of the last macro column are never read
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [N_COL*M_WIDTH-1:0] rdata_row = row_data[row_q];
+      reg [N_COL*M_WIDTH-1:0] rdata_row;
       /* verilator lint_on UNUSEDSIGNAL */
+      integer sel;
+
+      always @(*) begin
+        rdata_row = {N_COL * M_WIDTH{1'b0}};
+        for (sel = 0; sel < N_ROW; sel = sel + 1) begin
+          if (row_q == sel[ROW_W-1:0]) rdata_row = rdata_row | row_data[sel];
+        end
+      end
+
       assign rdata = rdata_row[WIDTH-1:0];
 
     end else begin : g_flops
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_q;
 
+      // A depth that is not a power of two reads zero past its end.
+      wire in_range = ({1'b0, addr} < DEPTH[AW:0]);
+
       always @(posedge clk) begin
         if (ce) begin
-          if (we) mem[addr] <= wdata;
-          else rdata_q <= mem[addr];
+          if (we) begin
+            if (in_range) mem[addr] <= wdata;
+          end else begin
+            rdata_q <= in_range ? mem[addr] : {WIDTH{1'b0}};
+          end
         end
       end
 

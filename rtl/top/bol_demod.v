@@ -212,9 +212,13 @@ module bol_demod #(
 
       // guard and windows
       wire                        gi_found_valid;
+      // The guard result reaches software through the unit status words, so
+      // these outputs have no consumer at the top.
+      /* verilator lint_off UNUSEDSIGNAL */
       wire        [ GI_LEN_W-1:0] gi_found_len;
       wire        [          3:0] gi_found_log2;
       wire        [   SIDX_W-1:0] gi_found_sidx;
+      /* verilator lint_on UNUSEDSIGNAL */
       wire                        gi_ev_p1_miss;
       wire                        gi_ev_fef;
 
@@ -223,7 +227,11 @@ module bol_demod #(
       wire signed [TRK_FRQ_W-1:0] trk_tim;
       wire                        trk_cp_valid;
       wire                        trk_cp_ok;
+      // The CP offset is corrected inside the tracking unit and reported in
+      // its status word.
+      /* verilator lint_off UNUSEDSIGNAL */
       wire signed [          7:0] trk_cp_off;
+      /* verilator lint_on UNUSEDSIGNAL */
       wire                        trk_cpe_valid;
       wire signed [     PH_W-1:0] trk_cpe;
       wire        [     JT_W-1:0] trk_cpe_tag;
