@@ -1,0 +1,313 @@
+==========================
+bol_trk Tracking
+==========================
+
+1 Function
+==========
+
+``bol_trk`` watches the unload bus for the data symbols of its channel and
+works from the continual pilots (CPs). It checks the integer carrier offset
+against the CP power pattern, measures the symbol-to-symbol common phase
+(CPE) and the timing slope from the CP products with the previous symbol, and
+closes a frequency-locked loop and a sampling loop onto the derotator and the
+Farrow accumulator. ``trk_cpe`` is the running sum of the CPE steps since the
+last restart, so the phase rotation between two symbols' observations is the
+difference of their ``trk_cpe`` values plus ``2 pi k D / N`` for a window move
+of ``D`` samples. From the impulse-response jobs of ``bol_chest`` the unit
+finds the first path and requests an absolute window offset.
+
+2 Ports
+=======
+
+The ports are listed below.
+
+=====================  ======  ======  ================================================
+Port                   Dir     Width   Meaning
+=====================  ======  ======  ================================================
+``ch_id``              in      2       channel of this instance
+``ctl_vec``            in      1024    loop gains, ``CTL_CPRNG``, ``CTL_CPDIST``,
+                                       ``CTL_CPCOL``, ``CTL_P1SP``, ``CTL_NOMT``,
+                                       ``CTL_WADV``
+``cfg_banks``          in      768     ``CFG_KTOT``, ``CFG_LOG2``, ``CFG_DX`` of the
+                                       symbol's bank
+``ctl_restart``        in      1       clears loops, CPE sum, CP sweep and history
+``ctl_gen``            in      2       beats of another generation are ignored
+``ctl_cp_en``          in      1       CP check runs and may correct
+``ctl_trk_en``         in      1       loop integrators update, window requests
+``ctl_trk_freeze``     in      1       loops, CP correction and window requests held
+``tbl_*``              in/out          snoops ``TBL_CFLAG`` and ``TBL_PN`` writes,
+                                       never acks
+``fo_*``               in              unload bus
+``trk_frq``            out     32      carrier correction, LSB of the 48-bit word
+``trk_tim``            out     32      Farrow step correction, LSB of Q4.44
+``trk_cp_valid``       out     1       pulse, a CP sweep finished
+``trk_cp_ok``          out     1       the best offset stands out, with the pulse
+``trk_cp_off``         out     8       best integer offset in carriers, signed
+``trk_cpe_valid``      out     1       pulse, a symbol's CPE is ready
+``trk_cpe``            out     16      CPE sum, 2 pi = 2^16
+``trk_cpe_tag``        out     184     job tag of that symbol
+``trk_win_valid``      out     1       pulse, a window offset request
+``trk_win_off``        out     16      absolute window offset in samples, signed
+``trk_collapse``       out     1       level, CP correlation collapsed
+``trk_stat``           out     64      status word, section 6
+=====================  ======  ======  ================================================
+
+3 Algorithm and Pipeline
+========================
+
+3.1 Beats and CP positions
+--------------------------
+
+A beat is taken when ``fo_valid`` is high and the tag names this channel,
+``KIND_DATA`` and the current generation, for P2, data, FC and DVB-T symbols.
+Bins arrive with labels ``-R`` to ``K_total - 1 + R`` with
+``R = CTL_CPRNG`` (limited to 64).
+
+The CP positions come from the unit's own bitmap, one bit a carrier, written
+from the CP bits of every ``TBL_CFLAG`` write on the bus. The shared carrier
+classifier is not used, because it reports a scattered or P2 pilot in place of
+a CP that falls on one, so its CP set changes from symbol to symbol, while the
+products and the CP memory need the fixed set. The bitmap is a ``bol_ram_sp``
+of ``2^(MAX_FFT_LOG2 - 3)`` by 8 bits, read at every beat at label ``k + R``.
+A 129-bit shift register then holds the CP bits of labels ``k + R`` down to
+``k - R`` for the beat in stage s3. The frame pilot signs are a 128 by 32-bit
+copy of ``TBL_PN``, read once per symbol, and a sign change between two
+symbols adds pi to the CPE step (DVB-T symbols have no frame sign).
+
+3.2 CP integer check
+--------------------
+
+For candidate offset ``d`` the metric is the sum of the bin power
+``(re^2 + im^2) / 2^16`` over the labels ``p + d`` of every CP ``p``. Sixteen
+candidates are accumulated per symbol, so a sweep of ``2R + 1`` candidates
+takes ``ceil((2R + 1) / 16)`` symbols (9 at ``R = 64``). At the end of a
+symbol the sixteen sums and the symbol's total power are shifted so that the
+total fits 18 bits, and the candidates are compared one every three cycles by
+cross products (``m_d E_best`` against ``m_best E_d``), which compares
+metrics normalized to their own symbol's power without a divide. The best and
+second best are kept over the sweep. ``trk_cp_ok`` requires the best to
+exceed 9/8 of the second best. When the result is ok, non-zero, ``ctl_cp_en``
+is high and the loops are not frozen, ``offset * CTL_P1SP >> (log2 N - 10)``
+is added to the frequency integrator, the CP history is dropped and the next
+sweep starts after four symbols.
+
+3.3 CP products
+---------------
+
+Each CP value is written to one of two CP memories (``bol_ram_sp``,
+``2^(MAX_FFT_LOG2 - 5)`` by 32 bits, alternating by symbol) while the previous
+symbol's value of the same CP is read from the other, so the two never share a
+port. ``Z = Y conj(Y_prev)`` is rounded to 22 bits after a shift of 10 and
+derotated by ``exp(-j k W)``, where ``W`` (2 pi = 2^32 per carrier) is the
+window move ``(D - D_prev) 2^(32 - log2 N)`` plus the slope predicted from
+the last consecutive symbol. The angle comes from a quarter-wave table of
+4,096 steps a turn. The derotated products give:
+
+* ``S``, their sum;
+* the slope sum ``C``: each product times the conjugate of the sum of the
+  previous block of ``CTL_CPDIST`` carriers (block sums shifted by 4 and
+  saturated to 18 bits), so ``arg C`` is the slope over ``CTL_CPDIST``
+  carriers;
+* the sum and the count of CP carrier indices;
+* the CP power ``sum(|Y|^2 + |Y_prev|^2) / 2^11``.
+
+The products need a previous symbol of the same ``K_total`` and FFT size
+since the last restart or integer correction.
+
+3.4 Symbol estimates
+--------------------
+
+After the last beat a sequencer with one serial CORDIC (18 iterations), one
+serial divider and one serial 16 by 48-bit multiplier computes, in about 234
+cycles (400 at most, asserted):
+
+* the residual slope ``e = arg(C) / CTL_CPDIST``;
+* the centroid ``c`` of the CP indices;
+* the CPE step at carrier 0, ``phi = arg(S) - e c`` (plus pi on a sign
+  change), so ``trk_cpe`` follows the convention of a phase referred to
+  carrier 0;
+* the correlation ``rho = |S| / (CP power)``, U0.8;
+* the total slope ``W + e`` and the drift ``W + e - window move``, which is the
+  prediction for the next symbol when the two symbols are consecutive (the
+  prediction is limited to about 100 ppm);
+* the phase step at the band centre ``theta = phi + kc (W + e)``,
+  ``kc = (K_total - 1) / 2``, which is the carrier frequency error free of
+  the timing slope.
+
+A symbol without valid products gives a zero step. ``trk_cpe_valid`` then
+pulses with the new sum and the symbol's tag. With ``CTL_CPDIST`` near 255 the
+slope over one block stays unambiguous up to about 64 samples of drift a
+symbol at 32K, far beyond the 1.88 samples of 50 ppm.
+
+3.5 Loops
+---------
+
+Both loops are proportional-integral on a per-symbol error, updated only for
+consecutive symbols with valid products while ``ctl_trk_en`` is high and
+``ctl_trk_freeze`` low. The frequency error is
+``e_f = theta * CTL_P1SP >> (log2 N - 10) / 2^16`` (carrier spacings times the
+spacing word, the guard-interval factor ``N / (N + N_G)`` left in the gain),
+and the timing error is ``e_t = -(drift / 16) * CTL_NOMT / 2^28`` (the
+relative rate error times the nominal step).
+
+::
+
+    I_f <- I_f + (e_f >>> CTL_FLL_KI)        trk_frq = sat32(I_f + (e_f >>> CTL_FLL_KP))
+    I_t <- I_t + (e_t >>> CTL_SCO_KI)        trk_tim = sat32(I_t + (e_t >>> CTL_SCO_KP))
+
+The integrators are 48 bits. A positive ``trk_frq`` removes a positive
+frequency offset and a positive ``trk_tim`` lengthens the Farrow step.
+
+The 32-bit ``trk_frq`` spans plus or minus 2^31 LSB of the 48-bit carrier
+word, about 183 Hz with the derotator at 24 MS/s. That covers the residual
+after the P1 fractional estimate, but not one carrier spacing at any FFT size
+(8.9 kHz at 1K, 279 Hz at 32K), so an integer correction from the CP check
+saturates ``trk_frq`` while the integrator holds the full value. The 32-bit
+``trk_tim`` spans plus or minus 2^-13 in Q4.44, 46 ppm of a nominal step of
+2.625 (24 MS/s to 9.14 MS/s), which is short of a 50 ppm sampling offset.
+
+3.6 Collapse
+------------
+
+``trk_collapse`` rises when ``rho`` is below ``CTL_CPCOL`` (U0.8) for four
+consecutive symbols with valid products and falls at the first symbol above
+it. Without signal ``rho`` is about ``1 / sqrt(number of CPs)``, about 0.25 at
+1K, so ``CTL_CPCOL`` must sit above that.
+
+3.7 Window placement
+--------------------
+
+An impulse-response job (``KIND_CIR``) of this channel unloads ``M`` taps
+``n = 0`` to ``M - 1``. A path of delay ``tau`` samples from the window start
+lies at tap ``n = tau Dx M / N``, and taps from ``3M/4`` on are taken as
+pre-echoes, tap ``n - M``. The power of every tap is reduced to its level in
+half-octaves (1.5 dB) and, for each of the 64 levels and for the pre-echo and
+main regions separately, the earliest tap at or above that level is kept, so
+no tap needs storing. At the last tap the level 12 dB (eight half-octaves)
+below the peak selects the first path, earliest in the pre-echo region when
+there is one. Its delay ``tau = n 2^(log2 N - log2 M) / Dx`` is formed with a
+serial divider (truncated toward zero), and
+
+::
+
+    trk_win_off = JT_WOFF of the job + tau - CTL_WADV
+
+pulses on ``trk_win_valid``, saturated to 16 bits, while ``ctl_trk_en`` is high
+and ``ctl_trk_freeze`` low. The window then starts ``CTL_WADV`` samples ahead
+of the first path. The threshold is fixed in the unit, because the control
+vector has no field for it, and its 1.5 dB granularity decides paths that lie
+within 1.5 dB of 12 dB below the peak either way.
+
+4 Fixed-Point Table
+===================
+
+The quantization points are listed below. "Model" is the floating-point
+estimator of this section on the same bins.
+
+======================  ========  ==========  ==========  =====================================  ======================
+Point                   Width     Rounding    Saturation  Contribution                           Measured by
+======================  ========  ==========  ==========  =====================================  ======================
+Bin power (CP check)    17 bits   truncation  none        every offset found                     trk_cp_1k_r64
+Normalized metrics      18 bits   truncation  none        every offset found                     trk_cp_8k_r8
+CP product              22 bits   nearest     yes         included below                         trk_est_1k
+Derotation angle        12 bits   nearest     wrap        included below                         trk_est_1k
+Derotated product       25 bits   nearest     none        included below                         trk_est_1k
+Block sum               18 bits   truncation  yes         included below                         trk_est_1k
+CORDIC angle            16 bits   nearest     wrap        CPE step within 0.59 mrad (1K),        trk_est_1k
+                                                          3.1 mrad (32K) of the model            trk_est_32k_50ppm
+Slope ``e``             32 bits   truncation  yes         drift within 53 LSB (1K), 9.9 LSB      trk_est_1k
+                                                          (32K) of the model                     trk_est_32k_50ppm
+Centroid                16 bits   truncation  none        included in the CPE step               trk_est_1k
+Band-centre phase       16 bits   truncation  wrap        within 0.23 mrad of the model          trk_loop
+``rho``                 8 bits    truncation  255         within 1 LSB of the model              trk_collapse
+Loop errors, outputs    48, 32    truncation  32 bits     exact against the PI equations         trk_loop
+Tap level               6 bits    truncation  none        1.5 dB steps of the threshold          trk_win_1k
+Path delay              16 bits   truncation  yes         exact against the integer formula      trk_win_32k
+======================  ========  ==========  ==========  =====================================  ======================
+
+The figures are printed by the tests, run with ``make test TEST=<name>``.
+The drift LSB is 2^-28 of a turn per carrier per symbol. The test thresholds
+are the unit's own: CPE step within 10 mrad, band-centre phase within 20 mrad
+and drift within 8 LSB of the 16-bit slope argument of the model, and loop
+outputs exact.
+
+Against the applied impairment at 20 dB SNR, the drift estimate of one symbol
+had an rms error of 0.018 samples at 1K (50 ppm, 0.064 samples a symbol),
+0.042 at 8K (0.512) and 0.024 at 32K (1.88), with means within 0.005 samples
+of the applied drift (trk_est_1k, trk_est_8k_rand, trk_est_32k_50ppm). The CPE
+step referred to carrier 0 had an rms error of 45 mrad at 1K, 109 mrad at 8K
+and 63 mrad at 32K, because the slope noise is multiplied by the distance
+from the CP centroid to carrier 0. The band-centre phase, which drives the
+FLL, does not carry that term.
+
+5 Tests
+=======
+
+Each test builds unload beats with NumPy: the continual pilots of the project
+table set with the frame pilot signs, QPSK data, a two-path channel, noise, a
+common phase, the timing slope of the window offset and a drift, and an
+integer offset. The testbench loads ``TBL_CFLAG`` and ``TBL_PN`` over the
+table bus before traffic. The tests are listed below.
+
+=====================  ============================================================
+Test                   Checks
+=====================  ============================================================
+trk_cp_1k_r64          offsets -57, 0, 23, 64 and -64 at ``R = 64``, 1K, 16 dB
+trk_cp_8k_r8           offsets -8, 3, 0 and 8 at ``R = 8``, 8K
+trk_est_1k             CPE step, band-centre phase and drift against the model,
+                       1K, 50 ppm, a window move, a beat of another channel
+trk_est_8k_rand        the same at 8K with a random initial state
+trk_est_32k_50ppm      the same at 32K, 1.88 samples a symbol
+trk_est_32k_m50ppm     the same at -50 ppm
+trk_est_8k_dvbt        DVB-T symbols at 8K, 30 ppm, no frame pilot signs
+trk_loop               a frequency step, loops against the PI equations, freeze
+                       for three symbols, restart, reset in mid-symbol with the
+                       next beat in the first cycle after reset
+trk_loop_vl            trk_loop under Verilator
+trk_collapse           four symbols without signal raise ``trk_collapse``, the
+                       correlation against the model
+trk_win_1k             six impulse responses with pre-echoes, echoes below the
+                       threshold, a late echo, ``ctl_trk_en`` low and freeze;
+                       offsets exact, 1K, ``Dx = 3``
+trk_win_32k            the same at 32K, ``M = 16384``
+trk_win_8k_vl          8K, ``Dx = 12``, under Verilator
+=====================  ============================================================
+
+The comparison with the model starts at the second symbol with products after
+a restart, because the first has no slope prediction. At 32K and 50 ppm that
+symbol's products turn by about 10 rad across the band before derotation, so
+its CPE step is not accurate and is not checked.
+
+The bound checker ``trk_chk`` asserts one-cycle result pulses, that a
+symbol's sums are taken before the next ones arrive, that the sequencer
+finishes within 400 cycles, and that the unit never drives the table bus. The loop tests are open loop: the stimulus does not follow
+``trk_frq`` and ``trk_tim``, so the loop filter is checked against its
+equations and not for closed-loop settling.
+
+6 Synthesis
+===========
+
+At the slow corner with the 2.5 ns clock (``make synth-unit UNIT=trk``) the
+unit took 60,691 cells and 12,154 registers, 22,333 um^2 without the macros.
+The layout estimate meets the clock with 74 ps to spare. Before repair, with
+ideal clocks, the last step of the serial multiplier (add and negate, 64 bits)
+is the worst path at -68 ps. The pilot-sign copy (4,096 bits) stays in flops,
+as ``bol_ram_sp`` maps arrays of that size, and the CP bitmap (4,096 by 8
+bits) takes two ``fakeram7_2048x39`` macros of which it uses 8 of 39 columns.
+The two CP memories take one such macro each.
+
+7 Status Word
+=============
+
+The fields of ``trk_stat`` are listed below.
+
+=========  ======================================================================
+Bits       Field
+=========  ======================================================================
+[15:0]     CPE step of the last symbol at carrier 0, 2 pi = 2^16
+[31:16]    drift, 2^-28 of a turn per carrier per symbol, saturated; the drift in
+           samples a symbol is ``-value * 16 * N / 2^32``
+[47:32]    phase step at the band centre, 2 pi = 2^16 (carrier frequency error)
+[55:48]    CP correlation ``rho``, U0.8
+[63:56]    offset of the last CP sweep, signed
+=========  ======================================================================

@@ -1,0 +1,92 @@
+// ============================================================================
+// eq_chk.sv : equalizer handshake, rate and table-bus assertions
+// ============================================================================
+module eq_chk #(
+    parameter FIFO_DEPTH = 8
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        inject,
+    input logic [3:0]  queue_count,
+    input logic        eq_valid,
+    input logic        eq_ready,
+    input logic [15:0] eq_re,
+    input logic [15:0] eq_im,
+    input logic [15:0] eq_csi,
+    input logic [15:0] eq_k,
+    input logic        eq_first,
+    input logic        eq_last,
+    input logic        tbl_req,
+    input logic [3:0]  tbl_id,
+    input logic        tbl_ack,
+    input logic [31:0] tbl_rdata,
+    input logic [3:0]  occupancy,
+    input logic [3:0]  wr_ptr,
+    input logic [3:0]  rd_ptr
+);
+
+  localparam TBL_MER = 4'd8;
+  localparam TBL_WAIT_MAX = 64;
+
+  // output stream holds until taken
+  property p_eq_hold;
+    @(posedge clk) disable iff (!rst_n)
+      eq_valid && !eq_ready |=> eq_valid && $stable({eq_re, eq_im, eq_csi, eq_k, eq_first, eq_last});
+  endproperty
+  a_eq_hold: assert property (p_eq_hold) else $error("eq_chk: output beat changed before accepted");
+
+  // at most one beat enters the pipeline every three cycles
+  property p_rate;
+    @(posedge clk) disable iff (!rst_n)
+      inject |=> !inject ##1 !inject;
+  endproperty
+  a_rate: assert property (p_rate) else $error("eq_chk: beats closer than three cycles");
+
+  // input queue bound
+  a_queue: assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 8)
+  else $error("eq_chk: input queue overflow");
+
+  // reserved FIFO slots never exceeded
+  a_occupancy: assert property (@(posedge clk) disable iff (!rst_n) occupancy <= FIFO_DEPTH)
+  else $error("eq_chk: occupancy above the FIFO depth");
+  a_fifo: assert property (@(posedge clk) disable iff (!rst_n) 4'(wr_ptr - rd_ptr) <= FIFO_DEPTH)
+  else $error("eq_chk: output FIFO overflow");
+
+  // table bus
+  int unsigned tbl_wait;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tbl_wait <= 0;
+    else if (tbl_req && tbl_id == TBL_MER && !tbl_ack) tbl_wait <= tbl_wait + 1;
+    else tbl_wait <= 0;
+  end
+
+  a_tbl_wait: assert property (@(posedge clk) disable iff (!rst_n) tbl_wait <= TBL_WAIT_MAX)
+  else $error("eq_chk: table access waited more than TBL_WAIT_MAX cycles");
+  a_tbl_pulse: assert property (@(posedge clk) disable iff (!rst_n) tbl_ack |=> !tbl_ack)
+  else $error("eq_chk: table ack longer than one cycle");
+  a_tbl_quiet: assert property (@(posedge clk) disable iff (!rst_n) !tbl_ack |-> tbl_rdata == 0)
+  else $error("eq_chk: table read data not zero outside an ack");
+
+endmodule
+
+bind bol_eq eq_chk u_eq_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .inject     (inject),
+    .queue_count(u_pair.count),
+    .eq_valid (eq_valid),
+    .eq_ready (eq_ready),
+    .eq_re    (eq_re),
+    .eq_im    (eq_im),
+    .eq_csi   (eq_csi),
+    .eq_k     (eq_k),
+    .eq_first (eq_first),
+    .eq_last  (eq_last),
+    .tbl_req  (tbl_req),
+    .tbl_id   (tbl_id),
+    .tbl_ack  (tbl_ack),
+    .tbl_rdata(tbl_rdata),
+    .occupancy(occupancy_q),
+    .wr_ptr   (wr_ptr_q),
+    .rd_ptr   (rd_ptr_q)
+);

@@ -1,0 +1,51 @@
+// ============================================================================
+// trk_chk.sv : tracking pulse, sequencer and table-bus assertions
+// ============================================================================
+module trk_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        trk_cpe_valid,
+    input logic        trk_cp_valid,
+    input logic        sum_valid,
+    input logic [4:0]  loop_state,
+    input logic        pend,
+    input logic        tbl_ack,
+    input logic [31:0] tbl_rdata,
+    input logic        trk_win_valid
+);
+
+  // one-cycle result pulses
+  a_cpe_pulse: assert property (@(posedge clk) disable iff (!rst_n) trk_cpe_valid |=> !trk_cpe_valid)
+  else $error("trk_chk: trk_cpe_valid longer than one cycle");
+  a_cp_pulse: assert property (@(posedge clk) disable iff (!rst_n) trk_cp_valid |=> !trk_cp_valid)
+  else $error("trk_chk: trk_cp_valid longer than one cycle");
+
+  // a symbol's sums are taken before the next symbol's sums arrive
+  a_no_overrun: assert property (@(posedge clk) disable iff (!rst_n) sum_valid |-> !pend)
+  else $error("trk_chk: symbol sums arrived before the previous ones were taken");
+
+  // the sequencer returns to idle within a bound
+  a_seq_bound: assert property (@(posedge clk) disable iff (!rst_n)
+    $rose(loop_state != 5'd0) |-> ##[1:400] (loop_state == 5'd0))
+  else $error("trk_chk: symbol sequencer took more than 400 cycles");
+
+  // the unit never answers the table bus
+  a_no_ack: assert property (@(posedge clk) disable iff (!rst_n) !tbl_ack && tbl_rdata == 0)
+  else $error("trk_chk: table bus driven");
+  a_win_pulse: assert property (@(posedge clk) disable iff (!rst_n) trk_win_valid |=> !trk_win_valid)
+  else $error("trk_chk: trk_win_valid longer than one cycle");
+
+endmodule
+
+bind bol_trk trk_chk u_trk_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .trk_cpe_valid(trk_cpe_valid),
+    .trk_cp_valid (trk_cp_valid),
+    .sum_valid    (sum_valid),
+    .loop_state   (u_loop.state_q),
+    .pend         (u_loop.pend_q),
+    .tbl_ack      (tbl_ack),
+    .tbl_rdata    (tbl_rdata),
+    .trk_win_valid(trk_win_valid)
+);

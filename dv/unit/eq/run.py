@@ -1,0 +1,299 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py : equalizer test against a floating-point receiver
+# ============================================================================
+"""Builds OFDM cells with NumPy, runs tb_eq and compares equalized cells, CSI,
+noise variance and per-carrier MER with floating-point values computed from
+the same quantized inputs.
+"""
+import argparse
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+import bol_tables  # noqa: E402
+
+CLS_DATA, CLS_SP, CLS_CP, CLS_TPS = 0, 1, 2, 4
+STYPE_DATA = 2
+LEVELS = {0: 2, 1: 4, 2: 8, 3: 16}
+
+
+def grid(const):
+    levels = LEVELS[const]
+    norm = 2.0 * (levels * levels - 1) / 3.0
+    return (2 * np.arange(levels) - (levels - 1)) / np.sqrt(norm), np.sqrt(norm)
+
+
+def decide(x, const):
+    points, _ = grid(const)
+    def axis(v):
+        return points[np.argmin(np.abs(v[:, None] - points[None, :]), axis=1)]
+    return axis(x.real) + 1j * axis(x.imag)
+
+
+def miso_pairs(cls):
+    """Data cells paired in order; a pair with seven or more other carriers
+    between its cells is left unpaired (the input queue holds eight beats)."""
+    data = np.nonzero(cls == CLS_DATA)[0]
+    return [(a, b) for a, b in zip(data[0::2], data[1::2]) if b - a - 1 < 7]
+
+
+def block_exp(values, target=2**14):
+    peak = max(np.max(np.abs(values.real)), np.max(np.abs(values.imag)), 1e-30)
+    return int(np.ceil(np.log2(peak / target)))
+
+
+def quant(values, exp):
+    scaled = values / 2.0**exp
+    re = np.clip(np.round(scaled.real), -32768, 32767).astype(int)
+    im = np.clip(np.round(scaled.imag), -32768, 32767).astype(int)
+    return re, im
+
+
+def make_stimulus(args, rng):
+    log2n = args.log2n
+    ktot = bol_tables.k_total(log2n)
+    cps = set(bol_tables.cp_positions(log2n).tolist())
+    amp = bol_tables.amplitudes()[0]["sp"]
+    amp_code = bol_tables.amplitudes()[1]["sp"]
+    n = 2**log2n
+    k = np.arange(ktot)
+    taps = [(0.0, 1.0), (0.07 * n / 8, 0.5), (0.11 * n / 8, 0.3j)]
+    h_true = sum(g * np.exp(-2j * np.pi * k * d / n) for d, g in taps)
+    h_true /= np.sqrt(np.mean(np.abs(h_true) ** 2))
+    points, _ = grid(args.const)
+    sigma2 = 10 ** (-args.snr / 10)
+    taps2 = [(0.02 * n / 8, 0.8), (0.09 * n / 8, 0.6j)]
+    h2_true = sum(g * np.exp(-2j * np.pi * k * d / n) for d, g in taps2)
+    h2_true /= np.sqrt(np.mean(np.abs(h2_true) ** 2))
+    beats, symbols = [], []
+    for sym in range(args.symbols):
+        gain = 2.0 ** rng.uniform(-3, 3)
+        sp = set(bol_tables.scattered_pilots(ktot, 12, 4, sym).tolist())
+        cls = np.array([CLS_SP if c in sp else CLS_CP if c in cps else CLS_DATA for c in k])
+        if sym % 3 == 2:
+            cls[rng.choice(ktot, 20, replace=False)] = CLS_TPS
+        if args.miso and sym == 3:
+            # runs of pilots after a first cell of a pair: nine overflow the
+            # input queue, six do not
+            for start, run in ((100, 9), (200, 6)):
+                data = np.nonzero(cls == CLS_DATA)[0]
+                first = data[0::2][data[0::2] >= start][0]
+                cls[first + 1:first + 1 + run] = CLS_SP
+        sign = rng.choice([-1, 1], ktot)
+        x = points[rng.integers(0, len(points), ktot)] + 1j * points[rng.integers(0, len(points), ktot)]
+        pilot = (cls == CLS_SP) | (cls == CLS_CP)
+        x[pilot] = sign[pilot] * amp
+        ref = np.where(pilot, sign * amp_code, 0)
+        noise = np.sqrt(sigma2 / 2) * (rng.standard_normal(ktot) + 1j * rng.standard_normal(ktot))
+        h_est = h_true + np.sqrt(sigma2 / 20 / 2) * (rng.standard_normal(ktot) + 1j * rng.standard_normal(ktot))
+        y = gain * (h_true * x + noise)
+        h2 = np.zeros(ktot, dtype=complex)
+        if args.miso:
+            for a, b in miso_pairs(cls):
+                y[a] = gain * (h_true[a] * x[a] - h2_true[a] * np.conj(x[b]) + noise[a])
+                y[b] = gain * (h_true[b] * x[b] + h2_true[b] * np.conj(x[a]) + noise[b])
+            h2 = gain * (h2_true + np.sqrt(sigma2 / 20 / 2) * (rng.standard_normal(ktot) + 1j * rng.standard_normal(ktot)))
+        h = gain * h_est
+        # corner cells: a zero estimate, a deep fade, an over-range cell
+        if sym == 1:
+            h[5] = 0
+            h[7] *= 1e-4
+            y[9] = 20 * h[9]
+        ec, eh = block_exp(y), block_exp(np.concatenate([h, h2]))
+        yr, yi = [v.tolist() for v in quant(y, ec)]
+        hr, hi = [v.tolist() for v in quant(h, eh)]
+        gr, gi = [v.tolist() for v in quant(h2, eh)]
+        ref = [int(v) for v in ref]
+        for c in range(ktot):
+            word = (yr[c] & 0xFFFF) | (yi[c] & 0xFFFF) << 16 | (hr[c] & 0xFFFF) << 32
+            word |= (hi[c] & 0xFFFF) << 48 | (ref[c] & 0xFFFF) << 64 | (c & 0xFFFF) << 80
+            word |= int(cls[c]) << 96 | int(c == 0) << 99 | int(c == ktot - 1) << 100
+            word |= (ec & 0x3F) << 101 | (eh & 0x3F) << 107 | (sym & 1) << 113
+            word |= STYPE_DATA << 114 | (sym & 0x7FF) << 117
+            word |= (gr[c] & 0xFFFF) << 128 | (gi[c] & 0xFFFF) << 144
+            beats.append(word)
+        yr, yi, hr, hi, gr, gi = (np.array(v) for v in (yr, yi, hr, hi, gr, gi))
+        symbols.append(dict(yq=(yr + 1j * yi) * 2.0**ec, hq=(hr + 1j * hi) * 2.0**eh, cls=cls,
+                            h2q=(gr + 1j * gi) * 2.0**eh,
+                            ref=np.array(ref) / 2.0**14, ec=ec, eh=eh))
+    return ktot, beats, symbols
+
+
+def float_model(args, symbols, ktot):
+    """Floating-point receiver on the quantized inputs."""
+    cells, csi, mer_acc = [], [], np.zeros(ktot)
+    nv, init = 0.0, True
+    nv_sym = []
+    for sym in symbols:
+        yq, hq, cls = sym["yq"], sym["hq"], sym["cls"]
+        nv_sym.append(nv)
+        p = np.abs(hq) ** 2
+        with np.errstate(divide="ignore", invalid="ignore"):
+            x = np.where(p > 0, yq / np.where(p > 0, hq, 1), 0)
+        if args.miso:
+            h2q = sym["h2q"]
+            for a, b in miso_pairs(cls):
+                pa = abs(hq[a]) ** 2 + abs(h2q[b]) ** 2
+                pb = abs(hq[b]) ** 2 + abs(h2q[a]) ** 2
+                xa = (np.conj(hq[a]) * yq[a] + h2q[b] * np.conj(yq[b])) / pa
+                xb = (np.conj(hq[b]) * yq[b] - h2q[a] * np.conj(yq[a])) / pb
+                x[a], x[b], p[a], p[b] = xa, xb, pa, pb
+        with np.errstate(divide="ignore", invalid="ignore"):
+            c = np.where(p == 0, 0.0, np.where(nv > 0, p / max(nv, 1e-300) * 16, np.inf))
+        cells.append(x)
+        csi.append(c)
+        for idx in np.nonzero((cls == CLS_SP) | (cls == CLS_CP))[0]:
+            r2 = abs(yq[idx] - hq[idx] * sym["ref"][idx]) ** 2
+            if init:
+                nv, init = r2, False
+            else:
+                nv += (r2 - nv) / 2**args.nvsh
+        xc = np.clip(x.real, -8, 8 - 2**-12) + 1j * np.clip(x.imag, -8, 8 - 2**-12)
+        err = np.where(cls == CLS_DATA, xc - decide(xc, args.const), 0)
+        pil = (cls == CLS_SP) | (cls == CLS_CP)
+        err = np.where(pil, xc - sym["ref"], err)
+        mer_acc += np.abs(err) ** 2
+    return cells, csi, mer_acc, nv_sym
+
+
+def parse(path):
+    streams, current = {}, None
+    for line in open(path):
+        parts = line.split()
+        if not parts:
+            continue
+        if parts[0] == "P":
+            current = streams.setdefault(parts[1], {"O": [], "R": []})
+            continue
+        key = parts[0]
+        if key in ("M", "N", "S", "T", "W"):
+            streams.setdefault(key, []).append([int(v) for v in parts[1:]])
+        else:
+            current[key].append([int(v) for v in parts[1:]])
+    return streams
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--log2n", type=int, default=10)
+    parser.add_argument("--symbols", type=int, default=6)
+    parser.add_argument("--const", type=int, default=2)
+    parser.add_argument("--snr", type=float, default=25.0)
+    parser.add_argument("--nvsh", type=int, default=6)
+    parser.add_argument("--miso", action="store_true")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--name", default="eq_cells")
+    parser.add_argument("--verilator", action="store_true")
+    parser.add_argument("--random-init", type=int, default=0)
+    args = parser.parse_args()
+
+    rng = np.random.default_rng(args.seed)
+    build = os.path.join(ROOT, "build", "eq", args.name)
+    os.makedirs(build, exist_ok=True)
+    ktot, beats, symbols = make_stimulus(args, rng)
+    stim = os.path.join(build, "stim.hex")
+    with open(stim, "w") as handle:
+        for word in beats:
+            handle.write(f"{word:040x}\n")
+    out = os.path.join(build, "out.txt")
+    cmd = [os.path.join(ROOT, "tools", "sim"), "--top", "tb_eq", "--build", build,
+           "-f", "rtl/common/common.f", "-f", "rtl/macros/macros.f", "-f", "rtl/eq/eq.f",
+           "dv/checkers/eq_chk.sv", "dv/unit/eq/tb_eq.sv",
+           f"+stim={stim}", f"+out={out}", f"+beats={len(beats)}", f"+ktot={ktot}",
+           f"+const={args.const}", f"+nvsh={args.nvsh}", f"+mern={args.symbols}",
+           f"+miso={int(args.miso)}"]
+    if args.verilator:
+        cmd.insert(1, "--verilator")
+    env = dict(os.environ)
+    if args.random_init:
+        cmd[1:1] = ["--random-init", str(args.random_init)]
+        env["RANDOM_INIT_MODULE"] = "bol_eq"
+    proc = subprocess.run(cmd, cwd=ROOT, env=env, capture_output=True, text=True)
+    sys.stdout.write(proc.stdout[-3000:])
+    if proc.returncode != 0 or "stream done" not in proc.stdout:
+        sys.stdout.write(proc.stderr[-3000:])
+        print("ERROR simulation failed")
+        return 1
+
+    cells, csi, mer_acc, nv_sym = float_model(args, symbols, ktot)
+    res = parse(out)
+    failures = []
+    for name in ("A", "C"):
+        rows = np.array(res[name]["O"])
+        if len(rows) != len(beats):
+            failures.append(f"stream {name}: {len(rows)} cells out of {len(beats)}")
+            continue
+        x_ref = np.concatenate(cells)
+        c_ref = np.concatenate(csi)
+        x_rtl = (rows[:, 1] + 1j * rows[:, 2]) / 4096.0
+        k_rtl = rows[:, 0]
+        if not np.array_equal(k_rtl, np.tile(np.arange(ktot), args.symbols)):
+            failures.append(f"stream {name}: carrier order")
+        sat = (np.abs(x_ref.real) >= 8 - 2**-12) | (np.abs(x_ref.imag) >= 8 - 2**-12)
+        err = np.abs(x_rtl[~sat] - x_ref[~sat])
+        rms = 10 * np.log10(np.mean(err**2))
+        peak = np.max(err) * 4096
+        sat_ok = np.all(np.abs(rows[sat, 1:3]).max(axis=1) >= 32767)
+        print(f"FIGURE eq cell error vs float {name} rms {rms:.1f} dB of unit power, "
+              f"peak {peak:.2f} LSB (target -66 dB, 2 LSB rms, peak 4 LSB)")
+        if rms > -66 or peak > 4 or not sat_ok:
+            failures.append(f"stream {name}: cell error rms {rms:.1f} dB peak {peak:.2f} LSB sat {sat_ok}")
+        csi_rtl = rows[:, 3]
+        finite = np.isfinite(c_ref)
+        expect = np.minimum(c_ref[finite], 65535)
+        lsb = np.abs(csi_rtl[finite] - expect)
+        big = expect > 160
+        rel = np.maximum(lsb[big] - 0.5, 0) / expect[big]
+        print(f"FIGURE eq csi error vs float {name} max {lsb.max():.2f} LSB, "
+              f"{100 * rel.max():.4f} % beyond output rounding (target 0.5 LSB + 0.2 %)")
+        if np.any(lsb > 0.5 + 0.002 * expect):
+            failures.append(f"stream {name}: CSI error {lsb.max():.2f} LSB")
+        if not np.all(csi_rtl[~finite] == 65535):
+            failures.append(f"stream {name}: CSI saturation")
+        zero = c_ref == 0
+        if not np.all(csi_rtl[zero] == 0):
+            failures.append(f"stream {name}: CSI of a zero estimate")
+    # noise variance of the last symbol
+    stat = res["S"][0]
+    nv_rtl = stat[0] * 2.0 ** stat[1]
+    nv_err = 10 * np.log10(nv_rtl / nv_sym[-1])
+    print(f"FIGURE eq noise variance vs float {nv_err:+.3f} dB (target 0.1 dB)")
+    if abs(nv_err) > 0.1:
+        failures.append(f"noise variance {nv_err:.3f} dB")
+    # per-carrier MER
+    for key in ("M", "N"):
+        acc = np.array([row[1] for row in res[key]], dtype=float) / 2**16
+        ok = (mer_acc > 1e-6) & (acc > 0)
+        mer_rtl = 10 * np.log10(args.symbols / acc[ok])
+        mer_flt = 10 * np.log10(args.symbols / mer_acc[ok])
+        diff = np.abs(mer_rtl - mer_flt)
+        print(f"FIGURE eq per-carrier MER vs float table {key}: mean {mer_flt.mean():.2f} dB, "
+              f"max difference {diff.max():.3f} dB, median {np.median(diff):.4f} dB (target 0.1 dB)")
+        if np.median(diff) > 0.1 or np.percentile(diff, 99) > 0.5:
+            failures.append(f"MER table {key}: difference {diff.max():.3f} dB")
+    # reads in traffic never exceed the final value of their carrier
+    final = {row[0]: row[1] for row in res["M"]}
+    bad = [r for r in res["A"]["R"] if r[1] > final[r[0]]]
+    print(f"FIGURE eq table reads in traffic {len(res['A']['R'])}, longest wait {res['W'][0][0]} cycles "
+          f"(limit 64)")
+    if bad or res["W"][0][0] > 64 or not res["A"]["R"]:
+        failures.append(f"table reads in traffic: {len(bad)} above final value")
+    beats_n, cycles = res["T"][0]
+    print(f"FIGURE eq throughput {cycles / beats_n:.2f} cycles a cell (target 4 or fewer)")
+    if cycles / beats_n > 4:
+        failures.append("throughput")
+    for failure in failures:
+        print("ERROR", failure)
+    if failures:
+        return 1
+    print("TEST PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,303 @@
+// ============================================================================
+// tb_eq.sv : equalizer testbench, stimulus and results through files
+// ============================================================================
+module tb_eq;
+
+`include "bol_defs.vh"
+`include "bol_regs.vh"
+
+  localparam MAX_BEATS = 65536;
+  localparam WATCHDOG = 4000000;
+
+  // ==========================================================================
+  // Clock, reset, DUT
+  // ==========================================================================
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  reg  [CTL_W-1:0]       ctl_vec;
+  reg  [2*CFG_W-1:0]     cfg_banks;
+  reg                    ctl_restart = 1'b0;
+  reg                    tbl_req = 1'b0;
+  reg                    tbl_we = 1'b0;
+  reg  [TBL_ID_W-1:0]    tbl_id = TBL_MER;
+  reg  [TBL_ADDR_W-1:0]  tbl_addr = '0;
+  reg  [31:0]            tbl_wdata = '0;
+  wire                   tbl_ack;
+  wire [31:0]            tbl_rdata;
+
+  reg                    ce_valid = 1'b0;
+  wire                   ce_ready;
+  reg  [159:0]           beat;
+  reg  [JT_W-1:0]        ce_tag;
+
+  wire                   eq_valid;
+  reg                    eq_ready = 1'b0;
+  wire signed [15:0]     eq_re, eq_im;
+  wire [15:0]            eq_csi;
+  wire [2:0]             eq_cls;
+  wire signed [15:0]     eq_k;
+  wire                   eq_first, eq_last;
+  wire [JT_W-1:0]        eq_tag;
+  wire [63:0]            eq_stat;
+
+  bol_eq #(
+      .MAX_FFT_LOG2(15)
+  ) u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctl_vec    (ctl_vec),
+      .cfg_banks  (cfg_banks),
+      .ctl_restart(ctl_restart),
+      .tbl_req    (tbl_req),
+      .tbl_we     (tbl_we),
+      .tbl_id     (tbl_id),
+      .tbl_addr   (tbl_addr),
+      .tbl_wdata  (tbl_wdata),
+      .tbl_ack    (tbl_ack),
+      .tbl_rdata  (tbl_rdata),
+      .ce_valid   (ce_valid),
+      .ce_ready   (ce_ready),
+      .ce_cell_re (beat[15:0]),
+      .ce_cell_im (beat[31:16]),
+      .ce_h_re    (beat[47:32]),
+      .ce_h_im    (beat[63:48]),
+      .ce_h2_re   (beat[143:128]),
+      .ce_h2_im   (beat[159:144]),
+      .ce_exp_cell(beat[106:101]),
+      .ce_exp_h   (beat[112:107]),
+      .ce_cls     (beat[98:96]),
+      .ce_ref     (beat[79:64]),
+      .ce_k       (beat[95:80]),
+      .ce_first   (beat[99]),
+      .ce_last    (beat[100]),
+      .ce_tag     (ce_tag),
+      .eq_valid   (eq_valid),
+      .eq_ready   (eq_ready),
+      .eq_re      (eq_re),
+      .eq_im      (eq_im),
+      .eq_csi     (eq_csi),
+      .eq_cls     (eq_cls),
+      .eq_k       (eq_k),
+      .eq_first   (eq_first),
+      .eq_last    (eq_last),
+      .eq_tag     (eq_tag),
+      .eq_stat    (eq_stat)
+  );
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+  reg [159:0] stim[0:MAX_BEATS-1];
+  integer n_beats, k_total, constel, nvsh, mern, seed, valid_pct, ready_pct, miso;
+  integer out_fd;
+  string stim_path, out_path;
+  integer cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("ERROR watchdog: %0d cycles", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // ==========================================================================
+  // Drivers
+  // ==========================================================================
+  integer beat_index = 0;
+  reg driving = 1'b0;
+  reg random_valid = 1'b1;
+
+  function [JT_W-1:0] make_tag(input [159:0] value);
+    reg [JT_W-1:0] tag;
+    begin
+      tag = '0;
+      tag[JT_KIND_LSB+:KIND_W] = KIND_DATA;
+      tag[JT_STYPE_LSB+:STYPE_W] = value[116:114];
+      tag[JT_SYM_LSB+:SYM_W] = value[127:117];
+      tag[JT_BANK_LSB] = value[113];
+      make_tag = tag;
+    end
+  endfunction
+
+  always @(*) begin
+    beat   = stim[beat_index];
+    ce_tag = make_tag(stim[beat_index]);
+  end
+
+  always @(posedge clk) begin
+    if (ce_valid && ce_ready) beat_index <= beat_index + 1;
+  end
+
+  always @(posedge clk) begin
+    if (!driving) ce_valid <= 1'b0;
+    else if (ce_valid && !ce_ready) ce_valid <= 1'b1;
+    else begin
+      if ((ce_valid && ce_ready ? beat_index + 1 : beat_index) >= n_beats) ce_valid <= 1'b0;
+      else ce_valid <= !random_valid || ($urandom % 100 < valid_pct);
+    end
+  end
+
+  reg random_ready = 1'b1;
+  always @(posedge clk) eq_ready <= !random_ready || ($urandom % 100 < ready_pct);
+
+  // ==========================================================================
+  // Output log
+  // ==========================================================================
+  integer n_out = 0;
+  reg logging = 1'b0;
+  always @(posedge clk) begin
+    if (rst_n && eq_valid && eq_ready) begin
+      if (logging)
+        $fwrite(out_fd, "O %0d %0d %0d %0d %0d %0d %0d %0d\n", eq_k, eq_re, eq_im, eq_csi,
+                eq_cls, eq_first, eq_last, eq_tag[JT_SYM_LSB+:SYM_W]);
+      n_out <= n_out + 1;
+    end
+  end
+
+  // ==========================================================================
+  // Table reads
+  // ==========================================================================
+  reg reader_on = 1'b0;
+  integer wait_cycles;
+
+  task automatic table_read(input integer addr, output reg [31:0] data);
+    begin
+      tbl_req  <= 1'b1;
+      tbl_we   <= 1'b0;
+      tbl_id   <= TBL_MER;
+      tbl_addr <= addr[TBL_ADDR_W-1:0];
+      @(posedge clk);
+      wait_cycles = 0;
+      while (!tbl_ack) begin
+        @(posedge clk);
+        wait_cycles = wait_cycles + 1;
+      end
+      data = tbl_rdata;
+      tbl_req <= 1'b0;
+      @(posedge clk);
+    end
+  endtask
+
+  integer max_wait = 0;
+  always @(posedge clk) begin : reader
+    reg [31:0] data;
+    integer addr;
+    if (reader_on && !tbl_req) begin
+      addr = $urandom % k_total;
+      table_read(addr, data);
+      if (wait_cycles > max_wait) max_wait = wait_cycles;
+      if (logging) $fwrite(out_fd, "R %0d %0d\n", addr, data);
+      repeat ($urandom % 40) @(posedge clk);
+    end
+  end
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  task automatic run_stream(input bit log_it);
+    begin
+      beat_index = 0;
+      n_out = 0;
+      logging = log_it;
+      driving = 1'b1;
+      while (n_out < n_beats) @(posedge clk);
+      driving = 1'b0;
+      logging = 1'b0;
+    end
+  endtask
+
+  integer start_cycle, accepted, i;
+  wire signed [7:0] stat_exp = eq_stat[23:16];
+  reg [31:0] word;
+
+  initial begin
+    if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "no +stim");
+    if (!$value$plusargs("out=%s", out_path)) $fatal(1, "no +out");
+    if (!$value$plusargs("beats=%d", n_beats)) $fatal(1, "no +beats");
+    if (!$value$plusargs("ktot=%d", k_total)) $fatal(1, "no +ktot");
+    if (!$value$plusargs("const=%d", constel)) constel = 2;
+    if (!$value$plusargs("nvsh=%d", nvsh)) nvsh = 6;
+    if (!$value$plusargs("miso=%d", miso)) miso = 0;
+    if (!$value$plusargs("mern=%d", mern)) mern = 1000;
+    if (!$value$plusargs("valid=%d", valid_pct)) valid_pct = 70;
+    if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 60;
+    $readmemh(stim_path, stim);
+    out_fd = $fopen(out_path, "w");
+
+    ctl_vec = '0;
+    ctl_vec[CTL_NVSH_LSB+:4] = nvsh[3:0];
+    ctl_vec[CTL_MERN_LSB+:16] = mern[15:0];
+    cfg_banks = '0;
+    cfg_banks[CFG_CONST_LSB+:CFG_CONST_W] = constel[1:0];
+    cfg_banks[CFG_W+CFG_CONST_LSB+:CFG_CONST_W] = constel[1:0];
+    cfg_banks[CFG_MISO_LSB] = miso[0];
+    cfg_banks[CFG_W+CFG_MISO_LSB] = miso[0];
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    // stream A: random valid, random ready, table reads in traffic
+    $fwrite(out_fd, "P A\n");
+    reader_on = 1'b1;
+    run_stream(1'b1);
+    reader_on = 1'b0;
+    while (tbl_req) @(posedge clk);
+    repeat (40) @(posedge clk);
+    for (i = 0; i < k_total; i = i + 1) begin
+      table_read(i, word);
+      $fwrite(out_fd, "M %0d %0d\n", i, word);
+    end
+    $fwrite(out_fd, "S %0d %0d %0d %0d\n", eq_stat[15:0], stat_exp,
+            eq_stat[31:24], eq_stat[63:32]);
+
+    // stream B, cut by a reset in mid-traffic
+    driving = 1'b1;
+    beat_index = 0;
+    reader_on = 1'b1;
+    while (beat_index < n_beats / 2) @(posedge clk);
+    reader_on = 1'b0;
+    while (tbl_req) @(posedge clk);
+    #1 rst_n = 1'b0;
+    driving = 1'b0;
+    ce_valid = 1'b0;
+    tbl_req = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // stream C: starts in the first cycle after reset, always valid and ready
+    $fwrite(out_fd, "P C\n");
+    random_valid = 1'b0;
+    random_ready = 1'b0;
+    beat_index = 0;
+    ce_valid = 1'b1;
+    eq_ready = 1'b1;
+    tbl_req = 1'b1;
+    tbl_we = 1'b0;
+    tbl_addr = '0;
+    start_cycle = cycle;
+    fork
+      run_stream(1'b1);
+      begin
+        @(posedge clk);
+        while (!tbl_ack) @(posedge clk);
+        tbl_req <= 1'b0;
+      end
+    join
+    accepted = cycle - start_cycle;
+    $fwrite(out_fd, "T %0d %0d\n", n_beats, accepted);
+    repeat (40) @(posedge clk);
+    for (i = 0; i < k_total; i = i + 1) begin
+      table_read(i, word);
+      $fwrite(out_fd, "N %0d %0d\n", i, word);
+    end
+    $fwrite(out_fd, "W %0d\n", max_wait);
+    $fclose(out_fd);
+    $display("tb_eq: stream done, %0d cycles", cycle);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,490 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py : tracking test against a NumPy model of the estimator
+# ============================================================================
+"""Builds unload beats of OFDM symbols with NumPy (continual pilots at the
+table positions, noise, common phase, timing slope and drift), runs tb_trk
+and compares the CP check, the CPE and slope estimates and the loop outputs
+with a floating-point model of the estimator.
+
+Modes: est (estimates at one FFT size), loop (step, freeze, restart, reset),
+cp (integer offsets across the range), collapse (symbols without signal).
+"""
+import argparse
+import math
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+import bol_tables  # noqa: E402
+
+STYPE_DATA = 2
+STYPE_TDATA = 4
+TWO_PI = 2 * math.pi
+PH = 2**16 / TWO_PI
+
+
+def wrap(x):
+    return (x + math.pi) % TWO_PI - math.pi
+
+
+class Symbol:
+    def __init__(self, **kw):
+        self.__dict__.update(dict(trk_en=0, freeze=0, cp_en=0, restart=0, reset=0,
+                                  frm=0, woff=0, offset=0, foreign=0))
+        self.__dict__.update(kw)
+
+
+def make_symbols(args, rng, plan):
+    """plan: list of dicts with sym, frm, woff, alpha (rad), tau (samples), offset, flags."""
+    log2n = args.log2n
+    n = 2**log2n
+    ktot = bol_tables.k_total(log2n)
+    cps = bol_tables.cp_positions(log2n)
+    amp = bol_tables.amplitudes()[0]["cp"]
+    carriers = np.arange(ktot)
+    h = np.exp(-2j * np.pi * carriers * 3.0 / n) + 0.4 * np.exp(-2j * np.pi * carriers * 17.0 / n + 1j)
+    h /= np.sqrt(np.mean(np.abs(h) ** 2))
+    sigma = 10 ** (-args.snr / 20)
+    out = []
+    for entry in plan:
+        sym = entry["sym"]
+        if args.dvbt:
+            signs = 1 - 2 * bol_tables.ref_prbs(ktot)
+        else:
+            signs = 1 - 2 * bol_tables.pilot_sign_bits(ktot, sym)
+        x = (rng.choice([-1, 1], ktot) + 1j * rng.choice([-1, 1], ktot)) / math.sqrt(2)
+        x[cps] = amp * signs[cps]
+        slope = entry["woff"] - entry["tau"]
+        cell = entry.get("gain", 1.0) * h * x * np.exp(1j * (entry["alpha"] + TWO_PI * carriers * slope / n))
+        labels = np.arange(-args.cprng, ktot + args.cprng)
+        y = np.zeros(len(labels), dtype=complex)
+        idx = labels - entry["offset"]
+        inside = (idx >= 0) & (idx < ktot)
+        y[inside] = cell[idx[inside]]
+        y += sigma / math.sqrt(2) * (rng.standard_normal(len(labels)) + 1j * rng.standard_normal(len(labels)))
+        scale = 6144.0
+        yq = np.clip(np.round(y.real * scale), -32768, 32767) + 1j * np.clip(np.round(y.imag * scale), -32768, 32767)
+        out.append(Symbol(labels=labels, y=yq, **entry))
+    return out, ktot, cps
+
+
+def write_stim(path, symbols, log2n, stype=STYPE_DATA):
+    count = 0
+    with open(path, "w") as handle:
+        for s in symbols:
+            n = len(s.labels)
+            re = s.y.real.astype(int).tolist()
+            im = s.y.imag.astype(int).tolist()
+            labels = s.labels.tolist()
+            cir = getattr(s, "cir", 0)
+            for j in range(n):
+                word = (re[j] & 0xFFFF) | (im[j] & 0xFFFF) << 16 | (labels[j] & 0xFFFF) << 32
+                word |= int(j == 0) << 48 | int(j == n - 1) << 49 | (s.sym & 0xFFF) << 50
+                word |= (s.woff & 0xFFFF) << 62 | stype << 78
+                word |= (s.log2m if cir else log2n) << 81 | cir << 100
+                word |= s.trk_en << 86 | s.freeze << 87 | s.cp_en << 89 | (s.frm & 0xFF) << 92
+                if j == 0:
+                    word |= s.restart << 88
+                if s.reset and j == n // 2:
+                    word |= 1 << 90
+                if j == n - 1:
+                    word |= 1 << 91
+                handle.write(f"{word:032x}\n")
+                count += 1
+                # a beat of another channel in the middle of the unload
+                if s.foreign and j == n // 3:
+                    handle.write(f"{(word & ~(3 << 48)) | 1 << 85:032x}\n")
+                    count += 1
+    return count
+
+
+def model(args, symbols, ktot, cps, rows=None):
+    """Floating-point model of the estimator, one result per completed symbol.
+
+    With rows, the slope prediction carried to the next symbol is the
+    design's own reported drift, so the comparison of each symbol holds the
+    fixed-point error of that symbol only."""
+    n = 2**args.log2n
+    kc = (ktot - 1) // 2
+    pn = bol_tables.pn_sequence()
+    results = []
+    prev = None
+    w_pred = 0.0
+    cpe = 0.0
+    for s in symbols:
+        if s.restart:
+            prev, w_pred, cpe = None, 0.0, 0.0
+        if s.reset:
+            prev, w_pred, cpe = None, 0.0, 0.0
+            continue
+        ycp = s.y[cps + args.cprng]
+        res = dict(sym=s.sym, ok=False, phi=0.0, w_meas=None, theta=None,
+                   truth=None if prev is None else wrap(s.alpha - prev["alpha"]))
+        if prev is not None:
+            w_win = TWO_PI * (s.woff - prev["woff"]) / n
+            w_rot = w_win + w_pred
+            z = ycp * np.conj(prev["ycp"])
+            rot = z * np.exp(-1j * w_rot * cps)
+            total = rot.sum()
+            block = cps // max(args.cpdist, 1)
+            sums = {}
+            for b, r in zip(block, rot):
+                sums[b] = sums.get(b, 0) + r
+            corr = sum(r * np.conj(sums.get(b - 1, 0)) for b, r in zip(block, rot))
+            eps = np.angle(corr) / max(args.cpdist, 1)
+            cent = int(cps.sum()) // len(cps)
+            flip = 0 if args.dvbt else pn[s.sym] ^ pn[prev["sym"]]
+            phi = wrap(np.angle(total) - eps * cent + math.pi * flip)
+            w_total = w_rot + eps
+            w_meas = w_total - w_win
+            theta = wrap(phi + kc * w_total)
+            consecutive = (s.sym == prev["sym"] + 1) and (s.frm == prev["frm"])
+            if consecutive:
+                w_pred = w_meas
+                if rows is not None and len(results) < len(rows["E"]):
+                    w_pred = rows["E"][len(results)][4] * 16 * TWO_PI / 2**32
+            cpe = wrap(cpe + phi)
+            res.update(ok=True, phi=phi, w_meas=w_meas, theta=theta, consecutive=consecutive,
+                       rho=abs(total) / np.sum((np.abs(ycp) ** 2 + np.abs(prev["ycp"]) ** 2) / 2))
+        res["cpe"] = cpe
+        results.append(res)
+        prev = dict(ycp=ycp, woff=s.woff, sym=s.sym, frm=s.frm, alpha=s.alpha)
+    return results
+
+
+def parse(path):
+    rows = {"E": [], "P": [], "R": [], "Z": [], "X": [], "W": []}
+    for line in open(path):
+        parts = line.split()
+        if parts:
+            rows[parts[0]].append([int(v) for v in parts[1:]])
+    return rows
+
+
+def run_sim(args, symbols, ktot, build):
+    stim = os.path.join(build, "stim.hex")
+    beats = write_stim(stim, symbols, args.log2n, STYPE_TDATA if args.dvbt else STYPE_DATA)
+    cflag = os.path.join(build, "cflag.hex")
+    words = bol_tables.cflag_words(args.log2n, dvbt=args.dvbt)
+    bol_tables.write_hex(cflag, words)
+    pn = os.path.join(build, "pn.hex")
+    bol_tables.write_hex(pn, bol_tables.pn_words())
+    out = os.path.join(build, "out.txt")
+    cmd = [os.path.join(ROOT, "tools", "sim"), "--top", "tb_trk", "--build", build,
+           "-f", "rtl/common/common.f", "-f", "rtl/macros/macros.f", "-f", "rtl/trk/trk.f",
+           "dv/checkers/trk_chk.sv", "dv/unit/trk/tb_trk.sv",
+           f"+stim={stim}", f"+cflag={cflag}", f"+pn={pn}", f"+out={out}", f"+beats={beats}",
+           f"+words={len(words)}", f"+ktot={ktot}", f"+cprng={args.cprng}", f"+cpdist={args.cpdist}",
+           f"+cpcol={args.cpcol}", f"+fllkp={args.kp}", f"+fllki={args.ki}", f"+scokp={args.kp}",
+           f"+scoki={args.ki}", f"+p1sp={args.p1sp}", f"+nomt={args.nomt}",
+           f"+log2n={args.log2n}", f"+dx={args.dx}", f"+wadv={args.wadv}"]
+    env = dict(os.environ)
+    if args.verilator:
+        cmd.insert(1, "--verilator")
+    if args.random_init:
+        cmd[1:1] = ["--random-init", str(args.random_init)]
+        env["RANDOM_INIT_MODULE"] = "bol_trk"
+    proc = subprocess.run(cmd, cwd=ROOT, env=env, capture_output=True, text=True)
+    sys.stdout.write(proc.stdout[-1500:])
+    if proc.returncode != 0 or "stream done" not in proc.stdout:
+        sys.stdout.write(proc.stderr[-3000:])
+        return None
+    return parse(out)
+
+
+def check_estimates(args, results, rows, failures, first_valid=1):
+    """Compares per-symbol CPE steps, slope and band-centre phase."""
+    est = rows["E"]
+    if len(est) != len(results):
+        failures.append(f"{len(est)} CPE results for {len(results)} symbols")
+        return
+    n = 2**args.log2n
+    phi_err, drift_err, theta_err, drift_true_err, phi_true_err = [], [], [], [], []
+    skip = 0
+    for i, (m, r) in enumerate(zip(results, est)):
+        if r[1] != m["sym"]:
+            failures.append(f"CPE tag symbol {r[1]} for {m['sym']}")
+        if not m["ok"]:
+            skip = first_valid
+            if r[3] != 0:
+                failures.append(f"symbol {m['sym']}: step {r[3]} without a previous symbol")
+            continue
+        if skip:
+            skip -= 1
+            continue
+        phi_err.append(wrap(r[3] / PH - m["phi"]))
+        phi_true_err.append(wrap(r[3] / PH - m["truth"]))
+        theta_err.append(wrap(r[5] / PH - m["theta"]))
+        w16 = min(max(m["w_meas"] * 2**32 / TWO_PI / 16, -32768), 32767)
+        drift_err.append(r[4] - w16)
+        drift_true_err.append(-r[4] * 16 * n / 2**32)
+    if not phi_err:
+        failures.append("no symbol compared")
+        return
+    phi_err, theta_err = np.abs(phi_err), np.abs(theta_err)
+    drift_est = np.array(drift_true_err)
+    drift_err = np.abs(drift_err)
+    # one LSB of the argument of the slope sum, in drift units
+    arg_lsb = 2**16 / max(args.cpdist, 1) / 16
+    print(f"FIGURE trk {args.name} CPE step vs model max {phi_err.max() * 1e3:.2f} mrad, "
+          f"rms {np.sqrt(np.mean(phi_err**2)) * 1e3:.2f} mrad over {len(phi_err)} symbols (target 10 mrad)")
+    print(f"FIGURE trk {args.name} CPE step vs the applied phase step rms "
+          f"{np.sqrt(np.mean(np.square(phi_true_err))) * 1e3:.2f} mrad (SNR {args.snr} dB)")
+    print(f"FIGURE trk {args.name} band-centre phase vs model max {theta_err.max() * 1e3:.2f} mrad "
+          f"(target 20 mrad)")
+    print(f"FIGURE trk {args.name} drift vs model max {drift_err.max():.1f} LSB of 2^-28 turn a carrier "
+          f"(target 8 LSB of the slope argument, {8 * arg_lsb:.0f})")
+    print(f"FIGURE trk {args.name} drift {args.drift:.4f} samples a symbol, estimate mean "
+          f"{drift_est.mean():.4f}, rms error {np.sqrt(np.mean((drift_est - args.drift)**2)):.4f} samples "
+          f"a symbol over {len(drift_est)} symbols")
+    if phi_err.max() > 0.01 or theta_err.max() > 0.02 or drift_err.max() > 8 * arg_lsb:
+        failures.append("estimates differ from the model")
+
+
+def mode_est(args, rng):
+    n = 2**args.log2n
+    plan = []
+    alpha = 0.3
+    for i in range(args.symbols):
+        woff = 3 if i >= args.symbols // 2 else 0
+        alpha += args.cfo_step + 0.01 * rng.standard_normal()
+        plan.append(dict(sym=i + 2, frm=0, woff=woff, alpha=alpha, tau=args.drift * i, offset=0,
+                         foreign=int(i == 3)))
+    symbols, ktot, cps = make_symbols(args, rng, plan)
+    return symbols, ktot, cps
+
+
+def mode_loop(args, rng):
+    plan = []
+    alpha = 0.0
+    for i in range(20):
+        step = args.cfo_step if i < 6 else args.cfo_step * 3
+        alpha += step
+        plan.append(dict(sym=i, frm=0, woff=0, alpha=alpha, tau=args.drift * i, offset=0,
+                         trk_en=int(i >= 2), freeze=int(9 <= i <= 11), restart=int(i == 14),
+                         reset=int(i == 17)))
+    return make_symbols(args, rng, plan)
+
+
+def check_loop(args, results, rows, failures):
+    est = rows["E"]
+    if len(est) != len(results):
+        failures.append(f"{len(est)} results for {len(results)} symbols")
+        return
+    spacing = args.p1sp >> (args.log2n - 10)
+    i_f = i_t = 0
+    p_f = p_t = 0
+    worst = 0
+    symbols = [r for r in results]
+    flags = args.flags
+    for idx, (m, r) in enumerate(zip(symbols, est)):
+        f = flags[idx]
+        if f["restart"] or f["reset"]:
+            i_f = i_t = p_f = p_t = 0
+        theta16, w16 = r[5], r[4]
+        if m["ok"] and m.get("consecutive") and f["trk_en"] and not f["freeze"]:
+            e_f = (theta16 * spacing) >> 16
+            e_t = -((w16 * args.nomt) >> 28)
+            i_f += e_f >> args.ki
+            i_t += e_t >> args.ki
+            p_f = e_f >> args.kp
+            p_t = e_t >> args.kp
+        exp_f = max(min(i_f + p_f, 2**47 - 1), -2**47)
+        exp_t = max(min(i_t + p_t, 2**47 - 1), -2**47)
+        worst = max(worst, abs(exp_f - r[7]), abs(exp_t - r[8]))
+        if exp_f != r[7] or exp_t != r[8]:
+            failures.append(f"symbol {m['sym']}: loop outputs {r[7]} {r[8]}, expected {exp_f} {exp_t}")
+        if f["freeze"] and idx > 0 and (r[7] != est[idx - 1][7] or r[8] != est[idx - 1][8]):
+            failures.append(f"symbol {m['sym']}: outputs moved while frozen")
+    print(f"FIGURE trk loop outputs vs PI model largest difference {worst} LSB over {len(est)} symbols "
+          f"(target 0)")
+
+
+def mode_cp(args, rng):
+    plan = []
+    offsets = args.offsets
+    sym = 0
+    groups = (2 * args.cprng + 16) // 16
+    per = groups + 1
+    for o in offsets:
+        for i in range(per):
+            plan.append(dict(sym=sym, frm=0, woff=0, alpha=0.1 * sym, tau=0.0, offset=o, cp_en=1,
+                             restart=int(i == 0)))
+            sym += 1
+    return make_symbols(args, rng, plan)
+
+
+def mode_win(args, rng):
+    """Impulse-response jobs: taps of paths at whole taps, a noise floor."""
+    n = 2**args.log2n
+    ktot = bol_tables.k_total(args.log2n)
+    columns = -(-ktot // args.dx)
+    log2m = max(9, (columns - 1).bit_length())
+    m = 2**log2m
+    cases = [
+        # (woff, [(tap, power dB)], trk_en, freeze)
+        (0, [(45, 0.0), (-30, -9.0), (-90, -20.0), (150, -3.0)], 1, 0),
+        (-7, [(20, -2.0), (60, 0.0), (-5, -25.0)], 1, 0),
+        (12, [(-40, 0.0), (10, -6.0)], 1, 0),
+        (3, [(33, 0.0)], 0, 0),
+        (3, [(33, 0.0)], 1, 1),
+        (-2, [(0, 0.0), (m // 2 - 10, -4.0)], 1, 0),
+    ]
+    symbols, expect = [], []
+    for woff, paths, trk_en, freeze in cases:
+        taps = 10 ** (-35 / 20) / math.sqrt(2) * (rng.standard_normal(m) + 1j * rng.standard_normal(m))
+        for tap, db in paths:
+            taps[tap % m] += 10 ** (db / 20) * np.exp(2j * math.pi * rng.random())
+        scale = 2**14 / np.max(np.abs(taps))
+        y = np.round(taps.real * scale) + 1j * np.round(taps.imag * scale)
+        power = np.abs(y) ** 2
+        order = [t for t in range(m) if t >= m - m // 4] + [t for t in range(m) if t < m - m // 4]
+        first = next(t for t in order if power[t] >= power.max() * 10 ** (-12 / 10))
+        signed = first - m if first >= m - m // 4 else first
+        mag = (abs(signed) << (args.log2n - log2m)) // args.dx
+        delay = -mag if signed < 0 else mag
+        if trk_en and not freeze:
+            expect.append(woff + delay - args.wadv)
+        symbols.append(Symbol(labels=np.arange(m), y=y, sym=len(symbols), woff=woff, cir=1,
+                              log2m=log2m, trk_en=trk_en, freeze=freeze))
+    return symbols, expect, n
+
+
+def mode_collapse(args, rng):
+    plan = []
+    for i in range(16):
+        gain = 0.0 if 7 <= i <= 10 else 1.0
+        plan.append(dict(sym=i, frm=0, woff=0, alpha=0.1 * i, tau=args.drift * i, offset=0, gain=gain))
+    return make_symbols(args, rng, plan)
+
+
+def check_collapse(args, results, rows, failures):
+    est = rows["E"]
+    if len(est) != len(results):
+        failures.append(f"{len(est)} results for {len(results)} symbols")
+        return
+    count, worst, states = 0, 0, []
+    for m, r in zip(results, est):
+        if m["ok"]:
+            rho = min(int(m["rho"] * 256), 255)
+            worst = max(worst, abs(rho - r[6]))
+            count = count + 1 if rho < args.cpcol else 0
+        expect = int(count >= 4)
+        states.append(r[9])
+        if r[9] != expect:
+            failures.append(f"symbol {m['sym']}: collapse {r[9]}, expected {expect}")
+    print(f"FIGURE trk CP correlation vs model largest difference {worst} LSB of 1/256 (target 4)")
+    print(f"FIGURE trk collapse flag by symbol {states}")
+    if worst > 4:
+        failures.append("CP correlation differs from the model")
+    if 1 not in states:
+        failures.append("collapse never raised")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--mode", choices=["est", "loop", "cp", "collapse", "win"], default="est")
+    parser.add_argument("--dx", type=int, default=3)
+    parser.add_argument("--dvbt", action="store_true")
+    parser.add_argument("--wadv", type=int, default=16)
+    parser.add_argument("--log2n", type=int, default=10)
+    parser.add_argument("--symbols", type=int, default=10)
+    parser.add_argument("--ppm", type=float, default=50.0)
+    parser.add_argument("--guard", type=float, default=0.25)
+    parser.add_argument("--cfo-step", type=float, default=0.05)
+    parser.add_argument("--snr", type=float, default=20.0)
+    parser.add_argument("--cprng", type=int, default=8)
+    parser.add_argument("--cpdist", type=int, default=128)
+    parser.add_argument("--cpcol", type=int, default=64)
+    parser.add_argument("--kp", type=int, default=2)
+    parser.add_argument("--ki", type=int, default=4)
+    parser.add_argument("--p1sp", type=int, default=2**36)
+    parser.add_argument("--nomt", type=int, default=45812984490667)
+    parser.add_argument("--offsets", type=str, default="0")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--name", default="trk")
+    parser.add_argument("--verilator", action="store_true")
+    parser.add_argument("--random-init", type=int, default=0)
+    args = parser.parse_args()
+    args.offsets = [int(v) for v in args.offsets.split(",")]
+    n = 2**args.log2n
+    args.drift = args.ppm * 1e-6 * n * (1 + args.guard)
+    rng = np.random.default_rng(args.seed)
+    build = os.path.join(ROOT, "build", "trk", args.name)
+    os.makedirs(build, exist_ok=True)
+
+    if args.mode == "est":
+        symbols, ktot, cps = mode_est(args, rng)
+    elif args.mode == "loop":
+        symbols, ktot, cps = mode_loop(args, rng)
+    elif args.mode == "collapse":
+        symbols, ktot, cps = mode_collapse(args, rng)
+    elif args.mode == "win":
+        symbols, expect, _ = mode_win(args, rng)
+        ktot = bol_tables.k_total(args.log2n)
+    else:
+        symbols, ktot, cps = mode_cp(args, rng)
+    rows = run_sim(args, symbols, ktot, build)
+    if rows is None:
+        print("ERROR simulation failed")
+        return 1
+    failures = []
+    if rows["X"]:
+        failures.append("window request or table ack seen")
+    if args.mode == "est":
+        check_estimates(args, model(args, symbols, ktot, cps, rows), rows, failures)
+    elif args.mode == "loop":
+        results = model(args, symbols, ktot, cps, rows)
+        args.flags = [dict(trk_en=s.trk_en, freeze=s.freeze, restart=s.restart,
+                           reset=int(i > 0 and symbols[i - 1].reset)) for i, s in enumerate(symbols)
+                      if not s.reset]
+        check_loop(args, results, rows, failures)
+        check_estimates(args, results, rows, failures, first_valid=1)
+        after = [r for r, m in zip(rows["E"], results) if m["sym"] == 14]
+        if after and (after[0][2] != 0 or after[0][7] != 0 or after[0][8] != 0):
+            failures.append("restart did not clear the CPE and loop outputs")
+        if not rows["Z"] or not rows["R"]:
+            failures.append("reset or restart not applied")
+    elif args.mode == "win":
+        got = [r[1] for r in rows["W"]]
+        print(f"FIGURE trk window offsets {got}, expected {expect}")
+        if got != expect:
+            failures.append(f"window offsets {got}, expected {expect}")
+        if rows["E"]:
+            failures.append("CPE result from an impulse-response job")
+    elif args.mode == "collapse":
+        check_collapse(args, model(args, symbols, ktot, cps, rows), rows, failures)
+    else:
+        found = rows["P"]
+        groups = (2 * args.cprng + 16) // 16
+        print(f"FIGURE trk CP check range {args.cprng}: {len(found)} results, "
+              f"{groups} symbols a sweep, offsets {args.offsets}")
+        got = [(r[1], r[2]) for r in found]
+        expect = args.offsets
+        seen = []
+        for ok, off in got:
+            seen.append(off if ok else None)
+        print(f"FIGURE trk CP check results {seen}")
+        if len(seen) < len(expect) or any(s is None for s in seen):
+            failures.append(f"CP check results {seen} for offsets {expect}")
+        else:
+            for o in expect:
+                if o not in seen:
+                    failures.append(f"offset {o} not found")
+            if any(s not in expect for s in seen):
+                failures.append(f"wrong offset in {seen}")
+    for failure in failures[:20]:
+        print("ERROR", failure)
+    if failures:
+        return 1
+    print("TEST PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,552 @@
+// ============================================================================
+// bol_trk.v : CP check, common phase, FLL and sampling loop
+// ============================================================================
+module bol_trk #(
+    parameter MAX_FFT_LOG2 = 15
+) (
+    clk,
+    rst_n,
+    ch_id,
+    ctl_vec,
+    cfg_banks,
+    ctl_restart,
+    ctl_gen,
+    ctl_cp_en,
+    ctl_trk_en,
+    ctl_trk_freeze,
+    tbl_req,
+    tbl_we,
+    tbl_id,
+    tbl_addr,
+    tbl_wdata,
+    tbl_ack,
+    tbl_rdata,
+    fo_valid,
+    fo_k,
+    fo_re,
+    fo_im,
+    fo_exp,
+    fo_first,
+    fo_last,
+    fo_tag,
+    trk_frq,
+    trk_tim,
+    trk_cp_valid,
+    trk_cp_ok,
+    trk_cp_off,
+    trk_cpe_valid,
+    trk_cpe,
+    trk_cpe_tag,
+    trk_win_valid,
+    trk_win_off,
+    trk_collapse,
+    trk_stat
+);
+
+  `include "bol_defs.vh"
+  `include "bol_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CH_W-1:0] ch_id;
+  // the loop gains, CP fields, P1SP and NOMT are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [CTL_W-1:0] ctl_vec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [2*CFG_W-1:0] cfg_banks;
+  input wire ctl_restart;
+  input wire [GEN_W-1:0] ctl_gen;
+  input wire ctl_cp_en;
+  input wire ctl_trk_en;
+  input wire ctl_trk_freeze;
+
+  input wire tbl_req;
+  input wire tbl_we;
+  input wire [TBL_ID_W-1:0] tbl_id;
+  // the CP bitmap needs the low address bits only
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [TBL_ADDR_W-1:0] tbl_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [31:0] tbl_wdata;
+  output wire tbl_ack;
+  output wire [31:0] tbl_rdata;
+
+  input wire fo_valid;
+  input signed [K_W-1:0] fo_k;
+  input signed [FFT_W-1:0] fo_re;
+  input signed [FFT_W-1:0] fo_im;
+  input signed [EXP_W-1:0] fo_exp;
+  input wire fo_first;
+  input wire fo_last;
+  input wire [JT_W-1:0] fo_tag;
+
+  output signed [TRK_FRQ_W-1:0] trk_frq;
+  output signed [TRK_FRQ_W-1:0] trk_tim;
+  output wire trk_cp_valid;
+  output wire trk_cp_ok;
+  output signed [7:0] trk_cp_off;
+  output wire trk_cpe_valid;
+  output signed [PH_W-1:0] trk_cpe;
+  output wire [JT_W-1:0] trk_cpe_tag;
+  output wire trk_win_valid;
+  output signed [WOFF_W-1:0] trk_win_off;
+  output wire trk_collapse;
+  output wire [STAT_W-1:0] trk_stat;
+
+  localparam FLAG_AW = MAX_FFT_LOG2 - 3;
+  localparam FLAG_DEPTH = 1 << FLAG_AW;
+  localparam PN_DEPTH = 128;
+  localparam SR_W = 129;
+
+  // The CP bitmap and the pilot signs are snooped from writes to the carrier
+  // flag and pilot sign tables, so this unit never acks the table bus. The
+  // block exponent is not needed because every estimate is a phase or a
+  // ratio within one symbol.
+  assign tbl_ack   = 1'b0;
+  assign tbl_rdata = 32'd0;
+  wire unused_ok = &{1'b0, fo_exp};
+
+  // ==========================================================================
+  // Control fields
+  // ==========================================================================
+  // registered once, so no datapath starts at the register block
+  reg [6:0] cp_range;
+  reg [7:0] cp_dist;
+  reg [7:0] cp_col;
+  reg [12:0] win_advance;
+  reg [FRQ_W-1:0] p1_spacing;
+  reg [FRQ_W-1:0] nom_step;
+  reg [CTL_SH_W-1:0] fll_kp, fll_ki, sco_kp, sco_ki;
+  wire [6:0] cp_range_raw = ctl_vec[CTL_CPRNG_LSB+:7];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cp_range    <= 7'd0;
+      cp_dist     <= 8'd0;
+      cp_col      <= 8'd0;
+      win_advance <= 13'd0;
+      p1_spacing  <= {FRQ_W{1'b0}};
+      nom_step    <= {FRQ_W{1'b0}};
+      fll_kp      <= {CTL_SH_W{1'b0}};
+      fll_ki      <= {CTL_SH_W{1'b0}};
+      sco_kp      <= {CTL_SH_W{1'b0}};
+      sco_ki      <= {CTL_SH_W{1'b0}};
+    end else begin
+      cp_range    <= (cp_range_raw > 7'd64) ? 7'd64 : cp_range_raw;
+      cp_dist     <= ctl_vec[CTL_CPDIST_LSB+:8];
+      cp_col      <= ctl_vec[CTL_CPCOL_LSB+:8];
+      win_advance <= ctl_vec[CTL_WADV_LSB+:13];
+      p1_spacing  <= ctl_vec[CTL_P1SP_LSB+:FRQ_W];
+      nom_step    <= ctl_vec[CTL_NOMT_LSB+:FRQ_W];
+      fll_kp      <= ctl_vec[CTL_FLL_KP_LSB+:CTL_SH_W];
+      fll_ki      <= ctl_vec[CTL_FLL_KI_LSB+:CTL_SH_W];
+      sco_kp      <= ctl_vec[CTL_SCO_KP_LSB+:CTL_SH_W];
+      sco_ki      <= ctl_vec[CTL_SCO_KI_LSB+:CTL_SH_W];
+    end
+  end
+
+  // ==========================================================================
+  // Beat selection and symbol fields
+  // ==========================================================================
+  wire [STYPE_W-1:0] fo_stype = fo_tag[JT_STYPE_LSB+:STYPE_W];
+  wire fo_cp_type = (fo_stype == STYPE_P2) || (fo_stype == STYPE_DATA)
+                 || (fo_stype == STYPE_FC) || (fo_stype == STYPE_TDATA);
+  wire fo_mine = fo_valid && (fo_tag[JT_CH_LSB+:CH_W] == ch_id)
+              && (fo_tag[JT_KIND_LSB+:KIND_W] == KIND_DATA)
+              && (fo_tag[JT_GEN_LSB+:GEN_W] == ctl_gen) && fo_cp_type;
+
+  // only CFG_KTOT, CFG_LOG2 and CFG_DX are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CFG_W-1:0] fo_cfg = fo_tag[JT_BANK_LSB] ? cfg_banks[CFG_W+:CFG_W] : cfg_banks[0+:CFG_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [JT_W-1:0] tag_q;
+  reg [14:0] ktot_q;
+  reg [3:0] log2_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_q  <= {JT_W{1'b0}};
+      ktot_q <= 15'd0;
+      log2_q <= 4'd10;
+    end else if (fo_mine && fo_first) begin
+      tag_q  <= fo_tag;
+      ktot_q <= fo_cfg[CFG_KTOT_LSB+:CFG_KTOT_W];
+      log2_q <= fo_tag[JT_LOG2_LSB+:4];
+    end
+  end
+
+  wire [SYM_W-1:0] sym_index = tag_q[JT_SYM_LSB+:SYM_W];
+  wire [FRM_W-1:0] sym_frame = tag_q[JT_FRM_LSB+:FRM_W];
+  wire signed [WOFF_W-1:0] sym_woff = tag_q[JT_WOFF_LSB+:WOFF_W];
+  wire sym_dvbt = (tag_q[JT_STYPE_LSB+:STYPE_W] == STYPE_TDATA);
+
+  // ==========================================================================
+  // s0: beat register
+  // ==========================================================================
+  reg v_s0, first_s0, last_s0;
+  reg signed [K_W-1:0] k_s0;
+  reg signed [FFT_W-1:0] re_s0, im_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) v_s0 <= 1'b0;
+    else v_s0 <= fo_mine && !ctl_restart;
+  end
+
+  always @(posedge clk) begin
+    first_s0 <= fo_first;
+    last_s0  <= fo_last;
+    k_s0     <= fo_k;
+    re_s0    <= fo_re;
+    im_s0    <= fo_im;
+  end
+
+  // ==========================================================================
+  // CP bitmap and pilot signs, copies of the host tables
+  // ==========================================================================
+  wire flag_write = tbl_req && tbl_we && (tbl_id == TBL_CFLAG);
+  wire pn_write = tbl_req && tbl_we && (tbl_id == TBL_PN);
+  wire [7:0] flag_cp_bits = {
+    tbl_wdata[28],
+    tbl_wdata[24],
+    tbl_wdata[20],
+    tbl_wdata[16],
+    tbl_wdata[12],
+    tbl_wdata[8],
+    tbl_wdata[4],
+    tbl_wdata[0]
+  };
+
+  // the CP bit of the carrier CTL_CPRNG labels ahead of this beat
+  wire signed [K_W:0] ahead = k_s0 + $signed({10'd0, cp_range});
+  wire ahead_in = !ahead[K_W] && (ahead < $signed({2'b0, ktot_q}));
+  wire [7:0] flag_byte;
+
+  bol_ram_sp #(
+      .DEPTH(FLAG_DEPTH),
+      .WIDTH(8)
+  ) u_cp_map (
+      .clk  (clk),
+      .ce   (flag_write || (v_s0 && ahead_in)),
+      .we   (flag_write),
+      .addr (flag_write ? tbl_addr[FLAG_AW-1:0] : ahead[FLAG_AW+2:3]),
+      .wdata(flag_cp_bits),
+      .rdata(flag_byte)
+  );
+
+  wire [31:0] pn_word;
+
+  bol_ram_sp #(
+      .DEPTH(PN_DEPTH),
+      .WIDTH(32)
+  ) u_pn (
+      .clk  (clk),
+      .ce   (pn_write || (v_s0 && first_s0)),
+      .we   (pn_write),
+      .addr (pn_write ? tbl_addr[6:0] : sym_index[11:5]),
+      .wdata(tbl_wdata),
+      .rdata(pn_word)
+  );
+
+  // ==========================================================================
+  // s1, s2: CP flag ahead, bin power
+  // ==========================================================================
+  reg v_s1, first_s1, last_s1, ahead_in_s1;
+  reg [2:0] ahead_bit_s1;
+  reg signed [K_W-1:0] k_s1;
+  reg signed [FFT_W-1:0] re_s1, im_s1;
+  reg [30:0] rr_s1, ii_s1;
+  // squares of 16-bit values fit in 31 bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [31:0] rr_full = re_s0 * re_s0;
+  wire signed [31:0] ii_full = im_s0 * im_s0;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) v_s1 <= 1'b0;
+    else v_s1 <= v_s0 && !ctl_restart;
+  end
+
+  always @(posedge clk) begin
+    first_s1     <= first_s0;
+    last_s1      <= last_s0;
+    ahead_in_s1  <= ahead_in;
+    ahead_bit_s1 <= ahead[2:0];
+    k_s1         <= k_s0;
+    re_s1        <= re_s0;
+    im_s1        <= im_s0;
+    rr_s1        <= rr_full[30:0];
+    ii_s1        <= ii_full[30:0];
+  end
+
+  reg pn_bit_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pn_bit_q <= 1'b0;
+    else if (v_s1 && first_s1) pn_bit_q <= !sym_dvbt && pn_word[sym_index[4:0]];
+  end
+
+  reg v_s2, first_s2, last_s2, cp_ahead_s2;
+  reg signed [K_W-1:0] k_s2;
+  reg signed [FFT_W-1:0] re_s2, im_s2;
+  reg  [16:0] pw_s2;
+  // bin power at 2^-16 for the CP power pattern
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] pw_sum = {1'b0, rr_s1} + {1'b0, ii_s1};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) v_s2 <= 1'b0;
+    else v_s2 <= v_s1 && !ctl_restart;
+  end
+
+  always @(posedge clk) begin
+    first_s2    <= first_s1;
+    last_s2     <= last_s1;
+    cp_ahead_s2 <= ahead_in_s1 && flag_byte[ahead_bit_s1];
+    k_s2        <= k_s1;
+    re_s2       <= re_s1;
+    im_s2       <= im_s1;
+    pw_s2       <= {1'b0, pw_sum[31:16]};
+  end
+
+  // ==========================================================================
+  // s3: CP flags of the labels around this beat
+  // ==========================================================================
+  // flags_q[j] is the CP bit of carrier k + CTL_CPRNG - j for the beat in s3
+  reg [SR_W-1:0] flags_q;
+  reg v_s3, first_s3, last_s3;
+  reg signed [K_W-1:0] k_s3;
+  reg signed [FFT_W-1:0] re_s3, im_s3;
+  reg [16:0] pw_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v_s3    <= 1'b0;
+      flags_q <= {SR_W{1'b0}};
+    end else begin
+      v_s3 <= v_s2 && !ctl_restart;
+      if (v_s2)
+        flags_q <= first_s2 ? {{(SR_W - 1) {1'b0}}, cp_ahead_s2} : {flags_q[SR_W-2:0], cp_ahead_s2};
+    end
+  end
+
+  always @(posedge clk) begin
+    first_s3 <= first_s2;
+    last_s3  <= last_s2;
+    k_s3     <= k_s2;
+    re_s3    <= re_s2;
+    im_s3    <= im_s2;
+    pw_s3    <= pw_s2;
+  end
+
+  wire cp_s3 = flags_q[{1'b0, cp_range}];
+
+  // ==========================================================================
+  // Previous CP symbol
+  // ==========================================================================
+  reg prev_valid_q;
+  reg signed [WOFF_W-1:0] prev_woff_q;
+  reg [SYM_W-1:0] prev_sym_q;
+  reg [FRM_W-1:0] prev_frm_q;
+  reg [14:0] prev_ktot_q;
+  reg [3:0] prev_log2_q;
+  reg prev_pn_q;
+
+  wire cp_applied;
+  wire signed [31:0] w_pred;
+  wire [5:0] win_shift = 6'd32 - {2'd0, log2_q};
+  wire signed [31:0] woff_step = $signed(
+      {{16{sym_woff[15]}}, sym_woff}
+  ) - $signed(
+      {{16{prev_woff_q[15]}}, prev_woff_q}
+  );
+  wire signed [31:0] w_win = woff_step <<< win_shift;
+  wire sym_prev_ok = prev_valid_q && (ktot_q == prev_ktot_q) && (log2_q == prev_log2_q);
+  wire sym_next = (sym_index == prev_sym_q + 1'b1) && (sym_frame == prev_frm_q);
+
+  // per-symbol values for the sequencer, held from the last beat
+  reg [31:0] info_w_rot_q, info_w_win_q;
+  reg info_pn_flip_q, info_next_q;
+  reg [14:0] info_ktot_q;
+  reg [JT_W-1:0] info_tag_q;
+  reg [31:0] sym_w_rot_q;
+  reg sym_prev_ok_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_valid_q   <= 1'b0;
+      prev_woff_q    <= {WOFF_W{1'b0}};
+      prev_sym_q     <= {SYM_W{1'b0}};
+      prev_frm_q     <= {FRM_W{1'b0}};
+      prev_ktot_q    <= 15'd0;
+      prev_log2_q    <= 4'd0;
+      prev_pn_q      <= 1'b0;
+      info_w_rot_q   <= 32'd0;
+      info_w_win_q   <= 32'd0;
+      info_pn_flip_q <= 1'b0;
+      info_next_q    <= 1'b0;
+      info_ktot_q    <= 15'd0;
+      info_tag_q     <= {JT_W{1'b0}};
+      sym_w_rot_q    <= 32'd0;
+      sym_prev_ok_q  <= 1'b0;
+    end else if (ctl_restart || cp_applied) begin
+      prev_valid_q <= 1'b0;
+    end else begin
+      if (v_s1 && first_s1) begin
+        sym_w_rot_q   <= w_win + w_pred;
+        sym_prev_ok_q <= sym_prev_ok;
+      end
+      if (v_s0 && last_s0) begin
+        prev_valid_q   <= 1'b1;
+        prev_woff_q    <= sym_woff;
+        prev_sym_q     <= sym_index;
+        prev_frm_q     <= sym_frame;
+        prev_ktot_q    <= ktot_q;
+        prev_log2_q    <= log2_q;
+        prev_pn_q      <= pn_bit_q;
+        info_w_rot_q   <= sym_w_rot_q;
+        info_w_win_q   <= w_win;
+        info_pn_flip_q <= pn_bit_q ^ prev_pn_q;
+        info_next_q    <= prev_valid_q && sym_next;
+        info_ktot_q    <= ktot_q;
+        info_tag_q     <= tag_q;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Integer-offset check
+  // ==========================================================================
+  bol_trk_cpchk u_cpchk (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clear   (ctl_restart),
+      .enable  (ctl_cp_en),
+      .resweep (cp_applied),
+      .range_in(cp_range),
+      .in_valid(v_s3),
+      .in_first(first_s3),
+      .in_last (last_s3),
+      .in_power(pw_s3),
+      .in_flags(flags_q),
+      .cp_valid(trk_cp_valid),
+      .cp_ok   (trk_cp_ok),
+      .cp_off  (trk_cp_off)
+  );
+
+  // ==========================================================================
+  // CP products and sums
+  // ==========================================================================
+  wire sum_valid, sum_prev_ok, sum_over;
+  wire [10:0] sum_ncp;
+  wire [26:0] sum_ksum;
+  wire signed [39:0] sum_s_re, sum_s_im;
+  wire signed [55:0] sum_c_re, sum_c_im;
+  wire [39:0] sum_pden;
+
+  bol_trk_cpe #(
+      .MAX_FFT_LOG2(MAX_FFT_LOG2)
+  ) u_cpe (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (ctl_restart),
+      .cp_dist    (cp_dist),
+      .in_valid   (v_s3),
+      .in_first   (first_s3),
+      .in_last    (last_s3),
+      .in_k       (k_s3),
+      .in_re      (re_s3),
+      .in_im      (im_s3),
+      .in_cp      (cp_s3),
+      .in_w_rot   (sym_w_rot_q),
+      .in_prev_ok (sym_prev_ok_q),
+      .done       (sum_valid),
+      .fin_prev_ok(sum_prev_ok),
+      .fin_over   (sum_over),
+      .fin_ncp    (sum_ncp),
+      .fin_ksum   (sum_ksum),
+      .fin_s_re   (sum_s_re),
+      .fin_s_im   (sum_s_im),
+      .fin_c_re   (sum_c_re),
+      .fin_c_im   (sum_c_im),
+      .fin_pden   (sum_pden)
+  );
+
+  // ==========================================================================
+  // Window placement from the impulse response
+  // ==========================================================================
+  wire fo_cir = fo_valid && (fo_tag[JT_CH_LSB+:CH_W] == ch_id)
+             && (fo_tag[JT_KIND_LSB+:KIND_W] == KIND_CIR)
+             && (fo_tag[JT_GEN_LSB+:GEN_W] == ctl_gen);
+
+  bol_trk_win u_win (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctl_restart),
+      .enable   (ctl_trk_en && !ctl_trk_freeze),
+      .advance  (win_advance),
+      .in_valid (fo_cir),
+      .in_first (fo_first),
+      .in_last  (fo_last),
+      .in_k     (fo_k),
+      .in_re    (fo_re),
+      .in_im    (fo_im),
+      .in_log2m (fo_tag[JT_LOG2_LSB+:4]),
+      .in_log2n (fo_cfg[CFG_LOG2_LSB+:CFG_LOG2_W]),
+      .in_dx    (fo_cfg[CFG_DX_LSB+:CFG_DX_W]),
+      .in_woff  (fo_tag[JT_WOFF_LSB+:WOFF_W]),
+      .win_valid(trk_win_valid),
+      .win_off  (trk_win_off)
+  );
+
+  // ==========================================================================
+  // Estimates and loops
+  // ==========================================================================
+  wire [3:0] spacing_shift = (log2_q > 4'd10) ? log2_q - 4'd10 : 4'd0;
+
+  bol_trk_loop u_loop (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .restart      (ctl_restart),
+      .trk_en       (ctl_trk_en),
+      .freeze       (ctl_trk_freeze),
+      .cp_en        (ctl_cp_en),
+      .cp_dist      (cp_dist),
+      .cp_col       (cp_col),
+      .fll_kp       (fll_kp),
+      .fll_ki       (fll_ki),
+      .sco_kp       (sco_kp),
+      .sco_ki       (sco_ki),
+      .spacing      (p1_spacing >> spacing_shift),
+      .nom_step     (nom_step),
+      .sum_valid    (sum_valid),
+      .sum_prev_ok  (sum_prev_ok),
+      .sum_over     (sum_over),
+      .sum_ncp      (sum_ncp),
+      .sum_ksum     (sum_ksum),
+      .sum_s_re     (sum_s_re),
+      .sum_s_im     (sum_s_im),
+      .sum_c_re     (sum_c_re),
+      .sum_c_im     (sum_c_im),
+      .sum_pden     (sum_pden),
+      .sym_w_rot    (info_w_rot_q),
+      .sym_w_win    (info_w_win_q),
+      .sym_pn_flip  (info_pn_flip_q),
+      .sym_next     (info_next_q),
+      .sym_ktot     (info_ktot_q),
+      .sym_tag      (info_tag_q),
+      .cp_valid     (trk_cp_valid),
+      .cp_ok        (trk_cp_ok),
+      .cp_off       (trk_cp_off),
+      .cp_applied   (cp_applied),
+      .w_pred       (w_pred),
+      .trk_frq      (trk_frq),
+      .trk_tim      (trk_tim),
+      .trk_cpe_valid(trk_cpe_valid),
+      .trk_cpe      (trk_cpe),
+      .trk_cpe_tag  (trk_cpe_tag),
+      .trk_collapse (trk_collapse),
+      .trk_stat     (trk_stat)
+  );
+
+endmodule

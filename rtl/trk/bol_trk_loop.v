@@ -1,0 +1,544 @@
+// ============================================================================
+// bol_trk_loop.v : symbol estimates, FLL and sampling loop
+// ============================================================================
+module bol_trk_loop (
+    clk,
+    rst_n,
+    restart,
+    trk_en,
+    freeze,
+    cp_en,
+    cp_dist,
+    cp_col,
+    fll_kp,
+    fll_ki,
+    sco_kp,
+    sco_ki,
+    spacing,
+    nom_step,
+    sum_valid,
+    sum_prev_ok,
+    sum_over,
+    sum_ncp,
+    sum_ksum,
+    sum_s_re,
+    sum_s_im,
+    sum_c_re,
+    sum_c_im,
+    sum_pden,
+    sym_w_rot,
+    sym_w_win,
+    sym_pn_flip,
+    sym_next,
+    sym_ktot,
+    sym_tag,
+    cp_valid,
+    cp_ok,
+    cp_off,
+    cp_applied,
+    w_pred,
+    trk_frq,
+    trk_tim,
+    trk_cpe_valid,
+    trk_cpe,
+    trk_cpe_tag,
+    trk_collapse,
+    trk_stat
+);
+
+  `include "bol_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire restart;
+  input wire trk_en;
+  input wire freeze;
+  input wire cp_en;
+  input wire [7:0] cp_dist;
+  input wire [7:0] cp_col;
+  input wire [4:0] fll_kp;
+  input wire [4:0] fll_ki;
+  input wire [4:0] sco_kp;
+  input wire [4:0] sco_ki;
+  input wire [47:0] spacing;
+  input wire [47:0] nom_step;
+
+  // symbol sums
+  input wire sum_valid;
+  input wire sum_prev_ok;
+  input wire sum_over;
+  input wire [10:0] sum_ncp;
+  input wire [26:0] sum_ksum;
+  input signed [39:0] sum_s_re;
+  input signed [39:0] sum_s_im;
+  input signed [55:0] sum_c_re;
+  input signed [55:0] sum_c_im;
+  input wire [39:0] sum_pden;
+  input wire [31:0] sym_w_rot;
+  input wire [31:0] sym_w_win;
+  input wire sym_pn_flip;
+  input wire sym_next;
+  input wire [14:0] sym_ktot;
+  input wire [JT_W-1:0] sym_tag;
+
+  // integer offset
+  input wire cp_valid;
+  input wire cp_ok;
+  input signed [7:0] cp_off;
+  output reg cp_applied;
+
+  output reg signed [31:0] w_pred;
+  output reg signed [47:0] trk_frq;
+  output reg signed [47:0] trk_tim;
+  output reg trk_cpe_valid;
+  output reg signed [15:0] trk_cpe;
+  output reg [JT_W-1:0] trk_cpe_tag;
+  output reg trk_collapse;
+  output wire [63:0] trk_stat;
+
+  localparam [4:0] S_IDLE = 5'd0;
+  localparam [4:0] S_ATAN_C = 5'd1;
+  localparam [4:0] S_DIV_W = 5'd2;
+  localparam [4:0] S_DIV_CENT = 5'd3;
+  localparam [4:0] S_MUL_CENT = 5'd4;
+  localparam [4:0] S_ATAN_S = 5'd5;
+  localparam [4:0] S_DIV_RHO = 5'd6;
+  localparam [4:0] S_MUL_KC = 5'd7;
+  localparam [4:0] S_MUL_F = 5'd8;
+  localparam [4:0] S_MUL_T = 5'd9;
+  localparam [4:0] S_UPDATE = 5'd10;
+  localparam [4:0] S_OUT = 5'd11;
+  localparam [4:0] S_MUL_CP = 5'd12;
+  localparam [4:0] S_CP_ADD = 5'd13;
+  localparam [4:0] S_PREP = 5'd14;
+  localparam [2:0] COLLAPSE_N = 3'd4;
+
+  // ==========================================================================
+  // Shared serial units
+  // ==========================================================================
+  reg atan_start;
+  reg signed [31:0] atan_x, atan_y;
+  wire atan_done;
+  wire signed [15:0] atan_angle;
+  wire [31:0] atan_mag;
+
+  bol_trk_atan u_atan (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (atan_start),
+      .x_in     (atan_x),
+      .y_in     (atan_y),
+      .done     (atan_done),
+      .angle    (atan_angle),
+      .magnitude(atan_mag)
+  );
+
+  reg div_start;
+  reg [47:0] div_num;
+  reg [31:0] div_den;
+  wire div_done;
+  wire [31:0] div_quot;
+
+  bol_trk_sdiv u_div (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(div_start),
+      .num  (div_num),
+      .den  (div_den),
+      .done (div_done),
+      .quot (div_quot)
+  );
+
+  reg mul_start;
+  reg signed [15:0] mul_a;
+  reg signed [47:0] mul_b;
+  wire mul_done;
+  wire signed [63:0] mul_prod;
+
+  bol_trk_smul u_mul (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(mul_start),
+      .a    (mul_a),
+      .b    (mul_b),
+      .done (mul_done),
+      .prod (mul_prod)
+  );
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+  function [5:0] msb_of;
+    input [63:0] value;
+    integer bit_index;
+    begin
+      msb_of = 6'd0;
+      for (bit_index = 0; bit_index < 64; bit_index = bit_index + 1)
+      if (value[bit_index]) msb_of = bit_index[5:0];
+    end
+  endfunction
+
+  function signed [47:0] sat48;
+    input signed [63:0] value;
+    begin
+      if (value > 64'sh7FFF_FFFF_FFFF) sat48 = 48'sh7FFF_FFFF_FFFF;
+      else if (value < -64'sh8000_0000_0000) sat48 = -48'sh8000_0000_0000;
+      else sat48 = value[47:0];
+    end
+  endfunction
+
+  function signed [15:0] sat16;
+    input signed [31:0] value;
+    begin
+      if (value > 32'sh7FFF) sat16 = 16'sh7FFF;
+      else if (value < -32'sh8000) sat16 = -16'sh8000;
+      else sat16 = value[15:0];
+    end
+  endfunction
+
+  // ==========================================================================
+  // Latched symbol sums
+  // ==========================================================================
+  reg pend_q;
+  reg ok_q;
+  reg [10:0] ncp_q;
+  reg [26:0] ksum_q;
+  reg signed [39:0] s_re_q, s_im_q;
+  reg signed [55:0] c_re_q, c_im_q;
+  reg [39:0] pden_q;
+  reg [31:0] w_rot_q, w_win_q;
+  reg pn_flip_q, next_q;
+  reg [14:0] ktot_q;
+  reg [JT_W-1:0] tag_q;
+
+  always @(posedge clk) begin
+    if (sum_valid) begin
+      ok_q      <= sum_prev_ok && !sum_over && (sum_ncp != 11'd0);
+      ncp_q     <= sum_ncp;
+      ksum_q    <= sum_ksum;
+      s_re_q    <= sum_s_re;
+      s_im_q    <= sum_s_im;
+      c_re_q    <= sum_c_re;
+      c_im_q    <= sum_c_im;
+      pden_q    <= sum_pden;
+      w_rot_q   <= sym_w_rot;
+      w_win_q   <= sym_w_win;
+      pn_flip_q <= sym_pn_flip;
+      next_q    <= sym_next;
+      ktot_q    <= sym_ktot;
+      tag_q     <= sym_tag;
+    end
+  end
+
+  // CORDIC operands scaled below 2^30
+  wire [55:0] c_abs_re = c_re_q[55] ? -c_re_q : c_re_q;
+  wire [55:0] c_abs_im = c_im_q[55] ? -c_im_q : c_im_q;
+  wire [5:0] c_msb = msb_of({8'd0, c_abs_re | c_abs_im});
+  wire [5:0] c_sh_next = (c_msb > 6'd28) ? c_msb - 6'd28 : 6'd0;
+  reg [5:0] c_sh;
+  // the shift leaves both parts below 2^30
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [55:0] c_re_sh = c_re_q >>> c_sh;
+  wire signed [55:0] c_im_sh = c_im_q >>> c_sh;
+  wire [39:0] s_abs_re = s_re_q[39] ? -s_re_q : s_re_q;
+  wire [39:0] s_abs_im = s_im_q[39] ? -s_im_q : s_im_q;
+  wire [5:0] s_msb = msb_of({24'd0, s_abs_re | s_abs_im});
+  wire [5:0] s_sh_next = (s_msb > 6'd28) ? s_msb - 6'd28 : 6'd0;
+  reg [5:0] s_sh;
+  wire signed [39:0] s_re_sh = s_re_q >>> s_sh;
+  wire signed [39:0] s_im_sh = s_im_q >>> s_sh;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // CP power over the CORDIC gain, 1.6468 as 1 + 1/2 + 1/8 + 1/64
+  wire [43:0] pden_gain = {4'd0, pden_q} + {5'd0, pden_q[39:1]} + {7'd0, pden_q[39:3]}
+                        + {10'd0, pden_q[39:6]};
+  reg [43:0] rho_den_full;
+  wire [5:0] rho_msb = msb_of({20'd0, rho_den_full});
+  reg [5:0] rho_sh;
+
+  // The shift amounts are registered from the held sums, one stage after the
+  // other, and are settled long before the sequencer reads them.
+  always @(posedge clk) begin
+    c_sh         <= c_sh_next;
+    s_sh         <= s_sh_next;
+    rho_den_full <= pden_gain >> s_sh;
+    rho_sh       <= (rho_msb > 6'd31) ? rho_msb - 6'd31 : 6'd0;
+  end
+  // the shift leaves the divisor below 2^32
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [43:0] rho_den_sh = rho_den_full >> rho_sh;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+  reg [4:0] state_q;
+  reg arg_c_neg_q;
+  reg signed [31:0] w_res_q;
+  reg signed [15:0] corr_q;
+  reg signed [15:0] phi_q;
+  reg [7:0] rho_q;
+  reg signed [15:0] theta_q;
+  reg signed [47:0] err_f_q;
+  reg signed [47:0] err_t_q;
+  reg signed [47:0] int_f_q, int_t_q;
+  reg signed [47:0] prop_f_q, prop_t_q;
+  reg cp_pend_q;
+  reg signed [7:0] cp_off_q;
+  reg [2:0] col_count_q;
+  reg signed [15:0] drift_q;
+  reg signed [7:0] cp_last_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_q <= 1'b0;
+    end else if (restart) begin
+      pend_q <= 1'b0;
+    end else if (sum_valid) begin
+      pend_q <= 1'b1;
+    end else if (state_q == S_IDLE && pend_q) begin
+      pend_q <= 1'b0;
+    end
+  end
+
+  wire signed [31:0] w_total = w_rot_q + w_res_q;
+  wire signed [31:0] w_meas = w_total - w_win_q;
+  wire loop_on = trk_en && !freeze && next_q && ok_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q       <= S_IDLE;
+      atan_start    <= 1'b0;
+      atan_x        <= 32'sd0;
+      atan_y        <= 32'sd0;
+      div_start     <= 1'b0;
+      div_num       <= 48'd0;
+      div_den       <= 32'd0;
+      mul_start     <= 1'b0;
+      mul_a         <= 16'sd0;
+      mul_b         <= 48'sd0;
+      arg_c_neg_q   <= 1'b0;
+      w_res_q       <= 32'sd0;
+      corr_q        <= 16'sd0;
+      phi_q         <= 16'sd0;
+      rho_q         <= 8'd0;
+      theta_q       <= 16'sd0;
+      err_f_q       <= 48'sd0;
+      err_t_q       <= 48'sd0;
+      int_f_q       <= 48'sd0;
+      int_t_q       <= 48'sd0;
+      prop_f_q      <= 48'sd0;
+      prop_t_q      <= 48'sd0;
+      w_pred        <= 32'sd0;
+      trk_frq       <= 48'sd0;
+      trk_tim       <= 48'sd0;
+      trk_cpe_valid <= 1'b0;
+      trk_cpe       <= 16'sd0;
+      trk_cpe_tag   <= {JT_W{1'b0}};
+      trk_collapse  <= 1'b0;
+      col_count_q   <= 3'd0;
+      cp_pend_q     <= 1'b0;
+      cp_off_q      <= 8'sd0;
+      cp_applied    <= 1'b0;
+      drift_q       <= 16'sd0;
+      cp_last_q     <= 8'sd0;
+    end else if (restart) begin
+      state_q       <= S_IDLE;
+      atan_start    <= 1'b0;
+      div_start     <= 1'b0;
+      mul_start     <= 1'b0;
+      int_f_q       <= 48'sd0;
+      int_t_q       <= 48'sd0;
+      prop_f_q      <= 48'sd0;
+      prop_t_q      <= 48'sd0;
+      w_pred        <= 32'sd0;
+      trk_frq       <= 48'sd0;
+      trk_tim       <= 48'sd0;
+      trk_cpe_valid <= 1'b0;
+      trk_cpe       <= 16'sd0;
+      trk_collapse  <= 1'b0;
+      col_count_q   <= 3'd0;
+      cp_pend_q     <= 1'b0;
+      cp_applied    <= 1'b0;
+    end else begin
+      atan_start    <= 1'b0;
+      div_start     <= 1'b0;
+      mul_start     <= 1'b0;
+      trk_cpe_valid <= 1'b0;
+      cp_applied    <= 1'b0;
+
+      if (cp_valid) begin
+        cp_last_q <= cp_off;
+        if (cp_ok && cp_off != 8'sd0 && cp_en && !freeze) begin
+          cp_pend_q <= 1'b1;
+          cp_off_q  <= cp_off;
+        end
+      end
+
+      case (state_q)
+        S_IDLE: begin
+          if (pend_q) begin
+            state_q <= S_PREP;
+          end else if (cp_pend_q) begin
+            mul_a     <= {{8{cp_off_q[7]}}, cp_off_q};
+            mul_b     <= spacing;
+            mul_start <= 1'b1;
+            cp_pend_q <= 1'b0;
+            state_q   <= S_MUL_CP;
+          end
+        end
+
+        // one cycle for the registered shift of the new sums
+        S_PREP: begin
+          if (ok_q) begin
+            atan_x     <= c_re_sh[31:0];
+            atan_y     <= c_im_sh[31:0];
+            atan_start <= 1'b1;
+            state_q    <= S_ATAN_C;
+          end else begin
+            phi_q   <= 16'sd0;
+            state_q <= S_OUT;
+          end
+        end
+
+        // slope: argument of the block-product sum over CTL_CPDIST carriers
+        S_ATAN_C: begin
+          if (atan_done) begin
+            arg_c_neg_q <= atan_angle[15];
+            div_num <= {16'd0, (atan_angle[15] ? -atan_angle : atan_angle), 16'd0};
+            div_den <= (cp_dist == 8'd0) ? 32'd1 : {24'd0, cp_dist};
+            div_start <= 1'b1;
+            state_q <= S_DIV_W;
+          end
+        end
+        S_DIV_W: begin
+          if (div_done) begin
+            w_res_q <= arg_c_neg_q ? -$signed(
+                {1'b0, div_quot[30:0]}
+            ) : $signed(
+                {1'b0, div_quot[30:0]}
+            );
+            div_num <= {21'd0, ksum_q};
+            div_den <= {21'd0, ncp_q};
+            div_start <= 1'b1;
+            state_q <= S_DIV_CENT;
+          end
+        end
+
+        // centroid of the CP carriers, residual slope times centroid
+        S_DIV_CENT: begin
+          if (div_done) begin
+            mul_a     <= div_quot[15:0];
+            mul_b     <= {{16{w_res_q[31]}}, w_res_q};
+            mul_start <= 1'b1;
+            state_q   <= S_MUL_CENT;
+          end
+        end
+        S_MUL_CENT: begin
+          if (mul_done) begin
+            corr_q     <= mul_prod[31:16];
+            atan_x     <= s_re_sh[31:0];
+            atan_y     <= s_im_sh[31:0];
+            atan_start <= 1'b1;
+            state_q    <= S_ATAN_S;
+          end
+        end
+
+        // common phase at carrier 0
+        S_ATAN_S: begin
+          if (atan_done) begin
+            phi_q     <= atan_angle - corr_q + (pn_flip_q ? 16'sh8000 : 16'sd0);
+            div_num   <= {8'd0, atan_mag, 8'd0} >> rho_sh;
+            div_den   <= rho_den_sh[31:0];
+            div_start <= 1'b1;
+            state_q   <= S_DIV_RHO;
+          end
+        end
+        S_DIV_RHO: begin
+          if (div_done) begin
+            rho_q     <= (div_quot > 32'd255) ? 8'd255 : div_quot[7:0];
+            mul_a     <= {1'b0, (ktot_q - 15'd1) >> 1};
+            mul_b     <= {{16{w_total[31]}}, w_total};
+            mul_start <= 1'b1;
+            state_q   <= S_MUL_KC;
+          end
+        end
+
+        // phase step at the band centre drives the FLL
+        S_MUL_KC: begin
+          if (mul_done) begin
+            theta_q   <= phi_q + mul_prod[31:16];
+            mul_a     <= phi_q + mul_prod[31:16];
+            mul_b     <= spacing;
+            mul_start <= 1'b1;
+            state_q   <= S_MUL_F;
+          end
+        end
+        S_MUL_F: begin
+          if (mul_done) begin
+            err_f_q   <= mul_prod[63:16];
+            mul_a     <= sat16(w_meas >>> 4);
+            mul_b     <= nom_step;
+            mul_start <= 1'b1;
+            drift_q   <= sat16(w_meas >>> 4);
+            state_q   <= S_MUL_T;
+          end
+        end
+        S_MUL_T: begin
+          if (mul_done) begin
+            err_t_q <= -$signed({{12{mul_prod[63]}}, mul_prod[63:28]});
+            state_q <= S_UPDATE;
+          end
+        end
+
+        S_UPDATE: begin
+          if (loop_on) begin
+            int_f_q  <= int_f_q + (err_f_q >>> fll_ki);
+            int_t_q  <= int_t_q + (err_t_q >>> sco_ki);
+            prop_f_q <= err_f_q >>> fll_kp;
+            prop_t_q <= err_t_q >>> sco_kp;
+          end
+          // the prediction keeps the drift range of the status word, about
+          // 100 ppm, so a symbol without signal cannot throw it further
+          if (next_q && ok_q) w_pred <= {{12{drift_q[15]}}, drift_q, 4'd0};
+          state_q <= S_OUT;
+        end
+
+        S_OUT: begin
+          trk_cpe_valid <= 1'b1;
+          trk_cpe       <= trk_cpe + phi_q;
+          trk_cpe_tag   <= tag_q;
+          trk_frq       <= sat48({{16{int_f_q[47]}}, int_f_q} + {{16{prop_f_q[47]}}, prop_f_q});
+          trk_tim       <= sat48({{16{int_t_q[47]}}, int_t_q} + {{16{prop_t_q[47]}}, prop_t_q});
+          if (ok_q) begin
+            if (rho_q < cp_col) begin
+              if (col_count_q != COLLAPSE_N) col_count_q <= col_count_q + 3'd1;
+              trk_collapse <= (col_count_q + 3'd1 >= COLLAPSE_N);
+            end else begin
+              col_count_q  <= 3'd0;
+              trk_collapse <= 1'b0;
+            end
+          end
+          state_q <= S_IDLE;
+        end
+
+        // integer offset found by the CP check
+        S_MUL_CP: begin
+          if (mul_done) begin
+            int_f_q    <= int_f_q + mul_prod[47:0];
+            cp_applied <= 1'b1;
+            state_q    <= S_CP_ADD;
+          end
+        end
+        S_CP_ADD: begin
+          trk_frq <= sat48({{16{int_f_q[47]}}, int_f_q} + {{16{prop_f_q[47]}}, prop_f_q});
+          state_q <= S_IDLE;
+        end
+        default: state_q <= S_IDLE;
+      endcase
+    end
+  end
+
+  assign trk_stat = {cp_last_q, rho_q, theta_q, drift_q, phi_q};
+
+endmodule

@@ -1,0 +1,249 @@
+// ============================================================================
+// bol_trk_win.v : window placement from the first path
+// ============================================================================
+// The first path is the earliest tap whose power is within WIN_THR_BINS
+// half-octaves (12 dB) of the peak. Taps in the last quarter of the impulse
+// response are pre-echoes and come first in delay order.
+module bol_trk_win (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               clear,
+    input  wire               enable,
+    input  wire        [12:0] advance,
+    input  wire               in_valid,
+    input  wire               in_first,
+    input  wire               in_last,
+    // tap indices are below 2^15
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire signed [15:0] in_k,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire signed [15:0] in_re,
+    input  wire signed [15:0] in_im,
+    input  wire        [ 3:0] in_log2m,
+    input  wire        [ 3:0] in_log2n,
+    input  wire        [ 5:0] in_dx,
+    input  wire signed [15:0] in_woff,
+    output reg                win_valid,
+    output reg signed  [15:0] win_off
+);
+
+  localparam LEVELS = 64;
+  localparam LVL_W = 6;
+  localparam IDX_W = 15;
+  localparam [LVL_W-1:0] WIN_THR_BINS = 6'd8;
+
+  // ==========================================================================
+  // w0: beat register
+  // ==========================================================================
+  reg v_w0, first_w0, last_w0;
+  reg [14:0] k_w0;
+  reg signed [15:0] re_w0, im_w0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) v_w0 <= 1'b0;
+    else v_w0 <= in_valid && !clear;
+  end
+
+  always @(posedge clk) begin
+    first_w0 <= in_first;
+    last_w0  <= in_last;
+    k_w0     <= in_k[14:0];
+    re_w0    <= in_re;
+    im_w0    <= in_im;
+  end
+
+  // ==========================================================================
+  // w1: tap power, w2: level in half-octaves
+  // ==========================================================================
+  reg v_w1, first_w1, last_w1;
+  reg [IDX_W-1:0] k_w1;
+  reg [30:0] rr_w1, ii_w1;
+  // squares of 16-bit values fit in 31 bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [31:0] rr_full = re_w0 * re_w0;
+  wire signed [31:0] ii_full = im_w0 * im_w0;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) v_w1 <= 1'b0;
+    else v_w1 <= v_w0 && !clear;
+  end
+
+  always @(posedge clk) begin
+    first_w1 <= first_w0;
+    last_w1  <= last_w0;
+    k_w1     <= k_w0;
+    rr_w1    <= rr_full[30:0];
+    ii_w1    <= ii_full[30:0];
+  end
+
+  function [LVL_W-1:0] level_of;
+    input [31:0] value;
+    integer bit_index;
+    reg [4:0] msb;
+    begin
+      msb = 5'd0;
+      for (bit_index = 1; bit_index < 32; bit_index = bit_index + 1)
+      if (value[bit_index]) msb = bit_index[4:0];
+      // one bit below the leading one splits each octave
+      level_of = (msb == 5'd0) ? {LVL_W{1'b0}} : {msb, value[msb-5'd1]};
+    end
+  endfunction
+
+  wire [31:0] power_w1 = {1'b0, rr_w1} + {1'b0, ii_w1};
+
+  reg v_w2, first_w2, last_w2;
+  reg [IDX_W-1:0] k_w2;
+  reg [LVL_W-1:0] level_w2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) v_w2 <= 1'b0;
+    else v_w2 <= v_w1 && !clear;
+  end
+
+  always @(posedge clk) begin
+    first_w2 <= first_w1;
+    last_w2  <= last_w1;
+    k_w2     <= k_w1;
+    level_w2 <= level_of(power_w1);
+  end
+
+  // ==========================================================================
+  // w3: earliest tap at or above every level, in each region
+  // ==========================================================================
+  reg [3:0] log2m_q, log2n_q;
+  reg [5:0] dx_q;
+  reg signed [15:0] woff_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log2m_q <= 4'd9;
+      log2n_q <= 4'd10;
+      dx_q    <= 6'd3;
+      woff_q  <= 16'sd0;
+    end else if (in_valid && in_first) begin
+      log2m_q <= in_log2m;
+      log2n_q <= in_log2n;
+      dx_q    <= in_dx;
+      woff_q  <= in_woff;
+    end
+  end
+
+  wire [IDX_W:0] m_size = {{IDX_W{1'b0}}, 1'b1} << log2m_q;
+  wire [IDX_W:0] pre_start = m_size - (m_size >> 2);
+  wire pre_w2 = ({1'b0, k_w2} >= pre_start);
+
+  reg [LEVELS-1:0] seen_pre_q, seen_main_q;
+  reg [IDX_W-1:0] first_pre_q[0:LEVELS-1];
+  reg [IDX_W-1:0] first_main_q[0:LEVELS-1];
+  reg [LVL_W-1:0] peak_q;
+  reg done_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_q <= {LVL_W{1'b0}};
+      done_q <= 1'b0;
+    end else begin
+      done_q <= v_w2 && last_w2 && !clear;
+      if (v_w2 && (first_w2 || level_w2 > peak_q)) peak_q <= level_w2;
+    end
+  end
+
+  genvar lvl;
+  generate
+    for (lvl = 0; lvl < LEVELS; lvl = lvl + 1) begin : g_level
+      localparam [LVL_W-1:0] LEVEL = lvl;
+      wire reach;
+      if (lvl == 0) begin : g_floor
+        assign reach = 1'b1;
+      end else begin : g_above
+        assign reach = (level_w2 >= LEVEL);
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          seen_pre_q[lvl]  <= 1'b0;
+          seen_main_q[lvl] <= 1'b0;
+        end else if (v_w2) begin
+          if (first_w2) begin
+            seen_pre_q[lvl]  <= pre_w2 && reach;
+            seen_main_q[lvl] <= !pre_w2 && reach;
+          end else if (reach) begin
+            if (pre_w2) seen_pre_q[lvl] <= 1'b1;
+            else seen_main_q[lvl] <= 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (v_w2 && reach) begin
+          if (pre_w2 && (first_w2 || !seen_pre_q[lvl])) first_pre_q[lvl] <= k_w2;
+          if (!pre_w2 && (first_w2 || !seen_main_q[lvl])) first_main_q[lvl] <= k_w2;
+        end
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // First path in samples, then the absolute offset
+  // ==========================================================================
+  // delay = tap * N / (Dx * M), with pre-echo taps taken as tap - M
+  wire [LVL_W-1:0] target = (peak_q > WIN_THR_BINS) ? peak_q - WIN_THR_BINS : {LVL_W{1'b0}};
+  wire use_pre = seen_pre_q[target];
+  wire [IDX_W:0] tap_mag = use_pre ? m_size - {1'b0, first_pre_q[target]}
+                                   : {1'b0, first_main_q[target]};
+  wire [3:0] scale_sh = (log2n_q > log2m_q) ? log2n_q - log2m_q : 4'd0;
+
+  reg div_start;
+  reg neg_q;
+  reg busy_q;
+  wire div_done;
+  // a delay is below 2^15 samples
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] div_quot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bol_trk_sdiv u_div (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(div_start),
+      .num  ({16'd0, {16'd0, tap_mag} << scale_sh}),
+      .den  ({26'd0, (dx_q == 6'd0) ? 6'd1 : dx_q}),
+      .done (div_done),
+      .quot (div_quot)
+  );
+
+  wire signed [17:0] delay = neg_q ? -$signed(
+      {2'b0, div_quot[15:0]}
+  ) : $signed(
+      {2'b0, div_quot[15:0]}
+  );
+  wire signed [17:0] offset_full = {{2{woff_q[15]}}, woff_q} + delay - $signed({5'd0, advance});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      div_start <= 1'b0;
+      neg_q     <= 1'b0;
+      busy_q    <= 1'b0;
+      win_valid <= 1'b0;
+      win_off   <= 16'sd0;
+    end else begin
+      div_start <= 1'b0;
+      win_valid <= 1'b0;
+      if (clear) begin
+        busy_q <= 1'b0;
+      end else if (done_q && enable && !busy_q) begin
+        neg_q     <= use_pre;
+        div_start <= 1'b1;
+        busy_q    <= 1'b1;
+      end else if (busy_q && div_done) begin
+        busy_q    <= 1'b0;
+        win_valid <= 1'b1;
+        if (offset_full > 18'sd32767) win_off <= 16'sh7FFF;
+        else if (offset_full < -18'sd32768) win_off <= 16'sh8000;
+        else win_off <= offset_full[15:0];
+      end
+    end
+  end
+
+endmodule
