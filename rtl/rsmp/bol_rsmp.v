@@ -10,8 +10,8 @@ module bol_rsmp (
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                 ctl_restart,
     input  wire        [  47:0] ctl_frq_off,
-    input  wire signed [  31:0] trk_frq,
-    input  wire signed [  31:0] trk_tim,
+    input  wire signed [  47:0] trk_frq,
+    input  wire signed [  47:0] trk_tim,
     input  wire                 tbl_req,
     input  wire                 tbl_we,
     input  wire        [   3:0] tbl_id,
@@ -41,13 +41,13 @@ module bol_rsmp (
   // ==========================================================================
   // Both are registered sums, so a change of a loop correction alters the
   // rate from the next sample and never steps the accumulated phase.
-  reg  [FRQ_W-1:0] freq_word_q;
-  reg  [FRQ_W-1:0] tim_step_q;
+  reg [FRQ_W-1:0] freq_word_q;
+  reg [FRQ_W-1:0] tim_step_q;
 
   wire [FRQ_W-1:0] ctl_nomf = ctl_vec[CTL_NOMF_LSB+:FRQ_W];
   wire [FRQ_W-1:0] ctl_nomt = ctl_vec[CTL_NOMT_LSB+:FRQ_W];
-  wire [FRQ_W-1:0] trk_frq_ext = {{(FRQ_W - TRK_FRQ_W) {trk_frq[TRK_FRQ_W-1]}}, trk_frq};
-  wire [FRQ_W-1:0] trk_tim_ext = {{(FRQ_W - TRK_FRQ_W) {trk_tim[TRK_FRQ_W-1]}}, trk_tim};
+  wire signed [FRQ_W-1:0] trk_frq_ext = trk_frq;
+  wire signed [FRQ_W-1:0] trk_tim_ext = trk_tim;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

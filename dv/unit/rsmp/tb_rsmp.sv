@@ -62,8 +62,8 @@ module tb_rsmp;
 
   reg  [CTL_W-1:0]  ctl_vec;
   reg               ctl_restart = 1'b0;
-  reg signed [31:0] trk_frq = 32'sd0;
-  reg signed [31:0] trk_tim = 32'sd0;
+  reg signed [47:0] trk_frq = 48'sd0;
+  reg signed [47:0] trk_tim = 48'sd0;
   reg               tbl_req = 1'b0;
   reg               tbl_we = 1'b0;
   reg  [3:0]        tbl_id = 4'd0;
