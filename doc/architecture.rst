@@ -117,9 +117,13 @@ Unit               Instances   Function                                       Ma
 =================  ==========  =============================================  ===========================
 
 The carrier classifier ``bol_cell_class`` belongs to ``bol_cell`` and is
-instantiated in ``bol_trk``, ``bol_chest`` and ``bol_cell``, so all three agree
-by construction. Each instance holds its own copy of the carrier flag table,
-written together by the table bus, so the three never contend for a read port.
+instantiated in ``bol_chest`` and ``bol_cell``, so both agree by construction.
+Each instance holds its own copy of the carrier flag table, written together
+by the table bus, so the two never contend for a read port. ``bol_trk`` needs
+the fixed set of continual-pilot positions, whereas the classifier reports a
+scattered pilot where a continual pilot coincides with one. It therefore keeps
+its own bitmap of the continual-pilot flags, filled from the same table
+writes.
 
 Every RAM is a ``bol_ram_sp`` instance. An array over 4,096 bits is tiled onto
 the PDK's ``fakeram7_2048x39`` macros (``fakeram7_256x32`` for 256 words or
@@ -323,7 +327,9 @@ unloaded, and the CPE of that symbol is known only at the end of its own
 unload.
 
 P2 and frame-closing symbols are equalized by frequency interpolation of their
-own pilots. The P2 estimate is the earlier observation of every column for the
+own pilots. Because P2 pilots are spaced differently from scattered pilots, a
+P2 symbol uses Wiener bank ``CFG_WBANK + 1`` (modulo 8), and firmware loads
+coefficients for the P2 spacing there and treats that bank as in use. The P2 estimate is the earlier observation of every column for the
 first data symbols of a frame. At the end of a frame the waiting symbols are
 released. They take the frame-closing estimate as their later observation
 when the frame has one, and hold their latest observation when it has none.
@@ -491,7 +497,9 @@ bad value
 ----------------
 
 Every stream is valid/ready. A beat passes in a cycle where both are high, and
-valid, once raised, holds with its payload until accepted. Pulse outputs
+valid, once raised, holds with its payload until accepted. The resampler output
+forks to ``bol_p1`` and ``bol_gi``. Each of them sees the beat as valid only
+while the other is ready, so both take it in the same cycle. Pulse outputs
 (``*_valid`` without a ready) are one cycle long. Multi-channel vectors place
 channel ``c`` at ``[c*W +: W]``.
 

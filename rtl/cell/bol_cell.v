@@ -1,7 +1,9 @@
 // ============================================================================
 // bol_cell.v : data cell selection, tags and L1 routing
 // ============================================================================
-module bol_cell (
+module bol_cell #(
+    parameter MAX_FFT_LOG2 = 15
+) (
     input wire clk,
     input wire rst_n,
 
@@ -73,7 +75,8 @@ module bol_cell (
   /* verilator lint_on UNUSEDSIGNAL */
 
   bol_cell_class #(
-      .READ_PORT(1)
+      .MAX_FFT_LOG2(MAX_FFT_LOG2),
+      .READ_PORT   (1)
   ) u_class (
       .clk          (clk),
       .rst_n        (rst_n),

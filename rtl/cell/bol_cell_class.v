@@ -62,7 +62,13 @@ module bol_cell_class #(
   // ==========================================================================
   wire tbl_hit = tbl_req && (tbl_id == TBL_CFLAG);
   reg  tbl_ack_q;
-  wire tbl_start = tbl_hit && !tbl_ack_q;
+  // The answering copy waits for a cell beat that is reading the flag RAM, so
+  // a beat still draining when the channel stops keeps its flags. The other
+  // copies write at once because the request ends with the answering copy's
+  // acknowledge, and every copy must take the write.
+  reg  valid_s1;
+  wire beat_busy = cls_in_valid || valid_s1;
+  wire tbl_start = tbl_hit && !tbl_ack_q && !beat_busy;
   wire tbl_write = (READ_PORT != 0) ? (tbl_start && tbl_we) : (tbl_hit && tbl_we);
   wire tbl_read = (READ_PORT != 0) && tbl_start && !tbl_we;
   wire tbl_take = tbl_write || tbl_read;
@@ -97,7 +103,6 @@ module bol_cell_class #(
   // ==========================================================================
   // Stage 1: symbol fields and carrier position
   // ==========================================================================
-  reg                         valid_s1;
   reg signed [       K_W-1:0] k_s1;
   reg        [   STYPE_W-1:0] stype_s1;
   reg        [  CFG_DX_W-1:0] dx_s1;

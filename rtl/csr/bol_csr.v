@@ -66,7 +66,8 @@ module bol_csr #(
 
   localparam [14:0] G_WORD_SCRATCH = {5'd0, G_SCRATCH[11:2]};
   localparam WAIT_W = $clog2(TBL_WAIT_MAX);
-  localparam [WAIT_W-1:0] WAIT_LAST = WAIT_W'(TBL_WAIT_MAX - 1);
+  localparam [31:0] WAIT_LAST_FULL = TBL_WAIT_MAX - 1;
+  localparam [WAIT_W-1:0] WAIT_LAST = WAIT_LAST_FULL[WAIT_W-1:0];
   localparam [NCH-1:0] CH_ALL = {NCH{1'b1}};
   localparam [3:0] NCH_W4 = NCH[3:0];
 

@@ -264,7 +264,12 @@ module bol_csr_chan #(
   wire [CFG_WBANK_W-1:0] wbank0 = bank0_q[CFG_WBANK_LSB+:CFG_WBANK_W];
   wire [CFG_WBANK_W-1:0] wbank1 = bank1_q[CFG_WBANK_LSB+:CFG_WBANK_W];
   wire [CFG_WBANK_W-1:0] wbankp = pend_q[CFG_WBANK_LSB+:CFG_WBANK_W];
-  assign wbank_used = (8'd1 << wbank0) | (8'd1 << wbank1) | (8'd1 << wbankp);
+  // P2 symbols read the bank after the one selected, so both count as used
+  wire [CFG_WBANK_W-1:0] wbank0_p2 = wbank0 + 1'b1;
+  wire [CFG_WBANK_W-1:0] wbank1_p2 = wbank1 + 1'b1;
+  wire [CFG_WBANK_W-1:0] wbankp_p2 = wbankp + 1'b1;
+  assign wbank_used = (8'd1 << wbank0) | (8'd1 << wbank1) | (8'd1 << wbankp)
+                    | (8'd1 << wbank0_p2) | (8'd1 << wbank1_p2) | (8'd1 << wbankp_p2);
 
   // ==========================================================================
   // Event counters
@@ -278,7 +283,8 @@ module bol_csr_chan #(
   genvar ev;
   generate
     for (ev = 0; ev < EV_W; ev = ev + 1) begin : g_evcnt
-      localparam [2:0] WORD = 3'(ev / 2);
+      localparam [31:0] WORD_FULL = ev / 2;
+      localparam [2:0] WORD = WORD_FULL[2:0];
       localparam HIGH = ev % 2;
       wire clear = wr_evcnt && (evcnt_word == WORD) &&
                    ((HIGH != 0) ? (|acc_strb[3:2]) : (|acc_strb[1:0]));

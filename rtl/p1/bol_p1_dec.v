@@ -88,16 +88,18 @@ module bol_p1_dec (
   localparam [1:0] PASS_S1B = 2'd2;
   localparam [1:0] PASS_S2 = 2'd3;
 
-  reg        [         3:0] dec_state;
+  reg [3:0] dec_state;
 
   // --------------------------------------------------------------------------
   // Job request
   // --------------------------------------------------------------------------
-  reg        [        31:0] job_sidx;
-  reg        [        31:0] job_wstart;
-  reg signed [        15:0] job_frac;
-  wire                      job_free = dec_state == ST_IDLE || dec_state == ST_WAIT;
-  wire       [BUDGET_W-1:0] job_budget = {{(BUDGET_W - 19) {1'b0}}, cfg_cps, 3'b000};
+  reg [31:0] job_sidx;
+  reg [31:0] job_wstart;
+  reg signed [15:0] job_frac;
+  // A request still waiting for acceptance after a clear keeps its payload, so
+  // a new detection is refused until the engine has taken it.
+  wire job_free = (dec_state == ST_IDLE || dec_state == ST_WAIT) && !p1_job_valid;
+  wire [BUDGET_W-1:0] job_budget = {{(BUDGET_W - 19) {1'b0}}, cfg_cps, 3'b000};
 
   assign p1_job_tag[JT_CH_LSB+:CH_W] = ch_id;
   assign p1_job_tag[JT_KIND_LSB+:KIND_W] = KIND_P1;
@@ -369,7 +371,7 @@ module bol_p1_dec (
       dec_drop     <= 1'b0;
     end else if (dec_clear) begin
       dec_state    <= ST_IDLE;
-      p1_job_valid <= 1'b0;
+      p1_job_valid <= p1_job_valid && !p1_job_ready;
       issue_run    <= 1'b0;
       metric_start <= 1'b0;
       metric_wait  <= 1'b0;
@@ -380,6 +382,8 @@ module bol_p1_dec (
       dec_drop     <= 1'b0;
       acc_clear    <= 1'b0;
       metric_start <= 1'b0;
+
+      if (p1_job_ready) p1_job_valid <= 1'b0;
 
       // a detection replaces a job whose bins have not started
       if (det_valid) begin
@@ -397,7 +401,7 @@ module bol_p1_dec (
 
       case (dec_state)
         ST_IDLE: begin
-          if (det_valid) dec_state <= ST_REQ;
+          if (det_valid && job_free) dec_state <= ST_REQ;
         end
 
         ST_REQ: begin

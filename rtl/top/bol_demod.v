@@ -326,6 +326,11 @@ module bol_demod #(
           .rsmp_stat  (ch_stat[(ch*ST_NUNIT+ST_RSMP)*STAT_W+:STAT_W])
       );
 
+      // The stream forks to two consumers. Each sees a beat only while the
+      // other is ready too, so both take it in the same cycle exactly once.
+      wire p1_smp_valid = smp_valid & gi_smp_ready;
+      wire gi_smp_valid = smp_valid & p1_smp_ready;
+
       assign smp_ready = p1_smp_ready & gi_smp_ready;
 
       // ------------------------------------------------------------------------
@@ -346,7 +351,7 @@ module bol_demod #(
           .tbl_wdata   (tbl_wdata),
           .tbl_ack     (p1_tbl_ack),
           .tbl_rdata   (p1_tbl_rdata),
-          .smp_valid   (smp_valid),
+          .smp_valid   (p1_smp_valid),
           .smp_ready   (p1_smp_ready),
           .smp_i       (smp_i),
           .smp_q       (smp_q),
@@ -392,7 +397,7 @@ module bol_demod #(
           .ctl_gen       (ctl_gen),
           .ctl_gi_en     (ctl_gi_en),
           .ctl_win_en    (ctl_win_en),
-          .smp_valid     (smp_valid),
+          .smp_valid     (gi_smp_valid),
           .smp_ready     (gi_smp_ready),
           .smp_i         (smp_i),
           .smp_q         (smp_q),
@@ -428,7 +433,9 @@ module bol_demod #(
       // ------------------------------------------------------------------------
       // Tracking
       // ------------------------------------------------------------------------
-      bol_trk u_trk (
+      bol_trk #(
+          .MAX_FFT_LOG2(MAX_FFT_LOG2)
+      ) u_trk (
           .clk           (clk),
           .rst_n         (rst_core_n),
           .ch_id         (ch[CH_W-1:0]),
@@ -579,7 +586,9 @@ module bol_demod #(
       // ------------------------------------------------------------------------
       // Carrier maps and tags
       // ------------------------------------------------------------------------
-      bol_cell u_cell (
+      bol_cell #(
+          .MAX_FFT_LOG2(MAX_FFT_LOG2)
+      ) u_cell (
           .clk                 (clk),
           .rst_n               (rst_core_n),
           .cfg_banks           (cfg_banks),

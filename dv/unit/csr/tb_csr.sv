@@ -698,7 +698,11 @@ module tb_csr;
     wbank_a = bank_of(0, 0)[CFG_WBANK_LSB+:CFG_WBANK_W];
     wbank_b = bank_of(0, 1)[CFG_WBANK_LSB+:CFG_WBANK_W];
     wbank_free = 0;
-    while (wbank_free inside {5, wbank_a, wbank_b}) wbank_free++;
+    // a P2 symbol reads the bank after the selected one, so that bank is in use too
+    while (wbank_free == 5 || wbank_free == 6 || wbank_free == wbank_a ||
+           wbank_free == (wbank_a + 1) % 8 || wbank_free == wbank_b ||
+           wbank_free == (wbank_b + 1) % 8)
+      wbank_free++;
     wr(tbl_address(0, TBL_WIENER, 5 * 256 + 3), 1, 1);
     wr(tbl_address(0, TBL_WIENER, wbank_a * 256 + 3), 1, 1);
     wr(tbl_address(0, TBL_WIENER, wbank_b * 256 + 3), 1, 1);
