@@ -1,0 +1,345 @@
+==================================
+Bolero-DEMOD Fixed-Point Account
+==================================
+
+1 Method
+========
+
+Every cell, CSI value and MER word that Bolero-DEMOD reports is a measurement,
+so every fixed-point choice is accounted for against floating point. Each
+quantization point is measured in its own unit testbench, where the RTL and a
+floating-point model of the same algorithm run on the same input and the test
+prints the difference on a ``FIGURE`` line. The figures below are copied from
+the unit documents (``doc/unit_<unit>.rst``), which record the last run of
+each test. No test was run again for this account.
+
+An error on the signal is given as a signal-to-error ratio in dB, the power of
+the float output over the power of the difference. The channel estimator and
+the equalizer give the same quantity as an error level relative to the signal
+(for example -78.6 dB of unit power), which is the ratio with its sign
+changed. A point that acts on a parameter or a decision rather than on the
+signal (a phase, a slope, a level, a detection) is given in the unit's own
+terms. Conditions such as the signal level, the FFT size or the SNR are kept
+with each figure.
+
+Every figure names the registered test that measured it, which is run with
+``make test TEST=<name>``. A point without a figure of its own is marked
+"included" when a figure of the same unit covers it, and "not measured" when
+none does.
+
+The float models are those of the units. The top-level float receiver
+``dv/model/bol_rx.py`` differs from them in places (it resamples with a
+windowed sinc, for example), so differences of algorithm belong to the
+top-level comparison and not to this account.
+
+2 Quantization Points
+=====================
+
+2.1 Signal path
+---------------
+
+The points of the signal path are listed below in the order of the chain,
+from the ADC to the output cells. The ADC and resampler figures were measured
+at -12 dBFS, except the derotator figures, which were measured at -3 dBFS.
+
+==========================  =====  ===============  ==================  ===============  ==================================  ======================
+Point                       Unit   Width, format    Rounding            Saturation       Measured against float              Test
+==========================  =====  ===============  ==================  ===============  ==================================  ======================
+ADC input to 16 bits        adc    16               exact               none             none                                by construction
+DC-corrected sample         adc    16               exact               yes              not measured alone                  adc_loops
+DC estimate                 adc    16 + 24          truncation          none             -87 dB residual (mean)              adc_loops
+IQ-corrected Q              adc    16               nearest             yes              not measured alone                  adc_loops
+IQ estimates g, p           adc    Q2.16            truncation          yes              image rejection of the mean         adc_loops
+                                                                                         estimate 51.8 and 54.0 dB, 43 to
+                                                                                         45 dB instantaneous at
+                                                                                         ``CTL_IQ_SH`` of 6
+AGC log2                    adc    Q6.8             truncation          none             +0.3 dB level bias                  adc_loops
+Half-band coefficients      adc    Q1.15            nearest             none             82.8 dB stopband                    adc_hb
+Half-band output            adc    16               nearest             yes              83.8 dB SNR against float           adc_hb
+CORDIC phase                rsmp   24 bits          truncation          wrap             98.0 dB SFDR                        rsmp_derot
+CORDIC parts                rsmp   22 bits          truncation          none             91.8 dB SNR against float           rsmp_derot
+Derotator output            rsmp   18 bits          nearest             yes              included above                      rsmp_derot
+Filter coefficients         rsmp   Q1.15            nearest             none             84.5 dB against float taps          rsmp_chain
+Filter output               rsmp   18 bits          nearest             yes              included in chain figure            rsmp_chain
+Farrow ``mu``               rsmp   16 bits          truncation          none             included in chain figure            rsmp_chain
+Farrow Horner terms         rsmp   24 bits          truncation          none             included in chain figure            rsmp_chain
+Resampler output            rsmp   12 bits          nearest             yes              62.0 dB SNR, whole chain            rsmp_chain
+B-spline images             rsmp   float            none                none             67.4 dB at step 2.625               rsmp_design
+Sample ring                 gi     12 x 2           none                none             exact, stored as written            gi_ring
+Ring sample into memory     fft    16 x 2           none (12-bit        none             exact                               none
+                                                    integer)
+Twiddle tables              fft    17, Q1.16        nearest             none             not measured                        none
+Twiddle product             fft    18, Q1.16        half up             none             not measured                        none
+Butterfly sums              fft    18 x 2           none                none             exact                               none
+Twiddle multiply and shift  fft    16 x 2           half up at          yes, unused      forward 60.6 to 66.4 dB, inverse    fft_sqnr_1k to
+                                                    ``16 + s``                           62.3 to 67.6 dB, forward by size    fft_sqnr_32k
+                                                                                         in section 3.2
+Block exponent              fft    6, signed        none                floor -32        exact                               none
+Amplitude reciprocal        chest  16, U1.15        truncation          0xFFFF below     not measured                        none
+                                                                        0.5
+Least-squares estimate      chest  16 x 2           round half up       16-bit           not measured                        none
+Exponent alignment          chest  16 x 2           round half up       16-bit, shift    not measured                        none
+                                                    (right shift)       at most 15
+Turn angle                  chest  16               modulo 2^16         none             not measured                        none
+CORDIC rotation, 14 stages  chest  20 x 2, angle    truncation inside,  16-bit           not measured                        none
+                                   18               round at output
+Linear time interpolation   chest  16 x 2           round half up       none needed      not measured                        none
+Causal recursion            chest  18 x 2           round half up       16-bit           not measured                        none
+Wiener sum                  chest  36 x 2           round half up       16-bit           not measured                        none
+P2 estimate in bank 1 or 0  chest  16 x 2           as Wiener sum       16-bit           not measured                        none
+Whole estimate              chest  16 x 2                                                -65.8 to -69.6 dB, worst 3.7 LSB    chest_causal_dx6_dy16
+                                                                                                                             to chest_reset
+``|H|^2`` mantissa          eq     Q1.17            truncation          none             included in the reciprocal figure   eq_recip
+Reciprocal                  eq     Q1.17            truncation          clamp 1.0        max relative 1.35e-5 (2^-16.2)      eq_recip
+``Y conj(H)`` scaled        eq     21 bits          nearest             yes              included in the cell figure         eq_cells_64qam_1k
+MISO ``|H|^2`` sum          eq     32 bits          none                yes              -76.2 dB of unit power rms, peak    eq_miso_16qam
+                                                                                         2.83 LSB, CSI within 0.14 %
+Equalized cell              eq     Q3.12            nearest             yes              -78.6 dB of unit power rms, peak    eq_cells_64qam_1k
+                                                                                         1.75 LSB (1K)
+                                                                                         -74.9 dB and 3.07 LSB (8K)          eq_cells_16qam_8k
+Pilot residual              eq     20 bits          nearest             yes              variance within 0.001 dB            eq_cells_qpsk_low
+Noise variance              eq     52 bits          truncation          yes              included above                      eq_cells_qpsk_low
+CSI                         eq     Q12.4            nearest             yes              0.08 % beyond output rounding       eq_cells_16qam_8k
+Decision scale              eq     Q4.8             truncation          none             in the MER figure                   eq_cells_256qam_rand
+Error energy                eq     2^-16            truncation          none             median 0.04 dB, max 0.40 dB per     eq_cells_256qam_rand
+                                                                                         carrier (256QAM, 32 dB)
+MER word                    eq     32 bits          none                yes              not measured at saturation          none
+Cell, CSI                   cell   48               none                none             none (copy)                         cell_t2
+==========================  =====  ===============  ==================  ===============  ==================================  ======================
+
+The IQ figures are loop figures against the applied imbalance of 0.05 in gain
+and 0.05 rad in phase, not against a float model. adc_loops fails against its
+target of 55 dB for the mean estimate. ``bol_fft`` measured none of its points
+alone, and its transform figures cover all of them together. The transform
+figure is the lowest of full-scale, low-level and OFDM-like input. The
+estimator points were measured only together, as the whole estimate against
+the NumPy reference ``dv/unit/chest/chest_model.py``, over the 14 chest tests
+at 1K. The worst single error of 3.7 LSB came from chest_causal_dx3_dy4. The
+equalizer figures were taken with 64QAM at 25 dB SNR (1K) and 16QAM at 20 dB
+SNR (8K), against a float receiver on the same quantized inputs.
+
+The Wiener coefficients (``TBL_WIENER``, signed Q1.14) are quantized by the
+host before they are loaded. The estimator reference uses the loaded words,
+whereas the top-level float receiver uses the float coefficients. The effect
+of this quantization is therefore not measured.
+
+2.2 Loops, impulse response and status
+--------------------------------------
+
+The points that act on the loops, the impulse response and the status
+counters are listed below. The ``bol_trk`` figures are against the
+floating-point estimator of that unit on the same bins.
+
+=======================  =====  ===============  ==========  ==========  =====================================  ======================
+Point                    Unit   Width, format    Rounding    Saturation  Measured against float                 Test
+=======================  =====  ===============  ==========  ==========  =====================================  ======================
+Bin power (CP check)     trk    17 bits          truncation  none        every offset found                     trk_cp_1k_r64
+Normalized metrics       trk    18 bits          truncation  none        every offset found                     trk_cp_8k_r8
+CP product               trk    22 bits          nearest     yes         included below                         trk_est_1k
+Derotation angle         trk    12 bits          nearest     wrap        included below                         trk_est_1k
+Derotated product        trk    25 bits          nearest     none        included below                         trk_est_1k
+Block sum                trk    18 bits          truncation  yes         included below                         trk_est_1k
+CORDIC angle             trk    16 bits          nearest     wrap        CPE step within 0.59 mrad (1K),        trk_est_1k
+                                                                         3.1 mrad (32K) of the model            trk_est_32k_50ppm
+Slope ``e``              trk    32 bits          truncation  yes         drift within 53 LSB (1K), 9.9 LSB      trk_est_1k
+                                                                         (32K) of the model                     trk_est_32k_50ppm
+Centroid                 trk    16 bits          truncation  none        included in the CPE step               trk_est_1k
+Band-centre phase        trk    16 bits          truncation  wrap        within 0.23 mrad of the model          trk_loop
+``rho``                  trk    8 bits           truncation  255         within 1 LSB of the model              trk_collapse
+Loop errors, outputs     trk    48, 32           truncation  32 bits     exact against the PI equations         trk_loop
+CIR sample into memory   fft    16 x 2           none        none        exact                                  none
+Tap level                trk    6 bits           truncation  none        1.5 dB steps of the threshold          trk_win_1k
+Path delay               trk    16 bits          truncation  yes         exact against the integer formula      trk_win_32k
+Correlation sums         chest  48 x 3           truncation  none        not measured                           none
+Event counters           csr    16               none        at 0xFFFF   exact below saturation                 csr_regs
+Table timeout counter    csr    16               none        at 0xFFFF   exact below saturation                 not measured
+=======================  =====  ===============  ==========  ==========  =====================================  ======================
+
+The drift LSB is 2^-28 of a turn per carrier per symbol. The trk_est tests run
+at 50 ppm, with 1.88 samples of drift a symbol at 32K. The impulse-response
+taps pass the inverse transform, whose figures are given with the twiddle
+multiply in section 2.1.
+
+3 Budget
+========
+
+3.1 Terms
+---------
+
+The budget sums the error powers of the measured stages of the signal path,
+on the assumption that the stage errors are independent and add in power. A
+relative error of the channel estimate gives, to first order, the same
+relative error on the equalized cell, and the estimate enters the sum
+directly. The derotator figure of rsmp_derot is not added. The float chain of
+rsmp_chain derotates in floating point, and the CORDIC error therefore already
+lies in the 62.0 dB chain figure. The channel filter coefficients are added,
+because the chain figure is taken against the quantized taps.
+
+The terms are listed below. The error power is ``10^(-SER/10)``, given in
+units of 10^-9 of the signal power.
+
+===========================  ===========  ==================  ======================
+Term                         SER (dB)     Error power (1e-9)  Test
+===========================  ===========  ==================  ======================
+Half-band output             83.8         4.2                 adc_hb
+Channel filter coefficients  84.5         3.5                 rsmp_chain
+Resampler chain, 12-bit out  62.0         631.0               rsmp_chain
+Transform, forward           by size      by size             fft_sqnr_1k to
+                                                              fft_sqnr_32k
+Channel estimate, worst      65.8         263.0               chest_causal_dx6_dy16
+Equalized cell, 1K           78.6         13.8                eq_cells_64qam_1k
+Equalized cell, 8K           74.9         32.4                eq_cells_16qam_8k
+===========================  ===========  ==================  ======================
+
+The first three terms and the estimate add to 4.2 + 3.5 + 631.0 + 263.0 =
+901.7. The estimate term is the 1K figure at every size, because ``bol_chest``
+was run at 1K only. The equalizer term is the 1K figure at 1K and the 8K
+figure, the worse of the two, at every other size.
+
+3.2 Combined error
+------------------
+
+The combined signal-to-error ratio is ``-10 log10(sum)`` of the error powers.
+At 1K the sum is 901.7 + 229.1 + 13.8 = 1,144.6, and
+``-10 log10(1,144.6e-9)`` is 59.4 dB. Every size is listed below against the
+noiseless MER target.
+
+=====  =============  ==============  ==============  ==============  =============  ==========
+Size   Transform SER  Transform term  Equalizer term  Sum (1e-9)      Combined SER   MER target
+=====  =============  ==============  ==============  ==============  =============  ==========
+1K     66.4 dB        229.1           13.8            1,144.6         59.4 dB        40 dB
+2K     65.4 dB        288.4           32.4            1,222.5         59.1 dB        40 dB
+4K     63.6 dB        436.5           32.4            1,370.6         58.6 dB        40 dB
+8K     63.4 dB        457.1           32.4            1,391.2         58.6 dB        40 dB
+16K    62.4 dB        575.4           32.4            1,509.5         58.2 dB        40 dB
+32K    60.6 dB        871.0           32.4            1,805.1         57.4 dB        40 dB
+=====  =============  ==============  ==============  ==============  =============  ==========
+
+The combined ratio exceeds the target of at least 40 dB MER on a noiseless,
+echo-free channel by 17.4 dB (32K) to 19.4 dB (1K). The 12-bit
+resampler output and the transform are the largest terms, and the resampler
+term holds at the AGC target of -12 dBFS. At 25 dB SNR the worst sum lowers the
+MER by ``10 log10(1 + 10^(-(57.4 - 25)/10))``, about 0.0025 dB, against the
+0.2 dB allowed between the block and the NumPy float receiver with a 0 dB echo
+inside the guard. The units were not measured with that echo.
+
+This is a sum of unit measurements, not an end-to-end measurement. The
+end-to-end figures are measured by t2_mer_noiseless_1k and t2_mer_echo_1k at
+1K only, and this document does not report them. The noiseless MER also
+contains the interpolation error of the algorithm, which the float receiver
+shares and which is not a fixed-point term.
+
+3.3 Stages not in the sum
+-------------------------
+
+The following stages of the signal path are not measured as an error power
+and are not in the sum:
+
+* The 16-bit DC and IQ correction of ``bol_adc``, which adc_loops exercises
+  without a ratio against float.
+* The IQ loop itself. Its instantaneous image rejection of 43 to 45 dB
+  (adc_loops) is a loop figure against the applied imbalance, and it lies
+  only 3 to 5 dB above the 40 dB target.
+* The DC estimate residual and the AGC level bias, which are an offset on the
+  centre carrier and a level rather than noise.
+* The quantization of the Wiener coefficients to Q1.14.
+* ``bol_chest`` at any size other than 1K, and ``bol_eq`` at 16K and 32K.
+* The tracking loops, whose figures are phase, slope and level errors
+  (section 2.2).
+* The MER word at saturation.
+
+4 P1 and GI Branches
+====================
+
+4.1 P1 branch
+-------------
+
+The P1 branch runs beside the signal path on the 12-bit elementary-rate
+stream. Its quantization points are listed below, with the P1 job of the
+transform and the conversion of the decoded offset to the derotator word in
+``bol_ctl``. The ``bol_p1`` figures compare the unit with a floating-point
+C-A-B detector on the same 12-bit stream in p1_awgn (100 frames, AWGN 0 dB).
+
+==============================  =====  ===================  ==============  ============  ==================================  ================
+Point                           Unit   Width, format        Rounding        Saturation    Measured against float              Test
+==============================  =====  ===================  ==============  ============  ==================================  ================
+Delayed product                 p1     25 bits to 17        truncation      none needed   joint with the rows below           p1_awgn
+Shift phasor                    p1     Q1.15, 16 bits       nearest         none          joint with the rows below           p1_awgn
+Running sums ``S``              p1     44 bits              exact           none needed   joint with the rows below           p1_awgn
+Energy ``E``                    p1     36 bits              exact           none needed   joint with the rows below           p1_awgn
+Normalized sums                 p1     18 bits              truncation      yes           joint with the rows below           p1_awgn
+Combined product to CORDIC      p1     27 bits              truncation      none needed   joint with the rows below           p1_awgn
+CORDIC angle and magnitude      p1     16 steps, 30 bits    truncation      none          frac rms 0.0205 against 0.0205      p1_awgn
+Metric ``mu``                   p1     U1.15                truncation      65,535        timing rms 19.4 against 19.1        p1_awgn
+Metric history                  p1     16 bits, group of 4  maximum         none          included in the timing row          p1_awgn
+P1 phase                        fft    15 bits              round to 2^-15  wraps         67.4 dB, with the P1 rotator        fft_sqnr_1k
+                                                            turn
+P1 rotator output               fft    16 x 2               half up, 3      yes, unused   67.4 dB, with the P1 phase          fft_sqnr_1k
+                                                            fraction bits
+Bin limit and scale             p1     17 bits signed       truncation      at ``L``      not measured                        none
+Gap sums                        p1     26 bits              exact           none needed   not measured                        none
+Gap sums before squaring        p1     16 bits              truncation      yes           not measured                        none
+Offset to derotator word        ctl    48 bits              floor           none          below one LSB of the derotator      none
+                                                                                          word, by construction
+==============================  =====  ===================  ==============  ============  ==================================  ================
+
+The frac figure is the rms total offset error in P1 spacings and the timing
+figure the rms timing error in samples, each for the unit against the float
+detector. The fixed-point detector matches the float offset error, and its
+timing error is 0.3 samples rms higher. The decode path has no
+floating-point reference in the tests. ctl_sequence checks the derotator word
+against an independent 128-bit model for five offsets.
+
+The detection results are listed below. They are measured on the fixed-point
+unit alone, so they do not separate quantization from the algorithm.
+
+================  ================================================  ============  ======
+Test              Condition                                         Found         Target
+================  ================================================  ============  ======
+p1_awgn           AWGN 0 dB                                         100 of 100    99
+p1_cw_dc          CW at DC at signal power, AWGN 0 dB               100 of 100    99
+p1_cw_used        CW on a map carrier at signal power, AWGN 0 dB    100 of 100    99
+p1_cw_unused      CW on an unused carrier at signal power,          99 of 100     99
+                  AWGN 0 dB
+p1_sfn_300        0 dB echo at 300 samples, AWGN 0 dB               97 of 100     95
+p1_sfn_512        0 dB echo at 512 samples, AWGN 0 dB               84 of 100     95
+p1_noise          noise at the signal level in place of every P1    0 detections  none
+================  ================================================  ============  ======
+
+4.2 GI branch
+-------------
+
+The guard-interval metric of ``bol_gi`` runs on the same stream during
+acquisition. Its quantization points are listed below. The figures compare the
+quality ``q`` of every evaluated peak with a floating-point ``2|P|/E`` over the
+same samples, as the largest difference.
+
+======================  =====  ==========  =============  ==========  ======================================  ==========================
+Point                   Unit   Width       Rounding       Saturation  Measured against float                  Test
+======================  =====  ==========  =============  ==========  ======================================  ==========================
+Products and terms      gi     25 bits     exact          none        exact                                   all metric tests
+Sliding sums            gi     40 bits     exact          none        exact                                   all metric tests
+``|P|``                 gi     40 bits     approximation  none        within 3 % by construction              not measured alone
+Weight ``rho E / 2``    gi     40 bits     floor          none        not measured                            none
+Quality ``q``           gi     Q0.12       floor          4,095       0.0028 (AWGN 15 dB), 0.0074 (3 dB)      gi_metric_dvbt_awgn,
+                                                                                                              gi_metric_dvbt_2k_low_snr
+Average ``rho``         gi     Q0.12       floor shift    none        not measured                            none
+======================  =====  ==========  =============  ==========  ======================================  ==========================
+
+The sliding sums cannot overflow, because 8,192 terms of at most 2^24 fit in
+37 bits. The detection results of the metric tests are listed below.
+
+==============================  ==============================================  ==========================
+Test                            Signal and hypotheses                           Result
+==============================  ==============================================  ==========================
+gi_metric_dvbt_awgn             1K, 1/8, 15 dB, seven hypotheses of 1K and 2K   1K 1/8 found, q 0.964
+gi_metric_dvbt_2k_low_snr       2K, 1/32, 3 dB, six hypotheses                  2K 1/32 found, q 0.751
+gi_metric_dvbt_echo_adapt       1K, 1/4, 0.9 echo at 200 samples                ``L`` shrinks 256 to 96,
+                                                                                1K 1/4 found, q 0.877
+gi_metric_t2_confirm            1K, 1/4, 12 dB, S2 gives 1K, 2K hypotheses      only 1K hypotheses run,
+                                listed                                          1K 1/4 found, q 0.948
+==============================  ==============================================  ==========================
+
+Each metric test also compares every period evaluation and the result with the
+bit-exact model ``dv/unit/gi/gi_metric_model.py``. The metric is not tested
+with eight hypotheses at the full elementary rate.
