@@ -43,16 +43,32 @@ GI             ``ctl_gi_en``                                ``gi_found_valid``, 
                                                             (T2) or WAIT_CFG (DVB-T)
 WINDOWS        ``ctl_win_en``, ``ctl_cp_en``                ``trk_cp_valid`` with ``trk_cp_ok``
 TRACK          as WINDOWS and ``ctl_trk_en``                settle time over
-WAIT_L1        as TRACK                                     ``csr_cfg_loaded`` with
+WAIT_L1        as TRACK                                     ``gi_frame_start`` with
                                                             ``CFG_LDATA`` non-zero
 LOCK           as TRACK and ``ctl_out_en``                  loss of lock
 =============  ===========================================  =================================
 
-``ctl_acq`` is high in every state but LOCK. Events of P1 seen in IDLE,
-RESTART and AGC are discarded. ``ctl_p1_en`` stays high from P1_SEARCH on for
-T2, so P1 keeps feeding the frame flywheel, and is never raised for DVB-T.
-WAIT_L1 and LOCK check ``CFG_LDATA`` one cycle after ``csr_cfg_loaded``, once
-the bank switch has reached ``cfg_vec``.
+Events of P1 seen in IDLE, RESTART and AGC are discarded. ``ctl_p1_en``
+stays high from P1_SEARCH on for T2, so P1 keeps feeding the frame flywheel,
+and is never raised for DVB-T.
+
+``ctl_acq`` follows the state one cycle later. It is high from RESTART to
+TRACK, so a committed configuration loads at once, and low after reset, in
+IDLE and in LOCK. A commit made in IDLE therefore loads when the next
+acquisition starts. In WAIT_L1 it is low for T2 and high for DVB-T.
+
+A T2 frame configuration committed in WAIT_L1 loads at the next
+``gi_frame_start``. WAIT_L1 checks ``CFG_LDATA`` two cycles after every
+``gi_frame_start``, once a bank loaded at that frame start has reached
+``cfg_vec``, and enters LOCK when it is non-zero. ``ctl_out_en`` rises in the
+following cycle. A frame configuration that was committed before WAIT_L1 has
+loaded at once, and lock then waits for the first frame start in WAIT_L1.
+
+A DVB-T channel has no frame start during acquisition, and the moment the full
+configuration loads sets its frame alignment (``bol_gi`` starts a frame at the
+next symbol after the bank changes). It therefore keeps ``ctl_acq`` high in
+WAIT_L1, so the commit loads at once, and enters LOCK at the frame start that
+follows the load.
 
 3 Offset
 ========
@@ -151,13 +167,22 @@ Bits        Field
 The tests are registered in ``dv/unit/ctl/tests.txt``.
 ``dv/checkers/ctl_chk.sv`` is bound to ``bol_ctl`` and checks the state
 encoding, the restart pulse and generation step, IDLE without ``CTL_RUN``, the
-cleared offset at restart and the consistency of the enables.
+cleared offset at restart, the consistency of the enables, ``ctl_acq`` low in
+IDLE, in T2 WAIT_L1 and while ``ctl_out_en`` is high, and entry into LOCK
+exactly three cycles after a ``gi_frame_start``.
 
 ===========================  ================================================================
 Test                         Content
 ===========================  ================================================================
 ``ctl_sequence``             every state and every event visited, the P1 decode during AGC
-                             discarded, a failed decode, the offset against an independent
+                             discarded, ``ctl_acq`` low after reset and in IDLE, a
+                             configuration bank modelled on the load rule (next frame start,
+                             or at once while ``ctl_acq`` is high) with a commit in IDLE
+                             loaded when acquisition starts, a T2 frame configuration
+                             committed in WAIT_L1 that waits 50 cycles for the frame start
+                             with no lock, one committed early in TRACK, a DVB-T frame
+                             configuration loaded at once with lock at the following frame
+                             start, a failed decode, the offset against an independent
                              128-bit model for five offsets, loss on misses with a good P1
                              between, P1 of another size and another S1, CP collapse, loss
                              of signal held until it returns, both timeouts, host restart,

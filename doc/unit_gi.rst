@@ -205,8 +205,10 @@ While the configuration bank has ``CFG_LDATA`` zero, every decoded T2 P1
 restarts the frame, and symbols are counted with no end. When windows are
 enabled, the frame starts from the last decoded P1 (T2) or the guard-interval
 result (DVB-T). A detected P1 holds every window that reaches past its start
-until the decode arrives. A decoded FEF P1 stops the windows until the next
-decoded T2 P1.
+until the decode arrives, or until ``gi_widx`` passes the P1 start plus the
+decision deadline of section 4.3. A window that ends before the detection
+arrives (about 4,800 samples after the P1 start) has already been requested.
+A decoded FEF P1 stops the windows until the next decoded T2 P1.
 
 In DVB-T the first frame alignment comes from the firmware. When the bank
 changes during acquisition, the next symbol becomes symbol 0 of a frame and
@@ -218,10 +220,28 @@ the frame timing restarts there.
 A frame that starts with ``CFG_LDATA`` non-zero in the bank is locked. It
 ends after ``N_P2 + L_data`` symbols, where the next P1 is expected at ``e``.
 After ``CFG_FEFINT`` locked T2 frames the slot at ``e`` is a FEF slot. The
-outcomes at the gate are listed below. The gate accepts a decoded P1 within
-``e +- N_G`` and closes when ``gi_widx`` passes ``e + N_G + 4,608`` (P1 length,
-P1 job budget and a margin of 512 samples). Until the decision every window of
-the next frame is held.
+outcomes at the gate are listed below. The gate accepts a decoded P1 whose
+start lies within ``e +- N_G``, whenever its decode arrives, and closes when
+``gi_widx`` passes ``e + N_G + 10,240``. Until the decision every window of
+the next frame is held. A decode whose P1 starts after ``e + N_G`` is kept for
+the gate that follows.
+
+The deadline of 10,240 samples covers the P1 decision latency, counted from
+the P1 start at the shortest sample spacing of 33 cycles, as listed below.
+
+===================================================  ===========
+Part                                                 Samples
+===================================================  ===========
+detection (3,072 collected after the trigger, scan)  4,810
+P1 job, finished within its budget                   2,048
+decode, 57,023 cycles from the last bin              1,728
+margin                                               1,654
+===================================================  ===========
+
+At a slower sample rate the same cycles span fewer samples. When a missed
+gate closes, the first held window of a 1K symbol ended
+``7,168 + CTL_WADV`` samples earlier, below the skip limit of section 4.1
+for every ``MAX_FFT`` while ``CTL_WADV`` stays below 1,024.
 
 =========================================  ===================================================
 P1 outcome inside the gate                 Action
@@ -284,6 +304,14 @@ Test                               Content
                                    it. Every tag field is checked.
 ``gi_win_verilator``               the same in Verilator (random initial state)
 ``gi_win_random_init``             the same from a random initial state of ``bol_gi_win``
+``gi_win_p1``                      ``bol_gi_win`` at 33 cycles a sample with P1 detections
+                                   4,790 samples and decodes 6,656 samples after the P1
+                                   start: two acquisition frames whose last window is held
+                                   by the detection and dropped by the decode, five locked
+                                   1K frames (guard 128, one P2 and two data symbols) with
+                                   P1 on time, 40 late and 60 early, all accepted, then a
+                                   missed P1 whose gate closes at ``e + N_G + 10,240``
+``gi_win_p1_verilator``            the same in Verilator
 ``gi_metric_*``                    NumPy stimulus, every period evaluation (hypothesis,
                                    ``q``, peak index, ``L``, ``rho``) and the result compared
                                    with the bit-exact model ``dv/unit/gi/gi_metric_model.py``

@@ -9,6 +9,8 @@ module ctl_chk (
     input wire        ctl_restart,
     input wire [ 1:0] ctl_gen,
     input wire        ctl_acq,
+    input wire        dvbt,
+    input wire        gi_frame_start,
     input wire        ctl_out_en,
     input wire        ctl_win_en,
     input wire        ctl_trk_en,
@@ -19,6 +21,7 @@ module ctl_chk (
 
   localparam [3:0] S_IDLE = 4'd0;
   localparam [3:0] S_RESTART = 4'd1;
+  localparam [3:0] S_WAIT_L1 = 4'd9;
   localparam [3:0] S_LOCK = 4'd10;
 
   // legal encoding
@@ -48,9 +51,30 @@ module ctl_chk (
   a_offset_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_restart |-> ctl_frq_off == 48'd0);
 
-  // acquisition flag and output enable are complements
+  // acquisition flag low in IDLE, in T2 WAIT_L1 and with the output on
   a_acq_out :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> ctl_acq == !ctl_out_en);
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_out_en |-> !ctl_acq);
+  a_acq_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && ($past(
+      state_q
+  ) == S_IDLE) |-> !ctl_acq);
+  a_acq_wait_l1 :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && ($past(
+      state_q
+  ) == S_WAIT_L1) && !$past(
+      dvbt
+  ) |-> !ctl_acq);
+
+  // lock follows a frame start by three cycles
+  a_lock_frame_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state_q == S_WAIT_L1) ##1 (state_q == S_LOCK) |-> $past(
+      gi_frame_start, 3
+  ));
   a_out_needs_loops :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_out_en |-> ctl_win_en && ctl_trk_en);
   a_gi_not_windows :
@@ -63,17 +87,19 @@ module ctl_chk (
 endmodule
 
 bind bol_ctl ctl_chk u_ctl_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .state_q    (state_q),
-    .run        (run),
-    .ctl_restart(ctl_restart),
-    .ctl_gen    (ctl_gen),
-    .ctl_acq    (ctl_acq),
-    .ctl_out_en (ctl_out_en),
-    .ctl_win_en (ctl_win_en),
-    .ctl_trk_en (ctl_trk_en),
-    .ctl_gi_en  (ctl_gi_en),
-    .ctl_frq_off(ctl_frq_off),
-    .ctl_ev     (ctl_ev)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .state_q       (state_q),
+    .run           (run),
+    .ctl_restart   (ctl_restart),
+    .ctl_gen       (ctl_gen),
+    .ctl_acq       (ctl_acq),
+    .dvbt          (dvbt),
+    .gi_frame_start(gi_frame_start),
+    .ctl_out_en    (ctl_out_en),
+    .ctl_win_en    (ctl_win_en),
+    .ctl_trk_en    (ctl_trk_en),
+    .ctl_gi_en     (ctl_gi_en),
+    .ctl_frq_off   (ctl_frq_off),
+    .ctl_ev        (ctl_ev)
 );

@@ -102,6 +102,7 @@ module bol_ctl #(
   reg [7:0] miss_q;
   reg sig_q;
   reg loaded_q;
+  reg [1:0] start_q;
   reg [2:0] lock_s1_q;
   reg [2:0] lock_s2_q;
   reg fef_q;
@@ -160,7 +161,7 @@ module bol_ctl #(
       S_GI: if (gi_found_valid) state_d = dvbt ? S_WAIT_CFG : S_WINDOWS;
       S_WINDOWS: if (trk_cp_valid && trk_cp_ok) state_d = S_TRACK;
       S_TRACK: if (settled) state_d = S_WAIT_L1;
-      S_WAIT_L1: if (loaded_q && (ldata != {CFG_LDATA_W{1'b0}})) state_d = S_LOCK;
+      S_WAIT_L1: if (start_q[1] && (ldata != {CFG_LDATA_W{1'b0}})) state_d = S_LOCK;
       S_LOCK: state_d = S_LOCK;
       default: state_d = S_IDLE;
     endcase
@@ -275,6 +276,7 @@ module bol_ctl #(
       miss_q      <= 8'd0;
       sig_q       <= 1'b0;
       loaded_q    <= 1'b0;
+      start_q     <= 2'd0;
       lock_s1_q   <= 3'd0;
       lock_s2_q   <= 3'd0;
       fef_q       <= 1'b0;
@@ -284,6 +286,9 @@ module bol_ctl #(
     end else begin
       sig_q    <= adc_sig_present;
       loaded_q <= csr_cfg_loaded;
+
+      // a bank loaded at a frame start reaches cfg_vec two cycles later
+      start_q  <= {start_q[0], gi_frame_start};
 
       if ((state_q != S_LOCK) || (p1_good && !p1_dec_fef)) miss_q <= 8'd0;
       else if (gi_ev_p1_miss && (miss_q != 8'hFF)) miss_q <= miss_q + 1'b1;
@@ -312,6 +317,10 @@ module bol_ctl #(
   wire win_state = (state_q == S_WINDOWS) || (state_q == S_TRACK) || (state_q == S_WAIT_L1)
                    || (state_q == S_LOCK);
 
+  // DVB-T keeps loading at once in WAIT_L1, because that load sets its frame
+  // alignment. A T2 frame configuration waits for a frame start.
+  wire acq_state = (state_q != S_IDLE) && (state_q != S_LOCK) && ((state_q != S_WAIT_L1) || dvbt);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl_restart    <= 1'b0;
@@ -325,7 +334,7 @@ module bol_ctl #(
       ctl_trk_en     <= 1'b0;
       ctl_trk_freeze <= 1'b0;
       ctl_out_en     <= 1'b0;
-      ctl_acq        <= 1'b1;
+      ctl_acq        <= 1'b0;
     end else begin
       ctl_restart <= (state_d == S_RESTART) && (state_q != S_RESTART);
       if ((state_d == S_RESTART) && (state_q != S_RESTART)) ctl_gen <= ctl_gen + 1'b1;
@@ -338,7 +347,7 @@ module bol_ctl #(
       ctl_trk_en     <= (state_q == S_TRACK) || (state_q == S_WAIT_L1) || (state_q == S_LOCK);
       ctl_trk_freeze <= fef_q && after_p1;
       ctl_out_en     <= (state_q == S_LOCK);
-      ctl_acq        <= (state_q != S_LOCK);
+      ctl_acq        <= acq_state;
     end
   end
 

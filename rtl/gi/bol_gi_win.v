@@ -3,7 +3,6 @@
 // ============================================================================
 module bol_gi_win #(
     parameter MAX_FFT_LOG2 = 15,
-    parameter GATE_CLOSE   = 4608,
     parameter TAG_W        = 184
 ) (
     input  wire                    clk,
@@ -59,6 +58,13 @@ module bol_gi_win #(
   localparam [FS_W-1:0] F_WAIT = 3'd4;
 
   localparam P1_LEN = 2048;
+
+  // Samples from a P1 start by which its decode has arrived: detection 4,810,
+  // FFT job at its 2,048-sample budget and decode 57,023 cycles at 33 cycles
+  // a sample, with 1,654 samples of margin. When the gate closes, the held
+  // window of a 1K symbol ended 7,168 + CTL_WADV samples ago, so it is not
+  // skipped even with an 8K MAX_FFT.
+  localparam P1_DECIDE = 10240;
   localparam MAX_FFT = 1 << MAX_FFT_LOG2;
   localparam BUDGET_MAX = (1 << BUDGET_W) - 1;
 
@@ -194,6 +200,7 @@ module bol_gi_win #(
       {20'd0, lk_gi_q}
   ));
   wire gate_good = dec_ok_q && !dec_fef_q && (dec_log2_q == lk_log2_q);
+  wire gate_later = (gate_diff_q > $signed({20'd0, lk_gi_q}));
   wire frame_end_t2 = lk_locked_q && !lk_dvbt_q && ({1'b0, sym_q} == nsym_q);
   wire frame_end_t = lk_locked_q && lk_dvbt_q && (sym_q == lk_ldata_q);
   wire dvbt_align = lk_dvbt_q && !lk_locked_q && (cfg_bank != bank_seen_q);
@@ -260,8 +267,9 @@ module bol_gi_win #(
         if (job_fire) advance = 1'b1;
       end
       F_GATE: begin
+        // a decode of a P1 beyond the gate waits for the gate that follows
         if (gate_step) begin
-          if (dec_pend_q) begin
+          if (dec_pend_q && !gate_later) begin
             dec_take = 1'b1;
             if (gate_in && gate_good) begin
               go_start      = 1'b1;
@@ -374,7 +382,7 @@ module bol_gi_win #(
         gate_fef_q <= 1'b0;
         t2cnt_q    <= 8'd0;
       end
-      gate_end_q    <= gate_e_q + {19'd0, lk_gi_q} + GATE_CLOSE;
+      gate_end_q    <= gate_e_q + {19'd0, lk_gi_q} + P1_DECIDE;
       gate_diff_q   <= $signed({dec_sidx_q[31], dec_sidx_q}) - $signed({gate_e_q[31], gate_e_q});
       gate_closed_q <= ($signed(widx - gate_end_q) >= 0);
       // the gate compares run two cycles behind any change of their inputs
@@ -493,7 +501,7 @@ module bol_gi_win #(
       if (p1_det_valid) begin
         det_q      <= 1'b1;
         det_sidx_q <= p1_det_sidx;
-      end else if (dec_take || ($signed(widx - det_sidx_q) > GATE_CLOSE)) begin
+      end else if (dec_take || ($signed(widx - det_sidx_q) > P1_DECIDE)) begin
         det_q <= 1'b0;
       end
 

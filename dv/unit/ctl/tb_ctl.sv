@@ -149,6 +149,62 @@ module tb_ctl;
     sig = 1'b0;
   endtask
 
+  // ==========================================================================
+  // Configuration bank
+  // ==========================================================================
+  // A commit loads at the next frame start, or at once while ctl_acq is high.
+  // The load pulses csr_cfg_loaded and switches cfg_vec in the next cycle.
+  reg     commit_pend = 1'b0;
+  integer pend_ldata = 0;
+  integer n_loads = 0;
+
+  task automatic bank_cycle(input bit start);
+    gi_frame_start = start;
+    if (commit_pend && (start || ctl_acq)) begin
+      commit_pend = 1'b0;
+      tick();
+      gi_frame_start = 1'b0;
+      csr_cfg_loaded = 1'b1;
+      cfg_vec[CFG_LDATA_LSB+:CFG_LDATA_W] = pend_ldata;
+      n_loads = n_loads + 1;
+      tick();
+      csr_cfg_loaded = 1'b0;
+    end else begin
+      tick();
+      gi_frame_start = 1'b0;
+    end
+  endtask
+
+  task automatic bank_cycles(input integer n);
+    repeat (n) bank_cycle(1'b0);
+  endtask
+
+  task automatic commit(input integer ldata);
+    pend_ldata  = ldata;
+    commit_pend = 1'b1;
+  endtask
+
+  // a full configuration committed mid-frame waits for the frame start, and
+  // lock follows that load within three cycles
+  task automatic lock_at_frame_start(input integer ldata, input string what);
+    integer loads;
+    integer locks;
+    loads = n_loads;
+    locks = ev_cnt[EV_LOCK];
+    commit(ldata);
+    bank_cycles(50);
+    if (n_loads != loads) fail($sformatf("%s: configuration loaded mid-frame", what));
+    expect_state(S_WAIT_L1, $sformatf("%s: no lock before the frame start", what));
+    if (ctl_out_en || ev_cnt[EV_LOCK] != locks) fail($sformatf("%s: output before lock", what));
+    bank_cycle(1'b1);
+    if (n_loads != loads + 1) fail($sformatf("%s: no load at the frame start", what));
+    tick(2);
+    expect_state(S_LOCK, $sformatf("%s: lock after the frame start", what));
+    tick();
+    if (!ctl_out_en || ctl_acq || ev_cnt[EV_LOCK] != locks + 1)
+      fail($sformatf("%s: out_en, acq or lock event at lock", what));
+  endtask
+
   task automatic p1_decode(input bit ok, input bit fef, input [2:0] s1, input [3:0] s2,
                            input integer ioff, input integer frac);
     p1_dec_ok   = ok;
@@ -170,7 +226,8 @@ module tb_ctl;
   endfunction
 
   // full acquisition, T2, from RESTART to LOCK
-  task automatic acquire_t2(input integer ioff, input integer frac, input [3:0] s2);
+  task automatic acquire_t2(input integer ioff, input integer frac, input [3:0] s2,
+                            input bit early = 1'b0);
     wait_state(S_AGC, 200, "restart settle");
     // a decode while the front end settles is discarded
     k = ev_cnt[EV_P1_FOUND];
@@ -198,7 +255,12 @@ module tb_ctl;
           ));
     tick(5);
     expect_state(S_WAIT_CFG, "waits for configuration");
-    pulse(csr_cfg_loaded);
+    if (!ctl_acq) fail("acq low while acquiring");
+    // the acquisition configuration loads at once
+    cfg_vec[CFG_LDATA_LSB+:CFG_LDATA_W] = 60;
+    commit(0);
+    bank_cycle(1'b0);
+    if (commit_pend) fail("acquisition configuration not loaded at once");
     tick();
     expect_state(S_GI, "GI after configuration");
     tick();
@@ -218,17 +280,31 @@ module tb_ctl;
     expect_state(S_TRACK, "track after CP");
     tick();
     if (!ctl_trk_en) fail("trk_en low in TRACK");
-    wait_state(S_WAIT_L1, TRACK_CYC + 10, "track settle");
-    cfg_vec[CFG_LDATA_LSB+:CFG_LDATA_W] = 0;
-    pulse(csr_cfg_loaded);
-    tick(2);
-    expect_state(S_WAIT_L1, "acquisition reload is not lock");
-    cfg_vec[CFG_LDATA_LSB+:CFG_LDATA_W] = 60;
-    pulse(csr_cfg_loaded);
-    tick(2);
-    expect_state(S_LOCK, "lock on full configuration");
-    tick();
-    if (!ctl_out_en || ctl_acq) fail("out_en or acq at lock");
+    if (early) begin
+      // committed before WAIT_L1: loads at once, lock still waits for a frame start
+      commit(60);
+      bank_cycle(1'b0);
+      if (commit_pend) fail("early full configuration not loaded in TRACK");
+      wait_state(S_WAIT_L1, TRACK_CYC + 10, "track settle");
+      bank_cycles(50);
+      expect_state(S_WAIT_L1, "early configuration: no lock before the frame start");
+      if (ctl_out_en) fail("early configuration: output before lock");
+      bank_cycle(1'b1);
+      tick(2);
+      expect_state(S_LOCK, "early configuration: lock after the frame start");
+      tick();
+      if (!ctl_out_en || ctl_acq) fail("early configuration: out_en or acq at lock");
+    end else begin
+      wait_state(S_WAIT_L1, TRACK_CYC + 10, "track settle");
+      tick();
+      if (ctl_acq) fail("acq high in WAIT_L1");
+      commit(0);
+      bank_cycles(10);
+      bank_cycle(1'b1);
+      tick(2);
+      expect_state(S_WAIT_L1, "acquisition reload is not lock");
+      lock_at_frame_start(60, "T2");
+    end
   endtask
 
   // ==========================================================================
@@ -243,17 +319,26 @@ module tb_ctl;
 
     // event in the first cycle after reset, machine not running
     tick(3);
+    if (ctl_acq) fail("acq high in reset");
     rst_n = 1'b1;
     p1_decode(1, 0, 0, 4'h2, 0, 0);
     tick(20);
     expect_state(S_IDLE, "idle without run");
     if (restarts != 0) fail("restart without run");
+    if (ctl_acq || ctl_out_en) fail("acq or out_en in IDLE after reset");
+
+    // a commit made while idle loads once acquisition starts
+    commit(0);
+    bank_cycles(10);
+    if (!commit_pend) fail("configuration loaded while idle");
 
     // run: full acquisition
     ctl_vec[CTL_RUN_LSB] = 1'b1;
-    tick(2);
+    bank_cycles(2);
     expect_state(S_RESTART, "restart on run");
     if (ctl_gen != 2'd1) fail("generation after first restart");
+    bank_cycles(2);
+    if (commit_pend || !ctl_acq) fail("idle commit not loaded when acquisition started");
     acquire_t2(-5, 16'sh3000, 4'h2);
 
     // FEF freezes tracking until the next T2 P1
@@ -292,7 +377,7 @@ module tb_ctl;
     p1_decode(1, 0, 3'd0, 4'h6, 0, 0);
     tick(2);
     expect_state(S_RESTART, "restart on P1 of another size");
-    acquire_t2(0, 16'sh0100, 4'h2);
+    acquire_t2(0, 16'sh0100, 4'h2, 1'b1);
     p1_decode(1, 0, 3'd1, 4'h2, 0, 0);
     tick(2);
     expect_state(S_RESTART, "restart on P1 of another S1");
@@ -349,10 +434,12 @@ module tb_ctl;
     expect_state(S_IDLE, "idle on run low");
     tick(20);
     expect_state(S_IDLE, "stays idle");
+    if (ctl_acq) fail("acq high in IDLE");
 
     // DVB-T
     cfg_vec[CFG_DVBT_LSB] = 1'b1;
-    ctl_vec[CTL_RUN_LSB]  = 1'b1;
+    cfg_vec[CFG_LDATA_LSB+:CFG_LDATA_W] = 0;
+    ctl_vec[CTL_RUN_LSB] = 1'b1;
     wait_state(S_AGC, 200, "DVB-T restart");
     wait_state(S_GI, AGC_CYC + 10, "DVB-T guard search");
     if (ctl_p1_en) fail("p1_en in DVB-T");
@@ -366,8 +453,17 @@ module tb_ctl;
     pulse(trk_cp_valid);
     trk_cp_ok = 0;
     wait_state(S_WAIT_L1, TRACK_CYC + 10, "DVB-T TPS");
-    cfg_vec[CFG_LDATA_LSB+:CFG_LDATA_W] = 68;
-    pulse(csr_cfg_loaded);
+    // the load sets the DVB-T frame alignment, so it happens at once, and lock
+    // waits for the frame start that follows it
+    tick();
+    if (!ctl_acq) fail("DVB-T acq low in WAIT_L1");
+    commit(68);
+    bank_cycle(1'b0);
+    if (commit_pend) fail("DVB-T full configuration not loaded at once");
+    bank_cycles(20);
+    expect_state(S_WAIT_L1, "DVB-T no lock before the frame start");
+    if (ctl_out_en) fail("DVB-T output before lock");
+    bank_cycle(1'b1);
     tick(2);
     expect_state(S_LOCK, "DVB-T lock");
     pulse(gi_ev_p1_miss);

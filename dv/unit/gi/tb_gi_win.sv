@@ -20,7 +20,7 @@ module tb_gi_win;
   localparam LDATA = 3;
   localparam FEFLEN = 5000;
   localparam P1_LEN = 2048;
-  localparam GATE_CLOSE = 4608;
+  localparam GATE_CLOSE = 10240;
   localparam STEP_CYC = 5;
   localparam WATCHDOG = 3_000_000;
   localparam MAXJ = 256;
