@@ -392,14 +392,22 @@ bank. Firmware therefore answers ``EV_P1_FOUND`` by reading S2 from the P1
 status, writing the acquisition configuration for that size (``K_total`` of the
 normal carrier mode, ``N_P2``, P2 pilot spacing, amplitudes, seed) and
 committing it, which loads at once because the channel is in acquisition.
-``bol_ctl`` waits for ``csr_cfg_loaded`` before it enables windows. After
-decoding L1 from the P2 cells, firmware writes the full frame configuration
-and commits it. It loads at the next frame start, ``bol_ctl`` declares lock,
-the flywheel takes over and data cells leave from that frame on.
+``bol_ctl`` waits for ``csr_cfg_loaded`` before it enables windows. In the
+state that waits for L1 ``ctl_acq`` is low. After decoding L1 from the P2
+cells, firmware writes the full frame configuration and commits it. It loads
+at the next frame start, ``bol_ctl`` declares lock two cycles later, the
+flywheel takes over and data cells leave from that frame on.
+
+``bol_cell`` passes data cells only for symbols whose configuration bank has
+a non-zero ``CFG_LDATA``, so symbols of the acquisition frame that are still in
+the pipeline when lock is declared never leave as data.
 
 A DVB-T channel skips P1. The guard-interval metric tests up to eight
 (FFT size, guard) hypotheses, the CP check gives the integer offset, and TPS
-cells go to the L1 port.
+cells go to the L1 port. A DVB-T channel keeps ``ctl_acq`` high while it waits
+for TPS, because the load of the full configuration sets its frame alignment.
+``bol_ctl`` declares lock at the frame start that ``bol_gi`` makes after that
+load.
 
 Loss of lock is declared on ``CTL_LOSS`` consecutive P1 misses, on a collapse
 of the CP correlation or on a timeout. ``bol_ctl`` then restarts from step 1

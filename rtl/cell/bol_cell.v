@@ -118,6 +118,7 @@ module bol_cell #(
   reg [FRM_W-1:0] frm_s1;
   reg disc_s1;
   reg bank_s1;
+  reg full_cfg_s1;
 
   reg valid_s2;
   reg first_s2;
@@ -134,6 +135,7 @@ module bol_cell #(
   reg [FRM_W-1:0] frm_s2;
   reg disc_s2;
   reg bank_s2;
+  reg full_cfg_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -160,6 +162,7 @@ module bol_cell #(
       frm_s1       <= eq_tag[JT_FRM_LSB+:FRM_W];
       disc_s1      <= eq_tag[JT_DISC_LSB];
       bank_s1      <= in_bank;
+      full_cfg_s1  <= |in_cfg[CFG_LDATA_LSB+:CFG_LDATA_W];
     end
     if (valid_s1) begin
       first_s2     <= first_s1;
@@ -174,6 +177,7 @@ module bol_cell #(
       frm_s2       <= frm_s1;
       disc_s2      <= disc_s1;
       bank_s2      <= bank_s1;
+      full_cfg_s2  <= full_cfg_s1;
     end
   end
 
@@ -185,9 +189,12 @@ module bol_cell #(
   wire to_l1 = (stype_s2 == STYPE_P2) || is_tps;
   wire keep = (cls_out_cls == CLS_DATA) || is_tps;
 
-  // output enable is taken once per symbol so a symbol leaves whole or not at all
+  // Output enable is taken once per symbol, so a symbol leaves whole or not
+  // at all. A symbol of the acquisition configuration (no data symbols in
+  // its frame) never leaves as data, even when lock is declared while it is
+  // still in the pipeline.
   reg out_en_q;
-  wire out_en = first_s2 ? ctl_out_en : out_en_q;
+  wire out_en = first_s2 ? (ctl_out_en && full_cfg_s2) : out_en_q;
   wire pass = valid_s2 && keep && (to_l1 || out_en);
   wire pass_l1 = pass && to_l1;
   wire pass_data = pass && !to_l1;
