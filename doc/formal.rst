@@ -154,8 +154,8 @@ watches one channel and kind chosen by the solver. Requests carry the size,
 the budget and a 4-bit job number, and every other tag bit is zero, because
 the queue stores the tag as one word. The engine is free except that it
 finishes only a job it was given. The script flattens the design and maps its
-memories to flops before the proof, because the entry decode divides the
-entry number by ``NCH`` and the memories are written from a loop.
+memories to flops before the proof, because the memories are written from a
+loop.
 The properties and their results are listed below.
 
 ===============  ================  =========================================  ==============
@@ -171,19 +171,19 @@ queue_bound      safety            at most one job of a channel and kind      pr
                                    waits beside one in flight
 kept             safety            an accepted job stays queued or in flight  proved, k = 6
                                    until launched or flushed (nothing lost)
-started_in_time  bounded liveness  an eligible job beside its free slot       fails, see 9
-                                   starts within 12 cycles
-slot_class       safety            a job is launched into the slot of its     fails, see 9
-                                   size class
+started_in_time  bounded liveness  an eligible job beside its free slot       passed, see
+                                   starts within 2 cycles                     below
+slot_class       safety            a job is launched into the slot of its     passed, bounded
+                                   size class                                 at depth 24
 ===============  ================  =========================================  ==============
 
 The safety properties are in task ``safety`` (smtbmc, yices). The wait bound
-of 12 cycles is two scan rounds, the longest wait that a cover reached within
-20 cycles of reset with steady inputs. It is checked twice. Task ``wait``
-leaves the inputs free (bounded, depth 20), and task ``wait_steady`` assumes
-that no room bit falls while its entry is queued and that no channel is
-flushed (k-induction, depth 26). Both fail, so no wait bound was established.
-Task ``slot_class`` is bounded at depth 24.
+is 2 cycles. A cover reaches a wait of 2 cycles, and a wait of 3 cannot be
+reached. It is checked twice. Task ``wait`` leaves the inputs free (bounded,
+depth 20), and task ``wait_steady`` assumes that no room bit falls while its
+entry is queued and that no channel is flushed (k-induction, depth 26). Both
+pass. Task ``slot_class`` is bounded at depth 24 and passes. The faults these
+properties found first are described in section 9.
 
 7 Ring Read Port
 ================
@@ -208,15 +208,22 @@ mr_sample, rr_sample          safety      each sample returned is the last one w
 8 Checks in Simulation
 ======================
 
-The concurrent forms ran in every ``formal_sva_*`` test. All passed except the
-two scheduler tests, where ``slot_class`` fails (section 9). No other
-scheduler assertion fired, and ``started_in_time`` did not fire in either
-scheduler test. The tests print TEST PASSED at the end of the run, and a
+The concurrent forms ran in every ``formal_sva_*`` test, and all passed. The
+scheduler's ``started_in_time`` is written as an implication that fails when a
+wait reaches ``N + 1`` cycles. A form with ``not`` is strong, so a run that
+ends during a wait would count as a failure although both forms fail on the
+same cycles of a complete run. The tests print TEST PASSED at the end of the run, and a
 failing assertion makes the simulator's exit status non-zero, so a test
 passes only with both.
 
-9 Failing Properties
-====================
+9 Faults Found and Fixed
+========================
+
+The scheduler faults below were found by the first runs of these proofs. The
+scheduler now keeps one offer per slot, checks it against its entry in every
+cycle, and falls back to the lowest eligible entry of the slot's class, and
+all scheduler properties pass. The cases are kept because each one is a
+counterexample that the proofs now exclude.
 
 9.1 Stale offer after lost eligibility
 --------------------------------------
@@ -264,7 +271,7 @@ The following were not proved, for the reasons given:
 * The bank busy flag was taken from the design, not derived from frames in
   flight (section 5).
 * The scheduler tags were narrowed to the size, budget and a job number, and
-  a bounded wait holds only in the steady case up to the depth given.
+  the free-input wait bound is bounded at depth 20.
 * The scheduler was not checked at ``NCH`` = 4, and preemption between
   segments, inside ``bol_fft_core``, was not covered.
 * Abc PDR was tried on the FIFO and on the steady wait. It proved the FIFO in

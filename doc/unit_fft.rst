@@ -183,14 +183,21 @@ when its entry is free, and its deadline is the accept cycle plus
 ``JT_BUDGET``. The channel and kind fields of the tag are set from the port.
 Deadlines compare modulo 2^32.
 
-A scan visits one entry a cycle and keeps, for each slot, the earliest
-deadline among the eligible entries. An entry is eligible when the room bit of
-its destination is high, its channel is not being flushed, and no job of the
-same channel and kind occupies a slot, so jobs of one channel and kind never
-overtake each other. At the end of each round of ``3 NCH`` cycles the
-earliest entry of each class is offered, and it is launched into its slot if
-the slot is free and the entry is still eligible. Jobs of 4K points or less
-(P1 jobs always) go to the small slot, larger jobs to the large slot.
+A scan visits one entry a cycle and keeps an offer for each slot, the
+earliest deadline among the eligible entries of the slot's class that it has
+seen. An entry is eligible when the room bit of its destination is high, its
+channel is not being flushed, and no job of the same channel and kind
+occupies a slot, so jobs of one channel and kind never overtake each other.
+Jobs of 4K points or less (P1 jobs always) form the small class and go to the
+small slot, larger jobs go to the large slot.
+
+The offer is checked against its entry in every cycle and is dropped when the
+entry is no longer eligible or no longer of the slot's class. A flush, a launch
+or a new request therefore never leaves an offer that names another job or an
+empty entry. A free slot launches its offer. A free slot without a valid offer
+launches the lowest-numbered eligible entry of its class, so a slot never
+stays idle while a job of its class is eligible. At most one job is launched
+a cycle, and the small slot goes first when both could launch.
 
 7.2 Preemption
 --------------
@@ -343,7 +350,7 @@ A 32K job takes 94 cycles more than the table, because each of its 32 load
 segments ends with a drain of about three cycles.
 
 No deadline was missed in the scheduling tests. The least slack left at
-completion was 40.9 % of the budget in ``fft_sched_4x32k``, 53.7 % in
+completion was 40.9 % of the budget in ``fft_sched_4x32k``, 53.8 % in
 ``fft_sched_32k_3x1k`` and 39.9 % in ``fft_sched_mixed``. Every job of these
 tests was checked at 61.9 dB or better.
 
@@ -352,6 +359,10 @@ tests was checked at 61.9 dB or better.
 
 * A small job preempts the large one whatever their deadlines. Earliest
   deadline first applies within each slot.
+* Earliest deadline first holds among the jobs that wait while their slot is
+  busy. A job that becomes eligible while its slot is idle and holds no offer
+  is launched at once, before the scan has compared it with jobs that became
+  eligible in the same few cycles.
 * Only one small job is in the engine at a time, and a job of 4K or less
   always uses the small set even when the large set is idle.
 * A second request of the same channel and kind waits at the requester. Its

@@ -3,7 +3,7 @@
 // ============================================================================
 module bol_fv_fft_sched #(
     parameter NCH = 2,
-    parameter WAIT_MAX = 12,
+    parameter WAIT_MAX = 2,
     parameter MODE = 0
 ) (
     input wire                clk,

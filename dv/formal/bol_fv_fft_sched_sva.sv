@@ -4,7 +4,7 @@
 module bol_fv_fft_sched_sva #(
     parameter NCH = 2,
     parameter JT_W = 184,
-    parameter WAIT_MAX = 12
+    parameter WAIT_MAX = 2
 ) (
     input wire                clk,
     input wire                rst_n,
@@ -113,7 +113,7 @@ module bol_fv_fft_sched_sva #(
       queued_known : assert property (@(posedge clk) disable iff (!rst_n)
           q_valid[e] |-> count_q != '0);
       started_in_time : assert property (@(posedge clk) disable iff (!rst_n)
-          not (waiting [* WAIT_MAX + 1]));
+          waiting [* WAIT_MAX + 1] |-> 1'b0);
     end
   endgenerate
 

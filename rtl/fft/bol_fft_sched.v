@@ -1,8 +1,6 @@
 // ============================================================================
 // bol_fft_sched.v : job queue and earliest-deadline-first scheduler
 // ============================================================================
-// One queue entry per channel and kind. A rolling scan over the entries finds
-// the earliest eligible deadline for each slot every 3 * NCH cycles.
 module bol_fft_sched #(
     parameter NCH = 2
 ) (
@@ -80,6 +78,7 @@ module bol_fft_sched #(
   output wire [STAT_W-1:0] fft_stat;
 
   localparam NE = 3 * NCH;
+  localparam NKIND = 3;
   localparam EW = (NE > 1) ? $clog2(NE) : 1;
   localparam integer LAST_ENTRY = NE - 1;
   localparam [EW-1:0] NE_LAST = LAST_ENTRY[EW-1:0];
@@ -89,6 +88,7 @@ module bol_fft_sched #(
   // ==========================================================================
   // Queue
   // ==========================================================================
+  // Entry kind * NCH + channel holds the job of that channel and kind.
   reg  [     NE-1:0] q_valid;
   reg  [   JT_W-1:0] q_tag     [0:NE-1];
   reg  [       31:0] q_deadline[0:NE-1];
@@ -109,29 +109,6 @@ module bol_fft_sched #(
   assign p1_job_ready = ent_ready[0*NCH+:NCH];
   assign dat_job_ready = ent_ready[1*NCH+:NCH];
   assign cir_job_ready = ent_ready[2*NCH+:NCH];
-
-  // channel and kind of an entry
-  // Entry numbers are small, so the high bits of the quotient and remainder
-  // are always zero.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [CH_W-1:0] ent_ch;
-    input integer e;
-    integer r;
-    begin
-      r      = e % NCH;
-      ent_ch = r[CH_W-1:0];
-    end
-  endfunction
-
-  function [KIND_W-1:0] ent_kind;
-    input integer e;
-    integer r;
-    begin
-      r        = e / NCH;
-      ent_kind = r[KIND_W-1:0];
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   function flush_of;
     input [NCH-1:0] flush;
@@ -157,66 +134,98 @@ module bol_fft_sched #(
   assign abort[0] = (slot_act[0] || (launch_q && !launch_slot)) && flush_of(ch_flush, sr_ch[0]);
   assign abort[1] = (slot_act[1] || (launch_q && launch_slot)) && flush_of(ch_flush, sr_ch[1]);
 
+  wire [1:0] slot_free = ~slot_act & ~sr_busy;
+
   // eligibility: room, no flush, no job of the same channel and kind running
-  reg [NE-1:0] ent_ok;
-  reg [NE-1:0] ent_small;
-  integer e;
-  always @(*) begin
-    for (e = 0; e < NE; e = e + 1) begin
-      ent_small[e] = (ent_kind(e) == KIND_P1) || (q_tag[e][JT_LOG2_LSB+:4] <= SMALL_LOG2[3:0]);
-      ent_ok[e] = q_valid[e] && ent_room[e] && !ent_flush[e] &&
-          !(sr_busy[0] && (sr_ch[0] == ent_ch(e)) && (sr_kind[0] == ent_kind(e))) &&
-          !(sr_busy[1] && (sr_ch[1] == ent_ch(e)) && (sr_kind[1] == ent_kind(e)));
+  wire [NE-1:0] ent_ok;
+  wire [NE-1:0] ent_small;
+
+  genvar gk;
+  genvar gc;
+  generate
+    for (gk = 0; gk < NKIND; gk = gk + 1) begin : g_kind
+      for (gc = 0; gc < NCH; gc = gc + 1) begin : g_ch
+        localparam integer E = gk * NCH + gc;
+        localparam [CH_W-1:0] CH = gc;
+        localparam [KIND_W-1:0] KIND = gk;
+
+        wire running = (sr_busy[0] && (sr_ch[0] == CH) && (sr_kind[0] == KIND)) ||
+            (sr_busy[1] && (sr_ch[1] == CH) && (sr_kind[1] == KIND));
+
+        assign ent_small[E] = (KIND == KIND_P1) || (q_tag[E][JT_LOG2_LSB+:4] <= SMALL_LOG2[3:0]);
+        assign ent_ok[E] = q_valid[E] && ent_room[E] && !ent_flush[E] && !running;
+      end
     end
-  end
+  endgenerate
 
   // ==========================================================================
   // Deadline scan
   // ==========================================================================
+  // Each slot keeps one offer, the earliest eligible entry of its class seen
+  // by the scan. A flush, a launch or a new request can change an entry after
+  // it was scanned, so the offer is checked against the entry every cycle and
+  // dropped as soon as the entry is not eligible or not of the slot's class.
+  // Every change of an entry passes through a cycle in which it is not
+  // eligible, so an offer that survives names the job it was made for.
   reg     [EW-1:0] scan_idx;
-  reg     [   1:0] run_valid;
-  reg     [EW-1:0] run_idx       [0:1];
-  reg     [  31:0] run_deadline  [0:1];
-  reg     [   1:0] best_valid;
-  reg     [EW-1:0] best_idx      [0:1];
+  reg     [   1:0] offer_valid;
+  reg     [EW-1:0] offer_idx                        [0:1];
+  reg     [  31:0] offer_deadline                   [0:1];
+
+  wire    [NE-1:0] cand_large = ent_ok & ~ent_small;
+  wire    [NE-1:0] cand_small = ent_ok & ent_small;
 
   // entry reads by number, never past the last entry for any NCH
   reg              scan_class;
   reg     [  31:0] scan_deadline;
   reg              scan_ok;
-  reg     [   1:0] best_ok;
+  reg     [NE-1:0] offer_large_sel;
+  reg     [NE-1:0] offer_small_sel;
   integer          r;
   always @(*) begin
     scan_class    = 1'b0;
     scan_deadline = 32'd0;
     scan_ok       = 1'b0;
-    best_ok       = 2'b00;
     for (r = 0; r < NE; r = r + 1) begin
       if (scan_idx == r[EW-1:0]) begin
         scan_class    = ent_small[r];
         scan_deadline = q_deadline[r];
         scan_ok       = ent_ok[r];
       end
-      if (best_idx[0] == r[EW-1:0]) best_ok[0] = ent_ok[r];
-      if (best_idx[1] == r[EW-1:0]) best_ok[1] = ent_ok[r];
+      offer_large_sel[r] = (offer_idx[0] == r[EW-1:0]);
+      offer_small_sel[r] = (offer_idx[1] == r[EW-1:0]);
     end
   end
 
+  wire [1:0] offer_ok;
+  assign offer_ok[0] = offer_valid[0] && |(offer_large_sel & cand_large);
+  assign offer_ok[1] = offer_valid[1] && |(offer_small_sel & cand_small);
+
   // deadlines compare modulo 2^32 by the sign of their difference
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] scan_lead = scan_deadline - run_deadline[scan_class];
+  wire [31:0] scan_lead = scan_deadline - offer_deadline[scan_class];
   /* verilator lint_on UNUSEDSIGNAL */
   wire scan_earlier = scan_lead[31];
-  wire scan_take = scan_ok && (!run_valid[scan_class] || scan_earlier);
+  wire scan_take = scan_ok && (!offer_ok[scan_class] || scan_earlier);
   wire scan_wrap = (scan_idx == NE_LAST);
 
   // ==========================================================================
   // Launch
   // ==========================================================================
-  wire launch_small = best_valid[1] && !slot_act[1] && !sr_busy[1] && best_ok[1];
-  wire launch_large = best_valid[0] && !slot_act[0] && !sr_busy[0] && best_ok[0] && !launch_small;
+  // A free slot takes its offer, or the lowest eligible entry of its class
+  // when the offer has gone stale. Waiting for the next offer instead would
+  // let a room bit that falls after each scan keep the slot idle without
+  // bound.
+  wire [NE-1:0] first_large = cand_large & (~cand_large + 1'b1);
+  wire [NE-1:0] first_small = cand_small & (~cand_small + 1'b1);
+  wire [NE-1:0] pick_large = offer_ok[0] ? offer_large_sel : first_large;
+  wire [NE-1:0] pick_small = offer_ok[1] ? offer_small_sel : first_small;
+
+  wire launch_small = slot_free[1] && |cand_small;
+  wire launch_large = slot_free[0] && |cand_large && !launch_small;
   wire launch_now = launch_small || launch_large;
-  wire [EW-1:0] launch_idx = launch_small ? best_idx[1] : best_idx[0];
+  wire [1:0] launch_from = {launch_small, launch_large};
+  wire [NE-1:0] launch_sel = launch_small ? pick_small : (launch_large ? pick_large : {NE{1'b0}});
 
   reg [JT_W-1:0] launch_entry_tag;
   reg [31:0] launch_deadline;
@@ -225,10 +234,8 @@ module bol_fft_sched #(
     launch_entry_tag = {JT_W{1'b0}};
     launch_deadline  = 32'd0;
     for (l = 0; l < NE; l = l + 1) begin
-      if (launch_idx == l[EW-1:0]) begin
-        launch_entry_tag = q_tag[l];
-        launch_deadline  = q_deadline[l];
-      end
+      launch_entry_tag = launch_entry_tag | ({JT_W{launch_sel[l]}} & q_tag[l]);
+      launch_deadline  = launch_deadline | ({32{launch_sel[l]}} & q_deadline[l]);
     end
   end
 
@@ -249,8 +256,7 @@ module bol_fft_sched #(
       now             <= 32'd0;
       sr_busy         <= 2'b00;
       scan_idx        <= {EW{1'b0}};
-      run_valid       <= 2'b00;
-      best_valid      <= 2'b00;
+      offer_valid     <= 2'b00;
       launch_q        <= 1'b0;
       launch_slot     <= 1'b0;
       fft_ev_deadline <= 1'b0;
@@ -261,12 +267,11 @@ module bol_fft_sched #(
       queued          <= 4'd0;
       small_wait      <= 1'b0;
       for (k = 0; k < 2; k = k + 1) begin
-        sr_ch[k]        <= {CH_W{1'b0}};
-        sr_kind[k]      <= {KIND_W{1'b0}};
-        sr_deadline[k]  <= 32'd0;
-        run_idx[k]      <= {EW{1'b0}};
-        run_deadline[k] <= 32'd0;
-        best_idx[k]     <= {EW{1'b0}};
+        sr_ch[k]          <= {CH_W{1'b0}};
+        sr_kind[k]        <= {KIND_W{1'b0}};
+        sr_deadline[k]    <= 32'd0;
+        offer_idx[k]      <= {EW{1'b0}};
+        offer_deadline[k] <= 32'd0;
       end
     end else begin
       now             <= now + 32'd1;
@@ -281,35 +286,27 @@ module bol_fft_sched #(
                                   req_tag[k*JT_W+JT_BUDGET_LSB+:BUDGET_W]};
         end
         if (ent_flush[k]) q_valid[k] <= 1'b0;
-        if (launch_now && (launch_idx == k[EW-1:0])) q_valid[k] <= 1'b0;
+        if (launch_sel[k]) q_valid[k] <= 1'b0;
       end
 
-      // scan
+      // scan and offers
       scan_idx <= scan_wrap ? {EW{1'b0}} : scan_idx + 1'b1;
-      if (scan_wrap) begin
-        run_valid <= 2'b00;
-        for (k = 0; k < 2; k = k + 1) begin
-          if (scan_take && (scan_class == k[0])) begin
-            best_valid[k] <= 1'b1;
-            best_idx[k]   <= scan_idx;
-          end else begin
-            best_valid[k] <= run_valid[k];
-            best_idx[k]   <= run_idx[k];
-          end
+      for (k = 0; k < 2; k = k + 1) begin
+        if (scan_take && (scan_class == k[0])) begin
+          offer_valid[k]    <= 1'b1;
+          offer_idx[k]      <= scan_idx;
+          offer_deadline[k] <= scan_deadline;
+        end else if (!offer_ok[k] || launch_from[k]) begin
+          offer_valid[k] <= 1'b0;
         end
-      end else if (scan_take) begin
-        run_valid[scan_class]    <= 1'b1;
-        run_idx[scan_class]      <= scan_idx;
-        run_deadline[scan_class] <= scan_deadline;
       end
 
       // launch
       if (launch_now) begin
-        best_valid[launch_small?1 : 0]  <= 1'b0;
         launch_slot                     <= launch_small;
         sr_busy[launch_small?1 : 0]     <= 1'b1;
-        sr_ch[launch_small?1 : 0]       <= ent_ch({{(32 - EW) {1'b0}}, launch_idx});
-        sr_kind[launch_small?1 : 0]     <= ent_kind({{(32 - EW) {1'b0}}, launch_idx});
+        sr_ch[launch_small?1 : 0]       <= launch_entry_tag[JT_CH_LSB+:CH_W];
+        sr_kind[launch_small?1 : 0]     <= launch_entry_tag[JT_KIND_LSB+:KIND_W];
         sr_deadline[launch_small?1 : 0] <= launch_deadline;
       end
 
@@ -337,12 +334,16 @@ module bol_fft_sched #(
   end
 
   // tags, channel and kind fields set from the port
+  integer t;
+  integer c;
   always @(posedge clk) begin
-    for (k = 0; k < NE; k = k + 1) begin
-      if (req_valid[k] && ent_ready[k]) begin
-        q_tag[k] <= req_tag[k*JT_W+:JT_W];
-        q_tag[k][JT_CH_LSB+:CH_W] <= ent_ch(k);
-        q_tag[k][JT_KIND_LSB+:KIND_W] <= ent_kind(k);
+    for (t = 0; t < NKIND; t = t + 1) begin
+      for (c = 0; c < NCH; c = c + 1) begin
+        if (req_valid[t*NCH+c] && ent_ready[t*NCH+c]) begin
+          q_tag[t*NCH+c] <= req_tag[(t*NCH+c)*JT_W+:JT_W];
+          q_tag[t*NCH+c][JT_CH_LSB+:CH_W] <= c[CH_W-1:0];
+          q_tag[t*NCH+c][JT_KIND_LSB+:KIND_W] <= t[KIND_W-1:0];
+        end
       end
     end
     if (launch_now) launch_tag <= launch_entry_tag;
