@@ -43,6 +43,27 @@ CONTROL_WORDS = re.compile(
 SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|wire\s*\[|reg\s*\[|module|\.|\)|genvar)")
 
 
+def masked(code):
+    """The line with bit ranges, indices and replication counts blanked, so a
+    fault lands on logic and not on a width."""
+    out = list(code)
+    depth = 0
+    for index, char in enumerate(code):
+        if char == "[":
+            depth += 1
+        if depth:
+            out[index] = " "
+        if char == "]" and depth:
+            depth -= 1
+    text = "".join(out)
+    for match in re.finditer(r"\{\s*\([^{}]*\)\s*\{|\{\s*[\w\s*+-]+\{", text):
+        text = text[:match.start()] + " " * (match.end() - match.start()) + text[match.end():]
+    return text
+
+
+DECLARATION = re.compile(r"^\s*(reg|wire|logic|integer)\b[^=]*;\s*$")
+
+
 def candidates():
     control, datapath = [], []
     for unit in UNITS:
@@ -50,13 +71,14 @@ def candidates():
             rel = os.path.relpath(path, ROOT)
             with open(path) as handle:
                 text = handle.read()
-            if "generated" in text.splitlines()[1].lower() if len(text.splitlines()) > 1 else False:
+            # generated constant tables hold no hand-written logic
+            if "generated" in "\n".join(text.splitlines()[:4]).lower():
                 continue
             for number, line in enumerate(text.splitlines(), 1):
                 code = line.split("//")[0]
-                if not code.strip() or SKIP.match(code) or "$" in code:
+                if not code.strip() or SKIP.match(code) or "$" in code or DECLARATION.match(code):
                     continue
-                if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
+                if not any(re.search(pattern, masked(code)) for _, pattern, _ in OPERATORS):
                     continue
                 row = f"{rel}:{number}"
                 (control if CONTROL_WORDS.search(code) else datapath).append(row)
@@ -76,7 +98,7 @@ def shuf(rows, count, seed):
 def mutate(line):
     for name, pattern, replacement in OPERATORS:
         code = line.split("//")[0]
-        match = re.search(pattern, code)
+        match = re.search(pattern, masked(code))
         if match:
             return name, code[:match.start()] + replacement + code[match.end():] + line[len(code):]
     return None, None
