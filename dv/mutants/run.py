@@ -20,6 +20,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 TABLE = os.path.join(ROOT, "dv/mutants/mutants.csv")
 WAIVERS = os.path.join(ROOT, "dv/mutants/waivers.txt")
 COPY_ITEMS = ["rtl", "dv", "tools", "Makefile"]
+INNER_JOBS = int(os.environ.get("MUTANT_TEST_JOBS", "2"))
 
 
 def load_waivers():
@@ -57,9 +58,9 @@ def make_copy(row):
 
 
 def builds(tree, row):
-    unit = row["file"].split("/")[1]
     command = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "-Irtl/include", "-f", "rtl/common/common.f", "-f", f"rtl/{unit}/{unit}.f"]
+               "-Irtl/include", "--top-module", "bol_demod", "-f", "rtl/bol_demod.f",
+               "rtl/macros/fakeram7_2048x39.v", "rtl/macros/fakeram7_256x32.v"]
     result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
     return result.returncode == 0
 
@@ -70,7 +71,7 @@ def run_row(row):
         return row, problem
     if not builds(tree, row):
         return row, "does not build"
-    result = subprocess.run([sys.executable, "dv/run_tests.py", "--jobs", "1", "--test",
+    result = subprocess.run([sys.executable, "dv/run_tests.py", "--jobs", str(INNER_JOBS), "--test",
                              row["test"]], cwd=tree, capture_output=True, text=True)
     output = result.stdout
     failed = [line for line in output.splitlines() if line.startswith("FAIL")]
