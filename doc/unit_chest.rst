@@ -304,7 +304,9 @@ separation of ``Dx / T_U``. The rms delay spread in samples is
 ----------------------------
 
 The first data symbol of the current generation whose pass starts while no
-CIR job is pending is taken. When its pass ends the unit requests a CIR job
+CIR job is pending is taken. A T2 data symbol of a bank with ``CFG_LDATA``
+zero is never taken, because the acquisition configuration does not give
+the scattered-pilot pattern and its impulse response would move the window. When its pass ends the unit requests a CIR job
 with the fields below and a second column producer computes the symbol's
 time-filtered columns again. They leave on ``cl_*`` in column order, followed
 by zeros up to ``M`` samples.

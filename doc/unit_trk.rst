@@ -118,21 +118,29 @@ since the last restart or integer correction.
 --------------------
 
 After the last beat a sequencer with one serial CORDIC (18 iterations), one
-serial divider and one serial 16 by 48-bit multiplier computes, in about 234
+serial divider and one serial 16 by 48-bit multiplier computes, in about 252
 cycles (400 at most, asserted):
 
 * the residual slope ``e = arg(C) / CTL_CPDIST``;
 * the centroid ``c`` of the CP indices;
-* the CPE step at carrier 0, ``phi = arg(S) - e c`` (plus pi on a sign
-  change), so ``trk_cpe`` follows the convention of a phase referred to
-  carrier 0;
+* the CPE step ``phi = arg(S) + c P`` (plus pi on a sign change), where
+  ``P`` is the predicted drift contained in ``W``;
+* the phase step at carrier 0, ``phi0 = arg(S) - e c`` (plus pi on a sign
+  change);
 * the correlation ``rho = |S| / (CP power)``, U0.8;
 * the total slope ``W + e`` and the drift ``W + e - window move``, which is the
   prediction for the next symbol when the two symbols are consecutive (the
   prediction is limited to about 100 ppm);
-* the phase step at the band centre ``theta = phi + kc (W + e)``,
+* the phase step at the band centre ``theta = phi0 + kc (W + e)``,
   ``kc = (K_total - 1) / 2``, which is the carrier frequency error free of
   the timing slope.
+
+``trk_cpe`` refers window moves to carrier 0, as ``bol_chest`` rotates by
+``2 pi k D / N``, and the drift to the CP centroid. A step referred to
+carrier 0 would carry the slope noise multiplied by ``c``, which at 1K with
+a short ``CTL_CPDIST`` is about 0.6 rad rms at 25 dB. Referred to the
+centroid, the step is only the noise of ``arg(S)``, and the drift left by
+the closed sampling loop adds ``(k - c)`` times that drift at carrier ``k``.
 
 A symbol without valid products gives a zero step. ``trk_cpe_valid`` then
 pulses with the new sum and the symbol's tag. With ``CTL_CPDIST`` near 255 the
@@ -235,10 +243,10 @@ Against the applied impairment at 20 dB SNR, the drift estimate of one symbol
 had an rms error of 0.018 samples at 1K (50 ppm, 0.064 samples a symbol),
 0.042 at 8K (0.512) and 0.024 at 32K (1.88), with means within 0.005 samples
 of the applied drift (trk_est_1k, trk_est_8k_rand, trk_est_32k_50ppm). The CPE
-step referred to carrier 0 had an rms error of 45 mrad at 1K, 109 mrad at 8K
-and 63 mrad at 32K, because the slope noise is multiplied by the distance
-from the CP centroid to carrier 0. The band-centre phase, which drives the
-FLL, does not carry that term.
+step had an rms error of 17 mrad at 1K, 7.6 mrad at 8K and 3.0 mrad at 32K
+against the applied phase step referred to the CP centroid. Referred to
+carrier 0, the same estimates gave 45, 109 and 63 mrad, because the slope
+noise is then multiplied by the distance from the CP centroid to carrier 0.
 
 5 Tests
 =======

@@ -97,7 +97,10 @@ module bol_chest_cir #(
   // columns are computed again once the pass is over, so a causal estimate
   // is read as that symbol left it.
   wire [STYPE_W-1:0] eq_stype = eq_tag[JT_STYPE_LSB+:STYPE_W];
-  wire eq_is_data = (eq_stype == STYPE_DATA) || (eq_stype == STYPE_TDATA);
+  // A T2 data symbol of the acquisition configuration (CFG_LDATA zero) is
+  // skipped, because its scattered-pilot pattern is not known before L1.
+  wire eq_acq = (eq_cfg[CFG_LDATA_LSB+:CFG_LDATA_W] == {CFG_LDATA_W{1'b0}});
+  wire eq_is_data = ((eq_stype == STYPE_DATA) && !eq_acq) || (eq_stype == STYPE_TDATA);
   // a symbol unloaded before a restart gives no impulse response
   wire eq_current = (eq_tag[JT_GEN_LSB+:GEN_W] == ctl_gen);
 

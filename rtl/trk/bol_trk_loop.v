@@ -111,6 +111,7 @@ module bol_trk_loop (
   localparam [4:0] S_MUL_CP = 5'd12;
   localparam [4:0] S_CP_ADD = 5'd13;
   localparam [4:0] S_PREP = 5'd14;
+  localparam [4:0] S_MUL_PRED = 5'd15;
   localparam [2:0] COLLAPSE_N = 3'd4;
 
   // ==========================================================================
@@ -276,6 +277,9 @@ module bol_trk_loop (
   reg arg_c_neg_q;
   reg signed [31:0] w_res_q;
   reg signed [15:0] corr_q;
+  reg [15:0] cent_q;
+  reg signed [15:0] pred_corr_q;
+  reg signed [15:0] phi0_q;
   reg signed [15:0] phi_q;
   reg [7:0] rho_q;
   reg signed [15:0] theta_q;
@@ -303,6 +307,7 @@ module bol_trk_loop (
 
   wire signed [31:0] w_total = w_rot_q + w_res_q;
   wire signed [31:0] w_meas = w_total - w_win_q;
+  wire signed [31:0] w_pred_rot = w_rot_q - w_win_q;
   wire loop_on = trk_en && !freeze && next_q && ok_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -320,6 +325,9 @@ module bol_trk_loop (
       arg_c_neg_q   <= 1'b0;
       w_res_q       <= 32'sd0;
       corr_q        <= 16'sd0;
+      cent_q        <= 16'd0;
+      pred_corr_q   <= 16'sd0;
+      phi0_q        <= 16'sd0;
       phi_q         <= 16'sd0;
       rho_q         <= 8'd0;
       theta_q       <= 16'sd0;
@@ -428,6 +436,7 @@ module bol_trk_loop (
         // centroid of the CP carriers, residual slope times centroid
         S_DIV_CENT: begin
           if (div_done) begin
+            cent_q    <= div_quot[15:0];
             mul_a     <= div_quot[15:0];
             mul_b     <= {{16{w_res_q[31]}}, w_res_q};
             mul_start <= 1'b1;
@@ -436,18 +445,32 @@ module bol_trk_loop (
         end
         S_MUL_CENT: begin
           if (mul_done) begin
-            corr_q     <= mul_prod[31:16];
-            atan_x     <= s_re_sh[31:0];
-            atan_y     <= s_im_sh[31:0];
-            atan_start <= 1'b1;
-            state_q    <= S_ATAN_S;
+            corr_q    <= mul_prod[31:16];
+            mul_a     <= cent_q;
+            mul_b     <= {{16{w_pred_rot[31]}}, w_pred_rot};
+            mul_start <= 1'b1;
+            state_q   <= S_MUL_PRED;
           end
         end
 
-        // common phase at carrier 0
+        // The CPE step is referred to the CP centroid for the drift, so the
+        // slope noise is not multiplied by the distance to carrier 0. Window
+        // moves stay referred to carrier 0, as the estimator expects.
+        S_MUL_PRED: begin
+          if (mul_done) begin
+            pred_corr_q <= mul_prod[31:16];
+            atan_x      <= s_re_sh[31:0];
+            atan_y      <= s_im_sh[31:0];
+            atan_start  <= 1'b1;
+            state_q     <= S_ATAN_S;
+          end
+        end
+
+        // common phase step, and the phase at carrier 0 for the FLL
         S_ATAN_S: begin
           if (atan_done) begin
-            phi_q     <= atan_angle - corr_q + (pn_flip_q ? 16'sh8000 : 16'sd0);
+            phi_q     <= atan_angle + pred_corr_q + (pn_flip_q ? 16'sh8000 : 16'sd0);
+            phi0_q    <= atan_angle - corr_q + (pn_flip_q ? 16'sh8000 : 16'sd0);
             div_num   <= {8'd0, atan_mag, 8'd0} >> rho_sh;
             div_den   <= rho_den_sh[31:0];
             div_start <= 1'b1;
@@ -467,8 +490,8 @@ module bol_trk_loop (
         // phase step at the band centre drives the FLL
         S_MUL_KC: begin
           if (mul_done) begin
-            theta_q   <= phi_q + mul_prod[31:16];
-            mul_a     <= phi_q + mul_prod[31:16];
+            theta_q   <= phi0_q + mul_prod[31:16];
+            mul_a     <= phi0_q + mul_prod[31:16];
             mul_b     <= spacing;
             mul_start <= 1'b1;
             state_q   <= S_MUL_F;

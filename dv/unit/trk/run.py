@@ -124,7 +124,9 @@ def model(args, symbols, ktot, cps, rows=None):
             continue
         ycp = s.y[cps + args.cprng]
         res = dict(sym=s.sym, ok=False, phi=0.0, w_meas=None, theta=None,
-                   truth=None if prev is None else wrap(s.alpha - prev["alpha"]))
+                   truth=None if prev is None else wrap(
+                       s.alpha - prev["alpha"]
+                       - TWO_PI * (int(cps.sum()) // len(cps)) * (s.tau - prev["tau"]) / n))
         if prev is not None:
             w_win = TWO_PI * (s.woff - prev["woff"]) / n
             w_rot = w_win + w_pred
@@ -139,10 +141,13 @@ def model(args, symbols, ktot, cps, rows=None):
             eps = np.angle(corr) / max(args.cpdist, 1)
             cent = int(cps.sum()) // len(cps)
             flip = 0 if args.dvbt else pn[s.sym] ^ pn[prev["sym"]]
-            phi = wrap(np.angle(total) - eps * cent + math.pi * flip)
+            # the step is referred to the CP centroid for the predicted drift,
+            # the band-centre phase to carrier 0 for the measured slope
+            phi = wrap(np.angle(total) + cent * w_pred + math.pi * flip)
+            phi0 = wrap(np.angle(total) - eps * cent + math.pi * flip)
             w_total = w_rot + eps
             w_meas = w_total - w_win
-            theta = wrap(phi + kc * w_total)
+            theta = wrap(phi0 + kc * w_total)
             consecutive = (s.sym == prev["sym"] + 1) and (s.frm == prev["frm"])
             if consecutive:
                 w_pred = w_meas
@@ -153,7 +158,7 @@ def model(args, symbols, ktot, cps, rows=None):
                        rho=abs(total) / np.sum((np.abs(ycp) ** 2 + np.abs(prev["ycp"]) ** 2) / 2))
         res["cpe"] = cpe
         results.append(res)
-        prev = dict(ycp=ycp, woff=s.woff, sym=s.sym, frm=s.frm, alpha=s.alpha)
+        prev = dict(ycp=ycp, woff=s.woff, sym=s.sym, frm=s.frm, alpha=s.alpha, tau=s.tau)
     return results
 
 
