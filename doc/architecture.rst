@@ -372,7 +372,9 @@ cell is lost before the ring overruns.
    residual integer offset through ``trk_frq``, then closes the FLL and
    sampling loops. The sampling offset is measured from the phase difference
    of CP products ``CTL_CPDIST`` carriers apart, and the CPE is summed after
-   that slope is removed.
+   that slope is removed. Firmware sets ``CTL_CPDIST`` to 255 at every FFT
+   size. At 50 ppm the phase difference it measures then stays near 0.1 rad at
+   every size, and enough CP pairs fall that far apart even at 1K.
 6. P2 cells go to the L1 port. Firmware decodes L1, writes the frame
    configuration and commits it. The configuration takes effect at the
    following frame start, and data cells leave from then on.
