@@ -18,6 +18,7 @@ FFT  ?=
 SEED ?=
 
 include tools/flow.mk
+include tools/synth.mk
 
 params = $(if $(filter default,$(1)),,$(subst $(comma), ,$(1)))
 comma := ,

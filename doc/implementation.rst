@@ -1,0 +1,329 @@
+===================================
+Bolero-DEMOD Implementation
+===================================
+
+1 Flow
+======
+
+The design is implemented on the ASAP7 reference flow with a 400 MHz core
+clock and a 48 MHz clock for each ADC. Synthesis maps the RTL onto the
+regular-threshold cells at the slow corner (SS, 0.63 V, 100 C) and takes
+the RAM macros ``fakeram7_2048x39`` and ``fakeram7_256x32`` as black boxes
+from their Liberty models. The behavioural models in ``rtl/macros`` are
+used in simulation only. Layout runs the stock OpenROAD-flow-scripts at the
+slow (WC) and fast (BC) corners, and an equivalence check compares each
+routed netlist with its RTL. The tool that runs each step, its version and
+its commands are given in ``tools/README.rst``.
+
+The make targets are listed below. Every figure in this document names the
+target that measured it.
+
+=====================  ========================================================
+Target                 What it does
+=====================  ========================================================
+``synth-unit UNIT=u``  synthesis and timing of ``bol_u`` at full size, slow corner
+``synth-units``        ``synth-unit`` for every unit whose file list exists
+``synth``              synthesis and timing of ``bol_demod`` at full size
+``pnr-unit UNIT=u``    synthesis, layout, corner checks and equivalence of ``bol_u``
+``pnr``                ``pnr-unit`` for each unit of the release build
+=====================  ========================================================
+
+Full size is ``NCH = 2``, ``MAX_FFT_LOG2 = 15`` and ``ADC_W = 12``. The
+release build for layout is ``NCH = 1`` and ``MAX_FFT_LOG2 = 13``. A unit
+gets only the parameters that its top module declares.
+
+2 Layout Build
+==============
+
+The release build is laid out unit by unit, because the whole block is far
+past 40,000 cells (856,939 at full size, section 4.1). Each unit is
+synthesized again with the release parameters and laid out whole, also
+where it alone is past 40,000 cells. Every unit shares one configuration
+(``syn/config.mk``, with ``UNIT`` naming the unit) and one constraint file
+(``syn/bol_demod.sdc``). The top module, which holds the core reset
+synchronizer and the wiring between units, is not laid out on its own.
+The settings that differ from the platform's defaults are given below.
+
+=========================  =====================================  ======================================
+Variable                   Value                                  Reason
+=========================  =====================================  ======================================
+``CORNER``, ``CORNERS``    ``WC``, ``WC BC``                      setup and hold at both corners
+``WC_LIB_FILES``           cell libraries and macros              macros have one Liberty model
+``BC_LIB_FILES``           cell libraries and macros              as above
+``ADDITIONAL_LEFS/LIBS``   the two fakeram macros                 RAM wrapper targets
+``MACRO_PLACE_HALO``       ``2 2``                                room for the macro pins
+``GDS_ALLOW_EMPTY``        ``fake.*``                             macros have no layout
+``CORE_UTILIZATION``       45, 12 for ``bol_cell``                room for repair buffers, section 4.4
+``PLACE_DENSITY``          0.60                                   as above
+``PLACE_PINS_ARGS``        every track                            units carry 1,024-bit control vectors
+``PRE_CTS_TCL``            ``syn/time_resets.tcl``                see section 3.4
+=========================  =====================================  ======================================
+
+A layout passes when every check of ``syn/signoff.tcl`` passes and the
+equivalence check proves the routed netlist equal to the RTL. The checks
+are setup and hold slack of at least 0 ps at each corner, no signal net of
+two or more pins without wires, and no violation in the router's DRC
+report.
+
+3 Constraints
+=============
+
+3.1 Clocks
+----------
+
+The clocks are listed below. The ADC clocks are named ``adc_clk0`` to
+``adc_clk3`` by channel, on ``adc_clk`` of a unit or ``adc_clk[c]`` of the
+top level.
+
+==============  ============  ==========  ============================================
+Clock           Port          Period      Uncertainty
+==============  ============  ==========  ============================================
+``clk``         ``clk``       2,500 ps    50 ps setup, 10 ps hold
+``adc_clkN``    ``adc_clk``   20,833 ps   50 ps setup, 10 ps hold
+==============  ============  ==========  ============================================
+
+The setup uncertainty covers clock jitter and the skew that the ideal clocks
+of synthesis do not show. It tightens the clock and is not taken off at any
+stage.
+
+3.2 Port Delays
+---------------
+
+Every port other than a clock has a minimum and a maximum delay. The ADC
+samples and ADC resets are timed to their own channel's clock, and every
+other port to ``clk``. The delays are shares of the period of that clock.
+
+=============  ===========  ==============  ==============  ========================================
+Ports          Delay        Share           Core clock      Reason
+=============  ===========  ==============  ==============  ========================================
+inputs         maximum      30 %            750 ps          the driving unit's logic and wire
+inputs         minimum      2 %             50 ps           fastest clock-to-output of a driver
+outputs        maximum      30 %            750 ps          the receiving unit's logic and setup
+outputs        minimum      -2 %            -50 ps          hold time of the receiver
+=============  ===========  ==============  ==============  ========================================
+
+On the ADC clock the same shares give 6,250 ps and 417 ps for the samples.
+Inputs are driven by ``BUFx2_ASAP7_75t_R`` and outputs carry 4 fF.
+
+3.3 Clock Crossings
+-------------------
+
+Each ADC domain reaches the core only through its FIFO in ``bol_adc``,
+whose Gray-coded pointers pass two-flop synchronizers. The paths between an
+ADC clock and ``clk`` are limited to one core period in both directions,
+which bounds the skew between the bits of a pointer and the settling of the
+FIFO word that it points at. Hold is not checked between these clocks,
+because they are unrelated.
+
+3.4 Resets
+----------
+
+Paths to asynchronous set and reset pins are cut in synthesis and up to
+placement, because the reset nets are unbuffered until placement repairs
+them. Before the clock tree is built, ``syn/time_resets.tcl`` takes the cut
+back, so recovery and removal are timed and repaired from then on and are
+part of the final checks. The reset ports keep their delays of section 3.2
+at every stage.
+
+The flops of a reset synchronizer take their reset asynchronously and
+release it through their own two stages, so their reset pins are never
+timed. They are found by instance name, which must begin with ``u_rst_``
+(``u_rst_sync`` at the top level, ``u_rst_wr`` and ``u_rst_rd`` in the ADC
+FIFO). The hook sets this exception again after lifting the broad cut,
+because the timer merges the two while both stand.
+
+4 Results
+=========
+
+4.1 Top Level
+-------------
+
+The whole block was synthesized at full size and the slow corner with
+``make synth``. Its figures are given below. The foretold slack and the
+slack before repair are explained in section 4.2.
+
+==========================  ===================
+Quantity                    Value
+==========================  ===================
+cells                       856,939
+registers                   189,487
+area                        1,130,647 um2
+RAM macros                  298 ``fakeram7_2048x39``, 2 ``fakeram7_256x32``
+macro area                  1,000,137 um2
+foretold slack              32 ps
+slack before repair         -327 ps
+ends with negative slack    over 500
+==========================  ===================
+
+At the top level the control fields come from the registers of
+``bol_csr``, so the paths of section 4.3 that start at ``ctl_vec`` start
+at ``u_csr.g_ch[c].u_chan.ctl_q`` instead. The latest path by the
+estimate runs from ``ctl_q[755]`` to ``g_ch[1].u_trk.u_loop.int_t_q[46]``.
+The write data of the data delay in ``bol_chest``
+(``u_unload.dd_wdata``) drives 57 macro pins per bit, which synthesis
+leaves to layout to buffer.
+
+4.2 Unit Synthesis
+------------------
+
+The units were synthesized at full size and the slow corner with
+``make synth-unit UNIT=<unit>``. The table gives cells, registers and area,
+then two setup slacks. The foretold slack is what synthesis expects after
+layout, with wires estimated from the area, the clock tree and repair
+counted. The slack before repair is that of the timing report on the
+netlist, with ideal clocks, wires estimated by fan-out and no repair. The
+target passes or fails by the foretold slack. The last column counts the
+ends with negative slack before repair.
+
+=========  ========  =========  ===========  ==========  =============  ========
+Unit       Cells     Registers  Area (um2)   Foretold    Before repair  Negative
+=========  ========  =========  ===========  ==========  =============  ========
+bol_adc    13,015    2,251      2,000        32 ps       -193 ps        60
+bol_rsmp   25,064    5,118      4,085        9 ps        -200 ps        71
+bol_p1     45,452    8,816      20,603       37 ps       -314 ps        92
+bol_gi     30,553    6,750      112,256      15 ps       -309 ps        over 500
+bol_fft    38,442    6,549      139,663      11 ps       -423 ps        254
+bol_trk    62,069    12,007     22,469       63 ps       -226 ps        132
+bol_chest  195,528   49,373     274,344      37 ps       -494 ps        333
+bol_eq     37,130    6,727      52,383       48 ps       -293 ps        257
+bol_cell   4,860     1,204      7,429        357 ps      324 ps         0
+bol_ctl    2,213     330        330          3 ps        -99 ps         30
+bol_csr    15,062    3,213      2,221        1 ps        -70 ps         17
+=========  ========  =========  ===========  ==========  =============  ========
+
+Every unit meets the clock by the foretold slack, but most by less than 50
+ps, and the foretold slack is no guarantee: an earlier release build of
+``bol_fft`` was foretold to meet by 5 ps and missed by 6 ps after layout
+(section 4.4). Several units changed after their run (the row select of the
+RAM wrapper among them), so the figures are those of the RTL at the time of
+the run. The area of ``bol_gi``, ``bol_fft`` and ``bol_chest`` is mostly RAM
+macros. ``bol_chest`` also holds nine arrays of exactly 4,096 bits in flops
+(the PN table and eight Wiener banks), about 37,000 of its registers,
+because only arrays over 4,096 bits go to macros.
+
+4.3 Paths With Least Margin
+---------------------------
+
+The ends with negative slack before repair are the ones that layout must
+rescue, and they are to be fixed in the RTL first. They fall into two
+groups.
+
+- A control field (``ctl_vec``, ``cfg_banks``, ``paddr`` or a job tag)
+  enters a wide adder, multiplier or shifter in the same cycle. The input
+  delay of 750 ps leaves about 1,700 ps for 30 to 45 levels of logic. A
+  register on the field inside the unit removes the path, and the field
+  is static while the unit runs.
+- A product or sum of 32 bits or more is formed in one stage. These need
+  one more pipeline stage.
+
+The worst path of each group, as measured by ``make synth-unit``, is listed
+below, with the place in the RTL where its end register is written. A blank
+depth was not read for that path. Line numbers are those of the RTL at the
+time of the run.
+
+=========  ==========================  ===================================  ========  =====  ====================================
+Unit       Start                       End                                  Slack     Depth  RTL
+=========  ==========================  ===================================  ========  =====  ====================================
+bol_adc    ``ctl_vec[320]``            ``u_corr.dc_acc_q_q[38]``            -193 ps   43     ``bol_adc_corr.v`` lines 92 to 105
+bol_adc    ``ctl_vec[325]``            ``u_corr.gain_acc_q[29]``            -166 ps   41     ``bol_adc_corr.v`` lines 185 to 202
+bol_adc    ``ctl_vec[289]``            ``u_agc.tgt_sum_q[39]``              -85 ps           ``bol_adc_agc.v`` lines 82 to 86
+bol_adc    ``u_agc.log_tgt_q[0]``      ``u_agc.gain_acc_q[16]``             -75 ps           ``bol_adc_agc.v`` lines 159 to 173
+bol_rsmp   ``ctl_vec[65]``             ``freq_word_q[47]``                  -200 ps   42     ``bol_rsmp.v`` line 57
+bol_rsmp   ``ctl_vec[128]``            ``tim_step_q[39]``                   -175 ps   36     ``bol_rsmp.v`` line 58
+bol_rsmp   ``u_farrow.mu_q[2]``        ``u_farrow.prod_i[39]``              -133 ps   44     ``bol_rsmp_farrow.v``, ``prod_i``
+bol_rsmp   ``u_farrow.horner_q[1]``    ``u_farrow.scaled_q[37]``            -118 ps   47     ``bol_rsmp_farrow.v``, ``scaled_q``
+bol_rsmp   ``u_chfilt.pre_coef_b[1]``  ``u_chfilt.mul_bi[33]``              -109 ps   45     ``bol_rsmp_chfilt.v`` line 181
+bol_p1     ``ctl_vec[386]``            ``u_dec.qual_rhs1[50]``              -314 ps   34     ``bol_p1_dec.v`` lines 531 to 532
+bol_p1     ``ctl_vec[378]``            ``u_dec.lim_value[34]``              -197 ps   33     ``bol_p1_dec.v`` line 430
+bol_p1     ``ctl_vec[370]``            ``u_peak.scan_limit[15]``            -104 ps          ``bol_p1_peak.v`` line 269
+bol_p1     ``u_peak.div_rem[0]``       ``u_peak.div_rem[39]``               -63 ps           ``bol_p1_peak.v`` line 130
+bol_gi     ``ctl_vec[260]``            ``u_win.budget_prod_q[30]``          -309 ps   32     ``bol_gi_win.v`` line 451
+bol_gi     ``ctl_vec[463]``            ring macro ``addr_in[9]``            -210 ps   33     ``bol_gi_ring.v`` line 58
+bol_gi     ``u_metric.c3_h_q[2]``      ``u_metric.c4_whi_q[30]``            -155 ps          ``bol_gi_metric.v`` line 408
+bol_gi     ``u_metric.c4_hi_q[3]``     ``u_metric.c5_mag_q[39]``            -106 ps          ``bol_gi_metric.v`` line 419
+bol_fft    ``u_bfly.b_im_s2[1][3]``    ``g_mul[1].u_cmul.ir_s1[34]``        -423 ps   44     ``bol_fft_cmul.v`` line 35
+bol_fft    ``u_twiddle.w_im[1]``       ``g_mul[1].u_cmul.ii_s1[34]``        -296 ps   40     ``bol_fft_cmul.v`` line 33
+bol_fft    ``u_twiddle.fine_cos_s2``   ``u_twiddle.cc_s3[32]``              -283 ps   42     ``bol_fft_twiddle.v`` line 68
+bol_fft    ``u_sched.scan_idx``        ``u_sched.run_deadline``             -198 ps          ``bol_fft_sched.v``, scan of entries
+bol_fft    ``cir_job_tag``             ``u_sched.q_deadline``               -176 ps          ``bol_fft_sched.v`` line 280
+bol_trk    ``ctl_vec[772]``            ``u_cpe.blk_re_q[39]``               -226 ps   37     ``bol_trk_cpe.v`` line 380
+bol_trk    ``fo_re[1]``                ``u_win.rr_w1[30]``                  -226 ps   33     ``bol_trk_win.v`` lines 43 to 56
+bol_trk    ``ctl_vec[754]``            ``u_loop.int_t_q[46]``               -220 ps   36     ``bol_trk_loop.v`` lines 475 to 476
+bol_trk    ``u_loop.pden_q``           ``u_loop.div_den``                   -85 ps           ``bol_trk_loop.v``, ``div_den``
+bol_chest  ``cfg_banks[14]``           ``u_col.col_push_re[15]``            -494 ps   38     ``bol_chest_col.v`` line 579
+bol_chest  ``cfg_banks[14]``           ``u_col.wb_wdata[15]``               -493 ps   38     ``bol_chest_col.v`` line 564
+bol_chest  ``cfg_banks[70]``           ``u_col.second_meta_a[21]``          -289 ps          ``bol_chest_col.v``
+bol_chest  ``u_unload.dd_wdata[0]``    ``u_unload.dd_wdata[0]``             -251 ps          ``bol_chest_unload.v`` line 361
+bol_eq     ``ctl_vec[899]``            ``nv_q[51]``                         -293 ps   32     ``bol_eq.v`` lines 472 to 473
+bol_eq     ``ec_prev_q[0]``            ``nv_q[47]``                         -258 ps   28     ``bol_eq.v`` lines 415 to 473
+bol_eq     ``recip_s10[1]``            ``xi_s11[38]``                       -187 ps   46     ``bol_eq.v`` line 605
+bol_eq     ``u_recip_nv.t2_s6``        ``u_recip_nv.recip``                 -139 ps          ``bol_eq_recip.v`` line 132
+bol_ctl    ``ctl_vec[194]``            ``mul_part_q[39]``                   -99 ps    39     ``bol_ctl.v`` lines 232 to 255
+bol_csr    ``paddr[5]``                ``g_ch[0].u_chan.evcnt_q[191]``      -70 ps    32     ``bol_csr_chan.v`` lines 286 to 289
+=========  ==========================  ===================================  ========  =====  ====================================
+
+4.4 Layout
+----------
+
+The units of the release build were laid out with ``make pnr-unit
+UNIT=<unit>``. The results are given below. Setup and hold are the worst
+slacks at each corner after routing, with extracted wires.
+
+=========  ========  =========  ========  =========  ========  ========  =====  ==========
+Unit       Cells     Setup WC   Hold WC   Setup BC   Hold BC   Unrouted  DRC    Equivalent
+=========  ========  =========  ========  =========  ========  ========  =====  ==========
+bol_ctl    2,963     170 ps     23 ps     900 ps     25 ps     0         0      yes
+bol_adc    15,145    230 ps     50 ps     995 ps     17 ps     0         0      yes
+bol_csr    10,824    541 ps     44 ps     1,151 ps   23 ps     0         0      yes
+bol_rsmp   29,463    34 ps      69 ps     913 ps     26 ps     0         0      yes
+bol_cell   10,043    612 ps     67 ps     1,187 ps   17 ps     0         0      yes
+bol_eq     49,857    205 ps     40 ps     774 ps     9 ps      0         0      yes
+bol_gi     52,389    42 ps      36 ps     517 ps     12 ps     0         0      yes
+bol_fft    57,450    89 ps      45 ps     770 ps     14 ps     0         0      yes
+=========  ========  =========  ========  =========  ========  ========  =====  ==========
+
+Every unit in the table passes. In the first four the worst ends at the slow
+corner are among those of section 4.3 (``mul_part_q``,
+``u_corr.gain_acc_q``, ``u_chan.evcnt_q`` and ``freq_word_q``). Paths from
+ports gain the clock tree's latency at the capturing register, and repair
+sizes the drivers of the control fields, so these close although synthesis
+showed them negative before repair. In ``bol_rsmp`` the paths to
+``freq_word_q`` and ``tim_step_q`` keep only 34 ps at the slow corner. The
+worst path of ``bol_eq`` runs from ``nv_q`` to ``nv_diff_s7`` with 205 ps to
+spare. ``bol_cell`` holds one ``fakeram7_2048x39`` in little logic, so its
+core is sized at 12 % utilization to be taller than the macro.
+
+``bol_gi`` meets the clock by 42 ps, on the path from ``ctl_vec[584]`` to
+``u_metric.found_log2[1]`` (``bol_gi_metric.v`` line 677). An earlier
+layout, made before a change to ``bol_gi_win.v``, met by only 4 ps, on
+the path from ``ctl_vec[491]`` to ``u_metric.len_q[7][10]`` (45 cells,
+``bol_gi_metric.v`` line 665). Both paths start at a control field.
+
+``bol_fft`` meets the clock by 89 ps, on the path from
+``dat_job_tag[110]`` to ``u_sched.q_deadline[1][24]``. An earlier layout,
+made before a change to ``bol_fft_sched.v``, missed setup at the slow
+corner by 6 ps on the same path (45 cells, a ripple of 24 full adders).
+The deadline is formed as ``now`` plus the budget field of the incoming
+job tag in one cycle (``bol_fft_sched.v`` lines 285 to 286). Registering
+the tag before the sum, or keeping ``now`` plus each budget ready a cycle
+ahead, removes the path.
+
+The equivalence checks of the two earlier layouts do not count: that of
+``bol_fft`` found a difference in ``u_sched``, and that of ``bol_gi`` gave
+no answer. In both runs a source file of the unit changed between
+synthesis and the writing of the reference, and the registers that differ
+are those of the change. ``make pnr-unit`` now copies the RTL before
+synthesis, so both read the same text, and both reruns in the table are
+equivalent.
+
+5 Not Run
+=========
+
+The steps below were not run, and their requirements are open.
+
+- Layout of ``bol_p1``, ``bol_trk`` and ``bol_chest``, so ``make pnr`` has
+  not passed as a whole.
+- A rerun of the unit syntheses on the RTL as it stands now.
+- The top-level test on the synthesized netlist, and the check that every
+  control output is known after reset from unknown start values. The
+  top-level testbench does not exist yet.
