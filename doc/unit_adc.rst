@@ -64,6 +64,13 @@ power relative to the whole signal is about ``fs / (4 * 2^(CTL_DC_SH + 6) * B)``
 for a signal of bandwidth ``B`` sampled at ``fs``. ``CTL_DC_SH`` of 15 gives
 about -58 dB for an 8 MHz channel.
 
+That figure holds for a signal with a continuous spectrum at DC only. A T2
+signal received without a frequency offset carries a spectral line at DC,
+because the pilots on its centre carrier repeat with the same sign. The loop
+removes that line at every ``CTL_DC_SH``, so its estimate holds the signal mean
+as well as the offset. In the noiseless 1K top-level test the mean is 39 dB
+below the signal, and removing it alone limits the float receiver to 34 dB MER.
+
 2.3 IQ correction
 -----------------
 
