@@ -23,7 +23,7 @@ include tools/synth.mk
 params = $(if $(filter default,$(1)),,$(subst $(comma), ,$(1)))
 comma := ,
 
-.PHONY: all lint elab test tables coverage mutants mutants-draw clean
+.PHONY: all lint elab test tables formal coverage mutants mutants-draw clean
 
 all: lint elab test
 
@@ -57,6 +57,9 @@ ifneq ($(FFT)$(SEED),)
 else
 	python3 dv/run_tests.py --test '$(or $(TEST),*)'
 endif
+
+formal:
+	python3 dv/formal/run.py
 
 coverage: tables
 	python3 dv/coverage.py
