@@ -103,3 +103,37 @@ bind bol_gi gi_chk u_gi_chk (
     .gi_ev_p1_miss (gi_ev_p1_miss),
     .gi_ev_fef     (gi_ev_fef)
 );
+
+// ============================================================================
+// Metric read requests
+// ============================================================================
+// A ring read of the metric belongs to the sequence that a sample starts and
+// to a hypothesis that is active and whose delay is filled. Any other read
+// would take ring cycles from the transform loads.
+module gi_metric_chk #(
+    parameter HW = 3
+) (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        seq_q,
+    input wire [HW:0] seq_h_q,
+    input wire        h_ready,
+    input wire        mr_req
+);
+
+  a_read_in_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mr_req |-> (seq_q && !seq_h_q[HW] && h_ready));
+
+endmodule
+
+bind bol_gi_metric gi_metric_chk #(
+    .HW(HW)
+) u_gi_metric_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .seq_q  (seq_q),
+    .seq_h_q(seq_h_q),
+    .h_ready(h_ready),
+    .mr_req (mr_req)
+);

@@ -86,6 +86,7 @@ def run_row(row):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="", help="comma list of units to run, default all")
+    parser.add_argument("--ids", default="", help="comma list of mutant ids, default all")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) - 1))
     args = parser.parse_args()
     if not os.path.exists(TABLE):
@@ -96,6 +97,9 @@ def main():
     if args.units:
         wanted = set(args.units.split(","))
         rows = [r for r in rows if r["file"].split("/")[1] in wanted]
+    if args.ids:
+        wanted_ids = set(args.ids.split(","))
+        rows = [r for r in rows if r["id"] in wanted_ids]
     waived = load_waivers()
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
