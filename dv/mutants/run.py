@@ -48,8 +48,12 @@ def make_copy(row):
     with open(path) as handle:
         lines = handle.read().split("\n")
     number = int(row["line"]) - 1
-    if lines[number].strip() != row["old"]:
-        return tree, "line gone"
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        # a line that moved is found by its text when that text is unique
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return tree, "line gone"
+        number = matches[0]
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     with open(path, "w") as handle:
