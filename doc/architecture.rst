@@ -301,7 +301,11 @@ them. It reads the symbol's cells from the data delay in carrier order and runs
 at a sustained rate of at least one cell every four cycles. ``bol_chest``
 rotates every pilot observation to the window and CPE of the symbol being
 equalized, time-filters it, interpolates in frequency with the selected Wiener
-bank and passes each carrier on ``ce_*``. ``bol_eq`` equalizes, ``bol_cell``
+bank and passes each carrier on ``ce_*``. The Wiener coefficients are real, so
+they fit a delay profile centred on zero. Each pilot column is therefore
+turned by ``2 pi k CTL_WADV / N`` before the interpolation, which centres the
+channel that the window advance places ``CTL_WADV`` samples in, and the
+estimate is turned back after it. ``bol_eq`` equalizes, ``bol_cell``
 keeps data cells only.
 
 6.2 Time filter

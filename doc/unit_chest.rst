@@ -28,8 +28,9 @@ Module                  Function
 ``bol_chest_recip``     reciprocals of the pilot amplitudes, serial divider
 ``bol_chest_ctrl``      data-delay slots, symbol metadata, release rules, room
 ``bol_chest_col``       pilot column read, rotation, time filter, column queue
-``bol_chest_rot``       pipelined CORDIC rotator (two instances)
-``bol_chest_eq``        carrier walk, Wiener window and MAC, output queue
+``bol_chest_rot``       pipelined CORDIC rotator (four instances)
+``bol_chest_turn``      column turn to the delay centre, column prefetch queue
+``bol_chest_eq``        carrier walk, Wiener window and MAC, turn back, output queue
 ``bol_chest_spread``    frequency correlation of the column estimates
 ``bol_chest_cir``       CIR job requests, column replay and zero padding
 ``bol_cell_class``      carrier classifier of ``bol_cell`` (one instance)
@@ -197,14 +198,28 @@ pilots are ``P2DX`` apart, use bank ``CFG_WBANK + 1`` modulo 8. A Wiener bank
 is therefore in use while either value of either active configuration bank
 names it.
 
+The coefficients are real, so a bank fits a delay profile centred on zero
+delay. The window places the first path ``CTL_WADV`` samples after its start,
+which for an echo-free channel is a phase slope of ``2 pi k CTL_WADV / N``
+across the band. Column ``j`` is therefore turned by
+``exp(+j 2 pi j S CTL_WADV / N)`` before the sum, and the estimate of carrier
+``k`` is turned back by ``exp(-j 2 pi k CTL_WADV / N)``. Both angles are taken
+modulo ``2^16`` of a turn. The P2 estimate written to the pilot memory is the
+estimate after the turn back. The CIR columns and the correlation of section
+3.9 are taken before the turn. Without the turn, a path at 34 samples of a 1K
+symbol lies outside the span of a bank sized for plus or minus 32 samples, and
+the estimate of a clean channel is then only 26 dB below the channel.
+
 3.5 Equalization pipeline
 -------------------------
 
 The pass reads one carrier every four cycles, so each Wiener RAM is read at
 most one cycle in four. The column producer runs ahead of it, one column a
 cycle when the column queue has room, and its output fills the column queue
-(16 entries). An eight-column window slides along the queue. The stages of
-one carrier are listed below.
+(16 entries). ``bol_chest_turn`` takes a column from that queue whenever its
+own eight-entry queue, counting the columns inside its rotator, has room, and
+turns it (17 cycles). An eight-column window slides along the turned queue.
+The stages of one carrier are listed below.
 
 =========  ===========================================================
 Cycle      Step
@@ -213,8 +228,14 @@ Cycle      Step
 1          capture cell, coefficients and the column window
 2 to 5     two taps a cycle, four 16 x 16 products
 3 to 6     36-bit accumulation
-7          round and saturate, push to the eight-entry output queue
+7          round and saturate
+8 to 24    turn back (17 cycles), push to the output queue
 =========  ===========================================================
+
+The output queue has 32 entries, and a carrier is issued only when the queue
+has room for every carrier in flight. The 32 entries cover the 24 cycles from
+issue to push, so after a stall of ``ce_ready`` the queue refills before the
+port waits more than four cycles for a carrier.
 
 The column producer reads the three pilot banks at ``c``, aligns the
 exponents, forms the turn angles (two 16 x 16 products modulo ``2^16``),
@@ -351,13 +372,14 @@ exponent alignment             16 x 2         round half up      16-bit, shift  
 turn angle                     16             modulo 2^16        none              not measured
 CORDIC rotation, 14 stages     20 x 2, angle  truncation inside  16-bit            not measured
                                18             round at output
+centre turns, column and back  as CORDIC      as CORDIC          16-bit            not measured
 linear time interpolation      16 x 2         round half up      none needed       not measured
 causal recursion               18 x 2         round half up      16-bit            not measured
 Wiener sum                     36 x 2         round half up      16-bit            not measured
 P2 estimate in bank 1 or 0     16 x 2         as Wiener sum      16-bit            not measured
 correlation sums               48 x 3         truncation         none              not measured
-whole estimate                 16 x 2                                              -65.8 to -69.6 dB,
-                                                                                   worst 3.7 LSB
+whole estimate                 16 x 2                                              -65.4 to -69.0 dB,
+                                                                                   worst 4.0 LSB
 =============================  =============  =================  ================  ===================
 
 5 Memories
@@ -410,27 +432,34 @@ Test                            Case                                       Estim
                                                                            against     against      worst
                                                                            reference   channel      column
 ==============================  =========================================  ==========  ===========  =========
-``chest_pattern_dx3_dy4_fc``    Dx 3, Dy 4, closing symbol, three frames   -69.4 dB    -45.4 dB     15, 2.2
-``chest_pattern_dx6_dy2_nofc``  Dx 6, Dy 2, no closing symbol              -69.1 dB    -45.5 dB     15, 2.1
-``chest_pattern_dx6_dy4_nofc``  Dx 6, Dy 4, no closing symbol              -68.2 dB    -35.3 dB     18, 2.4
-``chest_pattern_dx12_dy16_fc``  Dx 12, Dy 16, non-causal                   -67.0 dB    -24.9 dB     15, 2.2
-``chest_causal_dx3_dy4``        causal, alpha 2                            -65.9 dB    -16.2 dB     38, 4.9
-``chest_causal_dx6_dy16``       causal, Dy 16                              -65.8 dB    -13.2 dB     38, 3.3
-``chest_wiener``                bank 5, table rules while running          -67.5 dB    -33.7 dB     4, 2.3
-``chest_full_rate``             Dy 4, one symbol every 20 K_total cycles,  -69.4 dB    -46.5 dB     28, 2.2
+``chest_pattern_dx3_dy4_fc``    Dx 3, Dy 4, closing symbol, three frames   -68.8 dB    -45.4 dB     16, 2.5
+``chest_pattern_dx6_dy2_nofc``  Dx 6, Dy 2, no closing symbol              -68.5 dB    -45.5 dB     15, 2.1
+``chest_pattern_dx6_dy4_nofc``  Dx 6, Dy 4, no closing symbol              -67.6 dB    -35.3 dB     16, 2.4
+``chest_pattern_dx12_dy16_fc``  Dx 12, Dy 16, non-causal                   -66.5 dB    -24.9 dB     15, 2.4
+``chest_causal_dx3_dy4``        causal, alpha 2                            -65.6 dB    -16.2 dB     38, 4.9
+``chest_causal_dx6_dy16``       causal, Dy 16                              -65.4 dB    -13.2 dB     38, 3.3
+``chest_wiener``                bank 5, table rules while running          -67.1 dB    -33.7 dB     4, 2.3
+``chest_centre``                Dx 6, Dy 2, bank 1, ``CTL_WADV`` 32,       -65.8 dB    -54.3 dB     12, 1.9
+                                paths at 32 and 38 samples
+``chest_centre_dx3``            Dx 3, Dy 4, P2DX 6, closing symbol,        -66.1 dB    -46.4 dB     12, 2.2
+                                otherwise as ``chest_centre``
+``chest_full_rate``             Dy 4, one symbol every 20 K_total cycles,  -68.8 dB    -46.5 dB     28, 2.2
                                 no job held by ``dat_room``
-``chest_stall_dy2``             Dy 2, output stalled 60,000 cycles, 21     -69.2 dB    -46.3 dB     12, 2.0
+``chest_stall_dy2``             Dy 2, output stalled 60,000 cycles, 21     -68.6 dB    -46.3 dB     12, 2.0
                                 jobs held
-``chest_drop``                  job dropped in mid-frame                   -69.4 dB    -38.7 dB     13, 1.8
-``chest_restart``               restarts between and inside unloads        -68.1 dB    -19.0 dB     8, 2.0
-``chest_backpressure``          ``ce_ready`` high 40 % of cycles           -67.6 dB    -38.2 dB     10, 2.0
-``chest_reset``                 reset in mid-traffic, table access in the  -69.6 dB    -47.4 dB     6, 1.7
+``chest_drop``                  job dropped in mid-frame                   -68.8 dB    -38.7 dB     13, 1.8
+``chest_restart``               restarts between and inside unloads        -67.6 dB    -19.0 dB     7, 1.7
+``chest_backpressure``          ``ce_ready`` high 40 % of cycles           -67.1 dB    -38.2 dB     10, 2.0
+``chest_reset``                 reset in mid-traffic, table access in the  -69.0 dB    -47.4 dB     6, 1.7
                                 first cycle after it
-``chest_reset_verilator``       the same, second simulator                 -69.6 dB    -47.4 dB     6, 1.7
+``chest_reset_verilator``       the same, second simulator                 -69.0 dB    -47.4 dB     6, 1.7
 ==============================  =========================================  ==========  ===========  =========
 
-The worst estimate error of any test is 3.7 LSB (``chest_causal_dx3_dy4``)
-against the limit of 12. Every test also checks the measured correlation
+The worst estimate error of any test is 4.0 LSB (``chest_causal_dx6_dy16``)
+against the limit of 12. The two ``chest_centre`` tests run with ``CTL_WADV`` at 32
+and the first path at 32 samples, as the window placement leaves it, and also
+require the estimate to lie at least 40 dB below the true channel. The other tests run
+with ``CTL_WADV`` at 0. Every test also checks the measured correlation
 ``rho`` against the reference within 0.002 and prints the delay spread beside
 the channel's rms delay spread (6.34 samples). The simulator tests start from a random state of the
 unit. The model-against-channel figure includes the lag of the filters behind

@@ -164,3 +164,65 @@ bind bol_chest chest_chk #(
     .cl_ready(cl_ready),
     .cl_data({cl_im, cl_re})
 );
+
+// ============================================================================
+// Column turn queue
+// ============================================================================
+module chest_turn_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire [3:0] inflight_q,
+    input wire [3:0] count_q,
+    input wire       out_valid,
+    input wire       out_pop,
+    input wire       in_pop,
+    input wire       in_valid
+);
+
+  a_turn_room :
+  assert property (@(posedge clk) disable iff (!rst_n) inflight_q + count_q <= 4'd8)
+  else $error("column turn queue over its depth");
+
+  a_turn_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) out_pop |-> out_valid)
+  else $error("turned column popped from an empty queue");
+
+  a_turn_take :
+  assert property (@(posedge clk) disable iff (!rst_n) in_pop |-> in_valid)
+  else $error("column taken while none is offered");
+
+endmodule
+
+bind bol_chest_turn chest_turn_chk u_chest_turn_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .inflight_q(inflight_q),
+    .count_q   (count_q),
+    .out_valid (out_valid),
+    .out_pop   (out_pop),
+    .in_pop    (in_pop),
+    .in_valid  (in_valid)
+);
+
+// ============================================================================
+// Output queue of the pass
+// ============================================================================
+module chest_out_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire [3:0] inflight_q,
+    input wire [5:0] out_count_q
+);
+
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n) {2'b00, inflight_q} + out_count_q <= 6'd32)
+  else $error("output queue of the pass over its depth");
+
+endmodule
+
+bind bol_chest_eq chest_out_chk u_chest_out_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .inflight_q (inflight_q),
+    .out_count_q(out_count_q)
+);

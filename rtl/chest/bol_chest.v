@@ -373,6 +373,7 @@ module bol_chest #(
       .rst_n      (rst_n),
       .eq_start   (eq_start),
       .eq_cfg     (eq_cfg),
+      .eq_centre  (ctl_vec[CTL_WADV_LSB+:13]),
       .eq_tag     (eq_tag),
       .eq_exp     (eq_exp),
       .eq_idle    (eq_idle),

@@ -9,6 +9,7 @@ module bol_chest_eq #(
     rst_n,
     eq_start,
     eq_cfg,
+    eq_centre,
     eq_tag,
     eq_exp,
     eq_idle,
@@ -51,8 +52,10 @@ module bol_chest_eq #(
 
   localparam DD_W = 36;
   localparam TAPS = 8;
-  localparam OUT_DEPTH = 8;
-  localparam OUT_AW = 3;
+  // The queue covers the 24 cycles from issue to push, so that after a stall
+  // it refills before the port waits more than four cycles for a carrier.
+  localparam OUT_DEPTH = 32;
+  localparam OUT_AW = 5;
   localparam ACC_W = 36;
   localparam OUT_W = K_W + 2 + CLS_W + 16 + 4 * FFT_W;
 
@@ -63,6 +66,7 @@ module bol_chest_eq #(
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [CFG_W-1:0] eq_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [12:0] eq_centre;
   input wire [JT_W-1:0] eq_tag;
   input signed [EXP_W-1:0] eq_exp;
   output wire eq_idle;
@@ -117,12 +121,63 @@ module bol_chest_eq #(
   // P2 symbols take the bank above the configured one, because their pilots
   // are P2DX apart rather than Dx.
   wire [CFG_WBANK_W-1:0] wbank = eq_cfg[CFG_WBANK_LSB+:CFG_WBANK_W] + {2'b00, is_p2};
+  wire [CFG_LOG2_W-1:0] log2n = eq_cfg[CFG_LOG2_LSB+:CFG_LOG2_W];
+
+  // ==========================================================================
+  // Delay centre
+  // ==========================================================================
+  // The banks are real, so they fit a delay profile centred on zero. The
+  // window places the first path CTL_WADV samples in, so columns are turned
+  // by 2 pi k CTL_WADV / N before the sum and the estimate is turned back.
+  wire [4:0] centre_shift = 5'd16 - {1'b0, log2n};
+  wire [15:0] centre_full = {3'd0, eq_centre} << centre_shift;
+  reg [15:0] centre_step_q;
+  reg [15:0] column_step_q;
+  wire [15:0] column_step = centre_step_q * {10'd0, spacing};
+
+  // The steps settle two cycles after the symbol fields change at eq_start.
+  // The first column leaves the producer more than 17 cycles later, so no
+  // column or carrier is turned with the step of the previous symbol.
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      centre_step_q <= 16'd0;
+      column_step_q <= 16'd0;
+    end else begin
+      centre_step_q <= centre_full;
+      column_step_q <= column_step;
+    end
+  end
+
+  wire turn_valid;
+  wire turn_pop;
+  wire signed [15:0] turn_re;
+  wire signed [15:0] turn_im;
+  wire turn_last;
+
+  bol_chest_turn u_turn (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (eq_start),
+      .step     (column_step_q),
+      .in_valid (col_valid),
+      .in_pop   (col_pop),
+      .in_re    (col_re),
+      .in_im    (col_im),
+      .in_last  (col_last),
+      .out_valid(turn_valid),
+      .out_pop  (turn_pop),
+      .out_re   (turn_re),
+      .out_im   (turn_im),
+      .out_last (turn_last)
+  );
 
   // ==========================================================================
   // Carrier walk
   // ==========================================================================
   reg run_q;
   reg [CFG_KTOT_W-1:0] carrier_q;
+  reg [15:0] turn_q;
   reg [CFG_DX_W-1:0] phase_q;
   reg [CFG_DX_W-1:0] dx_phase_q;
   reg [PM_AW-1:0] dx_col_q;
@@ -130,11 +185,11 @@ module bol_chest_eq #(
   reg [2:0] shift_pend_q;
   reg fill_first_q;
   reg exhausted_q;
-  reg [1:0] inflight_q;
+  reg [3:0] inflight_q;
   reg [OUT_AW:0] out_count_q;
   reg [6:0] pipe_q;
 
-  wire credit_ok = ({1'b0, inflight_q} + out_count_q) < OUT_DEPTH;
+  wire credit_ok = ({2'b00, inflight_q} + out_count_q) < OUT_DEPTH;
   wire issue = run_q && (shift_pend_q == 3'd0) && (gap_q == 2'd0) && credit_ok;
   wire last_carrier = (carrier_q == ktot - 1'b1);
   wire phase_wrap = (phase_q == spacing - 1'b1);
@@ -146,13 +201,14 @@ module bol_chest_eq #(
   assign w_rd_addr = {wbank, phase_q[4:0]};
 
   // window shift: pop a column, or repeat the top one past the band edge
-  wire shift_step = (shift_pend_q != 3'd0) && (exhausted_q || col_valid);
-  assign col_pop = shift_step && !exhausted_q;
+  wire shift_step = (shift_pend_q != 3'd0) && (exhausted_q || turn_valid);
+  assign turn_pop = shift_step && !exhausted_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_q        <= 1'b0;
       carrier_q    <= {CFG_KTOT_W{1'b0}};
+      turn_q       <= 16'd0;
       phase_q      <= {CFG_DX_W{1'b0}};
       dx_phase_q   <= {CFG_DX_W{1'b0}};
       dx_col_q     <= {PM_AW{1'b0}};
@@ -163,6 +219,7 @@ module bol_chest_eq #(
     end else if (eq_start) begin
       run_q        <= 1'b1;
       carrier_q    <= {CFG_KTOT_W{1'b0}};
+      turn_q       <= 16'd0;
       phase_q      <= {CFG_DX_W{1'b0}};
       dx_phase_q   <= {CFG_DX_W{1'b0}};
       dx_col_q     <= {PM_AW{1'b0}};
@@ -174,12 +231,13 @@ module bol_chest_eq #(
       if (gap_q != 2'd0) gap_q <= gap_q - 2'd1;
       if (shift_step) begin
         fill_first_q <= 1'b0;
-        if (col_pop && col_last) exhausted_q <= 1'b1;
+        if (turn_pop && turn_last) exhausted_q <= 1'b1;
       end
       if (issue) begin
         gap_q      <= 2'd3;
         run_q      <= !last_carrier;
         carrier_q  <= carrier_q + 1'b1;
+        turn_q     <= turn_q + centre_step_q;
         phase_q    <= phase_wrap ? {CFG_DX_W{1'b0}} : phase_q + 1'b1;
         dx_phase_q <= dx_wrap ? {CFG_DX_W{1'b0}} : dx_phase_q + 1'b1;
         dx_col_q   <= dx_wrap ? dx_col_q + 1'b1 : dx_col_q;
@@ -198,11 +256,11 @@ module bol_chest_eq #(
   always @(posedge clk) begin
     if (shift_step) begin
       for (tap = 0; tap < TAPS - 1; tap = tap + 1) begin
-        win_re[tap] <= fill_first_q ? col_re : win_re[tap+1];
-        win_im[tap] <= fill_first_q ? col_im : win_im[tap+1];
+        win_re[tap] <= fill_first_q ? turn_re : win_re[tap+1];
+        win_im[tap] <= fill_first_q ? turn_im : win_im[tap+1];
       end
-      win_re[TAPS-1] <= exhausted_q ? win_re[TAPS-1] : col_re;
-      win_im[TAPS-1] <= exhausted_q ? win_im[TAPS-1] : col_im;
+      win_re[TAPS-1] <= exhausted_q ? win_re[TAPS-1] : turn_re;
+      win_im[TAPS-1] <= exhausted_q ? win_im[TAPS-1] : turn_im;
     end
   end
 
@@ -214,6 +272,8 @@ module bol_chest_eq #(
   reg signed [15:0] op_coef[0:TAPS-1];
   reg [DD_W-1:0] cell_c;
   reg [CFG_KTOT_W-1:0] carrier_i;
+  reg [15:0] turn_i;
+  reg [15:0] turn_c;
   reg last_i;
   reg estimate_i;
   reg [PM_AW-1:0] estimate_addr_i;
@@ -226,6 +286,8 @@ module bol_chest_eq #(
     if (!rst_n) begin
       pipe_q          <= 7'd0;
       carrier_i       <= {CFG_KTOT_W{1'b0}};
+      turn_i          <= 16'd0;
+      turn_c          <= 16'd0;
       last_i          <= 1'b0;
       estimate_i      <= 1'b0;
       estimate_addr_i <= {PM_AW{1'b0}};
@@ -238,6 +300,7 @@ module bol_chest_eq #(
       pipe_q <= {pipe_q[5:0], issue};
       if (issue) begin
         carrier_i       <= carrier_q;
+        turn_i          <= turn_q;
         last_i          <= last_carrier;
         estimate_i      <= is_p2 && (dx_phase_q == {CFG_DX_W{1'b0}});
         estimate_addr_i <= dx_col_q;
@@ -245,6 +308,7 @@ module bol_chest_eq #(
       if (pipe_q[0]) cell_c <= dd_rdata;
       if (pipe_q[3]) begin
         carrier_c       <= carrier_i;
+        turn_c          <= turn_i;
         last_c          <= last_i;
         estimate_c      <= estimate_i;
         estimate_addr_c <= estimate_addr_i;
@@ -352,25 +416,58 @@ module bol_chest_eq #(
   wire signed [15:0] h_re = round_q14(acc_re);
   wire signed [15:0] h_im = round_q14(acc_im);
 
+  // ==========================================================================
+  // Turn back from the delay centre
+  // ==========================================================================
+  localparam BACK_W = K_W + 2 + CLS_W + 16 + 2 * FFT_W + 1 + PM_AW;
+
+  wire [K_W-1:0] out_k = {{(K_W - CFG_KTOT_W) {1'b0}}, carrier_c};
+  wire [BACK_W-1:0] back_user = {
+    out_k,
+    carrier_c == {CFG_KTOT_W{1'b0}},
+    last_c,
+    cell_cls,
+    ref_value,
+    cell_m[31:16],
+    cell_m[15:0],
+    estimate_c,
+    estimate_addr_c
+  };
+  wire back_valid;
+  wire signed [15:0] back_re;
+  wire signed [15:0] back_im;
+  wire [BACK_W-1:0] back_word;
+
+  bol_chest_rot #(
+      .USER_W(BACK_W)
+  ) u_back (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pipe_q[6]),
+      .in_re    (h_re),
+      .in_im    (h_im),
+      .in_angle (16'd0 - turn_c),
+      .in_user  (back_user),
+      .out_valid(back_valid),
+      .out_re   (back_re),
+      .out_im   (back_im),
+      .out_user (back_word)
+  );
+
+  wire back_estimate = back_word[PM_AW];
+  wire [PM_AW-1:0] back_addr = back_word[PM_AW-1:0];
+  wire back_last = back_word[BACK_W-K_W-2];
+
   reg [OUT_W-1:0] out_q[0:OUT_DEPTH-1];
   reg [OUT_AW-1:0] out_wr_q;
   reg [OUT_AW-1:0] out_rd_q;
-  wire out_push = pipe_q[6];
+  wire out_push = back_valid;
   wire out_pop = ce_valid && ce_ready;
-  wire [K_W-1:0] out_k = {{(K_W - CFG_KTOT_W) {1'b0}}, carrier_c};
 
   always @(posedge clk) begin
     if (out_push) begin
       out_q[out_wr_q] <= {
-        out_k,
-        carrier_c == {CFG_KTOT_W{1'b0}},
-        last_c,
-        cell_cls,
-        ref_value,
-        h_im,
-        h_re,
-        cell_m[31:16],
-        cell_m[15:0]
+        back_word[BACK_W-1:PM_AW+1+2*FFT_W], back_im, back_re, back_word[PM_AW+1+:2*FFT_W]
       };
     end
   end
@@ -380,7 +477,7 @@ module bol_chest_eq #(
       out_wr_q    <= {OUT_AW{1'b0}};
       out_rd_q    <= {OUT_AW{1'b0}};
       out_count_q <= {(OUT_AW + 1) {1'b0}};
-      inflight_q  <= 2'd0;
+      inflight_q  <= 4'd0;
       eq_done     <= 1'b0;
       pe_we       <= 1'b0;
       pe_bank     <= 1'b0;
@@ -390,19 +487,19 @@ module bol_chest_eq #(
       if (out_push) out_wr_q <= out_wr_q + 1'b1;
       if (out_pop) out_rd_q <= out_rd_q + 1'b1;
       out_count_q <= out_count_q + {{OUT_AW{1'b0}}, out_push} - {{OUT_AW{1'b0}}, out_pop};
-      inflight_q  <= inflight_q + {1'b0, issue} - {1'b0, out_push};
-      eq_done     <= out_push && last_c;
-      pe_we       <= out_push && estimate_c;
-      if (out_push && estimate_c) begin
-        pe_addr  <= estimate_addr_c;
+      inflight_q  <= inflight_q + {3'b000, issue} - {3'b000, out_push};
+      eq_done     <= out_push && back_last;
+      pe_we       <= out_push && back_estimate;
+      if (out_push && back_estimate) begin
+        pe_addr  <= back_addr;
         // the P2 estimate seeds the recursive estimate in causal mode
         pe_bank  <= !eq_cfg[CFG_CAUSAL_LSB];
-        pe_wdata <= {h_im, h_re};
+        pe_wdata <= {back_im, back_re};
       end
     end
   end
 
-  assign eq_idle = !run_q && (inflight_q == 2'd0) && (out_count_q == 0) && !eq_done && !eq_start;
+  assign eq_idle = !run_q && (inflight_q == 4'd0) && (out_count_q == 0) && !eq_done && !eq_start;
 
   // ==========================================================================
   // Output port

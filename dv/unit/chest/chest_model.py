@@ -282,14 +282,21 @@ class Reference:
         return np.exp(2j * np.pi * angle)
 
     def interpolate(self, columns, spacing, bank):
+        # the banks fit a delay profile centred on zero, so the columns are
+        # turned to the window advance first and the estimate turned back
         ktot = self.cfg["ktot"]
+        size = 1 << self.cfg["log2n"]
+        centre = self.cfg.get("wadv", 0)
         count = len(columns)
+        turned = [value * np.exp(2j * np.pi * (index * spacing * centre % size) / size)
+                  for index, value in enumerate(columns)]
         out = np.zeros(ktot, complex)
         for carrier in range(ktot):
             base = carrier // spacing
             phase = carrier - base * spacing
-            taps = [columns[min(max(base + t - 3, 0), count - 1)] for t in range(8)]
-            out[carrier] = np.dot(self.wiener[bank][phase], taps)
+            taps = [turned[min(max(base + t - 3, 0), count - 1)] for t in range(8)]
+            out[carrier] = np.dot(self.wiener[bank][phase], taps) * np.exp(
+                -2j * np.pi * (carrier * centre % size) / size)
         return out
 
     def equalize(self, symbol, snap):

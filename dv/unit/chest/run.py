@@ -22,6 +22,7 @@ H_TOL_LSB = 12
 
 OP_END, OP_CFG, OP_RUN, OP_TABLE, OP_UNLOAD = 0, 1, 2, 3, 4
 OP_DROP, OP_RESTART, OP_WAIT, OP_DRAIN, OP_RESET, OP_READY, OP_STALL = 5, 6, 7, 8, 9, 10, 11
+OP_WADV = 12
 
 
 def sign16(word):
@@ -37,7 +38,7 @@ class Scenario:
         self.wiener, self.wiener_words = cm.wiener_tables(cfg)
         self.ref = cm.Reference(cfg, self.wiener)
         self.segments = [self.ref]
-        self.channel = cm.Channel(self.rng, 1 << cfg["log2n"])
+        self.channel = cm.Channel(self.rng, 1 << cfg["log2n"], **cfg.get("channel", {}))
         self.time = 0
         self.gen = 0
         self.cpe = 0
@@ -52,6 +53,7 @@ class Scenario:
         self.emit(OP_CFG, 0, *["%08x" % w for w in cm.pack_cfg(self.cfg)])
         self.emit(OP_CFG, 1, *["%08x" % w for w in cm.pack_cfg(self.cfg)])
         self.emit(OP_RUN, 0)
+        self.emit(OP_WADV, self.cfg.get("wadv", 0))
         for addr, word in enumerate(cm.bol_tables.pn_words()):
             self.emit(OP_TABLE, cm.TBL_PN, addr, 1, "%08x" % word)
         for addr, word in enumerate(self.wiener_words):
@@ -213,6 +215,7 @@ def check(scenario, beats_by_segment, prefix_segments):
     sig_sq = 0.0
     true_err = 0.0
     true_sig = 0.0
+    rtl_true_err = 0.0
     max_err = 0
     symbols = 0
     for seg_index, ref in enumerate(scenario.segments):
@@ -267,10 +270,13 @@ def check(scenario, beats_by_segment, prefix_segments):
             sig_sq += float(np.sum(np.abs(h_ref) ** 2))
             h_true = symbol["h_true"] * 2.0**14 / 2.0**symbol["exp"]
             true_err += float(np.sum(np.abs(h_ref - h_true) ** 2))
+            rtl_true_err += float(np.sum(np.abs(h_rtl - h_true) ** 2))
             true_sig += float(np.sum(np.abs(h_true) ** 2))
             symbols += 1
     return failures, {"rtl_vs_ref_db": 10 * np.log10(max(err_sq, 1e-30) / max(sig_sq, 1e-30)),
                       "ref_vs_true_db": 10 * np.log10(max(true_err, 1e-30) / max(true_sig, 1e-30)),
+                      "rtl_vs_true_db": 10 * np.log10(max(rtl_true_err, 1e-30)
+                                                      / max(true_sig, 1e-30)),
                       "max_err": max_err, "symbols": symbols}
 
 
@@ -347,6 +353,19 @@ def build(name, seed):
         sc.emit(OP_TABLE, cm.TBL_PN, 9, 1, "%08x" % (pn[9] ^ 0xFFFF))
         sc.emit(OP_TABLE, cm.TBL_PN, 9, 0, "%08x" % pn[9])
         sc.frame_symbols(gap=40)
+        sc.drain()
+        return sc, []
+    if name in ("centre", "centre_dx3"):
+        # 1K pattern with the first path at the window advance, as the window
+        # placement leaves it, and P2 pilots at the same or another spacing
+        dx, dy = (6, 2) if name == "centre" else (3, 4)
+        cfg = cm.make_cfg(dx=dx, dy=dy, p2dx=6, ldata=12, fc=int(dx == 3), wbank=1)
+        cfg["wadv"] = 32
+        cfg["channel"] = {"paths": ((32, 1.0), (38, 0.3)), "drift": 0.0}
+        sc = Scenario(name, cfg, seed)
+        sc.setup()
+        for _ in range(2):
+            sc.frame_symbols(gap=40)
         sc.drain()
         return sc, []
     if name == "full_rate":
@@ -457,6 +476,8 @@ def main():
         args.test, figures["rtl_vs_ref_db"], figures["max_err"], H_TOL_LSB))
     print("FIGURE chest %s reference estimate against true channel %.1f dB" % (
         args.test, figures["ref_vs_true_db"]))
+    print("FIGURE chest %s estimate against true channel %.1f dB" % (
+        args.test, figures["rtl_vs_true_db"]))
     print("chest %s: %d symbols checked, %s cycles, room high %s cycles, stat %s" % (
         args.test, figures["symbols"], info.get("CYCLES"), info.get("ROOM"), info.get("STAT")))
     failures += check_spread(scenario, info)
@@ -467,6 +488,11 @@ def main():
         failures.append("full-rate run held %d jobs" % stalled)
     if args.test == "stall_dy2" and stalled <= 0:
         failures.append("the stalled output never held a job")
+    # a clean single-echo channel at the window advance must come out of the
+    # bank without the error of an off-centre delay profile
+    if args.test.startswith("centre") and figures["rtl_vs_true_db"] > -40.0:
+        failures.append("estimate against true channel %.1f dB, limit -40 dB"
+                        % figures["rtl_vs_true_db"])
     for failure in failures[:20]:
         print("ERROR", failure)
     if failures or figures["symbols"] == 0:

@@ -23,6 +23,7 @@ module tb_chest;
   localparam OP_RESET = 9;
   localparam OP_READY = 10;
   localparam OP_STALL = 11;
+  localparam OP_WADV = 12;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -335,6 +336,10 @@ module tb_chest;
         OP_RUN: begin
           status = $fscanf(fd, "%d", arg0);
           ctl_vec[CTL_RUN_LSB] = arg0[0];
+        end
+        OP_WADV: begin
+          status = $fscanf(fd, "%d", arg0);
+          ctl_vec[CTL_WADV_LSB+:13] = arg0[12:0];
         end
         OP_TABLE: begin
           status = $fscanf(fd, "%d %d %d %h", arg0, arg1, arg2, word);
