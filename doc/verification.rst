@@ -1,0 +1,392 @@
+=====================================
+Bolero-DEMOD Top-Level Verification
+=====================================
+
+1 Testbench
+===========
+
+The top-level testbench ``bol_tb`` drives the whole ``bol_demod`` from its
+ports. Behavioural models of the transmitter, the propagation channel, the
+tuner and dual ADC, the firmware and the demapper surround it, and a
+scoreboard checks every cell that leaves. A floating-point receiver written
+in NumPy runs on the ADC samples the testbench dumps, and a comparison step
+sets its results beside those of the block. The testbench is SystemVerilog
+without the UVM library, and it builds in the default simulator and in
+Verilator.
+
+The parts and their files are listed below.
+
+=====================  =============================  ==========================================
+Part                   File                           Function
+=====================  =============================  ==========================================
+Models                 ``dv/tb/bol_tb_pkg.sv``        random numbers, transform, table set,
+                                                      frame configuration, transmitter,
+                                                      channel, resampler to the ADC rate
+Scoreboard             ``dv/tb/bol_tb_sb.sv``         cell checks and MER per symbol type
+Top                    ``dv/tb/bol_tb.sv``            clocks, resets, tuner and ADC, APB master,
+                                                      stream sinks, invariants, watchdog
+Firmware stand-in      ``dv/tb/bol_tb_fw.svh``        tables, control registers, acquisition
+                                                      sequence, L1 decoding, resets in traffic
+File list              ``dv/tb/bol_tb.f``             testbench sources
+Stimulus tables        ``dv/model/bol_tb_prep.py``    table images and channel filter image
+Reference receiver     ``dv/model/bol_rx.py``         float receiver on the dumped ADC samples
+Test runner            ``dv/top/run_top.py``          simulation, model and comparison of a test
+Test list              ``dv/top/tests.txt``           registered top-level tests
+=====================  =============================  ==========================================
+
+The core clock runs at 400 MHz. Each ADC clock runs at 48 MHz, built from
+periods of 20,833 and 20,834 ps, with its own phase. Every model draws from
+its own xorshift generator seeded from the test seed, so both simulators
+produce the same stimulus.
+
+2 Models
+========
+
+2.1 Transmitter
+---------------
+
+The transmitter builds T2 frames from the table set of ``dv/model/bol_tables.py``
+(the project's own tables with the shapes of the standard's). A frame is a P1
+followed by ``N_P2`` P2 symbols and ``L_data`` data symbols, the last of which
+is a frame-closing symbol when ``CFG_FC`` is set.
+
+The P1 is built from a 1K inverse transform of part A. The 384 active
+carriers of the carrier bitmap carry S1, S2 and S1 again, each bit XORed with
+the scrambling sequence and then differentially encoded from a reference of
++1. Part A is scaled by ``1/sqrt(384)``. Part C is the first 542 samples of A
+and part B the last 482, both multiplied by ``exp(j 2 pi t / 1024)`` with
+``t`` the sample index within the P1, as in the P1 thesis (section 5.3.1.3).
+
+Carrier ``k`` of ``0`` to ``K_total - 1`` is placed in bin
+``k - (K_total - 1)/2``. Carrier classes follow the architecture
+specification (section 11.9): P2 pilots at ``k mod CFG_P2DX = 0``, closing
+pilots at ``k mod Dx = 0``, scattered pilots at
+``k mod (Dx Dy) = Dx (l mod Dy)`` and both edge carriers, then continual pilots
+in every symbol type, then reserved tones when ``CFG_RT`` is set. A pilot is
+``+A`` or ``-A`` on the real axis, negative when the reference bit of the
+carrier XOR the frame pilot sign of the symbol is 1, with the amplitudes of the
+table set. Data cells are random QPSK to 256QAM of unit average power, and a
+symbol is scaled by ``1/sqrt(K_total)``. The guard is the last ``N_G`` samples
+of the symbol.
+
+Every transmitted data cell is kept per frame and symbol for the scoreboard
+and written to ``tx_ch<c>.txt`` for the comparison.
+
+The 4-bit ``CFG_NP2`` field cannot hold the sixteen P2 symbols that the
+standard gives 1K, so 1K frames of the testbench carry eight. The other sizes
+use the standard's counts (8, 4, 2, 1, 1).
+
+2.2 L1 signalling
+-----------------
+
+The first 160 data cells of P2 symbol 0 carry 160 bits as BPSK on the real
+axis (bit 1 sent as -1). Bit ``b`` is bit ``b mod 32`` of word ``b / 32`` of
+the register images ``CFG_MODE``, ``CFG_GUARD``, ``CFG_PILOT``,
+``CFG_FRAME`` and ``CFG_KTOT``. The L1 of a frame announces the configuration
+of the next frame, so a commit made after reading it loads at the right frame
+start. The other P2 data cells carry random QPSK.
+
+2.3 Channel
+-----------
+
+The channel runs at the elementary rate of 64/7 MHz. It applies, in order:
+
+* echoes with integer delays, negative for a pre-echo, and complex gains;
+* Doppler on the echoes as a sum of eight sinusoids;
+* loss of signal for a set time, after which the carrier offset and the
+  timing change;
+* carrier offset and Wiener phase noise;
+* a CW tone;
+* white Gaussian noise.
+
+The SNR is set in the signal bandwidth, so the noise variance over the whole
+elementary band is ``sum |g|^2 N / K_total / SNR`` for echo gains ``g``.
+
+A Kaiser-windowed sinc of 64 taps (beta 8), tabulated at 1,024 phases and
+interpolated linearly between them, resamples the channel output to 48 MS/s.
+The sampling offset is applied in its step. The interpolator alone leaves an
+error 52 dB below the signal at the band edge.
+
+2.4 Tuner and ADC
+-----------------
+
+The tuner follows the gain word ``tuner_gain`` (dB = word / 16) with a
+first-order lag of 2 us. The ADC input is the channel sample times
+``10^((gain - 40 + level) / 20)`` of full scale. The ADC adds a DC offset
+(1 % of full scale on I, -0.5 % on Q), an IQ gain error (0.1 dB) and phase
+error (0.5 degrees), rounds to ``ADC_W`` bits and clips. Every sample and the
+gain word in force are written to ``adc_ch<c>.txt``.
+
+2.5 Firmware stand-in
+---------------------
+
+The stand-in programs the block over APB with the names of ``bol_regs.vh``:
+
+1. It reads ``G_ID`` and ``G_PARAM`` and broadcasts the P1 bitmap, S1/S2
+   patterns, scrambling sequence, pilot signs, carrier flags of the size under
+   test, Wiener banks for the pilot spacing and the channel filter.
+2. It writes the control registers listed in section 2.6 and sets ``RUN``.
+3. On ``EV_P1_FOUND`` it reads S1 and S2 from the control unit's status word,
+   writes the acquisition configuration for that size (``K_total`` of the
+   normal carrier mode, ``N_P2``, P2 pilot spacing, amplitudes, seed, P2 data
+   cells, ``CFG_LDATA`` zero) and commits it.
+4. It takes the first 160 cells of a P2 symbol 0 from the L1 port, decodes the
+   L1 signalling (optionally by bitwise majority over several frames), checks
+   it against what was sent, writes the full configuration with the data cell
+   counts it derives from the carrier flags, and commits it. Because the
+   testbench's L1 has no CRC, a decode is taken only when its fields are legal
+   and its FFT size is the acquired one. Rejected decodes are counted.
+5. It waits for ``EV_LOCK``, then reads L1 every frame and commits a changed
+   configuration. On ``EV_LOSS`` or ``EV_SIG_LOSS``, at this or any earlier
+   step, it starts again at step 3.
+
+The carrier flag table depends on the FFT size, which is known only after P1,
+while tables are written only with ``RUN`` low. The stand-in therefore loads
+the flags of the size under test before it starts the channel.
+
+By default the stand-in waits for ``EV_L1_READY`` before it takes P2 cells.
+The test ``t2_l1_early_1k`` takes them as soon as they arrive, which is the
+order of the architecture specification (section 7).
+
+2.6 Control register values
+---------------------------
+
+The values written are listed below. They follow the unit documents where
+these give a value.
+
+===============  ===========================================================
+Register         Value
+===============  ===========================================================
+``C_NOMF``       0
+``C_NOMT``       24 MHz / (64/7 MHz) = 2.625 in Q4.44
+``C_P1SP``       (64/7 MHz / 1024) / 24 MHz * 2^48
+``C_CPS``        43.75 in Q8.8
+``C_AGC``        target 8192 (-12 dBFS), fast shift 1, slow shift 4
+``C_FELOOP``     DC shift 10, IQ shift 10, both loops on
+``C_P1DET``      threshold 0.25, split fraction 0.5, bin limit 4
+``C_P1DEC``      8192
+``C_GIHYP``      the seven T2 guards of the size under test
+``C_GICFG``      seven hypotheses, threshold 1638 (0.4), longest filter 8
+``C_WIN``        a quarter of the guard
+``C_TRK0``       FLL shifts 8 and 14, sampling shifts 12 and 18, CP range 8
+``C_TRK1``       CP distance 16, collapse threshold 64
+``C_TOUT``       0 (timeouts off, the watchdog bounds the test)
+``C_LOSS``       4
+``C_MERCFG``     16
+``C_EQCFG``      4
+``C_IRQEN``      every event
+===============  ===========================================================
+
+The DC and IQ shifts give loop time constants of 1.4 ms and 0.3 ms. With the
+recommended DC shift of 15 the loop needs 44 ms, so the residual DC of the
+testbench's ADC lands on the centre carrier throughout a 1K test. The loop
+gains of ``C_TRK0`` and the P1 thresholds are testbench choices, because the
+tracking and P1 units give no recommended values.
+
+2.7 Stream sinks
+----------------
+
+Both AXI4-Stream ports are sunk with ``TREADY`` high for a set percentage of
+cycles, drawn per cycle, and optionally held low for ``stall_len`` cycles out
+of every ``stall_every``.
+
+3 Reference Receiver
+====================
+
+``bol_rx.py`` runs on the dumped ADC samples of channel 0. It removes the
+testbench's DC, IQ and tuner gain exactly (its front end is a genie) and
+resamples to the elementary rate with a Kaiser-windowed sinc of 337 taps at
+48 MS/s. It then follows the algorithms of the specification:
+
+* the C-A-B correlators of the P1 thesis (section 5.3.1.4), with running
+  averages of 1,024 samples, and the start of P1 from the centre of the region
+  above half of the peak;
+* the fractional offset from the argument of the combined correlator output,
+  part A transformed after removing it, bin powers limited to four times their
+  mean, the integer offset over plus or minus 64 spacings and S1/S2 by
+  correlation of the differential decisions with the patterns;
+* the guard among the seven T2 guards by the normalized guard-interval
+  correlation, and the residual fine offset from its argument over the second
+  half of each guard;
+* the window placed a quarter of the guard early from the first path of the
+  impulse response measured on the P2 pilots;
+* least-squares estimates at the pilots, rotated to the mean delay,
+  interpolated in frequency with the Wiener bank of the configuration
+  (the float coefficients of the table set), and in time linearly between the
+  observations of each pilot column; the last P2 symbol gives the earlier
+  observation for the first data symbols, and the frame-closing symbol, or
+  else the latest observation, the later one for the last;
+* zero-forcing equalization and L1 decoding as the stand-in does.
+
+The receiver reports the P1 positions, fields and offsets, the FFT size, the
+guard, the L1 fields, and the signal and error power of every symbol.
+
+Without noise or echo the receiver reaches 46 dB on data cells and 43 dB on
+P2 cells of the testbench signal at 1K, limited by the two interpolators and
+by the Wiener banks of the table set (their DC gain error is -55 dB for bank 1
+and -40 dB for bank 3 at a spacing of 6).
+
+4 Scoreboard Rules and Invariants
+=================================
+
+The scoreboard gathers the cells of one symbol per channel and port and checks
+them when ``TLAST`` closes the symbol. The rules are listed below.
+
+==============================================  =====================================================
+Rule                                            Check
+==============================================  =====================================================
+symbol identity                                 the first symbol is matched to a sent one by tags and
+                                                least error; the frame offset found then holds
+content                                         every symbol has an MER of at least 3 dB against the
+                                                sent cells (uncorrelated cells give about -3 dB)
+every data cell leaves exactly once             the cell count equals the data cells sent, and no
+                                                sent symbol is delivered twice
+no pilot leaves                                 pilots among the cells change the count and the
+                                                error of the symbol
+carrier order                                   cell index ``i`` is tagged ``i``; ``TLAST`` is on the
+                                                last cell only
+time order                                      symbols follow one another within a frame and frames
+                                                follow one another, with no gap
+tags                                            symbol type and symbol index match the sent symbol
+MER per symbol type                             10 log10 of sent power over error power, summed over
+                                                all checked symbols
+configuration at a frame start only             ``csr_cfg_cur`` of a channel changes within four
+                                                cycles of its ``gi_frame_start`` or while
+                                                ``ctl_acq`` is high
+AXI4-Stream rules                               a beat not taken keeps ``TVALID`` and its payload
+quiet ports in core reset                       ``TVALID`` and ``pready`` low while the core domain
+                                                is in reset, from the third core edge on (a reset
+                                                net that starts low from a random initial state
+                                                acts only at the first edge in simulation)
+cycle watchdog                                  the test fails past a cycle limit set from the
+                                                frame length and the frames the test needs
+==============================================  =====================================================
+
+The two configuration signals are read from nets of the top level. After a
+reset or a loss of lock the scoreboard matches the first symbol again.
+
+5 Tests
+=======
+
+Each test is run as ``python3 dv/top/run_top.py --test NAME --fft SIZE --seed N``.
+The runner writes the table images, simulates, runs the reference receiver and
+compares. It prints ``TEST PASSED`` only when the testbench checks pass, no
+error was logged, the receiver decodes P1, guard, FFT size and L1 as sent,
+and every target of the test holds. Every test prints its figures on
+``FIGURE`` lines. The tests are listed below.
+
+=========================  ==================================================  ===================================
+Test                       Stimulus                                            Targets beyond the invariants
+=========================  ==================================================  ===================================
+``t2_acq_1k``              1K, guard 1/8, 25 dB SNR, from reset to the L1      P1 fields, guard and L1 decoded as
+                           decode of the first frame, P2 cells taken at once   sent, P2 cells checked
+``t2_acq_1k_verilator``    the same in Verilator                               as ``t2_acq_1k``
+``t2_awgn_1k``             1K, guard 1/8, PP dx 6 dy 2, 64QAM, 25 dB SNR,      lock and two whole frames of data
+                           from reset to locked data output
+``t2_l1_early_1k``         as above, P2 cells taken as soon as they leave      as above
+``t2_mer_noiseless_1k``    no noise, no echo                                   data MER at least 40 dB
+``t2_mer_echo_1k``         25 dB SNR, 0 dB echo at 32 samples (guard 128),     P2 and data MER within 0.2 dB of
+                           L1 by majority over three frames                    the reference receiver
+``t2_awgn_32k``            as ``t2_awgn_1k`` at 32K, PP dx 3 dy 4, four data   as ``t2_awgn_1k``
+                           symbols a frame
+``t2_pp_change_1k``        Dy 2 to 4 and 64QAM to 256QAM from frame 5,         data of a frame after the change
+                           non-causal filter
+``t2_fc_change_1k``        frame-closing symbol added from frame 5             data of a frame after the change
+``t2_backpressure_1k``     both ports ready 60 % of cycles, held low 3,000     as ``t2_awgn_1k``
+                           cycles in every 20,000
+``t2_reset_core_1k``       core reset alone once data flows (at 15 ms at the   read value, re-acquisition, two
+                           latest), ``G_ID`` read in the first cycle after     whole frames after it
+                           it, full reload
+``t2_reset_adc_1k``        ADC reset of channel 0 alone once data flows (at    re-acquisition, two whole frames
+                           15 ms at the latest), status read in the first      after it
+                           core cycle after it
+``t2_random_init_1k``      random initial state of the block                   as ``t2_awgn_1k``
+=========================  ==================================================  ===================================
+
+The 1K tests simulate 13 M core cycles (32 ms) at most, at 35,000 to 80,000
+cycles a second in the default simulator. Verilator gives the same figures
+from the same seed. It took 409 s for ``t2_acq_1k`` including its build,
+against 108 s in the default simulator.
+
+6 Results
+=========
+
+The results of the last runs are listed in section 6.1. Each figure names the
+test that measured it.
+
+6.1 Measured figures
+--------------------
+
+Every registered test was run on the RTL of the repository at the time of
+writing, in the default simulator unless the name says Verilator. The
+figures below are the ones the tests printed. First-frame figures come from the
+P2 symbols of the first acquired frame. ``t2_awgn_32k`` did not finish inside
+its cycle budget in either of its two runs.
+
+=========================  ======  ==============================================  ============  ==========
+Test                       Result  Figure                                          Measured      Target
+=========================  ======  ==============================================  ============  ==========
+``t2_acq_1k``              pass    first P1 event (P1 sent at 3.25 ms)             3.94 ms       none
+``t2_acq_1k``              pass    P1 integer, fractional offset (sent 0, 0)       0, -0.0100    none
+``t2_acq_1k``              pass    first-frame P2 MER at 25 dB SNR, block          21.47 dB      none
+``t2_acq_1k``              pass    first-frame P2 MER at 25 dB SNR, receiver       23.53 dB      none
+``t2_acq_1k``              pass    wall time                                       108 s         none
+``t2_awgn_1k``             pass    lock                                            10.43 ms      lock
+``t2_awgn_1k``             pass    first data cell, frames after the first P1      2             none
+``t2_awgn_1k``             pass    data MER at 25 dB SNR, block and receiver       20.83 dB,     none
+                                                                                   24.10 dB
+``t2_awgn_1k``             pass    P2 MER at 25 dB SNR, block and receiver         21.14 dB,     none
+                                                                                   23.50 dB
+``t2_awgn_1k``             pass    wall time                                       176 s         none
+``t2_l1_early_1k``         pass    lock                                            7.18 ms       lock
+``t2_l1_early_1k``         pass    data MER at 25 dB SNR, block and receiver       20.99 dB,     none
+                                                                                   24.19 dB
+``t2_mer_noiseless_1k``    fail    data MER, block                                 24.02 dB      40 dB
+``t2_mer_noiseless_1k``    fail    data MER, receiver                              55.70 dB      none
+``t2_mer_noiseless_1k``    fail    P2 MER, block and receiver                      29.98 dB,     none
+                                                                                   48.06 dB
+``t2_mer_echo_1k``         fail    first-frame P2 MER, block and receiver          5.93 dB,      within
+                                                                                   6.04 dB       0.2 dB
+``t2_mer_echo_1k``         fail    data MER, block and receiver                    -3.42 dB,     within
+                                                                                   10.68 dB      0.2 dB
+``t2_pp_change_1k``        fail    data MER at 30 dB SNR, block and receiver       11.47 dB,     none
+                                                                                   29.09 dB
+``t2_fc_change_1k``        fail    closing-symbol MER at 30 dB SNR, block          23.89 dB      none
+``t2_backpressure_1k``     fail    data MER at 30 dB SNR, block and receiver       18.75 dB,     none
+                                                                                   29.16 dB
+``t2_reset_core_1k``       fail    first read after the core reset (``G_ID``)      0x424F4C44    0x424F4C44
+``t2_reset_core_1k``       fail    lock after the reset                            26.7 ms       lock
+``t2_reset_adc_1k``        pass    lock after the ADC reset                        20.2 ms       lock
+``t2_reset_adc_1k``        pass    data MER at 30 dB SNR, block and receiver       23.10 dB,     none
+                                                                                   29.15 dB
+``t2_random_init_1k``      pass    data MER at 30 dB SNR, block and receiver       22.12 dB,     none
+                                                                                   29.04 dB
+``t2_acq_1k_verilator``    pass    every figure identical to ``t2_acq_1k``         same          none
+``t2_acq_1k_verilator``    pass    wall time, build and run                        409 s         none
+``t2_awgn_32k``            fail    first P1 event (P1 sent at 20.4 ms)             21.07 ms      none
+``t2_awgn_32k``            fail    losses of lock before any lock                  2 (57.3 ms,   lock
+                                                                                   98.0 ms)
+``t2_awgn_32k``            fail    P2 MER at 25 dB SNR, receiver                   23.92 dB      none
+``t2_awgn_32k``            fail    simulation time to the watchdog (81.5 M         643 s to      none
+                                   cycles), receiver time, on 2 to 8 busy cores    1,733 s,
+                                                                                   63 s
+=========================  ======  ==============================================  ============  ==========
+
+The failures come from four faults seen at the ports. Some P2 symbols of a
+frame, mostly symbols 0 to 4, and the first two data symbols of some frames
+leave uncorrelated with the cells sent (MER -6 to -11 dB). On a 0 dB echo the
+data symbols leave with a wrong complex gain that changes from symbol to
+symbol, while the P2 symbols of the same frame match the receiver. Without
+noise the data MER stops at 24 dB. The reset tests and the configuration
+change tests fail on the first of these. The 32K test runs far beyond the ten
+minutes a test may take.
+
+7 Not Built
+===========
+
+The following parts of the plan were not built: MISO transmission, FEF
+parts, DVB-T with TPS, runs with ``NCH`` other than 2 or a second active
+channel, and the P1 detection-rate, SFN, offset and corner-case tests. The
+channel model has the impairments for them (echoes with negative delay,
+Doppler, CW, carrier and sampling offsets, phase noise, loss of signal), but
+no registered test uses them.

@@ -1,0 +1,564 @@
+#!/usr/bin/env python3
+# ============================================================================
+# bol_rx.py : floating-point reference receiver
+# ============================================================================
+"""Float receiver run on the ADC samples that the top-level testbench dumps.
+
+It follows the algorithms of the architecture specification: the C-A-B
+correlators of the P1 detector, the integer offset and S1/S2 from the
+transform of part A, the guard-interval metric, least-squares pilot estimates
+with linear time interpolation and Wiener frequency interpolation, and
+zero-forcing equalization. Its results are written as JSON.
+"""
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import bol_tables as tables  # noqa: E402
+
+ADC_RATE = 48.0e6
+ELEM_RATE = 64.0e6 / 7.0
+DECIM = ADC_RATE / ELEM_RATE          # 5.25 ADC samples per elementary sample
+TX_ORIGIN = 64                        # elementary index of the first ADC sample
+GAIN_TAU = 2.0e-6
+
+STYPE_P2, STYPE_DATA, STYPE_FC = 1, 2, 3
+CLS_DATA, CLS_SP, CLS_CP, CLS_P2P, CLS_RT = 0, 1, 2, 3, 5
+
+
+# ---------------------------------------------------------------------------
+# Input conditioning
+# ---------------------------------------------------------------------------
+def load_adc(path):
+    raw = np.loadtxt(path, dtype=np.int64)
+    return raw[:, 0].astype(float), raw[:, 1].astype(float), raw[:, 2].astype(float)
+
+
+def tuner_gain(words):
+    """Effective tuner gain in dB, the first-order lag of the testbench tuner."""
+    alpha = 1.0 - np.exp(-1.0 / (ADC_RATE * GAIN_TAU))
+    target = words / 16.0
+    gain = np.empty_like(target)
+    state = 20.0
+    for n in range(len(target)):
+        state += (target[n] - state) * alpha
+        gain[n] = state
+    return gain
+
+
+def condition(i, q, words, frontend=None):
+    """DC, IQ and tuner gain removal.
+
+    With frontend (dc, gain_db, phase_deg, adc_w) the testbench's own analog
+    errors are inverted exactly; otherwise DC is the record mean and the IQ
+    correction is blind.
+    """
+    amp = 10 ** (tuner_gain(words) / 20.0)
+    if frontend is not None:
+        dc, gain_db, phase_deg, adc_w = frontend
+        full = 2.0 ** (adc_w - 1)
+        g = 10 ** (gain_db / 40.0)
+        ph = np.radians(phase_deg)
+        vi = i / full - dc
+        vq = q / full + 0.5 * dc
+        re = vi / g
+        im = (vq * g - re * np.sin(ph)) / np.cos(ph)
+        return (re + 1j * im) * full / amp
+    i = i - np.mean(i)
+    q = q - np.mean(q)
+    cross = np.mean(i * q) / np.mean(i * i)
+    q = q - cross * i
+    q = q * np.sqrt(np.mean(i * i) / np.mean(q * q))
+    return (i + 1j * q) / amp
+
+
+def kaiser(length, beta):
+    n = np.arange(length)
+    r = 2.0 * n / (length - 1) - 1.0
+    return np.i0(beta * np.sqrt(np.clip(1.0 - r * r, 0.0, None))) / np.i0(beta)
+
+
+def resample(x, sampling_ppm=0.0, half=168):
+    """ADC rate to the elementary rate with a Kaiser-windowed sinc."""
+    step = DECIM / (1.0 + sampling_ppm * 1e-6)
+    count = int((len(x) - 2 * half - 2) / step)
+    out = np.empty(count, dtype=complex)
+    cutoff = 1.0 / DECIM
+    taps = np.arange(-half + 1, half + 1)
+    window = kaiser(2 * half + 1, 8.0)
+    chunk = 8192
+    for first in range(0, count, chunk):
+        n = np.arange(first, min(first + chunk, count))
+        t = half + n * step
+        base = np.floor(t).astype(int)
+        frac = t - base
+        tau = taps[None, :] - frac[:, None]
+        h = cutoff * np.sinc(cutoff * tau)
+        h *= np.interp(tau, np.arange(-half, half + 1), window)
+        out[n] = np.sum(x[base[:, None] + taps[None, :]] * h, axis=1)
+    origin = TX_ORIGIN + half / DECIM
+    return out, origin
+
+
+# ---------------------------------------------------------------------------
+# P1
+# ---------------------------------------------------------------------------
+def moving_sum(x, length):
+    c = np.concatenate(([0], np.cumsum(x)))
+    out = np.zeros_like(x)
+    out[length - 1:] = c[length:] - c[:-length]
+    out[:length - 1] = c[1:length]
+    return out
+
+
+def p1_correlate(r):
+    """Product of the C and B correlator outputs, aligned on the end of part B."""
+    n = np.arange(len(r))
+    osc = np.exp(2j * np.pi * n / 1024.0)
+    y_c = np.zeros(len(r), dtype=complex)
+    y_b = np.zeros(len(r), dtype=complex)
+    y_c[542:] = r[542:] * np.conj(r[:-542]) * osc[:-542]
+    y_b[482:] = np.conj(r[482:]) * r[:-482] * osc[482:]
+    m_c = moving_sum(y_c, 1024)
+    m_b = moving_sum(y_b, 1024)
+    z = np.zeros(len(r), dtype=complex)
+    z[1024:] = m_c[:-1024] * np.conj(m_b[1024:])
+    power = moving_sum(np.abs(r) ** 2, 1024)
+    norm = np.zeros(len(r))
+    norm[1024:] = power[:-1024] * power[1024:]
+    return z, norm
+
+
+def p1_detect(r, threshold=0.15, fraction=0.5):
+    """P1 start positions (first sample of part C) and fractional offsets."""
+    z, norm = p1_correlate(r)
+    metric = np.abs(z) / np.maximum(norm, 1e-30)
+    found = []
+    n = 0
+    while n < len(r):
+        if metric[n] > threshold:
+            begin = max(n - 1500, 0)
+            end = min(n + 3000, len(r))
+            peak = n + int(np.argmax(metric[n:end]))
+            above = np.nonzero(metric[begin:end] > fraction * metric[peak])[0] + begin
+            centre = 0.5 * (above[0] + above[-1])
+            start = int(round(centre - 2345))
+            frac = np.angle(z[peak]) / (2 * np.pi)
+            found.append({"start": start, "frac": float(frac), "metric": float(metric[peak])})
+            n = end + 1000
+        else:
+            n += 1
+    return found
+
+
+def p1_decode(r, start, frac):
+    """Integer offset, S1 and S2 from the transform of part A."""
+    part_a = r[start + 542:start + 1566].copy()
+    part_a *= np.exp(-2j * np.pi * frac * np.arange(1024) / 1024.0)
+    spectrum = np.fft.fft(part_a)
+    power = np.abs(spectrum) ** 2
+    power = np.minimum(power, 4.0 * np.mean(power))
+    carriers = tables.p1_carrier_map()
+    bins = carriers - tables.P1_CENTRE
+    scores = [np.sum(power[(bins + shift) % 1024]) for shift in range(-64, 65)]
+    shift = int(np.argmax(scores)) - 64
+    cells = spectrum[(bins + shift) % 1024]
+    diff = cells[1:] * np.conj(cells[:-1])
+    soft = np.concatenate(([0.0], np.real(diff) / np.maximum(np.abs(diff), 1e-30)))
+    soft = soft * (1 - 2 * tables.p1_scramble())
+    s1p = 1 - 2 * tables.s1_patterns()
+    s2p = 1 - 2 * tables.s2_patterns()
+    s1_score = s1p @ soft[:64] + s1p @ soft[320:]
+    s2_score = s2p @ soft[64:320]
+    return shift, int(np.argmax(s1_score)), int(np.argmax(s2_score))
+
+
+# ---------------------------------------------------------------------------
+# Guard interval
+# ---------------------------------------------------------------------------
+def guard_detect(r, frame_start, log2n, symbols=8):
+    """Guard with the largest normalized guard-interval correlation."""
+    n = 1 << log2n
+    best = None
+    for num, den in ((1, 128), (1, 32), (1, 16), (19, 256), (1, 8), (19, 128), (1, 4)):
+        g = n * num // den
+        acc = 0j
+        energy = 0.0
+        inner = g // 2
+        for sym in range(symbols):
+            s = frame_start + sym * (n + g) + inner
+            if s + n + g > len(r):
+                break
+            a = r[s:s + g - inner - 2]
+            b = r[s + n:s + n + g - inner - 2]
+            acc += np.sum(a * np.conj(b))
+            energy += 0.5 * np.sum(np.abs(a) ** 2 + np.abs(b) ** 2)
+        metric = np.abs(acc) / max(energy, 1e-30)
+        if best is None or metric > best[1]:
+            best = (g, metric, acc)
+    g, metric, acc = best
+    fine = -np.angle(acc) / (2 * np.pi)
+    return g, float(metric), float(fine)
+
+
+# ---------------------------------------------------------------------------
+# Carrier maps
+# ---------------------------------------------------------------------------
+class Frame:
+    def __init__(self, log2n, guard, dx, dy, p2dx, np2, ldata, fc, ext=False, seed=0x7FF):
+        self.n = 1 << log2n
+        self.log2n = log2n
+        self.guard = guard
+        self.dx, self.dy, self.p2dx = dx, dy, p2dx
+        self.np2, self.ldata, self.fc = np2, ldata, fc
+        self.ktot = tables.k_total(log2n, ext)
+        self.cp = np.zeros(self.ktot, dtype=bool)
+        self.cp[tables.cp_positions(log2n, ext)] = True
+        self.w = tables.ref_prbs(self.ktot, seed)
+        self.pn = tables.pn_sequence()
+        amp, _ = tables.amplitudes()
+        self.amp = amp
+
+    def stype(self, sym):
+        if sym < self.np2:
+            return STYPE_P2
+        if self.fc and sym == self.np2 + self.ldata - 1:
+            return STYPE_FC
+        return STYPE_DATA
+
+    def classes(self, sym):
+        k = np.arange(self.ktot)
+        cls = np.zeros(self.ktot, dtype=int)
+        st = self.stype(sym)
+        cls[self.cp] = CLS_CP
+        if st == STYPE_P2:
+            pil = (k % self.p2dx) == 0
+            pil[-1] = True
+            cls[pil] = CLS_P2P
+        elif st == STYPE_FC:
+            pil = (k % self.dx) == 0
+            pil[0] = pil[-1] = True
+            cls[pil] = CLS_P2P
+        else:
+            sp = (k % (self.dx * self.dy)) == self.dx * (sym % self.dy)
+            sp[0] = sp[-1] = True
+            cls[sp] = CLS_SP
+        return cls
+
+    def pilots(self, sym, cls):
+        sign = 1.0 - 2.0 * (self.w ^ self.pn[sym])
+        amp = np.zeros(self.ktot)
+        st = self.stype(sym)
+        amp[cls == CLS_SP] = self.amp["sp"]
+        amp[cls == CLS_CP] = self.amp["cp"]
+        amp[cls == CLS_P2P] = self.amp["p2"] if st == STYPE_P2 else self.amp["fc"]
+        return sign * amp
+
+    def symbol_length(self):
+        return self.n + self.guard
+
+    def frame_length(self):
+        return 2048 + (self.np2 + self.ldata) * self.symbol_length()
+
+
+# ---------------------------------------------------------------------------
+# Channel estimation
+# ---------------------------------------------------------------------------
+def wiener_coeff(spacing, bank):
+    """Float coefficients of one bank, as the table images are made."""
+    return tables.wiener_banks(spacing, 1024, 256)[bank]
+
+
+def freq_interp(columns, values, spacing, ktot, coeff):
+    """Wiener interpolation from estimates on carriers that are multiples of spacing."""
+    grid = np.zeros(ktot // spacing + 2, dtype=complex)
+    idx = columns // spacing
+    grid[idx] = values
+    last = (ktot - 1) // spacing
+    k = np.arange(ktot)
+    base = k // spacing
+    phase = k % spacing
+    h = np.zeros(ktot, dtype=complex)
+    for t in range(tables.WIENER_TAPS):
+        col = np.clip(base + t - 3, 0, last)
+        h += coeff[phase, t] * grid[col]
+    return h
+
+
+def centre_delay(h_cols, spacing, n):
+    """Power-weighted mean delay, in samples, of pilots `spacing` carriers apart."""
+    taps = np.fft.ifft(h_cols, n // spacing)
+    power = np.abs(taps) ** 2
+    span = len(taps)
+    delay = np.arange(span)
+    delay = np.where(delay > span // 2, delay - span, delay)
+    return float(np.sum(power * delay) / np.sum(power)) if np.sum(power) > 0 else 0.0
+
+
+class Receiver:
+    def __init__(self, r, frame, wbank, advance):
+        self.r = r
+        self.f = frame
+        self.wbank = wbank
+        self.advance = advance
+        self.coeff_dx = wiener_coeff(frame.dx, wbank)
+        self.coeff_p2 = wiener_coeff(frame.p2dx, wbank)
+
+    def spectrum(self, start):
+        f = self.f
+        x = self.r[start:start + f.n]
+        if len(x) < f.n:
+            return None
+        spec = np.fft.fft(x) / np.sqrt(f.n)
+        bins = (np.arange(f.ktot) - (f.ktot - 1) // 2) % f.n
+        return spec[bins]
+
+    def first_path(self, y, sym):
+        """Offset of the first path from the window start, from the P2 pilots."""
+        f = self.f
+        cls = f.classes(sym)
+        ref = f.pilots(sym, cls)
+        cols = np.arange(0, f.ktot, f.p2dx)
+        h = y[cols] / ref[cols]
+        span = f.n // f.p2dx
+        taps = np.abs(np.fft.ifft(h, span)) ** 2
+        delay = np.arange(span)
+        delay = np.where(delay > span // 2, delay - span, delay)
+        strong = taps > 0.1 * taps.max()
+        return int(np.min(delay[strong]))
+
+    def run_frame(self, frame_start, window_shift):
+        """Equalized data cells of every symbol of one frame."""
+        f = self.f
+        symlen = f.symbol_length()
+        nsym = f.np2 + f.ldata
+        ys = []
+        for sym in range(nsym):
+            start = frame_start + 2048 + sym * symlen + f.guard - self.advance + window_shift
+            y = self.spectrum(start)
+            if y is None:
+                return None
+            ys.append(y)
+        cls = [f.classes(s) for s in range(nsym)]
+        ref = [f.pilots(s, cls[s]) for s in range(nsym)]
+
+        # delay centre from the last P2 symbol
+        p2cols = np.arange(0, f.ktot, f.p2dx)
+        last_p2 = f.np2 - 1
+        centre = centre_delay(ys[last_p2][p2cols] / ref[last_p2][p2cols], f.p2dx, f.n)
+        k = np.arange(f.ktot)
+        rot = np.exp(2j * np.pi * k * centre / f.n)
+
+        # P2 and closing symbols from their own pilots
+        own = {}
+        for s in range(nsym):
+            st = f.stype(s)
+            if st in (STYPE_P2, STYPE_FC):
+                spacing = f.p2dx if st == STYPE_P2 else f.dx
+                coeff = self.coeff_p2 if st == STYPE_P2 else self.coeff_dx
+                cols = np.arange(0, f.ktot, spacing)
+                h = ys[s][cols] / ref[s][cols] * rot[cols]
+                own[s] = freq_interp(cols, h, spacing, f.ktot, coeff) / rot
+
+        # scattered-pilot columns, linear in time between observations
+        cols = np.arange(0, f.ktot, f.dx)
+        data_syms = [s for s in range(nsym) if f.stype(s) == STYPE_DATA]
+        obs = {}
+        for s in data_syms:
+            sp = np.nonzero(cls[s] == CLS_SP)[0]
+            obs[s] = dict(zip(sp.tolist(), (ys[s][sp] / ref[s][sp]).tolist()))
+        p2_est = own[last_p2]
+        fc_sym = nsym - 1 if f.fc else None
+        out = {}
+        for s in range(nsym):
+            st = f.stype(s)
+            if st != STYPE_DATA:
+                h = own[s]
+            else:
+                hc = np.zeros(len(cols), dtype=complex)
+                for i, c in enumerate(cols.tolist()):
+                    earlier = [t for t in data_syms if t <= s and c in obs[t]]
+                    later = [t for t in data_syms if t >= s and c in obs[t]]
+                    if earlier:
+                        t0, h0 = earlier[-1], obs[earlier[-1]][c]
+                    else:
+                        t0, h0 = last_p2, p2_est[c]
+                    if later:
+                        t1, h1 = later[0], obs[later[0]][c]
+                    elif fc_sym is not None:
+                        t1, h1 = fc_sym, own[fc_sym][c]
+                    else:
+                        t1, h1 = t0, h0
+                    hc[i] = h0 if t1 == t0 else h0 + (h1 - h0) * (s - t0) / (t1 - t0)
+                h = freq_interp(cols, hc * rot[cols], f.dx, f.ktot, self.coeff_dx) / rot
+            data = cls[s] == CLS_DATA
+            out[s] = (st, ys[s][data] / h[data])
+        return out
+
+
+# ---------------------------------------------------------------------------
+# L1 signalling
+# ---------------------------------------------------------------------------
+def l1_words(bits):
+    """Five register images from 160 decided bits, bit b in word b / 32."""
+    return [int(sum(int(bits[32 * w + b]) << b for b in range(32))) for w in range(5)]
+
+
+def frame_from_words(words):
+    mode, guard, pilot, frame, ktot = words
+    log2n = (mode >> 1) & 0xF
+    ext = bool((mode >> 5) & 1)
+    return {
+        "log2n": log2n, "ext": ext, "constel": (mode >> 7) & 3,
+        "causal": (mode >> 9) & 1, "wbank": (mode >> 10) & 7, "fc": (mode >> 17) & 1,
+        "guard": guard & 0x1FFF, "dx": pilot & 0x3F, "dy": (pilot >> 6) & 0x1F,
+        "p2dx": (pilot >> 11) & 0xF, "ldata": frame & 0xFFF, "np2": (frame >> 12) & 0xF,
+        "ktot": ktot & 0x7FFF,
+    }
+
+
+# ---------------------------------------------------------------------------
+# Transmitted cells
+# ---------------------------------------------------------------------------
+def load_tx(path):
+    frames = {}
+    symbols = {}
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    i = 0
+    while i < len(lines):
+        line = lines[i]
+        if line.startswith("F "):
+            v = [int(x) for x in line.split()[1:]]
+            frames[v[0]] = {"log2n": v[1], "guard": v[2], "dx": v[3], "dy": v[4], "p2dx": v[5],
+                            "np2": v[6], "ldata": v[7], "fc": v[8], "constel": v[9],
+                            "start": v[10]}
+            i += 1
+        elif line.startswith("S "):
+            v = [int(x) for x in line.split()[1:]]
+            count = v[4]
+            values = np.array([[float(a) for a in lines[i + 1 + c].split()] for c in range(count)])
+            cells = values[:, 0] + 1j * values[:, 1] if count else np.zeros(0, dtype=complex)
+            symbols[(v[0], v[1])] = (v[2], cells)
+            i += 1 + count
+        else:
+            i += 1
+    return frames, symbols
+
+
+# ---------------------------------------------------------------------------
+# Whole run
+# ---------------------------------------------------------------------------
+def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, frontend=None):
+    i, q, words = load_adc(adc_path)
+    x = condition(i, q, words, frontend)
+    r, origin = resample(x, sampling_ppm)
+    tx_frames, tx_symbols = load_tx(tx_path)
+    result = {"p1": [], "frames": {}, "mer": {}}
+
+    # P1 search over the whole record
+    p1 = [det for det in p1_detect(r) if det["start"] >= 0]
+    if not p1:
+        result["error"] = "no P1 found"
+        return result
+    for det in p1:
+        shift, s1, s2 = p1_decode(r, det["start"], det["frac"])
+        det.update({"int": shift, "s1": s1, "s2": s2, "tx_start": det["start"] + origin})
+        result["p1"].append(det)
+
+    # FFT size, guard and offset from the first whole frame
+    first = p1[0]
+    log2n = tables.S2_LOG2[(first["s2"] >> 1) & 7]
+    frame_start = first["start"]
+    guard, gi_metric, fine = guard_detect(r, frame_start + 2048, log2n)
+    n = 1 << log2n
+    offset = first["int"] + first["frac"]
+    total = (offset * n / 1024.0)
+    total = np.round(total - fine) + fine
+    result.update({"log2n": log2n, "guard": guard, "gi_metric": gi_metric,
+                   "offset_carriers": float(total), "offset_p1": float(offset)})
+    r = r * np.exp(-2j * np.pi * total * np.arange(len(r)) / n)
+
+    # L1 from the first P2 symbol, window placed on the first path
+    advance = max(guard // advance_div, 1)
+    np2 = {10: 8, 11: 8, 12: 4, 13: 2, 14: 1, 15: 1}[log2n]
+    probe = Frame(log2n, guard, 6, 1, 3 if log2n == 15 else 6, np2, 0, 0)
+    rx = Receiver(r, probe, 3, advance)
+    y0 = rx.spectrum(frame_start + 2048 + guard - advance)
+    window_shift = rx.first_path(y0, 0) - advance
+    votes = []
+    for det in p1[:3]:
+        out = rx.run_frame(det["start"], window_shift)
+        if out is not None:
+            votes.append(np.real(out[0][1][:160]) < 0)
+    bits = (2 * np.sum(votes, axis=0) > len(votes)).astype(int)
+    words = l1_words(bits)
+    l1 = frame_from_words(words)
+    result["l1"] = l1
+    result["l1_words"] = words
+    result["window_shift"] = window_shift
+
+    frame = Frame(l1["log2n"], l1["guard"], l1["dx"], l1["dy"], l1["p2dx"], l1["np2"],
+                  l1["ldata"], l1["fc"], l1["ext"])
+    bank = l1["wbank"] if wbank is None else wbank
+    rx = Receiver(r, frame, bank, advance)
+
+    # every whole frame, tied to the transmitted frame by its P1 position
+    sig = {}
+    err = {}
+    per_symbol = {}
+    for det in p1:
+        tx_frame = None
+        for number, info in tx_frames.items():
+            if abs(info["start"] - det["tx_start"]) < 64:
+                tx_frame = number
+        if tx_frame is None:
+            continue
+        out = rx.run_frame(det["start"], window_shift)
+        if out is None:
+            continue
+        for sym, (st, cells) in out.items():
+            sent = tx_symbols.get((tx_frame, sym))
+            if sent is None or len(sent[1]) != len(cells):
+                continue
+            e = np.abs(cells - sent[1]) ** 2
+            s = np.abs(sent[1]) ** 2
+            per_symbol[f"{tx_frame}:{sym}"] = [int(st), float(np.sum(s)), float(np.sum(e))]
+            sig[st] = sig.get(st, 0.0) + float(np.sum(s))
+            err[st] = err.get(st, 0.0) + float(np.sum(e))
+        result["frames"][str(tx_frame)] = det["start"]
+    result["mer"] = {str(st): 10 * np.log10(sig[st] / err[st]) for st in sig}
+    result["per_symbol"] = per_symbol
+    return result
+
+
+def main():
+    parser = argparse.ArgumentParser(description="float reference receiver")
+    parser.add_argument("--adc", required=True)
+    parser.add_argument("--tx", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--sro-ppm", type=float, default=0.0)
+    parser.add_argument("--advance-div", type=int, default=16)
+    parser.add_argument("--frontend", nargs=4, type=float, metavar=("DC", "GAIN_DB", "PHASE_DEG", "ADC_W"),
+                        help="invert the testbench's analog errors exactly")
+    args = parser.parse_args()
+    result = run(args.adc, args.tx, args.advance_div, sampling_ppm=args.sro_ppm,
+                 frontend=args.frontend)
+    with open(args.out, "w") as handle:
+        json.dump(result, handle, indent=1)
+    for det in result["p1"]:
+        print(f"model P1 at {det['tx_start']:.1f} int {det['int']} frac {det['frac']:+.3f} "
+              f"S1 {det['s1']} S2 {det['s2']} metric {det['metric']:.3f}")
+    print(f"model FFT {1 << result.get('log2n', 0)} guard {result.get('guard')} "
+          f"offset {result.get('offset_carriers', 0):+.3f} carriers")
+    print(f"model L1 {result.get('l1')}")
+    for st, mer in result["mer"].items():
+        print(f"model MER type {st} {mer:.2f} dB")
+
+
+if __name__ == "__main__":
+    main()

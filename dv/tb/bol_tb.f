@@ -1,0 +1,4 @@
++incdir+dv/tb
+dv/tb/bol_tb_pkg.sv
+dv/tb/bol_tb_sb.sv
+dv/tb/bol_tb.sv

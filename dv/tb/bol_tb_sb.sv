@@ -1,0 +1,260 @@
+// ============================================================================
+// bol_tb_sb.sv : cell scoreboard of the top-level testbench
+// ============================================================================
+`timescale 1ps / 1ps
+
+package bol_tb_sb_pkg;
+
+  import bol_tb_pkg::*;
+
+`include "bol_defs.vh"
+
+  // ==========================================================================
+  // Per-channel, per-port scoreboard
+  // ==========================================================================
+  // Cells of one symbol are gathered, the symbol is matched to the transmitted
+  // one by its tags and, for the first symbol only, by content, and then every
+  // cell is compared. The frame offset found on the first symbol must hold for
+  // the rest of the run.
+  class bol_tb_sb;
+    string     name;
+    int        channel;
+    bol_tb_tx  tx;
+    int        errors;
+    int        max_report;
+    int        frame_offset;
+    bit        have_offset;
+    // symbol being received
+    int        cur_frm;
+    int        cur_sym;
+    int        cur_stype;
+    bit        cur_disc;
+    cplx_t     cur_cells[$];
+    real       cur_csi[$];
+    bit        cur_last[$];
+    int        cur_cidx[$];
+    // next symbol expected in time order
+    bit        have_next;
+    int        next_tx_frame;
+    int        next_sym;
+    // figures
+    real       sum_sig[8];
+    real       sum_err[8];
+    longint    cells[8];
+    int        symbols[8];
+    int        symbols_checked;
+    int        frames_seen[$];
+    int        fd_dump;
+    int        first_tx_frame;
+    real       min_symbol_mer;
+    bol_tb_sb  partner;
+
+    function new(string name_in, int channel_in, bol_tb_tx tx_in);
+      name = name_in;
+      channel = channel_in;
+      tx = tx_in;
+      max_report = 20;
+      min_symbol_mer = 3.0;
+      first_tx_frame = -1;
+    endfunction
+
+    function void fail(string msg);
+      errors++;
+      if (errors <= max_report) $error("%s ch%0d: %s", name, channel, msg);
+    endfunction
+
+    function void beat(bit [47:0] data, bit [39:0] user, bit last);
+      cplx_t c;
+      int    cidx;
+      int    sym;
+      int    stype;
+      int    frm;
+      cidx  = user[OU_CIDX_LSB+:CIDX_W];
+      sym   = user[OU_SYM_LSB+:SYM_W];
+      stype = user[OU_STYPE_LSB+:STYPE_W];
+      frm   = user[OU_FRM_LSB+:FRM_W];
+      c.re  = real'($signed(data[OUT_I_LSB+:16])) / 4096.0;
+      c.im  = real'($signed(data[OUT_Q_LSB+:16])) / 4096.0;
+      if (cur_cells.size() != 0 && (frm != cur_frm || sym != cur_sym || stype != cur_stype)) begin
+        fail($sformatf("symbol f%0d s%0d ended without TLAST after %0d cells", cur_frm,
+                       cur_sym, cur_cells.size()));
+        close_symbol();
+      end
+      if (cur_cells.size() == 0) begin
+        cur_frm   = frm;
+        cur_sym   = sym;
+        cur_stype = stype;
+        cur_disc  = user[OU_DISC_LSB];
+      end
+      cur_cells.push_back(c);
+      cur_csi.push_back(real'(data[OUT_CSI_LSB+:16]) / 16.0);
+      cur_last.push_back(last);
+      cur_cidx.push_back(cidx);
+      if (last) close_symbol();
+    endfunction
+
+    // position of a frame tag in the transmitter's history
+    function int tx_frame_of(int frm);
+      int best;
+      best = -1;
+      foreach (tx.history[i])
+        if ((((tx.history[i].frame - frame_offset) % 256) + 256) % 256 == frm) best = tx.history[i].frame;
+      return best;
+    endfunction
+
+    function real symbol_error(bol_tb_sym rec);
+      real e;
+      int  n;
+      e = 0.0;
+      n = (rec.cells.size() < cur_cells.size()) ? rec.cells.size() : cur_cells.size();
+      for (int i = 0; i < n; i++)
+        e += (cur_cells[i].re - rec.cells[i].re) ** 2 + (cur_cells[i].im - rec.cells[i].im) ** 2;
+      return (n == 0) ? 1.0e9 : e / n;
+    endfunction
+
+    function void close_symbol();
+      bol_tb_sym rec;
+      bol_tb_sym best;
+      real       e;
+      real       best_e;
+      int        f;
+      int        n;
+      if (cur_cells.size() == 0) return;
+
+      // Both ports carry one frame counter, so the offset found on the L1 port
+      // is taken when the cell port has none yet.
+      if (!have_offset && partner != null && partner.have_offset) begin
+        frame_offset = partner.frame_offset;
+        have_offset = 1;
+        $display("%s ch%0d: frame offset %0d taken from the %s port", name, channel, frame_offset,
+                 partner.name);
+      end
+
+      // match the frame
+      if (!have_offset) begin
+        best = null;
+        best_e = 1.0e30;
+        foreach (tx.history[i]) begin
+          rec = tx.history[i];
+          if (rec.symbol == cur_sym && rec.stype == cur_stype &&
+              rec.cells.size() == cur_cells.size()) begin
+            e = symbol_error(rec);
+            if (e < best_e) begin
+              best_e = e;
+              best = rec;
+            end
+          end
+        end
+        if (best == null) begin
+          fail($sformatf("first symbol f%0d s%0d type %0d with %0d cells matches no sent symbol",
+                         cur_frm, cur_sym, cur_stype, cur_cells.size()));
+          clear();
+          return;
+        end
+        frame_offset = best.frame - cur_frm;
+        have_offset = 1;
+        $display("%s ch%0d: frame tag %0d is sent frame %0d", name, channel, cur_frm, best.frame);
+      end
+      f = tx_frame_of(cur_frm);
+      if (first_tx_frame < 0) first_tx_frame = f;
+      rec = (f < 0) ? null : tx.find(f, cur_sym);
+      if (rec == null) begin
+        fail($sformatf("symbol f%0d s%0d matches no sent symbol", cur_frm, cur_sym));
+        clear();
+        return;
+      end
+
+      // order and uniqueness
+      if (have_next && (f != next_tx_frame || cur_sym != next_sym))
+        fail($sformatf("symbol sent f%0d s%0d arrived, sent f%0d s%0d expected", f, cur_sym,
+                       next_tx_frame, next_sym));
+      if (rec.taken != 0) fail($sformatf("sent symbol f%0d s%0d left twice", f, cur_sym));
+      rec.taken++;
+      if (rec.stype != cur_stype)
+        fail($sformatf("symbol f%0d s%0d tagged type %0d, sent type %0d", f, cur_sym,
+                       cur_stype, rec.stype));
+      if (cur_cells.size() != rec.cells.size())
+        fail($sformatf("symbol f%0d s%0d has %0d cells, %0d data cells were sent", f, cur_sym,
+                       cur_cells.size(), rec.cells.size()));
+      foreach (cur_cidx[i]) begin
+        if (cur_cidx[i] != i) begin
+          fail($sformatf("symbol f%0d s%0d cell %0d tagged index %0d", f, cur_sym, i,
+                         cur_cidx[i]));
+          break;
+        end
+      end
+      foreach (cur_last[i])
+        if (cur_last[i] != (i == cur_cells.size() - 1))
+          fail($sformatf("symbol f%0d s%0d TLAST on cell %0d", f, cur_sym, i));
+
+      // Content identity: a symbol whose cells are uncorrelated with the sent
+      // ones has an MER near -3 dB, so anything below the floor is reported.
+      e = symbol_error(rec);
+      if (rec.cells.size() != 0) begin
+        real sym_mer;
+        real p;
+        p = 0.0;
+        foreach (rec.cells[i]) p += rec.cells[i].re ** 2 + rec.cells[i].im ** 2;
+        p = p / rec.cells.size();
+        sym_mer = (e > 0.0) ? 10.0 * $log10(p / e) : 99.0;
+        if (sym_mer < min_symbol_mer)
+          fail($sformatf("symbol f%0d s%0d cells do not follow the sent ones (MER %0.1f dB)", f,
+                         cur_sym, sym_mer));
+      end
+
+      // error figures
+      n = (rec.cells.size() < cur_cells.size()) ? rec.cells.size() : cur_cells.size();
+      for (int i = 0; i < n; i++) begin
+        sum_sig[cur_stype] += rec.cells[i].re ** 2 + rec.cells[i].im ** 2;
+        sum_err[cur_stype] += (cur_cells[i].re - rec.cells[i].re) ** 2 +
+                              (cur_cells[i].im - rec.cells[i].im) ** 2;
+      end
+      cells[cur_stype] += n;
+      symbols[cur_stype]++;
+      symbols_checked++;
+      if (fd_dump != 0) begin
+        $fwrite(fd_dump, "S %0d %0d %0d %0d %0d %0d\n", channel, f, cur_sym, cur_stype,
+                cur_disc, cur_cells.size());
+        foreach (cur_cells[i])
+          $fwrite(fd_dump, "%.6f %.6f %.4f\n", cur_cells[i].re, cur_cells[i].im, cur_csi[i]);
+      end
+      if (frames_seen.size() == 0 || frames_seen[$] != f) frames_seen.push_back(f);
+
+      // next expected symbol
+      have_next = 1;
+      next_tx_frame = f;
+      next_sym = cur_sym + 1;
+      if (next_sym >= rec.nsym || name == "l1" && next_sym >= rec.np2) begin
+        next_tx_frame = f + 1;
+        rec = tx.find(f + 1, 0);
+        next_sym = (name == "l1" || rec == null) ? 0 : rec.np2;
+        if (rec == null) have_next = 0;
+      end
+      clear();
+    endfunction
+
+    // after a reset or a loss of lock the frame tags start again
+    function void resync();
+      if (cur_cells.size() != 0) $display("%s ch%0d: partial symbol of %0d cells dropped at resync",
+                                           name, channel, cur_cells.size());
+      clear();
+      have_offset = 0;
+      have_next = 0;
+      first_tx_frame = -1;
+      frames_seen.delete();
+    endfunction
+
+    function void clear();
+      cur_cells.delete();
+      cur_csi.delete();
+      cur_last.delete();
+      cur_cidx.delete();
+    endfunction
+
+    function real mer_db(int stype);
+      if (sum_err[stype] <= 0.0) return 99.0;
+      return 10.0 * $log10(sum_sig[stype] / sum_err[stype]);
+    endfunction
+  endclass
+
+endpackage
