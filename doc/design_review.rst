@@ -38,7 +38,7 @@ The findings are listed below.
      - Frame timing is a flywheel at lock. A P1 that fails to decode or is
        missed releases the held window with the current configuration at gate
        close and counts as a miss. Only a decoded FEF P1 cancels windows.
-     - ``gi_flywheel`` (unit); top-level test not written yet
+     - ``gi_win``, ``gi_win_p1`` (unit); no top-level test with a corrupted or absent P1 yet
    * - R2
      - PP7 to PP4 at a frame start with the non-causal filter. Symbols of the
        old frame still in the data delay are classified with the new pattern.
@@ -46,7 +46,7 @@ The findings are listed below.
      - Two active configuration banks. Every job carries its bank index, every
        unit reads the bank its symbol names, and a bank is freed when its last
        frame has left ``bol_cell``.
-     - ``csr_banks`` (unit); top-level pattern change not written yet
+     - ``csr_regs``, ``formal_csr_banks``, ``t2_pp_change_1k``, ``t2_fc_change_1k`` (the last fails, see the known issues)
    * - R3
      - Offset of 20.5 P1 spacings at 0 dB. Part A is transformed with its
        fractional offset, every P1 carrier splits over two bins and half the
@@ -54,7 +54,7 @@ The findings are listed below.
      - high
      - The P1 job loads part A through a rotator that removes the measured
        fractional offset.
-     - ``p1_*`` detection tests with fractional parts near plus or minus 0.5
+     - ``p1_awgn`` (fractional parts near plus or minus 0.5 and the range edges)
    * - R4
      - Locked at +50 spacings, the signal is lost and returns at -40. The
        derotator keeps the old correction and part A appears at -90, outside
@@ -62,14 +62,14 @@ The findings are listed below.
      - high
      - Loss of lock restarts from step 1, which returns the derotator, Farrow
        and loop integrators to nominal. Measured offsets are added to nominal.
-     - ``ctl_reacq`` (unit); top-level signal-loss test not written yet
+     - ``ctl_sequence`` (unit); no top-level signal-loss test yet
    * - R5
      - A CW tone at signal power on an unused P1 carrier outweighs the carrier
        pattern in the integer search.
      - high
      - Each bin's power is limited to a programmable multiple of the mean bin
        power before the integer search and S1/S2.
-     - ``p1_cw_*`` (unit)
+     - ``p1_cw_dc``, ``p1_cw_used``, ``p1_cw_unused`` (unit)
    * - R6
      - One channel at 32K and one at 1K. A 32K job runs 102,000 cycles without
        preemption, so the 1K symbols finish several symbol times late.
@@ -77,7 +77,7 @@ The findings are listed below.
      - A small bank set serves jobs of 4K or less between passes of a large
        job. Earliest-deadline-first scheduling with a deadline one symbol
        after the window closes.
-     - ``fft_sched_*`` (unit)
+     - ``fft_sched_4x32k``, ``fft_sched_32k_3x1k``, ``fft_sched_32k_3x1k``, ``fft_sched_mixed`` (unit)
    * - R7
      - 2K, a 20-sample pre-echo appears. CIRs of three symbols windowed
        before the move each request the same shift, and the window moves 80
@@ -85,7 +85,7 @@ The findings are listed below.
      - high
      - Window requests are absolute, computed from the tagged window offset of
        the CIR's own symbol, and ``bol_gi`` sets the offset rather than adding.
-     - ``gi_window_offset`` (unit); the CIR path is not built yet
+     - ``gi_win`` (offset set, not added), ``trk_win_1k``, ``trk_win_32k`` (unit); no top-level pre-echo test yet
    * - R8
      - 50 ppm at 32K turns the edge carriers by 5 rad between symbols. The
        symbol-differential CPE comes out pi off and the sampling loop runs
@@ -94,7 +94,7 @@ The findings are listed below.
      - The sampling offset comes from the phase difference of CP products a
        bounded number of carriers apart, and the CPE is summed after that
        slope is removed.
-     - ``trk_sco_*`` (unit); top-level 50 ppm target not run yet
+     - ``trk_est_32k_50ppm``, ``trk_est_32k_m50ppm`` (unit); the top-level 50 ppm target is not run yet
    * - R9
      - 32K, Dy = 4, a frame without a closing symbol. The last three data
        symbols never get later pilots, never start, and the ring overruns every
@@ -103,7 +103,7 @@ The findings are listed below.
      - At the frame end the waiting symbols are released with the closing
        symbol's estimate, or their latest observation. A third pilot bank
        holds P2 and closing pilots.
-     - ``chest_frame_end`` (unit)
+     - ``chest_pattern_dx3_dy4_fc``, ``chest_pattern_dx6_dy2_nofc`` (unit, consecutive frames with and without a closing symbol)
    * - R10
      - Three data-delay slots, as the requirements state, deadlock at Dy = 4.
      - medium
@@ -116,7 +116,7 @@ The findings are listed below.
      - medium
      - Folded into the general rule of R12: a data job starts only when its
        unload overwrites nothing that a waiting symbol or CIR job needs.
-     - not built yet (the CIR path is later work)
+     - ``chest_stall_dy2`` covers the general rule; no test of a CIR job delayed behind another channel's 32K job yet
 
 3 Second Review
 ===============
@@ -151,7 +151,7 @@ specification before the units were built.
      - On a dropped job or a restart the waiting symbols are first released as
        at a frame end, holding their latest observations. The history restarts
        after they have left.
-     - ``chest_drop`` (unit)
+     - ``chest_drop``, ``chest_restart`` (unit)
    * - R14
      - Firmware writes a new pilot pattern, the frame start comes before its
        next write, and a half-written configuration is loaded.
@@ -159,7 +159,7 @@ specification before the units were built.
      - A commit register. The pending copy loads as one set only once
        committed, and writes to it while a commit is outstanding are refused
        with ``pslverr``.
-     - ``csr_commit`` (unit)
+     - ``csr_regs``, ``formal_csr_banks`` (unit)
    * - R15
      - A missed P1 before a FEF demodulates the FEF as a T2 frame, and the
        flywheel then rejects the true T2 P1.
@@ -167,7 +167,7 @@ specification before the units were built.
      - The frame configuration holds the FEF length and interval, and the
        flywheel schedules T2 frames and FEF parts. A missed P1 cancels windows
        in a FEF slot and releases them in a T2 slot.
-     - ``gi_fef_slot`` (unit)
+     - ``gi_win`` (missed P1 in a T2 slot and in a FEF slot, unit)
    * - R16
      - NCH = 4, one channel at 32K, three at 1K. The three 1K windows close as
        the 32K unload of 27,841 cycles starts, and the last 1K job misses its
@@ -176,11 +176,11 @@ specification before the units were built.
      - A job of 4K or less also interrupts a larger job's load and unload at
        1,024-word boundaries. The worst case is recomputed in the architecture
        (about 21,400 cycles against 34,400).
-     - ``fft_sched_mixed`` (unit)
+     - ``fft_sched_32k_3x1k``, ``fft_sched_mixed`` (unit)
    * - R17
      - The error table restarted from step 2, which keeps the old derotator
        setting, so a signal returning 50 kHz away is acquired 100 kHz off.
      - high
      - Loss of lock restarts from step 1 everywhere in the specification, and
        P1 events seen before step 1 has settled are discarded.
-     - ``ctl_reacq`` (unit)
+     - ``ctl_sequence`` (unit)
