@@ -184,3 +184,53 @@ specification before the units were built.
      - Loss of lock restarts from step 1 everywhere in the specification, and
        P1 events seen before step 1 has settled are discarded.
      - ``ctl_sequence`` (unit)
+
+4 Findings in the RTL
+=====================
+
+The RTL was read against the specification by a reviewer who had not written
+it, and the scheduler was model-checked. The faults found, all fixed, are
+listed below with the test that now covers each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 34 20
+
+   * - Id
+     - Failing case
+     - Fix
+     - Covered by
+   * - F1
+     - At lock every on-time P1 was reported as a miss, because the gate closed
+       before the P1 decision (about 6,650 samples after the P1 start) arrived.
+     - The gate deadline covers the worst decision latency (10,240 samples),
+       and the held window uses the P1 position.
+     - ``gi_win_p1``
+   * - F2
+     - The full configuration loaded at once in the middle of a frame, and lock
+       rose with no frame start.
+     - ``ctl_acq`` is low while the channel waits for L1, so the load and lock
+       follow a frame start.
+     - ``ctl_sequence``
+   * - F3
+     - The resampler stream forked to two consumers that each took a held beat
+       on their own ready, so one sample could be taken several times.
+     - Each consumer sees the beat as valid only while the other is ready.
+     - ``make lint``, ``make elab``; no directed test yet
+   * - F4
+     - The scheduler offered a slot a stale entry, so a large job could be
+       launched into the small memory set after a flush and a new request.
+     - Offers are checked against their entry in every cycle.
+     - ``formal_fft_sched_slot_class``, ``formal_fft_sched_wait``
+   * - F5
+     - Real Wiener coefficients were applied to a channel placed ``CTL_WADV``
+       samples into the window, which limited data MER on a clean channel.
+     - Pilot columns are turned to centre the channel before the
+       interpolation and the estimate is turned back.
+     - ``chest_centre``, ``chest_centre_dx3``
+   * - F6
+     - Impulse responses of acquisition data symbols moved the window by more
+       than a thousand samples before lock.
+     - No impulse response is taken from data symbols of an acquisition
+       configuration.
+     - ``t2_awgn_1k``
