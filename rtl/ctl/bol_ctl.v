@@ -343,7 +343,11 @@ module bol_ctl #(
       ctl_p1_en      <= !dvbt && ((state_q == S_P1_SEARCH) || after_p1);
       ctl_gi_en      <= (state_q == S_GI);
       ctl_win_en     <= win_state;
-      ctl_cp_en      <= win_state;
+      // The integer correction is made once, before the loops close. Later
+      // windows can straddle a P1 during acquisition and would steer it
+      // wrong, and loss of the CP correlation is caught by the collapse
+      // detector instead.
+      ctl_cp_en      <= (state_q == S_WINDOWS);
       ctl_trk_en     <= (state_q == S_TRACK) || (state_q == S_WAIT_L1) || (state_q == S_LOCK);
       ctl_trk_freeze <= fef_q && after_p1;
       ctl_out_en     <= (state_q == S_LOCK);
