@@ -374,7 +374,9 @@ cell is lost before the ring overruns.
    FFT size from S1/S2.
 5. Windows start. ``bol_trk`` runs the CP integer check and corrects any
    residual integer offset through ``trk_frq``, then closes the FLL and
-   sampling loops. The sampling offset is measured from the phase difference
+   sampling loops. ``ctl_cp_en`` is high in this step only, because later
+   acquisition windows can straddle the next P1 and would give a false
+   integer offset. The sampling offset is measured from the phase difference
    of CP products ``CTL_CPDIST`` carriers apart, and the CPE is summed after
    that slope is removed. Firmware sets ``CTL_CPDIST`` to 255 at every FFT
    size. At 50 ppm the phase difference it measures then stays near 0.1 rad at
