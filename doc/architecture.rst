@@ -91,30 +91,30 @@ allows.
 
 The units and their main RAMs are listed below.
 
-=================  ==========  =============================================  ===========================
-Unit               Instances   Function                                       Main RAMs
-=================  ==========  =============================================  ===========================
-``bol_adc``        channel     async FIFO, DC removal, blind IQ correction,   FIFO
+=================  ==========  ==============================================  ===========================
+Unit               Instances   Function                                        Main RAMs
+=================  ==========  ==============================================  ===========================
+``bol_adc``        channel     async FIFO, DC removal, blind IQ correction,    FIFO
                                AGC with tuner gain word, half-band 48 to 24
-``bol_rsmp``       channel     CORDIC derotator, channel filter, cubic        none
+``bol_rsmp``       channel     CORDIC derotator, channel filter, cubic         none
                                Farrow, 48-bit phase accumulators
-``bol_p1``         channel     C-A-B correlators, SFN-aware peak, P1 job,     delay lines, bin RAM
+``bol_p1``         channel     C-A-B correlators, SFN-aware peak, P1 job,      delay lines, bin RAM
                                integer search, S1/S2, FEF recognition
-``bol_gi``         channel     guard-interval metric, sample ring, frame      sample ring
+``bol_gi``         channel     guard-interval metric, sample ring, frame       sample ring
                                flywheel, symbol windows, data jobs
-``bol_fft``        shared      radix-2^2 engine, block floating point,        four bank pairs, small set
+``bol_fft``        shared      radix-2^2 engine, block floating point,         four bank pairs, small set
                                EDF scheduler, load and unload
-``bol_trk``        channel     CP integer check, CPE, FLL, sampling offset,   previous CP values
+``bol_trk``        channel     CP integer check, CPE, FLL, sampling offset,    previous CP values
                                window placement
-``bol_chest``      channel     reference sequence, pilots, time filter,       pilot memory, data delay
+``bol_chest``      channel     reference sequence, pilots, time filter,        pilot memory, data delay
                                Wiener interpolation, delay spread, CIR source
-``bol_eq``         channel     Newton-Raphson reciprocal, Alamouti, noise     MER accumulators
+``bol_eq``         channel     Newton-Raphson reciprocal, Alamouti, noise      MER accumulators
                                variance, CSI, MER
-``bol_cell``       channel     carrier classifier, maps, tags, L1 routing     none
-``bol_cell_mux``   shared      cell-by-cell channel interleave, two ports     none
-``bol_ctl``        channel     acquisition and lock state machine             none
-``bol_csr``        shared      APB4, registers, banks, tables, interrupts     capture RAMs
-=================  ==========  =============================================  ===========================
+``bol_cell``       channel     carrier classifier, maps, tags, L1 routing      none
+``bol_cell_mux``   shared      cell-by-cell channel interleave, two ports      none
+``bol_ctl``        channel     acquisition and lock state machine              none
+``bol_csr``        shared      APB4, registers, banks, tables, interrupts      capture RAMs
+=================  ==========  ==============================================  ===========================
 
 The carrier classifier ``bol_cell_class`` belongs to ``bol_cell`` and is
 instantiated in ``bol_chest`` and ``bol_cell``, so both agree by construction.

@@ -15,23 +15,23 @@ and the half-band has unity gain at DC.
 
 The ports are listed below.
 
-===================  =====  =========  ==============================================
-Port                 Dir    Width      Description
-===================  =====  =========  ==============================================
-``adc_clk``          in     1          ADC clock, 48 MHz
-``adc_rst_n``        in     1          ADC domain reset, asynchronous, active low
-``adc_i``, ``adc_q`` in     ADC_W      two's complement ADC samples, ``adc_clk``
-``clk``, ``rst_n``   in     1          core clock and synchronized core reset
-``ctl_vec``          in     1024       control vector (DC, IQ and AGC fields)
-``ctl_restart``      in     1          returns DC, IQ and AGC loops to nominal
-``ctl_agc_fast``     in     1          AGC uses ``CTL_AGC_FAST`` while high
-``ctl_fe_freeze``    in     1          holds every loop
-``adc_out_*``        out    16         24 MS/s stream, valid/ready
-``tuner_gain``       out    10         tuner gain word, 1/16 dB per LSB
-``adc_sig_present``  out    1          samples are arriving
-``adc_ev_ovf``       out    1          one pulse per sample lost to FIFO overflow
-``adc_stat``         out    64         status word, section 5
-===================  =====  =========  ==============================================
+====================  =====  =========  ==============================================
+Port                  Dir    Width      Description
+====================  =====  =========  ==============================================
+``adc_clk``           in     1          ADC clock, 48 MHz
+``adc_rst_n``         in     1          ADC domain reset, asynchronous, active low
+``adc_i``, ``adc_q``  in     ADC_W      two's complement ADC samples, ``adc_clk``
+``clk``, ``rst_n``    in     1          core clock and synchronized core reset
+``ctl_vec``           in     1024       control vector (DC, IQ and AGC fields)
+``ctl_restart``       in     1          returns DC, IQ and AGC loops to nominal
+``ctl_agc_fast``      in     1          AGC uses ``CTL_AGC_FAST`` while high
+``ctl_fe_freeze``     in     1          holds every loop
+``adc_out_*``         out    16         24 MS/s stream, valid/ready
+``tuner_gain``        out    10         tuner gain word, 1/16 dB per LSB
+``adc_sig_present``   out    1          samples are arriving
+``adc_ev_ovf``        out    1          one pulse per sample lost to FIFO overflow
+``adc_stat``          out    64         status word, section 5
+====================  =====  =========  ==============================================
 
 2 Algorithm and Pipeline
 ========================
@@ -139,7 +139,7 @@ adc_fifo     counter stream at ADC/core ratios 48/400, 40/400, 62/400 and       
              overflow; every popped sample follows the previous one, a gap
              equals the overflows counted, the first sample after a reset is
              newer than the release, presence follows a long ADC reset
-adc_hb       tone response against the float design, stopband rejection,        deviation 0.0007 dB,
+adc_hb       tone response against the float design, stopband rejection,         deviation 0.0007 dB,
              error against the float half-band on band-limited noise             82.8 dB, 83.8 dB
 adc_loops    tuner model with 2 us delay and 1 us settling, start 15 dB low      see below
              and 10 dB high, 0.05 gain and 0.05 rad phase imbalance, DC of

@@ -1,6 +1,6 @@
-==================================
+===================================
 bol_cell Cell Mapper and Output Mux
-==================================
+===================================
 
 1 Function
 ==========
@@ -120,24 +120,24 @@ The expected cells come from ``gen_cell.py``, which classifies every carrier
 from the project's table set with the pattern rules written independently of
 the classifier. The tests are listed below.
 
-==============  =============================================================  ======================
-Test            Content                                                        Result
-==============  =============================================================  ======================
-``cell_t2``     1K T2, two banks with different pilot patterns, P2, data and   15,354 beats, 7,759
-                closing symbols, reserved tones, ``ctl_out_en`` low for some   cells, 3,868 L1 cells,
-                symbols, a frame ended by the next frame, random input gaps    4 frame ends, exact
-                and output backpressure, reset in mid-traffic with the stream
-                starting in the first cycle after it, carrier flag table
-                written and read back
-``cell_dvbt``   2K DVB-T with TPS cells to the L1 port, MISO flag, same        23,870 beats, 18,142
-                pacing                                                         cells, 218 L1 cells,
-                                                                               3 frame ends, exact
-``cell_t2_vl``  ``cell_t2`` under Verilator (seed 3)                           exact
-``cell_mux``    three channels, runs of cells for either port, random valid    longest wait 2 cells
-                and ready, each port stalled alone, reset in mid-traffic,      (bound 2), order and
-                order, ``TID``, ``TLAST`` and round-robin bound per port       tags exact
-``cell_mux_vl`` ``cell_mux`` under Verilator (seed 2)                          longest wait 2 cells
-==============  =============================================================  ======================
+===============  =============================================================  ======================
+Test             Content                                                        Result
+===============  =============================================================  ======================
+``cell_t2``      1K T2, two banks with different pilot patterns, P2, data and   15,354 beats, 7,759
+                 closing symbols, reserved tones, ``ctl_out_en`` low for some   cells, 3,868 L1 cells,
+                 symbols, a frame ended by the next frame, random input gaps    4 frame ends, exact
+                 and output backpressure, reset in mid-traffic with the stream
+                 starting in the first cycle after it, carrier flag table
+                 written and read back
+``cell_dvbt``    2K DVB-T with TPS cells to the L1 port, MISO flag, same        23,870 beats, 18,142
+                 pacing                                                         cells, 218 L1 cells,
+                                                                                3 frame ends, exact
+``cell_t2_vl``   ``cell_t2`` under Verilator (seed 3)                           exact
+``cell_mux``     three channels, runs of cells for either port, random valid    longest wait 2 cells
+                 and ready, each port stalled alone, reset in mid-traffic,      (bound 2), order and
+                 order, ``TID``, ``TLAST`` and round-robin bound per port       tags exact
+``cell_mux_vl``  ``cell_mux`` under Verilator (seed 2)                          longest wait 2 cells
+===============  =============================================================  ======================
 
 Not covered: ``bol_cell`` behind ``bol_cell_mux`` in one testbench, a restart
 in the middle of a symbol, and line and branch coverage figures, which have

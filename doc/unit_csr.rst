@@ -22,31 +22,48 @@ registers, table bus, interrupt output) and one ``bol_csr_chan`` per channel
 The ports are listed below. Vectors over channels place channel c at
 ``[c*W +: W]``.
 
-===========================  ======  ===================  ==========================================
-Port                         Dir     Width                Meaning
-===========================  ======  ===================  ==========================================
-``psel`` ... ``pprot``       in      APB4                 slave inputs, ``paddr`` 24 bits
-``prdata``, ``pready``,      out     32, 1, 1             registered response
-``pslverr``
-``csr_cfg``                  out     NCH x 2 x 384        bank 0 then bank 1 of each channel
-``csr_cfg_cur``              out     NCH                  current bank
-``csr_ctl``                  out     NCH x 1,024          control vector
-``csr_restart``              out     NCH                  one-cycle pulse from ``C_CTRL[1]``
-``csr_cfg_loaded``           out     NCH                  one-cycle pulse after a bank load
-``gi_frame_start``           in      NCH                  frame start pulse
-``ctl_acq``                  in      NCH                  channel in acquisition
-``cell_frame_done``,         in      NCH, NCH             frame has left the cell mapper, its bank
-``cell_frame_done_bank``
-``tbl_req``                  out     NCH                  table request per channel
-``tbl_we`` ... ``tbl_wdata`` out     1, 4, 15, 32         table request fields, shared
-``tbl_ack``, ``tbl_rdata``   in      NCH, NCH x 32        acknowledge and read data
-``ch_ev``                    in      NCH x 16             event pulses
-``ch_stat``                  in      NCH x 8 x 64         unit status words
-``fft_ev_deadline``,         in      1, 2                 FFT deadline event and its channel
-``fft_ev_ch``
-``fft_stat``                 in      64                   FFT status
-``irq``                      out     1                    level interrupt
-===========================  ======  ===================  ==========================================
++------------------------------+--------+---------------------+--------------------------------------------+
+| Port                         | Dir    | Width               | Meaning                                    |
++==============================+========+=====================+============================================+
+| ``psel`` ... ``pprot``       | in     | APB4                | slave inputs, ``paddr`` 24 bits            |
++------------------------------+--------+---------------------+--------------------------------------------+
+| ``prdata``, ``pready``,      | out    | 32, 1, 1            | registered response                        |
+| ``pslverr``                  |        |                     |                                            |
++------------------------------+--------+---------------------+--------------------------------------------+
+| ``csr_cfg``                  | out    | NCH x 2 x 384       | bank 0 then bank 1 of each channel         |
++------------------------------+--------+---------------------+--------------------------------------------+
+| ``csr_cfg_cur``              | out    | NCH                 | current bank                               |
++------------------------------+--------+---------------------+--------------------------------------------+
+| ``csr_ctl``                  | out    | NCH x 1,024         | control vector                             |
++------------------------------+--------+---------------------+--------------------------------------------+
+| ``csr_restart``              | out    | NCH                 | one-cycle pulse from ``C_CTRL[1]``         |
++------------------------------+--------+---------------------+--------------------------------------------+
+| ``csr_cfg_loaded``           | out    | NCH                 | one-cycle pulse after a bank load          |
++------------------------------+--------+---------------------+--------------------------------------------+
+| ``gi_frame_start``           | in     | NCH                 | frame start pulse                          |
++------------------------------+--------+---------------------+--------------------------------------------+
+| ``ctl_acq``                  | in     | NCH                 | channel in acquisition                     |
++------------------------------+--------+---------------------+--------------------------------------------+
+| ``cell_frame_done``,         | in     | NCH, NCH            | frame has left the cell mapper, its bank   |
+| ``cell_frame_done_bank``     |        |                     |                                            |
++------------------------------+--------+---------------------+--------------------------------------------+
+| ``tbl_req``                  | out    | NCH                 | table request per channel                  |
++------------------------------+--------+---------------------+--------------------------------------------+
+| ``tbl_we`` ... ``tbl_wdata`` | out    | 1, 4, 15, 32        | table request fields, shared               |
++------------------------------+--------+---------------------+--------------------------------------------+
+| ``tbl_ack``, ``tbl_rdata``   | in     | NCH, NCH x 32       | acknowledge and read data                  |
++------------------------------+--------+---------------------+--------------------------------------------+
+| ``ch_ev``                    | in     | NCH x 16            | event pulses                               |
++------------------------------+--------+---------------------+--------------------------------------------+
+| ``ch_stat``                  | in     | NCH x 8 x 64        | unit status words                          |
++------------------------------+--------+---------------------+--------------------------------------------+
+| ``fft_ev_deadline``,         | in     | 1, 2                | FFT deadline event and its channel         |
+| ``fft_ev_ch``                |        |                     |                                            |
++------------------------------+--------+---------------------+--------------------------------------------+
+| ``fft_stat``                 | in     | 64                  | FFT status                                 |
++------------------------------+--------+---------------------+--------------------------------------------+
+| ``irq``                      | out    | 1                   | level interrupt                            |
++------------------------------+--------+---------------------+--------------------------------------------+
 
 3 Operation
 ===========
@@ -125,26 +142,26 @@ The tests are listed below. All run the same testbench ``tb_csr.sv``, whose
 expected register masks are built from the field definitions of the include
 file and whose table owners are models with programmable acknowledge delay.
 
-=================  ==========================================================  ====================
-Test               Content                                                     Result
-=================  ==========================================================  ====================
-``csr_regs``       reset value of every register, access type and byte         2,219 checks,
-                   strobes of every register, control vector mirror, restart   0 errors
-                   pulse, every ``pslverr`` case, bank load at a frame start,
-                   write in the load cycle, no free bank, release, load at
-                   once in acquisition, table reads and writes with random
-                   owner delay, broadcast, acknowledge in the last allowed
-                   cycle and one cycle later, silent owner, running-channel
-                   rules, interrupts, event counters with saturation, core
-                   reset during a table wait with an access in the first
-                   cycle after it
-``csr_regs_vl``    the same under Verilator (seed 2)                           2,219 checks,
-                                                                               0 errors
-``csr_regs_rinit`` the same from a random initial state of ``bol_csr``         2,219 checks,
-                                                                               0 errors
-``csr_header``     ``sw/bol_regs.h`` against ``bol_regs.vh`` and the table,    191 names,
-                   event and field names of ``bol_defs.vh``                    0 mismatches
-=================  ==========================================================  ====================
+==================  ==========================================================  ====================
+Test                Content                                                     Result
+==================  ==========================================================  ====================
+``csr_regs``        reset value of every register, access type and byte         2,219 checks,
+                    strobes of every register, control vector mirror, restart   0 errors
+                    pulse, every ``pslverr`` case, bank load at a frame start,
+                    write in the load cycle, no free bank, release, load at
+                    once in acquisition, table reads and writes with random
+                    owner delay, broadcast, acknowledge in the last allowed
+                    cycle and one cycle later, silent owner, running-channel
+                    rules, interrupts, event counters with saturation, core
+                    reset during a table wait with an access in the first
+                    cycle after it
+``csr_regs_vl``     the same under Verilator (seed 2)                           2,219 checks,
+                                                                                0 errors
+``csr_regs_rinit``  the same from a random initial state of ``bol_csr``         2,219 checks,
+                                                                                0 errors
+``csr_header``      ``sw/bol_regs.h`` against ``bol_regs.vh`` and the table,    191 names,
+                    event and field names of ``bol_defs.vh``                    0 mismatches
+==================  ==========================================================  ====================
 
 The following are not covered: ``NCH`` other than 2 in simulation (lint only
 at 1 and 4), ``MAX_FFT_LOG2`` other than 15 in simulation, and line and branch

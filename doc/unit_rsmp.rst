@@ -13,21 +13,21 @@ interpolator. Each output sample carries a free-running 32-bit index
 
 The ports are listed below.
 
-==================  =====  ======  ============================================
-Port                Dir    Width   Description
-==================  =====  ======  ============================================
-``ctl_vec``         in     1024    control vector (``CTL_NOMF``, ``CTL_NOMT``)
-``ctl_restart``     in     1       clears the carrier phase and the timing
-                                   accumulator
-``ctl_frq_off``     in     48      frequency offset from acquisition
-``trk_frq``         in     32      signed loop correction, carrier
-``trk_tim``         in     32      signed loop correction, timing
-``tbl_*``           in/out         table bus, ``TBL_CHFILT`` only
-``in_*``            in     16      24 MS/s stream, valid/ready
-``rsmp_*``          out    12      elementary-rate stream, valid/ready
-``rsmp_sidx``       out    32      absolute index of the output sample
-``rsmp_stat``       out    64      status word, section 5
-==================  =====  ======  ============================================
+==================  ======  ======  ============================================
+Port                Dir     Width   Description
+==================  ======  ======  ============================================
+``ctl_vec``         in      1024    control vector (``CTL_NOMF``, ``CTL_NOMT``)
+``ctl_restart``     in      1       clears the carrier phase and the timing
+                                    accumulator
+``ctl_frq_off``     in      48      frequency offset from acquisition
+``trk_frq``         in      32      signed loop correction, carrier
+``trk_tim``         in      32      signed loop correction, timing
+``tbl_*``           in/out          table bus, ``TBL_CHFILT`` only
+``in_*``            in      16      24 MS/s stream, valid/ready
+``rsmp_*``          out     12      elementary-rate stream, valid/ready
+``rsmp_sidx``       out     32      absolute index of the output sample
+``rsmp_stat``       out     64      status word, section 5
+==================  ======  ======  ============================================
 
 2 Algorithm and Pipeline
 ========================
