@@ -17,6 +17,13 @@ LINT_VERILATOR = verilator --lint-only -Wall -Irtl/include --top-module bol_demo
 LINT_SLANG     = slang -q -Irtl/include --top bol_demod $(foreach g,$(1),-G $(g)) \
                  -f rtl/bol_demod.f $(MACRO_MODELS)
 
+TOOLS_NEEDED := verilator slang gatesyn poppy yosys sby yices-smt2 bitwuzla
+
+tool-check:
+	@missing=0; for tool in $(TOOLS_NEEDED); do \
+	  command -v $$tool >/dev/null || { echo "required tool $$tool is not installed"; missing=1; }; \
+	done; exit $$missing
+
 tool-versions:
 	@gatesyn --version | head -1
 	@poppy --version | head -1
