@@ -118,7 +118,7 @@ Test                 Checks
 rsmp_chain           band-limited noise with a 150 kHz offset, table load and read
                      back, foreign table id, ``trk_frq`` and ``trk_tim`` changes in
                      traffic; every output against the float chain with exact
-                     accumulators; Poppy and Verilator
+                     accumulators; the default simulator and Verilator
 rsmp_backpressure    the same at 70 % output ready, rate assertion off
 rsmp_derot           CW through the derotator, SNR, SFDR, frequency error
 rsmp_restart         ``ctl_restart`` in traffic, ``rsmp_sidx`` continues by one
