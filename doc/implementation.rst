@@ -279,10 +279,13 @@ bol_rsmp   29,463    34 ps      69 ps     913 ps     26 ps     0         0      
 bol_cell   10,043    612 ps     67 ps     1,187 ps   17 ps     0         0      yes
 bol_eq     49,857    205 ps     40 ps     774 ps     9 ps      0         0      yes
 bol_gi     52,389    42 ps      36 ps     517 ps     12 ps     0         0      yes
-bol_fft    57,450    89 ps      45 ps     770 ps     14 ps     0         0      yes
+bol_fft    54,834    398 ps     45 ps     734 ps     13 ps     0         0      yes
+bol_p1     60,321    157 ps     38 ps     894 ps     14 ps     0         0      yes
+bol_trk    82,120    127 ps     40 ps     964 ps     9 ps      0         0      yes
+bol_chest  307,395   -56 ps     30 ps     914 ps     3 ps      0         0      no answer
 =========  ========  =========  ========  =========  ========  ========  =====  ==========
 
-Every unit in the table passes. In the first four the worst ends at the slow
+Every unit in the table passes except ``bol_chest``. In the first four the worst ends at the slow
 corner are among those of section 4.3 (``mul_part_q``,
 ``u_corr.gain_acc_q``, ``u_chan.evcnt_q`` and ``freq_word_q``). Paths from
 ports gain the clock tree's latency at the capturing register, and repair
@@ -299,14 +302,49 @@ layout, made before a change to ``bol_gi_win.v``, met by only 4 ps, on
 the path from ``ctl_vec[491]`` to ``u_metric.len_q[7][10]`` (45 cells,
 ``bol_gi_metric.v`` line 665). Both paths start at a control field.
 
-``bol_fft`` meets the clock by 89 ps, on the path from
-``dat_job_tag[110]`` to ``u_sched.q_deadline[1][24]``. An earlier layout,
-made before a change to ``bol_fft_sched.v``, missed setup at the slow
-corner by 6 ps on the same path (45 cells, a ripple of 24 full adders).
-The deadline is formed as ``now`` plus the budget field of the incoming
-job tag in one cycle (``bol_fft_sched.v`` lines 285 to 286). Registering
-the tag before the sum, or keeping ``now`` plus each budget ready a cycle
-ahead, removes the path.
+``bol_fft`` meets the clock by 398 ps, on the path to
+``u_core.u_bfly.g_mul[3].u_cmul.im_s2[35]`` in the complex multiply. Two
+earlier layouts formed each deadline as ``now`` plus the budget field of
+the incoming job tag in the accept cycle, so a ripple of 24 full adders
+started at the tag port. One missed setup at the slow corner by 6 ps on
+the path from ``dat_job_tag[110]`` to ``u_sched.q_deadline[1][24]`` (45
+cells), and the next met it by 89 ps. Each queue entry now stores its
+accept cycle, and the deadline is summed from that register and the budget
+of the stored tag (``bol_fft_sched.v`` lines 162 to 163 and 306), so no
+adder starts at a port. The launches, offers and status are unchanged: the
+unit and scheduler tests pass with the same figures, and a k-induction
+proof at ``NCH`` = 2 showed the outputs of the two versions equal. The
+scheduler's worst register input now keeps 612 ps, on ``sr_deadline``.
+
+``bol_p1`` meets the clock by 157 ps, on the path from ``ctl_vec[385]``
+to ``u_dec.qual_part1[32]`` (41 cells, the product of ``CTL_P1Q`` and the
+best S1 metric, ``bol_p1_dec.v`` line 544). The paths to ``qual_rhs1``,
+``qual_rhs2`` and ``lim_value``, the worst before repair, keep 162 ps or
+more. ``bol_trk`` meets the clock by 127 ps, on the path from
+``ctl_trk_freeze`` to ``u_loop.int_f_q[46]`` (46 cells, a ripple of 19 full
+adders after the operand select, ``bol_trk_loop.v`` lines 519 and 551).
+Both worst paths start at a control field, and neither unit needed a change
+to its RTL.
+
+``bol_chest`` does not pass. Its first layout missed setup at the slow
+corner by 0.4 ps, on the path from ``cfg_banks[458]`` to
+``u_ctrl.eq_high[0]`` (the look-ahead limit of the unload control), and
+hold at the fast corner by 0.7 ps, on the path from ``tbl_addr[7]`` to the
+address of the flag RAM in ``u_unload.u_class``. The control now takes a
+registered copy of ``cfg_banks`` (``bol_chest_ctrl.v`` lines 141 to 147),
+and the chest unit tests pass with it. The second layout, given in the
+table, meets hold at both corners but misses setup at the slow corner by
+56 ps, on the path from ``cfg_banks[454]`` to ``u_col.mode_a[1]`` (56
+cells). Other ends that start at ``cfg_banks`` miss by up to 50 ps
+(``u_unload.sp_phase_q``, ``u_cir.cfg_q``) or by 35 ps
+(``u_ctrl.meta_p2``). On these paths the clock tree of the unit, about
+400 ps deep, makes repair insert hold buffers after the input delay of
+50 ps, and the buffers then take up to 400 ps of the setup budget. A copy
+of ``cfg_banks`` registered once at the unit's input, in ``bol_chest.v``,
+for the column, unload, CIR and control blocks alike, removes all of these
+paths. The equivalence check of the second layout was stopped before it
+answered and counts as failed. That change, a third layout and its
+equivalence check are open.
 
 The equivalence checks of the two earlier layouts do not count: that of
 ``bol_fft`` found a difference in ``u_sched``, and that of ``bol_gi`` gave
@@ -321,8 +359,8 @@ equivalent.
 
 The steps below were not run, and their requirements are open.
 
-- Layout of ``bol_p1``, ``bol_trk`` and ``bol_chest``, so ``make pnr`` has
-  not passed as a whole.
+- A passing layout of ``bol_chest`` (section 4.4), so ``make pnr`` has not
+  passed as a whole.
 - A rerun of the unit syntheses on the RTL as it stands now.
 - The top-level test on the synthesized netlist, and the check that every
   control output is known after reset from unknown start values. The

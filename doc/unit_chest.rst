@@ -478,8 +478,15 @@ the two products of the correlation sums, which share a stage with their add.
 The longest adder chains are the 36-bit accumulation of two products and the
 48-bit correlation sums. The column choice in ``bol_chest_col`` (data index
 arithmetic and the 32-to-1 metadata selection) and the transform-size search
-in ``bol_chest_cir`` are the deepest logic ahead of a register. None of this
-was checked by synthesis.
+in ``bol_chest_cir`` are the deepest logic ahead of a register.
+
+The release build (``MAX_FFT_LOG2`` = 13) was laid out with ``make pnr-unit
+UNIT=chest`` and does not yet meet the clock. The paths that miss start at
+``cfg_banks`` and end in the column, unload, CIR and control blocks, by up
+to 56 ps at the slow corner. The control block registers its copy of
+``cfg_banks``. The other blocks still take the port, and a register at the
+unit's input is the open fix. Section 4.4 of the implementation document
+gives the figures.
 
 8 Not Built
 ===========

@@ -160,19 +160,15 @@ relative rate error times the nominal step).
 
 ::
 
-    I_f <- I_f + (e_f >>> CTL_FLL_KI)        trk_frq = sat32(I_f + (e_f >>> CTL_FLL_KP))
-    I_t <- I_t + (e_t >>> CTL_SCO_KI)        trk_tim = sat32(I_t + (e_t >>> CTL_SCO_KP))
+    I_f <- I_f + (e_f >>> CTL_FLL_KI)        trk_frq = sat48(I_f + (e_f >>> CTL_FLL_KP))
+    I_t <- I_t + (e_t >>> CTL_SCO_KI)        trk_tim = sat48(I_t + (e_t >>> CTL_SCO_KP))
 
 The integrators are 48 bits. A positive ``trk_frq`` removes a positive
 frequency offset and a positive ``trk_tim`` lengthens the Farrow step.
 
-The 32-bit ``trk_frq`` spans plus or minus 2^31 LSB of the 48-bit carrier
-word, about 183 Hz with the derotator at 24 MS/s. That covers the residual
-after the P1 fractional estimate, but not one carrier spacing at any FFT size
-(8.9 kHz at 1K, 279 Hz at 32K), so an integer correction from the CP check
-saturates ``trk_frq`` while the integrator holds the full value. The 32-bit
-``trk_tim`` spans plus or minus 2^-13 in Q4.44, 46 ppm of a nominal step of
-2.625 (24 MS/s to 9.14 MS/s), which is short of a 50 ppm sampling offset.
+Both outputs are 48 bits wide, the width of the accumulators they steer, so
+an integer correction from the CP check (8.9 kHz at 1K) and a 50 ppm sampling
+offset pass without saturation.
 
 3.6 Collapse
 ------------
@@ -303,6 +299,12 @@ is the worst path at -68 ps. The pilot-sign copy (4,096 bits) stays in flops,
 as ``bol_ram_sp`` maps arrays of that size, and the CP bitmap (4,096 by 8
 bits) takes two ``fakeram7_2048x39`` macros of which it uses 8 of 39 columns.
 The two CP memories take one such macro each.
+
+The release build (``MAX_FFT_LOG2`` = 13) was laid out with ``make pnr-unit
+UNIT=trk`` and meets the clock at both corners, with 127 ps to spare at the
+slow one. Its worst path runs from ``ctl_trk_freeze`` through the operand
+select of the loop integrator to ``u_loop.int_f_q`` (``bol_trk_loop.v``
+lines 519 and 551).
 
 7 Status Word
 =============

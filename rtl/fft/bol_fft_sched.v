@@ -88,10 +88,12 @@ module bol_fft_sched #(
   // ==========================================================================
   // Queue
   // ==========================================================================
-  // Entry kind * NCH + channel holds the job of that channel and kind.
+  // Entry kind * NCH + channel holds the job of that channel and kind. An
+  // entry keeps its accept cycle, and its deadline is that cycle plus the
+  // budget of its stored tag, so no sum starts at a port.
   reg  [     NE-1:0] q_valid;
   reg  [   JT_W-1:0] q_tag     [0:NE-1];
-  reg  [       31:0] q_deadline[0:NE-1];
+  reg  [       31:0] q_stamp   [0:NE-1];
   reg  [       31:0] now;
 
   wire [     NE-1:0] req_valid;
@@ -140,6 +142,10 @@ module bol_fft_sched #(
   wire [NE-1:0] ent_ok;
   wire [NE-1:0] ent_small;
 
+  // deadline of each entry, summed from registers
+  wire [31:0] ent_budget[0:NE-1];
+  wire [31:0] ent_deadline[0:NE-1];
+
   genvar gk;
   genvar gc;
   generate
@@ -153,6 +159,8 @@ module bol_fft_sched #(
             (sr_busy[1] && (sr_ch[1] == CH) && (sr_kind[1] == KIND));
 
         assign ent_small[E] = (KIND == KIND_P1) || (q_tag[E][JT_LOG2_LSB+:4] <= SMALL_LOG2[3:0]);
+        assign ent_budget[E] = {{(32 - BUDGET_W) {1'b0}}, q_tag[E][JT_BUDGET_LSB+:BUDGET_W]};
+        assign ent_deadline[E] = q_stamp[E] + ent_budget[E];
         assign ent_ok[E] = q_valid[E] && ent_room[E] && !ent_flush[E] && !running;
       end
     end
@@ -177,6 +185,8 @@ module bol_fft_sched #(
 
   // entry reads by number, never past the last entry for any NCH
   reg              scan_class;
+  reg     [  31:0] scan_stamp;
+  reg     [  31:0] scan_budget;
   reg     [  31:0] scan_deadline;
   reg              scan_ok;
   reg     [NE-1:0] offer_large_sel;
@@ -184,12 +194,16 @@ module bol_fft_sched #(
   integer          r;
   always @(*) begin
     scan_class    = 1'b0;
+    scan_stamp    = 32'd0;
+    scan_budget   = 32'd0;
     scan_deadline = 32'd0;
     scan_ok       = 1'b0;
     for (r = 0; r < NE; r = r + 1) begin
       if (scan_idx == r[EW-1:0]) begin
         scan_class    = ent_small[r];
-        scan_deadline = q_deadline[r];
+        scan_stamp    = q_stamp[r];
+        scan_budget   = ent_budget[r];
+        scan_deadline = ent_deadline[r];
         scan_ok       = ent_ok[r];
       end
       offer_large_sel[r] = (offer_idx[0] == r[EW-1:0]);
@@ -201,9 +215,16 @@ module bol_fft_sched #(
   assign offer_ok[0] = offer_valid[0] && |(offer_large_sel & cand_large);
   assign offer_ok[1] = offer_valid[1] && |(offer_small_sel & cand_small);
 
-  // deadlines compare modulo 2^32 by the sign of their difference
+  // Deadlines compare modulo 2^32 by the sign of their difference. The
+  // stamp, budget and negated offer are first reduced in carry-save form, so
+  // the compare takes one carry chain, not two.
+  wire [31:0] scan_rival = ~offer_deadline[scan_class];
+  wire [31:0] scan_csa_sum = scan_stamp ^ scan_budget ^ scan_rival;
+  wire [30:0] scan_csa_maj = (scan_stamp[30:0] & scan_budget[30:0]) |
+      (scan_stamp[30:0] & scan_rival[30:0]) | (scan_budget[30:0] & scan_rival[30:0]);
+  wire [31:0] scan_csa_carry = {scan_csa_maj, 1'b1};
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] scan_lead = scan_deadline - offer_deadline[scan_class];
+  wire [31:0] scan_lead = scan_csa_sum + scan_csa_carry;
   /* verilator lint_on UNUSEDSIGNAL */
   wire scan_earlier = scan_lead[31];
   wire scan_take = scan_ok && (!offer_ok[scan_class] || scan_earlier);
@@ -235,7 +256,7 @@ module bol_fft_sched #(
     launch_deadline  = 32'd0;
     for (l = 0; l < NE; l = l + 1) begin
       launch_entry_tag = launch_entry_tag | ({JT_W{launch_sel[l]}} & q_tag[l]);
-      launch_deadline  = launch_deadline | ({32{launch_sel[l]}} & q_deadline[l]);
+      launch_deadline  = launch_deadline | ({32{launch_sel[l]}} & ent_deadline[l]);
     end
   end
 
@@ -282,8 +303,7 @@ module bol_fft_sched #(
       for (k = 0; k < NE; k = k + 1) begin
         if (req_valid[k] && ent_ready[k]) begin
           q_valid[k] <= 1'b1;
-          q_deadline[k] <= now + {{(32 - BUDGET_W) {1'b0}},
-                                  req_tag[k*JT_W+JT_BUDGET_LSB+:BUDGET_W]};
+          q_stamp[k] <= now;
         end
         if (ent_flush[k]) q_valid[k] <= 1'b0;
         if (launch_sel[k]) q_valid[k] <= 1'b0;
