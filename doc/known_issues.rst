@@ -55,11 +55,14 @@ CI within ten minutes                           missed; the suite takes longer b
 Coverage of 90 % of lines and branches          ``make coverage`` exists; it has not been run over
                                                 the whole suite, and it is not in CI yet because
                                                 of its run time
-Mutants                                         table drawn and run per unit by ``make mutants``;
-                                                not in CI yet because of its run time
-``make pnr``                                    eight units laid out with no violation; the
-                                                gate-level top-level test and the start from X are
-                                                not run
+Mutants                                         29 rows run by ``make mutants``; five survivors
+                                                without a new test (see ``mutants.rst``); not in
+                                                CI yet because of its run time
+``make pnr``                                    ten units laid out with no violation and proved
+                                                equal to their RTL; ``bol_chest`` misses setup by
+                                                56 ps at the slow corner and its equivalence check
+                                                gave no verdict; the gate-level top-level test and
+                                                the start from X are not run
 ==============================================  ======================================================
 
 3 Features Not Built or Not Tested at the Top Level
