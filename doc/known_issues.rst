@@ -56,8 +56,9 @@ Coverage of 90 % of lines and branches          ``make coverage`` exists; it has
                                                 the whole suite, and it is not in CI yet because
                                                 of its run time
 Mutants                                         29 rows run by ``make mutants``; five survivors
-                                                without a new test (see ``mutants.rst``); not in
-                                                CI yet because of its run time
+                                                without a new test and one row (M29) without a
+                                                verdict (see ``mutants.rst``); not in CI yet
+                                                because of its run time
 ``make pnr``                                    ten units laid out with no violation and proved
                                                 equal to their RTL; ``bol_chest`` misses setup by
                                                 56 ps at the slow corner and its equivalence check
