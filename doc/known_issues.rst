@@ -50,8 +50,8 @@ channel                                         ``p1_sfn_512``); not run at the 
 0.5 dB of a genie receiver, first data cell     checked at 50 ppm in ``trk_est_32k_50ppm``
 within three frames
 Transform SQNR of at least 55 dB                met at every size (``fft_sqnr_*``, 60.6 dB lowest)
-CI within ten minutes                           missed; the suite takes longer because of the
-                                                top-level tests, the 32K one above all
+CI within ten minutes                           missed; ``.ci/run`` took about 21 minutes on
+                                                eight cores, most of it in the top-level tests
 Coverage of 90 % of lines and branches          ``make coverage`` exists; it has not been run over
                                                 the whole suite, and it is not in CI yet because
                                                 of its run time
