@@ -405,10 +405,7 @@ module bol_p1_dec (
         end
 
         ST_REQ: begin
-          if (p1_job_ready) begin
-            p1_job_valid <= 1'b0;
-            dec_state    <= ST_WAIT;
-          end
+          if (p1_job_ready) dec_state <= ST_WAIT;
         end
 
         ST_WAIT: begin
