@@ -13,9 +13,10 @@ BUILDS       := default \
                 ADC_W=10 \
                 ADC_W=14
 
-TEST ?=
-FFT  ?=
-SEED ?=
+TEST  ?=
+FFT   ?=
+SEED  ?=
+SUITE ?= ci
 
 include tools/flow.mk
 include tools/synth.mk
@@ -55,7 +56,7 @@ test: tables
 ifneq ($(FFT)$(SEED),)
 	python3 dv/top/run_top.py --test $(or $(TEST),t2_awgn) --fft $(or $(FFT),1K) --seed $(or $(SEED),1)
 else
-	python3 dv/run_tests.py --test '$(or $(TEST),*)'
+	python3 dv/run_tests.py --test '$(or $(TEST),*)' --suite $(SUITE)
 endif
 
 formal:

@@ -6,6 +6,9 @@
 
     name | timeout in seconds | shell command run from the repository root
 
+The long runs (16K and 32K statistics, build sweeps) are listed the same way
+in dv/top/tests_full.txt and run only with --suite full (make test SUITE=full).
+
 A test passes when its command exits 0 and prints TEST PASSED. A test named
 in dv/known_issues.txt still runs; its failure is reported as a known issue
 and does not fail the run, and its pass is reported so the list can be
@@ -23,10 +26,12 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
 
-def load_tests():
+def load_tests(suite):
     tests = []
     lists = sorted(glob.glob(os.path.join(ROOT, "dv/unit/*/tests.txt")))
     lists += sorted(glob.glob(os.path.join(ROOT, "dv/top/tests.txt")))
+    if suite == "full":
+        lists += [os.path.join(ROOT, "dv/top/tests_full.txt")]
     for path in lists:
         with open(path) as handle:
             for number, line in enumerate(handle, 1):
@@ -79,10 +84,11 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--test", default="*", help="glob of test names")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) - 1))
+    parser.add_argument("--suite", choices=["ci", "full"], default="ci")
     parser.add_argument("--list", action="store_true")
     args = parser.parse_args()
 
-    tests = [t for t in load_tests() if fnmatch.fnmatch(t[0], args.test)]
+    tests = [t for t in load_tests(args.suite) if fnmatch.fnmatch(t[0], args.test)]
     known = load_known()
     if args.list:
         for name, timeout, command in tests:
