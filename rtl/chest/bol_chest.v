@@ -4,59 +4,67 @@
 module bol_chest #(
     parameter MAX_FFT_LOG2 = 15
 ) (
-    clk,
-    rst_n,
-    ch_id,
-    ctl_vec,
-    cfg_banks,
-    ctl_restart,
-    ctl_gen,
-    tbl_req,
-    tbl_we,
-    tbl_id,
-    tbl_addr,
-    tbl_wdata,
-    tbl_ack,
-    tbl_rdata,
-    fo_valid,
-    fo_k,
-    fo_re,
-    fo_im,
-    fo_exp,
-    fo_first,
-    fo_last,
-    fo_tag,
-    fo_drop_valid,
-    fo_drop_tag,
-    dat_room,
-    cir_room,
-    trk_cpe_valid,
-    trk_cpe,
-    trk_cpe_tag,
-    cir_job_valid,
-    cir_job_ready,
-    cir_job_tag,
-    cl_ready,
-    cl_valid,
-    cl_re,
-    cl_im,
-    ce_valid,
-    ce_ready,
-    ce_cell_re,
-    ce_cell_im,
-    ce_h_re,
-    ce_h_im,
-    ce_h2_re,
-    ce_h2_im,
-    ce_exp_cell,
-    ce_exp_h,
-    ce_cls,
-    ce_ref,
-    ce_k,
-    ce_first,
-    ce_last,
-    ce_tag,
-    chest_stat
+    input wire          clk,
+    input wire          rst_n,
+    input wire [   1:0] ch_id,
+    // Only the run bit of the control vector is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [1023:0] ctl_vec,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [ 767:0] cfg_banks,
+    input wire          ctl_restart,
+    input wire [   1:0] ctl_gen,
+
+    input  wire        tbl_req,
+    input  wire        tbl_we,
+    input  wire [ 3:0] tbl_id,
+    input  wire [14:0] tbl_addr,
+    input  wire [31:0] tbl_wdata,
+    output wire        tbl_ack,
+    output wire [31:0] tbl_rdata,
+
+    input  wire                fo_valid,
+    input  wire signed [ 15:0] fo_k,
+    input  wire signed [ 15:0] fo_re,
+    input  wire signed [ 15:0] fo_im,
+    input  wire signed [  5:0] fo_exp,
+    input  wire                fo_first,
+    input  wire                fo_last,
+    input  wire        [183:0] fo_tag,
+    input  wire                fo_drop_valid,
+    input  wire        [183:0] fo_drop_tag,
+    output wire                dat_room,
+    output wire                cir_room,
+
+    input wire                trk_cpe_valid,
+    input wire signed [ 15:0] trk_cpe,
+    input wire        [183:0] trk_cpe_tag,
+
+    output wire                cir_job_valid,
+    input  wire                cir_job_ready,
+    input  wire                cl_ready,
+    output wire        [183:0] cir_job_tag,
+    output wire                cl_valid,
+    output wire signed [ 15:0] cl_re,
+    output wire signed [ 15:0] cl_im,
+
+    output wire                ce_valid,
+    input  wire                ce_ready,
+    output wire signed [ 15:0] ce_cell_re,
+    output wire signed [ 15:0] ce_cell_im,
+    output wire signed [ 15:0] ce_h_re,
+    output wire signed [ 15:0] ce_h_im,
+    output wire signed [ 15:0] ce_h2_re,
+    output wire signed [ 15:0] ce_h2_im,
+    output wire signed [  5:0] ce_exp_cell,
+    output wire signed [  5:0] ce_exp_h,
+    output wire        [  2:0] ce_cls,
+    output wire signed [ 15:0] ce_ref,
+    output wire signed [ 15:0] ce_k,
+    output wire                ce_first,
+    output wire                ce_last,
+    output wire        [183:0] ce_tag,
+    output wire        [ 63:0] chest_stat
 );
 
   `include "bol_defs.vh"
@@ -75,71 +83,6 @@ module bol_chest #(
   localparam IDX_W = SYM_W + 1;
   localparam META_W = PH_W + WOFF_W + EXP_W;
   localparam RING = 32;
-
-  // ==========================================================================
-  // Ports
-  // ==========================================================================
-  input wire clk;
-  input wire rst_n;
-  input wire [CH_W-1:0] ch_id;
-  // Only the run bit of the control vector is used here
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [CTL_W-1:0] ctl_vec;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [2*CFG_W-1:0] cfg_banks;
-  input wire ctl_restart;
-  input wire [GEN_W-1:0] ctl_gen;
-
-  input wire tbl_req;
-  input wire tbl_we;
-  input wire [TBL_ID_W-1:0] tbl_id;
-  input wire [TBL_ADDR_W-1:0] tbl_addr;
-  input wire [31:0] tbl_wdata;
-  output wire tbl_ack;
-  output wire [31:0] tbl_rdata;
-
-  input wire fo_valid;
-  input signed [K_W-1:0] fo_k;
-  input signed [FFT_W-1:0] fo_re;
-  input signed [FFT_W-1:0] fo_im;
-  input signed [EXP_W-1:0] fo_exp;
-  input wire fo_first;
-  input wire fo_last;
-  input wire [JT_W-1:0] fo_tag;
-  input wire fo_drop_valid;
-  input wire [JT_W-1:0] fo_drop_tag;
-  output wire dat_room;
-  output wire cir_room;
-
-  input wire trk_cpe_valid;
-  input signed [PH_W-1:0] trk_cpe;
-  input wire [JT_W-1:0] trk_cpe_tag;
-
-  output wire cir_job_valid;
-  input wire cir_job_ready;
-  input wire cl_ready;
-  output wire [JT_W-1:0] cir_job_tag;
-  output wire cl_valid;
-  output signed [FFT_W-1:0] cl_re;
-  output signed [FFT_W-1:0] cl_im;
-
-  output wire ce_valid;
-  input wire ce_ready;
-  output signed [FFT_W-1:0] ce_cell_re;
-  output signed [FFT_W-1:0] ce_cell_im;
-  output signed [FFT_W-1:0] ce_h_re;
-  output signed [FFT_W-1:0] ce_h_im;
-  output signed [FFT_W-1:0] ce_h2_re;
-  output signed [FFT_W-1:0] ce_h2_im;
-  output signed [EXP_W-1:0] ce_exp_cell;
-  output signed [EXP_W-1:0] ce_exp_h;
-  output wire [CLS_W-1:0] ce_cls;
-  output signed [FFT_W-1:0] ce_ref;
-  output signed [K_W-1:0] ce_k;
-  output wire ce_first;
-  output wire ce_last;
-  output wire [JT_W-1:0] ce_tag;
-  output wire [STAT_W-1:0] chest_stat;
 
   // The CIR taps go to bol_trk and the capture, which take every unload beat
   assign cir_room = 1'b1;

@@ -4,90 +4,51 @@
 module bol_chest_cir #(
     parameter PM_AW = 14
 ) (
-    clk,
-    rst_n,
-    ch_id,
-    ctl_gen,
-    ctl_restart,
-    eq_start,
-    eq_done,
-    eq_cfg,
-    eq_tag,
-    eq_exp,
-    eq_index,
-    eq_low,
-    eq_high,
-    eq_p2_ok,
-    eq_fc_ok,
-    eq_cpe,
-    eq_woff,
-    meta_ring,
-    meta_p2,
-    meta_fc,
-    pm_busy,
-    pm_rd,
-    pm_rd_addr,
-    pm_rdata0,
-    pm_rdata1,
-    pm_rdata2,
-    cir_job_valid,
-    cir_job_ready,
-    cir_job_tag,
-    cl_ready,
-    cl_valid,
-    cl_re,
-    cl_im,
-    cir_pending,
-    cir_index,
-    cir_hold
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire        [   1:0] ch_id,
+    input wire        [   1:0] ctl_gen,
+    input wire                 ctl_restart,
+    input wire                 eq_start,
+    input wire                 eq_done,
+    input wire        [ 383:0] eq_cfg,
+    input wire        [ 183:0] eq_tag,
+    input wire signed [   5:0] eq_exp,
+    input wire signed [  12:0] eq_index,
+    input wire signed [  12:0] eq_low,
+    input wire signed [  12:0] eq_high,
+    input wire                 eq_p2_ok,
+    input wire                 eq_fc_ok,
+    input wire        [  15:0] eq_cpe,
+    input wire        [  15:0] eq_woff,
+    input wire        [1215:0] meta_ring,
+    input wire        [  37:0] meta_p2,
+    input wire        [  37:0] meta_fc,
+
+    input  wire             pm_busy,
+    output wire             pm_rd,
+    output wire [PM_AW-1:0] pm_rd_addr,
+    input  wire [     31:0] pm_rdata0,
+    input  wire [     31:0] pm_rdata1,
+    input  wire [     31:0] pm_rdata2,
+
+    output reg                 cir_job_valid,
+    input  wire                cir_job_ready,
+    output reg         [183:0] cir_job_tag,
+    input  wire                cl_ready,
+    output wire                cl_valid,
+    output wire signed [ 15:0] cl_re,
+    output wire signed [ 15:0] cl_im,
+    output reg                 cir_pending,
+    output reg signed  [ 12:0] cir_index,
+    output wire                cir_hold
 );
 
   `include "bol_defs.vh"
   `include "bol_regs.vh"
 
   localparam IDX_W = SYM_W + 1;
-  localparam META_W = PH_W + WOFF_W + EXP_W;
-  localparam RING = 32;
   localparam [3:0] MIN_LOG2 = 4'd9;
-
-  input wire clk;
-  input wire rst_n;
-  input wire [CH_W-1:0] ch_id;
-  input wire [GEN_W-1:0] ctl_gen;
-  input wire ctl_restart;
-  input wire eq_start;
-  input wire eq_done;
-  input wire [CFG_W-1:0] eq_cfg;
-  input wire [JT_W-1:0] eq_tag;
-  input signed [EXP_W-1:0] eq_exp;
-  input signed [IDX_W-1:0] eq_index;
-  input signed [IDX_W-1:0] eq_low;
-  input signed [IDX_W-1:0] eq_high;
-  input wire eq_p2_ok;
-  input wire eq_fc_ok;
-  input wire [PH_W-1:0] eq_cpe;
-  input wire [WOFF_W-1:0] eq_woff;
-  input wire [RING*META_W-1:0] meta_ring;
-  input wire [META_W-1:0] meta_p2;
-  input wire [META_W-1:0] meta_fc;
-
-  input wire pm_busy;
-  output wire pm_rd;
-  output wire [PM_AW-1:0] pm_rd_addr;
-  input wire [31:0] pm_rdata0;
-  input wire [31:0] pm_rdata1;
-  input wire [31:0] pm_rdata2;
-
-  output reg cir_job_valid;
-  input wire cir_job_ready;
-  output reg [JT_W-1:0] cir_job_tag;
-  input wire cl_ready;
-  output wire cl_valid;
-  output signed [FFT_W-1:0] cl_re;
-  output signed [FFT_W-1:0] cl_im;
-  output reg cir_pending;
-  output reg signed [IDX_W-1:0] cir_index;
-  output wire cir_hold;
 
   // ==========================================================================
   // Symbol taken for the impulse response

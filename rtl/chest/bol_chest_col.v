@@ -4,41 +4,46 @@
 module bol_chest_col #(
     parameter PM_AW = 14
 ) (
-    clk,
-    rst_n,
-    eq_start,
-    replay,
-    eq_cfg,
-    eq_tag,
-    eq_exp,
-    eq_index,
-    eq_low,
-    eq_high,
-    eq_p2_ok,
-    eq_fc_ok,
-    eq_cpe,
-    eq_woff,
-    meta_ring,
-    meta_p2,
-    meta_fc,
-    pm_busy,
-    pm_rd,
-    pm_rd_addr,
-    pm_rdata0,
-    pm_rdata1,
-    pm_rdata2,
-    col_valid,
-    col_pop,
-    col_re,
-    col_im,
-    col_last,
-    col_push,
-    col_push_re,
-    col_push_im,
-    col_push_last,
-    wb_we,
-    wb_addr,
-    wb_wdata
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire                 eq_start,
+    input wire                 replay,
+    // only some fields of the configuration vector and tag are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire        [ 383:0] eq_cfg,
+    input wire        [ 183:0] eq_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire signed [   5:0] eq_exp,
+    input wire signed [  12:0] eq_index,
+    input wire signed [  12:0] eq_low,
+    input wire signed [  12:0] eq_high,
+    input wire                 eq_p2_ok,
+    input wire                 eq_fc_ok,
+    input wire        [  15:0] eq_cpe,
+    input wire        [  15:0] eq_woff,
+    input wire        [1215:0] meta_ring,
+    input wire        [  37:0] meta_p2,
+    input wire        [  37:0] meta_fc,
+
+    input  wire             pm_busy,
+    output wire             pm_rd,
+    output wire [PM_AW-1:0] pm_rd_addr,
+    input  wire [     31:0] pm_rdata0,
+    input  wire [     31:0] pm_rdata1,
+    input  wire [     31:0] pm_rdata2,
+
+    output wire                    col_valid,
+    input  wire                    col_pop,
+    output wire signed [     15:0] col_re,
+    output wire signed [     15:0] col_im,
+    output wire                    col_last,
+    output reg                     col_push,
+    output reg signed  [     15:0] col_push_re,
+    output reg signed  [     15:0] col_push_im,
+    output reg                     col_push_last,
+    output reg                     wb_we,
+    output reg         [PM_AW-1:0] wb_addr,
+    output reg         [     31:0] wb_wdata
 );
 
   `include "bol_defs.vh"
@@ -46,7 +51,6 @@ module bol_chest_col #(
 
   localparam IDX_W = SYM_W + 1;
   localparam META_W = PH_W + WOFF_W + EXP_W;
-  localparam RING = 32;
   localparam FIFO_DEPTH = 16;
   localparam FIFO_AW = 4;
   localparam USER_W = PM_AW + 9;
@@ -56,47 +60,6 @@ module bol_chest_col #(
   localparam [2:0] MODE_SECOND = 3'd2;
   localparam [2:0] MODE_BOTH = 3'd3;
   localparam [2:0] MODE_RECUR = 3'd4;
-
-  input wire clk;
-  input wire rst_n;
-  input wire eq_start;
-  input wire replay;
-  // only some fields of the configuration vector and tag are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [CFG_W-1:0] eq_cfg;
-  input wire [JT_W-1:0] eq_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input signed [EXP_W-1:0] eq_exp;
-  input signed [IDX_W-1:0] eq_index;
-  input signed [IDX_W-1:0] eq_low;
-  input signed [IDX_W-1:0] eq_high;
-  input wire eq_p2_ok;
-  input wire eq_fc_ok;
-  input wire [PH_W-1:0] eq_cpe;
-  input wire [WOFF_W-1:0] eq_woff;
-  input wire [RING*META_W-1:0] meta_ring;
-  input wire [META_W-1:0] meta_p2;
-  input wire [META_W-1:0] meta_fc;
-
-  input wire pm_busy;
-  output wire pm_rd;
-  output wire [PM_AW-1:0] pm_rd_addr;
-  input wire [31:0] pm_rdata0;
-  input wire [31:0] pm_rdata1;
-  input wire [31:0] pm_rdata2;
-
-  output wire col_valid;
-  input wire col_pop;
-  output signed [15:0] col_re;
-  output signed [15:0] col_im;
-  output wire col_last;
-  output reg col_push;
-  output reg signed [15:0] col_push_re;
-  output reg signed [15:0] col_push_im;
-  output reg col_push_last;
-  output reg wb_we;
-  output reg [PM_AW-1:0] wb_addr;
-  output reg [31:0] wb_wdata;
 
   // ==========================================================================
   // Symbol fields

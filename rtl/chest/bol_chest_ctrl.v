@@ -2,42 +2,48 @@
 // bol_chest_ctrl.v : data-delay slots, release rules and job room
 // ============================================================================
 module bol_chest_ctrl (
-    clk,
-    rst_n,
-    ch_id,
-    ctl_gen,
-    ctl_restart,
-    cfg_banks,
-    ul_start,
-    ul_end,
-    ul_tag,
-    ul_exp,
-    ul_slot,
-    trk_cpe_valid,
-    trk_cpe,
-    trk_cpe_tag,
-    fo_drop_valid,
-    fo_drop_tag,
-    eq_idle,
-    eq_done,
-    cir_pending,
-    cir_index,
-    cir_hold,
-    eq_start,
-    eq_slot,
-    eq_tag,
-    eq_exp,
-    eq_index,
-    eq_low,
-    eq_high,
-    eq_p2_ok,
-    eq_fc_ok,
-    eq_cpe,
-    eq_woff,
-    meta_ring,
-    meta_p2,
-    meta_fc,
-    dat_room
+    input wire         clk,
+    input wire         rst_n,
+    input wire [  1:0] ch_id,
+    input wire [  1:0] ctl_gen,
+    input wire         ctl_restart,
+    input wire [767:0] cfg_banks,
+
+    input  wire                ul_start,
+    input  wire                ul_end,
+    input  wire        [183:0] ul_tag,
+    input  wire signed [  5:0] ul_exp,
+    output wire        [  1:0] ul_slot,
+
+    input wire                trk_cpe_valid,
+    input wire signed [ 15:0] trk_cpe,
+    // only the channel, kind, generation, frame and symbol fields are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire        [183:0] trk_cpe_tag,
+    input wire                fo_drop_valid,
+    input wire        [183:0] fo_drop_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  wire                 eq_idle,
+    input  wire                 eq_done,
+    input  wire                 cir_pending,
+    input  wire signed [  12:0] cir_index,
+    input  wire                 cir_hold,
+    output reg                  eq_start,
+    output reg         [   1:0] eq_slot,
+    output reg         [ 183:0] eq_tag,
+    output reg signed  [   5:0] eq_exp,
+    output reg signed  [  12:0] eq_index,
+    output reg signed  [  12:0] eq_low,
+    output reg signed  [  12:0] eq_high,
+    output reg                  eq_p2_ok,
+    output reg                  eq_fc_ok,
+    output reg         [  15:0] eq_cpe,
+    output reg         [  15:0] eq_woff,
+    output wire        [1215:0] meta_ring,
+    output reg         [  37:0] meta_p2,
+    output reg         [  37:0] meta_fc,
+    output reg                  dat_room
 );
 
   `include "bol_defs.vh"
@@ -52,49 +58,6 @@ module bol_chest_ctrl (
   localparam [1:0] SLOT_FILL = 2'd1;
   localparam [1:0] SLOT_WAIT = 2'd2;
   localparam [1:0] SLOT_EQ = 2'd3;
-
-  input wire clk;
-  input wire rst_n;
-  input wire [CH_W-1:0] ch_id;
-  input wire [GEN_W-1:0] ctl_gen;
-  input wire ctl_restart;
-  input wire [2*CFG_W-1:0] cfg_banks;
-
-  input wire ul_start;
-  input wire ul_end;
-  input wire [JT_W-1:0] ul_tag;
-  input signed [EXP_W-1:0] ul_exp;
-  output wire [1:0] ul_slot;
-
-  input wire trk_cpe_valid;
-  input signed [PH_W-1:0] trk_cpe;
-  // only the channel, kind, generation, frame and symbol fields are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [JT_W-1:0] trk_cpe_tag;
-  input wire fo_drop_valid;
-  input wire [JT_W-1:0] fo_drop_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  input wire eq_idle;
-  input wire eq_done;
-  input wire cir_pending;
-  input signed [IDX_W-1:0] cir_index;
-  input wire cir_hold;
-  output reg eq_start;
-  output reg [1:0] eq_slot;
-  output reg [JT_W-1:0] eq_tag;
-  output reg signed [EXP_W-1:0] eq_exp;
-  output reg signed [IDX_W-1:0] eq_index;
-  output reg signed [IDX_W-1:0] eq_low;
-  output reg signed [IDX_W-1:0] eq_high;
-  output reg eq_p2_ok;
-  output reg eq_fc_ok;
-  output reg [PH_W-1:0] eq_cpe;
-  output reg [WOFF_W-1:0] eq_woff;
-  output wire [RING*META_W-1:0] meta_ring;
-  output reg [META_W-1:0] meta_p2;
-  output reg [META_W-1:0] meta_fc;
-  output reg dat_room;
 
   // ==========================================================================
   // Slot table

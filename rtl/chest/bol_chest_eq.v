@@ -5,46 +5,54 @@ module bol_chest_eq #(
     parameter DD_AW = 15,
     parameter PM_AW = 14
 ) (
-    clk,
-    rst_n,
-    eq_start,
-    eq_cfg,
-    eq_centre,
-    eq_tag,
-    eq_exp,
-    eq_idle,
-    eq_done,
-    col_valid,
-    col_pop,
-    col_re,
-    col_im,
-    col_last,
-    dd_rd,
-    dd_rd_addr,
-    dd_rdata,
-    w_rd,
-    w_rd_addr,
-    w_rdata,
-    pe_we,
-    pe_bank,
-    pe_addr,
-    pe_wdata,
-    ce_valid,
-    ce_ready,
-    ce_cell_re,
-    ce_cell_im,
-    ce_h_re,
-    ce_h_im,
-    ce_h2_re,
-    ce_h2_im,
-    ce_exp_cell,
-    ce_exp_h,
-    ce_cls,
-    ce_ref,
-    ce_k,
-    ce_first,
-    ce_last,
-    ce_tag
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire                eq_start,
+    // only some fields of the configuration vector are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire        [383:0] eq_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire        [ 12:0] eq_centre,
+    input  wire        [183:0] eq_tag,
+    input  wire signed [  5:0] eq_exp,
+    output wire                eq_idle,
+    output reg                 eq_done,
+
+    input  wire               col_valid,
+    output wire               col_pop,
+    input  wire signed [15:0] col_re,
+    input  wire signed [15:0] col_im,
+    input  wire               col_last,
+
+    output wire             dd_rd,
+    output wire [DD_AW-1:0] dd_rd_addr,
+    input  wire [     35:0] dd_rdata,
+
+    output wire         w_rd,
+    output wire [  7:0] w_rd_addr,
+    input  wire [127:0] w_rdata,
+
+    output reg             pe_we,
+    output reg             pe_bank,
+    output reg [PM_AW-1:0] pe_addr,
+    output reg [     31:0] pe_wdata,
+
+    output wire                ce_valid,
+    input  wire                ce_ready,
+    output wire signed [ 15:0] ce_cell_re,
+    output wire signed [ 15:0] ce_cell_im,
+    output wire signed [ 15:0] ce_h_re,
+    output wire signed [ 15:0] ce_h_im,
+    output wire signed [ 15:0] ce_h2_re,
+    output wire signed [ 15:0] ce_h2_im,
+    output wire signed [  5:0] ce_exp_cell,
+    output wire signed [  5:0] ce_exp_h,
+    output wire        [  2:0] ce_cls,
+    output wire signed [ 15:0] ce_ref,
+    output wire signed [ 15:0] ce_k,
+    output wire                ce_first,
+    output wire                ce_last,
+    output wire        [183:0] ce_tag
 );
 
   `include "bol_defs.vh"
@@ -58,55 +66,6 @@ module bol_chest_eq #(
   localparam OUT_AW = 5;
   localparam ACC_W = 36;
   localparam OUT_W = K_W + 2 + CLS_W + 16 + 4 * FFT_W;
-
-  input wire clk;
-  input wire rst_n;
-  input wire eq_start;
-  // only some fields of the configuration vector are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [CFG_W-1:0] eq_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [12:0] eq_centre;
-  input wire [JT_W-1:0] eq_tag;
-  input signed [EXP_W-1:0] eq_exp;
-  output wire eq_idle;
-  output reg eq_done;
-
-  input wire col_valid;
-  output wire col_pop;
-  input signed [15:0] col_re;
-  input signed [15:0] col_im;
-  input wire col_last;
-
-  output wire dd_rd;
-  output wire [DD_AW-1:0] dd_rd_addr;
-  input wire [DD_W-1:0] dd_rdata;
-
-  output wire w_rd;
-  output wire [7:0] w_rd_addr;
-  input wire [TAPS*16-1:0] w_rdata;
-
-  output reg pe_we;
-  output reg pe_bank;
-  output reg [PM_AW-1:0] pe_addr;
-  output reg [31:0] pe_wdata;
-
-  output wire ce_valid;
-  input wire ce_ready;
-  output signed [FFT_W-1:0] ce_cell_re;
-  output signed [FFT_W-1:0] ce_cell_im;
-  output signed [FFT_W-1:0] ce_h_re;
-  output signed [FFT_W-1:0] ce_h_im;
-  output signed [FFT_W-1:0] ce_h2_re;
-  output signed [FFT_W-1:0] ce_h2_im;
-  output signed [EXP_W-1:0] ce_exp_cell;
-  output signed [EXP_W-1:0] ce_exp_h;
-  output wire [CLS_W-1:0] ce_cls;
-  output signed [FFT_W-1:0] ce_ref;
-  output signed [K_W-1:0] ce_k;
-  output wire ce_first;
-  output wire ce_last;
-  output wire [JT_W-1:0] ce_tag;
 
   // ==========================================================================
   // Symbol fields

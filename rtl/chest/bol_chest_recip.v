@@ -2,21 +2,15 @@
 // bol_chest_recip.v : pilot amplitude reciprocals, serial divider
 // ============================================================================
 module bol_chest_recip (
-    clk,
-    rst_n,
-    cfg_banks,
-    recip,
-    recip_ready
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [767:0] cfg_banks,
+    output reg  [127:0] recip,
+    output reg          recip_ready
 );
 
   `include "bol_defs.vh"
   `include "bol_regs.vh"
-
-  input wire clk;
-  input wire rst_n;
-  input wire [2*CFG_W-1:0] cfg_banks;
-  output reg [8*16-1:0] recip;
-  output reg recip_ready;
 
   // --------------------------------------------------------------------------
   // Schedule

@@ -6,92 +6,55 @@ module bol_chest_unload #(
     parameter DD_AW        = 15,
     parameter PM_AW        = 14
 ) (
-    clk,
-    rst_n,
-    ch_id,
-    ctl_gen,
-    ctl_restart,
-    cfg_banks,
-    tbl_req,
-    tbl_we,
-    tbl_id,
-    tbl_addr,
-    tbl_wdata,
-    cls_tbl_ack,
-    cls_tbl_rdata,
-    fo_valid,
-    fo_k,
-    fo_re,
-    fo_im,
-    fo_exp,
-    fo_first,
-    fo_last,
-    fo_tag,
-    recip,
-    pn_rd,
-    pn_addr,
-    pn_word,
-    ul_start,
-    ul_end,
-    ul_tag,
-    ul_exp,
-    dd_we,
-    dd_addr,
-    dd_wdata,
-    pm_we,
-    pm_bank,
-    pm_addr,
-    pm_wdata
+    input wire         clk,
+    input wire         rst_n,
+    input wire [  1:0] ch_id,
+    input wire [  1:0] ctl_gen,
+    input wire         ctl_restart,
+    input wire [767:0] cfg_banks,
+
+    input  wire        tbl_req,
+    input  wire        tbl_we,
+    input  wire [ 3:0] tbl_id,
+    input  wire [14:0] tbl_addr,
+    input  wire [31:0] tbl_wdata,
+    output wire        cls_tbl_ack,
+    output wire [31:0] cls_tbl_rdata,
+
+    input wire                fo_valid,
+    input wire signed [ 15:0] fo_k,
+    input wire signed [ 15:0] fo_re,
+    input wire signed [ 15:0] fo_im,
+    input wire signed [  5:0] fo_exp,
+    input wire                fo_first,
+    input wire                fo_last,
+    input wire        [183:0] fo_tag,
+
+    input wire [127:0] recip,
+
+    output wire        pn_rd,
+    output wire [ 6:0] pn_addr,
+    input  wire [31:0] pn_word,
+
+    output reg                ul_start,
+    output reg                ul_end,
+    output reg        [183:0] ul_tag,
+    output reg signed [  5:0] ul_exp,
+
+    output reg             dd_we,
+    output reg [DD_AW-1:0] dd_addr,
+    output reg [     35:0] dd_wdata,
+
+    output reg             pm_we,
+    output reg [      1:0] pm_bank,
+    output reg [PM_AW-1:0] pm_addr,
+    output reg [     31:0] pm_wdata
 );
 
   `include "bol_defs.vh"
   `include "bol_regs.vh"
 
   localparam DD_W = 36;
-
-  input wire clk;
-  input wire rst_n;
-  input wire [CH_W-1:0] ch_id;
-  input wire [GEN_W-1:0] ctl_gen;
-  input wire ctl_restart;
-  input wire [2*CFG_W-1:0] cfg_banks;
-
-  input wire tbl_req;
-  input wire tbl_we;
-  input wire [TBL_ID_W-1:0] tbl_id;
-  input wire [TBL_ADDR_W-1:0] tbl_addr;
-  input wire [31:0] tbl_wdata;
-  output wire cls_tbl_ack;
-  output wire [31:0] cls_tbl_rdata;
-
-  input wire fo_valid;
-  input signed [K_W-1:0] fo_k;
-  input signed [FFT_W-1:0] fo_re;
-  input signed [FFT_W-1:0] fo_im;
-  input signed [EXP_W-1:0] fo_exp;
-  input wire fo_first;
-  input wire fo_last;
-  input wire [JT_W-1:0] fo_tag;
-
-  input wire [8*16-1:0] recip;
-
-  output wire pn_rd;
-  output wire [6:0] pn_addr;
-  input wire [31:0] pn_word;
-
-  output reg ul_start;
-  output reg ul_end;
-  output reg [JT_W-1:0] ul_tag;
-  output reg signed [EXP_W-1:0] ul_exp;
-
-  output reg dd_we;
-  output reg [DD_AW-1:0] dd_addr;
-  output reg [DD_W-1:0] dd_wdata;
-
-  output reg pm_we;
-  output reg [1:0] pm_bank;
-  output reg [PM_AW-1:0] pm_addr;
-  output reg [31:0] pm_wdata;
 
   // ==========================================================================
   // Beat selection
