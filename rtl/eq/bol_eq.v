@@ -4,95 +4,55 @@
 module bol_eq #(
     parameter MAX_FFT_LOG2 = 15
 ) (
-    clk,
-    rst_n,
-    ctl_vec,
-    cfg_banks,
-    ctl_restart,
-    tbl_req,
-    tbl_we,
-    tbl_id,
-    tbl_addr,
-    tbl_wdata,
-    tbl_ack,
-    tbl_rdata,
-    ce_valid,
-    ce_ready,
-    ce_cell_re,
-    ce_cell_im,
-    ce_h_re,
-    ce_h_im,
-    ce_h2_re,
-    ce_h2_im,
-    ce_exp_cell,
-    ce_exp_h,
-    ce_cls,
-    ce_ref,
-    ce_k,
-    ce_first,
-    ce_last,
-    ce_tag,
-    eq_valid,
-    eq_ready,
-    eq_re,
-    eq_im,
-    eq_csi,
-    eq_cls,
-    eq_k,
-    eq_first,
-    eq_last,
-    eq_tag,
-    eq_stat
+    input wire          clk,
+    input wire          rst_n,
+    // only CTL_NVSH and CTL_MERN are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [1023:0] ctl_vec,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [ 767:0] cfg_banks,
+    input wire          ctl_restart,
+
+    input  wire        tbl_req,
+    input  wire        tbl_we,
+    input  wire [ 3:0] tbl_id,
+    input  wire [14:0] tbl_addr,
+    input  wire [31:0] tbl_wdata,
+    output wire        tbl_ack,
+    output wire [31:0] tbl_rdata,
+
+    input  wire                ce_valid,
+    output wire                ce_ready,
+    input  wire signed [ 15:0] ce_cell_re,
+    input  wire signed [ 15:0] ce_cell_im,
+    input  wire signed [ 15:0] ce_h_re,
+    input  wire signed [ 15:0] ce_h_im,
+    input  wire signed [ 15:0] ce_h2_re,
+    input  wire signed [ 15:0] ce_h2_im,
+    input  wire signed [  5:0] ce_exp_cell,
+    input  wire signed [  5:0] ce_exp_h,
+    input  wire        [  2:0] ce_cls,
+    input  wire signed [ 15:0] ce_ref,
+    input  wire signed [ 15:0] ce_k,
+    input  wire                ce_first,
+    input  wire                ce_last,
+    input  wire        [183:0] ce_tag,
+
+    output wire                eq_valid,
+    input  wire                eq_ready,
+    output wire signed [ 15:0] eq_re,
+    output wire signed [ 15:0] eq_im,
+    output wire        [ 15:0] eq_csi,
+    output wire        [  2:0] eq_cls,
+    output wire signed [ 15:0] eq_k,
+    output wire                eq_first,
+    output wire                eq_last,
+    output wire        [183:0] eq_tag,
+    output wire        [ 63:0] eq_stat
 );
 
   `include "bol_defs.vh"
   `include "bol_regs.vh"
-
-  input wire clk;
-  input wire rst_n;
-  // only CTL_NVSH and CTL_MERN are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [CTL_W-1:0] ctl_vec;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [2*CFG_W-1:0] cfg_banks;
-  input wire ctl_restart;
-
-  input wire tbl_req;
-  input wire tbl_we;
-  input wire [TBL_ID_W-1:0] tbl_id;
-  input wire [TBL_ADDR_W-1:0] tbl_addr;
-  input wire [31:0] tbl_wdata;
-  output wire tbl_ack;
-  output wire [31:0] tbl_rdata;
-
-  input wire ce_valid;
-  output wire ce_ready;
-  input signed [FFT_W-1:0] ce_cell_re;
-  input signed [FFT_W-1:0] ce_cell_im;
-  input signed [FFT_W-1:0] ce_h_re;
-  input signed [FFT_W-1:0] ce_h_im;
-  input signed [FFT_W-1:0] ce_h2_re;
-  input signed [FFT_W-1:0] ce_h2_im;
-  input signed [EXP_W-1:0] ce_exp_cell;
-  input signed [EXP_W-1:0] ce_exp_h;
-  input wire [CLS_W-1:0] ce_cls;
-  input signed [FFT_W-1:0] ce_ref;
-  input signed [K_W-1:0] ce_k;
-  input wire ce_first;
-  input wire ce_last;
-  input wire [JT_W-1:0] ce_tag;
-
-  output wire eq_valid;
-  input wire eq_ready;
-  output signed [CELL_W-1:0] eq_re;
-  output signed [CELL_W-1:0] eq_im;
-  output wire [CSI_W-1:0] eq_csi;
-  output wire [CLS_W-1:0] eq_cls;
-  output signed [K_W-1:0] eq_k;
-  output wire eq_first;
-  output wire eq_last;
-  output wire [JT_W-1:0] eq_tag;
-  output wire [STAT_W-1:0] eq_stat;
 
   localparam P_W = 32;
   localparam Z_W = 34;
