@@ -58,9 +58,6 @@ module bol_eq #(
   localparam Z_W = 34;
   localparam ZS_W = 21;
   localparam RES_W = 20;
-  localparam RSQ_W = 36;
-  localparam NV_FRAC = 16;
-  localparam NV_W = RSQ_W + NV_FRAC;
   localparam FIFO_DEPTH = 8;
   localparam FIFO_AW = 3;
   localparam CNT_W = FIFO_AW + 1;
@@ -331,132 +328,7 @@ module bol_eq #(
   end
 
   // ==========================================================================
-  // s4 to s6: pilot residual power
-  // ==========================================================================
-  wire [CLS_W-1:0] cls_s3 = info_q[3][IF_CLS+:CLS_W];
-  wire pilot_s3 = (cls_s3 == CLS_SP) || (cls_s3 == CLS_CP) || (cls_s3 == CLS_P2P);
-  reg signed [RES_W:0] res_re_s4, res_im_s4;
-  reg pilot_s4;
-  reg [2*RES_W+1:0] rr_s5, ri_s5;
-  reg pilot_s5;
-  reg [RSQ_W-1:0] rsq_s6;
-  reg pilot_s6;
-
-  wire [2*RES_W+2:0] rsq_sum = {1'b0, rr_s5} + {1'b0, ri_s5};
-  wire signed [2*RES_W+1:0] rr_full = res_re_s4 * res_re_s4;
-  wire signed [2*RES_W+1:0] ri_full = res_im_s4 * res_im_s4;
-
-  always @(posedge clk) begin
-    res_re_s4 <= $signed({{(RES_W - FFT_W + 1) {y_re_s3[FFT_W-1]}}, y_re_s3}) - hq_re_s3;
-    res_im_s4 <= $signed({{(RES_W - FFT_W + 1) {y_im_s3[FFT_W-1]}}, y_im_s3}) - hq_im_s3;
-    pilot_s4  <= pilot_s3;
-    rr_s5     <= rr_full;
-    ri_s5     <= ri_full;
-    pilot_s5  <= pilot_s4;
-    rsq_s6    <= (|rsq_sum[2*RES_W+2:RSQ_W]) ? {RSQ_W{1'b1}} : rsq_sum[RSQ_W-1:0];
-    pilot_s6  <= pilot_s5;
-  end
-
-  // ==========================================================================
-  // Noise variance
-  // ==========================================================================
-  // nv_q is sigma^2 in squared cell units of the symbol at s6, with NV_FRAC
-  // fraction bits. The first beat of a symbol rescales it to its own cell
-  // exponent while in s5, and a pilot writes its update while in s7. The two
-  // never meet because beats are at least three cycles apart.
-  reg [ 3:0] nv_shift;
-  reg [15:0] mer_symbols;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      nv_shift    <= 4'd0;
-      mer_symbols <= 16'd0;
-    end else begin
-      nv_shift    <= ctl_vec[CTL_NVSH_LSB+:4];
-      mer_symbols <= ctl_vec[CTL_MERN_LSB+:16];
-    end
-  end
-  reg [NV_W-1:0] nv_q;
-  reg [NV_W-1:0] nv_sym_q;
-  reg nv_init_q;
-  reg signed [EXP_W-1:0] ec_prev_q;
-  reg signed [NV_W:0] nv_diff_s7;
-  // the update wraps modulo 2^NV_W, so its sign bit is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [NV_W:0] nv_step = nv_diff_s7 >>> nv_shift;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg pilot_s7;
-  reg load_s7;
-
-  wire first_s5 = info_q[5][IF_FIRST];
-  wire signed [EXP_W-1:0] ec_s5 = info_q[5][IF_EC+:EXP_W];
-  wire signed [EXP_W-1:0] ec_s4 = info_q[4][IF_EC+:EXP_W];
-  reg signed [EXP_W:0] ec_step;
-
-  // the exponent step is formed a stage ahead of the rescale
-  always @(posedge clk) ec_step <= ec_s4 - ec_prev_q;
-  wire [NV_W-1:0] nv_rescaled;
-
-  function [NV_W-1:0] rescale;
-    input [NV_W-1:0] value;
-    input signed [EXP_W:0] step;
-    reg [7:0] amount;
-    reg [2*NV_W-1:0] wide;
-    reg [EXP_W:0] step_neg;
-    begin
-      step_neg = -step;
-      if (step >= 0) begin
-        amount  = {1'b0, step[EXP_W-1:0], 1'b0};
-        rescale = (amount >= NV_W) ? {NV_W{1'b0}} : value >> amount;
-      end else begin
-        amount = {step_neg, 1'b0};
-        wide = {{NV_W{1'b0}}, value} << ((amount >= NV_W) ? NV_W : amount);
-        rescale = (|wide[2*NV_W-1:NV_W]) ? {NV_W{1'b1}} : wide[NV_W-1:0];
-      end
-    end
-  endfunction
-
-  assign nv_rescaled = rescale(nv_q, ec_step);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      nv_q      <= {NV_W{1'b0}};
-      nv_sym_q  <= {NV_W{1'b0}};
-      nv_init_q <= 1'b1;
-      ec_prev_q <= {EXP_W{1'b0}};
-      pilot_s7  <= 1'b0;
-      load_s7   <= 1'b0;
-    end else if (ctl_restart) begin
-      nv_q      <= {NV_W{1'b0}};
-      nv_sym_q  <= {NV_W{1'b0}};
-      nv_init_q <= 1'b1;
-      pilot_s7  <= 1'b0;
-      load_s7   <= 1'b0;
-    end else begin
-      if (v_q[5] && first_s5) begin
-        ec_prev_q <= ec_s5;
-        if (!nv_init_q) begin
-          nv_q     <= nv_rescaled;
-          nv_sym_q <= nv_rescaled;
-        end
-      end
-      pilot_s7 <= v_q[6] && pilot_s6;
-      load_s7  <= v_q[6] && pilot_s6 && nv_init_q;
-      if (pilot_s7) begin
-        nv_init_q <= 1'b0;
-        if (load_s7) nv_q <= nv_diff_s7[NV_W-1:0];
-        else nv_q <= nv_q + nv_step[NV_W-1:0];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (nv_init_q || !pilot_s6) nv_diff_s7 <= {1'b0, rsq_s6, {NV_FRAC{1'b0}}};
-    else nv_diff_s7 <= $signed({1'b0, rsq_s6, {NV_FRAC{1'b0}}}) - $signed({1'b0, nv_q});
-  end
-
-  // ==========================================================================
-  // Reciprocals of |H|^2 and of sigma^2
+  // Reciprocal of |H|^2
   // ==========================================================================
   wire p_zero_s9;
   wire [4:0] p_msb_s9;
@@ -472,25 +344,6 @@ module bol_eq #(
       .msb  (p_msb_s9),
       .mant (p_mant_s9),
       .recip(p_recip_s9)
-  );
-
-  wire nv_zero_s14;
-  wire [5:0] nv_msb_s14;
-  // the status word keeps the top 16 mantissa bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [17:0] nv_mant_s14;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [17:0] nv_recip_s14;
-
-  bol_eq_recip #(
-      .IN_W(NV_W)
-  ) u_recip_nv (
-      .clk  (clk),
-      .x    (nv_sym_q),
-      .zero (nv_zero_s14),
-      .msb  (nv_msb_s14),
-      .mant (nv_mant_s14),
-      .recip(nv_recip_s14)
   );
 
   // ==========================================================================
@@ -629,60 +482,51 @@ module bol_eq #(
   endgenerate
 
   // ==========================================================================
-  // s15 to s17: CSI, unsigned Q12.4
+  // Noise variance and CSI
   // ==========================================================================
-  wire signed [EXP_W-1:0] ec_s14 = info_q[14][IF_EC+:EXP_W];
-  wire signed [EXP_W-1:0] eh_s14 = info_q[14][IF_EH+:EXP_W];
-  reg [35:0] csi_prod_s15;
-  reg signed [8:0] csi_shift_s15;
-  reg nv_zero_s15;
-
-  always @(posedge clk) begin
-    csi_prod_s15 <= p_mant_q[14] * nv_recip_s14;
-    csi_shift_s15 <= 9'sd14 + $signed(
-        {3'd0, nv_msb_s14}
-    ) - $signed(
-        {4'd0, p_msb_q[14]}
-    ) - 9'sd2 * ({{3{eh_s14[EXP_W-1]}}, eh_s14} - {{3{ec_s14[EXP_W-1]}}, ec_s14});
-    nv_zero_s15 <= nv_zero_s14;
-  end
-
-  wire [36:0] csi_rounded = ({1'b0, csi_prod_s15} + ((37'd1 << csi_shift_s15[5:0]) >> 1))
-                          >> csi_shift_s15[5:0];
-
-  // the shift and the saturation take one stage each
-  reg [36:0] csi_rounded_s16;
-  reg csi_full_s16, csi_none_s16;
-  reg [CSI_W-1:0] csi_s17;
-
-  always @(posedge clk) begin
-    csi_rounded_s16 <= csi_rounded;
-    csi_full_s16    <= nv_zero_s15 || (csi_shift_s15 < 0);
-    csi_none_s16    <= p_zero_q[15] || (csi_shift_s15 > 9'sd37);
-  end
-
-  always @(posedge clk) begin
-    if (csi_none_s16) csi_s17 <= {CSI_W{1'b0}};
-    else if (csi_full_s16 || (|csi_rounded_s16[36:CSI_W])) csi_s17 <= {CSI_W{1'b1}};
-    else csi_s17 <= csi_rounded_s16[CSI_W-1:0];
-  end
-
-  // ==========================================================================
-  // Noise variance report
-  // ==========================================================================
-  reg [15:0] nv_stat_mant_q;
-  reg signed [7:0] nv_stat_exp_q;
-  wire first_s14 = info_q[14][IF_FIRST];
+  reg [ 3:0] nv_shift;
+  reg [15:0] mer_symbols;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      nv_stat_mant_q <= 16'd0;
-      nv_stat_exp_q  <= 8'sd0;
-    end else if (v_q[14] && first_s14) begin
-      nv_stat_mant_q <= nv_zero_s14 ? 16'd0 : nv_mant_s14[17:2];
-      nv_stat_exp_q  <= $signed({2'd0, nv_msb_s14}) - 8'sd31 + 8'sd2 * ec_s14;
+      nv_shift    <= 4'd0;
+      mer_symbols <= 16'd0;
+    end else begin
+      nv_shift    <= ctl_vec[CTL_NVSH_LSB+:4];
+      mer_symbols <= ctl_vec[CTL_MERN_LSB+:16];
     end
   end
+
+  wire [CSI_W-1:0] csi_s17;
+  wire [15:0] nv_stat_mant;
+  wire signed [7:0] nv_stat_exp;
+
+  bol_eq_nv u_nv (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ctl_restart (ctl_restart),
+      .nv_shift    (nv_shift),
+      .y_re_s3     (y_re_s3),
+      .y_im_s3     (y_im_s3),
+      .hq_re_s3    (hq_re_s3),
+      .hq_im_s3    (hq_im_s3),
+      .cls_s3      (info_q[3][IF_CLS+:CLS_W]),
+      .valid_s5    (v_q[5]),
+      .valid_s6    (v_q[6]),
+      .valid_s14   (v_q[14]),
+      .first_s5    (info_q[5][IF_FIRST]),
+      .first_s14   (info_q[14][IF_FIRST]),
+      .ec_s4       (info_q[4][IF_EC+:EXP_W]),
+      .ec_s5       (info_q[5][IF_EC+:EXP_W]),
+      .ec_s14      (info_q[14][IF_EC+:EXP_W]),
+      .eh_s14      (info_q[14][IF_EH+:EXP_W]),
+      .p_mant_s14  (p_mant_q[14]),
+      .p_msb_s14   (p_msb_q[14]),
+      .p_zero_s15  (p_zero_q[15]),
+      .csi_s17     (csi_s17),
+      .nv_stat_mant(nv_stat_mant),
+      .nv_stat_exp (nv_stat_exp)
+  );
 
   // ==========================================================================
   // MER
@@ -717,7 +561,7 @@ module bol_eq #(
       .mer_sym_sum(mer_sym_sum)
   );
 
-  assign eq_stat = {mer_sym_sum, mer_period, nv_stat_exp_q, nv_stat_mant_q};
+  assign eq_stat = {mer_sym_sum, mer_period, nv_stat_exp, nv_stat_mant};
 
   // ==========================================================================
   // Output FIFO

@@ -1,4 +1,5 @@
 rtl/eq/bol_eq.v
+rtl/eq/bol_eq_nv.v
 rtl/eq/bol_eq_pair.v
 rtl/eq/bol_eq_mer.v
 rtl/eq/bol_eq_recip.v
