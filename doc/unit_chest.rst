@@ -480,13 +480,14 @@ The longest adder chains are the 36-bit accumulation of two products and the
 arithmetic and the 32-to-1 metadata selection) and the transform-size search
 in ``bol_chest_cir`` are the deepest logic ahead of a register.
 
-The release build (``MAX_FFT_LOG2`` = 13) was laid out with ``make pnr-unit
-UNIT=chest`` and does not yet meet the clock. The paths that miss start at
-``cfg_banks`` and end in the column, unload, CIR and control blocks, by up
-to 56 ps at the slow corner. The control block registers its copy of
-``cfg_banks``. The other blocks still take the port, and a register at the
-unit's input is the open fix. Section 4.4 of the implementation document
-gives the figures.
+``cfg_banks`` is registered once at the unit's input, and every block
+except the table port reads that copy, so no path from the port reaches the
+column, unload, CIR or control logic. The copy lags the port by one cycle.
+A bank is loaded only while it is free and is named by no job in the unit,
+so the lag is never seen at the outputs. The table port compares the Wiener
+bank of a write with the port itself, as section 3.8 requires from the
+cycle of the load. Section 4.4 of the implementation document gives the
+layout figures of the release build.
 
 8 Not Built
 ===========

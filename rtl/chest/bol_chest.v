@@ -88,6 +88,19 @@ module bol_chest #(
   assign cir_room = 1'b1;
 
   // ==========================================================================
+  // Configuration banks
+  // ==========================================================================
+  // The datapath takes a registered copy, so that no path from the port runs
+  // through the column, unload, CIR and control logic. A bank is static while
+  // any job that names it is in the unit. The table port checks the port itself.
+  reg [2*CFG_W-1:0] cfg_banks_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cfg_banks_q <= {(2 * CFG_W) {1'b0}};
+    else cfg_banks_q <= cfg_banks;
+  end
+
+  // ==========================================================================
   // Nets
   // ==========================================================================
   wire [8*16-1:0] recip;
@@ -127,7 +140,7 @@ module bol_chest #(
   wire [RING*META_W-1:0] meta_ring;
   wire [META_W-1:0] meta_p2;
   wire [META_W-1:0] meta_fc;
-  wire [CFG_W-1:0] eq_cfg = eq_tag[JT_BANK_LSB] ? cfg_banks[CFG_W+:CFG_W] : cfg_banks[0+:CFG_W];
+  wire [CFG_W-1:0] eq_cfg = eq_tag[JT_BANK_LSB] ? cfg_banks_q[CFG_W+:CFG_W] : cfg_banks_q[0+:CFG_W];
 
   wire col_rd;
   wire cir_rd;
@@ -167,7 +180,7 @@ module bol_chest #(
   bol_chest_recip u_recip (
       .clk        (clk),
       .rst_n      (rst_n),
-      .cfg_banks  (cfg_banks),
+      .cfg_banks  (cfg_banks_q),
       .recip      (recip),
       .recip_ready(recip_ready)
   );
@@ -185,7 +198,7 @@ module bol_chest #(
       .ch_id        (ch_id),
       .ctl_gen      (ctl_gen),
       .ctl_restart  (ctl_restart),
-      .cfg_banks    (cfg_banks),
+      .cfg_banks    (cfg_banks_q),
       .tbl_req      (tbl_req),
       .tbl_we       (tbl_we),
       .tbl_id       (tbl_id),
@@ -227,7 +240,7 @@ module bol_chest #(
       .ch_id        (ch_id),
       .ctl_gen      (ctl_gen),
       .ctl_restart  (ctl_restart),
-      .cfg_banks    (cfg_banks),
+      .cfg_banks    (cfg_banks_q),
       .ul_start     (ul_start),
       .ul_end       (ul_end),
       .ul_tag       (ul_tag),

@@ -101,20 +101,12 @@ module bol_chest_ctrl (
 
   assign ul_slot = wr_ptr_q;
 
-  // The bank configurations are static while a bank is in use. A copy taken
-  // here keeps the port off the index arithmetic below.
-  reg [2*CFG_W-1:0] cfg_banks_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cfg_banks_q <= {(2 * CFG_W) {1'b0}};
-    else cfg_banks_q <= cfg_banks;
-  end
-
   // ==========================================================================
   // Start of an unload
   // ==========================================================================
   // only some fields of the configuration vectors are used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [CFG_W-1:0] ul_cfg = ul_tag[JT_BANK_LSB] ? cfg_banks_q[CFG_W+:CFG_W] : cfg_banks_q[0+:CFG_W];
+  wire [CFG_W-1:0] ul_cfg = ul_tag[JT_BANK_LSB] ? cfg_banks[CFG_W+:CFG_W] : cfg_banks[0+:CFG_W];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [STYPE_W-1:0] ul_stype = ul_tag[JT_STYPE_LSB+:STYPE_W];
   wire [SYM_W-1:0] ul_sym = ul_tag[JT_SYM_LSB+:SYM_W];
@@ -158,7 +150,7 @@ module bol_chest_ctrl (
   wire [STYPE_W-1:0] old_stype = old_tag[JT_STYPE_LSB+:STYPE_W];
   wire signed [IDX_W-1:0] old_index = index_q[rd_ptr_q];
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [CFG_W-1:0] old_cfg = old_tag[JT_BANK_LSB] ? cfg_banks_q[CFG_W+:CFG_W] : cfg_banks_q[0+:CFG_W];
+  wire [CFG_W-1:0] old_cfg = old_tag[JT_BANK_LSB] ? cfg_banks[CFG_W+:CFG_W] : cfg_banks[0+:CFG_W];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CFG_DY_W-1:0] old_dy = old_cfg[CFG_DY_LSB+:CFG_DY_W];
   wire signed [IDX_W-1:0] old_ldata = $signed({1'b0, old_cfg[CFG_LDATA_LSB+:CFG_LDATA_W]});
@@ -175,7 +167,7 @@ module bol_chest_ctrl (
   // ==========================================================================
   // Room for the next data job
   // ==========================================================================
-  wire [CFG_W-1:0] last_cfg = last_bank_q ? cfg_banks_q[CFG_W+:CFG_W] : cfg_banks_q[0+:CFG_W];
+  wire [CFG_W-1:0] last_cfg = last_bank_q ? cfg_banks[CFG_W+:CFG_W] : cfg_banks[0+:CFG_W];
   wire [CFG_DY_W-1:0] last_dy = last_cfg[CFG_DY_LSB+:CFG_DY_W];
   wire signed [IDX_W-1:0] last_ldata = $signed({1'b0, last_cfg[CFG_LDATA_LSB+:CFG_LDATA_W]});
   wire last_has_fc = last_cfg[CFG_FC_LSB];
