@@ -13,7 +13,10 @@ Packing of the hex images (one 32-bit word a line, as the table bus takes it):
   carrier flags:             carrier 8*w + j is nibble j of word w, with
                              bit 0 continual pilot, bit 1 reserved tone,
                              bit 2 TPS;
-  Wiener banks:              word b*256 + p*8 + t, signed Q1.14 in [15:0].
+  Wiener banks:              word b*256 + p*8 + t, signed Q1.14 in [15:0];
+                             bits [31:16] of words b*256 and b*256 + 1 hold
+                             the data and P2 noise factors of bank b,
+                             unsigned Q1.15 (see wiener_noise_factors).
 
 Run with --hex DIR to write every image into DIR.
 """
@@ -191,6 +194,67 @@ def wiener_bank(spacing, delay_fraction, snr_db=30.0):
     return coeff
 
 
+# Time filter assumed by the noise factors of each spacing's image: the
+# non-causal filter with the Dy of the pilot pattern that uses the spacing.
+WIENER_IMAGE_DY = {3: 4, 6: 2, 12: 2, 24: 2, 32: 2}
+FACTOR_ONE = 2**15
+
+
+def quantized_coefficients(bank):
+    """Coefficients as the Q1.14 table words hold them."""
+    return np.clip(np.round(np.asarray(bank) * 2**14), -2**15, 2**15 - 1) / 2**14
+
+
+def time_noise_gain(offset, dy, alpha=None):
+    """Noise variance of a column estimate in units of one observation's.
+
+    offset is the symbol distance (d - p1) of the column's latest observation.
+    The non-causal filter interpolates linearly between p1 and p1 + Dy and holds
+    H1 where p1 + Dy lies past the look-ahead of min(Dy - 1, 3) symbols. The
+    causal recursion with shift alpha is taken in its steady state.
+    """
+    if alpha is not None:
+        beta = 2.0**-alpha
+        return beta / (2.0 - beta)
+    if offset == 0 or dy - offset > min(dy - 1, 3):
+        return 1.0
+    a = offset / dy
+    return (1.0 - a)**2 + a**2
+
+
+def wiener_noise_factors(bank, spacing, dy, alpha=None):
+    """Data and P2 noise factors of one bank, as floats.
+
+    The noise variance is taken from continual pilots, which give no column.
+    A continual pilot at phase p of a symbol sees the residual variance
+    sigma^2 (1 + (A_cp / A_col)^2 G), with G the sum over taps of w[p][t]^2
+    times the time noise gain of the tap's column. The factor is 1 / (1 + ...)
+    averaged over the phases a continual pilot can take: every phase and
+    column offset of a data symbol except phase 0 at offset 0, where the
+    carrier is a scattered pilot, and phases 1 to spacing - 1 of a P2 symbol,
+    which has no time filter. Band edges and the first symbols of a frame,
+    whose columns take the P2 estimate, are not modelled.
+    """
+    coeff = quantized_coefficients(bank)
+    amp = amplitudes()[0]
+    data_gains = []
+    for phase in range(spacing):
+        for offset in range(dy):
+            if phase == 0 and offset == 0:
+                continue
+            gain = sum(coeff[phase][tap]**2 * time_noise_gain((offset + 3 - tap) % dy, dy, alpha)
+                       for tap in range(WIENER_TAPS))
+            data_gains.append(gain)
+    p2_gains = [np.sum(coeff[phase]**2) for phase in range(1, spacing)]
+    data = 1.0 / (1.0 + (amp["cp"] / amp["sp"])**2 * np.mean(data_gains))
+    p2 = 1.0 / (1.0 + (amp["cp"] / amp["p2"])**2 * np.mean(p2_gains))
+    return data, p2
+
+
+def factor_code(value):
+    return int(np.clip(np.round(value * FACTOR_ONE), 0, 2**16 - 1))
+
+
 def wiener_banks(spacing, fft_size, guard):
     """Eight banks for one pilot spacing, bank b sized for delays up to (b+1)/8 of the guard."""
     banks = []
@@ -248,18 +312,25 @@ def pn_words():
     return pack_bits(pn_sequence(), 128)
 
 
-def wiener_words(banks):
+def wiener_words(banks, spacing=None, dy=None, alpha=None):
+    """Table words of eight banks, with the noise factors when spacing is given."""
     words = []
     for bank in banks:
+        factors = (0, 0)
+        if spacing is not None:
+            factors = [factor_code(f) for f in wiener_noise_factors(bank, spacing, dy, alpha)]
         for phase in range(WIENER_PHASES):
             for tap in range(WIENER_TAPS):
                 code = int(round(np.clip(bank[phase][tap], -2.0, 2.0 - 2**-14) * 2**14))
-                words.append(code & 0xFFFF)
+                high = factors[tap] if phase == 0 and tap < 2 else 0
+                words.append((code & 0xFFFF) | high << 16)
     return words
 
 
-def write_hex(path, words):
+def write_hex(path, words, header=()):
     with open(path, "w") as handle:
+        for line in header:
+            handle.write(f"// {line}\n")
         for word in words:
             handle.write(f"{word & 0xFFFFFFFF:08x}\n")
 
@@ -280,7 +351,13 @@ def write_all(directory):
                   cflag_words(log2n, dvbt=True))
     for spacing in (3, 6, 12, 24, 32):
         banks = wiener_banks(spacing, 1024, 256)
-        write_hex(os.path.join(directory, f"wiener_dx{spacing}.hex"), wiener_words(banks))
+        dy = WIENER_IMAGE_DY[spacing]
+        header = (f"wiener_dx{spacing}.hex : Wiener banks for pilot spacing {spacing}",
+                  "Generated by dv/model/bol_tables.py, do not edit.",
+                  "Bits [31:16] of words b*256 and b*256 + 1 are the data and P2 noise",
+                  f"factors of bank b, for the non-causal time filter with Dy {dy}.")
+        write_hex(os.path.join(directory, f"wiener_dx{spacing}.hex"),
+                  wiener_words(banks, spacing, dy), header)
 
 
 def main():
