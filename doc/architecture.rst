@@ -458,6 +458,13 @@ For a read, ``tbl_rdata`` is valid in the cycle of ``tbl_ack``. A unit drives
 write raises every channel's request and completes when all have acked. The
 table ids and shapes are given in the interface specification.
 
+``bol_eq`` also takes bits [31:16] of the ``TBL_WIENER`` words that carry the
+noise factors of each bank, under the rule by which ``bol_chest`` accepts the
+write, and does not acknowledge them. The factors correct the noise variance
+for the estimator's noise at the continual pilots, which depends on the bank
+and the time filter, so that CSI is the cell's signal-to-noise ratio (the
+equalizer specification, section 3.6).
+
 A table is written only while its channel is stopped (``CTL_RUN`` low), except
 a Wiener bank that no active configuration bank selects. Such writes take the
 RAM port at once. An access to a RAM that the datapath uses (a Wiener bank in
@@ -583,7 +590,8 @@ Both exponents are constant over a symbol.
 
 One beat per carrier, in order. ``eq_re`` and ``eq_im`` are the equalized
 cell in constellation units, signed Q3.12. ``eq_csi`` is ``|H|^2 / sigma^2``,
-unsigned Q12.4, saturated.
+the cell's estimated signal-to-noise ratio as a linear power ratio, unsigned
+Q12.4, saturated (equalizer specification, section 3.7).
 
 11.8 Cell streams and output mux
 --------------------------------

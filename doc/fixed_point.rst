@@ -97,8 +97,10 @@ MISO ``|H|^2`` sum          eq     32 bits          none                yes     
 Equalized cell              eq     Q3.12            nearest             yes              -78.6 dB of unit power rms, peak    eq_cells_64qam_1k
                                                                                          1.75 LSB (1K)
                                                                                          -74.9 dB and 3.07 LSB (8K)          eq_cells_16qam_8k
-Pilot residual              eq     20 bits          nearest             yes              variance within 0.001 dB            eq_cells_qpsk_low
-Noise variance              eq     52 bits          truncation          yes              included above                      eq_cells_qpsk_low
+Pilot residual              eq     20 bits          nearest             yes              modelled, variance within 0.001 dB  eq_cells_qpsk_low
+Noise factor                eq     Q1.15            nearest (host)      none             see the CSI paragraph               eq_csi_wiener_8k
+Corrected residual power    eq     52 bits          truncation          yes              included below                      eq_cells_qpsk_low
+Noise variance              eq     52 bits          truncation          yes              included below                      eq_cells_qpsk_low
 CSI                         eq     Q12.4            nearest             yes              0.08 % beyond output rounding       eq_cells_16qam_8k
 Decision scale              eq     Q4.8             truncation          none             in the MER figure                   eq_cells_256qam_rand
 Error energy                eq     2^-16            truncation          none             median 0.04 dB, max 0.40 dB per     eq_cells_256qam_rand
@@ -117,6 +119,25 @@ the NumPy reference ``dv/unit/chest/chest_model.py``, over the 14 chest tests
 at 1K. The worst single error of 3.7 LSB came from chest_causal_dx3_dy4. The
 equalizer figures were taken with 64QAM at 25 dB SNR (1K) and 16QAM at 20 dB
 SNR (8K), against a float receiver on the same quantized inputs.
+
+CSI is the cell's signal-to-noise ratio, ``|H|^2 / sigma^2`` as a linear
+ratio in Q12.4. The noise variance comes from the residuals of the continual
+pilots away from the band edges, each multiplied by the noise factor that is
+loaded with the Wiener bank. The factor is ``1 / (1 + (A_cp / A_col)^2 G)``,
+with ``G`` the mean noise gain of the estimate at a continual pilot, the sum
+of the squared Wiener coefficients, each times the noise gain of its column's
+time filter. The rule and the factors of the project's 6-carrier image are
+given in sections 3.5 and 3.6 of the equalizer specification. Without the
+factor, CSI would lie 1.0 to 2.3 dB (data) and 1.7 to 3.7 dB (P2) below the
+cell's SNR in that image. The float model of the unit test forms the
+residual with the same rounding of ``H ref`` to the cell's LSB, because one
+pilot loads the estimate after a restart and its rounding error then weighs
+heavily. Against the true SNR of the channel, with estimates formed by the
+bank's Wiener filter and the non-causal time filter (Dy 2) at 8K and 25 dB,
+the mean CSI of the data cells of symbols 3 to 8 lies -0.09 dB from the
+true mean SNR in bank 1 and -0.19 dB in bank 3 (eq_csi_wiener_8k,
+eq_csi_wiener_b3_rand). The factor code is rounded to nearest by the host,
+a relative error of at most 2^-16.
 
 The Wiener coefficients (``TBL_WIENER``, signed Q1.14) are quantized by the
 host before they are loaded. The estimator reference uses the loaded words,

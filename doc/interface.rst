@@ -113,6 +113,14 @@ Bits       Field    Format
 Constellations have unit average power, so a 16QAM point of value 3 lies at
 ``3 / sqrt(10)``.
 
+CSI is the estimated signal-to-noise ratio of the cell as a linear power
+ratio, ``CSI / 16``: the power of a unit-power constellation point through
+the cell's channel estimate over the noise variance, both in the same units
+(``|H_k|^2 / sigma^2``). The noise variance is corrected for the noise of the
+channel estimate with the factors loaded with the Wiener banks, so that the
+mean CSI of a symbol's data cells matches the mean per-cell SNR of the channel.
+The equalizer specification gives the rule in sections 3.5 to 3.7.
+
 3.2 TUSER
 ---------
 

@@ -213,7 +213,10 @@ Id    Name              Words             Layout
                                           bit 2 ``CF_TPS``
 5     ``TBL_PN``        128               frame pilot signs, bit l for symbol l of the frame
 6     ``TBL_WIENER``    2,048             word b*256 + p*8 + t for bank b, phase p, tap t,
-                                          coefficient Q1.14 in [15:0]
+                                          coefficient Q1.14 in [15:0]; in words b*256
+                                          and b*256 + 1, [31:16] holds the data and the
+                                          P2 noise factor of bank b, unsigned Q1.15,
+                                          write only
 7     ``TBL_CHFILT``    32                channel filter coefficients, layout in the resampler
                                           section
 8     ``TBL_MER``       2^MAX_FFT_LOG2    MER accumulators, one word per carrier, read only,

@@ -11,9 +11,10 @@ estimate. The reciprocal of ``|H|^2`` is formed by Newton-Raphson iteration,
 and the block exponents of cell and estimate are aligned so that the cell
 leaves in constellation units, signed Q3.12. With ``CFG_MISO`` set, pairs of
 data cells are combined with both transmitters' estimates (Alamouti). The
-unit estimates the noise variance from the pilot residuals, gives each cell
-its CSI ``|H|^2 / sigma^2`` and accumulates a per-carrier error energy for
-MER, readable on the table bus.
+unit estimates the noise variance from the residuals of the continual pilots,
+gives each cell its CSI, the estimated signal-to-noise ratio of the cell
+(section 3.7), and accumulates a per-carrier error energy for MER, readable on
+the table bus.
 
 The unit consists of the modules below.
 
@@ -37,11 +38,15 @@ interface specification.
 ==================  ======  ======  =====================================================
 Port                Dir     Width   Meaning
 ==================  ======  ======  =====================================================
-``ctl_vec``         in      1024    control vector, ``CTL_NVSH`` and ``CTL_MERN`` read
-``cfg_banks``       in      768     both configuration banks, ``CFG_CONST`` and
-                                    ``CFG_MISO`` read
+``ctl_vec``         in      1024    control vector, ``CTL_RUN``, ``CTL_NVSH`` and ``CTL_MERN``
+                                    read
+``cfg_banks``       in      768     both configuration banks, ``CFG_CONST``, ``CFG_MISO``,
+                                    ``CFG_WBANK``, ``CFG_DX``, ``CFG_P2DX`` and ``CFG_KTOT``
+                                    read
 ``ctl_restart``     in      1       clears the noise estimate and the MER period
-``tbl_*``           in/out          table bus, ``TBL_MER`` only, read only
+``tbl_*``           in/out          table bus, ``TBL_MER`` read only; the noise factors of
+                                    ``TBL_WIENER`` writes taken without an acknowledge
+                                    (section 3.6)
 ``ce_*``            in      stream  carrier beats, k = 0 to ``K_total - 1``
 ``ce_ready``        out     1       low while the input queue is full
 ``eq_*``            out     stream  equalized beats, same order and tags
@@ -111,40 +116,142 @@ and saturated to 21 bits, multiplied by ``r``, and shifted right by
 3.5 Noise variance
 ------------------
 
-At every pilot (class SP, CP or P2P) the residual ``Y - H ref`` is formed in
-cell units, where ``H ref`` is shifted by ``14 + e_c - e_h`` and saturated to
-20 bits. The squared residual updates
+The noise variance is taken from the continual pilots (class CP) of P2, data
+and DVB-T symbols. A continual pilot gives no column to the channel
+estimator, so its own noise does not enter its channel estimate, and its
+residual carries that noise in full. Scattered, edge, P2 and frame-closing
+pilots are not used, because the interpolator gives their own observation a
+weight near one in the sharper banks (0.99 and more in banks 3 to 7 of the
+project's 6-carrier image), where their residual holds almost no noise.
+Frame-closing symbols leave the estimate unchanged, and so do the data
+symbols of a configuration with ``CFG_LDATA`` zero (the acquisition
+configuration), whose pilot pattern is not yet known, so that their
+estimates, made with the wrong pattern, do not corrupt it. A continual pilot below
+carrier ``3 S`` or above ``K_total - 1 - 4 S`` is also left out, with ``S``
+the column spacing of the symbol (``CFG_P2DX`` for a P2 symbol, ``CFG_DX``
+otherwise), because the band-edge rule of the interpolator repeats edge
+columns there and the estimate carries an extrapolation error that is not
+noise.
+
+At a continual pilot the residual ``Y - H ref`` is formed in cell units,
+where ``H ref`` is shifted by ``14 + e_c - e_h``, rounded half up and
+saturated to 20 bits. Its power is multiplied by the noise factor ``c`` of the
+symbol (section 3.6) and updates
 
 ::
 
-    sigma^2 <- sigma^2 + (|Y - H ref|^2 - sigma^2) * 2^-CTL_NVSH
+    sigma^2 <- sigma^2 + (c |Y - H ref|^2 - sigma^2) * 2^-CTL_NVSH
 
 with 16 fraction bits, so the average runs over about ``2^CTL_NVSH`` pilots.
-The first pilot after reset or restart loads the estimate directly. The
-estimate is held in squared cell units of the current symbol and is rescaled
-by ``2^(-2 (e_c,new - e_c,old))`` when the first beat of a symbol changes the
-cell exponent. The CSI of a symbol uses the estimate as it stood before that
-symbol's first beat, so CSI is saturated for the first symbol after a restart.
+The first pilot after reset or restart loads ``c |Y - H ref|^2`` directly.
+The estimate is held in squared cell units of the current symbol and is
+rescaled by ``2^(-2 (e_c,new - e_c,old))`` when the first beat of a symbol
+changes the cell exponent. The CSI of a symbol uses the estimate as it stood
+before that symbol's first beat, so CSI is saturated until the symbol after
+the first continual pilot taken after a restart.
 
-The residual contains the error of the channel estimate at the pilot. With
-estimate noise of variance ``g sigma^2 / |ref|^2`` independent of the pilot's
-own noise, the expectation is ``(1 + g) sigma^2``. When the interpolator uses
-the pilot's own observation with weight ``w0``, the expectation becomes
-``((1 - w0)^2 + sum of the other squared weights) sigma^2``. No correction is
-applied in the unit because ``g`` and ``w0`` depend on the Wiener bank, the
-time filter and the pilot pattern, none of which the unit sees. The bias is a
-constant factor on CSI, and firmware corrects the reported variance with the
-factor of the active filter setting.
+The residual is formed at s4, squared at s5 and summed at s6, multiplied by
+``c`` at s7, and the update is written at s8. The first beat of a symbol
+rescales the estimate at s6. Beats are at least three cycles apart, so a
+rescale and an update never fall in one cycle.
 
-3.6 CSI
+3.6 Noise factors
+-----------------
+
+The residual at a continual pilot holds the pilot's own noise and the noise
+of its channel estimate. With ``A_cp`` the continual-pilot amplitude
+(``CFG_ACP``) and ``A_col`` that of the pilots that give the columns
+(``CFG_ASP`` in data symbols, ``CFG_AP2`` in P2 symbols), its expectation is
+
+::
+
+    E|Y - H ref|^2 = sigma^2 (1 + (A_cp / A_col)^2 G),   G = sum_t w[p][t]^2 v_t
+
+where ``w[p][t]`` are the Wiener coefficients at the pilot's phase ``p`` and
+``v_t`` is the noise gain of the time filter for the column of tap ``t``, in
+units of the noise of one observation. In the non-causal filter a column
+whose latest observation lies ``m`` symbols back has
+``v = (1 - m/Dy)^2 + (m/Dy)^2``, and ``v = 1`` where it is observed in the
+symbol itself or held. The causal recursion has ``v = beta / (2 - beta)``
+with ``beta = 2^-CFG_ALPHA``, in its steady state. P2 symbols have no time
+filter, so ``v = 1``.
+
+The noise factor of a bank is ``c = 1 / (1 + (A_cp / A_col)^2 G_mean)``, with
+``G_mean`` the mean of ``G`` over the phases and column offsets at which a
+continual pilot can lie. In a data symbol these are every phase and offset
+except phase 0 at offset 0, where the carrier is a scattered pilot. In a P2
+symbol they are phases 1 to ``S - 1``. Band edges and the first symbols of a
+frame, whose columns take the P2 estimate, are not part of the model.
+
+Each bank carries two factors, unsigned Q1.15, in bits [31:16] of two of its
+``TBL_WIENER`` words. The table below gives their words and use.
+
+=================  ========  =============================================================
+Word               Factor    Used by
+=================  ========  =============================================================
+``b * 256``        data      data and DVB-T symbols whose bank has ``CFG_WBANK = b``
+``b * 256 + 1``    P2        P2 symbols, which interpolate with bank ``CFG_WBANK + 1``
+=================  ========  =============================================================
+
+The host computes the factors with the coefficients, for the time filter and
+pilot amplitudes that the bank will serve. The project's table set
+(``dv/model/bol_tables.py``) computes them from the Q1.14 coefficients for
+the non-causal filter with the ``Dy`` named in each image's header and the
+table set's amplitudes. ``bol_eq`` takes the factor field of a write to one of
+these words under the rule by which ``bol_chest`` accepts a Wiener write
+(channel stopped, or a bank named by neither active bank's ``CFG_WBANK`` nor
+the bank above it), evaluated in every cycle of the request, and does not
+acknowledge. Like the table RAMs, the factors are not reset and are loaded
+with their bank. A table read of these words returns the coefficient,
+sign-extended, as for every Wiener word, so the factor field cannot be read
+back.
+
+The factors of the 6-carrier image, used at 1K and 8K, are listed below,
+with the bias in dB that each removes.
+
+====  ================  ================
+Bank  Data factor       P2 factor
+====  ================  ================
+0     0.8010 (0.96 dB)  0.6793 (1.68 dB)
+1     0.7129 (1.47 dB)  0.5633 (2.49 dB)
+2     0.6456 (1.90 dB)  0.4815 (3.17 dB)
+3     0.6053 (2.18 dB)  0.4391 (3.57 dB)
+4     0.5899 (2.29 dB)  0.4226 (3.74 dB)
+5     0.6040 (2.19 dB)  0.4380 (3.59 dB)
+6     0.6319 (1.99 dB)  0.4696 (3.28 dB)
+7     0.6639 (1.78 dB)  0.5079 (2.94 dB)
+====  ================  ================
+
+3.7 CSI
 -------
 
-CSI is ``|H|^2 2^(2 e_h) / (sigma^2 2^(2 e_c))`` in unsigned Q12.4:
-``mant_H * r_sigma`` (18 by 18 bits) shifted right by
-``14 + s_sigma - s_H - 2 (e_h - e_c)`` with rounding and saturated to
-16 bits. A zero variance gives full scale.
+CSI is the estimated signal-to-noise ratio of the cell: the power of the
+wanted signal of a unit-power constellation point over the noise power, as a
+linear ratio, not in dB. For a cell ``Y = H x + n`` with ``E|x|^2 = 1`` and
+``E|n|^2 = sigma^2`` it is
 
-3.7 MER
+::
+
+    CSI = |H|^2 2^(2 e_h) / (sigma^2 2^(2 e_c))
+
+with ``H`` the channel estimate of the cell (in an Alamouti pair the
+combined denominator ``|H_A|^2 + |H2_B|^2``) and ``sigma^2`` the corrected
+noise variance of section 3.5, both in squared FFT output units. ``eq_csi``
+holds CSI in unsigned Q12.4, so CSI is ``eq_csi / 16``, and it saturates at
+65,535 (36.1 dB). It is formed as ``mant_H * r_sigma`` (18 by 18 bits)
+shifted right by ``14 + s_sigma - s_H - 2 (e_h - e_c)`` with rounding. A zero
+variance gives full scale and a zero estimate gives zero. Pilots, TPS and P2
+cells get CSI by the same formula, which does not include a pilot's boost.
+
+Averaged over the data cells of a symbol, ``10 log10`` of the mean CSI is
+the mean per-cell SNR ``|H_k|^2 / sigma^2`` of the channel, to the accuracy
+of the noise estimate. The estimate's own noise adds ``G sigma^2 / A_col^2``
+to ``|H|^2`` on average, which is below 0.01 dB at 25 dB SNR. With
+``CTL_NVSH`` = 8 and about 140 continual pilots a symbol (8K), single
+symbols from the fourth on lay within 0.44 dB of the true SNR in the unit
+tests (section 5). Right after a restart the estimate rests on few pilots.
+
+3.8 MER
 -------
 
 Each equalized cell of a data, FC or DVB-T symbol gives an error. A data cell
@@ -182,13 +289,17 @@ Point                  Width     Rounding    Saturation  Contribution           
 Reciprocal             Q1.17     truncation  clamp 1.0   max relative 1.35e-5 (2^-16.2)       eq_recip
 ``Y conj(H)`` scaled   21 bits   nearest     yes         included in the cell figure          eq_cells_64qam_1k
 MISO ``|H|^2`` sum     32 bits   none        yes         -76.2 dB of unit power rms, peak     eq_miso_16qam
-                                                         2.83 LSB, CSI within 0.14 %
+                                                         2.83 LSB, CSI 0.001 % beyond output
+                                                         rounding
 Equalized cell         Q3.12     nearest     yes         -78.6 dB of unit power rms, peak     eq_cells_64qam_1k
                                                          1.75 LSB (1K), -74.9 dB and 3.07
                                                          LSB (8K)                             eq_cells_16qam_8k
-Pilot residual         20 bits   nearest     yes         variance within 0.001 dB             eq_cells_qpsk_low
-Noise variance         52 bits   truncation  yes         included above                       eq_cells_qpsk_low
-CSI                    Q12.4     nearest     yes         0.08 % beyond output rounding        eq_cells_16qam_8k
+Pilot residual         20 bits   nearest     yes         modelled in the float receiver,      eq_cells_256qam_rand
+                                                         variance within 0.001 dB
+Noise factor           Q1.15     nearest     none        rounded by the host, 2^-16           by construction
+Corrected power        52 bits   truncation  yes         included in the variance figure      eq_cells_256qam_rand
+Noise variance         52 bits   truncation  yes         included above                       eq_cells_256qam_rand
+CSI                    Q12.4     nearest     yes         0.0015 % beyond output rounding      eq_csi_wiener_8k
 Decision scale         Q4.8      truncation  none        in the MER figure                    eq_cells_256qam_rand
 Error energy           2^-16     truncation  none        median 0.04 dB, max 0.40 dB per      eq_cells_256qam_rand
                                                          carrier (256QAM, 32 dB)
@@ -198,7 +309,8 @@ MER word               32 bits   none        yes         not measured at saturat
 The figures are printed by the tests and run with ``make test TEST=<name>``.
 The test thresholds are the unit's own: cell error below -66 dB rms and
 4 LSB peak, CSI within 0.5 LSB plus 0.2 %, noise variance within 0.1 dB,
-per-carrier MER median within 0.1 dB, and the reciprocal within 2^-16.
+per-carrier MER median within 0.1 dB, the reciprocal within 2^-16, and the
+mean CSI of the data cells within 0.3 dB of the true mean SNR.
 
 5 Tests
 =======
@@ -209,7 +321,19 @@ noise, a channel estimate with its own noise, a block exponent changing every
 symbol, a zero estimate, a deep fade and an over-range cell) three times: with
 random input gaps, random output ready and table reads in traffic; cut by a
 reset in mid-traffic; and from the first cycle after that reset with input
-always valid and output always ready.
+always valid and output always ready. Before the first stream the testbench
+writes the noise factors of all eight banks over the table bus, the bank in
+use with the test's factor and every other bank with a factor that would fail
+the CSI check, and then, with ``CTL_RUN`` set, writes the factors of the banks
+in use again, which must be refused.
+
+The ``eq_csi_wiener`` tests replace the estimate by the one that the channel
+estimator forms (least-squares columns every 6 carriers, linear time
+interpolation with ``Dy`` 2, the bank's Q1.14 Wiener taps with the band-edge
+rule), take the factor from the project's table set, and compare the mean
+CSI of the data cells of symbols 3 to 8 with the mean of ``|H_k|^2 / sigma^2``
+of the true channel and noise, an independent float computation. The symbol
+gain is constant in these tests.
 
 ==========================  ========================================================
 Test                        Checks
@@ -226,6 +350,12 @@ eq_miso_16qam               MISO, 16QAM, 22 dB, a second channel; a run of nine
                             pilots after a first cell (pair left as SISO) and of
                             six (paired)
 eq_miso_256qam_rand         MISO, 256QAM, 30 dB, random initial state
+eq_csi_wiener_8k            8K, 64QAM, 25 dB, bank 1, ``CTL_NVSH`` 8; mean CSI
+                            -0.09 dB from the true SNR, worst symbol -0.44 dB
+eq_csi_wiener_b3_rand       as above with bank 3 and a random initial state; mean
+                            CSI -0.19 dB, worst symbol -0.43 dB
+eq_csi_p2_16qam             16QAM, 22 dB, symbol 2 a P2 symbol, which takes the P2
+                            factor of bank ``CFG_WBANK + 1``
 ==========================  ========================================================
 
 Each table read in traffic must return at most the final value of its
@@ -241,12 +371,14 @@ The MER period rollover and accumulator saturation are not tested.
 ===========
 
 At the slow corner with the 2.5 ns clock (``make synth-unit UNIT=eq``,
-``MAX_FFT_LOG2 = 15``) the unit took 37,306 cells and 6,832 registers,
-52,419 um^2 without the macros. The layout estimate meets the clock with
-43 ps to spare. Before repair, with ideal clocks, the last Newton-Raphson
-stage of the ``|H|^2`` reciprocal (subtract, 18 by 19-bit multiply, clamp)
-is the worst path at -193 ps. The accumulators take 14 ``fakeram7_2048x39``
-macros.
+``MAX_FFT_LOG2 = 15``) the unit took 39,835 cells and 7,223 registers,
+52,797 um^2 without the macros. The layout estimate meets the clock with
+41 ps to spare. Before repair, with ideal clocks, the worst path runs from
+the leading-one position of the ``|H|^2`` reciprocal to the scaled
+``Y conj(H)`` (``zs_re_s10``) at -167 ps. The product of the residual power
+and the noise factor (ending at ``u_nv.rsq_s7``) is at -72 ps before repair.
+The accumulators take 14 ``fakeram7_2048x39`` macros. The unit has not been
+laid out since the noise factors were added.
 
 7 Status Word
 =============

@@ -6,7 +6,7 @@ module bol_eq #(
 ) (
     input wire          clk,
     input wire          rst_n,
-    // only CTL_NVSH and CTL_MERN are read
+    // only CTL_RUN, CTL_NVSH and CTL_MERN are read
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [1023:0] ctl_vec,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -80,8 +80,9 @@ module bol_eq #(
   localparam IF_COUNT = IF_CONST + CFG_CONST_W;
   localparam INFO_W = IF_COUNT + 1;
 
-  // the MER table is read only
-  wire unused_ok = &{1'b0, tbl_wdata};
+  // the MER table is read only, and only the noise factors of Wiener writes
+  // are taken
+  wire unused_ok = &{1'b0, tbl_wdata[15:0]};
 
   // ==========================================================================
   // Input acceptance
@@ -99,13 +100,32 @@ module bol_eq #(
   wire accept = ce_valid && ce_ready;
 
   // symbol fields from the tag and the configuration bank
-  // only CFG_CONST and CFG_MISO are read
+  // only CFG_CONST, CFG_MISO, CFG_WBANK, CFG_DX, CFG_P2DX, CFG_KTOT and CFG_LDATA are
+  // read
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CFG_W-1:0] cfg_sym = ce_tag[JT_BANK_LSB] ? cfg_banks[CFG_W+:CFG_W] : cfg_banks[0+:CFG_W];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [STYPE_W-1:0] stype = ce_tag[JT_STYPE_LSB+:STYPE_W];
   wire mer_count = (stype == STYPE_DATA) || (stype == STYPE_FC) || (stype == STYPE_TDATA);
   wire miso_pair = cfg_sym[CFG_MISO_LSB] && (ce_cls == CLS_DATA);
+
+  // P2 symbols use the Wiener bank above CFG_WBANK. Frame-closing symbols and
+  // the data symbols of the acquisition configuration (CFG_LDATA zero), whose
+  // pilot pattern is not yet known, leave the noise estimate alone.
+  wire sym_p2 = (stype == STYPE_P2);
+  wire sym_known = (cfg_sym[CFG_LDATA_LSB+:CFG_LDATA_W] != {CFG_LDATA_W{1'b0}});
+  wire sym_update = sym_p2 || (((stype == STYPE_DATA) || (stype == STYPE_TDATA)) && sym_known);
+  wire [CFG_WBANK_W-1:0] sym_wbank = cfg_sym[CFG_WBANK_LSB+:CFG_WBANK_W] + {{(CFG_WBANK_W - 1) {1'b0}}, sym_p2};
+
+  // Continual pilots within three columns of the band edges are left out of
+  // the noise estimate, because the interpolator repeats the edge columns there.
+  wire [CFG_DX_W-1:0] sym_spacing = sym_p2
+      ? {{(CFG_DX_W - CFG_P2DX_W) {1'b0}}, cfg_sym[CFG_P2DX_LSB+:CFG_P2DX_W]}
+      : cfg_sym[CFG_DX_LSB+:CFG_DX_W];
+  wire [K_W-1:0] spacing_wide = {{(K_W - CFG_DX_W) {1'b0}}, sym_spacing};
+  wire [K_W-1:0] sym_edge_low = spacing_wide + (spacing_wide << 1);
+  wire [K_W-1:0] sym_edge_high = {{(K_W - CFG_KTOT_W) {1'b0}}, cfg_sym[CFG_KTOT_LSB+:CFG_KTOT_W]}
+                               - {{(K_W - 1) {1'b0}}, 1'b1} - (spacing_wide << 2);
 
   always @(posedge clk) begin
     if (accept && ce_first) tag_q[par_next] <= ce_tag;
@@ -502,30 +522,48 @@ module bol_eq #(
   wire signed [7:0] nv_stat_exp;
 
   bol_eq_nv u_nv (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .ctl_restart (ctl_restart),
-      .nv_shift    (nv_shift),
-      .y_re_s3     (y_re_s3),
-      .y_im_s3     (y_im_s3),
-      .hq_re_s3    (hq_re_s3),
-      .hq_im_s3    (hq_im_s3),
-      .cls_s3      (info_q[3][IF_CLS+:CLS_W]),
-      .valid_s5    (v_q[5]),
-      .valid_s6    (v_q[6]),
-      .valid_s14   (v_q[14]),
-      .first_s5    (info_q[5][IF_FIRST]),
-      .first_s14   (info_q[14][IF_FIRST]),
-      .ec_s4       (info_q[4][IF_EC+:EXP_W]),
-      .ec_s5       (info_q[5][IF_EC+:EXP_W]),
-      .ec_s14      (info_q[14][IF_EC+:EXP_W]),
-      .eh_s14      (info_q[14][IF_EH+:EXP_W]),
-      .p_mant_s14  (p_mant_q[14]),
-      .p_msb_s14   (p_msb_q[14]),
-      .p_zero_s15  (p_zero_q[15]),
-      .csi_s17     (csi_s17),
-      .nv_stat_mant(nv_stat_mant),
-      .nv_stat_exp (nv_stat_exp)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctl_restart   (ctl_restart),
+      .nv_shift      (nv_shift),
+      .tbl_req       (tbl_req),
+      .tbl_we        (tbl_we),
+      .tbl_id        (tbl_id),
+      .tbl_addr      (tbl_addr[10:0]),
+      .tbl_wdata_high(tbl_wdata[31:16]),
+      .ctl_run       (ctl_vec[CTL_RUN_LSB]),
+      .wbank0        (cfg_banks[CFG_WBANK_LSB+:CFG_WBANK_W]),
+      .wbank1        (cfg_banks[CFG_W+CFG_WBANK_LSB+:CFG_WBANK_W]),
+      .sym_start     (accept && ce_first),
+      .sym_parity    (par_next),
+      .sym_wbank     (sym_wbank),
+      .sym_p2        (sym_p2),
+      .sym_update    (sym_update),
+      .sym_edge_low  (sym_edge_low),
+      .sym_edge_high (sym_edge_high),
+      .y_re_s3       (y_re_s3),
+      .y_im_s3       (y_im_s3),
+      .hq_re_s3      (hq_re_s3),
+      .hq_im_s3      (hq_im_s3),
+      .cls_s3        (info_q[3][IF_CLS+:CLS_W]),
+      .parity_s3     (info_q[3][IF_PAR]),
+      .k_s3          (info_q[3][IF_K+:K_W]),
+      .parity_s6     (info_q[6][IF_PAR]),
+      .valid_s6      (v_q[6]),
+      .valid_s7      (v_q[7]),
+      .valid_s14     (v_q[14]),
+      .first_s6      (info_q[6][IF_FIRST]),
+      .first_s14     (info_q[14][IF_FIRST]),
+      .ec_s5         (info_q[5][IF_EC+:EXP_W]),
+      .ec_s6         (info_q[6][IF_EC+:EXP_W]),
+      .ec_s14        (info_q[14][IF_EC+:EXP_W]),
+      .eh_s14        (info_q[14][IF_EH+:EXP_W]),
+      .p_mant_s14    (p_mant_q[14]),
+      .p_msb_s14     (p_msb_q[14]),
+      .p_zero_s15    (p_zero_q[15]),
+      .csi_s17       (csi_s17),
+      .nv_stat_mant  (nv_stat_mant),
+      .nv_stat_exp   (nv_stat_exp)
   );
 
   // ==========================================================================

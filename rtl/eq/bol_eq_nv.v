@@ -7,21 +7,43 @@ module bol_eq_nv (
     input wire       ctl_restart,
     input wire [3:0] nv_shift,
 
+    // Wiener table writes, for the noise factors
+    input wire        tbl_req,
+    input wire        tbl_we,
+    input wire [ 3:0] tbl_id,
+    input wire [10:0] tbl_addr,
+    input wire [15:0] tbl_wdata_high,
+    input wire        ctl_run,
+    input wire [ 2:0] wbank0,
+    input wire [ 2:0] wbank1,
+
+    // symbol start at the input
+    input wire        sym_start,
+    input wire        sym_parity,
+    input wire [ 2:0] sym_wbank,
+    input wire        sym_p2,
+    input wire        sym_update,
+    input wire [15:0] sym_edge_low,
+    input wire [15:0] sym_edge_high,
+
     // pilot residual inputs at s3
     input wire signed [15:0] y_re_s3,
     input wire signed [15:0] y_im_s3,
     input wire signed [19:0] hq_re_s3,
     input wire signed [19:0] hq_im_s3,
     input wire        [ 2:0] cls_s3,
+    input wire               parity_s3,
+    input wire signed [15:0] k_s3,
+    input wire               parity_s6,
 
     // symbol boundaries and exponents
-    input wire              valid_s5,
     input wire              valid_s6,
+    input wire              valid_s7,
     input wire              valid_s14,
-    input wire              first_s5,
+    input wire              first_s6,
     input wire              first_s14,
-    input wire signed [5:0] ec_s4,
     input wire signed [5:0] ec_s5,
+    input wire signed [5:0] ec_s6,
     input wire signed [5:0] ec_s14,
     input wire signed [5:0] eh_s14,
 
@@ -41,11 +63,67 @@ module bol_eq_nv (
   localparam RSQ_W = 36;
   localparam NV_FRAC = 16;
   localparam NV_W = RSQ_W + NV_FRAC;
+  localparam FACTOR_W = 16;
+  localparam NBANK = 8;
 
   // ==========================================================================
-  // s4 to s6: pilot residual power
+  // Noise factors of the Wiener banks
   // ==========================================================================
-  wire pilot_s3 = (cls_s3 == CLS_SP) || (cls_s3 == CLS_CP) || (cls_s3 == CLS_P2P);
+  // Bits [31:16] of words b*256 + 0 and b*256 + 1 hold the data and P2 factors
+  // of bank b. The write is taken under the rule by which bol_chest accepts
+  // it, evaluated in every cycle of the request, so a refused write changes
+  // nothing here either.
+  reg [FACTOR_W-1:0] data_factor_q[0:NBANK-1];
+  reg [FACTOR_W-1:0] p2_factor_q[0:NBANK-1];
+
+  wire [2:0] tbl_bank = tbl_addr[10:8];
+  wire bank_in_use = (tbl_bank == wbank0) || (tbl_bank == wbank0 + 1'b1)
+                   || (tbl_bank == wbank1) || (tbl_bank == wbank1 + 1'b1);
+  wire factor_write = tbl_req && tbl_we && (tbl_id == TBL_WIENER) && (tbl_addr[7:1] == 7'd0)
+                    && (!ctl_run || !bank_in_use);
+
+  // Table contents, so not reset, as the Wiener RAMs of bol_chest
+  always @(posedge clk) begin
+    if (factor_write) begin
+      if (tbl_addr[0]) p2_factor_q[tbl_bank] <= tbl_wdata_high;
+      else data_factor_q[tbl_bank] <= tbl_wdata_high;
+    end
+  end
+
+  // one factor and update flag per symbol parity, as for the job tag
+  reg [FACTOR_W-1:0] sym_factor_q[0:1];
+  reg [K_W-1:0] sym_edge_low_q[0:1];
+  reg [K_W-1:0] sym_edge_high_q[0:1];
+  reg sym_update_q[0:1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_update_q[0] <= 1'b0;
+      sym_update_q[1] <= 1'b0;
+    end else if (sym_start) begin
+      sym_update_q[sym_parity] <= sym_update;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sym_start) begin
+      sym_factor_q[sym_parity]    <= sym_p2 ? p2_factor_q[sym_wbank] : data_factor_q[sym_wbank];
+      sym_edge_low_q[sym_parity]  <= sym_edge_low;
+      sym_edge_high_q[sym_parity] <= sym_edge_high;
+    end
+  end
+
+  // ==========================================================================
+  // s4 to s7: pilot residual power, corrected
+  // ==========================================================================
+  // Only continual pilots update the estimate, because they never give a
+  // column, so their own noise does not enter their channel estimate.
+  wire inside_s3 = (k_s3 >= $signed(
+      sym_edge_low_q[parity_s3]
+  )) && (k_s3 <= $signed(
+      sym_edge_high_q[parity_s3]
+  ));
+  wire pilot_s3 = (cls_s3 == CLS_CP) && sym_update_q[parity_s3] && inside_s3;
   reg signed [RES_W:0] res_re_s4, res_im_s4;
   reg pilot_s4;
   reg [2*RES_W+1:0] rr_s5, ri_s5;
@@ -68,28 +146,38 @@ module bol_eq_nv (
     pilot_s6  <= pilot_s5;
   end
 
+  // the factor is Q1.15, so the product has 15 fraction bits
+  wire [RSQ_W+FACTOR_W-1:0] rsq_product = rsq_s6 * sym_factor_q[parity_s6];
+  reg [NV_W-1:0] rsq_s7;
+  reg pilot_s7;
+
+  always @(posedge clk) begin
+    rsq_s7   <= (rsq_product[RSQ_W+FACTOR_W-1]) ? {NV_W{1'b1}} : {rsq_product[NV_W-2:0], 1'b0};
+    pilot_s7 <= pilot_s6;
+  end
+
   // ==========================================================================
   // Noise variance
   // ==========================================================================
-  // nv_q is sigma^2 in squared cell units of the symbol at s6, with NV_FRAC
+  // nv_q is sigma^2 in squared cell units of the symbol at s7, with NV_FRAC
   // fraction bits. The first beat of a symbol rescales it to its own cell
-  // exponent while in s5, and a pilot writes its update while in s7. The two
+  // exponent while in s6, and a pilot writes its update while in s8. The two
   // never meet because beats are at least three cycles apart.
   reg [NV_W-1:0] nv_q;
   reg [NV_W-1:0] nv_sym_q;
   reg nv_init_q;
   reg signed [EXP_W-1:0] ec_prev_q;
-  reg signed [NV_W:0] nv_diff_s7;
+  reg signed [NV_W:0] nv_diff_s8;
   // the update wraps modulo 2^NV_W, so its sign bit is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [NV_W:0] nv_step = nv_diff_s7 >>> nv_shift;
+  wire signed [NV_W:0] nv_step = nv_diff_s8 >>> nv_shift;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg pilot_s7;
-  reg load_s7;
+  reg update_s8;
+  reg load_s8;
   reg signed [EXP_W:0] ec_step;
 
   // the exponent step is formed a stage ahead of the rescale
-  always @(posedge clk) ec_step <= ec_s4 - ec_prev_q;
+  always @(posedge clk) ec_step <= ec_s5 - ec_prev_q;
   wire [NV_W-1:0] nv_rescaled;
 
   function [NV_W-1:0] rescale;
@@ -119,35 +207,35 @@ module bol_eq_nv (
       nv_sym_q  <= {NV_W{1'b0}};
       nv_init_q <= 1'b1;
       ec_prev_q <= {EXP_W{1'b0}};
-      pilot_s7  <= 1'b0;
-      load_s7   <= 1'b0;
+      update_s8 <= 1'b0;
+      load_s8   <= 1'b0;
     end else if (ctl_restart) begin
       nv_q      <= {NV_W{1'b0}};
       nv_sym_q  <= {NV_W{1'b0}};
       nv_init_q <= 1'b1;
-      pilot_s7  <= 1'b0;
-      load_s7   <= 1'b0;
+      update_s8 <= 1'b0;
+      load_s8   <= 1'b0;
     end else begin
-      if (valid_s5 && first_s5) begin
-        ec_prev_q <= ec_s5;
+      if (valid_s6 && first_s6) begin
+        ec_prev_q <= ec_s6;
         if (!nv_init_q) begin
           nv_q     <= nv_rescaled;
           nv_sym_q <= nv_rescaled;
         end
       end
-      pilot_s7 <= valid_s6 && pilot_s6;
-      load_s7  <= valid_s6 && pilot_s6 && nv_init_q;
-      if (pilot_s7) begin
+      update_s8 <= valid_s7 && pilot_s7;
+      load_s8   <= valid_s7 && pilot_s7 && nv_init_q;
+      if (update_s8) begin
         nv_init_q <= 1'b0;
-        if (load_s7) nv_q <= nv_diff_s7[NV_W-1:0];
+        if (load_s8) nv_q <= nv_diff_s8[NV_W-1:0];
         else nv_q <= nv_q + nv_step[NV_W-1:0];
       end
     end
   end
 
   always @(posedge clk) begin
-    if (nv_init_q || !pilot_s6) nv_diff_s7 <= {1'b0, rsq_s6, {NV_FRAC{1'b0}}};
-    else nv_diff_s7 <= $signed({1'b0, rsq_s6, {NV_FRAC{1'b0}}}) - $signed({1'b0, nv_q});
+    if (nv_init_q || !pilot_s7) nv_diff_s8 <= {1'b0, rsq_s7};
+    else nv_diff_s8 <= $signed({1'b0, rsq_s7}) - $signed({1'b0, nv_q});
   end
 
   // ==========================================================================

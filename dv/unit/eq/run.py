@@ -18,7 +18,8 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 import bol_tables  # noqa: E402
 
 CLS_DATA, CLS_SP, CLS_CP, CLS_TPS = 0, 1, 2, 4
-STYPE_DATA = 2
+STYPE_P2, STYPE_DATA = 1, 2
+P2_SPACING = 6
 LEVELS = {0: 2, 1: 4, 2: 8, 3: 16}
 
 
@@ -54,6 +55,46 @@ def quant(values, exp):
     return re, im
 
 
+WIENER_DX, WIENER_DY = 6, 2
+
+
+def wiener_estimate(args, rng, ktot, h_true, sigma2, amp):
+    """Channel estimates of every symbol as the estimator forms them.
+
+    Scattered pilots every WIENER_DX carriers, WIENER_DY symbols apart, give
+    least-squares column observations. A column of symbol d interpolates
+    linearly between its observations at p1 <= d and p1 + Dy, and each carrier
+    takes the Wiener bank's taps over the eight columns around it, the band
+    edges repeating the edge columns. Observations before the first symbol and
+    after the last are drawn the same way, so every symbol sees a full filter.
+    """
+    coeff = bol_tables.quantized_coefficients(
+        bol_tables.wiener_banks(WIENER_DX, 1024, 256)[args.wbank])
+    first, last = -WIENER_DY, args.symbols + WIENER_DY
+    noise = {l: np.sqrt(sigma2 / 2) * (rng.standard_normal(ktot) + 1j * rng.standard_normal(ktot))
+             for l in range(first, last)}
+    columns = np.arange(0, ktot, WIENER_DX)
+    # each observation takes its carrier's noise without the pilot sign, which
+    # changes no statistic
+    obs = {l: h_true[columns] + noise[l][columns] / amp for l in range(first, last)}
+    last_col = len(columns) - 1
+    h = []
+    for d in range(args.symbols):
+        col = np.zeros(len(columns), dtype=complex)
+        for j in range(len(columns)):
+            offset = (d - j) % WIENER_DY
+            p1 = d - offset
+            a = offset / WIENER_DY
+            col[j] = obs[p1][j] + (obs[p1 + WIENER_DY][j] - obs[p1][j]) * a
+        k = np.arange(ktot)
+        j0, phase = k // WIENER_DX, k % WIENER_DX
+        est = np.zeros(ktot, dtype=complex)
+        for tap in range(bol_tables.WIENER_TAPS):
+            est += coeff[phase, tap] * col[np.clip(j0 + tap - 3, 0, last_col)]
+        h.append(est)
+    return {"noise": [noise[d] for d in range(args.symbols)], "h": h}
+
+
 def make_stimulus(args, rng):
     log2n = args.log2n
     ktot = bol_tables.k_total(log2n)
@@ -71,11 +112,14 @@ def make_stimulus(args, rng):
     h2_true = sum(g * np.exp(-2j * np.pi * k * d / n) for d, g in taps2)
     h2_true /= np.sqrt(np.mean(np.abs(h2_true) ** 2))
     beats, symbols = [], []
+    dx, dy = (WIENER_DX, WIENER_DY) if args.wiener else (12, 4)
+    if args.wiener:
+        estimate = wiener_estimate(args, rng, ktot, h_true, sigma2, amp)
     for sym in range(args.symbols):
-        gain = 2.0 ** rng.uniform(-3, 3)
-        sp = set(bol_tables.scattered_pilots(ktot, 12, 4, sym).tolist())
+        gain = 1.0 if args.wiener else 2.0 ** rng.uniform(-3, 3)
+        sp = set(bol_tables.scattered_pilots(ktot, dx, dy, sym).tolist())
         cls = np.array([CLS_SP if c in sp else CLS_CP if c in cps else CLS_DATA for c in k])
-        if sym % 3 == 2:
+        if sym % 3 == 2 and not args.wiener:
             cls[rng.choice(ktot, 20, replace=False)] = CLS_TPS
         if args.miso and sym == 3:
             # runs of pilots after a first cell of a pair: nine overflow the
@@ -91,6 +135,9 @@ def make_stimulus(args, rng):
         ref = np.where(pilot, sign * amp_code, 0)
         noise = np.sqrt(sigma2 / 2) * (rng.standard_normal(ktot) + 1j * rng.standard_normal(ktot))
         h_est = h_true + np.sqrt(sigma2 / 20 / 2) * (rng.standard_normal(ktot) + 1j * rng.standard_normal(ktot))
+        if args.wiener:
+            noise = estimate["noise"][sym]
+            h_est = estimate["h"][sym]
         y = gain * (h_true * x + noise)
         h2 = np.zeros(ktot, dtype=complex)
         if args.miso:
@@ -114,13 +161,15 @@ def make_stimulus(args, rng):
             word |= (hi[c] & 0xFFFF) << 48 | (ref[c] & 0xFFFF) << 64 | (c & 0xFFFF) << 80
             word |= int(cls[c]) << 96 | int(c == 0) << 99 | int(c == ktot - 1) << 100
             word |= (ec & 0x3F) << 101 | (eh & 0x3F) << 107 | (sym & 1) << 113
-            word |= STYPE_DATA << 114 | (sym & 0x7FF) << 117
+            stype = STYPE_P2 if sym == args.p2_symbol else STYPE_DATA
+            word |= stype << 114 | (sym & 0x7FF) << 117
             word |= (gr[c] & 0xFFFF) << 128 | (gi[c] & 0xFFFF) << 144
             beats.append(word)
         yr, yi, hr, hi, gr, gi = (np.array(v) for v in (yr, yi, hr, hi, gr, gi))
         symbols.append(dict(yq=(yr + 1j * yi) * 2.0**ec, hq=(hr + 1j * hi) * 2.0**eh, cls=cls,
                             h2q=(gr + 1j * gi) * 2.0**eh,
-                            ref=np.array(ref) / 2.0**14, ec=ec, eh=eh))
+                            ref=np.array(ref) / 2.0**14, ec=ec, eh=eh,
+                            snr=np.abs(h_true) ** 2 / sigma2))
     return ktot, beats, symbols
 
 
@@ -147,8 +196,19 @@ def float_model(args, symbols, ktot):
             c = np.where(p == 0, 0.0, np.where(nv > 0, p / max(nv, 1e-300) * 16, np.inf))
         cells.append(x)
         csi.append(c)
-        for idx in np.nonzero((cls == CLS_SP) | (cls == CLS_CP))[0]:
-            r2 = abs(yq[idx] - hq[idx] * sym["ref"][idx]) ** 2
+        # continual pilots away from the band edges, each residual times the
+        # data factor
+        p2 = sym is symbols[args.p2_symbol] if args.p2_symbol >= 0 else False
+        spacing = P2_SPACING if p2 else WIENER_DX if args.wiener else 12
+        factor = args.factor_p2 if p2 else args.factor
+        k = np.arange(ktot)
+        inside = (k >= 3 * spacing) & (k <= ktot - 1 - 4 * spacing)
+        for idx in np.nonzero((cls == CLS_CP) & inside)[0]:
+            # H ref is rounded to the cell's LSB, half up, as the residual is
+            # formed; with a single pilot loading the estimate this matters
+            href = hq[idx] * sym["ref"][idx] / 2.0**sym["ec"]
+            href = np.floor(href.real + 0.5) + 1j * np.floor(href.imag + 0.5)
+            r2 = abs(yq[idx] - href * 2.0**sym["ec"]) ** 2 * factor / 2**15
             if init:
                 nv, init = r2, False
             else:
@@ -157,7 +217,8 @@ def float_model(args, symbols, ktot):
         err = np.where(cls == CLS_DATA, xc - decide(xc, args.const), 0)
         pil = (cls == CLS_SP) | (cls == CLS_CP)
         err = np.where(pil, xc - sym["ref"], err)
-        mer_acc += np.abs(err) ** 2
+        if not p2:
+            mer_acc += np.abs(err) ** 2
     return cells, csi, mer_acc, nv_sym
 
 
@@ -190,8 +251,23 @@ def main():
     parser.add_argument("--name", default="eq_cells")
     parser.add_argument("--verilator", action="store_true")
     parser.add_argument("--random-init", type=int, default=0)
+    parser.add_argument("--wbank", type=int, default=1, help="Wiener bank of the data symbols")
+    parser.add_argument("--factor", type=int, default=0x6000,
+                        help="data noise factor of the bank, Q1.15")
+    parser.add_argument("--wiener", action="store_true",
+                        help="estimates from the bank's Wiener filter, factor from the table set, "
+                             "CSI checked against the true SNR")
+    parser.add_argument("--csi-tol", type=float, default=0.3)
+    parser.add_argument("--p2-symbol", type=int, default=-1, help="symbol sent as a P2 symbol")
+    parser.add_argument("--factor-p2", type=int, default=0x5000,
+                        help="P2 noise factor of the bank above, Q1.15")
     args = parser.parse_args()
+    if args.wiener:
+        bank = bol_tables.wiener_banks(WIENER_DX, 1024, 256)[args.wbank]
+        data_factor, _ = bol_tables.wiener_noise_factors(bank, WIENER_DX, WIENER_DY)
+        args.factor = bol_tables.factor_code(data_factor)
 
+    counted = args.symbols - (1 if 0 <= args.p2_symbol < args.symbols else 0)
     rng = np.random.default_rng(args.seed)
     build = os.path.join(ROOT, "build", "eq", args.name)
     os.makedirs(build, exist_ok=True)
@@ -205,8 +281,9 @@ def main():
            "-f", "rtl/common/common.f", "-f", "rtl/macros/macros.f", "-f", "rtl/eq/eq.f",
            "dv/checkers/eq_chk.sv", "dv/unit/eq/tb_eq.sv",
            f"+stim={stim}", f"+out={out}", f"+beats={len(beats)}", f"+ktot={ktot}",
-           f"+const={args.const}", f"+nvsh={args.nvsh}", f"+mern={args.symbols}",
-           f"+miso={int(args.miso)}"]
+           f"+const={args.const}", f"+nvsh={args.nvsh}", f"+mern={counted}",
+           f"+miso={int(args.miso)}", f"+wbank={args.wbank}", f"+factor_data={args.factor}",
+           f"+factor_p2={args.factor_p2}", f"+p2dx={P2_SPACING}", f"+dx={WIENER_DX if args.wiener else 12}"]
     if args.verilator:
         cmd.insert(1, "--verilator")
     env = dict(os.environ)
@@ -258,6 +335,22 @@ def main():
         zero = c_ref == 0
         if not np.all(csi_rtl[zero] == 0):
             failures.append(f"stream {name}: CSI of a zero estimate")
+    # CSI against the true SNR of each data cell, after the estimate has settled
+    if args.wiener:
+        rows = np.array(res["A"]["O"])
+        csi_rtl = rows[:, 3].reshape(args.symbols, ktot) / 16.0
+        ratios = []
+        for index in range(3, args.symbols):
+            data = symbols[index]["cls"] == CLS_DATA
+            ratio = np.mean(csi_rtl[index][data]) / np.mean(symbols[index]["snr"][data])
+            ratios.append(10 * np.log10(ratio))
+        mean = float(np.mean(ratios))
+        print(f"FIGURE eq mean CSI vs true SNR {mean:+.3f} dB over symbols 3 to {args.symbols - 1}, "
+              f"worst symbol {max(ratios, key=abs):+.3f} dB, factor {args.factor / 2**15:.4f} "
+              f"(limit {args.csi_tol} dB)")
+        if abs(mean) > args.csi_tol:
+            failures.append(f"mean CSI {mean:+.3f} dB from the true SNR")
+
     # noise variance of the last symbol
     stat = res["S"][0]
     nv_rtl = stat[0] * 2.0 ** stat[1]
@@ -269,8 +362,8 @@ def main():
     for key in ("M", "N"):
         acc = np.array([row[1] for row in res[key]], dtype=float) / 2**16
         ok = (mer_acc > 1e-6) & (acc > 0)
-        mer_rtl = 10 * np.log10(args.symbols / acc[ok])
-        mer_flt = 10 * np.log10(args.symbols / mer_acc[ok])
+        mer_rtl = 10 * np.log10(counted / acc[ok])
+        mer_flt = 10 * np.log10(counted / mer_acc[ok])
         diff = np.abs(mer_rtl - mer_flt)
         print(f"FIGURE eq per-carrier MER vs float table {key}: mean {mer_flt.mean():.2f} dB, "
               f"max difference {diff.max():.3f} dB, median {np.median(diff):.4f} dB (target 0.1 dB)")

@@ -91,6 +91,7 @@ module tb_eq;
   // ==========================================================================
   reg [159:0] stim[0:MAX_BEATS-1];
   integer n_beats, k_total, constel, nvsh, mern, seed, valid_pct, ready_pct, miso;
+  integer wbank, factor_data, factor_p2, spacing, p2_spacing;
   integer out_fd;
   string stim_path, out_path;
   integer cycle = 0;
@@ -195,6 +196,43 @@ module tb_eq;
   end
 
   // ==========================================================================
+  // Noise factors, written as bol_chest takes Wiener words
+  // ==========================================================================
+  // The equalizer acknowledges no Wiener access, so each write is held for two
+  // cycles and dropped.
+  task automatic wiener_write(input integer addr, input integer high);
+    begin
+      @(posedge clk);
+      tbl_req   <= 1'b1;
+      tbl_we    <= 1'b1;
+      tbl_id    <= TBL_WIENER;
+      tbl_addr  <= addr[TBL_ADDR_W-1:0];
+      tbl_wdata <= {high[15:0], 16'h1234};
+      repeat (2) @(posedge clk);
+      tbl_req <= 1'b0;
+      tbl_we  <= 1'b0;
+      tbl_id  <= TBL_MER;
+      @(posedge clk);
+    end
+  endtask
+
+  // Every other bank gets a factor that the float model would reject, so a
+  // wrong bank selection fails the CSI check.
+  task automatic load_factors;
+    integer bank;
+    begin
+      for (bank = 0; bank < 8; bank = bank + 1) begin
+        wiener_write(bank * 256, (bank == wbank) ? factor_data : 16'h1000 + bank);
+        wiener_write(bank * 256 + 1, (bank == (wbank + 1) % 8) ? factor_p2 : 16'h1100 + bank);
+      end
+      // refused while running: the bank is in use
+      ctl_vec[CTL_RUN_LSB] = 1'b1;
+      wiener_write(wbank * 256, 16'h0100);
+      wiener_write(((wbank + 1) % 8) * 256 + 1, 16'h0100);
+    end
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   task automatic run_stream(input bit log_it);
@@ -224,6 +262,11 @@ module tb_eq;
     if (!$value$plusargs("mern=%d", mern)) mern = 1000;
     if (!$value$plusargs("valid=%d", valid_pct)) valid_pct = 70;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 60;
+    if (!$value$plusargs("wbank=%d", wbank)) wbank = 0;
+    if (!$value$plusargs("dx=%d", spacing)) spacing = 12;
+    if (!$value$plusargs("p2dx=%d", p2_spacing)) p2_spacing = 6;
+    if (!$value$plusargs("factor_data=%d", factor_data)) factor_data = 32768;
+    if (!$value$plusargs("factor_p2=%d", factor_p2)) factor_p2 = 32768;
     $readmemh(stim_path, stim);
     out_fd = $fopen(out_path, "w");
 
@@ -235,10 +278,21 @@ module tb_eq;
     cfg_banks[CFG_W+CFG_CONST_LSB+:CFG_CONST_W] = constel[1:0];
     cfg_banks[CFG_MISO_LSB] = miso[0];
     cfg_banks[CFG_W+CFG_MISO_LSB] = miso[0];
+    cfg_banks[CFG_WBANK_LSB+:CFG_WBANK_W] = wbank[CFG_WBANK_W-1:0];
+    cfg_banks[CFG_W+CFG_WBANK_LSB+:CFG_WBANK_W] = wbank[CFG_WBANK_W-1:0];
+    cfg_banks[CFG_DX_LSB+:CFG_DX_W] = spacing[CFG_DX_W-1:0];
+    cfg_banks[CFG_W+CFG_DX_LSB+:CFG_DX_W] = spacing[CFG_DX_W-1:0];
+    cfg_banks[CFG_KTOT_LSB+:CFG_KTOT_W] = k_total[CFG_KTOT_W-1:0];
+    cfg_banks[CFG_P2DX_LSB+:CFG_P2DX_W] = p2_spacing[CFG_P2DX_W-1:0];
+    cfg_banks[CFG_LDATA_LSB+:CFG_LDATA_W] = 12'd16;
+    cfg_banks[CFG_W+CFG_LDATA_LSB+:CFG_LDATA_W] = 12'd16;
+    cfg_banks[CFG_W+CFG_P2DX_LSB+:CFG_P2DX_W] = p2_spacing[CFG_P2DX_W-1:0];
+    cfg_banks[CFG_W+CFG_KTOT_LSB+:CFG_KTOT_W] = k_total[CFG_KTOT_W-1:0];
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
+    load_factors();
 
     // stream A: random valid, random ready, table reads in traffic
     $fwrite(out_fd, "P A\n");
