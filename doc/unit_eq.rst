@@ -251,6 +251,17 @@ to ``|H|^2`` on average, which is below 0.01 dB at 25 dB SNR. With
 symbols from the fourth on lay within 0.44 dB of the true SNR in the unit
 tests (section 5). Right after a restart the estimate rests on few pilots.
 
+The noise term also holds the interpolation error of the channel estimate
+at the continual pilots, which the factor does not remove. On a channel
+whose delay spread lies near the limit of the bank the mean CSI therefore
+lies below ``|H_k|^2 / sigma^2``. At a nominal channel SNR of 25 dB the mean
+CSI of the data cells of a whole frame is 24.5 dB in AWGN
+(``make test TEST=t2_awgn_1k``, frames 3 and 4) and 23.0 to 23.9 dB with a
+0 dB echo at 32 samples, at the edge of bank 1
+(``make test TEST=t2_mer_echo_1k``, frames 5 and 6), read from the cell
+files of those runs. The mean per-cell SNR of the data cells lies below the
+nominal figure by the share of the boosted pilots in the signal power.
+
 3.8 MER
 -------
 
