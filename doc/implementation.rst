@@ -185,13 +185,15 @@ bol_gi     30,553    6,750      112,256      15 ps       -309 ps        over 500
 bol_fft    38,442    6,549      139,663      11 ps       -423 ps        254
 bol_trk    62,069    12,007     22,469       63 ps       -226 ps        132
 bol_chest  195,528   49,373     274,344      37 ps       -494 ps        333
-bol_eq     37,130    6,727      52,383       48 ps       -293 ps        257
+bol_eq     39,835    7,223      52,797       41 ps       -167 ps        272
 bol_cell   4,860     1,204      7,429        357 ps      324 ps         0
 bol_ctl    2,213     330        330          3 ps        -99 ps         30
 bol_csr    15,062    3,213      2,221        1 ps        -70 ps         17
 =========  ========  =========  ===========  ==========  =============  ========
 
-Every unit meets the clock by the foretold slack, but most by less than 50
+The ``bol_eq`` row was measured again after the noise factors were added
+(section 4.3 gives its worst paths), and the other rows are older. Every unit
+meets the clock by the foretold slack, but most by less than 50
 ps, and the foretold slack is no guarantee: an earlier release build of
 ``bol_fft`` was foretold to meet by 5 ps and missed by 6 ps after layout
 (section 4.4). Several units changed after their run (the row select of the
@@ -254,10 +256,10 @@ bol_chest  ``cfg_banks[14]``           ``u_col.col_push_re[15]``            -494
 bol_chest  ``cfg_banks[14]``           ``u_col.wb_wdata[15]``               -493 ps   38     ``bol_chest_col.v`` line 564
 bol_chest  ``cfg_banks[70]``           ``u_col.second_meta_a[21]``          -289 ps          ``bol_chest_col.v``
 bol_chest  ``u_unload.dd_wdata[0]``    ``u_unload.dd_wdata[0]``             -251 ps          ``bol_chest_unload.v`` line 361
-bol_eq     ``ctl_vec[899]``            ``nv_q[51]``                         -293 ps   32     ``bol_eq.v`` lines 472 to 473
-bol_eq     ``ec_prev_q[0]``            ``nv_q[47]``                         -258 ps   28     ``bol_eq.v`` lines 415 to 473
-bol_eq     ``recip_s10[1]``            ``xi_s11[38]``                       -187 ps   46     ``bol_eq.v`` line 605
-bol_eq     ``u_recip_nv.t2_s6``        ``u_recip_nv.recip``                 -139 ps          ``bol_eq_recip.v`` line 132
+bol_eq     ``u_recip_h.msb[0]``        ``zs_re_s10[0]``                     -167 ps   37     ``bol_eq.v`` line 421
+bol_eq     ``recip_s10[4]``            ``xi_s11[38]``                       -163 ps   45     ``bol_eq.v`` line 453
+bol_eq     ``nv_shift``                ``u_nv.nv_q``                        -151 ps          ``bol_eq_nv.v`` line 231
+bol_eq     ``info_q`` (parity)         ``u_nv.rsq_s7``                      -72 ps           ``bol_eq_nv.v`` line 155
 bol_ctl    ``ctl_vec[194]``            ``mul_part_q[39]``                   -99 ps    39     ``bol_ctl.v`` lines 232 to 255
 bol_csr    ``paddr[5]``                ``g_ch[0].u_chan.evcnt_q[191]``      -70 ps    32     ``bol_csr_chan.v`` lines 286 to 289
 =========  ==========================  ===================================  ========  =====  ====================================
@@ -282,10 +284,12 @@ bol_gi     52,389    42 ps      36 ps     517 ps     12 ps     0         0      
 bol_fft    54,834    398 ps     45 ps     734 ps     13 ps     0         0      yes
 bol_p1     60,321    157 ps     38 ps     894 ps     14 ps     0         0      yes
 bol_trk    82,120    127 ps     40 ps     964 ps     9 ps      0         0      yes
-bol_chest  307,395   -56 ps     30 ps     914 ps     3 ps      0         0      no answer
+bol_chest  314,062   -93 ps     19 ps     916 ps     -2 ps     0         0      yes
 =========  ========  =========  ========  =========  ========  ========  =====  ==========
 
-Every unit in the table passes except ``bol_chest``. In the first four the worst ends at the slow
+Every unit in the table passes except ``bol_chest``. The ``bol_eq`` row is
+that of its RTL before the noise factors were added, and that unit has not
+been laid out since. In the first four the worst ends at the slow
 corner are among those of section 4.3 (``mul_part_q``,
 ``u_corr.gain_acc_q``, ``u_chan.evcnt_q`` and ``freq_word_q``). Paths from
 ports gain the clock tree's latency at the capturing register, and repair
@@ -330,21 +334,49 @@ to its RTL.
 corner by 0.4 ps, on the path from ``cfg_banks[458]`` to
 ``u_ctrl.eq_high[0]`` (the look-ahead limit of the unload control), and
 hold at the fast corner by 0.7 ps, on the path from ``tbl_addr[7]`` to the
-address of the flag RAM in ``u_unload.u_class``. The control now takes a
-registered copy of ``cfg_banks`` (``bol_chest_ctrl.v`` lines 141 to 147),
-and the chest unit tests pass with it. The second layout, given in the
-table, meets hold at both corners but misses setup at the slow corner by
-56 ps, on the path from ``cfg_banks[454]`` to ``u_col.mode_a[1]`` (56
-cells). Other ends that start at ``cfg_banks`` miss by up to 50 ps
-(``u_unload.sp_phase_q``, ``u_cir.cfg_q``) or by 35 ps
-(``u_ctrl.meta_p2``). On these paths the clock tree of the unit, about
-400 ps deep, makes repair insert hold buffers after the input delay of
-50 ps, and the buffers then take up to 400 ps of the setup budget. A copy
-of ``cfg_banks`` registered once at the unit's input, in ``bol_chest.v``,
-for the column, unload, CIR and control blocks alike, removes all of these
-paths. The equivalence check of the second layout was stopped before it
-answered and counts as failed. That change, a third layout and its
-equivalence check are open.
+address of the flag RAM in ``u_unload.u_class``. The control then took a
+registered copy of ``cfg_banks``. The second layout met hold at both
+corners but missed setup at the slow corner by 56 ps, on the path from
+``cfg_banks[454]`` to ``u_col.mode_a[1]`` (56 cells), and other ends that
+start at ``cfg_banks`` missed by up to 50 ps (``u_unload.sp_phase_q``,
+``u_cir.cfg_q``, ``u_ctrl.meta_p2``). On these paths the clock tree of the
+unit, about 426 ps deep at the slow corner, makes repair insert hold
+buffers after the minimum input delay of 50 ps, and the buffers then take
+up to 400 ps of the setup budget.
+
+``cfg_banks`` is now registered once at the unit's input (``bol_chest.v``,
+``cfg_banks_q``), and the column, unload, CIR, control and reciprocal
+blocks take that copy, so no path from the port reaches their logic. The
+chest unit tests pass with the same figures. The third layout, given in the
+table, has no path from ``cfg_banks`` among its failing ends, and after
+setup repair at global routing its worst setup slack was +169 ps. Hold
+repair then inserted 64,240 hold buffers, most of them on paths from the
+input ports, and the routed layout misses setup at the slow corner by
+93 ps and hold at the fast corner by 2 ps. The worst setup ends all start
+at ``fo_tag`` and end in the unload pass: ``u_unload.period_q[10]``
+(-93 ps, ``fo_dx * fo_dy`` of the bank named by the tag,
+``bol_chest_unload.v`` line 164), ``u_unload.u_class.sp_phase_s1[9]``
+(-91 ps, inside ``bol_cell_class``), ``u_unload.sp_phase_q[9]`` (-88 ps),
+``u_unload.group_odd_q`` (-84 ps) and ``u_unload.ul_tag[110]`` (-57 ps).
+On the worst of them about 1,000 ps of the 2,222 ps from the port are hold
+buffers. The worst hold ends are internal registers of the turn-back
+rotator, ``u_eq.u_back.user_q`` (-2.0 ps at the fast corner).
+
+The fix that follows is a register on every input of the unload stream
+(``fo_*``) at the unit's input, so that hold padding lands on paths without
+logic, as for ``cfg_banks``. The drop and CPE events (``fo_drop_*``,
+``trk_cpe_*``) and ``ctl_restart`` and ``ctl_gen`` then need the same
+register to keep their order with the stream, and ``dat_room`` moves one
+cycle later, which the scheduler's use of it must allow. That change is
+not made, and a fourth layout is open.
+
+The equivalence check of the third layout proves the routed netlist equal
+to its RTL (1,866 compare points, 23 macros compared at their pins), in
+522 s of the 1,800 s budget of ``make pnr-unit``. The same check of the
+synthesized netlist of that run, made by hand beforehand with a budget of
+3,000 s, also found them equal, in 1,100 s on a loaded machine. The check of
+the second layout, stopped before it answered, was not repeated, because its
+netlist is superseded.
 
 The equivalence checks of the two earlier layouts do not count: that of
 ``bol_fft`` found a difference in ``u_sched``, and that of ``bol_gi`` gave
@@ -360,7 +392,10 @@ equivalent.
 The steps below were not run, and their requirements are open.
 
 - A passing layout of ``bol_chest`` (section 4.4), so ``make pnr`` has not
-  passed as a whole.
+  passed as a whole. The register on the unload stream that should close it
+  is not made.
+- A layout of ``bol_eq`` with the noise factors (section 4.2 gives its
+  synthesis).
 - A rerun of the unit syntheses on the RTL as it stands now.
 - The top-level test on the synthesized netlist, and the check that every
   control output is known after reset from unknown start values. The

@@ -501,8 +501,14 @@ column, unload, CIR or control logic. The copy lags the port by one cycle.
 A bank is loaded only while it is free and is named by no job in the unit,
 so the lag is never seen at the outputs. The table port compares the Wiener
 bank of a write with the port itself, as section 3.8 requires from the
-cycle of the load. Section 4.4 of the implementation document gives the
-layout figures of the release build.
+cycle of the load.
+
+The release build (``MAX_FFT_LOG2`` = 13), laid out with ``make pnr-unit
+UNIT=chest``, still misses the clock, by 93 ps at the slow corner on paths
+from ``fo_tag`` into the unload pass and by 2 ps of hold at the fast
+corner. The paths from ``cfg_banks`` are gone. Section 4.4 of the
+implementation document gives the figures and the register on the unload
+stream that is the next fix.
 
 8 Not Built
 ===========
