@@ -82,8 +82,8 @@ Offset      Name              Access  Reset       Fields (bit position, width)
 0x008       ``C_CFG_PILOT``   RW      0x00000103  DX [5:0] 1 to 32, DY [10:6] 1, 2, 4, 8 or 16,
                                                   P2DX [14:11] P2 pilot spacing
 0x00C       ``C_CFG_FRAME``   RW      0x00000000  LDATA [11:0] data symbols with the closing one,
-                                                  NP2 [15:12], FEFINT [23:16] frames between FEF
-                                                  parts (0 none)
+                                                  NP2 [16:12] P2 symbols 0 to 16, FEFINT [31:24]
+                                                  frames between FEF parts (0 none)
 0x010       ``C_CFG_KTOT``    RW      0x00000000  KTOT [14:0] active carriers
 0x014       ``C_CFG_FEF``     RW      0x00000000  FEFLEN [23:0] FEF part length in samples
 0x018       ``C_CFG_AMP0``    RW      0x00000000  ASP [15:0], ACP [31:16], unsigned Q2.14
@@ -94,6 +94,36 @@ Offset      Name              Access  Reset       Fields (bit position, width)
 0x028       ``C_CFG_P2``      RW      0x00000000  CP2 [14:0] data cells of a P2 symbol
 0x02C       ``C_CFG_RSV``     RW      0x00000000  reserved, no fields
 ==========  ================  ======  ==========  ====================================================
+
+A write to ``C_CFG_FRAME`` is also refused when ``NP2 + LDATA`` exceeds 4,096,
+because the symbol index of a frame is 12 bits wide.
+
+Each field holds the largest value that the DVB-T2 and DVB-T frame structures
+need at any FFT size and guard, at elementary rates up to 12 MS/s. The fields
+whose range is set by the standards are listed below with that value. The
+test ``csr_header`` checks every width against this table.
+
+==============  ======  ===========  ===============================================
+Field           Width   Largest      Case
+==============  ======  ===========  ===============================================
+``GI``          13      4,864        32K, guard 19/128
+``DX``          6       32           largest spacing of the specification
+``DY``          5       16           PP8
+``P2DX``        4       6            SISO 32K
+``LDATA``       12      2,757        1K, guard 1/16, 250 ms frame at 12 MS/s
+``NP2``         5       16           1K
+``FEFINT``      8       255          8-bit L1 field
+``FEFLEN``      24      3,000,000    250 ms FEF part at 12 MS/s
+``KTOT``        15      27,841       32K extended carrier mode
+``CDATA``       15      27,841       bounded by ``KTOT``
+``CFC``         15      27,841       bounded by ``KTOT``
+``CP2``         15      27,841       bounded by ``KTOT``
+==============  ======  ===========  ===============================================
+
+The control fields were checked in the same way. The Q8.8 ``C_CPS`` holds the
+216.8 core cycles a sample of the 1.7 MHz channel, the window advance and
+guard hypotheses hold the longest guard, and the timeouts reach 10.7 s in
+65,536-cycle units, longer than two frames with a FEF part between them.
 
 3.2 Control registers
 ---------------------

@@ -115,12 +115,12 @@
 #define BOL_CFG_LDATA_MASK        0x00000FFFu
 #define BOL_CFG_NP2_REG           BOL_C_CFG_FRAME
 #define BOL_CFG_NP2_SHIFT         12
-#define BOL_CFG_NP2_W             4
-#define BOL_CFG_NP2_MASK          0x0000F000u
+#define BOL_CFG_NP2_W             5
+#define BOL_CFG_NP2_MASK          0x0001F000u
 #define BOL_CFG_FEFINT_REG        BOL_C_CFG_FRAME
-#define BOL_CFG_FEFINT_SHIFT      16
+#define BOL_CFG_FEFINT_SHIFT      24
 #define BOL_CFG_FEFINT_W          8
-#define BOL_CFG_FEFINT_MASK       0x00FF0000u
+#define BOL_CFG_FEFINT_MASK       0xFF000000u
 #define BOL_CFG_KTOT_REG          BOL_C_CFG_KTOT
 #define BOL_CFG_KTOT_SHIFT        0
 #define BOL_CFG_KTOT_W            15

@@ -62,6 +62,8 @@ module bol_csr_chan #(
   localparam IRQ_W = EV_W + 1;
   localparam CNT_W = 16;
   localparam [4:0] MAX_LOG2 = MAX_FFT_LOG2[4:0];
+  localparam [CFG_NP2_W-1:0] NP2_MAX = 16;
+  localparam [SYM_W:0] FRAME_MAX = 1 << SYM_W;
 
   localparam [CFG_W-1:0] CFG_RESET = {
     {(CFG_W - 96) {1'b0}}, 32'h0000_0103, 32'h0000_0000, 32'h0000_0014
@@ -77,7 +79,7 @@ module bol_csr_chan #(
         4'd0:    cfg_mask = 32'h0007_FFFF;
         4'd1:    cfg_mask = 32'h0000_1FFF;
         4'd2:    cfg_mask = 32'h0000_7FFF;
-        4'd3:    cfg_mask = 32'h00FF_FFFF;
+        4'd3:    cfg_mask = 32'hFF01_FFFF;
         4'd4:    cfg_mask = 32'h0000_7FFF;
         4'd5:    cfg_mask = 32'h00FF_FFFF;
         4'd6:    cfg_mask = 32'hFFFF_FFFF;
@@ -110,21 +112,28 @@ module bol_csr_chan #(
     end
   endfunction
 
-  // FFT size, pilot spacings, hypothesis count and CP search range
+  // FFT size, pilot spacings, P2 count, frame length, hypothesis count and
+  // CP search range
   function cfg_legal;
     input [3:0] index;
-    input [10:0] value;
+    input [16:0] value;
     reg [4:0] log2;
     reg [5:0] dx;
     reg [4:0] dy;
+    reg [CFG_NP2_W-1:0] np2;
+    reg [SYM_W:0] frame_len;
     begin
-      log2 = {1'b0, value[CFG_LOG2_LSB+:CFG_LOG2_W]};
-      dx   = value[(CFG_DX_LSB-64)+:CFG_DX_W];
-      dy   = value[(CFG_DY_LSB-64)+:CFG_DY_W];
+      log2      = {1'b0, value[CFG_LOG2_LSB+:CFG_LOG2_W]};
+      dx        = value[(CFG_DX_LSB-64)+:CFG_DX_W];
+      dy        = value[(CFG_DY_LSB-64)+:CFG_DY_W];
+      np2       = value[(CFG_NP2_LSB-96)+:CFG_NP2_W];
+      frame_len = {{(SYM_W + 1 - CFG_NP2_W) {1'b0}}, np2}
+                + {{(SYM_W + 1 - CFG_LDATA_W) {1'b0}}, value[(CFG_LDATA_LSB-96)+:CFG_LDATA_W]};
       case (index)
         4'd0: cfg_legal = (log2 >= 5'd10) && (log2 <= MAX_LOG2);
         4'd2:
         cfg_legal = (dx != 6'd0) && (dx <= 6'd32) && (dy != 5'd0) && ((dy & (dy - 5'd1)) == 5'd0);
+        4'd3: cfg_legal = (np2 <= NP2_MAX) && (frame_len <= FRAME_MAX);
         default: cfg_legal = 1'b1;
       endcase
     end
@@ -171,7 +180,7 @@ module bol_csr_chan #(
     if (!acc_mapped) acc_err = 1'b1;
     else if (acc_write) begin
       if (acc_ro) acc_err = 1'b1;
-      else if (acc_cfg) acc_err = commit_q || !cfg_legal(cfg_index, cfg_new[10:0]);
+      else if (acc_cfg) acc_err = commit_q || !cfg_legal(cfg_index, cfg_new[16:0]);
       else if (acc_ctl)
         acc_err = !ctl_legal(
           ctl_index, ctl_new[(CTL_GIN_LSB-32*21)+:4], ctl_new[(CTL_CPRNG_LSB-32*23)+:7]

@@ -73,9 +73,9 @@ localparam CFG_P2DX_W        = 4;
 // CFG_FRAME
 localparam CFG_LDATA_LSB     = 32 * 3 + 0;    // data symbols, closing one included
 localparam CFG_LDATA_W       = 12;
-localparam CFG_NP2_LSB       = 32 * 3 + 12;
-localparam CFG_NP2_W         = 4;
-localparam CFG_FEFINT_LSB    = 32 * 3 + 16;   // T2 frames between FEF parts, 0 none
+localparam CFG_NP2_LSB       = 32 * 3 + 12;   // P2 symbols, 0 to 16
+localparam CFG_NP2_W         = 5;
+localparam CFG_FEFINT_LSB    = 32 * 3 + 24;   // T2 frames between FEF parts, 0 none
 localparam CFG_FEFINT_W      = 8;
 // CFG_KTOT
 localparam CFG_KTOT_LSB      = 32 * 4 + 0;    // active carriers

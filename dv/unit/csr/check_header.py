@@ -6,7 +6,9 @@
 and output field names of bol_defs.vh, must appear in sw/bol_regs.h as
 BOL_<name> with the same value. Configuration and control vector fields
 (CFG_*_LSB, CTL_*_LSB) appear as BOL_<field>_REG and BOL_<field>_SHIFT, and
-where the header gives a mask it must match the field width."""
+where the header gives a mask it must match the field width. Masks of one
+register must not overlap, and every configuration field must hold the
+largest value listed in NEED."""
 import os
 import re
 import sys
@@ -18,6 +20,26 @@ DEFS_PREFIXES = ("TBL_", "CF_", "EV_", "OUT_", "OU_", "STYPE_")
 SKIP = {"CFG_W": "width of the configuration vector",
         "CTL_W": "width of the control vector",
         "STYPE_W": "tag field width"}
+
+# Largest value each configuration field must hold over every FFT size and
+# guard of DVB-T2 and DVB-T at elementary rates up to 12 MS/s
+NEED = {
+    "CFG_LOG2": (15, "32K"),
+    "CFG_GI": (4864, "32K at 19/128"),
+    "CFG_DX": (32, "largest Dx of the specification"),
+    "CFG_DY": (16, "PP8"),
+    "CFG_P2DX": (6, "P2 pilots of SISO 32K"),
+    "CFG_LDATA": (2757, "1K at 1/16 in a 250 ms frame at 12 MS/s"),
+    "CFG_NP2": (16, "1K"),
+    "CFG_FEFINT": (255, "8-bit FEF_INTERVAL"),
+    "CFG_FEFLEN": (3000000, "250 ms FEF part at 12 MS/s"),
+    "CFG_KTOT": (27841, "32K extended"),
+    "CFG_CDATA": (27841, "bounded by K_total"),
+    "CFG_CFC": (27841, "bounded by K_total"),
+    "CFG_CP2": (27841, "bounded by K_total"),
+    "CFG_SEED": (2047, "11-bit reference sequence register"),
+}
+WIDTH_OF = {"CFG_CDATA": "CFG_CIDX_W", "CFG_CFC": "CFG_CIDX_W", "CFG_CP2": "CFG_CIDX_W"}
 
 
 def verilog_int(text):
@@ -108,6 +130,34 @@ def main():
         elif header[key] != value:
             errors.append(f"{name} = {value:#x}, header {key} = {header[key]:#x}")
         compared += 1
+    # every field holds the largest value it must carry
+    for base, (need, reason) in NEED.items():
+        width = values.get(WIDTH_OF.get(base, f"{base}_W"))
+        if width is None:
+            errors.append(f"{base}: no width in the include file")
+        elif need > (1 << width) - 1:
+            errors.append(f"{base}: {width} bits cannot hold {need} ({reason})")
+        compared += 1
+
+    # fields of one register never overlap and stay inside it
+    owners = {}
+    for name, value in values.items():
+        vector = re.fullmatch(r"(CFG|CTL)_(\w+)_LSB", name)
+        if not vector:
+            continue
+        base = name[:-4]
+        mask = header.get(f"BOL_{base}_MASK")
+        if mask is None:
+            continue
+        shift = header.get(f"BOL_{base}_SHIFT", 0)
+        if mask >> 32 or mask & ((1 << shift) - 1):
+            errors.append(f"BOL_{base}_MASK {mask:#x} has bits below its shift or above bit 31")
+        reg = (vector.group(1), value // 32)
+        for other, other_mask in owners.get(reg, []):
+            if mask & other_mask:
+                errors.append(f"BOL_{base}_MASK overlaps BOL_{other}_MASK")
+        owners.setdefault(reg, []).append((base, mask))
+
     for error in errors:
         print("MISMATCH", error)
     print(f"FIGURE header names compared {compared}, mismatches {len(errors)}")

@@ -368,8 +368,11 @@ module tb_csr;
     int dy = v[(CFG_DY_LSB%32)+:CFG_DY_W];
     int dx = v[(CFG_DX_LSB%32)+:CFG_DX_W];
     int log2 = v[CFG_LOG2_LSB+:CFG_LOG2_W];
+    int np2 = v[(CFG_NP2_LSB%32)+:CFG_NP2_W];
+    int ldata = v[(CFG_LDATA_LSB%32)+:CFG_LDATA_W];
     case (offset)
       C_CFG_MODE: return log2 >= 10 && log2 <= MAXL;
+      C_CFG_FRAME: return np2 <= 16 && np2 + ldata <= 4096;
       C_CFG_PILOT: return dx >= 1 && dx <= 32 && dy inside {1, 2, 4, 8, 16};
       C_GICFG: return v[(CTL_GIN_LSB%32)+:4] <= 8;
       C_TRK0: return v[(CTL_CPRNG_LSB%32)+:7] <= 64;
@@ -384,6 +387,10 @@ module tb_csr;
     if (offset == C_CFG_PILOT) begin
       v[(CFG_DX_LSB%32)+:CFG_DX_W] = 1 + raw[31:27];
       v[(CFG_DY_LSB%32)+:CFG_DY_W] = 1 << (raw[26:24] % 5);
+    end
+    if (offset == C_CFG_FRAME) begin
+      v[(CFG_NP2_LSB%32)+:CFG_NP2_W] = raw[16:12] % 17;
+      v[(CFG_LDATA_LSB%32)+:CFG_LDATA_W] = raw[11:0] % 4081;
     end
     if (offset == C_GICFG) v[(CTL_GIN_LSB%32)+:4] = raw[31:28] % 9;
     if (offset == C_TRK0) v[(CTL_CPRNG_LSB%32)+:7] = raw[31:25] % 65;
@@ -521,6 +528,15 @@ module tb_csr;
     rd_check(reg_addr(c, C_CFG_PILOT), prior);
     wr(reg_addr(c, C_CFG_PILOT), 32 | (16 << 6));
     wr(reg_addr(c, C_CFG_PILOT), prior);
+    // sixteen P2 symbols fit, seventeen and a frame past 4,096 symbols do not
+    rd_value(reg_addr(c, C_CFG_FRAME), prior);
+    wr(reg_addr(c, C_CFG_FRAME), (17 << (CFG_NP2_LSB % 32)) | 60, 1);
+    wr(reg_addr(c, C_CFG_FRAME), (31 << (CFG_NP2_LSB % 32)) | 60, 1);
+    wr(reg_addr(c, C_CFG_FRAME), (16 << (CFG_NP2_LSB % 32)) | 4081, 1);
+    rd_check(reg_addr(c, C_CFG_FRAME), prior);
+    wr(reg_addr(c, C_CFG_FRAME), (255 << (CFG_FEFINT_LSB % 32)) | (16 << (CFG_NP2_LSB % 32)) | 4080);
+    rd_check(reg_addr(c, C_CFG_FRAME), 32'hFF01_0FF0);
+    wr(reg_addr(c, C_CFG_FRAME), prior);
     wr(reg_addr(c, C_GICFG), 9, 1);
     wr(reg_addr(c, C_TRK0), 65 << 20, 1);
     // selects and broadcast
