@@ -110,7 +110,7 @@ module bol_gi_win #(
   reg                        lk_bank_q;
   reg         [         3:0] lk_log2_q;
   reg         [        12:0] lk_gi_q;
-  reg         [         3:0] lk_np2_q;
+  reg         [         4:0] lk_np2_q;
   reg         [        11:0] lk_ldata_q;
   reg                        lk_fc_q;
   reg         [         7:0] lk_fefint_q;
@@ -408,7 +408,7 @@ module bol_gi_win #(
       lk_bank_q     <= 1'b0;
       lk_log2_q     <= 4'd10;
       lk_gi_q       <= 13'd0;
-      lk_np2_q      <= 4'd0;
+      lk_np2_q      <= 5'd0;
       lk_ldata_q    <= 12'd0;
       lk_fc_q       <= 1'b0;
       lk_fefint_q   <= 8'd0;
@@ -449,7 +449,7 @@ module bol_gi_win #(
       end
 
       if (derive_now) begin
-        nsym_q <= {9'd0, lk_np2_q} + {1'b0, lk_ldata_q};
+        nsym_q <= {8'd0, lk_np2_q} + {1'b0, lk_ldata_q};
         ng_q <= n_samples + {4'd0, lk_gi_q};
         lead_q <= $signed({4'd0, lk_gi_q}) - $signed({4'd0, wadv});
         lead_end_q <= $signed({5'd0, lk_gi_q}) - $signed({5'd0, wadv}) + $signed({1'b0, n_samples});
@@ -525,7 +525,7 @@ module bol_gi_win #(
   // Job
   // ==========================================================================
   wire [2:0] stype = lk_dvbt_q ? STYPE_TDATA
-                   : (sym_q < {8'd0, lk_np2_q}) ? STYPE_P2
+                   : (sym_q < {7'd0, lk_np2_q}) ? STYPE_P2
                    : (lk_locked_q && lk_fc_q && ({1'b0, sym_q} == nsym_q - 1'b1)) ? STYPE_FC
                    : STYPE_DATA;
 
