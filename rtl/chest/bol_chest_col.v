@@ -165,7 +165,7 @@ module bol_chest_col #(
   // c mod Dy. The first observation p1 is the latest at or before this symbol
   // and the second p2 = p1 + Dy. Data index -Dy..-1 stands for the P2
   // estimate, and the frame-closing pilots stand in for a missing p2.
-  wire [CFG_DY_W-1:0] col_phase = (col_q[CFG_DY_W-1:0] - {1'b0, np2}) & dy_mask;
+  wire [CFG_DY_W-1:0] col_phase = (col_q[CFG_DY_W-1:0] - np2[CFG_DY_W-1:0]) & dy_mask;
   wire [CFG_DY_W-1:0] sym_phase = eq_index[CFG_DY_W-1:0] & dy_mask;
   wire signed [IDX_W-1:0] group_base = eq_index - $signed({{(IDX_W - CFG_DY_W) {1'b0}}, sym_phase});
   wire signed [IDX_W-1:0] first_same = group_base + $signed(

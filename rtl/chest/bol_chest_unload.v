@@ -157,7 +157,7 @@ module bol_chest_unload #(
   wire [         CFG_DY_W-1:0] fo_dy = fo_cfg[CFG_DY_LSB+:CFG_DY_W];
   wire [         CFG_DX_W-1:0] fo_dx = fo_cfg[CFG_DX_LSB+:CFG_DX_W];
   wire [        CFG_NP2_W-1:0] fo_np2 = fo_cfg[CFG_NP2_LSB+:CFG_NP2_W];
-  wire [                  4:0] fo_data_index = fo_sym[4:0] - {1'b0, fo_np2};
+  wire [                  4:0] fo_data_index = fo_sym[4:0] - fo_np2;
   wire [         CFG_DY_W-1:0] fo_sym_phase = fo_sym[CFG_DY_W-1:0] & (fo_dy - 1'b1);
   reg                          fo_group_odd;
 
