@@ -56,6 +56,9 @@ and is never raised for DVB-T.
 TRACK, so a committed configuration loads at once, and low after reset, in
 IDLE and in LOCK. A commit made in IDLE therefore loads when the next
 acquisition starts. In WAIT_L1 it is low for T2 and high for DVB-T.
+``ctl_cfg_wait`` also follows the state one cycle later and is high in
+P1_OFFSET and WAIT_CFG, where ``bol_csr`` lets firmware load the post-FFT
+tables for the FFT size just found.
 
 A T2 frame configuration committed in WAIT_L1 loads at the next
 ``gi_frame_start``. WAIT_L1 checks ``CFG_LDATA`` two cycles after every

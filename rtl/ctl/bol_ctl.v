@@ -44,6 +44,7 @@ module bol_ctl #(
     output reg                     ctl_trk_freeze,
     output reg                     ctl_out_en,
     output reg                     ctl_acq,
+    output reg                     ctl_cfg_wait,
     output reg         [     47:0] ctl_frq_off,
     output reg         [     15:0] ctl_ev,
     output wire        [     63:0] ctl_stat
@@ -335,6 +336,7 @@ module bol_ctl #(
       ctl_trk_freeze <= 1'b0;
       ctl_out_en     <= 1'b0;
       ctl_acq        <= 1'b0;
+      ctl_cfg_wait   <= 1'b0;
     end else begin
       ctl_restart <= (state_d == S_RESTART) && (state_q != S_RESTART);
       if ((state_d == S_RESTART) && (state_q != S_RESTART)) ctl_gen <= ctl_gen + 1'b1;
@@ -352,6 +354,7 @@ module bol_ctl #(
       ctl_trk_freeze <= fef_q && after_p1;
       ctl_out_en     <= (state_q == S_LOCK);
       ctl_acq        <= acq_state;
+      ctl_cfg_wait   <= (state_q == S_P1_OFFSET) || (state_q == S_WAIT_CFG);
     end
   end
 
