@@ -397,9 +397,10 @@ During acquisition ``bol_gi`` windows symbols with the FFT size from S2 and the
 guard it has confirmed, and issues the P2 symbols after every decoded P1 with
 no flywheel. The post-FFT units take everything else from the configuration
 bank. Firmware therefore answers ``EV_P1_FOUND`` by reading S2 from the P1
-status, writing the acquisition configuration for that size (``K_total`` of the
-normal carrier mode, ``N_P2``, P2 pilot spacing, amplitudes, seed) and
-committing it, which loads at once because the channel is in acquisition.
+status, loading the carrier flag table for that size (section 8.2), writing
+the acquisition configuration for that size (``K_total`` of the normal carrier
+mode, ``N_P2``, P2 pilot spacing, amplitudes, seed) and committing it, which
+loads at once because the channel is in acquisition.
 ``bol_ctl`` waits for ``csr_cfg_loaded`` before it enables windows. In the
 state that waits for L1 ``ctl_acq`` is low. After decoding L1 from the P2
 cells, firmware writes the full frame configuration and commits it. It loads
@@ -458,12 +459,30 @@ For a read, ``tbl_rdata`` is valid in the cycle of ``tbl_ack``. A unit drives
 write raises every channel's request and completes when all have acked. The
 table ids and shapes are given in the interface specification.
 
-A table is written only while its channel is stopped (``CTL_RUN`` low), except
-a Wiener bank that no active configuration bank selects. Such writes take the
-RAM port at once. An access to a RAM that the datapath uses (a Wiener bank in
-use for reading, the MER accumulators) waits for a free cycle, at most
-``TBL_WAIT_MAX`` cycles, because the datapath reads such a RAM at most one
-cycle in four.
+A table is written only while its channel is stopped (``CTL_RUN`` low), with
+two exceptions. A Wiener bank that no configuration bank selects can be
+written at any time. The tables that only post-FFT units read (carrier flags,
+frame pilot signs and Wiener banks) can also be reached while the channel waits
+for its acquisition configuration. ``bol_ctl`` raises ``ctl_cfg_wait`` in
+P1_OFFSET and WAIT_CFG, which a T2 channel enters on a decoded P1
+(``EV_P1_FOUND``) and a DVB-T channel on its guard result (``EV_GI_FOUND``).
+``bol_csr`` opens the tables from then until a commit is written, and keeps
+them closed after the load until ``ctl_cfg_wait`` falls. No post-FFT unit reads
+them meanwhile, because ``bol_ctl`` holds the windows until
+``csr_cfg_loaded``.
+
+The window exists because the carrier flag table depends on the FFT size,
+which is known only after P1, whereas a channel must run to find P1. Firmware
+answers ``EV_P1_FOUND`` by reading S2, loading the carrier flag table (and the
+pilot signs and Wiener banks where they depend on the size) for that size,
+and then writing and committing the acquisition configuration. A table write
+accepted in the window always lands before the load, because APB serves one
+transfer at a time and the load needs a commit written after it.
+
+Writes outside these cases are refused. Writes take the RAM port at once. An
+access to a RAM that the datapath uses (a Wiener bank in use for reading, the
+MER accumulators) waits for a free cycle, at most ``TBL_WAIT_MAX`` cycles,
+because the datapath reads such a RAM at most one cycle in four.
 
 9 Memories
 ==========

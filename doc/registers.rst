@@ -180,8 +180,10 @@ Offset          Name              Access  Reset       Fields
 0x0C0           ``C_ST_STATE``    RO      0x00000200  [7:0] bits 7:0 of the control unit's status
                                                       word, [8] current bank, [9] bank 0 busy,
                                                       [10] bank 1 busy, [11] commit outstanding,
-                                                      [12] in acquisition, [31:16] table accesses
-                                                      timed out (saturating)
+                                                      [12] in acquisition, [13] post-FFT tables
+                                                      open in acquisition (section 5.2),
+                                                      [31:16] table accesses timed out
+                                                      (saturating)
 0x0E0 to 0x0FC  ``C_ST_EVCNT``    WC      0x00000000  word w holds the counter of event 2w in
                                                       [15:0] and of event 2w+1 in [31:16]
 0x100 to 0x13C  ``C_ST_UNIT``     RO      input       unit u status bits [31:0] at 0x100 + 8u,
@@ -260,12 +262,23 @@ unmapped.
 
 A table is reached only while its channel is stopped (``C_CTRL.RUN`` low),
 except for the accesses below. For a broadcast write the rule applies to every
-channel, and one running channel refuses the whole write.
+channel, and one channel that refuses the write refuses it for all.
 
 * A read of any ``TBL_WIENER`` word.
 * A write of a ``TBL_WIENER`` bank that neither active bank nor the pending
   copy selects in ``CFG_WBANK``.
 * A read of ``TBL_MER``. A write of ``TBL_MER`` is always refused.
+* A read or write of ``TBL_CFLAG``, ``TBL_PN`` or ``TBL_WIENER`` while
+  ``C_ST_STATE[13]`` reads 1.
+
+``C_ST_STATE[13]`` rises one cycle after the control unit leaves P1_SEARCH
+on a decoded P1 (T2, the transition that raises ``EV_P1_FOUND``) or leaves GI
+with its guard result (DVB-T, ``EV_GI_FOUND``), in the same cycle as the
+event's ``C_IRQST`` bit. It falls in the cycle after a ``C_COMMIT`` write to
+the channel and stays 0 until the next such transition. It also falls when the
+channel restarts or stops. Firmware answers the event by loading the tables
+for the FFT size of S2 (or of the guard result), then writes and commits the
+acquisition configuration, which loads at once.
 
 6 Outcome of Concurrent Requests
 ================================
@@ -287,6 +300,18 @@ load                                           a load needs an outstanding commi
 ``C_COMMIT`` write in the cycle of a frame     the commit is recorded at the end of that
 start                                          cycle and loads at the next frame start
 Host write to a Wiener bank in use             refused with ``pslverr``, no write
+Table access in the acquisition window with a  refused with ``pslverr``, no write; the window
+commit outstanding                             closes in the cycle after the ``C_COMMIT``
+                                               write
+Table access whose first access cycle is the   refused with ``pslverr``, no write, because the
+cycle of the acquisition load                  load needs an outstanding commit
+Table access after the acquisition load, in    refused with ``pslverr``, no write, unless the
+the wait before windows start or later         channel is stopped or another case of section
+                                               5.2 applies
+``C_COMMIT`` write while a window table        cannot meet, because APB serves one transfer
+access waits for its acknowledge               at a time; the table write lands before the load
+Channel restart while a window table access    the access completes; it is not withdrawn
+waits for its acknowledge
 Frame-done pulse in the cycle of a load        ignored; the older bank is freed by the next
                                                pulse
 ``C_IRQST`` clear and a new event on one bit   the event wins and the bit stays set

@@ -44,6 +44,9 @@ The ports are listed below. Vectors over channels place channel c at
 +------------------------------+--------+---------------------+--------------------------------------------+
 | ``ctl_acq``                  | in     | NCH                 | channel in acquisition                     |
 +------------------------------+--------+---------------------+--------------------------------------------+
+| ``ctl_cfg_wait``             | in     | NCH                 | channel waits for its acquisition          |
+|                              |        |                     | configuration                              |
++------------------------------+--------+---------------------+--------------------------------------------+
 | ``cell_frame_done``,         | in     | NCH, NCH            | frame has left the cell mapper, its bank   |
 | ``cell_frame_done_bank``     |        |                     |                                            |
 +------------------------------+--------+---------------------+--------------------------------------------+
@@ -97,12 +100,18 @@ when the older bank's last frame left before the switch.
 -------------
 
 A table access is checked in the first access cycle (id, size, ``pstrb``,
-running channels and their Wiener banks) and then raises ``tbl_req`` for the
+running channels, their Wiener banks and their acquisition window) and then
+raises ``tbl_req`` for the
 addressed channel, or for every channel on a broadcast write. Each channel's
 request falls in the cycle after its acknowledge, and the transfer ends when no
 request remains. A wait counter withdraws every remaining request after 64
 request cycles and ends the transfer with ``pslverr``. The channels that did
 not answer count the timeout and set ``C_IRQST[16]``.
+
+Each channel opens its acquisition window while ``ctl_cfg_wait`` is high, no
+commit is outstanding and no bank has loaded since ``ctl_cfg_wait`` rose. A
+flag set by the load and cleared while ``ctl_cfg_wait`` is low covers the two
+cycles in which the control unit has not yet left WAIT_CFG after the load.
 
 3.4 Pipeline and timing
 -----------------------

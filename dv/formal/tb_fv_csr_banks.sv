@@ -59,6 +59,7 @@ module tb_fv_csr_banks;
       .csr_cfg_loaded      (csr_cfg_loaded),
       .gi_frame_start      (gi_frame_start),
       .ctl_acq             (ctl_acq),
+      .ctl_cfg_wait        ('0),
       .cell_frame_done     (cell_frame_done),
       .cell_frame_done_bank(cell_frame_done_bank),
       .tbl_req             (tbl_req),

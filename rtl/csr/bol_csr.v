@@ -33,6 +33,7 @@ module bol_csr #(
     output wire [        NCH-1:0] csr_cfg_loaded,
     input  wire [        NCH-1:0] gi_frame_start,
     input  wire [        NCH-1:0] ctl_acq,
+    input  wire [        NCH-1:0] ctl_cfg_wait,
     input  wire [        NCH-1:0] cell_frame_done,
     input  wire [        NCH-1:0] cell_frame_done_bank,
 
@@ -124,6 +125,7 @@ module bol_csr #(
   wire [   NCH-1:0] ch_err;
   wire [   NCH-1:0] ch_run;
   wire [ NCH*8-1:0] ch_wbank_used;
+  wire [   NCH-1:0] ch_tbl_open;
   wire              ch_word_ok = (adr_word[14:7] == 8'd0);
   reg  [       3:0] ch_err_all;
   always @(*) begin
@@ -150,13 +152,16 @@ module bol_csr #(
 
   wire    [NCH-1:0] tbl_target = sel_bcast ? CH_ALL : ({{(NCH - 1) {1'b0}}, 1'b1} << adr_ch);
   wire    [    2:0] wbank_of = adr_word[10:8];
+  wire              tbl_post_fft = (adr_tbl == TBL_CFLAG) || (adr_tbl == TBL_PN) ||
+                                   (adr_tbl == TBL_WIENER);
   reg     [NCH-1:0] tbl_busy;
   integer           c;
   always @(*) begin
     for (c = 0; c < NCH; c = c + 1) begin
       tbl_busy[c] = ch_run[c] &&
                     !((adr_tbl == TBL_WIENER) && (!pwrite || !ch_wbank_used[c*8+{29'd0, wbank_of}])) &&
-                    !((adr_tbl == TBL_MER) && !pwrite);
+                    !((adr_tbl == TBL_MER) && !pwrite) &&
+                    !(tbl_post_fft && ch_tbl_open[c]);
     end
   end
 
@@ -193,6 +198,7 @@ module bol_csr #(
           .acc_err             (ch_err[ch]),
           .gi_frame_start      (gi_frame_start[ch]),
           .ctl_acq             (ctl_acq[ch]),
+          .ctl_cfg_wait        (ctl_cfg_wait[ch]),
           .cell_frame_done     (cell_frame_done[ch]),
           .cell_frame_done_bank(cell_frame_done_bank[ch]),
           .ch_ev               (ch_ev[ch*EV_W+:EV_W]),
@@ -206,6 +212,7 @@ module bol_csr #(
           .cfg_loaded          (csr_cfg_loaded[ch]),
           .run                 (ch_run[ch]),
           .wbank_used          (ch_wbank_used[ch*8+:8]),
+          .tbl_open            (ch_tbl_open[ch]),
           .irq_pend            (ch_irq[ch])
       );
     end

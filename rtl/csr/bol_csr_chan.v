@@ -19,6 +19,7 @@ module bol_csr_chan #(
     // frame and bank events
     input wire            gi_frame_start,
     input wire            ctl_acq,
+    input wire            ctl_cfg_wait,
     input wire            cell_frame_done,
     // Either bank value releases the non-current bank, see below; the port
     // is kept for the bound checker.
@@ -38,6 +39,7 @@ module bol_csr_chan #(
     output reg                cfg_loaded,
     output wire               run,
     output wire [        7:0] wbank_used,
+    output wire               tbl_open,
     output wire               irq_pend
 );
 
@@ -270,6 +272,22 @@ module bol_csr_chan #(
   assign cfg_banks = {bank1_q, bank0_q};
   assign cfg_cur   = cur_q;
 
+  // ==========================================================================
+  // Table window in acquisition
+  // ==========================================================================
+  // The post-FFT tables of a running channel open while the control unit
+  // waits for the acquisition configuration. They close once a commit is
+  // outstanding, because the load may then come in any cycle, and stay
+  // closed after the load until the control unit leaves its waiting states.
+  reg load_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) load_seen_q <= 1'b0;
+    else load_seen_q <= ctl_cfg_wait && (load_seen_q || bank_load);
+  end
+
+  assign tbl_open = ctl_cfg_wait && !commit_q && !load_seen_q;
+
   wire [CFG_WBANK_W-1:0] wbank0 = bank0_q[CFG_WBANK_LSB+:CFG_WBANK_W];
   wire [CFG_WBANK_W-1:0] wbank1 = bank1_q[CFG_WBANK_LSB+:CFG_WBANK_W];
   wire [CFG_WBANK_W-1:0] wbankp = pend_q[CFG_WBANK_LSB+:CFG_WBANK_W];
@@ -353,7 +371,7 @@ module bol_csr_chan #(
   // ==========================================================================
   wire [1:0] bank_busy = cur_q ? {1'b1, other_busy_q} : {other_busy_q, 1'b1};
   wire [31:0] state_word = {
-    tout_cnt_q, 3'd0, ctl_acq, commit_q, bank_busy, cur_q, ch_stat[ST_CTL*STAT_W+:8]
+    tout_cnt_q, 2'd0, tbl_open, ctl_acq, commit_q, bank_busy, cur_q, ch_stat[ST_CTL*STAT_W+:8]
   };
   wire [3:0] unit_word = acc_word[3:0];
 

@@ -127,6 +127,7 @@ module bol_demod #(
   wire        [           NCH*EV_W-1:0] ch_ev;
   wire        [NCH*ST_NUNIT*STAT_W-1:0] ch_stat;
   wire        [                NCH-1:0] ctl_acq;
+  wire        [                NCH-1:0] ctl_cfg_wait;
   wire        [                NCH-1:0] cell_frame_done;
   wire        [                NCH-1:0] cell_frame_done_bank;
   wire        [                NCH-1:0] gi_frame_start;
@@ -664,6 +665,7 @@ module bol_demod #(
           .ctl_trk_freeze (ctl_trk_freeze),
           .ctl_out_en     (ctl_out_en),
           .ctl_acq        (ctl_acq[ch]),
+          .ctl_cfg_wait   (ctl_cfg_wait[ch]),
           .ctl_frq_off    (ctl_frq_off),
           .ctl_ev         (ch_ev[ch*EV_W+:EV_W]),
           .ctl_stat       (ch_stat[(ch*ST_NUNIT+ST_CTL)*STAT_W+:STAT_W])
@@ -776,6 +778,7 @@ module bol_demod #(
       .csr_cfg_loaded      (csr_cfg_loaded),
       .gi_frame_start      (gi_frame_start),
       .ctl_acq             (ctl_acq),
+      .ctl_cfg_wait        (ctl_cfg_wait),
       .cell_frame_done     (cell_frame_done),
       .cell_frame_done_bank(cell_frame_done_bank),
       .tbl_req             (tbl_req),

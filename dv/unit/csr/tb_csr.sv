@@ -26,7 +26,7 @@ module tb_csr;
   wire  [NCH*2*CFG_W-1:0]      csr_cfg;
   wire  [NCH-1:0]              csr_cfg_cur, csr_restart, csr_cfg_loaded;
   wire  [NCH*CTL_W-1:0]        csr_ctl;
-  logic [NCH-1:0]              gi_frame_start = 0, ctl_acq = 0;
+  logic [NCH-1:0]              gi_frame_start = 0, ctl_acq = 0, ctl_cfg_wait = 0;
   logic [NCH-1:0]              cell_frame_done = 0, cell_frame_done_bank = 0;
   wire  [NCH-1:0]              tbl_req;
   wire                         tbl_we;
@@ -66,6 +66,7 @@ module tb_csr;
       .csr_cfg_loaded      (csr_cfg_loaded),
       .gi_frame_start      (gi_frame_start),
       .ctl_acq             (ctl_acq),
+      .ctl_cfg_wait        (ctl_cfg_wait),
       .cell_frame_done     (cell_frame_done),
       .cell_frame_done_bank(cell_frame_done_bank),
       .tbl_req             (tbl_req),
@@ -734,6 +735,111 @@ module tb_csr;
     wr(tbl_address(0, TBL_P1_MAP, 1), 1);
   endtask
 
+  // Tables of a running channel while it waits for its acquisition
+  // configuration
+  task automatic test_acq_tables();
+    logic [31:0] rd;
+    bit err;
+    int n;
+    int c = 0;
+    int writes;
+    owner_random[0] = 1;
+    owner_random[1] = 1;
+    wr(reg_addr(c, C_CFG_MODE), (10 << CFG_LOG2_LSB) | (2 << CFG_WBANK_LSB));
+    wr(reg_addr(c, C_CTRL), 1);
+    wr(reg_addr(1, C_CTRL), 1);
+    @(negedge clk);
+    ctl_acq[c] = 1'b1;
+    repeat (2) @(negedge clk);
+    wr(reg_addr(c, C_COMMIT), 1);
+    repeat (2) @(negedge clk);
+    rd_check(reg_addr(c, C_COMMIT), 0);
+
+    // closed before the control unit waits for the configuration
+    wr(tbl_address(c, TBL_CFLAG, 3), 32'h1111_0001, 1);
+    rd_check(reg_addr(c, C_ST_STATE), 0, 0, 32'h0000_2000);
+
+    // open: post-FFT tables only, any Wiener bank, reads too
+    @(negedge clk);
+    ctl_cfg_wait[c] = 1'b1;
+    @(negedge clk);
+    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_3000, 0, 32'h0000_3000);
+    writes = owner_writes[c];
+    wr(tbl_address(c, TBL_CFLAG, 3), 32'h1111_0001);
+    wr(tbl_address(c, TBL_CFLAG, (1 << (MAXL - 3)) - 1), 32'h2222_0002);
+    wr(tbl_address(c, TBL_PN, 9), 32'h3333_0003);
+    wr(tbl_address(c, TBL_WIENER, 2 * 256 + 7), 32'h0000_4444);
+    wr(tbl_address(c, TBL_WIENER, 3 * 256 + 7), 32'h0000_5555);
+    check(owner_writes[c] == writes + 5, "window writes reach the owner");
+    rd_check(tbl_address(c, TBL_CFLAG, 3), 32'h1111_0001);
+    rd_check(tbl_address(c, TBL_PN, 9), 32'h3333_0003);
+    rd_check(tbl_address(c, TBL_WIENER, 2 * 256 + 7), 32'h0000_4444);
+    wr(tbl_address(c, TBL_P1_MAP, 1), 1, 1);
+    wr(tbl_address(c, TBL_S12, 1), 1, 1);
+    wr(tbl_address(c, TBL_P1_SCR, 1), 1, 1);
+    wr(tbl_address(c, TBL_CHFILT, 1), 1, 1);
+    wr(tbl_address(c, TBL_MER, 1), 1, 1);
+    rd_check(tbl_address(c, TBL_P1_MAP, 1), 0, 1);
+    // a broadcast needs every running channel in its window
+    wr(tbl_address(7, TBL_CFLAG, 4), 32'h6666_0006, 1);
+    wr(reg_addr(1, C_CTRL), 0);
+    wr(tbl_address(7, TBL_CFLAG, 4), 32'h6666_0006);
+    check(owner_mem[0][{TBL_CFLAG, 15'd4}] == 32'h6666_0006 &&
+          owner_mem[1][{TBL_CFLAG, 15'd4}] == 32'h6666_0006, "broadcast in the window");
+    check(owner_writes[c] == writes + 6, "refused window writes reach no owner");
+
+    // a commit closes the window while it waits for a free bank
+    wr(reg_addr(c, C_COMMIT), 1);
+    repeat (3) @(negedge clk);
+    rd_check(reg_addr(c, C_COMMIT), 1);
+    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_1000, 0, 32'h0000_3000);
+    wr(tbl_address(c, TBL_CFLAG, 3), 32'h7777_0007, 1);
+
+    // a table write whose first access cycle is the load cycle is refused
+    repeat ($urandom_range(0, 3)) @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = tbl_address(c, TBL_CFLAG, 3);
+    pwdata  = 32'h8888_0008;
+    pstrb   = 4'hF;
+    cell_frame_done[c] = 1'b1;
+    @(negedge clk);
+    cell_frame_done[c] = 1'b0;
+    penable = 1'b1;
+    @(negedge clk);
+    check(csr_cfg_loaded[c], "load in the first access cycle");
+    check(pready && pslverr, "table write in the load cycle refused");
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    rd_check(reg_addr(c, C_COMMIT), 0);
+
+    // after the load, until the control unit leaves its waiting states
+    wr(tbl_address(c, TBL_CFLAG, 3), 32'h9999_0009, 1);
+    wr(tbl_address(c, TBL_PN, 9), 32'h9999_0009, 1);
+    rd_check(reg_addr(c, C_ST_STATE), 0, 0, 32'h0000_2000);
+    @(negedge clk);
+    ctl_cfg_wait[c] = 1'b0;
+    @(negedge clk);
+    wr(tbl_address(c, TBL_CFLAG, 3), 32'hAAAA_000A, 1);
+    check(owner_writes[c] == writes + 6 && owner_mem[c][{TBL_CFLAG, 15'd3}] == 32'h1111_0001,
+          "no write after the window");
+
+    // a new acquisition opens the window again
+    @(negedge clk);
+    ctl_cfg_wait[c] = 1'b1;
+    @(negedge clk);
+    wr(tbl_address(c, TBL_CFLAG, 3), 32'hBBBB_000B);
+    rd_check(tbl_address(c, TBL_CFLAG, 3), 32'hBBBB_000B);
+    @(negedge clk);
+    ctl_cfg_wait[c] = 1'b0;
+    ctl_acq[c] = 1'b0;
+    frame_done(c, 0);
+    wr(reg_addr(c, C_CTRL), 0);
+    wr(reg_addr(c, C_CFG_MODE), 10 << CFG_LOG2_LSB);
+  endtask
+
   task automatic test_interrupts();
     logic [31:0] value;
     int c = 1;
@@ -833,6 +939,7 @@ module tb_csr;
     test_bad_values();
     test_banks();
     test_tables();
+    test_acq_tables();
     test_interrupts();
     test_reset_in_access();
     test_reset_values();
