@@ -499,10 +499,20 @@ Data delay, 4 x K_max x 32               3,563,648            884,864
 Pilot memory, 3 x ceil(K_max/3) x 32     890,976              221,280
 MER accumulators, K_max x 32             890,912              221,216
 P1 delay lines and bins                  about 150,000        about 150,000
-Tables and captures                      about 250,000        about 250,000
+Tables                                   about 250,000        about 250,000
+CIR capture, 2^(MAX_FFT_LOG2 - 1) x 32,  524,288              131,072
+shared
+Constellation capture,                   524,288              131,072
+2^(MAX_FFT_LOG2 - 2) x 64, shared
 =======================================  ===================  ===================
 
-``K_max`` is 27,841 at 32K and 6,913 at 8K.
+``K_max`` is 27,841 at 32K and 6,913 at 8K. The two capture RAMs sit in
+``bol_csr`` and take eight ``fakeram7_2048x39`` macros each in the default
+build and two each at 8K. The CIR capture holds the largest CIR job of a pilot
+spacing of 3 or more (half of ``MAX_FFT`` taps). The constellation capture
+holds 8,192 cells of a symbol at 32K, less than a whole symbol, so firmware
+captures a long symbol in parts by stepping ``G_CON_K0`` over successive
+captures. A whole symbol would need 1.8 Mbit for one capture.
 
 10 Errors
 =========

@@ -159,7 +159,88 @@ Bits       Field
 [16:2]     word address
 =========  ==============================================================================
 
-5 Resets
+5 Captures
+==========
+
+Two capture RAMs keep what the block measures until firmware reads it over
+APB. The impulse-response capture records the output of one CIR job of a
+chosen channel. The constellation capture records the equalized cells of one
+symbol of a chosen channel with their CSI and carrier index. Both are shared
+by all channels, are controlled by the global registers of the register map
+(section 2.1) and are read as tables 9 and 10 at select 4. A capture is armed
+by writing 1 to ARM, runs from the first word of the job or symbol it takes
+to the last one, and then sets DONE, steps SEQ and raises the done bit of the
+captured channel's ``C_IRQST`` (bit 17 or 18) in the cycle after its last word
+is written. A one-shot capture then disarms. A continuous capture stays armed
+and takes the next job or symbol that matches, and DONE falls when that next
+capture starts. The RAM holds a complete capture exactly while DONE is 1.
+
+5.1 Impulse-response capture
+----------------------------
+
+The capture watches the transform output bus. An armed capture takes the job
+whose first bin carries kind CIR, channel CH and the channel's current
+acquisition generation. Word n of table 9 holds bin n of the job in unload
+order, that is tap n modulo the job size, as ``{Q, I}`` mantissas whose value
+is ``m * 2^e`` with the job's block exponent e (architecture section 5.2). The
+RAM holds 2^(MAX_FFT_LOG2 - 1) words (16,384 in the default build), which is
+the largest CIR job of a pilot spacing of 3 or more at ``MAX_FFT``. A larger
+job (``CFG_DX`` of 1 at 32K) keeps its first words and sets CUT.
+``G_CIR_TAG`` and ``G_CIR_WOFF`` give the frame and symbol index of the data
+symbol whose pilots gave the response, the job size, the block exponent and
+the window offset of that symbol.
+
+5.2 Constellation capture
+-------------------------
+
+The capture watches the equalizer output of every channel, one beat per
+carrier of a symbol in carrier order. An armed capture takes the symbol whose
+first carrier arrives from channel CH with type TYPE, the channel's current
+generation, frame index FRAME when MFRM is set and symbol index SYM when MSYM
+is set. It stores the carriers from ``G_CON_K0`` on whose class is data, or
+every carrier when ALL is set, in carrier order. Cell n occupies words 2n
+(``{Q, I}``, signed Q3.12) and 2n + 1 (carrier index in [31:16], CSI in
+[15:0], unsigned Q12.4). The RAM holds 2^(MAX_FFT_LOG2 - 2) cells (8,192 in the
+default build). Later cells of the symbol are dropped and set CUT, and the
+capture still ends at the symbol's last carrier. ``G_CON_TAG`` gives the frame
+index, symbol index and type of the symbol.
+
+5.3 Outcomes
+------------
+
+The outcome of each request on a capture is listed below. Each capture is
+independent of the other.
+
+=============================================  ================================================
+Request                                        Outcome
+=============================================  ================================================
+ARM written 1 while idle or armed              armed; DONE and the RAM keep the last capture
+                                               until the next capture starts
+Byte 0 of the control register written while   the capture is abandoned and DONE stays 0;
+a capture runs                                 ARM as written re-arms or disarms
+Control write in the cycle of a first word     the write wins and that job or symbol is not
+                                               taken
+Bytes 1 to 3 of ``G_CON_CTRL`` or             the next capture uses them; a running capture
+``G_CON_K0`` written                           continues
+Captured channel restarts while a capture      the capture is abandoned and stays armed, no
+runs (its generation changes)                  done bit, COUNT holds the words stored
+Read with DONE 1 and the word below COUNT      the word; ``pready`` in the third access cycle
+(table 9) or twice COUNT (table 10)
+Read while a capture runs, before the first    ``pslverr``, ``prdata`` zero, the capture is
+capture, after an abandoned one or past the    not affected
+stored words
+Read whose first access cycle carries the      ``pslverr``
+first word of a new capture
+Write to a capture table, or an access at a    ``pslverr``
+channel or broadcast select
+Done bit set and cleared in one cycle          the done bit stays set
+=============================================  ================================================
+
+In continuous mode firmware reads ``G_CIR_STAT`` or ``G_CON_STAT`` before and
+after reading the words. An unchanged SEQ with DONE set in both reads shows
+that every word belongs to one capture.
+
+6 Resets
 ========
 
 A reset of one ADC domain alone flushes that channel's FIFO. The core domain
@@ -169,4 +250,6 @@ A core reset alone resets every register and the whole datapath. ``pready``
 and both ``TVALID`` outputs stay low while it lasts, and the ADC FIFOs discard
 samples until the core domain is out of reset. Every register returns to its
 reset value, so firmware must reload tables and registers after a core reset
-because table RAM contents are not guaranteed.
+because table RAM contents are not guaranteed. Both captures return to idle
+with DONE 0, so a capture RAM is not read again before a new capture has
+written it.

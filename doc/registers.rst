@@ -17,10 +17,15 @@ Bits        Field        Meaning
 16:2        word         register word or table word
 ==========  ===========  =====================================================
 
+The capture RAMs (table ids 9 and 10) belong to the global block and are
+read at select 4. The other tables are reached at a channel select or by
+broadcast.
+
 A register access completes in the second cycle of the access phase
 (``pready`` is high in that cycle and low in the first). A table access holds
-``pready`` low until every addressed channel has acknowledged it. While the
-core domain is in reset ``pready`` is low.
+``pready`` low until every addressed channel has acknowledged it. A capture
+read completes in the third cycle of the access phase. While the core domain
+is in reset ``pready`` is low.
 
 An access ends with ``pslverr`` and changes nothing in any of these cases:
 
@@ -32,7 +37,9 @@ An access ends with ``pslverr`` and changes nothing in any of these cases:
 * a written field value outside its legal range (section 3.2);
 * a table write with ``pstrb`` other than 4'hF;
 * a table access refused by section 5.2, or one that waits longer than
-  ``TBL_WAIT_MAX`` (64) request cycles.
+  ``TBL_WAIT_MAX`` (64) request cycles;
+* a capture table access other than a read at select 4, or a capture read
+  refused by section 5.3.
 
 A refused read returns zero. The software header ``sw/bol_regs.h`` carries
 every offset, field, table id and address macro of this map, and the test
@@ -54,7 +61,61 @@ Offset      Name            Access  Reset         Fields
 0x00C       ``G_FFT_STAT``  RO      input         [31:0] low word of the FFT status
                                                   (deadline misses, drops)
 0x010       ``G_SCRATCH``   RW      0x00000000    [31:0] scratch, no effect
+0x020       ``G_CIR_CTRL``  RW      0x00000000    impulse-response capture control (2.1)
+0x024       ``G_CIR_STAT``  RO      0x00000000    impulse-response capture status (2.1)
+0x028       ``G_CIR_TAG``   RO      0x00000000    [7:0] frame, [19:8] symbol, [23:20] log2 of
+                                                  the job size, [31:24] block exponent, signed
+0x02C       ``G_CIR_WOFF``  RO      0x00000000    [31:0] window offset in samples, signed,
+                                                  sign-extended from 16 bits
+0x030       ``G_CON_CTRL``  RW      0x00000020    constellation capture control (2.1)
+0x034       ``G_CON_K0``    RW      0x00000000    [14:0] first carrier captured
+0x038       ``G_CON_STAT``  RO      0x00000000    constellation capture status (2.1)
+0x03C       ``G_CON_TAG``   RO      0x00000000    [7:0] frame, [19:8] symbol, [22:20] symbol
+                                                  type
 ==========  ==============  ======  ============  ==========================================
+
+Offsets 0x014 to 0x01C and from 0x040 up are unmapped.
+
+2.1 Capture control and status
+------------------------------
+
+The behaviour of the two captures is specified in the interface specification
+(section 5). The fields of their control registers are listed below. A write
+is refused when byte 0 is written with a channel at or above ``NCH``, or, for
+``G_CON_CTRL``, with a symbol type outside 1 to 4. Reserved bits read as zero.
+
+==========  =======  ==================  ==================================================
+Bits        Name     Register            Meaning
+==========  =======  ==================  ==================================================
+[0]         ARM      both                write 1 arms, write 0 disarms; reads 1 while armed
+[1]         CONT     both                1 continuous, 0 one-shot
+[3:2]       CH       both                channel
+[6:4]       TYPE     ``G_CON_CTRL``      symbol type, 1 P2, 2 data, 3 closing, 4 DVB-T
+[7]         ALL      ``G_CON_CTRL``      1 every carrier, 0 data cells only
+[15:8]      FRAME    ``G_CON_CTRL``      frame index to match
+[27:16]     SYM      ``G_CON_CTRL``      symbol index to match
+[28]        MFRM     ``G_CON_CTRL``      match FRAME
+[29]        MSYM     ``G_CON_CTRL``      match SYM
+==========  =======  ==================  ==================================================
+
+A write of byte 0 of either control register takes ARM, CONT and CH (and TYPE
+and ALL) together and abandons a capture in progress. Bytes 1 to 3 of
+``G_CON_CTRL`` and the bytes of ``G_CON_K0`` change the selection of the next
+capture only.
+
+Both status registers have the fields below.
+
+==========  =======  ======================================================================
+Bits        Name     Meaning
+==========  =======  ======================================================================
+[0]         ARMED    armed, waiting for a job or symbol or capturing
+[1]         BUSY     a capture is running
+[2]         DONE     the RAM holds a complete capture
+[3]         CUT      the last capture had more words than the RAM, the rest were dropped
+[15:8]      SEQ      captures completed, modulo 256
+[31:16]     COUNT    taps (``G_CIR_STAT``) or cells (``G_CON_STAT``) stored by the last
+                     capture
+==========  =======  ======================================================================
 
 3 Channel Registers
 ===================
@@ -164,8 +225,10 @@ Offset      Name            Access  Fields
 0x0A8       ``C_LOSS``      RW      consecutive P1 misses for loss [7:0]
 0x0AC       ``C_MERCFG``    RW      symbols to accumulate [15:0]
 0x0B0       ``C_EQCFG``     RW      noise averaging shift [3:0]
-0x0B4       ``C_IRQEN``     RW      [16:0] interrupt enable, one per status bit
-0x0B8       ``C_IRQST``     W1C     [15:0] sticky ``EV_*`` events, [16] table access timed out
+0x0B4       ``C_IRQEN``     RW      [18:0] interrupt enable, one per status bit
+0x0B8       ``C_IRQST``     W1C     [15:0] sticky ``EV_*`` events, [16] table access timed out,
+                                    [17] impulse-response capture done, [18] constellation
+                                    capture done
 ==========  ==============  ======  ===================================================================
 
 3.3 Status registers
@@ -201,10 +264,10 @@ event bit (once when both fall in one cycle).
 --------------
 
 Every event pulse on the channel's event vector, the FFT deadline event of the
-channel and a timed-out table access set their bit of ``C_IRQST``. A bit stays
-set until written with 1. ``G_IRQ`` bit c is high when channel c has a status
-bit set whose ``C_IRQEN`` bit is set, and ``irq`` is the registered OR of
-``G_IRQ``.
+channel, a timed-out table access and a completed capture of the channel set
+their bit of ``C_IRQST``. A bit stays set until written with 1. ``G_IRQ`` bit
+c is high when channel c has a status bit set whose ``C_IRQEN`` bit is set,
+and ``irq`` is the registered OR of ``G_IRQ``.
 
 4 Configuration Banks
 =====================
@@ -250,8 +313,11 @@ Id    Name              Words             Layout
                                           section
 8     ``TBL_MER``       2^MAX_FFT_LOG2    MER accumulators, one word per carrier, read only,
                                           layout in the equalizer section
-9     ``TBL_CIR_CAP``   none              reserved, every access refused
-10    ``TBL_CON_CAP``   none              reserved, every access refused
+9     ``TBL_CIR_CAP``   2^(MAX_FFT_LOG2   impulse-response capture, read only at select 4,
+                        - 1)              word n = bin n of the job, Q [31:16], I [15:0]
+10    ``TBL_CON_CAP``   2^(MAX_FFT_LOG2   constellation capture, read only at select 4,
+                        - 1)              cell n in words 2n (Q [31:16], I [15:0]) and
+                                          2n + 1 (carrier [31:16], CSI [15:0])
 ====  ================  ================  ===================================================
 
 A word address at or beyond a table's size is refused. Ids 11 to 15 are
@@ -279,6 +345,15 @@ the channel and stays 0 until the next such transition. It also falls when the
 channel restarts or stops. Firmware answers the event by loading the tables
 for the FFT size of S2 (or of the guard result), then writes and commits the
 acquisition configuration, which loads at once.
+
+5.3 Capture reads
+-----------------
+
+A capture read returns the word when the capture's DONE bit is 1 and the word
+is below COUNT (``TBL_CIR_CAP``) or below twice COUNT (``TBL_CON_CAP``). Every
+other capture read is refused, in particular a read while a capture runs,
+before the first capture, after an abandoned one and past the stored words.
+A refused read changes nothing in the capture.
 
 6 Outcome of Concurrent Requests
 ================================
@@ -315,6 +390,14 @@ waits for its acknowledge
 Frame-done pulse in the cycle of a load        ignored; the older bank is freed by the next
                                                pulse
 ``C_IRQST`` clear and a new event on one bit   the event wins and the bit stays set
+Capture read and a capture that starts in its  refused with ``pslverr``, the capture runs
+first access cycle
+Capture control write (byte 0) and the first   the write wins, the beat starts no capture
+beat of a job or symbol in the same cycle
+Capture control write (byte 0) while a         the capture is abandoned, DONE stays 0, ARM
+capture runs                                   as written
+Restart of the captured channel while a        the capture is abandoned and stays armed, no
+capture runs                                   done event, COUNT holds the words stored
 Event counter clear and a new event            the clear wins and the counter reads 0
 Cells of two channels for one output port      round-robin cell by cell, ``TID`` is the
                                                channel, order within a channel is kept

@@ -8,13 +8,16 @@ bol_csr Register Block
 ``bol_csr`` is the APB4 slave of the block. It holds the global registers, and
 for each channel the pending frame configuration, two active configuration
 banks, the control registers, the status and event counters and the interrupt
-status. It drives the table bus to the table RAMs of the channels. The
+status. It drives the table bus to the table RAMs of the channels, and it holds
+the impulse-response and constellation captures. The
 register map, the table shapes and the outcome of concurrent requests are
 given in the register map document.
 
 The unit is split into ``bol_csr`` (APB transfer, address decode, global
-registers, table bus, interrupt output) and one ``bol_csr_chan`` per channel
-(register storage, banks, counters and interrupt status).
+registers, table bus, interrupt output), one ``bol_csr_chan`` per channel
+(register storage, banks, counters and interrupt status), ``bol_csr_cap_cir``
+(impulse-response capture and its RAM) and ``bol_csr_cap_con`` (constellation
+capture and its RAM).
 
 2 Ports
 =======
@@ -67,6 +70,14 @@ The ports are listed below. Vectors over channels place channel c at
 +------------------------------+--------+---------------------+--------------------------------------------+
 | ``irq``                      | out    | 1                   | level interrupt                            |
 +------------------------------+--------+---------------------+--------------------------------------------+
+| ``fo_valid`` ... ``fo_tag``  | in     | transform output    | unload bus, for the CIR capture            |
+|                              |        | bus                 |                                            |
++------------------------------+--------+---------------------+--------------------------------------------+
+| ``eq_beat``, ``eq_re`` ...   | in     | NCH x equalizer     | equalizer outputs of every channel, a beat |
+| ``eq_tag``                   |        | output              | is ``eq_valid`` and ``eq_ready``           |
++------------------------------+--------+---------------------+--------------------------------------------+
+| ``ctl_gen``                  | in     | NCH x 2             | acquisition generation of each channel     |
++------------------------------+--------+---------------------+--------------------------------------------+
 
 3 Operation
 ===========
@@ -113,7 +124,23 @@ commit is outstanding and no bank has loaded since ``ctl_cfg_wait`` rose. A
 flag set by the load and cleared while ``ctl_cfg_wait`` is low covers the two
 cycles in which the control unit has not yet left WAIT_CFG after the load.
 
-3.4 Pipeline and timing
+3.4 Captures
+------------
+
+The CIR capture compares each beat of the unload bus with its channel, kind
+and generation and registers the word and its address, which are written to
+the RAM in the next cycle. The constellation capture first registers the beat
+of the selected channel through an AND-OR mux, then decides, registers and
+writes in the same way. The capture RAM has one port. Writes take it whenever
+they come, and a read is only allowed while DONE is 1, when no write can
+come, so the two never meet. The done pulse is registered and reaches the
+channel's interrupt status with the last write.
+
+A capture read is decided in the first access cycle and reads the RAM in that
+cycle. ``prdata`` is registered from the RAM output in the second cycle and
+``pready`` is high in the third.
+
+3.5 Pipeline and timing
 -----------------------
 
 Every output is registered except the configuration and control vectors,
@@ -145,33 +172,49 @@ only in an access phase and for one cycle, that ``pslverr`` comes only with
 fields until acknowledged or withdrawn and falls after its acknowledge, that a
 bank never changes while it is current or busy, that the current bank changes
 only at a frame start or in acquisition with a commit, and that no pending
-write is performed with a commit outstanding.
+write is performed with a commit outstanding. For each capture it asserts that
+a read and a write never take the RAM port in one cycle, that no word is
+written while DONE is set, that BUSY and DONE are never set together and that
+DONE rises only after the last write.
 
 The tests are listed below. All run the same testbench ``tb_csr.sv``, whose
 expected register masks are built from the field definitions of the include
 file and whose table owners are models with programmable acknowledge delay.
+The captures are checked against a model in the testbench, written from the
+register and interface specifications, that decides from the stimulus which
+job or symbol each capture takes and which words it stores.
 
 ==================  ==========================================================  ====================
 Test                Content                                                     Result
 ==================  ==========================================================  ====================
-``csr_regs``        reset value of every register, access type and byte         2,219 checks,
+``csr_regs``        reset value of every register, access type and byte         13,202 checks,
                     strobes of every register, control vector mirror, restart   0 errors
-                    pulse, every ``pslverr`` case, bank load at a frame start,
-                    write in the load cycle, no free bank, release, load at
-                    once in acquisition, table reads and writes with random
-                    owner delay, broadcast, acknowledge in the last allowed
-                    cycle and one cycle later, silent owner, running-channel
-                    rules, interrupts, event counters with saturation, core
-                    reset during a table wait with an access in the first
-                    cycle after it
-``csr_regs_vl``     the same under Verilator (seed 2)                           2,219 checks,
-                                                                                0 errors
-``csr_regs_rinit``  the same from a random initial state of ``bol_csr``         2,219 checks,
-                                                                                0 errors
-``csr_header``      ``sw/bol_regs.h`` against ``bol_regs.vh`` and the table,    191 names,
-                    event and field names of ``bol_defs.vh``                    0 mismatches
+                    pulse, every ``pslverr`` case, P2 count and frame length
+                    limits, bank load at a frame start, write in the load
+                    cycle, no free bank, release, load at once in acquisition,
+                    table reads and writes with random owner delay, broadcast,
+                    acknowledge in the last allowed cycle and one cycle later,
+                    silent owner, running-channel rules, the acquisition
+                    window (open, closed by a commit, a table write in the
+                    load cycle, closed after the load, reopened), interrupts,
+                    every interrupt source alone with ``irq`` timing, event
+                    counters with saturation, both captures (channel, kind,
+                    type, generation, frame and symbol selection, first
+                    carrier, every carrier or data cells only, one-shot and
+                    continuous, preempted and gapped jobs, read while
+                    running, restart and disarm in a capture, a job or symbol
+                    past the RAM), core reset during a table wait with an
+                    access in the first cycle after it
+``csr_regs_vl``     the same under Verilator (seed 2)                           see below
+``csr_regs_rinit``  the same from a random initial state of ``bol_csr``         13,054 checks,
+                    (seed 3)                                                    0 errors
+``csr_header``      ``sw/bol_regs.h`` against ``bol_regs.vh`` and the table,    233 names,
+                    event and field names of ``bol_defs.vh``, overlapping       0 mismatches
+                    fields, and every configuration width against the largest
+                    value of section 3.1 of the register map
 ==================  ==========================================================  ====================
 
 The following are not covered: ``NCH`` other than 2 in simulation (lint only
-at 1 and 4), ``MAX_FFT_LOG2`` other than 15 in simulation, and line and branch
-coverage figures, which have not been collected.
+at 1 and 4), ``MAX_FFT_LOG2`` other than 15 in simulation, the captures at
+the top level, and line and branch coverage figures, which have not been
+collected.

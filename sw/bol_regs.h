@@ -34,12 +34,63 @@
 #define BOL_G_SCRATCH             0x010u
 #define BOL_ID                    0x424F4C44u
 
+#define BOL_G_CIR_CTRL            0x020u
+#define BOL_G_CIR_STAT            0x024u
+#define BOL_G_CIR_TAG             0x028u
+#define BOL_G_CIR_WOFF            0x02Cu
+#define BOL_G_CON_CTRL            0x030u
+#define BOL_G_CON_K0              0x034u
+#define BOL_G_CON_STAT            0x038u
+#define BOL_G_CON_TAG             0x03Cu
+
 #define BOL_G_PARAM_NCH_SHIFT     0
 #define BOL_G_PARAM_NCH_MASK      0x000000FFu
 #define BOL_G_PARAM_LOG2_SHIFT    8
 #define BOL_G_PARAM_LOG2_MASK     0x0000FF00u
 #define BOL_G_PARAM_ADC_W_SHIFT   16
 #define BOL_G_PARAM_ADC_W_MASK    0x00FF0000u
+
+/* -------------------------------------------------------------------------- */
+/* Captures                                                                   */
+/* -------------------------------------------------------------------------- */
+#define BOL_CAP_ARM_LSB           0
+#define BOL_CAP_CONT_LSB          1
+#define BOL_CAP_CH_LSB            2
+#define BOL_CON_TYPE_LSB          4
+#define BOL_CON_ALL_LSB           7
+#define BOL_CON_FRM_LSB           8
+#define BOL_CON_SYM_LSB           16
+#define BOL_CON_MFRM_LSB          28
+#define BOL_CON_MSYM_LSB          29
+#define BOL_CAP_ARMED_LSB         0
+#define BOL_CAP_BUSY_LSB          1
+#define BOL_CAP_DONE_LSB          2
+#define BOL_CAP_CUT_LSB           3
+#define BOL_CAP_SEQ_LSB           8
+#define BOL_CAP_COUNT_LSB         16
+#define BOL_CAP_TAG_FRM_LSB       0
+#define BOL_CAP_TAG_SYM_LSB       8
+#define BOL_CIR_TAG_LOG2_LSB      20
+#define BOL_CIR_TAG_EXP_LSB       24
+#define BOL_CON_TAG_STYPE_LSB     20
+
+#define BOL_CAP_ARM               0x00000001u
+#define BOL_CAP_CONT              0x00000002u
+#define BOL_CAP_CH(ch)            (((unsigned)(ch) & 3u) << BOL_CAP_CH_LSB)
+#define BOL_CON_TYPE(t)           (((unsigned)(t) & 7u) << BOL_CON_TYPE_LSB)
+#define BOL_CON_ALL               0x00000080u
+#define BOL_CON_FRM(f)            (((unsigned)(f) & 0xFFu) << BOL_CON_FRM_LSB)
+#define BOL_CON_SYM(l)            (((unsigned)(l) & 0xFFFu) << BOL_CON_SYM_LSB)
+#define BOL_CON_MFRM              0x10000000u
+#define BOL_CON_MSYM              0x20000000u
+#define BOL_CAP_STAT_ARMED        0x00000001u
+#define BOL_CAP_STAT_BUSY         0x00000002u
+#define BOL_CAP_STAT_DONE         0x00000004u
+#define BOL_CAP_STAT_CUT          0x00000008u
+#define BOL_CAP_SEQ(stat)         (((unsigned)(stat) >> BOL_CAP_SEQ_LSB) & 0xFFu)
+#define BOL_CAP_COUNT(stat)       (((unsigned)(stat) >> BOL_CAP_COUNT_LSB) & 0xFFFFu)
+#define BOL_CIR_CAP_WORDS(log2)   (1u << ((log2) - 1))
+#define BOL_CON_CAP_WORDS(log2)   (1u << ((log2) - 1))
 
 /* -------------------------------------------------------------------------- */
 /* Channel frame configuration, pending copy                                  */
@@ -318,7 +369,9 @@
 #define BOL_EV_L1_READY           14
 #define BOL_EV_SIG_LOSS           15
 #define BOL_IRQ_TBL_TIMEOUT       16
-#define BOL_IRQ_MASK              0x0001FFFFu
+#define BOL_IRQ_CIR_DONE          17
+#define BOL_IRQ_CON_DONE          18
+#define BOL_IRQ_MASK              0x0007FFFFu
 
 /* -------------------------------------------------------------------------- */
 /* Tables                                                                     */

@@ -110,3 +110,47 @@ bind bol_csr_chan bol_csr_chan_chk #(
     .ctl_acq       (ctl_acq),
     .wr_cfg        (wr_cfg)
 );
+
+// ============================================================================
+// Capture RAM port and state
+// ============================================================================
+module bol_csr_cap_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire wr_v_q,
+    input wire rd_en,
+    input wire busy_q,
+    input wire done_q,
+    input wire fin_q
+);
+
+  a_one_port_user : assert property (@(posedge clk) disable iff (!rst_n)
+      !(wr_v_q && rd_en));
+  a_no_write_when_done : assert property (@(posedge clk) disable iff (!rst_n)
+      wr_v_q |-> !done_q);
+  a_busy_not_done : assert property (@(posedge clk) disable iff (!rst_n)
+      busy_q |-> !done_q);
+  a_done_after_last_write : assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(done_q) |-> $past(fin_q));
+
+endmodule
+
+bind bol_csr_cap_cir bol_csr_cap_chk u_cap_chk (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .wr_v_q(wr_v_q),
+    .rd_en (rd_en),
+    .busy_q(busy_q),
+    .done_q(done_q),
+    .fin_q (fin_q)
+);
+
+bind bol_csr_cap_con bol_csr_cap_chk u_cap_chk (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .wr_v_q(wr_v_q),
+    .rd_en (rd_en),
+    .busy_q(busy_q),
+    .done_q(done_q),
+    .fin_q (fin_q)
+);

@@ -6,66 +6,158 @@ module bol_csr #(
     parameter MAX_FFT_LOG2 = 15,
     parameter ADC_W        = 12
 ) (
-    input wire clk,
-    input wire rst_n,
+    clk,
+    rst_n,
 
     // APB4 slave
-    input  wire        psel,
-    input  wire        penable,
-    input  wire        pwrite,
-    // Byte lanes come from pstrb and protection is not checked, so paddr[1:0]
-    // and pprot are unused.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [23:0] paddr,
-    input  wire [31:0] pwdata,
-    input  wire [ 3:0] pstrb,
-    input  wire [ 2:0] pprot,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output reg  [31:0] prdata,
-    output wire        pready,
-    output reg         pslverr,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr,
 
     // configuration and control
-    output wire [NCH*2*32*12-1:0] csr_cfg,
-    output wire [        NCH-1:0] csr_cfg_cur,
-    output wire [  NCH*32*32-1:0] csr_ctl,
-    output wire [        NCH-1:0] csr_restart,
-    output wire [        NCH-1:0] csr_cfg_loaded,
-    input  wire [        NCH-1:0] gi_frame_start,
-    input  wire [        NCH-1:0] ctl_acq,
-    input  wire [        NCH-1:0] ctl_cfg_wait,
-    input  wire [        NCH-1:0] cell_frame_done,
-    input  wire [        NCH-1:0] cell_frame_done_bank,
+    csr_cfg,
+    csr_cfg_cur,
+    csr_ctl,
+    csr_restart,
+    csr_cfg_loaded,
+    gi_frame_start,
+    ctl_acq,
+    ctl_cfg_wait,
+    cell_frame_done,
+    cell_frame_done_bank,
 
     // table bus
-    output reg  [   NCH-1:0] tbl_req,
-    output reg               tbl_we,
-    output reg  [       3:0] tbl_id,
-    output reg  [      14:0] tbl_addr,
-    output reg  [      31:0] tbl_wdata,
-    input  wire [   NCH-1:0] tbl_ack,
-    input  wire [NCH*32-1:0] tbl_rdata,
+    tbl_req,
+    tbl_we,
+    tbl_id,
+    tbl_addr,
+    tbl_wdata,
+    tbl_ack,
+    tbl_rdata,
 
     // events and status
-    input  wire [  NCH*16-1:0] ch_ev,
-    input  wire [NCH*8*64-1:0] ch_stat,
-    input  wire                fft_ev_deadline,
-    input  wire [         1:0] fft_ev_ch,
-    // only the low word of the FFT status is mapped
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [        63:0] fft_stat,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output reg                 irq
+    ch_ev,
+    ch_stat,
+    fft_ev_deadline,
+    fft_ev_ch,
+    fft_stat,
+    irq,
+
+    // capture sources
+    fo_valid,
+    fo_re,
+    fo_im,
+    fo_exp,
+    fo_first,
+    fo_last,
+    fo_tag,
+    eq_beat,
+    eq_re,
+    eq_im,
+    eq_csi,
+    eq_cls,
+    eq_k,
+    eq_first,
+    eq_last,
+    eq_tag,
+    ctl_gen
 );
 
   `include "bol_defs.vh"
   `include "bol_regs.vh"
 
+  input wire clk;
+  input wire rst_n;
+
+  // APB4 slave
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  // Byte lanes come from pstrb and protection is not checked, so paddr[1:0]
+  // and pprot are unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [23:0] paddr;
+  input wire [31:0] pwdata;
+  input wire [3:0] pstrb;
+  input wire [2:0] pprot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output reg [31:0] prdata;
+  output wire pready;
+  output reg pslverr;
+
+  // configuration and control
+  output wire [NCH*2*CFG_W-1:0] csr_cfg;
+  output wire [NCH-1:0] csr_cfg_cur;
+  output wire [NCH*CTL_W-1:0] csr_ctl;
+  output wire [NCH-1:0] csr_restart;
+  output wire [NCH-1:0] csr_cfg_loaded;
+  input wire [NCH-1:0] gi_frame_start;
+  input wire [NCH-1:0] ctl_acq;
+  input wire [NCH-1:0] ctl_cfg_wait;
+  input wire [NCH-1:0] cell_frame_done;
+  input wire [NCH-1:0] cell_frame_done_bank;
+
+  // table bus
+  output reg [NCH-1:0] tbl_req;
+  output reg tbl_we;
+  output reg [3:0] tbl_id;
+  output reg [14:0] tbl_addr;
+  output reg [31:0] tbl_wdata;
+  input wire [NCH-1:0] tbl_ack;
+  input wire [NCH*32-1:0] tbl_rdata;
+
+  // events and status
+  input wire [NCH*EV_W-1:0] ch_ev;
+  input wire [NCH*ST_NUNIT*STAT_W-1:0] ch_stat;
+  input wire fft_ev_deadline;
+  input wire [1:0] fft_ev_ch;
+  // only the low word of the FFT status is mapped
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [63:0] fft_stat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output reg irq;
+
+  // capture sources
+  input wire fo_valid;
+  input wire [FFT_W-1:0] fo_re;
+  input wire [FFT_W-1:0] fo_im;
+  input wire [EXP_W-1:0] fo_exp;
+  input wire fo_first;
+  input wire fo_last;
+  input wire [JT_W-1:0] fo_tag;
+  input wire [NCH-1:0] eq_beat;
+  input wire [NCH*CELL_W-1:0] eq_re;
+  input wire [NCH*CELL_W-1:0] eq_im;
+  input wire [NCH*CSI_W-1:0] eq_csi;
+  input wire [NCH*CLS_W-1:0] eq_cls;
+  input wire [NCH*K_W-1:0] eq_k;
+  input wire [NCH-1:0] eq_first;
+  input wire [NCH-1:0] eq_last;
+  input wire [NCH*JT_W-1:0] eq_tag;
+  input wire [NCH*GEN_W-1:0] ctl_gen;
+
   localparam [1:0] S_IDLE = 2'd0;
   localparam [1:0] S_TBL = 2'd1;
   localparam [1:0] S_RESP = 2'd2;
+  localparam [1:0] S_CAP = 2'd3;
 
   localparam [14:0] G_WORD_SCRATCH = {5'd0, G_SCRATCH[11:2]};
+  localparam [14:0] G_WORD_CIR_CTRL = {5'd0, G_CIR_CTRL[11:2]};
+  localparam [14:0] G_WORD_CIR_STAT = {5'd0, G_CIR_STAT[11:2]};
+  localparam [14:0] G_WORD_CIR_TAG = {5'd0, G_CIR_TAG[11:2]};
+  localparam [14:0] G_WORD_CIR_WOFF = {5'd0, G_CIR_WOFF[11:2]};
+  localparam [14:0] G_WORD_CON_CTRL = {5'd0, G_CON_CTRL[11:2]};
+  localparam [14:0] G_WORD_CON_K0 = {5'd0, G_CON_K0[11:2]};
+  localparam [14:0] G_WORD_CON_STAT = {5'd0, G_CON_STAT[11:2]};
+  localparam [14:0] G_WORD_CON_TAG = {5'd0, G_CON_TAG[11:2]};
+  localparam CAP_AW = MAX_FFT_LOG2 - 1;
   localparam WAIT_W = $clog2(TBL_WAIT_MAX);
   localparam [31:0] WAIT_LAST_FULL = TBL_WAIT_MAX - 1;
   localparam [WAIT_W-1:0] WAIT_LAST = WAIT_LAST_FULL[WAIT_W-1:0];
@@ -94,6 +186,20 @@ module bol_csr #(
   reg  [    31:0] scratch_q;
   wire [ NCH-1:0] ch_irq;
   wire [ NCH-1:0] tbl_timeout;
+  wire [    31:0] cir_ctrl_rdata;
+  wire [    31:0] cir_stat_rdata;
+  wire [    31:0] cir_tag_rdata;
+  wire [    31:0] cir_woff_rdata;
+  wire [    31:0] con_ctrl_rdata;
+  wire [    31:0] con_k0_rdata;
+  wire [    31:0] con_stat_rdata;
+  wire [    31:0] con_tag_rdata;
+
+  // a channel at or past NCH, or a symbol type outside 1 to 4, is refused
+  wire [     3:0] cap_ch_w4 = {2'd0, pwdata[CAP_CH_LSB+:CH_W]};
+  wire [     2:0] cap_type = pwdata[CON_TYPE_LSB+:STYPE_W];
+  wire            cap_ch_bad = pstrb[0] && (cap_ch_w4 >= NCH_W4);
+  wire            cap_type_bad = pstrb[0] && ((cap_type < STYPE_P2) || (cap_type > STYPE_TDATA));
 
   always @(*) begin
     g_err   = 1'b0;
@@ -116,6 +222,35 @@ module bol_csr #(
         g_err   = pwrite;
       end
       G_WORD_SCRATCH: g_rdata = scratch_q;
+      G_WORD_CIR_CTRL: begin
+        g_rdata = cir_ctrl_rdata;
+        g_err   = pwrite && cap_ch_bad;
+      end
+      G_WORD_CIR_STAT: begin
+        g_rdata = cir_stat_rdata;
+        g_err   = pwrite;
+      end
+      G_WORD_CIR_TAG: begin
+        g_rdata = cir_tag_rdata;
+        g_err   = pwrite;
+      end
+      G_WORD_CIR_WOFF: begin
+        g_rdata = cir_woff_rdata;
+        g_err   = pwrite;
+      end
+      G_WORD_CON_CTRL: begin
+        g_rdata = con_ctrl_rdata;
+        g_err   = pwrite && (cap_ch_bad || cap_type_bad);
+      end
+      G_WORD_CON_K0: g_rdata = con_k0_rdata;
+      G_WORD_CON_STAT: begin
+        g_rdata = con_stat_rdata;
+        g_err   = pwrite;
+      end
+      G_WORD_CON_TAG: begin
+        g_rdata = con_tag_rdata;
+        g_err   = pwrite;
+      end
       default: g_err = 1'b1;
     endcase
   end
@@ -150,12 +285,11 @@ module bol_csr #(
     endcase
   end
 
-  wire    [NCH-1:0] tbl_target = sel_bcast ? CH_ALL : ({{(NCH - 1) {1'b0}}, 1'b1} << adr_ch);
-  wire    [    2:0] wbank_of = adr_word[10:8];
-  wire              tbl_post_fft = (adr_tbl == TBL_CFLAG) || (adr_tbl == TBL_PN) ||
-                                   (adr_tbl == TBL_WIENER);
-  reg     [NCH-1:0] tbl_busy;
-  integer           c;
+  wire [NCH-1:0] tbl_target = sel_bcast ? CH_ALL : ({{(NCH - 1) {1'b0}}, 1'b1} << adr_ch);
+  wire [2:0] wbank_of = adr_word[10:8];
+  wire tbl_post_fft = (adr_tbl == TBL_CFLAG) || (adr_tbl == TBL_PN) || (adr_tbl == TBL_WIENER);
+  reg [NCH-1:0] tbl_busy;
+  integer c;
   always @(*) begin
     for (c = 0; c < NCH; c = c + 1) begin
       tbl_busy[c] = ch_run[c] &&
@@ -171,12 +305,90 @@ module bol_csr #(
                  (pwrite && (adr_tbl == TBL_MER)) ||
                  (|(tbl_busy & tbl_target));
 
+  // capture RAMs, read only, at the global select
+  wire cir_rd_legal;
+  wire con_rd_legal;
+  wire acc_cir = sel_global && (adr_tbl == TBL_CIR_CAP);
+  wire acc_con = sel_global && (adr_tbl == TBL_CON_CAP);
+  wire cap_word_ok = (adr_word >> CAP_AW) == 15'd0;
+  wire cap_err = pwrite || !cap_word_ok || (acc_cir ? !cir_rd_legal : !con_rd_legal);
+
   wire acc_reg_global = sel_global && is_reg;
   wire acc_reg_chan = sel_chan && is_reg;
   wire acc_tbl = (sel_chan || sel_bcast) && !is_reg;
-  wire acc_err = acc_reg_global ? g_err : acc_reg_chan ? ch_acc_err : acc_tbl ? tbl_err : 1'b1;
+  wire acc_cap = acc_cir || acc_con;
+  wire acc_err = acc_reg_global ? g_err : acc_reg_chan ? ch_acc_err : acc_tbl ? tbl_err :
+                 acc_cap ? cap_err : 1'b1;
   wire acc_ok_write = access && pwrite && !acc_err;
   wire tbl_start = access && acc_tbl && !tbl_err;
+  wire cap_start = access && acc_cap && !cap_err;
+
+  // ==========================================================================
+  // Captures
+  // ==========================================================================
+  wire [NCH-1:0] cir_done;
+  wire [NCH-1:0] con_done;
+  wire [31:0] cir_rd_data;
+  wire [31:0] con_rd_data;
+  wire acc_global_write = acc_ok_write && acc_reg_global;
+
+  bol_csr_cap_cir #(
+      .NCH         (NCH),
+      .MAX_FFT_LOG2(MAX_FFT_LOG2)
+  ) u_cap_cir (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ctrl_wr   (acc_global_write && (adr_word == G_WORD_CIR_CTRL) && pstrb[0]),
+      .ctrl_wdata(pwdata[7:0]),
+      .ctrl_rdata(cir_ctrl_rdata),
+      .stat_rdata(cir_stat_rdata),
+      .tag_rdata (cir_tag_rdata),
+      .woff_rdata(cir_woff_rdata),
+      .rd_word   (adr_word[CAP_AW-1:0]),
+      .rd_legal  (cir_rd_legal),
+      .rd_en     (cap_start && acc_cir),
+      .rd_data   (cir_rd_data),
+      .fo_valid  (fo_valid),
+      .fo_re     (fo_re),
+      .fo_im     (fo_im),
+      .fo_exp    (fo_exp),
+      .fo_first  (fo_first),
+      .fo_last   (fo_last),
+      .fo_tag    (fo_tag),
+      .ctl_gen   (ctl_gen),
+      .cap_done  (cir_done)
+  );
+
+  bol_csr_cap_con #(
+      .NCH         (NCH),
+      .MAX_FFT_LOG2(MAX_FFT_LOG2)
+  ) u_cap_con (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ctrl_wr   (acc_global_write && (adr_word == G_WORD_CON_CTRL)),
+      .ctrl_strb (pstrb),
+      .ctrl_wdata(pwdata),
+      .k0_wr     (acc_global_write && (adr_word == G_WORD_CON_K0)),
+      .ctrl_rdata(con_ctrl_rdata),
+      .k0_rdata  (con_k0_rdata),
+      .stat_rdata(con_stat_rdata),
+      .tag_rdata (con_tag_rdata),
+      .rd_word   (adr_word[CAP_AW-1:0]),
+      .rd_legal  (con_rd_legal),
+      .rd_en     (cap_start && acc_con),
+      .rd_data   (con_rd_data),
+      .eq_beat   (eq_beat),
+      .eq_re     (eq_re),
+      .eq_im     (eq_im),
+      .eq_csi    (eq_csi),
+      .eq_cls    (eq_cls),
+      .eq_k      (eq_k),
+      .eq_first  (eq_first),
+      .eq_last   (eq_last),
+      .eq_tag    (eq_tag),
+      .ctl_gen   (ctl_gen),
+      .cap_done  (con_done)
+  );
 
   // ==========================================================================
   // Channels
@@ -204,6 +416,7 @@ module bol_csr #(
           .ch_ev               (ch_ev[ch*EV_W+:EV_W]),
           .fft_deadline        (fft_ev_deadline && (fft_ev_ch == ch)),
           .tbl_timeout         (tbl_timeout[ch]),
+          .cap_done            ({con_done[ch], cir_done[ch]}),
           .ch_stat             (ch_stat[ch*ST_NUNIT*STAT_W+:ST_NUNIT*STAT_W]),
           .cfg_banks           (csr_cfg[ch*2*CFG_W+:2*CFG_W]),
           .cfg_cur             (csr_cfg_cur[ch]),
@@ -260,6 +473,7 @@ module bol_csr #(
   // Transfer state and response
   // ==========================================================================
   reg [31:0] tbl_rdata_q;
+  reg        cap_con_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -268,6 +482,7 @@ module bol_csr #(
       pslverr     <= 1'b0;
       scratch_q   <= 32'd0;
       tbl_rdata_q <= 32'd0;
+      cap_con_q   <= 1'b0;
       irq         <= 1'b0;
     end else begin
       irq <= |ch_irq;
@@ -277,6 +492,9 @@ module bol_csr #(
             if (tbl_start) begin
               state_q     <= S_TBL;
               tbl_rdata_q <= 32'd0;
+            end else if (cap_start) begin
+              state_q   <= S_CAP;
+              cap_con_q <= acc_con;
             end else begin
               state_q <= S_RESP;
               pslverr <= acc_err;
@@ -299,6 +517,11 @@ module bol_csr #(
             pslverr <= 1'b0;
             prdata  <= tbl_we ? 32'd0 : (tbl_rdata_q | tbl_rsel);
           end
+        end
+        S_CAP: begin
+          state_q <= S_RESP;
+          pslverr <= 1'b0;
+          prdata  <= cap_con_q ? con_rd_data : cir_rd_data;
         end
         default: begin
           state_q <= S_IDLE;

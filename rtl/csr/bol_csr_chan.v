@@ -29,6 +29,7 @@ module bol_csr_chan #(
     input wire [    15:0] ch_ev,
     input wire            fft_deadline,
     input wire            tbl_timeout,
+    input wire [     1:0] cap_done,
     input wire [8*64-1:0] ch_stat,
 
     // configuration and control
@@ -61,7 +62,7 @@ module bol_csr_chan #(
   localparam [6:0] W_UNIT = 7'd64;
   localparam [6:0] W_UNITLAST = 7'd79;
 
-  localparam IRQ_W = EV_W + 1;
+  localparam IRQ_W = EV_W + 3;
   localparam CNT_W = 16;
   localparam [4:0] MAX_LOG2 = MAX_FFT_LOG2[4:0];
   localparam [CFG_NP2_W-1:0] NP2_MAX = 16;
@@ -125,10 +126,10 @@ module bol_csr_chan #(
     reg [CFG_NP2_W-1:0] np2;
     reg [SYM_W:0] frame_len;
     begin
-      log2      = {1'b0, value[CFG_LOG2_LSB+:CFG_LOG2_W]};
-      dx        = value[(CFG_DX_LSB-64)+:CFG_DX_W];
-      dy        = value[(CFG_DY_LSB-64)+:CFG_DY_W];
-      np2       = value[(CFG_NP2_LSB-96)+:CFG_NP2_W];
+      log2 = {1'b0, value[CFG_LOG2_LSB+:CFG_LOG2_W]};
+      dx = value[(CFG_DX_LSB-64)+:CFG_DX_W];
+      dy = value[(CFG_DY_LSB-64)+:CFG_DY_W];
+      np2 = value[(CFG_NP2_LSB-96)+:CFG_NP2_W];
       frame_len = {{(SYM_W + 1 - CFG_NP2_W) {1'b0}}, np2}
                 + {{(SYM_W + 1 - CFG_LDATA_W) {1'b0}}, value[(CFG_LDATA_LSB-96)+:CFG_LDATA_W]};
       case (index)
@@ -334,7 +335,7 @@ module bol_csr_chan #(
   // ==========================================================================
   reg [IRQ_W-1:0] irqen_q;
   reg [IRQ_W-1:0] irqst_q;
-  wire [IRQ_W-1:0] irq_set = {tbl_timeout, ev_in};
+  wire [IRQ_W-1:0] irq_set = {cap_done, tbl_timeout, ev_in};
   wire [IRQ_W-1:0] irq_clr = wr_irqst ? (acc_wdata[IRQ_W-1:0] & acc_bytes[IRQ_W-1:0]) : {IRQ_W{1'b0}};
   wire [IRQ_W-1:0] irqen_new = (irqen_q & ~acc_bytes[IRQ_W-1:0]) | (acc_wdata[IRQ_W-1:0] & acc_bytes[IRQ_W-1:0]);
 

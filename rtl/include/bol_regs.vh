@@ -28,6 +28,42 @@ localparam [11:0] G_SCRATCH   = 12'h010;   // RW
 localparam [31:0] BOL_ID      = 32'h424F_4C44;
 
 // ---------------------------------------------------------------------------
+// Capture registers, global block
+// ---------------------------------------------------------------------------
+localparam [11:0] G_CIR_CTRL  = 12'h020;   // RW arm, mode, channel
+localparam [11:0] G_CIR_STAT  = 12'h024;   // RO
+localparam [11:0] G_CIR_TAG   = 12'h028;   // RO frame, symbol, size, exponent
+localparam [11:0] G_CIR_WOFF  = 12'h02C;   // RO window offset
+localparam [11:0] G_CON_CTRL  = 12'h030;   // RW arm, mode, channel, selection
+localparam [11:0] G_CON_K0    = 12'h034;   // RW first carrier
+localparam [11:0] G_CON_STAT  = 12'h038;   // RO
+localparam [11:0] G_CON_TAG   = 12'h03C;   // RO frame, symbol, type
+
+// G_CIR_CTRL and G_CON_CTRL
+localparam CAP_ARM_LSB       = 0;      // write 1 arms, 0 disarms, reads armed
+localparam CAP_CONT_LSB      = 1;      // 1 = continuous
+localparam CAP_CH_LSB        = 2;      // channel, 2 bits
+localparam CON_TYPE_LSB      = 4;      // symbol type, 3 bits, 1 to 4
+localparam CON_ALL_LSB       = 7;      // 1 = every carrier, 0 = data cells
+localparam CON_FRM_LSB       = 8;      // frame to match, 8 bits
+localparam CON_SYM_LSB       = 16;     // symbol to match, 12 bits
+localparam CON_MFRM_LSB      = 28;     // match the frame
+localparam CON_MSYM_LSB      = 29;     // match the symbol
+// G_CIR_STAT and G_CON_STAT
+localparam CAP_ARMED_LSB     = 0;
+localparam CAP_BUSY_LSB      = 1;
+localparam CAP_DONE_LSB      = 2;
+localparam CAP_CUT_LSB       = 3;      // words dropped, RAM full
+localparam CAP_SEQ_LSB       = 8;      // captures completed, 8 bits
+localparam CAP_COUNT_LSB     = 16;     // taps or cells stored, 16 bits
+// G_CIR_TAG and G_CON_TAG
+localparam CAP_TAG_FRM_LSB   = 0;      // 8 bits
+localparam CAP_TAG_SYM_LSB   = 8;      // 12 bits
+localparam CIR_TAG_LOG2_LSB  = 20;     // 4 bits, transform size
+localparam CIR_TAG_EXP_LSB   = 24;     // 8 bits, signed block exponent
+localparam CON_TAG_STYPE_LSB = 20;     // 3 bits
+
+// ---------------------------------------------------------------------------
 // Channel frame configuration, pending copy, byte offsets
 // ---------------------------------------------------------------------------
 localparam [11:0] C_CFG_MODE   = 12'h000;

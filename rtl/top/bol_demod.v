@@ -132,6 +132,18 @@ module bol_demod #(
   wire        [                NCH-1:0] cell_frame_done_bank;
   wire        [                NCH-1:0] gi_frame_start;
 
+  // equalized cells and generations to the captures
+  wire        [                NCH-1:0] cap_eq_beat;
+  wire        [         NCH*CELL_W-1:0] cap_eq_re;
+  wire        [         NCH*CELL_W-1:0] cap_eq_im;
+  wire        [          NCH*CSI_W-1:0] cap_eq_csi;
+  wire        [          NCH*CLS_W-1:0] cap_eq_cls;
+  wire        [            NCH*K_W-1:0] cap_eq_k;
+  wire        [                NCH-1:0] cap_eq_first;
+  wire        [                NCH-1:0] cap_eq_last;
+  wire        [           NCH*JT_W-1:0] cap_eq_tag;
+  wire        [          NCH*GEN_W-1:0] cap_ctl_gen;
+
   // cell streams into the output mux
   wire        [                NCH-1:0] co_valid;
   wire        [                NCH-1:0] co_ready;
@@ -623,6 +635,18 @@ module bol_demod #(
           .cell_ev_discont     (cell_ev_discont)
       );
 
+      // capture taps
+      assign cap_eq_beat[ch]              = eq_valid && eq_ready;
+      assign cap_eq_re[ch*CELL_W+:CELL_W] = eq_re;
+      assign cap_eq_im[ch*CELL_W+:CELL_W] = eq_im;
+      assign cap_eq_csi[ch*CSI_W+:CSI_W]  = eq_csi;
+      assign cap_eq_cls[ch*CLS_W+:CLS_W]  = eq_cls;
+      assign cap_eq_k[ch*K_W+:K_W]        = eq_k;
+      assign cap_eq_first[ch]             = eq_first;
+      assign cap_eq_last[ch]              = eq_last;
+      assign cap_eq_tag[ch*JT_W+:JT_W]    = eq_tag;
+      assign cap_ctl_gen[ch*GEN_W+:GEN_W] = ctl_gen;
+
       // ------------------------------------------------------------------------
       // Acquisition and lock control
       // ------------------------------------------------------------------------
@@ -793,7 +817,24 @@ module bol_demod #(
       .fft_ev_deadline     (fft_ev_deadline),
       .fft_ev_ch           (fft_ev_ch),
       .fft_stat            (fft_stat),
-      .irq                 (irq)
+      .irq                 (irq),
+      .fo_valid            (fo_valid),
+      .fo_re               (fo_re),
+      .fo_im               (fo_im),
+      .fo_exp              (fo_exp),
+      .fo_first            (fo_first),
+      .fo_last             (fo_last),
+      .fo_tag              (fo_tag),
+      .eq_beat             (cap_eq_beat),
+      .eq_re               (cap_eq_re),
+      .eq_im               (cap_eq_im),
+      .eq_csi              (cap_eq_csi),
+      .eq_cls              (cap_eq_cls),
+      .eq_k                (cap_eq_k),
+      .eq_first            (cap_eq_first),
+      .eq_last             (cap_eq_last),
+      .eq_tag              (cap_eq_tag),
+      .ctl_gen             (cap_ctl_gen)
   );
 
 endmodule

@@ -8,7 +8,10 @@ module tb_csr;
 
   localparam NCH = 2;
   localparam MAXL = 15;
-  localparam WATCHDOG = 400000;
+  localparam WATCHDOG = 1500000;
+  localparam IRQ_ALL = 32'h0007_FFFF;
+  localparam CIR_DEPTH = 1 << (MAXL - 1);
+  localparam CON_DEPTH = 1 << (MAXL - 2);
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -41,6 +44,19 @@ module tb_csr;
   logic [1:0]                  fft_ev_ch = 0;
   logic [63:0]                 fft_stat = 0;
   wire                         irq;
+
+  // capture sources
+  logic                        fo_valid = 0, fo_first = 0, fo_last = 0;
+  logic [FFT_W-1:0]            fo_re = 0, fo_im = 0;
+  logic [EXP_W-1:0]            fo_exp = 0;
+  logic [JT_W-1:0]             fo_tag = 0;
+  logic [NCH-1:0]              eq_beat = 0, eq_first = 0, eq_last = 0;
+  logic [NCH*CELL_W-1:0]       eq_re = 0, eq_im = 0;
+  logic [NCH*CSI_W-1:0]        eq_csi = 0;
+  logic [NCH*CLS_W-1:0]        eq_cls = 0;
+  logic [NCH*K_W-1:0]          eq_k = 0;
+  logic [NCH*JT_W-1:0]         eq_tag = 0;
+  logic [NCH*GEN_W-1:0]        ctl_gen = 0;
 
   bol_csr #(
       .NCH         (NCH),
@@ -81,7 +97,24 @@ module tb_csr;
       .fft_ev_deadline     (fft_ev_deadline),
       .fft_ev_ch           (fft_ev_ch),
       .fft_stat            (fft_stat),
-      .irq                 (irq)
+      .irq                 (irq),
+      .fo_valid            (fo_valid),
+      .fo_re               (fo_re),
+      .fo_im               (fo_im),
+      .fo_exp              (fo_exp),
+      .fo_first            (fo_first),
+      .fo_last             (fo_last),
+      .fo_tag              (fo_tag),
+      .eq_beat             (eq_beat),
+      .eq_re               (eq_re),
+      .eq_im               (eq_im),
+      .eq_csi              (eq_csi),
+      .eq_cls              (eq_cls),
+      .eq_k                (eq_k),
+      .eq_first            (eq_first),
+      .eq_last             (eq_last),
+      .eq_tag              (eq_tag),
+      .ctl_gen             (ctl_gen)
   );
 
   // ==========================================================================
@@ -348,11 +381,11 @@ module tb_csr;
       end
       C_IRQEN: begin
         acc  = RW;
-        mask = 32'h0001_FFFF;
+        mask = IRQ_ALL;
       end
       C_IRQST: begin
         acc  = W1C;
-        mask = 32'h0001_FFFF;
+        mask = IRQ_ALL;
       end
       C_ST_STATE: acc = RO;
       default: begin
@@ -424,6 +457,7 @@ module tb_csr;
   // Tests
   // ==========================================================================
   logic [31:0] model_reg[NCH][logic [11:0]];
+  logic [11:0] cap_ro[5] = '{G_CIR_STAT, G_CIR_TAG, G_CIR_WOFF, G_CON_STAT, G_CON_TAG};
   logic [31:0] scratch_model;
 
   task automatic test_reset_values();
@@ -434,6 +468,14 @@ module tb_csr;
     rd_check(reg_addr(4, G_IRQ), 0);
     rd_check(reg_addr(4, G_FFT_STAT), fft_stat[31:0]);
     rd_check(reg_addr(4, G_SCRATCH), 0);
+    rd_check(reg_addr(4, G_CIR_CTRL), 0);
+    rd_check(reg_addr(4, G_CIR_STAT), 0);
+    rd_check(reg_addr(4, G_CIR_TAG), 0);
+    rd_check(reg_addr(4, G_CIR_WOFF), 0);
+    rd_check(reg_addr(4, G_CON_CTRL), STYPE_DATA << CON_TYPE_LSB);
+    rd_check(reg_addr(4, G_CON_K0), 0);
+    rd_check(reg_addr(4, G_CON_STAT), 0);
+    rd_check(reg_addr(4, G_CON_TAG), 0);
     for (int c = 0; c < NCH; c++) begin
       for (int off = 0; off < 12'h180; off += 4) begin
         chan_spec(off[11:0], acc, mask, reset_value);
@@ -510,6 +552,15 @@ module tb_csr;
     rd_check(reg_addr(4, G_ID), BOL_ID);
     rd_check(reg_addr(4, 12'h014), 0, 1);
     wr(reg_addr(4, 12'h014), 0, 1);
+    rd_check(reg_addr(4, 12'h01C), 0, 1);
+    rd_check(reg_addr(4, 12'h040), 0, 1);
+    // capture registers
+    foreach (cap_ro[i]) wr(reg_addr(4, cap_ro[i]), 0, 1);
+    wr(reg_addr(4, G_CON_K0), 32'hFFFF_FFFF);
+    rd_check(reg_addr(4, G_CON_K0), 32'h0000_7FFF);
+    wr(reg_addr(4, G_CON_K0), 32'h0000_0000, 0, 4'h2);
+    rd_check(reg_addr(4, G_CON_K0), 32'h0000_00FF);
+    wr(reg_addr(4, G_CON_K0), 0);
   endtask
 
   task automatic test_bad_values();
@@ -843,7 +894,7 @@ module tb_csr;
   task automatic test_interrupts();
     logic [31:0] value;
     int c = 1;
-    wr(reg_addr(c, C_IRQST), 32'h0001_FFFF);
+    wr(reg_addr(c, C_IRQST), IRQ_ALL);
     for (int w = 0; w < 8; w++) wr(reg_addr(c, C_ST_EVCNT + 4 * w), 0);
     wr(reg_addr(c, C_IRQEN), 0);
     // events raise sticky status and counters
@@ -886,7 +937,518 @@ module tb_csr;
     ch_ev[c*EV_W+EV_LOCK] = 1'b0;
     rd_value(reg_addr(c, C_ST_EVCNT + 4), value);
     check(value[31:16] == 16'hFFFF, "event counter saturates");
-    wr(reg_addr(c, C_IRQST), 32'h0001_FFFF);
+    wr(reg_addr(c, C_IRQST), IRQ_ALL);
+  endtask
+
+  // ==========================================================================
+  // Captures: stimulus and the model of their specification
+  // ==========================================================================
+  typedef struct {
+    int kind;
+    int ch;
+    int gen;
+    int log2n;
+    int frm;
+    int sym;
+    int woff;
+    int exp;
+  } job_t;
+
+  // expected capture state
+  typedef struct {
+    bit armed;
+    bit cont;
+    int ch;
+    bit done;
+    bit cut;
+    int count;
+    int seq;
+    logic [31:0] tag;
+    logic [31:0] woff;
+    logic [31:0] words[$];
+  } cap_model_t;
+
+  cap_model_t cir_m;
+  cap_model_t con_m;
+  bit cir_busy = 0;
+  bit con_busy = 0;
+  int con_type = STYPE_DATA;
+  bit con_all = 0;
+  int con_frm = 0;
+  int con_sym = 0;
+  bit con_mfrm = 0;
+  bit con_msym = 0;
+  int con_k0 = 0;
+  int cap_irq[NCH][2];
+
+  // done pulses at each channel's interrupt status input
+  for (genvar c = 0; c < NCH; c++) begin : g_cap_irq
+    always @(posedge clk) begin
+      if (rst_n === 1'b1 && dut.g_ch[c].u_chan.cap_done[0]) cap_irq[c][0]++;
+      if (rst_n === 1'b1 && dut.g_ch[c].u_chan.cap_done[1]) cap_irq[c][1]++;
+    end
+  end
+
+  function automatic logic [JT_W-1:0] make_tag(job_t j, int stype);
+    logic [JT_W-1:0] t = '0;
+    for (int b = 0; b < JT_W; b += 32) t[b+:32] = $urandom();
+    t[JT_KIND_LSB+:KIND_W] = j.kind;
+    t[JT_CH_LSB+:CH_W]     = j.ch;
+    t[JT_GEN_LSB+:GEN_W]   = j.gen;
+    t[JT_LOG2_LSB+:4]      = j.log2n;
+    t[JT_FRM_LSB+:FRM_W]   = j.frm;
+    t[JT_SYM_LSB+:SYM_W]   = j.sym;
+    t[JT_WOFF_LSB+:WOFF_W] = j.woff;
+    t[JT_STYPE_LSB+:STYPE_W] = stype;
+    return t;
+  endfunction
+
+  function automatic job_t cir_job(int ch, int log2n);
+    job_t j;
+    j.kind  = KIND_CIR;
+    j.ch    = ch;
+    j.gen   = ctl_gen[ch*GEN_W+:GEN_W];
+    j.log2n = log2n;
+    j.frm   = $urandom_range(0, 255);
+    j.sym   = $urandom_range(0, 4095);
+    j.woff  = $urandom_range(0, 65535);
+    j.exp   = $urandom_range(0, 63);
+    return j;
+  endfunction
+
+  // Model of a CIR capture at the first beat of a job, from the register
+  // specification: the armed capture takes the next job of its channel's
+  // current generation and stores its first CIR_DEPTH taps.
+  function automatic bit cir_takes(job_t j);
+    return cir_m.armed && j.kind == KIND_CIR && j.ch == cir_m.ch &&
+           j.gen == ctl_gen[cir_m.ch*GEN_W+:GEN_W];
+  endfunction
+
+  // One job on the transform output bus. A job of more than 1,024 bins
+  // gives way to a 1,024-bin P1 job of the other channel after its first
+  // block, as a preemption does.
+  task automatic send_job(job_t j, input int gap_max = 0, input bit preempt = 0,
+                          input int abort_at = -1);
+    int n = 1 << j.log2n;
+    bit take = cir_takes(j);
+    logic [JT_W-1:0] tag = make_tag(j, STYPE_CIR);
+    if (take) cir_busy = 1;
+    if (take) begin
+      cir_m.done  = 0;
+      cir_m.cut   = 0;
+      cir_m.count = 0;
+      cir_m.words.delete();
+      cir_m.tag   = {8'(signed'(6'(j.exp))), 4'(j.log2n), 12'(j.sym), 8'(j.frm)};
+      cir_m.woff  = {{16{j.woff[15]}}, 16'(j.woff)};
+    end
+    for (int k = 0; k < n; k++) begin
+      logic [31:0] word = $urandom();
+      if (k == abort_at) begin
+        // the channel restarts: its generation steps and the unload stops
+        @(negedge clk);
+        fo_valid = 0;
+        ctl_gen[j.ch*GEN_W+:GEN_W] = ctl_gen[j.ch*GEN_W+:GEN_W] + 1;
+        if (take) cir_busy = 0;
+        return;
+      end
+      if (preempt && k == 1024) begin
+        job_t other = j;
+        other.kind = KIND_P1;
+        other.ch = (j.ch + 1) % NCH;
+        other.log2n = 10;
+        send_job(other);
+      end
+      repeat ($urandom_range(0, gap_max)) begin
+        @(negedge clk);
+        fo_valid = 0;
+        fo_re    = $urandom();
+        fo_first = $urandom();
+        fo_last  = $urandom();
+      end
+      @(negedge clk);
+      // a disarm abandons the capture
+      if (take && !cir_busy) take = 0;
+      fo_valid = 1;
+      fo_tag   = tag;
+      fo_exp   = j.exp;
+      fo_re    = word[15:0];
+      fo_im    = word[31:16];
+      fo_first = (k == 0);
+      fo_last  = (k == n - 1);
+      if (take) begin
+        if (cir_m.count < CIR_DEPTH) begin
+          cir_m.words.push_back(word);
+          cir_m.count++;
+        end else cir_m.cut = 1;
+      end
+    end
+    @(negedge clk);
+    fo_valid = 0;
+    fo_first = 0;
+    fo_last  = 0;
+    if (take) begin
+      cir_busy   = 0;
+      cir_m.done = 1;
+      cir_m.seq  = (cir_m.seq + 1) % 256;
+      cir_m.armed = cir_m.cont;
+    end
+  endtask
+
+  task automatic cir_arm(bit arm, bit cont, int ch);
+    wr(reg_addr(4, G_CIR_CTRL), {28'd0, 2'(ch), cont, arm});
+    cir_m.armed = arm;
+    cir_m.cont  = cont;
+    cir_m.ch    = ch;
+    cir_busy    = 0;
+  endtask
+
+  function automatic logic [31:0] cap_stat(cap_model_t m, bit busy);
+    return {16'(m.count), 8'(m.seq), 4'd0, m.cut, m.done, busy, m.armed};
+  endfunction
+
+  // status, tags and every listed word against the model
+  task automatic cir_compare(input int words_to_read = -1);
+    int n = cir_m.count;
+    repeat (3) @(negedge clk);
+    rd_check(reg_addr(4, G_CIR_STAT), cap_stat(cir_m, 0));
+    if (!cir_m.done) begin
+      rd_check(tbl_address(4, TBL_CIR_CAP, 0), 0, 1);
+      return;
+    end
+    rd_check(reg_addr(4, G_CIR_TAG), cir_m.tag);
+    rd_check(reg_addr(4, G_CIR_WOFF), cir_m.woff);
+    if (words_to_read < 0 || words_to_read >= n) begin
+      for (int w = 0; w < n; w++) rd_check(tbl_address(4, TBL_CIR_CAP, w), cir_m.words[w]);
+    end else begin
+      for (int i = 0; i < words_to_read; i++) begin
+        int w = (i < 8) ? i : (i < 16) ? n - 1 - (i - 8) : $urandom_range(0, n - 1);
+        rd_check(tbl_address(4, TBL_CIR_CAP, w), cir_m.words[w]);
+      end
+    end
+    if (n < CIR_DEPTH) rd_check(tbl_address(4, TBL_CIR_CAP, n), 0, 1);
+  endtask
+
+  task automatic test_cir_capture();
+    job_t j;
+    logic [31:0] rd;
+    bit err;
+    int n;
+    int irq0;
+    for (int c = 0; c < NCH; c++) wr(reg_addr(c, C_IRQST), IRQ_ALL);
+    cir_m.seq = 0;
+    cir_m.done = 0;
+    cir_m.count = 0;
+    // nothing captured yet
+    rd_check(tbl_address(4, TBL_CIR_CAP, 0), 0, 1);
+    rd_check(tbl_address(4, TBL_CIR_CAP, CIR_DEPTH), 0, 1);
+    // a channel past NCH is refused
+    wr(reg_addr(4, G_CIR_CTRL), 32'h0000_0009, 1);
+    rd_check(reg_addr(4, G_CIR_CTRL), 0);
+
+    // one-shot on channel 1: other kinds, channels and generations pass by
+    cir_arm(1, 0, 1);
+    rd_check(reg_addr(4, G_CIR_STAT), cap_stat(cir_m, 0));
+    j = cir_job(1, 9);
+    j.kind = KIND_DATA;
+    send_job(j);
+    send_job(cir_job(0, 9));
+    j = cir_job(1, 9);
+    j.gen = j.gen + 1;
+    send_job(j);
+    rd_check(reg_addr(4, G_CIR_STAT), cap_stat(cir_m, 0));
+    irq0 = cap_irq[1][0];
+    wr(reg_addr(1, C_IRQEN), 1 << 17);
+    check(!irq, "no interrupt before the CIR capture");
+    send_job(cir_job(1, 9), 3);
+    cir_compare();
+    check(irq, "CIR capture interrupt");
+    rd_check(reg_addr(4, G_IRQ), 2);
+    rd_check(reg_addr(1, C_IRQST), 32'h0002_0000);
+    wr(reg_addr(1, C_IRQST), 1 << 17);
+    wr(reg_addr(1, C_IRQEN), 0);
+    repeat (2) @(negedge clk);
+    check(!irq, "CIR capture interrupt cleared");
+    check(cap_irq[1][0] == irq0 + 1 && cap_irq[0][0] == 0, "CIR done event on channel 1");
+    rd_check(reg_addr(1, C_IRQST), 32'h0000_0000, 0, 32'h0006_0000);
+    rd_check(reg_addr(0, C_IRQST), 32'h0000_0000, 0, 32'h0006_0000);
+    wr(tbl_address(4, TBL_CIR_CAP, 0), 1, 1);
+    rd_check(tbl_address(1, TBL_CIR_CAP, 0), 0, 1);
+    rd_check(tbl_address(1, TBL_CON_CAP, 0), 0, 1);
+    // one-shot takes no second job
+    send_job(cir_job(1, 10));
+    cir_compare(20);
+
+    // continuous on channel 0, a preempted 2K job and its successor
+    cir_arm(1, 1, 0);
+    send_job(cir_job(0, 11), 0, 1);
+    cir_compare(40);
+    send_job(cir_job(0, 10), 1);
+    cir_compare();
+    check(cir_m.seq == 3, "three captures completed");
+
+    // a read while a capture runs is refused and the capture goes on
+    fork
+      send_job(cir_job(0, 12), 0);
+      begin
+        repeat (200) @(negedge clk);
+        apb(0, tbl_address(4, TBL_CIR_CAP, 5), 0, 0, rd, err, n);
+        check(err && rd == 0, "CIR read while running refused");
+        apb(0, reg_addr(4, G_CIR_STAT), 0, 0, rd, err, n);
+        check(!err && rd[CAP_BUSY_LSB] && !rd[CAP_DONE_LSB], "CIR busy while running");
+      end
+    join
+    cir_compare(40);
+
+    // a restart of the channel abandons the capture, which stays armed
+    send_job(cir_job(0, 11), 0, 0, 700);
+    cir_m.done = 0;
+    cir_m.count = 700;
+    rd_check(reg_addr(4, G_CIR_STAT), cap_stat(cir_m, 0));
+    rd_check(tbl_address(4, TBL_CIR_CAP, 0), 0, 1);
+    send_job(cir_job(0, 9));
+    cir_compare();
+
+    // disarm in the middle of a job
+    fork
+      send_job(cir_job(0, 11));
+      begin
+        repeat (300) @(negedge clk);
+        cir_arm(0, 1, 0);
+      end
+    join
+    repeat (3) @(negedge clk);
+    apb(0, reg_addr(4, G_CIR_STAT), 0, 0, rd, err, n);
+    check(!err && rd[3:0] == 4'b0000, $sformatf("CIR disarmed in a job, status %08h", rd));
+    rd_check(tbl_address(4, TBL_CIR_CAP, 0), 0, 1);
+
+    // a job past the RAM keeps its first CIR_DEPTH taps
+    cir_arm(1, 0, 1);
+    send_job(cir_job(1, MAXL));
+    check(cir_m.cut && cir_m.count == CIR_DEPTH, "model truncates");
+    cir_compare(64);
+    rd_check(tbl_address(4, TBL_CIR_CAP, CIR_DEPTH - 1), cir_m.words[CIR_DEPTH-1]);
+    rd_check(tbl_address(4, TBL_CIR_CAP, CIR_DEPTH), 0, 1);
+    for (int c = 0; c < NCH; c++) wr(reg_addr(c, C_IRQST), IRQ_ALL);
+  endtask
+
+  // ==========================================================================
+  // Constellation capture
+  // ==========================================================================
+  function automatic bit con_takes(int ch, int stype, int gen, int frm, int sym);
+    return con_m.armed && ch == con_m.ch && stype == con_type &&
+           gen == ctl_gen[ch*GEN_W+:GEN_W] && (!con_mfrm || frm == con_frm) &&
+           (!con_msym || sym == con_sym);
+  endfunction
+
+  // One symbol of equalized cells per listed channel, all sent together,
+  // carriers 0 to ncar - 1 with random classes and gaps.
+  task automatic send_symbols(input int chs[$], input int stype, input int frm, input int sym,
+                              input int ncar, input int gap_pct = 30, input int abort_at = -1);
+    int k[NCH];
+    int left;
+    bit take[NCH];
+    logic [JT_W-1:0] tag[NCH];
+    foreach (chs[i]) begin
+      job_t j;
+      int c = chs[i];
+      j.ch = c;
+      j.kind = KIND_DATA;
+      j.gen = ctl_gen[c*GEN_W+:GEN_W];
+      j.log2n = 10;
+      j.frm = frm;
+      j.sym = sym;
+      j.woff = 0;
+      tag[c] = make_tag(j, stype);
+      k[c] = 0;
+      take[c] = con_takes(c, stype, j.gen, frm, sym);
+      if (take[c]) con_busy = 1;
+      if (take[c]) begin
+        con_m.done  = 0;
+        con_m.cut   = 0;
+        con_m.count = 0;
+        con_m.words.delete();
+        con_m.tag   = {9'd0, 3'(stype), 12'(sym), 8'(frm)};
+      end
+    end
+    left = chs.size();
+    while (left > 0) begin
+      @(negedge clk);
+      eq_beat  = 0;
+      eq_first = 0;
+      eq_last  = 0;
+      foreach (chs[i]) begin
+        int c = chs[i];
+        if (k[c] < ncar && $urandom_range(0, 99) >= gap_pct) begin
+          int cls = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 6) : CLS_DATA;
+          logic [47:0] value = {$urandom(), $urandom()};
+          if (take[c] && !con_busy) take[c] = 0;
+          if (c == chs[0] && k[c] == abort_at) begin
+            ctl_gen[c*GEN_W+:GEN_W] = ctl_gen[c*GEN_W+:GEN_W] + 1;
+            if (take[c]) con_busy = 0;
+            k[c] = ncar;
+            left--;
+            continue;
+          end
+          eq_beat[c]  = 1;
+          eq_first[c] = (k[c] == 0);
+          eq_last[c]  = (k[c] == ncar - 1);
+          eq_re[c*CELL_W+:CELL_W] = value[15:0];
+          eq_im[c*CELL_W+:CELL_W] = value[31:16];
+          eq_csi[c*CSI_W+:CSI_W]  = value[47:32];
+          eq_cls[c*CLS_W+:CLS_W]  = cls;
+          eq_k[c*K_W+:K_W]        = k[c];
+          eq_tag[c*JT_W+:JT_W]    = tag[c];
+          if (take[c] && (con_all || cls == CLS_DATA) && k[c] >= con_k0) begin
+            if (con_m.count < CON_DEPTH) begin
+              con_m.words.push_back(value[31:0]);
+              con_m.words.push_back({16'(k[c]), value[47:32]});
+              con_m.count++;
+            end else con_m.cut = 1;
+          end
+          k[c]++;
+          if (k[c] == ncar) begin
+            left--;
+            if (take[c]) begin
+              con_busy    = 0;
+              con_m.done  = 1;
+              con_m.seq   = (con_m.seq + 1) % 256;
+              con_m.armed = con_m.cont;
+            end
+          end
+        end else if (k[c] < ncar) begin
+          // a stalled beat shows random payload
+          eq_re[c*CELL_W+:CELL_W] = $urandom();
+          eq_first[c] = $urandom();
+          eq_last[c]  = $urandom();
+        end
+      end
+    end
+    @(negedge clk);
+    eq_beat  = 0;
+    eq_first = 0;
+    eq_last  = 0;
+  endtask
+
+  task automatic con_arm(bit arm, bit cont, int ch, int stype, bit all = 0, bit mfrm = 0,
+                         int frm = 0, bit msym = 0, int sym = 0);
+    wr(reg_addr(4, G_CON_CTRL), {2'd0, msym, mfrm, 12'(sym), 8'(frm), all, 3'(stype), 2'(ch),
+                                 cont, arm});
+    con_m.armed = arm;
+    con_m.cont  = cont;
+    con_busy    = 0;
+    con_m.ch    = ch;
+    con_type    = stype;
+    con_all     = all;
+    con_mfrm    = mfrm;
+    con_frm     = frm;
+    con_msym    = msym;
+    con_sym     = sym;
+  endtask
+
+  task automatic con_compare(input int cells_to_read = -1);
+    int n = con_m.count;
+    repeat (4) @(negedge clk);
+    rd_check(reg_addr(4, G_CON_STAT), cap_stat(con_m, 0));
+    if (!con_m.done) begin
+      rd_check(tbl_address(4, TBL_CON_CAP, 0), 0, 1);
+      return;
+    end
+    rd_check(reg_addr(4, G_CON_TAG), con_m.tag);
+    for (int i = 0; i < n; i++) begin
+      int entry = (cells_to_read < 0 || i < 8) ? i : $urandom_range(0, n - 1);
+      if (cells_to_read >= 0 && i >= cells_to_read) break;
+      rd_check(tbl_address(4, TBL_CON_CAP, 2 * entry), con_m.words[2*entry]);
+      rd_check(tbl_address(4, TBL_CON_CAP, 2 * entry + 1), con_m.words[2*entry+1]);
+    end
+    if (n < CON_DEPTH) rd_check(tbl_address(4, TBL_CON_CAP, 2 * n), 0, 1);
+  endtask
+
+  task automatic test_con_capture();
+    logic [31:0] rd;
+    bit err;
+    int n;
+    int irq1;
+    int seq_before;
+    con_m.seq = 0;
+    con_m.done = 0;
+    con_m.count = 0;
+    rd_check(tbl_address(4, TBL_CON_CAP, 0), 0, 1);
+    // bad channel and symbol types are refused
+    wr(reg_addr(4, G_CON_CTRL), 32'h0000_0028, 1);
+    wr(reg_addr(4, G_CON_CTRL), 32'h0000_0001, 1);
+    wr(reg_addr(4, G_CON_CTRL), 32'h0000_0051, 1);
+    rd_check(reg_addr(4, G_CON_CTRL), STYPE_DATA << CON_TYPE_LSB);
+
+    // data cells of the next data symbol of channel 1, both channels busy
+    con_arm(1, 0, 1, STYPE_DATA);
+    send_symbols('{0, 1}, STYPE_P2, 3, 0, 300);
+    rd_check(reg_addr(4, G_CON_STAT), cap_stat(con_m, 0));
+    irq1 = cap_irq[1][1];
+    wr(reg_addr(1, C_IRQEN), 1 << 18);
+    check(!irq, "no interrupt before the constellation capture");
+    send_symbols('{1, 0}, STYPE_DATA, 3, 4, 853);
+    con_compare();
+    check(irq, "constellation capture interrupt");
+    rd_check(reg_addr(4, G_IRQ), 2);
+    rd_check(reg_addr(1, C_IRQST), 32'h0004_0000);
+    wr(reg_addr(1, C_IRQST), 1 << 18);
+    wr(reg_addr(1, C_IRQEN), 0);
+    repeat (2) @(negedge clk);
+    check(!irq, "constellation capture interrupt cleared");
+    check(cap_irq[1][1] == irq1 + 1 && cap_irq[0][1] == 0, "constellation done on channel 1");
+    rd_check(reg_addr(1, C_IRQST), 32'h0000_0000, 0, 32'h0006_0000);
+    rd_check(reg_addr(0, C_IRQST), 32'h0000_0000, 0, 32'h0006_0000);
+    wr(tbl_address(4, TBL_CON_CAP, 0), 1, 1);
+    send_symbols('{1}, STYPE_DATA, 3, 5, 200);
+    con_compare(10);
+
+    // a chosen frame and symbol, every carrier from carrier 100 on
+    con_k0 = 100;
+    wr(reg_addr(4, G_CON_K0), con_k0);
+    con_arm(1, 0, 0, STYPE_P2, 1, 1, 7, 1, 1);
+    seq_before = con_m.seq;
+    send_symbols('{0}, STYPE_P2, 6, 1, 300);
+    send_symbols('{0}, STYPE_P2, 7, 0, 300);
+    send_symbols('{0}, STYPE_DATA, 7, 1, 300);
+    check(con_m.seq == seq_before, "model waits for frame 7 symbol 1");
+    rd_check(reg_addr(4, G_CON_STAT), cap_stat(con_m, 0));
+    send_symbols('{0}, STYPE_P2, 7, 1, 400);
+    con_compare();
+    con_k0 = 0;
+    wr(reg_addr(4, G_CON_K0), 0);
+
+    // continuous on the closing symbols of channel 0, frame match only
+    con_arm(1, 1, 0, STYPE_FC, 0, 1, 9);
+    send_symbols('{0}, STYPE_FC, 9, 20, 250);
+    con_compare();
+    send_symbols('{0}, STYPE_FC, 8, 21, 250);
+    send_symbols('{0}, STYPE_FC, 9, 22, 260, 0);
+    con_compare();
+
+    // a read while a capture runs is refused
+    con_arm(1, 0, 1, STYPE_TDATA);
+    fork
+      send_symbols('{1}, STYPE_TDATA, 1, 2, 1500);
+      begin
+        repeat (300) @(negedge clk);
+        apb(0, tbl_address(4, TBL_CON_CAP, 1), 0, 0, rd, err, n);
+        check(err && rd == 0, "constellation read while running refused");
+      end
+    join
+    con_compare(50);
+
+    // restart in the middle, then a symbol that fills the RAM
+    con_arm(1, 0, 1, STYPE_DATA, 1);
+    send_symbols('{1}, STYPE_DATA, 1, 3, 500, 10, 120);
+    con_m.done = 0;
+    con_m.count = 120;
+    rd_check(reg_addr(4, G_CON_STAT), cap_stat(con_m, 0));
+    send_symbols('{1}, STYPE_DATA, 1, 4, CON_DEPTH + 37, 0);
+    check(con_m.cut && con_m.count == CON_DEPTH, "model fills the RAM");
+    con_compare(64);
+    rd_check(tbl_address(4, TBL_CON_CAP, 2 * CON_DEPTH - 1), con_m.words[2*CON_DEPTH-1]);
+    rd_check(tbl_address(4, TBL_CON_CAP, 2 * CON_DEPTH), 0, 1);
+    for (int c = 0; c < NCH; c++) wr(reg_addr(c, C_IRQST), IRQ_ALL);
   endtask
 
   task automatic test_reset_in_access();
@@ -941,6 +1503,8 @@ module tb_csr;
     test_tables();
     test_acq_tables();
     test_interrupts();
+    test_cir_capture();
+    test_con_capture();
     test_reset_in_access();
     test_reset_values();
 
