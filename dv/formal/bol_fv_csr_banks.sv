@@ -81,7 +81,24 @@ module bol_fv_csr_banks #(
       .fft_ev_deadline     (fft_ev_deadline),
       .fft_ev_ch           (fft_ev_ch),
       .fft_stat            (fft_stat),
-      .irq                 (irq)
+      .irq                 (irq),
+      .fo_valid            (1'b0),
+      .fo_re               ('0),
+      .fo_im               ('0),
+      .fo_exp              ('0),
+      .fo_first            (1'b0),
+      .fo_last             (1'b0),
+      .fo_tag              ('0),
+      .eq_beat             ('0),
+      .eq_re               ('0),
+      .eq_im               ('0),
+      .eq_csi              ('0),
+      .eq_cls              ('0),
+      .eq_k                ('0),
+      .eq_first            ('0),
+      .eq_last             ('0),
+      .eq_tag              ('0),
+      .ctl_gen             ('0)
   );
 
   // ==========================================================================

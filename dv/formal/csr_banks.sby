@@ -15,12 +15,15 @@ cover: depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -I . --top bol_fv_csr_banks bol_csr_chan.v bol_csr.v bol_fv_csr_banks.sv
+read_slang -DFORMAL -I . --top bol_fv_csr_banks bol_ram_sp_bb.v bol_csr_cap_cir.v bol_csr_cap_con.v bol_csr_chan.v bol_csr.v bol_fv_csr_banks.sv
 prep -top bol_fv_csr_banks
 
 [files]
 ../../rtl/include/bol_defs.vh
 ../../rtl/include/bol_regs.vh
+../../rtl/csr/bol_csr_cap_cir.v
+../../rtl/csr/bol_csr_cap_con.v
 ../../rtl/csr/bol_csr_chan.v
 ../../rtl/csr/bol_csr.v
 bol_fv_csr_banks.sv
+bol_ram_sp_bb.v

@@ -74,7 +74,24 @@ module tb_fv_csr_banks;
       .fft_ev_deadline     (1'b0),
       .fft_ev_ch           (2'd0),
       .fft_stat            (64'd0),
-      .irq                 (irq)
+      .irq                 (irq),
+      .fo_valid            (1'b0),
+      .fo_re               ('0),
+      .fo_im               ('0),
+      .fo_exp              ('0),
+      .fo_first            (1'b0),
+      .fo_last             (1'b0),
+      .fo_tag              ('0),
+      .eq_beat             ('0),
+      .eq_re               ('0),
+      .eq_im               ('0),
+      .eq_csi              ('0),
+      .eq_cls              ('0),
+      .eq_k                ('0),
+      .eq_first            ('0),
+      .eq_last             ('0),
+      .eq_tag              ('0),
+      .ctl_gen             ('0)
   );
 
   // ==========================================================================
