@@ -263,11 +263,41 @@ event bit (once when both fall in one cycle).
 3.4 Interrupts
 --------------
 
-Every event pulse on the channel's event vector, the FFT deadline event of the
-channel, a timed-out table access and a completed capture of the channel set
-their bit of ``C_IRQST``. A bit stays set until written with 1. ``G_IRQ`` bit
-c is high when channel c has a status bit set whose ``C_IRQEN`` bit is set,
-and ``irq`` is the registered OR of ``G_IRQ``.
+Each bit of ``C_IRQST`` is set by one source of the channel, listed below, and
+stays set until written with 1. A source that fires again while its bit is set
+only counts. ``G_IRQ`` bit c is high when channel c has a status bit set whose
+``C_IRQEN`` bit is set, and ``irq`` is ``G_IRQ`` ORed and registered, so it
+rises two cycles after the source pulse.
+
+===  ===============  =========  ===============================================================
+Bit  Name             Source     Set by
+===  ===============  =========  ===============================================================
+0    ``EV_P1_FOUND``  bol_ctl    a decoded P1 after the AGC step of an acquisition, and every
+                                 decoded P1 at lock
+1    ``EV_P1_MISS``   bol_ctl    no decoded P1 inside the gate of a T2 frame at lock
+2    ``EV_GI_FOUND``  bol_ctl    the guard confirmed in the GI state
+3    ``EV_LOCK``      bol_ctl    lock declared
+4    ``EV_LOSS``      bol_ctl    loss of lock (P1 misses, CP collapse, P1 of another mode,
+                                 lock timeout)
+5    ``EV_TIMEOUT``   bol_ctl    P1 search or lock timeout
+6    ``EV_FEF``       bol_ctl    a FEF part recognized after P1
+7    ``EV_OVERRUN``   bol_fft    a job of the channel dropped because its ring overran
+8    ``EV_DEADLINE``  bol_fft    a job of the channel completed after its deadline (the FFT
+                                 event and the channel's own event bit, once if both come
+                                 in one cycle)
+9    ``EV_DISCONT``   bol_cell   a symbol left with the discontinuity flag
+10   ``EV_FIFO_OVF``  bol_adc    the ADC FIFO overflowed
+11   ``EV_P1_BAD``    bol_ctl    a P1 decode below ``CTL_P1Q``
+12   ``EV_CFG_LOAD``  bol_csr    a configuration bank loaded
+13   ``EV_CP_FOUND``  bol_ctl    the CP integer check passed in the WINDOWS state
+14   ``EV_L1_READY``  bol_ctl    P2 or TPS cells usable for L1 (end of the TRACK step)
+15   ``EV_SIG_LOSS``  bol_ctl    the ADC signal lost while the channel runs
+16   table timeout    bol_csr    a table access of the channel withdrawn after
+                                 ``TBL_WAIT_MAX`` request cycles (section 6)
+17   CIR done         bol_csr    an impulse-response capture of the channel completed
+18   constellation    bol_csr    a constellation capture of the channel completed
+     done
+===  ===============  =========  ===============================================================
 
 4 Configuration Banks
 =====================

@@ -1451,6 +1451,52 @@ module tb_csr;
     for (int c = 0; c < NCH; c++) wr(reg_addr(c, C_IRQST), IRQ_ALL);
   endtask
 
+  // Every interrupt source alone, with only its enable set: the status bit,
+  // G_IRQ and irq two cycles after the source pulse
+  task automatic test_irq_sources();
+    logic [31:0] rd;
+    bit err;
+    int n;
+    int c = 0;
+    owner_random[c] = 0;
+    for (int b = 0; b <= 17; b++) begin
+      // bit 17 stands for the FFT deadline input, which sets EV_DEADLINE
+      int bit_index = (b == 17) ? EV_DEADLINE : b;
+      wr(reg_addr(c, C_IRQST), IRQ_ALL);
+      wr(reg_addr(c, C_IRQEN), 1 << bit_index);
+      repeat (2) @(negedge clk);
+      check(!irq, $sformatf("no interrupt before source %0d", b));
+      if (b < EV_W || b == 17) begin
+        @(negedge clk);
+        if (b == 17) begin
+          fft_ev_deadline = 1'b1;
+          fft_ev_ch = 2'(c);
+        end else ch_ev[c*EV_W+b] = 1'b1;
+        @(negedge clk);
+        fft_ev_deadline = 1'b0;
+        ch_ev = '0;
+        check(!irq, $sformatf("interrupt of source %0d one cycle after", b));
+        @(negedge clk);
+        check(irq, $sformatf("interrupt of source %0d two cycles after", b));
+      end else begin
+        owner_delay[c] = -1;
+        apb(0, tbl_address(c, TBL_PN, 3), 0, 0, rd, err, n);
+        check(err, "silent owner");
+        owner_delay[c] = 0;
+        check(irq, "interrupt of the table timeout");
+      end
+      rd_check(reg_addr(c, C_IRQST), 1 << bit_index);
+      rd_check(reg_addr(4, G_IRQ), 1 << c);
+      wr(reg_addr(c, C_IRQST), 1 << bit_index);
+      repeat (2) @(negedge clk);
+      check(!irq, $sformatf("interrupt of source %0d cleared", b));
+      rd_check(reg_addr(4, G_IRQ), 0);
+    end
+    wr(reg_addr(c, C_IRQEN), 0);
+    for (int w = 0; w < 8; w++) wr(reg_addr(c, C_ST_EVCNT + 4 * w), 0);
+    owner_random[c] = 1;
+  endtask
+
   task automatic test_reset_in_access();
     // core reset during a table wait and a register access in the first
     // cycle after the reset
@@ -1503,6 +1549,7 @@ module tb_csr;
     test_tables();
     test_acq_tables();
     test_interrupts();
+    test_irq_sources();
     test_cir_capture();
     test_con_capture();
     test_reset_in_access();
