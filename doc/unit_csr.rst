@@ -205,7 +205,8 @@ Test                Content                                                     
                     running, restart and disarm in a capture, a job or symbol
                     past the RAM), core reset during a table wait with an
                     access in the first cycle after it
-``csr_regs_vl``     the same under Verilator (seed 2)                           see below
+``csr_regs_vl``     the same under Verilator (seed 2)                           13,054 checks,
+                                                                                0 errors
 ``csr_regs_rinit``  the same from a random initial state of ``bol_csr``         13,054 checks,
                     (seed 3)                                                    0 errors
 ``csr_header``      ``sw/bol_regs.h`` against ``bol_regs.vh`` and the table,    233 names,
