@@ -476,8 +476,14 @@ which is known only after P1, whereas a channel must run to find P1. Firmware
 answers ``EV_P1_FOUND`` by reading S2, loading the carrier flag table (and the
 pilot signs and Wiener banks where they depend on the size) for that size,
 and then writing and committing the acquisition configuration. A table write
-accepted in the window always lands before the load, because APB serves one
-transfer at a time and the load needs a commit written after it.
+accepted in the window always lands before the load, because the window is
+closed while a commit is outstanding and APB serves one transfer at a time,
+so no commit can be written while the table write waits for its acknowledge.
+Symbols of the previous acquisition that are still equalized after a restart
+(section 6.2) also read these tables. They normally leave during the restart
+and AGC steps, but an output port held from the restart to the P1 decision
+keeps them, and nothing in the RTL checks that they have left (see the known
+issues).
 
 Writes outside these cases are refused. Writes take the RAM port at once. An
 access to a RAM that the datapath uses (a Wiener bank in use for reading, the
