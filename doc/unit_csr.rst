@@ -187,7 +187,7 @@ job or symbol each capture takes and which words it stores.
 ==================  ==========================================================  ====================
 Test                Content                                                     Result
 ==================  ==========================================================  ====================
-``csr_regs``        reset value of every register, access type and byte         13,202 checks,
+``csr_regs``        reset value of every register, access type and byte         14,691 checks,
                     strobes of every register, control vector mirror, restart   0 errors
                     pulse, every ``pslverr`` case, P2 count and frame length
                     limits, bank load at a frame start, write in the load
@@ -202,12 +202,13 @@ Test                Content                                                     
                     type, generation, frame and symbol selection, first
                     carrier, every carrier or data cells only, one-shot and
                     continuous, preempted and gapped jobs, read while
-                    running, restart and disarm in a capture, a job or symbol
-                    past the RAM), core reset during a table wait with an
+                    running and in the cycle a capture starts, restart and
+                    disarm in a capture, a job or symbol past the RAM), core
+                    reset during a table wait with an
                     access in the first cycle after it
-``csr_regs_vl``     the same under Verilator (seed 2)                           13,054 checks,
+``csr_regs_vl``     the same under Verilator (seed 2)                           14,647 checks,
                                                                                 0 errors
-``csr_regs_rinit``  the same from a random initial state of ``bol_csr``         13,054 checks,
+``csr_regs_rinit``  the same from a random initial state of ``bol_csr``         14,399 checks,
                     (seed 3)                                                    0 errors
 ``csr_header``      ``sw/bol_regs.h`` against ``bol_regs.vh`` and the table,    233 names,
                     event and field names of ``bol_defs.vh``, overlapping       0 mismatches

@@ -1117,6 +1117,13 @@ module tb_csr;
     end
     rd_check(reg_addr(4, G_CIR_TAG), cir_m.tag);
     rd_check(reg_addr(4, G_CIR_WOFF), cir_m.woff);
+    begin
+      logic [31:0] rd;
+      bit err;
+      int cycles;
+      apb(0, tbl_address(4, TBL_CIR_CAP, 0), 0, 0, rd, err, cycles);
+      check(!err && cycles == 3, $sformatf("capture read took %0d access cycles", cycles));
+    end
     if (words_to_read < 0 || words_to_read >= n) begin
       for (int w = 0; w < n; w++) rd_check(tbl_address(4, TBL_CIR_CAP, w), cir_m.words[w]);
     end else begin
@@ -1185,6 +1192,29 @@ module tb_csr;
     send_job(cir_job(0, 10), 1);
     cir_compare();
     check(cir_m.seq == 3, "three captures completed");
+
+    // a read whose first access cycle carries the first bin of a new job
+    @(negedge clk);
+    fork
+      send_job(cir_job(0, 9));
+      begin
+        psel    = 1'b1;
+        penable = 1'b0;
+        pwrite  = 1'b0;
+        paddr   = tbl_address(4, TBL_CIR_CAP, 3);
+        pstrb   = 4'h0;
+        @(negedge clk);
+        penable = 1'b1;
+        check(fo_valid && fo_first, "first bin in the first access cycle");
+        @(negedge clk);
+        while (!pready) @(negedge clk);
+        check(pslverr && prdata == 0, "CIR read in the cycle a capture starts refused");
+        @(negedge clk);
+        psel    = 1'b0;
+        penable = 1'b0;
+      end
+    join
+    cir_compare();
 
     // a read while a capture runs is refused and the capture goes on
     fork
@@ -1420,6 +1450,30 @@ module tb_csr;
     // continuous on the closing symbols of channel 0, frame match only
     con_arm(1, 1, 0, STYPE_FC, 0, 1, 9);
     send_symbols('{0}, STYPE_FC, 9, 20, 250);
+    con_compare();
+    // a read whose first access cycle is the start, one cycle after the
+    // first carrier because the capture registers its input
+    @(negedge clk);
+    fork
+      send_symbols('{0}, STYPE_FC, 9, 19, 100, 0);
+      begin
+        psel    = 1'b1;
+        penable = 1'b0;
+        pwrite  = 1'b0;
+        paddr   = tbl_address(4, TBL_CON_CAP, 1);
+        pstrb   = 4'h0;
+        @(negedge clk);
+        check(eq_beat[0] && eq_first[0], "first carrier one cycle before the access");
+        @(negedge clk);
+        penable = 1'b1;
+        @(negedge clk);
+        while (!pready) @(negedge clk);
+        check(pslverr && prdata == 0, "constellation read in the cycle a capture starts refused");
+        @(negedge clk);
+        psel    = 1'b0;
+        penable = 1'b0;
+      end
+    join
     con_compare();
     send_symbols('{0}, STYPE_FC, 8, 21, 250);
     send_symbols('{0}, STYPE_FC, 9, 22, 260, 0);
