@@ -84,12 +84,26 @@ estimates falls by 3 dB for each step of ``CTL_IQ_SH``.
 -------
 
 The power ``I^2 + Q^2`` of the DC-corrected samples is summed over blocks of
-256 ADC samples (5.3 us). At the end of a block the sum and the target power
-``CTL_AGC_TGT^2 * 256`` pass the same piecewise-linear log2 (leading one and
-eight mantissa bits), and the gain word moves by 48 words per log2 unit of
-error (3.01 dB) shifted right by ``CTL_AGC_FAST`` or ``CTL_AGC_SLOW``. One
-block of delay in the loop and a fast shift of 1 (loop gain 0.5) keep the loop
-stable with a tuner that settles within a few microseconds.
+256 ADC samples (5.3 us) while ``ctl_agc_fast`` is high and over blocks of
+65,536 samples (1.37 ms) while it is low. A change of mode drops the running
+block. At the end of a block the sum and the target power ``CTL_AGC_TGT^2``
+times the block length pass the same piecewise-linear log2 (leading one and
+eight mantissa bits). The gain word moves by 48 words per log2 unit of error
+(3.01 dB), shifted right by ``CTL_AGC_FAST`` or ``CTL_AGC_SLOW``. One block of
+delay in the loop and a fast shift of 1 (loop gain 0.5) keep the loop stable
+with a tuner that settles within a few microseconds.
+
+While tracking, the word holds unless the error of a long block exceeds two
+words (0.125 dB). Every step of the word is a level step inside an OFDM symbol
+that the time filter of the channel estimate does not follow, and a step of
+one word (0.72 % in amplitude) limits the MER of the symbols around it to
+about 43 dB. The ADC samples that t2_mer_noiseless_1k writes were analysed
+offline with the tuner gain divided out. The power of a 256-sample block has a
+spread of 0.70 dB (standard deviation), and a loop on such blocks moved the
+word by one or two words every few blocks. A 65,536-sample block has a spread
+of 0.048 dB (largest deviation 0.08 dB), inside the dead band. The
+tracking time constant is ``2^CTL_AGC_SLOW`` long blocks, 22 ms for a shift of
+4.
 
 ``CTL_AGC_TGT`` is the RMS of the complex sample ``sqrt(E[I^2 + Q^2])`` in
 16-bit output LSBs (8192 is -12 dBFS). The gain word is limited to 0 to 1023
@@ -122,7 +136,9 @@ IQ-corrected Q               16          nearest     yes         not measured al
 IQ estimates g, p            Q2.16       truncation  yes         see section 4                 adc_loops
 Half-band coefficients       Q1.15       nearest     none        82.8 dB stopband              adc_hb
 Half-band output             16          nearest     yes         83.8 dB SNR against float     adc_hb
-AGC log2                     Q6.8        truncation  none        +0.3 dB level bias            adc_loops
+AGC log2                     Q6.8        truncation  none        within the 0.125 dB dead      adc_loops
+                                                                 band
+AGC block sum                32 + 16     exact       none        exact                         by construction
 ===========================  ==========  ==========  ==========  ============================  ================
 
 4 Tests

@@ -19,28 +19,33 @@ module bol_adc_agc (
   // Signed operands are extended to the width of the result on purpose.
   /* verilator lint_off WIDTHEXPAND */
 
-  localparam BLK_LOG2 = 8;
+  localparam FAST_BLK_LOG2 = 8;
+  localparam SLOW_BLK_LOG2 = 16;
   localparam POW_W = 32;
-  localparam SUM_W = POW_W + BLK_LOG2;
+  localparam SUM_W = POW_W + SLOW_BLK_LOG2;
   localparam LOG_FRAC = 8;
   localparam LOG_W = 6 + LOG_FRAC;
   localparam GAIN_FRAC = 8;
   localparam GAIN_ACC_W = 20;
   localparam [GAIN_ACC_W-1:0] GAIN_NOM = 20'd512 << GAIN_FRAC;
   localparam [GAIN_ACC_W-1:0] GAIN_MAX = (20'd1024 << GAIN_FRAC) - 20'd1;
+  localparam DEAD_WORDS = 2;
+  localparam signed [GAIN_ACC_W+1:0] DEAD_BAND = DEAD_WORDS << GAIN_FRAC;
 
   // ==========================================================================
   // Block power
   // ==========================================================================
-  reg                        pow_valid;
-  reg         [   POW_W-1:0] pow_q;
-  reg         [   SUM_W-1:0] sum_q;
-  reg         [BLK_LOG2-1:0] blk_cnt_q;
-  reg                        blk_done;
-  reg         [   SUM_W-1:0] blk_sum;
+  reg                             pow_valid;
+  reg         [        POW_W-1:0] pow_q;
+  reg         [        SUM_W-1:0] sum_q;
+  reg         [SLOW_BLK_LOG2-1:0] blk_cnt_q;
+  reg                             blk_fast_q;
+  reg                             blk_done;
+  reg                             done_fast;
+  reg         [        SUM_W-1:0] blk_sum;
 
-  wire signed [        31:0] pow_i = in_i * in_i;
-  wire signed [        31:0] pow_q_part = in_q * in_q;
+  wire signed [             31:0] pow_i = in_i * in_i;
+  wire signed [             31:0] pow_q_part = in_q * in_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -52,38 +57,53 @@ module bol_adc_agc (
     end
   end
 
+  // Tracking sums 256 times longer blocks than acquisition. A change of mode
+  // drops the running block, so every block is measured in one mode.
+  wire blk_last = blk_fast_q ? (&blk_cnt_q[FAST_BLK_LOG2-1:0]) : (&blk_cnt_q);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sum_q     <= {SUM_W{1'b0}};
-      blk_cnt_q <= {BLK_LOG2{1'b0}};
-      blk_done  <= 1'b0;
-      blk_sum   <= {SUM_W{1'b0}};
-    end else if (restart) begin
-      sum_q     <= {SUM_W{1'b0}};
-      blk_cnt_q <= {BLK_LOG2{1'b0}};
-      blk_done  <= 1'b0;
+      sum_q      <= {SUM_W{1'b0}};
+      blk_cnt_q  <= {SLOW_BLK_LOG2{1'b0}};
+      blk_fast_q <= 1'b1;
+      blk_done   <= 1'b0;
+      done_fast  <= 1'b1;
+      blk_sum    <= {SUM_W{1'b0}};
+    end else if (restart || (fast != blk_fast_q)) begin
+      sum_q      <= {SUM_W{1'b0}};
+      blk_cnt_q  <= {SLOW_BLK_LOG2{1'b0}};
+      blk_fast_q <= fast;
+      blk_done   <= 1'b0;
     end else begin
       blk_done <= 1'b0;
       if (pow_valid) begin
-        blk_cnt_q <= blk_cnt_q + 1'b1;
-        if (&blk_cnt_q) begin
-          blk_sum  <= sum_q + {{BLK_LOG2{1'b0}}, pow_q};
-          blk_done <= 1'b1;
-          sum_q    <= {SUM_W{1'b0}};
+        if (blk_last) begin
+          blk_sum   <= sum_q + {{SLOW_BLK_LOG2{1'b0}}, pow_q};
+          blk_done  <= 1'b1;
+          done_fast <= blk_fast_q;
+          sum_q     <= {SUM_W{1'b0}};
+          blk_cnt_q <= {SLOW_BLK_LOG2{1'b0}};
         end else begin
-          sum_q <= sum_q + {{BLK_LOG2{1'b0}}, pow_q};
+          sum_q     <= sum_q + {{SLOW_BLK_LOG2{1'b0}}, pow_q};
+          blk_cnt_q <= blk_cnt_q + 1'b1;
         end
       end
     end
   end
 
-  // target power over one block, target^2 * 2^BLK_LOG2
-  reg  [SUM_W-1:0] tgt_sum_q;
+  // target power over one block, target^2 times the block length
+  reg  [SUM_W-1:0] tgt_fast_q;
+  reg  [SUM_W-1:0] tgt_slow_q;
   wire [     31:0] tgt_pow = target * target;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) tgt_sum_q <= {SUM_W{1'b0}};
-    else tgt_sum_q <= {tgt_pow, {BLK_LOG2{1'b0}}};
+    if (!rst_n) begin
+      tgt_fast_q <= {SUM_W{1'b0}};
+      tgt_slow_q <= {SUM_W{1'b0}};
+    end else begin
+      tgt_fast_q <= {{(SLOW_BLK_LOG2 - FAST_BLK_LOG2) {1'b0}}, tgt_pow, {FAST_BLK_LOG2{1'b0}}};
+      tgt_slow_q <= {tgt_pow, {SLOW_BLK_LOG2{1'b0}}};
+    end
   end
 
   // ==========================================================================
@@ -93,6 +113,8 @@ module bol_adc_agc (
   // settles where the two powers are equal and the mantissa error cancels.
   reg             log_stage1;
   reg             log_stage2;
+  reg             log_fast1;
+  reg             log_fast2;
   reg [      5:0] lead_meas_q;
   reg [      5:0] lead_tgt_q;
   reg [SUM_W-1:0] val_meas_q;
@@ -127,6 +149,8 @@ module bol_adc_agc (
     if (!rst_n) begin
       log_stage1  <= 1'b0;
       log_stage2  <= 1'b0;
+      log_fast1   <= 1'b1;
+      log_fast2   <= 1'b1;
       lead_meas_q <= 6'd0;
       lead_tgt_q  <= 6'd0;
       val_meas_q  <= {SUM_W{1'b0}};
@@ -138,11 +162,13 @@ module bol_adc_agc (
       log_stage2 <= log_stage1 & ~restart;
       if (blk_done) begin
         lead_meas_q <= lead_one(blk_sum);
-        lead_tgt_q  <= lead_one(tgt_sum_q);
+        lead_tgt_q  <= lead_one(done_fast ? tgt_fast_q : tgt_slow_q);
         val_meas_q  <= blk_sum;
-        val_tgt_q   <= tgt_sum_q;
+        val_tgt_q   <= done_fast ? tgt_fast_q : tgt_slow_q;
+        log_fast1   <= done_fast;
       end
       if (log_stage1) begin
+        log_fast2  <= log_fast1;
         log_meas_q <= log_of(lead_meas_q, val_meas_q);
         log_tgt_q  <= log_of(lead_tgt_q, val_tgt_q);
       end
@@ -158,16 +184,21 @@ module bol_adc_agc (
 
   wire signed [LOG_W:0] log_err = $signed({1'b0, log_meas_q}) - $signed({1'b0, log_tgt_q});
   wire signed [GAIN_ACC_W+1:0] err_words = ($signed(log_err) <<< 5) + ($signed(log_err) <<< 4);
-  wire [3:0] loop_shift = fast ? fast_shift : slow_shift;
+  wire [3:0] loop_shift = log_fast2 ? fast_shift : slow_shift;
   wire signed [GAIN_ACC_W+1:0] gain_step = err_words >>> loop_shift;
   wire signed [GAIN_ACC_W+1:0] gain_next = $signed({2'b00, gain_acc_q}) - gain_step;
+
+  // While tracking, the gain holds unless the level is off by more than
+  // DEAD_WORDS, because every step of the word is a level step inside an
+  // OFDM symbol that the channel estimate does not follow.
+  wire in_dead_band = !log_fast2 && (err_words < DEAD_BAND) && (err_words > -DEAD_BAND);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gain_acc_q <= GAIN_NOM;
     end else if (restart) begin
       gain_acc_q <= GAIN_NOM;
-    end else if (log_stage2 && !freeze) begin
+    end else if (log_stage2 && !freeze && !in_dead_band) begin
       if (gain_next < 0) gain_acc_q <= {GAIN_ACC_W{1'b0}};
       else if (gain_next > $signed({2'b00, GAIN_MAX})) gain_acc_q <= GAIN_MAX;
       else gain_acc_q <= gain_next[GAIN_ACC_W-1:0];

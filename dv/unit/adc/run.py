@@ -199,7 +199,7 @@ def test_loops(args):
         sim(f"loops_{case}", ["+MODE=tuner", f"+STIM={stim}", f"+OUT={out_path}",
                               f"+GAINLOG={gain_path}", f"+NSAMP={count}",
                               "+DC_EN=1", "+IQ_EN=1", "+DC_SH=6", "+IQ_SH=6",
-                              f"+AGC_TGT={target}", "+AGC_FAST=1", "+AGC_SLOW=6",
+                              f"+AGC_TGT={target}", "+AGC_FAST=1", "+AGC_SLOW=1",
                               "+FAST_SAMPLES=8000", f"+FREEZE_AT={freeze_at}",
                               f"+IMB_GAIN={imb_gain}", f"+IMB_PHASE={imb_phase}",
                               f"+DC_I={dc_i}", f"+DC_Q={dc_q}", "+READY_PCT=90"])
