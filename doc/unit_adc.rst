@@ -139,6 +139,7 @@ Half-band output             16          nearest     yes         83.8 dB SNR aga
 AGC log2                     Q6.8        truncation  none        within the 0.125 dB dead      adc_loops
                                                                  band
 AGC block sum                32 + 16     exact       none        exact                         by construction
+AGC block sum                32 + 16     exact       none        exact                         by construction
 ===========================  ==========  ==========  ==========  ============================  ================
 
 4 Tests
@@ -157,18 +158,27 @@ adc_fifo     counter stream at ADC/core ratios 48/400, 40/400, 62/400 and       
              newer than the release, presence follows a long ADC reset
 adc_hb       tone response against the float design, stopband rejection,         deviation 0.0007 dB,
              error against the float half-band on band-limited noise             82.8 dB, 83.8 dB
-adc_loops    tuner model with 2 us delay and 1 us settling, start 15 dB low      see below
+adc_loops    tuner model with 2 us delay and 1 us settling, start 15 dB low      pass, see below
              and 10 dB high, 0.05 gain and 0.05 rad phase imbalance, DC of
-             40 and -25 LSB, 800,000 ADC samples
+             40 and -25 LSB, 800,000 ADC samples, ``CTL_AGC_SLOW`` of 1
 ===========  ==================================================================  =====================
 
-In adc_loops the AGC settles +0.30 and +0.32 dB from the target with 0.31 dB of
-gain swing while tracking (target 0.5 dB each). The mean DC estimate is within
--87 dB of the applied offset. The image rejection of the mean IQ estimate is
-51.8 dB and 54.0 dB against a target of 55 dB, so the test fails. The
-instantaneous image rejection at ``CTL_IQ_SH`` of 6 is 43 to 45 dB, limited by
-the jitter of the estimates. The DC test signal has no content within 100 kHz
-of DC, so it measures the loop and not the signal near DC.
+In adc_loops the AGC settles +0.07 and +0.24 dB from the target with 0.00 and
+0.12 dB of gain swing while tracking (target 0.5 dB each). The mean DC
+estimate is within -93 and -86 dB of the applied offset. The image rejection
+of the mean IQ estimate is 61.4 dB and 59.9 dB against a target of 55 dB. The
+instantaneous image rejection at ``CTL_IQ_SH`` of 6 is 43.2 to 45.3 dB,
+limited by the jitter of the estimates, which falls by 3 dB per step of the
+shift. The firmware value of 10 therefore gives about 55 to 57 dB, which was
+not run in the unit test.
+
+A finite noise record has an image of its own. Over the measuring window of
+the test it is about 50 dB down, enough to bias the mean estimate by the same
+amount. The stimulus is therefore corrected once with a complex-conjugate term
+so that its own image vanishes over that window, and the mean estimate is
+compared with the applied imbalance alone. The DC test signal has no content
+within 100 kHz of DC for the same reason, so it measures the loop and not the
+signal near DC.
 
 5 Status Word
 =============

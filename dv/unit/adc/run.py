@@ -191,11 +191,18 @@ def test_loops(args):
         spec = np.fft.fft(sig)
         spec[np.abs(np.fft.fftfreq(len(sig), 1.0 / ADC_FS_MHZ)) < 0.1] = 0
         sig = np.fft.ifft(spec)
+        # A finite noise record has an image of its own, about 50 dB down over
+        # the window. It is cancelled so that the mean IQ estimate is compared
+        # with the imbalance applied and not with the record's own statistics.
+        freeze_at = count * 3 // 4
+        measured = slice(count // 5, freeze_at)
+        for _ in range(2):
+            part = sig[measured]
+            sig = sig - np.mean(part * part) / (2 * np.mean(np.abs(part) ** 2)) * np.conj(sig)
         stim = os.path.join(BUILD, f"loops_{case}.txt")
         write_stim(stim, np.round(sig * 16))
         out_path = os.path.join(BUILD, f"loops_{case}_out.txt")
         gain_path = os.path.join(BUILD, f"loops_{case}_gain.txt")
-        freeze_at = count * 3 // 4
         sim(f"loops_{case}", ["+MODE=tuner", f"+STIM={stim}", f"+OUT={out_path}",
                               f"+GAINLOG={gain_path}", f"+NSAMP={count}",
                               "+DC_EN=1", "+IQ_EN=1", "+DC_SH=6", "+IQ_SH=6",
