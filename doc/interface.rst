@@ -38,7 +38,9 @@ Port                   Dir    Width        Description
 
 The ADC inputs are sampled on the rising edge of the channel's ``adc_clk``.
 The tuner gain word is driven from the core clock and changes at most once
-every 16 core cycles.
+every 16 core cycles. A sample that arrives while the channel's FIFO is full
+is dropped, and every dropped sample raises ``EV_FIFO_OVF`` once, so its event
+counter counts the drops exactly (within the limit of section 5).
 
 =====================  =====  ===========  ===================================================
 Port                   Dir    Width        Description
@@ -164,6 +166,10 @@ Bits       Field
 
 A reset of one ADC domain alone flushes that channel's FIFO. The core domain
 sees no samples until it ends, reports loss of signal, and re-acquires.
+Samples dropped for overflow in about the last three core cycles before a
+reset of either domain asserts may be missing from ``EV_FIFO_OVF``. The reset
+clears the drop count on both sides of the FIFO, and those drops have not
+crossed to the core domain yet.
 
 A core reset alone resets every register and the whole datapath. ``pready``
 and both ``TVALID`` outputs stay low while it lasts, and the ADC FIFOs discard

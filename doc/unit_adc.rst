@@ -44,9 +44,17 @@ cross through ``bol_sync2``. Both resets are combined, so either one asserts
 both sides at once and each side is released by its own ``bol_rst_sync``.
 The write side writes only after it has seen the read side out of reset
 through a synchronizer, so samples arriving while either side is in reset are
-discarded. A sample that finds the FIFO full is dropped and toggles a flag
-that crosses to the core domain, where each change pulses ``adc_ev_ovf`` and
-increments the overflow count.
+discarded. A sample that finds the FIFO full is dropped and advances a four-bit Gray
+count of drops in the ADC domain, which crosses to the core domain through
+``bol_sync2``. The core side adds the difference between successive values to
+the overflow count and issues one ``adc_ev_ovf`` pulse per dropped sample, at
+most one per cycle, from a six-bit count of pending events. Drops that arrive
+closer together than the synchronizer latency are therefore all counted. The
+count is exact while fewer than 16 drops fall within one core cycle and fewer
+than 63 events are pending, which holds whenever the core clock is faster than
+the ADC clock. A bound checker asserts that the pending count never saturates.
+Drops that have not reached the core side when a reset of either domain
+asserts are lost with the FIFO contents, because that reset clears both sides.
 
 ``adc_sig_present`` falls 512 core cycles after the last write seen on the
 core side, and is held low for 512 cycles after an overflow, so firmware sees
@@ -134,10 +142,12 @@ DC-corrected sample          16          exact       yes         not measured al
 DC estimate                  16 + 24     truncation  none        -87 dB residual (mean)        adc_loops
 IQ-corrected Q               16          nearest     yes         not measured alone            adc_loops
 IQ estimates g, p            Q2.16       truncation  yes         see section 4                 adc_loops
+Drop count, pending events   4, 6        exact       6 bits      exact                         adc_fifo
 Half-band coefficients       Q1.15       nearest     none        82.8 dB stopband              adc_hb
 Half-band output             16          nearest     yes         83.8 dB SNR against float     adc_hb
 AGC log2                     Q6.8        truncation  none        within the 0.125 dB dead      adc_loops
                                                                  band
+AGC block sum                32 + 16     exact       none        exact                         by construction
 AGC block sum                32 + 16     exact       none        exact                         by construction
 AGC block sum                32 + 16     exact       none        exact                         by construction
 ===========================  ==========  ==========  ==========  ============================  ================
@@ -153,9 +163,12 @@ Test         Checks                                                             
 adc_fifo     counter stream at ADC/core ratios 48/400, 40/400, 62/400 and        pass
              48/300 MHz, ADC_W 10, 12 and 14, random initial state, Verilator;
              six ADC and six core resets alone in traffic, output stalls that
-             overflow; every popped sample follows the previous one, a gap
-             equals the overflows counted, the first sample after a reset is
-             newer than the release, presence follows a long ADC reset
+             overflow, and a phase with a 40 MHz core clock in which several
+             drops fall within one core cycle; every popped sample follows
+             the previous one, the samples lost in gaps equal the
+             ``adc_ev_ovf`` pulses and the status count, the first sample
+             after a reset is newer than the release, presence follows a long
+             ADC reset
 adc_hb       tone response against the float design, stopband rejection,         deviation 0.0007 dB,
              error against the float half-band on band-limited noise             82.8 dB, 83.8 dB
 adc_loops    tuner model with 2 us delay and 1 us settling, start 15 dB low      pass, see below

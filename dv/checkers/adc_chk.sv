@@ -12,7 +12,8 @@ module adc_chk (
     input wire        fifo_valid,
     input wire [ 2:0] hb_pend,
     input wire [ 1:0] hb_pairs,
-    input wire [ 9:0] tuner_gain
+    input wire [ 9:0] tuner_gain,
+    input wire [ 5:0] ovf_pend
 );
 
   // ==========================================================================
@@ -42,6 +43,10 @@ module adc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) hb_pairs <= 2'd3)
   else $error("half-band pair count out of range");
 
+  a_ovf_pend_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ovf_pend != 6'h3F)
+  else $error("overflow events pending at saturation, count no longer exact");
+
   a_gain_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(tuner_gain))
   else $error("unknown tuner gain word");
@@ -59,5 +64,6 @@ bind bol_adc adc_chk u_adc_chk (
     .fifo_valid   (fifo_valid),
     .hb_pend      (u_hb.pend_q),
     .hb_pairs     (u_hb.pairs_q),
-    .tuner_gain   (tuner_gain)
+    .tuner_gain   (tuner_gain),
+    .ovf_pend     (ovf_pend_q)
 );

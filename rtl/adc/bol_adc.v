@@ -32,6 +32,8 @@ module bol_adc #(
   localparam SIG_TIMEOUT = 512;
   localparam SIG_CNT_W = 10;
   localparam OVF_CNT_W = 10;
+  localparam DROP_W = 4;
+  localparam OVF_PEND_W = 6;
 
   // ==========================================================================
   // Control fields
@@ -50,13 +52,14 @@ module bol_adc #(
   wire               fifo_valid;
   wire [2*ADC_W-1:0] fifo_data;
   wire               fifo_arrival;
-  wire               fifo_ovf;
+  wire [ DROP_W-1:0] fifo_drops;
   wire               hb_room;
   wire               fifo_pop = fifo_valid & hb_room;
 
   bol_adc_fifo #(
       .DATA_W(2 * ADC_W),
-      .ADDR_W(FIFO_ADDR_W)
+      .ADDR_W(FIFO_ADDR_W),
+      .DROP_W(DROP_W)
   ) u_fifo (
       .wr_clk    (adc_clk),
       .wr_rst_n  (adc_rst_n),
@@ -67,7 +70,7 @@ module bol_adc #(
       .rd_valid  (fifo_valid),
       .rd_data   (fifo_data),
       .rd_arrival(fifo_arrival),
-      .rd_ovf    (fifo_ovf)
+      .rd_drops  (fifo_drops)
   );
 
   // ADC full scale to 16-bit full scale
@@ -170,23 +173,34 @@ module bol_adc #(
   // ==========================================================================
   // Presence falls after SIG_TIMEOUT core cycles without an arrival, and an
   // overflow holds it low for the same time because samples were lost.
-  reg [SIG_CNT_W-1:0] quiet_cnt_q;
-  reg [SIG_CNT_W-1:0] ovf_hold_q;
-  reg [OVF_CNT_W-1:0] ovf_cnt_q;
+  reg  [ SIG_CNT_W-1:0] quiet_cnt_q;
+  reg  [ SIG_CNT_W-1:0] ovf_hold_q;
+  reg  [ OVF_CNT_W-1:0] ovf_cnt_q;
+  reg  [OVF_PEND_W-1:0] ovf_pend_q;
+
+  wire                  fifo_ovf = (fifo_drops != {DROP_W{1'b0}});
+  wire [   OVF_CNT_W:0] ovf_cnt_sum = {1'b0, ovf_cnt_q} + {{(OVF_CNT_W + 1 - DROP_W) {1'b0}}, fifo_drops};
+  wire [  OVF_PEND_W:0] ovf_due = {1'b0, ovf_pend_q} + {{(OVF_PEND_W + 1 - DROP_W) {1'b0}}, fifo_drops};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       quiet_cnt_q <= SIG_TIMEOUT[SIG_CNT_W-1:0];
       ovf_hold_q  <= {SIG_CNT_W{1'b0}};
       ovf_cnt_q   <= {OVF_CNT_W{1'b0}};
+      ovf_pend_q  <= {OVF_PEND_W{1'b0}};
       adc_ev_ovf  <= 1'b0;
     end else begin
       if (fifo_arrival) quiet_cnt_q <= {SIG_CNT_W{1'b0}};
       else if (quiet_cnt_q != SIG_TIMEOUT[SIG_CNT_W-1:0]) quiet_cnt_q <= quiet_cnt_q + 1'b1;
       if (fifo_ovf) ovf_hold_q <= SIG_TIMEOUT[SIG_CNT_W-1:0];
       else if (ovf_hold_q != {SIG_CNT_W{1'b0}}) ovf_hold_q <= ovf_hold_q - 1'b1;
-      if (fifo_ovf && !(&ovf_cnt_q)) ovf_cnt_q <= ovf_cnt_q + 1'b1;
-      adc_ev_ovf <= fifo_ovf;
+
+      // count saturates, events leave one per cycle
+      if (ovf_cnt_sum[OVF_CNT_W]) ovf_cnt_q <= {OVF_CNT_W{1'b1}};
+      else ovf_cnt_q <= ovf_cnt_sum[OVF_CNT_W-1:0];
+      adc_ev_ovf <= (ovf_due != {(OVF_PEND_W + 1) {1'b0}});
+      if (ovf_due[OVF_PEND_W]) ovf_pend_q <= {OVF_PEND_W{1'b1}};
+      else if (ovf_due != {(OVF_PEND_W + 1) {1'b0}}) ovf_pend_q <= ovf_due[OVF_PEND_W-1:0] - 1'b1;
     end
   end
 

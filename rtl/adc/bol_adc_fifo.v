@@ -3,7 +3,8 @@
 // ============================================================================
 module bol_adc_fifo #(
     parameter DATA_W = 24,
-    parameter ADDR_W = 3
+    parameter ADDR_W = 3,
+    parameter DROP_W = 4
 ) (
     input  wire              wr_clk,
     input  wire              wr_rst_n,
@@ -14,7 +15,7 @@ module bol_adc_fifo #(
     output wire              rd_valid,
     output wire [DATA_W-1:0] rd_data,
     output wire              rd_arrival,
-    output wire              rd_ovf
+    output wire [DROP_W-1:0] rd_drops
 );
 
   localparam DEPTH = 1 << ADDR_W;
@@ -64,10 +65,12 @@ module bol_adc_fifo #(
   reg [PTR_W-1:0] wptr_bin_q;
   reg [PTR_W-1:0] rptr_gray_q;
   reg [PTR_W-1:0] wptr_gray_q;
-  reg ovf_toggle_q;
+  reg [DROP_W-1:0] drop_bin_q;
+  reg [DROP_W-1:0] drop_gray_q;
   wire [PTR_W-1:0] rptr_gray_wr;
 
   wire [PTR_W-1:0] wptr_bin_next = wptr_bin_q + 1'b1;
+  wire [DROP_W-1:0] drop_bin_next = drop_bin_q + 1'b1;
   wire wr_full = (wptr_gray_q == {~rptr_gray_wr[PTR_W-1:PTR_W-2], rptr_gray_wr[PTR_W-3:0]});
   wire wr_push = in_valid_q & ~wr_full;
   wire wr_drop = in_valid_q & wr_full;
@@ -86,14 +89,19 @@ module bol_adc_fifo #(
       in_valid_q   <= 1'b0;
       wptr_bin_q   <= {PTR_W{1'b0}};
       wptr_gray_q  <= {PTR_W{1'b0}};
-      ovf_toggle_q <= 1'b0;
+      drop_bin_q   <= {DROP_W{1'b0}};
+      drop_gray_q  <= {DROP_W{1'b0}};
     end else begin
       in_valid_q <= rd_alive_wr;
       if (wr_push) begin
         wptr_bin_q  <= wptr_bin_next;
         wptr_gray_q <= wptr_bin_next ^ (wptr_bin_next >> 1);
       end
-      if (wr_drop) ovf_toggle_q <= ~ovf_toggle_q;
+      // drops cross as a Gray count, so close drops are not merged
+      if (wr_drop) begin
+        drop_bin_q  <= drop_bin_next;
+        drop_gray_q <= drop_bin_next ^ (drop_bin_next >> 1);
+      end
     end
   end
 
@@ -112,9 +120,22 @@ module bol_adc_fifo #(
   // ==========================================================================
   reg  [PTR_W-1:0] rptr_bin_q;
   reg  [PTR_W-1:0] wptr_gray_seen_q;
-  reg              ovf_toggle_seen_q;
+  reg  [DROP_W-1:0] drop_seen_q;
   wire [PTR_W-1:0] wptr_gray_rd;
-  wire             ovf_toggle_rd;
+  wire [DROP_W-1:0] drop_gray_rd;
+  wire [DROP_W-1:0] drop_bin_rd;
+
+  function [DROP_W-1:0] gray_to_bin;
+    input [DROP_W-1:0] gray;
+    integer bit_index;
+    begin
+      gray_to_bin[DROP_W-1] = gray[DROP_W-1];
+      for (bit_index = DROP_W - 2; bit_index >= 0; bit_index = bit_index - 1)
+      gray_to_bin[bit_index] = gray_to_bin[bit_index+1] ^ gray[bit_index];
+    end
+  endfunction
+
+  assign drop_bin_rd = gray_to_bin(drop_gray_rd);
 
   wire [PTR_W-1:0] rptr_bin_next = rptr_bin_q + 1'b1;
   wire             rd_pop = rd_en & rd_valid;
@@ -122,21 +143,21 @@ module bol_adc_fifo #(
   assign rd_valid   = (rptr_gray_q != wptr_gray_rd);
   assign rd_data    = mem_q[rptr_bin_q[ADDR_W-1:0]];
   assign rd_arrival = (wptr_gray_rd != wptr_gray_seen_q);
-  assign rd_ovf     = (ovf_toggle_rd != ovf_toggle_seen_q);
+  assign rd_drops   = drop_bin_rd - drop_seen_q;
 
   always @(posedge rd_clk or negedge rd_side_rst_n) begin
     if (!rd_side_rst_n) begin
       rptr_bin_q        <= {PTR_W{1'b0}};
       rptr_gray_q       <= {PTR_W{1'b0}};
       wptr_gray_seen_q  <= {PTR_W{1'b0}};
-      ovf_toggle_seen_q <= 1'b0;
+      drop_seen_q       <= {DROP_W{1'b0}};
     end else begin
       if (rd_pop) begin
         rptr_bin_q  <= rptr_bin_next;
         rptr_gray_q <= rptr_bin_next ^ (rptr_bin_next >> 1);
       end
       wptr_gray_seen_q  <= wptr_gray_rd;
-      ovf_toggle_seen_q <= ovf_toggle_rd;
+      drop_seen_q       <= drop_bin_rd;
     end
   end
 
@@ -151,13 +172,13 @@ module bol_adc_fifo #(
   );
 
   bol_sync2 #(
-      .WIDTH      (1),
+      .WIDTH      (DROP_W),
       .RESET_VALUE(0)
-  ) u_sync_ovf (
+  ) u_sync_drop (
       .clk  (rd_clk),
       .rst_n(rd_side_rst_n),
-      .d    (ovf_toggle_q),
-      .q    (ovf_toggle_rd)
+      .d    (drop_gray_q),
+      .q    (drop_gray_rd)
   );
 
 endmodule

@@ -104,6 +104,8 @@ def test_fifo(args):
         out = sim("fifo_" + name, [f"+MODE=fifo", f"+ADC_HALF={adc_half}", f"+CORE_HALF={core_half}",
                                    "+READY_PCT=70"])
         print(f"FIGURE adc fifo ratio {name} passed")
+    sim("fifo_burst", ["+MODE=fifo", "+SLOW_CORE_HALF=12500"])
+    print("FIGURE adc fifo drops closer than the synchronizer latency passed")
     sim("fifo_w10", ["+MODE=fifo", "+READY_PCT=60"], defines=["-DTB_ADC_W=10"])
     sim("fifo_w14", ["+MODE=fifo"], defines=["-DTB_ADC_W=14"], random_init=11)
     if args.verilator:

@@ -45,6 +45,8 @@ module tb_adc;
   real    dc_off_i;
   real    dc_off_q;
   real    start_db;
+  integer slow_core_half_ps;
+  integer fast_core_half_ps;
 
   initial begin
     if (!$value$plusargs("MODE=%s", mode)) mode = "fifo";
@@ -69,6 +71,7 @@ module tb_adc;
     if (!$value$plusargs("DC_I=%f", dc_off_i)) dc_off_i = 0.0;
     if (!$value$plusargs("DC_Q=%f", dc_off_q)) dc_off_q = 0.0;
     if (!$value$plusargs("START_DB=%f", start_db)) start_db = TUNER_REF_DB;
+    if (!$value$plusargs("SLOW_CORE_HALF=%d", slow_core_half_ps)) slow_core_half_ps = 0;
   end
 
   // ==========================================================================
@@ -245,14 +248,14 @@ module tb_adc;
   // ==========================================================================
   // Every popped sample must follow the previous one. A gap is allowed only
   // after a reset, where the first sample must come from after the release,
-  // or after overflows, where the gap must equal the overflows counted.
+  // or after overflows. The samples lost in gaps must equal the overflow
+  // events on the port, one event per sample, so merged drops show up.
   reg     seen_any = 1'b0;
   reg     after_reset = 1'b1;
   integer last_value = 0;
   integer release_count = 0;
-  integer ovf_since = 0;
-  integer ovf_total = 0;
-  integer ovf_core = 0;
+  integer lost_total = 0;
+  integer ev_core = 0;
   integer ev_total = 0;
   integer errors = 0;
   integer pops = 0;
@@ -261,12 +264,10 @@ module tb_adc;
 
   always @(posedge clk) begin
     if (mode == "fifo" && rst_n) begin
-      if (dut.fifo_ovf) begin
-        ovf_since = ovf_since + 1;
-        ovf_total = ovf_total + 1;
-        ovf_core  = ovf_core + 1;
+      if (ev_ovf) begin
+        ev_total = ev_total + 1;
+        ev_core  = ev_core + 1;
       end
-      if (ev_ovf) ev_total = ev_total + 1;
       if (dut.fifo_pop) begin
         pops = pops + 1;
         pop_value = dut.fifo_data[ADC_W-1:0];
@@ -274,13 +275,7 @@ module tb_adc;
           $error("FIFO data corrupt: %h", dut.fifo_data);
           errors = errors + 1;
         end
-        gap = (pop_value - last_value - 1 + (1 << ADC_W)) % (1 << ADC_W);
         if (after_reset) begin
-          if (ovf_since != 0) begin
-            $error("%0d overflows without a gap before the reset", ovf_since);
-            errors = errors + 1;
-          end
-          ovf_since = 0;
           gap = (pop_value - release_count + (1 << ADC_W)) % (1 << ADC_W);
           if (gap > 16) begin
             $error("first sample after reset is stale: %0d, release at %0d", pop_value,
@@ -288,11 +283,8 @@ module tb_adc;
             errors = errors + 1;
           end
         end else begin
-          ovf_since = ovf_since - gap;
-          if (ovf_since < 0) begin
-            $error("FIFO gap of %0d samples exceeds the overflows counted", gap);
-            errors = errors + 1;
-          end
+          gap = (pop_value - last_value - 1 + (1 << ADC_W)) % (1 << ADC_W);
+          lost_total = lost_total + gap;
         end
         after_reset = 1'b0;
         last_value  = pop_value;
@@ -345,7 +337,7 @@ module tb_adc;
       #(core_half_ps / 2);
       rst_in_n = 1'b1;
       @(posedge rst_n);
-      ovf_core = 0;
+      ev_core = 0;
       release_count = adc_count;
       after_reset = 1'b1;
       repeat (40) @(posedge clk);
@@ -384,6 +376,17 @@ module tb_adc;
         $error("signal presence low with samples arriving");
         errors = errors + 1;
       end
+      // A core clock slower than the ADC clock overflows the FIFO on most ADC
+      // cycles, so several drops can cross within one core cycle.
+      if (slow_core_half_ps != 0) begin
+        fast_core_half_ps = core_half_ps;
+        force_ready = 1'b1;
+        core_half_ps = slow_core_half_ps;
+        wait_adc(400);
+        core_half_ps = fast_core_half_ps;
+        wait_adc(200);
+        force_ready = 1'b0;
+      end
       for (round = 0; round < 6; round = round + 1) begin
         wait_adc(200 + 37 * round);
         adc_reset_pulse(3 + 50 * (round % 3));
@@ -409,15 +412,16 @@ module tb_adc;
         $error("signal presence did not follow the ADC reset");
         errors = errors + 1;
       end
-      if (ovf_total == 0 || ev_total != ovf_total) begin
-        $error("overflow events %0d, FIFO overflows %0d", ev_total, ovf_total);
+      if (lost_total == 0 || ev_total != lost_total) begin
+        $error("overflow events %0d, samples lost in gaps %0d", ev_total, lost_total);
         errors = errors + 1;
       end
-      if (stat[63:54] != ((ovf_core > 1023) ? 1023 : ovf_core)) begin
-        $error("overflow count in status %0d, expected %0d", stat[63:54], ovf_core);
+      if (stat[63:54] != ((ev_core > 1023) ? 1023 : ev_core)) begin
+        $error("overflow count in status %0d, expected %0d", stat[63:54], ev_core);
         errors = errors + 1;
       end
-      $display("FIGURE adc fifo pops %0d overflows %0d errors %0d", pops, ovf_total, errors);
+      $display("FIGURE adc fifo pops %0d samples lost %0d overflow events %0d errors %0d", pops,
+               lost_total, ev_total, errors);
     end else begin
       if (mode == "tuner") ctl_agc_fast = 1'b1;
       wait_adc(fast_samples);
