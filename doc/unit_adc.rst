@@ -24,7 +24,7 @@ Port                  Dir    Width      Description
 ``clk``, ``rst_n``    in     1          core clock and synchronized core reset
 ``ctl_vec``           in     1024       control vector (DC, IQ and AGC fields)
 ``ctl_restart``       in     1          returns DC, IQ and AGC loops to nominal
-``ctl_agc_fast``      in     1          AGC uses ``CTL_AGC_FAST`` while high
+``ctl_agc_fast``      in     1          AGC and DC loops acquire while high
 ``ctl_fe_freeze``     in     1          holds every loop
 ``adc_out_*``         out    16         24 MS/s stream, valid/ready
 ``tuner_gain``        out    10         tuner gain word, 1/16 dB per LSB
@@ -64,20 +64,47 @@ sample for the half-band to keep up.
 2.2 DC removal
 --------------
 
-Each part subtracts its DC estimate and the estimate integrates the
-corrected sample with the constant ``2^-(CTL_DC_SH + 6)``. The offset of six
-is chosen because the loop removes the signal within its noise bandwidth
-around DC as well. With OFDM that error lands on the centre carrier, and its
-power relative to the whole signal is about ``fs / (4 * 2^(CTL_DC_SH + 6) * B)``
-for a signal of bandwidth ``B`` sampled at ``fs``. ``CTL_DC_SH`` of 15 gives
-about -58 dB for an 8 MHz channel.
+Each part subtracts its DC estimate, and the estimate integrates the corrected
+sample with a constant ``2^-s``. While ``ctl_agc_fast`` is high the loop
+acquires with ``s = 10`` (time constant 21 us). When it falls, ``s`` grows by
+one after every ``2^s`` samples until it reaches the tracking value
+``CTL_DC_SH + 14``. Until then the estimate is close to the running mean of
+the samples since acquisition. The accumulator has 30 fraction bits, so no
+step is lost at the largest shift.
 
-That figure holds for a signal with a continuous spectrum at DC only. A T2
-signal received without a frequency offset carries a spectral line at DC,
-because the pilots on its centre carrier repeat with the same sign. The loop
-removes that line at every ``CTL_DC_SH``, so its estimate holds the signal mean
-as well as the offset. In the noiseless 1K top-level test the mean is 39 dB
-below the signal, and removing it alone limits the float receiver to 34 dB MER.
+The loop also removes the signal within its noise bandwidth around DC, which
+is ``B = 48 MHz * 2^-s / 2`` (two-sided). With OFDM that error lands on the
+centre carrier, and its power relative to that carrier is about ``B / df`` for
+a carrier spacing ``df`` (elementary rate 64/7 MHz). The residual at the end
+of the gear for the two ends of the ``CTL_DC_SH`` range is listed below. The
+gear takes ``2^(CTL_DC_SH + 14)`` samples, 0.35 s for ``CTL_DC_SH`` of 10 and
+11 s for 15.
+
+=====  ==========  =====================================  =====================================
+Size   ``df``      ``CTL_DC_SH`` = 10, ``B`` = 1.43 Hz    ``CTL_DC_SH`` = 15, ``B`` = 0.045 Hz
+=====  ==========  =====================================  =====================================
+1K     8,929 Hz    -38.0 dB                               -53.0 dB
+2K     4,464 Hz    -35.0 dB                               -50.0 dB
+4K     2,232 Hz    -31.9 dB                               -47.0 dB
+8K     1,116 Hz    -28.9 dB                               -44.0 dB
+16K    558 Hz      -25.9 dB                               -41.0 dB
+32K    279 Hz      -22.9 dB                               -38.0 dB
+=====  ==========  =====================================  =====================================
+
+These residuals hold for a signal with a continuous spectrum at DC. A T2
+signal received without a carrier offset also carries a spectral line at DC.
+The pilots and P1 repeat every frame, so the mean of the signal over a frame
+is not zero. In the ADC samples of t2_mer_noiseless_1k, analysed offline with
+the true offset removed, the mean of each frame is 39.4 to 41.0 dB below the
+signal RMS, which is about 11 dB below the power of one 1K carrier. A blind loop cannot separate this line from the ADC offset, so the
+running mean and the tracking loop both remove it, and the centre carrier
+loses its mean value. The narrow tracking loop only slows this down. The
+requirement that the centre carrier equalizes like its neighbours is
+therefore not met by ``bol_adc`` alone at a carrier offset below a few loop
+bandwidths, and it needs a pilot-aided estimate of the residual on the centre
+carrier after the transform (see the known issues). In t2_mer_noiseless_1k the
+data carriers 419 to 433 reach 17.3 dB MER against 43.5 dB for the other
+carriers.
 
 2.3 IQ correction
 -----------------
@@ -139,7 +166,7 @@ Point                        Width       Rounding    Saturation  Contribution   
 ===========================  ==========  ==========  ==========  ============================  ================
 ADC input to 16 bits         16          exact       none        none                          by construction
 DC-corrected sample          16          exact       yes         not measured alone            adc_loops
-DC estimate                  16 + 24     truncation  none        -87 dB residual (mean)        adc_loops
+DC estimate                  16 + 30     truncation  none        -86 dB residual (mean)        adc_loops
 IQ-corrected Q               16          nearest     yes         not measured alone            adc_loops
 IQ estimates g, p            Q2.16       truncation  yes         see section 4                 adc_loops
 Drop count, pending events   4, 6        exact       6 bits      exact                         adc_fifo
@@ -147,8 +174,6 @@ Half-band coefficients       Q1.15       nearest     none        82.8 dB stopban
 Half-band output             16          nearest     yes         83.8 dB SNR against float     adc_hb
 AGC log2                     Q6.8        truncation  none        within the 0.125 dB dead      adc_loops
                                                                  band
-AGC block sum                32 + 16     exact       none        exact                         by construction
-AGC block sum                32 + 16     exact       none        exact                         by construction
 AGC block sum                32 + 16     exact       none        exact                         by construction
 ===========================  ==========  ==========  ==========  ============================  ================
 

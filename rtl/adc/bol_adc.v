@@ -114,6 +114,7 @@ module bol_adc #(
       .rst_n    (rst_n),
       .restart  (ctl_restart),
       .freeze   (ctl_fe_freeze),
+      .acquire  (ctl_agc_fast),
       .dc_en    (ctl_dc_en),
       .dc_shift (ctl_dc_shift),
       .iq_en    (ctl_iq_en),

@@ -6,6 +6,7 @@ module bol_adc_corr (
     input  wire               rst_n,
     input  wire               restart,
     input  wire               freeze,
+    input  wire               acquire,
     input  wire               dc_en,
     input  wire        [ 3:0] dc_shift,
     input  wire               iq_en,
@@ -30,9 +31,12 @@ module bol_adc_corr (
 
   localparam SMP_MAX = 32767;
   localparam SMP_MIN = -32768;
-  localparam DC_FRAC = 24;
+  localparam DC_FRAC = 30;
   localparam DC_ACC_W = 16 + DC_FRAC;
-  localparam DC_SH_BASE = 6;
+  localparam DC_SH_BASE = 14;
+  localparam DC_SH_ACQ = 10;
+  localparam DC_SH_W = 5;
+  localparam GEAR_CNT_W = 30;
   localparam IQ_SH_BASE = 4;
   localparam IQ_FRAC = 30;
   localparam IQ_ACC_W = 36;
@@ -88,10 +92,39 @@ module bol_adc_corr (
     end
   end
 
-  // first-order loop on the corrected sample, constant 2^-(dc_shift + 6)
-  wire [4:0] dc_shift_eff = {1'b0, dc_shift} + DC_SH_BASE[4:0];
-  wire signed [DC_ACC_W-1:0] dc_step_i = $signed({dc_i, {DC_FRAC{1'b0}}}) >>> dc_shift_eff;
-  wire signed [DC_ACC_W-1:0] dc_step_q = $signed({dc_q, {DC_FRAC{1'b0}}}) >>> dc_shift_eff;
+  // The loop acquires with the constant 2^-DC_SH_ACQ while the AGC is fast.
+  // Afterwards the constant halves every 2^shift samples until it reaches
+  // 2^-(dc_shift + 14), so the estimate is a running mean of the samples
+  // since acquisition until the tracking bandwidth is reached.
+  reg  [   DC_SH_W-1:0] dc_shift_q;
+  reg  [GEAR_CNT_W-1:0] gear_cnt_q;
+
+  wire [   DC_SH_W-1:0] dc_shift_track = {1'b0, dc_shift} + DC_SH_BASE[DC_SH_W-1:0];
+  wire [GEAR_CNT_W-1:0] gear_span = {{(GEAR_CNT_W - 1) {1'b0}}, 1'b1} << dc_shift_q;
+  wire                  gear_down = (dc_shift_q < dc_shift_track) && (gear_cnt_q == gear_span);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_shift_q <= DC_SH_ACQ[DC_SH_W-1:0];
+      gear_cnt_q <= {GEAR_CNT_W{1'b0}};
+    end else if (restart || acquire) begin
+      dc_shift_q <= DC_SH_ACQ[DC_SH_W-1:0];
+      gear_cnt_q <= {GEAR_CNT_W{1'b0}};
+    end else if (dc_shift_q > dc_shift_track) begin
+      dc_shift_q <= dc_shift_track;
+      gear_cnt_q <= {GEAR_CNT_W{1'b0}};
+    end else if (dc_valid && dc_en && !freeze) begin
+      if (gear_down) begin
+        dc_shift_q <= dc_shift_q + 1'b1;
+        gear_cnt_q <= {GEAR_CNT_W{1'b0}};
+      end else if (dc_shift_q < dc_shift_track) begin
+        gear_cnt_q <= gear_cnt_q + 1'b1;
+      end
+    end
+  end
+
+  wire signed [DC_ACC_W-1:0] dc_step_i = $signed({dc_i, {DC_FRAC{1'b0}}}) >>> dc_shift_q;
+  wire signed [DC_ACC_W-1:0] dc_step_q = $signed({dc_q, {DC_FRAC{1'b0}}}) >>> dc_shift_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
