@@ -55,6 +55,7 @@ TESTS = {
         "args": ["+snr=200"],
         "frames": 2,
         "mer_min": {"data": 40.0},
+        "centre_span": 7,
     },
     "t2_mer_echo": {
         "args": ["+snr=25", "+echo_delay=32", "+echo_db=0", "+echo_phase=62", "+l1_votes=3"],
@@ -270,6 +271,32 @@ def compare(name, build, spec, log2n, sim_text, model):
             if pairs_model:
                 text += f", model {mer_of(pairs_model):.2f} dB"
             figure(text + f" over {len(pairs_dut)} symbols")
+
+    # centre carriers apart from the rest, where DC removal leaves its error
+    if spec.get("centre_span") is not None and l1:
+        frame = bol_rx.Frame(l1["log2n"], l1["guard"], l1["dx"], l1["dy"], l1["p2dx"], l1["np2"],
+                             l1["ldata"], l1["fc"], l1.get("ext", False))
+        centre = frame.ktot // 2
+        span = spec["centre_span"]
+        parts = {}
+        for key, (stype, cells) in dut.items():
+            sent = tx_symbols.get(key)
+            if sent is None or len(sent[1]) != len(cells):
+                continue
+            carriers = np.nonzero(frame.classes(key[1]) == bol_rx.CLS_DATA)[0]
+            if len(carriers) != len(cells):
+                continue
+            near = np.abs(carriers - centre) <= span
+            power = np.abs(sent[1]) ** 2
+            error = np.abs(np.array(cells) - sent[1]) ** 2
+            for where, mask in (("centre", near), ("other", ~near)):
+                parts.setdefault((stype, where), []).append(
+                    (float(np.sum(power[mask])), float(np.sum(error[mask]))))
+        for stype in sorted({k[0] for k in parts}):
+            label = STYPE_NAME.get(stype, str(stype))
+            figure(f"DUT MER {label} carriers {centre - span} to {centre + span} "
+                   f"{mer_of(parts.get((stype, 'centre'), [])):.2f} dB, other carriers "
+                   f"{mer_of(parts.get((stype, 'other'), [])):.2f} dB")
 
     for label, floor in spec.get("mer_min", {}).items():
         stype = {v: k for k, v in STYPE_NAME.items()}[label]
