@@ -65,11 +65,13 @@ sample for the half-band to keep up.
 --------------
 
 Each part subtracts its DC estimate, and the estimate integrates the corrected
-sample with a constant ``2^-s``. While ``ctl_agc_fast`` is high the loop
-acquires with ``s = 10`` (time constant 21 us). When it falls, ``s`` grows by
-one after every ``2^s`` samples until it reaches the tracking value
-``CTL_DC_SH + 14``. Until then the estimate is close to the running mean of
-the samples since acquisition. The accumulator has 30 fraction bits, so no
+sample with a constant ``2^-s``. While ``ctl_agc_fast`` is high, and for
+``2^12`` samples (four time constants) after it falls, the loop acquires with
+``s = 10`` (time constant 21 us). Then ``s`` grows by one after every ``2^s``
+samples until it reaches the tracking value ``CTL_DC_SH + 14``. Until then the
+estimate is close to the running mean of the samples since acquisition. The
+hold at the acquisition constant lets the start value decay first, because a
+running mean would keep it with a weight that falls only as ``1/t``. The accumulator has 30 fraction bits, so no
 step is lost at the largest shift.
 
 The loop also removes the signal within its noise bandwidth around DC, which
@@ -111,9 +113,20 @@ carriers.
 
 I is the reference. Q is replaced by ``g * Q - p * I``, with ``g`` and ``p``
 in Q2.16. ``g`` integrates ``I^2 - Q^2`` and ``p`` integrates ``I * Q`` of the
-corrected samples, each with the constant ``2^-(CTL_IQ_SH + 4)``, so the
-corrected parts have equal power and no correlation. The jitter of the
-estimates falls by 3 dB for each step of ``CTL_IQ_SH``.
+corrected samples, each with the constant ``2^-s``, so the corrected parts
+have equal power and no correlation. The loop gears down like the DC loop,
+from ``s = 10`` to the tracking value ``CTL_IQ_SH + 10``. At the AGC target
+the error of each loop is about ``2^-4`` of its coefficient error, so every
+shift is held 16 times longer than in the DC loop, ``2^(s + 4)`` samples, and
+the acquisition constant for ``2^16`` samples after ``ctl_agc_fast`` falls.
+The accumulators have 40 fraction bits, so the steps at the largest shift are
+not biased by truncation.
+
+A blind estimate is limited by the statistics of the signal that it has
+averaged. After ``T`` seconds of a signal of bandwidth ``B`` the image of the
+estimate is about ``-10 log10(4 T B)`` dB, so about -52 dB after 5 ms of an
+8 MHz channel. The gear reaches ``2^-20`` at the firmware value of 10 after
+about 0.7 s.
 
 2.4 AGC
 -------
@@ -166,9 +179,11 @@ Point                        Width       Rounding    Saturation  Contribution   
 ===========================  ==========  ==========  ==========  ============================  ================
 ADC input to 16 bits         16          exact       none        none                          by construction
 DC-corrected sample          16          exact       yes         not measured alone            adc_loops
-DC estimate                  16 + 30     truncation  none        -86 dB residual (mean)        adc_loops
+DC estimate                  16 + 30     truncation  none        -85 dB residual (mean)        adc_loops
 IQ-corrected Q               16          nearest     yes         not measured alone            adc_loops
-IQ estimates g, p            Q2.16       truncation  yes         see section 4                 adc_loops
+IQ estimates g, p            Q2.16,      truncation  yes         see section 4                 adc_loops
+                             46-bit
+                             accumulator
 Drop count, pending events   4, 6        exact       6 bits      exact                         adc_fifo
 Half-band coefficients       Q1.15       nearest     none        82.8 dB stopband              adc_hb
 Half-band output             16          nearest     yes         83.8 dB SNR against float     adc_hb
@@ -201,22 +216,25 @@ adc_loops    tuner model with 2 us delay and 1 us settling, start 15 dB low     
              40 and -25 LSB, 800,000 ADC samples, ``CTL_AGC_SLOW`` of 1
 ===========  ==================================================================  =====================
 
-In adc_loops the AGC settles +0.07 and +0.24 dB from the target with 0.00 and
+In adc_loops the AGC settles +0.10 and +0.25 dB from the target with 0.06 and
 0.12 dB of gain swing while tracking (target 0.5 dB each). The mean DC
-estimate is within -93 and -86 dB of the applied offset. The image rejection
-of the mean IQ estimate is 61.4 dB and 59.9 dB against a target of 55 dB. The
-instantaneous image rejection at ``CTL_IQ_SH`` of 6 is 43.2 to 45.3 dB,
-limited by the jitter of the estimates, which falls by 3 dB per step of the
-shift. The firmware value of 10 therefore gives about 55 to 57 dB, which was
-not run in the unit test.
+estimate is within -86.1 and -84.6 dB of the applied offset. The image
+rejection of the mean IQ estimate is 69.0 dB and 68.8 dB against a target of
+55 dB, and the instantaneous image rejection at ``CTL_IQ_SH`` of 6 is 68.9 and
+68.6 dB.
 
-A finite noise record has an image of its own. Over the measuring window of
-the test it is about 50 dB down, enough to bias the mean estimate by the same
-amount. The stimulus is therefore corrected once with a complex-conjugate term
-so that its own image vanishes over that window, and the mean estimate is
-compared with the applied imbalance alone. The DC test signal has no content
-within 100 kHz of DC for the same reason, so it measures the loop and not the
-signal near DC.
+A finite noise record has an image of its own, about 50 dB down over the
+samples that the IQ estimate averages, enough to bias the mean estimate by
+the same amount. The stimulus is therefore corrected with a complex-conjugate
+term on every block of 4,096 samples, so that its own image vanishes, and the
+estimate is compared with the applied imbalance alone. For the same reason the
+instantaneous figure does not contain the jitter that a real signal causes
+(section 2.3), which is measured at the top level in the fixed-point account.
+The DC test signal has no content within 100 kHz of DC, so it measures the
+loop and not the signal near DC. The test also prints the error of 12-bit
+rounding and clipping at the AGC target, computed in the test script on
+3.8 MHz noise: 62.0 dB over 48 MHz and 70.0 dB within 3.8 MHz, with no sample
+clipped in 2^20.
 
 5 Status Word
 =============

@@ -37,9 +37,15 @@ module bol_adc_corr (
   localparam DC_SH_ACQ = 10;
   localparam DC_SH_W = 5;
   localparam GEAR_CNT_W = 30;
-  localparam IQ_SH_BASE = 4;
-  localparam IQ_FRAC = 30;
-  localparam IQ_ACC_W = 36;
+  localparam [4:0] HOLD_EXTRA = 5'd2;
+  localparam IQ_SH_BASE = 10;
+  localparam IQ_SH_ACQ = 10;
+  localparam IQ_SH_W = 5;
+  localparam IQ_GEAR_CNT_W = 30;
+  localparam IQ_GEAR_EXTRA = 4;
+  localparam STAT_FRAC = 30;
+  localparam IQ_FRAC = 40;
+  localparam IQ_ACC_W = 46;
   localparam COEF_W = 18;
   localparam COEF_FRAC = 16;
   localparam [IQ_ACC_W-1:0] IQ_ONE = {{(IQ_ACC_W - IQ_FRAC - 1) {1'b0}}, 1'b1, {IQ_FRAC{1'b0}}};
@@ -92,15 +98,19 @@ module bol_adc_corr (
     end
   end
 
-  // The loop acquires with the constant 2^-DC_SH_ACQ while the AGC is fast.
-  // Afterwards the constant halves every 2^shift samples until it reaches
-  // 2^-(dc_shift + 14), so the estimate is a running mean of the samples
-  // since acquisition until the tracking bandwidth is reached.
+  // The loop acquires with the constant 2^-DC_SH_ACQ while the AGC is fast
+  // and for four time constants after. Afterwards the constant halves every
+  // 2^shift samples until it reaches 2^-(dc_shift + 14), so the estimate is
+  // close to a running mean until the tracking bandwidth is reached. The
+  // hold lets the start value decay first, because a running mean would
+  // keep it with a weight that falls only as 1/t.
   reg  [   DC_SH_W-1:0] dc_shift_q;
   reg  [GEAR_CNT_W-1:0] gear_cnt_q;
 
   wire [   DC_SH_W-1:0] dc_shift_track = {1'b0, dc_shift} + DC_SH_BASE[DC_SH_W-1:0];
-  wire [GEAR_CNT_W-1:0] gear_span = {{(GEAR_CNT_W - 1) {1'b0}}, 1'b1} << dc_shift_q;
+  wire [   DC_SH_W-1:0] dc_span_log2 = dc_shift_q +
+                                      ((dc_shift_q == DC_SH_ACQ[DC_SH_W-1:0]) ? HOLD_EXTRA : 5'd0);
+  wire [GEAR_CNT_W-1:0] gear_span = {{(GEAR_CNT_W - 1) {1'b0}}, 1'b1} << dc_span_log2;
   wire                  gear_down = (dc_shift_q < dc_shift_track) && (gear_cnt_q == gear_span);
 
   always @(posedge clk or negedge rst_n) begin
@@ -214,14 +224,44 @@ module bol_adc_corr (
     end
   end
 
-  // loop constant 2^-(iq_shift + 4)
-  wire [4:0] iq_shift_eff = {1'b0, iq_shift} + IQ_SH_BASE[4:0];
-  wire signed [IQ_ACC_W-1:0] gain_step = $signed(
-      {{(IQ_ACC_W - 33) {stat_pow[32]}}, stat_pow}
-  ) >>> iq_shift_eff;
-  wire signed [IQ_ACC_W-1:0] phase_step = $signed(
-      {{(IQ_ACC_W - 32) {stat_cross[31]}}, stat_cross}
-  ) >>> iq_shift_eff;
+  // Gear as in the DC loop, from 2^-IQ_SH_ACQ to 2^-(iq_shift + 10). Each
+  // shift is held 16 times longer, because at the AGC target the error of
+  // these loops is about 2^-4 of the coefficient error. The ten extra
+  // fraction bits keep the steps at the largest shift unbiased.
+  reg  [      IQ_SH_W-1:0] iq_shift_q;
+  reg  [IQ_GEAR_CNT_W-1:0] iq_gear_cnt_q;
+
+  wire [      IQ_SH_W-1:0] iq_shift_track = {1'b0, iq_shift} + IQ_SH_BASE[IQ_SH_W-1:0];
+  wire [      IQ_SH_W-1:0] iq_span_log2 = iq_shift_q + IQ_GEAR_EXTRA[IQ_SH_W-1:0] +
+                                          ((iq_shift_q == IQ_SH_ACQ[IQ_SH_W-1:0]) ? HOLD_EXTRA : 5'd0);
+  wire [IQ_GEAR_CNT_W-1:0] iq_gear_span = {{(IQ_GEAR_CNT_W - 1) {1'b0}}, 1'b1} << iq_span_log2;
+  wire                     iq_gear_down = (iq_shift_q < iq_shift_track) &&
+                                          (iq_gear_cnt_q == iq_gear_span);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iq_shift_q    <= IQ_SH_ACQ[IQ_SH_W-1:0];
+      iq_gear_cnt_q <= {IQ_GEAR_CNT_W{1'b0}};
+    end else if (restart || acquire) begin
+      iq_shift_q    <= IQ_SH_ACQ[IQ_SH_W-1:0];
+      iq_gear_cnt_q <= {IQ_GEAR_CNT_W{1'b0}};
+    end else if (iq_shift_q > iq_shift_track) begin
+      iq_shift_q    <= iq_shift_track;
+      iq_gear_cnt_q <= {IQ_GEAR_CNT_W{1'b0}};
+    end else if (stat_valid && iq_en && !freeze) begin
+      if (iq_gear_down) begin
+        iq_shift_q    <= iq_shift_q + 1'b1;
+        iq_gear_cnt_q <= {IQ_GEAR_CNT_W{1'b0}};
+      end else if (iq_shift_q < iq_shift_track) begin
+        iq_gear_cnt_q <= iq_gear_cnt_q + 1'b1;
+      end
+    end
+  end
+
+  wire signed [IQ_ACC_W-1:0] gain_err = $signed({{(IQ_ACC_W - 33) {stat_pow[32]}}, stat_pow});
+  wire signed [IQ_ACC_W-1:0] phase_err = $signed({{(IQ_ACC_W - 32) {stat_cross[31]}}, stat_cross});
+  wire signed [IQ_ACC_W-1:0] gain_step = (gain_err <<< (IQ_FRAC - STAT_FRAC)) >>> iq_shift_q;
+  wire signed [IQ_ACC_W-1:0] phase_step = (phase_err <<< (IQ_FRAC - STAT_FRAC)) >>> iq_shift_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -172,6 +172,7 @@ def test_loops(args):
     count = args.samples
     target = 8192
     imb_gain, imb_phase, dc_i, dc_q = 0.05, 0.05, 40.0, -25.0
+    fast_samples = 8000
     ok = True
     rng = np.random.default_rng(7)
 
@@ -194,13 +195,15 @@ def test_loops(args):
         spec[np.abs(np.fft.fftfreq(len(sig), 1.0 / ADC_FS_MHZ)) < 0.1] = 0
         sig = np.fft.ifft(spec)
         # A finite noise record has an image of its own, about 50 dB down over
-        # the window. It is cancelled so that the mean IQ estimate is compared
-        # with the imbalance applied and not with the record's own statistics.
+        # the samples that the IQ estimate averages. It is cancelled on every
+        # block of 4,096 samples, so that the mean estimate is compared with
+        # the imbalance applied and not with the record's own statistics.
         freeze_at = count * 3 // 4
-        measured = slice(count // 5, freeze_at)
-        for _ in range(2):
-            part = sig[measured]
-            sig = sig - np.mean(part * part) / (2 * np.mean(np.abs(part) ** 2)) * np.conj(sig)
+        for first in range(0, len(sig), 4096):
+            part = sig[first:first + 4096]
+            for _ in range(2):
+                part = part - np.mean(part * part) / (2 * np.mean(np.abs(part) ** 2)) * np.conj(part)
+            sig[first:first + 4096] = part
         stim = os.path.join(BUILD, f"loops_{case}.txt")
         write_stim(stim, np.round(sig * 16))
         out_path = os.path.join(BUILD, f"loops_{case}_out.txt")
@@ -209,7 +212,7 @@ def test_loops(args):
                               f"+GAINLOG={gain_path}", f"+NSAMP={count}",
                               "+DC_EN=1", "+IQ_EN=1", "+DC_SH=6", "+IQ_SH=6",
                               f"+AGC_TGT={target}", "+AGC_FAST=1", "+AGC_SLOW=1",
-                              "+FAST_SAMPLES=8000", f"+FREEZE_AT={freeze_at}",
+                              f"+FAST_SAMPLES={fast_samples}", f"+FREEZE_AT={freeze_at}",
                               f"+IMB_GAIN={imb_gain}", f"+IMB_PHASE={imb_phase}",
                               f"+DC_I={dc_i}", f"+DC_Q={dc_q}", "+READY_PCT=90"])
         out = read_out(out_path)
