@@ -11,7 +11,9 @@ quantization point is measured in its own unit testbench, where the RTL and a
 floating-point model of the same algorithm run on the same input and the test
 prints the difference on a ``FIGURE`` line. The figures below are copied from
 the unit documents (``doc/unit_<unit>.rst``), which record the last run of
-each test. No test was run again for this account.
+each test. For this account the tests of ``bol_adc`` and ``bol_rsmp`` and the
+top-level tests named in section 3 were run again. The figures of the other
+units were not run again.
 
 An error on the signal is given as a signal-to-error ratio in dB, the power of
 the float output over the power of the difference. The channel estimator and
@@ -47,13 +49,11 @@ Point                       Unit   Width, format    Rounding            Saturati
 ==========================  =====  ===============  ==================  ===============  ==================================  ======================
 ADC input to 16 bits        adc    16               exact               none             none                                by construction
 DC-corrected sample         adc    16               exact               yes              not measured alone                  adc_loops
-DC estimate                 adc    16 + 24          truncation          none             -87 dB residual (mean)              adc_loops
+DC estimate                 adc    16 + 30          truncation          none             -85 dB residual (mean)              adc_loops
 IQ-corrected Q              adc    16               nearest             yes              not measured alone                  adc_loops
-IQ estimates g, p           adc    Q2.16            truncation          yes              image rejection of the mean         adc_loops
-                                                                                         estimate 51.8 and 54.0 dB, 43 to
-                                                                                         45 dB instantaneous at
-                                                                                         ``CTL_IQ_SH`` of 6
-AGC log2                    adc    Q6.8             truncation          none             +0.3 dB level bias                  adc_loops
+IQ estimates g, p           adc    Q2.16, 46-bit    truncation          yes              image rejection of the mean         adc_loops
+                                   accumulators                                          estimate, section 3.1
+AGC log2                    adc    Q6.8             truncation          none             within the 0.125 dB dead band       adc_loops
 Half-band coefficients      adc    Q1.15            nearest             none             82.8 dB stopband                    adc_hb
 Half-band output            adc    16               nearest             yes              83.8 dB SNR against float           adc_hb
 CORDIC phase                rsmp   24 bits          truncation          wrap             98.0 dB SFDR                        rsmp_derot
@@ -108,8 +108,7 @@ Cell, CSI                   cell   48               none                none    
 ==========================  =====  ===============  ==================  ===============  ==================================  ======================
 
 The IQ figures are loop figures against the applied imbalance of 0.05 in gain
-and 0.05 rad in phase, not against a float model. adc_loops fails against its
-target of 55 dB for the mean estimate. ``bol_fft`` measured none of its points
+and 0.05 rad in phase, not against a float model. ``bol_fft`` measured none of its points
 alone, and its transform figures cover all of them together. The transform
 figure is the lowest of full-scale, low-level and OFDM-like input. The
 estimator points were measured only together, as the whole estimate against
@@ -163,85 +162,178 @@ multiply in section 2.1.
 3 Budget
 ========
 
-3.1 Terms
----------
+3.1 Stage budget
+----------------
 
-The budget sums the error powers of the measured stages of the signal path,
-on the assumption that the stage errors are independent and add in power. A
-relative error of the channel estimate gives, to first order, the same
-relative error on the equalized cell, and the estimate enters the sum
-directly. The derotator figure of rsmp_derot is not added. The float chain of
-rsmp_chain derotates in floating point, and the CORDIC error therefore already
-lies in the 62.0 dB chain figure. The channel filter coefficients are added,
-because the chain figure is taken against the quantized taps.
+Every stage of the signal path has one row below, with its error against
+floating point at the same point. The figures of ``bol_adc`` and ``bol_rsmp``
+were measured again for this account, each in its unit testbench. The other
+figures are copied from the unit documents and were not run again. A stage
+that the unit tests cannot isolate is measured at the top level in section
+3.3.
 
-The terms are listed below. The error power is ``10^(-SER/10)``, given in
-units of 10^-9 of the signal power.
+====================  ==================================  ==================================  ======================
+Stage                 Error against float                 How it was measured                 Test
+====================  ==================================  ==================================  ======================
+ADC quantization and  62.0 dB over 48 MHz, 70.0 dB        complex noise of 3.8 MHz at the     adc_loops
+clipping              within 3.8 MHz, no sample clipped   AGC target of -12 dBFS, rounded
+                      in 2^20                             and clipped to 12 bits in the test
+                                                          script
+AGC                   word held while tracking (0.00 and  tuner model, level error and gain   adc_loops,
+                      0.12 dB swing), settled +0.10 and   swing after the fast phase; top     t2_mer_noiseless_1k
+                      +0.25 dB from the target            level in section 3.3
+DC removal            mean estimate -85 dB of RMS         signal without content within       adc_loops,
+                      (no content near DC), centre        100 kHz of DC; centre carriers in   t2_mer_noiseless_1k
+                      carriers in section 3.3             the top-level test
+IQ correction         image rejection of the mean         0.05 gain and 0.05 rad imbalance,   adc_loops
+                      estimate 69.0 and 68.8 dB,          against the applied imbalance, on
+                      instantaneous 68.9 and 68.6 dB at   a stimulus without an image of its
+                      ``CTL_IQ_SH`` 6                     own; jitter on a real signal at the
+                                                          top level in section 3.3
+Half-band             83.8 dB SNR                         band-limited noise against the      adc_hb
+                                                          float half-band
+CORDIC derotator      91.8 dB SNR, 98.0 dB SFDR at        tone against a float rotation       rsmp_derot
+                      -3 dBFS
+Channel filter        coefficients 84.5 dB, stopband      quantized against float taps,       rsmp_chain,
+                      65.8 dB above 5.24 MHz              design check                        rsmp_design
+Farrow                62.0 dB SNR for the chain with      whole resampler against a float     rsmp_chain,
+                      its 12-bit output, B-spline         chain on the quantized taps;        rsmp_design
+                      images 67.4 dB                      images of the float kernel
+FFT with block        66.4 dB (1K) to 60.6 dB (32K)       against numpy.fft, lowest of        fft_sqnr_1k to
+floating point        forward                             full-scale, low-level and           fft_sqnr_32k
+                                                          OFDM-like input
+Pilot time filter     included in the whole estimate      the two stages were not measured    chest_* (14 tests)
+                                                          apart
+Wiener interpolation  whole estimate -65.4 to -69.0 dB    against the estimator reference     chest_* (14 tests)
+                      of unit power at 1K                 on the same bins
+Reciprocal            largest relative error 1.35e-5      against a float reciprocal          eq_recip
+                      (-97.4 dB)
+Output rounding       equalized cell -78.6 dB (1K),       against a float receiver on the     eq_cells_64qam_1k,
+                      -74.9 dB (8K) of unit power         same quantized inputs               eq_cells_16qam_8k
+====================  ==================================  ==================================  ======================
+
+3.2 Sum of the unit figures
+---------------------------
+
+The sum adds the error powers of the stages that act as noise on the cells,
+on the assumption that they are independent. The derotator figure is already
+inside the chain figure of rsmp_chain, which derotates in floating point. The
+channel filter coefficients are added, because the chain figure is taken
+against the quantized taps. The error power is ``10^(-SER/10)`` in units of
+10^-9 of the signal power, and the terms are listed below.
 
 ===========================  ===========  ==================  ======================
 Term                         SER (dB)     Error power (1e-9)  Test
 ===========================  ===========  ==================  ======================
+ADC quantization, in band    70.0         100.0               adc_loops
 Half-band output             83.8         4.2                 adc_hb
 Channel filter coefficients  84.5         3.5                 rsmp_chain
 Resampler chain, 12-bit out  62.0         631.0               rsmp_chain
 Transform, forward           by size      by size             fft_sqnr_1k to
                                                               fft_sqnr_32k
-Channel estimate, worst      65.8         263.0               chest_causal_dx6_dy16
+Channel estimate, worst      65.4         288.4               chest_causal_dx6_dy16
 Equalized cell, 1K           78.6         13.8                eq_cells_64qam_1k
 Equalized cell, 8K           74.9         32.4                eq_cells_16qam_8k
 ===========================  ===========  ==================  ======================
 
-The first three terms and the estimate add to 4.2 + 3.5 + 631.0 + 263.0 =
-901.7. The estimate term is the 1K figure at every size, because ``bol_chest``
-was run at 1K only. The equalizer term is the 1K figure at 1K and the 8K
-figure, the worse of the two, at every other size.
-
-3.2 Combined error
-------------------
-
-The combined signal-to-error ratio is ``-10 log10(sum)`` of the error powers.
-At 1K the sum is 901.7 + 229.1 + 13.8 = 1,144.6, and
-``-10 log10(1,144.6e-9)`` is 59.4 dB. Every size is listed below against the
-noiseless MER target.
+The first four terms and the estimate add to 1,027.1. The estimate term is the
+1K figure at every size, because ``bol_chest`` was run at 1K only. The
+equalizer term is the 1K figure at 1K and the 8K figure at every other size.
+Every size is listed below against the noiseless MER target.
 
 =====  =============  ==============  ==============  ==============  =============  ==========
 Size   Transform SER  Transform term  Equalizer term  Sum (1e-9)      Combined SER   MER target
 =====  =============  ==============  ==============  ==============  =============  ==========
-1K     66.4 dB        229.1           13.8            1,144.6         59.4 dB        40 dB
-2K     65.4 dB        288.4           32.4            1,222.5         59.1 dB        40 dB
-4K     63.6 dB        436.5           32.4            1,370.6         58.6 dB        40 dB
-8K     63.4 dB        457.1           32.4            1,391.2         58.6 dB        40 dB
-16K    62.4 dB        575.4           32.4            1,509.5         58.2 dB        40 dB
-32K    60.6 dB        871.0           32.4            1,805.1         57.4 dB        40 dB
+1K     66.4 dB        229.1           13.8            1,270.0         59.0 dB        40 dB
+2K     65.4 dB        288.4           32.4            1,347.9         58.7 dB        40 dB
+4K     63.6 dB        436.5           32.4            1,496.0         58.3 dB        40 dB
+8K     63.4 dB        457.1           32.4            1,516.6         58.2 dB        40 dB
+16K    62.4 dB        575.4           32.4            1,634.9         57.9 dB        40 dB
+32K    60.6 dB        871.0           32.4            1,930.5         57.1 dB        40 dB
 =====  =============  ==============  ==============  ==============  =============  ==========
 
-The combined ratio exceeds the target of at least 40 dB MER on a noiseless,
-echo-free channel by 17.4 dB (32K) to 19.4 dB (1K). The 12-bit
-resampler output and the transform are the largest terms, and the resampler
-term holds at the AGC target of -12 dBFS. At 25 dB SNR the worst sum lowers the
-MER by ``10 log10(1 + 10^(-(57.4 - 25)/10))``, about 0.0025 dB, against the
-0.2 dB allowed between the block and the NumPy float receiver with a 0 dB echo
-inside the guard. The units were not measured with that echo.
+This is a sum of unit measurements. The loops of ``bol_adc`` and the tracking
+loops act on the level, the DC, the image and the frequency, and their errors
+appear only at the top level, which is measured in section 3.3 at 1K only.
 
-This is a sum of unit measurements, not an end-to-end measurement. The
-end-to-end figures are measured by t2_mer_noiseless_1k and t2_mer_echo_1k at
-1K only, and this document does not report them. The noiseless MER also
-contains the interpolation error of the algorithm, which the float receiver
-shares and which is not a fixed-point term.
+3.3 Top-level measurement at 1K
+-------------------------------
 
-3.3 Stages not in the sum
+t2_mer_noiseless_1k runs the whole block on a noiseless, echo-free 1K channel
+with the testbench's DC offset of 0.01 of full scale and IQ imbalance of
+0.1 dB and 0.5 degrees. The MER of the output cells against the transmitted
+cells is listed below after each change to ``bol_adc``. The centre carriers
+are 419 to 433, the data carriers within seven of the centre carrier 426.
+
+=====================================  ==========  ==========  =============  ============
+Chain                                  Data        P2          Data, centre   Data, other
+                                                               carriers       carriers
+=====================================  ==========  ==========  =============  ============
+before the changes                     32.06 dB    27.73 dB    not printed    38.6 dB
+AGC held while tracking                32.77 dB    28.50 dB    15.59 dB       42.94 dB
+and DC loop with gear                  34.36 dB    27.67 dB    17.29 dB       43.51 dB
+and IQ loop with gear                  34.26 dB    27.70 dB    17.22 dB       43.24 dB
+=====================================  ==========  ==========  =============  ============
+
+The float receiver reaches 55.72 dB (data) and 50.51 dB (P2) on the same
+samples. It is given the testbench's DC, IQ and tuner gain exactly and shares
+the interpolation error of the algorithm. The frame-closing symbol is not
+present in this test, so the closing symbols were not measured.
+
+The centre and other carriers of the first row were computed offline from
+the dumped cells, in the same way as the later rows print them. The error of
+the data cells further than 25 carriers from the centre was decomposed
+offline from the dumped cells of the last run, by a least-squares fit per
+symbol on the transmitted cells, with a script that is not part of the
+project. The parts are listed below.
+
+=============================================  ============  ===================================
+Part                                           Level         Origin
+=============================================  ============  ===================================
+whole error                                    -45.9 dB      all stages
+image, per symbol                              -50.8 dB      blind IQ estimate over a few ms
+leakage from the neighbouring carriers         -53 dB        residual carrier offset of about
+                                                             0.0013 carriers
+rest, white between carriers                   -49.1 dB      not attributed
+=============================================  ============  ===================================
+
+The leakage matches the fractional offset of 0.0011 to 0.0013 P1 spacings that
+the DUT's P1 reports against 0 sent, which the carrier loop had not removed.
+The rest lies about 10 dB above the sum of section 3.2 and was not traced to a
+stage, because no probe between the units exists at the top level.
+
+3.4 Stages that the budget points to
+------------------------------------
+
+The AGC set the floor near 40 dB. Its loop moved the tuner gain word by one
+or two words every few 256-sample blocks, and each step is a level step of
+0.72 % inside a symbol, which the time filter of the channel estimate does
+not follow. The float receiver was not affected, because it divides the tuner
+gain out exactly. Run offline on the same ADC samples with a constant gain in
+place of the tuner gain, it reached 39.5 dB (P2) and 40.8 dB (data). ``bol_adc`` now tracks on 65,536-sample blocks with a dead
+band of two words, and the word holds after the fast phase.
+
+The DC loop removes the signal's own line at DC together with the ADC offset,
+and the centre carriers stay near 17 dB. No blind loop in ``bol_adc`` can
+separate the two at a zero carrier offset (bol_adc ADC Front End, section
+2.2).
+This needs a pilot-aided estimate of the residual on the centre carrier after
+the transform, which is not built.
+
+The blind IQ estimate has averaged only a few milliseconds of signal when the
+test measures, and its image follows the statistics of that signal from
+symbol to symbol. The per-symbol image was -52 dB before the IQ loop had a
+gear and -51 dB with it, which is the limit given in bol_adc ADC Front End,
+section 2.3, for that averaging time. The gear lowers it further as it proceeds towards
+its tracking constant, which this 18 ms test does not reach.
+
+3.5 Stages not in the sum
 -------------------------
 
-The following stages of the signal path are not measured as an error power
-and are not in the sum:
+The following stages of the signal path are not in the sum of section 3.2:
 
-* The 16-bit DC and IQ correction of ``bol_adc``, which adc_loops exercises
-  without a ratio against float.
-* The IQ loop itself. Its instantaneous image rejection of 43 to 45 dB
-  (adc_loops) is a loop figure against the applied imbalance, and it lies
-  only 3 to 5 dB above the 40 dB target.
-* The DC estimate residual and the AGC level bias, which are an offset on the
-  centre carrier and a level rather than noise.
+* The DC, IQ and AGC loops of ``bol_adc``, whose errors are measured at the
+  top level in section 3.3.
 * The quantization of the Wiener coefficients to Q1.14.
 * ``bol_chest`` at any size other than 1K, and ``bol_eq`` at 16K and 32K.
 * The tracking loops, whose figures are phase, slope and level errors

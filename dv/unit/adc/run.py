@@ -168,6 +168,23 @@ def test_hb(args):
     return ok
 
 
+def adc_quantization(target, adc_w=12, count=1 << 20):
+    """Rounding and clipping of a band-limited signal at the AGC target."""
+    rng = np.random.default_rng(3)
+    rms = target / 2.0 ** (16 - adc_w)
+    sig = band_noise(rng, count, rms, ADC_FS_MHZ, 3.8)
+    top = 2 ** (adc_w - 1)
+    quant = (np.clip(np.round(sig.real), -top, top - 1)
+             + 1j * np.clip(np.round(sig.imag), -top, top - 1))
+    err = quant - sig
+    band = np.abs(np.fft.fftfreq(count, 1.0 / ADC_FS_MHZ)) < 3.8
+    full = 10 * np.log10(np.mean(np.abs(sig) ** 2) / np.mean(np.abs(err) ** 2))
+    inband = 10 * np.log10(np.sum(np.abs(np.fft.fft(sig)[band]) ** 2)
+                           / np.sum(np.abs(np.fft.fft(err)[band]) ** 2))
+    clipped = int(np.sum((np.abs(sig.real) > top - 0.5) | (np.abs(sig.imag) > top - 0.5)))
+    return full, inband, clipped
+
+
 def test_loops(args):
     count = args.samples
     target = 8192
@@ -175,6 +192,10 @@ def test_loops(args):
     fast_samples = 8000
     ok = True
     rng = np.random.default_rng(7)
+
+    full, inband, clipped = adc_quantization(target)
+    print(f"FIGURE adc quantization 12 bits at the AGC target against float {full:.1f} dB "
+          f"over 48 MHz, {inband:.1f} dB within 3.8 MHz, {clipped} of {1 << 20} samples clipped")
 
     # ideal correction, Q' = g Q - p I with I as the reference
     g_ideal = (1 + imb_gain) / ((1 - imb_gain) * np.cos(imb_phase))
