@@ -105,7 +105,7 @@ requirement that the centre carrier equalizes like its neighbours is
 therefore not met by ``bol_adc`` alone at a carrier offset below a few loop
 bandwidths, and it needs a pilot-aided estimate of the residual on the centre
 carrier after the transform (see the known issues). In t2_mer_noiseless_1k the
-data carriers 419 to 433 reach 17.3 dB MER against 43.5 dB for the other
+data carriers 419 to 433 reach 17.2 dB MER against 43.2 dB for the other
 carriers.
 
 2.3 IQ correction
