@@ -109,7 +109,7 @@ offered       bounded liveness  a word held for three read-clock edges is offere
 
 The synchronizers are modelled as plain flops. Metastability, and so a gray
 pointer sampled in the middle of a change, is not modelled. Overflow
-reporting (``rd_ovf``) and ``rd_arrival`` were not checked.
+reporting (``rd_drops``) and ``rd_arrival`` were not checked.
 
 5 Configuration Banks
 =====================

@@ -20,7 +20,7 @@ module tb_fv_adc_fifo;
   wire               rd_valid;
   wire  [DATA_W-1:0] rd_data;
   wire               rd_arrival;
-  wire               rd_ovf;
+  wire  [       3:0] rd_drops;
 
   bol_adc_fifo #(
       .DATA_W(DATA_W),
@@ -35,7 +35,7 @@ module tb_fv_adc_fifo;
       .rd_valid  (rd_valid),
       .rd_data   (rd_data),
       .rd_arrival(rd_arrival),
-      .rd_ovf    (rd_ovf)
+      .rd_drops  (rd_drops)
   );
 
   // ==========================================================================
@@ -50,7 +50,7 @@ module tb_fv_adc_fifo;
   always @(posedge rd_clk) begin
     rd_en <= ($urandom_range(99) < read_percent);
     if (rd_en && rd_valid) pops++;
-    if (rd_ovf) ovfs++;
+    ovfs += rd_drops;
   end
 
   initial begin
@@ -74,7 +74,7 @@ module tb_fv_adc_fifo;
         rd_rst_n <= 1'b1;
       end
     end
-    $display("pops %0d, overflow pulses %0d", pops, ovfs);
+    $display("pops %0d, drops counted %0d", pops, ovfs);
     if (pops > SAMPLES / 2 && ovfs > 0) $display("TEST PASSED");
     else $error("stimulus too weak");
     $finish;
