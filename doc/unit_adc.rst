@@ -78,7 +78,8 @@ The loop also removes the signal within its noise bandwidth around DC, which
 is ``B = 48 MHz * 2^-s / 2`` (two-sided). With OFDM that error lands on the
 centre carrier, and its power relative to that carrier is about ``B / df`` for
 a carrier spacing ``df`` (elementary rate 64/7 MHz). The residual at the end
-of the gear for the two ends of the ``CTL_DC_SH`` range is listed below. The
+of the gear is listed below for the firmware value of 10 and the largest
+value of 15. It is computed from the loop constant and was not measured. The
 gear takes ``2^(CTL_DC_SH + 14)`` samples, 0.35 s for ``CTL_DC_SH`` of 10 and
 11 s for 15.
 
