@@ -104,6 +104,8 @@ def test_fifo(args):
         out = sim("fifo_" + name, [f"+MODE=fifo", f"+ADC_HALF={adc_half}", f"+CORE_HALF={core_half}",
                                    "+READY_PCT=70"])
         print(f"FIGURE adc fifo ratio {name} passed")
+    sim("fifo_burst", ["+MODE=fifo", "+SLOW_CORE_HALF=12500"])
+    print("FIGURE adc fifo drops closer than the synchronizer latency passed")
     sim("fifo_w10", ["+MODE=fifo", "+READY_PCT=60"], defines=["-DTB_ADC_W=10"])
     sim("fifo_w14", ["+MODE=fifo"], defines=["-DTB_ADC_W=14"], random_init=11)
     if args.verilator:
@@ -166,12 +168,34 @@ def test_hb(args):
     return ok
 
 
+def adc_quantization(target, adc_w=12, count=1 << 20):
+    """Rounding and clipping of a band-limited signal at the AGC target."""
+    rng = np.random.default_rng(3)
+    rms = target / 2.0 ** (16 - adc_w)
+    sig = band_noise(rng, count, rms, ADC_FS_MHZ, 3.8)
+    top = 2 ** (adc_w - 1)
+    quant = (np.clip(np.round(sig.real), -top, top - 1)
+             + 1j * np.clip(np.round(sig.imag), -top, top - 1))
+    err = quant - sig
+    band = np.abs(np.fft.fftfreq(count, 1.0 / ADC_FS_MHZ)) < 3.8
+    full = 10 * np.log10(np.mean(np.abs(sig) ** 2) / np.mean(np.abs(err) ** 2))
+    inband = 10 * np.log10(np.sum(np.abs(np.fft.fft(sig)[band]) ** 2)
+                           / np.sum(np.abs(np.fft.fft(err)[band]) ** 2))
+    clipped = int(np.sum((np.abs(sig.real) > top - 0.5) | (np.abs(sig.imag) > top - 0.5)))
+    return full, inband, clipped
+
+
 def test_loops(args):
     count = args.samples
     target = 8192
     imb_gain, imb_phase, dc_i, dc_q = 0.05, 0.05, 40.0, -25.0
+    fast_samples = 8000
     ok = True
     rng = np.random.default_rng(7)
+
+    full, inband, clipped = adc_quantization(target)
+    print(f"FIGURE adc quantization 12 bits at the AGC target against float {full:.1f} dB "
+          f"over 48 MHz, {inband:.1f} dB within 3.8 MHz, {clipped} of {1 << 20} samples clipped")
 
     # ideal correction, Q' = g Q - p I with I as the reference
     g_ideal = (1 + imb_gain) / ((1 - imb_gain) * np.cos(imb_phase))
@@ -191,16 +215,25 @@ def test_loops(args):
         spec = np.fft.fft(sig)
         spec[np.abs(np.fft.fftfreq(len(sig), 1.0 / ADC_FS_MHZ)) < 0.1] = 0
         sig = np.fft.ifft(spec)
+        # A finite noise record has an image of its own, about 50 dB down over
+        # the samples that the IQ estimate averages. It is cancelled on every
+        # block of 4,096 samples, so that the mean estimate is compared with
+        # the imbalance applied and not with the record's own statistics.
+        freeze_at = count * 3 // 4
+        for first in range(0, len(sig), 4096):
+            part = sig[first:first + 4096]
+            for _ in range(2):
+                part = part - np.mean(part * part) / (2 * np.mean(np.abs(part) ** 2)) * np.conj(part)
+            sig[first:first + 4096] = part
         stim = os.path.join(BUILD, f"loops_{case}.txt")
         write_stim(stim, np.round(sig * 16))
         out_path = os.path.join(BUILD, f"loops_{case}_out.txt")
         gain_path = os.path.join(BUILD, f"loops_{case}_gain.txt")
-        freeze_at = count * 3 // 4
         sim(f"loops_{case}", ["+MODE=tuner", f"+STIM={stim}", f"+OUT={out_path}",
                               f"+GAINLOG={gain_path}", f"+NSAMP={count}",
                               "+DC_EN=1", "+IQ_EN=1", "+DC_SH=6", "+IQ_SH=6",
-                              f"+AGC_TGT={target}", "+AGC_FAST=1", "+AGC_SLOW=6",
-                              "+FAST_SAMPLES=8000", f"+FREEZE_AT={freeze_at}",
+                              f"+AGC_TGT={target}", "+AGC_FAST=1", "+AGC_SLOW=1",
+                              f"+FAST_SAMPLES={fast_samples}", f"+FREEZE_AT={freeze_at}",
                               f"+IMB_GAIN={imb_gain}", f"+IMB_PHASE={imb_phase}",
                               f"+DC_I={dc_i}", f"+DC_Q={dc_q}", "+READY_PCT=90"])
         out = read_out(out_path)
