@@ -28,10 +28,18 @@ module bol_p1_peak (
   localparam [16:0] CORDIC_GAIN = 17'd53961;
   // groups before the trigger and samples after it
   localparam [8:0] PRE_GROUPS = 9'd256;
+  localparam AREA_W = 24;
+  // area limit of the last PRE_GROUPS groups, 5/16 of the threshold a group
+  localparam [6:0] AREA_GAIN = 7'd80;
   localparam [11:0] POST_SAMPLES = 12'd3072;
   // metric index of the region centre, counted from the start of part C
   localparam [31:0] CENTRE_OFFSET = 32'd2338;
   localparam [31:0] WINDOW_SPAN = 32'd4092;
+  localparam PHASOR_W = 44;
+  // phasor sum bits dropped ahead of the angle CORDIC
+  localparam PHASOR_SHIFT = 17;
+  // scan cycle that starts the angle, after the last phasor has been summed
+  localparam [HIST_AW:0] SUM_START_ISSUE = 3;
 
   localparam [1:0] ST_SEARCH = 2'd0;
   localparam [1:0] ST_COLLECT = 2'd1;
@@ -138,6 +146,8 @@ module bol_p1_peak (
   end
 
   wire met_above = cur_metric >= cfg_thr;
+  wire [15:0] half_thr = {1'b0, cfg_thr[15:1]};
+  wire met_part = cur_metric >= half_thr;
   wire [15:0] cur_hist = cur_metric;
 
   // --------------------------------------------------------------------------
@@ -152,7 +162,6 @@ module bol_p1_peak (
   reg [8:0] pre_count;
   reg [11:0] post_count;
   reg [15:0] peak_metric;
-  reg [15:0] peak_ang;
   reg [HIST_W-1:0] scan_limit;
   reg [HIST_AW:0] scan_issue;
   reg scan_data_valid;
@@ -165,7 +174,11 @@ module bol_p1_peak (
                                       : ((cur_hist > grp_max) ? cur_hist : grp_max);
   wire hist_we = hist_write_en && grp_phase == 2'd3;
   wire scan_run = det_state == ST_SCAN && !scan_issue[HIST_AW];
-  wire [HIST_AW-1:0] hist_addr = scan_run ? hist_widx + scan_issue[HIST_AW-1:0] : hist_widx;
+  // the group leaving the area window is read the cycle before the last write
+  wire area_rd = hist_write_en && grp_phase == 2'd2;
+  wire [HIST_AW-1:0] area_addr = hist_widx - PRE_GROUPS;
+  wire [HIST_AW-1:0] hist_addr = scan_run ? hist_widx + scan_issue[HIST_AW-1:0]
+                                          : (area_rd ? area_addr : hist_widx);
   wire [HIST_W-1:0] hist_rdata;
   wire [HIST_W-1:0] peak_hist = peak_metric;
   // the low product bits are the dropped U0.8 fraction
@@ -178,12 +191,119 @@ module bol_p1_peak (
       .WIDTH(HIST_W)
   ) u_hist (
       .clk  (clk),
-      .ce   (hist_we || scan_run),
+      .ce   (hist_we || scan_run || area_rd),
       .we   (hist_we),
       .addr (hist_addr),
       .wdata(grp_value),
       .rdata(hist_rdata)
   );
+
+  // --------------------------------------------------------------------------
+  // Metric area over both parts of a split peak
+  // --------------------------------------------------------------------------
+  // An echo can split the peak into two parts that each stay below the
+  // threshold. The sum of the last PRE_GROUPS group maxima also triggers a
+  // detection when it reaches AREA_GAIN times the threshold.
+  reg               area_leave_valid;
+  reg  [HIST_W-1:0] area_leave;
+  reg  [AREA_W-1:0] area_sum;
+  wire [      22:0] area_limit = cfg_thr * AREA_GAIN;
+  wire              area_above = area_sum >= {1'b0, area_limit};
+  wire [AREA_W-1:0] area_out = (pre_count == PRE_GROUPS) ? {8'd0, area_leave} : {AREA_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      area_leave_valid <= 1'b0;
+      area_leave       <= {HIST_W{1'b0}};
+      area_sum         <= {AREA_W{1'b0}};
+    end else if (peak_clear) begin
+      area_leave_valid <= 1'b0;
+      area_sum         <= {AREA_W{1'b0}};
+    end else begin
+      area_leave_valid <= area_rd;
+      if (area_leave_valid) area_leave <= hist_rdata;
+      if (det_state == ST_REPORT) begin
+        area_sum <= {AREA_W{1'b0}};
+      end else if (hist_we) begin
+        area_sum <= area_sum + {8'd0, grp_value} - area_out;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Phasor sum over both parts of a split peak
+  // --------------------------------------------------------------------------
+  // Every collected sample at or above half the threshold adds its metric
+  // times the unit phasor of its angle. The angle of the sum is the fractional
+  // offset, so both parts of a peak split by an echo contribute.
+  wire trigger = cur_valid && (met_above || area_above) && cur_full && pre_count == PRE_GROUPS;
+  wire               phasor_take = cur_valid && met_part
+                                   && ((det_state == ST_SEARCH && trigger) || det_state == ST_COLLECT);
+  // the phasor table takes the angle rounded to 10 bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [15:0] phasor_ang = cur_ang;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [9:0] phasor_phase = phasor_ang[15:6] + {9'd0, phasor_ang[5]};
+  wire signed [15:0] phasor_cos;
+  wire signed [15:0] phasor_sin;
+  wire signed [16:0] phasor_weight = {1'b0, cur_metric};
+  reg phasor_valid;
+  reg signed [32:0] phasor_re;
+  reg signed [32:0] phasor_im;
+  reg signed [PHASOR_W-1:0] sum_re;
+  reg signed [PHASOR_W-1:0] sum_im;
+  reg [15:0] sum_ang;
+  wire sum_start = det_state == ST_SCAN && scan_issue == SUM_START_ISSUE;
+  wire signed [26:0] sum_re_top = sum_re[PHASOR_W-1:PHASOR_SHIFT];
+  wire signed [26:0] sum_im_top = sum_im[PHASOR_W-1:PHASOR_SHIFT];
+  wire sum_done;
+  wire [15:0] sum_vec_ang;
+  // the magnitude of the sum is not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [28:0] sum_mag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bol_p1_sincos u_phasor (
+      .phase  (phasor_phase),
+      .cos_out(phasor_cos),
+      .sin_out(phasor_sin)
+  );
+
+  bol_p1_cordic u_sum_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .vec_start(sum_start),
+      .vec_re   (sum_re_top),
+      .vec_im   (sum_im_top),
+      .vec_done (sum_done),
+      .vec_mag  (sum_mag),
+      .vec_ang  (sum_vec_ang)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phasor_valid <= 1'b0;
+      phasor_re    <= 33'sd0;
+      phasor_im    <= 33'sd0;
+      sum_re       <= {PHASOR_W{1'b0}};
+      sum_im       <= {PHASOR_W{1'b0}};
+      sum_ang      <= 16'd0;
+    end else begin
+      phasor_valid <= phasor_take && !peak_clear;
+      if (phasor_take) begin
+        phasor_re <= phasor_weight * phasor_cos;
+        phasor_im <= phasor_weight * phasor_sin;
+      end
+      if (phasor_valid) begin
+        sum_re <= sum_re + {{(PHASOR_W - 33) {phasor_re[32]}}, phasor_re};
+        sum_im <= sum_im + {{(PHASOR_W - 33) {phasor_im[32]}}, phasor_im};
+      end else if (det_state == ST_SEARCH || peak_clear) begin
+        sum_re <= {PHASOR_W{1'b0}};
+        sum_im <= {PHASOR_W{1'b0}};
+      end
+      if (sum_done) sum_ang <= sum_vec_ang;
+    end
+  end
 
   // region centre, in metric index, and the start of part C
   wire        [     31:0] window_base = last_group_sidx - WINDOW_SPAN;
@@ -192,9 +312,9 @@ module bol_p1_peak (
 
   // angle in 2 pi = 2^16 to Q1.15 P1 spacings, half an LSB dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        [     15:0] peak_ang_w = peak_ang;
+  wire        [     15:0] sum_ang_w = sum_ang;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [     15:0] frac_q15 = {peak_ang_w[15], peak_ang_w[15:1]};
+  wire signed [     15:0] frac_q15 = {sum_ang_w[15], sum_ang_w[15:1]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,7 +327,6 @@ module bol_p1_peak (
       pre_count       <= 9'd0;
       post_count      <= 12'd0;
       peak_metric     <= 16'd0;
-      peak_ang        <= 16'd0;
       scan_limit      <= {HIST_W{1'b0}};
       scan_issue      <= {(HIST_AW + 1) {1'b0}};
       scan_data_valid <= 1'b0;
@@ -242,21 +361,17 @@ module bol_p1_peak (
 
       case (det_state)
         ST_SEARCH: begin
-          if (cur_valid && met_above && cur_full && pre_count == PRE_GROUPS) begin
-            det_state  <= ST_COLLECT;
-            post_count <= 12'd1;
+          if (trigger) begin
+            det_state   <= ST_COLLECT;
+            post_count  <= 12'd1;
             peak_metric <= cur_metric;
-            peak_ang    <= cur_ang;
           end
         end
 
         ST_COLLECT: begin
           if (cur_valid) begin
             if (post_count != POST_SAMPLES) post_count <= post_count + 12'd1;
-            if (cur_metric > peak_metric) begin
-              peak_metric <= cur_metric;
-              peak_ang    <= cur_ang;
-            end
+            if (cur_metric > peak_metric) peak_metric <= cur_metric;
             if (post_count == POST_SAMPLES && grp_phase == 2'd3) begin
               det_state    <= ST_SCAN;
               scan_issue   <= {(HIST_AW + 1) {1'b0}};
