@@ -116,65 +116,123 @@ def moving_sum(x, length):
 
 
 def p1_correlate(r):
-    """Product of the C and B correlator outputs, aligned on the end of part B."""
-    n = np.arange(len(r))
-    osc = np.exp(2j * np.pi * n / 1024.0)
-    y_c = np.zeros(len(r), dtype=complex)
-    y_b = np.zeros(len(r), dtype=complex)
-    y_c[542:] = r[542:] * np.conj(r[:-542]) * osc[:-542]
-    y_b[482:] = np.conj(r[482:]) * r[:-482] * osc[482:]
-    m_c = moving_sum(y_c, 1024)
-    m_b = moving_sum(y_b, 1024)
-    z = np.zeros(len(r), dtype=complex)
-    z[1024:] = m_c[:-1024] * np.conj(m_b[1024:])
-    power = moving_sum(np.abs(r) ** 2, 1024)
-    norm = np.zeros(len(r))
-    norm[1024:] = power[:-1024] * power[1024:]
-    return z, norm
+    """Combined C-A-B product P and normalized metric mu = 16 |P| / E^2,
+    indexed by the newest sample of the A-B sum."""
+    total = len(r)
+    shifted = r * np.exp(-2j * np.pi * np.arange(total) / 1024.0)
+    c_ca = np.zeros(total, dtype=complex)
+    c_ab = np.zeros(total, dtype=complex)
+    c_ca[542:] = shifted[:-542] * np.conj(r[542:])
+    c_ab[482:] = shifted[482:] * np.conj(r[:-482])
+    s_ca = np.zeros(total, dtype=complex)
+    s_ca[1024:] = moving_sum(c_ca, 1024)[:-1024]
+    s_ab = moving_sum(c_ab, 1024)
+    energy = moving_sum(np.abs(r) ** 2, 2048)
+    product = np.conj(s_ca) * s_ab
+    metric = 16.0 * np.abs(product) / np.maximum(energy, 1e-30) ** 2
+    return product, metric
 
 
-def p1_detect(r, threshold=0.15, fraction=0.5):
-    """P1 start positions (first sample of part C) and fractional offsets."""
-    z, norm = p1_correlate(r)
-    metric = np.abs(z) / np.maximum(norm, 1e-30)
+P1_PRE = 1024            # metric history kept ahead of the trigger
+P1_POST = 3072           # samples collected after the trigger
+P1_CENTRE = 2331         # region centre less the start of part C, noiseless P1
+P1_AREA = 5.0 / 16.0     # area trigger, mean metric over P1_PRE against the threshold
+
+
+def p1_detect(r, threshold=0.6, fraction=0.5):
+    """P1 start positions (first sample of part C) and fractional offsets.
+
+    A detection starts where mu reaches the threshold, or where the mean of mu
+    over the last 1,024 samples reaches 5/16 of it, which catches a peak split
+    by an echo into two parts below the threshold. The start is the centre of
+    the region from the first to the last sample, 1,024 before to 3,072 after
+    the trigger, at or above fraction times the maximum. The fraction is the
+    angle of the sum of mu-weighted unit phasors of P over the collected
+    samples at or above half the threshold, so both parts of a split peak
+    contribute."""
+    product, metric = p1_correlate(r)
+    area = moving_sum(metric, P1_PRE) / P1_PRE
     found = []
-    n = 0
-    while n < len(r):
-        if metric[n] > threshold:
-            begin = max(n - 1500, 0)
-            end = min(n + 3000, len(r))
-            peak = n + int(np.argmax(metric[n:end]))
-            above = np.nonzero(metric[begin:end] > fraction * metric[peak])[0] + begin
-            centre = 0.5 * (above[0] + above[-1])
-            start = int(round(centre - 2345))
-            frac = np.angle(z[peak]) / (2 * np.pi)
-            found.append({"start": start, "frac": float(frac), "metric": float(metric[peak])})
-            n = end + 1000
-        else:
+    n = P1_PRE
+    while n < len(r) - P1_POST:
+        if metric[n] < threshold and area[n] < P1_AREA * threshold:
             n += 1
+            continue
+        collect = slice(n, n + P1_POST + 1)
+        peak = float(np.max(metric[collect]))
+        history = metric[n - P1_PRE:n + P1_POST]
+        above = np.nonzero(history >= fraction * peak)[0] + n - P1_PRE
+        centre = 0.5 * (above[0] + above[-1])
+        part = np.nonzero(metric[collect] >= threshold / 2)[0] + n
+        phasors = product[part] / np.maximum(np.abs(product[part]), 1e-30) * metric[part]
+        frac = np.angle(np.sum(phasors)) / (2 * np.pi)
+        found.append({"start": int(round(centre - P1_CENTRE)), "frac": float(frac),
+                      "metric": peak})
+        n += P1_POST + P1_PRE
     return found
 
 
-def p1_decode(r, start, frac):
-    """Integer offset, S1 and S2 from the transform of part A."""
-    part_a = r[start + 542:start + 1566].copy()
-    part_a *= np.exp(-2j * np.pi * frac * np.arange(1024) / 1024.0)
+def p1_decode(r, start, frac, limit=4.0, margin=0.1, with_ok=False):
+    """Integer offset, S1 and S2 from the transform of part A.
+
+    The integer offset is the first largest sum of limited carrier powers.
+    S1 and S2 come from correlating the descrambled differential products of
+    consecutive map carriers, and the second-order products that skip one
+    carrier, with every pattern. Each order is summed per carrier gap before
+    squaring, so the constant phase of one gap survives an echo, and the
+    second order keeps the pattern visible through carriers nulled by it."""
+    part_a = r[start + 542:start + 1566] * np.exp(-2j * np.pi * frac * np.arange(1024) / 1024.0)
     spectrum = np.fft.fft(part_a)
     power = np.abs(spectrum) ** 2
-    power = np.minimum(power, 4.0 * np.mean(power))
+    bound = limit * np.mean(power)
     carriers = tables.p1_carrier_map()
     bins = carriers - tables.P1_CENTRE
-    scores = [np.sum(power[(bins + shift) % 1024]) for shift in range(-64, 65)]
+    scores = [np.sum(np.minimum(power[(bins + shift) % 1024], bound)) for shift in range(-64, 65)]
     shift = int(np.argmax(scores)) - 64
     cells = spectrum[(bins + shift) % 1024]
-    diff = cells[1:] * np.conj(cells[:-1])
-    soft = np.concatenate(([0.0], np.real(diff) / np.maximum(np.abs(diff), 1e-30)))
-    soft = soft * (1 - 2 * tables.p1_scramble())
-    s1p = 1 - 2 * tables.s1_patterns()
-    s2p = 1 - 2 * tables.s2_patterns()
-    s1_score = s1p @ soft[:64] + s1p @ soft[320:]
-    s2_score = s2p @ soft[64:320]
-    return shift, int(np.argmax(s1_score)), int(np.argmax(s2_score))
+
+    def clip(values):
+        return np.clip(values.real, -bound, bound) + 1j * np.clip(values.imag, -bound, bound)
+
+    scramble = 1 - 2 * tables.p1_scramble()
+    first = np.zeros(len(cells), dtype=complex)
+    first[1:] = clip(cells[1:] * np.conj(cells[:-1])) * scramble[1:]
+    second = np.zeros(len(cells), dtype=complex)
+    second[2:] = clip(cells[2:] * np.conj(cells[:-2])) * scramble[2:] * scramble[1:-1]
+    # gap classes 1 to 5 and 6 or more, second order 2 to 7 and 8 or more
+    gap1 = np.zeros(len(cells), dtype=int)
+    gap1[1:] = np.minimum(np.diff(carriers), 6) - 1
+    gap2 = np.zeros(len(cells), dtype=int)
+    gap2[2:] = np.minimum(carriers[2:] - carriers[:-2], 8) - 2
+
+    def pattern_metric(stretches):
+        sums1 = np.zeros(6, dtype=complex)
+        sums2 = np.zeros(7, dtype=complex)
+        for items, signs in stretches:
+            # the first item of a stretch is the phase reference only
+            np.add.at(sums1, gap1[items[1:]], first[items[1:]] * signs[1:])
+            np.add.at(sums2, gap2[items[2:]], second[items[2:]] * signs[2:] * signs[1:-1])
+        return float(np.sum(np.abs(sums1) ** 2) + np.sum(np.abs(sums2) ** 2))
+
+    s1_metric = []
+    for pattern in tables.s1_patterns():
+        signs = 1 - 2 * pattern
+        s1_metric.append(pattern_metric([(np.arange(0, 64), signs),
+                                         (np.arange(319, 384), np.concatenate(([1], signs)))]))
+    s2_metric = []
+    for pattern in tables.s2_patterns():
+        signs = 1 - 2 * pattern
+        s2_metric.append(pattern_metric([(np.arange(63, 320), np.concatenate(([1], signs)))]))
+
+    def clear(values):
+        ordered = np.sort(values)
+        return ordered[-1] - ordered[-2] >= margin * ordered[-1] and ordered[-1] > ordered[-2]
+
+    s1 = int(np.argmax(s1_metric))
+    s2 = int(np.argmax(s2_metric))
+    if with_ok:
+        return shift, s1, s2, bool(clear(s1_metric) and clear(s2_metric))
+    return shift, s1, s2
 
 
 # ---------------------------------------------------------------------------
