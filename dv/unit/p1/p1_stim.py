@@ -84,18 +84,23 @@ def build(frames, seed, echo_delay=0, echo_gain_db=None, cw=None, snr_db=0.0,
     signal = np.concatenate(pieces)
     total = len(signal)
 
-    # echo, 0 dB by default, with a random phase
+    bounds = [0] + [entry["end"] for entry in info]
+    bounds[-1] = total
+
+    # echo, 0 dB by default, with a new random phase in every frame
     if echo_gain_db is not None:
-        gain = 10 ** (echo_gain_db / 20) * np.exp(2j * np.pi * rng.random())
+        gain = np.empty(total, dtype=complex)
+        for frame, entry in enumerate(info):
+            entry["echo_phase"] = float(rng.random())
+            gain[bounds[frame]:bounds[frame + 1]] = np.exp(2j * np.pi * entry["echo_phase"])
+        gain *= 10 ** (echo_gain_db / 20)
         delayed = np.concatenate((np.zeros(echo_delay, dtype=complex), signal[:total - echo_delay]))
-        signal = (signal + gain * delayed) / np.sqrt(1 + abs(gain) ** 2)
+        signal = (signal + gain * delayed) / np.sqrt(1 + 10 ** (echo_gain_db / 10))
 
     # frequency offset, held through each frame, phase continuous
     index = np.arange(total)
     phase = np.zeros(total)
     accum = 0.0
-    bounds = [0] + [entry["end"] for entry in info]
-    bounds[-1] = total
     for frame, entry in enumerate(info):
         first, last = bounds[frame], bounds[frame + 1]
         step = 2 * np.pi * entry["offset"] / FFT_N

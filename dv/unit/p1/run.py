@@ -23,8 +23,17 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(HERE)))
 sys.path.insert(0, HERE)
 import p1_stim  # noqa: E402
 
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+import bol_rx  # noqa: E402
+
 TIMING_TOL = 128
 FRAC_TOL = 0.1
+
+# register settings of tb_p1, in their real values
+CTL_P1THR = 1638 / 32768.0
+CTL_P1FRAC = 128 / 256.0
+CTL_P1LIM = 64 / 16.0
+CTL_P1Q = 3277 / 32768.0
 
 
 def cw_carriers():
@@ -65,41 +74,21 @@ def make_stimulus(args, build_dir):
     return info, samples
 
 
-def float_reference(samples, info, echo):
-    """Floating-point C-A-B detector on the same 12-bit stream, with the
-    centre rule at one half and the fraction from the angle at the peak."""
-    x = samples[:, 0] + 1j * samples[:, 1]
-    total = len(x)
-    shift = x * np.exp(-2j * np.pi * np.arange(total) / 1024)
-    c_ca = np.zeros(total, dtype=complex)
-    c_ab = np.zeros(total, dtype=complex)
-    c_ca[542:] = shift[:-542] * np.conj(x[542:])
-    c_ab[482:] = shift[482:] * np.conj(x[:-482])
-
-    def window(values, length):
-        out = np.zeros_like(values)
-        run = np.cumsum(values)
-        out[length:] = run[length:] - run[:-length]
-        return out
-
-    s_ca = np.zeros(total, dtype=complex)
-    s_ca[1024:] = window(c_ca, 1024)[:-1024]
-    s_ab = window(c_ab, 1024)
-    energy = window(np.abs(x) ** 2, 2048)
-    product = np.conj(s_ca) * s_ab
-    metric = 16 * np.abs(product) / np.maximum(energy, 1.0) ** 2
-    timing = []
-    offset = []
-    for entry in info:
-        first = entry["start"] - 1024
-        seg = metric[first:entry["start"] + echo + 4096]
-        peak = int(np.argmax(seg))
-        region = np.nonzero(seg >= 0.5 * seg[peak])[0]
-        centre = first + (region[0] + region[-1]) / 2.0
-        timing.append(centre - 2338 - entry["start"])
-        measured = np.angle(product[first + peak]) / (2 * np.pi)
-        offset.append((measured - entry["offset"] + 0.5) % 1.0 - 0.5)
-    return np.array(timing), np.array(offset)
+def model_results(samples):
+    """The float receiver's P1 detector and decoder on the same 12-bit stream,
+    with the register settings of the testbench, as P1DET and P1DEC lines."""
+    r = samples[:, 0] + 1j * samples[:, 1]
+    detections = []
+    decodes = []
+    for det in bol_rx.p1_detect(r, threshold=CTL_P1THR, fraction=CTL_P1FRAC):
+        detections.append(det["start"])
+        if det["start"] + 1566 > len(r):
+            continue
+        integer, s1, s2, ok = bol_rx.p1_decode(r, det["start"], det["frac"], limit=CTL_P1LIM,
+                                               margin=CTL_P1Q, with_ok=True)
+        frac = int(np.floor(det["frac"] * 32768.0))
+        decodes.append([int(ok), s1, s2, int(s1 == 2), integer, frac, det["start"]])
+    return detections, decodes
 
 
 def run_sim(args, build_dir):
@@ -121,11 +110,15 @@ def run_sim(args, build_dir):
     return result
 
 
-def score(info, output, args):
+def parse(output):
     detections = [int(m.group(1)) for m in re.finditer(r"^P1DET (\d+)", output, re.M)]
     decodes = []
     for m in re.finditer(r"^P1DEC (\S+) (\S+) (\S+) (\S+) (\S+) (\S+) (\S+)", output, re.M):
         decodes.append([int(v) for v in m.groups()])
+    return detections, decodes
+
+
+def score(info, detections, decodes, args):
     excluded = set(args.skip)
     found = 0
     timing_err = []
@@ -171,9 +164,78 @@ def score(info, output, args):
     return found, len(info) - len(excluded), timing_err, frac_err, failures, silent_bad
 
 
+def tie_check(info, output, args, errors):
+    """With a zero bin limit every integer candidate sums to zero, and the
+    first candidate (-64) must win the tie. No decode may be ok."""
+    _, decodes = parse(output)
+    good = 0
+    for frame, entry in enumerate(info):
+        dec = [d for d in decodes
+               if entry["start"] - TIMING_TOL <= d[6] <= entry["start"] + TIMING_TOL]
+        if not dec:
+            print(f"frame {frame}: no decode")
+        elif dec[0][4] != -64 or dec[0][0] != 0:
+            print(f"frame {frame}: int {dec[0][4]} ok {dec[0][0]} against int -64 ok 0")
+        else:
+            good += 1
+    print(f"FIGURE p1 {args.name} ties resolved to -64 in {good} of {len(info)} frames "
+          f"(target {len(info)})")
+    for line in errors[:20]:
+        print(line)
+    if good == len(info) and not errors:
+        print("TEST PASSED")
+        return
+    print("TEST FAILED")
+    sys.exit(1)
+
+
+def sweep(args):
+    """Runs the test on every seed of the sweep and applies the target to the
+    frames of all seeds together."""
+    found_all = 0
+    model_all = 0
+    total_all = 0
+    problems = []
+    for seed in args.seeds:
+        args.seed = seed
+        build_dir = os.path.join(ROOT, "build", "p1", args.name, f"seed{seed}")
+        os.makedirs(build_dir, exist_ok=True)
+        info, samples = make_stimulus(args, build_dir)
+        result = run_sim(args, build_dir)
+        output = result.stdout + result.stderr
+        if result.returncode != 0 or "TB DONE" not in output:
+            print(output[-2000:])
+            problems.append(f"seed {seed}: simulation failed, exit {result.returncode}")
+            continue
+        problems += [f"seed {seed}: {line}" for line in output.splitlines()
+                     if "ERROR" in line or "Assertion" in line]
+        found, total, _, _, failures, _ = score(info, *parse(output), args)
+        model_found, _, _, _, _, _ = score(info, *model_results(samples), args)
+        for frame, reason in failures:
+            print(f"seed {seed} frame {frame}: {reason}")
+        print(f"FIGURE p1 {args.name} seed {seed} found {found} of {total}, "
+              f"float model {model_found} of {total}")
+        found_all += found
+        model_all += model_found
+        total_all += total
+    required = int(np.ceil(args.target * total_all))
+    print(f"FIGURE p1 {args.name} found {found_all} of {total_all} over seeds "
+          f"{' '.join(str(v) for v in args.seeds)}, 0 dB echo at {args.echo} samples, AWGN 0 dB "
+          f"(target {required} of {total_all})")
+    print(f"FIGURE p1 {args.name} float model found {model_all} of {total_all} "
+          f"(RTL {found_all} of {total_all})")
+    for line in problems[:20]:
+        print(f"ERROR {line}")
+    if found_all >= required and not problems:
+        print("TEST PASSED")
+        return
+    print("TEST FAILED")
+    sys.exit(1)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--test", choices=("awgn", "cw", "sfn", "ctl", "noise"), required=True)
+    parser.add_argument("--test", choices=("awgn", "cw", "sfn", "ctl", "noise", "tie"), required=True)
     parser.add_argument("--name", required=True)
     parser.add_argument("--frames", type=int, default=50)
     parser.add_argument("--seed", type=int, default=1)
@@ -188,7 +250,12 @@ def main():
     parser.add_argument("--verilator", action="store_true")
     parser.add_argument("--random-init", action="store_true")
     parser.add_argument("--plus", nargs="*", default=[], help="plusargs for the testbench")
+    parser.add_argument("--seeds", type=int, nargs="*", default=[],
+                        help="a sweep, --frames frames on each seed, target on the total")
     args = parser.parse_args()
+    if args.seeds:
+        sweep(args)
+        return
 
     build_dir = os.path.join(ROOT, "build", "p1", args.name)
     os.makedirs(build_dir, exist_ok=True)
@@ -200,6 +267,9 @@ def main():
         print(f"ERROR simulation failed, exit {result.returncode}")
         sys.exit(1)
     errors = [line for line in output.splitlines() if "ERROR" in line or "Assertion" in line]
+    if args.test == "tie":
+        tie_check(info, output, args, errors)
+        return
     if args.test == "noise":
         detections = len(re.findall(r"^P1DET ", output, re.M))
         accepted = len(re.findall(r"^P1DEC 1 ", output, re.M))
@@ -212,7 +282,8 @@ def main():
             return
         print("TEST FAILED")
         sys.exit(1)
-    found, total, timing_err, frac_err, failures, silent_bad = score(info, output, args)
+    detections, decodes = parse(output)
+    found, total, timing_err, frac_err, failures, silent_bad = score(info, detections, decodes, args)
     for frame, reason in failures:
         print(f"frame {frame}: {reason}")
     required = int(np.ceil(args.target * total))
@@ -233,10 +304,17 @@ def main():
         print(f"FIGURE p1 {args.name} decode time from the last bin, max {max(latency)} cycles "
               f"(no target)")
     if args.test != "ctl":
-        ref_timing, ref_offset = float_reference(samples, info, args.echo)
-        print(f"FIGURE p1 {args.name} float reference timing error rms "
-              f"{np.sqrt(np.mean(np.square(ref_timing))):.1f} samples, total offset error rms "
-              f"{np.sqrt(np.mean(np.square(ref_offset))):.4f} P1 spacings (no target)")
+        # the float model, scored by the same rules beside the RTL
+        model_found, _, model_timing, model_frac, model_failures, _ = score(
+            info, *model_results(samples), args)
+        print(f"FIGURE p1 {args.name} float model found {model_found} of {total} "
+              f"(RTL {found} of {total})")
+        if model_timing:
+            print(f"FIGURE p1 {args.name} float model timing error rms "
+                  f"{np.sqrt(np.mean(np.square(model_timing))):.1f} samples, total offset error rms "
+                  f"{np.sqrt(np.mean(np.square(model_frac))):.4f} P1 spacings (no target)")
+        for frame, reason in model_failures:
+            print(f"model frame {frame}: {reason}")
     if errors:
         for line in errors[:20]:
             print(line)

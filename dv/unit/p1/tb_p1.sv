@@ -32,6 +32,7 @@ module tb_p1;
   int           unload_delay_max;
   int           cycle_limit;
   int           seed;
+  int           p1_lim;
 
   logic  [11:0] stim_i           [0:MAX_SAMPLES-1];
   logic  [11:0] stim_q           [0:MAX_SAMPLES-1];
@@ -429,6 +430,7 @@ module tb_p1;
     ctl_vec[CTL_P1THR_LSB+:16] = 16'd1638;
     ctl_vec[CTL_P1FRAC_LSB+:8] = 8'd128;
     ctl_vec[CTL_P1LIM_LSB+:8]  = 8'd64;
+    if ($value$plusargs("p1lim=%d", p1_lim)) ctl_vec[CTL_P1LIM_LSB+:8] = p1_lim[7:0];
     ctl_vec[CTL_P1Q_LSB+:16]   = 16'd3277;
     ctl_vec[CTL_CPS_LSB+:16]   = 16'd33 << 8;
 
