@@ -39,7 +39,7 @@ module bol_p1_peak (
   // phasor sum bits dropped ahead of the angle CORDIC
   localparam PHASOR_SHIFT = 17;
   // scan cycle that starts the angle, after the last phasor has been summed
-  localparam [HIST_AW:0] SUM_START_ISSUE = 3;
+  localparam [HIST_AW:0] SUM_START_ISSUE = 4;
 
   localparam [1:0] ST_SEARCH = 2'd0;
   localparam [1:0] ST_COLLECT = 2'd1;
@@ -174,7 +174,7 @@ module bol_p1_peak (
                                       : ((cur_hist > grp_max) ? cur_hist : grp_max);
   wire hist_we = hist_write_en && grp_phase == 2'd3;
   wire scan_run = det_state == ST_SCAN && !scan_issue[HIST_AW];
-  // the group leaving the area window is read the cycle before the last write
+  // the group leaving the area sum is read at the third sample of a group
   wire area_rd = hist_write_en && grp_phase == 2'd2;
   wire [HIST_AW-1:0] area_addr = hist_widx - PRE_GROUPS;
   wire [HIST_AW-1:0] hist_addr = scan_run ? hist_widx + scan_issue[HIST_AW-1:0]
@@ -246,7 +246,10 @@ module bol_p1_peak (
   wire [9:0] phasor_phase = phasor_ang[15:6] + {9'd0, phasor_ang[5]};
   wire signed [15:0] phasor_cos;
   wire signed [15:0] phasor_sin;
-  wire signed [16:0] phasor_weight = {1'b0, cur_metric};
+  reg unit_valid;
+  reg signed [16:0] unit_weight;
+  reg signed [15:0] unit_cos;
+  reg signed [15:0] unit_sin;
   reg phasor_valid;
   reg signed [32:0] phasor_re;
   reg signed [32:0] phasor_im;
@@ -282,6 +285,10 @@ module bol_p1_peak (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      unit_valid   <= 1'b0;
+      unit_weight  <= 17'sd0;
+      unit_cos     <= 16'sd0;
+      unit_sin     <= 16'sd0;
       phasor_valid <= 1'b0;
       phasor_re    <= 33'sd0;
       phasor_im    <= 33'sd0;
@@ -289,10 +296,17 @@ module bol_p1_peak (
       sum_im       <= {PHASOR_W{1'b0}};
       sum_ang      <= 16'd0;
     end else begin
-      phasor_valid <= phasor_take && !peak_clear;
+      // table read and weight, then the products
+      unit_valid   <= phasor_take && !peak_clear;
+      phasor_valid <= unit_valid && !peak_clear;
       if (phasor_take) begin
-        phasor_re <= phasor_weight * phasor_cos;
-        phasor_im <= phasor_weight * phasor_sin;
+        unit_weight <= {1'b0, cur_metric};
+        unit_cos    <= phasor_cos;
+        unit_sin    <= phasor_sin;
+      end
+      if (unit_valid) begin
+        phasor_re <= unit_weight * unit_cos;
+        phasor_im <= unit_weight * unit_sin;
       end
       if (phasor_valid) begin
         sum_re <= sum_re + {{(PHASOR_W - 33) {phasor_re[32]}}, phasor_re};
