@@ -361,15 +361,25 @@ cell is lost before the ring overruns.
 1. ``ctl_restart`` returns the derotator, Farrow and loop integrators to their
    programmed nominal values and increments ``ctl_gen``. AGC acquires with the
    fast loop constant, DC and IQ loops converge.
-2. ``bol_p1`` runs on the elementary-rate stream. A detection gives the coarse
-   timing from the peak and the fractional offset from the argument of the
-   combined correlator output. The split peak of an SFN echo is handled by
-   taking the centre of the region above a fraction of the maximum. P1 events
-   seen before step 1 has settled are discarded.
+2. ``bol_p1`` runs on the elementary-rate stream. An SFN echo splits the
+   correlation peak into two parts, and each step of the detector uses both.
+   A detection starts when the normalized metric passes ``CTL_P1THR``, or when
+   its mean over 1,024 samples passes 5/16 of it, which catches two parts that
+   each stay below the threshold. The coarse timing is the centre of the
+   region above a fraction of the maximum, which lies between the paths when
+   both parts reach it. The fractional offset is the angle of the
+   metric-weighted phasor sum of the combined correlator output over the
+   samples above half the threshold, because the angle at the maximum alone
+   is biased where the parts overlap. P1 events seen before step 1 has
+   settled are discarded.
 3. The 1K transform of part A gives the integer offset over plus or minus 64
    P1 spacings and S1/S2. Each bin's power is limited to ``CTL_P1LIM`` times
-   the mean bin power before both correlations. ``bol_ctl`` sets
-   ``ctl_frq_off`` to the measured offset times ``CTL_P1SP``.
+   the mean bin power before both correlations. S1 and S2 are correlated from
+   the differential products of consecutive P1 carriers and from the
+   second-order products that skip one carrier, each summed per carrier gap,
+   so that a carrier nulled by an echo still leaves the product of its
+   neighbours. ``bol_ctl`` sets ``ctl_frq_off`` to the measured offset times
+   ``CTL_P1SP``.
 4. ``bol_gi`` confirms the guard among the host-listed hypotheses, using the
    FFT size from S1/S2.
 5. Windows start. ``bol_trk`` runs the CP integer check and corrects any
@@ -551,7 +561,10 @@ be written.
 11.4 P1 results
 ---------------
 
-``p1_det_valid`` pulses when a correlation peak passes the threshold.
+``p1_det_valid`` pulses once for each detection, which starts when a
+correlation peak passes the threshold or when the mean metric over 1,024
+samples passes 5/16 of it (step 2 of section 7), and is reported after the
+history scan.
 ``p1_det_sidx`` is the absolute index of the first sample of P1 (start of
 part C). ``p1_dec_valid`` pulses when the decode of that P1 is done, with
 ``p1_dec_ok`` (quality above ``CTL_P1Q``), S1, S2, ``p1_dec_fef`` (S1 says

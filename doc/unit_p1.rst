@@ -16,7 +16,11 @@ frequency-shifted delayed correlators, each averaged over 1,024 samples, are
 aligned and multiplied, so the unknown phase of the shift oscillator cancels
 and the argument of the product gives the fractional offset. A CW interferer
 gives a constant delayed product, which the shift turns into one full turn per
-window, so it averages out.
+window, so it averages out. An SFN echo splits the correlation peak in two
+and puts nulls on the P1 carriers, which the thesis (section 6.4) gives as
+the cause of the lower decoding probability on SFN channels. The detection,
+the timing, the fractional offset and the S1/S2 decode are each built to use
+both parts of a split peak and to pass the nulls (sections 2.2 to 2.6).
 
 The ports are listed below. Every port matches the ``u_p1`` instance of the
 top level.
@@ -85,28 +89,56 @@ The normalized metric
 ``mu = 16 |S_CA| |S_AB| / E^2``
 
 is close to 1 for a noiseless P1 at signal level and near 0 for noise. It is
-formed in U1.15 by a 16-step restoring divider and saturates at 65,535. A
-detection starts when ``mu >= CTL_P1THR``, provided 4,095 samples have been
-written since the last clear and 1,024 samples of metric history precede the
-sample.
+formed in U1.15 by a 16-step restoring divider and saturates at 65,535.
+
+A detection starts on either of two conditions, provided 4,095 samples have
+been written since the last clear and 256 groups (1,024 samples) of metric
+history precede the sample:
+
+* ``mu >= CTL_P1THR``,
+* the sum of the last 256 history groups (section 2.3) is at least
+  ``80 CTL_P1THR``, a mean group maximum of 5/16 of the threshold.
+
+The second condition catches a P1 whose peak an echo has split into two parts
+that each stay below the threshold. The group leaving the sum is read from the
+history RAM at the third sample of each group, one sample before the new group
+is written.
 
 2.3 Timing and split peak
 -------------------------
 
 The metric history is kept as the maximum of each group of four samples in a
-1,024-entry RAM. After a trigger the unit records 3,072 more samples and the
-maximum metric with the angle of ``P`` at that maximum. It then reads the
-whole history once (1,024 cycles) and finds the first and last groups at or
-above ``CTL_P1FRAC / 256`` of the maximum. The centre of that region, less
-2,338, is ``p1_det_sidx``. The constant is the region centre for a
-fraction of one half measured on noiseless P1 symbols of the project table
-set. The split peak of an SFN echo therefore gives the middle between the
-paths. History written before the scan is not reused, so the next trigger
-waits for 256 new groups.
+1,024-entry RAM. After a trigger the unit records 3,072 more samples and their
+maximum metric. It then reads the whole history once (1,024 cycles) and finds
+the first and last groups at or above ``CTL_P1FRAC / 256`` of the maximum. The
+centre of that region, less 2,338, is ``p1_det_sidx``. The constant is the
+region centre for a fraction of one half measured on noiseless P1 symbols of
+the project table set. History written before the scan is not reused, so the
+next trigger waits for 256 new groups.
 
-The fractional offset is the angle of ``P`` at the maximum, in Q1.15 P1
-spacings (``2 pi`` of angle is one spacing), positive when the received
-signal lies higher in frequency. It lies in ``[-0.5, 0.5)``.
+An echo of delay ``D`` reaches both correlators turned by
+``exp(-j 2 pi D / 1024)`` against the main path, because the shift phasor has
+advanced by ``D`` samples. Where the two trapezoids overlap they cancel in
+part, and the peak splits into a part before the overlap, from the main path
+alone, and a part after it, from the echo alone. At ``D = 512`` the turn is
+``pi`` and the parts lie about 1,000 samples apart. When both parts reach
+``CTL_P1FRAC / 256`` of the maximum the centre lies between the paths. A part
+below it is left out, and the centre then lies on the other part, about 250
+samples outside the span of the two paths at ``D = 512`` (section 9).
+
+The fractional offset is the angle of the phasor sum
+
+``F = sum of mu[m] exp(j arg P[m])``
+
+over the trigger sample and every collected sample with ``mu`` at or above half
+of ``CTL_P1THR``, in Q1.15 P1 spacings (``2 pi`` of angle is one spacing),
+positive when the received signal lies higher in frequency. It lies in
+``[-0.5, 0.5)``. In ``P`` the turn of the echo appears once conjugated and once
+not, so both parts of a split peak carry the same angle and both add to
+``F``. The angle of the peak sample alone is biased where the parts overlap.
+The unit phasor is read from the 10-bit sine table with the angle rounded,
+and a second serial CORDIC takes the angle of ``F`` at the start of the
+history scan.
 
 2.4 Job and bin capture
 -----------------------
@@ -158,11 +190,24 @@ At the integer offset the differential product
 ``z_i = X_i conj(X_(i-1))`` of consecutive map carriers is limited to ``L`` in
 each part, descrambled with the sign of scrambling bit ``i`` and correlated
 with every pattern (S1 over list items 1 to 63 and 320 to 383, S2 over items
-64 to 319). The products are summed separately for carrier gaps of 1, 2, 3, 4
-and 5 or more, and the pattern metric is the sum of the squared magnitudes of
-the five sums. Summing by gap keeps the phase ramp of a timing error or of an
-echo, which is the same for every pair with the same gap, from cancelling the
-correlation. The first item of each stretch is only the phase reference.
+64 to 319). The products are summed separately for carrier gaps
+``c_i - c_(i-1)`` of 1, 2, 3, 4, 5 and 6 or more. Summing by gap keeps the
+phase ramp of a timing error or of an echo, which is the same for every pair
+with the same gap, from cancelling the correlation.
+
+In the same pass the second-order product ``X_i conj(X_(i-2))`` is limited in
+the same way, descrambled with the signs of scrambling bits ``i`` and
+``i - 1``, correlated with the product of pattern bits ``i`` and ``i - 1`` and
+summed separately for gaps ``c_i - c_(i-2)`` of 2 to 7 and 8 or more. An echo
+of delay ``D`` and gain ``g`` multiplies bin ``k`` by
+``1 + g exp(-j 2 pi k D / 1024)``. At ``D = 512`` and an echo phase near 0 or
+``pi`` every other bin is nulled, and a first-order product that touches a
+nulled carrier carries no information. The second-order product of the two
+neighbours of that carrier still carries the pattern.
+
+The pattern metric is the sum of the squared magnitudes of the 13 sums. The
+first item of each stretch is only the phase reference, and the second item
+takes no second-order product.
 
 The largest metric gives S1 (8 patterns) and S2 (16 patterns).
 ``p1_dec_ok`` is high when, for both fields, the margin between the best and
@@ -170,7 +215,7 @@ second-best metric is at least ``CTL_P1Q / 2^15`` of the best, and the map
 holds exactly 384 carriers. ``p1_dec_fef`` is high for S1 = 010.
 ``p1_dec_frac`` and ``p1_dec_sidx`` repeat the detection.
 
-The decode takes 57,023 core cycles from the last bin (``p1_awgn``), most of
+The decode takes 57,215 core cycles from the last bin (``p1_awgn``), most of
 them in the 129 integer passes of about 393 cycles.
 
 2.7 Clear
@@ -257,8 +302,9 @@ Bits       Field
 =============
 
 Every quantization point is listed below. The detector figures compare the
-unit with a floating-point C-A-B detector run on the same 12-bit stream in
-test ``p1_awgn`` (100 frames, AWGN 0 dB).
+unit with the floating-point receiver's P1 functions (``p1_detect`` and
+``p1_decode`` of the reference model, which run the algorithm of section 2)
+on the same 12-bit stream in test ``p1_awgn`` (100 frames, AWGN 0 dB).
 
 ==============================  =====================  ==================  ==================  ==============================
 Point                           Width                  Rounding            Saturation          Contribution against float
@@ -269,17 +315,25 @@ Running sums ``S``              44 bits                exact               none 
 Energy ``E``                    36 bits                exact               none needed         joint with the rows below
 Normalized sums                 18 bits                truncation          yes                 joint with the rows below
 Combined product to CORDIC      27 bits                truncation          none needed         joint with the rows below
-CORDIC angle and magnitude      16 steps, 30 bits      truncation          none                frac rms 0.0205 against 0.0205
-Metric ``mu``                   U1.15                  truncation          65,535              timing rms 19.4 against 19.1
+CORDIC angle and magnitude      16 steps, 30 bits      truncation          none                joint with the rows below
+Unit phasor of the angle        10-bit angle, Q1.15    nearest             none                joint with the rows below
+Phasor sum ``F``                44 bits                exact               none needed         joint with the rows below
+Sum to the second CORDIC        27 bits                truncation          none needed         frac rms 0.0198 against 0.0198
+Metric ``mu``                   U1.15                  truncation          65,535              timing rms 19.4 against 19.0
 Metric history                  16 bits, group of 4    maximum             none                included in the timing row
-Bin limit and scale             17 bits signed         truncation          at ``L``            not measured
-Gap sums                        26 bits                exact               none needed         not measured
-Gap sums before squaring        16 bits                truncation          yes                 not measured
+Area sum                        24 bits                exact               none needed         included in the timing row
+Bin limit and scale             17 bits signed         truncation          at ``L``            joint with the rows below
+Gap sums, both orders           26 bits                exact               none needed         joint with the rows below
+Gap sums before squaring        16 bits                truncation          yes                 found counts, section 8
 ==============================  =====================  ==================  ==================  ==============================
 
 The frac and timing figures are ``total offset error rms`` and ``timing error
-rms`` of ``p1_awgn`` against its ``float reference`` line. The decode path has
-no floating-point reference in the tests.
+rms`` of ``p1_awgn`` against its ``float model`` line (``make test
+TEST=p1_awgn``). The model keeps the metric per sample where the unit keeps
+group maxima, and takes the mean of ``mu`` over 1,024 samples for the area
+condition. The decode path has no separate figure. Its effect shows in the
+found counts of the unit and the model in section 8, which also include the
+transform of the testbench.
 
 8 Tests
 =======
@@ -301,39 +355,60 @@ the metric divider is free for every sample.
 The stimulus is built from the project table set with random S1 and S2, an
 integer offset across -64 to 64 (the first two frames at 64 and -64) and a
 fraction of 0.42 to 0.48 of either sign. Noise and CW power are set against
-the P1 power. A frame is found when a detection lies within 128 samples of
-the P1, or between the two paths of an echo widened by 128 samples, and the
-decode is ok with the sent S1 and S2 and with ``int + frac`` within 0.1
-spacings of the applied offset.
-The test settings are ``CTL_P1THR`` 0.05, ``CTL_P1FRAC`` 1/2, ``CTL_P1LIM``
-4 and ``CTL_P1Q`` 0.1.
+the P1 power. An echo has the gain of the main path and a new random phase in
+every frame, and the two paths together are scaled to the P1 power. A frame
+is found when a detection lies within 128 samples of the P1, or between the
+two paths of an echo widened by 128 samples, and the decode is ok with the
+sent S1 and S2 and with ``int + frac`` within 0.1 spacings of the applied
+offset. The test settings are ``CTL_P1THR`` 0.05, ``CTL_P1FRAC`` 1/2,
+``CTL_P1LIM`` 4 and ``CTL_P1Q`` 0.1.
 
-The tests and their last measured results are listed below.
+Every test except ``p1_ctl`` and ``p1_noise`` also runs the float model's
+``p1_detect`` and ``p1_decode`` on the same 12-bit stream with the same
+settings and scores them by the same rules. The two counts are printed side
+by side, so a miss can be put down to the algorithm or to the unit.
 
-======================  ==============================================================  ==============  ==========
-Test                    Condition                                                       Found           Target
-======================  ==============================================================  ==============  ==========
-``p1_awgn``             AWGN 0 dB                                                       100 of 100      99
-``p1_cw_dc``            CW at DC at signal power, AWGN 0 dB                             100 of 100      99
-``p1_cw_used``          CW on a map carrier at signal power, AWGN 0 dB                  100 of 100      99
-``p1_cw_unused``        CW on an unused carrier at signal power, AWGN 0 dB              99 of 100       99
-``p1_sfn_300``          0 dB echo at 300 samples, AWGN 0 dB                             97 of 100       95
-``p1_sfn_512``          0 dB echo at 512 samples, AWGN 0 dB                             84 of 100       95
-``p1_ctl``              restart, disable and reset in traffic, random initial state     8 of 8          8
-``p1_ctl_verilator``    the same in the Verilator build                                 8 of 8          8
-``p1_noise``            noise at the signal level in place of every P1                  0 detections    none given
-======================  ==============================================================  ==============  ==========
+The tests and their last measured results are listed below. Every figure was
+measured by ``make test TEST='p1_*'``. The sweeps run 25 frames on each of
+seeds 11 to 14 and apply the target to the 100 frames together.
+
+======================  ============================================================  ==============  ==============  ==========
+Test                    Condition                                                     Found           Float model     Target
+======================  ============================================================  ==============  ==============  ==========
+``p1_awgn``             AWGN 0 dB                                                     100 of 100      100 of 100      99
+``p1_cw_dc``            CW at DC at signal power, AWGN 0 dB                           100 of 100      100 of 100      99
+``p1_cw_used``          CW on a map carrier at signal power, AWGN 0 dB                100 of 100      100 of 100      99
+``p1_cw_unused``        CW on an unused carrier at signal power, AWGN 0 dB            99 of 100       99 of 100       99
+``p1_sfn_300``          0 dB echo at 300 samples, AWGN 0 dB                           98 of 100       98 of 100       95
+``p1_sfn_512``          0 dB echo at 512 samples, AWGN 0 dB                           95 of 100       94 of 100       95
+``p1_sfn_300_sweep``    as ``p1_sfn_300``, four seeds                                 100 of 100      100 of 100      95
+``p1_sfn_512_sweep``    as ``p1_sfn_512``, four seeds                                 91 of 100       90 of 100       95
+``p1_ctl``              restart, disable and reset in traffic, random initial state   8 of 8          not run         8
+``p1_ctl_verilator``    the same in the Verilator build                               8 of 8          not run         8
+``p1_noise``            noise at the signal level in place of every P1                0 detections    not run         none given
+``p1_tie``              ``CTL_P1LIM`` 0, so every integer candidate sums to zero      10 of 10        not run         10
+======================  ============================================================  ==============  ==============  ==========
 
 ``p1_noise`` runs the stream of 100 frames with filler in place of every
 P1 and passes when no decode is reported ok. The requirements give no false
-alarm figure, so the row has no target.
+alarm figure, so the row has no target. The CW targets are the AWGN target,
+because the requirements give none of their own for CW.
 
-``p1_sfn_512`` misses its target and is a known issue. At a delay of 512
-samples the two paths cancel in the C-A and A-B sums for half of the overlap,
-the fractional offset is biased by up to about 0.13 spacings, and the
-differential products of neighbouring carriers lose most of their
-correlation. The CW targets are the AWGN target, because the requirements give
-none of their own for CW.
+``p1_sfn_512_sweep`` misses its target and is a known issue, and
+``p1_sfn_512`` meets it with no margin. The float model misses by as much, so
+the limit is the algorithm and not the fixed point. Of the nine frames lost
+in the sweep, three are decodes below the ``CTL_P1Q`` margin and six are
+detections whose centre lies outside the span of the paths, or none at all.
+The second kind comes from a split peak whose weaker part lies below half of
+the maximum (section 2.3). Lowering the region limit to half the threshold
+recovered most of these frames in the float model, but took in the
+sidelobes that a CW on a P1 carrier raises next to the peak, and
+``p1_cw_used`` and ``p1_cw_unused`` fell to about 50 of 100, so it was not
+adopted.
+
+``p1_tie`` checks that a tie in the integer search goes to the first
+candidate, -64, as section 2.5 requires. Every decode must report
+``p1_dec_int`` -64 and ``p1_dec_ok`` low.
 
 In ``p1_ctl`` frame 3 is cut by a restart, frame 6 by a low ``ctl_p1_en`` and
 frame 7 follows it before the ring has refilled, and these three must give no
@@ -343,13 +418,14 @@ first cycle after it and is left out of the count.
 9 Limitations
 =============
 
-* The timing error of the centre rule is about 20 samples rms at 0 dB SNR,
+* The timing error of the centre rule is about 19 samples rms at 0 dB SNR,
   the same as the floating-point detector. For an echo the centre lies
-  between the paths.
+  between the paths when both parts of the split peak reach the region
+  limit, and otherwise on the stronger part.
 * An echo later than about 1,900 samples falls outside the 3,072 samples
   recorded after the trigger.
-* Decoding is not reliable for a 0 dB echo near 512 samples (test
-  ``p1_sfn_512``).
+* At 0 dB SNR a 0 dB echo near 512 samples gives 90 to 95 frames of 100
+  (``p1_sfn_512``, ``p1_sfn_512_sweep``), short of the 95 required.
 * A detection within 1,024 samples after the end of a history scan is not
   possible, and a second detection while a decode runs gets no job.
 * The timing assumes consecutive ``smp_sidx`` values over the 4,096 samples
