@@ -361,15 +361,25 @@ cell is lost before the ring overruns.
 1. ``ctl_restart`` returns the derotator, Farrow and loop integrators to their
    programmed nominal values and increments ``ctl_gen``. AGC acquires with the
    fast loop constant, DC and IQ loops converge.
-2. ``bol_p1`` runs on the elementary-rate stream. A detection gives the coarse
-   timing from the peak and the fractional offset from the argument of the
-   combined correlator output. The split peak of an SFN echo is handled by
-   taking the centre of the region above a fraction of the maximum. P1 events
-   seen before step 1 has settled are discarded.
+2. ``bol_p1`` runs on the elementary-rate stream. An SFN echo splits the
+   correlation peak into two parts, and each step of the detector uses both.
+   A detection starts when the normalized metric passes ``CTL_P1THR``, or when
+   its mean over 1,024 samples passes 5/16 of it, which catches two parts that
+   each stay below the threshold. The coarse timing is the centre of the
+   region above a fraction of the maximum, which lies between the paths when
+   both parts reach it. The fractional offset is the angle of the
+   metric-weighted phasor sum of the combined correlator output over the
+   samples above half the threshold, because the angle at the maximum alone
+   is biased where the parts overlap. P1 events seen before step 1 has
+   settled are discarded.
 3. The 1K transform of part A gives the integer offset over plus or minus 64
    P1 spacings and S1/S2. Each bin's power is limited to ``CTL_P1LIM`` times
-   the mean bin power before both correlations. ``bol_ctl`` sets
-   ``ctl_frq_off`` to the measured offset times ``CTL_P1SP``.
+   the mean bin power before both correlations. S1 and S2 are correlated from
+   the differential products of consecutive P1 carriers and from the
+   second-order products that skip one carrier, each summed per carrier gap,
+   so that a carrier nulled by an echo still leaves the product of its
+   neighbours. ``bol_ctl`` sets ``ctl_frq_off`` to the measured offset times
+   ``CTL_P1SP``.
 4. ``bol_gi`` confirms the guard among the host-listed hypotheses, using the
    FFT size from S1/S2.
 5. Windows start. ``bol_trk`` runs the CP integer check and corrects any
@@ -397,9 +407,10 @@ During acquisition ``bol_gi`` windows symbols with the FFT size from S2 and the
 guard it has confirmed, and issues the P2 symbols after every decoded P1 with
 no flywheel. The post-FFT units take everything else from the configuration
 bank. Firmware therefore answers ``EV_P1_FOUND`` by reading S2 from the P1
-status, writing the acquisition configuration for that size (``K_total`` of the
-normal carrier mode, ``N_P2``, P2 pilot spacing, amplitudes, seed) and
-committing it, which loads at once because the channel is in acquisition.
+status, loading the carrier flag table for that size (section 8.2), writing
+the acquisition configuration for that size (``K_total`` of the normal carrier
+mode, ``N_P2``, P2 pilot spacing, amplitudes, seed) and committing it, which
+loads at once because the channel is in acquisition.
 ``bol_ctl`` waits for ``csr_cfg_loaded`` before it enables windows. In the
 state that waits for L1 ``ctl_acq`` is low. After decoding L1 from the P2
 cells, firmware writes the full frame configuration and commits it. It loads
@@ -465,12 +476,36 @@ for the estimator's noise at the continual pilots, which depends on the bank
 and the time filter, so that CSI is the cell's signal-to-noise ratio (the
 equalizer specification, section 3.6).
 
-A table is written only while its channel is stopped (``CTL_RUN`` low), except
-a Wiener bank that no active configuration bank selects. Such writes take the
-RAM port at once. An access to a RAM that the datapath uses (a Wiener bank in
-use for reading, the MER accumulators) waits for a free cycle, at most
-``TBL_WAIT_MAX`` cycles, because the datapath reads such a RAM at most one
-cycle in four.
+A table is written only while its channel is stopped (``CTL_RUN`` low), with
+two exceptions. A Wiener bank that no configuration bank selects can be
+written at any time. The tables that only post-FFT units read (carrier flags,
+frame pilot signs and Wiener banks) can also be reached while the channel waits
+for its acquisition configuration. ``bol_ctl`` raises ``ctl_cfg_wait`` in
+P1_OFFSET and WAIT_CFG, which a T2 channel enters on a decoded P1
+(``EV_P1_FOUND``) and a DVB-T channel on its guard result (``EV_GI_FOUND``).
+``bol_csr`` opens the tables from then until a commit is written, and keeps
+them closed after the load until ``ctl_cfg_wait`` falls. No post-FFT unit reads
+them meanwhile, because ``bol_ctl`` holds the windows until
+``csr_cfg_loaded``.
+
+The window exists because the carrier flag table depends on the FFT size,
+which is known only after P1, whereas a channel must run to find P1. Firmware
+answers ``EV_P1_FOUND`` by reading S2, loading the carrier flag table (and the
+pilot signs and Wiener banks where they depend on the size) for that size,
+and then writing and committing the acquisition configuration. A table write
+accepted in the window always lands before the load, because the window is
+closed while a commit is outstanding and APB serves one transfer at a time,
+so no commit can be written while the table write waits for its acknowledge.
+Symbols of the previous acquisition that are still equalized after a restart
+(section 6.2) also read these tables. They normally leave during the restart
+and AGC steps, but an output port held from the restart to the P1 decision
+keeps them, and nothing in the RTL checks that they have left (see the known
+issues).
+
+Writes outside these cases are refused. Writes take the RAM port at once. An
+access to a RAM that the datapath uses (a Wiener bank in use for reading, the
+MER accumulators) waits for a free cycle, at most ``TBL_WAIT_MAX`` cycles,
+because the datapath reads such a RAM at most one cycle in four.
 
 9 Memories
 ==========
@@ -487,10 +522,20 @@ Data delay, 4 x K_max x 32               3,563,648            884,864
 Pilot memory, 3 x ceil(K_max/3) x 32     890,976              221,280
 MER accumulators, K_max x 32             890,912              221,216
 P1 delay lines and bins                  about 150,000        about 150,000
-Tables and captures                      about 250,000        about 250,000
+Tables                                   about 250,000        about 250,000
+CIR capture, 2^(MAX_FFT_LOG2 - 1) x 32,  524,288              131,072
+shared
+Constellation capture,                   524,288              131,072
+2^(MAX_FFT_LOG2 - 2) x 64, shared
 =======================================  ===================  ===================
 
-``K_max`` is 27,841 at 32K and 6,913 at 8K.
+``K_max`` is 27,841 at 32K and 6,913 at 8K. The two capture RAMs sit in
+``bol_csr`` and take eight ``fakeram7_2048x39`` macros each in the default
+build and two each at 8K. The CIR capture holds the largest CIR job of a pilot
+spacing of 3 or more (half of ``MAX_FFT`` taps). The constellation capture
+holds 8,192 cells of a symbol at 32K, less than a whole symbol, so firmware
+captures a long symbol in parts by stepping ``G_CON_K0`` over successive
+captures. A whole symbol would need 1.8 Mbit for one capture.
 
 10 Errors
 =========
@@ -558,7 +603,10 @@ be written.
 11.4 P1 results
 ---------------
 
-``p1_det_valid`` pulses when a correlation peak passes the threshold.
+``p1_det_valid`` pulses once for each detection, which starts when a
+correlation peak passes the threshold or when the mean metric over 1,024
+samples passes 5/16 of it (step 2 of section 7), and is reported after the
+history scan.
 ``p1_det_sidx`` is the absolute index of the first sample of P1 (start of
 part C). ``p1_dec_valid`` pulses when the decode of that P1 is done, with
 ``p1_dec_ok`` (quality above ``CTL_P1Q``), S1, S2, ``p1_dec_fef`` (S1 says

@@ -17,10 +17,15 @@ Bits        Field        Meaning
 16:2        word         register word or table word
 ==========  ===========  =====================================================
 
+The capture RAMs (table ids 9 and 10) belong to the global block and are
+read at select 4. The other tables are reached at a channel select or by
+broadcast.
+
 A register access completes in the second cycle of the access phase
 (``pready`` is high in that cycle and low in the first). A table access holds
-``pready`` low until every addressed channel has acknowledged it. While the
-core domain is in reset ``pready`` is low.
+``pready`` low until every addressed channel has acknowledged it. A capture
+read completes in the third cycle of the access phase. While the core domain
+is in reset ``pready`` is low.
 
 An access ends with ``pslverr`` and changes nothing in any of these cases:
 
@@ -32,7 +37,9 @@ An access ends with ``pslverr`` and changes nothing in any of these cases:
 * a written field value outside its legal range (section 3.2);
 * a table write with ``pstrb`` other than 4'hF;
 * a table access refused by section 5.2, or one that waits longer than
-  ``TBL_WAIT_MAX`` (64) request cycles.
+  ``TBL_WAIT_MAX`` (64) request cycles;
+* a capture table access other than a read at select 4, or a capture read
+  refused by section 5.3.
 
 A refused read returns zero. The software header ``sw/bol_regs.h`` carries
 every offset, field, table id and address macro of this map, and the test
@@ -54,7 +61,61 @@ Offset      Name            Access  Reset         Fields
 0x00C       ``G_FFT_STAT``  RO      input         [31:0] low word of the FFT status
                                                   (deadline misses, drops)
 0x010       ``G_SCRATCH``   RW      0x00000000    [31:0] scratch, no effect
+0x020       ``G_CIR_CTRL``  RW      0x00000000    impulse-response capture control (2.1)
+0x024       ``G_CIR_STAT``  RO      0x00000000    impulse-response capture status (2.1)
+0x028       ``G_CIR_TAG``   RO      0x00000000    [7:0] frame, [19:8] symbol, [23:20] log2 of
+                                                  the job size, [31:24] block exponent, signed
+0x02C       ``G_CIR_WOFF``  RO      0x00000000    [31:0] window offset in samples, signed,
+                                                  sign-extended from 16 bits
+0x030       ``G_CON_CTRL``  RW      0x00000020    constellation capture control (2.1)
+0x034       ``G_CON_K0``    RW      0x00000000    [14:0] first carrier captured
+0x038       ``G_CON_STAT``  RO      0x00000000    constellation capture status (2.1)
+0x03C       ``G_CON_TAG``   RO      0x00000000    [7:0] frame, [19:8] symbol, [22:20] symbol
+                                                  type
 ==========  ==============  ======  ============  ==========================================
+
+Offsets 0x014 to 0x01C and from 0x040 up are unmapped.
+
+2.1 Capture control and status
+------------------------------
+
+The behaviour of the two captures is specified in the interface specification
+(section 5). The fields of their control registers are listed below. A write
+is refused when byte 0 is written with a channel at or above ``NCH``, or, for
+``G_CON_CTRL``, with a symbol type outside 1 to 4. Reserved bits read as zero.
+
+==========  =======  ==================  ==================================================
+Bits        Name     Register            Meaning
+==========  =======  ==================  ==================================================
+[0]         ARM      both                write 1 arms, write 0 disarms; reads 1 while armed
+[1]         CONT     both                1 continuous, 0 one-shot
+[3:2]       CH       both                channel
+[6:4]       TYPE     ``G_CON_CTRL``      symbol type, 1 P2, 2 data, 3 closing, 4 DVB-T
+[7]         ALL      ``G_CON_CTRL``      1 every carrier, 0 data cells only
+[15:8]      FRAME    ``G_CON_CTRL``      frame index to match
+[27:16]     SYM      ``G_CON_CTRL``      symbol index to match
+[28]        MFRM     ``G_CON_CTRL``      match FRAME
+[29]        MSYM     ``G_CON_CTRL``      match SYM
+==========  =======  ==================  ==================================================
+
+A write of byte 0 of either control register takes ARM, CONT and CH (and TYPE
+and ALL) together and abandons a capture in progress. Bytes 1 to 3 of
+``G_CON_CTRL`` and the bytes of ``G_CON_K0`` change the selection of the next
+capture only.
+
+Both status registers have the fields below.
+
+==========  =======  ======================================================================
+Bits        Name     Meaning
+==========  =======  ======================================================================
+[0]         ARMED    armed, waiting for a job or symbol or capturing
+[1]         BUSY     a capture is running
+[2]         DONE     the RAM holds a complete capture
+[3]         CUT      the last capture had more words than the RAM, the rest were dropped
+[15:8]      SEQ      captures completed, modulo 256
+[31:16]     COUNT    taps (``G_CIR_STAT``) or cells (``G_CON_STAT``) stored by the last
+                     capture
+==========  =======  ======================================================================
 
 3 Channel Registers
 ===================
@@ -82,8 +143,8 @@ Offset      Name              Access  Reset       Fields (bit position, width)
 0x008       ``C_CFG_PILOT``   RW      0x00000103  DX [5:0] 1 to 32, DY [10:6] 1, 2, 4, 8 or 16,
                                                   P2DX [14:11] P2 pilot spacing
 0x00C       ``C_CFG_FRAME``   RW      0x00000000  LDATA [11:0] data symbols with the closing one,
-                                                  NP2 [15:12], FEFINT [23:16] frames between FEF
-                                                  parts (0 none)
+                                                  NP2 [16:12] P2 symbols 0 to 16, FEFINT [31:24]
+                                                  frames between FEF parts (0 none)
 0x010       ``C_CFG_KTOT``    RW      0x00000000  KTOT [14:0] active carriers
 0x014       ``C_CFG_FEF``     RW      0x00000000  FEFLEN [23:0] FEF part length in samples
 0x018       ``C_CFG_AMP0``    RW      0x00000000  ASP [15:0], ACP [31:16], unsigned Q2.14
@@ -94,6 +155,36 @@ Offset      Name              Access  Reset       Fields (bit position, width)
 0x028       ``C_CFG_P2``      RW      0x00000000  CP2 [14:0] data cells of a P2 symbol
 0x02C       ``C_CFG_RSV``     RW      0x00000000  reserved, no fields
 ==========  ================  ======  ==========  ====================================================
+
+A write to ``C_CFG_FRAME`` is also refused when ``NP2 + LDATA`` exceeds 4,096,
+because the symbol index of a frame is 12 bits wide.
+
+Each field holds the largest value that the DVB-T2 and DVB-T frame structures
+need at any FFT size and guard, at elementary rates up to 12 MS/s. The fields
+whose range is set by the standards are listed below with that value. The
+test ``csr_header`` checks every width against this table.
+
+==============  ======  ===========  ===============================================
+Field           Width   Largest      Case
+==============  ======  ===========  ===============================================
+``GI``          13      4,864        32K, guard 19/128
+``DX``          6       32           largest spacing of the specification
+``DY``          5       16           PP8
+``P2DX``        4       6            SISO 32K
+``LDATA``       12      2,757        1K, guard 1/16, 250 ms frame at 12 MS/s
+``NP2``         5       16           1K
+``FEFINT``      8       255          8-bit L1 field
+``FEFLEN``      24      3,000,000    250 ms FEF part at 12 MS/s
+``KTOT``        15      27,841       32K extended carrier mode
+``CDATA``       15      27,841       bounded by ``KTOT``
+``CFC``         15      27,841       bounded by ``KTOT``
+``CP2``         15      27,841       bounded by ``KTOT``
+==============  ======  ===========  ===============================================
+
+The control fields were checked in the same way. The Q8.8 ``C_CPS`` holds the
+216.8 core cycles a sample of the 1.7 MHz channel, the window advance and
+guard hypotheses hold the longest guard, and the timeouts reach 10.7 s in
+65,536-cycle units, longer than two frames with a FEF part between them.
 
 3.2 Control registers
 ---------------------
@@ -134,8 +225,10 @@ Offset      Name            Access  Fields
 0x0A8       ``C_LOSS``      RW      consecutive P1 misses for loss [7:0]
 0x0AC       ``C_MERCFG``    RW      symbols to accumulate [15:0]
 0x0B0       ``C_EQCFG``     RW      noise averaging shift [3:0]
-0x0B4       ``C_IRQEN``     RW      [16:0] interrupt enable, one per status bit
-0x0B8       ``C_IRQST``     W1C     [15:0] sticky ``EV_*`` events, [16] table access timed out
+0x0B4       ``C_IRQEN``     RW      [18:0] interrupt enable, one per status bit
+0x0B8       ``C_IRQST``     W1C     [15:0] sticky ``EV_*`` events, [16] table access timed out,
+                                    [17] impulse-response capture done, [18] constellation
+                                    capture done
 ==========  ==============  ======  ===================================================================
 
 3.3 Status registers
@@ -150,8 +243,10 @@ Offset          Name              Access  Reset       Fields
 0x0C0           ``C_ST_STATE``    RO      0x00000200  [7:0] bits 7:0 of the control unit's status
                                                       word, [8] current bank, [9] bank 0 busy,
                                                       [10] bank 1 busy, [11] commit outstanding,
-                                                      [12] in acquisition, [31:16] table accesses
-                                                      timed out (saturating)
+                                                      [12] in acquisition, [13] post-FFT tables
+                                                      open in acquisition (section 5.2),
+                                                      [31:16] table accesses timed out
+                                                      (saturating)
 0x0E0 to 0x0FC  ``C_ST_EVCNT``    WC      0x00000000  word w holds the counter of event 2w in
                                                       [15:0] and of event 2w+1 in [31:16]
 0x100 to 0x13C  ``C_ST_UNIT``     RO      input       unit u status bits [31:0] at 0x100 + 8u,
@@ -168,11 +263,41 @@ event bit (once when both fall in one cycle).
 3.4 Interrupts
 --------------
 
-Every event pulse on the channel's event vector, the FFT deadline event of the
-channel and a timed-out table access set their bit of ``C_IRQST``. A bit stays
-set until written with 1. ``G_IRQ`` bit c is high when channel c has a status
-bit set whose ``C_IRQEN`` bit is set, and ``irq`` is the registered OR of
-``G_IRQ``.
+Each bit of ``C_IRQST`` is set by one source of the channel, listed below, and
+stays set until written with 1. A source that fires again while its bit is set
+only counts. ``G_IRQ`` bit c is high when channel c has a status bit set whose
+``C_IRQEN`` bit is set, and ``irq`` is ``G_IRQ`` ORed and registered, so it
+rises two cycles after the source pulse.
+
+===  ===============  =========  ===============================================================
+Bit  Name             Source     Set by
+===  ===============  =========  ===============================================================
+0    ``EV_P1_FOUND``  bol_ctl    a decoded P1 after the AGC step of an acquisition, and every
+                                 decoded P1 at lock
+1    ``EV_P1_MISS``   bol_ctl    no decoded P1 inside the gate of a T2 frame at lock
+2    ``EV_GI_FOUND``  bol_ctl    the guard confirmed in the GI state
+3    ``EV_LOCK``      bol_ctl    lock declared
+4    ``EV_LOSS``      bol_ctl    loss of lock (P1 misses, CP collapse, P1 of another mode,
+                                 lock timeout)
+5    ``EV_TIMEOUT``   bol_ctl    P1 search or lock timeout
+6    ``EV_FEF``       bol_ctl    a FEF part recognized after P1
+7    ``EV_OVERRUN``   bol_fft    a job of the channel dropped because its ring overran
+8    ``EV_DEADLINE``  bol_fft    a job of the channel completed after its deadline (the FFT
+                                 event and the channel's own event bit, once if both come
+                                 in one cycle)
+9    ``EV_DISCONT``   bol_cell   a symbol left with the discontinuity flag
+10   ``EV_FIFO_OVF``  bol_adc    the ADC FIFO overflowed
+11   ``EV_P1_BAD``    bol_ctl    a P1 decode below ``CTL_P1Q``
+12   ``EV_CFG_LOAD``  bol_csr    a configuration bank loaded
+13   ``EV_CP_FOUND``  bol_ctl    the CP integer check passed in the WINDOWS state
+14   ``EV_L1_READY``  bol_ctl    P2 or TPS cells usable for L1 (end of the TRACK step)
+15   ``EV_SIG_LOSS``  bol_ctl    the ADC signal lost while the channel runs
+16   table timeout    bol_csr    a table access of the channel withdrawn after
+                                 ``TBL_WAIT_MAX`` request cycles (section 6)
+17   CIR done         bol_csr    an impulse-response capture of the channel completed
+18   constellation    bol_csr    a constellation capture of the channel completed
+     done
+===  ===============  =========  ===============================================================
 
 4 Configuration Banks
 =====================
@@ -221,8 +346,11 @@ Id    Name              Words             Layout
                                           section
 8     ``TBL_MER``       2^MAX_FFT_LOG2    MER accumulators, one word per carrier, read only,
                                           layout in the equalizer section
-9     ``TBL_CIR_CAP``   none              reserved, every access refused
-10    ``TBL_CON_CAP``   none              reserved, every access refused
+9     ``TBL_CIR_CAP``   2^(MAX_FFT_LOG2   impulse-response capture, read only at select 4,
+                        - 1)              word n = bin n of the job, Q [31:16], I [15:0]
+10    ``TBL_CON_CAP``   2^(MAX_FFT_LOG2   constellation capture, read only at select 4,
+                        - 1)              cell n in words 2n (Q [31:16], I [15:0]) and
+                                          2n + 1 (carrier [31:16], CSI [15:0])
 ====  ================  ================  ===================================================
 
 A word address at or beyond a table's size is refused. Ids 11 to 15 are
@@ -233,12 +361,32 @@ unmapped.
 
 A table is reached only while its channel is stopped (``C_CTRL.RUN`` low),
 except for the accesses below. For a broadcast write the rule applies to every
-channel, and one running channel refuses the whole write.
+channel, and one channel that refuses the write refuses it for all.
 
 * A read of any ``TBL_WIENER`` word.
 * A write of a ``TBL_WIENER`` bank that neither active bank nor the pending
   copy selects in ``CFG_WBANK``.
 * A read of ``TBL_MER``. A write of ``TBL_MER`` is always refused.
+* A read or write of ``TBL_CFLAG``, ``TBL_PN`` or ``TBL_WIENER`` while
+  ``C_ST_STATE[13]`` reads 1.
+
+``C_ST_STATE[13]`` rises one cycle after the control unit leaves P1_SEARCH
+on a decoded P1 (T2, the transition that raises ``EV_P1_FOUND``) or leaves GI
+with its guard result (DVB-T, ``EV_GI_FOUND``), in the same cycle as the
+event's ``C_IRQST`` bit. It falls in the cycle after a ``C_COMMIT`` write to
+the channel and stays 0 until the next such transition. It also falls when the
+channel restarts or stops. Firmware answers the event by loading the tables
+for the FFT size of S2 (or of the guard result), then writes and commits the
+acquisition configuration, which loads at once.
+
+5.3 Capture reads
+-----------------
+
+A capture read returns the word when the capture's DONE bit is 1 and the word
+is below COUNT (``TBL_CIR_CAP``) or below twice COUNT (``TBL_CON_CAP``). Every
+other capture read is refused, in particular a read while a capture runs,
+before the first capture, after an abandoned one and past the stored words.
+A refused read changes nothing in the capture.
 
 6 Outcome of Concurrent Requests
 ================================
@@ -260,9 +408,29 @@ load                                           a load needs an outstanding commi
 ``C_COMMIT`` write in the cycle of a frame     the commit is recorded at the end of that
 start                                          cycle and loads at the next frame start
 Host write to a Wiener bank in use             refused with ``pslverr``, no write
+Table access in the acquisition window with a  refused with ``pslverr``, no write; the window
+commit outstanding                             closes in the cycle after the ``C_COMMIT``
+                                               write
+Table access whose first access cycle is the   refused with ``pslverr``, no write, because the
+cycle of the acquisition load                  load needs an outstanding commit
+Table access after the acquisition load, in    refused with ``pslverr``, no write, unless the
+the wait before windows start or later         channel is stopped or another case of section
+                                               5.2 applies
+``C_COMMIT`` write while a window table        cannot meet, because APB serves one transfer
+access waits for its acknowledge               at a time; the table write lands before the load
+Channel restart while a window table access    the access completes; it is not withdrawn
+waits for its acknowledge
 Frame-done pulse in the cycle of a load        ignored; the older bank is freed by the next
                                                pulse
 ``C_IRQST`` clear and a new event on one bit   the event wins and the bit stays set
+Capture read and a capture that starts in its  refused with ``pslverr``, the capture runs
+first access cycle
+Capture control write (byte 0) and the first   the write wins, the beat starts no capture
+beat of a job or symbol in the same cycle
+Capture control write (byte 0) while a         the capture is abandoned, DONE stays 0, ARM
+capture runs                                   as written
+Restart of the captured channel while a        the capture is abandoned and stays armed, no
+capture runs                                   done event, COUNT holds the words stored
 Event counter clear and a new event            the clear wins and the counter reads 0
 Cells of two channels for one output port      round-robin cell by cell, ``TID`` is the
                                                channel, order within a channel is kept

@@ -19,6 +19,7 @@ module bol_csr_chan #(
     // frame and bank events
     input wire            gi_frame_start,
     input wire            ctl_acq,
+    input wire            ctl_cfg_wait,
     input wire            cell_frame_done,
     // Either bank value releases the non-current bank, see below; the port
     // is kept for the bound checker.
@@ -28,6 +29,7 @@ module bol_csr_chan #(
     input wire [    15:0] ch_ev,
     input wire            fft_deadline,
     input wire            tbl_timeout,
+    input wire [     1:0] cap_done,
     input wire [8*64-1:0] ch_stat,
 
     // configuration and control
@@ -38,6 +40,7 @@ module bol_csr_chan #(
     output reg                cfg_loaded,
     output wire               run,
     output wire [        7:0] wbank_used,
+    output wire               tbl_open,
     output wire               irq_pend
 );
 
@@ -59,9 +62,11 @@ module bol_csr_chan #(
   localparam [6:0] W_UNIT = 7'd64;
   localparam [6:0] W_UNITLAST = 7'd79;
 
-  localparam IRQ_W = EV_W + 1;
+  localparam IRQ_W = EV_W + 3;
   localparam CNT_W = 16;
   localparam [4:0] MAX_LOG2 = MAX_FFT_LOG2[4:0];
+  localparam [CFG_NP2_W-1:0] NP2_MAX = 16;
+  localparam [SYM_W:0] FRAME_MAX = 1 << SYM_W;
 
   localparam [CFG_W-1:0] CFG_RESET = {
     {(CFG_W - 96) {1'b0}}, 32'h0000_0103, 32'h0000_0000, 32'h0000_0014
@@ -77,7 +82,7 @@ module bol_csr_chan #(
         4'd0:    cfg_mask = 32'h0007_FFFF;
         4'd1:    cfg_mask = 32'h0000_1FFF;
         4'd2:    cfg_mask = 32'h0000_7FFF;
-        4'd3:    cfg_mask = 32'h00FF_FFFF;
+        4'd3:    cfg_mask = 32'hFF01_FFFF;
         4'd4:    cfg_mask = 32'h0000_7FFF;
         4'd5:    cfg_mask = 32'h00FF_FFFF;
         4'd6:    cfg_mask = 32'hFFFF_FFFF;
@@ -110,21 +115,28 @@ module bol_csr_chan #(
     end
   endfunction
 
-  // FFT size, pilot spacings, hypothesis count and CP search range
+  // FFT size, pilot spacings, P2 count, frame length, hypothesis count and
+  // CP search range
   function cfg_legal;
     input [3:0] index;
-    input [10:0] value;
+    input [16:0] value;
     reg [4:0] log2;
     reg [5:0] dx;
     reg [4:0] dy;
+    reg [CFG_NP2_W-1:0] np2;
+    reg [SYM_W:0] frame_len;
     begin
       log2 = {1'b0, value[CFG_LOG2_LSB+:CFG_LOG2_W]};
-      dx   = value[(CFG_DX_LSB-64)+:CFG_DX_W];
-      dy   = value[(CFG_DY_LSB-64)+:CFG_DY_W];
+      dx = value[(CFG_DX_LSB-64)+:CFG_DX_W];
+      dy = value[(CFG_DY_LSB-64)+:CFG_DY_W];
+      np2 = value[(CFG_NP2_LSB-96)+:CFG_NP2_W];
+      frame_len = {{(SYM_W + 1 - CFG_NP2_W) {1'b0}}, np2}
+                + {{(SYM_W + 1 - CFG_LDATA_W) {1'b0}}, value[(CFG_LDATA_LSB-96)+:CFG_LDATA_W]};
       case (index)
         4'd0: cfg_legal = (log2 >= 5'd10) && (log2 <= MAX_LOG2);
         4'd2:
         cfg_legal = (dx != 6'd0) && (dx <= 6'd32) && (dy != 5'd0) && ((dy & (dy - 5'd1)) == 5'd0);
+        4'd3: cfg_legal = (np2 <= NP2_MAX) && (frame_len <= FRAME_MAX);
         default: cfg_legal = 1'b1;
       endcase
     end
@@ -171,7 +183,7 @@ module bol_csr_chan #(
     if (!acc_mapped) acc_err = 1'b1;
     else if (acc_write) begin
       if (acc_ro) acc_err = 1'b1;
-      else if (acc_cfg) acc_err = commit_q || !cfg_legal(cfg_index, cfg_new[10:0]);
+      else if (acc_cfg) acc_err = commit_q || !cfg_legal(cfg_index, cfg_new[16:0]);
       else if (acc_ctl)
         acc_err = !ctl_legal(
           ctl_index, ctl_new[(CTL_GIN_LSB-32*21)+:4], ctl_new[(CTL_CPRNG_LSB-32*23)+:7]
@@ -261,6 +273,22 @@ module bol_csr_chan #(
   assign cfg_banks = {bank1_q, bank0_q};
   assign cfg_cur   = cur_q;
 
+  // ==========================================================================
+  // Table window in acquisition
+  // ==========================================================================
+  // The post-FFT tables of a running channel open while the control unit
+  // waits for the acquisition configuration. They close once a commit is
+  // outstanding, because the load may then come in any cycle, and stay
+  // closed after the load until the control unit leaves its waiting states.
+  reg load_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) load_seen_q <= 1'b0;
+    else load_seen_q <= ctl_cfg_wait && (load_seen_q || bank_load);
+  end
+
+  assign tbl_open = ctl_cfg_wait && !commit_q && !load_seen_q;
+
   wire [CFG_WBANK_W-1:0] wbank0 = bank0_q[CFG_WBANK_LSB+:CFG_WBANK_W];
   wire [CFG_WBANK_W-1:0] wbank1 = bank1_q[CFG_WBANK_LSB+:CFG_WBANK_W];
   wire [CFG_WBANK_W-1:0] wbankp = pend_q[CFG_WBANK_LSB+:CFG_WBANK_W];
@@ -307,7 +335,7 @@ module bol_csr_chan #(
   // ==========================================================================
   reg [IRQ_W-1:0] irqen_q;
   reg [IRQ_W-1:0] irqst_q;
-  wire [IRQ_W-1:0] irq_set = {tbl_timeout, ev_in};
+  wire [IRQ_W-1:0] irq_set = {cap_done, tbl_timeout, ev_in};
   wire [IRQ_W-1:0] irq_clr = wr_irqst ? (acc_wdata[IRQ_W-1:0] & acc_bytes[IRQ_W-1:0]) : {IRQ_W{1'b0}};
   wire [IRQ_W-1:0] irqen_new = (irqen_q & ~acc_bytes[IRQ_W-1:0]) | (acc_wdata[IRQ_W-1:0] & acc_bytes[IRQ_W-1:0]);
 
@@ -344,7 +372,7 @@ module bol_csr_chan #(
   // ==========================================================================
   wire [1:0] bank_busy = cur_q ? {1'b1, other_busy_q} : {other_busy_q, 1'b1};
   wire [31:0] state_word = {
-    tout_cnt_q, 3'd0, ctl_acq, commit_q, bank_busy, cur_q, ch_stat[ST_CTL*STAT_W+:8]
+    tout_cnt_q, 2'd0, tbl_open, ctl_acq, commit_q, bank_busy, cur_q, ch_stat[ST_CTL*STAT_W+:8]
   };
   wire [3:0] unit_word = acc_word[3:0];
 
