@@ -24,6 +24,8 @@ module tb_fv_csr_banks;
   logic [      NCH-1:0] gi_frame_start = '0;
   logic [      NCH-1:0] ctl_acq = '0;
   logic [      NCH-1:0] cell_frame_done = '0;
+  logic [      NCH-1:0] ctl_cfg_wait = '0;
+  logic [      NCH-1:0] dat_room = '0;
   logic [      NCH-1:0] cell_frame_done_bank = '0;
   wire  [NCH*2*CFG_W-1:0] csr_cfg;
   wire  [      NCH-1:0] csr_cfg_cur;
@@ -59,9 +61,13 @@ module tb_fv_csr_banks;
       .csr_cfg_loaded      (csr_cfg_loaded),
       .gi_frame_start      (gi_frame_start),
       .ctl_acq             (ctl_acq),
-      .ctl_cfg_wait        ('0),
+      .ctl_cfg_wait        (ctl_cfg_wait),
       .cell_frame_done     (cell_frame_done),
       .cell_frame_done_bank(cell_frame_done_bank),
+      .dat_room            (dat_room),
+      .ce_valid            ('0),
+      .ce_beat             ('0),
+      .ce_last             ('0),
       .tbl_req             (tbl_req),
       .tbl_we              (tbl_we),
       .tbl_id              (tbl_id),
@@ -106,6 +112,8 @@ module tb_fv_csr_banks;
       cell_frame_done[c]      <= ($urandom_range(99) < 3);
       cell_frame_done_bank[c] <= $urandom_range(1);
       if ($urandom_range(999) < 5) ctl_acq[c] <= ~ctl_acq[c];
+      if ($urandom_range(999) < 5) ctl_cfg_wait[c] <= ~ctl_cfg_wait[c] && ctl_acq[c];
+      dat_room[c] <= ($urandom_range(99) < 50);
       if (csr_cfg_loaded[c]) loads++;
     end
   end

@@ -32,6 +32,10 @@ module bol_csr #(
     ctl_cfg_wait,
     cell_frame_done,
     cell_frame_done_bank,
+    dat_room,
+    ce_valid,
+    ce_beat,
+    ce_last,
 
     // table bus
     tbl_req,
@@ -103,6 +107,10 @@ module bol_csr #(
   input wire [NCH-1:0] ctl_cfg_wait;
   input wire [NCH-1:0] cell_frame_done;
   input wire [NCH-1:0] cell_frame_done_bank;
+  input wire [NCH-1:0] dat_room;
+  input wire [NCH-1:0] ce_valid;
+  input wire [NCH-1:0] ce_beat;
+  input wire [NCH-1:0] ce_last;
 
   // table bus
   output reg [NCH-1:0] tbl_req;
@@ -411,6 +419,7 @@ module bol_csr #(
           .gi_frame_start      (gi_frame_start[ch]),
           .ctl_acq             (ctl_acq[ch]),
           .ctl_cfg_wait        (ctl_cfg_wait[ch]),
+          .ctl_gen             (ctl_gen[ch*GEN_W+:GEN_W]),
           .cell_frame_done     (cell_frame_done[ch]),
           .cell_frame_done_bank(cell_frame_done_bank[ch]),
           .ch_ev               (ch_ev[ch*EV_W+:EV_W]),
@@ -418,6 +427,12 @@ module bol_csr #(
           .tbl_timeout         (tbl_timeout[ch]),
           .cap_done            ({con_done[ch], cir_done[ch]}),
           .ch_stat             (ch_stat[ch*ST_NUNIT*STAT_W+:ST_NUNIT*STAT_W]),
+          .dat_room            (dat_room[ch]),
+          .ce_valid            (ce_valid[ch]),
+          .ce_beat             (ce_beat[ch]),
+          .ce_last             (ce_last[ch]),
+          .eq_beat             (eq_beat[ch]),
+          .eq_last             (eq_last[ch]),
           .cfg_banks           (csr_cfg[ch*2*CFG_W+:2*CFG_W]),
           .cfg_cur             (csr_cfg_cur[ch]),
           .ctl_vec             (csr_ctl[ch*CTL_W+:CTL_W]),

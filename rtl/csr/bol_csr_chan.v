@@ -20,6 +20,7 @@ module bol_csr_chan #(
     input wire            gi_frame_start,
     input wire            ctl_acq,
     input wire            ctl_cfg_wait,
+    input wire [      1:0] ctl_gen,
     input wire            cell_frame_done,
     // Either bank value releases the non-current bank, see below; the port
     // is kept for the bound checker.
@@ -31,6 +32,14 @@ module bol_csr_chan #(
     input wire            tbl_timeout,
     input wire [     1:0] cap_done,
     input wire [8*64-1:0] ch_stat,
+
+    // symbols downstream of the FFT
+    input wire            dat_room,
+    input wire            ce_valid,
+    input wire            ce_beat,
+    input wire            ce_last,
+    input wire            eq_beat,
+    input wire            eq_last,
 
     // configuration and control
     output wire [2*32*12-1:0] cfg_banks,
@@ -225,6 +234,26 @@ module bol_csr_chan #(
   assign run = ctl_q[CTL_RUN_LSB];
 
   // ==========================================================================
+  // Symbols downstream of the FFT
+  // ==========================================================================
+  // Counts the symbols that have left the channel estimator but whose last
+  // carrier has not yet entered the cell mapper. With the estimator's room
+  // rule after a restart (every slot free) this tells that no symbol of the
+  // channel still reads a configuration bank or a post-FFT table.
+  localparam FLIGHT_W = 3;
+  reg  [FLIGHT_W-1:0] flight_q;
+  wire                flight_in = ce_beat && ce_last;
+  wire                flight_out = eq_beat && eq_last && (flight_q != {FLIGHT_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) flight_q <= {FLIGHT_W{1'b0}};
+    else if (flight_in && !flight_out) flight_q <= flight_q + 1'b1;
+    else if (flight_out && !flight_in) flight_q <= flight_q - 1'b1;
+  end
+
+  wire drained = dat_room && !ce_valid && (flight_q == {FLIGHT_W{1'b0}});
+
+  // ==========================================================================
   // Active banks
   // ==========================================================================
   reg  [CFG_W-1:0] bank0_q;
@@ -232,9 +261,18 @@ module bol_csr_chan #(
   reg              cur_q;
   reg              other_busy_q;
   reg              acq_q;
+  reg              wait_q;
+  reg  [GEN_W-1:0] gen_q;
+  reg              quiet_q;
 
-  wire             acq_rise = ctl_acq && !acq_q;
   wire             bank_load = commit_q && !other_busy_q && (gi_frame_start || ctl_acq);
+
+  // From a restart until the control unit waits for its configuration no
+  // symbol of the new generation exists, and windows stay held until the
+  // acquisition load. In that time, and while it waits, the older bank is
+  // freed once the older symbols have drained.
+  wire             quiet_set = (ctl_acq && !acq_q) || (ctl_gen != gen_q);
+  wire             drain_free = drained && (quiet_q || ctl_cfg_wait);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,16 +294,23 @@ module bol_csr_chan #(
       commit_q     <= 1'b0;
       cfg_loaded   <= 1'b0;
       acq_q        <= 1'b0;
+      wait_q       <= 1'b0;
+      gen_q        <= {GEN_W{1'b0}};
+      quiet_q      <= 1'b0;
     end else begin
       acq_q      <= ctl_acq;
+      wait_q     <= ctl_cfg_wait;
+      gen_q      <= ctl_gen;
       cfg_loaded <= bank_load;
+      if (quiet_set) quiet_q <= 1'b1;
+      else if (ctl_cfg_wait && !wait_q) quiet_q <= 1'b0;
       if (bank_load) begin
         cur_q        <= ~cur_q;
         other_busy_q <= 1'b1;
         commit_q     <= 1'b0;
       end else begin
         if (wr_commit) commit_q <= 1'b1;
-        if (acq_rise || cell_frame_done) other_busy_q <= 1'b0;
+        if (drain_free || cell_frame_done) other_busy_q <= 1'b0;
       end
     end
   end
@@ -277,9 +322,10 @@ module bol_csr_chan #(
   // Table window in acquisition
   // ==========================================================================
   // The post-FFT tables of a running channel open while the control unit
-  // waits for the acquisition configuration. They close once a commit is
-  // outstanding, because the load may then come in any cycle, and stay
-  // closed after the load until the control unit leaves its waiting states.
+  // waits for the acquisition configuration and no older symbol is left to
+  // read them. They close once a commit is outstanding, because the load may
+  // then come in any cycle, and stay closed after the load until the control
+  // unit leaves its waiting states.
   reg load_seen_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -287,7 +333,7 @@ module bol_csr_chan #(
     else load_seen_q <= ctl_cfg_wait && (load_seen_q || bank_load);
   end
 
-  assign tbl_open = ctl_cfg_wait && !commit_q && !load_seen_q;
+  assign tbl_open = ctl_cfg_wait && !commit_q && !load_seen_q && drained;
 
   wire [CFG_WBANK_W-1:0] wbank0 = bank0_q[CFG_WBANK_LSB+:CFG_WBANK_W];
   wire [CFG_WBANK_W-1:0] wbank1 = bank1_q[CFG_WBANK_LSB+:CFG_WBANK_W];

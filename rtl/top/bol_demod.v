@@ -143,6 +143,9 @@ module bol_demod #(
   wire        [                NCH-1:0] cap_eq_last;
   wire        [           NCH*JT_W-1:0] cap_eq_tag;
   wire        [          NCH*GEN_W-1:0] cap_ctl_gen;
+  wire        [                NCH-1:0] cap_ce_valid;
+  wire        [                NCH-1:0] cap_ce_beat;
+  wire        [                NCH-1:0] cap_ce_last;
 
   // cell streams into the output mux
   wire        [                NCH-1:0] co_valid;
@@ -646,6 +649,9 @@ module bol_demod #(
       assign cap_eq_last[ch]              = eq_last;
       assign cap_eq_tag[ch*JT_W+:JT_W]    = eq_tag;
       assign cap_ctl_gen[ch*GEN_W+:GEN_W] = ctl_gen;
+      assign cap_ce_valid[ch]             = ce_valid;
+      assign cap_ce_beat[ch]              = ce_valid && ce_ready;
+      assign cap_ce_last[ch]              = ce_last;
 
       // ------------------------------------------------------------------------
       // Acquisition and lock control
@@ -805,6 +811,10 @@ module bol_demod #(
       .ctl_cfg_wait        (ctl_cfg_wait),
       .cell_frame_done     (cell_frame_done),
       .cell_frame_done_bank(cell_frame_done_bank),
+      .dat_room            (dat_room),
+      .ce_valid            (cap_ce_valid),
+      .ce_beat             (cap_ce_beat),
+      .ce_last             (cap_ce_last),
       .tbl_req             (tbl_req),
       .tbl_we              (tbl_we),
       .tbl_id              (tbl_id),

@@ -31,6 +31,7 @@ module tb_csr;
   wire  [NCH*CTL_W-1:0]        csr_ctl;
   logic [NCH-1:0]              gi_frame_start = 0, ctl_acq = 0, ctl_cfg_wait = 0;
   logic [NCH-1:0]              cell_frame_done = 0, cell_frame_done_bank = 0;
+  logic [NCH-1:0]              dat_room = '1, ce_valid = 0, ce_beat = 0, ce_last = 0;
   wire  [NCH-1:0]              tbl_req;
   wire                         tbl_we;
   wire  [3:0]                  tbl_id;
@@ -85,6 +86,10 @@ module tb_csr;
       .ctl_cfg_wait        (ctl_cfg_wait),
       .cell_frame_done     (cell_frame_done),
       .cell_frame_done_bank(cell_frame_done_bank),
+      .dat_room            (dat_room),
+      .ce_valid            (ce_valid),
+      .ce_beat             (ce_beat),
+      .ce_last             (ce_last),
       .tbl_req             (tbl_req),
       .tbl_we              (tbl_we),
       .tbl_id              (tbl_id),
@@ -669,26 +674,44 @@ module tb_csr;
     rd_check(reg_addr(c, C_CFG_KTOT), 3409);
     rd_check(reg_addr(c, C_COMMIT), 0);
 
-    // acquisition: restart frees the other bank and a commit loads at once
+    // acquisition: after a restart the other bank is freed once the older
+    // symbols have drained, and a commit then loads at once
     wr(reg_addr(c, C_CFG_KTOT), 853);
     wr(reg_addr(c, C_COMMIT), 1);
     repeat (5) @(negedge clk);
     check(csr_cfg_cur[c] == 1, "no load while the other bank is busy");
     loaded_seen[c] = 0;
+    dat_room[c] = 1'b0;
     @(negedge clk);
     ctl_acq[c] = 1'b1;
+    repeat (6) @(negedge clk);
+    check(csr_cfg_cur[c] == 1 && loaded_seen[c] == 0, "no release while the estimator holds symbols");
+    dat_room[c] = 1'b1;
+    ce_valid[c] = 1'b1;
+    repeat (3) @(negedge clk);
+    check(csr_cfg_cur[c] == 1 && loaded_seen[c] == 0, "no release while cells leave the estimator");
+    ce_beat[c] = 1'b1;
+    ce_last[c] = 1'b1;
+    @(negedge clk);
+    ce_valid[c] = 1'b0;
+    ce_beat[c]  = 1'b0;
+    ce_last[c]  = 1'b0;
     repeat (4) @(negedge clk);
-    check(csr_cfg_cur[c] == 0 && loaded_seen[c] == 1, "load at once in acquisition");
+    check(csr_cfg_cur[c] == 1 && loaded_seen[c] == 0, "no release while a symbol is equalized");
+    eq_beat[c] = 1'b1;
+    eq_last[c] = 1'b1;
+    @(negedge clk);
+    eq_beat[c] = 1'b0;
+    eq_last[c] = 1'b0;
+    repeat (4) @(negedge clk);
+    check(csr_cfg_cur[c] == 0 && loaded_seen[c] == 1, "load at once after the drain");
     check(bank_of(c, 0)[CFG_KTOT_LSB+:CFG_KTOT_W] == 853, "acquisition load");
-    b1 = bank_of(c, 1);
+    // no symbol is left, so the bank left by the load is free at once
     wr(reg_addr(c, C_CFG_KTOT), 1000);
     wr(reg_addr(c, C_COMMIT), 1);
-    repeat (4) @(negedge clk);
-    check(csr_cfg_cur[c] == 0 && bank_of(c, 1) == b1, "second acquisition commit waits");
-    frame_done(c, 0);
     repeat (3) @(negedge clk);
     check(csr_cfg_cur[c] == 1 && bank_of(c, 1)[CFG_KTOT_LSB+:CFG_KTOT_W] == 1000,
-          "acquisition load after release");
+          "second acquisition load with nothing in flight");
     ctl_acq[c] = 1'b0;
     frame_done(c, 1);
     // the other channel never moved
@@ -839,31 +862,26 @@ module tb_csr;
           owner_mem[1][{TBL_CFLAG, 15'd4}] == 32'h6666_0006, "broadcast in the window");
     check(owner_writes[c] == writes + 6, "refused window writes reach no owner");
 
-    // a commit closes the window while it waits for a free bank
-    wr(reg_addr(c, C_COMMIT), 1);
-    repeat (3) @(negedge clk);
-    rd_check(reg_addr(c, C_COMMIT), 1);
-    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_1000, 0, 32'h0000_3000);
-    wr(tbl_address(c, TBL_CFLAG, 3), 32'h7777_0007, 1);
+    // in the window every Wiener bank may be written, the selected ones too,
+    // because no symbol of the channel is left to read them
+    wr(reg_addr(c, C_CFG_MODE), (10 << CFG_LOG2_LSB) | (6 << CFG_WBANK_LSB));
+    for (int b = 0; b < 8; b++) wr(tbl_address(c, TBL_WIENER, b * 256 + 9), 32'h0000_0100 + b);
+    for (int b = 0; b < 8; b++)
+      check(owner_mem[c][{TBL_WIENER, 15'(b * 256 + 9)}] == 32'h0000_0100 + b,
+            $sformatf("window write of Wiener bank %0d", b));
+    writes = owner_writes[c];
 
-    // a table write whose first access cycle is the load cycle is refused
-    repeat ($urandom_range(0, 3)) @(negedge clk);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b1;
-    paddr   = tbl_address(c, TBL_CFLAG, 3);
-    pwdata  = 32'h8888_0008;
-    pstrb   = 4'hF;
-    cell_frame_done[c] = 1'b1;
-    @(negedge clk);
-    cell_frame_done[c] = 1'b0;
-    penable = 1'b1;
-    @(negedge clk);
-    check(csr_cfg_loaded[c], "load in the first access cycle");
-    check(pready && pslverr, "table write in the load cycle refused");
-    @(negedge clk);
-    psel    = 1'b0;
-    penable = 1'b0;
+    // a C_COMMIT write of 0 commits nothing and leaves the window open
+    wr(reg_addr(c, C_COMMIT), 0);
+    repeat (2) @(negedge clk);
+    rd_check(reg_addr(c, C_COMMIT), 0);
+    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_3000, 0, 32'h0000_3000);
+
+    // the window commit loads at once and closes the window
+    loaded_seen[c] = 0;
+    wr(reg_addr(c, C_COMMIT), 1);
+    repeat (2) @(negedge clk);
+    check(loaded_seen[c] == 1, "window commit loads at once");
     rd_check(reg_addr(c, C_COMMIT), 0);
 
     // after the load, until the control unit leaves its waiting states
@@ -874,19 +892,141 @@ module tb_csr;
     ctl_cfg_wait[c] = 1'b0;
     @(negedge clk);
     wr(tbl_address(c, TBL_CFLAG, 3), 32'hAAAA_000A, 1);
-    check(owner_writes[c] == writes + 6 && owner_mem[c][{TBL_CFLAG, 15'd3}] == 32'h1111_0001,
+    check(owner_writes[c] == writes && owner_mem[c][{TBL_CFLAG, 15'd3}] == 32'h1111_0001,
           "no write after the window");
 
-    // a new acquisition opens the window again
-    @(negedge clk);
+    // a new acquisition with older symbols downstream: the window opens only
+    // once the estimator is empty and the last carrier reached the cell mapper
+    ctl_gen[c*GEN_W+:GEN_W] = ctl_gen[c*GEN_W+:GEN_W] + 1;
+    dat_room[c] = 1'b0;
+    ce_valid[c] = 1'b1;
+    repeat (3) @(negedge clk);
     ctl_cfg_wait[c] = 1'b1;
+    repeat (2) @(negedge clk);
+    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_1000, 0, 32'h0000_3000);
+    wr(tbl_address(c, TBL_CFLAG, 3), 32'hCCCC_000C, 1);
+    dat_room[c] = 1'b1;
+    ce_beat[c] = 1'b1;
+    ce_last[c] = 1'b1;
     @(negedge clk);
+    ce_valid[c] = 1'b0;
+    ce_beat[c]  = 1'b0;
+    ce_last[c]  = 1'b0;
+    repeat (2) @(negedge clk);
+    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_1000, 0, 32'h0000_3000);
+    wr(tbl_address(c, TBL_WIENER, 6 * 256 + 9), 32'h0000_0DDD, 1);
+    eq_beat[c] = 1'b1;
+    @(negedge clk);
+    eq_last[c] = 1'b1;
+    @(negedge clk);
+    eq_beat[c] = 1'b0;
+    eq_last[c] = 1'b0;
+    @(negedge clk);
+    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_3000, 0, 32'h0000_3000);
+    check(owner_writes[c] == writes, "no window write while older symbols remain");
     wr(tbl_address(c, TBL_CFLAG, 3), 32'hBBBB_000B);
     rd_check(tbl_address(c, TBL_CFLAG, 3), 32'hBBBB_000B);
     @(negedge clk);
     ctl_cfg_wait[c] = 1'b0;
+
+    // a commit outstanding when the wait begins keeps the window closed; it
+    // loads once a bank is free and a table access in that cycle is refused
+    dat_room[c] = 1'b0;
+    ctl_gen[c*GEN_W+:GEN_W] = ctl_gen[c*GEN_W+:GEN_W] + 1;
+    wr(reg_addr(c, C_COMMIT), 1);
+    repeat (2) @(negedge clk);
+    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_0000, 0, 32'h0000_0800);
+    wr(reg_addr(c, C_COMMIT), 1);
+    repeat (2) @(negedge clk);
+    rd_check(reg_addr(c, C_COMMIT), 1);
+    ctl_cfg_wait[c] = 1'b1;
+    repeat (2) @(negedge clk);
+    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_1800, 0, 32'h0000_3800);
+    wr(tbl_address(c, TBL_CFLAG, 3), 32'h7777_0007, 1);
+    loaded_seen[c] = 0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = tbl_address(c, TBL_CFLAG, 3);
+    pwdata  = 32'h8888_0008;
+    pstrb   = 4'hF;
+    dat_room[c] = 1'b1;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    check(csr_cfg_loaded[c], "load in the first access cycle");
+    check(pready && pslverr, "table write in the load cycle refused");
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    rd_check(reg_addr(c, C_COMMIT), 0);
+    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_1000, 0, 32'h0000_3800);
+    check(owner_mem[c][{TBL_CFLAG, 15'd3}] == 32'hBBBB_000B, "no write around the late load");
+    @(negedge clk);
+    ctl_cfg_wait[c] = 1'b0;
     ctl_acq[c] = 1'b0;
     frame_done(c, 0);
+    wr(reg_addr(c, C_CTRL), 0);
+    wr(reg_addr(c, C_CFG_MODE), 10 << CFG_LOG2_LSB);
+  endtask
+
+  // Bank release in acquisition with the sequences of the control unit
+  task automatic test_acq_release();
+    int c = 1;
+    wr(reg_addr(c, C_CFG_MODE), 11 << CFG_LOG2_LSB);
+    // the older bank busy from a frame that never reported its end
+    wr(reg_addr(c, C_COMMIT), 1);
+    frame_start(c);
+    repeat (2) @(negedge clk);
+    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_0700, 0, 32'h0000_0700);
+
+    // a commit while the channel is stopped loads at the restart, and the
+    // window commit after the P1 decision loads too
+    wr(reg_addr(c, C_CFG_KTOT), 1705);
+    wr(reg_addr(c, C_COMMIT), 1);
+    wr(reg_addr(c, C_CTRL), 1);
+    loaded_seen[c] = 0;
+    ctl_gen[c*GEN_W+:GEN_W] = ctl_gen[c*GEN_W+:GEN_W] + 1;
+    ctl_acq[c] = 1'b1;
+    repeat (4) @(negedge clk);
+    check(loaded_seen[c] == 1, "commit made while stopped loads at the restart");
+    repeat (20) @(negedge clk);
+    ctl_cfg_wait[c] = 1'b1;
+    repeat (2) @(negedge clk);
+    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_3000, 0, 32'h0000_3000);
+    wr(tbl_address(c, TBL_CFLAG, 1), 32'h0000_0001);
+    wr(reg_addr(c, C_COMMIT), 1);
+    repeat (2) @(negedge clk);
+    check(loaded_seen[c] == 2, "window commit loads after a commit made while stopped");
+    repeat (2) @(negedge clk);
+    ctl_cfg_wait[c] = 1'b0;
+
+    // a restart that keeps ctl_acq high, with symbols of the first
+    // acquisition still downstream: the next window commit loads
+    @(negedge clk);
+    dat_room[c] = 1'b0;
+    ctl_gen[c*GEN_W+:GEN_W] = ctl_gen[c*GEN_W+:GEN_W] + 1;
+    repeat (50) @(negedge clk);
+    ctl_cfg_wait[c] = 1'b1;
+    repeat (4) @(negedge clk);
+    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_1000, 0, 32'h0000_3000);
+    dat_room[c] = 1'b1;
+    repeat (2) @(negedge clk);
+    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_3000, 0, 32'h0000_3000);
+    wr(reg_addr(c, C_COMMIT), 1);
+    repeat (2) @(negedge clk);
+    check(loaded_seen[c] == 3, "window commit of the second acquisition loads");
+    rd_check(reg_addr(c, C_COMMIT), 0);
+    repeat (2) @(negedge clk);
+    ctl_cfg_wait[c] = 1'b0;
+
+    // the full configuration then loads at the next frame start
+    wr(reg_addr(c, C_COMMIT), 1);
+    ctl_acq[c] = 1'b0;
+    frame_start(c);
+    repeat (2) @(negedge clk);
+    check(loaded_seen[c] == 4, "full configuration loads at the frame start");
+    frame_done(c, csr_cfg_cur[c]);
     wr(reg_addr(c, C_CTRL), 0);
     wr(reg_addr(c, C_CFG_MODE), 10 << CFG_LOG2_LSB);
   endtask
@@ -1602,6 +1742,7 @@ module tb_csr;
     test_banks();
     test_tables();
     test_acq_tables();
+    test_acq_release();
     test_interrupts();
     test_irq_sources();
     test_cir_capture();
