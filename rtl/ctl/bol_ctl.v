@@ -132,8 +132,9 @@ module bol_ctl #(
   wire tout_lock_hit = lock_timing_q && pre_wrap && (tout_lock != {TOUT_W{1'b0}})
                        && (tout_lock_q >= tout_lock - 1'b1);
 
-  // P1 of another mode while locked
-  wire p1_other = (state_q == S_LOCK) && !dvbt && p1_good && !p1_dec_fef
+  // P1 of another mode once the search has ended
+  wire p1_after = (state_q >= S_P1_OFFSET) && (state_q <= S_LOCK);
+  wire p1_other = p1_after && !dvbt && p1_good && !p1_dec_fef
                   && ((p1_dec_s1 != lock_s1_q) || (p1_dec_s2[3:1] != lock_s2_q));
 
   wire miss_loss = (state_q == S_LOCK) && !dvbt && gi_ev_p1_miss && (loss_misses != 8'd0)
@@ -286,7 +287,8 @@ module bol_ctl #(
       last_frac_q <= 16'sd0;
     end else begin
       sig_q    <= adc_sig_present;
-      loaded_q <= csr_cfg_loaded;
+      // a load that comes while the offset is still being set up is kept
+      loaded_q <= csr_cfg_loaded || (loaded_q && (state_q == S_P1_OFFSET));
 
       // a bank loaded at a frame start reaches cfg_vec two cycles later
       start_q  <= {start_q[0], gi_frame_start};
