@@ -417,6 +417,33 @@ module tb_ctl;
     if (ev_cnt[EV_TIMEOUT] != k + 1) fail("lock timeout event");
     ctl_vec[CTL_TOUT_LOCK_LSB+:16] = 0;
 
+    // a load that lands in P1_OFFSET is taken when WAIT_CFG begins
+    wait_state(S_AGC, 50, "after timeout");
+    wait_state(S_P1_SEARCH, AGC_CYC + 10, "search after timeout");
+    p1_decode(1, 0, 3'd0, 4'h2, 0, 0);
+    expect_state(S_P1_OFFSET, "offset step");
+    pulse(csr_cfg_loaded);
+    wait_state(S_GI, 10, "load in P1_OFFSET kept");
+
+    // a P1 of another size after the search restarts, in GI and in WAIT_CFG;
+    // a FEF P1 and a P1 of the same size do not
+    p1_decode(1, 0, 3'd0, 4'h6, 0, 0);
+    tick(2);
+    expect_state(S_RESTART, "P1 of another size in GI");
+    wait_state(S_AGC, 50, "restart after another size");
+    wait_state(S_P1_SEARCH, AGC_CYC + 10, "search after another size");
+    p1_decode(1, 0, 3'd0, 4'h2, 0, 0);
+    wait_state(S_WAIT_CFG, 10, "wait with the first size");
+    p1_decode(1, 1, 3'd0, 4'h6, 0, 0);
+    tick(2);
+    expect_state(S_WAIT_CFG, "FEF P1 keeps waiting");
+    p1_decode(1, 0, 3'd0, 4'h3, 0, 0);
+    tick(2);
+    expect_state(S_WAIT_CFG, "P1 of the same size keeps waiting");
+    p1_decode(1, 0, 3'd0, 4'h6, 0, 0);
+    tick(2);
+    expect_state(S_RESTART, "P1 of another size in WAIT_CFG");
+
     // host restart in mid-sequence
     wait_state(S_AGC, 50, "after timeout");
     wait_state(S_P1_SEARCH, AGC_CYC + 10, "search again");
