@@ -339,6 +339,7 @@ module bol_csr #(
   wire [31:0] cir_rd_data;
   wire [31:0] con_rd_data;
   wire acc_global_write = acc_ok_write && acc_reg_global;
+  wire acc_global_read = access && !pwrite && acc_reg_global;
 
   bol_csr_cap_cir #(
       .NCH         (NCH),
@@ -352,6 +353,7 @@ module bol_csr #(
       .stat_rdata(cir_stat_rdata),
       .tag_rdata (cir_tag_rdata),
       .woff_rdata(cir_woff_rdata),
+      .stat_rd   (acc_global_read && (adr_word == G_WORD_CIR_STAT)),
       .rd_word   (adr_word[CAP_AW-1:0]),
       .rd_legal  (cir_rd_legal),
       .rd_en     (cap_start && acc_cir),
@@ -381,6 +383,7 @@ module bol_csr #(
       .k0_rdata  (con_k0_rdata),
       .stat_rdata(con_stat_rdata),
       .tag_rdata (con_tag_rdata),
+      .stat_rd   (acc_global_read && (adr_word == G_WORD_CON_STAT)),
       .rd_word   (adr_word[CAP_AW-1:0]),
       .rd_legal  (con_rd_legal),
       .rd_en     (cap_start && acc_con),

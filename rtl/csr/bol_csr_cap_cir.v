@@ -13,6 +13,7 @@ module bol_csr_cap_cir #(
     stat_rdata,
     tag_rdata,
     woff_rdata,
+    stat_rd,
     rd_word,
     rd_legal,
     rd_en,
@@ -47,6 +48,7 @@ module bol_csr_cap_cir #(
   output wire [31:0] stat_rdata;
   output wire [31:0] tag_rdata;
   output wire [31:0] woff_rdata;
+  input wire stat_rd;
 
   // APB read port
   input wire [AW-1:0] rd_word;
@@ -220,7 +222,19 @@ module bol_csr_cap_cir #(
   assign rd_legal = done_q && !start_any && ({1'b0, rd_word} < count_q);
 
   assign ctrl_rdata = {{(32 - CAP_CH_LSB - CH_W) {1'b0}}, ch_q, cont_q, armed_q};
-  assign stat_rdata = {{(16 - CNT_W) {1'b0}}, count_q, seq_q, 4'd0, cut_q, done_q, busy_q, armed_q};
+  // set by every capture start, cleared by a status read; a start in the
+  // cycle of the read wins, so the next read still shows it
+  reg ovw_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ovw_q <= 1'b0;
+    else if (start) ovw_q <= 1'b1;
+    else if (stat_rd) ovw_q <= 1'b0;
+  end
+
+  assign stat_rdata = {
+    {(16 - CNT_W) {1'b0}}, count_q, seq_q, 3'd0, ovw_q, cut_q, done_q, busy_q, armed_q
+  };
   assign tag_rdata = {{(8 - EXP_W) {exp_q[EXP_W-1]}}, exp_q, log2_q, sym_q, frm_q};
   assign woff_rdata = {{(32 - WOFF_W) {woff_q[WOFF_W-1]}}, woff_q};
 

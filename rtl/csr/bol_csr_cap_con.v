@@ -15,6 +15,7 @@ module bol_csr_cap_con #(
     k0_rdata,
     stat_rdata,
     tag_rdata,
+    stat_rd,
     rd_word,
     rd_legal,
     rd_en,
@@ -54,6 +55,7 @@ module bol_csr_cap_con #(
   output wire [31:0] k0_rdata;
   output wire [31:0] stat_rdata;
   output wire [31:0] tag_rdata;
+  input wire stat_rd;
 
   // APB read port, two words a cell
   input wire [AW:0] rd_word;
@@ -225,13 +227,21 @@ module bol_csr_cap_con #(
   wire symbol_ok = (in_stype == type_q) && (in_gen == gen_now) &&
                    (!match_frm_q || (in_frm == want_frm_q)) &&
                    (!match_sym_q || (in_sym == want_sym_q));
-  wire cell_ok = (all_q || (in_cls_q == CLS_DATA)) &&
-                 (in_k_q >= {{(K_W - CFG_CIDX_W) {1'b0}}, k0_q});
 
   // A control write wins over a beat in its cycle. The read check takes the
   // start before that term, which keeps it free of the write decode.
+  // A byte-0 write in the cycle the first beat is on the equalizer bus also
+  // cancels the start, because that beat was selected with the old channel.
+  reg  ctrl_byte0_q;
   wire start_any = armed_q && in_v_q && in_first_q && symbol_ok;
-  wire start = start_any && !ctrl_byte0;
+  wire start = start_any && !ctrl_byte0 && !ctrl_byte0_q;
+
+  // the first carrier is taken at the start, so a later K0 write waits for
+  // the next capture
+  reg  [CFG_CIDX_W-1:0] k0_run_q;
+  wire [CFG_CIDX_W-1:0] k0_use = start ? k0_q : k0_run_q;
+  wire cell_ok = (all_q || (in_cls_q == CLS_DATA)) &&
+                 (in_k_q >= {{(K_W - CFG_CIDX_W) {1'b0}}, k0_use});
   wire beat = (start || (busy_q && in_v_q)) && !ctrl_byte0;
   wire abandon = busy_q && (gen_q != gen_now) && !start;
   wire [CNT_W-1:0] count_base = start ? {CNT_W{1'b0}} : count_q;
@@ -271,6 +281,8 @@ module bol_csr_cap_con #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       armed_q  <= 1'b0;
+      ctrl_byte0_q <= 1'b0;
+      k0_run_q <= {CFG_CIDX_W{1'b0}};
       busy_q   <= 1'b0;
       done_q   <= 1'b0;
       cut_q    <= 1'b0;
@@ -283,6 +295,8 @@ module bol_csr_cap_con #(
       cap_done <= {NCH{1'b0}};
     end else begin
       cap_done <= {NCH{1'b0}};
+      ctrl_byte0_q <= ctrl_byte0;
+      if (start) k0_run_q <= k0_q;
       if (ctrl_byte0) begin
         armed_q <= ctrl_wdata[CAP_ARM_LSB];
         busy_q  <= 1'b0;
@@ -350,7 +364,19 @@ module bol_csr_cap_con #(
     2'd0, match_sym_q, match_frm_q, want_sym_q, want_frm_q, all_q, type_q, ch_q, cont_q, armed_q
   };
   assign k0_rdata = {{(32 - CFG_CIDX_W) {1'b0}}, k0_q};
-  assign stat_rdata = {{(16 - CNT_W) {1'b0}}, count_q, seq_q, 4'd0, cut_q, done_q, busy_q, armed_q};
+  // set by every capture start, cleared by a status read; a start in the
+  // cycle of the read wins, so the next read still shows it
+  reg ovw_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ovw_q <= 1'b0;
+    else if (start) ovw_q <= 1'b1;
+    else if (stat_rd) ovw_q <= 1'b0;
+  end
+
+  assign stat_rdata = {
+    {(16 - CNT_W) {1'b0}}, count_q, seq_q, 3'd0, ovw_q, cut_q, done_q, busy_q, armed_q
+  };
   assign tag_rdata = {9'd0, stype_q, sym_q, frm_q};
 
 endmodule

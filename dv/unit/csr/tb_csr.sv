@@ -1103,6 +1103,7 @@ module tb_csr;
     bit cut;
     int count;
     int seq;
+    bit ovw;
     logic [31:0] tag;
     logic [31:0] woff;
     logic [31:0] words[$];
@@ -1174,6 +1175,7 @@ module tb_csr;
     logic [JT_W-1:0] tag = make_tag(j, STYPE_CIR);
     if (take) cir_busy = 1;
     if (take) begin
+      cir_m.ovw   = 1;
       cir_m.done  = 0;
       cir_m.cut   = 0;
       cir_m.count = 0;
@@ -1243,14 +1245,25 @@ module tb_csr;
   endtask
 
   function automatic logic [31:0] cap_stat(cap_model_t m, bit busy);
-    return {16'(m.count), 8'(m.seq), 4'd0, m.cut, m.done, busy, m.armed};
+    return {16'(m.count), 8'(m.seq), 3'd0, m.ovw, m.cut, m.done, busy, m.armed};
   endfunction
+
+  // a status read clears the overwritten flag of the capture
+  task automatic cir_stat_check();
+    rd_check(reg_addr(4, G_CIR_STAT), cap_stat(cir_m, 0));
+    cir_m.ovw = 0;
+  endtask
+
+  task automatic con_stat_check();
+    rd_check(reg_addr(4, G_CON_STAT), cap_stat(con_m, 0));
+    con_m.ovw = 0;
+  endtask
 
   // status, tags and every listed word against the model
   task automatic cir_compare(input int words_to_read = -1);
     int n = cir_m.count;
     repeat (3) @(negedge clk);
-    rd_check(reg_addr(4, G_CIR_STAT), cap_stat(cir_m, 0));
+    cir_stat_check();
     if (!cir_m.done) begin
       rd_check(tbl_address(4, TBL_CIR_CAP, 0), 0, 1);
       return;
@@ -1294,7 +1307,7 @@ module tb_csr;
 
     // one-shot on channel 1: other kinds, channels and generations pass by
     cir_arm(1, 0, 1);
-    rd_check(reg_addr(4, G_CIR_STAT), cap_stat(cir_m, 0));
+    cir_stat_check();
     j = cir_job(1, 9);
     j.kind = KIND_DATA;
     send_job(j);
@@ -1302,7 +1315,7 @@ module tb_csr;
     j = cir_job(1, 9);
     j.gen = j.gen + 1;
     send_job(j);
-    rd_check(reg_addr(4, G_CIR_STAT), cap_stat(cir_m, 0));
+    cir_stat_check();
     irq0 = cap_irq[1][0];
     wr(reg_addr(1, C_IRQEN), 1 << 17);
     check(!irq, "no interrupt before the CIR capture");
@@ -1364,6 +1377,7 @@ module tb_csr;
         apb(0, tbl_address(4, TBL_CIR_CAP, 5), 0, 0, rd, err, n);
         check(err && rd == 0, "CIR read while running refused");
         apb(0, reg_addr(4, G_CIR_STAT), 0, 0, rd, err, n);
+        cir_m.ovw = 0;
         check(!err && rd[CAP_BUSY_LSB] && !rd[CAP_DONE_LSB], "CIR busy while running");
       end
     join
@@ -1373,7 +1387,7 @@ module tb_csr;
     send_job(cir_job(0, 11), 0, 0, 700);
     cir_m.done = 0;
     cir_m.count = 700;
-    rd_check(reg_addr(4, G_CIR_STAT), cap_stat(cir_m, 0));
+    cir_stat_check();
     rd_check(tbl_address(4, TBL_CIR_CAP, 0), 0, 1);
     send_job(cir_job(0, 9));
     cir_compare();
@@ -1388,6 +1402,7 @@ module tb_csr;
     join
     repeat (3) @(negedge clk);
     apb(0, reg_addr(4, G_CIR_STAT), 0, 0, rd, err, n);
+    cir_m.ovw = 0;
     check(!err && rd[3:0] == 4'b0000, $sformatf("CIR disarmed in a job, status %08h", rd));
     rd_check(tbl_address(4, TBL_CIR_CAP, 0), 0, 1);
 
@@ -1433,6 +1448,7 @@ module tb_csr;
       take[c] = con_takes(c, stype, j.gen, frm, sym);
       if (take[c]) con_busy = 1;
       if (take[c]) begin
+        con_m.ovw   = 1;
         con_m.done  = 0;
         con_m.cut   = 0;
         con_m.count = 0;
@@ -1515,10 +1531,47 @@ module tb_csr;
     con_sym     = sym;
   endtask
 
+  // A control write whose first access cycle is off cycles after the cycle
+  // in which the first carrier of a closing symbol of channel 0 is on the bus
+  task automatic con_write_at(input int off, input logic [11:0] offset, input logic [31:0] data,
+                              input logic [3:0] strb, input int frm, input int sym);
+    @(negedge clk);
+    if (off < 0) begin
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = 1'b1;
+      paddr   = reg_addr(4, offset);
+      pwdata  = data;
+      pstrb   = strb;
+    end
+    fork
+      send_symbols('{0}, STYPE_FC, frm, sym, 40, 0);
+      begin
+        if (off >= 0) begin
+          repeat (off) @(negedge clk);
+          psel    = 1'b1;
+          penable = 1'b0;
+          pwrite  = 1'b1;
+          paddr   = reg_addr(4, offset);
+          pwdata  = data;
+          pstrb   = strb;
+          @(negedge clk);
+        end
+        penable = 1'b1;
+        @(negedge clk);
+        while (!pready) @(negedge clk);
+        check(!pslverr, "control write accepted");
+        @(negedge clk);
+        psel    = 1'b0;
+        penable = 1'b0;
+      end
+    join
+  endtask
+
   task automatic con_compare(input int cells_to_read = -1);
     int n = con_m.count;
     repeat (4) @(negedge clk);
-    rd_check(reg_addr(4, G_CON_STAT), cap_stat(con_m, 0));
+    con_stat_check();
     if (!con_m.done) begin
       rd_check(tbl_address(4, TBL_CON_CAP, 0), 0, 1);
       return;
@@ -1539,6 +1592,7 @@ module tb_csr;
     int n;
     int irq1;
     int seq_before;
+    logic [31:0] ctrl_word;
     con_m.seq = 0;
     con_m.done = 0;
     con_m.count = 0;
@@ -1552,7 +1606,7 @@ module tb_csr;
     // data cells of the next data symbol of channel 1, both channels busy
     con_arm(1, 0, 1, STYPE_DATA);
     send_symbols('{0, 1}, STYPE_P2, 3, 0, 300);
-    rd_check(reg_addr(4, G_CON_STAT), cap_stat(con_m, 0));
+    con_stat_check();
     irq1 = cap_irq[1][1];
     wr(reg_addr(1, C_IRQEN), 1 << 18);
     check(!irq, "no interrupt before the constellation capture");
@@ -1581,7 +1635,7 @@ module tb_csr;
     send_symbols('{0}, STYPE_P2, 7, 0, 300);
     send_symbols('{0}, STYPE_DATA, 7, 1, 300);
     check(con_m.seq == seq_before, "model waits for frame 7 symbol 1");
-    rd_check(reg_addr(4, G_CON_STAT), cap_stat(con_m, 0));
+    con_stat_check();
     send_symbols('{0}, STYPE_P2, 7, 1, 400);
     con_compare();
     con_k0 = 0;
@@ -1619,6 +1673,43 @@ module tb_csr;
     send_symbols('{0}, STYPE_FC, 9, 22, 260, 0);
     con_compare();
 
+    // a byte-0 write in the cycle of the first carrier or the next one
+    // cancels the start, one cycle earlier it does not
+    ctrl_word = {2'd0, 1'b0, 1'b1, 12'd0, 8'd9, 1'b0, 3'(STYPE_FC), 2'd0, 1'b1, 1'b1};
+    for (int off = -1; off <= 1; off++) begin
+      seq_before = con_m.seq;
+      if (off >= 0) con_m.armed = 0;
+      con_write_at(off, G_CON_CTRL, ctrl_word, 4'hF, 9, 23 + off);
+      con_m.armed = 1;
+      if (off >= 0) check(con_m.seq == seq_before, "model skips the symbol");
+      else check(con_m.seq == seq_before + 1, "model takes the symbol");
+      con_stat_check();
+    end
+    send_symbols('{0}, STYPE_FC, 9, 30, 120, 0);
+    con_compare();
+
+    // a K0 write while a capture runs applies to the next capture only
+    con_write_at(3, G_CON_K0, 32'd50, 4'hF, 9, 31);
+    con_compare();
+    con_k0 = 50;
+    send_symbols('{0}, STYPE_FC, 9, 32, 120, 0);
+    con_compare();
+    con_k0 = 0;
+    wr(reg_addr(4, G_CON_K0), 0);
+
+    // the overwritten bit: a STAT read clears it, every start sets it, so
+    // 256 captures between two reads no longer pass the SEQ check
+    con_stat_check();
+    con_stat_check();
+    seq_before = con_m.seq;
+    for (int i = 0; i < 256; i++) send_symbols('{0}, STYPE_FC, 9, i % 16, 6, 0);
+    check(con_m.seq == seq_before && con_m.ovw, "model wraps SEQ with the bit set");
+    apb(0, reg_addr(4, G_CON_STAT), 0, 0, rd, err, n);
+    check(!err && rd[15:8] == 8'(seq_before) && rd[CAP_DONE_LSB] && rd[4],
+          $sformatf("SEQ wrapped, overwritten bit set, status %08h", rd));
+    con_m.ovw = 0;
+    con_stat_check();
+
     // a read while a capture runs is refused
     con_arm(1, 0, 1, STYPE_TDATA);
     fork
@@ -1636,7 +1727,7 @@ module tb_csr;
     send_symbols('{1}, STYPE_DATA, 1, 3, 500, 10, 120);
     con_m.done = 0;
     con_m.count = 120;
-    rd_check(reg_addr(4, G_CON_STAT), cap_stat(con_m, 0));
+    con_stat_check();
     send_symbols('{1}, STYPE_DATA, 1, 4, CON_DEPTH + 37, 0);
     check(con_m.cut && con_m.count == CON_DEPTH, "model fills the RAM");
     con_compare(64);
