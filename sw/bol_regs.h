@@ -66,6 +66,7 @@
 #define BOL_CAP_BUSY_LSB          1
 #define BOL_CAP_DONE_LSB          2
 #define BOL_CAP_CUT_LSB           3
+#define BOL_CAP_OVW_LSB           4
 #define BOL_CAP_SEQ_LSB           8
 #define BOL_CAP_COUNT_LSB         16
 #define BOL_CAP_TAG_FRM_LSB       0

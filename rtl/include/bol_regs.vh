@@ -54,6 +54,7 @@ localparam CAP_ARMED_LSB     = 0;
 localparam CAP_BUSY_LSB      = 1;
 localparam CAP_DONE_LSB      = 2;
 localparam CAP_CUT_LSB       = 3;      // words dropped, RAM full
+localparam CAP_OVW_LSB       = 4;      // a capture started since the last status read
 localparam CAP_SEQ_LSB       = 8;      // captures completed, 8 bits
 localparam CAP_COUNT_LSB     = 16;     // taps or cells stored, 16 bits
 // G_CIR_TAG and G_CON_TAG
