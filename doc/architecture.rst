@@ -396,12 +396,22 @@ FFT size    2K      8K      4K      1K      16K     32K     8K      32K
 During acquisition ``bol_gi`` windows symbols with the FFT size from S2 and the
 guard it has confirmed, and issues the P2 symbols after every decoded P1 with
 no flywheel. The post-FFT units take everything else from the configuration
-bank. Firmware therefore answers ``EV_P1_FOUND`` by reading S2 from the P1
-status, loading the carrier flag table for that size (section 8.2), writing
-the acquisition configuration for that size (``K_total`` of the normal carrier
-mode, ``N_P2``, P2 pilot spacing, amplitudes, seed) and committing it, which
-loads at once because the channel is in acquisition.
-``bol_ctl`` waits for ``csr_cfg_loaded`` before it enables windows. In the
+bank. ``bol_ctl`` latches S1 and S2 when it leaves P1_SEARCH and reports them
+in its status word. Firmware therefore answers ``EV_P1_FOUND`` by waiting for
+the table window (section 8.2), reading the latched S2, loading the carrier
+flag table for that size, writing the acquisition configuration for that size
+(``K_total`` of the normal carrier mode, ``N_P2``, P2 pilot spacing,
+amplitudes, seed) and committing it, which loads at once because the channel
+is in acquisition. ``bol_ctl`` waits for ``csr_cfg_loaded`` before it enables
+windows, and a load that lands while it is still in P1_OFFSET counts as well.
+
+Further P1s can be decoded before that load. Each sets ``EV_P1_FOUND``, but
+the window does not reopen. A FEF P1 never changes the FFT size used by
+``bol_gi``, and a T2 P1 with the latched S1 and S2 changes nothing. A decoded
+T2 P1 whose S1 or S2 differs from the latched ones restarts the acquisition
+with ``EV_LOSS``, in every state from P1_OFFSET to LOCK, so the size that
+``bol_gi`` uses always matches the configuration that firmware loaded for the
+first P1. In the
 state that waits for L1 ``ctl_acq`` is low. After decoding L1 from the P2
 cells, firmware writes the full frame configuration and commits it. It loads
 at the next frame start, ``bol_ctl`` declares lock two cycles later, the
@@ -442,8 +452,17 @@ set into the free bank, ``csr_cfg_cur`` switches to it and
 outstanding is refused with ``pslverr`` and changes nothing. Every job carries
 its bank index in ``JT_BANK``, and every post-FFT unit reads the bank named by
 the symbol it processes. A bank is freed when ``bol_cell`` reports
-(``cell_frame_done``) that the last frame using it has left. If no bank is
-free at a frame start, the load waits for the next frame start.
+(``cell_frame_done``) that the last frame using it has left. In acquisition,
+where frames do not complete, the older bank is also freed once the channel is
+drained, from a restart until ``ctl_cfg_wait`` rises and while it is high (the
+register specification, section 4, gives the exact rule). Between a restart
+and the acquisition load no symbol of the new generation exists, so a drained
+channel has no symbol that names either bank. The drain is read from
+``dat_room``, which after a restart is high only with every slot of the
+channel estimator free, and from the estimator and equalizer output
+handshakes. A rising edge of ``ctl_acq`` alone does not free a bank, because
+symbols from before a stop may still be in flight. If no bank is free at a
+frame start, the load waits for the next frame start.
 
 Control registers (``C_CTRL`` to ``C_EQCFG``) steer acquisition and the loops,
 not the processing of a frame's symbols, and take effect when written.
@@ -466,24 +485,38 @@ frame pilot signs and Wiener banks) can also be reached while the channel waits
 for its acquisition configuration. ``bol_ctl`` raises ``ctl_cfg_wait`` in
 P1_OFFSET and WAIT_CFG, which a T2 channel enters on a decoded P1
 (``EV_P1_FOUND``) and a DVB-T channel on its guard result (``EV_GI_FOUND``).
-``bol_csr`` opens the tables from then until a commit is written, and keeps
-them closed after the load until ``ctl_cfg_wait`` falls. No post-FFT unit reads
-them meanwhile, because ``bol_ctl`` holds the windows until
-``csr_cfg_loaded``.
+``bol_csr`` opens the tables once no symbol of an older acquisition is left
+in ``bol_chest``, ``bol_eq`` or ``bol_cell`` (the drain of section 8.1), and
+keeps them open until a commit is written. It keeps them closed after the load
+until ``ctl_cfg_wait`` falls, and for the whole wait when a commit was already
+outstanding as it began. No post-FFT unit reads the tables meanwhile, because
+``bol_ctl`` holds the windows until ``csr_cfg_loaded`` and the older symbols
+have left. The register specification (section 5.2) gives the one definition
+of the window that firmware and the tests use.
 
 The window exists because the carrier flag table depends on the FFT size,
 which is known only after P1, whereas a channel must run to find P1. Firmware
-answers ``EV_P1_FOUND`` by reading S2, loading the carrier flag table (and the
-pilot signs and Wiener banks where they depend on the size) for that size,
-and then writing and committing the acquisition configuration. A table write
-accepted in the window always lands before the load, because the window is
-closed while a commit is outstanding and APB serves one transfer at a time,
-so no commit can be written while the table write waits for its acknowledge.
-Symbols of the previous acquisition that are still equalized after a restart
-(section 6.2) also read these tables. They normally leave during the restart
-and AGC steps, but an output port held from the restart to the P1 decision
-keeps them, and nothing in the RTL checks that they have left (see the known
-issues).
+answers ``EV_P1_FOUND`` by waiting for the window, reading the latched S2,
+loading the carrier flag table (and the pilot signs and Wiener banks where
+they depend on the size) for that size, and then writing and committing the
+acquisition configuration. A table write accepted in the window always lands
+before the load, because the window is closed while a commit is outstanding
+and APB serves one transfer at a time, so no commit can be written while the
+table write waits for its acknowledge. Every Wiener bank may be written in
+the window, because the drained channel has nothing that reads one.
+
+The drain is needed because older symbols can stay downstream well past the
+P1 decision. An output port held across a loss of lock keeps a symbol in
+``bol_cell``, and three waiting 32K symbols equalized at one carrier every
+four cycles take about 334,000 cycles, against about 126,000 cycles from a
+restart to the earliest P1 decision. A window write between the two classifier
+reads of one carrier (``bol_chest`` and ``bol_cell``) would give that carrier
+two classes.
+
+The carrier flag table is not banked, so the flags loaded in the window stay
+in force after L1. They must already match the pilot pattern and carrier mode
+of the signal, which L1 reports only later. This is a known limit (see the
+known issues).
 
 Writes outside these cases are refused. Writes take the RAM port at once. An
 access to a RAM that the datapath uses (a Wiener bank in use for reading, the

@@ -234,3 +234,97 @@ listed below with the test that now covers each.
      - No impulse response is taken from data symbols of an acquisition
        configuration.
      - ``t2_awgn_1k``
+
+5 Review of the Table Window and Captures
+=========================================
+
+The change that added the post-FFT table window, the wider ``CFG_NP2`` and the
+impulse-response and constellation captures was reviewed in the same way,
+from the requirements and the changed specification only. Its findings are
+listed below with their fix and the test that covers each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 7 31 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - W1
+     - A 32K T2 signal with PP7 in extended carrier mode. The window loads
+       carrier flags before L1 gives the pilot pattern and carrier mode, and
+       ``TBL_CFLAG`` writes are refused from then on, so the locked frame is
+       classified with the wrong CP and reserved-tone sets.
+     - high
+     - Not fixed. Banking the table doubles both classifier copies (262,144
+       bits a channel at 32K) and changes the readers in ``bol_chest`` and
+       ``bol_cell``. The limit is stated in the register specification
+       (section 5.2) and listed as a known issue with the proposed fix.
+     - none yet
+   * - W2
+     - A commit in IDLE loads at the restart and leaves the older bank busy,
+       or a restart in GI keeps ``ctl_acq`` high, so no bank is ever freed
+       and the window commit never loads (WAIT_CFG hangs).
+     - high
+     - In acquisition the non-current bank is freed once the channel is
+       drained, from a restart until ``ctl_cfg_wait`` rises and while it is
+       high. A rising edge of ``ctl_acq`` alone no longer frees it.
+     - ``csr_regs`` (release after the drain, commit made while stopped,
+       restart with ``ctl_acq`` high); ``formal_csr_banks`` proves that no
+       bank in use changes under the new rule
+   * - W3
+     - An output port held across a loss of lock, or three waiting 32K
+       symbols at the minimum equalization rate, keeps older symbols
+       downstream when the window opens, so a flag write lands between the
+       two classifier reads of one carrier.
+     - high
+     - The window opens only when the channel is drained, read from
+       ``dat_room`` and the estimator and equalizer output handshakes.
+     - ``csr_regs`` (window held closed while older symbols remain); no
+       top-level test with a held port yet
+   * - W4
+     - The register specification and the unit document defined the window
+       differently for a commit outstanding when the wait began and for a
+       ``C_COMMIT`` write of 0.
+     - medium
+     - One definition in the register specification (section 5.2), used by
+       the RTL. A write of 0 commits nothing and leaves the window unchanged.
+     - ``csr_regs`` (commit outstanding at the rise, late load, write of 0)
+   * - W5
+     - A second decoded P1 of another size in WAIT_CFG: the window follows the
+       first P1 and ``bol_gi`` the last, so the windows and ``JT_NOUT``
+       disagree and the acquisition times out.
+     - medium
+     - S1 and S2 are latched on leaving P1_SEARCH. A T2 P1 of another S1 or
+       S2 restarts the acquisition in every state from P1_OFFSET on, and a
+       FEF P1 never changes the size. A load in P1_OFFSET is kept.
+     - ``ctl_sequence``; no top-level test yet
+   * - W6
+     - The register specification both allowed and refused a window write to
+       a Wiener bank that an active bank selects.
+     - low
+     - Every Wiener bank may be written in the window, because the channel
+       is drained. Outside it the in-use rule applies.
+     - ``csr_regs`` (every bank written in the window)
+   * - W7
+     - A byte-0 write to ``G_CON_CTRL`` in the cycle after the first carrier
+       fell between the stated rows, and a write in the beat's own cycle
+       started a capture on the beat of the old channel.
+     - low
+     - A byte-0 write in the beat's cycle or the next cancels the start, and
+       ``G_CON_K0`` is taken at the start. The outcome rows give both cycles.
+     - ``csr_regs`` (writes at -1, 0 and +1 cycles, K0 while running)
+   * - W8
+     - 256 continuous captures between two status reads leave SEQ unchanged,
+       so words of two captures pass the stated check.
+     - low
+     - Status bit 4 (OVW) is set by every start and cleared by a status read.
+     - ``csr_regs`` (256 captures between two reads)
+   * - W9
+     - The CIR word-to-tap mapping held only for jobs unloaded from bin 0.
+     - low
+     - Word n is tap ``(JT_BIN0 + n) mod 2^JT_LOG2``, and the estimator
+       issues CIR jobs with ``JT_BIN0`` 0, so word n is tap n.
+     - ``csr_regs`` (every CIR job carries a random ``JT_BIN0``)

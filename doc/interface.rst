@@ -182,9 +182,12 @@ capture starts. The RAM holds a complete capture exactly while DONE is 1.
 
 The capture watches the transform output bus. An armed capture takes the job
 whose first bin carries kind CIR, channel CH and the channel's current
-acquisition generation. Word n of table 9 holds bin n of the job in unload
-order, that is tap n modulo the job size, as ``{Q, I}`` mantissas whose value
-is ``m * 2^e`` with the job's block exponent e (architecture section 5.2). The
+acquisition generation. Word n of table 9 holds the n-th bin of the job in
+unload order, as ``{Q, I}`` mantissas whose value is ``m * 2^e`` with the
+job's block exponent e (architecture section 5.2). The unload starts at the
+job's ``JT_BIN0``, so word n is tap ``(JT_BIN0 + n) mod 2^JT_LOG2``. The
+channel estimator issues every CIR job with ``JT_BIN0`` 0 and ``JT_NOUT``
+``2^JT_LOG2``, so word n is tap n. The
 RAM holds 2^(MAX_FFT_LOG2 - 1) words (16,384 in the default build), which is
 the largest CIR job of a pilot spacing of 3 or more at ``MAX_FFT``. A larger
 job (``CFG_DX`` of 1 at 32K) keeps its first words and sets CUT.
@@ -216,16 +219,27 @@ independent of the other.
 =============================================  ================================================
 Request                                        Outcome
 =============================================  ================================================
-ARM written 1 while idle or armed              armed; DONE and the RAM keep the last capture
-                                               until the next capture starts
+ARM written 1 while armed and not BUSY, or     armed; DONE and the RAM keep the last capture
+while idle                                     until the next capture starts
 Byte 0 of the control register written while   the capture is abandoned and DONE stays 0;
-a capture runs                                 ARM as written re-arms or disarms
-Control write in the cycle of a first word     the write wins and that job or symbol is not
-                                               taken
-Bytes 1 to 3 of ``G_CON_CTRL`` or             the next capture uses them; a running capture
-``G_CON_K0`` written                           continues
+BUSY                                           ARM as written re-arms or disarms
+Byte 0 of ``G_CIR_CTRL`` written in the cycle  the write wins and that job is not taken
+the first bin of a job is on the unload bus
+Byte 0 of ``G_CON_CTRL`` written in the cycle  the write wins and that symbol is not taken;
+the first carrier of a symbol is on the        BUSY would be set from the cycle after the
+equalizer bus (t) or in the next cycle (t+1)   decision at t+1
+Bytes 1 to 3 of ``G_CON_CTRL`` written         a write up to cycle t applies to that symbol,
+                                               a later one to the next capture
+``G_CON_K0`` written                           a write up to cycle t applies to that symbol,
+                                               a later one to the next capture; a running
+                                               capture keeps the K0 it started with
 Captured channel restarts while a capture      the capture is abandoned and stays armed, no
 runs (its generation changes)                  done bit, COUNT holds the words stored
+RUN written 0 while a capture of that channel  no effect on the capture; a job or symbol
+runs                                           already on its bus completes and the capture
+                                               ends normally, and one that never reaches its
+                                               last word keeps the capture BUSY until a byte-0
+                                               write or the channel's next restart
 Read with DONE 1 and the word below COUNT      the word; ``pready`` in the third access cycle
 (table 9) or twice COUNT (table 10)
 Read while a capture runs, before the first    ``pslverr``, ``prdata`` zero, the capture is
@@ -233,14 +247,23 @@ capture, after an abandoned one or past the    not affected
 stored words
 Read whose first access cycle carries the      ``pslverr``
 first word of a new capture
+Status, tag or offset read in the cycle a      the values before that cycle's update (the old
+capture starts or ends                         tag, COUNT, DONE and SEQ); OVW set by a start
+                                               in that cycle shows in the next status read
+Status read and a capture start in one cycle   OVW stays set
 Write to a capture table, or an access at a    ``pslverr``
 channel or broadcast select
 Done bit set and cleared in one cycle          the done bit stays set
 =============================================  ================================================
 
 In continuous mode firmware reads ``G_CIR_STAT`` or ``G_CON_STAT`` before and
-after reading the words. An unchanged SEQ with DONE set in both reads shows
-that every word belongs to one capture.
+after reading the words. OVW at 0 with DONE set in the second read shows that
+every word belongs to the capture seen by the first read. SEQ alone does not
+show it, because it wraps after 256 captures.
+
+The constellation capture registers the equalizer beat of the selected
+channel in cycle t and decides in cycle t+1, one cycle later than the CIR
+capture decides on its unload beat. The rows above give both cycles.
 
 6 Resets
 ========

@@ -101,7 +101,8 @@ Bits        Name     Register            Meaning
 A write of byte 0 of either control register takes ARM, CONT and CH (and TYPE
 and ALL) together and abandons a capture in progress. Bytes 1 to 3 of
 ``G_CON_CTRL`` and the bytes of ``G_CON_K0`` change the selection of the next
-capture only.
+capture only. The cycles in which a control write meets the start of a
+capture are given in the interface specification (section 5.3).
 
 Both status registers have the fields below.
 
@@ -112,6 +113,7 @@ Bits        Name     Meaning
 [1]         BUSY     a capture is running
 [2]         DONE     the RAM holds a complete capture
 [3]         CUT      the last capture had more words than the RAM, the rest were dropped
+[4]         OVW      a capture has started since the last read of this status register
 [15:8]      SEQ      captures completed, modulo 256
 [31:16]     COUNT    taps (``G_CIR_STAT``) or cells (``G_CON_STAT``) stored by the last
                      capture
@@ -272,13 +274,14 @@ rises two cycles after the source pulse.
 ===  ===============  =========  ===============================================================
 Bit  Name             Source     Set by
 ===  ===============  =========  ===============================================================
-0    ``EV_P1_FOUND``  bol_ctl    a decoded P1 after the AGC step of an acquisition, and every
-                                 decoded P1 at lock
+0    ``EV_P1_FOUND``  bol_ctl    every decoded P1 (FEF P1s included) from the end of the AGC
+                                 step on, in every state
 1    ``EV_P1_MISS``   bol_ctl    no decoded P1 inside the gate of a T2 frame at lock
 2    ``EV_GI_FOUND``  bol_ctl    the guard confirmed in the GI state
 3    ``EV_LOCK``      bol_ctl    lock declared
-4    ``EV_LOSS``      bol_ctl    loss of lock (P1 misses, CP collapse, P1 of another mode,
-                                 lock timeout)
+4    ``EV_LOSS``      bol_ctl    loss of lock (P1 misses, CP collapse, lock timeout), or a
+                                 decoded T2 P1 whose S1 or S2 differs from the one latched at
+                                 the end of the P1 search, in any state from P1_OFFSET on
 5    ``EV_TIMEOUT``   bol_ctl    P1 search or lock timeout
 6    ``EV_FEF``       bol_ctl    a FEF part recognized after P1
 7    ``EV_OVERRUN``   bol_fft    a job of the channel dropped because its ring overran
@@ -312,11 +315,28 @@ or in any cycle while ``ctl_acq`` is high. In the following cycle
 A ``cell_frame_done`` pulse frees the non-current bank. A pulse naming the
 non-current bank reports that its last frame has left. A pulse naming the
 current bank reports a frame that started after the switch, and because frames
-leave in order, it also means that the older bank has no frame left. A rising
-edge of ``ctl_acq`` (channel restart) frees the non-current bank as well. When
-no bank is free at a frame start, the commit waits for the next frame start
-(in acquisition, for the next cycle with a free bank). A bank is never written
-while it is current or busy.
+leave in order, it also means that the older bank has no frame left.
+
+In acquisition the non-current bank is also freed in any cycle in which the
+channel is drained and one of the following holds:
+
+* ``ctl_cfg_wait`` is high;
+* the channel has restarted (``ctl_gen`` changed or ``ctl_acq`` rose) and
+  ``ctl_cfg_wait`` has not risen since.
+
+The channel is drained when ``dat_room`` is high, ``ce_valid`` is low and
+every symbol whose last carrier has left ``bol_chest`` has passed its last
+carrier to ``bol_cell``. After a restart ``dat_room`` is high only with every
+slot of the channel estimator free (unit specification of ``bol_chest``,
+section 3.6). Between a restart and the acquisition load the channel issues no
+data job, because ``bol_ctl`` holds the windows until ``csr_cfg_loaded``, so
+a drained channel then has no symbol that names either bank. A rising edge of
+``ctl_acq`` alone no longer frees a bank, because symbols from before a stop
+may still be in flight.
+
+When no bank is free at a frame start, the commit waits for the next frame
+start (in acquisition, for the next cycle with a free bank). A bank is never
+written while it is current or busy.
 
 5 Table RAMs
 ============
@@ -367,14 +387,38 @@ channel, and one channel that refuses the write refuses it for all.
 * A read or write of ``TBL_CFLAG``, ``TBL_PN`` or ``TBL_WIENER`` while
   ``C_ST_STATE[13]`` reads 1.
 
-``C_ST_STATE[13]`` rises one cycle after the control unit leaves P1_SEARCH
-on a decoded P1 (T2, the transition that raises ``EV_P1_FOUND``) or leaves GI
-with its guard result (DVB-T, ``EV_GI_FOUND``), in the same cycle as the
-event's ``C_IRQST`` bit. It falls in the cycle after a ``C_COMMIT`` write to
-the channel and stays 0 until the next such transition. It also falls when the
-channel restarts or stops. Firmware answers the event by loading the tables
-for the FFT size of S2 (or of the guard result), then writes and commits the
-acquisition configuration, which loads at once.
+``C_ST_STATE[13]`` is the acquisition window. It reads 1 exactly while all of
+the following hold, and a table access is checked against it in its first
+access cycle:
+
+* ``ctl_cfg_wait`` is high (P1_OFFSET and WAIT_CFG, entered on a decoded T2 P1
+  or, for DVB-T, on the guard result);
+* no commit is outstanding;
+* no bank has loaded since ``ctl_cfg_wait`` rose;
+* the channel is drained (section 4), so no symbol of an older acquisition is
+  left in ``bol_chest``, ``bol_eq`` or ``bol_cell`` to read these tables.
+
+The window therefore opens at the earliest in the cycle after ``ctl_cfg_wait``
+rises, and later when older symbols are still downstream (an output port held
+across a loss of lock, or waiting 32K symbols equalized at the minimum rate).
+It closes in the cycle after a ``C_COMMIT`` write of 1. A ``C_COMMIT`` write
+whose bit 0 is 0, or whose ``pstrb[0]`` is 0, commits nothing and leaves the
+window as it was. A commit that is already outstanding when ``ctl_cfg_wait``
+rises keeps the window closed for that acquisition. It loads once a bank is
+free, and ``bol_ctl`` takes that load as the acquisition configuration, also
+when it lands in P1_OFFSET.
+
+Firmware answers ``EV_P1_FOUND`` (or ``EV_GI_FOUND``) by waiting for bit 13,
+loading the tables for the FFT size of the S2 latched at the end of the P1
+search (``lock_s2`` in the control unit's status word), then writing and
+committing the acquisition configuration, which loads at once. In the window
+every ``TBL_WIENER`` bank may be written, also one that an active bank or the
+pending copy selects, because no symbol of the channel can read it until the
+load. Outside the window the Wiener rule of the list above applies.
+
+The carrier flag table is not banked. The flags loaded in the window stay in
+force through L1 and lock, so they must already fit the pilot pattern and
+carrier mode that L1 will report (see the known issues).
 
 5.3 Capture reads
 -----------------
@@ -404,10 +448,30 @@ load                                           a load needs an outstanding commi
                                                copies the values written before the commit
 ``C_COMMIT`` write in the cycle of a frame     the commit is recorded at the end of that
 start                                          cycle and loads at the next frame start
-Host write to a Wiener bank in use             refused with ``pslverr``, no write
-Table access in the acquisition window with a  refused with ``pslverr``, no write; the window
-commit outstanding                             closes in the cycle after the ``C_COMMIT``
-                                               write
+Host write to a Wiener bank in use, outside    refused with ``pslverr``, no write
+the acquisition window
+Host write to any Wiener bank in the           performed; no symbol of the channel reads a
+acquisition window                             Wiener bank until the load (section 5.2)
+Table access while ``ctl_cfg_wait`` is high    refused with ``pslverr``, no write, whether the
+and a commit is outstanding                    commit was written in the window (the window
+                                               closes in the cycle after it) or before
+                                               ``ctl_cfg_wait`` rose (the window never opens)
+``C_COMMIT`` written with bit 0 at 0 in the    nothing is committed and the window is unchanged
+window
+Table access while ``ctl_cfg_wait`` is high    refused with ``pslverr``, no write, until the
+and older symbols are still downstream         channel is drained
+Window table write and a read of the same RAM  cannot meet, because the window opens only when
+by a symbol of an older acquisition            the channel is drained
+Restart that does not raise ``ctl_acq`` (a     the non-current bank is freed once the channel
+``ctl_gen`` change in acquisition) with a      is drained, and the next acquisition load
+bank busy                                      proceeds
+Drain release in the cycle of a load           ignored; the older bank is freed in the next
+                                               drained cycle
+Decoded P1 in P1_OFFSET or WAIT_CFG            ``EV_P1_FOUND`` is set and the window does not
+                                               reopen; a FEF P1 or a T2 P1 of the latched S1
+                                               and S2 changes nothing else; a T2 P1 of another
+                                               S1 or S2 sets ``EV_LOSS`` and restarts the
+                                               acquisition
 Table access whose first access cycle is the   refused with ``pslverr``, no write, because the
 cycle of the acquisition load                  load needs an outstanding commit
 Table access after the acquisition load, in    refused with ``pslverr``, no write, unless the

@@ -53,6 +53,12 @@ The ports are listed below. Vectors over channels place channel c at
 | ``cell_frame_done``,         | in     | NCH, NCH            | frame has left the cell mapper, its bank   |
 | ``cell_frame_done_bank``     |        |                     |                                            |
 +------------------------------+--------+---------------------+--------------------------------------------+
+| ``dat_room``                 | in     | NCH                 | channel estimator room, after a restart    |
+|                              |        |                     | high only with every slot free             |
++------------------------------+--------+---------------------+--------------------------------------------+
+| ``ce_valid``, ``ce_beat``,   | in     | NCH, NCH, NCH       | channel estimator output valid, beat       |
+| ``ce_last``                  |        |                     | (valid and ready) and last carrier         |
++------------------------------+--------+---------------------+--------------------------------------------+
 | ``tbl_req``                  | out    | NCH                 | table request per channel                  |
 +------------------------------+--------+---------------------+--------------------------------------------+
 | ``tbl_we`` ... ``tbl_wdata`` | out    | 1, 4, 15, 32        | table request fields, shared               |
@@ -76,7 +82,8 @@ The ports are listed below. Vectors over channels place channel c at
 | ``eq_beat``, ``eq_re`` ...   | in     | NCH x equalizer     | equalizer outputs of every channel, a beat |
 | ``eq_tag``                   |        | output              | is ``eq_valid`` and ``eq_ready``           |
 +------------------------------+--------+---------------------+--------------------------------------------+
-| ``ctl_gen``                  | in     | NCH x 2             | acquisition generation of each channel     |
+| ``ctl_gen``                  | in     | NCH x 2             | acquisition generation of each channel,    |
+|                              |        |                     | for the captures and the bank release      |
 +------------------------------+--------+---------------------+--------------------------------------------+
 
 3 Operation
@@ -107,6 +114,17 @@ release rule is described in the register map document. It never frees a bank
 early, and it may keep a bank busy for up to one more frame than necessary
 when the older bank's last frame left before the switch.
 
+Each channel counts the symbols whose last carrier has left the channel
+estimator (``ce_beat`` with ``ce_last``) but not yet entered the cell mapper
+(``eq_beat`` with ``eq_last``). The counter is three bits wide and never
+decrements below zero. The channel is drained when this count is zero,
+``ce_valid`` is low and ``dat_room`` is high. A flag set by a change of
+``ctl_gen`` or a rising edge of ``ctl_acq`` and cleared when ``ctl_cfg_wait``
+rises marks the time after a restart in which no new symbol exists. While it
+is set, or while ``ctl_cfg_wait`` is high, a drained channel frees its
+non-current bank. The drain adds a three-bit counter and two flags per
+channel.
+
 3.3 Table bus
 -------------
 
@@ -120,9 +138,11 @@ request cycles and ends the transfer with ``pslverr``. The channels that did
 not answer count the timeout and set ``C_IRQST[16]``.
 
 Each channel opens its acquisition window while ``ctl_cfg_wait`` is high, no
-commit is outstanding and no bank has loaded since ``ctl_cfg_wait`` rose. A
-flag set by the load and cleared while ``ctl_cfg_wait`` is low covers the two
-cycles in which the control unit has not yet left WAIT_CFG after the load.
+commit is outstanding, no bank has loaded since ``ctl_cfg_wait`` rose and the
+channel is drained. This is the definition of ``C_ST_STATE[13]`` in the
+register map. A flag set by the load and cleared while ``ctl_cfg_wait`` is low
+covers the two cycles in which the control unit has not yet left WAIT_CFG
+after the load.
 
 3.4 Captures
 ------------
@@ -131,7 +151,12 @@ The CIR capture compares each beat of the unload bus with its channel, kind
 and generation and registers the word and its address, which are written to
 the RAM in the next cycle. The constellation capture first registers the beat
 of the selected channel through an AND-OR mux, then decides, registers and
-writes in the same way. The capture RAM has one port. Writes take it whenever
+writes in the same way. Because the channel select of the mux changes with a
+byte-0 write, a byte-0 write registered in the cycle of the beat cancels the
+start in the decision cycle as well, and ``G_CON_K0`` is copied at the start
+so that a later write waits for the next capture. Each capture has an
+overwritten flag, set by every start and cleared by a read of its status
+register in the first access cycle, with the start winning in one cycle. The capture RAM has one port. Writes take it whenever
 they come, and a read is only allowed while DONE is 1, when no write can
 come, so the two never meet. The done pulse is registered and reaches the
 channel's interrupt status with the last write.
@@ -187,29 +212,38 @@ job or symbol each capture takes and which words it stores.
 ==================  ==========================================================  ====================
 Test                Content                                                     Result
 ==================  ==========================================================  ====================
-``csr_regs``        reset value of every register, access type and byte         14,691 checks,
+``csr_regs``        reset value of every register, access type and byte         15,324 checks,
                     strobes of every register, control vector mirror, restart   0 errors
                     pulse, every ``pslverr`` case, P2 count and frame length
                     limits, bank load at a frame start, write in the load
-                    cycle, no free bank, release, load at once in acquisition,
+                    cycle, no free bank, release, release in acquisition only
+                    once the estimator, equalizer and cell mapper input have
+                    drained, load at once in acquisition, a commit made while
+                    stopped followed by the window commit, a restart that
+                    keeps ``ctl_acq`` high followed by a second acquisition,
                     table reads and writes with random owner delay, broadcast,
                     acknowledge in the last allowed cycle and one cycle later,
                     silent owner, running-channel rules, the acquisition
-                    window (open, closed by a commit, a table write in the
-                    load cycle, closed after the load, reopened), interrupts,
+                    window (open, every Wiener bank in it, ``C_COMMIT``
+                    written 0, closed by a commit that loads at once, closed
+                    after the load, held closed while older symbols remain,
+                    a commit outstanding when the wait begins and its late
+                    load with a table write in that cycle), interrupts,
                     every interrupt source alone with ``irq`` timing, event
                     counters with saturation, both captures (channel, kind,
                     type, generation, frame and symbol selection, first
                     carrier, every carrier or data cells only, one-shot and
-                    continuous, preempted and gapped jobs, read while
-                    running and in the cycle a capture starts, restart and
-                    disarm in a capture, a job or symbol past the RAM), core
-                    reset during a table wait with an
-                    access in the first cycle after it
-``csr_regs_vl``     the same under Verilator (seed 2)                           14,647 checks,
-                                                                                0 errors
-``csr_regs_rinit``  the same from a random initial state of ``bol_csr``         14,399 checks,
-                    (seed 3)                                                    0 errors
+                    continuous, preempted and gapped jobs with random
+                    ``JT_BIN0``, read while running and in the cycle a
+                    capture starts, restart and disarm in a capture, a job or
+                    symbol past the RAM, byte-0 writes one cycle before, in
+                    and one cycle after the first carrier, a K0 write while a
+                    capture runs, 256 captures between two status reads with
+                    the overwritten bit), core reset during a table wait with
+                    an access in the first cycle after it
+``csr_regs_vl``     the same under Verilator (seed 2)                           CSR_VL
+``csr_regs_rinit``  the same from a random initial state of ``bol_csr``         CSR_RI
+                    (seed 3)
 ``csr_header``      ``sw/bol_regs.h`` against ``bol_regs.vh`` and the table,    233 names,
                     event and field names of ``bol_defs.vh``, overlapping       0 mismatches
                     fields, and every configuration width against the largest

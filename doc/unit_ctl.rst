@@ -60,6 +60,16 @@ acquisition starts. In WAIT_L1 it is low for T2 and high for DVB-T.
 P1_OFFSET and WAIT_CFG, where ``bol_csr`` lets firmware load the post-FFT
 tables for the FFT size just found.
 
+S1 and S2[3:1] are latched on leaving P1_SEARCH and shown in the status word.
+Every decoded P1 from the end of AGC on sets ``EV_P1_FOUND``, in P1_OFFSET and
+WAIT_CFG as well, but only the one that ends P1_SEARCH moves the state. A FEF
+P1 or a T2 P1 with the latched S1 and S2 changes nothing else there. A T2 P1
+with another S1 or S2 restarts the acquisition (section 4), so the FFT size
+that ``bol_gi`` takes from the last decoded non-FEF P1 always equals the
+latched one. A ``csr_cfg_loaded`` pulse that arrives in P1_OFFSET is held and
+ends WAIT_CFG in its first cycle, which is how a commit that was outstanding
+before the P1 decision becomes the acquisition configuration.
+
 A T2 frame configuration committed in WAIT_L1 loads at the next
 ``gi_frame_start``. WAIT_L1 checks ``CFG_LDATA`` two cycles after every
 ``gi_frame_start``, once a bank loaded at that frame start has reached
@@ -104,8 +114,10 @@ to LOCK
 ``gi_ev_p1_miss`` at T2 lock        zero disables
 ``trk_collapse`` in TRACK, WAIT_L1  ``EV_LOSS``
 or LOCK
-decoded T2 P1 of another FFT size   ``EV_LOSS``
-or S1 at lock
+decoded T2 P1 (not FEF) whose S1    ``EV_LOSS``
+or S2[3:1] differs from the one
+latched on leaving P1_SEARCH, in
+any state from P1_OFFSET to LOCK
 ``adc_sig_present`` falling         ``EV_SIG_LOSS``; RESTART then waits for the signal
 ``csr_restart``                     none
 ==================================  ================================================
@@ -187,7 +199,10 @@ Test                         Content
                              configuration loaded at once with lock at the following frame
                              start, a failed decode, the offset against an independent
                              128-bit model for five offsets, loss on misses with a good P1
-                             between, P1 of another size and another S1, CP collapse, loss
+                             between, P1 of another size and another S1, a load pulse in
+                             P1_OFFSET taken in WAIT_CFG, a FEF P1 and a P1 of the same size
+                             in WAIT_CFG ignored, a P1 of another size in GI and in WAIT_CFG
+                             restarting, CP collapse, loss
                              of signal held until it returns, both timeouts, host restart,
                              ``CTL_RUN`` low, the DVB-T sequence, reset in mid-sequence with
                              a decode in the first cycle after it
