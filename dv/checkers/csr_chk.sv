@@ -61,7 +61,11 @@ module bol_csr_chan_chk #(
     input wire             commit_q,
     input wire             gi_frame_start,
     input wire             ctl_acq,
-    input wire             wr_cfg
+    input wire             wr_cfg,
+    input wire             cell_frame_done,
+    input wire             drain_free,
+    input wire             drained,
+    input wire             tbl_open
 );
 
   // ==========================================================================
@@ -75,6 +79,14 @@ module bol_csr_chan_chk #(
       !$stable(cur_q) |-> $past((gi_frame_start || ctl_acq) && commit_q));
   a_pending_locked : assert property (@(posedge clk) disable iff (!rst_n)
       wr_cfg |-> !commit_q);
+
+  // ==========================================================================
+  // Release and window only with the channel drained
+  // ==========================================================================
+  a_release_cause : assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(other_busy_q) |-> $past(cell_frame_done || drain_free));
+  a_window_drained : assert property (@(posedge clk) disable iff (!rst_n)
+      tbl_open |-> drained && !commit_q);
 
 endmodule
 
@@ -108,7 +120,11 @@ bind bol_csr_chan bol_csr_chan_chk #(
     .commit_q      (commit_q),
     .gi_frame_start(gi_frame_start),
     .ctl_acq       (ctl_acq),
-    .wr_cfg        (wr_cfg)
+    .wr_cfg        (wr_cfg),
+    .cell_frame_done(cell_frame_done),
+    .drain_free    (drain_free),
+    .drained       (drained),
+    .tbl_open      (tbl_open)
 );
 
 // ============================================================================
