@@ -241,10 +241,11 @@ Test                Content                                                     
                     capture runs, 256 captures between two status reads with
                     the overwritten bit), core reset during a table wait with
                     an access in the first cycle after it
-``csr_regs_vl``     the same under Verilator (seed 2)                           CSR_VL
-``csr_regs_rinit``  the same from a random initial state of ``bol_csr``         CSR_RI
-                    (seed 3)
-``csr_header``      ``sw/bol_regs.h`` against ``bol_regs.vh`` and the table,    233 names,
+``csr_regs_vl``     the same under Verilator (seed 2)                           15,440 checks,
+                                                                                0 errors
+``csr_regs_rinit``  the same from a random initial state of ``bol_csr``         15,384 checks,
+                    (seed 3)                                                    0 errors
+``csr_header``      ``sw/bol_regs.h`` against ``bol_regs.vh`` and the table,    234 names,
                     event and field names of ``bol_defs.vh``, overlapping       0 mismatches
                     fields, and every configuration width against the largest
                     value of section 3.1 of the register map
