@@ -197,7 +197,10 @@ only in an access phase and for one cycle, that ``pslverr`` comes only with
 fields until acknowledged or withdrawn and falls after its acknowledge, that a
 bank never changes while it is current or busy, that the current bank changes
 only at a frame start or in acquisition with a commit, and that no pending
-write is performed with a commit outstanding. For each capture it asserts that
+write is performed with a commit outstanding. It also asserts that the
+non-current bank is freed only after a frame-done pulse or in a drained
+cycle, and that the acquisition window is open only while the channel is
+drained and no commit is outstanding. For each capture it asserts that
 a read and a write never take the RAM port in one cycle, that no word is
 written while DONE is set, that BUSY and DONE are never set together and that
 DONE rises only after the last write.
@@ -253,5 +256,6 @@ Test                Content                                                     
 
 The following are not covered: ``NCH`` other than 2 in simulation (lint only
 at 1 and 4), ``MAX_FFT_LOG2`` other than 15 in simulation, the captures at
-the top level, and line and branch coverage figures, which have not been
-collected.
+the top level, the drain at the top level (no test yet holds the cell port
+across a loss of lock or throttles the equalizer), and line and branch
+coverage figures, which have not been collected.
