@@ -219,7 +219,7 @@ module bol_csr_cap_cir #(
   // ==========================================================================
   // Registers
   // ==========================================================================
-  assign rd_legal = done_q && !start_any && ({1'b0, rd_word} < count_q);
+  assign rd_legal   = done_q && !start_any && ({1'b0, rd_word} < count_q);
 
   assign ctrl_rdata = {{(32 - CAP_CH_LSB - CH_W) {1'b0}}, ch_q, cont_q, armed_q};
   // set by every capture start, cleared by a status read; a start in the

@@ -232,13 +232,13 @@ module bol_csr_cap_con #(
   // start before that term, which keeps it free of the write decode.
   // A byte-0 write in the cycle the first beat is on the equalizer bus also
   // cancels the start, because that beat was selected with the old channel.
-  reg  ctrl_byte0_q;
+  reg ctrl_byte0_q;
   wire start_any = armed_q && in_v_q && in_first_q && symbol_ok;
   wire start = start_any && !ctrl_byte0 && !ctrl_byte0_q;
 
   // the first carrier is taken at the start, so a later K0 write waits for
   // the next capture
-  reg  [CFG_CIDX_W-1:0] k0_run_q;
+  reg [CFG_CIDX_W-1:0] k0_run_q;
   wire [CFG_CIDX_W-1:0] k0_use = start ? k0_q : k0_run_q;
   wire cell_ok = (all_q || (in_cls_q == CLS_DATA)) &&
                  (in_k_q >= {{(K_W - CFG_CIDX_W) {1'b0}}, k0_use});

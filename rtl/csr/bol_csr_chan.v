@@ -20,7 +20,7 @@ module bol_csr_chan #(
     input wire            gi_frame_start,
     input wire            ctl_acq,
     input wire            ctl_cfg_wait,
-    input wire [      1:0] ctl_gen,
+    input wire [     1:0] ctl_gen,
     input wire            cell_frame_done,
     // Either bank value releases the non-current bank, see below; the port
     // is kept for the bound checker.
@@ -34,12 +34,12 @@ module bol_csr_chan #(
     input wire [8*64-1:0] ch_stat,
 
     // symbols downstream of the FFT
-    input wire            dat_room,
-    input wire            ce_valid,
-    input wire            ce_beat,
-    input wire            ce_last,
-    input wire            eq_beat,
-    input wire            eq_last,
+    input wire dat_room,
+    input wire ce_valid,
+    input wire ce_beat,
+    input wire ce_last,
+    input wire eq_beat,
+    input wire eq_last,
 
     // configuration and control
     output wire [2*32*12-1:0] cfg_banks,
@@ -251,7 +251,7 @@ module bol_csr_chan #(
     else if (flight_out && !flight_in) flight_q <= flight_q - 1'b1;
   end
 
-  wire drained = dat_room && !ce_valid && (flight_q == {FLIGHT_W{1'b0}});
+  wire             drained = dat_room && !ce_valid && (flight_q == {FLIGHT_W{1'b0}});
 
   // ==========================================================================
   // Active banks
