@@ -258,9 +258,10 @@ listed below with their fix and the test that covers each.
        ``TBL_CFLAG`` writes are refused from then on, so the locked frame is
        classified with the wrong CP and reserved-tone sets.
      - high
-     - Not fixed. Banking the table doubles both classifier copies (262,144
-       bits a channel at 32K) and changes the readers in ``bol_chest`` and
-       ``bol_cell``. The limit is stated in the register specification
+     - Not fixed. Banking the table doubles its three copies (the
+       classifiers of ``bol_chest`` and ``bol_cell`` and the CP map of
+       ``bol_trk``), 294,912 bits more a channel at 32K, and changes all
+       three readers. The limit is stated in the register specification
        (section 5.2) and listed as a known issue with the proposed fix.
      - none yet
    * - W2
