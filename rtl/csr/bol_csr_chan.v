@@ -326,11 +326,19 @@ module bol_csr_chan #(
   // read them. They close once a commit is outstanding, because the load may
   // then come in any cycle, and stay closed after the load until the control
   // unit leaves its waiting states.
+  // A load up to two cycles before ctl_cfg_wait rises still reaches the
+  // control unit in P1_OFFSET, where it is taken, so it counts as well.
   reg load_seen_q;
+  reg loaded_late_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) load_seen_q <= 1'b0;
-    else load_seen_q <= ctl_cfg_wait && (load_seen_q || bank_load);
+    if (!rst_n) begin
+      load_seen_q   <= 1'b0;
+      loaded_late_q <= 1'b0;
+    end else begin
+      loaded_late_q <= cfg_loaded;
+      load_seen_q   <= ctl_cfg_wait && (load_seen_q || bank_load || cfg_loaded || loaded_late_q);
+    end
   end
 
   assign tbl_open = ctl_cfg_wait && !commit_q && !load_seen_q && drained;

@@ -286,12 +286,14 @@ module bol_ctl #(
       last_int_q  <= 8'sd0;
       last_frac_q <= 16'sd0;
     end else begin
-      sig_q    <= adc_sig_present;
-      // a load that comes while the offset is still being set up is kept
-      loaded_q <= csr_cfg_loaded || (loaded_q && (state_q == S_P1_OFFSET));
+      sig_q <= adc_sig_present;
+      // A load that comes while the offset is still being set up is kept. One
+      // that comes during the search is dropped, as the table window allows.
+      loaded_q <= (csr_cfg_loaded && (state_q != S_P1_SEARCH))
+                  || (loaded_q && (state_q == S_P1_OFFSET));
 
       // a bank loaded at a frame start reaches cfg_vec two cycles later
-      start_q  <= {start_q[0], gi_frame_start};
+      start_q <= {start_q[0], gi_frame_start};
 
       if ((state_q != S_LOCK) || (p1_good && !p1_dec_fef)) miss_q <= 8'd0;
       else if (gi_ev_p1_miss && (miss_q != 8'hFF)) miss_q <= miss_q + 1'b1;
