@@ -394,7 +394,8 @@ access cycle:
 * ``ctl_cfg_wait`` is high (P1_OFFSET and WAIT_CFG, entered on a decoded T2 P1
   or, for DVB-T, on the guard result);
 * no commit is outstanding;
-* no bank has loaded since ``ctl_cfg_wait`` rose;
+* no bank has loaded since two cycles before ``ctl_cfg_wait`` rose, which is
+  the first load that ``bol_ctl`` takes as its acquisition configuration;
 * the channel is drained (section 4), so no symbol of an older acquisition is
   left in ``bol_chest``, ``bol_eq`` or ``bol_cell`` to read these tables.
 

@@ -138,11 +138,13 @@ request cycles and ends the transfer with ``pslverr``. The channels that did
 not answer count the timeout and set ``C_IRQST[16]``.
 
 Each channel opens its acquisition window while ``ctl_cfg_wait`` is high, no
-commit is outstanding, no bank has loaded since ``ctl_cfg_wait`` rose and the
-channel is drained. This is the definition of ``C_ST_STATE[13]`` in the
-register map. A flag set by the load and cleared while ``ctl_cfg_wait`` is low
-covers the two cycles in which the control unit has not yet left WAIT_CFG
-after the load.
+commit is outstanding, no bank has loaded since two cycles before
+``ctl_cfg_wait`` rose and the channel is drained. This is the definition of
+``C_ST_STATE[13]`` in the register map. A flag set by a load, by the load pulse
+or by that pulse one cycle late, and cleared while ``ctl_cfg_wait`` is low,
+covers both the loads that reach the control unit in its first P1_OFFSET
+cycle and the two cycles in which it has not yet left WAIT_CFG after the
+load.
 
 3.4 Captures
 ------------
@@ -215,7 +217,7 @@ job or symbol each capture takes and which words it stores.
 ==================  ==========================================================  ====================
 Test                Content                                                     Result
 ==================  ==========================================================  ====================
-``csr_regs``        reset value of every register, access type and byte         15,324 checks,
+``csr_regs``        reset value of every register, access type and byte         15,387 checks,
                     strobes of every register, control vector mirror, restart   0 errors
                     pulse, every ``pslverr`` case, P2 count and frame length
                     limits, bank load at a frame start, write in the load
@@ -231,7 +233,8 @@ Test                Content                                                     
                     written 0, closed by a commit that loads at once, closed
                     after the load, held closed while older symbols remain,
                     a commit outstanding when the wait begins and its late
-                    load with a table write in that cycle), interrupts,
+                    load with a table write in that cycle, a load one, two
+                    and three cycles before the wait begins), interrupts,
                     every interrupt source alone with ``irq`` timing, event
                     counters with saturation, both captures (channel, kind,
                     type, generation, frame and symbol selection, first
@@ -244,9 +247,9 @@ Test                Content                                                     
                     capture runs, 256 captures between two status reads with
                     the overwritten bit), core reset during a table wait with
                     an access in the first cycle after it
-``csr_regs_vl``     the same under Verilator (seed 2)                           15,440 checks,
+``csr_regs_vl``     the same under Verilator (seed 2)                           15,415 checks,
                                                                                 0 errors
-``csr_regs_rinit``  the same from a random initial state of ``bol_csr``         15,384 checks,
+``csr_regs_rinit``  the same from a random initial state of ``bol_csr``         15,399 checks,
                     (seed 3)                                                    0 errors
 ``csr_header``      ``sw/bol_regs.h`` against ``bol_regs.vh`` and the table,    234 names,
                     event and field names of ``bol_defs.vh``, overlapping       0 mismatches

@@ -68,7 +68,8 @@ with another S1 or S2 restarts the acquisition (section 4), so the FFT size
 that ``bol_gi`` takes from the last decoded non-FEF P1 always equals the
 latched one. A ``csr_cfg_loaded`` pulse that arrives in P1_OFFSET is held and
 ends WAIT_CFG in its first cycle, which is how a commit that was outstanding
-before the P1 decision becomes the acquisition configuration.
+before the P1 decision becomes the acquisition configuration. A pulse that
+arrives in P1_SEARCH is dropped, as the table window of ``bol_csr`` assumes.
 
 A T2 frame configuration committed in WAIT_L1 loads at the next
 ``gi_frame_start``. WAIT_L1 checks ``CFG_LDATA`` two cycles after every

@@ -1027,6 +1027,29 @@ module tb_csr;
     repeat (2) @(negedge clk);
     check(loaded_seen[c] == 4, "full configuration loads at the frame start");
     frame_done(c, csr_cfg_cur[c]);
+
+    // a load that lands up to two cycles before ctl_cfg_wait rises reaches the
+    // control unit in P1_OFFSET and keeps the window closed, one earlier does not
+    ctl_gen[c*GEN_W+:GEN_W] = ctl_gen[c*GEN_W+:GEN_W] + 1;
+    ctl_acq[c] = 1'b1;
+    for (int d = 0; d < 3; d++) begin
+      repeat (4) @(negedge clk);
+      fork
+        wr(reg_addr(c, C_COMMIT), 1);
+        begin
+          while (!csr_cfg_loaded[c]) @(negedge clk);
+          repeat (d) @(negedge clk);
+          ctl_cfg_wait[c] = 1'b1;
+        end
+      join
+      repeat (3) @(negedge clk);
+      rd_check(reg_addr(c, C_ST_STATE), (d < 2) ? 32'h0000_1000 : 32'h0000_3000, 0,
+               32'h0000_3000);
+      ctl_cfg_wait[c] = 1'b0;
+      @(negedge clk);
+    end
+    ctl_acq[c] = 1'b0;
+    frame_done(c, csr_cfg_cur[c]);
     wr(reg_addr(c, C_CTRL), 0);
     wr(reg_addr(c, C_CFG_MODE), 10 << CFG_LOG2_LSB);
   endtask
@@ -1704,6 +1727,7 @@ module tb_csr;
     seq_before = con_m.seq;
     for (int i = 0; i < 256; i++) send_symbols('{0}, STYPE_FC, 9, i % 16, 6, 0);
     check(con_m.seq == seq_before && con_m.ovw, "model wraps SEQ with the bit set");
+    repeat (3) @(negedge clk);
     apb(0, reg_addr(4, G_CON_STAT), 0, 0, rd, err, n);
     check(!err && rd[15:8] == 8'(seq_before) && rd[CAP_DONE_LSB] && rd[4],
           $sformatf("SEQ wrapped, overwritten bit set, status %08h", rd));
