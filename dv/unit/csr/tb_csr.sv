@@ -31,6 +31,7 @@ module tb_csr;
   wire  [NCH*CTL_W-1:0]        csr_ctl;
   logic [NCH-1:0]              gi_frame_start = 0, ctl_acq = 0, ctl_cfg_wait = 0;
   logic [NCH-1:0]              cell_frame_done = 0, cell_frame_done_bank = 0;
+  logic [NCH-1:0]              dat_room = '1, ce_valid = 0, ce_beat = 0, ce_last = 0;
   wire  [NCH-1:0]              tbl_req;
   wire                         tbl_we;
   wire  [3:0]                  tbl_id;
@@ -85,6 +86,10 @@ module tb_csr;
       .ctl_cfg_wait        (ctl_cfg_wait),
       .cell_frame_done     (cell_frame_done),
       .cell_frame_done_bank(cell_frame_done_bank),
+      .dat_room            (dat_room),
+      .ce_valid            (ce_valid),
+      .ce_beat             (ce_beat),
+      .ce_last             (ce_last),
       .tbl_req             (tbl_req),
       .tbl_we              (tbl_we),
       .tbl_id              (tbl_id),
@@ -669,26 +674,44 @@ module tb_csr;
     rd_check(reg_addr(c, C_CFG_KTOT), 3409);
     rd_check(reg_addr(c, C_COMMIT), 0);
 
-    // acquisition: restart frees the other bank and a commit loads at once
+    // acquisition: after a restart the other bank is freed once the older
+    // symbols have drained, and a commit then loads at once
     wr(reg_addr(c, C_CFG_KTOT), 853);
     wr(reg_addr(c, C_COMMIT), 1);
     repeat (5) @(negedge clk);
     check(csr_cfg_cur[c] == 1, "no load while the other bank is busy");
     loaded_seen[c] = 0;
+    dat_room[c] = 1'b0;
     @(negedge clk);
     ctl_acq[c] = 1'b1;
+    repeat (6) @(negedge clk);
+    check(csr_cfg_cur[c] == 1 && loaded_seen[c] == 0, "no release while the estimator holds symbols");
+    dat_room[c] = 1'b1;
+    ce_valid[c] = 1'b1;
+    repeat (3) @(negedge clk);
+    check(csr_cfg_cur[c] == 1 && loaded_seen[c] == 0, "no release while cells leave the estimator");
+    ce_beat[c] = 1'b1;
+    ce_last[c] = 1'b1;
+    @(negedge clk);
+    ce_valid[c] = 1'b0;
+    ce_beat[c]  = 1'b0;
+    ce_last[c]  = 1'b0;
     repeat (4) @(negedge clk);
-    check(csr_cfg_cur[c] == 0 && loaded_seen[c] == 1, "load at once in acquisition");
+    check(csr_cfg_cur[c] == 1 && loaded_seen[c] == 0, "no release while a symbol is equalized");
+    eq_beat[c] = 1'b1;
+    eq_last[c] = 1'b1;
+    @(negedge clk);
+    eq_beat[c] = 1'b0;
+    eq_last[c] = 1'b0;
+    repeat (4) @(negedge clk);
+    check(csr_cfg_cur[c] == 0 && loaded_seen[c] == 1, "load at once after the drain");
     check(bank_of(c, 0)[CFG_KTOT_LSB+:CFG_KTOT_W] == 853, "acquisition load");
-    b1 = bank_of(c, 1);
+    // no symbol is left, so the bank left by the load is free at once
     wr(reg_addr(c, C_CFG_KTOT), 1000);
     wr(reg_addr(c, C_COMMIT), 1);
-    repeat (4) @(negedge clk);
-    check(csr_cfg_cur[c] == 0 && bank_of(c, 1) == b1, "second acquisition commit waits");
-    frame_done(c, 0);
     repeat (3) @(negedge clk);
     check(csr_cfg_cur[c] == 1 && bank_of(c, 1)[CFG_KTOT_LSB+:CFG_KTOT_W] == 1000,
-          "acquisition load after release");
+          "second acquisition load with nothing in flight");
     ctl_acq[c] = 1'b0;
     frame_done(c, 1);
     // the other channel never moved
@@ -839,31 +862,26 @@ module tb_csr;
           owner_mem[1][{TBL_CFLAG, 15'd4}] == 32'h6666_0006, "broadcast in the window");
     check(owner_writes[c] == writes + 6, "refused window writes reach no owner");
 
-    // a commit closes the window while it waits for a free bank
-    wr(reg_addr(c, C_COMMIT), 1);
-    repeat (3) @(negedge clk);
-    rd_check(reg_addr(c, C_COMMIT), 1);
-    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_1000, 0, 32'h0000_3000);
-    wr(tbl_address(c, TBL_CFLAG, 3), 32'h7777_0007, 1);
+    // in the window every Wiener bank may be written, the selected ones too,
+    // because no symbol of the channel is left to read them
+    wr(reg_addr(c, C_CFG_MODE), (10 << CFG_LOG2_LSB) | (6 << CFG_WBANK_LSB));
+    for (int b = 0; b < 8; b++) wr(tbl_address(c, TBL_WIENER, b * 256 + 9), 32'h0000_0100 + b);
+    for (int b = 0; b < 8; b++)
+      check(owner_mem[c][{TBL_WIENER, 15'(b * 256 + 9)}] == 32'h0000_0100 + b,
+            $sformatf("window write of Wiener bank %0d", b));
+    writes = owner_writes[c];
 
-    // a table write whose first access cycle is the load cycle is refused
-    repeat ($urandom_range(0, 3)) @(negedge clk);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b1;
-    paddr   = tbl_address(c, TBL_CFLAG, 3);
-    pwdata  = 32'h8888_0008;
-    pstrb   = 4'hF;
-    cell_frame_done[c] = 1'b1;
-    @(negedge clk);
-    cell_frame_done[c] = 1'b0;
-    penable = 1'b1;
-    @(negedge clk);
-    check(csr_cfg_loaded[c], "load in the first access cycle");
-    check(pready && pslverr, "table write in the load cycle refused");
-    @(negedge clk);
-    psel    = 1'b0;
-    penable = 1'b0;
+    // a C_COMMIT write of 0 commits nothing and leaves the window open
+    wr(reg_addr(c, C_COMMIT), 0);
+    repeat (2) @(negedge clk);
+    rd_check(reg_addr(c, C_COMMIT), 0);
+    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_3000, 0, 32'h0000_3000);
+
+    // the window commit loads at once and closes the window
+    loaded_seen[c] = 0;
+    wr(reg_addr(c, C_COMMIT), 1);
+    repeat (2) @(negedge clk);
+    check(loaded_seen[c] == 1, "window commit loads at once");
     rd_check(reg_addr(c, C_COMMIT), 0);
 
     // after the load, until the control unit leaves its waiting states
@@ -874,19 +892,164 @@ module tb_csr;
     ctl_cfg_wait[c] = 1'b0;
     @(negedge clk);
     wr(tbl_address(c, TBL_CFLAG, 3), 32'hAAAA_000A, 1);
-    check(owner_writes[c] == writes + 6 && owner_mem[c][{TBL_CFLAG, 15'd3}] == 32'h1111_0001,
+    check(owner_writes[c] == writes && owner_mem[c][{TBL_CFLAG, 15'd3}] == 32'h1111_0001,
           "no write after the window");
 
-    // a new acquisition opens the window again
-    @(negedge clk);
+    // a new acquisition with older symbols downstream: the window opens only
+    // once the estimator is empty and the last carrier reached the cell mapper
+    ctl_gen[c*GEN_W+:GEN_W] = ctl_gen[c*GEN_W+:GEN_W] + 1;
+    dat_room[c] = 1'b0;
+    ce_valid[c] = 1'b1;
+    repeat (3) @(negedge clk);
     ctl_cfg_wait[c] = 1'b1;
+    repeat (2) @(negedge clk);
+    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_1000, 0, 32'h0000_3000);
+    wr(tbl_address(c, TBL_CFLAG, 3), 32'hCCCC_000C, 1);
+    dat_room[c] = 1'b1;
+    ce_beat[c] = 1'b1;
+    ce_last[c] = 1'b1;
     @(negedge clk);
+    ce_valid[c] = 1'b0;
+    ce_beat[c]  = 1'b0;
+    ce_last[c]  = 1'b0;
+    repeat (2) @(negedge clk);
+    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_1000, 0, 32'h0000_3000);
+    wr(tbl_address(c, TBL_WIENER, 6 * 256 + 9), 32'h0000_0DDD, 1);
+    eq_beat[c] = 1'b1;
+    @(negedge clk);
+    eq_last[c] = 1'b1;
+    @(negedge clk);
+    eq_beat[c] = 1'b0;
+    eq_last[c] = 1'b0;
+    @(negedge clk);
+    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_3000, 0, 32'h0000_3000);
+    check(owner_writes[c] == writes, "no window write while older symbols remain");
     wr(tbl_address(c, TBL_CFLAG, 3), 32'hBBBB_000B);
     rd_check(tbl_address(c, TBL_CFLAG, 3), 32'hBBBB_000B);
     @(negedge clk);
     ctl_cfg_wait[c] = 1'b0;
+
+    // a commit outstanding when the wait begins keeps the window closed; it
+    // loads once a bank is free and a table access in that cycle is refused
+    dat_room[c] = 1'b0;
+    ctl_gen[c*GEN_W+:GEN_W] = ctl_gen[c*GEN_W+:GEN_W] + 1;
+    wr(reg_addr(c, C_COMMIT), 1);
+    repeat (2) @(negedge clk);
+    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_0000, 0, 32'h0000_0800);
+    wr(reg_addr(c, C_COMMIT), 1);
+    repeat (2) @(negedge clk);
+    rd_check(reg_addr(c, C_COMMIT), 1);
+    ctl_cfg_wait[c] = 1'b1;
+    repeat (2) @(negedge clk);
+    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_1800, 0, 32'h0000_3800);
+    wr(tbl_address(c, TBL_CFLAG, 3), 32'h7777_0007, 1);
+    loaded_seen[c] = 0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = tbl_address(c, TBL_CFLAG, 3);
+    pwdata  = 32'h8888_0008;
+    pstrb   = 4'hF;
+    dat_room[c] = 1'b1;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    check(csr_cfg_loaded[c], "load in the first access cycle");
+    check(pready && pslverr, "table write in the load cycle refused");
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    rd_check(reg_addr(c, C_COMMIT), 0);
+    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_1000, 0, 32'h0000_3800);
+    check(owner_mem[c][{TBL_CFLAG, 15'd3}] == 32'hBBBB_000B, "no write around the late load");
+    @(negedge clk);
+    ctl_cfg_wait[c] = 1'b0;
     ctl_acq[c] = 1'b0;
     frame_done(c, 0);
+    wr(reg_addr(c, C_CTRL), 0);
+    wr(reg_addr(c, C_CFG_MODE), 10 << CFG_LOG2_LSB);
+  endtask
+
+  // Bank release in acquisition with the sequences of the control unit
+  task automatic test_acq_release();
+    int c = 1;
+    wr(reg_addr(c, C_CFG_MODE), 11 << CFG_LOG2_LSB);
+    // the older bank busy from a frame that never reported its end
+    wr(reg_addr(c, C_COMMIT), 1);
+    frame_start(c);
+    repeat (2) @(negedge clk);
+    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_0700, 0, 32'h0000_0700);
+
+    // a commit while the channel is stopped loads at the restart, and the
+    // window commit after the P1 decision loads too
+    wr(reg_addr(c, C_CFG_KTOT), 1705);
+    wr(reg_addr(c, C_COMMIT), 1);
+    wr(reg_addr(c, C_CTRL), 1);
+    loaded_seen[c] = 0;
+    ctl_gen[c*GEN_W+:GEN_W] = ctl_gen[c*GEN_W+:GEN_W] + 1;
+    ctl_acq[c] = 1'b1;
+    repeat (4) @(negedge clk);
+    check(loaded_seen[c] == 1, "commit made while stopped loads at the restart");
+    repeat (20) @(negedge clk);
+    ctl_cfg_wait[c] = 1'b1;
+    repeat (2) @(negedge clk);
+    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_3000, 0, 32'h0000_3000);
+    wr(tbl_address(c, TBL_CFLAG, 1), 32'h0000_0001);
+    wr(reg_addr(c, C_COMMIT), 1);
+    repeat (2) @(negedge clk);
+    check(loaded_seen[c] == 2, "window commit loads after a commit made while stopped");
+    repeat (2) @(negedge clk);
+    ctl_cfg_wait[c] = 1'b0;
+
+    // a restart that keeps ctl_acq high, with symbols of the first
+    // acquisition still downstream: the next window commit loads
+    @(negedge clk);
+    dat_room[c] = 1'b0;
+    ctl_gen[c*GEN_W+:GEN_W] = ctl_gen[c*GEN_W+:GEN_W] + 1;
+    repeat (50) @(negedge clk);
+    ctl_cfg_wait[c] = 1'b1;
+    repeat (4) @(negedge clk);
+    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_1000, 0, 32'h0000_3000);
+    dat_room[c] = 1'b1;
+    repeat (2) @(negedge clk);
+    rd_check(reg_addr(c, C_ST_STATE), 32'h0000_3000, 0, 32'h0000_3000);
+    wr(reg_addr(c, C_COMMIT), 1);
+    repeat (2) @(negedge clk);
+    check(loaded_seen[c] == 3, "window commit of the second acquisition loads");
+    rd_check(reg_addr(c, C_COMMIT), 0);
+    repeat (2) @(negedge clk);
+    ctl_cfg_wait[c] = 1'b0;
+
+    // the full configuration then loads at the next frame start
+    wr(reg_addr(c, C_COMMIT), 1);
+    ctl_acq[c] = 1'b0;
+    frame_start(c);
+    repeat (2) @(negedge clk);
+    check(loaded_seen[c] == 4, "full configuration loads at the frame start");
+    frame_done(c, csr_cfg_cur[c]);
+
+    // a load that lands up to two cycles before ctl_cfg_wait rises reaches the
+    // control unit in P1_OFFSET and keeps the window closed, one earlier does not
+    ctl_gen[c*GEN_W+:GEN_W] = ctl_gen[c*GEN_W+:GEN_W] + 1;
+    ctl_acq[c] = 1'b1;
+    for (int d = 0; d < 3; d++) begin
+      repeat (4) @(negedge clk);
+      fork
+        wr(reg_addr(c, C_COMMIT), 1);
+        begin
+          while (!csr_cfg_loaded[c]) @(negedge clk);
+          repeat (d) @(negedge clk);
+          ctl_cfg_wait[c] = 1'b1;
+        end
+      join
+      repeat (3) @(negedge clk);
+      rd_check(reg_addr(c, C_ST_STATE), (d < 2) ? 32'h0000_1000 : 32'h0000_3000, 0,
+               32'h0000_3000);
+      ctl_cfg_wait[c] = 1'b0;
+      @(negedge clk);
+    end
+    ctl_acq[c] = 1'b0;
+    frame_done(c, csr_cfg_cur[c]);
     wr(reg_addr(c, C_CTRL), 0);
     wr(reg_addr(c, C_CFG_MODE), 10 << CFG_LOG2_LSB);
   endtask
@@ -963,6 +1126,7 @@ module tb_csr;
     bit cut;
     int count;
     int seq;
+    bit ovw;
     logic [31:0] tag;
     logic [31:0] woff;
     logic [31:0] words[$];
@@ -1034,6 +1198,7 @@ module tb_csr;
     logic [JT_W-1:0] tag = make_tag(j, STYPE_CIR);
     if (take) cir_busy = 1;
     if (take) begin
+      cir_m.ovw   = 1;
       cir_m.done  = 0;
       cir_m.cut   = 0;
       cir_m.count = 0;
@@ -1103,14 +1268,25 @@ module tb_csr;
   endtask
 
   function automatic logic [31:0] cap_stat(cap_model_t m, bit busy);
-    return {16'(m.count), 8'(m.seq), 4'd0, m.cut, m.done, busy, m.armed};
+    return {16'(m.count), 8'(m.seq), 3'd0, m.ovw, m.cut, m.done, busy, m.armed};
   endfunction
+
+  // a status read clears the overwritten flag of the capture
+  task automatic cir_stat_check();
+    rd_check(reg_addr(4, G_CIR_STAT), cap_stat(cir_m, 0));
+    cir_m.ovw = 0;
+  endtask
+
+  task automatic con_stat_check();
+    rd_check(reg_addr(4, G_CON_STAT), cap_stat(con_m, 0));
+    con_m.ovw = 0;
+  endtask
 
   // status, tags and every listed word against the model
   task automatic cir_compare(input int words_to_read = -1);
     int n = cir_m.count;
     repeat (3) @(negedge clk);
-    rd_check(reg_addr(4, G_CIR_STAT), cap_stat(cir_m, 0));
+    cir_stat_check();
     if (!cir_m.done) begin
       rd_check(tbl_address(4, TBL_CIR_CAP, 0), 0, 1);
       return;
@@ -1154,7 +1330,7 @@ module tb_csr;
 
     // one-shot on channel 1: other kinds, channels and generations pass by
     cir_arm(1, 0, 1);
-    rd_check(reg_addr(4, G_CIR_STAT), cap_stat(cir_m, 0));
+    cir_stat_check();
     j = cir_job(1, 9);
     j.kind = KIND_DATA;
     send_job(j);
@@ -1162,7 +1338,7 @@ module tb_csr;
     j = cir_job(1, 9);
     j.gen = j.gen + 1;
     send_job(j);
-    rd_check(reg_addr(4, G_CIR_STAT), cap_stat(cir_m, 0));
+    cir_stat_check();
     irq0 = cap_irq[1][0];
     wr(reg_addr(1, C_IRQEN), 1 << 17);
     check(!irq, "no interrupt before the CIR capture");
@@ -1224,6 +1400,7 @@ module tb_csr;
         apb(0, tbl_address(4, TBL_CIR_CAP, 5), 0, 0, rd, err, n);
         check(err && rd == 0, "CIR read while running refused");
         apb(0, reg_addr(4, G_CIR_STAT), 0, 0, rd, err, n);
+        cir_m.ovw = 0;
         check(!err && rd[CAP_BUSY_LSB] && !rd[CAP_DONE_LSB], "CIR busy while running");
       end
     join
@@ -1233,7 +1410,7 @@ module tb_csr;
     send_job(cir_job(0, 11), 0, 0, 700);
     cir_m.done = 0;
     cir_m.count = 700;
-    rd_check(reg_addr(4, G_CIR_STAT), cap_stat(cir_m, 0));
+    cir_stat_check();
     rd_check(tbl_address(4, TBL_CIR_CAP, 0), 0, 1);
     send_job(cir_job(0, 9));
     cir_compare();
@@ -1248,6 +1425,7 @@ module tb_csr;
     join
     repeat (3) @(negedge clk);
     apb(0, reg_addr(4, G_CIR_STAT), 0, 0, rd, err, n);
+    cir_m.ovw = 0;
     check(!err && rd[3:0] == 4'b0000, $sformatf("CIR disarmed in a job, status %08h", rd));
     rd_check(tbl_address(4, TBL_CIR_CAP, 0), 0, 1);
 
@@ -1293,6 +1471,7 @@ module tb_csr;
       take[c] = con_takes(c, stype, j.gen, frm, sym);
       if (take[c]) con_busy = 1;
       if (take[c]) begin
+        con_m.ovw   = 1;
         con_m.done  = 0;
         con_m.cut   = 0;
         con_m.count = 0;
@@ -1375,10 +1554,47 @@ module tb_csr;
     con_sym     = sym;
   endtask
 
+  // A control write whose first access cycle is off cycles after the cycle
+  // in which the first carrier of a closing symbol of channel 0 is on the bus
+  task automatic con_write_at(input int off, input logic [11:0] offset, input logic [31:0] data,
+                              input logic [3:0] strb, input int frm, input int sym);
+    @(negedge clk);
+    if (off < 0) begin
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = 1'b1;
+      paddr   = reg_addr(4, offset);
+      pwdata  = data;
+      pstrb   = strb;
+    end
+    fork
+      send_symbols('{0}, STYPE_FC, frm, sym, 40, 0);
+      begin
+        if (off >= 0) begin
+          repeat (off) @(negedge clk);
+          psel    = 1'b1;
+          penable = 1'b0;
+          pwrite  = 1'b1;
+          paddr   = reg_addr(4, offset);
+          pwdata  = data;
+          pstrb   = strb;
+          @(negedge clk);
+        end
+        penable = 1'b1;
+        @(negedge clk);
+        while (!pready) @(negedge clk);
+        check(!pslverr, "control write accepted");
+        @(negedge clk);
+        psel    = 1'b0;
+        penable = 1'b0;
+      end
+    join
+  endtask
+
   task automatic con_compare(input int cells_to_read = -1);
     int n = con_m.count;
     repeat (4) @(negedge clk);
-    rd_check(reg_addr(4, G_CON_STAT), cap_stat(con_m, 0));
+    con_stat_check();
     if (!con_m.done) begin
       rd_check(tbl_address(4, TBL_CON_CAP, 0), 0, 1);
       return;
@@ -1399,6 +1615,7 @@ module tb_csr;
     int n;
     int irq1;
     int seq_before;
+    logic [31:0] ctrl_word;
     con_m.seq = 0;
     con_m.done = 0;
     con_m.count = 0;
@@ -1412,7 +1629,7 @@ module tb_csr;
     // data cells of the next data symbol of channel 1, both channels busy
     con_arm(1, 0, 1, STYPE_DATA);
     send_symbols('{0, 1}, STYPE_P2, 3, 0, 300);
-    rd_check(reg_addr(4, G_CON_STAT), cap_stat(con_m, 0));
+    con_stat_check();
     irq1 = cap_irq[1][1];
     wr(reg_addr(1, C_IRQEN), 1 << 18);
     check(!irq, "no interrupt before the constellation capture");
@@ -1441,7 +1658,7 @@ module tb_csr;
     send_symbols('{0}, STYPE_P2, 7, 0, 300);
     send_symbols('{0}, STYPE_DATA, 7, 1, 300);
     check(con_m.seq == seq_before, "model waits for frame 7 symbol 1");
-    rd_check(reg_addr(4, G_CON_STAT), cap_stat(con_m, 0));
+    con_stat_check();
     send_symbols('{0}, STYPE_P2, 7, 1, 400);
     con_compare();
     con_k0 = 0;
@@ -1479,6 +1696,44 @@ module tb_csr;
     send_symbols('{0}, STYPE_FC, 9, 22, 260, 0);
     con_compare();
 
+    // a byte-0 write in the cycle of the first carrier or the next one
+    // cancels the start, one cycle earlier it does not
+    ctrl_word = {2'd0, 1'b0, 1'b1, 12'd0, 8'd9, 1'b0, 3'(STYPE_FC), 2'd0, 1'b1, 1'b1};
+    for (int off = -1; off <= 1; off++) begin
+      seq_before = con_m.seq;
+      if (off >= 0) con_m.armed = 0;
+      con_write_at(off, G_CON_CTRL, ctrl_word, 4'hF, 9, 23 + off);
+      con_m.armed = 1;
+      if (off >= 0) check(con_m.seq == seq_before, "model skips the symbol");
+      else check(con_m.seq == seq_before + 1, "model takes the symbol");
+      con_stat_check();
+    end
+    send_symbols('{0}, STYPE_FC, 9, 30, 120, 0);
+    con_compare();
+
+    // a K0 write while a capture runs applies to the next capture only
+    con_write_at(3, G_CON_K0, 32'd50, 4'hF, 9, 31);
+    con_compare();
+    con_k0 = 50;
+    send_symbols('{0}, STYPE_FC, 9, 32, 120, 0);
+    con_compare();
+    con_k0 = 0;
+    wr(reg_addr(4, G_CON_K0), 0);
+
+    // the overwritten bit: a STAT read clears it, every start sets it, so
+    // 256 captures between two reads no longer pass the SEQ check
+    con_stat_check();
+    con_stat_check();
+    seq_before = con_m.seq;
+    for (int i = 0; i < 256; i++) send_symbols('{0}, STYPE_FC, 9, i % 16, 6, 0);
+    check(con_m.seq == seq_before && con_m.ovw, "model wraps SEQ with the bit set");
+    repeat (3) @(negedge clk);
+    apb(0, reg_addr(4, G_CON_STAT), 0, 0, rd, err, n);
+    check(!err && rd[15:8] == 8'(seq_before) && rd[CAP_DONE_LSB] && rd[4],
+          $sformatf("SEQ wrapped, overwritten bit set, status %08h", rd));
+    con_m.ovw = 0;
+    con_stat_check();
+
     // a read while a capture runs is refused
     con_arm(1, 0, 1, STYPE_TDATA);
     fork
@@ -1496,7 +1751,7 @@ module tb_csr;
     send_symbols('{1}, STYPE_DATA, 1, 3, 500, 10, 120);
     con_m.done = 0;
     con_m.count = 120;
-    rd_check(reg_addr(4, G_CON_STAT), cap_stat(con_m, 0));
+    con_stat_check();
     send_symbols('{1}, STYPE_DATA, 1, 4, CON_DEPTH + 37, 0);
     check(con_m.cut && con_m.count == CON_DEPTH, "model fills the RAM");
     con_compare(64);
@@ -1602,6 +1857,7 @@ module tb_csr;
     test_banks();
     test_tables();
     test_acq_tables();
+    test_acq_release();
     test_interrupts();
     test_irq_sources();
     test_cir_capture();
