@@ -33,7 +33,7 @@ listed below.
 Id      Line                              Fault           Result
 ======  ================================  ==============  ==========================================
 M01     ``bol_rsmp_chfilt.v``             zero-to-one     survived, waived (reset value never read)
-M02     ``bol_gi_metric.v``               and-to-or       killed (metric read check)
+M02     ``bol_gi_metric_corr.v``          and-to-or       killed (metric read check)
 M03     ``bol_trk_loop.v``                one-to-zero     killed
 M04     ``bol_cell_class.v``              zero-to-one     killed
 M05     ``bol_chest_ctrl.v``              ne-to-eq        killed
@@ -49,7 +49,7 @@ M14     ``bol_eq.v``                      and-to-or       killed
 M15     ``bol_chest.v``                   or-to-and       killed
 M16     ``bol_fft_core.v``                lt-to-le        killed
 M17     ``bol_chest_ctrl.v``              eq-to-ne        killed
-M18     ``bol_gi_metric.v``               lt-to-le        survived, waived (write past the last index)
+M18     ``bol_gi_metric_corr.v``          lt-to-le        survived, waived (write past the last index)
 M19     ``bol_ctl.v``                     and-to-or       killed
 M20     ``bol_chest_unload.v``            eq-to-ne        killed
 M21     ``bol_p1_dec.v``                  gt-to-ge        survived (ties in the integer search)

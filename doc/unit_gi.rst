@@ -7,15 +7,18 @@ bol_gi: Guard Interval, Ring and Windows
 
 ``bol_gi`` holds a channel's sample ring, measures the guard-interval metric
 during acquisition and runs the frame timing that places every FFT window and
-requests one data job per symbol. It consists of three blocks.
+requests one data job per symbol. It consists of the blocks listed below.
 
-==================  ==========================================================
-Block               Function
-==================  ==========================================================
-``bol_gi_ring``     four-bank ring, write port, metric and transform reads
-``bol_gi_metric``   guard-interval metric over up to eight hypotheses
-``bol_gi_win``      frame flywheel, P1 gate, windows, job tags
-==================  ==========================================================
+========================  ====================================================
+Block                     Function
+========================  ====================================================
+``bol_gi_ring``           four-bank ring, write port, metric and transform reads
+``bol_gi_metric``         guard-interval metric over up to eight hypotheses,
+                          peak search and period evaluation
+``bol_gi_metric_corr``    read sequencer and metric pipeline (C0 to C6),
+                          inside ``bol_gi_metric``
+``bol_gi_win``            frame flywheel, P1 gate, windows, job tags
+========================  ====================================================
 
 The ports follow the ``u_gi`` instance of ``bol_demod``. The only parameter is
 ``MAX_FFT_LOG2``.
@@ -130,8 +133,11 @@ C6      metric ``M``
 C7      peak and period bookkeeping, evaluation request
 ======  ====================================================================
 
-Each hypothesis entry is touched in one stage only, so samples may overlap in
-the pipeline. Evaluations are served one at a time, lowest hypothesis first,
+The read sequencer and stages C0 to C6, with the sliding sums, sit in
+``bol_gi_metric_corr``. The hypothesis set, ``L``, ``rho`` and the clear
+flags are held in ``bol_gi_metric``, which also runs C7 and the evaluation,
+and they are passed down as flat vectors. Each hypothesis entry is touched in
+one stage only, so samples may overlap in the pipeline. Evaluations are served one at a time, lowest hypothesis first,
 in 16 cycles each.
 
 3.3 Fixed point

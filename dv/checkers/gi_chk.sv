@@ -127,7 +127,7 @@ module gi_metric_chk #(
 
 endmodule
 
-bind bol_gi_metric gi_metric_chk #(
+bind bol_gi_metric_corr gi_metric_chk #(
     .HW(HW)
 ) u_gi_metric_chk (
     .clk    (clk),

@@ -116,9 +116,9 @@ module tb_gi_metric;
   // ==========================================================================
   reg started = 1'b0;
   always @(posedge clk) begin
-    if (rst_n && !started && dut.u_metric.seq_q) begin
+    if (rst_n && !started && dut.u_metric.u_corr.seq_q) begin
       started = 1'b1;
-      $display("START %0d", dut.u_metric.x_sidx_q);
+      $display("START %0d", dut.u_metric.u_corr.x_sidx_q);
     end
     if (rst_n && dut.u_metric.ev_st_q == 2'd3) begin
       $display("EVAL %0d %0d %0d %0d %0d", dut.u_metric.ev_h_q, dut.u_metric.ev_q_q,
