@@ -57,7 +57,7 @@ M22     ``bol_csr.v``                     zero-to-one     killed
 M23     ``bol_chest_rot.v``               drop-not        killed
 M24     ``bol_fft_banks.v``               zero-to-one     killed
 M25     ``bol_csr_chan.v``                eq-to-ne        killed
-M26     ``bol_fft_core.v``                zero-to-one     killed
+M26     ``bol_fft_datapath.v``            zero-to-one     killed
 M27     ``bol_trk_cpe.v``                 and-to-or       survived (CP memory overflow flag)
 M28     ``bol_fft_core.v``                and-to-or       killed
 M29     ``bol_chest_cir.v``               minus-to-plus   no verdict: a chest test reached its time limit

@@ -12,10 +12,13 @@ first. Data and P1 jobs load from the channel's sample ring, CIR jobs from
 ``cl_*``. Every job unloads one bin per cycle on the broadcast bus ``fo_*``.
 
 The unit consists of the scheduler ``bol_fft_sched`` and the engine
-``bol_fft_core``. The engine holds two job slots, the radix-2^2 butterfly
-(``bol_fft_bfly``, ``bol_fft_cmul``), the twiddle generators
-(``bol_fft_twiddle`` with the generated ``bol_fft_twiddle_rom``) and the two
-bank sets (``bol_fft_banks``, ``bol_fft_mem``).
+``bol_fft_core``. The engine holds two job slots, the executor, the load
+sources and the ring overrun check. Its bank pipeline ``bol_fft_datapath``
+generates the pass and unload addresses and holds the read and write stages,
+the radix-2^2 butterfly (``bol_fft_bfly``, ``bol_fft_cmul``), the P1
+rotator, the twiddle generators (``bol_fft_twiddle`` with the generated
+``bol_fft_twiddle_rom``), the two bank sets (``bol_fft_banks``,
+``bol_fft_mem``) and the unload output.
 
 2 Interface
 ===========

@@ -1,6 +1,7 @@
 rtl/fft/bol_fft.v
 rtl/fft/bol_fft_sched.v
 rtl/fft/bol_fft_core.v
+rtl/fft/bol_fft_datapath.v
 rtl/fft/bol_fft_banks.v
 rtl/fft/bol_fft_mem.v
 rtl/fft/bol_fft_bfly.v

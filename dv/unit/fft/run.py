@@ -594,7 +594,7 @@ def test_drop(args):
 
 # deliberate test bugs, applied to copies of the RTL under build/
 PLANTS = {
-    "bank": ("rtl/fft/bol_fft_core.v", "      bank_of = sum;", "      bank_of = sum & 2'b10;",
+    "bank": ("rtl/fft/bol_fft_datapath.v", "      bank_of = sum;", "      bank_of = sum & 2'b10;",
              "in one bank", []),
     "room": ("rtl/fft/bol_fft_sched.v", "q_valid[E] && ent_room[E] &&", "q_valid[E] &&",
              "job started without room", ["+room_pct=30"]),
