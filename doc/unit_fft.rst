@@ -30,7 +30,21 @@ Parameter          Range     Meaning
 =================  ========  ==========================================
 ``NCH``            1 to 4    channels
 ``MAX_FFT_LOG2``   13 to 15  log2 of the largest transform
+``TAG_W``          184       job tag width, ``JT_W``
+``INDEX_W``        32        sample index width, ``SIDX_W``
+``SAMPLE_W``       24        ring sample width, ``RING_W``
+``DW``             16        mantissa width, ``FFT_W``
+``BIN_W``          16        bin label width, ``K_W``
+``EXPONENT_W``     6         block exponent width, ``EXP_W``
+``CHANNEL_W``      2         channel number width, ``CH_W``
+``STATUS_W``       64        status word width, ``STAT_W``
 =================  ========  ==========================================
+
+The ports are declared in the module headers, which cannot see the
+localparams that ``bol_defs.vh`` defines inside the module body. The widths
+of the ports therefore come from the width parameters above, whose defaults
+equal the shared values. A parent sets them from ``bol_defs.vh``, and the
+lint of the shipped builds reports any width that differs at a connection.
 
 The ports follow section 11 of the architecture. Vectors place channel ``c``
 at ``[c*W +: W]``.

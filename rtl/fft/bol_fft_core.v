@@ -7,98 +7,62 @@
 // Slot 1 is served first at every segment boundary.
 module bol_fft_core #(
     parameter NCH          = 2,
-    parameter MAX_FFT_LOG2 = 15
+    parameter MAX_FFT_LOG2 = 15,
+    parameter TAG_W        = 184,
+    parameter INDEX_W      = 32,
+    parameter SAMPLE_W     = 24,
+    parameter DW           = 16,
+    parameter BIN_W        = 16,
+    parameter EXPONENT_W   = 6
 ) (
-    clk,
-    rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // job slots
-    launch_valid,
-    launch_slot,
-    launch_tag,
-    abort,
-    small_wait,
-    slot_act,
-    fin_valid,
-    fin_slot,
-    fin_drop,
-    eng_busy,
+    input  wire             launch_valid,
+    input  wire             launch_slot,
+    input  wire [TAG_W-1:0] launch_tag,
+    input  wire [      1:0] abort,
+    input  wire             small_wait,
+    output reg  [      1:0] slot_act,
+    output reg              fin_valid,
+    output reg              fin_slot,
+    output reg              fin_drop,
+    output wire             eng_busy,
 
     // ring read
-    rr_req,
-    rr_sidx,
-    rr_gnt,
-    rr_valid,
-    rr_data,
-    ring_widx,
+    output wire [           NCH-1:0] rr_req,
+    output wire [   NCH*INDEX_W-1:0] rr_sidx,
+    input  wire [           NCH-1:0] rr_gnt,
+    input  wire [           NCH-1:0] rr_valid,
+    input  wire [NCH*4*SAMPLE_W-1:0] rr_data,
+    input  wire [   NCH*INDEX_W-1:0] ring_widx,
 
     // impulse response source
-    cl_ready,
-    cl_valid,
-    cl_re,
-    cl_im,
+    output wire [   NCH-1:0] cl_ready,
+    input  wire [   NCH-1:0] cl_valid,
+    input  wire [NCH*DW-1:0] cl_re,
+    input  wire [NCH*DW-1:0] cl_im,
 
     // unload
-    fo_valid,
-    fo_k,
-    fo_re,
-    fo_im,
-    fo_exp,
-    fo_first,
-    fo_last,
-    fo_tag,
-    fo_drop_valid,
-    fo_drop_tag
+    output wire                         fo_valid,
+    output wire signed [     BIN_W-1:0] fo_k,
+    output wire signed [        DW-1:0] fo_re,
+    output wire signed [        DW-1:0] fo_im,
+    output wire signed [EXPONENT_W-1:0] fo_exp,
+    output wire                         fo_first,
+    output wire                         fo_last,
+    output wire        [     TAG_W-1:0] fo_tag,
+    output reg                          fo_drop_valid,
+    output reg         [     TAG_W-1:0] fo_drop_tag
 );
 
   `include "bol_defs.vh"
-
-  input wire clk;
-  input wire rst_n;
-
-  // job slots
-  input wire launch_valid;
-  input wire launch_slot;
-  input wire [JT_W-1:0] launch_tag;
-  input wire [1:0] abort;
-  input wire small_wait;
-  output reg [1:0] slot_act;
-  output reg fin_valid;
-  output reg fin_slot;
-  output reg fin_drop;
-  output wire eng_busy;
-
-  // ring read
-  output wire [NCH-1:0] rr_req;
-  output wire [NCH*SIDX_W-1:0] rr_sidx;
-  input wire [NCH-1:0] rr_gnt;
-  input wire [NCH-1:0] rr_valid;
-  input wire [NCH*4*RING_W-1:0] rr_data;
-  input wire [NCH*SIDX_W-1:0] ring_widx;
-
-  // impulse response source
-  output wire [NCH-1:0] cl_ready;
-  input wire [NCH-1:0] cl_valid;
-  input wire [NCH*FFT_W-1:0] cl_re;
-  input wire [NCH*FFT_W-1:0] cl_im;
-
-  // unload
-  output wire fo_valid;
-  output signed [K_W-1:0] fo_k;
-  output signed [FFT_W-1:0] fo_re;
-  output signed [FFT_W-1:0] fo_im;
-  output signed [EXP_W-1:0] fo_exp;
-  output wire fo_first;
-  output wire fo_last;
-  output wire [JT_W-1:0] fo_tag;
-  output reg fo_drop_valid;
-  output reg [JT_W-1:0] fo_drop_tag;
 
   // ==========================================================================
   // Constants
   // ==========================================================================
   localparam MAX_FFT = 1 << MAX_FFT_LOG2;
-  localparam DW = FFT_W;
   localparam P1_LOG2 = 10;
   localparam SEG_LOG2 = 10;
   localparam DROP_MARGIN = 64;

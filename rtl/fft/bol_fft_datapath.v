@@ -60,10 +60,7 @@ module bol_fft_datapath #(
     output reg        [     TAG_W-1:0] fo_tag
 );
 
-  // the shared include file defines more names than the engine uses
-  /* verilator lint_off UNUSEDPARAM */
   `include "bol_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // ==========================================================================
   // Constants

@@ -2,80 +2,48 @@
 // bol_fft_sched.v : job queue and earliest-deadline-first scheduler
 // ============================================================================
 module bol_fft_sched #(
-    parameter NCH = 2
+    parameter NCH       = 2,
+    parameter TAG_W     = 184,
+    parameter CHANNEL_W = 2,
+    parameter STATUS_W  = 64
 ) (
-    clk,
-    rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // requests
-    p1_job_valid,
-    p1_job_ready,
-    p1_job_tag,
-    dat_job_valid,
-    dat_job_ready,
-    dat_job_tag,
-    cir_job_valid,
-    cir_job_ready,
-    cir_job_tag,
-    p1_room,
-    dat_room,
-    cir_room,
-    ch_flush,
+    input  wire [      NCH-1:0] p1_job_valid,
+    output wire [      NCH-1:0] p1_job_ready,
+    input  wire [NCH*TAG_W-1:0] p1_job_tag,
+    input  wire [      NCH-1:0] dat_job_valid,
+    output wire [      NCH-1:0] dat_job_ready,
+    input  wire [NCH*TAG_W-1:0] dat_job_tag,
+    input  wire [      NCH-1:0] cir_job_valid,
+    output wire [      NCH-1:0] cir_job_ready,
+    input  wire [NCH*TAG_W-1:0] cir_job_tag,
+    input  wire [      NCH-1:0] p1_room,
+    input  wire [      NCH-1:0] dat_room,
+    input  wire [      NCH-1:0] cir_room,
+    input  wire [      NCH-1:0] ch_flush,
 
     // engine slots
-    slot_act,
-    fin_valid,
-    fin_slot,
-    fin_drop,
-    eng_busy,
-    launch_valid,
-    launch_slot,
-    launch_tag,
-    abort,
-    small_wait,
+    input  wire [      1:0] slot_act,
+    input  wire             fin_valid,
+    input  wire             fin_slot,
+    input  wire             fin_drop,
+    input  wire             eng_busy,
+    output wire             launch_valid,
+    output reg              launch_slot,
+    output reg  [TAG_W-1:0] launch_tag,
+    output wire [      1:0] abort,
+    output reg              small_wait,
 
     // events and status
-    fft_ev_deadline,
-    fft_ev_ch,
-    fft_stat
+    output reg                  fft_ev_deadline,
+    output reg  [CHANNEL_W-1:0] fft_ev_ch,
+    output wire [ STATUS_W-1:0] fft_stat
 );
 
   `include "bol_defs.vh"
-
-  input wire clk;
-  input wire rst_n;
-
-  // requests
-  input wire [NCH-1:0] p1_job_valid;
-  output wire [NCH-1:0] p1_job_ready;
-  input wire [NCH*JT_W-1:0] p1_job_tag;
-  input wire [NCH-1:0] dat_job_valid;
-  output wire [NCH-1:0] dat_job_ready;
-  input wire [NCH*JT_W-1:0] dat_job_tag;
-  input wire [NCH-1:0] cir_job_valid;
-  output wire [NCH-1:0] cir_job_ready;
-  input wire [NCH*JT_W-1:0] cir_job_tag;
-  input wire [NCH-1:0] p1_room;
-  input wire [NCH-1:0] dat_room;
-  input wire [NCH-1:0] cir_room;
-  input wire [NCH-1:0] ch_flush;
-
-  // engine slots
-  input wire [1:0] slot_act;
-  input wire fin_valid;
-  input wire fin_slot;
-  input wire fin_drop;
-  input wire eng_busy;
-  output wire launch_valid;
-  output reg launch_slot;
-  output reg [JT_W-1:0] launch_tag;
-  output wire [1:0] abort;
-  output reg small_wait;
-
-  // events and status
-  output reg fft_ev_deadline;
-  output reg [CH_W-1:0] fft_ev_ch;
-  output wire [STAT_W-1:0] fft_stat;
 
   localparam NE = 3 * NCH;
   localparam NKIND = 3;
