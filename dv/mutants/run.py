@@ -7,11 +7,18 @@ the tree under build/mutants/, never to the product, and the row's tests are
 run on that copy. A mutant is killed when a test fails on a check, assertion
 or the cycle watchdog. A copy that does not build, or a test that reaches its
 wall-clock limit, is no kill. Rows listed in waivers.txt are reported apart.
+
+A row listed in equivalent.txt is proved equal to the design by eqy instead.
+Its configuration under eqy/ names the design @GOLD@ and the copy @GATE@, and
+@GOLD_LIST:file.f@ or @GATE_LIST:file.f@ stands for the files of a file list.
+Only a proof that passes is a verdict; a failed, undecided or timed-out proof
+leaves the row without one.
 """
 import argparse
 import concurrent.futures
 import csv
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -19,6 +26,8 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv/mutants/mutants.csv")
 WAIVERS = os.path.join(ROOT, "dv/mutants/waivers.txt")
+EQUIVALENT = os.path.join(ROOT, "dv/mutants/equivalent.txt")
+PROOF_TIMEOUT = 3600
 COPY_ITEMS = ["rtl", "dv", "tools", "Makefile"]
 INNER_JOBS = int(os.environ.get("MUTANT_TEST_JOBS", "2"))
 
@@ -32,6 +41,60 @@ def load_waivers():
                     name, _, reason = line.partition("|")
                     waived[name.strip()] = reason.strip()
     return waived
+
+
+def load_equivalent():
+    proofs = {}
+    if os.path.exists(EQUIVALENT):
+        with open(EQUIVALENT) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    fields = [field.strip() for field in line.split("|", 2)]
+                    proofs[fields[0]] = fields[1]
+    return proofs
+
+
+def list_files(root, filelist):
+    files = []
+    with open(os.path.join(root, filelist)) as handle:
+        for line in handle:
+            line = line.strip()
+            if not line or line.startswith("#") or line.startswith("+"):
+                continue
+            if line.startswith("-f "):
+                files += list_files(root, line[3:].strip())
+            else:
+                files.append(os.path.join(root, line))
+    return files
+
+
+def expand(text, gold, gate):
+    for name, root in (("GOLD", gold), ("GATE", gate)):
+        text = re.sub(r"@%s_LIST:([^@]+)@" % name,
+                      lambda match: " ".join(list_files(root, match.group(1))), text)
+        text = text.replace("@%s@" % name, root)
+    return text
+
+
+def prove(tree, row, config):
+    work = tree + "_eqy"
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    with open(os.path.join(ROOT, config)) as handle:
+        text = expand(handle.read(), ROOT, tree)
+    path = os.path.join(work, row["id"] + ".eqy")
+    with open(path, "w") as handle:
+        handle.write(text)
+    try:
+        result = subprocess.run(["eqy", "-f", "-j", "2", "-d", os.path.join(work, "run"), path],
+                                cwd=work, capture_output=True, text=True, timeout=PROOF_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return "proof time-out, no verdict"
+    with open(os.path.join(work, "eqy.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    if result.returncode == 0 and os.path.exists(os.path.join(work, "run", "PASS")):
+        return "equivalent (eqy)"
+    return "proof not passed, no verdict"
 
 
 def make_copy(row):
@@ -75,6 +138,9 @@ def run_row(row):
         return row, problem
     if not builds(tree, row):
         return row, "does not build"
+    proofs = load_equivalent()
+    if row["id"] in proofs:
+        return row, prove(tree, row, proofs[row["id"]])
     result = subprocess.run([sys.executable, "dv/run_tests.py", "--jobs", str(INNER_JOBS), "--test",
                              row["test"]], cwd=tree, capture_output=True, text=True)
     output = result.stdout
@@ -112,10 +178,12 @@ def main():
             print(f"{row['id']}  {row['file']}:{row['line']}  {row['operator']:14s} {verdict}",
                   flush=True)
     survivors = [r for r, v in results if v == "survived" and r["id"] not in waived]
-    unclear = [r for r, v in results if v not in ("killed", "survived")]
+    verdicts = ("killed", "survived", "equivalent (eqy)")
+    unclear = [r for r, v in results if v not in verdicts]
     killed = sum(1 for _, v in results if v == "killed")
-    print(f"mutants: {killed} killed, {len(survivors)} survived unwaived, "
-          f"{len(unclear)} without a verdict, {len(waived)} waived")
+    equal = sum(1 for _, v in results if v == "equivalent (eqy)")
+    print(f"mutants: {killed} killed, {equal} proved equivalent, {len(survivors)} survived "
+          f"unwaived, {len(unclear)} without a verdict, {len(waived)} waived")
     return 1 if survivors or unclear else 0
 
 
