@@ -23,11 +23,20 @@ wall-clock limit, is no kill. A row leaves the table only when it does not
 build or its line is gone. ``dv/mutants/waivers.txt`` holds at most two waived
 survivors, each with its reason.
 
+A mutant that no test can kill because the changed value never reaches a port
+is proved equal to the design by eqy instead. ``dv/mutants/equivalent.txt``
+names the row, its eqy configuration under ``dv/mutants/eqy/`` and the reason.
+The runner applies the mutant to the copy as for a test and runs eqy on the
+design against the copy. Only a passing proof is a verdict. A proof that
+fails, stays undecided or reaches its limit of one hour leaves the row
+without one. Each configuration says how the two sides are read, which
+blocks they share as black boxes and which signals are left unmatched.
+
 2 Results
 =========
 
-The results of the last run, by ``make mutants`` on the committed RTL, are
-listed below.
+The verdicts, from ``make mutants`` and from the runs of single rows named
+after the table, are listed below.
 
 ======  ================================  ==============  ==========================================
 Id      Line                              Fault           Result
@@ -41,10 +50,10 @@ M06     ``bol_chest_ctrl.v``              minus-to-plus   killed
 M07     ``bol_ctl.v``                     eq-to-ne        killed
 M08     ``bol_trk.v``                     eq-to-ne        killed
 M09     ``bol_p1_corr.v``                 eq-to-ne        killed
-M10     ``bol_chest_ctrl.v``              zero-to-one     survived (reset value of ``last_cpe_q``)
+M10     ``bol_chest_ctrl.v``              zero-to-one     killed (``chest_restart_cpe``)
 M11     ``bol_chest_col.v``               zero-to-one     killed
-M12     ``bol_chest_ctrl.v``              zero-to-one     survived (reset value of ``dat_room``)
-M13     ``bol_fft_core.v``                zero-to-one     survived (reset value of ``fin_valid``)
+M12     ``bol_chest_ctrl.v``              zero-to-one     survived, not proved equivalent
+M13     ``bol_fft_core.v``                zero-to-one     equivalent, proved by eqy
 M14     ``bol_eq.v``                      and-to-or       killed
 M15     ``bol_chest.v``                   or-to-and       killed
 M16     ``bol_fft_core.v``                lt-to-le        killed
@@ -58,20 +67,72 @@ M23     ``bol_chest_rot.v``               drop-not        killed
 M24     ``bol_fft_banks.v``               zero-to-one     killed
 M25     ``bol_csr_chan.v``                eq-to-ne        killed
 M26     ``bol_fft_datapath.v``            zero-to-one     killed
-M27     ``bol_trk_cpe.v``                 and-to-or       survived (CP memory overflow flag)
+M27     ``bol_trk_cpe.v``                 and-to-or       killed (``trk_cp_memory_full``)
 M28     ``bol_fft_core.v``                and-to-or       killed
-M29     ``bol_chest_cir.v``               minus-to-plus   no verdict: a chest test reached its time limit
+M29     ``bol_chest_cir.v``               minus-to-plus   killed (``chest_cir_size_2k``)
 ======  ================================  ==============  ==========================================
 
-M30 left the table because its line was rewritten by a later fix. M29 turns
-a loop counter the wrong way, and one of the channel-estimator tests ran into
-its wall-clock limit, which is no kill, so it has no verdict. Five
-survivors (M10, M12, M13, M21, M27) have no new test yet and are listed in
-the known issues. They are not proved equivalent. M10, M12 and M13 change a
-reset value, and the tests do not observe the first cycles after a reset
-closely enough to see them. M21 changes the winner of a tie in the P1 integer
-search, which no test produces. M27 changes the overflow flag of the CP
-memory, which no test fills.
+M30 left the table because its line was rewritten by a later fix. Two
+survivors are listed in the known issues. M21 changes the winner of a tie in
+the P1 integer search, which no test produces. M12 changes a reset value
+that never reaches a port, as the table below explains, and is not proved
+equivalent.
+
+The rows M02, M10, M13, M18, M27 and M29 were run alone after their tests
+or proofs were added or their lines moved, with
+``python3 dv/mutants/run.py --ids`` and the row's id.
+M12 was not run again after its proof was dropped. The other rows keep the
+results of the last full run. M16, M26 and M28 have since moved within
+``bol_fft_core.v`` and to ``bol_fft_datapath.v`` with the module split,
+which changed no behaviour, and were not run again.
+
+The tests and proofs behind the rows M10, M12, M13, M27 and M29 are listed
+below.
+
+======  ====================================================================
+Id      Test or proof
+======  ====================================================================
+M10     ``chest_restart_cpe`` unloads a P2 right after reset and holds its
+        CPE pulse back (``dv/unit/chest/tb_chest_cpe.sv``), so the restart
+        that follows must hand the symbol the last CPE received, which is
+        zero. The bound checker ``chest_cpe_chk`` compares the CPE of every
+        equalization pass with the CPE the symbol received or, after a
+        restart, with the last one received before it. The mutant starts
+        the pass with ``0xFFFF``.
+M12     No test. The controller's room flag reaches the port only as
+        ``dat_room = room and recip_ready``. ``recip_ready`` is low in reset
+        and for 240 cycles after it, and the flag is rewritten in the first
+        cycle after reset, so the mutant changes no port. An eqy proof was
+        set up and stopped unfinished. Matched, ``recip_ready`` is a free
+        input of the partition of ``dat_room``, which admits the unreachable
+        case of a high ``recip_ready`` in reset, the failure of the first
+        attempt at M13. Left to the proof, its two copies can differ unseen
+        for up to 240 cycles, far deeper than an induction of a few steps.
+M13     ``fin_valid`` is read only by the scheduler, which takes it only for
+        a slot it marked busy, and no slot is busy in reset or in the first
+        cycle after it. ``dv/mutants/eqy/M13.eqy`` proves ``bol_fft``
+        unchanged at ``NCH = 2`` and ``MAX_FFT_LOG2 = 13``. Both sides start
+        from the state that reset leaves, the bank pipeline is a shared
+        black box, ``fin_valid`` and the scheduler's busy flags are left
+        unmatched, and the scheduler's outputs, which show the busy flags,
+        form one partition. The proof took 7 minutes over 1,470 partitions.
+        As a check of the setup, the same configuration on a copy with the
+        reset value of ``slot_act`` changed found partitions that differ.
+M27     ``trk_cp_memory_full`` loads a CP table of exactly 1,024 carriers at
+        8K, as many as the CP memory holds at ``MAX_FFT_LOG2 = 15``. The
+        memory is full without overflow, so every symbol must give its
+        estimate. The mutant flags an overflow and the CPE steps miss the
+        model by 1.29 rad.
+M29     ``chest_cir_size_2k`` runs a 2K frame with Dx 3, whose 569 columns
+        need a 1,024-point impulse response, the first size above the
+        512-point minimum that every 1K test uses. The mutant turns the size
+        search into a loop of 2^31 passes. The event simulator runs it only
+        when the configuration changes, and the mutant's run of the test
+        took about 200 s on a loaded machine, against the test's wall-clock
+        limit of 600 s. Verilator runs the search at every clock edge and
+        does not finish, so the row names the test of the event simulator
+        alone. The mutant's jobs have 512 points and the size check fails.
+======  ====================================================================
 
 Mutants are not yet run in CI, because the unit suites behind them take about
 25 minutes on eight cores.
