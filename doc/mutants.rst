@@ -61,7 +61,7 @@ M17     ``bol_chest_ctrl.v``              eq-to-ne        killed
 M18     ``bol_gi_metric_corr.v``          lt-to-le        survived, waived (write past the last index)
 M19     ``bol_ctl.v``                     and-to-or       killed
 M20     ``bol_chest_unload.v``            eq-to-ne        killed
-M21     ``bol_p1_dec.v``                  gt-to-ge        survived (ties in the integer search)
+M21     ``bol_p1_dec.v``                  gt-to-ge        killed (``p1_tie``)
 M22     ``bol_csr.v``                     zero-to-one     killed
 M23     ``bol_chest_rot.v``               drop-not        killed
 M24     ``bol_fft_banks.v``               zero-to-one     killed
@@ -72,11 +72,12 @@ M28     ``bol_fft_core.v``                and-to-or       killed
 M29     ``bol_chest_cir.v``               minus-to-plus   killed (``chest_cir_size_2k``)
 ======  ================================  ==============  ==========================================
 
-M30 left the table because its line was rewritten by a later fix. Two
-survivors are listed in the known issues. M21 changes the winner of a tie in
-the P1 integer search, which no test produces. M12 changes a reset value
-that never reaches a port, as the table below explains, and is not proved
-equivalent.
+M30 left the table because its line was rewritten by a later fix. One
+survivor is listed in the known issues. M12 changes a reset value that never
+reaches a port, as the table below explains, and is not proved equivalent.
+M21 changes the winner of a tie in the P1 integer search. Its test
+``p1_tie`` sets the bin limit to zero, so all 129 candidates tie, and checks
+that the first one wins.
 
 The rows M02, M10, M13, M18, M27 and M29 were run alone after their tests
 or proofs were added or their lines moved, with
