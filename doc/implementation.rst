@@ -241,8 +241,8 @@ bol_p1     ``ctl_vec[370]``            ``u_peak.scan_limit[15]``            -104
 bol_p1     ``u_peak.div_rem[0]``       ``u_peak.div_rem[39]``               -63 ps           ``bol_p1_peak.v`` line 130
 bol_gi     ``ctl_vec[260]``            ``u_win.budget_prod_q[30]``          -309 ps   32     ``bol_gi_win.v`` line 451
 bol_gi     ``ctl_vec[463]``            ring macro ``addr_in[9]``            -210 ps   33     ``bol_gi_ring.v`` line 58
-bol_gi     ``u_metric.c3_h_q[2]``      ``u_metric.c4_whi_q[30]``            -155 ps          ``bol_gi_metric.v`` line 408
-bol_gi     ``u_metric.c4_hi_q[3]``     ``u_metric.c5_mag_q[39]``            -106 ps          ``bol_gi_metric.v`` line 419
+bol_gi     ``u_corr.c3_h_q[2]``        ``u_corr.c4_whi_q[30]``              -155 ps          ``bol_gi_metric_corr.v`` line 377
+bol_gi     ``u_corr.c4_hi_q[3]``       ``u_corr.c5_mag_q[39]``              -106 ps          ``bol_gi_metric_corr.v`` line 405
 bol_fft    ``u_bfly.b_im_s2[1][3]``    ``g_mul[1].u_cmul.ir_s1[34]``        -423 ps   44     ``bol_fft_cmul.v`` line 35
 bol_fft    ``u_twiddle.w_im[1]``       ``g_mul[1].u_cmul.ii_s1[34]``        -296 ps   40     ``bol_fft_cmul.v`` line 33
 bol_fft    ``u_twiddle.fine_cos_s2``   ``u_twiddle.cc_s3[32]``              -283 ps   42     ``bol_fft_twiddle.v`` line 68
@@ -301,10 +301,10 @@ spare. ``bol_cell`` holds one ``fakeram7_2048x39`` in little logic, so its
 core is sized at 12 % utilization to be taller than the macro.
 
 ``bol_gi`` meets the clock by 42 ps, on the path from ``ctl_vec[584]`` to
-``u_metric.found_log2[1]`` (``bol_gi_metric.v`` line 677). An earlier
+``u_metric.found_log2[1]`` (``bol_gi_metric.v`` line 383). An earlier
 layout, made before a change to ``bol_gi_win.v``, met by only 4 ps, on
 the path from ``ctl_vec[491]`` to ``u_metric.len_q[7][10]`` (45 cells,
-``bol_gi_metric.v`` line 665). Both paths start at a control field.
+``bol_gi_metric.v``, the guard length update). Both paths start at a control field. The metric pipeline has since moved to ``bol_gi_metric_corr.v`` with no change of logic, and the lines above name its present place.
 
 ``bol_fft`` meets the clock by 398 ps, on the path to
 ``u_core.u_bfly.g_mul[3].u_cmul.im_s2[35]`` in the complex multiply. Two
