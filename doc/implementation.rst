@@ -301,10 +301,12 @@ spare. ``bol_cell`` holds one ``fakeram7_2048x39`` in little logic, so its
 core is sized at 12 % utilization to be taller than the macro.
 
 ``bol_gi`` meets the clock by 42 ps, on the path from ``ctl_vec[584]`` to
-``u_metric.found_log2[1]`` (``bol_gi_metric.v`` line 383). An earlier
-layout, made before a change to ``bol_gi_win.v``, met by only 4 ps, on
-the path from ``ctl_vec[491]`` to ``u_metric.len_q[7][10]`` (45 cells,
-``bol_gi_metric.v``, the guard length update). Both paths start at a control field. The metric pipeline has since moved to ``bol_gi_metric_corr.v`` with no change of logic, and the lines above name its present place.
+``u_metric.found_log2[1]`` (``bol_gi_metric.v`` line 383). An earlier layout,
+made before a change to ``bol_gi_win.v``, met by only 4 ps, on the path from
+``ctl_vec[491]`` to ``u_metric.len_q[7][10]`` (45 cells, ``bol_gi_metric.v``,
+the guard length update). Both paths start at a control field. The metric
+pipeline has since moved to ``bol_gi_metric_corr.v`` with no change of logic,
+and the lines above name its present place.
 
 ``bol_fft`` meets the clock by 398 ps, on the path to
 ``u_core.u_bfly.g_mul[3].u_cmul.im_s2[35]`` in the complex multiply. Two
