@@ -180,13 +180,73 @@ bind bol_p1_dec p1_dec_chk u_p1_dec_chk (
 // Metric history port
 // ============================================================================
 module p1_peak_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic hist_we,
-    input logic scan_run,
-    input logic met_valid,
-    input logic div_busy
+    input logic        clk,
+    input logic        rst_n,
+    input logic        hist_we,
+    input logic        scan_run,
+    input logic        met_valid,
+    input logic        div_busy,
+    input logic        peak_clear,
+    input logic [ 1:0] det_state,
+    input logic [15:0] grp_value,
+    input logic [15:0] guard_level,
+    input logic [ 8:0] pre_count,
+    input logic [23:0] area_sum,
+    input logic [ 8:0] area_high
 );
+
+  localparam logic [1:0] ST_REPORT = 2'd3;
+  localparam int AREA_GROUPS = 256;
+
+  // shadow of the groups written since the last reset, clear or report
+  logic [15:0] shadow     [AREA_GROUPS];
+  logic [ 7:0] shadow_ptr;
+  logic [ 8:0] shadow_fill;
+  logic [23:0] shadow_sum;
+  logic [ 8:0] shadow_high;
+  logic [23:0] shadow_leave;
+  logic        shadow_leave_high;
+
+  assign shadow_leave      = (shadow_fill == 9'(AREA_GROUPS)) ? 24'(shadow[shadow_ptr]) : 24'd0;
+  assign shadow_leave_high = (shadow_fill == 9'(AREA_GROUPS)) && shadow[shadow_ptr] >= guard_level;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_ptr  <= 8'd0;
+      shadow_fill <= 9'd0;
+      shadow_sum  <= 24'd0;
+      shadow_high <= 9'd0;
+    end else if (peak_clear || det_state == ST_REPORT) begin
+      shadow_fill <= 9'd0;
+      shadow_sum  <= 24'd0;
+      shadow_high <= 9'd0;
+    end else if (hist_we) begin
+      shadow[shadow_ptr] <= grp_value;
+      shadow_ptr         <= shadow_ptr + 8'd1;
+      shadow_sum         <= shadow_sum + 24'(grp_value) - shadow_leave;
+      shadow_high        <= shadow_high + 9'(grp_value >= guard_level) - 9'(shadow_leave_high);
+      if (shadow_fill != 9'(AREA_GROUPS)) shadow_fill <= shadow_fill + 9'd1;
+    end
+  end
+
+  // the area sum and its guard count hold exactly the groups written since
+  // the last clear, at most the last 256, and never a word from before it
+  a_area_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_count == shadow_fill)
+  else $error("ERROR p1_peak_chk: area fill count %0d against %0d", pre_count, shadow_fill);
+
+  a_area_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) area_sum == shadow_sum)
+  else $error("ERROR p1_peak_chk: area sum %0d against %0d", area_sum, shadow_sum);
+
+  a_area_high :
+  assert property (@(posedge clk) disable iff (!rst_n) area_high == shadow_high)
+  else $error("ERROR p1_peak_chk: area guard count %0d against %0d", area_high, shadow_high);
+
+  a_area_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      area_sum <= 24'(pre_count) * 24'd65535 && area_high <= pre_count)
+  else $error("ERROR p1_peak_chk: area sum beyond its groups");
 
   // the history scan never overlaps a history write
   a_hist_port :
@@ -201,10 +261,17 @@ module p1_peak_chk (
 endmodule
 
 bind bol_p1_peak p1_peak_chk u_p1_peak_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .hist_we  (hist_we),
-    .scan_run (scan_run),
-    .met_valid(met_valid),
-    .div_busy (div_busy)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .hist_we    (hist_we),
+    .scan_run   (scan_run),
+    .met_valid  (met_valid),
+    .div_busy   (div_busy),
+    .peak_clear (peak_clear),
+    .det_state  (det_state),
+    .grp_value  (grp_value),
+    .guard_level(guard_level),
+    .pre_count  (pre_count),
+    .area_sum   (area_sum),
+    .area_high  (area_high)
 );

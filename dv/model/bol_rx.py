@@ -136,28 +136,55 @@ def p1_correlate(r):
 P1_PRE = 1024            # metric history kept ahead of the trigger
 P1_POST = 3072           # samples collected after the trigger
 P1_CENTRE = 2331         # region centre less the start of part C, noiseless P1
-P1_AREA = 5.0 / 16.0     # area trigger, mean metric over P1_PRE against the threshold
+P1_GROUP = 4             # metric samples a history group
+P1_GROUPS = 256          # groups in the area sum
+P1_FULL = 4095           # samples written before a trigger
+P1_AREA = 80             # area limit, in thresholds
+P1_GUARD = 3.0 / 4.0     # one group of the area window at this part of the threshold
 
 
-def p1_detect(r, threshold=0.6, fraction=0.5):
+def p1_area(metric, base, threshold):
+    """Area condition of every sample from base on, as the unit forms it.
+
+    Groups of four samples start at base. At a sample the area sum holds the
+    maxima of the last 256 complete groups, not the group of the sample
+    itself, and needs at least 80 thresholds and one group at or above 3/4 of
+    the threshold. The condition is false until 256 groups are complete."""
+    count = (len(metric) - base) // P1_GROUP
+    groups = metric[base:base + count * P1_GROUP].reshape(count, P1_GROUP).max(axis=1)
+    sums = moving_sum(groups, P1_GROUPS)
+    high = moving_sum((groups >= P1_GUARD * threshold).astype(float), P1_GROUPS)
+    done = np.arange(len(metric) - base) // P1_GROUP
+    area = np.zeros(len(metric) - base, dtype=bool)
+    ready = (done >= P1_GROUPS) & (done <= count)
+    last = done[ready] - 1
+    area[ready] = (sums[last] >= P1_AREA * threshold) & (high[last] > 0)
+    return area, ready
+
+
+def p1_detect(r, threshold=0.6, fraction=0.5, with_kind=False):
     """P1 start positions (first sample of part C) and fractional offsets.
 
-    A detection starts where mu reaches the threshold, or where the mean of mu
-    over the last 1,024 samples reaches 5/16 of it, which catches a peak split
-    by an echo into two parts below the threshold. The start is the centre of
+    A detection starts where mu reaches the threshold, or where the area
+    condition of p1_area holds, which catches a peak split by an echo into two
+    parts below the threshold. Both need 4,095 samples and 256 groups of
+    history since the start or the last detection. The start is the centre of
     the region from the first to the last sample, 1,024 before to 3,072 after
     the trigger, at or above fraction times the maximum. The fraction is the
     angle of the sum of mu-weighted unit phasors of P over the collected
     samples at or above half the threshold, so both parts of a split peak
     contribute."""
     product, metric = p1_correlate(r)
-    area = moving_sum(metric, P1_PRE) / P1_PRE
     found = []
-    n = P1_PRE
-    while n < len(r) - P1_POST:
-        if metric[n] < threshold and area[n] < P1_AREA * threshold:
-            n += 1
-            continue
+    base = 0
+    while base < len(r) - P1_POST:
+        area, ready = p1_area(metric, base, threshold)
+        ready &= np.arange(base, len(r)) >= P1_FULL
+        hit = np.nonzero(ready & ((metric[base:] >= threshold) | area))[0]
+        hit = hit[hit + base < len(r) - P1_POST]
+        if len(hit) == 0:
+            break
+        n = int(hit[0]) + base
         collect = slice(n, n + P1_POST + 1)
         peak = float(np.max(metric[collect]))
         history = metric[n - P1_PRE:n + P1_POST]
@@ -166,9 +193,14 @@ def p1_detect(r, threshold=0.6, fraction=0.5):
         part = np.nonzero(metric[collect] >= threshold / 2)[0] + n
         phasors = product[part] / np.maximum(np.abs(product[part]), 1e-30) * metric[part]
         frac = np.angle(np.sum(phasors)) / (2 * np.pi)
-        found.append({"start": int(round(centre - P1_CENTRE)), "frac": float(frac),
-                      "metric": peak})
-        n += P1_POST + P1_PRE
+        entry = {"start": int(round(centre - P1_CENTRE)), "frac": float(frac), "metric": peak}
+        if with_kind:
+            entry["trigger"] = n
+            entry["kind"] = "threshold" if metric[n] >= threshold else "area"
+            entry["terms"] = len(part)
+        found.append(entry)
+        # the next groups start after the collection and the history scan
+        base = n + P1_POST + 32
     return found
 
 

@@ -204,28 +204,40 @@ module bol_p1_peak (
   // An echo can split the peak into two parts that each stay below the
   // threshold. The sum of the last PRE_GROUPS group maxima also triggers a
   // detection when it reaches AREA_GAIN times the threshold.
+  // A noise window can reach the area limit with no group near the
+  // threshold, so the area condition also needs one group in the window at or
+  // above 3/4 of the threshold. The groups at that level are counted.
   reg               area_leave_valid;
   reg  [HIST_W-1:0] area_leave;
   reg  [AREA_W-1:0] area_sum;
+  reg  [       8:0] area_high;
   wire [      22:0] area_limit = cfg_thr * AREA_GAIN;
-  wire              area_above = area_sum >= {1'b0, area_limit};
-  wire [AREA_W-1:0] area_out = (pre_count == PRE_GROUPS) ? {8'd0, area_leave} : {AREA_W{1'b0}};
+  wire [HIST_W-1:0] guard_level = {1'b0, cfg_thr[15:1]} + {2'd0, cfg_thr[15:2]};
+  wire              area_full = pre_count == PRE_GROUPS;
+  wire [AREA_W-1:0] area_out = area_full ? {8'd0, area_leave} : {AREA_W{1'b0}};
+  wire              high_in = grp_value >= guard_level;
+  wire              high_out = area_full && area_leave >= guard_level;
+  wire              area_above = area_sum >= {1'b0, area_limit} && area_high != 9'd0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       area_leave_valid <= 1'b0;
       area_leave       <= {HIST_W{1'b0}};
       area_sum         <= {AREA_W{1'b0}};
+      area_high        <= 9'd0;
     end else if (peak_clear) begin
       area_leave_valid <= 1'b0;
       area_sum         <= {AREA_W{1'b0}};
+      area_high        <= 9'd0;
     end else begin
       area_leave_valid <= area_rd;
       if (area_leave_valid) area_leave <= hist_rdata;
       if (det_state == ST_REPORT) begin
-        area_sum <= {AREA_W{1'b0}};
+        area_sum  <= {AREA_W{1'b0}};
+        area_high <= 9'd0;
       end else if (hist_we) begin
-        area_sum <= area_sum + {8'd0, grp_value} - area_out;
+        area_sum  <= area_sum + {8'd0, grp_value} - area_out;
+        area_high <= area_high + {8'd0, high_in} - {8'd0, high_out};
       end
     end
   end

@@ -189,6 +189,34 @@ def tie_check(info, output, args, errors):
     sys.exit(1)
 
 
+def noise_model(args):
+    """False alarms of the float model's detector, with the unit's area rule,
+    on independent streams of noise at the signal level. The same streams are
+    also run with the area guard off for comparison."""
+    length = 4_000_000
+    detections = 0
+    unguarded = 0
+    examined = 0
+    guard = bol_rx.P1_GUARD
+    for stream in range(args.frames):
+        rng = np.random.default_rng(args.seed * 1000 + stream)
+        noise = (rng.standard_normal(length) + 1j * rng.standard_normal(length)) * (
+            p1_stim.RMS_TARGET / np.sqrt(2))
+        r = np.clip(np.round(noise.real), -2048, 2047) + 1j * np.clip(np.round(noise.imag), -2048, 2047)
+        detections += len(bol_rx.p1_detect(r, threshold=CTL_P1THR, fraction=CTL_P1FRAC))
+        bol_rx.P1_GUARD = 0.0
+        unguarded += len(bol_rx.p1_detect(r, threshold=CTL_P1THR, fraction=CTL_P1FRAC))
+        bol_rx.P1_GUARD = guard
+        examined += length - bol_rx.P1_FULL - bol_rx.P1_POST
+    print(f"FIGURE p1 {args.name} float model detections {detections} in {examined} samples "
+          f"of noise at the signal level (target 0), {unguarded} with the area guard off")
+    if detections == 0:
+        print("TEST PASSED")
+        return
+    print("TEST FAILED")
+    sys.exit(1)
+
+
 def sweep(args):
     """Runs the test on every seed of the sweep and applies the target to the
     frames of all seeds together."""
@@ -235,7 +263,8 @@ def sweep(args):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--test", choices=("awgn", "cw", "sfn", "ctl", "noise", "tie"), required=True)
+    parser.add_argument("--test", choices=("awgn", "cw", "sfn", "ctl", "noise", "tie", "noise-model"),
+                        required=True)
     parser.add_argument("--name", required=True)
     parser.add_argument("--frames", type=int, default=50)
     parser.add_argument("--seed", type=int, default=1)
@@ -253,6 +282,9 @@ def main():
     parser.add_argument("--seeds", type=int, nargs="*", default=[],
                         help="a sweep, --frames frames on each seed, target on the total")
     args = parser.parse_args()
+    if args.test == "noise-model":
+        noise_model(args)
+        return
     if args.seeds:
         sweep(args)
         return
@@ -274,10 +306,10 @@ def main():
         detections = len(re.findall(r"^P1DET ", output, re.M))
         accepted = len(re.findall(r"^P1DEC 1 ", output, re.M))
         print(f"FIGURE p1 {args.name} detections {detections}, decodes ok {accepted} in "
-              f"{len(samples)} samples of noise at the signal level (no target)")
+              f"{len(samples)} samples of noise at the signal level (target 0 detections)")
         for line in errors[:20]:
             print(line)
-        if accepted == 0 and not errors:
+        if detections == 0 and not errors:
             print("TEST PASSED")
             return
         print("TEST FAILED")
