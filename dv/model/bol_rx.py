@@ -141,6 +141,7 @@ P1_GROUPS = 256          # groups in the area sum
 P1_FULL = 4095           # samples written before a trigger
 P1_AREA = 80             # area limit, in thresholds
 P1_GUARD = 3.0 / 4.0     # one group of the area window at this part of the threshold
+P1_SEARCH = 65           # integer search, one beyond the range for a wrapped fraction
 
 
 def p1_area(metric, base, threshold):
@@ -219,8 +220,9 @@ def p1_decode(r, start, frac, limit=4.0, margin=0.1, with_ok=False):
     bound = limit * np.mean(power)
     carriers = tables.p1_carrier_map()
     bins = carriers - tables.P1_CENTRE
-    scores = [np.sum(np.minimum(power[(bins + shift) % 1024], bound)) for shift in range(-64, 65)]
-    shift = int(np.argmax(scores)) - 64
+    scores = [np.sum(np.minimum(power[(bins + shift) % 1024], bound))
+              for shift in range(-P1_SEARCH, P1_SEARCH + 1)]
+    shift = int(np.argmax(scores)) - P1_SEARCH
     cells = spectrum[(bins + shift) % 1024]
 
     def clip(values):

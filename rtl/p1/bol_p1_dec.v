@@ -64,8 +64,8 @@ module bol_p1_dec (
   localparam QUAL_SPLIT = 18;
   localparam [ITEM_W-1:0] ITEM_LAST = 9'd383;
   localparam [9:0] MAP_ITEMS = 10'd384;
-  localparam signed [7:0] OFF_FIRST = -8'sd64;
-  localparam signed [7:0] OFF_LAST = 8'sd64;
+  localparam signed [7:0] OFF_FIRST = -8'sd65;
+  localparam signed [7:0] OFF_LAST = 8'sd65;
   localparam [15:0] P1_BIN0 = 16'd512;
   localparam [15:0] P1_NOUT = 16'd1024;
   localparam [15:0] P1_K0 = 16'hFE00;

@@ -57,6 +57,9 @@ def offsets_for(frames, rng):
 def make_stimulus(args, build_dir):
     rng = np.random.default_rng(args.seed + 1000)
     offsets = offsets_for(args.frames, rng)
+    if args.offset is not None:
+        integer = int(np.trunc(args.offset))
+        offsets = [(integer, args.offset - integer)] * args.frames
     kwargs = {}
     if args.test == "cw":
         used, unused = cw_carriers()
@@ -166,7 +169,7 @@ def score(info, detections, decodes, args):
 
 def tie_check(info, output, args, errors):
     """With a zero bin limit every integer candidate sums to zero, and the
-    first candidate (-64) must win the tie. No decode may be ok."""
+    first candidate (-65) must win the tie. No decode may be ok."""
     _, decodes = parse(output)
     good = 0
     for frame, entry in enumerate(info):
@@ -174,11 +177,11 @@ def tie_check(info, output, args, errors):
                if entry["start"] - TIMING_TOL <= d[6] <= entry["start"] + TIMING_TOL]
         if not dec:
             print(f"frame {frame}: no decode")
-        elif dec[0][4] != -64 or dec[0][0] != 0:
-            print(f"frame {frame}: int {dec[0][4]} ok {dec[0][0]} against int -64 ok 0")
+        elif dec[0][4] != -65 or dec[0][0] != 0:
+            print(f"frame {frame}: int {dec[0][4]} ok {dec[0][0]} against int -65 ok 0")
         else:
             good += 1
-    print(f"FIGURE p1 {args.name} ties resolved to -64 in {good} of {len(info)} frames "
+    print(f"FIGURE p1 {args.name} ties resolved to -65 in {good} of {len(info)} frames "
           f"(target {len(info)})")
     for line in errors[:20]:
         print(line)
@@ -270,6 +273,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--echo", type=int, default=0)
     parser.add_argument("--cw", choices=("dc", "used", "unused"), default="dc")
+    parser.add_argument("--offset", type=float, default=None,
+                        help="the same total offset in every frame, P1 spacings")
     parser.add_argument("--target", type=float, required=True,
                         help="required fraction of frames found")
     parser.add_argument("--skip", type=int, nargs="*", default=[],
@@ -319,7 +324,7 @@ def main():
     for frame, reason in failures:
         print(f"frame {frame}: {reason}")
     required = int(np.ceil(args.target * total))
-    label = {"awgn": "AWGN 0 dB", "cw": f"CW on the {args.cw} position at signal power, AWGN 0 dB",
+    label = {"awgn": "AWGN 0 dB" if args.offset is None else f"AWGN 0 dB, offset {args.offset}", "cw": f"CW on the {args.cw} position at signal power, AWGN 0 dB",
              "sfn": f"0 dB echo at {args.echo} samples, AWGN 0 dB",
              "ctl": "control and reset"}[args.test]
     print(f"FIGURE p1 {args.name} found {found} of {total}, {label} "
