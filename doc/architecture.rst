@@ -363,22 +363,32 @@ cell is lost before the ring overruns.
    fast loop constant, DC and IQ loops converge.
 2. ``bol_p1`` runs on the elementary-rate stream. An SFN echo splits the
    correlation peak into two parts, and each step of the detector uses both.
-   A detection starts when the normalized metric passes ``CTL_P1THR``, or when
-   its mean over 1,024 samples passes 5/16 of it, which catches two parts that
-   each stay below the threshold. The coarse timing is the centre of the
+   A detection starts when the normalized metric reaches ``CTL_P1THR``, or on
+   the area condition, which catches two parts that each stay below the
+   threshold. The area condition holds when the maxima of the last 256
+   complete groups of four metric samples sum to at least 80 times
+   ``CTL_P1THR`` and one of them reaches 3/4 of it. The area sum starts from
+   zero at reset, at every clear and after every detection, and subtracts a
+   leaving group only once 256 groups have been written, so it never uses
+   history written before. The guard group keeps the area sum from raising
+   false alarms on noise. The coarse timing is the centre of the
    region above a fraction of the maximum, which lies between the paths when
    both parts reach it. The fractional offset is the angle of the
    metric-weighted phasor sum of the combined correlator output over the
    samples above half the threshold, because the angle at the maximum alone
    is biased where the parts overlap. P1 events seen before step 1 has
    settled are discarded.
-3. The 1K transform of part A gives the integer offset over plus or minus 64
-   P1 spacings and S1/S2. Each bin's power is limited to ``CTL_P1LIM`` times
-   the mean bin power before both correlations. S1 and S2 are correlated from
-   the differential products of consecutive P1 carriers and from the
-   second-order products that skip one carrier, each summed per carrier gap,
-   so that a carrier nulled by an echo still leaves the product of its
-   neighbours. ``bol_ctl`` sets ``ctl_frq_off`` to the measured offset times
+3. The 1K transform of part A gives the integer offset and S1/S2. The
+   range is plus or minus 64 P1 spacings of integer part with any fraction,
+   and the search runs over plus or minus 65, because a fraction near one
+   half can wrap to the other sign and leave a residual of 65 spacings. Each
+   bin's power is limited to ``CTL_P1LIM`` times the mean bin power before
+   both correlations. S1 and S2 are correlated from the differential products
+   of consecutive P1 carriers and from the second-order products that skip
+   one carrier, each summed per carrier gap, so that a carrier nulled by an
+   echo still leaves the product of its neighbours. A product takes part only
+   where every pattern bit it carries belongs to the field decoded.
+   ``bol_ctl`` sets ``ctl_frq_off`` to the measured offset times
    ``CTL_P1SP``.
 4. ``bol_gi`` confirms the guard among the host-listed hypotheses, using the
    FFT size from S1/S2.
@@ -596,10 +606,14 @@ be written.
 11.4 P1 results
 ---------------
 
-``p1_det_valid`` pulses once for each detection, which starts when a
-correlation peak passes the threshold or when the mean metric over 1,024
-samples passes 5/16 of it (step 2 of section 7), and is reported after the
-history scan.
+``p1_det_valid`` pulses once for each detection, which starts when the
+metric reaches ``CTL_P1THR`` or on the area condition, and is reported after
+the history scan. The area condition holds at a sample when the maxima of
+the last 256 complete groups of four metric samples, not counting the group
+of the sample, sum to at least ``80 CTL_P1THR`` and one of them is at least
+``CTL_P1THR / 2 + CTL_P1THR / 4`` (each term truncated). The report comes
+at most ``D + 6,178`` samples after the P1 start for a last path ``D``
+samples after the first.
 ``p1_det_sidx`` is the absolute index of the first sample of P1 (start of
 part C). ``p1_dec_valid`` pulses when the decode of that P1 is done, with
 ``p1_dec_ok`` (quality above ``CTL_P1Q``), S1, S2, ``p1_dec_fef`` (S1 says

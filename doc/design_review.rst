@@ -234,3 +234,101 @@ listed below with the test that now covers each.
      - No impulse response is taken from data symbols of an acquisition
        configuration.
      - ``t2_awgn_1k``
+
+5 Review of the P1 Detector Change
+==================================
+
+The change that added the area trigger, the phasor-sum fractional offset and
+the second-order S1/S2 products was reviewed from the requirements and the
+specification alone. Each case was then checked against the RTL and the
+float receiver before it was acted on. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - After reset or a clear the area sum would subtract history words not
+       written since, sit off for good and hold the area condition true.
+     - high
+     - The RTL already cleared the sum at reset, clear and report and
+       subtracted only once 256 groups were in, but the specification did not
+       say so. It now does, and the checker compares the sum, its fill count
+       and the guard count with a shadow of the groups written since the
+       clear. A copy of the RTL without the fill gate fails that check.
+     - ``p1_reset_noise``, the checker in every P1 test
+   * - P2
+     - An area trigger late in a split peak leaves the first part out of
+       ``F``. Float-model runs with a 0 dB echo at 512 samples and -1 dB SNR
+       confirmed area triggers after ``m0 + 3,100`` and triggers with an
+       empty ``F``, whose fraction is then zero.
+     - medium
+     - Not fixed. Collecting 2,048 samples after an area trigger lost P1s
+       with a CW on an unused carrier, and
+       folding earlier samples into ``F`` needs an angle in every history word
+       and a phasor pass in the scan. The behaviour is stated in the
+       specification.
+     - none yet
+   * - P3
+     - A 0 dB echo at 1,024 samples gives the C-A product a copy of the A-B
+       product turned by the echo phase, which biases ``F``.
+     - high
+     - Confirmed, and worse than the review expected: 59 of 100 frames found
+       (float model 58) against 95, with integer offsets one or two spacings
+       off. No fix inside the detector is known. Listed as a known issue.
+     - ``p1_sfn_1024`` (fails)
+   * - P4
+     - Noise alone meets the area condition about once in 10 million samples,
+       and every such event costs a transform and a failed decode.
+     - medium
+     - The area condition also needs one group of the window at or above 3/4
+       of the threshold. The float model with the unit's rules gave 14
+       detections in 99.8 million noise samples without the guard and none
+       with it. The noise tests now require zero detections.
+     - ``p1_noise``, ``p1_noise_model``, ``p1_noise_long`` (full suite)
+   * - P5
+     - The P1 decision budget of the guard-interval gate assumed a trigger
+       1,707 samples after the P1 start, and its decode row was stale.
+     - medium
+     - The latest trigger is bounded (area trigger at most 3,075 samples
+       after the last path), the rows are updated to ``D + 6,178`` and 1,758
+       samples and the margin is ``256 - D``. The deadline stays at 10,240
+       samples because a longer one would skip the first held window of an 8K
+       build after a missed gate. A decode after its gate has closed is held
+       to the next gate and dropped there.
+     - none yet
+   * - P6
+     - An offset of plus or minus 64 spacings with a fraction near one half
+       wraps to a residual of 65, outside the search.
+     - medium
+     - The search runs over -65 to 65, two more passes (784 cycles), and the
+       range is stated as plus or minus 64 of integer part with any fraction.
+     - ``p1_edge_pos``, ``p1_edge_neg``, ``p1_tie``
+   * - P7
+     - The interface text gave the area rule as a mean metric, the unit sums
+       group maxima, and the model took the mean of every sample.
+     - low
+     - The exact rule is stated at the interface and in the acquisition
+       sequence, and the model forms it from group maxima as the unit does.
+     - float model lines of every P1 test; no bit-exact trigger comparison yet
+   * - P8
+     - The stretch boundaries of the second-order products could be read in
+       two ways.
+     - low
+     - The items that take each product are listed. The RTL and the model
+       already used the same items.
+     - found counts against the model; no gap-sum comparison yet
+   * - P9
+     - The history RAM port priority, the scan start, the slot of the phasor
+       products, the area sum seen at a sample and two widths were unstated.
+     - low
+     - Stated: the scan and the group traffic never overlap and the scan
+       starts at the oldest entry, the phasor path has its own logic, the
+       condition sees 256 complete groups, a gap sum is shifted by 8 and
+       saturated to 16 bits, and the metric has 35 bits.
+     - ``a_hist_port`` in every P1 test; no directed scan test yet

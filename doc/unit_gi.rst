@@ -207,7 +207,10 @@ enabled, the frame starts from the last decoded P1 (T2) or the guard-interval
 result (DVB-T). A detected P1 holds every window that reaches past its start
 until the decode arrives, or until ``gi_widx`` passes the P1 start plus the
 decision deadline of section 4.3. A window that ends before the detection
-arrives (about 4,800 samples after the P1 start) has already been requested.
+arrives has already been requested. The detection arrives about 4,810
+samples after the P1 start for a single path and at most ``D + 6,178``
+samples after it for a last path ``D`` samples after the first (section 4.3).
+A decode that arrives after the deadline still restarts the frame.
 A decoded FEF P1 stops the windows until the next decoded T2 P1.
 
 In DVB-T the first frame alignment comes from the firmware. When the bank
@@ -226,17 +229,33 @@ start lies within ``e +- N_G``, whenever its decode arrives, and closes when
 the next frame is held. A decode whose P1 starts after ``e + N_G`` is kept for
 the gate that follows.
 
-The deadline of 10,240 samples covers the P1 decision latency, counted from
-the P1 start at the shortest sample spacing of 33 cycles, as listed below.
+The P1 decision latency, counted from the P1 start at the shortest sample
+spacing of 33 cycles, is listed below for the latest trigger. An area trigger
+caused by a P1 comes at most 3,075 samples after the start of its last path,
+``D`` samples after the first, and a threshold trigger at most 2,589.
 
-===================================================  ===========
-Part                                                 Samples
-===================================================  ===========
-detection (3,072 collected after the trigger, scan)  4,810
-P1 job, finished within its budget                   2,048
-decode, 57,023 cycles from the last bin              1,728
-margin                                               1,654
-===================================================  ===========
+===============================================================  ===============
+Part                                                             Samples
+===============================================================  ===============
+detection, area trigger, 3,072 collected after it, scan          ``D + 6,178``
+P1 job, finished within its budget                               2,048
+decode, 57,999 cycles from the last bin                          1,758
+total                                                            ``D + 9,984``
+margin against the deadline of 10,240                            ``256 - D``
+===============================================================  ===============
+
+A threshold trigger on a single path comes about 1,707 samples after the P1
+start, which leaves a margin of 1,624 samples. For an area trigger the
+decision can arrive after the gate has closed once the last path lies more
+than 256 samples after the first. The deadline is not raised to cover it,
+because the first held window of a 1K symbol would then end more than
+``MAX_FFT`` samples before a missed gate closes in the 8K builds, and would
+be skipped.
+
+A decode that arrives after its gate has closed, for a P1 that started
+inside the gate, finds the slot already counted as a miss (T2 slot) and the
+frame restarted at ``e + 2,048``. It is held until the next gate, where its
+P1 start lies before the gate, and is then dropped with no action.
 
 At a slower sample rate the same cycles span fewer samples. When a missed
 gate closes, the first held window of a 1K symbol ended

@@ -93,28 +93,65 @@ formed in U1.15 by a 16-step restoring divider and saturates at 65,535.
 
 A detection starts on either of two conditions, provided 4,095 samples have
 been written since the last clear and 256 groups (1,024 samples) of metric
-history precede the sample:
+history have been written since the last reset, clear or detection:
 
 * ``mu >= CTL_P1THR``,
-* the sum of the last 256 history groups (section 2.3) is at least
-  ``80 CTL_P1THR``, a mean group maximum of 5/16 of the threshold.
+* the area condition below.
 
-The second condition catches a P1 whose peak an echo has split into two parts
-that each stay below the threshold. The group leaving the sum is read from the
-history RAM at the third sample of each group, one sample before the new group
-is written.
+The area condition catches a P1 whose peak an echo has split into two parts
+that each stay below the threshold. It is formed from the group maxima of the
+metric history (section 2.3). The area sum is the sum of the last 256
+complete groups, and the guard count is the number of those groups at or
+above the guard level ``CTL_P1THR / 2 + CTL_P1THR / 4`` (each term truncated).
+The condition holds at a sample when the area sum is at least
+``80 CTL_P1THR`` (a mean group maximum of 5/16 of the threshold) and the
+guard count is not zero. The group of the sample itself is not included.
+
+The area sum, the guard count and the group fill count are cleared at reset,
+at every clear (section 2.7) and when a detection is reported. Each written
+group is added, and once 256 groups have been written since the clearing the
+group written 256 groups earlier is subtracted in the same cycle. That group
+is read from the history RAM at the third sample of the group, one sample
+before the new group is written, so no RAM word written before the clearing
+is ever used. The sums run through the collection, where they are not used,
+and stop during the history scan, when no group is written.
+
+The guard removes false alarms of the area sum on noise, where the metric of
+a whole window can rise with no group near the threshold. On noise at the
+signal level the float model with the rules of the unit gives 14 detections
+in 99.8 million samples with the guard off and none with it
+(``make test TEST=p1_noise_model``). The false-alarm rate is therefore below
+3e-8 a sample (95 % bound for zero events), 0.27 a second at 9.14 MS/s.
 
 2.3 Timing and split peak
 -------------------------
 
 The metric history is kept as the maximum of each group of four samples in a
-1,024-entry RAM. After a trigger the unit records 3,072 more samples and their
-maximum metric. It then reads the whole history once (1,024 cycles) and finds
-the first and last groups at or above ``CTL_P1FRAC / 256`` of the maximum. The
-centre of that region, less 2,338, is ``p1_det_sidx``. The constant is the
-region centre for a fraction of one half measured on noiseless P1 symbols of
-the project table set. History written before the scan is not reused, so the
-next trigger waits for 256 new groups.
+1,024-entry RAM. Groups start at the first metric after a clear or a report.
+After a trigger the unit records 3,072 more samples and their maximum metric,
+so the history holds 1,024 samples ahead of the trigger. The collection ends
+with the group that holds the last of these samples. The unit then reads the
+whole
+history once (1,024 cycles, from the oldest entry at the write pointer in
+write order) and finds the first and last groups at or above
+``CTL_P1FRAC / 256`` of the maximum. The centre of that region, less 2,338,
+is ``p1_det_sidx``. The constant is the region centre for a fraction of one
+half measured on noiseless P1 symbols of the project table set. History
+written before the scan is not reused, so the next trigger waits for 256 new
+groups.
+
+The history RAM has one port. Group writes and leaving-group reads happen
+only while the unit searches or collects, and the scan only after the
+collection, so the two never meet (``p1_peak_chk``). Samples that arrive
+during the scan are not written into the history.
+
+A trigger caused by a P1 comes no later than 2,589 samples (threshold) or
+3,075 samples (area) after the start of its last path, the ends of the
+complete sums and of the metric of that path. The detection is reported 31
+samples after the collection at the shortest sample spacing, so at most
+``D + 5,692`` (threshold) or ``D + 6,178`` (area) samples after the P1 start
+for a last path ``D`` samples after the first. The guard-interval unit
+budgets its P1 gate on these figures.
 
 An echo of delay ``D`` reaches both correlators turned by
 ``exp(-j 2 pi D / 1024)`` against the main path, because the shift phasor has
@@ -130,15 +167,23 @@ The fractional offset is the angle of the phasor sum
 
 ``F = sum of mu[m] exp(j arg P[m])``
 
-over the trigger sample and every collected sample with ``mu`` at or above half
-of ``CTL_P1THR``, in Q1.15 P1 spacings (``2 pi`` of angle is one spacing),
+over the trigger sample and the collected samples, each taken when its ``mu``
+is at or above half of ``CTL_P1THR``, in Q1.15 P1 spacings (``2 pi`` of angle is one spacing),
 positive when the received signal lies higher in frequency. It lies in
 ``[-0.5, 0.5)``. In ``P`` the turn of the echo appears once conjugated and once
 not, so both parts of a split peak carry the same angle and both add to
 ``F``. The angle of the peak sample alone is biased where the parts overlap.
-The unit phasor is read from the 10-bit sine table with the angle rounded,
-and a second serial CORDIC takes the angle of ``F`` at the start of the
-history scan.
+This holds for every echo delay except near 1,024 samples, where the
+cross-path term of the C-A product is a copy of the A-B product turned by the
+echo phase, so ``F`` depends on that phase (section 9). The unit phasor is
+read from the 10-bit sine table with the angle rounded. The table and the two
+products of ``mu`` with the phasor have their own logic in the peak stage, so
+they take no slot of the correlator sequence. A second serial CORDIC takes
+the angle of ``F`` at the start of the history scan.
+
+Samples ahead of the trigger are not in ``F``. An area trigger late in a
+split peak can find no collected sample at or above half the threshold, and
+``F`` is then zero with an angle of zero (section 9).
 
 2.4 Job and bin capture
 -----------------------
@@ -178,10 +223,16 @@ arrive replaces the job, and the older bins are then ignored by their
 ------------------
 
 At the start of the decode the carrier map is walked once (853 cycles) into a
-list of the 384 map carriers. Each candidate offset ``o`` from -64 to 64 is
+list of the 384 map carriers. Each candidate offset ``o`` from -65 to 65 is
 one pipelined pass over the list that accumulates
 ``min(|X[c - 426 + o]|^2, L)``, with the limit ``L = CTL_P1LIM / 16`` times
 the mean bin power. The first largest sum gives ``p1_dec_int``.
+
+The offset range is plus or minus 64 spacings of integer part with any
+fraction, a total offset up to 64.5 in magnitude. The search reaches one
+spacing further on each side, because a measured fraction beyond one half
+wraps to about minus one half and leaves a residual of 65 after the
+derotation. ``p1_dec_int + p1_dec_frac`` then still gives the total offset.
 
 2.6 S1 and S2
 -------------
@@ -189,11 +240,10 @@ the mean bin power. The first largest sum gives ``p1_dec_int``.
 At the integer offset the differential product
 ``z_i = X_i conj(X_(i-1))`` of consecutive map carriers is limited to ``L`` in
 each part, descrambled with the sign of scrambling bit ``i`` and correlated
-with every pattern (S1 over list items 1 to 63 and 320 to 383, S2 over items
-64 to 319). The products are summed separately for carrier gaps
-``c_i - c_(i-1)`` of 1, 2, 3, 4, 5 and 6 or more. Summing by gap keeps the
-phase ramp of a timing error or of an echo, which is the same for every pair
-with the same gap, from cancelling the correlation.
+with bit ``i`` of every pattern. The products are summed separately for
+carrier gaps ``c_i - c_(i-1)`` of 1, 2, 3, 4, 5 and 6 or more. Summing by gap
+keeps the phase ramp of a timing error or of an echo, which is the same for
+every pair with the same gap, from cancelling the correlation.
 
 In the same pass the second-order product ``X_i conj(X_(i-2))`` is limited in
 the same way, descrambled with the signs of scrambling bits ``i`` and
@@ -205,9 +255,23 @@ of delay ``D`` and gain ``g`` multiplies bin ``k`` by
 nulled carrier carries no information. The second-order product of the two
 neighbours of that carrier still carries the pattern.
 
-The pattern metric is the sum of the squared magnitudes of the 13 sums. The
-first item of each stretch is only the phase reference, and the second item
-takes no second-order product.
+A product is used only where every pattern bit it carries belongs to the
+field being decoded. The items that take each product are listed below. The
+list is walked in three stretches (items 0 to 63 and 319 to 383 for S1, 63 to
+319 for S2), and the first item of a stretch is read only as the phase
+reference. The two S1 stretches add to one set of sums.
+
+=======  ========================  ========================
+Field    First-order items ``i``   Second-order items ``i``
+=======  ========================  ========================
+S1       1 to 63, 320 to 383       2 to 63, 321 to 383
+S2       64 to 319                 65 to 319
+=======  ========================  ========================
+
+Each gap sum is held in 26 bits. Before squaring it is shifted right by 8
+(arithmetic, toward minus infinity) and saturated to plus or minus 32,767.
+The pattern metric is the sum of the squared magnitudes of the 13 reduced
+sums, unsigned in 35 bits.
 
 The largest metric gives S1 (8 patterns) and S2 (16 patterns).
 ``p1_dec_ok`` is high when, for both fields, the margin between the best and
@@ -215,16 +279,17 @@ second-best metric is at least ``CTL_P1Q / 2^15`` of the best, and the map
 holds exactly 384 carriers. ``p1_dec_fef`` is high for S1 = 010.
 ``p1_dec_frac`` and ``p1_dec_sidx`` repeat the detection.
 
-The decode takes 57,215 core cycles from the last bin (``p1_awgn``), most of
-them in the 129 integer passes of about 393 cycles.
+The decode takes 57,999 core cycles from the last bin (``p1_awgn``), most of
+them in the 131 integer passes of about 393 cycles.
 
 2.7 Clear
 ---------
 
-``ctl_restart`` or a low ``ctl_p1_en`` clears the correlator sums and the
-ring fill count, stops the detection and decode state machines and drops a
-job request that has not been accepted. Samples are still taken, and the ring
-fills again from the next sample.
+``ctl_restart`` or a low ``ctl_p1_en`` clears the correlator sums, the ring
+fill count, the area sum with its guard and fill counts and the phasor sum,
+stops the detection and decode state machines and drops a job request that
+has not been accepted. Samples are still taken, and the ring fills again from
+the next sample. A reset clears the same state.
 
 3 Control Fields
 ================
@@ -322,16 +387,18 @@ Sum to the second CORDIC        27 bits                truncation          none 
 Metric ``mu``                   U1.15                  truncation          65,535              timing rms 19.4 against 19.0
 Metric history                  16 bits, group of 4    maximum             none                included in the timing row
 Area sum                        24 bits                exact               none needed         included in the timing row
+Area guard count                9 bits                 exact               none needed         included in the timing row
 Bin limit and scale             17 bits signed         truncation          at ``L``            joint with the rows below
 Gap sums, both orders           26 bits                exact               none needed         joint with the rows below
-Gap sums before squaring        16 bits                truncation          yes                 found counts, section 8
+Gap sums before squaring        16 bits, shift 8       truncation          yes                 found counts, section 8
+Pattern metric                  35 bits                exact               none needed         found counts, section 8
 ==============================  =====================  ==================  ==================  ==============================
 
 The frac and timing figures are ``total offset error rms`` and ``timing error
 rms`` of ``p1_awgn`` against its ``float model`` line (``make test
-TEST=p1_awgn``). The model keeps the metric per sample where the unit keeps
-group maxima, and takes the mean of ``mu`` over 1,024 samples for the area
-condition. The decode path has no separate figure. Its effect shows in the
+TEST=p1_awgn``). The model forms the area condition as the unit does, from
+group maxima, and keeps the metric per sample for the region and ``F``. The
+decode path has no separate figure. Its effect shows in the
 found counts of the unit and the model in section 8, which also include the
 transform of the testbench.
 
@@ -350,11 +417,14 @@ request holds until accepted, the fixed tag fields, the one-cycle pulses, the
 table bus rules and that no result appears while the unit is disabled.
 ``p1_dec_chk`` and ``p1_peak_chk`` assert that no RAM is written and read by
 two users in one cycle, that room is low through capture and decode, and that
-the metric divider is free for every sample.
+the metric divider is free for every sample. ``p1_peak_chk`` also keeps a
+shadow of the groups written since the last clear and asserts that the area
+sum, the guard count and the fill count equal their values from it.
 
 The stimulus is built from the project table set with random S1 and S2, an
 integer offset across -64 to 64 (the first two frames at 64 and -64) and a
-fraction of 0.42 to 0.48 of either sign. Noise and CW power are set against
+fraction of 0.42 to 0.48 of either sign, or a fixed total offset where the
+table gives one. Noise and CW power are set against
 the P1 power. An echo has the gain of the main path and a new random phase in
 every frame, and the two paths together are scaled to the P1 power. A frame
 is found when a detection lies within 128 samples of the P1, or between the
@@ -363,7 +433,7 @@ sent S1 and S2 and with ``int + frac`` within 0.1 spacings of the applied
 offset. The test settings are ``CTL_P1THR`` 0.05, ``CTL_P1FRAC`` 1/2,
 ``CTL_P1LIM`` 4 and ``CTL_P1Q`` 0.1.
 
-Every test except ``p1_ctl`` and ``p1_noise`` also runs the float model's
+Every test except ``p1_ctl``, ``p1_tie`` and the noise tests also runs the float model's
 ``p1_detect`` and ``p1_decode`` on the same 12-bit stream with the same
 settings and scores them by the same rules. The two counts are printed side
 by side, so a miss can be put down to the algorithm or to the unit.
@@ -385,14 +455,29 @@ Test                    Condition                                               
 ``p1_sfn_512_sweep``    as ``p1_sfn_512``, four seeds                                 91 of 100       90 of 100       95
 ``p1_ctl``              restart, disable and reset in traffic, random initial state   8 of 8          not run         8
 ``p1_ctl_verilator``    the same in the Verilator build                               8 of 8          not run         8
-``p1_noise``            noise at the signal level in place of every P1                0 detections    not run         none given
+``p1_noise``            noise at the signal level in place of every P1, 300 frames    0 detections    not run         0
 ``p1_tie``              ``CTL_P1LIM`` 0, so every integer candidate sums to zero      10 of 10        not run         10
+``p1_edge_pos``         AWGN 0 dB, total offset +64.48 in every frame                 100 of 100      100 of 100      99
+``p1_edge_neg``         AWGN 0 dB, total offset -64.48 in every frame                 100 of 100      100 of 100      99
+``p1_sfn_1024``         0 dB echo at 1,024 samples, AWGN 0 dB                         60 of 100       59 of 100       95
+``p1_reset_noise``      noise, random initial state, reset, restart and disable       0 detections    not run         0
+``p1_noise_model``      float model only, noise, 25 streams of 4 million samples      not run         0 detections    0
 ======================  ============================================================  ==============  ==============  ==========
 
-``p1_noise`` runs the stream of 100 frames with filler in place of every
-P1 and passes when no decode is reported ok. The requirements give no false
-alarm figure, so the row has no target. The CW targets are the AWGN target,
-because the requirements give none of their own for CW.
+``p1_noise`` runs a stream of 300 frames (1.75 million samples) with filler
+in place of every P1 and passes when no detection is reported. The
+requirements give no false-alarm figure, and a detection on noise costs a
+transform and a failed decode, so the noise tests require none.
+``p1_noise_long`` (full suite) runs 2,000 frames in the same way. At a rate
+near 3e-8 a sample a simulation cannot show the rate itself, so
+``p1_noise_model`` counts the detections of the float model, with the unit's
+rules, over 99.8 million samples and also reports the count with the area
+guard off. ``p1_reset_noise`` starts from a random initial state of every
+flop and RAM of the unit, so the history RAM holds non-zero words at the
+first reset, and then feeds noise through a reset in frame 4, a restart in
+frame 9 and a disable in frame 14. It passes when no detection is reported
+and the area checks of ``p1_peak_chk`` hold. The CW targets are the AWGN
+target, because the requirements give none of their own for CW.
 
 ``p1_sfn_512_sweep`` misses its target and is a known issue, and
 ``p1_sfn_512`` meets it with no margin. The float model misses by as much, so
@@ -407,8 +492,10 @@ sidelobes that a CW on a P1 carrier raises next to the peak, and
 adopted.
 
 ``p1_tie`` checks that a tie in the integer search goes to the first
-candidate, -64, as section 2.5 requires. Every decode must report
-``p1_dec_int`` -64 and ``p1_dec_ok`` low.
+candidate, -65, as section 2.5 requires. Every decode must report
+``p1_dec_int`` -65 and ``p1_dec_ok`` low. ``p1_edge_pos`` and
+``p1_edge_neg`` hold the fraction near one half at the edge of the range,
+where a search over -64 to 64 fails whenever the fraction wraps.
 
 In ``p1_ctl`` frame 3 is cut by a restart, frame 6 by a low ``ctl_p1_en`` and
 frame 7 follows it before the ring has refilled, and these three must give no
@@ -423,9 +510,23 @@ first cycle after it and is left out of the count.
   between the paths when both parts of the split peak reach the region
   limit, and otherwise on the stronger part.
 * An echo later than about 1,900 samples falls outside the 3,072 samples
-  recorded after the trigger.
+  recorded after a threshold trigger.
 * At 0 dB SNR a 0 dB echo near 512 samples gives 90 to 95 frames of 100
   (``p1_sfn_512``, ``p1_sfn_512_sweep``), short of the 95 required.
+* A 0 dB echo at 1,024 samples (the guard of 8K 1/8 and 4K 1/4) gives 60
+  frames of 100 (``p1_sfn_1024``), far short of the 95 required, and the
+  float model 59. The centre lies about 512 samples after the first path, so
+  the transform window holds half of part A of each path and the rest is the
+  frequency-shifted part B or C. Of the 40 lost frames, 18
+  have an integer offset one or more spacings off, 4 a fraction more than 0.1
+  off, 13 a decode below the ``CTL_P1Q`` margin, 4 a wrong S1 or S2 and one
+  no detection. The C-A product also carries a copy of the A-B product turned
+  by the echo phase, so ``F`` depends on that phase. No fix inside the
+  detector is known.
+* ``F`` holds only the trigger sample and the samples after it. After a late
+  area trigger it can be empty, and the fraction is then zero. Float-model
+  runs with a 0 dB echo at 512 samples showed this at 0 dB SNR and more often
+  at -1 dB SNR. No registered test measures it.
 * A detection within 1,024 samples after the end of a history scan is not
   possible, and a second detection while a decode runs gets no job.
 * The timing assumes consecutive ``smp_sidx`` values over the 4,096 samples

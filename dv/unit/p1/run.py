@@ -324,7 +324,8 @@ def main():
     for frame, reason in failures:
         print(f"frame {frame}: {reason}")
     required = int(np.ceil(args.target * total))
-    label = {"awgn": "AWGN 0 dB" if args.offset is None else f"AWGN 0 dB, offset {args.offset}", "cw": f"CW on the {args.cw} position at signal power, AWGN 0 dB",
+    awgn_label = "AWGN 0 dB" if args.offset is None else f"AWGN 0 dB, offset {args.offset}"
+    label = {"awgn": awgn_label, "cw": f"CW on the {args.cw} position at signal power, AWGN 0 dB",
              "sfn": f"0 dB echo at {args.echo} samples, AWGN 0 dB",
              "ctl": "control and reset"}[args.test]
     print(f"FIGURE p1 {args.name} found {found} of {total}, {label} "
