@@ -252,7 +252,7 @@ float receiver before it was acted on. The findings are listed below.
      - Severity
      - Fix
      - Covered by
-   * - P1
+   * - D1
      - After reset or a clear the area sum would subtract history words not
        written since, sit off for good and hold the area condition true.
      - high
@@ -262,7 +262,7 @@ float receiver before it was acted on. The findings are listed below.
        and the guard count with a shadow of the groups written since the
        clear. A copy of the RTL without the fill gate fails that check.
      - ``p1_reset_noise``, the checker in every P1 test
-   * - P2
+   * - D2
      - An area trigger late in a split peak leaves the first part out of
        ``F``. Float-model runs with a 0 dB echo at 512 samples and -1 dB SNR
        confirmed area triggers after ``m0 + 3,100`` and triggers with an
@@ -274,7 +274,7 @@ float receiver before it was acted on. The findings are listed below.
        and a phasor pass in the scan. The behaviour is stated in the
        specification.
      - none yet
-   * - P3
+   * - D3
      - A 0 dB echo at 1,024 samples gives the C-A product a copy of the A-B
        product turned by the echo phase, which biases ``F``.
      - high
@@ -282,7 +282,7 @@ float receiver before it was acted on. The findings are listed below.
        (float model 58) against 95, with integer offsets one or two spacings
        off. No fix inside the detector is known. Listed as a known issue.
      - ``p1_sfn_1024`` (fails)
-   * - P4
+   * - D4
      - Noise alone meets the area condition about once in 10 million samples,
        and every such event costs a transform and a failed decode.
      - medium
@@ -291,7 +291,7 @@ float receiver before it was acted on. The findings are listed below.
        detections in 99.8 million noise samples without the guard and none
        with it. The noise tests now require zero detections.
      - ``p1_noise``, ``p1_noise_model``, ``p1_noise_long`` (full suite)
-   * - P5
+   * - D5
      - The P1 decision budget of the guard-interval gate assumed a trigger
        1,707 samples after the P1 start, and its decode row was stale.
      - medium
@@ -302,28 +302,28 @@ float receiver before it was acted on. The findings are listed below.
        build after a missed gate. A decode after its gate has closed is held
        to the next gate and dropped there.
      - none yet
-   * - P6
+   * - D6
      - An offset of plus or minus 64 spacings with a fraction near one half
        wraps to a residual of 65, outside the search.
      - medium
      - The search runs over -65 to 65, two more passes (784 cycles), and the
        range is stated as plus or minus 64 of integer part with any fraction.
      - ``p1_edge_pos``, ``p1_edge_neg``, ``p1_tie``
-   * - P7
+   * - D7
      - The interface text gave the area rule as a mean metric, the unit sums
        group maxima, and the model took the mean of every sample.
      - low
      - The exact rule is stated at the interface and in the acquisition
        sequence, and the model forms it from group maxima as the unit does.
      - float model lines of every P1 test; no bit-exact trigger comparison yet
-   * - P8
+   * - D8
      - The stretch boundaries of the second-order products could be read in
        two ways.
      - low
      - The items that take each product are listed. The RTL and the model
        already used the same items.
      - found counts against the model; no gap-sum comparison yet
-   * - P9
+   * - D9
      - The history RAM port priority, the scan start, the slot of the phasor
        products, the area sum seen at a sample and two widths were unstated.
      - low

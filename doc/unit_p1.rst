@@ -455,7 +455,7 @@ Test                    Condition                                               
 ``p1_sfn_512_sweep``    as ``p1_sfn_512``, four seeds                                 91 of 100       90 of 100       95
 ``p1_ctl``              restart, disable and reset in traffic, random initial state   8 of 8          not run         8
 ``p1_ctl_verilator``    the same in the Verilator build                               8 of 8          not run         8
-``p1_noise``            noise at the signal level in place of every P1, 300 frames    0 detections    not run         0
+``p1_noise``            noise at the signal level in place of every P1, 150 frames    0 detections    not run         0
 ``p1_tie``              ``CTL_P1LIM`` 0, so every integer candidate sums to zero      10 of 10        not run         10
 ``p1_edge_pos``         AWGN 0 dB, total offset +64.48 in every frame                 100 of 100      100 of 100      99
 ``p1_edge_neg``         AWGN 0 dB, total offset -64.48 in every frame                 100 of 100      100 of 100      99
@@ -464,7 +464,7 @@ Test                    Condition                                               
 ``p1_noise_model``      float model only, noise, 25 streams of 4 million samples      not run         0 detections    0
 ======================  ============================================================  ==============  ==============  ==========
 
-``p1_noise`` runs a stream of 300 frames (1.75 million samples) with filler
+``p1_noise`` runs a stream of 150 frames (872,666 samples) with filler
 in place of every P1 and passes when no detection is reported. The
 requirements give no false-alarm figure, and a detection on noise costs a
 transform and a failed decode, so the noise tests require none.

@@ -199,7 +199,7 @@ module p1_peak_chk (
   localparam int AREA_GROUPS = 256;
 
   // shadow of the groups written since the last reset, clear or report
-  logic [15:0] shadow     [AREA_GROUPS];
+  logic [15:0] shadow            [AREA_GROUPS];
   logic [ 7:0] shadow_ptr;
   logic [ 8:0] shadow_fill;
   logic [23:0] shadow_sum;
