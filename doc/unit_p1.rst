@@ -448,7 +448,7 @@ Test                    Condition                                               
 ``p1_awgn``             AWGN 0 dB                                                     100 of 100      100 of 100      99
 ``p1_cw_dc``            CW at DC at signal power, AWGN 0 dB                           100 of 100      100 of 100      99
 ``p1_cw_used``          CW on a map carrier at signal power, AWGN 0 dB                100 of 100      100 of 100      99
-``p1_cw_unused``        CW on an unused carrier at signal power, AWGN 0 dB            99 of 100       99 of 100       99
+``p1_cw_unused``        CW on an unused carrier at signal power, AWGN 0 dB            100 of 100      100 of 100      99
 ``p1_sfn_300``          0 dB echo at 300 samples, AWGN 0 dB                           98 of 100       98 of 100       95
 ``p1_sfn_512``          0 dB echo at 512 samples, AWGN 0 dB                           95 of 100       94 of 100       95
 ``p1_sfn_300_sweep``    as ``p1_sfn_300``, four seeds                                 100 of 100      100 of 100      95
