@@ -331,4 +331,4 @@ float receiver before it was acted on. The findings are listed below.
        starts at the oldest entry, the phasor path has its own logic, the
        condition sees 256 complete groups, a gap sum is shifted by 8 and
        saturated to 16 bits, and the metric has 35 bits.
-     - ``a_hist_port`` in every P1 test; no directed scan test yet
+     - ``a_hist_port`` and ``a_scan_word`` in every P1 test

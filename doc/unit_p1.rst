@@ -419,7 +419,9 @@ table bus rules and that no result appears while the unit is disabled.
 two users in one cycle, that room is low through capture and decode, and that
 the metric divider is free for every sample. ``p1_peak_chk`` also keeps a
 shadow of the groups written since the last clear and asserts that the area
-sum, the guard count and the fill count equal their values from it.
+sum, the guard count and the fill count equal their values from it, and that
+the history scan reads the last 1,024 groups oldest first, each written since
+reset.
 
 The stimulus is built from the project table set with random S1 and S2, an
 integer offset across -64 to 64 (the first two frames at 64 and -64) and a

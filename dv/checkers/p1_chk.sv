@@ -192,7 +192,10 @@ module p1_peak_chk (
     input logic [15:0] guard_level,
     input logic [ 8:0] pre_count,
     input logic [23:0] area_sum,
-    input logic [ 8:0] area_high
+    input logic [ 8:0] area_high,
+    input logic        scan_data_valid,
+    input logic [ 9:0] scan_data_idx,
+    input logic [15:0] hist_rdata
 );
 
   localparam logic [1:0] ST_REPORT = 2'd3;
@@ -243,6 +246,37 @@ module p1_peak_chk (
   assert property (@(posedge clk) disable iff (!rst_n) area_high == shadow_high)
   else $error("ERROR p1_peak_chk: area guard count %0d against %0d", area_high, shadow_high);
 
+  // every group written since reset, at its own write count
+  logic [  15:0] history         [1024];
+  logic [1023:0] history_written;
+  logic [   9:0] history_count;
+  logic [   9:0] scan_addr;
+
+  assign scan_addr = history_count + scan_data_idx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_written <= '0;
+      history_count   <= 10'd0;
+    end else if (hist_we) begin
+      history[history_count]         <= grp_value;
+      history_written[history_count] <= 1'b1;
+      history_count                  <= history_count + 10'd1;
+    end
+  end
+
+  // the scan reads the 1,024 groups oldest first, every one written since reset
+  a_scan_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_data_valid |-> history_written[scan_addr] && hist_rdata == history[scan_addr])
+  else
+    $error(
+        "ERROR p1_peak_chk: scan word %0d reads %0d against group %0d",
+        scan_data_idx,
+        hist_rdata,
+        history[scan_addr]
+    );
+
   a_area_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       area_sum <= 24'(pre_count) * 24'd65535 && area_high <= pre_count)
@@ -261,17 +295,20 @@ module p1_peak_chk (
 endmodule
 
 bind bol_p1_peak p1_peak_chk u_p1_peak_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .hist_we    (hist_we),
-    .scan_run   (scan_run),
-    .met_valid  (met_valid),
-    .div_busy   (div_busy),
-    .peak_clear (peak_clear),
-    .det_state  (det_state),
-    .grp_value  (grp_value),
-    .guard_level(guard_level),
-    .pre_count  (pre_count),
-    .area_sum   (area_sum),
-    .area_high  (area_high)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .hist_we        (hist_we),
+    .scan_run       (scan_run),
+    .met_valid      (met_valid),
+    .div_busy       (div_busy),
+    .peak_clear     (peak_clear),
+    .det_state      (det_state),
+    .grp_value      (grp_value),
+    .guard_level    (guard_level),
+    .pre_count      (pre_count),
+    .area_sum       (area_sum),
+    .area_high      (area_high),
+    .scan_data_valid(scan_data_valid),
+    .scan_data_idx  (scan_data_idx),
+    .hist_rdata     (hist_rdata)
 );
