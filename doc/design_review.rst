@@ -269,10 +269,10 @@ float receiver before it was acted on. The findings are listed below.
        empty ``F``, whose fraction is then zero.
      - medium
      - Not fixed. Collecting 2,048 samples after an area trigger lost P1s
-       with a CW on an unused carrier, and
-       folding earlier samples into ``F`` needs an angle in every history word
-       and a phasor pass in the scan. The behaviour is stated in the
-       specification.
+       with a CW on an unused carrier, where the area condition holds well
+       ahead of the peak. Adding the samples ahead of the trigger to ``F``
+       gave no more frames at 0 dB SNR in the float model. The behaviour is
+       stated in the specification.
      - none yet
    * - D3
      - A 0 dB echo at 1,024 samples gives the C-A product a copy of the A-B

@@ -529,6 +529,10 @@ first cycle after it and is left out of the count.
   area trigger it can be empty, and the fraction is then zero. Float-model
   runs with a 0 dB echo at 512 samples showed this at 0 dB SNR and more often
   at -1 dB SNR. No registered test measures it.
+* With a CW on an unused carrier at signal power the area condition can hold
+  about 2,000 samples ahead of the P1 peak, so the region there depends on
+  the full 3,072 samples collected after the trigger. Collecting fewer after
+  an area trigger lost P1s in ``p1_cw_unused``.
 * A detection within 1,024 samples after the end of a history scan is not
   possible, and a second detection while a decode runs gets no job.
 * The timing assumes consecutive ``smp_sidx`` values over the 4,096 samples
