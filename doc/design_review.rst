@@ -235,7 +235,7 @@ listed below with the test that now covers each.
        configuration.
      - ``t2_awgn_1k``
 
-5 Review of the P1 Detector Change
+6 Review of the P1 Detector Change
 ==================================
 
 The change that added the area trigger, the phasor-sum fractional offset and
