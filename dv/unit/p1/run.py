@@ -57,6 +57,9 @@ def offsets_for(frames, rng):
 def make_stimulus(args, build_dir):
     rng = np.random.default_rng(args.seed + 1000)
     offsets = offsets_for(args.frames, rng)
+    if args.offset is not None:
+        integer = int(np.trunc(args.offset))
+        offsets = [(integer, args.offset - integer)] * args.frames
     kwargs = {}
     if args.test == "cw":
         used, unused = cw_carriers()
@@ -166,7 +169,7 @@ def score(info, detections, decodes, args):
 
 def tie_check(info, output, args, errors):
     """With a zero bin limit every integer candidate sums to zero, and the
-    first candidate (-64) must win the tie. No decode may be ok."""
+    first candidate (-65) must win the tie. No decode may be ok."""
     _, decodes = parse(output)
     good = 0
     for frame, entry in enumerate(info):
@@ -174,15 +177,43 @@ def tie_check(info, output, args, errors):
                if entry["start"] - TIMING_TOL <= d[6] <= entry["start"] + TIMING_TOL]
         if not dec:
             print(f"frame {frame}: no decode")
-        elif dec[0][4] != -64 or dec[0][0] != 0:
-            print(f"frame {frame}: int {dec[0][4]} ok {dec[0][0]} against int -64 ok 0")
+        elif dec[0][4] != -65 or dec[0][0] != 0:
+            print(f"frame {frame}: int {dec[0][4]} ok {dec[0][0]} against int -65 ok 0")
         else:
             good += 1
-    print(f"FIGURE p1 {args.name} ties resolved to -64 in {good} of {len(info)} frames "
+    print(f"FIGURE p1 {args.name} ties resolved to -65 in {good} of {len(info)} frames "
           f"(target {len(info)})")
     for line in errors[:20]:
         print(line)
     if good == len(info) and not errors:
+        print("TEST PASSED")
+        return
+    print("TEST FAILED")
+    sys.exit(1)
+
+
+def noise_model(args):
+    """False alarms of the float model's detector, with the unit's area rule,
+    on independent streams of noise at the signal level. The same streams are
+    also run with the area guard off for comparison."""
+    length = 4_000_000
+    detections = 0
+    unguarded = 0
+    examined = 0
+    guard = bol_rx.P1_GUARD
+    for stream in range(args.frames):
+        rng = np.random.default_rng(args.seed * 1000 + stream)
+        noise = (rng.standard_normal(length) + 1j * rng.standard_normal(length)) * (
+            p1_stim.RMS_TARGET / np.sqrt(2))
+        r = np.clip(np.round(noise.real), -2048, 2047) + 1j * np.clip(np.round(noise.imag), -2048, 2047)
+        detections += len(bol_rx.p1_detect(r, threshold=CTL_P1THR, fraction=CTL_P1FRAC))
+        bol_rx.P1_GUARD = 0.0
+        unguarded += len(bol_rx.p1_detect(r, threshold=CTL_P1THR, fraction=CTL_P1FRAC))
+        bol_rx.P1_GUARD = guard
+        examined += length - bol_rx.P1_FULL - bol_rx.P1_POST
+    print(f"FIGURE p1 {args.name} float model detections {detections} in {examined} samples "
+          f"of noise at the signal level (target 0), {unguarded} with the area guard off")
+    if detections == 0:
         print("TEST PASSED")
         return
     print("TEST FAILED")
@@ -235,12 +266,15 @@ def sweep(args):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--test", choices=("awgn", "cw", "sfn", "ctl", "noise", "tie"), required=True)
+    parser.add_argument("--test", choices=("awgn", "cw", "sfn", "ctl", "noise", "tie", "noise-model"),
+                        required=True)
     parser.add_argument("--name", required=True)
     parser.add_argument("--frames", type=int, default=50)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--echo", type=int, default=0)
     parser.add_argument("--cw", choices=("dc", "used", "unused"), default="dc")
+    parser.add_argument("--offset", type=float, default=None,
+                        help="the same total offset in every frame, P1 spacings")
     parser.add_argument("--target", type=float, required=True,
                         help="required fraction of frames found")
     parser.add_argument("--skip", type=int, nargs="*", default=[],
@@ -253,6 +287,9 @@ def main():
     parser.add_argument("--seeds", type=int, nargs="*", default=[],
                         help="a sweep, --frames frames on each seed, target on the total")
     args = parser.parse_args()
+    if args.test == "noise-model":
+        noise_model(args)
+        return
     if args.seeds:
         sweep(args)
         return
@@ -274,10 +311,10 @@ def main():
         detections = len(re.findall(r"^P1DET ", output, re.M))
         accepted = len(re.findall(r"^P1DEC 1 ", output, re.M))
         print(f"FIGURE p1 {args.name} detections {detections}, decodes ok {accepted} in "
-              f"{len(samples)} samples of noise at the signal level (no target)")
+              f"{len(samples)} samples of noise at the signal level (target 0 detections)")
         for line in errors[:20]:
             print(line)
-        if accepted == 0 and not errors:
+        if detections == 0 and not errors:
             print("TEST PASSED")
             return
         print("TEST FAILED")
@@ -287,7 +324,8 @@ def main():
     for frame, reason in failures:
         print(f"frame {frame}: {reason}")
     required = int(np.ceil(args.target * total))
-    label = {"awgn": "AWGN 0 dB", "cw": f"CW on the {args.cw} position at signal power, AWGN 0 dB",
+    awgn_label = "AWGN 0 dB" if args.offset is None else f"AWGN 0 dB, offset {args.offset}"
+    label = {"awgn": awgn_label, "cw": f"CW on the {args.cw} position at signal power, AWGN 0 dB",
              "sfn": f"0 dB echo at {args.echo} samples, AWGN 0 dB",
              "ctl": "control and reset"}[args.test]
     print(f"FIGURE p1 {args.name} found {found} of {total}, {label} "
