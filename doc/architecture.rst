@@ -373,8 +373,16 @@ cell is lost before the ring overruns.
 4. ``bol_gi`` confirms the guard among the host-listed hypotheses, using the
    FFT size from S1/S2.
 5. Windows start. ``bol_trk`` runs the CP integer check and corrects any
-   residual integer offset through ``trk_frq``, then closes the FLL and
-   sampling loops. ``ctl_cp_en`` is high in this step only, because later
+   residual integer offset through ``trk_frq``. It then removes the
+   fractional residual in one step, from the CPE step of one pair of
+   consecutive symbols, and closes the FLL and sampling loops. The
+   fractional step is needed because the P1 fractional offset is measured in
+   P1 spacings of ``N / 1024`` carriers, so its error grows with the FFT
+   size (0.013 spacings is 0.42 carriers at 32K), and the tracking gains
+   would take hundreds of symbols to remove it. Every P2 symbol windowed
+   before the step carries that error, also on the L1 port. The step is
+   unambiguous for a residual within ``N / (2 (N + N_G))`` carriers.
+   ``ctl_cp_en`` is high in this step only, because later
    acquisition windows can straddle the next P1 and would give a false
    integer offset. The sampling offset is measured from the phase difference
    of CP products ``CTL_CPDIST`` carriers apart, and the CPE is summed after

@@ -170,7 +170,52 @@ Both outputs are 48 bits wide, the width of the accumulators they steer, so
 an integer correction from the CP check (8.9 kHz at 1K) and a 50 ppm sampling
 offset pass without saturation.
 
-3.6 Collapse
+3.6 Fractional pull-in
+----------------------
+
+The P1 fractional offset is measured in P1 spacings, which are ``N / 1024``
+carriers of the symbol. An error of 0.013 spacings, as seen at 25 dB, is
+0.42 carriers at 32K, and the loop gains of section 3.5 take hundreds of
+symbols to remove it. The unit therefore removes the fractional residual in
+one step before the P2 cells are used.
+
+A CP result that is ok and zero, taken while ``ctl_cp_en`` is high and the
+loops are not frozen, arms the pull-in. An integer correction arms it as
+well, and the first pair of symbols with products after that correction is
+skipped, because it can straddle the frequency step. The pull-in is taken on
+the next symbol that is consecutive to its predecessor, has valid products
+and has ``rho`` of at least ``CTL_CPCOL``. Its CPE step ``phi`` is scaled to
+one step over ``N`` samples,
+
+::
+
+    phi_c = (phi * floor(2^(16 + log2 N) / (N + N_G))) >>> 16
+    I_f   <- I_f + (phi_c * (CTL_P1SP >> (log2 N - 10)) >>> 16)
+
+with ``N_G`` from ``JT_GI`` of the symbol, and the proportional term is
+cleared. The CPE step is used rather than the band-centre phase ``theta``,
+because ``theta`` carries the noise of the measured slope times the distance
+from the CP centroid to the band centre (232 carriers at 32K), which was 0.6
+rad with the ``CTL_CPDIST`` of 16 that the top-level testbench programs. The
+step at the centroid instead carries the true drift times that distance, 0.08
+rad (0.012 carriers) at 32K and 50 ppm, which the FLL removes. The divide and the multiply add about 50 cycles to the sequencer on
+that symbol only. ``ctl_trk_en`` is not needed, so the pull-in is made in
+WINDOWS, where ``bol_ctl`` holds the channel until the CP result. It is made
+once for every arming, and ``ctl_restart`` disarms it.
+
+The correlation condition passes over the first pair after a restart at high
+drift. That pair has no slope prediction, and at 32K and 50 ppm its products
+turn by about 10 rad across the band, so their sum can fall in a side lobe and
+its argument is off by up to pi.
+
+The CPE step of a pair is unambiguous for a residual within
+``N / (2 (N + N_G))`` carriers, 0.44 carriers at a guard of 1/8 and 0.40 at
+1/4. The CP check rounds the offset to the nearest carrier, so a residual
+between that limit and half a carrier is taken as its alias, nearly one
+carrier away. The CP check does not run again, so the channel stays that far
+off until the CP correlation collapses and restarts it.
+
+3.7 Collapse
 ------------
 
 ``trk_collapse`` rises when ``rho`` is below ``CTL_CPCOL`` (U0.8) for four
@@ -178,7 +223,7 @@ consecutive symbols with valid products and falls at the first symbol above
 it. Without signal ``rho`` is about ``1 / sqrt(number of CPs)``, about 0.25 at
 1K, so ``CTL_CPCOL`` must sit above that.
 
-3.7 Window placement
+3.8 Window placement
 --------------------
 
 An impulse-response job (``KIND_CIR``) of this channel unloads ``M`` taps
@@ -275,6 +320,11 @@ trk_win_1k             six impulse responses with pre-echoes, echoes below the
                        offsets exact, 1K, ``Dx = 3``
 trk_win_32k            the same at 32K, ``M = 16384``
 trk_win_8k_vl          8K, ``Dx = 12``, under Verilator
+trk_pull_8k            pull-in of 0.4 carriers after a zero CP result, and after an
+                       integer correction of two carriers, at 8K; output exact
+                       against the pull-in arithmetic on the reported band-centre
+                       phase, and within 0.01 carriers of the applied offset
+trk_pull_32k_50ppm     the same at 32K and 50 ppm, with the first pair passed over
 =====================  ============================================================
 
 The comparison with the model starts at the second symbol with products after

@@ -112,6 +112,8 @@ module bol_trk_loop (
   localparam [4:0] S_CP_ADD = 5'd13;
   localparam [4:0] S_PREP = 5'd14;
   localparam [4:0] S_MUL_PRED = 5'd15;
+  localparam [4:0] S_DIV_GI = 5'd16;
+  localparam [4:0] S_MUL_GI = 5'd17;
   localparam [2:0] COLLAPSE_N = 3'd4;
 
   // ==========================================================================
@@ -293,6 +295,11 @@ module bol_trk_loop (
   reg signed [15:0] drift_q;
   reg signed [7:0] cp_last_q;
 
+  // fractional pull-in
+  reg pull_arm_q;
+  reg pull_skip_q;
+  reg pull_now_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_q <= 1'b0;
@@ -309,6 +316,15 @@ module bol_trk_loop (
   wire signed [31:0] w_meas = w_total - w_win_q;
   wire signed [31:0] w_pred_rot = w_rot_q - w_win_q;
   wire loop_on = trk_en && !freeze && next_q && ok_q;
+  // a pair without slope prediction can turn past a lobe of the sum at 32K,
+  // which shows as a low correlation, so such a pair is passed over
+  wire pull_take = pull_arm_q && !pull_skip_q && !freeze && next_q && ok_q && (rho_q >= cp_col);
+
+  // N / (N + N_G) in Q0.16 for the pull-in, from the symbol's own tag
+  wire [3:0] tag_log2 = tag_q[JT_LOG2_LSB+:4];
+  wire [GI_LEN_W-1:0] tag_gi = tag_q[JT_GI_LSB+:GI_LEN_W];
+  wire [47:0] gi_num = 48'd1 << (5'd16 + {1'b0, tag_log2});
+  wire [31:0] gi_den = (32'd1 << tag_log2) + {{(32 - GI_LEN_W) {1'b0}}, tag_gi};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -350,6 +366,9 @@ module bol_trk_loop (
       cp_applied    <= 1'b0;
       drift_q       <= 16'sd0;
       cp_last_q     <= 8'sd0;
+      pull_arm_q    <= 1'b0;
+      pull_skip_q   <= 1'b0;
+      pull_now_q    <= 1'b0;
     end else if (restart) begin
       state_q       <= S_IDLE;
       atan_start    <= 1'b0;
@@ -368,6 +387,9 @@ module bol_trk_loop (
       col_count_q   <= 3'd0;
       cp_pend_q     <= 1'b0;
       cp_applied    <= 1'b0;
+      pull_arm_q    <= 1'b0;
+      pull_skip_q   <= 1'b0;
+      pull_now_q    <= 1'b0;
     end else begin
       atan_start    <= 1'b0;
       div_start     <= 1'b0;
@@ -375,11 +397,17 @@ module bol_trk_loop (
       trk_cpe_valid <= 1'b0;
       cp_applied    <= 1'b0;
 
+      // A zero CP result arms the pull-in for the pair that gave it. After an
+      // integer correction the first pair may straddle the step, so it is
+      // skipped.
       if (cp_valid) begin
         cp_last_q <= cp_off;
         if (cp_ok && cp_off != 8'sd0 && cp_en && !freeze) begin
           cp_pend_q <= 1'b1;
           cp_off_q  <= cp_off;
+        end else if (cp_ok && cp_en && !freeze) begin
+          pull_arm_q  <= 1'b1;
+          pull_skip_q <= 1'b0;
         end
       end
 
@@ -490,8 +518,37 @@ module bol_trk_loop (
         // phase step at the band centre drives the FLL
         S_MUL_KC: begin
           if (mul_done) begin
-            theta_q   <= phi0_q + mul_prod[31:16];
-            mul_a     <= phi0_q + mul_prod[31:16];
+            theta_q    <= phi0_q + mul_prod[31:16];
+            pull_now_q <= pull_take;
+            if (pull_take) begin
+              div_num   <= gi_num;
+              div_den   <= gi_den;
+              div_start <= 1'b1;
+              state_q   <= S_DIV_GI;
+            end else begin
+              mul_a     <= phi0_q + mul_prod[31:16];
+              mul_b     <= spacing;
+              mul_start <= 1'b1;
+              state_q   <= S_MUL_F;
+            end
+          end
+        end
+
+        // The pull-in takes the CPE step at the CP centroid, not the
+        // band-centre phase, whose measured slope times the centroid offset
+        // (232 carriers at 32K) is too noisy with a short CTL_CPDIST. The
+        // step is scaled to N samples from N + N_G.
+        S_DIV_GI: begin
+          if (div_done) begin
+            mul_a     <= phi_q;
+            mul_b     <= {16'd0, div_quot};
+            mul_start <= 1'b1;
+            state_q   <= S_MUL_GI;
+          end
+        end
+        S_MUL_GI: begin
+          if (mul_done) begin
+            mul_a     <= mul_prod[31:16];
             mul_b     <= spacing;
             mul_start <= 1'b1;
             state_q   <= S_MUL_F;
@@ -515,12 +572,18 @@ module bol_trk_loop (
         end
 
         S_UPDATE: begin
-          if (loop_on) begin
+          if (pull_now_q) begin
+            int_f_q     <= int_f_q + err_f_q;
+            prop_f_q    <= 48'sd0;
+            pull_arm_q  <= 1'b0;
+            pull_now_q  <= 1'b0;
+          end else if (loop_on) begin
             int_f_q  <= int_f_q + (err_f_q >>> fll_ki);
             int_t_q  <= int_t_q + (err_t_q >>> sco_ki);
             prop_f_q <= err_f_q >>> fll_kp;
             prop_t_q <= err_t_q >>> sco_kp;
           end
+          if (pull_arm_q && pull_skip_q && next_q && ok_q) pull_skip_q <= 1'b0;
           // the prediction keeps the drift range of the status word, about
           // 100 ppm, so a symbol without signal cannot throw it further
           if (next_q && ok_q) w_pred <= {{12{drift_q[15]}}, drift_q, 4'd0};
@@ -548,9 +611,11 @@ module bol_trk_loop (
         // integer offset found by the CP check
         S_MUL_CP: begin
           if (mul_done) begin
-            int_f_q    <= int_f_q + mul_prod[47:0];
-            cp_applied <= 1'b1;
-            state_q    <= S_CP_ADD;
+            int_f_q     <= int_f_q + mul_prod[47:0];
+            cp_applied  <= 1'b1;
+            pull_arm_q  <= 1'b1;
+            pull_skip_q <= 1'b1;
+            state_q     <= S_CP_ADD;
           end
         end
         S_CP_ADD: begin

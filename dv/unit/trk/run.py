@@ -8,7 +8,9 @@ and compares the CP check, the CPE and slope estimates and the loop outputs
 with a floating-point model of the estimator.
 
 Modes: est (estimates at one FFT size), loop (step, freeze, restart, reset),
-cp (integer offsets across the range), collapse (symbols without signal).
+cp (integer offsets across the range), collapse (symbols without signal),
+pull (fractional pull-in after the CP check, with and without an integer
+correction).
 """
 import argparse
 import math
@@ -26,6 +28,7 @@ STYPE_DATA = 2
 STYPE_TDATA = 4
 TWO_PI = 2 * math.pi
 PH = 2**16 / TWO_PI
+PULL_SYMBOLS = 6
 
 
 def wrap(x):
@@ -88,6 +91,7 @@ def write_stim(path, symbols, log2n, stype=STYPE_DATA):
                 word |= (s.woff & 0xFFFF) << 62 | stype << 78
                 word |= (s.log2m if cir else log2n) << 81 | cir << 100
                 word |= s.trk_en << 86 | s.freeze << 87 | s.cp_en << 89 | (s.frm & 0xFF) << 92
+                word |= (getattr(s, "gi", 0) & 0x1FFF) << 101
                 if j == 0:
                     word |= s.restart << 88
                 if s.reset and j == n // 2:
@@ -360,6 +364,78 @@ def mode_win(args, rng):
     return symbols, expect, n
 
 
+def mode_pull(args, rng):
+    """Two acquisitions with a fractional carrier offset of args.frac carriers.
+
+    The CP check runs on the first two symbols of each. The second
+    acquisition starts two carriers off, and its later symbols are built
+    without that offset, as if the integer correction had reached them."""
+    n = 2**args.log2n
+    gi = int(round(args.guard * n))
+    step = TWO_PI * args.frac * (n + gi) / n
+    plan = []
+    for run, first_offset in enumerate((0, 2)):
+        for i in range(PULL_SYMBOLS):
+            sym = PULL_SYMBOLS * run + i
+            plan.append(dict(sym=sym, frm=run, woff=0, alpha=step * i, tau=args.drift * i,
+                             offset=first_offset if i < 2 else 0, cp_en=int(i < 2),
+                             restart=int(i == 0), gi=gi))
+    return make_symbols(args, rng, plan)
+
+
+def check_pull(args, rows, failures):
+    """The pull-in against its own arithmetic on the reported CPE step, and
+    against the applied offset."""
+    n = 2**args.log2n
+    gi = int(round(args.guard * n))
+    spacing = args.p1sp >> (args.log2n - 10)
+    factor = (1 << (16 + args.log2n)) // (n + gi)
+    step = TWO_PI * args.frac * (n + gi) / n
+    cps = bol_tables.cp_positions(args.log2n)
+    cent = int(cps.sum()) // len(cps)
+    est = rows["E"]
+    if len(est) != 2 * PULL_SYMBOLS:
+        failures.append(f"{len(est)} results for {2 * PULL_SYMBOLS} symbols")
+        return
+    cp = [(r[1], r[2]) for r in rows["P"]]
+    print(f"FIGURE trk pull CP results {cp}")
+    for run, integer in enumerate((0, 2)):
+        part = est[PULL_SYMBOLS * run:PULL_SYMBOLS * (run + 1)]
+        base = integer * spacing
+        moved = [i for i in range(PULL_SYMBOLS) if part[i][7] != (part[i - 1][7] if i else 0)]
+        steps = [i for i in moved if part[i][7] != base]
+        if integer and base not in [r[7] for r in part]:
+            failures.append(f"acquisition {run}: integer correction {base} not seen")
+        if not steps:
+            failures.append(f"acquisition {run}: no pull-in")
+            continue
+        i = steps[0]
+        phi16 = part[i][3]
+        theta_c = (phi16 * factor) >> 16
+        expect = base + ((theta_c * spacing) >> 16)
+        got = part[i][7]
+        applied = (got - base) / spacing
+        # the stimulus refers the timing slope to label 0, so the CP centroid
+        # also turns by the drift
+        turn = wrap(step - TWO_PI * cent * args.drift / n)
+        truth = turn / TWO_PI * n / (n + gi)
+        print(f"FIGURE trk pull acquisition {run}: symbol {i}, correction {applied:+.4f} carriers "
+              f"for {truth:+.4f} applied, integer {integer}, output {got} expected {expect}")
+        if got != expect:
+            failures.append(f"acquisition {run}: output {got}, expected {expect}")
+        if abs(applied - truth) > 0.01:
+            failures.append(f"acquisition {run}: correction {applied:+.4f} for {truth:+.4f}")
+        # The pair that ended the sweep, or after an integer correction the
+        # second pair with products (symbol 2 may have none). A first pair
+        # without slope prediction is passed over at high drift.
+        first = 1 if args.drift * 2**15 / n < 0.5 else 2
+        want = (first,) if integer == 0 else (3, 4)
+        if i not in want:
+            failures.append(f"acquisition {run}: pull-in at symbol {i}, expected {want}")
+        if any(r[7] != got for r in part[i:]):
+            failures.append(f"acquisition {run}: output moved after the pull-in")
+
+
 def mode_collapse(args, rng):
     plan = []
     for i in range(16):
@@ -393,7 +469,7 @@ def check_collapse(args, results, rows, failures):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--mode", choices=["est", "loop", "cp", "collapse", "win"], default="est")
+    parser.add_argument("--mode", choices=["est", "loop", "cp", "collapse", "win", "pull"], default="est")
     parser.add_argument("--dx", type=int, default=3)
     parser.add_argument("--dvbt", action="store_true")
     parser.add_argument("--wadv", type=int, default=16)
@@ -411,6 +487,7 @@ def main():
     parser.add_argument("--p1sp", type=int, default=2**36)
     parser.add_argument("--nomt", type=int, default=45812984490667)
     parser.add_argument("--offsets", type=str, default="0")
+    parser.add_argument("--frac", type=float, default=0.4)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--name", default="trk")
     parser.add_argument("--verilator", action="store_true")
@@ -429,6 +506,8 @@ def main():
         symbols, ktot, cps = mode_loop(args, rng)
     elif args.mode == "collapse":
         symbols, ktot, cps = mode_collapse(args, rng)
+    elif args.mode == "pull":
+        symbols, ktot, cps = mode_pull(args, rng)
     elif args.mode == "win":
         symbols, expect, _ = mode_win(args, rng)
         ktot = bol_tables.k_total(args.log2n)
@@ -462,6 +541,8 @@ def main():
             failures.append(f"window offsets {got}, expected {expect}")
         if rows["E"]:
             failures.append("CPE result from an impulse-response job")
+    elif args.mode == "pull":
+        check_pull(args, rows, failures)
     elif args.mode == "collapse":
         check_collapse(args, model(args, symbols, ktot, cps, rows), rows, failures)
     else:

@@ -174,6 +174,7 @@ module tb_trk;
       fo_tag[JT_STYPE_LSB+:STYPE_W] <= word[80:78];
       fo_tag[JT_LOG2_LSB+:4]        <= word[84:81];
       fo_tag[JT_FRM_LSB+:FRM_W]     <= word[99:92];
+      fo_tag[JT_GI_LSB+:GI_LEN_W]   <= word[113:101];
     end
   endtask
 
