@@ -203,6 +203,13 @@ that symbol only. ``ctl_trk_en`` is not needed, so the pull-in is made in
 WINDOWS, where ``bol_ctl`` holds the channel until the CP result. It is made
 once for every arming, and ``ctl_restart`` disarms it.
 
+The pull-in and the integer correction both clear the slope prediction. The
+slope of a pair measured before a frequency step carries the old offset, and
+at 0.42 carriers and a ``CTL_CPDIST`` of 16 the first pair of a 32K channel
+gave a drift at the 100 ppm limit. Kept as the prediction, it derotated the
+following pairs so far that ``rho`` stayed below ``CTL_CPCOL`` for four
+symbols and the channel restarted.
+
 The correlation condition passes over the first pair after a restart at high
 drift. That pair has no slope prediction, and at 32K and 50 ppm its products
 turn by about 10 rad across the band, so their sum can fall in a side lobe and

@@ -584,9 +584,13 @@ module bol_trk_loop (
             prop_t_q <= err_t_q >>> sco_kp;
           end
           if (pull_arm_q && pull_skip_q && next_q && ok_q) pull_skip_q <= 1'b0;
-          // the prediction keeps the drift range of the status word, about
-          // 100 ppm, so a symbol without signal cannot throw it further
-          if (next_q && ok_q) w_pred <= {{12{drift_q[15]}}, drift_q, 4'd0};
+          // The prediction keeps the drift range of the status word, about
+          // 100 ppm, so a symbol without signal cannot throw it further. A
+          // pair taken before a frequency step had the old offset and its
+          // slope is not kept, because at 0.4 carriers the CP products of a
+          // 32K pair saturate it.
+          if (pull_now_q) w_pred <= 32'sd0;
+          else if (next_q && ok_q) w_pred <= {{12{drift_q[15]}}, drift_q, 4'd0};
           state_q <= S_OUT;
         end
 
@@ -612,6 +616,7 @@ module bol_trk_loop (
         S_MUL_CP: begin
           if (mul_done) begin
             int_f_q     <= int_f_q + mul_prod[47:0];
+            w_pred      <= 32'sd0;
             cp_applied  <= 1'b1;
             pull_arm_q  <= 1'b1;
             pull_skip_q <= 1'b1;
