@@ -4,94 +4,56 @@
 module bol_trk #(
     parameter MAX_FFT_LOG2 = 15
 ) (
-    clk,
-    rst_n,
-    ch_id,
-    ctl_vec,
-    cfg_banks,
-    ctl_restart,
-    ctl_gen,
-    ctl_cp_en,
-    ctl_trk_en,
-    ctl_trk_freeze,
-    tbl_req,
-    tbl_we,
-    tbl_id,
-    tbl_addr,
-    tbl_wdata,
-    tbl_ack,
-    tbl_rdata,
-    fo_valid,
-    fo_k,
-    fo_re,
-    fo_im,
-    fo_exp,
-    fo_first,
-    fo_last,
-    fo_tag,
-    trk_frq,
-    trk_tim,
-    trk_cp_valid,
-    trk_cp_ok,
-    trk_cp_off,
-    trk_cpe_valid,
-    trk_cpe,
-    trk_cpe_tag,
-    trk_win_valid,
-    trk_win_off,
-    trk_collapse,
-    trk_stat
+    input wire          clk,
+    input wire          rst_n,
+    input wire [   1:0] ch_id,
+    // the loop gains, CP fields, P1SP and NOMT are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [1023:0] ctl_vec,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [ 767:0] cfg_banks,
+    input wire          ctl_restart,
+    input wire [   1:0] ctl_gen,
+    input wire          ctl_cp_en,
+    input wire          ctl_trk_en,
+    input wire          ctl_trk_freeze,
+
+    input  wire        tbl_req,
+    input  wire        tbl_we,
+    input  wire [ 3:0] tbl_id,
+    // the CP bitmap needs the low address bits only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [14:0] tbl_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [31:0] tbl_wdata,
+    output wire        tbl_ack,
+    output wire [31:0] tbl_rdata,
+
+    input wire                fo_valid,
+    input wire signed [ 15:0] fo_k,
+    input wire signed [ 15:0] fo_re,
+    input wire signed [ 15:0] fo_im,
+    input wire signed [  5:0] fo_exp,
+    input wire                fo_first,
+    input wire                fo_last,
+    input wire        [183:0] fo_tag,
+
+    output wire signed [ 47:0] trk_frq,
+    output wire signed [ 47:0] trk_tim,
+    output wire                trk_cp_valid,
+    output wire                trk_cp_ok,
+    output wire signed [  7:0] trk_cp_off,
+    output wire                trk_cpe_valid,
+    output wire signed [ 15:0] trk_cpe,
+    output wire        [183:0] trk_cpe_tag,
+    output wire                trk_win_valid,
+    output wire signed [ 15:0] trk_win_off,
+    output wire                trk_collapse,
+    output wire        [ 63:0] trk_stat
 );
 
   `include "bol_defs.vh"
   `include "bol_regs.vh"
-
-  input wire clk;
-  input wire rst_n;
-  input wire [CH_W-1:0] ch_id;
-  // the loop gains, CP fields, P1SP and NOMT are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [CTL_W-1:0] ctl_vec;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [2*CFG_W-1:0] cfg_banks;
-  input wire ctl_restart;
-  input wire [GEN_W-1:0] ctl_gen;
-  input wire ctl_cp_en;
-  input wire ctl_trk_en;
-  input wire ctl_trk_freeze;
-
-  input wire tbl_req;
-  input wire tbl_we;
-  input wire [TBL_ID_W-1:0] tbl_id;
-  // the CP bitmap needs the low address bits only
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [TBL_ADDR_W-1:0] tbl_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [31:0] tbl_wdata;
-  output wire tbl_ack;
-  output wire [31:0] tbl_rdata;
-
-  input wire fo_valid;
-  input signed [K_W-1:0] fo_k;
-  input signed [FFT_W-1:0] fo_re;
-  input signed [FFT_W-1:0] fo_im;
-  input signed [EXP_W-1:0] fo_exp;
-  input wire fo_first;
-  input wire fo_last;
-  input wire [JT_W-1:0] fo_tag;
-
-  output signed [TRK_FRQ_W-1:0] trk_frq;
-  output signed [TRK_FRQ_W-1:0] trk_tim;
-  output wire trk_cp_valid;
-  output wire trk_cp_ok;
-  output signed [7:0] trk_cp_off;
-  output wire trk_cpe_valid;
-  output signed [PH_W-1:0] trk_cpe;
-  output wire [JT_W-1:0] trk_cpe_tag;
-  output wire trk_win_valid;
-  output signed [WOFF_W-1:0] trk_win_off;
-  output wire trk_collapse;
-  output wire [STAT_W-1:0] trk_stat;
 
   localparam FLAG_AW = MAX_FFT_LOG2 - 3;
   localparam FLAG_DEPTH = 1 << FLAG_AW;

@@ -2,99 +2,56 @@
 // bol_trk_loop.v : symbol estimates, FLL and sampling loop
 // ============================================================================
 module bol_trk_loop (
-    clk,
-    rst_n,
-    restart,
-    trk_en,
-    freeze,
-    cp_en,
-    cp_dist,
-    cp_col,
-    fll_kp,
-    fll_ki,
-    sco_kp,
-    sco_ki,
-    spacing,
-    nom_step,
-    sum_valid,
-    sum_prev_ok,
-    sum_over,
-    sum_ncp,
-    sum_ksum,
-    sum_s_re,
-    sum_s_im,
-    sum_c_re,
-    sum_c_im,
-    sum_pden,
-    sym_w_rot,
-    sym_w_win,
-    sym_pn_flip,
-    sym_next,
-    sym_ktot,
-    sym_tag,
-    cp_valid,
-    cp_ok,
-    cp_off,
-    cp_applied,
-    w_pred,
-    trk_frq,
-    trk_tim,
-    trk_cpe_valid,
-    trk_cpe,
-    trk_cpe_tag,
-    trk_collapse,
-    trk_stat
+    input wire        clk,
+    input wire        rst_n,
+    input wire        restart,
+    input wire        trk_en,
+    input wire        freeze,
+    input wire        cp_en,
+    input wire [ 7:0] cp_dist,
+    input wire [ 7:0] cp_col,
+    input wire [ 4:0] fll_kp,
+    input wire [ 4:0] fll_ki,
+    input wire [ 4:0] sco_kp,
+    input wire [ 4:0] sco_ki,
+    input wire [47:0] spacing,
+    input wire [47:0] nom_step,
+
+    // symbol sums
+    input wire                sum_valid,
+    input wire                sum_prev_ok,
+    input wire                sum_over,
+    input wire        [ 10:0] sum_ncp,
+    input wire        [ 26:0] sum_ksum,
+    input wire signed [ 39:0] sum_s_re,
+    input wire signed [ 39:0] sum_s_im,
+    input wire signed [ 55:0] sum_c_re,
+    input wire signed [ 55:0] sum_c_im,
+    input wire        [ 39:0] sum_pden,
+    input wire        [ 31:0] sym_w_rot,
+    input wire        [ 31:0] sym_w_win,
+    input wire                sym_pn_flip,
+    input wire                sym_next,
+    input wire        [ 14:0] sym_ktot,
+    input wire        [183:0] sym_tag,
+
+    // integer offset
+    input  wire              cp_valid,
+    input  wire              cp_ok,
+    input  wire signed [7:0] cp_off,
+    output reg               cp_applied,
+
+    output reg signed [ 31:0] w_pred,
+    output reg signed [ 47:0] trk_frq,
+    output reg signed [ 47:0] trk_tim,
+    output reg                trk_cpe_valid,
+    output reg signed [ 15:0] trk_cpe,
+    output reg        [183:0] trk_cpe_tag,
+    output reg                trk_collapse,
+    output wire       [ 63:0] trk_stat
 );
 
   `include "bol_defs.vh"
-
-  input wire clk;
-  input wire rst_n;
-  input wire restart;
-  input wire trk_en;
-  input wire freeze;
-  input wire cp_en;
-  input wire [7:0] cp_dist;
-  input wire [7:0] cp_col;
-  input wire [4:0] fll_kp;
-  input wire [4:0] fll_ki;
-  input wire [4:0] sco_kp;
-  input wire [4:0] sco_ki;
-  input wire [47:0] spacing;
-  input wire [47:0] nom_step;
-
-  // symbol sums
-  input wire sum_valid;
-  input wire sum_prev_ok;
-  input wire sum_over;
-  input wire [10:0] sum_ncp;
-  input wire [26:0] sum_ksum;
-  input signed [39:0] sum_s_re;
-  input signed [39:0] sum_s_im;
-  input signed [55:0] sum_c_re;
-  input signed [55:0] sum_c_im;
-  input wire [39:0] sum_pden;
-  input wire [31:0] sym_w_rot;
-  input wire [31:0] sym_w_win;
-  input wire sym_pn_flip;
-  input wire sym_next;
-  input wire [14:0] sym_ktot;
-  input wire [JT_W-1:0] sym_tag;
-
-  // integer offset
-  input wire cp_valid;
-  input wire cp_ok;
-  input signed [7:0] cp_off;
-  output reg cp_applied;
-
-  output reg signed [31:0] w_pred;
-  output reg signed [47:0] trk_frq;
-  output reg signed [47:0] trk_tim;
-  output reg trk_cpe_valid;
-  output reg signed [15:0] trk_cpe;
-  output reg [JT_W-1:0] trk_cpe_tag;
-  output reg trk_collapse;
-  output wire [63:0] trk_stat;
 
   localparam [4:0] S_IDLE = 5'd0;
   localparam [4:0] S_ATAN_C = 5'd1;
@@ -573,10 +530,10 @@ module bol_trk_loop (
 
         S_UPDATE: begin
           if (pull_now_q) begin
-            int_f_q     <= int_f_q + err_f_q;
-            prop_f_q    <= 48'sd0;
-            pull_arm_q  <= 1'b0;
-            pull_now_q  <= 1'b0;
+            int_f_q    <= int_f_q + err_f_q;
+            prop_f_q   <= 48'sd0;
+            pull_arm_q <= 1'b0;
+            pull_now_q <= 1'b0;
           end else if (loop_on) begin
             int_f_q  <= int_f_q + (err_f_q >>> fll_ki);
             int_t_q  <= int_t_q + (err_t_q >>> sco_ki);
