@@ -195,18 +195,20 @@ one step over ``N`` samples,
 with ``N_G`` from ``JT_GI`` of the symbol, and the proportional term is
 cleared. The CPE step is used rather than the band-centre phase ``theta``,
 because ``theta`` carries the noise of the measured slope times the distance
-from the CP centroid to the band centre (232 carriers at 32K), which was 0.6
-rad with the ``CTL_CPDIST`` of 16 that the top-level testbench programs. The
-step at the centroid instead carries the true drift times that distance, 0.08
-rad (0.012 carriers) at 32K and 50 ppm, which the FLL removes. The divide and the multiply add about 50 cycles to the sequencer on
-that symbol only. ``ctl_trk_en`` is not needed, so the pull-in is made in
-WINDOWS, where ``bol_ctl`` holds the channel until the CP result. It is made
-once for every arming, and ``ctl_restart`` disarms it.
+from the CP centroid to the band centre (232 carriers at 32K), and that noise
+is large with a short ``CTL_CPDIST``. The step at the centroid carries the
+true drift times that distance instead, 0.08 rad (0.012 carriers) at 32K and
+50 ppm, which the FLL removes.
+
+The divide and the multiply add about 50 cycles to the sequencer on that
+symbol only. ``ctl_trk_en`` is not needed, so the pull-in is made in WINDOWS,
+where ``bol_ctl`` holds the channel until the CP result. It is made once for
+every arming, and ``ctl_restart`` disarms it.
 
 The pull-in and the integer correction both clear the slope prediction. The
-slope of a pair measured before a frequency step carries the old offset, and
-at 0.42 carriers and a ``CTL_CPDIST`` of 16 the first pair of a 32K channel
-gave a drift at the 100 ppm limit. Kept as the prediction, it derotated the
+slope of a pair measured before a frequency step carries the old offset. In
+``t2_awgn_32k``, at 0.42 carriers and a ``CTL_CPDIST`` of 16, the first pair
+gave a drift at the 100 ppm limit of the prediction. Kept, it derotated the
 following pairs so far that ``rho`` stayed below ``CTL_CPCOL`` for four
 symbols and the channel restarted.
 
