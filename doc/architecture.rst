@@ -381,7 +381,9 @@ cell is lost before the ring overruns.
    size (0.013 spacings is 0.42 carriers at 32K), and the tracking gains
    would take hundreds of symbols to remove it. Every P2 symbol windowed
    before the step carries that error, also on the L1 port. The step is
-   unambiguous for a residual within ``N / (2 (N + N_G))`` carriers.
+   unambiguous for a residual within ``N / (2 (N + N_G))`` carriers, and
+   beyond that the side of the residual is taken from the CP power of the
+   carriers next to the integer result.
    ``ctl_cp_en`` is high in this step only, because later
    acquisition windows can straddle the next P1 and would give a false
    integer offset. The sampling offset is measured from the phase difference

@@ -86,7 +86,10 @@ total fits 18 bits, and the candidates are compared one every three cycles by
 cross products (``m_d E_best`` against ``m_best E_d``), which compares
 metrics normalized to their own symbol's power without a divide. The best and
 second best are kept over the sweep. ``trk_cp_ok`` requires the best to
-exceed 9/8 of the second best. When the result is ok, non-zero, ``ctl_cp_en``
+exceed 9/8 of the second best. The candidates next to the best are kept as
+well, and the one with the larger normalized metric gives the side of the
+fractional residual (the lean) to the pull-in of section 3.6. The lean is
+unknown when either neighbour lies outside the range or the two are equal. When the result is ok, non-zero, ``ctl_cp_en``
 is high and the loops are not frozen, ``offset * CTL_P1SP >> (log2 N - 10)``
 is added to the frequency integrator, the CP history is dropped and the next
 sweep starts after four symbols.
@@ -219,10 +222,17 @@ its argument is off by up to pi.
 
 The CPE step of a pair is unambiguous for a residual within
 ``N / (2 (N + N_G))`` carriers, 0.44 carriers at a guard of 1/8 and 0.40 at
-1/4. The CP check rounds the offset to the nearest carrier, so a residual
-between that limit and half a carrier is taken as its alias, nearly one
-carrier away. The CP check does not run again, so the channel stays that far
-off until the CP correlation collapses and restarts it.
+1/4. A residual between that limit and half a carrier gives the alias of its
+step, one period of ``N / (N + N_G)`` carriers away and on the other side.
+The lean of the CP check settles it. When the scaled step is a quarter
+carrier or more (``|phi_c| >= 2^14``) and lies on the other side of a known
+lean, it is moved by one period toward the lean before it is applied. Below
+a quarter carrier the lean is not used, because there it is decided by a
+small difference of the neighbouring metrics.
+
+Near half a carrier the CP power is shared almost equally by two candidates,
+and the CP check can fail its 9/8 margin on every sweep. ``bol_ctl`` then
+stays in WINDOWS until ``CTL_TOUT_LOCK`` restarts the channel.
 
 3.7 Collapse
 ------------
@@ -329,11 +339,15 @@ trk_win_1k             six impulse responses with pre-echoes, echoes below the
                        offsets exact, 1K, ``Dx = 3``
 trk_win_32k            the same at 32K, ``M = 16384``
 trk_win_8k_vl          8K, ``Dx = 12``, under Verilator
-trk_pull_8k            pull-in of 0.4 carriers after a zero CP result, and after an
-                       integer correction of two carriers, at 8K; output exact
-                       against the pull-in arithmetic on the reported band-centre
-                       phase, and within 0.01 carriers of the applied offset
-trk_pull_32k_50ppm     the same at 32K and 50 ppm, with the first pair passed over
+trk_pull_8k            pull-in of 0.35 carriers after a zero CP result, and after an
+                       integer correction of two carriers, at 8K, with the leakage
+                       of the offset into neighbouring bins; output exact against
+                       the pull-in arithmetic on the reported CPE step, and within
+                       0.02 carriers of the applied offset
+trk_pull_8k_alias      -0.43 carriers at a guard of 1/4, past the 0.40 limit of the
+                       step, resolved by the lean
+trk_pull_32k_50ppm     -0.35 carriers at 32K and 50 ppm, with the first pair passed
+                       over
 =====================  ============================================================
 
 The comparison with the model starts at the second symbol with products after

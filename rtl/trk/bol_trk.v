@@ -379,6 +379,8 @@ module bol_trk #(
   // ==========================================================================
   // Integer-offset check
   // ==========================================================================
+  wire [1:0] cp_lean;
+
   bol_trk_cpchk u_cpchk (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -393,7 +395,8 @@ module bol_trk #(
       .in_flags(flags_q),
       .cp_valid(trk_cp_valid),
       .cp_ok   (trk_cp_ok),
-      .cp_off  (trk_cp_off)
+      .cp_off  (trk_cp_off),
+      .cp_lean (cp_lean)
   );
 
   // ==========================================================================
@@ -500,6 +503,7 @@ module bol_trk #(
       .cp_valid     (trk_cp_valid),
       .cp_ok        (trk_cp_ok),
       .cp_off       (trk_cp_off),
+      .cp_lean      (cp_lean),
       .cp_applied   (cp_applied),
       .w_pred       (w_pred),
       .trk_frq      (trk_frq),

@@ -17,7 +17,8 @@ module bol_trk_cpchk (
     input  wire       [128:0] in_flags,
     output reg                cp_valid,
     output reg                cp_ok,
-    output reg signed [  7:0] cp_off
+    output reg signed [  7:0] cp_off,
+    output reg        [  1:0] cp_lean
 );
 
   localparam NCAND = 16;
@@ -31,6 +32,7 @@ module bol_trk_cpchk (
   localparam [2:0] E_UPDATE = 3'd3;
   localparam [2:0] E_RATIO = 3'd4;
   localparam [2:0] E_RESULT = 3'd5;
+  localparam [2:0] E_LEAN = 3'd6;
 
   wire [6:0] range = (range_in > 7'd64) ? 7'd64 : range_in;
   // groups of 16 candidates, ceil((2R + 1) / 16)
@@ -155,6 +157,10 @@ module bol_trk_cpchk (
   reg [2*NORM_W-1:0] prod_a_q, prod_b_q;
   reg above_best_q;
 
+  // neighbours of the best candidate, for the side of a fractional residual
+  reg [NORM_W-1:0] last_m_q, last_e_q, left_m_q, left_e_q, right_m_q, right_e_q;
+  reg last_in_q, left_in_q, right_in_q, right_pend_q;
+
   reg [NORM_W-1:0] mul_a1, mul_b1, mul_a2, mul_b2;
   wire [2*NORM_W-1:0] prod_1 = mul_a1 * mul_b1;
   wire [2*NORM_W-1:0] prod_2 = mul_a2 * mul_b2;
@@ -178,6 +184,12 @@ module bol_trk_cpchk (
         mul_a2 = second_m_q;
         mul_b2 = best_e_q;
       end
+      E_LEAN: begin
+        mul_a1 = right_m_q;
+        mul_b1 = left_e_q;
+        mul_a2 = left_m_q;
+        mul_b2 = right_e_q;
+      end
       default: ;
     endcase
   end
@@ -200,6 +212,17 @@ module bol_trk_cpchk (
       cp_valid     <= 1'b0;
       cp_ok        <= 1'b0;
       cp_off       <= 8'sd0;
+      cp_lean      <= 2'd0;
+      last_m_q     <= {NORM_W{1'b0}};
+      last_e_q     <= {NORM_W{1'b0}};
+      left_m_q     <= {NORM_W{1'b0}};
+      left_e_q     <= {NORM_W{1'b0}};
+      right_m_q    <= {NORM_W{1'b0}};
+      right_e_q    <= {NORM_W{1'b0}};
+      last_in_q    <= 1'b0;
+      left_in_q    <= 1'b0;
+      right_in_q   <= 1'b0;
+      right_pend_q <= 1'b0;
     end else begin
       cp_valid <= 1'b0;
       if (clear) begin
@@ -241,6 +264,24 @@ module bol_trk_cpchk (
                 second_e_q <= lat_e_q;
               end
             end
+
+            // the candidate before a new best is its left neighbour, the one
+            // after it its right neighbour while it stays best
+            if (cand_in_range && above_best_q) begin
+              left_m_q     <= last_m_q;
+              left_e_q     <= last_e_q;
+              left_in_q    <= last_in_q && !(lat_first_q && idx_q == 4'd0);
+              right_in_q   <= 1'b0;
+              right_pend_q <= 1'b1;
+            end else if (right_pend_q) begin
+              right_m_q    <= cand_m;
+              right_e_q    <= lat_e_q;
+              right_in_q   <= cand_in_range;
+              right_pend_q <= 1'b0;
+            end
+            last_m_q <= cand_m;
+            last_e_q <= lat_e_q;
+            last_in_q <= cand_in_range;
             idx_q <= idx_q + 4'd1;
             if (idx_q == 4'd15) state_q <= lat_final_q ? E_RATIO : E_IDLE;
             else state_q <= E_CROSS_BEST;
@@ -248,7 +289,15 @@ module bol_trk_cpchk (
           E_RATIO: begin
             prod_a_q <= prod_1;
             prod_b_q <= prod_2;
-            state_q  <= E_RESULT;
+            state_q  <= E_LEAN;
+          end
+
+          // The neighbour with more CP power lies on the side of the
+          // fractional residual. Bit 1 says the side is known, bit 0 that
+          // it is positive.
+          E_LEAN: begin
+            cp_lean <= {left_in_q && right_in_q && (prod_1 != prod_2), prod_1 > prod_2};
+            state_q <= E_RESULT;
           end
           E_RESULT: begin
             // the best must exceed the second best by 9/8

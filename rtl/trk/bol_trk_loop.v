@@ -39,6 +39,7 @@ module bol_trk_loop (
     input  wire              cp_valid,
     input  wire              cp_ok,
     input  wire signed [7:0] cp_off,
+    input  wire        [1:0] cp_lean,
     output reg               cp_applied,
 
     output reg signed [ 31:0] w_pred,
@@ -256,6 +257,8 @@ module bol_trk_loop (
   reg pull_arm_q;
   reg pull_skip_q;
   reg pull_now_q;
+  reg [1:0] pull_lean_q;
+  reg [16:0] gi_fac_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -276,6 +279,19 @@ module bol_trk_loop (
   // a pair without slope prediction can turn past a lobe of the sum at 32K,
   // which shows as a low correlation, so such a pair is passed over
   wire pull_take = pull_arm_q && !pull_skip_q && !freeze && next_q && ok_q && (rho_q >= cp_col);
+
+  // A step of a quarter carrier or more on the other side of the CP power
+  // lean is the alias of a residual near half a carrier, one step period
+  // (N / (N + N_G) carriers) away.
+  wire signed [15:0] pull_raw = mul_prod[31:16];
+  wire pull_alias = pull_lean_q[1] && (pull_lean_q[0] ? (pull_raw <= -16'sd16384)
+                                                        : (pull_raw >= 16'sd16384));
+  wire signed [17:0] pull_moved = pull_lean_q[0] ? {{2{pull_raw[15]}}, pull_raw} + {1'b0, gi_fac_q}
+                                                 : {{2{pull_raw[15]}}, pull_raw} - {1'b0, gi_fac_q};
+  wire signed [15:0] pull_step = !pull_alias ? pull_raw
+                               : (pull_moved > 18'sd32767) ? 16'sh7FFF
+                               : (pull_moved < -18'sd32768) ? 16'sh8000
+                               : pull_moved[15:0];
 
   // N / (N + N_G) in Q0.16 for the pull-in, from the symbol's own tag
   wire [3:0] tag_log2 = tag_q[JT_LOG2_LSB+:4];
@@ -326,6 +342,8 @@ module bol_trk_loop (
       pull_arm_q    <= 1'b0;
       pull_skip_q   <= 1'b0;
       pull_now_q    <= 1'b0;
+      pull_lean_q   <= 2'd0;
+      gi_fac_q      <= 17'd0;
     end else if (restart) begin
       state_q       <= S_IDLE;
       atan_start    <= 1'b0;
@@ -359,6 +377,7 @@ module bol_trk_loop (
       // skipped.
       if (cp_valid) begin
         cp_last_q <= cp_off;
+        if (cp_ok && cp_en && !freeze) pull_lean_q <= cp_lean;
         if (cp_ok && cp_off != 8'sd0 && cp_en && !freeze) begin
           cp_pend_q <= 1'b1;
           cp_off_q  <= cp_off;
@@ -497,6 +516,7 @@ module bol_trk_loop (
         // step is scaled to N samples from N + N_G.
         S_DIV_GI: begin
           if (div_done) begin
+            gi_fac_q  <= div_quot[16:0];
             mul_a     <= phi_q;
             mul_b     <= {16'd0, div_quot};
             mul_start <= 1'b1;
@@ -505,7 +525,7 @@ module bol_trk_loop (
         end
         S_MUL_GI: begin
           if (mul_done) begin
-            mul_a     <= mul_prod[31:16];
+            mul_a     <= pull_step;
             mul_b     <= spacing;
             mul_start <= 1'b1;
             state_q   <= S_MUL_F;
