@@ -86,7 +86,10 @@ total fits 18 bits, and the candidates are compared one every three cycles by
 cross products (``m_d E_best`` against ``m_best E_d``), which compares
 metrics normalized to their own symbol's power without a divide. The best and
 second best are kept over the sweep. ``trk_cp_ok`` requires the best to
-exceed 9/8 of the second best. When the result is ok, non-zero, ``ctl_cp_en``
+exceed 9/8 of the second best. The candidates next to the best are kept as
+well, and the one with the larger normalized metric gives the side of the
+fractional residual (the lean) to the pull-in of section 3.6. The lean is
+unknown when either neighbour lies outside the range or the two are equal. When the result is ok, non-zero, ``ctl_cp_en``
 is high and the loops are not frozen, ``offset * CTL_P1SP >> (log2 N - 10)``
 is added to the frequency integrator, the CP history is dropped and the next
 sweep starts after four symbols.
@@ -170,7 +173,68 @@ Both outputs are 48 bits wide, the width of the accumulators they steer, so
 an integer correction from the CP check (8.9 kHz at 1K) and a 50 ppm sampling
 offset pass without saturation.
 
-3.6 Collapse
+3.6 Fractional pull-in
+----------------------
+
+The P1 fractional offset is measured in P1 spacings, which are ``N / 1024``
+carriers of the symbol. An error of 0.013 spacings, as seen at 25 dB, is
+0.42 carriers at 32K, and the loop gains of section 3.5 take hundreds of
+symbols to remove it. The unit therefore removes the fractional residual in
+one step before the P2 cells are used.
+
+A CP result that is ok and zero, taken while ``ctl_cp_en`` is high and the
+loops are not frozen, arms the pull-in. An integer correction arms it as
+well, and the first pair of symbols with products after that correction is
+skipped, because it can straddle the frequency step. The pull-in is taken on
+the next symbol that is consecutive to its predecessor, has valid products
+and has ``rho`` of at least ``CTL_CPCOL``. Its CPE step ``phi`` is scaled to
+one step over ``N`` samples,
+
+::
+
+    phi_c = (phi * floor(2^(16 + log2 N) / (N + N_G))) >>> 16
+    I_f   <- I_f + (phi_c * (CTL_P1SP >> (log2 N - 10)) >>> 16)
+
+with ``N_G`` from ``JT_GI`` of the symbol, and the proportional term is
+cleared. The CPE step is used rather than the band-centre phase ``theta``,
+because ``theta`` carries the noise of the measured slope times the distance
+from the CP centroid to the band centre (232 carriers at 32K), and that noise
+is large with a short ``CTL_CPDIST``. The step at the centroid carries the
+true drift times that distance instead, 0.08 rad (0.012 carriers) at 32K and
+50 ppm, which the FLL removes.
+
+The divide and the multiply add about 50 cycles to the sequencer on that
+symbol only. ``ctl_trk_en`` is not needed, so the pull-in is made in WINDOWS,
+where ``bol_ctl`` holds the channel until the CP result. It is made once for
+every arming, and ``ctl_restart`` disarms it.
+
+The pull-in and the integer correction both clear the slope prediction. The
+slope of a pair measured before a frequency step carries the old offset. In
+``t2_awgn_32k``, at 0.42 carriers and a ``CTL_CPDIST`` of 16, the first pair
+gave a drift at the 100 ppm limit of the prediction. Kept, it derotated the
+following pairs so far that ``rho`` stayed below ``CTL_CPCOL`` for four
+symbols and the channel restarted.
+
+The correlation condition passes over the first pair after a restart at high
+drift. That pair has no slope prediction, and at 32K and 50 ppm its products
+turn by about 10 rad across the band, so their sum can fall in a side lobe and
+its argument is off by up to pi.
+
+The CPE step of a pair is unambiguous for a residual within
+``N / (2 (N + N_G))`` carriers, 0.44 carriers at a guard of 1/8 and 0.40 at
+1/4. A residual between that limit and half a carrier gives the alias of its
+step, one period of ``N / (N + N_G)`` carriers away and on the other side.
+The lean of the CP check settles it. When the scaled step is a quarter
+carrier or more (``|phi_c| >= 2^14``) and lies on the other side of a known
+lean, it is moved by one period toward the lean before it is applied. Below
+a quarter carrier the lean is not used, because there it is decided by a
+small difference of the neighbouring metrics.
+
+Near half a carrier the CP power is shared almost equally by two candidates,
+and the CP check can fail its 9/8 margin on every sweep. ``bol_ctl`` then
+stays in WINDOWS until ``CTL_TOUT_LOCK`` restarts the channel.
+
+3.7 Collapse
 ------------
 
 ``trk_collapse`` rises when ``rho`` is below ``CTL_CPCOL`` (U0.8) for four
@@ -178,7 +242,7 @@ consecutive symbols with valid products and falls at the first symbol above
 it. Without signal ``rho`` is about ``1 / sqrt(number of CPs)``, about 0.25 at
 1K, so ``CTL_CPCOL`` must sit above that.
 
-3.7 Window placement
+3.8 Window placement
 --------------------
 
 An impulse-response job (``KIND_CIR``) of this channel unloads ``M`` taps
@@ -275,6 +339,15 @@ trk_win_1k             six impulse responses with pre-echoes, echoes below the
                        offsets exact, 1K, ``Dx = 3``
 trk_win_32k            the same at 32K, ``M = 16384``
 trk_win_8k_vl          8K, ``Dx = 12``, under Verilator
+trk_pull_8k            pull-in of 0.35 carriers after a zero CP result, and after an
+                       integer correction of two carriers, at 8K, with the leakage
+                       of the offset into neighbouring bins; output exact against
+                       the pull-in arithmetic on the reported CPE step, and within
+                       0.02 carriers of the applied offset
+trk_pull_8k_alias      -0.43 carriers at a guard of 1/4, past the 0.40 limit of the
+                       step, resolved by the lean
+trk_pull_32k_50ppm     -0.35 carriers at 32K and 50 ppm, with the first pair passed
+                       over
 =====================  ============================================================
 
 The comparison with the model starts at the second symbol with products after
