@@ -79,12 +79,31 @@ use the standard's counts (8, 4, 2, 1, 1).
 2.2 L1 signalling
 -----------------
 
-The first 160 data cells of P2 symbol 0 carry 160 bits as BPSK on the real
-axis (bit 1 sent as -1). Bit ``b`` is bit ``b mod 32`` of word ``b / 32`` of
-the register images ``CFG_MODE``, ``CFG_GUARD``, ``CFG_PILOT``,
+The L1 signalling is 160 bits. Bit ``b`` is bit ``b mod 32`` of word ``b / 32``
+of the register images ``CFG_MODE``, ``CFG_GUARD``, ``CFG_PILOT``,
 ``CFG_FRAME`` and ``CFG_KTOT``. The L1 of a frame announces the configuration
 of the next frame, so a commit made after reading it loads at the right frame
-start. The other P2 data cells carry random QPSK.
+start.
+
+The bits are sent with a repetition code of the testbench's own. The first 640
+data cells of P2 symbol 0 carry four copies, copy ``r`` of bit ``b`` on cell
+``160 r + b``, so the copies of a bit lie about 200 carriers apart and rarely
+share the notch of an echo. Each cell is BPSK on the real axis, ``-1`` when
+the bit XOR a scrambling bit is 1. The scrambling bits come from the
+reference-sequence register of section 11.9 of the architecture specification
+loaded with 0x2A5. Without them the mostly positive cells would add to a peak
+at the start of the symbol that clips in the ADC. The other P2 data cells
+carry random QPSK.
+
+The receiver removes the scrambling sign, clips the real part of each cell to
+plus or minus 2, weights it by the cell's CSI and sums the four copies, and
+over several frames when asked to. A bit is 1 where the sum is negative. The
+CSI weighting makes the sum a maximum-ratio combination, and the clip keeps a
+cell in a deep notch from outvoting the others when its CSI is saturated
+(the first symbol after a restart). All 1K to 32K sizes have at least 693 P2
+data cells, so every size carries the four copies. On a 0 dB echo at 25 dB
+SNR (P2 MER about 7 dB), the uncoded L1 took a bit error, and the coded L1
+decodes (``t2_mer_echo_1k``).
 
 2.3 Channel
 -----------
@@ -131,7 +150,7 @@ The stand-in programs the block over APB with the names of ``bol_regs.vh``:
    normal carrier mode, ``N_P2``, P2 pilot spacing, amplitudes, seed, P2 data
    cells, ``CFG_LDATA`` zero) and commits it.
 4. It takes the first 160 cells of a P2 symbol 0 from the L1 port, decodes the
-   L1 signalling (optionally by bitwise majority over several frames), checks
+   L1 signalling of section 2.2 (optionally summed over several frames), checks
    it against what was sent, writes the full configuration with the data cell
    counts it derives from the carrier flags, and commits it. Because the
    testbench's L1 has no CRC, a decode is taken only when its fields are legal
@@ -286,7 +305,7 @@ Test                       Stimulus                                            T
 ``t2_l1_early_1k``         as above, P2 cells taken as soon as they leave      as above
 ``t2_mer_noiseless_1k``    no noise, no echo                                   data MER at least 40 dB
 ``t2_mer_echo_1k``         25 dB SNR, 0 dB echo at 32 samples (guard 128),     P2 and data MER within 0.2 dB of
-                           L1 by majority over three frames                    the reference receiver
+                           L1 summed over three frames                         the reference receiver
 ``t2_awgn_32k``            as ``t2_awgn_1k`` at 32K, PP dx 3 dy 4, four data   as ``t2_awgn_1k``
                            symbols a frame
 ``t2_pp_change_1k``        Dy 2 to 4 and 64QAM to 256QAM from frame 5,         data of a frame after the change

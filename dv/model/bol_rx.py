@@ -396,13 +396,33 @@ class Receiver:
                     hc[i] = h0 if t1 == t0 else h0 + (h1 - h0) * (s - t0) / (t1 - t0)
                 h = freq_interp(cols, hc * rot[cols], f.dx, f.ktot, self.coeff_dx) / rot
             data = cls[s] == CLS_DATA
-            out[s] = (st, ys[s][data] / h[data])
+            out[s] = (st, ys[s][data] / h[data], np.abs(h[data]) ** 2)
         return out
 
 
 # ---------------------------------------------------------------------------
 # L1 signalling
 # ---------------------------------------------------------------------------
+L1_BITS = 160
+L1_REPEAT = 4
+L1_CLIP = 2.0
+L1_SCR_SEED = 0x2A5
+
+
+def l1_soft(cells, csi):
+    """Soft values of the L1 bits from P2 symbol 0, as the firmware stand-in forms them.
+
+    Copy r of bit b is cell r * L1_BITS + b, its sign scrambled by the
+    reference-sequence generator loaded with L1_SCR_SEED. Each real part is
+    clipped to L1_CLIP and weighted by the CSI of its cell, and the copies
+    are summed.
+    """
+    count = L1_BITS * L1_REPEAT
+    sign = 1.0 - 2.0 * tables.ref_prbs(count, L1_SCR_SEED)
+    value = np.clip(np.real(cells[:count]) * sign, -L1_CLIP, L1_CLIP) * csi[:count]
+    return value.reshape(L1_REPEAT, L1_BITS).sum(axis=0)
+
+
 def l1_words(bits):
     """Five register images from 160 decided bits, bit b in word b / 32."""
     return [int(sum(int(bits[32 * w + b]) << b for b in range(32))) for w in range(5)]
@@ -490,12 +510,12 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     rx = Receiver(r, probe, 3, advance)
     y0 = rx.spectrum(frame_start + 2048 + guard - advance)
     window_shift = rx.first_path(y0, 0) - advance
-    votes = []
+    soft = np.zeros(L1_BITS)
     for det in p1[:3]:
         out = rx.run_frame(det["start"], window_shift)
         if out is not None:
-            votes.append(np.real(out[0][1][:160]) < 0)
-    bits = (2 * np.sum(votes, axis=0) > len(votes)).astype(int)
+            soft += l1_soft(out[0][1], out[0][2])
+    bits = (soft < 0).astype(int)
     words = l1_words(bits)
     l1 = frame_from_words(words)
     result["l1"] = l1
@@ -521,7 +541,7 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
         out = rx.run_frame(det["start"], window_shift)
         if out is None:
             continue
-        for sym, (st, cells) in out.items():
+        for sym, (st, cells, _) in out.items():
             sent = tx_symbols.get((tx_frame, sym))
             if sent is None or len(sent[1]) != len(cells):
                 continue

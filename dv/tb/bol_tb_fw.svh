@@ -125,13 +125,19 @@
   logic [31:0] ev_pending[NCH];
 
   // ==========================================================================
-  // L1 from the first 160 cells of P2 symbol 0
+  // L1 from the first L1_CELLS cells of P2 symbol 0
   // ==========================================================================
-  // Takes the first complete set of cells 0 to 159 of a P2 symbol 0 from the
-  // cells gathered so far, and drops everything up to it.
-  function automatic bit fw_take_l1(int c, output bit [31:0] words[5]);
+  // Takes the first complete run of cells 0 to L1_CELLS - 1 of a P2 symbol 0
+  // from the cells gathered so far, adds the soft value of each copy of a bit
+  // to llr[], and drops everything up to the run. The soft value is the real
+  // part, clipped to L1_CLIP so that a cell in a deep notch cannot outvote the
+  // others when its CSI is saturated, weighted by the CSI of the cell, once
+  // the scrambling sign is removed.
+  function automatic bit fw_take_l1(int c, ref real llr[L1_BITS]);
     bit [47:0] data;
     bit [39:0] user;
+    real       part[L1_BITS];
+    real       value;
     int        got;
     int        cidx;
     int        start;
@@ -143,42 +149,50 @@
       data = l1_data_q[c][i];
       user = l1_user_q[c][i];
       cidx = user[OU_CIDX_LSB+:CIDX_W];
-      if (user[OU_STYPE_LSB+:STYPE_W] != STYPE_P2 || user[OU_SYM_LSB+:SYM_W] != 0 || cidx >= 160)
+      if (user[OU_STYPE_LSB+:STYPE_W] != STYPE_P2 || user[OU_SYM_LSB+:SYM_W] != 0 ||
+          cidx >= L1_CELLS)
         continue;
       if (cidx != got) begin
         got = 0;
         if (cidx != 0) continue;
       end
       if (got == 0) start = i;
-      words[cidx / 32][cidx % 32] = $signed(data[OUT_I_LSB+:16]) < 0;
+      value = real'($signed(data[OUT_I_LSB+:16])) / 4096.0;
+      if (l1_scramble(cidx)) value = -value;
+      if (value > L1_CLIP) value = L1_CLIP;
+      if (value < -L1_CLIP) value = -L1_CLIP;
+      part[cidx % L1_BITS] += value * real'(data[OUT_CSI_LSB+:16]) / 16.0;
       got++;
-      if (got == 160) break;
+      if (got == L1_CELLS) break;
     end
 
     // keep a run that is still arriving, drop everything before it
-    if (got == 160) start = i + 1;
-    else if (got == 0) start = l1_data_q[c].size();
+    if (got == L1_CELLS) begin
+      start = i + 1;
+      foreach (part[b]) llr[b] += part[b];
+    end else if (got == 0) begin
+      start = l1_data_q[c].size();
+    end
     for (int k = 0; k < start; k++) begin
       void'(l1_data_q[c].pop_front());
       void'(l1_user_q[c].pop_front());
     end
-    return got == 160;
+    return got == L1_CELLS;
   endfunction
 
-  // bitwise majority over the L1 of several frames; gives up on a loss of lock
+  // Soft values summed over the L1 of several frames, bit 1 where the sum is
+  // negative. Gives up on a loss of lock.
   task automatic fw_read_l1_votes(int c, int votes, output bit [31:0] words[5], output bit ok);
-    bit [31:0] one[5];
-    int        count[160];
-    int        v;
-    int        epoch;
-    count = '{default: 0};
+    real llr[L1_BITS];
+    int  v;
+    int  epoch;
+    llr = '{default: 0.0};
     v = 0;
     ok = 0;
     epoch = fw_epoch;
     while (v < votes) begin
       if (epoch != fw_epoch) return;
-      if (fw_take_l1(c, one)) begin
-        for (int b = 0; b < 160; b++) count[b] += one[b / 32][b % 32];
+      if (fw_take_l1(c, llr)) begin
         v++;
       end else begin
         fw_poll(c);
@@ -186,7 +200,7 @@
         repeat (2000) @(posedge clk);
       end
     end
-    for (int b = 0; b < 160; b++) words[b / 32][b % 32] = (2 * count[b] > votes);
+    for (int b = 0; b < L1_BITS; b++) words[b / 32][b % 32] = (llr[b] < 0.0);
     ok = 1;
   endtask
 

@@ -21,6 +21,11 @@ package bol_tb_pkg;
   localparam int  P1_B_LEN   = 482;
   localparam int  P1_ACTIVE  = 384;
   localparam int  P1_CENTRE  = 426;
+  localparam int  L1_BITS    = 160;
+  localparam int  L1_REPEAT  = 4;
+  localparam int  L1_CELLS   = L1_BITS * L1_REPEAT;
+  localparam real L1_CLIP    = 2.0;
+  localparam int  L1_SCR_SEED = 11'h2A5;
 
   function automatic cplx_t cmul(cplx_t a, cplx_t b);
     cplx_t r;
@@ -48,6 +53,24 @@ package bol_tb_pkg;
     r.re = a.re + b.re;
     r.im = a.im + b.im;
     return r;
+  endfunction
+
+  // L1 cell scrambling, the reference-sequence register loaded with its own
+  // seed. Without it the mostly positive L1 cells add up to a peak at the
+  // start of P2 symbol 0 that clips in the ADC.
+  function automatic bit l1_scramble(int index);
+    static bit scr[L1_CELLS];
+    static bit ready = 0;
+    bit [10:0] state;
+    if (!ready) begin
+      state = L1_SCR_SEED;
+      for (int i = 0; i < L1_CELLS; i++) begin
+        scr[i] = state[10];
+        state = {state[9:0], state[10] ^ state[1]};
+      end
+      ready = 1;
+    end
+    return scr[index];
   endfunction
 
   // ==========================================================================
@@ -570,8 +593,10 @@ package bol_tb_pkg;
         sign = w_bits[k] ^ tables.pn_bit(symbol);
         case (cls[k])
           CLS_DATA: begin
-            if (stype == STYPE_P2 && symbol == 0 && ndata < 160) begin
-              cval.re = l1_words[ndata / 32][ndata % 32] ? -1.0 : 1.0;
+            // L1 repeated L1_REPEAT times, copy r of bit b on cell r * L1_BITS + b
+            if (stype == STYPE_P2 && symbol == 0 && ndata < L1_CELLS) begin
+              cval.re = (l1_words[(ndata % L1_BITS) / 32][ndata % 32] ^ l1_scramble(ndata)) ? -1.0
+                                                                                           : 1.0;
             end else begin
               cval = qam(constel);
             end
