@@ -21,6 +21,7 @@ package bol_tb_pkg;
   localparam int  P1_B_LEN   = 482;
   localparam int  P1_ACTIVE  = 384;
   localparam int  P1_CENTRE  = 426;
+  localparam int  S1_FEF     = 2;
   localparam int  L1_BITS    = 160;
   localparam int  L1_REPEAT  = 4;
   localparam int  L1_CELLS   = L1_BITS * L1_REPEAT;
@@ -310,6 +311,8 @@ package bol_tb_pkg;
     int cdata    = 0;
     int cfc      = 0;
     int cp2      = 0;
+    int fefint   = 0;
+    int feflen   = 0;
 
     function int fft_size();
       return 1 << log2n;
@@ -341,6 +344,8 @@ package bol_tb_pkg;
       c.cdata = cdata;
       c.cfc = cfc;
       c.cp2 = cp2;
+      c.fefint = fefint;
+      c.feflen = feflen;
       return c;
     endfunction
 
@@ -368,8 +373,10 @@ package bol_tb_pkg;
         3: begin
           w[CFG_LDATA_LSB-96+:CFG_LDATA_W] = ldata[CFG_LDATA_W-1:0];
           w[CFG_NP2_LSB-96+:CFG_NP2_W]     = np2[CFG_NP2_W-1:0];
+          w[CFG_FEFINT_LSB-96+:CFG_FEFINT_W] = fefint[CFG_FEFINT_W-1:0];
         end
         4: w[CFG_KTOT_W-1:0] = ktot[CFG_KTOT_W-1:0];
+        5: w[CFG_FEFLEN_W-1:0] = feflen[CFG_FEFLEN_W-1:0];
         6: w = {acp[15:0], asp[15:0]};
         7: w = {afc[15:0], ap2[15:0]};
         8: w[CFG_SEED_W-1:0] = seed[CFG_SEED_W-1:0];
@@ -395,6 +402,7 @@ package bol_tb_pkg;
       p2dx    = words[2][CFG_P2DX_LSB-64+:CFG_P2DX_W];
       ldata   = words[3][CFG_LDATA_W-1:0];
       np2     = words[3][CFG_NP2_LSB-96+:CFG_NP2_W];
+      fefint  = words[3][CFG_FEFINT_LSB-96+:CFG_FEFINT_W];
       ktot    = words[4][CFG_KTOT_W-1:0];
     endfunction
 
@@ -449,6 +457,8 @@ package bol_tb_pkg;
     int    np2;
     int    nsym;
     int    taken;
+    longint start;
+    longint len;
     cplx_t cells[];
   endclass
 
@@ -471,6 +481,15 @@ package bol_tb_pkg;
     real          ref_prbs_cache[];
     int           prbs_seed_cached;
     bit           w_bits[];
+    // FEF parts and blanked P1s
+    int           fef_count;
+    longint       fef_starts[$];
+    int           blank_t2_p1[$];
+    int           blank_fef_p1[$];
+    int           garble_t2_p1[$];
+    // transmitted samples that the channel cut, set by the channel
+    longint       fade_first;
+    longint       fade_last;
 
     function new(bol_tb_tables tables_in, bol_tb_cfg cfg_in, longint unsigned seed);
       tables   = tables_in;
@@ -481,6 +500,8 @@ package bol_tb_pkg;
       fd_cells = 0;
       prbs_seed_cached = -1;
       change_frame = -1;
+      fade_first = -1;
+      fade_last = -1;
     endfunction
 
     // reference sequence, 11-bit register loaded with the seed
@@ -516,7 +537,9 @@ package bol_tb_pkg;
     // ------------------------------------------------------------------------
     // P1
     // ------------------------------------------------------------------------
-    function void emit_p1(int s1, int s2);
+    // A garbled P1 keeps the C-A-B structure but carries random carrier
+    // signs, so it is detected and fails to decode.
+    function void emit_p1(int s1, int s2, bit blank = 0, bit garble = 0);
       cplx_t a[];
       cplx_t s;
       int    i;
@@ -536,6 +559,7 @@ package bol_tb_pkg;
           else if (i < 320) bit_ = tables.s2_bit(s2, i - 64);
           else bit_ = tables.s1_bit(s1, i - 320);
           bit_ = bit_ ^ tables.scr_bit(i);
+          if (garble) bit_ = rng.below(2);
           if (bit_) d = -d;
           a[(k - P1_CENTRE + 1024) % 1024].re = d;
           i++;
@@ -543,9 +567,10 @@ package bol_tb_pkg;
       end
       fft.run(a, 1'b1);
       scale = 1.0 / $sqrt(real'(P1_ACTIVE));
-      p1_starts.push_back(sample_count);
+      // a blanked P1 keeps its slot but carries noise of the same power
       for (int n = 0; n < P1_LEN; n++) begin
-        if (n < P1_C_LEN) s = cmul(a[n], cexp(2.0 * PI * n / 1024.0));
+        if (blank) s = rng.cgauss(1.0 / scale);
+        else if (n < P1_C_LEN) s = cmul(a[n], cexp(2.0 * PI * n / 1024.0));
         else if (n < P1_C_LEN + 1024) s = a[n - P1_C_LEN];
         else s = cmul(a[n - 1024], cexp(2.0 * PI * n / 1024.0));
         out.push_back(cscale(s, scale));
@@ -583,6 +608,8 @@ package bol_tb_pkg;
       rec.stype = stype;
       rec.np2 = cfg.np2;
       rec.nsym = cfg.np2 + cfg.ldata;
+      rec.start = sample_count;
+      rec.len = n + cfg.guard;
       rec.cells = new[ndata];
       constel = (stype == STYPE_P2) ? 0 : cfg.constel;
       rec.constel = constel;
@@ -640,13 +667,31 @@ package bol_tb_pkg;
         $fwrite(fd_cells, "F %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", frame, cfg.log2n,
                 cfg.guard, cfg.dx, cfg.dy, cfg.p2dx, cfg.np2, cfg.ldata, cfg.fc, cfg.constel,
                 sample_count);
-      emit_p1(cfg.s1, bol_tb_tables::s2_for_log2(cfg.log2n));
+      p1_starts.push_back(sample_count);
+      emit_p1(cfg.s1, bol_tb_tables::s2_for_log2(cfg.log2n), frame inside {blank_t2_p1},
+              frame inside {garble_t2_p1});
       for (int l = 0; l < cfg.np2; l++) emit_symbol(STYPE_P2, l, words);
       last = cfg.np2 + cfg.ldata - 1;
       for (int l = cfg.np2; l <= last; l++)
         emit_symbol((cfg.fc && l == last) ? STYPE_FC : STYPE_DATA, l, words);
       while (history.size() > 4 * (cfg.np2 + cfg.ldata)) void'(history.pop_front());
       frame++;
+      if (cfg.fefint > 0 && cfg.feflen > P1_LEN && frame % cfg.fefint == 0) emit_fef();
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // FEF part
+    // ------------------------------------------------------------------------
+    // A P1 with S1 = 2 and the size's S2, then noise of the signal's power up
+    // to CFG_FEFLEN samples from the P1 start.
+    function void emit_fef();
+      if (fd_cells != 0)
+        $fwrite(fd_cells, "E %0d %0d %0d %0d\n", fef_count, frame, sample_count, cfg.feflen);
+      fef_starts.push_back(sample_count);
+      emit_p1(S1_FEF, bol_tb_tables::s2_for_log2(cfg.log2n), fef_count inside {blank_fef_p1});
+      for (int n = P1_LEN; n < cfg.feflen; n++) out.push_back(rng.cgauss(1.0));
+      sample_count += cfg.feflen - P1_LEN;
+      fef_count++;
     endfunction
 
     function cplx_t next();
@@ -735,10 +780,20 @@ package bol_tb_pkg;
       // noise over the whole elementary band for the SNR in the signal band
       nfft = tx.cfg.fft_size();
       noise_sigma = $sqrt(total * sig_power * nfft / tx.cfg.ktot * $pow(10.0, -snr_db / 10.0));
+      if (loss_start >= 0) begin
+        tx.fade_first = loss_start - hist_len;
+        tx.fade_last = loss_start + loss_len + shift_after_loss + hist_len;
+      end
       for (int w = 0; w < doppler_waves; w++) begin
         dop_freq.push_back(doppler_hz * $cos(2.0 * PI * (w + 0.5) / doppler_waves));
         dop_phase.push_back(2.0 * PI * rng.uniform());
       end
+    endfunction
+
+    // transmitted sample index that channel sample n carries on its first path
+    function longint tx_index(longint sample);
+      if (loss_start >= 0 && sample >= loss_start + loss_len) return sample + shift_after_loss;
+      return sample;
     endfunction
 
     function cplx_t next();
