@@ -48,6 +48,13 @@ package bol_tb_sb_pkg;
     int        first_tx_frame;
     real       min_symbol_mer;
     bol_tb_sb  partner;
+    // symbols sent while the channel cut the signal, checked for tags only
+    int        faded_symbols;
+    // loss of lock: no symbol of frame loss_frame or earlier after loss_cycle
+    longint    loss_cycle;
+    int        loss_frame;
+    int        first_frame_after_loss;
+    int        resyncs;
 
     function new(string name_in, int channel_in, bol_tb_tx tx_in);
       name = name_in;
@@ -56,6 +63,13 @@ package bol_tb_sb_pkg;
       max_report = 20;
       min_symbol_mer = 3.0;
       first_tx_frame = -1;
+      loss_cycle = -1;
+      first_frame_after_loss = -1;
+    endfunction
+
+    // core cycle of the 400 MHz clock that started at time zero
+    function longint now();
+      return longint'($time / 2500);
     endfunction
 
     function void fail(string msg);
@@ -119,7 +133,24 @@ package bol_tb_sb_pkg;
       real       best_e;
       int        f;
       int        n;
+      int        old_offset;
+      bit        rematch;
       if (cur_cells.size() == 0) return;
+
+      // The frame counter keeps running through a restart, but frames that
+      // pass without a frame start are not counted, so the frame offset is
+      // found again at the first symbol flagged as following lost data. That
+      // symbol may also follow a gap in the symbol order.
+      rematch = 0;
+      if (cur_disc && have_offset) begin
+        $display("%s ch%0d: discontinuity at tag f%0d s%0d, frame matched again", name, channel,
+                 cur_frm, cur_sym);
+        rematch = 1;
+        old_offset = frame_offset;
+        have_offset = 0;
+        resyncs++;
+        if (partner != null) partner.have_offset = 0;
+      end
 
       // Both ports carry one frame counter, so the offset found on the L1 port
       // is taken when the cell port has none yet.
@@ -155,6 +186,14 @@ package bol_tb_sb_pkg;
         have_offset = 1;
         $display("%s ch%0d: frame tag %0d is sent frame %0d", name, channel, cur_frm, best.frame);
       end
+      // Without a loss of lock the frame counter keeps its offset to the sent
+      // frames across a discontinuity (a FEF or a dropped job).
+      if (rematch) have_next = 0;
+      if (rematch && frame_offset != old_offset) begin
+        if (loss_cycle < 0)
+          fail($sformatf("frame offset %0d became %0d at a discontinuity without a loss of lock",
+                         old_offset, frame_offset));
+      end
       f = tx_frame_of(cur_frm);
       if (first_tx_frame < 0) first_tx_frame = f;
       rec = (f < 0) ? null : tx.find(f, cur_sym);
@@ -162,6 +201,14 @@ package bol_tb_sb_pkg;
         fail($sformatf("symbol f%0d s%0d matches no sent symbol", cur_frm, cur_sym));
         clear();
         return;
+      end
+
+      // nothing of the lost frames once the loss is declared
+      if (loss_cycle >= 0 && now() > loss_cycle) begin
+        if (f <= loss_frame)
+          fail($sformatf("symbol f%0d s%0d of a lost frame left %0d cycles after the loss", f,
+                         cur_sym, now() - loss_cycle));
+        else if (first_frame_after_loss < 0) first_frame_after_loss = f;
       end
 
       // order and uniqueness
@@ -190,6 +237,15 @@ package bol_tb_sb_pkg;
       // Content identity: a symbol whose cells are uncorrelated with the sent
       // ones has an MER near -3 dB, so anything below the floor is reported.
       e = symbol_error(rec);
+      if (tx.fade_first >= 0 && rec.start + rec.len > tx.fade_first && rec.start < tx.fade_last)
+      begin
+        faded_symbols++;
+        if (fd_dump != 0)
+          $fwrite(fd_dump, "X %0d %0d %0d\n", channel, f, cur_sym);
+        next_after(rec, f);
+        clear();
+        return;
+      end
       if (rec.cells.size() != 0) begin
         real sym_mer;
         real p;
@@ -220,17 +276,22 @@ package bol_tb_sb_pkg;
       end
       if (frames_seen.size() == 0 || frames_seen[$] != f) frames_seen.push_back(f);
 
-      // next expected symbol
+      next_after(rec, f);
+      clear();
+    endfunction
+
+    // next expected symbol
+    function void next_after(bol_tb_sym rec, int f);
+      bol_tb_sym following;
       have_next = 1;
       next_tx_frame = f;
       next_sym = cur_sym + 1;
       if (next_sym >= rec.nsym || name == "l1" && next_sym >= rec.np2) begin
         next_tx_frame = f + 1;
-        rec = tx.find(f + 1, 0);
-        next_sym = (name == "l1" || rec == null) ? 0 : rec.np2;
-        if (rec == null) have_next = 0;
+        following = tx.find(f + 1, 0);
+        next_sym = (name == "l1" || following == null) ? 0 : following.np2;
+        if (following == null) have_next = 0;
       end
-      clear();
     endfunction
 
     // after a reset or a loss of lock the frame tags start again
