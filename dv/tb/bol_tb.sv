@@ -310,6 +310,7 @@ module bol_tb;
   // Output ports
   // ==========================================================================
   bol_tb_rng ready_rng;
+  bit        hold_ports;
   int        stall_count;
   longint    cell_beats;
   longint    l1_beats;
@@ -319,7 +320,7 @@ module bol_tb;
   always @(posedge clk) begin
     if (models_ready) begin
       stall_count <= stall_count + 1;
-      if (stall_every > 0 && (stall_count % stall_every) < stall_len) begin
+      if (hold_ports || stall_every > 0 && (stall_count % stall_every) < stall_len) begin
         cell_tready <= 1'b0;
         l1_tready   <= 1'b0;
       end else begin

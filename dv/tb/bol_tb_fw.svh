@@ -10,6 +10,105 @@
   localparam real HB_RATE = ADC_RATE / 2.0;
   localparam int  WINDOW_ADVANCE_DIV = 4;
 
+  // ==========================================================================
+  // Stand-in settings and records
+  // ==========================================================================
+  int          fw_poll_gap;
+  bit          fw_blind;
+  int          fw_np2;
+  int          fw_fef_len;
+  longint      loss_seen_cycle [NCH];
+  longint      p1_return_cycle [NCH];
+  int          p1_return_int   [NCH];
+  int          p1_return_frac  [NCH];
+  longint      relock_cycle    [NCH];
+  logic [31:0] ev_counts       [NCH][8];
+  logic [31:0] unit_status     [NCH][2 * ST_NUNIT];
+
+  // FEF parts, blanked P1s and the port hold, set before the first sample
+  initial begin
+    int fef_interval;
+    int blank;
+    wait (models_ready);
+    fw_poll_gap = arg_int("poll_gap", 2000);
+    fw_blind = arg_int("fw_blind", 0);
+    fw_fef_len = arg_int("fef_len", 0);
+    fef_interval = arg_int("fef_int", 0);
+    for (int c = 0; c < NCH; c++) begin
+      tx[c].cfg.fefint = fef_interval;
+      tx[c].cfg.feflen = fw_fef_len;
+      if ($value$plusargs("blank_t2_p1=%d", blank)) tx[c].blank_t2_p1.push_back(blank);
+      if ($value$plusargs("blank_fef_p1=%d", blank)) tx[c].blank_fef_p1.push_back(blank);
+      if ($value$plusargs("garble_t2_p1=%d", blank)) tx[c].garble_t2_p1.push_back(blank);
+    end
+    cfg0.fefint = fef_interval;
+    cfg0.feflen = fw_fef_len;
+
+    // P2 symbols a frame other than the testbench's usual count, which both
+    // the transmitter and the stand-in's acquisition configuration use
+    fw_np2 = arg_int("np2", 0);
+    if (fw_np2 > 0) begin
+      cfg0.np2 = fw_np2;
+      for (int c = 0; c < NCH; c++) tx[c].cfg.np2 = fw_np2;
+      $display("TB %0d P2 symbols a frame", fw_np2);
+    end
+    if (fef_interval > 0)
+      $display("TB FEF part of %0d samples after every %0d frames", fw_fef_len, fef_interval);
+  end
+
+  // output ports held low over a set time
+  initial begin
+    real hold_at;
+    wait (models_ready);
+    hold_at = arg_real("hold_at_ms", -1.0);
+    if (hold_at >= 0.0) begin
+      wait (cycle >= longint'(hold_at * 400.0e3));
+      $display("TB output ports held at cycle %0d", cycle);
+      hold_ports = 1;
+      wait (cycle >= longint'((hold_at + arg_real("hold_ms", 1.0)) * 400.0e3));
+      hold_ports = 0;
+      $display("TB output ports released at cycle %0d", cycle);
+    end
+  end
+
+  // ==========================================================================
+  // Unit status and estimates
+  // ==========================================================================
+  // Reads the unit status words and prints the estimates they hold: guard
+  // and size found, window offset, P1 offsets, carrier and timing words in
+  // use, and the residual drift and phase step of the tracking unit.
+  task automatic fw_status(int c, string when);
+    logic [63:0] gi;
+    logic [63:0] trk;
+    logic [63:0] p1;
+    logic [63:0] rs;
+    logic [47:0] p1sp;
+    real         nomt;
+    real         step;
+    real         carriers;
+    int          n;
+    for (int w = 0; w < 2 * ST_NUNIT; w++) rd(c, C_ST_UNIT + 4 * w, unit_status[c][w]);
+    gi = {unit_status[c][2 * ST_GI + 1], unit_status[c][2 * ST_GI]};
+    trk = {unit_status[c][2 * ST_TRK + 1], unit_status[c][2 * ST_TRK]};
+    p1 = {unit_status[c][2 * ST_P1 + 1], unit_status[c][2 * ST_P1]};
+    rs = {unit_status[c][2 * ST_RSMP + 1], unit_status[c][2 * ST_RSMP]};
+    n = 1 << gi[63:60];
+    p1sp = word48(ELEM_RATE / 1024.0 / HB_RATE * 281474976710656.0);
+    carriers = $signed(rs[31:0]) * 65536.0 / real'(p1sp) * n / 1024.0;
+    nomt = HB_RATE / ELEM_RATE;
+    step = real'(rs[63:32]) * 65536.0 / 17592186044416.0;
+    $display("FIGURE %s ch%0d %s guard hypothesis %0d found %0d, FFT %0d, window offset %0d samples",
+             test_name, c, when, gi[18:16], gi[19], n, $signed(gi[59:44]));
+    $display("FIGURE %s ch%0d %s P1 S1 %0d S2 %0x int %0d frac %0.4f ok %0d",
+             test_name, c, when, p1[2:0], p1[6:3], $signed(p1[15:8]), $signed(p1[31:16]) / 32768.0,
+             p1[7]);
+    $display("FIGURE %s ch%0d %s carrier word %0.4f carriers, timing step %0.2f ppm from nominal",
+             test_name, c, when, carriers, (step / nomt - 1.0) * 1.0e6);
+    $display("FIGURE %s ch%0d %s residual drift %0d, band-centre phase step %0.4f rad, rho %0.3f",
+             test_name, c, when, $signed(trk[31:16]), $signed(trk[47:32]) * 2.0 * PI / 65536.0,
+             trk[55:48] / 256.0);
+  endtask
+
   function automatic logic [47:0] word48(real value);
     real scaled;
     scaled = value;
@@ -44,20 +143,10 @@
     wr(c, C_P1DET, (32'h40 << 24) | (32'h80 << 16) | 32'd8192);
     wr(c, C_P1DEC, 32'd8192);
 
-    // guard hypotheses for the size under test
-    n = cfg.fft_size();
-    wr(c, C_GIHYP0 + 0, (cfg.log2n << 13) | (n / 4));
-    wr(c, C_GIHYP0 + 4, (cfg.log2n << 13) | (n * 19 / 128));
-    wr(c, C_GIHYP0 + 8, (cfg.log2n << 13) | (n / 8));
-    wr(c, C_GIHYP0 + 12, (cfg.log2n << 13) | (n * 19 / 256));
-    wr(c, C_GIHYP0 + 16, (cfg.log2n << 13) | (n / 16));
-    wr(c, C_GIHYP0 + 20, (cfg.log2n << 13) | (n / 32));
-    wr(c, C_GIHYP0 + 24, (cfg.log2n << 13) | (n / 128));
-    wr(c, C_GIHYP0 + 28, 32'd0);
+    // guard hypotheses and window advance for the size under test, or from
+    // the P1 event when the stand-in does not know the size
+    if (!fw_blind) fw_size_controls(c, cfg.log2n, cfg.guard);
     wr(c, C_GICFG, (32'd3 << 16) | (32'd1638 << 4) | 32'd7);
-
-    // window a quarter of the guard early
-    wr(c, C_WIN, cfg.guard / WINDOW_ADVANCE_DIV);
 
     // loops: FLL, sampling, CP search range 8, CP distance 16
     wr(c, C_TRK0, (32'd8 << 20) | (trk_sco_ki << 15) | (trk_sco_kp << 10) | (trk_fll_ki << 5) | trk_fll_kp);
@@ -69,6 +158,21 @@
     wr(c, C_IRQEN, 32'h0000_FFFF);
   endtask
 
+  // seven T2 guards of one size, window a quarter of the guard early
+  task automatic fw_size_controls(int c, int log2n, int guard);
+    int n;
+    n = 1 << log2n;
+    wr(c, C_GIHYP0 + 0, (log2n << 13) | (n / 4));
+    wr(c, C_GIHYP0 + 4, (log2n << 13) | (n * 19 / 128));
+    wr(c, C_GIHYP0 + 8, (log2n << 13) | (n / 8));
+    wr(c, C_GIHYP0 + 12, (log2n << 13) | (n * 19 / 256));
+    wr(c, C_GIHYP0 + 16, (log2n << 13) | (n / 16));
+    wr(c, C_GIHYP0 + 20, (log2n << 13) | (n / 32));
+    wr(c, C_GIHYP0 + 24, (log2n << 13) | (n / 128));
+    wr(c, C_GIHYP0 + 28, 32'd0);
+    wr(c, C_WIN, guard / WINDOW_ADVANCE_DIV);
+  endtask
+
   // ==========================================================================
   // Tables
   // ==========================================================================
@@ -77,8 +181,9 @@
     for (int w = 0; w < 144; w++) wr_table(SEL_BCAST, TBL_S12, w, tables.s12[w]);
     for (int w = 0; w < 12; w++) wr_table(SEL_BCAST, TBL_P1_SCR, w, tables.p1_scr[w]);
     for (int w = 0; w < 128; w++) wr_table(SEL_BCAST, TBL_PN, w, tables.pn[w]);
-    for (int w = 0; w < tables.cflag_words; w++)
-      wr_table(SEL_BCAST, TBL_CFLAG, w, tables.cflag[w]);
+    if (!fw_blind)
+      for (int w = 0; w < tables.cflag_words; w++)
+        wr_table(SEL_BCAST, TBL_CFLAG, w, tables.cflag[w]);
     for (int w = 0; w < 2048; w++) wr_table(SEL_BCAST, TBL_WIENER, w, tables.wiener[w]);
     for (int w = 0; w < 32; w++) wr_table(SEL_BCAST, TBL_CHFILT, w, tables.chfilt[w]);
   endtask
@@ -107,7 +212,7 @@
     endcase
     a.ext   = 0;
     a.ktot  = bol_tb_tables::k_total(a.log2n, 0);
-    a.np2   = bol_tb_tables::n_p2(a.log2n);
+    a.np2   = (fw_np2 > 0) ? fw_np2 : bol_tb_tables::n_p2(a.log2n);
     a.p2dx  = (a.log2n == 15) ? 3 : 6;
     a.guard = 0;
     a.dx    = a.p2dx;
@@ -144,7 +249,7 @@
     int        i;
     got = 0;
     start = 0;
-    words = '{default: 32'd0};
+    part = '{default: 0.0};
     for (i = 0; i < l1_data_q[c].size(); i++) begin
       data = l1_data_q[c][i];
       user = l1_user_q[c][i];
@@ -154,6 +259,7 @@
         continue;
       if (cidx != got) begin
         got = 0;
+        part = '{default: 0.0};
         if (cidx != 0) continue;
       end
       if (got == 0) start = i;
@@ -197,7 +303,7 @@
       end else begin
         fw_poll(c);
         if (ev_pending[c][EV_LOSS] || ev_pending[c][EV_SIG_LOSS]) return;
-        repeat (2000) @(posedge clk);
+        repeat (fw_poll_gap) @(posedge clk);
       end
     end
     for (int b = 0; b < L1_BITS; b++) words[b / 32][b % 32] = (llr[b] < 0.0);
@@ -226,6 +332,7 @@
     full.ap2 = 18245;
     full.afc = 17271;
     full.seed = 11'h7FF;
+    full.feflen = fw_fef_len;
     derive_cells(full);
     return full;
   endfunction
@@ -240,6 +347,15 @@
     if (st != 0) wr(c, C_IRQST, st);
     if (st[EV_P1_FOUND] && first_p1_cycle[c] == 0) first_p1_cycle[c] = cycle;
     if (st[EV_P1_FOUND]) p1_found[c]++;
+    if ((st[EV_LOSS] || st[EV_SIG_LOSS]) && loss_seen_cycle[c] == 0 && locked[c]) begin
+      loss_seen_cycle[c] = cycle;
+      sb_cell[c].loss_frame = tx_frame_at(c, cycle);
+      sb_cell[c].loss_cycle = cycle;
+      sb_l1[c].loss_frame = sb_cell[c].loss_frame;
+      sb_l1[c].loss_cycle = cycle;
+      $display("fw ch%0d: loss of lock seen at cycle %0d (%0.3f ms), sent frame %0d on air", c,
+               cycle, cycle * 2.5e-6, sb_cell[c].loss_frame);
+    end
     ev_pending[c] = ev_pending[c] | st;
   endtask
 
@@ -260,7 +376,7 @@
         losses[c]++;
         return;
       end else begin
-        repeat (2000) @(posedge clk);
+        repeat (fw_poll_gap) @(posedge clk);
       end
     end
   endtask
@@ -276,8 +392,6 @@
     bol_tb_cfg   full;
 
     ev_pending[c] = 0;
-    sb_cell[c].resync();
-    sb_l1[c].resync();
     fw_wait_event(c, EV_P1_FOUND, max_cycles, seen);
     if (!seen) return;
     rd(c, C_ST_UNIT + 8 * ST_CTL, st);
@@ -287,9 +401,25 @@
     p1_frac[c] = $signed(st_hi[23:8]);
     $display("fw ch%0d: P1 found at cycle %0d, S1 %0d S2 %0x int %0d frac %0.4f", c, cycle,
              st[10:8], s2, p1_int[c], p1_frac[c] / 32768.0);
+    if (loss_seen_cycle[c] != 0 && p1_return_cycle[c] == 0) begin
+      p1_return_cycle[c] = cycle;
+      p1_return_int[c] = p1_int[c];
+      p1_return_frac[c] = p1_frac[c];
+    end
     if (s2[3:1] != bol_tb_tables::s2_for_log2(cfg0.log2n) >> 1)
       $error("fw ch%0d: S2 %0x read, %0x sent", c, s2, bol_tb_tables::s2_for_log2(cfg0.log2n));
     acq = fw_acq_cfg(s2);
+
+    // Without knowledge of the size, the carrier flags and guard hypotheses
+    // of the size in S2 are loaded now, before the acquisition configuration
+    // is committed. The guard is taken as 1/8 until L1 gives it.
+    if (fw_blind) begin
+      tables.load(tables_dir, acq.log2n, 1'b0, cfg0.dx);
+      for (int w = 0; w < tables.cflag_words; w++) wr_table(c, TBL_CFLAG, w, tables.cflag[w]);
+      fw_size_controls(c, acq.log2n, acq.fft_size() / 8);
+      $display("fw ch%0d: carrier flags of %0dK loaded at cycle %0d", c, acq.fft_size() / 1024,
+               cycle);
+    end
     fw_write_cfg(c, acq, CFG_NREG);
 
     // Optionally wait for the control unit to enter its wait for L1 and take
@@ -320,6 +450,7 @@
           (tx[c].cfg_after == null || l1_words[c][w] != tx[c].cfg_after.reg_word(w)))
         $error("fw ch%0d: L1 word %0d decoded %08x, sent %08x", c, w, l1_words[c][w],
                tx[c].cfg.reg_word(w));
+    if (fw_blind) wr(c, C_WIN, full.guard / WINDOW_ADVANCE_DIV);
     fw_write_cfg(c, full, CFG_NREG);
     l1_data_q[c].delete();
     l1_user_q[c].delete();
@@ -329,6 +460,8 @@
     locked[c] = 1;
     if (lock_cycle[c] == 0) lock_cycle[c] = cycle;
     $display("fw ch%0d: lock at cycle %0d", c, cycle);
+    if (loss_seen_cycle[c] != 0 && relock_cycle[c] == 0) relock_cycle[c] = cycle;
+    fw_status(c, "at lock");
 
     // follow L1 frame by frame and commit a changed configuration
     forever begin
@@ -374,6 +507,8 @@
     $display("fw: parameters %08x", v);
     fw_tables(cfg0);
     for (int c = 0; c < active_ch; c++) begin
+      sb_cell[c].resync();
+      sb_l1[c].resync();
       fw_controls(c, cfg0);
       wr(c, C_CTRL, 32'd1);
     end
@@ -403,11 +538,18 @@
   task automatic fw_reset_test();
     logic [31:0] v;
     bit          err;
-    // once data flows, or at a fixed time if it does not
-    while (sb_cell[0].symbols_checked < 4 && cycle < reset_latest) @(posedge clk);
-    repeat (1000) @(posedge clk);
+    // Once data flows, or at a fixed time if it does not. Mode 3 resets the
+    // core during the re-acquisition that follows a loss of lock, once its
+    // first P1 has been found.
+    if (reset_mode == 3) begin
+      while (p1_return_cycle[0] == 0 && cycle < max_cycles) @(posedge clk);
+      repeat (20000) @(posedge clk);
+    end else begin
+      while (sb_cell[0].symbols_checked < 4 && cycle < reset_latest) @(posedge clk);
+      repeat (1000) @(posedge clk);
+    end
     reset_cycle = cycle;
-    if (reset_mode == 1) begin
+    if (reset_mode == 1 || reset_mode == 3) begin
       $display("TB core reset asserted at cycle %0d", cycle);
       fw_epoch++;
       rst_n <= 1'b0;
@@ -446,15 +588,29 @@
       for (int c = 0; c < active_ch; c++) begin
         if (stop_after_l1) begin
           if (!l1_decoded[c] || cycle < l1_cycle[c] + tail_cycles) done = 0;
-        end else if (sb_cell[c].frames_seen.size() <= frames_needed) begin
+        end else if (frames_done(c) <= frames_needed) begin
           done = 0;
         end
       end
       if (reset_mode != 0 && resets_done == 0) done = 0;
     end
+    for (int c = 0; c < active_ch; c++) begin
+      for (int w = 0; w < 8; w++) rd(c, C_ST_EVCNT + 4 * w, ev_counts[c][w]);
+      fw_status(c, "at end");
+    end
     report();
     $finish;
   endtask
+
+  // whole frames delivered, after the return of the signal in a loss test
+  function automatic int frames_done(int c);
+    int count;
+    if (chan[c].loss_start < 0) return sb_cell[c].frames_seen.size();
+    if (relock_cycle[c] == 0) return 0;
+    count = 0;
+    foreach (sb_cell[c].frames_seen[i]) if (sb_cell[c].frames_seen[i] > sb_cell[c].loss_frame) count++;
+    return count;
+  endfunction
 
   // ==========================================================================
   // Figures
@@ -462,7 +618,7 @@
   function automatic int tx_frame_at(int c, longint cyc);
     longint sample;
     int     f;
-    sample = longint'(real'(cyc) * ELEM_RATE / 400.0e6);
+    sample = chan[c].tx_index(longint'(real'(cyc) * ELEM_RATE / 400.0e6));
     f = -1;
     foreach (tx[c].p1_starts[i]) if (tx[c].p1_starts[i] <= sample) f = i;
     return f;
@@ -500,6 +656,30 @@
                test_name, c, cfg_switches[c], losses[c]);
       $display("FIGURE %s ch%0d L1 decodes rejected as implausible %0d", test_name, c,
                l1_rejected[c]);
+      $display("FIGURE %s ch%0d events P1_FOUND %0d P1_MISS %0d LOSS %0d TIMEOUT %0d FEF %0d DISCONT %0d P1_BAD %0d SIG_LOSS %0d",
+               test_name, c, ev_counts[c][0][15:0], ev_counts[c][0][31:16],
+               ev_counts[c][2][15:0], ev_counts[c][2][31:16], ev_counts[c][3][15:0],
+               ev_counts[c][4][31:16], ev_counts[c][5][31:16], ev_counts[c][7][31:16]);
+      $display("FIGURE %s ch%0d symbols sent under a signal loss %0d, frame rematches %0d",
+               test_name, c, sb_cell[c].faded_symbols + sb_l1[c].faded_symbols,
+               sb_cell[c].resyncs + sb_l1[c].resyncs);
+      if (tx[c].fef_count > 0)
+        $display("FIGURE %s ch%0d FEF parts sent %0d, frames sent %0d", test_name, c,
+                 tx[c].fef_count, tx[c].frame);
+      if (chan[c].loss_start >= 0) begin
+        $display("FIGURE %s ch%0d signal lost at %0.3f ms, back at %0.3f ms, sent frame %0d",
+                 test_name, c, chan[c].loss_start / ELEM_RATE * 1.0e3,
+                 (chan[c].loss_start + chan[c].loss_len) / ELEM_RATE * 1.0e3,
+                 tx_frame_at(c, longint'(chan[c].loss_start * 400.0e6 / ELEM_RATE)));
+        $display("FIGURE %s ch%0d loss of lock seen at %0.3f ms, lost frames up to %0d",
+                 test_name, c, loss_seen_cycle[c] * 2.5e-6, sb_cell[c].loss_frame);
+        $display("FIGURE %s ch%0d first P1 after the loss at %0.3f ms in frame %0d, int %0d frac %0.4f",
+                 test_name, c, p1_return_cycle[c] * 2.5e-6, tx_frame_at(c, p1_return_cycle[c]),
+                 p1_return_int[c], p1_return_frac[c] / 32768.0);
+        $display("FIGURE %s ch%0d lock again at %0.3f ms, first data frame after the loss %0d, %0d frames after that P1",
+                 test_name, c, relock_cycle[c] * 2.5e-6, sb_cell[c].first_frame_after_loss,
+                 sb_cell[c].first_frame_after_loss - tx_frame_at(c, p1_return_cycle[c]));
+      end
       if (stop_after_l1) begin
         if (!l1_decoded[c]) begin
           ok = 0;
