@@ -13,6 +13,7 @@ zero-forcing equalization. Its results are written as JSON.
 import argparse
 import json
 import os
+import re
 import sys
 
 import numpy as np
@@ -27,6 +28,7 @@ TX_ORIGIN = 64                        # elementary index of the first ADC sample
 GAIN_TAU = 2.0e-6
 
 STYPE_P2, STYPE_DATA, STYPE_FC = 1, 2, 3
+S1_FEF = 2
 CLS_DATA, CLS_SP, CLS_CP, CLS_P2P, CLS_RT = 0, 1, 2, 3, 5
 
 
@@ -428,22 +430,54 @@ def l1_words(bits):
     return [int(sum(int(bits[32 * w + b]) << b for b in range(32))) for w in range(5)]
 
 
+HEADER = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "sw", "bol_regs.h")
+
+
+def header_fields(path=HEADER):
+    """Word index, shift and mask of every CFG_ field, from the register header."""
+    with open(path) as handle:
+        text = handle.read()
+    define = dict(re.findall(r"#define\s+(BOL_\w+)\s+(\S+)", text))
+    fields = {}
+    for name in re.findall(r"#define\s+BOL_CFG_(\w+)_SHIFT\b", text):
+        register = define[f"BOL_CFG_{name}_REG"]
+        offset = int(define[register].rstrip("uU"), 0)
+        fields[name] = (offset // 4, int(define[f"BOL_CFG_{name}_SHIFT"]),
+                        int(define[f"BOL_CFG_{name}_MASK"].rstrip("uU"), 0))
+    return fields
+
+
 def frame_from_words(words):
-    mode, guard, pilot, frame, ktot = words
-    log2n = (mode >> 1) & 0xF
-    ext = bool((mode >> 5) & 1)
+    """Frame fields from the L1 register images, decoded with the header's fields."""
+    fields = header_fields()
+
+    def field(name):
+        index, shift, mask = fields[name]
+        return (words[index] & mask) >> shift if index < len(words) else 0
+
     return {
-        "log2n": log2n, "ext": ext, "constel": (mode >> 7) & 3,
-        "causal": (mode >> 9) & 1, "wbank": (mode >> 10) & 7, "fc": (mode >> 17) & 1,
-        "guard": guard & 0x1FFF, "dx": pilot & 0x3F, "dy": (pilot >> 6) & 0x1F,
-        "p2dx": (pilot >> 11) & 0xF, "ldata": frame & 0xFFF, "np2": (frame >> 12) & 0xF,
-        "ktot": ktot & 0x7FFF,
+        "log2n": field("LOG2"), "ext": bool(field("EXT")), "constel": field("CONST"),
+        "causal": field("CAUSAL"), "wbank": field("WBANK"), "fc": field("FC"),
+        "guard": field("GI"), "dx": field("DX"), "dy": field("DY"), "p2dx": field("P2DX"),
+        "ldata": field("LDATA"), "np2": field("NP2"), "fefint": field("FEFINT"),
+        "ktot": field("KTOT"),
     }
 
 
 # ---------------------------------------------------------------------------
 # Transmitted cells
 # ---------------------------------------------------------------------------
+def load_fef(path):
+    """FEF parts of the transmitted record: number, frame before, start, length."""
+    parts = []
+    with open(path) as handle:
+        for line in handle:
+            if line.startswith("E "):
+                v = [int(x) for x in line.split()[1:]]
+                parts.append({"fef": v[0], "after": v[1], "start": v[2], "len": v[3]})
+    return parts
+
+
 def load_tx(path):
     frames = {}
     symbols = {}
@@ -473,7 +507,14 @@ def load_tx(path):
 # ---------------------------------------------------------------------------
 # Whole run
 # ---------------------------------------------------------------------------
-def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, frontend=None):
+def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, frontend=None,
+        genie_offset=None):
+    """Receives the dumped record.
+
+    With genie_offset (carriers of the FFT size sent) the carrier offset is
+    removed by that value instead of the estimate, and sampling_ppm gives the
+    true sampling offset, which makes a genie-synchronized receiver.
+    """
     i, q, words = load_adc(adc_path)
     x = condition(i, q, words, frontend)
     r, origin = resample(x, sampling_ppm)
@@ -490,6 +531,12 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
         det.update({"int": shift, "s1": s1, "s2": s2, "tx_start": det["start"] + origin})
         result["p1"].append(det)
 
+    # T2 frames only from here on, FEF parts carry S1 = 2
+    p1 = [det for det in p1 if det["s1"] != S1_FEF]
+    if not p1:
+        result["error"] = "no T2 P1 found"
+        return result
+
     # FFT size, guard and offset from the first whole frame
     first = p1[0]
     log2n = tables.S2_LOG2[(first["s2"] >> 1) & 7]
@@ -499,6 +546,8 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     offset = first["int"] + first["frac"]
     total = (offset * n / 1024.0)
     total = np.round(total - fine) + fine
+    if genie_offset is not None:
+        total = genie_offset
     result.update({"log2n": log2n, "guard": guard, "gi_metric": gi_metric,
                    "offset_carriers": float(total), "offset_p1": float(offset)})
     r = r * np.exp(-2j * np.pi * total * np.arange(len(r)) / n)
@@ -541,13 +590,17 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
         out = rx.run_frame(det["start"], window_shift)
         if out is None:
             continue
-        for sym, (st, cells, _) in out.items():
+        for sym, (st, cells, gain) in out.items():
             sent = tx_symbols.get((tx_frame, sym))
             if sent is None or len(sent[1]) != len(cells):
                 continue
             e = np.abs(cells - sent[1]) ** 2
             s = np.abs(sent[1]) ** 2
-            per_symbol[f"{tx_frame}:{sym}"] = [int(st), float(np.sum(s)), float(np.sum(e))]
+            # per-cell SNR |H|^2 / sigma^2, the noise variance from the errors
+            # before equalization
+            variance = max(float(np.mean(gain * e)), 1e-30)
+            snr = float(np.mean(gain) / variance)
+            per_symbol[f"{tx_frame}:{sym}"] = [int(st), float(np.sum(s)), float(np.sum(e)), snr]
             sig[st] = sig.get(st, 0.0) + float(np.sum(s))
             err[st] = err.get(st, 0.0) + float(np.sum(e))
         result["frames"][str(tx_frame)] = det["start"]
