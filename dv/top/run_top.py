@@ -88,7 +88,230 @@ TESTS = {
         "frames": 2,
         "random_init": True,
     },
+    # Acquisition, SFN timing, synchronization, loss of lock and FEF. Further
+    # keys: echo, a 0 dB echo placed against the guard as ("guard", d) for a
+    # delay of guard + d or ("guard_frac", f) for f times the guard; cfo_p1,
+    # the carrier offset in P1 spacings; window, the window check; keep_lock,
+    # no loss of lock; genie and mer_genie, the float receiver given the true
+    # offsets and the largest shortfall against it; p1_frames, the most frames
+    # from the first P1 to the first data cell; loss, the signal cut at and for
+    # a number of frames; hold, both output ports held low at and for a number
+    # of frames; fef, the FEF checks; extra_frames, simulated frames beyond the
+    # usual count.
+    "sfn_pre_echo": {
+        "args": ["+snr=25", "+echo_db=0", "+echo_phase=62", "+l1_votes=3"],
+        "echo": ("guard_frac", -0.5),
+        "frames": 2,
+        "mer_model": {"p2": 0.2, "data": 0.2},
+        "window": True,
+        "keep_lock": True,
+    },
+    "echo_inside_guard": {
+        "args": ["+snr=25", "+echo_db=0", "+echo_phase=62", "+l1_votes=3"],
+        "echo": ("guard", -8),
+        "frames": 2,
+        "mer_model": {"p2": 0.2, "data": 0.2},
+        "window": True,
+        "keep_lock": True,
+    },
+    "echo_past_guard": {
+        "args": ["+snr=25", "+echo_db=0", "+echo_phase=62", "+l1_votes=3"],
+        "echo": ("guard", 16),
+        "frames": 2,
+        "window": True,
+        "keep_lock": True,
+    },
+    "p1_edge_hi_plus": {
+        "args": ["+snr=25"],
+        "cfo_p1": 64.45,
+        "frames": 2,
+    },
+    "p1_edge_hi_minus": {
+        "args": ["+snr=25"],
+        "cfo_p1": 63.55,
+        "frames": 2,
+    },
+    "p1_edge_lo_plus": {
+        "args": ["+snr=25"],
+        "cfo_p1": -63.55,
+        "frames": 2,
+    },
+    "p1_edge_lo_minus": {
+        "args": ["+snr=25"],
+        "cfo_p1": -64.45,
+        "frames": 2,
+    },
+    "p1_sfn_top": {
+        "args": ["+snr=25", "+echo_delay=300", "+echo_db=0", "+echo_phase=62", "+l1_votes=3"],
+        "guard_div": 4,
+        "frames": 2,
+        "window": True,
+        "keep_lock": True,
+    },
+    "cw_dc": {
+        "args": ["+snr=25", "+cw_hz=0", "+cw_db=0"],
+        "frames": 2,
+        "keep_lock": True,
+    },
+    "cw_p1_band": {
+        "args": ["+snr=25", "+cw_hz=1234567", "+cw_db=0"],
+        "frames": 2,
+        "keep_lock": True,
+    },
+    "sync_50ppm_plus": {
+        "args": ["+snr=25", "+sro_ppm=50", "+cfo=20"],
+        "frames": 2,
+        "genie": True,
+        "mer_genie": {"data": 0.5},
+        "p1_frames": 3,
+        "keep_lock": True,
+    },
+    "sync_50ppm_minus": {
+        "args": ["+snr=25", "+sro_ppm=-50", "+cfo=-20"],
+        "frames": 2,
+        "genie": True,
+        "mer_genie": {"data": 0.5},
+        "p1_frames": 3,
+        "keep_lock": True,
+    },
+    "doppler": {
+        "args": ["+snr=25", "+echo_delay=16", "+echo_db=-3", "+doppler_hz=20"],
+        "frames": 3,
+        "keep_lock": True,
+    },
+    "phase_noise": {
+        "args": ["+snr=25", "+pn_hz=30"],
+        "frames": 3,
+        "keep_lock": True,
+    },
+    "loss_return": {
+        "args": ["+snr=25", "+loss_shift=5000", "+poll_gap=256"],
+        "frames": 2,
+        "cfo_p1": 50.0,
+        "loss_cfo_p1": -40.3,
+        "loss": (5.5, 5.2),
+    },
+    "loss_return_hold": {
+        "args": ["+snr=25", "+loss_shift=5000", "+poll_gap=256"],
+        "frames": 2,
+        "cfo_p1": 50.0,
+        "loss_cfo_p1": -40.3,
+        "loss": (5.5, 5.2),
+        "hold": (5.45, 1.0),
+    },
+    "loss_return_reset": {
+        "args": ["+snr=25", "+loss_shift=5000", "+poll_gap=256",
+                 "+reset_mode=3"],
+        "frames": 2,
+        "cfo_p1": 50.0,
+        "loss_cfo_p1": -40.3,
+        "loss": (5.5, 5.2),
+        "extra_frames": 4,
+    },
+    "p1_undecodable": {
+        "args": ["+snr=25", "+garble_t2_p1=5"],
+        "frames": 3,
+        "keep_lock": True,
+        "contiguous": True,
+    },
+    "hold_drop": {
+        "args": ["+snr=25", "+dy=4"],
+        "frames": 3,
+        "hold": (4.6, 0.5),
+        "keep_lock": True,
+    },
+    "csi_awgn": {
+        "args": ["+snr=25"],
+        "frames": 2,
+        "csi": 0.5,
+    },
+    "csi_echo": {
+        "args": ["+snr=25", "+echo_delay=32", "+echo_db=0", "+echo_phase=62", "+l1_votes=3"],
+        "frames": 2,
+        "csi": 0.5,
+    },
+    "blind_size": {
+        "args": ["+snr=25", "+fw_blind=1"],
+        "frames": 2,
+        "keep_lock": True,
+    },
+    "t2_np2_16": {
+        "args": ["+snr=25", "+np2=16"],
+        "frames": 2,
+        "extra_frames": 3,
+    },
+    "fef": {
+        "args": ["+snr=25", "+fef_int=2", "+fef_len=20000"],
+        "frames": 5,
+        "fef": True,
+        "keep_lock": True,
+        "extra_frames": 4,
+    },
+    "fef_miss": {
+        "args": ["+snr=25", "+fef_int=2", "+fef_len=20000", "+blank_fef_p1=2",
+                 "+blank_t2_p1=8"],
+        "frames": 6,
+        "fef": True,
+        "keep_lock": True,
+        "extra_frames": 4,
+    },
 }
+
+# The window check takes the P1 timing of the block to be that of the float
+# receiver, whose detector follows the same centre rule. It adds the spread of
+# the receiver's P1 timing over the frames and one sample of impulse-response
+# resolution to the tolerance.
+WINDOW_ADVANCE_DIV = 4
+P1_OFFSET_TOL = 0.1
+
+
+def plus_value(spec, name, default=0.0):
+    for arg in spec["args"]:
+        if arg.startswith(f"+{name}="):
+            return float(arg.split("=", 1)[1])
+    return default
+
+
+def resolve(spec, log2n):
+    """Settings that depend on the FFT size, turned into plusargs."""
+    n = 1 << log2n
+    guard = n // spec.get("guard_div", 8)
+    spec["args"] = list(spec["args"])
+    if "guard_div" in spec:
+        spec["args"].append(f"+guard={guard}")
+    if "echo" in spec:
+        kind, value = spec["echo"]
+        delay = guard + value if kind == "guard" else int(round(value * guard))
+        spec["args"].append(f"+echo_delay={delay}")
+    if "cfo_p1" in spec:
+        spec["args"].append(f"+cfo={spec['cfo_p1'] * n / 1024.0}")
+    spec["guard"] = guard
+    spec["n"] = n
+    spec["cfo"] = plus_value(spec, "cfo")
+    spec["sro_ppm"] = plus_value(spec, "sro_ppm")
+    spec["echo_delay"] = int(plus_value(spec, "echo_delay"))
+    spec["echo_on"] = plus_value(spec, "echo_db", -300.0) > -200.0
+    spec["offset_p1"] = spec["cfo"] * 1024.0 / n
+    frame_ms = frame_samples(log2n, spec.get("guard_div", 8), 16 if log2n <= 12 else 4) / \
+        bol_rx.ELEM_RATE * 1e3
+    spec["frame_ms"] = frame_ms
+    if spec.get("loss"):
+        at, length = spec["loss"]
+        spec["args"] += [f"+loss_at_ms={at * frame_ms:.4f}", f"+loss_ms={length * frame_ms:.4f}"]
+        spec["loss_start"] = at * frame_ms * 1.0e-3 * bol_rx.ELEM_RATE
+        spec["loss_end"] = (at + length) * frame_ms * 1.0e-3 * bol_rx.ELEM_RATE
+        spec["loss_shift"] = int(plus_value(spec, "loss_shift"))
+        spec["offset_p1_after"] = spec.get("loss_cfo_p1", 0.0)
+        spec["args"].append(f"+loss_cfo={spec['offset_p1_after'] * n / 1024.0}")
+        spec["extra_frames"] = spec.get("extra_frames", 0) + int(np.ceil(at + length))
+    if spec.get("hold"):
+        at, length = spec["hold"]
+        spec["args"] += [f"+hold_at_ms={at * frame_ms:.4f}", f"+hold_ms={length * frame_ms:.4f}"]
+    if spec.get("fef"):
+        fef_len = plus_value(spec, "fef_len")
+        spec["extra_frames"] = spec.get("extra_frames", 0) + int(np.ceil(
+            (spec["frames"] + 8) / plus_value(spec, "fef_int", 1) * fef_len /
+            frame_samples(log2n, spec.get("guard_div", 8), 16 if log2n <= 12 else 4)))
 
 
 def parse_fft(text):
@@ -118,7 +341,9 @@ def simulate(build, log2n, seed, spec, verilator):
                    check=True)
     ldata = 16 if log2n <= 12 else 4
     frames_total = 4 if spec.get("acq_only") else 5 + spec["frames"] + 3
-    cycles = int(frames_total * frame_samples(log2n, 8, ldata) * CORE_RATE / bol_rx.ELEM_RATE)
+    frames_total += spec.get("extra_frames", 0)
+    cycles = int(frames_total * frame_samples(log2n, spec.get("guard_div", 8), ldata) * CORE_RATE
+                 / bol_rx.ELEM_RATE)
     plus = [f"+tables={tables}", f"+out={build}", f"+test={spec['name']}", f"+seed={seed}",
             f"+fft={log2n}", f"+ldata={ldata}", f"+frames={spec['frames']}",
             f"+max_cycles={cycles}", f"+dc={FRONTEND['dc']}",
@@ -202,13 +427,20 @@ def compare(name, build, spec, log2n, sim_text, model):
         fail(f"model: {model.get('error', 'no transmitted frames')}")
         return failures, figures
     s2 = bol_tables.s2_for_log2(truth["log2n"])
+    fefs = bol_rx.load_fef(os.path.join(build, "tx_ch0.txt"))
+    timing = []
     for det in model["p1"]:
-        match = [f for f, info in tx_frames.items() if abs(info["start"] - det["tx_start"]) < 64]
-        err = (det["tx_start"] - tx_frames[match[0]]["start"]) if match else None
-        figure(f"model P1 frame {match[0] if match else '-'} timing error {err} samples, "
+        sent = expected_p1(spec, tx_frames, fefs, det["tx_start"])
+        label = "-" if sent is None else f"{sent['kind']} {sent['number']}"
+        err = None if sent is None else sent["error"]
+        figure(f"model P1 {label} timing error {err} samples, "
                f"S1 {det['s1']} S2 {det['s2']} int {det['int']} frac {det['frac']:+.4f}")
-        if not match or det["s1"] != 0 or (det["s2"] >> 1) != (s2 >> 1) or det["int"] != 0:
+        if sent is None or det["s1"] != sent["s1"] or (det["s2"] >> 1) != (s2 >> 1) or \
+                abs(det["int"] + det["frac"] - sent["offset"]) > P1_OFFSET_TOL:
             fail(f"model P1 decode at {det['tx_start']:.0f} disagrees with the transmitter")
+        elif sent["kind"] == "frame":
+            timing.append(err)
+    spec["model_timing"] = timing
     if model.get("log2n") != truth["log2n"] or model.get("guard") != truth["guard"]:
         fail(f"model FFT 2^{model.get('log2n')} guard {model.get('guard')} against sent "
              f"2^{truth['log2n']} guard {truth['guard']}")
@@ -290,7 +522,245 @@ def compare(name, build, spec, log2n, sim_text, model):
         after = [k for k in dut if k[0] >= spec["change_frame"] and dut[k][0] == 2]
         if not after:
             fail("no data symbol of a frame after the configuration change was delivered")
+    if base_name(spec["name"]) not in ORIGINAL:
+        compare_sync(spec, sim_text, model, dut, tx_frames, fefs, per_type_dut, per_type_model,
+                     figure, fail)
     return failures, figures
+
+
+# ---------------------------------------------------------------------------
+# Acquisition, timing, synchronization, loss and FEF checks
+# ---------------------------------------------------------------------------
+ORIGINAL = {"t2_awgn", "t2_acq", "t2_l1_early", "t2_mer_noiseless", "t2_mer_echo", "t2_pp_change",
+            "t2_fc_change", "t2_backpressure", "t2_reset_core", "t2_reset_adc",
+            "t2_random_init"}
+
+
+def expected_p1(spec, tx_frames, fefs, tx_start):
+    """The sent P1 a detection belongs to, with its S1 and offset.
+
+    A detection may lie up to 128 samples from the P1, and for an echo between
+    the two paths widened by 128 samples, as in the P1 unit's own tests. After
+    a loss the transmitted record has skipped loss_shift samples.
+    """
+    position = tx_start
+    offset = spec["offset_p1"]
+    if spec.get("loss") and tx_start >= spec["loss_end"]:
+        position += spec["loss_shift"]
+        offset = spec["offset_p1_after"]
+    spread = abs(spec["echo_delay"]) if spec["echo_on"] else 0
+    candidates = [("frame", number, info["start"], 0) for number, info in tx_frames.items()]
+    candidates += [("fef", part["fef"], part["start"], bol_rx.S1_FEF) for part in fefs]
+    for kind, number, start, s1 in candidates:
+        error = position - start
+        if -128 <= error <= spread + 128:
+            return {"kind": kind, "number": number, "s1": s1, "offset": offset,
+                    "error": float(error)}
+    return None
+
+
+def find(pattern, text, default=None):
+    match = re.findall(pattern, text)
+    return match[-1] if match else default
+
+
+def compare_sync(spec, sim_text, model, dut, tx_frames, fefs, per_type_dut, per_type_model,
+                 figure, fail):
+    n = spec["n"]
+    guard = spec["guard"]
+    advance = guard // WINDOW_ADVANCE_DIV
+    guards = [n // 4, n * 19 // 128, n // 8, n * 19 // 256, n // 16, n // 32, n // 128]
+
+    # estimates of the block beside the receiver's and the values sent
+    end = find(r"at end guard hypothesis (\d+) found (\d+), FFT (\d+), window offset (-?\d+)",
+               sim_text)
+    rates = find(r"at end carrier word (-?[\d.]+) carriers, timing step (-?[\d.]+) ppm",
+                 sim_text)
+    p1 = find(r"DUT P1 integer offset (-?\d+), fractional offset (-?[\d.]+)", sim_text)
+    if end is None or rates is None or p1 is None:
+        fail("the status figures of the block are missing from the simulation log")
+        return
+    hyp, found, size, woff = (int(v) for v in end)
+    dut_guard = guards[hyp] if found and hyp < len(guards) else None
+    figure(f"estimate FFT size DUT {size}, model {1 << model.get('log2n', 0)}, sent {n}")
+    figure(f"estimate guard DUT {dut_guard}, model {model.get('guard')}, sent {guard}")
+    figure(f"estimate carrier offset DUT {float(rates[0]):+.4f} carriers (carrier word), model "
+           f"{model.get('offset_carriers', 0):+.4f}, sent {spec['cfo']:+.4f}")
+    figure(f"estimate sampling offset DUT {float(rates[1]):+.2f} ppm (timing step), sent "
+           f"{spec['sro_ppm']:+.2f} ppm")
+    if size != n or dut_guard != guard:
+        fail(f"block found FFT {size} guard {dut_guard}, sent FFT {n} guard {guard}")
+
+    # P1 offsets of the last acquisition
+    expected = spec["offset_p1_after"] if spec.get("loss") else spec["offset_p1"]
+    total = int(p1[0]) + float(p1[1])
+    figure(f"P1 offset DUT int {p1[0]} frac {float(p1[1]):+.4f} = {total:+.4f} spacings, sent "
+           f"{expected:+.4f}")
+    if abs(total - expected) > P1_OFFSET_TOL:
+        fail(f"P1 offset {total:+.4f} spacings, sent {expected:+.4f}, tolerance "
+             f"{P1_OFFSET_TOL} spacings")
+
+    # window against the true first path
+    timing = spec.get("model_timing", [])
+    model_shift = model.get("window_shift")
+    if timing:
+        centre = float(np.median(timing))
+        ideal = -centre
+        spread = max(timing) - min(timing) + 1.0
+        paths = [0, spec["echo_delay"]] if spec["echo_on"] else [0]
+        last = max(paths) - min(paths)
+        start = woff - ideal - advance
+        figure(f"window offset DUT {woff}, model {model_shift}, first path at {ideal:+.1f} "
+               f"(P1 timing spread {spread - 1.0:.0f} samples); window starts {start:+.1f} "
+               f"samples from the first path, advance {advance}, ISI-free from {last - guard} to 0")
+        if spec.get("window"):
+            if abs(woff - ideal) > spread:
+                fail(f"window offset {woff} against {ideal:+.1f} for the first path less the "
+                     f"advance, tolerance {spread:.0f} samples")
+            if last <= guard - advance and not (last - guard - spread <= start <= spread):
+                fail(f"window starts {start:+.1f} samples from the first path, outside the "
+                     f"ISI-free range {last - guard} to 0")
+    elif spec.get("window"):
+        fail("no receiver P1 timing to place the window against")
+
+    # events and lock
+    events = find(r"events P1_FOUND (\d+) P1_MISS (\d+) LOSS (\d+) TIMEOUT (\d+) FEF (\d+) "
+                  r"DISCONT (\d+) P1_BAD (\d+) SIG_LOSS (\d+)", sim_text)
+    if events is None:
+        fail("event counters missing from the simulation log")
+        return
+    names = ("P1_FOUND", "P1_MISS", "LOSS", "TIMEOUT", "FEF", "DISCONT", "P1_BAD", "SIG_LOSS")
+    count = dict(zip(names, (int(v) for v in events)))
+    reacq = int(find(r"acquisitions after a loss (\d+)", sim_text, "-1"))
+    if spec.get("keep_lock") and (count["LOSS"] != 0 or reacq != 0):
+        fail(f"lock not kept: {count['LOSS']} EV_LOSS, {reacq} acquisitions after a loss")
+
+    # first data cell after the first P1
+    frames = find(r"first data cell in frame (-?\d+), (-?\d+) frames after the first P1", sim_text)
+    if "p1_frames" in spec:
+        if frames is None:
+            fail("no data cell delivered")
+        elif int(frames[1]) > spec["p1_frames"]:
+            fail(f"first data cell {frames[1]} frames after the first P1, at most "
+                 f"{spec['p1_frames']}")
+
+    # against the genie-synchronized receiver
+    for label, tol in spec.get("mer_genie", {}).items():
+        stype = {v: k for k, v in STYPE_NAME.items()}[label]
+        if not per_type_dut.get(stype):
+            fail(f"no {label} symbols common to the DUT and the genie receiver")
+            continue
+        dut_mer = mer_of(per_type_dut[stype])
+        genie_mer = mer_of(per_type_model[stype])
+        figure(f"MER {label} DUT {dut_mer:.2f} dB, genie {genie_mer:.2f} dB, frames from the "
+               f"first P1 to the first data cell {frames[1] if frames else '-'}")
+        if dut_mer < genie_mer - tol:
+            fail(f"{label} MER {genie_mer - dut_mer:.2f} dB below the genie receiver, target "
+                 f"within {tol:.1f} dB")
+
+    if spec.get("loss"):
+        compare_loss(spec, sim_text, count, figure, fail)
+    if spec.get("fef"):
+        compare_fef(spec, dut, tx_frames, fefs, count, figure, fail)
+    if "csi" in spec:
+        compare_csi(spec, build_dir(spec), model, figure, fail)
+    if spec.get("contiguous"):
+        delivered = sorted({key[0] for key, (stype, _) in dut.items() if stype == 2})
+        missing = [f for f in range(delivered[0], delivered[-1] + 1) if f not in delivered] \
+            if delivered else ["all"]
+        figure(f"data frames delivered {delivered}, EV_P1_MISS {count['P1_MISS']}, "
+               f"EV_P1_BAD {count['P1_BAD']}")
+        if missing:
+            fail(f"data frames {missing} not delivered")
+
+
+def build_dir(spec):
+    return os.path.join(ROOT, "build", "top", f"{spec['name']}_s{spec['seed']}")
+
+
+def compare_csi(spec, build, model, figure, fail):
+    """Mean CSI per symbol type against the receiver's mean per-cell SNR."""
+    csi = {}
+    for name in ("cells_ch0.txt", "l1_ch0.txt"):
+        path = os.path.join(build, name)
+        if not os.path.exists(path):
+            continue
+        with open(path) as handle:
+            lines = handle.read().split("\n")
+        i = 0
+        while i < len(lines):
+            if lines[i].startswith("S "):
+                v = [int(x) for x in lines[i].split()[1:]]
+                rows = [lines[i + 1 + c].split() for c in range(v[5])]
+                csi[(v[1], v[2])] = (v[3], np.mean([float(r[2]) for r in rows]))
+                i += 1 + v[5]
+            else:
+                i += 1
+    for stype, label in STYPE_NAME.items():
+        dut = [value for key, (st, value) in csi.items() if st == stype and
+               f"{key[0]}:{key[1]}" in model.get("per_symbol", {})]
+        ref = [model["per_symbol"][f"{key[0]}:{key[1]}"][3] for key, (st, _) in csi.items()
+               if st == stype and f"{key[0]}:{key[1]}" in model.get("per_symbol", {})]
+        if not dut:
+            continue
+        dut_db = 10 * np.log10(max(np.mean(dut), 1e-30))
+        ref_db = 10 * np.log10(max(np.mean(ref), 1e-30))
+        figure(f"CSI {label} DUT {dut_db:.2f} dB, model per-cell SNR {ref_db:.2f} dB, difference "
+               f"{dut_db - ref_db:+.2f} dB over {len(dut)} symbols")
+        if abs(dut_db - ref_db) > spec["csi"]:
+            fail(f"{label} mean CSI {dut_db - ref_db:+.2f} dB from the receiver's per-cell SNR, "
+                 f"target within {spec['csi']:.1f} dB")
+
+
+def compare_loss(spec, sim_text, count, figure, fail):
+    guard = spec["guard"]
+    seen = find(r"loss of lock seen at ([\d.]+) ms", sim_text)
+    back = find(r"first P1 after the loss at ([\d.]+) ms in frame (-?\d+), int (-?\d+) "
+                r"frac (-?[\d.]+)", sim_text)
+    relock = find(r"lock again at ([\d.]+) ms, first data frame after the loss (-?\d+), "
+                  r"(-?\d+) frames after that P1", sim_text)
+    lost = find(r"signal lost at ([\d.]+) ms, back at ([\d.]+) ms", sim_text)
+    if seen is None or back is None or relock is None or lost is None:
+        fail("loss figures missing from the simulation log")
+        return
+    seen_ms = float(seen)
+    # CTL_LOSS consecutive misses: the fourth P1 slot after the loss, its gate
+    # of N_G + 10,240 samples and one poll of the stand-in
+    frame_ms = spec["frame_ms"]
+    bound = float(lost[0]) + 4 * frame_ms + (guard + 10240) / bol_rx.ELEM_RATE * 1e3 + \
+        int(plus_value(spec, "poll_gap", 2000)) / CORE_RATE * 1e3 + 0.05
+    figure(f"loss declared at {seen_ms:.3f} ms for a loss at {lost[0]} ms, bound {bound:.3f} ms "
+           f"(four P1 slots and the gate)")
+    if seen_ms <= float(lost[0]) or seen_ms > bound:
+        fail(f"loss of lock seen at {seen_ms:.3f} ms, outside {lost[0]} to {bound:.3f} ms")
+    if count["LOSS"] + count["SIG_LOSS"] == 0:
+        fail("no EV_LOSS or EV_SIG_LOSS counted")
+    p1_ms = float(back[0])
+    total = int(back[2]) + float(back[3])
+    figure(f"first P1 after the loss at {p1_ms:.3f} ms (signal back at {lost[1]} ms), offset "
+           f"{total:+.4f} spacings, sent {spec['offset_p1_after']:+.4f}")
+    if p1_ms < float(lost[1]) or abs(total - spec["offset_p1_after"]) > P1_OFFSET_TOL:
+        fail("the first P1 event after the loss is not a P1 of the returned signal")
+    frames = int(relock[2])
+    figure(f"first data frame after the loss {relock[1]}, {frames} frames after that P1")
+    if int(relock[1]) < 0 or frames > 3:
+        fail(f"first data cell after the return {frames} frames after its first P1, at most 3")
+
+
+def compare_fef(spec, dut, tx_frames, fefs, count, figure, fail):
+    frames = sorted({key[0] for key, (stype, _) in dut.items() if stype == 2})
+    figure(f"FEF parts sent {len(fefs)}, EV_FEF {count['FEF']}, EV_P1_MISS {count['P1_MISS']}, "
+           f"data frames delivered {frames}")
+    if count["FEF"] == 0:
+        fail("no FEF P1 recognized")
+    if frames:
+        missing = [f for f in range(frames[0], frames[-1] + 1) if f not in frames]
+        if missing:
+            fail(f"frames {missing} not delivered between frames {frames[0]} and {frames[-1]}")
+        after = [p["after"] for p in fefs if frames[0] <= p["after"] < frames[-1]]
+        figure(f"T2 frames after a FEF delivered: {after}")
+        if not after:
+            fail("no FEF part fell between delivered frames")
 
 
 def main():
@@ -309,11 +779,12 @@ def main():
         print(f"unknown test {args.test}; known: {', '.join(sorted(TESTS))}")
         print("TEST FAILED")
         return 1
-    spec = dict(TESTS[base], name=args.test)
+    spec = dict(TESTS[base], name=args.test, seed=args.seed)
     for arg in spec["args"]:
         if arg.startswith("+change_frame="):
             spec["change_frame"] = int(arg.split("=")[1])
     log2n = parse_fft(args.fft)
+    resolve(spec, log2n)
     build = os.path.join(ROOT, "build", "top", f"{args.test}_s{args.seed}")
     os.makedirs(build, exist_ok=True)
 
@@ -332,8 +803,13 @@ def main():
     adc = os.path.join(build, "adc_ch0.txt")
     if os.path.exists(adc) and os.path.getsize(adc) > 0:
         frontend = (FRONTEND["dc"], FRONTEND["iq_gain_db"], FRONTEND["iq_phase_deg"], 12)
-        model = bol_rx.run(adc, os.path.join(build, "tx_ch0.txt"), advance_div=4,
-                           frontend=frontend)
+        if spec.get("genie"):
+            model = bol_rx.run(adc, os.path.join(build, "tx_ch0.txt"), advance_div=4,
+                               frontend=frontend, sampling_ppm=spec["sro_ppm"],
+                               genie_offset=spec["cfo"])
+        else:
+            model = bol_rx.run(adc, os.path.join(build, "tx_ch0.txt"), advance_div=4,
+                               frontend=frontend)
     else:
         model = {"error": "no ADC samples dumped", "p1": []}
     with open(os.path.join(build, "model.json"), "w") as handle:
