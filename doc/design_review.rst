@@ -38,7 +38,8 @@ The findings are listed below.
      - Frame timing is a flywheel at lock. A P1 that fails to decode or is
        missed releases the held window with the current configuration at gate
        close and counts as a miss. Only a decoded FEF P1 cancels windows.
-     - ``gi_win``, ``gi_win_p1`` (unit); no top-level test with a corrupted or absent P1 yet
+     - ``gi_win``, ``gi_win_p1`` (unit); ``p1_undecodable_1k`` (a garbled P1 at lock),
+       ``fef_miss_1k`` (a blanked P1 in a T2 slot)
    * - R2
      - PP7 to PP4 at a frame start with the non-causal filter. Symbols of the
        old frame still in the data delay are classified with the new pattern.
@@ -54,7 +55,9 @@ The findings are listed below.
      - high
      - The P1 job loads part A through a rotator that removes the measured
        fractional offset.
-     - ``p1_awgn`` (fractional parts near plus or minus 0.5 and the range edges)
+     - ``p1_awgn`` (fractional parts near plus or minus 0.5 and the range edges);
+       ``p1_edge_hi_plus_1k``, ``p1_edge_hi_minus_1k``, ``p1_edge_lo_plus_1k``,
+       ``p1_edge_lo_minus_1k`` (top level)
    * - R4
      - Locked at +50 spacings, the signal is lost and returns at -40. The
        derotator keeps the old correction and part A appears at -90, outside
@@ -62,7 +65,8 @@ The findings are listed below.
      - high
      - Loss of lock restarts from step 1, which returns the derotator, Farrow
        and loop integrators to nominal. Measured offsets are added to nominal.
-     - ``ctl_sequence`` (unit); no top-level signal-loss test yet
+     - ``ctl_sequence`` (unit); ``loss_return_1k`` (locked at +50 spacings, the signal
+       returns at -40.3), ``loss_return_32k`` (full suite)
    * - R5
      - A CW tone at signal power on an unused P1 carrier outweighs the carrier
        pattern in the integer search.
@@ -85,7 +89,8 @@ The findings are listed below.
      - high
      - Window requests are absolute, computed from the tagged window offset of
        the CIR's own symbol, and ``bol_gi`` sets the offset rather than adding.
-     - ``gi_win`` (offset set, not added), ``trk_win_1k``, ``trk_win_32k`` (unit); no top-level pre-echo test yet
+     - ``gi_win`` (offset set, not added), ``trk_win_1k``, ``trk_win_32k`` (unit);
+       ``sfn_pre_echo_1k``, ``sfn_pre_echo_32k`` (full suite)
    * - R8
      - 50 ppm at 32K turns the edge carriers by 5 rad between symbols. The
        symbol-differential CPE comes out pi off and the sampling loop runs
@@ -94,7 +99,9 @@ The findings are listed below.
      - The sampling offset comes from the phase difference of CP products a
        bounded number of carriers apart, and the CPE is summed after that
        slope is removed.
-     - ``trk_est_32k_50ppm``, ``trk_est_32k_m50ppm`` (unit); the top-level 50 ppm target is not run yet
+     - ``trk_est_32k_50ppm``, ``trk_est_32k_m50ppm`` (unit); ``sync_50ppm_plus_1k``,
+       ``sync_50ppm_minus_1k``; at 32K ``sync_50ppm_plus_32k`` and
+       ``sync_50ppm_minus_32k`` (full suite)
    * - R9
      - 32K, Dy = 4, a frame without a closing symbol. The last three data
        symbols never get later pilots, never start, and the ring overruns every
@@ -109,7 +116,8 @@ The findings are listed below.
      - medium
      - Four slots, three waiting and one being written (a deviation from the
        requirements' three-symbol delay, stated in the architecture).
-     - ``chest_full_rate`` (unit)
+     - ``chest_full_rate`` (unit); ``t2_pp_change_1k`` and ``hold_drop_1k`` run Dy = 4
+       non-causal at the top level
    * - R11
      - At 1K, a 32K job of another channel delays CIR job m past the unload of
        symbol m + 5, which overwrites pilot history that CIR m needs.
@@ -151,7 +159,8 @@ specification before the units were built.
      - On a dropped job or a restart the waiting symbols are first released as
        at a frame end, holding their latest observations. The history restarts
        after they have left.
-     - ``chest_drop``, ``chest_restart`` (unit)
+     - ``chest_drop``, ``chest_restart`` (unit); ``hold_drop_1k`` (Dy = 4, both ports
+       held for half a frame at lock)
    * - R14
      - Firmware writes a new pilot pattern, the frame start comes before its
        next write, and a half-written configuration is loaded.
@@ -167,7 +176,8 @@ specification before the units were built.
      - The frame configuration holds the FEF length and interval, and the
        flywheel schedules T2 frames and FEF parts. A missed P1 cancels windows
        in a FEF slot and releases them in a T2 slot.
-     - ``gi_win`` (missed P1 in a T2 slot and in a FEF slot, unit)
+     - ``gi_win`` (missed P1 in a T2 slot and in a FEF slot, unit); ``fef_1k``,
+       ``fef_miss_1k`` (a blanked FEF P1 and a blanked T2 P1 after a FEF)
    * - R16
      - NCH = 4, one channel at 32K, three at 1K. The three 1K windows close as
        the 32K unload of 27,841 cycles starts, and the last 1K job misses its
@@ -183,7 +193,7 @@ specification before the units were built.
      - high
      - Loss of lock restarts from step 1 everywhere in the specification, and
        P1 events seen before step 1 has settled are discarded.
-     - ``ctl_sequence`` (unit)
+     - ``ctl_sequence`` (unit); ``loss_return_1k``, ``loss_return_reset_1k``
 
 4 Findings in the RTL
 =====================

@@ -48,7 +48,12 @@ produce the same stimulus.
 The transmitter builds T2 frames from the table set of ``dv/model/bol_tables.py``
 (the project's own tables with the shapes of the standard's). A frame is a P1
 followed by ``N_P2`` P2 symbols and ``L_data`` data symbols, the last of which
-is a frame-closing symbol when ``CFG_FC`` is set.
+is a frame-closing symbol when ``CFG_FC`` is set. With ``CFG_FEFINT`` non-zero
+a FEF part follows every ``CFG_FEFINT`` frames. It is a P1 with S1 = 2 and the
+S2 of the size, then noise of the signal's power up to ``CFG_FEFLEN`` samples
+from the P1 start. A test can blank the P1 of a chosen frame or FEF part
+(noise of the same power in its place) or garble it (random carrier signs,
+so it is detected and fails to decode).
 
 The P1 is built from a 1K inverse transform of part A. The 384 active
 carriers of the carrier bitmap carry S1, S2 and S1 again, each bit XORed with
@@ -113,7 +118,7 @@ The channel runs at the elementary rate of 64/7 MHz. It applies, in order:
 * echoes with integer delays, negative for a pre-echo, and complex gains;
 * Doppler on the echoes as a sum of eight sinusoids;
 * loss of signal for a set time, after which the carrier offset and the
-  timing change;
+  timing change (the transmitter skips a set number of samples);
 * carrier offset and Wiener phase noise;
 * a CW tone;
 * white Gaussian noise.
@@ -155,9 +160,19 @@ The stand-in programs the block over APB with the names of ``bol_regs.vh``:
    counts it derives from the carrier flags, and commits it. Because the
    testbench's L1 has no CRC, a decode is taken only when its fields are legal
    and its FFT size is the acquired one. Rejected decodes are counted.
-5. It waits for ``EV_LOCK``, then reads L1 every frame and commits a changed
-   configuration. On ``EV_LOSS`` or ``EV_SIG_LOSS``, at this or any earlier
-   step, it starts again at step 3.
+5. It waits for ``EV_LOCK``, reads every unit status word and prints the
+   estimates they hold (guard and size found, window offset, P1 fields,
+   carrier word and timing step in use, residual drift and phase step), then
+   reads L1 every frame and commits a changed configuration. On ``EV_LOSS``
+   or ``EV_SIG_LOSS``, at this or any earlier step, it starts again at
+   step 3.
+6. At the end of the run it reads the event counters ``C_ST_EVCNT`` and the
+   status words again.
+
+``C_IRQST`` is polled every 2,000 core cycles, or every 256 in the loss
+tests, so the moment a loss of lock is seen lies at most one poll after the
+event. The frame length of a FEF part is given to the stand-in as a setting,
+because the testbench's L1 carries only ``CFG_FEFINT``.
 
 The carrier flag table depends on the FFT size, which is known only after P1,
 while tables are written only with ``RUN`` low. The stand-in therefore loads
@@ -281,8 +296,28 @@ cycle watchdog                                  the test fails past a cycle limi
                                                 frame length and the frames the test needs
 ==============================================  =====================================================
 
+The rules below cover discontinuities and loss of signal.
+
+==============================================  =====================================================
+Rule                                            Check
+==============================================  =====================================================
+frame tags through a discontinuity              a symbol flagged ``discont`` is matched to a sent
+                                                symbol again and may follow a gap in the order;
+                                                without a declared loss of lock its frame offset
+                                                must be unchanged (a FEF or a dropped job)
+frame tags after a loss of lock                 the frame counter keeps running but misses the
+                                                frames without a frame start, so a new offset is
+                                                taken at the first ``discont`` symbol, from either
+                                                port
+symbols under a signal loss                     symbols whose samples overlap the cut signal are
+                                                checked for tags, order and count only
+nothing of a lost frame after the loss          no symbol of a frame on air when the stand-in saw
+                                                the loss leaves after that moment
+==============================================  =====================================================
+
 The two configuration signals are read from nets of the top level. After a
-reset or a loss of lock the scoreboard matches the first symbol again.
+reset the scoreboard matches the first symbol again, because the frame
+counter restarts.
 
 5 Tests
 =======
@@ -326,6 +361,105 @@ The 1K tests simulate 13 M core cycles (32 ms) at most, at 35,000 to 80,000
 cycles a second in the default simulator. Verilator gives the same figures
 from the same seed. It took 409 s for ``t2_acq_1k`` including its build,
 against 108 s in the default simulator.
+
+The tests below check acquisition, SFN timing, synchronization, loss of lock
+and FEF parts. Each prints, beside the float receiver's and the values sent,
+the P1 fields and offsets, the FFT size and guard found, the carrier word and
+timing step in use, the window offset, the event counters and the MER per
+symbol type. The 1K variants are in ``dv/top/tests.txt`` and the 32K variants
+in ``dv/top/tests_full.txt``. Sizes are given as 1K values, and at 32K the
+echo delays scale with the guard. A 0 dB echo has a phase of 62 degrees.
+
+===========================  ====================================================  ====================================
+Test                         Stimulus                                              Targets beyond the invariants
+===========================  ====================================================  ====================================
+``sfn_pre_echo_1k``, _32k    25 dB SNR, 0 dB pre-echo at half the guard (64        window on the first path (section
+                             samples), L1 summed over three frames                 5.1), P2 and data MER within 0.2 dB
+                                                                                   of the receiver, lock kept
+``echo_inside_guard_1k``,    0 dB echo at the guard less 8 samples (120)           as ``sfn_pre_echo``
+_32k
+``echo_past_guard_1k``,      0 dB echo at the guard plus 16 samples (144)          window on the first path, lock
+_32k                                                                               kept; MER printed only, because
+                                                                                   the specification gives no figure
+``p1_edge_hi_plus_1k``       carrier offset +64.45 P1 spacings                     P1 offset within 0.1 spacings,
+                                                                                   lock and data
+``p1_edge_hi_minus_1k``      +63.55 spacings                                       as above
+``p1_edge_lo_plus_1k``       -63.55 spacings                                       as above
+``p1_edge_lo_minus_1k``      -64.45 spacings                                       as above
+``p1_sfn_top_2k``            2K, guard 1/4, 0 dB echo at 300 samples               acquisition and lock kept, window
+                                                                                   on the first path
+``cw_dc_1k``                 CW at DC at signal power                              lock kept, MER printed
+``cw_p1_band_1k``            CW at 1.234567 MHz at signal power                    lock kept, MER printed
+``sync_50ppm_plus_1k``,      +50 ppm sampling offset, +20 carriers                 data MER within 0.5 dB of the genie
+_32k                                                                               receiver, first data cell within
+                                                                                   three frames of the first P1
+``sync_50ppm_minus_1k``,     -50 ppm, -20 carriers                                 as above
+_32k
+``doppler_1k``               -3 dB echo at 16 samples with 20 Hz Doppler            lock kept, MER printed
+``phase_noise_1k``           Wiener phase noise of 30 Hz linewidth                 lock kept, MER printed
+``loss_return_1k``, _32k     locked at +50 spacings, signal cut from 5.5 frames    section 5.2
+                             for 5.2 frames, back at -40.3 spacings and 5,000
+                             samples later
+``loss_return_hold_1k``      as above, both output ports held low from 5.45        section 5.2
+                             frames for one frame
+``loss_return_reset_1k``     as above, core reset 20,000 cycles after the first    section 5.2
+                             P1 event of the re-acquisition
+``p1_undecodable_1k``        the P1 of frame 5 garbled (detected, not decoded)     lock kept, every data frame
+                                                                                   delivered
+``hold_drop_1k``             Dy 4, non-causal, both ports held for half a frame    lock kept
+                             at 4.6 frames
+``fef_1k``                   a FEF part of 20,000 samples after every two frames   section 5.3
+``fef_miss_1k``              as above, the P1 of FEF part 2 and of frame 8 (the    section 5.3
+                             first after FEF part 3) blanked
+``csi_awgn_1k``              25 dB SNR                                             mean CSI per symbol type within
+                                                                                   0.5 dB of the receiver's mean
+                                                                                   per-cell SNR
+``csi_echo_1k``              25 dB SNR, 0 dB echo at 32 samples                    as above
+===========================  ====================================================  ====================================
+
+The specification gives no level for Doppler or phase noise, so the levels
+above are the testbench's choice and the tests check only that lock is kept.
+It gives no MER figure for an echo past the guard either.
+
+5.1 Window check
+----------------
+
+The window offset is read from the guard unit's status word at the end of the
+run. It is relative to the frame timing of the block's P1, which is not
+visible at the ports. The check takes the block's P1 timing to be the float
+receiver's, whose detector follows the same centre rule, and so compares the
+offset with ``-t``, the true first path less the advance, where ``t`` is the
+median timing error of the receiver's P1 detections against the sent P1. The
+tolerance is the spread of those timing errors plus one sample. The window
+must also start inside the ISI-free range, from the last path less the guard
+to the first path, when the echo leaves one.
+
+5.2 Loss checks
+---------------
+
+The loss tests check the points below.
+
+* The stand-in sees ``EV_LOSS`` or ``EV_SIG_LOSS`` after the signal is cut and
+  no later than four P1 slots (``C_LOSS`` is 4) after it, plus the gate of
+  ``N_G + 10,240`` samples and one poll.
+* The first ``EV_P1_FOUND`` after the loss comes after the signal has returned
+  and reports the new offset within 0.1 spacings, so no P1 from before the
+  re-acquisition is used.
+* The first data cell after the return leaves within three frames of that P1.
+* No symbol of a frame that was on air when the loss was seen leaves after
+  that moment.
+* The scoreboard takes a new frame offset only at a symbol flagged
+  ``discont`` (section 4).
+
+5.3 FEF checks
+--------------
+
+The FEF tests check that ``EV_FEF`` is counted, that every data frame between
+the first and the last delivered one leaves (so the first T2 frame after each
+FEF part is processed), and that a FEF part falls between delivered frames. A
+cell taken from a FEF part would fail the scoreboard's tag, order or content
+rules. With a blanked FEF P1 the flywheel must cancel its windows, and with a
+blanked T2 P1 it must release them.
 
 6 Results
 =========
