@@ -580,6 +580,8 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     sig = {}
     err = {}
     per_symbol = {}
+    carrier_err = np.zeros(frame.ktot)
+    carrier_count = np.zeros(frame.ktot)
     for det in p1:
         tx_frame = None
         for number, info in tx_frames.items():
@@ -601,11 +603,19 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
             variance = max(float(np.mean(gain * e)), 1e-30)
             snr = float(np.mean(gain) / variance)
             per_symbol[f"{tx_frame}:{sym}"] = [int(st), float(np.sum(s)), float(np.sum(e)), snr]
+            if st == STYPE_DATA:
+                carriers = np.nonzero(frame.classes(sym) == CLS_DATA)[0]
+                carrier_err[carriers] += e
+                carrier_count[carriers] += 1
             sig[st] = sig.get(st, 0.0) + float(np.sum(s))
             err[st] = err.get(st, 0.0) + float(np.sum(e))
         result["frames"][str(tx_frame)] = det["start"]
     result["mer"] = {str(st): 10 * np.log10(sig[st] / err[st]) for st in sig}
     result["per_symbol"] = per_symbol
+    used = np.nonzero(carrier_count)[0]
+    result["carrier_mer"] = [[int(k), float(10 * np.log10(carrier_count[k] /
+                                                        max(carrier_err[k], 1e-30)))]
+                             for k in used]
     return result
 
 

@@ -597,9 +597,41 @@
     for (int c = 0; c < active_ch; c++) begin
       for (int w = 0; w < 8; w++) rd(c, C_ST_EVCNT + 4 * w, ev_counts[c][w]);
       fw_status(c, "at end");
+      if (arg_int("mer_table", 0) != 0) fw_mer_table(c);
     end
     report();
     $finish;
+  endtask
+
+  // ==========================================================================
+  // Per-carrier MER accumulators
+  // ==========================================================================
+  // Reads TBL_MER for every active carrier and writes it to mer_ch<c>.txt.
+  // The read is taken again when the MER period count of the equalizer status
+  // changed during it, because the table then mixes two periods.
+  task automatic fw_mer_table(int c);
+    logic [31:0] period_first;
+    logic [31:0] period_last;
+    logic [31:0] words[];
+    bit          err;
+    int          fd;
+    words = new[fw_cfg[c].ktot];
+    for (int attempt = 0; attempt < 3; attempt++) begin
+      rd(c, C_ST_UNIT + 8 * ST_EQ, period_first);
+      foreach (words[k]) begin
+        apb_access(1'b0, tbl_addr(c, TBL_MER, k), 32'd0, words[k], err);
+        if (err) begin
+          apb_errors++;
+          $error("APB read of TBL_MER word %0d refused", k);
+        end
+      end
+      rd(c, C_ST_UNIT + 8 * ST_EQ, period_last);
+      if (period_first[31:24] == period_last[31:24]) break;
+    end
+    fd = $fopen($sformatf("%s/mer_ch%0d.txt", out_dir, c), "w");
+    $fwrite(fd, "P %0d %0d\n", period_last[31:24], fw_cfg[c].ktot);
+    foreach (words[k]) $fwrite(fd, "%0d %0d\n", k, words[k]);
+    $fclose(fd);
   endtask
 
   // whole frames delivered, after the return of the signal in a loss test

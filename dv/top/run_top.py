@@ -240,6 +240,11 @@ TESTS = {
         "frames": 2,
         "extra_frames": 3,
     },
+    "mer_carrier": {
+        "args": ["+snr=25", "+mer_table=1", "+cw_hz=1562500", "+cw_db=-30"],
+        "frames": 2,
+        "mer_table": 601,
+    },
     "fef": {
         "args": ["+snr=25", "+fef_int=2", "+fef_len=20000"],
         "frames": 5,
@@ -662,6 +667,8 @@ def compare_sync(spec, sim_text, model, dut, tx_frames, fefs, per_type_dut, per_
         compare_loss(spec, sim_text, count, figure, fail)
     if spec.get("fef"):
         compare_fef(spec, dut, tx_frames, fefs, count, figure, fail)
+    if "mer_table" in spec:
+        compare_mer_table(spec, build_dir(spec), model, figure, fail)
     if "csi" in spec:
         compare_csi(spec, build_dir(spec), model, figure, fail)
     if spec.get("contiguous"):
@@ -710,6 +717,43 @@ def compare_csi(spec, build, model, figure, fail):
         if abs(dut_db - ref_db) > spec["csi"]:
             fail(f"{label} mean CSI {dut_db - ref_db:+.2f} dB from the receiver's per-cell SNR, "
                  f"target within {spec['csi']:.1f} dB")
+
+
+def compare_mer_table(spec, build, model, figure, fail):
+    """Per-carrier MER read over APB against the receiver's, with a CW dip.
+
+    A word holds the error energy of one carrier summed over a period of
+    C_MERCFG symbols, unit power 2^16, so its MER is 10 log10(period 2^16 /
+    word). Only data carriers of the receiver are compared.
+    """
+    path = os.path.join(build, "mer_ch0.txt")
+    if not os.path.exists(path):
+        fail("no MER table read")
+        return
+    period = int(plus_value(spec, "mercfg", 16))
+    words = {}
+    with open(path) as handle:
+        for line in handle:
+            if not line.startswith("P "):
+                k, word = (int(v) for v in line.split())
+                words[k] = word
+    ref = {k: mer for k, mer in model.get("carrier_mer", [])}
+    common = [k for k in ref if words.get(k, 0) > 0]
+    if not common:
+        fail("no carrier common to the MER table and the receiver")
+        return
+    dut = {k: 10 * np.log10(period * 65536.0 / words[k]) for k in common}
+    diff = np.median([dut[k] - ref[k] for k in common])
+    median = np.median([dut[k] for k in common])
+    tone = spec["mer_table"]
+    figure(f"per-carrier MER median DUT {median:.2f} dB, median difference to the receiver "
+           f"{diff:+.2f} dB over {len(common)} carriers")
+    worst = min(common, key=lambda k: dut[k])
+    figure(f"per-carrier MER at the CW carrier {tone}: DUT {dut.get(tone, float('nan')):.2f} dB, "
+           f"model {ref.get(tone, float('nan')):.2f} dB; lowest DUT carrier {worst} at "
+           f"{dut[worst]:.2f} dB")
+    if worst != tone or dut[tone] > median - 10.0:
+        fail(f"the CW carrier {tone} is not the lowest carrier 10 dB under the median")
 
 
 def compare_loss(spec, sim_text, count, figure, fail):
