@@ -243,14 +243,24 @@ resamples to the elementary rate with a Kaiser-windowed sinc of 337 taps at
   correlation, and the residual fine offset from its argument over the second
   half of each guard;
 * the window placed a quarter of the guard early from the first path of the
-  impulse response measured on the P2 pilots;
-* least-squares estimates at the pilots, rotated to the mean delay,
-  interpolated in frequency with the Wiener bank of the configuration
-  (the float coefficients of the table set), and in time linearly between the
-  observations of each pilot column; the last P2 symbol gives the earlier
-  observation for the first data symbols, and the frame-closing symbol, or
-  else the latest observation, the later one for the last;
-* zero-forcing equalization and L1 decoding as the stand-in does.
+  impulse response measured on the P2 pilots, the earliest tap within 12 dB
+  of the strongest;
+* least-squares estimates at the pilots, turned by the window advance as the
+  block does (section 6.1 of the architecture specification), interpolated in
+  frequency with the Wiener bank of the configuration for data and closing
+  symbols and the next bank for P2 symbols (the float coefficients of the
+  table set), and in time linearly between the observations of each pilot
+  column; the last P2 symbol gives the earlier observation for the first data
+  symbols, and the frame-closing symbol, or else the latest observation, the
+  later one for the last;
+* zero-forcing equalization, with the cells saturated to the output range of
+  the cell interface (signed Q3.12), and L1 decoding as the stand-in does.
+
+With ``genie_offset`` and ``sampling_ppm`` the receiver removes the true
+carrier and sampling offsets instead of its estimates (the genie receiver of
+the 50 ppm tests). It also reports the mean per-cell SNR ``|H|^2 / sigma^2`` of
+every symbol, with the noise variance taken from the errors before
+equalization, and the MER of every data carrier.
 
 The receiver reports the P1 positions, fields and offsets, the FFT size, the
 guard, the L1 fields, and the signal and error power of every symbol.
@@ -271,8 +281,10 @@ Rule                                            Check
 ==============================================  =====================================================
 symbol identity                                 the first symbol is matched to a sent one by tags and
                                                 least error; the frame offset found then holds
-content                                         every symbol has an MER of at least 3 dB against the
-                                                sent cells (uncorrelated cells give about -3 dB)
+content                                         every symbol has a median cell error at least 3 dB
+                                                below the sent power (uncorrelated cells give about
+                                                -1.5 dB); the median keeps the few cells at the
+                                                notches of a 0 dB echo from deciding
 every data cell leaves exactly once             the cell count equals the data cells sent, and no
                                                 sent symbol is delivered twice
 no pilot leaves                                 pilots among the cells change the count and the

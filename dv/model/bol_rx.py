@@ -291,14 +291,19 @@ def freq_interp(columns, values, spacing, ktot, coeff):
     return h
 
 
-def centre_delay(h_cols, spacing, n):
-    """Power-weighted mean delay, in samples, of pilots `spacing` carriers apart."""
-    taps = np.fft.ifft(h_cols, n // spacing)
-    power = np.abs(taps) ** 2
-    span = len(taps)
-    delay = np.arange(span)
-    delay = np.where(delay > span // 2, delay - span, delay)
-    return float(np.sum(power * delay) / np.sum(power)) if np.sum(power) > 0 else 0.0
+OUT_LIMIT = 8.0
+FIRST_PATH_DB = 12.0
+
+
+def saturate(cells):
+    """Equalized cells limited to the range of the cell interface (signed Q3.12).
+
+    Zero-forcing at the notch of a 0 dB echo gives cells far outside any
+    constellation. The block saturates them at its output, and the receiver
+    does the same so that both MER figures count the same error there.
+    """
+    limit = OUT_LIMIT - 2.0 ** -12
+    return np.clip(cells.real, -OUT_LIMIT, limit) + 1j * np.clip(cells.imag, -OUT_LIMIT, limit)
 
 
 class Receiver:
@@ -307,8 +312,9 @@ class Receiver:
         self.f = frame
         self.wbank = wbank
         self.advance = advance
+        # P2 symbols use the next bank, loaded for the P2 pilot spacing
         self.coeff_dx = wiener_coeff(frame.dx, wbank)
-        self.coeff_p2 = wiener_coeff(frame.p2dx, wbank)
+        self.coeff_p2 = wiener_coeff(frame.p2dx, (wbank + 1) % 8)
 
     def spectrum(self, start):
         f = self.f
@@ -330,7 +336,7 @@ class Receiver:
         taps = np.abs(np.fft.ifft(h, span)) ** 2
         delay = np.arange(span)
         delay = np.where(delay > span // 2, delay - span, delay)
-        strong = taps > 0.1 * taps.max()
+        strong = taps >= 10 ** (-FIRST_PATH_DB / 10) * taps.max()
         return int(np.min(delay[strong]))
 
     def run_frame(self, frame_start, window_shift):
@@ -348,12 +354,11 @@ class Receiver:
         cls = [f.classes(s) for s in range(nsym)]
         ref = [f.pilots(s, cls[s]) for s in range(nsym)]
 
-        # delay centre from the last P2 symbol
-        p2cols = np.arange(0, f.ktot, f.p2dx)
+        # The banks fit a profile centred on zero delay, so the pilots are
+        # turned by the window advance, where the window places the first path
         last_p2 = f.np2 - 1
-        centre = centre_delay(ys[last_p2][p2cols] / ref[last_p2][p2cols], f.p2dx, f.n)
         k = np.arange(f.ktot)
-        rot = np.exp(2j * np.pi * k * centre / f.n)
+        rot = np.exp(2j * np.pi * k * self.advance / f.n)
 
         # P2 and closing symbols from their own pilots
         own = {}
@@ -398,7 +403,7 @@ class Receiver:
                     hc[i] = h0 if t1 == t0 else h0 + (h1 - h0) * (s - t0) / (t1 - t0)
                 h = freq_interp(cols, hc * rot[cols], f.dx, f.ktot, self.coeff_dx) / rot
             data = cls[s] == CLS_DATA
-            out[s] = (st, ys[s][data] / h[data], np.abs(h[data]) ** 2)
+            out[s] = (st, saturate(ys[s][data] / h[data]), np.abs(h[data]) ** 2)
         return out
 
 

@@ -126,6 +126,18 @@ package bol_tb_sb_pkg;
       return (n == 0) ? 1.0e9 : e / n;
     endfunction
 
+    function real median_error(bol_tb_sym rec);
+      real errors[$];
+      int  n;
+      n = (rec.cells.size() < cur_cells.size()) ? rec.cells.size() : cur_cells.size();
+      for (int i = 0; i < n; i++)
+        errors.push_back((cur_cells[i].re - rec.cells[i].re) ** 2 +
+                         (cur_cells[i].im - rec.cells[i].im) ** 2);
+      if (n == 0) return 1.0e9;
+      errors.sort();
+      return errors[n / 2];
+    endfunction
+
     function void close_symbol();
       bol_tb_sym rec;
       bol_tb_sym best;
@@ -236,6 +248,8 @@ package bol_tb_sb_pkg;
 
       // Content identity: a symbol whose cells are uncorrelated with the sent
       // ones has an MER near -3 dB, so anything below the floor is reported.
+      // The median cell error is used, because on a 0 dB echo a few cells at
+      // the notches carry most of the error of a correct symbol.
       e = symbol_error(rec);
       if (tx.fade_first >= 0 && rec.start + rec.len > tx.fade_first && rec.start < tx.fade_last)
       begin
@@ -252,10 +266,11 @@ package bol_tb_sb_pkg;
         p = 0.0;
         foreach (rec.cells[i]) p += rec.cells[i].re ** 2 + rec.cells[i].im ** 2;
         p = p / rec.cells.size();
+        e = median_error(rec);
         sym_mer = (e > 0.0) ? 10.0 * $log10(p / e) : 99.0;
         if (sym_mer < min_symbol_mer)
-          fail($sformatf("symbol f%0d s%0d cells do not follow the sent ones (MER %0.1f dB)", f,
-                         cur_sym, sym_mer));
+          fail($sformatf("symbol f%0d s%0d cells do not follow the sent ones (median MER %0.1f dB)",
+                         f, cur_sym, sym_mer));
       end
 
       // error figures
