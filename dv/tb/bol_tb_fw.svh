@@ -692,9 +692,9 @@
                test_name, c, ev_counts[c][0][15:0], ev_counts[c][0][31:16],
                ev_counts[c][2][15:0], ev_counts[c][2][31:16], ev_counts[c][3][15:0],
                ev_counts[c][4][31:16], ev_counts[c][5][31:16], ev_counts[c][7][31:16]);
-      $display("FIGURE %s ch%0d symbols sent under a signal loss %0d, frame rematches %0d",
+      $display("FIGURE %s ch%0d symbols sent under a signal loss %0d, frame rematches %0d, symbols left unmatched %0d",
                test_name, c, sb_cell[c].faded_symbols + sb_l1[c].faded_symbols,
-               sb_cell[c].resyncs + sb_l1[c].resyncs);
+               sb_cell[c].resyncs + sb_l1[c].resyncs, sb_cell[c].unmatched + sb_l1[c].unmatched);
       if (tx[c].fef_count > 0)
         $display("FIGURE %s ch%0d FEF parts sent %0d, frames sent %0d", test_name, c,
                  tx[c].fef_count, tx[c].frame);

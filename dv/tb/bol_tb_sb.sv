@@ -55,6 +55,9 @@ package bol_tb_sb_pkg;
     int        loss_frame;
     int        first_frame_after_loss;
     int        resyncs;
+    int        unmatched;
+    bit        rematch_pending;
+    int        offset_before;
 
     function new(string name_in, int channel_in, bol_tb_tx tx_in);
       name = name_in;
@@ -126,6 +129,15 @@ package bol_tb_sb_pkg;
       return (n == 0) ? 1.0e9 : e / n;
     endfunction
 
+    // largest median cell error of a symbol that follows the sent one
+    function real content_floor(bol_tb_sym rec);
+      real p;
+      p = 0.0;
+      foreach (rec.cells[i]) p += rec.cells[i].re ** 2 + rec.cells[i].im ** 2;
+      if (rec.cells.size() == 0) return 1.0e9;
+      return p / rec.cells.size() * $pow(10.0, -min_symbol_mer / 10.0);
+    endfunction
+
     function real median_error(bol_tb_sym rec);
       real errors[$];
       int  n;
@@ -145,20 +157,18 @@ package bol_tb_sb_pkg;
       real       best_e;
       int        f;
       int        n;
-      int        old_offset;
-      bit        rematch;
+      real       second_e;
       if (cur_cells.size() == 0) return;
 
       // The frame counter keeps running through a restart, but frames that
       // pass without a frame start are not counted, so the frame offset is
       // found again at the first symbol flagged as following lost data. That
       // symbol may also follow a gap in the symbol order.
-      rematch = 0;
       if (cur_disc && have_offset) begin
         $display("%s ch%0d: discontinuity at tag f%0d s%0d, frame matched again", name, channel,
                  cur_frm, cur_sym);
-        rematch = 1;
-        old_offset = frame_offset;
+        rematch_pending = 1;
+        offset_before = frame_offset;
         have_offset = 0;
         resyncs++;
         if (partner != null) partner.have_offset = 0;
@@ -173,38 +183,54 @@ package bol_tb_sb_pkg;
                  partner.name);
       end
 
-      // match the frame
+      // Match the frame by content. The symbol must follow the best sent
+      // one, and that one must be clearly better than any other, because
+      // most cells of P2 symbol 0 carry the same L1 in every frame. Until a
+      // symbol matches, symbols are reported or left unchecked.
       if (!have_offset) begin
         best = null;
         best_e = 1.0e30;
+        second_e = 1.0e30;
         foreach (tx.history[i]) begin
           rec = tx.history[i];
           if (rec.symbol == cur_sym && rec.stype == cur_stype &&
               rec.cells.size() == cur_cells.size()) begin
             e = symbol_error(rec);
             if (e < best_e) begin
+              second_e = best_e;
               best_e = e;
               best = rec;
+            end else if (e < second_e) begin
+              second_e = e;
             end
           end
         end
-        if (best == null) begin
-          fail($sformatf("first symbol f%0d s%0d type %0d with %0d cells matches no sent symbol",
+        if (best == null || median_error(best) > content_floor(best)) begin
+          fail($sformatf("symbol f%0d s%0d type %0d with %0d cells follows no sent symbol",
                          cur_frm, cur_sym, cur_stype, cur_cells.size()));
+          clear();
+          return;
+        end
+        if (second_e < 2.0 * best_e) begin
+          unmatched++;
+          $display("%s ch%0d: symbol f%0d s%0d is not clearly one sent symbol, left unchecked",
+                   name, channel, cur_frm, cur_sym);
           clear();
           return;
         end
         frame_offset = best.frame - cur_frm;
         have_offset = 1;
         $display("%s ch%0d: frame tag %0d is sent frame %0d", name, channel, cur_frm, best.frame);
-      end
-      // Without a loss of lock the frame counter keeps its offset to the sent
-      // frames across a discontinuity (a FEF or a dropped job).
-      if (rematch) have_next = 0;
-      if (rematch && frame_offset != old_offset) begin
-        if (loss_cycle < 0)
-          fail($sformatf("frame offset %0d became %0d at a discontinuity without a loss of lock",
-                         old_offset, frame_offset));
+
+        // Without a loss of lock the frame counter keeps its offset to the
+        // sent frames across a discontinuity (a FEF or a dropped job).
+        if (rematch_pending) begin
+          have_next = 0;
+          rematch_pending = 0;
+          if (frame_offset != offset_before && loss_cycle < 0)
+            fail($sformatf("frame offset %0d became %0d at a discontinuity without a loss of lock",
+                           offset_before, frame_offset));
+        end
       end
       f = tx_frame_of(cur_frm);
       if (first_tx_frame < 0) first_tx_frame = f;
@@ -268,7 +294,7 @@ package bol_tb_sb_pkg;
         p = p / rec.cells.size();
         e = median_error(rec);
         sym_mer = (e > 0.0) ? 10.0 * $log10(p / e) : 99.0;
-        if (sym_mer < min_symbol_mer)
+        if (e > content_floor(rec))
           fail($sformatf("symbol f%0d s%0d cells do not follow the sent ones (median MER %0.1f dB)",
                          f, cur_sym, sym_mer));
       end
@@ -316,6 +342,7 @@ package bol_tb_sb_pkg;
       clear();
       have_offset = 0;
       have_next = 0;
+      rematch_pending = 0;
       first_tx_frame = -1;
       frames_seen.delete();
     endfunction
