@@ -675,9 +675,11 @@
       end
       $display("FIGURE %s ch%0d first P1 event at %0.3f ms, lock at %0.3f ms", test_name, c,
                first_p1_cycle[c] * 2.5e-6, lock_cycle[c] * 2.5e-6);
-      $display("FIGURE %s ch%0d DUT P1 integer offset %0d, fractional offset %0.4f spacings (sent 0, %0.4f)",
+      $display("FIGURE %s ch%0d DUT P1 integer offset %0d, fractional offset %0.4f spacings (sent %0.4f in all)",
                test_name, c, p1_int[c], p1_frac[c] / 32768.0,
-               cfo_carriers * 1024.0 / cfg0.fft_size());
+               ((chan[c].loss_start >= 0 && p1_return_cycle[c] != 0) ? chan[c].cfo_after_loss :
+                                                                       cfo_carriers * ELEM_RATE / cfg0.fft_size())
+               * 1024.0 / ELEM_RATE);
       if (sb_cell[c].first_tx_frame >= 0)
         $display("FIGURE %s ch%0d first data cell in frame %0d, %0d frames after the first P1 event",
                  test_name, c, sb_cell[c].first_tx_frame,
