@@ -97,9 +97,10 @@ TESTS = {
     # from the first P1 to the first data cell; loss, the signal cut at and for
     # a number of frames; hold, both output ports held low at and for a number
     # of frames; fef, the FEF checks; extra_frames, simulated frames beyond the
-    # usual count.
+    # usual count. Echo tests take Wiener bank 6 for data and 7 for P2, the
+    # widest pair, as firmware would for a long echo.
     "sfn_pre_echo": {
-        "args": ["+snr=25", "+echo_db=0", "+echo_phase=62", "+l1_votes=3"],
+        "args": ["+snr=25", "+echo_db=0", "+echo_phase=62", "+l1_votes=3", "+wbank=6"],
         "echo": ("guard_frac", -0.5),
         "frames": 2,
         "mer_model": {"p2": 0.2, "data": 0.2},
@@ -107,7 +108,7 @@ TESTS = {
         "keep_lock": True,
     },
     "echo_inside_guard": {
-        "args": ["+snr=25", "+echo_db=0", "+echo_phase=62", "+l1_votes=3"],
+        "args": ["+snr=25", "+echo_db=0", "+echo_phase=62", "+l1_votes=3", "+wbank=6"],
         "echo": ("guard", -8),
         "frames": 2,
         "mer_model": {"p2": 0.2, "data": 0.2},
@@ -115,7 +116,7 @@ TESTS = {
         "keep_lock": True,
     },
     "echo_past_guard": {
-        "args": ["+snr=25", "+echo_db=0", "+echo_phase=62", "+l1_votes=3"],
+        "args": ["+snr=25", "+echo_db=0", "+echo_phase=62", "+l1_votes=3", "+wbank=6"],
         "echo": ("guard", 16),
         "frames": 2,
         "window": True,
@@ -142,7 +143,8 @@ TESTS = {
         "frames": 2,
     },
     "p1_sfn_top": {
-        "args": ["+snr=25", "+echo_delay=300", "+echo_db=0", "+echo_phase=62", "+l1_votes=3"],
+        "args": ["+snr=25", "+echo_delay=300", "+echo_db=0", "+echo_phase=62", "+l1_votes=3",
+                 "+wbank=6"],
         "guard_div": 4,
         "frames": 2,
         "window": True,
