@@ -427,7 +427,21 @@ _32k
                                                                                    0.5 dB of the receiver's mean
                                                                                    per-cell SNR
 ``csi_echo_1k``              25 dB SNR, 0 dB echo at 32 samples                    as above
+``mer_carrier_1k``           25 dB SNR, CW at -30 dBc on carrier 601, ``TBL_MER``  the CW carrier is the lowest, 10 dB
+                             read over APB at the end                              under the median; median difference
+                                                                                   to the receiver printed
+``blind_size_1k``, _32k      the stand-in loads no carrier flags and no guard      lock kept
+                             hypotheses before the run, and loads those of the
+                             size in S2 on ``EV_P1_FOUND`` (``+fw_blind``)
+``t2_np2_16_1k``             16 P2 symbols a frame, written through the header's   lock and data
+                             ``CFG_NP2`` field
 ===========================  ====================================================  ====================================
+
+The echo tests select Wiener bank 6 for data and so bank 7 for P2, the widest
+pair of the table set, as firmware would for a long echo. The blind stand-in
+writes the carrier flag table and the guard hypotheses in acquisition, between
+``EV_P1_FOUND`` and the commit of the acquisition configuration, which the
+table access rule of the register map does not allow yet.
 
 The specification gives no level for Doppler or phase noise, so the levels
 above are the testbench's choice and the tests check only that lock is kept.
