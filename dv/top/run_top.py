@@ -90,7 +90,9 @@ TESTS = {
     },
     # Acquisition, SFN timing, synchronization, loss of lock and FEF. Further
     # keys: echo, a 0 dB echo placed against the guard as ("guard", d) for a
-    # delay of guard + d or ("guard_frac", f) for f times the guard; cfo_p1,
+    # delay of guard + d or ("pre", f, m) for a pre-echo at f times the guard
+    # but no more than m samples, which keeps it within the P1 detector's
+    # reach at 32K (an echo later than about 1,900 samples is not); cfo_p1,
     # the carrier offset in P1 spacings; window, the window check; keep_lock,
     # no loss of lock; genie and mer_genie, the float receiver given the true
     # offsets and the largest shortfall against it; p1_frames, the most frames
@@ -101,7 +103,7 @@ TESTS = {
     # widest pair, as firmware would for a long echo.
     "sfn_pre_echo": {
         "args": ["+snr=25", "+echo_db=0", "+echo_phase=62", "+l1_votes=3", "+wbank=6"],
-        "echo": ("guard_frac", -0.5),
+        "echo": ("pre", -0.5, 300),
         "frames": 2,
         "mer_model": {"p2": 0.2, "data": 0.2},
         "window": True,
@@ -287,8 +289,11 @@ def resolve(spec, log2n):
     if "guard_div" in spec:
         spec["args"].append(f"+guard={guard}")
     if "echo" in spec:
-        kind, value = spec["echo"]
-        delay = guard + value if kind == "guard" else int(round(value * guard))
+        kind, value = spec["echo"][:2]
+        if kind == "guard":
+            delay = guard + value
+        else:
+            delay = -min(int(round(-value * guard)), spec["echo"][2])
         spec["args"].append(f"+echo_delay={delay}")
     if "cfo_p1" in spec:
         spec["args"].append(f"+cfo={spec['cfo_p1'] * n / 1024.0}")
