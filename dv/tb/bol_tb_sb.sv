@@ -56,6 +56,8 @@ package bol_tb_sb_pkg;
     int        first_frame_after_loss;
     int        resyncs;
     int        unmatched;
+    int        match_count;
+    int        partner_match_count;
     bit        rematch_pending;
     int        offset_before;
 
@@ -171,13 +173,19 @@ package bol_tb_sb_pkg;
         offset_before = frame_offset;
         have_offset = 0;
         resyncs++;
-        if (partner != null) partner.have_offset = 0;
       end
 
-      // Both ports carry one frame counter, so the offset found on the L1 port
-      // is taken when the cell port has none yet.
-      if (!have_offset && partner != null && partner.have_offset) begin
+      // Both ports carry one frame counter, so an offset found on the L1 port
+      // is taken when the cell port has none, or when the L1 port has found
+      // a new one since.
+      if (partner != null && partner.have_offset &&
+          (!have_offset || partner.match_count != partner_match_count)) begin
+        if (have_offset && partner.frame_offset != frame_offset && loss_cycle < 0)
+          fail($sformatf("frame offset %0d became %0d on the %s port without a loss of lock",
+                         frame_offset, partner.frame_offset, partner.name));
+        if (have_offset) have_next = 0;
         frame_offset = partner.frame_offset;
+        partner_match_count = partner.match_count;
         have_offset = 1;
         $display("%s ch%0d: frame offset %0d taken from the %s port", name, channel, frame_offset,
                  partner.name);
@@ -220,6 +228,8 @@ package bol_tb_sb_pkg;
         end
         frame_offset = best.frame - cur_frm;
         have_offset = 1;
+        match_count++;
+        if (partner != null) partner_match_count = partner.match_count;
         $display("%s ch%0d: frame tag %0d is sent frame %0d", name, channel, cur_frm, best.frame);
 
         // Without a loss of lock the frame counter keeps its offset to the
