@@ -421,8 +421,8 @@ _32k
 ``hold_drop_1k``             Dy 4, non-causal, both ports held for half a frame    lock kept
                              at 4.6 frames
 ``fef_1k``                   a FEF part of 20,000 samples after every two frames   section 5.3
-``fef_miss_1k``              as above, the P1 of FEF part 2 and of frame 8 (the    section 5.3
-                             first after FEF part 3) blanked
+``fef_miss_1k``              as above, the P1 of FEF part 5 and of frame 14 (the   section 5.3
+                             first after FEF part 6) blanked, well after lock
 ``csi_awgn_1k``              25 dB SNR                                             mean CSI per symbol type within
                                                                                    0.5 dB of the receiver's mean
                                                                                    per-cell SNR

@@ -257,9 +257,9 @@ TESTS = {
         "extra_frames": 4,
     },
     "fef_miss": {
-        "args": ["+snr=25", "+fef_int=2", "+fef_len=20000", "+blank_fef_p1=2",
-                 "+blank_t2_p1=8"],
-        "frames": 6,
+        "args": ["+snr=25", "+fef_int=2", "+fef_len=20000", "+blank_fef_p1=5",
+                 "+blank_t2_p1=14"],
+        "frames": 8,
         "fef": True,
         "keep_lock": True,
         "extra_frames": 4,
