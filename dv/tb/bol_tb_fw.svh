@@ -360,12 +360,22 @@
   endtask
 
   task automatic fw_wait_event(int c, int ev, longint limit, output bit seen);
-    longint start;
-    int     epoch;
+    longint      start;
+    longint      next_report;
+    int          epoch;
+    logic [31:0] state;
     start = cycle;
+    next_report = cycle + 4000000;
     epoch = fw_epoch;
     seen = 0;
     while (!seen && cycle - start < limit && epoch == fw_epoch) begin
+      // a long wait prints the control state, bank and commit bits
+      if (cycle >= next_report) begin
+        rd(c, C_ST_STATE, state);
+        $display("fw ch%0d: still waiting for event %0d at cycle %0d, C_ST_STATE %08x", c, ev,
+                 cycle, state);
+        next_report = cycle + 4000000;
+      end
       fw_poll(c);
       if (ev_pending[c][ev]) begin
         seen = 1;
