@@ -572,6 +572,8 @@
         locked[c] = 0;
         l1_data_q[c].delete();
         l1_user_q[c].delete();
+        // a reset during re-acquisition starts it again from its own P1
+        if (reset_mode == 3) p1_return_cycle[c] = 0;
       end
       fw_bringup();
     end else begin
