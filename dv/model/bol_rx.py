@@ -27,6 +27,7 @@ DECIM = ADC_RATE / ELEM_RATE          # 5.25 ADC samples per elementary sample
 TX_ORIGIN = 64                        # elementary index of the first ADC sample
 GAIN_TAU = 2.0e-6
 
+SETTLE = 2048                         # elementary samples of AGC settling
 STYPE_P2, STYPE_DATA, STYPE_FC = 1, 2, 3
 S1_FEF = 2
 CLS_DATA, CLS_SP, CLS_CP, CLS_P2P, CLS_RT = 0, 1, 2, 3, 5
@@ -526,8 +527,9 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     tx_frames, tx_symbols = load_tx(tx_path)
     result = {"p1": [], "frames": {}, "mer": {}}
 
-    # P1 search over the whole record
-    p1 = [det for det in p1_detect(r) if det["start"] >= 0]
+    # P1 search over the whole record. Detections in the first SETTLE samples
+    # are dropped, as the block discards P1 events while its AGC settles.
+    p1 = [det for det in p1_detect(r) if det["start"] >= 0 and det["start"] + origin >= SETTLE]
     if not p1:
         result["error"] = "no P1 found"
         return result

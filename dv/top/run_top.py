@@ -156,6 +156,7 @@ TESTS = {
         "args": ["+snr=25", "+cw_hz=0", "+cw_db=0"],
         "frames": 2,
         "keep_lock": True,
+        "blind_frontend": True,
     },
     "cw_p1_band": {
         "args": ["+snr=25", "+cw_hz=1234567", "+cw_db=0"],
@@ -854,6 +855,10 @@ def main():
     adc = os.path.join(build, "adc_ch0.txt")
     if os.path.exists(adc) and os.path.getsize(adc) > 0:
         frontend = (FRONTEND["dc"], FRONTEND["iq_gain_db"], FRONTEND["iq_phase_deg"], 12)
+        # A CW at DC is removed with the ADC offset by the block's DC loop, so
+        # the receiver takes the record mean then, as its blind front end does.
+        if spec.get("blind_frontend"):
+            frontend = None
         if spec.get("genie"):
             model = bol_rx.run(adc, os.path.join(build, "tx_ch0.txt"), advance_div=4,
                                frontend=frontend, sampling_ppm=spec["sro_ppm"],
