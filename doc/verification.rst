@@ -563,9 +563,8 @@ minutes a test may take.
 7 Not Built
 ===========
 
-The following parts of the plan were not built: MISO transmission, FEF
-parts, DVB-T with TPS, runs with ``NCH`` other than 2 or a second active
-channel, and the P1 detection-rate, SFN, offset and corner-case tests. The
-channel model has the impairments for them (echoes with negative delay,
-Doppler, CW, carrier and sampling offsets, phase noise, loss of signal), but
-no registered test uses them.
+The following parts of the plan were not built: MISO transmission, DVB-T with
+TPS, runs with ``NCH`` other than 2 or a second active channel, and a P1
+detection-rate count over 100 frames at the top level (the rates are measured
+in the P1 unit testbench). The testbench's L1 carries no FEF length, so the
+stand-in is given it as a setting.
