@@ -99,27 +99,30 @@ TESTS = {
     # from the first P1 to the first data cell; loss, the signal cut at and for
     # a number of frames; hold, both output ports held low at and for a number
     # of frames; fef, the FEF checks; extra_frames, simulated frames beyond the
-    # usual count. Echo tests take Wiener bank 6 for data and 7 for P2, the
-    # widest pair, as firmware would for a long echo.
+    # usual count; wbank "echo", the widest Wiener bank whose span still fits
+    # the pilot grid, as firmware would choose for a long echo.
     "sfn_pre_echo": {
-        "args": ["+snr=25", "+echo_db=0", "+echo_phase=62", "+l1_votes=3", "+wbank=6"],
+        "args": ["+snr=25", "+echo_db=0", "+echo_phase=62", "+l1_votes=3"],
         "echo": ("pre", -0.5, 300),
+        "wbank": "echo",
         "frames": 2,
         "mer_model": {"p2": 0.2, "data": 0.2},
         "window": True,
         "keep_lock": True,
     },
     "echo_inside_guard": {
-        "args": ["+snr=25", "+echo_db=0", "+echo_phase=62", "+l1_votes=3", "+wbank=6"],
+        "args": ["+snr=25", "+echo_db=0", "+echo_phase=62", "+l1_votes=3"],
         "echo": ("guard", -8),
+        "wbank": "echo",
         "frames": 2,
         "mer_model": {"p2": 0.2, "data": 0.2},
         "window": True,
         "keep_lock": True,
     },
     "echo_past_guard": {
-        "args": ["+snr=25", "+echo_db=0", "+echo_phase=62", "+l1_votes=3", "+wbank=6"],
+        "args": ["+snr=25", "+echo_db=0", "+echo_phase=62", "+l1_votes=3"],
         "echo": ("guard", 16),
+        "wbank": "echo",
         "frames": 2,
         "window": True,
         "keep_lock": True,
@@ -145,9 +148,9 @@ TESTS = {
         "frames": 2,
     },
     "p1_sfn_top": {
-        "args": ["+snr=25", "+echo_delay=300", "+echo_db=0", "+echo_phase=62", "+l1_votes=3",
-                 "+wbank=6"],
+        "args": ["+snr=25", "+echo_delay=300", "+echo_db=0", "+echo_phase=62", "+l1_votes=3"],
         "guard_div": 4,
+        "wbank": "echo",
         "frames": 2,
         "window": True,
         "keep_lock": True,
@@ -272,6 +275,13 @@ TESTS = {
 # the receiver's P1 timing over the frames and one sample of impulse-response
 # resolution to the tolerance.
 WINDOW_ADVANCE_DIV = 4
+
+# Wiener bank b fits a uniform profile (b + 1) N / 32 samples wide, centred on
+# the window advance. The pilot columns after time interpolation lie Dx
+# carriers apart, which aliases delays beyond N / (2 Dx) on either side. The
+# P2 symbols take the next bank, so at Dx 6 (sizes up to 16K here) bank 3 is
+# the widest whose P2 bank still fits, and at Dx 3 (32K) bank 6.
+ECHO_WBANK = {10: 3, 11: 3, 12: 3, 13: 3, 14: 3, 15: 6}
 P1_OFFSET_TOL = 0.1
 
 
@@ -298,6 +308,8 @@ def resolve(spec, log2n):
         spec["args"].append(f"+echo_delay={delay}")
     if "cfo_p1" in spec:
         spec["args"].append(f"+cfo={spec['cfo_p1'] * n / 1024.0}")
+    if spec.get("wbank") == "echo":
+        spec["args"].append(f"+wbank={ECHO_WBANK.get(log2n, 3)}")
     spec["guard"] = guard
     spec["n"] = n
     spec["cfo"] = plus_value(spec, "cfo")
