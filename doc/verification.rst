@@ -437,8 +437,12 @@ _32k
                              ``CFG_NP2`` field
 ===========================  ====================================================  ====================================
 
-The echo tests select Wiener bank 6 for data and so bank 7 for P2, the widest
-pair of the table set, as firmware would for a long echo. The blind stand-in
+The echo tests select the widest Wiener bank whose span the pilot grid can
+resolve, as firmware would for a long echo. Bank ``b`` of the table set fits a
+uniform profile ``(b + 1) N / 32`` samples wide centred on the window advance,
+and pilot columns ``Dx`` carriers apart alias delays beyond ``N / (2 Dx)`` on
+either side. P2 symbols take the next bank, so bank 3 is used at Dx 6 and bank
+6 at Dx 3 (32K). The blind stand-in
 writes the carrier flag table and the guard hypotheses in acquisition, between
 ``EV_P1_FOUND`` and the commit of the acquisition configuration, which the
 table access rule of the register map does not allow yet.
@@ -471,7 +475,8 @@ The loss tests check the points below.
 * The first ``EV_P1_FOUND`` after the loss comes after the signal has returned
   and reports the new offset within 0.1 spacings, so no P1 from before the
   re-acquisition is used.
-* The first data cell after the return leaves within three frames of that P1.
+* The first data cell after the return leaves within three frames of that P1
+  (of the first P1 after the reset in ``loss_return_reset_1k``).
 * No symbol of a frame that was on air when the loss was seen leaves after
   that moment.
 * The scoreboard takes a new frame offset only at a symbol flagged
