@@ -460,7 +460,11 @@ def compare(name, build, spec, log2n, sim_text, model):
         err = None if sent is None else sent["error"]
         figure(f"model P1 {label} timing error {err} samples, "
                f"S1 {det['s1']} S2 {det['s2']} int {det['int']} frac {det['frac']:+.4f}")
-        if sent is None or det["s1"] != sent["s1"] or (det["s2"] >> 1) != (s2 >> 1) or \
+        garbled = sent is not None and sent["kind"] == "frame" and \
+            sent["number"] == int(plus_value(spec, "garble_t2_p1", -1))
+        if garbled:
+            figure(f"model P1 of frame {sent['number']} is the garbled one, not checked")
+        elif sent is None or det["s1"] != sent["s1"] or (det["s2"] >> 1) != (s2 >> 1) or \
                 abs(det["int"] + det["frac"] - sent["offset"]) > P1_OFFSET_TOL:
             fail(f"model P1 decode at {det['tx_start']:.0f} disagrees with the transmitter")
         elif sent["kind"] == "frame":
