@@ -606,6 +606,10 @@
       end
       if (reset_mode != 0 && resets_done == 0) done = 0;
     end
+    // The channel threads are stopped first, because the APB master takes
+    // one access at a time and their polls would interleave with the reads.
+    fw_epoch++;
+    repeat (fw_poll_gap + 1000) @(posedge clk);
     for (int c = 0; c < active_ch; c++) begin
       for (int w = 0; w < 8; w++) rd(c, C_ST_EVCNT + 4 * w, ev_counts[c][w]);
       fw_status(c, "at end");
