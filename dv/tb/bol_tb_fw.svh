@@ -14,6 +14,7 @@
   // Stand-in settings and records
   // ==========================================================================
   int          fw_poll_gap;
+  bit          fw_stopping;
   bit          fw_blind;
   int          fw_np2;
   int          fw_fef_len;
@@ -478,6 +479,7 @@
       bit [31:0] words[5];
       bit        changed;
       fw_read_l1_votes(c, 1, words, ok);
+      if (!ok && fw_stopping) return;
       if (!ok) begin
         $display("fw ch%0d: loss of lock at cycle %0d, acquiring again", c, cycle);
         losses[c]++;
@@ -608,6 +610,7 @@
     end
     // The channel threads are stopped first, because the APB master takes
     // one access at a time and their polls would interleave with the reads.
+    fw_stopping = 1;
     fw_epoch++;
     repeat (fw_poll_gap + 1000) @(posedge clk);
     for (int c = 0; c < active_ch; c++) begin
