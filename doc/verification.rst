@@ -418,8 +418,8 @@ _32k
                              P1 event of the re-acquisition
 ``p1_undecodable_1k``        the P1 of frame 5 garbled (detected, not decoded)     lock kept, every data frame
                                                                                    delivered
-``hold_drop_1k``             Dy 4, non-causal, both ports held for half a frame    lock kept
-                             at 4.6 frames
+``hold_drop_1k``             Dy 4, non-causal, both ports held for 2.5 frames      lock kept
+                             from 4.6 frames, longer than the sample ring lasts
 ``fef_1k``                   a FEF part of 20,000 samples after every two frames   section 5.3
 ``fef_miss_1k``              as above, the P1 of FEF part 5 and of frame 14 (the   section 5.3
                              first after FEF part 6) blanked, well after lock
@@ -564,6 +564,45 @@ symbol, while the P2 symbols of the same frame match the receiver. Without
 noise the data MER stops at 24 dB. The reset tests and the configuration
 change tests fail on the first of these. The 32K test runs far beyond the ten
 minutes a test may take.
+
+6.2 Acquisition, timing, loss and FEF tests
+-------------------------------------------
+
+The tests of section 5 were run once each in the default simulator on the RTL
+of the repository at the time of writing, with the settings they now have
+unless the table says otherwise. Figures are the block's beside the float
+receiver's (the genie receiver's for the 50 ppm tests). The comparison of
+``t2_mer_echo_1k`` and ``cw_dc_1k`` was repeated on the same simulation after
+the last change to the receiver.
+
+RESULTS_TABLE
+
+The failures come from the faults below, seen at the ports.
+
+* After the P1 decode that loads a carrier offset, the P2 symbols of that same
+  frame leave on the L1 port uncorrelated with the cells sent (median MER -3
+  to -9 dB) whenever the offset is large (20 carriers and more). Their samples
+  were derotated before the offset was loaded. After a loss of lock the CP
+  correlation of that frame collapses, a second ``EV_LOSS`` follows and the
+  first data cell comes later.
+* A loss of lock in acquisition (CP collapse in TRACK) was followed by an
+  ``EV_P1_FOUND`` and a commit of the acquisition configuration that never
+  loaded, so the channel stayed in WAIT_CFG (``echo_inside_guard_1k`` with
+  Wiener bank 1).
+* A garbled P1 at lock gave ``EV_LOSS`` with no ``EV_P1_BAD`` or
+  ``EV_P1_MISS``, so three data frames were lost (``p1_undecodable_1k``).
+* FEF parts in acquisition and a blanked FEF P1 at lock gave CP collapses and
+  losses of lock with no ``EV_P1_MISS`` (``fef_miss_1k``), and a P2 symbol of a
+  lost frame left 5 us after the loss was seen.
+* The sampling loop did not move the timing step from nominal at 50 ppm
+  within the test (``sync_50ppm_*``). The window offset followed the drift
+  instead, and the data MER stayed 1.0 to 1.1 dB below the genie receiver,
+  about the shortfall of ``t2_awgn_1k`` without any offset.
+* With a 0 dB pre-echo of half the guard the window lands on the first path,
+  but both the block and the receiver, which turn the pilots by the window
+  advance, give a data MER of 2 to 3 dB. The Wiener bank must span the whole
+  delay spread above the advance, which the pilot grid of Dx 6 cannot resolve
+  for a spread beyond about 64 samples at 1K.
 
 7 Not Built
 ===========

@@ -225,7 +225,8 @@ TESTS = {
     "hold_drop": {
         "args": ["+snr=25", "+dy=4"],
         "frames": 3,
-        "hold": (4.6, 0.5),
+        "hold": (4.6, 2.5),
+        "extra_frames": 3,
         "keep_lock": True,
     },
     "csi_awgn": {
