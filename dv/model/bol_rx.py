@@ -578,6 +578,9 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     result["l1_words"] = words
     result["window_shift"] = window_shift
 
+    if l1["np2"] == 0 or l1["ldata"] == 0 or l1["guard"] == 0:
+        result["error"] = f"L1 decoded as {l1}, which gives no frame to receive"
+        return result
     frame = Frame(l1["log2n"], l1["guard"], l1["dx"], l1["dy"], l1["p2dx"], l1["np2"],
                   l1["ldata"], l1["fc"], l1["ext"])
     bank = l1["wbank"] if wbank is None else wbank
