@@ -575,34 +575,105 @@ receiver's (the genie receiver's for the 50 ppm tests). The comparison of
 ``t2_mer_echo_1k`` and ``cw_dc_1k`` was repeated on the same simulation after
 the last change to the receiver.
 
-RESULTS_TABLE
+The results are listed below.
+
+=========================  ======  ============================================================
+Test                       Result  Figures
+=========================  ======  ============================================================
+``t2_mer_echo_1k``         fail    L1 decoded with the repetition code; P2 MER 7.47 dB against
+                                   7.79 dB (-0.32 dB, target 0.2 dB), data 10.86 against
+                                   8.03 dB; against the receiver before its estimation followed
+                                   the block's, P2 -0.20 dB and data +0.79 dB (pass)
+``t2_awgn_1k``             pass    data MER 22.82 dB against 24.08 dB, P2 21.46 against 23.01 dB
+``sfn_pre_echo_1k``        fail    window offset -27, first path at -23, window 36 samples
+                                   ahead of the first path (advance 32); P2 MER 7.02 against
+                                   7.49 dB, data 7.78 against 8.88 dB (target 0.2 dB)
+``sfn_pre_echo`` 32K,      fail    as ``t2_awgn_32k``: EV_LOSS in WAIT_L1 at 57.3 and 98.0 ms,
+seed 7 (bank 6)                    no lock in 81 M cycles; receiver found no P1 (300-sample
+                                   pre-echo); wall time 19 minutes
+``echo_inside_guard_1k``   fail    CP collapse in TRACK at 5.70 ms, then the acquisition commit
+                                   never loads: ``C_ST_STATE`` 0x1F05 (WAIT_CFG, bank 1
+                                   current, both banks busy, commit outstanding) to the watchdog
+``echo_past_guard_1k``     fail    no lock; an ``EV_LOSS`` every 6 to 9 ms in acquisition; L1
+                                   port MER 0.5 dB (receiver -8.5 dB); bank 6 and bank 3 runs
+``p1_edge_hi_plus_1k``     fail    P1 +64.4420 against +64.45 spacings, lock at 10.43 ms, data
+                                   MER 23.52 against 24.10 dB; four first-frame P2 symbols
+                                   uncorrelated
+``sync_50ppm_plus_1k``     fail    data MER 23.08 dB against the genie's 24.10 dB (-1.02 dB,
+                                   target 0.5 dB), first data cell 2 frames after the first P1,
+                                   carrier word 19.999 carriers, timing step -0.04 ppm
+``sync_50ppm_minus_1k``    fail    data MER 22.99 dB against 24.09 dB (-1.10 dB), 2 frames
+``doppler_1k``             pass    lock kept, data MER 16.64 against 16.83 dB
+``phase_noise_1k``         pass    lock kept, data MER 19.00 against 19.96 dB
+``cw_dc_1k``               pass    lock kept, data MER 23.36 against 22.37 dB (receiver with
+                                   blind DC removal, comparison repeated)
+``cw_p1_band_1k``          fail    P1 found, every L1 decode implausible, P2 median MER -3 dB,
+                                   no lock; receiver found no P1
+``loss_return_1k``         fail    loss seen 0.61 ms after the cut (bound 14.2 ms), first P1
+                                   after the return -40.3074 spacings, data 3 frames after it,
+                                   no cell of a lost frame after the loss; 12 first-frame P2
+                                   symbols uncorrelated and a second EV_LOSS in re-acquisition
+``loss_return_hold_1k``    fail    loss seen 3.36 ms after the cut with the ports held, data 6
+                                   frames after the first P1 of the return, four EV_LOSS, one
+                                   P2 symbol of a lost frame after the loss
+``loss_return_reset_1k``   fail    loss seen 1.46 ms after the cut, first P1 after the return
+                                   correct, data 5 frames after it with the reset between
+                                   (counted from the return in this run)
+``p1_undecodable_1k``      fail    the garbled P1 of frame 5 gave EV_LOSS with no EV_P1_BAD or
+                                   EV_P1_MISS; frames 5 to 7 lost
+``hold_drop_1k``           pass    half a frame of hold, no job dropped (the test now holds 2.5
+                                   frames)
+``fef_1k``                 pass    EV_FEF 4 of 4, frames 3 to 8 delivered, data MER 23.26
+                                   against 24.09 dB
+``fef_miss_1k``            fail    with the earlier blanks (FEF part 2, frame 8): EV_LOSS in
+                                   acquisition after a FEF part and at the blanked FEF P1 with
+                                   no EV_P1_MISS, one P2 symbol of a lost frame after the loss
+``p1_sfn_top_2k``           fail    2K, guard 512: acquisition and lock at 35.4 ms kept with no
+                                   EV_LOSS; window offset -210 at the end; L1 port MER -4.5 dB
+                                   and data -8.8 dB, the 300-sample spread exceeding the Wiener
+                                   span of bank 3 around the advance; receiver found no P1
+``blind_size_1k``          fail    the carrier flag writes after EV_P1_FOUND are refused
+                                   (``pslverr``), the channel stays in WINDOWS
+``t2_np2_16_1k``           fail    16 does not fit the 4-bit ``CFG_NP2``; after EV_P1_FOUND no
+                                   L1 is decoded before the watchdog
+``csi_echo_1k``            fail    mean CSI P2 +7.66 dB, data -0.75 dB from the per-cell SNR
+``mer_carrier_1k``         fail    run with the end-of-run reads interleaved with channel polls
+                                   (since fixed); figures not valid
+=========================  ======  ============================================================
 
 The failures come from the faults below, seen at the ports.
 
-* After the P1 decode that loads a carrier offset, the P2 symbols of that same
-  frame leave on the L1 port uncorrelated with the cells sent (median MER -3
-  to -9 dB) whenever the offset is large (20 carriers and more). Their samples
-  were derotated before the offset was loaded. After a loss of lock the CP
-  correlation of that frame collapses, a second ``EV_LOSS`` follows and the
-  first data cell comes later.
-* A loss of lock in acquisition (CP collapse in TRACK) was followed by an
-  ``EV_P1_FOUND`` and a commit of the acquisition configuration that never
-  loaded, so the channel stayed in WAIT_CFG (``echo_inside_guard_1k`` with
-  Wiener bank 1).
+* After the P1 decode that loads a carrier offset of 20 carriers or more, the
+  P2 symbols of that same frame leave on the L1 port uncorrelated with the
+  cells sent (median MER -3 to -9 dB). Their samples were derotated before the
+  offset was loaded. After a loss of lock the CP correlation of that frame
+  collapses, a second ``EV_LOSS`` follows and the first data cell comes later.
+* A loss of lock in TRACK during acquisition, followed by ``EV_P1_FOUND`` and a
+  commit of the acquisition configuration, left the commit outstanding with
+  both banks busy (``C_ST_STATE`` 0x1F05), so the channel stayed in WAIT_CFG.
+  A restart from a state in which ``ctl_acq`` is already high gives no rising
+  edge to free the older bank (section 4 of the register map).
 * A garbled P1 at lock gave ``EV_LOSS`` with no ``EV_P1_BAD`` or
-  ``EV_P1_MISS``, so three data frames were lost (``p1_undecodable_1k``).
+  ``EV_P1_MISS``, so three data frames were lost.
 * FEF parts in acquisition and a blanked FEF P1 at lock gave CP collapses and
-  losses of lock with no ``EV_P1_MISS`` (``fef_miss_1k``), and a P2 symbol of a
-  lost frame left 5 us after the loss was seen.
-* The sampling loop did not move the timing step from nominal at 50 ppm
-  within the test (``sync_50ppm_*``). The window offset followed the drift
-  instead, and the data MER stayed 1.0 to 1.1 dB below the genie receiver,
-  about the shortfall of ``t2_awgn_1k`` without any offset.
-* With a 0 dB pre-echo of half the guard the window lands on the first path,
-  but both the block and the receiver, which turn the pilots by the window
-  advance, give a data MER of 2 to 3 dB. The Wiener bank must span the whole
-  delay spread above the advance, which the pilot grid of Dx 6 cannot resolve
-  for a spread beyond about 64 samples at 1K.
+  losses of lock with no ``EV_P1_MISS``, and a P2 symbol of a lost frame left
+  5 us after the loss was seen.
+* At 50 ppm the timing step stayed at its nominal value through the test and
+  the window offset followed the drift instead. The data MER stayed 1.0 to
+  1.1 dB below the genie receiver, about the shortfall of ``t2_awgn_1k``
+  without any offset.
+* The pilots are turned by the window advance, so the Wiener bank must span
+  the whole delay spread above the advance on either side of it. With pilot
+  columns six carriers apart this resolves a spread of about 64 samples at
+  1K. A pre-echo of 64 samples gives 7 to 9 dB in the block and in the
+  receiver, a 300-sample echo at 2K leaves data cells uncorrelated, and no
+  lock is reached with a 0 dB echo near the guard at 1K.
+* ``blind_size_1k`` and ``t2_np2_16_1k`` need the table-access rule and the
+  wider ``CFG_NP2`` field that are being built, and ``csi_echo_1k`` the
+  noise-variance correction.
+* The receiver's P1 detector found no P1 with a CW at signal power in the P1
+  band or with a 0 dB echo at 300 samples, so those tests have no receiver
+  figures.
 
 7 Not Built
 ===========
