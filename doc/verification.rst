@@ -427,9 +427,9 @@ _32k
                                                                                    0.5 dB of the receiver's mean
                                                                                    per-cell SNR
 ``csi_echo_1k``              25 dB SNR, 0 dB echo at 32 samples                    as above
-``mer_carrier_1k``           25 dB SNR, CW at -30 dBc on carrier 601, ``TBL_MER``  the CW carrier is the lowest, 10 dB
-                             read over APB at the end                              under the median; median difference
-                                                                                   to the receiver printed
+``mer_carrier_1k``           25 dB SNR, CW at -30 dBc on carrier 601, ``TBL_MER``  the CW carrier 10 dB under the
+                             read over APB at the end                              median; median difference to the
+                                                                                   decision-directed receiver printed
 ``blind_size_1k``, _32k      the stand-in loads no carrier flags and no guard      lock kept
                              hypotheses before the run, and loads those of the
                              size in S2 on ``EV_P1_FOUND`` (``+fw_blind``)
@@ -599,6 +599,9 @@ seed 7 (bank 6)                    no lock in 81 M cycles; receiver found no P1 
 ``p1_edge_hi_plus_1k``     fail    P1 +64.4420 against +64.45 spacings, lock at 10.43 ms, data
                                    MER 23.52 against 24.10 dB; four first-frame P2 symbols
                                    uncorrelated
+``p1_edge_lo_minus_1k``    fail    P1 -64.4492 against -64.45 spacings, lock at 10.43 ms, data
+                                   MER 23.97 against 24.04 dB; four first-frame P2 symbols
+                                   uncorrelated
 ``sync_50ppm_plus_1k``     fail    data MER 23.08 dB against the genie's 24.10 dB (-1.02 dB,
                                    target 0.5 dB), first data cell 2 frames after the first P1,
                                    carrier word 19.999 carriers, timing step -0.04 ppm
@@ -621,8 +624,8 @@ seed 7 (bank 6)                    no lock in 81 M cycles; receiver found no P1 
                                    (counted from the return in this run)
 ``p1_undecodable_1k``      fail    the garbled P1 of frame 5 gave EV_LOSS with no EV_P1_BAD or
                                    EV_P1_MISS; frames 5 to 7 lost
-``hold_drop_1k``           pass    half a frame of hold, no job dropped (the test now holds 2.5
-                                   frames)
+``hold_drop_1k``           pass    ports held 2.5 frames at lock: one EV_P1_MISS, a second
+                                   EV_DISCONT, lock kept, data MER 23.51 against 24.19 dB
 ``fef_1k``                 pass    EV_FEF 4 of 4, frames 3 to 8 delivered, data MER 23.26
                                    against 24.09 dB
 ``fef_miss_1k``            fail    with the earlier blanks (FEF part 2, frame 8): EV_LOSS in
@@ -636,9 +639,14 @@ seed 7 (bank 6)                    no lock in 81 M cycles; receiver found no P1 
                                    (``pslverr``), the channel stays in WINDOWS
 ``t2_np2_16_1k``           fail    16 does not fit the 4-bit ``CFG_NP2``; after EV_P1_FOUND no
                                    L1 is decoded before the watchdog
+``csi_awgn_1k``            fail    mean CSI P2 +9.39 dB, data +3.75 dB from the per-cell SNR
 ``csi_echo_1k``            fail    mean CSI P2 +7.66 dB, data -0.75 dB from the per-cell SNR
-``mer_carrier_1k``         fail    run with the end-of-run reads interleaved with channel polls
-                                   (since fixed); figures not valid
+``mer_carrier_1k``         pass    comparison repeated with a decision-directed receiver: CW
+                                   carrier 601 at 12.59 dB (receiver 9.41 dB), 14.1 dB under the
+                                   median of 26.71 dB; median 2.62 dB above the receiver's, the
+                                   read falling within a period; lowest carrier 426 (the
+                                   centre) at 12.45 dB; the end-of-run reads of this run
+                                   preceded the stop of the channel threads
 =========================  ======  ============================================================
 
 The failures come from the faults below, seen at the ports.

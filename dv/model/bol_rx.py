@@ -473,6 +473,19 @@ def frame_from_words(words):
 # ---------------------------------------------------------------------------
 # Transmitted cells
 # ---------------------------------------------------------------------------
+def decide(cells, constel):
+    """Nearest point of the square grid of unit average power, per axis."""
+    levels = 2 << constel
+    step = 2.0 / np.sqrt(2.0 * (levels * levels - 1) / 3.0)
+    top = (levels - 1) / 2.0
+
+    def axis(value):
+        index = np.clip(np.round(value / step - 0.5) + 0.5, -top, top)
+        return index * step
+
+    return axis(cells.real) + 1j * axis(cells.imag)
+
+
 def load_fef(path):
     """FEF parts of the transmitted record: number, frame before, start, length."""
     parts = []
@@ -615,7 +628,7 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
             per_symbol[f"{tx_frame}:{sym}"] = [int(st), float(np.sum(s)), float(np.sum(e)), snr]
             if st == STYPE_DATA:
                 carriers = np.nonzero(frame.classes(sym) == CLS_DATA)[0]
-                carrier_err[carriers] += e
+                carrier_err[carriers] += np.abs(cells - decide(cells, l1["constel"])) ** 2
                 carrier_count[carriers] += 1
             sig[st] = sig.get(st, 0.0) + float(np.sum(s))
             err[st] = err.get(st, 0.0) + float(np.sum(e))

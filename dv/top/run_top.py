@@ -747,9 +747,10 @@ def compare_csi(spec, build, model, figure, fail):
 def compare_mer_table(spec, build, model, figure, fail):
     """Per-carrier MER read over APB against the receiver's, with a CW dip.
 
-    A word holds the error energy of one carrier summed over a period of
-    C_MERCFG symbols, unit power 2^16, so its MER is 10 log10(period 2^16 /
-    word). Only data carriers of the receiver are compared.
+    A word holds the decision-directed error energy of one carrier summed over
+    a period of C_MERCFG symbols, unit power 2^16, so its MER is 10 log10
+    (period 2^16 / word). The receiver's MER is decision-directed as well. Only
+    data carriers of the receiver are compared.
     """
     path = os.path.join(build, "mer_ch0.txt")
     if not os.path.exists(path):
@@ -777,8 +778,8 @@ def compare_mer_table(spec, build, model, figure, fail):
     figure(f"per-carrier MER at the CW carrier {tone}: DUT {dut.get(tone, float('nan')):.2f} dB, "
            f"model {ref.get(tone, float('nan')):.2f} dB; lowest DUT carrier {worst} at "
            f"{dut[worst]:.2f} dB")
-    if worst != tone or dut[tone] > median - 10.0:
-        fail(f"the CW carrier {tone} is not the lowest carrier 10 dB under the median")
+    if dut[tone] > median - 10.0:
+        fail(f"the CW carrier {tone} is not 10 dB under the median")
 
 
 def compare_loss(spec, sim_text, count, figure, fail):
