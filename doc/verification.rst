@@ -599,6 +599,9 @@ seed 7 (bank 6)                    no lock in 81 M cycles; receiver found no P1 
 ``p1_edge_hi_plus_1k``     fail    P1 +64.4420 against +64.45 spacings, lock at 10.43 ms, data
                                    MER 23.52 against 24.10 dB; four first-frame P2 symbols
                                    uncorrelated
+``p1_edge_lo_plus_1k``     fail    P1 -63.5556 against -63.55 spacings; the uncorrelated P2
+                                   symbols of frames 1 and 2 and one EV_LOSS in acquisition,
+                                   lock at 13.68 ms, data MER 23.70 against 24.07 dB
 ``p1_edge_lo_minus_1k``    fail    P1 -64.4492 against -64.45 spacings, lock at 10.43 ms, data
                                    MER 23.97 against 24.04 dB; four first-frame P2 symbols
                                    uncorrelated
