@@ -588,9 +588,9 @@ Test                       Result  Figures
 ``sfn_pre_echo_1k``        fail    window offset -27, first path at -23, window 36 samples
                                    ahead of the first path (advance 32); P2 MER 7.02 against
                                    7.49 dB, data 7.78 against 8.88 dB (target 0.2 dB)
-``sfn_pre_echo`` 32K,      fail    as ``t2_awgn_32k``: EV_LOSS in WAIT_L1 at 57.3 and 98.0 ms,
-seed 7 (bank 6)                    no lock in 81 M cycles; receiver found no P1 (300-sample
-                                   pre-echo); wall time 19 minutes
+``sfn_pre_echo``           fail    32K, seed 7, bank 6: as ``t2_awgn_32k``, EV_LOSS in WAIT_L1
+                                   at 57.3 and 98.0 ms, no lock in 81 M cycles; receiver found
+                                   no P1 (300-sample pre-echo); wall time 19 minutes
 ``echo_inside_guard_1k``   fail    CP collapse in TRACK at 5.70 ms, then the acquisition commit
                                    never loads: ``C_ST_STATE`` 0x1F05 (WAIT_CFG, bank 1
                                    current, both banks busy, commit outstanding) to the watchdog
@@ -634,7 +634,7 @@ seed 7 (bank 6)                    no lock in 81 M cycles; receiver found no P1 
 ``fef_miss_1k``            fail    with the earlier blanks (FEF part 2, frame 8): EV_LOSS in
                                    acquisition after a FEF part and at the blanked FEF P1 with
                                    no EV_P1_MISS, one P2 symbol of a lost frame after the loss
-``p1_sfn_top_2k``           fail    2K, guard 512: acquisition and lock at 35.4 ms kept with no
+``p1_sfn_top_2k``          fail    2K, guard 512: acquisition and lock at 35.4 ms kept with no
                                    EV_LOSS; window offset -210 at the end; L1 port MER -4.5 dB
                                    and data -8.8 dB, the 300-sample spread exceeding the Wiener
                                    span of bank 3 around the advance; receiver found no P1
