@@ -385,33 +385,32 @@ echo delays scale with the guard. A 0 dB echo has a phase of 62 degrees.
 ===========================  ====================================================  ====================================
 Test                         Stimulus                                              Targets beyond the invariants
 ===========================  ====================================================  ====================================
-``sfn_pre_echo_1k``, _32k    25 dB SNR, 0 dB pre-echo at half the guard (64        window on the first path (section
-                             samples), L1 summed over three frames                 5.1), P2 and data MER within 0.2 dB
-                                                                                   of the receiver, lock kept
-``echo_inside_guard_1k``,    0 dB echo at the guard less 8 samples (120)           as ``sfn_pre_echo``
-_32k
-``echo_past_guard_1k``,      0 dB echo at the guard plus 16 samples (144)          window on the first path, lock
-_32k                                                                               kept; MER printed only, because
-                                                                                   the specification gives no figure
-``p1_edge_hi_plus_1k``       carrier offset +64.45 P1 spacings                     P1 offset within 0.1 spacings,
-                                                                                   lock and data
+``sfn_pre_echo_1k``          1K and 32K, 25 dB SNR, 0 dB pre-echo at half the      window on the first path (section
+                             guard but at most 300 samples (64 at 1K, 300 at       5.1), P2 and data MER within 0.2 dB
+                             32K), L1 summed over three frames                     of the receiver, lock kept
+``echo_inside_guard_1k``     1K and 32K, 0 dB echo at the guard less 8 samples     as ``sfn_pre_echo_1k``
+                             (120 at 1K)
+``echo_past_guard_1k``       1K and 32K, 0 dB echo at the guard plus 16 samples    window on the first path, lock kept;
+                             (144 at 1K)                                           MER printed only, because the
+                                                                                   specification gives no figure
+``p1_edge_hi_plus_1k``       carrier offset +64.45 P1 spacings                     P1 offset within 0.1 spacings, lock
+                                                                                   and data
 ``p1_edge_hi_minus_1k``      +63.55 spacings                                       as above
 ``p1_edge_lo_plus_1k``       -63.55 spacings                                       as above
 ``p1_edge_lo_minus_1k``      -64.45 spacings                                       as above
-``p1_sfn_top_2k``            2K, guard 1/4, 0 dB echo at 300 samples               acquisition and lock kept, window
-                                                                                   on the first path
+``p1_sfn_top_2k``            2K, guard 1/4, 0 dB echo at 300 samples               acquisition and lock kept, window on
+                                                                                   the first path
 ``cw_dc_1k``                 CW at DC at signal power                              lock kept, MER printed
 ``cw_p1_band_1k``            CW at 1.234567 MHz at signal power                    lock kept, MER printed
-``sync_50ppm_plus_1k``,      +50 ppm sampling offset, +20 carriers                 data MER within 0.5 dB of the genie
-_32k                                                                               receiver, first data cell within
+``sync_50ppm_plus_1k``       1K and 32K, +50 ppm sampling offset, +20 carriers     data MER within 0.5 dB of the genie
+                                                                                   receiver, first data cell within
                                                                                    three frames of the first P1
-``sync_50ppm_minus_1k``,     -50 ppm, -20 carriers                                 as above
-_32k
-``doppler_1k``               -3 dB echo at 16 samples with 20 Hz Doppler            lock kept, MER printed
+``sync_50ppm_minus_1k``      1K and 32K, -50 ppm, -20 carriers                     as above
+``doppler_1k``               -3 dB echo at 16 samples with 20 Hz Doppler           lock kept, MER printed
 ``phase_noise_1k``           Wiener phase noise of 30 Hz linewidth                 lock kept, MER printed
-``loss_return_1k``, _32k     locked at +50 spacings, signal cut from 5.5 frames    section 5.2
-                             for 5.2 frames, back at -40.3 spacings and 5,000
-                             samples later
+``loss_return_1k``           1K and 32K, locked at +50 spacings, signal cut from   section 5.2
+                             5.5 frames for 5.2 frames, back at -40.3 spacings
+                             and 5,000 samples later
 ``loss_return_hold_1k``      as above, both output ports held low from 5.45        section 5.2
                              frames for one frame
 ``loss_return_reset_1k``     as above, core reset 20,000 cycles after the first    section 5.2
@@ -423,16 +422,16 @@ _32k
 ``fef_1k``                   a FEF part of 20,000 samples after every two frames   section 5.3
 ``fef_miss_1k``              as above, the P1 of FEF part 5 and of frame 14 (the   section 5.3
                              first after FEF part 6) blanked, well after lock
-``csi_awgn_1k``              25 dB SNR                                             mean CSI per symbol type within
-                                                                                   0.5 dB of the receiver's mean
-                                                                                   per-cell SNR
+``csi_awgn_1k``              25 dB SNR                                             mean CSI per symbol type within 0.5
+                                                                                   dB of the receiver's mean per-cell
+                                                                                   SNR
 ``csi_echo_1k``              25 dB SNR, 0 dB echo at 32 samples                    as above
 ``mer_carrier_1k``           25 dB SNR, CW at -30 dBc on carrier 601, ``TBL_MER``  the CW carrier 10 dB under the
                              read over APB at the end                              median; median difference to the
                                                                                    decision-directed receiver printed
-``blind_size_1k``, _32k      the stand-in loads no carrier flags and no guard      lock kept
-                             hypotheses before the run, and loads those of the
-                             size in S2 on ``EV_P1_FOUND`` (``+fw_blind``)
+``blind_size_1k``            1K and 32K, the stand-in loads no carrier flags and   lock kept
+                             no guard hypotheses before the run, and loads those
+                             of the size in S2 on ``EV_P1_FOUND`` (``+fw_blind``)
 ``t2_np2_16_1k``             16 P2 symbols a frame, written through the header's   lock and data
                              ``CFG_NP2`` field
 ===========================  ====================================================  ====================================
