@@ -630,9 +630,11 @@ Test                       Result  Figures
                                    EV_DISCONT, lock kept, data MER 23.51 against 24.19 dB
 ``fef_1k``                 pass    EV_FEF 4 of 4, frames 3 to 8 delivered, data MER 23.26
                                    against 24.09 dB
-``fef_miss_1k``            fail    with the earlier blanks (FEF part 2, frame 8): EV_LOSS in
-                                   acquisition after a FEF part and at the blanked FEF P1 with
-                                   no EV_P1_MISS, one P2 symbol of a lost frame after the loss
+``fef_miss_1k``            fail    EV_LOSS 7 us after each of the first two EV_LOCK (18.05 and
+                                   35.42 ms), a P2 symbol of a lost frame 5 us after a loss;
+                                   locked from 47.35 ms, the blanked P1 of FEF part 5 gave
+                                   EV_P1_MISS at 51.04 ms but no EV_FEF, the FEF part left on
+                                   the L1 port as frame tag 12 and EV_LOSS followed
 ``p1_sfn_top_2k``          fail    2K, guard 512: acquisition and lock at 35.4 ms kept with no
                                    EV_LOSS; window offset -210 at the end; L1 port MER -4.5 dB
                                    and data -8.8 dB, the 300-sample spread exceeding the Wiener
@@ -665,9 +667,12 @@ The failures come from the faults below, seen at the ports.
   edge to free the older bank (section 4 of the register map).
 * A garbled P1 at lock gave ``EV_LOSS`` with no ``EV_P1_BAD`` or
   ``EV_P1_MISS``, so three data frames were lost.
-* FEF parts in acquisition and a blanked FEF P1 at lock gave CP collapses and
-  losses of lock with no ``EV_P1_MISS``, and a P2 symbol of a lost frame left
-  5 us after the loss was seen.
+* With FEF parts the lock was lost 7 us after ``EV_LOCK`` twice. Once locked,
+  a blanked FEF P1 was taken as a miss in a T2 slot, so the FEF part was
+  demodulated as a T2 frame. The flywheel counts ``CFG_FEFINT`` frames from
+  lock, so its FEF slots fall where the transmitter's do only when lock is
+  reached on the right frame of the interval. A P2 symbol of a lost frame
+  left 5 us after the loss was seen.
 * At 50 ppm the timing step stayed at its nominal value through the test and
   the window offset followed the drift instead. The data MER stayed 1.0 to
   1.1 dB below the genie receiver, about the shortfall of ``t2_awgn_1k``
