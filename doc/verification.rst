@@ -48,7 +48,12 @@ produce the same stimulus.
 The transmitter builds T2 frames from the table set of ``dv/model/bol_tables.py``
 (the project's own tables with the shapes of the standard's). A frame is a P1
 followed by ``N_P2`` P2 symbols and ``L_data`` data symbols, the last of which
-is a frame-closing symbol when ``CFG_FC`` is set.
+is a frame-closing symbol when ``CFG_FC`` is set. With ``CFG_FEFINT`` non-zero
+a FEF part follows every ``CFG_FEFINT`` frames. It is a P1 with S1 = 2 and the
+S2 of the size, then noise of the signal's power up to ``CFG_FEFLEN`` samples
+from the P1 start. A test can blank the P1 of a chosen frame or FEF part
+(noise of the same power in its place) or garble it (random carrier signs,
+so it is detected and fails to decode).
 
 The P1 is built from a 1K inverse transform of part A. The 384 active
 carriers of the carrier bitmap carry S1, S2 and S1 again, each bit XORed with
@@ -79,12 +84,31 @@ use the standard's counts (8, 4, 2, 1, 1).
 2.2 L1 signalling
 -----------------
 
-The first 160 data cells of P2 symbol 0 carry 160 bits as BPSK on the real
-axis (bit 1 sent as -1). Bit ``b`` is bit ``b mod 32`` of word ``b / 32`` of
-the register images ``CFG_MODE``, ``CFG_GUARD``, ``CFG_PILOT``,
+The L1 signalling is 160 bits. Bit ``b`` is bit ``b mod 32`` of word ``b / 32``
+of the register images ``CFG_MODE``, ``CFG_GUARD``, ``CFG_PILOT``,
 ``CFG_FRAME`` and ``CFG_KTOT``. The L1 of a frame announces the configuration
 of the next frame, so a commit made after reading it loads at the right frame
-start. The other P2 data cells carry random QPSK.
+start.
+
+The bits are sent with a repetition code of the testbench's own. The first 640
+data cells of P2 symbol 0 carry four copies, copy ``r`` of bit ``b`` on cell
+``160 r + b``, so the copies of a bit lie about 200 carriers apart and rarely
+share the notch of an echo. Each cell is BPSK on the real axis, ``-1`` when
+the bit XOR a scrambling bit is 1. The scrambling bits come from the
+reference-sequence register of section 11.9 of the architecture specification
+loaded with 0x2A5. Without them the mostly positive cells would add to a peak
+at the start of the symbol that clips in the ADC. The other P2 data cells
+carry random QPSK.
+
+The receiver removes the scrambling sign, clips the real part of each cell to
+plus or minus 2, weights it by the cell's CSI and sums the four copies, and
+over several frames when asked to. A bit is 1 where the sum is negative. The
+CSI weighting makes the sum a maximum-ratio combination, and the clip keeps a
+cell in a deep notch from outvoting the others when its CSI is saturated
+(the first symbol after a restart). All 1K to 32K sizes have at least 693 P2
+data cells, so every size carries the four copies. On a 0 dB echo at 25 dB
+SNR (P2 MER about 7 dB), the uncoded L1 took a bit error, and the coded L1
+decodes (``t2_mer_echo_1k``).
 
 2.3 Channel
 -----------
@@ -94,7 +118,7 @@ The channel runs at the elementary rate of 64/7 MHz. It applies, in order:
 * echoes with integer delays, negative for a pre-echo, and complex gains;
 * Doppler on the echoes as a sum of eight sinusoids;
 * loss of signal for a set time, after which the carrier offset and the
-  timing change;
+  timing change (the transmitter skips a set number of samples);
 * carrier offset and Wiener phase noise;
 * a CW tone;
 * white Gaussian noise.
@@ -131,14 +155,24 @@ The stand-in programs the block over APB with the names of ``bol_regs.vh``:
    normal carrier mode, ``N_P2``, P2 pilot spacing, amplitudes, seed, P2 data
    cells, ``CFG_LDATA`` zero) and commits it.
 4. It takes the first 160 cells of a P2 symbol 0 from the L1 port, decodes the
-   L1 signalling (optionally by bitwise majority over several frames), checks
+   L1 signalling of section 2.2 (optionally summed over several frames), checks
    it against what was sent, writes the full configuration with the data cell
    counts it derives from the carrier flags, and commits it. Because the
    testbench's L1 has no CRC, a decode is taken only when its fields are legal
    and its FFT size is the acquired one. Rejected decodes are counted.
-5. It waits for ``EV_LOCK``, then reads L1 every frame and commits a changed
-   configuration. On ``EV_LOSS`` or ``EV_SIG_LOSS``, at this or any earlier
-   step, it starts again at step 3.
+5. It waits for ``EV_LOCK``, reads every unit status word and prints the
+   estimates they hold (guard and size found, window offset, P1 fields,
+   carrier word and timing step in use, residual drift and phase step), then
+   reads L1 every frame and commits a changed configuration. On ``EV_LOSS``
+   or ``EV_SIG_LOSS``, at this or any earlier step, it starts again at
+   step 3.
+6. At the end of the run it reads the event counters ``C_ST_EVCNT`` and the
+   status words again.
+
+``C_IRQST`` is polled every 2,000 core cycles, or every 256 in the loss
+tests, so the moment a loss of lock is seen lies at most one poll after the
+event. The frame length of a FEF part is given to the stand-in as a setting,
+because the testbench's L1 carries only ``CFG_FEFINT``.
 
 The carrier flag table depends on the FFT size, which is known only after P1,
 while tables are written only with ``RUN`` low. The stand-in therefore loads
@@ -209,14 +243,24 @@ resamples to the elementary rate with a Kaiser-windowed sinc of 337 taps at
   correlation, and the residual fine offset from its argument over the second
   half of each guard;
 * the window placed a quarter of the guard early from the first path of the
-  impulse response measured on the P2 pilots;
-* least-squares estimates at the pilots, rotated to the mean delay,
-  interpolated in frequency with the Wiener bank of the configuration
-  (the float coefficients of the table set), and in time linearly between the
-  observations of each pilot column; the last P2 symbol gives the earlier
-  observation for the first data symbols, and the frame-closing symbol, or
-  else the latest observation, the later one for the last;
-* zero-forcing equalization and L1 decoding as the stand-in does.
+  impulse response measured on the P2 pilots, the earliest tap within 12 dB
+  of the strongest;
+* least-squares estimates at the pilots, turned by the window advance as the
+  block does (section 6.1 of the architecture specification), interpolated in
+  frequency with the Wiener bank of the configuration for data and closing
+  symbols and the next bank for P2 symbols (the float coefficients of the
+  table set), and in time linearly between the observations of each pilot
+  column; the last P2 symbol gives the earlier observation for the first data
+  symbols, and the frame-closing symbol, or else the latest observation, the
+  later one for the last;
+* zero-forcing equalization, with the cells saturated to the output range of
+  the cell interface (signed Q3.12), and L1 decoding as the stand-in does.
+
+With ``genie_offset`` and ``sampling_ppm`` the receiver removes the true
+carrier and sampling offsets instead of its estimates (the genie receiver of
+the 50 ppm tests). It also reports the mean per-cell SNR ``|H|^2 / sigma^2`` of
+every symbol, with the noise variance taken from the errors before
+equalization, and the MER of every data carrier.
 
 The receiver reports the P1 positions, fields and offsets, the FFT size, the
 guard, the L1 fields, and the signal and error power of every symbol.
@@ -237,8 +281,10 @@ Rule                                            Check
 ==============================================  =====================================================
 symbol identity                                 the first symbol is matched to a sent one by tags and
                                                 least error; the frame offset found then holds
-content                                         every symbol has an MER of at least 3 dB against the
-                                                sent cells (uncorrelated cells give about -3 dB)
+content                                         every symbol has a median cell error at least 3 dB
+                                                below the sent power (uncorrelated cells give about
+                                                -1.5 dB); the median keeps the few cells at the
+                                                notches of a 0 dB echo from deciding
 every data cell leaves exactly once             the cell count equals the data cells sent, and no
                                                 sent symbol is delivered twice
 no pilot leaves                                 pilots among the cells change the count and the
@@ -262,8 +308,28 @@ cycle watchdog                                  the test fails past a cycle limi
                                                 frame length and the frames the test needs
 ==============================================  =====================================================
 
+The rules below cover discontinuities and loss of signal.
+
+==============================================  =====================================================
+Rule                                            Check
+==============================================  =====================================================
+frame tags through a discontinuity              a symbol flagged ``discont`` is matched to a sent
+                                                symbol again and may follow a gap in the order;
+                                                without a declared loss of lock its frame offset
+                                                must be unchanged (a FEF or a dropped job)
+frame tags after a loss of lock                 the frame counter keeps running but misses the
+                                                frames without a frame start, so a new offset is
+                                                taken at the first ``discont`` symbol, from either
+                                                port
+symbols under a signal loss                     symbols whose samples overlap the cut signal are
+                                                checked for tags, order and count only
+nothing of a lost frame after the loss          no symbol of a frame on air when the stand-in saw
+                                                the loss leaves after that moment
+==============================================  =====================================================
+
 The two configuration signals are read from nets of the top level. After a
-reset or a loss of lock the scoreboard matches the first symbol again.
+reset the scoreboard matches the first symbol again, because the frame
+counter restarts.
 
 5 Tests
 =======
@@ -286,7 +352,7 @@ Test                       Stimulus                                            T
 ``t2_l1_early_1k``         as above, P2 cells taken as soon as they leave      as above
 ``t2_mer_noiseless_1k``    no noise, no echo                                   data MER at least 40 dB
 ``t2_mer_echo_1k``         25 dB SNR, 0 dB echo at 32 samples (guard 128),     P2 and data MER within 0.2 dB of
-                           L1 by majority over three frames                    the reference receiver
+                           L1 summed over three frames                         the reference receiver
 ``t2_awgn_32k``            as ``t2_awgn_1k`` at 32K, PP dx 3 dy 4, four data   as ``t2_awgn_1k``
                            symbols a frame
 ``t2_pp_change_1k``        Dy 2 to 4 and 64QAM to 256QAM from frame 5,         data of a frame after the change
@@ -307,6 +373,123 @@ The 1K tests simulate 13 M core cycles (32 ms) at most, at 35,000 to 80,000
 cycles a second in the default simulator. Verilator gives the same figures
 from the same seed. It took 409 s for ``t2_acq_1k`` including its build,
 against 108 s in the default simulator.
+
+The tests below check acquisition, SFN timing, synchronization, loss of lock
+and FEF parts. Each prints, beside the float receiver's and the values sent,
+the P1 fields and offsets, the FFT size and guard found, the carrier word and
+timing step in use, the window offset, the event counters and the MER per
+symbol type. The 1K variants are in ``dv/top/tests.txt`` and the 32K variants
+in ``dv/top/tests_full.txt``. Sizes are given as 1K values, and at 32K the
+echo delays scale with the guard. A 0 dB echo has a phase of 62 degrees.
+
+===========================  ====================================================  ====================================
+Test                         Stimulus                                              Targets beyond the invariants
+===========================  ====================================================  ====================================
+``sfn_pre_echo_1k``          1K and 32K, 25 dB SNR, 0 dB pre-echo at half the      window on the first path (section
+                             guard but at most 300 samples (64 at 1K, 300 at       5.1), P2 and data MER within 0.2 dB
+                             32K), L1 summed over three frames                     of the receiver, lock kept
+``echo_inside_guard_1k``     1K and 32K, 0 dB echo at the guard less 8 samples     as ``sfn_pre_echo_1k``
+                             (120 at 1K)
+``echo_past_guard_1k``       1K and 32K, 0 dB echo at the guard plus 16 samples    window on the first path, lock kept;
+                             (144 at 1K)                                           MER printed only, because the
+                                                                                   specification gives no figure
+``p1_edge_hi_plus_1k``       carrier offset +64.45 P1 spacings                     P1 offset within 0.1 spacings, lock
+                                                                                   and data
+``p1_edge_hi_minus_1k``      +63.55 spacings                                       as above
+``p1_edge_lo_plus_1k``       -63.55 spacings                                       as above
+``p1_edge_lo_minus_1k``      -64.45 spacings                                       as above
+``p1_sfn_top_2k``            2K, guard 1/4, 0 dB echo at 300 samples               acquisition and lock kept, window on
+                                                                                   the first path
+``cw_dc_1k``                 CW at DC at signal power                              lock kept, MER printed
+``cw_p1_band_1k``            CW at 1.234567 MHz at signal power                    lock kept, MER printed
+``sync_50ppm_plus_1k``       1K and 32K, +50 ppm sampling offset, +20 carriers     data MER within 0.5 dB of the genie
+                                                                                   receiver, first data cell within
+                                                                                   three frames of the first P1
+``sync_50ppm_minus_1k``      1K and 32K, -50 ppm, -20 carriers                     as above
+``doppler_1k``               -3 dB echo at 16 samples with 20 Hz Doppler           lock kept, MER printed
+``phase_noise_1k``           Wiener phase noise of 30 Hz linewidth                 lock kept, MER printed
+``loss_return_1k``           1K and 32K, locked at +50 spacings, signal cut from   section 5.2
+                             5.5 frames for 5.2 frames, back at -40.3 spacings
+                             and 5,000 samples later
+``loss_return_hold_1k``      as above, both output ports held low from 5.45        section 5.2
+                             frames for one frame
+``loss_return_reset_1k``     as above, core reset 20,000 cycles after the first    section 5.2
+                             P1 event of the re-acquisition
+``p1_undecodable_1k``        the P1 of frame 5 garbled (detected, not decoded)     lock kept, every data frame
+                                                                                   delivered
+``hold_drop_1k``             Dy 4, non-causal, both ports held for 2.5 frames      lock kept
+                             from 4.6 frames, longer than the sample ring lasts
+``fef_1k``                   a FEF part of 20,000 samples after every two frames   section 5.3
+``fef_miss_1k``              as above, the P1 of FEF part 5 and of frame 14 (the   section 5.3
+                             first after FEF part 6) blanked, well after lock
+``csi_awgn_1k``              25 dB SNR                                             mean CSI per symbol type within 0.5
+                                                                                   dB of the receiver's mean per-cell
+                                                                                   SNR
+``csi_echo_1k``              25 dB SNR, 0 dB echo at 32 samples                    as above
+``mer_carrier_1k``           25 dB SNR, CW at -30 dBc on carrier 601, ``TBL_MER``  the CW carrier 10 dB under the
+                             read over APB at the end                              median; median difference to the
+                                                                                   decision-directed receiver printed
+``blind_size_1k``            1K and 32K, the stand-in loads no carrier flags and   lock kept
+                             no guard hypotheses before the run, and loads those
+                             of the size in S2 on ``EV_P1_FOUND`` (``+fw_blind``)
+``t2_np2_16_1k``             16 P2 symbols a frame, written through the header's   lock and data
+                             ``CFG_NP2`` field
+===========================  ====================================================  ====================================
+
+The echo tests select the widest Wiener bank whose span the pilot grid can
+resolve, as firmware would for a long echo. Bank ``b`` of the table set fits a
+uniform profile ``(b + 1) N / 32`` samples wide centred on the window advance,
+and pilot columns ``Dx`` carriers apart alias delays beyond ``N / (2 Dx)`` on
+either side. P2 symbols take the next bank, so bank 3 is used at Dx 6 and bank
+6 at Dx 3 (32K). The blind stand-in
+writes the carrier flag table and the guard hypotheses in acquisition, between
+``EV_P1_FOUND`` and the commit of the acquisition configuration, which the
+table access rule of the register map does not allow yet.
+
+The specification gives no level for Doppler or phase noise, so the levels
+above are the testbench's choice and the tests check only that lock is kept.
+It gives no MER figure for an echo past the guard either.
+
+5.1 Window check
+----------------
+
+The window offset is read from the guard unit's status word at the end of the
+run. It is relative to the frame timing of the block's P1, which is not
+visible at the ports. The check takes the block's P1 timing to be the float
+receiver's, whose detector follows the same centre rule, and so compares the
+offset with ``-t``, the true first path less the advance, where ``t`` is the
+median timing error of the receiver's P1 detections against the sent P1. The
+tolerance is the spread of those timing errors plus one sample. The window
+must also start inside the ISI-free range, from the last path less the guard
+to the first path, when the echo leaves one.
+
+5.2 Loss checks
+---------------
+
+The loss tests check the points below.
+
+* The stand-in sees ``EV_LOSS`` or ``EV_SIG_LOSS`` after the signal is cut and
+  no later than four P1 slots (``C_LOSS`` is 4) after it, plus the gate of
+  ``N_G + 10,240`` samples and one poll.
+* The first ``EV_P1_FOUND`` after the loss comes after the signal has returned
+  and reports the new offset within 0.1 spacings, so no P1 from before the
+  re-acquisition is used.
+* The first data cell after the return leaves within three frames of that P1
+  (of the first P1 after the reset in ``loss_return_reset_1k``).
+* No symbol of a frame that was on air when the loss was seen leaves after
+  that moment.
+* The scoreboard takes a new frame offset only at a symbol flagged
+  ``discont`` (section 4).
+
+5.3 FEF checks
+--------------
+
+The FEF tests check that ``EV_FEF`` is counted, that every data frame between
+the first and the last delivered one leaves (so the first T2 frame after each
+FEF part is processed), and that a FEF part falls between delivered frames. A
+cell taken from a FEF part would fail the scoreboard's tag, order or content
+rules. With a blanked FEF P1 the flywheel must cancel its windows, and with a
+blanked T2 P1 it must release them.
 
 6 Results
 =========
@@ -381,12 +564,137 @@ noise the data MER stops at 24 dB. The reset tests and the configuration
 change tests fail on the first of these. The 32K test runs far beyond the ten
 minutes a test may take.
 
+6.2 Acquisition, timing, loss and FEF tests
+-------------------------------------------
+
+The tests of section 5 were run once each in the default simulator on the RTL
+of the repository at the time of writing, with the settings they now have
+unless the table says otherwise. Figures are the block's beside the float
+receiver's (the genie receiver's for the 50 ppm tests). The comparison of
+``t2_mer_echo_1k`` and ``cw_dc_1k`` was repeated on the same simulation after
+the last change to the receiver.
+
+The results are listed below.
+
+=========================  ======  ============================================================
+Test                       Result  Figures
+=========================  ======  ============================================================
+``t2_mer_echo_1k``         fail    L1 decoded with the repetition code; P2 MER 7.47 dB against
+                                   7.79 dB (-0.32 dB, target 0.2 dB), data 10.86 against
+                                   8.03 dB; against the receiver before its estimation followed
+                                   the block's, P2 -0.20 dB and data +0.79 dB (pass)
+``t2_awgn_1k``             pass    data MER 22.82 dB against 24.08 dB, P2 21.46 against 23.01 dB
+``sfn_pre_echo_1k``        fail    window offset -27, first path at -23, window 36 samples
+                                   ahead of the first path (advance 32); P2 MER 7.02 against
+                                   7.49 dB, data 7.78 against 8.88 dB (target 0.2 dB)
+``sfn_pre_echo``           fail    32K, seed 7, bank 6: as ``t2_awgn_32k``, EV_LOSS in WAIT_L1
+                                   at 57.3 and 98.0 ms, no lock in 81 M cycles; receiver found
+                                   no P1 (300-sample pre-echo); wall time 19 minutes
+``echo_inside_guard_1k``   fail    CP collapse in TRACK at 5.70 ms, then the acquisition commit
+                                   never loads: ``C_ST_STATE`` 0x1F05 (WAIT_CFG, bank 1
+                                   current, both banks busy, commit outstanding) to the watchdog
+``echo_past_guard_1k``     fail    no lock; an ``EV_LOSS`` every 6 to 9 ms in acquisition; L1
+                                   port MER 0.5 dB (receiver -8.5 dB); bank 6 and bank 3 runs
+``p1_edge_hi_plus_1k``     fail    P1 +64.4420 against +64.45 spacings, lock at 10.43 ms, data
+                                   MER 23.52 against 24.10 dB; four first-frame P2 symbols
+                                   uncorrelated
+``p1_edge_lo_plus_1k``     fail    P1 -63.5556 against -63.55 spacings; the uncorrelated P2
+                                   symbols of frames 1 and 2 and one EV_LOSS in acquisition,
+                                   lock at 13.68 ms, data MER 23.70 against 24.07 dB
+``p1_edge_lo_minus_1k``    fail    P1 -64.4492 against -64.45 spacings, lock at 10.43 ms, data
+                                   MER 23.97 against 24.04 dB; four first-frame P2 symbols
+                                   uncorrelated
+``sync_50ppm_plus_1k``     fail    data MER 23.08 dB against the genie's 24.10 dB (-1.02 dB,
+                                   target 0.5 dB), first data cell 2 frames after the first P1,
+                                   carrier word 19.999 carriers, timing step -0.04 ppm
+``sync_50ppm_minus_1k``    fail    data MER 22.99 dB against 24.09 dB (-1.10 dB), 2 frames
+``doppler_1k``             pass    lock kept, data MER 16.64 against 16.83 dB
+``phase_noise_1k``         pass    lock kept, data MER 19.00 against 19.96 dB
+``cw_dc_1k``               pass    lock kept, data MER 23.36 against 22.37 dB (receiver with
+                                   blind DC removal, comparison repeated)
+``cw_p1_band_1k``          fail    P1 found, every L1 decode implausible, P2 median MER -3 dB,
+                                   no lock; receiver found no P1
+``loss_return_1k``         fail    loss seen 0.61 ms after the cut (bound 14.2 ms), first P1
+                                   after the return -40.3074 spacings, data 3 frames after it,
+                                   no cell of a lost frame after the loss; 12 first-frame P2
+                                   symbols uncorrelated and a second EV_LOSS in re-acquisition
+``loss_return_hold_1k``    fail    loss seen 3.36 ms after the cut with the ports held, data 6
+                                   frames after the first P1 of the return, four EV_LOSS, one
+                                   P2 symbol of a lost frame after the loss
+``loss_return_reset_1k``   fail    loss seen 1.46 ms after the cut, first P1 after the return
+                                   correct, data 5 frames after it with the reset between
+                                   (counted from the return in this run)
+``p1_undecodable_1k``      fail    the garbled P1 of frame 5 gave EV_LOSS with no EV_P1_BAD or
+                                   EV_P1_MISS; frames 5 to 7 lost
+``hold_drop_1k``           pass    ports held 2.5 frames at lock: one EV_P1_MISS, a second
+                                   EV_DISCONT, lock kept, data MER 23.51 against 24.19 dB
+``fef_1k``                 pass    EV_FEF 4 of 4, frames 3 to 8 delivered, data MER 23.26
+                                   against 24.09 dB
+``fef_miss_1k``            fail    EV_LOSS 7 us after each of the first two EV_LOCK (18.05 and
+                                   35.42 ms), a P2 symbol of a lost frame 5 us after a loss;
+                                   locked from 47.35 ms, the blanked P1 of FEF part 5 gave
+                                   EV_P1_MISS at 51.04 ms but no EV_FEF, the FEF part left on
+                                   the L1 port as frame tag 12 and EV_LOSS followed
+``p1_sfn_top_2k``          fail    2K, guard 512: acquisition and lock at 35.4 ms kept with no
+                                   EV_LOSS; window offset -210 at the end; L1 port MER -4.5 dB
+                                   and data -8.8 dB, the 300-sample spread exceeding the Wiener
+                                   span of bank 3 around the advance; receiver found no P1
+``blind_size_1k``          fail    the carrier flag writes after EV_P1_FOUND are refused
+                                   (``pslverr``), the channel stays in WINDOWS
+``t2_np2_16_1k``           fail    16 does not fit the 4-bit ``CFG_NP2``; after EV_P1_FOUND no
+                                   L1 is decoded before the watchdog
+``csi_awgn_1k``            fail    mean CSI P2 +9.39 dB, data +3.75 dB from the per-cell SNR
+``csi_echo_1k``            fail    mean CSI P2 +7.66 dB, data -0.75 dB from the per-cell SNR
+``mer_carrier_1k``         pass    comparison repeated with a decision-directed receiver: CW
+                                   carrier 601 at 12.59 dB (receiver 9.41 dB), 14.1 dB under the
+                                   median of 26.71 dB; median 2.62 dB above the receiver's, the
+                                   read falling within a period; lowest carrier 426 (the
+                                   centre) at 12.45 dB; the end-of-run reads of this run
+                                   preceded the stop of the channel threads
+=========================  ======  ============================================================
+
+The failures come from the faults below, seen at the ports.
+
+* After the P1 decode that loads a carrier offset of 20 carriers or more, the
+  P2 symbols of that same frame leave on the L1 port uncorrelated with the
+  cells sent (median MER -3 to -9 dB). Their samples were derotated before the
+  offset was loaded. After a loss of lock the CP correlation of that frame
+  collapses, a second ``EV_LOSS`` follows and the first data cell comes later.
+* A loss of lock in TRACK during acquisition, followed by ``EV_P1_FOUND`` and a
+  commit of the acquisition configuration, left the commit outstanding with
+  both banks busy (``C_ST_STATE`` 0x1F05), so the channel stayed in WAIT_CFG.
+  A restart from a state in which ``ctl_acq`` is already high gives no rising
+  edge to free the older bank (section 4 of the register map).
+* A garbled P1 at lock gave ``EV_LOSS`` with no ``EV_P1_BAD`` or
+  ``EV_P1_MISS``, so three data frames were lost.
+* With FEF parts the lock was lost 7 us after ``EV_LOCK`` twice. Once locked,
+  a blanked FEF P1 was taken as a miss in a T2 slot, so the FEF part was
+  demodulated as a T2 frame. The flywheel counts ``CFG_FEFINT`` frames from
+  lock, so its FEF slots fall where the transmitter's do only when lock is
+  reached on the right frame of the interval. A P2 symbol of a lost frame
+  left 5 us after the loss was seen.
+* At 50 ppm the timing step stayed at its nominal value through the test and
+  the window offset followed the drift instead. The data MER stayed 1.0 to
+  1.1 dB below the genie receiver, about the shortfall of ``t2_awgn_1k``
+  without any offset.
+* The pilots are turned by the window advance, so the Wiener bank must span
+  the whole delay spread above the advance on either side of it. With pilot
+  columns six carriers apart this resolves a spread of about 64 samples at
+  1K. A pre-echo of 64 samples gives 7 to 9 dB in the block and in the
+  receiver, a 300-sample echo at 2K leaves data cells uncorrelated, and no
+  lock is reached with a 0 dB echo near the guard at 1K.
+* ``blind_size_1k`` and ``t2_np2_16_1k`` need the table-access rule and the
+  wider ``CFG_NP2`` field that are being built, and ``csi_echo_1k`` the
+  noise-variance correction.
+* The receiver's P1 detector found no P1 with a CW at signal power in the P1
+  band or with a 0 dB echo at 300 samples, so those tests have no receiver
+  figures.
+
 7 Not Built
 ===========
 
-The following parts of the plan were not built: MISO transmission, FEF
-parts, DVB-T with TPS, runs with ``NCH`` other than 2 or a second active
-channel, and the P1 detection-rate, SFN, offset and corner-case tests. The
-channel model has the impairments for them (echoes with negative delay,
-Doppler, CW, carrier and sampling offsets, phase noise, loss of signal), but
-no registered test uses them.
+The following parts of the plan were not built: MISO transmission, DVB-T with
+TPS, runs with ``NCH`` other than 2 or a second active channel, and a P1
+detection-rate count over 100 frames at the top level (the rates are measured
+in the P1 unit testbench). The testbench's L1 carries no FEF length, so the
+stand-in is given it as a setting.

@@ -13,6 +13,7 @@ zero-forcing equalization. Its results are written as JSON.
 import argparse
 import json
 import os
+import re
 import sys
 
 import numpy as np
@@ -26,7 +27,9 @@ DECIM = ADC_RATE / ELEM_RATE          # 5.25 ADC samples per elementary sample
 TX_ORIGIN = 64                        # elementary index of the first ADC sample
 GAIN_TAU = 2.0e-6
 
+SETTLE = 2048                         # elementary samples of AGC settling
 STYPE_P2, STYPE_DATA, STYPE_FC = 1, 2, 3
+S1_FEF = 2
 CLS_DATA, CLS_SP, CLS_CP, CLS_P2P, CLS_RT = 0, 1, 2, 3, 5
 
 
@@ -381,14 +384,19 @@ def freq_interp(columns, values, spacing, ktot, coeff):
     return h
 
 
-def centre_delay(h_cols, spacing, n):
-    """Power-weighted mean delay, in samples, of pilots `spacing` carriers apart."""
-    taps = np.fft.ifft(h_cols, n // spacing)
-    power = np.abs(taps) ** 2
-    span = len(taps)
-    delay = np.arange(span)
-    delay = np.where(delay > span // 2, delay - span, delay)
-    return float(np.sum(power * delay) / np.sum(power)) if np.sum(power) > 0 else 0.0
+OUT_LIMIT = 8.0
+FIRST_PATH_DB = 12.0
+
+
+def saturate(cells):
+    """Equalized cells limited to the range of the cell interface (signed Q3.12).
+
+    Zero-forcing at the notch of a 0 dB echo gives cells far outside any
+    constellation. The block saturates them at its output, and the receiver
+    does the same so that both MER figures count the same error there.
+    """
+    limit = OUT_LIMIT - 2.0 ** -12
+    return np.clip(cells.real, -OUT_LIMIT, limit) + 1j * np.clip(cells.imag, -OUT_LIMIT, limit)
 
 
 class Receiver:
@@ -397,8 +405,9 @@ class Receiver:
         self.f = frame
         self.wbank = wbank
         self.advance = advance
+        # P2 symbols use the next bank, loaded for the P2 pilot spacing
         self.coeff_dx = wiener_coeff(frame.dx, wbank)
-        self.coeff_p2 = wiener_coeff(frame.p2dx, wbank)
+        self.coeff_p2 = wiener_coeff(frame.p2dx, (wbank + 1) % 8)
 
     def spectrum(self, start):
         f = self.f
@@ -420,7 +429,7 @@ class Receiver:
         taps = np.abs(np.fft.ifft(h, span)) ** 2
         delay = np.arange(span)
         delay = np.where(delay > span // 2, delay - span, delay)
-        strong = taps > 0.1 * taps.max()
+        strong = taps >= 10 ** (-FIRST_PATH_DB / 10) * taps.max()
         return int(np.min(delay[strong]))
 
     def run_frame(self, frame_start, window_shift):
@@ -438,12 +447,11 @@ class Receiver:
         cls = [f.classes(s) for s in range(nsym)]
         ref = [f.pilots(s, cls[s]) for s in range(nsym)]
 
-        # delay centre from the last P2 symbol
-        p2cols = np.arange(0, f.ktot, f.p2dx)
+        # The banks fit a profile centred on zero delay, so the pilots are
+        # turned by the window advance, where the window places the first path
         last_p2 = f.np2 - 1
-        centre = centre_delay(ys[last_p2][p2cols] / ref[last_p2][p2cols], f.p2dx, f.n)
         k = np.arange(f.ktot)
-        rot = np.exp(2j * np.pi * k * centre / f.n)
+        rot = np.exp(2j * np.pi * k * self.advance / f.n)
 
         # P2 and closing symbols from their own pilots
         own = {}
@@ -488,34 +496,99 @@ class Receiver:
                     hc[i] = h0 if t1 == t0 else h0 + (h1 - h0) * (s - t0) / (t1 - t0)
                 h = freq_interp(cols, hc * rot[cols], f.dx, f.ktot, self.coeff_dx) / rot
             data = cls[s] == CLS_DATA
-            out[s] = (st, ys[s][data] / h[data])
+            out[s] = (st, saturate(ys[s][data] / h[data]), np.abs(h[data]) ** 2)
         return out
 
 
 # ---------------------------------------------------------------------------
 # L1 signalling
 # ---------------------------------------------------------------------------
+L1_BITS = 160
+L1_REPEAT = 4
+L1_CLIP = 2.0
+L1_SCR_SEED = 0x2A5
+
+
+def l1_soft(cells, csi):
+    """Soft values of the L1 bits from P2 symbol 0, as the firmware stand-in forms them.
+
+    Copy r of bit b is cell r * L1_BITS + b, its sign scrambled by the
+    reference-sequence generator loaded with L1_SCR_SEED. Each real part is
+    clipped to L1_CLIP and weighted by the CSI of its cell, and the copies
+    are summed.
+    """
+    count = L1_BITS * L1_REPEAT
+    sign = 1.0 - 2.0 * tables.ref_prbs(count, L1_SCR_SEED)
+    value = np.clip(np.real(cells[:count]) * sign, -L1_CLIP, L1_CLIP) * csi[:count]
+    return value.reshape(L1_REPEAT, L1_BITS).sum(axis=0)
+
+
 def l1_words(bits):
     """Five register images from 160 decided bits, bit b in word b / 32."""
     return [int(sum(int(bits[32 * w + b]) << b for b in range(32))) for w in range(5)]
 
 
+HEADER = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "sw", "bol_regs.h")
+
+
+def header_fields(path=HEADER):
+    """Word index, shift and mask of every CFG_ field, from the register header."""
+    with open(path) as handle:
+        text = handle.read()
+    define = dict(re.findall(r"#define\s+(BOL_\w+)\s+(\S+)", text))
+    fields = {}
+    for name in re.findall(r"#define\s+BOL_CFG_(\w+)_SHIFT\b", text):
+        register = define[f"BOL_CFG_{name}_REG"]
+        offset = int(define[register].rstrip("uU"), 0)
+        fields[name] = (offset // 4, int(define[f"BOL_CFG_{name}_SHIFT"]),
+                        int(define[f"BOL_CFG_{name}_MASK"].rstrip("uU"), 0))
+    return fields
+
+
 def frame_from_words(words):
-    mode, guard, pilot, frame, ktot = words
-    log2n = (mode >> 1) & 0xF
-    ext = bool((mode >> 5) & 1)
+    """Frame fields from the L1 register images, decoded with the header's fields."""
+    fields = header_fields()
+
+    def field(name):
+        index, shift, mask = fields[name]
+        return (words[index] & mask) >> shift if index < len(words) else 0
+
     return {
-        "log2n": log2n, "ext": ext, "constel": (mode >> 7) & 3,
-        "causal": (mode >> 9) & 1, "wbank": (mode >> 10) & 7, "fc": (mode >> 17) & 1,
-        "guard": guard & 0x1FFF, "dx": pilot & 0x3F, "dy": (pilot >> 6) & 0x1F,
-        "p2dx": (pilot >> 11) & 0xF, "ldata": frame & 0xFFF, "np2": (frame >> 12) & 0xF,
-        "ktot": ktot & 0x7FFF,
+        "log2n": field("LOG2"), "ext": bool(field("EXT")), "constel": field("CONST"),
+        "causal": field("CAUSAL"), "wbank": field("WBANK"), "fc": field("FC"),
+        "guard": field("GI"), "dx": field("DX"), "dy": field("DY"), "p2dx": field("P2DX"),
+        "ldata": field("LDATA"), "np2": field("NP2"), "fefint": field("FEFINT"),
+        "ktot": field("KTOT"),
     }
 
 
 # ---------------------------------------------------------------------------
 # Transmitted cells
 # ---------------------------------------------------------------------------
+def decide(cells, constel):
+    """Nearest point of the square grid of unit average power, per axis."""
+    levels = 2 << constel
+    step = 2.0 / np.sqrt(2.0 * (levels * levels - 1) / 3.0)
+    top = (levels - 1) / 2.0
+
+    def axis(value):
+        index = np.clip(np.round(value / step - 0.5) + 0.5, -top, top)
+        return index * step
+
+    return axis(cells.real) + 1j * axis(cells.imag)
+
+
+def load_fef(path):
+    """FEF parts of the transmitted record: number, frame before, start, length."""
+    parts = []
+    with open(path) as handle:
+        for line in handle:
+            if line.startswith("E "):
+                v = [int(x) for x in line.split()[1:]]
+                parts.append({"fef": v[0], "after": v[1], "start": v[2], "len": v[3]})
+    return parts
+
+
 def load_tx(path):
     frames = {}
     symbols = {}
@@ -545,15 +618,23 @@ def load_tx(path):
 # ---------------------------------------------------------------------------
 # Whole run
 # ---------------------------------------------------------------------------
-def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, frontend=None):
+def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, frontend=None,
+        genie_offset=None):
+    """Receives the dumped record.
+
+    With genie_offset (carriers of the FFT size sent) the carrier offset is
+    removed by that value instead of the estimate, and sampling_ppm gives the
+    true sampling offset, which makes a genie-synchronized receiver.
+    """
     i, q, words = load_adc(adc_path)
     x = condition(i, q, words, frontend)
     r, origin = resample(x, sampling_ppm)
     tx_frames, tx_symbols = load_tx(tx_path)
     result = {"p1": [], "frames": {}, "mer": {}}
 
-    # P1 search over the whole record
-    p1 = [det for det in p1_detect(r) if det["start"] >= 0]
+    # P1 search over the whole record. Detections in the first SETTLE samples
+    # are dropped, as the block discards P1 events while its AGC settles.
+    p1 = [det for det in p1_detect(r) if det["start"] >= 0 and det["start"] + origin >= SETTLE]
     if not p1:
         result["error"] = "no P1 found"
         return result
@@ -561,6 +642,12 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
         shift, s1, s2 = p1_decode(r, det["start"], det["frac"])
         det.update({"int": shift, "s1": s1, "s2": s2, "tx_start": det["start"] + origin})
         result["p1"].append(det)
+
+    # T2 frames only from here on, FEF parts carry S1 = 2
+    p1 = [det for det in p1 if det["s1"] != S1_FEF]
+    if not p1:
+        result["error"] = "no T2 P1 found"
+        return result
 
     # FFT size, guard and offset from the first whole frame
     first = p1[0]
@@ -571,6 +658,8 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     offset = first["int"] + first["frac"]
     total = (offset * n / 1024.0)
     total = np.round(total - fine) + fine
+    if genie_offset is not None:
+        total = genie_offset
     result.update({"log2n": log2n, "guard": guard, "gi_metric": gi_metric,
                    "offset_carriers": float(total), "offset_p1": float(offset)})
     r = r * np.exp(-2j * np.pi * total * np.arange(len(r)) / n)
@@ -582,18 +671,21 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     rx = Receiver(r, probe, 3, advance)
     y0 = rx.spectrum(frame_start + 2048 + guard - advance)
     window_shift = rx.first_path(y0, 0) - advance
-    votes = []
+    soft = np.zeros(L1_BITS)
     for det in p1[:3]:
         out = rx.run_frame(det["start"], window_shift)
         if out is not None:
-            votes.append(np.real(out[0][1][:160]) < 0)
-    bits = (2 * np.sum(votes, axis=0) > len(votes)).astype(int)
+            soft += l1_soft(out[0][1], out[0][2])
+    bits = (soft < 0).astype(int)
     words = l1_words(bits)
     l1 = frame_from_words(words)
     result["l1"] = l1
     result["l1_words"] = words
     result["window_shift"] = window_shift
 
+    if l1["np2"] == 0 or l1["ldata"] == 0 or l1["guard"] == 0:
+        result["error"] = f"L1 decoded as {l1}, which gives no frame to receive"
+        return result
     frame = Frame(l1["log2n"], l1["guard"], l1["dx"], l1["dy"], l1["p2dx"], l1["np2"],
                   l1["ldata"], l1["fc"], l1["ext"])
     bank = l1["wbank"] if wbank is None else wbank
@@ -603,6 +695,8 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     sig = {}
     err = {}
     per_symbol = {}
+    carrier_err = np.zeros(frame.ktot)
+    carrier_count = np.zeros(frame.ktot)
     for det in p1:
         tx_frame = None
         for number, info in tx_frames.items():
@@ -613,18 +707,30 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
         out = rx.run_frame(det["start"], window_shift)
         if out is None:
             continue
-        for sym, (st, cells) in out.items():
+        for sym, (st, cells, gain) in out.items():
             sent = tx_symbols.get((tx_frame, sym))
             if sent is None or len(sent[1]) != len(cells):
                 continue
             e = np.abs(cells - sent[1]) ** 2
             s = np.abs(sent[1]) ** 2
-            per_symbol[f"{tx_frame}:{sym}"] = [int(st), float(np.sum(s)), float(np.sum(e))]
+            # per-cell SNR |H|^2 / sigma^2, the noise variance from the errors
+            # before equalization
+            variance = max(float(np.mean(gain * e)), 1e-30)
+            snr = float(np.mean(gain) / variance)
+            per_symbol[f"{tx_frame}:{sym}"] = [int(st), float(np.sum(s)), float(np.sum(e)), snr]
+            if st == STYPE_DATA:
+                carriers = np.nonzero(frame.classes(sym) == CLS_DATA)[0]
+                carrier_err[carriers] += np.abs(cells - decide(cells, l1["constel"])) ** 2
+                carrier_count[carriers] += 1
             sig[st] = sig.get(st, 0.0) + float(np.sum(s))
             err[st] = err.get(st, 0.0) + float(np.sum(e))
         result["frames"][str(tx_frame)] = det["start"]
     result["mer"] = {str(st): 10 * np.log10(sig[st] / err[st]) for st in sig}
     result["per_symbol"] = per_symbol
+    used = np.nonzero(carrier_count)[0]
+    result["carrier_mer"] = [[int(k), float(10 * np.log10(carrier_count[k] /
+                                                        max(carrier_err[k], 1e-30)))]
+                             for k in used]
     return result
 
 

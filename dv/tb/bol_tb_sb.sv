@@ -48,6 +48,18 @@ package bol_tb_sb_pkg;
     int        first_tx_frame;
     real       min_symbol_mer;
     bol_tb_sb  partner;
+    // symbols sent while the channel cut the signal, checked for tags only
+    int        faded_symbols;
+    // loss of lock: no symbol of frame loss_frame or earlier after loss_cycle
+    longint    loss_cycle;
+    int        loss_frame;
+    int        first_frame_after_loss;
+    int        resyncs;
+    int        unmatched;
+    int        match_count;
+    int        partner_match_count;
+    bit        rematch_pending;
+    int        offset_before;
 
     function new(string name_in, int channel_in, bol_tb_tx tx_in);
       name = name_in;
@@ -56,6 +68,13 @@ package bol_tb_sb_pkg;
       max_report = 20;
       min_symbol_mer = 3.0;
       first_tx_frame = -1;
+      loss_cycle = -1;
+      first_frame_after_loss = -1;
+    endfunction
+
+    // core cycle of the 400 MHz clock that started at time zero
+    function longint now();
+      return longint'($time / 2500);
     endfunction
 
     function void fail(string msg);
@@ -112,6 +131,27 @@ package bol_tb_sb_pkg;
       return (n == 0) ? 1.0e9 : e / n;
     endfunction
 
+    // largest median cell error of a symbol that follows the sent one
+    function real content_floor(bol_tb_sym rec);
+      real p;
+      p = 0.0;
+      foreach (rec.cells[i]) p += rec.cells[i].re ** 2 + rec.cells[i].im ** 2;
+      if (rec.cells.size() == 0) return 1.0e9;
+      return p / rec.cells.size() * $pow(10.0, -min_symbol_mer / 10.0);
+    endfunction
+
+    function real median_error(bol_tb_sym rec);
+      real errors[$];
+      int  n;
+      n = (rec.cells.size() < cur_cells.size()) ? rec.cells.size() : cur_cells.size();
+      for (int i = 0; i < n; i++)
+        errors.push_back((cur_cells[i].re - rec.cells[i].re) ** 2 +
+                         (cur_cells[i].im - rec.cells[i].im) ** 2);
+      if (n == 0) return 1.0e9;
+      errors.sort();
+      return errors[n / 2];
+    endfunction
+
     function void close_symbol();
       bol_tb_sym rec;
       bol_tb_sym best;
@@ -119,41 +159,88 @@ package bol_tb_sb_pkg;
       real       best_e;
       int        f;
       int        n;
+      real       second_e;
       if (cur_cells.size() == 0) return;
 
-      // Both ports carry one frame counter, so the offset found on the L1 port
-      // is taken when the cell port has none yet.
-      if (!have_offset && partner != null && partner.have_offset) begin
+      // The frame counter keeps running through a restart, but frames that
+      // pass without a frame start are not counted, so the frame offset is
+      // found again at the first symbol flagged as following lost data. That
+      // symbol may also follow a gap in the symbol order.
+      if (cur_disc && have_offset) begin
+        $display("%s ch%0d: discontinuity at tag f%0d s%0d, frame matched again", name, channel,
+                 cur_frm, cur_sym);
+        rematch_pending = 1;
+        offset_before = frame_offset;
+        have_offset = 0;
+        resyncs++;
+      end
+
+      // Both ports carry one frame counter, so an offset found on the L1 port
+      // is taken when the cell port has none, or when the L1 port has found
+      // a new one since.
+      if (partner != null && partner.have_offset &&
+          (!have_offset || partner.match_count != partner_match_count)) begin
+        if (have_offset && partner.frame_offset != frame_offset && loss_cycle < 0)
+          fail($sformatf("frame offset %0d became %0d on the %s port without a loss of lock",
+                         frame_offset, partner.frame_offset, partner.name));
+        if (have_offset) have_next = 0;
         frame_offset = partner.frame_offset;
+        partner_match_count = partner.match_count;
         have_offset = 1;
         $display("%s ch%0d: frame offset %0d taken from the %s port", name, channel, frame_offset,
                  partner.name);
       end
 
-      // match the frame
+      // Match the frame by content. The symbol must follow the best sent
+      // one, and that one must be clearly better than any other, because
+      // most cells of P2 symbol 0 carry the same L1 in every frame. Until a
+      // symbol matches, symbols are reported or left unchecked.
       if (!have_offset) begin
         best = null;
         best_e = 1.0e30;
+        second_e = 1.0e30;
         foreach (tx.history[i]) begin
           rec = tx.history[i];
           if (rec.symbol == cur_sym && rec.stype == cur_stype &&
               rec.cells.size() == cur_cells.size()) begin
             e = symbol_error(rec);
             if (e < best_e) begin
+              second_e = best_e;
               best_e = e;
               best = rec;
+            end else if (e < second_e) begin
+              second_e = e;
             end
           end
         end
-        if (best == null) begin
-          fail($sformatf("first symbol f%0d s%0d type %0d with %0d cells matches no sent symbol",
+        if (best == null || median_error(best) > content_floor(best)) begin
+          fail($sformatf("symbol f%0d s%0d type %0d with %0d cells follows no sent symbol",
                          cur_frm, cur_sym, cur_stype, cur_cells.size()));
+          clear();
+          return;
+        end
+        if (second_e < 2.0 * best_e) begin
+          unmatched++;
+          $display("%s ch%0d: symbol f%0d s%0d is not clearly one sent symbol, left unchecked",
+                   name, channel, cur_frm, cur_sym);
           clear();
           return;
         end
         frame_offset = best.frame - cur_frm;
         have_offset = 1;
+        match_count++;
+        if (partner != null) partner_match_count = partner.match_count;
         $display("%s ch%0d: frame tag %0d is sent frame %0d", name, channel, cur_frm, best.frame);
+
+        // Without a loss of lock the frame counter keeps its offset to the
+        // sent frames across a discontinuity (a FEF or a dropped job).
+        if (rematch_pending) begin
+          have_next = 0;
+          rematch_pending = 0;
+          if (frame_offset != offset_before && loss_cycle < 0)
+            fail($sformatf("frame offset %0d became %0d at a discontinuity without a loss of lock",
+                           offset_before, frame_offset));
+        end
       end
       f = tx_frame_of(cur_frm);
       if (first_tx_frame < 0) first_tx_frame = f;
@@ -162,6 +249,14 @@ package bol_tb_sb_pkg;
         fail($sformatf("symbol f%0d s%0d matches no sent symbol", cur_frm, cur_sym));
         clear();
         return;
+      end
+
+      // nothing of the lost frames once the loss is declared
+      if (loss_cycle >= 0 && now() > loss_cycle) begin
+        if (f <= loss_frame)
+          fail($sformatf("symbol f%0d s%0d of a lost frame left %0d cycles after the loss", f,
+                         cur_sym, now() - loss_cycle));
+        else if (first_frame_after_loss < 0) first_frame_after_loss = f;
       end
 
       // order and uniqueness
@@ -189,17 +284,29 @@ package bol_tb_sb_pkg;
 
       // Content identity: a symbol whose cells are uncorrelated with the sent
       // ones has an MER near -3 dB, so anything below the floor is reported.
+      // The median cell error is used, because on a 0 dB echo a few cells at
+      // the notches carry most of the error of a correct symbol.
       e = symbol_error(rec);
+      if (tx.fade_first >= 0 && rec.start + rec.len > tx.fade_first && rec.start < tx.fade_last)
+      begin
+        faded_symbols++;
+        if (fd_dump != 0)
+          $fwrite(fd_dump, "X %0d %0d %0d\n", channel, f, cur_sym);
+        next_after(rec, f);
+        clear();
+        return;
+      end
       if (rec.cells.size() != 0) begin
         real sym_mer;
         real p;
         p = 0.0;
         foreach (rec.cells[i]) p += rec.cells[i].re ** 2 + rec.cells[i].im ** 2;
         p = p / rec.cells.size();
+        e = median_error(rec);
         sym_mer = (e > 0.0) ? 10.0 * $log10(p / e) : 99.0;
-        if (sym_mer < min_symbol_mer)
-          fail($sformatf("symbol f%0d s%0d cells do not follow the sent ones (MER %0.1f dB)", f,
-                         cur_sym, sym_mer));
+        if (e > content_floor(rec))
+          fail($sformatf("symbol f%0d s%0d cells do not follow the sent ones (median MER %0.1f dB)",
+                         f, cur_sym, sym_mer));
       end
 
       // error figures
@@ -220,17 +327,22 @@ package bol_tb_sb_pkg;
       end
       if (frames_seen.size() == 0 || frames_seen[$] != f) frames_seen.push_back(f);
 
-      // next expected symbol
+      next_after(rec, f);
+      clear();
+    endfunction
+
+    // next expected symbol
+    function void next_after(bol_tb_sym rec, int f);
+      bol_tb_sym following;
       have_next = 1;
       next_tx_frame = f;
       next_sym = cur_sym + 1;
       if (next_sym >= rec.nsym || name == "l1" && next_sym >= rec.np2) begin
         next_tx_frame = f + 1;
-        rec = tx.find(f + 1, 0);
-        next_sym = (name == "l1" || rec == null) ? 0 : rec.np2;
-        if (rec == null) have_next = 0;
+        following = tx.find(f + 1, 0);
+        next_sym = (name == "l1" || following == null) ? 0 : following.np2;
+        if (following == null) have_next = 0;
       end
-      clear();
     endfunction
 
     // after a reset or a loss of lock the frame tags start again
@@ -240,6 +352,7 @@ package bol_tb_sb_pkg;
       clear();
       have_offset = 0;
       have_next = 0;
+      rematch_pending = 0;
       first_tx_frame = -1;
       frames_seen.delete();
     endfunction
