@@ -237,7 +237,7 @@ resamples to the elementary rate with a Kaiser-windowed sinc of 337 taps at
   above half of the peak;
 * the fractional offset from the argument of the combined correlator output,
   part A transformed after removing it, bin powers limited to four times their
-  mean, the integer offset over plus or minus 64 spacings and S1/S2 by
+  mean, the integer offset over -65 to 65 spacings and S1/S2 by
   correlation of the differential decisions with the patterns;
 * the guard among the seven T2 guards by the normalized guard-interval
   correlation, and the residual fine offset from its argument over the second

@@ -149,9 +149,9 @@
     if (!fw_blind) fw_size_controls(c, cfg.log2n, cfg.guard);
     wr(c, C_GICFG, (32'd3 << 16) | (32'd1638 << 4) | 32'd7);
 
-    // loops: FLL, sampling, CP search range 8, CP distance 16
+    // loops: FLL, sampling, CP search range 8, CP distance 255
     wr(c, C_TRK0, (32'd8 << 20) | (trk_sco_ki << 15) | (trk_sco_kp << 10) | (trk_fll_ki << 5) | trk_fll_kp);
-    wr(c, C_TRK1, (32'd64 << 8) | 32'd16);
+    wr(c, C_TRK1, (32'd64 << 8) | 32'd255);
     wr(c, C_TOUT, 32'd0);
     wr(c, C_LOSS, 32'd4);
     wr(c, C_MERCFG, 32'd16);
