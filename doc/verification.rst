@@ -203,7 +203,7 @@ Register         Value
 ``C_GICFG``      seven hypotheses, threshold 1638 (0.4), longest filter 8
 ``C_WIN``        a quarter of the guard
 ``C_TRK0``       FLL shifts 8 and 14, sampling shifts 12 and 18, CP range 8
-``C_TRK1``       CP distance 16, collapse threshold 64
+``C_TRK1``       CP distance 255, collapse threshold 64
 ``C_TOUT``       0 (timeouts off, the watchdog bounds the test)
 ``C_LOSS``       4
 ``C_MERCFG``     16
