@@ -7,7 +7,7 @@ module bol_chest #(
     input wire          clk,
     input wire          rst_n,
     input wire [   1:0] ch_id,
-    // Only the run bit of the control vector is used here
+    // only CTL_WADV of the control vector is read here
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [1023:0] ctl_vec,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -22,6 +22,7 @@ module bol_chest #(
     input  wire [31:0] tbl_wdata,
     output wire        tbl_ack,
     output wire [31:0] tbl_rdata,
+    output wire        chest_wiener_wr,
 
     input  wire                fo_valid,
     input  wire signed [ 15:0] fo_k,
@@ -466,7 +467,10 @@ module bol_chest #(
   // ==========================================================================
   // The datapath reads the Wiener banks at most one cycle in four and the
   // sign table once a symbol, so a table access waits at most one cycle.
-  wire ctl_run = ctl_vec[CTL_RUN_LSB];
+  // bol_csr refuses with pslverr every write that the rules of the table bus
+  // forbid, the acquisition window included, so a write that arrives here is
+  // always performed. The Wiener write strobe goes to bol_eq, which takes a
+  // noise factor only with its coefficient.
   wire tbl_is_pn = (tbl_id == TBL_PN);
   wire tbl_is_wiener = (tbl_id == TBL_WIENER);
   reg tbl_ack_q;
@@ -474,16 +478,12 @@ module bol_chest #(
   reg tbl_pn_q;
   reg [2:0] tbl_tap_q;
 
-  wire [CFG_WBANK_W-1:0] wbank0 = cfg_banks[CFG_WBANK_LSB+:CFG_WBANK_W];
-  wire [CFG_WBANK_W-1:0] wbank1 = cfg_banks[CFG_W+CFG_WBANK_LSB+:CFG_WBANK_W];
-  wire [CFG_WBANK_W-1:0] tbl_wbank = tbl_addr[10:8];
-  wire wbank_in_use = (tbl_wbank == wbank0) || (tbl_wbank == wbank0 + 1'b1)
-                    || (tbl_wbank == wbank1) || (tbl_wbank == wbank1 + 1'b1);
-
   wire tbl_pn_go = tbl_req && tbl_is_pn && !tbl_ack_q && !tbl_hold_q && !pn_rd;
   wire tbl_w_go = tbl_req && tbl_is_wiener && !tbl_ack_q && !tbl_hold_q && !eq_w_rd;
-  wire tbl_pn_write = tbl_pn_go && tbl_we && !ctl_run;
-  wire tbl_w_write = tbl_w_go && tbl_we && (!ctl_run || !wbank_in_use);
+  wire tbl_pn_write = tbl_pn_go && tbl_we;
+  wire tbl_w_write = tbl_w_go && tbl_we;
+
+  assign chest_wiener_wr = tbl_w_write;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

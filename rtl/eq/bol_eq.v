@@ -6,7 +6,7 @@ module bol_eq #(
 ) (
     input wire          clk,
     input wire          rst_n,
-    // only CTL_RUN, CTL_NVSH and CTL_MERN are read
+    // only CTL_NVSH and CTL_MERN are read
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [1023:0] ctl_vec,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -20,6 +20,7 @@ module bol_eq #(
     input  wire [31:0] tbl_wdata,
     output wire        tbl_ack,
     output wire [31:0] tbl_rdata,
+    input  wire        chest_wiener_wr,
 
     input  wire                ce_valid,
     output wire                ce_ready,
@@ -526,14 +527,9 @@ module bol_eq #(
       .rst_n         (rst_n),
       .ctl_restart   (ctl_restart),
       .nv_shift      (nv_shift),
-      .tbl_req       (tbl_req),
-      .tbl_we        (tbl_we),
-      .tbl_id        (tbl_id),
+      .wiener_wr     (chest_wiener_wr),
       .tbl_addr      (tbl_addr[10:0]),
       .tbl_wdata_high(tbl_wdata[31:16]),
-      .ctl_run       (ctl_vec[CTL_RUN_LSB]),
-      .wbank0        (cfg_banks[CFG_WBANK_LSB+:CFG_WBANK_W]),
-      .wbank1        (cfg_banks[CFG_W+CFG_WBANK_LSB+:CFG_WBANK_W]),
       .sym_start     (accept && ce_first),
       .sym_parity    (par_next),
       .sym_wbank     (sym_wbank),

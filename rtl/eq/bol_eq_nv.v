@@ -7,15 +7,10 @@ module bol_eq_nv (
     input wire       ctl_restart,
     input wire [3:0] nv_shift,
 
-    // Wiener table writes, for the noise factors
-    input wire        tbl_req,
-    input wire        tbl_we,
-    input wire [ 3:0] tbl_id,
+    // Wiener words written by bol_chest, for the noise factors
+    input wire        wiener_wr,
     input wire [10:0] tbl_addr,
     input wire [15:0] tbl_wdata_high,
-    input wire        ctl_run,
-    input wire [ 2:0] wbank0,
-    input wire [ 2:0] wbank1,
 
     // symbol start at the input
     input wire        sym_start,
@@ -70,23 +65,24 @@ module bol_eq_nv (
   // Noise factors of the Wiener banks
   // ==========================================================================
   // Bits [31:16] of words b*256 + 0 and b*256 + 1 hold the data and P2 factors
-  // of bank b. The write is taken under the rule by which bol_chest accepts
-  // it, evaluated in every cycle of the request, so a refused write changes
-  // nothing here either.
+  // of bank b. A factor is taken in the cycle in which bol_chest writes its
+  // coefficient, so the two never part. A factor above 1.0 is clamped to 1.0,
+  // because a sign-extended negative coefficient would otherwise double the
+  // variance.
+  localparam [FACTOR_W-1:0] FACTOR_ONE = 16'h8000;
+
   reg [FACTOR_W-1:0] data_factor_q[0:NBANK-1];
   reg [FACTOR_W-1:0] p2_factor_q[0:NBANK-1];
 
   wire [2:0] tbl_bank = tbl_addr[10:8];
-  wire bank_in_use = (tbl_bank == wbank0) || (tbl_bank == wbank0 + 1'b1)
-                   || (tbl_bank == wbank1) || (tbl_bank == wbank1 + 1'b1);
-  wire factor_write = tbl_req && tbl_we && (tbl_id == TBL_WIENER) && (tbl_addr[7:1] == 7'd0)
-                    && (!ctl_run || !bank_in_use);
+  wire factor_write = wiener_wr && (tbl_addr[7:1] == 7'd0);
+  wire [FACTOR_W-1:0] factor_in = (tbl_wdata_high > FACTOR_ONE) ? FACTOR_ONE : tbl_wdata_high;
 
   // Table contents, so not reset, as the Wiener RAMs of bol_chest
   always @(posedge clk) begin
     if (factor_write) begin
-      if (tbl_addr[0]) p2_factor_q[tbl_bank] <= tbl_wdata_high;
-      else data_factor_q[tbl_bank] <= tbl_wdata_high;
+      if (tbl_addr[0]) p2_factor_q[tbl_bank] <= factor_in;
+      else data_factor_q[tbl_bank] <= factor_in;
     end
   end
 
@@ -159,18 +155,41 @@ module bol_eq_nv (
   // ==========================================================================
   // Noise variance
   // ==========================================================================
+  // update gain
+  // The n-th pilot after a restart updates with gain 2^-min(ceil(log2 n),
+  // CTL_NVSH), close to 1/n, so the first symbols average their pilots about
+  // evenly instead of resting on the first one.
+  localparam COUNT_W = 16;
+  reg [COUNT_W-1:0] nv_count_q;
+  reg [4:0] gain_shift_s8;
+
+  function [4:0] bit_length;
+    input [COUNT_W-1:0] value;
+    integer i;
+    begin
+      bit_length = 5'd0;
+      for (i = 0; i < COUNT_W; i = i + 1) if (value[i]) bit_length = i[4:0] + 5'd1;
+    end
+  endfunction
+
+  wire [4:0] count_shift = bit_length(nv_count_q);
+  wire [4:0] gain_shift = (count_shift < {1'b0, nv_shift}) ? count_shift : {1'b0, nv_shift};
+
+  always @(posedge clk) gain_shift_s8 <= gain_shift;
+
   // nv_q is sigma^2 in squared cell units of the symbol at s7, with NV_FRAC
   // fraction bits. The first beat of a symbol rescales it to its own cell
   // exponent while in s6, and a pilot writes its update while in s8. The two
   // never meet because beats are at least three cycles apart.
   reg [NV_W-1:0] nv_q;
   reg [NV_W-1:0] nv_sym_q;
+  reg nv_sym_valid_q;
   reg nv_init_q;
   reg signed [EXP_W-1:0] ec_prev_q;
   reg signed [NV_W:0] nv_diff_s8;
   // the update wraps modulo 2^NV_W, so its sign bit is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [NV_W:0] nv_step = nv_diff_s8 >>> nv_shift;
+  wire signed [NV_W:0] nv_step = nv_diff_s8 >>> gain_shift_s8;
   /* verilator lint_on UNUSEDSIGNAL */
   reg update_s8;
   reg load_s8;
@@ -203,21 +222,26 @@ module bol_eq_nv (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      nv_q      <= {NV_W{1'b0}};
-      nv_sym_q  <= {NV_W{1'b0}};
-      nv_init_q <= 1'b1;
-      ec_prev_q <= {EXP_W{1'b0}};
-      update_s8 <= 1'b0;
-      load_s8   <= 1'b0;
+      nv_q           <= {NV_W{1'b0}};
+      nv_sym_q       <= {NV_W{1'b0}};
+      nv_sym_valid_q <= 1'b0;
+      nv_init_q      <= 1'b1;
+      nv_count_q     <= {COUNT_W{1'b0}};
+      ec_prev_q      <= {EXP_W{1'b0}};
+      update_s8      <= 1'b0;
+      load_s8        <= 1'b0;
     end else if (ctl_restart) begin
-      nv_q      <= {NV_W{1'b0}};
-      nv_sym_q  <= {NV_W{1'b0}};
-      nv_init_q <= 1'b1;
-      update_s8 <= 1'b0;
-      load_s8   <= 1'b0;
+      nv_q           <= {NV_W{1'b0}};
+      nv_sym_q       <= {NV_W{1'b0}};
+      nv_sym_valid_q <= 1'b0;
+      nv_init_q      <= 1'b1;
+      nv_count_q     <= {COUNT_W{1'b0}};
+      update_s8      <= 1'b0;
+      load_s8        <= 1'b0;
     end else begin
       if (valid_s6 && first_s6) begin
-        ec_prev_q <= ec_s6;
+        ec_prev_q      <= ec_s6;
+        nv_sym_valid_q <= !nv_init_q;
         if (!nv_init_q) begin
           nv_q     <= nv_rescaled;
           nv_sym_q <= nv_rescaled;
@@ -227,6 +251,7 @@ module bol_eq_nv (
       load_s8   <= valid_s7 && pilot_s7 && nv_init_q;
       if (update_s8) begin
         nv_init_q <= 1'b0;
+        if (!(&nv_count_q)) nv_count_q <= nv_count_q + 1'b1;
         if (load_s8) nv_q <= nv_diff_s8[NV_W-1:0];
         else nv_q <= nv_q + nv_step[NV_W-1:0];
       end
@@ -299,13 +324,19 @@ module bol_eq_nv (
   // ==========================================================================
   // Noise variance report
   // ==========================================================================
+  // An exponent of -128 marks a symbol for which no continual pilot had been
+  // taken since the restart, so its CSI rests on no estimate.
+  localparam signed [7:0] NV_NONE = -8'sd128;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nv_stat_mant <= 16'd0;
       nv_stat_exp  <= 8'sd0;
     end else if (valid_s14 && first_s14) begin
-      nv_stat_mant <= nv_zero_s14 ? 16'd0 : nv_mant_s14[17:2];
-      nv_stat_exp  <= $signed({2'd0, nv_msb_s14}) - 8'sd31 + 8'sd2 * ec_s14;
+      nv_stat_mant <= (nv_zero_s14 || !nv_sym_valid_q) ? 16'd0 : nv_mant_s14[17:2];
+      nv_stat_exp <= !nv_sym_valid_q ? NV_NONE : $signed(
+          {2'd0, nv_msb_s14}
+      ) - 8'sd31 + 8'sd2 * ec_s14;
     end
   end
 

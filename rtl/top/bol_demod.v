@@ -175,6 +175,7 @@ module bol_demod #(
       wire [       31:0] trk_tbl_rdata;
       wire               chest_tbl_ack;
       wire [       31:0] chest_tbl_rdata;
+      wire               chest_wiener_wr;
       wire               eq_tbl_ack;
       wire [       31:0] eq_tbl_rdata;
       wire               cell_tbl_ack;
@@ -511,6 +512,7 @@ module bol_demod #(
           .tbl_wdata    (tbl_wdata),
           .tbl_ack      (chest_tbl_ack),
           .tbl_rdata    (chest_tbl_rdata),
+          .chest_wiener_wr(chest_wiener_wr),
           .fo_valid     (fo_valid),
           .fo_k         (fo_k),
           .fo_re        (fo_re),
@@ -570,6 +572,7 @@ module bol_demod #(
           .tbl_wdata  (tbl_wdata),
           .tbl_ack    (eq_tbl_ack),
           .tbl_rdata  (eq_tbl_rdata),
+          .chest_wiener_wr(chest_wiener_wr),
           .ce_valid   (ce_valid),
           .ce_ready   (ce_ready),
           .ce_cell_re (ce_cell_re),

@@ -117,7 +117,7 @@ class Scenario:
         self.ref.drop()
 
     def reset(self, cycles=7):
-        self.emit(OP_RESET, cycles)
+        self.emit(OP_RESET, cycles, "%08x" % cm.bol_tables.pn_words()[0])
         self.gen = 0
         self.ref = cm.Reference(self.cfg, self.wiener)
         self.segments.append(self.ref)
@@ -341,16 +341,22 @@ def build(name, seed):
         cfg = cm.make_cfg(dx=6, dy=4, ldata=8, fc=0, wbank=5)
         sc = Scenario(name, cfg, seed)
         sc.setup()
-        # while running: a bank in use and the sign table refuse writes,
-        # a free bank takes them
+        # while running, before the first symbol, as in the acquisition
+        # window: the register block has already refused what is forbidden, so
+        # every write is performed, a bank in use and the sign table included,
+        # and each Wiener write raises the strobe to the equalizer once
         used = 5 * 256 + 3 * 8 + 2
         free = 1 * 256 + 9 * 8 + 7
         pn = cm.bol_tables.pn_words()
         sc.emit(OP_TABLE, cm.TBL_WIENER, used, 1, "%08x" % 0x1234)
+        sc.emit(OP_TABLE, cm.TBL_WIENER, used, 0, "%08x" % 0x1234)
+        sc.emit(OP_TABLE, cm.TBL_WIENER, used, 1, "%08x" % sc.wiener_words[used])
         sc.emit(OP_TABLE, cm.TBL_WIENER, used, 0, "%08x" % sign16(sc.wiener_words[used]))
         sc.emit(OP_TABLE, cm.TBL_WIENER, free, 1, "%08x" % 0x8765)
         sc.emit(OP_TABLE, cm.TBL_WIENER, free, 0, "%08x" % sign16(0x8765))
         sc.emit(OP_TABLE, cm.TBL_PN, 9, 1, "%08x" % (pn[9] ^ 0xFFFF))
+        sc.emit(OP_TABLE, cm.TBL_PN, 9, 0, "%08x" % (pn[9] ^ 0xFFFF))
+        sc.emit(OP_TABLE, cm.TBL_PN, 9, 1, "%08x" % pn[9])
         sc.emit(OP_TABLE, cm.TBL_PN, 9, 0, "%08x" % pn[9])
         sc.frame_symbols(gap=40)
         sc.drain()

@@ -43,6 +43,12 @@ module tb_chest;
   reg [31:0] tbl_wdata = 32'd0;
   wire tbl_ack;
   wire [31:0] tbl_rdata;
+  wire chest_wiener_wr;
+  integer wiener_writes = 0;
+  integer wiener_strobes = 0;
+
+  // one strobe to the equalizer for every Wiener write
+  always @(posedge clk) if (rst_n && chest_wiener_wr) wiener_strobes <= wiener_strobes + 1;
   reg fo_valid = 1'b0;
   reg signed [K_W-1:0] fo_k = {K_W{1'b0}};
   reg signed [FFT_W-1:0] fo_re = {FFT_W{1'b0}};
@@ -100,6 +106,7 @@ module tb_chest;
       .tbl_wdata    (tbl_wdata),
       .tbl_ack      (tbl_ack),
       .tbl_rdata    (tbl_rdata),
+      .chest_wiener_wr(chest_wiener_wr),
       .fo_valid     (fo_valid),
       .fo_k         (fo_k),
       .fo_re        (fo_re),
@@ -267,6 +274,7 @@ module tb_chest;
       tbl_we    <= we;
       tbl_wdata <= data;
       waited = 0;
+      if ((id == TBL_WIENER) && we) wiener_writes = wiener_writes + 1;
       @(posedge clk);
       if (id == TBL_CFLAG) begin
         // the classifier copy in this unit writes without an acknowledge
@@ -405,7 +413,7 @@ module tb_chest;
           while (beats - beats_base < arg0) @(posedge clk);
         end
         OP_RESET: begin
-          status = $fscanf(fd, "%d", arg0);
+          status = $fscanf(fd, "%d %h", arg0, word);
           rst_n <= 1'b0;
           @(posedge clk);
           // the marker follows every beat taken before the reset
@@ -414,8 +422,9 @@ module tb_chest;
           repeat (arg0) @(posedge clk);
           rst_n   <= 1'b1;
           ctl_gen <= {GEN_W{1'b0}};
-          // an access in the first cycle after the reset
-          table_access(TBL_PN, 15'd0, 1'b1, 32'h0);
+          // an access in the first cycle after the reset, which rewrites the
+          // word it holds because the unit performs every access it is given
+          table_access(TBL_PN, 15'd0, 1'b1, word);
         end
         OP_READY: begin
           status = $fscanf(fd, "%d", arg0);
@@ -435,6 +444,10 @@ module tb_chest;
     $fdisplay(out_fd, "CYCLES %0d", cycle);
     $fdisplay(out_fd, "CIRJOBS %0d", cir_jobs);
     $fclose(out_fd);
+    if (wiener_strobes != wiener_writes) begin
+      $display("ERROR %0d Wiener write strobes for %0d writes", wiener_strobes, wiener_writes);
+      errors = errors + 1;
+    end
     if (errors != 0) $fatal(1, "%0d testbench errors", errors);
     $display("tb_chest: stimulus done after %0d cycles, %0d beats", cycle, beats);
     $finish;

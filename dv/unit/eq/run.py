@@ -176,7 +176,7 @@ def make_stimulus(args, rng):
 def float_model(args, symbols, ktot):
     """Floating-point receiver on the quantized inputs."""
     cells, csi, mer_acc = [], [], np.zeros(ktot)
-    nv, init = 0.0, True
+    nv, taken = 0.0, 0
     nv_sym = []
     for sym in symbols:
         yq, hq, cls = sym["yq"], sym["hq"], sym["cls"]
@@ -209,10 +209,9 @@ def float_model(args, symbols, ktot):
             href = hq[idx] * sym["ref"][idx] / 2.0**sym["ec"]
             href = np.floor(href.real + 0.5) + 1j * np.floor(href.imag + 0.5)
             r2 = abs(yq[idx] - href * 2.0**sym["ec"]) ** 2 * factor / 2**15
-            if init:
-                nv, init = r2, False
-            else:
-                nv += (r2 - nv) / 2**args.nvsh
+            # the n-th pilot after a restart has gain 2^-min(ceil(log2 n), nvsh)
+            nv += (r2 - nv) / 2**min(int(taken).bit_length(), args.nvsh)
+            taken += 1
         xc = np.clip(x.real, -8, 8 - 2**-12) + 1j * np.clip(x.imag, -8, 8 - 2**-12)
         err = np.where(cls == CLS_DATA, xc - decide(xc, args.const), 0)
         pil = (cls == CLS_SP) | (cls == CLS_CP)
@@ -222,6 +221,22 @@ def float_model(args, symbols, ktot):
     return cells, csi, mer_acc, nv_sym
 
 
+def model_spread(args, ktot):
+    """Mean CSI error of the float receiver over further seeds."""
+    errors = []
+    for seed in range(1000, 1000 + args.model_seeds):
+        rng = np.random.default_rng(seed)
+        _, _, symbols = make_stimulus(args, rng)
+        _, csi, _, _ = float_model(args, symbols, ktot)
+        ratios = []
+        for index in range(args.csi_first, args.symbols):
+            data = symbols[index]["cls"] == CLS_DATA
+            ratio = np.mean(np.minimum(csi[index][data], 65535) / 16) / np.mean(symbols[index]["snr"][data])
+            ratios.append(10 * np.log10(ratio))
+        errors.append(float(np.mean(ratios)))
+    return np.array(errors)
+
+
 def parse(path):
     streams, current = {}, None
     for line in open(path):
@@ -229,7 +244,7 @@ def parse(path):
         if not parts:
             continue
         if parts[0] == "P":
-            current = streams.setdefault(parts[1], {"O": [], "R": []})
+            current = streams.setdefault(parts[1], {"O": [], "R": [], "V": []})
             continue
         key = parts[0]
         if key in ("M", "N", "S", "T", "W"):
@@ -258,6 +273,12 @@ def main():
                         help="estimates from the bank's Wiener filter, factor from the table set, "
                              "CSI checked against the true SNR")
     parser.add_argument("--csi-tol", type=float, default=0.3)
+    parser.add_argument("--model-seeds", type=int, default=0,
+                        help="further seeds of the float receiver for the CSI limit")
+    parser.add_argument("--csi-first", type=int, default=3,
+                        help="first symbol of the CSI check against the true SNR")
+    parser.add_argument("--factor-written", type=int, default=-1,
+                        help="data factor field as written, if other than --factor")
     parser.add_argument("--p2-symbol", type=int, default=-1, help="symbol sent as a P2 symbol")
     parser.add_argument("--factor-p2", type=int, default=0x5000,
                         help="P2 noise factor of the bank above, Q1.15")
@@ -267,6 +288,7 @@ def main():
         data_factor, _ = bol_tables.wiener_noise_factors(bank, WIENER_DX, WIENER_DY)
         args.factor = bol_tables.factor_code(data_factor)
 
+    written = args.factor if args.factor_written < 0 else args.factor_written
     counted = args.symbols - (1 if 0 <= args.p2_symbol < args.symbols else 0)
     rng = np.random.default_rng(args.seed)
     build = os.path.join(ROOT, "build", "eq", args.name)
@@ -283,7 +305,8 @@ def main():
            f"+stim={stim}", f"+out={out}", f"+beats={len(beats)}", f"+ktot={ktot}",
            f"+const={args.const}", f"+nvsh={args.nvsh}", f"+mern={counted}",
            f"+miso={int(args.miso)}", f"+wbank={args.wbank}", f"+factor_data={args.factor}",
-           f"+factor_p2={args.factor_p2}", f"+p2dx={P2_SPACING}", f"+dx={WIENER_DX if args.wiener else 12}"]
+           f"+factor_p2={args.factor_p2}", f"+factor_written={written}",
+           f"+p2dx={P2_SPACING}", f"+dx={WIENER_DX if args.wiener else 12}"]
     if args.verilator:
         cmd.insert(1, "--verilator")
     env = dict(os.environ)
@@ -335,20 +358,38 @@ def main():
         zero = c_ref == 0
         if not np.all(csi_rtl[zero] == 0):
             failures.append(f"stream {name}: CSI of a zero estimate")
+        # the variance exponent reads -128 in the first symbol after a reset,
+        # which rests on no estimate, and a value in every later one
+        marks = [row[0] == -128 for row in res[name]["V"]]
+        if marks != [True] + [False] * (args.symbols - 1):
+            failures.append(f"stream {name}: no-estimate marks {marks}")
     # CSI against the true SNR of each data cell, after the estimate has settled
     if args.wiener:
         rows = np.array(res["A"]["O"])
         csi_rtl = rows[:, 3].reshape(args.symbols, ktot) / 16.0
         ratios = []
-        for index in range(3, args.symbols):
+        for index in range(args.csi_first, args.symbols):
             data = symbols[index]["cls"] == CLS_DATA
             ratio = np.mean(csi_rtl[index][data]) / np.mean(symbols[index]["snr"][data])
             ratios.append(10 * np.log10(ratio))
         mean = float(np.mean(ratios))
-        print(f"FIGURE eq mean CSI vs true SNR {mean:+.3f} dB over symbols 3 to {args.symbols - 1}, "
+        print(f"FIGURE eq mean CSI vs true SNR {mean:+.3f} dB over symbols {args.csi_first} to "
+              f"{args.symbols - 1}, "
               f"worst symbol {max(ratios, key=abs):+.3f} dB, factor {args.factor / 2**15:.4f} "
               f"(limit {args.csi_tol} dB)")
-        if abs(mean) > args.csi_tol:
+        if args.model_seeds:
+            # One draw of the estimate is a random variable with about 0.15 dB
+            # spread at 8K, so the limit applies to the mean over seeds of the
+            # float receiver, which the cell check above ties to the RTL.
+            spread = model_spread(args, ktot)
+            centre = float(np.mean(spread))
+            print(f"FIGURE eq mean CSI vs true SNR over {len(spread)} seeds of the float receiver: "
+                  f"mean {centre:+.3f} dB, 5 % {np.percentile(spread, 5):+.3f} dB, 95 % "
+                  f"{np.percentile(spread, 95):+.3f} dB, {np.mean(np.abs(spread) > args.csi_tol):.0%} "
+                  f"of seeds beyond {args.csi_tol} dB (limit {args.csi_tol} dB on the mean)")
+            if abs(centre) > args.csi_tol:
+                failures.append(f"mean CSI over seeds {centre:+.3f} dB from the true SNR")
+        elif abs(mean) > args.csi_tol:
             failures.append(f"mean CSI {mean:+.3f} dB from the true SNR")
 
     # noise variance of the last symbol

@@ -26,6 +26,7 @@ module tb_eq;
   reg  [31:0]            tbl_wdata = '0;
   wire                   tbl_ack;
   wire [31:0]            tbl_rdata;
+  reg                    chest_wiener_wr = 1'b0;
 
   reg                    ce_valid = 1'b0;
   wire                   ce_ready;
@@ -57,6 +58,7 @@ module tb_eq;
       .tbl_wdata  (tbl_wdata),
       .tbl_ack    (tbl_ack),
       .tbl_rdata  (tbl_rdata),
+      .chest_wiener_wr(chest_wiener_wr),
       .ce_valid   (ce_valid),
       .ce_ready   (ce_ready),
       .ce_cell_re (beat[15:0]),
@@ -91,7 +93,7 @@ module tb_eq;
   // ==========================================================================
   reg [159:0] stim[0:MAX_BEATS-1];
   integer n_beats, k_total, constel, nvsh, mern, seed, valid_pct, ready_pct, miso;
-  integer wbank, factor_data, factor_p2, spacing, p2_spacing;
+  integer wbank, factor_data, factor_p2, factor_written, spacing, p2_spacing;
   integer out_fd;
   string stim_path, out_path;
   integer cycle = 0;
@@ -154,6 +156,7 @@ module tb_eq;
       if (logging)
         $fwrite(out_fd, "O %0d %0d %0d %0d %0d %0d %0d %0d\n", eq_k, eq_re, eq_im, eq_csi,
                 eq_cls, eq_first, eq_last, eq_tag[JT_SYM_LSB+:SYM_W]);
+      if (logging && eq_first) $fwrite(out_fd, "V %0d\n", stat_exp);
       n_out <= n_out + 1;
     end
   end
@@ -198,17 +201,21 @@ module tb_eq;
   // ==========================================================================
   // Noise factors, written as bol_chest takes Wiener words
   // ==========================================================================
-  // The equalizer acknowledges no Wiener access, so each write is held for two
-  // cycles and dropped.
-  task automatic wiener_write(input integer addr, input integer high);
+  // The equalizer acknowledges no Wiener access. Each write is held for two
+  // cycles, and the write strobe of bol_chest is raised in the first of them
+  // when the owner performs the write.
+  task automatic wiener_write(input integer addr, input integer high, input bit performed);
     begin
       @(posedge clk);
-      tbl_req   <= 1'b1;
-      tbl_we    <= 1'b1;
-      tbl_id    <= TBL_WIENER;
-      tbl_addr  <= addr[TBL_ADDR_W-1:0];
-      tbl_wdata <= {high[15:0], 16'h1234};
-      repeat (2) @(posedge clk);
+      tbl_req         <= 1'b1;
+      tbl_we          <= 1'b1;
+      tbl_id          <= TBL_WIENER;
+      tbl_addr        <= addr[TBL_ADDR_W-1:0];
+      tbl_wdata       <= {high[15:0], 16'h1234};
+      chest_wiener_wr <= performed;
+      @(posedge clk);
+      chest_wiener_wr <= 1'b0;
+      @(posedge clk);
       tbl_req <= 1'b0;
       tbl_we  <= 1'b0;
       tbl_id  <= TBL_MER;
@@ -217,18 +224,22 @@ module tb_eq;
   endtask
 
   // Every other bank gets a factor that the float model would reject, so a
-  // wrong bank selection fails the CSI check.
+  // wrong bank selection fails the CSI check. The banks in use first get such
+  // a factor too, and the right one is written with CTL_RUN set, as in the
+  // acquisition window, which the equalizer must take on the strobe alone.
+  // A request without the strobe must change nothing.
   task automatic load_factors;
     integer bank;
     begin
       for (bank = 0; bank < 8; bank = bank + 1) begin
-        wiener_write(bank * 256, (bank == wbank) ? factor_data : 16'h1000 + bank);
-        wiener_write(bank * 256 + 1, (bank == (wbank + 1) % 8) ? factor_p2 : 16'h1100 + bank);
+        wiener_write(bank * 256, 16'h1000 + bank, 1'b1);
+        wiener_write(bank * 256 + 1, 16'h1100 + bank, 1'b1);
       end
-      // refused while running: the bank is in use
       ctl_vec[CTL_RUN_LSB] = 1'b1;
-      wiener_write(wbank * 256, 16'h0100);
-      wiener_write(((wbank + 1) % 8) * 256 + 1, 16'h0100);
+      wiener_write(wbank * 256, factor_written, 1'b1);
+      wiener_write(((wbank + 1) % 8) * 256 + 1, factor_p2, 1'b1);
+      wiener_write(wbank * 256, 16'h0100, 1'b0);
+      wiener_write(((wbank + 1) % 8) * 256 + 1, 16'h0100, 1'b0);
     end
   endtask
 
@@ -267,6 +278,7 @@ module tb_eq;
     if (!$value$plusargs("p2dx=%d", p2_spacing)) p2_spacing = 6;
     if (!$value$plusargs("factor_data=%d", factor_data)) factor_data = 32768;
     if (!$value$plusargs("factor_p2=%d", factor_p2)) factor_p2 = 32768;
+    if (!$value$plusargs("factor_written=%d", factor_written)) factor_written = factor_data;
     $readmemh(stim_path, stim);
     out_fd = $fopen(out_path, "w");
 
