@@ -329,3 +329,177 @@ listed below with their fix and the test that covers each.
      - Word n is tap ``(JT_BIN0 + n) mod 2^JT_LOG2``, and the estimator
        issues CIR jobs with ``JT_BIN0`` 0, so word n is tap n.
      - ``csr_regs`` (every CIR job carries a random ``JT_BIN0``)
+
+6 Review of the Noise Factors
+=============================
+
+The change that corrects the noise variance from the continual pilots by
+per-bank noise factors carried in ``TBL_WIENER`` words, and defines CSI, was
+reviewed from the requirements and the changed specification only. Its
+findings are listed below with their fix and the test that covers each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 7 31 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - N1
+     - Wiener banks 0 to 7 loaded in the acquisition window while the reset
+       configuration names banks 0 and 1: the register block accepts, but the
+       estimator and the equalizer applied their own in-use rule and dropped
+       the coefficients and factors with an acknowledge. A running write to
+       bank ``CFG_WBANK + 1`` was let through by the register rule, which
+       omitted the P2 bank.
+     - high
+     - The in-use rule (``CFG_WBANK`` and ``(CFG_WBANK + 1) mod 8`` of both
+       active banks and the pending copy) and the window are written once in
+       the register specification (section 5.2) and applied only by the
+       register block, which refuses with ``pslverr``. ``bol_chest`` performs
+       every access that reaches it and strobes ``chest_wiener_wr``, on which
+       ``bol_eq`` takes the factor in the same cycle. The sign table had the
+       same owner check and lost it too.
+     - ``eq_*`` (factors of banks in use taken on the strobe with
+       ``CTL_RUN`` set, a request without the strobe ignored),
+       ``chest_wiener`` (writes to a bank in use and to the sign table with
+       ``CTL_RUN`` set, one strobe a write); no top-level test of a
+       window load yet
+   * - N2
+     - The standard has no continual pilots in P2 and frame-closing
+       symbols, but the classifier marks CP carriers in every symbol type, so
+       a standard table set takes L1 cells as noise samples.
+     - high
+     - Not fixed. The classifier and the acquisition noise source are
+       outside this change. Stated in the equalizer specification (section
+       8) and listed as a known issue.
+     - none yet
+   * - N3
+     - After a restart the estimate rested on one squared residual, so the
+       CSI of the first symbols spread by several dB and the stated 0.44 dB
+       did not hold. No indication told a missing estimate from a high SNR.
+     - medium
+     - The n-th pilot after a restart updates with gain
+       ``2^-min(ceil(log2 n), CTL_NVSH)``. A symbol with no estimate reads a
+       variance exponent of -128 in ``eq_stat``. The accuracy is stated as a
+       5 to 95 % range over seeds, and the CSI limit of the Wiener tests
+       applies to the mean over 20 seeds of the float receiver. The cell tag
+       carries no valid bit.
+     - ``eq_csi_wiener_8k``, ``eq_csi_wiener_8k_first``,
+       ``eq_csi_wiener_1k``, ``eq_csi_wiener_b3_rand``, the -128 mark in
+       every ``eq_*`` test
+   * - N4
+     - The factors are computed for the non-causal filter, so causal mode
+       leaves CSI about 1.15 dB high, and in T2 the causal filter never
+       reaches its steady state within a frame.
+     - medium
+     - Not fixed. No causal factor is defined. Stated in the equalizer
+       specification (section 8).
+     - none yet
+   * - N5
+     - The factor depends on the pilot amplitudes, ``Dy`` and the time
+       filter of the configuration but is stored per Wiener bank, so the
+       standard's 8K amplitudes leave CSI about 2.7 dB high.
+     - medium
+     - Not fixed. Stated in the equalizer specification (section 8).
+     - none yet
+   * - N6
+     - ``G_mean`` averages over every phase, but the DVB-T 2K and 8K
+       continual pilots all lie at phase 0 of a ``Dx`` 3 column, which moves
+       CSI by about 0.5 dB.
+     - medium
+     - Not fixed. Stated in the equalizer specification (section 8).
+     - none yet
+   * - N7
+     - In MISO a continual pilot on an odd column is received as
+       ``(H1 - H2) ref`` but its residual uses ``ce_h``, so CSI lies near
+       0 dB at any SNR.
+     - medium
+     - Not fixed. The MISO channel of a continual pilot and its factor are
+       undefined. Stated in the equalizer specification (section 8).
+     - none yet
+   * - N8
+     - Word ``b * 256`` read back sign-extended and written again sets a
+       factor of 0x0000 or 0xFFFF, and values above 1.0 were taken as
+       written.
+     - medium
+     - A factor above 1.0 is taken as 1.0 and only the two designated words
+       carry one. A zero factor is taken as written, and the factor cannot be
+       read back; both are stated in the equalizer specification (sections
+       3.6 and 8).
+     - ``eq_factor_clamp`` (0xFFFF acts as 1.0); no test of a
+       read-and-restore
+   * - N9
+     - The first-frame P2 MER lies 3.5 dB below the float receiver, and only
+       0.45 dB is attributed. The two noise-gain figures do not fit the P2
+       factors with one amplitude ratio.
+     - high
+     - Not fixed. Needs a per-stage comparison with the float receiver on
+       the same acquisition timeline. Stated in the equalizer specification
+       (section 8).
+     - none yet
+   * - N10
+     - The interface states that the mean CSI matches the mean per-cell SNR,
+       which fails by up to 1.5 dB with a 0 dB echo at 32 samples. CSI is
+       neither the channel SNR nor the post-equalization SNR under echoes.
+     - medium
+     - The equalizer specification (section 8) states the bias and the
+       meaning. The interface specification is not changed here.
+     - none yet
+   * - N11
+     - CSI saturates at 36.1 dB, below the 40 dB MER of the noiseless case,
+       and about 0.3 dB low in the mean with a 0 dB echo at 34 dB.
+     - medium
+     - Not fixed. Stated as a measurement limit in the equalizer
+       specification (section 8).
+     - none yet
+   * - N12
+     - The port list omitted ``CFG_LDATA``, the DVB-T acquisition case was
+       unstated, and ``CFG_WBANK + 1`` had no "modulo 8".
+     - low
+     - The port list, the DVB-T case and ``(CFG_WBANK + 1) mod 8`` are
+       written into the equalizer, estimator and register specifications.
+     - none (documents only)
+   * - N13
+     - The factor's rounding error was given as relative 2^-16, the test
+       named as its measure differed between two documents, and the
+       residual rounding is no longer measured against an unrounded model.
+     - low
+     - Absolute 2^-16 (relative 2^-14.8 at the smallest factor), one test
+       name in both documents. The residual rounding stays modelled and is
+       stated as not measured.
+     - ``eq_csi_wiener_8k``
+   * - N14
+     - A restart frees the non-current bank while old symbols may still be
+       in flight, and an acquisition commit can then load it, so those
+       symbols take the new bank's factor.
+     - low
+     - Not fixed. Stated in the equalizer specification (section 8).
+     - none yet
+   * - U1
+     - A Wiener write and a bank load in one access: the equalizer and the
+       estimator evaluated the in-use rule in different cycles.
+     - medium
+     - Decided once by the register block in the first access cycle. The
+       load only copies the pending copy, which the rule includes.
+     - ``eq_*`` and ``chest_wiener`` (strobe only); no test of the meeting
+   * - U2
+     - Broadcast Wiener write: the equalizer kept evaluating after the
+       estimator of its channel had decided.
+     - medium
+     - The equalizer takes the factor on its own channel's strobe only.
+     - none yet
+   * - U3
+     - Core reset during a Wiener write could leave the factor written and
+       the coefficient not.
+     - medium
+     - Both are written in one cycle, so both or neither. Neither is reset.
+     - none yet
+   * - U4
+     - A Wiener write on a stopped channel with symbols still in flight.
+     - low
+     - Performed. The coefficients change at once, the factor from the next
+       symbol. Stated in the register specification (section 6).
+     - none yet

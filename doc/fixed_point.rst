@@ -98,7 +98,7 @@ Equalized cell              eq     Q3.12            nearest             yes     
                                                                                          1.75 LSB (1K)
                                                                                          -74.9 dB and 3.07 LSB (8K)          eq_cells_16qam_8k
 Pilot residual              eq     20 bits          nearest             yes              modelled, variance within 0.001 dB  eq_cells_256qam_rand
-Noise factor                eq     Q1.15            nearest (host)      none             see the CSI paragraph               eq_csi_wiener_8k
+Noise factor                eq     Q1.15            nearest (host)      clamp 1.0        see the CSI paragraph               eq_csi_wiener_8k
 Corrected residual power    eq     52 bits          truncation          yes              included below                      eq_cells_256qam_rand
 Noise variance              eq     52 bits          truncation          yes              included below                      eq_cells_qpsk_low
 CSI                         eq     Q12.4            nearest             yes              0.0015 % beyond output rounding     eq_csi_wiener_8k
@@ -129,14 +129,17 @@ time filter. The rule and the factors of the project's 6-carrier image are
 given in sections 3.5 and 3.6 of the equalizer specification. Without the
 factor, CSI would lie 1.0 to 2.3 dB (data) and 1.7 to 3.7 dB (P2) below the
 cell's SNR in that image. The float model of the unit test forms the
-residual with the same rounding of ``H ref`` to the cell's LSB, because one
-pilot loads the estimate after a restart and its rounding error then weighs
-heavily. Against the true SNR of the channel, with estimates formed by the
+residual with the same rounding of ``H ref`` to the cell's LSB, so the
+contribution of that rounding is not measured against an unrounded
+receiver. Against the true SNR of the channel, with estimates formed by the
 bank's Wiener filter and the non-causal time filter (Dy 2) at 8K and 25 dB,
-the mean CSI of the data cells of symbols 3 to 8 lies -0.09 dB from the
-true mean SNR in bank 1 and -0.19 dB in bank 3 (eq_csi_wiener_8k,
-eq_csi_wiener_b3_rand). The factor code is rounded to nearest by the host,
-a relative error of at most 2^-16.
+the mean CSI of the data cells of symbols 3 to 8, averaged over 20 seeds,
+lies -0.01 dB from the true mean SNR in bank 1 (5 % to 95 % of the seeds
+-0.19 to +0.13 dB) and -0.12 dB in bank 3 (-0.25 to +0.08 dB), measured by
+eq_csi_wiener_8k and eq_csi_wiener_b3_rand. The factor code is rounded to
+nearest by the host, an absolute error of at most 2^-16, which is a relative
+error of at most 2^-14.8 for the smallest factor of the table set (0.4226)
+and below 0.001 dB of CSI.
 
 The Wiener coefficients (``TBL_WIENER``, signed Q1.14) are quantized by the
 host before they are loaded. The estimator reference uses the loaded words,

@@ -384,8 +384,9 @@ except for the accesses below. For a broadcast write the rule applies to every
 channel, and one channel that refuses the write refuses it for all.
 
 * A read of any ``TBL_WIENER`` word.
-* A write of a ``TBL_WIENER`` bank that neither active bank nor the pending
-  copy selects in ``CFG_WBANK``.
+* A write of a ``TBL_WIENER`` bank that is not in use. A bank ``b`` is in use
+  while ``CFG_WBANK`` or ``(CFG_WBANK + 1) mod 8`` of either active bank or of
+  the pending copy equals ``b``, the second being the bank of the P2 symbols.
 * A read of ``TBL_MER``. A write of ``TBL_MER`` is always refused.
 * A read or write of ``TBL_CFLAG``, ``TBL_PN`` or ``TBL_WIENER`` while
   ``C_ST_STATE[13]`` reads 1.
@@ -416,9 +417,19 @@ Firmware answers ``EV_P1_FOUND`` (or ``EV_GI_FOUND``) by waiting for bit 13,
 loading the tables for the FFT size of the S2 latched at the end of the P1
 search (``lock_s2`` in the control unit's status word), then writing and
 committing the acquisition configuration, which loads at once. In the window
-every ``TBL_WIENER`` bank may be written, also one that an active bank or the
-pending copy selects, because no symbol of the channel can read it until the
-load. Outside the window the Wiener rule of the list above applies.
+every ``TBL_WIENER`` bank may be written, also one that is in use, because no
+symbol of the channel can read it until the load. Outside the window the
+Wiener rule of the list above applies.
+
+These rules are applied once, by the register block in the first access
+cycle, and a refused access ends with ``pslverr`` and never reaches the
+table bus. The owner of a table performs every access that reaches it. The
+decision holds for the whole access, because no register can be written while
+it waits and a bank load only copies the pending copy, which the rule
+includes. The noise factors in bits [31:16] of Wiener words ``b * 256`` and
+``b * 256 + 1`` are written by the equalizer in the cycle in which the channel
+estimator writes the coefficient of the same word, so the two are written
+together or not at all.
 
 The carrier flag table is not banked. The flags loaded in the window stay in
 force through L1 and lock, so they must already fit the pilot pattern and
@@ -456,6 +467,15 @@ Host write to a Wiener bank in use, outside    refused with ``pslverr``, no writ
 the acquisition window
 Host write to any Wiener bank in the           performed; no symbol of the channel reads a
 acquisition window                             Wiener bank until the load (section 5.2)
+Wiener write and a bank load in one access     decided in the first access cycle; the load
+                                               cannot add a bank in use (section 5.2)
+Broadcast Wiener write                         refused with ``pslverr`` for all channels if
+                                               one refuses; otherwise coefficient and noise
+                                               factor are written in every channel
+Core reset during a Wiener write               coefficient and noise factor are both written
+                                               or both unchanged; neither is reset
+Wiener write on a stopped channel with         performed; the coefficients change at once,
+symbols in flight                              the noise factor from the next symbol
 Table access while ``ctl_cfg_wait`` is high    refused with ``pslverr``, no write, whether the
 and a commit is outstanding                    commit was written in the window (the window
                                                closes in the cycle after it) or before

@@ -53,11 +53,13 @@ The ports follow section 11 of the architecture and are listed below.
 Port                    Dir  Width         Function
 ======================  ===  ============  ========================================================
 ``ch_id``               in   2             channel of this instance
-``ctl_vec``             in   CTL_W         control vector, only ``CTL_RUN`` is used
+``ctl_vec``             in   CTL_W         control vector, only ``CTL_WADV`` is used
 ``cfg_banks``           in   2 x CFG_W     both active configuration banks
 ``ctl_restart``         in   1             channel restart
 ``ctl_gen``             in   2             current generation of the channel
 ``tbl_*``               i/o                table bus, ``TBL_PN``, ``TBL_WIENER`` and ``TBL_CFLAG``
+``chest_wiener_wr``     out  1             a ``TBL_WIENER`` word is written in this cycle, to
+                                           ``bol_eq`` (section 3.8)
 ``fo_*``                in                 unload bus, beats of ``JT_CH = ch_id``, data kind,
                                            ``JT_GEN = ctl_gen``
 ``fo_drop_valid``/tag   in   1, JT_W       dropped job
@@ -194,9 +196,9 @@ the upper edge pilot gives a column only when ``K_total - 1`` is a multiple of
 ``S``.
 
 Data and frame-closing symbols use bank ``b = CFG_WBANK``. P2 symbols, whose
-pilots are ``P2DX`` apart, use bank ``CFG_WBANK + 1`` modulo 8. A Wiener bank
-is therefore in use while either value of either active configuration bank
-names it.
+pilots are ``P2DX`` apart, use bank ``(CFG_WBANK + 1) mod 8``. The rule by
+which a bank counts as in use is that of the register specification (section
+5.2), and ``bol_csr`` applies it.
 
 The coefficients are real, so a bank fits a delay profile centred on zero
 delay. The window places the first path ``CTL_WADV`` samples after its start,
@@ -304,14 +306,22 @@ classifier instance, which writes without an acknowledge.
 ==============  =========  ===========================================================
 Table           Words      Access
 ==============  =========  ===========================================================
-``TBL_PN``      128        written only while ``CTL_RUN`` is low, read at any time
-``TBL_WIENER``  2,048      written while stopped, or to a bank that no active
-                           configuration bank uses (section 3.4), read at any time
+``TBL_PN``      128        read and written
+``TBL_WIENER``  2,048      read and written
 ==============  =========  ===========================================================
 
-A refused write is acknowledged and changes nothing. An access waits for a
-cycle in which the datapath does not read that RAM, at most one cycle, and is
-acknowledged one cycle later. A request that stays high after its acknowledge
+The unit performs every access that reaches it. Whether a write is allowed
+while the channel runs (a bank in use, the acquisition window) is decided by
+``bol_csr`` in the first access cycle, by the rule of the register
+specification (section 5.2), and a forbidden write ends with ``pslverr``
+without a request on the table bus. The decision holds for the whole access,
+because the configuration banks can only load the pending copy, which the rule
+includes, and no register can be written while the access waits. In the cycle
+in which a Wiener word is written, ``chest_wiener_wr`` is high, and ``bol_eq``
+takes the noise factor of the word in that cycle (section 3.6 of the equalizer
+specification), so factor and coefficient are written together or not at all.
+An access waits for a cycle in which the datapath does not read that RAM, at
+most one cycle, and is acknowledged one cycle later. A request that stays high after its acknowledge
 is not served again until it falls. A Wiener read returns the coefficient
 sign-extended to 32 bits.
 

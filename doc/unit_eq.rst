@@ -38,19 +38,21 @@ interface specification.
 ==================  ======  ======  =====================================================
 Port                Dir     Width   Meaning
 ==================  ======  ======  =====================================================
-``ctl_vec``         in      1024    control vector, ``CTL_RUN``, ``CTL_NVSH`` and ``CTL_MERN``
-                                    read
+``ctl_vec``         in      1024    control vector, ``CTL_NVSH`` and ``CTL_MERN`` read
 ``cfg_banks``       in      768     both configuration banks, ``CFG_CONST``, ``CFG_MISO``,
-                                    ``CFG_WBANK``, ``CFG_DX``, ``CFG_P2DX`` and ``CFG_KTOT``
-                                    read
+                                    ``CFG_WBANK``, ``CFG_DX``, ``CFG_P2DX``, ``CFG_KTOT`` and
+                                    ``CFG_LDATA`` read
 ``ctl_restart``     in      1       clears the noise estimate and the MER period
-``tbl_*``           in/out          table bus, ``TBL_MER`` read only; the noise factors of
-                                    ``TBL_WIENER`` writes taken without an acknowledge
-                                    (section 3.6)
-``ce_*``            in      stream  carrier beats, k = 0 to ``K_total - 1``
+``tbl_*``           in/out          table bus, ``TBL_MER`` read only; the address and
+                                    ``tbl_wdata[31:16]`` of ``TBL_WIENER`` writes are read
+                                    for the noise factors (section 3.6)
+``chest_wiener_wr`` in      1       ``bol_chest`` writes the ``TBL_WIENER`` word on the bus
+                                    in this cycle
+``ce_*``            in      stream  carrier beats, k = 0 to ``K_total - 1``; the symbol
+                                    type and configuration bank are read from ``ce_tag``
 ``ce_ready``        out     1       low while the input queue is full
 ``eq_*``            out     stream  equalized beats, same order and tags
-``eq_stat``         out     64      status word, section 6
+``eq_stat``         out     64      status word, section 7
 ==================  ======  ======  =====================================================
 
 3 Algorithm and Pipeline
@@ -124,9 +126,12 @@ pilots are not used, because the interpolator gives their own observation a
 weight near one in the sharper banks (0.99 and more in banks 3 to 7 of the
 project's 6-carrier image), where their residual holds almost no noise.
 Frame-closing symbols leave the estimate unchanged, and so do the data
-symbols of a configuration with ``CFG_LDATA`` zero (the acquisition
+and DVB-T symbols of a configuration with ``CFG_LDATA`` zero (the acquisition
 configuration), whose pilot pattern is not yet known, so that their
-estimates, made with the wrong pattern, do not corrupt it. A continual pilot below
+estimates, made with the wrong pattern, do not corrupt it. Under a DVB-T
+acquisition configuration the estimate therefore stays empty until firmware
+loads a configuration with ``CFG_LDATA`` set, and the TPS cells of those
+symbols carry the full-scale CSI of section 3.7. A continual pilot below
 carrier ``3 S`` or above ``K_total - 1 - 4 S`` is also left out, with ``S``
 the column spacing of the symbol (``CFG_P2DX`` for a P2 symbol, ``CFG_DX``
 otherwise), because the band-edge rule of the interpolator repeats edge
@@ -140,15 +145,21 @@ symbol (section 3.6) and updates
 
 ::
 
-    sigma^2 <- sigma^2 + (c |Y - H ref|^2 - sigma^2) * 2^-CTL_NVSH
+    sigma^2 <- sigma^2 + (c |Y - H ref|^2 - sigma^2) * 2^-m,
+    m = min(ceil(log2 n), CTL_NVSH)
 
-with 16 fraction bits, so the average runs over about ``2^CTL_NVSH`` pilots.
-The first pilot after reset or restart loads ``c |Y - H ref|^2`` directly.
+with 16 fraction bits, where ``n`` counts the pilots taken since reset or
+restart, this one included. The first pilot (``m = 0``) loads
+``c |Y - H ref|^2``, the following ones average with a gain near ``1/n``,
+and from pilot ``2^CTL_NVSH`` on the average runs over about ``2^CTL_NVSH``
+pilots. The count saturates at 65,535.
 The estimate is held in squared cell units of the current symbol and is
 rescaled by ``2^(-2 (e_c,new - e_c,old))`` when the first beat of a symbol
 changes the cell exponent. The CSI of a symbol uses the estimate as it stood
 before that symbol's first beat, so CSI is saturated until the symbol after
-the first continual pilot taken after a restart.
+the first continual pilot taken after a restart. Such a symbol is marked in
+``eq_stat`` by a variance exponent of -128 with a zero mantissa (section 7),
+which no estimate produces.
 
 The residual is formed at s4, squared at s5 and summed at s6, multiplied by
 ``c`` at s7, and the update is written at s8. The first beat of a symbol
@@ -190,21 +201,41 @@ Each bank carries two factors, unsigned Q1.15, in bits [31:16] of two of its
 Word               Factor    Used by
 =================  ========  =============================================================
 ``b * 256``        data      data and DVB-T symbols whose bank has ``CFG_WBANK = b``
-``b * 256 + 1``    P2        P2 symbols, which interpolate with bank ``CFG_WBANK + 1``
+``b * 256 + 1``    P2        P2 symbols, which interpolate with bank
+                             ``(CFG_WBANK + 1) mod 8``
 =================  ========  =============================================================
 
 The host computes the factors with the coefficients, for the time filter and
 pilot amplitudes that the bank will serve. The project's table set
 (``dv/model/bol_tables.py``) computes them from the Q1.14 coefficients for
 the non-causal filter with the ``Dy`` named in each image's header and the
-table set's amplitudes. ``bol_eq`` takes the factor field of a write to one of
-these words under the rule by which ``bol_chest`` accepts a Wiener write
-(channel stopped, or a bank named by neither active bank's ``CFG_WBANK`` nor
-the bank above it), evaluated in every cycle of the request, and does not
-acknowledge. Like the table RAMs, the factors are not reset and are loaded
-with their bank. A table read of these words returns the coefficient,
-sign-extended, as for every Wiener word, so the factor field cannot be read
-back.
+table set's amplitudes.
+
+``bol_eq`` does not acknowledge Wiener accesses and applies no rule of its
+own. It takes bits [31:16] of a write to one of these words in the cycle in
+which ``chest_wiener_wr`` is high, which is the cycle in which ``bol_chest``
+writes the coefficient. Which writes reach ``bol_chest`` is decided by
+``bol_csr`` under the in-use rule and the acquisition window of the register
+specification (section 5.2), so coefficient and factor are written together
+or not at all, also for a broadcast, a bank load during the access and a core
+reset. A field above 1.0 (0x8000) is taken as 1.0. The field of every other
+Wiener word is ignored. Like the table RAMs, the factors are not reset and
+are loaded with their bank. A table read of these words returns the
+coefficient, sign-extended, as for every Wiener word, so the factor field
+cannot be read back.
+
+Each symbol latches its factor at its first beat, so a factor written while
+a stopped channel still has symbols in flight takes effect from the next
+symbol, while the coefficients change at once (section 8). A core reset
+cut into a Wiener write leaves coefficient and factor both written or both
+unchanged, and both keep their values through the reset.
+
+Because the factor shares its word with a coefficient, a host that writes
+word ``b * 256`` as a sign-extended coefficient (for example a table restored
+by read and write) writes a factor of 0x0000 for a positive tap and 0xFFFF
+for a negative one. The first gives a zero variance and full-scale CSI, the
+second is taken as 1.0, which removes no bias. The unit cannot tell these
+from intended values (section 8).
 
 The factors of the 6-carrier image, used at 1K and 8K, are listed below,
 with the bias in dB that each removes.
@@ -246,10 +277,23 @@ cells get CSI by the same formula, which does not include a pilot's boost.
 Averaged over the data cells of a symbol, ``10 log10`` of the mean CSI is
 the mean per-cell SNR ``|H_k|^2 / sigma^2`` of the channel, to the accuracy
 of the noise estimate. The estimate's own noise adds ``G sigma^2 / A_col^2``
-to ``|H|^2`` on average, which is below 0.01 dB at 25 dB SNR. With
-``CTL_NVSH`` = 8 and about 140 continual pilots a symbol (8K), single
-symbols from the fourth on lay within 0.44 dB of the true SNR in the unit
-tests (section 5). Right after a restart the estimate rests on few pilots.
+to ``|H|^2`` on average, which is below 0.01 dB at 25 dB SNR. The estimate
+itself is a random variable whose spread depends on the number of continual
+pilots taken. With ``CTL_NVSH`` 8, bank 1 and 25 dB, the mean CSI of the data
+cells of symbols 3 to 8 after a restart lay between the 5 % and 95 % points
+given below, over 20 seeds of the float receiver, which the RTL follows cell
+by cell within the CSI bound of section 4.
+
+=====  ==================  ============================  =======================
+FFT    Continual pilots    Mean CSI error, symbols 3-8   Measured by
+=====  ==================  ============================  =======================
+8K     about 137           -0.19 to +0.13 dB             eq_csi_wiener_8k
+1K     about 18            -0.75 to +1.02 dB             eq_csi_wiener_1k
+=====  ==================  ============================  =======================
+
+A single symbol spreads further, and most in the first symbols after a
+restart, when the estimate rests on few pilots. A symbol that follows no
+continual pilot at all is marked in ``eq_stat`` (section 3.5).
 
 The noise term also holds the interpolation error of the channel estimate
 at the continual pilots, which the factor does not remove. On a channel
@@ -307,7 +351,8 @@ Equalized cell         Q3.12     nearest     yes         -78.6 dB of unit power 
                                                          LSB (8K)                             eq_cells_16qam_8k
 Pilot residual         20 bits   nearest     yes         modelled in the float receiver,      eq_cells_256qam_rand
                                                          variance within 0.001 dB
-Noise factor           Q1.15     nearest     none        rounded by the host, 2^-16           by construction
+Noise factor           Q1.15     nearest     clamp 1.0   rounded by the host, absolute 2^-16  eq_csi_wiener_8k
+                                                         (relative 2^-14.8 at 0.4226)
 Corrected power        52 bits   truncation  yes         included in the variance figure      eq_cells_256qam_rand
 Noise variance         52 bits   truncation  yes         included above                       eq_cells_256qam_rand
 CSI                    Q12.4     nearest     yes         0.0015 % beyond output rounding      eq_csi_wiener_8k
@@ -321,7 +366,11 @@ The figures are printed by the tests and run with ``make test TEST=<name>``.
 The test thresholds are the unit's own: cell error below -66 dB rms and
 4 LSB peak, CSI within 0.5 LSB plus 0.2 %, noise variance within 0.1 dB,
 per-carrier MER median within 0.1 dB, the reciprocal within 2^-16, and the
-mean CSI of the data cells within 0.3 dB of the true mean SNR.
+mean CSI of the data cells within 0.3 dB of the true mean SNR. In the tests
+with further seeds of the float receiver (``--model-seeds``) the last limit
+applies to the mean over those seeds, because one draw of the estimate
+spreads by about 0.2 dB at 8K. The figure of the RTL's own seed is printed
+beside it.
 
 5 Tests
 =======
@@ -333,10 +382,13 @@ symbol, a zero estimate, a deep fade and an over-range cell) three times: with
 random input gaps, random output ready and table reads in traffic; cut by a
 reset in mid-traffic; and from the first cycle after that reset with input
 always valid and output always ready. Before the first stream the testbench
-writes the noise factors of all eight banks over the table bus, the bank in
-use with the test's factor and every other bank with a factor that would fail
-the CSI check, and then, with ``CTL_RUN`` set, writes the factors of the banks
-in use again, which must be refused.
+writes the noise factors of all eight banks over the table bus with the
+Wiener write strobe, each with a factor that would fail the CSI check. With
+``CTL_RUN`` set, as in the acquisition window, it then writes the factors of
+the banks in use with the test's values, which must be taken, and once more
+without the strobe, which must change nothing. The variance exponent of
+``eq_stat`` must read -128 in the first symbol of each stream after a reset
+and a value in every later symbol.
 
 The ``eq_csi_wiener`` tests replace the estimate by the one that the channel
 estimator forms (least-squares columns every 6 carriers, linear time
@@ -361,12 +413,22 @@ eq_miso_16qam               MISO, 16QAM, 22 dB, a second channel; a run of nine
                             pilots after a first cell (pair left as SISO) and of
                             six (paired)
 eq_miso_256qam_rand         MISO, 256QAM, 30 dB, random initial state
-eq_csi_wiener_8k            8K, 64QAM, 25 dB, bank 1, ``CTL_NVSH`` 8; mean CSI
-                            -0.09 dB from the true SNR, worst symbol -0.44 dB
-eq_csi_wiener_b3_rand       as above with bank 3 and a random initial state; mean
-                            CSI -0.19 dB, worst symbol -0.43 dB
+eq_csi_wiener_8k            8K, 64QAM, 25 dB, bank 1, ``CTL_NVSH`` 8; mean CSI of
+                            symbols 3 to 8 +0.09 dB from the true SNR, over 20
+                            further seeds -0.01 dB (5 % to 95 %: -0.19 to +0.13)
+eq_csi_wiener_b3_rand       as above with bank 3 and a random initial state;
+                            -0.35 dB on its seed, over 20 seeds -0.12 dB (-0.25
+                            to +0.08)
+eq_csi_wiener_8k_first      as eq_csi_wiener_8k from symbol 1, right after the
+                            reset; -0.20 dB, over 20 seeds +0.00 dB (-0.22 to
+                            +0.20)
+eq_csi_wiener_1k            1K, about 18 continual pilots a symbol, otherwise as
+                            eq_csi_wiener_8k; over 20 seeds +0.04 dB (-0.75 to
+                            +1.02), half of the seeds beyond 0.3 dB
 eq_csi_p2_16qam             16QAM, 22 dB, symbol 2 a P2 symbol, which takes the P2
-                            factor of bank ``CFG_WBANK + 1``
+                            factor of bank ``(CFG_WBANK + 1) mod 8``
+eq_factor_clamp             the data factor written as 0xFFFF, a sign-extended
+                            negative coefficient, must act as 1.0
 ==========================  ========================================================
 
 Each table read in traffic must return at most the final value of its
@@ -401,7 +463,72 @@ Bits       Field
 =========  ======================================================================
 [15:0]     noise variance mantissa, unsigned, top 16 bits of the normalized value
 [23:16]    noise variance exponent, signed: variance = mantissa * 2^exponent in
-           squared FFT output units, taken at the first beat of the last symbol
+           squared FFT output units, taken at the first beat of the last symbol;
+           -128 with a zero mantissa when no continual pilot had been taken
+           since reset or restart before that symbol
 [31:24]    MER period count, wraps
 [63:32]    error energy of the last counted symbol, unit power = 2^16, saturating
 =========  ======================================================================
+
+8 Limitations
+=============
+
+The noise variance and CSI have the limitations below. Each is a case that
+the unit handles as described, not as the interface would suggest.
+
+* P2 and frame-closing symbols of the standard carry no continual pilots, but
+  the classifier marks every carrier with the CP flag as a continual pilot in
+  every symbol type (architecture, section 11.9). With a carrier-flag table
+  laid out as in the standard, CP positions off the P2 pilot grid then carry
+  L1 cells in P2, and their residual ``H (x_L1 - ref)`` is taken as noise,
+  which puts the CSI of P2 and following data cells near 0 dB for about
+  ``2^CTL_NVSH`` pilots. The project's table set has CPs in P2, so the P2
+  factor and eq_csi_p2_16qam describe a case that the standard does not
+  contain. With the classifier corrected, no noise sample exists in
+  acquisition, and the L1 cells of acquisition carry the no-estimate CSI.
+* The factors of the table set are computed for the non-causal time filter.
+  In causal mode (``CFG_CAUSAL`` 1) the factor of bank 1 is 0.7129 where the
+  steady state needs about 0.93 (CSI 1.15 dB high), and because every P2
+  restarts the time filter the steady state is not reached in T2 (at 32K,
+  ``Dy`` 16, ``CFG_ALPHA`` 3, about 1.7 dB under-corrected). No causal factor
+  is defined.
+* The factor depends on ``(A_cp / A_col)^2``, ``Dy``, ``CFG_CAUSAL`` and
+  ``CFG_ALPHA`` of the configuration, but it is stored per Wiener bank. With
+  the standard's amplitudes at 8K (``A_cp`` 8/3, ``A_sp`` 4/3) a factor
+  computed for a ratio of 1 leaves CSI about 2.7 dB high. A configuration
+  change that keeps ``CFG_WBANK`` cannot rewrite the factor of a bank in use,
+  and a broadcast write gives one factor to channels of different patterns.
+* ``G_mean`` averages over every phase and offset. In DVB-T 2K and 8K every
+  continual pilot lies at phase 0 of a ``Dx`` 3 column, so the true ``G`` of
+  a bank differs from the mean (about 0.48 dB of CSI for a bank with an
+  own-column weight of 0.99).
+* In MISO the residual is formed with ``ce_h`` as the pilot's channel, while
+  a continual pilot on an odd column position is received as
+  ``(H1 - H2) ref`` (the second transmitter inverts it). The residual then
+  holds ``H2 A_cp`` and CSI lies near 0 dB at any SNR. The MISO channel of a
+  continual pilot and its factor are not defined.
+* The first-frame P2 MER of t2_awgn_1k (20.02 dB against 23.53 dB for the
+  float receiver) is attributed only in part, 0.45 dB to the acquisition
+  bank (chest specification, section 3.4). The two noise-gain figures given
+  there (0.96 and 0.74) do not follow from the P2 factors of section 3.6 with
+  one amplitude ratio, so the two definitions of ``G`` differ by at least
+  1 %.
+* The factor removes the noise of the estimate, so in AWGN the mean CSI is
+  the channel SNR, above the post-equalization SNR that MER measures by
+  ``10 log10(1 + G / A_col^2)`` (about 0.9 dB for ``G`` 0.4 and ``A_col``
+  4/3). Under delay spread the interpolation error enters the residual and
+  CSI lies below the channel SNR (23.0 to 23.9 dB against 24.5 dB with a
+  0 dB echo at 32 samples, section 3.7), so it is neither figure.
+* CSI saturates at 36.1 dB, below the 40 dB MER of the noiseless case, where
+  every data cell reads 65,535. With a 0 dB echo at a mean SNR of 34 dB about
+  28 % of the cells saturate and the mean CSI reads about 0.3 dB low.
+* The pilot-residual rounding is copied by the unit's float model, so its
+  contribution is not measured against an unrounded receiver.
+* A restart frees the non-current configuration bank while symbols of the
+  old generation may still be in flight (chest specification, section 7).
+  An acquisition commit can load that bank at once, and those symbols then
+  take the factor of the new bank's ``CFG_WBANK``.
+* A stopped channel may take Wiener writes while symbols are still in flight.
+  Their coefficients change at once and their factor at the next symbol.
+* A factor written as a sign-extended coefficient is 0x0000 or 0xFFFF
+  (section 3.6). Zero gives full-scale CSI. The factor cannot be read back.
