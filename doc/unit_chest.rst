@@ -463,7 +463,9 @@ Test                            Case                                       Estim
 ``chest_pattern_dx12_dy16_fc``  Dx 12, Dy 16, non-causal                   -66.5 dB    -24.9 dB     15, 2.4
 ``chest_causal_dx3_dy4``        causal, alpha 2                            -65.6 dB    -16.2 dB     38, 4.9
 ``chest_causal_dx6_dy16``       causal, Dy 16                              -65.4 dB    -13.2 dB     38, 3.3
-``chest_wiener``                bank 5, table rules while running          -67.1 dB    -33.7 dB     4, 2.3
+``chest_wiener``                bank 5, writes to a bank in use and the    -67.1 dB    -33.7 dB     4, 2.3
+                                sign table while running, performed, one
+                                ``chest_wiener_wr`` strobe a Wiener write
 ``chest_centre``                Dx 6, Dy 2, bank 1, ``CTL_WADV`` 32,       -65.8 dB    -54.3 dB     12, 1.9
                                 paths at 32 and 38 samples
 ``chest_centre_dx3``            Dx 3, Dy 4, P2DX 6, closing symbol,        -66.1 dB    -46.4 dB     12, 2.2
