@@ -432,8 +432,8 @@ findings are listed below with their fix and the test that covers each.
      - ``eq_factor_clamp`` (0xFFFF acts as 1.0); no test of a
        read-and-restore
    * - N9
-     - The first-frame P2 MER lies 3.5 dB below the float receiver, and only
-       0.45 dB is attributed. The two noise-gain figures do not fit the P2
+     - The first-frame P2 MER lies 3.2 to 3.5 dB below the float receiver,
+       and only 0.45 dB is attributed. The two noise-gain figures do not fit the P2
        factors with one amplitude ratio.
      - high
      - Not fixed. Needs a per-stage comparison with the float receiver on

@@ -218,8 +218,8 @@ stand-in writes ``CFG_WBANK`` 3 there, so the P2 symbols of the first frames
 take bank 4 of the 6-carrier image, and the full configuration of
 ``t2_awgn_1k`` has ``CFG_WBANK`` 1, so bank 2. The acquisition bank does
 lower the P2 MER of the first frames. With ``make test TEST=t2_awgn_1k``
-(1K, 25 dB AWGN, seed 1) the P2 MER of the first frame is 20.02 dB (float
-receiver 23.53 dB), against 21.37 dB over all 40 P2 symbols of the run, of
+(1K, 25 dB AWGN, seed 1) the P2 MER of the first frame is 20.30 dB (float
+receiver 23.53 dB), against 21.32 dB over all 40 P2 symbols of the run, of
 which the last 24 are under the full configuration. From the coefficients,
 bank 4 passes a mean noise gain of 0.96 to a P2 estimate between the pilots,
 against 0.74 for bank 2, which at the P2 pilot amplitude accounts for 0.45 dB

@@ -507,7 +507,7 @@ the unit handles as described, not as the interface would suggest.
   ``(H1 - H2) ref`` (the second transmitter inverts it). The residual then
   holds ``H2 A_cp`` and CSI lies near 0 dB at any SNR. The MISO channel of a
   continual pilot and its factor are not defined.
-* The first-frame P2 MER of t2_awgn_1k (20.02 dB against 23.53 dB for the
+* The first-frame P2 MER of t2_awgn_1k (20.30 dB against 23.53 dB for the
   float receiver) is attributed only in part, 0.45 dB to the acquisition
   bank (chest specification, section 3.4). The two noise-gain figures given
   there (0.96 and 0.74) do not follow from the P2 factors of section 3.6 with
