@@ -53,11 +53,13 @@ The ports follow section 11 of the architecture and are listed below.
 Port                    Dir  Width         Function
 ======================  ===  ============  ========================================================
 ``ch_id``               in   2             channel of this instance
-``ctl_vec``             in   CTL_W         control vector, only ``CTL_RUN`` is used
+``ctl_vec``             in   CTL_W         control vector, only ``CTL_WADV`` is used
 ``cfg_banks``           in   2 x CFG_W     both active configuration banks
 ``ctl_restart``         in   1             channel restart
 ``ctl_gen``             in   2             current generation of the channel
 ``tbl_*``               i/o                table bus, ``TBL_PN``, ``TBL_WIENER`` and ``TBL_CFLAG``
+``chest_wiener_wr``     out  1             a ``TBL_WIENER`` word is written in this cycle, to
+                                           ``bol_eq`` (section 3.8)
 ``fo_*``                in                 unload bus, beats of ``JT_CH = ch_id``, data kind,
                                            ``JT_GEN = ctl_gen``
 ``fo_drop_valid``/tag   in   1, JT_W       dropped job
@@ -194,9 +196,9 @@ the upper edge pilot gives a column only when ``K_total - 1`` is a multiple of
 ``S``.
 
 Data and frame-closing symbols use bank ``b = CFG_WBANK``. P2 symbols, whose
-pilots are ``P2DX`` apart, use bank ``CFG_WBANK + 1`` modulo 8. A Wiener bank
-is therefore in use while either value of either active configuration bank
-names it.
+pilots are ``P2DX`` apart, use bank ``(CFG_WBANK + 1) mod 8``. The rule by
+which a bank counts as in use is that of the register specification (section
+5.2), and ``bol_csr`` applies it.
 
 The coefficients are real, so a bank fits a delay profile centred on zero
 delay. The window places the first path ``CTL_WADV`` samples after its start,
@@ -216,8 +218,8 @@ stand-in writes ``CFG_WBANK`` 3 there, so the P2 symbols of the first frames
 take bank 4 of the 6-carrier image, and the full configuration of
 ``t2_awgn_1k`` has ``CFG_WBANK`` 1, so bank 2. The acquisition bank does
 lower the P2 MER of the first frames. With ``make test TEST=t2_awgn_1k``
-(1K, 25 dB AWGN, seed 1) the P2 MER of the first frame is 20.02 dB (float
-receiver 23.53 dB), against 21.37 dB over all 40 P2 symbols of the run, of
+(1K, 25 dB AWGN, seed 1) the P2 MER of the first frame is 20.30 dB (float
+receiver 23.53 dB), against 21.32 dB over all 40 P2 symbols of the run, of
 which the last 24 are under the full configuration. From the coefficients,
 bank 4 passes a mean noise gain of 0.96 to a P2 estimate between the pilots,
 against 0.74 for bank 2, which at the P2 pilot amplitude accounts for 0.45 dB
@@ -304,14 +306,22 @@ classifier instance, which writes without an acknowledge.
 ==============  =========  ===========================================================
 Table           Words      Access
 ==============  =========  ===========================================================
-``TBL_PN``      128        written only while ``CTL_RUN`` is low, read at any time
-``TBL_WIENER``  2,048      written while stopped, or to a bank that no active
-                           configuration bank uses (section 3.4), read at any time
+``TBL_PN``      128        read and written
+``TBL_WIENER``  2,048      read and written
 ==============  =========  ===========================================================
 
-A refused write is acknowledged and changes nothing. An access waits for a
-cycle in which the datapath does not read that RAM, at most one cycle, and is
-acknowledged one cycle later. A request that stays high after its acknowledge
+The unit performs every access that reaches it. Whether a write is allowed
+while the channel runs (a bank in use, the acquisition window) is decided by
+``bol_csr`` in the first access cycle, by the rule of the register
+specification (section 5.2), and a forbidden write ends with ``pslverr``
+without a request on the table bus. The decision holds for the whole access,
+because the configuration banks can only load the pending copy, which the rule
+includes, and no register can be written while the access waits. In the cycle
+in which a Wiener word is written, ``chest_wiener_wr`` is high, and ``bol_eq``
+takes the noise factor of the word in that cycle (section 3.6 of the equalizer
+specification), so factor and coefficient are written together or not at all.
+An access waits for a cycle in which the datapath does not read that RAM, at
+most one cycle, and is acknowledged one cycle later. A request that stays high after its acknowledge
 is not served again until it falls. A Wiener read returns the coefficient
 sign-extended to 32 bits.
 
@@ -453,7 +463,9 @@ Test                            Case                                       Estim
 ``chest_pattern_dx12_dy16_fc``  Dx 12, Dy 16, non-causal                   -66.5 dB    -24.9 dB     15, 2.4
 ``chest_causal_dx3_dy4``        causal, alpha 2                            -65.6 dB    -16.2 dB     38, 4.9
 ``chest_causal_dx6_dy16``       causal, Dy 16                              -65.4 dB    -13.2 dB     38, 3.3
-``chest_wiener``                bank 5, table rules while running          -67.1 dB    -33.7 dB     4, 2.3
+``chest_wiener``                bank 5, writes to a bank in use and the    -67.1 dB    -33.7 dB     4, 2.3
+                                sign table while running, performed, one
+                                ``chest_wiener_wr`` strobe a Wiener write
 ``chest_centre``                Dx 6, Dy 2, bank 1, ``CTL_WADV`` 32,       -65.8 dB    -54.3 dB     12, 1.9
                                 paths at 32 and 38 samples
 ``chest_centre_dx3``            Dx 3, Dy 4, P2DX 6, closing symbol,        -66.1 dB    -46.4 dB     12, 2.2
