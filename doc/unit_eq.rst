@@ -368,9 +368,10 @@ The test thresholds are the unit's own: cell error below -66 dB rms and
 per-carrier MER median within 0.1 dB, the reciprocal within 2^-16, and the
 mean CSI of the data cells within 0.3 dB of the true mean SNR. In the tests
 with further seeds of the float receiver (``--model-seeds``) the last limit
-applies to the mean over those seeds, because one draw of the estimate
-spreads by about 0.2 dB at 8K. The figure of the RTL's own seed is printed
-beside it.
+applies both to the RTL's own seed and to the mean over those seeds. One
+draw of the estimate spreads by about 0.2 dB at 8K, so the RTL's own seed of
+``eq_csi_wiener_b3_rand`` misses the limit (-0.35 dB) and is listed in the
+known issues.
 
 5 Tests
 =======
