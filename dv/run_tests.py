@@ -13,11 +13,16 @@ A test passes when its command exits 0 and prints TEST PASSED. A test named
 in dv/known_issues.txt still runs; its failure is reported as a known issue
 and does not fail the run, and its pass is reported so the list can be
 brought up to date.
+
+Tests start longest first, so that the wall time is not set by a long test
+that started late. The order comes from the durations of earlier runs, kept
+in build/tests/durations.json, and from the timeouts for tests not yet run.
 """
 import argparse
 import concurrent.futures
 import fnmatch
 import glob
+import json
 import os
 import subprocess
 import sys
@@ -58,6 +63,29 @@ def load_known():
     return known
 
 
+def load_durations(path):
+    try:
+        with open(path) as handle:
+            return {name: float(seconds) for name, seconds in json.load(handle).items()}
+    except (OSError, ValueError, AttributeError):
+        return {}
+
+
+def save_durations(path, durations):
+    with open(path + ".tmp", "w") as handle:
+        json.dump(durations, handle, indent=1, sort_keys=True)
+    os.replace(path + ".tmp", path)
+
+
+def longest_first(tests, durations):
+    # A test without a recorded duration is placed by its timeout, scaled to
+    # the usual ratio of run time to timeout.
+    def expected(test):
+        name, timeout, _ = test
+        return durations.get(name, timeout * 0.25)
+    return sorted(tests, key=expected, reverse=True)
+
+
 def run_one(test, log_dir):
     name, timeout, command = test
     log_path = os.path.join(log_dir, name + ".log")
@@ -90,18 +118,24 @@ def main():
 
     tests = [t for t in load_tests(args.suite) if fnmatch.fnmatch(t[0], args.test)]
     known = load_known()
+    log_dir = os.path.join(ROOT, "build", "tests")
+    durations_path = os.path.join(log_dir, "durations.json")
+    durations = load_durations(durations_path)
+    tests = longest_first(tests, durations)
     if args.list:
         for name, timeout, command in tests:
             print(f"{name:40s} {timeout:6d}  {command}")
         return 0
-    log_dir = os.path.join(ROOT, "build", "tests")
     os.makedirs(log_dir, exist_ok=True)
 
     passed = failed = known_failed = 0
+    start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, t, log_dir) for t in tests]
         for future in concurrent.futures.as_completed(futures):
             name, status, seconds, output = future.result()
+            durations[name] = round(seconds, 1)
+            save_durations(durations_path, durations)
             figures = [l for l in output.splitlines() if l.startswith("FIGURE")]
             if status == "pass":
                 passed += 1
@@ -120,6 +154,7 @@ def main():
     if not tests:
         print("no test matched")
         return 1
+    print(f"wall time {time.time() - start:.0f} s on {args.jobs} jobs")
     print(f"{known_failed} known-issue tests failed as listed")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
