@@ -54,7 +54,8 @@ tables:
 
 test: tables
 ifneq ($(FFT)$(SEED),)
-	python3 dv/top/run_top.py --test $(or $(TEST),t2_awgn) --fft $(or $(FFT),1K) --seed $(or $(SEED),1)
+	python3 dv/top/run_top.py --test $(or $(TEST),t2_awgn) --fft $(or $(FFT),1K) --seed $(or $(SEED),1) \
+	  $(if $(BUILD),--build $(BUILD))
 else
 	python3 dv/run_tests.py --test '$(or $(TEST),*)' --suite $(SUITE)
 endif
