@@ -140,6 +140,7 @@ module bol_tb;
   bol_tb_cfg    cfg0;
   bol_tb_cfg    cfg1;
   bol_tb_tables tables;
+  bol_tb_tables tables_by_key[string];
 
   // ==========================================================================
   // Models per channel
@@ -247,8 +248,14 @@ module bol_tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // The firmware threads of several channels share the bus, one access at a
+  // time. A single channel keeps the bus free of the lock, so that the reset
+  // tests can start their access in the first cycle after a reset.
+  semaphore apb_lock = new(1);
+
   task automatic apb_access(input bit write, input logic [23:0] addr, input logic [31:0] wdata,
                             output logic [31:0] rdata, output bit err);
+    if (active_ch > 1) apb_lock.get(1);
     @(posedge clk);
     psel    <= 1'b1;
     penable <= 1'b0;
@@ -267,6 +274,7 @@ module bol_tb;
     psel    <= 1'b0;
     penable <= 1'b0;
     pwrite  <= 1'b0;
+    if (active_ch > 1) apb_lock.put(1);
   endtask
 
   function automatic logic [23:0] reg_addr(int sel, int offset);
@@ -475,10 +483,35 @@ module bol_tb;
     return c;
   endfunction
 
+  // Table sets are loaded once per FFT size, carrier mode and pilot spacing,
+  // so that channels of different sizes each get their own carrier flags.
+  function automatic bol_tb_tables tables_for(bol_tb_cfg c);
+    string key;
+    key = $sformatf("%0d_%0d_%0d", c.log2n, c.ext, c.dx);
+    if (!tables_by_key.exists(key)) begin
+      tables_by_key[key] = new();
+      tables_by_key[key].load(tables_dir, c.log2n, c.ext, c.dx);
+    end
+    return tables_by_key[key];
+  endfunction
+
   function automatic void derive_cells(bol_tb_cfg c);
-    c.cdata = count_data(tables, c, STYPE_DATA, c.np2);
-    c.cfc   = c.fc ? count_data(tables, c, STYPE_FC, c.np2 + c.ldata - 1) : 0;
-    c.cp2   = count_data(tables, c, STYPE_P2, 0);
+    bol_tb_tables t;
+    t = tables_for(c);
+    c.cdata = count_data(t, c, STYPE_DATA, c.np2);
+    c.cfc   = c.fc ? count_data(t, c, STYPE_FC, c.np2 + c.ldata - 1) : 0;
+    c.cp2   = count_data(t, c, STYPE_P2, 0);
+  endfunction
+
+  // own frame configuration of channel c, from plusargs +chC_fft and the like
+  function automatic bol_tb_cfg channel_cfg(int c);
+    bol_tb_cfg cc;
+    string     prefix;
+    prefix = $sformatf("ch%0d_", c);
+    if (c == 0 || !$test$plusargs({prefix, "fft"})) return cfg0.copy();
+    cc = make_cfg(prefix, cfg0.log2n);
+    derive_cells(cc);
+    return cc;
   endfunction
 
   initial begin
@@ -519,23 +552,29 @@ module bol_tb;
     trk_sco_kp    = arg_int("sco_kp", 12);
     trk_sco_ki    = arg_int("sco_ki", 18);
 
+    ELEM_RATE = arg_real("elem_rate", ELEM_RATE);
     cfg0 = make_cfg("", 10);
     cfg1 = (change_frame >= 0) ? make_cfg("b_", cfg0.log2n) : null;
-    tables = new();
-    tables.load(tables_dir, cfg0.log2n, cfg0.ext, cfg0.dx);
+    tables = tables_for(cfg0);
     derive_cells(cfg0);
     if (cfg1 != null) derive_cells(cfg1);
     ready_rng = new(longint'(seed) * 7919 + 3);
 
     for (int c = 0; c < NCH; c++) begin
-      tx[c] = new(tables, cfg0.copy(), longint'(seed) * 1000 + c);
+      bol_tb_cfg cc;
+      longint    ch_seed;
+      string     prefix;
+      prefix = $sformatf("ch%0d_", c);
+      cc = channel_cfg(c);
+      ch_seed = longint'(arg_int({prefix, "seed"}, seed)) * 1000 + c;
+      tx[c] = new(tables_for(cc), cc, ch_seed);
       if (cfg1 != null) begin
         tx[c].cfg_after = cfg1.copy();
         tx[c].change_frame = change_frame;
       end
-      chan[c] = new(tx[c], longint'(seed) * 1000 + 100 + c);
-      chan[c].snr_db = snr_db;
-      chan[c].cfo_hz = cfo_carriers * ELEM_RATE / cfg0.fft_size();
+      chan[c] = new(tx[c], ch_seed + 100);
+      chan[c].snr_db = arg_real({prefix, "snr"}, snr_db);
+      chan[c].cfo_hz = arg_real({prefix, "cfo"}, cfo_carriers) * ELEM_RATE / cc.fft_size();
       chan[c].cw_hz = cw_hz;
       chan[c].cw_db = cw_db;
       chan[c].cw_on = (cw_db > -200.0);
@@ -563,6 +602,11 @@ module bol_tb;
       sb_l1[c].fd_dump = (c < active_ch) ? $fopen($sformatf("%s/l1_ch%0d.txt", out_dir, c), "w") : 0;
     end
     $display("TB config %s", cfg0.describe());
+    for (int c = 1; c < active_ch; c++)
+      if ($test$plusargs($sformatf("ch%0d_", c)))
+        $display("TB ch%0d config %s, snr %0.1f dB, cfo %0.2f carriers", c, tx[c].cfg.describe(),
+                 chan[c].snr_db, chan[c].cfo_hz * tx[c].cfg.fft_size() / ELEM_RATE);
+    $display("TB elementary rate %0.4f MS/s, %0d active channels", ELEM_RATE / 1.0e6, active_ch);
     $display("TB channel snr %0.1f dB, echo %0d samples at %0.1f dB, cfo %0.2f carriers, sro %0.1f ppm",
              snr_db, echo_delay, echo_db, cfo_carriers, sro_ppm);
     models_ready = 1;
@@ -588,6 +632,44 @@ module bol_tb;
   bol_tb_cfg fw_cfg   [NCH];
 
   `include "bol_tb_fw.svh"
+
+  // ==========================================================================
+  // Channels of their own size
+  // ==========================================================================
+  // The broadcast tables are those of channel 0. A channel of another size or
+  // pilot spacing then gets its own carrier flags and Wiener banks.
+  task automatic tb_channel_tables();
+    bol_tb_tables t;
+    for (int c = 1; c < active_ch; c++) begin
+      t = tables_for(tx[c].cfg);
+      if (t == tables) continue;
+      for (int w = 0; w < t.cflag_words; w++) wr_table(c, TBL_CFLAG, w, t.cflag[w]);
+      for (int w = 0; w < 2048; w++) wr_table(c, TBL_WIENER, w, t.wiener[w]);
+    end
+  endtask
+
+  // ==========================================================================
+  // Scheduler events
+  // ==========================================================================
+  // Ring overruns and late FFT jobs, read from the event counters and the FFT
+  // status word at the end of the run, and counted on the event nets.
+  task automatic tb_sched_events();
+    logic [31:0] v;
+    int          overrun;
+    int          deadline;
+    rd(SEL_GLOBAL, G_FFT_STAT, v);
+    $display("FIGURE %s FFT status: %0d late jobs, %0d dropped jobs", test_name, v[15:0],
+             v[31:16]);
+    for (int c = 0; c < active_ch; c++) begin
+      rd(c, C_ST_EVCNT + 4 * (EV_OVERRUN / 2), v);
+      overrun = (EV_OVERRUN % 2) ? v[31:16] : v[15:0];
+      rd(c, C_ST_EVCNT + 4 * (EV_DEADLINE / 2), v);
+      deadline = (EV_DEADLINE % 2) ? v[31:16] : v[15:0];
+      $display("FIGURE %s ch%0d scheduler events: %0d overrun, %0d deadline (counters), %0d and %0d on the event nets",
+               test_name, c, overrun, deadline, ev_count[c][EV_OVERRUN],
+               ev_count[c][EV_DEADLINE]);
+    end
+  endtask
 
   // ==========================================================================
   // Sequence and watchdog

@@ -118,7 +118,7 @@
     a.ap2   = 18245;
     a.afc   = 17271;
     a.seed  = 11'h7FF;
-    a.cp2   = count_data(tables, a, STYPE_P2, 0);
+    a.cp2   = count_data(tables_for(a), a, STYPE_P2, 0);
     return a;
   endfunction
 
@@ -273,8 +273,8 @@
     p1_frac[c] = $signed(st_hi[23:8]);
     $display("fw ch%0d: P1 found at cycle %0d, S1 %0d S2 %0x int %0d frac %0.4f", c, cycle,
              st[10:8], s2, p1_int[c], p1_frac[c] / 32768.0);
-    if (s2[3:1] != bol_tb_tables::s2_for_log2(cfg0.log2n) >> 1)
-      $error("fw ch%0d: S2 %0x read, %0x sent", c, s2, bol_tb_tables::s2_for_log2(cfg0.log2n));
+    if (s2[3:1] != bol_tb_tables::s2_for_log2(tx[c].cfg.log2n) >> 1)
+      $error("fw ch%0d: S2 %0x read, %0x sent", c, s2, bol_tb_tables::s2_for_log2(tx[c].cfg.log2n));
     acq = fw_acq_cfg(s2);
     fw_write_cfg(c, acq, CFG_NREG);
 
@@ -359,8 +359,9 @@
     rd(SEL_GLOBAL, G_PARAM, v);
     $display("fw: parameters %08x", v);
     fw_tables(cfg0);
+    tb_channel_tables();
     for (int c = 0; c < active_ch; c++) begin
-      fw_controls(c, cfg0);
+      fw_controls(c, tx[c].cfg);
       wr(c, C_CTRL, 32'd1);
     end
     for (int c = 0; c < active_ch; c++) begin
@@ -438,6 +439,7 @@
       end
       if (reset_mode != 0 && resets_done == 0) done = 0;
     end
+    tb_sched_events();
     report();
     $finish;
   endtask

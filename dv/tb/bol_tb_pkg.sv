@@ -15,7 +15,7 @@ package bol_tb_pkg;
 
   localparam real PI         = 3.14159265358979323846;
   localparam real ADC_RATE   = 48.0e6;
-  localparam real ELEM_RATE  = 64.0e6 / 7.0;
+  real            ELEM_RATE  = 64.0e6 / 7.0;
   localparam int  P1_LEN     = 2048;
   localparam int  P1_C_LEN   = 542;
   localparam int  P1_B_LEN   = 482;
