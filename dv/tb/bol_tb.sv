@@ -721,6 +721,9 @@ module bol_tb;
   always @(posedge clk) begin
     if (cycle > max_cycles) begin
       $error("watchdog: %0d core cycles without completing the test", cycle);
+      for (int c = 0; c < active_ch; c++)
+        $display("FIGURE %s ch%0d scheduler events on the event nets at the watchdog: %0d overrun, %0d deadline",
+                 test_name, c, ev_count[c][EV_OVERRUN], ev_count[c][EV_DEADLINE]);
       report();
       $fatal(1, "watchdog");
     end
