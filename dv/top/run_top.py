@@ -212,7 +212,8 @@ def simulate(build, log2n, seed, spec, mode, params):
     frames_total = 4 if spec.get("acq_only") else 5 + spec["frames"] + 3
     longest = max([(log2n, ldata)] + [(c["fft"], c["ldata"]) for c in spec.get("channels", [])])
     cycles = int(frames_total * frame_samples(longest[0], 8, longest[1]) * CORE_RATE / rate)
-    cycles = int(cycles * spec.get("cycle_scale", 1.0))
+    if spec.get("max_cycles"):
+        cycles = min(cycles, spec["max_cycles"])
     plus = [f"+tables={tables}", f"+out={build}", f"+test={spec['name']}", f"+seed={seed}",
             f"+fft={log2n}", f"+ldata={ldata}", f"+frames={spec['frames']}",
             f"+max_cycles={cycles}", f"+dc={FRONTEND['dc']}",
@@ -506,6 +507,8 @@ def main():
                         help="build of the block, as in the Makefile: NCH=1,MAX_FFT_LOG2=13")
     parser.add_argument("--sim", choices=["compiled", "default", "verilator"], default=SIM_MODE)
     parser.add_argument("--verilator", action="store_true", help="the same as --sim verilator")
+    parser.add_argument("--max-cycles", type=int,
+                        help="stop a long run early at the watchdog; the test then fails")
     parser.add_argument("--compare-only", action="store_true",
                         help="compare the results of the last simulation again")
     args = parser.parse_args()
@@ -518,6 +521,8 @@ def main():
         print("TEST FAILED")
         return 1
     spec = dict(table[base], name=args.test)
+    if args.max_cycles:
+        spec["max_cycles"] = args.max_cycles
     for arg in spec["args"]:
         if arg.startswith("+change_frame="):
             spec["change_frame"] = int(arg.split("=")[1])
