@@ -507,6 +507,7 @@ def main():
                         help="build of the block, as in the Makefile: NCH=1,MAX_FFT_LOG2=13")
     parser.add_argument("--sim", choices=["compiled", "default", "verilator"], default=SIM_MODE)
     parser.add_argument("--verilator", action="store_true", help="the same as --sim verilator")
+    parser.add_argument("--ldata", type=int, help="data symbols a frame, in place of the size's")
     parser.add_argument("--max-cycles", type=int,
                         help="stop a long run early at the watchdog; the test then fails")
     parser.add_argument("--compare-only", action="store_true",
@@ -523,6 +524,8 @@ def main():
     spec = dict(table[base], name=args.test)
     if args.max_cycles:
         spec["max_cycles"] = args.max_cycles
+    if args.ldata:
+        spec["ldata"] = {parse_fft(args.fft): args.ldata}
     for arg in spec["args"]:
         if arg.startswith("+change_frame="):
             spec["change_frame"] = int(arg.split("=")[1])
