@@ -308,6 +308,62 @@ cycles a second in the default simulator. Verilator gives the same figures
 from the same seed. It took 409 s for ``t2_acq_1k`` including its build,
 against 108 s in the default simulator.
 
+5.1 Sizes, builds and channels
+------------------------------
+
+The top-level tests run in the simulator's compiled mode. The testbench is
+built once for each build of the block and kept in ``build/simcache/``,
+keyed on the build parameters, the simulator settings and the content of
+every source and include file, and every test of that build reuses the
+binary. ``tools/README.rst`` names the simulator and gives the comparison of
+its settings. ``dv/run_tests.py`` starts the tests longest first, from the
+durations of earlier runs in ``build/tests/durations.json``.
+
+``t2_awgn`` and ``t2_mer_noiseless`` run at every FFT size, with the name
+ending in the size (``t2_awgn_8k``). Each prints lock, the frames from the
+first P1 event to the first data cell, and the MER per symbol type beside the
+reference receiver's. The noiseless data MER target of 40 dB holds at every
+size. Frames carry 16 data symbols at 1K, 8 at 2K and 4 from 4K up, so that
+lock and whole frames come sooner. The 16K and 32K runs are in the full
+suite (``make test SUITE=full``).
+
+A build of the block is selected with ``--build``, written as in the
+Makefile's ``BUILDS`` (``--build NCH=1,MAX_FFT_LOG2=13``). The runner passes
+the parameters to the testbench as the macros ``TB_NCH``,
+``TB_MAX_FFT_LOG2`` and ``TB_ADC_W``, which set the parameters of the block,
+and gives ``ADC_W`` to the reference receiver. A test whose name ends in a
+build (``t2_awgn_1k_nch4``) runs ``t2_awgn`` in that build.
+
+Several channels run at once with ``+channels=N``. Channel c takes its own
+frame configuration, seed, SNR and carrier offset from ``+chC_fft``,
+``+chC_ldata``, ``+chC_seed``, ``+chC_snr`` and ``+chC_cfo``, and
+``+elem_rate`` sets the elementary rate of every channel. Channel 0 keeps the
+plain settings. The firmware stand-in broadcasts the tables of channel 0 and
+then writes the carrier flags and Wiener banks of every channel of another
+size or pilot spacing at its own select. The channel threads share the APB
+master, one access at a time. At the end of a run the testbench reads the
+``EV_OVERRUN`` and ``EV_DEADLINE`` counters of every channel and
+``G_FFT_STAT``, and a test with ``sched_check`` fails on any count there or
+on the event nets. Each channel has its own scoreboard on both output ports,
+keyed by ``TID``, and its own reference receiver run. The channel tests are
+listed below.
+
+======================  ==================================================  ===================================
+Test                    Stimulus                                            Targets beyond the invariants
+======================  ==================================================  ===================================
+``t2_chan2_1k``         default build, channel 0 as ``t2_awgn_1k``,         both channels locked with two
+                        channel 1 at 1K with seed 11 and 0.3 carrier        whole frames, no overrun or late
+                        spacings of offset, 25 dB SNR                       job
+``t2_chan4_mixed_32k``  ``NCH=4``, 12 MS/s, channel 0 at 32K, channels 1    as ``t2_chan2_1k`` on all four
+                        to 3 at 1K with their own seeds and offsets of 0.1  channels
+                        to 0.3 carrier spacings, 30 dB SNR
+``t2_chan4_32k``        ``NCH=4``, 12 MS/s, four channels at 32K            as ``t2_chan2_1k`` on all four
+                                                                            channels
+======================  ==================================================  ===================================
+
+At 12 MS/s the channel filter image is designed for that rate, with its
+passband edge 50 kHz beyond the widest signal.
+
 6 Results
 =========
 
@@ -380,6 +436,53 @@ symbol, while the P2 symbols of the same frame match the receiver. Without
 noise the data MER stops at 24 dB. The reset tests and the configuration
 change tests fail on the first of these. The 32K test runs far beyond the ten
 minutes a test may take.
+
+6.2 Sizes, builds and channels
+------------------------------
+
+The runs below were made in the simulator's compiled mode on the shared
+machine at a load of 23 to 39 on eight cores, two at a time. Processor time
+is the simulation's own, and wall time grows with the load. MER figures are
+block and receiver, over the symbols both delivered.
+
+======================  ======  ============================================  ====================  =========
+Test                    Result  Figures                                       Lock, first data      Processor
+                                                                              cell                  time
+======================  ======  ============================================  ====================  =========
+``t2_awgn_1k``          pass    data 22.80 and 24.10 dB, P2 21.19 and         10.43 ms, 2 frames    about 145 s
+                                23.50 dB
+``t2_awgn_2k``          pass    data 20.80 and 24.12 dB, P2 19.04 and         13.46 ms, 2 frames    202 s
+                                23.46 dB
+``t2_awgn_4k``          pass    data 23.09 and 24.06 dB, P2 20.82 and         13.46 ms, 2 frames    222 s
+                                23.47 dB
+``t2_awgn_8k``          fail    lock lost at 17.8 ms before any lock, guard   none                  454 s
+                                not found again before the watchdog
+                                (62.7 ms)
+``t2_mer_noiseless_2k`` fail    data 25.68 and 55.71 dB, P2 23.20 and         13.46 ms, 2 frames    198 s
+                                51.65 dB (target 40 dB)
+``t2_awgn_1k_nch1``     pass    as ``t2_awgn_1k``                             as ``t2_awgn_1k``     127 s
+``t2_awgn_1k_nch3``     pass    as ``t2_awgn_1k``                             as ``t2_awgn_1k``     166 s
+``t2_awgn_1k_nch4``     pass    as ``t2_awgn_1k``                             as ``t2_awgn_1k``     238 s
+``t2_awgn_1k_max8k``    pass    as ``t2_awgn_1k``                             as ``t2_awgn_1k``     105 s
+``t2_awgn_1k_max16k``   pass    as ``t2_awgn_1k``                             as ``t2_awgn_1k``     140 s
+``t2_awgn_1k_adc10``    pass    data 22.80 and 24.10 dB, P2 21.18 and         as ``t2_awgn_1k``     138 s
+                                23.50 dB
+``t2_awgn_1k_adc14``    pass    as ``t2_awgn_1k``                             as ``t2_awgn_1k``     140 s
+``t2_chan2_1k``         fail    channel 0 as ``t2_awgn_1k``; channel 1 data   10.43 ms, 2 frames    not taken
+                                23.71 and 24.15 dB, P2 7.65 and 23.35 dB,     on both
+                                P2 symbols 0 to 3 of its first frame
+                                uncorrelated; no overrun or late job
+======================  ======  ============================================  ====================  =========
+
+``t2_chan4_mixed_32k`` was run once cut at 12 M core cycles (30 ms) by
+``--max-cycles``, so it fails at the watchdog as it must. The three 1K
+channels locked at 8.0 ms at 12 MS/s and delivered 144 data symbols each in
+order, with data MER of 27.86, 28.55 and 28.47 dB against 29.1 dB from the
+receiver. Their P2 MER fell with the carrier offset (22.36, 17.10 and 12.68
+dB at 0.1, 0.2 and 0.3 carrier spacings, against 28.4 dB), and the first
+four P2 symbols of channel 3 left uncorrelated. The 32K channel found P1 at
+16.1 ms and its guard at 28.4 ms. No overrun or deadline event was seen on
+the event nets of any channel. The run took 553 s of processor time.
 
 7 Not Built
 ===========
