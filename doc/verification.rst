@@ -445,34 +445,34 @@ machine at a load of 23 to 39 on eight cores, two at a time. Processor time
 is the simulation's own, and wall time grows with the load. MER figures are
 block and receiver, over the symbols both delivered.
 
-======================  ======  ============================================  ====================  =========
-Test                    Result  Figures                                       Lock, first data      Processor
-                                                                              cell                  time
-======================  ======  ============================================  ====================  =========
-``t2_awgn_1k``          pass    data 22.80 and 24.10 dB, P2 21.19 and         10.43 ms, 2 frames    about 145 s
-                                23.50 dB
-``t2_awgn_2k``          pass    data 20.80 and 24.12 dB, P2 19.04 and         13.46 ms, 2 frames    202 s
-                                23.46 dB
-``t2_awgn_4k``          pass    data 23.09 and 24.06 dB, P2 20.82 and         13.46 ms, 2 frames    222 s
-                                23.47 dB
-``t2_awgn_8k``          fail    lock lost at 17.8 ms before any lock, guard   none                  454 s
-                                not found again before the watchdog
-                                (62.7 ms)
-``t2_mer_noiseless_2k`` fail    data 25.68 and 55.71 dB, P2 23.20 and         13.46 ms, 2 frames    198 s
-                                51.65 dB (target 40 dB)
-``t2_awgn_1k_nch1``     pass    as ``t2_awgn_1k``                             as ``t2_awgn_1k``     127 s
-``t2_awgn_1k_nch3``     pass    as ``t2_awgn_1k``                             as ``t2_awgn_1k``     166 s
-``t2_awgn_1k_nch4``     pass    as ``t2_awgn_1k``                             as ``t2_awgn_1k``     238 s
-``t2_awgn_1k_max8k``    pass    as ``t2_awgn_1k``                             as ``t2_awgn_1k``     105 s
-``t2_awgn_1k_max16k``   pass    as ``t2_awgn_1k``                             as ``t2_awgn_1k``     140 s
-``t2_awgn_1k_adc10``    pass    data 22.80 and 24.10 dB, P2 21.18 and         as ``t2_awgn_1k``     138 s
-                                23.50 dB
-``t2_awgn_1k_adc14``    pass    as ``t2_awgn_1k``                             as ``t2_awgn_1k``     140 s
-``t2_chan2_1k``         fail    channel 0 as ``t2_awgn_1k``; channel 1 data   10.43 ms, 2 frames    not taken
-                                23.71 and 24.15 dB, P2 7.65 and 23.35 dB,     on both
-                                P2 symbols 0 to 3 of its first frame
-                                uncorrelated; no overrun or late job
-======================  ======  ============================================  ====================  =========
+=======================  ======  ============================================  ====================  =========
+Test                     Result  Figures                                       Lock, first data      Processor
+                                                                               cell                  time
+=======================  ======  ============================================  ====================  =========
+``t2_awgn_1k``           pass    data 22.80 and 24.10 dB, P2 21.19 and         10.43 ms, 2 frames    about 145 s
+                                 23.50 dB
+``t2_awgn_2k``           pass    data 20.80 and 24.12 dB, P2 19.04 and         13.46 ms, 2 frames    202 s
+                                 23.46 dB
+``t2_awgn_4k``           pass    data 23.09 and 24.06 dB, P2 20.82 and         13.46 ms, 2 frames    222 s
+                                 23.47 dB
+``t2_awgn_8k``           fail    lock lost at 17.8 ms before any lock, guard   none                  454 s
+                                 not found again before the watchdog
+                                 (62.7 ms)
+``t2_mer_noiseless_2k``  fail    data 25.68 and 55.71 dB, P2 23.20 and         13.46 ms, 2 frames    198 s
+                                 51.65 dB (target 40 dB)
+``t2_awgn_1k_nch1``      pass    as ``t2_awgn_1k``                             as ``t2_awgn_1k``     127 s
+``t2_awgn_1k_nch3``      pass    as ``t2_awgn_1k``                             as ``t2_awgn_1k``     166 s
+``t2_awgn_1k_nch4``      pass    as ``t2_awgn_1k``                             as ``t2_awgn_1k``     238 s
+``t2_awgn_1k_max8k``     pass    as ``t2_awgn_1k``                             as ``t2_awgn_1k``     105 s
+``t2_awgn_1k_max16k``    pass    as ``t2_awgn_1k``                             as ``t2_awgn_1k``     140 s
+``t2_awgn_1k_adc10``     pass    data 22.80 and 24.10 dB, P2 21.18 and         as ``t2_awgn_1k``     138 s
+                                 23.50 dB
+``t2_awgn_1k_adc14``     pass    as ``t2_awgn_1k``                             as ``t2_awgn_1k``     140 s
+``t2_chan2_1k``          fail    channel 0 as ``t2_awgn_1k``; channel 1 data   10.43 ms, 2 frames    not taken
+                                 23.71 and 24.15 dB, P2 7.65 and 23.35 dB,     on both
+                                 P2 symbols 0 to 3 of its first frame
+                                 uncorrelated; no overrun or late job
+=======================  ======  ============================================  ====================  =========
 
 ``t2_chan4_mixed_32k`` was run once cut at 12 M core cycles (30 ms) by
 ``--max-cycles``, so it fails at the watchdog as it must. The three 1K
