@@ -458,8 +458,17 @@ Test                     Result  Figures                                       L
 ``t2_awgn_8k``           fail    lock lost at 17.8 ms before any lock, guard   none                  454 s
                                  not found again before the watchdog
                                  (62.7 ms)
+``t2_awgn_8k_ldata8``    pass    8 data symbols a frame (full suite): lock     52.21 ms, 4 frames    595 s
+                                 lost at 20.6 ms before any lock, locked on
+                                 the second acquisition; data 18.48 and
+                                 24.09 dB, P2 12.73 and 23.45 dB
 ``t2_mer_noiseless_2k``  fail    data 25.68 and 55.71 dB, P2 23.20 and         13.46 ms, 2 frames    198 s
                                  51.65 dB (target 40 dB)
+``t2_mer_noiseless_4k``  fail    data 26.68 and 55.60 dB, P2 24.17 and         13.46 ms, 2 frames    212 s
+                                 54.43 dB (target 40 dB)
+``t2_mer_noiseless_8k``  fail    lock at 19.50 ms lost 0.57 ms later, lost     none kept             487 s
+                                 again before a second lock, no data cell
+                                 before the watchdog (62.7 ms)
 ``t2_awgn_1k_nch1``      pass    as ``t2_awgn_1k``                             as ``t2_awgn_1k``     127 s
 ``t2_awgn_1k_nch3``      pass    as ``t2_awgn_1k``                             as ``t2_awgn_1k``     166 s
 ``t2_awgn_1k_nch4``      pass    as ``t2_awgn_1k``                             as ``t2_awgn_1k``     238 s
@@ -483,6 +492,14 @@ dB at 0.1, 0.2 and 0.3 carrier spacings, against 28.4 dB), and the first
 four P2 symbols of channel 3 left uncorrelated. The 32K channel found P1 at
 16.1 ms and its guard at 28.4 ms. No overrun or deadline event was seen on
 the event nets of any channel. The run took 553 s of processor time.
+
+A second run was cut at 18 M core cycles (45 ms). The 32K channel found its
+guard at 28.4 ms and its continual pilots at 31.4 ms, so its transforms ran
+beside the three 1K channels from then on. Its P2 of frame 2 left
+uncorrelated (MER -4.9 dB), firmware refused the L1 read from it, and the
+channel lost lock at 43.8 ms. The 1K channels delivered 240 data symbols
+each, in order and tagged as sent. No overrun or deadline event was seen on
+any channel's event nets. The run took 774 s of processor time.
 
 7 Not Built
 ===========
