@@ -477,7 +477,7 @@ Test                     Result  Figures                                       L
 ``t2_awgn_1k_adc10``     pass    data 22.80 and 24.10 dB, P2 21.18 and         as ``t2_awgn_1k``     138 s
                                  23.50 dB
 ``t2_awgn_1k_adc14``     pass    as ``t2_awgn_1k``                             as ``t2_awgn_1k``     140 s
-``t2_chan2_1k``          fail    channel 0 as ``t2_awgn_1k``; channel 1 data   10.43 ms, 2 frames    not taken
+``t2_chan2_1k``          fail    channel 0 as ``t2_awgn_1k``; channel 1 data   10.43 ms, 2 frames    159 s
                                  23.71 and 24.15 dB, P2 7.65 and 23.35 dB,     on both
                                  P2 symbols 0 to 3 of its first frame
                                  uncorrelated; no overrun or late job
@@ -500,6 +500,11 @@ uncorrelated (MER -4.9 dB), firmware refused the L1 read from it, and the
 channel lost lock at 43.8 ms. The 1K channels delivered 240 data symbols
 each, in order and tagged as sent. No overrun or deadline event was seen on
 any channel's event nets. The run took 774 s of processor time.
+
+Three tests of section 6.1 were also run in the compiled setting:
+``t2_reset_core_1k`` passed (252 s), ``t2_pp_change_1k`` passed (198 s) and
+``t2_acq_1k_verilator`` passed (581 s with its Verilator build, which later
+runs reuse).
 
 7 Not Built
 ===========
