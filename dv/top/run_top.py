@@ -38,8 +38,10 @@ CACHE_DIR = os.path.join(ROOT, "build", "simcache")
 
 # Simulator setting of the top-level tests: "compiled" builds a binary once
 # per build and reuses it, "default" compiles at every run, "verilator" is
-# the open simulator (coverage builds).
-SIM_MODE = "compiled"
+# the open simulator (coverage builds). TOP_SIM in the environment overrides
+# it for a whole suite, such as "default" on a machine of two cores, where the
+# default simulator's second thread uses the core the runner leaves free.
+SIM_MODE = os.environ.get("TOP_SIM", "compiled")
 
 # build parameters of the block and the testbench macros that carry them
 BUILD_PARAMS = {"NCH": "TB_NCH", "MAX_FFT_LOG2": "TB_MAX_FFT_LOG2", "ADC_W": "TB_ADC_W"}
@@ -532,6 +534,10 @@ def main():
     log2n = parse_fft(args.fft)
     params = parse_build(args.build)
     mode = "verilator" if args.verilator else args.sim
+    if mode not in ("compiled", "default", "verilator"):
+        print(f"unknown simulator setting {mode}")
+        print("TEST FAILED")
+        return 1
     channels = 1 + len(spec.get("channels", []))
     nch = params.get("NCH", 2)
     if channels > nch:
