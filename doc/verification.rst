@@ -315,8 +315,10 @@ The top-level tests run in the simulator's compiled mode. The testbench is
 built once for each build of the block and kept in ``build/simcache/``,
 keyed on the build parameters, the simulator settings and the content of
 every source and include file, and every test of that build reuses the
-binary. ``tools/README.rst`` names the simulator and gives the comparison of
-its settings. ``dv/run_tests.py`` starts the tests longest first, from the
+binary. ``TOP_SIM=default`` in the environment compiles at every run
+instead, which is faster where the runner leaves a core free (two cores).
+``tools/README.rst`` names the simulator and gives the comparison of its
+settings. ``dv/run_tests.py`` starts the tests longest first, from the
 durations of earlier runs in ``build/tests/durations.json``.
 
 ``t2_awgn`` and ``t2_mer_noiseless`` run at every FFT size, with the name
