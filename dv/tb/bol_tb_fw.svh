@@ -224,7 +224,7 @@
     a.ap2   = 18245;
     a.afc   = 17271;
     a.seed  = 11'h7FF;
-    a.cp2   = count_data(tables, a, STYPE_P2, 0);
+    a.cp2   = count_data(tables_for(a), a, STYPE_P2, 0);
     return a;
   endfunction
 
@@ -417,8 +417,8 @@
       p1_return_int[c] = p1_int[c];
       p1_return_frac[c] = p1_frac[c];
     end
-    if (s2[3:1] != bol_tb_tables::s2_for_log2(cfg0.log2n) >> 1)
-      $error("fw ch%0d: S2 %0x read, %0x sent", c, s2, bol_tb_tables::s2_for_log2(cfg0.log2n));
+    if (s2[3:1] != bol_tb_tables::s2_for_log2(tx[c].cfg.log2n) >> 1)
+      $error("fw ch%0d: S2 %0x read, %0x sent", c, s2, bol_tb_tables::s2_for_log2(tx[c].cfg.log2n));
     acq = fw_acq_cfg(s2);
 
     // Without knowledge of the size, the carrier flags and guard hypotheses
@@ -518,10 +518,11 @@
     rd(SEL_GLOBAL, G_PARAM, v);
     $display("fw: parameters %08x", v);
     fw_tables(cfg0);
+    tb_channel_tables();
     for (int c = 0; c < active_ch; c++) begin
       sb_cell[c].resync();
       sb_l1[c].resync();
-      fw_controls(c, cfg0);
+      fw_controls(c, tx[c].cfg);
       wr(c, C_CTRL, 32'd1);
     end
     for (int c = 0; c < active_ch; c++) begin
@@ -618,6 +619,7 @@
       fw_status(c, "at end");
       if (arg_int("mer_table", 0) != 0) fw_mer_table(c);
     end
+    tb_sched_events();
     report();
     $finish;
   endtask
