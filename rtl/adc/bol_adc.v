@@ -112,7 +112,6 @@ module bol_adc #(
   bol_adc_corr u_corr (
       .clk      (clk),
       .rst_n    (rst_n),
-      .restart  (ctl_restart),
       .freeze   (ctl_fe_freeze),
       .acquire  (ctl_agc_fast),
       .dc_en    (ctl_dc_en),

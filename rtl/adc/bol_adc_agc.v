@@ -31,6 +31,12 @@ module bol_adc_agc (
   localparam [GAIN_ACC_W-1:0] GAIN_MAX = (20'd1024 << GAIN_FRAC) - 20'd1;
   localparam DEAD_WORDS = 2;
   localparam signed [GAIN_ACC_W+1:0] DEAD_BAND = DEAD_WORDS << GAIN_FRAC;
+  localparam LARGE_WORDS = 96;
+  localparam signed [GAIN_ACC_W+1:0] LARGE_BAND = LARGE_WORDS << GAIN_FRAC;
+  localparam BURST_BLOCKS = 32;
+  localparam BURST_W = 6;
+  localparam WEAK_LIMIT = 64;
+  localparam WEAK_W = 7;
 
   // ==========================================================================
   // Block power
@@ -58,8 +64,11 @@ module bol_adc_agc (
   end
 
   // Tracking sums 256 times longer blocks than acquisition. A change of mode
-  // drops the running block, so every block is measured in one mode.
-  wire blk_last = blk_fast_q ? (&blk_cnt_q[FAST_BLK_LOG2-1:0]) : (&blk_cnt_q);
+  // and both edges of freeze drop the running block, so every block is
+  // measured in one mode and none mixes a FEF part with T2 samples.
+  reg  [BURST_W-1:0] burst_cnt_q;
+  wire               mode_fast = fast || (burst_cnt_q != {BURST_W{1'b0}});
+  wire               blk_last = blk_fast_q ? (&blk_cnt_q[FAST_BLK_LOG2-1:0]) : (&blk_cnt_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -69,10 +78,10 @@ module bol_adc_agc (
       blk_done   <= 1'b0;
       done_fast  <= 1'b1;
       blk_sum    <= {SUM_W{1'b0}};
-    end else if (restart || (fast != blk_fast_q)) begin
+    end else if (restart || freeze || (mode_fast != blk_fast_q)) begin
       sum_q      <= {SUM_W{1'b0}};
       blk_cnt_q  <= {SLOW_BLK_LOG2{1'b0}};
-      blk_fast_q <= fast;
+      blk_fast_q <= mode_fast;
       blk_done   <= 1'b0;
     end else begin
       blk_done <= 1'b0;
@@ -158,8 +167,8 @@ module bol_adc_agc (
       log_meas_q  <= {LOG_W{1'b0}};
       log_tgt_q   <= {LOG_W{1'b0}};
     end else begin
-      log_stage1 <= blk_done & ~restart;
-      log_stage2 <= log_stage1 & ~restart;
+      log_stage1 <= blk_done & ~restart & ~freeze;
+      log_stage2 <= log_stage1 & ~restart & ~freeze;
       if (blk_done) begin
         lead_meas_q <= lead_one(blk_sum);
         lead_tgt_q  <= lead_one(done_fast ? tgt_fast_q : tgt_slow_q);
@@ -180,12 +189,20 @@ module bol_adc_agc (
   // ==========================================================================
   // One word is 1/16 dB and one log2 unit of power is 3.01 dB, so the error
   // in words is 48 times the log2 error (48.16 exactly, 0.3 % of loop gain).
-  reg [GAIN_ACC_W-1:0] gain_acc_q;
+  // The error carries eight fraction bits, like the accumulator.
+  reg  [   GAIN_ACC_W-1:0] gain_acc_q;
+  reg  [      WEAK_W-1:0] weak_cnt_q;
 
-  wire signed [LOG_W:0] log_err = $signed({1'b0, log_meas_q}) - $signed({1'b0, log_tgt_q});
+  wire signed [      LOG_W:0] log_err = $signed({1'b0, log_meas_q}) - $signed({1'b0, log_tgt_q});
   wire signed [GAIN_ACC_W+1:0] err_words = ($signed(log_err) <<< 5) + ($signed(log_err) <<< 4);
-  wire [3:0] loop_shift = log_fast2 ? fast_shift : slow_shift;
-  wire signed [GAIN_ACC_W+1:0] gain_step = err_words >>> loop_shift;
+  wire        [          3:0] loop_shift = log_fast2 ? fast_shift : slow_shift;
+
+  // symmetric rounding of the shifted error
+  wire        [GAIN_ACC_W+1:0] err_mag = err_words[GAIN_ACC_W+1] ? -err_words : err_words;
+  wire        [GAIN_ACC_W+1:0] err_half = (loop_shift == 4'd0) ? {(GAIN_ACC_W + 2) {1'b0}} :
+                                          ({{(GAIN_ACC_W + 1) {1'b0}}, 1'b1} << (loop_shift - 1'b1));
+  wire        [GAIN_ACC_W+1:0] step_mag = (err_mag + err_half) >> loop_shift;
+  wire signed [GAIN_ACC_W+1:0] gain_step = err_words[GAIN_ACC_W+1] ? -$signed(step_mag) : $signed(step_mag);
   wire signed [GAIN_ACC_W+1:0] gain_next = $signed({2'b00, gain_acc_q}) - gain_step;
 
   // While tracking, the gain holds unless the level is off by more than
@@ -193,12 +210,37 @@ module bol_adc_agc (
   // OFDM symbol that the channel estimate does not follow.
   wire in_dead_band = !log_fast2 && (err_words < DEAD_BAND) && (err_words > -DEAD_BAND);
 
+  // A long block more than 6 dB low is taken for a lost signal and holds the
+  // word for up to WEAK_LIMIT blocks, to avoid winding the tuner up during a
+  // dropout. A long block more than 6 dB high re-enters fast blocks for
+  // BURST_BLOCKS blocks, because the ADC is then clipping.
+  wire track_update = log_stage2 && !freeze && !log_fast2;
+  wire too_hot = track_update && (err_words > LARGE_BAND);
+  wire too_weak = track_update && (err_words < -LARGE_BAND);
+  wire weak_hold = too_weak && (weak_cnt_q != WEAK_LIMIT[WEAK_W-1:0]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weak_cnt_q  <= {WEAK_W{1'b0}};
+      burst_cnt_q <= {BURST_W{1'b0}};
+    end else if (restart || fast) begin
+      weak_cnt_q  <= {WEAK_W{1'b0}};
+      burst_cnt_q <= {BURST_W{1'b0}};
+    end else begin
+      if (weak_hold) weak_cnt_q <= weak_cnt_q + 1'b1;
+      else if (track_update) weak_cnt_q <= {WEAK_W{1'b0}};
+      if (too_hot) burst_cnt_q <= BURST_BLOCKS[BURST_W-1:0];
+      else if (log_stage2 && !freeze && log_fast2 && (burst_cnt_q != {BURST_W{1'b0}}))
+        burst_cnt_q <= burst_cnt_q - 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gain_acc_q <= GAIN_NOM;
     end else if (restart) begin
       gain_acc_q <= GAIN_NOM;
-    end else if (log_stage2 && !freeze && !in_dead_band) begin
+    end else if (log_stage2 && !freeze && !in_dead_band && !too_hot && !weak_hold) begin
       if (gain_next < 0) gain_acc_q <= {GAIN_ACC_W{1'b0}};
       else if (gain_next > $signed({2'b00, GAIN_MAX})) gain_acc_q <= GAIN_MAX;
       else gain_acc_q <= gain_next[GAIN_ACC_W-1:0];

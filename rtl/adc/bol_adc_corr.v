@@ -4,7 +4,6 @@
 module bol_adc_corr (
     input  wire               clk,
     input  wire               rst_n,
-    input  wire               restart,
     input  wire               freeze,
     input  wire               acquire,
     input  wire               dc_en,
@@ -98,12 +97,14 @@ module bol_adc_corr (
     end
   end
 
-  // The loop acquires with the constant 2^-DC_SH_ACQ while the AGC is fast
-  // and for four time constants after. Afterwards the constant halves every
-  // 2^shift samples until it reaches 2^-(dc_shift + 14), so the estimate is
-  // close to a running mean until the tracking bandwidth is reached. The
-  // hold lets the start value decay first, because a running mean would
-  // keep it with a weight that falls only as 1/t.
+  // The loop starts with the constant 2^-DC_SH_ACQ and holds it for four
+  // time constants of samples taken while the AGC is slow. Afterwards the
+  // constant halves every 2^shift samples until it reaches 2^-(dc_shift + 14),
+  // so the estimate is close to a running mean until the tracking bandwidth
+  // is reached. The hold lets the start value decay first, because a running
+  // mean would keep it with a weight that falls only as 1/t. The estimate
+  // and the gear describe the ADC, so a restart keeps them, and only a reset
+  // or a cleared enable returns them to the start.
   reg  [   DC_SH_W-1:0] dc_shift_q;
   reg  [GEAR_CNT_W-1:0] gear_cnt_q;
 
@@ -117,13 +118,13 @@ module bol_adc_corr (
     if (!rst_n) begin
       dc_shift_q <= DC_SH_ACQ[DC_SH_W-1:0];
       gear_cnt_q <= {GEAR_CNT_W{1'b0}};
-    end else if (restart || acquire) begin
+    end else if (!dc_en) begin
       dc_shift_q <= DC_SH_ACQ[DC_SH_W-1:0];
       gear_cnt_q <= {GEAR_CNT_W{1'b0}};
     end else if (dc_shift_q > dc_shift_track) begin
       dc_shift_q <= dc_shift_track;
       gear_cnt_q <= {GEAR_CNT_W{1'b0}};
-    end else if (dc_valid && dc_en && !freeze) begin
+    end else if (dc_valid && !freeze && !acquire) begin
       if (gear_down) begin
         dc_shift_q <= dc_shift_q + 1'b1;
         gear_cnt_q <= {GEAR_CNT_W{1'b0}};
@@ -140,10 +141,10 @@ module bol_adc_corr (
     if (!rst_n) begin
       dc_acc_i_q <= {DC_ACC_W{1'b0}};
       dc_acc_q_q <= {DC_ACC_W{1'b0}};
-    end else if (restart) begin
+    end else if (!dc_en) begin
       dc_acc_i_q <= {DC_ACC_W{1'b0}};
       dc_acc_q_q <= {DC_ACC_W{1'b0}};
-    end else if (dc_valid && dc_en && !freeze) begin
+    end else if (dc_valid && !freeze) begin
       dc_acc_i_q <= dc_acc_i_q + dc_step_i;
       dc_acc_q_q <= dc_acc_q_q + dc_step_q;
     end
@@ -226,8 +227,10 @@ module bol_adc_corr (
 
   // Gear as in the DC loop, from 2^-IQ_SH_ACQ to 2^-(iq_shift + 10). Each
   // shift is held 16 times longer, because at the AGC target the error of
-  // these loops is about 2^-4 of the coefficient error. The ten extra
-  // fraction bits keep the steps at the largest shift unbiased.
+  // the gain loop is about 2^-4 of its coefficient error. The phase loop
+  // sees 2^-5 of its own, so it integrates twice the cross product to run
+  // with the same constant. The ten extra fraction bits keep the steps at
+  // the largest shift unbiased.
   reg  [      IQ_SH_W-1:0] iq_shift_q;
   reg  [IQ_GEAR_CNT_W-1:0] iq_gear_cnt_q;
 
@@ -242,13 +245,13 @@ module bol_adc_corr (
     if (!rst_n) begin
       iq_shift_q    <= IQ_SH_ACQ[IQ_SH_W-1:0];
       iq_gear_cnt_q <= {IQ_GEAR_CNT_W{1'b0}};
-    end else if (restart || acquire) begin
+    end else if (!iq_en) begin
       iq_shift_q    <= IQ_SH_ACQ[IQ_SH_W-1:0];
       iq_gear_cnt_q <= {IQ_GEAR_CNT_W{1'b0}};
     end else if (iq_shift_q > iq_shift_track) begin
       iq_shift_q    <= iq_shift_track;
       iq_gear_cnt_q <= {IQ_GEAR_CNT_W{1'b0}};
-    end else if (stat_valid && iq_en && !freeze) begin
+    end else if (stat_valid && !freeze && !acquire) begin
       if (iq_gear_down) begin
         iq_shift_q    <= iq_shift_q + 1'b1;
         iq_gear_cnt_q <= {IQ_GEAR_CNT_W{1'b0}};
@@ -261,16 +264,16 @@ module bol_adc_corr (
   wire signed [IQ_ACC_W-1:0] gain_err = $signed({{(IQ_ACC_W - 33) {stat_pow[32]}}, stat_pow});
   wire signed [IQ_ACC_W-1:0] phase_err = $signed({{(IQ_ACC_W - 32) {stat_cross[31]}}, stat_cross});
   wire signed [IQ_ACC_W-1:0] gain_step = (gain_err <<< (IQ_FRAC - STAT_FRAC)) >>> iq_shift_q;
-  wire signed [IQ_ACC_W-1:0] phase_step = (phase_err <<< (IQ_FRAC - STAT_FRAC)) >>> iq_shift_q;
+  wire signed [IQ_ACC_W-1:0] phase_step = (phase_err <<< (IQ_FRAC - STAT_FRAC + 1)) >>> iq_shift_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gain_acc_q  <= IQ_ONE;
       phase_acc_q <= {IQ_ACC_W{1'b0}};
-    end else if (restart) begin
+    end else if (!iq_en) begin
       gain_acc_q  <= IQ_ONE;
       phase_acc_q <= {IQ_ACC_W{1'b0}};
-    end else if (stat_valid && iq_en && !freeze) begin
+    end else if (stat_valid && !freeze) begin
       gain_acc_q  <= gain_acc_q + gain_step;
       phase_acc_q <= phase_acc_q + phase_step;
     end
