@@ -15,15 +15,19 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.a
 BUILD = os.path.join(ROOT, "build", "adc")
 SOURCES = ["-f", "rtl/common/common.f", "-f", "rtl/macros/macros.f", "-f", "rtl/adc/adc.f",
            "dv/checkers/adc_chk.sv", "dv/unit/adc/tb_adc.sv"]
+TRACK_SOURCES = ["rtl/adc/bol_adc_corr.v", "rtl/adc/bol_adc_agc.v", "dv/unit/adc/tb_adc_track.sv"]
+LONG_BLOCK = 65536
 
 ADC_FS_MHZ = 48.0
 PASS_MHZ = 3.9
 HB_TAPS = 15
 
 
-def sim(name, plusargs, defines=(), verilator=False, random_init=None):
+def sim(name, plusargs, defines=(), verilator=False, random_init=None, top="tb_adc",
+        sources=None):
     """Compiles and runs the testbench; returns its output or exits on failure."""
-    command = [os.path.join(ROOT, "tools", "sim"), "--top", "tb_adc",
+    sources = SOURCES if sources is None else sources
+    command = [os.path.join(ROOT, "tools", "sim"), "--top", top,
                "--build", os.path.join(BUILD, name)]
     if verilator:
         command.append("--verilator")
@@ -31,7 +35,7 @@ def sim(name, plusargs, defines=(), verilator=False, random_init=None):
     if random_init is not None:
         command += ["--random-init", str(random_init)]
         env["RANDOM_INIT_MODULE"] = "bol_adc"
-    command += list(defines) + SOURCES + list(plusargs)
+    command += list(defines) + sources + list(plusargs)
     proc = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                           env=env)
     output = proc.stdout.decode(errors="replace")
@@ -285,14 +289,113 @@ def test_loops(args):
     return ok
 
 
+# ============================================================================
+# Loop tracking tests, bol_adc_corr and bol_adc_agc alone, one sample a cycle
+# ============================================================================
+def track_sim(name, plusargs):
+    return sim("track_" + name, plusargs, verilator=True, top="tb_adc_track", sources=TRACK_SOURCES)
+
+
+def pwl_log2(value):
+    """Leading one and eight truncated mantissa bits, in 1/256 log2 units."""
+    value = int(value)
+    lead = value.bit_length() - 1
+    mantissa = ((value << 8) >> lead) & 0xFF
+    return lead * 256 + mantissa
+
+
+def agc_model(levels, blocks, slow_shift, tone_power, target=8192):
+    """Tracking AGC as specified, one update per long block. The tuner change
+    is taken at the block boundary, so the model is exact to a fraction of a
+    word only; returns the word at the end of each segment and the steps."""
+    acc = 512 << 8
+    word = 512
+    ends = []
+    steps = 0
+    weak = 0
+    target_log = pwl_log2(target * target * LONG_BLOCK)
+    for level, count in zip(levels, blocks):
+        for _ in range(count):
+            amp = 10 ** ((level + (word - 512) / 16.0) / 20.0)
+            block_sum = int(round(tone_power * amp * amp)) * LONG_BLOCK
+            err = (pwl_log2(block_sum) - target_log) * 48
+            hold = abs(err) < (2 << 8)
+            if err > (96 << 8) or (err < -(96 << 8) and weak < 64):
+                weak = weak + 1 if err < 0 else 0
+                hold = True
+            else:
+                weak = 0
+            if not hold:
+                mag = (abs(err) + ((1 << slow_shift) >> 1)) >> slow_shift
+                acc = min(max(acc - (mag if err > 0 else -mag), 0), (1024 << 8) - 1)
+            if (acc >> 8) != word:
+                steps += 1
+                word = acc >> 8
+        ends.append(word)
+    return ends, steps
+
+
+def test_track(args):
+    ok = True
+    if args.case in ("all", "steps"):
+        log = os.path.join(BUILD, "track_steps.txt")
+        track_sim("steps", ["+MODE=steps", f"+LOG={log}", "+AGC_SLOW=4"])
+        ends_rtl, levels, blocks, errors = [], [], [], []
+        steps_rtl = 0
+        last_start = None
+        for line in open(log):
+            field = line.split()
+            if field[0] == "L":
+                levels.append(float(field[2]))
+                last_start = int(field[1])
+            elif field[0] == "E":
+                ends_rtl.append(int(field[2]))
+                errors.append(float(field[3]))
+                blocks.append(round((int(field[1]) - last_start) / LONG_BLOCK))
+            elif field[0] == "W":
+                steps_rtl += 1
+        # power of the tone of the testbench at the nominal word, 8192 RMS
+        phases = np.arange(64) * 2 * np.pi / 64
+        tone = 8192.0 * np.exp(1j * phases)
+        quant = (np.round(tone.real / 16) + 1j * np.round(tone.imag / 16)) * 16
+        tone_power = float(np.mean(np.abs(quant) ** 2))
+        ends_model, steps_model = agc_model(levels, blocks, 4, tone_power)
+        # dead band in true dB for the piecewise-linear log2 at a mantissa of 0
+        band_low = 10 * np.log10(1 - 2 / 96.0)
+        band_high = 10 * np.log10(1 + 2 / 48.0)
+        print(f"FIGURE adc agc steps {sum(blocks)} long blocks at CTL_AGC_SLOW 4, word steps "
+              f"{steps_rtl} (model {steps_model}), dead band {band_low:+.3f} to {band_high:+.3f} dB")
+        for level, count, rtl, model, err in zip(levels, blocks, ends_rtl, ends_model, errors):
+            print(f"FIGURE adc agc segment {level:+.1f} dB for {count} blocks: word {rtl} "
+                  f"(model {model}), level {err:+.3f} dB from target")
+            ok &= abs(rtl - model) <= 1
+            ok &= band_low - 0.07 <= err <= band_high + 0.07
+        ok &= abs(steps_rtl - steps_model) <= max(3, steps_model // 10)
+    if args.case in ("all", "precedence"):
+        track_sim("precedence", ["+MODE=precedence", "+AGC_SLOW=4"])
+        print("FIGURE adc agc restart, fast mode and freeze precedence passed")
+    if args.case in ("all", "dropout"):
+        for level in (0, 10):
+            track_sim(f"dropout_{level}", ["+MODE=dropout", "+AGC_SLOW=4", f"+RETURN_DB={level}"])
+    if args.case in ("all", "fef"):
+        for level in (-10, -100):
+            track_sim(f"fef_{-level}", ["+MODE=fef", "+AGC_SLOW=4", f"+FEF_DB={level}",
+                                        "+DC_SH=2", "+IQ_SH=2"])
+    if args.case in ("all", "gear"):
+        track_sim("gear", ["+MODE=gear", "+AGC_SLOW=4", "+DC_SH=2", "+IQ_SH=2", "+IMB_GAIN=0.05",
+                           "+IMB_PHASE=0.05", "+DC_I=40", "+DC_Q=-25"])
+    return ok
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("test", choices=["fifo", "hb", "loops"])
+    parser.add_argument("test", choices=["fifo", "hb", "loops", "track"])
+    parser.add_argument("--case", default="all")
     parser.add_argument("--verilator", action="store_true")
     parser.add_argument("--samples", type=int, default=800000)
     args = parser.parse_args()
     os.makedirs(BUILD, exist_ok=True)
-    ok = {"fifo": test_fifo, "hb": test_hb, "loops": test_loops}[args.test](args)
+    ok = {"fifo": test_fifo, "hb": test_hb, "loops": test_loops, "track": test_track}[args.test](args)
     print("TEST PASSED" if ok else "TEST FAILED")
     sys.exit(0 if ok else 1)
 
