@@ -47,6 +47,8 @@ module tb_adc;
   real    start_db;
   integer slow_core_half_ps;
   integer fast_core_half_ps;
+  integer wrap_core_half_ps;
+  integer sweep;
 
   initial begin
     if (!$value$plusargs("MODE=%s", mode)) mode = "fifo";
@@ -72,6 +74,8 @@ module tb_adc;
     if (!$value$plusargs("DC_Q=%f", dc_off_q)) dc_off_q = 0.0;
     if (!$value$plusargs("START_DB=%f", start_db)) start_db = TUNER_REF_DB;
     if (!$value$plusargs("SLOW_CORE_HALF=%d", slow_core_half_ps)) slow_core_half_ps = 0;
+    if (!$value$plusargs("WRAP_CORE_HALF=%d", wrap_core_half_ps)) wrap_core_half_ps = 0;
+    if (!$value$plusargs("SWEEP=%d", sweep)) sweep = 0;
   end
 
   // ==========================================================================
@@ -81,6 +85,7 @@ module tb_adc;
   reg adc_clk = 1'b0;
   reg rst_in_n = 1'b1;
   reg adc_rst_n = 1'b1;
+  reg adc_hold = 1'b0;
   wire rst_n;
 
   initial begin
@@ -90,7 +95,11 @@ module tb_adc;
 
   initial begin
     #7;
-    forever #(adc_half_ps) adc_clk = ~adc_clk;
+    // the ADC clock stops low while adc_hold is set
+    forever begin
+      #(adc_half_ps);
+      if (adc_clk || !adc_hold) adc_clk = ~adc_clk;
+    end
   end
 
   bol_rst_sync u_core_rst (
@@ -293,6 +302,39 @@ module tb_adc;
   end
 
   // ==========================================================================
+  // Drop model for resets near a drop
+  // ==========================================================================
+  // A drop reaches the core-side counts at the third core edge after its ADC
+  // edge. A reset of the ADC domain before that loses it, and only then.
+  integer core_edges = 0;
+  integer drop_edge[$];
+  integer drops_seen = 0;
+  integer drops_lost = 0;
+
+  integer most_drops = 0;
+
+  always @(posedge clk) begin
+    core_edges <= core_edges + 1;
+    if (rst_n && dut.fifo_drops > most_drops) most_drops = dut.fifo_drops;
+  end
+
+  always @(posedge adc_clk) begin
+    if (mode == "fifo" && dut.u_fifo.wr_drop) begin
+      drops_seen = drops_seen + 1;
+      drop_edge.push_back(core_edges);
+    end
+  end
+
+  task automatic account_reset();
+    integer index;
+    begin
+      for (index = 0; index < drop_edge.size(); index = index + 1)
+      if (core_edges - drop_edge[index] < 3) drops_lost = drops_lost + 1;
+      drop_edge.delete();
+    end
+  endtask
+
+  // ==========================================================================
   // Watchdog
   // ==========================================================================
   integer core_cycles = 0;
@@ -387,7 +429,64 @@ module tb_adc;
         wait_adc(200);
         force_ready = 1'b0;
       end
-      for (round = 0; round < 6; round = round + 1) begin
+      // Bursts of 15 ADC edges in one period of a core clock 20 times slower,
+      // with the output held, so every sample is a drop and the four-bit
+      // count moves by 15 between two core edges. Four bursts stay below
+      // the pending limit.
+      if (wrap_core_half_ps != 0) begin
+        block_ready = 1'b1;
+        wait_adc(100);
+        fast_core_half_ps = core_half_ps;
+        adc_hold = 1'b1;
+        core_half_ps = wrap_core_half_ps;
+        repeat (3) @(posedge clk);
+        for (round = 0; round < 4; round = round + 1) begin
+          @(posedge clk);
+          #1 adc_hold = 1'b0;
+          wait_adc(15);
+          adc_hold = 1'b1;
+        end
+        repeat (70) @(posedge clk);
+        $display("FIGURE adc fifo wrap phase, most drops between two core edges %0d", most_drops);
+        if (most_drops != 15) begin
+          $error("wrap phase did not reach 15 drops between two core edges");
+          errors = errors + 1;
+        end
+        core_half_ps = fast_core_half_ps;
+        adc_hold = 1'b0;
+        wait_adc(50);
+        block_ready = 1'b0;
+        wait_adc(200);
+      end
+      // ADC resets 0 to 10 core cycles after the first drop of a stall
+      if (sweep != 0) begin
+        for (round = 0; round <= 10; round = round + 1) begin
+          wait_adc(100);
+          block_ready = 1'b1;
+          drop_edge.delete();
+          while (drop_edge.size() == 0) @(posedge clk);
+          repeat (round) @(posedge clk);
+          #100 adc_rst_n = 1'b0;
+          force_ready = 1'b1;
+          account_reset();
+          block_ready = 1'b0;
+          wait_adc(5);
+          adc_rst_n = 1'b1;
+          release_count = adc_count;
+          after_reset = 1'b1;
+          wait_adc(10);
+          force_ready = 1'b0;
+        end
+        wait_adc(300);
+        $display("FIGURE adc fifo reset sweep drops %0d lost at resets %0d (model) events %0d",
+                 drops_seen, drops_lost, ev_total);
+        if (ev_total != drops_seen - drops_lost) begin
+          $error("overflow events %0d, drops %0d less %0d lost by the model", ev_total, drops_seen,
+                 drops_lost);
+          errors = errors + 1;
+        end
+      end
+      for (round = 0; round < 6 && sweep == 0; round = round + 1) begin
         wait_adc(200 + 37 * round);
         adc_reset_pulse(3 + 50 * (round % 3));
         wait_adc(150 + 11 * round);
@@ -400,6 +499,7 @@ module tb_adc;
         wait_adc(100);
       end
       // long ADC reset drops presence
+      if (sweep != 0) lost_total = ev_total;
       @(negedge adc_clk);
       adc_rst_n = 1'b0;
       wait_adc(200);
