@@ -359,8 +359,13 @@ cell is lost before the ring overruns.
 ``bol_ctl`` runs the acquisition sequence of a T2 channel.
 
 1. ``ctl_restart`` returns the derotator, Farrow and loop integrators to their
-   programmed nominal values and increments ``ctl_gen``. AGC acquires with the
-   fast loop constant, DC and IQ loops converge.
+   programmed nominal values and increments ``ctl_gen``. The AGC returns to
+   its nominal word and acquires with the fast loop constant. The DC and IQ
+   loops of ``bol_adc`` describe the ADC, so a restart keeps their estimates
+   and gear. They converge once, in about 0.35 s after a core reset or after
+   firmware clears and sets their enables, and P2 and data cells measured
+   earlier carry the centre-carrier and image errors of the present gear
+   step (bol_adc ADC Front End, sections 2.2 and 2.3).
 2. ``bol_p1`` runs on the elementary-rate stream. An SFN echo splits the
    correlation peak into two parts, and each step of the detector uses both.
    A detection starts when the normalized metric passes ``CTL_P1THR``, or when

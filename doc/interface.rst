@@ -39,8 +39,20 @@ Port                   Dir    Width        Description
 The ADC inputs are sampled on the rising edge of the channel's ``adc_clk``.
 The tuner gain word is driven from the core clock and changes at most once
 every 16 core cycles. A sample that arrives while the channel's FIFO is full
-is dropped, and every dropped sample raises ``EV_FIFO_OVF`` once, so its event
-counter counts the drops exactly (within the limit of section 5).
+is dropped, and every dropped sample raises ``EV_FIFO_OVF`` once, at the third
+or fourth core rising edge after its ADC edge or later. The event counter
+therefore equals the number of drops, with the following exceptions:
+
+* the counter saturates at 0xFFFF, which an output stall reaches after
+  1.37 ms of drops at 48 MHz;
+* a counter clear in the cycle of an event wins, and that drop is not counted;
+* drops lost to a reset, as given in section 6;
+* a core clock slower than the ADC clock, which is outside the specification
+  (bol_adc ADC Front End, section 2.1).
+
+The overflow count of the channel status (``adc_stat[63:54]``) is a separate
+10-bit count that saturates at 1023 and is cleared only by a core reset, so it
+and the event counter differ after a clear of either or past either limit.
 
 =====================  =====  ===========  ===================================================
 Port                   Dir    Width        Description
@@ -246,11 +258,27 @@ that every word belongs to one capture.
 ========
 
 A reset of one ADC domain alone flushes that channel's FIFO. The core domain
-sees no samples until it ends, reports loss of signal, and re-acquires.
-Samples dropped for overflow in about the last three core cycles before a
-reset of either domain asserts may be missing from ``EV_FIFO_OVF``. The reset
-clears the drop count on both sides of the FIFO, and those drops have not
-crossed to the core domain yet.
+sees no samples until it ends, reports loss of signal, and re-acquires. The
+reset clears the drop count on both sides of the FIFO together, so it never
+adds a false drop. A drop whose ADC edge precedes the assertion of a reset of
+either domain by at least four core rising edges is in ``EV_FIFO_OVF``, one
+with two or fewer is not, and one with exactly three may be missing. The
+core-side overflow count, the events already crossed and the tuner gain word,
+DC, IQ and AGC state of the channel are kept by an ADC reset, and crossed
+events are still raised while it lasts. The registers that each reset clears
+in ``bol_adc`` are listed below.
+
+======================================  ===========  ===========
+State                                   ADC reset    Core reset
+======================================  ===========  ===========
+FIFO contents and pointers              cleared      cleared
+drop count, ADC side and core side      cleared      cleared
+pending overflow events                 kept         cleared
+overflow count ``adc_stat[63:54]``      kept         cleared
+tuner gain word and AGC blocks          kept         cleared
+DC and IQ estimates and gear            kept         cleared
+half-band buffer                        kept         cleared
+======================================  ===========  ===========
 
 A core reset alone resets every register and the whole datapath. ``pready``
 and both ``TVALID`` outputs stay low while it lasts, and the ADC FIFOs discard

@@ -23,9 +23,9 @@ Port                  Dir    Width      Description
 ``adc_i``, ``adc_q``  in     ADC_W      two's complement ADC samples, ``adc_clk``
 ``clk``, ``rst_n``    in     1          core clock and synchronized core reset
 ``ctl_vec``           in     1024       control vector (DC, IQ and AGC fields)
-``ctl_restart``       in     1          returns DC, IQ and AGC loops to nominal
-``ctl_agc_fast``      in     1          AGC and DC loops acquire while high
-``ctl_fe_freeze``     in     1          holds every loop
+``ctl_restart``       in     1          returns the AGC to nominal, section 2.6
+``ctl_agc_fast``      in     1          fast AGC blocks, DC and IQ gear paused
+``ctl_fe_freeze``     in     1          holds the AGC, DC and IQ loops
 ``adc_out_*``         out    16         24 MS/s stream, valid/ready
 ``tuner_gain``        out    10         tuner gain word, 1/16 dB per LSB
 ``adc_sig_present``   out    1          samples are arriving
@@ -44,17 +44,56 @@ cross through ``bol_sync2``. Both resets are combined, so either one asserts
 both sides at once and each side is released by its own ``bol_rst_sync``.
 The write side writes only after it has seen the read side out of reset
 through a synchronizer, so samples arriving while either side is in reset are
-discarded. A sample that finds the FIFO full is dropped and advances a four-bit Gray
+discarded.
+
+A sample that finds the FIFO full is dropped and advances a four-bit Gray
 count of drops in the ADC domain, which crosses to the core domain through
 ``bol_sync2``. The core side adds the difference between successive values to
-the overflow count and issues one ``adc_ev_ovf`` pulse per dropped sample, at
-most one per cycle, from a six-bit count of pending events. Drops that arrive
-closer together than the synchronizer latency are therefore all counted. The
-count is exact while fewer than 16 drops fall within one core cycle and fewer
-than 63 events are pending, which holds whenever the core clock is faster than
-the ADC clock. A bound checker asserts that the pending count never saturates.
-Drops that have not reached the core side when a reset of either domain
-asserts are lost with the FIFO contents, because that reset clears both sides.
+the overflow count and to a six-bit count of pending events, and issues one
+``adc_ev_ovf`` pulse per dropped sample, at most one per cycle. A drop reaches
+the overflow count and the pending count at the third core rising edge after
+the ADC edge that dropped it, or at the fourth if the first synchronizer flop
+resolves late, and its pulse follows in that cycle or later. Drops that arrive
+closer together than the synchronizer latency are all counted.
+
+The counts are exact under two conditions, and their outcomes beyond them are
+listed below. Both hold whenever the core clock is faster than the ADC clock.
+
+=========================================  ==========================================================
+Condition                                  Outcome when it is not met
+=========================================  ==========================================================
+at most 15 drops between two core rising   the difference wraps modulo 16 and drops are lost from
+edges (core clock above 3 MHz at 48 MHz)   both counts
+fewer than 63 events pending               the pending count holds at 63 and drops beyond it give no
+                                           pulse, while the overflow count still takes them; a bound
+                                           checker asserts that 63 is never reached
+overflow count below 1023                  the count holds at 1023 until a core reset
+=========================================  ==========================================================
+
+The pending count grows only while drops arrive faster than one per core
+cycle. With the output stalled and the core at 40 MHz against a 48 MHz ADC it
+grows by 8 per microsecond and saturates after about 7.9 us, so a core clock
+slower than the ADC clock is outside the conditions of the table.
+
+The resets act on the counts as listed below.
+
+==============================  =============================================================
+Reset                           Drop counts
+==============================  =============================================================
+ADC domain alone                clears the Gray count and the core-side copy of it, and the
+                                FIFO contents. A drop whose ADC edge precedes the assertion
+                                by at least four core rising edges is counted, one with two
+                                or fewer is lost, and one with exactly three is counted in
+                                simulation and may be lost in silicon. The overflow count
+                                (``adc_stat[63:54]``) and the pending events are kept, and
+                                pulses for pending events continue during the reset.
+core domain                     clears both sides of the FIFO, the overflow count and the
+                                pending events, so drops not yet pulsed are lost
+==============================  =============================================================
+
+Because both sides of the Gray count are cleared together, a reset never adds
+false drops. The loops of sections 2.2 to 2.4 hold while no samples arrive, and
+the running AGC block continues with the first sample after an ADC reset.
 
 ``adc_sig_present`` falls 512 core cycles after the last write seen on the
 core side, and is held low for 512 cycles after an overflow, so firmware sees
@@ -65,23 +104,31 @@ sample for the half-band to keep up.
 --------------
 
 Each part subtracts its DC estimate, and the estimate integrates the corrected
-sample with a constant ``2^-s``. While ``ctl_agc_fast`` is high, and for
-``2^12`` samples (four time constants) after it falls, the loop acquires with
-``s = 10`` (time constant 21 us). Then ``s`` grows by one after every ``2^s``
-samples until it reaches the tracking value ``CTL_DC_SH + 14``. Until then the
-estimate is close to the running mean of the samples since acquisition. The
-hold at the acquisition constant lets the start value decay first, because a
-running mean would keep it with a weight that falls only as ``1/t``. The accumulator has 30 fraction bits, so no
-step is lost at the largest shift.
+sample with a constant ``2^-s``. After a core reset, or after ``CTL_DC_EN`` is
+set, the loop starts from zero with ``s = 10`` (time constant 21 us) and
+holds it for ``2^12`` samples (four time constants). Then ``s`` grows by one
+after every ``2^s`` samples until it reaches the tracking value
+``CTL_DC_SH + 14``. Until then the estimate is close to the running mean of
+the samples since the start. The hold at the start constant lets the start
+value decay first, because a running mean would keep it with a weight that
+falls only as ``1/t``. The accumulator has 30 fraction bits, so no step is
+lost at the largest shift. The gear takes ``2^(CTL_DC_SH + 14)`` samples,
+0.35 s for ``CTL_DC_SH`` of 10 and 11 s for 15.
+
+The estimate and the gear describe the ADC and not the signal, so
+``ctl_restart`` keeps them. While ``ctl_agc_fast`` is high the estimate keeps
+integrating with its present constant, but the gear counter pauses, so the
+first hold after a reset counts only samples taken with the AGC slow. Firmware
+that retunes the tuner or changes the ADC clears ``CTL_DC_EN`` for at least
+one core cycle and sets it again, which starts the loop as after reset. While
+the enable is low the estimate is zero and no correction is applied.
 
 The loop also removes the signal within its noise bandwidth around DC, which
 is ``B = 48 MHz * 2^-s / 2`` (two-sided). With OFDM that error lands on the
 centre carrier, and its power relative to that carrier is about ``B / df`` for
 a carrier spacing ``df`` (elementary rate 64/7 MHz). The residual at the end
 of the gear is listed below for the firmware value of 10 and the largest
-value of 15. It is computed from the loop constant and was not measured. The
-gear takes ``2^(CTL_DC_SH + 14)`` samples, 0.35 s for ``CTL_DC_SH`` of 10 and
-11 s for 15.
+value of 15. It is computed from the loop constant and was not measured.
 
 =====  ==========  =====================================  =====================================
 Size   ``df``      ``CTL_DC_SH`` = 10, ``B`` = 1.43 Hz    ``CTL_DC_SH`` = 15, ``B`` = 0.045 Hz
@@ -94,65 +141,111 @@ Size   ``df``      ``CTL_DC_SH`` = 10, ``B`` = 1.43 Hz    ``CTL_DC_SH`` = 15, ``
 32K    279 Hz      -22.9 dB                               -38.0 dB
 =====  ==========  =====================================  =====================================
 
+During the gear the residual is ``B / df`` at the present ``s``, which is
+``2^(s + 1)`` samples (``2^s / 24`` us) after the start. P2 and data cells
+measured within ``2^(CTL_DC_SH + 14)`` samples of a core reset or of a set
+enable (0.35 s at the firmware value) therefore carry a larger centre-carrier
+error. At 32K the centre carrier is wiped out until ``s = 17`` (2.7 ms) and
+stays within 20 dB of its own power until ``s = 23`` (175 ms). After
+``ctl_restart`` the loop is already at its tracking value and the first P2 is
+measured as well as any later one.
+
 These residuals hold for a signal with a continuous spectrum at DC. A T2
 signal received without a carrier offset also carries a spectral line at DC.
 The pilots and P1 repeat every frame, so the mean of the signal over a frame
 is not zero. In the ADC samples of t2_mer_noiseless_1k, analysed offline with
 the true offset removed, the mean of each frame is 39.4 to 41.0 dB below the
-signal RMS, which is about 11 dB below the power of one 1K carrier. A blind loop cannot separate this line from the ADC offset, so the
-running mean and the tracking loop both remove it, and the centre carrier
-loses its mean value. The narrow tracking loop only slows this down. The
-requirement that the centre carrier equalizes like its neighbours is
-therefore not met by ``bol_adc`` alone at a carrier offset below a few loop
-bandwidths, and it needs a pilot-aided estimate of the residual on the centre
-carrier after the transform (see the known issues). In t2_mer_noiseless_1k the
-data carriers 419 to 433 reach 17.2 dB MER against 43.2 dB for the other
-carriers.
+signal RMS, which is about 11 dB below the power of one 1K carrier. A blind
+loop cannot separate this line from the ADC offset, so the running mean and
+the tracking loop both remove it, and the centre carrier loses its mean value.
+The narrow tracking loop only slows this down.
+
+The damaged centre pilot then enters the frequency interpolation of
+``bol_chest``, whose Wiener filter spreads it over the carriers within its
+span. In t2_mer_noiseless_1k the data carriers 419 to 433 (within seven of the
+centre carrier 426) reach 17.2 dB MER, the data carriers 8 to 25 from the
+centre about 33 dB (derived from the printed figures), and the carriers beyond
+25 about 45.9 dB. The affected span is therefore the centre carrier plus the
+Wiener span, and a repair of the centre carrier alone after interpolation
+would leave carriers 8 to 25 damaged. The requirement that the centre carriers
+equalize like their neighbours is not met by ``bol_adc`` alone at a carrier
+offset below a few loop bandwidths. It needs the centre pilot repaired or left
+out before the interpolation, which is not built (see the known issues).
 
 2.3 IQ correction
 -----------------
 
 I is the reference. Q is replaced by ``g * Q - p * I``, with ``g`` and ``p``
-in Q2.16. ``g`` integrates ``I^2 - Q^2`` and ``p`` integrates ``I * Q`` of the
-corrected samples, each with the constant ``2^-s``, so the corrected parts
-have equal power and no correlation. The loop gears down like the DC loop,
-from ``s = 10`` to the tracking value ``CTL_IQ_SH + 10``. At the AGC target
-the error of each loop is about ``2^-4`` of its coefficient error, so every
-shift is held 16 times longer than in the DC loop, ``2^(s + 4)`` samples, and
-the acquisition constant for ``2^16`` samples after ``ctl_agc_fast`` falls.
-The accumulators have 40 fraction bits, so the steps at the largest shift are
-not biased by truncation.
+in Q2.16. ``g`` integrates ``I^2 - Q^2`` and ``p`` integrates ``2 * I * Q`` of
+the corrected samples, each with the constant ``2^-s``, so the corrected parts
+have equal power and no correlation. At the AGC target each part carries
+``2^-5`` of full-scale power, so the error of the ``g`` loop is ``2^-4`` of its
+coefficient error and that of ``I * Q`` is ``2^-5`` of the error of ``p``. The
+factor of two gives both loops the time constant ``2^(s + 4)`` samples.
+
+The loop gears down like the DC loop, from ``s = 10`` to the tracking value
+``CTL_IQ_SH + 10``, and holds every shift 16 times longer than the DC loop,
+``2^(s + 4)`` samples, and the start constant for ``2^16`` samples (four time
+constants). It starts, keeps its state and pauses under the same rules as the
+DC loop, with ``CTL_IQ_EN`` in place of ``CTL_DC_EN``, and while the enable is
+low ``g`` is 1 and ``p`` is 0. The accumulators have 40 fraction bits, so the
+steps at the largest shift are not biased by truncation.
 
 A blind estimate is limited by the statistics of the signal that it has
 averaged. After ``T`` seconds of a signal of bandwidth ``B`` the image of the
 estimate is about ``-10 log10(4 T B)`` dB, so about -52 dB after 5 ms of an
-8 MHz channel. The gear reaches ``2^-20`` at the firmware value of 10 after
-about 0.7 s.
+8 MHz channel and -40 dB at the start constant (341 us). The gear reaches
+``2^-20`` at the firmware value of 10 after ``2^16`` plus the sum of
+``2^(s + 4)`` for ``s`` from 11 to 19 samples, 16.8 million samples or 0.35 s.
 
 2.4 AGC
 -------
 
 The power ``I^2 + Q^2`` of the DC-corrected samples is summed over blocks of
-256 ADC samples (5.3 us) while ``ctl_agc_fast`` is high and over blocks of
-65,536 samples (1.37 ms) while it is low. A change of mode drops the running
-block. At the end of a block the sum and the target power ``CTL_AGC_TGT^2``
-times the block length pass the same piecewise-linear log2 (leading one and
-eight mantissa bits). The gain word moves by 48 words per log2 unit of error
-(3.01 dB), shifted right by ``CTL_AGC_FAST`` or ``CTL_AGC_SLOW``. One block of
-delay in the loop and a fast shift of 1 (loop gain 0.5) keep the loop stable
-with a tuner that settles within a few microseconds.
+256 ADC samples (5.3 us) while the loop is fast and over blocks of 65,536
+samples (1.37 ms) while it tracks. At the end of a block the sum and the
+target power ``CTL_AGC_TGT^2`` times the block length pass the same
+piecewise-linear log2 (leading one and eight mantissa bits below it,
+truncated). The error ``e`` is 48 times the difference of the two logarithms,
+a signed value in 1/256 of a word, because one log2 unit of power is 3.01 dB
+and one word is 1/16 dB. The update then applies the rules below in order.
 
-While tracking, the word holds unless the error of a long block exceeds two
-words (0.125 dB). Every step of the word is a level step inside an OFDM symbol
-that the time filter of the channel estimate does not follow, and a step of
-one word (0.72 % in amplitude) limits the MER of the symbols around it to
-about 43 dB. The ADC samples that t2_mer_noiseless_1k writes were analysed
-offline with the tuner gain divided out. The power of a 256-sample block has a
-spread of 0.70 dB (standard deviation), and a loop on such blocks moved the
-word by one or two words every few blocks. A 65,536-sample block has a spread
-of 0.048 dB (largest deviation 0.08 dB), inside the dead band. The
-tracking time constant is ``2^CTL_AGC_SLOW`` long blocks, 22 ms for a shift of
-4.
+1. While tracking, an error of less than two words in magnitude leaves the
+   gain unchanged. The dead band is compared with ``e`` before any shift.
+2. While tracking, an error above 96 words (two log2 units, about 6 dB hot)
+   leaves the gain unchanged and switches the loop to fast blocks for 32
+   blocks (170 us), because the ADC is then clipping.
+3. While tracking, an error below -96 words (about 6 dB low) is taken for a
+   lost signal and leaves the gain unchanged, for at most 64 consecutive long
+   blocks (87 ms). A later block in the same run is applied by rule 4, so a
+   lasting fade is followed.
+4. Otherwise ``e`` is shifted right by ``CTL_AGC_FAST`` (fast blocks) or
+   ``CTL_AGC_SLOW`` (long blocks), with its magnitude rounded to nearest and
+   halves away from zero, and subtracted from a gain accumulator with eight
+   fraction bits. The accumulator is limited to 0 to 1023 + 255/256, and the
+   gain word is its integer part.
+
+One block of delay in the loop and a fast shift of 1 (loop gain 0.5) keep the
+loop stable with a tuner that settles within a few microseconds. The tracking
+time constant is ``2^CTL_AGC_SLOW`` long blocks, 22 ms for a shift of 4. The
+fraction bits keep it for every error above the dead band up to a shift of 9.
+
+Every step of the word is a level step inside an OFDM symbol that the time
+filter of the channel estimate does not follow, and a step of one word
+(0.72 % in amplitude) limits the MER of the symbols around it to about
+43 dB. The ADC samples that t2_mer_noiseless_1k writes were analysed offline
+with the tuner gain divided out. The power of a 256-sample block has a spread
+of 0.70 dB (standard deviation), and a loop on such blocks moved the word by
+one or two words every few blocks. A 65,536-sample block has a spread of
+0.048 dB (largest deviation 0.08 dB), inside the dead band.
+
+The slope of the piecewise-linear log2 against the true log2 is between 0.69
+and 1.39, so the dead band in true dB depends on where the target falls
+between two powers of two. For a target whose power over a block is a power of
+two (the default 8192) it is -0.091 dB to +0.177 dB. Rule 3 keeps the word
+through a dropout, so a signal that returns at its old level finds the gain
+unchanged, and rule 2 brings a signal that returns much hotter back within a
+few fast blocks instead of 16 long ones.
 
 ``CTL_AGC_TGT`` is the RMS of the complex sample ``sqrt(E[I^2 + Q^2])`` in
 16-bit output LSBs (8192 is -12 dBFS). The gain word is limited to 0 to 1023
@@ -168,6 +261,45 @@ output folds the five symmetric terms over one pair of multipliers, about ten
 core cycles against 16.7 available. Samples wait in a 32-entry buffer, and a
 credit of six samples in flight stops the FIFO reads before the buffer could
 overwrite a sample that a running job still reads.
+
+2.6 Control Precedence
+----------------------
+
+``ctl_fe_freeze`` is driven by ``bol_ctl`` at lock from the FEF event to the
+next good T2 P1 or frame start, so it covers every FEF part. The outcomes of
+the control inputs and register writes, where they meet, are listed below
+from the highest precedence.
+
+==========================  ====================================================================
+Request                     Outcome
+==========================  ====================================================================
+core reset                  every loop, count and the FIFO return to their reset state
+``ctl_restart``             the gain word returns to 512, the running block and any block in
+                            the log pipeline are dropped, and the fast-block and low-block
+                            counts of rules 2 and 3 are cleared. This wins over an update, a
+                            freeze and a mode change in the same cycle. The DC and IQ loops
+                            are not affected.
+``ctl_fe_freeze`` high      the gain word, the DC and IQ estimates and their gear counters
+                            hold. The running block is dropped at the rising edge, no block
+                            is summed while freeze is high, a new block starts with the first
+                            sample after the falling edge, and a block in the log pipeline is
+                            dropped. This wins over ``ctl_agc_fast``.
+``ctl_agc_fast`` change     the running block is dropped, so a block whose last sample reaches
+                            the sum in the cycle of the change or later is not applied. A block
+                            that completed earlier is applied with the shift of its own mode.
+                            While high, the AGC uses fast blocks and ``CTL_AGC_FAST``, the DC
+                            and IQ gear counters pause, and the counts of rules 2 and 3 stay
+                            clear.
+``C_AGC`` write             takes effect when written without dropping the running block. A
+                            block is compared with the target in force two cycles after its
+                            last sample and shifted by the shift in force at its update.
+``C_FELOOP`` shift write    a tracking value below the present ``s`` sets ``s`` to it at once,
+                            and a value above lets the gear continue to it from the present
+                            ``s``
+``C_FELOOP`` enable clear   that loop's estimate returns to zero (DC) or to ``g = 1``,
+                            ``p = 0`` (IQ) and its gear to ``s = 10``, and both stay there
+                            until the enable is set
+==========================  ====================================================================
 
 3 Fixed-Point Table
 ===================
@@ -188,41 +320,77 @@ IQ estimates g, p            Q2.16,      truncation  yes         see section 4  
 Drop count, pending events   4, 6        exact       6 bits      exact                         adc_fifo
 Half-band coefficients       Q1.15       nearest     none        82.8 dB stopband              adc_hb
 Half-band output             16          nearest     yes         83.8 dB SNR against float     adc_hb
-AGC log2                     Q6.8        truncation  none        within the 0.125 dB dead      adc_loops
-                                                                 band
+AGC log2                     Q6.8        truncation  none        dead band -0.091 to           adc_agc_track
+                                                                 +0.177 dB at 8192
+AGC gain accumulator         10 + 8      nearest,    0 to 1023   word steps equal to the       adc_agc_track
+                                         symmetric               model
 AGC block sum                32 + 16     exact       none        exact                         by construction
 ===========================  ==========  ==========  ==========  ============================  ================
 
 4 Tests
 =======
 
-The tests are listed below with the figures of the last run.
+The tests are listed below with the figures of the last run. The tests named
+adc_agc_track to adc_gear run ``bol_adc_corr`` and ``bol_adc_agc`` alone with
+one sample per core cycle in Verilator, with a tuner model of 96 samples of
+delay, so that hundreds of long blocks can be simulated.
 
-===========  ==================================================================  =====================
-Test         Checks                                                              Result
-===========  ==================================================================  =====================
-adc_fifo     counter stream at ADC/core ratios 48/400, 40/400, 62/400 and        pass
-             48/300 MHz, ADC_W 10, 12 and 14, random initial state, Verilator;
-             six ADC and six core resets alone in traffic, output stalls that
-             overflow, and a phase with a 40 MHz core clock in which several
-             drops fall within one core cycle; every popped sample follows
-             the previous one, the samples lost in gaps equal the
-             ``adc_ev_ovf`` pulses and the status count, the first sample
-             after a reset is newer than the release, presence follows a long
-             ADC reset
-adc_hb       tone response against the float design, stopband rejection,         deviation 0.0007 dB,
-             error against the float half-band on band-limited noise             82.8 dB, 83.8 dB
-adc_loops    tuner model with 2 us delay and 1 us settling, start 15 dB low      pass, see below
-             and 10 dB high, 0.05 gain and 0.05 rad phase imbalance, DC of
-             40 and -25 LSB, 800,000 ADC samples, ``CTL_AGC_SLOW`` of 1
-===========  ==================================================================  =====================
+=============  ================================================================  =======================
+Test           Checks                                                            Result
+=============  ================================================================  =======================
+adc_fifo       counter stream at ADC/core ratios 48/400, 40/400, 62/400 and      pass
+               48/300 MHz, ADC_W 10, 12 and 14, random initial state, Verilator;
+               six ADC and six core resets alone in traffic, output stalls that
+               overflow, and a phase with a 40 MHz core clock (at most two drops
+               per core cycle); every popped sample follows the previous one,
+               the samples lost in gaps equal the ``adc_ev_ovf`` pulses and the
+               status count, the first sample after a reset is newer than the
+               release, presence follows a long ADC reset. Two further phases:
+               four bursts of 15 ADC edges within one cycle of a 2.4 MHz core
+               clock with the output held (15 drops between two core edges,
+               wrap of the Gray count), and an ADC reset 0 to 10 core cycles
+               after the first drop of a stall, with the pulses compared with
+               the rule of section 2.1
+adc_hb         tone response against the float design, stopband rejection,       deviation 0.0007 dB,
+               error against the float half-band on band-limited noise           82.8 dB, 83.8 dB
+adc_loops      tuner model with 2 us delay and 1 us settling, start 15 dB low    pass, see below
+               and 10 dB high, 0.05 gain and 0.05 rad phase imbalance, DC of
+               40 and -25 LSB, 800,000 ADC samples, ``CTL_AGC_SLOW`` of 1
+adc_agc_track  420 long blocks at ``CTL_AGC_SLOW`` 4 on a constant-envelope      121 word steps, model
+               tone, level steps of +-0.2, +-0.5, +1 and -3 dB; the word at      121; every segment
+               the end of every segment against a model of section 2.4 written  equal to the model
+               in the test script, the level against the dead band
+adc_agc_prec   restart in the cycle of a gain update, ``ctl_agc_fast`` falling   pass
+               in the cycle a fast block completes, freeze at a block end
+adc_dropout    noise at the target, a 60 ms dropout, return at 0 dB and +10 dB  0 dB: no clipping,
+               at ``CTL_AGC_SLOW`` 4; word within six words through the          +0.25 dB after six
+               dropout, clipping over within three long blocks, level within    blocks; +10 dB: 6,038
+               1 dB six long blocks after the return                             samples clipped within
+                                                                                 0.82 ms, +0.38 dB
+adc_fef        two FEF parts at -10 and -17 dB and two silent ones, under        no word step in the
+               ``ctl_fe_freeze`` with edges inside blocks; AGC, DC and IQ        40 long blocks after
+               state and gear unchanged through each part                        any FEF part
+adc_gear       tone with 0.05 gain and 0.05 rad imbalance and DC of 40 and      ``p`` error -1.8 % at
+               -25 LSB; ``p`` at the end of the ``2^16`` hold, gear at its       the end of the hold;
+               tracking value, estimates and gear kept across ``ctl_restart``   restart moved ``g`` by
+               with 4,000 samples of fast AGC, cleared by the enables            one LSB and nothing else
+=============  ================================================================  =======================
 
 In adc_loops the AGC settles +0.10 and +0.25 dB from the target with 0.06 and
 0.12 dB of gain swing while tracking (target 0.5 dB each). The mean DC
 estimate is within -86.1 and -84.6 dB of the applied offset. The image
-rejection of the mean IQ estimate is 69.0 dB and 68.8 dB against a target of
-55 dB, and the instantaneous image rejection at ``CTL_IQ_SH`` of 6 is 68.9 and
-68.6 dB.
+rejection of the mean IQ estimate is 81.3 dB and 78.4 dB against a target of
+55 dB, and the instantaneous image rejection at ``CTL_IQ_SH`` of 6 is 76.1 and
+73.4 dB. These last figures rose from 69.0 and 68.8 dB when the phase loop was
+given the same constant as the gain loop.
+
+In adc_agc_track the level at the end of each segment lies between -0.075 and
++0.137 dB of the target, inside the dead band. In adc_gear the error of ``p``
+at the end of the hold is -1.8 % against ``e^-4`` (1.8 %) predicted for four
+time constants. With the earlier phase gain it would have been ``e^-2``. The
+dropout and FEF tests were also run against the AGC of the previous design,
+where the word wound up to 1023 during the dropout and one word step followed
+the first FEF part.
 
 A finite noise record has an image of its own, about 50 dB down over the
 samples that the IQ estimate averages, enough to bias the mean estimate by
@@ -250,5 +418,5 @@ Bits       Field
 [33:22]    DC estimate of Q, 16 output LSBs per LSB, signed
 [43:34]    ``g - 1``, 2^-12 per LSB, signed, saturated
 [53:44]    ``p``, 2^-12 per LSB, signed, saturated
-[63:54]    overflow count since the core reset, saturating
+[63:54]    overflow count since the core reset, saturating at 1023
 =========  ==================================================================
