@@ -53,7 +53,7 @@ DC estimate                 adc    16 + 30          truncation          none    
 IQ-corrected Q              adc    16               nearest             yes              not measured alone                  adc_loops
 IQ estimates g, p           adc    Q2.16, 46-bit    truncation          yes              image rejection of the mean         adc_loops
                                    accumulators                                          estimate, section 3.1
-AGC log2                    adc    Q6.8             truncation          none             within the 0.125 dB dead band       adc_loops
+AGC log2                    adc    Q6.8             truncation          none             dead band -0.091 to +0.177 dB       adc_agc_track
 Half-band coefficients      adc    Q1.15            nearest             none             82.8 dB stopband                    adc_hb
 Half-band output            adc    16               nearest             yes              83.8 dB SNR against float           adc_hb
 CORDIC phase                rsmp   24 bits          truncation          wrap             98.0 dB SFDR                        rsmp_derot
@@ -87,7 +87,7 @@ Linear time interpolation   chest  16 x 2           round half up       none nee
 Causal recursion            chest  18 x 2           round half up       16-bit           not measured                        none
 Wiener sum                  chest  36 x 2           round half up       16-bit           not measured                        none
 P2 estimate in bank 1 or 0  chest  16 x 2           as Wiener sum       16-bit           not measured                        none
-Whole estimate              chest  16 x 2                                                -65.8 to -69.6 dB, worst 3.7 LSB    chest_causal_dx6_dy16
+Whole estimate              chest  16 x 2                                                -65.4 to -69.0 dB, worst 3.7 LSB    chest_causal_dx6_dy16
                                                                                                                              to chest_reset
 ``|H|^2`` mantissa          eq     Q1.17            truncation          none             included in the reciprocal figure   eq_recip
 Reciprocal                  eq     Q1.17            truncation          clamp 1.0        max relative 1.35e-5 (2^-16.2)      eq_recip
@@ -179,15 +179,17 @@ ADC quantization and  62.0 dB over 48 MHz, 70.0 dB        complex noise of 3.8 M
 clipping              within 3.8 MHz, no sample clipped   AGC target of -12 dBFS, rounded
                       in 2^20                             and clipped to 12 bits in the test
                                                           script
-AGC                   word held while tracking (0.00 and  tuner model, level error and gain   adc_loops,
-                      0.12 dB swing), settled +0.10 and   swing after the fast phase; top     t2_mer_noiseless_1k
-                      +0.25 dB from the target            level in section 3.3
+AGC                   0.06 and 0.12 dB swing while        tuner model, level error and gain   adc_loops,
+                      tracking, settled +0.10 and         swing after the fast phase; 420     adc_agc_track,
+                      +0.25 dB from the target; word      long blocks of level steps at       t2_mer_noiseless_1k
+                      steps equal to the model            ``CTL_AGC_SLOW`` 4; top level in
+                                                          section 3.3
 DC removal            mean estimate -85 dB of RMS         signal without content within       adc_loops,
                       (no content near DC), centre        100 kHz of DC; centre carriers in   t2_mer_noiseless_1k
                       carriers in section 3.3             the top-level test
 IQ correction         image rejection of the mean         0.05 gain and 0.05 rad imbalance,   adc_loops
-                      estimate 69.0 and 68.8 dB,          against the applied imbalance, on
-                      instantaneous 68.9 and 68.6 dB at   a stimulus without an image of its
+                      estimate 81.3 and 78.4 dB,          against the applied imbalance, on
+                      instantaneous 76.1 and 73.4 dB at   a stimulus without an image of its
                       ``CTL_IQ_SH`` 6                     own; jitter on a real signal at the
                                                           top level in section 3.3
 Half-band             83.8 dB SNR                         band-limited noise against the      adc_hb
@@ -239,22 +241,25 @@ Equalized cell, 8K           74.9         32.4                eq_cells_16qam_8k
 The first four terms and the estimate add to 1,027.1. The estimate term is the
 1K figure at every size, because ``bol_chest`` was run at 1K only. The
 equalizer term is the 1K figure at 1K and the 8K figure at every other size.
-Every size is listed below against the noiseless MER target.
+The sum of the unit figures at every size is listed below.
 
-=====  =============  ==============  ==============  ==============  =============  ==========
-Size   Transform SER  Transform term  Equalizer term  Sum (1e-9)      Combined SER   MER target
-=====  =============  ==============  ==============  ==============  =============  ==========
-1K     66.4 dB        229.1           13.8            1,270.0         59.0 dB        40 dB
-2K     65.4 dB        288.4           32.4            1,347.9         58.7 dB        40 dB
-4K     63.6 dB        436.5           32.4            1,496.0         58.3 dB        40 dB
-8K     63.4 dB        457.1           32.4            1,516.6         58.2 dB        40 dB
-16K    62.4 dB        575.4           32.4            1,634.9         57.9 dB        40 dB
-32K    60.6 dB        871.0           32.4            1,930.5         57.1 dB        40 dB
-=====  =============  ==============  ==============  ==============  =============  ==========
+=====  =============  ==============  ==============  ==============  ==================
+Size   Transform SER  Transform term  Equalizer term  Sum (1e-9)      Sum of unit terms
+=====  =============  ==============  ==============  ==============  ==================
+1K     66.4 dB        229.1           13.8            1,270.0         59.0 dB
+2K     65.4 dB        288.4           32.4            1,347.9         58.7 dB
+4K     63.6 dB        436.5           32.4            1,496.0         58.3 dB
+8K     63.4 dB        457.1           32.4            1,516.6         58.2 dB
+16K    62.4 dB        575.4           32.4            1,634.9         57.9 dB
+32K    60.6 dB        871.0           32.4            1,930.5         57.1 dB
+=====  =============  ==============  ==============  ==============  ==================
 
-This is a sum of unit measurements. The loops of ``bol_adc`` and the tracking
-loops act on the level, the DC, the image and the frequency, and their errors
-appear only at the top level, which is measured in section 3.3 at 1K only.
+This sum is not an end-to-end figure and is no evidence that the MER
+requirement is met. It leaves out the loops of ``bol_adc``, the tracking loops
+and every interaction between the units, whose errors appear only at the top
+level. The one end-to-end noiseless measurement, at 1K in section 3.3, is
+about 295 times (24.7 dB) the error of the 1K sum. No end-to-end noiseless
+run exists above 1K.
 
 3.3 Top-level measurement at 1K
 -------------------------------
@@ -262,8 +267,16 @@ appear only at the top level, which is measured in section 3.3 at 1K only.
 t2_mer_noiseless_1k runs the whole block on a noiseless, echo-free 1K channel
 with the testbench's DC offset of 0.01 of full scale and IQ imbalance of
 0.1 dB and 0.5 degrees. The MER of the output cells against the transmitted
-cells is listed below after each change to ``bol_adc``. The centre carriers
-are 419 to 433, the data carriers within seven of the centre carrier 426.
+cells is listed below after each change to ``bol_adc``. The centre carriers of
+the table are 419 to 433, the data carriers within seven of the centre
+carrier 426, but the damage reaches further (section 3.4).
+
+The requirement of at least 40 dB on a noiseless, echo-free channel is not
+met. The last run reaches 34.26 dB on data and 27.70 dB on P2 (make test
+TEST=t2_mer_noiseless_1k). A floor of 34.26 dB also costs 0.49 dB of MER at
+25 dB SNR, and one of 27.70 dB costs 1.87 dB, against 0.2 dB allowed within
+the float receiver, so the second MER requirement cannot be met either while
+the floor stands. No test measures it at present.
 
 =====================================  ==========  ==========  =============  ============
 Chain                                  Data        P2          Data, centre   Data, other
@@ -302,6 +315,18 @@ the DUT's P1 reports against 0 sent, which the carrier loop had not removed.
 The rest lies about 10 dB above the sum of section 3.2 and was not traced to a
 stage, because no probe between the units exists at the top level.
 
+The data error of 34.26 dB is made up as follows, from the printed figures of
+the last run and about 757 data carriers per 1K symbol:
+
+* the centre carriers 419 to 433 at 17.2 dB, about 15 carriers;
+* the data carriers 8 to 25 from the centre, about 32 carriers at about
+  -33 dB, derived as the difference between the 43.24 dB of all other
+  carriers and the -45.9 dB of those beyond 25;
+* the carriers beyond 25 at -45.9 dB, of which -49.1 dB is not attributed.
+
+The centre carriers dominate. P2 lies 22.8 dB below the float receiver
+(50.51 dB), and no stage of this account explains that gap.
+
 3.4 Stages that the budget points to
 ------------------------------------
 
@@ -316,9 +341,11 @@ band of two words, and the word holds after the fast phase.
 The DC loop removes the signal's own line at DC together with the ADC offset,
 and the centre carriers stay near 17 dB. No blind loop in ``bol_adc`` can
 separate the two at a zero carrier offset (bol_adc ADC Front End, section
-2.2).
-This needs a pilot-aided estimate of the residual on the centre carrier after
-the transform, which is not built.
+2.2). The damaged centre pilot is then spread by the Wiener frequency
+interpolation of ``bol_chest`` over carriers 8 to 25 from the centre, which
+reach about 33 dB. A repair must therefore restore the centre pilot, or leave
+it out, before the interpolation. Neither is built, and this floor stays open
+in the known issues.
 
 The blind IQ estimate has averaged only a few milliseconds of signal when the
 test measures, and its image follows the statistics of that signal from
