@@ -234,3 +234,117 @@ listed below with the test that now covers each.
      - No impulse response is taken from data symbols of an acquisition
        configuration.
      - ``t2_awgn_1k``
+
+5 Review of the ADC Loop and Budget Change
+==========================================
+
+The change to ``bol_adc`` that brought long AGC blocks with a dead band, geared
+DC and IQ loops, the exact FIFO drop count and the fixed-point budget was
+reviewed from the requirements and the changed specification alone. The
+widths, the Gray crossing and the loop figures were recomputed and found
+consistent. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - A1
+     - t2_mer_noiseless_1k reaches 34.26 dB (data) and 27.70 dB (P2) against
+       the 40 dB requirement, and the floor costs 0.49 dB and 1.87 dB at
+       25 dB SNR against 0.2 dB allowed. The stage sum of 59.0 dB was listed
+       beside the target as if it were a check.
+     - high
+     - The account presents the stage rows as a sum of unit figures, states
+       the miss and its parts, and lists it as a known issue. The floor
+       itself is not fixed, because the repair lies after the transform.
+     - ``t2_mer_noiseless_1k`` (fails, known issue); no test at 32K and no
+       25 dB echo test against the float receiver yet
+   * - A2
+     - The damaged centre pilot is spread by the Wiener interpolation, so
+       data carriers 8 to 25 from the centre reach about 33 dB, and a repair
+       of the centre carrier alone would leave them damaged.
+     - medium
+     - The affected span is stated as the centre carrier plus the Wiener
+       span, and the repair must act on the centre pilot before the
+       interpolation. Not built.
+     - none yet; the per-carrier figure is derived from
+       ``t2_mer_noiseless_1k``
+   * - A3
+     - Every acquisition restarted the DC and IQ gear, so at 32K the centre
+       carrier stayed within 20 dB of its own power for 175 ms, beyond the
+       first P2 and data.
+     - medium
+     - ``ctl_restart`` keeps the DC and IQ estimates and gear, fast AGC only
+       pauses the gear, and a reset or a cleared enable starts them again.
+       The time after which P2 and data are trusted is stated, and
+       Architecture section 7 step 1 is corrected.
+     - ``adc_gear``; no top-level restart test at lock yet
+   * - A4
+     - At ``CTL_AGC_SLOW`` 4 a +0.9 dB drift could give a step of zero words
+       if the dead band and the shift were read after an integer shift, and
+       the true-dB band was given as 0.125 dB.
+     - medium
+     - The error is a signed value in 1/256 word, the dead band is compared
+       before the shift, the shifted error is rounded symmetrically into an
+       accumulator with eight fraction bits, and the band is stated as
+       -0.091 to +0.177 dB for the default target.
+     - ``adc_agc_track``
+   * - A5
+     - A 60 ms loss of signal at lock wound the gain word up to 1023, and
+       the return at the old level clipped for tens of milliseconds.
+     - medium
+     - A long block more than 6 dB low holds the word for up to 64 blocks,
+       and one more than 6 dB high re-enters fast blocks for 32 blocks.
+     - ``adc_dropout``; no top-level dropout test for loss of lock yet
+   * - A6
+     - A FEF part moved the AGC to the FEF level, or a block mixing FEF and
+       T2 samples stepped the word inside the next T2 frame.
+     - medium
+     - ``ctl_fe_freeze`` holds the AGC, DC and IQ loops and their gear,
+       and drops the running AGC block on both edges.
+     - ``adc_fef``
+   * - A7
+     - The phase loop sees ``2^-5`` of its coefficient error, so its time
+       constant was twice that of the gain loop and its hold only two time
+       constants long.
+     - low
+     - The phase loop integrates twice the cross product.
+     - ``adc_gear``, ``adc_loops``
+   * - A8
+     - The IQ gear time read 0.7 s against 0.35 s computed, the estimator
+       figure read -65.8 to -69.6 dB against -65.4 to -69.0 dB, and the AGC
+       swing was given two ways.
+     - low
+     - Each figure is corrected once from its test.
+     - document check, no test
+   * - A9
+     - The exact drop count named the wrong section and left out the counter
+       saturation, the clear in the cycle of an event, the status count
+       limit and a reset window usable by a checker.
+     - low
+     - The window is stated in core rising edges, the registers each reset
+       clears are listed, and the three limits are given in the interface.
+     - ``adc_fifo`` (ADC reset swept 0 to 10 core cycles after a drop)
+   * - A10
+     - The 40 MHz phase never gave more than two drops per core cycle, and a
+       stall at a core clock slower than the ADC saturates the pending count.
+     - low
+     - The saturation outcomes are stated, and a phase with 15 drops between
+       two edges of a 2.4 MHz core clock was added. A long stall at a core
+       clock slower than the ADC is outside the specification.
+     - ``adc_fifo`` (wrap phase); no test of pending saturation, because the
+       bound checker asserts that it never occurs
+   * - A11
+     - The outcomes where ``ctl_restart``, ``ctl_agc_fast``,
+       ``ctl_fe_freeze``, ``C_AGC`` and ``C_FELOOP`` meet, and the effect of
+       one ADC reset on the core-side counts, were not stated.
+     - low
+     - A precedence table is added to the unit document and a reset table to
+       the interface.
+     - ``adc_agc_prec``, ``adc_gear``, ``adc_fifo``; the ``C_AGC`` and
+       ``C_FELOOP`` shift writes have no test yet
