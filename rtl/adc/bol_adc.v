@@ -38,13 +38,38 @@ module bol_adc #(
   // ==========================================================================
   // Control fields
   // ==========================================================================
-  wire [        3:0] ctl_dc_shift = ctl_vec[CTL_DC_SH_LSB+:4];
-  wire [        3:0] ctl_iq_shift = ctl_vec[CTL_IQ_SH_LSB+:4];
-  wire               ctl_dc_en = ctl_vec[CTL_DC_EN_LSB];
-  wire               ctl_iq_en = ctl_vec[CTL_IQ_EN_LSB];
-  wire [       15:0] ctl_agc_target = ctl_vec[CTL_AGC_TGT_LSB+:16];
-  wire [        3:0] ctl_agc_fast_shift = ctl_vec[CTL_AGC_FAST_LSB+:4];
-  wire [        3:0] ctl_agc_slow_shift = ctl_vec[CTL_AGC_SLOW_LSB+:4];
+  // The fields and the freeze are registered here, because each of them
+  // steers a wide loop adder or multiplier in the cycle it is used.
+  reg  [        3:0] ctl_dc_shift;
+  reg  [        3:0] ctl_iq_shift;
+  reg                ctl_dc_en;
+  reg                ctl_iq_en;
+  reg  [       15:0] ctl_agc_target;
+  reg  [        3:0] ctl_agc_fast_shift;
+  reg  [        3:0] ctl_agc_slow_shift;
+  reg                fe_freeze_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_dc_shift       <= 4'd0;
+      ctl_iq_shift       <= 4'd0;
+      ctl_dc_en          <= 1'b0;
+      ctl_iq_en          <= 1'b0;
+      ctl_agc_target     <= 16'd0;
+      ctl_agc_fast_shift <= 4'd0;
+      ctl_agc_slow_shift <= 4'd0;
+      fe_freeze_q        <= 1'b0;
+    end else begin
+      ctl_dc_shift       <= ctl_vec[CTL_DC_SH_LSB+:4];
+      ctl_iq_shift       <= ctl_vec[CTL_IQ_SH_LSB+:4];
+      ctl_dc_en          <= ctl_vec[CTL_DC_EN_LSB];
+      ctl_iq_en          <= ctl_vec[CTL_IQ_EN_LSB];
+      ctl_agc_target     <= ctl_vec[CTL_AGC_TGT_LSB+:16];
+      ctl_agc_fast_shift <= ctl_vec[CTL_AGC_FAST_LSB+:4];
+      ctl_agc_slow_shift <= ctl_vec[CTL_AGC_SLOW_LSB+:4];
+      fe_freeze_q        <= ctl_fe_freeze;
+    end
+  end
 
   // ==========================================================================
   // Clock crossing
@@ -112,7 +137,7 @@ module bol_adc #(
   bol_adc_corr u_corr (
       .clk      (clk),
       .rst_n    (rst_n),
-      .freeze   (ctl_fe_freeze),
+      .freeze   (fe_freeze_q),
       .acquire  (ctl_agc_fast),
       .dc_en    (ctl_dc_en),
       .dc_shift (ctl_dc_shift),
@@ -140,7 +165,7 @@ module bol_adc #(
       .clk       (clk),
       .rst_n     (rst_n),
       .restart   (ctl_restart),
-      .freeze    (ctl_fe_freeze),
+      .freeze    (fe_freeze_q),
       .fast      (ctl_agc_fast),
       .target    (ctl_agc_target),
       .fast_shift(ctl_agc_fast_shift),

@@ -194,29 +194,85 @@ module bol_adc_agc (
   reg  [      WEAK_W-1:0] weak_cnt_q;
 
   wire signed [      LOG_W:0] log_err = $signed({1'b0, log_meas_q}) - $signed({1'b0, log_tgt_q});
-  wire signed [GAIN_ACC_W+1:0] err_words = ($signed(log_err) <<< 5) + ($signed(log_err) <<< 4);
-  wire        [          3:0] loop_shift = log_fast2 ? fast_shift : slow_shift;
+  wire signed [GAIN_ACC_W+1:0] log_words = ($signed(log_err) <<< 5) + ($signed(log_err) <<< 4);
 
-  // symmetric rounding of the shifted error
-  wire        [GAIN_ACC_W+1:0] err_mag = err_words[GAIN_ACC_W+1] ? -err_words : err_words;
-  wire        [GAIN_ACC_W+1:0] err_half = (loop_shift == 4'd0) ? {(GAIN_ACC_W + 2) {1'b0}} :
-                                          ({{(GAIN_ACC_W + 1) {1'b0}}, 1'b1} << (loop_shift - 1'b1));
-  wire        [GAIN_ACC_W+1:0] step_mag = (err_mag + err_half) >> loop_shift;
-  wire signed [GAIN_ACC_W+1:0] gain_step = err_words[GAIN_ACC_W+1] ? -$signed(step_mag) : $signed(step_mag);
-  wire signed [GAIN_ACC_W+1:0] gain_next = $signed({2'b00, gain_acc_q}) - gain_step;
+  wire        [          3:0] log_shift = log_fast2 ? fast_shift : slow_shift;
+
+  // error in words, with the shift of its mode and half of its step
+  reg                         err_valid;
+  reg                         err_fast;
+  reg  signed [GAIN_ACC_W+1:0] err_words;
+  reg         [          3:0] err_shift;
+  reg         [GAIN_ACC_W+1:0] err_half;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid <= 1'b0;
+      err_fast  <= 1'b1;
+      err_words <= {(GAIN_ACC_W + 2) {1'b0}};
+      err_shift <= 4'd0;
+      err_half  <= {(GAIN_ACC_W + 2) {1'b0}};
+    end else begin
+      err_valid <= log_stage2 & ~restart & ~freeze;
+      if (log_stage2) begin
+        err_fast  <= log_fast2;
+        err_words <= log_words;
+        err_shift <= log_shift;
+        err_half  <= (log_shift == 4'd0) ? {(GAIN_ACC_W + 2) {1'b0}} :
+                     ({{(GAIN_ACC_W + 1) {1'b0}}, 1'b1} << (log_shift - 1'b1));
+      end
+    end
+  end
+
+  // Rounding to nearest with halves away from zero. A negative error takes
+  // one less than half, which is the same as rounding its magnitude.
+  wire                        err_neg = err_words[GAIN_ACC_W+1] && (err_shift != 4'd0);
+  wire        [GAIN_ACC_W+1:0] err_bias = err_half - {{(GAIN_ACC_W + 1) {1'b0}}, err_neg};
+  wire signed [GAIN_ACC_W+1:0] err_rounded = err_words + $signed(err_bias);
+  wire signed [GAIN_ACC_W+1:0] gain_step = err_rounded >>> err_shift;
+
+  // step and error class
+  reg                         upd_valid;
+  reg                         upd_fast;
+  reg                         upd_dead;
+  reg                         upd_hot;
+  reg                         upd_low;
+  reg  signed [GAIN_ACC_W+1:0] upd_step;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_valid <= 1'b0;
+      upd_fast  <= 1'b1;
+      upd_dead  <= 1'b0;
+      upd_hot   <= 1'b0;
+      upd_low   <= 1'b0;
+      upd_step  <= {(GAIN_ACC_W + 2) {1'b0}};
+    end else begin
+      upd_valid <= err_valid & ~restart & ~freeze;
+      if (err_valid) begin
+        upd_fast <= err_fast;
+        upd_dead <= (err_words < DEAD_BAND) && (err_words > -DEAD_BAND);
+        upd_hot  <= (err_words > LARGE_BAND);
+        upd_low  <= (err_words < -LARGE_BAND);
+        upd_step <= gain_step;
+      end
+    end
+  end
+
+  wire signed [GAIN_ACC_W+1:0] gain_next = $signed({2'b00, gain_acc_q}) - upd_step;
 
   // While tracking, the gain holds unless the level is off by more than
   // DEAD_WORDS, because every step of the word is a level step inside an
   // OFDM symbol that the channel estimate does not follow.
-  wire in_dead_band = !log_fast2 && (err_words < DEAD_BAND) && (err_words > -DEAD_BAND);
+  wire in_dead_band = !upd_fast && upd_dead;
 
   // A long block more than 6 dB low is taken for a lost signal and holds the
   // word for up to WEAK_LIMIT blocks, to avoid winding the tuner up during a
   // dropout. A long block more than 6 dB high re-enters fast blocks for
   // BURST_BLOCKS blocks, because the ADC is then clipping.
-  wire track_update = log_stage2 && !freeze && !log_fast2;
-  wire too_hot = track_update && (err_words > LARGE_BAND);
-  wire too_weak = track_update && (err_words < -LARGE_BAND);
+  wire track_update = upd_valid && !freeze && !upd_fast;
+  wire too_hot = track_update && upd_hot;
+  wire too_weak = track_update && upd_low;
   wire weak_hold = too_weak && (weak_cnt_q != WEAK_LIMIT[WEAK_W-1:0]);
 
   always @(posedge clk or negedge rst_n) begin
@@ -230,7 +286,7 @@ module bol_adc_agc (
       if (weak_hold) weak_cnt_q <= weak_cnt_q + 1'b1;
       else if (track_update) weak_cnt_q <= {WEAK_W{1'b0}};
       if (too_hot) burst_cnt_q <= BURST_BLOCKS[BURST_W-1:0];
-      else if (log_stage2 && !freeze && log_fast2 && (burst_cnt_q != {BURST_W{1'b0}}))
+      else if (upd_valid && !freeze && upd_fast && (burst_cnt_q != {BURST_W{1'b0}}))
         burst_cnt_q <= burst_cnt_q - 1'b1;
     end
   end
@@ -240,7 +296,7 @@ module bol_adc_agc (
       gain_acc_q <= GAIN_NOM;
     end else if (restart) begin
       gain_acc_q <= GAIN_NOM;
-    end else if (log_stage2 && !freeze && !in_dead_band && !too_hot && !weak_hold) begin
+    end else if (upd_valid && !freeze && !in_dead_band && !too_hot && !weak_hold) begin
       if (gain_next < 0) gain_acc_q <= {GAIN_ACC_W{1'b0}};
       else if (gain_next > $signed({2'b00, GAIN_MAX})) gain_acc_q <= GAIN_MAX;
       else gain_acc_q <= gain_next[GAIN_ACC_W-1:0];

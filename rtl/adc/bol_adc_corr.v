@@ -134,8 +134,25 @@ module bol_adc_corr (
     end
   end
 
-  wire signed [DC_ACC_W-1:0] dc_step_i = $signed({dc_i, {DC_FRAC{1'b0}}}) >>> dc_shift_q;
-  wire signed [DC_ACC_W-1:0] dc_step_q = $signed({dc_q, {DC_FRAC{1'b0}}}) >>> dc_shift_q;
+  // The shifted step is registered before the add, one more sample of
+  // loop delay against a time constant of at least 2^10 samples.
+  reg                       dc_step_valid;
+  reg signed [DC_ACC_W-1:0] dc_step_i;
+  reg signed [DC_ACC_W-1:0] dc_step_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_step_valid <= 1'b0;
+      dc_step_i     <= {DC_ACC_W{1'b0}};
+      dc_step_q     <= {DC_ACC_W{1'b0}};
+    end else begin
+      dc_step_valid <= dc_valid && dc_en && !freeze;
+      if (dc_valid) begin
+        dc_step_i <= $signed({dc_i, {DC_FRAC{1'b0}}}) >>> dc_shift_q;
+        dc_step_q <= $signed({dc_q, {DC_FRAC{1'b0}}}) >>> dc_shift_q;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,7 +161,7 @@ module bol_adc_corr (
     end else if (!dc_en) begin
       dc_acc_i_q <= {DC_ACC_W{1'b0}};
       dc_acc_q_q <= {DC_ACC_W{1'b0}};
-    end else if (dc_valid && !freeze) begin
+    end else if (dc_step_valid && !freeze) begin
       dc_acc_i_q <= dc_acc_i_q + dc_step_i;
       dc_acc_q_q <= dc_acc_q_q + dc_step_q;
     end
@@ -156,8 +173,22 @@ module bol_adc_corr (
   reg signed [IQ_ACC_W-1:0] gain_acc_q;
   reg signed [IQ_ACC_W-1:0] phase_acc_q;
 
-  assign iq_gain  = coef_of(gain_acc_q);
-  assign iq_phase = coef_of(phase_acc_q);
+  // coefficients registered ahead of the multipliers
+  reg signed [COEF_W-1:0] coef_gain_q;
+  reg signed [COEF_W-1:0] coef_phase_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coef_gain_q  <= {2'b01, {COEF_FRAC{1'b0}}};
+      coef_phase_q <= {COEF_W{1'b0}};
+    end else begin
+      coef_gain_q  <= coef_of(gain_acc_q);
+      coef_phase_q <= coef_of(phase_acc_q);
+    end
+  end
+
+  assign iq_gain  = coef_gain_q;
+  assign iq_phase = coef_phase_q;
 
   reg               mul_valid;
   reg signed [15:0] mul_i;
@@ -263,8 +294,23 @@ module bol_adc_corr (
 
   wire signed [IQ_ACC_W-1:0] gain_err = $signed({{(IQ_ACC_W - 33) {stat_pow[32]}}, stat_pow});
   wire signed [IQ_ACC_W-1:0] phase_err = $signed({{(IQ_ACC_W - 32) {stat_cross[31]}}, stat_cross});
-  wire signed [IQ_ACC_W-1:0] gain_step = (gain_err <<< (IQ_FRAC - STAT_FRAC)) >>> iq_shift_q;
-  wire signed [IQ_ACC_W-1:0] phase_step = (phase_err <<< (IQ_FRAC - STAT_FRAC + 1)) >>> iq_shift_q;
+  reg                       iq_step_valid;
+  reg signed [IQ_ACC_W-1:0] gain_step;
+  reg signed [IQ_ACC_W-1:0] phase_step;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iq_step_valid <= 1'b0;
+      gain_step     <= {IQ_ACC_W{1'b0}};
+      phase_step    <= {IQ_ACC_W{1'b0}};
+    end else begin
+      iq_step_valid <= stat_valid && iq_en && !freeze;
+      if (stat_valid) begin
+        gain_step  <= (gain_err <<< (IQ_FRAC - STAT_FRAC)) >>> iq_shift_q;
+        phase_step <= (phase_err <<< (IQ_FRAC - STAT_FRAC + 1)) >>> iq_shift_q;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -273,7 +319,7 @@ module bol_adc_corr (
     end else if (!iq_en) begin
       gain_acc_q  <= IQ_ONE;
       phase_acc_q <= {IQ_ACC_W{1'b0}};
-    end else if (stat_valid && !freeze) begin
+    end else if (iq_step_valid && !freeze) begin
       gain_acc_q  <= gain_acc_q + gain_step;
       phase_acc_q <= phase_acc_q + phase_step;
     end
