@@ -266,9 +266,12 @@ overwrite a sample that a running job still reads.
 ----------------------
 
 ``ctl_fe_freeze`` is driven by ``bol_ctl`` at lock from the FEF event to the
-next good T2 P1 or frame start, so it covers every FEF part. The outcomes of
-the control inputs and register writes, where they meet, are listed below
-from the highest precedence.
+next good T2 P1 or frame start, so it covers every FEF part. It and the
+fields of ``C_AGC`` and ``C_FELOOP`` are registered on entry, so they act one
+core cycle after they reach the ports, and ``ctl_restart`` and
+``ctl_agc_fast`` act in the cycle they arrive. The outcomes of the control
+inputs and register writes, where they meet, are listed below from the
+highest precedence.
 
 ==========================  ====================================================================
 Request                     Outcome
@@ -290,9 +293,11 @@ core reset                  every loop, count and the FIFO return to their reset
                             While high, the AGC uses fast blocks and ``CTL_AGC_FAST``, the DC
                             and IQ gear counters pause, and the counts of rules 2 and 3 stay
                             clear.
-``C_AGC`` write             takes effect when written without dropping the running block. A
-                            block is compared with the target in force two cycles after its
-                            last sample and shifted by the shift in force at its update.
+``C_AGC`` write             takes effect without dropping the running block. A block is
+                            compared with the target written at least four core cycles
+                            before its last sample, and a write closer to the end may apply
+                            to it or only to the next block. The shift is the one written
+                            at least four cycles before the update.
 ``C_FELOOP`` shift write    a tracking value below the present ``s`` sets ``s`` to it at once,
                             and a value above lets the gear continue to it from the present
                             ``s``
@@ -370,7 +375,7 @@ adc_dropout    noise at the target, a 60 ms dropout, return at 0 dB and +10 dB  
 adc_fef        two FEF parts at -10 and -17 dB and two silent ones, under        no word step in the
                ``ctl_fe_freeze`` with edges inside blocks; AGC, DC and IQ        40 long blocks after
                state and gear unchanged through each part                        any FEF part
-adc_gear       tone with 0.05 gain and 0.05 rad imbalance and DC of 40 and      ``p`` error -1.8 % at
+adc_gear       tone with 0.05 gain and 0.05 rad imbalance and DC of 40 and      ``p`` error -1.9 % at
                -25 LSB; ``p`` at the end of the ``2^16`` hold, gear at its       the end of the hold;
                tracking value, estimates and gear kept across ``ctl_restart``   restart moved ``g`` by
                with 4,000 samples of fast AGC, cleared by the enables            one LSB and nothing else
@@ -385,8 +390,8 @@ rejection of the mean IQ estimate is 81.3 dB and 78.4 dB against a target of
 given the same constant as the gain loop.
 
 In adc_agc_track the level at the end of each segment lies between -0.075 and
-+0.137 dB of the target, inside the dead band. In adc_gear the error of ``p``
-at the end of the hold is -1.8 % against ``e^-4`` (1.8 %) predicted for four
++0.138 dB of the target, inside the dead band. In adc_gear the error of ``p``
+at the end of the hold is -1.9 % against ``e^-4`` (1.8 %) predicted for four
 time constants. With the earlier phase gain it would have been ``e^-2``. The
 dropout and FEF tests were also run against the AGC of the previous design,
 where the word wound up to 1023 during the dropout and one word step followed

@@ -266,7 +266,7 @@ module tb_adc_track;
       fast     = 1'b1;
       level_db = -10.0;
       run_samples(2000);
-      do @(posedge clk); while (!u_agc.log_stage2);
+      do @(posedge clk); while (!u_agc.upd_valid);
       #1;
       check(gain_word != 10'd512, "fast mode never moved the word");
       do @(posedge clk); while (!u_agc.log_stage1);
@@ -329,14 +329,16 @@ module tb_adc_track;
       for (index = 0; index < 2; index = index + 1) begin
         word_before = gain_word;
         steps_before = steps;
+        freeze = 1'b1;
+        level_db = (index == 0) ? fef_db : fef_db - 7.0;
+        // the coefficients follow the accumulators one cycle late
+        run_samples(4);
         dc_i_before = dc_est_i;
         dc_q_before = dc_est_q;
         gain_before = iq_gain;
         phase_before = iq_phase;
         dc_shift_before = u_corr.dc_shift_q;
         iq_shift_before = u_corr.iq_shift_q;
-        freeze = 1'b1;
-        level_db = (index == 0) ? fef_db : fef_db - 7.0;
         run_samples(3 * LONG + 4321 * (index + 1));
         check(steps == steps_before, "word moved during the FEF part");
         check(dc_est_i == dc_i_before && dc_est_q == dc_q_before, "DC estimate moved while frozen");
