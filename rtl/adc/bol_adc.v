@@ -40,14 +40,14 @@ module bol_adc #(
   // ==========================================================================
   // The fields and the freeze are registered here, because each of them
   // steers a wide loop adder or multiplier in the cycle it is used.
-  reg  [        3:0] ctl_dc_shift;
-  reg  [        3:0] ctl_iq_shift;
-  reg                ctl_dc_en;
-  reg                ctl_iq_en;
-  reg  [       15:0] ctl_agc_target;
-  reg  [        3:0] ctl_agc_fast_shift;
-  reg  [        3:0] ctl_agc_slow_shift;
-  reg                fe_freeze_q;
+  reg [ 3:0] ctl_dc_shift;
+  reg [ 3:0] ctl_iq_shift;
+  reg        ctl_dc_en;
+  reg        ctl_iq_en;
+  reg [15:0] ctl_agc_target;
+  reg [ 3:0] ctl_agc_fast_shift;
+  reg [ 3:0] ctl_agc_slow_shift;
+  reg        fe_freeze_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,12 +198,12 @@ module bol_adc #(
   // ==========================================================================
   // Presence falls after SIG_TIMEOUT core cycles without an arrival, and an
   // overflow holds it low for the same time because samples were lost.
-  reg  [ SIG_CNT_W-1:0] quiet_cnt_q;
-  reg  [ SIG_CNT_W-1:0] ovf_hold_q;
-  reg  [ OVF_CNT_W-1:0] ovf_cnt_q;
-  reg  [OVF_PEND_W-1:0] ovf_pend_q;
+  reg [SIG_CNT_W-1:0] quiet_cnt_q;
+  reg [SIG_CNT_W-1:0] ovf_hold_q;
+  reg [OVF_CNT_W-1:0] ovf_cnt_q;
+  reg [OVF_PEND_W-1:0] ovf_pend_q;
 
-  wire                  fifo_ovf = (fifo_drops != {DROP_W{1'b0}});
+  wire fifo_ovf = (fifo_drops != {DROP_W{1'b0}});
   wire [   OVF_CNT_W:0] ovf_cnt_sum = {1'b0, ovf_cnt_q} + {{(OVF_CNT_W + 1 - DROP_W) {1'b0}}, fifo_drops};
   wire [  OVF_PEND_W:0] ovf_due = {1'b0, ovf_pend_q} + {{(OVF_PEND_W + 1 - DROP_W) {1'b0}}, fifo_drops};
 

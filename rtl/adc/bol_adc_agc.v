@@ -190,19 +190,19 @@ module bol_adc_agc (
   // One word is 1/16 dB and one log2 unit of power is 3.01 dB, so the error
   // in words is 48 times the log2 error (48.16 exactly, 0.3 % of loop gain).
   // The error carries eight fraction bits, like the accumulator.
-  reg  [   GAIN_ACC_W-1:0] gain_acc_q;
-  reg  [      WEAK_W-1:0] weak_cnt_q;
+  reg         [GAIN_ACC_W-1:0] gain_acc_q;
+  reg         [    WEAK_W-1:0] weak_cnt_q;
 
-  wire signed [      LOG_W:0] log_err = $signed({1'b0, log_meas_q}) - $signed({1'b0, log_tgt_q});
+  wire signed [       LOG_W:0] log_err = $signed({1'b0, log_meas_q}) - $signed({1'b0, log_tgt_q});
   wire signed [GAIN_ACC_W+1:0] log_words = ($signed(log_err) <<< 5) + ($signed(log_err) <<< 4);
 
-  wire        [          3:0] log_shift = log_fast2 ? fast_shift : slow_shift;
+  wire        [           3:0] log_shift = log_fast2 ? fast_shift : slow_shift;
 
   // error in words, with the shift of its mode and half of its step
-  reg                         err_valid;
-  reg                         err_fast;
-  reg  signed [GAIN_ACC_W+1:0] err_words;
-  reg         [          3:0] err_shift;
+  reg                          err_valid;
+  reg                          err_fast;
+  reg signed  [GAIN_ACC_W+1:0] err_words;
+  reg         [           3:0] err_shift;
   reg         [GAIN_ACC_W+1:0] err_half;
 
   always @(posedge clk or negedge rst_n) begin
@@ -215,7 +215,7 @@ module bol_adc_agc (
     end else begin
       err_valid <= log_stage2 & ~restart & ~freeze;
       if (log_stage2) begin
-        err_fast  <= log_fast2;
+        err_fast <= log_fast2;
         err_words <= log_words;
         err_shift <= log_shift;
         err_half  <= (log_shift == 4'd0) ? {(GAIN_ACC_W + 2) {1'b0}} :
@@ -226,18 +226,18 @@ module bol_adc_agc (
 
   // Rounding to nearest with halves away from zero. A negative error takes
   // one less than half, which is the same as rounding its magnitude.
-  wire                        err_neg = err_words[GAIN_ACC_W+1] && (err_shift != 4'd0);
+  wire                         err_neg = err_words[GAIN_ACC_W+1] && (err_shift != 4'd0);
   wire        [GAIN_ACC_W+1:0] err_bias = err_half - {{(GAIN_ACC_W + 1) {1'b0}}, err_neg};
   wire signed [GAIN_ACC_W+1:0] err_rounded = err_words + $signed(err_bias);
   wire signed [GAIN_ACC_W+1:0] gain_step = err_rounded >>> err_shift;
 
   // step and error class
-  reg                         upd_valid;
-  reg                         upd_fast;
-  reg                         upd_dead;
-  reg                         upd_hot;
-  reg                         upd_low;
-  reg  signed [GAIN_ACC_W+1:0] upd_step;
+  reg                          upd_valid;
+  reg                          upd_fast;
+  reg                          upd_dead;
+  reg                          upd_hot;
+  reg                          upd_low;
+  reg signed  [GAIN_ACC_W+1:0] upd_step;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -105,14 +105,14 @@ module bol_adc_corr (
   // mean would keep it with a weight that falls only as 1/t. The estimate
   // and the gear describe the ADC, so a restart keeps them, and only a reset
   // or a cleared enable returns them to the start.
-  reg  [   DC_SH_W-1:0] dc_shift_q;
-  reg  [GEAR_CNT_W-1:0] gear_cnt_q;
+  reg [DC_SH_W-1:0] dc_shift_q;
+  reg [GEAR_CNT_W-1:0] gear_cnt_q;
 
-  wire [   DC_SH_W-1:0] dc_shift_track = {1'b0, dc_shift} + DC_SH_BASE[DC_SH_W-1:0];
+  wire [DC_SH_W-1:0] dc_shift_track = {1'b0, dc_shift} + DC_SH_BASE[DC_SH_W-1:0];
   wire [   DC_SH_W-1:0] dc_span_log2 = dc_shift_q +
                                       ((dc_shift_q == DC_SH_ACQ[DC_SH_W-1:0]) ? HOLD_EXTRA : 5'd0);
   wire [GEAR_CNT_W-1:0] gear_span = {{(GEAR_CNT_W - 1) {1'b0}}, 1'b1} << dc_span_log2;
-  wire                  gear_down = (dc_shift_q < dc_shift_track) && (gear_cnt_q == gear_span);
+  wire gear_down = (dc_shift_q < dc_shift_track) && (gear_cnt_q == gear_span);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,8 +174,8 @@ module bol_adc_corr (
   reg signed [IQ_ACC_W-1:0] phase_acc_q;
 
   // coefficients registered ahead of the multipliers
-  reg signed [COEF_W-1:0] coef_gain_q;
-  reg signed [COEF_W-1:0] coef_phase_q;
+  reg signed [  COEF_W-1:0] coef_gain_q;
+  reg signed [  COEF_W-1:0] coef_phase_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -262,15 +262,14 @@ module bol_adc_corr (
   // sees 2^-5 of its own, so it integrates twice the cross product to run
   // with the same constant. The ten extra fraction bits keep the steps at
   // the largest shift unbiased.
-  reg  [      IQ_SH_W-1:0] iq_shift_q;
-  reg  [IQ_GEAR_CNT_W-1:0] iq_gear_cnt_q;
+  reg [IQ_SH_W-1:0] iq_shift_q;
+  reg [IQ_GEAR_CNT_W-1:0] iq_gear_cnt_q;
 
-  wire [      IQ_SH_W-1:0] iq_shift_track = {1'b0, iq_shift} + IQ_SH_BASE[IQ_SH_W-1:0];
+  wire [IQ_SH_W-1:0] iq_shift_track = {1'b0, iq_shift} + IQ_SH_BASE[IQ_SH_W-1:0];
   wire [      IQ_SH_W-1:0] iq_span_log2 = iq_shift_q + IQ_GEAR_EXTRA[IQ_SH_W-1:0] +
                                           ((iq_shift_q == IQ_SH_ACQ[IQ_SH_W-1:0]) ? HOLD_EXTRA : 5'd0);
   wire [IQ_GEAR_CNT_W-1:0] iq_gear_span = {{(IQ_GEAR_CNT_W - 1) {1'b0}}, 1'b1} << iq_span_log2;
-  wire                     iq_gear_down = (iq_shift_q < iq_shift_track) &&
-                                          (iq_gear_cnt_q == iq_gear_span);
+  wire iq_gear_down = (iq_shift_q < iq_shift_track) && (iq_gear_cnt_q == iq_gear_span);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -294,9 +293,9 @@ module bol_adc_corr (
 
   wire signed [IQ_ACC_W-1:0] gain_err = $signed({{(IQ_ACC_W - 33) {stat_pow[32]}}, stat_pow});
   wire signed [IQ_ACC_W-1:0] phase_err = $signed({{(IQ_ACC_W - 32) {stat_cross[31]}}, stat_cross});
-  reg                       iq_step_valid;
-  reg signed [IQ_ACC_W-1:0] gain_step;
-  reg signed [IQ_ACC_W-1:0] phase_step;
+  reg                        iq_step_valid;
+  reg signed  [IQ_ACC_W-1:0] gain_step;
+  reg signed  [IQ_ACC_W-1:0] phase_step;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
