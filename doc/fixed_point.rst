@@ -272,11 +272,12 @@ the table are 419 to 433, the data carriers within seven of the centre
 carrier 426, but the damage reaches further (section 3.4).
 
 The requirement of at least 40 dB on a noiseless, echo-free channel is not
-met. The last run reaches 34.26 dB on data and 27.70 dB on P2 (make test
-TEST=t2_mer_noiseless_1k). A floor of 34.26 dB also costs 0.49 dB of MER at
-25 dB SNR, and one of 27.70 dB costs 1.87 dB, against 0.2 dB allowed within
+met. The last run reaches 34.20 dB on data and 27.67 dB on P2 (make test
+TEST=t2_mer_noiseless_1k). A floor of 34.20 dB also costs 0.50 dB of MER at
+25 dB SNR, and one of 27.67 dB costs 1.88 dB, against 0.2 dB allowed within
 the float receiver, so the second MER requirement cannot be met either while
-the floor stands. No test measures it at present.
+the floor stands. That requirement is measured by t2_mer_echo_1k at 1K only,
+which was not run again for this account, and by no test at 32K.
 
 =====================================  ==========  ==========  =============  ============
 Chain                                  Data        P2          Data, centre   Data, other
@@ -286,7 +287,16 @@ before the changes                     32.06 dB    27.73 dB    not printed    38
 AGC held while tracking                32.77 dB    28.50 dB    15.59 dB       42.94 dB
 and DC loop with gear                  34.36 dB    27.67 dB    17.29 dB       43.51 dB
 and IQ loop with gear                  34.26 dB    27.70 dB    17.22 dB       43.24 dB
+and AGC hold, phase gain, restart      34.20 dB    27.67 dB    17.23 dB       42.73 dB
+rules
 =====================================  ==========  ==========  =============  ============
+
+The last row is the run after the AGC dropout and freeze rules, the doubled
+phase-loop gain and the DC and IQ state kept across restarts. Its changes are
+within the spread of the earlier rows, as expected of a 17.7 ms run that
+has no dropout, FEF or second acquisition. In that run the top-level float
+receiver printed 43.29 dB (data) and 42.86 dB (P2) beside the DUT, not the
+figures of the next paragraph, and the cause of the difference was not looked into.
 
 The float receiver reaches 55.72 dB (data) and 50.51 dB (P2) on the same
 samples. It is given the testbench's DC, IQ and tuner gain exactly and shares
@@ -315,8 +325,8 @@ the DUT's P1 reports against 0 sent, which the carrier loop had not removed.
 The rest lies about 10 dB above the sum of section 3.2 and was not traced to a
 stage, because no probe between the units exists at the top level.
 
-The data error of 34.26 dB is made up as follows, from the printed figures of
-the last run and about 757 data carriers per 1K symbol:
+The data error of 34.26 dB of the fourth row is made up as follows, from the
+printed figures of that run and about 757 data carriers per 1K symbol:
 
 * the centre carriers 419 to 433 at 17.2 dB, about 15 carriers;
 * the data carriers 8 to 25 from the centre, about 32 carriers at about
