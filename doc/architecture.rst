@@ -368,22 +368,32 @@ cell is lost before the ring overruns.
    step (bol_adc ADC Front End, sections 2.2 and 2.3).
 2. ``bol_p1`` runs on the elementary-rate stream. An SFN echo splits the
    correlation peak into two parts, and each step of the detector uses both.
-   A detection starts when the normalized metric passes ``CTL_P1THR``, or when
-   its mean over 1,024 samples passes 5/16 of it, which catches two parts that
-   each stay below the threshold. The coarse timing is the centre of the
+   A detection starts when the normalized metric reaches ``CTL_P1THR``, or on
+   the area condition, which catches two parts that each stay below the
+   threshold. The area condition holds when the maxima of the last 256
+   complete groups of four metric samples sum to at least 80 times
+   ``CTL_P1THR`` and one of them reaches 3/4 of it. The area sum starts from
+   zero at reset, at every clear and after every detection, and subtracts a
+   leaving group only once 256 groups have been written, so it never uses
+   history written before. The guard group keeps the area sum from raising
+   false alarms on noise. The coarse timing is the centre of the
    region above a fraction of the maximum, which lies between the paths when
    both parts reach it. The fractional offset is the angle of the
    metric-weighted phasor sum of the combined correlator output over the
    samples above half the threshold, because the angle at the maximum alone
    is biased where the parts overlap. P1 events seen before step 1 has
    settled are discarded.
-3. The 1K transform of part A gives the integer offset over plus or minus 64
-   P1 spacings and S1/S2. Each bin's power is limited to ``CTL_P1LIM`` times
-   the mean bin power before both correlations. S1 and S2 are correlated from
-   the differential products of consecutive P1 carriers and from the
-   second-order products that skip one carrier, each summed per carrier gap,
-   so that a carrier nulled by an echo still leaves the product of its
-   neighbours. ``bol_ctl`` sets ``ctl_frq_off`` to the measured offset times
+3. The 1K transform of part A gives the integer offset and S1/S2. The
+   range is plus or minus 64 P1 spacings of integer part with any fraction,
+   and the search runs over plus or minus 65, because a fraction near one
+   half can wrap to the other sign and leave a residual of 65 spacings. Each
+   bin's power is limited to ``CTL_P1LIM`` times the mean bin power before
+   both correlations. S1 and S2 are correlated from the differential products
+   of consecutive P1 carriers and from the second-order products that skip
+   one carrier, each summed per carrier gap, so that a carrier nulled by an
+   echo still leaves the product of its neighbours. A product takes part only
+   where every pattern bit it carries belongs to the field decoded.
+   ``bol_ctl`` sets ``ctl_frq_off`` to the measured offset times
    ``CTL_P1SP``.
 4. ``bol_gi`` confirms the guard among the host-listed hypotheses, using the
    FFT size from S1/S2.
@@ -411,12 +421,22 @@ FFT size    2K      8K      4K      1K      16K     32K     8K      32K
 During acquisition ``bol_gi`` windows symbols with the FFT size from S2 and the
 guard it has confirmed, and issues the P2 symbols after every decoded P1 with
 no flywheel. The post-FFT units take everything else from the configuration
-bank. Firmware therefore answers ``EV_P1_FOUND`` by reading S2 from the P1
-status, loading the carrier flag table for that size (section 8.2), writing
-the acquisition configuration for that size (``K_total`` of the normal carrier
-mode, ``N_P2``, P2 pilot spacing, amplitudes, seed) and committing it, which
-loads at once because the channel is in acquisition.
-``bol_ctl`` waits for ``csr_cfg_loaded`` before it enables windows. In the
+bank. ``bol_ctl`` latches S1 and S2 when it leaves P1_SEARCH and reports them
+in its status word. Firmware therefore answers ``EV_P1_FOUND`` by waiting for
+the table window (section 8.2), reading the latched S2, loading the carrier
+flag table for that size, writing the acquisition configuration for that size
+(``K_total`` of the normal carrier mode, ``N_P2``, P2 pilot spacing,
+amplitudes, seed) and committing it, which loads at once because the channel
+is in acquisition. ``bol_ctl`` waits for ``csr_cfg_loaded`` before it enables
+windows, and a load that lands while it is still in P1_OFFSET counts as well.
+
+Further P1s can be decoded before that load. Each sets ``EV_P1_FOUND``, but
+the window does not reopen. A FEF P1 never changes the FFT size used by
+``bol_gi``, and a T2 P1 with the latched S1 and S2 changes nothing. A decoded
+T2 P1 whose S1 or S2 differs from the latched ones restarts the acquisition
+with ``EV_LOSS``, in every state from P1_OFFSET to LOCK, so the size that
+``bol_gi`` uses always matches the configuration that firmware loaded for the
+first P1. In the
 state that waits for L1 ``ctl_acq`` is low. After decoding L1 from the P2
 cells, firmware writes the full frame configuration and commits it. It loads
 at the next frame start, ``bol_ctl`` declares lock two cycles later, the
@@ -457,8 +477,17 @@ set into the free bank, ``csr_cfg_cur`` switches to it and
 outstanding is refused with ``pslverr`` and changes nothing. Every job carries
 its bank index in ``JT_BANK``, and every post-FFT unit reads the bank named by
 the symbol it processes. A bank is freed when ``bol_cell`` reports
-(``cell_frame_done``) that the last frame using it has left. If no bank is
-free at a frame start, the load waits for the next frame start.
+(``cell_frame_done``) that the last frame using it has left. In acquisition,
+where frames do not complete, the older bank is also freed once the channel is
+drained, from a restart until ``ctl_cfg_wait`` rises and while it is high (the
+register specification, section 4, gives the exact rule). Between a restart
+and the acquisition load no symbol of the new generation exists, so a drained
+channel has no symbol that names either bank. The drain is read from
+``dat_room``, which after a restart is high only with every slot of the
+channel estimator free, and from the estimator and equalizer output
+handshakes. A rising edge of ``ctl_acq`` alone does not free a bank, because
+symbols from before a stop may still be in flight. If no bank is free at a
+frame start, the load waits for the next frame start.
 
 Control registers (``C_CTRL`` to ``C_EQCFG``) steer acquisition and the loops,
 not the processing of a frame's symbols, and take effect when written.
@@ -474,6 +503,13 @@ For a read, ``tbl_rdata`` is valid in the cycle of ``tbl_ack``. A unit drives
 write raises every channel's request and completes when all have acked. The
 table ids and shapes are given in the interface specification.
 
+``bol_eq`` also takes bits [31:16] of the ``TBL_WIENER`` words that carry the
+noise factors of each bank, under the rule by which ``bol_chest`` accepts the
+write, and does not acknowledge them. The factors correct the noise variance
+for the estimator's noise at the continual pilots, which depends on the bank
+and the time filter, so that CSI is the cell's signal-to-noise ratio (the
+equalizer specification, section 3.6).
+
 A table is written only while its channel is stopped (``CTL_RUN`` low), with
 two exceptions. A Wiener bank that no configuration bank selects can be
 written at any time. The tables that only post-FFT units read (carrier flags,
@@ -481,24 +517,38 @@ frame pilot signs and Wiener banks) can also be reached while the channel waits
 for its acquisition configuration. ``bol_ctl`` raises ``ctl_cfg_wait`` in
 P1_OFFSET and WAIT_CFG, which a T2 channel enters on a decoded P1
 (``EV_P1_FOUND``) and a DVB-T channel on its guard result (``EV_GI_FOUND``).
-``bol_csr`` opens the tables from then until a commit is written, and keeps
-them closed after the load until ``ctl_cfg_wait`` falls. No post-FFT unit reads
-them meanwhile, because ``bol_ctl`` holds the windows until
-``csr_cfg_loaded``.
+``bol_csr`` opens the tables once no symbol of an older acquisition is left
+in ``bol_chest``, ``bol_eq`` or ``bol_cell`` (the drain of section 8.1), and
+keeps them open until a commit is written. It keeps them closed after the load
+until ``ctl_cfg_wait`` falls, and for the whole wait when a commit was already
+outstanding as it began. No post-FFT unit reads the tables meanwhile, because
+``bol_ctl`` holds the windows until ``csr_cfg_loaded`` and the older symbols
+have left. The register specification (section 5.2) gives the one definition
+of the window that firmware and the tests use.
 
 The window exists because the carrier flag table depends on the FFT size,
 which is known only after P1, whereas a channel must run to find P1. Firmware
-answers ``EV_P1_FOUND`` by reading S2, loading the carrier flag table (and the
-pilot signs and Wiener banks where they depend on the size) for that size,
-and then writing and committing the acquisition configuration. A table write
-accepted in the window always lands before the load, because the window is
-closed while a commit is outstanding and APB serves one transfer at a time,
-so no commit can be written while the table write waits for its acknowledge.
-Symbols of the previous acquisition that are still equalized after a restart
-(section 6.2) also read these tables. They normally leave during the restart
-and AGC steps, but an output port held from the restart to the P1 decision
-keeps them, and nothing in the RTL checks that they have left (see the known
-issues).
+answers ``EV_P1_FOUND`` by waiting for the window, reading the latched S2,
+loading the carrier flag table (and the pilot signs and Wiener banks where
+they depend on the size) for that size, and then writing and committing the
+acquisition configuration. A table write accepted in the window always lands
+before the load, because the window is closed while a commit is outstanding
+and APB serves one transfer at a time, so no commit can be written while the
+table write waits for its acknowledge. Every Wiener bank may be written in
+the window, because the drained channel has nothing that reads one.
+
+The drain is needed because older symbols can stay downstream well past the
+P1 decision. An output port held across a loss of lock keeps a symbol in
+``bol_cell``, and three waiting 32K symbols equalized at one carrier every
+four cycles take about 334,000 cycles, against about 126,000 cycles from a
+restart to the earliest P1 decision. A window write between the two classifier
+reads of one carrier (``bol_chest`` and ``bol_cell``) would give that carrier
+two classes.
+
+The carrier flag table is not banked, so the flags loaded in the window stay
+in force after L1. They must already match the pilot pattern and carrier mode
+of the signal, which L1 reports only later. This is a known limit (see the
+known issues).
 
 Writes outside these cases are refused. Writes take the RAM port at once. An
 access to a RAM that the datapath uses (a Wiener bank in use for reading, the
@@ -601,10 +651,14 @@ be written.
 11.4 P1 results
 ---------------
 
-``p1_det_valid`` pulses once for each detection, which starts when a
-correlation peak passes the threshold or when the mean metric over 1,024
-samples passes 5/16 of it (step 2 of section 7), and is reported after the
-history scan.
+``p1_det_valid`` pulses once for each detection, which starts when the
+metric reaches ``CTL_P1THR`` or on the area condition, and is reported after
+the history scan. The area condition holds at a sample when the maxima of
+the last 256 complete groups of four metric samples, not counting the group
+of the sample, sum to at least ``80 CTL_P1THR`` and one of them is at least
+``CTL_P1THR / 2 + CTL_P1THR / 4`` (each term truncated). The report comes
+at most ``D + 6,178`` samples after the P1 start for a last path ``D``
+samples after the first.
 ``p1_det_sidx`` is the absolute index of the first sample of P1 (start of
 part C). ``p1_dec_valid`` pulses when the decode of that P1 is done, with
 ``p1_dec_ok`` (quality above ``CTL_P1Q``), S1, S2, ``p1_dec_fef`` (S1 says
@@ -636,7 +690,8 @@ Both exponents are constant over a symbol.
 
 One beat per carrier, in order. ``eq_re`` and ``eq_im`` are the equalized
 cell in constellation units, signed Q3.12. ``eq_csi`` is ``|H|^2 / sigma^2``,
-unsigned Q12.4, saturated.
+the cell's estimated signal-to-noise ratio as a linear power ratio, unsigned
+Q12.4, saturated (equalizer specification, section 3.7).
 
 11.8 Cell streams and output mux
 --------------------------------

@@ -235,7 +235,200 @@ listed below with the test that now covers each.
        configuration.
      - ``t2_awgn_1k``
 
-5 Review of the ADC Loop and Budget Change
+5 Review of the Table Window and Captures
+=========================================
+
+The change that added the post-FFT table window, the wider ``CFG_NP2`` and the
+impulse-response and constellation captures was reviewed in the same way,
+from the requirements and the changed specification only. Its findings are
+listed below with their fix and the test that covers each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 7 31 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - W1
+     - A 32K T2 signal with PP7 in extended carrier mode. The window loads
+       carrier flags before L1 gives the pilot pattern and carrier mode, and
+       ``TBL_CFLAG`` writes are refused from then on, so the locked frame is
+       classified with the wrong CP and reserved-tone sets.
+     - high
+     - Not fixed. Banking the table doubles its three copies (the
+       classifiers of ``bol_chest`` and ``bol_cell`` and the CP map of
+       ``bol_trk``), 294,912 bits more a channel at 32K, and changes all
+       three readers. The limit is stated in the register specification
+       (section 5.2) and listed as a known issue with the proposed fix.
+     - none yet
+   * - W2
+     - A commit in IDLE loads at the restart and leaves the older bank busy,
+       or a restart in GI keeps ``ctl_acq`` high, so no bank is ever freed
+       and the window commit never loads (WAIT_CFG hangs).
+     - high
+     - In acquisition the non-current bank is freed once the channel is
+       drained, from a restart until ``ctl_cfg_wait`` rises and while it is
+       high. A rising edge of ``ctl_acq`` alone no longer frees it.
+     - ``csr_regs`` (release after the drain, commit made while stopped,
+       restart with ``ctl_acq`` high); ``formal_csr_banks`` proves that no
+       bank in use changes under the new rule
+   * - W3
+     - An output port held across a loss of lock, or three waiting 32K
+       symbols at the minimum equalization rate, keeps older symbols
+       downstream when the window opens, so a flag write lands between the
+       two classifier reads of one carrier.
+     - high
+     - The window opens only when the channel is drained, read from
+       ``dat_room`` and the estimator and equalizer output handshakes.
+     - ``csr_regs`` (window held closed while older symbols remain); no
+       top-level test with a held port yet
+   * - W4
+     - The register specification and the unit document defined the window
+       differently for a commit outstanding when the wait began and for a
+       ``C_COMMIT`` write of 0.
+     - medium
+     - One definition in the register specification (section 5.2), used by
+       the RTL. A write of 0 commits nothing and leaves the window unchanged.
+     - ``csr_regs`` (commit outstanding at the rise, late load, write of 0)
+   * - W5
+     - A second decoded P1 of another size in WAIT_CFG: the window follows the
+       first P1 and ``bol_gi`` the last, so the windows and ``JT_NOUT``
+       disagree and the acquisition times out.
+     - medium
+     - S1 and S2 are latched on leaving P1_SEARCH. A T2 P1 of another S1 or
+       S2 restarts the acquisition in every state from P1_OFFSET on, and a
+       FEF P1 never changes the size. A load in P1_OFFSET is kept.
+     - ``ctl_sequence``; no top-level test yet
+   * - W6
+     - The register specification both allowed and refused a window write to
+       a Wiener bank that an active bank selects.
+     - low
+     - Every Wiener bank may be written in the window, because the channel
+       is drained. Outside it the in-use rule applies.
+     - ``csr_regs`` (every bank written in the window)
+   * - W7
+     - A byte-0 write to ``G_CON_CTRL`` in the cycle after the first carrier
+       fell between the stated rows, and a write in the beat's own cycle
+       started a capture on the beat of the old channel.
+     - low
+     - A byte-0 write in the beat's cycle or the next cancels the start, and
+       ``G_CON_K0`` is taken at the start. The outcome rows give both cycles.
+     - ``csr_regs`` (writes at -1, 0 and +1 cycles, K0 while running)
+   * - W8
+     - 256 continuous captures between two status reads leave SEQ unchanged,
+       so words of two captures pass the stated check.
+     - low
+     - Status bit 4 (OVW) is set by every start and cleared by a status read.
+     - ``csr_regs`` (256 captures between two reads)
+   * - W9
+     - The CIR word-to-tap mapping held only for jobs unloaded from bin 0.
+     - low
+     - Word n is tap ``(JT_BIN0 + n) mod 2^JT_LOG2``, and the estimator
+       issues CIR jobs with ``JT_BIN0`` 0, so word n is tap n.
+     - ``csr_regs`` (every CIR job carries a random ``JT_BIN0``)
+
+6 Review of the P1 Detector Change
+==================================
+
+The change that added the area trigger, the phasor-sum fractional offset and
+the second-order S1/S2 products was reviewed from the requirements and the
+specification alone. Each case was then checked against the RTL and the
+float receiver before it was acted on. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - After reset or a clear the area sum would subtract history words not
+       written since, sit off for good and hold the area condition true.
+     - high
+     - The RTL already cleared the sum at reset, clear and report and
+       subtracted only once 256 groups were in, but the specification did not
+       say so. It now does, and the checker compares the sum, its fill count
+       and the guard count with a shadow of the groups written since the
+       clear. A copy of the RTL without the fill gate fails that check.
+     - ``p1_reset_noise``, the checker in every P1 test
+   * - D2
+     - An area trigger late in a split peak leaves the first part out of
+       ``F``. Float-model runs with a 0 dB echo at 512 samples and -1 dB SNR
+       confirmed area triggers after ``m0 + 3,100`` and triggers with an
+       empty ``F``, whose fraction is then zero.
+     - medium
+     - Not fixed. Collecting 2,048 samples after an area trigger lost P1s
+       with a CW on an unused carrier, where the area condition holds well
+       ahead of the peak. Adding the samples ahead of the trigger to ``F``
+       gave no more frames at 0 dB SNR in the float model. The behaviour is
+       stated in the specification.
+     - none yet
+   * - D3
+     - A 0 dB echo at 1,024 samples gives the C-A product a copy of the A-B
+       product turned by the echo phase, which biases ``F``.
+     - high
+     - Confirmed, and worse than the review expected: 59 of 100 frames found
+       (float model 58) against 95, with integer offsets one or two spacings
+       off. No fix inside the detector is known. Listed as a known issue.
+     - ``p1_sfn_1024`` (fails)
+   * - D4
+     - Noise alone meets the area condition about once in 10 million samples,
+       and every such event costs a transform and a failed decode.
+     - medium
+     - The area condition also needs one group of the window at or above 3/4
+       of the threshold. The float model with the unit's rules gave 14
+       detections in 99.8 million noise samples without the guard and none
+       with it. The noise tests now require zero detections.
+     - ``p1_noise``, ``p1_noise_model``, ``p1_noise_long`` (full suite)
+   * - D5
+     - The P1 decision budget of the guard-interval gate assumed a trigger
+       1,707 samples after the P1 start, and its decode row was stale.
+     - medium
+     - The latest trigger is bounded (area trigger at most 3,075 samples
+       after the last path), the rows are updated to ``D + 6,178`` and 1,758
+       samples and the margin is ``256 - D``. The deadline stays at 10,240
+       samples because a longer one would skip the first held window of an 8K
+       build after a missed gate. A decode after its gate has closed is held
+       to the next gate and dropped there.
+     - none yet
+   * - D6
+     - An offset of plus or minus 64 spacings with a fraction near one half
+       wraps to a residual of 65, outside the search.
+     - medium
+     - The search runs over -65 to 65, two more passes (784 cycles), and the
+       range is stated as plus or minus 64 of integer part with any fraction.
+     - ``p1_edge_pos``, ``p1_edge_neg``, ``p1_tie``
+   * - D7
+     - The interface text gave the area rule as a mean metric, the unit sums
+       group maxima, and the model took the mean of every sample.
+     - low
+     - The exact rule is stated at the interface and in the acquisition
+       sequence, and the model forms it from group maxima as the unit does.
+     - float model lines of every P1 test; no bit-exact trigger comparison yet
+   * - D8
+     - The stretch boundaries of the second-order products could be read in
+       two ways.
+     - low
+     - The items that take each product are listed. The RTL and the model
+       already used the same items.
+     - found counts against the model; no gap-sum comparison yet
+   * - D9
+     - The history RAM port priority, the scan start, the slot of the phasor
+       products, the area sum seen at a sample and two widths were unstated.
+     - low
+     - Stated: the scan and the group traffic never overlap and the scan
+       starts at the oldest entry, the phasor path has its own logic, the
+       condition sees 256 complete groups, a gap sum is shifted by 8 and
+       saturated to 16 bits, and the metric has 35 bits.
+     - ``a_hist_port`` and ``a_scan_word`` in every P1 test
+
+7 Review of the ADC Loop and Budget Change
 ==========================================
 
 The change to ``bol_adc`` that brought long AGC blocks with a dead band, geared
@@ -262,8 +455,8 @@ consistent. The findings are listed below.
      - The account presents the stage rows as a sum of unit figures, states
        the miss and its parts, and lists it as a known issue. The floor
        itself is not fixed, because the repair lies after the transform.
-     - ``t2_mer_noiseless_1k`` (fails, known issue); no test at 32K and no
-       25 dB echo test against the float receiver yet
+     - ``t2_mer_noiseless_1k`` (fails, known issue) and ``t2_mer_echo_1k``
+       at 1K; no test at 32K yet
    * - A2
      - The damaged centre pilot is spread by the Wiener interpolation, so
        data carriers 8 to 25 from the centre reach about 33 dB, and a repair

@@ -210,6 +210,21 @@ estimate after the turn back. The CIR columns and the correlation of section
 symbol lies outside the span of a bank sized for plus or minus 32 samples, and
 the estimate of a clean channel is then only 26 dB below the channel.
 
+The acquisition configuration, which firmware writes before L1 is known,
+names a Wiener bank like any other configuration. The project's firmware
+stand-in writes ``CFG_WBANK`` 3 there, so the P2 symbols of the first frames
+take bank 4 of the 6-carrier image, and the full configuration of
+``t2_awgn_1k`` has ``CFG_WBANK`` 1, so bank 2. The acquisition bank does
+lower the P2 MER of the first frames. With ``make test TEST=t2_awgn_1k``
+(1K, 25 dB AWGN, seed 1) the P2 MER of the first frame is 20.02 dB (float
+receiver 23.53 dB), against 21.37 dB over all 40 P2 symbols of the run, of
+which the last 24 are under the full configuration. From the coefficients,
+bank 4 passes a mean noise gain of 0.96 to a P2 estimate between the pilots,
+against 0.74 for bank 2, which at the P2 pilot amplitude accounts for 0.45 dB
+of that loss. The rest of the first frame's loss is not attributed by this
+run. An acquisition configuration with ``CFG_WBANK`` 1, as in the full
+configuration, would avoid the bank's share. That setting was not run.
+
 3.5 Equalization pipeline
 -------------------------
 
@@ -480,13 +495,20 @@ The longest adder chains are the 36-bit accumulation of two products and the
 arithmetic and the 32-to-1 metadata selection) and the transform-size search
 in ``bol_chest_cir`` are the deepest logic ahead of a register.
 
-The release build (``MAX_FFT_LOG2`` = 13) was laid out with ``make pnr-unit
-UNIT=chest`` and does not yet meet the clock. The paths that miss start at
-``cfg_banks`` and end in the column, unload, CIR and control blocks, by up
-to 56 ps at the slow corner. The control block registers its copy of
-``cfg_banks``. The other blocks still take the port, and a register at the
-unit's input is the open fix. Section 4.4 of the implementation document
-gives the figures.
+``cfg_banks`` is registered once at the unit's input, and every block
+except the table port reads that copy, so no path from the port reaches the
+column, unload, CIR or control logic. The copy lags the port by one cycle.
+A bank is loaded only while it is free and is named by no job in the unit,
+so the lag is never seen at the outputs. The table port compares the Wiener
+bank of a write with the port itself, as section 3.8 requires from the
+cycle of the load.
+
+The release build (``MAX_FFT_LOG2`` = 13), laid out with ``make pnr-unit
+UNIT=chest``, still misses the clock, by 93 ps at the slow corner on paths
+from ``fo_tag`` into the unload pass and by 2 ps of hold at the fast
+corner. The paths from ``cfg_banks`` are gone. Section 4.4 of the
+implementation document gives the figures and the register on the unload
+stream that is the next fix.
 
 8 Not Built
 ===========

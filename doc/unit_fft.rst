@@ -12,10 +12,13 @@ first. Data and P1 jobs load from the channel's sample ring, CIR jobs from
 ``cl_*``. Every job unloads one bin per cycle on the broadcast bus ``fo_*``.
 
 The unit consists of the scheduler ``bol_fft_sched`` and the engine
-``bol_fft_core``. The engine holds two job slots, the radix-2^2 butterfly
-(``bol_fft_bfly``, ``bol_fft_cmul``), the twiddle generators
-(``bol_fft_twiddle`` with the generated ``bol_fft_twiddle_rom``) and the two
-bank sets (``bol_fft_banks``, ``bol_fft_mem``).
+``bol_fft_core``. The engine holds two job slots, the executor, the load
+sources and the ring overrun check. Its bank pipeline ``bol_fft_datapath``
+generates the pass and unload addresses and holds the read and write stages,
+the radix-2^2 butterfly (``bol_fft_bfly``, ``bol_fft_cmul``), the P1
+rotator, the twiddle generators (``bol_fft_twiddle`` with the generated
+``bol_fft_twiddle_rom``), the two bank sets (``bol_fft_banks``,
+``bol_fft_mem``) and the unload output.
 
 2 Interface
 ===========
@@ -27,7 +30,21 @@ Parameter          Range     Meaning
 =================  ========  ==========================================
 ``NCH``            1 to 4    channels
 ``MAX_FFT_LOG2``   13 to 15  log2 of the largest transform
+``TAG_W``          184       job tag width, ``JT_W``
+``INDEX_W``        32        sample index width, ``SIDX_W``
+``SAMPLE_W``       24        ring sample width, ``RING_W``
+``DW``             16        mantissa width, ``FFT_W``
+``BIN_W``          16        bin label width, ``K_W``
+``EXPONENT_W``     6         block exponent width, ``EXP_W``
+``CHANNEL_W``      2         channel number width, ``CH_W``
+``STATUS_W``       64        status word width, ``STAT_W``
 =================  ========  ==========================================
+
+The ports are declared in the module headers, which cannot see the
+localparams that ``bol_defs.vh`` defines inside the module body. The widths
+of the ports therefore come from the width parameters above, whose defaults
+equal the shared values. A parent sets them from ``bol_defs.vh``, and the
+lint of the shipped builds reports any width that differs at a connection.
 
 The ports follow section 11 of the architecture. Vectors place channel ``c``
 at ``[c*W +: W]``.

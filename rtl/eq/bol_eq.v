@@ -4,103 +4,60 @@
 module bol_eq #(
     parameter MAX_FFT_LOG2 = 15
 ) (
-    clk,
-    rst_n,
-    ctl_vec,
-    cfg_banks,
-    ctl_restart,
-    tbl_req,
-    tbl_we,
-    tbl_id,
-    tbl_addr,
-    tbl_wdata,
-    tbl_ack,
-    tbl_rdata,
-    ce_valid,
-    ce_ready,
-    ce_cell_re,
-    ce_cell_im,
-    ce_h_re,
-    ce_h_im,
-    ce_h2_re,
-    ce_h2_im,
-    ce_exp_cell,
-    ce_exp_h,
-    ce_cls,
-    ce_ref,
-    ce_k,
-    ce_first,
-    ce_last,
-    ce_tag,
-    eq_valid,
-    eq_ready,
-    eq_re,
-    eq_im,
-    eq_csi,
-    eq_cls,
-    eq_k,
-    eq_first,
-    eq_last,
-    eq_tag,
-    eq_stat
+    input wire          clk,
+    input wire          rst_n,
+    // only CTL_RUN, CTL_NVSH and CTL_MERN are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [1023:0] ctl_vec,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [ 767:0] cfg_banks,
+    input wire          ctl_restart,
+
+    input  wire        tbl_req,
+    input  wire        tbl_we,
+    input  wire [ 3:0] tbl_id,
+    input  wire [14:0] tbl_addr,
+    input  wire [31:0] tbl_wdata,
+    output wire        tbl_ack,
+    output wire [31:0] tbl_rdata,
+
+    input  wire                ce_valid,
+    output wire                ce_ready,
+    input  wire signed [ 15:0] ce_cell_re,
+    input  wire signed [ 15:0] ce_cell_im,
+    input  wire signed [ 15:0] ce_h_re,
+    input  wire signed [ 15:0] ce_h_im,
+    input  wire signed [ 15:0] ce_h2_re,
+    input  wire signed [ 15:0] ce_h2_im,
+    input  wire signed [  5:0] ce_exp_cell,
+    input  wire signed [  5:0] ce_exp_h,
+    input  wire        [  2:0] ce_cls,
+    input  wire signed [ 15:0] ce_ref,
+    input  wire signed [ 15:0] ce_k,
+    input  wire                ce_first,
+    input  wire                ce_last,
+    input  wire        [183:0] ce_tag,
+
+    output wire                eq_valid,
+    input  wire                eq_ready,
+    output wire signed [ 15:0] eq_re,
+    output wire signed [ 15:0] eq_im,
+    output wire        [ 15:0] eq_csi,
+    output wire        [  2:0] eq_cls,
+    output wire signed [ 15:0] eq_k,
+    output wire                eq_first,
+    output wire                eq_last,
+    output wire        [183:0] eq_tag,
+    output wire        [ 63:0] eq_stat
 );
 
   `include "bol_defs.vh"
   `include "bol_regs.vh"
 
-  input wire clk;
-  input wire rst_n;
-  // only CTL_NVSH and CTL_MERN are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [CTL_W-1:0] ctl_vec;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [2*CFG_W-1:0] cfg_banks;
-  input wire ctl_restart;
-
-  input wire tbl_req;
-  input wire tbl_we;
-  input wire [TBL_ID_W-1:0] tbl_id;
-  input wire [TBL_ADDR_W-1:0] tbl_addr;
-  input wire [31:0] tbl_wdata;
-  output wire tbl_ack;
-  output wire [31:0] tbl_rdata;
-
-  input wire ce_valid;
-  output wire ce_ready;
-  input signed [FFT_W-1:0] ce_cell_re;
-  input signed [FFT_W-1:0] ce_cell_im;
-  input signed [FFT_W-1:0] ce_h_re;
-  input signed [FFT_W-1:0] ce_h_im;
-  input signed [FFT_W-1:0] ce_h2_re;
-  input signed [FFT_W-1:0] ce_h2_im;
-  input signed [EXP_W-1:0] ce_exp_cell;
-  input signed [EXP_W-1:0] ce_exp_h;
-  input wire [CLS_W-1:0] ce_cls;
-  input signed [FFT_W-1:0] ce_ref;
-  input signed [K_W-1:0] ce_k;
-  input wire ce_first;
-  input wire ce_last;
-  input wire [JT_W-1:0] ce_tag;
-
-  output wire eq_valid;
-  input wire eq_ready;
-  output signed [CELL_W-1:0] eq_re;
-  output signed [CELL_W-1:0] eq_im;
-  output wire [CSI_W-1:0] eq_csi;
-  output wire [CLS_W-1:0] eq_cls;
-  output signed [K_W-1:0] eq_k;
-  output wire eq_first;
-  output wire eq_last;
-  output wire [JT_W-1:0] eq_tag;
-  output wire [STAT_W-1:0] eq_stat;
-
   localparam P_W = 32;
   localparam Z_W = 34;
   localparam ZS_W = 21;
   localparam RES_W = 20;
-  localparam RSQ_W = 36;
-  localparam NV_FRAC = 16;
-  localparam NV_W = RSQ_W + NV_FRAC;
   localparam FIFO_DEPTH = 8;
   localparam FIFO_AW = 3;
   localparam CNT_W = FIFO_AW + 1;
@@ -123,8 +80,9 @@ module bol_eq #(
   localparam IF_COUNT = IF_CONST + CFG_CONST_W;
   localparam INFO_W = IF_COUNT + 1;
 
-  // the MER table is read only
-  wire unused_ok = &{1'b0, tbl_wdata};
+  // the MER table is read only, and only the noise factors of Wiener writes
+  // are taken
+  wire unused_ok = &{1'b0, tbl_wdata[15:0]};
 
   // ==========================================================================
   // Input acceptance
@@ -142,13 +100,32 @@ module bol_eq #(
   wire accept = ce_valid && ce_ready;
 
   // symbol fields from the tag and the configuration bank
-  // only CFG_CONST and CFG_MISO are read
+  // only CFG_CONST, CFG_MISO, CFG_WBANK, CFG_DX, CFG_P2DX, CFG_KTOT and CFG_LDATA are
+  // read
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CFG_W-1:0] cfg_sym = ce_tag[JT_BANK_LSB] ? cfg_banks[CFG_W+:CFG_W] : cfg_banks[0+:CFG_W];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [STYPE_W-1:0] stype = ce_tag[JT_STYPE_LSB+:STYPE_W];
   wire mer_count = (stype == STYPE_DATA) || (stype == STYPE_FC) || (stype == STYPE_TDATA);
   wire miso_pair = cfg_sym[CFG_MISO_LSB] && (ce_cls == CLS_DATA);
+
+  // P2 symbols use the Wiener bank above CFG_WBANK. Frame-closing symbols and
+  // the data symbols of the acquisition configuration (CFG_LDATA zero), whose
+  // pilot pattern is not yet known, leave the noise estimate alone.
+  wire sym_p2 = (stype == STYPE_P2);
+  wire sym_known = (cfg_sym[CFG_LDATA_LSB+:CFG_LDATA_W] != {CFG_LDATA_W{1'b0}});
+  wire sym_update = sym_p2 || (((stype == STYPE_DATA) || (stype == STYPE_TDATA)) && sym_known);
+  wire [CFG_WBANK_W-1:0] sym_wbank = cfg_sym[CFG_WBANK_LSB+:CFG_WBANK_W] + {{(CFG_WBANK_W - 1) {1'b0}}, sym_p2};
+
+  // Continual pilots within three columns of the band edges are left out of
+  // the noise estimate, because the interpolator repeats the edge columns there.
+  wire [CFG_DX_W-1:0] sym_spacing = sym_p2
+      ? {{(CFG_DX_W - CFG_P2DX_W) {1'b0}}, cfg_sym[CFG_P2DX_LSB+:CFG_P2DX_W]}
+      : cfg_sym[CFG_DX_LSB+:CFG_DX_W];
+  wire [K_W-1:0] spacing_wide = {{(K_W - CFG_DX_W) {1'b0}}, sym_spacing};
+  wire [K_W-1:0] sym_edge_low = spacing_wide + (spacing_wide << 1);
+  wire [K_W-1:0] sym_edge_high = {{(K_W - CFG_KTOT_W) {1'b0}}, cfg_sym[CFG_KTOT_LSB+:CFG_KTOT_W]}
+                               - {{(K_W - 1) {1'b0}}, 1'b1} - (spacing_wide << 2);
 
   always @(posedge clk) begin
     if (accept && ce_first) tag_q[par_next] <= ce_tag;
@@ -371,132 +348,7 @@ module bol_eq #(
   end
 
   // ==========================================================================
-  // s4 to s6: pilot residual power
-  // ==========================================================================
-  wire [CLS_W-1:0] cls_s3 = info_q[3][IF_CLS+:CLS_W];
-  wire pilot_s3 = (cls_s3 == CLS_SP) || (cls_s3 == CLS_CP) || (cls_s3 == CLS_P2P);
-  reg signed [RES_W:0] res_re_s4, res_im_s4;
-  reg pilot_s4;
-  reg [2*RES_W+1:0] rr_s5, ri_s5;
-  reg pilot_s5;
-  reg [RSQ_W-1:0] rsq_s6;
-  reg pilot_s6;
-
-  wire [2*RES_W+2:0] rsq_sum = {1'b0, rr_s5} + {1'b0, ri_s5};
-  wire signed [2*RES_W+1:0] rr_full = res_re_s4 * res_re_s4;
-  wire signed [2*RES_W+1:0] ri_full = res_im_s4 * res_im_s4;
-
-  always @(posedge clk) begin
-    res_re_s4 <= $signed({{(RES_W - FFT_W + 1) {y_re_s3[FFT_W-1]}}, y_re_s3}) - hq_re_s3;
-    res_im_s4 <= $signed({{(RES_W - FFT_W + 1) {y_im_s3[FFT_W-1]}}, y_im_s3}) - hq_im_s3;
-    pilot_s4  <= pilot_s3;
-    rr_s5     <= rr_full;
-    ri_s5     <= ri_full;
-    pilot_s5  <= pilot_s4;
-    rsq_s6    <= (|rsq_sum[2*RES_W+2:RSQ_W]) ? {RSQ_W{1'b1}} : rsq_sum[RSQ_W-1:0];
-    pilot_s6  <= pilot_s5;
-  end
-
-  // ==========================================================================
-  // Noise variance
-  // ==========================================================================
-  // nv_q is sigma^2 in squared cell units of the symbol at s6, with NV_FRAC
-  // fraction bits. The first beat of a symbol rescales it to its own cell
-  // exponent while in s5, and a pilot writes its update while in s7. The two
-  // never meet because beats are at least three cycles apart.
-  reg [ 3:0] nv_shift;
-  reg [15:0] mer_symbols;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      nv_shift    <= 4'd0;
-      mer_symbols <= 16'd0;
-    end else begin
-      nv_shift    <= ctl_vec[CTL_NVSH_LSB+:4];
-      mer_symbols <= ctl_vec[CTL_MERN_LSB+:16];
-    end
-  end
-  reg [NV_W-1:0] nv_q;
-  reg [NV_W-1:0] nv_sym_q;
-  reg nv_init_q;
-  reg signed [EXP_W-1:0] ec_prev_q;
-  reg signed [NV_W:0] nv_diff_s7;
-  // the update wraps modulo 2^NV_W, so its sign bit is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [NV_W:0] nv_step = nv_diff_s7 >>> nv_shift;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg pilot_s7;
-  reg load_s7;
-
-  wire first_s5 = info_q[5][IF_FIRST];
-  wire signed [EXP_W-1:0] ec_s5 = info_q[5][IF_EC+:EXP_W];
-  wire signed [EXP_W-1:0] ec_s4 = info_q[4][IF_EC+:EXP_W];
-  reg signed [EXP_W:0] ec_step;
-
-  // the exponent step is formed a stage ahead of the rescale
-  always @(posedge clk) ec_step <= ec_s4 - ec_prev_q;
-  wire [NV_W-1:0] nv_rescaled;
-
-  function [NV_W-1:0] rescale;
-    input [NV_W-1:0] value;
-    input signed [EXP_W:0] step;
-    reg [7:0] amount;
-    reg [2*NV_W-1:0] wide;
-    reg [EXP_W:0] step_neg;
-    begin
-      step_neg = -step;
-      if (step >= 0) begin
-        amount  = {1'b0, step[EXP_W-1:0], 1'b0};
-        rescale = (amount >= NV_W) ? {NV_W{1'b0}} : value >> amount;
-      end else begin
-        amount = {step_neg, 1'b0};
-        wide = {{NV_W{1'b0}}, value} << ((amount >= NV_W) ? NV_W : amount);
-        rescale = (|wide[2*NV_W-1:NV_W]) ? {NV_W{1'b1}} : wide[NV_W-1:0];
-      end
-    end
-  endfunction
-
-  assign nv_rescaled = rescale(nv_q, ec_step);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      nv_q      <= {NV_W{1'b0}};
-      nv_sym_q  <= {NV_W{1'b0}};
-      nv_init_q <= 1'b1;
-      ec_prev_q <= {EXP_W{1'b0}};
-      pilot_s7  <= 1'b0;
-      load_s7   <= 1'b0;
-    end else if (ctl_restart) begin
-      nv_q      <= {NV_W{1'b0}};
-      nv_sym_q  <= {NV_W{1'b0}};
-      nv_init_q <= 1'b1;
-      pilot_s7  <= 1'b0;
-      load_s7   <= 1'b0;
-    end else begin
-      if (v_q[5] && first_s5) begin
-        ec_prev_q <= ec_s5;
-        if (!nv_init_q) begin
-          nv_q     <= nv_rescaled;
-          nv_sym_q <= nv_rescaled;
-        end
-      end
-      pilot_s7 <= v_q[6] && pilot_s6;
-      load_s7  <= v_q[6] && pilot_s6 && nv_init_q;
-      if (pilot_s7) begin
-        nv_init_q <= 1'b0;
-        if (load_s7) nv_q <= nv_diff_s7[NV_W-1:0];
-        else nv_q <= nv_q + nv_step[NV_W-1:0];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (nv_init_q || !pilot_s6) nv_diff_s7 <= {1'b0, rsq_s6, {NV_FRAC{1'b0}}};
-    else nv_diff_s7 <= $signed({1'b0, rsq_s6, {NV_FRAC{1'b0}}}) - $signed({1'b0, nv_q});
-  end
-
-  // ==========================================================================
-  // Reciprocals of |H|^2 and of sigma^2
+  // Reciprocal of |H|^2
   // ==========================================================================
   wire p_zero_s9;
   wire [4:0] p_msb_s9;
@@ -512,25 +364,6 @@ module bol_eq #(
       .msb  (p_msb_s9),
       .mant (p_mant_s9),
       .recip(p_recip_s9)
-  );
-
-  wire nv_zero_s14;
-  wire [5:0] nv_msb_s14;
-  // the status word keeps the top 16 mantissa bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [17:0] nv_mant_s14;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [17:0] nv_recip_s14;
-
-  bol_eq_recip #(
-      .IN_W(NV_W)
-  ) u_recip_nv (
-      .clk  (clk),
-      .x    (nv_sym_q),
-      .zero (nv_zero_s14),
-      .msb  (nv_msb_s14),
-      .mant (nv_mant_s14),
-      .recip(nv_recip_s14)
   );
 
   // ==========================================================================
@@ -669,60 +502,69 @@ module bol_eq #(
   endgenerate
 
   // ==========================================================================
-  // s15 to s17: CSI, unsigned Q12.4
+  // Noise variance and CSI
   // ==========================================================================
-  wire signed [EXP_W-1:0] ec_s14 = info_q[14][IF_EC+:EXP_W];
-  wire signed [EXP_W-1:0] eh_s14 = info_q[14][IF_EH+:EXP_W];
-  reg [35:0] csi_prod_s15;
-  reg signed [8:0] csi_shift_s15;
-  reg nv_zero_s15;
-
-  always @(posedge clk) begin
-    csi_prod_s15 <= p_mant_q[14] * nv_recip_s14;
-    csi_shift_s15 <= 9'sd14 + $signed(
-        {3'd0, nv_msb_s14}
-    ) - $signed(
-        {4'd0, p_msb_q[14]}
-    ) - 9'sd2 * ({{3{eh_s14[EXP_W-1]}}, eh_s14} - {{3{ec_s14[EXP_W-1]}}, ec_s14});
-    nv_zero_s15 <= nv_zero_s14;
-  end
-
-  wire [36:0] csi_rounded = ({1'b0, csi_prod_s15} + ((37'd1 << csi_shift_s15[5:0]) >> 1))
-                          >> csi_shift_s15[5:0];
-
-  // the shift and the saturation take one stage each
-  reg [36:0] csi_rounded_s16;
-  reg csi_full_s16, csi_none_s16;
-  reg [CSI_W-1:0] csi_s17;
-
-  always @(posedge clk) begin
-    csi_rounded_s16 <= csi_rounded;
-    csi_full_s16    <= nv_zero_s15 || (csi_shift_s15 < 0);
-    csi_none_s16    <= p_zero_q[15] || (csi_shift_s15 > 9'sd37);
-  end
-
-  always @(posedge clk) begin
-    if (csi_none_s16) csi_s17 <= {CSI_W{1'b0}};
-    else if (csi_full_s16 || (|csi_rounded_s16[36:CSI_W])) csi_s17 <= {CSI_W{1'b1}};
-    else csi_s17 <= csi_rounded_s16[CSI_W-1:0];
-  end
-
-  // ==========================================================================
-  // Noise variance report
-  // ==========================================================================
-  reg [15:0] nv_stat_mant_q;
-  reg signed [7:0] nv_stat_exp_q;
-  wire first_s14 = info_q[14][IF_FIRST];
+  reg [ 3:0] nv_shift;
+  reg [15:0] mer_symbols;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      nv_stat_mant_q <= 16'd0;
-      nv_stat_exp_q  <= 8'sd0;
-    end else if (v_q[14] && first_s14) begin
-      nv_stat_mant_q <= nv_zero_s14 ? 16'd0 : nv_mant_s14[17:2];
-      nv_stat_exp_q  <= $signed({2'd0, nv_msb_s14}) - 8'sd31 + 8'sd2 * ec_s14;
+      nv_shift    <= 4'd0;
+      mer_symbols <= 16'd0;
+    end else begin
+      nv_shift    <= ctl_vec[CTL_NVSH_LSB+:4];
+      mer_symbols <= ctl_vec[CTL_MERN_LSB+:16];
     end
   end
+
+  wire [CSI_W-1:0] csi_s17;
+  wire [15:0] nv_stat_mant;
+  wire signed [7:0] nv_stat_exp;
+
+  bol_eq_nv u_nv (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctl_restart   (ctl_restart),
+      .nv_shift      (nv_shift),
+      .tbl_req       (tbl_req),
+      .tbl_we        (tbl_we),
+      .tbl_id        (tbl_id),
+      .tbl_addr      (tbl_addr[10:0]),
+      .tbl_wdata_high(tbl_wdata[31:16]),
+      .ctl_run       (ctl_vec[CTL_RUN_LSB]),
+      .wbank0        (cfg_banks[CFG_WBANK_LSB+:CFG_WBANK_W]),
+      .wbank1        (cfg_banks[CFG_W+CFG_WBANK_LSB+:CFG_WBANK_W]),
+      .sym_start     (accept && ce_first),
+      .sym_parity    (par_next),
+      .sym_wbank     (sym_wbank),
+      .sym_p2        (sym_p2),
+      .sym_update    (sym_update),
+      .sym_edge_low  (sym_edge_low),
+      .sym_edge_high (sym_edge_high),
+      .y_re_s3       (y_re_s3),
+      .y_im_s3       (y_im_s3),
+      .hq_re_s3      (hq_re_s3),
+      .hq_im_s3      (hq_im_s3),
+      .cls_s3        (info_q[3][IF_CLS+:CLS_W]),
+      .parity_s3     (info_q[3][IF_PAR]),
+      .k_s3          (info_q[3][IF_K+:K_W]),
+      .parity_s6     (info_q[6][IF_PAR]),
+      .valid_s6      (v_q[6]),
+      .valid_s7      (v_q[7]),
+      .valid_s14     (v_q[14]),
+      .first_s6      (info_q[6][IF_FIRST]),
+      .first_s14     (info_q[14][IF_FIRST]),
+      .ec_s5         (info_q[5][IF_EC+:EXP_W]),
+      .ec_s6         (info_q[6][IF_EC+:EXP_W]),
+      .ec_s14        (info_q[14][IF_EC+:EXP_W]),
+      .eh_s14        (info_q[14][IF_EH+:EXP_W]),
+      .p_mant_s14    (p_mant_q[14]),
+      .p_msb_s14     (p_msb_q[14]),
+      .p_zero_s15    (p_zero_q[15]),
+      .csi_s17       (csi_s17),
+      .nv_stat_mant  (nv_stat_mant),
+      .nv_stat_exp   (nv_stat_exp)
+  );
 
   // ==========================================================================
   // MER
@@ -757,7 +599,7 @@ module bol_eq #(
       .mer_sym_sum(mer_sym_sum)
   );
 
-  assign eq_stat = {mer_sym_sum, mer_period, nv_stat_exp_q, nv_stat_mant_q};
+  assign eq_stat = {mer_sym_sum, mer_period, nv_stat_exp, nv_stat_mant};
 
   // ==========================================================================
   // Output FIFO

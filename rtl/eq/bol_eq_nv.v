@@ -1,0 +1,312 @@
+// ============================================================================
+// bol_eq_nv.v : pilot residuals, noise variance and CSI
+// ============================================================================
+module bol_eq_nv (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       ctl_restart,
+    input wire [3:0] nv_shift,
+
+    // Wiener table writes, for the noise factors
+    input wire        tbl_req,
+    input wire        tbl_we,
+    input wire [ 3:0] tbl_id,
+    input wire [10:0] tbl_addr,
+    input wire [15:0] tbl_wdata_high,
+    input wire        ctl_run,
+    input wire [ 2:0] wbank0,
+    input wire [ 2:0] wbank1,
+
+    // symbol start at the input
+    input wire        sym_start,
+    input wire        sym_parity,
+    input wire [ 2:0] sym_wbank,
+    input wire        sym_p2,
+    input wire        sym_update,
+    input wire [15:0] sym_edge_low,
+    input wire [15:0] sym_edge_high,
+
+    // pilot residual inputs at s3
+    input wire signed [15:0] y_re_s3,
+    input wire signed [15:0] y_im_s3,
+    input wire signed [19:0] hq_re_s3,
+    input wire signed [19:0] hq_im_s3,
+    input wire        [ 2:0] cls_s3,
+    input wire               parity_s3,
+    input wire signed [15:0] k_s3,
+    input wire               parity_s6,
+
+    // symbol boundaries and exponents
+    input wire              valid_s6,
+    input wire              valid_s7,
+    input wire              valid_s14,
+    input wire              first_s6,
+    input wire              first_s14,
+    input wire signed [5:0] ec_s5,
+    input wire signed [5:0] ec_s6,
+    input wire signed [5:0] ec_s14,
+    input wire signed [5:0] eh_s14,
+
+    // |H|^2 from its reciprocal
+    input wire [17:0] p_mant_s14,
+    input wire [ 4:0] p_msb_s14,
+    input wire        p_zero_s15,
+
+    output reg        [15:0] csi_s17,
+    output reg        [15:0] nv_stat_mant,
+    output reg signed [ 7:0] nv_stat_exp
+);
+
+  `include "bol_defs.vh"
+
+  localparam RES_W = 20;
+  localparam RSQ_W = 36;
+  localparam NV_FRAC = 16;
+  localparam NV_W = RSQ_W + NV_FRAC;
+  localparam FACTOR_W = 16;
+  localparam NBANK = 8;
+
+  // ==========================================================================
+  // Noise factors of the Wiener banks
+  // ==========================================================================
+  // Bits [31:16] of words b*256 + 0 and b*256 + 1 hold the data and P2 factors
+  // of bank b. The write is taken under the rule by which bol_chest accepts
+  // it, evaluated in every cycle of the request, so a refused write changes
+  // nothing here either.
+  reg [FACTOR_W-1:0] data_factor_q[0:NBANK-1];
+  reg [FACTOR_W-1:0] p2_factor_q[0:NBANK-1];
+
+  wire [2:0] tbl_bank = tbl_addr[10:8];
+  wire bank_in_use = (tbl_bank == wbank0) || (tbl_bank == wbank0 + 1'b1)
+                   || (tbl_bank == wbank1) || (tbl_bank == wbank1 + 1'b1);
+  wire factor_write = tbl_req && tbl_we && (tbl_id == TBL_WIENER) && (tbl_addr[7:1] == 7'd0)
+                    && (!ctl_run || !bank_in_use);
+
+  // Table contents, so not reset, as the Wiener RAMs of bol_chest
+  always @(posedge clk) begin
+    if (factor_write) begin
+      if (tbl_addr[0]) p2_factor_q[tbl_bank] <= tbl_wdata_high;
+      else data_factor_q[tbl_bank] <= tbl_wdata_high;
+    end
+  end
+
+  // one factor and update flag per symbol parity, as for the job tag
+  reg [FACTOR_W-1:0] sym_factor_q[0:1];
+  reg [K_W-1:0] sym_edge_low_q[0:1];
+  reg [K_W-1:0] sym_edge_high_q[0:1];
+  reg sym_update_q[0:1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_update_q[0] <= 1'b0;
+      sym_update_q[1] <= 1'b0;
+    end else if (sym_start) begin
+      sym_update_q[sym_parity] <= sym_update;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sym_start) begin
+      sym_factor_q[sym_parity]    <= sym_p2 ? p2_factor_q[sym_wbank] : data_factor_q[sym_wbank];
+      sym_edge_low_q[sym_parity]  <= sym_edge_low;
+      sym_edge_high_q[sym_parity] <= sym_edge_high;
+    end
+  end
+
+  // ==========================================================================
+  // s4 to s7: pilot residual power, corrected
+  // ==========================================================================
+  // Only continual pilots update the estimate, because they never give a
+  // column, so their own noise does not enter their channel estimate.
+  wire inside_s3 = (k_s3 >= $signed(
+      sym_edge_low_q[parity_s3]
+  )) && (k_s3 <= $signed(
+      sym_edge_high_q[parity_s3]
+  ));
+  wire pilot_s3 = (cls_s3 == CLS_CP) && sym_update_q[parity_s3] && inside_s3;
+  reg signed [RES_W:0] res_re_s4, res_im_s4;
+  reg pilot_s4;
+  reg [2*RES_W+1:0] rr_s5, ri_s5;
+  reg pilot_s5;
+  reg [RSQ_W-1:0] rsq_s6;
+  reg pilot_s6;
+
+  wire [2*RES_W+2:0] rsq_sum = {1'b0, rr_s5} + {1'b0, ri_s5};
+  wire signed [2*RES_W+1:0] rr_full = res_re_s4 * res_re_s4;
+  wire signed [2*RES_W+1:0] ri_full = res_im_s4 * res_im_s4;
+
+  always @(posedge clk) begin
+    res_re_s4 <= $signed({{(RES_W - FFT_W + 1) {y_re_s3[FFT_W-1]}}, y_re_s3}) - hq_re_s3;
+    res_im_s4 <= $signed({{(RES_W - FFT_W + 1) {y_im_s3[FFT_W-1]}}, y_im_s3}) - hq_im_s3;
+    pilot_s4  <= pilot_s3;
+    rr_s5     <= rr_full;
+    ri_s5     <= ri_full;
+    pilot_s5  <= pilot_s4;
+    rsq_s6    <= (|rsq_sum[2*RES_W+2:RSQ_W]) ? {RSQ_W{1'b1}} : rsq_sum[RSQ_W-1:0];
+    pilot_s6  <= pilot_s5;
+  end
+
+  // the factor is Q1.15, so the product has 15 fraction bits
+  wire [RSQ_W+FACTOR_W-1:0] rsq_product = rsq_s6 * sym_factor_q[parity_s6];
+  reg [NV_W-1:0] rsq_s7;
+  reg pilot_s7;
+
+  always @(posedge clk) begin
+    rsq_s7   <= (rsq_product[RSQ_W+FACTOR_W-1]) ? {NV_W{1'b1}} : {rsq_product[NV_W-2:0], 1'b0};
+    pilot_s7 <= pilot_s6;
+  end
+
+  // ==========================================================================
+  // Noise variance
+  // ==========================================================================
+  // nv_q is sigma^2 in squared cell units of the symbol at s7, with NV_FRAC
+  // fraction bits. The first beat of a symbol rescales it to its own cell
+  // exponent while in s6, and a pilot writes its update while in s8. The two
+  // never meet because beats are at least three cycles apart.
+  reg [NV_W-1:0] nv_q;
+  reg [NV_W-1:0] nv_sym_q;
+  reg nv_init_q;
+  reg signed [EXP_W-1:0] ec_prev_q;
+  reg signed [NV_W:0] nv_diff_s8;
+  // the update wraps modulo 2^NV_W, so its sign bit is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [NV_W:0] nv_step = nv_diff_s8 >>> nv_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg update_s8;
+  reg load_s8;
+  reg signed [EXP_W:0] ec_step;
+
+  // the exponent step is formed a stage ahead of the rescale
+  always @(posedge clk) ec_step <= ec_s5 - ec_prev_q;
+  wire [NV_W-1:0] nv_rescaled;
+
+  function [NV_W-1:0] rescale;
+    input [NV_W-1:0] value;
+    input signed [EXP_W:0] step;
+    reg [7:0] amount;
+    reg [2*NV_W-1:0] wide;
+    reg [EXP_W:0] step_neg;
+    begin
+      step_neg = -step;
+      if (step >= 0) begin
+        amount  = {1'b0, step[EXP_W-1:0], 1'b0};
+        rescale = (amount >= NV_W) ? {NV_W{1'b0}} : value >> amount;
+      end else begin
+        amount = {step_neg, 1'b0};
+        wide = {{NV_W{1'b0}}, value} << ((amount >= NV_W) ? NV_W : amount);
+        rescale = (|wide[2*NV_W-1:NV_W]) ? {NV_W{1'b1}} : wide[NV_W-1:0];
+      end
+    end
+  endfunction
+
+  assign nv_rescaled = rescale(nv_q, ec_step);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nv_q      <= {NV_W{1'b0}};
+      nv_sym_q  <= {NV_W{1'b0}};
+      nv_init_q <= 1'b1;
+      ec_prev_q <= {EXP_W{1'b0}};
+      update_s8 <= 1'b0;
+      load_s8   <= 1'b0;
+    end else if (ctl_restart) begin
+      nv_q      <= {NV_W{1'b0}};
+      nv_sym_q  <= {NV_W{1'b0}};
+      nv_init_q <= 1'b1;
+      update_s8 <= 1'b0;
+      load_s8   <= 1'b0;
+    end else begin
+      if (valid_s6 && first_s6) begin
+        ec_prev_q <= ec_s6;
+        if (!nv_init_q) begin
+          nv_q     <= nv_rescaled;
+          nv_sym_q <= nv_rescaled;
+        end
+      end
+      update_s8 <= valid_s7 && pilot_s7;
+      load_s8   <= valid_s7 && pilot_s7 && nv_init_q;
+      if (update_s8) begin
+        nv_init_q <= 1'b0;
+        if (load_s8) nv_q <= nv_diff_s8[NV_W-1:0];
+        else nv_q <= nv_q + nv_step[NV_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (nv_init_q || !pilot_s7) nv_diff_s8 <= {1'b0, rsq_s7};
+    else nv_diff_s8 <= $signed({1'b0, rsq_s7}) - $signed({1'b0, nv_q});
+  end
+
+  // ==========================================================================
+  // Reciprocal of sigma^2
+  // ==========================================================================
+  wire nv_zero_s14;
+  wire [5:0] nv_msb_s14;
+  // the status word keeps the top 16 mantissa bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [17:0] nv_mant_s14;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [17:0] nv_recip_s14;
+
+  bol_eq_recip #(
+      .IN_W(NV_W)
+  ) u_recip_nv (
+      .clk  (clk),
+      .x    (nv_sym_q),
+      .zero (nv_zero_s14),
+      .msb  (nv_msb_s14),
+      .mant (nv_mant_s14),
+      .recip(nv_recip_s14)
+  );
+
+  // ==========================================================================
+  // s15 to s17: CSI, unsigned Q12.4
+  // ==========================================================================
+  reg [35:0] csi_prod_s15;
+  reg signed [8:0] csi_shift_s15;
+  reg nv_zero_s15;
+
+  always @(posedge clk) begin
+    csi_prod_s15 <= p_mant_s14 * nv_recip_s14;
+    csi_shift_s15 <= 9'sd14 + $signed(
+        {3'd0, nv_msb_s14}
+    ) - $signed(
+        {4'd0, p_msb_s14}
+    ) - 9'sd2 * ({{3{eh_s14[EXP_W-1]}}, eh_s14} - {{3{ec_s14[EXP_W-1]}}, ec_s14});
+    nv_zero_s15 <= nv_zero_s14;
+  end
+
+  wire [36:0] csi_rounded = ({1'b0, csi_prod_s15} + ((37'd1 << csi_shift_s15[5:0]) >> 1))
+                          >> csi_shift_s15[5:0];
+
+  // the shift and the saturation take one stage each
+  reg [36:0] csi_rounded_s16;
+  reg csi_full_s16, csi_none_s16;
+
+  always @(posedge clk) begin
+    csi_rounded_s16 <= csi_rounded;
+    csi_full_s16    <= nv_zero_s15 || (csi_shift_s15 < 0);
+    csi_none_s16    <= p_zero_s15 || (csi_shift_s15 > 9'sd37);
+  end
+
+  always @(posedge clk) begin
+    if (csi_none_s16) csi_s17 <= {CSI_W{1'b0}};
+    else if (csi_full_s16 || (|csi_rounded_s16[36:CSI_W])) csi_s17 <= {CSI_W{1'b1}};
+    else csi_s17 <= csi_rounded_s16[CSI_W-1:0];
+  end
+
+  // ==========================================================================
+  // Noise variance report
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nv_stat_mant <= 16'd0;
+      nv_stat_exp  <= 8'sd0;
+    end else if (valid_s14 && first_s14) begin
+      nv_stat_mant <= nv_zero_s14 ? 16'd0 : nv_mant_s14[17:2];
+      nv_stat_exp  <= $signed({2'd0, nv_msb_s14}) - 8'sd31 + 8'sd2 * ec_s14;
+    end
+  end
+
+endmodule
