@@ -370,8 +370,10 @@ adc_agc_prec   restart in the cycle of a gain update, ``ctl_agc_fast`` falling  
 adc_dropout    noise at the target, a 60 ms dropout, return at 0 dB and +10 dB  0 dB: no clipping,
                at ``CTL_AGC_SLOW`` 4; word within six words through the          +0.25 dB after six
                dropout, clipping over within three long blocks, level within    blocks; +10 dB: 6,038
-               1 dB six long blocks after the return                             samples clipped within
-                                                                                 0.82 ms, +0.38 dB
+               1 dB six long blocks after the return. A lasting 10 dB fade is   samples clipped within
+               held for 64 long blocks and then followed to within 1 dB          0.82 ms, +0.38 dB;
+                                                                                 fade -0.06 dB after
+                                                                                 130 blocks
 adc_fef        two FEF parts at -10 and -17 dB and two silent ones, under        no word step in the
                ``ctl_fe_freeze`` with edges inside blocks; AGC, DC and IQ        40 long blocks after
                state and gear unchanged through each part                        any FEF part

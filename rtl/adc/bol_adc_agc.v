@@ -284,7 +284,7 @@ module bol_adc_agc (
       burst_cnt_q <= {BURST_W{1'b0}};
     end else begin
       if (weak_hold) weak_cnt_q <= weak_cnt_q + 1'b1;
-      else if (track_update) weak_cnt_q <= {WEAK_W{1'b0}};
+      else if (track_update && !too_weak) weak_cnt_q <= {WEAK_W{1'b0}};
       if (too_hot) burst_cnt_q <= BURST_BLOCKS[BURST_W-1:0];
       else if (upd_valid && !freeze && upd_fast && (burst_cnt_q != {BURST_W{1'b0}}))
         burst_cnt_q <= burst_cnt_q - 1'b1;

@@ -324,9 +324,13 @@ def agc_model(levels, blocks, slow_shift, tone_power, target=8192):
             block_sum = int(round(tone_power * amp * amp)) * LONG_BLOCK
             err = (pwl_log2(block_sum) - target_log) * 48
             hold = abs(err) < (2 << 8)
-            if err > (96 << 8) or (err < -(96 << 8) and weak < 64):
-                weak = weak + 1 if err < 0 else 0
+            if err > (96 << 8):
                 hold = True
+                weak = 0
+            elif err < -(96 << 8):
+                if weak < 64:
+                    weak += 1
+                    hold = True
             else:
                 weak = 0
             if not hold:
@@ -381,6 +385,7 @@ def test_track(args):
     if args.case in ("all", "dropout"):
         for level in (0, 10):
             track_sim(f"dropout_{level}", ["+MODE=dropout", "+AGC_SLOW=4", f"+RETURN_DB={level}"])
+        track_sim("fade", ["+MODE=fade", "+AGC_SLOW=4"])
     if args.case in ("all", "fef"):
         for level in (-10, -100):
             track_sim(f"fef_{-level}", ["+MODE=fef", "+AGC_SLOW=4", f"+FEF_DB={level}",

@@ -321,6 +321,20 @@ module tb_adc_track;
       check(level_error < 1.0 && level_error > -1.0, "level not within 1 dB after the return");
       if (return_db == 0) check(clipped == 0, "clipping after a return at the old level");
 
+    end else if (mode == "fade") begin
+      // a lasting fade of 10 dB is held for 64 long blocks, then followed
+      run_samples(4 * LONG + 30000);
+      word_before = gain_word;
+      level_db = -10.0;
+      run_samples(60 * LONG);
+      word_after = gain_word;
+      check(word_after - word_before <= 6, "word followed the fade within 64 blocks");
+      run_samples(70 * LONG);
+      level_error = level_now();
+      $display("FIGURE adc fade of 10 dB: word %0d after 60 long blocks, %0d after 130, level %.2f dB from target",
+               word_after, gain_word, level_error);
+      check(level_error < 1.0 && level_error > -1.0, "fade not followed within 1 dB after 130 blocks");
+
     end else if (mode == "fef") begin
       // tracking, then FEF parts with freeze, at fef_db or silent
       dc_en = 1'b1;
