@@ -4,7 +4,6 @@
 module bol_adc_corr (
     input  wire               clk,
     input  wire               rst_n,
-    input  wire               restart,
     input  wire               freeze,
     input  wire               acquire,
     input  wire               dc_en,
@@ -98,32 +97,34 @@ module bol_adc_corr (
     end
   end
 
-  // The loop acquires with the constant 2^-DC_SH_ACQ while the AGC is fast
-  // and for four time constants after. Afterwards the constant halves every
-  // 2^shift samples until it reaches 2^-(dc_shift + 14), so the estimate is
-  // close to a running mean until the tracking bandwidth is reached. The
-  // hold lets the start value decay first, because a running mean would
-  // keep it with a weight that falls only as 1/t.
-  reg  [   DC_SH_W-1:0] dc_shift_q;
-  reg  [GEAR_CNT_W-1:0] gear_cnt_q;
+  // The loop starts with the constant 2^-DC_SH_ACQ and holds it for four
+  // time constants of samples taken while the AGC is slow. Afterwards the
+  // constant halves every 2^shift samples until it reaches 2^-(dc_shift + 14),
+  // so the estimate is close to a running mean until the tracking bandwidth
+  // is reached. The hold lets the start value decay first, because a running
+  // mean would keep it with a weight that falls only as 1/t. The estimate
+  // and the gear describe the ADC, so a restart keeps them, and only a reset
+  // or a cleared enable returns them to the start.
+  reg [DC_SH_W-1:0] dc_shift_q;
+  reg [GEAR_CNT_W-1:0] gear_cnt_q;
 
-  wire [   DC_SH_W-1:0] dc_shift_track = {1'b0, dc_shift} + DC_SH_BASE[DC_SH_W-1:0];
+  wire [DC_SH_W-1:0] dc_shift_track = {1'b0, dc_shift} + DC_SH_BASE[DC_SH_W-1:0];
   wire [   DC_SH_W-1:0] dc_span_log2 = dc_shift_q +
                                       ((dc_shift_q == DC_SH_ACQ[DC_SH_W-1:0]) ? HOLD_EXTRA : 5'd0);
   wire [GEAR_CNT_W-1:0] gear_span = {{(GEAR_CNT_W - 1) {1'b0}}, 1'b1} << dc_span_log2;
-  wire                  gear_down = (dc_shift_q < dc_shift_track) && (gear_cnt_q == gear_span);
+  wire gear_down = (dc_shift_q < dc_shift_track) && (gear_cnt_q == gear_span);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dc_shift_q <= DC_SH_ACQ[DC_SH_W-1:0];
       gear_cnt_q <= {GEAR_CNT_W{1'b0}};
-    end else if (restart || acquire) begin
+    end else if (!dc_en) begin
       dc_shift_q <= DC_SH_ACQ[DC_SH_W-1:0];
       gear_cnt_q <= {GEAR_CNT_W{1'b0}};
     end else if (dc_shift_q > dc_shift_track) begin
       dc_shift_q <= dc_shift_track;
       gear_cnt_q <= {GEAR_CNT_W{1'b0}};
-    end else if (dc_valid && dc_en && !freeze) begin
+    end else if (dc_valid && !freeze && !acquire) begin
       if (gear_down) begin
         dc_shift_q <= dc_shift_q + 1'b1;
         gear_cnt_q <= {GEAR_CNT_W{1'b0}};
@@ -133,17 +134,34 @@ module bol_adc_corr (
     end
   end
 
-  wire signed [DC_ACC_W-1:0] dc_step_i = $signed({dc_i, {DC_FRAC{1'b0}}}) >>> dc_shift_q;
-  wire signed [DC_ACC_W-1:0] dc_step_q = $signed({dc_q, {DC_FRAC{1'b0}}}) >>> dc_shift_q;
+  // The shifted step is registered before the add, one more sample of
+  // loop delay against a time constant of at least 2^10 samples.
+  reg                       dc_step_valid;
+  reg signed [DC_ACC_W-1:0] dc_step_i;
+  reg signed [DC_ACC_W-1:0] dc_step_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_step_valid <= 1'b0;
+      dc_step_i     <= {DC_ACC_W{1'b0}};
+      dc_step_q     <= {DC_ACC_W{1'b0}};
+    end else begin
+      dc_step_valid <= dc_valid && dc_en && !freeze;
+      if (dc_valid) begin
+        dc_step_i <= $signed({dc_i, {DC_FRAC{1'b0}}}) >>> dc_shift_q;
+        dc_step_q <= $signed({dc_q, {DC_FRAC{1'b0}}}) >>> dc_shift_q;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dc_acc_i_q <= {DC_ACC_W{1'b0}};
       dc_acc_q_q <= {DC_ACC_W{1'b0}};
-    end else if (restart) begin
+    end else if (!dc_en) begin
       dc_acc_i_q <= {DC_ACC_W{1'b0}};
       dc_acc_q_q <= {DC_ACC_W{1'b0}};
-    end else if (dc_valid && dc_en && !freeze) begin
+    end else if (dc_step_valid && !freeze) begin
       dc_acc_i_q <= dc_acc_i_q + dc_step_i;
       dc_acc_q_q <= dc_acc_q_q + dc_step_q;
     end
@@ -155,8 +173,22 @@ module bol_adc_corr (
   reg signed [IQ_ACC_W-1:0] gain_acc_q;
   reg signed [IQ_ACC_W-1:0] phase_acc_q;
 
-  assign iq_gain  = coef_of(gain_acc_q);
-  assign iq_phase = coef_of(phase_acc_q);
+  // coefficients registered ahead of the multipliers
+  reg signed [  COEF_W-1:0] coef_gain_q;
+  reg signed [  COEF_W-1:0] coef_phase_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coef_gain_q  <= {2'b01, {COEF_FRAC{1'b0}}};
+      coef_phase_q <= {COEF_W{1'b0}};
+    end else begin
+      coef_gain_q  <= coef_of(gain_acc_q);
+      coef_phase_q <= coef_of(phase_acc_q);
+    end
+  end
+
+  assign iq_gain  = coef_gain_q;
+  assign iq_phase = coef_phase_q;
 
   reg               mul_valid;
   reg signed [15:0] mul_i;
@@ -226,29 +258,30 @@ module bol_adc_corr (
 
   // Gear as in the DC loop, from 2^-IQ_SH_ACQ to 2^-(iq_shift + 10). Each
   // shift is held 16 times longer, because at the AGC target the error of
-  // these loops is about 2^-4 of the coefficient error. The ten extra
-  // fraction bits keep the steps at the largest shift unbiased.
-  reg  [      IQ_SH_W-1:0] iq_shift_q;
-  reg  [IQ_GEAR_CNT_W-1:0] iq_gear_cnt_q;
+  // the gain loop is about 2^-4 of its coefficient error. The phase loop
+  // sees 2^-5 of its own, so it integrates twice the cross product to run
+  // with the same constant. The ten extra fraction bits keep the steps at
+  // the largest shift unbiased.
+  reg [IQ_SH_W-1:0] iq_shift_q;
+  reg [IQ_GEAR_CNT_W-1:0] iq_gear_cnt_q;
 
-  wire [      IQ_SH_W-1:0] iq_shift_track = {1'b0, iq_shift} + IQ_SH_BASE[IQ_SH_W-1:0];
+  wire [IQ_SH_W-1:0] iq_shift_track = {1'b0, iq_shift} + IQ_SH_BASE[IQ_SH_W-1:0];
   wire [      IQ_SH_W-1:0] iq_span_log2 = iq_shift_q + IQ_GEAR_EXTRA[IQ_SH_W-1:0] +
                                           ((iq_shift_q == IQ_SH_ACQ[IQ_SH_W-1:0]) ? HOLD_EXTRA : 5'd0);
   wire [IQ_GEAR_CNT_W-1:0] iq_gear_span = {{(IQ_GEAR_CNT_W - 1) {1'b0}}, 1'b1} << iq_span_log2;
-  wire                     iq_gear_down = (iq_shift_q < iq_shift_track) &&
-                                          (iq_gear_cnt_q == iq_gear_span);
+  wire iq_gear_down = (iq_shift_q < iq_shift_track) && (iq_gear_cnt_q == iq_gear_span);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       iq_shift_q    <= IQ_SH_ACQ[IQ_SH_W-1:0];
       iq_gear_cnt_q <= {IQ_GEAR_CNT_W{1'b0}};
-    end else if (restart || acquire) begin
+    end else if (!iq_en) begin
       iq_shift_q    <= IQ_SH_ACQ[IQ_SH_W-1:0];
       iq_gear_cnt_q <= {IQ_GEAR_CNT_W{1'b0}};
     end else if (iq_shift_q > iq_shift_track) begin
       iq_shift_q    <= iq_shift_track;
       iq_gear_cnt_q <= {IQ_GEAR_CNT_W{1'b0}};
-    end else if (stat_valid && iq_en && !freeze) begin
+    end else if (stat_valid && !freeze && !acquire) begin
       if (iq_gear_down) begin
         iq_shift_q    <= iq_shift_q + 1'b1;
         iq_gear_cnt_q <= {IQ_GEAR_CNT_W{1'b0}};
@@ -260,17 +293,32 @@ module bol_adc_corr (
 
   wire signed [IQ_ACC_W-1:0] gain_err = $signed({{(IQ_ACC_W - 33) {stat_pow[32]}}, stat_pow});
   wire signed [IQ_ACC_W-1:0] phase_err = $signed({{(IQ_ACC_W - 32) {stat_cross[31]}}, stat_cross});
-  wire signed [IQ_ACC_W-1:0] gain_step = (gain_err <<< (IQ_FRAC - STAT_FRAC)) >>> iq_shift_q;
-  wire signed [IQ_ACC_W-1:0] phase_step = (phase_err <<< (IQ_FRAC - STAT_FRAC)) >>> iq_shift_q;
+  reg                        iq_step_valid;
+  reg signed  [IQ_ACC_W-1:0] gain_step;
+  reg signed  [IQ_ACC_W-1:0] phase_step;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iq_step_valid <= 1'b0;
+      gain_step     <= {IQ_ACC_W{1'b0}};
+      phase_step    <= {IQ_ACC_W{1'b0}};
+    end else begin
+      iq_step_valid <= stat_valid && iq_en && !freeze;
+      if (stat_valid) begin
+        gain_step  <= (gain_err <<< (IQ_FRAC - STAT_FRAC)) >>> iq_shift_q;
+        phase_step <= (phase_err <<< (IQ_FRAC - STAT_FRAC + 1)) >>> iq_shift_q;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gain_acc_q  <= IQ_ONE;
       phase_acc_q <= {IQ_ACC_W{1'b0}};
-    end else if (restart) begin
+    end else if (!iq_en) begin
       gain_acc_q  <= IQ_ONE;
       phase_acc_q <= {IQ_ACC_W{1'b0}};
-    end else if (stat_valid && iq_en && !freeze) begin
+    end else if (iq_step_valid && !freeze) begin
       gain_acc_q  <= gain_acc_q + gain_step;
       phase_acc_q <= phase_acc_q + phase_step;
     end
