@@ -24,6 +24,7 @@ import fnmatch
 import glob
 import json
 import os
+import signal
 import subprocess
 import sys
 import time
@@ -92,16 +93,21 @@ def run_one(test, log_dir):
     start = time.time()
     env = dict(os.environ, BUILD_ROOT=os.path.join(ROOT, "build"))
     with open(log_path, "w") as log:
+        # Each test runs in a session of its own, so a test that reaches its
+        # wall-clock limit is ended with every simulator it started.
+        proc = subprocess.Popen(command, shell=True, cwd=ROOT, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, env=env, stdin=subprocess.DEVNULL,
+                                start_new_session=True)
         try:
-            proc = subprocess.run(command, shell=True, cwd=ROOT, stdout=subprocess.PIPE,
-                                  stderr=subprocess.STDOUT, timeout=timeout, env=env,
-                                  stdin=subprocess.DEVNULL)
-            output = proc.stdout.decode(errors="replace")
+            raw, _ = proc.communicate(timeout=timeout)
+            output = raw.decode(errors="replace")
             status = "pass" if proc.returncode == 0 and "TEST PASSED" in output else "fail"
             if proc.returncode != 0:
                 output += f"\nexit status {proc.returncode}\n"
-        except subprocess.TimeoutExpired as err:
-            output = (err.stdout or b"").decode(errors="replace")
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            raw, _ = proc.communicate()
+            output = raw.decode(errors="replace")
             output += f"\nwall-clock limit of {timeout} s reached\n"
             status = "fail"
         log.write(output)
