@@ -196,47 +196,47 @@ figures are copied from the unit documents and were not run again. A stage
 that the unit tests cannot isolate is measured at the top level in section
 3.3.
 
-====================  ==================================  ==================================  ======================
-Stage                 Error against float                 How it was measured                 Test
-====================  ==================================  ==================================  ======================
-ADC quantization and  62.0 dB over 48 MHz, 70.0 dB        complex noise of 3.8 MHz at the     adc_loops
+====================  ==================================  ===================================  ======================
+Stage                 Error against float                 How it was measured                  Test
+====================  ==================================  ===================================  ======================
+ADC quantization and  62.0 dB over 48 MHz, 70.0 dB        complex noise of 3.8 MHz at the      adc_loops
 clipping              within 3.8 MHz, no sample clipped   AGC target of -12 dBFS, rounded
                       in 2^20                             and clipped to 12 bits in the test
                                                           script
-AGC                   0.06 and 0.12 dB swing while        tuner model, level error and gain   adc_loops,
-                      tracking, settled +0.10 and         swing after the fast phase; 420     adc_agc_track,
-                      +0.25 dB from the target; word      long blocks of level steps at       t2_mer_noiseless_1k
+AGC                   0.06 and 0.12 dB swing while        tuner model, level error and gain    adc_loops,
+                      tracking, settled +0.10 and         swing after the fast phase; 420      adc_agc_track,
+                      +0.25 dB from the target; word      long blocks of level steps at        t2_mer_noiseless_1k
                       steps equal to the model            ``CTL_AGC_SLOW`` 4; top level in
                                                           section 3.3
-DC removal            mean estimate -85 dB of RMS         signal without content within       adc_loops,
-                      (no content near DC), centre        100 kHz of DC; centre carriers in   t2_mer_noiseless_1k
+DC removal            mean estimate -85 dB of RMS         signal without content within        adc_loops,
+                      (no content near DC), centre        100 kHz of DC; centre carriers in    t2_mer_noiseless_1k
                       carriers in section 3.3             the top-level test
-IQ correction         image rejection of the mean         0.05 gain and 0.05 rad imbalance,   adc_loops
+IQ correction         image rejection of the mean         0.05 gain and 0.05 rad imbalance,    adc_loops
                       estimate 81.3 and 78.4 dB,          against the applied imbalance, on
                       instantaneous 76.1 and 73.4 dB at   a stimulus without an image of its
                       ``CTL_IQ_SH`` 6                     own; jitter on a real signal at the
                                                           top level in section 3.3
-Half-band             83.8 dB SNR                         band-limited noise against the      adc_hb
+Half-band             83.8 dB SNR                         band-limited noise against the       adc_hb
                                                           float half-band
-CORDIC derotator      91.8 dB SNR, 98.0 dB SFDR at        tone against a float rotation       rsmp_derot
+CORDIC derotator      91.8 dB SNR, 98.0 dB SFDR at        tone against a float rotation        rsmp_derot
                       -3 dBFS
-Channel filter        coefficients 84.5 dB, stopband      quantized against float taps,       rsmp_chain,
-                      65.8 dB above 5.24 MHz              design check                        rsmp_design
-Farrow                62.0 dB SNR for the chain with      whole resampler against a float     rsmp_chain,
-                      its 12-bit output, B-spline         chain on the quantized taps;        rsmp_design
+Channel filter        coefficients 84.5 dB, stopband      quantized against float taps,        rsmp_chain,
+                      65.8 dB above 5.24 MHz              design check                         rsmp_design
+Farrow                62.0 dB SNR for the chain with      whole resampler against a float      rsmp_chain,
+                      its 12-bit output, B-spline         chain on the quantized taps;         rsmp_design
                       images 67.4 dB                      images of the float kernel
-FFT with block        66.4 dB (1K) to 60.6 dB (32K)       against numpy.fft, lowest of        fft_sqnr_1k to
-floating point        forward                             full-scale, low-level and           fft_sqnr_32k
+FFT with block        66.4 dB (1K) to 60.6 dB (32K)       against numpy.fft, lowest of         fft_sqnr_1k to
+floating point        forward                             full-scale, low-level and            fft_sqnr_32k
                                                           OFDM-like input
-Pilot time filter     included in the whole estimate      the two stages were not measured    chest_* (14 tests)
+Pilot time filter     included in the whole estimate      the two stages were not measured     chest_* (14 tests)
                                                           apart
-Wiener interpolation  whole estimate -65.4 to -69.0 dB    against the estimator reference     chest_* (14 tests)
+Wiener interpolation  whole estimate -65.4 to -69.0 dB    against the estimator reference      chest_* (14 tests)
                       of unit power at 1K                 on the same bins
-Reciprocal            largest relative error 1.35e-5      against a float reciprocal          eq_recip
+Reciprocal            largest relative error 1.35e-5      against a float reciprocal           eq_recip
                       (-97.4 dB)
-Output rounding       equalized cell -78.6 dB (1K),       against a float receiver on the     eq_cells_64qam_1k,
-                      -74.9 dB (8K) of unit power         same quantized inputs               eq_cells_16qam_8k
-====================  ==================================  ==================================  ======================
+Output rounding       equalized cell -78.6 dB (1K),       against a float receiver on the      eq_cells_64qam_1k,
+                      -74.9 dB (8K) of unit power         same quantized inputs                eq_cells_16qam_8k
+====================  ==================================  ===================================  ======================
 
 3.2 Sum of the unit figures
 ---------------------------

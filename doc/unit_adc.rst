@@ -321,7 +321,7 @@ DC estimate                  16 + 30     truncation  none        -85 dB residual
 IQ-corrected Q               16          nearest     yes         not measured alone            adc_loops
 IQ estimates g, p            Q2.16,      truncation  yes         see section 4                 adc_loops
                              46-bit
-                             accumulator
+                             sums
 Drop count, pending events   4, 6        exact       6 bits      exact                         adc_fifo
 Half-band coefficients       Q1.15       nearest     none        82.8 dB stopband              adc_hb
 Half-band output             16          nearest     yes         83.8 dB SNR against float     adc_hb
@@ -340,10 +340,10 @@ adc_agc_track to adc_gear run ``bol_adc_corr`` and ``bol_adc_agc`` alone with
 one sample per core cycle in Verilator, with a tuner model of 96 samples of
 delay, so that hundreds of long blocks can be simulated.
 
-=============  ================================================================  =======================
-Test           Checks                                                            Result
-=============  ================================================================  =======================
-adc_fifo       counter stream at ADC/core ratios 48/400, 40/400, 62/400 and      pass
+=============  ==================================================================  =======================
+Test           Checks                                                              Result
+=============  ==================================================================  =======================
+adc_fifo       counter stream at ADC/core ratios 48/400, 40/400, 62/400 and        pass
                48/300 MHz, ADC_W 10, 12 and 14, random initial state, Verilator;
                six ADC and six core resets alone in traffic, output stalls that
                overflow, and a phase with a 40 MHz core clock (at most two drops
@@ -356,32 +356,32 @@ adc_fifo       counter stream at ADC/core ratios 48/400, 40/400, 62/400 and     
                wrap of the Gray count), and an ADC reset 0 to 10 core cycles
                after the first drop of a stall, with the pulses compared with
                the rule of section 2.1
-adc_hb         tone response against the float design, stopband rejection,       deviation 0.0007 dB,
-               error against the float half-band on band-limited noise           82.8 dB, 83.8 dB
-adc_loops      tuner model with 2 us delay and 1 us settling, start 15 dB low    pass, see below
+adc_hb         tone response against the float design, stopband rejection,         deviation 0.0007 dB,
+               error against the float half-band on band-limited noise             82.8 dB, 83.8 dB
+adc_loops      tuner model with 2 us delay and 1 us settling, start 15 dB low      pass, see below
                and 10 dB high, 0.05 gain and 0.05 rad phase imbalance, DC of
                40 and -25 LSB, 800,000 ADC samples, ``CTL_AGC_SLOW`` of 1
-adc_agc_track  420 long blocks at ``CTL_AGC_SLOW`` 4 on a constant-envelope      121 word steps, model
-               tone, level steps of +-0.2, +-0.5, +1 and -3 dB; the word at      121; every segment
-               the end of every segment against a model of section 2.4 written  equal to the model
+adc_agc_track  420 long blocks at ``CTL_AGC_SLOW`` 4 on a constant-envelope        121 word steps, model
+               tone, level steps of +-0.2, +-0.5, +1 and -3 dB; the word at        121; every segment
+               the end of every segment against a model of section 2.4 written     equal to the model
                in the test script, the level against the dead band
-adc_agc_prec   restart in the cycle of a gain update, ``ctl_agc_fast`` falling   pass
+adc_agc_prec   restart in the cycle of a gain update, ``ctl_agc_fast`` falling     pass
                in the cycle a fast block completes, freeze at a block end
-adc_dropout    noise at the target, a 60 ms dropout, return at 0 dB and +10 dB  0 dB: no clipping,
-               at ``CTL_AGC_SLOW`` 4; word within six words through the          +0.25 dB after six
-               dropout, clipping over within three long blocks, level within    blocks; +10 dB: 6,038
-               1 dB six long blocks after the return. A lasting 10 dB fade is   samples clipped within
-               held for 64 long blocks and then followed to within 1 dB          0.82 ms, +0.38 dB;
-                                                                                 fade -0.06 dB after
-                                                                                 130 blocks
-adc_fef        two FEF parts at -10 and -17 dB and two silent ones, under        no word step in the
-               ``ctl_fe_freeze`` with edges inside blocks; AGC, DC and IQ        40 long blocks after
-               state and gear unchanged through each part                        any FEF part
-adc_gear       tone with 0.05 gain and 0.05 rad imbalance and DC of 40 and      ``p`` error -1.9 % at
-               -25 LSB; ``p`` at the end of the ``2^16`` hold, gear at its       the end of the hold;
-               tracking value, estimates and gear kept across ``ctl_restart``   restart moved ``g`` by
-               with 4,000 samples of fast AGC, cleared by the enables            one LSB and nothing else
-=============  ================================================================  =======================
+adc_dropout    noise at the target, a 60 ms dropout, return at 0 dB and +10 dB     0 dB: no clipping,
+               at ``CTL_AGC_SLOW`` 4; word within six words through the            +0.25 dB after six
+               dropout, clipping over within three long blocks, level within       blocks; +10 dB: 6,038
+               1 dB six long blocks after the return. A lasting 10 dB fade is      samples clipped within
+               held for 64 long blocks and then followed to within 1 dB            0.82 ms, +0.38 dB;
+                                                                                   fade -0.06 dB after
+                                                                                   130 blocks
+adc_fef        two FEF parts at -10 and -17 dB and two silent ones, under          no word step in the
+               ``ctl_fe_freeze`` with edges inside blocks; AGC, DC and IQ          40 long blocks after
+               state and gear unchanged through each part                          any FEF part
+adc_gear       tone with 0.05 gain and 0.05 rad imbalance and DC of 40 and         ``p`` error -1.9 % at
+               -25 LSB; ``p`` at the end of the ``2^16`` hold, gear at its         the end of the hold;
+               tracking value, estimates and gear kept across ``ctl_restart``      restart moved ``g`` by
+               with 4,000 samples of fast AGC, cleared by the enables              one LSB and nothing else
+=============  ==================================================================  =======================
 
 In adc_loops the AGC settles +0.10 and +0.25 dB from the target with 0.06 and
 0.12 dB of gain swing while tracking (target 0.5 dB each). The mean DC

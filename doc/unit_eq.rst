@@ -35,25 +35,25 @@ Module                   Function
 The ports are listed below. Streams follow the valid/ready rules of the
 interface specification.
 
-==================  ======  ======  =====================================================
-Port                Dir     Width   Meaning
-==================  ======  ======  =====================================================
-``ctl_vec``         in      1024    control vector, ``CTL_NVSH`` and ``CTL_MERN`` read
-``cfg_banks``       in      768     both configuration banks, ``CFG_CONST``, ``CFG_MISO``,
-                                    ``CFG_WBANK``, ``CFG_DX``, ``CFG_P2DX``, ``CFG_KTOT`` and
-                                    ``CFG_LDATA`` read
-``ctl_restart``     in      1       clears the noise estimate and the MER period
-``tbl_*``           in/out          table bus, ``TBL_MER`` read only; the address and
-                                    ``tbl_wdata[31:16]`` of ``TBL_WIENER`` writes are read
-                                    for the noise factors (section 3.6)
-``chest_wiener_wr`` in      1       ``bol_chest`` writes the ``TBL_WIENER`` word on the bus
-                                    in this cycle
-``ce_*``            in      stream  carrier beats, k = 0 to ``K_total - 1``; the symbol
-                                    type and configuration bank are read from ``ce_tag``
-``ce_ready``        out     1       low while the input queue is full
-``eq_*``            out     stream  equalized beats, same order and tags
-``eq_stat``         out     64      status word, section 7
-==================  ======  ======  =====================================================
+===================  ======  ======  =========================================================
+Port                 Dir     Width   Meaning
+===================  ======  ======  =========================================================
+``ctl_vec``          in      1024    control vector, ``CTL_NVSH`` and ``CTL_MERN`` read
+``cfg_banks``        in      768     both configuration banks, ``CFG_CONST``, ``CFG_MISO``,
+                                     ``CFG_WBANK``, ``CFG_DX``, ``CFG_P2DX``, ``CFG_KTOT`` and
+                                     ``CFG_LDATA`` read
+``ctl_restart``      in      1       clears the noise estimate and the MER period
+``tbl_*``            in/out          table bus, ``TBL_MER`` read only; the address and
+                                     ``tbl_wdata[31:16]`` of ``TBL_WIENER`` writes are read
+                                     for the noise factors (section 3.6)
+``chest_wiener_wr``  in      1       ``bol_chest`` writes the ``TBL_WIENER`` word on the bus
+                                     in this cycle
+``ce_*``             in      stream  carrier beats, k = 0 to ``K_total - 1``; the symbol
+                                     type and configuration bank are read from ``ce_tag``
+``ce_ready``         out     1       low while the input queue is full
+``eq_*``             out     stream  equalized beats, same order and tags
+``eq_stat``          out     64      status word, section 7
+===================  ======  ======  =========================================================
 
 3 Algorithm and Pipeline
 ========================

@@ -746,6 +746,7 @@ The failures come from the faults below, seen at the ports.
 * The receiver's P1 detector found no P1 with a CW at signal power in the P1
   band or with a 0 dB echo at 300 samples, so those tests have no receiver
   figures.
+
 6.3 Sizes, builds and channels
 ------------------------------
 
