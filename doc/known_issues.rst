@@ -118,6 +118,11 @@ MER within 0.2 dB of the float receiver at      missed at 1K: P2 0.32 dB below t
 25 dB SNR with a 0 dB echo in the guard         (``t2_mer_echo_1k``), and 0.48 dB (P2) and 1.10 dB
                                                 (data) on a 0 dB pre-echo (``sfn_pre_echo_1k``);
                                                 32K not run
+MER within 0.2 dB of the float receiver at      met at 32K (data -0.06 dB, P2 -0.12 dB,
+25 dB SNR on AWGN (the top-level test plan's    ``t2_awgn_32k``); missed at 1K (data -0.63 dB,
+figure)                                         P2 -1.70 dB), 2K, 4K and 8K (P2 down to -4.82 dB
+                                                at 8K, ``t2_awgn_8k``); the tests print these
+                                                figures and do not check them
 P1 in 99 of 100 frames at 0 dB, AWGN            met in the P1 unit testbench (``p1_awgn``, 100 of
                                                 100; ``p1_edge_pos`` and ``p1_edge_neg``, 100 of
                                                 100 at plus and minus 64.48 spacings)
