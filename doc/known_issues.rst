@@ -15,10 +15,10 @@ them, so ``make test`` runs them and reports them apart without failing.
    * - Test
      - Reason
    * - ``t2_mer_noiseless_1k``
-     - Noiseless data MER 34.2 dB (P2 27.7 dB) against the 40 dB target. The
+     - Noiseless data MER 31.6 dB (P2 27.1 dB) against the 40 dB target. Data
+       carriers 419 to 433 reach 14.5 dB and the others 40.6 dB, because the
        DC loop takes in the signal's own DC line and the Wiener interpolation
-       spreads the damaged centre pilot to carriers 8 to 25 from the centre.
-       A -49 dB rest is not attributed.
+       spreads the damaged centre pilot to the carriers near the centre.
    * - ``t2_mer_noiseless_2k``
      - Noiseless data MER 31.6 dB against the 40 dB target, the centre
        carriers no worse than the rest. Cause not found.
@@ -109,10 +109,10 @@ names the test that measured it.
 ==============================================  ======================================================
 Target                                          State
 ==============================================  ======================================================
-MER of at least 40 dB, noiseless, every size    missed at 1K (34.2 dB data, 27.7 dB P2,
-                                                ``t2_mer_noiseless_1k``), 2K (25.7 dB) and 4K
-                                                (26.7 dB); 8K keeps no lock
-                                                (``t2_mer_noiseless_8k``); 16K and 32K are in the
+MER of at least 40 dB, noiseless, every size    missed at 1K (31.6 dB data, 27.1 dB P2,
+                                                ``t2_mer_noiseless_1k``), 2K (31.6 dB), 4K
+                                                (27.9 dB) and 8K (35.1 dB,
+                                                ``t2_mer_noiseless_8k``); 16K and 32K are in the
                                                 full suite and were not run
 MER within 0.2 dB of the float receiver at      missed at 1K: P2 0.32 dB below the float receiver
 25 dB SNR with a 0 dB echo in the guard         (``t2_mer_echo_1k``), and 0.48 dB (P2) and 1.10 dB
@@ -280,9 +280,9 @@ Scheduling and implementation:
 5 Continuous Integration
 ========================
 
-``make test`` took 32 minutes of wall time on eight cores (218 minutes of
-processor time, 194 tests) in the run that set the list above, and lint and
-the elaboration check add a few minutes. That is within 45 minutes on eight
+``.ci/run`` took 34 minutes on eight cores from a clean clone (``make test``
+33 minutes of wall time and 230 minutes of processor time over 199 tests,
+lint and the elaboration check the rest). That is within 45 minutes on eight
 cores but far past the ten-minute aim, and on two cores the suite would take
 close to two hours. The top-level tests take most of it. The 16K and 32K runs
 and the four-channel runs are in ``dv/top/tests_full.txt`` and run only with
