@@ -444,6 +444,33 @@ def build(name, seed):
     raise SystemExit("unknown test %s" % name)
 
 
+def simulate(scenario, name, seed, verilator=False, random_init=0, extra=(), plus=()):
+    """Writes the stimulus, runs tb_chest and returns the output file, or None
+    when the simulator fails."""
+    build_dir = os.path.join(ROOT, "build", "chest", name + ("_vl" if verilator else ""))
+    os.makedirs(build_dir, exist_ok=True)
+    stim = os.path.join(build_dir, "stim.txt")
+    out = os.path.join(build_dir, "out.txt")
+    scenario.write(stim)
+    command = [os.path.join(ROOT, "tools", "sim"), "--top", "tb_chest", "--build", build_dir,
+               "-f", "rtl/common/common.f", "-f", "rtl/macros/macros.f", "rtl/cell/bol_cell_class.v",
+               "-f", "rtl/chest/chest.f",
+               "dv/checkers/chest_chk.sv", "dv/unit/chest/tb_chest.sv", *extra,
+               "+stim=" + stim, "+out=" + out, "+watchdog=3000000", *plus]
+    if verilator:
+        command.insert(1, "--verilator")
+    elif random_init:
+        command[1:1] = ["--random-init", str(random_init)]
+    env = dict(os.environ, SEED=str(seed), RANDOM_INIT_MODULE="bol_chest")
+    result = subprocess.run(command, cwd=ROOT, env=env, capture_output=True, text=True)
+    sys.stdout.write(result.stdout[-3000:])
+    sys.stderr.write(result.stderr[-3000:])
+    if result.returncode != 0:
+        print("TEST FAILED: simulator exit %d" % result.returncode)
+        return None, result
+    return out, result
+
+
 def main():
     parser = argparse.ArgumentParser(description="bol_chest unit test")
     parser.add_argument("--test", required=True)
@@ -453,27 +480,9 @@ def main():
                         help="random start state of the unit (simulator default only)")
     args = parser.parse_args()
 
-    build_dir = os.path.join(ROOT, "build", "chest", args.test + ("_vl" if args.verilator else ""))
-    os.makedirs(build_dir, exist_ok=True)
     scenario, prefix = build(args.test, args.seed)
-    stim = os.path.join(build_dir, "stim.txt")
-    out = os.path.join(build_dir, "out.txt")
-    scenario.write(stim)
-    command = [os.path.join(ROOT, "tools", "sim"), "--top", "tb_chest", "--build", build_dir,
-               "-f", "rtl/common/common.f", "-f", "rtl/macros/macros.f", "rtl/cell/bol_cell_class.v",
-               "-f", "rtl/chest/chest.f",
-               "dv/checkers/chest_chk.sv", "dv/unit/chest/tb_chest.sv",
-               "+stim=" + stim, "+out=" + out, "+watchdog=3000000"]
-    if args.verilator:
-        command.insert(1, "--verilator")
-    elif args.random_init:
-        command[1:1] = ["--random-init", str(args.random_init)]
-    env = dict(os.environ, SEED=str(args.seed), RANDOM_INIT_MODULE="bol_chest")
-    result = subprocess.run(command, cwd=ROOT, env=env, capture_output=True, text=True)
-    sys.stdout.write(result.stdout[-3000:])
-    sys.stderr.write(result.stderr[-3000:])
-    if result.returncode != 0:
-        print("TEST FAILED: simulator exit %d" % result.returncode)
+    out, _ = simulate(scenario, args.test, args.seed, args.verilator, args.random_init)
+    if out is None:
         return 1
     segments, cirs, info = parse_output(out)
     failures, figures = check(scenario, segments, prefix)

@@ -10,16 +10,12 @@ simulator evaluate the transform-size search again.
 """
 import argparse
 import os
-import subprocess
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 import chest_model as cm  # noqa: E402
 import run as chest  # noqa: E402
-
-ROOT = cm.ROOT
-
 
 def scenario(seed):
     cfg = cm.make_cfg(log2n=11, dx=3, dy=4, ldata=2, fc=0)
@@ -37,24 +33,9 @@ def main():
     args = parser.parse_args()
 
     name = "cir_size_2k" + ("_vl" if args.verilator else "")
-    build_dir = os.path.join(ROOT, "build", "chest", name)
-    os.makedirs(build_dir, exist_ok=True)
     sc = scenario(args.seed)
-    stim = os.path.join(build_dir, "stim.txt")
-    out = os.path.join(build_dir, "out.txt")
-    sc.write(stim)
-    command = [os.path.join(ROOT, "tools", "sim"), "--top", "tb_chest", "--build", build_dir,
-               "-f", "rtl/common/common.f", "-f", "rtl/macros/macros.f", "rtl/cell/bol_cell_class.v",
-               "-f", "rtl/chest/chest.f", "dv/checkers/chest_chk.sv", "dv/unit/chest/tb_chest.sv",
-               "+stim=" + stim, "+out=" + out, "+watchdog=3000000"]
-    if args.verilator:
-        command.insert(1, "--verilator")
-    env = dict(os.environ, SEED=str(args.seed))
-    result = subprocess.run(command, cwd=ROOT, env=env, capture_output=True, text=True)
-    sys.stdout.write(result.stdout[-3000:])
-    sys.stderr.write(result.stderr[-3000:])
-    if result.returncode != 0:
-        print("TEST FAILED: simulator exit %d" % result.returncode)
+    out, _ = chest.simulate(sc, "cir_size_2k", args.seed, args.verilator)
+    if out is None:
         return 1
     segments, cirs, info = chest.parse_output(out)
     failures, figures = chest.check(sc, segments, [])
