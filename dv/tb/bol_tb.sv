@@ -443,6 +443,55 @@ module bol_tb;
   end
 
   // ==========================================================================
+  // Accuracy taps of channel 0
+  // ==========================================================================
+  // With +tap=1 the front-end output, the resampler output and every beat
+  // from the channel estimator to the equalizer are written to tap_*.txt, so
+  // that each stage can be compared with the float receiver at the same
+  // point.
+  int tap_fd_fe;
+  int tap_fd_smp;
+  int tap_fd_ce;
+
+  initial begin
+    tap_fd_fe  = 0;
+    tap_fd_smp = 0;
+    tap_fd_ce  = 0;
+    #1;
+    if (arg_int("tap", 0) != 0) begin
+      tap_fd_fe  = $fopen($sformatf("%s/tap_fe_ch0.txt", out_dir), "w");
+      tap_fd_smp = $fopen($sformatf("%s/tap_smp_ch0.txt", out_dir), "w");
+      tap_fd_ce  = $fopen($sformatf("%s/tap_ce_ch0.txt", out_dir), "w");
+    end
+  end
+
+  // front end and resampler outputs
+  always @(posedge clk) begin
+    if (tap_fd_fe != 0 && dut.rst_core_n === 1'b1 && dut.g_ch[0].adc_valid === 1'b1 &&
+        dut.g_ch[0].adc_ready === 1'b1)
+      $fwrite(tap_fd_fe, "%0d %0d %0d\n", cycle, dut.g_ch[0].adc_out_i, dut.g_ch[0].adc_out_q);
+    if (tap_fd_smp != 0 && dut.rst_core_n === 1'b1 && dut.g_ch[0].smp_valid === 1'b1 &&
+        dut.g_ch[0].smp_ready === 1'b1)
+      $fwrite(tap_fd_smp, "%0d %0d %0d\n", dut.g_ch[0].smp_sidx, dut.g_ch[0].smp_i,
+              dut.g_ch[0].smp_q);
+  end
+
+  // received cell and channel estimate of every carrier
+  always @(posedge clk) begin
+    if (tap_fd_ce != 0 && dut.rst_core_n === 1'b1 && dut.g_ch[0].ce_valid === 1'b1 &&
+        dut.g_ch[0].ce_ready === 1'b1) begin
+      if (dut.g_ch[0].ce_first === 1'b1)
+        $fwrite(tap_fd_ce, "T %0d %0d %0d %0d %0d %0d\n",
+                dut.g_ch[0].ce_tag[JT_FRM_LSB+:FRM_W], dut.g_ch[0].ce_tag[JT_SYM_LSB+:SYM_W],
+                dut.g_ch[0].ce_tag[JT_STYPE_LSB+:STYPE_W], dut.g_ch[0].ce_exp_cell,
+                dut.g_ch[0].ce_exp_h, $signed(dut.g_ch[0].ce_tag[JT_WOFF_LSB+:WOFF_W]));
+      $fwrite(tap_fd_ce, "%0d %0d %0d %0d %0d %0d %0d\n", dut.g_ch[0].ce_k, dut.g_ch[0].ce_cls,
+              dut.g_ch[0].ce_cell_re, dut.g_ch[0].ce_cell_im, dut.g_ch[0].ce_h_re,
+              dut.g_ch[0].ce_h_im, dut.g_ch[0].ce_ref);
+    end
+  end
+
+  // ==========================================================================
   // Settings and models
   // ==========================================================================
   function automatic real arg_real(string name, real dflt);
