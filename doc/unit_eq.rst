@@ -206,10 +206,12 @@ Word               Factor    Used by
 =================  ========  =============================================================
 
 The host computes the factors with the coefficients, for the time filter and
-pilot amplitudes that the bank will serve. The project's table set
-(``dv/model/bol_tables.py``) computes them from the Q1.14 coefficients for
-the non-causal filter with the ``Dy`` named in each image's header and the
-table set's amplitudes.
+pilot amplitudes that the bank will serve. Because the P2 symbols of bank
+``b`` interpolate with bank ``(b + 1) mod 8``, the P2 factor in word
+``b * 256 + 1`` is computed from the coefficients of that next bank. The
+project's table set (``dv/model/bol_tables.py``) computes them from the Q1.14
+coefficients for the non-causal filter with the ``Dy`` named in each image's
+header and the table set's amplitudes.
 
 ``bol_eq`` does not acknowledge Wiener accesses and applies no rule of its
 own. It takes bits [31:16] of a write to one of these words in the cycle in
@@ -238,19 +240,20 @@ second is taken as 1.0, which removes no bias. The unit cannot tell these
 from intended values (section 8).
 
 The factors of the 6-carrier image, used at 1K and 8K, are listed below,
-with the bias in dB that each removes.
+with the bias in dB that each removes. The P2 factor of bank ``b`` is that of
+the coefficients of bank ``(b + 1) mod 8``.
 
 ====  ================  ================
 Bank  Data factor       P2 factor
 ====  ================  ================
-0     0.8010 (0.96 dB)  0.6793 (1.68 dB)
-1     0.7129 (1.47 dB)  0.5633 (2.49 dB)
-2     0.6456 (1.90 dB)  0.4815 (3.17 dB)
-3     0.6053 (2.18 dB)  0.4391 (3.57 dB)
-4     0.5899 (2.29 dB)  0.4226 (3.74 dB)
-5     0.6040 (2.19 dB)  0.4380 (3.59 dB)
-6     0.6319 (1.99 dB)  0.4696 (3.28 dB)
-7     0.6639 (1.78 dB)  0.5079 (2.94 dB)
+0     0.8010 (0.96 dB)  0.5633 (2.49 dB)
+1     0.7129 (1.47 dB)  0.4815 (3.17 dB)
+2     0.6456 (1.90 dB)  0.4391 (3.57 dB)
+3     0.6053 (2.18 dB)  0.4226 (3.74 dB)
+4     0.5899 (2.29 dB)  0.4380 (3.59 dB)
+5     0.6040 (2.19 dB)  0.4696 (3.28 dB)
+6     0.6319 (1.99 dB)  0.5079 (2.94 dB)
+7     0.6639 (1.78 dB)  0.6793 (1.68 dB)
 ====  ================  ================
 
 3.7 CSI

@@ -315,10 +315,14 @@ def pn_words():
 def wiener_words(banks, spacing=None, dy=None, alpha=None):
     """Table words of eight banks, with the noise factors when spacing is given."""
     words = []
-    for bank in banks:
+    for index, bank in enumerate(banks):
         factors = (0, 0)
         if spacing is not None:
-            factors = [factor_code(f) for f in wiener_noise_factors(bank, spacing, dy, alpha)]
+            # P2 symbols interpolate with the next bank, so their factor is
+            # computed from its coefficients
+            data, _ = wiener_noise_factors(bank, spacing, dy, alpha)
+            _, p2 = wiener_noise_factors(banks[(index + 1) % len(banks)], spacing, dy, alpha)
+            factors = [factor_code(data), factor_code(p2)]
         for phase in range(WIENER_PHASES):
             for tap in range(WIENER_TAPS):
                 code = int(round(np.clip(bank[phase][tap], -2.0, 2.0 - 2**-14) * 2**14))
