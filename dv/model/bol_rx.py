@@ -408,6 +408,8 @@ class Receiver:
         # P2 symbols use the next bank, loaded for the P2 pilot spacing
         self.coeff_dx = wiener_coeff(frame.dx, wbank)
         self.coeff_p2 = wiener_coeff(frame.p2dx, (wbank + 1) % 8)
+        # accuracy taps: transform output and estimate of every symbol
+        self.taps = None
 
     def spectrum(self, start):
         f = self.f
@@ -497,7 +499,53 @@ class Receiver:
                 h = freq_interp(cols, hc * rot[cols], f.dx, f.ktot, self.coeff_dx) / rot
             data = cls[s] == CLS_DATA
             out[s] = (st, saturate(ys[s][data] / h[data]), np.abs(h[data]) ** 2)
+            if self.taps is not None:
+                self.taps[s] = (ys[s], h)
         return out
+
+
+def channel_snr(frame, symbols, tx_symbols, tx_frame):
+    """Channel SNR of the data cells of each symbol of a frame, |H|^2 / sigma^2.
+
+    symbols: sym -> (y, h) from run_frame. On a static channel the mean of
+    y / x over the frame, each symbol turned by its own common phase and
+    phase slope, is the channel free of the estimate's noise, so the error of
+    y against it is the channel noise alone. The mean holds each symbol once,
+    which takes 1 / count of the noise out of the error, and that share is
+    given back. Symbols whose cells are not known give no figure.
+    """
+    known = {}
+    for sym, (y, _) in symbols.items():
+        sent = tx_symbols.get((tx_frame, sym))
+        cls = frame.classes(sym)
+        data = cls == CLS_DATA
+        if sent is None or len(sent[1]) != int(np.sum(data)):
+            continue
+        x = frame.pilots(sym, cls).astype(complex)
+        x[data] = sent[1]
+        ok = (np.abs(x) > 0) & (cls != CLS_RT)
+        ratio = np.full(frame.ktot, np.nan + 0j)
+        ratio[ok] = y[ok] / x[ok]
+        known[sym] = (ratio, x, data)
+    if len(known) < 2:
+        return {}
+    k = np.arange(frame.ktot)
+    first = known[min(known)][0]
+    turns = {}
+    for sym, (ratio, _, _) in known.items():
+        both = np.isfinite(ratio) & np.isfinite(first)
+        q = np.where(both, ratio * np.conj(first), 0)
+        slope = np.angle(np.sum(q[1:] * np.conj(q[:-1])))
+        turn = np.exp(-1j * slope * k)
+        turns[sym] = turn / (np.sum(q * turn) / np.sum(np.abs(np.where(both, first, 0)) ** 2))
+    mean = np.nanmean(np.array([known[s][0] * turns[s] for s in known]), axis=0)
+    share = 1.0 - 1.0 / len(known)
+    out = {}
+    for sym, (ratio, x, data) in known.items():
+        truth = mean / turns[sym]
+        noise = float(np.mean(np.abs(ratio[data] - truth[data]) ** 2 * np.abs(x[data]) ** 2))
+        out[sym] = float(np.mean(np.abs(truth[data]) ** 2) / max(noise / share, 1e-30))
+    return out
 
 
 # ---------------------------------------------------------------------------
@@ -619,16 +667,19 @@ def load_tx(path):
 # Whole run
 # ---------------------------------------------------------------------------
 def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, frontend=None,
-        genie_offset=None):
+        genie_offset=None, tap_path=None):
     """Receives the dumped record.
 
     With genie_offset (carriers of the FFT size sent) the carrier offset is
     removed by that value instead of the estimate, and sampling_ppm gives the
-    true sampling offset, which makes a genie-synchronized receiver.
+    true sampling offset, which makes a genie-synchronized receiver. With
+    tap_path the conditioned input, the elementary-rate stream and the
+    transform output and estimate of every received symbol are saved there.
     """
     i, q, words = load_adc(adc_path)
     x = condition(i, q, words, frontend)
     r, origin = resample(x, sampling_ppm)
+    taps = {"fe": x, "smp": r, "origin": origin} if tap_path else None
     tx_frames, tx_symbols = load_tx(tx_path)
     result = {"p1": [], "frames": {}, "mer": {}}
 
@@ -704,9 +755,15 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
                 tx_frame = number
         if tx_frame is None:
             continue
+        rx.taps = {}
         out = rx.run_frame(det["start"], window_shift)
         if out is None:
             continue
+        channel = channel_snr(frame, rx.taps, tx_symbols, tx_frame)
+        if taps is not None:
+            for sym, (y, h) in rx.taps.items():
+                taps[f"y_{tx_frame}_{sym}"] = y
+                taps[f"h_{tx_frame}_{sym}"] = h
         for sym, (st, cells, gain) in out.items():
             sent = tx_symbols.get((tx_frame, sym))
             if sent is None or len(sent[1]) != len(cells):
@@ -717,7 +774,8 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
             # before equalization
             variance = max(float(np.mean(gain * e)), 1e-30)
             snr = float(np.mean(gain) / variance)
-            per_symbol[f"{tx_frame}:{sym}"] = [int(st), float(np.sum(s)), float(np.sum(e)), snr]
+            per_symbol[f"{tx_frame}:{sym}"] = [int(st), float(np.sum(s)), float(np.sum(e)), snr,
+                                               channel.get(sym, 0.0)]
             if st == STYPE_DATA:
                 carriers = np.nonzero(frame.classes(sym) == CLS_DATA)[0]
                 carrier_err[carriers] += np.abs(cells - decide(cells, l1["constel"])) ** 2
@@ -727,6 +785,9 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
         result["frames"][str(tx_frame)] = det["start"]
     result["mer"] = {str(st): 10 * np.log10(sig[st] / err[st]) for st in sig}
     result["per_symbol"] = per_symbol
+    if taps is not None:
+        taps["offset"] = total
+        np.savez(tap_path, **taps)
     used = np.nonzero(carrier_count)[0]
     result["carrier_mer"] = [[int(k), float(10 * np.log10(carrier_count[k] /
                                                         max(carrier_err[k], 1e-30)))]

@@ -25,12 +25,18 @@ import subprocess
 import sys
 import time
 
-import numpy as np
+# One BLAS thread: the comparison's small least-squares fits run slower, not
+# faster, with threads on a machine whose cores the simulations already use.
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+os.environ.setdefault("OMP_NUM_THREADS", "1")
+import numpy as np  # noqa: E402
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "top"))
 import bol_rx  # noqa: E402
 import bol_tables  # noqa: E402
+import taps  # noqa: E402
 
 TB_LIST = "dv/tb/bol_tb.f"
 DUT_LIST = "rtl/bol_demod_sim.f"
@@ -76,10 +82,11 @@ TESTS = {
         "frames": 2,
     },
     "t2_mer_noiseless": {
-        "args": ["+snr=200"],
+        "args": ["+snr=200", "+tap=1"],
         "frames": 2,
         "mer_min": {"data": 40.0},
         "centre_span": 7,
+        "taps": True,
     },
     "t2_mer_echo": {
         "args": ["+snr=25", "+echo_delay=32", "+echo_db=0", "+echo_phase=62", "+l1_votes=3"],
@@ -717,6 +724,12 @@ def compare(name, build, spec, ch, model, sim_text):
                    f"{mer_of(parts.get((stype, 'centre'), [])):.2f} dB, other carriers "
                    f"{mer_of(parts.get((stype, 'other'), [])):.2f} dB")
 
+    # stage errors at the accuracy taps
+    if spec.get("taps") and ch == 0:
+        for text in taps.compare(build, model, dut, tx_symbols, spec.get("centre_span", 7),
+                                 figure):
+            fail(text)
+
     for label, floor in spec.get("mer_min", {}).items():
         stype = {v: k for k, v in STYPE_NAME.items()}[label]
         got = mer_of(per_type_dut_all.get(stype, []))
@@ -915,14 +928,21 @@ def compare_csi(spec, build, model, figure, fail):
     for stype, label in STYPE_NAME.items():
         dut = [value for key, (st, value) in csi.items() if st == stype and
                f"{key[0]}:{key[1]}" in model.get("per_symbol", {})]
-        ref = [model["per_symbol"][f"{key[0]}:{key[1]}"][3] for key, (st, _) in csi.items()
-               if st == stype and f"{key[0]}:{key[1]}" in model.get("per_symbol", {})]
+        rows = [model["per_symbol"][f"{key[0]}:{key[1]}"] for key, (st, _) in csi.items()
+                if st == stype and f"{key[0]}:{key[1]}" in model.get("per_symbol", {})]
         if not dut:
             continue
+        # The per-cell SNR is the channel's, |H|^2 over the noise of the
+        # cell, as CSI is specified. The SNR of the equalized cell, which
+        # also holds the noise of the receiver's estimate, is printed beside.
+        ref = [row[4] if len(row) > 4 else 0.0 for row in rows]
+        cell = [row[3] for row in rows]
         dut_db = 10 * np.log10(max(np.mean(dut), 1e-30))
         ref_db = 10 * np.log10(max(np.mean(ref), 1e-30))
+        cell_db = 10 * np.log10(max(np.mean(cell), 1e-30))
         figure(f"CSI {label} DUT {dut_db:.2f} dB, model per-cell SNR {ref_db:.2f} dB, difference "
-               f"{dut_db - ref_db:+.2f} dB over {len(dut)} symbols")
+               f"{dut_db - ref_db:+.2f} dB over {len(dut)} symbols; SNR of the receiver's "
+               f"equalized cells {cell_db:.2f} dB")
         if abs(dut_db - ref_db) > spec["csi"]:
             fail(f"{label} mean CSI {dut_db - ref_db:+.2f} dB from the receiver's per-cell SNR, "
                  f"target within {spec['csi']:.1f} dB")
@@ -1066,8 +1086,9 @@ def run_model(build, ch, rate, adc_w, spec):
             return bol_rx.run(adc, os.path.join(build, f"tx_ch{ch}.txt"), advance_div=4,
                               frontend=frontend, sampling_ppm=spec["sro_ppm"],
                               genie_offset=spec["cfo"])
+        tap_path = os.path.join(build, "taps_model.npz") if spec.get("taps") else None
         return bol_rx.run(adc, os.path.join(build, f"tx_ch{ch}.txt"), advance_div=4,
-                          frontend=frontend)
+                          frontend=frontend, tap_path=tap_path)
     except (ValueError, IndexError, KeyError, ZeroDivisionError) as err:
         return {"error": f"the model stopped: {type(err).__name__}: {err}", "p1": []}
     finally:
