@@ -353,6 +353,42 @@ Backpressure from either port stops the equalization pass, then fills the data
 delay, then holds that channel's FFT jobs, and finally overruns its ring. No
 cell is lost before the ring overruns.
 
+6.4 Centre carrier and image after the transform
+------------------------------------------------
+
+This correction is the chosen design for the centre carrier and the image. It
+is not built, and the block runs with the blind loops of ``bol_adc`` alone.
+
+At a zero carrier offset the blind DC and IQ loops of ``bol_adc`` converge to
+the ADC errors plus the signal's own line at DC and its own improperness,
+because the pilots are real and repeat every frame (bol_adc ADC Front End,
+sections 2.2 and 2.3). The line is about 11 dB below one 1K carrier and 26 dB
+above one 32K carrier, and the image it leaves was measured 38.4 dB below the
+signal at 2K. No loop bandwidth removes either, so both are measured with the
+pilots after the transform, where the transmitted values are known.
+
+The centre carrier ``c = (K_total - 1) / 2`` of a symbol is received as
+``Y_c = H_c X_c + D``. ``D`` is the part of the line that the loop removed,
+turned by the derotator, and it stays constant while the carrier word, the
+window offset and the DC estimate hold. The correction runs per channel on
+the unload pass, between the transform and the least-squares estimate of
+``bol_chest``, in a file of its own. On every symbol whose centre carrier is
+a pilot, it forms ``H_c`` from the least-squares estimates of the pilot
+columns at ``c - 2S``, ``c - S``, ``c + S`` and ``c + 2S`` (``S`` the column
+spacing of the symbol) with the weights -1/16, 9/16, 9/16 and -1/16, and
+averages ``Y_c - H_c X_c``, turned back by the symbol's CPE, with a gain of
+``2^-m``. From the next symbol on the average is subtracted from the centre
+carrier before its least-squares estimate and before the cell enters the data
+delay, so the Wiener interpolation never sees the line. The average is cleared
+by ``ctl_restart`` and whenever ``bol_trk`` changes the carrier word by an
+integer correction or the pull-in, because ``D`` then moves to another bin.
+
+The image is measured on the mirror pairs of pilots ``k`` and ``2c - k`` of
+the same symbol, which the data delay holds together. Their residuals against
+the channel estimate give the image coefficient, and that measurement replaces
+``E[s^2]`` as the error signal of the IQ loop of ``bol_adc``, so the
+correction itself stays in the front end.
+
 7 Acquisition and Tracking
 ==========================
 

@@ -170,7 +170,32 @@ Wiener span, and a repair of the centre carrier alone after interpolation
 would leave carriers 8 to 25 damaged. The requirement that the centre carriers
 equalize like their neighbours is not met by ``bol_adc`` alone at a carrier
 offset below a few loop bandwidths. It needs the centre pilot repaired or left
-out before the interpolation, which is not built (see the known issues).
+out before the interpolation.
+
+Of the two ways to restore the centre carrier, a narrower loop with a fast
+start while the AGC settles and a pilot-aided correction after the transform,
+the second is chosen. The signal's own line lies 39 to 41 dB below the signal
+RMS and repeats every frame, so a loop of any bandwidth converges to the ADC
+offset plus that line. The line is about 11 dB below one 1K carrier and about
+26 dB above one 32K carrier, so no loop bandwidth gives a centre carrier
+within 40 dB of its neighbours at any size. The correction after the
+transform is specified in the architecture (section 6.4). It is not built,
+and ``bol_adc`` keeps the loop of this section, whose measured residual at the
+front-end tap and on the centre carriers is listed below.
+
+=====  ===================================  =============================  ======================
+Size   DC part of the front-end tap         Data MER, centre carriers      Test
+       (dB below the signal)                (other carriers)
+=====  ===================================  =============================  ======================
+1K     see the fixed-point account          see the fixed-point account    t2_mer_noiseless_1k
+2K     58.9                                 30.46 dB (31.66 dB)            t2_mer_noiseless_2k
+4K     not measured with the taps           26.02 dB (28.07 dB)            t2_mer_noiseless_4k
+=====  ===================================  =============================  ======================
+
+The centre carriers are the data carriers within seven of the centre carrier.
+At 2K and 4K the other carriers are limited by the residual carrier offset and
+the image of section 2.3, so their centre figures are not the DC residual
+alone.
 
 2.3 IQ correction
 -----------------
@@ -197,6 +222,21 @@ estimate is about ``-10 log10(4 T B)`` dB, so about -52 dB after 5 ms of an
 8 MHz channel and -40 dB at the start constant (341 us). The gear reaches
 ``2^-20`` at the firmware value of 10 after ``2^16`` plus the sum of
 ``2^(s + 4)`` for ``s`` from 11 to 19 samples, 16.8 million samples or 0.35 s.
+
+A longer average does not remove a bias of the signal itself. The pilots of a
+T2 signal are real, and in the project's table set every scattered pilot has
+its mirror about the centre carrier in the same symbol, with the same sign
+product in every frame, and so have the P2 pilots. The signal is therefore not
+circular, and at a zero carrier offset its own ``E[s^2]`` does not average
+out. Over the conditioned input of t2_mer_noiseless_2k, with the testbench's
+imbalance removed exactly, ``|E[s^2]| / E[|s|^2]`` is 0.023, which puts the
+image of a loop that drives ``E[s^2]`` to zero 38.7 dB below the signal. The
+front-end tap of that test measured the image of the block at 38.4 dB below
+the signal, worse than the 42.8 dB of the testbench's imbalance left
+uncorrected. At a carrier offset of more than a few loop bandwidths the bias
+turns at twice the offset and averages out. Like the line at DC, the image at
+a zero offset can only be measured with the pilots after the transform
+(architecture, section 6.4).
 
 2.4 AGC
 -------
