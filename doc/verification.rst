@@ -275,6 +275,30 @@ P2 cells of the testbench signal at 1K, limited by the two interpolators and
 by the Wiener banks of the table set (their DC gain error is -55 dB for bank 1
 and -40 dB for bank 3 at a spacing of 6).
 
+The testbench and the receiver expose matching accuracy taps, listed below.
+With ``+tap=1`` the testbench writes the block's values of channel 0, and
+the receiver saves its own at the same points. The t2_mer_noiseless tests
+compare them (``dv/top/taps.py``) and print one ``tap`` figure per point as
+a signal-to-error ratio. A test that asks for the taps fails when a tap is
+missing or too short to compare.
+
+============  ==========================  ==================================  =======================================
+Tap           Block                       Receiver                            Error formed
+============  ==========================  ==================================  =======================================
+front end     ``adc_out_*``, 24 MS/s      input with the testbench's DC, IQ   against the best 24-tap filter of the
+                                          and tuner gain removed exactly      receiver's input per 2,048 samples,
+                                                                              after lock, split into DC, image and
+                                                                              rest by a constant and a conjugate
+                                                                              filter added to the fit
+resampler     ``smp_*``, elementary rate  resampled stream                    as above, after a common carrier
+                                                                              offset, which is printed
+transform     ``ce_cell`` and its         spectrum of every window            against the mean channel of the frame
+              exponent                                                        (``Y / X``, each symbol turned by its
+                                                                              common phase and phase slope)
+estimate      ``ce_h`` and its exponent   channel estimate                    against the same mean channel
+cell          output cells                equalized cells                     against the transmitted cells
+============  ==========================  ==================================  =======================================
+
 4 Scoreboard Rules and Invariants
 =================================
 
