@@ -260,8 +260,8 @@ With ``genie_offset`` and ``sampling_ppm`` the receiver removes the true
 carrier and sampling offsets instead of its estimates (the genie receiver of
 the 50 ppm tests). It also reports the mean per-cell SNR ``|H|^2 / sigma^2`` of
 the channel for every symbol, and the MER of every data carrier. The channel
-and the noise are measured against the mean of ``Y / X`` over the frame, each
-symbol turned by its own common phase and phase slope, so that the noise of
+and the noise are measured against the power-weighted mean of ``Y / X`` over
+the frame, each symbol scaled by its own complex gain, so that the noise of
 the receiver's own estimate is not counted, as the interface specification
 defines CSI (section 3.1). This holds on the static channels of the CSI tests.
 The SNR of the receiver's equalized cells, which does hold the noise of its

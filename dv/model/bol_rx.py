@@ -508,11 +508,11 @@ def channel_snr(frame, symbols, tx_symbols, tx_frame):
     """Channel SNR of the data cells of each symbol of a frame, |H|^2 / sigma^2.
 
     symbols: sym -> (y, h) from run_frame. On a static channel the mean of
-    y / x over the frame, each symbol turned by its own common phase and
-    phase slope, is the channel free of the estimate's noise, so the error of
-    y against it is the channel noise alone. The mean holds each symbol once,
-    which takes 1 / count of the noise out of the error, and that share is
-    given back. Symbols whose cells are not known give no figure.
+    y / x over the frame, each symbol scaled and turned by its own complex
+    gain, is the channel free of the estimate's noise, so the error of
+    y against it is the channel noise alone. The mean holds each cell with its
+    own weight, which takes that share of the noise out of the error, and the
+    share is given back. Symbols whose cells are not known give no figure.
     """
     known = {}
     for sym, (y, _) in symbols.items():
@@ -529,21 +529,34 @@ def channel_snr(frame, symbols, tx_symbols, tx_frame):
         known[sym] = (ratio, x, data)
     if len(known) < 2:
         return {}
-    k = np.arange(frame.ktot)
-    first = known[min(known)][0]
-    turns = {}
-    for sym, (ratio, _, _) in known.items():
-        both = np.isfinite(ratio) & np.isfinite(first)
-        q = np.where(both, ratio * np.conj(first), 0)
-        slope = np.angle(np.sum(q[1:] * np.conj(q[:-1])))
-        turn = np.exp(-1j * slope * k)
-        turns[sym] = turn / (np.sum(q * turn) / np.sum(np.abs(np.where(both, first, 0)) ** 2))
-    mean = np.nanmean(np.array([known[s][0] * turns[s] for s in known]), axis=0)
-    share = 1.0 - 1.0 / len(known)
+    # least-squares mean, each cell weighted by its power, so that the inner
+    # points of a constellation do not carry their larger ratio noise into it;
+    # the gains are fitted against the mean with the same weights
+    def weighted_mean(turns):
+        num = np.zeros(frame.ktot, dtype=complex)
+        den = np.zeros(frame.ktot)
+        for sym, (ratio, x, _) in known.items():
+            ok = np.isfinite(ratio)
+            power = np.where(ok, np.abs(x) ** 2, 0.0)
+            num += np.where(ok, ratio * turns[sym], 0) * power
+            den += power
+        return np.where(den > 0, num / np.maximum(den, 1e-30), np.nan), den
+
+    turns = {sym: np.ones(frame.ktot, dtype=complex) for sym in known}
+    for attempt in range(3):
+        mean, den = weighted_mean(turns)
+        for sym, (ratio, x, _) in known.items():
+            both = np.isfinite(ratio) & np.isfinite(mean)
+            q = np.where(both, ratio * np.conj(mean) * np.abs(x) ** 2, 0)
+            scale = np.sum(np.where(both, np.abs(mean * x) ** 2, 0))
+            turns[sym] = turns[sym] * scale / np.sum(q * turns[sym])
+    mean, den = weighted_mean(turns)
     out = {}
     for sym, (ratio, x, data) in known.items():
         truth = mean / turns[sym]
-        noise = float(np.mean(np.abs(ratio[data] - truth[data]) ** 2 * np.abs(x[data]) ** 2))
+        power = np.abs(x[data]) ** 2
+        noise = np.sum(np.abs(ratio[data] - truth[data]) ** 2 * power)
+        share = np.sum(1.0 - power / den[data])
         out[sym] = float(np.mean(np.abs(truth[data]) ** 2) / max(noise / share, 1e-30))
     return out
 

@@ -82,9 +82,9 @@ TESTS = {
         "frames": 2,
     },
     "t2_mer_noiseless": {
-        "args": ["+snr=200", "+tap=1"],
+        "args": ["+snr=200", "+tap=1", "+fc=1"],
         "frames": 2,
-        "mer_min": {"data": 40.0},
+        "mer_min": {"data": 40.0, "p2": 40.0, "fc": 40.0},
         "centre_span": 7,
         "taps": True,
     },
