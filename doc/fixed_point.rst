@@ -408,7 +408,7 @@ The following stages of the signal path are not in the sum of section 3.2:
 The budget below is measured at the top level, at the taps that the
 testbench and the float receiver share (verification plan, section 3). Each
 figure is a signal-to-error ratio in dB at the tap in the noiseless test of
-the size named, ``make test TEST=t2_mer_noiseless_1k`` and the like, which
+the size named, ``make test TEST=t2_mer_noiseless_1k`` to ``_8k``, which
 print the ``tap`` lines. The block and the receiver run on the same ADC words,
 so a stage that acts on both alike, such as the ADC quantization, cancels at
 the taps and is given from its unit test. The front-end and resampler taps
@@ -420,33 +420,33 @@ own at the tap, it is given in parentheses.
 
 The stages are listed below with the tap that measures them.
 
-===================================  ===================  ===========  ===========  ===========  ======================
-Stage                                Tap, part            1K           2K           4K           Measured by
-===================================  ===================  ===========  ===========  ===========  ======================
-ADC quantization and clipping at     none, common to      70.0         70.0         70.0         adc_loops (test script,
-the AGC target                       both                                                        in band)
-DC removal                           front end, DC        40.5         50.3         52.0         t2_mer_noiseless_*
-IQ correction                        front end, image     49.4         36.5         47.6         t2_mer_noiseless_*
-Half-band, AGC steps, 16-bit         front end, rest      72.1         74.7         75.1         t2_mer_noiseless_*
+===================================  ===================  ===========  ===========  ===========  ===========  ======================
+Stage                                Tap, part            1K           2K           4K           8K           Measured by
+===================================  ===================  ===========  ===========  ===========  ===========  ======================
+ADC quantization and clipping at     none, common to      70.0         70.0         70.0         70.0         adc_loops (test script,
+the AGC target                       both                                                                     in band)
+DC removal                           front end, DC        40.5         50.3         52.0         47.3         t2_mer_noiseless_*
+IQ correction                        front end, image     49.4         36.5         47.6         52.8         t2_mer_noiseless_*
+Half-band, AGC steps, 16-bit         front end, rest      72.1         74.7         75.1         67.7         t2_mer_noiseless_*
 output
-CORDIC, channel filter, Farrow and   resampler, rest      55.6         58.6         60.6         t2_mer_noiseless_*
+CORDIC, channel filter, Farrow and   resampler, rest      55.6         58.6         60.6         58.3         t2_mer_noiseless_*
 12-bit output
-Carrier offset left by the           resampler, offset    +19.3 Hz     -14.8 Hz     +33.8 Hz     t2_mer_noiseless_*
-tracking loops                       (leakage)            (48.1)       (44.5)       (31.2)
-FFT with block floating point        transform, P2        44.9 (69.2)  35.4 (69.4)  29.9 (69.8)  t2_mer_noiseless_*
-Pilot time filter and Wiener         estimate, data       37.5 (49.0)  36.7 (55.5)  33.3 (55.2)  t2_mer_noiseless_*
-interpolation                        estimate, P2         34.8 (49.9)  35.6 (54.6)  30.4 (55.0)
-Reciprocal and output rounding       cell, data           35.0 (53.8)  33.5 (55.4)  29.9 (55.1)  t2_mer_noiseless_*
-                                     cell, P2             29.1 (49.8)  27.7 (54.5)  24.4 (54.9)
-                                     cell, closing        34.4 (54.2)  33.5 (55.2)  29.3 (55.2)
-===================================  ===================  ===========  ===========  ===========  ======================
+Carrier offset left by the           resampler, offset    +19.3 Hz     -14.8 Hz     +33.8 Hz     +7.7 Hz      t2_mer_noiseless_*
+tracking loops                       (leakage)            (48.1)       (44.5)       (31.2)       (38.0)
+FFT with block floating point        transform, P2        44.9 (69.2)  35.4 (69.4)  29.9 (69.8)  36.7 (50.6)  t2_mer_noiseless_*
+Pilot time filter and Wiener         estimate, data       37.5 (49.0)  36.7 (55.5)  33.3 (55.2)  35.3 (51.1)  t2_mer_noiseless_*
+interpolation                        estimate, P2         34.8 (49.9)  35.6 (54.6)  30.4 (55.0)  35.4 (49.5)
+Reciprocal and output rounding       cell, data           35.0 (53.8)  33.5 (55.4)  29.9 (55.1)  35.6 (48.8)  t2_mer_noiseless_*
+                                     cell, P2             29.1 (49.8)  27.7 (54.5)  24.4 (54.9)  21.7 (47.9)
+                                     cell, closing        34.4 (54.2)  33.5 (55.2)  29.3 (55.2)  35.3 (48.2)
+===================================  ===================  ===========  ===========  ===========  ===========  ======================
 
 The leakage in parentheses is ``(pi e)^2 / 3`` for the printed offset ``e``
 in carriers, computed and not measured. Each tap holds every stage before
 it, so only the front-end and resampler parts are a single stage. The
 transform, the estimate and the cell are not separable at this floor from the
 stages before them. Their unit figures lie far below it: 66.4 dB (1K) to
-63.6 dB (4K) for the transform (fft_sqnr_1k to fft_sqnr_4k), -65.4 dB for the
+63.4 dB (8K) for the transform (fft_sqnr_1k to fft_sqnr_8k), -65.4 dB for the
 whole estimate at 1K (chest tests) and -74.9 dB and below for the reciprocal
 and the output rounding (eq_recip, eq_cells_64qam_1k, eq_cells_16qam_8k).
 The receiver's own transform figure (about 69 dB on P2) is the testbench
@@ -462,18 +462,22 @@ choice:
   the frame (bol_adc ADC Front End, section 2.3).
 * The carrier offset that the P1 fraction leaves is not removed by
   ``bol_trk`` within the run (0.0151 carriers at 4K, 31.2 dB of leakage). At
-  a fixed offset in Hz the leakage grows with the size.
+  a fixed offset in Hz the leakage grows with the size. The P2 symbols of
+  the first frame are equalized before the pull-in, with the whole P1
+  fraction error (0.0078 P1 spacings, 0.062 carriers at 8K), and reach
+  15.4 dB at 8K. They set the P2 figure of the cell row, which holds every
+  P2 symbol on the L1 port, while the taps hold whole frames only.
 * The DC loop removes the signal's own line at DC, which damages the centre
   carrier and, through the Wiener interpolation, its neighbours. The centre
-  carriers of the estimate read 20.9 dB at 1K, 28.0 dB at 2K and 29.9 dB
-  at 4K on data symbols (section 3.4).
+  carriers of the estimate read 20.9 dB at 1K, 28.0 dB at 2K, 29.9 dB at 4K
+  and 18.6 dB at 8K on data symbols (section 3.4).
 
 The fixed-point rests lie at 74.7 dB and better after the front end and at
 58.6 dB and better after the resampler, whose 12-bit output dominates, so no
 stage was widened, rounded or rescaled. The end-to-end figure stays below
 40 dB until the three stages above are corrected (architecture, section 6.4,
-and the tracking specification), and the requirement is not met at 1K, 2K
-and 4K. 8K to 32K were not measured with the taps.
+and the tracking specification), and the requirement is not met at 1K, 2K,
+4K and 8K. 16K and 32K were not measured with the taps.
 
 4 P1 and GI Branches
 ====================
