@@ -187,9 +187,12 @@ front-end tap and on the centre carriers is listed below.
 Size   DC part of the front-end tap         Data MER, centre carriers      Test
        (dB below the signal)                (other carriers)
 =====  ===================================  =============================  ======================
-1K     see the fixed-point account          see the fixed-point account    t2_mer_noiseless_1k
-2K     58.9                                 30.46 dB (31.66 dB)            t2_mer_noiseless_2k
-4K     not measured with the taps           26.02 dB (28.07 dB)            t2_mer_noiseless_4k
+1K     40.5                                 18.29 dB (42.08 dB)            t2_mer_noiseless_1k
+2K     50.3                                 25.67 dB (33.74 dB)            t2_mer_noiseless_2k
+4K     52.0                                 26.84 dB (29.87 dB)            t2_mer_noiseless_4k
+8K     47.3                                 16.62 dB (36.40 dB)            t2_mer_noiseless_8k
+16K    not run                              not run                        t2_mer_noiseless_16k
+32K    not run                              not run                        t2_mer_noiseless_32k
 =====  ===================================  =============================  ======================
 
 The centre carriers are the data carriers within seven of the centre carrier.
