@@ -543,7 +543,7 @@ def channel_snr(frame, symbols, tx_symbols, tx_frame):
         return np.where(den > 0, num / np.maximum(den, 1e-30), np.nan), den
 
     turns = {sym: np.ones(frame.ktot, dtype=complex) for sym in known}
-    for attempt in range(3):
+    for _ in range(3):
         mean, den = weighted_mean(turns)
         for sym, (ratio, x, _) in known.items():
             both = np.isfinite(ratio) & np.isfinite(mean)

@@ -1,24 +1,10 @@
-#!/usr/bin/env python3
 # ============================================================================
 # taps.py : stage errors of the block and the float receiver
 # ============================================================================
 """Error of each stage at the accuracy taps, for the block and the receiver.
 
-The testbench writes the front-end output, the resampler output and every
-beat from the channel estimator to the equalizer (+tap=1), and the float
-receiver saves the same points (bol_rx.run with tap_path). Every figure is a
-signal-to-error ratio in dB, measured the same way on both sides.
-
-transform   the received cells against the mean channel of the frame, so
-            that the static channel and every filter response drop out and
-            what remains is the error that changes from symbol to symbol
-            (quantization, AGC steps, loop jitter, leakage)
-estimate    the channel estimate against that mean channel
-cell        the equalized data cells against the sent ones
-stream      the front-end output (24 MS/s) and the elementary-rate stream of
-            the block against the receiver's conditioned input and resampled
-            stream, after the best short linear filter between them, per
-            block, so that only nonlinear and time-varying error remains
+Every figure is a signal-to-error ratio in dB, formed the same way on both
+sides. The verification plan lists the taps and how each error is formed.
 """
 import os
 import sys
@@ -134,7 +120,7 @@ def summarize(rows, label, figure):
 def dut_entries(build, frame, tx_symbols, dut_cells):
     """DUT symbols of the estimator tap, tied to the sent frame by the output cells."""
     by_frame = {}
-    for (frm, sym, stype, exp_cell, exp_h, woff), rows in load_ce(
+    for (_, sym, _, exp_cell, exp_h, _), rows in load_ce(
             os.path.join(build, "tap_ce_ch0.txt")):
         if len(rows) != frame.ktot or rows[0, 0] != 0:
             continue
@@ -143,7 +129,7 @@ def dut_entries(build, frame, tx_symbols, dut_cells):
         cls = frame.classes(sym)
         data = cls == bol_rx.CLS_DATA
         best = None
-        for key, (st, cells) in dut_cells.items():
+        for key, (_, cells) in dut_cells.items():
             if key[1] != sym or len(cells) != int(np.sum(data)):
                 continue
             with np.errstate(divide="ignore", invalid="ignore"):
@@ -215,7 +201,7 @@ def stream_error(dut, ref, step=1):
     # The fit is widened by a constant and by a filter of the conjugate, so
     # that the error taken out by each is the DC and the image of the block.
     turn = 0.0
-    for attempt in range(2):
+    for _ in range(2):
         sig = 0.0
         err = np.zeros(3)
         angles = []
