@@ -122,7 +122,7 @@ Bits        Name     Meaning
 3 Channel Registers
 ===================
 
-Channel c is at select c, table 0. Offsets 0x030 to 0x03C, 0x0BC, 0x0C4 to
+Channel c is at select c, table 0. Offsets 0x030 to 0x03C, 0x0C4 to
 0x0DC and from 0x140 up are unmapped.
 
 3.1 Frame configuration, pending copy
@@ -196,6 +196,11 @@ Control registers take effect when written. Register n of this group (offset
 ``C_COMMIT`` appearing as its flag and ``C_IRQEN`` and ``C_IRQST`` as their
 values. The registers are listed below. Every reset value is zero.
 
+``C_TALIGN`` is a request rather than a setting. ``bol_gi`` acts on it once
+for every change of SEQ, which tells two writes of the same value apart, and
+applies it by the rule of the guard-interval unit specification (section
+4.5). A write with any strobe toggles SEQ. A write to bit 31 has no effect.
+
 ==========  ==============  ======  ===================================================================
 Offset      Name            Access  Fields
 ==========  ==============  ======  ===================================================================
@@ -231,6 +236,10 @@ Offset      Name            Access  Fields
 0x0B8       ``C_IRQST``     W1C     [15:0] sticky ``EV_*`` events, [16] table access timed out,
                                     [17] impulse-response capture done, [18] constellation
                                     capture done
+0x0BC       ``C_TALIGN``    RW      DVB-T frame alignment, SYM [11:0] symbol field of a tag, FRM
+                                    [19:12] frame field of the same tag, POS [30:20] position of
+                                    that symbol in the DVB-T frame, SEQ [31] read only, toggled by
+                                    every accepted write
 ==========  ==============  ======  ===================================================================
 
 3.3 Status registers

@@ -237,6 +237,7 @@
 #define BOL_C_EQCFG               0x0B0u
 #define BOL_C_IRQEN               0x0B4u
 #define BOL_C_IRQST               0x0B8u
+#define BOL_C_TALIGN              0x0BCu
 #define BOL_CTL_BASE              0x040u
 #define BOL_CTL_NREG              32
 
@@ -318,6 +319,19 @@
 #define BOL_CTL_MERN_SHIFT        0
 #define BOL_CTL_NVSH_REG          BOL_C_EQCFG
 #define BOL_CTL_NVSH_SHIFT        0
+#define BOL_CTL_TALIGN_SYM_REG    BOL_C_TALIGN
+#define BOL_CTL_TALIGN_SYM_SHIFT  0
+#define BOL_CTL_TALIGN_SYM_MASK   0x00000FFFu
+#define BOL_CTL_TALIGN_FRM_REG    BOL_C_TALIGN
+#define BOL_CTL_TALIGN_FRM_SHIFT  12
+#define BOL_CTL_TALIGN_FRM_MASK   0x000FF000u
+#define BOL_CTL_TALIGN_POS_REG    BOL_C_TALIGN
+#define BOL_CTL_TALIGN_POS_SHIFT  20
+#define BOL_CTL_TALIGN_POS_MASK   0x7FF00000u
+#define BOL_CTL_TALIGN_POS_W      11
+#define BOL_CTL_TALIGN_SEQ_REG    BOL_C_TALIGN
+#define BOL_CTL_TALIGN_SEQ_SHIFT  31
+#define BOL_CTL_TALIGN_SEQ_MASK   0x80000000u
 
 /* -------------------------------------------------------------------------- */
 /* Channel status                                                             */

@@ -163,6 +163,7 @@ localparam [11:0] C_MERCFG     = 12'h0AC;
 localparam [11:0] C_EQCFG      = 12'h0B0;
 localparam [11:0] C_IRQEN      = 12'h0B4;
 localparam [11:0] C_IRQST      = 12'h0B8;  // W1C
+localparam [11:0] C_TALIGN     = 12'h0BC;
 localparam CTL_BASE = 12'h040;
 localparam CTL_NREG = 32;
 localparam CTL_W    = 32 * CTL_NREG;
@@ -205,6 +206,11 @@ localparam CTL_TOUT_LOCK_LSB  = 32 * 25 + 16;  // lock timeout, 65,536-cycle uni
 localparam CTL_LOSS_LSB       = 32 * 26 + 0;   // consecutive P1 misses for loss, 8 bits
 localparam CTL_MERN_LSB       = 32 * 27 + 0;   // symbols to accumulate, 16 bits
 localparam CTL_NVSH_LSB       = 32 * 28 + 0;   // noise averaging shift, 4 bits
+localparam CTL_TALIGN_SYM_LSB = 32 * 31 + 0;   // DVB-T alignment, symbol field of a tag
+localparam CTL_TALIGN_FRM_LSB = 32 * 31 + 12;  // frame field of the same tag
+localparam CTL_TALIGN_POS_LSB = 32 * 31 + 20;  // position in the DVB-T frame, 11 bits
+localparam CTL_TALIGN_POS_W   = 11;
+localparam CTL_TALIGN_SEQ_LSB = 32 * 31 + 31;  // toggled by every write
 
 // ---------------------------------------------------------------------------
 // Channel status, read only
