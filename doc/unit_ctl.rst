@@ -78,11 +78,15 @@ A T2 frame configuration committed in WAIT_L1 loads at the next
 following cycle. A frame configuration that was committed before WAIT_L1 has
 loaded at once, and lock then waits for the first frame start in WAIT_L1.
 
-A DVB-T channel has no frame start during acquisition, and the moment the full
-configuration loads sets its frame alignment (``bol_gi`` starts a frame at the
-next symbol after the bank changes). It therefore keeps ``ctl_acq`` high in
-WAIT_L1, so the commit loads at once, and enters LOCK at the frame start that
-follows the load.
+A DVB-T channel has no frame start during acquisition. It keeps ``ctl_acq``
+high in WAIT_L1, so the full configuration loads at once when committed.
+Firmware decodes TPS from the L1 port, commits the configuration and names a
+symbol's frame position in ``C_TALIGN``. ``bol_gi`` starts the first locked
+frame at the next symbol of position 0 once both are in force (the
+guard-interval unit specification, section 4.5), and the channel enters LOCK
+at that frame start. The order of the commit and the alignment write is free.
+Loss of lock for DVB-T comes from a CP collapse or from ``CTL_TOUT_LOCK``,
+counted from the end of AGC, and the restart clears the alignment.
 
 3 Offset
 ========

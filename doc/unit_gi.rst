@@ -93,18 +93,43 @@ evaluated as follows.
    later ones move it by ``(q - rho) >> s`` with ``s`` the smaller of
    ``floor(log2(n))`` and ``CTL_GIAVG``, ``n`` being the number of earlier
    evaluations. The average therefore grows to ``2^CTL_GIAVG`` symbols.
-3. If ``rho`` is below ``CTL_GITHR`` and ``L`` is above ``N_G / 4``, ``L`` is
-   reduced by ``N_G / 8`` (at least 1, never below ``N_G / 4``), the sums are
-   cleared and the consistency history is dropped. This is the adaptive filter
-   length of the reference, which shortens the window when ISI lowers the peak.
-4. Otherwise the peak is consistent when it lies within ``N_G / 4`` of the
-   previous peak plus ``N + N_G``. A consistent peak with ``q >= CTL_GITHR``
-   is a hit, and the second hit in a row declares the hypothesis found.
+3. The peak is tested against the run of the hypothesis. A run starts at a
+   peak with ``q >= CTL_GITHR``, its anchor ``a``. The ``k``-th evaluated
+   period after the anchor is consistent when its peak ``p`` lies within
+   ``T = N_G / 2 + N_G / 4`` of ``a + k (N + N_G)``. For T2 a peak is also
+   consistent when ``p - a - k (N + N_G) - 2,048 + j (N + N_G)`` lies within
+   ``T`` for ``j`` = 0, 1 or 2, because a P1 of 2,048 samples between the two
+   moves every later symbol by its length. The anchor then moves to
+   ``p - k (N + N_G)``. A consistent peak with ``q >= CTL_GITHR`` is a hit.
+4. A peak that is not a hit is a miss. Up to two misses in a row are passed
+   over and the run goes on, because a P1 spoils the sums of two periods. A
+   third miss in a row ends the run, and the peak becomes the anchor of a new
+   run if ``q >= CTL_GITHR``.
+5. If ``rho`` is below ``CTL_GITHR``, or a run has just ended, and ``L`` is
+   above ``N_G / 4``, ``L`` is reduced by ``N_G / 8`` (at least 1, never below
+   ``N_G / 4``), the sums are cleared and the run is dropped. This is the
+   adaptive filter length of the reference. A low peak and a peak that
+   wanders from symbol to symbol both show ISI. Under a strong echo inside
+   the guard the full-length metric has a plateau as wide as the echo delay,
+   and the shorter filter narrows it toward the part of the guard that both
+   paths share. ``L`` is never increased during an acquisition. The metric
+   runs only until the first hypothesis is found, and ``ctl_gi_en`` rising
+   sets ``L`` back to ``N_G``.
+6. The hypothesis is found when its run holds ``GI_RUN`` = 12 hits.
+
+The run length and the tolerance are chosen so that a hypothesis whose period
+differs from the signal's drifts out of its run before it is found. Two
+listed guards of one FFT size differ by at least ``3 N / 256`` (1/16 and
+19/256). Twelve periods of that drift exceed the tolerance of either guard
+plus the wander of the true peak on a 0 dB echo inside the guard once ``L``
+has shrunk. The replaced rule
+compared each peak with the previous one only, so a guard one step longer
+than the signal's (19/128 against 1/8) passed its test at every period and
+could be found first.
 
 The first hypothesis to be found pulses ``gi_found_valid`` with its guard,
 ``log2(N)`` and ``gi_found_sidx = peak + N_G - L + 1``, the start of the
-symbol that follows the peak. A wrong guard gives a period that does not match
-the symbol, so its peaks drift and are never consistent.
+symbol that follows the peak.
 
 ``CTL_GIHYP`` words ``0`` to ``CTL_GIN - 1`` with a non-zero guard are used.
 For T2 only hypotheses whose size equals the size from S2 of the last decoded
@@ -219,9 +244,10 @@ samples after it for a last path ``D`` samples after the first (section 4.3).
 A decode that arrives after the deadline still restarts the frame.
 A decoded FEF P1 stops the windows until the next decoded T2 P1.
 
-In DVB-T the first frame alignment comes from the firmware. When the bank
-changes during acquisition, the next symbol becomes symbol 0 of a frame and
-the frame timing restarts there.
+A DVB-T channel starts its acquisition frame at the guard-interval result and
+counts symbols with no end until the frame alignment of section 4.5 is
+applied. Until then a change of configuration bank does not touch the frame
+timing.
 
 4.3 Flywheel at lock
 --------------------
@@ -281,7 +307,80 @@ gate closes, FEF slot                      ``gi_ev_p1_miss`` and ``gi_ev_fef``, 
                                            the T2 gate at ``e + CFG_FEFLEN``
 =========================================  ===================================================
 
-A DVB-T locked frame restarts every ``L_data`` symbols.
+A DVB-T locked frame restarts at every symbol whose frame position
+(section 4.5) is 0, which is every ``L_data`` symbols.
+
+4.4 Scattered-pilot phase
+-------------------------
+
+The classifier places the DVB-T scattered pilots by ``l mod 4``, ``l`` being
+the ``JT_SYM`` field of the symbol. The acquisition frame starts at an
+arbitrary symbol, so ``bol_chest_spphase`` finds the phase from the boosted
+pilots before TPS is decoded, and ``bol_gi_win`` adds it to its symbol count.
+
+For every DVB-T data symbol of the channel that leaves the transform while
+the frame is not aligned, the detector forms four sums of the bin power
+``re^2 + im^2`` over the active carriers ``k``, one for each class
+``c = (k / 3) mod 4`` of the carriers with ``k mod 3 = 0``. The symbol votes
+for phase ``v = (c_max - l) mod 4``, ``c_max`` being the class with the
+largest sum, when that sum is at least 5/4 of every other sum. The
+comparison is made with shifts and adds. A symbol whose largest sum has no
+such margin, or a symbol dropped by the transform, casts no vote and does
+not break a sequence.
+
+Four votes in a row for one phase ``v`` form a decision. ``bol_gi_win`` adds
+``v`` to the symbol index of the next symbol it requests, marks that job
+with ``JT_DISC``, and from then on the detector counts only symbols that
+leave after it. A decision of 0 changes nothing. A decision that is not 0
+after an earlier one means the earlier one was wrong. It is applied in the
+same way, and the symbols between the two were estimated with pilots at the
+wrong carriers. Their cells leave on both ports with those tags and must be
+ignored by the TPS decoder, which can tell them by the ``JT_DISC`` flag of
+the symbol that follows. The phase is found about four symbols after the
+first windowed DVB-T symbol, and at least four symbols pass between two
+decisions. The detector stops once the frame is aligned, because a frame
+position of 0 gives ``l mod 4`` directly (``L_data`` is a multiple of 4 in
+DVB-T).
+
+4.5 DVB-T frame alignment
+-------------------------
+
+Firmware decodes the TPS cells of the L1 port and names one symbol by the
+frame and symbol fields of its tag, together with the position of that
+symbol in the DVB-T frame (0 to ``L_data - 1``). It writes all three to
+``C_TALIGN`` in one write. The write does not depend on the time at which it
+lands. ``bol_gi_win`` takes it at the next symbol that it has not requested
+yet, and applies it as follows.
+
+1. The distance ``d`` from the named symbol to the next symbol is
+   ``s - SYM`` (modulo 4,096) when ``FRM`` is the frame in progress, and
+   ``s + n_prev - SYM`` when ``FRM`` is the frame before it, ``s`` being the
+   index of the next symbol and ``n_prev`` the number of symbols counted in
+   the previous frame. A write that names any other frame is ignored and
+   sets the refused bit of the status word.
+2. The position of the next symbol is ``(POS + d) mod L_data``, with
+   ``L_data`` from the configuration bank in force. It is computed by a
+   14-step restoring remainder while no job is outstanding, and no window is
+   requested in those cycles. A write that arrives while ``CFG_LDATA`` of
+   the bank in force is 0 waits until a bank with a non-zero value is in
+   force.
+3. From then on the position steps with every requested or skipped symbol
+   and wraps at ``L_data``. The next symbol whose position is 0 starts a
+   frame, which is locked (``CFG_LDATA`` non-zero), and every later symbol of
+   position 0 starts another.
+
+A write that lands after the symbol it meant to align has been requested, or
+a write that names a symbol of the previous frame, is therefore applied at
+the next symbol of position 0, at most one frame later. A second write
+replaces the position. If it disagrees with the frame in progress, that
+frame ends early at the new position 0, and the frame that follows is
+complete. The frame and symbol fields name a symbol only while the frame
+counter and the symbol count have not wrapped since, which holds for any
+write made within 255 frames and 4,095 symbols of the named symbol.
+
+The named symbol must have left after the last correction of the pilot
+phase (the last job with ``JT_DISC``), because a correction moves the symbol
+count. A restart clears the alignment. In T2, ``C_TALIGN`` has no effect.
 
 5 Status
 ========
@@ -292,6 +391,9 @@ The fields of ``gi_stat`` are listed below.
 Bits        Field
 ==========  ================================================================
 11:0        quality ``q`` of the peak that declared the guard
+12          DVB-T frame aligned (section 4.5)
+13          last ``C_TALIGN`` request refused
+15:14       last scattered-pilot phase decision (section 4.4)
 18:16       hypothesis found
 19          guard found
 20          current frame locked
