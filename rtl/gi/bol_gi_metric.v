@@ -45,6 +45,10 @@ module bol_gi_metric (
   localparam CNT_W = 17;
   localparam DIV_STEPS = 13;
   localparam [Q_W-1:0] RHO_ONE = {Q_W{1'b1}};
+  localparam RUN_W = 4;
+  localparam [RUN_W-1:0] GI_RUN = 4'd12;
+  localparam [1:0] MISS_MAX = 2'd2;
+  localparam [31:0] P1_LEN = 32'd2048;
 
   // ==========================================================================
   // Hypotheses
@@ -90,9 +94,10 @@ module bol_gi_metric (
   reg        [     ACC_W-1:0] ev_mag_q    [0:NHYP-1];
   reg        [     ACC_W-1:0] ev_e_q      [0:NHYP-1];
   reg        [          31:0] ev_sidx_q   [0:NHYP-1];
-  reg        [          31:0] prev_sidx_q [0:NHYP-1];
-  reg        [      NHYP-1:0] prev_ok_q;
-  reg        [           1:0] hits_q      [0:NHYP-1];
+  reg        [          31:0] pred_q      [0:NHYP-1];
+  reg        [      NHYP-1:0] anch_q;
+  reg        [     RUN_W-1:0] hits_q      [0:NHYP-1];
+  reg        [           1:0] miss_q      [0:NHYP-1];
   reg        [           7:0] nev_q       [0:NHYP-1];
 
   reg                         done_q;
@@ -189,10 +194,12 @@ module bol_gi_metric (
   reg        [DIV_STEPS-1:0] ev_quo_q;
   reg                        ev_sat_q;
   reg                        ev_zero_q;
-  reg signed [         31:0] ev_delta_q;
+  reg signed [         32:0] ev_delta_q;
+  reg signed [         32:0] ev_carry_q;
   reg        [      Q_W-1:0] ev_q_q;
   reg        [      Q_W-1:0] rho_new_q;
   reg                        ev_cons_q;
+  reg                        ev_jump_q;
 
   // lowest pending hypothesis
   reg        [       HW-1:0] ev_pick;
@@ -225,23 +232,33 @@ module bol_gi_metric (
   wire [Q_W-1:0] rho_new = (nev == 8'd0) ? ev_q : rho_q[ev_h_q] + rho_step[Q_W-1:0];
 
   wire [HW-1:0] eh = ev_h_q;
-  wire signed [32:0] ev_delta = $signed(
-      {1'b0, ev_sidx_q[eh]}
-  ) - $signed(
-      {1'b0, prev_sidx_q[eh]}
-  ) - $signed(
-      {16'd0, hyp_ng[eh]}
-  );
-  wire [12:0] ev_tol = {2'd0, hyp_gi[eh][12:2]};
-  wire ev_cons = prev_ok_q[eh] && (ev_delta_q <= $signed(
-      {19'd0, ev_tol}
-  )) && (ev_delta_q >= -$signed(
-      {19'd0, ev_tol}
-  ));
-  wire ev_hit = ev_cons_q && (ev_q_q >= githr);
-  wire ev_shrink = (rho_new_q < githr) && (len_q[eh] > hyp_lmin[eh]);
+
+  // distance of the peak from the run's prediction, and the same less a P1
+  wire [31:0] ev_dist = ev_sidx_q[eh] - pred_q[eh];
+  wire signed [32:0] ev_delta = $signed({ev_dist[31], ev_dist});
+  wire signed [32:0] ev_ng = $signed({16'd0, hyp_ng[eh]});
+  wire signed [32:0] ev_carry = ev_delta - $signed(P1_LEN);
+  wire [12:0] ev_tol = {2'd0, hyp_gi[eh][12:2]} + {1'd0, hyp_gi[eh][12:1]};
+  wire [12:0] ev_ctol = {2'd0, hyp_gi[eh][12:2]};
+  wire signed [32:0] tol_s = $signed({20'd0, ev_tol});
+  wire signed [32:0] ctol_s = $signed({20'd0, ev_ctol});
+  wire signed [32:0] jump0 = ev_carry_q;
+  wire signed [32:0] jump1 = ev_carry_q + ev_ng;
+  wire signed [32:0] jump2 = ev_carry_q + (ev_ng <<< 1);
+  wire ev_cons = anch_q[eh] && (ev_delta_q <= tol_s) && (ev_delta_q >= -tol_s);
+  wire ev_jump = !cfg_dvbt && anch_q[eh] && !ev_cons && (
+      ((jump0 <= ctol_s) && (jump0 >= -ctol_s)) ||
+      ((jump1 <= ctol_s) && (jump1 >= -ctol_s)) ||
+      ((jump2 <= ctol_s) && (jump2 >= -ctol_s)));
+
+  wire ev_hit = (ev_cons_q || ev_jump_q) && (ev_q_q >= githr);
+  wire ev_forgive = anch_q[eh] && !ev_hit && (miss_q[eh] != MISS_MAX);
+  wire ev_broken = anch_q[eh] && !ev_hit && (miss_q[eh] == MISS_MAX);
+  wire ev_shrink = ((rho_new_q < githr) || ev_broken) && (len_q[eh] > hyp_lmin[eh]);
   wire [12:0]        len_dn = (len_q[eh] > hyp_lmin[eh] + hyp_step[eh]) ? len_q[eh] - hyp_step[eh]
                                                                       : hyp_lmin[eh];
+  wire [31:0] pred_step = (ev_jump_q ? ev_sidx_q[eh] : pred_q[eh]) + {15'd0, hyp_ng[eh]};
+  wire [31:0] pred_anchor = ev_sidx_q[eh] + {15'd0, hyp_ng[eh]};
 
   integer hi;
   always @(posedge clk or negedge rst_n) begin
@@ -251,7 +268,7 @@ module bol_gi_metric (
       per_ok_q    <= {NHYP{1'b0}};
       clr_q       <= {NHYP{1'b0}};
       ev_req_q    <= {NHYP{1'b0}};
-      prev_ok_q   <= {NHYP{1'b0}};
+      anch_q      <= {NHYP{1'b0}};
       done_q      <= 1'b0;
       ev_st_q     <= EV_IDLE;
       ev_h_q      <= {HW{1'b0}};
@@ -260,10 +277,12 @@ module bol_gi_metric (
       ev_quo_q    <= {DIV_STEPS{1'b0}};
       ev_sat_q    <= 1'b0;
       ev_zero_q   <= 1'b0;
-      ev_delta_q  <= 32'sd0;
+      ev_delta_q  <= 33'sd0;
+      ev_carry_q  <= 33'sd0;
       ev_q_q      <= {Q_W{1'b0}};
       rho_new_q   <= {Q_W{1'b0}};
       ev_cons_q   <= 1'b0;
+      ev_jump_q   <= 1'b0;
       found_valid <= 1'b0;
       found_len   <= 13'd0;
       found_log2  <= 4'd0;
@@ -282,8 +301,9 @@ module bol_gi_metric (
         ev_mag_q[hi]    <= {ACC_W{1'b0}};
         ev_e_q[hi]      <= {ACC_W{1'b0}};
         ev_sidx_q[hi]   <= 32'd0;
-        prev_sidx_q[hi] <= 32'd0;
-        hits_q[hi]      <= 2'd0;
+        pred_q[hi]      <= 32'd0;
+        hits_q[hi]      <= {RUN_W{1'b0}};
+        miss_q[hi]      <= 2'd0;
         nev_q[hi]       <= 8'd0;
       end
     end else if (ctl_restart || en_rise) begin
@@ -291,7 +311,7 @@ module bol_gi_metric (
       per_ok_q    <= {NHYP{1'b1}};
       clr_q       <= {NHYP{1'b1}};
       ev_req_q    <= {NHYP{1'b0}};
-      prev_ok_q   <= {NHYP{1'b0}};
+      anch_q      <= {NHYP{1'b0}};
       done_q      <= 1'b0;
       ev_st_q     <= EV_IDLE;
       found_valid <= 1'b0;
@@ -301,7 +321,8 @@ module bol_gi_metric (
         len_q[hi] <= hyp_gi[hi];
         rho_q[hi] <= RHO_ONE;
         per_q[hi] <= {CNT_W{1'b0}};
-        hits_q[hi] <= 2'd0;
+        hits_q[hi] <= {RUN_W{1'b0}};
+        miss_q[hi] <= 2'd0;
         nev_q[hi] <= 8'd0;
       end
     end else begin
@@ -352,7 +373,8 @@ module bol_gi_metric (
           ev_rem_q   <= ev_ge ? ev_shift - ev_den : ev_shift;
           ev_quo_q   <= {ev_quo_q[DIV_STEPS-2:0], ev_ge};
           ev_cnt_q   <= ev_cnt_q + 1'b1;
-          ev_delta_q <= ev_delta[31:0];
+          ev_delta_q <= ev_delta;
+          ev_carry_q <= ev_carry;
           if (ev_cnt_q == DIV_STEPS - 1) ev_st_q <= EV_POST;
         end
         EV_POST: begin
@@ -360,23 +382,32 @@ module bol_gi_metric (
           ev_q_q    <= ev_q;
           rho_new_q <= rho_new;
           ev_cons_q <= ev_cons;
+          ev_jump_q <= ev_jump;
         end
         default: begin
           ev_st_q         <= EV_IDLE;
           ev_req_q[eh]    <= 1'b0;
           rho_q[eh]       <= rho_new_q;
           nev_q[eh]       <= (nev == 8'hFF) ? nev : nev + 1'b1;
-          prev_sidx_q[eh] <= ev_sidx_q[eh];
           if (ev_shrink) begin
-            len_q[eh]     <= len_dn;
-            clr_q[eh]     <= 1'b1;
-            prev_ok_q[eh] <= 1'b0;
-            hits_q[eh]    <= 2'd0;
+            len_q[eh]  <= len_dn;
+            clr_q[eh]  <= 1'b1;
+            anch_q[eh] <= 1'b0;
+            hits_q[eh] <= {RUN_W{1'b0}};
+          end else if (ev_hit) begin
+            pred_q[eh] <= pred_step;
+            hits_q[eh] <= (hits_q[eh] == GI_RUN) ? GI_RUN : hits_q[eh] + 1'b1;
+            miss_q[eh] <= 2'd0;
+          end else if (ev_forgive) begin
+            pred_q[eh] <= pred_q[eh] + {15'd0, hyp_ng[eh]};
+            miss_q[eh] <= miss_q[eh] + 1'b1;
           end else begin
-            prev_ok_q[eh] <= 1'b1;
-            hits_q[eh]    <= ev_hit ? ((hits_q[eh] == 2'd3) ? 2'd3 : hits_q[eh] + 1'b1) : 2'd0;
+            anch_q[eh] <= (ev_q_q >= githr);
+            pred_q[eh] <= pred_anchor;
+            hits_q[eh] <= {RUN_W{1'b0}};
+            miss_q[eh] <= 2'd0;
           end
-          if (!ev_shrink && ev_hit && (hits_q[eh] == 2'd1) && !done_q) begin
+          if (!ev_shrink && ev_hit && (hits_q[eh] == GI_RUN - 1'b1) && !done_q) begin
             done_q      <= 1'b1;
             found_valid <= 1'b1;
             found_len   <= hyp_gi[eh];
@@ -391,6 +422,6 @@ module bol_gi_metric (
     end
   end
 
-  assign unused_bits = &{1'b0, ctl_vec, ev_rem_q[ACC_W], rho_step[Q_W+1:Q_W], ev_delta[32]};
+  assign unused_bits = &{1'b0, ctl_vec, ev_rem_q[ACC_W], rho_step[Q_W+1:Q_W]};
 
 endmodule

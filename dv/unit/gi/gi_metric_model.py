@@ -18,6 +18,9 @@ peak of earlier symbols.
 import numpy as np
 
 Q_ONE = 4095
+RUN = 12
+MISS_MAX = 2
+P1_LEN = 2048
 MASK32 = (1 << 32) - 1
 
 
@@ -58,9 +61,10 @@ class Hypothesis:
         self.per_ok = True
         self.seen = False
         self.pk = None
-        self.prev_sidx = 0
-        self.prev_ok = False
+        self.pred = 0
+        self.anchored = False
         self.hits = 0
+        self.missed = 0
         self.nev = 0
 
 
@@ -131,27 +135,40 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2):
             msb = nev.bit_length() - 1 if nev else 0
             shift = min(msb, giavg)
             rho_new = q if nev == 0 else (hyp.rho + ((q - hyp.rho) >> shift)) & 0xFFF
-            delta = s32(pk_sidx - hyp.prev_sidx - hyp.ng)
-            tol = hyp.gi >> 2
-            cons = hyp.prev_ok and -tol <= delta <= tol
-            hit = cons and q >= thr
-            shrink = rho_new < thr and hyp.length > hyp.lmin
+            delta = s32(pk_sidx - hyp.pred)
+            tol = (hyp.gi >> 1) + (hyp.gi >> 2)
+            cons = hyp.anchored and -tol <= delta <= tol
+            carry_d = delta - P1_LEN
+            ctol = hyp.gi >> 2
+            carry = (not dvbt and hyp.anchored and not cons
+                     and any(-ctol <= carry_d + j * hyp.ng <= ctol for j in range(3)))
+            hit = (cons or carry) and q >= thr
+            forgive = hyp.anchored and not hit and hyp.missed < MISS_MAX
+            broken = hyp.anchored and not hit and hyp.missed == MISS_MAX
+            shrink = (rho_new < thr or broken) and hyp.length > hyp.lmin
             evals.append((h, q, pk_sidx, hyp.length, rho_new))
             length_before = hyp.length
-            hits_before = hyp.hits
             hyp.rho = rho_new
             hyp.nev = min(nev + 1, 255)
-            hyp.prev_sidx = pk_sidx
             if shrink:
                 hyp.length = (hyp.length - hyp.step if hyp.length > hyp.lmin + hyp.step
                               else hyp.lmin)
                 hyp.clear = True
-                hyp.prev_ok = False
+                hyp.anchored = False
                 hyp.hits = 0
+            elif hit:
+                hyp.pred = ((pk_sidx if carry else hyp.pred) + hyp.ng) & MASK32
+                hyp.hits = min(hyp.hits + 1, RUN)
+                hyp.missed = 0
+            elif forgive:
+                hyp.pred = (hyp.pred + hyp.ng) & MASK32
+                hyp.missed += 1
             else:
-                hyp.prev_ok = True
-                hyp.hits = min(hyp.hits + 1, 3) if hit else 0
-            if not shrink and hit and hits_before == 1 and found is None:
+                hyp.anchored = q >= thr
+                hyp.pred = (pk_sidx + hyp.ng) & MASK32
+                hyp.hits = 0
+                hyp.missed = 0
+            if not shrink and hit and hyp.hits == RUN and found is None:
                 found = (hyp.gi, hyp.log2n, (pk_sidx + hyp.gi - length_before + 1) & MASK32, h,
                          q)
     return evals, found
