@@ -31,6 +31,13 @@ module bol_gi #(
     // window offset
     input  wire                    trk_win_valid,
     input  wire signed [     15:0] trk_win_off,
+    // transform unload bus
+    input  wire                    fo_valid,
+    input  wire signed [     15:0] fo_k,
+    input  wire signed [     15:0] fo_re,
+    input  wire signed [     15:0] fo_im,
+    input  wire                    fo_last,
+    input  wire        [    183:0] fo_tag,
     // data jobs
     output wire                    gi_job_valid,
     input  wire                    gi_job_ready,
@@ -175,6 +182,30 @@ module bol_gi #(
   wire [15:0] stat_off;
   wire [ 2:0] stat_state;
   wire        stat_locked;
+  wire [ 3:0] stat_align;
+
+  // the metric's status word is zero above the quality
+  wire        unused_peak = &{1'b0, stat_peak[15:12]};
+  wire        sp_valid;
+  wire [ 1:0] sp_phase;
+
+  bol_gi_spphase u_spphase (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ch_id      (ch_id),
+      .cfg_ktot   (cfg_vec[CFG_KTOT_LSB+:CFG_KTOT_W]),
+      .ctl_restart(ctl_restart),
+      .ctl_gen    (ctl_gen),
+      .enable     (cfg_vec[CFG_DVBT_LSB] && ctl_win_en && !stat_align[0]),
+      .fo_valid   (fo_valid),
+      .fo_k       (fo_k),
+      .fo_re      (fo_re),
+      .fo_im      (fo_im),
+      .fo_last    (fo_last),
+      .fo_tag     (fo_tag),
+      .sp_valid   (sp_valid),
+      .sp_phase   (sp_phase)
+  );
 
   bol_gi_win #(
       .MAX_FFT_LOG2(MAX_FFT_LOG2),
@@ -203,6 +234,8 @@ module bol_gi #(
       .found_sidx   (gi_found_sidx),
       .trk_win_valid(trk_win_valid),
       .trk_win_off  (trk_win_off),
+      .sp_valid     (sp_valid),
+      .sp_phase     (sp_phase),
       .job_valid    (gi_job_valid),
       .job_ready    (gi_job_ready),
       .job_tag      (gi_job_tag),
@@ -213,7 +246,8 @@ module bol_gi #(
       .stat_sym     (stat_sym),
       .stat_off     (stat_off),
       .stat_state   (stat_state),
-      .stat_locked  (stat_locked)
+      .stat_locked  (stat_locked),
+      .stat_align   (stat_align)
   );
 
   // ==========================================================================
@@ -228,7 +262,8 @@ module bol_gi #(
     stat_locked,
     stat_found,
     stat_hyp,
-    stat_peak
+    stat_align,
+    stat_peak[11:0]
   };
 
 endmodule

@@ -28,6 +28,8 @@ module bol_gi_win #(
     input  wire        [     31:0] found_sidx,
     input  wire                    trk_win_valid,
     input  wire signed [     15:0] trk_win_off,
+    input  wire                    sp_valid,
+    input  wire        [      1:0] sp_phase,
     output reg                     job_valid,
     input  wire                    job_ready,
     output reg         [TAG_W-1:0] job_tag,
@@ -38,7 +40,8 @@ module bol_gi_win #(
     output wire        [     11:0] stat_sym,
     output wire        [     15:0] stat_off,
     output wire        [      2:0] stat_state,
-    output wire                    stat_locked
+    output wire                    stat_locked,
+    output wire        [      3:0] stat_align
 );
 
   // the shared include files define more names than one unit uses
@@ -125,7 +128,6 @@ module bol_gi_win #(
   reg         [        15:0] k0_q;
   reg         [        32:0] budget_prod_q;
   reg         [BUDGET_W-1:0] budget_q;
-  reg                        bank_seen_q;
 
   // symbol counting
   reg         [        31:0] sym_start_q;
@@ -158,6 +160,11 @@ module bol_gi_win #(
   reg         [        31:0] dec_sidx_q;
   reg                        det_q;
   reg         [        31:0] det_sidx_q;
+
+  // pilot phase
+  reg                        sp_pend_q;
+  reg         [         1:0] sp_phase_q;
+  reg                        here_q;
 
   wire                       job_fire = job_valid && job_ready;
 
@@ -202,10 +209,14 @@ module bol_gi_win #(
   wire gate_good = dec_ok_q && !dec_fef_q && (dec_log2_q == lk_log2_q);
   wire gate_later = (gate_diff_q > $signed({20'd0, lk_gi_q}));
   wire frame_end_t2 = lk_locked_q && !lk_dvbt_q && ({1'b0, sym_q} == nsym_q);
-  wire frame_end_t = lk_locked_q && lk_dvbt_q && (sym_q == lk_ldata_q);
-  wire dvbt_align = lk_dvbt_q && !lk_locked_q && (cfg_bank != bank_seen_q);
+  wire al_busy;
+  wire al_aligned;
+  wire al_zero;
+  wire al_refused;
+  wire dvbt_align = lk_dvbt_q && al_aligned && al_zero && !here_q;
+  wire phase_now = lk_dvbt_q && !al_aligned && sp_pend_q;
   wire acq_dec = !lk_locked_q && dec_pend_q;
-  wire run_step = (fs_q == F_RUN) && pipe_ok && !job_valid;
+  wire run_step = (fs_q == F_RUN) && pipe_ok && !job_valid && !al_busy;
   wire gate_step = (fs_q == F_GATE) && (gate_pipe_q == 2'd0);
 
   reg [FS_W-1:0] fs_d;
@@ -219,6 +230,7 @@ module bol_gi_win #(
   reg dec_take;
   reg miss;
   reg gate_t2_start;
+  reg phase_take;
 
   always @(*) begin
     fs_d          = fs_q;
@@ -232,6 +244,7 @@ module bol_gi_win #(
     dec_take      = 1'b0;
     miss          = 1'b0;
     gate_t2_start = 1'b0;
+    phase_take    = 1'b0;
     case (fs_q)
       F_IDLE, F_WAIT: begin
         if (dec_pend_q) begin
@@ -249,8 +262,10 @@ module bol_gi_win #(
         if (run_step) begin
           if (frame_end_t2) begin
             enter_gate = 1'b1;
-          end else if (frame_end_t || dvbt_align) begin
+          end else if (dvbt_align) begin
             go_start = 1'b1;
+          end else if (phase_now) begin
+            phase_take = 1'b1;
           end else if (acq_dec) begin
             dec_take = 1'b1;
             if (dec_ok_q && !dec_fef_q && !lk_dvbt_q) begin
@@ -363,6 +378,8 @@ module bol_gi_win #(
         sym_start_q <= sym_start_q + {15'd0, ng_q};
         sym_q       <= sym_q + 1'b1;
         pipe_q      <= 2'd3;
+      end else if (phase_take) begin
+        sym_q <= sym_q + {10'd0, sp_phase_q};
       end else if (trk_win_valid) begin
         pipe_q <= 2'd3;
       end else if (!pipe_ok) begin
@@ -370,7 +387,7 @@ module bol_gi_win #(
       end
 
       // discontinuity, cleared by the first accepted job
-      if (skip || fef_cancel) disc_q <= 1'b1;
+      if (skip || fef_cancel || (phase_take && (sp_phase_q != 2'd0))) disc_q <= 1'b1;
       else if (job_fire) disc_q <= 1'b0;
 
       // P1 gate
@@ -423,16 +440,14 @@ module bol_gi_win #(
       k0_q          <= 16'd0;
       budget_prod_q <= 33'd0;
       budget_q      <= {BUDGET_W{1'b0}};
-      bank_seen_q   <= 1'b0;
     end else begin
       if (ctl_restart) begin
         lk_locked_q <= 1'b0;
         lk_dvbt_q   <= 1'b0;
       end else if (latch_now) begin
         lk_dvbt_q   <= cfg_dvbt;
-        lk_locked_q <= (cfg_ldata != {CFG_LDATA_W{1'b0}});
+        lk_locked_q <= (cfg_ldata != {CFG_LDATA_W{1'b0}}) && (!cfg_dvbt || al_aligned);
         lk_bank_q   <= cfg_bank;
-        bank_seen_q <= cfg_bank;
         lk_np2_q    <= cfg_vec[CFG_NP2_LSB+:CFG_NP2_W];
         lk_ldata_q  <= cfg_ldata;
         lk_fc_q     <= cfg_vec[CFG_FC_LSB];
@@ -567,5 +582,49 @@ module bol_gi_win #(
   assign stat_off    = off_q;
   assign stat_state  = fs_q;
   assign stat_locked = lk_locked_q;
+  assign stat_align  = {sp_phase_q, al_refused, al_aligned};
+
+  // ==========================================================================
+  // DVB-T pilot phase and frame alignment
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sp_pend_q  <= 1'b0;
+      sp_phase_q <= 2'd0;
+      here_q     <= 1'b0;
+    end else if (ctl_restart) begin
+      sp_pend_q  <= 1'b0;
+      sp_phase_q <= 2'd0;
+      here_q     <= 1'b0;
+    end else begin
+      if (sp_valid) begin
+        sp_pend_q  <= 1'b1;
+        sp_phase_q <= sp_phase;
+      end else if (phase_take || al_aligned) begin
+        sp_pend_q <= 1'b0;
+      end
+
+      if (go_start) here_q <= 1'b1;
+      else if (advance || skip) here_q <= 1'b0;
+    end
+  end
+
+  bol_gi_align u_align (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctl_vec    (ctl_vec),
+      .ctl_restart(ctl_restart),
+      .cfg_dvbt   (cfg_dvbt),
+      .cfg_ldata  (cfg_ldata),
+      .quiet      ((fs_q == F_RUN) && !job_valid),
+      .step       (advance || skip),
+      .frame_go   (go_start),
+      .frm        (frm_q),
+      .sym        (sym_q),
+      .busy       (al_busy),
+      .aligned    (al_aligned),
+      .at_zero    (al_zero),
+      .refused    (al_refused)
+  );
 
 endmodule

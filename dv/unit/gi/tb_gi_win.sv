@@ -77,6 +77,8 @@ module tb_gi_win;
       .found_sidx   (32'd0),
       .trk_win_valid(trk_win_valid),
       .trk_win_off  (trk_win_off),
+      .sp_valid     (1'b0),
+      .sp_phase     (2'd0),
       .job_valid    (job_valid),
       .job_ready    (job_ready),
       .job_tag      (job_tag),
@@ -87,7 +89,8 @@ module tb_gi_win;
       .stat_sym     (stat_sym),
       .stat_off     (stat_off),
       .stat_state   (stat_state),
-      .stat_locked  (stat_locked)
+      .stat_locked  (stat_locked),
+      .stat_align   ()
   );
 
   // job request holds with its tag until taken

@@ -83,6 +83,8 @@ module tb_gi_win_p1;
       .found_sidx   (32'd0),
       .trk_win_valid(1'b0),
       .trk_win_off  (16'sd0),
+      .sp_valid     (1'b0),
+      .sp_phase     (2'd0),
       .job_valid    (job_valid),
       .job_ready    (job_ready),
       .job_tag      (job_tag),
@@ -93,7 +95,8 @@ module tb_gi_win_p1;
       .stat_sym     (stat_sym),
       .stat_off     (stat_off),
       .stat_state   (stat_state),
-      .stat_locked  (stat_locked)
+      .stat_locked  (stat_locked),
+      .stat_align   ()
   );
 
   // job request holds with its tag until taken

@@ -1,0 +1,283 @@
+// ============================================================================
+// tb_gi_align.sv : DVB-T pilot phase and frame alignment testbench
+// ============================================================================
+`timescale 1ns / 1ps
+module tb_gi_align;
+
+  `include "bol_defs.vh"
+  `include "bol_regs.vh"
+
+  localparam MAX_FFT_LOG2 = 13;
+  localparam LOG2 = 10;
+  localparam N = 1 << LOG2;
+  localparam G = 128;
+  localparam KTOT = 853;
+  localparam LFRAME = 12;
+  localparam STEP_CYC = 5;
+  localparam WATCHDOG = 2_500_000;
+  localparam MAXJ = 512;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #1.25 clk = ~clk;
+
+  reg  [ CTL_W-1:0] ctl_vec = '0;
+  reg  [ CFG_W-1:0] cfg_vec = '0;
+  reg               ctl_restart = 1'b0;
+  reg               ctl_win_en = 1'b0;
+  reg  [      31:0] widx = 32'h0000_1000;
+  reg               found_valid = 1'b0;
+  reg               sp_valid = 1'b0;
+  reg  [       1:0] sp_phase = 2'd0;
+  wire              job_valid;
+  reg               job_ready = 1'b0;
+  wire [  JT_W-1:0] job_tag;
+  wire              frame_start;
+  wire              stat_locked;
+  wire [       3:0] stat_align;
+
+  bol_gi_win #(
+      .MAX_FFT_LOG2(MAX_FFT_LOG2),
+      .TAG_W       (JT_W)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ch_id        (2'd1),
+      .ctl_vec      (ctl_vec),
+      .cfg_vec      (cfg_vec),
+      .cfg_bank     (1'b0),
+      .ctl_restart  (ctl_restart),
+      .ctl_gen      (2'd0),
+      .ctl_win_en   (ctl_win_en),
+      .widx         (widx),
+      .p1_det_valid (1'b0),
+      .p1_det_sidx  (32'd0),
+      .p1_dec_valid (1'b0),
+      .p1_dec_ok    (1'b0),
+      .p1_dec_s2    (4'd0),
+      .p1_dec_fef   (1'b0),
+      .p1_dec_sidx  (32'd0),
+      .found_valid  (found_valid),
+      .found_len    (13'(G)),
+      .found_log2   (4'(LOG2)),
+      .found_sidx   (32'h0000_1100),
+      .trk_win_valid(1'b0),
+      .trk_win_off  (16'sd0),
+      .sp_valid     (sp_valid),
+      .sp_phase     (sp_phase),
+      .job_valid    (job_valid),
+      .job_ready    (job_ready),
+      .job_tag      (job_tag),
+      .frame_start  (frame_start),
+      .ev_p1_miss   (),
+      .ev_fef       (),
+      .stat_frm     (),
+      .stat_sym     (),
+      .stat_off     (),
+      .stat_state   (),
+      .stat_locked  (stat_locked),
+      .stat_align   (stat_align)
+  );
+
+  a_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   job_valid && !job_ready |=> job_valid && $stable(
+      job_tag
+  ));
+
+  integer errors = 0;
+  integer cycle = 0;
+  integer seed = 7;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $error("watchdog: no completion after %0d cycles", WATCHDOG);
+      $finish;
+    end
+  end
+
+  integer step = 0;
+  always @(posedge clk) begin
+    if (step == STEP_CYC - 1) begin
+      step <= 0;
+      widx <= widx + 1;
+    end else begin
+      step <= step + 1;
+    end
+  end
+
+  always @(posedge clk) job_ready <= ($unsigned($random(seed)) % 3) != 0;
+
+  // ==========================================================================
+  // Job record, one entry per requested symbol in time order
+  // ==========================================================================
+  reg [ 7:0] got_frm [0:MAXJ-1];
+  reg [11:0] got_sym [0:MAXJ-1];
+  reg        got_disc[0:MAXJ-1];
+  reg [ 2:0] got_type[0:MAXJ-1];
+  reg        got_lock[0:MAXJ-1];
+  integer    n_got = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && job_valid && job_ready && (n_got < MAXJ)) begin
+      got_frm[n_got]  <= job_tag[JT_FRM_LSB+:FRM_W];
+      got_sym[n_got]  <= job_tag[JT_SYM_LSB+:SYM_W];
+      got_disc[n_got] <= job_tag[JT_DISC_LSB];
+      got_type[n_got] <= job_tag[JT_STYPE_LSB+:STYPE_W];
+      got_lock[n_got] <= stat_locked;
+      n_got           <= n_got + 1;
+    end
+  end
+
+  task automatic wait_jobs(input integer count);
+    integer target;
+    target = n_got + count;
+    while (n_got < target) @(posedge clk);
+  endtask
+
+  task automatic talign(input integer frm, input integer sym, input integer pos);
+    @(posedge clk);
+    #0.1;
+    ctl_vec[CTL_TALIGN_SYM_LSB+:12] = sym;
+    ctl_vec[CTL_TALIGN_FRM_LSB+:8]  = frm;
+    ctl_vec[CTL_TALIGN_POS_LSB+:11] = pos;
+    ctl_vec[CTL_TALIGN_SEQ_LSB]     = ~ctl_vec[CTL_TALIGN_SEQ_LSB];
+  endtask
+
+  task automatic fail(input string what);
+    errors = errors + 1;
+    $display("ERROR t=%0d %s", cycle, what);
+  endtask
+
+  // position of job j under an alignment that gave job a the position p
+  function automatic integer pos_of(input integer j, input integer a, input integer p);
+    pos_of = ((p + j - a) % LFRAME + LFRAME) % LFRAME;
+  endfunction
+
+  // jobs from first to last follow one alignment, frames restarting at 0
+  task automatic check_aligned(input integer first, input integer last, input integer a,
+                               input integer p, input string what);
+    integer j;
+    for (j = first; j <= last; j = j + 1) begin
+      if (got_sym[j] != pos_of(j, a, p))
+        fail($sformatf("%s: job %0d symbol %0d, expected position %0d", what, j, got_sym[j],
+                       pos_of(j, a, p)));
+      if (j > first && (got_frm[j] != got_frm[j-1] + ((pos_of(j, a, p) == 0) ? 1 : 0)))
+        fail($sformatf("%s: job %0d frame %0d after %0d", what, j, got_frm[j], got_frm[j-1]));
+      if (!got_lock[j]) fail($sformatf("%s: job %0d not in a locked frame", what, j));
+      if (got_type[j] != STYPE_TDATA) fail($sformatf("%s: job %0d type %0d", what, j, got_type[j]));
+    end
+  endtask
+
+  // first job after index from that starts a frame at position 0
+  function automatic integer first_start(input integer from);
+    integer j;
+    first_start = -1;
+    for (j = n_got - 1; j >= from; j = j - 1)
+      if (got_sym[j] == 0 && got_frm[j] != got_frm[j-1]) first_start = j;
+  endfunction
+
+  integer a0, a1, j0, j1, base, frm_named, starts;
+
+  always @(posedge clk) if (frame_start) starts = starts + 1;
+
+  initial begin
+    starts = 0;
+    cfg_vec[CFG_DVBT_LSB]      = 1'b1;
+    cfg_vec[CFG_LOG2_LSB+:4]   = LOG2;
+    cfg_vec[CFG_GI_LSB+:13]    = G;
+    cfg_vec[CFG_KTOT_LSB+:15]  = KTOT;
+    cfg_vec[CFG_LDATA_LSB+:12] = 0;
+    ctl_vec[CTL_WADV_LSB+:13]  = 16;
+    ctl_vec[CTL_CPS_LSB+:16]   = 16'h0500;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+
+    // acquisition frame from the guard-interval result
+    @(posedge clk);
+    #0.1;
+    found_valid = 1'b1;
+    @(posedge clk);
+    #0.1;
+    found_valid = 1'b0;
+    ctl_win_en  = 1'b1;
+    wait_jobs(6);
+
+    // pilot phase 3: the next request moves on by four and carries JT_DISC
+    @(posedge clk);
+    #0.1;
+    sp_valid = 1'b1;
+    sp_phase = 2'd3;
+    @(posedge clk);
+    #0.1;
+    sp_valid = 1'b0;
+    base = n_got;
+    wait_jobs(4);
+    if (got_sym[base] != got_sym[base-1] + 4 && got_sym[base+1] != got_sym[base] + 4)
+      fail($sformatf("phase: symbols %0d %0d %0d", got_sym[base-1], got_sym[base],
+                     got_sym[base+1]));
+    if (!(got_disc[base] || got_disc[base+1])) fail("phase: no JT_DISC on the moved symbol");
+    if (got_lock[base+2]) fail("phase: locked without alignment");
+    $display("INFO phase applied, symbols %0d %0d %0d", got_sym[base-1], got_sym[base],
+             got_sym[base+1]);
+
+    // an alignment written before the frame length is known waits for it
+    a0 = n_got - 2;
+    talign(got_frm[a0], got_sym[a0], 5);
+    wait_jobs(3);
+    if (stat_align[0]) fail("alignment applied while CFG_LDATA is 0");
+    cfg_vec[CFG_LDATA_LSB+:12] = LFRAME;
+    wait_jobs(2 * LFRAME + 2);
+    j0 = first_start(a0 + 1);
+    if (j0 < 0) fail("no frame start after the alignment");
+    else begin
+      check_aligned(j0, n_got - 1, a0, 5, "first alignment");
+      $display("INFO aligned frame starts at job %0d, %0d jobs after the named one", j0, j0 - a0);
+    end
+    if (!stat_align[0] || stat_align[1]) fail("status after the first alignment");
+
+    // a late write naming a symbol of the previous frame, in agreement
+    base = n_got;
+    while (got_sym[n_got-1] != 2) @(posedge clk);
+    a1 = n_got - 5;
+    talign(got_frm[a1], got_sym[a1], pos_of(a1, a0, 5));
+    wait_jobs(LFRAME + 2);
+    check_aligned(base, n_got - 1, a0, 5, "agreeing late write");
+
+    // a write that moves the position by 5 cuts the frame in progress short
+    a1 = n_got - 1;
+    talign(got_frm[a1], got_sym[a1], (pos_of(a1, a0, 5) + 5) % LFRAME);
+    base = n_got;
+    wait_jobs(2 * LFRAME + 2);
+    j1 = first_start(base);
+    if (j1 < 0) fail("no frame start after the moving write");
+    else check_aligned(j1, n_got - 1, a1, (pos_of(a1, a0, 5) + 5) % LFRAME, "moved alignment");
+    if (j1 - base > LFRAME) fail($sformatf("moved alignment took %0d jobs", j1 - base));
+
+    // a write naming an older frame is refused and changes nothing
+    a1 = n_got - 1;
+    frm_named = got_frm[a1] - 2;
+    talign(frm_named, got_sym[a1], 0);
+    base = n_got;
+    wait_jobs(LFRAME);
+    if (!stat_align[1]) fail("write naming an older frame not refused");
+    check_aligned(j1, n_got - 1, n_got - 1, got_sym[n_got-1], "after the refused write");
+
+    // restart clears the alignment and the lock
+    @(posedge clk);
+    #0.1;
+    ctl_restart = 1'b1;
+    @(posedge clk);
+    #0.1;
+    ctl_restart = 1'b0;
+    repeat (3) @(posedge clk);
+    if (stat_align[0] || stat_align[1] || stat_locked) fail("restart left the alignment");
+
+    $display("FIGURE gi align jobs %0d frame starts %0d", n_got, starts);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

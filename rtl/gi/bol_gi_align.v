@@ -1,0 +1,145 @@
+// ============================================================================
+// bol_gi_align.v : DVB-T frame position from a named tag
+// ============================================================================
+module bol_gi_align (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire [32*32-1:0]   ctl_vec,
+    input  wire               ctl_restart,
+    input  wire               cfg_dvbt,
+    input  wire [       11:0] cfg_ldata,
+    input  wire               quiet,
+    input  wire               step,
+    input  wire               frame_go,
+    input  wire [        7:0] frm,
+    input  wire [       11:0] sym,
+    output wire               busy,
+    output reg                aligned,
+    output wire               at_zero,
+    output reg                refused
+);
+
+  // the shared include files define more names than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bol_defs.vh"
+  `include "bol_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SYM_BITS = 12;
+  localparam POS_BITS = 12;
+  localparam X_BITS = 14;
+  localparam [3:0] LAST_STEP = X_BITS - 1;
+
+  localparam [1:0] A_IDLE = 2'd0;
+  localparam [1:0] A_REM = 2'd1;
+  localparam [1:0] A_DONE = 2'd2;
+
+  // ==========================================================================
+  // Request
+  // ==========================================================================
+  wire [SYM_BITS-1:0] req_sym = ctl_vec[CTL_TALIGN_SYM_LSB+:SYM_BITS];
+  wire [         7:0] req_frm = ctl_vec[CTL_TALIGN_FRM_LSB+:8];
+  wire [CTL_TALIGN_POS_W-1:0] req_pos = ctl_vec[CTL_TALIGN_POS_LSB+:CTL_TALIGN_POS_W];
+  wire req_seq = ctl_vec[CTL_TALIGN_SEQ_LSB];
+
+  reg  [         1:0] st_q;
+  reg                 seq_seen_q;
+  reg                 pend_q;
+  reg  [SYM_BITS-1:0] prev_len_q;
+  reg  [  X_BITS-1:0] x_q;
+  reg  [POS_BITS-1:0] rem_q;
+  reg  [         3:0] cnt_q;
+  reg  [POS_BITS-1:0] len_q;
+  reg  [POS_BITS-1:0] pos_q;
+
+  // fields of other units; the remainder never reaches 2 L
+  wire                unused_bits;
+
+  // distance from the named symbol to the next one
+  wire                same_frame = (req_frm == frm);
+  wire                prev_frame = (req_frm == frm - 8'd1);
+  wire [  X_BITS-1:0] dist_same = {2'd0, sym - req_sym};
+  wire [  X_BITS-1:0] dist_prev = {2'd0, sym} + {2'd0, prev_len_q} - {2'd0, req_sym};
+  wire [  X_BITS-1:0] x_start = {{(X_BITS - CTL_TALIGN_POS_W) {1'b0}}, req_pos}
+                              + (same_frame ? dist_same : dist_prev);
+
+  wire                start = pend_q && (st_q == A_IDLE) && quiet && cfg_dvbt
+                           && (cfg_ldata != 12'd0);
+
+  // restoring remainder, one bit a cycle
+  wire [POS_BITS:0] rem_shift = {rem_q, x_q[X_BITS-1]};
+  wire rem_ge = (rem_shift >= {1'b0, len_q});
+  wire [POS_BITS:0] rem_next = rem_ge ? rem_shift - {1'b0, len_q} : rem_shift;
+
+  assign busy        = (st_q != A_IDLE) || start;
+  assign unused_bits = &{1'b0, ctl_vec, rem_next[POS_BITS]};
+  assign at_zero = (pos_q == {POS_BITS{1'b0}});
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_q       <= A_IDLE;
+      seq_seen_q <= 1'b0;
+      pend_q     <= 1'b0;
+      prev_len_q <= {SYM_BITS{1'b0}};
+      x_q        <= {X_BITS{1'b0}};
+      rem_q      <= {POS_BITS{1'b0}};
+      cnt_q      <= 4'd0;
+      len_q      <= {POS_BITS{1'b0}};
+      pos_q      <= {POS_BITS{1'b0}};
+      aligned    <= 1'b0;
+      refused    <= 1'b0;
+    end else if (ctl_restart) begin
+      st_q       <= A_IDLE;
+      seq_seen_q <= req_seq;
+      pend_q     <= 1'b0;
+      aligned    <= 1'b0;
+      refused    <= 1'b0;
+      pos_q      <= {POS_BITS{1'b0}};
+    end else begin
+      if (req_seq != seq_seen_q) begin
+        seq_seen_q <= req_seq;
+        pend_q     <= 1'b1;
+      end
+
+      if (frame_go) prev_len_q <= sym;
+
+      case (st_q)
+        A_IDLE: begin
+          if (start) begin
+            if (same_frame || prev_frame) begin
+              st_q    <= A_REM;
+              x_q     <= x_start;
+              rem_q   <= {POS_BITS{1'b0}};
+              cnt_q   <= 4'd0;
+              len_q   <= cfg_ldata;
+              refused <= 1'b0;
+            end else begin
+              refused <= 1'b1;
+            end
+            if (req_seq == seq_seen_q) pend_q <= 1'b0;
+          end
+        end
+        A_REM: begin
+          rem_q <= rem_next[POS_BITS-1:0];
+          x_q   <= {x_q[X_BITS-2:0], 1'b0};
+          cnt_q <= cnt_q + 4'd1;
+          if (cnt_q == LAST_STEP) st_q <= A_DONE;
+        end
+        default: begin
+          st_q    <= A_IDLE;
+          pos_q   <= rem_q;
+          aligned <= 1'b1;
+        end
+      endcase
+
+      // position of the next symbol
+      if ((st_q != A_DONE) && aligned && step) begin
+        pos_q <= (pos_q == len_q - 12'd1) ? {POS_BITS{1'b0}} : pos_q + 12'd1;
+      end
+    end
+  end
+
+endmodule
