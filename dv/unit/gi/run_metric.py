@@ -29,7 +29,15 @@ CASES = {
                             expect=(64, 11), s2=None, seed=2),
     "dvbt_echo_adapt": dict(dvbt=1, true=(10, 256), snr=25.0, echo=(200, 0.9), thr=3000, avg=1,
                             hyps=[(10, 256), (10, 128), (11, 256)],
-                            expect=(256, 10), s2=None, seed=3, periods=10),
+                            expect=(256, 10), s2=None, seed=3, periods=24),
+    "t2_echo_inside": dict(dvbt=0, true=(10, 128), snr=25.0, echo=(120, 1.0), thr=1638, avg=3,
+                           hyps=[(10, 256), (10, 152), (10, 128), (10, 76), (10, 64), (10, 32),
+                                 (10, 8)],
+                           expect=(128, 10), s2=0b0110, seed=5, periods=30),
+    "dvbt_echo_inside": dict(dvbt=1, true=(10, 128), snr=25.0, echo=(120, 1.0), thr=1638, avg=3,
+                             hyps=[(10, 256), (10, 152), (10, 128), (10, 76), (10, 64),
+                                   (10, 32), (11, 256)],
+                             expect=(128, 10), s2=None, seed=6, periods=30),
     "t2_confirm": dict(dvbt=0, true=(10, 256), snr=12.0, echo=None, thr=2458, avg=2,
                        hyps=[(11, 512), (11, 256), (10, 256), (10, 128), (10, 64), (11, 64)],
                        expect=(256, 10), s2=0b0110, seed=4),
@@ -77,7 +85,7 @@ def main():
 
     longest = max((1 << l) + g for l, g in case["hyps"])
     en_at = longest + 16
-    total = en_at + case.get("periods", 6) * longest
+    total = en_at + case.get("periods", 16) * longest
     samples, _ = make_signal(case, total)
     sidx0 = 0xFFFF0000
     stim = os.path.join(build, "stim.hex")
