@@ -275,29 +275,104 @@ def p1_decode(r, start, frac, limit=4.0, margin=0.1, with_ok=False):
 # ---------------------------------------------------------------------------
 # Guard interval
 # ---------------------------------------------------------------------------
-def guard_detect(r, frame_start, log2n, symbols=8):
-    """Guard with the largest normalized guard-interval correlation."""
+GI_FRACTIONS = ((1, 4), (19, 128), (1, 8), (19, 256), (1, 16), (1, 32), (1, 128))
+GI_RUN = 12
+GI_MISS_MAX = 2
+P1_LEN = 2048
+
+
+def _gi_metric(r, start, stop, n, length, rho):
+    """Float guard-interval metric of the adaptive synchronization reference
+    at samples start to stop - 1: |P| - rho / 2 E over a window of length."""
+    lo = start - length + 1 - n
+    seg = r[lo:stop]
+    prod = seg[n:] * np.conj(seg[:-n])
+    energy = np.abs(seg[n:]) ** 2 + np.abs(seg[:-n]) ** 2
+    cp = np.concatenate(([0], np.cumsum(prod)))
+    ce = np.concatenate(([0.0], np.cumsum(energy)))
+    p = cp[length:] - cp[:-length]
+    e = ce[length:] - ce[:-length]
+    return p, e, np.abs(p) - rho / 2 * e
+
+
+def guard_detect(r, frame_start, log2n, thr=0.4, avg=3, t2=True, fractions=GI_FRACTIONS,
+                 limit=None):
+    """Guard by the run rule of the guard-interval unit specification
+    (section 3.1) on a floating-point metric: periods of N + N_G from
+    frame_start, the first maximum of each period as its peak, anchored runs
+    with a tolerance of 3 N_G / 4, GI_RUN hits to find, and the filter length
+    shortened on a low average peak or a broken run."""
     n = 1 << log2n
-    best = None
-    for num, den in ((1, 128), (1, 32), (1, 16), (19, 256), (1, 8), (19, 128), (1, 4)):
+    stop_all = len(r) if limit is None else min(len(r), limit)
+    hyps = []
+    for num, den in fractions:
         g = n * num // den
-        acc = 0j
-        energy = 0.0
-        inner = g // 2
-        for sym in range(symbols):
-            s = frame_start + sym * (n + g) + inner
-            if s + n + g > len(r):
+        if g:
+            hyps.append(dict(g=g, ng=n + g, length=g, lmin=max(g >> 2, 1), step=max(g >> 3, 1),
+                             rho=None, nev=0, start=frame_start, anchored=False, pred=0,
+                             hits=0, missed=0, acc=0j))
+    found = None
+    # periods are walked in time order so the first run to complete wins
+    pending = {h: max(hyp["start"], n + hyp["length"]) for h, hyp in enumerate(hyps)}
+    while True:
+        best = None
+        for h, hyp in enumerate(hyps):
+            end = pending[h] + hyp["ng"]
+            if end <= stop_all and (best is None or (end, h) < best):
+                best = (end, h)
+        if best is None:
+            break
+        end, h = best
+        hyp = hyps[h]
+        begin = pending[h]
+        pending[h] = end
+        rho = hyp["rho"] if hyp["rho"] is not None else 1.0
+        p, e, m = _gi_metric(r, begin, end, n, hyp["length"], rho)
+        k = int(np.argmax(m))
+        peak = begin + k
+        q = min(2 * abs(p[k]) / e[k], 4095 / 4096) if e[k] > 0 else 0.0
+        if hyp["nev"] == 0:
+            hyp["rho"] = q
+        else:
+            shift = min(hyp["nev"].bit_length() - 1, avg)
+            hyp["rho"] += (q - hyp["rho"]) / (1 << shift)
+        hyp["nev"] += 1
+        tol = hyp["g"] / 2 + hyp["g"] / 4
+        delta = peak - hyp["pred"]
+        cons = hyp["anchored"] and abs(delta) <= tol
+        carry = (t2 and hyp["anchored"] and not cons
+                 and any(abs(delta - P1_LEN + j * hyp["ng"]) <= hyp["g"] / 4 for j in range(3)))
+        hit = (cons or carry) and q >= thr
+        broken = hyp["anchored"] and not hit and hyp["missed"] == GI_MISS_MAX
+        if (hyp["rho"] < thr or broken) and hyp["length"] > hyp["lmin"]:
+            hyp["length"] = max(hyp["length"] - hyp["step"], hyp["lmin"])
+            hyp["anchored"] = False
+            hyp["hits"] = 0
+            # the sums refill over one period, as in the block
+            pending[h] = end + hyp["ng"]
+        elif hit:
+            hyp["pred"] = (peak if carry else hyp["pred"]) + hyp["ng"]
+            hyp["hits"] += 1
+            hyp["missed"] = 0
+            hyp["acc"] += p[k]
+            if hyp["hits"] == GI_RUN and found is None:
+                found = h
                 break
-            a = r[s:s + g - inner - 2]
-            b = r[s + n:s + n + g - inner - 2]
-            acc += np.sum(a * np.conj(b))
-            energy += 0.5 * np.sum(np.abs(a) ** 2 + np.abs(b) ** 2)
-        metric = np.abs(acc) / max(energy, 1e-30)
-        if best is None or metric > best[1]:
-            best = (g, metric, acc)
-    g, metric, acc = best
-    fine = -np.angle(acc) / (2 * np.pi)
-    return g, float(metric), float(fine)
+        elif hyp["anchored"] and hyp["missed"] < GI_MISS_MAX:
+            hyp["pred"] += hyp["ng"]
+            hyp["missed"] += 1
+        else:
+            hyp["anchored"] = q >= thr
+            hyp["pred"] = peak + hyp["ng"]
+            hyp["hits"] = 0
+            hyp["missed"] = 0
+            hyp["acc"] = p[k] if hyp["anchored"] else 0j
+    if found is None:
+        return None, 0.0, 0.0
+    hyp = hyps[found]
+    # P correlates each sample with the one N earlier, so its phase is +2 pi eps
+    fine = np.angle(hyp["acc"]) / (2 * np.pi)
+    return hyp["g"], float(hyp["rho"]), float(fine)
 
 
 # ---------------------------------------------------------------------------
