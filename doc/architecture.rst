@@ -459,7 +459,7 @@ the pipeline when lock is declared never leave as data.
 A DVB-T channel skips P1. The guard-interval metric tests up to eight
 (FFT size, guard) hypotheses and sets the FFT size and guard, the CP check
 gives the integer offset, and TPS cells go to the L1 port with their tags.
-``bol_chest_spphase`` finds the scattered-pilot phase from the boosted pilots
+``bol_gi_spphase`` finds the scattered-pilot phase from the boosted pilots
 in about four symbols, so the channel estimate is right before TPS is
 decoded. Firmware then names the frame position of one symbol by its tag in
 ``C_TALIGN``, and ``bol_gi`` starts the first locked frame at the next symbol
@@ -471,9 +471,8 @@ rules.
 
 The alignment is given by a tag rather than by the time of a commit, because
 firmware cannot place an APB write on a symbol boundary. The phase detector
-reads the transform's unload bus (``fo_*``) and is instantiated per channel
-in ``bol_demod`` beside ``bol_chest``, so it does not change the estimator's
-own hierarchy.
+belongs to ``bol_gi``, which now also reads the transform's unload bus
+(``fo_*``), because the symbol count that the phase corrects is kept there.
 
 Loss of lock is declared on ``CTL_LOSS`` consecutive P1 misses, on a collapse
 of the CP correlation or on a timeout. ``bol_ctl`` then restarts from step 1

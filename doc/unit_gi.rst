@@ -96,10 +96,12 @@ evaluated as follows.
 3. The peak is tested against the run of the hypothesis. A run starts at a
    peak with ``q >= CTL_GITHR``, its anchor ``a``. The ``k``-th evaluated
    period after the anchor is consistent when its peak ``p`` lies within
-   ``T = N_G / 2 + N_G / 4`` of ``a + k (N + N_G)``. For T2 a peak is also
-   consistent when ``p - a - k (N + N_G) - 2,048 + j (N + N_G)`` lies within
-   ``T`` for ``j`` = 0, 1 or 2, because a P1 of 2,048 samples between the two
-   moves every later symbol by its length. The anchor then moves to
+   ``T = N_G / 2 + N_G / 4`` of ``a + k (N + N_G)``. For T2 a peak that is
+   not consistent is taken as one when ``p - a - k (N + N_G) - 2,048 +
+   j (N + N_G)`` lies within ``N_G / 4`` for ``j`` = 0, 1 or 2, because a P1
+   of 2,048 samples between the two moves every later symbol by its length.
+   The narrower window keeps a drifting wrong guard from being carried on
+   by chance. The anchor then moves to
    ``p - k (N + N_G)``. A consistent peak with ``q >= CTL_GITHR`` is a hit.
 4. A peak that is not a hit is a miss. Up to two misses in a row are passed
    over and the run goes on, because a P1 spoils the sums of two periods. A
@@ -315,7 +317,7 @@ A DVB-T locked frame restarts at every symbol whose frame position
 
 The classifier places the DVB-T scattered pilots by ``l mod 4``, ``l`` being
 the ``JT_SYM`` field of the symbol. The acquisition frame starts at an
-arbitrary symbol, so ``bol_chest_spphase`` finds the phase from the boosted
+arbitrary symbol, so ``bol_gi_spphase`` finds the phase from the boosted
 pilots before TPS is decoded, and ``bol_gi_win`` adds it to its symbol count.
 
 For every DVB-T data symbol of the channel that leaves the transform while
@@ -439,6 +441,21 @@ Test                               Content
                                    P1 on time, 40 late and 60 early, all accepted, then a
                                    missed P1 whose gate closes at ``e + N_G + 10,240``
 ``gi_win_p1_verilator``            the same in Verilator
+``gi_align``                       ``bol_gi_win`` in DVB-T with a job port ready two cycles
+                                   in three: acquisition frame from the guard result, a
+                                   pilot phase of 3 (symbol index moved by four, ``JT_DISC``),
+                                   an alignment written while ``CFG_LDATA`` is 0 and applied
+                                   once it is 12, a late write naming a symbol of the
+                                   previous frame, a write that moves the position by 5, a
+                                   write naming an older frame (refused) and a restart.
+                                   Every job after an alignment is checked for its position,
+                                   frame, lock and type.
+``gi_spphase``                     ``bol_gi_spphase`` on 2K DVB-T symbols with pilots boosted
+                                   by 4/3 and a noise term: phase 2 found after four symbols
+                                   with a symbol of another channel in between, no vote
+                                   before ``JT_DISC`` after a correction, phase 0 decisions
+                                   after it, a later slip of 1 corrected, no decision without
+                                   boosted pilots or while disabled
 ``gi_metric_*``                    NumPy stimulus, every period evaluation (hypothesis,
                                    ``q``, peak index, ``L``, ``rho``) and the result compared
                                    with the bit-exact model ``dv/unit/gi/gi_metric_model.py``
@@ -458,5 +475,5 @@ Case                    Signal and hypotheses                           Result
 ======================  ==============================================  =========================
 
 The metric is not tested with eight hypotheses at the full elementary rate,
-and the offset restart of the DVB-T frame alignment and the skipped-window
-rule are not exercised by any test.
+and the skipped-window rule is not exercised by any test. The T2 carry across
+a P1 is tested only at the top level.
