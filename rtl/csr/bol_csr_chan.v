@@ -65,6 +65,7 @@ module bol_csr_chan #(
   localparam [6:0] W_EQCFG = 7'd44;
   localparam [6:0] W_IRQEN = 7'd45;
   localparam [6:0] W_IRQST = 7'd46;
+  localparam [6:0] W_TALIGN = 7'd47;
   localparam [6:0] W_STATE = 7'd48;
   localparam [6:0] W_EVCNT = 7'd56;
   localparam [6:0] W_EVLAST = 7'd63;
@@ -176,7 +177,7 @@ module bol_csr_chan #(
   wire acc_unit = (acc_word >= W_UNIT) && (acc_word <= W_UNITLAST);
   wire acc_ro = (acc_word == W_STATE) || acc_unit;
   wire acc_mapped = acc_cfg || acc_ctl || acc_evcnt || acc_ro || (acc_word == W_COMMIT) ||
-                    (acc_word == W_IRQEN) || (acc_word == W_IRQST);
+                    (acc_word == W_IRQEN) || (acc_word == W_IRQST) || (acc_word == W_TALIGN);
 
   reg [CFG_W-1:0] pend_q;
   reg [CTL_W-1:0] ctl_q;
@@ -206,6 +207,7 @@ module bol_csr_chan #(
   wire wr_irqen = acc_wr_en && (acc_word == W_IRQEN);
   wire wr_irqst = acc_wr_en && (acc_word == W_IRQST);
   wire wr_evcnt = acc_wr_en && acc_evcnt;
+  wire wr_talign = acc_wr_en && (acc_word == W_TALIGN);
 
   // ==========================================================================
   // Pending copy and control registers
@@ -223,6 +225,18 @@ module bol_csr_chan #(
       ctl_q <= {CTL_W{1'b0}};
     end else if (wr_ctl) begin
       ctl_q[{ctl_index, 5'd0}+:32] <= ctl_new;
+    end
+  end
+
+  // the sequence bit tells the guard-interval unit that a new request came
+  reg [31:0] talign_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      talign_q <= 32'd0;
+    end else if (wr_talign) begin
+      talign_q <= {
+        ~talign_q[31], (talign_q[30:0] & ~acc_bytes[30:0]) | (acc_wdata[30:0] & acc_bytes[30:0])
+      };
     end
   end
 
@@ -410,7 +424,7 @@ module bol_csr_chan #(
   // Control vector
   // ==========================================================================
   assign ctl_vec = {
-    32'd0,
+    talign_q,
     {(32 - IRQ_W) {1'b0}},
     irqst_q,
     {(32 - IRQ_W) {1'b0}},
@@ -437,6 +451,7 @@ module bol_csr_chan #(
     else if (acc_word == W_COMMIT) acc_rdata = {31'd0, commit_q};
     else if (acc_word == W_IRQEN) acc_rdata = {{(32 - IRQ_W) {1'b0}}, irqen_q};
     else if (acc_word == W_IRQST) acc_rdata = {{(32 - IRQ_W) {1'b0}}, irqst_q};
+    else if (acc_word == W_TALIGN) acc_rdata = talign_q;
     else if (acc_word == W_STATE) acc_rdata = state_word;
     else if (acc_evcnt) acc_rdata = evcnt_q[{evcnt_word, 5'd0}+:32];
     else if (acc_unit) acc_rdata = ch_stat[{unit_word, 5'd0}+:32];

@@ -392,6 +392,10 @@ module tb_csr;
         acc  = W1C;
         mask = IRQ_ALL;
       end
+      C_TALIGN: begin
+        acc  = RW;
+        mask = 32'h7FFF_FFFF;
+      end
       C_ST_STATE: acc = RO;
       default: begin
         if (offset >= C_GIHYP0 && offset <= C_GIHYP0 + 28) begin
@@ -520,6 +524,9 @@ module tb_csr;
               wr(reg_addr(c, off[11:0]), value, 1, strb);
               expect_value = model_reg[c][off[11:0]];
             end else wr(reg_addr(c, off[11:0]), value, 0, strb);
+            // every accepted write toggles the alignment request's sequence bit
+            if (off == C_TALIGN)
+              expect_value[31] = !model_reg[c][off[11:0]][31];
             model_reg[c][off[11:0]] = expect_value;
             rd_check(reg_addr(c, off[11:0]), expect_value);
             if (off >= CTL_BASE && off != C_IRQEN && off != C_IRQST)
