@@ -37,7 +37,7 @@ CASES = {
     "dvbt_echo_inside": dict(dvbt=1, true=(10, 128), snr=25.0, echo=(120, 1.0), thr=1638, avg=3,
                              hyps=[(10, 256), (10, 152), (10, 128), (10, 76), (10, 64),
                                    (10, 32), (11, 256)],
-                             expect=(128, 10), s2=None, seed=6, periods=30),
+                             expect=(128, 10), s2=None, seed=6, periods=24),
     "t2_confirm": dict(dvbt=0, true=(10, 256), snr=12.0, echo=None, thr=2458, avg=2,
                        hyps=[(11, 512), (11, 256), (10, 256), (10, 128), (10, 64), (11, 64)],
                        expect=(256, 10), s2=0b0110, seed=4),
@@ -86,6 +86,10 @@ def main():
     longest = max((1 << l) + g for l, g in case["hyps"])
     en_at = longest + 16
     total = en_at + case.get("periods", 16) * longest
+    if total > 65536:
+        print(f"ERROR stimulus of {total} samples exceeds the testbench's 65,536")
+        print("TEST FAILED with 1 errors")
+        return 1
     samples, _ = make_signal(case, total)
     sidx0 = 0xFFFF0000
     stim = os.path.join(build, "stim.hex")
