@@ -461,18 +461,25 @@ Test                               Content
                                    with the bit-exact model ``dv/unit/gi/gi_metric_model.py``
 =================================  ==========================================================
 
-The metric cases are listed below with the figures measured by the last run.
+The metric cases are listed below with the figures measured by the last run
+of ``make test TEST='gi_metric_*'``. The run rule of section 3.1 needs 13
+evaluated periods at least, so every case runs 16 to 30 periods of its
+longest hypothesis.
 
-======================  ==============================================  =========================
-Case                    Signal and hypotheses                           Result
-======================  ==============================================  =========================
-``dvbt_awgn``           1K, 1/8, 15 dB, seven hypotheses of 1K and 2K   1K 1/8 found, q 0.964
-``dvbt_2k_low_snr``     2K, 1/32, 3 dB, six hypotheses                  2K 1/32 found, q 0.751
-``dvbt_echo_adapt``     1K, 1/4, 0.9 echo at 200 samples                ``L`` shrinks 256 to 96,
-                                                                        1K 1/4 found, q 0.877
-``t2_confirm``          1K, 1/4, 12 dB, S2 gives 1K, 2K hypotheses      only 1K hypotheses run,
-                        listed                                          1K 1/4 found, q 0.948
-======================  ==============================================  =========================
+========================  ==============================================  ============================
+Case                      Signal and hypotheses                           Result
+========================  ==============================================  ============================
+``dvbt_awgn``             1K, 1/8, 15 dB, seven hypotheses of 1K and 2K   1K 1/8 found, q 0.969
+``dvbt_2k_low_snr``       2K, 1/32, 3 dB, six hypotheses                  2K 1/32 found, q 0.719
+``dvbt_echo_adapt``       1K, 1/4, 0.9 echo at 200 samples                ``L`` shrinks 256 to 96,
+                                                                          1K 1/4 found, q 0.797
+``t2_confirm``            1K, 1/4, 12 dB, S2 gives 1K, 2K hypotheses      only 1K hypotheses run,
+                          listed                                          1K 1/4 found, q 0.942
+``t2_echo_inside``        1K, 1/8, 25 dB, 0 dB echo at 120 samples,       1K 1/8 found with ``L``
+                          the seven guards of 1K                          128, q 0.652
+``dvbt_echo_inside``      1K, 1/8, 25 dB, 0 dB echo at 120 samples, six   ``L`` shrinks 128 to 96,
+                          guards of 1K and 2K 1/8                         1K 1/8 found, q 0.637
+========================  ==============================================  ============================
 
 The metric is not tested with eight hypotheses at the full elementary rate,
 and the skipped-window rule is not exercised by any test. The T2 carry across
