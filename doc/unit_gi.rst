@@ -413,6 +413,10 @@ The tests are registered in ``dv/unit/gi/tests.txt``. Every testbench has a
 cycle watchdog. ``dv/checkers/gi_chk.sv`` is bound to ``bol_gi`` in the ring
 and metric tests and checks the sample rate, the write priority, the read
 latency, the write index, the job hold and the pulse widths.
+``dv/checkers/gi_align_chk.sv`` is bound to ``bol_gi_align`` in ``gi_align``
+and checks that the symbol count holds while the position is computed, that
+a computation starts only with no job outstanding, and that the position
+stays below the frame length.
 
 =================================  ==========================================================
 Test                               Content
