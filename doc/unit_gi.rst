@@ -129,6 +129,15 @@ compared each peak with the previous one only, so a guard one step longer
 than the signal's (19/128 against 1/8) passed its test at every period and
 could be found first.
 
+The P1 carry of step 3 is not tied to a detected P1. At 2K the carry offset
+for ``j`` = 1 is ``2,048 - (N + N_G)``, which is ``-N_G`` of the hypothesis,
+and the peaks of a guard one step longer than the signal's drift through it
+under a 0 dB echo near the guard length. The floating-point form of this
+rule in the float receiver then finds 19/128 for a 2K 1/8 signal, and the
+same happens at 8K. Gating the carry on the P1 detections of ``bol_p1``
+would remove this, but the detection can arrive after the first shifted
+peak has been evaluated.
+
 The first hypothesis to be found pulses ``gi_found_valid`` with its guard,
 ``log2(N)`` and ``gi_found_sidx = peak + N_G - L + 1``, the start of the
 symbol that follows the peak.
