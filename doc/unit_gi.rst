@@ -132,11 +132,13 @@ could be found first.
 The P1 carry of step 3 is not tied to a detected P1. At 2K the carry offset
 for ``j`` = 1 is ``2,048 - (N + N_G)``, which is ``-N_G`` of the hypothesis,
 and the peaks of a guard one step longer than the signal's drift through it
-under a 0 dB echo near the guard length. The floating-point form of this
-rule in the float receiver then finds 19/128 for a 2K 1/8 signal, and the
-same happens at 8K. Gating the carry on the P1 detections of ``bol_p1``
-would remove this, but the detection can arrive after the first shifted
-peak has been evaluated.
+under a 0 dB echo near the guard length. A probe of the float receiver's
+form of the rule, outside the test suite, found 19/128 for a 2K 1/8 signal
+with a 0 dB echo at 248 samples in each of three seeds, and 19/128 for the
+same case at 8K, whereas the bit-exact case ``t2_echo_inside_2k`` finds 1/8
+for its seed. Gating the carry on the P1 detections of ``bol_p1`` would
+remove the weakness, but a detection can arrive after the first shifted peak
+has been evaluated.
 
 The first hypothesis to be found pulses ``gi_found_valid`` with its guard,
 ``log2(N)`` and ``gi_found_sidx = peak + N_G - L + 1``, the start of the
@@ -492,6 +494,8 @@ Case                      Signal and hypotheses                           Result
                           the seven guards of 1K                          128, q 0.652
 ``dvbt_echo_inside``      1K, 1/8, 25 dB, 0 dB echo at 120 samples, six   ``L`` shrinks 128 to 96,
                           guards of 1K and 2K 1/8                         1K 1/8 found, q 0.637
+``t2_echo_inside_2k``     2K, 1/8, 25 dB, 0 dB echo at 248 samples,       2K 1/8 found, q 0.577
+                          the seven guards of 2K
 ========================  ==============================================  ============================
 
 The metric is not tested with eight hypotheses at the full elementary rate,

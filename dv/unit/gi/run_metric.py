@@ -38,6 +38,10 @@ CASES = {
                              hyps=[(10, 256), (10, 152), (10, 128), (10, 76), (10, 64),
                                    (10, 32), (11, 256)],
                              expect=(128, 10), s2=None, seed=6, periods=24),
+    "t2_echo_inside_2k": dict(dvbt=0, true=(11, 256), snr=25.0, echo=(248, 1.0), thr=1638,
+                              avg=3, hyps=[(11, 512), (11, 304), (11, 256), (11, 152),
+                                           (11, 128), (11, 64), (11, 16)],
+                              expect=(256, 11), s2=0b0000, seed=7, periods=24),
     "t2_confirm": dict(dvbt=0, true=(10, 256), snr=12.0, echo=None, thr=2458, avg=2,
                        hyps=[(11, 512), (11, 256), (10, 256), (10, 128), (10, 64), (11, 64)],
                        expect=(256, 10), s2=0b0110, seed=4),
@@ -98,7 +102,7 @@ def main():
             word = ((int(value.imag) & 0xFFF) << 12) | (int(value.real) & 0xFFF)
             handle.write(f"{word:06x}\n")
 
-    t2_log2 = {0b011: 10}.get((case["s2"] or 0) >> 1, 0)
+    t2_log2 = {0b011: 10, 0b000: 11}.get((case["s2"] or 0) >> 1, 0)
     evals, found = model.run(samples, sidx0, en_at, case["hyps"], len(case["hyps"]), case["thr"],
                              case["avg"], case["dvbt"], t2_log2)
 
