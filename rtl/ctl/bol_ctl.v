@@ -26,6 +26,7 @@ module bol_ctl #(
     input  wire                    gi_frame_start,
     input  wire                    gi_ev_p1_miss,
     input  wire                    gi_ev_fef,
+    input  wire                    gi_sp_ok,
     input  wire                    trk_cp_valid,
     input  wire                    trk_cp_ok,
     input  wire                    trk_collapse,
@@ -161,7 +162,7 @@ module bol_ctl #(
       S_P1_OFFSET: if (!mul_busy_q) state_d = S_WAIT_CFG;
       S_WAIT_CFG: if (loaded_q) state_d = dvbt ? S_WINDOWS : S_GI;
       S_GI: if (gi_found_valid) state_d = dvbt ? S_WAIT_CFG : S_WINDOWS;
-      S_WINDOWS: if (trk_cp_valid && trk_cp_ok) state_d = S_TRACK;
+      S_WINDOWS: if (trk_cp_valid && trk_cp_ok && (!dvbt || gi_sp_ok)) state_d = S_TRACK;
       S_TRACK: if (settled) state_d = S_WAIT_L1;
       S_WAIT_L1: if (start_q[1] && (ldata != {CFG_LDATA_W{1'b0}})) state_d = S_LOCK;
       S_LOCK: state_d = S_LOCK;

@@ -57,6 +57,7 @@ module bol_gi #(
     output wire                    gi_frame_start,
     output wire                    gi_ev_p1_miss,
     output wire                    gi_ev_fef,
+    output wire                    gi_sp_ok,
     output wire        [     63:0] gi_stat
 );
 
@@ -247,7 +248,8 @@ module bol_gi #(
       .stat_off     (stat_off),
       .stat_state   (stat_state),
       .stat_locked  (stat_locked),
-      .stat_align   (stat_align)
+      .stat_align   (stat_align),
+      .sp_ok        (gi_sp_ok)
   );
 
   // ==========================================================================

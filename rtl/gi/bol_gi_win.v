@@ -41,7 +41,8 @@ module bol_gi_win #(
     output wire        [     15:0] stat_off,
     output wire        [      2:0] stat_state,
     output wire                    stat_locked,
-    output wire        [      3:0] stat_align
+    output wire        [      3:0] stat_align,
+    output reg                     sp_ok
 );
 
   // the shared include files define more names than one unit uses
@@ -592,14 +593,18 @@ module bol_gi_win #(
       sp_pend_q  <= 1'b0;
       sp_phase_q <= 2'd0;
       here_q     <= 1'b0;
+      sp_ok      <= 1'b0;
     end else if (ctl_restart) begin
       sp_pend_q  <= 1'b0;
       sp_phase_q <= 2'd0;
       here_q     <= 1'b0;
+      sp_ok      <= 1'b0;
     end else begin
+      // a decision of 0 confirms the count, any other one moves it first
       if (sp_valid) begin
         sp_pend_q  <= 1'b1;
         sp_phase_q <= sp_phase;
+        sp_ok      <= (sp_phase == 2'd0);
       end else if (phase_take || al_aligned) begin
         sp_pend_q <= 1'b0;
       end
