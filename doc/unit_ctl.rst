@@ -41,7 +41,8 @@ WAIT_CFG       ``ctl_p1_en``                                ``csr_cfg_loaded``, 
                                                             or WINDOWS (DVB-T)
 GI             ``ctl_gi_en``                                ``gi_found_valid``, to WINDOWS
                                                             (T2) or WAIT_CFG (DVB-T)
-WINDOWS        ``ctl_win_en``, ``ctl_cp_en``                ``trk_cp_valid`` with ``trk_cp_ok``
+WINDOWS        ``ctl_win_en``, ``ctl_cp_en``                ``trk_cp_valid`` with ``trk_cp_ok``,
+                                                            for DVB-T also ``gi_sp_ok``
 TRACK          as WINDOWS and ``ctl_trk_en``                settle time over
 WAIT_L1        as TRACK                                     ``gi_frame_start`` with
                                                             ``CFG_LDATA`` non-zero
@@ -87,6 +88,11 @@ guard-interval unit specification, section 4.5), and the channel enters LOCK
 at that frame start. The order of the commit and the alignment write is free.
 Loss of lock for DVB-T comes from a CP collapse or from ``CTL_TOUT_LOCK``,
 counted from the end of AGC, and the restart clears the alignment.
+
+A DVB-T channel leaves WINDOWS only once ``gi_sp_ok`` is high as well, so the
+window placement of TRACK never acts on an impulse response estimated with
+the wrong scattered-pilot phase. ``EV_CP_FOUND`` can then be raised by more
+than one CP check before the state moves.
 
 3 Offset
 ========

@@ -351,7 +351,9 @@ wrong carriers. Their cells leave on both ports with those tags and must be
 ignored by the TPS decoder, which can tell them by the ``JT_DISC`` flag of
 the symbol that follows. The phase is found about four symbols after the
 first windowed DVB-T symbol, and at least four symbols pass between two
-decisions. The detector stops once the frame is aligned, because a frame
+decisions. ``gi_sp_ok`` goes high with a decision of 0, which confirms the
+count, and low with any other decision and at a restart. ``bol_ctl`` holds
+the channel in its window step until it is high. The detector stops once the frame is aligned, because a frame
 position of 0 gives ``l mod 4`` directly (``L_data`` is a multiple of 4 in
 DVB-T).
 

@@ -29,6 +29,7 @@ module tb_ctl;
   reg signed [15:0] p1_dec_frac = 0;
   reg gi_found_valid = 0, gi_frame_start = 0, gi_ev_p1_miss = 0, gi_ev_fef = 0;
   reg trk_cp_valid = 0, trk_cp_ok = 0, trk_collapse = 0;
+  reg gi_sp_ok = 1;
   reg fft_drop = 0, fft_late = 0, cell_discont = 0;
 
   wire ctl_restart, ctl_agc_fast, ctl_fe_freeze, ctl_p1_en, ctl_gi_en, ctl_win_en;
@@ -63,6 +64,7 @@ module tb_ctl;
       .gi_frame_start (gi_frame_start),
       .gi_ev_p1_miss  (gi_ev_p1_miss),
       .gi_ev_fef      (gi_ev_fef),
+      .gi_sp_ok       (gi_sp_ok),
       .trk_cp_valid   (trk_cp_valid),
       .trk_cp_ok      (trk_cp_ok),
       .trk_collapse   (trk_collapse),
@@ -476,7 +478,13 @@ module tb_ctl;
     pulse(csr_cfg_loaded);
     tick();
     expect_state(S_WINDOWS, "DVB-T windows");
+    // the CP check alone does not leave the window step before the pilot phase
+    gi_sp_ok = 0;
     trk_cp_ok = 1;
+    pulse(trk_cp_valid);
+    tick(3);
+    expect_state(S_WINDOWS, "DVB-T waits for the pilot phase");
+    gi_sp_ok = 1;
     pulse(trk_cp_valid);
     trk_cp_ok = 0;
     wait_state(S_WAIT_L1, TRACK_CYC + 10, "DVB-T TPS");
