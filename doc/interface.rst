@@ -138,7 +138,12 @@ The equalizer specification gives the rule in sections 3.5 to 3.7.
 3.2 TUSER
 ---------
 
-The tags identify each cell.
+The tags identify each cell. In DVB-T the symbol field is the position in
+the DVB-T frame once the frame is aligned. Before that it is a running count
+from the guard-interval result, corrected so that its value modulo 4 is the
+scattered-pilot phase (guard-interval unit specification, section 4.4).
+Firmware names a TPS symbol to ``C_TALIGN`` by the symbol and frame fields of
+its tag.
 
 =========  ===========  ================================================================
 Bits       Field        Meaning
