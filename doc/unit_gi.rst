@@ -192,7 +192,7 @@ products and terms        25 bits     exact           none         exact        
 sliding sums              40 bits     exact           none (1)     exact                                all metric tests
 ``|P|``                   40 bits     approximation   none         within 3 % by construction           not measured alone
 weight ``rho E / 2``      40 bits     floor           none         not measured                         not measured
-quality ``q``             Q0.12       floor           4,095        0.0028 (AWGN 15 dB), 0.0074 (3 dB)   ``gi_metric_dvbt_awgn``, ``gi_metric_dvbt_2k_low_snr``
+quality ``q``             Q0.12       floor           4,095        0.0133 (AWGN 15 dB), 0.0111 (3 dB)   ``gi_metric_dvbt_awgn``, ``gi_metric_dvbt_2k_low_snr``
 average ``rho``           Q0.12       floor shift     none         not measured                         not measured
 ========================  ==========  ==============  ===========  ===================================  ==========================
 
