@@ -239,9 +239,11 @@ resamples to the elementary rate with a Kaiser-windowed sinc of 337 taps at
   part A transformed after removing it, bin powers limited to four times their
   mean, the integer offset over -65 to 65 spacings and S1/S2 by
   correlation of the differential decisions with the patterns;
-* the guard among the seven T2 guards by the normalized guard-interval
-  correlation, and the residual fine offset from its argument over the second
-  half of each guard;
+* the guard among the seven T2 guards by a floating-point form of the block's
+  guard-interval metric and run rule (guard-interval unit specification,
+  section 3.1), from the frame start after the first P1, and the residual
+  fine offset from the argument of the correlation summed over the peaks of
+  the winning run;
 * the window placed a quarter of the guard early from the first path of the
   impulse response measured on the P2 pilots, the earliest tap within 12 dB
   of the strongest;
