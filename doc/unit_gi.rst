@@ -467,12 +467,14 @@ Test                               Content
                                    write naming an older frame (refused) and a restart.
                                    Every job after an alignment is checked for its position,
                                    frame, lock and type.
+``gi_align_verilator``             the same in Verilator (random initial state)
 ``gi_spphase``                     ``bol_gi_spphase`` on 2K DVB-T symbols with pilots boosted
                                    by 4/3 and a noise term: phase 2 found after four symbols
                                    with a symbol of another channel in between, no vote
                                    before ``JT_DISC`` after a correction, phase 0 decisions
                                    after it, a later slip of 1 corrected, no decision without
                                    boosted pilots or while disabled
+``gi_spphase_verilator``           the same in Verilator (random initial state)
 ``gi_metric_*``                    NumPy stimulus, every period evaluation (hypothesis,
                                    ``q``, peak index, ``L``, ``rho``) and the result compared
                                    with the bit-exact model ``dv/unit/gi/gi_metric_model.py``

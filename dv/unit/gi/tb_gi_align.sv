@@ -180,7 +180,7 @@ module tb_gi_align;
 
   integer a0, a1, j0, j1, base, frm_named, starts;
 
-  always @(posedge clk) if (frame_start) starts = starts + 1;
+  always @(posedge clk) if (rst_n && frame_start) starts = starts + 1;
 
   initial begin
     starts = 0;

@@ -65,7 +65,7 @@ module tb_gi_spphase;
   integer dec_after[0:63];
   integer n_sym = 0;
   always @(posedge clk) begin
-    if (sp_valid) begin
+    if (rst_n && sp_valid) begin
       dec_phase[n_dec] = sp_phase;
       dec_after[n_dec] = n_sym;
       n_dec = n_dec + 1;
