@@ -238,6 +238,7 @@ module bol_demod #(
       /* verilator lint_on UNUSEDSIGNAL */
       wire                        gi_ev_p1_miss;
       wire                        gi_ev_fef;
+      wire                        gi_sp_ok;
 
       // tracking
       wire signed [TRK_FRQ_W-1:0] trk_frq;
@@ -428,6 +429,12 @@ module bol_demod #(
           .p1_dec_sidx   (p1_dec_sidx),
           .trk_win_valid (trk_win_valid),
           .trk_win_off   (trk_win_off),
+          .fo_valid      (fo_valid),
+          .fo_k          (fo_k),
+          .fo_re         (fo_re),
+          .fo_im         (fo_im),
+          .fo_last       (fo_last),
+          .fo_tag        (fo_tag),
           .gi_job_valid  (dat_job_valid[ch]),
           .gi_job_ready  (dat_job_ready[ch]),
           .gi_job_tag    (dat_job_tag[ch*JT_W+:JT_W]),
@@ -444,6 +451,7 @@ module bol_demod #(
           .gi_frame_start(gi_frame_start[ch]),
           .gi_ev_p1_miss (gi_ev_p1_miss),
           .gi_ev_fef     (gi_ev_fef),
+          .gi_sp_ok      (gi_sp_ok),
           .gi_stat       (ch_stat[(ch*ST_NUNIT+ST_GI)*STAT_W+:STAT_W])
       );
 
@@ -680,6 +688,7 @@ module bol_demod #(
           .gi_frame_start (gi_frame_start[ch]),
           .gi_ev_p1_miss  (gi_ev_p1_miss),
           .gi_ev_fef      (gi_ev_fef),
+          .gi_sp_ok       (gi_sp_ok),
           .trk_cp_valid   (trk_cp_valid),
           .trk_cp_ok      (trk_cp_ok),
           .trk_collapse   (trk_collapse),
