@@ -472,8 +472,8 @@ choice:
   carriers of the estimate read 20.9 dB at 1K, 28.0 dB at 2K, 29.9 dB at 4K
   and 18.6 dB at 8K on data symbols (section 3.4).
 
-The fixed-point rests lie at 74.7 dB and better after the front end and at
-58.6 dB and better after the resampler, whose 12-bit output dominates, so no
+The fixed-point rests lie at 67.7 dB and better after the front end and at
+55.6 dB and better after the resampler, whose 12-bit output dominates, so no
 stage was widened, rounded or rescaled. The end-to-end figure stays below
 40 dB until the three stages above are corrected (architecture, section 6.4,
 and the tracking specification), and the requirement is not met at 1K, 2K,
@@ -552,7 +552,7 @@ Products and terms      gi     25 bits     exact          none        exact     
 Sliding sums            gi     40 bits     exact          none        exact                                   all metric tests
 ``|P|``                 gi     40 bits     approximation  none        within 3 % by construction              not measured alone
 Weight ``rho E / 2``    gi     40 bits     floor          none        not measured                            none
-Quality ``q``           gi     Q0.12       floor          4,095       0.0028 (AWGN 15 dB), 0.0074 (3 dB)      gi_metric_dvbt_awgn,
+Quality ``q``           gi     Q0.12       floor          4,095       0.0133 (AWGN 15 dB), 0.0111 (3 dB)      gi_metric_dvbt_awgn,
                                                                                                               gi_metric_dvbt_2k_low_snr
 Average ``rho``         gi     Q0.12       floor shift    none        not measured                            none
 ======================  =====  ==========  =============  ==========  ======================================  ==========================
