@@ -353,6 +353,44 @@ Backpressure from either port stops the equalization pass, then fills the data
 delay, then holds that channel's FFT jobs, and finally overruns its ring. No
 cell is lost before the ring overruns.
 
+6.4 MISO
+--------
+
+In a symbol whose configuration bank has ``CFG_MISO`` set, two transmitters
+send the frame. The second sends the Alamouti pair ``(-conj(x_B), conj(x_A))``
+in place of the data cells ``(x_A, x_B)``, and every pilot of the first
+transmitter with the extra sign of section 11.9. A pilot column of spacing
+``S`` therefore observes ``H1 + H2`` when its index ``floor(k / S)`` is even
+and ``H1 - H2`` when it is odd. The sign depends on the carrier only, so a
+column keeps its class in every symbol, and the pilot memory, the time filter
+and the data delay work exactly as in SISO. MISO needs no RAM beyond the SISO
+sizes of section 9.
+
+The eight taps of the Wiener window alternate between the two classes. The
+frequency interpolation sums them apart, the four taps of the class of the
+carrier's own column (``A``) and the four of the other class (``B``), and
+gives ``H1 = (A + B) / 2`` and ``H2 = (-1)^j (A - B) / 2``, with ``j`` the
+index of the column at or below the carrier. The host loads MISO
+coefficients into the bank, in which each class of taps is an interpolator
+of its own class of columns at twice the pilot spacing. A pilot leaves with
+the channel through which it was received (``A``) as its estimate, so the
+noise residual of ``bol_eq`` needs no MISO case. The channel estimator
+specification, section 3.11, gives the details.
+
+The impulse response of a MISO symbol is that of ``H1 + H2``, the sum of both
+transmitters' responses. The CIR job carries the columns of even index and a
+zero in place of every odd one, so the response repeats after half the
+transform, at half its amplitude, and the window placement of ``bol_trk``
+sees the earliest path of either transmitter as in SISO. The frequency
+correlation of the delay spread is taken over the columns of even index, at
+a separation of ``2 Dx / T_U``.
+
+A switch between SISO and MISO is a change of ``CFG_MISO`` in the
+configuration, so it takes effect with the bank at a frame start (section
+8.1). Every post-FFT unit reads ``CFG_MISO`` from the bank named in the tag
+of the symbol it processes, and no symbol of the old frame is processed in the
+new mode.
+
 7 Acquisition and Tracking
 ==========================
 
@@ -587,7 +625,9 @@ Constellation capture,                   524,288              131,072
 2^(MAX_FFT_LOG2 - 2) x 64, shared
 =======================================  ===================  ===================
 
-``K_max`` is 27,841 at 32K and 6,913 at 8K. The two capture RAMs sit in
+``K_max`` is 27,841 at 32K and 6,913 at 8K. MISO uses the same sizes,
+because a pilot column holds one observation of one class of channel in both
+modes (section 6.4). The two capture RAMs sit in
 ``bol_csr`` and take eight ``fakeram7_2048x39`` macros each in the default
 build and two each at 8K. The CIR capture holds the largest CIR job of a pilot
 spacing of 3 or more (half of ``MAX_FFT`` taps). The constellation capture
@@ -741,3 +781,9 @@ reference bit of carrier ``k`` and ``p_l`` the frame pilot sign of symbol
 ``l`` (table ``TBL_PN``). The reference bits come from an 11-bit shift
 register ``s`` loaded with ``CFG_SEED``. For each carrier from ``k = 0``,
 ``w_k = s[10]``, then ``s`` shifts left by one with ``s[0] = s[10] xor s[1]``.
+
+In MISO the first transmitter sends every pilot as above. The second sends
+the pilot of carrier ``k`` multiplied by ``(-1)^floor(k / S)``, with ``S``
+the column spacing of the symbol (``CFG_P2DX`` for a P2 symbol, ``Dx`` for a
+data or frame-closing symbol). The rule holds for scattered, continual, edge,
+P2 and closing-symbol pilots alike. The carrier classes do not change.

@@ -55,6 +55,13 @@ The tags are the cell index, the symbol index, the symbol type, the frame
 index and the discontinuity flag of the job tag, and the MISO flag of the
 symbol's bank.
 
+A MISO symbol is classified with the same rules as a SISO symbol of its bank
+(architecture, section 11.9). The second transmitter changes the sign of
+some pilots but not their positions, so the MISO carrier maps of P2, data and
+frame-closing symbols are those of ``CFG_P2DX`` and ``Dx`` in the bank. Firmware
+sets ``CFG_P2DX`` to the MISO P2 spacing. Every cell of a MISO symbol carries the
+MISO flag, and the cells of a MISO P2 symbol go to the L1 port.
+
 3.2 Last cell
 -------------
 

@@ -261,7 +261,8 @@ filter. A pilot-memory write always takes the port, and the producer waits for
 a free cycle.
 
 A new symbol starts when the previous one has left the output queue. Both
-exponents of ``ce_*`` are the symbol's ``fo_exp``. ``ce_h2_*`` is zero.
+exponents of ``ce_*`` are the symbol's ``fo_exp``. In SISO ``ce_h2_*`` is
+zero. Section 3.11 gives the MISO outputs.
 
 3.6 Data delay and room
 -----------------------
@@ -346,6 +347,10 @@ separation of ``Dx / T_U``. The rms delay spread in samples is
 ``tau = sqrt(2 (1 - rho)) N / (2 pi Dx)``, which holds while
 ``2 pi Dx tau / N`` is small.
 
+In MISO only the columns of even index (``H1 + H2``) enter the sums, so
+``C_(c-1)`` above is the previous even column and the separation is
+``2 Dx / T_U``. The host then uses ``2 Dx`` in place of ``Dx``.
+
 3.10 Impulse-response source
 ----------------------------
 
@@ -378,6 +383,65 @@ pass waits until the job has loaded, because it would update the recursive
 estimates that the replay reads. ``cir_room`` is held high, because the taps
 go to ``bol_trk`` and the capture, which take every unload beat. A restart
 abandons a pending job.
+
+In MISO every sample of odd index among the first ``M`` of the job leaves
+as zero, so the columns of odd index (``H1 - H2``) are replaced by zeros.
+The transform then gives the response of ``H1 + H2`` at half amplitude,
+repeated ``M / 2`` taps later. The unaliased span of each transmitter's
+response is half that of SISO, as the pilot grid of each class allows.
+The MISO flag is that of the job's bank.
+
+3.11 MISO
+---------
+
+The MISO rules of the architecture (sections 6.4 and 11.9) give every
+column of odd index ``j`` the channel ``G- = H1 - H2`` and every even column
+``G+ = H1 + H2``, where ``j`` counts columns of the symbol's own spacing
+``S``. The unload pass, the pilot memory, the time filter and the data delay
+are the same as in SISO, because every observation of a column has the same
+class.
+
+The Wiener sum of section 3.4 is kept as two sums. The taps of odd ``t``
+fall on columns of the parity of ``j`` and form ``A``, the taps of even ``t``
+fall on the other parity and form ``B``. Both are rounded as the SISO sum,
+then turned back by two rotators with the same angle. With the turned values
+``A'`` and ``B'`` the outputs are listed below.
+
+=====================  =================================  ==============================
+Carrier                ``ce_h``                           ``ce_h2``
+=====================  =================================  ==============================
+class SP, CP or P2P    ``A'``                             zero
+any other class        ``(A' + B') / 2``                  ``(-1)^j (A' - B') / 2``
+=====================  =================================  ==============================
+
+A pilot thus carries the channel through which it was received, with its own
+sign class. The halving rounds half up and cannot overflow. In SISO ``A`` and
+``B`` are not formed, and the single sum is turned as in section 3.4, so a
+SISO symbol gives exactly the output of a build without MISO.
+
+A MISO bank uses the word layout of section 3.4. For phase ``p`` the taps of
+odd ``t`` interpolate the class of column ``j`` from the columns ``j - 2``,
+``j``, ``j + 2`` and ``j + 4``, and the taps of even ``t`` interpolate the
+other class from ``j - 3``, ``j - 1``, ``j + 1`` and ``j + 3``. Both are
+interpolators at spacing ``2 S`` and the geometry does not depend on the
+parity of ``j``, so ``S`` phases suffice as in SISO. P2 symbols use bank
+``(CFG_WBANK + 1) mod 8`` with the P2 spacing, as in SISO.
+
+The band-edge rule keeps the class. A tap index ``i`` below 0 takes column
+``i mod 2`` (0 or 1), and an index above the last column ``L`` takes ``L``
+when ``i - L`` is even and ``L - 1`` when it is odd. A MISO symbol needs at
+least two columns.
+
+The P2 estimate written to the pilot memory at data column ``c`` (carrier
+``c Dx``) is ``A'`` when ``c`` and ``j`` have the same parity and ``B'``
+otherwise, which is ``H1 + (-1)^c H2``, the class of data column ``c``. The
+closing-symbol pilots enter bank 2 as observations of their own class, which
+is that of the data columns.
+
+The mode is read from ``CFG_MISO`` of the bank named in the symbol's tag, so a
+switch between SISO and MISO takes effect with the bank at a frame start. A
+data symbol whose time filter reaches across a configuration change is not
+possible, because the epoch restarts with every new frame.
 
 4 Fixed Point
 =============
@@ -425,7 +489,9 @@ carrier flags       4,096 x 32                 inside ``bol_cell_class``
 
 The slot word is 36 bits against the 32 of the architecture's memory table,
 because class and sign travel with the cell. The 39-bit macros hold it at no
-extra cost.
+extra cost. MISO adds no RAM (section 3.11). It adds a second accumulator
+pair, a second turn-back rotator and 32 bits in each entry of the output
+queue.
 
 6 Verification
 ==============
@@ -525,7 +591,7 @@ stream that is the next fix.
 8 Not Built
 ===========
 
-MISO is not built, and ``ce_h2_*`` is zero. Continual pilots and edge pilots
-away from a column position give no estimate. The unit was not run at 32K in
+Continual pilots and edge pilots away from a column position give no
+estimate. MISO with one column per class or fewer is not supported. The unit was not run at 32K in
 simulation, and the full-rate test paces symbols from a cycle count rather than
 from a transform engine.

@@ -93,7 +93,14 @@ which is reached only with four full-scale parts. An A whose B does not come
 before the symbol's last beat, or with seven or more beats between it and its
 B (the queue fills), is equalized alone as SISO, and so is that B. The estimates of
 both transmitters share ``ce_exp_h``. The noise residual at a pilot uses
-``ce_h`` as the pilot's channel.
+``ce_h`` as the pilot's channel, which in MISO is the channel of the pilot's
+own sign class (channel estimator specification, section 3.11).
+
+When the data cells of a MISO symbol are odd in number, the last one has no
+partner. The first transmitter sends it as in SISO and the second sends
+nothing on that carrier, so it is received through ``H1`` alone and is
+equalized as SISO with ``ce_h``. An A left alone because the queue filled is
+a receiver limit, and its pair is equalized wrongly (section 8).
 
 3.3 Reciprocal
 --------------
@@ -503,11 +510,14 @@ the unit handles as described, not as the interface would suggest.
   continual pilot lies at phase 0 of a ``Dx`` 3 column, so the true ``G`` of
   a bank differs from the mean (about 0.48 dB of CSI for a bank with an
   own-column weight of 0.99).
-* In MISO the residual is formed with ``ce_h`` as the pilot's channel, while
-  a continual pilot on an odd column position is received as
-  ``(H1 - H2) ref`` (the second transmitter inverts it). The residual then
-  holds ``H2 A_cp`` and CSI lies near 0 dB at any SNR. The MISO channel of a
-  continual pilot and its factor are not defined.
+* In MISO the residual of a continual pilot is formed with the channel of
+  its own sign class, which ``bol_chest`` interpolates from four columns at
+  twice the spacing. The noise factor ``G`` of a MISO bank is that of these
+  four taps, which the host must compute for the bank. No MISO factor was
+  computed or run.
+* An A whose B arrives seven or more beats later (a run of non-data carriers
+  that fills the input queue) is equalized as SISO, and so is its B, although
+  the transmitter sent them as a pair. Both cells are then wrong.
 * The first-frame P2 MER of t2_awgn_1k (20.30 dB against 23.53 dB for the
   float receiver) is attributed only in part, 0.45 dB to the acquisition
   bank (chest specification, section 3.4). The two noise-gain figures given
