@@ -65,7 +65,8 @@ module bol_chest_eq #(
   localparam OUT_DEPTH = 32;
   localparam OUT_AW = 5;
   localparam ACC_W = 36;
-  localparam OUT_W = K_W + 2 + CLS_W + 16 + 4 * FFT_W;
+  localparam H2_LSB = K_W + 2 + CLS_W + 16 + 4 * FFT_W;
+  localparam OUT_W = H2_LSB + 2 * FFT_W;
 
   // ==========================================================================
   // Symbol fields
@@ -81,6 +82,7 @@ module bol_chest_eq #(
   // are P2DX apart rather than Dx.
   wire [CFG_WBANK_W-1:0] wbank = eq_cfg[CFG_WBANK_LSB+:CFG_WBANK_W] + {2'b00, is_p2};
   wire [CFG_LOG2_W-1:0] log2n = eq_cfg[CFG_LOG2_LSB+:CFG_LOG2_W];
+  wire miso = eq_cfg[CFG_MISO_LSB];
 
   // ==========================================================================
   // Delay centre
@@ -143,6 +145,8 @@ module bol_chest_eq #(
   reg [1:0] gap_q;
   reg [2:0] shift_pend_q;
   reg fill_first_q;
+  reg fill_second_q;
+  reg column_odd_q;
   reg exhausted_q;
   reg [3:0] inflight_q;
   reg [OUT_AW:0] out_count_q;
@@ -174,6 +178,8 @@ module bol_chest_eq #(
       gap_q        <= 2'd0;
       shift_pend_q <= 3'd0;
       fill_first_q <= 1'b0;
+      fill_second_q <= 1'b0;
+      column_odd_q <= 1'b0;
       exhausted_q  <= 1'b0;
     end else if (eq_start) begin
       run_q        <= 1'b1;
@@ -185,11 +191,14 @@ module bol_chest_eq #(
       gap_q        <= 2'd0;
       shift_pend_q <= 3'd5;
       fill_first_q <= 1'b1;
+      fill_second_q <= 1'b0;
+      column_odd_q <= 1'b0;
       exhausted_q  <= 1'b0;
     end else begin
       if (gap_q != 2'd0) gap_q <= gap_q - 2'd1;
       if (shift_step) begin
-        fill_first_q <= 1'b0;
+        fill_first_q  <= 1'b0;
+        fill_second_q <= fill_first_q;
         if (turn_pop && turn_last) exhausted_q <= 1'b1;
       end
       if (issue) begin
@@ -200,6 +209,7 @@ module bol_chest_eq #(
         phase_q    <= phase_wrap ? {CFG_DX_W{1'b0}} : phase_q + 1'b1;
         dx_phase_q <= dx_wrap ? {CFG_DX_W{1'b0}} : dx_phase_q + 1'b1;
         dx_col_q   <= dx_wrap ? dx_col_q + 1'b1 : dx_col_q;
+        column_odd_q <= column_odd_q ^ phase_wrap;
       end
       shift_pend_q <= shift_pend_q - {2'b00, shift_step} + {2'b00, issue && phase_wrap && !last_carrier};
     end
@@ -212,14 +222,31 @@ module bol_chest_eq #(
   reg signed [15:0] win_im[0:TAPS-1];
   integer tap;
 
+  // In MISO the band edges repeat a column of the same class: column 1 is
+  // also loaded into taps 3 and 5 at the second step, so the window of
+  // carrier 0 reads 1 0 1 0 1 2 3 4, and past the top the column two back is
+  // repeated.
+  wire miso_fill = miso && fill_second_q;
+
   always @(posedge clk) begin
     if (shift_step) begin
       for (tap = 0; tap < TAPS - 1; tap = tap + 1) begin
         win_re[tap] <= fill_first_q ? turn_re : win_re[tap+1];
         win_im[tap] <= fill_first_q ? turn_im : win_im[tap+1];
       end
-      win_re[TAPS-1] <= exhausted_q ? win_re[TAPS-1] : turn_re;
-      win_im[TAPS-1] <= exhausted_q ? win_im[TAPS-1] : turn_im;
+      if (miso_fill && !exhausted_q) begin
+        win_re[3] <= turn_re;
+        win_im[3] <= turn_im;
+        win_re[5] <= turn_re;
+        win_im[5] <= turn_im;
+      end
+      if (exhausted_q) begin
+        win_re[TAPS-1] <= miso ? win_re[TAPS-2] : win_re[TAPS-1];
+        win_im[TAPS-1] <= miso ? win_im[TAPS-2] : win_im[TAPS-1];
+      end else begin
+        win_re[TAPS-1] <= turn_re;
+        win_im[TAPS-1] <= turn_im;
+      end
     end
   end
 
@@ -234,10 +261,12 @@ module bol_chest_eq #(
   reg [15:0] turn_i;
   reg [15:0] turn_c;
   reg last_i;
+  reg odd_i;
   reg estimate_i;
   reg [PM_AW-1:0] estimate_addr_i;
   reg [CFG_KTOT_W-1:0] carrier_c;
   reg last_c;
+  reg odd_c;
   reg estimate_c;
   reg [PM_AW-1:0] estimate_addr_c;
 
@@ -248,10 +277,12 @@ module bol_chest_eq #(
       turn_i          <= 16'd0;
       turn_c          <= 16'd0;
       last_i          <= 1'b0;
+      odd_i           <= 1'b0;
       estimate_i      <= 1'b0;
       estimate_addr_i <= {PM_AW{1'b0}};
       carrier_c       <= {CFG_KTOT_W{1'b0}};
       last_c          <= 1'b0;
+      odd_c           <= 1'b0;
       estimate_c      <= 1'b0;
       estimate_addr_c <= {PM_AW{1'b0}};
       cell_c          <= {DD_W{1'b0}};
@@ -261,6 +292,7 @@ module bol_chest_eq #(
         carrier_i       <= carrier_q;
         turn_i          <= turn_q;
         last_i          <= last_carrier;
+        odd_i           <= column_odd_q;
         estimate_i      <= is_p2 && (dx_phase_q == {CFG_DX_W{1'b0}});
         estimate_addr_i <= dx_col_q;
       end
@@ -269,6 +301,7 @@ module bol_chest_eq #(
         carrier_c       <= carrier_i;
         turn_c          <= turn_i;
         last_c          <= last_i;
+        odd_c           <= odd_i;
         estimate_c      <= estimate_i;
         estimate_addr_c <= estimate_addr_i;
       end
@@ -305,11 +338,17 @@ module bol_chest_eq #(
   reg signed [31:0] prod_im1;
   reg signed [ACC_W-1:0] acc_re;
   reg signed [ACC_W-1:0] acc_im;
+  reg signed [ACC_W-1:0] same_re;
+  reg signed [ACC_W-1:0] same_im;
   reg [DD_W-1:0] cell_m;
   wire signed [ACC_W-1:0] pair_re = {{(ACC_W - 32) {prod_re0[31]}}, prod_re0}
                                   + {{(ACC_W - 32) {prod_re1[31]}}, prod_re1};
   wire signed [ACC_W-1:0] pair_im = {{(ACC_W - 32) {prod_im0[31]}}, prod_im0}
                                   + {{(ACC_W - 32) {prod_im1[31]}}, prod_im1};
+
+  // odd taps fall on columns of the class of column j
+  wire signed [ACC_W-1:0] odd_re = {{(ACC_W - 32) {prod_re1[31]}}, prod_re1};
+  wire signed [ACC_W-1:0] odd_im = {{(ACC_W - 32) {prod_im1[31]}}, prod_im1};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -319,6 +358,8 @@ module bol_chest_eq #(
       prod_im1 <= 32'sd0;
       acc_re   <= {ACC_W{1'b0}};
       acc_im   <= {ACC_W{1'b0}};
+      same_re  <= {ACC_W{1'b0}};
+      same_im  <= {ACC_W{1'b0}};
       cell_m   <= {DD_W{1'b0}};
     end else begin
       if (mac_on) begin
@@ -328,11 +369,15 @@ module bol_chest_eq #(
         prod_im1 <= op_coef[{step, 1'b1}] * op_im[{step, 1'b1}];
       end
       if (pipe_q[2]) begin
-        acc_re <= pair_re;
-        acc_im <= pair_im;
+        acc_re  <= pair_re;
+        acc_im  <= pair_im;
+        same_re <= odd_re;
+        same_im <= odd_im;
       end else if (pipe_q[3] || pipe_q[4] || pipe_q[5]) begin
-        acc_re <= acc_re + pair_re;
-        acc_im <= acc_im + pair_im;
+        acc_re  <= acc_re + pair_re;
+        acc_im  <= acc_im + pair_im;
+        same_re <= same_re + odd_re;
+        same_im <= same_im + odd_im;
       end
       if (pipe_q[4]) cell_m <= cell_c;
     end
@@ -372,8 +417,10 @@ module bol_chest_eq #(
 
   wire signed [15:0] amp_clip = amp[15] ? 16'sd32767 : $signed(amp);
   wire signed [15:0] ref_value = !is_pilot ? 16'sd0 : cell_sign ? -amp_clip : amp_clip;
-  wire signed [15:0] h_re = round_q14(acc_re);
-  wire signed [15:0] h_im = round_q14(acc_im);
+  wire signed [15:0] h_re = miso ? round_q14(same_re) : round_q14(acc_re);
+  wire signed [15:0] h_im = miso ? round_q14(same_im) : round_q14(acc_im);
+  wire signed [15:0] other_re = round_q14(acc_re - same_re);
+  wire signed [15:0] other_im = round_q14(acc_im - same_im);
 
   // ==========================================================================
   // Turn back from the delay centre
@@ -413,9 +460,69 @@ module bol_chest_eq #(
       .out_user (back_word)
   );
 
+  // ==========================================================================
+  // Turn back of the other class, MISO only
+  // ==========================================================================
+  // both rotators take the same valid, so the second valid is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire back2_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [15:0] back2_re;
+  wire signed [15:0] back2_im;
+  wire back_odd;
+
+  bol_chest_rot #(
+      .USER_W(1)
+  ) u_back_other (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pipe_q[6]),
+      .in_re    (other_re),
+      .in_im    (other_im),
+      .in_angle (16'd0 - turn_c),
+      .in_user  (odd_c),
+      .out_valid(back2_valid),
+      .out_re   (back2_re),
+      .out_im   (back2_im),
+      .out_user (back_odd)
+  );
+
   wire back_estimate = back_word[PM_AW];
   wire [PM_AW-1:0] back_addr = back_word[PM_AW-1:0];
   wire back_last = back_word[BACK_W-K_W-2];
+
+  // ==========================================================================
+  // MISO outputs from the two classes
+  // ==========================================================================
+  localparam CLS_POS = PM_AW + 1 + 2 * FFT_W + 16;
+
+  function signed [15:0] half_sat;
+    input signed [16:0] value;
+    reg signed [16:0] rounded;
+    begin
+      rounded = (value + 17'sd1) >>> 1;
+      half_sat = (rounded > 17'sd32767) ? 16'sd32767 : rounded[15:0];
+    end
+  endfunction
+
+  wire [CLS_W-1:0] back_cls = back_word[CLS_POS+:CLS_W];
+  wire back_pilot = (back_cls == CLS_SP) || (back_cls == CLS_CP) || (back_cls == CLS_P2P);
+  wire signed [16:0] sum_re = {back_re[15], back_re} + {back2_re[15], back2_re};
+  wire signed [16:0] sum_im = {back_im[15], back_im} + {back2_im[15], back2_im};
+  wire signed [16:0] diff_re = back_odd ? {back2_re[15], back2_re} - {back_re[15], back_re}
+                                        : {back_re[15], back_re} - {back2_re[15], back2_re};
+  wire signed [16:0] diff_im = back_odd ? {back2_im[15], back2_im} - {back_im[15], back_im}
+                                        : {back_im[15], back_im} - {back2_im[15], back2_im};
+  wire miso_data = miso && !back_pilot;
+  wire signed [15:0] out_h_re = miso_data ? half_sat(sum_re) : back_re;
+  wire signed [15:0] out_h_im = miso_data ? half_sat(sum_im) : back_im;
+  wire signed [15:0] out_h2_re = miso_data ? half_sat(diff_re) : 16'sd0;
+  wire signed [15:0] out_h2_im = miso_data ? half_sat(diff_im) : 16'sd0;
+
+  // the P2 estimate of data column c takes the class of c
+  wire estimate_same = !miso || (back_addr[0] == back_odd);
+  wire signed [15:0] estimate_re = estimate_same ? back_re : back2_re;
+  wire signed [15:0] estimate_im = estimate_same ? back_im : back2_im;
 
   reg [OUT_W-1:0] out_q[0:OUT_DEPTH-1];
   reg [OUT_AW-1:0] out_wr_q;
@@ -426,7 +533,12 @@ module bol_chest_eq #(
   always @(posedge clk) begin
     if (out_push) begin
       out_q[out_wr_q] <= {
-        back_word[BACK_W-1:PM_AW+1+2*FFT_W], back_im, back_re, back_word[PM_AW+1+:2*FFT_W]
+        out_h2_im,
+        out_h2_re,
+        back_word[BACK_W-1:PM_AW+1+2*FFT_W],
+        out_h_im,
+        out_h_re,
+        back_word[PM_AW+1+:2*FFT_W]
       };
     end
   end
@@ -453,7 +565,7 @@ module bol_chest_eq #(
         pe_addr  <= back_addr;
         // the P2 estimate seeds the recursive estimate in causal mode
         pe_bank  <= !eq_cfg[CFG_CAUSAL_LSB];
-        pe_wdata <= {back_im, back_re};
+        pe_wdata <= {estimate_im, estimate_re};
       end
     end
   end
@@ -475,8 +587,8 @@ module bol_chest_eq #(
   assign ce_last     = head[80+CLS_W];
   assign ce_first    = head[81+CLS_W];
   assign ce_k        = head[82+CLS_W+:K_W];
-  assign ce_h2_re    = {FFT_W{1'b0}};
-  assign ce_h2_im    = {FFT_W{1'b0}};
+  assign ce_h2_re    = head[H2_LSB+:FFT_W];
+  assign ce_h2_im    = head[H2_LSB+FFT_W+:FFT_W];
   assign ce_exp_cell = eq_exp;
   assign ce_exp_h    = eq_exp;
   assign ce_tag      = eq_tag;
