@@ -415,7 +415,8 @@ any other class        ``(A' + B') / 2``                  ``(-1)^j (A' - B') / 2
 =====================  =================================  ==============================
 
 A pilot thus carries the channel through which it was received, with its own
-sign class. The halving rounds half up and cannot overflow. In SISO ``A`` and
+sign class. The halving rounds half up, and the halved difference saturates
+at 16 bits. In SISO ``A`` and
 ``B`` are not formed, and the single sum is turned as in section 3.4, so a
 SISO symbol gives exactly the output of a build without MISO.
 
