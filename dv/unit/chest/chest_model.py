@@ -85,6 +85,7 @@ def pack_cfg(cfg):
     put(P["CFG_ALPHA_LSB"], P["CFG_ALPHA_W"], cfg["alpha"])
     put(P["CFG_WBANK_LSB"], P["CFG_WBANK_W"], cfg["wbank"])
     put(P["CFG_FC_LSB"], 1, cfg["fc"])
+    put(P["CFG_MISO_LSB"], 1, cfg.get("miso", 0))
     put(P["CFG_DX_LSB"], P["CFG_DX_W"], cfg["dx"])
     put(P["CFG_DY_LSB"], P["CFG_DY_W"], cfg["dy"])
     put(P["CFG_P2DX_LSB"], P["CFG_P2DX_W"], cfg["p2dx"])
@@ -104,12 +105,12 @@ def pack_cfg(cfg):
 # Configuration and tables
 # ---------------------------------------------------------------------------
 def make_cfg(log2n=10, dx=3, dy=4, p2dx=3, np2=1, ldata=12, fc=1, wbank=2, seed=0x5A3,
-             cp=True, causal=0, alpha=2):
+             cp=True, causal=0, alpha=2, miso=0):
     _, codes = bol_tables.amplitudes()
     ktot = bol_tables.k_total(log2n)
     return {"log2n": log2n, "dx": dx, "dy": dy, "p2dx": p2dx, "np2": np2, "ldata": ldata,
             "fc": fc, "wbank": wbank, "seed": seed, "ktot": ktot, "amp_codes": codes,
-            "causal": causal, "alpha": alpha,
+            "causal": causal, "alpha": alpha, "miso": miso,
             "cp": cp, "cp_pos": set(bol_tables.cp_positions(log2n)) if cp else set()}
 
 
@@ -117,8 +118,9 @@ def wiener_tables(cfg, guard_fraction=0.25):
     """Coefficients [bank][phase][tap] as loaded (quantized) and their words."""
     size = 1 << cfg["log2n"]
     guard = int(size * guard_fraction)
-    data_banks = bol_tables.wiener_banks(cfg["dx"], size, guard)
-    p2_banks = bol_tables.wiener_banks(cfg["p2dx"], size, guard)
+    make = miso_wiener_banks if cfg.get("miso") else bol_tables.wiener_banks
+    data_banks = make(cfg["dx"], size, guard)
+    p2_banks = make(cfg["p2dx"], size, guard)
     banks = np.zeros((8, 32, 8))
     for bank in range(8):
         banks[bank] = data_banks[bank]
@@ -126,6 +128,39 @@ def wiener_tables(cfg, guard_fraction=0.25):
     words = bol_tables.wiener_words(banks)
     quant = np.array([((w ^ 0x8000) - 0x8000) / 2.0**14 for w in words]).reshape(8, 32, 8)
     return quant, words
+
+
+def miso_wiener_bank(spacing, delay_fraction, snr_db=30.0):
+    """MISO coefficients [phase][tap]: the taps of odd t interpolate the class
+    of column j from columns j-2, j, j+2, j+4, the taps of even t the other
+    class from columns j-3, j-1, j+1, j+3, each at twice the spacing."""
+    coeff = np.zeros((bol_tables.WIENER_PHASES, bol_tables.WIENER_TAPS))
+    noise = 10 ** (-snr_db / 10)
+
+    def corr(delta):
+        return np.sinc(delay_fraction * delta)
+
+    for taps in ((1, 3, 5, 7), (0, 2, 4, 6)):
+        offsets = (np.array(taps) - 3) * spacing
+        r_pp = corr(offsets[:, None] - offsets[None, :]) + noise * np.eye(len(taps))
+        for phase in range(min(spacing, bol_tables.WIENER_PHASES)):
+            coeff[phase, list(taps)] = np.linalg.solve(r_pp, corr(phase - offsets))
+    return coeff
+
+
+def miso_wiener_banks(spacing, fft_size, guard):
+    """Eight MISO banks, bank b sized for delays up to (b+1)/8 of the guard."""
+    return np.array([miso_wiener_bank(spacing, max(guard * (bank + 1) / 8.0 / fft_size,
+                                                   1.0 / fft_size)) for bank in range(8)])
+
+
+def miso_index(index, last):
+    """Band-edge rule of MISO: a column of the same class as the tap index."""
+    if index < 0:
+        return index % 2
+    if index > last:
+        return last if (index - last) % 2 == 0 else last - 1
+    return index
 
 
 def cflag_words(cfg):
@@ -190,8 +225,24 @@ class Channel:
             -2j * np.pi * np.outer(k - centre, self.delays) / self.size)).sum(axis=1)
 
 
+def miso_second(cfg, stype, cls, x):
+    """Second transmitter: Alamouti pairs of data cells, pilots with the sign
+    (-1)^floor(k / S), nothing on an unpaired last data cell."""
+    ktot = cfg["ktot"]
+    k = np.arange(ktot)
+    spacing = cfg["p2dx"] if stype == STYPE_P2 else cfg["dx"]
+    x2 = np.zeros(ktot, complex)
+    pilot = np.isin(cls, (CLS_SP, CLS_CP, CLS_P2P))
+    x2[pilot] = x[pilot] * np.where((k[pilot] // spacing) % 2 == 1, -1.0, 1.0)
+    data = np.nonzero(cls == CLS_DATA)[0]
+    for a, b in zip(data[0::2], data[1::2]):
+        x2[a] = -np.conj(x[b])
+        x2[b] = np.conj(x[a])
+    return x2
+
+
 def make_symbol(rng, cfg, channel, stype, frame, sym, time, exp, cpe, woff, gen, bank=0,
-                scale=2.0**11, margin=2, noise=0.0):
+                scale=2.0**11, margin=2, noise=0.0, channel2=None):
     ktot = cfg["ktot"]
     size = 1 << cfg["log2n"]
     cls = classes(cfg, stype, sym)
@@ -204,6 +255,16 @@ def make_symbol(rng, cfg, channel, stype, frame, sym, time, exp, cpe, woff, gen,
     k = np.arange(ktot)
     turn = np.exp(2j * np.pi * (cpe / 65536.0 + k * woff / size))
     y = h * x * turn + noise * (rng.standard_normal(ktot) + 1j * rng.standard_normal(ktot))
+    h2 = np.zeros(ktot, complex)
+    h_seen = h
+    if cfg.get("miso"):
+        h2 = channel2.response(ktot, time)
+        y = y + h2 * miso_second(cfg, stype, cls, x) * turn
+        spacing = cfg["p2dx"] if stype == STYPE_P2 else cfg["dx"]
+        # a pilot is estimated through the channel of its own sign class
+        seen = h + np.where((k // spacing) % 2 == 1, -1.0, 1.0) * h2
+        h_seen = np.where(pilot, seen, h)
+        h2 = np.where(pilot, 0.0, h2)
     mant = y * scale / 2.0**(exp - 3)
     re = np.clip(np.round(mant.real), -32768, 32767).astype(int)
     im = np.clip(np.round(mant.imag), -32768, 32767).astype(int)
@@ -221,7 +282,7 @@ def make_symbol(rng, cfg, channel, stype, frame, sym, time, exp, cpe, woff, gen,
             "woff": woff, "gen": gen, "tag": tag, "cells": cells, "cls": cls,
             "ref": np.where(pilot, np.where(sign == 1, -1, 1) * amplitude_codes(cfg, stype, cls),
                             0),
-            "re": re, "im": im, "h_true": h * turn, "disc": 0}
+            "re": re, "im": im, "h_true": h_seen * turn, "h2_true": h2 * turn, "disc": 0}
 
 
 # ---------------------------------------------------------------------------
@@ -281,6 +342,32 @@ class Reference:
             + (carrier * (target["woff"] - source["woff"])) % size / size
         return np.exp(2j * np.pi * angle)
 
+    def interpolate_miso(self, columns, spacing, bank, cls):
+        """MISO: the two sign classes summed apart, turned back, then split
+        into H1 and H2. A pilot keeps the channel of its own class."""
+        ktot = self.cfg["ktot"]
+        size = 1 << self.cfg["log2n"]
+        centre = self.cfg.get("wadv", 0)
+        last = len(columns) - 1
+        turned = [value * np.exp(2j * np.pi * (index * spacing * centre % size) / size)
+                  for index, value in enumerate(columns)]
+        same = np.zeros(ktot, complex)
+        other = np.zeros(ktot, complex)
+        for carrier in range(ktot):
+            base = carrier // spacing
+            phase = carrier - base * spacing
+            back = np.exp(-2j * np.pi * (carrier * centre % size) / size)
+            taps = [turned[miso_index(base + t - 3, last)] for t in range(8)]
+            weights = self.wiener[bank][phase]
+            same[carrier] = sum(weights[t] * taps[t] for t in (1, 3, 5, 7)) * back
+            other[carrier] = sum(weights[t] * taps[t] for t in (0, 2, 4, 6)) * back
+        k = np.arange(ktot)
+        sign = np.where((k // spacing) % 2 == 1, -1.0, 1.0)
+        pilot = np.isin(cls, (CLS_SP, CLS_CP, CLS_P2P))
+        h = np.where(pilot, same, (same + other) / 2)
+        h2 = np.where(pilot, 0.0, sign * (same - other) / 2)
+        return h, h2, same, other
+
     def interpolate(self, columns, spacing, bank):
         # the banks fit a delay profile centred on zero, so the columns are
         # turned to the window advance first and the estimate turned back
@@ -309,10 +396,18 @@ class Reference:
             own = symbol["own_obs"]
             columns = [own.get(c, 0.0) for c in range(count)]
             bank = (cfg["wbank"] + (1 if stype == STYPE_P2 else 0)) % 8
-            h = self.interpolate(columns, spacing, bank)
+            h2 = np.zeros(ktot, complex)
+            if cfg.get("miso"):
+                h, h2, same, other = self.interpolate_miso(columns, spacing, bank, symbol["cls"])
+            else:
+                h = self.interpolate(columns, spacing, bank)
             if stype == STYPE_P2:
                 dx = cfg["dx"]
                 self.p2_est = {c: h[c * dx] for c in range((ktot - 1) // dx + 1)}
+                if cfg.get("miso"):
+                    # the class of data column c
+                    self.p2_est = {c: same[c * dx] if c % 2 == (c * dx // spacing) % 2
+                                   else other[c * dx] for c in range((ktot - 1) // dx + 1)}
                 self.p2_sym = symbol
                 self.state = {c: (value, symbol) for c, value in self.p2_est.items()}
         else:
@@ -354,12 +449,25 @@ class Reference:
                     columns.append(value(p2, f2))
                 else:
                     columns.append(0.0)
-            h = self.interpolate(columns, dx, cfg["wbank"])
+            h2 = np.zeros(ktot, complex)
+            if cfg.get("miso"):
+                h, h2, _, _ = self.interpolate_miso(columns, dx, cfg["wbank"], symbol["cls"])
+            else:
+                h = self.interpolate(columns, dx, cfg["wbank"])
             cols = np.array(columns) / 2.0**symbol["exp"]
+            if cfg.get("miso"):
+                # H1 + H2 only: odd columns zero in the CIR, even ones correlated
+                even = cols[0::2]
+                cols = cols.copy()
+                cols[1::2] = 0
+                self.spread = (float(np.sum(np.abs(even[1:]) ** 2)),
+                               complex(np.sum(even[1:] * np.conj(even[:-1]))))
+            else:
+                self.spread = (float(np.sum(np.abs(cols[1:]) ** 2)),
+                               complex(np.sum(cols[1:] * np.conj(cols[:-1]))))
             symbol["columns"] = cols
-            self.spread = (float(np.sum(np.abs(cols[1:]) ** 2)),
-                           complex(np.sum(cols[1:] * np.conj(cols[:-1]))))
-        self.out.append({"symbol": symbol, "h": h / 2.0**symbol["exp"], "snap": snap})
+        self.out.append({"symbol": symbol, "h": h / 2.0**symbol["exp"],
+                         "h2": h2 / 2.0**symbol["exp"], "snap": snap})
 
     def recursive(self, symbol, snap, column, carrier, observed):
         """Causal filter: per-column recursive estimate with 2^-alpha."""

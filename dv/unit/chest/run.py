@@ -39,6 +39,10 @@ class Scenario:
         self.ref = cm.Reference(cfg, self.wiener)
         self.segments = [self.ref]
         self.channel = cm.Channel(self.rng, 1 << cfg["log2n"], **cfg.get("channel", {}))
+        self.channel2 = None
+        if cfg.get("miso"):
+            self.channel2 = cm.Channel(self.rng, 1 << cfg["log2n"],
+                                       **cfg.get("channel2", {"paths": ((4, 0.8), (15, 0.4))}))
         self.time = 0
         self.gen = 0
         self.cpe = 0
@@ -77,7 +81,8 @@ class Scenario:
         if self.rng.random() < 0.3:
             self.woff += int(self.rng.integers(-3, 4))
         symbol = cm.make_symbol(self.rng, self.cfg, self.channel, stype, self.frame % 256, sym,
-                                self.time, exp, self.cpe, self.woff, self.gen)
+                                self.time, exp, self.cpe, self.woff, self.gen,
+                                channel2=self.channel2)
         self.time += 1
         self.emit(OP_UNLOAD, "%x" % symbol["tag"], exp, len(symbol["cells"]), symbol["cpe"], gap,
                   cut)
@@ -144,7 +149,8 @@ def parse_output(path):
             if not parts:
                 continue
             if parts[0] == "B":
-                segments[-1].append([int(v) for v in parts[1:12]] + [int(parts[12], 16)])
+                segments[-1].append([int(v) for v in parts[1:12]] + [int(parts[12], 16)]
+                                    + [int(v) for v in parts[13:15]])
             elif parts[0] == "CIR":
                 cirs[-1].append((int(parts[1], 16), []))
             elif parts[0] == "CABORT":
@@ -217,6 +223,7 @@ def check(scenario, beats_by_segment, prefix_segments):
     true_sig = 0.0
     rtl_true_err = 0.0
     max_err = 0
+    max_err_h2 = 0.0
     symbols = 0
     for seg_index, ref in enumerate(scenario.segments):
         beats = beats_by_segment[seg_index] if seg_index < len(beats_by_segment) else []
@@ -233,6 +240,7 @@ def check(scenario, beats_by_segment, prefix_segments):
             name = "segment %d symbol %d (frame %d sym %d)" % (seg_index, number,
                                                                symbol["frame"], symbol["sym"])
             beat = np.array([b[:11] for b in chunk])
+            beat2 = np.array([b[12:14] for b in chunk])
             tags = [b[11] for b in chunk]
             if len(chunk) != ktot:
                 failures.append("%s: %d beats" % (name, len(chunk)))
@@ -260,15 +268,29 @@ def check(scenario, beats_by_segment, prefix_segments):
                 failures.append("%s: exponents" % name)
             h_rtl = beat[:, 5] + 1j * beat[:, 6]
             h_ref = item["h"]
+            # in MISO the second estimate is checked as a second block of carriers
+            if cfg.get("miso"):
+                h_rtl = np.concatenate((h_rtl, beat2[:, 0] + 1j * beat2[:, 1]))
+                h_ref = np.concatenate((h_ref, item["h2"]))
+            elif np.any(beat2 != 0):
+                failures.append("%s: second estimate not zero in SISO" % name)
             diff = np.abs(np.concatenate(((h_rtl - h_ref).real, (h_rtl - h_ref).imag)))
             worst = float(np.max(diff))
             max_err = max(max_err, worst)
             if worst > H_TOL_LSB:
                 failures.append("%s: estimate off by %.1f LSB at carrier %d" % (
                     name, worst, int(np.argmax(diff) % ktot)))
+            if cfg.get("miso"):
+                # cells as the pilot or data channel sees them
+                worst_h2 = float(np.max(np.abs(np.concatenate((
+                    (h_rtl - h_ref)[ktot:].real, (h_rtl - h_ref)[ktot:].imag)))))
+                max_err_h2 = max(max_err_h2, worst_h2)
             err_sq += float(np.sum(np.abs(h_rtl - h_ref) ** 2))
             sig_sq += float(np.sum(np.abs(h_ref) ** 2))
             h_true = symbol["h_true"] * 2.0**14 / 2.0**symbol["exp"]
+            if cfg.get("miso"):
+                h_true = np.concatenate((h_true,
+                                         symbol["h2_true"] * 2.0**14 / 2.0**symbol["exp"]))
             true_err += float(np.sum(np.abs(h_ref - h_true) ** 2))
             rtl_true_err += float(np.sum(np.abs(h_rtl - h_true) ** 2))
             true_sig += float(np.sum(np.abs(h_true) ** 2))
@@ -277,7 +299,7 @@ def check(scenario, beats_by_segment, prefix_segments):
                       "ref_vs_true_db": 10 * np.log10(max(true_err, 1e-30) / max(true_sig, 1e-30)),
                       "rtl_vs_true_db": 10 * np.log10(max(rtl_true_err, 1e-30)
                                                       / max(true_sig, 1e-30)),
-                      "max_err": max_err, "symbols": symbols}
+                      "max_err": max_err, "max_err_h2": max_err_h2, "symbols": symbols}
 
 
 def check_spread(scenario, info):
@@ -299,8 +321,10 @@ def check_spread(scenario, info):
     cfg = scenario.cfg
     size = 1 << cfg["log2n"]
 
+    separation = cfg["dx"] * (2 if cfg.get("miso") else 1)
+
     def spread(rho):
-        return np.sqrt(max(2 * (1 - rho), 0.0)) * size / (2 * np.pi * cfg["dx"])
+        return np.sqrt(max(2 * (1 - rho), 0.0)) * size / (2 * np.pi * separation)
 
     channel = scenario.channel
     weight = np.abs(channel.gains) ** 2
@@ -322,6 +346,23 @@ def build(name, seed):
         _, dx, dy, fc = name.split("_")
         dx, dy, fc = int(dx[2:]), int(dy[2:]), int(fc == "fc")
         cfg = cm.make_cfg(dx=dx, dy=dy, p2dx=3 if dx % 3 == 0 else dx, fc=fc, ldata=10)
+        sc = Scenario(name, cfg, seed)
+        sc.setup()
+        for _ in range(3):
+            sc.frame_symbols(gap=40)
+        sc.drain()
+        return sc, []
+    if name.startswith("miso_"):
+        # two transmitters with their own channels; P2 pilots 3 apart
+        parts = name.split("_")
+        dx, dy = int(parts[1][2:]), int(parts[2][2:])
+        causal = int("causal" in parts)
+        cfg = cm.make_cfg(dx=dx, dy=dy, p2dx=3, fc=int("fc" in parts), ldata=10,
+                          causal=causal, miso=1, wbank=1)
+        if "centre" in parts:
+            cfg["wadv"] = 32
+            cfg["channel"] = {"paths": ((32, 1.0), (38, 0.3)), "drift": 0.0}
+            cfg["channel2"] = {"paths": ((35, 0.7), (41, 0.3)), "drift": 0.0}
         sc = Scenario(name, cfg, seed)
         sc.setup()
         for _ in range(3):
@@ -489,6 +530,9 @@ def main():
     failures += check_cir(scenario, cirs, prefix)
     print("FIGURE chest %s estimate against reference %.1f dB, worst %.1f LSB (limit %d)" % (
         args.test, figures["rtl_vs_ref_db"], figures["max_err"], H_TOL_LSB))
+    if scenario.cfg.get("miso"):
+        print("FIGURE chest %s second estimate worst %.1f LSB (limit %d)" % (
+            args.test, figures["max_err_h2"], H_TOL_LSB))
     print("FIGURE chest %s reference estimate against true channel %.1f dB" % (
         args.test, figures["ref_vs_true_db"]))
     print("FIGURE chest %s estimate against true channel %.1f dB" % (
@@ -507,6 +551,11 @@ def main():
     # bank without the error of an off-centre delay profile
     if args.test.startswith("centre") and figures["rtl_vs_true_db"] > -40.0:
         failures.append("estimate against true channel %.1f dB, limit -40 dB"
+                        % figures["rtl_vs_true_db"])
+    # the split must recover both transmitters' channels, not only their sum
+    if (args.test.startswith("miso_") and not scenario.cfg["causal"]
+            and figures["rtl_vs_true_db"] > -35.0):
+        failures.append("MISO estimates against true channels %.1f dB, limit -35 dB"
                         % figures["rtl_vs_true_db"])
     for failure in failures[:20]:
         print("ERROR", failure)

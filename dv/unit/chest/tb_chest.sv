@@ -178,14 +178,16 @@ module tb_chest;
   wire signed [31:0] cell_im_print = {{16{ce_cell_im[15]}}, ce_cell_im};
   wire signed [31:0] h_re_print = {{16{ce_h_re[15]}}, ce_h_re};
   wire signed [31:0] h_im_print = {{16{ce_h_im[15]}}, ce_h_im};
+  wire signed [31:0] h2_re_print = {{16{ce_h2_re[15]}}, ce_h2_re};
+  wire signed [31:0] h2_im_print = {{16{ce_h2_im[15]}}, ce_h2_im};
   wire signed [31:0] exp_cell_print = {{(32 - EXP_W) {ce_exp_cell[EXP_W-1]}}, ce_exp_cell};
   wire signed [31:0] exp_h_print = {{(32 - EXP_W) {ce_exp_h[EXP_W-1]}}, ce_exp_h};
 
   always @(posedge clk) begin
     if (rst_n && ce_valid && ce_ready) begin
-      $fdisplay(out_fd, "B %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %h", k_print, ce_cls,
-                ref_print, cell_re_print, cell_im_print, h_re_print, h_im_print, exp_cell_print,
-                exp_h_print, ce_first, ce_last, ce_tag);
+      $fdisplay(out_fd, "B %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %h %0d %0d", k_print,
+                ce_cls, ref_print, cell_re_print, cell_im_print, h_re_print, h_im_print,
+                exp_cell_print, exp_h_print, ce_first, ce_last, ce_tag, h2_re_print, h2_im_print);
       beats <= beats + 1;
     end
     if (dat_room) room_cycles <= room_cycles + 1;
