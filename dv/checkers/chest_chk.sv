@@ -226,3 +226,41 @@ bind bol_chest_eq chest_out_chk u_chest_out_chk (
     .inflight_q (inflight_q),
     .out_count_q(out_count_q)
 );
+
+// ============================================================================
+// MISO outputs of the pass
+// ============================================================================
+module chest_miso_chk (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        miso,
+    input wire        back_valid,
+    input wire        back2_valid,
+    input wire        out_push,
+    input wire        back_pilot,
+    input wire [15:0] out_h2_re,
+    input wire [15:0] out_h2_im
+);
+
+  a_rotators_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) back_valid == back2_valid)
+  else $error("turn-back rotators of the two classes out of step");
+
+  a_siso_h2_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_push && (!miso || back_pilot) |-> (out_h2_re == 16'd0) && (out_h2_im == 16'd0))
+  else $error("second estimate not zero for a SISO carrier or a pilot");
+
+endmodule
+
+bind bol_chest_eq chest_miso_chk u_chest_miso_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .miso       (miso),
+    .back_valid (back_valid),
+    .back2_valid(back2_valid),
+    .out_push   (out_push),
+    .back_pilot (back_pilot),
+    .out_h2_re  (out_h2_re),
+    .out_h2_im  (out_h2_im)
+);
