@@ -65,8 +65,7 @@ module bol_chest_eq #(
   localparam OUT_DEPTH = 32;
   localparam OUT_AW = 5;
   localparam ACC_W = 36;
-  localparam H2_LSB = K_W + 2 + CLS_W + 16 + 4 * FFT_W;
-  localparam OUT_W = H2_LSB + 2 * FFT_W;
+  localparam OUT_W = K_W + 2 + CLS_W + 16 + 4 * FFT_W;
 
   // ==========================================================================
   // Symbol fields
@@ -524,7 +523,10 @@ module bol_chest_eq #(
   wire signed [15:0] estimate_re = estimate_same ? back_re : back2_re;
   wire signed [15:0] estimate_im = estimate_same ? back_im : back2_im;
 
+  // The second estimate has a queue of its own, so that neither array passes
+  // the 4,096 bits above which arrays must go to macros.
   reg [OUT_W-1:0] out_q[0:OUT_DEPTH-1];
+  reg [2*FFT_W-1:0] out_h2_q[0:OUT_DEPTH-1];
   reg [OUT_AW-1:0] out_wr_q;
   reg [OUT_AW-1:0] out_rd_q;
   wire out_push = back_valid;
@@ -532,9 +534,8 @@ module bol_chest_eq #(
 
   always @(posedge clk) begin
     if (out_push) begin
+      out_h2_q[out_wr_q] <= {out_h2_im, out_h2_re};
       out_q[out_wr_q] <= {
-        out_h2_im,
-        out_h2_re,
         back_word[BACK_W-1:PM_AW+1+2*FFT_W],
         out_h_im,
         out_h_re,
@@ -576,6 +577,7 @@ module bol_chest_eq #(
   // Output port
   // ==========================================================================
   wire [OUT_W-1:0] head = out_q[out_rd_q];
+  wire [2*FFT_W-1:0] head_h2 = out_h2_q[out_rd_q];
 
   assign ce_valid    = (out_count_q != 0);
   assign ce_cell_re  = head[15:0];
@@ -587,8 +589,8 @@ module bol_chest_eq #(
   assign ce_last     = head[80+CLS_W];
   assign ce_first    = head[81+CLS_W];
   assign ce_k        = head[82+CLS_W+:K_W];
-  assign ce_h2_re    = head[H2_LSB+:FFT_W];
-  assign ce_h2_im    = head[H2_LSB+FFT_W+:FFT_W];
+  assign ce_h2_re    = head_h2[0+:FFT_W];
+  assign ce_h2_im    = head_h2[FFT_W+:FFT_W];
   assign ce_exp_cell = eq_exp;
   assign ce_exp_h    = eq_exp;
   assign ce_tag      = eq_tag;
