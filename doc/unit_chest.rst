@@ -519,38 +519,45 @@ steps, window moves and exponents of 3 and 4.
 The tests and their figures are listed below. Each figure was measured by the
 named test through ``python3 dv/run_tests.py --test 'chest*'``.
 
-==============================  =========================================  ==========  ===========  =========
-Test                            Case                                       Estimate    Model        CIR jobs,
-                                                                           against     against      worst
-                                                                           reference   channel      column
-==============================  =========================================  ==========  ===========  =========
-``chest_pattern_dx3_dy4_fc``    Dx 3, Dy 4, closing symbol, three frames   -68.8 dB    -45.4 dB     16, 2.5
-``chest_pattern_dx6_dy2_nofc``  Dx 6, Dy 2, no closing symbol              -68.5 dB    -45.5 dB     15, 2.1
-``chest_pattern_dx6_dy4_nofc``  Dx 6, Dy 4, no closing symbol              -67.6 dB    -35.3 dB     16, 2.4
-``chest_pattern_dx12_dy16_fc``  Dx 12, Dy 16, non-causal                   -66.5 dB    -24.9 dB     15, 2.4
-``chest_causal_dx3_dy4``        causal, alpha 2                            -65.6 dB    -16.2 dB     38, 4.9
-``chest_causal_dx6_dy16``       causal, Dy 16                              -65.4 dB    -13.2 dB     38, 3.3
-``chest_wiener``                bank 5, writes to a bank in use and the    -67.1 dB    -33.7 dB     4, 2.3
-                                sign table while running, performed, one
-                                ``chest_wiener_wr`` strobe a Wiener write
-``chest_centre``                Dx 6, Dy 2, bank 1, ``CTL_WADV`` 32,       -65.8 dB    -54.3 dB     12, 1.9
-                                paths at 32 and 38 samples
-``chest_centre_dx3``            Dx 3, Dy 4, P2DX 6, closing symbol,        -66.1 dB    -46.4 dB     12, 2.2
-                                otherwise as ``chest_centre``
-``chest_full_rate``             Dy 4, one symbol every 20 K_total cycles,  -68.8 dB    -46.5 dB     28, 2.2
-                                no job held by ``dat_room``
-``chest_stall_dy2``             Dy 2, output stalled 60,000 cycles, 21     -68.6 dB    -46.3 dB     12, 2.0
-                                jobs held
-``chest_drop``                  job dropped in mid-frame                   -68.8 dB    -38.7 dB     13, 1.8
-``chest_restart``               restarts between and inside unloads        -67.6 dB    -19.0 dB     7, 1.7
-``chest_backpressure``          ``ce_ready`` high 40 % of cycles           -67.1 dB    -38.2 dB     10, 2.0
-``chest_reset``                 reset in mid-traffic, table access in the  -69.0 dB    -47.4 dB     6, 1.7
-                                first cycle after it
-``chest_reset_verilator``       the same, second simulator                 -69.0 dB    -47.4 dB     6, 1.7
-==============================  =========================================  ==========  ===========  =========
+==================================  =========================================  ==========  ===========  =========
+Test                                Case                                       Estimate    Model        CIR jobs,
+                                                                               against     against      worst
+                                                                               reference   channel      column
+==================================  =========================================  ==========  ===========  =========
+``chest_pattern_dx3_dy4_fc``        Dx 3, Dy 4, closing symbol, three frames   -68.8 dB    -45.4 dB     16, 2.5
+``chest_pattern_dx6_dy2_nofc``      Dx 6, Dy 2, no closing symbol              -68.5 dB    -45.5 dB     15, 2.1
+``chest_pattern_dx6_dy4_nofc``      Dx 6, Dy 4, no closing symbol              -67.6 dB    -35.3 dB     16, 2.4
+``chest_pattern_dx12_dy16_fc``      Dx 12, Dy 16, non-causal                   -66.5 dB    -24.9 dB     15, 2.4
+``chest_causal_dx3_dy4``            causal, alpha 2                            -65.6 dB    -16.2 dB     38, 4.9
+``chest_causal_dx6_dy16``           causal, Dy 16                              -65.4 dB    -13.2 dB     38, 3.3
+``chest_wiener``                    bank 5, writes to a bank in use and the    -67.1 dB    -33.7 dB     4, 2.3
+                                    sign table while running, performed, one
+                                    ``chest_wiener_wr`` strobe a Wiener write
+``chest_centre``                    Dx 6, Dy 2, bank 1, ``CTL_WADV`` 32,       -65.8 dB    -54.3 dB     12, 1.9
+                                    paths at 32 and 38 samples
+``chest_centre_dx3``                Dx 3, Dy 4, P2DX 6, closing symbol,        -66.1 dB    -46.4 dB     12, 2.2
+                                    otherwise as ``chest_centre``
+``chest_full_rate``                 Dy 4, one symbol every 20 K_total cycles,  -68.8 dB    -46.5 dB     28, 2.2
+                                    no job held by ``dat_room``
+``chest_stall_dy2``                 Dy 2, output stalled 60,000 cycles, 21     -68.6 dB    -46.3 dB     12, 2.0
+                                    jobs held
+``chest_drop``                      job dropped in mid-frame                   -68.8 dB    -38.7 dB     13, 1.8
+``chest_restart``                   restarts between and inside unloads        -67.6 dB    -19.0 dB     7, 1.7
+``chest_backpressure``              ``ce_ready`` high 40 % of cycles           -67.1 dB    -38.2 dB     10, 2.0
+``chest_reset``                     reset in mid-traffic, table access in the  -69.0 dB    -47.4 dB     6, 1.7
+                                    first cycle after it
+``chest_reset_verilator``           the same, second simulator                 -69.0 dB    -47.4 dB     6, 1.7
+``chest_miso_dx3_dy4_fc``           MISO, Dx 3, Dy 4, P2DX 3, closing symbol   -66.8 dB    -44.7 dB     15, 4.5
+``chest_miso_dx6_dy2_nofc``         MISO, Dx 6, Dy 2, P2DX 3, fails its        -66.4 dB    -28.8 dB     15, 3.5
+                                    limit of -35 dB
+``chest_miso_dx3_dy4_causal_fc``    MISO, causal, alpha 2                      -65.1 dB    -22.5 dB     27, 6.5
+``chest_miso_dx3_dy4_centre_fc``    MISO, ``CTL_WADV`` 32, first transmitter   -64.8 dB    -47.1 dB     15, 3.5
+                                    at 32 and 38 samples, second at 35 and 41
+==================================  =========================================  ==========  ===========  =========
 
-The worst estimate error of any test is 4.0 LSB (``chest_causal_dx6_dy16``)
-against the limit of 12. The two ``chest_centre`` tests run with ``CTL_WADV`` at 32
+The worst estimate error of any SISO test is 4.0 LSB
+(``chest_causal_dx6_dy16``) and of any MISO test 5.2 LSB
+(``chest_miso_dx3_dy4_causal_fc``), against the limit of 12. The two ``chest_centre`` tests run with ``CTL_WADV`` at 32
 and the first path at 32 samples, as the window placement leaves it, and also
 require the estimate to lie at least 40 dB below the true channel. The other tests run
 with ``CTL_WADV`` at 0. Every test also checks the measured correlation
@@ -559,6 +566,20 @@ the channel's rms delay spread (6.34 samples). The simulator tests start from a 
 unit. The model-against-channel figure includes the lag of the filters behind
 the path drift and, after a restart or in causal mode, columns without a valid
 observation. It is printed for information and has no limit.
+
+The MISO tests send the frame from two transmitters by the rules of
+section 3.11, the second through its own channel (paths at 4 and 15 samples
+unless listed), and load MISO banks built by ``chest_model.py``. Both
+estimates must lie within 12 LSB of the reference, where ``ce_h2`` counts as
+a second block of carriers (worst 4.0 LSB). The figures in the table cover
+both estimates, pilots with the channel of their own class. The non-causal
+MISO tests also require the estimates to lie at least 35 dB below the true
+channels. ``chest_miso_dx6_dy2_nofc`` misses that limit at -28.8 dB while
+matching the reference, because four taps per class at a spacing of 12
+carriers interpolate a 1K channel with paths up to 23 samples that poorly.
+Every SISO test requires ``ce_h2`` to be zero. The checker also asserts that
+the two turn-back rotators stay in step and that ``ce_h2`` is zero for a
+SISO carrier or a pilot.
 
 A copy of ``bol_chest_ctrl`` without the data-symbol room rule, made under
 ``build/`` as a deliberate test bug, was run on the ``chest_stall_dy2``
