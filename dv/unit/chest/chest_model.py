@@ -114,8 +114,9 @@ def make_cfg(log2n=10, dx=3, dy=4, p2dx=3, np2=1, ldata=12, fc=1, wbank=2, seed=
             "cp": cp, "cp_pos": set(bol_tables.cp_positions(log2n)) if cp else set()}
 
 
-def wiener_tables(cfg, guard_fraction=0.25):
-    """Coefficients [bank][phase][tap] as loaded (quantized) and their words."""
+def wiener_tables(cfg, guard_fraction=0.25, other=None):
+    """Coefficients [bank][phase][tap] as loaded (quantized) and their words.
+    With a second configuration, its data and P2 banks are loaded as well."""
     size = 1 << cfg["log2n"]
     guard = int(size * guard_fraction)
     make = miso_wiener_banks if cfg.get("miso") else bol_tables.wiener_banks
@@ -125,6 +126,10 @@ def wiener_tables(cfg, guard_fraction=0.25):
     for bank in range(8):
         banks[bank] = data_banks[bank]
     banks[(cfg["wbank"] + 1) % 8] = p2_banks[cfg["wbank"]]
+    if other is not None:
+        make = miso_wiener_banks if other.get("miso") else bol_tables.wiener_banks
+        banks[other["wbank"]] = make(other["dx"], size, guard)[other["wbank"]]
+        banks[(other["wbank"] + 1) % 8] = make(other["p2dx"], size, guard)[other["wbank"]]
     words = bol_tables.wiener_words(banks)
     quant = np.array([((w ^ 0x8000) - 0x8000) / 2.0**14 for w in words]).reshape(8, 32, 8)
     return quant, words
@@ -282,7 +287,8 @@ def make_symbol(rng, cfg, channel, stype, frame, sym, time, exp, cpe, woff, gen,
             "woff": woff, "gen": gen, "tag": tag, "cells": cells, "cls": cls,
             "ref": np.where(pilot, np.where(sign == 1, -1, 1) * amplitude_codes(cfg, stype, cls),
                             0),
-            "re": re, "im": im, "h_true": h_seen * turn, "h2_true": h2 * turn, "disc": 0}
+            "re": re, "im": im, "h_true": h_seen * turn, "h2_true": h2 * turn, "disc": 0,
+            "cfg": cfg}
 
 
 # ---------------------------------------------------------------------------
@@ -387,7 +393,7 @@ class Reference:
         return out
 
     def equalize(self, symbol, snap):
-        cfg = self.cfg
+        cfg = symbol.get("cfg", self.cfg)
         ktot = cfg["ktot"]
         stype = symbol["stype"]
         if stype in (STYPE_P2, STYPE_FC):
@@ -462,9 +468,11 @@ class Reference:
                 cols[1::2] = 0
                 self.spread = (float(np.sum(np.abs(even[1:]) ** 2)),
                                complex(np.sum(even[1:] * np.conj(even[:-1]))))
+                self.spread_separation = 2 * dx
             else:
                 self.spread = (float(np.sum(np.abs(cols[1:]) ** 2)),
                                complex(np.sum(cols[1:] * np.conj(cols[:-1]))))
+                self.spread_separation = dx
             symbol["columns"] = cols
         self.out.append({"symbol": symbol, "h": h / 2.0**symbol["exp"],
                          "h2": h2 / 2.0**symbol["exp"], "snap": snap})

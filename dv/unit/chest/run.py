@@ -30,17 +30,20 @@ def sign16(word):
 
 
 class Scenario:
-    def __init__(self, name, cfg, seed):
+    def __init__(self, name, cfg, seed, cfg1=None):
         self.name = name
         self.cfg = cfg
+        # bank 1 may hold another configuration (a switch between frames)
+        self.cfg1 = cfg if cfg1 is None else cfg1
+        self.bank = 0
         self.rng = np.random.default_rng(seed)
         self.lines = []
-        self.wiener, self.wiener_words = cm.wiener_tables(cfg)
+        self.wiener, self.wiener_words = cm.wiener_tables(cfg, other=cfg1)
         self.ref = cm.Reference(cfg, self.wiener)
         self.segments = [self.ref]
         self.channel = cm.Channel(self.rng, 1 << cfg["log2n"], **cfg.get("channel", {}))
         self.channel2 = None
-        if cfg.get("miso"):
+        if cfg.get("miso") or self.cfg1.get("miso"):
             self.channel2 = cm.Channel(self.rng, 1 << cfg["log2n"],
                                        **cfg.get("channel2", {"paths": ((4, 0.8), (15, 0.4))}))
         self.time = 0
@@ -55,7 +58,7 @@ class Scenario:
 
     def setup(self, run=True, readback=True):
         self.emit(OP_CFG, 0, *["%08x" % w for w in cm.pack_cfg(self.cfg)])
-        self.emit(OP_CFG, 1, *["%08x" % w for w in cm.pack_cfg(self.cfg)])
+        self.emit(OP_CFG, 1, *["%08x" % w for w in cm.pack_cfg(self.cfg1)])
         self.emit(OP_RUN, 0)
         self.emit(OP_WADV, self.cfg.get("wadv", 0))
         for addr, word in enumerate(cm.bol_tables.pn_words()):
@@ -80,9 +83,9 @@ class Scenario:
         self.cpe = (self.cpe + int(self.rng.integers(-3000, 3000))) % 65536
         if self.rng.random() < 0.3:
             self.woff += int(self.rng.integers(-3, 4))
-        symbol = cm.make_symbol(self.rng, self.cfg, self.channel, stype, self.frame % 256, sym,
-                                self.time, exp, self.cpe, self.woff, self.gen,
-                                channel2=self.channel2)
+        symbol = cm.make_symbol(self.rng, self.cfg1 if self.bank else self.cfg, self.channel,
+                                stype, self.frame % 256, sym, self.time, exp, self.cpe,
+                                self.woff, self.gen, bank=self.bank, channel2=self.channel2)
         self.time += 1
         self.emit(OP_UNLOAD, "%x" % symbol["tag"], exp, len(symbol["cells"]), symbol["cpe"], gap,
                   cut)
@@ -268,8 +271,9 @@ def check(scenario, beats_by_segment, prefix_segments):
                 failures.append("%s: exponents" % name)
             h_rtl = beat[:, 5] + 1j * beat[:, 6]
             h_ref = item["h"]
+            miso = symbol["cfg"].get("miso")
             # in MISO the second estimate is checked as a second block of carriers
-            if cfg.get("miso"):
+            if miso:
                 h_rtl = np.concatenate((h_rtl, beat2[:, 0] + 1j * beat2[:, 1]))
                 h_ref = np.concatenate((h_ref, item["h2"]))
             elif np.any(beat2 != 0):
@@ -280,7 +284,7 @@ def check(scenario, beats_by_segment, prefix_segments):
             if worst > H_TOL_LSB:
                 failures.append("%s: estimate off by %.1f LSB at carrier %d" % (
                     name, worst, int(np.argmax(diff) % ktot)))
-            if cfg.get("miso"):
+            if miso:
                 # cells as the pilot or data channel sees them
                 worst_h2 = float(np.max(np.abs(np.concatenate((
                     (h_rtl - h_ref)[ktot:].real, (h_rtl - h_ref)[ktot:].imag)))))
@@ -288,7 +292,7 @@ def check(scenario, beats_by_segment, prefix_segments):
             err_sq += float(np.sum(np.abs(h_rtl - h_ref) ** 2))
             sig_sq += float(np.sum(np.abs(h_ref) ** 2))
             h_true = symbol["h_true"] * 2.0**14 / 2.0**symbol["exp"]
-            if cfg.get("miso"):
+            if miso:
                 h_true = np.concatenate((h_true,
                                          symbol["h2_true"] * 2.0**14 / 2.0**symbol["exp"]))
             true_err += float(np.sum(np.abs(h_ref - h_true) ** 2))
@@ -321,7 +325,7 @@ def check_spread(scenario, info):
     cfg = scenario.cfg
     size = 1 << cfg["log2n"]
 
-    separation = cfg["dx"] * (2 if cfg.get("miso") else 1)
+    separation = ref.spread_separation
 
     def spread(rho):
         return np.sqrt(max(2 * (1 - rho), 0.0)) * size / (2 * np.pi * separation)
@@ -352,7 +356,7 @@ def build(name, seed):
             sc.frame_symbols(gap=40)
         sc.drain()
         return sc, []
-    if name.startswith("miso_"):
+    if name.startswith("miso_dx"):
         # two transmitters with their own channels; P2 pilots 3 apart
         parts = name.split("_")
         dx, dy = int(parts[1][2:]), int(parts[2][2:])
@@ -366,6 +370,17 @@ def build(name, seed):
         sc = Scenario(name, cfg, seed)
         sc.setup()
         for _ in range(3):
+            sc.frame_symbols(gap=40)
+        sc.drain()
+        return sc, []
+    if name == "miso_switch":
+        # SISO in bank 0 and MISO in bank 1, switched at frame starts
+        siso = cm.make_cfg(dx=3, dy=4, p2dx=3, fc=1, ldata=10, wbank=3)
+        miso = cm.make_cfg(dx=3, dy=4, p2dx=3, fc=1, ldata=10, wbank=1, miso=1)
+        sc = Scenario(name, siso, seed, cfg1=miso)
+        sc.setup()
+        for bank in (0, 1, 1, 0, 1):
+            sc.bank = bank
             sc.frame_symbols(gap=40)
         sc.drain()
         return sc, []
@@ -530,7 +545,7 @@ def main():
     failures += check_cir(scenario, cirs, prefix)
     print("FIGURE chest %s estimate against reference %.1f dB, worst %.1f LSB (limit %d)" % (
         args.test, figures["rtl_vs_ref_db"], figures["max_err"], H_TOL_LSB))
-    if scenario.cfg.get("miso"):
+    if scenario.cfg.get("miso") or scenario.cfg1.get("miso"):
         print("FIGURE chest %s second estimate worst %.1f LSB (limit %d)" % (
             args.test, figures["max_err_h2"], H_TOL_LSB))
     print("FIGURE chest %s reference estimate against true channel %.1f dB" % (
