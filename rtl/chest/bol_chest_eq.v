@@ -168,31 +168,31 @@ module bol_chest_eq #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_q        <= 1'b0;
-      carrier_q    <= {CFG_KTOT_W{1'b0}};
-      turn_q       <= 16'd0;
-      phase_q      <= {CFG_DX_W{1'b0}};
-      dx_phase_q   <= {CFG_DX_W{1'b0}};
-      dx_col_q     <= {PM_AW{1'b0}};
-      gap_q        <= 2'd0;
-      shift_pend_q <= 3'd0;
-      fill_first_q <= 1'b0;
+      run_q         <= 1'b0;
+      carrier_q     <= {CFG_KTOT_W{1'b0}};
+      turn_q        <= 16'd0;
+      phase_q       <= {CFG_DX_W{1'b0}};
+      dx_phase_q    <= {CFG_DX_W{1'b0}};
+      dx_col_q      <= {PM_AW{1'b0}};
+      gap_q         <= 2'd0;
+      shift_pend_q  <= 3'd0;
+      fill_first_q  <= 1'b0;
       fill_second_q <= 1'b0;
-      column_odd_q <= 1'b0;
-      exhausted_q  <= 1'b0;
+      column_odd_q  <= 1'b0;
+      exhausted_q   <= 1'b0;
     end else if (eq_start) begin
-      run_q        <= 1'b1;
-      carrier_q    <= {CFG_KTOT_W{1'b0}};
-      turn_q       <= 16'd0;
-      phase_q      <= {CFG_DX_W{1'b0}};
-      dx_phase_q   <= {CFG_DX_W{1'b0}};
-      dx_col_q     <= {PM_AW{1'b0}};
-      gap_q        <= 2'd0;
-      shift_pend_q <= 3'd5;
-      fill_first_q <= 1'b1;
+      run_q         <= 1'b1;
+      carrier_q     <= {CFG_KTOT_W{1'b0}};
+      turn_q        <= 16'd0;
+      phase_q       <= {CFG_DX_W{1'b0}};
+      dx_phase_q    <= {CFG_DX_W{1'b0}};
+      dx_col_q      <= {PM_AW{1'b0}};
+      gap_q         <= 2'd0;
+      shift_pend_q  <= 3'd5;
+      fill_first_q  <= 1'b1;
       fill_second_q <= 1'b0;
-      column_odd_q <= 1'b0;
-      exhausted_q  <= 1'b0;
+      column_odd_q  <= 1'b0;
+      exhausted_q   <= 1'b0;
     end else begin
       if (gap_q != 2'd0) gap_q <= gap_q - 2'd1;
       if (shift_step) begin
@@ -201,13 +201,13 @@ module bol_chest_eq #(
         if (turn_pop && turn_last) exhausted_q <= 1'b1;
       end
       if (issue) begin
-        gap_q      <= 2'd3;
-        run_q      <= !last_carrier;
-        carrier_q  <= carrier_q + 1'b1;
-        turn_q     <= turn_q + centre_step_q;
-        phase_q    <= phase_wrap ? {CFG_DX_W{1'b0}} : phase_q + 1'b1;
-        dx_phase_q <= dx_wrap ? {CFG_DX_W{1'b0}} : dx_phase_q + 1'b1;
-        dx_col_q   <= dx_wrap ? dx_col_q + 1'b1 : dx_col_q;
+        gap_q        <= 2'd3;
+        run_q        <= !last_carrier;
+        carrier_q    <= carrier_q + 1'b1;
+        turn_q       <= turn_q + centre_step_q;
+        phase_q      <= phase_wrap ? {CFG_DX_W{1'b0}} : phase_q + 1'b1;
+        dx_phase_q   <= dx_wrap ? {CFG_DX_W{1'b0}} : dx_phase_q + 1'b1;
+        dx_col_q     <= dx_wrap ? dx_col_q + 1'b1 : dx_col_q;
         column_odd_q <= column_odd_q ^ phase_wrap;
       end
       shift_pend_q <= shift_pend_q - {2'b00, shift_step} + {2'b00, issue && phase_wrap && !last_carrier};
@@ -499,7 +499,7 @@ module bol_chest_eq #(
     input signed [16:0] value;
     reg signed [16:0] rounded;
     begin
-      rounded = (value + 17'sd1) >>> 1;
+      rounded  = (value + 17'sd1) >>> 1;
       half_sat = (rounded > 17'sd32767) ? 16'sd32767 : rounded[15:0];
     end
   endfunction
@@ -536,10 +536,7 @@ module bol_chest_eq #(
     if (out_push) begin
       out_h2_q[out_wr_q] <= {out_h2_im, out_h2_re};
       out_q[out_wr_q] <= {
-        back_word[BACK_W-1:PM_AW+1+2*FFT_W],
-        out_h_im,
-        out_h_re,
-        back_word[PM_AW+1+:2*FFT_W]
+        back_word[BACK_W-1:PM_AW+1+2*FFT_W], out_h_im, out_h_re, back_word[PM_AW+1+:2*FFT_W]
       };
     end
   end
@@ -576,7 +573,7 @@ module bol_chest_eq #(
   // ==========================================================================
   // Output port
   // ==========================================================================
-  wire [OUT_W-1:0] head = out_q[out_rd_q];
+  wire [  OUT_W-1:0] head = out_q[out_rd_q];
   wire [2*FFT_W-1:0] head_h2 = out_h2_q[out_rd_q];
 
   assign ce_valid    = (out_count_q != 0);
