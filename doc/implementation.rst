@@ -184,7 +184,7 @@ bol_p1     45,452    8,816      20,603       37 ps       -314 ps        92
 bol_gi     30,553    6,750      112,256      15 ps       -309 ps        over 500
 bol_fft    38,442    6,549      139,663      11 ps       -423 ps        254
 bol_trk    62,069    12,007     22,469       63 ps       -226 ps        132
-bol_chest  195,528   49,373     274,344      37 ps       -494 ps        333
+bol_chest  222,995   57,702     279,194      14 ps       -250 ps        143
 bol_eq     39,835    7,223      52,797       41 ps       -167 ps        272
 bol_cell   4,860     1,204      7,429        357 ps      324 ps         0
 bol_ctl    2,213     330        330          3 ps        -99 ps         30
@@ -192,7 +192,11 @@ bol_csr    15,062    3,213      2,221        1 ps        -70 ps         17
 =========  ========  =========  ===========  ==========  =============  ========
 
 The ``bol_eq`` row was measured again after the noise factors were added
-(section 4.3 gives its worst paths), and the other rows are older. Every unit
+(section 4.3 gives its worst paths), and the ``bol_chest`` row after MISO was
+added. The same target run on ``bol_chest`` without MISO gave 214,909 cells,
+55,660 registers, 277,789 um2 and a foretold slack of 6 ps, so MISO adds
+8,086 cells, 2,042 registers and 1,405 um2 (0.5 %) and no RAM. The other
+rows are older. Every unit
 meets the clock by the foretold slack, but most by less than 50
 ps, and the foretold slack is no guarantee: an earlier release build of
 ``bol_fft`` was foretold to meet by 5 ps and missed by 6 ps after layout
