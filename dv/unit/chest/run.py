@@ -24,6 +24,9 @@ OP_END, OP_CFG, OP_RUN, OP_TABLE, OP_UNLOAD = 0, 1, 2, 3, 4
 OP_DROP, OP_RESTART, OP_WAIT, OP_DRAIN, OP_RESET, OP_READY, OP_STALL = 5, 6, 7, 8, 9, 10, 11
 OP_WADV = 12
 
+# --miso sends every scenario from two transmitters
+FORCE_MISO = False
+
 
 def sign16(word):
     return ((word ^ 0x8000) - 0x8000) & 0xFFFFFFFF
@@ -31,6 +34,8 @@ def sign16(word):
 
 class Scenario:
     def __init__(self, name, cfg, seed, cfg1=None):
+        if FORCE_MISO:
+            cfg = dict(cfg, miso=1)
         self.name = name
         self.cfg = cfg
         # bank 1 may hold another configuration (a switch between frames)
@@ -534,10 +539,15 @@ def main():
     parser.add_argument("--verilator", action="store_true")
     parser.add_argument("--random-init", type=int, default=0,
                         help="random start state of the unit (simulator default only)")
+    parser.add_argument("--miso", action="store_true",
+                        help="the same scenario sent from two transmitters")
     args = parser.parse_args()
+    global FORCE_MISO
+    FORCE_MISO = args.miso
 
     scenario, prefix = build(args.test, args.seed)
-    out, _ = simulate(scenario, args.test, args.seed, args.verilator, args.random_init)
+    run_name = args.test + ("_miso" if args.miso else "")
+    out, _ = simulate(scenario, run_name, args.seed, args.verilator, args.random_init)
     if out is None:
         return 1
     segments, cirs, info = parse_output(out)
