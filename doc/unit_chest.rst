@@ -553,6 +553,15 @@ Test                                Case                                       E
 ``chest_miso_dx3_dy4_causal_fc``    MISO, causal, alpha 2                      -65.1 dB    -22.5 dB     27, 6.5
 ``chest_miso_dx3_dy4_centre_fc``    MISO, ``CTL_WADV`` 32, first transmitter   -64.8 dB    -47.1 dB     15, 3.5
                                     at 32 and 38 samples, second at 35 and 41
+``chest_miso_switch``               SISO and MISO frames from the two banks    -66.9 dB    -45.2 dB     25, 4.5
+``chest_miso_full_rate``            ``chest_full_rate`` sent in MISO, no job   -66.4 dB    -37.5 dB     28, 2.1
+                                    held by ``dat_room``
+``chest_miso_stall_dy2``            ``chest_stall_dy2`` sent in MISO           -65.8 dB    -25.8 dB     12, 2.1
+``chest_miso_drop``                 ``chest_drop`` sent in MISO                -66.3 dB    -35.7 dB     13, 2.2
+``chest_miso_restart``              ``chest_restart`` sent in MISO             -65.7 dB    -12.6 dB     7, 2.2
+``chest_miso_backpressure``         ``chest_backpressure`` sent in MISO        -63.9 dB    -2.8 dB      11, 1.8
+``chest_miso_reset_verilator``      ``chest_reset`` sent in MISO, second       -66.2 dB    -37.7 dB     6, 2.4
+                                    simulator
 ==================================  =========================================  ==========  ===========  =========
 
 The worst estimate error of any SISO test is 4.0 LSB
@@ -576,7 +585,12 @@ both estimates, pilots with the channel of their own class. The non-causal
 MISO tests also require the estimates to lie at least 35 dB below the true
 channels. ``chest_miso_dx6_dy2_nofc`` misses that limit at -28.8 dB while
 matching the reference, because four taps per class at a spacing of 12
-carriers interpolate a 1K channel with paths up to 23 samples that poorly.
+carriers interpolate a 1K channel with paths up to 23 samples that poorly. The
+tests that repeat a SISO scenario in MISO (``--miso``) check the control
+paths and have no such limit. Where the scenario has a pilot spacing of 6 or
+12, its channels lie beyond what four taps per class at twice that spacing
+interpolate, so their model-against-channel figure is poor (-2.8 dB for
+``chest_miso_backpressure`` at Dx 12).
 Every SISO test requires ``ce_h2`` to be zero. The checker also asserts that
 the two turn-back rotators stay in step and that ``ce_h2`` is zero for a
 SISO carrier or a pilot.
