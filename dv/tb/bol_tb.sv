@@ -476,6 +476,7 @@ module bol_tb;
     c.causal  = arg_int({prefix, "causal"}, 0);
     c.wbank   = arg_int({prefix, "wbank"}, 1);
     c.seed    = arg_int({prefix, "prbs"}, 11'h7FF);
+    c.miso    = arg_int({prefix, "miso"}, 0);
     c.ktot    = bol_tb_tables::k_total(c.log2n, c.ext);
     c.asp     = 21845;
     c.acp     = 21845;
@@ -485,13 +486,14 @@ module bol_tb;
   endfunction
 
   // Table sets are loaded once per FFT size, carrier mode and pilot spacing,
-  // so that channels of different sizes each get their own carrier flags.
+  // so that channels of different sizes each get their own carrier flags. A
+  // MISO configuration takes the MISO Wiener banks of its spacing.
   function automatic bol_tb_tables tables_for(bol_tb_cfg c);
     string key;
-    key = $sformatf("%0d_%0d_%0d", c.log2n, c.ext, c.dx);
+    key = $sformatf("%0d_%0d_%0d_%0d", c.log2n, c.ext, c.dx, c.miso);
     if (!tables_by_key.exists(key)) begin
       tables_by_key[key] = new();
-      tables_by_key[key].load(tables_dir, c.log2n, c.ext, c.dx);
+      tables_by_key[key].load(tables_dir, c.log2n, c.ext, c.dx, c.miso);
     end
     return tables_by_key[key];
   endfunction
@@ -573,6 +575,10 @@ module bol_tb;
         tx[c].cfg_after = cfg1.copy();
         tx[c].change_frame = change_frame;
       end
+      if (cfg1 != null && arg_int("back_frame", -1) > change_frame) begin
+        tx[c].cfg_back = cc.copy();
+        tx[c].back_frame = arg_int("back_frame", -1);
+      end
       chan[c] = new(tx[c], ch_seed + 100);
       chan[c].snr_db = arg_real({prefix, "snr"}, snr_db);
       chan[c].cfo_hz = arg_real({prefix, "cfo"}, cfo_carriers) * ELEM_RATE / cc.fft_size();
@@ -584,6 +590,10 @@ module bol_tb;
       chan[c].doppler_waves = (doppler_hz > 0.0) ? 8 : 0;
       chan[c].add_echo(0, 0.0, 0.0);
       if (echo_db > -200.0) chan[c].add_echo(echo_delay, echo_db, arg_real("echo_phase", 62.0));
+      // second transmitter on its own path
+      if (arg_real("tx2_db", -300.0) > -200.0)
+        chan[c].add_echo2(arg_int("tx2_delay", 0), arg_real("tx2_db", 0.0),
+                          arg_real("tx2_phase", 0.0));
       if (arg_real("loss_at_ms", -1.0) >= 0.0) begin
         chan[c].loss_start = longint'(arg_real("loss_at_ms", 0.0) * 1.0e-3 * ELEM_RATE);
         chan[c].loss_len = longint'(arg_real("loss_ms", 1.0) * 1.0e-3 * ELEM_RATE);
@@ -610,6 +620,12 @@ module bol_tb;
     $display("TB elementary rate %0.4f MS/s, %0d active channels", ELEM_RATE / 1.0e6, active_ch);
     $display("TB channel snr %0.1f dB, echo %0d samples at %0.1f dB, cfo %0.2f carriers, sro %0.1f ppm",
              snr_db, echo_delay, echo_db, cfo_carriers, sro_ppm);
+    if (tx[0].two_tx)
+      $display("TB second transmitter at %0d samples, %0.1f dB, %0.1f degrees",
+               arg_int("tx2_delay", 0), arg_real("tx2_db", 0.0), arg_real("tx2_phase", 0.0));
+    if (cfg1 != null)
+      $display("TB from frame %0d %s%s", change_frame, cfg1.describe(),
+               (tx[0].cfg_back != null) ? $sformatf(", back from frame %0d", tx[0].back_frame) : "");
     models_ready = 1;
   end
 

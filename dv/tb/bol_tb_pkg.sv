@@ -22,11 +22,18 @@ package bol_tb_pkg;
   localparam int  P1_ACTIVE  = 384;
   localparam int  P1_CENTRE  = 426;
   localparam int  S1_FEF     = 2;
+  localparam int  S1_MISO    = 1;
   localparam int  L1_BITS    = 160;
   localparam int  L1_REPEAT  = 4;
   localparam int  L1_CELLS   = L1_BITS * L1_REPEAT;
   localparam real L1_CLIP    = 2.0;
   localparam int  L1_SCR_SEED = 11'h2A5;
+
+  // Copies of the L1 bits that the data cells of P2 symbol 0 hold. A MISO P2
+  // symbol at 1K has its pilots three carriers apart and holds three.
+  function automatic int l1_copies(int cells);
+    return (cells / L1_BITS < L1_REPEAT) ? cells / L1_BITS : L1_REPEAT;
+  endfunction
 
   function automatic cplx_t cmul(cplx_t a, cplx_t b);
     cplx_t r;
@@ -203,7 +210,7 @@ package bol_tb_pkg;
     bit [31:0] chfilt[32];
     int        cflag_words;
 
-    function void load(string dir, int log2n, bit ext, int wiener_dx);
+    function void load(string dir, int log2n, bit ext, int wiener_dx, bit miso = 0);
       string name;
       $readmemh({dir, "/p1_map.hex"}, p1_map);
       $readmemh({dir, "/s12.hex"}, s12);
@@ -213,7 +220,8 @@ package bol_tb_pkg;
                  : $sformatf("%s/cflag_%0d.hex", dir, log2n);
       cflag_words = (k_total(log2n, ext) + 7) / 8;
       $readmemh(name, cflag);
-      $readmemh($sformatf("%s/wiener_dx%0d.hex", dir, wiener_dx), wiener);
+      if (miso) $readmemh($sformatf("%s/wiener_miso_dx%0d.hex", dir, wiener_dx), wiener);
+      else $readmemh($sformatf("%s/wiener_dx%0d.hex", dir, wiener_dx), wiener);
       $readmemh({dir, "/chfilt.hex"}, chfilt);
     endfunction
 
@@ -313,6 +321,7 @@ package bol_tb_pkg;
     int cp2      = 0;
     int fefint   = 0;
     int feflen   = 0;
+    bit miso     = 0;
 
     function int fft_size();
       return 1 << log2n;
@@ -346,6 +355,7 @@ package bol_tb_pkg;
       c.cp2 = cp2;
       c.fefint = fefint;
       c.feflen = feflen;
+      c.miso = miso;
       return c;
     endfunction
 
@@ -363,6 +373,7 @@ package bol_tb_pkg;
           w[CFG_ALPHA_LSB+:CFG_ALPHA_W] = alpha[CFG_ALPHA_W-1:0];
           w[CFG_FC_LSB]                 = fc;
           w[CFG_RT_LSB]                 = rt;
+          w[CFG_MISO_LSB]               = miso;
         end
         1: w[CFG_GI_W-1:0] = guard[CFG_GI_W-1:0];
         2: begin
@@ -396,6 +407,7 @@ package bol_tb_pkg;
       alpha   = words[0][CFG_ALPHA_LSB+:CFG_ALPHA_W];
       fc      = words[0][CFG_FC_LSB];
       rt      = words[0][CFG_RT_LSB];
+      miso    = words[0][CFG_MISO_LSB];
       guard   = words[1][CFG_GI_W-1:0];
       dx      = words[2][CFG_DX_W-1:0];
       dy      = words[2][CFG_DY_LSB-64+:CFG_DY_W];
@@ -407,9 +419,9 @@ package bol_tb_pkg;
     endfunction
 
     function string describe();
-      return $sformatf("%0dK gi=%0d PP dx=%0d dy=%0d p2dx=%0d np2=%0d ldata=%0d fc=%0d qam=%0d causal=%0d wbank=%0d",
+      return $sformatf("%0dK gi=%0d PP dx=%0d dy=%0d p2dx=%0d np2=%0d ldata=%0d fc=%0d qam=%0d causal=%0d wbank=%0d miso=%0d",
                        fft_size() / 1024, guard, dx, dy, p2dx, np2, ldata, fc, constel,
-                       causal, wbank);
+                       causal, wbank, miso);
     endfunction
   endclass
 
@@ -447,6 +459,19 @@ package bol_tb_pkg;
   endfunction
 
   // ==========================================================================
+  // Second transmitter in MISO
+  // ==========================================================================
+  // The second transmitter sends the pilot of carrier k times
+  // (-1)^floor(k / S), so columns of even index carry H1 + H2 and odd ones
+  // H1 - H2. Pilots off the column grid follow the column at or below them.
+  function automatic bit tx2_inverts(bol_tb_cfg cfg, int stype, byte cls, int k);
+    int spacing;
+    if (cls != CLS_SP && cls != CLS_CP && cls != CLS_P2P) return 0;
+    spacing = (stype == STYPE_P2) ? cfg.p2dx : cfg.dx;
+    return ((k / spacing) % 2) == 1;
+  endfunction
+
+  // ==========================================================================
   // Transmitted symbol record
   // ==========================================================================
   class bol_tb_sym;
@@ -457,6 +482,7 @@ package bol_tb_pkg;
     int    np2;
     int    nsym;
     int    taken;
+    bit    miso;
     longint start;
     longint len;
     cplx_t cells[];
@@ -470,6 +496,12 @@ package bol_tb_pkg;
     bol_tb_cfg    cfg;
     bol_tb_cfg    cfg_after;
     int           change_frame;
+    bol_tb_cfg    cfg_back;
+    int           back_frame;
+    // second transmitter, sent on its own paths by the channel
+    bit           two_tx;
+    cplx_t        out2[$];
+    cplx_t        last2;
     bol_tb_rng    rng;
     bol_tb_fft    fft;
     cplx_t        out[$];
@@ -500,6 +532,7 @@ package bol_tb_pkg;
       fd_cells = 0;
       prbs_seed_cached = -1;
       change_frame = -1;
+      back_frame = -1;
       fade_first = -1;
       fade_last = -1;
     endfunction
@@ -574,6 +607,7 @@ package bol_tb_pkg;
         else if (n < P1_C_LEN + 1024) s = a[n - P1_C_LEN];
         else s = cmul(a[n - 1024], cexp(2.0 * PI * n / 1024.0));
         out.push_back(cscale(s, scale));
+        if (two_tx) out2.push_back(cscale(s, scale));
       end
       sample_count += P1_LEN;
     endfunction
@@ -584,6 +618,8 @@ package bol_tb_pkg;
     function void emit_symbol(int stype, int symbol, bit [31:0] l1_words[5]);
       byte       cls[];
       cplx_t     freq[];
+      cplx_t     freq2[];
+      int        data_k[$];
       cplx_t     cval;
       bol_tb_sym rec;
       int        n;
@@ -592,6 +628,7 @@ package bol_tb_pkg;
       real       scale;
       bit        sign;
       int        constel;
+      int        l1_cells;
       n = cfg.fft_size();
       carrier_classes(tables, cfg, stype, symbol, cls);
       ref_bits(cfg.ktot, cfg.seed);
@@ -611,6 +648,7 @@ package bol_tb_pkg;
       rec.start = sample_count;
       rec.len = n + cfg.guard;
       rec.cells = new[ndata];
+      l1_cells = L1_BITS * l1_copies(ndata);
       constel = (stype == STYPE_P2) ? 0 : cfg.constel;
       rec.constel = constel;
       ndata = 0;
@@ -620,14 +658,15 @@ package bol_tb_pkg;
         sign = w_bits[k] ^ tables.pn_bit(symbol);
         case (cls[k])
           CLS_DATA: begin
-            // L1 repeated L1_REPEAT times, copy r of bit b on cell r * L1_BITS + b
-            if (stype == STYPE_P2 && symbol == 0 && ndata < L1_CELLS) begin
+            // L1 repeated l1_copies times, copy r of bit b on cell r * L1_BITS + b
+            if (stype == STYPE_P2 && symbol == 0 && ndata < l1_cells) begin
               cval.re = (l1_words[(ndata % L1_BITS) / 32][ndata % 32] ^ l1_scramble(ndata)) ? -1.0
                                                                                            : 1.0;
             end else begin
               cval = qam(constel);
             end
             rec.cells[ndata] = cval;
+            data_k.push_back(k);
             ndata++;
           end
           CLS_SP:  cval.re = (sign ? -1.0 : 1.0) * cfg.asp / 16384.0;
@@ -640,6 +679,41 @@ package bol_tb_pkg;
         endcase
         freq[(k - (cfg.ktot - 1) / 2 + n) % n] = cval;
       end
+      rec.miso = cfg.miso;
+
+      // second transmitter: the same symbol in SISO, Alamouti pairs and
+      // inverted odd pilot columns in MISO
+      if (two_tx) begin
+        freq2 = new[n];
+        foreach (freq2[b]) freq2[b] = freq[b];
+        if (cfg.miso) begin
+          for (int k = 0; k < cfg.ktot; k++) begin
+            int bin;
+            bin = (k - (cfg.ktot - 1) / 2 + n) % n;
+            if (tx2_inverts(cfg, stype, cls[k], k)) freq2[bin] = cscale(freq[bin], -1.0);
+          end
+          for (int i = 0; i < data_k.size(); i += 2) begin
+            int    bin_a;
+            int    bin_b;
+            cplx_t xa;
+            cplx_t xb;
+            bin_a = (data_k[i] - (cfg.ktot - 1) / 2 + n) % n;
+            xa = rec.cells[i];
+            if (i + 1 == data_k.size()) begin
+              // an unpaired last cell leaves the first transmitter alone
+              freq2[bin_a].re = 0.0;
+              freq2[bin_a].im = 0.0;
+              break;
+            end
+            bin_b = (data_k[i + 1] - (cfg.ktot - 1) / 2 + n) % n;
+            xb = rec.cells[i + 1];
+            freq2[bin_a].re = -xb.re;
+            freq2[bin_a].im = xb.im;
+            freq2[bin_b].re = xa.re;
+            freq2[bin_b].im = -xa.im;
+          end
+        end
+      end
       history.push_back(rec);
       if (fd_cells != 0) begin
         $fwrite(fd_cells, "S %0d %0d %0d %0d %0d\n", frame, symbol, stype, constel, ndata);
@@ -649,6 +723,11 @@ package bol_tb_pkg;
       scale = 1.0 / $sqrt(real'(cfg.ktot));
       for (int i = n - cfg.guard; i < n; i++) out.push_back(cscale(freq[i], scale));
       for (int i = 0; i < n; i++) out.push_back(cscale(freq[i], scale));
+      if (two_tx) begin
+        fft.run(freq2, 1'b1);
+        for (int i = n - cfg.guard; i < n; i++) out2.push_back(cscale(freq2[i], scale));
+        for (int i = 0; i < n; i++) out2.push_back(cscale(freq2[i], scale));
+      end
       sample_count += n + cfg.guard;
     endfunction
 
@@ -660,16 +739,19 @@ package bol_tb_pkg;
       int        last;
       // The L1 of a frame announces the configuration of the next frame.
       if (cfg_after != null && frame == change_frame) cfg = cfg_after;
+      if (cfg_back != null && frame == back_frame) cfg = cfg_back;
       for (int w = 0; w < 5; w++)
         words[w] = (cfg_after != null && frame + 1 >= change_frame) ? cfg_after.reg_word(w)
                                                                     : cfg.reg_word(w);
+      if (cfg_back != null && frame + 1 >= back_frame)
+        for (int w = 0; w < 5; w++) words[w] = cfg_back.reg_word(w);
       if (fd_cells != 0)
-        $fwrite(fd_cells, "F %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", frame, cfg.log2n,
+        $fwrite(fd_cells, "F %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", frame, cfg.log2n,
                 cfg.guard, cfg.dx, cfg.dy, cfg.p2dx, cfg.np2, cfg.ldata, cfg.fc, cfg.constel,
-                sample_count);
+                sample_count, cfg.miso);
       p1_starts.push_back(sample_count);
-      emit_p1(cfg.s1, bol_tb_tables::s2_for_log2(cfg.log2n), frame inside {blank_t2_p1},
-              frame inside {garble_t2_p1});
+      emit_p1(cfg.miso ? S1_MISO : cfg.s1, bol_tb_tables::s2_for_log2(cfg.log2n),
+              frame inside {blank_t2_p1}, frame inside {garble_t2_p1});
       for (int l = 0; l < cfg.np2; l++) emit_symbol(STYPE_P2, l, words);
       last = cfg.np2 + cfg.ldata - 1;
       for (int l = cfg.np2; l <= last; l++)
@@ -689,13 +771,17 @@ package bol_tb_pkg;
         $fwrite(fd_cells, "E %0d %0d %0d %0d\n", fef_count, frame, sample_count, cfg.feflen);
       fef_starts.push_back(sample_count);
       emit_p1(S1_FEF, bol_tb_tables::s2_for_log2(cfg.log2n), fef_count inside {blank_fef_p1});
-      for (int n = P1_LEN; n < cfg.feflen; n++) out.push_back(rng.cgauss(1.0));
+      for (int n = P1_LEN; n < cfg.feflen; n++) begin
+        out.push_back(rng.cgauss(1.0));
+        if (two_tx) out2.push_back(out[$]);
+      end
       sample_count += cfg.feflen - P1_LEN;
       fef_count++;
     endfunction
 
     function cplx_t next();
       if (out.size() == 0) emit_frame();
+      if (two_tx) last2 = out2.pop_front();
       return out.pop_front();
     endfunction
 
@@ -715,6 +801,10 @@ package bol_tb_pkg;
     // echoes, delay in samples (negative for a pre-echo) and complex gain
     int        echo_delay[$];
     cplx_t     echo_gain[$];
+    // paths of the second transmitter
+    int        echo2_delay[$];
+    cplx_t     echo2_gain[$];
+    cplx_t     hist2[];
     real       doppler_hz;
     int        doppler_waves;
     real       dop_freq[$];
@@ -755,6 +845,14 @@ package bol_tb_pkg;
       echo_gain.push_back(g);
     endfunction
 
+    function void add_echo2(int delay, real gain_db, real phase_deg);
+      cplx_t g;
+      g = cscale(cexp(phase_deg * PI / 180.0), $pow(10.0, gain_db / 20.0));
+      echo2_delay.push_back(delay);
+      echo2_gain.push_back(g);
+      tx.two_tx = 1;
+    endfunction
+
     function void prepare();
       int min_delay;
       int max_delay;
@@ -767,16 +865,23 @@ package bol_tb_pkg;
         if (echo_delay[i] < min_delay) min_delay = echo_delay[i];
         if (echo_delay[i] > max_delay) max_delay = echo_delay[i];
       end
+      foreach (echo2_delay[i]) begin
+        if (echo2_delay[i] < min_delay) min_delay = echo2_delay[i];
+        if (echo2_delay[i] > max_delay) max_delay = echo2_delay[i];
+      end
       main_delay = -min_delay;
       hist_len = max_delay - min_delay + 1;
       hist = new[hist_len];
+      hist2 = new[hist_len];
       foreach (hist[i]) begin
         hist[i].re = 0.0;
         hist[i].im = 0.0;
+        hist2[i] = hist[i];
       end
       hist_pos = 0;
       total = 0.0;
       foreach (echo_gain[i]) total += echo_gain[i].re ** 2 + echo_gain[i].im ** 2;
+      foreach (echo2_gain[i]) total += echo2_gain[i].re ** 2 + echo2_gain[i].im ** 2;
       // noise over the whole elementary band for the SNR in the signal band
       nfft = tx.cfg.fft_size();
       noise_sigma = $sqrt(total * sig_power * nfft / tx.cfg.ktot * $pow(10.0, -snr_db / 10.0));
@@ -820,6 +925,13 @@ package bol_tb_pkg;
           g = cmul(g, cscale(d, 1.0 / $sqrt(real'(doppler_waves))));
         end
         y = cadd(y, cmul(hist[idx], g));
+      end
+      if (tx.two_tx) begin
+        hist2[hist_pos] = tx.last2;
+        foreach (echo2_delay[i]) begin
+          idx = (hist_pos - (echo2_delay[i] + main_delay) + 2 * hist_len) % hist_len;
+          y = cadd(y, cmul(hist2[idx], echo2_gain[i]));
+        end
       end
       hist_pos = (hist_pos + 1) % hist_len;
 

@@ -29,6 +29,8 @@ package bol_tb_sb_pkg;
     int        cur_sym;
     int        cur_stype;
     bit        cur_disc;
+    bit        cur_miso;
+    int        miso_mixed;
     cplx_t     cur_cells[$];
     real       cur_csi[$];
     bit        cur_last[$];
@@ -104,7 +106,9 @@ package bol_tb_sb_pkg;
         cur_sym   = sym;
         cur_stype = stype;
         cur_disc  = user[OU_DISC_LSB];
+        cur_miso  = user[OU_MISO_LSB];
       end
+      if (user[OU_MISO_LSB] != cur_miso) miso_mixed++;
       cur_cells.push_back(c);
       cur_csi.push_back(real'(data[OUT_CSI_LSB+:16]) / 16.0);
       cur_last.push_back(last);
@@ -268,6 +272,9 @@ package bol_tb_sb_pkg;
       if (rec.stype != cur_stype)
         fail($sformatf("symbol f%0d s%0d tagged type %0d, sent type %0d", f, cur_sym,
                        cur_stype, rec.stype));
+      if (rec.miso != cur_miso || miso_mixed != 0)
+        fail($sformatf("symbol f%0d s%0d tagged MISO %0d (%0d cells differ), sent %s", f,
+                       cur_sym, cur_miso, miso_mixed, rec.miso ? "MISO" : "SISO"));
       if (cur_cells.size() != rec.cells.size())
         fail($sformatf("symbol f%0d s%0d has %0d cells, %0d data cells were sent", f, cur_sym,
                        cur_cells.size(), rec.cells.size()));
@@ -358,6 +365,7 @@ package bol_tb_sb_pkg;
     endfunction
 
     function void clear();
+      miso_mixed = 0;
       cur_cells.delete();
       cur_csi.delete();
       cur_last.delete();
