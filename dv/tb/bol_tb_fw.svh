@@ -186,7 +186,25 @@
       for (int w = 0; w < tables.cflag_words; w++)
         wr_table(SEL_BCAST, TBL_CFLAG, w, tables.cflag[w]);
     for (int w = 0; w < 2048; w++) wr_table(SEL_BCAST, TBL_WIENER, w, tables.wiener[w]);
+    fw_miso_banks();
     for (int w = 0; w < 32; w++) wr_table(SEL_BCAST, TBL_CHFILT, w, tables.chfilt[w]);
+  endtask
+
+  // A SISO start with a later MISO configuration keeps the SISO banks and
+  // loads MISO coefficients into the two banks that the MISO configuration
+  // selects (its data bank and the P2 bank after it). They take banks 1 and 2
+  // of the MISO image, because the wider profiles of the higher banks alias
+  // at the six-carrier spacing of each class.
+  task automatic fw_miso_banks();
+    bol_tb_tables miso_tables;
+    int           bank;
+    if (cfg0.miso || cfg1 == null || !cfg1.miso) return;
+    miso_tables = tables_for(cfg1);
+    for (int b = 0; b < 2; b++) begin
+      bank = (cfg1.wbank + b) % 8;
+      for (int w = 0; w < 256; w++)
+        wr_table(SEL_BCAST, TBL_WIENER, 256 * bank + w, miso_tables.wiener[256 * (1 + b) + w]);
+    end
   endtask
 
   // ==========================================================================
@@ -228,17 +246,29 @@
     return a;
   endfunction
 
+  // MISO acquisition from S1: P2 pilots three carriers apart, and a Wiener
+  // bank pair that holds MISO coefficients
+  function automatic void fw_acq_miso(bol_tb_cfg a);
+    a.miso  = 1;
+    a.p2dx  = 3;
+    a.dx    = 3;
+    a.wbank = arg_int("miso_acq_wbank", a.wbank);
+    a.cp2   = count_data(tables_for(a), a, STYPE_P2, 0);
+  endfunction
+
   logic [31:0] ev_pending[NCH];
+  // L1 cells of a P2 symbol 0, SISO and MISO, at the acquired size
+  int          fw_l1_cells[NCH][2];
 
   // ==========================================================================
-  // L1 from the first L1_CELLS cells of P2 symbol 0
+  // L1 from the first cells of P2 symbol 0
   // ==========================================================================
-  // Takes the first complete run of cells 0 to L1_CELLS - 1 of a P2 symbol 0
-  // from the cells gathered so far, adds the soft value of each copy of a bit
-  // to llr[], and drops everything up to the run. The soft value is the real
-  // part, clipped to L1_CLIP so that a cell in a deep notch cannot outvote the
-  // others when its CSI is saturated, weighted by the CSI of the cell, once
-  // the scrambling sign is removed.
+  // Takes the first complete run of L1 cells of a P2 symbol 0 (three or four
+  // copies of every bit) from the cells gathered so far, adds the soft value
+  // of each copy of a bit to llr[], and drops everything up to the run. The
+  // soft value is the real part, clipped to L1_CLIP so that a cell in a deep
+  // notch cannot outvote the others when its CSI is saturated, weighted by
+  // the CSI of the cell, once the scrambling sign is removed.
   function automatic bit fw_take_l1(int c, ref real llr[L1_BITS]);
     bit [47:0] data;
     bit [39:0] user;
@@ -248,15 +278,18 @@
     int        cidx;
     int        start;
     int        i;
+    int        want;
     got = 0;
     start = 0;
+    want = L1_CELLS;
     part = '{default: 0.0};
     for (i = 0; i < l1_data_q[c].size(); i++) begin
       data = l1_data_q[c][i];
       user = l1_user_q[c][i];
       cidx = user[OU_CIDX_LSB+:CIDX_W];
+      want = fw_l1_cells[c][user[OU_MISO_LSB]];
       if (user[OU_STYPE_LSB+:STYPE_W] != STYPE_P2 || user[OU_SYM_LSB+:SYM_W] != 0 ||
-          cidx >= L1_CELLS)
+          cidx >= want)
         continue;
       if (cidx != got) begin
         got = 0;
@@ -270,11 +303,11 @@
       if (value < -L1_CLIP) value = -L1_CLIP;
       part[cidx % L1_BITS] += value * real'(data[OUT_CSI_LSB+:16]) / 16.0;
       got++;
-      if (got == L1_CELLS) break;
+      if (got == want) break;
     end
 
     // keep a run that is still arriving, drop everything before it
-    if (got == L1_CELLS) begin
+    if (got == want) begin
       start = i + 1;
       foreach (part[b]) llr[b] += part[b];
     end else if (got == 0) begin
@@ -284,7 +317,7 @@
       void'(l1_data_q[c].pop_front());
       void'(l1_user_q[c].pop_front());
     end
-    return got == L1_CELLS;
+    return got == want;
   endfunction
 
   // Soft values summed over the L1 of several frames, bit 1 where the sum is
@@ -400,6 +433,7 @@
     logic [31:0] st_hi;
     int          s2;
     bol_tb_cfg   acq;
+    bol_tb_cfg   miso_acq;
     bol_tb_cfg   full;
 
     ev_pending[c] = 0;
@@ -420,6 +454,11 @@
     if (s2[3:1] != bol_tb_tables::s2_for_log2(tx[c].cfg.log2n) >> 1)
       $error("fw ch%0d: S2 %0x read, %0x sent", c, s2, bol_tb_tables::s2_for_log2(tx[c].cfg.log2n));
     acq = fw_acq_cfg(s2);
+    miso_acq = acq.copy();
+    fw_acq_miso(miso_acq);
+    fw_l1_cells[c][0] = L1_BITS * l1_copies(acq.cp2);
+    fw_l1_cells[c][1] = L1_BITS * l1_copies(miso_acq.cp2);
+    if (st[10:8] == S1_MISO) acq = miso_acq;
 
     // Without knowledge of the size, the carrier flags and guard hypotheses
     // of the size in S2 are loaded now, before the acquisition configuration
@@ -458,7 +497,8 @@
     $display("fw ch%0d: L1 decoded at cycle %0d: %s", c, cycle, full.describe());
     for (int w = 0; w < 5; w++)
       if (l1_words[c][w] != tx[c].cfg.reg_word(w) &&
-          (tx[c].cfg_after == null || l1_words[c][w] != tx[c].cfg_after.reg_word(w)))
+          (tx[c].cfg_after == null || l1_words[c][w] != tx[c].cfg_after.reg_word(w)) &&
+          (tx[c].cfg_back == null || l1_words[c][w] != tx[c].cfg_back.reg_word(w)))
         $error("fw ch%0d: L1 word %0d decoded %08x, sent %08x", c, w, l1_words[c][w],
                tx[c].cfg.reg_word(w));
     if (fw_blind) wr(c, C_WIN, full.guard / WINDOW_ADVANCE_DIV);
