@@ -30,6 +30,8 @@ GAIN_TAU = 2.0e-6
 SETTLE = 2048                         # elementary samples of AGC settling
 STYPE_P2, STYPE_DATA, STYPE_FC = 1, 2, 3
 S1_FEF = 2
+S1_MISO = 1
+MISO_P2DX = 3
 CLS_DATA, CLS_SP, CLS_CP, CLS_P2P, CLS_RT = 0, 1, 2, 3, 5
 
 
@@ -304,7 +306,9 @@ def guard_detect(r, frame_start, log2n, symbols=8):
 # Carrier maps
 # ---------------------------------------------------------------------------
 class Frame:
-    def __init__(self, log2n, guard, dx, dy, p2dx, np2, ldata, fc, ext=False, seed=0x7FF):
+    def __init__(self, log2n, guard, dx, dy, p2dx, np2, ldata, fc, ext=False, seed=0x7FF,
+                 miso=False):
+        self.miso = miso
         self.n = 1 << log2n
         self.log2n = log2n
         self.guard = guard
@@ -368,6 +372,11 @@ def wiener_coeff(spacing, bank):
     return tables.wiener_banks(spacing, 1024, 256)[bank]
 
 
+def miso_wiener_coeff(spacing, bank):
+    """Float coefficients of one MISO bank, as the MISO table images are made."""
+    return tables.miso_wiener_banks(spacing, 1024, 256)[bank]
+
+
 def freq_interp(columns, values, spacing, ktot, coeff):
     """Wiener interpolation from estimates on carriers that are multiples of spacing."""
     grid = np.zeros(ktot // spacing + 2, dtype=complex)
@@ -382,6 +391,65 @@ def freq_interp(columns, values, spacing, ktot, coeff):
         col = np.clip(base + t - 3, 0, last)
         h += coeff[phase, t] * grid[col]
     return h
+
+
+def miso_interp(values, spacing, ktot, coeff):
+    """Both transmitters' channels from the columns of one MISO symbol.
+
+    Column j (carrier j * spacing) carries H1 + H2 for even j and H1 - H2 for
+    odd j. The taps of odd t sum the class of the carrier's own column (A),
+    those of even t the other class (B), with H1 = (A + B) / 2 and
+    H2 = (-1)^j (A - B) / 2. An index i below 0 takes column i mod 2, and one
+    above the last column L takes L when i - L is even and L - 1 when odd, so
+    the edge keeps the class of the tap.
+    """
+    last = len(values) - 1
+    k = np.arange(ktot)
+    base = k // spacing
+    phase = k % spacing
+    own = np.zeros(ktot, dtype=complex)
+    other = np.zeros(ktot, dtype=complex)
+    for t in range(tables.WIENER_TAPS):
+        col = base + t - 3
+        col = np.where(col < 0, col % 2, col)
+        col = np.where(col > last, np.where((col - last) % 2 == 0, last, last - 1), col)
+        term = coeff[phase, t] * values[col]
+        if t in tables.MISO_OWN_TAPS:
+            own += term
+        else:
+            other += term
+    sign = np.where(base % 2 == 1, -1.0, 1.0)
+    return 0.5 * (own + other), 0.5 * sign * (own - other)
+
+
+def column_values(estimate, spacing, ktot):
+    """H1 + H2 on columns of even index and H1 - H2 on odd ones, every carrier."""
+    k = np.arange(ktot)
+    sign = np.where(((k // spacing) % 2) == 1, -1.0, 1.0)
+    return estimate[0] + sign * estimate[1]
+
+
+def alamouti(y, h1, h2):
+    """Combined cells of carrier pairs (A, B) in order, with their gain.
+
+    The first transmitter sends (x_A, x_B) and the second (-conj(x_B),
+    conj(x_A)). An unpaired last cell is equalized with the first channel.
+    """
+    x = np.zeros(len(y), dtype=complex)
+    gain = np.zeros(len(y))
+    pairs = len(y) // 2 * 2
+    a = np.arange(0, pairs, 2)
+    b = a + 1
+    den_a = np.abs(h1[a]) ** 2 + np.abs(h2[b]) ** 2
+    den_b = np.abs(h1[b]) ** 2 + np.abs(h2[a]) ** 2
+    x[a] = (np.conj(h1[a]) * y[a] + h2[b] * np.conj(y[b])) / den_a
+    x[b] = (np.conj(h1[b]) * y[b] - h2[a] * np.conj(y[a])) / den_b
+    gain[a] = den_a
+    gain[b] = den_b
+    if pairs < len(y):
+        x[-1] = y[-1] / h1[-1]
+        gain[-1] = np.abs(h1[-1]) ** 2
+    return x, gain
 
 
 OUT_LIMIT = 8.0
@@ -405,9 +473,11 @@ class Receiver:
         self.f = frame
         self.wbank = wbank
         self.advance = advance
-        # P2 symbols use the next bank, loaded for the P2 pilot spacing
-        self.coeff_dx = wiener_coeff(frame.dx, wbank)
-        self.coeff_p2 = wiener_coeff(frame.p2dx, (wbank + 1) % 8)
+        # P2 symbols use the next bank, loaded for the P2 pilot spacing. A
+        # MISO bank interpolates each sign class of columns apart.
+        coeff = miso_wiener_coeff if frame.miso else wiener_coeff
+        self.coeff_dx = coeff(frame.dx, wbank)
+        self.coeff_p2 = coeff(frame.p2dx, (wbank + 1) % 8)
 
     def spectrum(self, start):
         f = self.f
@@ -426,7 +496,12 @@ class Receiver:
         cols = np.arange(0, f.ktot, f.p2dx)
         h = y[cols] / ref[cols]
         span = f.n // f.p2dx
-        taps = np.abs(np.fft.ifft(h, span)) ** 2
+        if f.miso:
+            # the response of H1 + H2, from the columns of even index
+            span = f.n // (2 * f.p2dx)
+            taps = np.abs(np.fft.ifft(h[0::2], span)) ** 2
+        else:
+            taps = np.abs(np.fft.ifft(h, span)) ** 2
         delay = np.arange(span)
         delay = np.where(delay > span // 2, delay - span, delay)
         strong = taps >= 10 ** (-FIRST_PATH_DB / 10) * taps.max()
@@ -462,7 +537,10 @@ class Receiver:
                 coeff = self.coeff_p2 if st == STYPE_P2 else self.coeff_dx
                 cols = np.arange(0, f.ktot, spacing)
                 h = ys[s][cols] / ref[s][cols] * rot[cols]
-                own[s] = freq_interp(cols, h, spacing, f.ktot, coeff) / rot
+                if f.miso:
+                    own[s] = tuple(part / rot for part in miso_interp(h, spacing, f.ktot, coeff))
+                else:
+                    own[s] = freq_interp(cols, h, spacing, f.ktot, coeff) / rot
 
         # scattered-pilot columns, linear in time between observations
         cols = np.arange(0, f.ktot, f.dx)
@@ -473,6 +551,13 @@ class Receiver:
             obs[s] = dict(zip(sp.tolist(), (ys[s][sp] / ref[s][sp]).tolist()))
         p2_est = own[last_p2]
         fc_sym = nsym - 1 if f.fc else None
+        fc_est = own[fc_sym] if f.fc else None
+        if f.miso:
+            # a data column carries the sum or the difference, so the P2 and
+            # closing estimates are combined the same way at its carrier
+            p2_est = column_values(own[last_p2], f.dx, f.ktot)
+            if f.fc:
+                fc_est = column_values(own[fc_sym], f.dx, f.ktot)
         out = {}
         for s in range(nsym):
             st = f.stype(s)
@@ -490,13 +575,21 @@ class Receiver:
                     if later:
                         t1, h1 = later[0], obs[later[0]][c]
                     elif fc_sym is not None:
-                        t1, h1 = fc_sym, own[fc_sym][c]
+                        t1, h1 = fc_sym, fc_est[c]
                     else:
                         t1, h1 = t0, h0
                     hc[i] = h0 if t1 == t0 else h0 + (h1 - h0) * (s - t0) / (t1 - t0)
-                h = freq_interp(cols, hc * rot[cols], f.dx, f.ktot, self.coeff_dx) / rot
+                if f.miso:
+                    h = tuple(part / rot for part in miso_interp(hc * rot[cols], f.dx, f.ktot,
+                                                                 self.coeff_dx))
+                else:
+                    h = freq_interp(cols, hc * rot[cols], f.dx, f.ktot, self.coeff_dx) / rot
             data = cls[s] == CLS_DATA
-            out[s] = (st, saturate(ys[s][data] / h[data]), np.abs(h[data]) ** 2)
+            if f.miso:
+                cells, gain = alamouti(ys[s][data], h[0][data], h[1][data])
+                out[s] = (st, saturate(cells), gain)
+            else:
+                out[s] = (st, saturate(ys[s][data] / h[data]), np.abs(h[data]) ** 2)
         return out
 
 
@@ -517,10 +610,11 @@ def l1_soft(cells, csi):
     clipped to L1_CLIP and weighted by the CSI of its cell, and the copies
     are summed.
     """
-    count = L1_BITS * L1_REPEAT
+    copies = min(L1_REPEAT, len(cells) // L1_BITS)
+    count = L1_BITS * copies
     sign = 1.0 - 2.0 * tables.ref_prbs(count, L1_SCR_SEED)
     value = np.clip(np.real(cells[:count]) * sign, -L1_CLIP, L1_CLIP) * csi[:count]
-    return value.reshape(L1_REPEAT, L1_BITS).sum(axis=0)
+    return value.reshape(copies, L1_BITS).sum(axis=0)
 
 
 def l1_words(bits):
@@ -558,7 +652,7 @@ def frame_from_words(words):
         "causal": field("CAUSAL"), "wbank": field("WBANK"), "fc": field("FC"),
         "guard": field("GI"), "dx": field("DX"), "dy": field("DY"), "p2dx": field("P2DX"),
         "ldata": field("LDATA"), "np2": field("NP2"), "fefint": field("FEFINT"),
-        "ktot": field("KTOT"),
+        "ktot": field("KTOT"), "miso": field("MISO"),
     }
 
 
@@ -601,7 +695,7 @@ def load_tx(path):
             v = [int(x) for x in line.split()[1:]]
             frames[v[0]] = {"log2n": v[1], "guard": v[2], "dx": v[3], "dy": v[4], "p2dx": v[5],
                             "np2": v[6], "ldata": v[7], "fc": v[8], "constel": v[9],
-                            "start": v[10]}
+                            "start": v[10], "miso": v[11] if len(v) > 11 else 0}
             i += 1
         elif line.startswith("S "):
             v = [int(x) for x in line.split()[1:]]
@@ -667,7 +761,9 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     # L1 from the first P2 symbol, window placed on the first path
     advance = max(guard // advance_div, 1)
     np2 = {10: 8, 11: 8, 12: 4, 13: 2, 14: 1, 15: 1}[log2n]
-    probe = Frame(log2n, guard, 6, 1, 3 if log2n == 15 else 6, np2, 0, 0)
+    first_miso = first["s1"] == S1_MISO
+    p2dx = MISO_P2DX if first_miso or log2n == 15 else 6
+    probe = Frame(log2n, guard, 6, 1, p2dx, np2, 0, 0, miso=first_miso)
     rx = Receiver(r, probe, 3, advance)
     y0 = rx.spectrum(frame_start + 2048 + guard - advance)
     window_shift = rx.first_path(y0, 0) - advance
@@ -687,9 +783,11 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
         result["error"] = f"L1 decoded as {l1}, which gives no frame to receive"
         return result
     frame = Frame(l1["log2n"], l1["guard"], l1["dx"], l1["dy"], l1["p2dx"], l1["np2"],
-                  l1["ldata"], l1["fc"], l1["ext"])
+                  l1["ldata"], l1["fc"], l1["ext"], miso=bool(l1["miso"]))
     bank = l1["wbank"] if wbank is None else wbank
     rx = Receiver(r, frame, bank, advance)
+    first_rx = rx
+    announced = None
 
     # every whole frame, tied to the transmitted frame by its P1 position
     sig = {}
@@ -704,9 +802,23 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
                 tx_frame = number
         if tx_frame is None:
             continue
+        # A frame whose S1 differs from the first one (SISO and MISO) takes
+        # the configuration that the L1 of the frame before announced.
+        rx = first_rx
+        if det["s1"] != first["s1"] and announced is not None:
+            rx = Receiver(r, Frame(announced["log2n"], announced["guard"], announced["dx"],
+                                   announced["dy"], announced["p2dx"], announced["np2"],
+                                   announced["ldata"], announced["fc"], announced["ext"],
+                                   miso=det["s1"] == S1_MISO),
+                          announced["wbank"] if wbank is None else wbank, advance)
         out = rx.run_frame(det["start"], window_shift)
         if out is None:
             continue
+        if out[0][0] == STYPE_P2 and len(out[0][1]) >= L1_BITS:
+            decoded = frame_from_words(l1_words((l1_soft(out[0][1], out[0][2]) < 0).astype(int)))
+            if decoded["log2n"] == log2n and decoded["np2"] and decoded["ldata"] and \
+                    decoded["guard"]:
+                announced = decoded
         for sym, (st, cells, gain) in out.items():
             sent = tx_symbols.get((tx_frame, sym))
             if sent is None or len(sent[1]) != len(cells):
@@ -719,7 +831,7 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
             snr = float(np.mean(gain) / variance)
             per_symbol[f"{tx_frame}:{sym}"] = [int(st), float(np.sum(s)), float(np.sum(e)), snr]
             if st == STYPE_DATA:
-                carriers = np.nonzero(frame.classes(sym) == CLS_DATA)[0]
+                carriers = np.nonzero(rx.f.classes(sym) == CLS_DATA)[0]
                 carrier_err[carriers] += np.abs(cells - decide(cells, l1["constel"])) ** 2
                 carrier_count[carriers] += 1
             sig[st] = sig.get(st, 0.0) + float(np.sum(s))
