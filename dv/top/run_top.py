@@ -296,6 +296,69 @@ TESTS = {
     },
 }
 
+# ---------------------------------------------------------------------------
+# MISO
+# ---------------------------------------------------------------------------
+# PP1 (Dx 3, Dy 4) with P2 pilots three carriers apart, so each transmitter's
+# columns lie six carriers apart in every symbol type. tx2 places the second
+# transmitter's own path as (delay in guards, gain in dB, phase in degrees);
+# the first transmitter keeps the direct path. The echo-free channel takes
+# the narrowest Wiener bank, as firmware would choose for it.
+MISO_ARGS = ["+miso=1", "+dx=3", "+dy=4", "+p2dx=3", "+fc=1"]
+MISO_TESTS = {
+    "miso_noiseless": {
+        "args": MISO_ARGS + ["+snr=200", "+wbank=0"],
+        "tx2": (0.0, -3.0, 120.0),
+        "frames": 2,
+        "mer_min": {"p2": 40.0, "data": 40.0, "fc": 40.0},
+        "keep_lock": True,
+    },
+    "miso_awgn": {
+        "args": MISO_ARGS + ["+snr=25"],
+        "tx2": (3.0 / 16.0, -2.0, 62.0),
+        "frames": 2,
+        "mer_model": {"p2": 0.2, "data": 0.2, "fc": 0.2},
+        "keep_lock": True,
+    },
+    "miso_l1": {
+        "args": MISO_ARGS + ["+snr=25", "+stop_after_l1=1", "+fw_l1_ready=0"],
+        "tx2": (3.0 / 16.0, -2.0, 62.0),
+        "frames": 0,
+        "acq_only": True,
+        "mer_model": {"p2": 0.2},
+    },
+    # SISO with the default pilots for frames 0 to 4, MISO from frame 5 and
+    # SISO again from frame 8; the two transmitters form an SFN in SISO
+    "miso_switch": {
+        "args": ["+snr=30", "+change_frame=5", "+back_frame=8", "+b_miso=1", "+b_dx=3",
+                 "+b_dy=4", "+b_p2dx=3", "+b_fc=1", "+b_wbank=5", "+miso_acq_wbank=5"],
+        "tx2": (3.0 / 16.0, -2.0, 62.0),
+        "frames": 7,
+        "extra_frames": 2,
+        "need_change": True,
+        "need_back": True,
+        "keep_lock": True,
+        "contiguous": True,
+    },
+}
+TESTS.update(MISO_TESTS)
+
+
+def miso_checks(spec, dut, tx_frames, figure, fail):
+    """MISO frames delivered, and the L1 of a MISO P2 decoded as sent."""
+    miso_frames = sorted(f for f, info in tx_frames.items() if info.get("miso"))
+    delivered = sorted({key[0] for key, (stype, _) in dut.items() if key[0] in miso_frames})
+    figure(f"MISO frames sent {miso_frames[:1]} to {miso_frames[-1:]}, with cells delivered "
+           f"{delivered}")
+    if spec.get("need_back"):
+        back = spec["back_frame"]
+        after = [k for k in dut if k[0] >= back and dut[k][0] == 2]
+        if not after:
+            fail("no data symbol of a SISO frame after the return from MISO was delivered")
+        if not any(spec["change_frame"] <= k[0] < back and dut[k][0] == 2 for k in dut):
+            fail("no data symbol of a MISO frame was delivered")
+
+
 # The window check takes the P1 timing of the block to be that of the float
 # receiver, whose detector follows the same centre rule. It adds the spread of
 # the receiver's P1 timing over the frames and one sample of impulse-response
@@ -336,6 +399,10 @@ def resolve(spec, log2n):
         spec["args"].append(f"+cfo={spec['cfo_p1'] * n / 1024.0}")
     if spec.get("wbank") == "echo":
         spec["args"].append(f"+wbank={ECHO_WBANK.get(log2n, 3)}")
+    if "tx2" in spec:
+        where, gain_db, phase = spec["tx2"]
+        spec["args"] += [f"+tx2_delay={int(round(where * guard))}", f"+tx2_db={gain_db}",
+                         f"+tx2_phase={phase}"]
     spec["guard"] = guard
     spec["n"] = n
     spec["cfo"] = plus_value(spec, "cfo")
@@ -635,7 +702,7 @@ def compare(name, build, spec, ch, model, sim_text):
     figure(f"model FFT {1 << model.get('log2n', 0)} guard {model.get('guard')} "
            f"offset {model.get('offset_carriers', 0):+.4f} carriers")
     l1 = model.get("l1", {})
-    for key in ("log2n", "guard", "dx", "dy", "p2dx", "np2", "ldata", "fc", "constel"):
+    for key in ("log2n", "guard", "dx", "dy", "p2dx", "np2", "ldata", "fc", "constel", "miso"):
         if l1.get(key) != truth[key]:
             fail(f"model L1 field {key} {l1.get(key)} against sent {truth[key]}")
 
@@ -736,6 +803,8 @@ def compare(name, build, spec, ch, model, sim_text):
         after = [k for k in dut if k[0] >= spec["change_frame"] and dut[k][0] == 2]
         if not after:
             fail("no data symbol of a frame after the configuration change was delivered")
+    if base_name(spec["name"], TESTS) in MISO_TESTS:
+        miso_checks(spec, dut, tx_frames, figure, fail)
     if ch == 0 and base_name(spec["name"], TESTS) not in ORIGINAL | set(SCALE_TESTS):
         compare_sync(spec, sim_text, model, dut, tx_frames, fefs, per_type_dut, per_type_model,
                      figure, fail)
@@ -763,7 +832,8 @@ def expected_p1(spec, tx_frames, fefs, tx_start):
         position += spec["loss_shift"]
         offset = spec["offset_p1_after"]
     spread = abs(spec["echo_delay"]) if spec["echo_on"] else 0
-    candidates = [("frame", number, info["start"], 0) for number, info in tx_frames.items()]
+    candidates = [("frame", number, info["start"], bol_rx.S1_MISO if info.get("miso") else 0)
+                  for number, info in tx_frames.items()]
     candidates += [("fef", part["fef"], part["start"], bol_rx.S1_FEF) for part in fefs]
     for kind, number, start, s1 in candidates:
         error = position - start
@@ -1106,6 +1176,8 @@ def main():
     for arg in spec["args"]:
         if arg.startswith("+change_frame="):
             spec["change_frame"] = int(arg.split("=")[1])
+        if arg.startswith("+back_frame="):
+            spec["back_frame"] = int(arg.split("=")[1])
     log2n = parse_fft(args.fft)
     resolve(spec, log2n)
     params = parse_build(args.build)
