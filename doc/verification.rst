@@ -81,6 +81,21 @@ The 4-bit ``CFG_NP2`` field cannot hold the sixteen P2 symbols that the
 standard gives 1K, so 1K frames of the testbench carry eight. The other sizes
 use the standard's counts (8, 4, 2, 1, 1).
 
+A test with a second transmitter (section 2.3) gives it its own sample
+stream. In a SISO frame the second transmitter sends the same samples as the
+first, so the two form a single-frequency network. In a frame whose
+configuration has ``CFG_MISO`` set, the P1 carries S1 = 1 (T2_MISO) and is the
+same on both transmitters, and every P2, data and closing symbol is sent as
+the architecture specification describes (sections 6.4 and 11.9). The data
+cells pair up in carrier order, the first transmitter sends ``(x_A, x_B)``
+and the second ``(-conj(x_B), conj(x_A))``, and the second sends nothing on
+an unpaired last cell. The second transmitter sends the pilot of carrier
+``k`` multiplied by ``(-1)^floor(k / S)``, with ``S`` equal to ``CFG_P2DX`` in
+P2 symbols and ``Dx`` otherwise. The transmitted record keeps the cells of
+the first transmitter, which are the cells that the block must deliver, and
+the MISO flag of each symbol, which the scoreboard compares with the MISO tag
+of every cell.
+
 2.2 L1 signalling
 -----------------
 
@@ -125,6 +140,11 @@ The channel runs at the elementary rate of 64/7 MHz. It applies, in order:
 
 The SNR is set in the signal bandwidth, so the noise variance over the whole
 elementary band is ``sum |g|^2 N / K_total / SNR`` for echo gains ``g``.
+
+A second transmitter (``+tx2_delay``, ``+tx2_db``, ``+tx2_phase``) reaches the
+receiver over a path of its own, a delay and complex gain without Doppler,
+added to the first transmitter's paths before the carrier offset. Its gain
+counts in the SNR like that of an echo.
 
 A Kaiser-windowed sinc of 64 taps (beta 8), tabulated at 1,024 phases and
 interpolated linearly between them, resamples the channel output to 48 MS/s.
@@ -173,6 +193,19 @@ The stand-in programs the block over APB with the names of ``bol_regs.vh``:
 tests, so the moment a loss of lock is seen lies at most one poll after the
 event. The frame length of a FEF part is given to the stand-in as a setting,
 because the testbench's L1 carries only ``CFG_FEFINT``.
+
+A latched S1 of 1 (T2_MISO) makes the acquisition configuration a MISO one,
+with ``CFG_MISO`` set, P2 pilots three carriers apart and ``Dx`` 3. A MISO
+configuration takes the MISO Wiener banks of the table set, whose taps of odd
+``t`` interpolate the class of the carrier's own column and whose taps of
+even ``t`` the other class (channel estimator specification, section 3.11).
+Their noise factors are computed from the taps of the own class only. A test
+that starts in SISO and switches to MISO writes the MISO coefficients into
+the data and P2 banks that the MISO configuration selects, and its MISO
+acquisition configuration selects the same pair (``+miso_acq_wbank``). A MISO
+P2 symbol at 1K has 553 data cells, so it carries three copies of the L1 bits
+(480 cells) in place of four, and the stand-in takes three copies from a cell
+run whose MISO tag is set.
 
 The carrier flag table depends on the FFT size, which is known only after P1,
 while tables are written only with ``RUN`` low. The stand-in therefore loads
@@ -255,6 +288,20 @@ resamples to the elementary rate with a Kaiser-windowed sinc of 337 taps at
   later one for the last;
 * zero-forcing equalization, with the cells saturated to the output range of
   the cell interface (signed Q3.12), and L1 decoding as the stand-in does.
+
+In a frame whose P1 carries S1 = 1 the receiver follows the MISO rules of
+the architecture specification (section 6.4) and the channel estimator
+specification (section 3.11). Every pilot column is time-filtered as in SISO
+and holds ``H1 + H2`` (even index) or ``H1 - H2`` (odd index). The frequency
+interpolation forms the sum ``A`` of the taps of odd ``t`` and the sum ``B``
+of the taps of even ``t`` with the float MISO coefficients of the table set,
+with the class-keeping band-edge rule, and gives ``H1 = (A + B) / 2`` and
+``H2 = (-1)^j (A - B) / 2``. The P2 and closing estimates enter the time
+filter of data column ``c`` as ``H1 + (-1)^c H2``. Data cells are combined in
+pairs (Alamouti), an unpaired last cell is equalized with ``H1``, and the
+window is placed from the response of ``H1 + H2``, taken from the P2 columns
+of even index. A frame whose S1 differs from that of the first frame is
+received with the configuration that the L1 of the frame before announced.
 
 With ``genie_offset`` and ``sampling_ppm`` the receiver removes the true
 carrier and sampling offsets instead of its estimates (the genie receiver of
@@ -547,6 +594,38 @@ Test                    Stimulus                                            Targ
 
 At 12 MS/s the channel filter image is designed for that rate, with its
 passband edge 50 kHz beyond the widest signal.
+
+5.5 MISO
+--------
+
+The MISO tests send PP1 (``Dx`` 3, ``Dy`` 4) with P2 pilots three carriers
+apart and a closing symbol, so every symbol type is measured. The first
+transmitter reaches the receiver over the direct path and the second over a
+path of its own, given as a delay in guard intervals, a gain and a phase.
+Each test prints the MER per symbol type beside the reference receiver's. The
+tests are listed below. The 32K variants are in the full suite.
+
+========================  ===================================================  ===================================
+Test                      Stimulus                                             Targets beyond the invariants
+========================  ===================================================  ===================================
+``miso_noiseless_1k``     1K and 32K, no noise, second transmitter at delay    P2, data and closing MER at least
+                          0, -3 dB, 120 degrees                                40 dB, lock kept
+``miso_awgn_1k``          1K and 32K, 25 dB SNR, second transmitter at 3/16    P2, data and closing MER within
+                          of the guard (24 samples at 1K), -2 dB, 62 degrees   0.2 dB of the reference receiver,
+                                                                               lock kept
+``miso_l1_1k``            as ``miso_awgn_1k``, from reset to the L1 decode,    L1 decoded as sent from the MISO P2
+                          P2 cells taken as soon as they leave                 cells of the L1 port, P2 MER within
+                                                                               0.2 dB of the reference receiver
+``miso_switch_1k``        30 dB SNR, second transmitter as ``miso_awgn_1k``,   lock kept, every data frame between
+                          SISO (PP2) up to frame 4, MISO from frame 5, SISO    the first and the last delivered,
+                          again from frame 8                                   data of MISO frames and of the SISO
+                                                                               frames after them
+========================  ===================================================  ===================================
+
+Every cell of these tests passes the scoreboard rules of section 4, which
+include its MISO tag. A P1 whose S1 differs from the latched one restarts the
+acquisition (control unit specification, section 4), so ``miso_switch_1k``
+meets a loss of lock at each change of S1 under the present specification.
 
 6 Results
 =========
