@@ -428,6 +428,17 @@ interpolators at spacing ``2 S`` and the geometry does not depend on the
 parity of ``j``, so ``S`` phases suffice as in SISO. P2 symbols use bank
 ``(CFG_WBANK + 1) mod 8`` with the P2 spacing, as in SISO.
 
+Each class is sampled at ``2 S``, so it supports a delay profile of at most
+``N / (2 S)`` samples, half the SISO span, and four taps interpolate well only
+well inside that span. The host must therefore size a MISO bank for a
+narrower profile than the SISO bank of the same index. The MISO banks of the
+project's table set share the profiles of the SISO banks (a multiple of one
+eighth of the guard), so only their lower banks are usable. For spacing 3 at
+1K the taps of one class sum to between 0.997 and 1.001 in bank 1 and to
+between 0.931 and 0.999 in bank 3, and a flat channel is then estimated with
+an error of -47 dB and -27 dB. ``chest_miso_dx6_dy2_nofc`` shows the same
+limit at spacing 6.
+
 The band-edge rule keeps the class. A tap index ``i`` below 0 takes column
 ``i mod 2`` (0 or 1), and an index above the last column ``L`` takes ``L``
 when ``i - L`` is even and ``L - 1`` when it is odd. A MISO symbol needs at
