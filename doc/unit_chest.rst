@@ -434,10 +434,10 @@ well inside that span. The host must therefore size a MISO bank for a
 narrower profile than the SISO bank of the same index. The MISO banks of the
 project's table set share the profiles of the SISO banks (a multiple of one
 eighth of the guard), so only their lower banks are usable. For spacing 3 at
-1K the taps of one class sum to between 0.997 and 1.001 in bank 1 and to
-between 0.931 and 0.999 in bank 3, and a flat channel is then estimated with
-an error of -47 dB and -27 dB. ``chest_miso_dx6_dy2_nofc`` shows the same
-limit at spacing 6.
+1K the coefficients of one class sum to between 0.997 and 1.001 in bank 1
+and to between 0.931 and 0.999 in bank 3, so bank 3 misses even a flat
+channel by up to 7 % of its gain. ``chest_miso_dx6_dy2_nofc`` shows the
+limit at spacing 6 in bank 1.
 
 The band-edge rule keeps the class. A tap index ``i`` below 0 takes column
 ``i mod 2`` (0 or 1), and an index above the last column ``L`` takes ``L``
