@@ -786,4 +786,9 @@ In MISO the first transmitter sends every pilot as above. The second sends
 the pilot of carrier ``k`` multiplied by ``(-1)^floor(k / S)``, with ``S``
 the column spacing of the symbol (``CFG_P2DX`` for a P2 symbol, ``Dx`` for a
 data or frame-closing symbol). The rule holds for scattered, continual, edge,
-P2 and closing-symbol pilots alike. The carrier classes do not change.
+P2 and closing-symbol pilots alike. The carrier classes do not change. Note
+that with ``CFG_P2DX`` different from ``Dx`` a continual pilot can fall in
+different sign classes in the P2 and the data symbols of a frame, so its
+received value changes between the last P2 symbol and the first data symbol,
+and the symbol-to-symbol CP phase of ``bol_trk`` sees a step there. No test
+runs MISO with ``CFG_P2DX`` different from ``Dx``.
