@@ -573,6 +573,9 @@ Test                                Case                                       E
 ``chest_miso_backpressure``         ``chest_backpressure`` sent in MISO        -63.9 dB    -2.8 dB      11, 1.8
 ``chest_miso_reset_verilator``      ``chest_reset`` sent in MISO, second       -66.2 dB    -37.7 dB     6, 2.4
                                     simulator
+``chest_switch_dy1``                Dy 1 without closing symbol in bank 0      -64.5 dB    -51.2 dB     32, 31.9
+                                    for two frames, then Dy 4 in bank 1,
+                                    fails, worst 19.5 LSB
 ==================================  =========================================  ==========  ===========  =========
 
 The worst estimate error of any SISO test is 4.0 LSB
@@ -605,6 +608,14 @@ interpolate, so their model-against-channel figure is poor (-2.8 dB for
 Every SISO test requires ``ce_h2`` to be zero. The checker also asserts that
 the two turn-back rotators stay in step and that ``ce_h2`` is zero for a
 SISO carrier or a pilot.
+
+``chest_switch_dy1`` follows the configuration change of an acquisition,
+whose configuration has ``Dy`` 1. In the first data symbols after the change
+the edge columns 0 and 284 differ from the reference by up to 35.6 LSB and
+the estimate by up to 19.5 LSB, in the CIR jobs as well. The output of the
+unit before MISO was added is the same bit for bit on this stimulus, so the
+difference is older than MISO. Whether the design or the reference is wrong
+was not found.
 
 A copy of ``bol_chest_ctrl`` without the data-symbol room rule, made under
 ``build/`` as a deliberate test bug, was run on the ``chest_stall_dy2``
