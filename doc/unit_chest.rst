@@ -611,7 +611,7 @@ SISO carrier or a pilot.
 
 ``chest_switch_dy1`` follows the configuration change of an acquisition,
 whose configuration has ``Dy`` 1. In the first data symbols after the change
-the edge columns 0 and 284 differ from the reference by up to 35.6 LSB and
+the edge columns 0 and 284 differ from the reference by up to 31.9 LSB and
 the estimate by up to 19.5 LSB, in the CIR jobs as well. The output of the
 unit before MISO was added is the same bit for bit on this stimulus, so the
 difference is older than MISO. Whether the design or the reference is wrong
