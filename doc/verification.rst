@@ -195,7 +195,10 @@ event. The frame length of a FEF part is given to the stand-in as a setting,
 because the testbench's L1 carries only ``CFG_FEFINT``.
 
 A latched S1 of 1 (T2_MISO) makes the acquisition configuration a MISO one,
-with ``CFG_MISO`` set, P2 pilots three carriers apart and ``Dx`` 3. A MISO
+with ``CFG_MISO`` set, P2 pilots three carriers apart, ``Dx`` 3 and
+``CFG_WBANK`` 0, so that its P2 symbols take bank 1. The four taps of one
+sign class lose DC gain in the wider banks (0.86 to 1.0 in bank 4), so the
+SISO acquisition's bank 4 does not suit MISO. A MISO
 configuration takes the MISO Wiener banks of the table set, whose taps of odd
 ``t`` interpolate the class of the carrier's own column and whose taps of
 even ``t`` the other class (channel estimator specification, section 3.11).

@@ -764,7 +764,7 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     first_miso = first["s1"] == S1_MISO
     p2dx = MISO_P2DX if first_miso or log2n == 15 else 6
     probe = Frame(log2n, guard, 6, 1, p2dx, np2, 0, 0, miso=first_miso)
-    rx = Receiver(r, probe, 3, advance)
+    rx = Receiver(r, probe, 0 if first_miso else 3, advance)
     y0 = rx.spectrum(frame_start + 2048 + guard - advance)
     window_shift = rx.first_path(y0, 0) - advance
     soft = np.zeros(L1_BITS)

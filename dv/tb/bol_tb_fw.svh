@@ -246,13 +246,15 @@
     return a;
   endfunction
 
-  // MISO acquisition from S1: P2 pilots three carriers apart, and a Wiener
-  // bank pair that holds MISO coefficients
+  // MISO acquisition from S1: P2 pilots three carriers apart, and the
+  // narrowest MISO banks (P2 bank 1). The four taps of a sign class lose DC
+  // gain in the wider banks (down to 0.86 in bank 4), so the SISO choice of
+  // bank 4 for P2 does not carry over.
   function automatic void fw_acq_miso(bol_tb_cfg a);
     a.miso  = 1;
     a.p2dx  = 3;
     a.dx    = 3;
-    a.wbank = arg_int("miso_acq_wbank", a.wbank);
+    a.wbank = arg_int("miso_acq_wbank", 0);
     a.cp2   = count_data(tables_for(a), a, STYPE_P2, 0);
   endfunction
 
