@@ -353,7 +353,7 @@ Backpressure from either port stops the equalization pass, then fills the data
 delay, then holds that channel's FFT jobs, and finally overruns its ring. No
 cell is lost before the ring overruns.
 
-6.4 MISO
+6.5 MISO
 --------
 
 In a symbol whose configuration bank has ``CFG_MISO`` set, two transmitters
@@ -390,6 +390,12 @@ configuration, so it takes effect with the bank at a frame start (section
 8.1). Every post-FFT unit reads ``CFG_MISO`` from the bank named in the tag
 of the symbol it processes, and no symbol of the old frame is processed in the
 new mode.
+
+A correction that interpolates the channel at one carrier from the pilot
+columns around it, such as a correction of the centre carrier, must take in
+MISO only the columns of that carrier's own class (``c - 2S`` and ``c + 2S``
+and further), because the columns at ``c - S`` and ``c + S`` carry the other
+class.
 
 7 Acquisition and Tracking
 ==========================
@@ -627,7 +633,7 @@ Constellation capture,                   524,288              131,072
 
 ``K_max`` is 27,841 at 32K and 6,913 at 8K. MISO uses the same sizes,
 because a pilot column holds one observation of one class of channel in both
-modes (section 6.4). The two capture RAMs sit in
+modes (section 6.5). The two capture RAMs sit in
 ``bol_csr`` and take eight ``fakeram7_2048x39`` macros each in the default
 build and two each at 8K. The CIR capture holds the largest CIR job of a pilot
 spacing of 3 or more (half of ``MAX_FFT`` taps). The constellation capture

@@ -394,7 +394,7 @@ The MISO flag is that of the job's bank.
 3.11 MISO
 ---------
 
-The MISO rules of the architecture (sections 6.4 and 11.9) give every
+The MISO rules of the architecture (sections 6.5 and 11.9) give every
 column of odd index ``j`` the channel ``G- = H1 - H2`` and every even column
 ``G+ = H1 + H2``, where ``j`` counts columns of the symbol's own spacing
 ``S``. The unload pass, the pilot memory, the time filter and the data delay

@@ -86,7 +86,7 @@ stream. In a SISO frame the second transmitter sends the same samples as the
 first, so the two form a single-frequency network. In a frame whose
 configuration has ``CFG_MISO`` set, the P1 carries S1 = 1 (T2_MISO) and is the
 same on both transmitters, and every P2, data and closing symbol is sent as
-the architecture specification describes (sections 6.4 and 11.9). The data
+the architecture specification describes (sections 6.5 and 11.9). The data
 cells pair up in carrier order, the first transmitter sends ``(x_A, x_B)``
 and the second ``(-conj(x_B), conj(x_A))``, and the second sends nothing on
 an unpaired last cell. The second transmitter sends the pilot of carrier
@@ -293,7 +293,7 @@ resamples to the elementary rate with a Kaiser-windowed sinc of 337 taps at
   the cell interface (signed Q3.12), and L1 decoding as the stand-in does.
 
 In a frame whose P1 carries S1 = 1 the receiver follows the MISO rules of
-the architecture specification (section 6.4) and the channel estimator
+the architecture specification (section 6.5) and the channel estimator
 specification (section 3.11). Every pilot column is time-filtered as in SISO
 and holds ``H1 + H2`` (even index) or ``H1 - H2`` (odd index). The frequency
 interpolation forms the sum ``A`` of the taps of odd ``t`` and the sum ``B``
