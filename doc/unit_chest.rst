@@ -261,7 +261,8 @@ filter. A pilot-memory write always takes the port, and the producer waits for
 a free cycle.
 
 A new symbol starts when the previous one has left the output queue. Both
-exponents of ``ce_*`` are the symbol's ``fo_exp``. ``ce_h2_*`` is zero.
+exponents of ``ce_*`` are the symbol's ``fo_exp``. In SISO ``ce_h2_*`` is
+zero. Section 3.11 gives the MISO outputs.
 
 3.6 Data delay and room
 -----------------------
@@ -346,6 +347,10 @@ separation of ``Dx / T_U``. The rms delay spread in samples is
 ``tau = sqrt(2 (1 - rho)) N / (2 pi Dx)``, which holds while
 ``2 pi Dx tau / N`` is small.
 
+In MISO only the columns of even index (``H1 + H2``) enter the sums, so
+``C_(c-1)`` above is the previous even column and the separation is
+``2 Dx / T_U``. The host then uses ``2 Dx`` in place of ``Dx``.
+
 3.10 Impulse-response source
 ----------------------------
 
@@ -378,6 +383,77 @@ pass waits until the job has loaded, because it would update the recursive
 estimates that the replay reads. ``cir_room`` is held high, because the taps
 go to ``bol_trk`` and the capture, which take every unload beat. A restart
 abandons a pending job.
+
+In MISO every sample of odd index among the first ``M`` of the job leaves
+as zero, so the columns of odd index (``H1 - H2``) are replaced by zeros.
+The transform then gives the response of ``H1 + H2`` at half amplitude,
+repeated ``M / 2`` taps later. The unaliased span of each transmitter's
+response is half that of SISO, as the pilot grid of each class allows.
+The MISO flag is that of the job's bank.
+
+3.11 MISO
+---------
+
+The MISO rules of the architecture (sections 6.5 and 11.9) give every
+column of odd index ``j`` the channel ``G- = H1 - H2`` and every even column
+``G+ = H1 + H2``, where ``j`` counts columns of the symbol's own spacing
+``S``. The unload pass, the pilot memory, the time filter and the data delay
+are the same as in SISO, because every observation of a column has the same
+class.
+
+The Wiener sum of section 3.4 is kept as two sums. The taps of odd ``t``
+fall on columns of the parity of ``j`` and form ``A``, the taps of even ``t``
+fall on the other parity and form ``B``. Both are rounded as the SISO sum,
+then turned back by two rotators with the same angle. With the turned values
+``A'`` and ``B'`` the outputs are listed below.
+
+=====================  =================================  ==============================
+Carrier                ``ce_h``                           ``ce_h2``
+=====================  =================================  ==============================
+class SP, CP or P2P    ``A'``                             zero
+any other class        ``(A' + B') / 2``                  ``(-1)^j (A' - B') / 2``
+=====================  =================================  ==============================
+
+A pilot thus carries the channel through which it was received, with its own
+sign class. The halving rounds half up, and the halved difference saturates
+at 16 bits. In SISO ``A`` and
+``B`` are not formed, and the single sum is turned as in section 3.4, so a
+SISO symbol gives exactly the output of a build without MISO.
+
+A MISO bank uses the word layout of section 3.4. For phase ``p`` the taps of
+odd ``t`` interpolate the class of column ``j`` from the columns ``j - 2``,
+``j``, ``j + 2`` and ``j + 4``, and the taps of even ``t`` interpolate the
+other class from ``j - 3``, ``j - 1``, ``j + 1`` and ``j + 3``. Both are
+interpolators at spacing ``2 S`` and the geometry does not depend on the
+parity of ``j``, so ``S`` phases suffice as in SISO. P2 symbols use bank
+``(CFG_WBANK + 1) mod 8`` with the P2 spacing, as in SISO.
+
+Each class is sampled at ``2 S``, so it supports a delay profile of at most
+``N / (2 S)`` samples, half the SISO span, and four taps interpolate well only
+well inside that span. The host must therefore size a MISO bank for a
+narrower profile than the SISO bank of the same index. The MISO banks of the
+project's table set share the profiles of the SISO banks (a multiple of one
+eighth of the guard), so only their lower banks are usable. For spacing 3 at
+1K the coefficients of one class sum to between 0.997 and 1.001 in bank 1
+and to between 0.931 and 0.999 in bank 3, so bank 3 misses even a flat
+channel by up to 7 % of its gain. ``chest_miso_dx6_dy2_nofc`` shows the
+limit at spacing 6 in bank 1.
+
+The band-edge rule keeps the class. A tap index ``i`` below 0 takes column
+``i mod 2`` (0 or 1), and an index above the last column ``L`` takes ``L``
+when ``i - L`` is even and ``L - 1`` when it is odd. A MISO symbol needs at
+least two columns.
+
+The P2 estimate written to the pilot memory at data column ``c`` (carrier
+``c Dx``) is ``A'`` when ``c`` and ``j`` have the same parity and ``B'``
+otherwise, which is ``H1 + (-1)^c H2``, the class of data column ``c``. The
+closing-symbol pilots enter bank 2 as observations of their own class, which
+is that of the data columns.
+
+The mode is read from ``CFG_MISO`` of the bank named in the symbol's tag, so a
+switch between SISO and MISO takes effect with the bank at a frame start. A
+data symbol whose time filter reaches across a configuration change is not
+possible, because the epoch restarts with every new frame.
 
 4 Fixed Point
 =============
@@ -425,7 +501,9 @@ carrier flags       4,096 x 32                 inside ``bol_cell_class``
 
 The slot word is 36 bits against the 32 of the architecture's memory table,
 because class and sign travel with the cell. The 39-bit macros hold it at no
-extra cost.
+extra cost. MISO adds no RAM (section 3.11). It adds a second accumulator
+pair, a second turn-back rotator and 32 bits in each entry of the output
+queue.
 
 6 Verification
 ==============
@@ -452,38 +530,57 @@ steps, window moves and exponents of 3 and 4.
 The tests and their figures are listed below. Each figure was measured by the
 named test through ``python3 dv/run_tests.py --test 'chest*'``.
 
-==============================  =========================================  ==========  ===========  =========
-Test                            Case                                       Estimate    Model        CIR jobs,
-                                                                           against     against      worst
-                                                                           reference   channel      column
-==============================  =========================================  ==========  ===========  =========
-``chest_pattern_dx3_dy4_fc``    Dx 3, Dy 4, closing symbol, three frames   -68.8 dB    -45.4 dB     16, 2.5
-``chest_pattern_dx6_dy2_nofc``  Dx 6, Dy 2, no closing symbol              -68.5 dB    -45.5 dB     15, 2.1
-``chest_pattern_dx6_dy4_nofc``  Dx 6, Dy 4, no closing symbol              -67.6 dB    -35.3 dB     16, 2.4
-``chest_pattern_dx12_dy16_fc``  Dx 12, Dy 16, non-causal                   -66.5 dB    -24.9 dB     15, 2.4
-``chest_causal_dx3_dy4``        causal, alpha 2                            -65.6 dB    -16.2 dB     38, 4.9
-``chest_causal_dx6_dy16``       causal, Dy 16                              -65.4 dB    -13.2 dB     38, 3.3
-``chest_wiener``                bank 5, writes to a bank in use and the    -67.1 dB    -33.7 dB     4, 2.3
-                                sign table while running, performed, one
-                                ``chest_wiener_wr`` strobe a Wiener write
-``chest_centre``                Dx 6, Dy 2, bank 1, ``CTL_WADV`` 32,       -65.8 dB    -54.3 dB     12, 1.9
-                                paths at 32 and 38 samples
-``chest_centre_dx3``            Dx 3, Dy 4, P2DX 6, closing symbol,        -66.1 dB    -46.4 dB     12, 2.2
-                                otherwise as ``chest_centre``
-``chest_full_rate``             Dy 4, one symbol every 20 K_total cycles,  -68.8 dB    -46.5 dB     28, 2.2
-                                no job held by ``dat_room``
-``chest_stall_dy2``             Dy 2, output stalled 60,000 cycles, 21     -68.6 dB    -46.3 dB     12, 2.0
-                                jobs held
-``chest_drop``                  job dropped in mid-frame                   -68.8 dB    -38.7 dB     13, 1.8
-``chest_restart``               restarts between and inside unloads        -67.6 dB    -19.0 dB     7, 1.7
-``chest_backpressure``          ``ce_ready`` high 40 % of cycles           -67.1 dB    -38.2 dB     10, 2.0
-``chest_reset``                 reset in mid-traffic, table access in the  -69.0 dB    -47.4 dB     6, 1.7
-                                first cycle after it
-``chest_reset_verilator``       the same, second simulator                 -69.0 dB    -47.4 dB     6, 1.7
-==============================  =========================================  ==========  ===========  =========
+==================================  =========================================  ==========  ===========  =========
+Test                                Case                                       Estimate    Model        CIR jobs,
+                                                                               against     against      worst
+                                                                               reference   channel      column
+==================================  =========================================  ==========  ===========  =========
+``chest_pattern_dx3_dy4_fc``        Dx 3, Dy 4, closing symbol, three frames   -68.8 dB    -45.4 dB     16, 2.5
+``chest_pattern_dx6_dy2_nofc``      Dx 6, Dy 2, no closing symbol              -68.5 dB    -45.5 dB     15, 2.1
+``chest_pattern_dx6_dy4_nofc``      Dx 6, Dy 4, no closing symbol              -67.6 dB    -35.3 dB     16, 2.4
+``chest_pattern_dx12_dy16_fc``      Dx 12, Dy 16, non-causal                   -66.5 dB    -24.9 dB     15, 2.4
+``chest_causal_dx3_dy4``            causal, alpha 2                            -65.6 dB    -16.2 dB     38, 4.9
+``chest_causal_dx6_dy16``           causal, Dy 16                              -65.4 dB    -13.2 dB     38, 3.3
+``chest_wiener``                    bank 5, writes to a bank in use and the    -67.1 dB    -33.7 dB     4, 2.3
+                                    sign table while running, performed, one
+                                    ``chest_wiener_wr`` strobe a Wiener write
+``chest_centre``                    Dx 6, Dy 2, bank 1, ``CTL_WADV`` 32,       -65.8 dB    -54.3 dB     12, 1.9
+                                    paths at 32 and 38 samples
+``chest_centre_dx3``                Dx 3, Dy 4, P2DX 6, closing symbol,        -66.1 dB    -46.4 dB     12, 2.2
+                                    otherwise as ``chest_centre``
+``chest_full_rate``                 Dy 4, one symbol every 20 K_total cycles,  -68.8 dB    -46.5 dB     28, 2.2
+                                    no job held by ``dat_room``
+``chest_stall_dy2``                 Dy 2, output stalled 60,000 cycles, 21     -68.6 dB    -46.3 dB     12, 2.0
+                                    jobs held
+``chest_drop``                      job dropped in mid-frame                   -68.8 dB    -38.7 dB     13, 1.8
+``chest_restart``                   restarts between and inside unloads        -67.6 dB    -19.0 dB     7, 1.7
+``chest_backpressure``              ``ce_ready`` high 40 % of cycles           -67.1 dB    -38.2 dB     10, 2.0
+``chest_reset``                     reset in mid-traffic, table access in the  -69.0 dB    -47.4 dB     6, 1.7
+                                    first cycle after it
+``chest_reset_verilator``           the same, second simulator                 -69.0 dB    -47.4 dB     6, 1.7
+``chest_miso_dx3_dy4_fc``           MISO, Dx 3, Dy 4, P2DX 3, closing symbol   -66.8 dB    -44.7 dB     15, 4.5
+``chest_miso_dx6_dy2_nofc``         MISO, Dx 6, Dy 2, P2DX 3, fails its        -66.4 dB    -28.8 dB     15, 3.5
+                                    limit of -35 dB
+``chest_miso_dx3_dy4_causal_fc``    MISO, causal, alpha 2                      -65.1 dB    -22.5 dB     27, 6.5
+``chest_miso_dx3_dy4_centre_fc``    MISO, ``CTL_WADV`` 32, first transmitter   -64.8 dB    -47.1 dB     15, 3.5
+                                    at 32 and 38 samples, second at 35 and 41
+``chest_miso_switch``               SISO and MISO frames from the two banks    -66.9 dB    -45.2 dB     25, 4.5
+``chest_miso_full_rate``            ``chest_full_rate`` sent in MISO, no job   -66.4 dB    -37.5 dB     28, 2.1
+                                    held by ``dat_room``
+``chest_miso_stall_dy2``            ``chest_stall_dy2`` sent in MISO           -65.8 dB    -25.8 dB     12, 2.1
+``chest_miso_drop``                 ``chest_drop`` sent in MISO                -66.3 dB    -35.7 dB     13, 2.2
+``chest_miso_restart``              ``chest_restart`` sent in MISO             -65.7 dB    -12.6 dB     7, 2.2
+``chest_miso_backpressure``         ``chest_backpressure`` sent in MISO        -63.9 dB    -2.8 dB      11, 1.8
+``chest_miso_reset_verilator``      ``chest_reset`` sent in MISO, second       -66.2 dB    -37.7 dB     6, 2.4
+                                    simulator
+``chest_switch_dy1``                Dy 1 without closing symbol in bank 0      -64.5 dB    -51.2 dB     32, 31.9
+                                    for two frames, then Dy 4 in bank 1,
+                                    fails, worst 19.5 LSB
+==================================  =========================================  ==========  ===========  =========
 
-The worst estimate error of any test is 4.0 LSB (``chest_causal_dx6_dy16``)
-against the limit of 12. The two ``chest_centre`` tests run with ``CTL_WADV`` at 32
+The worst estimate error of any SISO test is 4.0 LSB
+(``chest_causal_dx6_dy16``) and of any MISO test 5.2 LSB
+(``chest_miso_dx3_dy4_causal_fc``), against the limit of 12. The two ``chest_centre`` tests run with ``CTL_WADV`` at 32
 and the first path at 32 samples, as the window placement leaves it, and also
 require the estimate to lie at least 40 dB below the true channel. The other tests run
 with ``CTL_WADV`` at 0. Every test also checks the measured correlation
@@ -492,6 +589,33 @@ the channel's rms delay spread (6.34 samples). The simulator tests start from a 
 unit. The model-against-channel figure includes the lag of the filters behind
 the path drift and, after a restart or in causal mode, columns without a valid
 observation. It is printed for information and has no limit.
+
+The MISO tests send the frame from two transmitters by the rules of
+section 3.11, the second through its own channel (paths at 4 and 15 samples
+unless listed), and load MISO banks built by ``chest_model.py``. Both
+estimates must lie within 12 LSB of the reference, where ``ce_h2`` counts as
+a second block of carriers (worst 4.0 LSB). The figures in the table cover
+both estimates, pilots with the channel of their own class. The non-causal
+MISO tests also require the estimates to lie at least 35 dB below the true
+channels. ``chest_miso_dx6_dy2_nofc`` misses that limit at -28.8 dB while
+matching the reference, because four taps per class at a spacing of 12
+carriers interpolate a 1K channel with paths up to 23 samples that poorly. The
+tests that repeat a SISO scenario in MISO (``--miso``) check the control
+paths and have no such limit. Where the scenario has a pilot spacing of 6 or
+12, its channels lie beyond what four taps per class at twice that spacing
+interpolate, so their model-against-channel figure is poor (-2.8 dB for
+``chest_miso_backpressure`` at Dx 12).
+Every SISO test requires ``ce_h2`` to be zero. The checker also asserts that
+the two turn-back rotators stay in step and that ``ce_h2`` is zero for a
+SISO carrier or a pilot.
+
+``chest_switch_dy1`` follows the configuration change of an acquisition,
+whose configuration has ``Dy`` 1. In the first data symbols after the change
+the edge columns 0 and 284 differ from the reference by up to 31.9 LSB and
+the estimate by up to 19.5 LSB, in the CIR jobs as well. The output of the
+unit before MISO was added is the same bit for bit on this stimulus, so the
+difference is older than MISO. Whether the design or the reference is wrong
+was not found.
 
 A copy of ``bol_chest_ctrl`` without the data-symbol room rule, made under
 ``build/`` as a deliberate test bug, was run on the ``chest_stall_dy2``
@@ -525,7 +649,7 @@ stream that is the next fix.
 8 Not Built
 ===========
 
-MISO is not built, and ``ce_h2_*`` is zero. Continual pilots and edge pilots
-away from a column position give no estimate. The unit was not run at 32K in
+Continual pilots and edge pilots away from a column position give no
+estimate. MISO with one column per class or fewer is not supported. The unit was not run at 32K in
 simulation, and the full-rate test paces symbols from a cycle count rather than
 from a transform engine.
