@@ -9,6 +9,9 @@ module bol_gi_metric (
     input  wire                    ctl_restart,
     input  wire                    ctl_gi_en,
     input  wire        [      3:0] t2_log2,
+    // P1 detections
+    input  wire                    p1_det_valid,
+    input  wire        [     31:0] p1_det_sidx,
     // samples
     input  wire                    in_valid,
     input  wire signed [     11:0] in_i,
@@ -49,6 +52,7 @@ module bol_gi_metric (
   localparam [RUN_W-1:0] GI_RUN = 4'd12;
   localparam [1:0] MISS_MAX = 2'd2;
   localparam [31:0] P1_LEN = 32'd2048;
+  localparam [31:0] P1_WAIT = 32'd8192;
 
   // ==========================================================================
   // Hypotheses
@@ -99,8 +103,12 @@ module bol_gi_metric (
   reg        [     RUN_W-1:0] hits_q      [0:NHYP-1];
   reg        [           1:0] miss_q      [0:NHYP-1];
   reg        [           7:0] nev_q       [0:NHYP-1];
+  reg        [      NHYP-1:0] pend_q;
+  reg        [          31:0] pend_sidx_q [0:NHYP-1];
 
   reg                         done_q;
+  reg                         det_seen_q;
+  reg        [          31:0] det_sidx_q;
 
   // fields of other units; the top bits of the differences are sign copies
   wire                        unused_bits;
@@ -200,6 +208,9 @@ module bol_gi_metric (
   reg        [      Q_W-1:0] rho_new_q;
   reg                        ev_cons_q;
   reg                        ev_jump_q;
+  reg                        ev_now_ok_q;
+  reg                        ev_pend_ok_q;
+  reg                        ev_stale_q;
 
   // lowest pending hypothesis
   reg        [       HW-1:0] ev_pick;
@@ -251,9 +262,21 @@ module bol_gi_metric (
       ((jump1 <= ctol_s) && (jump1 >= -ctol_s)) ||
       ((jump2 <= ctol_s) && (jump2 >= -ctol_s)));
 
-  wire ev_hit = (ev_cons_q || ev_jump_q) && (ev_q_q >= githr);
-  wire ev_forgive = anch_q[eh] && !ev_hit && (miss_q[eh] != MISS_MAX);
-  wire ev_broken = anch_q[eh] && !ev_hit && (miss_q[eh] == MISS_MAX);
+  // P1 confirmation of a carry, from the last detected P1 start
+  wire [31:0] det_lo = P1_LEN + {16'd0, hyp_n[eh][CNT_W-1:1]};
+  wire [31:0] det_hi = P1_LEN + {13'd0, hyp_n[eh], 2'd0};
+  wire [31:0] now_dist = ev_sidx_q[eh] - det_sidx_q;
+  wire [31:0] pend_dist = pend_sidx_q[eh] - det_sidx_q;
+  wire [31:0] pend_age = ev_sidx_q[eh] - pend_sidx_q[eh];
+  wire now_ok = det_seen_q && (now_dist >= det_lo) && (now_dist <= det_hi);
+  wire pend_ok = det_seen_q && (pend_dist >= det_lo) && (pend_dist <= det_hi);
+  wire pend_open = pend_q[eh] && !ev_pend_ok_q;
+
+  wire ev_expire = pend_open && ev_stale_q;
+  wire ev_hit = (ev_cons_q || ev_jump_q) && (ev_q_q >= githr) && !ev_expire;
+  wire ev_forgive = anch_q[eh] && !ev_hit && (miss_q[eh] != MISS_MAX) && !ev_expire;
+  wire ev_broken = anch_q[eh] && !ev_hit && ((miss_q[eh] == MISS_MAX) || ev_expire);
+  wire pend_next = ev_jump_q ? !ev_now_ok_q : pend_open;
   wire ev_shrink = ((rho_new_q < githr) || ev_broken) && (len_q[eh] > hyp_lmin[eh]);
   wire [12:0]        len_dn = (len_q[eh] > hyp_lmin[eh] + hyp_step[eh]) ? len_q[eh] - hyp_step[eh]
                                                                       : hyp_lmin[eh];
@@ -263,33 +286,39 @@ module bol_gi_metric (
   integer hi;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      act_q       <= {NHYP{1'b0}};
-      pk_seen_q   <= {NHYP{1'b0}};
-      per_ok_q    <= {NHYP{1'b0}};
-      clr_q       <= {NHYP{1'b0}};
-      ev_req_q    <= {NHYP{1'b0}};
-      anch_q      <= {NHYP{1'b0}};
-      done_q      <= 1'b0;
-      ev_st_q     <= EV_IDLE;
-      ev_h_q      <= {HW{1'b0}};
-      ev_cnt_q    <= 4'd0;
-      ev_rem_q    <= {(ACC_W + 1) {1'b0}};
-      ev_quo_q    <= {DIV_STEPS{1'b0}};
-      ev_sat_q    <= 1'b0;
-      ev_zero_q   <= 1'b0;
-      ev_delta_q  <= 33'sd0;
-      ev_carry_q  <= 33'sd0;
-      ev_q_q      <= {Q_W{1'b0}};
-      rho_new_q   <= {Q_W{1'b0}};
-      ev_cons_q   <= 1'b0;
-      ev_jump_q   <= 1'b0;
-      found_valid <= 1'b0;
-      found_len   <= 13'd0;
-      found_log2  <= 4'd0;
-      found_sidx  <= 32'd0;
-      stat_peak   <= 16'd0;
-      stat_hyp    <= 3'd0;
-      stat_found  <= 1'b0;
+      act_q        <= {NHYP{1'b0}};
+      pk_seen_q    <= {NHYP{1'b0}};
+      per_ok_q     <= {NHYP{1'b0}};
+      clr_q        <= {NHYP{1'b0}};
+      ev_req_q     <= {NHYP{1'b0}};
+      anch_q       <= {NHYP{1'b0}};
+      pend_q       <= {NHYP{1'b0}};
+      done_q       <= 1'b0;
+      det_seen_q   <= 1'b0;
+      det_sidx_q   <= 32'd0;
+      ev_st_q      <= EV_IDLE;
+      ev_h_q       <= {HW{1'b0}};
+      ev_cnt_q     <= 4'd0;
+      ev_rem_q     <= {(ACC_W + 1) {1'b0}};
+      ev_quo_q     <= {DIV_STEPS{1'b0}};
+      ev_sat_q     <= 1'b0;
+      ev_zero_q    <= 1'b0;
+      ev_delta_q   <= 33'sd0;
+      ev_carry_q   <= 33'sd0;
+      ev_q_q       <= {Q_W{1'b0}};
+      rho_new_q    <= {Q_W{1'b0}};
+      ev_cons_q    <= 1'b0;
+      ev_jump_q    <= 1'b0;
+      ev_now_ok_q  <= 1'b0;
+      ev_pend_ok_q <= 1'b0;
+      ev_stale_q   <= 1'b0;
+      found_valid  <= 1'b0;
+      found_len    <= 13'd0;
+      found_log2   <= 4'd0;
+      found_sidx   <= 32'd0;
+      stat_peak    <= 16'd0;
+      stat_hyp     <= 3'd0;
+      stat_found   <= 1'b0;
       for (hi = 0; hi < NHYP; hi = hi + 1) begin
         len_q[hi]       <= 13'd0;
         rho_q[hi]       <= RHO_ONE;
@@ -305,6 +334,7 @@ module bol_gi_metric (
         hits_q[hi]      <= {RUN_W{1'b0}};
         miss_q[hi]      <= 2'd0;
         nev_q[hi]       <= 8'd0;
+        pend_sidx_q[hi] <= 32'd0;
       end
     end else if (ctl_restart || en_rise) begin
       pk_seen_q   <= {NHYP{1'b0}};
@@ -312,6 +342,7 @@ module bol_gi_metric (
       clr_q       <= {NHYP{1'b1}};
       ev_req_q    <= {NHYP{1'b0}};
       anch_q      <= {NHYP{1'b0}};
+      pend_q      <= {NHYP{1'b0}};
       done_q      <= 1'b0;
       ev_st_q     <= EV_IDLE;
       found_valid <= 1'b0;
@@ -327,6 +358,12 @@ module bol_gi_metric (
       end
     end else begin
       found_valid <= 1'b0;
+
+      // last P1 detection
+      if (p1_det_valid) begin
+        det_seen_q <= 1'b1;
+        det_sidx_q <= p1_det_sidx;
+      end
 
       // clear taken by the sums
       if (sum_valid) clr_q[sum_h] <= 1'b0;
@@ -370,11 +407,14 @@ module bol_gi_metric (
           end
         end
         EV_DIV: begin
-          ev_rem_q   <= ev_ge ? ev_shift - ev_den : ev_shift;
-          ev_quo_q   <= {ev_quo_q[DIV_STEPS-2:0], ev_ge};
-          ev_cnt_q   <= ev_cnt_q + 1'b1;
+          ev_rem_q <= ev_ge ? ev_shift - ev_den : ev_shift;
+          ev_quo_q <= {ev_quo_q[DIV_STEPS-2:0], ev_ge};
+          ev_cnt_q <= ev_cnt_q + 1'b1;
           ev_delta_q <= ev_delta;
           ev_carry_q <= ev_carry;
+          ev_now_ok_q <= now_ok;
+          ev_pend_ok_q <= pend_ok;
+          ev_stale_q <= (pend_age >= P1_WAIT);
           if (ev_cnt_q == DIV_STEPS - 1) ev_st_q <= EV_POST;
         end
         EV_POST: begin
@@ -382,22 +422,26 @@ module bol_gi_metric (
           ev_q_q    <= ev_q;
           rho_new_q <= rho_new;
           ev_cons_q <= ev_cons;
-          ev_jump_q <= ev_jump;
+          ev_jump_q <= ev_jump && !pend_open;
         end
         default: begin
-          ev_st_q         <= EV_IDLE;
-          ev_req_q[eh]    <= 1'b0;
-          rho_q[eh]       <= rho_new_q;
-          nev_q[eh]       <= (nev == 8'hFF) ? nev : nev + 1'b1;
+          ev_st_q      <= EV_IDLE;
+          ev_req_q[eh] <= 1'b0;
+          rho_q[eh]    <= rho_new_q;
+          nev_q[eh]    <= (nev == 8'hFF) ? nev : nev + 1'b1;
+          pend_q[eh]   <= pend_open;
           if (ev_shrink) begin
             len_q[eh]  <= len_dn;
             clr_q[eh]  <= 1'b1;
             anch_q[eh] <= 1'b0;
             hits_q[eh] <= {RUN_W{1'b0}};
+            pend_q[eh] <= 1'b0;
           end else if (ev_hit) begin
             pred_q[eh] <= pred_step;
             hits_q[eh] <= (hits_q[eh] == GI_RUN) ? GI_RUN : hits_q[eh] + 1'b1;
             miss_q[eh] <= 2'd0;
+            pend_q[eh] <= pend_next;
+            if (ev_jump_q) pend_sidx_q[eh] <= ev_sidx_q[eh];
           end else if (ev_forgive) begin
             pred_q[eh] <= pred_q[eh] + {15'd0, hyp_ng[eh]};
             miss_q[eh] <= miss_q[eh] + 1'b1;
@@ -406,8 +450,11 @@ module bol_gi_metric (
             pred_q[eh] <= pred_anchor;
             hits_q[eh] <= {RUN_W{1'b0}};
             miss_q[eh] <= 2'd0;
+            pend_q[eh] <= 1'b0;
           end
-          if (!ev_shrink && ev_hit && (hits_q[eh] == GI_RUN - 1'b1) && !done_q) begin
+
+          // a run whose carry no P1 has confirmed yet is not found
+          if (!ev_shrink && ev_hit && (hits_q[eh] >= GI_RUN - 1'b1) && !pend_next && !done_q) begin
             done_q      <= 1'b1;
             found_valid <= 1'b1;
             found_len   <= hyp_gi[eh];
