@@ -21,6 +21,7 @@ Q_ONE = 4095
 RUN = 12
 MISS_MAX = 2
 P1_LEN = 2048
+P1_WAIT = 8192
 MASK32 = (1 << 32) - 1
 
 
@@ -66,11 +67,14 @@ class Hypothesis:
         self.hits = 0
         self.missed = 0
         self.nev = 0
+        self.pend = False
+        self.pend_sidx = 0
 
 
-def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2):
+def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=()):
     """samples: complex int array from reset; start: index of the first
-    sample the metric processes. Returns (evals, found)."""
+    sample the metric processes; dets: P1 detections as (sample index at
+    which the detection arrives, P1 start). Returns (evals, found)."""
     xi = samples.real.astype(np.int64)
     xq = samples.imag.astype(np.int64)
     active = []
@@ -79,8 +83,12 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2):
         active.append(Hypothesis(log2n, gi) if ok else None)
     evals = []
     found = None
+    dets = sorted(dets)
+    det_start = None
     for n in range(start, len(samples)):
         sidx = (sidx0 + n) & MASK32
+        while dets and dets[0][0] <= n:
+            det_start = dets.pop(0)[1] & MASK32
         pending = []
         for h, hyp in enumerate(active):
             if hyp is None or n < hyp.ng:
@@ -142,24 +150,41 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2):
             ctol = hyp.gi >> 2
             carry = (not dvbt and hyp.anchored and not cons
                      and any(-ctol <= carry_d + j * hyp.ng <= ctol for j in range(3)))
-            hit = (cons or carry) and q >= thr
-            forgive = hyp.anchored and not hit and hyp.missed < MISS_MAX
-            broken = hyp.anchored and not hit and hyp.missed == MISS_MAX
+
+            # a carry counts once a P1 start fits before its peak
+            def confirmed(peak_sidx):
+                if det_start is None:
+                    return False
+                dist = (peak_sidx - det_start) & MASK32
+                return P1_LEN + (hyp.n >> 1) <= dist <= P1_LEN + 4 * hyp.n
+
+            pend_open = hyp.pend and not confirmed(hyp.pend_sidx)
+            expire = pend_open and ((pk_sidx - hyp.pend_sidx) & MASK32) >= P1_WAIT
+            carry = carry and not pend_open
+            hit = (cons or carry) and q >= thr and not expire
+            forgive = hyp.anchored and not hit and hyp.missed < MISS_MAX and not expire
+            broken = hyp.anchored and not hit and (hyp.missed == MISS_MAX or expire)
+            pend_next = (not confirmed(pk_sidx)) if carry else pend_open
             shrink = (rho_new < thr or broken) and hyp.length > hyp.lmin
             evals.append((h, q, pk_sidx, hyp.length, rho_new))
             length_before = hyp.length
             hyp.rho = rho_new
             hyp.nev = min(nev + 1, 255)
+            hyp.pend = pend_open
             if shrink:
                 hyp.length = (hyp.length - hyp.step if hyp.length > hyp.lmin + hyp.step
                               else hyp.lmin)
                 hyp.clear = True
                 hyp.anchored = False
                 hyp.hits = 0
+                hyp.pend = False
             elif hit:
                 hyp.pred = ((pk_sidx if carry else hyp.pred) + hyp.ng) & MASK32
                 hyp.hits = min(hyp.hits + 1, RUN)
                 hyp.missed = 0
+                hyp.pend = pend_next
+                if carry:
+                    hyp.pend_sidx = pk_sidx
             elif forgive:
                 hyp.pred = (hyp.pred + hyp.ng) & MASK32
                 hyp.missed += 1
@@ -168,7 +193,8 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2):
                 hyp.pred = (pk_sidx + hyp.ng) & MASK32
                 hyp.hits = 0
                 hyp.missed = 0
-            if not shrink and hit and hyp.hits == RUN and found is None:
+                hyp.pend = False
+            if not shrink and hit and hyp.hits == RUN and not pend_next and found is None:
                 found = (hyp.gi, hyp.log2n, (pk_sidx + hyp.gi - length_before + 1) & MASK32, h,
                          q)
     return evals, found
