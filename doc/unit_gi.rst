@@ -102,7 +102,9 @@ evaluated as follows.
    of 2,048 samples between the two moves every later symbol by its length.
    The narrower window keeps a drifting wrong guard from being carried on
    by chance. The anchor then moves to
-   ``p - k (N + N_G)``. A consistent peak with ``q >= CTL_GITHR`` is a hit.
+   ``p - k (N + N_G)``, and the carry waits for the P1 confirmation
+   described below. A carry is refused while an earlier one of the run
+   still waits. A consistent peak with ``q >= CTL_GITHR`` is a hit.
 4. A peak that is not a hit is a miss. Up to two misses in a row are passed
    over and the run goes on, because a P1 spoils the sums of two periods. A
    third miss in a row ends the run, and the peak becomes the anchor of a new
@@ -117,7 +119,8 @@ evaluated as follows.
    paths share. ``L`` is never increased during an acquisition. The metric
    runs only until the first hypothesis is found, and ``ctl_gi_en`` rising
    sets ``L`` back to ``N_G``.
-6. The hypothesis is found when its run holds ``GI_RUN`` = 12 hits.
+6. The hypothesis is found when its run holds ``GI_RUN`` = 12 hits and no
+   carry of the run waits for confirmation.
 
 The run length and the tolerance are chosen so that a hypothesis whose period
 differs from the signal's drifts out of its run before it is found. Two
@@ -129,16 +132,29 @@ compared each peak with the previous one only, so a guard one step longer
 than the signal's (19/128 against 1/8) passed its test at every period and
 could be found first.
 
-The P1 carry of step 3 is not tied to a detected P1. At 2K the carry offset
-for ``j`` = 1 is ``2,048 - (N + N_G)``, which is ``-N_G`` of the hypothesis,
-and the peaks of a guard one step longer than the signal's drift through it
-under a 0 dB echo near the guard length. A probe of the float receiver's
-form of the rule, outside the test suite, found 19/128 for a 2K 1/8 signal
-with a 0 dB echo at 248 samples in each of three seeds, and 19/128 for the
-same case at 8K, whereas the bit-exact case ``t2_echo_inside_2k`` finds 1/8
-for its seed. Gating the carry on the P1 detections of ``bol_p1`` would
-remove the weakness, but a detection can arrive after the first shifted peak
-has been evaluated.
+A carry at peak ``p`` is confirmed by the last P1 detection of the channel
+(``p1_det_valid``, start ``s`` from ``p1_det_sidx``) when
+``2,048 + N / 2 <= p - s <= 2,048 + 4 N``. The lower bound places the P1
+wholly before the symbol whose guard correlates at ``p``, and the upper bound
+allows the two misses of step 4 and the wander of the peak. The test is made
+at every evaluation of the run, against the detection held at that time,
+which a restart does not clear. A carry still unconfirmed when a peak ``P1_WAIT`` = 8,192 samples or more past
+it is evaluated ends the run as a third miss does, and that peak is not a
+hit. A detection arrives about 4,810 samples after its P1 start, and at most
+``D + 6,178`` after it (section 4.2), which is often after the first peak
+past the P1 has been evaluated. The carry is therefore taken at once and
+confirmed later, rather than refused until the detection is there, because
+a refused carry costs a miss and the run would end at 1K. A carried peak
+lies at least ``2,048 + N / 2`` samples after its P1 start, so the wait
+covers an echo delay ``D`` up to ``4,062 + N / 2``.
+
+The carry is tied to a detected P1 because a wrong guard can otherwise ride
+it between P1s. At 2K the carry offset for ``j`` = 1 is ``2,048 - (N +
+N_G)``, which is ``-N_G`` of the hypothesis, and the peaks of a guard one
+step longer than the signal's drift through it under a 0 dB echo near the
+guard length. Without the confirmation 19/128 was found for a 2K 1/8 signal
+with a 0 dB echo at 248 samples, and for the same case at 8K. The unit cases
+``t2_echo_248_2k_seed*`` of section 6 hold such signals.
 
 The first hypothesis to be found pulses ``gi_found_valid`` with its guard,
 ``log2(N)`` and ``gi_found_sidx = peak + N_G - L + 1``, the start of the
@@ -500,8 +516,23 @@ Case                      Signal and hypotheses                           Result
                           guards of 1K and 2K 1/8                         1K 1/8 found, q 0.637
 ``t2_echo_inside_2k``     2K, 1/8, 25 dB, 0 dB echo at 248 samples,       2K 1/8 found, q 0.577
                           the seven guards of 2K
+``t2_echo_248_2k_seed1``  as ``t2_echo_inside_2k``, seed 1                2K 1/8 found, q 0.624
+``t2_echo_248_2k_seed4``  as ``t2_echo_inside_2k``, seed 4                2K 1/8 found, q 0.509
+``t2_echo_248_2k_seed5``  as ``t2_echo_inside_2k``, seed 5                2K 1/8 found, q 0.587
+``t2_echo_248_2k_seed6``  as ``t2_echo_inside_2k``, seed 6                fails, no guard found in 24
+                                                                          periods
+``t2_echo_248_2k_seed8``  as ``t2_echo_inside_2k``, seed 8                fails, no guard found in 24
+                                                                          periods
 ========================  ==============================================  ============================
+
+The five ``t2_echo_248_2k_seed*`` cases are the seeds among 1 to 8 for which
+the rule without the P1 confirmation found 19/128. The stimulus holds no P1,
+so every carry in them waits and then ends its run. In seeds 6 and 8 the
+peak of the true guard wanders over more than the tolerance, and no run of
+twelve hits forms within the 24 periods that the testbench memory of 65,536
+samples allows. The same case at 8K needs more than 65,536 samples for the
+thirteen periods of section 3.1 and is not a unit case.
 
 The metric is not tested with eight hypotheses at the full elementary rate,
 and the skipped-window rule is not exercised by any test. The T2 carry across
-a P1 is tested only at the top level.
+a P1 and its confirmation by a P1 detection are tested only at the top level.
