@@ -279,6 +279,9 @@ GI_FRACTIONS = ((1, 4), (19, 128), (1, 8), (19, 256), (1, 16), (1, 32), (1, 128)
 GI_RUN = 12
 GI_MISS_MAX = 2
 P1_LEN = 2048
+# a carry waits this long for its P1 detection, which arrives this late
+GI_P1_WAIT = 8192
+GI_P1_DELAY = 4810
 
 
 def _gi_metric(r, start, stop, n, length, rho):
@@ -296,13 +299,21 @@ def _gi_metric(r, start, stop, n, length, rho):
 
 
 def guard_detect(r, frame_start, log2n, thr=0.4, avg=3, t2=True, fractions=GI_FRACTIONS,
-                 limit=None):
+                 limit=None, p1_starts=()):
     """Guard by the run rule of the guard-interval unit specification
     (section 3.1) on a floating-point metric: periods of N + N_G from
     frame_start, the first maximum of each period as its peak, anchored runs
     with a tolerance of 3 N_G / 4, GI_RUN hits to find, and the filter length
-    shortened on a low average peak or a broken run."""
+    shortened on a low average peak or a broken run. p1_starts are the
+    detected P1 starts, each known GI_P1_DELAY samples later, which confirm
+    a carry."""
     n = 1 << log2n
+    p1_starts = sorted(p1_starts)
+
+    def confirmed(peak, now):
+        known = [s for s in p1_starts if s + GI_P1_DELAY <= now]
+        return bool(known) and P1_LEN + n // 2 <= peak - known[-1] <= P1_LEN + 4 * n
+
     stop_all = len(r) if limit is None else min(len(r), limit)
     hyps = []
     for num, den in fractions:
@@ -310,7 +321,7 @@ def guard_detect(r, frame_start, log2n, thr=0.4, avg=3, t2=True, fractions=GI_FR
         if g:
             hyps.append(dict(g=g, ng=n + g, length=g, lmin=max(g >> 2, 1), step=max(g >> 3, 1),
                              rho=None, nev=0, start=frame_start, anchored=False, pred=0,
-                             hits=0, missed=0, acc=0j))
+                             hits=0, missed=0, acc=0j, pend=None))
     found = None
     # periods are walked in time order so the first run to complete wins
     pending = {h: max(hyp["start"], n + hyp["length"]) for h, hyp in enumerate(hyps)}
@@ -342,12 +353,21 @@ def guard_detect(r, frame_start, log2n, thr=0.4, avg=3, t2=True, fractions=GI_FR
         cons = hyp["anchored"] and abs(delta) <= tol
         carry = (t2 and hyp["anchored"] and not cons
                  and any(abs(delta - P1_LEN + j * hyp["ng"]) <= hyp["g"] / 4 for j in range(3)))
-        hit = (cons or carry) and q >= thr
-        broken = hyp["anchored"] and not hit and hyp["missed"] == GI_MISS_MAX
+        pend_open = hyp["pend"] is not None and not confirmed(hyp["pend"], end)
+        expire = pend_open and peak - hyp["pend"] >= GI_P1_WAIT
+        carry = carry and not pend_open
+        hit = (cons or carry) and q >= thr and not expire
+        broken = hyp["anchored"] and not hit and (hyp["missed"] == GI_MISS_MAX or expire)
+        if carry:
+            pend_next = None if confirmed(peak, end) else peak
+        else:
+            pend_next = hyp["pend"] if pend_open else None
+        hyp["pend"] = hyp["pend"] if pend_open else None
         if (hyp["rho"] < thr or broken) and hyp["length"] > hyp["lmin"]:
             hyp["length"] = max(hyp["length"] - hyp["step"], hyp["lmin"])
             hyp["anchored"] = False
             hyp["hits"] = 0
+            hyp["pend"] = None
             # the sums refill over one period, as in the block
             pending[h] = end + hyp["ng"]
         elif hit:
@@ -355,10 +375,11 @@ def guard_detect(r, frame_start, log2n, thr=0.4, avg=3, t2=True, fractions=GI_FR
             hyp["hits"] += 1
             hyp["missed"] = 0
             hyp["acc"] += p[k]
-            if hyp["hits"] == GI_RUN and found is None:
+            hyp["pend"] = pend_next
+            if hyp["hits"] >= GI_RUN and pend_next is None and found is None:
                 found = h
                 break
-        elif hyp["anchored"] and hyp["missed"] < GI_MISS_MAX:
+        elif hyp["anchored"] and hyp["missed"] < GI_MISS_MAX and not expire:
             hyp["pred"] += hyp["ng"]
             hyp["missed"] += 1
         else:
@@ -366,6 +387,7 @@ def guard_detect(r, frame_start, log2n, thr=0.4, avg=3, t2=True, fractions=GI_FR
             hyp["pred"] = peak + hyp["ng"]
             hyp["hits"] = 0
             hyp["missed"] = 0
+            hyp["pend"] = None
             hyp["acc"] = p[k] if hyp["anchored"] else 0j
     if found is None:
         return None, 0.0, 0.0
@@ -792,7 +814,8 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     first = p1[0]
     log2n = tables.S2_LOG2[(first["s2"] >> 1) & 7]
     frame_start = first["start"]
-    guard, gi_metric, fine = guard_detect(r, frame_start + 2048, log2n)
+    guard, gi_metric, fine = guard_detect(r, frame_start + 2048, log2n,
+                                          p1_starts=[det["start"] for det in result["p1"]])
     n = 1 << log2n
     offset = first["int"] + first["frac"]
     total = (offset * n / 1024.0)
