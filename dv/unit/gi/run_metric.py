@@ -17,7 +17,8 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(
 
 # name: dvbt, true (log2, gi), hypotheses, threshold, average, SNR dB, echo
 # (delay, gain), expected (gi, log2) or None, S2 for T2, length in periods
-# of the longest hypothesis
+# of the longest hypothesis, and for a P1 the symbol it follows and the delay
+# of its detection in samples (None, not detected)
 CASES = {
     "dvbt_awgn": dict(dvbt=1, true=(10, 128), snr=15.0, echo=None, thr=2458, avg=2,
                       hyps=[(10, 256), (10, 128), (10, 64), (10, 32), (11, 512), (11, 256),
@@ -67,6 +68,14 @@ CASES = {
                                                           (11, 152), (11, 128), (11, 64),
                                                           (11, 16)],
                                    expect=(256, 11), s2=0b0000, seed=8, periods=24),
+    "t2_p1_carry": dict(dvbt=0, true=(10, 128), snr=20.0, echo=None, thr=1638, avg=3,
+                        hyps=[(10, 256), (10, 152), (10, 128), (10, 76), (10, 64), (10, 32),
+                              (10, 8)],
+                        expect=(128, 10), s2=0b0110, seed=9, periods=30, p1=(8, 4810)),
+    "t2_p1_undetected": dict(dvbt=0, true=(10, 128), snr=20.0, echo=None, thr=1638, avg=3,
+                             hyps=[(10, 256), (10, 152), (10, 128), (10, 76), (10, 64),
+                                   (10, 32), (10, 8)],
+                             expect=(128, 10), s2=0b0110, seed=9, periods=30, p1=(8, None)),
     "t2_confirm": dict(dvbt=0, true=(10, 256), snr=12.0, echo=None, thr=2458, avg=2,
                        hyps=[(11, 512), (11, 256), (10, 256), (10, 128), (10, 64), (11, 64)],
                        expect=(256, 10), s2=0b0110, seed=4),
@@ -79,7 +88,14 @@ def make_signal(case, total):
     n = 1 << log2n
     pieces = []
     count = 0
+    p1_at = None
     while count < total + n:
+        # a burst of 2,048 samples stands in for P1
+        if "p1" in case and len(pieces) == case["p1"][0] and p1_at is None:
+            p1_at = count
+            burst = rng.choice([-1, 1], 2048) + 1j * rng.choice([-1, 1], 2048)
+            pieces.append(burst * np.sqrt(0.5))
+            count += 2048
         carriers = np.zeros(n, complex)
         active = int(n * 0.85)
         idx = (np.arange(active) - active // 2) % n
@@ -90,6 +106,7 @@ def make_signal(case, total):
     x = np.concatenate(pieces)
     offset = int(rng.integers(0, n + gi))
     x = x[offset:offset + total]
+    p1_index = None if p1_at is None else p1_at - offset
     if case["echo"]:
         delay, gain = case["echo"]
         x = x + gain * np.concatenate([np.zeros(delay), x[:-delay]])
@@ -99,7 +116,7 @@ def make_signal(case, total):
     scale = 350.0 / np.sqrt(np.mean(np.abs(x) ** 2))
     xi = np.clip(np.round(x.real * scale), -2048, 2047).astype(np.int64)
     xq = np.clip(np.round(x.imag * scale), -2048, 2047).astype(np.int64)
-    return xi + 1j * xq, offset
+    return xi + 1j * xq, p1_index
 
 
 def main():
@@ -119,8 +136,18 @@ def main():
         print(f"ERROR stimulus of {total} samples exceeds the testbench's 65,536")
         print("TEST FAILED with 1 errors")
         return 1
-    samples, _ = make_signal(case, total)
+    samples, p1_index = make_signal(case, total)
     sidx0 = 0xFFFF0000
+
+    # the detection is placed clear of every period end, where the order of
+    # detection and evaluation would differ between design and model
+    dets = []
+    if p1_index is not None and case["p1"][1] is not None:
+        det_at = p1_index + case["p1"][1]
+        while any((det_at + d - en_at) % ((1 << l) + g) == (1 << l) + g - 1
+                  for l, g in case["hyps"] for d in range(-4, 3)):
+            det_at += 1
+        dets.append((det_at, (sidx0 + p1_index) & model.MASK32))
     stim = os.path.join(build, "stim.hex")
     with open(stim, "w") as handle:
         for value in samples:
@@ -129,7 +156,7 @@ def main():
 
     t2_log2 = {0b011: 10, 0b000: 11}.get((case["s2"] or 0) >> 1, 0)
     evals, found = model.run(samples, sidx0, en_at, case["hyps"], len(case["hyps"]), case["thr"],
-                             case["avg"], case["dvbt"], t2_log2)
+                             case["avg"], case["dvbt"], t2_log2, dets)
 
     plus = [f"+stim={stim}", f"+n={total}", f"+en_at={en_at}", f"+sidx0={sidx0}",
             f"+gin={len(case['hyps'])}", f"+thr={case['thr']}", f"+avg={case['avg']}",
@@ -138,6 +165,8 @@ def main():
         plus.append(f"+hyp{h}={(log2n << 13) | gi}")
     if case["s2"] is not None:
         plus.append(f"+s2={case['s2']}")
+    for det_at, det_start in dets:
+        plus += [f"+det_at={det_at}", f"+det_start={det_start}"]
     cmd = [os.path.join(ROOT, "tools", "sim"), "--top", "tb_gi_metric", "--build", build,
            "-f", "rtl/common/common.f", "-f", "rtl/macros/macros.f", "-f", "rtl/gi/gi.f",
            "dv/checkers/gi_chk.sv", "dv/unit/gi/tb_gi_metric.sv"] + plus

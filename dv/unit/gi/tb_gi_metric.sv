@@ -25,6 +25,8 @@ module tb_gi_metric;
   reg  [     23:0] stim                [0:MAX_SAMPLES-1];
   reg              p1_dec_valid = 1'b0;
   reg  [      3:0] p1_dec_s2 = 4'd0;
+  reg              p1_det_valid = 1'b0;
+  reg  [     31:0] p1_det_sidx = 32'd0;
   wire rr_gnt, rr_valid;
   wire [95:0] rr_data;
   wire [31:0] gi_widx;
@@ -34,7 +36,7 @@ module tb_gi_metric;
   wire [     3:0] gi_found_log2;
   wire [    31:0] gi_found_sidx;
   wire [    63:0] gi_stat;
-  integer n_samples, en_at, index = 0;
+  integer n_samples, en_at, det_at = -1, index = 0;
 
   wire [23:0] smp_word = stim[index];
 
@@ -56,8 +58,8 @@ module tb_gi_metric;
       .smp_i         (smp_word[11:0]),
       .smp_q         (smp_word[23:12]),
       .smp_sidx      (smp_sidx),
-      .p1_det_valid  (1'b0),
-      .p1_det_sidx   (32'd0),
+      .p1_det_valid  (p1_det_valid),
+      .p1_det_sidx   (p1_det_sidx),
       .p1_dec_valid  (p1_dec_valid),
       .p1_dec_ok     (1'b1),
       .p1_dec_s2     (p1_dec_s2),
@@ -110,7 +112,9 @@ module tb_gi_metric;
       index     <= index + 1;
       gap       <= GAP;
       if (index + 1 == en_at) ctl_gi_en <= 1'b1;
+      p1_det_valid <= (index + 1 == det_at);
     end else if (gap > 0) begin
+      p1_det_valid <= 1'b0;
       gap <= gap - 1;
     end else if (rst_n && index < n_samples) begin
       smp_valid <= 1'b1;
@@ -147,6 +151,8 @@ module tb_gi_metric;
     if (!$value$plusargs("n=%d", n_samples)) $fatal(1, "no +n");
     if (!$value$plusargs("en_at=%d", en_at)) $fatal(1, "no +en_at");
     $readmemh(stim_path, stim, 0, n_samples - 1);
+    if ($value$plusargs("det_at=%d", v)) det_at = v;
+    if ($value$plusargs("det_start=%d", v)) p1_det_sidx = v;
     if (!$value$plusargs("sidx0=%d", v)) v = 0;
     smp_sidx = v;
     if ($value$plusargs("gin=%d", v)) ctl_vec[CTL_GIN_LSB+:4] = v;
