@@ -516,6 +516,12 @@ Case                      Signal and hypotheses                           Result
                           guards of 1K and 2K 1/8                         1K 1/8 found, q 0.637
 ``t2_echo_inside_2k``     2K, 1/8, 25 dB, 0 dB echo at 248 samples,       2K 1/8 found, q 0.577
                           the seven guards of 2K
+``t2_p1_carry``           1K, 1/8, 20 dB, a 2,048-sample burst after      carry confirmed, 1K 1/8
+                          the eighth symbol, detected 4,810 samples       found, q 0.768
+                          after its start, the seven guards of 1K
+``t2_p1_undetected``      as ``t2_p1_carry`` with no detection            carry ends its run, ``L``
+                                                                          shrinks 128 to 112, 1K 1/8
+                                                                          found, q 0.842
 ``t2_echo_248_2k_seed1``  as ``t2_echo_inside_2k``, seed 1                2K 1/8 found, q 0.624
 ``t2_echo_248_2k_seed4``  as ``t2_echo_inside_2k``, seed 4                2K 1/8 found, q 0.509
 ``t2_echo_248_2k_seed5``  as ``t2_echo_inside_2k``, seed 5                2K 1/8 found, q 0.587
@@ -533,6 +539,10 @@ twelve hits forms within the 24 periods that the testbench memory of 65,536
 samples allows. The same case at 8K needs more than 65,536 samples for the
 thirteen periods of section 3.1 and is not a unit case.
 
-The metric is not tested with eight hypotheses at the full elementary rate,
-and the skipped-window rule is not exercised by any test. The T2 carry across
-a P1 and its confirmation by a P1 detection are tested only at the top level.
+The burst of ``t2_p1_carry`` and ``t2_p1_undetected`` stands in for P1 and
+is random QPSK. The detection is moved off every period end by a few samples,
+because the design and the model order a detection and an evaluation of the
+same sample differently. The metric is not tested with eight hypotheses at
+the full elementary rate, and the skipped-window rule is not exercised by
+any test. A real P1 waveform reaches the metric only in the top-level tests,
+and no test has a detection that arrives after the wait.
