@@ -252,10 +252,11 @@ module bol_tb;
   // time. A single channel keeps the bus free of the lock, so that the reset
   // tests can start their access in the first cycle after a reset.
   semaphore apb_lock = new(1);
+  bit       apb_shared;
 
   task automatic apb_access(input bit write, input logic [23:0] addr, input logic [31:0] wdata,
                             output logic [31:0] rdata, output bit err);
-    if (active_ch > 1) apb_lock.get(1);
+    if (active_ch > 1 || apb_shared) apb_lock.get(1);
     @(posedge clk);
     psel    <= 1'b1;
     penable <= 1'b0;
@@ -274,7 +275,7 @@ module bol_tb;
     psel    <= 1'b0;
     penable <= 1'b0;
     pwrite  <= 1'b0;
-    if (active_ch > 1) apb_lock.put(1);
+    if (active_ch > 1 || apb_shared) apb_lock.put(1);
   endtask
 
   function automatic logic [23:0] reg_addr(int sel, int offset);
@@ -632,6 +633,7 @@ module bol_tb;
   longint    first_p1_cycle[NCH];
   bol_tb_cfg fw_cfg   [NCH];
 
+  `include "bol_tb_cap.svh"
   `include "bol_tb_fw.svh"
 
   // ==========================================================================

@@ -156,7 +156,7 @@
     wr(c, C_LOSS, 32'd4);
     wr(c, C_MERCFG, 32'd16);
     wr(c, C_EQCFG, 32'd4);
-    wr(c, C_IRQEN, 32'h0000_FFFF);
+    wr(c, C_IRQEN, fw_irq_enable);
   endtask
 
   // seven T2 guards of one size, window a quarter of the guard early
@@ -344,8 +344,11 @@
 
   task automatic fw_poll(int c);
     logic [31:0] st;
+    longint      irq_before;
+    irq_before = irq_high_cycles;
     rd(c, C_IRQST, st);
     if (st != 0) wr(c, C_IRQST, st);
+    fw_irq_note(c, st, irq_before);
     if (st[EV_P1_FOUND] && first_p1_cycle[c] == 0) first_p1_cycle[c] = cycle;
     if (st[EV_P1_FOUND]) p1_found[c]++;
     if ((st[EV_LOSS] || st[EV_SIG_LOSS]) && loss_seen_cycle[c] == 0 && locked[c]) begin
@@ -535,6 +538,7 @@
 
   task automatic fw_main();
     fw_bringup();
+    fw_capture_start();
     if (reset_mode != 0) begin
       fork
         fw_reset_test();
@@ -608,6 +612,7 @@
         end
       end
       if (reset_mode != 0 && resets_done == 0) done = 0;
+      if (cap_running > 0 || irq_running > 0) done = 0;
     end
     // The channel threads are stopped first, because the APB master takes
     // one access at a time and their polls would interleave with the reads.
@@ -620,6 +625,7 @@
       if (arg_int("mer_table", 0) != 0) fw_mer_table(c);
     end
     tb_sched_events();
+    fw_irq_final();
     report();
     $finish;
   endtask
@@ -682,7 +688,7 @@
     bit  ok;
     string names[8];
     names = '{"p1", "p2", "data", "fc", "dvbt", "cir", "6", "7"};
-    errors = apb_errors;
+    errors = apb_errors + cap_errors;
     ok = 1;
     for (int c = 0; c < active_ch; c++) begin
       errors += sb_cell[c].errors + sb_l1[c].errors;
