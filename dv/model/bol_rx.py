@@ -408,6 +408,9 @@ class Receiver:
         # P2 symbols use the next bank, loaded for the P2 pilot spacing
         self.coeff_dx = wiener_coeff(frame.dx, wbank)
         self.coeff_p2 = wiener_coeff(frame.p2dx, (wbank + 1) % 8)
+        # time-filtered pilot columns of the data symbols of the last frame,
+        # before the turn, which the impulse response is taken from
+        self.columns = {}
 
     def spectrum(self, start):
         f = self.f
@@ -494,6 +497,7 @@ class Receiver:
                     else:
                         t1, h1 = t0, h0
                     hc[i] = h0 if t1 == t0 else h0 + (h1 - h0) * (s - t0) / (t1 - t0)
+                self.columns[s] = hc
                 h = freq_interp(cols, hc * rot[cols], f.dx, f.ktot, self.coeff_dx) / rot
             data = cls[s] == CLS_DATA
             out[s] = (st, saturate(ys[s][data] / h[data]), np.abs(h[data]) ** 2)
@@ -619,12 +623,14 @@ def load_tx(path):
 # Whole run
 # ---------------------------------------------------------------------------
 def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, frontend=None,
-        genie_offset=None):
+        genie_offset=None, cir_symbol=None):
     """Receives the dumped record.
 
     With genie_offset (carriers of the FFT size sent) the carrier offset is
     removed by that value instead of the estimate, and sampling_ppm gives the
-    true sampling offset, which makes a genie-synchronized receiver.
+    true sampling offset, which makes a genie-synchronized receiver. With
+    cir_symbol (sent frame, symbol) the time-filtered pilot columns of that
+    data symbol are returned as cir_columns.
     """
     i, q, words = load_adc(adc_path)
     x = condition(i, q, words, frontend)
@@ -707,6 +713,9 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
         out = rx.run_frame(det["start"], window_shift)
         if out is None:
             continue
+        if cir_symbol is not None and tx_frame == cir_symbol[0] and cir_symbol[1] in rx.columns:
+            result["cir_columns"] = [[float(v.real), float(v.imag)]
+                                     for v in rx.columns[cir_symbol[1]]]
         for sym, (st, cells, gain) in out.items():
             sent = tx_symbols.get((tx_frame, sym))
             if sent is None or len(sent[1]) != len(cells):
