@@ -279,6 +279,39 @@ TESTS = {
         "frames": 2,
         "mer_table": 601,
     },
+    # Captures and interrupts. cir: the impulse-response check, with the
+    # tolerances of the verification specification (section 6); con: the
+    # constellation check; irq: the sources each channel must show.
+    "cir_capture": {
+        "args": ["+snr=25", "+echo_delay=20", "+echo_db=-6", "+echo_phase=62", "+cir_cap=2"],
+        "frames": 2,
+        "cir": {"taps": 1, "power_db": 0.5},
+    },
+    "con_capture": {
+        "args": ["+snr=25", "+con_cap=1"],
+        "frames": 2,
+        "con": True,
+        "keep_lock": True,
+    },
+    "irq": {
+        "args": ["+snr=25", "+irq_check=1", "+cir_cap=1", "+con_cap=1", "+fef_int=3",
+                 "+fef_len=8000", "+garble_t2_p1=7", "+blank_t2_p1=10"],
+        "frames": 2,
+        "extra_frames": 8,
+        "con": True,
+        "irq": {0: ["P1_FOUND", "P1_MISS", "GI_FOUND", "LOCK", "LOSS", "FEF", "DEADLINE",
+                    "P1_BAD", "CFG_LOAD", "CP_FOUND", "L1_READY", "CIR_DONE", "CON_DONE"],
+                1: ["TIMEOUT"]},
+    },
+    "irq_hold": {
+        "args": ["+snr=25", "+dy=4", "+irq_check=1", "+irq_loss=0", "+irq_deadline=0"],
+        "frames": 3,
+        "hold": (4.6, 2.5),
+        "extra_frames": 3,
+        "keep_lock": True,
+        "irq": {0: ["P1_FOUND", "LOCK", "OVERRUN", "DISCONT", "CFG_LOAD", "L1_READY"],
+                1: ["TIMEOUT"]},
+    },
     "fef": {
         "args": ["+snr=25", "+fef_int=2", "+fef_len=20000"],
         "frames": 5,
@@ -739,6 +772,12 @@ def compare(name, build, spec, ch, model, sim_text):
     if ch == 0 and base_name(spec["name"], TESTS) not in ORIGINAL | set(SCALE_TESTS):
         compare_sync(spec, sim_text, model, dut, tx_frames, fefs, per_type_dut, per_type_model,
                      figure, fail)
+    if ch == 0 and spec.get("cir"):
+        compare_cir(spec, build, truth, model, figure, fail)
+    if ch == 0 and spec.get("con"):
+        compare_con(build, truth, figure, fail)
+    if ch == 0 and spec.get("irq"):
+        compare_irq(spec, sim_text, figure, fail)
     return failures, figures
 
 
@@ -1018,6 +1057,198 @@ def compare_fef(spec, dut, tx_frames, fefs, count, figure, fail):
 
 
 # ---------------------------------------------------------------------------
+# Captures and interrupts
+# ---------------------------------------------------------------------------
+def load_cir(path):
+    """Impulse-response captures: tags and the {I, Q} mantissa of every tap."""
+    captures = []
+    if not os.path.exists(path):
+        return captures
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    i = 0
+    while i < len(lines):
+        if lines[i].startswith("C "):
+            v = [int(x) for x in lines[i].split()[1:]]
+            rows = [lines[i + 1 + k].split() for k in range(v[7])]
+            taps = np.array([complex(int(r[0]), int(r[1])) for r in rows])
+            captures.append({"tag_frame": v[1], "frame": v[2], "symbol": v[3], "log2": v[4],
+                             "exp": v[5], "woff": v[6], "taps": taps})
+            i += 1 + v[7]
+        else:
+            i += 1
+    return captures
+
+
+def two_paths(power, width):
+    """Strongest tap and the strongest one at least width taps from it, in delay order."""
+    size = len(power)
+    first = int(np.argmax(power))
+    distance = np.abs((np.arange(size) - first + size // 2) % size - size // 2)
+    rest = np.where(distance >= width, power, 0.0)
+    second = int(np.argmax(rest))
+
+    def signed(tap):
+        return tap - size if tap >= 3 * size // 4 else tap
+
+    paths = sorted([first, second], key=signed)
+    return [signed(t) for t in paths], [float(power[t]) for t in paths]
+
+
+def compare_cir(spec, build, truth, model, figure, fail):
+    """Captured impulse response against the float receiver's and the channel.
+
+    The receiver's response is the inverse transform of its time-filtered
+    pilot columns of the captured symbol, zero-padded to the capture's size as
+    the channel estimator pads its own. A path of delay tau lies at tap
+    tau Dx M / N.
+    """
+    captures = load_cir(os.path.join(build, "cir_ch0.txt"))
+    if not captures:
+        fail("no impulse-response capture read")
+        return
+    tol = spec["cir"]
+    n = 1 << truth["log2n"]
+    columns = len(range(0, bol_rx.Frame(truth["log2n"], truth["guard"], truth["dx"], truth["dy"],
+                                        truth["p2dx"], truth["np2"], truth["ldata"],
+                                        truth["fc"]).ktot, truth["dx"]))
+    size = max(512, 1 << int(np.ceil(np.log2(columns))))
+    per_sample = truth["dx"] * size / n
+    width = int(np.ceil(4 * size / columns))
+    delay = spec["echo_delay"] * per_sample
+    echo_db = plus_value(spec, "echo_db")
+    advance = spec["guard"] // WINDOW_ADVANCE_DIV
+    for index, cap in enumerate(captures):
+        taps = cap["taps"]
+        label = f"CIR capture {index + 1} (frame {cap['frame']} symbol {cap['symbol']})"
+        if len(taps) != size or cap["log2"] != int(np.log2(size)):
+            fail(f"{label}: {len(taps)} taps of a 2^{cap['log2']} job, {size} expected for "
+                 f"{columns} columns")
+            continue
+        if not truth["np2"] <= cap["symbol"] < truth["np2"] + truth["ldata"]:
+            fail(f"{label}: symbol {cap['symbol']} is not a data symbol")
+        taps_at, power = two_paths(np.abs(taps) ** 2, width)
+        spacing = taps_at[1] - taps_at[0]
+        ratio = 10 * np.log10(power[1] / power[0])
+        figure(f"{label}: paths at taps {taps_at[0]} and {taps_at[1]} ({taps_at[0] / per_sample:.2f} "
+               f"and {taps_at[1] / per_sample:.2f} samples from the window start, advance "
+               f"{advance}), spacing {spacing} taps for a {spec['echo_delay']}-sample echo "
+               f"({delay:.1f} taps), echo {ratio:+.2f} dB for {echo_db:+.1f} dB sent, block "
+               f"exponent {cap['exp']}, window offset {cap['woff']}")
+        if abs(spacing - delay) > tol["taps"]:
+            fail(f"{label}: paths {spacing} taps apart, {delay:.1f} expected, tolerance "
+                 f"{tol['taps']} tap")
+        if index == 0:
+            ref = model.get("cir_columns")
+            if not ref:
+                fail(f"{label}: the float receiver gave no columns for the captured symbol")
+                continue
+            cols = np.array([complex(a, b) for a, b in ref])
+            ref_power = np.abs(np.fft.ifft(cols, size) * size) ** 2
+            ref_at, ref_pw = two_paths(ref_power, width)
+            ref_ratio = 10 * np.log10(ref_pw[1] / ref_pw[0])
+            figure(f"{label}: float receiver paths at taps {ref_at[0]} and {ref_at[1]}, echo "
+                   f"{ref_ratio:+.2f} dB; block minus receiver {ratio - ref_ratio:+.2f} dB")
+            if abs(ratio - ref_ratio) > tol["power_db"]:
+                fail(f"{label}: echo {ratio:+.2f} dB against the receiver's {ref_ratio:+.2f} dB, "
+                     f"tolerance {tol['power_db']} dB")
+            if abs((taps_at[1] - taps_at[0]) - (ref_at[1] - ref_at[0])) > tol["taps"]:
+                fail(f"{label}: path spacing {spacing} taps against the receiver's "
+                     f"{ref_at[1] - ref_at[0]}")
+
+
+def load_cells_exact(path):
+    """Cells of the output dump as integers: I and Q in Q3.12, CSI in Q12.4."""
+    symbols = {}
+    if not os.path.exists(path):
+        return symbols
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    i = 0
+    while i < len(lines):
+        if lines[i].startswith("S "):
+            v = [int(x) for x in lines[i].split()[1:]]
+            rows = [lines[i + 1 + k].split() for k in range(v[5])]
+            symbols[(v[1], v[2])] = (v[3], [(int(round(float(r[0]) * 4096)),
+                                             int(round(float(r[1]) * 4096)),
+                                             int(round(float(r[2]) * 16))) for r in rows])
+            i += 1 + v[5]
+        else:
+            i += 1
+    return symbols
+
+
+def compare_con(build, truth, figure, fail):
+    """Captured cells against the cells that left on the output port."""
+    path = os.path.join(build, "con_ch0.txt")
+    if not os.path.exists(path):
+        fail("no constellation capture read")
+        return
+    port = load_cells_exact(os.path.join(build, "cells_ch0.txt"))
+    port.update(load_cells_exact(os.path.join(build, "l1_ch0.txt")))
+    frame = bol_rx.Frame(truth["log2n"], truth["guard"], truth["dx"], truth["dy"], truth["p2dx"],
+                         truth["np2"], truth["ldata"], truth["fc"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    captures = 0
+    i = 0
+    while i < len(lines):
+        if not lines[i].startswith("C "):
+            i += 1
+            continue
+        v = [int(x) for x in lines[i].split()[1:]]
+        index, tag_frame, sent_frame, sym, stype, k0, every, ctrl, count = v
+        rows = [[int(x) for x in lines[i + 1 + k].split()] for k in range(count)]
+        i += 1 + count
+        captures += 1
+        label = f"constellation capture {index + 1} (frame {sent_frame} symbol {sym})"
+        want_type = (ctrl >> 4) & 7
+        if stype != want_type:
+            fail(f"{label}: type {stype}, {want_type} armed")
+        if ctrl >> 29 & 1 and sym != (ctrl >> 16) & 0xFFF:
+            fail(f"{label}: symbol {sym}, {(ctrl >> 16) & 0xFFF} armed")
+        if ctrl >> 28 & 1 and tag_frame != (ctrl >> 8) & 0xFF:
+            fail(f"{label}: frame tag {tag_frame}, {(ctrl >> 8) & 0xFF} armed")
+        data = np.nonzero(frame.classes(sym) == bol_rx.CLS_DATA)[0]
+        expected = list(range(k0, frame.ktot)) if every else [int(k) for k in data if k >= k0]
+        carriers = [r[2] for r in rows]
+        if carriers != expected:
+            fail(f"{label}: {len(carriers)} carriers captured from {carriers[:1]}, "
+                 f"{len(expected)} expected from {expected[:1]}")
+            continue
+        sent = port.get((sent_frame, sym))
+        if sent is None:
+            fail(f"{label}: the symbol did not leave on the output port")
+            continue
+        cells = dict(zip([int(k) for k in data], sent[1]))
+        mismatched = [r[2] for r in rows if r[2] in cells and
+                      (r[0], r[1], r[3]) != cells[r[2]]]
+        compared = sum(1 for r in rows if r[2] in cells)
+        figure(f"{label}: {count} cells from carrier {k0}{' every carrier' if every else ''}, "
+               f"{compared} data cells compared with the output port, {len(mismatched)} differ")
+        if mismatched:
+            k = mismatched[0]
+            row = [r for r in rows if r[2] == k][0]
+            fail(f"{label}: {len(mismatched)} cells differ from the output port, first carrier "
+                 f"{k}: captured {row[0]} {row[1]} CSI {row[3]}, port {cells[k]}")
+        if compared != len([k for k in data if k >= k0]):
+            fail(f"{label}: {compared} data cells compared, {len(data)} in the symbol")
+    if captures == 0:
+        fail("no constellation capture read")
+
+
+def compare_irq(spec, sim_text, figure, fail):
+    for ch, names in spec["irq"].items():
+        seen = find(rf"ch{ch} interrupt sources seen and cleared:(.*)", sim_text)
+        if seen is None:
+            fail(f"ch{ch}: no interrupt figures in the simulation log")
+            continue
+        missing = [name for name in names if name not in seen.split()]
+        if missing:
+            fail(f"ch{ch}: interrupt sources not seen: {' '.join(missing)}")
+
+
+# ---------------------------------------------------------------------------
 # Channels at once
 # ---------------------------------------------------------------------------
 # channels: channels 1 and up, each with its own size, data symbols a frame,
@@ -1062,6 +1293,12 @@ def run_model(build, ch, rate, adc_w, spec):
         # the receiver takes the record mean then, as its blind front end does.
         if spec.get("blind_frontend"):
             frontend = None
+        if spec.get("cir"):
+            first = load_cir(os.path.join(build, f"cir_ch{ch}.txt"))
+            if first and first[0]["frame"] >= 0:
+                return bol_rx.run(adc, os.path.join(build, f"tx_ch{ch}.txt"), advance_div=4,
+                                  frontend=frontend,
+                                  cir_symbol=(first[0]["frame"], first[0]["symbol"]))
         if spec.get("genie"):
             return bol_rx.run(adc, os.path.join(build, f"tx_ch{ch}.txt"), advance_div=4,
                               frontend=frontend, sampling_ppm=spec["sro_ppm"],
