@@ -154,7 +154,7 @@
     wr(c, C_TRK1, (32'd64 << 8) | 32'd255);
     wr(c, C_TOUT, 32'd0);
     wr(c, C_LOSS, 32'd4);
-    wr(c, C_MERCFG, 32'd16);
+    wr(c, C_MERCFG, arg_int("mercfg", 16));
     wr(c, C_EQCFG, 32'd4);
     wr(c, C_IRQEN, fw_irq_enable);
   endtask
@@ -642,7 +642,18 @@
     logic [31:0] words[];
     bit          err;
     int          fd;
+    int          symbols;
     words = new[fw_cfg[c].ktot];
+
+    // A frozen table holds every counted symbol of the open period: the
+    // channel is stopped and drained, and the symbols that left are counted.
+    symbols = 0;
+    if (arg_int("mer_freeze", 0) != 0) begin
+      wr(c, C_CTRL, 32'd0);
+      repeat (8 * int'((fw_cfg[c].fft_size() + fw_cfg[c].guard) * 400.0e6 / ELEM_RATE))
+        @(posedge clk);
+      symbols = sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC];
+    end
     for (int attempt = 0; attempt < 3; attempt++) begin
       rd(c, C_ST_UNIT + 8 * ST_EQ, period_first);
       foreach (words[k]) begin
@@ -656,7 +667,7 @@
       if (period_first[31:24] == period_last[31:24]) break;
     end
     fd = $fopen($sformatf("%s/mer_ch%0d.txt", out_dir, c), "w");
-    $fwrite(fd, "P %0d %0d\n", period_last[31:24], fw_cfg[c].ktot);
+    $fwrite(fd, "P %0d %0d %0d\n", period_last[31:24], fw_cfg[c].ktot, symbols);
     foreach (words[k]) $fwrite(fd, "%0d %0d\n", k, words[k]);
     $fclose(fd);
   endtask

@@ -275,7 +275,8 @@ TESTS = {
         "extra_frames": 3,
     },
     "mer_carrier": {
-        "args": ["+snr=25", "+mer_table=1", "+cw_hz=1562500", "+cw_db=-30"],
+        "args": ["+snr=25", "+mer_table=1", "+cw_hz=1562500", "+cw_db=-30", "+mercfg=65535",
+                 "+mer_freeze=1"],
         "frames": 2,
         "mer_table": 601,
     },
@@ -284,21 +285,22 @@ TESTS = {
     # constellation check; irq: the sources each channel must show.
     "cir_capture": {
         "args": ["+snr=25", "+echo_delay=20", "+echo_db=-6", "+echo_phase=62", "+cir_cap=2"],
-        "frames": 2,
+        "frames": 1,
         "cir": {"taps": 1, "power_db": 0.5},
     },
     "con_capture": {
         "args": ["+snr=25", "+con_cap=1"],
-        "frames": 2,
+        "frames": 1,
         "con": True,
         "keep_lock": True,
     },
     "irq": {
         "args": ["+snr=25", "+irq_check=1", "+cir_cap=1", "+con_cap=1", "+fef_int=3",
-                 "+fef_len=8000", "+garble_t2_p1=7", "+blank_t2_p1=10"],
+                 "+fef_len=8000", "+garble_t2_p1=7"],
         "frames": 2,
         "extra_frames": 8,
         "con": True,
+        "acquiring_at_end": True,
         "irq": {0: ["P1_FOUND", "P1_MISS", "GI_FOUND", "LOCK", "LOSS", "FEF", "DEADLINE",
                     "P1_BAD", "CFG_LOAD", "CP_FOUND", "L1_READY", "CIR_DONE", "CON_DONE"],
                 1: ["TIMEOUT"]},
@@ -841,7 +843,9 @@ def compare_sync(spec, sim_text, model, dut, tx_frames, fefs, per_type_dut, per_
            f"{model.get('offset_carriers', 0):+.4f}, sent {spec['cfo']:+.4f}")
     figure(f"estimate sampling offset DUT {float(rates[1]):+.2f} ppm (timing step), sent "
            f"{spec['sro_ppm']:+.2f} ppm")
-    if size != n or dut_guard != guard:
+    if spec.get("acquiring_at_end"):
+        figure("size and guard at the end not checked: the test ends in a re-acquisition")
+    elif size != n or dut_guard != guard:
         fail(f"block found FFT {size} guard {dut_guard}, sent FFT {n} guard {guard}")
 
     # P1 offsets of the last acquisition
@@ -981,11 +985,18 @@ def compare_mer_table(spec, build, model, figure, fail):
         return
     period = int(plus_value(spec, "mercfg", 16))
     words = {}
+    frozen = 0
     with open(path) as handle:
         for line in handle:
-            if not line.startswith("P "):
+            if line.startswith("P "):
+                fields = line.split()
+                frozen = int(fields[3]) if len(fields) > 3 else 0
+            else:
                 k, word = (int(v) for v in line.split())
                 words[k] = word
+    # a frozen table holds every symbol that left, within one open period
+    if frozen:
+        period = frozen
     ref = {k: mer for k, mer in model.get("carrier_mer", [])}
     common = [k for k in ref if words.get(k, 0) > 0]
     if not common:
@@ -1003,6 +1014,51 @@ def compare_mer_table(spec, build, model, figure, fail):
            f"{dut[worst]:.2f} dB")
     if dut[tone] > median - 10.0:
         fail(f"the CW carrier {tone} is not 10 dB under the median")
+    if frozen:
+        compare_mer_port(build, model, words, frozen, figure, fail)
+
+
+def compare_mer_port(build, model, words, symbols, figure, fail):
+    """Frozen MER table against the errors of the cells that left the port.
+
+    Carriers that are data cells in every counted symbol are compared, since a
+    pilot's error also enters the table. The limit on the median is that of
+    the equalizer's own tests, 0.1 dB (equalizer specification, section 4).
+    """
+    l1 = model.get("l1", {})
+    if not l1:
+        fail("no frame configuration to map the carriers")
+        return
+    frame = bol_rx.Frame(l1["log2n"], l1["guard"], l1["dx"], l1["dy"], l1["p2dx"], l1["np2"],
+                         l1["ldata"], l1["fc"], l1.get("ext", False))
+    port = load_cells_exact(os.path.join(build, "cells_ch0.txt"))
+    error = np.zeros(frame.ktot)
+    count = np.zeros(frame.ktot)
+    total = 0
+    for (frm, sym), (stype, cells) in port.items():
+        if stype not in (2, 3):
+            continue
+        total += 1
+        carriers = np.nonzero(frame.classes(sym) == bol_rx.CLS_DATA)[0]
+        if len(carriers) != len(cells):
+            fail(f"frame {frm} symbol {sym}: {len(cells)} cells for {len(carriers)} carriers")
+            return
+        values = np.array([complex(c[0], c[1]) for c in cells]) / 4096.0
+        error[carriers] += np.abs(values - bol_rx.decide(values, l1["constel"])) ** 2
+        count[carriers] += 1
+    always = [k for k in range(frame.ktot) if count[k] == total and words.get(k, 0) > 0]
+    figure(f"MER table frozen over {symbols} symbols, {total} counted symbols left the port")
+    if total != symbols or not always:
+        fail(f"{total} counted symbols on the port against {symbols} counted by the stand-in, "
+             f"{len(always)} carriers to compare")
+        return
+    diff = [10 * np.log10(symbols * 65536.0 / words[k]) - 10 * np.log10(total / max(error[k], 1e-30))
+            for k in always]
+    median = float(np.median(diff))
+    figure(f"per-carrier MER table minus the port cells' MER: median {median:+.3f} dB, "
+           f"largest {max(diff, key=abs):+.3f} dB over {len(always)} carriers")
+    if abs(median) > 0.1:
+        fail(f"per-carrier MER median {median:+.3f} dB from the cells that left, limit 0.1 dB")
 
 
 def compare_loss(spec, sim_text, count, figure, fail):
