@@ -426,8 +426,12 @@ Test                         Stimulus                                           
                                                                                    dB of the receiver's mean per-cell
                                                                                    SNR
 ``csi_echo_1k``              25 dB SNR, 0 dB echo at 32 samples                    as above
-``mer_carrier_1k``           25 dB SNR, CW at -30 dBc on carrier 601, ``TBL_MER``  the CW carrier 10 dB under the
-                             read over APB at the end                              median; median difference to the
+``mer_carrier_1k``           25 dB SNR, CW at -30 dBc on carrier 601, one MER      the CW carrier 10 dB under the
+                             period longer than the run (``C_MERCFG`` 65,535),     median; on the carriers that are
+                             channel stopped and drained at the end, ``TBL_MER``   data in every symbol, the median
+                             read over APB                                         of table MER minus the MER of the
+                                                                                   cells that left within 0.1 dB;
+                                                                                   median difference to the
                                                                                    decision-directed receiver printed
 ``blind_size_1k``            1K and 32K, the stand-in loads no carrier flags and   lock kept
                              no guard hypotheses before the run, and loads those
@@ -547,6 +551,91 @@ Test                    Stimulus                                            Targ
 
 At 12 MS/s the channel filter image is designed for that rate, with its
 passband edge 50 kHz beyond the widest signal.
+
+5.5 Captures and interrupts
+---------------------------
+
+The capture tests arm the captures from the firmware stand-in once the
+channel has locked and data cells flow, wait for the done bit of the
+channel's ``C_IRQST``, and read the status, tag and every stored word over
+APB. A read before the first capture and a read past the stored words must
+be refused. The impulse-response test takes two one-shot captures and then a
+continuous one, during which a read must be refused while ``BUSY`` is set,
+and the status read before and after the words must show them whole (DONE
+set, OVW clear). The constellation test takes three one-shot captures: the
+next data symbol from carrier 0, a chosen frame and symbol from carrier 100
+(``MFRM`` and ``MSYM`` set), and every carrier of P2 symbol 0 (``ALL``).
+
+The checks are listed below.
+
+===================  =========================================================  ==============================
+Test                 Check                                                      Tolerance
+===================  =========================================================  ==============================
+``cir_capture_1k``   two paths, 0 dB and -6 dB at 20 samples, 25 dB SNR; the   spacing within 1 tap, echo
+``cir_capture_32k``  job size is the least power of two at or above the         power within 0.5 dB of the
+                     pilot columns and at least 512, the tag names a data       float receiver
+                     symbol, the two strongest taps lie 20 Dx M / N taps
+                     apart, and the echo power relative to the first path
+                     matches the float receiver's response of the same
+                     symbol
+``con_capture_1k``   the carriers stored are the data carriers from K0 (every   exact
+                     carrier with ``ALL``), and every data cell equals, in I,
+                     Q and CSI, the cell of the same frame and symbol that
+                     left on the output port; type, frame and symbol match
+                     the selection
+``irq_1k``           every source of the table below is seen in ``C_IRQST``     exact
+``irq_hold_1k``      and cleared by writing it back, the interrupt line was
+                     high between every status read with an enabled bit and
+                     its clear, and at the end the line and ``G_IRQ`` are low
+                     with every enable clear and follow ``C_IRQST`` with the
+                     enables set
+===================  =========================================================  ==============================
+
+The float receiver's response is the inverse transform of its time-filtered
+pilot columns of the captured symbol, zero-padded to the job size, as the
+channel estimator pads its own. A path of delay ``tau`` lies at tap
+``tau Dx M / N``. The specification states no tolerance for the capture
+against a floating-point response. The tolerances above were set from the
+first run, in which the echo power was within 0.04 dB of the receiver's
+and the spacing exact, and they leave room for the quantization of the
+block exponent and the 25 dB noise.
+
+The interrupt sources are provoked in turn as listed below. One source
+cannot be provoked at the top level, and two are not provoked by these
+tests.
+
+===================  ===============================================================
+Source               Provoked by
+===================  ===============================================================
+``EV_P1_FOUND``,     the normal acquisition (``irq_1k``)
+``EV_GI_FOUND``,
+``EV_LOCK``,
+``EV_CFG_LOAD``,
+``EV_CP_FOUND``,
+``EV_L1_READY``
+``EV_FEF``           FEF parts of 8,000 samples after every third frame
+``EV_DEADLINE``      ``C_CPS`` of one core cycle a sample on a locked channel,
+                     until the first late job, then the value of section 2.6
+``EV_P1_BAD``        the garbled P1 of frame 7
+``EV_P1_MISS``,      the same P1, once ``C_LOSS`` is set to 1 after ``EV_P1_BAD``;
+``EV_LOSS``          the test then ends in the re-acquisition, so the size and
+                     guard found at the end are not checked
+``EV_TIMEOUT``       channel 1 started without a signal and a P1 timeout of one
+                     unit
+CIR and              the captures of section 5.5
+constellation done
+``EV_OVERRUN``,      both output ports held for 2.5 frames (``irq_hold_1k``)
+``EV_DISCONT``
+``EV_SIG_LOSS``      not provoked: no test of this group removes the signal of a
+                     running channel (the loss tests do, without the line check)
+``EV_FIFO_OVF``      cannot be provoked: the core side drains the ADC FIFO at
+                     400 MHz against a 48 MHz ADC clock, and a core reset clears
+                     the FIFO and the status together
+table timeout        not provoked: an access waits ``TBL_WAIT_MAX`` request cycles
+                     only while its table's owner leaves the bus no free cycle
+                     that long, and no stimulus of the testbench keeps an owner
+                     that busy
+===================  ===============================================================
 
 6 Results
 =========
