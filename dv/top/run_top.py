@@ -21,6 +21,7 @@ import json
 import os
 import re
 import resource
+import shutil
 import subprocess
 import sys
 import time
@@ -488,10 +489,33 @@ def sim_flags(mode):
 # ---------------------------------------------------------------------------
 # Simulation
 # ---------------------------------------------------------------------------
+def prepared_tables(tables):
+    """Table images, made once for each content of their generators.
+
+    The images do not depend on the test, so every test copies those of the
+    cache, and a test at another elementary rate then rewrites its channel
+    filter in its own copy.
+    """
+    digest = hashlib.sha256()
+    for path in ("dv/model/bol_tb_prep.py", "dv/model/bol_tables.py"):
+        with open(os.path.join(ROOT, path), "rb") as handle:
+            digest.update(handle.read())
+    cached = os.path.join(CACHE_DIR, f"tables_{digest.hexdigest()[:16]}")
+    if not os.path.isdir(cached):
+        staging = f"{cached}.{os.getpid()}"
+        subprocess.run([sys.executable, "dv/model/bol_tb_prep.py", "--out", staging], cwd=ROOT,
+                       check=True)
+        try:
+            os.rename(staging, cached)
+        except OSError:
+            shutil.rmtree(staging, ignore_errors=True)
+    shutil.rmtree(tables, ignore_errors=True)
+    shutil.copytree(cached, tables)
+
+
 def simulate(build, log2n, seed, spec, mode, params):
     tables = os.path.join(build, "tables")
-    subprocess.run([sys.executable, "dv/model/bol_tb_prep.py", "--out", tables], cwd=ROOT,
-                   check=True)
+    prepared_tables(tables)
     rate = spec.get("elem_rate", bol_rx.ELEM_RATE)
     if rate != bol_rx.ELEM_RATE:
         write_channel_filter(tables, rate)
