@@ -426,13 +426,14 @@ Test                         Stimulus                                           
                                                                                    dB of the receiver's mean per-cell
                                                                                    SNR
 ``csi_echo_1k``              25 dB SNR, 0 dB echo at 32 samples                    as above
-``mer_carrier_1k``           25 dB SNR, CW at -30 dBc on carrier 601, one MER      the CW carrier 10 dB under the
-                             period longer than the run (``C_MERCFG`` 65,535),     median; on the carriers that are
-                             channel stopped and drained at the end, ``TBL_MER``   data in every symbol, the median
-                             read over APB                                         of table MER minus the MER of the
-                                                                                   cells that left within 0.1 dB;
-                                                                                   median difference to the
+``mer_carrier_1k``           25 dB SNR, CW at -30 dBc on carrier 601, ``TBL_MER``  the CW carrier 10 dB under the
+                             read over APB at the end                              median; median difference to the
                                                                                    decision-directed receiver printed
+``mer_carrier_open_1k``      as ``mer_carrier_1k`` with one MER period longer      as ``mer_carrier_1k``, and on the
+                             than the run (``C_MERCFG`` 65,535), ``TBL_MER`` read  carriers that are data in every
+                             right after a symbol has left the port, with the      symbol the median of table MER
+                             number of counted symbols that have left              minus the MER of the cells that
+                                                                                   left within 0.1 dB
 ``blind_size_1k``            1K and 32K, the stand-in loads no carrier flags and   lock kept
                              no guard hypotheses before the run, and loads those
                              of the size in S2 on ``EV_P1_FOUND`` (``+fw_blind``)

@@ -276,8 +276,14 @@ TESTS = {
         "extra_frames": 3,
     },
     "mer_carrier": {
+        "args": ["+snr=25", "+mer_table=1", "+cw_hz=1562500", "+cw_db=-30"],
+        "frames": 2,
+        "mer_table": 601,
+    },
+    # one MER period longer than the run, read right after a symbol has left
+    "mer_carrier_open": {
         "args": ["+snr=25", "+mer_table=1", "+cw_hz=1562500", "+cw_db=-30", "+mercfg=65535",
-                 "+mer_freeze=1"],
+                 "+mer_freeze=2"],
         "frames": 2,
         "mer_table": 601,
     },
