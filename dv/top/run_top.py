@@ -1366,6 +1366,17 @@ SCALE_TESTS = {
 }
 
 
+def channel_spec(spec, ch):
+    """The test settings as channel ch sees them: its own carrier offset."""
+    if ch == 0 or not spec.get("channels"):
+        return spec
+    own = dict(spec)
+    chan = spec["channels"][ch - 1]
+    own["cfo"] = chan.get("cfo", 0.0)
+    own["offset_p1"] = own["cfo"] * 1024.0 / (1 << chan["fft"])
+    return own
+
+
 def run_model(build, ch, rate, adc_w, spec):
     adc = os.path.join(build, f"adc_ch{ch}.txt")
     if not os.path.exists(adc) or os.path.getsize(adc) == 0:
@@ -1467,7 +1478,8 @@ def main():
         model = run_model(build, ch, rate, params.get("ADC_W", 12), spec if ch == 0 else {})
         with open(os.path.join(build, f"model_ch{ch}.json"), "w") as handle:
             json.dump(model, handle, indent=1, default=float)
-        more_failures, more_figures = compare(args.test, build, spec, ch, model, text)
+        more_failures, more_figures = compare(args.test, build, channel_spec(spec, ch), ch,
+                                              model, text)
         failures += more_failures
         figures += more_figures
     model_time = time.time() - model_start
