@@ -82,7 +82,9 @@ that the first one wins.
 The rows M02, M10, M13, M18, M27 and M29 were run alone after their tests
 or proofs were added or their lines moved, with
 ``python3 dv/mutants/run.py --ids`` and the row's id.
-M12 was not run again after its proof was dropped. The other rows keep the
+M12, whose line has moved to 245, was run alone again on the 20
+``chest_*`` tests with ``python3 dv/mutants/run.py --ids M12`` and survived.
+The other rows keep the
 results of the last full run. M16, M26 and M28 have since moved within
 ``bol_fft_core.v`` and to ``bol_fft_datapath.v`` with the module split,
 which changed no behaviour, and were not run again.
@@ -109,6 +111,11 @@ M12     No test. The controller's room flag reaches the port only as
         case of a high ``recip_ready`` in reset, the failure of the first
         attempt at M13. Left to the proof, its two copies can differ unseen
         for up to 240 cycles, far deeper than an induction of a few steps.
+        No test can kill it. The unit specification of ``bol_chest``
+        (section 3.6) raises ``dat_room`` only with valid reciprocals, and no
+        port accepts a transfer in reset, so every port of the unit and of
+        the block carries the same values with and without the mutant, in
+        reset, across it and after it.
 M13     ``fin_valid`` is read only by the scheduler, which takes it only for
         a slot it marked busy, and no slot is busy in reset or in the first
         cycle after it. ``dv/mutants/eqy/M13.eqy`` proves ``bol_fft``

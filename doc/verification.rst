@@ -883,28 +883,58 @@ Test                     Result  Figures                                       L
                                  uncorrelated; no overrun or late job
 =======================  ======  ============================================  ====================  =========
 
-``t2_chan4_mixed_32k`` was run once cut at 12 M core cycles (30 ms) by
-``--max-cycles``, so it fails at the watchdog as it must. The three 1K
-channels locked at 8.0 ms at 12 MS/s and delivered 144 data symbols each in
-order, with data MER of 27.86, 28.55 and 28.47 dB against 29.1 dB from the
-receiver. Their P2 MER fell with the carrier offset (22.36, 17.10 and 12.68
-dB at 0.1, 0.2 and 0.3 carrier spacings, against 28.4 dB), and the first
-four P2 symbols of channel 3 left uncorrelated. The 32K channel found P1 at
-16.1 ms and its guard at 28.4 ms. No overrun or deadline event was seen on
-the event nets of any channel. The run took 553 s of processor time.
-
-A second run was cut at 18 M core cycles (45 ms). The 32K channel found its
-guard at 28.4 ms and its continual pilots at 31.4 ms, so its transforms ran
-beside the three 1K channels from then on. Its P2 of frame 2 left
-uncorrelated (MER -4.9 dB), firmware refused the L1 read from it, and the
-channel lost lock at 43.8 ms. The 1K channels delivered 240 data symbols
-each, in order and tagged as sent. No overrun or deadline event was seen on
-any channel's event nets. The run took 774 s of processor time.
+``t2_chan4_mixed_32k`` was run to its end (31.3 M core cycles, 78.2 ms,
+1,310 s of processor time in the compiled setting) and passed. The three 1K
+channels locked at 8.0 ms and delivered 452 data and 247 P2 symbols each,
+the 32K channel found P1 at 16.1 ms, locked at 47.2 ms and delivered five
+data symbols of two frames, and every cell left once, in order and tagged as
+sent. No overrun or late job was counted, in the event counters, on the
+event nets or in ``G_FFT_STAT``. The data MER of the 32K channel was 29.06 dB
+against 29.18 dB from the receiver. The 1K channels gave 13.52, 7.55 and
+28.22 dB of data MER against 29.1 dB from the receiver. The carrier words of
+channels 1 and 2 read 0.201 and 0.393 carrier spacings at lock for offsets
+of 0.1 and 0.2, and that of channel 3 read 0.310 for 0.3 (see the known
+issues). The test has no MER target, so these figures do not fail it.
 
 Three tests of section 6.1 were also run in the compiled setting:
 ``t2_reset_core_1k`` passed (252 s), ``t2_pp_change_1k`` passed (198 s) and
 ``t2_acq_1k_verilator`` passed (581 s with its Verilator build, which later
 runs reuse).
+
+6.4 Captures, interrupts and the MER table
+------------------------------------------
+
+The tests of section 5.5 and the MER table tests were run once each in the
+compiled setting. Their results are listed below.
+
+=========================  ======  ============================================  ==========
+Test                       Result  Figures                                       Processor
+                                                                                 time
+=========================  ======  ============================================  ==========
+``cir_capture_1k``         pass    512 taps, two one-shot captures with paths    153 s
+                                   60 taps apart (60 expected), echo -5.89 and
+                                   -5.84 dB for -6.0 dB sent, receiver -5.92
+                                   dB; continuous capture read whole
+``con_capture_1k``         pass    763, 676 and 853 cells stored, 763, 676 and   158 s
+                                   693 data cells equal to the output port
+``irq_1k``                 pass    14 sources seen and cleared on channel 0,     217 s
+                                   ``EV_TIMEOUT`` on channel 1, the line high
+                                   at every status read with an enabled bit
+``irq_hold_1k``            pass    ``EV_OVERRUN`` and ``EV_DISCONT`` seen and    214 s
+                                   cleared
+``mer_carrier_1k``         pass    CW carrier 601 at 12.63 dB, median 26.98 dB   153 s
+                                   (a partial period), 2.82 dB above the
+                                   receiver
+``mer_carrier_open_1k``    fail    table MER 27.77 dB (median) below the MER of  157 s
+                                   the 34 symbols that left, on the 693
+                                   carriers that are data in every symbol; the
+                                   carriers at multiples of ``Dx`` are in line
+=========================  ======  ============================================  ==========
+
+The two capture tests were run with two whole frames after lock and now take
+one. The run of ``irq_1k`` also blanked the P1 of frame 10, which the run
+never reached, and ``mer_carrier_open_1k`` ran under the name of
+``mer_carrier_1k`` with the settings it has now.
 
 7 Not Built
 ===========
