@@ -505,7 +505,9 @@ every source and include file, and every test of that build reuses the
 binary. ``TOP_SIM=default`` in the environment compiles at every run
 instead, which is faster where the runner leaves a core free (two cores).
 ``tools/README.rst`` names the simulator and gives the comparison of its
-settings. ``dv/run_tests.py`` starts the tests longest first, from the
+settings. The table images, which no test setting changes, are made once for
+each content of their generators in ``build/simcache/tables_KEY`` and copied
+by every test. ``dv/run_tests.py`` starts the tests longest first, from the
 durations of earlier runs in ``build/tests/durations.json``.
 
 ``t2_awgn`` and ``t2_mer_noiseless`` run at every FFT size, with the name
