@@ -933,8 +933,7 @@ Test                       Result  Figures                                      
                                    carriers at multiples of ``Dx`` are in line
 =========================  ======  ============================================  ==========
 
-The two capture tests were run with two whole frames after lock and now take
-one. The run of ``irq_1k`` also blanked the P1 of frame 10, which the run
+The run of ``irq_1k`` also blanked the P1 of frame 10, which the run
 never reached, and ``mer_carrier_open_1k`` ran under the name of
 ``mer_carrier_1k`` with the settings it has now.
 

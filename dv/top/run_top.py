@@ -292,12 +292,12 @@ TESTS = {
     # constellation check; irq: the sources each channel must show.
     "cir_capture": {
         "args": ["+snr=25", "+echo_delay=20", "+echo_db=-6", "+echo_phase=62", "+cir_cap=2"],
-        "frames": 1,
+        "frames": 2,
         "cir": {"taps": 1, "power_db": 0.5},
     },
     "con_capture": {
         "args": ["+snr=25", "+con_cap=1"],
-        "frames": 1,
+        "frames": 2,
         "con": True,
         "keep_lock": True,
     },
