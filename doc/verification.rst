@@ -919,7 +919,7 @@ Test                       Result  Figures                                      
                                    dB; continuous capture read whole
 ``con_capture_1k``         pass    763, 676 and 853 cells stored, 763, 676 and   158 s
                                    693 data cells equal to the output port
-``irq_1k``                 pass    14 sources seen and cleared on channel 0,     217 s
+``irq_1k``                 pass    14 sources seen and cleared on channel 0,     197 s
                                    ``EV_TIMEOUT`` on channel 1, the line high
                                    at every status read with an enabled bit
 ``irq_hold_1k``            pass    ``EV_OVERRUN`` and ``EV_DISCONT`` seen and    214 s
@@ -933,9 +933,8 @@ Test                       Result  Figures                                      
                                    carriers at multiples of ``Dx`` are in line
 =========================  ======  ============================================  ==========
 
-The run of ``irq_1k`` also blanked the P1 of frame 10, which the run
-never reached, and ``mer_carrier_open_1k`` ran under the name of
-``mer_carrier_1k`` with the settings it has now.
+``mer_carrier_open_1k`` ran under the name of ``mer_carrier_1k`` with the
+settings it has now.
 
 7 Not Built
 ===========
