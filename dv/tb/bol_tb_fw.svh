@@ -647,16 +647,10 @@
 
     // Within one open period the table holds every counted symbol. It is read
     // right after a symbol has left the port, well before the next one is
-    // equalized, or (mode 1) after the channel is stopped and drained.
+    // equalized, and the symbols that have left are counted.
     symbols = 0;
-    if (arg_int("mer_freeze", 0) == 1) begin
-      wr(c, C_CTRL, 32'd0);
-      repeat (8 * int'((fw_cfg[c].fft_size() + fw_cfg[c].guard) * 400.0e6 / ELEM_RATE))
-        @(posedge clk);
-      symbols = sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC];
-    end
     for (int attempt = 0; attempt < 3; attempt++) begin
-      if (arg_int("mer_freeze", 0) == 2) begin
+      if (arg_int("mer_freeze", 0) != 0) begin
         symbols = sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC];
         while (sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC] == symbols &&
                cycle < max_cycles)
@@ -672,7 +666,7 @@
         end
       end
       rd(c, C_ST_UNIT + 8 * ST_EQ, period_last);
-      if (arg_int("mer_freeze", 0) == 2 &&
+      if (arg_int("mer_freeze", 0) != 0 &&
           sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC] != symbols)
         continue;
       if (period_first[31:24] == period_last[31:24]) break;

@@ -283,7 +283,7 @@ TESTS = {
     # one MER period longer than the run, read right after a symbol has left
     "mer_carrier_open": {
         "args": ["+snr=25", "+mer_table=1", "+cw_hz=1562500", "+cw_db=-30", "+mercfg=65535",
-                 "+mer_freeze=2"],
+                 "+mer_freeze=1"],
         "frames": 2,
         "mer_table": 601,
     },
@@ -1024,7 +1024,8 @@ def compare_mer_table(spec, build, model, figure, fail):
             else:
                 k, word = (int(v) for v in line.split())
                 words[k] = word
-    # a frozen table holds every symbol that left, within one open period
+    # read right after a symbol left, within one open period: every symbol
+    # that left is in the table
     if frozen:
         period = frozen
     ref = {k: mer for k, mer in model.get("carrier_mer", [])}
@@ -1049,7 +1050,7 @@ def compare_mer_table(spec, build, model, figure, fail):
 
 
 def compare_mer_port(build, model, words, symbols, figure, fail):
-    """Frozen MER table against the errors of the cells that left the port.
+    """MER table of one open period against the errors of the cells that left.
 
     Carriers that are data cells in every counted symbol are compared, since a
     pilot's error also enters the table. The limit on the median is that of
@@ -1077,7 +1078,7 @@ def compare_mer_port(build, model, words, symbols, figure, fail):
         error[carriers] += np.abs(values - bol_rx.decide(values, l1["constel"])) ** 2
         count[carriers] += 1
     always = [k for k in range(frame.ktot) if count[k] == total and words.get(k, 0) > 0]
-    figure(f"MER table frozen over {symbols} symbols, {total} counted symbols left the port")
+    figure(f"MER table read after {symbols} counted symbols, {total} of them left the port")
     if total != symbols or not always:
         fail(f"{total} counted symbols on the port against {symbols} counted by the stand-in, "
              f"{len(always)} carriers to compare")
