@@ -898,6 +898,16 @@ channels 1 and 2 read 0.201 and 0.393 carrier spacings at lock for offsets
 of 0.1 and 0.2, and that of channel 3 read 0.310 for 0.3 (see the known
 issues). The test has no MER target, so these figures do not fail it.
 
+``t2_chan4_32k`` was also run to its end (31.6 M core cycles, 78.9 ms, 1,207
+s of processor time) and passed. The four 32K channels found P1 at 16.1 ms,
+locked at 47.2 ms and delivered five to seven data symbols each, every cell
+once, in order and tagged as sent, with no overrun or late job counted
+anywhere. Their data MER was 29.06 to 29.16 dB against 29.18 to 29.20 dB
+from the receiver, and their carrier words read 0.001, 0.098, 0.202 and
+0.299 carrier spacings for offsets of 0, 0.1, 0.2 and 0.3. The channel
+comparison of this test prints the estimates of the last channel in the log
+under the name of channel 0 (carrier offset +0.2989).
+
 Three tests of section 6.1 were also run in the compiled setting:
 ``t2_reset_core_1k`` passed (252 s), ``t2_pp_change_1k`` passed (198 s) and
 ``t2_acq_1k_verilator`` passed (581 s with its Verilator build, which later
