@@ -937,14 +937,11 @@ Test                       Result  Figures                                      
 ``mer_carrier_1k``         pass    CW carrier 601 at 12.63 dB, median 26.98 dB   153 s
                                    (a partial period), 2.82 dB above the
                                    receiver
-``mer_carrier_open_1k``    fail    table MER 27.77 dB (median) below the MER of  157 s
+``mer_carrier_open_1k``    fail    table MER 27.77 dB (median) below the MER of  137 s
                                    the 34 symbols that left, on the 693
                                    carriers that are data in every symbol; the
                                    carriers at multiples of ``Dx`` are in line
 =========================  ======  ============================================  ==========
-
-``mer_carrier_open_1k`` ran under the name of ``mer_carrier_1k`` with the
-settings it has now.
 
 7 Not Built
 ===========
