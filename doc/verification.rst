@@ -927,6 +927,10 @@ Test                       Result  Figures                                      
                                    60 taps apart (60 expected), echo -5.89 and
                                    -5.84 dB for -6.0 dB sent, receiver -5.92
                                    dB; continuous capture read whole
+``cir_capture_32k``        pass    16,384 taps, paths 30 taps apart (30          885 s
+                                   expected), echo -5.85 dB in both captures for
+                                   -6.0 dB sent, receiver -5.89 dB; lock at
+                                   61.8 ms, 122.7 ms simulated
 ``con_capture_1k``         pass    763, 676 and 853 cells stored, 763, 676 and   158 s
                                    693 data cells equal to the output port
 ``irq_1k``                 pass    14 sources seen and cleared on channel 0,     197 s
