@@ -30,6 +30,29 @@
 
   always @(posedge clk) if (irq === 1'b1) irq_high_cycles <= irq_high_cycles + 1;
 
+  // Line two cycles after every enabled event pulse of a channel. The check
+  // stops before the stand-in clears the enables at the end.
+  bit       irq_edge_check;
+  bit [1:0] irq_due;
+  int       irq_edges;
+
+  initial irq_edge_check = arg_int("irq_edge", 0) != 0;
+
+  always @(posedge clk) begin
+    bit due;
+    due = 1'b0;
+    if (irq_edge_check && dut.rst_core_n === 1'b1)
+      for (int c = 0; c < NCH; c++)
+        for (int e = 0; e < EV_W; e++)
+          if (dut.ch_ev[c*EV_W+e] === 1'b1 && fw_irq_enable[e]) due = 1'b1;
+    irq_due <= {irq_due[0], due};
+    if (irq_edge_check && irq_due[1]) begin
+      irq_edges++;
+      if (irq !== 1'b1)
+        cap_fail($sformatf("irq low two cycles after an enabled event, at cycle %0d", cycle));
+    end
+  end
+
   function automatic void cap_fail(string text);
     cap_errors++;
     $error("fw capture: %s", text);
@@ -263,6 +286,10 @@
     string       seen_text;
     string       unseen_text;
     if (!irq_check) return;
+    if (irq_edge_check)
+      $display("FIGURE %s interrupt line high two cycles after each of %0d enabled event cycles",
+               test_name, irq_edges);
+    irq_edge_check = 0;
     for (int c = 0; c < NCH; c++) wr(c, C_IRQEN, 32'd0);
     repeat (3) @(posedge clk);
     rd(SEL_GLOBAL, G_IRQ, g);

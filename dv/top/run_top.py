@@ -302,8 +302,8 @@ TESTS = {
         "keep_lock": True,
     },
     "irq": {
-        "args": ["+snr=25", "+irq_check=1", "+cir_cap=1", "+con_cap=1", "+fef_int=3",
-                 "+fef_len=8000", "+garble_t2_p1=7"],
+        "args": ["+snr=25", "+irq_check=1", "+irq_edge=1", "+cir_cap=1", "+con_cap=1",
+                 "+fef_int=3", "+fef_len=8000", "+garble_t2_p1=7"],
         "frames": 2,
         "extra_frames": 8,
         "con": True,
@@ -313,7 +313,8 @@ TESTS = {
                 1: ["TIMEOUT"]},
     },
     "irq_hold": {
-        "args": ["+snr=25", "+dy=4", "+irq_check=1", "+irq_loss=0", "+irq_deadline=0"],
+        "args": ["+snr=25", "+dy=4", "+irq_check=1", "+irq_edge=1", "+irq_loss=0",
+                 "+irq_deadline=0"],
         "frames": 3,
         "hold": (4.6, 2.5),
         "extra_frames": 3,
