@@ -587,11 +587,12 @@ Test                 Check                                                      
                      left on the output port; type, frame and symbol match
                      the selection
 ``irq_1k``           every source of the table below is seen in ``C_IRQST``     exact
-``irq_hold_1k``      and cleared by writing it back, the interrupt line was
-                     high between every status read with an enabled bit and
-                     its clear, and at the end the line and ``G_IRQ`` are low
-                     with every enable clear and follow ``C_IRQST`` with the
-                     enables set
+``irq_hold_1k``      and cleared by writing it back, the interrupt line is
+                     high two cycles after every enabled pulse on the event
+                     nets of a channel and was high between every status
+                     read with an enabled bit and its clear, and at the end
+                     the line and ``G_IRQ`` are low with every enable clear
+                     and follow ``C_IRQST`` with the enables set
 ===================  =========================================================  ==============================
 
 The float receiver's response is the inverse transform of its time-filtered
@@ -933,11 +934,14 @@ Test                       Result  Figures                                      
                                    61.8 ms, 122.7 ms simulated
 ``con_capture_1k``         pass    763, 676 and 853 cells stored, 763, 676 and   158 s
                                    693 data cells equal to the output port
-``irq_1k``                 pass    14 sources seen and cleared on channel 0,     197 s
+``irq_1k``                 pass    14 sources seen and cleared on channel 0,     227 s
                                    ``EV_TIMEOUT`` on channel 1, the line high
                                    at every status read with an enabled bit
-``irq_hold_1k``            pass    ``EV_OVERRUN`` and ``EV_DISCONT`` seen and    214 s
-                                   cleared
+                                   and two cycles after 23 enabled event
+                                   cycles
+``irq_hold_1k``            pass    ``EV_OVERRUN`` and ``EV_DISCONT`` seen and    218 s
+                                   cleared, the line high two cycles after 19
+                                   enabled event cycles
 ``mer_carrier_1k``         pass    CW carrier 601 at 12.63 dB, median 26.98 dB   153 s
                                    (a partial period), 2.82 dB above the
                                    receiver
