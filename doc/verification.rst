@@ -574,7 +574,7 @@ The checks are listed below.
 ===================  =========================================================  ==============================
 Test                 Check                                                      Tolerance
 ===================  =========================================================  ==============================
-``cir_capture_1k``   two paths, 0 dB and -6 dB at 20 samples, 25 dB SNR; the   spacing within 1 tap, echo
+``cir_capture_1k``   two paths, 0 dB and -6 dB at 20 samples, 25 dB SNR, the    spacing within 1 tap, echo
 ``cir_capture_32k``  job size is the least power of two at or above the         power within 0.5 dB of the
                      pilot columns and at least 512, the tag names a data       float receiver
                      symbol, the two strongest taps lie 20 Dx M / N taps
@@ -929,9 +929,9 @@ Test                       Result  Figures                                      
                                    -5.84 dB for -6.0 dB sent, receiver -5.92
                                    dB; continuous capture read whole
 ``cir_capture_32k``        pass    16,384 taps, paths 30 taps apart (30          885 s
-                                   expected), echo -5.85 dB in both captures for
-                                   -6.0 dB sent, receiver -5.89 dB; lock at
-                                   61.8 ms, 122.7 ms simulated
+                                   expected), echo -5.85 dB in both captures
+                                   for -6.0 dB sent, receiver -5.89 dB; lock
+                                   at 61.8 ms, 122.7 ms simulated
 ``con_capture_1k``         pass    763, 676 and 853 cells stored, 763, 676 and   158 s
                                    693 data cells equal to the output port
 ``irq_1k``                 pass    14 sources seen and cleared on channel 0,     227 s
