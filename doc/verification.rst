@@ -510,6 +510,11 @@ Test                         Stimulus                                           
 ``mer_carrier_1k``           25 dB SNR, CW at -30 dBc on carrier 601, ``TBL_MER``  the CW carrier 10 dB under the
                              read over APB at the end                              median; median difference to the
                                                                                    decision-directed receiver printed
+``mer_carrier_open_1k``      as ``mer_carrier_1k`` with one MER period longer      as ``mer_carrier_1k``, and on the
+                             than the run (``C_MERCFG`` 65,535), ``TBL_MER`` read  carriers that are data in every
+                             right after a symbol has left the port, with the      symbol the median of table MER
+                             number of counted symbols that have left              minus the MER of the cells that
+                                                                                   left within 0.1 dB
 ``blind_size_1k``            1K and 32K, the stand-in loads no carrier flags and   lock kept
                              no guard hypotheses before the run, and loads those
                              of the size in S2 on ``EV_P1_FOUND`` (``+fw_blind``)
@@ -581,7 +586,9 @@ every source and include file, and every test of that build reuses the
 binary. ``TOP_SIM=default`` in the environment compiles at every run
 instead, which is faster where the runner leaves a core free (two cores).
 ``tools/README.rst`` names the simulator and gives the comparison of its
-settings. ``dv/run_tests.py`` starts the tests longest first, from the
+settings. The table images, which no test setting changes, are made once for
+each content of their generators in ``build/simcache/tables_KEY`` and copied
+by every test. ``dv/run_tests.py`` starts the tests longest first, from the
 durations of earlier runs in ``build/tests/durations.json``.
 
 ``t2_awgn`` and ``t2_mer_noiseless`` run at every FFT size, with the name
@@ -660,6 +667,92 @@ Every cell of these tests passes the scoreboard rules of section 4, which
 include its MISO tag. A P1 whose S1 differs from the latched one restarts the
 acquisition (control unit specification, section 4), so ``miso_switch_1k``
 meets a loss of lock at each change of S1 under the present specification.
+=======
+5.6 Captures and interrupts
+---------------------------
+
+The capture tests arm the captures from the firmware stand-in once the
+channel has locked and data cells flow, wait for the done bit of the
+channel's ``C_IRQST``, and read the status, tag and every stored word over
+APB. A read before the first capture and a read past the stored words must
+be refused. The impulse-response test takes two one-shot captures and then a
+continuous one, during which a read must be refused while ``BUSY`` is set,
+and the status read before and after the words must show them whole (DONE
+set, OVW clear). The constellation test takes three one-shot captures: the
+next data symbol from carrier 0, a chosen frame and symbol from carrier 100
+(``MFRM`` and ``MSYM`` set), and every carrier of P2 symbol 0 (``ALL``).
+
+The checks are listed below.
+
+===================  =========================================================  ==============================
+Test                 Check                                                      Tolerance
+===================  =========================================================  ==============================
+``cir_capture_1k``   two paths, 0 dB and -6 dB at 20 samples, 25 dB SNR, the    spacing within 1 tap, echo
+``cir_capture_32k``  job size is the least power of two at or above the         power within 0.5 dB of the
+                     pilot columns and at least 512, the tag names a data       float receiver
+                     symbol, the two strongest taps lie 20 Dx M / N taps
+                     apart, and the echo power relative to the first path
+                     matches the float receiver's response of the same
+                     symbol
+``con_capture_1k``   the carriers stored are the data carriers from K0 (every   exact
+                     carrier with ``ALL``), and every data cell equals, in I,
+                     Q and CSI, the cell of the same frame and symbol that
+                     left on the output port; type, frame and symbol match
+                     the selection
+``irq_1k``           every source of the table below is seen in ``C_IRQST``     exact
+``irq_hold_1k``      and cleared by writing it back, the interrupt line is
+                     high two cycles after every enabled pulse on the event
+                     nets of a channel and was high between every status
+                     read with an enabled bit and its clear, and at the end
+                     the line and ``G_IRQ`` are low with every enable clear
+                     and follow ``C_IRQST`` with the enables set
+===================  =========================================================  ==============================
+
+The float receiver's response is the inverse transform of its time-filtered
+pilot columns of the captured symbol, zero-padded to the job size, as the
+channel estimator pads its own. A path of delay ``tau`` lies at tap
+``tau Dx M / N``. The specification states no tolerance for the capture
+against a floating-point response. The tolerances above were set from the
+first run, in which the echo power was within 0.04 dB of the receiver's
+and the spacing exact, and they leave room for the quantization of the
+block exponent and the 25 dB noise.
+
+The interrupt sources are provoked in turn as listed below. One source
+cannot be provoked at the top level, and two are not provoked by these
+tests.
+
+===================  ===============================================================
+Source               Provoked by
+===================  ===============================================================
+``EV_P1_FOUND``,     the normal acquisition (``irq_1k``)
+``EV_GI_FOUND``,
+``EV_LOCK``,
+``EV_CFG_LOAD``,
+``EV_CP_FOUND``,
+``EV_L1_READY``
+``EV_FEF``           FEF parts of 8,000 samples after every third frame
+``EV_DEADLINE``      ``C_CPS`` of one core cycle a sample on a locked channel,
+                     until the first late job, then the value of section 2.6
+``EV_P1_BAD``        the garbled P1 of frame 7
+``EV_P1_MISS``,      the same P1, once ``C_LOSS`` is set to 1 after ``EV_P1_BAD``;
+``EV_LOSS``          the test then ends in the re-acquisition, so the size and
+                     guard found at the end are not checked
+``EV_TIMEOUT``       channel 1 started without a signal and a P1 timeout of one
+                     unit
+CIR and              the captures of section 5.6
+constellation done
+``EV_OVERRUN``,      both output ports held for 2.5 frames (``irq_hold_1k``)
+``EV_DISCONT``
+``EV_SIG_LOSS``      not provoked: no test of this group removes the signal of a
+                     running channel (the loss tests do, without the line check)
+``EV_FIFO_OVF``      cannot be provoked: the core side drains the ADC FIFO at
+                     400 MHz against a 48 MHz ADC clock, and a core reset clears
+                     the FIFO and the status together
+table timeout        not provoked: an access waits ``TBL_WAIT_MAX`` request cycles
+                     only while its table's owner leaves the bus no free cycle
+                     that long, and no stimulus of the testbench keeps an owner
+                     that busy
+===================  ===============================================================
 
 6 Results
 =========
@@ -906,28 +999,70 @@ Test                     Result  Figures                                       L
                                  uncorrelated; no overrun or late job
 =======================  ======  ============================================  ====================  =========
 
-``t2_chan4_mixed_32k`` was run once cut at 12 M core cycles (30 ms) by
-``--max-cycles``, so it fails at the watchdog as it must. The three 1K
-channels locked at 8.0 ms at 12 MS/s and delivered 144 data symbols each in
-order, with data MER of 27.86, 28.55 and 28.47 dB against 29.1 dB from the
-receiver. Their P2 MER fell with the carrier offset (22.36, 17.10 and 12.68
-dB at 0.1, 0.2 and 0.3 carrier spacings, against 28.4 dB), and the first
-four P2 symbols of channel 3 left uncorrelated. The 32K channel found P1 at
-16.1 ms and its guard at 28.4 ms. No overrun or deadline event was seen on
-the event nets of any channel. The run took 553 s of processor time.
+``t2_chan4_mixed_32k`` was run to its end (31.3 M core cycles, 78.2 ms,
+1,310 s of processor time in the compiled setting) and passed. The three 1K
+channels locked at 8.0 ms and delivered 452 data and 247 P2 symbols each,
+the 32K channel found P1 at 16.1 ms, locked at 47.2 ms and delivered five
+data symbols of two frames, and every cell left once, in order and tagged as
+sent. No overrun or late job was counted, in the event counters, on the
+event nets or in ``G_FFT_STAT``. The data MER of the 32K channel was 29.06 dB
+against 29.18 dB from the receiver. The 1K channels gave 13.52, 7.55 and
+28.22 dB of data MER against 29.1 dB from the receiver. The carrier words of
+channels 1 and 2 read 0.201 and 0.393 carrier spacings at lock for offsets
+of 0.1 and 0.2, and that of channel 3 read 0.310 for 0.3 (see the known
+issues). The test has no MER target, so these figures do not fail it.
 
-A second run was cut at 18 M core cycles (45 ms). The 32K channel found its
-guard at 28.4 ms and its continual pilots at 31.4 ms, so its transforms ran
-beside the three 1K channels from then on. Its P2 of frame 2 left
-uncorrelated (MER -4.9 dB), firmware refused the L1 read from it, and the
-channel lost lock at 43.8 ms. The 1K channels delivered 240 data symbols
-each, in order and tagged as sent. No overrun or deadline event was seen on
-any channel's event nets. The run took 774 s of processor time.
+``t2_chan4_32k`` was also run to its end (31.6 M core cycles, 78.9 ms, 1,207
+s of processor time) and passed. The four 32K channels found P1 at 16.1 ms,
+locked at 47.2 ms and delivered five to seven data symbols each, every cell
+once, in order and tagged as sent, with no overrun or late job counted
+anywhere. Their data MER was 29.06 to 29.16 dB against 29.18 to 29.20 dB
+from the receiver, and their carrier words read 0.001, 0.098, 0.202 and
+0.299 carrier spacings for offsets of 0, 0.1, 0.2 and 0.3. The channel
+comparison of this test prints the estimates of the last channel in the log
+under the name of channel 0 (carrier offset +0.2989).
 
 Three tests of section 6.1 were also run in the compiled setting:
 ``t2_reset_core_1k`` passed (252 s), ``t2_pp_change_1k`` passed (198 s) and
 ``t2_acq_1k_verilator`` passed (581 s with its Verilator build, which later
 runs reuse).
+
+6.4 Captures, interrupts and the MER table
+------------------------------------------
+
+The tests of section 5.5 and the MER table tests were run once each in the
+compiled setting. Their results are listed below.
+
+=========================  ======  ============================================  ==========
+Test                       Result  Figures                                       Processor
+                                                                                 time
+=========================  ======  ============================================  ==========
+``cir_capture_1k``         pass    512 taps, two one-shot captures with paths    153 s
+                                   60 taps apart (60 expected), echo -5.89 and
+                                   -5.84 dB for -6.0 dB sent, receiver -5.92
+                                   dB; continuous capture read whole
+``cir_capture_32k``        pass    16,384 taps, paths 30 taps apart (30          885 s
+                                   expected), echo -5.85 dB in both captures
+                                   for -6.0 dB sent, receiver -5.89 dB; lock
+                                   at 61.8 ms, 122.7 ms simulated
+``con_capture_1k``         pass    763, 676 and 853 cells stored, 763, 676 and   158 s
+                                   693 data cells equal to the output port
+``irq_1k``                 pass    14 sources seen and cleared on channel 0,     227 s
+                                   ``EV_TIMEOUT`` on channel 1, the line high
+                                   at every status read with an enabled bit
+                                   and two cycles after 23 enabled event
+                                   cycles
+``irq_hold_1k``            pass    ``EV_OVERRUN`` and ``EV_DISCONT`` seen and    218 s
+                                   cleared, the line high two cycles after 19
+                                   enabled event cycles
+``mer_carrier_1k``         pass    CW carrier 601 at 12.63 dB, median 26.98 dB   153 s
+                                   (a partial period), 2.82 dB above the
+                                   receiver
+``mer_carrier_open_1k``    fail    table MER 27.77 dB (median) below the MER of  137 s
+                                   the 34 symbols that left, on the 693
+                                   carriers that are data in every symbol; the
+                                   carriers at multiples of ``Dx`` are in line
+=========================  ======  ============================================  ==========
 
 7 Not Built
 ===========

@@ -577,6 +577,9 @@ class Receiver:
         self.coeff_p2 = coeff(frame.p2dx, (wbank + 1) % 8)
         # accuracy taps: transform output and estimate of every symbol
         self.taps = None
+        # time-filtered pilot columns of the data symbols of the last frame,
+        # before the turn, which the impulse response is taken from
+        self.columns = {}
 
     def spectrum(self, start):
         f = self.f
@@ -678,6 +681,7 @@ class Receiver:
                     else:
                         t1, h1 = t0, h0
                     hc[i] = h0 if t1 == t0 else h0 + (h1 - h0) * (s - t0) / (t1 - t0)
+                self.columns[s] = hc
                 if f.miso:
                     h = tuple(part / rot for part in miso_interp(hc * rot[cols], f.dx, f.ktot,
                                                                  self.coeff_dx))
@@ -871,7 +875,7 @@ def load_tx(path):
 # Whole run
 # ---------------------------------------------------------------------------
 def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, frontend=None,
-        genie_offset=None, tap_path=None):
+        genie_offset=None, tap_path=None, cir_symbol=None):
     """Receives the dumped record.
 
     With genie_offset (carriers of the FFT size sent) the carrier offset is
@@ -879,6 +883,8 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     true sampling offset, which makes a genie-synchronized receiver. With
     tap_path the conditioned input, the elementary-rate stream and the
     transform output and estimate of every received symbol are saved there.
+    With cir_symbol (sent frame, symbol) the time-filtered pilot columns of that
+    data symbol are returned as cir_columns.
     """
     i, q, words = load_adc(adc_path)
     x = condition(i, q, words, frontend)
@@ -987,6 +993,9 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
             for sym, (y, h) in rx.taps.items():
                 taps[f"y_{tx_frame}_{sym}"] = y
                 taps[f"h_{tx_frame}_{sym}"] = h
+        if cir_symbol is not None and tx_frame == cir_symbol[0] and cir_symbol[1] in rx.columns:
+            result["cir_columns"] = [[float(v.real), float(v.imag)]
+                                     for v in rx.columns[cir_symbol[1]]]
         for sym, (st, cells, gain) in out.items():
             sent = tx_symbols.get((tx_frame, sym))
             if sent is None or len(sent[1]) != len(cells):

@@ -154,9 +154,9 @@
     wr(c, C_TRK1, (32'd64 << 8) | 32'd255);
     wr(c, C_TOUT, 32'd0);
     wr(c, C_LOSS, 32'd4);
-    wr(c, C_MERCFG, 32'd16);
+    wr(c, C_MERCFG, arg_int("mercfg", 16));
     wr(c, C_EQCFG, 32'd4);
-    wr(c, C_IRQEN, 32'h0000_FFFF);
+    wr(c, C_IRQEN, fw_irq_enable);
   endtask
 
   // seven T2 guards of one size, window a quarter of the guard early
@@ -379,8 +379,11 @@
 
   task automatic fw_poll(int c);
     logic [31:0] st;
+    longint      irq_before;
+    irq_before = irq_high_cycles;
     rd(c, C_IRQST, st);
     if (st != 0) wr(c, C_IRQST, st);
+    fw_irq_note(c, st, irq_before);
     if (st[EV_P1_FOUND] && first_p1_cycle[c] == 0) first_p1_cycle[c] = cycle;
     if (st[EV_P1_FOUND]) p1_found[c]++;
     if ((st[EV_LOSS] || st[EV_SIG_LOSS]) && loss_seen_cycle[c] == 0 && locked[c]) begin
@@ -577,6 +580,7 @@
 
   task automatic fw_main();
     fw_bringup();
+    fw_capture_start();
     if (reset_mode != 0) begin
       fork
         fw_reset_test();
@@ -650,6 +654,7 @@
         end
       end
       if (reset_mode != 0 && resets_done == 0) done = 0;
+      if (cap_running > 0 || irq_running > 0) done = 0;
     end
     // The channel threads are stopped first, because the APB master takes
     // one access at a time and their polls would interleave with the reads.
@@ -662,6 +667,7 @@
       if (arg_int("mer_table", 0) != 0) fw_mer_table(c);
     end
     tb_sched_events();
+    fw_irq_final();
     report();
     $finish;
   endtask
@@ -678,8 +684,21 @@
     logic [31:0] words[];
     bit          err;
     int          fd;
+    int          symbols;
     words = new[fw_cfg[c].ktot];
+
+    // Within one open period the table holds every counted symbol. It is read
+    // right after a symbol has left the port, well before the next one is
+    // equalized, and the symbols that have left are counted.
+    symbols = 0;
     for (int attempt = 0; attempt < 3; attempt++) begin
+      if (arg_int("mer_freeze", 0) != 0) begin
+        symbols = sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC];
+        while (sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC] == symbols &&
+               cycle < max_cycles)
+          repeat (64) @(posedge clk);
+        symbols = sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC];
+      end
       rd(c, C_ST_UNIT + 8 * ST_EQ, period_first);
       foreach (words[k]) begin
         apb_access(1'b0, tbl_addr(c, TBL_MER, k), 32'd0, words[k], err);
@@ -689,10 +708,13 @@
         end
       end
       rd(c, C_ST_UNIT + 8 * ST_EQ, period_last);
+      if (arg_int("mer_freeze", 0) != 0 &&
+          sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC] != symbols)
+        continue;
       if (period_first[31:24] == period_last[31:24]) break;
     end
     fd = $fopen($sformatf("%s/mer_ch%0d.txt", out_dir, c), "w");
-    $fwrite(fd, "P %0d %0d\n", period_last[31:24], fw_cfg[c].ktot);
+    $fwrite(fd, "P %0d %0d %0d\n", period_last[31:24], fw_cfg[c].ktot, symbols);
     foreach (words[k]) $fwrite(fd, "%0d %0d\n", k, words[k]);
     $fclose(fd);
   endtask
@@ -724,7 +746,7 @@
     bit  ok;
     string names[8];
     names = '{"p1", "p2", "data", "fc", "dvbt", "cir", "6", "7"};
-    errors = apb_errors;
+    errors = apb_errors + cap_errors;
     ok = 1;
     for (int c = 0; c < active_ch; c++) begin
       errors += sb_cell[c].errors + sb_l1[c].errors;
