@@ -16,6 +16,7 @@ module ctl_chk (
     input wire        ctl_trk_en,
     input wire        ctl_gi_en,
     input wire [47:0] ctl_frq_off,
+    input wire        ctl_frq_load,
     input wire [15:0] ctl_ev
 );
 
@@ -50,6 +51,16 @@ module ctl_chk (
   // the offset is nominal after every restart
   a_offset_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_restart |-> ctl_frq_off == 48'd0);
+
+  // the load pulse marks every other change of the offset
+  a_offset_load_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_frq_load |=> !ctl_frq_load);
+  a_offset_load_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && (ctl_frq_off != $past(
+      ctl_frq_off
+  )) |-> ctl_frq_load || (ctl_frq_off == 48'd0));
 
   // acquisition flag low in IDLE, in T2 WAIT_L1 and with the output on
   a_acq_out :
@@ -101,5 +112,6 @@ bind bol_ctl ctl_chk u_ctl_chk (
     .ctl_trk_en    (ctl_trk_en),
     .ctl_gi_en     (ctl_gi_en),
     .ctl_frq_off   (ctl_frq_off),
+    .ctl_frq_load  (ctl_frq_load),
     .ctl_ev        (ctl_ev)
 );

@@ -46,6 +46,7 @@ module bol_ctl #(
     output reg                     ctl_acq,
     output reg                     ctl_cfg_wait,
     output reg         [     47:0] ctl_frq_off,
+    output reg                     ctl_frq_load,
     output reg         [     15:0] ctl_ev,
     output wire        [     63:0] ctl_stat
 );
@@ -244,8 +245,10 @@ module bol_ctl #(
       mul_part_v_q <= 1'b0;
       mul_acc_q    <= 72'sd0;
       ctl_frq_off  <= 48'd0;
+      ctl_frq_load <= 1'b0;
     end else begin
       mul_part_v_q <= 1'b0;
+      ctl_frq_load <= 1'b0;
       if (state_d == S_RESTART) begin
         mul_busy_q  <= 1'b0;
         ctl_frq_off <= 48'd0;
@@ -261,7 +264,8 @@ module bol_ctl #(
         mul_step_q   <= mul_step_q + 1'b1;
         if (mul_step_q == MUL_STEPS) mul_busy_q <= 1'b0;
       end else if (state_q == S_P1_OFFSET) begin
-        ctl_frq_off <= mul_acc_q[62:15];
+        ctl_frq_off  <= mul_acc_q[62:15];
+        ctl_frq_load <= 1'b1;
       end
       if (mul_part_v_q && (mul_shift_q != MUL_STEPS))
         mul_acc_q <= mul_acc_q + ($signed(

@@ -35,6 +35,7 @@ module tb_ctl;
   wire ctl_cp_en, ctl_trk_en, ctl_trk_freeze, ctl_out_en, ctl_acq;
   wire [ 1:0] ctl_gen;
   wire [47:0] ctl_frq_off;
+  wire        ctl_frq_load;
   wire [15:0] ctl_ev;
   wire [63:0] ctl_stat;
 
@@ -82,6 +83,7 @@ module tb_ctl;
       .ctl_out_en     (ctl_out_en),
       .ctl_acq        (ctl_acq),
       .ctl_frq_off    (ctl_frq_off),
+      .ctl_frq_load   (ctl_frq_load),
       .ctl_ev         (ctl_ev),
       .ctl_stat       (ctl_stat)
   );
