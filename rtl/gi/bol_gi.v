@@ -14,6 +14,7 @@ module bol_gi #(
     input  wire        [      1:0] ctl_gen,
     input  wire                    ctl_gi_en,
     input  wire                    ctl_win_en,
+    input  wire                    ctl_frq_load,
     // elementary-rate samples
     input  wire                    smp_valid,
     output wire                    smp_ready,
@@ -189,6 +190,7 @@ module bol_gi #(
       .ctl_restart  (ctl_restart),
       .ctl_gen      (ctl_gen),
       .ctl_win_en   (ctl_win_en),
+      .ctl_frq_load (ctl_frq_load),
       .widx         (gi_widx),
       .p1_det_valid (p1_det_valid),
       .p1_det_sidx  (p1_det_sidx),

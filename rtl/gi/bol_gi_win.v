@@ -14,6 +14,7 @@ module bol_gi_win #(
     input  wire                    ctl_restart,
     input  wire        [      1:0] ctl_gen,
     input  wire                    ctl_win_en,
+    input  wire                    ctl_frq_load,
     input  wire        [     31:0] widx,
     input  wire                    p1_det_valid,
     input  wire        [     31:0] p1_det_sidx,
@@ -67,6 +68,11 @@ module bol_gi_win #(
   localparam P1_DECIDE = 10240;
   localparam MAX_FFT = 1 << MAX_FFT_LOG2;
   localparam BUDGET_MAX = (1 << BUDGET_W) - 1;
+
+  // Samples from the ring write index at an offset load to the first sample
+  // that passed the derotator wholly after it: the CORDIC, the 63-tap channel
+  // filter at 24 MS/s and the Farrow hold about 40 elementary-rate samples.
+  localparam FRQ_SETTLE = 64;
 
   // ==========================================================================
   // Live fields
@@ -140,6 +146,11 @@ module bol_gi_win #(
   reg                        stale_q;
   reg                        blocked_q;
   reg                        disc_q;
+
+  // first sample derotated with the offset from P1
+  reg                        floor_valid_q;
+  reg         [        31:0] floor_q;
+  reg                        early_q;
 
   // P1 gate
   reg         [        31:0] gate_e_q;
@@ -260,7 +271,7 @@ module bol_gi_win #(
               fef_cancel = 1'b1;
             end
           end else if (closed_q && !blocked_q) begin
-            if (stale_q) skip = 1'b1;
+            if (stale_q || early_q) skip = 1'b1;
             else issue = 1'b1;
           end
         end
@@ -299,6 +310,33 @@ module bol_gi_win #(
     else if ((fs_q == F_START) && (start_cnt_q == 3'd4)) fs_d = F_RUN;
 
     if (!ctl_win_en && (fs_q != F_IDLE) && !job_valid) fs_d = F_IDLE;
+  end
+
+  // ==========================================================================
+  // Offset load floor
+  // ==========================================================================
+  // An acquisition window that starts before the offset from P1 took effect
+  // is skipped, because its samples carry the old offset. The floor is
+  // dropped at the first window issued past it, so the modulo compare never
+  // sees a floor older than one acquisition.
+  wire signed [31:0] floor_diff = $signed(wstart_q - floor_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_valid_q <= 1'b0;
+      floor_q       <= 32'd0;
+      early_q       <= 1'b0;
+    end else begin
+      if (ctl_restart) begin
+        floor_valid_q <= 1'b0;
+      end else if (ctl_frq_load) begin
+        floor_valid_q <= 1'b1;
+        floor_q       <= widx + FRQ_SETTLE;
+      end else if (issue || lk_locked_q) begin
+        floor_valid_q <= 1'b0;
+      end
+      early_q <= floor_valid_q && !lk_locked_q && (floor_diff < 0);
+    end
   end
 
   // ==========================================================================

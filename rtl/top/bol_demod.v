@@ -199,6 +199,7 @@ module bol_demod #(
       wire                        ctl_trk_freeze;
       wire                        ctl_out_en;
       wire        [    FRQ_W-1:0] ctl_frq_off;
+      wire                        ctl_frq_load;
 
       // front-end streams
       wire                        adc_valid;
@@ -414,6 +415,7 @@ module bol_demod #(
           .ctl_gen       (ctl_gen),
           .ctl_gi_en     (ctl_gi_en),
           .ctl_win_en    (ctl_win_en),
+          .ctl_frq_load  (ctl_frq_load),
           .smp_valid     (gi_smp_valid),
           .smp_ready     (gi_smp_ready),
           .smp_i         (smp_i),
@@ -700,6 +702,7 @@ module bol_demod #(
           .ctl_acq        (ctl_acq[ch]),
           .ctl_cfg_wait   (ctl_cfg_wait[ch]),
           .ctl_frq_off    (ctl_frq_off),
+          .ctl_frq_load   (ctl_frq_load),
           .ctl_ev         (ch_ev[ch*EV_W+:EV_W]),
           .ctl_stat       (ch_stat[(ch*ST_NUNIT+ST_CTL)*STAT_W+:STAT_W])
       );

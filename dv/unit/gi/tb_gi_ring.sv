@@ -56,6 +56,7 @@ module tb_gi_ring;
       .ctl_gen       (2'd0),
       .ctl_gi_en     (ctl_gi_en),
       .ctl_win_en    (1'b0),
+      .ctl_frq_load  (1'b0),
       .smp_valid     (smp_valid),
       .smp_ready     (smp_ready),
       .smp_i         (smp_word[11:0]),

@@ -69,6 +69,7 @@ module tb_gi_win_p1;
       .ctl_restart  (1'b0),
       .ctl_gen      (2'd1),
       .ctl_win_en   (ctl_win_en),
+      .ctl_frq_load (1'b0),
       .widx         (widx),
       .p1_det_valid (p1_det_valid),
       .p1_det_sidx  (p1_det_sidx),
