@@ -163,6 +163,25 @@ offset rather than adding to it, so a measurement taken before a move never
 applies that move twice. A new offset takes effect at the next symbol whose
 window has not been issued.
 
+The carrier offset measured from P1 is loaded into the derotator when the
+decode arrives, several thousand samples after the P1 start (about four P2
+symbols at 1K, and part of the only P2 symbol at 32K). The samples before
+the load are in the ring with the old offset, and the P2 symbols cut from
+them do not correlate with the sent ones. ``bol_ctl`` therefore pulses
+``ctl_frq_load`` in the cycle that it loads ``ctl_frq_off``, and ``bol_gi``
+keeps the ring write index at that pulse plus 64 samples as a floor. The 64
+samples cover the derotator, channel filter and Farrow pipeline, which hold
+about 40 elementary-rate samples. During acquisition a window that starts
+before the floor is skipped like a stale one and never issued, so no symbol
+with the old offset reaches the FFT, the CP check or the L1 port. The floor
+is dropped at the first window issued after it and at every restart. L1 is
+then read from the first frame whose P2 symbol 0 lies wholly after the load,
+which is the frame after the first P1 at every size. Two other cures were
+rejected. Correcting the held samples needs a phase ramp that stops at the
+load sample, while the FFT rotator applies one ramp over the whole window.
+Delaying the stream until the decode would cost a delay line of up to 10,240
+samples in every channel.
+
 At lock the frame timing runs as a flywheel. The flywheel schedules T2 frames
 and FEF parts from the frame configuration. A T2 frame lasts
 ``2048 + (N_P2 + L_data) * (N + N_G)`` samples. After every ``CFG_FEFINT`` T2
@@ -394,7 +413,8 @@ cell is lost before the ring overruns.
    echo still leaves the product of its neighbours. A product takes part only
    where every pattern bit it carries belongs to the field decoded.
    ``bol_ctl`` sets ``ctl_frq_off`` to the measured offset times
-   ``CTL_P1SP``.
+   ``CTL_P1SP``. Windows that start before this load took effect are not
+   issued (section 4.2).
 4. ``bol_gi`` confirms the guard among the host-listed hypotheses, using the
    FFT size from S1/S2.
 5. Windows start. ``bol_trk`` runs the CP integer check and corrects any

@@ -97,6 +97,12 @@ separate register stages, and the result is loaded within six cycles of the
 decode. The only quantization is the floor of the final shift, below one LSB
 of the derotator word. ``ctl_frq_off`` returns to zero at every restart.
 
+``ctl_frq_load`` pulses for one cycle together with the load, once in every
+acquisition. ``ctl_frq_off`` changes in no other cycle except to return to
+zero at a restart. ``bol_gi`` uses
+it to skip the acquisition windows whose samples passed the derotator before
+the load (Bolero-DEMOD Architecture, section 4.2).
+
 4 Timeouts and Loss of Lock
 ===========================
 

@@ -60,6 +60,11 @@ Port                   Dir     Width   Meaning
 
 A beat is taken when ``fo_valid`` is high and the tag names this channel,
 ``KIND_DATA`` and the current generation, for P2, data, FC and DVB-T symbols.
+During T2 acquisition the first symbol that reaches the unit starts after
+the P1 offset took effect in the derotator, because earlier windows are not
+issued (Bolero-DEMOD Architecture, section 4.2). The CP check and the first
+pair of products therefore never mix samples of two offsets, and an integer
+result is never the P1 offset seen a second time.
 Bins arrive with labels ``-R`` to ``K_total - 1 + R`` with
 ``R = CTL_CPRNG`` (limited to 64).
 
