@@ -72,7 +72,13 @@ module bol_trk_loop (
   localparam [4:0] S_MUL_PRED = 5'd15;
   localparam [4:0] S_DIV_GI = 5'd16;
   localparam [4:0] S_MUL_GI = 5'd17;
+  localparam [4:0] S_MUL_TIM = 5'd18;
   localparam [2:0] COLLAPSE_N = 3'd4;
+
+  // sampling pull-in averages 2^(15 - log2 N) pairs, at most 2^TIM_SH_MAX
+  localparam TIM_SH_MAX = 5;
+  localparam TIM_SUM_W = 48 + TIM_SH_MAX;
+  localparam [7:0] TIM_RHO_MIN = 8'd192;
 
   // ==========================================================================
   // Shared serial units
@@ -260,6 +266,11 @@ module bol_trk_loop (
   reg [1:0] pull_lean_q;
   reg [16:0] gi_fac_q;
 
+  // sampling pull-in
+  reg tim_arm_q;
+  reg [TIM_SH_MAX:0] tim_cnt_q;
+  reg signed [TIM_SUM_W-1:0] tim_sum_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_q <= 1'b0;
@@ -298,6 +309,23 @@ module bol_trk_loop (
   wire [GI_LEN_W-1:0] tag_gi = tag_q[JT_GI_LSB+:GI_LEN_W];
   wire [47:0] gi_num = 48'd1 << (5'd16 + {1'b0, tag_log2});
   wire [31:0] gi_den = (32'd1 << tag_log2) + {{(32 - GI_LEN_W) {1'b0}}, tag_gi};
+
+  // The sampling error of a pair is its drift over N samples, so the mean is
+  // scaled by N / (N + N_G) from the frequency pull-in before it is applied.
+  wire [3:0] tim_sh_raw = 4'd15 - tag_log2;
+  wire [2:0] tim_sh = (tag_log2 >= 4'd15) ? 3'd0
+                    : (tim_sh_raw > TIM_SH_MAX) ? TIM_SH_MAX[2:0] : tim_sh_raw[2:0];
+  // An acquisition window can overlap the next P1 before its detection
+  // blocks it. Such a pair shows a low correlation and is passed over, with a
+  // floor of 3/4 because CTL_CPCOL sits just above the noise level.
+  wire tim_rho = (rho_q >= cp_col) && (rho_q >= TIM_RHO_MIN);
+  wire tim_take = tim_arm_q && loop_on && !pull_arm_q && !pull_now_q && tim_rho;
+  wire signed [TIM_SUM_W-1:0] tim_sum_next = tim_sum_q + {{TIM_SH_MAX{err_t_q[47]}}, err_t_q};
+  wire tim_last = tim_take && (tim_cnt_q + 1'b1 == ({{TIM_SH_MAX{1'b0}}, 1'b1} << tim_sh));
+  // the mean of 48-bit errors fits 48 bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [TIM_SUM_W-1:0] tim_mean = tim_sum_next >>> tim_sh;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -344,6 +372,9 @@ module bol_trk_loop (
       pull_now_q    <= 1'b0;
       pull_lean_q   <= 2'd0;
       gi_fac_q      <= 17'd0;
+      tim_arm_q     <= 1'b0;
+      tim_cnt_q     <= {(TIM_SH_MAX + 1) {1'b0}};
+      tim_sum_q     <= {TIM_SUM_W{1'b0}};
     end else if (restart) begin
       state_q       <= S_IDLE;
       atan_start    <= 1'b0;
@@ -365,6 +396,9 @@ module bol_trk_loop (
       pull_arm_q    <= 1'b0;
       pull_skip_q   <= 1'b0;
       pull_now_q    <= 1'b0;
+      tim_arm_q     <= 1'b0;
+      tim_cnt_q     <= {(TIM_SH_MAX + 1) {1'b0}};
+      tim_sum_q     <= {TIM_SUM_W{1'b0}};
     end else begin
       atan_start    <= 1'b0;
       div_start     <= 1'b0;
@@ -568,7 +602,37 @@ module bol_trk_loop (
           // 32K pair saturate it.
           if (pull_now_q) w_pred <= 32'sd0;
           else if (next_q && ok_q) w_pred <= {{12{drift_q[15]}}, drift_q, 4'd0};
-          state_q <= S_OUT;
+
+          // sampling pull-in, armed by the frequency pull-in
+          if (pull_now_q) begin
+            tim_arm_q <= 1'b1;
+            tim_cnt_q <= {(TIM_SH_MAX + 1) {1'b0}};
+            tim_sum_q <= {TIM_SUM_W{1'b0}};
+          end else if (tim_take) begin
+            tim_cnt_q <= tim_cnt_q + 1'b1;
+            tim_sum_q <= tim_sum_next;
+          end
+          if (tim_last) begin
+            mul_a     <= {1'b0, gi_fac_q[15:1]};
+            mul_b     <= tim_mean[47:0];
+            mul_start <= 1'b1;
+            state_q   <= S_MUL_TIM;
+          end else begin
+            state_q <= S_OUT;
+          end
+        end
+
+        // The mean replaces the slow integral path once. The slope
+        // prediction of the old rate is dropped with it, because at 32K it
+        // would turn the next pair by about 10 rad across the band.
+        S_MUL_TIM: begin
+          if (mul_done) begin
+            int_t_q   <= int_t_q + $signed(mul_prod[62:15]);
+            prop_t_q  <= 48'sd0;
+            w_pred    <= 32'sd0;
+            tim_arm_q <= 1'b0;
+            state_q   <= S_OUT;
+          end
         end
 
         S_OUT: begin
