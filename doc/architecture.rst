@@ -428,7 +428,10 @@ cell is lost before the ring overruns.
    before the step carries that error, also on the L1 port. The step is
    unambiguous for a residual within ``N / (2 (N + N_G))`` carriers, and
    beyond that the side of the residual is taken from the CP power of the
-   carriers next to the integer result.
+   carriers next to the integer result. The timing integrator is then set
+   once from the mean drift of up to 32 symbols, because the sampling loop
+   gains would leave a 50 ppm offset to the window for thousands of
+   symbols (bol_trk Tracking, section 3.9).
    ``ctl_cp_en`` is high in this step only, because later
    acquisition windows can straddle the next P1 and would give a false
    integer offset. The sampling offset is measured from the phase difference

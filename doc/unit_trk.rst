@@ -271,6 +271,38 @@ of the first path. The threshold is fixed in the unit, because the control
 vector has no field for it, and its 1.5 dB granularity decides paths that lie
 within 1.5 dB of 12 dB below the peak either way.
 
+3.9 Sampling pull-in
+--------------------
+
+The sampling loop of section 3.5 runs with gains of 2^-12 and less, so alone
+it would take thousands of symbols to remove a 50 ppm offset, and the window
+would follow the drift meanwhile. The unit therefore sets the timing
+integrator once from a mean, in the same way as the fractional pull-in sets
+the frequency integrator.
+
+The fractional pull-in arms the sampling pull-in and clears its sum. From
+the next symbol on, the timing error ``e_t`` of every symbol that updates the
+loops (section 3.5) and has ``rho`` of at least both ``CTL_CPCOL`` and 3/4 is
+added to a 53-bit sum. The floor of 3/4 passes over an acquisition window
+that overlaps the next P1, which the P1 detection does not yet block and
+whose drift is meaningless. After ``M = 2^min(15 - log2 N, 5)`` such symbols
+(32 at 1K, 1 at 32K)
+
+::
+
+    I_t <- I_t + ((sum / M) * floor(gi_fac / 2) >>> 15)
+
+with ``gi_fac = floor(2^(16 + log2 N) / (N + N_G))`` from the fractional
+pull-in, because ``e_t`` is the drift over ``N`` samples and the symbols are
+``N + N_G`` apart. The proportional term and the slope prediction are
+cleared with it, because the prediction still holds the old drift, which at
+32K would turn the next pair by about 10 rad across the band. The pull-in is
+made once for every arming, and ``ctl_restart`` disarms it. The count
+follows the noise of one symbol's drift estimate at 20 dB (section 4), 28 %
+of the 50 ppm drift at 1K, 8 % at 8K and 1.3 % at 32K, so the mean is
+expected to leave about 2.5, 2 and 0.7 ppm. The multiply adds 17 cycles to
+the sequencer on that symbol only.
+
 4 Fixed-Point Table
 ===================
 
