@@ -161,6 +161,10 @@ module bol_gi_win #(
   reg                        gate_closed_q;
   reg signed  [        32:0] gate_diff_q;
 
+  // FEF phase learned during acquisition
+  reg                        acq_fef_seen_q;
+  reg         [         7:0] acq_t2cnt_q;
+
   // P1 events
   reg                        dec_pend_q;
   reg                        dec_ok_q;
@@ -390,7 +394,8 @@ module bol_gi_win #(
       end
 
       if (gate_t2_start) t2cnt_q <= (gate_fef_q || (t2cnt_q == 8'hFF)) ? 8'd1 : t2cnt_q + 1'b1;
-      else if ((fs_q == F_START) && (start_cnt_q == 3'd2) && !lk_locked_q) t2cnt_q <= 8'd1;
+      else if ((fs_q == F_START) && (start_cnt_q == 3'd2) && !lk_locked_q)
+        t2cnt_q <= acq_fef_seen_q ? acq_t2cnt_q : 8'd1;
 
       // symbol count
       if ((fs_q == F_START) && (start_cnt_q == 3'd4)) begin
@@ -556,6 +561,28 @@ module bol_gi_win #(
       if (found_valid) ref_gi_q <= found_len;
 
       if (trk_win_valid) off_q <= trk_win_off;
+    end
+  end
+
+  // ==========================================================================
+  // FEF phase
+  // ==========================================================================
+  // T2 frames decoded since the last FEF P1, counted until lock so that the
+  // flywheel starts in phase with the FEF parts
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_fef_seen_q <= 1'b0;
+      acq_t2cnt_q    <= 8'd0;
+    end else if (ctl_restart) begin
+      acq_fef_seen_q <= 1'b0;
+      acq_t2cnt_q    <= 8'd0;
+    end else if (p1_dec_valid && p1_dec_ok && !lk_locked_q && !cfg_dvbt) begin
+      if (p1_dec_fef) begin
+        acq_fef_seen_q <= 1'b1;
+        acq_t2cnt_q    <= 8'd0;
+      end else if (acq_t2cnt_q != 8'hFF) begin
+        acq_t2cnt_q <= acq_t2cnt_q + 1'b1;
+      end
     end
   end
 
