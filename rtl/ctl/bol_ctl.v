@@ -78,6 +78,11 @@ module bol_ctl #(
   localparam TOUT_W = 16;
   localparam MUL_STEPS = 3;
 
+  // Cycles a collapse must last in TRACK or WAIT_L1 before it is a loss:
+  // 2^19 cycles are 11,980 samples at 9.14 MS/s, past the 10,240 samples in
+  // which the decode of a P1 arrives.
+  localparam COL_HOLD_W = 19;
+
   // ==========================================================================
   // Control fields
   // ==========================================================================
@@ -111,6 +116,7 @@ module bol_ctl #(
   reg [7:0] restarts_q;
   reg signed [7:0] last_int_q;
   reg signed [15:0] last_frac_q;
+  reg [COL_HOLD_W:0] col_hold_q;
 
   // offset multiply
   reg signed [23:0] mul_a_q;
@@ -141,8 +147,12 @@ module bol_ctl #(
   wire miss_loss = (state_q == S_LOCK) && !dvbt && gi_ev_p1_miss && (loss_misses != 8'd0)
                    && (miss_q + 1'b1 >= {1'b0, loss_misses});
 
-  wire collapse_loss = ((state_q == S_TRACK) || (state_q == S_WAIT_L1) || (state_q == S_LOCK))
-                       && trk_collapse;
+  // During T2 acquisition the windows run on across a FEF part until its P1
+  // is decoded, so the tracking unit can see a collapse there. It counts as
+  // a loss only if it outlasts the P1 decision without a FEF P1.
+  wire acq_track = (state_q == S_TRACK) || (state_q == S_WAIT_L1);
+  wire col_hold_done = col_hold_q[COL_HOLD_W];
+  wire collapse_loss = trk_collapse && ((state_q == S_LOCK) || (acq_track && (dvbt || col_hold_done)));
 
   wire lock_loss = miss_loss || collapse_loss || p1_other || tout_lock_hit;
   wire do_restart = run && (csr_restart || (running && (sig_fall || lock_loss)));
@@ -314,6 +324,19 @@ module bol_ctl #(
       else if ((p1_good && !p1_dec_fef) || gi_frame_start) fef_q <= 1'b0;
 
       if ((state_d == S_RESTART) && (state_q != S_RESTART)) restarts_q <= restarts_q + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Collapse hold-off in acquisition
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_hold_q <= {(COL_HOLD_W + 1) {1'b0}};
+    end else if (!acq_track || !trk_collapse || fef_q || (p1_good && p1_dec_fef)) begin
+      col_hold_q <= {(COL_HOLD_W + 1) {1'b0}};
+    end else if (!col_hold_done) begin
+      col_hold_q <= col_hold_q + 1'b1;
     end
   end
 

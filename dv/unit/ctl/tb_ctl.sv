@@ -390,6 +390,35 @@ module tb_ctl;
     tick(2);
     expect_state(S_RESTART, "restart on collapse");
 
+    // collapse in T2 acquisition: a FEF P1 clears the hold-off, a lasting
+    // collapse is a loss once the hold-off has run out
+    wait_state(S_AGC, 200, "collapse hold-off: restart settle");
+    wait_state(S_P1_SEARCH, AGC_CYC + 10, "collapse hold-off: AGC settle");
+    tick();
+    p1_decode(1, 0, 3'd0, 4'h2, 0, 0);
+    wait_state(S_WAIT_CFG, 10, "collapse hold-off: offset");
+    commit(0);
+    bank_cycle(1'b0);
+    tick();
+    pulse(gi_found_valid);
+    tick();
+    trk_cp_ok = 1;
+    pulse(trk_cp_valid);
+    trk_cp_ok = 0;
+    expect_state(S_TRACK, "collapse hold-off: track");
+    k = ev_cnt[EV_LOSS];
+    trk_collapse = 1'b1;
+    tick(1000);
+    if (state() != S_TRACK && state() != S_WAIT_L1) fail("collapse in acquisition lost at once");
+    p1_decode(1, 1, 3'd2, 4'h2, 0, 0);
+    tick((1 << 19) - 20);
+    if (state() != S_WAIT_L1 || ev_cnt[EV_LOSS] != k) fail("FEF P1 did not clear the hold-off");
+    tick(40);
+    if (state() != S_RESTART && state() != S_AGC)
+      fail("no restart on a lasting collapse in acquisition");
+    if (ev_cnt[EV_LOSS] != k + 1) fail("no loss event for a lasting collapse");
+    trk_collapse = 1'b0;
+
     // signal loss holds the restart
     acquire_t2(2, 0, 4'h2);
     k = ev_cnt[EV_SIG_LOSS];
