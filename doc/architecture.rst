@@ -190,6 +190,24 @@ accepted only inside a gate of plus or minus ``N_G`` samples around its
 expected position. The windows of the first symbol after the gate are held
 until the P1 decision.
 
+The FEF interval and length come from the frame configuration, which
+firmware writes from L1. The phase of the FEF parts, the number of T2
+frames since the last FEF part, is learned from the FEF P1s that are
+decoded. During acquisition ``bol_gi`` counts the decoded T2 P1s since the
+last decoded FEF P1, and at lock the flywheel starts from that count, so the
+lock frame is placed correctly whenever a FEF P1 was decoded since the
+restart. The acquisition takes at least two frames, so with ``CFG_FEFINT`` of
+one or two a FEF P1 is normally seen before lock. A T2 P1 that is not
+decoded during acquisition is not counted, and the count stays one low until
+the next FEF P1 decoded in a gate corrects it. After lock a FEF P1
+decoded inside a gate sets the count to zero, and every T2 frame started at
+a gate adds one. A slot is a FEF slot when the count has reached
+``CFG_FEFINT``. Without a FEF P1 since the restart the count starts at one
+at lock, as if a FEF part had just ended. A FEF P1 missed while the phase is
+still unknown in this way is taken for a missed T2 P1, the windows of the
+FEF part are released, and the next T2 P1 falls outside its gate, which
+counts as a further miss.
+
 =====================================  ==========================================
 P1 outcome inside the gate             Action
 =====================================  ==========================================

@@ -119,8 +119,9 @@ the P1 search (T2) or AGC (DVB-T)
 to LOCK
 ``CTL_LOSS`` consecutive            ``EV_LOSS``; a decoded T2 P1 clears the count,
 ``gi_ev_p1_miss`` at T2 lock        zero disables
-``trk_collapse`` in TRACK, WAIT_L1  ``EV_LOSS``
-or LOCK
+``trk_collapse`` in LOCK, in DVB-T   ``EV_LOSS``
+TRACK and WAIT_L1, or for 2^19
+cycles in T2 TRACK and WAIT_L1
 decoded T2 P1 (not FEF) whose S1    ``EV_LOSS``
 or S2[3:1] differs from the one
 latched on leaving P1_SEARCH, in
@@ -131,6 +132,15 @@ any state from P1_OFFSET to LOCK
 
 A restart pulses ``ctl_restart``, steps ``ctl_gen`` and clears the offset, so
 every loop returns to its nominal setting.
+
+During T2 acquisition there is no flywheel, so windows continue across a FEF
+part until the decode of its P1 stops them, up to 10,240 samples after the
+P1 start. The noise windows in between can raise ``trk_collapse``. A collapse
+in TRACK or WAIT_L1 of a T2 channel therefore counts as a loss only when it
+has lasted 2^19 cycles (11,980 samples at 9.14 MS/s) without a FEF P1
+decoded and without the FEF freeze of section 5, either of which clears the
+count. A real loss of signal during acquisition is declared about
+1.3 ms later than at lock.
 
 5 FEF
 =====
@@ -209,7 +219,8 @@ Test                         Content
                              between, P1 of another size and another S1, a load pulse in
                              P1_OFFSET taken in WAIT_CFG, a FEF P1 and a P1 of the same size
                              in WAIT_CFG ignored, a P1 of another size in GI and in WAIT_CFG
-                             restarting, CP collapse, loss
+                             restarting, CP collapse at lock and in T2 acquisition (held
+                             off, cleared by a FEF P1, a loss after 2^19 cycles), loss
                              of signal held until it returns, both timeouts, host restart,
                              ``CTL_RUN`` low, the DVB-T sequence, reset in mid-sequence with
                              a decode in the first cycle after it
