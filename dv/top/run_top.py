@@ -750,6 +750,17 @@ ORIGINAL = {"t2_awgn", "t2_acq", "t2_l1_early", "t2_mer_noiseless", "t2_mer_echo
             "t2_random_init"}
 
 
+def channel_spec(spec, ch):
+    """The settings of channel ch, whose carrier offset and size are its own."""
+    if ch == 0 or ch > len(spec.get("channels", [])):
+        return spec
+    setting = spec["channels"][ch - 1]
+    n = 1 << setting.get("fft", 10)
+    own = dict(spec, n=n, guard=n // spec.get("guard_div", 8), cfo=setting.get("cfo", 0.0))
+    own["offset_p1"] = own["cfo"] * 1024.0 / n
+    return own
+
+
 def expected_p1(spec, tx_frames, fefs, tx_start):
     """The sent P1 a detection belongs to, with its S1 and offset.
 
@@ -1144,7 +1155,8 @@ def main():
         model = run_model(build, ch, rate, params.get("ADC_W", 12), spec if ch == 0 else {})
         with open(os.path.join(build, f"model_ch{ch}.json"), "w") as handle:
             json.dump(model, handle, indent=1, default=float)
-        more_failures, more_figures = compare(args.test, build, spec, ch, model, text)
+        more_failures, more_figures = compare(args.test, build, channel_spec(spec, ch), ch, model,
+                                              text)
         failures += more_failures
         figures += more_figures
     model_time = time.time() - model_start
