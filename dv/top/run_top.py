@@ -287,8 +287,8 @@ TESTS = {
         "extra_frames": 4,
     },
     "fef_miss": {
-        "args": ["+snr=25", "+fef_int=2", "+fef_len=20000", "+blank_fef_p1=5",
-                 "+blank_t2_p1=14"],
+        "args": ["+snr=25", "+fef_int=2", "+fef_len=20000", "+blank_fef_p1=3",
+                 "+blank_t2_p1=10"],
         "frames": 8,
         "fef": True,
         "keep_lock": True,
@@ -1018,6 +1018,9 @@ def compare_fef(spec, dut, tx_frames, fefs, count, figure, fail):
            f"data frames delivered {frames}")
     if count["FEF"] == 0:
         fail("no FEF P1 recognized")
+    blanked = sum(1 for arg in spec["args"] if arg.startswith(("+blank_fef_p1=", "+blank_t2_p1=")))
+    if count["P1_MISS"] < blanked:
+        fail(f"{blanked} P1s blanked at lock, {count['P1_MISS']} EV_P1_MISS counted")
     if frames:
         missing = [f for f in range(frames[0], frames[-1] + 1) if f not in frames]
         if missing:
