@@ -164,8 +164,9 @@ applies that move twice. A new offset takes effect at the next symbol whose
 window has not been issued.
 
 The carrier offset measured from P1 is loaded into the derotator when the
-decode arrives, several thousand samples after the P1 start (about four P2
-symbols at 1K, and part of the only P2 symbol at 32K). The samples before
+decode arrives, several thousand samples after the P1 start (four P2
+symbols at 1K in ``make test TEST=p1_edge_hi_plus_1k``, and part of the only
+P2 symbol at 32K). The samples before
 the load are in the ring with the old offset, and the P2 symbols cut from
 them do not correlate with the sent ones. ``bol_ctl`` therefore pulses
 ``ctl_frq_load`` in the cycle that it loads ``ctl_frq_off``, and ``bol_gi``
