@@ -163,6 +163,26 @@ offset rather than adding to it, so a measurement taken before a move never
 applies that move twice. A new offset takes effect at the next symbol whose
 window has not been issued.
 
+The carrier offset measured from P1 is loaded into the derotator when the
+decode arrives, several thousand samples after the P1 start (four P2
+symbols at 1K in ``make test TEST=p1_edge_hi_plus_1k``, and part of the only
+P2 symbol at 32K). The samples before
+the load are in the ring with the old offset, and the P2 symbols cut from
+them do not correlate with the sent ones. ``bol_ctl`` therefore pulses
+``ctl_frq_load`` in the cycle that it loads ``ctl_frq_off``, and ``bol_gi``
+keeps the ring write index at that pulse plus 64 samples as a floor. The 64
+samples cover the derotator, channel filter and Farrow pipeline, which hold
+about 40 elementary-rate samples. During acquisition a window that starts
+before the floor is skipped like a stale one and never issued, so no symbol
+with the old offset reaches the FFT, the CP check or the L1 port. The floor
+is dropped at the first window issued after it and at every restart. L1 is
+then read from the first frame whose P2 symbol 0 lies wholly after the load,
+which is the frame after the first P1 at every size. Two other cures were
+rejected. Correcting the held samples needs a phase ramp that stops at the
+load sample, while the FFT rotator applies one ramp over the whole window.
+Delaying the stream until the decode would cost a delay line of up to 10,240
+samples in every channel.
+
 At lock the frame timing runs as a flywheel. The flywheel schedules T2 frames
 and FEF parts from the frame configuration. A T2 frame lasts
 ``2048 + (N_P2 + L_data) * (N + N_G)`` samples. After every ``CFG_FEFINT`` T2
@@ -170,6 +190,24 @@ frames (zero means never) a FEF part of ``CFG_FEFLEN`` samples follows. A P1 is
 accepted only inside a gate of plus or minus ``N_G`` samples around its
 expected position. The windows of the first symbol after the gate are held
 until the P1 decision.
+
+The FEF interval and length come from the frame configuration, which
+firmware writes from L1. The phase of the FEF parts, the number of T2
+frames since the last FEF part, is learned from the FEF P1s that are
+decoded. During acquisition ``bol_gi`` counts the decoded T2 P1s since the
+last decoded FEF P1, and at lock the flywheel starts from that count, so the
+lock frame is placed correctly whenever a FEF P1 was decoded since the
+restart. The acquisition takes at least two frames, so with ``CFG_FEFINT`` of
+one or two a FEF P1 is normally seen before lock. A T2 P1 that is not
+decoded during acquisition is not counted, and the count stays one low until
+the next FEF P1 decoded in a gate corrects it. After lock a FEF P1
+decoded inside a gate sets the count to zero, and every T2 frame started at
+a gate adds one. A slot is a FEF slot when the count has reached
+``CFG_FEFINT``. Without a FEF P1 since the restart the count starts at one
+at lock, as if a FEF part had just ended. A FEF P1 missed while the phase is
+still unknown in this way is taken for a missed T2 P1, the windows of the
+FEF part are released, and the next T2 P1 falls outside its gate, which
+counts as a further miss.
 
 =====================================  ==========================================
 P1 outcome inside the gate             Action
@@ -474,7 +512,8 @@ class.
    echo still leaves the product of its neighbours. A product takes part only
    where every pattern bit it carries belongs to the field decoded.
    ``bol_ctl`` sets ``ctl_frq_off`` to the measured offset times
-   ``CTL_P1SP``.
+   ``CTL_P1SP``. Windows that start before this load took effect are not
+   issued (section 4.2).
 4. ``bol_gi`` confirms the guard among the host-listed hypotheses, using the
    FFT size from S1/S2.
 5. Windows start. ``bol_trk`` runs the CP integer check and corrects any
@@ -488,7 +527,10 @@ class.
    before the step carries that error, also on the L1 port. The step is
    unambiguous for a residual within ``N / (2 (N + N_G))`` carriers, and
    beyond that the side of the residual is taken from the CP power of the
-   carriers next to the integer result.
+   carriers next to the integer result. The timing integrator is then set
+   once from the mean drift of up to 32 symbols, because the sampling loop
+   gains would leave a 50 ppm offset to the window for thousands of
+   symbols (bol_trk Tracking, section 3.9).
    ``ctl_cp_en`` is high in this step only, because later
    acquisition windows can straddle the next P1 and would give a false
    integer offset. The sampling offset is measured from the phase difference

@@ -14,6 +14,7 @@ module bol_gi_win #(
     input  wire                    ctl_restart,
     input  wire        [      1:0] ctl_gen,
     input  wire                    ctl_win_en,
+    input  wire                    ctl_frq_load,
     input  wire        [     31:0] widx,
     input  wire                    p1_det_valid,
     input  wire        [     31:0] p1_det_sidx,
@@ -71,6 +72,11 @@ module bol_gi_win #(
   localparam P1_DECIDE = 10240;
   localparam MAX_FFT = 1 << MAX_FFT_LOG2;
   localparam BUDGET_MAX = (1 << BUDGET_W) - 1;
+
+  // Samples from the ring write index at an offset load to the first sample
+  // that passed the derotator wholly after it: the CORDIC, the 63-tap channel
+  // filter at 24 MS/s and the Farrow hold about 40 elementary-rate samples.
+  localparam FRQ_SETTLE = 64;
 
   // ==========================================================================
   // Live fields
@@ -144,6 +150,11 @@ module bol_gi_win #(
   reg                        blocked_q;
   reg                        disc_q;
 
+  // first sample derotated with the offset from P1
+  reg                        floor_valid_q;
+  reg         [        31:0] floor_q;
+  reg                        early_q;
+
   // P1 gate
   reg         [        31:0] gate_e_q;
   reg         [        31:0] gate_end_q;
@@ -152,6 +163,10 @@ module bol_gi_win #(
   reg         [         1:0] gate_pipe_q;
   reg                        gate_closed_q;
   reg signed  [        32:0] gate_diff_q;
+
+  // FEF phase learned during acquisition
+  reg                        acq_fef_seen_q;
+  reg         [         7:0] acq_t2cnt_q;
 
   // P1 events
   reg                        dec_pend_q;
@@ -276,7 +291,7 @@ module bol_gi_win #(
               fef_cancel = 1'b1;
             end
           end else if (closed_q && !blocked_q) begin
-            if (stale_q) skip = 1'b1;
+            if (stale_q || early_q) skip = 1'b1;
             else issue = 1'b1;
           end
         end
@@ -315,6 +330,33 @@ module bol_gi_win #(
     else if ((fs_q == F_START) && (start_cnt_q == 3'd4)) fs_d = F_RUN;
 
     if (!ctl_win_en && (fs_q != F_IDLE) && !job_valid) fs_d = F_IDLE;
+  end
+
+  // ==========================================================================
+  // Offset load floor
+  // ==========================================================================
+  // An acquisition window that starts before the offset from P1 took effect
+  // is skipped, because its samples carry the old offset. The floor is
+  // dropped at the first window issued past it, so the modulo compare never
+  // sees a floor older than one acquisition.
+  wire signed [31:0] floor_diff = $signed(wstart_q - floor_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_valid_q <= 1'b0;
+      floor_q       <= 32'd0;
+      early_q       <= 1'b0;
+    end else begin
+      if (ctl_restart) begin
+        floor_valid_q <= 1'b0;
+      end else if (ctl_frq_load) begin
+        floor_valid_q <= 1'b1;
+        floor_q       <= widx + FRQ_SETTLE;
+      end else if (issue || lk_locked_q) begin
+        floor_valid_q <= 1'b0;
+      end
+      early_q <= floor_valid_q && !lk_locked_q && (floor_diff < 0);
+    end
   end
 
   // ==========================================================================
@@ -368,7 +410,8 @@ module bol_gi_win #(
       end
 
       if (gate_t2_start) t2cnt_q <= (gate_fef_q || (t2cnt_q == 8'hFF)) ? 8'd1 : t2cnt_q + 1'b1;
-      else if ((fs_q == F_START) && (start_cnt_q == 3'd2) && !lk_locked_q) t2cnt_q <= 8'd1;
+      else if ((fs_q == F_START) && (start_cnt_q == 3'd2) && !lk_locked_q)
+        t2cnt_q <= acq_fef_seen_q ? acq_t2cnt_q : 8'd1;
 
       // symbol count
       if ((fs_q == F_START) && (start_cnt_q == 3'd4)) begin
@@ -534,6 +577,28 @@ module bol_gi_win #(
       if (found_valid) ref_gi_q <= found_len;
 
       if (trk_win_valid) off_q <= trk_win_off;
+    end
+  end
+
+  // ==========================================================================
+  // FEF phase
+  // ==========================================================================
+  // T2 frames decoded since the last FEF P1, counted until lock so that the
+  // flywheel starts in phase with the FEF parts
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_fef_seen_q <= 1'b0;
+      acq_t2cnt_q    <= 8'd0;
+    end else if (ctl_restart) begin
+      acq_fef_seen_q <= 1'b0;
+      acq_t2cnt_q    <= 8'd0;
+    end else if (p1_dec_valid && p1_dec_ok && !lk_locked_q && !cfg_dvbt) begin
+      if (p1_dec_fef) begin
+        acq_fef_seen_q <= 1'b1;
+        acq_t2cnt_q    <= 8'd0;
+      end else if (acq_t2cnt_q != 8'hFF) begin
+        acq_t2cnt_q <= acq_t2cnt_q + 1'b1;
+      end
     end
   end
 
