@@ -200,6 +200,7 @@ values. The registers are listed below. Every reset value is zero.
 for every change of SEQ, which tells two writes of the same value apart, and
 applies it by the rule of the guard-interval unit specification (section
 4.5). A write with any strobe toggles SEQ. A write to bit 31 has no effect.
+A request not yet applied when the channel restarts is dropped and refused.
 
 ==========  ==============  ======  ===================================================================
 Offset      Name            Access  Fields

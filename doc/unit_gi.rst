@@ -395,7 +395,10 @@ write made within 255 frames and 4,095 symbols of the named symbol.
 
 The named symbol must have left after the last correction of the pilot
 phase (the last job with ``JT_DISC``), because a correction moves the symbol
-count. A restart clears the alignment. In T2, ``C_TALIGN`` has no effect.
+count. A restart clears the alignment. A request that is still waiting at a
+restart, for example for a non-zero ``CFG_LDATA``, is dropped and sets the
+refused bit, because its frame and symbol fields count symbols of the timing
+that the restart abandoned. In T2, ``C_TALIGN`` has no effect.
 
 5 Status
 ========

@@ -92,11 +92,12 @@ module bol_gi_align (
       aligned    <= 1'b0;
       refused    <= 1'b0;
     end else if (ctl_restart) begin
+      // a request still waiting names symbols of the timing that ends here
       st_q       <= A_IDLE;
       seq_seen_q <= req_seq;
       pend_q     <= 1'b0;
       aligned    <= 1'b0;
-      refused    <= 1'b0;
+      refused    <= pend_q || (req_seq != seq_seen_q);
       pos_q      <= {POS_BITS{1'b0}};
     end else begin
       if (req_seq != seq_seen_q) begin

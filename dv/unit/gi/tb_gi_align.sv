@@ -27,6 +27,7 @@ module tb_gi_align;
   reg               ctl_win_en = 1'b0;
   reg  [      31:0] widx = 32'h0000_1000;
   reg               found_valid = 1'b0;
+  reg  [      31:0] found_sidx = 32'h0000_1100;
   reg               sp_valid = 1'b0;
   reg  [       1:0] sp_phase = 2'd0;
   wire              job_valid;
@@ -60,7 +61,7 @@ module tb_gi_align;
       .found_valid  (found_valid),
       .found_len    (13'(G)),
       .found_log2   (4'(LOG2)),
-      .found_sidx   (32'h0000_1100),
+      .found_sidx   (found_sidx),
       .trk_win_valid(1'b0),
       .trk_win_off  (16'sd0),
       .sp_valid     (sp_valid),
@@ -178,6 +179,27 @@ module tb_gi_align;
       if (got_sym[j] == 0 && got_frm[j] != got_frm[j-1]) first_start = j;
   endfunction
 
+  task automatic restart();
+    @(posedge clk);
+    #0.1;
+    ctl_restart = 1'b1;
+    @(posedge clk);
+    #0.1;
+    ctl_restart = 1'b0;
+    repeat (3) @(posedge clk);
+  endtask
+
+  // acquisition frame from a guard-interval result just ahead of the index
+  task automatic acquire();
+    @(posedge clk);
+    #0.1;
+    found_sidx  = widx + 32'd64;
+    found_valid = 1'b1;
+    @(posedge clk);
+    #0.1;
+    found_valid = 1'b0;
+  endtask
+
   integer a0, a1, j0, j1, base, frm_named, starts;
 
   always @(posedge clk) if (rst_n && frame_start) starts = starts + 1;
@@ -265,14 +287,27 @@ module tb_gi_align;
     check_aligned(j1, n_got - 1, n_got - 1, got_sym[n_got-1], "after the refused write");
 
     // restart clears the alignment and the lock
-    @(posedge clk);
-    #0.1;
-    ctl_restart = 1'b1;
-    @(posedge clk);
-    #0.1;
-    ctl_restart = 1'b0;
-    repeat (3) @(posedge clk);
+    restart();
     if (stat_align[0] || stat_align[1] || stat_locked) fail("restart left the alignment");
+
+    // a request waiting for the frame length is dropped by a restart
+    cfg_vec[CFG_LDATA_LSB+:12] = 0;
+    acquire();
+    wait_jobs(6);
+    a1 = n_got - 1;
+    talign(got_frm[a1], got_sym[a1], 7);
+    wait_jobs(2);
+    if (stat_align[0] || stat_align[1]) fail("waiting request: status before the restart");
+    restart();
+    acquire();
+    wait_jobs(3);
+    cfg_vec[CFG_LDATA_LSB+:12] = LFRAME;
+    base = n_got;
+    wait_jobs(2 * LFRAME + 2);
+    if (stat_align[0]) fail("request from before the restart was applied");
+    if (!stat_align[1]) fail("request from before the restart not refused");
+    for (j0 = base; j0 < n_got; j0 = j0 + 1)
+      if (got_lock[j0]) fail($sformatf("job %0d locked after the dropped request", j0));
 
     $display("FIGURE gi align jobs %0d frame starts %0d", n_got, starts);
     if (errors == 0) $display("TEST PASSED");
