@@ -369,10 +369,13 @@ yet, and applies it as follows.
 
 1. The distance ``d`` from the named symbol to the next symbol is
    ``s - SYM`` (modulo 4,096) when ``FRM`` is the frame in progress, and
-   ``s + n_prev - SYM`` when ``FRM`` is the frame before it, ``s`` being the
-   index of the next symbol and ``n_prev`` the number of symbols counted in
-   the previous frame. A write that names any other frame is ignored and
-   sets the refused bit of the status word.
+   ``(s - s_0) + (e_prev - SYM)`` when ``FRM`` is the frame before it. Here
+   ``s`` is the index of the next symbol, ``s_0`` the index of the first
+   symbol of the frame in progress (0, or the position at which a partial
+   frame started), and ``e_prev`` the index that would have followed the
+   last symbol of the previous frame. A write that names any other frame, or
+   a symbol numbered before the last correction of the pilot phase, is
+   ignored and sets the refused bit of the status word.
 2. The position of the next symbol is ``(POS + d) mod L_data``, with
    ``L_data`` from the configuration bank in force. It is computed by a
    14-step restoring remainder while no job is outstanding, and no window is
@@ -386,16 +389,25 @@ yet, and applies it as follows.
 
 A write that lands after the symbol it meant to align has been requested, or
 a write that names a symbol of the previous frame, is therefore applied at
-the next symbol of position 0, at most one frame later. A second write
-replaces the position. If it disagrees with the frame in progress, that
-frame ends early at the new position 0, and the frame that follows is
-complete. The frame and symbol fields name a symbol only while the frame
+the next symbol of position 0, at most one frame later.
+
+A second write replaces the position. A write that agrees with the position
+in force changes nothing. One that disagrees, whether it moves the position
+forwards or backwards, ends the frame in progress at the next symbol. Unless
+the new position of that symbol is 0, it starts a partial frame, which steps
+the frame counter, carries ``JT_DISC`` on its first job, numbers its symbols
+by their positions and is not locked. The next symbol of position 0 starts a
+complete locked frame. A frame therefore never holds more than ``L_data``
+symbols, and no frame and symbol pair leaves twice. The frame and symbol fields name a symbol only while the frame
 counter and the symbol count have not wrapped since, which holds for any
 write made within 255 frames and 4,095 symbols of the named symbol.
 
-The named symbol must have left after the last correction of the pilot
-phase (the last job with ``JT_DISC``), because a correction moves the symbol
-count. A restart clears the alignment. A request that is still waiting at a
+A correction of the pilot phase moves the symbol count, so a distance
+counted across it would be wrong. ``bol_gi_win`` keeps the frame and symbol
+fields of the first job after the last correction that was not 0, and
+refuses a write that names an earlier symbol. The correction is applied at
+least four symbols before its job reaches the L1 port, so firmware can not
+see it when it writes, and the refusal tells it to name a later symbol. A restart clears the alignment. A request that is still waiting at a
 restart, for example for a non-zero ``CFG_LDATA``, is dropped and sets the
 refused bit, because its frame and symbol fields count symbols of the timing
 that the restart abandoned. In T2, ``C_TALIGN`` has no effect.
@@ -467,9 +479,16 @@ Test                               Content
                                    an alignment written while ``CFG_LDATA`` is 0 and applied
                                    once it is 12, a late write naming a symbol of the
                                    previous frame, a write that moves the position by 5, a
-                                   write naming an older frame (refused) and a restart.
-                                   Every job after an alignment is checked for its position,
-                                   frame, lock and type.
+                                   write naming an older frame (refused), moves by -5 and by 7
+                                   (partial frame numbered by position, not locked), a
+                                   restart, a write waiting for ``CFG_LDATA`` across a
+                                   restart (refused, no lock), a write naming a symbol three
+                                   symbols before a phase correction of 2 and landing two
+                                   symbols after it (refused, no lock), then one naming a
+                                   later symbol (aligned). Every job after an alignment is
+                                   checked for its position, frame, lock and type, and no
+                                   frame and symbol pair may leave twice nor a locked frame
+                                   exceed ``L_data`` symbols.
 ``gi_align_verilator``             the same in Verilator (random initial state)
 ``gi_spphase``                     ``bol_gi_spphase`` on 2K DVB-T symbols with pilots boosted
                                    by 4/3 and a noise term: phase 2 found after four symbols

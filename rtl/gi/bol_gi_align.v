@@ -13,9 +13,13 @@ module bol_gi_align (
     input  wire               frame_go,
     input  wire [        7:0] frm,
     input  wire [       11:0] sym,
+    input  wire               renum,
+    input  wire [       11:0] renum_sym,
     output wire               busy,
     output reg                aligned,
     output wire               at_zero,
+    output reg                part,
+    output reg  [       11:0] pos_q,
     output reg                refused
 );
 
@@ -45,12 +49,15 @@ module bol_gi_align (
   reg  [         1:0] st_q;
   reg                 seq_seen_q;
   reg                 pend_q;
-  reg  [SYM_BITS-1:0] prev_len_q;
+  reg  [SYM_BITS-1:0] prev_end_q;
+  reg  [SYM_BITS-1:0] first_q;
+  reg                 mark_q;
+  reg  [         7:0] mark_frm_q;
+  reg  [SYM_BITS-1:0] mark_sym_q;
   reg  [  X_BITS-1:0] x_q;
   reg  [POS_BITS-1:0] rem_q;
   reg  [         3:0] cnt_q;
   reg  [POS_BITS-1:0] len_q;
-  reg  [POS_BITS-1:0] pos_q;
 
   // fields of other units; the remainder never reaches 2 L
   wire                unused_bits;
@@ -59,9 +66,17 @@ module bol_gi_align (
   wire                same_frame = (req_frm == frm);
   wire                prev_frame = (req_frm == frm - 8'd1);
   wire [  X_BITS-1:0] dist_same = {2'd0, sym - req_sym};
-  wire [  X_BITS-1:0] dist_prev = {2'd0, sym} + {2'd0, prev_len_q} - {2'd0, req_sym};
+  wire [  X_BITS-1:0] dist_prev = {2'd0, sym - first_q} + {2'd0, prev_end_q} - {2'd0, req_sym};
   wire [  X_BITS-1:0] x_start = {{(X_BITS - CTL_TALIGN_POS_W) {1'b0}}, req_pos}
                               + (same_frame ? dist_same : dist_prev);
+
+  // a symbol numbered before the last pilot-phase correction
+  wire                mark_here = mark_q && (mark_frm_q == frm);
+  wire                mark_prev = mark_q && (mark_frm_q == req_frm);
+  wire                before_mark = (same_frame && mark_here && (req_sym < mark_sym_q))
+                                 || (prev_frame && mark_here)
+                                 || (prev_frame && mark_prev && (req_sym < mark_sym_q));
+  wire                named_ok = (same_frame || prev_frame) && !before_mark;
 
   wire                start = pend_q && (st_q == A_IDLE) && quiet && cfg_dvbt
                            && (cfg_ldata != 12'd0);
@@ -83,7 +98,12 @@ module bol_gi_align (
       st_q       <= A_IDLE;
       seq_seen_q <= 1'b0;
       pend_q     <= 1'b0;
-      prev_len_q <= {SYM_BITS{1'b0}};
+      prev_end_q <= {SYM_BITS{1'b0}};
+      first_q    <= {SYM_BITS{1'b0}};
+      mark_q     <= 1'b0;
+      mark_frm_q <= 8'd0;
+      mark_sym_q <= {SYM_BITS{1'b0}};
+      part       <= 1'b0;
       x_q        <= {X_BITS{1'b0}};
       rem_q      <= {POS_BITS{1'b0}};
       cnt_q      <= 4'd0;
@@ -99,18 +119,30 @@ module bol_gi_align (
       aligned    <= 1'b0;
       refused    <= pend_q || (req_seq != seq_seen_q);
       pos_q      <= {POS_BITS{1'b0}};
+      mark_q     <= 1'b0;
+      part       <= 1'b0;
     end else begin
       if (req_seq != seq_seen_q) begin
         seq_seen_q <= req_seq;
         pend_q     <= 1'b1;
       end
 
-      if (frame_go) prev_len_q <= sym;
+      if (frame_go) begin
+        prev_end_q <= sym;
+        first_q    <= part ? pos_q : {SYM_BITS{1'b0}};
+        part       <= 1'b0;
+      end
+
+      if (renum) begin
+        mark_q     <= 1'b1;
+        mark_frm_q <= frm;
+        mark_sym_q <= renum_sym;
+      end
 
       case (st_q)
         A_IDLE: begin
           if (start) begin
-            if (same_frame || prev_frame) begin
+            if (named_ok) begin
               st_q    <= A_REM;
               x_q     <= x_start;
               rem_q   <= {POS_BITS{1'b0}};
@@ -133,6 +165,8 @@ module bol_gi_align (
           st_q    <= A_IDLE;
           pos_q   <= rem_q;
           aligned <= 1'b1;
+          // a position that disagrees ends the frame in progress at once
+          if (aligned && (rem_q != pos_q) && (rem_q != {POS_BITS{1'b0}})) part <= 1'b1;
         end
       endcase
 

@@ -166,6 +166,7 @@ module bol_gi_win #(
   reg                        sp_pend_q;
   reg         [         1:0] sp_phase_q;
   reg                        here_q;
+  reg                        part_q;
 
   wire                       job_fire = job_valid && job_ready;
 
@@ -214,6 +215,8 @@ module bol_gi_win #(
   wire al_aligned;
   wire al_zero;
   wire al_refused;
+  wire al_part;
+  wire [11:0] al_pos;
   wire dvbt_align = lk_dvbt_q && al_aligned && al_zero && !here_q;
   wire phase_now = lk_dvbt_q && !al_aligned && sp_pend_q;
   wire acq_dec = !lk_locked_q && dec_pend_q;
@@ -263,7 +266,7 @@ module bol_gi_win #(
         if (run_step) begin
           if (frame_end_t2) begin
             enter_gate = 1'b1;
-          end else if (dvbt_align) begin
+          end else if (dvbt_align || al_part) begin
             go_start = 1'b1;
           end else if (phase_now) begin
             phase_take = 1'b1;
@@ -373,7 +376,7 @@ module bol_gi_win #(
       // symbol count
       if ((fs_q == F_START) && (start_cnt_q == 3'd4)) begin
         sym_start_q <= start_f_q;
-        sym_q       <= 12'd0;
+        sym_q       <= part_q ? al_pos : 12'd0;
         pipe_q      <= 2'd3;
       end else if (advance || skip) begin
         sym_start_q <= sym_start_q + {15'd0, ng_q};
@@ -388,7 +391,7 @@ module bol_gi_win #(
       end
 
       // discontinuity, cleared by the first accepted job
-      if (skip || fef_cancel || (phase_take && (sp_phase_q != 2'd0))) disc_q <= 1'b1;
+      if (skip || fef_cancel || (phase_take && (sp_phase_q != 2'd0)) || (go_start && al_part)) disc_q <= 1'b1;
       else if (job_fire) disc_q <= 1'b0;
 
       // P1 gate
@@ -447,7 +450,7 @@ module bol_gi_win #(
         lk_dvbt_q   <= 1'b0;
       end else if (latch_now) begin
         lk_dvbt_q   <= cfg_dvbt;
-        lk_locked_q <= (cfg_ldata != {CFG_LDATA_W{1'b0}}) && (!cfg_dvbt || al_aligned);
+        lk_locked_q <= (cfg_ldata != {CFG_LDATA_W{1'b0}}) && (!cfg_dvbt || (al_aligned && !part_q));
         lk_bank_q   <= cfg_bank;
         lk_np2_q    <= cfg_vec[CFG_NP2_LSB+:CFG_NP2_W];
         lk_ldata_q  <= cfg_ldata;
@@ -593,11 +596,13 @@ module bol_gi_win #(
       sp_pend_q  <= 1'b0;
       sp_phase_q <= 2'd0;
       here_q     <= 1'b0;
+      part_q     <= 1'b0;
       sp_ok      <= 1'b0;
     end else if (ctl_restart) begin
       sp_pend_q  <= 1'b0;
       sp_phase_q <= 2'd0;
       here_q     <= 1'b0;
+      part_q     <= 1'b0;
       sp_ok      <= 1'b0;
     end else begin
       // a decision of 0 confirms the count, any other one moves it first
@@ -608,6 +613,8 @@ module bol_gi_win #(
       end else if (phase_take || al_aligned) begin
         sp_pend_q <= 1'b0;
       end
+
+      if (go_start) part_q <= al_part;
 
       if (go_start) here_q <= 1'b1;
       else if (advance || skip) here_q <= 1'b0;
@@ -626,9 +633,13 @@ module bol_gi_win #(
       .frame_go   (go_start),
       .frm        (frm_q),
       .sym        (sym_q),
+      .renum      (phase_take && (sp_phase_q != 2'd0)),
+      .renum_sym  (sym_q + {10'd0, sp_phase_q}),
       .busy       (al_busy),
       .aligned    (al_aligned),
       .at_zero    (al_zero),
+      .part       (al_part),
+      .pos_q      (al_pos),
       .refused    (al_refused)
   );
 

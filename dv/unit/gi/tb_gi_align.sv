@@ -202,6 +202,43 @@ module tb_gi_align;
 
   integer a0, a1, j0, j1, base, frm_named, starts;
 
+  // a write that moves the position of the next symbol by delta
+  task automatic move(input integer delta);
+    integer am, pm, bm, jm, k;
+    am = n_got - 1;
+    pm = ((got_sym[am] + 1 + delta) % LFRAME + LFRAME) % LFRAME;
+    talign(got_frm[am], got_sym[am], ((got_sym[am] + delta) % LFRAME + LFRAME) % LFRAME);
+    bm = n_got;
+    wait_jobs(2 * LFRAME + 2);
+    jm = first_start(bm);
+    if (jm < 0) fail($sformatf("move %0d: no frame start", delta));
+    else begin
+      check_aligned(jm, n_got - 1, am, pm - 1, $sformatf("move %0d", delta));
+      for (k = bm + 1; k < jm; k = k + 1) begin
+        if (got_sym[k] != pos_of(k, am, pm - 1))
+          fail($sformatf("move %0d: partial frame job %0d symbol %0d", delta, k, got_sym[k]));
+        if (got_lock[k]) fail($sformatf("move %0d: partial frame job %0d locked", delta, k));
+      end
+      $display("INFO move %0d: partial frame of %0d jobs", delta, jm - bm);
+    end
+  endtask
+
+  // no frame and symbol pair leaves twice, no frame is longer than L_data
+  task automatic check_tags();
+    integer j, k, len;
+    for (j = 1; j < n_got; j = j + 1)
+      for (k = 0; k < j; k = k + 1)
+        if (got_frm[j] == got_frm[k] && got_sym[j] == got_sym[k])
+          fail($sformatf("jobs %0d and %0d both frame %0d symbol %0d", k, j, got_frm[j],
+                         got_sym[j]));
+    len = 1;
+    for (j = 1; j < n_got; j = j + 1) begin
+      len = (got_frm[j] == got_frm[j-1]) ? len + 1 : 1;
+      if (got_lock[j] && len > LFRAME)
+        fail($sformatf("frame %0d holds more than %0d symbols", got_frm[j], LFRAME));
+    end
+  endtask
+
   always @(posedge clk) if (rst_n && frame_start) starts = starts + 1;
 
   initial begin
@@ -286,6 +323,10 @@ module tb_gi_align;
     if (!stat_align[1]) fail("write naming an older frame not refused");
     check_aligned(j1, n_got - 1, n_got - 1, got_sym[n_got-1], "after the refused write");
 
+    // moves back by 5 and on by 7: a partial frame from the next symbol
+    move(-5);
+    move(7);
+
     // restart clears the alignment and the lock
     restart();
     if (stat_align[0] || stat_align[1] || stat_locked) fail("restart left the alignment");
@@ -308,6 +349,39 @@ module tb_gi_align;
     if (!stat_align[1]) fail("request from before the restart not refused");
     for (j0 = base; j0 < n_got; j0 = j0 + 1)
       if (got_lock[j0]) fail($sformatf("job %0d locked after the dropped request", j0));
+
+    // a named symbol before a pilot-phase correction is refused
+    restart();
+    acquire();
+    wait_jobs(6);
+    a1 = n_got - 1;
+    wait_jobs(3);
+    @(posedge clk);
+    #0.1;
+    sp_valid = 1'b1;
+    sp_phase = 2'd2;
+    @(posedge clk);
+    #0.1;
+    sp_valid = 1'b0;
+    wait_jobs(2);
+    talign(got_frm[a1], got_sym[a1], 5);
+    base = n_got;
+    wait_jobs(2 * LFRAME + 2);
+    if (stat_align[0]) fail("slip: write naming a symbol before the correction applied");
+    if (!stat_align[1]) fail("slip: write naming a symbol before the correction not refused");
+    for (j0 = base; j0 < n_got; j0 = j0 + 1)
+      if (got_lock[j0]) fail($sformatf("slip: job %0d locked", j0));
+
+    // the same write naming a symbol after the correction is taken
+    a1 = n_got - 1;
+    talign(got_frm[a1], got_sym[a1], 5);
+    wait_jobs(2 * LFRAME + 2);
+    j0 = first_start(a1 + 1);
+    if (j0 < 0) fail("slip: no frame start after the write that follows the correction");
+    else check_aligned(j0, n_got - 1, a1, 5, "after the correction");
+    if (!stat_align[0] || stat_align[1]) fail("slip: status after the accepted write");
+
+    check_tags();
 
     $display("FIGURE gi align jobs %0d frame starts %0d", n_got, starts);
     if (errors == 0) $display("TEST PASSED");
