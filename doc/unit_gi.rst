@@ -334,12 +334,31 @@ pilots before TPS is decoded, and ``bol_gi_win`` adds it to its symbol count.
 For every DVB-T data symbol of the channel that leaves the transform while
 the frame is not aligned, the detector forms four sums of the bin power
 ``re^2 + im^2`` over the active carriers ``k``, one for each class
-``c = (k / 3) mod 4`` of the carriers with ``k mod 3 = 0``. The symbol votes
-for phase ``v = (c_max - l) mod 4``, ``c_max`` being the class with the
-largest sum, when that sum is at least 5/4 of every other sum. The
-comparison is made with shifts and adds. A symbol whose largest sum has no
-such margin, or a symbol dropped by the transform, casts no vote and does
-not break a sequence.
+``c = (k / 3) mod 4`` of the carriers with ``k mod 3 = 0``. Each sum is
+divided by the sum of the same class in the previous symbol of the channel
+that the detector took. The symbol votes for phase ``v = (c_max - l) mod 4``,
+``c_max`` being the class with the largest ratio, when that ratio is at
+least 5/4 of every other ratio.
+
+The ratio is used because the channel weights the classes unequally. An
+echo of delay ``tau`` gives ``|H_k|^2`` a period of ``N / tau`` carriers,
+which is close to the 12-carrier period of the classes for a 0 dB echo at
+about ``N / 12`` samples (682 at 8K, 170 at 2K), inside the guard. Raw sums
+then let a data class beat the pilot class in some symbols, and four votes
+in a row may never come. The channel and the continual pilots are the same
+in both symbols of a ratio, so they cancel, and the pilot class stands at
+about 16/9 against 1 for the two classes that hold data in both symbols.
+
+The ratios are unsigned U6.10, formed by a 16-step restoring division of
+each of the four classes in parallel, and saturate at 64 or for a previous
+sum of 0. The decision takes about 20 cycles after the last bin of the
+symbol. The comparison is made with shifts and adds. The first symbol after
+a restart, or after the detector was disabled, has no previous symbol and
+votes on its raw sums. A previous symbol dropped by the transform leaves the
+one before it as the reference, which serves unless it lies a multiple of
+four symbols back, in which case the symbol casts no vote. A symbol whose
+largest ratio has no such margin, or a symbol dropped by the transform,
+casts no vote and does not break a sequence.
 
 Four votes in a row for one phase ``v`` form a decision. ``bol_gi_win`` adds
 ``v`` to the symbol index of the next symbol it requests, marks that job
@@ -349,8 +368,9 @@ after an earlier one means the earlier one was wrong. It is applied in the
 same way, and the symbols between the two were estimated with pilots at the
 wrong carriers. Their cells leave on both ports with those tags and must be
 ignored by the TPS decoder, which can tell them by the ``JT_DISC`` flag of
-the symbol that follows. The phase is found about four symbols after the
-first windowed DVB-T symbol, and at least four symbols pass between two
+the symbol that follows. The phase is found with the fourth windowed DVB-T
+symbol, or with the fifth when the raw sums of the first one give no vote
+or a wrong one, as they can under an echo, and at least four symbols pass between two
 decisions. ``gi_sp_ok`` goes high with a decision of 0, which confirms the
 count, and low with any other decision and at a restart. ``bol_ctl`` holds
 the channel in its window step until it is high. The detector stops once the frame is aligned, because a frame
@@ -497,6 +517,12 @@ Test                               Content
                                    after it, a later slip of 1 corrected, no decision without
                                    boosted pilots or while disabled
 ``gi_spphase_verilator``           the same in Verilator (random initial state)
+``gi_spphase_echo``                ``bol_gi_spphase`` on noise-free QPSK symbols with boosted
+                                   scattered and continual pilots through a 0 dB echo, 8K
+                                   with the echo at 682 samples and 2K at 170, echo phases
+                                   0, 90, 180 and 270 degrees: the right phase within eight
+                                   symbols in every case
+``gi_spphase_echo_verilator``      the same in Verilator
 ``gi_metric_*``                    NumPy stimulus, every period evaluation (hypothesis,
                                    ``q``, peak index, ``L``, ``rho``) and the result compared
                                    with the bit-exact model ``dv/unit/gi/gi_metric_model.py``

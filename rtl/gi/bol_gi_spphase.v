@@ -28,6 +28,10 @@ module bol_gi_spphase (
 
   localparam PWR_W = 32;
   localparam SUM_W = 44;
+  localparam RATIO_W = 16;
+  localparam FRAC_W = 10;
+  localparam INT_W = RATIO_W - FRAC_W;
+  localparam [3:0] LAST_BIT = RATIO_W - 1;
   localparam [2:0] VOTES = 3'd4;
 
   localparam [2:0] D_IDLE = 3'd0;
@@ -35,6 +39,8 @@ module bol_gi_spphase (
   localparam [2:0] D_MAX = 3'd2;
   localparam [2:0] D_MARGIN = 3'd3;
   localparam [2:0] D_VOTE = 3'd4;
+  localparam [2:0] D_DIV = 3'd5;
+  localparam [2:0] D_RATIO = 3'd6;
 
   // ==========================================================================
   // Symbol filter
@@ -153,6 +159,28 @@ module bol_gi_spphase (
   reg [        1:0] vote_q;
   reg [        2:0] run_q;
   reg               wait_disc_q;
+  reg               ref_valid_q;
+  reg [SUM_W-1:0] ref_q[0:3];
+  reg [RATIO_W-1:0] num_q[0:3];
+  reg [  SUM_W-1:0] rem_q[0:3];
+  reg [RATIO_W-1:0] quo_q[0:3];
+  reg [        3:0] sat_q;
+  reg [        3:0] bit_q;
+
+  // restoring division of each class sum by the same class one symbol earlier
+  // A ratio of 2^INT_W or more saturates, so the quotient bits above it are
+  // known to be 0 and the division starts at the first bit that can be 1.
+  reg [    SUM_W:0] rem_shift[0:3];
+  reg [        3:0] rem_ge;
+  reg [        3:0] ratio_big;
+  integer di;
+  always @(*) begin
+    for (di = 0; di < 4; di = di + 1) begin
+      rem_shift[di] = {rem_q[di], num_q[di][RATIO_W-1]};
+      rem_ge[di]    = (rem_shift[di] >= {1'b0, ref_q[di]});
+      ratio_big[di] = ({{INT_W{1'b0}}, sum_q[di]} >= {ref_q[di], {INT_W{1'b0}}});
+    end
+  end
 
   wire [SUM_W+2:0] max_x4 = {1'b0, max_q, 2'b00};
   reg               margin_d;
@@ -177,7 +205,16 @@ module bol_gi_spphase (
       wait_disc_q <= 1'b0;
       sp_valid    <= 1'b0;
       sp_phase    <= 2'd0;
-      for (mi = 0; mi < 4; mi = mi + 1) cand_q[mi] <= {SUM_W{1'b0}};
+      ref_valid_q <= 1'b0;
+      sat_q       <= 4'd0;
+      bit_q       <= 4'd0;
+      for (mi = 0; mi < 4; mi = mi + 1) begin
+        cand_q[mi] <= {SUM_W{1'b0}};
+        ref_q[mi]  <= {SUM_W{1'b0}};
+        num_q[mi]  <= {RATIO_W{1'b0}};
+        rem_q[mi]  <= {SUM_W{1'b0}};
+        quo_q[mi]  <= {RATIO_W{1'b0}};
+      end
       for (mi = 0; mi < 2; mi = mi + 1) begin
         pair_q[mi]   <= {SUM_W{1'b0}};
         pair_i_q[mi] <= 2'd0;
@@ -187,14 +224,46 @@ module bol_gi_spphase (
       run_q       <= 3'd0;
       wait_disc_q <= 1'b0;
       sp_valid    <= 1'b0;
+      ref_valid_q <= 1'b0;
     end else begin
       sp_valid <= 1'b0;
+
+      // a symbol from long ago is no reference
+      if (!enable && (dst_q == D_IDLE)) ref_valid_q <= 1'b0;
+
       case (dst_q)
         D_IDLE: begin
           if (sym_done_q) begin
-            for (mi = 0; mi < 4; mi = mi + 1) cand_q[mi] <= sum_q[mi];
-            dst_q <= D_PAIR;
+            ref_valid_q <= 1'b1;
+            for (mi = 0; mi < 4; mi = mi + 1) begin
+              cand_q[mi] <= sum_q[mi];
+              num_q[mi]  <= {sum_q[mi][INT_W-1:0], {FRAC_W{1'b0}}};
+              rem_q[mi]  <= {{INT_W{1'b0}}, sum_q[mi][SUM_W-1:INT_W]};
+              quo_q[mi]  <= {RATIO_W{1'b0}};
+              if (!ref_valid_q) ref_q[mi] <= sum_q[mi];
+            end
+            sat_q <= ratio_big;
+            bit_q <= 4'd0;
+            dst_q <= ref_valid_q ? D_DIV : D_PAIR;
           end
+        end
+        D_DIV: begin
+          for (mi = 0; mi < 4; mi = mi + 1) begin
+            rem_q[mi] <= rem_ge[mi] ? rem_shift[mi][SUM_W-1:0] - ref_q[mi]
+                                    : rem_shift[mi][SUM_W-1:0];
+            num_q[mi] <= {num_q[mi][RATIO_W-2:0], 1'b0};
+            quo_q[mi] <= {quo_q[mi][RATIO_W-2:0], rem_ge[mi]};
+          end
+          bit_q <= bit_q + 4'd1;
+          if (bit_q == LAST_BIT) dst_q <= D_RATIO;
+        end
+        D_RATIO: begin
+          for (mi = 0; mi < 4; mi = mi + 1) begin
+            cand_q[mi] <= sat_q[mi] ? {{(SUM_W - RATIO_W) {1'b0}}, {RATIO_W{1'b1}}}
+                                    : {{(SUM_W - RATIO_W) {1'b0}}, quo_q[mi]};
+            ref_q[mi]  <= cand_q[mi];
+          end
+          dst_q <= D_PAIR;
         end
         D_PAIR: begin
           pair_q[0]   <= (cand_q[1] > cand_q[0]) ? cand_q[1] : cand_q[0];

@@ -1,0 +1,172 @@
+// ============================================================================
+// tb_gi_spphase_echo.sv : pilot phase under a 0 dB echo inside the guard
+// ============================================================================
+`timescale 1ns / 1ps
+module tb_gi_spphase_echo;
+
+  `include "bol_defs.vh"
+
+  localparam CPRNG = 8;
+  localparam real AMP = 2000.0;
+  localparam real BOOST = 4.0 / 3.0;
+  localparam real PI = 3.14159265358979;
+  localparam MAX_SYMS = 8;
+  localparam WATCHDOG = 4_000_000;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #1.25 clk = ~clk;
+
+  reg                   ctl_restart = 1'b0;
+  reg        [    14:0] ktot = 15'd6817;
+  reg                   fo_valid = 1'b0;
+  reg signed [    15:0] fo_k = 0;
+  reg signed [    15:0] fo_re = 0;
+  reg signed [    15:0] fo_im = 0;
+  reg                   fo_last = 1'b0;
+  reg        [JT_W-1:0] fo_tag = '0;
+  wire                  sp_valid;
+  wire       [     1:0] sp_phase;
+
+  bol_gi_spphase dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ch_id      (2'd0),
+      .cfg_ktot   (ktot),
+      .ctl_restart(ctl_restart),
+      .ctl_gen    (2'd0),
+      .enable     (1'b1),
+      .fo_valid   (fo_valid),
+      .fo_k       (fo_k),
+      .fo_re      (fo_re),
+      .fo_im      (fo_im),
+      .fo_last    (fo_last),
+      .fo_tag     (fo_tag),
+      .sp_valid   (sp_valid),
+      .sp_phase   (sp_phase)
+  );
+
+  integer errors = 0;
+  integer cycle = 0;
+  integer seed = 23;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $error("watchdog: no completion after %0d cycles", WATCHDOG);
+      $finish;
+    end
+  end
+
+  // continual pilots from the project's carrier flags
+  reg [31:0] cflag8k[0:852];
+  reg [31:0] cflag2k[0:213];
+
+  function automatic bit continual(input integer log2n, input integer k);
+    reg [31:0] word;
+    word = (log2n == 13) ? cflag8k[k/8] : cflag2k[k/8];
+    continual = word[4*(k%8)];
+  endfunction
+
+  integer n_dec = 0;
+  integer dec_phase = 0;
+  integer n_sym = 0;
+  always @(posedge clk) begin
+    if (rst_n && sp_valid) begin
+      if (n_dec == 0) dec_phase = sp_phase;
+      n_dec = n_dec + 1;
+    end
+  end
+
+  task automatic fail(input string what);
+    errors = errors + 1;
+    $display("ERROR t=%0d %s", cycle, what);
+  endtask
+
+  // one symbol through a two-path channel of equal power
+  task automatic send_symbol(input integer log2n, input integer l, input integer tag_l,
+                             input real delay, input real echo_deg);
+    integer k, total;
+    real ang, h_re, h_im, x_re, x_im;
+    total = ktot;
+    fo_tag = '0;
+    fo_tag[JT_CH_LSB+:CH_W]       = 0;
+    fo_tag[JT_KIND_LSB+:KIND_W]   = KIND_DATA;
+    fo_tag[JT_STYPE_LSB+:STYPE_W] = STYPE_TDATA;
+    fo_tag[JT_SYM_LSB+:SYM_W]     = tag_l;
+    for (k = -CPRNG; k < total + CPRNG; k = k + 1) begin
+      ang  = echo_deg * PI / 180.0 - 2.0 * PI * delay * k / (1 << log2n);
+      h_re = 1.0 + $cos(ang);
+      h_im = $sin(ang);
+      if (k < 0 || k >= total) begin
+        x_re = 0.0;
+        x_im = 0.0;
+      end else if (continual(log2n, k) || ((k % 12) == 3 * (l % 4))) begin
+        x_re = (($random(seed) & 1) ? 1.0 : -1.0) * BOOST * AMP * 1.41421356;
+        x_im = 0.0;
+      end else begin
+        x_re = (($random(seed) & 1) ? 1.0 : -1.0) * AMP;
+        x_im = (($random(seed) & 1) ? 1.0 : -1.0) * AMP;
+      end
+      @(posedge clk);
+      #0.1;
+      fo_valid = 1'b1;
+      fo_k     = k;
+      fo_re    = $rtoi(h_re * x_re - h_im * x_im);
+      fo_im    = $rtoi(h_re * x_im + h_im * x_re);
+      fo_last  = (k == total + CPRNG - 1);
+    end
+    @(posedge clk);
+    #0.1;
+    fo_valid = 1'b0;
+    fo_last  = 1'b0;
+    repeat (40) @(posedge clk);
+    n_sym = n_sym + 1;
+  endtask
+
+  // symbols until the first decision, which must come within MAX_SYMS
+  task automatic run_case(input integer log2n, input integer size, input real delay,
+                          input real echo_deg, input integer offset);
+    integer l, used;
+    ktot = size;
+    @(posedge clk);
+    #0.1;
+    ctl_restart = 1'b1;
+    @(posedge clk);
+    #0.1;
+    ctl_restart = 1'b0;
+    n_dec = 0;
+    used  = 0;
+    for (l = 40; (l < 40 + MAX_SYMS) && (n_dec == 0); l = l + 1) begin
+      send_symbol(log2n, l, l - offset, delay, echo_deg);
+      used = used + 1;
+    end
+    if (n_dec == 0)
+      fail($sformatf("%0dK echo %0.0f at %0.0f deg: no decision in %0d symbols",
+                     (1 << log2n) / 1024, delay, echo_deg, MAX_SYMS));
+    else if (dec_phase != offset % 4)
+      fail($sformatf("%0dK echo %0.0f at %0.0f deg: phase %0d, expected %0d",
+                     (1 << log2n) / 1024, delay, echo_deg, dec_phase, offset % 4));
+    else
+      $display("FIGURE gi spphase echo %0dK delay %0.0f phase %0.0f deg decided after %0d symbols",
+               (1 << log2n) / 1024, delay, echo_deg, used);
+  endtask
+
+  integer c;
+
+  initial begin
+    $readmemh("build/tables/cflag_13_dvbt.hex", cflag8k);
+    $readmemh("build/tables/cflag_11_dvbt.hex", cflag2k);
+    if (cflag8k[0] === 32'bx || cflag2k[0] === 32'bx) fail("carrier flag tables not read");
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+
+    for (c = 0; c < 4; c = c + 1) run_case(13, 6817, 682.0, 90.0 * c, c + 1);
+    for (c = 0; c < 4; c = c + 1) run_case(11, 1705, 170.0, 90.0 * c, c + 2);
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
