@@ -12,7 +12,9 @@ module gi_align_chk (
     input wire        aligned,
     input wire [11:0] pos_q,
     input wire [11:0] len_q,
-    input wire [11:0] sym
+    input wire [11:0] sym,
+    input wire        frame_go,
+    input wire        part
 );
 
   localparam [1:0] A_IDLE = 2'd0;
@@ -38,6 +40,13 @@ module gi_align_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
                    $rose(aligned) |-> $past(st_q) == A_DONE);
 
+  // a partial frame only from an aligned position other than 0
+  a_part_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) part |-> aligned && (pos_q != 12'd0));
+
+  a_part_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) part && frame_go |=> !part);
+
 endmodule
 
 bind bol_gi_align gi_align_chk u_gi_align_chk (
@@ -51,5 +60,7 @@ bind bol_gi_align gi_align_chk u_gi_align_chk (
     .aligned    (aligned),
     .pos_q      (pos_q),
     .len_q      (len_q),
-    .sym        (sym)
+    .sym        (sym),
+    .frame_go   (frame_go),
+    .part       (part)
 );

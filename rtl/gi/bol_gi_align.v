@@ -166,7 +166,7 @@ module bol_gi_align (
           pos_q   <= rem_q;
           aligned <= 1'b1;
           // a position that disagrees ends the frame in progress at once
-          if (aligned && (rem_q != pos_q) && (rem_q != {POS_BITS{1'b0}})) part <= 1'b1;
+          part    <= aligned && (rem_q != {POS_BITS{1'b0}}) && (part || (rem_q != pos_q));
         end
       endcase
 
