@@ -369,8 +369,9 @@ same way, and the symbols between the two were estimated with pilots at the
 wrong carriers. Their cells leave on both ports with those tags and must be
 ignored by the TPS decoder, which can tell them by the ``JT_DISC`` flag of
 the symbol that follows. The phase is found with the fourth windowed DVB-T
-symbol, or with the fifth when the raw sums of the first one give no vote
-or a wrong one, as they can under an echo, and at least four symbols pass between two
+symbol when every symbol votes. Under a 0 dB echo inside the guard the
+last run of ``make test TEST='gi_spphase_echo'`` measured four or five
+symbols at 8K and four to seven at 2K, and at least four symbols pass between two
 decisions. ``gi_sp_ok`` goes high with a decision of 0, which confirms the
 count, and low with any other decision and at a restart. ``bol_ctl`` holds
 the channel in its window step until it is high. The detector stops once the frame is aligned, because a frame
@@ -463,8 +464,9 @@ and metric tests and checks the sample rate, the write priority, the read
 latency, the write index, the job hold and the pulse widths.
 ``dv/checkers/gi_align_chk.sv`` is bound to ``bol_gi_align`` in ``gi_align``
 and checks that the symbol count holds while the position is computed, that
-a computation starts only with no job outstanding, and that the position
-stays below the frame length.
+a computation starts only with no job outstanding, that the position
+stays below the frame length, and that a partial frame is started only from
+an aligned position other than 0.
 
 =================================  ==========================================================
 Test                               Content
@@ -517,10 +519,11 @@ Test                               Content
                                    after it, a later slip of 1 corrected, no decision without
                                    boosted pilots or while disabled
 ``gi_spphase_verilator``           the same in Verilator (random initial state)
-``gi_spphase_echo``                ``bol_gi_spphase`` on noise-free QPSK symbols with boosted
-                                   scattered and continual pilots through a 0 dB echo, 8K
-                                   with the echo at 682 samples and 2K at 170, echo phases
-                                   0, 90, 180 and 270 degrees: the right phase within eight
+``gi_spphase_echo``                ``bol_gi_spphase`` on symbols with boosted scattered and
+                                   continual pilots through a 0 dB echo, 8K with the echo at
+                                   682 samples and 2K at 170, echo phases 0, 90, 180 and 270
+                                   degrees, noise-free QPSK data once and Gaussian data at
+                                   25 dB SNR three times: the right phase within eight
                                    symbols in every case
 ``gi_spphase_echo_verilator``      the same in Verilator
 ``gi_metric_*``                    NumPy stimulus, every period evaluation (hypothesis,

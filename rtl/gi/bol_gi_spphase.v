@@ -31,7 +31,7 @@ module bol_gi_spphase (
   localparam RATIO_W = 16;
   localparam FRAC_W = 10;
   localparam INT_W = RATIO_W - FRAC_W;
-  localparam [3:0] LAST_BIT = RATIO_W - 1;
+  localparam [3:0] LAST_BIT = 4'd15;
   localparam [2:0] VOTES = 3'd4;
 
   localparam [2:0] D_IDLE = 3'd0;

@@ -11,7 +11,9 @@ module tb_gi_spphase_echo;
   localparam real BOOST = 4.0 / 3.0;
   localparam real PI = 3.14159265358979;
   localparam MAX_SYMS = 8;
-  localparam WATCHDOG = 4_000_000;
+  localparam real SNR_DB = 25.0;
+  localparam GAUSS_SEEDS = 3;
+  localparam WATCHDOG = 20_000_000;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -78,6 +80,15 @@ module tb_gi_spphase_echo;
     end
   end
 
+  // complex Gaussian sample of unit variance per component
+  task automatic gauss(output real g_re, output real g_im);
+    real u1, u2;
+    u1   = ($unsigned($random(seed)) + 1.0) / 4294967297.0;
+    u2   = $unsigned($random(seed)) / 4294967296.0;
+    g_re = $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+    g_im = $sqrt(-2.0 * $ln(u1)) * $sin(2.0 * PI * u2);
+  endtask
+
   task automatic fail(input string what);
     errors = errors + 1;
     $display("ERROR t=%0d %s", cycle, what);
@@ -85,9 +96,10 @@ module tb_gi_spphase_echo;
 
   // one symbol through a two-path channel of equal power
   task automatic send_symbol(input integer log2n, input integer l, input integer tag_l,
-                             input real delay, input real echo_deg);
+                             input real delay, input real echo_deg, input bit gaussian);
     integer k, total;
-    real ang, h_re, h_im, x_re, x_im;
+    real ang, h_re, h_im, x_re, x_im, n_re, n_im, sigma;
+    sigma = gaussian ? AMP * 1.41421356 * $pow(10.0, -SNR_DB / 20.0) : 0.0;
     total = ktot;
     fo_tag = '0;
     fo_tag[JT_CH_LSB+:CH_W]       = 0;
@@ -104,16 +116,21 @@ module tb_gi_spphase_echo;
       end else if (continual(log2n, k) || ((k % 12) == 3 * (l % 4))) begin
         x_re = (($random(seed) & 1) ? 1.0 : -1.0) * BOOST * AMP * 1.41421356;
         x_im = 0.0;
+      end else if (gaussian) begin
+        gauss(x_re, x_im);
+        x_re = x_re * AMP;
+        x_im = x_im * AMP;
       end else begin
         x_re = (($random(seed) & 1) ? 1.0 : -1.0) * AMP;
         x_im = (($random(seed) & 1) ? 1.0 : -1.0) * AMP;
       end
+      gauss(n_re, n_im);
       @(posedge clk);
       #0.1;
       fo_valid = 1'b1;
       fo_k     = k;
-      fo_re    = $rtoi(h_re * x_re - h_im * x_im);
-      fo_im    = $rtoi(h_re * x_im + h_im * x_re);
+      fo_re    = $rtoi(h_re * x_re - h_im * x_im + sigma * n_re);
+      fo_im    = $rtoi(h_re * x_im + h_im * x_re + sigma * n_im);
       fo_last  = (k == total + CPRNG - 1);
     end
     @(posedge clk);
@@ -126,7 +143,7 @@ module tb_gi_spphase_echo;
 
   // symbols until the first decision, which must come within MAX_SYMS
   task automatic run_case(input integer log2n, input integer size, input real delay,
-                          input real echo_deg, input integer offset);
+                          input real echo_deg, input integer offset, input bit gaussian);
     integer l, used;
     ktot = size;
     @(posedge clk);
@@ -138,21 +155,22 @@ module tb_gi_spphase_echo;
     n_dec = 0;
     used  = 0;
     for (l = 40; (l < 40 + MAX_SYMS) && (n_dec == 0); l = l + 1) begin
-      send_symbol(log2n, l, l - offset, delay, echo_deg);
+      send_symbol(log2n, l, l - offset, delay, echo_deg, gaussian);
       used = used + 1;
     end
     if (n_dec == 0)
-      fail($sformatf("%0dK echo %0.0f at %0.0f deg: no decision in %0d symbols",
-                     (1 << log2n) / 1024, delay, echo_deg, MAX_SYMS));
+      fail($sformatf("%0dK echo %0.0f at %0.0f deg%s: no decision in %0d symbols",
+                     (1 << log2n) / 1024, delay, echo_deg, gaussian ? " Gaussian" : "", MAX_SYMS));
     else if (dec_phase != offset % 4)
-      fail($sformatf("%0dK echo %0.0f at %0.0f deg: phase %0d, expected %0d",
-                     (1 << log2n) / 1024, delay, echo_deg, dec_phase, offset % 4));
+      fail($sformatf("%0dK echo %0.0f at %0.0f deg%s: phase %0d, expected %0d",
+                     (1 << log2n) / 1024, delay, echo_deg, gaussian ? " Gaussian" : "", dec_phase,
+                     offset % 4));
     else
-      $display("FIGURE gi spphase echo %0dK delay %0.0f phase %0.0f deg decided after %0d symbols",
-               (1 << log2n) / 1024, delay, echo_deg, used);
+      $display("FIGURE gi spphase echo %0dK delay %0.0f phase %0.0f deg %s decided after %0d symbols",
+               (1 << log2n) / 1024, delay, echo_deg, gaussian ? "Gaussian 25 dB" : "QPSK", used);
   endtask
 
-  integer c;
+  integer c, r;
 
   initial begin
     $readmemh("build/tables/cflag_13_dvbt.hex", cflag8k);
@@ -161,8 +179,15 @@ module tb_gi_spphase_echo;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
 
-    for (c = 0; c < 4; c = c + 1) run_case(13, 6817, 682.0, 90.0 * c, c + 1);
-    for (c = 0; c < 4; c = c + 1) run_case(11, 1705, 170.0, 90.0 * c, c + 2);
+    for (c = 0; c < 4; c = c + 1) run_case(13, 6817, 682.0, 90.0 * c, c + 1, 1'b0);
+    for (c = 0; c < 4; c = c + 1) run_case(11, 1705, 170.0, 90.0 * c, c + 2, 1'b0);
+
+    // Gaussian data at 25 dB, a new data draw for every repeat
+    for (r = 0; r < GAUSS_SEEDS; r = r + 1)
+      for (c = 0; c < 4; c = c + 1) begin
+        run_case(13, 6817, 682.0, 90.0 * c, c + r + 1, 1'b1);
+        run_case(11, 1705, 170.0, 90.0 * c, c + r + 2, 1'b1);
+      end
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
