@@ -354,11 +354,11 @@ each of the four classes in parallel, and saturate at 64 or for a previous
 sum of 0. The decision takes about 20 cycles after the last bin of the
 symbol. The comparison is made with shifts and adds. The first symbol after
 a restart, or after the detector was disabled, has no previous symbol and
-votes on its raw sums. A previous symbol dropped by the transform leaves the
-one before it as the reference, which serves unless it lies a multiple of
-four symbols back, in which case the symbol casts no vote. A symbol whose
-largest ratio has no such margin, or a symbol dropped by the transform,
-casts no vote and does not break a sequence.
+votes on its raw sums. When the transform drops a symbol, the one before it
+stays the reference. It serves unless it lies a multiple of four symbols
+back, and then the ratios have no margin. A symbol whose largest ratio has
+no such margin casts no vote, and neither it nor a dropped symbol breaks a
+sequence.
 
 Four votes in a row for one phase ``v`` form a decision. ``bol_gi_win`` adds
 ``v`` to the symbol index of the next symbol it requests, marks that job
@@ -368,15 +368,17 @@ after an earlier one means the earlier one was wrong. It is applied in the
 same way, and the symbols between the two were estimated with pilots at the
 wrong carriers. Their cells leave on both ports with those tags and must be
 ignored by the TPS decoder, which can tell them by the ``JT_DISC`` flag of
-the symbol that follows. The phase is found with the fourth windowed DVB-T
-symbol when every symbol votes. Under a 0 dB echo inside the guard the
-last run of ``make test TEST='gi_spphase_echo'`` measured four or five
-symbols at 8K and four to seven at 2K, and at least four symbols pass between two
-decisions. ``gi_sp_ok`` goes high with a decision of 0, which confirms the
-count, and low with any other decision and at a restart. ``bol_ctl`` holds
-the channel in its window step until it is high. The detector stops once the frame is aligned, because a frame
-position of 0 gives ``l mod 4`` directly (``L_data`` is a multiple of 4 in
-DVB-T).
+the symbol that follows. At least four symbols pass between two decisions.
+``gi_sp_ok`` goes high with a decision of 0, which confirms the count, and
+low with any other decision and at a restart. ``bol_ctl`` holds the channel
+in its window step until it is high. The detector stops once the frame is
+aligned, because a frame position of 0 gives ``l mod 4`` directly
+(``L_data`` is a multiple of 4 in DVB-T).
+
+The phase is found with the fourth windowed DVB-T symbol when every symbol
+votes. Under a 0 dB echo inside the guard, the last run of
+``make test TEST='gi_spphase_echo'`` found it with the fourth or fifth
+symbol at 8K and the fourth to seventh at 2K.
 
 4.5 DVB-T frame alignment
 -------------------------
@@ -419,16 +421,20 @@ the new position of that symbol is 0, it starts a partial frame, which steps
 the frame counter, carries ``JT_DISC`` on its first job, numbers its symbols
 by their positions and is not locked. The next symbol of position 0 starts a
 complete locked frame. A frame therefore never holds more than ``L_data``
-symbols, and no frame and symbol pair leaves twice. The frame and symbol fields name a symbol only while the frame
-counter and the symbol count have not wrapped since, which holds for any
-write made within 255 frames and 4,095 symbols of the named symbol.
+symbols, and no frame and symbol pair leaves twice. The frame and symbol
+fields name a symbol only while the frame counter and the symbol count have
+not wrapped since, which holds for any write made within 255 frames and
+4,095 symbols of the named symbol.
 
 A correction of the pilot phase moves the symbol count, so a distance
 counted across it would be wrong. ``bol_gi_win`` keeps the frame and symbol
 fields of the first job after the last correction that was not 0, and
-refuses a write that names an earlier symbol. The correction is applied at
-least four symbols before its job reaches the L1 port, so firmware can not
-see it when it writes, and the refusal tells it to name a later symbol. A restart clears the alignment. A request that is still waiting at a
+refuses a write that names an earlier symbol. The job of a correction
+reaches the L1 port at least four symbols after the correction is made, so
+firmware cannot see it when it writes. The refused bit tells it to name a
+later symbol.
+
+A restart clears the alignment. A request that is still waiting at a
 restart, for example for a non-zero ``CFG_LDATA``, is dropped and sets the
 refused bit, because its frame and symbol fields count symbols of the timing
 that the restart abandoned. In T2, ``C_TALIGN`` has no effect.
