@@ -420,8 +420,10 @@ forwards or backwards, ends the frame in progress at the next symbol. Unless
 the new position of that symbol is 0, it starts a partial frame, which steps
 the frame counter, carries ``JT_DISC`` on its first job, numbers its symbols
 by their positions and is not locked. The next symbol of position 0 starts a
-complete locked frame. A frame therefore never holds more than ``L_data``
-symbols, and no frame and symbol pair leaves twice. The frame and symbol
+complete locked frame. A partial frame gives no ``gi_frame_start`` pulse, so
+a committed configuration is loaded, and ``bol_ctl`` declares lock, only at
+the start of a complete frame. A frame therefore never holds more than
+``L_data`` symbols, and no frame and symbol pair leaves twice. The frame and symbol
 fields name a symbol only while the frame counter and the symbol count have
 not wrapped since, which holds for any write made within 255 frames and
 4,095 symbols of the named symbol.
@@ -508,7 +510,8 @@ Test                               Content
                                    once it is 12, a late write naming a symbol of the
                                    previous frame, a write that moves the position by 5, a
                                    write naming an older frame (refused), moves by -5 and by 7
-                                   (partial frame numbered by position, not locked), a
+                                   (partial frame numbered by position, not locked, no
+                                   frame start pulse), a
                                    restart, a write waiting for ``CFG_LDATA`` across a
                                    restart (refused, no lock), a write naming a symbol three
                                    symbols before a phase correction of 2 and landing two

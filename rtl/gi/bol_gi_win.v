@@ -357,7 +357,8 @@ module bol_gi_win #(
       ev_fef        <= 1'b0;
     end else begin
       fs_q        <= fs_d;
-      frame_start <= go_start;
+      // a partial frame loads no bank and declares no lock
+      frame_start <= go_start && !al_part;
       ev_p1_miss  <= miss;
       ev_fef      <= fef_cancel;
 

@@ -118,6 +118,8 @@ module tb_gi_align;
   reg        got_disc[0:MAXJ-1];
   reg [ 2:0] got_type[0:MAXJ-1];
   reg        got_lock[0:MAXJ-1];
+  reg        got_fs  [0:MAXJ-1];
+  reg        fs_seen = 1'b0;
   integer    n_got = 0;
 
   always @(posedge clk) begin
@@ -127,8 +129,11 @@ module tb_gi_align;
       got_disc[n_got] <= job_tag[JT_DISC_LSB];
       got_type[n_got] <= job_tag[JT_STYPE_LSB+:STYPE_W];
       got_lock[n_got] <= stat_locked;
+      got_fs[n_got]   <= fs_seen || frame_start;
       n_got           <= n_got + 1;
     end
+    if (rst_n && job_valid && job_ready) fs_seen <= 1'b0;
+    else if (rst_n && frame_start) fs_seen <= 1'b1;
   end
 
   task automatic wait_jobs(input integer count);
@@ -219,6 +224,10 @@ module tb_gi_align;
           fail($sformatf("move %0d: partial frame job %0d symbol %0d", delta, k, got_sym[k]));
         if (got_lock[k]) fail($sformatf("move %0d: partial frame job %0d locked", delta, k));
       end
+      for (k = bm; k < jm; k = k + 1)
+        if (got_fs[k] && !(got_lock[k] && got_sym[k] == 0))
+          fail($sformatf("move %0d: frame start pulse at partial job %0d", delta, k));
+      if (!got_fs[jm]) fail($sformatf("move %0d: no frame start pulse at job %0d", delta, jm));
       $display("INFO move %0d: partial frame of %0d jobs", delta, jm - bm);
     end
   endtask
