@@ -350,12 +350,31 @@ pilots before TPS is decoded, and ``bol_gi_win`` adds it to its symbol count.
 For every DVB-T data symbol of the channel that leaves the transform while
 the frame is not aligned, the detector forms four sums of the bin power
 ``re^2 + im^2`` over the active carriers ``k``, one for each class
-``c = (k / 3) mod 4`` of the carriers with ``k mod 3 = 0``. The symbol votes
-for phase ``v = (c_max - l) mod 4``, ``c_max`` being the class with the
-largest sum, when that sum is at least 5/4 of every other sum. The
-comparison is made with shifts and adds. A symbol whose largest sum has no
-such margin, or a symbol dropped by the transform, casts no vote and does
-not break a sequence.
+``c = (k / 3) mod 4`` of the carriers with ``k mod 3 = 0``. Each sum is
+divided by the sum of the same class in the previous symbol of the channel
+that the detector took. The symbol votes for phase ``v = (c_max - l) mod 4``,
+``c_max`` being the class with the largest ratio, when that ratio is at
+least 5/4 of every other ratio.
+
+The ratio is used because the channel weights the classes unequally. An
+echo of delay ``tau`` gives ``|H_k|^2`` a period of ``N / tau`` carriers,
+which is close to the 12-carrier period of the classes for a 0 dB echo at
+about ``N / 12`` samples (682 at 8K, 170 at 2K), inside the guard. Raw sums
+then let a data class beat the pilot class in some symbols, and four votes
+in a row may never come. The channel and the continual pilots are the same
+in both symbols of a ratio, so they cancel, and the pilot class stands at
+about 16/9 against 1 for the two classes that hold data in both symbols.
+
+The ratios are unsigned U6.10, formed by a 16-step restoring division of
+each of the four classes in parallel, and saturate at 64 or for a previous
+sum of 0. The decision takes about 20 cycles after the last bin of the
+symbol. The comparison is made with shifts and adds. The first symbol after
+a restart, or after the detector was disabled, has no previous symbol and
+votes on its raw sums. When the transform drops a symbol, the one before it
+stays the reference. It serves unless it lies a multiple of four symbols
+back, and then the ratios have no margin. A symbol whose largest ratio has
+no such margin casts no vote, and neither it nor a dropped symbol breaks a
+sequence.
 
 Four votes in a row for one phase ``v`` form a decision. ``bol_gi_win`` adds
 ``v`` to the symbol index of the next symbol it requests, marks that job
@@ -365,13 +384,17 @@ after an earlier one means the earlier one was wrong. It is applied in the
 same way, and the symbols between the two were estimated with pilots at the
 wrong carriers. Their cells leave on both ports with those tags and must be
 ignored by the TPS decoder, which can tell them by the ``JT_DISC`` flag of
-the symbol that follows. The phase is found about four symbols after the
-first windowed DVB-T symbol, and at least four symbols pass between two
-decisions. ``gi_sp_ok`` goes high with a decision of 0, which confirms the
-count, and low with any other decision and at a restart. ``bol_ctl`` holds
-the channel in its window step until it is high. The detector stops once the frame is aligned, because a frame
-position of 0 gives ``l mod 4`` directly (``L_data`` is a multiple of 4 in
-DVB-T).
+the symbol that follows. At least four symbols pass between two decisions.
+``gi_sp_ok`` goes high with a decision of 0, which confirms the count, and
+low with any other decision and at a restart. ``bol_ctl`` holds the channel
+in its window step until it is high. The detector stops once the frame is
+aligned, because a frame position of 0 gives ``l mod 4`` directly
+(``L_data`` is a multiple of 4 in DVB-T).
+
+The phase is found with the fourth windowed DVB-T symbol when every symbol
+votes. Under a 0 dB echo inside the guard, the last run of
+``make test TEST='gi_spphase_echo'`` found it with the fourth or fifth
+symbol at 8K and the fourth to seventh at 2K.
 
 4.5 DVB-T frame alignment
 -------------------------
@@ -385,10 +408,13 @@ yet, and applies it as follows.
 
 1. The distance ``d`` from the named symbol to the next symbol is
    ``s - SYM`` (modulo 4,096) when ``FRM`` is the frame in progress, and
-   ``s + n_prev - SYM`` when ``FRM`` is the frame before it, ``s`` being the
-   index of the next symbol and ``n_prev`` the number of symbols counted in
-   the previous frame. A write that names any other frame is ignored and
-   sets the refused bit of the status word.
+   ``(s - s_0) + (e_prev - SYM)`` when ``FRM`` is the frame before it. Here
+   ``s`` is the index of the next symbol, ``s_0`` the index of the first
+   symbol of the frame in progress (0, or the position at which a partial
+   frame started), and ``e_prev`` the index that would have followed the
+   last symbol of the previous frame. A write that names any other frame, or
+   a symbol numbered before the last correction of the pilot phase, is
+   ignored and sets the refused bit of the status word.
 2. The position of the next symbol is ``(POS + d) mod L_data``, with
    ``L_data`` from the configuration bank in force. It is computed by a
    14-step restoring remainder while no job is outstanding, and no window is
@@ -402,16 +428,34 @@ yet, and applies it as follows.
 
 A write that lands after the symbol it meant to align has been requested, or
 a write that names a symbol of the previous frame, is therefore applied at
-the next symbol of position 0, at most one frame later. A second write
-replaces the position. If it disagrees with the frame in progress, that
-frame ends early at the new position 0, and the frame that follows is
-complete. The frame and symbol fields name a symbol only while the frame
-counter and the symbol count have not wrapped since, which holds for any
-write made within 255 frames and 4,095 symbols of the named symbol.
+the next symbol of position 0, at most one frame later.
 
-The named symbol must have left after the last correction of the pilot
-phase (the last job with ``JT_DISC``), because a correction moves the symbol
-count. A restart clears the alignment. In T2, ``C_TALIGN`` has no effect.
+A second write replaces the position. A write that agrees with the position
+in force changes nothing. One that disagrees, whether it moves the position
+forwards or backwards, ends the frame in progress at the next symbol. Unless
+the new position of that symbol is 0, it starts a partial frame, which steps
+the frame counter, carries ``JT_DISC`` on its first job, numbers its symbols
+by their positions and is not locked. The next symbol of position 0 starts a
+complete locked frame. A partial frame gives no ``gi_frame_start`` pulse, so
+a committed configuration is loaded, and ``bol_ctl`` declares lock, only at
+the start of a complete frame. A frame therefore never holds more than
+``L_data`` symbols, and no frame and symbol pair leaves twice. The frame and symbol
+fields name a symbol only while the frame counter and the symbol count have
+not wrapped since, which holds for any write made within 255 frames and
+4,095 symbols of the named symbol.
+
+A correction of the pilot phase moves the symbol count, so a distance
+counted across it would be wrong. ``bol_gi_win`` keeps the frame and symbol
+fields of the first job after the last correction that was not 0, and
+refuses a write that names an earlier symbol. The job of a correction
+reaches the L1 port at least four symbols after the correction is made, so
+firmware cannot see it when it writes. The refused bit tells it to name a
+later symbol.
+
+A restart clears the alignment. A request that is still waiting at a
+restart, for example for a non-zero ``CFG_LDATA``, is dropped and sets the
+refused bit, because its frame and symbol fields count symbols of the timing
+that the restart abandoned. In T2, ``C_TALIGN`` has no effect.
 
 5 Status
 ========
@@ -444,8 +488,9 @@ and metric tests and checks the sample rate, the write priority, the read
 latency, the write index, the job hold and the pulse widths.
 ``dv/checkers/gi_align_chk.sv`` is bound to ``bol_gi_align`` in ``gi_align``
 and checks that the symbol count holds while the position is computed, that
-a computation starts only with no job outstanding, and that the position
-stays below the frame length.
+a computation starts only with no job outstanding, that the position
+stays below the frame length, and that a partial frame is started only from
+an aligned position other than 0.
 
 =================================  ==========================================================
 Test                               Content
@@ -480,9 +525,17 @@ Test                               Content
                                    an alignment written while ``CFG_LDATA`` is 0 and applied
                                    once it is 12, a late write naming a symbol of the
                                    previous frame, a write that moves the position by 5, a
-                                   write naming an older frame (refused) and a restart.
-                                   Every job after an alignment is checked for its position,
-                                   frame, lock and type.
+                                   write naming an older frame (refused), moves by -5 and by 7
+                                   (partial frame numbered by position, not locked, no
+                                   frame start pulse), a
+                                   restart, a write waiting for ``CFG_LDATA`` across a
+                                   restart (refused, no lock), a write naming a symbol three
+                                   symbols before a phase correction of 2 and landing two
+                                   symbols after it (refused, no lock), then one naming a
+                                   later symbol (aligned). Every job after an alignment is
+                                   checked for its position, frame, lock and type, and no
+                                   frame and symbol pair may leave twice nor a locked frame
+                                   exceed ``L_data`` symbols.
 ``gi_align_verilator``             the same in Verilator (random initial state)
 ``gi_spphase``                     ``bol_gi_spphase`` on 2K DVB-T symbols with pilots boosted
                                    by 4/3 and a noise term: phase 2 found after four symbols
@@ -491,6 +544,13 @@ Test                               Content
                                    after it, a later slip of 1 corrected, no decision without
                                    boosted pilots or while disabled
 ``gi_spphase_verilator``           the same in Verilator (random initial state)
+``gi_spphase_echo``                ``bol_gi_spphase`` on symbols with boosted scattered and
+                                   continual pilots through a 0 dB echo, 8K with the echo at
+                                   682 samples and 2K at 170, echo phases 0, 90, 180 and 270
+                                   degrees, noise-free QPSK data once and Gaussian data at
+                                   25 dB SNR three times: the right phase within eight
+                                   symbols in every case
+``gi_spphase_echo_verilator``      the same in Verilator
 ``gi_metric_*``                    NumPy stimulus, every period evaluation (hypothesis,
                                    ``q``, peak index, ``L``, ``rho``) and the result compared
                                    with the bit-exact model ``dv/unit/gi/gi_metric_model.py``
