@@ -20,8 +20,8 @@ Port                Dir     Width   Description
 ``ctl_restart``     in      1       clears the carrier phase and the timing
                                     accumulator
 ``ctl_frq_off``     in      48      frequency offset from acquisition
-``trk_frq``         in      32      signed loop correction, carrier
-``trk_tim``         in      32      signed loop correction, timing
+``trk_frq``         in      48      signed loop correction, carrier
+``trk_tim``         in      48      signed loop correction, timing
 ``tbl_*``           in/out          table bus, ``TBL_CHFILT`` only
 ``in_*``            in      16      24 MS/s stream, valid/ready
 ``rsmp_*``          out     12      elementary-rate stream, valid/ready

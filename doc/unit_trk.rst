@@ -38,8 +38,8 @@ Port                   Dir     Width   Meaning
 ``tbl_*``              in/out          snoops ``TBL_CFLAG`` and ``TBL_PN`` writes,
                                        never acks
 ``fo_*``               in              unload bus
-``trk_frq``            out     32      carrier correction, LSB of the 48-bit word
-``trk_tim``            out     32      Farrow step correction, LSB of Q4.44
+``trk_frq``            out     48      carrier correction, LSB of the 48-bit word
+``trk_tim``            out     48      Farrow step correction, LSB of Q4.44
 ``trk_cp_valid``       out     1       pulse, a CP sweep finished
 ``trk_cp_ok``          out     1       the best offset stands out, with the pulse
 ``trk_cp_off``         out     8       best integer offset in carriers, signed
