@@ -400,10 +400,11 @@ is not built, and the block runs with the blind loops of ``bol_adc`` alone.
 At a zero carrier offset the blind DC and IQ loops of ``bol_adc`` converge to
 the ADC errors plus the signal's own line at DC and its own improperness,
 because the pilots are real and repeat every frame (bol_adc ADC Front End,
-sections 2.2 and 2.3). The line is about 11 dB below one 1K carrier and 26 dB
-above one 32K carrier, and the image it leaves was measured 38.4 dB below the
-signal at 2K. No loop bandwidth removes either, so both are measured with the
-pilots after the transform, where the transmitted values are known.
+sections 2.2 and 2.3). The line is about 11 dB below one 1K carrier and 4 dB
+above one 32K carrier, and the image it leaves was measured 36.5 dB below the
+signal at 2K (``t2_mer_noiseless_2k``). No loop bandwidth removes either, so
+both are measured with the pilots after the transform, where the transmitted
+values are known.
 
 The centre carrier ``c = (K_total - 1) / 2`` of a symbol is received as
 ``Y_c = H_c X_c + D``. ``D`` is the part of the line that the loop removed,
@@ -412,10 +413,17 @@ window offset and the DC estimate hold. The correction runs per channel on
 the unload pass, between the transform and the least-squares estimate of
 ``bol_chest``, in a file of its own. On every symbol whose centre carrier is
 a pilot, it forms ``H_c`` from the least-squares estimates of the pilot
-columns at ``c - 2S``, ``c - S``, ``c + S`` and ``c + 2S`` (``S`` the column
-spacing of the symbol) with the weights -1/16, 9/16, 9/16 and -1/16, and
-averages ``Y_c - H_c X_c``, turned back by the symbol's CPE, with a gain of
-``2^-m``. From the next symbol on the average is subtracted from the centre
+columns around ``c``, leaving the centre column out. The columns are first
+turned to the delay centre of the symbol (section 6.1), the estimate at ``c``
+is formed with a Wiener row of the active bank computed without the centre
+column, and it is turned back. Real cubic weights on unturned columns are not
+used, because a path at the window advance turns the channel by several
+degrees a column and the interpolation error would then exceed the line
+itself (0.52 of the channel at a spacing of 6 for a path at 32 samples at
+1K). The residual ``Y_c - H_c X_c`` is averaged with a gain of ``2^-m``
+without the CPE turn, because ``D`` enters after the transform's input and
+does not turn with the common phase, and a turned average would lag the
+residual carrier offset. From the next symbol on the average is subtracted from the centre
 carrier before its least-squares estimate and before the cell enters the data
 delay, so the Wiener interpolation never sees the line. The average is cleared
 by ``ctl_restart`` and whenever ``bol_trk`` changes the carrier word by an

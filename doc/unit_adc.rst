@@ -177,7 +177,7 @@ start while the AGC settles and a pilot-aided correction after the transform,
 the second is chosen. The signal's own line lies 39 to 41 dB below the signal
 RMS and repeats every frame, so a loop of any bandwidth converges to the ADC
 offset plus that line. The line is about 11 dB below one 1K carrier and about
-26 dB above one 32K carrier, so no loop bandwidth gives a centre carrier
+4 dB above one 32K carrier, so no loop bandwidth gives a centre carrier
 within 40 dB of its neighbours at any size. The correction after the
 transform is specified in the architecture (section 6.4). It is not built,
 and ``bol_adc`` keeps the loop of this section, whose measured residual at the
@@ -234,7 +234,7 @@ circular, and at a zero carrier offset its own ``E[s^2]`` does not average
 out. Over the conditioned input of t2_mer_noiseless_2k, with the testbench's
 imbalance removed exactly, ``|E[s^2]| / E[|s|^2]`` is 0.023, which puts the
 image of a loop that drives ``E[s^2]`` to zero 38.7 dB below the signal. The
-front-end tap of that test measured the image of the block at 38.4 dB below
+front-end tap of that test measured the image of the block at 36.5 dB below
 the signal, worse than the 42.8 dB of the testbench's imbalance left
 uncorrected. At a carrier offset of more than a few loop bandwidths the bias
 turns at twice the offset and averages out. Like the line at DC, the image at
