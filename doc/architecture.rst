@@ -421,9 +421,9 @@ used, because a path at the window advance turns the channel by several
 degrees a column and the interpolation error would then exceed the line
 itself (0.52 of the channel at a spacing of 6 for a path at 32 samples at
 1K). The residual ``Y_c - H_c X_c`` is averaged with a gain of ``2^-m``
-without the CPE turn, because ``D`` enters after the transform's input and
-does not turn with the common phase, and a turned average would lag the
-residual carrier offset. From the next symbol on the average is subtracted from the centre
+without the CPE turn, because ``D`` does not share the common phase of the
+signal, and an average turned by the CPE would lag behind the residual
+carrier offset. From the next symbol on the average is subtracted from the centre
 carrier before its least-squares estimate and before the cell enters the data
 delay, so the Wiener interpolation never sees the line. The average is cleared
 by ``ctl_restart`` and whenever ``bol_trk`` changes the carrier word by an
