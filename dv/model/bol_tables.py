@@ -13,6 +13,7 @@ Packing of the hex images (one 32-bit word a line, as the table bus takes it):
   carrier flags:             carrier 8*w + j is nibble j of word w, with
                              bit 0 continual pilot, bit 1 reserved tone,
                              bit 2 TPS;
+  TPS synchronization word:  bit i of word 0 is sync bit i;
   Wiener banks:              word b*256 + p*8 + t, signed Q1.14 in [15:0];
                              bits [31:16] of words b*256 and b*256 + 1 hold
                              the data and P2 noise factors of bank b,
@@ -120,6 +121,49 @@ def tps_positions(log2n):
     ktot = k_total(log2n)
     count = {11: 17, 13: 68}.get(log2n, ktot // 100)
     return _positions(0x5450_0000 + log2n, count, ktot, cp_positions(log2n))
+
+
+TPS_BITS = 68
+TPS_SYNC_BITS = 16
+
+
+def tps_sync_word():
+    """TPS synchronization word of the first and third frame of a superframe.
+
+    The second and fourth frames carry its complement. Bit i is sent in TPS
+    bit 1 + i.
+    """
+    rng = np.random.default_rng(0x5450_5359)
+    while True:
+        word = rng.integers(0, 2, TPS_SYNC_BITS)
+        if np.sum(word) == TPS_SYNC_BITS // 2:
+            return word.astype(int)
+
+
+# TPS fields after the synchronization word: first bit and width
+TPS_FIELDS = {"length": (17, 6), "frame": (23, 2), "constel": (25, 2), "hier": (27, 3),
+              "rate_hp": (30, 3), "rate_lp": (33, 3), "guard": (36, 2), "mode": (38, 2)}
+TPS_LENGTH = 23
+TPS_GUARD_CODE = {32: 0, 16: 1, 8: 2, 4: 3}
+TPS_MODE_CODE = {11: 0, 13: 1}
+
+
+def tps_bits(frame, log2n, guard_div, constel):
+    """The 68 TPS bits of one frame, bit 0 the DBPSK reference.
+
+    Fields are written most significant bit first. The parity bits 54 to 67
+    are sent as zeros, because the testbench has no BCH coder.
+    """
+    bits = np.zeros(TPS_BITS, dtype=int)
+    sync = tps_sync_word()
+    bits[1:1 + TPS_SYNC_BITS] = sync ^ (frame % 2)
+    values = {"length": TPS_LENGTH, "frame": frame % 4, "constel": constel, "hier": 0,
+              "rate_hp": 0, "rate_lp": 0, "guard": TPS_GUARD_CODE[guard_div],
+              "mode": TPS_MODE_CODE[log2n]}
+    for name, (first, width) in TPS_FIELDS.items():
+        for b in range(width):
+            bits[first + b] = (values[name] >> (width - 1 - b)) & 1
+    return bits
 
 
 # ---------------------------------------------------------------------------
@@ -349,6 +393,7 @@ def write_all(directory):
     for log2n in (11, 13):
         write_hex(os.path.join(directory, f"cflag_{log2n}_dvbt.hex"),
                   cflag_words(log2n, dvbt=True))
+    write_hex(os.path.join(directory, "tps_sync.hex"), pack_bits(tps_sync_word(), 1))
     for spacing in (3, 6, 12, 24, 32):
         banks = wiener_banks(spacing, 1024, 256)
         dy = WIENER_IMAGE_DY[spacing]
