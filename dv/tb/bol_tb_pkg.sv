@@ -201,9 +201,10 @@ package bol_tb_pkg;
     bit [31:0] cflag[4096];
     bit [31:0] wiener[2048];
     bit [31:0] chfilt[32];
+    bit [31:0] tps_sync[1];
     int        cflag_words;
 
-    function void load(string dir, int log2n, bit ext, int wiener_dx);
+    function void load(string dir, int log2n, bit ext, int wiener_dx, bit dvbt = 0);
       string name;
       $readmemh({dir, "/p1_map.hex"}, p1_map);
       $readmemh({dir, "/s12.hex"}, s12);
@@ -211,8 +212,10 @@ package bol_tb_pkg;
       $readmemh({dir, "/pn.hex"}, pn);
       name = ext ? $sformatf("%s/cflag_%0d_ext.hex", dir, log2n)
                  : $sformatf("%s/cflag_%0d.hex", dir, log2n);
+      if (dvbt) name = $sformatf("%s/cflag_%0d_dvbt.hex", dir, log2n);
       cflag_words = (k_total(log2n, ext) + 7) / 8;
       $readmemh(name, cflag);
+      $readmemh({dir, "/tps_sync.hex"}, tps_sync);
       $readmemh($sformatf("%s/wiener_dx%0d.hex", dir, wiener_dx), wiener);
       $readmemh({dir, "/chfilt.hex"}, chfilt);
     endfunction
@@ -313,6 +316,7 @@ package bol_tb_pkg;
     int cp2      = 0;
     int fefint   = 0;
     int feflen   = 0;
+    bit dvbt     = 0;
 
     function int fft_size();
       return 1 << log2n;
@@ -346,6 +350,7 @@ package bol_tb_pkg;
       c.cp2 = cp2;
       c.fefint = fefint;
       c.feflen = feflen;
+      c.dvbt = dvbt;
       return c;
     endfunction
 
@@ -363,6 +368,7 @@ package bol_tb_pkg;
           w[CFG_ALPHA_LSB+:CFG_ALPHA_W] = alpha[CFG_ALPHA_W-1:0];
           w[CFG_FC_LSB]                 = fc;
           w[CFG_RT_LSB]                 = rt;
+          w[CFG_DVBT_LSB]               = dvbt;
         end
         1: w[CFG_GI_W-1:0] = guard[CFG_GI_W-1:0];
         2: begin
@@ -396,6 +402,7 @@ package bol_tb_pkg;
       alpha   = words[0][CFG_ALPHA_LSB+:CFG_ALPHA_W];
       fc      = words[0][CFG_FC_LSB];
       rt      = words[0][CFG_RT_LSB];
+      dvbt    = words[0][CFG_DVBT_LSB];
       guard   = words[1][CFG_GI_W-1:0];
       dx      = words[2][CFG_DX_W-1:0];
       dy      = words[2][CFG_DY_LSB-64+:CFG_DY_W];
@@ -417,7 +424,7 @@ package bol_tb_pkg;
   // Carrier map of one symbol
   // ==========================================================================
   // 0 data, 1 scattered or edge pilot, 2 continual pilot, 3 P2 or closing pilot,
-  // 5 reserved tone
+  // 4 TPS, 5 reserved tone
   function automatic void carrier_classes(bol_tb_tables tables, bol_tb_cfg cfg, int stype,
                                           int symbol, ref byte cls[]);
     int k;
@@ -428,10 +435,12 @@ package bol_tb_pkg;
       fl = tables.flags(k);
       if (stype == STYPE_P2 && ((k % cfg.p2dx) == 0 || k == cfg.ktot - 1)) cls[k] = CLS_P2P;
       else if (stype == STYPE_FC && ((k % cfg.dx) == 0 || k == cfg.ktot - 1)) cls[k] = CLS_P2P;
-      else if ((stype == STYPE_DATA) && ((k % (cfg.dx * cfg.dy)) == cfg.dx * (symbol % cfg.dy) ||
-                                         k == 0 || k == cfg.ktot - 1))
+      else if ((stype == STYPE_DATA || stype == STYPE_TDATA) &&
+               ((k % (cfg.dx * cfg.dy)) == cfg.dx * (symbol % cfg.dy) ||
+                k == 0 || k == cfg.ktot - 1))
         cls[k] = CLS_SP;
       else if (fl[CF_CP]) cls[k] = CLS_CP;
+      else if (stype == STYPE_TDATA && fl[CF_TPS]) cls[k] = CLS_TPS;
       else if (cfg.rt && fl[CF_RT]) cls[k] = CLS_RT;
     end
   endfunction
@@ -460,6 +469,7 @@ package bol_tb_pkg;
     longint start;
     longint len;
     cplx_t cells[];
+    cplx_t tps[];
   endclass
 
   // ==========================================================================
@@ -490,6 +500,8 @@ package bol_tb_pkg;
     // transmitted samples that the channel cut, set by the channel
     longint       fade_first;
     longint       fade_last;
+    // DVB-T: differential TPS state of the symbol being sent
+    bit           tps_state;
 
     function new(bol_tb_tables tables_in, bol_tb_cfg cfg_in, longint unsigned seed);
       tables   = tables_in;
@@ -592,6 +604,7 @@ package bol_tb_pkg;
       real       scale;
       bit        sign;
       int        constel;
+      cplx_t     tps[$];
       n = cfg.fft_size();
       carrier_classes(tables, cfg, stype, symbol, cls);
       ref_bits(cfg.ktot, cfg.seed);
@@ -617,7 +630,8 @@ package bol_tb_pkg;
       for (int k = 0; k < cfg.ktot; k++) begin
         cval.re = 0.0;
         cval.im = 0.0;
-        sign = w_bits[k] ^ tables.pn_bit(symbol);
+        // DVB-T pilots have no frame sign
+        sign = w_bits[k] ^ ((stype == STYPE_TDATA) ? 1'b0 : tables.pn_bit(symbol));
         case (cls[k])
           CLS_DATA: begin
             // L1 repeated L1_REPEAT times, copy r of bit b on cell r * L1_BITS + b
@@ -632,6 +646,10 @@ package bol_tb_pkg;
           end
           CLS_SP:  cval.re = (sign ? -1.0 : 1.0) * cfg.asp / 16384.0;
           CLS_CP:  cval.re = (sign ? -1.0 : 1.0) * cfg.acp / 16384.0;
+          CLS_TPS: begin
+            cval.re = (w_bits[k] ^ tps_state) ? -1.0 : 1.0;
+            tps.push_back(cval);
+          end
           CLS_P2P: begin
             amp = (stype == STYPE_P2) ? cfg.ap2 : cfg.afc;
             cval.re = (sign ? -1.0 : 1.0) * amp / 16384.0;
@@ -640,10 +658,15 @@ package bol_tb_pkg;
         endcase
         freq[(k - (cfg.ktot - 1) / 2 + n) % n] = cval;
       end
+      rec.tps = tps;
       history.push_back(rec);
       if (fd_cells != 0) begin
         $fwrite(fd_cells, "S %0d %0d %0d %0d %0d\n", frame, symbol, stype, constel, ndata);
         foreach (rec.cells[c]) $fwrite(fd_cells, "%.7f %.7f\n", rec.cells[c].re, rec.cells[c].im);
+        if (tps.size() != 0) begin
+          $fwrite(fd_cells, "T %0d %0d %0d\n", frame, symbol, tps.size());
+          foreach (tps[c]) $fwrite(fd_cells, "%.7f %.7f\n", tps[c].re, tps[c].im);
+        end
       end
       fft.run(freq, 1'b1);
       scale = 1.0 / $sqrt(real'(cfg.ktot));
@@ -658,6 +681,10 @@ package bol_tb_pkg;
     function void emit_frame();
       bit [31:0] words[5];
       int        last;
+      if (cfg.dvbt) begin
+        emit_dvbt_frame();
+        return;
+      end
       // The L1 of a frame announces the configuration of the next frame.
       if (cfg_after != null && frame == change_frame) cfg = cfg_after;
       for (int w = 0; w < 5; w++)
@@ -677,6 +704,57 @@ package bol_tb_pkg;
       while (history.size() > 4 * (cfg.np2 + cfg.ldata)) void'(history.pop_front());
       frame++;
       if (cfg.fefint > 0 && cfg.feflen > P1_LEN && frame % cfg.fefint == 0) emit_fef();
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // One DVB-T frame
+    // ------------------------------------------------------------------------
+    // TPS bit l is sent differentially from symbol l - 1 on every TPS
+    // carrier, and symbol 0 carries the reference bit w_k alone.
+    function void tps_frame_bits(int number, output bit bits[68]);
+      int values[8];
+      int first[8];
+      int width[8];
+      int n;
+      n = cfg.fft_size();
+      bits = '{default: 1'b0};
+      for (int i = 0; i < 16; i++) bits[1 + i] = tables.tps_sync[0][i] ^ number[0];
+      first = '{17, 23, 25, 27, 30, 33, 36, 38};
+      width = '{6, 2, 2, 3, 3, 3, 2, 2};
+      values[0] = 23;
+      values[1] = number % 4;
+      values[2] = cfg.constel;
+      values[3] = 0;
+      values[4] = 0;
+      values[5] = 0;
+      case (n / cfg.guard)
+        32:      values[6] = 0;
+        16:      values[6] = 1;
+        8:       values[6] = 2;
+        default: values[6] = 3;
+      endcase
+      values[7] = (cfg.log2n == 13) ? 1 : 0;
+      for (int f = 0; f < 8; f++)
+        for (int b = 0; b < width[f]; b++) bits[first[f] + b] = values[f][width[f] - 1 - b];
+    endfunction
+
+    function void emit_dvbt_frame();
+      bit [31:0] words[5];
+      bit        bits[68];
+      tps_frame_bits(frame, bits);
+      words = '{default: 32'd0};
+      if (fd_cells != 0)
+        $fwrite(fd_cells, "F %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", frame, cfg.log2n,
+                cfg.guard, cfg.dx, cfg.dy, cfg.p2dx, cfg.np2, cfg.ldata, cfg.fc, cfg.constel,
+                sample_count);
+      p1_starts.push_back(sample_count);
+      tps_state = 1'b0;
+      for (int l = 0; l < cfg.ldata; l++) begin
+        if (l > 0 && l < 68) tps_state = tps_state ^ bits[l];
+        emit_symbol(STYPE_TDATA, l, words);
+      end
+      while (history.size() > 4 * cfg.ldata) void'(history.pop_front());
+      frame++;
     endfunction
 
     // ------------------------------------------------------------------------

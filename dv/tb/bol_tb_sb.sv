@@ -9,6 +9,8 @@ package bol_tb_sb_pkg;
 
 `include "bol_defs.vh"
 
+  typedef cplx_t cplx_da[];
+
   // ==========================================================================
   // Per-channel, per-port scoreboard
   // ==========================================================================
@@ -60,6 +62,9 @@ package bol_tb_sb_pkg;
     int        partner_match_count;
     bit        rematch_pending;
     int        offset_before;
+    // DVB-T acquisition: 1 drops every symbol, 2 drops symbols up to the
+    // first symbol 0 after lock
+    int        wait_frame;
 
     function new(string name_in, int channel_in, bol_tb_tx tx_in);
       name = name_in;
@@ -121,32 +126,44 @@ package bol_tb_sb_pkg;
       return best;
     endfunction
 
+    // TPS cells of DVB-T symbols on the L1 port, data cells otherwise
+    function cplx_da ref_cells(bol_tb_sym rec);
+      if (name == "l1" && rec.stype == STYPE_TDATA) return rec.tps;
+      return rec.cells;
+    endfunction
+
     function real symbol_error(bol_tb_sym rec);
-      real e;
-      int  n;
+      real   e;
+      int    n;
+      cplx_t sent[];
+      sent = ref_cells(rec);
       e = 0.0;
-      n = (rec.cells.size() < cur_cells.size()) ? rec.cells.size() : cur_cells.size();
+      n = (sent.size() < cur_cells.size()) ? sent.size() : cur_cells.size();
       for (int i = 0; i < n; i++)
-        e += (cur_cells[i].re - rec.cells[i].re) ** 2 + (cur_cells[i].im - rec.cells[i].im) ** 2;
+        e += (cur_cells[i].re - sent[i].re) ** 2 + (cur_cells[i].im - sent[i].im) ** 2;
       return (n == 0) ? 1.0e9 : e / n;
     endfunction
 
     // largest median cell error of a symbol that follows the sent one
     function real content_floor(bol_tb_sym rec);
-      real p;
+      real   p;
+      cplx_t sent[];
+      sent = ref_cells(rec);
       p = 0.0;
-      foreach (rec.cells[i]) p += rec.cells[i].re ** 2 + rec.cells[i].im ** 2;
-      if (rec.cells.size() == 0) return 1.0e9;
-      return p / rec.cells.size() * $pow(10.0, -min_symbol_mer / 10.0);
+      foreach (sent[i]) p += sent[i].re ** 2 + sent[i].im ** 2;
+      if (sent.size() == 0) return 1.0e9;
+      return p / sent.size() * $pow(10.0, -min_symbol_mer / 10.0);
     endfunction
 
     function real median_error(bol_tb_sym rec);
-      real errors[$];
-      int  n;
-      n = (rec.cells.size() < cur_cells.size()) ? rec.cells.size() : cur_cells.size();
+      real   errors[$];
+      int    n;
+      cplx_t sent[];
+      sent = ref_cells(rec);
+      n = (sent.size() < cur_cells.size()) ? sent.size() : cur_cells.size();
       for (int i = 0; i < n; i++)
-        errors.push_back((cur_cells[i].re - rec.cells[i].re) ** 2 +
-                         (cur_cells[i].im - rec.cells[i].im) ** 2);
+        errors.push_back((cur_cells[i].re - sent[i].re) ** 2 +
+                         (cur_cells[i].im - sent[i].im) ** 2);
       if (n == 0) return 1.0e9;
       errors.sort();
       return errors[n / 2];
@@ -160,7 +177,13 @@ package bol_tb_sb_pkg;
       int        f;
       int        n;
       real       second_e;
+      cplx_t     sent[];
       if (cur_cells.size() == 0) return;
+      if (wait_frame == 2 && cur_sym == 0) wait_frame = 0;
+      if (wait_frame != 0) begin
+        clear();
+        return;
+      end
 
       // The frame counter keeps running through a restart, but frames that
       // pass without a frame start are not counted, so the frame offset is
@@ -202,7 +225,7 @@ package bol_tb_sb_pkg;
         foreach (tx.history[i]) begin
           rec = tx.history[i];
           if (rec.symbol == cur_sym && rec.stype == cur_stype &&
-              rec.cells.size() == cur_cells.size()) begin
+              ref_cells(rec).size() == cur_cells.size()) begin
             e = symbol_error(rec);
             if (e < best_e) begin
               second_e = best_e;
@@ -268,9 +291,10 @@ package bol_tb_sb_pkg;
       if (rec.stype != cur_stype)
         fail($sformatf("symbol f%0d s%0d tagged type %0d, sent type %0d", f, cur_sym,
                        cur_stype, rec.stype));
-      if (cur_cells.size() != rec.cells.size())
+      sent = ref_cells(rec);
+      if (cur_cells.size() != sent.size())
         fail($sformatf("symbol f%0d s%0d has %0d cells, %0d data cells were sent", f, cur_sym,
-                       cur_cells.size(), rec.cells.size()));
+                       cur_cells.size(), sent.size()));
       foreach (cur_cidx[i]) begin
         if (cur_cidx[i] != i) begin
           fail($sformatf("symbol f%0d s%0d cell %0d tagged index %0d", f, cur_sym, i,
@@ -296,12 +320,12 @@ package bol_tb_sb_pkg;
         clear();
         return;
       end
-      if (rec.cells.size() != 0) begin
+      if (sent.size() != 0) begin
         real sym_mer;
         real p;
         p = 0.0;
-        foreach (rec.cells[i]) p += rec.cells[i].re ** 2 + rec.cells[i].im ** 2;
-        p = p / rec.cells.size();
+        foreach (sent[i]) p += sent[i].re ** 2 + sent[i].im ** 2;
+        p = p / sent.size();
         e = median_error(rec);
         sym_mer = (e > 0.0) ? 10.0 * $log10(p / e) : 99.0;
         if (e > content_floor(rec))
@@ -310,11 +334,11 @@ package bol_tb_sb_pkg;
       end
 
       // error figures
-      n = (rec.cells.size() < cur_cells.size()) ? rec.cells.size() : cur_cells.size();
+      n = (sent.size() < cur_cells.size()) ? sent.size() : cur_cells.size();
       for (int i = 0; i < n; i++) begin
-        sum_sig[cur_stype] += rec.cells[i].re ** 2 + rec.cells[i].im ** 2;
-        sum_err[cur_stype] += (cur_cells[i].re - rec.cells[i].re) ** 2 +
-                              (cur_cells[i].im - rec.cells[i].im) ** 2;
+        sum_sig[cur_stype] += sent[i].re ** 2 + sent[i].im ** 2;
+        sum_err[cur_stype] += (cur_cells[i].re - sent[i].re) ** 2 +
+                              (cur_cells[i].im - sent[i].im) ** 2;
       end
       cells[cur_stype] += n;
       symbols[cur_stype]++;
@@ -337,7 +361,8 @@ package bol_tb_sb_pkg;
       have_next = 1;
       next_tx_frame = f;
       next_sym = cur_sym + 1;
-      if (next_sym >= rec.nsym || name == "l1" && next_sym >= rec.np2) begin
+      if (next_sym >= rec.nsym || name == "l1" && rec.stype != STYPE_TDATA && next_sym >= rec.np2)
+      begin
         next_tx_frame = f + 1;
         following = tx.find(f + 1, 0);
         next_sym = (name == "l1" || following == null) ? 0 : following.np2;
