@@ -481,6 +481,16 @@ module bol_tb;
     c.acp     = 21845;
     c.ap2     = 18245;
     c.afc     = 17271;
+
+    // DVB-T: 68 symbols a frame, scattered pilots of Dx 3 and Dy 4
+    c.dvbt    = arg_int({prefix, "dvbt"}, 0);
+    if (c.dvbt) begin
+      c.dx    = 3;
+      c.dy    = 4;
+      c.np2   = 0;
+      c.ldata = 68;
+      c.fc    = 0;
+    end
     return c;
   endfunction
 
@@ -488,10 +498,10 @@ module bol_tb;
   // so that channels of different sizes each get their own carrier flags.
   function automatic bol_tb_tables tables_for(bol_tb_cfg c);
     string key;
-    key = $sformatf("%0d_%0d_%0d", c.log2n, c.ext, c.dx);
+    key = $sformatf("%0d_%0d_%0d_%0d", c.log2n, c.ext, c.dx, c.dvbt);
     if (!tables_by_key.exists(key)) begin
       tables_by_key[key] = new();
-      tables_by_key[key].load(tables_dir, c.log2n, c.ext, c.dx);
+      tables_by_key[key].load(tables_dir, c.log2n, c.ext, c.dx, c.dvbt);
     end
     return tables_by_key[key];
   endfunction
@@ -499,6 +509,12 @@ module bol_tb;
   function automatic void derive_cells(bol_tb_cfg c);
     bol_tb_tables t;
     t = tables_for(c);
+    if (c.dvbt) begin
+      c.cdata = count_data(t, c, STYPE_TDATA, 0);
+      c.cfc   = 0;
+      c.cp2   = 0;
+      return;
+    end
     c.cdata = count_data(t, c, STYPE_DATA, c.np2);
     c.cfc   = c.fc ? count_data(t, c, STYPE_FC, c.np2 + c.ldata - 1) : 0;
     c.cp2   = count_data(t, c, STYPE_P2, 0);
@@ -631,8 +647,10 @@ module bol_tb;
   longint    lock_cycle[NCH];
   longint    first_p1_cycle[NCH];
   bol_tb_cfg fw_cfg   [NCH];
+  bit        fw_dvbt  [NCH];
 
   `include "bol_tb_fw.svh"
+  `include "bol_tb_fw_dvbt.svh"
 
   // ==========================================================================
   // Channels of their own size

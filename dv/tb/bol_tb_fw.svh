@@ -157,6 +157,7 @@
     wr(c, C_MERCFG, 32'd16);
     wr(c, C_EQCFG, 32'd4);
     wr(c, C_IRQEN, 32'h0000_FFFF);
+    if (cfg.dvbt) fw_dvbt_controls(c, cfg);
   endtask
 
   // seven T2 guards of one size, window a quarter of the guard early
@@ -402,6 +403,10 @@
     bol_tb_cfg   acq;
     bol_tb_cfg   full;
 
+    if (fw_dvbt[c]) begin
+      fw_acquire_dvbt(c);
+      return;
+    end
     ev_pending[c] = 0;
     fw_wait_event(c, EV_P1_FOUND, max_cycles, seen);
     if (!seen) return;
@@ -620,6 +625,7 @@
       if (arg_int("mer_table", 0) != 0) fw_mer_table(c);
     end
     tb_sched_events();
+    dvbt_report();
     report();
     $finish;
   endtask

@@ -1,0 +1,402 @@
+// ============================================================================
+// bol_tb_fw_dvbt.svh : firmware stand-in for DVB-T channels
+// ============================================================================
+// Included in the body of bol_tb after bol_tb_fw.svh.
+
+  // ==========================================================================
+  // Settings and records
+  // ==========================================================================
+  localparam int TPS_BITS        = 68;
+  localparam int TPS_SYNC_BITS   = 16;
+  localparam int TPS_PHASE_SYMS  = 6;
+  localparam int TPS_PHASE_TRIES = 8;
+  localparam real TPS_PHASE_MIN  = 0.6;
+
+  // guard hypotheses in C_GIHYP order: 2K and 8K, guards 1/4 to 1/32
+  int     dvbt_hyp_log2 [8] = '{11, 11, 11, 11, 13, 13, 13, 13};
+  int     dvbt_hyp_div  [8] = '{4, 8, 16, 32, 4, 8, 16, 32};
+
+  longint gi_found_cycle   [NCH];
+  longint gi_return_cycle  [NCH];
+  int     gi_found_log2    [NCH];
+  int     gi_found_guard   [NCH];
+  int     tps_log2         [NCH];
+  int     tps_guard        [NCH];
+  int     tps_constel      [NCH];
+  int     tps_frame_number [NCH];
+  int     tps_decodes      [NCH];
+  int     phase_tries      [NCH];
+  int     align_tag        [NCH];
+  bit     tps_trace;
+  real    tps_value        [NCH][int];
+
+  // ==========================================================================
+  // Bring-up of a DVB-T channel
+  // ==========================================================================
+  // Frame pilot signs are cleared, because DVB-T pilots carry none, and a
+  // DVB-T configuration is committed while the channel is stopped, so that
+  // the acquisition starts with the guard search.
+  task automatic fw_dvbt_controls(int c, bol_tb_cfg cfg);
+    bol_tb_cfg start;
+    fw_dvbt[c] = 1;
+    tps_trace = arg_int("tps_trace", 0);
+    for (int h = 0; h < 8; h++)
+      wr(c, C_GIHYP0 + 4 * h,
+         (dvbt_hyp_log2[h] << 13) | ((1 << dvbt_hyp_log2[h]) / dvbt_hyp_div[h]));
+    wr(c, C_GICFG, (32'd3 << 16) | (32'd1638 << 4) | 32'd8);
+    for (int w = 0; w < 128; w++) wr_table(c, TBL_PN, w, 32'd0);
+    start = fw_dvbt_cfg(11, 2048 / 4, 0, cfg.constel);
+    fw_write_cfg(c, start, CFG_NREG);
+  endtask
+
+  function automatic bol_tb_cfg fw_dvbt_cfg(int log2n, int guard, int ldata, int constel);
+    bol_tb_cfg a;
+    a = new();
+    a.dvbt    = 1;
+    a.log2n   = log2n;
+    a.ext     = 0;
+    a.ktot    = bol_tb_tables::k_total(log2n, 0);
+    a.guard   = guard;
+    a.dx      = 3;
+    a.dy      = 4;
+    a.p2dx    = 6;
+    a.np2     = 0;
+    a.ldata   = ldata;
+    a.fc      = 0;
+    a.constel = constel;
+    a.wbank   = cfg0.wbank;
+    a.asp     = 21845;
+    a.acp     = 21845;
+    a.ap2     = 18245;
+    a.afc     = 17271;
+    a.seed    = 11'h7FF;
+    a.feflen  = 0;
+    a.cdata   = count_data(tables_for(a), a, STYPE_TDATA, 0);
+    return a;
+  endfunction
+
+  // ==========================================================================
+  // TPS symbols from the L1 port
+  // ==========================================================================
+  // Takes every whole DVB-T symbol at the head of the L1 queue of channel c.
+  // The TPS state of a symbol is the sum of its TPS cells, each turned by the
+  // reference bit of its carrier, over the cell count, and its quality the
+  // magnitude of that sum over the sum of the cell magnitudes. A symbol whose
+  // pilot pattern was wrong gives a quality near 1 / sqrt(cells).
+  task automatic fw_tps_take(int c, bol_tb_cfg acq, ref real quality[$]);
+    byte       cls[];
+    int        carriers[$];
+    int        tag;
+    int        count;
+    real       sum;
+    real       mag;
+    bit [47:0] data;
+    bit [39:0] user;
+    real       re;
+    real       im;
+    real       first_re;
+    real       first_im;
+    bit        w_bits[];
+    bit [10:0] state;
+    bol_tb_tables t;
+    t = tables_for(acq);
+
+    // reference bits of the carriers
+    w_bits = new[acq.ktot];
+    state = acq.seed[10:0];
+    foreach (w_bits[k]) begin
+      w_bits[k] = state[10];
+      state = {state[9:0], state[10] ^ state[1]};
+    end
+    forever begin
+      if (l1_user_q[c].size() == 0) return;
+      user = l1_user_q[c][0];
+      tag = user[OU_SYM_LSB+:SYM_W];
+      if (user[OU_STYPE_LSB+:STYPE_W] != STYPE_TDATA || user[OU_CIDX_LSB+:CIDX_W] != 0) begin
+        void'(l1_data_q[c].pop_front());
+        void'(l1_user_q[c].pop_front());
+        continue;
+      end
+      carrier_classes(t, acq, STYPE_TDATA, tag, cls);
+      carriers.delete();
+      foreach (cls[k]) if (cls[k] == CLS_TPS) carriers.push_back(k);
+      if (l1_user_q[c].size() < carriers.size()) return;
+
+      // the whole symbol, or what came of it before the next one
+      count = 0;
+      sum = 0.0;
+      mag = 0.0;
+      while (count < carriers.size() && l1_user_q[c].size() != 0) begin
+        user = l1_user_q[c][0];
+        if (user[OU_SYM_LSB+:SYM_W] != tag || user[OU_CIDX_LSB+:CIDX_W] != count) break;
+        data = l1_data_q[c].pop_front();
+        void'(l1_user_q[c].pop_front());
+        re = real'($signed(data[OUT_I_LSB+:16])) / 4096.0;
+        im = real'($signed(data[OUT_Q_LSB+:16])) / 4096.0;
+        sum += w_bits[carriers[count]] ? -re : re;
+        if (count == 0) begin
+          first_re = re;
+          first_im = im;
+        end
+        mag += $sqrt(re * re + im * im);
+        count++;
+      end
+      if (count != carriers.size() || count == 0) continue;
+      tps_value[c][tag] = sum / count;
+      quality.push_back((mag > 0.0) ? ((sum < 0.0) ? -sum : sum) / mag : 0.0);
+      if (tps_trace)
+        $display("fw ch%0d: TPS symbol %0d, %0d cells, state %0.3f, quality %0.3f, cell 0 %0.3f %0.3f",
+                 c, tag, count, sum / count, quality[$], first_re, first_im);
+    end
+  endtask
+
+  // Differential TPS bit carried by symbol tag, -1 when a symbol is missing
+  function automatic int fw_tps_bit(int c, int tag);
+    if (!tps_value[c].exists(tag) || !tps_value[c].exists(tag - 1)) return -1;
+    return (tps_value[c][tag] * tps_value[c][tag - 1] < 0.0) ? 1 : 0;
+  endfunction
+
+  // Tag of the first symbol of a frame whose synchronization word and
+  // fields are all in, -1 when there is none yet
+  function automatic int fw_tps_search(int c, bol_tb_cfg acq);
+    int  tags[$];
+    int  b;
+    int  inverted;
+    bit  match;
+    int  field;
+    int  tag;
+    if (tps_value[c].first(tag)) begin
+      do tags.push_back(tag); while (tps_value[c].next(tag));
+    end
+    foreach (tags[i]) begin
+      for (int parity = 0; parity < 2; parity++) begin
+        match = 1;
+        for (int s = 0; s < TPS_SYNC_BITS && match; s++) begin
+          b = fw_tps_bit(c, tags[i] + 1 + s);
+          if (b < 0 || b != (tables_for(acq).tps_sync[0][s] ^ parity)) match = 0;
+        end
+        for (int s = TPS_SYNC_BITS + 1; s < 40 && match; s++)
+          if (fw_tps_bit(c, tags[i] + s) < 0) match = 0;
+        if (!match) continue;
+        field = fw_tps_field(c, tags[i], 23, 2);
+        if (field % 2 != parity) continue;
+        tps_frame_number[c] = field;
+        tps_constel[c] = fw_tps_field(c, tags[i], 25, 2);
+        case (fw_tps_field(c, tags[i], 36, 2))
+          0:       inverted = 32;
+          1:       inverted = 16;
+          2:       inverted = 8;
+          default: inverted = 4;
+        endcase
+        tps_log2[c] = fw_tps_field(c, tags[i], 38, 2) ? 13 : 11;
+        tps_guard[c] = (1 << tps_log2[c]) / inverted;
+        return tags[i];
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int fw_tps_field(int c, int tag0, int first, int width);
+    int value;
+    value = 0;
+    for (int b = 0; b < width; b++) value = (value << 1) | fw_tps_bit(c, tag0 + first + b);
+    return value;
+  endfunction
+
+  function automatic int fw_gi_symbol(logic [63:0] gi);
+    return int'(gi[43:32]);
+  endfunction
+
+  task automatic fw_read_gi(int c, output logic [63:0] gi);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    rd(c, C_ST_UNIT + 8 * ST_GI, lo);
+    rd(c, C_ST_UNIT + 8 * ST_GI + 4, hi);
+    gi = {hi, lo};
+  endtask
+
+  // ==========================================================================
+  // Acquisition of a DVB-T channel
+  // ==========================================================================
+  task automatic fw_acquire_dvbt(int c);
+    bit          seen;
+    logic [31:0] st;
+    logic [63:0] gi;
+    bol_tb_cfg   acq;
+    bol_tb_cfg   full;
+    real         quality[$];
+    real         mean;
+    int          tag0;
+    int          next;
+    int          epoch;
+    longint      start;
+
+    ev_pending[c] = 0;
+    sb_l1[c].wait_frame = 1;
+    epoch = fw_epoch;
+
+    // mode and guard from the guard-interval metric
+    fw_wait_event(c, EV_GI_FOUND, max_cycles, seen);
+    if (!seen) return;
+    fw_read_gi(c, gi);
+    gi_found_log2[c] = gi[63:60];
+    gi_found_guard[c] = (1 << dvbt_hyp_log2[gi[18:16]]) / dvbt_hyp_div[gi[18:16]];
+    if (gi_found_cycle[c] == 0) gi_found_cycle[c] = cycle;
+    if (first_p1_cycle[c] == 0) first_p1_cycle[c] = cycle;
+    if (loss_seen_cycle[c] != 0 && gi_return_cycle[c] == 0) gi_return_cycle[c] = cycle;
+    $display("fw ch%0d: guard found at cycle %0d, hypothesis %0d, FFT %0d, guard %0d, q %0.3f", c,
+             cycle, gi[18:16], 1 << gi[63:60], gi_found_guard[c], gi[11:0] / 4096.0);
+    $display("FIGURE %s ch%0d DVB-T guard found at %0.3f ms: FFT %0d guard %0d", test_name, c,
+             cycle * 2.5e-6, 1 << gi_found_log2[c], gi_found_guard[c]);
+
+    // carrier flags of the size found, in the acquisition window
+    start = cycle;
+    forever begin
+      rd(c, C_ST_STATE, st);
+      if (st[13] || cycle - start > 4000000 || epoch != fw_epoch) break;
+      repeat (200) @(posedge clk);
+    end
+    if (!st[13]) begin
+      $display("fw ch%0d: acquisition table window not open at cycle %0d", c, cycle);
+      return;
+    end
+    acq = fw_dvbt_cfg(gi_found_log2[c], gi_found_guard[c], 0, 0);
+    for (int w = 0; w < tables_for(acq).cflag_words; w++)
+      wr_table(c, TBL_CFLAG, w, tables_for(acq).cflag[w]);
+    wr(c, C_WIN, gi_found_guard[c] / WINDOW_ADVANCE_DIV);
+    fw_write_cfg(c, acq, CFG_NREG);
+    fw_wait_event(c, EV_L1_READY, max_cycles, seen);
+    if (!seen) return;
+
+    // Scattered-pilot phase. Each commit of the acquisition configuration
+    // starts the symbol count again at the next symbol. Committed while the
+    // count is a multiple of four, it moves the pilot pattern by one symbol
+    // against the signal, so four commits try every phase. The first symbols
+    // after a commit are still in the pipeline with the old pattern and are
+    // left out.
+    phase_tries[c] = 0;
+    forever begin
+      l1_data_q[c].delete();
+      l1_user_q[c].delete();
+      tps_value[c].delete();
+      quality.delete();
+      while (quality.size() < TPS_PHASE_SYMS + 2) begin
+        if (epoch != fw_epoch) return;
+        fw_poll(c);
+        if (ev_pending[c][EV_LOSS] || ev_pending[c][EV_SIG_LOSS]) begin
+          $display("fw ch%0d: loss at cycle %0d during the TPS search", c, cycle);
+          losses[c]++;
+          return;
+        end
+        repeat (fw_poll_gap) @(posedge clk);
+        fw_tps_take(c, acq, quality);
+      end
+      mean = 0.0;
+      for (int i = 2; i < quality.size(); i++) mean += quality[i] / (quality.size() - 2);
+      phase_tries[c]++;
+      $display("fw ch%0d: TPS quality %0.3f at cycle %0d, try %0d", c, mean, cycle,
+               phase_tries[c]);
+      if (tps_trace) fw_status(c, $sformatf("at TPS try %0d", phase_tries[c]));
+      if (mean >= TPS_PHASE_MIN) break;
+      if (phase_tries[c] >= TPS_PHASE_TRIES) begin
+        $error("fw ch%0d: no coherent TPS after %0d pilot phases", c, phase_tries[c]);
+        return;
+      end
+      forever begin
+        fw_read_gi(c, gi);
+        if (fw_gi_symbol(gi) % 4 == 0 || epoch != fw_epoch) break;
+        repeat (200) @(posedge clk);
+      end
+      fw_write_cfg(c, acq, CFG_NREG);
+      repeat (6 * ((1 << acq.log2n) + acq.guard) * 44) @(posedge clk);
+    end
+
+    // TPS frame synchronization and fields
+    tag0 = -1;
+    while (tag0 < 0) begin
+      if (epoch != fw_epoch) return;
+      fw_poll(c);
+      if (ev_pending[c][EV_LOSS] || ev_pending[c][EV_SIG_LOSS]) begin
+        $display("fw ch%0d: loss at cycle %0d during the TPS search", c, cycle);
+        losses[c]++;
+        return;
+      end
+      repeat (fw_poll_gap) @(posedge clk);
+      fw_tps_take(c, acq, quality);
+      tag0 = fw_tps_search(c, acq);
+    end
+    tps_decodes[c]++;
+    $display("fw ch%0d: TPS decoded at cycle %0d: frame %0d of the superframe starts at symbol %0d, FFT %0d guard %0d constellation %0d",
+             c, cycle, tps_frame_number[c], tag0, 1 << tps_log2[c], tps_guard[c],
+             tps_constel[c]);
+    if (tps_log2[c] != tx[c].cfg.log2n || tps_guard[c] != tx[c].cfg.guard ||
+        tps_constel[c] != tx[c].cfg.constel)
+      $error("fw ch%0d: TPS gives FFT %0d guard %0d constellation %0d, sent %0d %0d %0d", c,
+             1 << tps_log2[c], tps_guard[c], tps_constel[c], tx[c].cfg.fft_size(),
+             tx[c].cfg.guard, tx[c].cfg.constel);
+    full = fw_dvbt_cfg(tps_log2[c], tps_guard[c], 68, tps_constel[c]);
+    fw_cfg[c] = full;
+
+    // Frame alignment. The commit loads at once, and the symbol after the
+    // load becomes symbol 0, so it is written while the symbol before a
+    // frame start is the last one requested.
+    fw_read_gi(c, gi);
+    next = tag0;
+    while (next <= fw_gi_symbol(gi) + 1) next += TPS_BITS;
+    forever begin
+      if (epoch != fw_epoch) return;
+      fw_read_gi(c, gi);
+      if (fw_gi_symbol(gi) + 1 + align_tag[c] >= next) break;
+      repeat (200) @(posedge clk);
+    end
+    $display("fw ch%0d: frame configuration committed at cycle %0d, symbol count %0d, frame start at tag %0d",
+             c, cycle, fw_gi_symbol(gi), next);
+    fw_write_cfg(c, full, CFG_NREG);
+
+    fw_wait_event(c, EV_LOCK, max_cycles, seen);
+    if (!seen) return;
+    locked[c] = 1;
+    sb_l1[c].wait_frame = 2;
+    if (lock_cycle[c] == 0) lock_cycle[c] = cycle;
+    $display("fw ch%0d: lock at cycle %0d", c, cycle);
+    if (loss_seen_cycle[c] != 0 && relock_cycle[c] == 0) relock_cycle[c] = cycle;
+    fw_status(c, "at lock");
+
+    // stay locked until a loss
+    forever begin
+      if (epoch != fw_epoch) return;
+      fw_poll(c);
+      l1_data_q[c].delete();
+      l1_user_q[c].delete();
+      if (ev_pending[c][EV_LOSS] || ev_pending[c][EV_SIG_LOSS]) begin
+        if (fw_stopping) return;
+        $display("fw ch%0d: loss of lock at cycle %0d, acquiring again", c, cycle);
+        losses[c]++;
+        locked[c] = 0;
+        return;
+      end
+      repeat (fw_poll_gap) @(posedge clk);
+    end
+  endtask
+
+  // ==========================================================================
+  // Figures
+  // ==========================================================================
+  function automatic void dvbt_report();
+    for (int c = 0; c < active_ch; c++) begin
+      if (!fw_dvbt[c]) continue;
+      $display("FIGURE %s ch%0d DVB-T sent FFT %0d guard %0d constellation %0d", test_name, c,
+               tx[c].cfg.fft_size(), tx[c].cfg.guard, tx[c].cfg.constel);
+      $display("FIGURE %s ch%0d DVB-T found FFT %0d guard %0d at %0.3f ms, TPS FFT %0d guard %0d constellation %0d, %0d pilot-phase tries, %0d TPS decodes",
+               test_name, c, 1 << gi_found_log2[c], gi_found_guard[c], gi_found_cycle[c] * 2.5e-6,
+               1 << tps_log2[c], tps_guard[c], tps_constel[c], phase_tries[c], tps_decodes[c]);
+      $display("FIGURE %s ch%0d DVB-T lock at %0.3f ms, TPS MER %0.2f dB over %0d symbols, data MER %0.2f dB over %0d symbols",
+               test_name, c, lock_cycle[c] * 2.5e-6, sb_l1[c].mer_db(STYPE_TDATA),
+               sb_l1[c].symbols[STYPE_TDATA], sb_cell[c].mer_db(STYPE_TDATA),
+               sb_cell[c].symbols[STYPE_TDATA]);
+      if (chan[c].loss_start >= 0)
+        $display("FIGURE %s ch%0d DVB-T loss seen at %0.3f ms, guard found again at %0.3f ms, lock again at %0.3f ms, first data frame after the loss %0d",
+                 test_name, c, loss_seen_cycle[c] * 2.5e-6, gi_return_cycle[c] * 2.5e-6,
+                 relock_cycle[c] * 2.5e-6, sb_cell[c].first_frame_after_loss);
+    end
+  endfunction
