@@ -734,6 +734,295 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     return result
 
 
+# ---------------------------------------------------------------------------
+# DVB-T
+# ---------------------------------------------------------------------------
+STYPE_TDATA = 4
+CLS_TPS = 4
+DVBT_SYMBOLS = 68
+DVBT_DX, DVBT_DY = 3, 4
+DVBT_HYPOTHESES = [(log2n, div) for log2n in (11, 13) for div in (4, 8, 16, 32)]
+DVBT_SKIP = 8192                      # elementary samples left out while the AGC settles
+CP_RANGE = 8
+
+
+def dvbt_guard_search(r, symbols=24):
+    """Size, guard, symbol start and fractional offset from the guard-interval metric.
+
+    For each hypothesis the product r[m] conj(r[m + N]) is summed over the
+    guard length and folded over the symbol period, and the hypothesis with
+    the largest normalized peak wins. The peak lies on the last sample of the
+    guard, and the angle of the sum gives the fractional carrier offset.
+    """
+    best = None
+    for log2n, div in DVBT_HYPOTHESES:
+        n = 1 << log2n
+        g = n // div
+        period = n + g
+        count = min(symbols, (len(r) - DVBT_SKIP - n) // period - 1)
+        if count < 2:
+            continue
+        seg = r[DVBT_SKIP:DVBT_SKIP + count * period + n]
+        prod = seg[:count * period] * np.conj(seg[n:n + count * period])
+        power = 0.5 * (np.abs(seg[:count * period]) ** 2 + np.abs(seg[n:n + count * period]) ** 2)
+        p_sum = np.roll(moving_sum(prod, g), -(g - 1))
+        e_sum = np.roll(moving_sum(power, g), -(g - 1))
+        folded_p = p_sum.reshape(count, period).sum(axis=0)
+        folded_e = e_sum.reshape(count, period).sum(axis=0)
+        metric = np.abs(folded_p) / np.maximum(folded_e, 1e-30)
+        m = int(np.argmax(metric))
+        if best is None or metric[m] > best["metric"]:
+            best = {"log2n": log2n, "guard": g, "start": DVBT_SKIP + m,
+                    "metric": float(metric[m]), "frac": float(-np.angle(folded_p[m]) / (2 * np.pi))}
+    return best
+
+
+class DvbtFrame:
+    """Carrier classes and pilot values of DVB-T symbols by their index in the frame."""
+
+    def __init__(self, log2n, guard, seed=0x7FF):
+        self.n = 1 << log2n
+        self.log2n = log2n
+        self.guard = guard
+        self.ktot = tables.k_total(log2n)
+        self.cp = np.zeros(self.ktot, dtype=bool)
+        self.cp[tables.cp_positions(log2n)] = True
+        self.tps = np.zeros(self.ktot, dtype=bool)
+        self.tps[tables.tps_positions(log2n)] = True
+        self.w = tables.ref_prbs(self.ktot, seed)
+        self.amp = tables.amplitudes()[0]
+
+    def classes(self, sym):
+        k = np.arange(self.ktot)
+        cls = np.zeros(self.ktot, dtype=int)
+        cls[self.tps] = CLS_TPS
+        cls[self.cp] = CLS_CP
+        sp = (k % (DVBT_DX * DVBT_DY)) == DVBT_DX * (sym % DVBT_DY)
+        sp[0] = sp[-1] = True
+        cls[sp] = CLS_SP
+        return cls
+
+    def pilots(self, cls):
+        sign = 1.0 - 2.0 * self.w
+        amp = np.zeros(self.ktot)
+        amp[cls == CLS_SP] = self.amp["sp"]
+        amp[cls == CLS_CP] = self.amp["cp"]
+        return sign * amp
+
+
+def dvbt_spectra(r, frame, first, count, advance):
+    """Active carriers of count symbols whose guards start at first, one row each."""
+    period = frame.n + frame.guard
+    bins = (np.arange(frame.ktot) - (frame.ktot - 1) // 2) % frame.n
+    rows = []
+    for j in range(count):
+        start = first + j * period + frame.guard - advance
+        x = r[start:start + frame.n]
+        if start < 0 or len(x) < frame.n:
+            break
+        rows.append((np.fft.fft(x) / np.sqrt(frame.n))[bins])
+    return np.array(rows)
+
+
+def dvbt_integer_offset(r, frame, first, advance, symbols=8):
+    """Integer carrier offset from the continual pilots of consecutive symbols."""
+    period = frame.n + frame.guard
+    scores = []
+    spectra = []
+    for j in range(symbols + 1):
+        start = first + j * period + frame.guard - advance
+        spectra.append(np.fft.fft(r[start:start + frame.n]))
+    spectra = np.array(spectra)
+    products = spectra[1:] * np.conj(spectra[:-1])
+    cp_bins = (np.nonzero(frame.cp)[0] - (frame.ktot - 1) // 2) % frame.n
+    for shift in range(-CP_RANGE, CP_RANGE + 1):
+        scores.append(float(np.sum(np.abs(np.sum(products[:, (cp_bins + shift) % frame.n],
+                                                  axis=0)))))
+    return int(np.argmax(scores)) - CP_RANGE
+
+
+def dvbt_pilot_phase(ys):
+    """Offset p such that received symbol j carries the pattern of symbol j + p."""
+    k = np.arange(ys.shape[1])
+    scores = []
+    for p in range(DVBT_DY):
+        total = 0.0
+        for j in range(len(ys)):
+            sp = (k % (DVBT_DX * DVBT_DY)) == DVBT_DX * ((j + p) % DVBT_DY)
+            total += float(np.mean(np.abs(ys[j][sp]) ** 2))
+        scores.append(total)
+    return int(np.argmax(scores))
+
+
+def dvbt_tps_bits(ys, frame, phase):
+    """Differential TPS bit of every received symbol after the first (-1 for the first)."""
+    bits = [-1]
+    for j in range(1, len(ys)):
+        both = (frame.classes(j + phase) == CLS_TPS) & (frame.classes(j - 1 + phase) == CLS_TPS)
+        product = np.sum(np.real(ys[j][both] * np.conj(ys[j - 1][both])))
+        bits.append(int(product < 0))
+    return bits
+
+
+def dvbt_tps_sync(bits):
+    """First received symbol of each frame whose synchronization word is seen, with its parity."""
+    sync = tables.tps_sync_word()
+    found = []
+    for j in range(len(bits) - tables.TPS_SYNC_BITS - 1):
+        word = np.array(bits[j + 1:j + 1 + tables.TPS_SYNC_BITS])
+        for parity in (0, 1):
+            if np.array_equal(word, sync ^ parity):
+                found.append((j, parity))
+    return found
+
+
+def dvbt_tps_fields(bits, start):
+    values = {}
+    for name, (first, width) in tables.TPS_FIELDS.items():
+        chunk = bits[start + first:start + first + width]
+        if len(chunk) < width or min(chunk) < 0:
+            return None
+        values[name] = int("".join(str(b) for b in chunk), 2)
+    return values
+
+
+def dvbt_equalize(ys, frame, phase, wbank, advance):
+    """Zero-forcing cells of every received symbol, the estimate from the scattered pilots.
+
+    Each pilot column (every third carrier) is observed every fourth symbol,
+    interpolated linearly in time between observations and held before the
+    first and after the last, then interpolated in frequency by the Wiener
+    bank of spacing 3, turned so that the window advance sits at zero delay.
+    """
+    count = len(ys)
+    cols = np.arange(0, frame.ktot, DVBT_DX)
+    ref_sign = 1.0 - 2.0 * frame.w
+    amp = frame.amp["sp"]
+    hcol = np.zeros((count, len(cols)), dtype=complex)
+    for i, c in enumerate(cols.tolist()):
+        if c in (0, frame.ktot - 1):
+            seen = np.arange(count)
+        else:
+            seen = np.array([j for j in range(count)
+                             if (c % (DVBT_DX * DVBT_DY)) == DVBT_DX * ((j + phase) % DVBT_DY)])
+        if len(seen) == 0:
+            continue
+        values = ys[seen, c] / (ref_sign[c] * amp)
+        hcol[:, i] = (np.interp(np.arange(count), seen, values.real) +
+                      1j * np.interp(np.arange(count), seen, values.imag))
+    k = np.arange(frame.ktot)
+    rot = np.exp(2j * np.pi * k * advance / frame.n)
+    coeff = wiener_coeff(DVBT_DX, wbank)
+    out = []
+    for j in range(count):
+        h = freq_interp(cols, hcol[j] * rot[cols], DVBT_DX, frame.ktot, coeff) / rot
+        data = frame.classes(j + phase) == CLS_DATA
+        out.append((saturate(ys[j][data] / h[data]), np.abs(h[data]) ** 2))
+    return out
+
+
+def dvbt_first_path(ys, frame, phase):
+    """Offset of the first path from the window start, from four symbols of pilots."""
+    cols = np.arange(0, frame.ktot, DVBT_DX)
+    h = np.zeros(len(cols), dtype=complex)
+    ref_sign = 1.0 - 2.0 * frame.w
+    for j in range(DVBT_DY):
+        sp = np.nonzero(frame.classes(j + phase)[cols] == CLS_SP)[0]
+        h[sp] = ys[j][cols[sp]] * ref_sign[cols[sp]] / frame.amp["sp"]
+    span = frame.n // DVBT_DX
+    taps = np.abs(np.fft.ifft(h, span)) ** 2
+    delay = np.arange(span)
+    delay = np.where(delay > span // 2, delay - span, delay)
+    strong = taps >= 10 ** (-FIRST_PATH_DB / 10) * taps.max()
+    return int(np.min(delay[strong]))
+
+
+def run_dvbt(adc_path, tx_path, advance_div=4, wbank=1, frontend=None):
+    """Receives a dumped DVB-T record: size and guard, offsets, pilot phase, TPS and cells."""
+    i, q, words = load_adc(adc_path)
+    x = condition(i, q, words, frontend)
+    r, origin = resample(x)
+    tx_frames, tx_symbols = load_tx(tx_path)
+    result = {"p1": [], "frames": {}, "mer": {}}
+
+    # size, guard and fractional offset
+    found = dvbt_guard_search(r)
+    if found is None:
+        result["error"] = "record too short for the guard search"
+        return result
+    log2n, guard = found["log2n"], found["guard"]
+    n = 1 << log2n
+    frame = DvbtFrame(log2n, guard)
+    period = n + guard
+    advance = max(guard // advance_div, 1)
+    first = found["start"] % period
+    r = r * np.exp(-2j * np.pi * found["frac"] * np.arange(len(r)) / n)
+    skip = (DVBT_SKIP // period + 1) * period
+    integer = dvbt_integer_offset(r, frame, first + skip, advance)
+    total = integer + found["frac"]
+    r = r * np.exp(-2j * np.pi * integer * np.arange(len(r)) / n)
+    result.update({"log2n": log2n, "guard": guard, "gi_metric": found["metric"],
+                   "offset_carriers": float(total)})
+
+    # window on the first path, then every whole symbol of the record
+    count = (len(r) - first - skip) // period - 1
+    ys = dvbt_spectra(r, frame, first + skip, count, advance)
+    phase = dvbt_pilot_phase(ys[:16])
+    window_shift = dvbt_first_path(ys, frame, phase) - advance
+    ys = dvbt_spectra(r, frame, first + skip + window_shift, count, advance)
+    result["window_shift"] = window_shift
+    result["pilot_phase"] = phase
+
+    # TPS: frame starts, fields and the frame index of every symbol
+    bits = dvbt_tps_bits(ys, frame, phase)
+    starts = dvbt_tps_sync(bits)
+    if not starts:
+        result["error"] = "no TPS synchronization word found"
+        return result
+    fields = dvbt_tps_fields(bits, starts[0][0])
+    result["tps"] = fields
+    result["tps_starts"] = [j for j, _ in starts]
+    if fields is not None:
+        result["tps_log2n"] = 13 if fields["mode"] else 11
+        result["tps_guard"] = (1 << result["tps_log2n"]) // {0: 32, 1: 16, 2: 8, 3: 4}[fields["guard"]]
+        result["constel"] = fields["constel"]
+    base = starts[0][0]
+    if (base + phase) % DVBT_DY != 0:
+        result["error"] = f"pilot phase {phase} disagrees with the TPS frame start {base}"
+        return result
+
+    # symbols tied to the sent frames by the position of their frame start
+    cells = dvbt_equalize(ys, frame, phase, wbank, advance)
+    sig = {}
+    err = {}
+    per_symbol = {}
+    start_of = {number: info["start"] for number, info in tx_frames.items()}
+    for j in range(len(ys)):
+        sym = (j - base) % DVBT_SYMBOLS
+        frame_first = first + skip + (j - sym) * period
+        tx_frame = None
+        for number, start in start_of.items():
+            if abs(start - (frame_first + origin)) < 64:
+                tx_frame = number
+        if tx_frame is None:
+            continue
+        sent = tx_symbols.get((tx_frame, sym))
+        values, gain = cells[j]
+        if sent is None or len(sent[1]) != len(values):
+            continue
+        e = np.abs(values - sent[1]) ** 2
+        p = np.abs(sent[1]) ** 2
+        variance = max(float(np.mean(gain * e)), 1e-30)
+        per_symbol[f"{tx_frame}:{sym}"] = [STYPE_TDATA, float(np.sum(p)), float(np.sum(e)),
+                                           float(np.mean(gain) / variance)]
+        sig[STYPE_TDATA] = sig.get(STYPE_TDATA, 0.0) + float(np.sum(p))
+        err[STYPE_TDATA] = err.get(STYPE_TDATA, 0.0) + float(np.sum(e))
+        result["frames"][str(tx_frame)] = int(frame_first)
+    result["mer"] = {str(st): 10 * np.log10(sig[st] / err[st]) for st in sig}
+    result["per_symbol"] = per_symbol
+    return result
+
+
 def main():
     parser = argparse.ArgumentParser(description="float reference receiver")
     parser.add_argument("--adc", required=True)
