@@ -296,6 +296,41 @@ TESTS = {
     },
 }
 
+# DVB-T channels: dvbt, 68-symbol frames with TPS and no P1; the guard comes
+# from the name (_g4 for 1/4) or guard_div. The model is the float
+# receiver's DVB-T path on the same samples.
+DVBT_LDATA = {11: 68, 13: 68}
+DVBT_TESTS = {
+    "dvbt_awgn": {
+        "args": ["+snr=25"],
+        "frames": 1,
+        "mer_model": {"dvbt": 0.2},
+    },
+    "dvbt_mer_noiseless": {
+        "args": ["+snr=200"],
+        "frames": 1,
+        "mer_min": {"dvbt": 40.0},
+    },
+    "dvbt_echo": {
+        "args": ["+snr=25", "+echo_db=0", "+echo_phase=62", "+wbank=5"],
+        "guard_div": 8,
+        "echo": ("half", 0),
+        "frames": 1,
+        "mer_model": {"dvbt": 0.2},
+    },
+    "dvbt_loss": {
+        "args": ["+snr=25", "+loss_shift=5000", "+poll_gap=256"],
+        "frames": 0,
+        "loss": (4.0, 0.5),
+        "loss_cfo": 2.0,
+    },
+}
+for _spec in DVBT_TESTS.values():
+    _spec["dvbt"] = True
+    _spec["ldata"] = DVBT_LDATA
+    _spec["args"] = _spec["args"] + ["+dvbt=1"]
+TESTS.update(DVBT_TESTS)
+
 # The window check takes the P1 timing of the block to be that of the float
 # receiver, whose detector follows the same centre rule. It adds the spread of
 # the receiver's P1 timing over the frames and one sample of impulse-response
@@ -321,6 +356,13 @@ def plus_value(spec, name, default=0.0):
 def resolve(spec, log2n):
     """Settings that depend on the FFT size, turned into plusargs."""
     n = 1 << log2n
+    if spec.get("dvbt"):
+        suffix = re.search(r"_g(4|8|16|32)$", spec["name"])
+        if suffix:
+            spec["guard_div"] = int(suffix.group(1))
+        spec.setdefault("guard_div", 32)
+        if "loss_cfo" in spec:
+            spec["loss_cfo_p1"] = spec["loss_cfo"] * 1024.0 / n
     guard = n // spec.get("guard_div", 8)
     spec["args"] = list(spec["args"])
     if "guard_div" in spec:
@@ -329,6 +371,8 @@ def resolve(spec, log2n):
         kind, value = spec["echo"][:2]
         if kind == "guard":
             delay = guard + value
+        elif kind == "half":
+            delay = guard // 2 + value
         else:
             delay = -min(int(round(-value * guard)), spec["echo"][2])
         spec["args"].append(f"+echo_delay={delay}")
@@ -345,6 +389,8 @@ def resolve(spec, log2n):
     spec["offset_p1"] = spec["cfo"] * 1024.0 / n
     ldata = spec.get("ldata", {}).get(log2n, LDATA[log2n])
     frame_ms = frame_samples(log2n, spec.get("guard_div", 8), ldata) / bol_rx.ELEM_RATE * 1e3
+    if spec.get("dvbt"):
+        frame_ms = ldata * (n + guard) / bol_rx.ELEM_RATE * 1e3
     spec["frame_ms"] = frame_ms
     if spec.get("loss"):
         at, length = spec["loss"]
@@ -597,6 +643,9 @@ def compare(name, build, spec, ch, model, sim_text):
     failures = []
     figures = []
     label_ch = f"ch{ch} " if spec.get("channels") else ""
+    if (spec if ch == 0 else spec["channels"][ch - 1]).get("dvbt"):
+        compare_dvbt(name, build, spec, ch, model, sim_text, label_ch, failures, figures)
+        return failures, figures
 
     def figure(text):
         figures.append(f"FIGURE {name} {label_ch}{text}")
@@ -890,6 +939,126 @@ def compare_sync(spec, sim_text, model, dut, tx_frames, fefs, per_type_dut, per_
             fail(f"data frames {missing} not delivered")
 
 
+def compare_dvbt(name, build, spec, ch, model, sim_text, label_ch, failures, figures):
+    """Mode, guard, lock, TPS and data MER of one DVB-T channel against the float receiver."""
+    chan = spec if ch == 0 else spec["channels"][ch - 1]
+
+    def figure(text):
+        figures.append(f"FIGURE {name} {label_ch}{text}")
+
+    def fail(text):
+        failures.append(label_ch + text)
+
+    tx_frames, tx_symbols = bol_rx.load_tx(os.path.join(build, f"tx_ch{ch}.txt"))
+    truth = tx_frames[min(tx_frames)] if tx_frames else None
+    if truth is None:
+        fail("no transmitted frames")
+        return
+
+    # the float receiver against the transmitted truth
+    if "error" in model:
+        fail(f"model: {model['error']}")
+    figure(f"model FFT {1 << model.get('log2n', 0)} guard {model.get('guard')} offset "
+           f"{model.get('offset_carriers', 0):+.4f} carriers, pilot phase "
+           f"{model.get('pilot_phase')}, TPS {model.get('tps')}")
+    if model.get("log2n") != truth["log2n"] or model.get("guard") != truth["guard"]:
+        fail(f"model found FFT 2^{model.get('log2n')} guard {model.get('guard')}, sent "
+             f"2^{truth['log2n']} guard {truth['guard']}")
+    if model.get("tps_log2n") != truth["log2n"] or model.get("tps_guard") != truth["guard"] or \
+            model.get("constel") != truth["constel"]:
+        fail(f"model TPS gives FFT 2^{model.get('tps_log2n')} guard {model.get('tps_guard')} "
+             f"constellation {model.get('constel')}, sent 2^{truth['log2n']} guard "
+             f"{truth['guard']} constellation {truth['constel']}")
+
+    # the block: mode and guard found, TPS decoded, lock
+    pattern = (rf"FIGURE \S+ ch{ch} DVB-T found FFT (\d+) guard (\d+) at ([\d.]+) ms, TPS FFT "
+               rf"(\d+) guard (\d+) constellation (\d+), (\d+) pilot-phase tries, (\d+) TPS")
+    found = find(pattern, sim_text)
+    lock = find(rf"FIGURE \S+ ch{ch} DVB-T lock at ([\d.]+) ms", sim_text)
+    if found is None or lock is None:
+        fail("DVB-T figures of the block missing from the simulation log")
+        return
+    size, guard = int(found[0]), int(found[1])
+    figure(f"estimate FFT size DUT {size}, model {1 << model.get('log2n', 0)}, sent "
+           f"{1 << truth['log2n']}")
+    figure(f"estimate guard DUT {guard}, model {model.get('guard')}, sent {truth['guard']}")
+    figure(f"TPS DUT FFT {found[3]} guard {found[4]} constellation {found[5]} after "
+           f"{found[6]} pilot-phase tries; guard found at {found[2]} ms, lock at {lock} ms")
+    if size != 1 << truth["log2n"] or guard != truth["guard"]:
+        fail(f"block found FFT {size} guard {guard}, sent FFT {1 << truth['log2n']} guard "
+             f"{truth['guard']}")
+    if float(lock) <= 0.0:
+        fail("no lock")
+
+    # cells of the block against the sent ones and the receiver's
+    dut = load_cells(os.path.join(build, f"cells_ch{ch}.txt"))
+    pairs_dut = []
+    pairs_model = []
+    pairs_all = []
+    for key, (stype, cells) in dut.items():
+        sent = tx_symbols.get(key)
+        if stype != bol_rx.STYPE_TDATA or sent is None or len(sent[1]) != len(cells):
+            continue
+        c = np.array(cells)
+        pair = (float(np.sum(np.abs(sent[1]) ** 2)), float(np.sum(np.abs(c - sent[1]) ** 2)))
+        pairs_all.append(pair)
+        ref = model.get("per_symbol", {}).get(f"{key[0]}:{key[1]}")
+        if ref is not None:
+            pairs_dut.append(pair)
+            pairs_model.append((ref[1], ref[2]))
+    figure(f"DUT MER data {mer_of(pairs_all):.2f} dB over {len(pairs_all)} symbols")
+    if pairs_dut:
+        figure(f"MER data DUT {mer_of(pairs_dut):.2f} dB, model {mer_of(pairs_model):.2f} dB, "
+               f"difference {mer_of(pairs_dut) - mer_of(pairs_model):+.2f} dB over "
+               f"{len(pairs_dut)} common symbols")
+    for label, floor in chan.get("mer_min", {}).items():
+        if not pairs_all:
+            fail("no DVB-T data symbols to measure MER on")
+        elif mer_of(pairs_all) < floor:
+            fail(f"data MER {mer_of(pairs_all):.2f} dB below the {floor:.1f} dB target")
+    for label, tol in chan.get("mer_model", {}).items():
+        if not pairs_dut:
+            fail("no DVB-T data symbols common to the block and the model")
+        elif mer_of(pairs_dut) < mer_of(pairs_model) - tol:
+            fail(f"data MER {mer_of(pairs_model) - mer_of(pairs_dut):.2f} dB below the model, "
+                 f"target within {tol:.1f} dB")
+
+    # symbol types on both ports: DVB-T here, none in the other channels
+    for port in ("cells", "l1"):
+        types = {stype for stype, _ in load_cells(os.path.join(build, f"{port}_ch{ch}.txt")).values()}
+        figure(f"symbol types on the {port} port {sorted(types)}")
+        if types - {bol_rx.STYPE_TDATA}:
+            fail(f"symbols of types {sorted(types - {bol_rx.STYPE_TDATA})} on the {port} port "
+                 f"of a DVB-T channel")
+        for other in range(1 + len(spec.get("channels", []))):
+            if other == ch or (spec if other == 0 else spec["channels"][other - 1]).get("dvbt"):
+                continue
+            path = os.path.join(build, f"{port}_ch{other}.txt")
+            wrong = [key for key, (stype, _) in load_cells(path).items()
+                     if stype == bol_rx.STYPE_TDATA]
+            if wrong:
+                fail(f"{len(wrong)} DVB-T symbols tagged for T2 channel {other} on the {port} port")
+
+    # loss of signal and return at another timing and carrier offset
+    if chan.get("loss"):
+        loss = find(rf"FIGURE \S+ ch{ch} DVB-T loss seen at ([\d.]+) ms, guard found again at "
+                    rf"([\d.]+) ms, lock again at ([\d.]+) ms, first data frame after the loss "
+                    rf"(-?\d+)", sim_text)
+        lost = find(r"signal lost at ([\d.]+) ms, back at ([\d.]+) ms", sim_text)
+        if loss is None or lost is None:
+            fail("loss figures missing from the simulation log")
+            return
+        figure(f"signal lost at {lost[0]} ms, back at {lost[1]} ms; loss seen at {loss[0]} ms, "
+               f"guard found again at {loss[1]} ms, lock again at {loss[2]} ms, first data "
+               f"frame after the loss {loss[3]}")
+        if not float(lost[0]) < float(loss[0]):
+            fail("loss of lock not seen after the signal was lost")
+        if not float(lost[1]) < float(loss[1]) < float(loss[2]):
+            fail("no guard result and lock after the signal returned")
+        if int(loss[3]) < 0:
+            fail("no data frame delivered after the return")
+
+
 def build_dir(spec):
     return os.path.join(ROOT, "build", "top", f"{spec['name']}_s{spec['seed']}")
 
@@ -1032,6 +1201,13 @@ SCALE_TESTS = {
         "channels": [{"fft": 10, "ldata": 16, "seed": 11, "cfo": 0.3}],
         "sched_check": True,
     },
+    "t2_dvbt_chan2": {
+        "args": ["+snr=25", "+ch1_dvbt=1", "+ch1_guard=64"],
+        "frames": 1,
+        "channels": [{"fft": 11, "ldata": 68, "seed": 11, "cfo": 0.0, "dvbt": True, "args": [],
+                      "mer_model": {"dvbt": 0.2}}],
+        "sched_check": True,
+    },
     "t2_chan4_mixed": {
         "args": ["+snr=30"],
         "frames": 1,
@@ -1062,6 +1238,9 @@ def run_model(build, ch, rate, adc_w, spec):
         # the receiver takes the record mean then, as its blind front end does.
         if spec.get("blind_frontend"):
             frontend = None
+        if spec.get("dvbt"):
+            return bol_rx.run_dvbt(adc, os.path.join(build, f"tx_ch{ch}.txt"),
+                                   wbank=int(plus_value(spec, "wbank", 1)), frontend=frontend)
         if spec.get("genie"):
             return bol_rx.run(adc, os.path.join(build, f"tx_ch{ch}.txt"), advance_div=4,
                               frontend=frontend, sampling_ppm=spec["sro_ppm"],
@@ -1141,7 +1320,10 @@ def main():
     failures, figures = check_log(spec, text, channels)
     model_start = time.time()
     for ch in range(channels):
-        model = run_model(build, ch, rate, params.get("ADC_W", 12), spec if ch == 0 else {})
+        model_spec = spec if ch == 0 else dict(spec.get("channels")[ch - 1])
+        if ch > 0 and not model_spec.get("dvbt"):
+            model_spec = {}
+        model = run_model(build, ch, rate, params.get("ADC_W", 12), model_spec)
         with open(os.path.join(build, f"model_ch{ch}.json"), "w") as handle:
             json.dump(model, handle, indent=1, default=float)
         more_failures, more_figures = compare(args.test, build, spec, ch, model, text)
