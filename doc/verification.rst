@@ -548,6 +548,115 @@ Test                    Stimulus                                            Targ
 At 12 MS/s the channel filter image is designed for that rate, with its
 passband edge 50 kHz beyond the widest signal.
 
+5.5 DVB-T
+---------
+
+A DVB-T channel is selected with ``+dvbt=1`` (``+chC_dvbt=1`` for channel
+``c``). Its transmitter sends frames of 68 symbols of type 4 with no P1. The
+scattered pilots sit at ``k mod 12 = 3 (l mod 4)`` and on both edge carriers,
+followed by the continual pilots and then the TPS carriers of the table set's
+DVB-T carrier flags, in the precedence of the architecture specification
+(section 11.9). A TPS carrier that falls on a scattered pilot is a pilot in
+that symbol. DVB-T pilots carry the reference bit ``w_k`` alone, with no frame
+pilot sign, so the stand-in clears ``TBL_PN`` of a DVB-T channel.
+
+Every TPS carrier of symbol ``l`` is BPSK on the real axis, ``-1`` when
+``w_k`` XOR the TPS state of the symbol is 1. The state is 0 in symbol 0 and
+is the state of symbol ``l - 1`` XOR TPS bit ``l`` from then on, so each bit is
+sent differentially. The 68 TPS bits are laid out as listed below. The
+synchronization word is drawn from a fixed seed in the table set
+(``tps_sync.hex``) and is inverted in the odd frames of a superframe.
+
+===========  =====================================================================
+Bits         Content
+===========  =====================================================================
+0            differential reference
+1 to 16      synchronization word, inverted when the frame number is odd
+17 to 22     length indicator, 23
+23 to 24     frame number in the superframe, the frame count modulo 4
+25 to 26     constellation, as ``CFG_CONST`` (0 QPSK, 1 16QAM, 2 64QAM)
+27 to 35     hierarchy and code rates, sent as zeros
+36 to 37     guard, 0 to 3 for 1/32, 1/16, 1/8 and 1/4
+38 to 39     mode, 0 for 2K and 1 for 8K
+40 to 67     sent as zeros, the testbench has no BCH coder for the parity
+===========  =====================================================================
+
+The stand-in acquires a DVB-T channel as follows.
+
+1. Before it sets ``RUN`` it writes the eight hypotheses 2K and 8K at guards
+   1/4, 1/8, 1/16 and 1/32 into ``C_GIHYP``, eight hypotheses into
+   ``C_GICFG``, zeros into ``TBL_PN``, and commits a DVB-T configuration with
+   ``CFG_LDATA`` zero, which loads when the acquisition starts.
+2. On ``EV_GI_FOUND`` it reads the size and guard found from the status word
+   of ``bol_gi``, waits for the table window (``C_ST_STATE[13]``), loads the
+   DVB-T carrier flags of that size, sets ``C_WIN`` to a quarter of the guard
+   and commits the acquisition configuration (``Dx`` 3, ``Dy`` 4, no P2
+   symbols, ``CFG_LDATA`` zero).
+3. After ``EV_L1_READY`` it takes the TPS cells of every whole symbol from
+   the L1 port. The state of a symbol is the mean of its TPS cells, each
+   turned by ``w_k``, and its quality the magnitude of their sum over the sum
+   of their magnitudes. Below a mean quality of 0.6 over six symbols the
+   pilot pattern is taken as wrong, and the acquisition configuration is
+   committed again while the symbol count of ``bol_gi`` is a multiple of four,
+   which moves the pattern by one symbol.
+4. It decides every TPS bit from the sign of the product of two consecutive
+   states, finds the synchronization word and its polarity, and reads the
+   frame number, constellation, guard and mode. These must agree with what
+   was sent.
+5. It writes the full configuration (``CFG_LDATA`` 68, the constellation from
+   TPS) and commits it while the symbol before a frame start is the last one
+   counted by ``bol_gi``, because the symbol after the load becomes symbol 0.
+6. It waits for ``EV_LOCK`` and then watches for ``EV_LOSS`` and
+   ``EV_SIG_LOSS``, on which it starts again at step 2.
+
+The L1 scoreboard compares the TPS cells of each DVB-T symbol with the sent
+ones. It leaves out the symbols of the acquisition and every symbol up to
+the first symbol 0 after lock.
+
+The float receiver's DVB-T path runs on the same ADC samples. It folds the
+guard-interval correlation of each of the eight hypotheses over 24 symbol
+periods and takes the hypothesis with the largest normalized peak, which also
+gives the symbol start and the fractional carrier offset. The integer offset
+is the shift within plus or minus 8 carriers that maximizes the coherent sum
+of the continual pilots of consecutive symbols. The pilot phase is the one
+with the most power on its scattered-pilot carriers. The window is placed on
+the first path a quarter of the guard early. TPS is decoded as by the
+stand-in, and the frame start of the first synchronization word must agree
+with the pilot phase. The channel is estimated from the scattered pilots,
+linearly interpolated in time between the observations of each column, and
+interpolated in frequency with the Wiener bank of spacing 3 that the
+configuration names. Cells are equalized by zero forcing. Symbols are tied to
+the sent frames by the position of their frame start.
+
+The DVB-T tests are listed below. The guard of ``dvbt_awgn`` comes from the
+end of its name (``_g4`` for 1/4), and the others run at 1/32 unless the
+table says otherwise. Each prints the size and guard found by the block and
+by the receiver beside the values sent, the TPS fields, the time of lock and
+the data MER beside the receiver's.
+
+=========================  ===============================================  ==================================
+Test                       Stimulus                                         Targets beyond the invariants
+=========================  ===============================================  ==================================
+``dvbt_awgn_2k_g4``        2K, guard 1/4, 64QAM, 25 dB SNR                  size and guard found, TPS decoded,
+                                                                            lock, data MER within 0.2 dB of
+                                                                            the receiver
+``dvbt_awgn_2k_g32``       as above, guard 1/32                             as above
+``dvbt_mer_noiseless_2k``  2K, guard 1/32, no noise                         data MER of at least 40 dB
+``dvbt_echo_2k``           2K, guard 1/8, 25 dB SNR, 0 dB echo at half      as ``dvbt_awgn_2k_g4``
+                           the guard, Wiener bank 5
+``dvbt_loss_2k``           2K, guard 1/32, signal cut for half a frame      loss seen after the cut, guard
+                           after four frames, back 5,000 samples later      found and lock after the return,
+                           and 2 carriers off                               data delivered after it
+``t2_dvbt_chan2_1k``       default build, channel 0 as ``t2_awgn_1k``,      both locked, every symbol of
+                           channel 1 DVB-T 2K at guard 1/32                 either channel tagged with its
+                                                                            own type on both ports, no
+                                                                            overrun or late job
+``dvbt_*_8k``              the 2K tests at 8K, in the full suite            as at 2K
+=========================  ===============================================  ==================================
+
+The TPS parity bits are not sent, so a TPS decode is checked only against the
+fields sent.
+
 6 Results
 =========
 
