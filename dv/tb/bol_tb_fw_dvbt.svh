@@ -8,9 +8,6 @@
   // ==========================================================================
   localparam int TPS_BITS        = 68;
   localparam int TPS_SYNC_BITS   = 16;
-  localparam int TPS_PHASE_SYMS  = 6;
-  localparam int TPS_PHASE_TRIES = 8;
-  localparam real TPS_PHASE_MIN  = 0.6;
 
   // guard hypotheses in C_GIHYP order: 2K and 8K, guards 1/4 to 1/32
   int     dvbt_hyp_log2 [8] = '{11, 11, 11, 11, 13, 13, 13, 13};
@@ -25,8 +22,8 @@
   int     tps_constel      [NCH];
   int     tps_frame_number [NCH];
   int     tps_decodes      [NCH];
-  int     phase_tries      [NCH];
-  int     align_tag        [NCH];
+  int     tps_frame_tag    [NCH];
+  real    tps_quality      [NCH];
   bit     tps_trace;
   real    tps_value        [NCH][int];
 
@@ -82,7 +79,8 @@
   // The TPS state of a symbol is the sum of its TPS cells, each turned by the
   // reference bit of its carrier, over the cell count, and its quality the
   // magnitude of that sum over the sum of the cell magnitudes. A symbol whose
-  // pilot pattern was wrong gives a quality near 1 / sqrt(cells).
+  // pilot pattern was wrong gives a quality near 1 / sqrt(cells), and one
+  // of the right pattern near 1 at high SNR.
   task automatic fw_tps_take(int c, bol_tb_cfg acq, ref real quality[$]);
     byte       cls[];
     int        carriers[$];
@@ -96,6 +94,8 @@
     real       im;
     real       first_re;
     real       first_im;
+    bit        disc;
+    int        frame_tag;
     bit        w_bits[];
     bit [10:0] state;
     bol_tb_tables t;
@@ -117,6 +117,8 @@
         void'(l1_user_q[c].pop_front());
         continue;
       end
+      disc = user[OU_DISC_LSB];
+      frame_tag = user[OU_FRM_LSB+:FRM_W];
       carrier_classes(t, acq, STYPE_TDATA, tag, cls);
       carriers.delete();
       foreach (cls[k]) if (cls[k] == CLS_TPS) carriers.push_back(k);
@@ -142,6 +144,11 @@
         count++;
       end
       if (count != carriers.size() || count == 0) continue;
+
+      // A pilot-phase correction flags the first symbol after it, and the
+      // symbols before it were estimated with the pilots elsewhere.
+      if (disc) tps_value[c].delete();
+      tps_frame_tag[c] = frame_tag;
       tps_value[c][tag] = sum / count;
       quality.push_back((mag > 0.0) ? ((sum < 0.0) ? -sum : sum) / mag : 0.0);
       if (tps_trace)
@@ -203,10 +210,6 @@
     return value;
   endfunction
 
-  function automatic int fw_gi_symbol(logic [63:0] gi);
-    return int'(gi[43:32]);
-  endfunction
-
   task automatic fw_read_gi(int c, output logic [63:0] gi);
     logic [31:0] lo;
     logic [31:0] hi;
@@ -227,7 +230,7 @@
     real         quality[$];
     real         mean;
     int          tag0;
-    int          next;
+    int          last;
     int          epoch;
     longint      start;
 
@@ -268,51 +271,10 @@
     fw_wait_event(c, EV_L1_READY, max_cycles, seen);
     if (!seen) return;
 
-    // Scattered-pilot phase. Each commit of the acquisition configuration
-    // starts the symbol count again at the next symbol. Committed while the
-    // count is a multiple of four, it moves the pilot pattern by one symbol
-    // against the signal, so four commits try every phase. The first symbols
-    // after a commit are still in the pipeline with the old pattern and are
-    // left out.
-    phase_tries[c] = 0;
-    forever begin
-      l1_data_q[c].delete();
-      l1_user_q[c].delete();
-      tps_value[c].delete();
-      quality.delete();
-      while (quality.size() < TPS_PHASE_SYMS + 2) begin
-        if (epoch != fw_epoch) return;
-        fw_poll(c);
-        if (ev_pending[c][EV_LOSS] || ev_pending[c][EV_SIG_LOSS]) begin
-          $display("fw ch%0d: loss at cycle %0d during the TPS search", c, cycle);
-          losses[c]++;
-          return;
-        end
-        repeat (fw_poll_gap) @(posedge clk);
-        fw_tps_take(c, acq, quality);
-      end
-      mean = 0.0;
-      for (int i = 2; i < quality.size(); i++) mean += quality[i] / (quality.size() - 2);
-      phase_tries[c]++;
-      $display("fw ch%0d: TPS quality %0.3f at cycle %0d, try %0d", c, mean, cycle,
-               phase_tries[c]);
-      if (tps_trace) fw_status(c, $sformatf("at TPS try %0d", phase_tries[c]));
-      if (mean >= TPS_PHASE_MIN) break;
-      if (phase_tries[c] >= TPS_PHASE_TRIES) begin
-        $error("fw ch%0d: no coherent TPS after %0d pilot phases", c, phase_tries[c]);
-        return;
-      end
-      forever begin
-        fw_read_gi(c, gi);
-        if (fw_gi_symbol(gi) % 4 == 0 || epoch != fw_epoch) break;
-        repeat (200) @(posedge clk);
-      end
-      fw_write_cfg(c, acq, CFG_NREG);
-      repeat (6 * ((1 << acq.log2n) + acq.guard) * 44) @(posedge clk);
-    end
-
-    // TPS frame synchronization and fields
+    // TPS frame synchronization and fields, from symbols after the last
+    // pilot-phase correction
     tag0 = -1;
+    quality.delete();
     while (tag0 < 0) begin
       if (epoch != fw_epoch) return;
       fw_poll(c);
@@ -325,10 +287,13 @@
       fw_tps_take(c, acq, quality);
       tag0 = fw_tps_search(c, acq);
     end
+    mean = 0.0;
+    foreach (quality[i]) mean += quality[i] / quality.size();
+    tps_quality[c] = mean;
     tps_decodes[c]++;
-    $display("fw ch%0d: TPS decoded at cycle %0d: frame %0d of the superframe starts at symbol %0d, FFT %0d guard %0d constellation %0d",
+    $display("fw ch%0d: TPS decoded at cycle %0d: frame %0d of the superframe starts at symbol %0d, FFT %0d guard %0d constellation %0d, mean quality %0.3f",
              c, cycle, tps_frame_number[c], tag0, 1 << tps_log2[c], tps_guard[c],
-             tps_constel[c]);
+             tps_constel[c], mean);
     if (tps_log2[c] != tx[c].cfg.log2n || tps_guard[c] != tx[c].cfg.guard ||
         tps_constel[c] != tx[c].cfg.constel)
       $error("fw ch%0d: TPS gives FFT %0d guard %0d constellation %0d, sent %0d %0d %0d", c,
@@ -337,20 +302,13 @@
     full = fw_dvbt_cfg(tps_log2[c], tps_guard[c], 68, tps_constel[c]);
     fw_cfg[c] = full;
 
-    // Frame alignment. The commit loads at once, and the symbol after the
-    // load becomes symbol 0, so it is written while the symbol before a
-    // frame start is the last one requested.
-    fw_read_gi(c, gi);
-    next = tag0;
-    while (next <= fw_gi_symbol(gi) + 1) next += TPS_BITS;
-    forever begin
-      if (epoch != fw_epoch) return;
-      fw_read_gi(c, gi);
-      if (fw_gi_symbol(gi) + 1 + align_tag[c] >= next) break;
-      repeat (200) @(posedge clk);
-    end
-    $display("fw ch%0d: frame configuration committed at cycle %0d, symbol count %0d, frame start at tag %0d",
-             c, cycle, fw_gi_symbol(gi), next);
+    // Frame alignment: the newest TPS symbol named by its tag and its
+    // position in the frame, then the full configuration
+    last = tag0;
+    while (tps_value[c].exists(last + 1)) last++;
+    wr(c, C_TALIGN, (((last - tag0) % TPS_BITS) << 20) | (tps_frame_tag[c] << 12) | last);
+    $display("fw ch%0d: alignment written at cycle %0d, symbol %0d of tag frame %0d at position %0d",
+             c, cycle, last, tps_frame_tag[c], (last - tag0) % TPS_BITS);
     fw_write_cfg(c, full, CFG_NREG);
 
     fw_wait_event(c, EV_LOCK, max_cycles, seen);
@@ -361,6 +319,10 @@
     $display("fw ch%0d: lock at cycle %0d", c, cycle);
     if (loss_seen_cycle[c] != 0 && relock_cycle[c] == 0) relock_cycle[c] = cycle;
     fw_status(c, "at lock");
+    fw_read_gi(c, gi);
+    $display("fw ch%0d: alignment status at lock: aligned %0d, refused %0d, pilot phase %0d", c,
+             gi[12], gi[13], gi[15:14]);
+    if (gi[13]) $error("fw ch%0d: frame alignment write refused", c);
 
     // stay locked until a loss
     forever begin
@@ -387,9 +349,9 @@
       if (!fw_dvbt[c]) continue;
       $display("FIGURE %s ch%0d DVB-T sent FFT %0d guard %0d constellation %0d", test_name, c,
                tx[c].cfg.fft_size(), tx[c].cfg.guard, tx[c].cfg.constel);
-      $display("FIGURE %s ch%0d DVB-T found FFT %0d guard %0d at %0.3f ms, TPS FFT %0d guard %0d constellation %0d, %0d pilot-phase tries, %0d TPS decodes",
+      $display("FIGURE %s ch%0d DVB-T found FFT %0d guard %0d at %0.3f ms, TPS FFT %0d guard %0d constellation %0d, TPS quality %0.3f, %0d TPS decodes",
                test_name, c, 1 << gi_found_log2[c], gi_found_guard[c], gi_found_cycle[c] * 2.5e-6,
-               1 << tps_log2[c], tps_guard[c], tps_constel[c], phase_tries[c], tps_decodes[c]);
+               1 << tps_log2[c], tps_guard[c], tps_constel[c], tps_quality[c], tps_decodes[c]);
       $display("FIGURE %s ch%0d DVB-T lock at %0.3f ms, TPS MER %0.2f dB over %0d symbols, data MER %0.2f dB over %0d symbols",
                test_name, c, lock_cycle[c] * 2.5e-6, sb_l1[c].mer_db(STYPE_TDATA),
                sb_l1[c].symbols[STYPE_TDATA], sb_cell[c].mer_db(STYPE_TDATA),

@@ -972,7 +972,7 @@ def compare_dvbt(name, build, spec, ch, model, sim_text, label_ch, failures, fig
 
     # the block: mode and guard found, TPS decoded, lock
     pattern = (rf"FIGURE \S+ ch{ch} DVB-T found FFT (\d+) guard (\d+) at ([\d.]+) ms, TPS FFT "
-               rf"(\d+) guard (\d+) constellation (\d+), (\d+) pilot-phase tries, (\d+) TPS")
+               rf"(\d+) guard (\d+) constellation (\d+), TPS quality ([\d.]+), (\d+) TPS")
     found = find(pattern, sim_text)
     lock = find(rf"FIGURE \S+ ch{ch} DVB-T lock at ([\d.]+) ms", sim_text)
     if found is None or lock is None:
@@ -982,8 +982,8 @@ def compare_dvbt(name, build, spec, ch, model, sim_text, label_ch, failures, fig
     figure(f"estimate FFT size DUT {size}, model {1 << model.get('log2n', 0)}, sent "
            f"{1 << truth['log2n']}")
     figure(f"estimate guard DUT {guard}, model {model.get('guard')}, sent {truth['guard']}")
-    figure(f"TPS DUT FFT {found[3]} guard {found[4]} constellation {found[5]} after "
-           f"{found[6]} pilot-phase tries; guard found at {found[2]} ms, lock at {lock} ms")
+    figure(f"TPS DUT FFT {found[3]} guard {found[4]} constellation {found[5]}, quality "
+           f"{found[6]}; guard found at {found[2]} ms, lock at {lock} ms")
     if size != 1 << truth["log2n"] or guard != truth["guard"]:
         fail(f"block found FFT {size} guard {guard}, sent FFT {1 << truth['log2n']} guard "
              f"{truth['guard']}")
