@@ -817,6 +817,7 @@ CLS_TPS = 4
 DVBT_SYMBOLS = 68
 DVBT_DX, DVBT_DY = 3, 4
 DVBT_HYPOTHESES = [(log2n, div) for log2n in (11, 13) for div in (4, 8, 16, 32)]
+DVBT_FRACTIONS = ((1, 4), (1, 8), (1, 16), (1, 32))
 DVBT_SKIP = 8192                      # elementary samples left out while the AGC settles
 CP_RANGE = 8
 
@@ -1027,6 +1028,20 @@ def run_dvbt(adc_path, tx_path, advance_div=4, wbank=1, frontend=None):
         return result
     log2n, guard = found["log2n"], found["guard"]
     n = 1 << log2n
+
+    # the run rule of the guard-interval unit on the same samples must agree
+    rule = []
+    for size in (11, 13):
+        period_max = (1 << size) * 5 // 4
+        g, _, _ = guard_detect(r, DVBT_SKIP, size, t2=False, fractions=DVBT_FRACTIONS,
+                               limit=DVBT_SKIP + 40 * period_max)
+        if g:
+            rule.append([size, g])
+    result["gi_rule"] = rule
+    if [log2n, guard] not in rule:
+        result["error"] = (f"guard search found 2^{log2n} guard {guard}, the run rule "
+                           f"{rule}")
+        return result
     frame = DvbtFrame(log2n, guard)
     period = n + guard
     advance = max(guard // advance_div, 1)
