@@ -151,6 +151,7 @@
       tps_frame_tag[c] = frame_tag;
       tps_value[c][tag] = sum / count;
       quality.push_back((mag > 0.0) ? ((sum < 0.0) ? -sum : sum) / mag : 0.0);
+      if (tps_trace && quality.size() % 8 == 1) fw_status(c, $sformatf("at TPS symbol %0d", tag));
       if (tps_trace)
         $display("fw ch%0d: TPS symbol %0d, %0d cells, state %0.3f, quality %0.3f, cell 0 %0.3f %0.3f",
                  c, tag, count, sum / count, quality[$], first_re, first_im);
@@ -270,6 +271,7 @@
     fw_write_cfg(c, acq, CFG_NREG);
     fw_wait_event(c, EV_L1_READY, max_cycles, seen);
     if (!seen) return;
+    if (tps_trace) fw_status(c, "at EV_L1_READY");
 
     // TPS frame synchronization and fields, from symbols after the last
     // pilot-phase correction
