@@ -595,17 +595,17 @@ The stand-in acquires a DVB-T channel as follows.
 3. After ``EV_L1_READY`` it takes the TPS cells of every whole symbol from
    the L1 port. The state of a symbol is the mean of its TPS cells, each
    turned by ``w_k``, and its quality the magnitude of their sum over the sum
-   of their magnitudes. Below a mean quality of 0.6 over six symbols the
-   pilot pattern is taken as wrong, and the acquisition configuration is
-   committed again while the symbol count of ``bol_gi`` is a multiple of four,
-   which moves the pattern by one symbol.
+   of their magnitudes. A symbol flagged ``discont`` follows a correction of
+   the pilot phase, so every state taken before it is dropped.
 4. It decides every TPS bit from the sign of the product of two consecutive
    states, finds the synchronization word and its polarity, and reads the
    frame number, constellation, guard and mode. These must agree with what
    was sent.
-5. It writes the full configuration (``CFG_LDATA`` 68, the constellation from
-   TPS) and commits it while the symbol before a frame start is the last one
-   counted by ``bol_gi``, because the symbol after the load becomes symbol 0.
+5. It writes ``C_TALIGN`` with the symbol and frame fields of the newest TPS
+   symbol and its position in the frame, then writes the full configuration
+   (``CFG_LDATA`` 68, the constellation from TPS) and commits it. At lock it
+   reads the aligned and refused bits of the ``bol_gi`` status word, and a
+   refused write is an error.
 6. It waits for ``EV_LOCK`` and then watches for ``EV_LOSS`` and
    ``EV_SIG_LOSS``, on which it starts again at step 2.
 
@@ -616,7 +616,10 @@ the first symbol 0 after lock.
 The float receiver's DVB-T path runs on the same ADC samples. It folds the
 guard-interval correlation of each of the eight hypotheses over 24 symbol
 periods and takes the hypothesis with the largest normalized peak, which also
-gives the symbol start and the fractional carrier offset. The integer offset
+gives the symbol start and the fractional carrier offset. That decision must
+agree with the run rule of the guard-interval unit specification (section
+3.1), which the receiver applies to the four guards of each size over the
+same samples. The integer offset
 is the shift within plus or minus 8 carriers that maximizes the coherent sum
 of the continual pilots of consecutive symbols. The pilot phase is the one
 with the most power on its scattered-pilot carriers. The window is placed on
