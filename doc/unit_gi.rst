@@ -129,6 +129,17 @@ compared each peak with the previous one only, so a guard one step longer
 than the signal's (19/128 against 1/8) passed its test at every period and
 could be found first.
 
+The P1 carry of step 3 is not tied to a detected P1. At 2K the carry offset
+for ``j`` = 1 is ``2,048 - (N + N_G)``, which is ``-N_G`` of the hypothesis,
+and the peaks of a guard one step longer than the signal's drift through it
+under a 0 dB echo near the guard length. A probe of the float receiver's
+form of the rule, outside the test suite, found 19/128 for a 2K 1/8 signal
+with a 0 dB echo at 248 samples in each of three seeds, and 19/128 for the
+same case at 8K, whereas the bit-exact case ``t2_echo_inside_2k`` finds 1/8
+for its seed. Gating the carry on the P1 detections of ``bol_p1`` would
+remove the weakness, but a detection can arrive after the first shifted peak
+has been evaluated.
+
 The first hypothesis to be found pulses ``gi_found_valid`` with its guard,
 ``log2(N)`` and ``gi_found_sidx = peak + N_G - L + 1``, the start of the
 symbol that follows the peak.
@@ -340,7 +351,9 @@ wrong carriers. Their cells leave on both ports with those tags and must be
 ignored by the TPS decoder, which can tell them by the ``JT_DISC`` flag of
 the symbol that follows. The phase is found about four symbols after the
 first windowed DVB-T symbol, and at least four symbols pass between two
-decisions. The detector stops once the frame is aligned, because a frame
+decisions. ``gi_sp_ok`` goes high with a decision of 0, which confirms the
+count, and low with any other decision and at a restart. ``bol_ctl`` holds
+the channel in its window step until it is high. The detector stops once the frame is aligned, because a frame
 position of 0 gives ``l mod 4`` directly (``L_data`` is a multiple of 4 in
 DVB-T).
 
@@ -413,6 +426,10 @@ The tests are registered in ``dv/unit/gi/tests.txt``. Every testbench has a
 cycle watchdog. ``dv/checkers/gi_chk.sv`` is bound to ``bol_gi`` in the ring
 and metric tests and checks the sample rate, the write priority, the read
 latency, the write index, the job hold and the pulse widths.
+``dv/checkers/gi_align_chk.sv`` is bound to ``bol_gi_align`` in ``gi_align``
+and checks that the symbol count holds while the position is computed, that
+a computation starts only with no job outstanding, and that the position
+stays below the frame length.
 
 =================================  ==========================================================
 Test                               Content
@@ -479,6 +496,8 @@ Case                      Signal and hypotheses                           Result
                           the seven guards of 1K                          128, q 0.652
 ``dvbt_echo_inside``      1K, 1/8, 25 dB, 0 dB echo at 120 samples, six   ``L`` shrinks 128 to 96,
                           guards of 1K and 2K 1/8                         1K 1/8 found, q 0.637
+``t2_echo_inside_2k``     2K, 1/8, 25 dB, 0 dB echo at 248 samples,       2K 1/8 found, q 0.577
+                          the seven guards of 2K
 ========================  ==============================================  ============================
 
 The metric is not tested with eight hypotheses at the full elementary rate,
