@@ -512,6 +512,10 @@ def simulate(build, log2n, seed, spec, mode, params):
     longest = max([(log2n, ldata)] + [(c["fft"], c["ldata"]) for c in spec.get("channels", [])])
     cycles = int(frames_total * frame_samples(longest[0], spec.get("guard_div", 8), longest[1])
                  * CORE_RATE / rate)
+    if spec.get("dvbt"):
+        # guard search, TPS over up to two frames, alignment, the frames to check
+        frame = ldata * ((1 << log2n) + (1 << log2n) // spec["guard_div"])
+        cycles = int((4 + spec["frames"] + spec.get("extra_frames", 0)) * frame * CORE_RATE / rate)
     if spec.get("max_cycles"):
         cycles = min(cycles, spec["max_cycles"])
     plus = [f"+tables={tables}", f"+out={build}", f"+test={spec['name']}", f"+seed={seed}",
