@@ -931,8 +931,8 @@ runs reuse).
 7 Not Built
 ===========
 
-The following parts of the plan were not built: MISO transmission, DVB-T with
-TPS, runs with ``NCH`` other than 2 or a second active channel, and a P1
-detection-rate count over 100 frames at the top level (the rates are measured
-in the P1 unit testbench). The testbench's L1 carries no FEF length, so the
+The following parts of the plan were not built: MISO transmission, runs with
+``NCH`` other than 2 or a second active channel, and a P1 detection-rate
+count over 100 frames at the top level (the rates are measured in the P1 unit
+testbench). The testbench's L1 carries no FEF length, so the
 stand-in is given it as a setting.
