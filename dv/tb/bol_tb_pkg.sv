@@ -470,6 +470,7 @@ package bol_tb_pkg;
     longint len;
     cplx_t cells[];
     cplx_t tps[];
+    int    tps_taken;
   endclass
 
   // ==========================================================================

@@ -286,8 +286,14 @@ package bol_tb_sb_pkg;
       if (have_next && (f != next_tx_frame || cur_sym != next_sym))
         fail($sformatf("symbol sent f%0d s%0d arrived, sent f%0d s%0d expected", f, cur_sym,
                        next_tx_frame, next_sym));
-      if (rec.taken != 0) fail($sformatf("sent symbol f%0d s%0d left twice", f, cur_sym));
-      rec.taken++;
+      // a DVB-T symbol leaves once on each port, its TPS cells on the L1 port
+      if (name == "l1" && rec.stype == STYPE_TDATA) begin
+        if (rec.tps_taken != 0) fail($sformatf("sent symbol f%0d s%0d left twice", f, cur_sym));
+        rec.tps_taken++;
+      end else begin
+        if (rec.taken != 0) fail($sformatf("sent symbol f%0d s%0d left twice", f, cur_sym));
+        rec.taken++;
+      end
       if (rec.stype != cur_stype)
         fail($sformatf("symbol f%0d s%0d tagged type %0d, sent type %0d", f, cur_sym,
                        cur_stype, rec.stype));
