@@ -36,6 +36,10 @@
   task automatic fw_dvbt_controls(int c, bol_tb_cfg cfg);
     bol_tb_cfg start;
     fw_dvbt[c] = 1;
+
+    // TPS symbols repeat from frame to frame, so the L1 port takes the frame
+    // offset that the data cells of the cell port give
+    sb_l1[c].partner = sb_cell[c];
     tps_trace = arg_int("tps_trace", 0);
     for (int h = 0; h < 8; h++)
       wr(c, C_GIHYP0 + 4 * h,
