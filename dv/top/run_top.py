@@ -310,6 +310,7 @@ DVBT_TESTS = {
         "args": ["+snr=200"],
         "frames": 1,
         "mer_min": {"dvbt": 40.0},
+        "centre_span": 7,
     },
     "dvbt_echo": {
         "args": ["+snr=25", "+echo_db=0", "+echo_phase=62", "+wbank=5"],
@@ -1015,6 +1016,24 @@ def compare_dvbt(name, build, spec, ch, model, sim_text, label_ch, failures, fig
         figure(f"MER data DUT {mer_of(pairs_dut):.2f} dB, model {mer_of(pairs_model):.2f} dB, "
                f"difference {mer_of(pairs_dut) - mer_of(pairs_model):+.2f} dB over "
                f"{len(pairs_dut)} common symbols")
+    # centre carriers apart from the rest, where DC removal leaves its error
+    if chan.get("centre_span") is not None:
+        frame = bol_rx.DvbtFrame(truth["log2n"], truth["guard"])
+        centre = frame.ktot // 2
+        span = chan["centre_span"]
+        parts = {"centre": [], "other": []}
+        for key, (stype, cells) in dut.items():
+            sent = tx_symbols.get(key)
+            carriers = np.nonzero(frame.classes(key[1]) == bol_rx.CLS_DATA)[0]
+            if sent is None or len(sent[1]) != len(cells) or len(carriers) != len(cells):
+                continue
+            near = np.abs(carriers - centre) <= span
+            power = np.abs(sent[1]) ** 2
+            error = np.abs(np.array(cells) - sent[1]) ** 2
+            for where, mask in (("centre", near), ("other", ~near)):
+                parts[where].append((float(np.sum(power[mask])), float(np.sum(error[mask]))))
+        figure(f"DUT MER data carriers {centre - span} to {centre + span} "
+               f"{mer_of(parts['centre']):.2f} dB, other carriers {mer_of(parts['other']):.2f} dB")
     for label, floor in chan.get("mer_min", {}).items():
         if not pairs_all:
             fail("no DVB-T data symbols to measure MER on")
