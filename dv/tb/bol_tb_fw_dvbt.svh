@@ -321,6 +321,7 @@
     if (!seen) return;
     locked[c] = 1;
     sb_l1[c].wait_frame = 2;
+    sb_cell[c].wait_frame = 3;
     if (lock_cycle[c] == 0) lock_cycle[c] = cycle;
     $display("fw ch%0d: lock at cycle %0d", c, cycle);
     if (loss_seen_cycle[c] != 0 && relock_cycle[c] == 0) relock_cycle[c] = cycle;
