@@ -320,8 +320,9 @@
     fw_wait_event(c, EV_LOCK, max_cycles, seen);
     if (!seen) return;
     locked[c] = 1;
+    sb_cell[c].rematch();
+    sb_l1[c].rematch();
     sb_l1[c].wait_frame = 2;
-    sb_cell[c].wait_frame = 3;
     if (lock_cycle[c] == 0) lock_cycle[c] = cycle;
     $display("fw ch%0d: lock at cycle %0d", c, cycle);
     if (loss_seen_cycle[c] != 0 && relock_cycle[c] == 0) relock_cycle[c] = cycle;

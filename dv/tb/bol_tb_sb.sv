@@ -63,7 +63,7 @@ package bol_tb_sb_pkg;
     bit        rematch_pending;
     int        offset_before;
     // DVB-T acquisition: 1 drops every symbol, 2 drops symbols up to the
-    // first symbol 0 after lock, 3 matches the next symbol again
+    // first symbol 0 after lock
     int        wait_frame;
 
     function new(string name_in, int channel_in, bol_tb_tx tx_in);
@@ -179,23 +179,10 @@ package bol_tb_sb_pkg;
       real       second_e;
       cplx_t     sent[];
       if (cur_cells.size() == 0) return;
-      if (wait_frame == 2 && cur_sym == 0) wait_frame = 3;
-      if (wait_frame == 1 || wait_frame == 2) begin
+      if (wait_frame == 2 && cur_sym == 0) wait_frame = 0;
+      if (wait_frame != 0) begin
         clear();
         return;
-      end
-
-      // The first symbol after a DVB-T lock follows the lost frames of an
-      // earlier loss, and the flag of the restart left with the acquisition.
-      if (wait_frame == 3) begin
-        wait_frame = 0;
-        have_next = 0;
-        if (have_offset) begin
-          rematch_pending = 1;
-          offset_before = frame_offset;
-          have_offset = 0;
-          resyncs++;
-        end
       end
 
       // The frame counter keeps running through a restart, but frames that
@@ -386,6 +373,19 @@ package bol_tb_sb_pkg;
         following = tx.find(f + 1, 0);
         next_sym = (name == "l1" || following == null) ? 0 : following.np2;
         if (following == null) have_next = 0;
+      end
+    endfunction
+
+    // At a DVB-T lock the next symbol follows the lost frames of an earlier
+    // loss, and the discontinuity flag of the restart left with the
+    // acquisition, so the frame offset and the order are found again.
+    function void rematch();
+      have_next = 0;
+      if (have_offset) begin
+        rematch_pending = 1;
+        offset_before = frame_offset;
+        have_offset = 0;
+        resyncs++;
       end
     endfunction
 
