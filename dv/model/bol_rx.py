@@ -1089,7 +1089,8 @@ def run_dvbt(adc_path, tx_path, advance_div=4, wbank=1, frontend=None):
     start_of = {number: info["start"] for number, info in tx_frames.items()}
     for j in range(len(ys)):
         sym = (j - base) % DVBT_SYMBOLS
-        frame_first = first + skip + (j - sym) * period
+        # the guard start of the first path, which the window shift measures
+        frame_first = first + skip + window_shift + (j - sym) * period
         tx_frame = None
         for number, start in start_of.items():
             if abs(start - (frame_first + origin)) < 64:
