@@ -928,6 +928,42 @@ Three tests of section 6.1 were also run in the compiled setting:
 ``t2_acq_1k_verilator`` passed (581 s with its Verilator build, which later
 runs reuse).
 
+6.4 DVB-T
+---------
+
+The DVB-T runs below were made in the compiled mode on the shared machine,
+two at a time, on the block with the guard-interval unit's pilot-phase
+detector and frame alignment register. MER figures are block and receiver,
+over the symbols both delivered. The data symbols checked are the 68 of the
+first locked frame and the first of the next.
+
+===========================  ======  ==============================================  ==============  =========
+Test                         Result  Figures                                         Guard found,    Processor
+                                                                                     lock            time
+===========================  ======  ==============================================  ==============  =========
+``dvbt_awgn_2k_g4``          fail    2K 1/4 found by block and receiver, TPS         4.25 ms,        not
+                                     decoded, data 24.07 and 24.36 dB (-0.29 dB      38.06 ms        measured
+                                     against 0.2 dB), TPS cells 24.33 dB
+``dvbt_awgn_2k_g32``         fail    2K 1/32 found, TPS decoded, data 24.14 and      3.51 ms,        338 s
+                                     24.39 dB (-0.25 dB against 0.2 dB), TPS cells   31.41 ms
+                                     24.24 dB
+``dvbt_mer_noiseless_2k``    fail    data 37.71 dB (target 40 dB), receiver 45.59    3.51 ms,        382 s
+                                     dB; carriers 845 to 859 19.42 dB, the others    31.41 ms
+                                     41.81 dB; TPS cells 41.82 dB
+``dvbt_echo_2k``             fail    2K 1/8 found, TPS decoded, data 10.13 and       3.82 ms,        378 s
+                                     10.50 dB (-0.37 dB against 0.2 dB), TPS cells   34.26 ms
+                                     8.28 dB
+===========================  ======  ==============================================  ==============  =========
+
+The ``dvbt_awgn_2k_g4`` figures come from a run of the same stimulus before
+a scoreboard fix. Its scoreboard counted the TPS and data cells of one symbol
+as the same symbol leaving twice, which the fix separates, so its
+testbench verdict is not counted. Every run took more than the three minutes
+a CI test should take alone, because the first locked frame starts after
+the guard search, a TPS decode that waits for the synchronization word, and
+up to one frame for the alignment. The 8K tests of the full suite were not
+run.
+
 7 Not Built
 ===========
 
