@@ -953,9 +953,21 @@ Test                         Result  Figures                                    
 ``dvbt_echo_2k``             fail    2K 1/8 found, TPS decoded, data 10.13 and       3.82 ms,        378 s
                                      10.50 dB (-0.37 dB against 0.2 dB), TPS cells   34.26 ms
                                      8.28 dB
+``dvbt_loss_2k``             pass    signal cut at 62.83 ms, back at 70.69 ms;       3.51 ms,        745 s
+                                     loss seen at 63.76 ms, guard found again at     31.41 ms, again
+                                     74.39 ms, carrier word 2.00 carriers, first     at 93.69 ms
+                                     data frame after the loss 6; data 24.23 dB
+                                     over 136 symbols
+``t2_dvbt_chan2_1k``         fail    both locked, no overrun or late job, every      channel 1:      407 s
+                                     symbol of each channel tagged with its own      3.54 ms,
+                                     type on both ports; channel 0 data 23.68 and    31.41 ms
+                                     24.05 dB; channel 1 data 24.15 and 24.38 dB
+                                     (-0.22 dB against 0.2 dB)
 ===========================  ======  ==============================================  ==============  =========
 
-The ``dvbt_awgn_2k_g4`` figures come from a run of the same stimulus before
+The receiver keeps one symbol grid for the whole record, so it does not
+follow the signal after the loss in ``dvbt_loss_2k``, and its MER there
+(23.85 dB) is not a reference. The ``dvbt_awgn_2k_g4`` figures come from a run of the same stimulus before
 a scoreboard fix. Its scoreboard counted the TPS and data cells of one symbol
 as the same symbol leaving twice, which the fix separates, so its
 testbench verdict is not counted. Every run took more than the three minutes
