@@ -157,6 +157,7 @@
     wr(c, C_MERCFG, arg_int("mercfg", 16));
     wr(c, C_EQCFG, 32'd4);
     wr(c, C_IRQEN, fw_irq_enable);
+    if (cfg.dvbt) fw_dvbt_controls(c, cfg);
   endtask
 
   // seven T2 guards of one size, window a quarter of the guard early
@@ -441,6 +442,10 @@
     bol_tb_cfg   miso_acq;
     bol_tb_cfg   full;
 
+    if (fw_dvbt[c]) begin
+      fw_acquire_dvbt(c);
+      return;
+    end
     ev_pending[c] = 0;
     fw_wait_event(c, EV_P1_FOUND, max_cycles, seen);
     if (!seen) return;
@@ -668,6 +673,7 @@
     end
     tb_sched_events();
     fw_irq_final();
+    dvbt_report();
     report();
     $finish;
   endtask
