@@ -898,6 +898,53 @@ Three tests of section 6.1 were also run in the compiled setting:
 ``t2_acq_1k_verilator`` passed (581 s with its Verilator build, which later
 runs reuse).
 
+6.4 MISO
+--------
+
+The MISO tests were run once each, in the compiled setting, on the RTL of the
+repository that first split the pilots of the two transmitters. The figures
+below are the ones the tests printed. Receiver figures are those of the float
+receiver on the same samples.
+
+=========================  ======  ============================================  ======================  ==========
+Test                       Result  Figure                                        Measured                Target
+=========================  ======  ============================================  ======================  ==========
+``miso_noiseless_1k``      fail    P2, data, closing MER, block                  32.42, 29.39,           40 dB
+                                                                                 38.13 dB
+``miso_noiseless_1k``      fail    P2, data, closing MER, receiver               47.63, 43.66,           none
+                                                                                 44.03 dB
+``miso_noiseless_1k``      fail    data MER of the first locked frame,           20.8 to 21.8 dB         none
+                                   symbols 8 to 11 (carriers 20 to 832
+                                   outside 419 to 433)
+``miso_awgn_1k``           fail    lock                                          none, ``EV_LOSS`` 0.3   lock
+                                                                                 to 1.0 ms after
+                                                                                 ``EV_L1_READY``
+``miso_awgn_1k``           fail    first-frame P2 MER, block and receiver        17.02, 17.17 dB         within
+                                                                                                         0.2 dB
+``miso_l1_1k``             pass    L1 decoded as sent from MISO P2 cells         yes                     yes
+``miso_l1_1k``             pass    first-frame P2 MER, block and receiver        17.21, 17.18 dB         within
+                                                                                                         0.2 dB
+``miso_switch_1k``         fail    ``EV_LOSS`` at the first MISO P1 (S1 = 1)     16.93 ms                lock kept
+``miso_switch_1k``         fail    data frames delivered                         3, 4, 10 to 15          3 to 15
+``miso_switch_1k``         fail    P2 and data MER of the delivered symbols,     -0.07, -0.71 dB         none
+                                   block against receiver
+``miso_noiseless_32k``     fail    P2, data, closing MER, block                  25.04, 42.91,           40 dB
+                                                                                 43.54 dB
+``miso_noiseless_32k``     fail    P2 MER of the acquisition frame, and of the   19.04 dB, 46.36 to      40 dB
+                                   three locked frames                           47.47 dB
+``miso_noiseless_32k``     fail    P2, data, closing MER, receiver               52.76, 44.83,           none
+                                                                                 46.21 dB
+=========================  ======  ============================================  ======================  ==========
+
+``miso_noiseless_1k`` and ``miso_noiseless_32k`` ran with the acquisition
+configuration on bank 3 (P2 bank 4), before the stand-in moved a MISO
+acquisition to bank 0. Their acquisition-frame P2 figures carry the lost DC
+gain of that bank. ``miso_awgn_1k`` and ``miso_l1_1k`` ran with bank 0. In
+``miso_awgn_1k`` the float receiver reaches only 19.6 dB on data cells,
+because an Alamouti pair is combined with the channels of its own two
+carriers, and with the second transmitter 24 samples late its channel turns
+by 0.15 rad from one carrier of a pair to the next.
+
 7 Not Built
 ===========
 
