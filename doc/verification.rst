@@ -620,8 +620,8 @@ Test                      Stimulus                                             T
                           P2 cells taken as soon as they leave                 cells of the L1 port, P2 MER within
                                                                                0.2 dB of the reference receiver
 ``miso_switch_1k``        30 dB SNR, second transmitter as ``miso_awgn_1k``,   lock kept, every data frame between
-                          SISO (PP2) up to frame 4, MISO from frame 5, SISO    the first and the last delivered,
-                          again from frame 8                                   data of MISO frames and of the SISO
+                          SISO (PP2) up to frame 3, MISO (PP1) in frames 4     the first and the last delivered,
+                          and 5, SISO again from frame 6                       data of MISO frames and of the SISO
                                                                                frames after them
 ========================  ===================================================  ===================================
 

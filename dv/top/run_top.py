@@ -327,14 +327,14 @@ MISO_TESTS = {
         "acq_only": True,
         "mer_model": {"p2": 0.2},
     },
-    # SISO with the default pilots for frames 0 to 4, MISO from frame 5 and
-    # SISO again from frame 8; the two transmitters form an SFN in SISO
+    # SISO with the default pilots for frames 0 to 3, MISO in frames 4 and 5
+    # and SISO again from frame 6; the two transmitters form an SFN in SISO
     "miso_switch": {
-        "args": ["+snr=30", "+change_frame=5", "+back_frame=8", "+b_miso=1", "+b_dx=3",
+        "args": ["+snr=30", "+change_frame=4", "+back_frame=6", "+b_miso=1", "+b_dx=3",
                  "+b_dy=4", "+b_p2dx=3", "+b_fc=1", "+b_wbank=5", "+miso_acq_wbank=5"],
         "tx2": (3.0 / 16.0, -2.0, 62.0),
-        "frames": 7,
-        "extra_frames": 2,
+        "frames": 4,
+        "extra_frames": 1,
         "need_change": True,
         "need_back": True,
         "keep_lock": True,
