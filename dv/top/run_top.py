@@ -348,8 +348,8 @@ def miso_checks(spec, dut, tx_frames, figure, fail):
     """MISO frames delivered, and the L1 of a MISO P2 decoded as sent."""
     miso_frames = sorted(f for f, info in tx_frames.items() if info.get("miso"))
     delivered = sorted({key[0] for key, (stype, _) in dut.items() if key[0] in miso_frames})
-    figure(f"MISO frames sent {miso_frames[:1]} to {miso_frames[-1:]}, with cells delivered "
-           f"{delivered}")
+    span = f"{miso_frames[0]} to {miso_frames[-1]}" if miso_frames else "none"
+    figure(f"MISO frames sent {span}, with cells delivered {delivered}")
     if spec.get("need_back"):
         back = spec["back_frame"]
         after = [k for k in dut if k[0] >= back and dut[k][0] == 2]
