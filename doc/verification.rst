@@ -924,9 +924,10 @@ Test                       Result  Figure                                       
 ``miso_l1_1k``             pass    L1 decoded as sent from MISO P2 cells         yes                     yes
 ``miso_l1_1k``             pass    first-frame P2 MER, block and receiver        17.21, 17.18 dB         within
                                                                                                          0.2 dB
-``miso_switch_1k``         fail    ``EV_LOSS`` at the first MISO P1 (S1 = 1)     16.93 ms                lock kept
-``miso_switch_1k``         fail    data frames delivered                         3, 4, 10 to 15          3 to 15
-``miso_switch_1k``         fail    P2 and data MER of the delivered symbols,     -0.07, -0.71 dB         none
+``miso_switch_1k``         fail    ``EV_LOSS`` at the first MISO P1 (S1 = 1)     13.68 ms                lock kept
+``miso_switch_1k``         fail    MISO acquisition, ``EV_LOSS``                 20.18 ms                lock
+``miso_switch_1k``         fail    data frames delivered                         3, 9 to 12              3 to 12
+``miso_switch_1k``         fail    P2 and data MER of the delivered symbols,     -0.65, -0.59 dB         none
                                    block against receiver
 ``miso_noiseless_32k``     fail    P2, data, closing MER, block                  25.04, 42.91,           40 dB
                                                                                  43.54 dB
