@@ -901,21 +901,23 @@ runs reuse).
 6.4 MISO
 --------
 
-The MISO tests were run once each, in the compiled setting, on the RTL of the
-repository that first split the pilots of the two transmitters. The figures
-below are the ones the tests printed. Receiver figures are those of the float
-receiver on the same samples.
+The MISO tests were run in the compiled setting on the RTL of the repository
+that first split the pilots of the two transmitters. The figures below are
+the ones the last run of each test printed. Receiver figures are those of the
+float receiver on the same samples.
 
 =========================  ======  ============================================  ======================  ==========
 Test                       Result  Figure                                        Measured                Target
 =========================  ======  ============================================  ======================  ==========
-``miso_noiseless_1k``      fail    P2, data, closing MER, block                  32.42, 29.39,           40 dB
+``miso_noiseless_1k``      fail    P2, data, closing MER, block                  36.22, 29.39,           40 dB
                                                                                  38.13 dB
 ``miso_noiseless_1k``      fail    P2, data, closing MER, receiver               47.63, 43.66,           none
                                                                                  44.03 dB
 ``miso_noiseless_1k``      fail    data MER of the first locked frame,           20.8 to 21.8 dB         none
-                                   symbols 8 to 11 (carriers 20 to 832
-                                   outside 419 to 433)
+                                   symbols 8 to 11, carriers 20 to 832
+                                   outside 419 to 433
+``miso_noiseless_1k``      fail    P2 and data MER of carriers 0 to 19 and       25.8, 25.4 dB           none
+                                   833 to 852
 ``miso_awgn_1k``           fail    lock                                          none, ``EV_LOSS`` 0.3   lock
                                                                                  to 1.0 ms after
                                                                                  ``EV_L1_READY``
@@ -929,22 +931,22 @@ Test                       Result  Figure                                       
 ``miso_switch_1k``         fail    data frames delivered                         3, 9 to 12              3 to 12
 ``miso_switch_1k``         fail    P2 and data MER of the delivered symbols,     -0.65, -0.59 dB         none
                                    block against receiver
-``miso_noiseless_32k``     fail    P2, data, closing MER, block                  25.04, 42.91,           40 dB
+``miso_noiseless_32k``     pass    P2, data, closing MER, block                  47.28, 42.91,           40 dB
                                                                                  43.54 dB
-``miso_noiseless_32k``     fail    P2 MER of the acquisition frame, and of the   19.04 dB, 46.36 to      40 dB
-                                   three locked frames                           47.47 dB
-``miso_noiseless_32k``     fail    P2, data, closing MER, receiver               52.76, 44.83,           none
+``miso_noiseless_32k``     pass    P2, data, closing MER, receiver               52.76, 44.83,           none
                                                                                  46.21 dB
+``miso_noiseless_32k``     pass    lock, simulation processor time               61.8 ms, 959 s          lock
 =========================  ======  ============================================  ======================  ==========
 
-``miso_noiseless_1k`` and ``miso_noiseless_32k`` ran with the acquisition
-configuration on bank 3 (P2 bank 4), before the stand-in moved a MISO
-acquisition to bank 0. Their acquisition-frame P2 figures carry the lost DC
-gain of that bank. ``miso_awgn_1k`` and ``miso_l1_1k`` ran with bank 0. In
-``miso_awgn_1k`` the float receiver reaches only 19.6 dB on data cells,
-because an Alamouti pair is combined with the channels of its own two
-carriers, and with the second transmitter 24 samples late its channel turns
-by 0.15 rad from one carrier of a pair to the next.
+The carrier figures of ``miso_noiseless_1k`` were taken from the cells it
+dumps, against the cells sent. Its centre carriers (419 to 433) carry the DC
+error of the SISO case. An earlier run of ``miso_noiseless_32k`` with the
+MISO acquisition on bank 3 (P2 bank 4) failed with P2 MER 25.04 dB, its
+acquisition-frame P2 symbol reaching 19.04 dB. In ``miso_awgn_1k`` the float
+receiver reaches only 19.6 dB on data cells, because an Alamouti pair is
+combined with the channels of its own two carriers, and with the second
+transmitter 24 samples late its channel turns by 0.15 rad from one carrier of
+a pair to the next. ``miso_awgn_32k`` was not run to its end.
 
 7 Not Built
 ===========
