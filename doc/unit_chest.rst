@@ -394,7 +394,7 @@ The MISO flag is that of the job's bank.
 3.11 MISO
 ---------
 
-The MISO rules of the architecture (sections 6.4 and 11.9) give every
+The MISO rules of the architecture (sections 6.5 and 11.9) give every
 column of odd index ``j`` the channel ``G- = H1 - H2`` and every even column
 ``G+ = H1 + H2``, where ``j`` counts columns of the symbol's own spacing
 ``S``. The unload pass, the pilot memory, the time filter and the data delay
@@ -427,6 +427,17 @@ other class from ``j - 3``, ``j - 1``, ``j + 1`` and ``j + 3``. Both are
 interpolators at spacing ``2 S`` and the geometry does not depend on the
 parity of ``j``, so ``S`` phases suffice as in SISO. P2 symbols use bank
 ``(CFG_WBANK + 1) mod 8`` with the P2 spacing, as in SISO.
+
+Each class is sampled at ``2 S``, so it supports a delay profile of at most
+``N / (2 S)`` samples, half the SISO span, and four taps interpolate well only
+well inside that span. The host must therefore size a MISO bank for a
+narrower profile than the SISO bank of the same index. The MISO banks of the
+project's table set share the profiles of the SISO banks (a multiple of one
+eighth of the guard), so only their lower banks are usable. For spacing 3 at
+1K the coefficients of one class sum to between 0.997 and 1.001 in bank 1
+and to between 0.931 and 0.999 in bank 3, so bank 3 misses even a flat
+channel by up to 7 % of its gain. ``chest_miso_dx6_dy2_nofc`` shows the
+limit at spacing 6 in bank 1.
 
 The band-edge rule keeps the class. A tap index ``i`` below 0 takes column
 ``i mod 2`` (0 or 1), and an index above the last column ``L`` takes ``L``
@@ -562,6 +573,9 @@ Test                                Case                                       E
 ``chest_miso_backpressure``         ``chest_backpressure`` sent in MISO        -63.9 dB    -2.8 dB      11, 1.8
 ``chest_miso_reset_verilator``      ``chest_reset`` sent in MISO, second       -66.2 dB    -37.7 dB     6, 2.4
                                     simulator
+``chest_switch_dy1``                Dy 1 without closing symbol in bank 0      -64.5 dB    -51.2 dB     32, 31.9
+                                    for two frames, then Dy 4 in bank 1,
+                                    fails, worst 19.5 LSB
 ==================================  =========================================  ==========  ===========  =========
 
 The worst estimate error of any SISO test is 4.0 LSB
@@ -594,6 +608,14 @@ interpolate, so their model-against-channel figure is poor (-2.8 dB for
 Every SISO test requires ``ce_h2`` to be zero. The checker also asserts that
 the two turn-back rotators stay in step and that ``ce_h2`` is zero for a
 SISO carrier or a pilot.
+
+``chest_switch_dy1`` follows the configuration change of an acquisition,
+whose configuration has ``Dy`` 1. In the first data symbols after the change
+the edge columns 0 and 284 differ from the reference by up to 31.9 LSB and
+the estimate by up to 19.5 LSB, in the CIR jobs as well. The output of the
+unit before MISO was added is the same bit for bit on this stimulus, so the
+difference is older than MISO. Whether the design or the reference is wrong
+was not found.
 
 A copy of ``bol_chest_ctrl`` without the data-symbol room rule, made under
 ``build/`` as a deliberate test bug, was run on the ``chest_stall_dy2``
