@@ -353,6 +353,42 @@ Backpressure from either port stops the equalization pass, then fills the data
 delay, then holds that channel's FFT jobs, and finally overruns its ring. No
 cell is lost before the ring overruns.
 
+6.4 Centre carrier and image after the transform
+------------------------------------------------
+
+This correction is the chosen design for the centre carrier and the image. It
+is not built, and the block runs with the blind loops of ``bol_adc`` alone.
+
+At a zero carrier offset the blind DC and IQ loops of ``bol_adc`` converge to
+the ADC errors plus the signal's own line at DC and its own improperness,
+because the pilots are real and repeat every frame (bol_adc ADC Front End,
+sections 2.2 and 2.3). The line is about 11 dB below one 1K carrier and 26 dB
+above one 32K carrier, and the image it leaves was measured 38.4 dB below the
+signal at 2K. No loop bandwidth removes either, so both are measured with the
+pilots after the transform, where the transmitted values are known.
+
+The centre carrier ``c = (K_total - 1) / 2`` of a symbol is received as
+``Y_c = H_c X_c + D``. ``D`` is the part of the line that the loop removed,
+turned by the derotator, and it stays constant while the carrier word, the
+window offset and the DC estimate hold. The correction runs per channel on
+the unload pass, between the transform and the least-squares estimate of
+``bol_chest``, in a file of its own. On every symbol whose centre carrier is
+a pilot, it forms ``H_c`` from the least-squares estimates of the pilot
+columns at ``c - 2S``, ``c - S``, ``c + S`` and ``c + 2S`` (``S`` the column
+spacing of the symbol) with the weights -1/16, 9/16, 9/16 and -1/16, and
+averages ``Y_c - H_c X_c``, turned back by the symbol's CPE, with a gain of
+``2^-m``. From the next symbol on the average is subtracted from the centre
+carrier before its least-squares estimate and before the cell enters the data
+delay, so the Wiener interpolation never sees the line. The average is cleared
+by ``ctl_restart`` and whenever ``bol_trk`` changes the carrier word by an
+integer correction or the pull-in, because ``D`` then moves to another bin.
+
+The image is measured on the mirror pairs of pilots ``k`` and ``2c - k`` of
+the same symbol, which the data delay holds together. Their residuals against
+the channel estimate give the image coefficient, and that measurement replaces
+``E[s^2]`` as the error signal of the IQ loop of ``bol_adc``, so the
+correction itself stays in the front end.
+
 6.5 MISO
 --------
 
@@ -501,11 +537,22 @@ a non-zero ``CFG_LDATA``, so symbols of the acquisition frame that are still in
 the pipeline when lock is declared never leave as data.
 
 A DVB-T channel skips P1. The guard-interval metric tests up to eight
-(FFT size, guard) hypotheses, the CP check gives the integer offset, and TPS
-cells go to the L1 port. A DVB-T channel keeps ``ctl_acq`` high while it waits
-for TPS, because the load of the full configuration sets its frame alignment.
-``bol_ctl`` declares lock at the frame start that ``bol_gi`` makes after that
-load.
+(FFT size, guard) hypotheses and sets the FFT size and guard, the CP check
+gives the integer offset, and TPS cells go to the L1 port with their tags.
+``bol_gi_spphase`` finds the scattered-pilot phase from the boosted pilots
+in about four symbols, so the channel estimate is right before TPS is
+decoded. Firmware then names the frame position of one symbol by its tag in
+``C_TALIGN``, and ``bol_gi`` starts the first locked frame at the next symbol
+of position 0, whenever the write lands. A DVB-T channel keeps ``ctl_acq``
+high while it waits for TPS, so its full configuration loads at once, and
+``bol_ctl`` declares lock at that first locked frame start. The
+guard-interval unit specification (sections 3.1, 4.4 and 4.5) gives the
+rules.
+
+The alignment is given by a tag rather than by the time of a commit, because
+firmware cannot place an APB write on a symbol boundary. The phase detector
+belongs to ``bol_gi``, which now also reads the transform's unload bus
+(``fo_*``), because the symbol count that the phase corrects is kept there.
 
 Loss of lock is declared on ``CTL_LOSS`` consecutive P1 misses, on a collapse
 of the CP correlation or on a timeout. ``bol_ctl`` then restarts from step 1

@@ -275,9 +275,11 @@ resamples to the elementary rate with a Kaiser-windowed sinc of 337 taps at
   part A transformed after removing it, bin powers limited to four times their
   mean, the integer offset over -65 to 65 spacings and S1/S2 by
   correlation of the differential decisions with the patterns;
-* the guard among the seven T2 guards by the normalized guard-interval
-  correlation, and the residual fine offset from its argument over the second
-  half of each guard;
+* the guard among the seven T2 guards by a floating-point form of the block's
+  guard-interval metric and run rule (guard-interval unit specification,
+  section 3.1), from the frame start after the first P1, and the residual
+  fine offset from the argument of the correlation summed over the peaks of
+  the winning run;
 * the window placed a quarter of the guard early from the first path of the
   impulse response measured on the P2 pilots, the earliest tap within 12 dB
   of the strongest;
@@ -309,8 +311,13 @@ received with the configuration that the L1 of the frame before announced.
 With ``genie_offset`` and ``sampling_ppm`` the receiver removes the true
 carrier and sampling offsets instead of its estimates (the genie receiver of
 the 50 ppm tests). It also reports the mean per-cell SNR ``|H|^2 / sigma^2`` of
-every symbol, with the noise variance taken from the errors before
-equalization, and the MER of every data carrier.
+the channel for every symbol, and the MER of every data carrier. The channel
+and the noise are measured against the power-weighted mean of ``Y / X`` over
+the frame, each symbol scaled by its own complex gain, so that the noise of
+the receiver's own estimate is not counted, as the interface specification
+defines CSI (section 3.1). This holds on the static channels of the CSI tests.
+The SNR of the receiver's equalized cells, which does hold the noise of its
+estimate, is printed beside.
 
 The receiver reports the P1 positions, fields and offsets, the FFT size, the
 guard, the L1 fields, and the signal and error power of every symbol.
@@ -319,6 +326,30 @@ Without noise or echo the receiver reaches 46 dB on data cells and 43 dB on
 P2 cells of the testbench signal at 1K, limited by the two interpolators and
 by the Wiener banks of the table set (their DC gain error is -55 dB for bank 1
 and -40 dB for bank 3 at a spacing of 6).
+
+The testbench and the receiver expose matching accuracy taps, listed below.
+With ``+tap=1`` the testbench writes the block's values of channel 0, and
+the receiver saves its own at the same points. The t2_mer_noiseless tests
+compare them (``dv/top/taps.py``) and print one ``tap`` figure per point as
+a signal-to-error ratio. A test that asks for the taps fails when a tap is
+missing or too short to compare.
+
+============  ==========================  ==================================  =======================================
+Tap           Block                       Receiver                            Error formed
+============  ==========================  ==================================  =======================================
+front end     ``adc_out_*``, 24 MS/s      input with the testbench's DC, IQ   against the best 24-tap filter of the
+                                          and tuner gain removed exactly      receiver's input per 2,048 samples,
+                                                                              after lock, split into DC, image and
+                                                                              rest by a constant and a conjugate
+                                                                              filter added to the fit
+resampler     ``smp_*``, elementary rate  resampled stream                    as above, after a common carrier
+                                                                              offset, which is printed
+transform     ``ce_cell`` and its         spectrum of every window            against the mean channel of the frame
+              exponent                                                        (``Y / X``, each symbol turned by its
+                                                                              common phase and phase slope)
+estimate      ``ce_h`` and its exponent   channel estimate                    against the same mean channel
+cell          output cells                equalized cells                     against the transmitted cells
+============  ==========================  ==================================  =======================================
 
 4 Scoreboard Rules and Invariants
 =================================

@@ -277,29 +277,104 @@ def p1_decode(r, start, frac, limit=4.0, margin=0.1, with_ok=False):
 # ---------------------------------------------------------------------------
 # Guard interval
 # ---------------------------------------------------------------------------
-def guard_detect(r, frame_start, log2n, symbols=8):
-    """Guard with the largest normalized guard-interval correlation."""
+GI_FRACTIONS = ((1, 4), (19, 128), (1, 8), (19, 256), (1, 16), (1, 32), (1, 128))
+GI_RUN = 12
+GI_MISS_MAX = 2
+P1_LEN = 2048
+
+
+def _gi_metric(r, start, stop, n, length, rho):
+    """Float guard-interval metric of the adaptive synchronization reference
+    at samples start to stop - 1: |P| - rho / 2 E over a window of length."""
+    lo = start - length + 1 - n
+    seg = r[lo:stop]
+    prod = seg[n:] * np.conj(seg[:-n])
+    energy = np.abs(seg[n:]) ** 2 + np.abs(seg[:-n]) ** 2
+    cp = np.concatenate(([0], np.cumsum(prod)))
+    ce = np.concatenate(([0.0], np.cumsum(energy)))
+    p = cp[length:] - cp[:-length]
+    e = ce[length:] - ce[:-length]
+    return p, e, np.abs(p) - rho / 2 * e
+
+
+def guard_detect(r, frame_start, log2n, thr=0.4, avg=3, t2=True, fractions=GI_FRACTIONS,
+                 limit=None):
+    """Guard by the run rule of the guard-interval unit specification
+    (section 3.1) on a floating-point metric: periods of N + N_G from
+    frame_start, the first maximum of each period as its peak, anchored runs
+    with a tolerance of 3 N_G / 4, GI_RUN hits to find, and the filter length
+    shortened on a low average peak or a broken run."""
     n = 1 << log2n
-    best = None
-    for num, den in ((1, 128), (1, 32), (1, 16), (19, 256), (1, 8), (19, 128), (1, 4)):
+    stop_all = len(r) if limit is None else min(len(r), limit)
+    hyps = []
+    for num, den in fractions:
         g = n * num // den
-        acc = 0j
-        energy = 0.0
-        inner = g // 2
-        for sym in range(symbols):
-            s = frame_start + sym * (n + g) + inner
-            if s + n + g > len(r):
+        if g:
+            hyps.append(dict(g=g, ng=n + g, length=g, lmin=max(g >> 2, 1), step=max(g >> 3, 1),
+                             rho=None, nev=0, start=frame_start, anchored=False, pred=0,
+                             hits=0, missed=0, acc=0j))
+    found = None
+    # periods are walked in time order so the first run to complete wins
+    pending = {h: max(hyp["start"], n + hyp["length"]) for h, hyp in enumerate(hyps)}
+    while True:
+        best = None
+        for h, hyp in enumerate(hyps):
+            end = pending[h] + hyp["ng"]
+            if end <= stop_all and (best is None or (end, h) < best):
+                best = (end, h)
+        if best is None:
+            break
+        end, h = best
+        hyp = hyps[h]
+        begin = pending[h]
+        pending[h] = end
+        rho = hyp["rho"] if hyp["rho"] is not None else 1.0
+        p, e, m = _gi_metric(r, begin, end, n, hyp["length"], rho)
+        k = int(np.argmax(m))
+        peak = begin + k
+        q = min(2 * abs(p[k]) / e[k], 4095 / 4096) if e[k] > 0 else 0.0
+        if hyp["nev"] == 0:
+            hyp["rho"] = q
+        else:
+            shift = min(hyp["nev"].bit_length() - 1, avg)
+            hyp["rho"] += (q - hyp["rho"]) / (1 << shift)
+        hyp["nev"] += 1
+        tol = hyp["g"] / 2 + hyp["g"] / 4
+        delta = peak - hyp["pred"]
+        cons = hyp["anchored"] and abs(delta) <= tol
+        carry = (t2 and hyp["anchored"] and not cons
+                 and any(abs(delta - P1_LEN + j * hyp["ng"]) <= hyp["g"] / 4 for j in range(3)))
+        hit = (cons or carry) and q >= thr
+        broken = hyp["anchored"] and not hit and hyp["missed"] == GI_MISS_MAX
+        if (hyp["rho"] < thr or broken) and hyp["length"] > hyp["lmin"]:
+            hyp["length"] = max(hyp["length"] - hyp["step"], hyp["lmin"])
+            hyp["anchored"] = False
+            hyp["hits"] = 0
+            # the sums refill over one period, as in the block
+            pending[h] = end + hyp["ng"]
+        elif hit:
+            hyp["pred"] = (peak if carry else hyp["pred"]) + hyp["ng"]
+            hyp["hits"] += 1
+            hyp["missed"] = 0
+            hyp["acc"] += p[k]
+            if hyp["hits"] == GI_RUN and found is None:
+                found = h
                 break
-            a = r[s:s + g - inner - 2]
-            b = r[s + n:s + n + g - inner - 2]
-            acc += np.sum(a * np.conj(b))
-            energy += 0.5 * np.sum(np.abs(a) ** 2 + np.abs(b) ** 2)
-        metric = np.abs(acc) / max(energy, 1e-30)
-        if best is None or metric > best[1]:
-            best = (g, metric, acc)
-    g, metric, acc = best
-    fine = -np.angle(acc) / (2 * np.pi)
-    return g, float(metric), float(fine)
+        elif hyp["anchored"] and hyp["missed"] < GI_MISS_MAX:
+            hyp["pred"] += hyp["ng"]
+            hyp["missed"] += 1
+        else:
+            hyp["anchored"] = q >= thr
+            hyp["pred"] = peak + hyp["ng"]
+            hyp["hits"] = 0
+            hyp["missed"] = 0
+            hyp["acc"] = p[k] if hyp["anchored"] else 0j
+    if found is None:
+        return None, 0.0, 0.0
+    hyp = hyps[found]
+    # P correlates each sample with the one N earlier, so its phase is +2 pi eps
+    fine = np.angle(hyp["acc"]) / (2 * np.pi)
+    return hyp["g"], float(hyp["rho"]), float(fine)
 
 
 # ---------------------------------------------------------------------------
@@ -478,6 +553,8 @@ class Receiver:
         coeff = miso_wiener_coeff if frame.miso else wiener_coeff
         self.coeff_dx = coeff(frame.dx, wbank)
         self.coeff_p2 = coeff(frame.p2dx, (wbank + 1) % 8)
+        # accuracy taps: transform output and estimate of every symbol
+        self.taps = None
 
     def spectrum(self, start):
         f = self.f
@@ -590,7 +667,66 @@ class Receiver:
                 out[s] = (st, saturate(cells), gain)
             else:
                 out[s] = (st, saturate(ys[s][data] / h[data]), np.abs(h[data]) ** 2)
+            if self.taps is not None:
+                self.taps[s] = (ys[s], h)
         return out
+
+
+def channel_snr(frame, symbols, tx_symbols, tx_frame):
+    """Channel SNR of the data cells of each symbol of a frame, |H|^2 / sigma^2.
+
+    symbols: sym -> (y, h) from run_frame. On a static channel the mean of
+    y / x over the frame, each symbol scaled and turned by its own complex
+    gain, is the channel free of the estimate's noise, so the error of
+    y against it is the channel noise alone. The mean holds each cell with its
+    own weight, which takes that share of the noise out of the error, and the
+    share is given back. Symbols whose cells are not known give no figure.
+    """
+    known = {}
+    for sym, (y, _) in symbols.items():
+        sent = tx_symbols.get((tx_frame, sym))
+        cls = frame.classes(sym)
+        data = cls == CLS_DATA
+        if sent is None or len(sent[1]) != int(np.sum(data)):
+            continue
+        x = frame.pilots(sym, cls).astype(complex)
+        x[data] = sent[1]
+        ok = (np.abs(x) > 0) & (cls != CLS_RT)
+        ratio = np.full(frame.ktot, np.nan + 0j)
+        ratio[ok] = y[ok] / x[ok]
+        known[sym] = (ratio, x, data)
+    if len(known) < 2:
+        return {}
+    # least-squares mean, each cell weighted by its power, so that the inner
+    # points of a constellation do not carry their larger ratio noise into it;
+    # the gains are fitted against the mean with the same weights
+    def weighted_mean(turns):
+        num = np.zeros(frame.ktot, dtype=complex)
+        den = np.zeros(frame.ktot)
+        for sym, (ratio, x, _) in known.items():
+            ok = np.isfinite(ratio)
+            power = np.where(ok, np.abs(x) ** 2, 0.0)
+            num += np.where(ok, ratio * turns[sym], 0) * power
+            den += power
+        return np.where(den > 0, num / np.maximum(den, 1e-30), np.nan), den
+
+    turns = {sym: np.ones(frame.ktot, dtype=complex) for sym in known}
+    for _ in range(3):
+        mean, den = weighted_mean(turns)
+        for sym, (ratio, x, _) in known.items():
+            both = np.isfinite(ratio) & np.isfinite(mean)
+            q = np.where(both, ratio * np.conj(mean) * np.abs(x) ** 2, 0)
+            scale = np.sum(np.where(both, np.abs(mean * x) ** 2, 0))
+            turns[sym] = turns[sym] * scale / np.sum(q * turns[sym])
+    mean, den = weighted_mean(turns)
+    out = {}
+    for sym, (ratio, x, data) in known.items():
+        truth = mean / turns[sym]
+        power = np.abs(x[data]) ** 2
+        noise = np.sum(np.abs(ratio[data] - truth[data]) ** 2 * power)
+        share = np.sum(1.0 - power / den[data])
+        out[sym] = float(np.mean(np.abs(truth[data]) ** 2) / max(noise / share, 1e-30))
+    return out
 
 
 # ---------------------------------------------------------------------------
@@ -713,16 +849,19 @@ def load_tx(path):
 # Whole run
 # ---------------------------------------------------------------------------
 def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, frontend=None,
-        genie_offset=None):
+        genie_offset=None, tap_path=None):
     """Receives the dumped record.
 
     With genie_offset (carriers of the FFT size sent) the carrier offset is
     removed by that value instead of the estimate, and sampling_ppm gives the
-    true sampling offset, which makes a genie-synchronized receiver.
+    true sampling offset, which makes a genie-synchronized receiver. With
+    tap_path the conditioned input, the elementary-rate stream and the
+    transform output and estimate of every received symbol are saved there.
     """
     i, q, words = load_adc(adc_path)
     x = condition(i, q, words, frontend)
     r, origin = resample(x, sampling_ppm)
+    taps = {"fe": x, "smp": r, "origin": origin} if tap_path else None
     tx_frames, tx_symbols = load_tx(tx_path)
     result = {"p1": [], "frames": {}, "mer": {}}
 
@@ -811,6 +950,7 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
                                    announced["ldata"], announced["fc"], announced["ext"],
                                    miso=det["s1"] == S1_MISO),
                           announced["wbank"] if wbank is None else wbank, advance)
+        rx.taps = {}
         out = rx.run_frame(det["start"], window_shift)
         if out is None:
             continue
@@ -819,6 +959,11 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
             if decoded["log2n"] == log2n and decoded["np2"] and decoded["ldata"] and \
                     decoded["guard"]:
                 announced = decoded
+        channel = {} if rx.f.miso else channel_snr(rx.f, rx.taps, tx_symbols, tx_frame)
+        if taps is not None:
+            for sym, (y, h) in rx.taps.items():
+                taps[f"y_{tx_frame}_{sym}"] = y
+                taps[f"h_{tx_frame}_{sym}"] = h
         for sym, (st, cells, gain) in out.items():
             sent = tx_symbols.get((tx_frame, sym))
             if sent is None or len(sent[1]) != len(cells):
@@ -829,7 +974,8 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
             # before equalization
             variance = max(float(np.mean(gain * e)), 1e-30)
             snr = float(np.mean(gain) / variance)
-            per_symbol[f"{tx_frame}:{sym}"] = [int(st), float(np.sum(s)), float(np.sum(e)), snr]
+            per_symbol[f"{tx_frame}:{sym}"] = [int(st), float(np.sum(s)), float(np.sum(e)), snr,
+                                               channel.get(sym, 0.0)]
             if st == STYPE_DATA:
                 carriers = np.nonzero(rx.f.classes(sym) == CLS_DATA)[0]
                 carrier_err[carriers] += np.abs(cells - decide(cells, l1["constel"])) ** 2
@@ -839,6 +985,9 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
         result["frames"][str(tx_frame)] = det["start"]
     result["mer"] = {str(st): 10 * np.log10(sig[st] / err[st]) for st in sig}
     result["per_symbol"] = per_symbol
+    if taps is not None:
+        taps["offset"] = total
+        np.savez(tap_path, **taps)
     used = np.nonzero(carrier_count)[0]
     result["carrier_mer"] = [[int(k), float(10 * np.log10(carrier_count[k] /
                                                         max(carrier_err[k], 1e-30)))]

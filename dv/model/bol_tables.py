@@ -363,12 +363,16 @@ def pn_words():
 def wiener_words(banks, spacing=None, dy=None, alpha=None, miso=False):
     """Table words of eight banks, with the noise factors when spacing is given."""
     words = []
-    for bank in banks:
+    for index, bank in enumerate(banks):
         factors = (0, 0)
-        if spacing is not None and miso:
-            factors = [factor_code(f) for f in miso_noise_factors(bank, spacing, dy)]
-        elif spacing is not None:
-            factors = [factor_code(f) for f in wiener_noise_factors(bank, spacing, dy, alpha)]
+        if spacing is not None:
+            # P2 symbols interpolate with the next bank, so their factor is
+            # computed from its coefficients
+            factor_of = miso_noise_factors if miso else wiener_noise_factors
+            data, _ = factor_of(bank, spacing, dy) if miso else factor_of(bank, spacing, dy, alpha)
+            following = banks[(index + 1) % len(banks)]
+            _, p2 = factor_of(following, spacing, dy) if miso else factor_of(following, spacing, dy, alpha)
+            factors = [factor_code(data), factor_code(p2)]
         for phase in range(WIENER_PHASES):
             for tap in range(WIENER_TAPS):
                 code = int(round(np.clip(bank[phase][tap], -2.0, 2.0 - 2**-14) * 2**14))
