@@ -979,6 +979,12 @@ combined with the channels of its own two carriers, and with the second
 transmitter 24 samples late its channel turns by 0.15 rad from one carrier of
 a pair to the next. ``miso_awgn_32k`` was not run to its end.
 
+``miso_l1_1k`` was run once more after the later changes of the other units
+were merged. It then failed. L1 was decoded from the first frame, the
+configuration loaded during the acquisition, lock came at 7.19 ms, and every
+P2 and data symbol of the second frame left uncorrelated with the cells sent
+(median MER -3.1 to -6.8 dB).
+
 7 Not Built
 ===========
 
