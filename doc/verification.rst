@@ -983,7 +983,8 @@ a pair to the next. ``miso_awgn_32k`` was not run to its end.
 were merged. It then failed. L1 was decoded from the first frame, the
 configuration loaded during the acquisition, lock came at 7.19 ms, and every
 P2 and data symbol of the second frame left uncorrelated with the cells sent
-(median MER -3.1 to -6.8 dB).
+(median MER -3.1 to -6.8 dB). ``miso_noiseless_1k`` gave the same figures
+as before on that merge (P2, data and closing MER 36.21, 29.38 and 38.11 dB).
 
 7 Not Built
 ===========
