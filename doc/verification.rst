@@ -985,6 +985,10 @@ configuration loaded during the acquisition, lock came at 7.19 ms, and every
 P2 and data symbol of the second frame left uncorrelated with the cells sent
 (median MER -3.1 to -6.8 dB). ``miso_noiseless_1k`` gave the same figures
 as before on that merge (P2, data and closing MER 36.21, 29.38 and 38.11 dB).
+``miso_awgn_1k`` again did not lock. Its first-frame P2 MER was 17.23 dB
+against 17.16 dB from the receiver, and the P2 symbols of the frame after
+each acquisition left uncorrelated, so the stand-in refused their L1 and
+``EV_LOSS`` followed.
 
 7 Not Built
 ===========
