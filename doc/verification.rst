@@ -967,6 +967,10 @@ Test                       Result  Figure                                       
 ``miso_noiseless_32k``     pass    P2, data, closing MER, receiver               52.76, 44.83,           none
                                                                                  46.21 dB
 ``miso_noiseless_32k``     pass    lock, simulation processor time               61.8 ms, 959 s          lock
+``miso_awgn_32k``          fail    P2, data, closing MER, block                  17.16, 19.49,           within
+                                                                                 17.22 dB                0.2 dB
+``miso_awgn_32k``          fail    P1 found by the receiver                      none                    every P1
+``miso_awgn_32k``          fail    lock, simulation processor time               61.9 ms, 883 s          lock
 =========================  ======  ============================================  ======================  ==========
 
 The carrier figures of ``miso_noiseless_1k`` were taken from the cells it
@@ -977,7 +981,10 @@ acquisition-frame P2 symbol reaching 19.04 dB. In ``miso_awgn_1k`` the float
 receiver reaches only 19.6 dB on data cells, because an Alamouti pair is
 combined with the channels of its own two carriers, and with the second
 transmitter 24 samples late its channel turns by 0.15 rad from one carrier of
-a pair to the next. ``miso_awgn_32k`` was not run to its end.
+a pair to the next. In ``miso_awgn_32k`` (second transmitter 768 samples
+late) the block locked and kept lock, but the float receiver found no P1, so
+no figure could be compared. Its detector runs with a threshold of 0.6
+against the block's 0.25, and the cause was not analysed further.
 
 ``miso_l1_1k`` was run once more after the later changes of the other units
 were merged. It then failed. L1 was decoded from the first frame, the
