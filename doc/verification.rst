@@ -658,8 +658,8 @@ Test                      Stimulus                                             T
                           P2 cells taken as soon as they leave                 cells of the L1 port, P2 MER within
                                                                                0.2 dB of the reference receiver
 ``miso_switch_1k``        30 dB SNR, second transmitter as ``miso_awgn_1k``,   lock kept, every data frame between
-                          SISO (PP2) up to frame 4, MISO from frame 5, SISO    the first and the last delivered,
-                          again from frame 8                                   data of MISO frames and of the SISO
+                          SISO (PP2) up to frame 3, MISO (PP1) in frames 4     the first and the last delivered,
+                          and 5, SISO again from frame 6                       data of MISO frames and of the SISO
                                                                                frames after them
 ========================  ===================================================  ===================================
 
@@ -1220,13 +1220,81 @@ Test                         Result  Figures                                    
 The receiver keeps one symbol grid for the whole record, so it does not
 follow the signal after the loss in ``dvbt_loss_2k``, and its MER there
 (23.85 dB) is not a reference. The ``dvbt_awgn_2k_g4`` figures come from a
-run of the same stimulus before a scoreboard fix. Its scoreboard counted the TPS and data cells of one symbol
-as the same symbol leaving twice, which the fix separates, so its
-testbench verdict is not counted. Every run took more than the three minutes
+run of the same stimulus before a scoreboard fix. Its scoreboard counted the
+TPS and data cells of one symbol as the same symbol leaving twice, which the
+fix separates, so its testbench verdict is not counted. Every run took more than the three minutes
 a CI test should take alone, because the first locked frame starts after
 the guard search, a TPS decode that waits for the synchronization word, and
 up to one frame for the alignment. The 8K tests of the full suite were not
 run.
+
+6.6 MISO
+--------
+
+The MISO tests were run in the compiled setting on the RTL of the repository
+that first split the pilots of the two transmitters. The figures below are
+the ones the last run of each test printed. Receiver figures are those of the
+float receiver on the same samples.
+
+=========================  ======  ============================================  ======================  ==========
+Test                       Result  Figure                                        Measured                Target
+=========================  ======  ============================================  ======================  ==========
+``miso_noiseless_1k``      fail    P2, data, closing MER, block                  36.22, 29.39,           40 dB
+                                                                                 38.13 dB
+``miso_noiseless_1k``      fail    P2, data, closing MER, receiver               47.63, 43.66,           none
+                                                                                 44.03 dB
+``miso_noiseless_1k``      fail    data MER of the first locked frame,           20.8 to 21.8 dB         none
+                                   symbols 8 to 11, carriers 20 to 832
+                                   outside 419 to 433
+``miso_noiseless_1k``      fail    P2 and data MER of carriers 0 to 19 and       25.8, 25.4 dB           none
+                                   833 to 852
+``miso_awgn_1k``           fail    lock                                          none, ``EV_LOSS`` 0.3   lock
+                                                                                 to 1.0 ms after
+                                                                                 ``EV_L1_READY``
+``miso_awgn_1k``           fail    first-frame P2 MER, block and receiver        17.02, 17.17 dB         within
+                                                                                                         0.2 dB
+``miso_l1_1k``             pass    L1 decoded as sent from MISO P2 cells         yes                     yes
+``miso_l1_1k``             pass    first-frame P2 MER, block and receiver        17.21, 17.18 dB         within
+                                                                                                         0.2 dB
+``miso_switch_1k``         fail    ``EV_LOSS`` at the first MISO P1 (S1 = 1)     13.68 ms                lock kept
+``miso_switch_1k``         fail    MISO acquisition, ``EV_LOSS``                 20.18 ms                lock
+``miso_switch_1k``         fail    data frames delivered                         3, 9 to 12              3 to 12
+``miso_switch_1k``         fail    P2 and data MER of the delivered symbols,     -0.65, -0.59 dB         none
+                                   block against receiver
+``miso_noiseless_32k``     pass    P2, data, closing MER, block                  47.28, 42.91,           40 dB
+                                                                                 43.54 dB
+``miso_noiseless_32k``     pass    P2, data, closing MER, receiver               52.76, 44.83,           none
+                                                                                 46.21 dB
+``miso_noiseless_32k``     pass    lock, simulation processor time               61.8 ms, 959 s          lock
+``miso_awgn_32k``          fail    P2, data, closing MER, block                  17.16, 19.49,           within
+                                                                                 17.22 dB                0.2 dB
+``miso_awgn_32k``          fail    P1 found by the receiver                      none                    every P1
+``miso_awgn_32k``          fail    lock, simulation processor time               61.9 ms, 883 s          lock
+=========================  ======  ============================================  ======================  ==========
+
+The carrier figures of ``miso_noiseless_1k`` were taken from the cells it
+dumps, against the cells sent. Its centre carriers (419 to 433) carry the DC
+error of the SISO case. An earlier run of ``miso_noiseless_32k`` with the
+MISO acquisition on bank 3 (P2 bank 4) failed with P2 MER 25.04 dB, its
+acquisition-frame P2 symbol reaching 19.04 dB. In ``miso_awgn_1k`` the float
+receiver reaches only 19.6 dB on data cells, because an Alamouti pair is
+combined with the channels of its own two carriers, and with the second
+transmitter 24 samples late its channel turns by 0.15 rad from one carrier of
+a pair to the next. In ``miso_awgn_32k`` (second transmitter 768 samples
+late) the block locked and kept lock, but the float receiver found no P1, so
+no figure could be compared. Its detector runs with a threshold of 0.6
+against the block's 0.25, and the cause was not analysed further.
+
+``miso_l1_1k`` was run once more after the later changes of the other units
+were merged. It then failed. L1 was decoded from the first frame, the
+configuration loaded during the acquisition, lock came at 7.19 ms, and every
+P2 and data symbol of the second frame left uncorrelated with the cells sent
+(median MER -3.1 to -6.8 dB). ``miso_noiseless_1k`` gave the same figures
+as before on that merge (P2, data and closing MER 36.21, 29.38 and 38.11 dB).
+``miso_awgn_1k`` again did not lock. Its first-frame P2 MER was 17.23 dB
+against 17.16 dB from the receiver, and the P2 symbols of the frame after
+each acquisition left uncorrelated, so the stand-in refused their L1 and
+``EV_LOSS`` followed.
 
 7 Not Built
 ===========
