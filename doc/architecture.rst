@@ -425,7 +425,11 @@ A switch between SISO and MISO is a change of ``CFG_MISO`` in the
 configuration, so it takes effect with the bank at a frame start (section
 8.1). Every post-FFT unit reads ``CFG_MISO`` from the bank named in the tag
 of the symbol it processes, and no symbol of the old frame is processed in the
-new mode.
+new mode. The P1 of the first frame in the new mode carries the other S1
+(T2_SISO or T2_MISO) with the same S2, and ``bol_ctl`` keeps lock on it
+rather than restarting. The acquisition, the window and the loops stay as
+they are, because the FFT size and the guard do not change, and the bank is
+the only carrier of the mode (control unit specification, section 4).
 
 A correction that interpolates the channel at one carrier from the pilot
 columns around it, such as a correction of the centre carrier, must take in

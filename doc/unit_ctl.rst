@@ -65,9 +65,10 @@ S1 and S2[3:1] are latched on leaving P1_SEARCH and shown in the status word.
 Every decoded P1 from the end of AGC on sets ``EV_P1_FOUND``, in P1_OFFSET and
 WAIT_CFG as well, but only the one that ends P1_SEARCH moves the state. A FEF
 P1 or a T2 P1 with the latched S1 and S2 changes nothing else there. A T2 P1
-with another S1 or S2 restarts the acquisition (section 4), so the FFT size
-that ``bol_gi`` takes from the last decoded non-FEF P1 always equals the
-latched one. A ``csr_cfg_loaded`` pulse that arrives in P1_OFFSET is held and
+with another S2 or another mode restarts the acquisition (section 4), so the
+FFT size that ``bol_gi`` takes from the last decoded non-FEF P1 always equals
+the latched one. The latched S1 stays that of the acquired P1 while the
+channel switches between T2_SISO and T2_MISO. A ``csr_cfg_loaded`` pulse that arrives in P1_OFFSET is held and
 ends WAIT_CFG in its first cycle, which is how a commit that was outstanding
 before the P1 decision becomes the acquisition configuration. A pulse that
 arrives in P1_SEARCH is dropped, as the table window of ``bol_csr`` assumes.
@@ -128,13 +129,24 @@ or LOCK
 decoded T2 P1 (not FEF) whose S1    ``EV_LOSS``
 or S2[3:1] differs from the one
 latched on leaving P1_SEARCH, in
-any state from P1_OFFSET to LOCK
+any state from P1_OFFSET to LOCK,
+except a change of S1 between
+T2_SISO (0) and T2_MISO (1)
 ``adc_sig_present`` falling         ``EV_SIG_LOSS``; RESTART then waits for the signal
 ``csr_restart``                     none
 ==================================  ================================================
 
 A restart pulses ``ctl_restart``, steps ``ctl_gen`` and clears the offset, so
 every loop returns to its nominal setting.
+
+A change of S1 between T2_SISO and T2_MISO with the same S2[3:1] is a switch
+of the transmission mode within one acquisition, not a loss of lock. The mode
+of each frame is carried by ``CFG_MISO`` in the configuration bank that
+firmware commits from the L1 of the frame before, and it takes effect with
+that bank at a frame start (architecture specification, section 6.5). Any
+other change of S1, and every change of S2[3:1], still restarts the channel,
+because the frame structure or the FFT size then no longer matches the
+acquisition.
 
 5 FEF
 =====
@@ -210,7 +222,9 @@ Test                         Content
                              configuration loaded at once with lock at the following frame
                              start, a failed decode, the offset against an independent
                              128-bit model for five offsets, loss on misses with a good P1
-                             between, P1 of another size and another S1, a load pulse in
+                             between, P1 of another size, T2_MISO P1 at lock and the return
+                             to T2_SISO with lock kept, T2_MISO P1 of another size and P1 of
+                             an S1 outside that pair restarting, a load pulse in
                              P1_OFFSET taken in WAIT_CFG, a FEF P1 and a P1 of the same size
                              in WAIT_CFG ignored, a P1 of another size in GI and in WAIT_CFG
                              restarting, CP collapse, loss

@@ -657,9 +657,9 @@ Test                      Stimulus                                             T
 ========================  ===================================================  ===================================
 
 Every cell of these tests passes the scoreboard rules of section 4, which
-include its MISO tag. A P1 whose S1 differs from the latched one restarts the
-acquisition (control unit specification, section 4), so ``miso_switch_1k``
-meets a loss of lock at each change of S1 under the present specification.
+include its MISO tag. A change of S1 between T2_SISO and T2_MISO with the
+same S2 keeps lock (control unit specification, section 4), so
+``miso_switch_1k`` meets no loss of lock at its changes of S1.
 
 6 Results
 =========

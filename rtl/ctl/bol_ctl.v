@@ -134,9 +134,13 @@ module bol_ctl #(
                        && (tout_lock_q >= tout_lock - 1'b1);
 
   // P1 of another mode once the search has ended
+  // T2_SISO and T2_MISO differ in S1 bit 0 only. A switch between them
+  // arrives with the configuration bank, so it is no reason to restart.
+  wire s1_t2_pair = (p1_dec_s1[2:1] == 2'b00) && (lock_s1_q[2:1] == 2'b00);
+  wire s1_same = (p1_dec_s1 == lock_s1_q) || s1_t2_pair;
   wire p1_after = (state_q >= S_P1_OFFSET) && (state_q <= S_LOCK);
   wire p1_other = p1_after && !dvbt && p1_good && !p1_dec_fef
-                  && ((p1_dec_s1 != lock_s1_q) || (p1_dec_s2[3:1] != lock_s2_q));
+                  && (!s1_same || (p1_dec_s2[3:1] != lock_s2_q));
 
   wire miss_loss = (state_q == S_LOCK) && !dvbt && gi_ev_p1_miss && (loss_misses != 8'd0)
                    && (miss_q + 1'b1 >= {1'b0, loss_misses});

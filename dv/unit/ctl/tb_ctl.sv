@@ -97,6 +97,7 @@ module tb_ctl;
   integer restarts = 0;
   integer visited[0:15];
   integer k;
+  integer restarts_before;
 
   initial begin
     for (k = 0; k < EV_W; k = k + 1) ev_cnt[k] = 0;
@@ -380,7 +381,28 @@ module tb_ctl;
     tick(2);
     expect_state(S_RESTART, "restart on P1 of another size");
     acquire_t2(0, 16'sh0100, 4'h2, 1'b1);
+
+    // SISO to MISO and back with the same size keeps lock
+    k = ev_cnt[EV_LOSS];
+    restarts_before = restarts;
     p1_decode(1, 0, 3'd1, 4'h2, 0, 0);
+    tick(2);
+    expect_state(S_LOCK, "lock kept on T2_MISO P1");
+    p1_decode(1, 0, 3'd1, 4'h3, 0, 0);
+    tick(2);
+    expect_state(S_LOCK, "lock kept on T2_MISO P1, S2 bit 0 set");
+    p1_decode(1, 0, 3'd0, 4'h2, 0, 0);
+    tick(2);
+    expect_state(S_LOCK, "lock kept on return to T2_SISO");
+    if ((ev_cnt[EV_LOSS] != k) || (restarts != restarts_before)) fail("loss on a SISO/MISO change");
+    if (ctl_stat[10:8] != 3'd0) fail("latched S1 changed by a SISO/MISO change");
+
+    // MISO with another size, and an S1 outside the pair, still restart
+    p1_decode(1, 0, 3'd1, 4'h6, 0, 0);
+    tick(2);
+    expect_state(S_RESTART, "restart on T2_MISO P1 of another size");
+    acquire_t2(3, 0, 4'h2);
+    p1_decode(1, 0, 3'd3, 4'h2, 0, 0);
     tick(2);
     expect_state(S_RESTART, "restart on P1 of another S1");
     acquire_t2(1, 0, 4'h2);
