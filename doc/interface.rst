@@ -153,8 +153,14 @@ Bits       Field        Meaning
 [29:27]    type         1 P2, 2 data, 3 frame closing, 4 DVB-T
 [37:30]    frame        frame index, modulo 256
 [38]       discont      first symbol after lost or dropped data on this channel
-[39]       MISO         the cell was combined from two transmitters
+[39]       MISO         the symbol's configuration bank has ``CFG_MISO`` set
 =========  ===========  ================================================================
+
+The MISO flag is a property of the symbol and is the same on all its cells.
+A cell of a MISO symbol that was equalized alone (the unpaired last data cell,
+or a pair split by a full equalizer queue) keeps the flag. Its CSI is formed
+from ``|H1|^2`` alone, so a demapper that weights cells by their CSI
+needs no other mark (equalizer specification, section 3.2).
 
 3.3 Ordering
 ------------

@@ -60,7 +60,8 @@ A MISO symbol is classified with the same rules as a SISO symbol of its bank
 some pilots but not their positions, so the MISO carrier maps of P2, data and
 frame-closing symbols are those of ``CFG_P2DX`` and ``Dx`` in the bank. Firmware
 sets ``CFG_P2DX`` to the MISO P2 spacing. Every cell of a MISO symbol carries the
-MISO flag, and the cells of a MISO P2 symbol go to the L1 port.
+MISO flag, including a cell that the equalizer had no partner for, and
+the cells of a MISO P2 symbol go to the L1 port.
 
 3.2 Last cell
 -------------

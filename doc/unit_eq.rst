@@ -99,8 +99,11 @@ own sign class (channel estimator specification, section 3.11).
 When the data cells of a MISO symbol are odd in number, the last one has no
 partner. The first transmitter sends it as in SISO and the second sends
 nothing on that carrier, so it is received through ``H1`` alone and is
-equalized as SISO with ``ce_h``. An A left alone because the queue filled is
-a receiver limit, and its pair is equalized wrongly (section 8).
+equalized as SISO with ``ce_h``, and its CSI uses ``|H|^2`` as the
+denominator. An A left alone because the queue filled is a receiver limit,
+and its pair is equalized wrongly (section 8). A cell equalized alone still
+belongs to a MISO symbol and keeps the MISO flag of the cell interface, which
+follows the bank (interface specification, section 3.2).
 
 3.3 Reciprocal
 --------------
