@@ -418,8 +418,9 @@ transmitters' responses. The CIR job carries the columns of even index and a
 zero in place of every odd one, so the response repeats after half the
 transform, at half its amplitude, and the window placement of ``bol_trk``
 sees the earliest path of either transmitter as in SISO. The frequency
-correlation of the delay spread is taken over the columns of even index, at
-a separation of ``2 Dx / T_U``.
+correlation of the delay spread is taken within each class, between columns
+two apart (``2 Dx / T_U``), and the sums of both classes are added, so the
+delay spread stays defined when the transmitters cancel in one class.
 
 A switch between SISO and MISO is a change of ``CFG_MISO`` in the
 configuration, so it takes effect with the bank at a frame start (section

@@ -347,9 +347,13 @@ separation of ``Dx / T_U``. The rms delay spread in samples is
 ``tau = sqrt(2 (1 - rho)) N / (2 pi Dx)``, which holds while
 ``2 pi Dx tau / N`` is small.
 
-In MISO only the columns of even index (``H1 + H2``) enter the sums, so
-``C_(c-1)`` above is the previous even column and the separation is
-``2 Dx / T_U``. The host then uses ``2 Dx`` in place of ``Dx``.
+In MISO each column is correlated with the previous column of its own class,
+so ``C_(c-1)`` above becomes ``C_(c-2)`` and the sums run over ``c >= 2``.
+The columns of even index (``H1 + H2``) and of odd index (``H1 - H2``) both
+enter, and their cross terms cancel, so ``P`` and ``R`` are twice the sums of
+the two transmitters' own. Transmitters that cancel in one class, such as
+two equal paths in antiphase, are still seen in the other. The separation is
+``2 Dx / T_U``, and the host uses ``2 Dx`` in place of ``Dx``.
 
 3.10 Impulse-response source
 ----------------------------

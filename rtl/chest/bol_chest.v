@@ -547,42 +547,17 @@ module bol_chest #(
   // ==========================================================================
   wire [STYPE_W-1:0] eq_stype = eq_tag[JT_STYPE_LSB+:STYPE_W];
 
-  // In MISO only the even columns (H1 + H2) are correlated. An even column is
-  // held and pushed with the odd column after it, so that the last flag of
-  // an odd last column still closes the sums.
   wire eq_miso = eq_cfg[CFG_MISO_LSB];
-  reg spread_odd_q;
-  reg signed [15:0] spread_hold_re_q;
-  reg signed [15:0] spread_hold_im_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spread_odd_q     <= 1'b0;
-      spread_hold_re_q <= 16'sd0;
-      spread_hold_im_q <= 16'sd0;
-    end else if (eq_start) begin
-      spread_odd_q <= 1'b0;
-    end else if (col_push) begin
-      spread_odd_q <= !spread_odd_q;
-      if (!spread_odd_q) begin
-        spread_hold_re_q <= col_push_re;
-        spread_hold_im_q <= col_push_im;
-      end
-    end
-  end
-
-  wire spread_push = !eq_miso ? col_push : col_push && (spread_odd_q || col_push_last);
-  wire signed [15:0] spread_re = (eq_miso && spread_odd_q) ? spread_hold_re_q : col_push_re;
-  wire signed [15:0] spread_im = (eq_miso && spread_odd_q) ? spread_hold_im_q : col_push_im;
 
   bol_chest_spread u_spread (
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (eq_start),
       .enable     ((eq_stype == STYPE_DATA) || (eq_stype == STYPE_TDATA)),
-      .push       (spread_push),
-      .push_re    (spread_re),
-      .push_im    (spread_im),
+      .miso       (eq_miso),
+      .push       (col_push),
+      .push_re    (col_push_re),
+      .push_im    (col_push_im),
       .push_last  (col_push_last),
       .spread_stat(chest_stat)
   );

@@ -6,6 +6,7 @@ module bol_chest_spread (
     input  wire               rst_n,
     input  wire               start,
     input  wire               enable,
+    input  wire               miso,
     input  wire               push,
     input  wire signed [15:0] push_re,
     input  wire signed [15:0] push_im,
@@ -20,29 +21,43 @@ module bol_chest_spread (
   localparam POWER_W = 20;
   localparam CORR_W = 22;
 
-  reg               active_q;
-  reg               have_prev_q;
-  reg signed [15:0] prev_re_q;
-  reg signed [15:0] prev_im_q;
+  reg                active_q;
+  reg                miso_q;
+  reg                parity_q;
+  reg         [ 1:0] have_prev_q;
+  reg signed  [15:0] even_re_q;
+  reg signed  [15:0] even_im_q;
+  reg signed  [15:0] odd_re_q;
+  reg signed  [15:0] odd_im_q;
+
+  // In MISO each column is correlated with the previous one of its own
+  // class, so even (H1 + H2) and odd (H1 - H2) columns form two chains.
+  wire               slot = miso_q && parity_q;
+  wire signed [15:0] slot_re = slot ? odd_re_q : even_re_q;
+  wire signed [15:0] slot_im = slot ? odd_im_q : even_im_q;
 
   // --------------------------------------------------------------------------
   // Products of adjacent columns
   // --------------------------------------------------------------------------
-  reg               prod_valid_q;
-  reg               prod_last_q;
-  reg signed [31:0] re_re_q;
-  reg signed [31:0] im_im_q;
-  reg signed [31:0] re_prev_re_q;
-  reg signed [31:0] im_prev_im_q;
-  reg signed [31:0] im_prev_re_q;
-  reg signed [31:0] re_prev_im_q;
+  reg                prod_valid_q;
+  reg                prod_last_q;
+  reg signed  [31:0] re_re_q;
+  reg signed  [31:0] im_im_q;
+  reg signed  [31:0] re_prev_re_q;
+  reg signed  [31:0] im_prev_im_q;
+  reg signed  [31:0] im_prev_re_q;
+  reg signed  [31:0] re_prev_im_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q     <= 1'b0;
-      have_prev_q  <= 1'b0;
-      prev_re_q    <= 16'sd0;
-      prev_im_q    <= 16'sd0;
+      miso_q       <= 1'b0;
+      parity_q     <= 1'b0;
+      have_prev_q  <= 2'b00;
+      even_re_q    <= 16'sd0;
+      even_im_q    <= 16'sd0;
+      odd_re_q     <= 16'sd0;
+      odd_im_q     <= 16'sd0;
       prod_valid_q <= 1'b0;
       prod_last_q  <= 1'b0;
       re_re_q      <= 32'sd0;
@@ -54,22 +69,30 @@ module bol_chest_spread (
     end else begin
       if (start) begin
         active_q    <= enable;
-        have_prev_q <= 1'b0;
+        miso_q      <= miso;
+        parity_q    <= 1'b0;
+        have_prev_q <= 2'b00;
       end else if (push && push_last) begin
         active_q <= 1'b0;
       end
-      prod_valid_q <= active_q && push && have_prev_q;
+      prod_valid_q <= active_q && push && have_prev_q[slot];
       prod_last_q  <= active_q && push && push_last;
       if (active_q && push) begin
-        have_prev_q  <= 1'b1;
-        prev_re_q    <= push_re;
-        prev_im_q    <= push_im;
+        parity_q          <= !parity_q;
+        have_prev_q[slot] <= 1'b1;
+        if (slot) begin
+          odd_re_q <= push_re;
+          odd_im_q <= push_im;
+        end else begin
+          even_re_q <= push_re;
+          even_im_q <= push_im;
+        end
         re_re_q      <= push_re * push_re;
         im_im_q      <= push_im * push_im;
-        re_prev_re_q <= push_re * prev_re_q;
-        im_prev_im_q <= push_im * prev_im_q;
-        im_prev_re_q <= push_im * prev_re_q;
-        re_prev_im_q <= push_re * prev_im_q;
+        re_prev_re_q <= push_re * slot_re;
+        im_prev_im_q <= push_im * slot_im;
+        im_prev_re_q <= push_im * slot_re;
+        re_prev_im_q <= push_re * slot_im;
       end
     end
   end

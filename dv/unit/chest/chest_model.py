@@ -462,12 +462,13 @@ class Reference:
                 h = self.interpolate(columns, dx, cfg["wbank"])
             cols = np.array(columns) / 2.0**symbol["exp"]
             if cfg.get("miso"):
-                # H1 + H2 only: odd columns zero in the CIR, even ones correlated
-                even = cols[0::2]
+                # odd columns zero in the CIR; each class correlated on its own
+                even, odd = cols[0::2], cols[1::2]
                 cols = cols.copy()
                 cols[1::2] = 0
-                self.spread = (float(np.sum(np.abs(even[1:]) ** 2)),
-                               complex(np.sum(even[1:] * np.conj(even[:-1]))))
+                self.spread = (float(np.sum(np.abs(even[1:]) ** 2) + np.sum(np.abs(odd[1:]) ** 2)),
+                               complex(np.sum(even[1:] * np.conj(even[:-1]))
+                                       + np.sum(odd[1:] * np.conj(odd[:-1]))))
                 self.spread_separation = 2 * dx
             else:
                 self.spread = (float(np.sum(np.abs(cols[1:]) ** 2)),
