@@ -413,11 +413,28 @@ the channel through which it was received (``A``) as its estimate, so the
 noise residual of ``bol_eq`` needs no MISO case. The channel estimator
 specification, section 3.11, gives the details.
 
-The impulse response of a MISO symbol is that of ``H1 + H2``, the sum of both
-transmitters' responses. The CIR job carries the columns of even index and a
-zero in place of every odd one, so the response repeats after half the
-transform, at half its amplitude, and the window placement of ``bol_trk``
-sees the earliest path of either transmitter as in SISO. The frequency
+The impulse response of a MISO symbol is taken per class, because each
+class is sampled at ``2 Dx`` and supports only half the SISO span. The unit
+sends two CIR jobs for the symbol, the columns of even index (``H1 + H2``)
+and then those of odd index (``H1 - H2``), each packed in column order and
+padded with zeros to ``M2``, the least power of two at or above the number
+of columns of the class and at least 512. A path of delay ``tau`` lies at tap
+``tau 2 Dx M2 / N`` in both jobs, with no copy. ``bol_trk`` converts taps
+with the spacing ``2 Dx`` for a job whose bank has ``CFG_MISO`` set, takes
+taps from ``3 M2 / 4`` on as pre-echoes, and forms the peak and the earliest
+tap of each level over both jobs of the pair, so the first path is the
+earliest path of either transmitter even when the two cancel in one class
+(equal paths in antiphase). The capture keeps both jobs, and the host forms
+``|h+|^2 + |h-|^2``, which is ``2 (|h1|^2 + |h2|^2)``.
+
+The RTL does not build this rule yet (channel estimator specification,
+section 8). It sends one job of ``M`` taps with the columns of even index and
+a zero in place of every odd one. That job repeats each path ``M / 2`` taps
+later, so a path at tap ``M / 4`` or later puts its copy in the pre-echo
+region and moves the window early, and transmitters in antiphase leave only
+noise in it.
+
+The frequency
 correlation of the delay spread is taken within each class, between columns
 two apart (``2 Dx / T_U``), and the sums of both classes are added, so the
 delay spread stays defined when the transmitters cancel in one class.

@@ -388,12 +388,20 @@ estimates that the replay reads. ``cir_room`` is held high, because the taps
 go to ``bol_trk`` and the capture, which take every unload beat. A restart
 abandons a pending job.
 
-In MISO every sample of odd index among the first ``M`` of the job leaves
-as zero, so the columns of odd index (``H1 - H2``) are replaced by zeros.
-The transform then gives the response of ``H1 + H2`` at half amplitude,
-repeated ``M / 2`` taps later. The unaliased span of each transmitter's
-response is half that of SISO, as the pilot grid of each class allows.
-The MISO flag is that of the job's bank.
+In MISO the symbol gives two jobs, one per class (architecture, section
+6.5). The first carries the columns of even index (``H1 + H2``) and the
+second those of odd index (``H1 - H2``), each packed in column order and
+followed by zeros up to ``M2``, the least power of two at or above the
+number of columns of the class and at least 512. ``JT_LOG2`` and
+``JT_NOUT`` give ``M2``, and the second job is requested when the first has
+loaded. Each job's taps cover ``N / (2 Dx)`` samples with no copy, half the
+SISO span, as the pilot grid of each class allows. The MISO flag is that of
+the job's bank.
+
+The unit as built still sends one job of ``M`` taps in which every sample
+of odd index leaves as zero. The transform then gives the response of
+``H1 + H2`` at half amplitude, repeated ``M / 2`` taps later, which the
+window placement can take as a pre-echo (section 8).
 
 3.11 MISO
 ---------
@@ -654,6 +662,10 @@ stream that is the next fix.
 ===========
 
 Continual pilots and edge pilots away from a column position give no
-estimate. MISO with one column per class or fewer is not supported. The unit was not run at 32K in
+estimate. MISO with one column per class or fewer is not supported. The two
+MISO CIR jobs of section 3.10 are not built, because the window placement
+must convert their taps at ``2 Dx`` at the same time. Until both are built,
+a MISO path at tap ``M / 4`` or later, or two equal transmitters in antiphase,
+can move the window early. The unit was not run at 32K in
 simulation, and the full-rate test paces symbols from a cycle count rather than
 from a transform engine.
