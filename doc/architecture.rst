@@ -163,6 +163,26 @@ offset rather than adding to it, so a measurement taken before a move never
 applies that move twice. A new offset takes effect at the next symbol whose
 window has not been issued.
 
+The carrier offset measured from P1 is loaded into the derotator when the
+decode arrives, several thousand samples after the P1 start (four P2
+symbols at 1K in ``make test TEST=p1_edge_hi_plus_1k``, and part of the only
+P2 symbol at 32K). The samples before
+the load are in the ring with the old offset, and the P2 symbols cut from
+them do not correlate with the sent ones. ``bol_ctl`` therefore pulses
+``ctl_frq_load`` in the cycle that it loads ``ctl_frq_off``, and ``bol_gi``
+keeps the ring write index at that pulse plus 64 samples as a floor. The 64
+samples cover the derotator, channel filter and Farrow pipeline, which hold
+about 40 elementary-rate samples. During acquisition a window that starts
+before the floor is skipped like a stale one and never issued, so no symbol
+with the old offset reaches the FFT, the CP check or the L1 port. The floor
+is dropped at the first window issued after it and at every restart. L1 is
+then read from the first frame whose P2 symbol 0 lies wholly after the load,
+which is the frame after the first P1 at every size. Two other cures were
+rejected. Correcting the held samples needs a phase ramp that stops at the
+load sample, while the FFT rotator applies one ramp over the whole window.
+Delaying the stream until the decode would cost a delay line of up to 10,240
+samples in every channel.
+
 At lock the frame timing runs as a flywheel. The flywheel schedules T2 frames
 and FEF parts from the frame configuration. A T2 frame lasts
 ``2048 + (N_P2 + L_data) * (N + N_G)`` samples. After every ``CFG_FEFINT`` T2
@@ -170,6 +190,24 @@ frames (zero means never) a FEF part of ``CFG_FEFLEN`` samples follows. A P1 is
 accepted only inside a gate of plus or minus ``N_G`` samples around its
 expected position. The windows of the first symbol after the gate are held
 until the P1 decision.
+
+The FEF interval and length come from the frame configuration, which
+firmware writes from L1. The phase of the FEF parts, the number of T2
+frames since the last FEF part, is learned from the FEF P1s that are
+decoded. During acquisition ``bol_gi`` counts the decoded T2 P1s since the
+last decoded FEF P1, and at lock the flywheel starts from that count, so the
+lock frame is placed correctly whenever a FEF P1 was decoded since the
+restart. The acquisition takes at least two frames, so with ``CFG_FEFINT`` of
+one or two a FEF P1 is normally seen before lock. A T2 P1 that is not
+decoded during acquisition is not counted, and the count stays one low until
+the next FEF P1 decoded in a gate corrects it. After lock a FEF P1
+decoded inside a gate sets the count to zero, and every T2 frame started at
+a gate adds one. A slot is a FEF slot when the count has reached
+``CFG_FEFINT``. Without a FEF P1 since the restart the count starts at one
+at lock, as if a FEF part had just ended. A FEF P1 missed while the phase is
+still unknown in this way is taken for a missed T2 P1, the windows of the
+FEF part are released, and the next T2 P1 falls outside its gate, which
+counts as a further miss.
 
 =====================================  ==========================================
 P1 outcome inside the gate             Action
@@ -362,10 +400,11 @@ is not built, and the block runs with the blind loops of ``bol_adc`` alone.
 At a zero carrier offset the blind DC and IQ loops of ``bol_adc`` converge to
 the ADC errors plus the signal's own line at DC and its own improperness,
 because the pilots are real and repeat every frame (bol_adc ADC Front End,
-sections 2.2 and 2.3). The line is about 11 dB below one 1K carrier and 26 dB
-above one 32K carrier, and the image it leaves was measured 38.4 dB below the
-signal at 2K. No loop bandwidth removes either, so both are measured with the
-pilots after the transform, where the transmitted values are known.
+sections 2.2 and 2.3). The line is about 11 dB below one 1K carrier and 4 dB
+above one 32K carrier, and the image it leaves was measured 36.5 dB below the
+signal at 2K (``t2_mer_noiseless_2k``). No loop bandwidth removes either, so
+both are measured with the pilots after the transform, where the transmitted
+values are known.
 
 The centre carrier ``c = (K_total - 1) / 2`` of a symbol is received as
 ``Y_c = H_c X_c + D``. ``D`` is the part of the line that the loop removed,
@@ -374,10 +413,17 @@ window offset and the DC estimate hold. The correction runs per channel on
 the unload pass, between the transform and the least-squares estimate of
 ``bol_chest``, in a file of its own. On every symbol whose centre carrier is
 a pilot, it forms ``H_c`` from the least-squares estimates of the pilot
-columns at ``c - 2S``, ``c - S``, ``c + S`` and ``c + 2S`` (``S`` the column
-spacing of the symbol) with the weights -1/16, 9/16, 9/16 and -1/16, and
-averages ``Y_c - H_c X_c``, turned back by the symbol's CPE, with a gain of
-``2^-m``. From the next symbol on the average is subtracted from the centre
+columns around ``c``, leaving the centre column out. The columns are first
+turned to the delay centre of the symbol (section 6.1), the estimate at ``c``
+is formed with a Wiener row of the active bank computed without the centre
+column, and it is turned back. Real cubic weights on unturned columns are not
+used, because a path at the window advance turns the channel by several
+degrees a column and the interpolation error would then exceed the line
+itself (0.52 of the channel at a spacing of 6 for a path at 32 samples at
+1K). The residual ``Y_c - H_c X_c`` is averaged with a gain of ``2^-m``
+without the CPE turn, because ``D`` does not share the common phase of the
+signal, and an average turned by the CPE would lag behind the residual
+carrier offset. From the next symbol on the average is subtracted from the centre
 carrier before its least-squares estimate and before the cell enters the data
 delay, so the Wiener interpolation never sees the line. The average is cleared
 by ``ctl_restart`` and whenever ``bol_trk`` changes the carrier word by an
@@ -496,7 +542,8 @@ class.
    echo still leaves the product of its neighbours. A product takes part only
    where every pattern bit it carries belongs to the field decoded.
    ``bol_ctl`` sets ``ctl_frq_off`` to the measured offset times
-   ``CTL_P1SP``.
+   ``CTL_P1SP``. Windows that start before this load took effect are not
+   issued (section 4.2).
 4. ``bol_gi`` confirms the guard among the host-listed hypotheses, using the
    FFT size from S1/S2.
 5. Windows start. ``bol_trk`` runs the CP integer check and corrects any
@@ -510,7 +557,10 @@ class.
    before the step carries that error, also on the L1 port. The step is
    unambiguous for a residual within ``N / (2 (N + N_G))`` carriers, and
    beyond that the side of the residual is taken from the CP power of the
-   carriers next to the integer result.
+   carriers next to the integer result. The timing integrator is then set
+   once from the mean drift of up to 32 symbols, because the sampling loop
+   gains would leave a 50 ppm offset to the window for thousands of
+   symbols (bol_trk Tracking, section 3.9).
    ``ctl_cp_en`` is high in this step only, because later
    acquisition windows can straddle the next P1 and would give a false
    integer offset. The sampling offset is measured from the phase difference

@@ -102,7 +102,9 @@ evaluated as follows.
    of 2,048 samples between the two moves every later symbol by its length.
    The narrower window keeps a drifting wrong guard from being carried on
    by chance. The anchor then moves to
-   ``p - k (N + N_G)``. A consistent peak with ``q >= CTL_GITHR`` is a hit.
+   ``p - k (N + N_G)``, and the carry waits for the P1 confirmation
+   described below. A carry is refused while an earlier one of the run
+   still waits. A consistent peak with ``q >= CTL_GITHR`` is a hit.
 4. A peak that is not a hit is a miss. Up to two misses in a row are passed
    over and the run goes on, because a P1 spoils the sums of two periods. A
    third miss in a row ends the run, and the peak becomes the anchor of a new
@@ -117,7 +119,8 @@ evaluated as follows.
    paths share. ``L`` is never increased during an acquisition. The metric
    runs only until the first hypothesis is found, and ``ctl_gi_en`` rising
    sets ``L`` back to ``N_G``.
-6. The hypothesis is found when its run holds ``GI_RUN`` = 12 hits.
+6. The hypothesis is found when its run holds ``GI_RUN`` = 12 hits and no
+   carry of the run waits for confirmation.
 
 The run length and the tolerance are chosen so that a hypothesis whose period
 differs from the signal's drifts out of its run before it is found. Two
@@ -129,16 +132,29 @@ compared each peak with the previous one only, so a guard one step longer
 than the signal's (19/128 against 1/8) passed its test at every period and
 could be found first.
 
-The P1 carry of step 3 is not tied to a detected P1. At 2K the carry offset
-for ``j`` = 1 is ``2,048 - (N + N_G)``, which is ``-N_G`` of the hypothesis,
-and the peaks of a guard one step longer than the signal's drift through it
-under a 0 dB echo near the guard length. A probe of the float receiver's
-form of the rule, outside the test suite, found 19/128 for a 2K 1/8 signal
-with a 0 dB echo at 248 samples in each of three seeds, and 19/128 for the
-same case at 8K, whereas the bit-exact case ``t2_echo_inside_2k`` finds 1/8
-for its seed. Gating the carry on the P1 detections of ``bol_p1`` would
-remove the weakness, but a detection can arrive after the first shifted peak
-has been evaluated.
+A carry at peak ``p`` is confirmed by the last P1 detection of the channel
+(``p1_det_valid``, start ``s`` from ``p1_det_sidx``) when
+``2,048 + N / 2 <= p - s <= 2,048 + 4 N``. The lower bound places the P1
+wholly before the symbol whose guard correlates at ``p``, and the upper bound
+allows the two misses of step 4 and the wander of the peak. The test is made
+at every evaluation of the run, against the detection held at that time,
+which a restart does not clear. A carry still unconfirmed when a peak ``P1_WAIT`` = 8,192 samples or more past
+it is evaluated ends the run as a third miss does, and that peak is not a
+hit. A detection arrives about 4,810 samples after its P1 start, and at most
+``D + 6,178`` after it (section 4.2), which is often after the first peak
+past the P1 has been evaluated. The carry is therefore taken at once and
+confirmed later, rather than refused until the detection is there, because
+a refused carry costs a miss and the run would end at 1K. A carried peak
+lies at least ``2,048 + N / 2`` samples after its P1 start, so the wait
+covers an echo delay ``D`` up to ``4,062 + N / 2``.
+
+The carry is tied to a detected P1 because a wrong guard can otherwise ride
+it between P1s. At 2K the carry offset for ``j`` = 1 is ``2,048 - (N +
+N_G)``, which is ``-N_G`` of the hypothesis, and the peaks of a guard one
+step longer than the signal's drift through it under a 0 dB echo near the
+guard length. Without the confirmation 19/128 was found for a 2K 1/8 signal
+with a 0 dB echo at 248 samples, and for the same case at 8K. The unit cases
+``t2_echo_248_2k_seed*`` of section 6 hold such signals.
 
 The first hypothesis to be found pulses ``gi_found_valid`` with its guard,
 ``log2(N)`` and ``gi_found_sidx = peak + N_G - L + 1``, the start of the
@@ -334,12 +350,31 @@ pilots before TPS is decoded, and ``bol_gi_win`` adds it to its symbol count.
 For every DVB-T data symbol of the channel that leaves the transform while
 the frame is not aligned, the detector forms four sums of the bin power
 ``re^2 + im^2`` over the active carriers ``k``, one for each class
-``c = (k / 3) mod 4`` of the carriers with ``k mod 3 = 0``. The symbol votes
-for phase ``v = (c_max - l) mod 4``, ``c_max`` being the class with the
-largest sum, when that sum is at least 5/4 of every other sum. The
-comparison is made with shifts and adds. A symbol whose largest sum has no
-such margin, or a symbol dropped by the transform, casts no vote and does
-not break a sequence.
+``c = (k / 3) mod 4`` of the carriers with ``k mod 3 = 0``. Each sum is
+divided by the sum of the same class in the previous symbol of the channel
+that the detector took. The symbol votes for phase ``v = (c_max - l) mod 4``,
+``c_max`` being the class with the largest ratio, when that ratio is at
+least 5/4 of every other ratio.
+
+The ratio is used because the channel weights the classes unequally. An
+echo of delay ``tau`` gives ``|H_k|^2`` a period of ``N / tau`` carriers,
+which is close to the 12-carrier period of the classes for a 0 dB echo at
+about ``N / 12`` samples (682 at 8K, 170 at 2K), inside the guard. Raw sums
+then let a data class beat the pilot class in some symbols, and four votes
+in a row may never come. The channel and the continual pilots are the same
+in both symbols of a ratio, so they cancel, and the pilot class stands at
+about 16/9 against 1 for the two classes that hold data in both symbols.
+
+The ratios are unsigned U6.10, formed by a 16-step restoring division of
+each of the four classes in parallel, and saturate at 64 or for a previous
+sum of 0. The decision takes about 20 cycles after the last bin of the
+symbol. The comparison is made with shifts and adds. The first symbol after
+a restart, or after the detector was disabled, has no previous symbol and
+votes on its raw sums. When the transform drops a symbol, the one before it
+stays the reference. It serves unless it lies a multiple of four symbols
+back, and then the ratios have no margin. A symbol whose largest ratio has
+no such margin casts no vote, and neither it nor a dropped symbol breaks a
+sequence.
 
 Four votes in a row for one phase ``v`` form a decision. ``bol_gi_win`` adds
 ``v`` to the symbol index of the next symbol it requests, marks that job
@@ -349,13 +384,17 @@ after an earlier one means the earlier one was wrong. It is applied in the
 same way, and the symbols between the two were estimated with pilots at the
 wrong carriers. Their cells leave on both ports with those tags and must be
 ignored by the TPS decoder, which can tell them by the ``JT_DISC`` flag of
-the symbol that follows. The phase is found about four symbols after the
-first windowed DVB-T symbol, and at least four symbols pass between two
-decisions. ``gi_sp_ok`` goes high with a decision of 0, which confirms the
-count, and low with any other decision and at a restart. ``bol_ctl`` holds
-the channel in its window step until it is high. The detector stops once the frame is aligned, because a frame
-position of 0 gives ``l mod 4`` directly (``L_data`` is a multiple of 4 in
-DVB-T).
+the symbol that follows. At least four symbols pass between two decisions.
+``gi_sp_ok`` goes high with a decision of 0, which confirms the count, and
+low with any other decision and at a restart. ``bol_ctl`` holds the channel
+in its window step until it is high. The detector stops once the frame is
+aligned, because a frame position of 0 gives ``l mod 4`` directly
+(``L_data`` is a multiple of 4 in DVB-T).
+
+The phase is found with the fourth windowed DVB-T symbol when every symbol
+votes. Under a 0 dB echo inside the guard, the last run of
+``make test TEST='gi_spphase_echo'`` found it with the fourth or fifth
+symbol at 8K and the fourth to seventh at 2K.
 
 4.5 DVB-T frame alignment
 -------------------------
@@ -369,10 +408,13 @@ yet, and applies it as follows.
 
 1. The distance ``d`` from the named symbol to the next symbol is
    ``s - SYM`` (modulo 4,096) when ``FRM`` is the frame in progress, and
-   ``s + n_prev - SYM`` when ``FRM`` is the frame before it, ``s`` being the
-   index of the next symbol and ``n_prev`` the number of symbols counted in
-   the previous frame. A write that names any other frame is ignored and
-   sets the refused bit of the status word.
+   ``(s - s_0) + (e_prev - SYM)`` when ``FRM`` is the frame before it. Here
+   ``s`` is the index of the next symbol, ``s_0`` the index of the first
+   symbol of the frame in progress (0, or the position at which a partial
+   frame started), and ``e_prev`` the index that would have followed the
+   last symbol of the previous frame. A write that names any other frame, or
+   a symbol numbered before the last correction of the pilot phase, is
+   ignored and sets the refused bit of the status word.
 2. The position of the next symbol is ``(POS + d) mod L_data``, with
    ``L_data`` from the configuration bank in force. It is computed by a
    14-step restoring remainder while no job is outstanding, and no window is
@@ -386,16 +428,34 @@ yet, and applies it as follows.
 
 A write that lands after the symbol it meant to align has been requested, or
 a write that names a symbol of the previous frame, is therefore applied at
-the next symbol of position 0, at most one frame later. A second write
-replaces the position. If it disagrees with the frame in progress, that
-frame ends early at the new position 0, and the frame that follows is
-complete. The frame and symbol fields name a symbol only while the frame
-counter and the symbol count have not wrapped since, which holds for any
-write made within 255 frames and 4,095 symbols of the named symbol.
+the next symbol of position 0, at most one frame later.
 
-The named symbol must have left after the last correction of the pilot
-phase (the last job with ``JT_DISC``), because a correction moves the symbol
-count. A restart clears the alignment. In T2, ``C_TALIGN`` has no effect.
+A second write replaces the position. A write that agrees with the position
+in force changes nothing. One that disagrees, whether it moves the position
+forwards or backwards, ends the frame in progress at the next symbol. Unless
+the new position of that symbol is 0, it starts a partial frame, which steps
+the frame counter, carries ``JT_DISC`` on its first job, numbers its symbols
+by their positions and is not locked. The next symbol of position 0 starts a
+complete locked frame. A partial frame gives no ``gi_frame_start`` pulse, so
+a committed configuration is loaded, and ``bol_ctl`` declares lock, only at
+the start of a complete frame. A frame therefore never holds more than
+``L_data`` symbols, and no frame and symbol pair leaves twice. The frame and symbol
+fields name a symbol only while the frame counter and the symbol count have
+not wrapped since, which holds for any write made within 255 frames and
+4,095 symbols of the named symbol.
+
+A correction of the pilot phase moves the symbol count, so a distance
+counted across it would be wrong. ``bol_gi_win`` keeps the frame and symbol
+fields of the first job after the last correction that was not 0, and
+refuses a write that names an earlier symbol. The job of a correction
+reaches the L1 port at least four symbols after the correction is made, so
+firmware cannot see it when it writes. The refused bit tells it to name a
+later symbol.
+
+A restart clears the alignment. A request that is still waiting at a
+restart, for example for a non-zero ``CFG_LDATA``, is dropped and sets the
+refused bit, because its frame and symbol fields count symbols of the timing
+that the restart abandoned. In T2, ``C_TALIGN`` has no effect.
 
 5 Status
 ========
@@ -428,8 +488,9 @@ and metric tests and checks the sample rate, the write priority, the read
 latency, the write index, the job hold and the pulse widths.
 ``dv/checkers/gi_align_chk.sv`` is bound to ``bol_gi_align`` in ``gi_align``
 and checks that the symbol count holds while the position is computed, that
-a computation starts only with no job outstanding, and that the position
-stays below the frame length.
+a computation starts only with no job outstanding, that the position
+stays below the frame length, and that a partial frame is started only from
+an aligned position other than 0.
 
 =================================  ==========================================================
 Test                               Content
@@ -464,9 +525,17 @@ Test                               Content
                                    an alignment written while ``CFG_LDATA`` is 0 and applied
                                    once it is 12, a late write naming a symbol of the
                                    previous frame, a write that moves the position by 5, a
-                                   write naming an older frame (refused) and a restart.
-                                   Every job after an alignment is checked for its position,
-                                   frame, lock and type.
+                                   write naming an older frame (refused), moves by -5 and by 7
+                                   (partial frame numbered by position, not locked, no
+                                   frame start pulse), a
+                                   restart, a write waiting for ``CFG_LDATA`` across a
+                                   restart (refused, no lock), a write naming a symbol three
+                                   symbols before a phase correction of 2 and landing two
+                                   symbols after it (refused, no lock), then one naming a
+                                   later symbol (aligned). Every job after an alignment is
+                                   checked for its position, frame, lock and type, and no
+                                   frame and symbol pair may leave twice nor a locked frame
+                                   exceed ``L_data`` symbols.
 ``gi_align_verilator``             the same in Verilator (random initial state)
 ``gi_spphase``                     ``bol_gi_spphase`` on 2K DVB-T symbols with pilots boosted
                                    by 4/3 and a noise term: phase 2 found after four symbols
@@ -475,6 +544,13 @@ Test                               Content
                                    after it, a later slip of 1 corrected, no decision without
                                    boosted pilots or while disabled
 ``gi_spphase_verilator``           the same in Verilator (random initial state)
+``gi_spphase_echo``                ``bol_gi_spphase`` on symbols with boosted scattered and
+                                   continual pilots through a 0 dB echo, 8K with the echo at
+                                   682 samples and 2K at 170, echo phases 0, 90, 180 and 270
+                                   degrees, noise-free QPSK data once and Gaussian data at
+                                   25 dB SNR three times: the right phase within eight
+                                   symbols in every case
+``gi_spphase_echo_verilator``      the same in Verilator
 ``gi_metric_*``                    NumPy stimulus, every period evaluation (hypothesis,
                                    ``q``, peak index, ``L``, ``rho``) and the result compared
                                    with the bit-exact model ``dv/unit/gi/gi_metric_model.py``
@@ -500,8 +576,33 @@ Case                      Signal and hypotheses                           Result
                           guards of 1K and 2K 1/8                         1K 1/8 found, q 0.637
 ``t2_echo_inside_2k``     2K, 1/8, 25 dB, 0 dB echo at 248 samples,       2K 1/8 found, q 0.577
                           the seven guards of 2K
+``t2_p1_carry``           1K, 1/8, 20 dB, a 2,048-sample burst after      carry confirmed, 1K 1/8
+                          the eighth symbol, detected 4,810 samples       found, q 0.768
+                          after its start, the seven guards of 1K
+``t2_p1_undetected``      as ``t2_p1_carry`` with no detection            carry ends its run, ``L``
+                                                                          shrinks 128 to 112, 1K 1/8
+                                                                          found, q 0.842
+``t2_echo_248_2k_seed1``  as ``t2_echo_inside_2k``, seed 1                2K 1/8 found, q 0.624
+``t2_echo_248_2k_seed4``  as ``t2_echo_inside_2k``, seed 4                2K 1/8 found, q 0.509
+``t2_echo_248_2k_seed5``  as ``t2_echo_inside_2k``, seed 5                2K 1/8 found, q 0.587
+``t2_echo_248_2k_seed6``  as ``t2_echo_inside_2k``, seed 6                fails, no guard found in 24
+                                                                          periods
+``t2_echo_248_2k_seed8``  as ``t2_echo_inside_2k``, seed 8                fails, no guard found in 24
+                                                                          periods
 ========================  ==============================================  ============================
 
-The metric is not tested with eight hypotheses at the full elementary rate,
-and the skipped-window rule is not exercised by any test. The T2 carry across
-a P1 is tested only at the top level.
+The five ``t2_echo_248_2k_seed*`` cases are the seeds among 1 to 8 for which
+the rule without the P1 confirmation found 19/128. The stimulus holds no P1,
+so every carry in them waits and then ends its run. In seeds 6 and 8 the
+peak of the true guard wanders over more than the tolerance, and no run of
+twelve hits forms within the 24 periods that the testbench memory of 65,536
+samples allows. The same case at 8K needs more than 65,536 samples for the
+thirteen periods of section 3.1 and is not a unit case.
+
+The burst of ``t2_p1_carry`` and ``t2_p1_undetected`` stands in for P1 and
+is random QPSK. The detection is moved off every period end by a few samples,
+because the design and the model order a detection and an evaluation of the
+same sample differently. The metric is not tested with eight hypotheses at
+the full elementary rate, and the skipped-window rule is not exercised by
+any test. A real P1 waveform reaches the metric only in the top-level tests,
+and no test has a detection that arrives after the wait.

@@ -14,6 +14,7 @@ module bol_gi_win #(
     input  wire                    ctl_restart,
     input  wire        [      1:0] ctl_gen,
     input  wire                    ctl_win_en,
+    input  wire                    ctl_frq_load,
     input  wire        [     31:0] widx,
     input  wire                    p1_det_valid,
     input  wire        [     31:0] p1_det_sidx,
@@ -71,6 +72,11 @@ module bol_gi_win #(
   localparam P1_DECIDE = 10240;
   localparam MAX_FFT = 1 << MAX_FFT_LOG2;
   localparam BUDGET_MAX = (1 << BUDGET_W) - 1;
+
+  // Samples from the ring write index at an offset load to the first sample
+  // that passed the derotator wholly after it: the CORDIC, the 63-tap channel
+  // filter at 24 MS/s and the Farrow hold about 40 elementary-rate samples.
+  localparam FRQ_SETTLE = 64;
 
   // ==========================================================================
   // Live fields
@@ -144,6 +150,11 @@ module bol_gi_win #(
   reg                        blocked_q;
   reg                        disc_q;
 
+  // first sample derotated with the offset from P1
+  reg                        floor_valid_q;
+  reg         [        31:0] floor_q;
+  reg                        early_q;
+
   // P1 gate
   reg         [        31:0] gate_e_q;
   reg         [        31:0] gate_end_q;
@@ -152,6 +163,10 @@ module bol_gi_win #(
   reg         [         1:0] gate_pipe_q;
   reg                        gate_closed_q;
   reg signed  [        32:0] gate_diff_q;
+
+  // FEF phase learned during acquisition
+  reg                        acq_fef_seen_q;
+  reg         [         7:0] acq_t2cnt_q;
 
   // P1 events
   reg                        dec_pend_q;
@@ -166,6 +181,7 @@ module bol_gi_win #(
   reg                        sp_pend_q;
   reg         [         1:0] sp_phase_q;
   reg                        here_q;
+  reg                        part_q;
 
   wire                       job_fire = job_valid && job_ready;
 
@@ -214,6 +230,8 @@ module bol_gi_win #(
   wire al_aligned;
   wire al_zero;
   wire al_refused;
+  wire al_part;
+  wire [11:0] al_pos;
   wire dvbt_align = lk_dvbt_q && al_aligned && al_zero && !here_q;
   wire phase_now = lk_dvbt_q && !al_aligned && sp_pend_q;
   wire acq_dec = !lk_locked_q && dec_pend_q;
@@ -263,7 +281,7 @@ module bol_gi_win #(
         if (run_step) begin
           if (frame_end_t2) begin
             enter_gate = 1'b1;
-          end else if (dvbt_align) begin
+          end else if (dvbt_align || al_part) begin
             go_start = 1'b1;
           end else if (phase_now) begin
             phase_take = 1'b1;
@@ -276,7 +294,7 @@ module bol_gi_win #(
               fef_cancel = 1'b1;
             end
           end else if (closed_q && !blocked_q) begin
-            if (stale_q) skip = 1'b1;
+            if (stale_q || early_q) skip = 1'b1;
             else issue = 1'b1;
           end
         end
@@ -318,6 +336,33 @@ module bol_gi_win #(
   end
 
   // ==========================================================================
+  // Offset load floor
+  // ==========================================================================
+  // An acquisition window that starts before the offset from P1 took effect
+  // is skipped, because its samples carry the old offset. The floor is
+  // dropped at the first window issued past it, so the modulo compare never
+  // sees a floor older than one acquisition.
+  wire signed [31:0] floor_diff = $signed(wstart_q - floor_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_valid_q <= 1'b0;
+      floor_q       <= 32'd0;
+      early_q       <= 1'b0;
+    end else begin
+      if (ctl_restart) begin
+        floor_valid_q <= 1'b0;
+      end else if (ctl_frq_load) begin
+        floor_valid_q <= 1'b1;
+        floor_q       <= widx + FRQ_SETTLE;
+      end else if (issue || lk_locked_q) begin
+        floor_valid_q <= 1'b0;
+      end
+      early_q <= floor_valid_q && !lk_locked_q && (floor_diff < 0);
+    end
+  end
+
+  // ==========================================================================
   // Frame timing
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
@@ -354,7 +399,8 @@ module bol_gi_win #(
       ev_fef        <= 1'b0;
     end else begin
       fs_q        <= fs_d;
-      frame_start <= go_start;
+      // a partial frame loads no bank and declares no lock
+      frame_start <= go_start && !al_part;
       ev_p1_miss  <= miss;
       ev_fef      <= fef_cancel;
 
@@ -368,12 +414,13 @@ module bol_gi_win #(
       end
 
       if (gate_t2_start) t2cnt_q <= (gate_fef_q || (t2cnt_q == 8'hFF)) ? 8'd1 : t2cnt_q + 1'b1;
-      else if ((fs_q == F_START) && (start_cnt_q == 3'd2) && !lk_locked_q) t2cnt_q <= 8'd1;
+      else if ((fs_q == F_START) && (start_cnt_q == 3'd2) && !lk_locked_q)
+        t2cnt_q <= acq_fef_seen_q ? acq_t2cnt_q : 8'd1;
 
       // symbol count
       if ((fs_q == F_START) && (start_cnt_q == 3'd4)) begin
         sym_start_q <= start_f_q;
-        sym_q       <= 12'd0;
+        sym_q       <= part_q ? al_pos : 12'd0;
         pipe_q      <= 2'd3;
       end else if (advance || skip) begin
         sym_start_q <= sym_start_q + {15'd0, ng_q};
@@ -388,7 +435,7 @@ module bol_gi_win #(
       end
 
       // discontinuity, cleared by the first accepted job
-      if (skip || fef_cancel || (phase_take && (sp_phase_q != 2'd0))) disc_q <= 1'b1;
+      if (skip || fef_cancel || (phase_take && (sp_phase_q != 2'd0)) || (go_start && al_part)) disc_q <= 1'b1;
       else if (job_fire) disc_q <= 1'b0;
 
       // P1 gate
@@ -447,7 +494,7 @@ module bol_gi_win #(
         lk_dvbt_q   <= 1'b0;
       end else if (latch_now) begin
         lk_dvbt_q   <= cfg_dvbt;
-        lk_locked_q <= (cfg_ldata != {CFG_LDATA_W{1'b0}}) && (!cfg_dvbt || al_aligned);
+        lk_locked_q <= (cfg_ldata != {CFG_LDATA_W{1'b0}}) && (!cfg_dvbt || (al_aligned && !part_q));
         lk_bank_q   <= cfg_bank;
         lk_np2_q    <= cfg_vec[CFG_NP2_LSB+:CFG_NP2_W];
         lk_ldata_q  <= cfg_ldata;
@@ -538,6 +585,28 @@ module bol_gi_win #(
   end
 
   // ==========================================================================
+  // FEF phase
+  // ==========================================================================
+  // T2 frames decoded since the last FEF P1, counted until lock so that the
+  // flywheel starts in phase with the FEF parts
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_fef_seen_q <= 1'b0;
+      acq_t2cnt_q    <= 8'd0;
+    end else if (ctl_restart) begin
+      acq_fef_seen_q <= 1'b0;
+      acq_t2cnt_q    <= 8'd0;
+    end else if (p1_dec_valid && p1_dec_ok && !lk_locked_q && !cfg_dvbt) begin
+      if (p1_dec_fef) begin
+        acq_fef_seen_q <= 1'b1;
+        acq_t2cnt_q    <= 8'd0;
+      end else if (acq_t2cnt_q != 8'hFF) begin
+        acq_t2cnt_q <= acq_t2cnt_q + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Job
   // ==========================================================================
   wire [2:0] stype = lk_dvbt_q ? STYPE_TDATA
@@ -593,11 +662,13 @@ module bol_gi_win #(
       sp_pend_q  <= 1'b0;
       sp_phase_q <= 2'd0;
       here_q     <= 1'b0;
+      part_q     <= 1'b0;
       sp_ok      <= 1'b0;
     end else if (ctl_restart) begin
       sp_pend_q  <= 1'b0;
       sp_phase_q <= 2'd0;
       here_q     <= 1'b0;
+      part_q     <= 1'b0;
       sp_ok      <= 1'b0;
     end else begin
       // a decision of 0 confirms the count, any other one moves it first
@@ -608,6 +679,8 @@ module bol_gi_win #(
       end else if (phase_take || al_aligned) begin
         sp_pend_q <= 1'b0;
       end
+
+      if (go_start) part_q <= al_part;
 
       if (go_start) here_q <= 1'b1;
       else if (advance || skip) here_q <= 1'b0;
@@ -626,9 +699,13 @@ module bol_gi_win #(
       .frame_go   (go_start),
       .frm        (frm_q),
       .sym        (sym_q),
+      .renum      (phase_take && (sp_phase_q != 2'd0)),
+      .renum_sym  (sym_q + {10'd0, sp_phase_q}),
       .busy       (al_busy),
       .aligned    (al_aligned),
       .at_zero    (al_zero),
+      .part       (al_part),
+      .pos_q      (al_pos),
       .refused    (al_refused)
   );
 

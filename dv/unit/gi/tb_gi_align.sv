@@ -27,6 +27,7 @@ module tb_gi_align;
   reg               ctl_win_en = 1'b0;
   reg  [      31:0] widx = 32'h0000_1000;
   reg               found_valid = 1'b0;
+  reg  [      31:0] found_sidx = 32'h0000_1100;
   reg               sp_valid = 1'b0;
   reg  [       1:0] sp_phase = 2'd0;
   wire              job_valid;
@@ -60,7 +61,7 @@ module tb_gi_align;
       .found_valid  (found_valid),
       .found_len    (13'(G)),
       .found_log2   (4'(LOG2)),
-      .found_sidx   (32'h0000_1100),
+      .found_sidx   (found_sidx),
       .trk_win_valid(1'b0),
       .trk_win_off  (16'sd0),
       .sp_valid     (sp_valid),
@@ -117,6 +118,8 @@ module tb_gi_align;
   reg        got_disc[0:MAXJ-1];
   reg [ 2:0] got_type[0:MAXJ-1];
   reg        got_lock[0:MAXJ-1];
+  reg        got_fs  [0:MAXJ-1];
+  reg        fs_seen = 1'b0;
   integer    n_got = 0;
 
   always @(posedge clk) begin
@@ -126,8 +129,11 @@ module tb_gi_align;
       got_disc[n_got] <= job_tag[JT_DISC_LSB];
       got_type[n_got] <= job_tag[JT_STYPE_LSB+:STYPE_W];
       got_lock[n_got] <= stat_locked;
+      got_fs[n_got]   <= fs_seen || frame_start;
       n_got           <= n_got + 1;
     end
+    if (rst_n && job_valid && job_ready) fs_seen <= 1'b0;
+    else if (rst_n && frame_start) fs_seen <= 1'b1;
   end
 
   task automatic wait_jobs(input integer count);
@@ -178,7 +184,69 @@ module tb_gi_align;
       if (got_sym[j] == 0 && got_frm[j] != got_frm[j-1]) first_start = j;
   endfunction
 
+  task automatic restart();
+    @(posedge clk);
+    #0.1;
+    ctl_restart = 1'b1;
+    @(posedge clk);
+    #0.1;
+    ctl_restart = 1'b0;
+    repeat (3) @(posedge clk);
+  endtask
+
+  // acquisition frame from a guard-interval result just ahead of the index
+  task automatic acquire();
+    @(posedge clk);
+    #0.1;
+    found_sidx  = widx + 32'd64;
+    found_valid = 1'b1;
+    @(posedge clk);
+    #0.1;
+    found_valid = 1'b0;
+  endtask
+
   integer a0, a1, j0, j1, base, frm_named, starts;
+
+  // a write that moves the position of the next symbol by delta
+  task automatic move(input integer delta);
+    integer am, pm, bm, jm, k;
+    am = n_got - 1;
+    pm = ((got_sym[am] + 1 + delta) % LFRAME + LFRAME) % LFRAME;
+    talign(got_frm[am], got_sym[am], ((got_sym[am] + delta) % LFRAME + LFRAME) % LFRAME);
+    bm = n_got;
+    wait_jobs(2 * LFRAME + 2);
+    jm = first_start(bm);
+    if (jm < 0) fail($sformatf("move %0d: no frame start", delta));
+    else begin
+      check_aligned(jm, n_got - 1, am, pm - 1, $sformatf("move %0d", delta));
+      for (k = bm + 1; k < jm; k = k + 1) begin
+        if (got_sym[k] != pos_of(k, am, pm - 1))
+          fail($sformatf("move %0d: partial frame job %0d symbol %0d", delta, k, got_sym[k]));
+        if (got_lock[k]) fail($sformatf("move %0d: partial frame job %0d locked", delta, k));
+      end
+      for (k = bm; k < jm; k = k + 1)
+        if (got_fs[k] && !(got_lock[k] && got_sym[k] == 0))
+          fail($sformatf("move %0d: frame start pulse at partial job %0d", delta, k));
+      if (!got_fs[jm]) fail($sformatf("move %0d: no frame start pulse at job %0d", delta, jm));
+      $display("INFO move %0d: partial frame of %0d jobs", delta, jm - bm);
+    end
+  endtask
+
+  // no frame and symbol pair leaves twice, no frame is longer than L_data
+  task automatic check_tags();
+    integer j, k, len;
+    for (j = 1; j < n_got; j = j + 1)
+      for (k = 0; k < j; k = k + 1)
+        if (got_frm[j] == got_frm[k] && got_sym[j] == got_sym[k])
+          fail($sformatf("jobs %0d and %0d both frame %0d symbol %0d", k, j, got_frm[j],
+                         got_sym[j]));
+    len = 1;
+    for (j = 1; j < n_got; j = j + 1) begin
+      len = (got_frm[j] == got_frm[j-1]) ? len + 1 : 1;
+      if (got_lock[j] && len > LFRAME)
+        fail($sformatf("frame %0d holds more than %0d symbols", got_frm[j], LFRAME));
+    end
+  endtask
 
   always @(posedge clk) if (rst_n && frame_start) starts = starts + 1;
 
@@ -264,15 +332,65 @@ module tb_gi_align;
     if (!stat_align[1]) fail("write naming an older frame not refused");
     check_aligned(j1, n_got - 1, n_got - 1, got_sym[n_got-1], "after the refused write");
 
+    // moves back by 5 and on by 7: a partial frame from the next symbol
+    move(-5);
+    move(7);
+
     // restart clears the alignment and the lock
-    @(posedge clk);
-    #0.1;
-    ctl_restart = 1'b1;
-    @(posedge clk);
-    #0.1;
-    ctl_restart = 1'b0;
-    repeat (3) @(posedge clk);
+    restart();
     if (stat_align[0] || stat_align[1] || stat_locked) fail("restart left the alignment");
+
+    // a request waiting for the frame length is dropped by a restart
+    cfg_vec[CFG_LDATA_LSB+:12] = 0;
+    acquire();
+    wait_jobs(6);
+    a1 = n_got - 1;
+    talign(got_frm[a1], got_sym[a1], 7);
+    wait_jobs(2);
+    if (stat_align[0] || stat_align[1]) fail("waiting request: status before the restart");
+    restart();
+    acquire();
+    wait_jobs(3);
+    cfg_vec[CFG_LDATA_LSB+:12] = LFRAME;
+    base = n_got;
+    wait_jobs(2 * LFRAME + 2);
+    if (stat_align[0]) fail("request from before the restart was applied");
+    if (!stat_align[1]) fail("request from before the restart not refused");
+    for (j0 = base; j0 < n_got; j0 = j0 + 1)
+      if (got_lock[j0]) fail($sformatf("job %0d locked after the dropped request", j0));
+
+    // a named symbol before a pilot-phase correction is refused
+    restart();
+    acquire();
+    wait_jobs(6);
+    a1 = n_got - 1;
+    wait_jobs(3);
+    @(posedge clk);
+    #0.1;
+    sp_valid = 1'b1;
+    sp_phase = 2'd2;
+    @(posedge clk);
+    #0.1;
+    sp_valid = 1'b0;
+    wait_jobs(2);
+    talign(got_frm[a1], got_sym[a1], 5);
+    base = n_got;
+    wait_jobs(2 * LFRAME + 2);
+    if (stat_align[0]) fail("slip: write naming a symbol before the correction applied");
+    if (!stat_align[1]) fail("slip: write naming a symbol before the correction not refused");
+    for (j0 = base; j0 < n_got; j0 = j0 + 1)
+      if (got_lock[j0]) fail($sformatf("slip: job %0d locked", j0));
+
+    // the same write naming a symbol after the correction is taken
+    a1 = n_got - 1;
+    talign(got_frm[a1], got_sym[a1], 5);
+    wait_jobs(2 * LFRAME + 2);
+    j0 = first_start(a1 + 1);
+    if (j0 < 0) fail("slip: no frame start after the write that follows the correction");
+    else check_aligned(j0, n_got - 1, a1, 5, "after the correction");
+    if (!stat_align[0] || stat_align[1]) fail("slip: status after the accepted write");
+
+    check_tags();
 
     $display("FIGURE gi align jobs %0d frame starts %0d", n_got, starts);
     if (errors == 0) $display("TEST PASSED");
