@@ -139,6 +139,7 @@ def p1_correlate(r):
 P1_PRE = 1024            # metric history kept ahead of the trigger
 P1_POST = 3072           # samples collected after the trigger
 P1_CENTRE = 2331         # region centre less the start of part C, noiseless P1
+P1_LEAD = 1944           # region start less the start of part C of the first path
 P1_GROUP = 4             # metric samples a history group
 P1_GROUPS = 256          # groups in the area sum
 P1_FULL = 4095           # samples written before a trigger
@@ -174,10 +175,14 @@ def p1_detect(r, threshold=0.6, fraction=0.5, with_kind=False):
     parts below the threshold. Both need 4,095 samples and 256 groups of
     history since the start or the last detection. The start is the centre of
     the region from the first to the last sample, 1,024 before to 3,072 after
-    the trigger, at or above fraction times the maximum. The fraction is the
-    angle of the sum of mu-weighted unit phasors of P over the collected
-    samples at or above half the threshold, so both parts of a split peak
-    contribute."""
+    the trigger, at or above fraction times the maximum. The start is taken
+    from the first sample of that region, so it lands on the first path of an
+    echo channel, where part A carries the whole first path and a partial
+    copy of the later one. A start from the region centre lies half the echo
+    delay late, where both paths are cut and the carriers fade much deeper.
+    The fraction is the angle of the sum of mu-weighted unit phasors of P
+    over the collected samples at or above half the threshold, so both parts
+    of a split peak contribute."""
     product, metric = p1_correlate(r)
     found = []
     base = 0
@@ -194,13 +199,15 @@ def p1_detect(r, threshold=0.6, fraction=0.5, with_kind=False):
         history = metric[n - P1_PRE:n + P1_POST]
         above = np.nonzero(history >= fraction * peak)[0] + n - P1_PRE
         centre = 0.5 * (above[0] + above[-1])
+        first_path = above[0] - P1_LEAD
         part = np.nonzero(metric[collect] >= threshold / 2)[0] + n
         phasors = product[part] / np.maximum(np.abs(product[part]), 1e-30) * metric[part]
         frac = np.angle(np.sum(phasors)) / (2 * np.pi)
-        entry = {"start": int(round(centre - P1_CENTRE)), "frac": float(frac), "metric": peak}
+        entry = {"start": int(first_path), "frac": float(frac), "metric": peak}
         if with_kind:
             entry["trigger"] = n
             entry["kind"] = "threshold" if metric[n] >= threshold else "area"
+            entry["centre"] = int(round(centre - P1_CENTRE))
             entry["terms"] = len(part)
         found.append(entry)
         # the next groups start after the collection and the history scan
