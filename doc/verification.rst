@@ -233,8 +233,8 @@ resamples to the elementary rate with a Kaiser-windowed sinc of 337 taps at
 48 MS/s. It then follows the algorithms of the specification:
 
 * the C-A-B correlators of the P1 thesis (section 5.3.1.4), with running
-  averages of 1,024 samples, and the start of P1 from the centre of the region
-  above half of the peak;
+  averages of 1,024 samples, the threshold and fraction that firmware writes,
+  and the start of P1 from the start of the region above half of the peak;
 * the fractional offset from the argument of the combined correlator output,
   part A transformed after removing it, bin powers limited to four times their
   mean, the integer offset over -65 to 65 spacings and S1/S2 by
@@ -242,10 +242,11 @@ resamples to the elementary rate with a Kaiser-windowed sinc of 337 taps at
 * the guard among the seven T2 guards by the normalized guard-interval
   correlation, and the residual fine offset from its argument over the second
   half of each guard;
-* the window placed a quarter of the guard early from the first path of the
-  impulse response measured on the P2 pilots, the earliest tap within 12 dB
-  of the strongest;
-* least-squares estimates at the pilots, turned by the window advance as the
+* the window placed from the first path of the impulse response measured on
+  the P2 pilots, the earliest tap within 12 dB of the strongest, with the
+  margin of the architecture specification (section 7.1) for the span to the
+  latest such tap;
+* least-squares estimates at the pilots, turned to the delay centre as the
   block does (section 6.1 of the architecture specification), interpolated in
   frequency with the Wiener bank of the configuration for data and closing
   symbols and the next bank for P2 symbols (the float coefficients of the
@@ -390,9 +391,9 @@ Test                         Stimulus                                           
                              32K), L1 summed over three frames                     of the receiver, lock kept
 ``echo_inside_guard_1k``     1K and 32K, 0 dB echo at the guard less 8 samples     as ``sfn_pre_echo_1k``
                              (120 at 1K)
-``echo_past_guard_1k``       1K and 32K, 0 dB echo at the guard plus 16 samples    window on the first path, lock kept;
-                             (144 at 1K)                                           MER printed only, because the
-                                                                                   specification gives no figure
+``echo_past_guard_1k``       1K and 32K, 0 dB echo at the guard plus 16 samples    window on the first path, lock kept,
+                             (144 at 1K)                                           P2 and data MER within 0.2 dB of
+                                                                                   the receiver (architecture, 7.1)
 ``p1_edge_hi_plus_1k``       carrier offset +64.45 P1 spacings                     P1 offset within 0.1 spacings, lock
                                                                                    and data
 ``p1_edge_hi_minus_1k``      +63.55 spacings                                       as above
@@ -401,7 +402,8 @@ Test                         Stimulus                                           
 ``p1_sfn_top_2k``            2K, guard 1/4, 0 dB echo at 300 samples               acquisition and lock kept, window on
                                                                                    the first path
 ``cw_dc_1k``                 CW at DC at signal power                              lock kept, MER printed
-``cw_p1_band_1k``            CW at 1.234567 MHz at signal power                    lock kept, MER printed
+``cw_p1_band_1k``            CW at 1.234567 MHz, 6 dB below the signal power       lock kept, MER printed
+                             (architecture, section 7.1)
 ``sync_50ppm_plus_1k``       1K and 32K, +50 ppm sampling offset, +20 carriers     data MER within 0.5 dB of the genie
                                                                                    receiver, first data cell within
                                                                                    three frames of the first P1
@@ -438,17 +440,19 @@ Test                         Stimulus                                           
 
 The echo tests select the widest Wiener bank whose span the pilot grid can
 resolve, as firmware would for a long echo. Bank ``b`` of the table set fits a
-uniform profile ``(b + 1) N / 32`` samples wide centred on the window advance,
-and pilot columns ``Dx`` carriers apart alias delays beyond ``N / (2 Dx)`` on
-either side. P2 symbols take the next bank, so bank 3 is used at Dx 6 and bank
-6 at Dx 3 (32K). The blind stand-in
+uniform profile ``(b + 1) N / 32`` samples wide centred on the delay centre,
+and pilot columns ``Dx`` carriers apart alias a span beyond ``N / Dx``. P2
+symbols take the next bank, so bank 3 is used at Dx 6 and bank 6 at Dx 3
+(32K). The blind stand-in
 writes the carrier flag table and the guard hypotheses in acquisition, between
 ``EV_P1_FOUND`` and the commit of the acquisition configuration, which the
 table access rule of the register map does not allow yet.
 
 The specification gives no level for Doppler or phase noise, so the levels
 above are the testbench's choice and the tests check only that lock is kept.
-It gives no MER figure for an echo past the guard either.
+Every echo test also prints the number of window updates against the data
+symbols after the first one, and the last span of the block beside the
+receiver's.
 
 5.1 Window check
 ----------------
@@ -456,12 +460,13 @@ It gives no MER figure for an echo past the guard either.
 The window offset is read from the guard unit's status word at the end of the
 run. It is relative to the frame timing of the block's P1, which is not
 visible at the ports. The check takes the block's P1 timing to be the float
-receiver's, whose detector follows the same centre rule, and so compares the
-offset with ``-t``, the true first path less the advance, where ``t`` is the
-median timing error of the receiver's P1 detections against the sent P1. The
-tolerance is the spread of those timing errors plus one sample. The window
-must also start inside the ISI-free range, from the last path less the guard
-to the first path, when the echo leaves one.
+receiver's, whose detector follows the same region-start rule, and so
+compares the offset with ``-t``, the true first path less the margin, where
+``t`` is the median timing error of the receiver's P1 detections against the
+sent P1. The margin is that of the architecture specification (section 7.1)
+for the sent span. The tolerance is the spread of those timing errors plus
+one sample. The window must also start inside the ISI-free range, from the
+last path less the guard to the first path, when the echo leaves one.
 
 5.2 Loss checks
 ---------------
