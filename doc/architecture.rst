@@ -513,7 +513,13 @@ The delay centre used by the Wiener interpolation (section 6.1) is
 sized for a span ``W`` interpolates every channel whose paths lie within
 ``W`` of each other, wherever they lie in the guard. Until the first
 impulse response after a restart ``S`` is taken as zero and ``c`` is
-``CTL_WADV``. The block does not choose the Wiener bank. Firmware reads the
+``CTL_WADV``. No impulse response is taken in acquisition (section 6.1), so
+the P2 symbols that carry L1 are interpolated around ``CTL_WADV`` and hold
+only paths within half the span of the P2 bank of it, and never beyond
+``N / (2 P2DX)``. At 1K with a P2 spacing of 6 and bank 4 for P2 that is 80
+samples, so a 0 dB echo near or past a guard of 128 samples prevents L1 and
+lock, in the block and in the floating-point receiver alike. The block does
+not choose the Wiener bank. Firmware reads the
 delay spread of ``chest_stat`` (bol_chest Channel Estimator, section 3.9),
 which for two paths of equal power is half the span, and writes the bank
 whose span holds the paths at a frame start. The project table set sizes bank
@@ -524,7 +530,8 @@ spacing. At ``Dx = 6`` bank 3 is the widest whose P2 bank fits, and its span
 of ``N / 8`` holds an echo anywhere inside a guard of ``N / 8``.
 
 A 0 dB echo just past the guard (``S = N_G + d``, ``d`` small against
-``N``) keeps lock. The window starts on the first path, the later path
+``N``) keeps lock once it has been reached. The window starts on the first
+path, the later path
 brings ``d`` samples of the previous symbol into every window, and the
 interference adds about ``2 d / N`` of the echo power to the error. The
 figure that degrades is the MER of P2 and data symbols. At 25 dB SNR and
