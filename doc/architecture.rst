@@ -518,8 +518,12 @@ the P2 symbols that carry L1 are interpolated around ``CTL_WADV`` and hold
 only paths within half the span of the P2 bank of it, and never beyond
 ``N / (2 P2DX)``. At 1K with a P2 spacing of 6 and bank 4 for P2 that is 80
 samples, so a 0 dB echo near or past a guard of 128 samples prevents L1 and
-lock, in the block and in the floating-point receiver alike. The block does
-not choose the Wiener bank. Firmware reads the
+lock, in the block and in the floating-point receiver alike. The impulse
+response itself resolves ``N / Dx`` samples, of which the last quarter is
+read as pre-echoes, so a first path is found only while every path lies
+between ``-N / (4 Dx)`` and ``3 N / (4 Dx)`` of the window start. A 0 dB echo
+of 300 samples at 2K with ``Dx = 6`` (a span of 341 samples) lies outside it.
+The block does not choose the Wiener bank. Firmware reads the
 delay spread of ``chest_stat`` (bol_chest Channel Estimator, section 3.9),
 which for two paths of equal power is half the span, and writes the bank
 whose span holds the paths at a frame start. The project table set sizes bank
