@@ -384,6 +384,16 @@ def build(name, seed):
             sc.frame_symbols(gap=20 * cfg["ktot"] - len(range(-2, cfg["ktot"] + 2)))
         sc.drain()
         return sc, []
+    if name == "cir_late":
+        # every CIR job is accepted only after 100,000 cycles, the length of
+        # a 32K transform of another channel, while Dy 4 symbols keep coming
+        cfg = cm.make_cfg(dx=6, dy=4, p2dx=3, fc=0, ldata=10)
+        sc = Scenario(name, cfg, seed)
+        sc.setup()
+        for _ in range(2):
+            sc.frame_symbols(gap=40)
+        sc.drain()
+        return sc, []
     if name == "stall_dy2":
         cfg = cm.make_cfg(dx=6, dy=2, ldata=12, fc=0)
         sc = Scenario(name, cfg, seed)
@@ -481,7 +491,8 @@ def main():
     args = parser.parse_args()
 
     scenario, prefix = build(args.test, args.seed)
-    out, _ = simulate(scenario, args.test, args.seed, args.verilator, args.random_init)
+    plus = ("+cir_hold=100000",) if args.test == "cir_late" else ()
+    out, _ = simulate(scenario, args.test, args.seed, args.verilator, args.random_init, plus=plus)
     if out is None:
         return 1
     segments, cirs, info = parse_output(out)
@@ -503,6 +514,8 @@ def main():
         failures.append("full-rate run held %d jobs" % stalled)
     if args.test == "stall_dy2" and stalled <= 0:
         failures.append("the stalled output never held a job")
+    if args.test == "cir_late" and stalled <= 0:
+        failures.append("no data job waited for a held CIR job")
     # a clean single-echo channel at the window advance must come out of the
     # bank without the error of an off-centre delay profile
     if args.test.startswith("centre") and figures["rtl_vs_true_db"] > -40.0:

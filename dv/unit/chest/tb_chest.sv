@@ -211,6 +211,8 @@ module tb_chest;
   integer cir_size = 0;
   integer cir_count = 0;
   integer cir_jobs = 0;
+  // a fixed accept delay, as a transform of another channel would hold a job
+  integer cir_hold = 0;
   wire signed [31:0] cl_re_print = {{16{cl_re[15]}}, cl_re};
   wire signed [31:0] cl_im_print = {{16{cl_im[15]}}, cl_im};
 
@@ -229,7 +231,7 @@ module tb_chest;
         0:
         if (cir_job_valid && !cir_job_ready) begin
           cir_state <= 1;
-          cir_delay <= $urandom_range(200);
+          cir_delay <= (cir_hold != 0) ? cir_hold : $urandom_range(200);
         end
         1:
         if (cir_delay > 0) cir_delay <= cir_delay - 1;
@@ -325,6 +327,7 @@ module tb_chest;
     if (!$value$plusargs("stim=%s", stim_name)) $fatal(1, "no +stim");
     if (!$value$plusargs("out=%s", out_name)) $fatal(1, "no +out");
     if ($value$plusargs("watchdog=%d", arg0)) watchdog = arg0;
+    if ($value$plusargs("cir_hold=%d", arg0)) cir_hold = arg0;
     fd = $fopen(stim_name, "r");
     out_fd = $fopen(out_name, "w");
     if (fd == 0 || out_fd == 0) $fatal(1, "cannot open files");
