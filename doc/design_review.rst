@@ -124,9 +124,10 @@ The findings are listed below.
      - medium
      - Folded into the general rule of R12: a data job starts only when its
        unload overwrites nothing that a waiting symbol or CIR job needs.
-     - ``chest_stall_dy2`` covers the general rule; ``t2_chan4_mixed_32k``
-       (full suite) runs CIR jobs of three 1K channels behind the 32K jobs of
-       a fourth and checks every data cell, not run to its end yet
+     - ``chest_stall_dy2`` covers the general rule; ``chest_cir_late`` holds
+       every CIR job for 100,000 cycles while Dy 4 symbols keep coming and
+       checks the columns of every job; ``t2_chan4_mixed_32k`` (full suite)
+       runs the case at the top level, not run to its end yet
 
 3 Second Review
 ===============

@@ -485,6 +485,9 @@ Test                            Case                                       Estim
                                 no job held by ``dat_room``
 ``chest_stall_dy2``             Dy 2, output stalled 60,000 cycles, 21     -68.6 dB    -46.3 dB     12, 2.0
                                 jobs held
+``chest_cir_late``              Dx 6, Dy 4, every CIR job accepted         -67.5 dB    -35.5 dB     7, 2.0
+                                100,000 cycles after its request, 15
+                                jobs held
 ``chest_drop``                  job dropped in mid-frame                   -68.8 dB    -38.7 dB     13, 1.8
 ``chest_restart``               restarts between and inside unloads        -67.6 dB    -19.0 dB     7, 1.7
 ``chest_backpressure``          ``ce_ready`` high 40 % of cycles           -67.1 dB    -38.2 dB     10, 2.0
@@ -497,7 +500,8 @@ The worst estimate error of any test is 4.0 LSB (``chest_causal_dx6_dy16``)
 against the limit of 12. The two ``chest_centre`` tests run with ``CTL_WADV`` at 32
 and the first path at 32 samples, as the window placement leaves it, and also
 require the estimate to lie at least 40 dB below the true channel. The other tests run
-with ``CTL_WADV`` at 0. Every test also checks the measured correlation
+with ``CTL_WADV`` at 0. The testbench holds ``trk_win_valid`` low, so every
+test runs with a zero span. Every test also checks the measured correlation
 ``rho`` against the reference within 0.002 and prints the delay spread beside
 the channel's rms delay spread (6.34 samples). The simulator tests start from a random state of the
 unit. The model-against-channel figure includes the lag of the filters behind
