@@ -653,9 +653,13 @@ Test                       Result  Figures
                                    64); P2 MER 6.57 against 6.99 dB (-0.42 dB), data 7.77
                                    against 8.54 dB (-0.77 dB, target 0.2 dB); lock kept, 31
                                    window updates over 48 symbols
-``sfn_pre_echo``           fail    32K, seed 7, bank 6: as ``t2_awgn_32k``, EV_LOSS in WAIT_L1
-                                   at 57.3 and 98.0 ms, no lock in 81 M cycles; receiver found
-                                   no P1 (300-sample pre-echo); wall time 19 minutes
+``sfn_pre_echo``           fail    32K, seed 7, bank 6, after the timing change: lock at 102.6 ms
+                                   kept with no ``EV_LOSS``, span 302 samples (sent 300), 4
+                                   window updates over 10 symbols, P2 MER 5.21 dB and data
+                                   6.53 dB; the receiver stops, because its carrier offset from
+                                   the P1 fraction (-0.025 spacings, 0.8 carriers at 32K) rounds
+                                   to the wrong integer and it has no CP check; wall time 48
+                                   minutes. Before the change the block did not lock
 ``echo_inside_guard_1k``   fail    CP collapse in TRACK at 5.70 ms, then the acquisition commit
                                    never loads: ``C_ST_STATE`` 0x1F05 (WAIT_CFG, bank 1
                                    current, both banks busy, commit outstanding) to the watchdog
