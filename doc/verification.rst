@@ -709,13 +709,13 @@ Test                       Result  Figures
                                    locked from 47.35 ms, the blanked P1 of FEF part 5 gave
                                    EV_P1_MISS at 51.04 ms but no EV_FEF, the FEF part left on
                                    the L1 port as frame tag 12 and EV_LOSS followed
-``p1_sfn_top_2k``          fail    with the region-start P1 timing no P2 cell left the L1 port
-                                   in 19 minutes of simulation, and the run was stopped; the
-                                   receiver on the first 15 million ADC samples decodes a wrong
-                                   L1, because on the first path the 300-sample echo aliases in
-                                   the 341-sample span of the P2 pilots (span 42 measured).
-                                   With the region-centre timing the block locked at 35.4 ms
-                                   and its data cells were wrong
+``p1_sfn_top_2k``          fail    with the region-start P1 timing: P1, guard, CP and L1_READY
+                                   by 9.0 ms, two L1 decodes rejected as implausible, no lock
+                                   by the watchdog at 47 ms; the receiver decodes a wrong L1
+                                   (NP2 12, LDATA 392), because on the first path the
+                                   300-sample echo aliases in the 341-sample span of the P2
+                                   pilots (span 42 measured). With the region-centre timing the
+                                   block locked at 35.4 ms and its data cells were wrong
 ``blind_size_1k``          fail    the carrier flag writes after EV_P1_FOUND are refused
                                    (``pslverr``), the channel stays in WINDOWS
 ``t2_np2_16_1k``           fail    16 does not fit the 4-bit ``CFG_NP2``; after EV_P1_FOUND no
