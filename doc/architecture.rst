@@ -545,13 +545,6 @@ required to stay within 0.2 dB of the floating-point receiver with the same
 window, P2 and data alike. P1 detection and the CP check are not affected,
 and no ``EV_LOSS`` is raised.
 
-A CW tone in the channel is tolerated at up to 6 dB below the signal power,
-at DC and anywhere inside the P1 band. The normalized P1 metric of a P1 falls
-as ``(S / (S + C + N))^2`` with the interferer power ``C``, so at the
-firmware threshold of 0.25 a tone at the signal power leaves no margin,
-and 6 dB below it leaves 4 dB. P1 detection, lock and data reception are
-required at that level. The requirements give no level of their own.
-
 8 Registers, Banks and Tables
 =============================
 

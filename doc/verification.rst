@@ -402,8 +402,8 @@ Test                         Stimulus                                           
 ``p1_sfn_top_2k``            2K, guard 1/4, 0 dB echo at 300 samples               acquisition and lock kept, window on
                                                                                    the first path
 ``cw_dc_1k``                 CW at DC at signal power                              lock kept, MER printed
-``cw_p1_band_1k``            CW at 1.234567 MHz, 6 dB below the signal power       lock kept, MER printed
-                             (architecture, section 7.1)
+``cw_p1_band_1k``            CW at 1.234567 MHz at signal power                    lock kept, MER printed
+``cw_p1_band_m6_1k``         CW at 1.234567 MHz, 6 dB below the signal power       lock kept, MER printed
 ``sync_50ppm_plus_1k``       1K and 32K, +50 ppm sampling offset, +20 carriers     data MER within 0.5 dB of the genie
                                                                                    receiver, first data cell within
                                                                                    three frames of the first P1
@@ -450,6 +450,9 @@ table access rule of the register map does not allow yet.
 
 The specification gives no level for Doppler or phase noise, so the levels
 above are the testbench's choice and the tests check only that lock is kept.
+The requirements give no CW level either. ``cw_p1_band_1k`` keeps the tone at
+signal power, and ``cw_p1_band_m6_1k`` repeats it 6 dB lower beside it as a
+measurement, not as a target.
 Every echo test also prints the number of window updates against the data
 symbols after the first one, and the last span of the block beside the
 receiver's.

@@ -187,8 +187,13 @@ TESTS = {
         "keep_lock": True,
         "blind_frontend": True,
     },
-    # a CW 6 dB below the signal, the level of the architecture
     "cw_p1_band": {
+        "args": ["+snr=25", "+cw_hz=1234567", "+cw_db=0"],
+        "frames": 2,
+        "keep_lock": True,
+    },
+    # same tone 6 dB below the signal, beside the test at signal power
+    "cw_p1_band_m6": {
         "args": ["+snr=25", "+cw_hz=1234567", "+cw_db=-6"],
         "frames": 2,
         "keep_lock": True,
