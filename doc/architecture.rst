@@ -303,10 +303,10 @@ rotates every pilot observation to the window and CPE of the symbol being
 equalized, time-filters it, interpolates in frequency with the selected Wiener
 bank and passes each carrier on ``ce_*``. The Wiener coefficients are real, so
 they fit a delay profile centred on zero. Each pilot column is therefore
-turned by ``2 pi k c / N`` before the interpolation and the estimate is turned
-back after it, where the delay centre ``c`` is the middle of the paths in the
-window (section 7.1). ``bol_eq`` equalizes, ``bol_cell`` keeps data cells
-only.
+turned by ``2 pi k CTL_WADV / N`` before the interpolation, which centres the
+channel that the window advance places ``CTL_WADV`` samples in, and the
+estimate is turned back after it. ``bol_eq`` equalizes, ``bol_cell``
+keeps data cells only.
 
 6.2 Time filter
 ---------------
@@ -376,12 +376,9 @@ cell is lost before the ring overruns.
    zero at reset, at every clear and after every detection, and subtracts a
    leaving group only once 256 groups have been written, so it never uses
    history written before. The guard group keeps the area sum from raising
-   false alarms on noise. The coarse timing is the start of the region above
-   a fraction of the maximum, which lies on the first path when its part
-   reaches it. Part A is decoded there, because a window on the first path
-   holds all of that path and never nulls a carrier, whereas a window
-   between the paths of a 0 dB echo cuts both and nulls every
-   ``1024 / D``-th carrier. The fractional offset is the angle of the
+   false alarms on noise. The coarse timing is the centre of the
+   region above a fraction of the maximum, which lies between the paths when
+   both parts reach it. The fractional offset is the angle of the
    metric-weighted phasor sum of the combined correlator output over the
    samples above half the threshold, because the angle at the maximum alone
    is biased where the parts overlap. P1 events seen before step 1 has
@@ -474,76 +471,6 @@ the nominal setting.
 All frequency corrections go to the derotator, and the FFT bin mapping is fixed
 for each size. All sampling corrections go to the Farrow accumulator.
 ``bol_trk`` freezes its loops through FEF parts.
-
-7.1 Window placement and echoes
--------------------------------
-
-At lock ``bol_chest`` takes one impulse response (CIR job) at a time from
-the data symbols of each channel. The next is taken from the first data
-symbol whose equalization pass starts while no CIR job of the channel is
-pending (bol_chest Channel Estimator, section 3.10), so the window is
-measured again as soon as the transform engine has served the last
-measurement. The top-level tests print the number of window updates against
-the number of symbols. ``bol_trk`` finds in every impulse
-response the first path and the last path, the earliest and the latest tap
-within 12 dB of the strongest. Taps in the last quarter of the response are
-pre-echoes and come first in delay order, so a pre-echo is the first path.
-The span ``S`` is the delay from the first to the last path.
-
-The window is placed from the first path with a margin ``m`` ahead of it, so
-the first path lies ``m`` samples after the window start:
-
-=========================  ======================  ======================================
-Span                       Margin ``m``            Intersymbol interference
-=========================  ======================  ======================================
-``S <= N_G - CTL_WADV``    ``CTL_WADV``            none
-``N_G - CTL_WADV < S``,    ``N_G - S``             none, the last path ends its guard
-``S <= N_G``                                       at the window start
-``S > N_G``                0                       ``S - N_G`` samples of the last path
-=========================  ======================  ======================================
-
-Firmware sets ``CTL_WADV`` to a quarter of the guard, which leaves room for
-the timing error of the P1 and for a sampling drift between two impulse
-responses. The margin shrinks for a wide span because the whole of every path
-inside the guard must stay free of intersymbol interference. Every window
-request is absolute (section 4.2).
-
-The delay centre used by the Wiener interpolation (section 6.1) is
-``c = m + ceil(S / 2)``, the middle of the paths in the window, so a bank
-sized for a span ``W`` interpolates every channel whose paths lie within
-``W`` of each other, wherever they lie in the guard. Until the first
-impulse response after a restart ``S`` is taken as zero and ``c`` is
-``CTL_WADV``. No impulse response is taken in acquisition (section 6.1), so
-the P2 symbols that carry L1 are interpolated around ``CTL_WADV`` and hold
-only paths within half the span of the P2 bank of it, and never beyond
-``N / (2 P2DX)``. At 1K with a P2 spacing of 6 and bank 4 for P2 that is 80
-samples, so a 0 dB echo near or past a guard of 128 samples prevents L1 and
-lock, in the block and in the floating-point receiver alike. The impulse
-response itself resolves ``N / Dx`` samples, of which the last quarter is
-read as pre-echoes, so a first path is found only while every path lies
-between ``-N / (4 Dx)`` and ``3 N / (4 Dx)`` of the window start. A 0 dB echo
-of 300 samples at 2K with ``Dx = 6`` (a span of 341 samples) lies outside it.
-The block does not choose the Wiener bank. Firmware reads the
-delay spread of ``chest_stat`` (bol_chest Channel Estimator, section 3.9),
-which for two paths of equal power is half the span, and writes the bank
-whose span holds the paths at a frame start. The project table set sizes bank
-``b`` for a uniform profile ``(b + 1) N / 32`` samples wide. After time
-interpolation the pilot columns lie ``Dx`` carriers apart, which aliases a
-span beyond ``N / Dx``, and P2 symbols take bank ``b + 1`` on their own pilot
-spacing. At ``Dx = 6`` bank 3 is the widest whose P2 bank fits, and its span
-of ``N / 8`` holds an echo anywhere inside a guard of ``N / 8``.
-
-A 0 dB echo just past the guard (``S = N_G + d``, ``d`` small against
-``N``) keeps lock once it has been reached. The window starts on the first
-path, the later path
-brings ``d`` samples of the previous symbol into every window, and the
-interference adds about ``2 d / N`` of the echo power to the error. The
-figure that degrades is the MER of P2 and data symbols. At 25 dB SNR and
-``d = 16`` the signal-to-noise-and-interference ratio ahead of equalization
-falls from 25 dB to about 17 dB at 1K and to about 24 dB at 32K. The MER is
-required to stay within 0.2 dB of the floating-point receiver with the same
-window, P2 and data alike. P1 detection and the CP check are not affected,
-and no ``EV_LOSS`` is raised.
 
 8 Registers, Banks and Tables
 =============================

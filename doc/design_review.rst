@@ -239,11 +239,8 @@ listed below with the test that now covers each.
      - Real Wiener coefficients were applied to a channel placed ``CTL_WADV``
        samples into the window, which limited data MER on a clean channel.
      - Pilot columns are turned to centre the channel before the
-       interpolation and the estimate is turned back. The centre is now the
-       middle of the paths (architecture, section 7.1).
-     - ``chest_centre``, ``chest_centre_dx3``; ``sfn_pre_echo_1k``,
-       ``echo_inside_guard_1k`` and ``p1_sfn_top_2k`` for the middle of the
-       paths
+       interpolation and the estimate is turned back.
+     - ``chest_centre``, ``chest_centre_dx3``
    * - F6
      - Impulse responses of acquisition data symbols moved the window by more
        than a thousand samples before lock.
@@ -392,7 +389,7 @@ float receiver before it was acted on. The findings are listed below.
      - Confirmed, and worse than the review expected: 59 of 100 frames found
        (float model 58) against 95, with integer offsets one or two spacings
        off. No fix inside the detector is known. Listed as a known issue.
-     - ``p1_sfn_1024`` (fails, 69 of 100 with the region-start timing)
+     - ``p1_sfn_1024`` (fails)
    * - D4
      - Noise alone meets the area condition about once in 10 million samples,
        and every such event costs a transform and a failed decode.

@@ -66,8 +66,6 @@ Port                    Dir  Width         Function
 ``dat_room``            out  1             the next data job of the channel can unload
 ``cir_room``            out  1             held high, section 3.10
 ``trk_cpe_*``           in   1, 16, JT_W   accumulated CPE of a symbol and its tag
-``trk_win_valid``,      in   1, 16         path span of a window request, section 3.8
-``trk_win_span``
 ``cir_job_*``           i/o  1, JT_W       CIR job request (valid/ready)
 ``cl_*``                i/o  1, 16 x 2     CIR samples to the transform (valid/ready)
 ``ce_*``                out                equalization pass, section 11.6 of the architecture
@@ -203,21 +201,12 @@ which a bank counts as in use is that of the register specification (section
 5.2), and ``bol_csr`` applies it.
 
 The coefficients are real, so a bank fits a delay profile centred on zero
-delay. The window places the first path a margin ``m`` after its start and
-the last path the span ``P`` further (architecture, section 7.1). The unit
-holds the span of the last ``trk_win_valid`` pulse, zero after reset and
-restart, and takes it at the start of every equalization pass. With the
-guard ``N_G`` from ``JT_GI`` of the symbol it forms the margin as the window
-placement does (``CTL_WADV`` for a zero span) and the delay centre
-``c = m + ceil(P / 2)``. Column ``j`` is turned by
-``exp(+j 2 pi j S c / N)`` before the sum, and the estimate of carrier ``k``
-is turned back by ``exp(-j 2 pi k c / N)``. Both angles are taken modulo
-``2^16`` of a turn. The centre is held through the pass, because a turn that
-changed between the columns and the carriers would not undo. A bank sized
-for a span ``W`` then interpolates every channel whose paths lie within
-``W`` of each other, wherever they lie in the guard, where a turn by
-``CTL_WADV`` alone left only half of the bank span for echoes after the
-first path. The P2 estimate written to the pilot memory is the
+delay. The window places the first path ``CTL_WADV`` samples after its start,
+which for an echo-free channel is a phase slope of ``2 pi k CTL_WADV / N``
+across the band. Column ``j`` is therefore turned by
+``exp(+j 2 pi j S CTL_WADV / N)`` before the sum, and the estimate of carrier
+``k`` is turned back by ``exp(-j 2 pi k CTL_WADV / N)``. Both angles are taken
+modulo ``2^16`` of a turn. The P2 estimate written to the pilot memory is the
 estimate after the turn back. The CIR columns and the correlation of section
 3.9 are taken before the turn. Without the turn, a path at 34 samples of a 1K
 symbol lies outside the span of a bank sized for plus or minus 32 samples, and
@@ -500,8 +489,7 @@ The worst estimate error of any test is 4.0 LSB (``chest_causal_dx6_dy16``)
 against the limit of 12. The two ``chest_centre`` tests run with ``CTL_WADV`` at 32
 and the first path at 32 samples, as the window placement leaves it, and also
 require the estimate to lie at least 40 dB below the true channel. The other tests run
-with ``CTL_WADV`` at 0. The testbench holds ``trk_win_valid`` low, so every
-test runs with a zero span. Every test also checks the measured correlation
+with ``CTL_WADV`` at 0. Every test also checks the measured correlation
 ``rho`` against the reference within 0.002 and prints the delay spread beside
 the channel's rms delay spread (6.34 samples). The simulator tests start from a random state of the
 unit. The model-against-channel figure includes the lag of the filters behind

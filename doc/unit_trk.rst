@@ -14,8 +14,7 @@ Farrow accumulator. ``trk_cpe`` is the running sum of the CPE steps since the
 last restart, so the phase rotation between two symbols' observations is the
 difference of their ``trk_cpe`` values plus ``2 pi k D / N`` for a window move
 of ``D`` samples. From the impulse-response jobs of ``bol_chest`` the unit
-finds the first and the last path, requests an absolute window offset and
-reports the span between the paths.
+finds the first path and requests an absolute window offset.
 
 2 Ports
 =======
@@ -49,8 +48,6 @@ Port                   Dir     Width   Meaning
 ``trk_cpe_tag``        out     184     job tag of that symbol
 ``trk_win_valid``      out     1       pulse, a window offset request
 ``trk_win_off``        out     16      absolute window offset in samples, signed
-``trk_win_span``       out     16      span from the first to the last path in samples,
-                                       with ``trk_win_valid``
 ``trk_collapse``       out     1       level, CP correlation collapsed
 ``trk_stat``           out     64      status word, section 6
 =====================  ======  ======  ================================================
@@ -253,32 +250,21 @@ An impulse-response job (``KIND_CIR``) of this channel unloads ``M`` taps
 lies at tap ``n = tau Dx M / N``, and taps from ``3M/4`` on are taken as
 pre-echoes, tap ``n - M``. The power of every tap is reduced to its level in
 half-octaves (1.5 dB) and, for each of the 64 levels and for the pre-echo and
-main regions separately, the earliest and the latest tap at or above that
-level are kept, so no tap needs storing. At the last tap the level 12 dB
-(eight half-octaves) below the peak selects the first path, earliest in the
-pre-echo region when there is one, and the last path, latest in the main
-region when there is one. Its delay ``tau = n 2^(log2 N - log2 M) / Dx`` is
-formed with a serial divider (truncated toward zero), and the span ``S`` from
-the first to the last path, taken in taps in delay order, with the same
-divider after it. With the guard ``N_G`` from ``JT_GI`` of the job the margin
-is
+main regions separately, the earliest tap at or above that level is kept, so
+no tap needs storing. At the last tap the level 12 dB (eight half-octaves)
+below the peak selects the first path, earliest in the pre-echo region when
+there is one. Its delay ``tau = n 2^(log2 N - log2 M) / Dx`` is formed with a
+serial divider (truncated toward zero), and
 
 ::
 
-    m = CTL_WADV               while S <= N_G - CTL_WADV
-    m = N_G - S                while N_G - CTL_WADV < S <= N_G
-    m = 0                      while S > N_G
+    trk_win_off = JT_WOFF of the job + tau - CTL_WADV
 
-    trk_win_off = JT_WOFF of the job + tau - m
-
-and ``trk_win_off`` and ``trk_win_span = S`` pulse on ``trk_win_valid``,
-saturated to 16 bits, while ``ctl_trk_en`` is high and ``ctl_trk_freeze``
-low. The window then starts ``m`` samples ahead of the first path, which keeps
-every path inside the guard free of intersymbol interference (architecture,
-section 7.1). The two divisions take about 70 cycles. The
-threshold is fixed in the unit, because the control vector has no field for
-it, and its 1.5 dB granularity decides paths that lie within 1.5 dB of 12 dB
-below the peak either way.
+pulses on ``trk_win_valid``, saturated to 16 bits, while ``ctl_trk_en`` is high
+and ``ctl_trk_freeze`` low. The window then starts ``CTL_WADV`` samples ahead
+of the first path. The threshold is fixed in the unit, because the control
+vector has no field for it, and its 1.5 dB granularity decides paths that lie
+within 1.5 dB of 12 dB below the peak either way.
 
 4 Fixed-Point Table
 ===================
@@ -349,10 +335,8 @@ trk_loop_vl            trk_loop under Verilator
 trk_collapse           four symbols without signal raise ``trk_collapse``, the
                        correlation against the model
 trk_win_1k             six impulse responses with pre-echoes, echoes below the
-                       threshold, a late echo, ``ctl_trk_en`` low and freeze,
-                       a guard of ``N / 8`` with one span that shortens the
-                       margin and one past the guard; offsets and spans exact,
-                       1K, ``Dx = 3``
+                       threshold, a late echo, ``ctl_trk_en`` low and freeze;
+                       offsets exact, 1K, ``Dx = 3``
 trk_win_32k            the same at 32K, ``M = 16384``
 trk_win_8k_vl          8K, ``Dx = 12``, under Verilator
 trk_pull_8k            pull-in of 0.35 carriers after a zero CP result, and after an

@@ -233,8 +233,8 @@ resamples to the elementary rate with a Kaiser-windowed sinc of 337 taps at
 48 MS/s. It then follows the algorithms of the specification:
 
 * the C-A-B correlators of the P1 thesis (section 5.3.1.4), with running
-  averages of 1,024 samples, the threshold and fraction that firmware writes,
-  and the start of P1 from the start of the region above half of the peak;
+  averages of 1,024 samples, and the start of P1 from the centre of the region
+  above half of the peak;
 * the fractional offset from the argument of the combined correlator output,
   part A transformed after removing it, bin powers limited to four times their
   mean, the integer offset over -65 to 65 spacings and S1/S2 by
@@ -242,11 +242,10 @@ resamples to the elementary rate with a Kaiser-windowed sinc of 337 taps at
 * the guard among the seven T2 guards by the normalized guard-interval
   correlation, and the residual fine offset from its argument over the second
   half of each guard;
-* the window placed from the first path of the impulse response measured on
-  the P2 pilots, the earliest tap within 12 dB of the strongest, with the
-  margin of the architecture specification (section 7.1) for the span to the
-  latest such tap;
-* least-squares estimates at the pilots, turned to the delay centre as the
+* the window placed a quarter of the guard early from the first path of the
+  impulse response measured on the P2 pilots, the earliest tap within 12 dB
+  of the strongest;
+* least-squares estimates at the pilots, turned by the window advance as the
   block does (section 6.1 of the architecture specification), interpolated in
   frequency with the Wiener bank of the configuration for data and closing
   symbols and the next bank for P2 symbols (the float coefficients of the
@@ -393,7 +392,7 @@ Test                         Stimulus                                           
                              (120 at 1K)
 ``echo_past_guard_1k``       1K and 32K, 0 dB echo at the guard plus 16 samples    window on the first path, lock kept,
                              (144 at 1K)                                           P2 and data MER within 0.2 dB of
-                                                                                   the receiver (architecture, 7.1)
+                                                                                   the receiver
 ``p1_edge_hi_plus_1k``       carrier offset +64.45 P1 spacings                     P1 offset within 0.1 spacings, lock
                                                                                    and data
 ``p1_edge_hi_minus_1k``      +63.55 spacings                                       as above
@@ -440,10 +439,10 @@ Test                         Stimulus                                           
 
 The echo tests select the widest Wiener bank whose span the pilot grid can
 resolve, as firmware would for a long echo. Bank ``b`` of the table set fits a
-uniform profile ``(b + 1) N / 32`` samples wide centred on the delay centre,
-and pilot columns ``Dx`` carriers apart alias a span beyond ``N / Dx``. P2
-symbols take the next bank, so bank 3 is used at Dx 6 and bank 6 at Dx 3
-(32K). The blind stand-in
+uniform profile ``(b + 1) N / 32`` samples wide centred on the window advance,
+and pilot columns ``Dx`` carriers apart alias delays beyond ``N / (2 Dx)`` on
+either side. P2 symbols take the next bank, so bank 3 is used at Dx 6 and bank
+6 at Dx 3 (32K). The blind stand-in
 writes the carrier flag table and the guard hypotheses in acquisition, between
 ``EV_P1_FOUND`` and the commit of the acquisition configuration, which the
 table access rule of the register map does not allow yet.
@@ -452,10 +451,9 @@ The specification gives no level for Doppler or phase noise, so the levels
 above are the testbench's choice and the tests check only that lock is kept.
 The requirements give no CW level either. ``cw_p1_band_1k`` keeps the tone at
 signal power, and ``cw_p1_band_m6_1k`` repeats it 6 dB lower beside it as a
-measurement, not as a target.
-Every echo test also prints the number of window updates against the data
-symbols after the first one, and the last span of the block beside the
-receiver's.
+measurement, not as a target. For an echo past the guard the MER is held to
+the 0.2 dB of the echo inside the guard, with the receiver's window placed
+as the block's.
 
 5.1 Window check
 ----------------
@@ -463,13 +461,12 @@ receiver's.
 The window offset is read from the guard unit's status word at the end of the
 run. It is relative to the frame timing of the block's P1, which is not
 visible at the ports. The check takes the block's P1 timing to be the float
-receiver's, whose detector follows the same region-start rule, and so
-compares the offset with ``-t``, the true first path less the margin, where
-``t`` is the median timing error of the receiver's P1 detections against the
-sent P1. The margin is that of the architecture specification (section 7.1)
-for the sent span. The tolerance is the spread of those timing errors plus
-one sample. The window must also start inside the ISI-free range, from the
-last path less the guard to the first path, when the echo leaves one.
+receiver's, whose detector follows the same centre rule, and so compares the
+offset with ``-t``, the true first path less the advance, where ``t`` is the
+median timing error of the receiver's P1 detections against the sent P1. The
+tolerance is the spread of those timing errors plus one sample. The window
+must also start inside the ISI-free range, from the last path less the guard
+to the first path, when the echo leaves one.
 
 5.2 Loss checks
 ---------------
@@ -644,32 +641,22 @@ The results are listed below.
 =========================  ======  ============================================================
 Test                       Result  Figures
 =========================  ======  ============================================================
-``t2_mer_echo_1k``         fail    after the window margin, delay centre and region-start P1
-                                   timing: P2 MER 7.45 dB against 8.31 dB (-0.86 dB), data
-                                   10.00 against 10.81 dB (-0.81 dB), span 33 samples in the
-                                   block and 32 in the receiver, 31 window updates over 48
-                                   symbols; the same seed before the change gave P2 7.93
-                                   against 7.71 dB and data 10.82 against 8.54 dB (pass)
+``t2_mer_echo_1k``         fail    L1 decoded with the repetition code; P2 MER 7.47 dB against
+                                   7.79 dB (-0.32 dB, target 0.2 dB), data 10.86 against
+                                   8.03 dB; against the receiver before its estimation followed
+                                   the block's, P2 -0.20 dB and data +0.79 dB (pass)
 ``t2_awgn_1k``             pass    data MER 22.82 dB against 24.08 dB, P2 21.46 against 23.01 dB
-``sfn_pre_echo_1k``        fail    window offset -42 against -39 for the first path, window 35
-                                   samples ahead of it (margin 32), span 67 samples (receiver
-                                   64); P2 MER 6.57 against 6.99 dB (-0.42 dB), data 7.77
-                                   against 8.54 dB (-0.77 dB, target 0.2 dB); lock kept, 31
-                                   window updates over 48 symbols
-``sfn_pre_echo``           fail    32K, seed 7, bank 6, after the timing change: lock at 102.6 ms
-                                   kept with no ``EV_LOSS``, span 302 samples (sent 300), 4
-                                   window updates over 10 symbols, P2 MER 5.21 dB and data
-                                   6.53 dB; the receiver stops, because its carrier offset from
-                                   the P1 fraction (-0.025 spacings, 0.8 carriers at 32K) rounds
-                                   to the wrong integer and it has no CP check; wall time 48
-                                   minutes. Before the change the block did not lock
+``sfn_pre_echo_1k``        fail    window offset -27, first path at -23, window 36 samples
+                                   ahead of the first path (advance 32); P2 MER 7.02 against
+                                   7.49 dB, data 7.78 against 8.88 dB (target 0.2 dB)
+``sfn_pre_echo``           fail    32K, seed 7, bank 6: as ``t2_awgn_32k``, EV_LOSS in WAIT_L1
+                                   at 57.3 and 98.0 ms, no lock in 81 M cycles; receiver found
+                                   no P1 (300-sample pre-echo); wall time 19 minutes
 ``echo_inside_guard_1k``   fail    CP collapse in TRACK at 5.70 ms, then the acquisition commit
                                    never loads: ``C_ST_STATE`` 0x1F05 (WAIT_CFG, bank 1
                                    current, both banks busy, commit outstanding) to the watchdog
-``echo_past_guard_1k``     fail    no lock, two ``EV_LOSS`` in acquisition, L1 port MER -4.8 dB;
-                                   the receiver decodes a wrong L1 (guard 1152, Dx 14), because
-                                   the echo lies beyond the P2 bank around ``CTL_WADV`` before
-                                   the first impulse response (architecture, section 7.1)
+``echo_past_guard_1k``     fail    no lock; an ``EV_LOSS`` every 6 to 9 ms in acquisition; L1
+                                   port MER 0.5 dB (receiver -8.5 dB); bank 6 and bank 3 runs
 ``p1_edge_hi_plus_1k``     fail    P1 +64.4420 against +64.45 spacings, lock at 10.43 ms, data
                                    MER 23.52 against 24.10 dB; four first-frame P2 symbols
                                    uncorrelated
@@ -687,10 +674,8 @@ Test                       Result  Figures
 ``phase_noise_1k``         pass    lock kept, data MER 19.00 against 19.96 dB
 ``cw_dc_1k``               pass    lock kept, data MER 23.36 against 22.37 dB (receiver with
                                    blind DC removal, comparison repeated)
-``cw_p1_band_1k``          pass    CW 6 dB below the signal: lock kept, no ``EV_LOSS``, P2 MER
-                                   10.22 against 11.04 dB, data 10.07 against 9.30 dB. At the
-                                   signal power the block found P1 but decoded no L1 and did
-                                   not lock, and the receiver found no P1
+``cw_p1_band_1k``          fail    P1 found, every L1 decode implausible, P2 median MER -3 dB,
+                                   no lock; receiver found no P1
 ``loss_return_1k``         fail    loss seen 0.61 ms after the cut (bound 14.2 ms), first P1
                                    after the return -40.3074 spacings, data 3 frames after it,
                                    no cell of a lost frame after the loss; 12 first-frame P2
@@ -712,13 +697,10 @@ Test                       Result  Figures
                                    locked from 47.35 ms, the blanked P1 of FEF part 5 gave
                                    EV_P1_MISS at 51.04 ms but no EV_FEF, the FEF part left on
                                    the L1 port as frame tag 12 and EV_LOSS followed
-``p1_sfn_top_2k``          fail    with the region-start P1 timing: P1, guard, CP and L1_READY
-                                   by 9.0 ms, two L1 decodes rejected as implausible, no lock
-                                   by the watchdog at 47 ms; the receiver decodes a wrong L1
-                                   (NP2 12, LDATA 392), because on the first path the
-                                   300-sample echo aliases in the 341-sample span of the P2
-                                   pilots (span 42 measured). With the region-centre timing the
-                                   block locked at 35.4 ms and its data cells were wrong
+``p1_sfn_top_2k``          fail    2K, guard 512: acquisition and lock at 35.4 ms kept with no
+                                   EV_LOSS; window offset -210 at the end; L1 port MER -4.5 dB
+                                   and data -8.8 dB, the 300-sample spread exceeding the Wiener
+                                   span of bank 3 around the advance; receiver found no P1
 ``blind_size_1k``          fail    the carrier flag writes after EV_P1_FOUND are refused
                                    (``pslverr``), the channel stays in WINDOWS
 ``t2_np2_16_1k``           fail    16 does not fit the 4-bit ``CFG_NP2``; after EV_P1_FOUND no
@@ -757,21 +739,18 @@ The failures come from the faults below, seen at the ports.
   the window offset followed the drift instead. The data MER stayed 1.0 to
   1.1 dB below the genie receiver, about the shortfall of ``t2_awgn_1k``
   without any offset.
-* The pilots are turned to the middle of the paths once an impulse response
-  has been measured, and by ``CTL_WADV`` before it. A 0 dB echo gives 7 to 11
-  dB of MER at 25 dB SNR in the block and in the receiver, set by the notches
-  of the channel, and the block stays 0.4 to 0.9 dB below the receiver with
-  a pre-echo of 64 samples and an echo of 32. In acquisition the P2 pilots
-  resolve only paths within about 80 samples of ``CTL_WADV`` at 1K, so no
-  lock is reached with a 0 dB echo near or past the guard at 1K, and at 2K
-  the 300-sample echo of ``p1_sfn_top_2k`` aliases once the P1 timing lies
-  on the first path.
+* The pilots are turned by the window advance, so the Wiener bank must span
+  the whole delay spread above the advance on either side of it. With pilot
+  columns six carriers apart this resolves a spread of about 64 samples at
+  1K. A pre-echo of 64 samples gives 7 to 9 dB in the block and in the
+  receiver, a 300-sample echo at 2K leaves data cells uncorrelated, and no
+  lock is reached with a 0 dB echo near the guard at 1K.
 * ``blind_size_1k`` and ``t2_np2_16_1k`` need the table-access rule and the
   wider ``CFG_NP2`` field that are being built, and ``csi_echo_1k`` the
   noise-variance correction.
-* The receiver's P1 detector used a threshold of 0.6 against the 0.25 that
-  firmware writes, so it found no P1 with a CW at signal power in the P1 band
-  or with a 0 dB echo at 300 samples. It now uses the firmware's settings.
+* The receiver's P1 detector found no P1 with a CW at signal power in the P1
+  band or with a 0 dB echo at 300 samples, so those tests have no receiver
+  figures.
 
 6.3 Sizes, builds and channels
 ------------------------------

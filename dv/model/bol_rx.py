@@ -140,8 +140,6 @@ P1_PRE = 1024            # metric history kept ahead of the trigger
 P1_POST = 3072           # samples collected after the trigger
 P1_CENTRE = 2331         # region centre less the start of part C, noiseless P1
 P1_LEAD = 1944           # region start less the start of part C of the first path
-P1_THR_FW = 0.25         # threshold and region fraction that firmware writes
-P1_FRAC_FW = 0.5
 P1_GROUP = 4             # metric samples a history group
 P1_GROUPS = 256          # groups in the area sum
 P1_FULL = 4095           # samples written before a trigger
@@ -414,8 +412,6 @@ class Receiver:
         self.f = frame
         self.wbank = wbank
         self.advance = advance
-        self.span = 0
-        self.margin = advance
         # P2 symbols use the next bank, loaded for the P2 pilot spacing
         self.coeff_dx = wiener_coeff(frame.dx, wbank)
         self.coeff_p2 = wiener_coeff(frame.p2dx, (wbank + 1) % 8)
@@ -443,20 +439,6 @@ class Receiver:
         strong = taps >= 10 ** (-FIRST_PATH_DB / 10) * taps.max()
         return int(np.min(delay[strong]))
 
-    def last_path(self, y, sym):
-        """Offset of the last path from the window start, at the level of first_path."""
-        f = self.f
-        cls = f.classes(sym)
-        ref = f.pilots(sym, cls)
-        cols = np.arange(0, f.ktot, f.p2dx)
-        h = y[cols] / ref[cols]
-        span = f.n // f.p2dx
-        taps = np.abs(np.fft.ifft(h, span)) ** 2
-        delay = np.arange(span)
-        delay = np.where(delay > span // 2, delay - span, delay)
-        strong = taps >= 10 ** (-FIRST_PATH_DB / 10) * taps.max()
-        return int(np.max(delay[strong]))
-
     def run_frame(self, frame_start, window_shift):
         """Equalized data cells of every symbol of one frame."""
         f = self.f
@@ -473,11 +455,10 @@ class Receiver:
         ref = [f.pilots(s, cls[s]) for s in range(nsym)]
 
         # The banks fit a profile centred on zero delay, so the pilots are
-        # turned to the middle of the paths, the window margin plus half the
-        # span from the first to the last path
+        # turned by the window advance, where the window places the first path
         last_p2 = f.np2 - 1
         k = np.arange(f.ktot)
-        rot = np.exp(2j * np.pi * k * (self.margin + (self.span + 1) // 2) / f.n)
+        rot = np.exp(2j * np.pi * k * self.advance / f.n)
 
         # P2 and closing symbols from their own pilots
         own = {}
@@ -524,17 +505,6 @@ class Receiver:
             data = cls[s] == CLS_DATA
             out[s] = (st, saturate(ys[s][data] / h[data]), np.abs(h[data]) ** 2)
         return out
-
-
-def window_margin(advance, guard, span):
-    """Samples from the window start to the first path.
-
-    The advance, as long as the last path stays inside the guard with it;
-    less, down to none, to keep the last path inside the guard; none once the
-    span exceeds the guard."""
-    if span > guard:
-        return 0
-    return min(advance, guard - span)
 
 
 # ---------------------------------------------------------------------------
@@ -671,8 +641,7 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
 
     # P1 search over the whole record. Detections in the first SETTLE samples
     # are dropped, as the block discards P1 events while its AGC settles.
-    p1 = [det for det in p1_detect(r, threshold=P1_THR_FW, fraction=P1_FRAC_FW)
-          if det["start"] >= 0 and det["start"] + origin >= SETTLE]
+    p1 = [det for det in p1_detect(r) if det["start"] >= 0 and det["start"] + origin >= SETTLE]
     if not p1:
         result["error"] = "no P1 found"
         return result
@@ -708,10 +677,7 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     probe = Frame(log2n, guard, 6, 1, 3 if log2n == 15 else 6, np2, 0, 0)
     rx = Receiver(r, probe, 3, advance)
     y0 = rx.spectrum(frame_start + 2048 + guard - advance)
-    # the margin of window_margin, as the block places its window
-    span = rx.last_path(y0, 0) - rx.first_path(y0, 0)
-    margin = window_margin(advance, guard, span)
-    window_shift = rx.first_path(y0, 0) - margin
+    window_shift = rx.first_path(y0, 0) - advance
     soft = np.zeros(L1_BITS)
     for det in p1[:3]:
         out = rx.run_frame(det["start"], window_shift)
@@ -723,7 +689,6 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     result["l1"] = l1
     result["l1_words"] = words
     result["window_shift"] = window_shift
-    result["span"] = span
 
     if l1["np2"] == 0 or l1["ldata"] == 0 or l1["guard"] == 0:
         result["error"] = f"L1 decoded as {l1}, which gives no frame to receive"
@@ -732,8 +697,6 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
                   l1["ldata"], l1["fc"], l1["ext"])
     bank = l1["wbank"] if wbank is None else wbank
     rx = Receiver(r, frame, bank, advance)
-    rx.span = span
-    rx.margin = margin
 
     # every whole frame, tied to the transmitted frame by its P1 position
     sig = {}

@@ -442,22 +442,6 @@ module bol_tb;
                cycle * 2.5e-6);
   end
 
-  // impulse-response rate and span of channel 0, from its top-level nets
-  int win_updates;
-  int win_span_last;
-  int win_symbols;
-  always @(posedge clk) begin
-    if (dut.rst_core_n === 1'b1 && dut.g_ch[0].trk_win_valid === 1'b1) begin
-      win_updates++;
-      win_span_last = dut.g_ch[0].trk_win_span;
-    end
-    if (dut.rst_core_n === 1'b1 && win_updates > 0 && dut.g_ch[0].trk_cpe_valid === 1'b1)
-      win_symbols++;
-  end
-  final
-    $display("FIGURE %s ch0 window updates %0d over %0d symbols after the first, last span %0d samples",
-             test_name, win_updates, win_symbols, win_span_last);
-
   // ==========================================================================
   // Settings and models
   // ==========================================================================

@@ -830,28 +830,19 @@ def compare_sync(spec, sim_text, model, dut, tx_frames, fefs, per_type_dut, per_
         spread = max(timing) - min(timing) + 1.0
         paths = [0, spec["echo_delay"]] if spec["echo_on"] else [0]
         last = max(paths) - min(paths)
-        # the window starts the margin ahead of the first path
-        margin = bol_rx.window_margin(advance, guard, last)
-        ideal += advance - margin
-        start = woff - ideal - margin
+        start = woff - ideal - advance
         figure(f"window offset DUT {woff}, model {model_shift}, first path at {ideal:+.1f} "
                f"(P1 timing spread {spread - 1.0:.0f} samples); window starts {start:+.1f} "
-               f"samples from the first path, margin {margin}, ISI-free from {last - guard} to 0")
+               f"samples from the first path, advance {advance}, ISI-free from {last - guard} to 0")
         if spec.get("window"):
             if abs(woff - ideal) > spread:
                 fail(f"window offset {woff} against {ideal:+.1f} for the first path less the "
-                     f"margin, tolerance {spread:.0f} samples")
-            if last <= guard and not (last - guard - spread <= start <= spread):
+                     f"advance, tolerance {spread:.0f} samples")
+            if last <= guard - advance and not (last - guard - spread <= start <= spread):
                 fail(f"window starts {start:+.1f} samples from the first path, outside the "
                      f"ISI-free range {last - guard} to 0")
     elif spec.get("window"):
         fail("no receiver P1 timing to place the window against")
-
-    updates = find(r"window updates (\d+) over (\d+) symbols after the first, last span (\d+)",
-                   sim_text)
-    if updates is not None:
-        figure(f"window updates {updates[0]} over {updates[1]} symbols, last span DUT "
-               f"{updates[2]} samples, model {model.get('span')}, sent {last if timing else '-'}")
 
     # events and lock
     events = find(r"events P1_FOUND (\d+) P1_MISS (\d+) LOSS (\d+) TIMEOUT (\d+) FEF (\d+) "

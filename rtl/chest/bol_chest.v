@@ -40,8 +40,6 @@ module bol_chest #(
     input wire                trk_cpe_valid,
     input wire signed [ 15:0] trk_cpe,
     input wire        [183:0] trk_cpe_tag,
-    input wire                trk_win_valid,
-    input wire        [ 15:0] trk_win_span,
 
     output wire                cir_job_valid,
     input  wire                cir_job_ready,
@@ -130,15 +128,6 @@ module bol_chest #(
   wire eq_idle;
   wire eq_done;
   wire eq_start;
-
-  // delay span of the last impulse response
-  reg [15:0] span_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) span_q <= 16'd0;
-    else if (ctl_restart) span_q <= 16'd0;
-    else if (trk_win_valid) span_q <= trk_win_span;
-  end
   wire [1:0] eq_slot;
   wire [JT_W-1:0] eq_tag;
   wire signed [EXP_W-1:0] eq_exp;
@@ -342,7 +331,6 @@ module bol_chest #(
       .eq_start   (eq_start),
       .eq_cfg     (eq_cfg),
       .eq_centre  (ctl_vec[CTL_WADV_LSB+:13]),
-      .eq_span    (span_q),
       .eq_tag     (eq_tag),
       .eq_exp     (eq_exp),
       .eq_idle    (eq_idle),

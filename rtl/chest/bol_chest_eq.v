@@ -13,7 +13,6 @@ module bol_chest_eq #(
     input  wire        [383:0] eq_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire        [ 12:0] eq_centre,
-    input  wire        [ 15:0] eq_span,
     input  wire        [183:0] eq_tag,
     input  wire signed [  5:0] eq_exp,
     output wire                eq_idle,
@@ -87,32 +86,10 @@ module bol_chest_eq #(
   // Delay centre
   // ==========================================================================
   // The banks are real, so they fit a delay profile centred on zero. The
-  // window places the first path a margin into the window and the last one
-  // the span further, so columns are turned by the margin and half the span
-  // before the sum and the estimate is turned back. The margin is the one of
-  // the window placement. The span is held for the whole pass, because a
-  // turn that changed within it would not undo.
-  reg [15:0] span_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) span_q <= 16'd0;
-    else if (eq_start) span_q <= eq_span;
-  end
-
-  // a zero span also stands for no impulse response since the restart
-  wire [GI_LEN_W-1:0] guard = eq_tag[JT_GI_LSB+:GI_LEN_W];
-  wire [16:0] span_room = {4'd0, guard} - {1'b0, span_q};
-  wire span_inside = ({4'd0, guard} >= {1'b0, span_q});
-  wire [16:0] margin = (span_q == 16'd0) ? {4'd0, eq_centre}
-                     : !span_inside ? 17'd0
-                     : (span_room < {4'd0, eq_centre}) ? span_room : {4'd0, eq_centre};
-  // 2^16 samples are a whole number of turns at every size
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [16:0] centre_wide = margin + {2'd0, span_q[15:1]} + {16'd0, span_q[0]};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [15:0] centre_samples = centre_wide[15:0];
+  // window places the first path CTL_WADV samples in, so columns are turned
+  // by 2 pi k CTL_WADV / N before the sum and the estimate is turned back.
   wire [4:0] centre_shift = 5'd16 - {1'b0, log2n};
-  wire [15:0] centre_full = centre_samples << centre_shift;
+  wire [15:0] centre_full = {3'd0, eq_centre} << centre_shift;
   reg [15:0] centre_step_q;
   reg [15:0] column_step_q;
   wire [15:0] column_step = centre_step_q * {10'd0, spacing};

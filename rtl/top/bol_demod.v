@@ -254,7 +254,6 @@ module bol_demod #(
       wire        [     JT_W-1:0] trk_cpe_tag;
       wire                        trk_win_valid;
       wire signed [   WOFF_W-1:0] trk_win_off;
-      wire        [           15:0] trk_win_span;
       wire                        trk_collapse;
 
       // channel estimate to equalizer
@@ -489,7 +488,6 @@ module bol_demod #(
           .trk_cpe_tag   (trk_cpe_tag),
           .trk_win_valid (trk_win_valid),
           .trk_win_off   (trk_win_off),
-          .trk_win_span  (trk_win_span),
           .trk_collapse  (trk_collapse),
           .trk_stat      (ch_stat[(ch*ST_NUNIT+ST_TRK)*STAT_W+:STAT_W])
       );
@@ -530,8 +528,6 @@ module bol_demod #(
           .trk_cpe_valid(trk_cpe_valid),
           .trk_cpe      (trk_cpe),
           .trk_cpe_tag  (trk_cpe_tag),
-          .trk_win_valid(trk_win_valid),
-          .trk_win_span (trk_win_span),
           .cir_job_valid(cir_job_valid[ch]),
           .cir_job_ready(cir_job_ready[ch]),
           .cir_job_tag  (cir_job_tag[ch*JT_W+:JT_W]),

@@ -48,7 +48,6 @@ module bol_trk #(
     output wire        [183:0] trk_cpe_tag,
     output wire                trk_win_valid,
     output wire signed [ 15:0] trk_win_off,
-    output wire        [ 15:0] trk_win_span,
     output wire                trk_collapse,
     output wire        [ 63:0] trk_stat
 );
@@ -460,11 +459,9 @@ module bol_trk #(
       .in_log2m (fo_tag[JT_LOG2_LSB+:4]),
       .in_log2n (fo_cfg[CFG_LOG2_LSB+:CFG_LOG2_W]),
       .in_dx    (fo_cfg[CFG_DX_LSB+:CFG_DX_W]),
-      .in_guard (fo_tag[JT_GI_LSB+:GI_LEN_W]),
       .in_woff  (fo_tag[JT_WOFF_LSB+:WOFF_W]),
       .win_valid(trk_win_valid),
-      .win_off  (trk_win_off),
-      .win_span (trk_win_span)
+      .win_off  (trk_win_off)
   );
 
   // ==========================================================================

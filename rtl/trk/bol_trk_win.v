@@ -2,9 +2,8 @@
 // bol_trk_win.v : window placement from the first path
 // ============================================================================
 // The first path is the earliest tap whose power is within WIN_THR_BINS
-// half-octaves (12 dB) of the peak, and the last path the latest such tap.
-// Taps in the last quarter of the impulse response are pre-echoes and come
-// first in delay order.
+// half-octaves (12 dB) of the peak. Taps in the last quarter of the impulse
+// response are pre-echoes and come first in delay order.
 module bol_trk_win (
     input  wire               clk,
     input  wire               rst_n,
@@ -23,11 +22,9 @@ module bol_trk_win (
     input  wire        [ 3:0] in_log2m,
     input  wire        [ 3:0] in_log2n,
     input  wire        [ 5:0] in_dx,
-    input  wire        [12:0] in_guard,
     input  wire signed [15:0] in_woff,
     output reg                win_valid,
-    output reg signed  [15:0] win_off,
-    output reg         [15:0] win_span
+    output reg signed  [15:0] win_off
 );
 
   localparam LEVELS = 64;
@@ -116,7 +113,6 @@ module bol_trk_win (
   // ==========================================================================
   reg [3:0] log2m_q, log2n_q;
   reg [5:0] dx_q;
-  reg [12:0] guard_q;
   reg signed [15:0] woff_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -124,13 +120,11 @@ module bol_trk_win (
       log2m_q <= 4'd9;
       log2n_q <= 4'd10;
       dx_q    <= 6'd3;
-      guard_q <= 13'd0;
       woff_q  <= 16'sd0;
     end else if (in_valid && in_first) begin
       log2m_q <= in_log2m;
       log2n_q <= in_log2n;
       dx_q    <= in_dx;
-      guard_q <= in_guard;
       woff_q  <= in_woff;
     end
   end
@@ -142,8 +136,6 @@ module bol_trk_win (
   reg [LEVELS-1:0] seen_pre_q, seen_main_q;
   reg [IDX_W-1:0] first_pre_q[0:LEVELS-1];
   reg [IDX_W-1:0] first_main_q[0:LEVELS-1];
-  reg [IDX_W-1:0] last_pre_q[0:LEVELS-1];
-  reg [IDX_W-1:0] last_main_q[0:LEVELS-1];
   reg [LVL_W-1:0] peak_q;
   reg done_q;
 
@@ -187,8 +179,6 @@ module bol_trk_win (
         if (v_w2 && reach) begin
           if (pre_w2 && (first_w2 || !seen_pre_q[lvl])) first_pre_q[lvl] <= k_w2;
           if (!pre_w2 && (first_w2 || !seen_main_q[lvl])) first_main_q[lvl] <= k_w2;
-          if (pre_w2) last_pre_q[lvl] <= k_w2;
-          else last_main_q[lvl] <= k_w2;
         end
       end
     end
@@ -204,19 +194,9 @@ module bol_trk_win (
                                    : {1'b0, first_main_q[target]};
   wire [3:0] scale_sh = (log2n_q > log2m_q) ? log2n_q - log2m_q : 4'd0;
 
-  // span from the first to the last path, in taps
-  wire use_main_last = seen_main_q[target];
-  wire [IDX_W:0] last_pos = use_main_last ? {1'b0, last_main_q[target]} + m_size
-                                          : {1'b0, last_pre_q[target]};
-  wire [IDX_W:0] first_pos = use_pre ? {1'b0, first_pre_q[target]}
-                                     : {1'b0, first_main_q[target]} + m_size;
-  wire [IDX_W:0] span_taps = last_pos - first_pos;
-
   reg div_start;
   reg neg_q;
   reg busy_q;
-  reg span_phase_q;
-  reg [IDX_W:0] span_taps_q;
   wire div_done;
   // a delay is below 2^15 samples
   /* verilator lint_off UNUSEDSIGNAL */
@@ -227,7 +207,7 @@ module bol_trk_win (
       .clk  (clk),
       .rst_n(rst_n),
       .start(div_start),
-      .num  ({16'd0, {16'd0, span_phase_q ? span_taps_q : tap_mag} << scale_sh}),
+      .num  ({16'd0, {16'd0, tap_mag} << scale_sh}),
       .den  ({26'd0, (dx_q == 6'd0) ? 6'd1 : dx_q}),
       .done (div_done),
       .quot (div_quot)
@@ -238,16 +218,7 @@ module bol_trk_win (
   ) : $signed(
       {2'b0, div_quot[15:0]}
   );
-  reg signed [17:0] delay_q;
-
-  // The margin is CTL_WADV while the last path stays inside the guard with
-  // it, and shrinks to keep the last path inside the guard up to a span of
-  // the whole guard. A longer span starts the window on the first path.
-  wire [16:0] span_room = {4'd0, guard_q} - {1'b0, div_quot[15:0]};
-  wire span_inside = ({4'd0, guard_q} >= {1'b0, div_quot[15:0]});
-  wire [16:0] margin = !span_inside ? 17'd0
-                     : (span_room < {4'd0, advance}) ? span_room : {4'd0, advance};
-  wire signed [17:0] offset_full = {{2{woff_q[15]}}, woff_q} + delay_q - $signed({1'b0, margin});
+  wire signed [17:0] offset_full = {{2{woff_q[15]}}, woff_q} + delay - $signed({5'd0, advance});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,31 +227,18 @@ module bol_trk_win (
       busy_q    <= 1'b0;
       win_valid <= 1'b0;
       win_off   <= 16'sd0;
-      win_span  <= 16'd0;
-      delay_q   <= 18'sd0;
-      span_phase_q <= 1'b0;
-      span_taps_q  <= {(IDX_W + 1) {1'b0}};
     end else begin
       div_start <= 1'b0;
       win_valid <= 1'b0;
       if (clear) begin
-        busy_q       <= 1'b0;
-        span_phase_q <= 1'b0;
+        busy_q <= 1'b0;
       end else if (done_q && enable && !busy_q) begin
-        neg_q        <= use_pre;
-        span_taps_q  <= span_taps;
-        span_phase_q <= 1'b0;
-        div_start    <= 1'b1;
-        busy_q       <= 1'b1;
-      end else if (busy_q && div_done && !span_phase_q) begin
-        span_phase_q <= 1'b1;
-        div_start    <= 1'b1;
-        delay_q      <= delay;
+        neg_q     <= use_pre;
+        div_start <= 1'b1;
+        busy_q    <= 1'b1;
       end else if (busy_q && div_done) begin
-        busy_q       <= 1'b0;
-        span_phase_q <= 1'b0;
-        win_valid    <= 1'b1;
-        win_span     <= div_quot[15:0];
+        busy_q    <= 1'b0;
+        win_valid <= 1'b1;
         if (offset_full > 18'sd32767) win_off <= 16'sh7FFF;
         else if (offset_full < -18'sd32768) win_off <= 16'sh8000;
         else win_off <= offset_full[15:0];

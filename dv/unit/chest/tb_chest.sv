@@ -122,8 +122,6 @@ module tb_chest;
       .trk_cpe_valid(trk_cpe_valid),
       .trk_cpe      (trk_cpe),
       .trk_cpe_tag  (trk_cpe_tag),
-      .trk_win_valid(1'b0),
-      .trk_win_span (16'd0),
       .cir_job_valid(cir_job_valid),
       .cir_job_ready(cir_job_ready),
       .cir_job_tag  (cir_job_tag),

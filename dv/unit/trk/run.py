@@ -350,9 +350,6 @@ def mode_win(args, rng):
         (3, [(33, 0.0)], 1, 1),
         (-2, [(0, 0.0), (m // 2 - 10, -4.0)], 1, 0),
     ]
-    # a guard of N / 8, so the first case shortens the margin and the last
-    # one has a span beyond the guard
-    gi = n // 8
     symbols, expect = [], []
     for woff, paths, trk_en, freeze in cases:
         taps = 10 ** (-35 / 20) / math.sqrt(2) * (rng.standard_normal(m) + 1j * rng.standard_normal(m))
@@ -363,18 +360,13 @@ def mode_win(args, rng):
         power = np.abs(y) ** 2
         order = [t for t in range(m) if t >= m - m // 4] + [t for t in range(m) if t < m - m // 4]
         first = next(t for t in order if power[t] >= power.max() * 10 ** (-12 / 10))
-        last = [t for t in order if power[t] >= power.max() * 10 ** (-12 / 10)][-1]
         signed = first - m if first >= m - m // 4 else first
         mag = (abs(signed) << (args.log2n - log2m)) // args.dx
         delay = -mag if signed < 0 else mag
-        # the span runs from the first to the last path in delay order
-        signed_last = last - m if last >= m - m // 4 else last
-        span = ((signed_last - signed) << (args.log2n - log2m)) // args.dx
-        margin = 0 if span > gi else min(args.wadv, gi - span)
         if trk_en and not freeze:
-            expect.append((woff + delay - margin, span))
+            expect.append(woff + delay - args.wadv)
         symbols.append(Symbol(labels=np.arange(m), y=y, sym=len(symbols), woff=woff, cir=1,
-                              log2m=log2m, trk_en=trk_en, freeze=freeze, gi=gi))
+                              log2m=log2m, trk_en=trk_en, freeze=freeze))
     return symbols, expect, n
 
 
@@ -555,10 +547,10 @@ def main():
         if not rows["Z"] or not rows["R"]:
             failures.append("reset or restart not applied")
     elif args.mode == "win":
-        got = [(r[1], r[2]) for r in rows["W"]]
-        print(f"FIGURE trk window offsets and spans {got}, expected {expect}")
+        got = [r[1] for r in rows["W"]]
+        print(f"FIGURE trk window offsets {got}, expected {expect}")
         if got != expect:
-            failures.append(f"window offsets and spans {got}, expected {expect}")
+            failures.append(f"window offsets {got}, expected {expect}")
         if rows["E"]:
             failures.append("CPE result from an impulse-response job")
     elif args.mode == "pull":

@@ -48,7 +48,6 @@ module tb_trk;
   wire [JT_W-1:0]       trk_cpe_tag;
   wire                  trk_win_valid;
   wire signed [15:0]    trk_win_off;
-  wire [15:0]           trk_win_span;
   wire                  trk_collapse;
   wire [63:0]           trk_stat;
 
@@ -90,7 +89,6 @@ module tb_trk;
       .trk_cpe_tag   (trk_cpe_tag),
       .trk_win_valid (trk_win_valid),
       .trk_win_off   (trk_win_off),
-      .trk_win_span  (trk_win_span),
       .trk_collapse  (trk_collapse),
       .trk_stat      (trk_stat)
   );
@@ -130,7 +128,7 @@ module tb_trk;
       $fwrite(out_fd, "E %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle, cpe_sym, trk_cpe,
               stat_step, stat_drift, stat_centre, stat_rho, trk_frq, trk_tim, trk_collapse);
     if (rst_n && trk_cp_valid) $fwrite(out_fd, "P %0d %0d %0d\n", cycle, trk_cp_ok, trk_cp_off);
-    if (rst_n && trk_win_valid) $fwrite(out_fd, "W %0d %0d %0d\n", cycle, trk_win_off, trk_win_span);
+    if (rst_n && trk_win_valid) $fwrite(out_fd, "W %0d %0d\n", cycle, trk_win_off);
     if (rst_n && (tbl_ack || tbl_rdata != 0)) begin
       $display("ERROR unexpected table ack");
       $fwrite(out_fd, "X\n");
