@@ -378,7 +378,12 @@ cell is lost before the ring overruns.
    history written before. The guard group keeps the area sum from raising
    false alarms on noise. The coarse timing is the centre of the
    region above a fraction of the maximum, which lies between the paths when
-   both parts reach it. The fractional offset is the angle of the
+   both parts reach it. Part A is transformed from the start of that region
+   instead, which lies on the first path when its part reaches it. A window
+   there holds all of the first path and never nulls a carrier, whereas a
+   window half-way between the paths of a 0 dB echo cuts both. The frame
+   timing stays on the centre, so the P2 and data windows are placed as
+   before. The fractional offset is the angle of the
    metric-weighted phasor sum of the combined correlator output over the
    samples above half the threshold, because the angle at the maximum alone
    is biased where the parts overlap. P1 events seen before step 1 has

@@ -133,26 +133,22 @@ so the history holds 1,024 samples ahead of the trigger. The collection ends
 with the group that holds the last of these samples. The unit then reads the
 whole
 history once (1,024 cycles, from the oldest entry at the write pointer in
-write order) and finds the first group at or above ``CTL_P1FRAC / 256`` of
-the maximum. The metric index of the first sample of that group, less
-1,950, is ``p1_det_sidx``. The constant is the region start for a fraction
-of one half measured on noiseless P1 symbols of the project table set with
-no echo, where the region start lies 387 samples ahead of the region centre.
-History written before the scan is not reused, so the next trigger waits for
-256 new groups.
+write order) and finds the first and last groups at or above
+``CTL_P1FRAC / 256`` of the maximum. The centre of that region, less 2,338,
+is ``p1_det_sidx``. The constant is the region centre for a fraction of one
+half measured on noiseless P1 symbols of the project table set. History
+written before the scan is not reused, so the next trigger waits for 256 new
+groups.
 
-The region start is taken rather than its centre because it marks the first
-path of an echo channel, and part A is best decoded there. With the window on
-the first path of a 0 dB echo of delay ``D``, part A holds all of that path
-and the last ``1024 - D`` samples of the later one, so the carriers vary
-between one half and three halves of the first path and are never nulled. A
-window at the region centre lies ``D / 2`` late, cuts both paths equally and
-leaves the deep nulls of two equal paths. With the true timing and fraction
-the float decoder finds 100 of 100 frames at either path and 41 of 100
-half-way between them for ``D = 1,024`` (seed 15), and 97 to 100 for
-``D = 512`` (seeds 11 to 14). For an echo-free P1 the region start is noisier
-than the centre (25 against 19 samples rms at 0 dB SNR in the float model),
-which the 128-sample tolerance of the tests absorbs.
+The metric index of the first sample of the first group, less 1,950, is the
+start of part C for the decoder, which takes part A 542 samples after it.
+The constant is the region start measured in the same way, 388 samples ahead
+of the centre with no echo. With a 0 dB echo of delay ``D`` the region start
+marks the first path, and part A taken there holds all of that path and the
+last ``1024 - D`` samples of the later one, so the carriers vary between one
+half and three halves of the first path and are never nulled. A window at
+the centre lies ``D / 2`` late and cuts both paths equally. The frame timing
+reported in ``p1_det_sidx`` and ``p1_dec_sidx`` stays on the centre.
 
 The history RAM has one port. Group writes and leaving-group reads happen
 only while the unit searches or collects, and the scan only after the
@@ -172,10 +168,10 @@ An echo of delay ``D`` reaches both correlators turned by
 advanced by ``D`` samples. Where the two trapezoids overlap they cancel in
 part, and the peak splits into a part before the overlap, from the main path
 alone, and a part after it, from the echo alone. At ``D = 512`` the turn is
-``pi`` and the parts lie about 1,000 samples apart. The region start lies on
-the part of the first path when that part reaches ``CTL_P1FRAC / 256`` of
-the maximum. When it does not, the start lies on the later part, about
-``D`` late, which the decode tolerates as well (section 9).
+``pi`` and the parts lie about 1,000 samples apart. When both parts reach
+``CTL_P1FRAC / 256`` of the maximum the centre lies between the paths. A part
+below it is left out, and the centre then lies on the other part, about 250
+samples outside the span of the two paths at ``D = 512`` (section 9).
 
 The fractional offset is the angle of the phasor sum
 
@@ -212,7 +208,7 @@ Field          Value
 ``JT_KIND``    ``KIND_P1``
 ``JT_LOG2``    10
 ``JT_STYPE``   ``STYPE_P1``
-``JT_WSTART``  ``p1_det_sidx + 542``, first sample of part A
+``JT_WSTART``  region start less 1,950, plus 542, first sample of part A
 ``JT_FRAC``    measured fractional offset
 ``JT_BUDGET``  ``2048 * CTL_CPS``, Q8.8 fraction dropped
 ``JT_GEN``     ``ctl_gen``
@@ -465,17 +461,17 @@ Test                    Condition                                               
 ``p1_cw_dc``            CW at DC at signal power, AWGN 0 dB                           100 of 100      100 of 100      99
 ``p1_cw_used``          CW on a map carrier at signal power, AWGN 0 dB                100 of 100      100 of 100      99
 ``p1_cw_unused``        CW on an unused carrier at signal power, AWGN 0 dB            100 of 100      100 of 100      99
-``p1_sfn_300``          0 dB echo at 300 samples, AWGN 0 dB                           97 of 100       97 of 100       95
-``p1_sfn_512``          0 dB echo at 512 samples, AWGN 0 dB                           98 of 100       99 of 100       95
+``p1_sfn_300``          0 dB echo at 300 samples, AWGN 0 dB                           98 of 100       98 of 100       95
+``p1_sfn_512``          0 dB echo at 512 samples, AWGN 0 dB                           95 of 100       94 of 100       95
 ``p1_sfn_300_sweep``    as ``p1_sfn_300``, four seeds                                 100 of 100      100 of 100      95
-``p1_sfn_512_sweep``    as ``p1_sfn_512``, four seeds                                 95 of 100       95 of 100       95
+``p1_sfn_512_sweep``    as ``p1_sfn_512``, four seeds                                 91 of 100       90 of 100       95
 ``p1_ctl``              restart, disable and reset in traffic, random initial state   8 of 8          not run         8
 ``p1_ctl_verilator``    the same in the Verilator build                               8 of 8          not run         8
 ``p1_noise``            noise at the signal level in place of every P1, 150 frames    0 detections    not run         0
 ``p1_tie``              ``CTL_P1LIM`` 0, so every integer candidate sums to zero      10 of 10        not run         10
 ``p1_edge_pos``         AWGN 0 dB, total offset +64.48 in every frame                 100 of 100      100 of 100      99
 ``p1_edge_neg``         AWGN 0 dB, total offset -64.48 in every frame                 100 of 100      100 of 100      99
-``p1_sfn_1024``         0 dB echo at 1,024 samples, AWGN 0 dB                         69 of 100       69 of 100       95
+``p1_sfn_1024``         0 dB echo at 1,024 samples, AWGN 0 dB                         60 of 100       59 of 100       95
 ``p1_reset_noise``      noise, random initial state, reset, restart and disable       0 detections    not run         0
 ``p1_noise_model``      float model only, noise, 25 streams of 4 million samples      not run         0 detections    0
 ======================  ============================================================  ==============  ==============  ==========
@@ -495,15 +491,15 @@ frame 9 and a disable in frame 14. It passes when no detection is reported
 and the area checks of ``p1_peak_chk`` hold. The CW targets are the AWGN
 target, because the requirements give none of their own for CW.
 
-``p1_sfn_512_sweep`` meets its target with no margin, and the float model
-gives the same count, so the limit is the algorithm and not the fixed point.
-The five frames lost in the sweep are P1s whose metric stays below the
-threshold and the area condition, or whose region start lies more than 128
-samples ahead of the first path because of a noise peak. With the region
-centre in place of the region start the sweep gave 91 of 100 (float model
-90), most of the losses being decodes below the ``CTL_P1Q`` margin half-way
-between the paths. Lowering the region limit to half the threshold took in
-the sidelobes that a CW on a P1 carrier raises next to the peak, and
+``p1_sfn_512_sweep`` misses its target and is a known issue, and
+``p1_sfn_512`` meets it with no margin. The float model misses by as much, so
+the limit is the algorithm and not the fixed point. Of the nine frames lost
+in the sweep, three are decodes below the ``CTL_P1Q`` margin and six are
+detections whose centre lies outside the span of the paths, or none at all.
+The second kind comes from a split peak whose weaker part lies below half of
+the maximum (section 2.3). Lowering the region limit to half the threshold
+recovered most of these frames in the float model, but took in the
+sidelobes that a CW on a P1 carrier raises next to the peak, and
 ``p1_cw_used`` and ``p1_cw_unused`` fell to about 50 of 100, so it was not
 adopted.
 
@@ -521,25 +517,24 @@ first cycle after it and is left out of the count.
 9 Limitations
 =============
 
-* The timing error of the region-start rule is about 25 samples rms at 0 dB
-  SNR on AWGN, the same as the floating-point detector. For an echo the
-  start lies on the first path when its part of the split peak reaches the
-  region limit, and otherwise on the later part.
+* The timing error of the centre rule is about 19 samples rms at 0 dB SNR,
+  the same as the floating-point detector. For an echo the centre lies
+  between the paths when both parts of the split peak reach the region
+  limit, and otherwise on the stronger part.
 * An echo later than about 1,900 samples falls outside the 3,072 samples
   recorded after a threshold trigger.
-* At 0 dB SNR a 0 dB echo at 512 samples gives 95 to 98 frames of 100
-  (``p1_sfn_512_sweep``, ``p1_sfn_512``), at the 95 required with little
-  margin.
-* A 0 dB echo at 1,024 samples (the guard of 8K 1/8 and 4K 1/4) gives 69
-  frames of 100 (``p1_sfn_1024``), short of the 95 required, and the float
-  model 69. The region start puts the window on the first path, and with the
-  true timing and fraction the float decoder finds every frame there, so the
-  losses come from the timing and the fraction. The C-A product carries a
-  copy of the A-B product turned by the echo phase, so ``F`` depends on that
-  phase, and most lost frames have an integer offset one spacing off or a
-  fraction more than 0.1 off. The split peak of this delay also spreads the
-  region start by about 200 samples rms. No fix inside the detector is
-  known.
+* At 0 dB SNR a 0 dB echo near 512 samples gives 90 to 95 frames of 100
+  (``p1_sfn_512``, ``p1_sfn_512_sweep``), short of the 95 required.
+* A 0 dB echo at 1,024 samples (the guard of 8K 1/8 and 4K 1/4) gives 60
+  frames of 100 (``p1_sfn_1024``), far short of the 95 required, and the
+  float model 59. The centre lies about 512 samples after the first path, so
+  the transform window holds half of part A of each path and the rest is the
+  frequency-shifted part B or C. Of the 40 lost frames, 18
+  have an integer offset one or more spacings off, 4 a fraction more than 0.1
+  off, 13 a decode below the ``CTL_P1Q`` margin, 4 a wrong S1 or S2 and one
+  no detection. The C-A product also carries a copy of the A-B product turned
+  by the echo phase, so ``F`` depends on that phase. No fix inside the
+  detector is known.
 * ``F`` holds only the trigger sample and the samples after it. After a late
   area trigger it can be empty, and the fraction is then zero. Float-model
   runs with a 0 dB echo at 512 samples showed this at 0 dB SNR and more often

@@ -175,14 +175,14 @@ def p1_detect(r, threshold=0.6, fraction=0.5, with_kind=False):
     parts below the threshold. Both need 4,095 samples and 256 groups of
     history since the start or the last detection. The start is the centre of
     the region from the first to the last sample, 1,024 before to 3,072 after
-    the trigger, at or above fraction times the maximum. The start is taken
-    from the first sample of that region, so it lands on the first path of an
-    echo channel, where part A carries the whole first path and a partial
-    copy of the later one. A start from the region centre lies half the echo
-    delay late, where both paths are cut and the carriers fade much deeper.
-    The fraction is the angle of the sum of mu-weighted unit phasors of P
-    over the collected samples at or above half the threshold, so both parts
-    of a split peak contribute."""
+    the trigger, at or above fraction times the maximum. Part A is decoded
+    from "lead", the first sample of that region, which lands on the first
+    path of an echo channel, where part A holds the whole first path. A
+    window at the centre cuts both paths and nulls the carriers deeper. The
+    fraction is the
+    angle of the sum of mu-weighted unit phasors of P over the collected
+    samples at or above half the threshold, so both parts of a split peak
+    contribute."""
     product, metric = p1_correlate(r)
     found = []
     base = 0
@@ -199,15 +199,14 @@ def p1_detect(r, threshold=0.6, fraction=0.5, with_kind=False):
         history = metric[n - P1_PRE:n + P1_POST]
         above = np.nonzero(history >= fraction * peak)[0] + n - P1_PRE
         centre = 0.5 * (above[0] + above[-1])
-        first_path = above[0] - P1_LEAD
         part = np.nonzero(metric[collect] >= threshold / 2)[0] + n
         phasors = product[part] / np.maximum(np.abs(product[part]), 1e-30) * metric[part]
         frac = np.angle(np.sum(phasors)) / (2 * np.pi)
-        entry = {"start": int(first_path), "frac": float(frac), "metric": peak}
+        entry = {"start": int(round(centre - P1_CENTRE)), "lead": int(above[0] - P1_LEAD),
+                 "frac": float(frac), "metric": peak}
         if with_kind:
             entry["trigger"] = n
             entry["kind"] = "threshold" if metric[n] >= threshold else "area"
-            entry["centre"] = int(round(centre - P1_CENTRE))
             entry["terms"] = len(part)
         found.append(entry)
         # the next groups start after the collection and the history scan
@@ -641,12 +640,13 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
 
     # P1 search over the whole record. Detections in the first SETTLE samples
     # are dropped, as the block discards P1 events while its AGC settles.
-    p1 = [det for det in p1_detect(r) if det["start"] >= 0 and det["start"] + origin >= SETTLE]
+    p1 = [det for det in p1_detect(r)
+          if min(det["start"], det["lead"]) >= 0 and det["start"] + origin >= SETTLE]
     if not p1:
         result["error"] = "no P1 found"
         return result
     for det in p1:
-        shift, s1, s2 = p1_decode(r, det["start"], det["frac"])
+        shift, s1, s2 = p1_decode(r, det["lead"], det["frac"])
         det.update({"int": shift, "s1": s1, "s2": s2, "tx_start": det["start"] + origin})
         result["p1"].append(det)
 

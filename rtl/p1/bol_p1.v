@@ -139,6 +139,7 @@ module bol_p1 (
   // --------------------------------------------------------------------------
   wire               det_valid;
   wire        [31:0] det_sidx;
+  wire        [31:0] det_lead;
   wire signed [15:0] det_frac;
   wire        [15:0] det_peak;
 
@@ -156,6 +157,7 @@ module bol_p1 (
       .met_full  (vec_full),
       .det_valid (det_valid),
       .det_sidx  (det_sidx),
+      .det_lead  (det_lead),
       .det_frac  (det_frac),
       .det_peak  (det_peak)
   );
@@ -209,6 +211,7 @@ module bol_p1 (
       .cfg_q       (cfg_q),
       .det_valid   (det_valid),
       .det_sidx    (det_sidx),
+      .det_lead    (det_lead),
       .det_frac    (det_frac),
       .p1_job_valid(p1_job_valid),
       .p1_job_ready(p1_job_ready),

@@ -12,6 +12,7 @@ module bol_p1_dec (
     input  wire        [ 15:0] cfg_q,
     input  wire                det_valid,
     input  wire        [ 31:0] det_sidx,
+    input  wire        [ 31:0] det_lead,
     input  wire signed [ 15:0] det_frac,
     output reg                 p1_job_valid,
     input  wire                p1_job_ready,
@@ -389,7 +390,7 @@ module bol_p1_dec (
       if (det_valid) begin
         if (job_free) begin
           job_sidx     <= det_sidx;
-          job_wstart   <= det_sidx + PART_C_LEN;
+          job_wstart   <= det_lead + PART_C_LEN;
           job_frac     <= det_frac;
           p1_job_valid <= 1'b1;
         end else begin

@@ -15,6 +15,7 @@ module bol_p1_peak (
     input  wire              met_full,
     output reg               det_valid,
     output reg        [31:0] det_sidx,
+    output reg        [31:0] det_lead,
     output reg signed [15:0] det_frac,
     output reg        [15:0] det_peak
 );
@@ -32,6 +33,8 @@ module bol_p1_peak (
   // area limit of the last PRE_GROUPS groups, 5/16 of the threshold a group
   localparam [6:0] AREA_GAIN = 7'd80;
   localparam [11:0] POST_SAMPLES = 12'd3072;
+  // metric index of the region centre, counted from the start of part C
+  localparam [31:0] CENTRE_OFFSET = 32'd2338;
   // metric index of the region start, counted from part C of the first path
   localparam [31:0] LEAD_OFFSET = 32'd1950;
   localparam [31:0] WINDOW_SPAN = 32'd4092;
@@ -168,6 +171,7 @@ module bol_p1_peak (
   reg [HIST_AW-1:0] scan_data_idx;
   reg region_found;
   reg [HIST_AW-1:0] region_first;
+  reg [HIST_AW-1:0] region_last;
   wire hist_write_en = cur_valid && (det_state == ST_SEARCH || det_state == ST_COLLECT);
   wire [HIST_W-1:0]         grp_value = (grp_phase == 2'd0) ? cur_hist
                                       : ((cur_hist > grp_max) ? cur_hist : grp_max);
@@ -330,12 +334,14 @@ module bol_p1_peak (
     end
   end
 
-  // region start, in metric index, and the start of part C
+  // region centre, in metric index, and the start of part C
   wire        [     31:0] window_base = last_group_sidx - WINDOW_SPAN;
+  wire        [HIST_AW:0] region_sum = {1'b0, region_first} + {1'b0, region_last};
+  wire        [     31:0] centre_sidx = window_base + {20'd0, region_sum, 1'b0} + 32'd1;
 
-  // The start is taken from the region start, the first path of a split
-  // peak. The centre of an echo region lies half the delay late, where part A
-  // cuts both paths and the carriers fade deeper.
+  // Part A is decoded from the region start, the first path of a split peak.
+  // A window at the centre of an echo region cuts both paths and nulls the
+  // carriers deeper, while the frame timing stays on the centre.
   wire        [     31:0] lead_sidx = window_base + {20'd0, region_first, 2'b00};
 
   // angle in 2 pi = 2^16 to Q1.15 P1 spacings, half an LSB dropped
@@ -361,8 +367,10 @@ module bol_p1_peak (
       scan_data_idx   <= {HIST_AW{1'b0}};
       region_found    <= 1'b0;
       region_first    <= {HIST_AW{1'b0}};
+      region_last     <= {HIST_AW{1'b0}};
       det_valid       <= 1'b0;
       det_sidx        <= 32'd0;
+      det_lead        <= 32'd0;
       det_frac        <= 16'sd0;
       det_peak        <= 16'd0;
     end else if (peak_clear) begin
@@ -415,6 +423,7 @@ module bol_p1_peak (
           if (scan_data_valid && hist_rdata >= scan_limit) begin
             if (!region_found) region_first <= scan_data_idx;
             region_found <= 1'b1;
+            region_last  <= scan_data_idx;
           end
           if (!scan_run && !scan_data_valid) det_state <= ST_REPORT;
         end
@@ -424,7 +433,8 @@ module bol_p1_peak (
           pre_count <= 9'd0;
           grp_phase <= 2'd0;
           det_valid <= 1'b1;
-          det_sidx  <= lead_sidx - LEAD_OFFSET;
+          det_sidx  <= centre_sidx - CENTRE_OFFSET;
+          det_lead  <= lead_sidx - LEAD_OFFSET;
           det_frac  <= frac_q15;
           det_peak  <= peak_hist;
         end

@@ -85,9 +85,9 @@ def model_results(samples):
     decodes = []
     for det in bol_rx.p1_detect(r, threshold=CTL_P1THR, fraction=CTL_P1FRAC):
         detections.append(det["start"])
-        if det["start"] + 1566 > len(r):
+        if max(det["start"], det["lead"]) + 1566 > len(r):
             continue
-        integer, s1, s2, ok = bol_rx.p1_decode(r, det["start"], det["frac"], limit=CTL_P1LIM,
+        integer, s1, s2, ok = bol_rx.p1_decode(r, det["lead"], det["frac"], limit=CTL_P1LIM,
                                                margin=CTL_P1Q, with_ok=True)
         frac = int(np.floor(det["frac"] * 32768.0))
         decodes.append([int(ok), s1, s2, int(s1 == 2), integer, frac, det["start"]])
