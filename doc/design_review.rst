@@ -389,7 +389,8 @@ float receiver before it was acted on. The findings are listed below.
      - Confirmed, and worse than the review expected: 59 of 100 frames found
        (float model 58) against 95, with integer offsets one or two spacings
        off. No fix inside the detector is known. Listed as a known issue.
-     - ``p1_sfn_1024`` (fails)
+     - ``p1_sfn_1024`` (fails, 77 of 100 with part A taken at the region
+       start)
    * - D4
      - Noise alone meets the area condition about once in 10 million samples,
        and every such event costs a transform and a failed decode.

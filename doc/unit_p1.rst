@@ -462,16 +462,16 @@ Test                    Condition                                               
 ``p1_cw_used``          CW on a map carrier at signal power, AWGN 0 dB                100 of 100      100 of 100      99
 ``p1_cw_unused``        CW on an unused carrier at signal power, AWGN 0 dB            100 of 100      100 of 100      99
 ``p1_sfn_300``          0 dB echo at 300 samples, AWGN 0 dB                           98 of 100       98 of 100       95
-``p1_sfn_512``          0 dB echo at 512 samples, AWGN 0 dB                           95 of 100       94 of 100       95
+``p1_sfn_512``          0 dB echo at 512 samples, AWGN 0 dB                           96 of 100       96 of 100       95
 ``p1_sfn_300_sweep``    as ``p1_sfn_300``, four seeds                                 100 of 100      100 of 100      95
-``p1_sfn_512_sweep``    as ``p1_sfn_512``, four seeds                                 91 of 100       90 of 100       95
+``p1_sfn_512_sweep``    as ``p1_sfn_512``, four seeds                                 93 of 100       93 of 100       95
 ``p1_ctl``              restart, disable and reset in traffic, random initial state   8 of 8          not run         8
 ``p1_ctl_verilator``    the same in the Verilator build                               8 of 8          not run         8
 ``p1_noise``            noise at the signal level in place of every P1, 150 frames    0 detections    not run         0
 ``p1_tie``              ``CTL_P1LIM`` 0, so every integer candidate sums to zero      10 of 10        not run         10
 ``p1_edge_pos``         AWGN 0 dB, total offset +64.48 in every frame                 100 of 100      100 of 100      99
 ``p1_edge_neg``         AWGN 0 dB, total offset -64.48 in every frame                 100 of 100      100 of 100      99
-``p1_sfn_1024``         0 dB echo at 1,024 samples, AWGN 0 dB                         60 of 100       59 of 100       95
+``p1_sfn_1024``         0 dB echo at 1,024 samples, AWGN 0 dB                         77 of 100       77 of 100       95
 ``p1_reset_noise``      noise, random initial state, reset, restart and disable       0 detections    not run         0
 ``p1_noise_model``      float model only, noise, 25 streams of 4 million samples      not run         0 detections    0
 ======================  ============================================================  ==============  ==============  ==========
@@ -492,12 +492,13 @@ and the area checks of ``p1_peak_chk`` hold. The CW targets are the AWGN
 target, because the requirements give none of their own for CW.
 
 ``p1_sfn_512_sweep`` misses its target and is a known issue, and
-``p1_sfn_512`` meets it with no margin. The float model misses by as much, so
-the limit is the algorithm and not the fixed point. Of the nine frames lost
-in the sweep, three are decodes below the ``CTL_P1Q`` margin and six are
-detections whose centre lies outside the span of the paths, or none at all.
-The second kind comes from a split peak whose weaker part lies below half of
-the maximum (section 2.3). Lowering the region limit to half the threshold
+``p1_sfn_512`` meets it by one frame. The float model gives the same counts,
+so the limit is the algorithm and not the fixed point. With part A taken at
+the region centre the sweep gave 91 of 100 (float model 90), and most losses
+were decodes below the ``CTL_P1Q`` margin half-way between the paths. The
+rest are detections whose centre lies outside the span of the paths, or none
+at all, from a split peak whose weaker part lies below half of the maximum
+(section 2.3). Lowering the region limit to half the threshold
 recovered most of these frames in the float model, but took in the
 sidelobes that a CW on a P1 carrier raises next to the peak, and
 ``p1_cw_used`` and ``p1_cw_unused`` fell to about 50 of 100, so it was not
@@ -523,18 +524,17 @@ first cycle after it and is left out of the count.
   limit, and otherwise on the stronger part.
 * An echo later than about 1,900 samples falls outside the 3,072 samples
   recorded after a threshold trigger.
-* At 0 dB SNR a 0 dB echo near 512 samples gives 90 to 95 frames of 100
-  (``p1_sfn_512``, ``p1_sfn_512_sweep``), short of the 95 required.
-* A 0 dB echo at 1,024 samples (the guard of 8K 1/8 and 4K 1/4) gives 60
-  frames of 100 (``p1_sfn_1024``), far short of the 95 required, and the
-  float model 59. The centre lies about 512 samples after the first path, so
-  the transform window holds half of part A of each path and the rest is the
-  frequency-shifted part B or C. Of the 40 lost frames, 18
-  have an integer offset one or more spacings off, 4 a fraction more than 0.1
-  off, 13 a decode below the ``CTL_P1Q`` margin, 4 a wrong S1 or S2 and one
-  no detection. The C-A product also carries a copy of the A-B product turned
-  by the echo phase, so ``F`` depends on that phase. No fix inside the
-  detector is known.
+* At 0 dB SNR a 0 dB echo near 512 samples gives 93 to 96 frames of 100
+  (``p1_sfn_512_sweep``, ``p1_sfn_512``), short of the 95 required in the
+  sweep.
+* A 0 dB echo at 1,024 samples (the guard of 8K 1/8 and 4K 1/4) gives 77
+  frames of 100 (``p1_sfn_1024``), short of the 95 required, and the float
+  model 77. Part A is taken on the first path when its part of the split peak
+  reaches the region limit, but the C-A product carries a copy of the A-B
+  product turned by the echo phase, so ``F`` depends on that phase, and the
+  timing of the centre spreads with the split peak. The breakdown of the lost
+  frames was not repeated after the change. No fix inside the detector is
+  known.
 * ``F`` holds only the trigger sample and the samples after it. After a late
   area trigger it can be empty, and the fraction is then zero. Float-model
   runs with a 0 dB echo at 512 samples showed this at 0 dB SNR and more often
