@@ -641,14 +641,14 @@ The results are listed below.
 =========================  ======  ============================================================
 Test                       Result  Figures
 =========================  ======  ============================================================
-``t2_mer_echo_1k``         fail    L1 decoded with the repetition code; P2 MER 7.47 dB against
-                                   7.79 dB (-0.32 dB, target 0.2 dB), data 10.86 against
-                                   8.03 dB; against the receiver before its estimation followed
-                                   the block's, P2 -0.20 dB and data +0.79 dB (pass)
-``t2_awgn_1k``             pass    data MER 22.82 dB against 24.08 dB, P2 21.46 against 23.01 dB
-``sfn_pre_echo_1k``        fail    window offset -27, first path at -23, window 36 samples
-                                   ahead of the first path (advance 32); P2 MER 7.02 against
-                                   7.49 dB, data 7.78 against 8.88 dB (target 0.2 dB)
+``t2_mer_echo_1k``         pass    L1 decoded with the repetition code, lock at 16.93 ms; P2
+                                   MER 7.93 dB against 7.71 dB (+0.22 dB), data 10.82 against
+                                   8.54 dB (+2.28 dB)
+``t2_awgn_1k``             pass    data MER 23.44 dB against 24.08 dB, P2 21.31 against 23.02 dB
+``sfn_pre_echo_1k``        fail    lock at 16.94 ms kept; window offset -31 (receiver -33), first
+                                   path at -36, window 27 samples ahead of the first path
+                                   (advance 32); P2 MER 6.49 against 7.41 dB (-0.92 dB), data
+                                   8.19 against 8.91 dB (-0.72 dB, target 0.2 dB)
 ``sfn_pre_echo``           fail    32K, seed 7, bank 6: as ``t2_awgn_32k``, EV_LOSS in WAIT_L1
                                    at 57.3 and 98.0 ms, no lock in 81 M cycles; receiver found
                                    no P1 (300-sample pre-echo); wall time 19 minutes
@@ -674,8 +674,11 @@ Test                       Result  Figures
 ``phase_noise_1k``         pass    lock kept, data MER 19.00 against 19.96 dB
 ``cw_dc_1k``               pass    lock kept, data MER 23.36 against 22.37 dB (receiver with
                                    blind DC removal, comparison repeated)
-``cw_p1_band_1k``          fail    P1 found, every L1 decode implausible, P2 median MER -3 dB,
-                                   no lock; receiver found no P1
+``cw_p1_band_1k``          fail    P1 found, all eight L1 decodes implausible although the L1
+                                   port MER is 9.24 dB over 72 symbols, no lock; receiver found
+                                   no P1
+``cw_p1_band_m6_1k``       pass    lock at 10.44 ms, no ``EV_LOSS``; P2 MER 9.54 dB against
+                                   10.71 dB, data 9.92 against 8.53 dB (no MER target)
 ``loss_return_1k``         fail    loss seen 0.61 ms after the cut (bound 14.2 ms), first P1
                                    after the return -40.3074 spacings, data 3 frames after it,
                                    no cell of a lost frame after the loss; 12 first-frame P2
@@ -697,9 +700,11 @@ Test                       Result  Figures
                                    locked from 47.35 ms, the blanked P1 of FEF part 5 gave
                                    EV_P1_MISS at 51.04 ms but no EV_FEF, the FEF part left on
                                    the L1 port as frame tag 12 and EV_LOSS followed
-``p1_sfn_top_2k``          fail    2K, guard 512: acquisition and lock at 35.4 ms kept with no
-                                   EV_LOSS; window offset -210 at the end; L1 port MER -4.5 dB
-                                   and data -8.8 dB, the 300-sample spread exceeding the Wiener
+``p1_sfn_top_2k``          fail    2K, guard 512: acquisition and lock at 24.2 ms kept with no
+                                   EV_LOSS; window offset -378 at the end; L1 port MER -4.6 dB
+                                   and data -8.3 dB, P2 symbols from frame 5 on do not follow
+                                   the sent cells and two later L1 decodes give a wrong
+                                   configuration, the 300-sample spread exceeding the Wiener
                                    span of bank 3 around the advance; receiver found no P1
 ``blind_size_1k``          fail    the carrier flag writes after EV_P1_FOUND are refused
                                    (``pslverr``), the channel stays in WINDOWS
