@@ -652,11 +652,11 @@ Test                       Result  Figures
 ``sfn_pre_echo``           fail    32K, seed 7, bank 6: as ``t2_awgn_32k``, EV_LOSS in WAIT_L1
                                    at 57.3 and 98.0 ms, no lock in 81 M cycles; receiver found
                                    no P1 (300-sample pre-echo); wall time 19 minutes
-``echo_inside_guard_1k``   fail    CP collapse in TRACK at 5.70 ms, then the acquisition commit
-                                   never loads: ``C_ST_STATE`` 0x1F05 (WAIT_CFG, bank 1
-                                   current, both banks busy, commit outstanding) to the watchdog
-``echo_past_guard_1k``     fail    no lock; an ``EV_LOSS`` every 6 to 9 ms in acquisition; L1
-                                   port MER 0.5 dB (receiver -8.5 dB); bank 6 and bank 3 runs
+``echo_inside_guard_1k``   fail    two ``EV_LOSS`` in acquisition, lock at 29.93 ms; L1 port
+                                   MER 2.46 dB and data -7.22 dB, 35 testbench errors; the
+                                   receiver finds the wrong guard
+``echo_past_guard_1k``     fail    no lock, four ``EV_LOSS`` in acquisition; L1 port MER
+                                   -4.85 dB; the receiver decodes a wrong L1 (guard 1152, Dx 14)
 ``p1_edge_hi_plus_1k``     fail    P1 +64.4420 against +64.45 spacings, lock at 10.43 ms, data
                                    MER 23.52 against 24.10 dB; four first-frame P2 symbols
                                    uncorrelated
