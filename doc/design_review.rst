@@ -124,7 +124,10 @@ The findings are listed below.
      - medium
      - Folded into the general rule of R12: a data job starts only when its
        unload overwrites nothing that a waiting symbol or CIR job needs.
-     - ``chest_stall_dy2`` covers the general rule; no test of a CIR job delayed behind another channel's 32K job yet
+     - ``chest_stall_dy2`` covers the general rule; ``chest_cir_late`` holds
+       every CIR job for 100,000 cycles while Dy 4 symbols keep coming and
+       checks the columns of every job; ``t2_chan4_mixed_32k`` (full suite)
+       runs the case at the top level, not run to its end yet
 
 3 Second Review
 ===============
@@ -386,7 +389,8 @@ float receiver before it was acted on. The findings are listed below.
      - Confirmed, and worse than the review expected: 59 of 100 frames found
        (float model 58) against 95, with integer offsets one or two spacings
        off. No fix inside the detector is known. Listed as a known issue.
-     - ``p1_sfn_1024`` (fails)
+     - ``p1_sfn_1024`` (fails, 77 of 100 with part A taken at the region
+       start)
    * - D4
      - Noise alone meets the area condition about once in 10 million samples,
        and every such event costs a transform and a failed decode.

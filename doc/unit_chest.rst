@@ -564,6 +564,9 @@ Test                                Case                                       E
                                     no job held by ``dat_room``
 ``chest_stall_dy2``                 Dy 2, output stalled 60,000 cycles, 21     -68.6 dB    -46.3 dB     12, 2.0
                                     jobs held
+``chest_cir_late``                  Dx 6, Dy 4, every CIR job accepted         -67.5 dB    -35.5 dB     7, 2.0
+                                    100,000 cycles after its request, 15
+                                    jobs held
 ``chest_drop``                      job dropped in mid-frame                   -68.8 dB    -38.7 dB     13, 1.8
 ``chest_restart``                   restarts between and inside unloads        -67.6 dB    -19.0 dB     7, 1.7
 ``chest_backpressure``              ``ce_ready`` high 40 % of cycles           -67.1 dB    -38.2 dB     10, 2.0

@@ -471,9 +471,9 @@ Test                         Stimulus                                           
                              32K), L1 summed over three frames                     of the receiver, lock kept
 ``echo_inside_guard_1k``     1K and 32K, 0 dB echo at the guard less 8 samples     as ``sfn_pre_echo_1k``
                              (120 at 1K)
-``echo_past_guard_1k``       1K and 32K, 0 dB echo at the guard plus 16 samples    window on the first path, lock kept;
-                             (144 at 1K)                                           MER printed only, because the
-                                                                                   specification gives no figure
+``echo_past_guard_1k``       1K and 32K, 0 dB echo at the guard plus 16 samples    window on the first path, lock kept,
+                             (144 at 1K)                                           P2 and data MER within 0.2 dB of
+                                                                                   the receiver
 ``p1_edge_hi_plus_1k``       carrier offset +64.45 P1 spacings                     P1 offset within 0.1 spacings, lock
                                                                                    and data
 ``p1_edge_hi_minus_1k``      +63.55 spacings                                       as above
@@ -483,6 +483,7 @@ Test                         Stimulus                                           
                                                                                    the first path
 ``cw_dc_1k``                 CW at DC at signal power                              lock kept, MER printed
 ``cw_p1_band_1k``            CW at 1.234567 MHz at signal power                    lock kept, MER printed
+``cw_p1_band_m6_1k``         CW at 1.234567 MHz, 6 dB below the signal power       lock kept, MER printed
 ``sync_50ppm_plus_1k``       1K and 32K, +50 ppm sampling offset, +20 carriers     data MER within 0.5 dB of the genie
                                                                                    receiver, first data cell within
                                                                                    three frames of the first P1
@@ -534,7 +535,11 @@ table access rule of the register map does not allow yet.
 
 The specification gives no level for Doppler or phase noise, so the levels
 above are the testbench's choice and the tests check only that lock is kept.
-It gives no MER figure for an echo past the guard either.
+The requirements give no CW level either. ``cw_p1_band_1k`` keeps the tone at
+signal power, and ``cw_p1_band_m6_1k`` repeats it 6 dB lower beside it as a
+measurement, not as a target. For an echo past the guard the MER is held to
+the 0.2 dB of the echo inside the guard, with the receiver's window placed
+as the block's.
 
 5.1 Window check
 ----------------
@@ -958,22 +963,22 @@ The results are listed below.
 =========================  ======  ============================================================
 Test                       Result  Figures
 =========================  ======  ============================================================
-``t2_mer_echo_1k``         fail    L1 decoded with the repetition code; P2 MER 7.47 dB against
-                                   7.79 dB (-0.32 dB, target 0.2 dB), data 10.86 against
-                                   8.03 dB; against the receiver before its estimation followed
-                                   the block's, P2 -0.20 dB and data +0.79 dB (pass)
-``t2_awgn_1k``             pass    data MER 22.82 dB against 24.08 dB, P2 21.46 against 23.01 dB
-``sfn_pre_echo_1k``        fail    window offset -27, first path at -23, window 36 samples
-                                   ahead of the first path (advance 32); P2 MER 7.02 against
-                                   7.49 dB, data 7.78 against 8.88 dB (target 0.2 dB)
+``t2_mer_echo_1k``         pass    L1 decoded with the repetition code, lock at 16.93 ms; P2
+                                   MER 7.93 dB against 7.71 dB (+0.22 dB), data 10.82 against
+                                   8.54 dB (+2.28 dB)
+``t2_awgn_1k``             pass    data MER 23.44 dB against 24.08 dB, P2 21.31 against 23.02 dB
+``sfn_pre_echo_1k``        fail    lock at 16.94 ms kept; window offset -31 (receiver -33), first
+                                   path at -36, window 27 samples ahead of the first path
+                                   (advance 32); P2 MER 6.49 against 7.41 dB (-0.92 dB), data
+                                   8.19 against 8.91 dB (-0.72 dB, target 0.2 dB)
 ``sfn_pre_echo``           fail    32K, seed 7, bank 6: as ``t2_awgn_32k``, EV_LOSS in WAIT_L1
                                    at 57.3 and 98.0 ms, no lock in 81 M cycles; receiver found
                                    no P1 (300-sample pre-echo); wall time 19 minutes
-``echo_inside_guard_1k``   fail    CP collapse in TRACK at 5.70 ms, then the acquisition commit
-                                   never loads: ``C_ST_STATE`` 0x1F05 (WAIT_CFG, bank 1
-                                   current, both banks busy, commit outstanding) to the watchdog
-``echo_past_guard_1k``     fail    no lock; an ``EV_LOSS`` every 6 to 9 ms in acquisition; L1
-                                   port MER 0.5 dB (receiver -8.5 dB); bank 6 and bank 3 runs
+``echo_inside_guard_1k``   fail    two ``EV_LOSS`` in acquisition, lock at 29.93 ms; L1 port
+                                   MER 2.46 dB and data -7.22 dB, 35 testbench errors; the
+                                   receiver finds the wrong guard
+``echo_past_guard_1k``     fail    no lock, four ``EV_LOSS`` in acquisition; L1 port MER
+                                   -4.85 dB; the receiver decodes a wrong L1 (guard 1152, Dx 14)
 ``p1_edge_hi_plus_1k``     fail    P1 +64.4420 against +64.45 spacings, lock at 10.43 ms, data
                                    MER 23.52 against 24.10 dB; four first-frame P2 symbols
                                    uncorrelated
@@ -991,8 +996,11 @@ Test                       Result  Figures
 ``phase_noise_1k``         pass    lock kept, data MER 19.00 against 19.96 dB
 ``cw_dc_1k``               pass    lock kept, data MER 23.36 against 22.37 dB (receiver with
                                    blind DC removal, comparison repeated)
-``cw_p1_band_1k``          fail    P1 found, every L1 decode implausible, P2 median MER -3 dB,
-                                   no lock; receiver found no P1
+``cw_p1_band_1k``          fail    P1 found, all eight L1 decodes implausible although the L1
+                                   port MER is 9.24 dB over 72 symbols, no lock; receiver found
+                                   no P1
+``cw_p1_band_m6_1k``       pass    lock at 10.44 ms, no ``EV_LOSS``; P2 MER 9.54 dB against
+                                   10.71 dB, data 9.92 against 8.53 dB (no MER target)
 ``loss_return_1k``         fail    loss seen 0.61 ms after the cut (bound 14.2 ms), first P1
                                    after the return -40.3074 spacings, data 3 frames after it,
                                    no cell of a lost frame after the loss; 12 first-frame P2
@@ -1014,9 +1022,11 @@ Test                       Result  Figures
                                    locked from 47.35 ms, the blanked P1 of FEF part 5 gave
                                    EV_P1_MISS at 51.04 ms but no EV_FEF, the FEF part left on
                                    the L1 port as frame tag 12 and EV_LOSS followed
-``p1_sfn_top_2k``          fail    2K, guard 512: acquisition and lock at 35.4 ms kept with no
-                                   EV_LOSS; window offset -210 at the end; L1 port MER -4.5 dB
-                                   and data -8.8 dB, the 300-sample spread exceeding the Wiener
+``p1_sfn_top_2k``          fail    2K, guard 512: acquisition and lock at 24.2 ms kept with no
+                                   EV_LOSS; window offset -378 at the end; L1 port MER -4.6 dB
+                                   and data -8.3 dB, P2 symbols from frame 5 on do not follow
+                                   the sent cells and two later L1 decodes give a wrong
+                                   configuration, the 300-sample spread exceeding the Wiener
                                    span of bank 3 around the advance; receiver found no P1
 ``blind_size_1k``          fail    the carrier flag writes after EV_P1_FOUND are refused
                                    (``pslverr``), the channel stays in WINDOWS

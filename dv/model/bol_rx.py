@@ -141,6 +141,7 @@ def p1_correlate(r):
 P1_PRE = 1024            # metric history kept ahead of the trigger
 P1_POST = 3072           # samples collected after the trigger
 P1_CENTRE = 2331         # region centre less the start of part C, noiseless P1
+P1_LEAD = 1944           # region start less the start of part C of the first path
 P1_GROUP = 4             # metric samples a history group
 P1_GROUPS = 256          # groups in the area sum
 P1_FULL = 4095           # samples written before a trigger
@@ -176,7 +177,11 @@ def p1_detect(r, threshold=0.6, fraction=0.5, with_kind=False):
     parts below the threshold. Both need 4,095 samples and 256 groups of
     history since the start or the last detection. The start is the centre of
     the region from the first to the last sample, 1,024 before to 3,072 after
-    the trigger, at or above fraction times the maximum. The fraction is the
+    the trigger, at or above fraction times the maximum. Part A is decoded
+    from "lead", the first sample of that region, which lands on the first
+    path of an echo channel, where part A holds the whole first path. A
+    window at the centre cuts both paths and nulls the carriers deeper. The
+    fraction is the
     angle of the sum of mu-weighted unit phasors of P over the collected
     samples at or above half the threshold, so both parts of a split peak
     contribute."""
@@ -199,7 +204,8 @@ def p1_detect(r, threshold=0.6, fraction=0.5, with_kind=False):
         part = np.nonzero(metric[collect] >= threshold / 2)[0] + n
         phasors = product[part] / np.maximum(np.abs(product[part]), 1e-30) * metric[part]
         frac = np.angle(np.sum(phasors)) / (2 * np.pi)
-        entry = {"start": int(round(centre - P1_CENTRE)), "frac": float(frac), "metric": peak}
+        entry = {"start": int(round(centre - P1_CENTRE)), "lead": int(above[0] - P1_LEAD),
+                 "frac": float(frac), "metric": peak}
         if with_kind:
             entry["trigger"] = n
             entry["kind"] = "threshold" if metric[n] >= threshold else "area"
@@ -895,12 +901,13 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
 
     # P1 search over the whole record. Detections in the first SETTLE samples
     # are dropped, as the block discards P1 events while its AGC settles.
-    p1 = [det for det in p1_detect(r) if det["start"] >= 0 and det["start"] + origin >= SETTLE]
+    p1 = [det for det in p1_detect(r)
+          if min(det["start"], det["lead"]) >= 0 and det["start"] + origin >= SETTLE]
     if not p1:
         result["error"] = "no P1 found"
         return result
     for det in p1:
-        shift, s1, s2 = p1_decode(r, det["start"], det["frac"])
+        shift, s1, s2 = p1_decode(r, det["lead"], det["frac"])
         det.update({"int": shift, "s1": s1, "s2": s2, "tx_start": det["start"] + origin})
         result["p1"].append(det)
 

@@ -157,6 +157,7 @@ TESTS = {
         "echo": ("guard", 16),
         "wbank": "echo",
         "frames": 2,
+        "mer_model": {"p2": 0.2, "data": 0.2},
         "window": True,
         "keep_lock": True,
     },
@@ -196,6 +197,12 @@ TESTS = {
     },
     "cw_p1_band": {
         "args": ["+snr=25", "+cw_hz=1234567", "+cw_db=0"],
+        "frames": 2,
+        "keep_lock": True,
+    },
+    # same tone 6 dB below the signal, beside the test at signal power
+    "cw_p1_band_m6": {
+        "args": ["+snr=25", "+cw_hz=1234567", "+cw_db=-6"],
         "frames": 2,
         "keep_lock": True,
     },

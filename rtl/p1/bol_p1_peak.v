@@ -15,6 +15,7 @@ module bol_p1_peak (
     input  wire              met_full,
     output reg               det_valid,
     output reg        [31:0] det_sidx,
+    output reg        [31:0] det_lead,
     output reg signed [15:0] det_frac,
     output reg        [15:0] det_peak
 );
@@ -34,6 +35,8 @@ module bol_p1_peak (
   localparam [11:0] POST_SAMPLES = 12'd3072;
   // metric index of the region centre, counted from the start of part C
   localparam [31:0] CENTRE_OFFSET = 32'd2338;
+  // metric index of the region start, counted from part C of the first path
+  localparam [31:0] LEAD_OFFSET = 32'd1950;
   localparam [31:0] WINDOW_SPAN = 32'd4092;
   localparam PHASOR_W = 44;
   // phasor sum bits dropped ahead of the angle CORDIC
@@ -336,6 +339,11 @@ module bol_p1_peak (
   wire        [HIST_AW:0] region_sum = {1'b0, region_first} + {1'b0, region_last};
   wire        [     31:0] centre_sidx = window_base + {20'd0, region_sum, 1'b0} + 32'd1;
 
+  // Part A is decoded from the region start, the first path of a split peak.
+  // A window at the centre of an echo region cuts both paths and nulls the
+  // carriers deeper, while the frame timing stays on the centre.
+  wire        [     31:0] lead_sidx = window_base + {20'd0, region_first, 2'b00};
+
   // angle in 2 pi = 2^16 to Q1.15 P1 spacings, half an LSB dropped
   /* verilator lint_off UNUSEDSIGNAL */
   wire        [     15:0] sum_ang_w = sum_ang;
@@ -362,6 +370,7 @@ module bol_p1_peak (
       region_last     <= {HIST_AW{1'b0}};
       det_valid       <= 1'b0;
       det_sidx        <= 32'd0;
+      det_lead        <= 32'd0;
       det_frac        <= 16'sd0;
       det_peak        <= 16'd0;
     end else if (peak_clear) begin
@@ -425,6 +434,7 @@ module bol_p1_peak (
           grp_phase <= 2'd0;
           det_valid <= 1'b1;
           det_sidx  <= centre_sidx - CENTRE_OFFSET;
+          det_lead  <= lead_sidx - LEAD_OFFSET;
           det_frac  <= frac_q15;
           det_peak  <= peak_hist;
         end
