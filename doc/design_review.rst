@@ -729,3 +729,227 @@ consistent. The findings are listed below.
        the interface.
      - ``adc_agc_prec``, ``adc_gear``, ``adc_fifo``; the ``C_AGC`` and
        ``C_FELOOP`` shift writes have no test yet
+
+9 Review of the Tracking, SFN Timing and Accuracy Change
+========================================================
+
+The change that skips acquisition windows starting before the P1 offset load,
+adds the sampling pull-in and the FEF phase, moved the P1 timing and the
+window placement to the first path, and specified the centre-carrier
+correction was reviewed from the requirements and the changed specification
+alone. The window placement and pilot-turn part of that change was withdrawn
+afterwards, because it cost ``t2_mer_echo_1k`` 0.5 dB (P2) and 0.8 dB (data)
+of the block's own MER, and the P1 change was replaced by decoding part A from
+the start of the detection region while the frame timing stays at its centre.
+The findings are listed below with their state after that.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - S1
+     - 1K, guard 128, 0 dB echo at 120 or 144 samples. No impulse response is
+       taken in acquisition, so the P2 interpolation stays centred on
+       ``CTL_WADV`` and the echo falls outside the P2 bank. L1 is never
+       decoded and lock is not reached.
+     - high
+     - Not fixed. Centring the P2 interpolation on ``CTL_WADV + N_G/2`` before
+       the first impulse response, or one impulse-response job on a P2
+       symbol, was proposed.
+     - ``echo_inside_guard_1k``, ``echo_past_guard_1k`` (both fail, known
+       issues); ``echo_guard_sweep_1k`` not written
+   * - S2
+     - 1K, Dx 6, guard 1/8, echo at 120 samples. The impulse response spans
+       170.7 samples and taps from 3/4 of the job on are read as pre-echoes,
+       so the echo is taken for a pre-echo and the window moves 50 samples
+       early.
+     - high
+     - Not fixed. The rule of ``bol_trk_win`` is the one of main before the
+       change.
+     - ``echo_inside_guard_1k`` (fails, known issue)
+   * - S3
+     - ``CFG_FEFINT`` 3, lock reached with no FEF P1 decoded, the next FEF
+       P1 missed. The FEF part is released as T2 data.
+     - high
+     - Partly fixed. The FEF phase is now learned in acquisition from the T2
+       P1s decoded since the last FEF P1 and loaded at lock. With no FEF P1
+       seen since the restart, a missed FEF P1 is still taken for a T2 miss.
+     - ``fef_miss_1k`` (phase known); ``fef_phase_unknown_1k`` not written
+   * - S4
+     - 50 ppm needs more than 2^31 steps on ``trk_tim``, and one 1K carrier
+       needs 1.05e11 steps on ``trk_frq``, past a 32-bit port.
+     - high
+     - Documentation fault. The RTL carries both corrections on 48 bits,
+       and the port tables of the tracking and resampler specifications now
+       say so.
+     - ``sync_50ppm_plus_1k`` and ``sync_50ppm_minus_1k`` (timing step -49.0
+       and +46.5 ppm)
+   * - S5
+     - 32K, 0 dB echo at 4,112 samples. The echo P1 is as strong as the main
+       one and is detected again, so P2 windows are issued twice in
+       acquisition and a second P1 may land in a gate at lock.
+     - high
+     - Not fixed. Accepting only the first decoded P1 of a gate and ignoring
+       detections for the P2 span after a decoded P1 were proposed.
+     - ``echo_past_guard_32k`` (full suite, not run); ``gi_second_p1_in_gate``
+       not written
+   * - S6
+     - The centre-carrier correction formed ``H_c`` from unturned columns
+       with real cubic weights, which gives 0.52 of the channel for a path at
+       32 samples, and averaged the residual after the CPE turn.
+     - medium
+     - Specification corrected (architecture section 6.4): columns turned to
+       the delay centre, a Wiener row without the centre column, an average
+       without the CPE turn. Not built.
+     - none yet
+   * - S7
+     - The margin ``N_G - S`` had no tolerance and both divisions truncated
+       toward the interference side.
+     - medium
+     - The margin rule was withdrawn with the window change. The fixed
+       margin of ``CTL_WADV`` puts the last path of a span above
+       ``N_G - CTL_WADV`` past the guard, which is S1 and S2 again.
+     - ``echo_inside_guard_1k`` (fails, known issue)
+   * - S8
+     - The collapse hold-off of acquisition is counted in core cycles, so at
+       1.845 MS/s it lasts 2,418 samples and runs out before a FEF P1 is
+       decoded.
+     - medium
+     - Not fixed. Counting the hold-off in samples was proposed.
+     - none yet (``fef_acq_1m7_1k`` proposed)
+   * - S9
+     - ``bol_chest`` took the delay centre from the last window request, not
+       from the window of the symbol being equalized.
+     - medium
+     - No longer applies: the turn by the path centre was withdrawn, and the
+       pilots are turned by ``CTL_WADV``.
+     - none needed
+   * - S10
+     - A CW level of 6 dB below the signal was written into the
+       specification from a test result, and ``cw_p1_band_1k`` was moved to
+       it.
+     - medium
+     - The level was removed and ``cw_p1_band_1k`` is back at signal power.
+       ``cw_p1_band_m6_1k`` at -6 dB stands beside it. No erasure of the
+       carriers next to a tone is built.
+     - ``cw_p1_band_1k`` (fails, known issue), ``cw_p1_band_m6_1k`` (passes)
+   * - S11
+     - The accuracy budget gave front-end and resampler rests that its own
+       table contradicts, two figures for one image measurement, and 26 dB
+       for a line that lies about 4 dB above one 32K carrier.
+     - low
+     - Each figure corrected once from its test.
+     - document check; ``t2_mer_noiseless_*`` with the taps
+
+10 Review of the MISO and DVB-T Change
+======================================
+
+The change that brought MISO into the channel estimator (the split of the two
+transmitters' pilots by column class, the impulse response and delay spread of
+a MISO symbol, the switch between SISO and MISO) and DVB-T acquisition (the
+guard decision by anchored runs, the scattered-pilot phase detector and the
+frame alignment by ``C_TALIGN``) was reviewed from the requirements and the
+changed specification alone. The band-edge rule, the tap geometry of the two
+classes, the Alamouti formulas, the unpaired last cell, the widths of the
+halved difference and the ``C_TALIGN`` fields were recomputed and found
+consistent. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - V1
+     - 1K, Dx 3, second transmitter at 92 samples. Zeroing the odd columns of
+       a MISO impulse response puts a copy of every path half a job later,
+       so the copy at tap 394 is read as a pre-echo and the window moves 110
+       samples early, then further.
+     - high
+     - Specified: one impulse-response job per pilot class at spacing 2 Dx,
+       converted at that spacing by ``bol_trk``, pre-echoes from 3/4 of the
+       class job (architecture section 6.5). Not built, because ``bol_chest``
+       and ``bol_trk`` must change together.
+     - none yet (``trk_win_miso_1k`` and ``miso_late_tx2_1k`` proposed)
+   * - V2
+     - Both transmitters at one delay in antiphase. The even columns hold
+       ``H1 + H2 = 0``, so the impulse response is noise and the delay-spread
+       ratio is 0/0.
+     - high
+     - The delay spread correlates each column with the previous column of
+       its own class and adds both classes (built). The impulse response per
+       class of V1 is specified, not built.
+     - delay spread: ``chest_miso_*`` against the unit model; impulse
+       response: none yet (``miso_antiphase_1k`` proposed)
+   * - V3
+     - The run of twelve hits needs 13 symbol periods, 2.6 frames of the
+       testbench's 32K frame, so the first data cell comes in frame 4 or 5,
+       against three frames after the first P1.
+     - high
+     - Not fixed. The run length stays twelve; at 8K the first data cell
+       comes four frames after the first P1.
+     - ``t2_awgn_8k`` (prints the frame count, passes); ``sync_50ppm_plus_32k``
+       in the full suite, not run
+   * - V4
+     - A 0 dB echo near N/12 samples makes the ripple of ``|H|^2`` repeat
+       with the 12-carrier period of the pilot classes, so the class votes
+       never agree four times in a row.
+     - high
+     - Each class sum is divided by the same class sum of the previous
+       symbol before the vote.
+     - ``gi_spphase_echo`` and its Verilator run (8K at 682 samples, 2K at
+       170, four echo phases, decided within 4 to 7 symbols)
+   * - V5
+     - A pilot-phase correction still in the pipeline when a ``C_TALIGN``
+       write lands leaves the frame two symbols off for good.
+     - medium
+     - A write that names a symbol before the last non-zero correction is
+       refused (status bit 13).
+     - ``gi_align`` (slip case)
+   * - V6
+     - A second ``C_TALIGN`` that moves the position backwards repeats
+       symbol tags.
+     - medium
+     - A write that disagrees ends the frame at the next symbol, which starts
+       an unlocked partial frame with a new frame number and the
+       discontinuity flag.
+     - ``gi_align`` (moves of -5 and +7)
+   * - V7
+     - At 2K the P1 carry window meets the run tolerance, so a wrong guard of
+       19/128 scores a hit every period.
+     - medium
+     - A carry is confirmed by the channel's last P1 detection, at most one
+       waits in a run, and an unconfirmed carry ends the run after 8,192
+       samples.
+     - ``gi_metric_t2_echo_248_2k_seed1`` to ``seed8`` (seeds 6 and 8 fail
+       for another reason, known issues), ``gi_metric_t2_p1_carry``,
+       ``gi_metric_t2_p1_undetected``
+   * - V8
+     - A change of S1 between SISO and MISO restarts acquisition by the
+       control rule, against the switch at a frame start of section 6.5.
+     - medium
+     - A change of S1 between T2_SISO and T2_MISO with the same S2 is not a
+       restart; the configuration bank carries the mode.
+     - ``ctl_sequence``; ``miso_switch_1k`` (passes)
+   * - V9
+     - A ``C_TALIGN`` request still waiting at a restart is applied to the
+       new acquisition.
+     - medium
+     - A restart drops the waiting request and sets the refused bit.
+     - ``gi_align`` (restart case)
+   * - V10
+     - The MISO tag is set on the unpaired last cell, which was equalized
+       alone.
+     - low
+     - The tag is defined as the symbol's bank having ``CFG_MISO`` set, and
+       a cell equalized alone keeps it (interface section 3.2).
+     - ``miso_l1_1k`` scoreboard tag check (the test fails for another
+       reason, known issues)
