@@ -139,27 +139,32 @@ because the timer merges the two while both stand.
 -------------
 
 The whole block was synthesized at full size and the slow corner with
-``make synth``. Its figures are given below. The foretold slack and the
-slack before repair are explained in section 4.2.
+``make synth`` on the RTL of this release. Its figures are given below. The
+foretold slack and the slack before repair are explained in section 4.2.
 
 ==========================  ===================
 Quantity                    Value
 ==========================  ===================
-cells                       856,939
-registers                   189,487
-area                        1,130,647 um2
-RAM macros                  298 ``fakeram7_2048x39``, 2 ``fakeram7_256x32``
-macro area                  1,000,137 um2
-foretold slack              32 ps
-slack before repair         -327 ps
+cells                       980,616
+registers                   217,685
+area                        1,204,141 um2
+RAM macros                  314 ``fakeram7_2048x39``, 2 ``fakeram7_256x32``
+macro area                  1,053,799 um2
+foretold slack              8 ps
+slack before repair         -433 ps
 ends with negative slack    over 500
 ==========================  ===================
 
 At the top level the control fields come from the registers of
 ``bol_csr``, so the paths of section 4.3 that start at ``ctl_vec`` start
 at ``u_csr.g_ch[c].u_chan.ctl_q`` instead. The latest path by the
-estimate runs from ``ctl_q[755]`` to ``g_ch[1].u_trk.u_loop.int_t_q[46]``.
-The write data of the data delay in ``bol_chest``
+estimate runs through the arctangent of the tracking loop
+(``g_ch[1].u_trk.u_loop.u_atan.iter_q`` to ``x_q``). The worst paths before
+repair are new since the previous run: the guard-interval correlator
+(``u_gi.u_metric.u_corr.c2_h_q`` to ``c3_ax_q``, -433 ps), the CSI rounding
+of ``bol_eq_nv`` (-343 ps) and the MISO class flag of the delay spread
+(``u_chest.u_spread.parity_q``, -264 ps). They should be pipelined before
+the next layout. The write data of the data delay in ``bol_chest``
 (``u_unload.dd_wdata``) drives 57 macro pins per bit, which synthesis
 leaves to layout to buffer.
 
