@@ -105,17 +105,19 @@ M10     ``chest_restart_cpe`` unloads a P2 right after reset and holds its
 M12     No test. The controller's room flag reaches the port only as
         ``dat_room = room and recip_ready``. ``recip_ready`` is low in reset
         and for 240 cycles after it, and the flag is rewritten in the first
-        cycle after reset, so the mutant changes no port. An eqy proof was
-        set up and stopped unfinished. Matched, ``recip_ready`` is a free
-        input of the partition of ``dat_room``, which admits the unreachable
-        case of a high ``recip_ready`` in reset, the failure of the first
-        attempt at M13. Left to the proof, its two copies can differ unseen
-        for up to 240 cycles, far deeper than an induction of a few steps.
-        No test can kill it. The unit specification of ``bol_chest``
-        (section 3.6) raises ``dat_room`` only with valid reciprocals, and no
-        port accepts a transfer in reset, so every port of the unit and of
-        the block carries the same values with and without the mutant, in
-        reset, across it and after it.
+        cycle after reset, so the mutant changes no port. An eqy proof with
+        ``recip_ready`` matched failed, because it became a free input of
+        the partition of ``dat_room``. ``dv/mutants/eqy/M12.eqy`` keeps the
+        reciprocal unit in one partition with the room port instead, so the
+        induction assumes the ready flags equal and does not cut them. It
+        reads ``bol_chest`` at ``MAX_FFT_LOG2 = 13`` from the state that
+        reset leaves, with the column, equalization, CIR, spread and unload
+        modules and the RAM wrapper as shared black boxes. That partition
+        was proved by induction over three steps in 8 s. The whole run was
+        stopped after 5,011 of its 5,816 partitions had been proved, because
+        each partition of the controller's metadata ring took about 50 s,
+        so the mutant is not proved equivalent and has no row in
+        ``equivalent.txt``. No test can kill it.
 M13     ``fin_valid`` is read only by the scheduler, which takes it only for
         a slot it marked busy, and no slot is busy in reset or in the first
         cycle after it. ``dv/mutants/eqy/M13.eqy`` proves ``bol_fft``
