@@ -7,6 +7,9 @@ Bolero-DEMOD Known Issues
 
 The tests below fail and stay in the suite. ``dv/known_issues.txt`` names
 them, so ``make test`` runs them and reports them apart without failing.
+``dvbt_awgn_2k_g4``, ``dvbt_mer_noiseless_2k``, ``dvbt_echo_2k`` and
+``miso_awgn_32k`` belong to the full suite (``make test SUITE=full``), the
+others to the CI suite.
 
 .. list-table::
    :header-rows: 1
@@ -15,90 +18,125 @@ them, so ``make test`` runs them and reports them apart without failing.
    * - Test
      - Reason
    * - ``t2_mer_noiseless_1k``
-     - Noiseless data MER 31.6 dB (P2 27.1 dB) against the 40 dB target. Data
-       carriers 419 to 433 reach 14.5 dB and the others 40.6 dB, because the
-       DC loop takes in the signal's own DC line and the Wiener interpolation
-       spreads the damaged centre pilot to the carriers near the centre.
+     - Noiseless MER data 35.0 dB, P2 29.1 dB, closing 34.4 dB against 40 dB.
+       Data carriers 419 to 433 at 18.3 dB, the others 42.1 dB. The DC loop
+       removes the signal's own line at DC (40.5 dB below the signal at the
+       front-end tap), and the pilot-aided correction after the transform is
+       not built.
    * - ``t2_mer_noiseless_2k``
-     - Noiseless data MER 31.6 dB against the 40 dB target, the centre
-       carriers no worse than the rest. Cause not found.
+     - Noiseless MER data 33.5 dB, P2 27.7 dB, closing 33.5 dB against 40 dB.
+       The blind IQ loop converges to the signal's own improperness (image 36.5
+       dB), carrier offset left by bol_trk (-14.8 Hz, 44.5 dB leakage), centre
+       carriers 25.7 dB.
    * - ``t2_mer_noiseless_4k``
-     - Noiseless data MER 27.9 dB against the 40 dB target, the centre
-       carriers no worse than the rest. Cause not found.
+     - Noiseless MER data 29.9 dB, P2 24.4 dB, closing 29.3 dB against 40 dB.
+       Carrier offset of 0.0151 carriers left after lock (31.2 dB leakage),
+       image 47.6 dB.
    * - ``t2_mer_noiseless_8k``
-     - Noiseless data MER 35.1 dB against the 40 dB target (centre carriers
-       13.2 dB, the others 36.9 dB).
-   * - ``t2_chan2_1k``
-     - Channel 1 at 0.3 carrier spacings of offset: P2 symbols of the frame
-       whose P1 loads the offset leave uncorrelated, L1 is refused and
-       channel 1 does not lock before the watchdog.
+     - Noiseless MER data 35.6 dB, P2 21.7 dB, closing 35.3 dB against 40 dB.
+       First-frame P2 symbols 15.4 dB, equalized with the whole P1 fraction
+       error before the pull-in. Centre carriers 16.6 dB. 0.0069 carriers left
+       at the end.
    * - ``p1_sfn_512_sweep``
-     - A 0 dB echo at 512 samples splits the P1 peak. 91 of 100 found over
-       seeds 11 to 14 against 95 (float model 90).
+     - A 0 dB echo at 512 samples splits the P1 peak. 93 of 100 found over
+       seeds 11 to 14 against 95 (float model 93).
    * - ``p1_sfn_1024``
-     - A 0 dB echo at 1,024 samples puts the coarse timing 512 samples late
-       and biases the fraction. 60 of 100 found against 95 (float model 59).
+     - A 0 dB echo at 1,024 samples spreads the frame timing and biases the
+       fraction. 77 of 100 found against 95 (float model 77).
    * - ``eq_csi_wiener_b3_rand``
-     - Mean CSI of the RTL's own seed 0.35 dB from the true SNR against 0.3
-       dB. The float receiver's mean over 20 seeds is -0.12 dB, so the miss
-       is the spread of one draw of the estimate.
+     - Mean CSI of the RTL's own seed 0.35 dB from the true SNR against 0.3 dB.
+       The float receiver's mean over 20 seeds is -0.12 dB, so the miss is the
+       spread of one draw of the estimate.
    * - ``p1_sfn_top_2k``
-     - On the 0 dB SFN channel at 2K the float receiver finds no P1 and the
-       block's data cells are wrong once the window moves. The 300-sample
-       spread exceeds the Wiener span around the window advance.
+     - On the 0 dB SFN channel at 2K the block locks at 24.2 ms, but P2 and
+       data cells stop following the sent ones from frame 5 and later L1
+       decodes give a wrong configuration. The float receiver finds no P1. The
+       300-sample spread exceeds the Wiener span around the window advance.
    * - ``sfn_pre_echo_1k``
-     - 0 dB pre-echo inside the guard: P2 and data MER 0.91 and 0.71 dB below
+     - 0 dB pre-echo inside the guard: P2 and data MER 0.92 and 0.72 dB below
        the float receiver against 0.2 dB. Turning the pilots by the window
        advance leaves the spread at the edge of the Wiener span.
    * - ``echo_inside_guard_1k``
-     - No lock with a 0 dB echo just inside the guard. The float receiver
-       finds the wrong guard.
+     - Lock only after two losses in acquisition, L1 port MER 2.5 dB and data
+       cells wrong with a 0 dB echo just inside the guard. The block finds
+       guard 1/8, the float receiver finds the wrong guard with the P1
+       threshold it uses.
    * - ``echo_past_guard_1k``
-     - No lock with a 0 dB echo just past the guard. The specification states
-       no figure for this case.
-   * - ``p1_edge_hi_plus_1k``
-     - P2 symbols of the frame whose P1 loads a carrier offset near +64 P1
-       spacings leave uncorrelated on the L1 port.
-   * - ``p1_edge_hi_minus_1k``
-     - P2 symbols of the frame whose P1 loads a carrier offset near -64 P1
-       spacings leave uncorrelated on the L1 port.
-   * - ``p1_edge_lo_plus_1k``
-     - P2 symbols of the frame whose P1 loads a large carrier offset leave
-       uncorrelated on the L1 port.
-   * - ``p1_edge_lo_minus_1k``
-     - P2 symbols of the frame whose P1 loads a large carrier offset leave
-       uncorrelated on the L1 port.
+     - No lock with a 0 dB echo just past the guard. In acquisition the P2
+       pilots interpolated around the window advance do not resolve the echo,
+       and the specification states no figure for this case.
    * - ``cw_p1_band_1k``
-     - No lock with a CW at signal power in the P1 band. The float receiver's
-       P1 detector finds no P1 either, and the specification gives no CW
-       level for data reception.
-   * - ``sync_50ppm_plus_1k``
-     - Data MER 0.97 dB below the genie receiver against 0.5 dB. The timing
-       step stays at nominal and the window follows the drift. First-frame P2
-       symbols uncorrelated.
-   * - ``sync_50ppm_minus_1k``
-     - Data MER about 1.1 dB below the genie receiver against 0.5 dB. The
-       timing step stays at nominal and the window follows the drift. First-
-       frame P2 symbols uncorrelated.
-   * - ``loss_return_1k``
-     - After the signal returns at another offset the first data cell comes 5
-       frames after its first P1 against 3. First-frame P2 symbols
-       uncorrelated after the offset load.
-   * - ``loss_return_reset_1k``
-     - With a core reset during re-acquisition the first data cell comes 4
-       frames after the first P1 of the return against 3.
+     - No lock with a CW at signal power in the P1 band: every L1 decode
+       implausible at an L1 port MER of 9.2 dB. The float receiver's P1
+       detector finds no P1, and the requirements give no CW level.
    * - ``loss_return_hold_1k``
-     - With an output port held at the loss, data resumes late and a P2
-       symbol of the lost frame leaves after the loss.
-   * - ``fef_miss_1k``
-     - Lock lost after a missed FEF P1 (2 EV_LOSS). FEF slots are counted
-       from lock and line up with the transmitter only by chance.
+     - With the output port held at the loss, a P2 symbol of a lost frame
+       leaves 3,420 cycles after the loss is declared, because bol_cell drains
+       its output FIFO after a restart. Data follows 2 frames after the first
+       P1 of the return.
    * - ``csi_awgn_1k``
-     - Mean CSI 2.9 dB (P2) and 0.9 dB (data) above the float receiver's per-
-       cell SNR at 25 dB AWGN against 0.5 dB.
+     - Mean CSI +1.01 dB (P2) and +0.10 dB (data) from the receiver's channel
+       SNR at 25 dB against 0.5 dB. The first P2 symbol after the restart has
+       full-scale CSI by specification (no estimate yet). Without it P2 reads
+       -0.51 dB.
    * - ``csi_echo_1k``
-     - Mean data CSI 0.57 dB above the float receiver's per-cell SNR on a 0
-       dB echo against 0.5 dB.
+     - Mean CSI -1.73 dB (P2) and -1.03 dB (data) from the receiver's channel
+       SNR on a 0 dB echo at 32 samples against 0.5 dB. The continual-pilot
+       residuals carry the interpolation error at the edge of the bank, which
+       the noise factor does not remove.
+   * - ``gi_metric_t2_echo_248_2k_seed6``
+     - 2K guard 1/8 with a 0 dB echo at 248 samples: the true guard's peak
+       wanders beyond the run tolerance and no guard is found within the 24
+       periods the metric testbench holds (no wrong guard is found).
+   * - ``gi_metric_t2_echo_248_2k_seed8``
+     - 2K guard 1/8 with a 0 dB echo at 248 samples: the true guard's peak
+       wanders beyond the run tolerance and no guard is found within the 24
+       periods the metric testbench holds (no wrong guard is found).
+   * - ``chest_miso_dx6_dy2_nofc``
+     - MISO at Dx 6 (1K, Dy 2, bank 1): estimates -28.8 dB against the true
+       channels, limit -35 dB, while matching the reference within 3.8 LSB.
+       Four taps per sign class at 12-carrier spacing.
+   * - ``chest_switch_dy1``
+     - After a change from a Dy 1 configuration to Dy 4 the edge columns differ
+       from the reference by up to 31.9 LSB (estimate 19.5 LSB) in the first
+       data symbols. Same output as the RTL before MISO. Cause not found.
+   * - ``mer_carrier_open_1k``
+     - With one MER period longer than the run, TBL_MER of the carriers that
+       are data in every symbol reads 27.8 dB (median) below the MER of the
+       cells that left. The carriers at multiples of Dx are in line.
+   * - ``dvbt_awgn_2k_g4``
+     - Data MER 24.07 dB, 0.29 dB below the float receiver (24.36 dB) against
+       0.2 dB. Guard, TPS, lock and tags correct.
+   * - ``dvbt_awgn_2k_g32``
+     - Data MER 24.14 dB, 0.25 dB below the float receiver (24.39 dB) against
+       0.2 dB. Guard, TPS, lock and tags correct.
+   * - ``dvbt_mer_noiseless_2k``
+     - Noiseless data MER 37.71 dB against 40 dB. Carriers 845 to 859 at 19.4
+       dB, the others 41.8 dB, the centre-carrier error of t2_mer_noiseless_1k.
+   * - ``dvbt_echo_2k``
+     - 0 dB echo at half the 1/8 guard: data MER 10.13 dB, 0.37 dB below the
+       float receiver (10.50 dB) against 0.2 dB.
+   * - ``t2_dvbt_chan2``
+     - Both channels lock and are tagged correctly. The DVB-T channel's data
+       MER is 0.22 dB below the float receiver against 0.2 dB.
+   * - ``miso_noiseless_1k``
+     - Noiseless MISO MER P2 36.21 dB, data 29.38 dB, closing 38.11 dB against
+       the 40 dB target. Data symbols 8 to 11 of the first frame under a new
+       MISO bank leave with a uniform gain of about 1.065 (about 21 dB), and P2
+       under the MISO acquisition bank loses 5 to 10 dB at the band edges.
+       Causes not found.
+   * - ``miso_awgn_1k``
+     - No lock: after the tracking loops start, the P2 of the next frame is
+       uncorrelated (median MER -3.8 dB), L1 is refused and lock is lost about
+       3 ms after each L1_READY. The impulse-response window placement is idle
+       then (acquisition bank), cause not found.
+   * - ``miso_l1_1k``
+     - As miso_awgn_1k: frame 1 P2 MER 17.21 dB (reference 17.18 dB), frame 2
+       P2 and data uncorrelated, testbench checks fail.
+   * - ``miso_awgn_32k``
+     - The float receiver finds no P1 with the second transmitter 768 samples
+       late, so no comparison. The block locks (P2, data, closing 17.16, 19.49,
+       17.22 dB).
 
 2 Targets Not Met or Not Measured
 =================================
@@ -106,80 +144,110 @@ them, so ``make test`` runs them and reports them apart without failing.
 The requirements' targets are listed below with their state. Each figure
 names the test that measured it.
 
-==============================================  ======================================================
-Target                                          State
-==============================================  ======================================================
-MER of at least 40 dB, noiseless, every size    missed at 1K (31.6 dB data, 27.1 dB P2,
-                                                ``t2_mer_noiseless_1k``), 2K (31.6 dB), 4K
-                                                (27.9 dB) and 8K (35.1 dB,
-                                                ``t2_mer_noiseless_8k``); 16K and 32K are in the
-                                                full suite and were not run
-MER within 0.2 dB of the float receiver at      missed at 1K: P2 0.32 dB below the float receiver
-25 dB SNR with a 0 dB echo in the guard         (``t2_mer_echo_1k``), and 0.48 dB (P2) and 1.10 dB
-                                                (data) on a 0 dB pre-echo (``sfn_pre_echo_1k``);
-                                                32K not run
-MER within 0.2 dB of the float receiver at      met at 32K (data -0.06 dB, P2 -0.12 dB,
-25 dB SNR on AWGN (the top-level test plan's    ``t2_awgn_32k``); missed at 1K (data -0.63 dB,
-figure)                                         P2 -1.70 dB), 2K, 4K and 8K (P2 down to -4.82 dB
-                                                at 8K, ``t2_awgn_8k``); the tests print these
-                                                figures and do not check them
-P1 in 99 of 100 frames at 0 dB, AWGN            met in the P1 unit testbench (``p1_awgn``, 100 of
-                                                100; ``p1_edge_pos`` and ``p1_edge_neg``, 100 of
-                                                100 at plus and minus 64.48 spacings)
-P1 in 95 of 100 frames on the 0 dB SFN          98 at a 300-sample echo (``p1_sfn_300``), 95 at 512
-channel                                         (``p1_sfn_512``), 91 at 512 over four more seeds
-                                                (``p1_sfn_512_sweep``), 60 at 1,024
-                                                (``p1_sfn_1024``); at the top level the 2K channel
-                                                locks but its data cells are wrong
-                                                (``p1_sfn_top_2k``)
-50 ppm and 20 carrier spacings, MER within      missed at 1K: 1.02 and 1.10 dB below the genie
-0.5 dB of a genie receiver, first data cell     receiver (``sync_50ppm_plus_1k``,
-within three frames                             ``sync_50ppm_minus_1k``); the first data cell comes
-                                                two frames after the first P1 (met); 32K not run
-Transform SQNR of at least 55 dB                met at every size (``fft_sqnr_*``, 60.6 dB lowest)
-No symbol buffer overrun with all channels      no overrun or deadline event in ``t2_chan2_1k`` and
-at full rate                                    in a run of ``t2_chan4_mixed_32k`` cut at 45 ms;
-                                                the full four-channel runs are in the full suite
-                                                and were not run to their end
-CI within ten minutes                           missed; see section 5
-Coverage of 90 % of lines and branches          ``make coverage`` exists; it has not been run over
-                                                the whole suite, and it is not in CI yet because
-                                                of its run time
-Mutants                                         29 rows; M12 survives without a test and is not
-                                                proved equivalent, M13 is proved equivalent by
-                                                eqy, M01 and M18 are waived (see ``mutants.rst``);
-                                                not in CI yet because of its run time
-``make pnr``                                    ten units laid out with no violation and proved
-                                                equal to their RTL; ``bol_chest`` misses setup by
-                                                93 ps at the slow corner (from ``fo_tag`` into the
-                                                unload pass, through hold buffering) and hold by
-                                                2 ps at the fast corner, and its routed netlist is
-                                                proved equal to its RTL; the gate-level top-level
-                                                test and the start from X are not run
-``make synth`` of the full-size design          last run before the changes listed in this file;
-                                                not run again
-==============================================  ======================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - State
+   * - MER of at least 40 dB, noiseless, every size
+     - Missed at 1K (data 35.0, P2 29.1, closing 34.4 dB,
+       ``t2_mer_noiseless_1k``), 2K (33.5, 27.7, 33.5 dB), 4K (29.9, 24.4,
+       29.3 dB) and 8K (35.6, 21.7, 35.3 dB). 16K and 32K were not run. The
+       causes are measured with the accuracy taps (fixed-point account,
+       section 3.6): the carrier offset left after lock, the blind IQ loop's
+       bias at a zero offset and the centre carrier. The pilot-aided
+       correction of the centre carrier and the image is specified
+       (architecture, section 6.4) and not built. MISO reaches 47.3, 42.9 and
+       43.5 dB at 32K (``miso_noiseless_32k``) and misses at 1K; DVB-T 2K
+       reaches 37.7 dB (``dvbt_mer_noiseless_2k``).
+   * - MER within 0.2 dB of the float receiver at 25 dB SNR with a 0 dB echo
+       in the guard
+     - Met at 1K on a 32-sample echo (P2 +0.22 dB, data +2.28 dB,
+       ``t2_mer_echo_1k``). Missed on a 0 dB pre-echo (P2 -0.92, data -0.72
+       dB, ``sfn_pre_echo_1k``) and in DVB-T 2K (-0.37 dB, ``dvbt_echo_2k``).
+       No lock with a 0 dB echo just inside or just past the guard. 32K not
+       run.
+   * - MER within 0.2 dB of the float receiver at 25 dB SNR on AWGN (the
+       top-level test plan's figure)
+     - Met at 32K (data -0.06 dB, P2 -0.12 dB, ``t2_awgn_32k``). Missed at 1K
+       (data -0.63 dB, P2 -1.70 dB), 2K (-0.61, -1.70 dB), 4K and 8K (P2 down
+       to -4.8 dB at 8K, ``t2_awgn_8k``); the T2 tests print these figures
+       and do not check them. DVB-T 2K misses by 0.25 and 0.29 dB
+       (``dvbt_awgn_2k_g32``, ``dvbt_awgn_2k_g4``).
+   * - P1 in 99 of 100 frames at 0 dB, AWGN
+     - Met in the P1 unit testbench (``p1_awgn``, 100 of 100; ``p1_edge_pos``
+       and ``p1_edge_neg``, 100 of 100 at plus and minus 64.48 spacings). At
+       the top level the four ``p1_edge_*_1k`` tests lock and deliver data.
+   * - P1 in 95 of 100 frames on the 0 dB SFN channel
+     - 98 at a 300-sample echo (``p1_sfn_300``), 96 at 512 (``p1_sfn_512``),
+       93 at 512 over four more seeds (``p1_sfn_512_sweep``), 77 at 1,024
+       (``p1_sfn_1024``), each equal to the float model. At the top level the
+       2K channel locks but its data cells go wrong (``p1_sfn_top_2k``).
+   * - 50 ppm and 20 carrier spacings, MER within 0.5 dB of a genie receiver,
+       first data cell within three frames
+     - Met at 1K: 0.18 and 0.35 dB below the genie receiver, first data cell
+       two frames after the first P1 (``sync_50ppm_plus_1k``,
+       ``sync_50ppm_minus_1k``). 32K is in the full suite and was not run.
+   * - Transform SQNR of at least 55 dB
+     - Met at every size (``fft_sqnr_*``, 60.6 dB lowest).
+   * - No symbol buffer overrun with all channels at full rate
+     - Met: no overrun, no late job and every cell once, in order and
+       tagged, in ``t2_chan2_1k``, ``t2_chan4_mixed_32k`` (78.2 ms) and
+       ``t2_chan4_32k`` (78.9 ms), both four-channel runs to their end. In
+       ``t2_chan4_mixed_32k`` the 1K channels 1 and 2 lock with carrier words
+       of 0.201 and 0.393 carriers for offsets of 0.1 and 0.2, and give 13.5
+       and 7.6 dB data MER against 29.1 dB; that test has no MER target.
+   * - CI within ten minutes
+     - Missed; see section 5.
+   * - Coverage of 90 % of lines and branches
+     - ``make coverage`` exists; it has not been run over the whole suite,
+       and it is not in CI because of its run time.
+   * - Mutants
+     - 29 rows. M12 survives: run again alone on the 20 ``chest_*`` tests, it
+       survived, and no test can kill it because ``dat_room`` rises only with
+       valid reciprocals and no port accepts a transfer in reset (see
+       ``mutants.rst``). Its eqy setup (``dv/mutants/eqy/M12.eqy``) proves the
+       partition of the room flag by induction, but the whole run stopped
+       after 5,011 of 5,816 partitions, so M12 is not proved equivalent. M13 is proved
+       equivalent by eqy, M01 and M18 are waived. Mutants are not in CI
+       because of their run time.
+   * - ``make pnr``
+     - Ten units laid out with no violation and proved equal to their RTL.
+       ``bol_chest`` misses setup by 93 ps at the slow corner (from
+       ``fo_tag`` into the unload pass, through hold buffering) and hold by
+       2 ps at the fast corner after two attempts at the path, and its routed
+       netlist is proved equal to its RTL. Layout was not run again on the
+       RTL of this release. The gate-level top-level test and the start from
+       X are not run.
+   * - ``make synth`` of the full-size design
+     - Met by the estimate with 8 ps to spare (980,616 cells, 1.20 mm2),
+       on the RTL of this release. Before repair the guard-interval
+       correlator misses by 433 ps, the CSI rounding by 343 ps and the MISO
+       class flag of the delay spread by 264 ps, all new paths that are not
+       pipelined yet.
 
 3 Features Not Built or Not Tested at the Top Level
 ===================================================
 
 The following are not built:
 
-* MISO. ``bol_chest`` does not split the pilots of the two transmitters and
-  ties its second channel estimate (``ce_h2_re``, ``ce_h2_im``) to zero, so
-  the Alamouti combiner of ``bol_eq`` never sees a second channel. The MISO
-  carrier maps of ``bol_cell`` are not applied at the top level.
-* DVB-T acquisition without firmware help (mode, guard and pilot phase found
-  by the block) and a frame alignment that does not depend on the time of an
-  APB write.
-* A post-FFT correction of the centre carrier (see section 4).
+* The pilot-aided correction of the centre carrier and of the image after the
+  transform (architecture, section 6.4).
+* The MISO impulse response per pilot class (architecture, section 6.5).
+  ``bol_chest`` still sends one impulse-response job with the odd columns
+  zeroed and ``bol_trk`` has no MISO tap rule, so a second transmitter at a
+  quarter of the job or later, or two equal transmitters in antiphase, can
+  move the window early.
+* Erasure or a notch of the carriers next to a CW tone.
 * Cover points of a test plan (covergroups).
 
-The following are built but not tested at the top level: DVB-T with TPS,
-the impulse-response and constellation captures, the post-FFT table window
-in acquisition (the firmware stand-in uses it only in ``blind_size_1k``), a
-second P1 of another size during acquisition, and the drain that frees a
-configuration bank in acquisition.
+The following are built but not tested at the top level: the post-FFT table
+window in acquisition beyond ``blind_size_1k``, a second P1 of another size
+during acquisition, the drain that frees a configuration bank in acquisition,
+the DVB-T pilot phase under a 0 dB echo (tested in ``gi_spphase_echo`` only),
+the P1 carry of the guard decision (the top-level tests find the guard
+before the second P1), and the sampling pull-in at 32K.
 
 4 Limitations and Weaknesses
 ============================
@@ -189,15 +257,13 @@ failing test of their own.
 
 Front end and acquisition:
 
-* At a zero carrier offset no blind DC loop can tell the signal's own DC
-  line from the ADC offset. The narrow tracking loop only delays its removal,
-  and the Wiener interpolation spreads the damaged centre pilot to the
-  carriers 8 to 25 from the centre. A pilot-aided correction of the centre
-  carrier after the transform is needed to reach 40 dB.
-* A white error of about -49 dB on the noiseless 1K data carriers is not
-  attributed to any stage, nor is the P2 gap to the float receiver.
-* A residual carrier offset of about 0.0013 carriers after lock gives about
-  -53 dB of leakage between carriers.
+* At a zero carrier offset the blind DC and IQ loops converge to the
+  signal's own line at DC and its own improperness (image 36.5 dB below the
+  signal at 2K). No loop bandwidth removes either.
+* The offset left by the P1 fraction is not removed after lock at 2K and 4K
+  (0.0101 and -0.0151 carriers at the end of ``t2_mer_noiseless_2k`` and
+  ``_4k``), and the first-frame P2 symbols at 8K are equalized with the whole
+  P1 fraction error.
 * Overflow drops in the last three core edges before a reset of either
   domain may be missing from ``EV_FIFO_OVF`` (the exact window is in the
   interface specification).
@@ -209,22 +275,68 @@ Front end and acquisition:
   every sweep. ``bol_ctl`` then stays in its window step until
   ``CTL_TOUT_LOCK``, which the testbench sets to zero.
 * A CP pair that spans a P1 counts toward the CP collapse. At 16K and 32K
-  that is one pair in five. The slope prediction of ``bol_trk`` is the last
-  pair's measurement, unfiltered.
+  that is one pair in five.
 * ``trk_cp_memory_full`` gives a drift error of 7,481 LSB against 129 with
   ``CTL_CPDIST`` 255 and a CP density of 15 %. The shipped tables have about
   2 % continual pilots.
-* P2 symbols of the frame whose P1 loads a large carrier offset leave on the
-  L1 port with the old offset. The specification does not state what happens
-  to them.
-* FEF slots are counted from lock, so they line up with the transmitter's FEF
-  parts only by chance after a missed FEF P1.
+* In acquisition the windows that start before the P1 offset load are
+  skipped, so L1 is read from the frame after the first P1. The floor covers
+  the P1 offset load only, not the corrections of the CP check.
+* The sampling pull-in counts only CP pairs with a correlation of 3/4 or
+  more, so at very low SNR it may never complete. At 32K it averages a
+  single pair.
+* The collapse hold-off of T2 acquisition is counted in core cycles
+  (2^19), which at 1.845 MS/s is shorter than a FEF P1 decode, and a real
+  loss during T2 acquisition is declared about 1.3 ms later than before.
+* If no FEF P1 was decoded since the restart, a FEF P1 missed after lock is
+  taken for a T2 miss.
+* The first P1 after a signal returns can come while the ADC still clips and
+  the AGC steps down, which put its coarse timing 341 samples late in a run
+  of ``loss_return_1k`` before the last P1 change (the test now passes). P1
+  decisions are not discarded during the AGC's burst mode.
+* At 16K and 32K a 0 dB echo just past the guard lies beyond the P1
+  collection and can be detected as a second P1; no rule covers a second P1
+  in one gate.
+* ``bol_trk_win`` reads taps from 3/4 of the impulse-response job on as
+  pre-echoes, so at Dx 6 and guard 1/8 an echo beyond 96 samples is taken
+  for a pre-echo.
 * Turning the pilots by ``CTL_WADV`` limits the usable delay spread to the
   half-width of the Wiener bank around the advance. At Dx 6 that is about 64
-  samples at 1K.
+  samples at 1K. Before the first impulse response the P2 pilots are
+  interpolated around ``CTL_WADV``, which cannot resolve a 0 dB echo of 81
+  to 128 samples at 1K.
 * A decoded T2 P1 of another S1 or S2 restarts the acquisition in every state
-  from ``P1_OFFSET`` on. No top-level test sends one, and the effect of wrong
-  S2 decodes at 0 dB SNR on the acquisition time is not measured.
+  from ``P1_OFFSET`` on, except a change between T2_SISO and T2_MISO with the
+  same S2. No top-level test sends another size, and the effect of wrong S2
+  decodes at 0 dB SNR on the acquisition time is not measured.
+
+Guard decision and DVB-T:
+
+* The run of twelve hits needs 13 symbol periods. With the testbench's short
+  8K frames the first data cell comes four frames after the first P1
+  (``t2_awgn_8k``), and at 32K the three-frame target would be missed.
+* A P1 carry of the guard decision is confirmed by the channel's last P1
+  detection. A false detection, or a FEF P1, placed 2,048 + N/2 to 2,048 +
+  4N samples before a wrong guard's carried peak confirms that carry too. A
+  detection more than 8,192 samples after the carried peak ends the true
+  guard's run (an echo delay above 4,062 + N/2), which is not tested. The
+  float receiver assumes every detection arrives 4,810 samples after its P1.
+* A 0 dB echo near the guard length can keep the true guard's peak wandering
+  beyond the run tolerance, so no guard is found for more than 24 periods at
+  2K.
+* In DVB-T, ``EV_CP_FOUND`` can repeat while the pilot phase is
+  unconfirmed. ``C_TALIGN`` names a symbol only within 255 frames and 4,095
+  symbols of it. The cells of a partial frame after a disagreeing
+  ``C_TALIGN`` write leave as data of an unlocked frame, and no top-level
+  test checks how they are treated. A further write before a pending partial
+  frame starts is covered by assertions only.
+* When three symbols in a row are dropped the pilot-phase reference lies
+  four symbols back and that symbol casts no vote. The first symbol after a
+  restart votes on raw sums.
+* The testbench's TPS carries no parity bits, and 7 of 17 TPS carriers of
+  the team's 2K table set (22 of 68 at 8K) fall on scattered-pilot
+  positions. No loss-detection time for DVB-T is specified, so
+  ``dvbt_loss_2k`` checks the order of events only.
 
 Registers and tables:
 
@@ -242,13 +354,29 @@ Registers and tables:
   Firmware captures a long symbol in parts by stepping ``G_CON_K0``.
 * ``C_CTRL.STOP_TABLES`` is writable but has no function.
 * ``TBL_MER`` has no snapshot of a complete period, so a read may span a
-  partial period.
+  partial period; ``mer_carrier_1k`` prints its median and does not check it.
+* ``EV_SIG_LOSS``, ``EV_FIFO_OVF`` and the table timeout are not covered by
+  the interrupt-line tests: the first is not provoked by them, the second
+  cannot be provoked at the top level, and no stimulus keeps a table owner
+  busy long enough for the third.
 
-Channel estimation and CSI:
+Channel estimation, MISO and CSI:
 
 * Real DVB-T2 has no continual pilots in P2 or frame-closing symbols. The
   classifier marks CP-flagged carriers in every symbol type, so a table set
   of the standard's shape would mark L1 cells as noise samples.
+* MISO uses four Wiener taps per sign class at twice the spacing, and the
+  table set's MISO banks share the SISO delay profiles, so only the lower
+  banks are usable (``chest_miso_dx6_dy2_nofc``). A MISO symbol needs at
+  least two columns per class. With ``CFG_P2DX`` other than Dx a continual
+  pilot changes sign class between P2 and data symbols, which the CP phase of
+  ``bol_trk`` sees as a step.
+* A MISO A cell whose B arrives seven or more beats later is equalized as
+  SISO, and so is its B; both are wrong.
+* The float receiver's Alamouti combiner uses the channel of each cell's own
+  carrier, which limits it to about 21.5 dB with the second transmitter 24
+  samples late. The MISO noise factors come from the own-class taps and were
+  not checked against CSI.
 * The noise factors are computed for the non-causal time filter with the Dy
   in each image's header. In causal mode CSI is about 1.15 dB high.
 * The noise factor is stored per Wiener bank but depends on the pilot
@@ -256,15 +384,13 @@ Channel estimation and CSI:
   shape CSI is about 2.7 dB high. In DVB-T all continual pilots sit at one
   phase, which moves CSI by about 0.5 dB.
 * CSI counts the interpolation error at the continual pilots as noise, so it
-  reads up to 1.5 dB low under a 0 dB echo. CSI saturates at 36.1 dB, below
-  the 40 dB operating range.
+  reads low under a 0 dB echo (``csi_echo_1k``). CSI saturates at 36.1 dB,
+  below the 40 dB operating range. The first P2 symbol after a restart has
+  full-scale CSI by specification.
 * After a restart, symbols of the old generation may take the factor of a
   newly loaded bank. A factor written as a sign-extended coefficient becomes
   0 or is clamped to 1.0, factors cannot be read back, and the cell tag has
   no CSI-valid bit.
-* The first-frame P2 MER of ``t2_awgn_1k`` is about 20.3 dB against 23.5 dB
-  for the float receiver, and only 0.45 dB of the gap is attributed to the
-  acquisition configuration's Wiener bank.
 
 Scheduling and implementation:
 
@@ -274,16 +400,22 @@ Scheduling and implementation:
   unloaded, which the scheduler meets because a channel's data jobs share one
   memory set.
 * Several paths meet 400 MHz only after repair in layout (see
-  ``implementation.rst``). ``bol_adc`` meets 400 MHz in synthesis by a
-  foretold 3 ps.
+  ``implementation.rst``).
+* The DC and IQ gear controllers of ``bol_adc_corr.v`` repeat the same
+  logic twice and could be one module.
 
 5 Continuous Integration
 ========================
 
-``.ci/run`` took 34 minutes on eight cores from a clean clone (``make test``
-33 minutes of wall time and 230 minutes of processor time over 199 tests,
-lint and the elaboration check the rest). That is within 45 minutes on eight
-cores but far past the ten-minute aim, and on two cores the suite would take
-close to two hours. The top-level tests take most of it. The 16K and 32K runs
-and the four-channel runs are in ``dv/top/tests_full.txt`` and run only with
-``make test SUITE=full``.
+``.ci/run`` took 42 minutes on eight cores from a clean clone with
+``CI=true`` and an empty ``HOME`` (``make test`` 41 minutes of wall time on
+seven jobs and 279 minutes of processor time over 240 tests, lint and the
+elaboration check the rest): 215 passed, none failed, and the 25 tests of
+section 1 that belong to the CI suite failed as listed. That is within 45
+minutes on eight cores, with little to spare, and far past the ten-minute
+aim. On two cores the processor time alone is about 140 minutes, beyond the
+120-minute limit. The top-level tests take most of it: each takes two to
+eight minutes of processor time, and the longest (``t2_acq_1k_verilator``
+with its build, the 8K tests and the loss tests) take eight to thirteen.
+The 16K and 32K runs, the four-channel runs and four of the DVB-T 2K runs
+are in ``dv/top/tests_full.txt`` and run only with ``make test SUITE=full``.
