@@ -403,6 +403,9 @@ Scheduling and implementation:
   ``implementation.rst``).
 * The DC and IQ gear controllers of ``bol_adc_corr.v`` repeat the same
   logic twice and could be one module.
+* Four files still list their ports in the module header and declare them in
+  the body: ``bol_cell_class.v``, ``bol_csr.v``, ``bol_csr_cap_cir.v`` and
+  ``bol_csr_cap_con.v``. Every other file uses ANSI headers.
 
 5 Continuous Integration
 ========================
