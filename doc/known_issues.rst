@@ -163,8 +163,10 @@ names the test that measured it.
        reaches 37.7 dB (``dvbt_mer_noiseless_2k``).
    * - MER within 0.2 dB of the float receiver at 25 dB SNR with a 0 dB echo
        in the guard
-     - Met at 1K on a 32-sample echo (P2 +0.22 dB, data +2.28 dB,
-       ``t2_mer_echo_1k``). Missed on a 0 dB pre-echo (P2 -0.92, data -0.72
+     - Not shown at 1K on a 32-sample echo: the block lies 0.30 dB (P2) and
+       2.42 dB (data) above the float receiver (``t2_mer_echo_1k``), which the
+       test accepts, so the float receiver is the weaker and the figure does
+       not show a 0.2 dB match. Missed on a 0 dB pre-echo (P2 -0.92, data -0.72
        dB, ``sfn_pre_echo_1k``) and in DVB-T 2K (-0.37 dB, ``dvbt_echo_2k``).
        No lock with a 0 dB echo just inside or just past the guard. 32K not
        run.
