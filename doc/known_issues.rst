@@ -18,25 +18,23 @@ others to the CI suite.
    * - Test
      - Reason
    * - ``t2_mer_noiseless_1k``
-     - Noiseless MER data 35.0 dB, P2 29.1 dB, closing 34.4 dB against 40 dB.
-       Data carriers 419 to 433 at 18.3 dB, the others 42.1 dB. The DC loop
-       removes the signal's own line at DC (40.5 dB below the signal at the
-       front-end tap), and the pilot-aided correction after the transform is
-       not built.
+     - Noiseless MER data 35.3 dB, P2 29.7 dB, closing 34.7 dB against 40 dB.
+       The DC loop removes the signal's own line at DC and the Wiener
+       interpolation spreads the damaged centre pilot to its neighbours (data
+       carriers 419 to 433 near 18 dB, the others near 42 dB in the tap run),
+       and the pilot-aided correction after the transform is not built.
    * - ``t2_mer_noiseless_2k``
-     - Noiseless MER data 33.5 dB, P2 27.7 dB, closing 33.5 dB against 40 dB.
+     - Noiseless MER data 34.0 dB, P2 28.1 dB, closing 34.1 dB against 40 dB.
        The blind IQ loop converges to the signal's own improperness (image 36.5
-       dB), carrier offset left by bol_trk (-14.8 Hz, 44.5 dB leakage), centre
-       carriers 25.7 dB.
+       dB), and the centre carriers are damaged as at 1K.
    * - ``t2_mer_noiseless_4k``
-     - Noiseless MER data 29.9 dB, P2 24.4 dB, closing 29.3 dB against 40 dB.
-       Carrier offset of 0.0151 carriers left after lock (31.2 dB leakage),
-       image 47.6 dB.
+     - Noiseless MER P2 25.1 dB against 40 dB (data 45.0 dB and closing 43.2 dB
+       meet it). P2 symbols of the first frames are equalized before the offset
+       left by the P1 fraction is removed.
    * - ``t2_mer_noiseless_8k``
-     - Noiseless MER data 35.6 dB, P2 21.7 dB, closing 35.3 dB against 40 dB.
-       First-frame P2 symbols 15.4 dB, equalized with the whole P1 fraction
-       error before the pull-in. Centre carriers 16.6 dB. 0.0069 carriers left
-       at the end.
+     - Noiseless MER P2 20.6 dB against 40 dB (data 41.6 dB and closing 42.3 dB
+       meet it). First-frame P2 symbols are equalized with the whole P1
+       fraction error before the pull-in.
    * - ``p1_sfn_512_sweep``
      - A 0 dB echo at 512 samples splits the P1 peak. 93 of 100 found over
        seeds 11 to 14 against 95 (float model 93).
@@ -53,7 +51,7 @@ others to the CI suite.
        decodes give a wrong configuration. The float receiver finds no P1. The
        300-sample spread exceeds the Wiener span around the window advance.
    * - ``sfn_pre_echo_1k``
-     - 0 dB pre-echo inside the guard: P2 and data MER 0.92 and 0.72 dB below
+     - 0 dB pre-echo inside the guard: P2 and data MER 1.10 and 0.60 dB below
        the float receiver against 0.2 dB. Turning the pilots by the window
        advance leaves the spread at the edge of the Wiener span.
    * - ``echo_inside_guard_1k``
@@ -75,12 +73,11 @@ others to the CI suite.
        its output FIFO after a restart. Data follows 2 frames after the first
        P1 of the return.
    * - ``csi_awgn_1k``
-     - Mean CSI +1.01 dB (P2) and +0.10 dB (data) from the receiver's channel
+     - Mean CSI +1.41 dB (P2) and +0.23 dB (data) from the receiver's channel
        SNR at 25 dB against 0.5 dB. The first P2 symbol after the restart has
-       full-scale CSI by specification (no estimate yet). Without it P2 reads
-       -0.51 dB.
+       full-scale CSI by specification (no estimate yet).
    * - ``csi_echo_1k``
-     - Mean CSI -1.73 dB (P2) and -1.03 dB (data) from the receiver's channel
+     - Mean CSI -0.19 dB (P2) and -0.94 dB (data) from the receiver's channel
        SNR on a 0 dB echo at 32 samples against 0.5 dB. The continual-pilot
        residuals carry the interpolation error at the edge of the bank, which
        the noise factor does not remove.
@@ -120,9 +117,9 @@ others to the CI suite.
      - Both channels lock and are tagged correctly. The DVB-T channel's data
        MER is 0.22 dB below the float receiver against 0.2 dB.
    * - ``miso_noiseless_1k``
-     - Noiseless MISO MER P2 36.21 dB, data 29.38 dB, closing 38.11 dB against
-       the 40 dB target. Data symbols 8 to 11 of the first frame under a new
-       MISO bank leave with a uniform gain of about 1.065 (about 21 dB), and P2
+     - Noiseless MISO MER P2 36.8 dB, data 29.5 dB, closing 39.2 dB against the
+       40 dB target. Data symbols 8 to 11 of the first frame under a new MISO
+       bank leave with a uniform gain of about 1.065 (about 21 dB), and P2
        under the MISO acquisition bank loses 5 to 10 dB at the band edges.
        Causes not found.
    * - ``miso_awgn_1k``
@@ -151,22 +148,23 @@ names the test that measured it.
    * - Target
      - State
    * - MER of at least 40 dB, noiseless, every size
-     - Missed at 1K (data 35.0, P2 29.1, closing 34.4 dB,
-       ``t2_mer_noiseless_1k``), 2K (33.5, 27.7, 33.5 dB), 4K (29.9, 24.4,
-       29.3 dB) and 8K (35.6, 21.7, 35.3 dB). 16K and 32K were not run. The
-       causes are measured with the accuracy taps (fixed-point account,
-       section 3.6): the carrier offset left after lock, the blind IQ loop's
-       bias at a zero offset and the centre carrier. The pilot-aided
-       correction of the centre carrier and the image is specified
-       (architecture, section 6.4) and not built. MISO reaches 47.3, 42.9 and
-       43.5 dB at 32K (``miso_noiseless_32k``) and misses at 1K; DVB-T 2K
-       reaches 37.7 dB (``dvbt_mer_noiseless_2k``).
+     - Missed at 1K (data 35.3, P2 29.7, closing 34.7 dB,
+       ``t2_mer_noiseless_1k``) and 2K (34.0, 28.1, 34.1 dB). At 4K (45.0,
+       25.1, 43.2 dB) and 8K (41.6, 20.6, 42.3 dB) data and closing symbols
+       meet it and P2 misses. 16K and 32K were not run. The causes are
+       measured with the accuracy taps (fixed-point account, section 3.6):
+       the carrier offset left by the P1 fraction on the first frames, the
+       blind IQ loop's bias at a zero offset and the centre carrier. The
+       pilot-aided correction of the centre carrier and the image is
+       specified (architecture, section 6.4) and not built. MISO reaches
+       47.3, 42.9 and 43.5 dB at 32K (``miso_noiseless_32k``) and misses at
+       1K; DVB-T 2K reaches 37.7 dB (``dvbt_mer_noiseless_2k``).
    * - MER within 0.2 dB of the float receiver at 25 dB SNR with a 0 dB echo
        in the guard
      - Not shown at 1K on a 32-sample echo: the block lies 0.30 dB (P2) and
        2.42 dB (data) above the float receiver (``t2_mer_echo_1k``), which the
        test accepts, so the float receiver is the weaker and the figure does
-       not show a 0.2 dB match. Missed on a 0 dB pre-echo (P2 -0.92, data -0.72
+       not show a 0.2 dB match. Missed on a 0 dB pre-echo (P2 -1.10, data -0.60
        dB, ``sfn_pre_echo_1k``) and in DVB-T 2K (-0.37 dB, ``dvbt_echo_2k``).
        No lock with a 0 dB echo just inside or just past the guard. 32K not
        run.
@@ -262,10 +260,13 @@ Front end and acquisition:
 * At a zero carrier offset the blind DC and IQ loops converge to the
   signal's own line at DC and its own improperness (image 36.5 dB below the
   signal at 2K). No loop bandwidth removes either.
-* The offset left by the P1 fraction is not removed after lock at 2K and 4K
-  (0.0101 and -0.0151 carriers at the end of ``t2_mer_noiseless_2k`` and
-  ``_4k``), and the first-frame P2 symbols at 8K are equalized with the whole
-  P1 fraction error.
+* The first-frame P2 symbols are equalized before the offset left by the P1
+  fraction is removed, which limits the noiseless P2 MER at 4K and 8K. In
+  tap runs made before the P1 offset-load rule and the sampling pull-in were
+  merged, 0.0101 and -0.0151 carriers were left at the end of
+  ``t2_mer_noiseless_2k`` and ``_4k``; the data MER of the final run (45.0
+  dB at 4K) shows that offset removed there, and 2K was not measured again
+  with the taps.
 * Overflow drops in the last three core edges before a reset of either
   domain may be missing from ``EV_FIFO_OVF`` (the exact window is in the
   interface specification).
