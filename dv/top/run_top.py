@@ -727,7 +727,9 @@ def write_channel_filter(tables, rate):
 # ---------------------------------------------------------------------------
 # Output cells
 # ---------------------------------------------------------------------------
-def load_cells(path):
+def read_cell_dump(path, cell):
+    """Symbols of a cell dump, (frame, symbol) -> (type, cells), each cell
+    made by cell() from its fields."""
     symbols = {}
     if not os.path.exists(path):
         return symbols
@@ -739,12 +741,15 @@ def load_cells(path):
             v = [int(x) for x in lines[i].split()[1:]]
             count = v[5]
             rows = [lines[i + 1 + c].split() for c in range(count)]
-            cells = [complex(float(r[0]), float(r[1])) for r in rows]
-            symbols[(v[1], v[2])] = (v[3], cells)
+            symbols[(v[1], v[2])] = (v[3], [cell(r) for r in rows])
             i += 1 + count
         else:
             i += 1
     return symbols
+
+
+def load_cells(path):
+    return read_cell_dump(path, lambda r: complex(float(r[0]), float(r[1])))
 
 
 def mer_of(pairs):
@@ -1557,23 +1562,9 @@ def compare_cir(spec, build, truth, model, figure, fail):
 
 def load_cells_exact(path):
     """Cells of the output dump as integers: I and Q in Q3.12, CSI in Q12.4."""
-    symbols = {}
-    if not os.path.exists(path):
-        return symbols
-    with open(path) as handle:
-        lines = handle.read().split("\n")
-    i = 0
-    while i < len(lines):
-        if lines[i].startswith("S "):
-            v = [int(x) for x in lines[i].split()[1:]]
-            rows = [lines[i + 1 + k].split() for k in range(v[5])]
-            symbols[(v[1], v[2])] = (v[3], [(int(round(float(r[0]) * 4096)),
-                                             int(round(float(r[1]) * 4096)),
-                                             int(round(float(r[2]) * 16))) for r in rows])
-            i += 1 + v[5]
-        else:
-            i += 1
-    return symbols
+    return read_cell_dump(path, lambda r: (int(round(float(r[0]) * 4096)),
+                                           int(round(float(r[1]) * 4096)),
+                                           int(round(float(r[2]) * 16))))
 
 
 def compare_con(build, truth, figure, fail):
