@@ -322,17 +322,25 @@ nominal figure by the share of the boosted pilots in the signal power.
 3.8 MER
 -------
 
-Each equalized cell of a data, FC or DVB-T symbol gives an error. A data cell
-is decided on the square grid of ``CFG_CONST`` with unit average power, per
-axis, by scaling with the square root of the grid energy (Q4.8) and taking the
-nearest odd level clipped to the outermost one. The decision point is the
-level times one grid step in Q3.12. A pilot's error is taken against
+Each equalized cell of a data, FC or DVB-T symbol gives an error, provided
+the symbol's configuration bank has ``CFG_LDATA`` non-zero. The symbols of
+the acquisition configuration are equalized before the pilot pattern,
+constellation and synchronization are final, and ``bol_cell`` never delivers
+them, so they neither enter the table nor count towards the period. The
+period therefore covers exactly the data, FC and DVB-T symbols that can leave
+the cell port.
+
+A data cell is decided on the square grid of ``CFG_CONST`` with unit average
+power, per axis, by scaling with the square root of the grid energy (Q4.8)
+and taking the nearest odd level clipped to the outermost one. The decision
+point is the level times one grid step in Q3.12. A pilot's error is taken against
 ``ce_ref`` (rounded from Q2.14 to Q3.12). TPS, RT and NULL carriers give zero
 error but are still written. P2 symbols are not counted.
 
 The energy ``(e_re^2 + e_im^2) / 2^8`` (unit power = 2^16) is added to word
-``k`` of a ``K_max`` by 32-bit RAM, saturating. The first symbol of every
-period of ``CTL_MERN`` symbols (zero counts as one) writes instead of adding,
+``k`` of a ``K_max`` by 32-bit RAM, saturating. The first counted symbol
+after a reset or restart opens a period. The first symbol of every period of
+``CTL_MERN`` counted symbols (zero counts as one) writes instead of adding,
 and so does a carrier above the highest carrier written in the period. The
 read of carrier ``k`` and the write of the previous carrier are two cycles
 apart and beats are three cycles apart, so there is no read-after-write
@@ -342,7 +350,11 @@ The MER of carrier ``k`` over a complete period is
 ``10 log10(CTL_MERN * 2^16 / word)`` dB against unit signal power. A table
 read of a carrier not yet written in the period returns zero. A period that
 ends while firmware reads the table is seen by the period count in
-``eq_stat``, which firmware reads before and after the table.
+``eq_stat``, which firmware reads before and after the table. Because the
+first symbol of a period overwrites the words, a complete period can be read
+only from the end of its last symbol to the first beat of the next counted
+symbol. A read at any other time returns the period in progress, whose words
+hold fewer than ``CTL_MERN`` symbols.
 
 4 Fixed-Point Table
 ===================

@@ -107,7 +107,6 @@ module bol_eq #(
   wire [CFG_W-1:0] cfg_sym = ce_tag[JT_BANK_LSB] ? cfg_banks[CFG_W+:CFG_W] : cfg_banks[0+:CFG_W];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [STYPE_W-1:0] stype = ce_tag[JT_STYPE_LSB+:STYPE_W];
-  wire mer_count = (stype == STYPE_DATA) || (stype == STYPE_FC) || (stype == STYPE_TDATA);
   wire miso_pair = cfg_sym[CFG_MISO_LSB] && (ce_cls == CLS_DATA);
 
   // P2 symbols use the Wiener bank above CFG_WBANK. Frame-closing symbols and
@@ -116,6 +115,12 @@ module bol_eq #(
   wire sym_p2 = (stype == STYPE_P2);
   wire sym_known = (cfg_sym[CFG_LDATA_LSB+:CFG_LDATA_W] != {CFG_LDATA_W{1'b0}});
   wire sym_update = sym_p2 || (((stype == STYPE_DATA) || (stype == STYPE_TDATA)) && sym_known);
+
+  // Symbols of the acquisition configuration are never delivered by bol_cell,
+  // and their cells are not yet synchronized, so they stay out of the MER
+  // table and do not advance its period.
+  wire mer_count = ((stype == STYPE_DATA) || (stype == STYPE_FC) || (stype == STYPE_TDATA))
+                 && sym_known;
   wire [CFG_WBANK_W-1:0] sym_wbank = cfg_sym[CFG_WBANK_LSB+:CFG_WBANK_W] + {{(CFG_WBANK_W - 1) {1'b0}}, sym_p2};
 
   // Continual pilots within three columns of the band edges are left out of
