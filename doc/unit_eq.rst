@@ -166,15 +166,26 @@ pilots. The count saturates at 65,535.
 The estimate is held in squared cell units of the current symbol and is
 rescaled by ``2^(-2 (e_c,new - e_c,old))`` when the first beat of a symbol
 changes the cell exponent. The CSI of a symbol uses the estimate as it stood
-before that symbol's first beat, so CSI is saturated until the symbol after
-the first continual pilot taken after a restart. Such a symbol is marked in
-``eq_stat`` by a variance exponent of -128 with a zero mantissa (section 7),
-which no estimate produces.
+before that symbol's first beat.
+
+A symbol whose first beat finds no estimate (no continual pilot taken since
+reset or restart) instead follows the estimate as its own continual pilots
+update it. The CSI of each of its cells uses the estimate formed from the
+continual pilots of the symbol that lie below the cell's carrier, so only the
+cells below the first continual pilot taken carry full-scale CSI. This is
+normally the first P2 symbol after a restart. Its CSI rests on few pilots
+near the bottom of the band, and the mean over the symbol is biased high by
+about ``n / (n - 1)`` for a cell above ``n`` pilots, which is the price of
+giving CSI to cells that leave before the rest of the symbol's pilots have
+been seen. Such a symbol is marked in ``eq_stat`` by a variance exponent of
+-128 with a zero mantissa (section 7), which no estimate produces.
 
 The residual is formed at s4, squared at s5 and summed at s6, multiplied by
 ``c`` at s7, and the update is written at s8. The first beat of a symbol
 rescales the estimate at s6. Beats are at least three cycles apart, so a
-rescale and an update never fall in one cycle.
+rescale and an update never fall in one cycle. The reciprocal of the
+estimate takes it at s7, so in a symbol that began with no estimate every
+cell after a continual pilot sees that pilot's update.
 
 3.6 Noise factors
 -----------------

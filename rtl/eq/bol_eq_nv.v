@@ -184,6 +184,7 @@ module bol_eq_nv (
   reg [NV_W-1:0] nv_q;
   reg [NV_W-1:0] nv_sym_q;
   reg nv_sym_valid_q;
+  reg nv_track_q;
   reg nv_init_q;
   reg signed [EXP_W-1:0] ec_prev_q;
   reg signed [NV_W:0] nv_diff_s8;
@@ -225,6 +226,7 @@ module bol_eq_nv (
       nv_q           <= {NV_W{1'b0}};
       nv_sym_q       <= {NV_W{1'b0}};
       nv_sym_valid_q <= 1'b0;
+      nv_track_q     <= 1'b0;
       nv_init_q      <= 1'b1;
       nv_count_q     <= {COUNT_W{1'b0}};
       ec_prev_q      <= {EXP_W{1'b0}};
@@ -234,6 +236,7 @@ module bol_eq_nv (
       nv_q           <= {NV_W{1'b0}};
       nv_sym_q       <= {NV_W{1'b0}};
       nv_sym_valid_q <= 1'b0;
+      nv_track_q     <= 1'b0;
       nv_init_q      <= 1'b1;
       nv_count_q     <= {COUNT_W{1'b0}};
       update_s8      <= 1'b0;
@@ -242,6 +245,7 @@ module bol_eq_nv (
       if (valid_s6 && first_s6) begin
         ec_prev_q      <= ec_s6;
         nv_sym_valid_q <= !nv_init_q;
+        nv_track_q     <= nv_init_q;
         if (!nv_init_q) begin
           nv_q     <= nv_rescaled;
           nv_sym_q <= nv_rescaled;
@@ -254,6 +258,13 @@ module bol_eq_nv (
         if (!(&nv_count_q)) nv_count_q <= nv_count_q + 1'b1;
         if (load_s8) nv_q <= nv_diff_s8[NV_W-1:0];
         else nv_q <= nv_q + nv_step[NV_W-1:0];
+        // A symbol that began with no estimate takes its own continual
+        // pilots as they pass, so only the cells ahead of its first one
+        // carry full-scale CSI.
+        if (nv_track_q) begin
+          if (load_s8) nv_sym_q <= nv_diff_s8[NV_W-1:0];
+          else nv_sym_q <= nv_q + nv_step[NV_W-1:0];
+        end
       end
     end
   end

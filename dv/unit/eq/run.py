@@ -203,6 +203,9 @@ def float_model(args, symbols, ktot):
         factor = args.factor_p2 if p2 else args.factor
         k = np.arange(ktot)
         inside = (k >= 3 * spacing) & (k <= ktot - 1 - 4 * spacing)
+        # a symbol that starts with no estimate takes its own continual
+        # pilots as they pass, each from the next carrier on
+        track = taken == 0
         for idx in np.nonzero((cls == CLS_CP) & inside)[0]:
             # H ref is rounded to the cell's LSB, half up, as the residual is
             # formed; with a single pilot loading the estimate this matters
@@ -212,6 +215,11 @@ def float_model(args, symbols, ktot):
             # the n-th pilot after a restart has gain 2^-min(ceil(log2 n), nvsh)
             nv += (r2 - nv) / 2**min(int(taken).bit_length(), args.nvsh)
             taken += 1
+            if track:
+                with np.errstate(divide="ignore", invalid="ignore"):
+                    c[idx + 1:] = np.where(p[idx + 1:] == 0, 0.0,
+                                           np.where(nv > 0, p[idx + 1:] / max(nv, 1e-300) * 16,
+                                                    np.inf))
         xc = np.clip(x.real, -8, 8 - 2**-12) + 1j * np.clip(x.imag, -8, 8 - 2**-12)
         err = np.where(cls == CLS_DATA, xc - decide(xc, args.const), 0)
         pil = (cls == CLS_SP) | (cls == CLS_CP)
