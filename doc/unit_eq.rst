@@ -63,7 +63,7 @@ Port                 Dir     Width   Meaning
 
 Beats enter an 8-entry input queue, one a cycle while it has room. A beat
 leaves the queue for the pipeline at most once every three cycles, which
-sustains 0.33 cells a cycle against the required 0.25. The pipeline has 17
+sustains 0.33 cells a cycle against the required 0.25. The pipeline has 18
 register stages and never stalls. Each beat sent into it reserves a slot of an
 8-entry output FIFO, and the queue holds its head while all slots are
 reserved, so backpressure on ``eq_ready`` fills the queue and then lowers
@@ -294,7 +294,9 @@ combined denominator ``|H_A|^2 + |H2_B|^2``) and ``sigma^2`` the corrected
 noise variance of section 3.5, both in squared FFT output units. ``eq_csi``
 holds CSI in unsigned Q12.4, so CSI is ``eq_csi / 16``, and it saturates at
 65,535 (36.1 dB). It is formed as ``mant_H * r_sigma`` (18 by 18 bits)
-shifted right by ``14 + s_sigma - s_H - 2 (e_h - e_c)`` with rounding. A zero
+shifted right by ``14 + s_sigma - s_H - 2 (e_h - e_c)`` with rounding. The
+product is registered at s15, the rounding term is added at s16, the shift is
+taken at s17 and the result is saturated at s18, the last stage. A zero
 variance gives full scale and a zero estimate gives zero. Pilots, TPS and P2
 cells get CSI by the same formula, which does not include a pilot's boost.
 
@@ -489,6 +491,12 @@ the leading-one position of the ``|H|^2`` reciprocal to the scaled
 and the noise factor (ending at ``u_nv.rsq_s7``) is at -72 ps before repair.
 The accumulators take 14 ``fakeram7_2048x39`` macros. The unit has not been
 laid out since the noise factors were added.
+
+The full-size synthesis (``make synth``) found the CSI rounding, then a
+rounding add and a variable shift in one stage, 343 ps short of the clock
+before repair. The add and the shift now take a stage each (section 3.7),
+which adds one stage to the pipeline. The unit has not been synthesized
+since that change.
 
 7 Status Word
 =============

@@ -64,7 +64,7 @@ module bol_eq #(
   localparam CNT_W = FIFO_AW + 1;
   localparam PAR_CNT_W = 5;
   localparam ACCEPT_GAP = 2'd2;
-  localparam OUT_STAGE = 17;
+  localparam OUT_STAGE = 18;
   localparam [1:0] SIGN_PLUS = 2'd1;
   localparam [1:0] SIGN_MINUS = 2'd2;
 
@@ -523,7 +523,7 @@ module bol_eq #(
     end
   end
 
-  wire [CSI_W-1:0] csi_s17;
+  wire [CSI_W-1:0] csi_s18;
   wire [15:0] nv_stat_mant;
   wire signed [7:0] nv_stat_exp;
 
@@ -562,7 +562,7 @@ module bol_eq #(
       .p_mant_s14    (p_mant_q[14]),
       .p_msb_s14     (p_msb_q[14]),
       .p_zero_s15    (p_zero_q[15]),
-      .csi_s17       (csi_s17),
+      .csi_s18       (csi_s18),
       .nv_stat_mant  (nv_stat_mant),
       .nv_stat_exp   (nv_stat_exp)
   );
@@ -617,7 +617,7 @@ module bol_eq #(
     info_out[IF_FIRST],
     info_out[IF_K+:K_W],
     info_out[IF_CLS+:CLS_W],
-    csi_s17,
+    csi_s18,
     x_im_q[OUT_STAGE],
     x_re_q[OUT_STAGE]
   };

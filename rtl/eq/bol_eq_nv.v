@@ -47,7 +47,7 @@ module bol_eq_nv (
     input wire [ 4:0] p_msb_s14,
     input wire        p_zero_s15,
 
-    output reg        [15:0] csi_s17,
+    output reg        [15:0] csi_s18,
     output reg        [15:0] nv_stat_mant,
     output reg signed [ 7:0] nv_stat_exp
 );
@@ -297,7 +297,7 @@ module bol_eq_nv (
   );
 
   // ==========================================================================
-  // s15 to s17: CSI, unsigned Q12.4
+  // s15 to s18: CSI, unsigned Q12.4
   // ==========================================================================
   reg [35:0] csi_prod_s15;
   reg signed [8:0] csi_shift_s15;
@@ -313,23 +313,33 @@ module bol_eq_nv (
     nv_zero_s15 <= nv_zero_s14;
   end
 
-  wire [36:0] csi_rounded = ({1'b0, csi_prod_s15} + ((37'd1 << csi_shift_s15[5:0]) >> 1))
-                          >> csi_shift_s15[5:0];
-
-  // the shift and the saturation take one stage each
-  reg [36:0] csi_rounded_s16;
-  reg csi_full_s16, csi_none_s16;
+  // rounding add, shift and saturation take one stage each
+  reg [36:0] csi_sum_s16;
+  reg [ 5:0] csi_shift_s16;
+  reg        csi_full_s16;
+  reg        csi_none_s16;
 
   always @(posedge clk) begin
-    csi_rounded_s16 <= csi_rounded;
-    csi_full_s16    <= nv_zero_s15 || (csi_shift_s15 < 0);
-    csi_none_s16    <= p_zero_s15 || (csi_shift_s15 > 9'sd37);
+    csi_sum_s16   <= {1'b0, csi_prod_s15} + ((37'd1 << csi_shift_s15[5:0]) >> 1);
+    csi_shift_s16 <= csi_shift_s15[5:0];
+    csi_full_s16  <= nv_zero_s15 || (csi_shift_s15 < 0);
+    csi_none_s16  <= p_zero_s15 || (csi_shift_s15 > 9'sd37);
+  end
+
+  reg [36:0] csi_rounded_s17;
+  reg        csi_full_s17;
+  reg        csi_none_s17;
+
+  always @(posedge clk) begin
+    csi_rounded_s17 <= csi_sum_s16 >> csi_shift_s16;
+    csi_full_s17    <= csi_full_s16;
+    csi_none_s17    <= csi_none_s16;
   end
 
   always @(posedge clk) begin
-    if (csi_none_s16) csi_s17 <= {CSI_W{1'b0}};
-    else if (csi_full_s16 || (|csi_rounded_s16[36:CSI_W])) csi_s17 <= {CSI_W{1'b1}};
-    else csi_s17 <= csi_rounded_s16[CSI_W-1:0];
+    if (csi_none_s17) csi_s18 <= {CSI_W{1'b0}};
+    else if (csi_full_s17 || (|csi_rounded_s17[36:CSI_W])) csi_s18 <= {CSI_W{1'b1}};
+    else csi_s18 <= csi_rounded_s17[CSI_W-1:0];
   end
 
   // ==========================================================================
