@@ -21,8 +21,9 @@ The unit consists of the modules below.
 =======================  ==========================================================
 Module                   Function
 =======================  ==========================================================
-``bol_eq``               acceptance, product pipeline, equalized cell, output FIFO
+``bol_eq``               acceptance, beat fields, output FIFO
 ``bol_eq_pair``          input queue and Alamouti pairs
+``bol_eq_cell``          products, ``|H|^2`` reciprocal, equalized cell
 ``bol_eq_nv``            pilot residuals, noise variance, CSI, noise report
 ``bol_eq_recip``         Newton-Raphson reciprocal (two instances)
 ``bol_eq_recip_seed``    seed table of the reciprocal, generated
@@ -487,7 +488,7 @@ At the slow corner with the 2.5 ns clock (``make synth-unit UNIT=eq``,
 52,797 um^2 without the macros. The layout estimate meets the clock with
 41 ps to spare. Before repair, with ideal clocks, the worst path runs from
 the leading-one position of the ``|H|^2`` reciprocal to the scaled
-``Y conj(H)`` (``zs_re_s10``) at -167 ps. The product of the residual power
+``Y conj(H)`` (``zs_re_s10``, now in ``u_cell``) at -167 ps. The product of the residual power
 and the noise factor (ending at ``u_nv.rsq_s7``) is at -72 ps before repair.
 The accumulators take 14 ``fakeram7_2048x39`` macros. The unit has not been
 laid out since the noise factors were added.
