@@ -178,8 +178,25 @@ normally the first P2 symbol after a restart. Its CSI rests on few pilots
 near the bottom of the band, and the mean over the symbol is biased high by
 about ``n / (n - 1)`` for a cell above ``n`` pilots, which is the price of
 giving CSI to cells that leave before the rest of the symbol's pilots have
-been seen. Such a symbol is marked in ``eq_stat`` by a variance exponent of
--128 with a zero mantissa (section 7), which no estimate produces.
+been seen. The table below gives the mean CSI of the data cells of such a
+symbol against the true mean SNR in the unit tests (25 dB, bank 1), and the
+share of its data cells at full scale.
+
+======================  =====  ==================  ==================
+Test                    FFT    Mean CSI error      Cells at full scale
+======================  =====  ==================  ==================
+eq_csi_wiener_8k        8K     +0.61 dB            1.2 %
+eq_csi_wiener_8k_first  8K     +0.59 dB            1.2 %
+eq_csi_wiener_1k        1K     +3.04 dB            5.4 %
+======================  =====  ==================  ==================
+
+The full-scale cells below the first pilot make most of the 1K figure. At
+the top level (``make test TEST=csi_awgn_1k``) the first P2 symbol after the
+restart read 0.07 dB above the receiver's per-cell SNR with 5.3 % of its
+cells at full scale, while the next P2 symbols of that first frame read 1.3
+to 2.2 dB below it. Such a symbol is marked in ``eq_stat`` by a variance
+exponent of -128 with a zero mantissa (section 7), which no estimate
+produces.
 
 The residual is formed at s4, squared at s5 and summed at s6, multiplied by
 ``c`` at s7, and the update is written at s8. The first beat of a symbol
@@ -567,7 +584,15 @@ the unit handles as described, not as the interface would suggest.
   ``10 log10(1 + G / A_col^2)`` (about 0.9 dB for ``G`` 0.4 and ``A_col``
   4/3). Under delay spread the interpolation error enters the residual and
   CSI lies below the channel SNR (23.0 to 23.9 dB against 24.5 dB with a
-  0 dB echo at 32 samples, section 3.7), so it is neither figure.
+  0 dB echo at 32 samples, section 3.7), so it is neither figure. With
+  ``make test TEST=csi_echo_1k`` (0 dB echo at 32 samples, at the edge of the
+  span of bank 1, 25 dB) the mean CSI lies 1.64 dB (P2) and 0.94 dB (data)
+  below the mean per-cell SNR of the channel, against the 0.5 dB of the
+  verification specification. The interpolation error of a static channel is
+  the same in every symbol, so it would cancel in the difference of the
+  residuals at one continual pilot in consecutive symbols, with a factor
+  computed for that difference. Such an estimate needs a store of one
+  residual per continual pilot and is not built.
 * CSI saturates at 36.1 dB, below the 40 dB MER of the noiseless case, where
   every data cell reads 65,535. With a 0 dB echo at a mean SNR of 34 dB about
   28 % of the cells saturate and the mean CSI reads about 0.3 dB low.

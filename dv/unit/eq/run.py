@@ -381,6 +381,13 @@ def main():
             ratio = np.mean(csi_rtl[index][data]) / np.mean(symbols[index]["snr"][data])
             ratios.append(10 * np.log10(ratio))
         mean = float(np.mean(ratios))
+        # the first symbol after the reset follows its own continual pilots;
+        # its figure is printed, the limit applies from csi_first on
+        data = symbols[0]["cls"] == CLS_DATA
+        first = 10 * np.log10(np.mean(csi_rtl[0][data]) / np.mean(symbols[0]["snr"][data]))
+        saturated = np.mean(csi_rtl[0][data] >= 65535 / 16.0)
+        print(f"FIGURE eq mean CSI vs true SNR of symbol 0 (no estimate at its start) "
+              f"{first:+.3f} dB, {saturated:.1%} of its data cells at full scale")
         print(f"FIGURE eq mean CSI vs true SNR {mean:+.3f} dB over symbols {args.csi_first} to "
               f"{args.symbols - 1}, "
               f"worst symbol {max(ratios, key=abs):+.3f} dB, factor {args.factor / 2**15:.4f} "
