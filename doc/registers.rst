@@ -231,7 +231,8 @@ Offset      Name            Access  Fields
 0x0A0       ``C_TRK1``      RW      CP slope distance [7:0], CP collapse threshold [15:8]
 0x0A4       ``C_TOUT``      RW      P1 timeout [15:0], lock timeout [31:16], 65,536-cycle units
 0x0A8       ``C_LOSS``      RW      consecutive P1 misses for loss [7:0]
-0x0AC       ``C_MERCFG``    RW      symbols to accumulate [15:0]
+0x0AC       ``C_MERCFG``    RW      symbols to accumulate [15:0], counting data, FC and DVB-T
+                                    symbols of a configuration with ``CFG_LDATA`` non-zero
 0x0B0       ``C_EQCFG``     RW      noise averaging shift [3:0]
 0x0B4       ``C_IRQEN``     RW      [18:0] interrupt enable, one per status bit
 0x0B8       ``C_IRQST``     W1C     [15:0] sticky ``EV_*`` events, [16] table access timed out,
