@@ -593,6 +593,13 @@ the unit handles as described, not as the interface would suggest.
   residuals at one continual pilot in consecutive symbols, with a factor
   computed for that difference. Such an estimate needs a store of one
   residual per continual pilot and is not built.
+* In a symbol that starts with no estimate (section 3.5) the cells below the
+  first continual pilot carry full-scale CSI and the later ones the running
+  estimate, often ten or more times lower at 25 dB. A decoder that weights
+  copies of one bit by CSI, as the L1 decoding of P2 symbol 0 does, then
+  leans on the copies among the first cells. Before this rule every cell of
+  such a symbol had full-scale CSI and all copies weighed the same. No
+  low-SNR test of the first L1 decode after a restart was run.
 * CSI saturates at 36.1 dB, below the 40 dB MER of the noiseless case, where
   every data cell reads 65,535. With a 0 dB echo at a mean SNR of 34 dB about
   28 % of the cells saturate and the mean CSI reads about 0.3 dB low.
