@@ -509,8 +509,14 @@ Test                         Stimulus                                           
                                                                                    SNR
 ``csi_echo_1k``              25 dB SNR, 0 dB echo at 32 samples                    as above
 ``mer_carrier_1k``           25 dB SNR, CW at -30 dBc on carrier 601, ``TBL_MER``  the CW carrier 10 dB under the
-                             read over APB at the end                              median; median difference to the
-                                                                                   decision-directed receiver printed
+                             read over APB right after the last symbol of a        median; the period count matches
+                             period (``C_MERCFG`` 16) has left the port            the symbols that left; on the
+                                                                                   carriers that are data in every
+                                                                                   symbol of the period the median of
+                                                                                   table MER minus the MER of its
+                                                                                   cells within 0.1 dB; median
+                                                                                   difference to the decision-directed
+                                                                                   receiver printed
 ``mer_carrier_open_1k``      as ``mer_carrier_1k`` with one MER period longer      as ``mer_carrier_1k``, and on the
                              than the run (``C_MERCFG`` 65,535), ``TBL_MER`` read  carriers that are data in every
                              right after a symbol has left the port, with the      symbol the median of table MER

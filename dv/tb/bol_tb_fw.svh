@@ -691,13 +691,30 @@
     bit          err;
     int          fd;
     int          symbols;
+    int          mer_period_len;
+    longint      read_start;
     words = new[fw_cfg[c].ktot];
+    mer_period_len = (arg_int("mercfg", 16) == 0) ? 1 : arg_int("mercfg", 16);
+    read_start = 0;
 
     // Within one open period the table holds every counted symbol. It is read
     // right after a symbol has left the port, well before the next one is
     // equalized, and the symbols that have left are counted.
     symbols = 0;
     for (int attempt = 0; attempt < 3; attempt++) begin
+      // A complete period is readable only from its last symbol to the first
+      // beat of the next one. Every counted symbol leaves the port, so the
+      // table is read as soon as the port count reaches a multiple of the
+      // period.
+      if (arg_int("mer_complete", 0) != 0) begin
+        symbols = sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC];
+        while ((sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC] == symbols ||
+                (sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC]) %
+                mer_period_len != 0) && cycle < max_cycles)
+          repeat (64) @(posedge clk);
+        symbols = sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC];
+        read_start = cycle;
+      end
       if (arg_int("mer_freeze", 0) != 0) begin
         symbols = sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC];
         while (sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC] == symbols &&
@@ -714,13 +731,17 @@
         end
       end
       rd(c, C_ST_UNIT + 8 * ST_EQ, period_last);
-      if (arg_int("mer_freeze", 0) != 0 &&
+      if ((arg_int("mer_freeze", 0) != 0 || arg_int("mer_complete", 0) != 0) &&
           sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC] != symbols)
         continue;
       if (period_first[31:24] == period_last[31:24]) break;
     end
+    if (arg_int("mer_complete", 0) != 0)
+      $display("fw ch%0d: MER table of a complete period read in %0d cycles", c,
+               cycle - read_start);
     fd = $fopen($sformatf("%s/mer_ch%0d.txt", out_dir, c), "w");
-    $fwrite(fd, "P %0d %0d %0d\n", period_last[31:24], fw_cfg[c].ktot, symbols);
+    $fwrite(fd, "P %0d %0d %0d %0d\n", period_last[31:24], fw_cfg[c].ktot, symbols,
+            arg_int("mer_complete", 0));
     foreach (words[k]) $fwrite(fd, "%0d %0d\n", k, words[k]);
     $fclose(fd);
   endtask

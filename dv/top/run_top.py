@@ -289,8 +289,9 @@ TESTS = {
         "frames": 2,
         "extra_frames": 3,
     },
+    # the table read right after the last symbol of a period left the port
     "mer_carrier": {
-        "args": ["+snr=25", "+mer_table=1", "+cw_hz=1562500", "+cw_db=-30"],
+        "args": ["+snr=25", "+mer_table=1", "+cw_hz=1562500", "+cw_db=-30", "+mer_complete=1"],
         "frames": 2,
         "mer_table": 601,
     },
@@ -1319,21 +1320,30 @@ def compare_mer_table(spec, build, model, figure, fail):
     if not os.path.exists(path):
         fail("no MER table read")
         return
-    period = int(plus_value(spec, "mercfg", 16))
+    period = max(int(plus_value(spec, "mercfg", 16)), 1)
     words = {}
     frozen = 0
+    complete = 0
+    count = 0
     with open(path) as handle:
         for line in handle:
             if line.startswith("P "):
                 fields = line.split()
+                count = int(fields[1])
                 frozen = int(fields[3]) if len(fields) > 3 else 0
+                complete = int(fields[4]) if len(fields) > 4 else 0
             else:
                 k, word = (int(v) for v in line.split())
                 words[k] = word
     # read right after a symbol left, within one open period: every symbol
     # that left is in the table
-    if frozen:
+    if frozen and not complete:
         period = frozen
+    # read right after the last symbol of a period left: the table holds the
+    # last period of symbols that left, and the period count agrees
+    if complete and count != (frozen // period) % 256:
+        fail(f"MER period count {count} after {frozen} counted symbols, expected "
+             f"{(frozen // period) % 256}")
     ref = {k: mer for k, mer in model.get("carrier_mer", [])}
     common = [k for k in ref if words.get(k, 0) > 0]
     if not common:
@@ -1352,11 +1362,15 @@ def compare_mer_table(spec, build, model, figure, fail):
     if dut[tone] > median - 10.0:
         fail(f"the CW carrier {tone} is not 10 dB under the median")
     if frozen:
-        compare_mer_port(build, model, words, frozen, figure, fail)
+        compare_mer_port(build, model, words, frozen, figure, fail,
+                         span=period if complete else frozen)
 
 
-def compare_mer_port(build, model, words, symbols, figure, fail):
-    """MER table of one open period against the errors of the cells that left.
+def compare_mer_port(build, model, words, symbols, figure, fail, span=None):
+    """MER table against the errors of the cells that left in its period.
+
+    The period is the last span of the symbols that had left when the table
+    was read, all of them for an open period.
 
     Carriers that are data cells in every counted symbol are compared, since a
     pilot's error also enters the table. The limit on the median is that of
@@ -1372,8 +1386,11 @@ def compare_mer_port(build, model, words, symbols, figure, fail):
     error = np.zeros(frame.ktot)
     count = np.zeros(frame.ktot)
     total = 0
-    for (frm, sym), (stype, cells) in port.items():
-        if stype not in (2, 3):
+    span = symbols if span is None else span
+    order = sorted(key for key, (stype, _) in port.items() if stype in (2, 3))
+    for index, (frm, sym) in enumerate(order):
+        stype, cells = port[(frm, sym)]
+        if index < symbols - span or index >= symbols:
             continue
         total += 1
         carriers = np.nonzero(frame.classes(sym) == bol_rx.CLS_DATA)[0]
@@ -1384,12 +1401,13 @@ def compare_mer_port(build, model, words, symbols, figure, fail):
         error[carriers] += np.abs(values - bol_rx.decide(values, l1["constel"])) ** 2
         count[carriers] += 1
     always = [k for k in range(frame.ktot) if count[k] == total and words.get(k, 0) > 0]
-    figure(f"MER table read after {symbols} counted symbols, {total} of them left the port")
-    if total != symbols or not always:
-        fail(f"{total} counted symbols on the port against {symbols} counted by the stand-in, "
+    figure(f"MER table read after {symbols} counted symbols, {len(order)} left the port, "
+           f"the table compared with {total} of them")
+    if total != span or len(order) < symbols or not always:
+        fail(f"{total} counted symbols on the port against {span} in the table, "
              f"{len(always)} carriers to compare")
         return
-    diff = [10 * np.log10(symbols * 65536.0 / words[k]) - 10 * np.log10(total / max(error[k], 1e-30))
+    diff = [10 * np.log10(span * 65536.0 / words[k]) - 10 * np.log10(total / max(error[k], 1e-30))
             for k in always]
     median = float(np.median(diff))
     figure(f"per-carrier MER table minus the port cells' MER: median {median:+.3f} dB, "
