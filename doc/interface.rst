@@ -133,7 +133,10 @@ the cell's channel estimate over the noise variance, both in the same units
 (``|H_k|^2 / sigma^2``). The noise variance is corrected for the noise of the
 channel estimate with the factors loaded with the Wiener banks, so that the
 mean CSI of a symbol's data cells matches the mean per-cell SNR of the channel.
-The equalizer specification gives the rule in sections 3.5 to 3.7.
+In the first symbol after a reset or restart, which finds no noise estimate,
+the CSI of a cell rests on the continual pilots of that symbol below its
+carrier, and the cells below the first of them carry full scale. The
+equalizer specification gives the rule in sections 3.5 to 3.7.
 
 3.2 TUSER
 ---------
