@@ -495,7 +495,12 @@ taken, that beats enter the pipeline at least three cycles apart, that the
 input queue and the FIFO never overflow, that a table access waits at most ``TBL_WAIT_MAX`` cycles, that
 ``tbl_ack`` is one cycle long, and that ``tbl_rdata`` is zero outside an ack.
 
-The MER period rollover and accumulator saturation are not tested.
+At the top level, ``make test TEST=mer_carrier_1k`` reads ``TBL_MER``
+right after the third period of 16 symbols has ended and
+``make test TEST=mer_carrier_open_1k`` reads one open period after 34
+counted symbols. On the carriers that are data in every symbol, the median of
+table MER minus the MER of the cells that left in the period was +0.009 dB
+and +0.008 dB. Accumulator saturation is not tested.
 
 6 Synthesis
 ===========
