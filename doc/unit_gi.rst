@@ -172,7 +172,7 @@ restart, so the metric never reads a ring word before it is written.
 
 The read sequencer issues the three reads of each active hypothesis in turn.
 Each read carries its hypothesis and slot to the return, and the arithmetic
-runs in seven stages.
+runs in eight stages.
 
 ======  ====================================================================
 Stage   Operation
@@ -181,13 +181,17 @@ C0      collect ``r[m-N]``, ``r[m-L]``, ``r[m-L-N]`` with the sample
 C1      eight 12 x 12 products and four squared magnitudes
 C2      new and leaving terms of ``P`` and ``E``
 C3      sliding sums, 40 bits, read-modify-write of the hypothesis entry
-C4      ``|Re|``, ``|Im|`` ordered, ``rho x E`` in two 12 x 20 products
+C3A     ``|Re|``, ``|Im|``
+C4      ``|Re|`` and ``|Im|`` ordered, ``rho x E`` in two 12 x 20 products
 C5      magnitude approximation, weight ``rho E / 2``
 C6      metric ``M``
 C7      peak and period bookkeeping, evaluation request
 ======  ====================================================================
 
-The read sequencer and stages C0 to C6, with the sliding sums, sit in
+The absolute values have a stage of their own because the hypothesis select,
+the three-input sum and the negation do not fit one cycle of the core clock.
+``M`` leaves C6 four cycles after the sums of C3 are written. The read
+sequencer and stages C0 to C6, with the sliding sums, sit in
 ``bol_gi_metric_corr``. The hypothesis set, ``L``, ``rho`` and the clear
 flags are held in ``bol_gi_metric``, which also runs C7 and the evaluation,
 and they are passed down as flat vectors. Each hypothesis entry is touched in

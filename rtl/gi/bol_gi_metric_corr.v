@@ -312,7 +312,8 @@ module bol_gi_metric_corr #(
   reg c3_full_q;
   reg [HW-1:0] c3_h_q;
   reg [31:0] c3_sidx_q;
-  reg [ACC_W-1:0] c3_ax_q, c3_ay_q, c3_e_q;
+  reg signed [ACC_W-1:0] c3_re_q, c3_im_q;
+  reg [ACC_W-1:0] c3_e_q;
 
   integer hi;
   always @(posedge clk or negedge rst_n) begin
@@ -343,15 +344,40 @@ module bol_gi_metric_corr #(
   always @(posedge clk) begin
     c3_h_q    <= h3;
     c3_sidx_q <= c2_sidx_q;
-    c3_ax_q   <= new_re3[ACC_W-1] ? -new_re3 : new_re3;
-    c3_ay_q   <= new_im3[ACC_W-1] ? -new_im3 : new_im3;
+    c3_re_q   <= new_re3;
+    c3_im_q   <= new_im3;
     c3_e_q    <= new_e3;
+  end
+
+  // ==========================================================================
+  // C3A absolute values
+  // ==========================================================================
+  // The sums leave C3 signed and are folded here, because the hypothesis
+  // select, the three-input add and the negation do not fit one cycle.
+  reg          c3a_valid_q;
+  reg          c3a_full_q;
+  reg [HW-1:0] c3a_h_q;
+  reg [  31:0] c3a_sidx_q;
+  reg [ACC_W-1:0] c3a_ax_q, c3a_ay_q, c3a_e_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) c3a_valid_q <= 1'b0;
+    else c3a_valid_q <= c3_valid_q && !ctl_restart && !en_rise;
+  end
+
+  always @(posedge clk) begin
+    c3a_full_q <= c3_full_q;
+    c3a_h_q    <= c3_h_q;
+    c3a_sidx_q <= c3_sidx_q;
+    c3a_ax_q   <= c3_re_q[ACC_W-1] ? -c3_re_q : c3_re_q;
+    c3a_ay_q   <= c3_im_q[ACC_W-1] ? -c3_im_q : c3_im_q;
+    c3a_e_q    <= c3_e_q;
   end
 
   // ==========================================================================
   // C4 ordering and weight products
   // ==========================================================================
-  wire [Q_W-1:0] rho4 = hyp_rho[c3_h_q];
+  wire [Q_W-1:0] rho4 = hyp_rho[c3a_h_q];
 
   reg            c4_valid_q;
   reg            c4_full_q;
@@ -363,18 +389,18 @@ module bol_gi_metric_corr #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) c4_valid_q <= 1'b0;
-    else c4_valid_q <= c3_valid_q && !ctl_restart && !en_rise;
+    else c4_valid_q <= c3a_valid_q && !ctl_restart && !en_rise;
   end
 
   always @(posedge clk) begin
-    c4_full_q <= c3_full_q;
-    c4_h_q    <= c3_h_q;
-    c4_sidx_q <= c3_sidx_q;
-    c4_hi_q   <= (c3_ax_q > c3_ay_q) ? c3_ax_q : c3_ay_q;
-    c4_lo_q   <= (c3_ax_q > c3_ay_q) ? c3_ay_q : c3_ax_q;
-    c4_e_q    <= c3_e_q;
-    c4_wlo_q  <= rho4 * c3_e_q[19:0];
-    c4_whi_q  <= rho4 * c3_e_q[39:20];
+    c4_full_q <= c3a_full_q;
+    c4_h_q    <= c3a_h_q;
+    c4_sidx_q <= c3a_sidx_q;
+    c4_hi_q   <= (c3a_ax_q > c3a_ay_q) ? c3a_ax_q : c3a_ay_q;
+    c4_lo_q   <= (c3a_ax_q > c3a_ay_q) ? c3a_ay_q : c3a_ax_q;
+    c4_e_q    <= c3a_e_q;
+    c4_wlo_q  <= rho4 * c3a_e_q[19:0];
+    c4_whi_q  <= rho4 * c3a_e_q[39:20];
   end
 
   // ==========================================================================
