@@ -331,8 +331,10 @@ sign-extended to 32 bits.
 
 For every data symbol the unit sums, over the time-filtered columns ``C_c``
 for ``c >= 1``, ``P = sum |C_c|^2`` and ``R = sum C_c conj(C_(c-1))`` in 48
-bits. At the end of the symbol the three sums are shifted right together until
-``P`` fits 20 bits and are latched in ``chest_stat`` as listed below.
+bits. A column and its partner are registered before their products are
+formed, so a column enters the sums three cycles after it is pushed. At the
+end of the symbol the three sums are shifted right together until ``P`` fits
+20 bits and are latched in ``chest_stat`` as listed below.
 
 ==========  ========================================
 Bits        Field

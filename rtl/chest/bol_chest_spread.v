@@ -37,6 +37,19 @@ module bol_chest_spread (
   wire signed [15:0] slot_im = slot ? odd_im_q : even_im_q;
 
   // --------------------------------------------------------------------------
+  // Column and its partner
+  // --------------------------------------------------------------------------
+  // The class select fans out to both multiplier inputs, so the column and
+  // its partner are registered before the products.
+  reg                pair_push_q;
+  reg                pair_valid_q;
+  reg                pair_last_q;
+  reg signed  [15:0] pair_re_q;
+  reg signed  [15:0] pair_im_q;
+  reg signed  [15:0] pair_prev_re_q;
+  reg signed  [15:0] pair_prev_im_q;
+
+  // --------------------------------------------------------------------------
   // Products of adjacent columns
   // --------------------------------------------------------------------------
   reg                prod_valid_q;
@@ -50,22 +63,29 @@ module bol_chest_spread (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q     <= 1'b0;
-      miso_q       <= 1'b0;
-      parity_q     <= 1'b0;
-      have_prev_q  <= 2'b00;
-      even_re_q    <= 16'sd0;
-      even_im_q    <= 16'sd0;
-      odd_re_q     <= 16'sd0;
-      odd_im_q     <= 16'sd0;
-      prod_valid_q <= 1'b0;
-      prod_last_q  <= 1'b0;
-      re_re_q      <= 32'sd0;
-      im_im_q      <= 32'sd0;
-      re_prev_re_q <= 32'sd0;
-      im_prev_im_q <= 32'sd0;
-      im_prev_re_q <= 32'sd0;
-      re_prev_im_q <= 32'sd0;
+      active_q       <= 1'b0;
+      miso_q         <= 1'b0;
+      parity_q       <= 1'b0;
+      have_prev_q    <= 2'b00;
+      even_re_q      <= 16'sd0;
+      even_im_q      <= 16'sd0;
+      odd_re_q       <= 16'sd0;
+      odd_im_q       <= 16'sd0;
+      pair_push_q    <= 1'b0;
+      pair_valid_q   <= 1'b0;
+      pair_last_q    <= 1'b0;
+      pair_re_q      <= 16'sd0;
+      pair_im_q      <= 16'sd0;
+      pair_prev_re_q <= 16'sd0;
+      pair_prev_im_q <= 16'sd0;
+      prod_valid_q   <= 1'b0;
+      prod_last_q    <= 1'b0;
+      re_re_q        <= 32'sd0;
+      im_im_q        <= 32'sd0;
+      re_prev_re_q   <= 32'sd0;
+      im_prev_im_q   <= 32'sd0;
+      im_prev_re_q   <= 32'sd0;
+      re_prev_im_q   <= 32'sd0;
     end else begin
       if (start) begin
         active_q    <= enable;
@@ -75,8 +95,9 @@ module bol_chest_spread (
       end else if (push && push_last) begin
         active_q <= 1'b0;
       end
-      prod_valid_q <= active_q && push && have_prev_q[slot];
-      prod_last_q  <= active_q && push && push_last;
+      pair_push_q  <= active_q && push;
+      pair_valid_q <= active_q && push && have_prev_q[slot];
+      pair_last_q  <= active_q && push && push_last;
       if (active_q && push) begin
         parity_q          <= !parity_q;
         have_prev_q[slot] <= 1'b1;
@@ -87,12 +108,21 @@ module bol_chest_spread (
           even_re_q <= push_re;
           even_im_q <= push_im;
         end
-        re_re_q      <= push_re * push_re;
-        im_im_q      <= push_im * push_im;
-        re_prev_re_q <= push_re * slot_re;
-        im_prev_im_q <= push_im * slot_im;
-        im_prev_re_q <= push_im * slot_re;
-        re_prev_im_q <= push_re * slot_im;
+        pair_re_q      <= push_re;
+        pair_im_q      <= push_im;
+        pair_prev_re_q <= slot_re;
+        pair_prev_im_q <= slot_im;
+      end
+
+      prod_valid_q <= pair_valid_q;
+      prod_last_q  <= pair_last_q;
+      if (pair_push_q) begin
+        re_re_q      <= pair_re_q * pair_re_q;
+        im_im_q      <= pair_im_q * pair_im_q;
+        re_prev_re_q <= pair_re_q * pair_prev_re_q;
+        im_prev_im_q <= pair_im_q * pair_prev_im_q;
+        im_prev_re_q <= pair_im_q * pair_prev_re_q;
+        re_prev_im_q <= pair_re_q * pair_prev_im_q;
       end
     end
   end
