@@ -4,152 +4,97 @@
 module bol_csr #(
     parameter NCH          = 2,
     parameter MAX_FFT_LOG2 = 15,
-    parameter ADC_W        = 12
+    parameter ADC_W        = 12,
+    parameter BANK_W       = 384,
+    parameter CONTROL_W    = 1024,
+    parameter EVENT_W      = 16,
+    parameter STATUS_W     = 512,
+    parameter BIN_W        = 16,
+    parameter EXPONENT_W   = 6,
+    parameter TAG_W        = 184,
+    parameter CELL_PART_W  = 16,
+    parameter CSI_VALUE_W  = 16,
+    parameter CLASS_W      = 3,
+    parameter CARRIER_W    = 16,
+    parameter GENERATION_W = 2
 ) (
-    clk,
-    rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // APB4 slave
-    psel,
-    penable,
-    pwrite,
-    paddr,
-    pwdata,
-    pstrb,
-    pprot,
-    prdata,
-    pready,
-    pslverr,
+    input  wire        psel,
+    input  wire        penable,
+    input  wire        pwrite,
+    // Byte lanes come from pstrb and protection is not checked, so paddr[1:0]
+    // and pprot are unused.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [23:0] paddr,
+    input  wire [31:0] pwdata,
+    input  wire [ 3:0] pstrb,
+    input  wire [ 2:0] pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output reg  [31:0] prdata,
+    output wire        pready,
+    output reg         pslverr,
 
     // configuration and control
-    csr_cfg,
-    csr_cfg_cur,
-    csr_ctl,
-    csr_restart,
-    csr_cfg_loaded,
-    gi_frame_start,
-    ctl_acq,
-    ctl_cfg_wait,
-    cell_frame_done,
-    cell_frame_done_bank,
-    dat_room,
-    ce_valid,
-    ce_beat,
-    ce_last,
+    output wire [ NCH*2*BANK_W-1:0] csr_cfg,
+    output wire [          NCH-1:0] csr_cfg_cur,
+    output wire [NCH*CONTROL_W-1:0] csr_ctl,
+    output wire [          NCH-1:0] csr_restart,
+    output wire [          NCH-1:0] csr_cfg_loaded,
+    input  wire [          NCH-1:0] gi_frame_start,
+    input  wire [          NCH-1:0] ctl_acq,
+    input  wire [          NCH-1:0] ctl_cfg_wait,
+    input  wire [          NCH-1:0] cell_frame_done,
+    input  wire [          NCH-1:0] cell_frame_done_bank,
+    input  wire [          NCH-1:0] dat_room,
+    input  wire [          NCH-1:0] ce_valid,
+    input  wire [          NCH-1:0] ce_beat,
+    input  wire [          NCH-1:0] ce_last,
 
     // table bus
-    tbl_req,
-    tbl_we,
-    tbl_id,
-    tbl_addr,
-    tbl_wdata,
-    tbl_ack,
-    tbl_rdata,
+    output reg  [   NCH-1:0] tbl_req,
+    output reg               tbl_we,
+    output reg  [       3:0] tbl_id,
+    output reg  [      14:0] tbl_addr,
+    output reg  [      31:0] tbl_wdata,
+    input  wire [   NCH-1:0] tbl_ack,
+    input  wire [NCH*32-1:0] tbl_rdata,
 
     // events and status
-    ch_ev,
-    ch_stat,
-    fft_ev_deadline,
-    fft_ev_ch,
-    fft_stat,
-    irq,
+    input  wire [ NCH*EVENT_W-1:0] ch_ev,
+    input  wire [NCH*STATUS_W-1:0] ch_stat,
+    input  wire                    fft_ev_deadline,
+    input  wire [             1:0] fft_ev_ch,
+    // only the low word of the FFT status is mapped
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [            63:0] fft_stat,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output reg                     irq,
 
     // capture sources
-    fo_valid,
-    fo_re,
-    fo_im,
-    fo_exp,
-    fo_first,
-    fo_last,
-    fo_tag,
-    eq_beat,
-    eq_re,
-    eq_im,
-    eq_csi,
-    eq_cls,
-    eq_k,
-    eq_first,
-    eq_last,
-    eq_tag,
-    ctl_gen
+    input wire                        fo_valid,
+    input wire [           BIN_W-1:0] fo_re,
+    input wire [           BIN_W-1:0] fo_im,
+    input wire [      EXPONENT_W-1:0] fo_exp,
+    input wire                        fo_first,
+    input wire                        fo_last,
+    input wire [           TAG_W-1:0] fo_tag,
+    input wire [             NCH-1:0] eq_beat,
+    input wire [ NCH*CELL_PART_W-1:0] eq_re,
+    input wire [ NCH*CELL_PART_W-1:0] eq_im,
+    input wire [ NCH*CSI_VALUE_W-1:0] eq_csi,
+    input wire [     NCH*CLASS_W-1:0] eq_cls,
+    input wire [   NCH*CARRIER_W-1:0] eq_k,
+    input wire [             NCH-1:0] eq_first,
+    input wire [             NCH-1:0] eq_last,
+    input wire [       NCH*TAG_W-1:0] eq_tag,
+    input wire [NCH*GENERATION_W-1:0] ctl_gen
 );
 
   `include "bol_defs.vh"
   `include "bol_regs.vh"
-
-  input wire clk;
-  input wire rst_n;
-
-  // APB4 slave
-  input wire psel;
-  input wire penable;
-  input wire pwrite;
-  // Byte lanes come from pstrb and protection is not checked, so paddr[1:0]
-  // and pprot are unused.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [23:0] paddr;
-  input wire [31:0] pwdata;
-  input wire [3:0] pstrb;
-  input wire [2:0] pprot;
-  /* verilator lint_on UNUSEDSIGNAL */
-  output reg [31:0] prdata;
-  output wire pready;
-  output reg pslverr;
-
-  // configuration and control
-  output wire [NCH*2*CFG_W-1:0] csr_cfg;
-  output wire [NCH-1:0] csr_cfg_cur;
-  output wire [NCH*CTL_W-1:0] csr_ctl;
-  output wire [NCH-1:0] csr_restart;
-  output wire [NCH-1:0] csr_cfg_loaded;
-  input wire [NCH-1:0] gi_frame_start;
-  input wire [NCH-1:0] ctl_acq;
-  input wire [NCH-1:0] ctl_cfg_wait;
-  input wire [NCH-1:0] cell_frame_done;
-  input wire [NCH-1:0] cell_frame_done_bank;
-  input wire [NCH-1:0] dat_room;
-  input wire [NCH-1:0] ce_valid;
-  input wire [NCH-1:0] ce_beat;
-  input wire [NCH-1:0] ce_last;
-
-  // table bus
-  output reg [NCH-1:0] tbl_req;
-  output reg tbl_we;
-  output reg [3:0] tbl_id;
-  output reg [14:0] tbl_addr;
-  output reg [31:0] tbl_wdata;
-  input wire [NCH-1:0] tbl_ack;
-  input wire [NCH*32-1:0] tbl_rdata;
-
-  // events and status
-  input wire [NCH*EV_W-1:0] ch_ev;
-  input wire [NCH*ST_NUNIT*STAT_W-1:0] ch_stat;
-  input wire fft_ev_deadline;
-  input wire [1:0] fft_ev_ch;
-  // only the low word of the FFT status is mapped
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [63:0] fft_stat;
-  /* verilator lint_on UNUSEDSIGNAL */
-  output reg irq;
-
-  // capture sources
-  input wire fo_valid;
-  input wire [FFT_W-1:0] fo_re;
-  input wire [FFT_W-1:0] fo_im;
-  input wire [EXP_W-1:0] fo_exp;
-  input wire fo_first;
-  input wire fo_last;
-  input wire [JT_W-1:0] fo_tag;
-  input wire [NCH-1:0] eq_beat;
-  input wire [NCH*CELL_W-1:0] eq_re;
-  input wire [NCH*CELL_W-1:0] eq_im;
-  input wire [NCH*CSI_W-1:0] eq_csi;
-  input wire [NCH*CLS_W-1:0] eq_cls;
-  input wire [NCH*K_W-1:0] eq_k;
-  input wire [NCH-1:0] eq_first;
-  input wire [NCH-1:0] eq_last;
-  input wire [NCH*JT_W-1:0] eq_tag;
-  input wire [NCH*GEN_W-1:0] ctl_gen;
 
   localparam [1:0] S_IDLE = 2'd0;
   localparam [1:0] S_TBL = 2'd1;

@@ -3,30 +3,44 @@
 // ============================================================================
 module bol_csr_cap_cir #(
     parameter NCH          = 2,
-    parameter MAX_FFT_LOG2 = 15
+    parameter MAX_FFT_LOG2 = 15,
+    parameter BIN_W        = 16,
+    parameter EXPONENT_W   = 6,
+    parameter TAG_W        = 184,
+    parameter GENERATION_W = 2
 ) (
-    clk,
-    rst_n,
-    ctrl_wr,
-    ctrl_wdata,
-    ctrl_rdata,
-    stat_rdata,
-    tag_rdata,
-    woff_rdata,
-    stat_rd,
-    rd_word,
-    rd_legal,
-    rd_en,
-    rd_data,
-    fo_valid,
-    fo_re,
-    fo_im,
-    fo_exp,
-    fo_first,
-    fo_last,
-    fo_tag,
-    ctl_gen,
-    cap_done
+    input wire clk,
+    input wire rst_n,
+
+    // control register, written with byte 0
+    input  wire        ctrl_wr,
+    input  wire [ 7:0] ctrl_wdata,
+    output wire [31:0] ctrl_rdata,
+    output wire [31:0] stat_rdata,
+    output wire [31:0] tag_rdata,
+    output wire [31:0] woff_rdata,
+    input  wire        stat_rd,
+
+    // APB read port
+    input  wire [MAX_FFT_LOG2-2:0] rd_word,
+    output wire                    rd_legal,
+    input  wire                    rd_en,
+    output wire [            31:0] rd_data,
+
+    // transform output bus
+    input wire                               fo_valid,
+    input wire signed [           BIN_W-1:0] fo_re,
+    input wire signed [           BIN_W-1:0] fo_im,
+    input wire signed [      EXPONENT_W-1:0] fo_exp,
+    input wire                               fo_first,
+    input wire                               fo_last,
+    // only the channel, kind, generation and symbol fields of the tag are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire        [           TAG_W-1:0] fo_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire        [NCH*GENERATION_W-1:0] ctl_gen,
+
+    output reg [NCH-1:0] cap_done
 );
 
   `include "bol_defs.vh"
@@ -37,39 +51,6 @@ module bol_csr_cap_cir #(
   localparam CNT_W = AW + 1;
   localparam [31:0] DEPTH_FULL = DEPTH;
   localparam [CNT_W-1:0] CNT_FULL = DEPTH_FULL[CNT_W-1:0];
-
-  input wire clk;
-  input wire rst_n;
-
-  // control register, written with byte 0
-  input wire ctrl_wr;
-  input wire [7:0] ctrl_wdata;
-  output wire [31:0] ctrl_rdata;
-  output wire [31:0] stat_rdata;
-  output wire [31:0] tag_rdata;
-  output wire [31:0] woff_rdata;
-  input wire stat_rd;
-
-  // APB read port
-  input wire [AW-1:0] rd_word;
-  output wire rd_legal;
-  input wire rd_en;
-  output wire [31:0] rd_data;
-
-  // transform output bus
-  input wire fo_valid;
-  input signed [FFT_W-1:0] fo_re;
-  input signed [FFT_W-1:0] fo_im;
-  input signed [EXP_W-1:0] fo_exp;
-  input wire fo_first;
-  input wire fo_last;
-  // only the channel, kind, generation and symbol fields of the tag are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [JT_W-1:0] fo_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [NCH*GEN_W-1:0] ctl_gen;
-
-  output reg [NCH-1:0] cap_done;
 
   // ==========================================================================
   // Control

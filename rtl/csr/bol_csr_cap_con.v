@@ -3,34 +3,50 @@
 // ============================================================================
 module bol_csr_cap_con #(
     parameter NCH          = 2,
-    parameter MAX_FFT_LOG2 = 15
+    parameter MAX_FFT_LOG2 = 15,
+    parameter CELL_PART_W  = 16,
+    parameter CSI_VALUE_W  = 16,
+    parameter CLASS_W      = 3,
+    parameter CARRIER_W    = 16,
+    parameter TAG_W        = 184,
+    parameter GENERATION_W = 2
 ) (
-    clk,
-    rst_n,
-    ctrl_wr,
-    ctrl_strb,
-    ctrl_wdata,
-    k0_wr,
-    ctrl_rdata,
-    k0_rdata,
-    stat_rdata,
-    tag_rdata,
-    stat_rd,
-    rd_word,
-    rd_legal,
-    rd_en,
-    rd_data,
-    eq_beat,
-    eq_re,
-    eq_im,
-    eq_csi,
-    eq_cls,
-    eq_k,
-    eq_first,
-    eq_last,
-    eq_tag,
-    ctl_gen,
-    cap_done
+    input wire clk,
+    input wire rst_n,
+
+    // control registers
+    input  wire        ctrl_wr,
+    input  wire [ 3:0] ctrl_strb,
+    input  wire [31:0] ctrl_wdata,
+    input  wire        k0_wr,
+    output wire [31:0] ctrl_rdata,
+    output wire [31:0] k0_rdata,
+    output wire [31:0] stat_rdata,
+    output wire [31:0] tag_rdata,
+    input  wire        stat_rd,
+
+    // APB read port, two words a cell
+    input  wire [MAX_FFT_LOG2-2:0] rd_word,
+    output wire                    rd_legal,
+    input  wire                    rd_en,
+    output wire [            31:0] rd_data,
+
+    // equalized cells of every channel
+    input wire [             NCH-1:0] eq_beat,
+    input wire [ NCH*CELL_PART_W-1:0] eq_re,
+    input wire [ NCH*CELL_PART_W-1:0] eq_im,
+    input wire [ NCH*CSI_VALUE_W-1:0] eq_csi,
+    input wire [     NCH*CLASS_W-1:0] eq_cls,
+    input wire [   NCH*CARRIER_W-1:0] eq_k,
+    input wire [             NCH-1:0] eq_first,
+    input wire [             NCH-1:0] eq_last,
+    // only the frame, symbol, type and generation fields of the tags are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [       NCH*TAG_W-1:0] eq_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [NCH*GENERATION_W-1:0] ctl_gen,
+
+    output reg [NCH-1:0] cap_done
 );
 
   `include "bol_defs.vh"
@@ -42,43 +58,6 @@ module bol_csr_cap_con #(
   localparam [31:0] DEPTH_FULL = DEPTH;
   localparam [CNT_W-1:0] CNT_FULL = DEPTH_FULL[CNT_W-1:0];
   localparam ENTRY_W = 4 * 16;
-
-  input wire clk;
-  input wire rst_n;
-
-  // control registers
-  input wire ctrl_wr;
-  input wire [3:0] ctrl_strb;
-  input wire [31:0] ctrl_wdata;
-  input wire k0_wr;
-  output wire [31:0] ctrl_rdata;
-  output wire [31:0] k0_rdata;
-  output wire [31:0] stat_rdata;
-  output wire [31:0] tag_rdata;
-  input wire stat_rd;
-
-  // APB read port, two words a cell
-  input wire [AW:0] rd_word;
-  output wire rd_legal;
-  input wire rd_en;
-  output wire [31:0] rd_data;
-
-  // equalized cells of every channel
-  input wire [NCH-1:0] eq_beat;
-  input wire [NCH*CELL_W-1:0] eq_re;
-  input wire [NCH*CELL_W-1:0] eq_im;
-  input wire [NCH*CSI_W-1:0] eq_csi;
-  input wire [NCH*CLS_W-1:0] eq_cls;
-  input wire [NCH*K_W-1:0] eq_k;
-  input wire [NCH-1:0] eq_first;
-  input wire [NCH-1:0] eq_last;
-  // only the frame, symbol, type and generation fields of the tags are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [NCH*JT_W-1:0] eq_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [NCH*GEN_W-1:0] ctl_gen;
-
-  output reg [NCH-1:0] cap_done;
 
   // ==========================================================================
   // Control
