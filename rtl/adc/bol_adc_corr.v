@@ -36,7 +36,7 @@ module bol_adc_corr (
   localparam DC_SH_ACQ = 10;
   localparam DC_SH_W = 5;
   localparam GEAR_CNT_W = 30;
-  localparam [4:0] HOLD_EXTRA = 5'd2;
+  localparam HOLD_EXTRA = 2;
   localparam IQ_SH_BASE = 10;
   localparam IQ_SH_ACQ = 10;
   localparam IQ_SH_W = 5;
@@ -105,34 +105,25 @@ module bol_adc_corr (
   // mean would keep it with a weight that falls only as 1/t. The estimate
   // and the gear describe the ADC, so a restart keeps them, and only a reset
   // or a cleared enable returns them to the start.
-  reg [DC_SH_W-1:0] dc_shift_q;
-  reg [GEAR_CNT_W-1:0] gear_cnt_q;
+  wire [DC_SH_W-1:0] dc_shift_q;
 
-  wire [DC_SH_W-1:0] dc_shift_track = {1'b0, dc_shift} + DC_SH_BASE[DC_SH_W-1:0];
-  wire [   DC_SH_W-1:0] dc_span_log2 = dc_shift_q +
-                                      ((dc_shift_q == DC_SH_ACQ[DC_SH_W-1:0]) ? HOLD_EXTRA : 5'd0);
-  wire [GEAR_CNT_W-1:0] gear_span = {{(GEAR_CNT_W - 1) {1'b0}}, 1'b1} << dc_span_log2;
-  wire gear_down = (dc_shift_q < dc_shift_track) && (gear_cnt_q == gear_span);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dc_shift_q <= DC_SH_ACQ[DC_SH_W-1:0];
-      gear_cnt_q <= {GEAR_CNT_W{1'b0}};
-    end else if (!dc_en) begin
-      dc_shift_q <= DC_SH_ACQ[DC_SH_W-1:0];
-      gear_cnt_q <= {GEAR_CNT_W{1'b0}};
-    end else if (dc_shift_q > dc_shift_track) begin
-      dc_shift_q <= dc_shift_track;
-      gear_cnt_q <= {GEAR_CNT_W{1'b0}};
-    end else if (dc_valid && !freeze && !acquire) begin
-      if (gear_down) begin
-        dc_shift_q <= dc_shift_q + 1'b1;
-        gear_cnt_q <= {GEAR_CNT_W{1'b0}};
-      end else if (dc_shift_q < dc_shift_track) begin
-        gear_cnt_q <= gear_cnt_q + 1'b1;
-      end
-    end
-  end
+  bol_adc_gear #(
+      .SHIFT_W   (DC_SH_W),
+      .COUNT_W   (GEAR_CNT_W),
+      .SHIFT_BASE(DC_SH_BASE),
+      .SHIFT_ACQ (DC_SH_ACQ),
+      .SPAN_EXTRA(0),
+      .HOLD_EXTRA(HOLD_EXTRA)
+  ) u_dc_gear (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (dc_en),
+      .freeze   (freeze),
+      .acquire  (acquire),
+      .shift_cfg(dc_shift),
+      .step     (dc_valid),
+      .shift_q  (dc_shift_q)
+  );
 
   // The shifted step is registered before the add, one more sample of
   // loop delay against a time constant of at least 2^10 samples.
@@ -262,34 +253,25 @@ module bol_adc_corr (
   // sees 2^-5 of its own, so it integrates twice the cross product to run
   // with the same constant. The ten extra fraction bits keep the steps at
   // the largest shift unbiased.
-  reg [IQ_SH_W-1:0] iq_shift_q;
-  reg [IQ_GEAR_CNT_W-1:0] iq_gear_cnt_q;
+  wire [IQ_SH_W-1:0] iq_shift_q;
 
-  wire [IQ_SH_W-1:0] iq_shift_track = {1'b0, iq_shift} + IQ_SH_BASE[IQ_SH_W-1:0];
-  wire [      IQ_SH_W-1:0] iq_span_log2 = iq_shift_q + IQ_GEAR_EXTRA[IQ_SH_W-1:0] +
-                                          ((iq_shift_q == IQ_SH_ACQ[IQ_SH_W-1:0]) ? HOLD_EXTRA : 5'd0);
-  wire [IQ_GEAR_CNT_W-1:0] iq_gear_span = {{(IQ_GEAR_CNT_W - 1) {1'b0}}, 1'b1} << iq_span_log2;
-  wire iq_gear_down = (iq_shift_q < iq_shift_track) && (iq_gear_cnt_q == iq_gear_span);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      iq_shift_q    <= IQ_SH_ACQ[IQ_SH_W-1:0];
-      iq_gear_cnt_q <= {IQ_GEAR_CNT_W{1'b0}};
-    end else if (!iq_en) begin
-      iq_shift_q    <= IQ_SH_ACQ[IQ_SH_W-1:0];
-      iq_gear_cnt_q <= {IQ_GEAR_CNT_W{1'b0}};
-    end else if (iq_shift_q > iq_shift_track) begin
-      iq_shift_q    <= iq_shift_track;
-      iq_gear_cnt_q <= {IQ_GEAR_CNT_W{1'b0}};
-    end else if (stat_valid && !freeze && !acquire) begin
-      if (iq_gear_down) begin
-        iq_shift_q    <= iq_shift_q + 1'b1;
-        iq_gear_cnt_q <= {IQ_GEAR_CNT_W{1'b0}};
-      end else if (iq_shift_q < iq_shift_track) begin
-        iq_gear_cnt_q <= iq_gear_cnt_q + 1'b1;
-      end
-    end
-  end
+  bol_adc_gear #(
+      .SHIFT_W   (IQ_SH_W),
+      .COUNT_W   (IQ_GEAR_CNT_W),
+      .SHIFT_BASE(IQ_SH_BASE),
+      .SHIFT_ACQ (IQ_SH_ACQ),
+      .SPAN_EXTRA(IQ_GEAR_EXTRA),
+      .HOLD_EXTRA(HOLD_EXTRA)
+  ) u_iq_gear (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (iq_en),
+      .freeze   (freeze),
+      .acquire  (acquire),
+      .shift_cfg(iq_shift),
+      .step     (stat_valid),
+      .shift_q  (iq_shift_q)
+  );
 
   wire signed [IQ_ACC_W-1:0] gain_err = $signed({{(IQ_ACC_W - 33) {stat_pow[32]}}, stat_pow});
   wire signed [IQ_ACC_W-1:0] phase_err = $signed({{(IQ_ACC_W - 32) {stat_cross[31]}}, stat_cross});

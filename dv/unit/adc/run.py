@@ -15,7 +15,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.a
 BUILD = os.path.join(ROOT, "build", "adc")
 SOURCES = ["-f", "rtl/common/common.f", "-f", "rtl/macros/macros.f", "-f", "rtl/adc/adc.f",
            "dv/checkers/adc_chk.sv", "dv/unit/adc/tb_adc.sv"]
-TRACK_SOURCES = ["rtl/adc/bol_adc_corr.v", "rtl/adc/bol_adc_agc.v", "dv/unit/adc/tb_adc_track.sv"]
+TRACK_SOURCES = ["rtl/adc/bol_adc_gear.v", "rtl/adc/bol_adc_corr.v", "rtl/adc/bol_adc_agc.v", "dv/unit/adc/tb_adc_track.sv"]
 LONG_BLOCK = 65536
 
 ADC_FS_MHZ = 48.0
