@@ -179,8 +179,8 @@ Stage   Operation
 ======  ====================================================================
 C0      collect ``r[m-N]``, ``r[m-L]``, ``r[m-L-N]`` with the sample
 C1      eight 12 x 12 products and four squared magnitudes
-C2      new and leaving terms of ``P`` and ``E``
-C3      sliding sums, 40 bits, read-modify-write of the hypothesis entry
+C2      new and leaving terms of ``P`` and ``E``, hypothesis entry read
+C3      sliding sums, 40 bits, hypothesis entry written
 C3A     ``|Re|``, ``|Im|``
 C4      ``|Re|`` and ``|Im|`` ordered, ``rho x E`` in two 12 x 20 products
 C5      magnitude approximation, weight ``rho E / 2``
@@ -188,14 +188,21 @@ C6      metric ``M``
 C7      peak and period bookkeeping, evaluation request
 ======  ====================================================================
 
-The absolute values have a stage of their own because the hypothesis select,
-the three-input sum and the negation do not fit one cycle of the core clock.
-``M`` leaves C6 four cycles after the sums of C3 are written. The read
-sequencer and stages C0 to C6, with the sliding sums, sit in
-``bol_gi_metric_corr``. The hypothesis set, ``L``, ``rho`` and the clear
+The hypothesis select, the three-input sum and the negation do not fit one
+cycle of the core clock, so they are spread over three stages. The entry of
+the hypothesis (three sums and the fill count) is registered in C2, C3 forms
+the sum with and without the leaving term and the fill picks one, and the
+absolute values have a stage of their own. ``M`` leaves C6 four cycles after
+the sums of C3 are written. The entry is read one cycle before it is written,
+which is safe because the returns that complete a hypothesis are at least
+three cycles apart (three reads each). The bound checker asserts this
+spacing. A fill clear at ``ctl_gi_en`` or restart in the cycle of the read is
+applied to the registered count. The read sequencer and stages C0 to C6, with
+the sliding sums, sit in ``bol_gi_metric_corr``. The hypothesis set, ``L``, ``rho`` and the clear
 flags are held in ``bol_gi_metric``, which also runs C7 and the evaluation,
-and they are passed down as flat vectors. Each hypothesis entry is touched in
-one stage only, so samples may overlap in the pipeline. Evaluations are served one at a time, lowest hypothesis first,
+and they are passed down as flat vectors. Samples may overlap in the
+pipeline, because the entry of a hypothesis is read and written only in C2
+and C3. Evaluations are served one at a time, lowest hypothesis first,
 in 16 cycles each.
 
 3.3 Fixed point

@@ -137,3 +137,30 @@ bind bol_gi_metric_corr gi_metric_chk #(
     .h_ready(h_ready),
     .mr_req (mr_req)
 );
+
+// ============================================================================
+// Sliding-sum entry read ahead
+// ============================================================================
+// The entry of a hypothesis is read in C1 and updated in C3, so sums must
+// arrive at least three cycles apart or the update would be missed.
+module gi_metric_sum_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire c0_valid_q,
+    input wire c1_valid_q,
+    input wire c2_valid_q
+);
+
+  a_sums_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    c1_valid_q |-> !c0_valid_q && !c2_valid_q);
+
+endmodule
+
+bind bol_gi_metric_corr gi_metric_sum_chk u_gi_metric_sum_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .c0_valid_q(c0_valid_q),
+    .c1_valid_q(c1_valid_q),
+    .c2_valid_q(c2_valid_q)
+);

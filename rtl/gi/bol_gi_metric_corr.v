@@ -266,46 +266,78 @@ module bol_gi_metric_corr #(
   end
 
   // ==========================================================================
-  // C2 terms
+  // C2 terms and the entry of the hypothesis
   // ==========================================================================
   reg          c2_valid_q;
   reg [HW-1:0] c2_h_q;
   reg [  31:0] c2_sidx_q;
-  reg signed [24:0] in_re_q, in_im_q, out_re_q, out_im_q;
-  reg [24:0] in_e_q, out_e_q;
+  reg signed [24:0] in_re_q, in_im_q;
+  reg [24:0] in_e_q;
+  reg signed [25:0] step_re_q, step_im_q, step_e_q;
+  reg signed [ACC_W-1:0] c2_base_re_q, c2_base_im_q;
+  reg [ACC_W-1:0] c2_base_e_q;
+  reg [12:0] c2_fill_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) c2_valid_q <= 1'b0;
     else c2_valid_q <= c1_valid_q && !ctl_restart;
   end
 
+  // leaving term taken from the new one, for a full window
+  wire signed [25:0] step_re1 = {{2{p_xa_ii[23]}}, p_xa_ii} + {{2{p_xa_qq[23]}}, p_xa_qq} -
+                                {{2{p_bc_ii[23]}}, p_bc_ii} - {{2{p_bc_qq[23]}}, p_bc_qq};
+  wire signed [25:0] step_im1 = {{2{p_xa_qi[23]}}, p_xa_qi} - {{2{p_xa_iq[23]}}, p_xa_iq} -
+                                {{2{p_bc_qi[23]}}, p_bc_qi} + {{2{p_bc_iq[23]}}, p_bc_iq};
+  wire signed [25:0] step_e1 = {2'b0, p_xx} + {2'b0, p_aa} - {2'b0, p_bb} - {2'b0, p_cc};
+
+  // The entry is read one stage ahead of its update. Returns that complete a
+  // hypothesis are at least three cycles apart, so no update of the entry
+  // falls between the read and its use, and only the fill clear is applied.
   always @(posedge clk) begin
-    c2_h_q    <= c1_h_q;
-    c2_sidx_q <= c1_sidx_q;
-    in_re_q   <= {p_xa_ii[23], p_xa_ii} + {p_xa_qq[23], p_xa_qq};
-    in_im_q   <= {p_xa_qi[23], p_xa_qi} - {p_xa_iq[23], p_xa_iq};
-    out_re_q  <= {p_bc_ii[23], p_bc_ii} + {p_bc_qq[23], p_bc_qq};
-    out_im_q  <= {p_bc_qi[23], p_bc_qi} - {p_bc_iq[23], p_bc_iq};
-    in_e_q    <= {1'b0, p_xx} + {1'b0, p_aa};
-    out_e_q   <= {1'b0, p_bb} + {1'b0, p_cc};
+    c2_h_q       <= c1_h_q;
+    c2_sidx_q    <= c1_sidx_q;
+    in_re_q      <= {p_xa_ii[23], p_xa_ii} + {p_xa_qq[23], p_xa_qq};
+    in_im_q      <= {p_xa_qi[23], p_xa_qi} - {p_xa_iq[23], p_xa_iq};
+    in_e_q       <= {1'b0, p_xx} + {1'b0, p_aa};
+    step_re_q    <= step_re1;
+    step_im_q    <= step_im1;
+    step_e_q     <= step_e1;
+    c2_base_re_q <= acc_re_q[c1_h_q];
+    c2_base_im_q <= acc_im_q[c1_h_q];
+    c2_base_e_q  <= acc_e_q[c1_h_q];
+    c2_fill_q    <= (en_rise || ctl_restart) ? 13'd0 : fill_q[c1_h_q];
   end
 
   // ==========================================================================
   // C3 sliding sums
   // ==========================================================================
+  // Both sums are formed from the registered entry and the fill picks one,
+  // which keeps the hypothesis select out of the adders.
   wire [HW-1:0] h3 = c2_h_q;
   wire clr3 = hyp_clr[h3];
-  wire [12:0] fill3 = clr3 ? 13'd0 : fill_q[h3];
+  wire [12:0] fill3 = clr3 ? 13'd0 : c2_fill_q;
   wire full3 = (fill3 == hyp_len[h3]);
-  wire signed [ACC_W-1:0] base_re3 = clr3 ? {ACC_W{1'b0}} : acc_re_q[h3];
-  wire signed [ACC_W-1:0] base_im3 = clr3 ? {ACC_W{1'b0}} : acc_im_q[h3];
-  wire [ACC_W-1:0] base_e3 = clr3 ? {ACC_W{1'b0}} : acc_e_q[h3];
-  wire signed [ACC_W-1:0] sub_re3 = full3 ? {{(ACC_W - 25) {out_re_q[24]}}, out_re_q} : {ACC_W{1'b0}};
-  wire signed [ACC_W-1:0] sub_im3 = full3 ? {{(ACC_W - 25) {out_im_q[24]}}, out_im_q} : {ACC_W{1'b0}};
-  wire [ACC_W-1:0] sub_e3 = full3 ? {{(ACC_W - 25) {1'b0}}, out_e_q} : {ACC_W{1'b0}};
-  wire signed [ACC_W-1:0] new_re3 = base_re3 + {{(ACC_W - 25) {in_re_q[24]}}, in_re_q} - sub_re3;
-  wire signed [ACC_W-1:0] new_im3 = base_im3 + {{(ACC_W - 25) {in_im_q[24]}}, in_im_q} - sub_im3;
-  wire [ACC_W-1:0] new_e3 = base_e3 + {{(ACC_W - 25) {1'b0}}, in_e_q} - sub_e3;
+  wire signed [ACC_W-1:0] in_re3 = {{(ACC_W - 25) {in_re_q[24]}}, in_re_q};
+  wire signed [ACC_W-1:0] in_im3 = {{(ACC_W - 25) {in_im_q[24]}}, in_im_q};
+  wire [ACC_W-1:0] in_e3 = {{(ACC_W - 25) {1'b0}}, in_e_q};
+  wire signed [ACC_W-1:0] step_re3 = {{(ACC_W - 26) {step_re_q[25]}}, step_re_q};
+  wire signed [ACC_W-1:0] step_im3 = {{(ACC_W - 26) {step_im_q[25]}}, step_im_q};
+  wire [ACC_W-1:0] step_e3 = {{(ACC_W - 26) {step_e_q[25]}}, step_e_q};
+  wire signed [ACC_W-1:0] grow_re3 = c2_base_re_q + in_re3;
+  wire signed [ACC_W-1:0] grow_im3 = c2_base_im_q + in_im3;
+  wire [ACC_W-1:0] grow_e3 = c2_base_e_q + in_e3;
+  wire signed [ACC_W-1:0] slide_re3 = c2_base_re_q + step_re3;
+  wire signed [ACC_W-1:0] slide_im3 = c2_base_im_q + step_im3;
+  wire [ACC_W-1:0] slide_e3 = c2_base_e_q + step_e3;
+  wire signed [ACC_W-1:0] full_re3 = clr3 ? step_re3 : slide_re3;
+  wire signed [ACC_W-1:0] full_im3 = clr3 ? step_im3 : slide_im3;
+  wire [ACC_W-1:0] full_e3 = clr3 ? step_e3 : slide_e3;
+  wire signed [ACC_W-1:0] part_re3 = clr3 ? in_re3 : grow_re3;
+  wire signed [ACC_W-1:0] part_im3 = clr3 ? in_im3 : grow_im3;
+  wire [ACC_W-1:0] part_e3 = clr3 ? in_e3 : grow_e3;
+  wire signed [ACC_W-1:0] new_re3 = full3 ? full_re3 : part_re3;
+  wire signed [ACC_W-1:0] new_im3 = full3 ? full_im3 : part_im3;
+  wire [ACC_W-1:0] new_e3 = full3 ? full_e3 : part_e3;
   wire [12:0] new_fill3 = full3 ? fill3 : fill3 + 1'b1;
 
   reg c3_valid_q;
