@@ -17,9 +17,7 @@ module tb_gi_align;
   localparam WATCHDOG = 2_500_000;
   localparam MAXJ = 512;
 
-  reg clk = 1'b0;
-  reg rst_n = 1'b0;
-  always #1.25 clk = ~clk;
+  `include "dv/unit/gi/tb_gi_common.svh"
 
   reg  [ CTL_W-1:0] ctl_vec = '0;
   reg  [ CFG_W-1:0] cfg_vec = '0;
@@ -86,17 +84,7 @@ module tb_gi_align;
       job_tag
   ));
 
-  integer errors = 0;
-  integer cycle = 0;
   integer seed = 7;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $error("watchdog: no completion after %0d cycles", WATCHDOG);
-      $finish;
-    end
-  end
 
   integer step = 0;
   always @(posedge clk) begin
@@ -149,11 +137,6 @@ module tb_gi_align;
     ctl_vec[CTL_TALIGN_FRM_LSB+:8]  = frm;
     ctl_vec[CTL_TALIGN_POS_LSB+:11] = pos;
     ctl_vec[CTL_TALIGN_SEQ_LSB]     = ~ctl_vec[CTL_TALIGN_SEQ_LSB];
-  endtask
-
-  task automatic fail(input string what);
-    errors = errors + 1;
-    $display("ERROR t=%0d %s", cycle, what);
   endtask
 
   // position of job j under an alignment that gave job a the position p
@@ -393,9 +376,7 @@ module tb_gi_align;
     check_tags();
 
     $display("FIGURE gi align jobs %0d frame starts %0d", n_got, starts);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -12,9 +12,7 @@ module tb_gi_metric;
   localparam GAP = 47;
   localparam WATCHDOG = 8_000_000;
 
-  reg clk = 1'b0;
-  reg rst_n = 1'b0;
-  always #1.25 clk = ~clk;
+  `include "dv/unit/gi/tb_gi_common.svh"
 
   reg  [CTL_W-1:0] ctl_vec = '0;
   reg  [CFG_W-1:0] cfg_vec = '0;
@@ -92,15 +90,6 @@ module tb_gi_metric;
       .gi_ev_fef     (gi_ev_fef),
       .gi_stat       (gi_stat)
   );
-
-  integer cycle = 0;
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $error("watchdog: no completion after %0d cycles", WATCHDOG);
-      $finish;
-    end
-  end
 
   // ==========================================================================
   // Source

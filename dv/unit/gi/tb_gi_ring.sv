@@ -12,9 +12,7 @@ module tb_gi_ring;
   localparam N_SAMPLES = 40000;
   localparam WATCHDOG = 3_000_000;
 
-  reg clk = 1'b0;
-  reg rst_n = 1'b0;
-  always #1.25 clk = ~clk;
+  `include "dv/unit/gi/tb_gi_common.svh"
 
   reg  [CTL_W-1:0] ctl_vec = '0;
   reg  [CFG_W-1:0] cfg_vec = '0;
@@ -96,19 +94,9 @@ module tb_gi_ring;
       .gi_stat       (gi_stat)
   );
 
-  integer errors = 0;
-  integer cycle = 0;
   integer written = 0;
   integer grants = 0, checks = 0, write_cycles = 0, metric_grants = 0, req_cycles = 0;
   integer seed = 11;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $error("watchdog: no completion after %0d cycles", WATCHDOG);
-      $finish;
-    end
-  end
 
   // ==========================================================================
   // Sample source, one beat every 33 to 40 cycles
@@ -233,9 +221,7 @@ module tb_gi_ring;
     $display("FIGURE gi ring transform grant share %0.3f of request cycles with the metric on",
              1.0 * grants / req_cycles);
     $display("FIGURE gi ring write cycles %0d metric reads %0d", write_cycles, metric_grants);
-    if (errors == 0) $display("TEST PASSED");
-    else $error("TEST FAILED with %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -11,9 +11,7 @@ module tb_gi_spphase;
   localparam DATA_AMP = 900;
   localparam WATCHDOG = 2_000_000;
 
-  reg clk = 1'b0;
-  reg rst_n = 1'b0;
-  always #1.25 clk = ~clk;
+  `include "dv/unit/gi/tb_gi_common.svh"
 
   reg                   ctl_restart = 1'b0;
   reg                   enable = 1'b1;
@@ -47,17 +45,7 @@ module tb_gi_spphase;
   a_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) sp_valid |=> !sp_valid);
 
-  integer errors = 0;
-  integer cycle = 0;
   integer seed = 11;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $error("watchdog: no completion after %0d cycles", WATCHDOG);
-      $finish;
-    end
-  end
 
   // decisions in order
   integer n_dec = 0;
@@ -71,11 +59,6 @@ module tb_gi_spphase;
       n_dec = n_dec + 1;
     end
   end
-
-  task automatic fail(input string what);
-    errors = errors + 1;
-    $display("ERROR t=%0d %s", cycle, what);
-  endtask
 
   // one symbol: true index l picks the pilot class, the tag carries tag_l
   task automatic send_symbol(input integer l, input integer tag_l, input integer boost,
@@ -165,9 +148,7 @@ module tb_gi_spphase;
     if (n_dec != dec0) fail("decision while disabled");
 
     $display("FIGURE gi spphase symbols %0d decisions %0d", n_sym, n_dec);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule

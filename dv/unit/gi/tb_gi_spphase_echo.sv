@@ -15,9 +15,7 @@ module tb_gi_spphase_echo;
   localparam GAUSS_SEEDS = 3;
   localparam WATCHDOG = 20_000_000;
 
-  reg clk = 1'b0;
-  reg rst_n = 1'b0;
-  always #1.25 clk = ~clk;
+  `include "dv/unit/gi/tb_gi_common.svh"
 
   reg                   ctl_restart = 1'b0;
   reg        [    14:0] ktot = 15'd6817;
@@ -48,17 +46,7 @@ module tb_gi_spphase_echo;
       .sp_phase   (sp_phase)
   );
 
-  integer errors = 0;
-  integer cycle = 0;
   integer seed = 23;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $error("watchdog: no completion after %0d cycles", WATCHDOG);
-      $finish;
-    end
-  end
 
   // continual pilots from the project's carrier flags
   reg [31:0] cflag8k[0:852];
@@ -87,11 +75,6 @@ module tb_gi_spphase_echo;
     u2   = $unsigned($random(seed)) / 4294967296.0;
     g_re = $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
     g_im = $sqrt(-2.0 * $ln(u1)) * $sin(2.0 * PI * u2);
-  endtask
-
-  task automatic fail(input string what);
-    errors = errors + 1;
-    $display("ERROR t=%0d %s", cycle, what);
   endtask
 
   // one symbol through a two-path channel of equal power
@@ -189,9 +172,7 @@ module tb_gi_spphase_echo;
         run_case(11, 1705, 170.0, 90.0 * c, c + r + 2, 1'b1);
       end
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule

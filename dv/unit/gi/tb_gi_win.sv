@@ -25,9 +25,7 @@ module tb_gi_win;
   localparam WATCHDOG = 3_000_000;
   localparam MAXJ = 256;
 
-  reg clk = 1'b0;
-  reg rst_n = 1'b0;
-  always #1.25 clk = ~clk;
+  `include "dv/unit/gi/tb_gi_common.svh"
 
   reg [CTL_W-1:0] ctl_vec = '0;
   reg [CFG_W-1:0] cfg_vec = '0;
@@ -101,17 +99,7 @@ module tb_gi_win;
       job_tag
   ));
 
-  integer errors = 0;
-  integer cycle = 0;
   integer seed = 5;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $error("watchdog: no completion after %0d cycles", WATCHDOG);
-      $finish;
-    end
-  end
 
   // sample index, one step every few cycles
   integer step = 0;
@@ -429,9 +417,7 @@ module tb_gi_win;
       $display("ERROR %0d jobs, expected %0d", n_got, n_exp);
     end
     $display("FIGURE gi windows jobs checked %0d frame starts %0d", n_got, n_start);
-    if (errors == 0) $display("TEST PASSED");
-    else $error("TEST FAILED with %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -34,9 +34,7 @@ module tb_gi_win_p1;
   // gate deadline of the unit specification
   localparam P1_DECIDE = 10240;
 
-  reg clk = 1'b0;
-  reg rst_n = 1'b0;
-  always #1.25 clk = ~clk;
+  `include "dv/unit/gi/tb_gi_common.svh"
 
   reg [CTL_W-1:0] ctl_vec = '0;
   reg [CFG_W-1:0] cfg_vec = '0;
@@ -107,17 +105,7 @@ module tb_gi_win_p1;
       job_tag
   ));
 
-  integer errors = 0;
-  integer cycle = 0;
   integer seed = 11;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $error("watchdog: no completion after %0d cycles", WATCHDOG);
-      $finish;
-    end
-  end
 
   // sample index
   integer step = 0;
@@ -343,9 +331,7 @@ module tb_gi_win_p1;
       $display("ERROR %0d jobs, expected %0d", n_got, n_exp);
     end
     $display("FIGURE gi P1 latency jobs checked %0d misses %0d", n_got, n_miss);
-    if (errors == 0) $display("TEST PASSED");
-    else $error("TEST FAILED with %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule
