@@ -24,10 +24,12 @@ build or its line is gone. ``dv/mutants/waivers.txt`` holds at most two waived
 survivors, each with its reason.
 
 A mutant that no test can kill because the changed value never reaches a port
-is proved equal to the design by eqy instead. ``dv/mutants/equivalent.txt``
-names the row, its eqy configuration under ``dv/mutants/eqy/`` and the reason.
-The runner applies the mutant to the copy as for a test and runs eqy on the
-design against the copy. Only a passing proof is a verdict. A proof that
+is proved equal to the design by eqy instead, or by a Yosys script under
+``dv/mutants/seq/`` where the proof must follow the design from reset.
+``dv/mutants/equivalent.txt`` names the row, its configuration and the reason.
+The runner applies the mutant to the copy as for a test and runs the proof on
+the design against the copy. A script passes only when Yosys exits without
+error and its last line is logged. Only a passing proof is a verdict. A proof that
 fails, stays undecided or reaches its limit of one hour leaves the row
 without one. Each configuration says how the two sides are read, which
 blocks they share as black boxes and which signals are left unmatched.
@@ -52,7 +54,7 @@ M08     ``bol_trk.v``                     eq-to-ne        killed
 M09     ``bol_p1_corr.v``                 eq-to-ne        killed
 M10     ``bol_chest_ctrl.v``              zero-to-one     killed (``chest_restart_cpe``)
 M11     ``bol_chest_col.v``               zero-to-one     killed
-M12     ``bol_chest_ctrl.v``              zero-to-one     survived, not proved equivalent
+M12     ``bol_chest_ctrl.v``              zero-to-one     equivalent, sequential proof
 M13     ``bol_fft_core.v``                zero-to-one     equivalent, proved by eqy
 M14     ``bol_eq.v``                      and-to-or       killed
 M15     ``bol_chest.v``                   or-to-and       killed
@@ -72,9 +74,9 @@ M28     ``bol_fft_core.v``                and-to-or       killed
 M29     ``bol_chest_cir.v``               minus-to-plus   killed (``chest_cir_size_2k``)
 ======  ================================  ==============  ==========================================
 
-M30 left the table because its line was rewritten by a later fix. One
-survivor is listed in the known issues. M12 changes a reset value that never
-reaches a port, as the table below explains, and is not proved equivalent.
+M30 left the table because its line was rewritten by a later fix. M12
+changes a reset value that never reaches a port, as the table below explains,
+and is proved equivalent from reset.
 M21 changes the winner of a tie in the P1 integer search. Its test
 ``p1_tie`` sets the bin limit to zero, so all 129 candidates tie, and checks
 that the first one wins.
@@ -105,19 +107,28 @@ M10     ``chest_restart_cpe`` unloads a P2 right after reset and holds its
 M12     No test. The controller's room flag reaches the port only as
         ``dat_room = room and recip_ready``. ``recip_ready`` is low in reset
         and for 240 cycles after it, and the flag is rewritten in the first
-        cycle after reset, so the mutant changes no port. An eqy proof with
-        ``recip_ready`` matched failed, because it became a free input of
-        the partition of ``dat_room``. ``dv/mutants/eqy/M12.eqy`` keeps the
-        reciprocal unit in one partition with the room port instead, so the
-        induction assumes the ready flags equal and does not cut them. It
-        reads ``bol_chest`` at ``MAX_FFT_LOG2 = 13`` from the state that
-        reset leaves, with the column, equalization, CIR, spread and unload
-        modules and the RAM wrapper as shared black boxes. That partition
-        was proved by induction over three steps in 8 s. The whole run was
-        stopped after 5,011 of its 5,816 partitions had been proved, because
-        each partition of the controller's metadata ring took about 50 s,
-        so the mutant is not proved equivalent and has no row in
-        ``equivalent.txt``. No test can kill it.
+        cycle after reset, so the mutant changes no port. A partitioned eqy
+        run of ``bol_chest`` did not finish within its hour (5,011 of 5,816
+        partitions, about 50 s each for the metadata ring), so the row is
+        proved by ``dv/mutants/seq/M12.ys`` instead. It reads ``bol_chest``
+        at ``MAX_FFT_LOG2 = 13`` on both sides, with the column,
+        equalization, CIR, spread and unload modules and the RAM wrapper cut
+        out. Their inputs become outputs that must agree and their outputs
+        become inputs shared by both sides. A register that reset leaves
+        undefined starts at zero on both sides. The script proves three
+        things. While ``rst_n``
+        is low every output agrees (SAT, one step). From the state that
+        reset leaves, every output agrees in the first cycle and every
+        register agrees after one clock with ``rst_n`` high (SAT, one and two
+        steps). With ``rst_n`` held high the two sides agree for ever once
+        every register agrees (equivalence by induction, 5,675 signals
+        proved). The start state comes from a simulation that holds
+        ``rst_n`` low for all its cycles, so the mutated value is in it.
+        ``python3 dv/mutants/run.py --ids M12`` proved the row in 1,070 s of
+        wall time (221 s of processor time on a loaded machine) and 3.2 GB.
+        As a check of the setup, the same script on a copy with the reset
+        value of ``recip_ready`` changed failed at the registers after one
+        clock.
 M13     ``fin_valid`` is read only by the scheduler, which takes it only for
         a slot it marked busy, and no slot is busy in reset or in the first
         cycle after it. ``dv/mutants/eqy/M13.eqy`` proves ``bol_fft``

@@ -8,8 +8,9 @@ run on that copy. A mutant is killed when a test fails on a check, assertion
 or the cycle watchdog. A copy that does not build, or a test that reaches its
 wall-clock limit, is no kill. Rows listed in waivers.txt are reported apart.
 
-A row listed in equivalent.txt is proved equal to the design by eqy instead.
-Its configuration under eqy/ names the design @GOLD@ and the copy @GATE@, and
+A row listed in equivalent.txt is proved equal to the design by eqy instead,
+or by a Yosys script under seq/ where the row needs a sequential proof. Its
+configuration names the design @GOLD@ and the copy @GATE@, and
 @GOLD_LIST:file.f@ or @GATE_LIST:file.f@ stands for the files of a file list.
 Only a proof that passes is a verdict; a failed, undecided or timed-out proof
 leaves the row without one.
@@ -82,6 +83,8 @@ def prove(tree, row, config):
     os.makedirs(work)
     with open(os.path.join(ROOT, config)) as handle:
         text = expand(handle.read(), ROOT, tree)
+    if config.endswith(".ys"):
+        return prove_script(work, row, text)
     path = os.path.join(work, row["id"] + ".eqy")
     with open(path, "w") as handle:
         handle.write(text)
@@ -94,6 +97,24 @@ def prove(tree, row, config):
         handle.write(result.stdout + result.stderr)
     if result.returncode == 0 and os.path.exists(os.path.join(work, "run", "PASS")):
         return "equivalent (eqy)"
+    return "proof not passed, no verdict"
+
+
+def prove_script(work, row, text):
+    # The script must end with the pass line, so a run cut short is no verdict.
+    path = os.path.join(work, row["id"] + ".ys")
+    log = os.path.join(work, "yosys.log")
+    with open(path, "w") as handle:
+        handle.write(text)
+    try:
+        result = subprocess.run(["yosys", "-q", "-l", log, "-s", path], cwd=work,
+                                capture_output=True, text=True, timeout=PROOF_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return "proof time-out, no verdict"
+    with open(log) as handle:
+        passed = "sequential proof passed" in handle.read()
+    if result.returncode == 0 and passed:
+        return "equivalent (sequential proof)"
     return "proof not passed, no verdict"
 
 
@@ -178,10 +199,10 @@ def main():
             print(f"{row['id']}  {row['file']}:{row['line']}  {row['operator']:14s} {verdict}",
                   flush=True)
     survivors = [r for r, v in results if v == "survived" and r["id"] not in waived]
-    verdicts = ("killed", "survived", "equivalent (eqy)")
+    verdicts = ("killed", "survived", "equivalent (eqy)", "equivalent (sequential proof)")
     unclear = [r for r, v in results if v not in verdicts]
     killed = sum(1 for _, v in results if v == "killed")
-    equal = sum(1 for _, v in results if v == "equivalent (eqy)")
+    equal = sum(1 for _, v in results if v.startswith("equivalent"))
     print(f"mutants: {killed} killed, {equal} proved equivalent, {len(survivors)} survived "
           f"unwaived, {len(unclear)} without a verdict, {len(waived)} waived")
     return 1 if survivors or unclear else 0
