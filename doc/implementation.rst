@@ -145,26 +145,34 @@ foretold slack and the slack before repair are explained in section 4.2.
 ==========================  ===================
 Quantity                    Value
 ==========================  ===================
-cells                       980,616
-registers                   217,685
-area                        1,204,141 um2
+cells                       983,167
+registers                   218,405
+area                        1,204,422 um2
 RAM macros                  314 ``fakeram7_2048x39``, 2 ``fakeram7_256x32``
 macro area                  1,053,799 um2
-foretold slack              8 ps
-slack before repair         -433 ps
+foretold slack              20 ps
+slack before repair         -293 ps
 ends with negative slack    over 500
 ==========================  ===================
 
 At the top level the control fields come from the registers of
 ``bol_csr``, so the paths of section 4.3 that start at ``ctl_vec`` start
-at ``u_csr.g_ch[c].u_chan.ctl_q`` instead. The latest path by the
-estimate runs through the arctangent of the tracking loop
-(``g_ch[1].u_trk.u_loop.u_atan.iter_q`` to ``x_q``). The worst paths before
-repair are new since the previous run: the guard-interval correlator
-(``u_gi.u_metric.u_corr.c2_h_q`` to ``c3_ax_q``, -433 ps), the CSI rounding
-of ``bol_eq_nv`` (-343 ps) and the MISO class flag of the delay spread
-(``u_chest.u_spread.parity_q``, -264 ps). They should be pipelined before
-the next layout. The write data of the data delay in ``bol_chest``
+at ``u_csr.g_ch[c].u_chan.ctl_q`` instead. The earlier run of this target
+missed by 433 ps before repair in the guard-interval correlator
+(``c2_h_q`` to ``c3_ax_q``), by 343 ps in the CSI rounding of ``bol_eq_nv``
+and by 264 ps at the MISO class flag of the delay spread (``parity_q``). The
+correlator and the delay spread have since been pipelined (``bol_gi_metric_corr``
+and ``bol_chest_spread``, sections 4.2 and 4.3). In this run their worst paths
+start at ``u_corr.c3a_h_q`` (-116 ps) and ``u_spread.pair_re_q`` (-114 ps),
+and the worst path of ``bol_eq_nv`` runs from ``u_recip_nv.t2_s6`` to
+``recip`` (-103 ps). The worst path before
+repair runs in the gain multiply of ``bol_ctl``
+(``g_ch[1].u_ctl.mul_shift_q`` to ``mul_acc_q``, -293 ps, 43 levels,
+``bol_ctl.v`` line 286), followed by the data-delay write data of
+``bol_chest`` (-251 ps), the FLL gain of ``bol_trk``
+(``u_trk.fll_ki`` to ``u_loop.int_f_q``, -246 ps), the evaluation of
+``bol_gi_metric`` (``ev_h_q`` to ``ev_now_ok_q``, -244 ps) and the complex
+multiply of ``bol_fft`` (-232 ps). The write data of the data delay in ``bol_chest``
 (``u_unload.dd_wdata``) drives 57 macro pins per bit, which synthesis
 leaves to layout to buffer.
 
@@ -186,10 +194,10 @@ Unit       Cells     Registers  Area (um2)   Foretold    Before repair  Negative
 bol_adc    13,015    2,251      2,000        32 ps       -193 ps        60
 bol_rsmp   25,064    5,118      4,085        9 ps        -200 ps        71
 bol_p1     45,452    8,816      20,603       37 ps       -314 ps        92
-bol_gi     30,553    6,750      112,256      15 ps       -309 ps        over 500
+bol_gi     38,877    8,600      113,679      6 ps        -385 ps        over 500
 bol_fft    38,442    6,549      139,663      11 ps       -423 ps        254
 bol_trk    62,069    12,007     22,469       63 ps       -226 ps        132
-bol_chest  222,995   57,702     279,194      14 ps       -250 ps        143
+bol_chest  223,274   57,771     279,235      42 ps       -250 ps        170
 bol_eq     39,835    7,223      52,797       41 ps       -167 ps        272
 bol_cell   4,860     1,204      7,429        357 ps      324 ps         0
 bol_ctl    2,213     330        330          3 ps        -99 ps         30
@@ -197,8 +205,11 @@ bol_csr    15,062    3,213      2,221        1 ps        -70 ps         17
 =========  ========  =========  ===========  ==========  =============  ========
 
 The ``bol_eq`` row was measured again after the noise factors were added
-(section 4.3 gives its worst paths), and the ``bol_chest`` row after MISO was
-added. The same target run on ``bol_chest`` without MISO gave 214,909 cells,
+(section 4.3 gives its worst paths). The ``bol_gi`` and ``bol_chest`` rows were
+measured again after the sliding sums of the guard-interval correlator and the
+products of the delay spread were pipelined. ``bol_gi`` had grown since its
+older row, and the same target on it before that pipelining foretold -166 ps,
+with the sliding-sum update at -372 ps before repair. The same target run on ``bol_chest`` without MISO gave 214,909 cells,
 55,660 registers, 277,789 um2 and a foretold slack of 6 ps, so MISO adds
 8,086 cells, 2,042 registers and 1,405 um2 (0.5 %) and no RAM. The other
 rows are older. Every unit
@@ -248,10 +259,12 @@ bol_p1     ``ctl_vec[386]``            ``u_dec.qual_rhs1[50]``              -314
 bol_p1     ``ctl_vec[378]``            ``u_dec.lim_value[34]``              -197 ps   33     ``bol_p1_dec.v`` line 430
 bol_p1     ``ctl_vec[370]``            ``u_peak.scan_limit[15]``            -104 ps          ``bol_p1_peak.v`` line 269
 bol_p1     ``u_peak.div_rem[0]``       ``u_peak.div_rem[39]``               -63 ps           ``bol_p1_peak.v`` line 130
-bol_gi     ``ctl_vec[260]``            ``u_win.budget_prod_q[30]``          -309 ps   32     ``bol_gi_win.v`` line 451
-bol_gi     ``ctl_vec[463]``            ring macro ``addr_in[9]``            -210 ps   33     ``bol_gi_ring.v`` line 58
-bol_gi     ``u_corr.c3_h_q[2]``        ``u_corr.c4_whi_q[30]``              -155 ps          ``bol_gi_metric_corr.v`` line 377
-bol_gi     ``u_corr.c4_hi_q[3]``       ``u_corr.c5_mag_q[39]``              -106 ps          ``bol_gi_metric_corr.v`` line 405
+bol_gi     ``ctl_vec[258]``            ``u_win.budget_prod_q[30]``          -385 ps          ``bol_gi_win.v`` line 522
+bol_gi     ``ctl_vec[528]``            ring macro ``addr_in[9]``            -261 ps   31     ``bol_gi_ring.v``
+bol_gi     ``u_spphase.dst_q[0]``      ``u_spphase.rem_q[0]``               -203 ps          ``bol_gi_spphase.v``
+bol_gi     ``u_corr.c2_h_q``           ``u_corr.acc_re_q``                  -160 ps          ``bol_gi_metric_corr.v`` line 364
+bol_gi     ``u_corr.c4_hi_q``          ``u_corr.c5_mag_q``                  -135 ps          ``bol_gi_metric_corr.v`` line 463
+bol_gi     ``u_corr.c3a_h_q``          ``u_corr.c4_whi_q``                  -115 ps          ``bol_gi_metric_corr.v`` line 435
 bol_fft    ``u_bfly.b_im_s2[1][3]``    ``g_mul[1].u_cmul.ir_s1[34]``        -423 ps   44     ``bol_fft_cmul.v`` line 35
 bol_fft    ``u_twiddle.w_im[1]``       ``g_mul[1].u_cmul.ii_s1[34]``        -296 ps   40     ``bol_fft_cmul.v`` line 33
 bol_fft    ``u_twiddle.fine_cos_s2``   ``u_twiddle.cc_s3[32]``              -283 ps   42     ``bol_fft_twiddle.v`` line 68
@@ -261,10 +274,10 @@ bol_trk    ``ctl_vec[772]``            ``u_cpe.blk_re_q[39]``               -226
 bol_trk    ``fo_re[1]``                ``u_win.rr_w1[30]``                  -226 ps   33     ``bol_trk_win.v`` lines 43 to 56
 bol_trk    ``ctl_vec[754]``            ``u_loop.int_t_q[46]``               -220 ps   36     ``bol_trk_loop.v`` lines 475 to 476
 bol_trk    ``u_loop.pden_q``           ``u_loop.div_den``                   -85 ps           ``bol_trk_loop.v``, ``div_den``
-bol_chest  ``cfg_banks[14]``           ``u_col.col_push_re[15]``            -494 ps   38     ``bol_chest_col.v`` line 579
-bol_chest  ``cfg_banks[14]``           ``u_col.wb_wdata[15]``               -493 ps   38     ``bol_chest_col.v`` line 564
-bol_chest  ``cfg_banks[70]``           ``u_col.second_meta_a[21]``          -289 ps          ``bol_chest_col.v``
-bol_chest  ``u_unload.dd_wdata[0]``    ``u_unload.dd_wdata[0]``             -251 ps          ``bol_chest_unload.v`` line 361
+bol_chest  ``u_unload.dd_wdata[0]``    ``u_unload.dd_wdata[0]``             -251 ps   3      ``bol_chest_unload.v`` line 361
+bol_chest  ``u_spread.pair_im_q``      ``u_spread.im_prev_im_q``            -199 ps          ``bol_chest_spread.v`` line 123
+bol_chest  ``u_spread.re_prev_im_q``   ``u_spread.corr_im_sum_q``           -191 ps          ``bol_chest_spread.v`` line 177
+bol_chest  ``u_unload.im_s2``          ``u_unload.im_prod_s3``              -165 ps          ``bol_chest_unload.v``
 bol_eq     ``u_recip_h.msb[0]``        ``zs_re_s10[0]``                     -167 ps   37     ``bol_eq.v`` line 421
 bol_eq     ``recip_s10[4]``            ``xi_s11[38]``                       -163 ps   45     ``bol_eq.v`` line 453
 bol_eq     ``nv_shift``                ``u_nv.nv_q``                        -151 ps          ``bol_eq_nv.v`` line 231
