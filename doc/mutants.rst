@@ -136,7 +136,13 @@ M13     ``fin_valid`` is read only by the scheduler, which takes it only for
         from the state that reset leaves, the bank pipeline is a shared
         black box, ``fin_valid`` and the scheduler's busy flags are left
         unmatched, and the scheduler's outputs, which show the busy flags,
-        form one partition. The proof took 7 minutes over 1,470 partitions.
+        form one partition. The start state comes from a simulation that holds
+        ``rst_n`` low for all its cycles. An earlier setup released reset in
+        the last simulated cycle, which rewrote ``fin_valid`` before the
+        proof began, so the mutated value was not in the start state. With
+        the corrected setup ``python3 dv/mutants/run.py --ids M13`` proved
+        all 1,470 partitions in 17 minutes of wall time (5 minutes of
+        processor time on a loaded machine).
         As a check of the setup, the same configuration on a copy with the
         reset value of ``slot_act`` changed found partitions that differ.
 M27     ``trk_cp_memory_full`` loads a CP table of exactly 1,024 carriers at

@@ -4,14 +4,16 @@
 # @GOLD@ and @GATE@ stand for the design and the mutant copy. The bank
 # pipeline is the same on both sides and is cut out as a black box. The
 # asynchronous resets are modelled by async2sync, and both sides start from
-# the state that reset leaves.
+# the state of a simulation that holds rst_n low for all its cycles, so the
+# mutated reset value is in it. Releasing reset within the simulation would
+# let the first cycle rewrite the register and hide the mutant.
 
 [gold]
 read_slang --keep-hierarchy -I @GOLD@/rtl/include --top bol_fft -G MAX_FFT_LOG2=13 @GOLD_LIST:rtl/fft/fft.f@ @GOLD@/rtl/common/bol_ram_sp.v @GOLD@/rtl/macros/fakeram7_2048x39.v @GOLD@/rtl/macros/fakeram7_256x32.v
 hierarchy -top bol_fft
 proc
 delete bol_fft_datapath*/c:*
-sim -clock clk -resetn rst_n -rstlen 3 -n 3 -zinit -w
+sim -clock clk -resetn rst_n -rstlen 4 -n 3 -zinit -w
 blackbox bol_fft_datapath*
 hierarchy -top bol_fft
 flatten
@@ -23,7 +25,7 @@ read_slang --keep-hierarchy -I @GATE@/rtl/include --top bol_fft -G MAX_FFT_LOG2=
 hierarchy -top bol_fft
 proc
 delete bol_fft_datapath*/c:*
-sim -clock clk -resetn rst_n -rstlen 3 -n 3 -zinit -w
+sim -clock clk -resetn rst_n -rstlen 4 -n 3 -zinit -w
 blackbox bol_fft_datapath*
 hierarchy -top bol_fft
 flatten
