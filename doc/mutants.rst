@@ -143,8 +143,9 @@ M13     ``fin_valid`` is read only by the scheduler, which takes it only for
         the corrected setup ``python3 dv/mutants/run.py --ids M13`` proved
         all 1,470 partitions in 17 minutes of wall time (5 minutes of
         processor time on a loaded machine).
-        As a check of the setup, the same configuration on a copy with the
-        reset value of ``slot_act`` changed found partitions that differ.
+        As a check of the earlier setup, the same configuration on a copy
+        with the reset value of ``slot_act`` changed found partitions that
+        differ. That check was not run again.
 M27     ``trk_cp_memory_full`` loads a CP table of exactly 1,024 carriers at
         8K, as many as the CP memory holds at ``MAX_FFT_LOG2 = 15``. The
         memory is full without overflow, so every symbol must give its
