@@ -5,8 +5,8 @@ Bolero-DEMOD Known Issues
 1 Failing Tests
 ===============
 
-The tests below fail and stay in the suite. ``dv/known_issues.txt`` names
-them, so ``make test`` runs them and reports them apart without failing.
+The tests below fail and stay in the suite. ``dv/known_issues.txt`` names them,
+so ``make test`` runs them and reports them apart without failing.
 ``dvbt_awgn_2k_g4``, ``dvbt_mer_noiseless_2k``, ``dvbt_echo_2k`` and
 ``miso_awgn_32k`` belong to the full suite (``make test SUITE=full``), the
 others to the CI suite.
@@ -72,15 +72,12 @@ others to the CI suite.
        leaves 3,420 cycles after the loss is declared, because bol_cell drains
        its output FIFO after a restart. Data follows 2 frames after the first
        P1 of the return.
-   * - ``csi_awgn_1k``
-     - Mean CSI +1.41 dB (P2) and +0.23 dB (data) from the receiver's channel
-       SNR at 25 dB against 0.5 dB. The first P2 symbol after the restart has
-       full-scale CSI by specification (no estimate yet).
    * - ``csi_echo_1k``
-     - Mean CSI -0.19 dB (P2) and -0.94 dB (data) from the receiver's channel
+     - Mean CSI -1.64 dB (P2) and -0.94 dB (data) from the receiver's channel
        SNR on a 0 dB echo at 32 samples against 0.5 dB. The continual-pilot
-       residuals carry the interpolation error at the edge of the bank, which
-       the noise factor does not remove.
+       residuals carry the interpolation error at the edge of bank 1, which the
+       noise factor does not remove (P2 read -0.19 dB only while the first P2
+       symbol carried full-scale CSI).
    * - ``gi_metric_t2_echo_248_2k_seed6``
      - 2K guard 1/8 with a 0 dB echo at 248 samples: the true guard's peak
        wanders beyond the run tolerance and no guard is found within the 24
@@ -97,10 +94,6 @@ others to the CI suite.
      - After a change from a Dy 1 configuration to Dy 4 the edge columns differ
        from the reference by up to 31.9 LSB (estimate 19.5 LSB) in the first
        data symbols. Same output as the RTL before MISO. Cause not found.
-   * - ``mer_carrier_open_1k``
-     - With one MER period longer than the run, TBL_MER of the carriers that
-       are data in every symbol reads 27.8 dB (median) below the MER of the
-       cells that left. The carriers at multiples of Dx are in line.
    * - ``dvbt_awgn_2k_g4``
      - Data MER 24.07 dB, 0.29 dB below the float receiver (24.36 dB) against
        0.2 dB. Guard, TPS, lock and tags correct.
@@ -204,13 +197,11 @@ names the test that measured it.
      - ``make coverage`` exists; it has not been run over the whole suite,
        and it is not in CI because of its run time.
    * - Mutants
-     - 29 rows. M12 survives: run again alone on the 20 ``chest_*`` tests, it
-       survived, and no test can kill it because ``dat_room`` rises only with
-       valid reciprocals and no port accepts a transfer in reset (see
-       ``mutants.rst``). Its eqy setup (``dv/mutants/eqy/M12.eqy``) proves the
-       partition of the room flag by induction, but the whole run stopped
-       after 5,011 of 5,816 partitions, so M12 is not proved equivalent. M13 is proved
-       equivalent by eqy, M01 and M18 are waived. Mutants are not in CI
+     - 29 rows. M12 is proved equivalent from reset by the sequential proof
+       ``dv/mutants/seq/M12.ys`` (``python3 dv/mutants/run.py --ids M12``).
+       M13 is proved equivalent by eqy from a start state with reset still
+       applied. Its earlier proof began after reset was released and did not
+       contain the mutant. M01 and M18 are waived. Mutants are not in CI
        because of their run time.
    * - ``make pnr``
      - Ten units laid out with no violation and proved equal to their RTL.
@@ -221,11 +212,12 @@ names the test that measured it.
        RTL of this release. The gate-level top-level test and the start from
        X are not run.
    * - ``make synth`` of the full-size design
-     - Met by the estimate with 8 ps to spare (980,616 cells, 1.20 mm2),
-       on the RTL of this release. Before repair the guard-interval
-       correlator misses by 433 ps, the CSI rounding by 343 ps and the MISO
-       class flag of the delay spread by 264 ps, all new paths that are not
-       pipelined yet.
+     - Met by the estimate with 20 ps to spare (983,167 cells, 1.20 mm2,
+       ``make synth``) on the RTL before the last round of changes to the
+       channel estimator, tracking and control units. Before repair the worst
+       path is the gain multiply of ``bol_ctl`` (-293 ps), then the data-delay
+       write data of ``bol_chest`` (-251 ps), the FLL gain of ``bol_trk``
+       (-246 ps) and the evaluation of ``bol_gi_metric`` (-244 ps).
 
 3 Features Not Built or Not Tested at the Top Level
 ===================================================
@@ -388,8 +380,11 @@ Channel estimation, MISO and CSI:
   phase, which moves CSI by about 0.5 dB.
 * CSI counts the interpolation error at the continual pilots as noise, so it
   reads low under a 0 dB echo (``csi_echo_1k``). CSI saturates at 36.1 dB,
-  below the 40 dB operating range. The first P2 symbol after a restart has
-  full-scale CSI by specification.
+  below the 40 dB operating range. In the first symbol after a restart the
+  cells below its first continual pilot carry full-scale CSI and the others
+  follow that symbol's own pilots. In a CSI-weighted combine those
+  full-scale cells weigh about ten times more than later cells (found by
+  reasoning, not tested).
 * After a restart, symbols of the old generation may take the factor of a
   newly loaded bank. A factor written as a sign-extended coefficient becomes
   0 or is clamped to 1.0, factors cannot be read back, and the cell tag has
@@ -404,8 +399,6 @@ Scheduling and implementation:
   memory set.
 * Several paths meet 400 MHz only after repair in layout (see
   ``implementation.rst``).
-* The DC and IQ gear controllers of ``bol_adc_corr.v`` repeat the same
-  logic twice and could be one module.
 * Four files still list their ports in the module header and declare them in
   the body: ``bol_cell_class.v``, ``bol_csr.v``, ``bol_csr_cap_cir.v`` and
   ``bol_csr_cap_con.v``. Every other file uses ANSI headers.
