@@ -135,16 +135,6 @@ module bol_trk_loop (
   // ==========================================================================
   // Helpers
   // ==========================================================================
-  function [5:0] msb_of;
-    input [63:0] value;
-    integer bit_index;
-    begin
-      msb_of = 6'd0;
-      for (bit_index = 0; bit_index < 64; bit_index = bit_index + 1)
-      if (value[bit_index]) msb_of = bit_index[5:0];
-    end
-  endfunction
-
   function signed [47:0] sat48;
     input signed [63:0] value;
     begin
@@ -164,81 +154,63 @@ module bol_trk_loop (
   endfunction
 
   // ==========================================================================
-  // Latched symbol sums
+  // Held symbol sums
   // ==========================================================================
-  reg pend_q;
-  reg ok_q;
-  reg [10:0] ncp_q;
-  reg [26:0] ksum_q;
-  reg signed [39:0] s_re_q, s_im_q;
-  reg signed [55:0] c_re_q, c_im_q;
-  reg [39:0] pden_q;
-  reg [31:0] w_rot_q, w_win_q;
-  reg pn_flip_q, next_q;
-  reg [14:0] ktot_q;
-  reg [JT_W-1:0] tag_q;
+  wire hold_ok;
+  wire [10:0] hold_ncp;
+  wire [26:0] hold_ksum;
+  wire [31:0] hold_w_rot;
+  wire [31:0] hold_w_win;
+  wire hold_pn_flip;
+  wire hold_next;
+  wire [14:0] hold_ktot;
+  wire [JT_W-1:0] hold_tag;
+  wire signed [31:0] hold_c_re;
+  wire signed [31:0] hold_c_im;
+  wire signed [31:0] hold_s_re;
+  wire signed [31:0] hold_s_im;
+  wire [31:0] hold_rho_den;
+  wire [5:0] hold_rho_sh;
 
-  always @(posedge clk) begin
-    if (sum_valid) begin
-      ok_q      <= sum_prev_ok && !sum_over && (sum_ncp != 11'd0);
-      ncp_q     <= sum_ncp;
-      ksum_q    <= sum_ksum;
-      s_re_q    <= sum_s_re;
-      s_im_q    <= sum_s_im;
-      c_re_q    <= sum_c_re;
-      c_im_q    <= sum_c_im;
-      pden_q    <= sum_pden;
-      w_rot_q   <= sym_w_rot;
-      w_win_q   <= sym_w_win;
-      pn_flip_q <= sym_pn_flip;
-      next_q    <= sym_next;
-      ktot_q    <= sym_ktot;
-      tag_q     <= sym_tag;
-    end
-  end
-
-  // CORDIC operands scaled below 2^30
-  wire [55:0] c_abs_re = c_re_q[55] ? -c_re_q : c_re_q;
-  wire [55:0] c_abs_im = c_im_q[55] ? -c_im_q : c_im_q;
-  wire [5:0] c_msb = msb_of({8'd0, c_abs_re | c_abs_im});
-  wire [5:0] c_sh_next = (c_msb > 6'd28) ? c_msb - 6'd28 : 6'd0;
-  reg [5:0] c_sh;
-  // the shift leaves both parts below 2^30
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [55:0] c_re_sh = c_re_q >>> c_sh;
-  wire signed [55:0] c_im_sh = c_im_q >>> c_sh;
-  wire [39:0] s_abs_re = s_re_q[39] ? -s_re_q : s_re_q;
-  wire [39:0] s_abs_im = s_im_q[39] ? -s_im_q : s_im_q;
-  wire [5:0] s_msb = msb_of({24'd0, s_abs_re | s_abs_im});
-  wire [5:0] s_sh_next = (s_msb > 6'd28) ? s_msb - 6'd28 : 6'd0;
-  reg [5:0] s_sh;
-  wire signed [39:0] s_re_sh = s_re_q >>> s_sh;
-  wire signed [39:0] s_im_sh = s_im_q >>> s_sh;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // CP power over the CORDIC gain, 1.6468 as 1 + 1/2 + 1/8 + 1/64
-  wire [43:0] pden_gain = {4'd0, pden_q} + {5'd0, pden_q[39:1]} + {7'd0, pden_q[39:3]}
-                        + {10'd0, pden_q[39:6]};
-  reg [43:0] rho_den_full;
-  wire [5:0] rho_msb = msb_of({20'd0, rho_den_full});
-  reg [5:0] rho_sh;
-
-  // The shift amounts are registered from the held sums, one stage after the
-  // other, and are settled long before the sequencer reads them.
-  always @(posedge clk) begin
-    c_sh         <= c_sh_next;
-    s_sh         <= s_sh_next;
-    rho_den_full <= pden_gain >> s_sh;
-    rho_sh       <= (rho_msb > 6'd31) ? rho_msb - 6'd31 : 6'd0;
-  end
-  // the shift leaves the divisor below 2^32
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [43:0] rho_den_sh = rho_den_full >> rho_sh;
-  /* verilator lint_on UNUSEDSIGNAL */
+  bol_trk_hold u_hold (
+      .clk         (clk),
+      .sum_valid   (sum_valid),
+      .sum_prev_ok (sum_prev_ok),
+      .sum_over    (sum_over),
+      .sum_ncp     (sum_ncp),
+      .sum_ksum    (sum_ksum),
+      .sum_s_re    (sum_s_re),
+      .sum_s_im    (sum_s_im),
+      .sum_c_re    (sum_c_re),
+      .sum_c_im    (sum_c_im),
+      .sum_pden    (sum_pden),
+      .sym_w_rot   (sym_w_rot),
+      .sym_w_win   (sym_w_win),
+      .sym_pn_flip (sym_pn_flip),
+      .sym_next    (sym_next),
+      .sym_ktot    (sym_ktot),
+      .sym_tag     (sym_tag),
+      .hold_ok     (hold_ok),
+      .hold_ncp    (hold_ncp),
+      .hold_ksum   (hold_ksum),
+      .hold_w_rot  (hold_w_rot),
+      .hold_w_win  (hold_w_win),
+      .hold_pn_flip(hold_pn_flip),
+      .hold_next   (hold_next),
+      .hold_ktot   (hold_ktot),
+      .hold_tag    (hold_tag),
+      .hold_c_re   (hold_c_re),
+      .hold_c_im   (hold_c_im),
+      .hold_s_re   (hold_s_re),
+      .hold_s_im   (hold_s_im),
+      .hold_rho_den(hold_rho_den),
+      .hold_rho_sh (hold_rho_sh)
+  );
 
   // ==========================================================================
   // Sequencer
   // ==========================================================================
+  reg pend_q;
   reg [4:0] state_q;
   reg arg_c_neg_q;
   reg signed [31:0] w_res_q;
@@ -283,13 +255,13 @@ module bol_trk_loop (
     end
   end
 
-  wire signed [31:0] w_total = w_rot_q + w_res_q;
-  wire signed [31:0] w_meas = w_total - w_win_q;
-  wire signed [31:0] w_pred_rot = w_rot_q - w_win_q;
-  wire loop_on = trk_en && !freeze && next_q && ok_q;
+  wire signed [31:0] w_total = hold_w_rot + w_res_q;
+  wire signed [31:0] w_meas = w_total - hold_w_win;
+  wire signed [31:0] w_pred_rot = hold_w_rot - hold_w_win;
+  wire loop_on = trk_en && !freeze && hold_next && hold_ok;
   // a pair without slope prediction can turn past a lobe of the sum at 32K,
   // which shows as a low correlation, so such a pair is passed over
-  wire pull_take = pull_arm_q && !pull_skip_q && !freeze && next_q && ok_q && (rho_q >= cp_col);
+  wire pull_take = pull_arm_q && !pull_skip_q && !freeze && hold_next && hold_ok && (rho_q >= cp_col);
 
   // A step of a quarter carrier or more on the other side of the CP power
   // lean is the alias of a residual near half a carrier, one step period
@@ -305,8 +277,8 @@ module bol_trk_loop (
                                : pull_moved[15:0];
 
   // N / (N + N_G) in Q0.16 for the pull-in, from the symbol's own tag
-  wire [3:0] tag_log2 = tag_q[JT_LOG2_LSB+:4];
-  wire [GI_LEN_W-1:0] tag_gi = tag_q[JT_GI_LSB+:GI_LEN_W];
+  wire [3:0] tag_log2 = hold_tag[JT_LOG2_LSB+:4];
+  wire [GI_LEN_W-1:0] tag_gi = hold_tag[JT_GI_LSB+:GI_LEN_W];
   wire [47:0] gi_num = 48'd1 << (5'd16 + {1'b0, tag_log2});
   wire [31:0] gi_den = (32'd1 << tag_log2) + {{(32 - GI_LEN_W) {1'b0}}, tag_gi};
 
@@ -436,9 +408,9 @@ module bol_trk_loop (
 
         // one cycle for the registered shift of the new sums
         S_PREP: begin
-          if (ok_q) begin
-            atan_x     <= c_re_sh[31:0];
-            atan_y     <= c_im_sh[31:0];
+          if (hold_ok) begin
+            atan_x     <= hold_c_re;
+            atan_y     <= hold_c_im;
             atan_start <= 1'b1;
             state_q    <= S_ATAN_C;
           end else begin
@@ -464,8 +436,8 @@ module bol_trk_loop (
             ) : $signed(
                 {1'b0, div_quot[30:0]}
             );
-            div_num <= {21'd0, ksum_q};
-            div_den <= {21'd0, ncp_q};
+            div_num <= {21'd0, hold_ksum};
+            div_den <= {21'd0, hold_ncp};
             div_start <= 1'b1;
             state_q <= S_DIV_CENT;
           end
@@ -497,8 +469,8 @@ module bol_trk_loop (
         S_MUL_PRED: begin
           if (mul_done) begin
             pred_corr_q <= mul_prod[31:16];
-            atan_x      <= s_re_sh[31:0];
-            atan_y      <= s_im_sh[31:0];
+            atan_x      <= hold_s_re;
+            atan_y      <= hold_s_im;
             atan_start  <= 1'b1;
             state_q     <= S_ATAN_S;
           end
@@ -507,10 +479,10 @@ module bol_trk_loop (
         // common phase step, and the phase at carrier 0 for the FLL
         S_ATAN_S: begin
           if (atan_done) begin
-            phi_q     <= atan_angle + pred_corr_q + (pn_flip_q ? 16'sh8000 : 16'sd0);
-            phi0_q    <= atan_angle - corr_q + (pn_flip_q ? 16'sh8000 : 16'sd0);
-            div_num   <= {8'd0, atan_mag, 8'd0} >> rho_sh;
-            div_den   <= rho_den_sh[31:0];
+            phi_q     <= atan_angle + pred_corr_q + (hold_pn_flip ? 16'sh8000 : 16'sd0);
+            phi0_q    <= atan_angle - corr_q + (hold_pn_flip ? 16'sh8000 : 16'sd0);
+            div_num   <= {8'd0, atan_mag, 8'd0} >> hold_rho_sh;
+            div_den   <= hold_rho_den;
             div_start <= 1'b1;
             state_q   <= S_DIV_RHO;
           end
@@ -518,7 +490,7 @@ module bol_trk_loop (
         S_DIV_RHO: begin
           if (div_done) begin
             rho_q     <= (div_quot > 32'd255) ? 8'd255 : div_quot[7:0];
-            mul_a     <= {1'b0, (ktot_q - 15'd1) >> 1};
+            mul_a     <= {1'b0, (hold_ktot - 15'd1) >> 1};
             mul_b     <= {{16{w_total[31]}}, w_total};
             mul_start <= 1'b1;
             state_q   <= S_MUL_KC;
@@ -594,14 +566,14 @@ module bol_trk_loop (
             prop_f_q <= err_f_q >>> fll_kp;
             prop_t_q <= err_t_q >>> sco_kp;
           end
-          if (pull_arm_q && pull_skip_q && next_q && ok_q) pull_skip_q <= 1'b0;
+          if (pull_arm_q && pull_skip_q && hold_next && hold_ok) pull_skip_q <= 1'b0;
           // The prediction keeps the drift range of the status word, about
           // 100 ppm, so a symbol without signal cannot throw it further. A
           // pair taken before a frequency step had the old offset and its
           // slope is not kept, because at 0.4 carriers the CP products of a
           // 32K pair saturate it.
           if (pull_now_q) w_pred <= 32'sd0;
-          else if (next_q && ok_q) w_pred <= {{12{drift_q[15]}}, drift_q, 4'd0};
+          else if (hold_next && hold_ok) w_pred <= {{12{drift_q[15]}}, drift_q, 4'd0};
 
           // sampling pull-in, armed by the frequency pull-in
           if (pull_now_q) begin
@@ -638,10 +610,10 @@ module bol_trk_loop (
         S_OUT: begin
           trk_cpe_valid <= 1'b1;
           trk_cpe       <= trk_cpe + phi_q;
-          trk_cpe_tag   <= tag_q;
+          trk_cpe_tag   <= hold_tag;
           trk_frq       <= sat48({{16{int_f_q[47]}}, int_f_q} + {{16{prop_f_q[47]}}, prop_f_q});
           trk_tim       <= sat48({{16{int_t_q[47]}}, int_t_q} + {{16{prop_t_q[47]}}, prop_t_q});
-          if (ok_q) begin
+          if (hold_ok) begin
             if (rho_q < cp_col) begin
               if (col_count_q != COLLAPSE_N) col_count_q <= col_count_q + 3'd1;
               trk_collapse <= (col_count_q + 3'd1 >= COLLAPSE_N);
