@@ -464,6 +464,9 @@
     if (s2[3:1] != bol_tb_tables::s2_for_log2(tx[c].cfg.log2n) >> 1)
       $error("fw ch%0d: S2 %0x read, %0x sent", c, s2, bol_tb_tables::s2_for_log2(tx[c].cfg.log2n));
     acq = fw_acq_cfg(s2);
+    // The host's Wiener bank for the network is known before L1, so P2
+    // symbols take the same bank in acquisition as after lock.
+    acq.wbank = tx[c].cfg.wbank;
     miso_acq = acq.copy();
     fw_acq_miso(miso_acq);
     fw_l1_cells[c][0] = L1_BITS * l1_copies(acq.cp2);
