@@ -559,7 +559,15 @@ class.
    P1 spacings of ``N / 1024`` carriers, so its error grows with the FFT
    size (0.013 spacings is 0.42 carriers at 32K), and the tracking gains
    would take hundreds of symbols to remove it. Every P2 symbol windowed
-   before the step carries that error, also on the L1 port. The step is
+   before the step carries that error, also on the L1 port. Windows start
+   from the last decoded P1, so the first windows issued are the P2 symbols
+   of that frame that the ring still holds. They are transformed before the
+   CP check and the step, and they leave on the L1 port with the whole P1
+   fraction error. In the tests run they left before ``EV_L1_READY``, so
+   firmware that waits for that event did not decode L1 from them. In
+   ``make test TEST=t2_mer_noiseless_4k`` these symbols reached 20.8 to
+   21.1 dB, with a P1 fraction error of 0.0095 spacings (0.038 carriers), and
+   they keep the P2 figure of that test below 40 dB. The step is
    unambiguous for a residual within ``N / (2 (N + N_G))`` carriers, and
    beyond that the side of the residual is taken from the CP power of the
    carriers next to the integer result. The timing integrator is then set
@@ -596,6 +604,19 @@ flag table for that size, writing the acquisition configuration for that size
 amplitudes, seed) and committing it, which loads at once because the channel
 is in acquisition. ``bol_ctl`` waits for ``csr_cfg_loaded`` before it enables
 windows, and a load that lands while it is still in P1_OFFSET counts as well.
+
+The acquisition configuration selects the Wiener bank that the host has
+chosen for the network, the ``CFG_WBANK`` that the frame configuration will
+carry, so P2 symbols are interpolated with bank ``CFG_WBANK + 1`` both
+before and after lock. The choice matters for P2 because its pilots are six
+carriers apart (three at 32K). In the project table set bank 4 lies at the
+sampling limit of a spacing of six and interpolates it with a mean DC gain
+of 0.96 over its phases, which leaves a uniform gain error of about 4 % on
+every P2 cell. With bank 3 in the acquisition configuration and bank 1 in
+the frame configuration, the P2 symbols taken after the fractional step and
+before lock reached 25.7 to 25.8 dB in ``make test TEST=t2_mer_noiseless_4k``.
+With bank 1 in both they reach 40.7 to 41.5 dB, and 41.5 dB or better after
+lock.
 
 Further P1s can be decoded before that load. Each sets ``EV_P1_FOUND``, but
 the window does not reopen. A FEF P1 never changes the FFT size used by

@@ -73,6 +73,15 @@ ends WAIT_CFG in its first cycle, which is how a commit that was outstanding
 before the P1 decision becomes the acquisition configuration. A pulse that
 arrives in P1_SEARCH is dropped, as the table window of ``bol_csr`` assumes.
 
+The acquisition configuration that firmware commits for WAIT_CFG selects the
+Wiener bank of the network, as the frame configuration will, so P2 symbols
+take the same bank before and after lock (Bolero-DEMOD Architecture,
+section 7). Windows start in WINDOWS from the last decoded P1, and the P2
+symbols of that frame still held in the ring are transformed before the CP
+check and the fractional pull-in of ``bol_trk``. They leave on the L1 port
+with the P1 fraction error, and ``EV_L1_READY`` marks the P2 cells that are
+usable for L1.
+
 A T2 frame configuration committed in WAIT_L1 loads at the next
 ``gi_frame_start``. WAIT_L1 checks ``CFG_LDATA`` two cycles after every
 ``gi_frame_start``, once a bank loaded at that frame start has reached

@@ -185,7 +185,9 @@ The P1 fractional offset is measured in P1 spacings, which are ``N / 1024``
 carriers of the symbol. An error of 0.013 spacings, as seen at 25 dB, is
 0.42 carriers at 32K, and the loop gains of section 3.5 take hundreds of
 symbols to remove it. The unit therefore removes the fractional residual in
-one step before the P2 cells are used.
+one step before the P2 cells are used. P2 symbols transformed before the step
+keep the residual. These are the P2 symbols of the frame in which windows
+start, which the ring still holds (Bolero-DEMOD Architecture, section 7).
 
 A CP result that is ok and zero, taken while ``ctl_cp_en`` is high and the
 loops are not frozen, arms the pull-in. An integer correction arms it as
@@ -419,8 +421,9 @@ The two CP memories take one such macro each.
 The release build (``MAX_FFT_LOG2`` = 13) was laid out with ``make pnr-unit
 UNIT=trk`` and meets the clock at both corners, with 127 ps to spare at the
 slow one. Its worst path runs from ``ctl_trk_freeze`` through the operand
-select of the loop integrator to ``u_loop.int_f_q`` (``bol_trk_loop.v``
-lines 519 and 551).
+select of the loop integrator to ``u_loop.int_f_q`` (the update step of
+``bol_trk_loop.v``). That layout was made before the held symbol sums moved
+to ``bol_trk_hold.v``, and it was not repeated.
 
 7 Status Word
 =============

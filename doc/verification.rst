@@ -173,7 +173,8 @@ The stand-in programs the block over APB with the names of ``bol_regs.vh``:
 3. On ``EV_P1_FOUND`` it reads S1 and S2 from the control unit's status word,
    writes the acquisition configuration for that size (``K_total`` of the
    normal carrier mode, ``N_P2``, P2 pilot spacing, amplitudes, seed, P2 data
-   cells, ``CFG_LDATA`` zero) and commits it.
+   cells, the Wiener bank of the test's frame configuration, ``CFG_LDATA``
+   zero) and commits it.
 4. It takes the first 160 cells of a P2 symbol 0 from the L1 port, decodes the
    L1 signalling of section 2.2 (optionally summed over several frames), checks
    it against what was sent, writes the full configuration with the data cell
