@@ -406,6 +406,10 @@ top level by ``sync_50ppm_plus_1k`` and ``sync_50ppm_minus_1k``
 and +46.5 ppm against the applied +50 and -50 ppm (the step removes the
 offset, so its sign is opposite).
 
+The MISO confirmation of the CP offset (section 3.2) has no unit test,
+because the unit tests build SISO symbols. It is exercised at the top level
+by ``miso_awgn_1k``.
+
 The bound checker ``trk_chk`` asserts one-cycle result pulses, that a
 symbol's sums are taken before the next ones arrive, that the sequencer
 finishes within 400 cycles, and that the unit never drives the table bus. The loop tests are open loop: the stimulus does not follow
