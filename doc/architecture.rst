@@ -567,7 +567,8 @@ class.
    firmware that waits for that event did not decode L1 from them. In
    ``make test TEST=t2_mer_noiseless_4k`` these symbols reached 20.8 to
    21.1 dB, with a P1 fraction error of 0.0095 spacings (0.038 carriers), and
-   they keep the P2 figure of that test below 40 dB. The step is
+   in ``t2_mer_noiseless_8k`` 15.2 to 15.4 dB with 0.0089 spacings (0.071
+   carriers). They keep the P2 figure of both tests below 40 dB. The step is
    unambiguous for a residual within ``N / (2 (N + N_G))`` carriers, and
    beyond that the side of the residual is taken from the CP power of the
    carriers next to the integer result. The timing integrator is then set
