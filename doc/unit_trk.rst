@@ -28,8 +28,8 @@ Port                   Dir     Width   Meaning
 ``ctl_vec``            in      1024    loop gains, ``CTL_CPRNG``, ``CTL_CPDIST``,
                                        ``CTL_CPCOL``, ``CTL_P1SP``, ``CTL_NOMT``,
                                        ``CTL_WADV``
-``cfg_banks``          in      768     ``CFG_KTOT``, ``CFG_LOG2``, ``CFG_DX``,
-                                       ``CFG_MISO`` of the symbol's bank
+``cfg_banks``          in      768     ``CFG_KTOT``, ``CFG_LOG2``, ``CFG_DX`` of the
+                                       symbol's bank
 ``ctl_restart``        in      1       clears loops, CPE sum, CP sweep and history
 ``ctl_gen``            in      2       beats of another generation are ignored
 ``ctl_cp_en``          in      1       CP check runs and may correct
@@ -91,13 +91,7 @@ total fits 18 bits, and the candidates are compared one every three cycles by
 cross products (``m_d E_best`` against ``m_best E_d``), which compares
 metrics normalized to their own symbol's power without a divide. The best and
 second best are kept over the sweep. ``trk_cp_ok`` requires the best to
-exceed 9/8 of the second best. In a MISO bank (``CFG_MISO`` of the symbol's
-bank) a non-zero best is ok only when the sweep before was ok with the same
-offset. A CP there carries ``H1 + s H2`` with the sign ``s`` of its class,
-while a data carrier carries the power of both paths, so the CP power pattern
-depends on the class signs, and at 1K with 19 CPs a false offset of -4 stood
-out by more than 9/8 on one symbol phase of PP1 (``miso_awgn_1k``). The sweep
-before is forgotten at a restart and after an integer correction. The candidates next to the best are kept as
+exceed 9/8 of the second best. The candidates next to the best are kept as
 well, and the one with the larger normalized metric gives the side of the
 fractional residual (the lean) to the pull-in of section 3.6. The lean is
 unknown when either neighbour lies outside the range or the two are equal. When the result is ok, non-zero, ``ctl_cp_en``
@@ -405,10 +399,6 @@ top level by ``sync_50ppm_plus_1k`` and ``sync_50ppm_minus_1k``
 (``make test TEST='sync_50ppm_*_1k'``), whose timing step came to -49.0 ppm
 and +46.5 ppm against the applied +50 and -50 ppm (the step removes the
 offset, so its sign is opposite).
-
-The MISO confirmation of the CP offset (section 3.2) has no unit test,
-because the unit tests build SISO symbols. It is exercised at the top level
-by ``miso_awgn_1k``.
 
 The bound checker ``trk_chk`` asserts one-cycle result pulses, that a
 symbol's sums are taken before the next ones arrive, that the sequencer

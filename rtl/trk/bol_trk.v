@@ -117,7 +117,7 @@ module bol_trk #(
               && (fo_tag[JT_KIND_LSB+:KIND_W] == KIND_DATA)
               && (fo_tag[JT_GEN_LSB+:GEN_W] == ctl_gen) && fo_cp_type;
 
-  // only CFG_KTOT, CFG_LOG2, CFG_DX and CFG_MISO are read
+  // only CFG_KTOT, CFG_LOG2 and CFG_DX are read
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CFG_W-1:0] fo_cfg = fo_tag[JT_BANK_LSB] ? cfg_banks[CFG_W+:CFG_W] : cfg_banks[0+:CFG_W];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -125,19 +125,16 @@ module bol_trk #(
   reg [JT_W-1:0] tag_q;
   reg [14:0] ktot_q;
   reg [3:0] log2_q;
-  reg miso_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_q  <= {JT_W{1'b0}};
       ktot_q <= 15'd0;
       log2_q <= 4'd10;
-      miso_q <= 1'b0;
     end else if (fo_mine && fo_first) begin
       tag_q  <= fo_tag;
       ktot_q <= fo_cfg[CFG_KTOT_LSB+:CFG_KTOT_W];
       log2_q <= fo_tag[JT_LOG2_LSB+:4];
-      miso_q <= fo_cfg[CFG_MISO_LSB];
     end
   end
 
@@ -383,7 +380,6 @@ module bol_trk #(
   // Integer-offset check
   // ==========================================================================
   wire [1:0] cp_lean;
-  wire sweep_ok;
 
   bol_trk_cpchk u_cpchk (
       .clk     (clk),
@@ -398,33 +394,10 @@ module bol_trk #(
       .in_power(pw_s3),
       .in_flags(flags_q),
       .cp_valid(trk_cp_valid),
-      .cp_ok   (sweep_ok),
+      .cp_ok   (trk_cp_ok),
       .cp_off  (trk_cp_off),
       .cp_lean (cp_lean)
   );
-
-  // In a MISO bank a CP carries H1 + s H2 while data carries the power of
-  // both, so the CP power pattern depends on the class signs and a false
-  // offset can stand out on one symbol phase. A non-zero offset is therefore
-  // taken only when the sweep before gave the same one.
-  reg last_ok_q;
-  reg signed [7:0] last_off_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_ok_q  <= 1'b0;
-      last_off_q <= 8'sd0;
-    end else if (ctl_restart || cp_applied) begin
-      last_ok_q  <= 1'b0;
-      last_off_q <= 8'sd0;
-    end else if (trk_cp_valid) begin
-      last_ok_q  <= sweep_ok;
-      last_off_q <= trk_cp_off;
-    end
-  end
-
-  assign trk_cp_ok = sweep_ok && (!miso_q || (trk_cp_off == 8'sd0)
-                                  || (last_ok_q && (last_off_q == trk_cp_off)));
 
   // ==========================================================================
   // CP products and sums
