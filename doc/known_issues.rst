@@ -18,23 +18,27 @@ others to the CI suite.
    * - Test
      - Reason
    * - ``t2_mer_noiseless_1k``
-     - Noiseless MER data 35.3 dB, P2 29.7 dB, closing 34.7 dB against 40 dB.
+     - Noiseless MER data 35.3 dB, P2 33.0 dB, closing 34.7 dB against 40 dB.
        The DC loop removes the signal's own line at DC and the Wiener
-       interpolation spreads the damaged centre pilot to its neighbours (data
-       carriers 419 to 433 near 18 dB, the others near 42 dB in the tap run),
-       and the pilot-aided correction after the transform is not built.
+       interpolation spreads the damaged centre pilot to its neighbours
+       (carriers 419 to 433: P2 15.9 dB, data 18.3 dB. The others P2 42.6 dB,
+       data 43.8 dB).
    * - ``t2_mer_noiseless_2k``
-     - Noiseless MER data 34.0 dB, P2 28.1 dB, closing 34.1 dB against 40 dB.
-       The blind IQ loop converges to the signal's own improperness (image 36.5
-       dB), and the centre carriers are damaged as at 1K.
+     - Noiseless MER data 34.0 dB, P2 33.5 dB, closing 34.1 dB against 40 dB.
+       The blind IQ loop converges to the signal's own improperness, and the
+       centre carriers are damaged as at 1K (carriers 845 to 859: P2 24.1 dB,
+       data 25.8 dB).
    * - ``t2_mer_noiseless_4k``
-     - Noiseless MER P2 25.1 dB against 40 dB (data 45.0 dB and closing 43.2 dB
-       meet it). P2 symbols of the first frames are equalized before the offset
-       left by the P1 fraction is removed.
+     - Noiseless MER P2 27.8 dB against 40 dB (data 45.0 dB and closing 43.2 dB
+       meet it). The four P2 symbols of the frame in which windows start are
+       issued from the ring before the CP check and the fractional step and
+       keep the P1 fraction error (20.8 to 21.1 dB), every later P2 symbol
+       reaches 40.7 dB or better.
    * - ``t2_mer_noiseless_8k``
-     - Noiseless MER P2 20.6 dB against 40 dB (data 41.6 dB and closing 42.3 dB
-       meet it). First-frame P2 symbols are equalized with the whole P1
-       fraction error before the pull-in.
+     - Noiseless MER P2 22.3 dB against 40 dB (data 41.6 dB and closing 42.3 dB
+       meet it). The two P2 symbols of the frame in which windows start keep
+       the P1 fraction error (15.2 to 15.4 dB), the later P2 symbols reach 38.8
+       to 41.8 dB with the centre carriers at 12.1 dB.
    * - ``p1_sfn_512_sweep``
      - A 0 dB echo at 512 samples splits the P1 peak. 93 of 100 found over
        seeds 11 to 14 against 95 (float model 93).
@@ -252,13 +256,12 @@ Front end and acquisition:
 * At a zero carrier offset the blind DC and IQ loops converge to the
   signal's own line at DC and its own improperness (image 36.5 dB below the
   signal at 2K). No loop bandwidth removes either.
-* The first-frame P2 symbols are equalized before the offset left by the P1
-  fraction is removed, which limits the noiseless P2 MER at 4K and 8K. In
-  tap runs made before the P1 offset-load rule and the sampling pull-in were
-  merged, 0.0101 and -0.0151 carriers were left at the end of
-  ``t2_mer_noiseless_2k`` and ``_4k``; the data MER of the final run (45.0
-  dB at 4K) shows that offset removed there, and 2K was not measured again
-  with the taps.
+* The P2 symbols of the frame in which T2 windows start are issued from the
+  ring before the CP check and the fractional step, and keep the P1 fraction
+  error (20.8 to 21.1 dB at 4K and 15.2 to 15.4 dB at 8K noiseless, 14.5 dB
+  at 8K and 25 dB SNR, ``t2_mer_noiseless_4k``, ``t2_mer_noiseless_8k``,
+  ``t2_awgn_8k``). Keeping them off the L1 port needs a change to ``bol_gi``
+  or ``bol_cell`` that has not had the architecture review.
 * Overflow drops in the last three core edges before a reset of either
   domain may be missing from ``EV_FIFO_OVF`` (the exact window is in the
   interface specification).
