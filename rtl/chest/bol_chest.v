@@ -174,8 +174,6 @@ module bol_chest #(
   wire [31:0] wb_wdata;
   wire [PM_AW-1:0] pe_addr;
   wire [31:0] pe_wdata;
-  wire signed [15:0] cir_re;
-  wire signed [15:0] cir_im;
 
   // ==========================================================================
   // Amplitude reciprocals
@@ -407,8 +405,8 @@ module bol_chest #(
       .cir_job_tag  (cir_job_tag),
       .cl_ready     (cl_ready),
       .cl_valid     (cl_valid),
-      .cl_re        (cir_re),
-      .cl_im        (cir_im),
+      .cl_re        (cl_re),
+      .cl_im        (cl_im),
       .cir_pending  (cir_pending),
       .cir_index    (cir_index),
       .cir_hold     (cir_hold)
@@ -561,29 +559,5 @@ module bol_chest #(
       .push_last  (col_push_last),
       .spread_stat(chest_stat)
   );
-
-  // ==========================================================================
-  // MISO impulse response: odd columns replaced by zeros
-  // ==========================================================================
-  wire [CFG_W-1:0] cir_cfg = cir_job_tag[JT_BANK_LSB] ? cfg_banks_q[CFG_W+:CFG_W]
-                                                      : cfg_banks_q[0+:CFG_W];
-  reg cir_miso_q;
-  reg cir_odd_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cir_miso_q <= 1'b0;
-      cir_odd_q  <= 1'b0;
-    end else if (ctl_restart || (cir_job_valid && cir_job_ready)) begin
-      cir_miso_q <= cir_cfg[CFG_MISO_LSB];
-      cir_odd_q  <= 1'b0;
-    end else if (cl_valid && cl_ready) begin
-      cir_odd_q <= !cir_odd_q;
-    end
-  end
-
-  wire cir_zero = cir_miso_q && cir_odd_q;
-  assign cl_re = cir_zero ? 16'sd0 : cir_re;
-  assign cl_im = cir_zero ? 16'sd0 : cir_im;
 
 endmodule

@@ -79,10 +79,14 @@ module bol_chest_cir #(
   reg [15:0] sent_q;
   reg [15:0] size_q;
   reg columns_done_q;
+  reg miso_q;
+  reg second_q;
 
-  // transform size: the least power of two with (K_total - 1) < 2^j Dx
+  // transform size: the least power of two with (K_total - 1) < 2^j Dx,
+  // halved in MISO, where each class holds half the columns
   wire [CFG_KTOT_W-1:0] ktot = eq_cfg[CFG_KTOT_LSB+:CFG_KTOT_W];
   wire [CFG_DX_W-1:0] dx = eq_cfg[CFG_DX_LSB+:CFG_DX_W];
+  wire eq_miso = eq_cfg[CFG_MISO_LSB];
   wire [CFG_KTOT_W-1:0] k_last = ktot - 1'b1;
   reg [3:0] size_log2;
   integer j;
@@ -92,14 +96,18 @@ module bol_chest_cir #(
     for (j = 15; j >= 0; j = j - 1) begin
       if ({6'd0, k_last} < ({15'd0, dx} << j)) size_log2 = j[3:0];
     end
+    if (eq_miso && (size_log2 != 4'd0)) size_log2 = size_log2 - 4'd1;
     if (size_log2 < MIN_LOG2) size_log2 = MIN_LOG2;
   end
 
   // The replay starts in the cycle the pass ends, so its column queue is
-  // cleared before the samples are offered.
+  // cleared before the samples are offered. A MISO symbol replays its columns
+  // a second time for the job of the odd class once the first job has loaded.
   wire replay_launch = taken_q && eq_done && !ctl_restart;
   wire cl_fire = cl_valid && cl_ready;
-  wire last_beat = cl_fire && (sent_q == size_q - 1'b1);
+  wire all_sent = (sent_q == size_q);
+  wire job_end = running_q && all_sent && columns_done_q;
+  wire pair_launch = job_end && miso_q && !second_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,11 +128,14 @@ module bol_chest_cir #(
       woff_q        <= {WOFF_W{1'b0}};
       sent_q        <= 16'd0;
       size_q        <= 16'd0;
+      miso_q        <= 1'b0;
+      second_q      <= 1'b0;
     end else if (ctl_restart) begin
       taken_q       <= 1'b0;
       running_q     <= 1'b0;
       cir_pending   <= 1'b0;
       cir_job_valid <= 1'b0;
+      second_q      <= 1'b0;
     end else begin
       if (eq_start && eq_is_data && eq_current && !cir_pending) begin
         taken_q                          <= 1'b1;
@@ -140,6 +151,8 @@ module bol_chest_cir #(
         cpe_q                            <= eq_cpe;
         woff_q                           <= eq_woff;
         size_q                           <= 16'd1 << size_log2;
+        miso_q                           <= eq_miso;
+        second_q                         <= 1'b0;
         cir_job_tag                      <= eq_tag;
         cir_job_tag[JT_CH_LSB+:CH_W]     <= ch_id;
         cir_job_tag[JT_KIND_LSB+:KIND_W] <= KIND_CIR;
@@ -157,9 +170,18 @@ module bol_chest_cir #(
       end
       if (cir_job_valid && cir_job_ready) cir_job_valid <= 1'b0;
       if (cl_fire) sent_q <= sent_q + 16'd1;
-      if (last_beat) begin
+
+      // The odd job labels its first tap M2, so the two jobs of a pair read
+      // as one run of 2 M2 taps downstream.
+      if (pair_launch) begin
+        second_q                    <= 1'b1;
+        cir_job_valid               <= 1'b1;
+        sent_q                      <= 16'd0;
+        cir_job_tag[JT_K0_LSB+:K_W] <= size_q;
+      end else if (job_end) begin
         running_q   <= 1'b0;
         cir_pending <= 1'b0;
+        second_q    <= 1'b0;
       end
     end
   end
@@ -192,7 +214,7 @@ module bol_chest_cir #(
   ) u_replay (
       .clk          (clk),
       .rst_n        (rst_n),
-      .eq_start     (replay_launch),
+      .eq_start     (replay_launch || pair_launch),
       .replay       (1'b1),
       .eq_cfg       (cfg_q),
       .eq_tag       (tag_q),
@@ -227,15 +249,28 @@ module bol_chest_cir #(
       .wb_wdata     (wb_wdata)
   );
 
-  assign cl_valid = running_q && (columns_done_q || col_valid);
+  // MISO class filter: the even job keeps columns of even index, the odd
+  // job those of odd index, and the other class is popped without a beat
+  reg  odd_col_q;
+  wire col_keep = !miso_q || (odd_col_q == second_q);
+  wire col_skip = running_q && !columns_done_q && col_valid && !col_keep;
+
+  assign cl_valid = running_q && !all_sent && (columns_done_q || (col_valid && col_keep));
   assign cl_re = columns_done_q ? {FFT_W{1'b0}} : col_re;
   assign cl_im = columns_done_q ? {FFT_W{1'b0}} : col_im;
-  assign col_pop = cl_fire && !columns_done_q;
+  assign col_pop = (cl_fire && !columns_done_q) || col_skip;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) columns_done_q <= 1'b0;
-    else if (ctl_restart || replay_launch) columns_done_q <= 1'b0;
-    else if (col_pop && col_last) columns_done_q <= 1'b1;
+    if (!rst_n) begin
+      columns_done_q <= 1'b0;
+      odd_col_q      <= 1'b0;
+    end else if (ctl_restart || replay_launch || pair_launch) begin
+      columns_done_q <= 1'b0;
+      odd_col_q      <= 1'b0;
+    end else if (col_pop) begin
+      odd_col_q <= !odd_col_q;
+      if (col_last) columns_done_q <= 1'b1;
+    end
   end
 
 endmodule

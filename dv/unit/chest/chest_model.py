@@ -462,10 +462,9 @@ class Reference:
                 h = self.interpolate(columns, dx, cfg["wbank"])
             cols = np.array(columns) / 2.0**symbol["exp"]
             if cfg.get("miso"):
-                # odd columns zero in the CIR; each class correlated on its own
+                # one CIR job per class; each class correlated on its own
                 even, odd = cols[0::2], cols[1::2]
-                cols = cols.copy()
-                cols[1::2] = 0
+                symbol["columns"] = [even, odd]
                 self.spread = (float(np.sum(np.abs(even[1:]) ** 2) + np.sum(np.abs(odd[1:]) ** 2)),
                                complex(np.sum(even[1:] * np.conj(even[:-1]))
                                        + np.sum(odd[1:] * np.conj(odd[:-1]))))
@@ -474,7 +473,7 @@ class Reference:
                 self.spread = (float(np.sum(np.abs(cols[1:]) ** 2)),
                                complex(np.sum(cols[1:] * np.conj(cols[:-1]))))
                 self.spread_separation = dx
-            symbol["columns"] = cols
+                symbol["columns"] = [cols]
         self.out.append({"symbol": symbol, "h": h / 2.0**symbol["exp"],
                          "h2": h2 / 2.0**symbol["exp"], "snap": snap})
 

@@ -182,6 +182,9 @@ def check_cir(scenario, cirs, prefix_segments):
         records = cirs[seg_index] if seg_index < len(cirs) else []
         symbols = {(item["symbol"]["frame"], item["symbol"]["sym"]): item["symbol"]
                    for item in ref.out}
+        # a MISO symbol gives two jobs in a row, the even class labelled from
+        # tap 0 and the odd class from tap M2
+        expect_next = None
         for tag, samples in records:
             frame = cm.tag_field(tag, "FRM", 8)
             sym = cm.tag_field(tag, "SYM", 12)
@@ -189,12 +192,28 @@ def check_cir(scenario, cirs, prefix_segments):
             symbol = symbols.get((frame, sym))
             if symbol is None or "columns" not in symbol:
                 failures.append("%s: no such data symbol" % name)
+                expect_next = None
                 continue
-            cols = symbol["columns"]
+            jobs = symbol["columns"]
             size = 1 << cm.tag_field(tag, "LOG2", 4)
-            want = max(512, 1 << int(np.ceil(np.log2(len(cols)))))
+            label = cm.tag_field(tag, "K0", 16)
+            part = 1 if (len(jobs) == 2 and label != 0) else 0
+            # a restart may abandon the odd-class job, so only a job of the same
+            # generation counts against a missing one
+            gen = cm.tag_field(tag, "GEN", 2)
+            if (expect_next is not None and expect_next[2] == gen
+                    and expect_next[:2] != (frame, sym)):
+                failures.append("CIR segment %d: odd-class job of frame %d sym %d missing"
+                                % (seg_index, expect_next[0], expect_next[1]))
+            if part == 1 and (expect_next is None or expect_next[:2] != (frame, sym)):
+                failures.append("%s: odd-class job without its even-class job" % name)
+            expect_next = (frame, sym, gen) if (len(jobs) == 2 and part == 0) else None
+            cols = jobs[part]
+            want = max(512, 1 << int(np.ceil(np.log2(len(jobs[0])))))
             if size != want:
                 failures.append("%s: size %d, expected %d" % (name, size, want))
+            if label != part * size:
+                failures.append("%s: first label %d, expected %d" % (name, label, part * size))
             if cm.tag_field(tag, "KIND", 2) != cm.P["KIND_CIR"]:
                 failures.append("%s: kind" % name)
             if cm.tag_field(tag, "NOUT", 16) != size or cm.tag_field(tag, "CH", 2) != 1:
