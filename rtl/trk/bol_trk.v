@@ -459,6 +459,7 @@ module bol_trk #(
       .in_log2m (fo_tag[JT_LOG2_LSB+:4]),
       .in_log2n (fo_cfg[CFG_LOG2_LSB+:CFG_LOG2_W]),
       .in_dx    (fo_cfg[CFG_DX_LSB+:CFG_DX_W]),
+      .in_miso  (fo_cfg[CFG_MISO_LSB]),
       .in_woff  (fo_tag[JT_WOFF_LSB+:WOFF_W]),
       .win_valid(trk_win_valid),
       .win_off  (trk_win_off)

@@ -22,6 +22,7 @@ module bol_trk_win (
     input  wire        [ 3:0] in_log2m,
     input  wire        [ 3:0] in_log2n,
     input  wire        [ 5:0] in_dx,
+    input  wire               in_miso,
     input  wire signed [15:0] in_woff,
     output reg                win_valid,
     output reg signed  [15:0] win_off
@@ -44,10 +45,15 @@ module bol_trk_win (
     else v_w0 <= in_valid && !clear;
   end
 
+  // MISO pair: the odd-class job is labelled from tap M2 and continues the
+  // search of the even-class job, which ends only with the pair
+  wire [14:0] in_mask = (15'd1 << in_log2m) - 15'd1;
+  wire in_odd_job = in_miso && in_k[in_log2m];
+
   always @(posedge clk) begin
-    first_w0 <= in_first;
-    last_w0  <= in_last;
-    k_w0     <= in_k[14:0];
+    first_w0 <= in_first && !in_odd_job;
+    last_w0  <= in_last && (!in_miso || in_odd_job);
+    k_w0     <= in_k[14:0] & in_mask;
     re_w0    <= in_re;
     im_w0    <= in_im;
   end
@@ -113,6 +119,7 @@ module bol_trk_win (
   // ==========================================================================
   reg [3:0] log2m_q, log2n_q;
   reg [5:0] dx_q;
+  reg miso_q;
   reg signed [15:0] woff_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -120,11 +127,13 @@ module bol_trk_win (
       log2m_q <= 4'd9;
       log2n_q <= 4'd10;
       dx_q    <= 6'd3;
+      miso_q  <= 1'b0;
       woff_q  <= 16'sd0;
     end else if (in_valid && in_first) begin
       log2m_q <= in_log2m;
       log2n_q <= in_log2n;
       dx_q    <= in_dx;
+      miso_q  <= in_miso;
       woff_q  <= in_woff;
     end
   end
@@ -175,10 +184,15 @@ module bol_trk_win (
         end
       end
 
+      // Taps rise within a job, so only the odd-class job of a MISO pair can
+      // bring a tap below one already kept.
+      wire pre_earlier = (k_w2 < first_pre_q[lvl]);
+      wire main_earlier = (k_w2 < first_main_q[lvl]);
+
       always @(posedge clk) begin
         if (v_w2 && reach) begin
-          if (pre_w2 && (first_w2 || !seen_pre_q[lvl])) first_pre_q[lvl] <= k_w2;
-          if (!pre_w2 && (first_w2 || !seen_main_q[lvl])) first_main_q[lvl] <= k_w2;
+          if (pre_w2 && (first_w2 || !seen_pre_q[lvl] || pre_earlier)) first_pre_q[lvl] <= k_w2;
+          if (!pre_w2 && (first_w2 || !seen_main_q[lvl] || main_earlier)) first_main_q[lvl] <= k_w2;
         end
       end
     end
@@ -187,12 +201,16 @@ module bol_trk_win (
   // ==========================================================================
   // First path in samples, then the absolute offset
   // ==========================================================================
-  // delay = tap * N / (Dx * M), with pre-echo taps taken as tap - M
+  // delay = tap * N / (Dx * M), with pre-echo taps taken as tap - M; each
+  // MISO class is sampled at 2 Dx
   wire [LVL_W-1:0] target = (peak_q > WIN_THR_BINS) ? peak_q - WIN_THR_BINS : {LVL_W{1'b0}};
   wire use_pre = seen_pre_q[target];
   wire [IDX_W:0] tap_mag = use_pre ? m_size - {1'b0, first_pre_q[target]}
                                    : {1'b0, first_main_q[target]};
   wire [3:0] scale_sh = (log2n_q > log2m_q) ? log2n_q - log2m_q : 4'd0;
+
+  wire [5:0] dx_used = (dx_q == 6'd0) ? 6'd1 : dx_q;
+  wire [6:0] spacing = miso_q ? {dx_used, 1'b0} : {1'b0, dx_used};
 
   reg div_start;
   reg neg_q;
@@ -208,7 +226,7 @@ module bol_trk_win (
       .rst_n(rst_n),
       .start(div_start),
       .num  ({16'd0, {16'd0, tap_mag} << scale_sh}),
-      .den  ({26'd0, (dx_q == 6'd0) ? 6'd1 : dx_q}),
+      .den  ({25'd0, spacing}),
       .done (div_done),
       .quot (div_quot)
   );

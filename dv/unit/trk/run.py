@@ -197,7 +197,8 @@ def run_sim(args, symbols, ktot, build):
            f"+words={len(words)}", f"+ktot={ktot}", f"+cprng={args.cprng}", f"+cpdist={args.cpdist}",
            f"+cpcol={args.cpcol}", f"+fllkp={args.kp}", f"+fllki={args.ki}", f"+scokp={args.kp}",
            f"+scoki={args.ki}", f"+p1sp={args.p1sp}", f"+nomt={args.nomt}",
-           f"+log2n={args.log2n}", f"+dx={args.dx}", f"+wadv={args.wadv}"]
+           f"+log2n={args.log2n}", f"+dx={args.dx}", f"+wadv={args.wadv}",
+           f"+miso={int(args.miso)}"]
     env = dict(os.environ)
     if args.verilator:
         cmd.insert(1, "--verilator")
@@ -370,6 +371,55 @@ def mode_win(args, rng):
     return symbols, expect, n
 
 
+def mode_win_miso(args, rng):
+    """MISO impulse-response pairs: the even class (h1 + h2) labelled from tap 0,
+    the odd class (h1 - h2) from tap M2, each M2 taps at a spacing of 2 Dx."""
+    n = 2**args.log2n
+    ktot = bol_tables.k_total(args.log2n)
+    columns = -(-ktot // args.dx)
+    log2m = max(9, (-(-columns // 2) - 1).bit_length())
+    m = 2**log2m
+    late = (92 * 2 * args.dx * m) // n
+    cases = [
+        # (woff, transmitter 1 and 2 paths as [(tap, power dB)], trk_en, freeze)
+        (0, [(30, 0.0), (90, -6.0)], [(30, 0.0), (90, -20.0)], 1, 0),
+        (4, [(0, 0.0)], [(late, -1.0)], 1, 0),
+        (-3, [(12, 0.0)], [(12, -2.0), (-20, -4.0)], 1, 0),
+        (6, [(60, 0.0), (40, -8.0)], [(60, 0.0), (40, 8.0 - 16.0)], 1, 0),
+        (2, [(33, 0.0)], [(50, -3.0)], 0, 0),
+        (2, [(33, 0.0)], [(50, -3.0)], 1, 1),
+    ]
+    symbols, expect = [], []
+    for woff, paths1, paths2, trk_en, freeze in cases:
+        h1 = np.zeros(m, complex)
+        h2 = np.zeros(m, complex)
+        for taps, paths in ((h1, paths1), (h2, paths2)):
+            for tap, db in paths:
+                taps[tap % m] += 10 ** (db / 20) * np.exp(2j * math.pi * rng.random())
+        # transmitters in antiphase on the first case's common path
+        if woff == 0:
+            h2[30] = -h1[30]
+        floor = 10 ** (-35 / 20) / math.sqrt(2)
+        jobs = []
+        for sign in (1, -1):
+            noise = floor * (rng.standard_normal(m) + 1j * rng.standard_normal(m))
+            jobs.append(h1 + sign * h2 + noise)
+        scale = 2**14 / max(np.max(np.abs(j)) for j in jobs)
+        ys = [np.round(j.real * scale) + 1j * np.round(j.imag * scale) for j in jobs]
+        power = np.maximum(np.abs(ys[0]) ** 2, np.abs(ys[1]) ** 2)
+        order = [t for t in range(m) if t >= m - m // 4] + [t for t in range(m) if t < m - m // 4]
+        first = next(t for t in order if power[t] >= power.max() * 10 ** (-12 / 10))
+        signed = first - m if first >= m - m // 4 else first
+        mag = (abs(signed) << (args.log2n - log2m)) // (2 * args.dx)
+        delay = -mag if signed < 0 else mag
+        if trk_en and not freeze:
+            expect.append(woff + delay - args.wadv)
+        for part, y in enumerate(ys):
+            symbols.append(Symbol(labels=np.arange(m) + part * m, y=y, sym=len(symbols) // 2,
+                                  woff=woff, cir=1, log2m=log2m, trk_en=trk_en, freeze=freeze))
+    return symbols, expect, n
+
+
 def mode_pull(args, rng):
     """Two acquisitions with a fractional carrier offset of args.frac carriers.
 
@@ -484,6 +534,7 @@ def main():
     parser.add_argument("--mode", choices=["est", "loop", "cp", "collapse", "win", "pull"], default="est")
     parser.add_argument("--dx", type=int, default=3)
     parser.add_argument("--dvbt", action="store_true")
+    parser.add_argument("--miso", action="store_true")
     parser.add_argument("--wadv", type=int, default=16)
     parser.add_argument("--log2n", type=int, default=10)
     parser.add_argument("--symbols", type=int, default=10)
@@ -521,7 +572,7 @@ def main():
     elif args.mode == "pull":
         symbols, ktot, cps = mode_pull(args, rng)
     elif args.mode == "win":
-        symbols, expect, _ = mode_win(args, rng)
+        symbols, expect, _ = (mode_win_miso if args.miso else mode_win)(args, rng)
         ktot = bol_tables.k_total(args.log2n)
     else:
         symbols, ktot, cps = mode_cp(args, rng)
