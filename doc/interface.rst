@@ -226,6 +226,20 @@ job (``CFG_DX`` of 1 at 32K) keeps its first words and sets CUT.
 symbol whose pilots gave the response, the job size, the block exponent and
 the window offset of that symbol.
 
+A MISO symbol gives a pair of CIR jobs of ``M2 = 2^JT_LOG2`` taps each, the
+even pilot class labelled 0 to ``M2 - 1`` and then the odd class labelled
+``M2`` to ``2 M2 - 1`` (architecture section 6.5). A capture starts only on
+a job whose first label is 0. When the bank of that job has ``CFG_MISO``
+set, the capture continues with the next CIR job of the channel and ends
+with its last word, so words 0 to ``M2 - 1`` hold the even class and words
+``M2`` to ``2 M2 - 1`` the odd class. DONE, SEQ and the interrupt follow the
+last word of the odd job, and COUNT is ``2 M2``. ``G_CIR_TAG`` keeps the
+exponent of the even job and ``G_CIR_EXP2`` gives that of the odd job, so
+tap n of the odd class is word ``M2 + n`` times ``2^G_CIR_EXP2``. A SISO
+capture leaves ``G_CIR_EXP2`` at zero. The pair fits the RAM at every FFT
+size with a pilot spacing of 3 or more. A restart of the channel between
+the two jobs abandons the capture as in the table below.
+
 5.2 Constellation capture
 -------------------------
 

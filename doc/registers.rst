@@ -61,6 +61,8 @@ Offset      Name            Access  Reset         Fields
 0x00C       ``G_FFT_STAT``  RO      input         [31:0] low word of the FFT status
                                                   (deadline misses, drops)
 0x010       ``G_SCRATCH``   RW      0x00000000    [31:0] scratch, no effect
+0x014       ``G_CIR_EXP2``  RO      0x00000000    [7:0] block exponent of the odd-class job
+                                                  of a MISO capture, signed, zero for SISO
 0x020       ``G_CIR_CTRL``  RW      0x00000000    impulse-response capture control (2.1)
 0x024       ``G_CIR_STAT``  RO      0x00000000    impulse-response capture status (2.1)
 0x028       ``G_CIR_TAG``   RO      0x00000000    [7:0] frame, [19:8] symbol, [23:20] log2 of
@@ -74,7 +76,7 @@ Offset      Name            Access  Reset         Fields
                                                   type
 ==========  ==============  ======  ============  ==========================================
 
-Offsets 0x014 to 0x01C and from 0x040 up are unmapped.
+Offsets 0x018 to 0x01C and from 0x040 up are unmapped.
 
 2.1 Capture control and status
 ------------------------------

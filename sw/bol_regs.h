@@ -38,6 +38,7 @@
 #define BOL_G_CIR_STAT            0x024u
 #define BOL_G_CIR_TAG             0x028u
 #define BOL_G_CIR_WOFF            0x02Cu
+#define BOL_G_CIR_EXP2            0x014u
 #define BOL_G_CON_CTRL            0x030u
 #define BOL_G_CON_K0              0x034u
 #define BOL_G_CON_STAT            0x038u

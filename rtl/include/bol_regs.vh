@@ -34,6 +34,7 @@ localparam [11:0] G_CIR_CTRL  = 12'h020;   // RW arm, mode, channel
 localparam [11:0] G_CIR_STAT  = 12'h024;   // RO
 localparam [11:0] G_CIR_TAG   = 12'h028;   // RO frame, symbol, size, exponent
 localparam [11:0] G_CIR_WOFF  = 12'h02C;   // RO window offset
+localparam [11:0] G_CIR_EXP2  = 12'h014;   // RO exponent of the odd MISO job
 localparam [11:0] G_CON_CTRL  = 12'h030;   // RW arm, mode, channel, selection
 localparam [11:0] G_CON_K0    = 12'h034;   // RW first carrier
 localparam [11:0] G_CON_STAT  = 12'h038;   // RO
