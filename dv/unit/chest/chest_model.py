@@ -321,7 +321,7 @@ class Reference:
 
     # pilots of one symbol at its own columns, absolute value
     def observations(self, symbol):
-        cfg = self.cfg
+        cfg = symbol.get("cfg", self.cfg)
         ktot = cfg["ktot"]
         value = (symbol["re"] + 1j * symbol["im"]) * 2.0**symbol["exp"]
         k = np.arange(ktot)
@@ -479,8 +479,9 @@ class Reference:
 
     def recursive(self, symbol, snap, column, carrier, observed):
         """Causal filter: per-column recursive estimate with 2^-alpha."""
-        d, dy = symbol["index"], self.cfg["dy"]
-        rc_pos = d - dy if observed else d - ((d - column + self.cfg["np2"]) % dy)
+        cfg = symbol.get("cfg", self.cfg)
+        d, dy = symbol["index"], cfg["dy"]
+        rc_pos = d - dy if observed else d - ((d - column + cfg["np2"]) % dy)
         state_ok = snap["p2_ok"] if rc_pos < 0 else rc_pos >= snap["low"]
         old = None
         if state_ok:
@@ -488,27 +489,28 @@ class Reference:
             old = value * self.turn(symbol, ref, carrier)
         if observed:
             obs = symbol["own_obs"][column]
-            new = obs if old is None else old + (obs - old) / 2.0**self.cfg["alpha"]
+            new = obs if old is None else old + (obs - old) / 2.0**cfg["alpha"]
             self.state[column] = (new, symbol)
             return new
         return 0.0 if old is None else old
 
-    def ahead(self):
-        return min(self.cfg["dy"] - 1, 3)
+    def ahead(self, cfg):
+        return min(cfg["dy"] - 1, 3)
 
     def try_release(self):
-        cfg = self.cfg
+        # every rule follows the configuration of the symbol's own bank
         while self.waiting:
             symbol = self.waiting[0]
+            cfg = symbol.get("cfg", self.cfg)
             stype = symbol["stype"]
             ready = (stype in (STYPE_P2, STYPE_FC) or symbol["released"] or self.fc_ok
                      or cfg["causal"])
             d = symbol.get("index", 0)
             if not ready and self.avail is not None:
-                ready = self.avail >= d + self.ahead() or self.avail >= cfg["ldata"] - 1
+                ready = self.avail >= d + self.ahead(cfg) or self.avail >= cfg["ldata"] - 1
             if not ready:
                 return
-            high = d if self.avail is None else min(self.avail, d + self.ahead())
+            high = d if self.avail is None else min(self.avail, d + self.ahead(cfg))
             snap = {"low": symbol["low"], "high": high, "p2_ok": self.p2_ok,
                     "fc_ok": self.fc_ok}
             self.waiting.pop(0)
@@ -517,7 +519,7 @@ class Reference:
                 self.p2_ok = True
 
     def unload(self, symbol):
-        cfg = self.cfg
+        cfg = symbol.get("cfg", self.cfg)
         stype, sym = symbol["stype"], symbol["sym"]
         index = sym - cfg["np2"]
         new_frame = stype == STYPE_P2 and sym == 0
