@@ -444,6 +444,11 @@ module bol_trk #(
              && (fo_tag[JT_KIND_LSB+:KIND_W] == KIND_CIR)
              && (fo_tag[JT_GEN_LSB+:GEN_W] == ctl_gen);
 
+  // each MISO pilot class is sampled at 2 Dx, which fits six bits for the
+  // T2 spacings of 24 and below
+  wire [5:0] win_spacing = fo_cfg[CFG_MISO_LSB] ? {fo_cfg[CFG_DX_LSB+:CFG_DX_W-1], 1'b0}
+                                                : fo_cfg[CFG_DX_LSB+:CFG_DX_W];
+
   bol_trk_win u_win (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -458,7 +463,7 @@ module bol_trk #(
       .in_im    (fo_im),
       .in_log2m (fo_tag[JT_LOG2_LSB+:4]),
       .in_log2n (fo_cfg[CFG_LOG2_LSB+:CFG_LOG2_W]),
-      .in_dx    (fo_cfg[CFG_DX_LSB+:CFG_DX_W]),
+      .in_dx    (win_spacing),
       .in_miso  (fo_cfg[CFG_MISO_LSB]),
       .in_woff  (fo_tag[JT_WOFF_LSB+:WOFF_W]),
       .win_valid(trk_win_valid),

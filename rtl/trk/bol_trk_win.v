@@ -119,7 +119,6 @@ module bol_trk_win (
   // ==========================================================================
   reg [3:0] log2m_q, log2n_q;
   reg [5:0] dx_q;
-  reg miso_q;
   reg signed [15:0] woff_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -127,13 +126,11 @@ module bol_trk_win (
       log2m_q <= 4'd9;
       log2n_q <= 4'd10;
       dx_q    <= 6'd3;
-      miso_q  <= 1'b0;
       woff_q  <= 16'sd0;
     end else if (in_valid && in_first) begin
       log2m_q <= in_log2m;
       log2n_q <= in_log2n;
       dx_q    <= in_dx;
-      miso_q  <= in_miso;
       woff_q  <= in_woff;
     end
   end
@@ -201,16 +198,12 @@ module bol_trk_win (
   // ==========================================================================
   // First path in samples, then the absolute offset
   // ==========================================================================
-  // delay = tap * N / (Dx * M), with pre-echo taps taken as tap - M; each
-  // MISO class is sampled at 2 Dx
+  // delay = tap * N / (Dx * M), with pre-echo taps taken as tap - M
   wire [LVL_W-1:0] target = (peak_q > WIN_THR_BINS) ? peak_q - WIN_THR_BINS : {LVL_W{1'b0}};
   wire use_pre = seen_pre_q[target];
   wire [IDX_W:0] tap_mag = use_pre ? m_size - {1'b0, first_pre_q[target]}
                                    : {1'b0, first_main_q[target]};
   wire [3:0] scale_sh = (log2n_q > log2m_q) ? log2n_q - log2m_q : 4'd0;
-
-  wire [5:0] dx_used = (dx_q == 6'd0) ? 6'd1 : dx_q;
-  wire [6:0] spacing = miso_q ? {dx_used, 1'b0} : {1'b0, dx_used};
 
   reg div_start;
   reg neg_q;
@@ -226,7 +219,7 @@ module bol_trk_win (
       .rst_n(rst_n),
       .start(div_start),
       .num  ({16'd0, {16'd0, tap_mag} << scale_sh}),
-      .den  ({25'd0, spacing}),
+      .den  ({26'd0, (dx_q == 6'd0) ? 6'd1 : dx_q}),
       .done (div_done),
       .quot (div_quot)
   );
