@@ -464,21 +464,25 @@ class is sampled at ``2 Dx`` and supports only half the SISO span. The unit
 sends two CIR jobs for the symbol, the columns of even index (``H1 + H2``)
 and then those of odd index (``H1 - H2``), each packed in column order and
 padded with zeros to ``M2``, the least power of two at or above the number
-of columns of the class and at least 512. A path of delay ``tau`` lies at tap
-``tau 2 Dx M2 / N`` in both jobs, with no copy. ``bol_trk`` converts taps
-with the spacing ``2 Dx`` for a job whose bank has ``CFG_MISO`` set, takes
-taps from ``3 M2 / 4`` on as pre-echoes, and forms the peak and the earliest
-tap of each level over both jobs of the pair, so the first path is the
-earliest path of either transmitter even when the two cancel in one class
-(equal paths in antiphase). The capture keeps both jobs, and the host forms
-``|h+|^2 + |h-|^2``, which is ``2 (|h1|^2 + |h2|^2)``.
+of columns of the class and at least 512. The second job is requested once
+the first has loaded, and it carries ``JT_K0 = M2``, so its taps are
+labelled ``M2`` to ``2 M2 - 1`` and the pair reads as one run of ``2 M2``
+labels. A path of delay ``tau`` lies at tap ``tau 2 Dx M2 / N`` in both
+jobs, with no copy. ``bol_trk`` converts taps with the spacing ``2 Dx`` for
+a job whose bank has ``CFG_MISO`` set, takes taps from ``3 M2 / 4`` on as
+pre-echoes, and forms the peak and the earliest tap of each level over both
+jobs of the pair, so the first path is the earliest path of either
+transmitter even when the two cancel in one class (equal paths in
+antiphase). The window request follows the last tap of the odd job. The
+capture keeps both jobs, and the host forms ``|h+|^2 + |h-|^2``, which is
+``2 (|h1|^2 + |h2|^2)``.
 
-The RTL does not build this rule yet (channel estimator specification,
-section 8). It sends one job of ``M`` taps with the columns of even index and
-a zero in place of every odd one. That job repeats each path ``M / 2`` taps
-later, so a path at tap ``M / 4`` or later puts its copy in the pre-echo
-region and moves the window early, and transmitters in antiphase leave only
-noise in it.
+At 1K and ``Dx = 3`` each class has 143 columns, so ``M2`` is the minimum of
+512 and a MISO symbol costs two 512-point CIR jobs where a SISO symbol costs
+one. The budget of section 5.4 then becomes 8,224 + 3 x (2,600 + 2 x 1,800)
+= 26,800 cycles against the 1K symbol of 34,400 cycles. Where the SISO job
+is larger than 512 points, ``M2`` is half its size and the pair costs about
+as much as the SISO job.
 
 The frequency
 correlation of the delay spread is taken within each class, between columns

@@ -874,11 +874,11 @@ consistent. The findings are listed below.
        so the copy at tap 394 is read as a pre-echo and the window moves 110
        samples early, then further.
      - high
-     - Specified: one impulse-response job per pilot class at spacing 2 Dx,
+     - Built: one impulse-response job per pilot class at spacing 2 Dx,
        converted at that spacing by ``bol_trk``, pre-echoes from 3/4 of the
-       class job (architecture section 6.5). Not built, because ``bol_chest``
-       and ``bol_trk`` must change together.
-     - none yet (``trk_win_miso_1k`` and ``miso_late_tx2_1k`` proposed)
+       class job, first path over both jobs (architecture section 6.5).
+     - ``chest_miso_*`` (both jobs against the unit model);
+       ``trk_win_miso_1k`` and ``miso_late_tx2_1k`` in the full suite
    * - V2
      - Both transmitters at one delay in antiphase. The even columns hold
        ``H1 + H2 = 0``, so the impulse response is noise and the delay-spread
@@ -886,9 +886,9 @@ consistent. The findings are listed below.
      - high
      - The delay spread correlates each column with the previous column of
        its own class and adds both classes (built). The impulse response per
-       class of V1 is specified, not built.
+       class of V1 is built, and the first path is taken over both classes.
      - delay spread: ``chest_miso_*`` against the unit model; impulse
-       response: none yet (``miso_antiphase_1k`` proposed)
+       response: ``trk_win_miso_1k`` (equal paths in antiphase, full suite)
    * - V3
      - The run of twelve hits needs 13 symbol periods, 2.6 frames of the
        testbench's 32K frame, so the first data cell comes in frame 4 or 5,

@@ -393,15 +393,19 @@ In MISO the symbol gives two jobs, one per class (architecture, section
 second those of odd index (``H1 - H2``), each packed in column order and
 followed by zeros up to ``M2``, the least power of two at or above the
 number of columns of the class and at least 512. ``JT_LOG2`` and
-``JT_NOUT`` give ``M2``, and the second job is requested when the first has
-loaded. Each job's taps cover ``N / (2 Dx)`` samples with no copy, half the
-SISO span, as the pilot grid of each class allows. The MISO flag is that of
-the job's bank.
+``JT_NOUT`` give ``M2``. The first job has ``JT_K0`` 0 and the second
+``JT_K0 = M2``, and the other fields are those of the table above. Each
+job's taps cover ``N / (2 Dx)`` samples with no copy, half the SISO span,
+as the pilot grid of each class allows. The MISO flag is that of the
+symbol's bank.
 
-The unit as built still sends one job of ``M`` taps in which every sample
-of odd index leaves as zero. The transform then gives the response of
-``H1 + H2`` at half amplitude, repeated ``M / 2`` taps later, which the
-window placement can take as a pre-echo (section 8).
+The replay runs once per job. Its columns leave the column queue in order,
+and those of the other class are popped without a beat, so each job takes
+about as many cycles as the SISO job. The second job is requested, and the
+replay restarted, in the cycle after the last sample of the first job was
+taken. The symbol's job counts as pending, for the room rule and for
+``cir_hold``, until the last sample of the second job, and a restart
+abandons both.
 
 3.11 MISO
 ---------
@@ -532,7 +536,9 @@ exponents, carrier order and the tag fields must match exactly, every symbol
 must appear exactly once, and the estimate must lie within 12 LSB of the
 reference. Every CIR job must carry the fields of section 3.10, its columns
 must lie within 12 LSB of the reference columns of its symbol and its padding
-must be zero. The bound checker ``chest_chk`` asserts the output handshake, the
+must be zero. A MISO symbol must give its even-class job and then its
+odd-class job, labelled from 0 and from ``M2``, unless a restart falls
+between them. The bound checker ``chest_chk`` asserts the output handshake, the
 memory port rules, the slot count, the start of a pass, the table acknowledge,
 the CIR request and sample handshakes and an output gap of at most four cycles
 while ``ce_ready`` is high. The tests run at 1K (``K_total = 853``) with
@@ -625,12 +631,11 @@ the two turn-back rotators stay in step and that ``ce_h2`` is zero for a
 SISO carrier or a pilot.
 
 ``chest_switch_dy1`` follows the configuration change of an acquisition,
-whose configuration has ``Dy`` 1. In the first data symbols after the change
-the edge columns 0 and 284 differ from the reference by up to 31.9 LSB and
-the estimate by up to 19.5 LSB, in the CIR jobs as well. The output of the
-unit before MISO was added is the same bit for bit on this stimulus, so the
-difference is older than MISO. Whether the design or the reference is wrong
-was not found.
+whose configuration has ``Dy`` 1. The reference must take the release rule,
+the look-ahead and the pilot positions from the bank of each symbol, as the
+unit does. Taken from the first configuration, they released the first data
+symbols after the change before their later observations and held the P2
+estimate at the edge columns, where it differs most from the pilots.
 
 A copy of ``bol_chest_ctrl`` without the data-symbol room rule, made under
 ``build/`` as a deliberate test bug, was run on the ``chest_stall_dy2``
@@ -665,10 +670,6 @@ stream that is the next fix.
 ===========
 
 Continual pilots and edge pilots away from a column position give no
-estimate. MISO with one column per class or fewer is not supported. The two
-MISO CIR jobs of section 3.10 are not built, because the window placement
-must convert their taps at ``2 Dx`` at the same time. Until both are built,
-a MISO path at tap ``M / 4`` or later, or two equal transmitters in antiphase,
-can move the window early. The unit was not run at 32K in
-simulation, and the full-rate test paces symbols from a cycle count rather than
-from a transform engine.
+estimate. MISO with one column per class or fewer is not supported. The unit
+was not run at 32K in simulation, and the full-rate test paces symbols from a
+cycle count rather than from a transform engine.

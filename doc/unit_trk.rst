@@ -271,6 +271,16 @@ of the first path. The threshold is fixed in the unit, because the control
 vector has no field for it, and its 1.5 dB granularity decides paths that lie
 within 1.5 dB of 12 dB below the peak either way.
 
+A MISO symbol gives a pair of jobs of ``M2`` taps each, one per pilot class
+(architecture, section 6.5). The even-class job is labelled from 0 and the
+odd-class job from ``M2``, so a job of a bank with ``CFG_MISO`` set whose
+first label has bit ``log2 M2`` set continues the search of the job before
+it. Its taps are taken modulo ``M2``, the peak and the levels run on, and a
+tap of the second job replaces a kept tap of the same level and region when
+it is earlier. The request follows the last tap of the second job, and the
+delay is ``tau = n 2^(log2 N - log2 M2) / (2 Dx)``, so the first path is the
+earliest path of either transmitter, also when the two cancel in one class.
+
 3.9 Sampling pull-in
 --------------------
 
@@ -376,6 +386,10 @@ trk_win_1k             six impulse responses with pre-echoes, echoes below the
                        offsets exact, 1K, ``Dx = 3``
 trk_win_32k            the same at 32K, ``M = 16384``
 trk_win_8k_vl          8K, ``Dx = 12``, under Verilator
+trk_win_miso_1k        six MISO pairs at 1K, ``Dx = 3``: equal paths in antiphase,
+                       a second transmitter at 92 samples, a pre-echo in one class,
+                       the first path in the odd job after a later one in the even
+                       job, ``ctl_trk_en`` low and freeze; offsets exact (full suite)
 trk_pull_8k            pull-in of 0.35 carriers after a zero CP result, and after an
                        integer correction of two carriers, at 8K, with the leakage
                        of the offset into neighbouring bins; output exact against
