@@ -605,9 +605,11 @@ class Receiver:
         h = y[cols] / ref[cols]
         span = f.n // f.p2dx
         if f.miso:
-            # the response of H1 + H2, from the columns of even index
+            # both classes, H1 + H2 from the columns of even index and H1 - H2
+            # from the odd ones, so transmitters in antiphase are still seen
             span = f.n // (2 * f.p2dx)
-            taps = np.abs(np.fft.ifft(h[0::2], span)) ** 2
+            taps = (np.abs(np.fft.ifft(h[0::2], span)) ** 2
+                    + np.abs(np.fft.ifft(h[1::2], span)) ** 2)
         else:
             taps = np.abs(np.fft.ifft(h, span)) ** 2
         delay = np.arange(span)
