@@ -398,6 +398,17 @@ MISO_TESTS = {
         "contiguous": True,
     },
 }
+# The second transmitter 92 samples late: its path lies at tap 276 of each
+# 512-tap class job at 1K and Dx 3, inside the main region, so the window
+# must stay on the first transmitter's path.
+MISO_TESTS["miso_late_tx2"] = {
+    "args": MISO_ARGS + ["+snr=25", "+wbank=1"],
+    "tx2": (92.0 / 128.0, -2.0, 62.0),
+    "frames": 2,
+    "mer_model": {"p2": 0.2, "data": 0.2, "fc": 0.2},
+    "keep_lock": True,
+    "window": True,
+}
 TESTS.update(MISO_TESTS)
 
 
