@@ -579,27 +579,27 @@ Test                                Case                                       E
 ``chest_reset``                     reset in mid-traffic, table access in the  -69.0 dB    -47.4 dB     6, 1.7
                                     first cycle after it
 ``chest_reset_verilator``           the same, second simulator                 -69.0 dB    -47.4 dB     6, 1.7
-``chest_miso_dx3_dy4_fc``           MISO, Dx 3, Dy 4, P2DX 3, closing symbol   -66.8 dB    -44.7 dB     15, 4.5
-``chest_miso_dx6_dy2_nofc``         MISO, Dx 6, Dy 2, P2DX 3, fails its        -66.4 dB    -28.8 dB     15, 3.5
+``chest_miso_dx3_dy4_fc``           MISO, Dx 3, Dy 4, P2DX 3, closing symbol   -66.8 dB    -44.7 dB     30, 4.5
+``chest_miso_dx6_dy2_nofc``         MISO, Dx 6, Dy 2, P2DX 3, fails its        -66.4 dB    -28.8 dB     30, 3.5
                                     limit of -35 dB
-``chest_miso_dx3_dy4_causal_fc``    MISO, causal, alpha 2                      -65.1 dB    -22.5 dB     27, 6.5
-``chest_miso_dx3_dy4_centre_fc``    MISO, ``CTL_WADV`` 32, first transmitter   -64.8 dB    -47.1 dB     15, 3.5
+``chest_miso_dx3_dy4_causal_fc``    MISO, causal, alpha 2                      -65.1 dB    -22.5 dB     54, 6.5
+``chest_miso_dx3_dy4_centre_fc``    MISO, ``CTL_WADV`` 32, first transmitter   -64.8 dB    -47.1 dB     30, 3.5
                                     at 32 and 38 samples, second at 35 and 41
-``chest_miso_switch``               SISO and MISO frames from the two banks    -66.9 dB    -45.2 dB     25, 4.5
-``chest_miso_full_rate``            ``chest_full_rate`` sent in MISO, no job   -66.4 dB    -37.5 dB     28, 2.1
+``chest_miso_switch``               SISO and MISO frames from the two banks    -66.9 dB    -45.2 dB     40, 4.5
+``chest_miso_full_rate``            ``chest_full_rate`` sent in MISO, no job   -66.4 dB    -37.5 dB     56, 2.9
                                     held by ``dat_room``
-``chest_miso_stall_dy2``            ``chest_stall_dy2`` sent in MISO           -65.8 dB    -25.8 dB     12, 2.1
-``chest_miso_drop``                 ``chest_drop`` sent in MISO                -66.3 dB    -35.7 dB     13, 2.2
-``chest_miso_restart``              ``chest_restart`` sent in MISO             -65.7 dB    -12.6 dB     7, 2.2
-``chest_miso_backpressure``         ``chest_backpressure`` sent in MISO        -63.9 dB    -2.8 dB      11, 1.8
-``chest_miso_reset_verilator``      ``chest_reset`` sent in MISO, second       -66.2 dB    -37.7 dB     6, 2.4
+``chest_miso_stall_dy2``            ``chest_stall_dy2`` sent in MISO           -65.8 dB    -25.8 dB     24, 2.1
+``chest_miso_drop``                 ``chest_drop`` sent in MISO                -66.3 dB    -35.7 dB     26, 2.2
+``chest_miso_restart``              ``chest_restart`` sent in MISO             -65.7 dB    -12.6 dB     14, 2.2
+``chest_miso_backpressure``         ``chest_backpressure`` sent in MISO        -63.9 dB    -2.8 dB      20, 1.9
+``chest_miso_reset_verilator``      ``chest_reset`` sent in MISO, second       -66.2 dB    -37.7 dB     12, 2.4
                                     simulator
-``chest_switch_dy1``                Dy 1 without closing symbol in bank 0      -64.5 dB    -51.2 dB     32, 31.9
-                                    for two frames, then Dy 4 in bank 1,
-                                    fails, worst 19.5 LSB
+``chest_switch_dy1``                Dy 1 without closing symbol in bank 0      -65.8 dB    -51.5 dB     32, 2.3
+                                    for two frames, then Dy 4 in bank 1
 ==================================  =========================================  ==========  ===========  =========
 
-The worst estimate error of any SISO test is 4.0 LSB
+The CIR figure counts the jobs checked, two for every MISO symbol, and
+the worst column error among them. The worst estimate error of any SISO test is 4.0 LSB
 (``chest_causal_dx6_dy16``) and of any MISO test 5.2 LSB
 (``chest_miso_dx3_dy4_causal_fc``), against the limit of 12. The two ``chest_centre`` tests run with ``CTL_WADV`` at 32
 and the first path at 32 samples, as the window placement leaves it, and also
