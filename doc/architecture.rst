@@ -477,6 +477,14 @@ antiphase). The window request follows the last tap of the odd job. The
 capture keeps both jobs, and the host forms ``|h+|^2 + |h-|^2``, which is
 ``2 (|h1|^2 + |h2|^2)``.
 
+Each class job spans ``N / (2 Dx)`` samples, 170 at 1K and ``Dx = 3``, of
+which the main region takes the first three quarters (128 samples). With the
+window ``CTL_WADV`` samples ahead of the first path, paths up to
+``3 N / (8 Dx) - CTL_WADV`` samples after it (96 at 1K, ``Dx = 3`` and a
+``CTL_WADV`` of 32) are read in their place, and a later one is taken as a
+pre-echo. The rule therefore holds only once the window has been placed
+from an impulse response.
+
 At 1K and ``Dx = 3`` each class has 143 columns, so ``M2`` is the minimum of
 512 and a MISO symbol costs two 512-point CIR jobs where a SISO symbol costs
 one. The budget of section 5.4 then becomes 8,224 + 3 x (2,600 + 2 x 1,800)
