@@ -878,7 +878,9 @@ consistent. The findings are listed below.
        converted at that spacing by ``bol_trk``, pre-echoes from 3/4 of the
        class job, first path over both jobs (architecture section 6.5).
      - ``chest_miso_*`` (both jobs against the unit model);
-       ``trk_win_miso_1k`` and ``miso_late_tx2_1k`` in the full suite
+       ``trk_win_miso_1k`` (passes) and ``miso_late_tx2_1k`` (fails, the
+       window ends at -108 samples against -42, see the known issues) in
+       the full suite
    * - V2
      - Both transmitters at one delay in antiphase. The even columns hold
        ``H1 + H2 = 0``, so the impulse response is noise and the delay-spread
