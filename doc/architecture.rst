@@ -474,7 +474,8 @@ pre-echoes, and forms the peak and the earliest tap of each level over both
 jobs of the pair, so the first path is the earliest path of either
 transmitter even when the two cancel in one class (equal paths in
 antiphase). The window request follows the last tap of the odd job. The
-capture keeps both jobs, and the host forms ``|h+|^2 + |h-|^2``, which is
+spacing ``2 Dx`` is carried on six bits, which holds for every T2 pilot
+pattern (``Dx`` of 24 at most). The capture keeps both jobs, and the host forms ``|h+|^2 + |h-|^2``, which is
 ``2 (|h1|^2 + |h2|^2)``.
 
 Each class job spans ``N / (2 Dx)`` samples, 170 at 1K and ``Dx = 3``, of
