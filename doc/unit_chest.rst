@@ -596,6 +596,9 @@ Test                                Case                                       E
                                     simulator
 ``chest_switch_dy1``                Dy 1 without closing symbol in bank 0      -65.8 dB    -51.5 dB     32, 2.3
                                     for two frames, then Dy 4 in bank 1
+``chest_miso_switch_dy1``           ``chest_switch_dy1`` with MISO in both     -65.5 dB    -43.7 dB     64, 2.7
+                                    banks, second transmitter at 32 samples
+                                    (full suite)
 ==================================  =========================================  ==========  ===========  =========
 
 The CIR figure counts the jobs checked, two for every MISO symbol, and

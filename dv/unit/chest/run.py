@@ -423,6 +423,22 @@ def build(name, seed):
             sc.frame_symbols(gap=40)
         sc.drain()
         return sc, []
+    if name == "miso_switch_dy1":
+        # the MISO acquisition configuration (Dy 1, P2 pilots three carriers
+        # apart) for two frames, then the MISO data configuration from bank 1
+        acq = cm.make_cfg(dx=3, dy=1, p2dx=3, fc=0, ldata=16, wbank=0, miso=1)
+        full = cm.make_cfg(dx=3, dy=4, p2dx=3, fc=1, ldata=16, wbank=0, miso=1)
+        for cfg in (acq, full):
+            cfg["wadv"] = 32
+            cfg["channel"] = {"paths": ((32, 1.0),), "drift": 0.0}
+            cfg["channel2"] = {"paths": ((32, 0.7),), "drift": 0.0}
+        sc = Scenario(name, acq, seed, cfg1=full)
+        sc.setup()
+        for bank in (0, 0, 1, 1):
+            sc.bank = bank
+            sc.frame_symbols(gap=40)
+        sc.drain()
+        return sc, []
     if name.startswith("causal_"):
         _, dx, dy = name.split("_")
         cfg = cm.make_cfg(dx=int(dx[2:]), dy=int(dy[2:]), ldata=20, fc=1, causal=1, alpha=2)
