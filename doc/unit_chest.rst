@@ -395,15 +395,19 @@ In MISO the symbol gives two jobs, one per class (architecture, section
 second those of odd index (``H1 - H2``), each packed in column order and
 followed by zeros up to ``M2``, the least power of two at or above the
 number of columns of the class and at least 512. ``JT_LOG2`` and
-``JT_NOUT`` give ``M2``, and the second job is requested when the first has
-loaded. Each job's taps cover ``N / (2 Dx)`` samples with no copy, half the
-SISO span, as the pilot grid of each class allows. The MISO flag is that of
-the job's bank.
+``JT_NOUT`` give ``M2``. The first job has ``JT_K0`` 0 and the second
+``JT_K0 = M2``, and the other fields are those of the table above. Each
+job's taps cover ``N / (2 Dx)`` samples with no copy, half the SISO span,
+as the pilot grid of each class allows. The MISO flag is that of the
+symbol's bank.
 
-The unit as built still sends one job of ``M`` taps in which every sample
-of odd index leaves as zero. The transform then gives the response of
-``H1 + H2`` at half amplitude, repeated ``M / 2`` taps later, which the
-window placement can take as a pre-echo (section 8).
+The replay runs once per job. Its columns leave the column queue in order,
+and those of the other class are popped without a beat, so each job takes
+about as many cycles as the SISO job. The second job is requested, and the
+replay restarted, in the cycle after the last sample of the first job was
+taken. The symbol's job counts as pending, for the room rule and for
+``cir_hold``, until the last sample of the second job, and a restart
+abandons both.
 
 3.11 MISO
 ---------
@@ -534,7 +538,9 @@ exponents, carrier order and the tag fields must match exactly, every symbol
 must appear exactly once, and the estimate must lie within 12 LSB of the
 reference. Every CIR job must carry the fields of section 3.10, its columns
 must lie within 12 LSB of the reference columns of its symbol and its padding
-must be zero. The bound checker ``chest_chk`` asserts the output handshake, the
+must be zero. A MISO symbol must give its even-class job and then its
+odd-class job, labelled from 0 and from ``M2``, unless a restart falls
+between them. The bound checker ``chest_chk`` asserts the output handshake, the
 memory port rules, the slot count, the start of a pass, the table acknowledge,
 the CIR request and sample handshakes and an output gap of at most four cycles
 while ``ce_ready`` is high. The tests run at 1K (``K_total = 853``) with
@@ -575,27 +581,30 @@ Test                                Case                                       E
 ``chest_reset``                     reset in mid-traffic, table access in the  -69.0 dB    -47.4 dB     6, 1.7
                                     first cycle after it
 ``chest_reset_verilator``           the same, second simulator                 -69.0 dB    -47.4 dB     6, 1.7
-``chest_miso_dx3_dy4_fc``           MISO, Dx 3, Dy 4, P2DX 3, closing symbol   -66.8 dB    -44.7 dB     15, 4.5
-``chest_miso_dx6_dy2_nofc``         MISO, Dx 6, Dy 2, P2DX 3, fails its        -66.4 dB    -28.8 dB     15, 3.5
+``chest_miso_dx3_dy4_fc``           MISO, Dx 3, Dy 4, P2DX 3, closing symbol   -66.8 dB    -44.7 dB     30, 4.5
+``chest_miso_dx6_dy2_nofc``         MISO, Dx 6, Dy 2, P2DX 3, fails its        -66.4 dB    -28.8 dB     30, 3.5
                                     limit of -35 dB
-``chest_miso_dx3_dy4_causal_fc``    MISO, causal, alpha 2                      -65.1 dB    -22.5 dB     27, 6.5
-``chest_miso_dx3_dy4_centre_fc``    MISO, ``CTL_WADV`` 32, first transmitter   -64.8 dB    -47.1 dB     15, 3.5
+``chest_miso_dx3_dy4_causal_fc``    MISO, causal, alpha 2                      -65.1 dB    -22.5 dB     54, 6.5
+``chest_miso_dx3_dy4_centre_fc``    MISO, ``CTL_WADV`` 32, first transmitter   -64.8 dB    -47.1 dB     30, 3.5
                                     at 32 and 38 samples, second at 35 and 41
-``chest_miso_switch``               SISO and MISO frames from the two banks    -66.9 dB    -45.2 dB     25, 4.5
-``chest_miso_full_rate``            ``chest_full_rate`` sent in MISO, no job   -66.4 dB    -37.5 dB     28, 2.1
+``chest_miso_switch``               SISO and MISO frames from the two banks    -66.9 dB    -45.2 dB     40, 4.5
+``chest_miso_full_rate``            ``chest_full_rate`` sent in MISO, no job   -66.4 dB    -37.5 dB     56, 2.9
                                     held by ``dat_room``
-``chest_miso_stall_dy2``            ``chest_stall_dy2`` sent in MISO           -65.8 dB    -25.8 dB     12, 2.1
-``chest_miso_drop``                 ``chest_drop`` sent in MISO                -66.3 dB    -35.7 dB     13, 2.2
-``chest_miso_restart``              ``chest_restart`` sent in MISO             -65.7 dB    -12.6 dB     7, 2.2
-``chest_miso_backpressure``         ``chest_backpressure`` sent in MISO        -63.9 dB    -2.8 dB      11, 1.8
-``chest_miso_reset_verilator``      ``chest_reset`` sent in MISO, second       -66.2 dB    -37.7 dB     6, 2.4
+``chest_miso_stall_dy2``            ``chest_stall_dy2`` sent in MISO           -65.8 dB    -25.8 dB     24, 2.1
+``chest_miso_drop``                 ``chest_drop`` sent in MISO                -66.3 dB    -35.7 dB     26, 2.2
+``chest_miso_restart``              ``chest_restart`` sent in MISO             -65.7 dB    -12.6 dB     14, 2.2
+``chest_miso_backpressure``         ``chest_backpressure`` sent in MISO        -63.9 dB    -2.8 dB      20, 1.9
+``chest_miso_reset_verilator``      ``chest_reset`` sent in MISO, second       -66.2 dB    -37.7 dB     12, 2.4
                                     simulator
-``chest_switch_dy1``                Dy 1 without closing symbol in bank 0      -64.5 dB    -51.2 dB     32, 31.9
-                                    for two frames, then Dy 4 in bank 1,
-                                    fails, worst 19.5 LSB
+``chest_switch_dy1``                Dy 1 without closing symbol in bank 0      -65.8 dB    -51.5 dB     32, 2.3
+                                    for two frames, then Dy 4 in bank 1
+``chest_miso_switch_dy1``           ``chest_switch_dy1`` with MISO in both     -65.5 dB    -43.7 dB     64, 2.7
+                                    banks, second transmitter at 32 samples
+                                    (full suite)
 ==================================  =========================================  ==========  ===========  =========
 
-The worst estimate error of any SISO test is 4.0 LSB
+The CIR figure counts the jobs checked, two for every MISO symbol, and
+the worst column error among them. The worst estimate error of any SISO test is 4.0 LSB
 (``chest_causal_dx6_dy16``) and of any MISO test 5.2 LSB
 (``chest_miso_dx3_dy4_causal_fc``), against the limit of 12. The two ``chest_centre`` tests run with ``CTL_WADV`` at 32
 and the first path at 32 samples, as the window placement leaves it, and also
@@ -627,12 +636,11 @@ the two turn-back rotators stay in step and that ``ce_h2`` is zero for a
 SISO carrier or a pilot.
 
 ``chest_switch_dy1`` follows the configuration change of an acquisition,
-whose configuration has ``Dy`` 1. In the first data symbols after the change
-the edge columns 0 and 284 differ from the reference by up to 31.9 LSB and
-the estimate by up to 19.5 LSB, in the CIR jobs as well. The output of the
-unit before MISO was added is the same bit for bit on this stimulus, so the
-difference is older than MISO. Whether the design or the reference is wrong
-was not found.
+whose configuration has ``Dy`` 1. The reference must take the release rule,
+the look-ahead and the pilot positions from the bank of each symbol, as the
+unit does. Taken from the first configuration, they released the first data
+symbols after the change before their later observations and held the P2
+estimate at the edge columns, where it differs most from the pilots.
 
 A copy of ``bol_chest_ctrl`` without the data-symbol room rule, made under
 ``build/`` as a deliberate test bug, was run on the ``chest_stall_dy2``
@@ -667,10 +675,6 @@ stream that is the next fix.
 ===========
 
 Continual pilots and edge pilots away from a column position give no
-estimate. MISO with one column per class or fewer is not supported. The two
-MISO CIR jobs of section 3.10 are not built, because the window placement
-must convert their taps at ``2 Dx`` at the same time. Until both are built,
-a MISO path at tap ``M / 4`` or later, or two equal transmitters in antiphase,
-can move the window early. The unit was not run at 32K in
-simulation, and the full-rate test paces symbols from a cycle count rather than
-from a transform engine.
+estimate. MISO with one column per class or fewer is not supported. The unit
+was not run at 32K in simulation, and the full-rate test paces symbols from a
+cycle count rather than from a transform engine.

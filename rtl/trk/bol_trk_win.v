@@ -22,6 +22,7 @@ module bol_trk_win (
     input  wire        [ 3:0] in_log2m,
     input  wire        [ 3:0] in_log2n,
     input  wire        [ 5:0] in_dx,
+    input  wire               in_miso,
     input  wire signed [15:0] in_woff,
     output reg                win_valid,
     output reg signed  [15:0] win_off
@@ -44,10 +45,15 @@ module bol_trk_win (
     else v_w0 <= in_valid && !clear;
   end
 
+  // MISO pair: the odd-class job is labelled from tap M2 and continues the
+  // search of the even-class job, which ends only with the pair
+  wire [14:0] in_mask = (15'd1 << in_log2m) - 15'd1;
+  wire in_odd_job = in_miso && in_k[in_log2m];
+
   always @(posedge clk) begin
-    first_w0 <= in_first;
-    last_w0  <= in_last;
-    k_w0     <= in_k[14:0];
+    first_w0 <= in_first && !in_odd_job;
+    last_w0  <= in_last && (!in_miso || in_odd_job);
+    k_w0     <= in_k[14:0] & in_mask;
     re_w0    <= in_re;
     im_w0    <= in_im;
   end
@@ -175,10 +181,15 @@ module bol_trk_win (
         end
       end
 
+      // Taps rise within a job, so only the odd-class job of a MISO pair can
+      // bring a tap below one already kept.
+      wire pre_earlier = (k_w2 < first_pre_q[lvl]);
+      wire main_earlier = (k_w2 < first_main_q[lvl]);
+
       always @(posedge clk) begin
         if (v_w2 && reach) begin
-          if (pre_w2 && (first_w2 || !seen_pre_q[lvl])) first_pre_q[lvl] <= k_w2;
-          if (!pre_w2 && (first_w2 || !seen_main_q[lvl])) first_main_q[lvl] <= k_w2;
+          if (pre_w2 && (first_w2 || !seen_pre_q[lvl] || pre_earlier)) first_pre_q[lvl] <= k_w2;
+          if (!pre_w2 && (first_w2 || !seen_main_q[lvl] || main_earlier)) first_main_q[lvl] <= k_w2;
         end
       end
     end
