@@ -7,9 +7,9 @@ Bolero-DEMOD Known Issues
 
 The tests below fail and stay in the suite. ``dv/known_issues.txt`` names them,
 so ``make test`` runs them and reports them apart without failing.
-``dvbt_awgn_2k_g4``, ``dvbt_mer_noiseless_2k``, ``dvbt_echo_2k`` and
-``miso_awgn_32k`` belong to the full suite (``make test SUITE=full``), the
-others to the CI suite.
+``dvbt_awgn_2k_g4``, ``dvbt_mer_noiseless_2k``, ``dvbt_echo_2k``,
+``miso_awgn_32k``, ``miso_late_tx2_1k`` and ``miso_noiseless_32k`` belong to
+the full suite (``make test SUITE=full``), the others to the CI suite.
 
 .. list-table::
    :header-rows: 1
@@ -77,11 +77,10 @@ others to the CI suite.
        its output FIFO after a restart. Data follows 2 frames after the first
        P1 of the return.
    * - ``csi_echo_1k``
-     - Mean CSI -1.64 dB (P2) and -0.94 dB (data) from the receiver's channel
+     - Mean CSI +0.02 dB (P2) and -0.94 dB (data) from the receiver's channel
        SNR on a 0 dB echo at 32 samples against 0.5 dB. The continual-pilot
        residuals carry the interpolation error at the edge of bank 1, which the
-       noise factor does not remove (P2 read -0.19 dB only while the first P2
-       symbol carried full-scale CSI).
+       noise factor does not remove.
    * - ``gi_metric_t2_echo_248_2k_seed6``
      - 2K guard 1/8 with a 0 dB echo at 248 samples: the true guard's peak
        wanders beyond the run tolerance and no guard is found within the 24
@@ -94,10 +93,6 @@ others to the CI suite.
      - MISO at Dx 6 (1K, Dy 2, bank 1): estimates -28.8 dB against the true
        channels, limit -35 dB, while matching the reference within 3.8 LSB.
        Four taps per sign class at 12-carrier spacing.
-   * - ``chest_switch_dy1``
-     - After a change from a Dy 1 configuration to Dy 4 the edge columns differ
-       from the reference by up to 31.9 LSB (estimate 19.5 LSB) in the first
-       data symbols. Same output as the RTL before MISO. Cause not found.
    * - ``dvbt_awgn_2k_g4``
      - Data MER 24.07 dB, 0.29 dB below the float receiver (24.36 dB) against
        0.2 dB. Guard, TPS, lock and tags correct.
@@ -114,23 +109,36 @@ others to the CI suite.
      - Both channels lock and are tagged correctly. The DVB-T channel's data
        MER is 0.22 dB below the float receiver against 0.2 dB.
    * - ``miso_noiseless_1k``
-     - Noiseless MISO MER P2 36.8 dB, data 29.5 dB, closing 39.2 dB against the
-       40 dB target. Data symbols 8 to 11 of the first frame under a new MISO
-       bank leave with a uniform gain of about 1.065 (about 21 dB), and P2
-       under the MISO acquisition bank loses 5 to 10 dB at the band edges.
-       Causes not found.
+     - Noiseless MISO MER P2 36.7 dB, data 29.5 dB, closing 39.2 dB against 40
+       dB. The acquisition window places the first path 59 samples in, not
+       CTL_WADV (32), so data symbols 8 to 11 of the first frame of the data
+       bank, unloaded before the first window move, get H1 6.6 % low from the
+       narrow MISO bank (gain 1.06 to 1.07, MER 20 to 21.5 dB) and acquisition
+       P2 loses 4 to 6 dB in the band-edge eighths.
    * - ``miso_awgn_1k``
-     - No lock: after the tracking loops start, the P2 of the next frame is
-       uncorrelated (median MER -3.8 dB), L1 is refused and lock is lost about
-       3 ms after each L1_READY. The impulse-response window placement is idle
-       then (acquisition bank), cause not found.
+     - No lock: the CP integer check finds -4 carriers in MISO (19 CPs at 1K
+       carry H1 + H2 or H1 - H2 of their class, metric 1.11 at the true offset
+       against 1.31 at -4). The integer correction at CP_FOUND puts the carrier
+       4 spacings off and every later P2 is uncorrelated (L1 port -6.34 dB,
+       model 17.14 dB).
    * - ``miso_l1_1k``
-     - As miso_awgn_1k: frame 1 P2 MER 17.21 dB (reference 17.18 dB), frame 2
-       P2 and data uncorrelated, testbench checks fail.
+     - As miso_awgn_1k (CP integer check at -4 carriers): frame 1 P2 MER 17.06
+       dB (model 17.14 dB), later P2 uncorrelated, testbench checks fail.
    * - ``miso_awgn_32k``
      - The float receiver finds no P1 with the second transmitter 768 samples
        late, so no comparison. The block locks (P2, data, closing 17.16, 19.49,
        17.22 dB).
+   * - ``miso_late_tx2_1k``
+     - Second transmitter 92 samples late: window ends at -108 samples against
+       -42 and MER P2, data, closing 3.2, 2.5, 1.5 dB (float receiver 1.3, 1.5,
+       1.2 dB). The window moves (0, -28, -37 and on) fit the second
+       transmitter lying past the 170-sample span of a class job from the
+       acquisition window and its alias being taken as the first path, not
+       confirmed tap by tap.
+   * - ``miso_noiseless_32k``
+     - No guard found at 32K: the T2 acquisition stops in the guard search, as
+       t2_mer_noiseless_32k does, so MISO is not reached (it gave 47.3, 42.9
+       and 43.5 dB on an earlier RTL).
 
 2 Targets Not Met or Not Measured
 =================================
@@ -230,11 +238,10 @@ The following are not built:
 
 * The pilot-aided correction of the centre carrier and of the image after the
   transform (architecture, section 6.4).
-* The MISO impulse response per pilot class (architecture, section 6.5).
-  ``bol_chest`` still sends one impulse-response job with the odd columns
-  zeroed and ``bol_trk`` has no MISO tap rule, so a second transmitter at a
-  quarter of the job or later, or two equal transmitters in antiphase, can
-  move the window early.
+* The capture of both jobs of a MISO impulse-response pair and
+  ``G_CIR_EXP2`` (interface, section 5.1, and the register map, section 2).
+  ``bol_csr_cap_cir`` still takes one job, which is the odd-class job when
+  the capture is armed between the two, and offset 0x014 is not decoded.
 * Erasure or a notch of the carriers next to a CW tone.
 * Cover points of a test plan (covergroups).
 
