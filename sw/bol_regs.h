@@ -292,6 +292,10 @@
 #define BOL_CTL_GIAVG_SHIFT       16
 #define BOL_CTL_WADV_REG          BOL_C_WIN
 #define BOL_CTL_WADV_SHIFT        0
+#define BOL_CTL_CCEN_REG          BOL_C_WIN
+#define BOL_CTL_CCEN_SHIFT        16
+#define BOL_CTL_CCSH_REG          BOL_C_WIN
+#define BOL_CTL_CCSH_SHIFT        20
 #define BOL_CTL_TRK_REG           BOL_C_TRK0
 #define BOL_CTL_TRK_SHIFT         0
 #define BOL_CTL_SH_W              5
