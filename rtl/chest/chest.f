@@ -8,3 +8,4 @@ rtl/chest/bol_chest_turn.v
 rtl/chest/bol_chest_eq.v
 rtl/chest/bol_chest_spread.v
 rtl/chest/bol_chest_cir.v
+rtl/chest/bol_chest_centre.v
