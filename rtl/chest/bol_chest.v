@@ -7,7 +7,7 @@ module bol_chest #(
     input wire          clk,
     input wire          rst_n,
     input wire [   1:0] ch_id,
-    // only CTL_WADV of the control vector is read here
+    // only CTL_WADV, CTL_CCEN and CTL_CCSH of the control vector are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [1023:0] ctl_vec,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -176,6 +176,8 @@ module bol_chest #(
   wire [31:0] pe_wdata;
   wire signed [15:0] cir_re;
   wire signed [15:0] cir_im;
+  wire signed [15:0] fix_re;
+  wire signed [15:0] fix_im;
 
   // ==========================================================================
   // Amplitude reciprocals
@@ -211,8 +213,8 @@ module bol_chest #(
       .cls_tbl_rdata(cls_tbl_rdata),
       .fo_valid     (fo_valid),
       .fo_k         (fo_k),
-      .fo_re        (fo_re),
-      .fo_im        (fo_im),
+      .fo_re        (fix_re),
+      .fo_im        (fix_im),
       .fo_exp       (fo_exp),
       .fo_first     (fo_first),
       .fo_last      (fo_last),
@@ -541,6 +543,47 @@ module bol_chest #(
 
   assign tbl_ack   = tbl_ack_q | cls_tbl_ack;
   assign tbl_rdata = tbl_own_rdata | cls_tbl_rdata;
+
+  // ==========================================================================
+  // Centre-carrier line, measured on the pass and removed on the unload
+  // ==========================================================================
+  bol_chest_centre #(
+      .DD_AW(DD_AW)
+  ) u_centre (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctl_restart(ctl_restart),
+      .cc_en      (ctl_vec[CTL_CCEN_LSB]),
+      .cc_shift   (ctl_vec[CTL_CCSH_LSB+:4]),
+      .cc_advance (ctl_vec[CTL_WADV_LSB+:13]),
+      .cfg_banks  (cfg_banks_q),
+      .fo_valid   (fo_valid),
+      .fo_k       (fo_k),
+      .fo_re      (fo_re),
+      .fo_im      (fo_im),
+      .fo_exp     (fo_exp),
+      .fo_tag     (fo_tag),
+      .fix_re     (fix_re),
+      .fix_im     (fix_im),
+      .ul_dd_we   (ul_dd_we),
+      .ul_dd_addr (ul_dd_addr),
+      .ul_slot    (ul_slot),
+      .eq_start   (eq_start),
+      .eq_cfg     (eq_cfg),
+      .eq_tag     (eq_tag),
+      .eq_slot    (eq_slot),
+      .col_push   (col_push),
+      .col_push_re(col_push_re),
+      .col_push_im(col_push_im),
+      .ce_valid   (ce_valid),
+      .ce_ready   (ce_ready),
+      .ce_cell_re (ce_cell_re),
+      .ce_cell_im (ce_cell_im),
+      .ce_exp_cell(ce_exp_cell),
+      .ce_cls     (ce_cls),
+      .ce_ref     (ce_ref),
+      .ce_k       (ce_k)
+  );
 
   // ==========================================================================
   // Delay spread from the frequency correlation of data-symbol columns
