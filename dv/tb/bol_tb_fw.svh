@@ -9,6 +9,8 @@
   // ==========================================================================
   localparam real HB_RATE = ADC_RATE / 2.0;
   localparam int  WINDOW_ADVANCE_DIV = 4;
+  // centre-carrier correction on, average gain 2^-4
+  localparam int  WINDOW_CENTRE_BITS = (1 << 16) | (4 << 20);
 
   // ==========================================================================
   // Stand-in settings and records
@@ -172,7 +174,7 @@
     wr(c, C_GIHYP0 + 20, (log2n << 13) | (n / 32));
     wr(c, C_GIHYP0 + 24, (log2n << 13) | (n / 128));
     wr(c, C_GIHYP0 + 28, 32'd0);
-    wr(c, C_WIN, guard / WINDOW_ADVANCE_DIV);
+    wr(c, C_WIN, guard / WINDOW_ADVANCE_DIV | WINDOW_CENTRE_BITS);
   endtask
 
   // ==========================================================================
@@ -511,7 +513,7 @@
           (tx[c].cfg_back == null || l1_words[c][w] != tx[c].cfg_back.reg_word(w)))
         $error("fw ch%0d: L1 word %0d decoded %08x, sent %08x", c, w, l1_words[c][w],
                tx[c].cfg.reg_word(w));
-    if (fw_blind) wr(c, C_WIN, full.guard / WINDOW_ADVANCE_DIV);
+    if (fw_blind) wr(c, C_WIN, full.guard / WINDOW_ADVANCE_DIV | WINDOW_CENTRE_BITS);
     fw_write_cfg(c, full, CFG_NREG);
     l1_data_q[c].delete();
     l1_user_q[c].delete();

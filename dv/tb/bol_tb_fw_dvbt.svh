@@ -271,7 +271,7 @@
     acq = fw_dvbt_cfg(gi_found_log2[c], gi_found_guard[c], 0, 0);
     for (int w = 0; w < tables_for(acq).cflag_words; w++)
       wr_table(c, TBL_CFLAG, w, tables_for(acq).cflag[w]);
-    wr(c, C_WIN, gi_found_guard[c] / WINDOW_ADVANCE_DIV);
+    wr(c, C_WIN, gi_found_guard[c] / WINDOW_ADVANCE_DIV | WINDOW_CENTRE_BITS);
     fw_write_cfg(c, acq, CFG_NREG);
     fw_wait_event(c, EV_L1_READY, max_cycles, seen);
     if (!seen) return;
