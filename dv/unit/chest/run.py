@@ -19,6 +19,7 @@ import chest_model as cm  # noqa: E402
 
 ROOT = cm.ROOT
 H_TOL_LSB = 12
+LINE_TOL_LSB = 3
 
 OP_END, OP_CFG, OP_RUN, OP_TABLE, OP_UNLOAD = 0, 1, 2, 3, 4
 OP_DROP, OP_RESTART, OP_WAIT, OP_DRAIN, OP_RESET, OP_READY, OP_STALL = 5, 6, 7, 8, 9, 10, 11
@@ -57,6 +58,8 @@ class Scenario:
         self.woff = 0
         self.frame = 0
         self.expected_beats = 0
+        # a line added to the centre carrier of every unloaded symbol
+        self.line = cfg.get("line")
 
     def emit(self, *fields):
         self.lines.append(" ".join(str(f) for f in fields))
@@ -65,7 +68,9 @@ class Scenario:
         self.emit(OP_CFG, 0, *["%08x" % w for w in cm.pack_cfg(self.cfg)])
         self.emit(OP_CFG, 1, *["%08x" % w for w in cm.pack_cfg(self.cfg1)])
         self.emit(OP_RUN, 0)
-        self.emit(OP_WADV, self.cfg.get("wadv", 0))
+        # window register: advance, centre-carrier enable and average shift
+        centre_bits = (1 << 16) | (self.cfg["ccsh"] << 20) if "ccsh" in self.cfg else 0
+        self.emit(OP_WADV, self.cfg.get("wadv", 0) | centre_bits)
         for addr, word in enumerate(cm.bol_tables.pn_words()):
             self.emit(OP_TABLE, cm.TBL_PN, addr, 1, "%08x" % word)
         for addr, word in enumerate(self.wiener_words):
@@ -92,9 +97,16 @@ class Scenario:
                                 stype, self.frame % 256, sym, self.time, exp, self.cpe,
                                 self.woff, self.gen, bank=self.bank, channel2=self.channel2)
         self.time += 1
+        cells = symbol["cells"]
+        if self.line is not None:
+            centre = (self.cfg["ktot"] - 1) // 2
+            line = self.line * 2.0**11 / 2.0**(exp - 3)
+            cells = [(k, int(np.clip(re + round(line.real), -32768, 32767)),
+                      int(np.clip(im + round(line.imag), -32768, 32767)))
+                     if k == centre else (k, re, im) for k, re, im in cells]
         self.emit(OP_UNLOAD, "%x" % symbol["tag"], exp, len(symbol["cells"]), symbol["cpe"], gap,
                   cut)
-        for k, re, im in symbol["cells"]:
+        for k, re, im in cells:
             self.lines.append("%d %d %d" % (k, re, im))
         if cut >= 0:
             # restart in mid-unload: the symbol is lost and the generation moves on
@@ -173,7 +185,7 @@ def parse_output(path):
     return segments, cirs, info
 
 
-def check_cir(scenario, cirs, prefix_segments):
+def check_cir(scenario, cirs, prefix_segments, skip_frames=()):
     """Every CIR job: tag fields and the column estimates, zero padded."""
     failures = []
     checked = 0
@@ -186,6 +198,8 @@ def check_cir(scenario, cirs, prefix_segments):
             frame = cm.tag_field(tag, "FRM", 8)
             sym = cm.tag_field(tag, "SYM", 12)
             name = "CIR segment %d frame %d sym %d" % (seg_index, frame, sym)
+            if seg_index == 0 and frame in skip_frames:
+                continue
             symbol = symbols.get((frame, sym))
             if symbol is None or "columns" not in symbol:
                 failures.append("%s: no such data symbol" % name)
@@ -221,9 +235,13 @@ def check_cir(scenario, cirs, prefix_segments):
     return failures
 
 
-def check(scenario, beats_by_segment, prefix_segments):
+def check(scenario, beats_by_segment, prefix_segments, settle=0, line_tol=0):
+    """settle: symbols of the first segment left unchecked while the
+    centre-carrier average converges; line_tol: limit of the centre cell."""
     cfg = scenario.cfg
     ktot = cfg["ktot"]
+    centre = (ktot - 1) // 2
+    line_worst = 0
     failures = []
     err_sq = 0.0
     sig_sq = 0.0
@@ -244,6 +262,8 @@ def check(scenario, beats_by_segment, prefix_segments):
             chunk = beats[number * ktot:(number + 1) * ktot]
             if partial and len(chunk) < ktot:
                 break
+            if seg_index == 0 and number < settle:
+                continue
             symbol = item["symbol"]
             name = "segment %d symbol %d (frame %d sym %d)" % (seg_index, number,
                                                                symbol["frame"], symbol["sym"])
@@ -269,8 +289,19 @@ def check(scenario, beats_by_segment, prefix_segments):
                     name, int(np.sum(beat[:, 1] != symbol["cls"]))))
             if not np.array_equal(beat[:, 2], symbol["ref"]):
                 failures.append("%s: pilot references differ" % name)
-            if not (np.array_equal(beat[:, 3], symbol["re"]) and np.array_equal(beat[:, 4],
-                                                                                symbol["im"])):
+            cell_re = beat[:, 3].copy()
+            cell_im = beat[:, 4].copy()
+            if line_tol:
+                # the centre cell keeps the residual of the removed line
+                line_off = max(abs(int(cell_re[centre]) - int(symbol["re"][centre])),
+                               abs(int(cell_im[centre]) - int(symbol["im"][centre])))
+                line_worst = max(line_worst, line_off)
+                if line_off > line_tol:
+                    failures.append("%s: centre cell off by %d LSB" % (name, line_off))
+                cell_re[centre] = symbol["re"][centre]
+                cell_im[centre] = symbol["im"][centre]
+            if not (np.array_equal(cell_re, symbol["re"]) and np.array_equal(cell_im,
+                                                                            symbol["im"])):
                 failures.append("%s: cells differ" % name)
             if not (np.all(beat[:, 7] == symbol["exp"]) and np.all(beat[:, 8] == symbol["exp"])):
                 failures.append("%s: exponents" % name)
@@ -308,7 +339,8 @@ def check(scenario, beats_by_segment, prefix_segments):
                       "ref_vs_true_db": 10 * np.log10(max(true_err, 1e-30) / max(true_sig, 1e-30)),
                       "rtl_vs_true_db": 10 * np.log10(max(rtl_true_err, 1e-30)
                                                       / max(true_sig, 1e-30)),
-                      "max_err": max_err, "max_err_h2": max_err_h2, "symbols": symbols}
+                      "max_err": max_err, "max_err_h2": max_err_h2, "symbols": symbols,
+                      "line_worst": line_worst}
 
 
 def check_spread(scenario, info):
@@ -435,6 +467,24 @@ def build(name, seed):
         sc.emit(OP_TABLE, cm.TBL_PN, 9, 1, "%08x" % pn[9])
         sc.emit(OP_TABLE, cm.TBL_PN, 9, 0, "%08x" % pn[9])
         sc.frame_symbols(gap=40)
+        sc.drain()
+        return sc, []
+    if name.startswith("line_"):
+        # a line of -10.5 dB at the centre carrier of every symbol, removed by
+        # the pilot-aided correction, on the channel of centre_dx3
+        miso = int("miso" in name)
+        cfg = cm.make_cfg(dx=3, dy=4, p2dx=3 if miso else 6, ldata=12, fc=1, wbank=1,
+                          miso=miso)
+        cfg["wadv"] = 32
+        cfg["channel"] = {"paths": ((32, 1.0), (38, 0.3)), "drift": 0.0}
+        if miso:
+            cfg["channel2"] = {"paths": ((35, 0.7), (41, 0.3)), "drift": 0.0}
+        cfg["line"] = 0.3 * np.exp(1.0j)
+        cfg["ccsh"] = 3
+        sc = Scenario(name, cfg, seed)
+        sc.setup()
+        for _ in range(3):
+            sc.frame_symbols(gap=40)
         sc.drain()
         return sc, []
     if name in ("centre", "centre_dx3"):
@@ -577,8 +627,17 @@ def main():
     if out is None:
         return 1
     segments, cirs, info = parse_output(out)
-    failures, figures = check(scenario, segments, prefix)
-    failures += check_cir(scenario, cirs, prefix)
+    line = args.test.startswith("line_")
+    # the first frame is left to the average, which needs the first P2
+    settle_frames = 1
+    failures, figures = check(scenario, segments, prefix,
+                              settle=settle_frames * (1 + scenario.cfg["ldata"]) if line else 0,
+                              line_tol=LINE_TOL_LSB if line else 0)
+    if line:
+        print("FIGURE chest %s centre cell worst %d LSB after %d frames (limit %d)" % (
+            args.test, figures["line_worst"], settle_frames, LINE_TOL_LSB))
+    failures += check_cir(scenario, cirs, prefix,
+                          skip_frames=tuple(range(settle_frames)) if line else ())
     print("FIGURE chest %s estimate against reference %.1f dB, worst %.1f LSB (limit %d)" % (
         args.test, figures["rtl_vs_ref_db"], figures["max_err"], H_TOL_LSB))
     if scenario.cfg.get("miso") or scenario.cfg1.get("miso"):
@@ -602,9 +661,10 @@ def main():
         failures.append("no data job waited for a held CIR job")
     # a clean single-echo channel at the window advance must come out of the
     # bank without the error of an off-centre delay profile
-    if args.test.startswith("centre") and figures["rtl_vs_true_db"] > -40.0:
-        failures.append("estimate against true channel %.1f dB, limit -40 dB"
-                        % figures["rtl_vs_true_db"])
+    limit = -35.0 if scenario.cfg.get("miso") else -40.0
+    if (args.test.startswith("centre") or line) and figures["rtl_vs_true_db"] > limit:
+        failures.append("estimate against true channel %.1f dB, limit %.0f dB"
+                        % (figures["rtl_vs_true_db"], limit))
     # the split must recover both transmitters' channels, not only their sum
     if (args.test.startswith("miso_") and not scenario.cfg["causal"]
             and figures["rtl_vs_true_db"] > -35.0):

@@ -352,7 +352,7 @@ module tb_chest;
         end
         OP_WADV: begin
           status = $fscanf(fd, "%d", arg0);
-          ctl_vec[CTL_WADV_LSB+:13] = arg0[12:0];
+          ctl_vec[CTL_WADV_LSB+:32] = arg0;
         end
         OP_TABLE: begin
           status = $fscanf(fd, "%d %d %d %h", arg0, arg1, arg2, word);
