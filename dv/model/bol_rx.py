@@ -559,6 +559,50 @@ OUT_LIMIT = 8.0
 FIRST_PATH_DB = 12.0
 
 
+# ---------------------------------------------------------------------------
+# Centre-carrier line
+# ---------------------------------------------------------------------------
+# Twelve-point Lagrange weights at the centre from one to six column steps on
+# either side, and the largest shift of the average, as the firmware sets it
+CENTRE_WEIGHTS = (6 / 7, -15 / 28, 5 / 21, -1 / 14, 1 / 77, -1 / 924)
+CENTRE_SHIFT = 4
+
+
+class CentreLine:
+    """Average of the line at the centre carrier, measured on the pilots.
+
+    The line is measured on symbols whose own pilots give the columns and
+    subtracted from the centre carrier of every later symbol, as bol_chest
+    does once the configuration carries data symbols.
+    """
+
+    def __init__(self, shift=CENTRE_SHIFT):
+        self.value = None
+        self.gear = 0
+        self.shift = shift
+
+    def subtract(self, y, centre):
+        if self.value is None:
+            return 0.0
+        y[centre] -= self.value
+        return self.value
+
+    def measure(self, h_at, y_centre, x_centre, subtracted, centre, step, advance, n):
+        """h_at(k): the column estimate at carrier k, before the turn."""
+        h = 0.0
+        for m, weight in enumerate(CENTRE_WEIGHTS, start=1):
+            for side in (1, -1):
+                turn = np.exp(2j * np.pi * side * m * step * advance / n)
+                h += weight * h_at(centre + side * m * step) * turn
+        line = y_centre - h * x_centre + subtracted
+        if self.value is None:
+            self.value = line
+            self.gear = min(1, self.shift)
+        else:
+            self.value += (line - self.value) / 2.0 ** self.gear
+            self.gear = min(self.gear + 1, self.shift)
+
+
 def saturate(cells):
     """Equalized cells limited to the range of the cell interface (signed Q3.12).
 
@@ -581,6 +625,8 @@ class Receiver:
         coeff = miso_wiener_coeff if frame.miso else wiener_coeff
         self.coeff_dx = coeff(frame.dx, wbank)
         self.coeff_p2 = coeff(frame.p2dx, (wbank + 1) % 8)
+        # the acquisition configuration (no data symbols) is not corrected
+        self.centre = CentreLine() if frame.ldata else None
         # accuracy taps: transform output and estimate of every symbol
         self.taps = None
         # time-filtered pilot columns of the data symbols of the last frame,
@@ -615,6 +661,20 @@ class Receiver:
         strong = taps >= 10 ** (-FIRST_PATH_DB / 10) * taps.max()
         return int(np.min(delay[strong]))
 
+    def centre_frame(self, ys, cls, ref):
+        f = self.f
+        centre = (f.ktot - 1) // 2
+        pilot = (CLS_SP, CLS_CP, CLS_P2P)
+        for s, y in enumerate(ys):
+            subtracted = self.centre.subtract(y, centre)
+            st = f.stype(s)
+            spacing = f.p2dx if st == STYPE_P2 else f.dx
+            if st == STYPE_DATA or cls[s][centre] not in pilot or centre % spacing:
+                continue
+            step = 2 * spacing if f.miso else spacing
+            self.centre.measure(lambda k, s=s: ys[s][k] / ref[s][k], y[centre],
+                                ref[s][centre], subtracted, centre, step, self.advance, f.n)
+
     def run_frame(self, frame_start, window_shift):
         """Equalized data cells of every symbol of one frame."""
         f = self.f
@@ -635,6 +695,10 @@ class Receiver:
         last_p2 = f.np2 - 1
         k = np.arange(f.ktot)
         rot = np.exp(2j * np.pi * k * self.advance / f.n)
+
+        # centre-carrier line, measured on the P2 and closing pilots
+        if self.centre is not None:
+            self.centre_frame(ys, cls, ref)
 
         # P2 and closing symbols from their own pilots
         own = {}
@@ -1187,7 +1251,7 @@ def dvbt_tps_fields(bits, start):
     return values
 
 
-def dvbt_equalize(ys, frame, phase, wbank, advance):
+def dvbt_equalize(ys, frame, phase, wbank, advance, centre_line=True):
     """Zero-forcing cells of every received symbol, the estimate from the scattered pilots.
 
     Each pilot column (every third carrier) is observed every fourth symbol,
@@ -1199,18 +1263,38 @@ def dvbt_equalize(ys, frame, phase, wbank, advance):
     cols = np.arange(0, frame.ktot, DVBT_DX)
     ref_sign = 1.0 - 2.0 * frame.w
     amp = frame.amp["sp"]
-    hcol = np.zeros((count, len(cols)), dtype=complex)
-    for i, c in enumerate(cols.tolist()):
-        if c in (0, frame.ktot - 1):
-            seen = np.arange(count)
-        else:
-            seen = np.array([j for j in range(count)
-                             if (c % (DVBT_DX * DVBT_DY)) == DVBT_DX * ((j + phase) % DVBT_DY)])
-        if len(seen) == 0:
-            continue
-        values = ys[seen, c] / (ref_sign[c] * amp)
-        hcol[:, i] = (np.interp(np.arange(count), seen, values.real) +
-                      1j * np.interp(np.arange(count), seen, values.imag))
+
+    def columns():
+        hcol = np.zeros((count, len(cols)), dtype=complex)
+        for i, c in enumerate(cols.tolist()):
+            if c in (0, frame.ktot - 1):
+                seen = np.arange(count)
+            else:
+                seen = np.array([j for j in range(count)
+                                 if (c % (DVBT_DX * DVBT_DY)) == DVBT_DX * ((j + phase) % DVBT_DY)])
+            if len(seen) == 0:
+                continue
+            values = ys[seen, c] / (ref_sign[c] * amp)
+            hcol[:, i] = (np.interp(np.arange(count), seen, values.real) +
+                          1j * np.interp(np.arange(count), seen, values.imag))
+        return hcol
+
+    hcol = columns()
+    if centre_line:
+        # the line at the centre carrier, measured on its scattered pilots from
+        # the columns on either side and removed from every later symbol
+        ys = np.array(ys, dtype=complex)
+        centre = (frame.ktot - 1) // 2
+        line = CentreLine()
+        for j in range(count):
+            subtracted = line.subtract(ys[j], centre)
+            cls = frame.classes(j + phase)
+            if cls[centre] not in (CLS_SP, CLS_CP) or centre % DVBT_DX:
+                continue
+            pilot = ref_sign[centre] * (amp if cls[centre] == CLS_SP else frame.amp["cp"])
+            line.measure(lambda k, j=j: hcol[j, k // DVBT_DX], ys[j][centre], pilot, subtracted,
+                         centre, DVBT_DX, advance, frame.n)
+        hcol = columns()
     k = np.arange(frame.ktot)
     rot = np.exp(2j * np.pi * k * advance / frame.n)
     coeff = wiener_coeff(DVBT_DX, wbank)
