@@ -227,7 +227,8 @@ module bol_chest_centre #(
       pass_spacing_q <= spacing_wide;
       pass_unit_q    <= eq_miso ? (column_step << 1) : column_step;
       pass_miso_q    <= eq_miso;
-      pass_measure_q <= eq_is_p2 || (eq_stype == STYPE_FC) || (eq_stype == STYPE_TDATA);
+      pass_measure_q <= (eq_is_p2 || (eq_stype == STYPE_FC) || (eq_stype == STYPE_TDATA))
+          && (eq_cfg[CFG_LDATA_LSB+:CFG_LDATA_W] != {CFG_LDATA_W{1'b0}});
     end
   end
 
@@ -268,7 +269,9 @@ module bol_chest_centre #(
   reg busy_q;
   wire update_done;
   // T2 data symbols are not measured, because their columns can take the
-  // estimate of a P2 that was unloaded before the average was valid.
+  // estimate of a P2 that was unloaded before the average was valid. Nor is
+  // the acquisition bank (CFG_LDATA zero), whose symbols can precede the
+  // integer correction and the pull-in.
   wire go = cols_ready_q && cell_ready_q && cell_pilot_q && pass_measure_q && !busy_q && cc_en;
 
   always @(posedge clk or negedge rst_n) begin
