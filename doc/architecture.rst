@@ -394,9 +394,6 @@ cell is lost before the ring overruns.
 6.4 Centre carrier and image after the transform
 ------------------------------------------------
 
-This correction is the chosen design for the centre carrier and the image. It
-is not built, and the block runs with the blind loops of ``bol_adc`` alone.
-
 At a zero carrier offset the blind DC and IQ loops of ``bol_adc`` converge to
 the ADC errors plus the signal's own line at DC and its own improperness,
 because the pilots are real and repeat every frame (bol_adc ADC Front End,
@@ -404,33 +401,60 @@ sections 2.2 and 2.3). The line is about 11 dB below one 1K carrier and 4 dB
 above one 32K carrier, and the image it leaves was measured 36.5 dB below the
 signal at 2K (``t2_mer_noiseless_2k``). No loop bandwidth removes either, so
 both are measured with the pilots after the transform, where the transmitted
-values are known.
+values are known. The centre-carrier correction below is built. The image
+measurement at the end of this section is not, and the IQ loop of
+``bol_adc`` stays blind.
 
 The centre carrier ``c = (K_total - 1) / 2`` of a symbol is received as
 ``Y_c = H_c X_c + D``. ``D`` is the part of the line that the loop removed,
 turned by the derotator, and it stays constant while the carrier word, the
-window offset and the DC estimate hold. The correction runs per channel on
-the unload pass, between the transform and the least-squares estimate of
-``bol_chest``, in a file of its own. On every symbol whose centre carrier is
-a pilot, it forms ``H_c`` from the least-squares estimates of the pilot
-columns around ``c``, leaving the centre column out. The columns are first
-turned to the delay centre of the symbol (section 6.1), the estimate at ``c``
-is formed with a Wiener row of the active bank computed without the centre
-column, and it is turned back. Real cubic weights on unturned columns are not
-used, because a path at the window advance turns the channel by several
-degrees a column and the interpolation error would then exceed the line
-itself (0.52 of the channel at a spacing of 6 for a path at 32 samples at
-1K). The residual ``Y_c - H_c X_c`` is averaged with a gain of ``2^-m``
-without the CPE turn, because ``D`` does not share the common phase of the
-signal, and an average turned by the CPE would lag behind the residual
-carrier offset. From the next symbol on the average is subtracted from the centre
-carrier before its least-squares estimate and before the cell enters the data
-delay, so the Wiener interpolation never sees the line. The average is cleared
-by ``ctl_restart`` and whenever ``bol_trk`` changes the carrier word by an
-integer correction or the pull-in, because ``D`` then moves to another bin.
+window offset and the DC estimate hold. ``bol_chest`` measures ``D`` on the
+equalization pass of a symbol and subtracts the average of its measurements
+from the centre carrier on the unload pass of every later symbol, before the
+least-squares estimate and before the cell enters the data delay, so the
+Wiener interpolation never sees the line. The correction runs per channel in
+a file of its own (channel estimator specification, section 3.12).
 
-The image is measured on the mirror pairs of pilots ``k`` and ``2c - k`` of
-the same symbol, which the data delay holds together. Their residuals against
+A symbol is measured when its centre carrier is a pilot on a pilot column.
+``H_c`` is interpolated from the time-filtered columns one to six steps away
+on either side of ``c``, each turned to the delay centre relative to ``c``
+(section 6.1), with fixed twelve-point Lagrange weights. In MISO the steps are
+``2 S``, so only the columns of the class of ``c`` are used (section 6.5). The
+residual ``Y_c - H_c X_c``, plus the value already subtracted from that cell,
+is averaged with a gain that steps from 1 down to ``2^-CTL_CCSH``. It is
+neither measured nor applied with the CPE turn, because ``D`` does not share
+the common phase of the signal, and an average turned by the CPE would lag
+behind the residual carrier offset. The average is kept at a block exponent
+of its own and aligned to the exponent of each symbol. ``CTL_CCEN`` enables
+the correction, and the average is cleared by ``ctl_restart`` and while
+``CTL_CCEN`` is low.
+
+The built correction differs from the reviewed design in four points, each
+for the reason given:
+
+* The line is measured on the equalization pass, not on the unload pass. On
+  the unload pass only the pilots of the same symbol are at hand, ``Dx Dy``
+  carriers apart, while the time-filtered columns ``Dx`` apart, aligned to
+  the exponent, window and CPE of the symbol, exist only on the equalization
+  pass. The subtraction still acts on the unload pass.
+* The weights are fixed twelve-point Lagrange weights, not a Wiener row of
+  the active bank computed without the centre column, because the host loads
+  no such row. On the turned columns a path ``tau`` samples after the window
+  advance leaves an error 48 dB below the path at ``2 pi S tau / N = 1.18``
+  (a 0 dB echo at 32 samples at 1K with ``S = 6``). Six points left 20.5 dB.
+* Only P2, frame-closing and DVB-T symbols are measured. The columns of a T2
+  data symbol can take the estimate of a P2 unloaded before the average was
+  valid, and that estimate carries the line through the Wiener
+  interpolation.
+* Only symbols of a bank with a non-zero ``CFG_LDATA`` are measured, so the
+  acquisition frames are never measured, and the average is formed after
+  ``bol_trk`` has made its integer correction and pull-in. A clear on those
+  changes of the carrier word is therefore not needed, and ``bol_chest`` does
+  not see the carrier word. The symbols of the acquisition frames keep the
+  line.
+
+The image is to be measured on the mirror pairs of pilots ``k`` and ``2c - k``
+of the same symbol, which the data delay holds together. Their residuals against
 the channel estimate give the image coefficient, and that measurement replaces
 ``E[s^2]`` as the error signal of the IQ loop of ``bol_adc``, so the
 correction itself stays in the front end.

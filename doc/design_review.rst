@@ -804,9 +804,11 @@ The findings are listed below with their state after that.
        32 samples, and averaged the residual after the CPE turn.
      - medium
      - Specification corrected (architecture section 6.4): columns turned to
-       the delay centre, a Wiener row without the centre column, an average
-       without the CPE turn. Not built.
-     - none yet
+       the delay centre, an average without the CPE turn. Built with fixed
+       twelve-point Lagrange weights in place of a Wiener row without the
+       centre column, which the host does not load.
+     - ``chest_line_dx3_dy4``, ``chest_line_miso`` (full suite);
+       ``t2_mer_noiseless_1k``
    * - S7
      - The margin ``N_G - S`` had no tolerance and both divisions truncated
        toward the interference side.

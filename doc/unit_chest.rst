@@ -33,6 +33,7 @@ Module                  Function
 ``bol_chest_eq``        carrier walk, Wiener window and MAC, turn back, output queue
 ``bol_chest_spread``    frequency correlation of the column estimates
 ``bol_chest_cir``       CIR job requests, column replay and zero padding
+``bol_chest_centre``    centre-carrier line, measurement and removal
 ``bol_cell_class``      carrier classifier of ``bol_cell`` (one instance)
 ======================  ===========================================================
 
@@ -53,7 +54,8 @@ The ports follow section 11 of the architecture and are listed below.
 Port                    Dir  Width         Function
 ======================  ===  ============  ========================================================
 ``ch_id``               in   2             channel of this instance
-``ctl_vec``             in   CTL_W         control vector, only ``CTL_WADV`` is used
+``ctl_vec``             in   CTL_W         control vector, ``CTL_WADV``, ``CTL_CCEN`` and
+                                           ``CTL_CCSH`` are used
 ``cfg_banks``           in   2 x CFG_W     both active configuration banks
 ``ctl_restart``         in   1             channel restart
 ``ctl_gen``             in   2             current generation of the channel
@@ -467,6 +469,80 @@ switch between SISO and MISO takes effect with the bank at a frame start. A
 data symbol whose time filter reaches across a configuration change is not
 possible, because the epoch restarts with every new frame.
 
+3.12 Centre carrier
+-------------------
+
+``bol_chest_centre`` removes a constant line ``D`` from the centre carrier
+``c = (K_total - 1) / 2`` (architecture, section 6.4). It measures the line on
+the equalization pass of a symbol and subtracts the average of its
+measurements from the centre carrier of every later unload, before the
+least-squares estimate and the data delay. ``CTL_CCEN`` enables it, and
+``CTL_CCSH`` sets the largest shift ``g_max`` of the average. With
+``CTL_CCEN`` low the average is cleared and every cell passes unchanged, so
+the unit gives exactly the output of a build without the correction.
+``ctl_restart`` also clears the average.
+
+A symbol is measured when all of the following hold:
+
+* its type is P2, frame-closing or DVB-T data, so its columns come from its
+  own pilots or from data observations, never from a P2 estimate formed
+  before the average was valid;
+* its bank has a non-zero ``CFG_LDATA``, so the integer correction and the
+  pull-in of acquisition lie before it;
+* the cell at ``c`` leaves ``ce_*`` with class SP, CP or P2P and a non-zero
+  reference ``X_c`` (``ce_ref``, Q2.14);
+* ``c`` is a multiple of the symbol's spacing ``S`` (``Dx``, or ``P2DX`` for
+  a P2), so it lies on a column.
+
+The unit watches the time-filtered columns as the column producer pushes them
+(``col_push``), before the turn of section 3.4, and keeps the last 25 in a
+window. These columns are aligned to the exponent, window offset and CPE of
+the symbol, as the cells on ``ce_*`` are. The columns ``c + m S'`` for ``m``
+of 1 to 6 on either side are taken, where ``S'`` is ``S`` in SISO and ``2 S``
+in MISO, so a MISO symbol uses only the columns of the class of ``c``
+(section 3.11). Each is turned by ``m`` times ``2 pi S' CTL_WADV / N``
+(modulo ``2^16`` of a turn, as in section 3.4) through one ``bol_chest_rot``,
+which centres a path at the window advance on zero delay relative to ``c``.
+The channel at the centre is ``H_c = sum_m w_|m| C_(c + m S')`` with the
+twelve-point Lagrange weights listed below, which sum to exactly ``2^14``.
+
+=====  ============  ===========
+``m``  Weight        Q1.14
+=====  ============  ===========
+1      6 / 7         14,043
+2      -15 / 28      -8,777
+3      5 / 21        3,901
+4      -1 / 14       -1,170
+5      1 / 77        213
+6      -1 / 924      -18
+=====  ============  ===========
+
+For a path ``tau`` samples after the window advance the interpolation error
+is ``1 - sum_m w_|m| exp(j u m)`` of the path, with ``u = 2 pi S' tau / N``.
+It is 48 dB below the path at ``u = 1.18`` (``S = 6``, ``tau = 32`` at 1K) and
+27 dB below it at ``u = 1.5``.
+
+The line of the symbol at its exponent ``e`` is
+``D_m = Y_c - round(H_c X_c / 2^14) + U``, where ``Y_c`` is the cell on
+``ce_*`` and ``U`` is the value subtracted from that cell at its unload, kept
+per data-delay slot. The average ``A`` is held in 36 bits with 8 fraction bits
+at the exponent ``e_A`` of the measurement that loaded it. The first
+measurement after a clear loads ``A = D_m`` and ``e_A = e`` and sets the gear
+``g`` to 1. Every later one adds ``(D_m 2^(e - e_A) - A) 2^-g`` and raises
+``g`` by one up to ``g_max``, so the first measurements form a running mean. A
+measurement whose ``e - e_A`` lies outside -7 to 8 loads the average again.
+
+The unload pass subtracts ``round(A 2^(e_A - e))`` at the job's exponent
+``e``, saturated to 16 bits, from the real and imaginary parts of the beat at
+``fo_k = c``, in the cycle in which the beat enters ``bol_chest_unload``.
+Nothing is subtracted before the first measurement or when ``e - e_A`` lies
+outside -7 to 8. The line does not share the CPE of the symbol, so neither the
+measurement nor the subtraction is turned by it.
+
+The measurement runs once a symbol, after both the cell at ``c`` and the
+column ``c + 6 S'`` have been seen. It takes about 40 cycles, far less than a
+symbol, so a single rotator serves it and no second measurement can be waiting.
+
 4 Fixed Point
 =============
 
@@ -491,6 +567,11 @@ causal recursion               18 x 2         round half up      16-bit         
 Wiener sum                     36 x 2         round half up      16-bit            not measured
 P2 estimate in bank 1 or 0     16 x 2         as Wiener sum      16-bit            not measured
 correlation sums               48 x 3         truncation         none              not measured
+centre-carrier channel         16 x 2         round half up      16-bit            not measured
+centre-carrier average         36 x 2         truncation         none              not measured
+                                              (gear shift)
+centre-carrier subtraction     16 x 2         round half up      16-bit            ``line_*``, worst
+                                                                                   1 LSB
 whole estimate                 16 x 2                                              -65.4 to -69.0 dB,
                                                                                    worst 4.0 LSB
 =============================  =============  =================  ================  ===================
@@ -591,6 +672,10 @@ Test                                Case                                       E
 ``chest_switch_dy1``                Dy 1 without closing symbol in bank 0      -64.5 dB    -51.2 dB     32, 31.9
                                     for two frames, then Dy 4 in bank 1,
                                     fails, worst 19.5 LSB
+``chest_line_dx3_dy4``              ``chest_centre_dx3`` with P2DX 6 and a     -66.9 dB    -46.2 dB     12, 3.0
+                                    line at the centre carrier, correction
+                                    on, ``CTL_CCSH`` 3
+``chest_line_miso``                 the same in MISO with P2DX 3               -64.8 dB    -46.2 dB     12, 3.1
 ==================================  =========================================  ==========  ===========  =========
 
 The worst estimate error of any SISO test is 4.0 LSB
@@ -624,6 +709,18 @@ Every SISO test requires ``ce_h2`` to be zero. The checker also asserts that
 the two turn-back rotators stay in step and that ``ce_h2`` is zero for a
 SISO carrier or a pilot.
 
+The two ``chest_line`` tests add a line of amplitude 0.3, 10.5 dB below a
+carrier of unit channel, to the centre carrier of every unloaded symbol, and
+expect the output of the same symbols without the line. The first frame is
+left unchecked while the average forms from the first P2, and so are the CIR
+jobs of that frame. From the second frame on, the centre cell must lie within
+3 LSB of the cell without the line and every other cell must match exactly.
+The worst centre cell was 1 LSB in both tests, and the estimate stays within
+the limit of 12 LSB of the reference computed without the line. The other
+tests run with ``CTL_CCEN`` low and are unchanged bit for bit. The
+``chest_line`` tests are listed in the full suite, because the time of the
+continuous-integration suite is used up.
+
 ``chest_switch_dy1`` follows the configuration change of an acquisition,
 whose configuration has ``Dy`` 1. In the first data symbols after the change
 the edge columns 0 and 284 differ from the reference by up to 31.9 LSB and
@@ -654,6 +751,11 @@ so the lag is never seen at the outputs. The table port compares the Wiener
 bank of a write with the port itself, as section 3.8 requires from the
 cycle of the load.
 
+The centre-carrier subtraction lies on ``fo_re`` and ``fo_im`` ahead of the
+first register of ``bol_chest_unload``: an equality compare of ``fo_k``, a
+saturating 17-bit subtraction and a multiplexer. The layout figures below
+were taken before it was added, and it has not been timed.
+
 The release build (``MAX_FFT_LOG2`` = 13), laid out with ``make pnr-unit
 UNIT=chest``, still misses the clock, by 93 ps at the slow corner on paths
 from ``fo_tag`` into the unload pass and by 2 ps of hold at the fast
@@ -669,6 +771,8 @@ estimate. MISO with one column per class or fewer is not supported. The two
 MISO CIR jobs of section 3.10 are not built, because the window placement
 must convert their taps at ``2 Dx`` at the same time. Until both are built,
 a MISO path at tap ``M / 4`` or later, or two equal transmitters in antiphase,
-can move the window early. The unit was not run at 32K in
+can move the window early. The image measurement of architecture section 6.4 is not built. The
+centre-carrier correction has no clear on a change of the carrier word and
+relies on measuring only locked symbols (section 3.12). The unit was not run at 32K in
 simulation, and the full-rate test paces symbols from a cycle count rather than
 from a transform engine.
