@@ -116,7 +116,7 @@ module bol_csr_chan #(
         5'd10:                                                  ctl_mask = 32'h0000_03FF;
         5'd13, 5'd14, 5'd15, 5'd16, 5'd17, 5'd18, 5'd19, 5'd20: ctl_mask = 32'h0001_FFFF;
         5'd21:                                                  ctl_mask = 32'h000F_FFFF;
-        5'd22:                                                  ctl_mask = 32'h0000_1FFF;
+        5'd22:                                                  ctl_mask = 32'h00F1_1FFF;
         5'd23:                                                  ctl_mask = 32'h07FF_FFFF;
         5'd26:                                                  ctl_mask = 32'h0000_00FF;
         5'd28:                                                  ctl_mask = 32'h0000_000F;

@@ -356,7 +356,7 @@ module tb_csr;
       end
       C_WIN: begin
         acc  = RW;
-        mask = field(CTL_WADV_LSB, 13);
+        mask = field(CTL_WADV_LSB, 13) | field(CTL_CCEN_LSB, 1) | field(CTL_CCSH_LSB, 4);
       end
       C_TRK0: begin
         acc  = RW;
