@@ -291,16 +291,20 @@ run exists above 1K.
 t2_mer_noiseless_1k runs the whole block on a noiseless, echo-free 1K channel
 with the testbench's DC offset of 0.01 of full scale and IQ imbalance of
 0.1 dB and 0.5 degrees. The MER of the output cells against the transmitted
-cells is listed below after each change to ``bol_adc``. The centre carriers of
+cells is listed below after each change to ``bol_adc`` and after the
+centre-carrier correction of ``bol_chest``. The centre carriers of
 the table are 419 to 433, the data carriers within seven of the centre
 carrier 426, but the damage reaches further (section 3.4).
 
-The requirement of at least 40 dB on a noiseless, echo-free channel is not
-met. The last run reaches 34.20 dB on data and 27.67 dB on P2 (make test
-TEST=t2_mer_noiseless_1k). A floor of 34.20 dB also costs 0.50 dB of MER at
-25 dB SNR, and one of 27.67 dB costs 1.88 dB, against 0.2 dB allowed within
-the float receiver, so the second MER requirement cannot be met either while
-the floor stands. That requirement is measured by t2_mer_echo_1k at 1K only,
+The requirement of at least 40 dB on a noiseless, echo-free channel is met
+on data and closing symbols and not on P2. The last run reaches 45.59 dB on
+data, 46.31 dB on the closing symbols and 30.80 dB on P2, run with the command
+that ``make test TEST=t2_mer_noiseless_1k`` runs. The P2 figure holds every P2
+symbol of the run, also those of the acquisition frames, which the
+centre-carrier correction does not measure or correct (architecture, section
+6.4), and the first-frame P2 symbols of section 3.5. A P2 floor of 30.80 dB
+costs 1.01 dB of MER at 25 dB SNR against 0.2 dB allowed within the float
+receiver. That requirement is measured by t2_mer_echo_1k at 1K only,
 which was not run again for this account, and by no test at 32K.
 
 =====================================  ==========  ==========  =============  ============
@@ -313,9 +317,11 @@ and DC loop with gear                  34.36 dB    27.67 dB    17.29 dB       43
 and IQ loop with gear                  34.26 dB    27.70 dB    17.22 dB       43.24 dB
 and AGC hold, phase gain, restart      34.20 dB    27.67 dB    17.23 dB       42.73 dB
 rules
+and centre-carrier correction in       45.59 dB    30.80 dB    37.24 dB       46.06 dB
+``bol_chest``
 =====================================  ==========  ==========  =============  ============
 
-The last row is the run after the AGC dropout and freeze rules, the doubled
+The row before the last is the run after the AGC dropout and freeze rules, the doubled
 phase-loop gain and the DC and IQ state kept across restarts. Its changes are
 within the spread of the earlier rows, as expected of a 17.7 ms run that
 has no dropout, FEF or second acquisition. In that run the top-level float
@@ -379,8 +385,13 @@ separate the two at a zero carrier offset (bol_adc ADC Front End, section
 2.2). The damaged centre pilot is then spread by the Wiener frequency
 interpolation of ``bol_chest`` over carriers 8 to 25 from the centre, which
 reach about 33 dB. A repair must therefore restore the centre pilot, or leave
-it out, before the interpolation. Neither is built, and this floor stays open
-in the known issues.
+it out, before the interpolation. The pilot-aided correction of the
+architecture (section 6.4) restores it from the first P2 of the locked
+configuration on. The data carriers 419 to 433 then reach 37.24 dB against
+46.06 dB for the others, and the estimate tap reads 39.43 dB at the centre
+carriers of data symbols (last row of the table of section 3.3). What limits
+the centre carriers to 37 dB was not found. The acquisition frames keep the
+line.
 
 The blind IQ estimate has averaged only a few milliseconds of signal when the
 test measures, and its image follows the statistics of that signal from

@@ -179,9 +179,11 @@ RMS and repeats every frame, so a loop of any bandwidth converges to the ADC
 offset plus that line. The line is about 11 dB below one 1K carrier and about
 4 dB above one 32K carrier, so no loop bandwidth gives a centre carrier
 within 40 dB of its neighbours at any size. The correction after the
-transform is specified in the architecture (section 6.4). It is not built,
-and ``bol_adc`` keeps the loop of this section, whose measured residual at the
-front-end tap and on the centre carriers is listed below.
+transform is built in ``bol_chest`` (architecture, section 6.4), and
+``bol_adc`` keeps the loop of this section. The residual of the loop at the
+front-end tap, and the centre carriers as they were before the correction,
+are listed below. The Fixed-Point Account (section 3.4) gives the centre
+carriers with the correction.
 
 =====  ===================================  =============================  ======================
 Size   DC part of the front-end tap         Data MER, centre carriers      Test
