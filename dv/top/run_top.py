@@ -72,6 +72,7 @@ TESTS = {
     "t2_awgn": {
         "args": ["+snr=25"],
         "frames": 2,
+        "centre_span": 7,
     },
     "t2_acq": {
         "args": ["+snr=25", "+stop_after_l1=1", "+fw_l1_ready=0"],
@@ -93,6 +94,7 @@ TESTS = {
         "args": ["+snr=25", "+echo_delay=32", "+echo_db=0", "+echo_phase=62", "+l1_votes=3"],
         "frames": 2,
         "mer_model": {"p2": 0.2, "data": 0.2},
+        "centre_span": 7,
     },
     "t2_pp_change": {
         "args": ["+snr=30", "+change_frame=5", "+b_dy=4", "+b_qam=3"],
@@ -273,6 +275,7 @@ TESTS = {
         "args": ["+snr=25"],
         "frames": 2,
         "csi": 0.5,
+        "centre_span": 7,
     },
     "csi_echo": {
         "args": ["+snr=25", "+echo_delay=32", "+echo_db=0", "+echo_phase=62", "+l1_votes=3"],
@@ -425,6 +428,7 @@ DVBT_TESTS = {
         "args": ["+snr=25"],
         "frames": 1,
         "mer_model": {"dvbt": 0.2},
+        "centre_span": 7,
     },
     "dvbt_mer_noiseless": {
         "args": ["+snr=200"],
