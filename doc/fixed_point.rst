@@ -481,14 +481,18 @@ choice:
 * The DC loop removes the signal's own line at DC, which damages the centre
   carrier and, through the Wiener interpolation, its neighbours. The centre
   carriers of the estimate read 20.9 dB at 1K, 28.0 dB at 2K, 29.9 dB at 4K
-  and 18.6 dB at 8K on data symbols (section 3.4).
+  and 18.6 dB at 8K on data symbols (section 3.4). With the centre-carrier
+  correction of ``bol_chest`` they read 39.43 dB at 1K and 35.14 dB at 2K
+  (``t2_mer_noiseless_1k`` and ``t2_mer_noiseless_2k``). 4K and 8K were not
+  run again.
 
 The fixed-point rests lie at 67.7 dB and better after the front end and at
 55.6 dB and better after the resampler, whose 12-bit output dominates, so no
 stage was widened, rounded or rescaled. The end-to-end figure stays below
 40 dB until the three stages above are corrected (architecture, section 6.4,
-and the tracking specification), and the requirement is not met at 1K, 2K,
-4K and 8K. 16K and 32K were not measured with the taps.
+and the tracking specification). With the centre-carrier correction the
+requirement is met at 1K on data and closing symbols and not on P2, and it is
+not met at 2K, 4K and 8K. 16K and 32K were not measured with the taps.
 
 4 P1 and GI Branches
 ====================
