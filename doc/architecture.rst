@@ -442,6 +442,9 @@ for the reason given:
   no such row. On the turned columns a path ``tau`` samples after the window
   advance leaves an error 48 dB below the path at ``2 pi S tau / N = 1.18``
   (a 0 dB echo at 32 samples at 1K with ``S = 6``). Six points left 20.5 dB.
+  A path beyond about ``N / (3 S)`` samples after the window advance is not
+  interpolated, and the line is then measured with a bias (channel estimator
+  specification, section 3.12).
 * Only P2, frame-closing and DVB-T symbols are measured. The columns of a T2
   data symbol can take the estimate of a P2 unloaded before the average was
   valid, and that estimate carries the line through the Wiener

@@ -520,7 +520,13 @@ twelve-point Lagrange weights listed below, which sum to exactly ``2^14``.
 For a path ``tau`` samples after the window advance the interpolation error
 is ``1 - sum_m w_|m| exp(j u m)`` of the path, with ``u = 2 pi S' tau / N``.
 It is 48 dB below the path at ``u = 1.18`` (``S = 6``, ``tau = 32`` at 1K) and
-27 dB below it at ``u = 1.5``.
+27 dB below it at ``u = 1.5``, and above ``u = 2`` it is as large as the
+path. A channel with paths that far after the window advance (a pre-echo
+placed first, or an echo near the guard at ``S = 6``) therefore biases every
+measurement by a part of ``H_c X_c``. In T2 the pilot sign at ``c`` changes
+from symbol to symbol, so the average reduces that bias, while in DVB-T the
+sign is fixed and the bias stays. On such channels firmware should leave
+``CTL_CCEN`` low.
 
 The line of the symbol at its exponent ``e`` is
 ``D_m = Y_c - round(H_c X_c / 2^14) + U``, where ``Y_c`` is the cell on
