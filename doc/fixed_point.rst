@@ -304,8 +304,10 @@ symbol of the run, also those of the acquisition frames, which the
 centre-carrier correction does not measure or correct (architecture, section
 6.4), and the first-frame P2 symbols of section 3.5. A P2 floor of 30.80 dB
 costs 1.01 dB of MER at 25 dB SNR against 0.2 dB allowed within the float
-receiver. That requirement is measured by t2_mer_echo_1k at 1K only,
-which was not run again for this account, and by no test at 32K.
+receiver. With the correction ``t2_awgn_1k`` lies 0.06 dB (data) and
+1.45 dB (P2) below the float receiver, and ``t2_mer_echo_1k`` lies 2.20 dB
+(data) and 0.30 dB (P2) above it, each run with the command of its ``make
+test`` entry. No test measures that requirement at 32K.
 
 =====================================  ==========  ==========  =============  ============
 Chain                                  Data        P2          Data, centre   Data, other
