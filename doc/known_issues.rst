@@ -7,9 +7,9 @@ Bolero-DEMOD Known Issues
 
 The tests below fail and stay in the suite. ``dv/known_issues.txt`` names them,
 so ``make test`` runs them and reports them apart without failing.
-``dvbt_awgn_2k_g4``, ``dvbt_mer_noiseless_2k``, ``dvbt_echo_2k``,
-``miso_awgn_32k``, ``miso_late_tx2_1k`` and ``miso_noiseless_32k`` belong to
-the full suite (``make test SUITE=full``), the others to the CI suite.
+``dvbt_awgn_2k_g4``, ``dvbt_echo_2k``, ``miso_awgn_32k``, ``miso_late_tx2_1k``
+and ``miso_noiseless_32k`` belong to the full suite (``make test SUITE=full``),
+the others to the CI suite.
 
 .. list-table::
    :header-rows: 1
@@ -96,12 +96,6 @@ the full suite (``make test SUITE=full``), the others to the CI suite.
    * - ``dvbt_awgn_2k_g4``
      - Data MER 24.07 dB, 0.29 dB below the float receiver (24.36 dB) against
        0.2 dB. Guard, TPS, lock and tags correct.
-   * - ``dvbt_awgn_2k_g32``
-     - Data MER 24.14 dB, 0.25 dB below the float receiver (24.39 dB) against
-       0.2 dB. Guard, TPS, lock and tags correct.
-   * - ``dvbt_mer_noiseless_2k``
-     - Noiseless data MER 37.71 dB against 40 dB. Carriers 845 to 859 at 19.4
-       dB, the others 41.8 dB, the centre-carrier error of t2_mer_noiseless_1k.
    * - ``dvbt_echo_2k``
      - 0 dB echo at half the 1/8 guard: data MER 10.13 dB, 0.37 dB below the
        float receiver (10.50 dB) against 0.2 dB.
@@ -236,8 +230,8 @@ names the test that measured it.
 
 The following are not built:
 
-* The pilot-aided correction of the centre carrier and of the image after the
-  transform (architecture, section 6.4).
+* The image measurement after the transform (architecture, section 6.4).
+  The IQ loop of ``bol_adc`` stays blind.
 * The capture of both jobs of a MISO impulse-response pair and
   ``G_CIR_EXP2`` (interface, section 5.1, and the register map, section 2).
   ``bol_csr_cap_cir`` still takes one job, which is the odd-class job when
@@ -262,7 +256,13 @@ Front end and acquisition:
 
 * At a zero carrier offset the blind DC and IQ loops converge to the
   signal's own line at DC and its own improperness (image 36.5 dB below the
-  signal at 2K). No loop bandwidth removes either.
+  signal at 2K). No loop bandwidth removes either. The centre-carrier
+  correction after the transform removes the line from the locked frames
+  only, so the P2 symbols of the acquisition frames keep it.
+* The centre-carrier measurement is biased when paths lie more than about
+  ``N / (3 S)`` samples after the window advance, fully in DVB-T, whose pilot
+  sign at the centre carrier is fixed. Firmware must then leave ``CTL_CCEN``
+  low, and the block gives it no figure to decide by.
 * The P2 symbols of the frame in which T2 windows start are issued from the
   ring before the CP check and the fractional step, and keep the P1 fraction
   error (20.8 to 21.1 dB at 4K and 15.2 to 15.4 dB at 8K noiseless, 14.5 dB
