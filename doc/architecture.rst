@@ -157,6 +157,20 @@ with its tags. ``advance`` is ``CTL_WADV``. ``offset`` is the window offset set
 by ``bol_trk``. The P1 itself occupies 2,048 samples ahead of the first P2
 symbol.
 
+``CTL_WADV`` is the delay from the window start at which the window places the
+centre of the channel. In acquisition that centre is the frame timing from
+P1 (T2) or the guard-interval peak (DVB-T). Once ``bol_trk`` requests
+offsets it is the midpoint of the first and last path of the impulse
+response (bol_trk Tracking, section 3.8). Firmware sets ``CTL_WADV`` to
+``N_G / 2``, so that every path of a span up to ``N_G`` lies in the guard
+with equal margins at both ends, and the Wiener banks, which are turned to
+``CTL_WADV`` (section 6.1), see the paths centred. The earlier rule placed
+the first path ``CTL_WADV = N_G / 4`` samples in. It put the last path of
+any span above ``3 N_G / 4`` past the guard and left a post-echo in the edge
+of the bank, and it read the taps of the last quarter of a job as
+pre-echoes, which took a 0 dB echo at 120 samples of a 1K symbol with
+``Dx = 6`` for a pre-echo and moved the window 107 samples early.
+
 ``bol_trk`` requests window offsets as absolute values, computed from the
 tagged offset of the symbol whose measurement it used, and ``bol_gi`` sets the
 offset rather than adding to it, so a measurement taken before a move never
@@ -342,8 +356,10 @@ equalized, time-filters it, interpolates in frequency with the selected Wiener
 bank and passes each carrier on ``ce_*``. The Wiener coefficients are real, so
 they fit a delay profile centred on zero. Each pilot column is therefore
 turned by ``2 pi k CTL_WADV / N`` before the interpolation, which centres the
-channel that the window advance places ``CTL_WADV`` samples in, and the
-estimate is turned back after it. ``bol_eq`` equalizes, ``bol_cell``
+channel that the window places around ``CTL_WADV`` (section 4.2), and the
+estimate is turned back after it. The turn is the same for every symbol and
+does not follow the measured paths, because the window itself is moved to
+put their midpoint there. ``bol_eq`` equalizes, ``bol_cell``
 keeps data cells only.
 
 6.2 Time filter
@@ -530,8 +546,10 @@ class.
    instead, which lies on the first path when its part reaches it. A window
    there holds all of the first path and never nulls a carrier, whereas a
    window half-way between the paths of a 0 dB echo cuts both. The frame
-   timing stays on the centre, so the P2 and data windows are placed as
-   before. The fractional offset is the angle of the
+   timing stays on the centre, which the acquisition windows place at
+   ``CTL_WADV`` (section 4.2). The P2 symbols of acquisition are therefore
+   interpolated around the centre of a 0 dB echo pair, where the P2 bank
+   holds both paths, instead of around its first path. The fractional offset is the angle of the
    metric-weighted phasor sum of the combined correlator output over the
    samples above half the threshold, because the angle at the maximum alone
    is biased where the parts overlap. P1 events seen before step 1 has
@@ -630,6 +648,27 @@ The alignment is given by a tag rather than by the time of a commit, because
 firmware cannot place an APB write on a symbol boundary. The phase detector
 belongs to ``bol_gi``, which now also reads the transform's unload bus
 (``fo_*``), because the symbol count that the phase corrects is kept there.
+
+On a single-frequency network the window follows the rule of section 4.2
+from the first impulse response on, and the figures for a 0 dB echo at the
+guard are those listed below (bol_trk Tracking, section 3.8.1). ``N`` is the
+FFT size, ``N_G`` the guard and ``e`` the distance of the echo past the
+guard.
+
+==========================  ==================================  =========================================
+0 dB echo at delay ``d``    Window start                        Effect
+==========================  ==================================  =========================================
+``d <= N_G``                ``(N_G - d) / 2`` before the first  no intersymbol interference, MER as the
+                            path                                float receiver on the same channel
+``d = N_G + e``             ``e / 2`` after the first path      each path ``e / 2`` outside the guard,
+                                                                interference about ``e / N`` of the
+                                                                power (18.1 dB below it at 1K for
+                                                                ``e = 16``), lock kept
+==========================  ==================================  =========================================
+
+The acquisition places P2 windows from the P1 timing, whose error on a 0 dB
+pair is a fraction of ``d``, so a pair past the guard also leaves part of
+a path outside it for the P2 symbols that carry L1.
 
 Loss of lock is declared on ``CTL_LOSS`` consecutive P1 misses, on a collapse
 of the CP correlation or on a timeout. ``bol_ctl`` then restarts from step 1

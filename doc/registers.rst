@@ -225,7 +225,8 @@ Offset      Name            Access  Fields
                                     FFT log2 [16:13]
 0x094       ``C_GICFG``     RW      hypotheses in use [3:0] 0 to 8, threshold [15:4],
                                     longest filter [19:16]
-0x098       ``C_WIN``       RW      window advance [12:0]
+0x098       ``C_WIN``       RW      window advance [12:0], delay of the channel centre from the
+                                    window start, normally half the guard
 0x09C       ``C_TRK0``      RW      FLL KP [4:0], FLL KI [9:5], SCO KP [14:10], SCO KI [19:15],
                                     CP search range [26:20] 0 to 64
 0x0A0       ``C_TRK1``      RW      CP slope distance [7:0], CP collapse threshold [15:8]

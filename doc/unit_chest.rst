@@ -201,9 +201,10 @@ which a bank counts as in use is that of the register specification (section
 5.2), and ``bol_csr`` applies it.
 
 The coefficients are real, so a bank fits a delay profile centred on zero
-delay. The window places the first path ``CTL_WADV`` samples after its start,
-which for an echo-free channel is a phase slope of ``2 pi k CTL_WADV / N``
-across the band. Column ``j`` is therefore turned by
+delay. The window places the midpoint of the first and last path
+``CTL_WADV`` samples after its start (architecture, section 4.2), which for
+an echo-free channel is a phase slope of ``2 pi k CTL_WADV / N`` across the
+band. Column ``j`` is therefore turned by
 ``exp(+j 2 pi j S CTL_WADV / N)`` before the sum, and the estimate of carrier
 ``k`` is turned back by ``exp(-j 2 pi k CTL_WADV / N)``. Both angles are taken
 modulo ``2^16`` of a turn. The P2 estimate written to the pilot memory is the

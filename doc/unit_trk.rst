@@ -14,7 +14,7 @@ Farrow accumulator. ``trk_cpe`` is the running sum of the CPE steps since the
 last restart, so the phase rotation between two symbols' observations is the
 difference of their ``trk_cpe`` values plus ``2 pi k D / N`` for a window move
 of ``D`` samples. From the impulse-response jobs of ``bol_chest`` the unit
-finds the first path and requests an absolute window offset.
+finds the first and last path and requests an absolute window offset.
 
 2 Ports
 =======
@@ -250,26 +250,80 @@ it. Without signal ``rho`` is about ``1 / sqrt(number of CPs)``, about 0.25 at
 3.8 Window placement
 --------------------
 
+The window is placed so that the midpoint of the first and the last path lies
+``CTL_WADV`` samples after the window start. A channel whose paths span ``s``
+samples then starts ``CTL_WADV - s/2`` samples after the window start, and
+with ``CTL_WADV = N_G / 2`` every path lies in the guard while ``s`` is at
+most ``N_G``, with the same margin ``(N_G - s) / 2`` at both ends. The
+midpoint is used rather than the first path because it is the centre of the
+delay profile that the Wiener banks are turned to (Bolero-DEMOD
+Architecture, section 6.1), and because the main-lobe width of each path
+widens the measured span by the same amount at both ends, so the midpoint
+is not biased by it.
+
 An impulse-response job (``KIND_CIR``) of this channel unloads ``M`` taps
-``n = 0`` to ``M - 1``. A path of delay ``tau`` samples from the window start
-lies at tap ``n = tau Dx M / N``, and taps from ``3M/4`` on are taken as
-pre-echoes, tap ``n - M``. The power of every tap is reduced to its level in
-half-octaves (1.5 dB) and, for each of the 64 levels and for the pre-echo and
-main regions separately, the earliest tap at or above that level is kept, so
-no tap needs storing. At the last tap the level 12 dB (eight half-octaves)
-below the peak selects the first path, earliest in the pre-echo region when
-there is one. Its delay ``tau = n 2^(log2 N - log2 M) / Dx`` is formed with a
-serial divider (truncated toward zero), and
+``n = 0`` to ``M - 1``, which cover ``N / Dx`` samples. A path of delay
+``tau`` samples from the window start lies at tap ``n = tau Dx M / N``. Taps
+are read as delays within half a job either side of the advance. With the
+centre tap
 
 ::
 
-    trk_win_off = JT_WOFF of the job + tau - CTL_WADV
+    c = (CTL_WADV * Dx) >> (log2 N - log2 M)
 
-pulses on ``trk_win_valid``, saturated to 16 bits, while ``ctl_trk_en`` is high
-and ``ctl_trk_freeze`` low. The window then starts ``CTL_WADV`` samples ahead
-of the first path. The threshold is fixed in the unit, because the control
-vector has no field for it, and its 1.5 dB granularity decides paths that lie
-within 1.5 dB of 12 dB below the peak either way.
+taps from ``min(c + M/2, M)`` on are early paths, tap ``n - M``, and the
+others are delays ``n``. The power of every tap is reduced to its level in
+half-octaves (1.5 dB), and for each of the 64 levels and for the early and
+main regions separately the earliest and the latest tap at or above that
+level are kept, so no tap needs storing. At the last tap the level 12 dB
+(eight half-octaves) below the peak selects the paths. The first path is
+the earliest early tap at that level, or the earliest main tap when no early
+tap reaches it. The last path is the latest main tap, or the latest early
+tap when no main tap reaches the level. With ``f`` and ``l`` the signed taps
+of the two,
+
+::
+
+    mid         = ((|f + l| << (log2 N - log2 M)) + Dx) / (2 Dx)    serial divider
+    trk_win_off = JT_WOFF of the job + sign(f + l) mid - CTL_WADV
+
+pulses on ``trk_win_valid``, saturated to 16 bits, while ``ctl_trk_en`` is
+high and ``ctl_trk_freeze`` low. The midpoint is rounded half away from
+zero. The threshold is fixed in the unit, because the control vector has no
+field for it, and its 1.5 dB granularity decides paths that lie within 1.5
+dB of 12 dB below the peak either way.
+
+The reading of taps around the advance assumes that the paths of the job lie
+within ``N / (2 Dx)`` samples of it. Once a request has taken effect this
+holds for every channel whose span is below ``N / Dx`` less twice the largest
+move between two jobs. The first job after acquisition comes from a window
+placed from the P1 timing, which is the centre of the P1 correlation region
+and lies between the paths of a 0 dB echo (Bolero-DEMOD Architecture,
+section 7), so the paths of that job lie around the advance as well. A path
+beyond half a job from the advance is read on the wrong side and moves the
+window by ``N / Dx`` samples less its delay.
+
+3.8.1 Echoes at the guard
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A 0 dB echo of delay ``d`` inside the guard places the window
+``(N_G - d) / 2`` samples ahead of the first path, so neither path causes
+intersymbol interference, and the figures degrade only by the notches of
+the two-path channel, as in the float receiver. A 0 dB echo ``e`` samples
+past the guard (``d = N_G + e``) places the window ``e / 2`` samples after
+the first path. Each path then has ``e / 2`` samples outside the guard. The
+intersymbol and intercarrier interference together have about ``e / N`` of
+the received power for two equal paths, wherever the window lies between the
+two paths, so the signal-to-interference ratio of the transform output is
+about ``10 log10(N / e)`` dB (18.1 dB for ``e = 16`` at 1K, 33.1 dB at 32K).
+The MER of P2 and data cells falls by that interference together with the
+noise. The CP correlation ``rho`` falls by less than ``e / N``, far above
+``CTL_CPCOL``, and the P1 detection does not depend on the window, so lock
+is kept. The channel estimate holds both paths while ``d`` stays below the
+span of the Wiener bank in use, ``(b + 1) N / 32`` samples for bank ``b``
+of the project's table set, centred on the advance, and below ``N / Dx``.
+``echo_past_guard_1k`` and ``echo_past_guard_32k`` measure the figures
+against the float receiver, which places its window by the same rule.
 
 3.9 Sampling pull-in
 --------------------
@@ -371,9 +425,10 @@ trk_loop               a frequency step, loops against the PI equations, freeze
 trk_loop_vl            trk_loop under Verilator
 trk_collapse           four symbols without signal raise ``trk_collapse``, the
                        correlation against the model
-trk_win_1k             six impulse responses with pre-echoes, echoes below the
-                       threshold, a late echo, ``ctl_trk_en`` low and freeze;
-                       offsets exact, 1K, ``Dx = 3``
+trk_win_1k             eight impulse responses with early paths, echoes below the
+                       threshold, a late echo, a 0 dB pair read across the
+                       early boundary, ``ctl_trk_en`` low and freeze; offsets
+                       exact against the midpoint rule, 1K, ``Dx = 3``
 trk_win_32k            the same at 32K, ``M = 16384``
 trk_win_8k_vl          8K, ``Dx = 12``, under Verilator
 trk_pull_8k            pull-in of 0.35 carriers after a zero CP result, and after an

@@ -280,9 +280,10 @@ resamples to the elementary rate with a Kaiser-windowed sinc of 337 taps at
   section 3.1), from the frame start after the first P1, and the residual
   fine offset from the argument of the correlation summed over the peaks of
   the winning run;
-* the window placed a quarter of the guard early from the first path of the
-  impulse response measured on the P2 pilots, the earliest tap within 12 dB
-  of the strongest;
+* the window placed with the midpoint of the first and last path half the
+  guard after its start, from the impulse response measured on the P2
+  pilots, the paths being the taps within 12 dB of the strongest, read as
+  delays within half its span of the advance;
 * least-squares estimates at the pilots, turned by the window advance as the
   block does (section 6.1 of the architecture specification), interpolated in
   frequency with the Wiener bank of the configuration for data and closing
@@ -466,12 +467,12 @@ echo delays scale with the guard. A 0 dB echo has a phase of 62 degrees.
 ===========================  ====================================================  ====================================
 Test                         Stimulus                                              Targets beyond the invariants
 ===========================  ====================================================  ====================================
-``sfn_pre_echo_1k``          1K and 32K, 25 dB SNR, 0 dB pre-echo at half the      window on the first path (section
+``sfn_pre_echo_1k``          1K and 32K, 25 dB SNR, 0 dB pre-echo at half the      window centred on the paths (section
                              guard but at most 300 samples (64 at 1K, 300 at       5.1), P2 and data MER within 0.2 dB
                              32K), L1 summed over three frames                     of the receiver, lock kept
 ``echo_inside_guard_1k``     1K and 32K, 0 dB echo at the guard less 8 samples     as ``sfn_pre_echo_1k``
                              (120 at 1K)
-``echo_past_guard_1k``       1K and 32K, 0 dB echo at the guard plus 16 samples    window on the first path, lock kept,
+``echo_past_guard_1k``       1K and 32K, 0 dB echo at the guard plus 16 samples    window centred on the paths, lock kept,
                              (144 at 1K)                                           P2 and data MER within 0.2 dB of
                                                                                    the receiver
 ``p1_edge_hi_plus_1k``       carrier offset +64.45 P1 spacings                     P1 offset within 0.1 spacings, lock
@@ -479,8 +480,8 @@ Test                         Stimulus                                           
 ``p1_edge_hi_minus_1k``      +63.55 spacings                                       as above
 ``p1_edge_lo_plus_1k``       -63.55 spacings                                       as above
 ``p1_edge_lo_minus_1k``      -64.45 spacings                                       as above
-``p1_sfn_top_2k``            2K, guard 1/4, 0 dB echo at 300 samples               acquisition and lock kept, window on
-                                                                                   the first path
+``p1_sfn_top_2k``            2K, guard 1/4, 0 dB echo at 300 samples               acquisition and lock kept, window
+                                                                                   centred on the paths
 ``cw_dc_1k``                 CW at DC at signal power                              lock kept, MER printed
 ``cw_p1_band_1k``            CW at 1.234567 MHz at signal power                    lock kept, MER printed
 ``cw_p1_band_m6_1k``         CW at 1.234567 MHz, 6 dB below the signal power       lock kept, MER printed
@@ -548,11 +549,12 @@ The window offset is read from the guard unit's status word at the end of the
 run. It is relative to the frame timing of the block's P1, which is not
 visible at the ports. The check takes the block's P1 timing to be the float
 receiver's, whose detector follows the same centre rule, and so compares the
-offset with ``-t``, the true first path less the advance, where ``t`` is the
-median timing error of the receiver's P1 detections against the sent P1. The
-tolerance is the spread of those timing errors plus one sample. The window
-must also start inside the ISI-free range, from the last path less the guard
-to the first path, when the echo leaves one.
+offset with ``m - t``, where ``m`` is the midpoint of the sent paths from the
+sent P1 and ``t`` the median timing error of the receiver's P1 detections
+against the sent P1. The tolerance is the spread of those timing errors plus
+one sample. The window must also start inside the ISI-free range, from the
+last path less the guard to the first path, when the paths span no more
+than the guard.
 
 5.2 Loss checks
 ---------------
@@ -837,8 +839,9 @@ agree with the run rule of the guard-interval unit specification (section
 same samples. The integer offset
 is the shift within plus or minus 8 carriers that maximizes the coherent sum
 of the continual pilots of consecutive symbols. The pilot phase is the one
-with the most power on its scattered-pilot carriers. The window is placed on
-the first path a quarter of the guard early. TPS is decoded as by the
+with the most power on its scattered-pilot carriers. The window is placed
+with the midpoint of the first and last path half the guard after its
+start. TPS is decoded as by the
 stand-in, and the frame start of the first synchronization word must agree
 with the pilot phase. The channel is estimated from the scattered pilots,
 linearly interpolated in time between the observations of each column, and
