@@ -87,8 +87,9 @@ module bol_chest_eq #(
   // Delay centre
   // ==========================================================================
   // The banks are real, so they fit a delay profile centred on zero. The
-  // window places the first path CTL_WADV samples in, so columns are turned
-  // by 2 pi k CTL_WADV / N before the sum and the estimate is turned back.
+  // window places the centre of the paths CTL_WADV samples in, so columns are
+  // turned by 2 pi k CTL_WADV / N before the sum and the estimate is turned
+  // back.
   wire [4:0] centre_shift = 5'd16 - {1'b0, log2n};
   wire [15:0] centre_full = {3'd0, eq_centre} << centre_shift;
   reg [15:0] centre_step_q;

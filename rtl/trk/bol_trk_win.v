@@ -1,9 +1,10 @@
 // ============================================================================
 // bol_trk_win.v : window placement from the first path
 // ============================================================================
-// The first path is the earliest tap whose power is within WIN_THR_BINS
-// half-octaves (12 dB) of the peak. Taps in the last quarter of the impulse
-// response are pre-echoes and come first in delay order.
+// Paths are the taps within WIN_THR_BINS half-octaves (12 dB) of the peak.
+// The window is moved so that the midpoint of the first and last path lies
+// advance samples after its start. Taps are read as delays within half a
+// span either side of that point, so those past it are early paths.
 module bol_trk_win (
     input  wire               clk,
     input  wire               rst_n,
@@ -109,33 +110,51 @@ module bol_trk_win (
   end
 
   // ==========================================================================
-  // w3: earliest tap at or above every level, in each region
+  // w3: earliest and latest tap at or above every level, in each region
   // ==========================================================================
   reg [3:0] log2m_q, log2n_q;
   reg [5:0] dx_q;
   reg signed [15:0] woff_q;
+  reg [18:0] centre_prod_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      log2m_q <= 4'd9;
-      log2n_q <= 4'd10;
-      dx_q    <= 6'd3;
-      woff_q  <= 16'sd0;
+      log2m_q       <= 4'd9;
+      log2n_q       <= 4'd10;
+      dx_q          <= 6'd3;
+      woff_q        <= 16'sd0;
+      centre_prod_q <= 19'd0;
     end else if (in_valid && in_first) begin
-      log2m_q <= in_log2m;
-      log2n_q <= in_log2n;
-      dx_q    <= in_dx;
-      woff_q  <= in_woff;
+      log2m_q       <= in_log2m;
+      log2n_q       <= in_log2n;
+      dx_q          <= in_dx;
+      woff_q        <= in_woff;
+      centre_prod_q <= advance * in_dx;
     end
   end
 
+  wire [ 3:0] scale_sh = (log2n_q > log2m_q) ? log2n_q - log2m_q : 4'd0;
   wire [IDX_W:0] m_size = {{IDX_W{1'b0}}, 1'b1} << log2m_q;
-  wire [IDX_W:0] pre_start = m_size - (m_size >> 2);
-  wire pre_w2 = ({1'b0, k_w2} >= pre_start);
 
-  reg [LEVELS-1:0] seen_pre_q, seen_main_q;
-  reg [IDX_W-1:0] first_pre_q[0:LEVELS-1];
+  // Early region from half a job past the centre tap. The centre tap is
+  // advance * Dx * M / N, and a centre past half the job leaves no early taps.
+  reg [IDX_W:0] early_start_q;
+  wire [18:0] centre_tap = centre_prod_q >> scale_sh;
+  wire [19:0] early_sum = {1'b0, centre_tap} + {4'd0, m_size >> 1};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) early_start_q <= {(IDX_W + 1) {1'b0}};
+    else if (early_sum >= {4'd0, m_size}) early_start_q <= m_size;
+    else early_start_q <= early_sum[IDX_W:0];
+  end
+
+  wire early_w2 = ({1'b0, k_w2} >= early_start_q);
+
+  reg [LEVELS-1:0] seen_early_q, seen_main_q;
+  reg [IDX_W-1:0] first_early_q[0:LEVELS-1];
   reg [IDX_W-1:0] first_main_q[0:LEVELS-1];
+  reg [IDX_W-1:0] last_early_q[0:LEVELS-1];
+  reg [IDX_W-1:0] last_main_q[0:LEVELS-1];
   reg [LVL_W-1:0] peak_q;
   reg done_q;
 
@@ -162,14 +181,14 @@ module bol_trk_win (
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          seen_pre_q[lvl]  <= 1'b0;
-          seen_main_q[lvl] <= 1'b0;
+          seen_early_q[lvl] <= 1'b0;
+          seen_main_q[lvl]  <= 1'b0;
         end else if (v_w2) begin
           if (first_w2) begin
-            seen_pre_q[lvl]  <= pre_w2 && reach;
-            seen_main_q[lvl] <= !pre_w2 && reach;
+            seen_early_q[lvl] <= early_w2 && reach;
+            seen_main_q[lvl]  <= !early_w2 && reach;
           end else if (reach) begin
-            if (pre_w2) seen_pre_q[lvl] <= 1'b1;
+            if (early_w2) seen_early_q[lvl] <= 1'b1;
             else seen_main_q[lvl] <= 1'b1;
           end
         end
@@ -177,22 +196,36 @@ module bol_trk_win (
 
       always @(posedge clk) begin
         if (v_w2 && reach) begin
-          if (pre_w2 && (first_w2 || !seen_pre_q[lvl])) first_pre_q[lvl] <= k_w2;
-          if (!pre_w2 && (first_w2 || !seen_main_q[lvl])) first_main_q[lvl] <= k_w2;
+          if (early_w2 && (first_w2 || !seen_early_q[lvl])) first_early_q[lvl] <= k_w2;
+          if (!early_w2 && (first_w2 || !seen_main_q[lvl])) first_main_q[lvl] <= k_w2;
+          if (early_w2) last_early_q[lvl] <= k_w2;
+          else last_main_q[lvl] <= k_w2;
         end
       end
     end
   endgenerate
 
   // ==========================================================================
-  // First path in samples, then the absolute offset
+  // First and last path, midpoint in samples, then the absolute offset
   // ==========================================================================
-  // delay = tap * N / (Dx * M), with pre-echo taps taken as tap - M
+  // Early taps stand for tap - M, so they come first in delay order and are
+  // the last path only when no main tap reaches the level.
   wire [LVL_W-1:0] target = (peak_q > WIN_THR_BINS) ? peak_q - WIN_THR_BINS : {LVL_W{1'b0}};
-  wire use_pre = seen_pre_q[target];
-  wire [IDX_W:0] tap_mag = use_pre ? m_size - {1'b0, first_pre_q[target]}
-                                   : {1'b0, first_main_q[target]};
-  wire [3:0] scale_sh = (log2n_q > log2m_q) ? log2n_q - log2m_q : 4'd0;
+  wire use_early_first = seen_early_q[target];
+  wire use_early_last = !seen_main_q[target];
+  wire signed [IDX_W+1:0] first_tap = use_early_first
+      ? $signed({2'b00, first_early_q[target]}) - $signed({1'b0, m_size})
+      : $signed({2'b00, first_main_q[target]});
+  wire signed [IDX_W+1:0] last_tap = use_early_last
+      ? $signed({2'b00, last_early_q[target]}) - $signed({1'b0, m_size})
+      : $signed({2'b00, last_main_q[target]});
+
+  reg signed [IDX_W+1:0] first_tap_q;
+  reg signed [IDX_W+1:0] last_tap_q;
+  reg sum_ready_q;
+  wire signed [IDX_W+2:0] tap_sum = {first_tap_q[IDX_W+1], first_tap_q}
+                                  + {last_tap_q[IDX_W+1], last_tap_q};
+  wire [IDX_W+2:0] sum_mag = tap_sum[IDX_W+2] ? -tap_sum : tap_sum;
 
   reg div_start;
   reg neg_q;
@@ -202,13 +235,15 @@ module bol_trk_win (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] div_quot;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [5:0] dx_safe = (dx_q == 6'd0) ? 6'd1 : dx_q;
 
+  // delay = (first + last) * N / (2 Dx M), rounded half away from zero
   bol_trk_sdiv u_div (
       .clk  (clk),
       .rst_n(rst_n),
       .start(div_start),
-      .num  ({16'd0, {16'd0, tap_mag} << scale_sh}),
-      .den  ({26'd0, (dx_q == 6'd0) ? 6'd1 : dx_q}),
+      .num  (({30'd0, sum_mag} << scale_sh) + {42'd0, dx_safe}),
+      .den  ({25'd0, dx_safe, 1'b0}),
       .done (div_done),
       .quot (div_quot)
   );
@@ -222,20 +257,28 @@ module bol_trk_win (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      div_start <= 1'b0;
-      neg_q     <= 1'b0;
-      busy_q    <= 1'b0;
-      win_valid <= 1'b0;
-      win_off   <= 16'sd0;
+      first_tap_q <= {(IDX_W + 2) {1'b0}};
+      last_tap_q  <= {(IDX_W + 2) {1'b0}};
+      sum_ready_q <= 1'b0;
+      div_start   <= 1'b0;
+      neg_q       <= 1'b0;
+      busy_q      <= 1'b0;
+      win_valid   <= 1'b0;
+      win_off     <= 16'sd0;
     end else begin
-      div_start <= 1'b0;
-      win_valid <= 1'b0;
+      sum_ready_q <= 1'b0;
+      div_start   <= 1'b0;
+      win_valid   <= 1'b0;
       if (clear) begin
         busy_q <= 1'b0;
       end else if (done_q && enable && !busy_q) begin
-        neg_q     <= use_pre;
+        first_tap_q <= first_tap;
+        last_tap_q  <= last_tap;
+        sum_ready_q <= 1'b1;
+        busy_q      <= 1'b1;
+      end else if (sum_ready_q) begin
+        neg_q     <= tap_sum[IDX_W+2];
         div_start <= 1'b1;
-        busy_q    <= 1'b1;
       end else if (busy_q && div_done) begin
         busy_q    <= 1'b0;
         win_valid <= 1'b1;

@@ -349,6 +349,8 @@ def mode_win(args, rng):
         (3, [(33, 0.0)], 0, 0),
         (3, [(33, 0.0)], 1, 1),
         (-2, [(0, 0.0), (m // 2 - 10, -4.0)], 1, 0),
+        (5, [(10, 0.0), (m // 2 + m // 8, 0.0)], 1, 0),
+        (0, [(-m // 4, 0.0), (m // 4, -1.0)], 1, 0),
     ]
     symbols, expect = [], []
     for woff, paths, trk_en, freeze in cases:
@@ -358,11 +360,13 @@ def mode_win(args, rng):
         scale = 2**14 / np.max(np.abs(taps))
         y = np.round(taps.real * scale) + 1j * np.round(taps.imag * scale)
         power = np.abs(y) ** 2
-        order = [t for t in range(m) if t >= m - m // 4] + [t for t in range(m) if t < m - m // 4]
-        first = next(t for t in order if power[t] >= power.max() * 10 ** (-12 / 10))
-        signed = first - m if first >= m - m // 4 else first
-        mag = (abs(signed) << (args.log2n - log2m)) // args.dx
-        delay = -mag if signed < 0 else mag
+        strong = [t for t in range(m) if power[t] >= power.max() * 10 ** (-12 / 10)]
+        shift = args.log2n - log2m
+        early = min(((args.wadv * args.dx) >> shift) + m // 2, m)
+        signed = [t - m if t >= early else t for t in strong]
+        total = min(signed) + max(signed)
+        mag = ((abs(total) << shift) + args.dx) // (2 * args.dx)
+        delay = -mag if total < 0 else mag
         if trk_en and not freeze:
             expect.append(woff + delay - args.wadv)
         symbols.append(Symbol(labels=np.arange(m), y=y, sym=len(symbols), woff=woff, cir=1,
