@@ -148,6 +148,7 @@ P1_FULL = 4095           # samples written before a trigger
 P1_AREA = 80             # area limit, in thresholds
 P1_GUARD = 3.0 / 4.0     # one group of the area window at this part of the threshold
 P1_SEARCH = 65           # integer search, one beyond the range for a wrapped fraction
+P1_MATCH = 1024          # largest distance of a detection from the sent P1 it stands for
 
 
 def p1_area(metric, base, threshold):
@@ -570,6 +571,21 @@ def saturate(cells):
     return np.clip(cells.real, -OUT_LIMIT, limit) + 1j * np.clip(cells.imag, -OUT_LIMIT, limit)
 
 
+def window_move(taps, spacing, advance):
+    """Window move in samples from the tap powers of one impulse response.
+
+    Taps are read as delays within half a span either side of the advance,
+    where the window places the midpoint of the first and last path, and the
+    paths are the taps within FIRST_PATH_DB of the strongest. spacing is the
+    delay between taps in samples."""
+    span = len(taps)
+    delay = np.arange(span) * spacing
+    delay = np.where(delay >= advance + span * spacing / 2, delay - span * spacing, delay)
+    strong = taps >= 10 ** (-FIRST_PATH_DB / 10) * taps.max()
+    midpoint = 0.5 * (np.min(delay[strong]) + np.max(delay[strong]))
+    return int(np.floor(midpoint + 0.5)) - advance
+
+
 class Receiver:
     def __init__(self, r, frame, wbank, advance):
         self.r = r
@@ -597,7 +613,7 @@ class Receiver:
         return spec[bins]
 
     def first_path(self, y, sym):
-        """Offset of the first path from the window start, from the P2 pilots."""
+        """Window move that places the path midpoint at the advance, from the P2 pilots."""
         f = self.f
         cls = f.classes(sym)
         ref = f.pilots(sym, cls)
@@ -608,12 +624,9 @@ class Receiver:
             # the response of H1 + H2, from the columns of even index
             span = f.n // (2 * f.p2dx)
             taps = np.abs(np.fft.ifft(h[0::2], span)) ** 2
-        else:
-            taps = np.abs(np.fft.ifft(h, span)) ** 2
-        delay = np.arange(span)
-        delay = np.where(delay > span // 2, delay - span, delay)
-        strong = taps >= 10 ** (-FIRST_PATH_DB / 10) * taps.max()
-        return int(np.min(delay[strong]))
+            return window_move(taps, f.n / (2 * f.p2dx * span), self.advance)
+        taps = np.abs(np.fft.ifft(h, span)) ** 2
+        return window_move(taps, f.n / (f.p2dx * span), self.advance)
 
     def run_frame(self, frame_start, window_shift):
         """Equalized data cells of every symbol of one frame."""
@@ -941,10 +954,19 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     probe = Frame(log2n, guard, 6, 1, p2dx, np2, 0, 0, miso=first_miso)
     rx = Receiver(r, probe, 0 if first_miso else 3, advance)
     y0 = rx.spectrum(frame_start + 2048 + guard - advance)
-    window_shift = rx.first_path(y0, 0) - advance
+    window_shift = rx.first_path(y0, 0)
+    probe_rx = rx
+
+    def frame_shift(start):
+        # Each frame is placed from its own P2 pilots, because the P1 timing
+        # of one frame can be 20 samples off that of another, while the
+        # block's window follows the paths from symbol to symbol.
+        y = probe_rx.spectrum(start + 2048 + guard - advance)
+        return window_shift if y is None else probe_rx.first_path(y, 0)
+
     soft = np.zeros(L1_BITS)
     for det in p1[:3]:
-        out = rx.run_frame(det["start"], window_shift)
+        out = rx.run_frame(det["start"], frame_shift(det["start"]))
         if out is not None:
             soft += l1_soft(out[0][1], out[0][2])
     bits = (soft < 0).astype(int)
@@ -972,8 +994,11 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     carrier_count = np.zeros(frame.ktot)
     for det in p1:
         tx_frame = None
+        # The P1 timing of a 0 dB pair lies near the midpoint of the paths,
+        # which is 72 samples from the sent P1 at 1K past the guard, so the
+        # match allows half a P1.
         for number, info in tx_frames.items():
-            if abs(info["start"] - det["tx_start"]) < 64:
+            if abs(info["start"] - det["tx_start"]) < P1_MATCH:
                 tx_frame = number
         if tx_frame is None:
             continue
@@ -987,7 +1012,7 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
                                    miso=det["s1"] == S1_MISO),
                           announced["wbank"] if wbank is None else wbank, advance)
         rx.taps = {}
-        out = rx.run_frame(det["start"], window_shift)
+        out = rx.run_frame(det["start"], frame_shift(det["start"]))
         if out is None:
             continue
         if out[0][0] == STYPE_P2 and len(out[0][1]) >= L1_BITS:
@@ -1222,8 +1247,8 @@ def dvbt_equalize(ys, frame, phase, wbank, advance):
     return out
 
 
-def dvbt_first_path(ys, frame, phase):
-    """Offset of the first path from the window start, from four symbols of pilots."""
+def dvbt_first_path(ys, frame, phase, advance):
+    """Window move that places the path midpoint at the advance, from four symbols of pilots."""
     cols = np.arange(0, frame.ktot, DVBT_DX)
     h = np.zeros(len(cols), dtype=complex)
     ref_sign = 1.0 - 2.0 * frame.w
@@ -1232,13 +1257,10 @@ def dvbt_first_path(ys, frame, phase):
         h[sp] = ys[j][cols[sp]] * ref_sign[cols[sp]] / frame.amp["sp"]
     span = frame.n // DVBT_DX
     taps = np.abs(np.fft.ifft(h, span)) ** 2
-    delay = np.arange(span)
-    delay = np.where(delay > span // 2, delay - span, delay)
-    strong = taps >= 10 ** (-FIRST_PATH_DB / 10) * taps.max()
-    return int(np.min(delay[strong]))
+    return window_move(taps, frame.n / (DVBT_DX * span), advance)
 
 
-def run_dvbt(adc_path, tx_path, advance_div=4, wbank=1, frontend=None):
+def run_dvbt(adc_path, tx_path, advance_div=2, wbank=1, frontend=None):
     """Receives a dumped DVB-T record: size and guard, offsets, pilot phase, TPS and cells."""
     i, q, words = load_adc(adc_path)
     x = condition(i, q, words, frontend)
@@ -1283,7 +1305,7 @@ def run_dvbt(adc_path, tx_path, advance_div=4, wbank=1, frontend=None):
     count = (len(r) - first - skip) // period - 1
     ys = dvbt_spectra(r, frame, first + skip, count, advance)
     phase = dvbt_pilot_phase(ys[:16])
-    window_shift = dvbt_first_path(ys, frame, phase) - advance
+    window_shift = dvbt_first_path(ys, frame, phase, advance)
     ys = dvbt_spectra(r, frame, first + skip + window_shift, count, advance)
     result["window_shift"] = window_shift
     result["pilot_phase"] = phase

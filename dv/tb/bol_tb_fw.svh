@@ -8,7 +8,7 @@
   // Control register values
   // ==========================================================================
   localparam real HB_RATE = ADC_RATE / 2.0;
-  localparam int  WINDOW_ADVANCE_DIV = 4;
+  localparam int  WINDOW_ADVANCE_DIV = 2;
 
   // ==========================================================================
   // Stand-in settings and records
@@ -160,7 +160,7 @@
     if (cfg.dvbt) fw_dvbt_controls(c, cfg);
   endtask
 
-  // seven T2 guards of one size, window a quarter of the guard early
+  // seven T2 guards of one size, path midpoint half the guard into the window
   task automatic fw_size_controls(int c, int log2n, int guard);
     int n;
     n = 1 << log2n;

@@ -455,8 +455,8 @@ TESTS.update(DVBT_TESTS)
 # The window check takes the P1 timing of the block to be that of the float
 # receiver, whose detector follows the same centre rule. It adds the spread of
 # the receiver's P1 timing over the frames and one sample of impulse-response
-# resolution to the tolerance.
-WINDOW_ADVANCE_DIV = 4
+# resolution to the tolerance. Firmware sets the advance to half the guard.
+WINDOW_ADVANCE_DIV = 2
 
 # Wiener bank b fits a uniform profile (b + 1) N / 32 samples wide, centred on
 # the window advance. The pilot columns after time interpolation lie Dx
@@ -1057,15 +1057,17 @@ def compare_sync(spec, sim_text, model, dut, tx_frames, fefs, per_type_dut, per_
         spread = max(timing) - min(timing) + 1.0
         paths = [0, spec["echo_delay"]] if spec["echo_on"] else [0]
         last = max(paths) - min(paths)
-        start = woff - ideal - advance
-        figure(f"window offset DUT {woff}, model {model_shift}, first path at {ideal:+.1f} "
-               f"(P1 timing spread {spread - 1.0:.0f} samples); window starts {start:+.1f} "
-               f"samples from the first path, advance {advance}, ISI-free from {last - guard} to 0")
+        midpoint = 0.5 * (max(paths) + min(paths))
+        start = woff - ideal - advance - min(paths)
+        figure(f"window offset DUT {woff}, model {model_shift}, path midpoint at "
+               f"{ideal + midpoint:+.1f} (P1 timing spread {spread - 1.0:.0f} samples); window "
+               f"starts {start:+.1f} samples from the first path, advance {advance}, ISI-free "
+               f"from {last - guard} to 0")
         if spec.get("window"):
-            if abs(woff - ideal) > spread:
-                fail(f"window offset {woff} against {ideal:+.1f} for the first path less the "
-                     f"advance, tolerance {spread:.0f} samples")
-            if last <= guard - advance and not (last - guard - spread <= start <= spread):
+            if abs(woff - ideal - midpoint) > spread:
+                fail(f"window offset {woff} against {ideal + midpoint:+.1f} for the path midpoint "
+                     f"less the advance, tolerance {spread:.0f} samples")
+            if last <= guard and not (last - guard - spread <= start <= spread):
                 fail(f"window starts {start:+.1f} samples from the first path, outside the "
                      f"ISI-free range {last - guard} to 0")
     elif spec.get("window"):
@@ -1691,19 +1693,20 @@ def run_model(build, ch, rate, adc_w, spec):
             frontend = None
         if spec.get("dvbt"):
             return bol_rx.run_dvbt(adc, os.path.join(build, f"tx_ch{ch}.txt"),
+                                   advance_div=WINDOW_ADVANCE_DIV,
                                    wbank=int(plus_value(spec, "wbank", 1)), frontend=frontend)
         if spec.get("cir"):
             first = load_cir(os.path.join(build, f"cir_ch{ch}.txt"))
             if first and first[0]["frame"] >= 0:
-                return bol_rx.run(adc, os.path.join(build, f"tx_ch{ch}.txt"), advance_div=4,
+                return bol_rx.run(adc, os.path.join(build, f"tx_ch{ch}.txt"), advance_div=WINDOW_ADVANCE_DIV,
                                   frontend=frontend,
                                   cir_symbol=(first[0]["frame"], first[0]["symbol"]))
         if spec.get("genie"):
-            return bol_rx.run(adc, os.path.join(build, f"tx_ch{ch}.txt"), advance_div=4,
+            return bol_rx.run(adc, os.path.join(build, f"tx_ch{ch}.txt"), advance_div=WINDOW_ADVANCE_DIV,
                               frontend=frontend, sampling_ppm=spec["sro_ppm"],
                               genie_offset=spec["cfo"])
         tap_path = os.path.join(build, "taps_model.npz") if spec.get("taps") else None
-        return bol_rx.run(adc, os.path.join(build, f"tx_ch{ch}.txt"), advance_div=4,
+        return bol_rx.run(adc, os.path.join(build, f"tx_ch{ch}.txt"), advance_div=WINDOW_ADVANCE_DIV,
                           frontend=frontend, tap_path=tap_path)
     except (ValueError, IndexError, KeyError, ZeroDivisionError) as err:
         return {"error": f"the model stopped: {type(err).__name__}: {err}", "p1": []}
