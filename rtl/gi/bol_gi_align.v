@@ -20,7 +20,15 @@ module bol_gi_align (
     output wire               at_zero,
     output reg                part,
     output reg  [       11:0] pos_q,
-    output reg                refused
+    output reg                refused,
+    input  wire               sp_valid,
+    input  wire [        1:0] sp_phase,
+    input  wire               phase_take,
+    output reg                sp_pend,
+    output reg  [        1:0] sp_held,
+    output reg                sp_ok,
+    output reg                here,
+    output reg                part_go
 );
 
   // the shared include files define more names than one unit uses
@@ -174,6 +182,39 @@ module bol_gi_align (
       if ((st_q != A_DONE) && aligned && step) begin
         pos_q <= (pos_q == len_q - 12'd1) ? {POS_BITS{1'b0}} : pos_q + 12'd1;
       end
+    end
+  end
+
+  // ==========================================================================
+  // Pilot phase
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sp_pend <= 1'b0;
+      sp_held <= 2'd0;
+      here    <= 1'b0;
+      part_go <= 1'b0;
+      sp_ok   <= 1'b0;
+    end else if (ctl_restart) begin
+      sp_pend <= 1'b0;
+      sp_held <= 2'd0;
+      here    <= 1'b0;
+      part_go <= 1'b0;
+      sp_ok   <= 1'b0;
+    end else begin
+      // a decision of 0 confirms the count, any other one moves it first
+      if (sp_valid) begin
+        sp_pend <= 1'b1;
+        sp_held <= sp_phase;
+        sp_ok   <= (sp_phase == 2'd0);
+      end else if (phase_take || aligned) begin
+        sp_pend <= 1'b0;
+      end
+
+      if (frame_go) part_go <= part;
+
+      if (frame_go) here <= 1'b1;
+      else if (step) here <= 1'b0;
     end
   end
 

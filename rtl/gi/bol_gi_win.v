@@ -43,7 +43,7 @@ module bol_gi_win #(
     output wire        [      2:0] stat_state,
     output wire                    stat_locked,
     output wire        [      3:0] stat_align,
-    output reg                     sp_ok
+    output wire                    sp_ok
 );
 
   // the shared include files define more names than one unit uses
@@ -73,11 +73,6 @@ module bol_gi_win #(
   localparam MAX_FFT = 1 << MAX_FFT_LOG2;
   localparam BUDGET_MAX = (1 << BUDGET_W) - 1;
 
-  // Samples from the ring write index at an offset load to the first sample
-  // that passed the derotator wholly after it: the CORDIC, the 63-tap channel
-  // filter at 24 MS/s and the Farrow hold about 40 elementary-rate samples.
-  localparam FRQ_SETTLE = 64;
-
   // ==========================================================================
   // Live fields
   // ==========================================================================
@@ -85,21 +80,6 @@ module bol_gi_win #(
   wire [CTL_CPS_W-1:0] cps = ctl_vec[CTL_CPS_LSB+:CTL_CPS_W];
   wire [          6:0] cprng = ctl_vec[CTL_CPRNG_LSB+:7];
   wire                 cfg_dvbt = cfg_vec[CFG_DVBT_LSB];
-
-  // S2[3:1] to FFT size
-  reg  [          3:0] s2_log2;
-  always @(*) begin
-    case (p1_dec_s2[3:1])
-      3'd0: s2_log2 = 4'd11;
-      3'd1: s2_log2 = 4'd13;
-      3'd2: s2_log2 = 4'd12;
-      3'd3: s2_log2 = 4'd10;
-      3'd4: s2_log2 = 4'd14;
-      3'd5: s2_log2 = 4'd15;
-      3'd6: s2_log2 = 4'd13;
-      default: s2_log2 = 4'd15;
-    endcase
-  end
 
   // ==========================================================================
   // State
@@ -109,10 +89,10 @@ module bol_gi_win #(
   reg         [        31:0] start_f_q;
 
   // frame reference for acquisition
-  reg                        ref_valid_q;
-  reg         [        31:0] ref_sidx_q;
-  reg         [         3:0] ref_log2_q;
-  reg         [        12:0] ref_gi_q;
+  wire                       ref_valid_q;
+  wire        [        31:0] ref_sidx_q;
+  wire        [         3:0] ref_log2_q;
+  wire        [        12:0] ref_gi_q;
 
   // frame parameters, latched at frame start
   reg                        lk_locked_q;
@@ -141,7 +121,7 @@ module bol_gi_win #(
   reg         [        11:0] sym_q;
   reg         [         7:0] frm_q;
   reg         [         1:0] pipe_q;
-  reg signed  [        15:0] off_q;
+  wire signed [        15:0] off_q;
   reg         [        31:0] wstart_q;
   reg         [        31:0] wend_q;
   reg signed  [        15:0] woff_q;
@@ -150,10 +130,8 @@ module bol_gi_win #(
   reg                        blocked_q;
   reg                        disc_q;
 
-  // first sample derotated with the offset from P1
-  reg                        floor_valid_q;
-  reg         [        31:0] floor_q;
-  reg                        early_q;
+  // window before the offset from P1 took effect
+  wire                       early_q;
 
   // P1 gate
   reg         [        31:0] gate_e_q;
@@ -165,23 +143,24 @@ module bol_gi_win #(
   reg signed  [        32:0] gate_diff_q;
 
   // FEF phase learned during acquisition
-  reg                        acq_fef_seen_q;
-  reg         [         7:0] acq_t2cnt_q;
+  wire                       acq_fef_seen_q;
+  wire        [         7:0] acq_t2cnt_q;
 
   // P1 events
-  reg                        dec_pend_q;
-  reg                        dec_ok_q;
-  reg                        dec_fef_q;
-  reg         [         3:0] dec_log2_q;
-  reg         [        31:0] dec_sidx_q;
-  reg                        det_q;
-  reg         [        31:0] det_sidx_q;
+  wire                       dec_arrive;
+  wire                       dec_pend_q;
+  wire                       dec_ok_q;
+  wire                       dec_fef_q;
+  wire        [         3:0] dec_log2_q;
+  wire        [        31:0] dec_sidx_q;
+  wire                       det_q;
+  wire        [        31:0] det_sidx_q;
 
   // pilot phase
-  reg                        sp_pend_q;
-  reg         [         1:0] sp_phase_q;
-  reg                        here_q;
-  reg                        part_q;
+  wire                       sp_pend_q;
+  wire        [         1:0] sp_phase_q;
+  wire                       here_q;
+  wire                       part_q;
 
   wire                       job_fire = job_valid && job_ready;
 
@@ -336,33 +315,6 @@ module bol_gi_win #(
   end
 
   // ==========================================================================
-  // Offset load floor
-  // ==========================================================================
-  // An acquisition window that starts before the offset from P1 took effect
-  // is skipped, because its samples carry the old offset. The floor is
-  // dropped at the first window issued past it, so the modulo compare never
-  // sees a floor older than one acquisition.
-  wire signed [31:0] floor_diff = $signed(wstart_q - floor_q);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      floor_valid_q <= 1'b0;
-      floor_q       <= 32'd0;
-      early_q       <= 1'b0;
-    end else begin
-      if (ctl_restart) begin
-        floor_valid_q <= 1'b0;
-      end else if (ctl_frq_load) begin
-        floor_valid_q <= 1'b1;
-        floor_q       <= widx + FRQ_SETTLE;
-      end else if (issue || lk_locked_q) begin
-        floor_valid_q <= 1'b0;
-      end
-      early_q <= floor_valid_q && !lk_locked_q && (floor_diff < 0);
-    end
-  end
-
-  // ==========================================================================
   // Frame timing
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
@@ -451,7 +403,7 @@ module bol_gi_win #(
       gate_diff_q   <= $signed({dec_sidx_q[31], dec_sidx_q}) - $signed({gate_e_q[31], gate_e_q});
       gate_closed_q <= ($signed(widx - gate_end_q) >= 0);
       // the gate compares run two cycles behind any change of their inputs
-      if (enter_gate || fef_cancel || dec_take || p1_dec_valid) gate_pipe_q <= 2'd3;
+      if (enter_gate || fef_cancel || dec_take || dec_arrive) gate_pipe_q <= 2'd3;
       else if (gate_pipe_q != 2'd0) gate_pipe_q <= gate_pipe_q - 1'b1;
     end
   end
@@ -529,82 +481,49 @@ module bol_gi_win #(
   end
 
   // ==========================================================================
-  // P1 events and acquisition reference
+  // P1 events, acquisition reference and FEF phase
   // ==========================================================================
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dec_pend_q  <= 1'b0;
-      dec_ok_q    <= 1'b0;
-      dec_fef_q   <= 1'b0;
-      dec_log2_q  <= 4'd0;
-      dec_sidx_q  <= 32'd0;
-      det_q       <= 1'b0;
-      det_sidx_q  <= 32'd0;
-      ref_valid_q <= 1'b0;
-      ref_sidx_q  <= 32'd0;
-      ref_log2_q  <= 4'd10;
-      ref_gi_q    <= 13'd0;
-      off_q       <= 16'sd0;
-    end else if (ctl_restart) begin
-      dec_pend_q  <= 1'b0;
-      det_q       <= 1'b0;
-      ref_valid_q <= 1'b0;
-      off_q       <= 16'sd0;
-    end else begin
-      if (p1_dec_valid) begin
-        dec_pend_q <= 1'b1;
-        dec_ok_q   <= p1_dec_ok;
-        dec_fef_q  <= p1_dec_fef;
-        dec_log2_q <= s2_log2;
-        dec_sidx_q <= p1_dec_sidx;
-      end else if (dec_take) begin
-        dec_pend_q <= 1'b0;
-      end
-
-      if (p1_det_valid) begin
-        det_q      <= 1'b1;
-        det_sidx_q <= p1_det_sidx;
-      end else if (dec_take || ($signed(widx - det_sidx_q) > P1_DECIDE)) begin
-        det_q <= 1'b0;
-      end
-
-      // T2 references the last decoded P1, DVB-T the guard-interval result
-      if (p1_dec_valid && p1_dec_ok && !p1_dec_fef && !cfg_dvbt) begin
-        ref_valid_q <= 1'b1;
-        ref_sidx_q  <= p1_dec_sidx + P1_LEN;
-        ref_log2_q  <= s2_log2;
-      end else if (found_valid && cfg_dvbt) begin
-        ref_valid_q <= 1'b1;
-        ref_sidx_q  <= found_sidx;
-        ref_log2_q  <= found_log2;
-      end
-      if (found_valid) ref_gi_q <= found_len;
-
-      if (trk_win_valid) off_q <= trk_win_off;
-    end
-  end
-
-  // ==========================================================================
-  // FEF phase
-  // ==========================================================================
-  // T2 frames decoded since the last FEF P1, counted until lock so that the
-  // flywheel starts in phase with the FEF parts
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      acq_fef_seen_q <= 1'b0;
-      acq_t2cnt_q    <= 8'd0;
-    end else if (ctl_restart) begin
-      acq_fef_seen_q <= 1'b0;
-      acq_t2cnt_q    <= 8'd0;
-    end else if (p1_dec_valid && p1_dec_ok && !lk_locked_q && !cfg_dvbt) begin
-      if (p1_dec_fef) begin
-        acq_fef_seen_q <= 1'b1;
-        acq_t2cnt_q    <= 8'd0;
-      end else if (acq_t2cnt_q != 8'hFF) begin
-        acq_t2cnt_q <= acq_t2cnt_q + 1'b1;
-      end
-    end
-  end
+  bol_gi_p1ev u_p1ev (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctl_restart  (ctl_restart),
+      .cfg_dvbt     (cfg_dvbt),
+      .locked       (lk_locked_q),
+      .widx         (widx),
+      .p1_det_valid (p1_det_valid),
+      .p1_det_sidx  (p1_det_sidx),
+      .p1_dec_valid (p1_dec_valid),
+      .p1_dec_ok    (p1_dec_ok),
+      .p1_dec_s2    (p1_dec_s2[3:1]),
+      .p1_dec_fef   (p1_dec_fef),
+      .p1_dec_sidx  (p1_dec_sidx),
+      .found_valid  (found_valid),
+      .found_len    (found_len),
+      .found_log2   (found_log2),
+      .found_sidx   (found_sidx),
+      .trk_win_valid(trk_win_valid),
+      .trk_win_off  (trk_win_off),
+      .ctl_frq_load (ctl_frq_load),
+      .wstart       (wstart_q),
+      .issue        (issue),
+      .dec_take     (dec_take),
+      .dec_arrive   (dec_arrive),
+      .dec_pend     (dec_pend_q),
+      .dec_ok       (dec_ok_q),
+      .dec_fef      (dec_fef_q),
+      .dec_log2     (dec_log2_q),
+      .dec_sidx     (dec_sidx_q),
+      .det          (det_q),
+      .det_sidx     (det_sidx_q),
+      .ref_valid    (ref_valid_q),
+      .ref_sidx     (ref_sidx_q),
+      .ref_log2     (ref_log2_q),
+      .ref_gi       (ref_gi_q),
+      .off          (off_q),
+      .acq_fef_seen (acq_fef_seen_q),
+      .acq_t2cnt    (acq_t2cnt_q),
+      .early        (early_q)
+  );
 
   // ==========================================================================
   // Job
@@ -657,36 +576,6 @@ module bol_gi_win #(
   // ==========================================================================
   // DVB-T pilot phase and frame alignment
   // ==========================================================================
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sp_pend_q  <= 1'b0;
-      sp_phase_q <= 2'd0;
-      here_q     <= 1'b0;
-      part_q     <= 1'b0;
-      sp_ok      <= 1'b0;
-    end else if (ctl_restart) begin
-      sp_pend_q  <= 1'b0;
-      sp_phase_q <= 2'd0;
-      here_q     <= 1'b0;
-      part_q     <= 1'b0;
-      sp_ok      <= 1'b0;
-    end else begin
-      // a decision of 0 confirms the count, any other one moves it first
-      if (sp_valid) begin
-        sp_pend_q  <= 1'b1;
-        sp_phase_q <= sp_phase;
-        sp_ok      <= (sp_phase == 2'd0);
-      end else if (phase_take || al_aligned) begin
-        sp_pend_q <= 1'b0;
-      end
-
-      if (go_start) part_q <= al_part;
-
-      if (go_start) here_q <= 1'b1;
-      else if (advance || skip) here_q <= 1'b0;
-    end
-  end
-
   bol_gi_align u_align (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -706,7 +595,15 @@ module bol_gi_win #(
       .at_zero    (al_zero),
       .part       (al_part),
       .pos_q      (al_pos),
-      .refused    (al_refused)
+      .refused    (al_refused),
+      .sp_valid   (sp_valid),
+      .sp_phase   (sp_phase),
+      .phase_take (phase_take),
+      .sp_pend    (sp_pend_q),
+      .sp_held    (sp_phase_q),
+      .sp_ok      (sp_ok),
+      .here       (here_q),
+      .part_go    (part_q)
   );
 
 endmodule
