@@ -18,6 +18,11 @@ Block                     Function
 ``bol_gi_metric_corr``    read sequencer and metric pipeline (C0 to C6),
                           inside ``bol_gi_metric``
 ``bol_gi_win``            frame flywheel, P1 gate, windows, job tags
+``bol_gi_p1ev``           P1 detection and decode latch, echo filter,
+                          acquisition reference, offset load floor, FEF phase,
+                          inside ``bol_gi_win``
+``bol_gi_align``          DVB-T frame alignment and pilot-phase latch, inside
+                          ``bol_gi_win``
 ========================  ====================================================
 
 The ports follow the ``u_gi`` instance of ``bol_demod``. The only parameter is
@@ -273,6 +278,17 @@ samples after it for a last path ``D`` samples after the first (section 4.3).
 A decode that arrives after the deadline still restarts the frame.
 A decoded FEF P1 stops the windows until the next decoded T2 P1.
 
+A 0 dB echo past the reach of the P1 collection (at 16K and 32K) is detected
+and decoded as a P1 of its own. A decoded P1 whose start lies less than
+``N + N_G`` samples after the start of the previous decoded P1 is therefore
+taken for its echo and dropped: it neither restarts the frame nor replaces a
+decode that waits, in acquisition and at lock alike. ``N`` is the FFT size
+from S2 of the previous decode and ``N_G`` the guard found by the metric
+(zero before it). The rule keeps the frame on the first path, which the
+window rule of the tracking unit expects. A T2 frame is longer than
+``N + N_G``, so the P1 of the next frame is never dropped.
+A restart forgets the previous decode.
+
 A DVB-T channel starts its acquisition frame at the guard-interval result and
 counts symbols with no end until the frame alignment of section 4.5 is
 applied. Until then a change of configuration bank does not touch the frame
@@ -519,6 +535,9 @@ Test                               Content
                                    P1 on time, 40 late and 60 early, all accepted, then a
                                    missed P1 whose gate closes at ``e + N_G + 10,240``
 ``gi_win_p1_verilator``            the same in Verilator
+``gi_second_p1_in_gate``           ``gi_win_p1`` with every P1 detected and decoded a second
+                                   time 144 samples later (a 0 dB echo 16 samples past the
+                                   guard); jobs and misses as without the echo (full suite)
 ``gi_align``                       ``bol_gi_win`` in DVB-T with a job port ready two cycles
                                    in three: acquisition frame from the guard result, a
                                    pilot phase of 3 (symbol index moved by four, ``JT_DISC``),
