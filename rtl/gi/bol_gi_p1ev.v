@@ -1,5 +1,5 @@
 // ============================================================================
-// bol_gi_p1ev.v : P1 events, acquisition reference and offset floor
+// bol_gi_p1ev.v : P1 events, acquisition reference and echo filter
 // ============================================================================
 module bol_gi_p1ev (
     input  wire               clk,
@@ -70,7 +70,35 @@ module bol_gi_p1ev (
     endcase
   end
 
-  assign dec_arrive = p1_dec_valid;
+  // ==========================================================================
+  // Echo filter
+  // ==========================================================================
+  // A 0 dB echo past the guard can be detected and decoded as a P1 of its
+  // own. A decode that starts less than N + N_G samples after the previous
+  // one is dropped, so the frame keeps the timing of the first path.
+  reg        last_valid_q;
+  reg [31:0] last_sidx_q;
+  reg [ 3:0] last_log2_q;
+
+  wire [16:0] echo_span = ({16'd0, 1'b1} << last_log2_q) + {4'd0, ref_gi};
+  wire signed [31:0] since_last = $signed(p1_dec_sidx - last_sidx_q);
+  wire echo = last_valid_q && (since_last >= 0) && (since_last < $signed({15'd0, echo_span}));
+
+  assign dec_arrive = p1_dec_valid && !echo;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid_q <= 1'b0;
+      last_sidx_q  <= 32'd0;
+      last_log2_q  <= 4'd10;
+    end else if (ctl_restart) begin
+      last_valid_q <= 1'b0;
+    end else if (dec_arrive) begin
+      last_valid_q <= 1'b1;
+      last_sidx_q  <= p1_dec_sidx;
+      last_log2_q  <= s2_log2;
+    end
+  end
 
   // ==========================================================================
   // P1 events and acquisition reference

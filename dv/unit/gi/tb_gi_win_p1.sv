@@ -264,7 +264,7 @@ module tb_gi_win_p1;
   // ==========================================================================
   reg [31:0] p[0:9];
   reg [31:0] f, e;
-  integer i, count, n_held;
+  integer i, count, n_held, echo_delay;
   initial begin
     ctl_vec[CTL_WADV_LSB+:13]  = WADV;
     ctl_vec[CTL_CPS_LSB+:16]   = CPS;
@@ -294,7 +294,13 @@ module tb_gi_win_p1;
     p[4] = p[3] + FRAME + 40;
     p[5] = p[4] + FRAME - 60;
     p[6] = p[5] + FRAME;
-    for (i = 0; i <= 6; i = i + 1) send_p1(p[i]);
+    // with +echo=D every P1 is detected and decoded a second time D samples
+    // later, as a 0 dB echo past the guard is, and the jobs must not change
+    if (!$value$plusargs("echo=%d", echo_delay)) echo_delay = 0;
+    for (i = 0; i <= 6; i = i + 1) begin
+      send_p1(p[i]);
+      if (echo_delay != 0) send_p1(p[i] + echo_delay);
+    end
 
     // acquisition: each frame runs until the next decode, and a window that
     // reaches past a detected P1 is held and then dropped by the decode
@@ -342,7 +348,8 @@ module tb_gi_win_p1;
       errors = errors + 1;
       $display("ERROR %0d jobs, expected %0d", n_got, n_exp);
     end
-    $display("FIGURE gi P1 latency jobs checked %0d misses %0d", n_got, n_miss);
+    $display("FIGURE gi P1 latency jobs checked %0d misses %0d, echo P1s at %0d samples", n_got,
+             n_miss, echo_delay);
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
     $finish;
