@@ -288,8 +288,12 @@ of the two,
     trk_win_off = JT_WOFF of the job + sign(f + l) mid - CTL_WADV
 
 pulses on ``trk_win_valid``, saturated to 16 bits, while ``ctl_trk_en`` is
-high and ``ctl_trk_freeze`` low. The midpoint is rounded half away from
-zero. The threshold is fixed in the unit, because the control vector has no
+high and ``ctl_trk_freeze`` low, unless it would move the window by one
+sample or less (``|sign(f + l) mid - CTL_WADV| <= 1``). The midpoint is
+rounded half away from zero. The dead band keeps the window still on a
+two-path channel, whose first and last taps at the level move by a sidelobe
+with the noise of each job and would otherwise move the window back and
+forth by a sample. The threshold is fixed in the unit, because the control vector has no
 field for it, and its 1.5 dB granularity decides paths that lie within 1.5
 dB of 12 dB below the peak either way.
 
