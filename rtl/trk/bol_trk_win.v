@@ -255,6 +255,11 @@ module bol_trk_win (
   );
   wire signed [17:0] offset_full = {{2{woff_q[15]}}, woff_q} + delay - $signed({5'd0, advance});
 
+  // A move of one sample or less is not requested, because the rounded
+  // midpoint of a noisy two-path response flips by a sample from job to job.
+  wire signed [17:0] move = delay - $signed({5'd0, advance});
+  wire hold_move = (move >= -18'sd1) && (move <= 18'sd1);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_tap_q <= {(IDX_W + 2) {1'b0}};
@@ -281,7 +286,7 @@ module bol_trk_win (
         div_start <= 1'b1;
       end else if (busy_q && div_done) begin
         busy_q    <= 1'b0;
-        win_valid <= 1'b1;
+        win_valid <= !hold_move;
         if (offset_full > 18'sd32767) win_off <= 16'sh7FFF;
         else if (offset_full < -18'sd32768) win_off <= 16'sh8000;
         else win_off <= offset_full[15:0];

@@ -351,6 +351,7 @@ def mode_win(args, rng):
         (-2, [(0, 0.0), (m // 2 - 10, -4.0)], 1, 0),
         (5, [(10, 0.0), (m // 2 + m // 8, 0.0)], 1, 0),
         (0, [(-m // 4, 0.0), (m // 4, -1.0)], 1, 0),
+        (4, [(args.wadv * args.dx * m // n, 0.0)], 1, 0),
     ]
     symbols, expect = [], []
     for woff, paths, trk_en, freeze in cases:
@@ -367,7 +368,7 @@ def mode_win(args, rng):
         total = min(signed) + max(signed)
         mag = ((abs(total) << shift) + args.dx) // (2 * args.dx)
         delay = -mag if total < 0 else mag
-        if trk_en and not freeze:
+        if trk_en and not freeze and abs(delay - args.wadv) > 1:
             expect.append(woff + delay - args.wadv)
         symbols.append(Symbol(labels=np.arange(m), y=y, sym=len(symbols), woff=woff, cir=1,
                               log2m=log2m, trk_en=trk_en, freeze=freeze))
