@@ -271,16 +271,20 @@ centre tap
 
     c = (CTL_WADV * Dx) >> (log2 N - log2 M)
 
-taps from ``min(c + M/2, M)`` on are early paths, tap ``n - M``, and the
-others are delays ``n``. The power of every tap is reduced to its level in
-half-octaves (1.5 dB), and for each of the 64 levels and for the early and
-main regions separately the earliest and the latest tap at or above that
-level are kept, so no tap needs storing. At the last tap the level 12 dB
-(eight half-octaves) below the peak selects the paths. The first path is
-the earliest early tap at that level, or the earliest main tap when no early
-tap reaches it. The last path is the latest main tap, or the latest early
-tap when no main tap reaches the level. With ``f`` and ``l`` the signed taps
-of the two,
+the taps are read within ``c - M/2`` to ``c + M/2``. With ``L = c - M/2``,
+``r = L mod M`` and ``B = L - r``, a tap ``n >= r`` is early and stands for
+``B + n``, and a tap ``n < r`` is late and stands for ``B + M + n``. The
+centre tap can lie beyond half the job (``CTL_WADV`` above ``N / (2 Dx)``,
+for instance a guard of 1/4 at ``Dx = 6``), and the late region then holds
+the taps that wrapped past the end of the job. The power of every tap is
+reduced to its level in half-octaves (1.5 dB), and for each of the 64
+levels and for the early and late regions separately the earliest and the
+latest tap at or above that level are kept, so no tap needs storing. At the
+last tap the level 12 dB (eight half-octaves) below the peak selects the
+paths. The first path is the earliest early tap at that level, or the
+earliest late tap when no early tap reaches it. The last path is the latest
+late tap, or the latest early tap when no late tap reaches the level. With
+``f`` and ``l`` the taps that the two stand for,
 
 ::
 
@@ -434,7 +438,8 @@ trk_win_1k             eight impulse responses with early paths, echoes below th
                        early boundary, ``ctl_trk_en`` low and freeze; offsets
                        exact against the midpoint rule, 1K, ``Dx = 3``
 trk_win_32k            the same at 32K, ``M = 16384``
-trk_win_8k_vl          8K, ``Dx = 12``, under Verilator
+trk_win_8k_vl          8K, ``Dx = 12``, ``CTL_WADV`` 400 (centre tap past half the
+                       job), under Verilator
 trk_pull_8k            pull-in of 0.35 carriers after a zero CP result, and after an
                        integer correction of two carriers, at 8K, with the leakage
                        of the offset into neighbouring bins; output exact against
