@@ -578,9 +578,9 @@ def window_move(taps, spacing, advance):
     where the window places the midpoint of the first and last path, and the
     paths are the taps within FIRST_PATH_DB of the strongest. spacing is the
     delay between taps in samples."""
-    span = len(taps)
-    delay = np.arange(span) * spacing
-    delay = np.where(delay >= advance + span * spacing / 2, delay - span * spacing, delay)
+    period = len(taps) * spacing
+    lower = advance - period / 2
+    delay = np.mod(np.arange(len(taps)) * spacing - lower, period) + lower
     strong = taps >= 10 ** (-FIRST_PATH_DB / 10) * taps.max()
     midpoint = 0.5 * (np.min(delay[strong]) + np.max(delay[strong]))
     return int(np.floor(midpoint + 0.5)) - advance

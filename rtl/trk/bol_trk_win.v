@@ -136,25 +136,38 @@ module bol_trk_win (
   wire [ 3:0] scale_sh = (log2n_q > log2m_q) ? log2n_q - log2m_q : 4'd0;
   wire [IDX_W:0] m_size = {{IDX_W{1'b0}}, 1'b1} << log2m_q;
 
-  // Early region from half a job past the centre tap. The centre tap is
-  // advance * Dx * M / N, and a centre past half the job leaves no early taps.
-  reg [IDX_W:0] early_start_q;
+  // Taps are read as delays from half a job before the centre tap to half a
+  // job after it. The centre tap is advance * Dx * M / N and can lie past the
+  // job, so the read range starts at lower = centre - M/2, which splits the
+  // taps at lower mod M into an early and a late region a job apart.
+  localparam BASE_W = 21;
+
   wire [18:0] centre_tap = centre_prod_q >> scale_sh;
-  wire [19:0] early_sum = {1'b0, centre_tap} + {4'd0, m_size >> 1};
+  wire signed [BASE_W-1:0] lower = $signed({2'b00, centre_tap}) - $signed({5'd0, m_size >> 1});
+  wire signed [BASE_W-1:0] job_mask = $signed({5'd0, m_size}) - $signed({{(BASE_W - 1) {1'b0}}, 1'b1});
+
+  reg [IDX_W:0] early_start_q;
+  reg signed [BASE_W-1:0] early_base_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) early_start_q <= {(IDX_W + 1) {1'b0}};
-    else if (early_sum >= {4'd0, m_size}) early_start_q <= m_size;
-    else early_start_q <= early_sum[IDX_W:0];
+    if (!rst_n) begin
+      early_start_q <= {(IDX_W + 1) {1'b0}};
+      early_base_q  <= {BASE_W{1'b0}};
+    end else begin
+      early_start_q <= lower[IDX_W:0] & job_mask[IDX_W:0];
+      early_base_q  <= lower & ~job_mask;
+    end
   end
+
+  wire signed [BASE_W-1:0] late_base = early_base_q + $signed({5'd0, m_size});
 
   wire early_w2 = ({1'b0, k_w2} >= early_start_q);
 
-  reg [LEVELS-1:0] seen_early_q, seen_main_q;
+  reg [LEVELS-1:0] seen_early_q, seen_late_q;
   reg [IDX_W-1:0] first_early_q[0:LEVELS-1];
-  reg [IDX_W-1:0] first_main_q[0:LEVELS-1];
+  reg [IDX_W-1:0] first_late_q[0:LEVELS-1];
   reg [IDX_W-1:0] last_early_q[0:LEVELS-1];
-  reg [IDX_W-1:0] last_main_q[0:LEVELS-1];
+  reg [IDX_W-1:0] last_late_q[0:LEVELS-1];
   reg [LVL_W-1:0] peak_q;
   reg done_q;
 
@@ -182,14 +195,14 @@ module bol_trk_win (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           seen_early_q[lvl] <= 1'b0;
-          seen_main_q[lvl]  <= 1'b0;
+          seen_late_q[lvl]  <= 1'b0;
         end else if (v_w2) begin
           if (first_w2) begin
             seen_early_q[lvl] <= early_w2 && reach;
-            seen_main_q[lvl]  <= !early_w2 && reach;
+            seen_late_q[lvl]  <= !early_w2 && reach;
           end else if (reach) begin
             if (early_w2) seen_early_q[lvl] <= 1'b1;
-            else seen_main_q[lvl] <= 1'b1;
+            else seen_late_q[lvl] <= 1'b1;
           end
         end
       end
@@ -197,9 +210,9 @@ module bol_trk_win (
       always @(posedge clk) begin
         if (v_w2 && reach) begin
           if (early_w2 && (first_w2 || !seen_early_q[lvl])) first_early_q[lvl] <= k_w2;
-          if (!early_w2 && (first_w2 || !seen_main_q[lvl])) first_main_q[lvl] <= k_w2;
+          if (!early_w2 && (first_w2 || !seen_late_q[lvl])) first_late_q[lvl] <= k_w2;
           if (early_w2) last_early_q[lvl] <= k_w2;
-          else last_main_q[lvl] <= k_w2;
+          else last_late_q[lvl] <= k_w2;
         end
       end
     end
@@ -208,24 +221,24 @@ module bol_trk_win (
   // ==========================================================================
   // First and last path, midpoint in samples, then the absolute offset
   // ==========================================================================
-  // Early taps stand for tap - M, so they come first in delay order and are
-  // the last path only when no main tap reaches the level.
+  // Early taps come first in delay order and are the last path only when no
+  // late tap reaches the level.
   wire [LVL_W-1:0] target = (peak_q > WIN_THR_BINS) ? peak_q - WIN_THR_BINS : {LVL_W{1'b0}};
   wire use_early_first = seen_early_q[target];
-  wire use_early_last = !seen_main_q[target];
-  wire signed [IDX_W+1:0] first_tap = use_early_first
-      ? $signed({2'b00, first_early_q[target]}) - $signed({1'b0, m_size})
-      : $signed({2'b00, first_main_q[target]});
-  wire signed [IDX_W+1:0] last_tap = use_early_last
-      ? $signed({2'b00, last_early_q[target]}) - $signed({1'b0, m_size})
-      : $signed({2'b00, last_main_q[target]});
+  wire use_early_last = !seen_late_q[target];
+  wire signed [BASE_W-1:0] first_tap = use_early_first
+      ? early_base_q + $signed({{(BASE_W - IDX_W) {1'b0}}, first_early_q[target]})
+      : late_base + $signed({{(BASE_W - IDX_W) {1'b0}}, first_late_q[target]});
+  wire signed [BASE_W-1:0] last_tap = use_early_last
+      ? early_base_q + $signed({{(BASE_W - IDX_W) {1'b0}}, last_early_q[target]})
+      : late_base + $signed({{(BASE_W - IDX_W) {1'b0}}, last_late_q[target]});
 
-  reg signed [IDX_W+1:0] first_tap_q;
-  reg signed [IDX_W+1:0] last_tap_q;
+  reg signed [BASE_W-1:0] first_tap_q;
+  reg signed [BASE_W-1:0] last_tap_q;
   reg sum_ready_q;
-  wire signed [IDX_W+2:0] tap_sum = {first_tap_q[IDX_W+1], first_tap_q}
-                                  + {last_tap_q[IDX_W+1], last_tap_q};
-  wire [IDX_W+2:0] sum_mag = tap_sum[IDX_W+2] ? -tap_sum : tap_sum;
+  wire signed [BASE_W:0] tap_sum = {first_tap_q[BASE_W-1], first_tap_q}
+                                 + {last_tap_q[BASE_W-1], last_tap_q};
+  wire [BASE_W:0] sum_mag = tap_sum[BASE_W] ? -tap_sum : tap_sum;
 
   reg div_start;
   reg neg_q;
@@ -242,7 +255,7 @@ module bol_trk_win (
       .clk  (clk),
       .rst_n(rst_n),
       .start(div_start),
-      .num  (({30'd0, sum_mag} << scale_sh) + {42'd0, dx_safe}),
+      .num  (({26'd0, sum_mag} << scale_sh) + {42'd0, dx_safe}),
       .den  ({25'd0, dx_safe, 1'b0}),
       .done (div_done),
       .quot (div_quot)
@@ -262,8 +275,8 @@ module bol_trk_win (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      first_tap_q <= {(IDX_W + 2) {1'b0}};
-      last_tap_q  <= {(IDX_W + 2) {1'b0}};
+      first_tap_q <= {BASE_W{1'b0}};
+      last_tap_q  <= {BASE_W{1'b0}};
       sum_ready_q <= 1'b0;
       div_start   <= 1'b0;
       neg_q       <= 1'b0;
@@ -282,7 +295,7 @@ module bol_trk_win (
         sum_ready_q <= 1'b1;
         busy_q      <= 1'b1;
       end else if (sum_ready_q) begin
-        neg_q     <= tap_sum[IDX_W+2];
+        neg_q     <= tap_sum[BASE_W];
         div_start <= 1'b1;
       end else if (busy_q && div_done) begin
         busy_q    <= 1'b0;

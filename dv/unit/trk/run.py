@@ -363,8 +363,9 @@ def mode_win(args, rng):
         power = np.abs(y) ** 2
         strong = [t for t in range(m) if power[t] >= power.max() * 10 ** (-12 / 10)]
         shift = args.log2n - log2m
-        early = min(((args.wadv * args.dx) >> shift) + m // 2, m)
-        signed = [t - m if t >= early else t for t in strong]
+        lower = ((args.wadv * args.dx) >> shift) - m // 2
+        base = (lower // m) * m
+        signed = [t + base if t >= lower - base else t + base + m for t in strong]
         total = min(signed) + max(signed)
         mag = ((abs(total) << shift) + args.dx) // (2 * args.dx)
         delay = -mag if total < 0 else mag
