@@ -548,8 +548,8 @@ class.
    window half-way between the paths of a 0 dB echo cuts both. The frame
    timing stays on the centre, which the acquisition windows place at
    ``CTL_WADV`` (section 4.2). The P2 symbols of acquisition are therefore
-   interpolated around the centre of a 0 dB echo pair, where the P2 bank
-   holds both paths, instead of around its first path. The fractional offset is the angle of the
+   interpolated around the P1 timing, which lies between the paths of a
+   0 dB pair inside the guard, instead of around its first path. The fractional offset is the angle of the
    metric-weighted phasor sum of the combined correlator output over the
    samples above half the threshold, because the angle at the maximum alone
    is biased where the parts overlap. P1 events seen before step 1 has
@@ -658,17 +658,26 @@ guard.
 ==========================  ==================================  =========================================
 0 dB echo at delay ``d``    Window start                        Effect
 ==========================  ==================================  =========================================
-``d <= N_G``                ``(N_G - d) / 2`` before the first  no intersymbol interference, MER as the
-                            path                                float receiver on the same channel
+``d <= N_G``                ``(N_G - d) / 2`` before the first  no intersymbol interference
+                            path
 ``d = N_G + e``             ``e / 2`` after the first path      each path ``e / 2`` outside the guard,
                                                                 interference about ``e / N`` of the
                                                                 power (18.1 dB below it at 1K for
-                                                                ``e = 16``), lock kept
+                                                                ``e = 16``)
 ==========================  ==================================  =========================================
 
-The acquisition places P2 windows from the P1 timing, whose error on a 0 dB
-pair is a fraction of ``d``, so a pair past the guard also leaves part of
-a path outside it for the P2 symbols that carry L1.
+In both cases the channel estimate holds the two paths only while ``d`` lies
+within the span of the Wiener bank in use, and the P2 bank, which is the
+next one, must fit the P2 pilot grid. At ``P2DX = 6`` this limits the data
+bank to ``N / 8`` samples (bol_trk Tracking, section 3.8.1). Lock, once
+reached, does not depend on the channel estimate.
+
+Before the first impulse response, the acquisition windows place the P1
+timing at ``CTL_WADV``. It lies between the paths of a 0 dB pair when both
+parts of the split correlation reach the region threshold, and near one
+path otherwise, and it varies by about 20 samples from frame to frame at
+1K. A pair close to the guard therefore leaves part of a path outside it
+in the P2 symbols that carry L1.
 
 Loss of lock is declared on ``CTL_LOSS`` consecutive P1 misses, on a collapse
 of the CP correlation or on a timeout. ``bol_ctl`` then restarts from step 1

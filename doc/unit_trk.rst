@@ -325,11 +325,21 @@ the received power for two equal paths, wherever the window lies between the
 two paths, so the signal-to-interference ratio of the transform output is
 about ``10 log10(N / e)`` dB (18.1 dB for ``e = 16`` at 1K, 33.1 dB at 32K).
 The MER of P2 and data cells falls by that interference together with the
-noise. The CP correlation ``rho`` falls by less than ``e / N``, far above
-``CTL_CPCOL``, and the P1 detection does not depend on the window, so lock
-is kept. The channel estimate holds both paths while ``d`` stays below the
-span of the Wiener bank in use, ``(b + 1) N / 32`` samples for bank ``b``
-of the project's table set, centred on the advance, and below ``N / Dx``.
+noise. Loss of lock is decided by P1 misses, the CP correlation and the
+timeouts (Bolero-DEMOD Architecture, section 7). None of them uses the
+channel estimate, and the P1 detection does not depend on the window, so
+an echo past the guard that appears after lock does not by itself end it.
+
+The channel estimate holds both paths only while ``d`` stays below the span
+of the Wiener bank in use, ``(b + 1) N / 32`` samples for bank ``b`` of the
+project's table set, centred on the advance, and below ``N / Dx``. P2
+symbols use bank ``b + 1`` at the P2 pilot spacing, so at ``P2DX = 6`` the
+data bank can be no wider than ``N / 8`` samples and the P2 bank no wider
+than ``5 N / 32``. A 0 dB pair 144 samples apart at 1K then lies outside
+the data bank and at 90 percent of the half-span of the P2 bank, and the
+data estimate misses both paths. Before lock the P2 symbols that carry L1
+are placed from the P1 timing, whose spread between frames is about 20
+samples at 1K, so part of a path also falls outside the guard.
 ``echo_past_guard_1k`` and ``echo_past_guard_32k`` measure the figures
 against the float receiver, which places its window by the same rule.
 
