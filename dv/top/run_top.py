@@ -1055,10 +1055,12 @@ def compare_sync(spec, sim_text, model, dut, tx_frames, fefs, per_type_dut, per_
         centre = float(np.median(timing))
         ideal = -centre
         spread = max(timing) - min(timing) + 1.0
+        # the channel model delays every path by the largest pre-echo, so the
+        # sent P1 marks the earliest path
         paths = [0, spec["echo_delay"]] if spec["echo_on"] else [0]
         last = max(paths) - min(paths)
-        midpoint = 0.5 * (max(paths) + min(paths))
-        start = woff - ideal - advance - min(paths)
+        midpoint = 0.5 * last
+        start = woff - ideal - advance
         figure(f"window offset DUT {woff}, model {model_shift}, path midpoint at "
                f"{ideal + midpoint:+.1f} (P1 timing spread {spread - 1.0:.0f} samples); window "
                f"starts {start:+.1f} samples from the first path, advance {advance}, ISI-free "
