@@ -758,20 +758,31 @@ The findings are listed below with their state after that.
        ``CTL_WADV`` and the echo falls outside the P2 bank. L1 is never
        decoded and lock is not reached.
      - high
-     - Not fixed. Centring the P2 interpolation on ``CTL_WADV + N_G/2`` before
-       the first impulse response, or one impulse-response job on a P2
-       symbol, was proposed.
-     - ``echo_inside_guard_1k``, ``echo_past_guard_1k`` (both fail, known
-       issues); ``echo_guard_sweep_1k`` not written
+     - Partly fixed. ``CTL_WADV`` now gives the delay at which the window
+       places the centre of the channel, and firmware sets it to ``N_G / 2``
+       (architecture section 4.2). The acquisition P2 windows place the P1
+       timing, which lies between the paths of a 0 dB pair, there, and the
+       P2 bank is turned to the same point, so both paths of an echo inside
+       the guard fall in the bank. The proposed centre ``CTL_WADV + N_G/2``
+       was not taken, because with the P1 timing between the paths it would
+       put the first path outside the bank. The P1 timing of one frame can
+       lie 20 samples from that of another, so acquisition P2 symbols still
+       have part of a path outside the guard at 120 samples.
+     - ``echo_inside_guard_1k`` (locks, data within 0.2 dB, acquisition P2
+       0.97 dB below the receiver, known issue); ``echo_past_guard_1k``
+       (fails, known issue)
    * - S2
      - 1K, Dx 6, guard 1/8, echo at 120 samples. The impulse response spans
        170.7 samples and taps from 3/4 of the job on are read as pre-echoes,
        so the echo is taken for a pre-echo and the window moves 50 samples
        early.
      - high
-     - Not fixed. The rule of ``bol_trk_win`` is the one of main before the
-       change.
-     - ``echo_inside_guard_1k`` (fails, known issue)
+     - Fixed. Taps are read within half a job either side of the centre
+       tap of ``CTL_WADV`` and the window places the midpoint of the first
+       and last path at ``CTL_WADV`` (tracking specification, section 3.8),
+       so the echo at 120 samples is read as a late path.
+     - ``trk_win_1k``, ``trk_win_8k_vl``; ``echo_inside_guard_1k`` (window
+       check passes, lock kept)
    * - S3
      - ``CFG_FEFINT`` 3, lock reached with no FEF P1 decoded, the next FEF
        P1 missed. The FEF part is released as T2 data.
@@ -794,10 +805,11 @@ The findings are listed below with their state after that.
        one and is detected again, so P2 windows are issued twice in
        acquisition and a second P1 may land in a gate at lock.
      - high
-     - Not fixed. Accepting only the first decoded P1 of a gate and ignoring
-       detections for the P2 span after a decoded P1 were proposed.
-     - ``echo_past_guard_32k`` (full suite, not run); ``gi_second_p1_in_gate``
-       not written
+     - Fixed. A decoded P1 that starts less than ``N + N_G`` samples after
+       the previous decoded P1 is dropped in acquisition and at lock
+       (guard-interval specification, section 4.2).
+     - ``gi_second_p1_in_gate`` (full suite, passes);
+       ``echo_past_guard_32k`` (full suite)
    * - S6
      - The centre-carrier correction formed ``H_c`` from unturned columns
        with real cubic weights, which gives 0.52 of the channel for a path at
@@ -811,10 +823,12 @@ The findings are listed below with their state after that.
      - The margin ``N_G - S`` had no tolerance and both divisions truncated
        toward the interference side.
      - medium
-     - The margin rule was withdrawn with the window change. The fixed
-       margin of ``CTL_WADV`` puts the last path of a span above
-       ``N_G - CTL_WADV`` past the guard, which is S1 and S2 again.
-     - ``echo_inside_guard_1k`` (fails, known issue)
+     - Fixed by the midpoint rule. The window leaves ``(N_G - s) / 2``
+       at both ends of a span ``s`` up to the guard, the midpoint is rounded
+       half away from zero, and the main-lobe width of the paths widens the
+       measured span equally at both ends, so an error of the estimate
+       costs both ends the same margin.
+     - ``trk_win_1k``; ``echo_inside_guard_1k`` (window check passes)
    * - S8
      - The collapse hold-off of acquisition is counted in core cycles, so at
        1.845 MS/s it lasts 2,418 samples and runs out before a FEF P1 is
