@@ -1,10 +1,7 @@
 // ============================================================================
-// bol_trk_win.v : window placement from the first path
+// bol_trk_win.v : window placement from the first and last path
 // ============================================================================
 // Paths are the taps within WIN_THR_BINS half-octaves (12 dB) of the peak.
-// The window is moved so that the midpoint of the first and last path lies
-// advance samples after its start. Taps are read as delays within half a
-// span either side of that point, so those past it are early paths.
 module bol_trk_win (
     input  wire               clk,
     input  wire               rst_n,
