@@ -809,7 +809,8 @@ The findings are listed below with their state after that.
        the previous decoded P1 is dropped in acquisition and at lock
        (guard-interval specification, section 4.2).
      - ``gi_second_p1_in_gate`` (full suite, passes);
-       ``echo_past_guard_32k`` (full suite)
+       ``echo_past_guard_32k`` (full suite, fails before any gate: the P1
+       and the guard are found too seldom to reach lock, known issue)
    * - S6
      - The centre-carrier correction formed ``H_c`` from unturned columns
        with real cubic weights, which gives 0.52 of the channel for a path at
