@@ -14,7 +14,7 @@ Farrow accumulator. ``trk_cpe`` is the running sum of the CPE steps since the
 last restart, so the phase rotation between two symbols' observations is the
 difference of their ``trk_cpe`` values plus ``2 pi k D / N`` for a window move
 of ``D`` samples. From the impulse-response jobs of ``bol_chest`` the unit
-finds the first path and requests an absolute window offset.
+finds the first and last path and requests an absolute window offset.
 
 2 Ports
 =======
@@ -252,26 +252,98 @@ it. Without signal ``rho`` is about ``1 / sqrt(number of CPs)``, about 0.25 at
 3.8 Window placement
 --------------------
 
+The window is placed so that the midpoint of the first and the last path lies
+``CTL_WADV`` samples after the window start. A channel whose paths span ``s``
+samples then starts ``CTL_WADV - s/2`` samples after the window start, and
+with ``CTL_WADV = N_G / 2`` every path lies in the guard while ``s`` is at
+most ``N_G``, with the same margin ``(N_G - s) / 2`` at both ends. The
+midpoint is used rather than the first path because it is the centre of the
+delay profile that the Wiener banks are turned to (Bolero-DEMOD
+Architecture, section 6.1), and because the main-lobe width of each path
+widens the measured span by the same amount at both ends, so the midpoint
+is not biased by it.
+
 An impulse-response job (``KIND_CIR``) of this channel unloads ``M`` taps
-``n = 0`` to ``M - 1``. A path of delay ``tau`` samples from the window start
-lies at tap ``n = tau Dx M / N``, and taps from ``3M/4`` on are taken as
-pre-echoes, tap ``n - M``. The power of every tap is reduced to its level in
-half-octaves (1.5 dB) and, for each of the 64 levels and for the pre-echo and
-main regions separately, the earliest tap at or above that level is kept, so
-no tap needs storing. At the last tap the level 12 dB (eight half-octaves)
-below the peak selects the first path, earliest in the pre-echo region when
-there is one. Its delay ``tau = n 2^(log2 N - log2 M) / Dx`` is formed with a
-serial divider (truncated toward zero), and
+``n = 0`` to ``M - 1``, which cover ``N / Dx`` samples. A path of delay
+``tau`` samples from the window start lies at tap ``n = tau Dx M / N``. Taps
+are read as delays within half a job either side of the advance. With the
+centre tap
 
 ::
 
-    trk_win_off = JT_WOFF of the job + tau - CTL_WADV
+    c = (CTL_WADV * Dx) >> (log2 N - log2 M)
 
-pulses on ``trk_win_valid``, saturated to 16 bits, while ``ctl_trk_en`` is high
-and ``ctl_trk_freeze`` low. The window then starts ``CTL_WADV`` samples ahead
-of the first path. The threshold is fixed in the unit, because the control
-vector has no field for it, and its 1.5 dB granularity decides paths that lie
-within 1.5 dB of 12 dB below the peak either way.
+the taps are read within ``c - M/2`` to ``c + M/2``. With ``L = c - M/2``,
+``r = L mod M`` and ``B = L - r``, a tap ``n >= r`` is early and stands for
+``B + n``, and a tap ``n < r`` is late and stands for ``B + M + n``. The
+centre tap can lie beyond half the job (``CTL_WADV`` above ``N / (2 Dx)``,
+for instance a guard of 1/4 at ``Dx = 6``), and the late region then holds
+the taps that wrapped past the end of the job. The power of every tap is
+reduced to its level in half-octaves (1.5 dB), and for each of the 64
+levels and for the early and late regions separately the earliest and the
+latest tap at or above that level are kept, so no tap needs storing. At the
+last tap the level 12 dB (eight half-octaves) below the peak selects the
+paths. The first path is the earliest early tap at that level, or the
+earliest late tap when no early tap reaches it. The last path is the latest
+late tap, or the latest early tap when no late tap reaches the level. With
+``f`` and ``l`` the taps that the two stand for,
+
+::
+
+    mid         = ((|f + l| << (log2 N - log2 M)) + Dx) / (2 Dx)    serial divider
+    trk_win_off = JT_WOFF of the job + sign(f + l) mid - CTL_WADV
+
+pulses on ``trk_win_valid``, saturated to 16 bits, while ``ctl_trk_en`` is
+high and ``ctl_trk_freeze`` low, unless it would move the window by one
+sample or less (``|sign(f + l) mid - CTL_WADV| <= 1``). The midpoint is
+rounded half away from zero. The dead band keeps the window still on a
+two-path channel, whose first and last taps at the level move by a sidelobe
+with the noise of each job and would otherwise move the window back and
+forth by a sample. The threshold is fixed in the unit, because the control vector has no
+field for it, and its 1.5 dB granularity decides paths that lie within 1.5
+dB of 12 dB below the peak either way.
+
+The reading of taps around the advance assumes that the paths of the job lie
+within ``N / (2 Dx)`` samples of it. Once a request has taken effect this
+holds for every channel whose span is below ``N / Dx`` less twice the largest
+move between two jobs. The first job after acquisition comes from a window
+placed from the P1 timing, which is the centre of the P1 correlation region
+and lies between the paths of a 0 dB echo (Bolero-DEMOD Architecture,
+section 7), so the paths of that job lie around the advance as well. A path
+beyond half a job from the advance is read on the wrong side and moves the
+window by ``N / Dx`` samples less its delay.
+
+3.8.1 Echoes at the guard
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A 0 dB echo of delay ``d`` inside the guard places the window
+``(N_G - d) / 2`` samples ahead of the first path, so neither path causes
+intersymbol interference, and the figures degrade only by the notches of
+the two-path channel, as in the float receiver. A 0 dB echo ``e`` samples
+past the guard (``d = N_G + e``) places the window ``e / 2`` samples after
+the first path. Each path then has ``e / 2`` samples outside the guard. The
+intersymbol and intercarrier interference together have about ``e / N`` of
+the received power for two equal paths, wherever the window lies between the
+two paths, so the signal-to-interference ratio of the transform output is
+about ``10 log10(N / e)`` dB (18.1 dB for ``e = 16`` at 1K, 33.1 dB at 32K).
+The MER of P2 and data cells falls by that interference together with the
+noise. Loss of lock is decided by P1 misses, the CP correlation and the
+timeouts (Bolero-DEMOD Architecture, section 7). None of them uses the
+channel estimate, and the P1 detection does not depend on the window, so
+an echo past the guard that appears after lock does not by itself end it.
+
+The channel estimate holds both paths only while ``d`` stays below the span
+of the Wiener bank in use, ``(b + 1) N / 32`` samples for bank ``b`` of the
+project's table set, centred on the advance, and below ``N / Dx``. P2
+symbols use bank ``b + 1`` at the P2 pilot spacing, so at ``P2DX = 6`` the
+data bank can be no wider than ``N / 8`` samples and the P2 bank no wider
+than ``5 N / 32``. A 0 dB pair 144 samples apart at 1K then lies outside
+the data bank and at 90 percent of the half-span of the P2 bank, and the
+data estimate misses both paths. Before lock the P2 symbols that carry L1
+are placed from the P1 timing, whose spread between frames is about 20
+samples at 1K, so part of a path also falls outside the guard.
+``echo_past_guard_1k`` and ``echo_past_guard_32k`` measure the figures
+against the float receiver, which places its window by the same rule.
 
 A MISO symbol gives a pair of jobs of ``M2`` taps each, one per pilot class
 (architecture, section 6.5). The even-class job is labelled from 0 and the
@@ -383,11 +455,13 @@ trk_loop               a frequency step, loops against the PI equations, freeze
 trk_loop_vl            trk_loop under Verilator
 trk_collapse           four symbols without signal raise ``trk_collapse``, the
                        correlation against the model
-trk_win_1k             six impulse responses with pre-echoes, echoes below the
-                       threshold, a late echo, ``ctl_trk_en`` low and freeze;
-                       offsets exact, 1K, ``Dx = 3``
+trk_win_1k             eight impulse responses with early paths, echoes below the
+                       threshold, a late echo, a 0 dB pair read across the
+                       early boundary, ``ctl_trk_en`` low and freeze; offsets
+                       exact against the midpoint rule, 1K, ``Dx = 3``
 trk_win_32k            the same at 32K, ``M = 16384``
-trk_win_8k_vl          8K, ``Dx = 12``, under Verilator
+trk_win_8k_vl          8K, ``Dx = 12``, ``CTL_WADV`` 400 (centre tap past half the
+                       job), under Verilator
 trk_win_miso_1k        six MISO pairs at 1K, ``Dx = 3``: equal paths in antiphase,
                        a second transmitter at 92 samples, a pre-echo in one class,
                        the first path in the odd job after a later one in the even
