@@ -7,9 +7,10 @@ Bolero-DEMOD Known Issues
 
 The tests below fail and stay in the suite. ``dv/known_issues.txt`` names them,
 so ``make test`` runs them and reports them apart without failing.
-``dvbt_awgn_2k_g4``, ``dvbt_echo_2k``, ``miso_awgn_32k``, ``miso_late_tx2_1k``
-and ``miso_noiseless_32k`` belong to the full suite (``make test SUITE=full``),
-the others to the CI suite.
+``dvbt_awgn_2k_g4``, ``dvbt_echo_2k``, ``miso_awgn_32k``, ``miso_late_tx2_1k``,
+``miso_noiseless_32k``, ``echo_inside_guard_32k`` and ``echo_past_guard_32k``
+belong to the full suite (``make test SUITE=full``), the others to the CI
+suite.
 
 .. list-table::
    :header-rows: 1
@@ -50,23 +51,24 @@ the others to the CI suite.
        The float receiver's mean over 20 seeds is -0.12 dB, so the miss is the
        spread of one draw of the estimate.
    * - ``p1_sfn_top_2k``
-     - On the 0 dB SFN channel at 2K the block locks at 24.2 ms, but P2 and
-       data cells stop following the sent ones from frame 5 and later L1
-       decodes give a wrong configuration. The float receiver finds no P1. The
-       300-sample spread exceeds the Wiener span around the window advance.
+     - Locks at 24.2 ms. Cells stop following from frame 5: the lock frame is
+       windowed from a P1 timing near the first path, and after the window
+       moves 154 samples the 256-sample data bank (capped by the P2 bank
+       pairing) cannot hold the 300-sample spread. The float receiver finds no
+       P1.
    * - ``sfn_pre_echo_1k``
-     - 0 dB pre-echo inside the guard: P2 and data MER 1.10 and 0.60 dB below
-       the float receiver against 0.2 dB. Turning the pilots by the window
-       advance leaves the spread at the edge of the Wiener span.
+     - 0 dB pre-echo inside the guard: lock kept and window check passes. P2
+       MER 0.46 dB above and data MER 0.63 dB below the float receiver against
+       0.2 dB.
    * - ``echo_inside_guard_1k``
-     - Lock only after two losses in acquisition, L1 port MER 2.5 dB and data
-       cells wrong with a 0 dB echo just inside the guard. The block finds
-       guard 1/8, the float receiver finds the wrong guard with the P1
-       threshold it uses.
+     - Locks with no loss, window check passes, data within 0.05 dB. L1-port P2
+       MER 0.50 dB below the float receiver, all of it in the acquisition
+       frames (0.97 dB below), whose windows follow the P1 timing that varies
+       by 20 samples between frames.
    * - ``echo_past_guard_1k``
-     - No lock with a 0 dB echo just past the guard. In acquisition the P2
-       pilots interpolated around the window advance do not resolve the echo,
-       and the specification states no figure for this case.
+     - No lock: the 144-sample 0 dB pair lies at 90 percent of the half-span of
+       the widest P2 bank that fits P2DX 6 and outside the 128-sample data bank
+       paired with it. L1-port MER -8.5 dB, float receiver P2 1.9 dB.
    * - ``cw_p1_band_1k``
      - No lock with a CW at signal power in the P1 band: every L1 decode
        implausible at an L1 port MER of 9.2 dB. The float receiver's P1
@@ -133,6 +135,19 @@ the others to the CI suite.
      - No guard found at 32K: the T2 acquisition stops in the guard search, as
        t2_mer_noiseless_32k does, so MISO is not reached (it gave 47.3, 42.9
        and 43.5 dB on an earlier RTL).
+   * - ``t2_mer_echo_1k``
+     - P2 and data MER 0.68 and 0.37 dB below the float receiver against 0.2 dB
+       (block 7.80 and 10.28 dB, 7.93 and 10.96 dB before the midpoint window
+       rule, against a float receiver then 0.78 and 2.08 dB weaker). Seed 5 is
+       within 0.18 and 0.06 dB. The loss sits mostly in frame 5 around the
+       first window move after lock, cause not found.
+   * - ``echo_inside_guard_32k``
+     - No lock in 81.5 M cycles: guard found at 123.6 ms, EV_LOSS at 144.4 ms,
+       P1s of the 0 dB echo at 4,088 samples seldom detected. Float receiver
+       finds no P1.
+   * - ``echo_past_guard_32k``
+     - No lock in 81.5 M cycles: guard found at 135.9 ms, EV_LOSS at 156.6 ms.
+       Float receiver finds no P1.
 
 2 Targets Not Met or Not Measured
 =================================
@@ -299,17 +314,18 @@ Front end and acquisition:
   the AGC steps down, which put its coarse timing 341 samples late in a run
   of ``loss_return_1k`` before the last P1 change (the test now passes). P1
   decisions are not discarded during the AGC's burst mode.
-* At 16K and 32K a 0 dB echo just past the guard lies beyond the P1
-  collection and can be detected as a second P1; no rule covers a second P1
-  in one gate.
-* ``bol_trk_win`` reads taps from 3/4 of the impulse-response job on as
-  pre-echoes, so at Dx 6 and guard 1/8 an echo beyond 96 samples is taken
-  for a pre-echo.
-* Turning the pilots by ``CTL_WADV`` limits the usable delay spread to the
-  half-width of the Wiener bank around the advance. At Dx 6 that is about 64
-  samples at 1K. Before the first impulse response the P2 pilots are
-  interpolated around ``CTL_WADV``, which cannot resolve a 0 dB echo of 81
-  to 128 samples at 1K.
+* A P1 decoded less than ``N + N_G`` samples after the previous one is
+  taken for its echo and dropped (``gi_second_p1_in_gate``). At 32K a 0 dB
+  echo near 4,096 samples still keeps the channel from lock
+  (``echo_inside_guard_32k``, ``echo_past_guard_32k``).
+* The P2 bank must be the data bank plus one and fit the P2 grid, so at
+  ``P2DX`` 6 the data span is capped at ``N / 8``. A 0 dB pair wider than the
+  data bank (300 samples at 2K, 144 samples at 1K) is not equalized
+  (``p1_sfn_top_2k``, ``echo_past_guard_1k``).
+* In acquisition the P2 windows follow the P1 timing, which lies between the
+  paths of a 0 dB pair and varies by about 20 samples from frame to frame,
+  so acquisition P2 symbols lose about 1 dB under a 0 dB echo near the guard
+  (``echo_inside_guard_1k``).
 * A decoded T2 P1 of another S1 or S2 restarts the acquisition in every state
   from ``P1_OFFSET`` on, except a change between T2_SISO and T2_MISO with the
   same S2. No top-level test sends another size, and the effect of wrong S2
