@@ -19,11 +19,10 @@ suite.
    * - Test
      - Reason
    * - ``t2_mer_noiseless_1k``
-     - Noiseless MER data 35.3 dB, P2 33.0 dB, closing 34.7 dB against 40 dB.
-       The DC loop removes the signal's own line at DC and the Wiener
-       interpolation spreads the damaged centre pilot to its neighbours
-       (carriers 419 to 433: P2 15.9 dB, data 18.3 dB. The others P2 42.6 dB,
-       data 43.8 dB).
+     - Noiseless MER P2 35.6 dB against 40 dB (data 45.6 dB and closing 46.3 dB
+       meet it). P2 carriers 419 to 433 at 18.8 dB and the others at 43.5 dB,
+       because the centre-carrier correction acts on the locked configuration
+       only and the P2 symbols of the acquisition frames keep the line at DC.
    * - ``t2_mer_noiseless_2k``
      - Noiseless MER data 34.0 dB, P2 33.5 dB, closing 34.1 dB against 40 dB.
        The blind IQ loop converges to the signal's own improperness, and the
