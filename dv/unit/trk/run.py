@@ -413,12 +413,17 @@ def mode_win_miso(args, rng):
         scale = 2**14 / max(np.max(np.abs(j)) for j in jobs)
         ys = [np.round(j.real * scale) + 1j * np.round(j.imag * scale) for j in jobs]
         power = np.maximum(np.abs(ys[0]) ** 2, np.abs(ys[1]) ** 2)
-        order = [t for t in range(m) if t >= m - m // 4] + [t for t in range(m) if t < m - m // 4]
-        first = next(t for t in order if power[t] >= power.max() * 10 ** (-12 / 10))
-        signed = first - m if first >= m - m // 4 else first
-        mag = (abs(signed) << (args.log2n - log2m)) // (2 * args.dx)
-        delay = -mag if signed < 0 else mag
-        if trk_en and not freeze:
+        strong = [t for t in range(m) if power[t] >= power.max() * 10 ** (-12 / 10)]
+        # the SISO midpoint rule over the taps of both jobs, at a spacing of 2 Dx
+        spacing = 2 * args.dx
+        shift = args.log2n - log2m
+        lower = ((args.wadv * spacing) >> shift) - m // 2
+        base = (lower // m) * m
+        signed = [t + base if t >= lower - base else t + base + m for t in strong]
+        total = min(signed) + max(signed)
+        mag = ((abs(total) << shift) + spacing) // (2 * spacing)
+        delay = -mag if total < 0 else mag
+        if trk_en and not freeze and abs(delay - args.wadv) > 1:
             expect.append(woff + delay - args.wadv)
         for part, y in enumerate(ys):
             symbols.append(Symbol(labels=np.arange(m) + part * m, y=y, sym=len(symbols) // 2,
