@@ -238,7 +238,7 @@ Register         Value
 ``C_P1DEC``      8192
 ``C_GIHYP``      the seven T2 guards of the size under test
 ``C_GICFG``      seven hypotheses, threshold 1638 (0.4), longest filter 8
-``C_WIN``        a quarter of the guard
+``C_WIN``        half the guard, with the centre-carrier correction on
 ``C_TRK0``       FLL shifts 8 and 14, sampling shifts 12 and 18, CP range 8
 ``C_TRK1``       CP distance 255, collapse threshold 64
 ``C_TOUT``       0 (timeouts off, the watchdog bounds the test)
@@ -306,8 +306,8 @@ with the class-keeping band-edge rule, and gives ``H1 = (A + B) / 2`` and
 ``H2 = (-1)^j (A - B) / 2``. The P2 and closing estimates enter the time
 filter of data column ``c`` as ``H1 + (-1)^c H2``. Data cells are combined in
 pairs (Alamouti), an unpaired last cell is equalized with ``H1``, and the
-window is placed from the response of ``H1 + H2``, taken from the P2 columns
-of even index. A frame whose S1 differs from that of the first frame is
+window is placed from the power sum of the responses of both classes (``H1 +
+H2`` from the P2 columns of even index, ``H1 - H2`` from the odd ones). A frame whose S1 differs from that of the first frame is
 received with the configuration that the L1 of the frame before announced.
 
 With ``genie_offset`` and ``sampling_ppm`` the receiver removes the true
@@ -809,7 +809,7 @@ The stand-in acquires a DVB-T channel as follows.
    ``CFG_LDATA`` zero, which loads when the acquisition starts.
 2. On ``EV_GI_FOUND`` it reads the size and guard found from the status word
    of ``bol_gi``, waits for the table window (``C_ST_STATE[13]``), loads the
-   DVB-T carrier flags of that size, sets ``C_WIN`` to a quarter of the guard
+   DVB-T carrier flags of that size, sets ``C_WIN`` to half the guard
    and commits the acquisition configuration (``Dx`` 3, ``Dy`` 4, no P2
    symbols, ``CFG_LDATA`` zero).
 3. After ``EV_L1_READY`` it takes the TPS cells of every whole symbol from
