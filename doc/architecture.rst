@@ -511,23 +511,24 @@ of columns of the class and at least 512. The second job is requested once
 the first has loaded, and it carries ``JT_K0 = M2``, so its taps are
 labelled ``M2`` to ``2 M2 - 1`` and the pair reads as one run of ``2 M2``
 labels. A path of delay ``tau`` lies at tap ``tau 2 Dx M2 / N`` in both
-jobs, with no copy. ``bol_trk`` converts taps with the spacing ``2 Dx`` for
-a job whose bank has ``CFG_MISO`` set, takes taps from ``3 M2 / 4`` on as
-pre-echoes, and forms the peak and the earliest tap of each level over both
-jobs of the pair, so the first path is the earliest path of either
-transmitter even when the two cancel in one class (equal paths in
-antiphase). The window request follows the last tap of the odd job. The
-spacing ``2 Dx`` is carried on six bits, which holds for every T2 pilot
-pattern (``Dx`` of 24 at most). The capture keeps both jobs, and the host forms ``|h+|^2 + |h-|^2``, which is
-``2 (|h1|^2 + |h2|^2)``.
+jobs, with no copy. ``bol_trk`` applies the window rule of SISO (tracking
+specification, section 3.8) with the spacing ``2 Dx`` and the job size
+``M2`` for a job whose bank has ``CFG_MISO`` set. It reads the taps of both
+jobs of the pair modulo ``M2`` around the same centre tap, forms the peak and
+the earliest and latest tap of each level over both jobs, so the first and
+last paths are those of either transmitter even when the two cancel in one
+class (equal paths in antiphase), and places their midpoint ``CTL_WADV``
+samples after the window start. The window request follows the last tap of
+the odd job. The spacing ``2 Dx`` is carried on six bits, which holds for
+every T2 pilot pattern (``Dx`` of 24 at most). The capture keeps both jobs,
+and the host forms ``|h+|^2 + |h-|^2``, which is ``2 (|h1|^2 + |h2|^2)``.
 
-Each class job spans ``N / (2 Dx)`` samples, 170 at 1K and ``Dx = 3``, of
-which the main region takes the first three quarters (128 samples). With the
-window ``CTL_WADV`` samples ahead of the first path, paths up to
-``3 N / (8 Dx) - CTL_WADV`` samples after it (96 at 1K, ``Dx = 3`` and a
-``CTL_WADV`` of 32) are read in their place, and a later one is taken as a
-pre-echo. The rule therefore holds only once the window has been placed
-from an impulse response.
+Each class job spans ``N / (2 Dx)`` samples, 170 at 1K and ``Dx = 3``, and
+its taps are read as delays within half that span on either side of
+``CTL_WADV``. A pair of paths further apart than the class span is folded,
+and the rule then places the window from the folded delays. The rule holds
+only once the window has been placed from an impulse response, because the
+acquisition window follows the P1 timing.
 
 At 1K and ``Dx = 3`` each class has 143 columns, so ``M2`` is the minimum of
 512 and a MISO symbol costs two 512-point CIR jobs where a SISO symbol costs
