@@ -280,9 +280,11 @@ resamples to the elementary rate with a Kaiser-windowed sinc of 337 taps at
   section 3.1), from the frame start after the first P1, and the residual
   fine offset from the argument of the correlation summed over the peaks of
   the winning run;
-* the window placed a quarter of the guard early from the first path of the
-  impulse response measured on the P2 pilots, the earliest tap within 12 dB
-  of the strongest;
+* the window of every frame placed a quarter of the guard early from the
+  first path of the impulse response measured on the pilots of that frame's
+  first P2 symbol, the earliest tap within 12 dB of the strongest (the frame
+  timing restarts at every P1, and a P1 peak split by an echo moves it by up
+  to 20 samples from one frame to the next);
 * least-squares estimates at the pilots, turned by the window advance as the
   block does (section 6.1 of the architecture specification), interpolated in
   frequency with the Wiener bank of the configuration for data and closing

@@ -596,6 +596,19 @@ class Receiver:
         bins = (np.arange(f.ktot) - (f.ktot - 1) // 2) % f.n
         return spec[bins]
 
+    def frame_shift(self, frame_start):
+        """Window shift of one frame, from the first path on its first P2 symbol.
+
+        The frame timing restarts at every P1, and a P1 peak split by an echo
+        moves it by up to 20 samples from frame to frame, so each frame's
+        window is placed on the first path anew, as the block's window
+        placement does from the impulse response.
+        """
+        y0 = self.spectrum(frame_start + 2048 + self.f.guard - self.advance)
+        if y0 is None:
+            return None
+        return self.first_path(y0, 0) - self.advance
+
     def first_path(self, y, sym):
         """Offset of the first path from the window start, from the P2 pilots."""
         f = self.f
@@ -897,7 +910,7 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     r, origin = resample(x, sampling_ppm)
     taps = {"fe": x, "smp": r, "origin": origin} if tap_path else None
     tx_frames, tx_symbols = load_tx(tx_path)
-    result = {"p1": [], "frames": {}, "mer": {}}
+    result = {"p1": [], "frames": {}, "mer": {}, "frame_shifts": {}}
 
     # P1 search over the whole record. Detections in the first SETTLE samples
     # are dropped, as the block discards P1 events while its AGC settles.
@@ -944,7 +957,8 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     window_shift = rx.first_path(y0, 0) - advance
     soft = np.zeros(L1_BITS)
     for det in p1[:3]:
-        out = rx.run_frame(det["start"], window_shift)
+        shift = rx.frame_shift(det["start"])
+        out = rx.run_frame(det["start"], window_shift if shift is None else shift)
         if out is not None:
             soft += l1_soft(out[0][1], out[0][2])
     bits = (soft < 0).astype(int)
@@ -987,7 +1001,10 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
                                    miso=det["s1"] == S1_MISO),
                           announced["wbank"] if wbank is None else wbank, advance)
         rx.taps = {}
-        out = rx.run_frame(det["start"], window_shift)
+        shift = rx.frame_shift(det["start"])
+        if shift is not None:
+            result["frame_shifts"][str(tx_frame)] = shift
+        out = rx.run_frame(det["start"], window_shift if shift is None else shift)
         if out is None:
             continue
         if out[0][0] == STYPE_P2 and len(out[0][1]) >= L1_BITS:
