@@ -452,7 +452,9 @@ Test                       Stimulus                                            T
 ``t2_random_init_1k``      random initial state of the block                   as ``t2_awgn_1k``
 =========================  ==================================================  ===================================
 
-The 1K tests simulate 13 M core cycles (32 ms) at most, at 35,000 to 80,000
+The full suite repeats ``t2_mer_echo_1k`` at 32K (``t2_mer_echo_32k``) with
+the same 32-sample echo. The 1K tests
+simulate 13 M core cycles (32 ms) at most, at 35,000 to 80,000
 cycles a second in the default simulator. Verilator gives the same figures
 from the same seed. It took 409 s for ``t2_acq_1k`` including its build,
 against 108 s in the default simulator.
