@@ -24,6 +24,7 @@
   int          p1_return_frac  [NCH];
   longint      relock_cycle    [NCH];
   logic [31:0] ev_counts       [NCH][8];
+  bit          ev_counts_read  = 1'b0;
   logic [31:0] unit_status     [NCH][2 * ST_NUNIT];
 
   // FEF parts, blanked P1s and the port hold, set before the first sample
@@ -671,6 +672,7 @@
       fw_status(c, "at end");
       if (arg_int("mer_table", 0) != 0) fw_mer_table(c);
     end
+    ev_counts_read = 1'b1;
     tb_sched_events();
     fw_irq_final();
     dvbt_report();
@@ -781,10 +783,15 @@
                test_name, c, cfg_switches[c], losses[c]);
       $display("FIGURE %s ch%0d L1 decodes rejected as implausible %0d", test_name, c,
                l1_rejected[c]);
-      $display("FIGURE %s ch%0d events P1_FOUND %0d P1_MISS %0d LOSS %0d TIMEOUT %0d FEF %0d DISCONT %0d P1_BAD %0d SIG_LOSS %0d",
-               test_name, c, ev_counts[c][0][15:0], ev_counts[c][0][31:16],
-               ev_counts[c][2][15:0], ev_counts[c][2][31:16], ev_counts[c][3][15:0],
-               ev_counts[c][4][31:16], ev_counts[c][5][31:16], ev_counts[c][7][31:16]);
+      // The counters are read only at the normal end, never at the watchdog
+      if (!ev_counts_read)
+        $display("FIGURE %s ch%0d event counters not read, the run stopped at the watchdog",
+                 test_name, c);
+      else
+        $display("FIGURE %s ch%0d events P1_FOUND %0d P1_MISS %0d LOSS %0d TIMEOUT %0d FEF %0d DISCONT %0d P1_BAD %0d SIG_LOSS %0d",
+                 test_name, c, ev_counts[c][0][15:0], ev_counts[c][0][31:16],
+                 ev_counts[c][2][15:0], ev_counts[c][2][31:16], ev_counts[c][3][15:0],
+                 ev_counts[c][4][31:16], ev_counts[c][5][31:16], ev_counts[c][7][31:16]);
       $display("FIGURE %s ch%0d symbols sent under a signal loss %0d, frame rematches %0d, symbols left unmatched %0d",
                test_name, c, sb_cell[c].faded_symbols + sb_l1[c].faded_symbols,
                sb_cell[c].resyncs + sb_l1[c].resyncs, sb_cell[c].unmatched + sb_l1[c].unmatched);
