@@ -1310,6 +1310,82 @@ against 17.16 dB from the receiver, and the P2 symbols of the frame after
 each acquisition left uncorrelated, so the stand-in refused their L1 and
 ``EV_LOSS`` followed.
 
+6.7 Full-suite runs and the echo comparison
+-------------------------------------------
+
+The runs below were made in the compiled setting on the shared machine, at
+most two at a time, on the RTL of the repository at the time of writing.
+Wall times are those of a loaded machine. Figures are the block's beside the
+float receiver's on the same samples, over the symbols both delivered.
+
+=========================  ======  ==============================================  ==============
+Test                       Result  Figures                                         Wall time,
+                                                                                   processor
+=========================  ======  ==============================================  ==============
+``t2_mer_noiseless_32k``   fail    first P1 at 21.07 ms and the configuration      4,591 s,
+                                   loaded, then the control unit stays in GI to    1,845 s
+                                   the watchdog at 203.84 ms (``C_ST_STATE``
+                                   0x1506), no guard found, no timeout, nothing
+                                   on either port; the receiver finds every P1,
+                                   FFT 32768 and guard 4096 (estimate MER P2
+                                   48.97, data 43.00, closing 45.34 dB)
+``sfn_pre_echo``, 32K,     fail    as ``t2_mer_noiseless_32k``: P1 at 21.10,       4,752 s,
+seed 7                             41.48 and 61.87 ms, then GI to the watchdog;    1,841 s
+                                   the receiver finds no P1 under the 300-sample
+                                   pre-echo, so nothing is printed beside the
+                                   block's detections
+``t2_mer_echo_1k``         fail    P2 MER 7.93 against 8.29 dB (-0.36 dB), data    458 s, 203 s
+                                   10.95 against 10.82 dB (+0.14 dB); first
+                                   frame P2 8.69 against 10.84 dB
+``t2_awgn_1k``             pass    P2 MER 21.31 against 23.02 dB, data 23.48       509 s, 186 s
+                                   against 24.09 dB (printed, not checked)
+``t2_awgn_32k``, stopped   fail    P1 at 21.07 and 41.46 ms, still in GI at        856 s, not
+at 60 ms                           51 ms, no cell on either port; the receiver     measured
+                                   stopped on the short record (no guard found)
+``sync_50ppm_plus_1k``     pass    data MER 23.92 dB against the genie's 24.11     188 s, 151 s
+                                   dB (-0.18 dB, target 0.5 dB), first data cell
+                                   2 frames after the first P1
+``dvbt_awgn_2k_g32``       fail    data MER 24.14 against 24.39 dB (-0.25 dB),     644 s, 425 s
+                                   guard, TPS and lock correct; carriers 845 to
+                                   859 at 17.64 dB, the others at 24.28 dB
+``cir_capture_1k``         pass    echo -5.88 dB for -6.0 dB sent, receiver        374 s, 160 s
+                                   -5.92 dB, path spacing 60 taps in both
+``sfn_pre_echo_1k``        fail    P2 MER 6.40 against 7.51 dB (-1.11 dB), data    482 s, 213 s
+                                   8.29 against 8.71 dB (-0.42 dB); window offset
+                                   -32, receiver -33, first path at -36
+=========================  ======  ==============================================  ==============
+
+The requirements' example ``make test TEST=sfn_pre_echo FFT=32K SEED=7`` runs
+``run_top.py --test sfn_pre_echo --fft 32K --seed 7``, the stimulus of
+``sfn_pre_echo_32k``. On this RTL it prints the block's P1 detections and P1
+offset only, because the block does not leave GI and the receiver finds no
+P1.
+
+Before these runs the float receiver kept the window shift of the first frame
+for the whole record, while its frame timing restarts at every P1. Under the
+0 dB echo of ``t2_mer_echo_1k`` its P1 timing moved by -3 to +16 samples from
+frame to frame, which moved the paths out of the span of bank 1 on most
+frames. On the same simulation it then gave 8.54 dB on data and 7.62 dB on
+P2, 2.42 and 0.30 dB below the block, and the test passed on a receiver that
+was the weaker. With the window of every frame placed on that frame's own first path
+(section 3), the receiver gives 10.82 and 8.29 dB, and the test fails on P2.
+The first-frame P2 symbols are 2.15 dB below the receiver, and the later
+frames 0.24 dB (computed from the cells that the test dumps). On ``t2_awgn_1k`` and on the genie receiver of
+``sync_50ppm_plus_1k`` the change moves the receiver by 0.01 dB, and the
+DVB-T path of the receiver, which keeps one symbol grid, is not changed
+(``dvbt_awgn_2k_g32`` gives the same figure before and after). Away from
+the centre carriers the block's DVB-T cells are 0.11 dB below the receiver
+(carriers 845 to 859 left out of the cells that the test dumps).
+On the pre-echo of ``sfn_pre_echo_1k`` the receiver's data MER moves from
+8.90 to 8.71 dB and its P2 MER from 7.50 to 7.51 dB, so the block's misses
+there become -1.11 and -0.42 dB.
+
+The full-suite tests ``t2_mer_noiseless_16k``, ``t2_mer_echo_32k``,
+``echo_inside_guard_32k``, ``echo_past_guard_32k``, ``dvbt_awgn_8k_g4``,
+``dvbt_awgn_8k_g32``, ``dvbt_mer_noiseless_8k`` and ``dvbt_echo_8k`` were
+not run on this RTL, because each 32K run to the watchdog took 80 minutes
+of wall time on the shared machine.
+
 7 Not Built
 ===========
 
