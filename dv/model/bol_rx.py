@@ -976,7 +976,7 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     r, origin = resample(x, sampling_ppm)
     taps = {"fe": x, "smp": r, "origin": origin} if tap_path else None
     tx_frames, tx_symbols = load_tx(tx_path)
-    result = {"p1": [], "frames": {}, "mer": {}}
+    result = {"p1": [], "frames": {}, "mer": {}, "frame_shifts": {}}
 
     # P1 search over the whole record. Detections in the first SETTLE samples
     # are dropped, as the block discards P1 events while its AGC settles.
@@ -1078,7 +1078,9 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
                                    miso=det["s1"] == S1_MISO),
                           announced["wbank"] if wbank is None else wbank, advance)
         rx.taps = {}
-        out = rx.run_frame(det["start"], frame_shift(det["start"]))
+        shift = frame_shift(det["start"])
+        result["frame_shifts"][str(tx_frame)] = shift
+        out = rx.run_frame(det["start"], shift)
         if out is None:
             continue
         if out[0][0] == STYPE_P2 and len(out[0][1]) >= L1_BITS:
