@@ -8,9 +8,9 @@ Bolero-DEMOD Known Issues
 The tests below fail and stay in the suite. ``dv/known_issues.txt`` names them,
 so ``make test`` runs them and reports them apart without failing.
 ``dvbt_awgn_2k_g4``, ``dvbt_echo_2k``, ``miso_awgn_32k``, ``miso_late_tx2_1k``,
-``miso_noiseless_32k``, ``echo_inside_guard_32k`` and ``echo_past_guard_32k``
-belong to the full suite (``make test SUITE=full``), the others to the CI
-suite.
+``miso_noiseless_32k``, ``echo_inside_guard_32k``, ``echo_past_guard_32k``,
+``t2_mer_noiseless_32k``, ``sfn_pre_echo_32k`` and ``t2_awgn_32k`` belong to
+the full suite (``make test SUITE=full``), the others to the CI suite.
 
 .. list-table::
    :header-rows: 1
@@ -147,6 +147,17 @@ suite.
    * - ``echo_past_guard_32k``
      - No lock in 81.5 M cycles: guard found at 135.9 ms, EV_LOSS at 156.6 ms.
        Float receiver finds no P1.
+   * - ``t2_mer_noiseless_32k``
+     - No lock: after the first P1 (21.07 ms) and the configuration load the
+       control unit stays in GI to the watchdog at 203.84 ms, no guard found
+       and no timeout. The float receiver finds every P1 and guard 4096.
+   * - ``sfn_pre_echo_32k``
+     - No lock: the control unit stays in GI from the first P1 to the watchdog
+       as in t2_mer_noiseless_32k. The float receiver finds no P1 under the
+       300-sample 0 dB pre-echo.
+   * - ``t2_awgn_32k``
+     - A 60 ms probe stays in GI 30 ms after the first P1, as in
+       t2_mer_noiseless_32k. The full run was not made.
 
 2 Targets Not Met or Not Measured
 =================================
