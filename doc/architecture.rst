@@ -391,6 +391,15 @@ Backpressure from either port stops the equalization pass, then fills the data
 delay, then holds that channel's FFT jobs, and finally overruns its ring. No
 cell is lost before the ring overruns.
 
+A restart ends a generation. The symbols that ``bol_chest`` releases at the
+restart are still equalized, so their data-delay slots are freed, and
+``bol_cell`` accepts every beat of an older generation at once and drops it.
+It also drops the old cells in its classifier stage, last-cell holds and
+output FIFO, so no cell of the lost frames leaves the unit after the restart
+pulse, with the output ports stalled or not. Only a cell already offered on a
+port stays there until accepted, as AXI4-Stream requires (bol_cell Cell
+Mapper and Output Mux, section 3.6).
+
 6.4 Centre carrier and image after the transform
 ------------------------------------------------
 

@@ -22,6 +22,7 @@ Port                        Dir     Width         Meaning
 ==========================  ======  ============  ================================================
 ``cfg_banks``               in      2 x 384       configuration banks, bank 0 in the low half
 ``ctl_restart``             in      1             channel restart
+``ctl_gen``                 in      2             current generation of the channel
 ``ctl_out_en``              in      1             data cells enabled, taken at a symbol's first
                                                   carrier
 ``tbl_*``                   in/out                table bus, answered by the classifier for
@@ -69,8 +70,9 @@ the cells of a MISO P2 symbol go to the L1 port.
 The last data cell of a symbol is rarely the last carrier, so each port keeps
 its newest cell in a one-cell hold (``bol_cell_hold``). The held cell is
 written out when the next cell of the same port arrives (``TLAST`` low), or
-when the symbol's last carrier, the next symbol's first carrier or a restart
-shows that nothing of its symbol can follow (``TLAST`` high).
+when the symbol's last carrier or the next symbol's first carrier shows that
+nothing of its symbol can follow (``TLAST`` high). A restart empties the hold
+(section 3.6).
 
 3.3 Output FIFO and ready
 -------------------------
@@ -100,6 +102,43 @@ cells of other channels on its port. ``TID`` is the channel index. A channel
 whose head cell is for a stalled port holds its later cells behind it, which
 keeps the order within the channel.
 
+3.6 Restart
+-----------
+
+A restart ends the generation of the channel, and no cell of an older
+generation leaves ``bol_cell`` from the cycle of ``ctl_restart`` on. The unit
+discards every cell of that generation that it holds, as listed below.
+
+=======================  =====================================================
+Stage                    Action at the restart
+=======================  =====================================================
+input                    a beat whose ``JT_GEN`` differs from ``ctl_gen`` is
+                         accepted in the cycle it is offered and dropped,
+                         whatever the state of the FIFO
+classifier and delay     the beats in flight are dropped at the classifier
+                         output, and the classifier keeps its own valid in
+                         step with the delay
+holds                    both held cells are dropped, with no write
+output FIFO              emptied, and ``co_valid`` is low in the restart
+                         cycle
+frame completion         the open frame is closed without a pulse
+=======================  =====================================================
+
+Old beats are accepted without regard to the FIFO, so the symbols that
+``bol_chest`` releases at the restart (architecture, section 6.2) leave the
+data delay and the equalizer even while the output ports are stalled, and
+the new generation never waits behind them. ``co_valid`` can fall without a
+transfer at a restart. This is allowed on ``co_*`` only, which is internal to
+the block.
+
+A symbol that was partly delivered when the restart came ends without
+``TLAST`` on its port. The first symbol of the new generation carries the
+discontinuity flag, which tells the downstream unit to drop the open symbol.
+A cell already loaded into the output register of ``bol_cell_mux`` stays
+offered until it is accepted, as AXI4-Stream requires. It is the only cell of
+an older generation that can leave after the restart, and there is at most
+one on each port.
+
 4 Fixed Point
 =============
 
@@ -118,8 +157,13 @@ Cell, CSI       48      none      none         none (copy)    ``cell_t2``
 The bound checker ``dv/checkers/cell_chk.sv`` asserts that the classifier
 answers every beat after two cycles with the class and label carried by the
 stream (``eq_cls``, ``eq_k``), that the FIFO stays within its depth, that
-``co_*`` and both AXI4-Stream ports hold their payload while not accepted,
-that both ports are quiet in reset, and that ``TID`` is a valid channel. It
+``co_*`` and both AXI4-Stream ports hold their payload while not accepted
+(``co_*`` except at a restart), that both ports are quiet in reset, and that
+``TID`` is a valid channel. ``a_no_old_cell`` asserts that every cell offered
+on ``co_*`` is matched by a data or TPS beat (by ``eq_cls``) of the current
+generation taken since the last restart, which no cell of an older
+generation can satisfy before the new generation has delivered as many data
+beats. It
 reports, without stalling, a symbol whose count of ``CLS_DATA`` carriers
 differs from ``CFG_CDATA``, ``CFG_CFC`` or ``CFG_CP2`` of its bank when that
 count is not zero.

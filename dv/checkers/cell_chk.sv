@@ -5,6 +5,12 @@ module bol_cell_chk (
     input wire           clk,
     input wire           rst_n,
     input wire [767:0]   cfg_banks,
+    input wire           ctl_restart,
+    input wire [1:0]     ctl_gen,
+    input wire           eq_valid,
+    input wire           eq_ready,
+    input wire [2:0]     eq_cls,
+    input wire [183:0]   eq_tag,
     input wire           cls_out_valid,
     input wire [2:0]     cls_out_cls,
     input wire [15:0]    cls_out_k,
@@ -41,7 +47,29 @@ module bol_cell_chk (
   a_fifo_bound : assert property (@(posedge clk) disable iff (!rst_n)
       count_q <= 4'd8);
   a_co_hold : assert property (@(posedge clk) disable iff (!rst_n)
-      co_valid && !co_ready |=> co_valid && $stable({co_data, co_user, co_last, co_l1}));
+      co_valid && !co_ready |=> ctl_restart ||
+      (co_valid && $stable({co_data, co_user, co_last, co_l1})));
+
+  // ==========================================================================
+  // Nothing of an older generation after a restart
+  // ==========================================================================
+  // Every cell that leaves needs a beat of the current generation, taken
+  // since the last restart, that the stream marks as a data or TPS cell.
+  // Cells of the generation before can therefore not leave before the new
+  // generation has delivered as many data beats, which in the block takes a
+  // whole re-acquisition.
+  int  current_cells;
+  wire current_beat = eq_valid && eq_ready && (eq_tag[JT_GEN_LSB+:GEN_W] == ctl_gen)
+                   && ((eq_cls == CLS_DATA) || (eq_cls == CLS_TPS));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) current_cells <= 0;
+    else if (ctl_restart) current_cells <= 0;
+    else current_cells <= current_cells + int'(current_beat) - int'(co_valid && co_ready);
+  end
+
+  a_no_old_cell : assert property (@(posedge clk) disable iff (!rst_n)
+      co_valid |-> !ctl_restart && (current_cells > 0));
 
   // ==========================================================================
   // Data cells per symbol against the bank's count, reported only
@@ -114,6 +142,12 @@ bind bol_cell bol_cell_chk u_cell_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .cfg_banks    (cfg_banks),
+    .ctl_restart  (ctl_restart),
+    .ctl_gen      (ctl_gen),
+    .eq_valid     (eq_valid),
+    .eq_ready     (eq_ready),
+    .eq_cls       (eq_cls),
+    .eq_tag       (eq_tag),
     .cls_out_valid(cls_out_valid),
     .cls_out_cls  (cls_out_cls),
     .cls_out_k    (cls_out_k),

@@ -10,6 +10,7 @@ module bol_cell #(
     // configuration and control
     input wire [2*32*12-1:0] cfg_banks,
     input wire               ctl_restart,
+    input wire [        1:0] ctl_gen,
     input wire               ctl_out_en,
 
     // table bus
@@ -63,7 +64,12 @@ module bol_cell #(
   // ==========================================================================
   // Input beat and classifier
   // ==========================================================================
+  // A beat of an older generation is taken at once and dropped, so the
+  // symbols that the channel estimator releases at a restart drain through
+  // the equalizer even while the output is stalled.
+  wire                    in_current = (eq_tag[JT_GEN_LSB+:GEN_W] == ctl_gen);
   wire                    eq_take = eq_valid && eq_ready;
+  wire                    cur_take = eq_take && in_current;
   wire                    in_bank = eq_tag[JT_BANK_LSB];
   wire        [CFG_W-1:0] in_cfg = in_bank ? cfg_banks[CFG_W+:CFG_W] : cfg_banks[0+:CFG_W];
   wire        [CLS_W-1:0] cls_out_cls;
@@ -87,7 +93,7 @@ module bol_cell #(
       .tbl_wdata    (tbl_wdata),
       .tbl_ack      (tbl_ack),
       .tbl_rdata    (tbl_rdata),
-      .cls_in_valid (eq_take),
+      .cls_in_valid (cur_take),
       .cls_in_first (eq_first),
       .cls_in_k     (eq_k),
       .cls_in_stype (eq_tag[JT_STYPE_LSB+:STYPE_W]),
@@ -137,19 +143,27 @@ module bol_cell #(
   reg bank_s2;
   reg full_cfg_s2;
 
+  reg restart_s2;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1 <= 1'b0;
-      valid_s2 <= 1'b0;
+      valid_s1   <= 1'b0;
+      valid_s2   <= 1'b0;
+      restart_s2 <= 1'b0;
     end else begin
-      valid_s1 <= eq_take;
-      valid_s2 <= valid_s1;
+      valid_s1   <= cur_take;
+      valid_s2   <= valid_s1;
+      restart_s2 <= ctl_restart;
     end
   end
 
+  // The classifier keeps its own valid in step with valid_s2, so a beat that
+  // was in flight at a restart is dropped here rather than cleared.
+  wire beat_s2 = valid_s2 && !ctl_restart && !restart_s2;
+
   // payload only, no reset needed
   always @(posedge clk) begin
-    if (eq_take) begin
+    if (cur_take) begin
       first_s1     <= eq_first;
       last_s1      <= eq_last;
       frame_end_s1 <= eq_last && (in_sym == in_last_sym);
@@ -195,7 +209,7 @@ module bol_cell #(
   // still in the pipeline.
   reg out_en_q;
   wire out_en = first_s2 ? (ctl_out_en && full_cfg_s2) : out_en_q;
-  wire pass = valid_s2 && keep && (to_l1 || out_en);
+  wire pass = beat_s2 && keep && (to_l1 || out_en);
   wire pass_l1 = pass && to_l1;
   wire pass_data = pass && !to_l1;
 
@@ -209,7 +223,7 @@ module bol_cell #(
       out_en_q    <= 1'b0;
       cidx_l1_q   <= {CIDX_W{1'b0}};
       cidx_data_q <= {CIDX_W{1'b0}};
-    end else if (valid_s2) begin
+    end else if (beat_s2) begin
       out_en_q    <= out_en;
       cidx_l1_q   <= cidx_l1 + {{(CIDX_W - 1) {1'b0}}, pass_l1};
       cidx_data_q <= cidx_data + {{(CIDX_W - 1) {1'b0}}, pass_data};
@@ -245,8 +259,8 @@ module bol_cell #(
       .rst_n     (rst_n),
       .flush     (ctl_restart),
       .in_valid  (pass_l1),
-      .in_first  (valid_s2 && first_s2),
-      .in_last   (valid_s2 && last_s2),
+      .in_first  (beat_s2 && first_s2),
+      .in_last   (beat_s2 && last_s2),
       .in_cell   (cell_l1),
       .hold_valid(hold_l1_valid),
       .hold_cell (hold_l1),
@@ -261,8 +275,8 @@ module bol_cell #(
       .rst_n     (rst_n),
       .flush     (ctl_restart),
       .in_valid  (pass_data),
-      .in_first  (valid_s2 && first_s2),
-      .in_last   (valid_s2 && last_s2),
+      .in_first  (beat_s2 && first_s2),
+      .in_last   (beat_s2 && last_s2),
       .in_cell   (cell_data),
       .hold_valid(hold_data_valid),
       .hold_cell (hold_data),
@@ -297,6 +311,9 @@ module bol_cell #(
       wr_ptr_q <= {FIFO_AW{1'b0}};
       rd_ptr_q <= {FIFO_AW{1'b0}};
       count_q  <= {(FIFO_AW + 1) {1'b0}};
+    end else if (ctl_restart) begin
+      rd_ptr_q <= wr_ptr_q;
+      count_q  <= {(FIFO_AW + 1) {1'b0}};
     end else begin
       wr_ptr_q <= wr_ptr_q + n_write[FIFO_AW-1:0];
       if (pop) rd_ptr_q <= rd_ptr_q + 1'b1;
@@ -308,10 +325,12 @@ module bol_cell #(
   // accepting only while they all fit means the FIFO never overflows.
   wire [FIFO_AW:0] in_flight = {{FIFO_AW{1'b0}}, valid_s1} + {{FIFO_AW{1'b0}}, valid_s2}
                              + {{FIFO_AW{1'b0}}, hold_l1_valid} + {{FIFO_AW{1'b0}}, hold_data_valid};
-  assign eq_ready = (count_q + in_flight) < FIFO_DEPTH[FIFO_AW:0];
+  wire eq_room = (count_q + in_flight) < FIFO_DEPTH[FIFO_AW:0];
+  assign eq_ready = eq_room || (eq_valid && !in_current);
 
   wire [ENTRY_W-1:0] head = fifo_q[rd_ptr_q];
-  assign co_valid = (count_q != {(FIFO_AW + 1) {1'b0}});
+  // the restart empties the FIFO, and its head is not offered in that cycle
+  assign co_valid = (count_q != {(FIFO_AW + 1) {1'b0}}) && !ctl_restart;
   assign co_data  = head[0+:OUT_DATA_W];
   assign co_user  = head[OUT_DATA_W+:OUT_USER_W];
   assign co_last  = head[E_LAST];
@@ -323,8 +342,8 @@ module bol_cell #(
   reg              frame_open_q;
   reg  [FRM_W-1:0] frame_q;
   reg              frame_bank_q;
-  wire             newer_frame = valid_s2 && first_s2 && frame_open_q && (frm_s2 != frame_q);
-  wire             frame_end = valid_s2 && frame_end_s2;
+  wire             newer_frame = beat_s2 && first_s2 && frame_open_q && (frm_s2 != frame_q);
+  wire             frame_end = beat_s2 && frame_end_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -336,12 +355,12 @@ module bol_cell #(
       cell_ev_discont      <= 1'b0;
     end else begin
       cell_frame_done <= newer_frame || frame_end;
-      cell_ev_discont <= valid_s2 && first_s2 && disc_s2;
+      cell_ev_discont <= beat_s2 && first_s2 && disc_s2;
       if (newer_frame) cell_frame_done_bank <= frame_bank_q;
       else if (frame_end) cell_frame_done_bank <= bank_s2;
       if (ctl_restart) begin
         frame_open_q <= 1'b0;
-      end else if (valid_s2 && first_s2) begin
+      end else if (beat_s2 && first_s2) begin
         frame_open_q <= !frame_end;
         frame_q      <= frm_s2;
         frame_bank_q <= bank_s2;

@@ -20,18 +20,22 @@ module bol_cell_hold #(
   reg  final_q;
 
   // the held cell closes its symbol when nothing of that symbol can follow
-  wire close = final_q || in_first || (in_last && !in_valid) || flush;
+  wire close = final_q || in_first || (in_last && !in_valid);
 
-  assign push      = hold_valid && (close || in_valid);
+  // a flush drops the held cell
+  assign push      = hold_valid && !flush && (close || in_valid);
   assign push_last = close;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid <= 1'b0;
       final_q    <= 1'b0;
+    end else if (flush) begin
+      hold_valid <= 1'b0;
+      final_q    <= 1'b0;
     end else if (in_valid) begin
       hold_valid <= 1'b1;
-      final_q    <= in_last || flush;
+      final_q    <= in_last;
     end else if (push) begin
       hold_valid <= 1'b0;
       final_q    <= 1'b0;

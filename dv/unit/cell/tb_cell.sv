@@ -19,6 +19,7 @@ module tb_cell;
   // ==========================================================================
   logic [2*CFG_W-1:0] cfg_banks = '0;
   logic               ctl_restart = 0, ctl_out_en = 0;
+  logic [1:0]         ctl_gen = 0;
   logic               tbl_req = 0, tbl_we = 0;
   logic [3:0]         tbl_id = 0;
   logic [14:0]        tbl_addr = 0;
@@ -42,6 +43,7 @@ module tb_cell;
       .rst_n               (rst_n),
       .cfg_banks           (cfg_banks),
       .ctl_restart         (ctl_restart),
+      .ctl_gen             (ctl_gen),
       .ctl_out_en          (ctl_out_en),
       .tbl_req             (tbl_req),
       .tbl_we              (tbl_we),
