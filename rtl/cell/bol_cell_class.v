@@ -5,24 +5,36 @@ module bol_cell_class #(
     parameter MAX_FFT_LOG2 = 15,
     parameter READ_PORT    = 0
 ) (
-    clk,
-    rst_n,
-    tbl_req,
-    tbl_we,
-    tbl_id,
-    tbl_addr,
-    tbl_wdata,
-    tbl_ack,
-    tbl_rdata,
-    cls_in_valid,
-    cls_in_first,
-    cls_in_k,
-    cls_in_stype,
-    cls_in_sym,
-    cls_in_cfg,
-    cls_out_valid,
-    cls_out_cls,
-    cls_out_k
+    input wire clk,
+    input wire rst_n,
+
+    // table bus
+    input  wire        tbl_req,
+    input  wire        tbl_we,
+    input  wire [ 3:0] tbl_id,
+    // upper address bits are not needed at this table size
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [14:0] tbl_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [31:0] tbl_wdata,
+    output wire        tbl_ack,
+    output wire [31:0] tbl_rdata,
+
+    // carriers in
+    input wire                cls_in_valid,
+    input wire                cls_in_first,
+    input wire signed [ 15:0] cls_in_k,
+    input wire        [  2:0] cls_in_stype,
+    // only the low symbol bits and the fields of the classifier are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire        [ 11:0] cls_in_sym,
+    input wire        [383:0] cls_in_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // class out
+    output reg               cls_out_valid,
+    output reg        [ 2:0] cls_out_cls,
+    output reg signed [15:0] cls_out_k
 );
 
   `include "bol_defs.vh"
@@ -31,31 +43,6 @@ module bol_cell_class #(
   localparam FLAG_DEPTH = 1 << (MAX_FFT_LOG2 - 3);
   localparam FLAG_AW = MAX_FFT_LOG2 - 3;
   localparam PERIOD_W = CFG_DX_W + CFG_DY_W;
-
-  input wire clk;
-  input wire rst_n;
-
-  input wire tbl_req;
-  input wire tbl_we;
-  input wire [TBL_ID_W-1:0] tbl_id;
-  // Upper address and symbol bits are not needed at this table size
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [TBL_ADDR_W-1:0] tbl_addr;
-  input wire [31:0] tbl_wdata;
-  output wire tbl_ack;
-  output wire [31:0] tbl_rdata;
-
-  input wire cls_in_valid;
-  input wire cls_in_first;
-  input signed [K_W-1:0] cls_in_k;
-  input wire [STYPE_W-1:0] cls_in_stype;
-  input wire [SYM_W-1:0] cls_in_sym;
-  input wire [CFG_W-1:0] cls_in_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  output reg cls_out_valid;
-  output reg [CLS_W-1:0] cls_out_cls;
-  output reg signed [K_W-1:0] cls_out_k;
 
   // ==========================================================================
   // Table port
