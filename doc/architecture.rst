@@ -645,6 +645,12 @@ of the CP correlation or on a timeout. ``bol_ctl`` then restarts from step 1
 without a reset, so a signal that returns at another offset is searched from
 the nominal setting.
 
+In T2 acquisition a collapse is a loss only after it has lasted 16,384
+elementary-rate samples with no FEF P1 decoded, because the windows run on
+into a FEF part until its P1 is decoded, up to 10,240 samples after the P1
+start. The hold-off is counted in samples so that it covers that decode at
+every elementary rate (bol_ctl Acquisition and Lock Control, section 4).
+
 All frequency corrections go to the derotator, and the FFT bin mapping is fixed
 for each size. All sampling corrections go to the Farrow accumulator.
 ``bol_trk`` freezes its loops through FEF parts.

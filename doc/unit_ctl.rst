@@ -150,10 +150,14 @@ During T2 acquisition there is no flywheel, so windows continue across a FEF
 part until the decode of its P1 stops them, up to 10,240 samples after the
 P1 start. The noise windows in between can raise ``trk_collapse``. A collapse
 in TRACK or WAIT_L1 of a T2 channel therefore counts as a loss only when it
-has lasted 2^19 cycles (11,980 samples at 9.14 MS/s) without a FEF P1
-decoded and without the FEF freeze of section 5, either of which clears the
-count. A real loss of signal during acquisition is declared about
-1.3 ms later than at lock.
+has lasted 16,384 elementary-rate samples (``smp_take`` pulses) without a FEF
+P1 decoded and without the FEF freeze of section 5, either of which clears
+the count. The hold-off is counted in samples because the P1 decode arrives up
+to 10,240 samples after the P1 start at every elementary rate. A count of core
+cycles would run out before that decode at a low rate (2^19 cycles are 2,418
+samples at 1.845 MS/s). A real loss of signal during acquisition is declared
+16,384 samples later than at lock, 1.8 ms at 9.14 MS/s and 8.9 ms at
+1.845 MS/s.
 
 A change of S1 between T2_SISO and T2_MISO with the same S2[3:1] is a switch
 of the transmission mode within one acquisition, not a loss of lock. The mode
@@ -244,8 +248,9 @@ Test                         Content
                              P1_OFFSET taken in WAIT_CFG, a FEF P1 and a P1 of the same size
                              in WAIT_CFG ignored, a P1 of another size in GI and in WAIT_CFG
                              restarting, CP collapse at lock and in T2 acquisition (held
-                             off, cleared by a FEF P1, a loss after 2^19 cycles), loss
-                             of signal held until it returns, both timeouts, host restart,
+                             off, cleared by a FEF P1, a loss after 16,384 samples with
+                             one sample in three cycles), loss of signal held until it
+                             returns, both timeouts, host restart,
                              ``CTL_RUN`` low, the DVB-T sequence, reset in mid-sequence with
                              a decode in the first cycle after it
 ``ctl_sequence_verilator``   the same in Verilator

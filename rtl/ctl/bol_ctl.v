@@ -14,6 +14,7 @@ module bol_ctl #(
     input  wire                    csr_cfg_loaded,
     input  wire                    adc_sig_present,
     input  wire                    adc_ev_ovf,
+    input  wire                    smp_take,
     input  wire                    p1_det_valid,
     input  wire                    p1_dec_valid,
     input  wire                    p1_dec_ok,
@@ -79,10 +80,10 @@ module bol_ctl #(
   localparam TOUT_W = 16;
   localparam MUL_STEPS = 3;
 
-  // Cycles a collapse must last in TRACK or WAIT_L1 before it is a loss:
-  // 2^19 cycles are 11,980 samples at 9.14 MS/s, past the 10,240 samples in
-  // which the decode of a P1 arrives.
-  localparam COL_HOLD_W = 19;
+  // Elementary-rate samples a collapse must last in TRACK or WAIT_L1 before
+  // it is a loss. It is counted in samples because the decode of a P1 arrives
+  // up to 10,240 samples after its start at every rate.
+  localparam COL_HOLD_W = 14;
 
   // ==========================================================================
   // Control fields
@@ -340,7 +341,7 @@ module bol_ctl #(
       col_hold_q <= {(COL_HOLD_W + 1) {1'b0}};
     end else if (!acq_track || !trk_collapse || fef_q || (p1_good && p1_dec_fef)) begin
       col_hold_q <= {(COL_HOLD_W + 1) {1'b0}};
-    end else if (!col_hold_done) begin
+    end else if (!col_hold_done && smp_take) begin
       col_hold_q <= col_hold_q + 1'b1;
     end
   end

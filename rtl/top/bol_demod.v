@@ -679,6 +679,7 @@ module bol_demod #(
           .csr_cfg_loaded (csr_cfg_loaded[ch]),
           .adc_sig_present(adc_sig_present),
           .adc_ev_ovf     (adc_ev_ovf),
+          .smp_take       (smp_valid && smp_ready),
           .p1_det_valid   (p1_det_valid),
           .p1_dec_valid   (p1_dec_valid),
           .p1_dec_ok      (p1_dec_ok),

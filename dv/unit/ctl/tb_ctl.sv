@@ -32,6 +32,15 @@ module tb_ctl;
   reg gi_sp_ok = 1;
   reg fft_drop = 0, fft_late = 0, cell_discont = 0;
 
+  // elementary-rate sample strobe, one in smp_div cycles
+  reg smp_take = 1'b1;
+  integer smp_div = 1;
+  integer smp_phase = 0;
+  always @(posedge clk) begin
+    smp_phase <= (smp_phase + 1 >= smp_div) ? 0 : smp_phase + 1;
+    smp_take  <= (smp_phase == 0);
+  end
+
   wire ctl_restart, ctl_agc_fast, ctl_fe_freeze, ctl_p1_en, ctl_gi_en, ctl_win_en;
   wire ctl_cp_en, ctl_trk_en, ctl_trk_freeze, ctl_out_en, ctl_acq;
   wire [ 1:0] ctl_gen;
@@ -53,6 +62,7 @@ module tb_ctl;
       .csr_cfg_loaded (csr_cfg_loaded),
       .adc_sig_present(adc_sig_present),
       .adc_ev_ovf     (adc_ev_ovf),
+      .smp_take       (smp_take),
       .p1_det_valid   (p1_det_valid),
       .p1_dec_valid   (p1_dec_valid),
       .p1_dec_ok      (p1_dec_ok),
@@ -431,17 +441,21 @@ module tb_ctl;
     trk_cp_ok = 0;
     expect_state(S_TRACK, "collapse hold-off: track");
     k = ev_cnt[EV_LOSS];
+    // the hold-off counts samples, here one in three cycles
+    smp_div = 3;
     trk_collapse = 1'b1;
     tick(1000);
     if (state() != S_TRACK && state() != S_WAIT_L1) fail("collapse in acquisition lost at once");
     p1_decode(1, 1, 3'd2, 4'h2, 0, 0);
-    tick((1 << 19) - 20);
-    if (state() != S_WAIT_L1 || ev_cnt[EV_LOSS] != k) fail("FEF P1 did not clear the hold-off");
-    tick(40);
+    tick(3 * (1 << 14) - 30);
+    if (state() != S_WAIT_L1 || ev_cnt[EV_LOSS] != k)
+      fail("FEF P1 did not clear the hold-off, or the hold-off counted cycles");
+    tick(60);
     if (state() != S_RESTART && state() != S_AGC)
       fail("no restart on a lasting collapse in acquisition");
     if (ev_cnt[EV_LOSS] != k + 1) fail("no loss event for a lasting collapse");
     trk_collapse = 1'b0;
+    smp_div = 1;
 
     // signal loss holds the restart
     acquire_t2(2, 0, 4'h2);
