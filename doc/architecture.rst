@@ -204,10 +204,16 @@ the next FEF P1 decoded in a gate corrects it. After lock a FEF P1
 decoded inside a gate sets the count to zero, and every T2 frame started at
 a gate adds one. A slot is a FEF slot when the count has reached
 ``CFG_FEFINT``. Without a FEF P1 since the restart the count starts at one
-at lock, as if a FEF part had just ended. A FEF P1 missed while the phase is
-still unknown in this way is taken for a missed T2 P1, the windows of the
-FEF part are released, and the next T2 P1 falls outside its gate, which
-counts as a further miss.
+when the flywheel starts, as if a FEF part had just ended. ``bol_ctl``
+declares lock only once a FEF P1 has been decoded since the restart whenever
+``CFG_FEFINT`` is non-zero (bol_ctl Acquisition and Lock Control, section 5),
+so no data cell leaves while the phase is guessed. Until then a FEF P1 missed
+in a slot counted as a T2 slot releases the windows of the FEF part, their P2
+symbols reach the L1 port, and the next T2 P1 falls outside its gate. The
+channel then stays in WAIT_L1 until a FEF P1 is decoded, or the collapse or
+``CTL_TOUT_LOCK`` restarts it. A FEF P1 decoded outside a gate also makes the
+phase known to ``bol_ctl``, so lock can then be declared with the flywheel
+out of step, and ``CTL_LOSS`` misses end it.
 
 =====================================  ==========================================
 P1 outcome inside the gate             Action
@@ -649,7 +655,9 @@ In T2 acquisition a collapse is a loss only after it has lasted 16,384
 elementary-rate samples with no FEF P1 decoded, because the windows run on
 into a FEF part until its P1 is decoded, up to 10,240 samples after the P1
 start. The hold-off is counted in samples so that it covers that decode at
-every elementary rate (bol_ctl Acquisition and Lock Control, section 4).
+every elementary rate. With a non-zero ``CFG_FEFINT`` lock also waits for a
+FEF P1 decoded since the restart (section 4.2, and bol_ctl Acquisition and
+Lock Control, sections 4 and 5).
 
 All frequency corrections go to the derotator, and the FFT bin mapping is fixed
 for each size. All sampling corrections go to the Farrow accumulator.

@@ -45,7 +45,8 @@ WINDOWS        ``ctl_win_en``, ``ctl_cp_en``                ``trk_cp_valid`` wit
                                                             for DVB-T also ``gi_sp_ok``
 TRACK          as WINDOWS and ``ctl_trk_en``                settle time over
 WAIT_L1        as TRACK                                     ``gi_frame_start`` with
-                                                            ``CFG_LDATA`` non-zero
+                                                            ``CFG_LDATA`` non-zero and the
+                                                            FEF phase known (section 5)
 LOCK           as TRACK and ``ctl_out_en``                  loss of lock
 =============  ===========================================  =================================
 
@@ -175,6 +176,17 @@ acquisition.
 ``gi_frame_start``. At lock ``ctl_fe_freeze`` follows it, so the front-end
 loops do not track the FEF part.
 
+The FEF phase is known once a FEF P1 has been decoded since the restart, in
+any state from P1_SEARCH on. When the loaded frame configuration has a
+non-zero ``CFG_FEFINT``, a T2 channel leaves WAIT_L1 for LOCK only with the
+phase known, at the first ``gi_frame_start`` after the FEF P1 whose bank has a
+non-zero ``CFG_LDATA``. The flywheel of ``bol_gi`` therefore never counts FEF
+slots from a guessed phase while cells leave as data, and a FEF P1 missed at
+lock is always placed in a FEF slot (architecture, section 4.2). The cost is
+a later lock when no FEF P1 was decoded during acquisition, by up to
+``CFG_FEFINT`` T2 frames and one FEF part, which ``CTL_TOUT_LOCK`` must
+allow. The rule does not apply with ``CFG_FEFINT`` zero or to DVB-T.
+
 6 Events and Status
 ===================
 
@@ -249,8 +261,10 @@ Test                         Content
                              in WAIT_CFG ignored, a P1 of another size in GI and in WAIT_CFG
                              restarting, CP collapse at lock and in T2 acquisition (held
                              off, cleared by a FEF P1, a loss after 16,384 samples with
-                             one sample in three cycles), loss of signal held until it
-                             returns, both timeouts, host restart,
+                             one sample in three cycles), with ``CFG_FEFINT`` 3 no lock
+                             at two frame starts before a FEF P1 and lock at the frame
+                             start after it, the phase forgotten at a restart, loss
+                             of signal held until it returns, both timeouts, host restart,
                              ``CTL_RUN`` low, the DVB-T sequence, reset in mid-sequence with
                              a decode in the first cycle after it
 ``ctl_sequence_verilator``   the same in Verilator

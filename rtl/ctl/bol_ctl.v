@@ -94,6 +94,7 @@ module bol_ctl #(
   wire [TOUT_W-1:0] tout_lock = ctl_vec[CTL_TOUT_LOCK_LSB+:TOUT_W];
   wire [7:0] loss_misses = ctl_vec[CTL_LOSS_LSB+:8];
   wire dvbt = cfg_vec[CFG_DVBT_LSB];
+  wire fef_on = (cfg_vec[CFG_FEFINT_LSB+:CFG_FEFINT_W] != {CFG_FEFINT_W{1'b0}});
   wire [CFG_LDATA_W-1:0] ldata = cfg_vec[CFG_LDATA_LSB+:CFG_LDATA_W];
 
   // fields of other units and the detection pulse, which moves no state
@@ -115,6 +116,7 @@ module bol_ctl #(
   reg [2:0] lock_s1_q;
   reg [2:0] lock_s2_q;
   reg fef_q;
+  reg fef_seen_q;
   reg [7:0] restarts_q;
   reg signed [7:0] last_int_q;
   reg signed [15:0] last_frac_q;
@@ -180,7 +182,9 @@ module bol_ctl #(
       S_GI: if (gi_found_valid) state_d = dvbt ? S_WAIT_CFG : S_WINDOWS;
       S_WINDOWS: if (trk_cp_valid && trk_cp_ok && (!dvbt || gi_sp_ok)) state_d = S_TRACK;
       S_TRACK: if (settled) state_d = S_WAIT_L1;
-      S_WAIT_L1: if (start_q[1] && (ldata != {CFG_LDATA_W{1'b0}})) state_d = S_LOCK;
+      S_WAIT_L1:
+      if (start_q[1] && (ldata != {CFG_LDATA_W{1'b0}}) && (dvbt || !fef_on || fef_seen_q))
+        state_d = S_LOCK;
       S_LOCK: state_d = S_LOCK;
       default: state_d = S_IDLE;
     endcase
@@ -302,6 +306,7 @@ module bol_ctl #(
       lock_s1_q   <= 3'd0;
       lock_s2_q   <= 3'd0;
       fef_q       <= 1'b0;
+      fef_seen_q  <= 1'b0;
       restarts_q  <= 8'd0;
       last_int_q  <= 8'sd0;
       last_frac_q <= 16'sd0;
@@ -328,6 +333,10 @@ module bol_ctl #(
       if ((state_d == S_RESTART) || (state_d == S_IDLE)) fef_q <= 1'b0;
       else if (gi_ev_fef) fef_q <= 1'b1;
       else if ((p1_good && !p1_dec_fef) || gi_frame_start) fef_q <= 1'b0;
+
+      // FEF phase known once a FEF P1 is decoded after the restart
+      if ((state_d == S_RESTART) || (state_d == S_IDLE)) fef_seen_q <= 1'b0;
+      else if (running && (state_q != S_AGC) && p1_good && p1_dec_fef) fef_seen_q <= 1'b1;
 
       if ((state_d == S_RESTART) && (state_q != S_RESTART)) restarts_q <= restarts_q + 1'b1;
     end

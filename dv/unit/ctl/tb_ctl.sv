@@ -457,6 +457,63 @@ module tb_ctl;
     trk_collapse = 1'b0;
     smp_div = 1;
 
+    // with FEF parts configured, lock waits for a FEF P1 decoded since the
+    // restart, so the flywheel never starts with an unknown FEF phase
+    cfg_vec[CFG_FEFINT_LSB+:CFG_FEFINT_W] = 3;
+    wait_state(S_AGC, 200, "FEF phase: restart settle");
+    wait_state(S_P1_SEARCH, AGC_CYC + 10, "FEF phase: AGC settle");
+    tick();
+    p1_decode(1, 0, 3'd0, 4'h2, 0, 0);
+    wait_state(S_WAIT_CFG, 10, "FEF phase: offset");
+    commit(0);
+    bank_cycle(1'b0);
+    tick();
+    pulse(gi_found_valid);
+    tick();
+    trk_cp_ok = 1;
+    pulse(trk_cp_valid);
+    trk_cp_ok = 0;
+    wait_state(S_WAIT_L1, TRACK_CYC + 10, "FEF phase: track settle");
+    commit(60);
+    bank_cycles(5);
+    bank_cycle(1'b1);
+    tick(2);
+    bank_cycles(5);
+    bank_cycle(1'b1);
+    tick(2);
+    expect_state(S_WAIT_L1, "FEF phase: no lock before a FEF P1");
+    if (ctl_out_en) fail("FEF phase: output before lock");
+    p1_decode(1, 1, 3'd2, 4'h2, 0, 0);
+    bank_cycles(5);
+    bank_cycle(1'b1);
+    tick(2);
+    expect_state(S_LOCK, "FEF phase: lock at the frame start after a FEF P1");
+    // a restart forgets the phase
+    pulse(csr_restart);
+    tick();
+    wait_state(S_AGC, 200, "FEF phase: second restart settle");
+    wait_state(S_P1_SEARCH, AGC_CYC + 10, "FEF phase: second AGC settle");
+    tick();
+    p1_decode(1, 0, 3'd0, 4'h2, 0, 0);
+    wait_state(S_WAIT_CFG, 10, "FEF phase: second offset");
+    commit(0);
+    bank_cycle(1'b0);
+    tick();
+    pulse(gi_found_valid);
+    tick();
+    trk_cp_ok = 1;
+    pulse(trk_cp_valid);
+    trk_cp_ok = 0;
+    wait_state(S_WAIT_L1, TRACK_CYC + 10, "FEF phase: second track settle");
+    commit(60);
+    bank_cycles(5);
+    bank_cycle(1'b1);
+    tick(2);
+    expect_state(S_WAIT_L1, "FEF phase: forgotten at the restart");
+    cfg_vec[CFG_FEFINT_LSB+:CFG_FEFINT_W] = 0;
+    pulse(csr_restart);
+    tick();
+
     // signal loss holds the restart
     acquire_t2(2, 0, 4'h2);
     k = ev_cnt[EV_SIG_LOSS];
