@@ -40,6 +40,7 @@
       tx[c].cfg.feflen = fw_fef_len;
       if ($value$plusargs("blank_t2_p1=%d", blank)) tx[c].blank_t2_p1.push_back(blank);
       if ($value$plusargs("blank_fef_p1=%d", blank)) tx[c].blank_fef_p1.push_back(blank);
+      if ($value$plusargs("blank_fef_p1_next=%d", blank)) tx[c].blank_fef_p1.push_back(blank);
       if ($value$plusargs("garble_t2_p1=%d", blank)) tx[c].garble_t2_p1.push_back(blank);
     end
     cfg0.fefint = fef_interval;

@@ -351,6 +351,29 @@ TESTS = {
         "keep_lock": True,
         "extra_frames": 4,
     },
+    # The first two FEF P1s are blanked, so no FEF P1 is decoded in
+    # acquisition and the next one is missed as well. Lock must wait for the
+    # third, and no FEF part may leave as data. misses_at_lock: the least
+    # EV_P1_MISS count, here none because both blanks fall before lock.
+    "fef_phase_unknown": {
+        "args": ["+snr=25", "+fef_int=3", "+fef_len=20000", "+blank_fef_p1=0",
+                 "+blank_fef_p1_next=1"],
+        "frames": 8,
+        "fef": True,
+        "misses_at_lock": 0,
+        "keep_lock": True,
+        "extra_frames": 6,
+    },
+    # FEF parts at the 1.7 MHz elementary rate, where the acquisition
+    # collapse hold-off must still outlast the decode of a FEF P1.
+    "fef_acq_1m7": {
+        "args": ["+snr=25", "+fef_int=1", "+fef_len=14000"],
+        "frames": 3,
+        "fef": True,
+        "keep_lock": True,
+        "elem_rate": 131.0e6 / 71.0,
+        "extra_frames": 2,
+    },
 }
 
 # ---------------------------------------------------------------------------
@@ -1447,6 +1470,7 @@ def compare_fef(spec, dut, tx_frames, fefs, count, figure, fail):
     if count["FEF"] == 0:
         fail("no FEF P1 recognized")
     blanked = sum(1 for arg in spec["args"] if arg.startswith(("+blank_fef_p1=", "+blank_t2_p1=")))
+    blanked = spec.get("misses_at_lock", blanked)
     if count["P1_MISS"] < blanked:
         fail(f"{blanked} P1s blanked at lock, {count['P1_MISS']} EV_P1_MISS counted")
     if frames:
