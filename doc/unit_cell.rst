@@ -179,10 +179,12 @@ Test             Content                                                        
                  closing symbols, reserved tones, ``ctl_out_en`` low for some   cells, 3,868 L1 cells,
                  symbols, a frame ended by the next frame, random input gaps    4 frame ends, exact
                  and output backpressure, reset in mid-traffic with the stream
-                 starting in the first cycle after it, carrier flag table
-                 written and read back
+                 starting in the first cycle after it, a restart in the
+                 middle of a symbol with the output held and the FIFO full
+                 (no old cell leaves, 200 old beats taken one a cycle),
+                 carrier flag table written and read back
 ``cell_dvbt``    2K DVB-T with TPS cells to the L1 port, MISO flag, same        23,870 beats, 18,142
-                 pacing                                                         cells, 218 L1 cells,
+                 pacing and restart                                             cells, 218 L1 cells,
                                                                                 3 frame ends, exact
 ``cell_t2_vl``   ``cell_t2`` under Verilator (seed 3)                           exact
 ``cell_mux``     three channels, runs of cells for either port, random valid    longest wait 2 cells
@@ -191,6 +193,8 @@ Test             Content                                                        
 ``cell_mux_vl``  ``cell_mux`` under Verilator (seed 2)                          longest wait 2 cells
 ===============  =============================================================  ======================
 
-Not covered: ``bol_cell`` behind ``bol_cell_mux`` in one testbench, a restart
-in the middle of a symbol, and line and branch coverage figures, which have
-not been collected.
+The figures are those of ``make test TEST='cell_*'``.
+
+Not covered: ``bol_cell`` behind ``bol_cell_mux`` in one testbench, so the
+cell left in the mux output register at a restart is not exercised in a unit
+test, and line and branch coverage figures, which have not been collected.

@@ -225,6 +225,8 @@ module tb_cell;
     end
   end
 
+  logic [1:0] beat_gen = 2'd0;
+
   task automatic drive(input beat_t b);
     eq_k     = b.k;
     eq_first = b.first;
@@ -241,6 +243,7 @@ module tb_cell;
     eq_tag[JT_DISC_LSB]           = b.disc;
     eq_tag[JT_CH_LSB+:CH_W]       = 2'd1;
     eq_tag[JT_WSTART_LSB+:SIDX_W] = $urandom();
+    eq_tag[JT_GEN_LSB+:GEN_W]     = beat_gen;
   endtask
 
   // ==========================================================================
@@ -281,8 +284,43 @@ module tb_cell;
     @(negedge clk);
     check(!co_valid && !cell_frame_done, "outputs quiet in reset");
     rst_n = 1'b1;
-    monitor_on = 1;
     ctl_restart = 1'b0;
+
+    // Traffic of generation 0 with the output held, cut by a restart in the
+    // middle of a symbol. Nothing of it may leave, and its later beats must be
+    // taken in every cycle they are offered although the FIFO is full.
+    ready_percent = 0;
+    ctl_out_en = 1'b1;
+    index = 0;
+    fire = 0;
+    for (int i = 0; i < 400; i++) begin
+      if (fire) index++;
+      drive(beats[index]);
+      eq_valid = 1'b1;
+      fire = eq_valid && eq_ready;
+      @(negedge clk);
+    end
+    check(co_valid && !eq_ready, "held output did not fill the FIFO before the restart");
+    monitor_on = 1;
+    ctl_restart = 1'b1;
+    ctl_gen = 2'd1;
+    if (fire) index++;
+    for (int i = 0; i < 200; i++) begin
+      drive(beats[index]);
+      eq_valid = 1'b1;
+      @(posedge clk);
+      check(eq_ready, $sformatf("old beat %0d not taken %0d cycles after the restart", index, i));
+      if (eq_ready) index++;
+      @(negedge clk);
+      ctl_restart = 1'b0;
+    end
+    eq_valid = 1'b0;
+    ready_percent = 100;
+    repeat (50) @(negedge clk);
+    check(!co_valid, "a cell of the old generation offered after the restart");
+    ready_percent = 70;
+    ctl_out_en = 1'b0;
+    beat_gen = 2'd1;
 
     index = 0;
     valid_percent = 80;
