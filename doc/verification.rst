@@ -504,6 +504,11 @@ Test                         Stimulus                                           
 ``fef_1k``                   a FEF part of 20,000 samples after every two frames   section 5.3
 ``fef_miss_1k``              as above, the P1 of FEF part 5 and of frame 14 (the   section 5.3
                              first after FEF part 6) blanked, well after lock
+``fef_phase_unknown_1k``     ``CFG_FEFINT`` 3, the P1 of FEF parts 0 and 1         section 5.3, no ``EV_P1_MISS``
+                             blanked, so no FEF P1 is decoded before the full      required (both blanks fall before
+                             configuration loads (full suite)                      lock)
+``fef_acq_1m7_1k``           a FEF part of 14,000 samples after every frame, at    section 5.3, no ``EV_LOSS``
+                             the 1.845 MS/s elementary rate (full suite)
 ``csi_awgn_1k``              25 dB SNR                                             mean CSI per symbol type within 0.5
                                                                                    dB of the receiver's mean per-cell
                                                                                    SNR
