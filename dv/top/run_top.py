@@ -1729,7 +1729,7 @@ def run_model(build, ch, rate, adc_w, spec):
         tap_path = os.path.join(build, "taps_model.npz") if spec.get("taps") else None
         return bol_rx.run(adc, os.path.join(build, f"tx_ch{ch}.txt"), advance_div=4,
                           frontend=frontend, tap_path=tap_path)
-    except (ValueError, IndexError, KeyError, ZeroDivisionError) as err:
+    except (ValueError, IndexError, KeyError, ZeroDivisionError, TypeError) as err:
         return {"error": f"the model stopped: {type(err).__name__}: {err}", "p1": []}
     finally:
         bol_rx.ELEM_RATE = default_rate
