@@ -132,8 +132,9 @@ to LOCK
 ``CTL_LOSS`` consecutive            ``EV_LOSS``; a decoded T2 P1 clears the count,
 ``gi_ev_p1_miss`` at T2 lock        zero disables
 ``trk_collapse`` in LOCK, in DVB-T   ``EV_LOSS``
-TRACK and WAIT_L1, or for 2^19
-cycles in T2 TRACK and WAIT_L1
+TRACK and WAIT_L1, or for 16,384
+``smp_take`` samples in T2 TRACK
+and WAIT_L1
 decoded T2 P1 (not FEF) whose S1    ``EV_LOSS``
 or S2[3:1] differs from the one
 latched on leaving P1_SEARCH, in
