@@ -776,14 +776,10 @@ The findings are listed below with their state after that.
      - ``CFG_FEFINT`` 3, lock reached with no FEF P1 decoded, the next FEF
        P1 missed. The FEF part is released as T2 data.
      - high
-     - Fixed for data. The FEF phase is learned in acquisition from the T2
-       P1s decoded since the last FEF P1, and ``bol_ctl`` declares lock
-       only once a FEF P1 has been decoded since the restart whenever
-       ``CFG_FEFINT`` is non-zero (bol_ctl Acquisition and Lock Control,
-       section 5). Before lock the flywheel of ``bol_gi`` can still release
-       a FEF part whose P1 is missed, and its P2 symbols reach the L1 port.
-     - ``fef_miss_1k`` (phase known), ``fef_phase_unknown_1k`` (full suite,
-       passes, lock after the third FEF P1), ``ctl_sequence``
+     - Partly fixed. The FEF phase is now learned in acquisition from the T2
+       P1s decoded since the last FEF P1 and loaded at lock. With no FEF P1
+       seen since the restart, a missed FEF P1 is still taken for a T2 miss.
+     - ``fef_miss_1k`` (phase known); ``fef_phase_unknown_1k`` not written
    * - S4
      - 50 ppm needs more than 2^31 steps on ``trk_tim``, and one 1K carrier
        needs 1.05e11 steps on ``trk_frq``, past a 32-bit port.
@@ -824,10 +820,8 @@ The findings are listed below with their state after that.
        1.845 MS/s it lasts 2,418 samples and runs out before a FEF P1 is
        decoded.
      - medium
-     - Fixed. The hold-off counts 16,384 elementary-rate samples (bol_ctl
-       Acquisition and Lock Control, section 4).
-     - ``ctl_sequence`` (one sample in three cycles), ``fef_acq_1m7_1k``
-       (full suite)
+     - Not fixed. Counting the hold-off in samples was proposed.
+     - none yet (``fef_acq_1m7_1k`` proposed)
    * - S9
      - ``bol_chest`` took the delay centre from the last window request, not
        from the window of the symbol being equalized.
