@@ -45,7 +45,8 @@ WINDOWS        ``ctl_win_en``, ``ctl_cp_en``                ``trk_cp_valid`` wit
                                                             for DVB-T also ``gi_sp_ok``
 TRACK          as WINDOWS and ``ctl_trk_en``                settle time over
 WAIT_L1        as TRACK                                     ``gi_frame_start`` with
-                                                            ``CFG_LDATA`` non-zero
+                                                            ``CFG_LDATA`` non-zero and the
+                                                            FEF phase known (section 5)
 LOCK           as TRACK and ``ctl_out_en``                  loss of lock
 =============  ===========================================  =================================
 
@@ -140,8 +141,9 @@ to LOCK
 ``CTL_LOSS`` consecutive            ``EV_LOSS``; a decoded T2 P1 clears the count,
 ``gi_ev_p1_miss`` at T2 lock        zero disables
 ``trk_collapse`` in LOCK, in DVB-T   ``EV_LOSS``
-TRACK and WAIT_L1, or for 2^19
-cycles in T2 TRACK and WAIT_L1
+TRACK and WAIT_L1, or for 16,384
+``smp_take`` samples in T2 TRACK
+and WAIT_L1
 decoded T2 P1 (not FEF) whose S1    ``EV_LOSS``
 or S2[3:1] differs from the one
 latched on leaving P1_SEARCH, in
@@ -159,10 +161,14 @@ During T2 acquisition there is no flywheel, so windows continue across a FEF
 part until the decode of its P1 stops them, up to 10,240 samples after the
 P1 start. The noise windows in between can raise ``trk_collapse``. A collapse
 in TRACK or WAIT_L1 of a T2 channel therefore counts as a loss only when it
-has lasted 2^19 cycles (11,980 samples at 9.14 MS/s) without a FEF P1
-decoded and without the FEF freeze of section 5, either of which clears the
-count. A real loss of signal during acquisition is declared about
-1.3 ms later than at lock.
+has lasted 16,384 elementary-rate samples (``smp_take`` pulses) without a FEF
+P1 decoded and without the FEF freeze of section 5, either of which clears
+the count. The hold-off is counted in samples because the P1 decode arrives up
+to 10,240 samples after the P1 start at every elementary rate. A count of core
+cycles would run out before that decode at a low rate (2^19 cycles are 2,418
+samples at 1.845 MS/s). A real loss of signal during acquisition is declared
+16,384 samples later than at lock, 1.8 ms at 9.14 MS/s and 8.9 ms at
+1.845 MS/s.
 
 A change of S1 between T2_SISO and T2_MISO with the same S2[3:1] is a switch
 of the transmission mode within one acquisition, not a loss of lock. The mode
@@ -179,6 +185,17 @@ acquisition.
 ``gi_ev_fef`` sets ``ctl_trk_freeze`` until the next decoded T2 P1 or the next
 ``gi_frame_start``. At lock ``ctl_fe_freeze`` follows it, so the front-end
 loops do not track the FEF part.
+
+The FEF phase is known once a FEF P1 has been decoded since the restart, in
+any state from P1_SEARCH on. When the loaded frame configuration has a
+non-zero ``CFG_FEFINT``, a T2 channel leaves WAIT_L1 for LOCK only with the
+phase known, at the first ``gi_frame_start`` after the FEF P1 whose bank has a
+non-zero ``CFG_LDATA``. The flywheel of ``bol_gi`` therefore never counts FEF
+slots from a guessed phase while cells leave as data, and a FEF P1 missed at
+lock is always placed in a FEF slot (architecture, section 4.2). The cost is
+a later lock when no FEF P1 was decoded during acquisition, by up to
+``CFG_FEFINT`` T2 frames and one FEF part, which ``CTL_TOUT_LOCK`` must
+allow. The rule does not apply with ``CFG_FEFINT`` zero or to DVB-T.
 
 6 Events and Status
 ===================
@@ -253,7 +270,10 @@ Test                         Content
                              P1_OFFSET taken in WAIT_CFG, a FEF P1 and a P1 of the same size
                              in WAIT_CFG ignored, a P1 of another size in GI and in WAIT_CFG
                              restarting, CP collapse at lock and in T2 acquisition (held
-                             off, cleared by a FEF P1, a loss after 2^19 cycles), loss
+                             off, cleared by a FEF P1, a loss after 16,384 samples with
+                             one sample in three cycles), with ``CFG_FEFINT`` 3 no lock
+                             at two frame starts before a FEF P1 and lock at the frame
+                             start after it, the phase forgotten at a restart, loss
                              of signal held until it returns, both timeouts, host restart,
                              ``CTL_RUN`` low, the DVB-T sequence, reset in mid-sequence with
                              a decode in the first cycle after it

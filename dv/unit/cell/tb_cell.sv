@@ -19,6 +19,7 @@ module tb_cell;
   // ==========================================================================
   logic [2*CFG_W-1:0] cfg_banks = '0;
   logic               ctl_restart = 0, ctl_out_en = 0;
+  logic [1:0]         ctl_gen = 0;
   logic               tbl_req = 0, tbl_we = 0;
   logic [3:0]         tbl_id = 0;
   logic [14:0]        tbl_addr = 0;
@@ -42,6 +43,7 @@ module tb_cell;
       .rst_n               (rst_n),
       .cfg_banks           (cfg_banks),
       .ctl_restart         (ctl_restart),
+      .ctl_gen             (ctl_gen),
       .ctl_out_en          (ctl_out_en),
       .tbl_req             (tbl_req),
       .tbl_we              (tbl_we),
@@ -223,6 +225,8 @@ module tb_cell;
     end
   end
 
+  logic [1:0] beat_gen = 2'd0;
+
   task automatic drive(input beat_t b);
     eq_k     = b.k;
     eq_first = b.first;
@@ -239,6 +243,7 @@ module tb_cell;
     eq_tag[JT_DISC_LSB]           = b.disc;
     eq_tag[JT_CH_LSB+:CH_W]       = 2'd1;
     eq_tag[JT_WSTART_LSB+:SIDX_W] = $urandom();
+    eq_tag[JT_GEN_LSB+:GEN_W]     = beat_gen;
   endtask
 
   // ==========================================================================
@@ -279,8 +284,43 @@ module tb_cell;
     @(negedge clk);
     check(!co_valid && !cell_frame_done, "outputs quiet in reset");
     rst_n = 1'b1;
-    monitor_on = 1;
     ctl_restart = 1'b0;
+
+    // Traffic of generation 0 with the output held, cut by a restart in the
+    // middle of a symbol. Nothing of it may leave, and its later beats must be
+    // taken in every cycle they are offered although the FIFO is full.
+    ready_percent = 0;
+    ctl_out_en = 1'b1;
+    index = 0;
+    fire = 0;
+    for (int i = 0; i < 400; i++) begin
+      if (fire) index++;
+      drive(beats[index]);
+      eq_valid = 1'b1;
+      fire = eq_valid && eq_ready;
+      @(negedge clk);
+    end
+    check(co_valid && !eq_ready, "held output did not fill the FIFO before the restart");
+    monitor_on = 1;
+    ctl_restart = 1'b1;
+    ctl_gen = 2'd1;
+    if (fire) index++;
+    for (int i = 0; i < 200; i++) begin
+      drive(beats[index]);
+      eq_valid = 1'b1;
+      @(posedge clk);
+      check(eq_ready, $sformatf("old beat %0d not taken %0d cycles after the restart", index, i));
+      if (eq_ready) index++;
+      @(negedge clk);
+      ctl_restart = 1'b0;
+    end
+    eq_valid = 1'b0;
+    ready_percent = 100;
+    repeat (50) @(negedge clk);
+    check(!co_valid, "a cell of the old generation offered after the restart");
+    ready_percent = 70;
+    ctl_out_en = 1'b0;
+    beat_gen = 2'd1;
 
     index = 0;
     valid_percent = 80;
