@@ -9,8 +9,9 @@ The tests below fail and stay in the suite. ``dv/known_issues.txt`` names them,
 so ``make test`` runs them and reports them apart without failing.
 ``dvbt_awgn_2k_g4``, ``dvbt_echo_2k``, ``miso_awgn_32k``, ``miso_late_tx2_1k``,
 ``miso_noiseless_32k``, ``echo_inside_guard_32k``, ``echo_past_guard_32k``,
-``t2_mer_noiseless_32k``, ``sfn_pre_echo_32k`` and ``t2_awgn_32k`` belong to
-the full suite (``make test SUITE=full``), the others to the CI suite.
+``t2_mer_noiseless_32k``, ``sfn_pre_echo_32k``, ``t2_awgn_32k`` and
+``sync_50ppm_plus_32k`` belong to the full suite (``make test SUITE=full``),
+the others to the CI suite.
 
 .. list-table::
    :header-rows: 1
@@ -72,11 +73,6 @@ the full suite (``make test SUITE=full``), the others to the CI suite.
      - No lock with a CW at signal power in the P1 band: every L1 decode
        implausible at an L1 port MER of 9.2 dB. The float receiver's P1
        detector finds no P1, and the requirements give no CW level.
-   * - ``loss_return_hold_1k``
-     - With the output port held at the loss, a P2 symbol of a lost frame
-       leaves 3,420 cycles after the loss is declared, because bol_cell drains
-       its output FIFO after a restart. Data follows 2 frames after the first
-       P1 of the return.
    * - ``csi_echo_1k``
      - Mean CSI +0.02 dB (P2) and -0.94 dB (data) from the receiver's channel
        SNR on a 0 dB echo at 32 samples against 0.5 dB. The continual-pilot
@@ -158,6 +154,11 @@ the full suite (``make test SUITE=full``), the others to the CI suite.
    * - ``t2_awgn_32k``
      - A 60 ms probe stays in GI 30 ms after the first P1, as in
        t2_mer_noiseless_32k. The full run was not made.
+   * - ``sync_50ppm_plus_32k``
+     - No guard confirmed: with 50 ppm the guard copy lies 1.64 samples from
+       r[n+N] at 32K, correlation about 0.21 against the 0.4 threshold. Bol_ctl
+       stays in GI to the watchdog, no lock. The float receiver finds no guard
+       either.
 
 2 Targets Not Met or Not Measured
 =================================
@@ -315,11 +316,21 @@ Front end and acquisition:
 * The sampling pull-in counts only CP pairs with a correlation of 3/4 or
   more, so at very low SNR it may never complete. At 32K it averages a
   single pair.
-* The collapse hold-off of T2 acquisition is counted in core cycles
-  (2^19), which at 1.845 MS/s is shorter than a FEF P1 decode, and a real
-  loss during T2 acquisition is declared about 1.3 ms later than before.
-* If no FEF P1 was decoded since the restart, a FEF P1 missed after lock is
-  taken for a T2 miss.
+* Before lock with a guessed FEF phase, a missed FEF P1 releases the FEF
+  part's windows and their P2 symbols reach the L1 port. A FEF P1 decoded
+  outside a gate also counts as knowing the phase, so lock can be declared
+  with the flywheel out of step (design review W1).
+* The wait for a FEF P1 before lock can exceed ``CTL_TOUT_LOCK`` at long FEF
+  intervals, and a FEF part longer than the 16,384-sample hold-off with its
+  FEF P1 missed restarts the channel (design review W2).
+* The 2-bit generation can wrap after four restarts in quick succession
+  while old symbols still drain at 32K, and old cells would then pass as
+  current (design review W17).
+* With a 50 ppm sampling offset the guard copy lies ``N e`` samples from
+  ``r[n + N]``, 1.64 samples at 32K, and the guard correlation falls to about
+  0.21 against the 0.4 threshold, so no guard is confirmed
+  (``sync_50ppm_plus_32k``). ``sync_50ppm_minus_32k`` and 50 ppm at 16K
+  (0.39) fail the same way by the same reasoning and were not run.
 * The first P1 after a signal returns can come while the ADC still clips and
   the AGC steps down, which put its coarse timing 341 samples late in a run
   of ``loss_return_1k`` before the last P1 change (the test now passes). P1
