@@ -421,13 +421,19 @@ on either side of ``c``, each turned to the delay centre relative to ``c``
 (section 6.1), with fixed twelve-point Lagrange weights. In MISO the steps are
 ``2 S``, so only the columns of the class of ``c`` are used (section 6.5). The
 residual ``Y_c - H_c X_c``, plus the value already subtracted from that cell,
-is averaged with a gain that steps from 1 down to ``2^-CTL_CCSH``. It is
-neither measured nor applied with the CPE turn, because ``D`` does not share
+is averaged with a gain of ``2^-ceil(log2 n)`` for the ``n``-th measurement,
+down to ``2^-CTL_CCSH``, which follows a running mean within a factor of two.
+It is neither measured nor applied with the CPE turn, because ``D`` does not share
 the common phase of the signal, and an average turned by the CPE would lag
 behind the residual carrier offset. The average is kept at a block exponent
 of its own and aligned to the exponent of each symbol. ``CTL_CCEN`` enables
-the correction, and the average is cleared by ``ctl_restart`` and while
-``CTL_CCEN`` is low.
+the correction and is taken per symbol at its unload, and the average is
+cleared by ``ctl_restart`` and while ``CTL_CCEN`` is low. Only symbols of the
+current generation are measured, so the symbols released at a restart do not
+reload the cleared average. The unload bus passes one register in
+``bol_chest`` before the unload pass, and the subtraction is made on the way
+into that register, because the input paths of the unload pass already
+missed the clock without it.
 
 The built correction differs from the reviewed design in four points, each
 for the reason given:
@@ -449,12 +455,19 @@ for the reason given:
   data symbol can take the estimate of a P2 unloaded before the average was
   valid, and that estimate carries the line through the Wiener
   interpolation.
-* Only symbols of a bank with a non-zero ``CFG_LDATA`` are measured, so the
-  acquisition frames are never measured, and the average is formed after
-  ``bol_trk`` has made its integer correction and pull-in. A clear on those
-  changes of the carrier word is therefore not needed, and ``bol_chest`` does
-  not see the carrier word. The symbols of the acquisition frames keep the
-  line.
+* Only symbols of a bank with a non-zero ``CFG_LDATA`` are measured and
+  corrected, so the acquisition frames keep the line and are never measured.
+  ``bol_chest`` does not see the carrier word, and the average is not cleared
+  on an integer correction or pull-in of ``bol_trk``. These normally lie
+  before the first measurement. One made at lock (``ctl_cp_en`` is high in
+  LOCK) leaves the old average to decay, in 35 measurements for 40 dB with
+  ``CTL_CCSH`` 3 (channel estimator specification, section 3.12).
+
+No inhibit is built for channels with a path beyond about ``N / (3 S)``
+samples after the window advance, and ``D`` is not measured from data cells.
+On such channels ``CTL_CCEN`` must be low, because the average converges to a
+bias of up to about 1.15 ``|H_c|`` (DVB-T 2K, guard 1/4, 0 dB echo at 461
+samples).
 
 The image is to be measured on the mirror pairs of pilots ``k`` and ``2c - k``
 of the same symbol, which the data delay holds together. Their residuals against

@@ -483,10 +483,15 @@ possible, because the epoch restarts with every new frame.
 the equalization pass of a symbol and subtracts the average of its
 measurements from the centre carrier of every later unload, before the
 least-squares estimate and the data delay. ``CTL_CCEN`` enables it, and
-``CTL_CCSH`` sets the largest shift ``g_max`` of the average. With
-``CTL_CCEN`` low the average is cleared and every cell passes unchanged, so
-the unit gives exactly the output of a build without the correction.
-``ctl_restart`` also clears the average.
+``CTL_CCSH`` sets the largest shift ``g_max`` of the average. ``ctl_restart``
+clears the average, and so does ``CTL_CCEN`` while it is low.
+
+``CTL_CCEN`` is taken per symbol at the first beat of its unload. A symbol
+unloaded while it is low passes unchanged. A symbol unloaded before it fell
+keeps its corrected centre cell, and the estimates that use that cell as a
+pilot keep the correction too. This transient covers the symbols in the data
+delay (at most four) and, in causal mode, the decay of the recursion. Once it
+has passed, the output is exactly that of a build without the correction.
 
 A symbol is measured when all of the following hold:
 
@@ -495,6 +500,9 @@ A symbol is measured when all of the following hold:
   before the average was valid;
 * its bank has a non-zero ``CFG_LDATA``, so the integer correction and the
   pull-in of acquisition lie before it;
+* its ``JT_GEN`` equals ``ctl_gen``, so a symbol of the old generation
+  released at a restart is never measured, and no restart falls between the
+  start of its measurement and the update of the average;
 * the cell at ``c`` leaves ``ce_*`` with class SP, CP or P2P and a non-zero
   reference ``X_c`` (``ce_ref``, Q2.14);
 * ``c`` is a multiple of the symbol's spacing ``S`` (``Dx``, or ``P2DX`` for
@@ -527,12 +535,24 @@ For a path ``tau`` samples after the window advance the interpolation error
 is ``1 - sum_m w_|m| exp(j u m)`` of the path, with ``u = 2 pi S' tau / N``.
 It is 48 dB below the path at ``u = 1.18`` (``S = 6``, ``tau = 32`` at 1K) and
 27 dB below it at ``u = 1.5``, and above ``u = 2`` it is as large as the
-path. A channel with paths that far after the window advance (a pre-echo
-placed first, or an echo near the guard at ``S = 6``) therefore biases every
-measurement by a part of ``H_c X_c``. In T2 the pilot sign at ``c`` changes
-from symbol to symbol, so the average reduces that bias, while in DVB-T the
-sign is fixed and the bias stays. On such channels firmware should leave
-``CTL_CCEN`` low.
+path. A channel with a path beyond about ``N / (3 S')`` samples after the
+window advance therefore biases every measurement by a part of ``H_c X_c``.
+The measured set of symbols and their pilot signs repeat every frame, so the
+average converges to the line plus that bias and does not average it out.
+Two channels of the requirements are affected, by computation (not by
+simulation):
+
+=========================================  =====  =========================
+Channel                                    ``u``  Bias of the average
+=========================================  =====  =========================
+DVB-T 2K, guard 1/4, 0 dB echo at 461      2.12   about 1.15 ``|H_c|``
+T2 1K, ``P2DX`` 6, 0 dB echo at 120        2.21   of the order of ``|H_c|``
+=========================================  =====  =========================
+
+In the first case the injected error is about 9 dB larger than the line it
+removes. The unit has no inhibit for such channels and does not measure ``D``
+from data cells. ``CTL_CCEN`` must therefore be low whenever a path lies more
+than ``N / (3 S')`` samples after the window advance.
 
 The line of the symbol at its exponent ``e`` is
 ``D_m = Y_c - round(H_c X_c / 2^14) + U``, where ``Y_c`` is the cell on
@@ -540,16 +560,36 @@ The line of the symbol at its exponent ``e`` is
 per data-delay slot. The average ``A`` is held in 36 bits with 8 fraction bits
 at the exponent ``e_A`` of the measurement that loaded it. The first
 measurement after a clear loads ``A = D_m`` and ``e_A = e`` and sets the gear
-``g`` to 1. Every later one adds ``(D_m 2^(e - e_A) - A) 2^-g`` and raises
-``g`` by one up to ``g_max``, so the first measurements form a running mean. A
-measurement whose ``e - e_A`` lies outside -7 to 8 loads the average again.
+``g`` to 1. Every later one adds ``(D_m 2^(e - e_A) - A) 2^-g``, and ``g`` is
+raised by one, up to ``g_max``, when the count of measurements reaches
+``2^g``. The ``n``-th measurement is therefore taken with a gain of
+``2^-ceil(log2 n)``, which lies between ``1 / n`` and ``1 / (2 n)``. The
+weights are not equal. After four measurements they are 0.281, 0.281, 0.188
+and 0.25, and once ``g`` has reached ``g_max`` the average decays
+exponentially with a gain of ``2^-g_max``. A measurement whose ``e - e_A``
+lies outside -7 to 8 loads the average again.
 
-The unload pass subtracts ``round(A 2^(e_A - e))`` at the job's exponent
-``e``, saturated to 16 bits, from the real and imaginary parts of the beat at
-``fo_k = c``, in the cycle in which the beat enters ``bol_chest_unload``.
-Nothing is subtracted before the first measurement or when ``e - e_A`` lies
-outside -7 to 8. The line does not share the CPE of the symbol, so neither the
+Every beat of the unload bus (``fo_*``, with ``fo_drop_*``) passes one
+register in ``bol_chest_centre`` before it reaches ``bol_chest_unload`` and
+``bol_chest_ctrl``. A beat in the cycle of ``ctl_restart`` is dropped there.
+The job's centre carrier, exponent ``e`` and enable are taken from its first
+beat, and the correction ``round(A 2^(e_A - e))``, saturated to 16 bits, is
+kept in a register from the cycle after. At the beat ``fo_k = c`` it is
+subtracted from the real and imaginary parts as the beat enters the register.
+The subtraction acts only on banks with a non-zero ``CFG_LDATA``, so the
+symbols of acquisition keep the line. Nothing is subtracted before the first
+measurement or when ``e - e_A`` lies outside -7 to 8. The carrier ``c`` must
+lie at least two beats after the first beat of the job, which holds for every
+configuration. The line does not share the CPE of the symbol, so neither the
 measurement nor the subtraction is turned by it.
+
+The average is not cleared when ``bol_trk`` makes an integer correction or a
+pull-in after it has started, because ``bol_chest`` does not see the carrier
+word. Such a change can happen at lock, where ``ctl_cp_en`` stays high. The
+line then moves away from ``c`` while the old average is still subtracted.
+With ``g_max`` 3 the old average falls by 40 dB in 35 measurements, which is
+18 frames at 32K with two measured symbols a frame. Firmware that sees such a
+change can clear the average by writing ``CTL_CCEN`` low for one symbol.
 
 The measurement runs once a symbol, after both the cell at ``c`` and the
 column ``c + 6 S'`` have been seen. It takes about 40 cycles, far less than a
@@ -767,10 +807,13 @@ so the lag is never seen at the outputs. The table port compares the Wiener
 bank of a write with the port itself, as section 3.8 requires from the
 cycle of the load.
 
-The centre-carrier subtraction lies on ``fo_re`` and ``fo_im`` ahead of the
-first register of ``bol_chest_unload``: an equality compare of ``fo_k``, a
-saturating 17-bit subtraction and a multiplexer. The layout figures below
-were taken before it was added, and it has not been timed.
+The unload bus is registered in ``bol_chest_centre`` (section 3.12), so the
+unload pass and the slot control see only registered inputs from it, one
+cycle later than the port. The centre-carrier correction lies between the port
+and that register: an equality compare of ``fo_k`` with a register, a
+saturating 17-bit subtraction of a register and a multiplexer. The layout
+figures below were taken before the register was added and have not been
+repeated.
 
 The release build (``MAX_FFT_LOG2`` = 13), laid out with ``make pnr-unit
 UNIT=chest``, still misses the clock, by 93 ps at the slow corner on paths
@@ -785,7 +828,8 @@ stream that is the next fix.
 Continual pilots and edge pilots away from a column position give no
 estimate. MISO with one column per class or fewer is not supported. The image
 measurement of architecture section 6.4 is not built. The centre-carrier
-correction has no clear on a change of the carrier word and relies on
-measuring only locked symbols (section 3.12). The unit was not run at 32K in
+correction has no clear on a change of the carrier word and no inhibit for
+channels with a path beyond ``N / (3 S')`` samples after the window advance
+(section 3.12). The unit was not run at 32K in
 simulation, and the full-rate test paces symbols from a cycle count rather
 than from a transform engine.

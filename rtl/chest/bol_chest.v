@@ -174,8 +174,16 @@ module bol_chest #(
   wire [31:0] wb_wdata;
   wire [PM_AW-1:0] pe_addr;
   wire [31:0] pe_wdata;
+  wire fix_valid;
+  wire signed [15:0] fix_k;
   wire signed [15:0] fix_re;
   wire signed [15:0] fix_im;
+  wire signed [5:0] fix_exp;
+  wire fix_first;
+  wire fix_last;
+  wire [183:0] fix_tag;
+  wire fix_drop_valid;
+  wire [183:0] fix_drop_tag;
 
   // ==========================================================================
   // Amplitude reciprocals
@@ -209,14 +217,14 @@ module bol_chest #(
       .tbl_wdata    (tbl_wdata),
       .cls_tbl_ack  (cls_tbl_ack),
       .cls_tbl_rdata(cls_tbl_rdata),
-      .fo_valid     (fo_valid),
-      .fo_k         (fo_k),
+      .fo_valid     (fix_valid),
+      .fo_k         (fix_k),
       .fo_re        (fix_re),
       .fo_im        (fix_im),
-      .fo_exp       (fo_exp),
-      .fo_first     (fo_first),
-      .fo_last      (fo_last),
-      .fo_tag       (fo_tag),
+      .fo_exp       (fix_exp),
+      .fo_first     (fix_first),
+      .fo_last      (fix_last),
+      .fo_tag       (fix_tag),
       .recip        (recip),
       .pn_rd        (pn_rd),
       .pn_addr      (pn_addr),
@@ -252,8 +260,8 @@ module bol_chest #(
       .trk_cpe_valid(trk_cpe_valid),
       .trk_cpe      (trk_cpe),
       .trk_cpe_tag  (trk_cpe_tag),
-      .fo_drop_valid(fo_drop_valid),
-      .fo_drop_tag  (fo_drop_tag),
+      .fo_drop_valid(fix_drop_valid),
+      .fo_drop_tag  (fix_drop_tag),
       .eq_idle      (eq_idle),
       .eq_done      (eq_done),
       .cir_pending  (cir_pending),
@@ -548,39 +556,52 @@ module bol_chest #(
   bol_chest_centre #(
       .DD_AW(DD_AW)
   ) u_centre (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .ctl_restart(ctl_restart),
-      .cc_en      (ctl_vec[CTL_CCEN_LSB]),
-      .cc_shift   (ctl_vec[CTL_CCSH_LSB+:4]),
-      .cc_advance (ctl_vec[CTL_WADV_LSB+:13]),
-      .cfg_banks  (cfg_banks_q),
-      .fo_valid   (fo_valid),
-      .fo_k       (fo_k),
-      .fo_re      (fo_re),
-      .fo_im      (fo_im),
-      .fo_exp     (fo_exp),
-      .fo_tag     (fo_tag),
-      .fix_re     (fix_re),
-      .fix_im     (fix_im),
-      .ul_dd_we   (ul_dd_we),
-      .ul_dd_addr (ul_dd_addr),
-      .ul_slot    (ul_slot),
-      .eq_start   (eq_start),
-      .eq_cfg     (eq_cfg),
-      .eq_tag     (eq_tag),
-      .eq_slot    (eq_slot),
-      .col_push   (col_push),
-      .col_push_re(col_push_re),
-      .col_push_im(col_push_im),
-      .ce_valid   (ce_valid),
-      .ce_ready   (ce_ready),
-      .ce_cell_re (ce_cell_re),
-      .ce_cell_im (ce_cell_im),
-      .ce_exp_cell(ce_exp_cell),
-      .ce_cls     (ce_cls),
-      .ce_ref     (ce_ref),
-      .ce_k       (ce_k)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctl_restart   (ctl_restart),
+      .ctl_gen       (ctl_gen),
+      .cc_en         (ctl_vec[CTL_CCEN_LSB]),
+      .cc_shift      (ctl_vec[CTL_CCSH_LSB+:4]),
+      .cc_advance    (ctl_vec[CTL_WADV_LSB+:13]),
+      .cfg_banks     (cfg_banks_q),
+      .fo_valid      (fo_valid),
+      .fo_k          (fo_k),
+      .fo_re         (fo_re),
+      .fo_im         (fo_im),
+      .fo_exp        (fo_exp),
+      .fo_first      (fo_first),
+      .fo_last       (fo_last),
+      .fo_tag        (fo_tag),
+      .fo_drop_valid (fo_drop_valid),
+      .fo_drop_tag   (fo_drop_tag),
+      .fix_valid     (fix_valid),
+      .fix_k         (fix_k),
+      .fix_re        (fix_re),
+      .fix_im        (fix_im),
+      .fix_exp       (fix_exp),
+      .fix_first     (fix_first),
+      .fix_last      (fix_last),
+      .fix_tag       (fix_tag),
+      .fix_drop_valid(fix_drop_valid),
+      .fix_drop_tag  (fix_drop_tag),
+      .ul_dd_we      (ul_dd_we),
+      .ul_dd_addr    (ul_dd_addr),
+      .ul_slot       (ul_slot),
+      .eq_start      (eq_start),
+      .eq_cfg        (eq_cfg),
+      .eq_tag        (eq_tag),
+      .eq_slot       (eq_slot),
+      .col_push      (col_push),
+      .col_push_re   (col_push_re),
+      .col_push_im   (col_push_im),
+      .ce_valid      (ce_valid),
+      .ce_ready      (ce_ready),
+      .ce_cell_re    (ce_cell_re),
+      .ce_cell_im    (ce_cell_im),
+      .ce_exp_cell   (ce_exp_cell),
+      .ce_cls        (ce_cls),
+      .ce_ref        (ce_ref),
+      .ce_k          (ce_k)
   );
 
   // ==========================================================================

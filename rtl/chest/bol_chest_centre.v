@@ -7,6 +7,7 @@ module bol_chest_centre #(
     input wire clk,
     input wire rst_n,
     input wire ctl_restart,
+    input wire [1:0] ctl_gen,
 
     input wire        cc_en,
     input wire [ 3:0] cc_shift,
@@ -21,11 +22,21 @@ module bol_chest_centre #(
     input  wire signed [     15:0] fo_re,
     input  wire signed [     15:0] fo_im,
     input  wire signed [      5:0] fo_exp,
-    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                    fo_first,
+    input  wire                    fo_last,
     input  wire        [    183:0] fo_tag,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire signed [     15:0] fix_re,
-    output wire signed [     15:0] fix_im,
+    input  wire                    fo_drop_valid,
+    input  wire        [    183:0] fo_drop_tag,
+    output reg                     fix_valid,
+    output reg  signed [     15:0] fix_k,
+    output reg  signed [     15:0] fix_re,
+    output reg  signed [     15:0] fix_im,
+    output reg  signed [      5:0] fix_exp,
+    output reg                     fix_first,
+    output reg                     fix_last,
+    output reg         [    183:0] fix_tag,
+    output reg                     fix_drop_valid,
+    output reg         [    183:0] fix_drop_tag,
     input  wire                    ul_dd_we,
     input  wire        [DD_AW-1:0] ul_dd_addr,
     input  wire        [      1:0] ul_slot,
@@ -82,24 +93,31 @@ module bol_chest_centre #(
   reg signed [EXP_W-1:0] avg_exp_q;
   reg                    avg_have_q;
   reg        [      3:0] avg_gear_q;
+  reg        [     15:0] avg_count_q;
 
   // ==========================================================================
-  // Unload side: centre carrier of the job's bank
+  // Unload side: centre carrier and exponent of the job
   // ==========================================================================
   /* verilator lint_off UNUSEDSIGNAL */
   wire       [CFG_W-1:0] ul_cfg = fo_tag[JT_BANK_LSB] ? cfg_banks[CFG_W+:CFG_W] : cfg_banks[0+:CFG_W];
   /* verilator lint_on UNUSEDSIGNAL */
   wire       [K_W15-1:0] ul_ktot = ul_cfg[CFG_KTOT_LSB+:CFG_KTOT_W];
+  wire                   ul_ldata = ul_cfg[CFG_LDATA_LSB+:CFG_LDATA_W] != {CFG_LDATA_W{1'b0}};
   reg        [K_W15-1:0] ul_centre_q;
   reg signed [EXP_W-1:0] ul_exp_q;
+  reg                    ul_on_q;
 
+  // The job's fields are taken from its first beat. The centre carrier is at
+  // least two beats later, when the correction below has settled.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ul_centre_q <= {K_W15{1'b0}};
       ul_exp_q    <= {EXP_W{1'b0}};
-    end else begin
+      ul_on_q     <= 1'b0;
+    end else if (fo_valid && fo_first) begin
       ul_centre_q <= (ul_ktot - 1'b1) >> 1;
       ul_exp_q    <= fo_exp;
+      ul_on_q     <= cc_en && ul_ldata;
     end
   end
 
@@ -133,11 +151,13 @@ module bol_chest_centre #(
     end else begin
       corr_re_q <= round_shift(avg_re_q, ul_rshift);
       corr_im_q <= round_shift(avg_im_q, ul_rshift);
-      corr_ok_q <= cc_en && avg_have_q && ul_shift_ok && !ctl_restart;
+      corr_ok_q <= ul_on_q && cc_en && avg_have_q && ul_shift_ok && !ctl_restart;
     end
   end
 
-  // Subtract on the beat of the centre carrier
+  // ==========================================================================
+  // Beat stage ahead of the unload pass
+  // ==========================================================================
   function signed [15:0] sat_sub;
     input signed [15:0] value;
     input signed [15:0] minus;
@@ -150,11 +170,38 @@ module bol_chest_centre #(
     end
   endfunction
 
-  wire ul_at_centre = fo_valid && (fo_k == $signed({1'b0, ul_centre_q}));
+  wire ul_at_centre = fo_valid && !fo_first && (fo_k == $signed({1'b0, ul_centre_q}));
   wire ul_fix = ul_at_centre && corr_ok_q;
 
-  assign fix_re = ul_fix ? sat_sub(fo_re, corr_re_q) : fo_re;
-  assign fix_im = ul_fix ? sat_sub(fo_im, corr_im_q) : fo_im;
+  // The beat is held one cycle, and the centre cell is corrected on its way
+  // into that register, so the unload pass sees only registered inputs. A
+  // beat in the cycle of ctl_restart is dropped here, as the unload pass
+  // would drop it.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fix_valid      <= 1'b0;
+      fix_k          <= 16'sd0;
+      fix_re         <= 16'sd0;
+      fix_im         <= 16'sd0;
+      fix_exp        <= 6'sd0;
+      fix_first      <= 1'b0;
+      fix_last       <= 1'b0;
+      fix_tag        <= 184'd0;
+      fix_drop_valid <= 1'b0;
+      fix_drop_tag   <= 184'd0;
+    end else begin
+      fix_valid      <= fo_valid && !ctl_restart;
+      fix_k          <= fo_k;
+      fix_re         <= ul_fix ? sat_sub(fo_re, corr_re_q) : fo_re;
+      fix_im         <= ul_fix ? sat_sub(fo_im, corr_im_q) : fo_im;
+      fix_exp        <= fo_exp;
+      fix_first      <= fo_first;
+      fix_last       <= fo_last;
+      fix_tag        <= fo_tag;
+      fix_drop_valid <= fo_drop_valid && !ctl_restart;
+      fix_drop_tag   <= fo_drop_tag;
+    end
+  end
 
   // Subtracted value, kept with the slot
   reg signed [15:0] sub_re_q;
@@ -228,7 +275,8 @@ module bol_chest_centre #(
       pass_unit_q    <= eq_miso ? (column_step << 1) : column_step;
       pass_miso_q    <= eq_miso;
       pass_measure_q <= (eq_is_p2 || (eq_stype == STYPE_FC) || (eq_stype == STYPE_TDATA))
-          && (eq_cfg[CFG_LDATA_LSB+:CFG_LDATA_W] != {CFG_LDATA_W{1'b0}});
+          && (eq_cfg[CFG_LDATA_LSB+:CFG_LDATA_W] != {CFG_LDATA_W{1'b0}})
+          && (eq_tag[JT_GEN_LSB+:GEN_W] == ctl_gen);
     end
   end
 
@@ -267,6 +315,7 @@ module bol_chest_centre #(
   reg signed [15:0] cell_sub_re_q;
   reg signed [15:0] cell_sub_im_q;
   reg busy_q;
+  reg live_q;
   wire update_done;
   // T2 data symbols are not measured, because their columns can take the
   // estimate of a P2 that was unloaded before the average was valid. Nor is
@@ -342,6 +391,7 @@ module bol_chest_centre #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q        <= 1'b0;
+      live_q        <= 1'b0;
       calc_y_re_q   <= 16'sd0;
       calc_y_im_q   <= 16'sd0;
       calc_ref_q    <= 16'sd0;
@@ -353,6 +403,11 @@ module bol_chest_centre #(
         calc_im_q[index] <= 16'sd0;
       end
     end else begin
+      if (ctl_restart || !cc_en) begin
+        live_q <= 1'b0;
+      end else if (go) begin
+        live_q <= 1'b1;
+      end
       if (go) begin
         busy_q        <= 1'b1;
         calc_y_re_q   <= cell_re_q;
@@ -564,27 +619,38 @@ module bol_chest_centre #(
   wire signed [ACC_W-1:0] step_im = (aligned_im - avg_im_q) >>> avg_gear_q;
   assign update_done = meas_valid_q;
 
+  // The gear rises when the count of measurements reaches 2^g, so the n-th
+  // measurement is taken with a gain of 2^-ceil(log2 n).
+  wire [15:0] gear_limit = 16'd1 << avg_gear_q;
+  wire gear_up = (avg_gear_q < cc_shift) && ((avg_count_q + 1'b1) == gear_limit);
+  wire measure_take = meas_valid_q && live_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      avg_re_q   <= {ACC_W{1'b0}};
-      avg_im_q   <= {ACC_W{1'b0}};
-      avg_exp_q  <= {EXP_W{1'b0}};
-      avg_have_q <= 1'b0;
-      avg_gear_q <= 4'd0;
+      avg_re_q    <= {ACC_W{1'b0}};
+      avg_im_q    <= {ACC_W{1'b0}};
+      avg_exp_q   <= {EXP_W{1'b0}};
+      avg_have_q  <= 1'b0;
+      avg_gear_q  <= 4'd0;
+      avg_count_q <= 16'd0;
     end else if (ctl_restart || !cc_en) begin
-      avg_re_q   <= {ACC_W{1'b0}};
-      avg_im_q   <= {ACC_W{1'b0}};
-      avg_have_q <= 1'b0;
-      avg_gear_q <= 4'd0;
-    end else if (meas_valid_q) begin
+      avg_re_q    <= {ACC_W{1'b0}};
+      avg_im_q    <= {ACC_W{1'b0}};
+      avg_have_q  <= 1'b0;
+      avg_gear_q  <= 4'd0;
+      avg_count_q <= 16'd0;
+    end else if (measure_take) begin
       avg_have_q <= 1'b1;
       if (meas_load) begin
-        avg_gear_q <= (cc_shift != 4'd0) ? 4'd1 : 4'd0;
-        avg_re_q  <= meas_re_wide;
-        avg_im_q  <= meas_im_wide;
-        avg_exp_q <= calc_exp_q;
+        avg_gear_q  <= (cc_shift != 4'd0) ? 4'd1 : 4'd0;
+        avg_count_q <= 16'd1;
+        avg_re_q    <= meas_re_wide;
+        avg_im_q    <= meas_im_wide;
+        avg_exp_q   <= calc_exp_q;
       end else begin
-        avg_gear_q <= (avg_gear_q < cc_shift) ? avg_gear_q + 1'b1 : cc_shift;
+        if (avg_gear_q < cc_shift) avg_count_q <= avg_count_q + 1'b1;
+        if (gear_up) avg_gear_q <= avg_gear_q + 1'b1;
+        else if (avg_gear_q > cc_shift) avg_gear_q <= cc_shift;
         avg_re_q <= avg_re_q + step_re;
         avg_im_q <= avg_im_q + step_im;
       end
