@@ -579,6 +579,7 @@ class CentreLine:
     def __init__(self, shift=CENTRE_SHIFT):
         self.value = None
         self.gear = 0
+        self.count = 0
         self.shift = shift
 
     def subtract(self, y, centre):
@@ -595,12 +596,17 @@ class CentreLine:
                 turn = np.exp(2j * np.pi * side * m * step * advance / n)
                 h += weight * h_at(centre + side * m * step) * turn
         line = y_centre - h * x_centre + subtracted
+        # the n-th measurement is taken with a gain of 2^-ceil(log2 n)
         if self.value is None:
             self.value = line
             self.gear = min(1, self.shift)
+            self.count = 1
         else:
             self.value += (line - self.value) / 2.0 ** self.gear
-            self.gear = min(self.gear + 1, self.shift)
+            if self.gear < self.shift:
+                self.count += 1
+                if self.count == 2 ** self.gear:
+                    self.gear += 1
 
 
 def saturate(cells):
