@@ -184,6 +184,8 @@ module bol_chest #(
   wire [183:0] fix_tag;
   wire fix_drop_valid;
   wire [183:0] fix_drop_tag;
+  wire fix_restart;
+  wire [1:0] fix_gen;
 
   // ==========================================================================
   // Amplitude reciprocals
@@ -207,8 +209,8 @@ module bol_chest #(
       .clk          (clk),
       .rst_n        (rst_n),
       .ch_id        (ch_id),
-      .ctl_gen      (ctl_gen),
-      .ctl_restart  (ctl_restart),
+      .ctl_gen      (fix_gen),
+      .ctl_restart  (fix_restart),
       .cfg_banks    (cfg_banks_q),
       .tbl_req      (tbl_req),
       .tbl_we       (tbl_we),
@@ -249,8 +251,8 @@ module bol_chest #(
       .clk          (clk),
       .rst_n        (rst_n),
       .ch_id        (ch_id),
-      .ctl_gen      (ctl_gen),
-      .ctl_restart  (ctl_restart),
+      .ctl_gen      (fix_gen),
+      .ctl_restart  (fix_restart),
       .cfg_banks    (cfg_banks_q),
       .ul_start     (ul_start),
       .ul_end       (ul_end),
@@ -584,6 +586,8 @@ module bol_chest #(
       .fix_tag       (fix_tag),
       .fix_drop_valid(fix_drop_valid),
       .fix_drop_tag  (fix_drop_tag),
+      .fix_restart   (fix_restart),
+      .fix_gen       (fix_gen),
       .ul_dd_we      (ul_dd_we),
       .ul_dd_addr    (ul_dd_addr),
       .ul_slot       (ul_slot),

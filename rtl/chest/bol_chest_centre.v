@@ -37,6 +37,8 @@ module bol_chest_centre #(
     output reg         [    183:0] fix_tag,
     output reg                     fix_drop_valid,
     output reg         [    183:0] fix_drop_tag,
+    output reg                     fix_restart,
+    output reg         [      1:0] fix_gen,
     input  wire                    ul_dd_we,
     input  wire        [DD_AW-1:0] ul_dd_addr,
     input  wire        [      1:0] ul_slot,
@@ -108,7 +110,7 @@ module bol_chest_centre #(
   reg                    ul_on_q;
 
   // The job's fields are taken from its first beat. The centre carrier is at
-  // least two beats later, when the correction below has settled.
+  // least three beats later, when the correction below has settled.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ul_centre_q <= {K_W15{1'b0}};
@@ -121,10 +123,22 @@ module bol_chest_centre #(
     end
   end
 
-  // Correction at the job's exponent
+  // Correction at the job's exponent, the shift registered ahead of it
   wire signed [EXP_W:0] ul_shift = ul_exp_q - avg_exp_q;
   wire ul_shift_ok = (ul_shift >= SH_MIN) && (ul_shift <= SH_MAX);
-  wire [4:0] ul_rshift = ul_shift[4:0] + FRAC[4:0] - 5'd1;
+  reg [4:0] ul_rshift_q;
+  reg ul_shift_ok_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ul_rshift_q   <= 5'd0;
+      ul_shift_ok_q <= 1'b0;
+    end else begin
+      ul_rshift_q   <= ul_shift[4:0] + FRAC[4:0] - 5'd1;
+      ul_shift_ok_q <= ul_shift_ok;
+    end
+  end
+
   reg signed [15:0] corr_re_q;
   reg signed [15:0] corr_im_q;
   reg corr_ok_q;
@@ -149,9 +163,9 @@ module bol_chest_centre #(
       corr_im_q <= 16'sd0;
       corr_ok_q <= 1'b0;
     end else begin
-      corr_re_q <= round_shift(avg_re_q, ul_rshift);
-      corr_im_q <= round_shift(avg_im_q, ul_rshift);
-      corr_ok_q <= ul_on_q && cc_en && avg_have_q && ul_shift_ok && !ctl_restart;
+      corr_re_q <= round_shift(avg_re_q, ul_rshift_q);
+      corr_im_q <= round_shift(avg_im_q, ul_rshift_q);
+      corr_ok_q <= ul_on_q && cc_en && avg_have_q && ul_shift_ok_q && !ctl_restart;
     end
   end
 
@@ -174,9 +188,9 @@ module bol_chest_centre #(
   wire ul_fix = ul_at_centre && corr_ok_q;
 
   // The beat is held one cycle, and the centre cell is corrected on its way
-  // into that register, so the unload pass sees only registered inputs. A
-  // beat in the cycle of ctl_restart is dropped here, as the unload pass
-  // would drop it.
+  // into that register, so the unload pass sees only registered inputs. The
+  // restart and the generation are held with it, so the unload pass and the
+  // slot control see them in the same cycles against the beats as at the port.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fix_valid      <= 1'b0;
@@ -189,8 +203,10 @@ module bol_chest_centre #(
       fix_tag        <= 184'd0;
       fix_drop_valid <= 1'b0;
       fix_drop_tag   <= 184'd0;
+      fix_restart    <= 1'b0;
+      fix_gen        <= 2'd0;
     end else begin
-      fix_valid      <= fo_valid && !ctl_restart;
+      fix_valid      <= fo_valid;
       fix_k          <= fo_k;
       fix_re         <= ul_fix ? sat_sub(fo_re, corr_re_q) : fo_re;
       fix_im         <= ul_fix ? sat_sub(fo_im, corr_im_q) : fo_im;
@@ -198,8 +214,10 @@ module bol_chest_centre #(
       fix_first      <= fo_first;
       fix_last       <= fo_last;
       fix_tag        <= fo_tag;
-      fix_drop_valid <= fo_drop_valid && !ctl_restart;
+      fix_drop_valid <= fo_drop_valid;
       fix_drop_tag   <= fo_drop_tag;
+      fix_restart    <= ctl_restart;
+      fix_gen        <= ctl_gen;
     end
   end
 
@@ -502,6 +520,28 @@ module bol_chest_centre #(
     endcase
   end
 
+  reg signed [15:0] tap_re_q;
+  reg signed [15:0] tap_im_q;
+  reg signed [15:0] tap_weight_q;
+  reg tap_valid_q;
+  reg tap_last_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_re_q     <= 16'sd0;
+      tap_im_q     <= 16'sd0;
+      tap_weight_q <= 16'sd0;
+      tap_valid_q  <= 1'b0;
+      tap_last_q   <= 1'b0;
+    end else begin
+      tap_re_q     <= rot_re;
+      tap_im_q     <= rot_im;
+      tap_weight_q <= weight;
+      tap_valid_q  <= rot_valid;
+      tap_last_q   <= rot_valid && (rot_order == TAPS - 1);
+    end
+  end
+
   reg signed [31:0] prod_re_q;
   reg signed [31:0] prod_im_q;
   reg prod_valid_q;
@@ -520,10 +560,10 @@ module bol_chest_centre #(
       sum_im_q     <= 36'sd0;
       sum_done_q   <= 1'b0;
     end else begin
-      prod_valid_q <= rot_valid;
-      prod_last_q  <= rot_valid && (rot_order == TAPS - 1);
-      prod_re_q    <= rot_re * weight;
-      prod_im_q    <= rot_im * weight;
+      prod_valid_q <= tap_valid_q;
+      prod_last_q  <= tap_last_q;
+      prod_re_q    <= tap_re_q * tap_weight_q;
+      prod_im_q    <= tap_im_q * tap_weight_q;
       sum_done_q   <= prod_valid_q && prod_last_q;
       if (go) begin
         sum_re_q <= 36'sd0;
@@ -613,17 +653,73 @@ module bol_chest_centre #(
     end
   endfunction
 
-  wire signed [ACC_W-1:0] aligned_re = align(meas_re_wide, meas_shift);
-  wire signed [ACC_W-1:0] aligned_im = align(meas_im_wide, meas_shift);
-  wire signed [ACC_W-1:0] step_re = (aligned_re - avg_re_q) >>> avg_gear_q;
-  wire signed [ACC_W-1:0] step_im = (aligned_im - avg_im_q) >>> avg_gear_q;
-  assign update_done = meas_valid_q;
+  // The measurement is aligned to the reference in a stage of its own
+  reg signed [ACC_W-1:0] aligned_re_q;
+  reg signed [ACC_W-1:0] aligned_im_q;
+  reg signed [ACC_W-1:0] loaded_re_q;
+  reg signed [ACC_W-1:0] loaded_im_q;
+  reg signed [EXP_W-1:0] loaded_exp_q;
+  reg aligned_load_q;
+  reg aligned_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aligned_re_q    <= {ACC_W{1'b0}};
+      aligned_im_q    <= {ACC_W{1'b0}};
+      loaded_re_q     <= {ACC_W{1'b0}};
+      loaded_im_q     <= {ACC_W{1'b0}};
+      loaded_exp_q    <= {EXP_W{1'b0}};
+      aligned_load_q  <= 1'b0;
+      aligned_valid_q <= 1'b0;
+    end else begin
+      aligned_re_q    <= align(meas_re_wide, meas_shift);
+      aligned_im_q    <= align(meas_im_wide, meas_shift);
+      loaded_re_q     <= meas_re_wide;
+      loaded_im_q     <= meas_im_wide;
+      loaded_exp_q    <= calc_exp_q;
+      aligned_load_q  <= meas_load;
+      aligned_valid_q <= meas_valid_q;
+    end
+  end
+
+  // Difference to the average, then the gear shift and the add
+  reg signed [ACC_W-1:0] diff_re_q;
+  reg signed [ACC_W-1:0] diff_im_q;
+  reg signed [ACC_W-1:0] held_re_q;
+  reg signed [ACC_W-1:0] held_im_q;
+  reg signed [EXP_W-1:0] held_exp_q;
+  reg diff_load_q;
+  reg diff_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diff_re_q    <= {ACC_W{1'b0}};
+      diff_im_q    <= {ACC_W{1'b0}};
+      held_re_q    <= {ACC_W{1'b0}};
+      held_im_q    <= {ACC_W{1'b0}};
+      held_exp_q   <= {EXP_W{1'b0}};
+      diff_load_q  <= 1'b0;
+      diff_valid_q <= 1'b0;
+    end else begin
+      diff_re_q    <= aligned_re_q - avg_re_q;
+      diff_im_q    <= aligned_im_q - avg_im_q;
+      held_re_q    <= loaded_re_q;
+      held_im_q    <= loaded_im_q;
+      held_exp_q   <= loaded_exp_q;
+      diff_load_q  <= aligned_load_q;
+      diff_valid_q <= aligned_valid_q;
+    end
+  end
+
+  wire signed [ACC_W-1:0] step_re = diff_re_q >>> avg_gear_q;
+  wire signed [ACC_W-1:0] step_im = diff_im_q >>> avg_gear_q;
+  assign update_done = diff_valid_q;
 
   // The gear rises when the count of measurements reaches 2^g, so the n-th
   // measurement is taken with a gain of 2^-ceil(log2 n).
   wire [15:0] gear_limit = 16'd1 << avg_gear_q;
   wire gear_up = (avg_gear_q < cc_shift) && ((avg_count_q + 1'b1) == gear_limit);
-  wire measure_take = meas_valid_q && live_q;
+  wire measure_take = diff_valid_q && live_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -641,12 +737,12 @@ module bol_chest_centre #(
       avg_count_q <= 16'd0;
     end else if (measure_take) begin
       avg_have_q <= 1'b1;
-      if (meas_load) begin
+      if (diff_load_q) begin
         avg_gear_q  <= (cc_shift != 4'd0) ? 4'd1 : 4'd0;
         avg_count_q <= 16'd1;
-        avg_re_q    <= meas_re_wide;
-        avg_im_q    <= meas_im_wide;
-        avg_exp_q   <= calc_exp_q;
+        avg_re_q    <= held_re_q;
+        avg_im_q    <= held_im_q;
+        avg_exp_q   <= held_exp_q;
       end else begin
         if (avg_gear_q < cc_shift) avg_count_q <= avg_count_q + 1'b1;
         if (gear_up) avg_gear_q <= avg_gear_q + 1'b1;
