@@ -60,6 +60,8 @@ class Scenario:
         self.expected_beats = 0
         # a line added to the centre carrier of every unloaded symbol
         self.line = cfg.get("line")
+        # (generation, frame) pairs left to the centre-carrier average
+        self.settle_keys = set()
 
     def emit(self, *fields):
         self.lines.append(" ".join(str(f) for f in fields))
@@ -284,6 +286,8 @@ def check(scenario, beats_by_segment, prefix_segments, settle=0, line_tol=0):
             if seg_index == 0 and number < settle:
                 continue
             symbol = item["symbol"]
+            if (symbol["gen"], symbol["frame"]) in scenario.settle_keys:
+                continue
             name = "segment %d symbol %d (frame %d sym %d)" % (seg_index, number,
                                                                symbol["frame"], symbol["sym"])
             beat = np.array([b[:11] for b in chunk])
@@ -504,6 +508,32 @@ def build(name, seed):
         sc.frame_symbols(gap=40)
         sc.drain()
         return sc, []
+    if name == "line_restart":
+        # a restart while a measured P2 waits in the data delay, and the line
+        # back at another phase: the average must start again from the first
+        # P2 of the new generation, not from the released old symbols
+        cfg = cm.make_cfg(dx=3, dy=4, p2dx=6, ldata=12, fc=1, wbank=1)
+        cfg["wadv"] = 32
+        cfg["channel"] = {"paths": ((32, 1.0), (38, 0.3)), "drift": 0.0}
+        cfg["line"] = 0.3 * np.exp(1.0j)
+        cfg["ccsh"] = 3
+        sc = Scenario(name, cfg, seed)
+        sc.setup()
+        for _ in range(2):
+            sc.frame_symbols(gap=40)
+        for sym in range(cfg["np2"]):
+            sc.symbol(cm.STYPE_P2, sym)
+        for sym in range(cfg["np2"], cfg["np2"] + 2):
+            sc.symbol(cm.STYPE_DATA, sym)
+        sc.restart()
+        sc.line = -0.3 * np.exp(0.4j)
+        sc.frame += 1
+        sc.settle_keys.add((sc.gen, sc.frame))
+        sc.settle_frames = (sc.frame,)
+        for _ in range(3):
+            sc.frame_symbols(gap=40)
+        sc.drain()
+        return sc, []
     if name.startswith("line_"):
         # a line of -10.5 dB at the centre carrier of every symbol, removed by
         # the pilot-aided correction, on the channel of centre_dx3
@@ -672,7 +702,8 @@ def main():
         print("FIGURE chest %s centre cell worst %d LSB after %d frames (limit %d)" % (
             args.test, figures["line_worst"], settle_frames, LINE_TOL_LSB))
     failures += check_cir(scenario, cirs, prefix,
-                          skip_frames=tuple(range(settle_frames)) if line else ())
+                          skip_frames=tuple(range(settle_frames))
+                          + getattr(scenario, "settle_frames", ()) if line else ())
     print("FIGURE chest %s estimate against reference %.1f dB, worst %.1f LSB (limit %d)" % (
         args.test, figures["rtl_vs_ref_db"], figures["max_err"], H_TOL_LSB))
     if scenario.cfg.get("miso") or scenario.cfg1.get("miso"):
