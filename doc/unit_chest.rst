@@ -571,16 +571,17 @@ lies outside -7 to 8 loads the average again.
 
 Every beat of the unload bus (``fo_*``, with ``fo_drop_*``) passes one
 register in ``bol_chest_centre`` before it reaches ``bol_chest_unload`` and
-``bol_chest_ctrl``. A beat in the cycle of ``ctl_restart`` is dropped there.
-The job's centre carrier, exponent ``e`` and enable are taken from its first
-beat, and the correction ``round(A 2^(e_A - e))``, saturated to 16 bits, is
-kept in a register from the cycle after. At the beat ``fo_k = c`` it is
+``bol_chest_ctrl``. ``ctl_restart`` and ``ctl_gen`` pass the same register on
+their way to those two blocks, so a restart meets the beats in the same
+cycles as at the port. The job's centre carrier, exponent ``e`` and enable
+are taken from its first beat, and the correction ``round(A 2^(e_A - e))``,
+saturated to 16 bits, is kept in a register from the second cycle after. At the beat ``fo_k = c`` it is
 subtracted from the real and imaginary parts as the beat enters the register.
 The subtraction acts only on banks with a non-zero ``CFG_LDATA``, so the
 symbols of acquisition keep the line. Nothing is subtracted before the first
 measurement or when ``e - e_A`` lies outside -7 to 8. The carrier ``c`` must
-lie at least two beats after the first beat of the job, which holds for every
-configuration. The line does not share the CPE of the symbol, so neither the
+lie at least three beats after the first beat of the job, which holds for
+every configuration. The line does not share the CPE of the symbol, so neither the
 measurement nor the subtraction is turned by it.
 
 The average is not cleared when ``bol_trk`` makes an integer correction or a
@@ -592,7 +593,7 @@ With ``g_max`` 3 the old average falls by 40 dB in 35 measurements, which is
 change can clear the average by writing ``CTL_CCEN`` low for one symbol.
 
 The measurement runs once a symbol, after both the cell at ``c`` and the
-column ``c + 6 S'`` have been seen. It takes about 40 cycles, far less than a
+column ``c + 6 S'`` have been seen. It takes about 45 cycles, far less than a
 symbol, so a single rotator serves it and no second measurement can be waiting.
 
 4 Fixed Point
@@ -732,6 +733,9 @@ Test                                Case                                       E
                                     line at the centre carrier, correction
                                     on, ``CTL_CCSH`` 3
 ``chest_line_miso``                 the same in MISO with P2DX 3               -64.8 dB    -46.2 dB     12, 3.1
+``chest_line_restart``              ``chest_line_dx3_dy4`` with a restart      -66.0 dB    -46.6 dB     18, 2.2
+                                    while a measured P2 waits in the data
+                                    delay, the line back at another phase
 ==================================  =========================================  ==========  ===========  =========
 
 The CIR figure counts the jobs checked, two for every MISO symbol, and
@@ -766,13 +770,17 @@ Every SISO test requires ``ce_h2`` to be zero. The checker also asserts that
 the two turn-back rotators stay in step and that ``ce_h2`` is zero for a
 SISO carrier or a pilot.
 
-The two ``chest_line`` tests add a line of amplitude 0.3, 10.5 dB below a
+The three ``chest_line`` tests add a line of amplitude 0.3, 10.5 dB below a
 carrier of unit channel, to the centre carrier of every unloaded symbol, and
 expect the output of the same symbols without the line. The first frame is
 left unchecked while the average forms from the first P2, and so are the CIR
-jobs of that frame. From the second frame on, the centre cell must lie within
+jobs of that frame. ``chest_line_restart`` also leaves the first frame after
+its restart unchecked. Its line changes phase at the restart, so an average
+reloaded by the released symbols of the old generation is expected to leave
+the centre cells of the later frames far outside the limit. The test was not
+run against a unit with that fault. From the second frame on, the centre cell must lie within
 3 LSB of the cell without the line and every other cell must match exactly.
-The worst centre cell was 1 LSB in both tests, and the estimate stays within
+The worst centre cell was 1 LSB in all three tests, and the estimate stays within
 the limit of 12 LSB of the reference computed without the line. The other
 tests run with ``CTL_CCEN`` low and are unchanged bit for bit. The
 ``chest_line`` tests are listed in the full suite, because the time of the
@@ -809,7 +817,9 @@ cycle of the load.
 
 The unload bus is registered in ``bol_chest_centre`` (section 3.12), so the
 unload pass and the slot control see only registered inputs from it, one
-cycle later than the port. The centre-carrier correction lies between the port
+cycle later than the port, and take ``ctl_restart`` and ``ctl_gen`` from the
+same register. ``bol_chest_cir`` and ``bol_chest_centre`` take them from the
+port. The centre-carrier correction lies between the port
 and that register: an equality compare of ``fo_k`` with a register, a
 saturating 17-bit subtraction of a register and a multiplexer. The layout
 figures below were taken before the register was added and have not been
