@@ -711,15 +711,41 @@ module bol_chest_centre #(
     end
   end
 
-  wire signed [ACC_W-1:0] step_re = diff_re_q >>> avg_gear_q;
-  wire signed [ACC_W-1:0] step_im = diff_im_q >>> avg_gear_q;
-  assign update_done = diff_valid_q;
+  reg signed [ACC_W-1:0] step_re_q;
+  reg signed [ACC_W-1:0] step_im_q;
+  reg signed [ACC_W-1:0] step_load_re_q;
+  reg signed [ACC_W-1:0] step_load_im_q;
+  reg signed [EXP_W-1:0] step_exp_q;
+  reg step_load_q;
+  reg step_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_re_q      <= {ACC_W{1'b0}};
+      step_im_q      <= {ACC_W{1'b0}};
+      step_load_re_q <= {ACC_W{1'b0}};
+      step_load_im_q <= {ACC_W{1'b0}};
+      step_exp_q     <= {EXP_W{1'b0}};
+      step_load_q    <= 1'b0;
+      step_valid_q   <= 1'b0;
+    end else begin
+      step_re_q      <= diff_re_q >>> avg_gear_q;
+      step_im_q      <= diff_im_q >>> avg_gear_q;
+      step_load_re_q <= held_re_q;
+      step_load_im_q <= held_im_q;
+      step_exp_q     <= held_exp_q;
+      step_load_q    <= diff_load_q;
+      step_valid_q   <= diff_valid_q;
+    end
+  end
+
+  assign update_done = step_valid_q;
 
   // The gear rises when the count of measurements reaches 2^g, so the n-th
   // measurement is taken with a gain of 2^-ceil(log2 n).
   wire [15:0] gear_limit = 16'd1 << avg_gear_q;
   wire gear_up = (avg_gear_q < cc_shift) && ((avg_count_q + 1'b1) == gear_limit);
-  wire measure_take = diff_valid_q && live_q;
+  wire measure_take = step_valid_q && live_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -737,18 +763,18 @@ module bol_chest_centre #(
       avg_count_q <= 16'd0;
     end else if (measure_take) begin
       avg_have_q <= 1'b1;
-      if (diff_load_q) begin
+      if (step_load_q) begin
         avg_gear_q  <= (cc_shift != 4'd0) ? 4'd1 : 4'd0;
         avg_count_q <= 16'd1;
-        avg_re_q    <= held_re_q;
-        avg_im_q    <= held_im_q;
-        avg_exp_q   <= held_exp_q;
+        avg_re_q    <= step_load_re_q;
+        avg_im_q    <= step_load_im_q;
+        avg_exp_q   <= step_exp_q;
       end else begin
         if (avg_gear_q < cc_shift) avg_count_q <= avg_count_q + 1'b1;
         if (gear_up) avg_gear_q <= avg_gear_q + 1'b1;
         else if (avg_gear_q > cc_shift) avg_gear_q <= cc_shift;
-        avg_re_q <= avg_re_q + step_re;
-        avg_im_q <= avg_im_q + step_im;
+        avg_re_q <= avg_re_q + step_re_q;
+        avg_im_q <= avg_im_q + step_im_q;
       end
     end
   end
