@@ -821,7 +821,15 @@ cycle later than the port, and take ``ctl_restart`` and ``ctl_gen`` from the
 same register. ``bol_chest_cir`` and ``bol_chest_centre`` take them from the
 port. The centre-carrier correction lies between the port
 and that register: an equality compare of ``fo_k`` with a register, a
-saturating 17-bit subtraction of a register and a multiplexer. The layout
+saturating 17-bit subtraction of a register and a multiplexer. The update of
+the centre-carrier average takes four stages (alignment, difference, gear
+shift, add), because a measurement comes at most once a symbol.
+
+``make synth-unit UNIT=chest`` at full size lists no path from the unload
+bus or the beat register among its negative ends (ideal clocks, before
+repair). Its worst path is the data-delay write data of ``bol_chest_unload``
+(-251 ps), and the worst of ``bol_chest_centre`` is the tap-weight multiply
+(-157 ps). Its layout estimate meets the clock with 44 ps to spare. The layout
 figures below were taken before the register was added and have not been
 repeated.
 
