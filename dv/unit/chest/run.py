@@ -509,9 +509,9 @@ def build(name, seed):
         sc.drain()
         return sc, []
     if name == "line_restart":
-        # a restart while a measured P2 waits in the data delay, and the line
-        # back at another phase: the average must start again from the first
-        # P2 of the new generation, not from the released old symbols
+        # a restart right after the P2 symbols, which wait in the data delay,
+        # and the line back at another phase: the average must start again
+        # from the first P2 of the new generation, not from the released ones
         cfg = cm.make_cfg(dx=3, dy=4, p2dx=6, ldata=12, fc=1, wbank=1)
         cfg["wadv"] = 32
         cfg["channel"] = {"paths": ((32, 1.0), (38, 0.3)), "drift": 0.0}
@@ -522,9 +522,7 @@ def build(name, seed):
         for _ in range(2):
             sc.frame_symbols(gap=40)
         for sym in range(cfg["np2"]):
-            sc.symbol(cm.STYPE_P2, sym)
-        for sym in range(cfg["np2"], cfg["np2"] + 2):
-            sc.symbol(cm.STYPE_DATA, sym)
+            sc.symbol(cm.STYPE_P2, sym, gap=0)
         sc.restart()
         sc.line = -0.3 * np.exp(0.4j)
         sc.frame += 1
