@@ -733,9 +733,9 @@ Test                                Case                                       E
                                     line at the centre carrier, correction
                                     on, ``CTL_CCSH`` 3
 ``chest_line_miso``                 the same in MISO with P2DX 3               -64.8 dB    -46.2 dB     12, 3.1
-``chest_line_restart``              ``chest_line_dx3_dy4`` with a restart      -66.0 dB    -46.6 dB     18, 2.2
-                                    while a measured P2 waits in the data
-                                    delay, the line back at another phase
+``chest_line_restart``              ``chest_line_dx3_dy4`` with a restart      -66.0 dB    -46.8 dB     18, 3.1
+                                    right after the P2 symbols of a frame,
+                                    the line back at another phase
 ==================================  =========================================  ==========  ===========  =========
 
 The CIR figure counts the jobs checked, two for every MISO symbol, and
@@ -776,9 +776,10 @@ expect the output of the same symbols without the line. The first frame is
 left unchecked while the average forms from the first P2, and so are the CIR
 jobs of that frame. ``chest_line_restart`` also leaves the first frame after
 its restart unchecked. Its line changes phase at the restart, so an average
-reloaded by the released symbols of the old generation is expected to leave
-the centre cells of the later frames far outside the limit. The test was not
-run against a unit with that fault. From the second frame on, the centre cell must lie within
+reloaded by the released P2 symbols of the old generation leaves the centre
+cells of the later frames far outside the limit. A copy of
+``bol_chest_centre`` made under ``build/`` as a deliberate test bug, which
+measures every generation, failed it by up to 337 LSB. From the second frame on, the centre cell must lie within
 3 LSB of the cell without the line and every other cell must match exactly.
 The worst centre cell was 1 LSB in all three tests, and the estimate stays within
 the limit of 12 LSB of the reference computed without the line. The other
