@@ -20,22 +20,23 @@ data symbol at a time to the transform engine as impulse-response (CIR) jobs.
 
 The unit consists of the modules below.
 
-======================  ===========================================================
-Module                  Function
-======================  ===========================================================
-``bol_chest``           memories, table port, tie-offs, status
-``bol_chest_unload``    beat selection, classifier, reference sequence, estimates
-``bol_chest_recip``     reciprocals of the pilot amplitudes, serial divider
-``bol_chest_ctrl``      data-delay slots, symbol metadata, release rules, room
-``bol_chest_col``       pilot column read, rotation, time filter, column queue
-``bol_chest_rot``       pipelined CORDIC rotator (four instances)
-``bol_chest_turn``      column turn to the delay centre, column prefetch queue
-``bol_chest_eq``        carrier walk, Wiener window and MAC, turn back, output queue
-``bol_chest_spread``    frequency correlation of the column estimates
-``bol_chest_cir``       CIR job requests, column replay and zero padding
-``bol_chest_centre``    centre-carrier line, measurement and removal
-``bol_cell_class``      carrier classifier of ``bol_cell`` (one instance)
-======================  ===========================================================
+========================  ===========================================================
+Module                    Function
+========================  ===========================================================
+``bol_chest``             memories, table port, tie-offs, status
+``bol_chest_unload``      beat selection, classifier, reference sequence, estimates
+``bol_chest_recip``       reciprocals of the pilot amplitudes, serial divider
+``bol_chest_ctrl``        data-delay slots, symbol metadata, release rules, room
+``bol_chest_col``         pilot column read, rotation, time filter, column queue
+``bol_chest_rot``         pipelined CORDIC rotator (four instances)
+``bol_chest_turn``        column turn to the delay centre, column prefetch queue
+``bol_chest_eq``          carrier walk, Wiener window and MAC, turn back, output queue
+``bol_chest_spread``      frequency correlation of the column estimates
+``bol_chest_cir``         CIR job requests, column replay and zero padding
+``bol_chest_centre``      unload-bus register, centre-carrier measurement and removal
+``bol_chest_centre_avg``  running average of the centre-carrier line
+``bol_cell_class``        carrier classifier of ``bol_cell`` (one instance)
+========================  ===========================================================
 
 2 Interface
 ===========
