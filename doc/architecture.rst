@@ -433,7 +433,9 @@ current generation are measured, so the symbols released at a restart do not
 reload the cleared average. The unload bus passes one register in
 ``bol_chest`` before the unload pass, and the subtraction is made on the way
 into that register, because the input paths of the unload pass already
-missed the clock without it.
+missed the clock without it. ``ctl_restart`` and ``ctl_gen`` pass the same
+register on their way to the unload pass and the slot control, so a restart
+meets the beats in the same cycles as before.
 
 The built correction differs from the reviewed design in four points, each
 for the reason given:
