@@ -20,22 +20,23 @@ data symbol at a time to the transform engine as impulse-response (CIR) jobs.
 
 The unit consists of the modules below.
 
-======================  ===========================================================
-Module                  Function
-======================  ===========================================================
-``bol_chest``           memories, table port, tie-offs, status
-``bol_chest_unload``    beat selection, classifier, reference sequence, estimates
-``bol_chest_recip``     reciprocals of the pilot amplitudes, serial divider
-``bol_chest_ctrl``      data-delay slots, symbol metadata, release rules, room
-``bol_chest_col``       pilot column read, rotation, time filter, column queue
-``bol_chest_rot``       pipelined CORDIC rotator (four instances)
-``bol_chest_turn``      column turn to the delay centre, column prefetch queue
-``bol_chest_eq``        carrier walk, Wiener window and MAC, turn back, output queue
-``bol_chest_spread``    frequency correlation of the column estimates
-``bol_chest_cir``       CIR job requests, column replay and zero padding
-``bol_chest_centre``    centre-carrier line, measurement and removal
-``bol_cell_class``      carrier classifier of ``bol_cell`` (one instance)
-======================  ===========================================================
+========================  ===========================================================
+Module                    Function
+========================  ===========================================================
+``bol_chest``             memories, table port, tie-offs, status
+``bol_chest_unload``      beat selection, classifier, reference sequence, estimates
+``bol_chest_recip``       reciprocals of the pilot amplitudes, serial divider
+``bol_chest_ctrl``        data-delay slots, symbol metadata, release rules, room
+``bol_chest_col``         pilot column read, rotation, time filter, column queue
+``bol_chest_rot``         pipelined CORDIC rotator (four instances)
+``bol_chest_turn``        column turn to the delay centre, column prefetch queue
+``bol_chest_eq``          carrier walk, Wiener window and MAC, turn back, output queue
+``bol_chest_spread``      frequency correlation of the column estimates
+``bol_chest_cir``         CIR job requests, column replay and zero padding
+``bol_chest_centre``      unload-bus register, centre-carrier measurement and removal
+``bol_chest_centre_avg``  running average of the centre-carrier line
+``bol_cell_class``        carrier classifier of ``bol_cell`` (one instance)
+========================  ===========================================================
 
 2 Interface
 ===========
@@ -484,10 +485,15 @@ possible, because the epoch restarts with every new frame.
 the equalization pass of a symbol and subtracts the average of its
 measurements from the centre carrier of every later unload, before the
 least-squares estimate and the data delay. ``CTL_CCEN`` enables it, and
-``CTL_CCSH`` sets the largest shift ``g_max`` of the average. With
-``CTL_CCEN`` low the average is cleared and every cell passes unchanged, so
-the unit gives exactly the output of a build without the correction.
-``ctl_restart`` also clears the average.
+``CTL_CCSH`` sets the largest shift ``g_max`` of the average. ``ctl_restart``
+clears the average, and so does ``CTL_CCEN`` while it is low.
+
+``CTL_CCEN`` is taken per symbol at the first beat of its unload. A symbol
+unloaded while it is low passes unchanged. A symbol unloaded before it fell
+keeps its corrected centre cell, and the estimates that use that cell as a
+pilot keep the correction too. This transient covers the symbols in the data
+delay (at most four) and, in causal mode, the decay of the recursion. Once it
+has passed, the output is exactly that of a build without the correction.
 
 A symbol is measured when all of the following hold:
 
@@ -496,6 +502,9 @@ A symbol is measured when all of the following hold:
   before the average was valid;
 * its bank has a non-zero ``CFG_LDATA``, so the integer correction and the
   pull-in of acquisition lie before it;
+* its ``JT_GEN`` equals ``ctl_gen``, so a symbol of the old generation
+  released at a restart is never measured, and no restart falls between the
+  start of its measurement and the update of the average;
 * the cell at ``c`` leaves ``ce_*`` with class SP, CP or P2P and a non-zero
   reference ``X_c`` (``ce_ref``, Q2.14);
 * ``c`` is a multiple of the symbol's spacing ``S`` (``Dx``, or ``P2DX`` for
@@ -528,12 +537,24 @@ For a path ``tau`` samples after the window advance the interpolation error
 is ``1 - sum_m w_|m| exp(j u m)`` of the path, with ``u = 2 pi S' tau / N``.
 It is 48 dB below the path at ``u = 1.18`` (``S = 6``, ``tau = 32`` at 1K) and
 27 dB below it at ``u = 1.5``, and above ``u = 2`` it is as large as the
-path. A channel with paths that far after the window advance (a pre-echo
-placed first, or an echo near the guard at ``S = 6``) therefore biases every
-measurement by a part of ``H_c X_c``. In T2 the pilot sign at ``c`` changes
-from symbol to symbol, so the average reduces that bias, while in DVB-T the
-sign is fixed and the bias stays. On such channels firmware should leave
-``CTL_CCEN`` low.
+path. A channel with a path beyond about ``N / (3 S')`` samples after the
+window advance therefore biases every measurement by a part of ``H_c X_c``.
+The measured set of symbols and their pilot signs repeat every frame, so the
+average converges to the line plus that bias and does not average it out.
+Two channels of the requirements are affected, by computation (not by
+simulation):
+
+=========================================  =====  =========================
+Channel                                    ``u``  Bias of the average
+=========================================  =====  =========================
+DVB-T 2K, guard 1/4, 0 dB echo at 461      2.12   about 1.15 ``|H_c|``
+T2 1K, ``P2DX`` 6, 0 dB echo at 120        2.21   of the order of ``|H_c|``
+=========================================  =====  =========================
+
+In the first case the injected error is about 9 dB larger than the line it
+removes. The unit has no inhibit for such channels and does not measure ``D``
+from data cells. ``CTL_CCEN`` must therefore be low whenever a path lies more
+than ``N / (3 S')`` samples after the window advance.
 
 The line of the symbol at its exponent ``e`` is
 ``D_m = Y_c - round(H_c X_c / 2^14) + U``, where ``Y_c`` is the cell on
@@ -541,19 +562,40 @@ The line of the symbol at its exponent ``e`` is
 per data-delay slot. The average ``A`` is held in 36 bits with 8 fraction bits
 at the exponent ``e_A`` of the measurement that loaded it. The first
 measurement after a clear loads ``A = D_m`` and ``e_A = e`` and sets the gear
-``g`` to 1. Every later one adds ``(D_m 2^(e - e_A) - A) 2^-g`` and raises
-``g`` by one up to ``g_max``, so the first measurements form a running mean. A
-measurement whose ``e - e_A`` lies outside -7 to 8 loads the average again.
+``g`` to 1. Every later one adds ``(D_m 2^(e - e_A) - A) 2^-g``, and ``g`` is
+raised by one, up to ``g_max``, when the count of measurements reaches
+``2^g``. The ``n``-th measurement is therefore taken with a gain of
+``2^-ceil(log2 n)``, which lies between ``1 / n`` and ``1 / (2 n)``. The
+weights are not equal. After four measurements they are 0.281, 0.281, 0.188
+and 0.25, and once ``g`` has reached ``g_max`` the average decays
+exponentially with a gain of ``2^-g_max``. A measurement whose ``e - e_A``
+lies outside -7 to 8 loads the average again.
 
-The unload pass subtracts ``round(A 2^(e_A - e))`` at the job's exponent
-``e``, saturated to 16 bits, from the real and imaginary parts of the beat at
-``fo_k = c``, in the cycle in which the beat enters ``bol_chest_unload``.
-Nothing is subtracted before the first measurement or when ``e - e_A`` lies
-outside -7 to 8. The line does not share the CPE of the symbol, so neither the
+Every beat of the unload bus (``fo_*``, with ``fo_drop_*``) passes one
+register in ``bol_chest_centre`` before it reaches ``bol_chest_unload`` and
+``bol_chest_ctrl``. ``ctl_restart`` and ``ctl_gen`` pass the same register on
+their way to those two blocks, so a restart meets the beats in the same
+cycles as at the port. The job's centre carrier, exponent ``e`` and enable
+are taken from its first beat, and the correction ``round(A 2^(e_A - e))``,
+saturated to 16 bits, is kept in a register from the second cycle after. At the beat ``fo_k = c`` it is
+subtracted from the real and imaginary parts as the beat enters the register.
+The subtraction acts only on banks with a non-zero ``CFG_LDATA``, so the
+symbols of acquisition keep the line. Nothing is subtracted before the first
+measurement or when ``e - e_A`` lies outside -7 to 8. The carrier ``c`` must
+lie at least three beats after the first beat of the job, which holds for
+every configuration. The line does not share the CPE of the symbol, so neither the
 measurement nor the subtraction is turned by it.
 
+The average is not cleared when ``bol_trk`` makes an integer correction or a
+pull-in after it has started, because ``bol_chest`` does not see the carrier
+word. Such a change can happen at lock, where ``ctl_cp_en`` stays high. The
+line then moves away from ``c`` while the old average is still subtracted.
+With ``g_max`` 3 the old average falls by 40 dB in 35 measurements, which is
+18 frames at 32K with two measured symbols a frame. Firmware that sees such a
+change can clear the average by writing ``CTL_CCEN`` low for one symbol.
+
 The measurement runs once a symbol, after both the cell at ``c`` and the
-column ``c + 6 S'`` have been seen. It takes about 40 cycles, far less than a
+column ``c + 6 S'`` have been seen. It takes about 45 cycles, far less than a
 symbol, so a single rotator serves it and no second measurement can be waiting.
 
 4 Fixed Point
@@ -693,6 +735,9 @@ Test                                Case                                       E
                                     line at the centre carrier, correction
                                     on, ``CTL_CCSH`` 3
 ``chest_line_miso``                 the same in MISO with P2DX 3               -64.8 dB    -46.2 dB     12, 3.1
+``chest_line_restart``              ``chest_line_dx3_dy4`` with a restart      -66.0 dB    -46.8 dB     18, 3.1
+                                    right after the P2 symbols of a frame,
+                                    the line back at another phase
 ==================================  =========================================  ==========  ===========  =========
 
 The CIR figure counts the jobs checked, two for every MISO symbol, and
@@ -727,13 +772,18 @@ Every SISO test requires ``ce_h2`` to be zero. The checker also asserts that
 the two turn-back rotators stay in step and that ``ce_h2`` is zero for a
 SISO carrier or a pilot.
 
-The two ``chest_line`` tests add a line of amplitude 0.3, 10.5 dB below a
+The three ``chest_line`` tests add a line of amplitude 0.3, 10.5 dB below a
 carrier of unit channel, to the centre carrier of every unloaded symbol, and
 expect the output of the same symbols without the line. The first frame is
 left unchecked while the average forms from the first P2, and so are the CIR
-jobs of that frame. From the second frame on, the centre cell must lie within
+jobs of that frame. ``chest_line_restart`` also leaves the first frame after
+its restart unchecked. Its line changes phase at the restart, so an average
+reloaded by the released P2 symbols of the old generation leaves the centre
+cells of the later frames far outside the limit. A copy of
+``bol_chest_centre`` made under ``build/`` as a deliberate test bug, which
+measures every generation, failed it by up to 337 LSB. From the second frame on, the centre cell must lie within
 3 LSB of the cell without the line and every other cell must match exactly.
-The worst centre cell was 1 LSB in both tests, and the estimate stays within
+The worst centre cell was 1 LSB in all three tests, and the estimate stays within
 the limit of 12 LSB of the reference computed without the line. The other
 tests run with ``CTL_CCEN`` low and are unchanged bit for bit. The
 ``chest_line`` tests are listed in the full suite, because the time of the
@@ -768,10 +818,23 @@ so the lag is never seen at the outputs. The table port compares the Wiener
 bank of a write with the port itself, as section 3.8 requires from the
 cycle of the load.
 
-The centre-carrier subtraction lies on ``fo_re`` and ``fo_im`` ahead of the
-first register of ``bol_chest_unload``: an equality compare of ``fo_k``, a
-saturating 17-bit subtraction and a multiplexer. The layout figures below
-were taken before it was added, and it has not been timed.
+The unload bus is registered in ``bol_chest_centre`` (section 3.12), so the
+unload pass and the slot control see only registered inputs from it, one
+cycle later than the port, and take ``ctl_restart`` and ``ctl_gen`` from the
+same register. ``bol_chest_cir`` and ``bol_chest_centre`` take them from the
+port. The centre-carrier correction lies between the port
+and that register: an equality compare of ``fo_k`` with a register, a
+saturating 17-bit subtraction of a register and a multiplexer. The update of
+the centre-carrier average takes four stages (alignment, difference, gear
+shift, add), because a measurement comes at most once a symbol.
+
+``make synth-unit UNIT=chest`` at full size lists no path from the unload
+bus or the beat register among its negative ends (ideal clocks, before
+repair). Its worst path is the data-delay write data of ``bol_chest_unload``
+(-251 ps), and the worst of ``bol_chest_centre`` is the tap-weight multiply
+(-157 ps). Its layout estimate meets the clock with 44 ps to spare. The layout
+figures below were taken before the register was added and have not been
+repeated.
 
 The release build (``MAX_FFT_LOG2`` = 13), laid out with ``make pnr-unit
 UNIT=chest``, still misses the clock, by 93 ps at the slow corner on paths
@@ -786,7 +849,8 @@ stream that is the next fix.
 Continual pilots and edge pilots away from a column position give no
 estimate. MISO with one column per class or fewer is not supported. The image
 measurement of architecture section 6.4 is not built. The centre-carrier
-correction has no clear on a change of the carrier word and relies on
-measuring only locked symbols (section 3.12). The unit was not run at 32K in
+correction has no clear on a change of the carrier word and no inhibit for
+channels with a path beyond ``N / (3 S')`` samples after the window advance
+(section 3.12). The unit was not run at 32K in
 simulation, and the full-rate test paces symbols from a cycle count rather
 than from a transform engine.

@@ -7,6 +7,7 @@ module bol_chest_centre #(
     input wire clk,
     input wire rst_n,
     input wire ctl_restart,
+    input wire [1:0] ctl_gen,
 
     input wire        cc_en,
     input wire [ 3:0] cc_shift,
@@ -21,11 +22,23 @@ module bol_chest_centre #(
     input  wire signed [     15:0] fo_re,
     input  wire signed [     15:0] fo_im,
     input  wire signed [      5:0] fo_exp,
-    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                    fo_first,
+    input  wire                    fo_last,
     input  wire        [    183:0] fo_tag,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire signed [     15:0] fix_re,
-    output wire signed [     15:0] fix_im,
+    input  wire                    fo_drop_valid,
+    input  wire        [    183:0] fo_drop_tag,
+    output reg                     fix_valid,
+    output reg  signed [     15:0] fix_k,
+    output reg  signed [     15:0] fix_re,
+    output reg  signed [     15:0] fix_im,
+    output reg  signed [      5:0] fix_exp,
+    output reg                     fix_first,
+    output reg                     fix_last,
+    output reg         [    183:0] fix_tag,
+    output reg                     fix_drop_valid,
+    output reg         [    183:0] fix_drop_tag,
+    output reg                     fix_restart,
+    output reg         [      1:0] fix_gen,
     input  wire                    ul_dd_we,
     input  wire        [DD_AW-1:0] ul_dd_addr,
     input  wire        [      1:0] ul_slot,
@@ -77,36 +90,53 @@ module bol_chest_centre #(
   // ==========================================================================
   // Average state
   // ==========================================================================
-  reg signed [ACC_W-1:0] avg_re_q;
-  reg signed [ACC_W-1:0] avg_im_q;
-  reg signed [EXP_W-1:0] avg_exp_q;
-  reg                    avg_have_q;
-  reg        [      3:0] avg_gear_q;
+  wire signed [ACC_W-1:0] avg_re_q;
+  wire signed [ACC_W-1:0] avg_im_q;
+  wire signed [EXP_W-1:0] avg_exp_q;
+  wire                    avg_have_q;
 
   // ==========================================================================
-  // Unload side: centre carrier of the job's bank
+  // Unload side: centre carrier and exponent of the job
   // ==========================================================================
   /* verilator lint_off UNUSEDSIGNAL */
   wire       [CFG_W-1:0] ul_cfg = fo_tag[JT_BANK_LSB] ? cfg_banks[CFG_W+:CFG_W] : cfg_banks[0+:CFG_W];
   /* verilator lint_on UNUSEDSIGNAL */
   wire       [K_W15-1:0] ul_ktot = ul_cfg[CFG_KTOT_LSB+:CFG_KTOT_W];
+  wire                   ul_ldata = ul_cfg[CFG_LDATA_LSB+:CFG_LDATA_W] != {CFG_LDATA_W{1'b0}};
   reg        [K_W15-1:0] ul_centre_q;
   reg signed [EXP_W-1:0] ul_exp_q;
+  reg                    ul_on_q;
 
+  // The job's fields are taken from its first beat. The centre carrier is at
+  // least three beats later, when the correction below has settled.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ul_centre_q <= {K_W15{1'b0}};
       ul_exp_q    <= {EXP_W{1'b0}};
-    end else begin
+      ul_on_q     <= 1'b0;
+    end else if (fo_valid && fo_first) begin
       ul_centre_q <= (ul_ktot - 1'b1) >> 1;
       ul_exp_q    <= fo_exp;
+      ul_on_q     <= cc_en && ul_ldata;
     end
   end
 
-  // Correction at the job's exponent
+  // Correction at the job's exponent, the shift registered ahead of it
   wire signed [EXP_W:0] ul_shift = ul_exp_q - avg_exp_q;
   wire ul_shift_ok = (ul_shift >= SH_MIN) && (ul_shift <= SH_MAX);
-  wire [4:0] ul_rshift = ul_shift[4:0] + FRAC[4:0] - 5'd1;
+  reg [4:0] ul_rshift_q;
+  reg ul_shift_ok_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ul_rshift_q   <= 5'd0;
+      ul_shift_ok_q <= 1'b0;
+    end else begin
+      ul_rshift_q   <= ul_shift[4:0] + FRAC[4:0] - 5'd1;
+      ul_shift_ok_q <= ul_shift_ok;
+    end
+  end
+
   reg signed [15:0] corr_re_q;
   reg signed [15:0] corr_im_q;
   reg corr_ok_q;
@@ -131,13 +161,15 @@ module bol_chest_centre #(
       corr_im_q <= 16'sd0;
       corr_ok_q <= 1'b0;
     end else begin
-      corr_re_q <= round_shift(avg_re_q, ul_rshift);
-      corr_im_q <= round_shift(avg_im_q, ul_rshift);
-      corr_ok_q <= cc_en && avg_have_q && ul_shift_ok && !ctl_restart;
+      corr_re_q <= round_shift(avg_re_q, ul_rshift_q);
+      corr_im_q <= round_shift(avg_im_q, ul_rshift_q);
+      corr_ok_q <= ul_on_q && cc_en && avg_have_q && ul_shift_ok_q && !ctl_restart;
     end
   end
 
-  // Subtract on the beat of the centre carrier
+  // ==========================================================================
+  // Beat stage ahead of the unload pass
+  // ==========================================================================
   function signed [15:0] sat_sub;
     input signed [15:0] value;
     input signed [15:0] minus;
@@ -150,11 +182,42 @@ module bol_chest_centre #(
     end
   endfunction
 
-  wire ul_at_centre = fo_valid && (fo_k == $signed({1'b0, ul_centre_q}));
+  wire ul_at_centre = fo_valid && !fo_first && (fo_k == $signed({1'b0, ul_centre_q}));
   wire ul_fix = ul_at_centre && corr_ok_q;
 
-  assign fix_re = ul_fix ? sat_sub(fo_re, corr_re_q) : fo_re;
-  assign fix_im = ul_fix ? sat_sub(fo_im, corr_im_q) : fo_im;
+  // The beat is held one cycle, and the centre cell is corrected on its way
+  // into that register, so the unload pass sees only registered inputs. The
+  // restart and the generation are held with it, so the unload pass and the
+  // slot control see them in the same cycles against the beats as at the port.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fix_valid      <= 1'b0;
+      fix_k          <= 16'sd0;
+      fix_re         <= 16'sd0;
+      fix_im         <= 16'sd0;
+      fix_exp        <= 6'sd0;
+      fix_first      <= 1'b0;
+      fix_last       <= 1'b0;
+      fix_tag        <= 184'd0;
+      fix_drop_valid <= 1'b0;
+      fix_drop_tag   <= 184'd0;
+      fix_restart    <= 1'b0;
+      fix_gen        <= 2'd0;
+    end else begin
+      fix_valid      <= fo_valid;
+      fix_k          <= fo_k;
+      fix_re         <= ul_fix ? sat_sub(fo_re, corr_re_q) : fo_re;
+      fix_im         <= ul_fix ? sat_sub(fo_im, corr_im_q) : fo_im;
+      fix_exp        <= fo_exp;
+      fix_first      <= fo_first;
+      fix_last       <= fo_last;
+      fix_tag        <= fo_tag;
+      fix_drop_valid <= fo_drop_valid;
+      fix_drop_tag   <= fo_drop_tag;
+      fix_restart    <= ctl_restart;
+      fix_gen        <= ctl_gen;
+    end
+  end
 
   // Subtracted value, kept with the slot
   reg signed [15:0] sub_re_q;
@@ -228,7 +291,8 @@ module bol_chest_centre #(
       pass_unit_q    <= eq_miso ? (column_step << 1) : column_step;
       pass_miso_q    <= eq_miso;
       pass_measure_q <= (eq_is_p2 || (eq_stype == STYPE_FC) || (eq_stype == STYPE_TDATA))
-          && (eq_cfg[CFG_LDATA_LSB+:CFG_LDATA_W] != {CFG_LDATA_W{1'b0}});
+          && (eq_cfg[CFG_LDATA_LSB+:CFG_LDATA_W] != {CFG_LDATA_W{1'b0}})
+          && (eq_tag[JT_GEN_LSB+:GEN_W] == ctl_gen);
     end
   end
 
@@ -267,6 +331,7 @@ module bol_chest_centre #(
   reg signed [15:0] cell_sub_re_q;
   reg signed [15:0] cell_sub_im_q;
   reg busy_q;
+  reg live_q;
   wire update_done;
   // T2 data symbols are not measured, because their columns can take the
   // estimate of a P2 that was unloaded before the average was valid. Nor is
@@ -342,6 +407,7 @@ module bol_chest_centre #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q        <= 1'b0;
+      live_q        <= 1'b0;
       calc_y_re_q   <= 16'sd0;
       calc_y_im_q   <= 16'sd0;
       calc_ref_q    <= 16'sd0;
@@ -353,6 +419,11 @@ module bol_chest_centre #(
         calc_im_q[index] <= 16'sd0;
       end
     end else begin
+      if (ctl_restart || !cc_en) begin
+        live_q <= 1'b0;
+      end else if (go) begin
+        live_q <= 1'b1;
+      end
       if (go) begin
         busy_q        <= 1'b1;
         calc_y_re_q   <= cell_re_q;
@@ -447,6 +518,28 @@ module bol_chest_centre #(
     endcase
   end
 
+  reg signed [15:0] tap_re_q;
+  reg signed [15:0] tap_im_q;
+  reg signed [15:0] tap_weight_q;
+  reg tap_valid_q;
+  reg tap_last_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_re_q     <= 16'sd0;
+      tap_im_q     <= 16'sd0;
+      tap_weight_q <= 16'sd0;
+      tap_valid_q  <= 1'b0;
+      tap_last_q   <= 1'b0;
+    end else begin
+      tap_re_q     <= rot_re;
+      tap_im_q     <= rot_im;
+      tap_weight_q <= weight;
+      tap_valid_q  <= rot_valid;
+      tap_last_q   <= rot_valid && (rot_order == TAPS - 1);
+    end
+  end
+
   reg signed [31:0] prod_re_q;
   reg signed [31:0] prod_im_q;
   reg prod_valid_q;
@@ -465,10 +558,10 @@ module bol_chest_centre #(
       sum_im_q     <= 36'sd0;
       sum_done_q   <= 1'b0;
     end else begin
-      prod_valid_q <= rot_valid;
-      prod_last_q  <= rot_valid && (rot_order == TAPS - 1);
-      prod_re_q    <= rot_re * weight;
-      prod_im_q    <= rot_im * weight;
+      prod_valid_q <= tap_valid_q;
+      prod_last_q  <= tap_last_q;
+      prod_re_q    <= tap_re_q * tap_weight_q;
+      prod_im_q    <= tap_im_q * tap_weight_q;
       sum_done_q   <= prod_valid_q && prod_last_q;
       if (go) begin
         sum_re_q <= 36'sd0;
@@ -541,54 +634,26 @@ module bol_chest_centre #(
   // ==========================================================================
   // Average at the reference exponent
   // ==========================================================================
-  wire signed [EXP_W:0] meas_shift = calc_exp_q - avg_exp_q;
-  wire meas_shift_ok = (meas_shift >= SH_MIN) && (meas_shift <= SH_MAX);
-  wire meas_load = !avg_have_q || !meas_shift_ok;
-  wire signed [ACC_W-1:0] meas_re_wide = {{(ACC_W - MEAS_W - FRAC) {meas_re_q[MEAS_W-1]}}, meas_re_q, {FRAC{1'b0}}};
-  wire signed [ACC_W-1:0] meas_im_wide = {{(ACC_W - MEAS_W - FRAC) {meas_im_q[MEAS_W-1]}}, meas_im_q, {FRAC{1'b0}}};
-
-  // A symbol of a higher exponent has a smaller mantissa, so its line is
-  // shifted left to the reference.
-  function signed [ACC_W-1:0] align;
-    input signed [ACC_W-1:0] value;
-    input signed [EXP_W:0] shift;
-    begin
-      if (shift[EXP_W]) align = value >>> (-shift);
-      else align = value <<< shift;
-    end
-  endfunction
-
-  wire signed [ACC_W-1:0] aligned_re = align(meas_re_wide, meas_shift);
-  wire signed [ACC_W-1:0] aligned_im = align(meas_im_wide, meas_shift);
-  wire signed [ACC_W-1:0] step_re = (aligned_re - avg_re_q) >>> avg_gear_q;
-  wire signed [ACC_W-1:0] step_im = (aligned_im - avg_im_q) >>> avg_gear_q;
-  assign update_done = meas_valid_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      avg_re_q   <= {ACC_W{1'b0}};
-      avg_im_q   <= {ACC_W{1'b0}};
-      avg_exp_q  <= {EXP_W{1'b0}};
-      avg_have_q <= 1'b0;
-      avg_gear_q <= 4'd0;
-    end else if (ctl_restart || !cc_en) begin
-      avg_re_q   <= {ACC_W{1'b0}};
-      avg_im_q   <= {ACC_W{1'b0}};
-      avg_have_q <= 1'b0;
-      avg_gear_q <= 4'd0;
-    end else if (meas_valid_q) begin
-      avg_have_q <= 1'b1;
-      if (meas_load) begin
-        avg_gear_q <= (cc_shift != 4'd0) ? 4'd1 : 4'd0;
-        avg_re_q  <= meas_re_wide;
-        avg_im_q  <= meas_im_wide;
-        avg_exp_q <= calc_exp_q;
-      end else begin
-        avg_gear_q <= (avg_gear_q < cc_shift) ? avg_gear_q + 1'b1 : cc_shift;
-        avg_re_q <= avg_re_q + step_re;
-        avg_im_q <= avg_im_q + step_im;
-      end
-    end
-  end
+  bol_chest_centre_avg #(
+      .EXP_W (EXP_W),
+      .MEAS_W(MEAS_W),
+      .ACC_W (ACC_W),
+      .FRAC  (FRAC)
+  ) u_avg (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (ctl_restart || !cc_en),
+      .cc_shift  (cc_shift),
+      .meas_valid(meas_valid_q),
+      .meas_live (live_q),
+      .meas_re   (meas_re_q),
+      .meas_im   (meas_im_q),
+      .meas_exp  (calc_exp_q),
+      .done      (update_done),
+      .avg_re_q  (avg_re_q),
+      .avg_im_q  (avg_im_q),
+      .avg_exp_q (avg_exp_q),
+      .avg_have_q(avg_have_q)
+  );
 
 endmodule
