@@ -159,6 +159,11 @@ the others to the CI suite.
        r[n+N] at 32K, correlation about 0.21 against the 0.4 threshold. Bol_ctl
        stays in GI to the watchdog, no lock. The float receiver finds no guard
        either.
+   * - ``csi_awgn_1k``
+     - Mean CSI +0.56 dB (P2) and +0.25 dB (data) from the receiver's channel
+       SNR at 25 dB against 0.5 dB. Measured with the network's Wiener bank in
+       the acquisition configuration and the first symbol after the restart
+       following its own pilots, the P2 part not yet attributed.
 
 2 Targets Not Met or Not Measured
 =================================
