@@ -104,7 +104,10 @@ evaluated as follows.
    by chance. The anchor then moves to
    ``p - k (N + N_G)``, and the carry waits for the P1 confirmation
    described below. A carry is refused while an earlier one of the run
-   still waits. A consistent peak with ``q >= CTL_GITHR`` is a hit.
+   still waits. A peak that lies in both windows is taken as a carry when a
+   P1 detection held at its evaluation confirms it and no earlier carry
+   waits, and as consistent otherwise. A consistent peak with
+   ``q >= CTL_GITHR`` is a hit.
 4. A peak that is not a hit is a miss. Up to two misses in a row are passed
    over and the run goes on, because a P1 spoils the sums of two periods. A
    third miss in a row ends the run, and the peak becomes the anchor of a new
@@ -147,6 +150,20 @@ confirmed later, rather than refused until the detection is there, because
 a refused carry costs a miss and the run would end at 1K. A carried peak
 lies at least ``2,048 + N / 2`` samples after its P1 start, so the wait
 covers an echo delay ``D`` up to ``4,062 + N / 2``.
+
+The two windows of step 3 overlap when ``N_G`` exceeds 2,048 samples, and
+from ``N_G`` = 2,731 samples ``T`` reaches 2,048, so the carry itself lies
+within the tolerance (16K 1/4, 32K 1/8 and 32K 19/128). A carry taken as
+consistent leaves the anchor on the grid before the P1, so after the next
+P1 the peaks lie 4,096 samples off and the run ends. A T2 frame of fewer
+than 12 symbols then never completes a run, and the guard is never found.
+The confirmed carry is given precedence to avoid this. Up to 8K the guard
+is at most 2,048 samples, and the windows meet at most in one boundary
+sample.
+From 16K a period is longer than ``P1_WAIT``, so an unconfirmed carry ends
+its run at the next evaluation. This costs nothing there, because the
+detection arrives before the carried peak itself for an echo delay ``D`` up
+to ``N / 2 - 4,130``.
 
 The carry is tied to a detected P1 because a wrong guard can otherwise ride
 it between P1s. At 2K the carry offset for ``j`` = 1 is ``2,048 - (N +

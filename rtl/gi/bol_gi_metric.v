@@ -256,8 +256,8 @@ module bol_gi_metric (
   wire signed [32:0] jump0 = ev_carry_q;
   wire signed [32:0] jump1 = ev_carry_q + ev_ng;
   wire signed [32:0] jump2 = ev_carry_q + (ev_ng <<< 1);
-  wire ev_cons = anch_q[eh] && (ev_delta_q <= tol_s) && (ev_delta_q >= -tol_s);
-  wire ev_jump = !cfg_dvbt && anch_q[eh] && !ev_cons && (
+  wire ev_near = anch_q[eh] && (ev_delta_q <= tol_s) && (ev_delta_q >= -tol_s);
+  wire ev_in_carry = !cfg_dvbt && anch_q[eh] && (
       ((jump0 <= ctol_s) && (jump0 >= -ctol_s)) ||
       ((jump1 <= ctol_s) && (jump1 >= -ctol_s)) ||
       ((jump2 <= ctol_s) && (jump2 >= -ctol_s)));
@@ -271,6 +271,13 @@ module bol_gi_metric (
   wire now_ok = det_seen_q && (now_dist >= det_lo) && (now_dist <= det_hi);
   wire pend_ok = det_seen_q && (pend_dist >= det_lo) && (pend_dist <= det_hi);
   wire pend_open = pend_q[eh] && !ev_pend_ok_q;
+
+  // From a guard of 2,731 samples the tolerance reaches the carry window. A
+  // carry that a P1 confirms then wins, because a peak kept on the old grid
+  // is 4,096 samples off after the next P1 and breaks every run.
+  wire ev_take = ev_in_carry && ev_now_ok_q && !pend_open;
+  wire ev_cons = ev_near && !ev_take;
+  wire ev_jump = ev_in_carry && (!ev_near || ev_take);
 
   wire ev_expire = pend_open && ev_stale_q;
   wire ev_hit = (ev_cons_q || ev_jump_q) && (ev_q_q >= githr) && !ev_expire;

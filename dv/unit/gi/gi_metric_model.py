@@ -75,8 +75,8 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=()):
     """samples: complex int array from reset; start: index of the first
     sample the metric processes; dets: P1 detections as (sample index at
     which the detection arrives, P1 start). Returns (evals, found)."""
-    xi = samples.real.astype(np.int64)
-    xq = samples.imag.astype(np.int64)
+    xi = samples.real.astype(np.int64).tolist()
+    xq = samples.imag.astype(np.int64).tolist()
     active = []
     for index, (log2n, gi) in enumerate(hyps):
         ok = index < gin and gi != 0 and (dvbt or log2n == t2_log2)
@@ -145,11 +145,11 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=()):
             rho_new = q if nev == 0 else (hyp.rho + ((q - hyp.rho) >> shift)) & 0xFFF
             delta = s32(pk_sidx - hyp.pred)
             tol = (hyp.gi >> 1) + (hyp.gi >> 2)
-            cons = hyp.anchored and -tol <= delta <= tol
+            near = hyp.anchored and -tol <= delta <= tol
             carry_d = delta - P1_LEN
             ctol = hyp.gi >> 2
-            carry = (not dvbt and hyp.anchored and not cons
-                     and any(-ctol <= carry_d + j * hyp.ng <= ctol for j in range(3)))
+            in_carry = (not dvbt and hyp.anchored
+                        and any(-ctol <= carry_d + j * hyp.ng <= ctol for j in range(3)))
 
             # a carry counts once a P1 start fits before its peak
             def confirmed(peak_sidx):
@@ -160,7 +160,10 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=()):
 
             pend_open = hyp.pend and not confirmed(hyp.pend_sidx)
             expire = pend_open and ((pk_sidx - hyp.pend_sidx) & MASK32) >= P1_WAIT
-            carry = carry and not pend_open
+            # a confirmed carry wins over a peak also within the tolerance
+            take = in_carry and confirmed(pk_sidx) and not pend_open
+            cons = near and not take
+            carry = in_carry and (not near or take) and not pend_open
             hit = (cons or carry) and q >= thr and not expire
             forgive = hyp.anchored and not hit and hyp.missed < MISS_MAX and not expire
             broken = hyp.anchored and not hit and (hyp.missed == MISS_MAX or expire)
