@@ -18,7 +18,8 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(
 # name: dvbt, true (log2, gi), hypotheses, threshold, average, SNR dB, echo
 # (delay, gain), expected (gi, log2) or None, S2 for T2, length in periods
 # of the longest hypothesis, and for a P1 the symbol it follows and the delay
-# of its detection in samples (None, not detected)
+# of its detection in samples (None, not detected), the frame length in
+# symbols when a P1 precedes every frame, and the cycles between samples
 CASES = {
     "dvbt_awgn": dict(dvbt=1, true=(10, 128), snr=15.0, echo=None, thr=2458, avg=2,
                       hyps=[(10, 256), (10, 128), (10, 64), (10, 32), (11, 512), (11, 256),
@@ -76,6 +77,16 @@ CASES = {
                              hyps=[(10, 256), (10, 152), (10, 128), (10, 76), (10, 64),
                                    (10, 32), (10, 8)],
                              expect=(128, 10), s2=0b0110, seed=9, periods=30, p1=(8, None)),
+    "t2_frames_16k": dict(dvbt=0, true=(14, 4096), snr=30.0, echo=None, thr=1638, avg=3,
+                          hyps=[(14, 4096), (14, 2432), (14, 2048), (14, 1216), (14, 1024),
+                                (14, 512), (14, 128)],
+                          expect=(4096, 14), s2=0b1000, seed=11, periods=24, p1=(2, 4810),
+                          frame=6, gap=26),
+    "t2_frames_32k": dict(dvbt=0, true=(15, 4096), snr=30.0, echo=None, thr=1638, avg=3,
+                          hyps=[(15, 4864), (15, 4096), (15, 2432), (15, 2048), (15, 1024),
+                                (15, 256)],
+                          expect=(4096, 15), s2=0b1010, seed=12, periods=20, p1=(2, 4810),
+                          frame=6, gap=23),
     "t2_confirm": dict(dvbt=0, true=(10, 256), snr=12.0, echo=None, thr=2458, avg=2,
                        hyps=[(11, 512), (11, 256), (10, 256), (10, 128), (10, 64), (11, 64)],
                        expect=(256, 10), s2=0b0110, seed=4),
@@ -86,13 +97,17 @@ def make_signal(case, total):
     rng = np.random.default_rng(case["seed"])
     log2n, gi = case["true"]
     n = 1 << log2n
+    frame = case.get("frame")
     pieces = []
     count = 0
-    p1_at = None
+    symbols = 0
+    p1_at = []
     while count < total + n:
-        # a burst of 2,048 samples stands in for P1
-        if "p1" in case and len(pieces) == case["p1"][0] and p1_at is None:
-            p1_at = count
+        # a burst of 2,048 samples stands in for P1, before every frame
+        if "p1" in case and symbols >= case["p1"][0] and (
+                (frame and (symbols - case["p1"][0]) % frame == 0) or symbols == case["p1"][0]) \
+                and (not p1_at or p1_at[-1][1] != symbols):
+            p1_at.append((count, symbols))
             burst = rng.choice([-1, 1], 2048) + 1j * rng.choice([-1, 1], 2048)
             pieces.append(burst * np.sqrt(0.5))
             count += 2048
@@ -103,10 +118,11 @@ def make_signal(case, total):
         sym = np.fft.ifft(carriers) * np.sqrt(n / active)
         pieces.append(np.concatenate([sym[-gi:], sym]))
         count += n + gi
+        symbols += 1
     x = np.concatenate(pieces)
     offset = int(rng.integers(0, n + gi))
     x = x[offset:offset + total]
-    p1_index = None if p1_at is None else p1_at - offset
+    p1_index = [at - offset for at, _ in p1_at if 0 <= at - offset < total]
     if case["echo"]:
         delay, gain = case["echo"]
         x = x + gain * np.concatenate([np.zeros(delay), x[:-delay]])
@@ -132,8 +148,8 @@ def main():
     longest = max((1 << l) + g for l, g in case["hyps"])
     en_at = longest + 16
     total = en_at + case.get("periods", 16) * longest
-    if total > 65536:
-        print(f"ERROR stimulus of {total} samples exceeds the testbench's 65,536")
+    if total > 1 << 20:
+        print(f"ERROR stimulus of {total} samples exceeds the testbench's 1,048,576")
         print("TEST FAILED with 1 errors")
         return 1
     samples, p1_index = make_signal(case, total)
@@ -142,19 +158,22 @@ def main():
     # the detection is placed clear of every period end, where the order of
     # detection and evaluation would differ between design and model
     dets = []
-    if p1_index is not None and case["p1"][1] is not None:
-        det_at = p1_index + case["p1"][1]
+    for start in p1_index:
+        if case["p1"][1] is None:
+            break
+        det_at = start + case["p1"][1]
         while any((det_at + d - en_at) % ((1 << l) + g) == (1 << l) + g - 1
                   for l, g in case["hyps"] for d in range(-4, 3)):
             det_at += 1
-        dets.append((det_at, (sidx0 + p1_index) & model.MASK32))
+        if det_at < total:
+            dets.append((det_at, (sidx0 + start) & model.MASK32))
     stim = os.path.join(build, "stim.hex")
     with open(stim, "w") as handle:
         for value in samples:
             word = ((int(value.imag) & 0xFFF) << 12) | (int(value.real) & 0xFFF)
             handle.write(f"{word:06x}\n")
 
-    t2_log2 = {0b011: 10, 0b000: 11}.get((case["s2"] or 0) >> 1, 0)
+    t2_log2 = {0b011: 10, 0b000: 11, 0b100: 14, 0b101: 15}.get((case["s2"] or 0) >> 1, 0)
     evals, found = model.run(samples, sidx0, en_at, case["hyps"], len(case["hyps"]), case["thr"],
                              case["avg"], case["dvbt"], t2_log2, dets)
 
@@ -165,11 +184,25 @@ def main():
         plus.append(f"+hyp{h}={(log2n << 13) | gi}")
     if case["s2"] is not None:
         plus.append(f"+s2={case['s2']}")
-    for det_at, det_start in dets:
-        plus += [f"+det_at={det_at}", f"+det_start={det_start}"]
+    if len(dets) == 1:
+        plus += [f"+det_at={dets[0][0]}", f"+det_start={dets[0][1]}"]
+    elif dets:
+        det_list = os.path.join(build, "dets.txt")
+        with open(det_list, "w") as handle:
+            for det_at, det_start in dets:
+                handle.write(f"{det_at} {det_start}\n")
+        plus.append(f"+dets={det_list}")
+    if "gap" in case:
+        plus.append(f"+gap={case['gap']}")
+    # the ring of the testbench holds twice the largest transform
+    defines = []
+    log2_max = max(l for l, _ in case["hyps"])
+    if log2_max > 13:
+        defines = [f"-DTB_GI_MAX_FFT_LOG2={log2_max}",
+                   f"-DTB_GI_WATCHDOG={total * (case.get('gap', 47) + 2) + 1_000_000}"]
     cmd = [os.path.join(ROOT, "tools", "sim"), "--top", "tb_gi_metric", "--build", build,
-           "-f", "rtl/common/common.f", "-f", "rtl/macros/macros.f", "-f", "rtl/gi/gi.f",
-           "dv/checkers/gi_chk.sv", "dv/unit/gi/tb_gi_metric.sv"] + plus
+           "-f", "rtl/common/common.f", "-f", "rtl/macros/macros.f", "-f", "rtl/gi/gi.f"] + \
+        defines + ["dv/checkers/gi_chk.sv", "dv/unit/gi/tb_gi_metric.sv"] + plus
     if args.verilator:
         cmd.insert(1, "--verilator")
     result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)

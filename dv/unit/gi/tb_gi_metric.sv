@@ -7,10 +7,17 @@ module tb_gi_metric;
   `include "bol_defs.vh"
   `include "bol_regs.vh"
 
-  localparam MAX_FFT_LOG2 = 13;
-  localparam MAX_SAMPLES = 65536;
-  localparam GAP = 47;
-  localparam WATCHDOG = 8_000_000;
+`ifndef TB_GI_MAX_FFT_LOG2
+  `define TB_GI_MAX_FFT_LOG2 13
+`endif
+`ifndef TB_GI_WATCHDOG
+  `define TB_GI_WATCHDOG 8_000_000
+`endif
+
+  localparam MAX_FFT_LOG2 = `TB_GI_MAX_FFT_LOG2;
+  localparam MAX_SAMPLES = 1 << 20;
+  localparam MAX_DETS = 64;
+  localparam WATCHDOG = `TB_GI_WATCHDOG;
 
   `include "dv/unit/gi/tb_gi_common.svh"
 
@@ -35,6 +42,12 @@ module tb_gi_metric;
   wire [    31:0] gi_found_sidx;
   wire [    63:0] gi_stat;
   integer n_samples, en_at, det_at = -1, index = 0;
+  integer gap_len = 47;
+
+  // P1 detections, in arrival order
+  integer det_count = 0, det_next = 0;
+  integer det_at_list[0:MAX_DETS-1];
+  reg [31:0] det_start_list[0:MAX_DETS-1];
 
   wire [23:0] smp_word = stim[index];
 
@@ -100,9 +113,14 @@ module tb_gi_metric;
       smp_valid <= 1'b0;
       smp_sidx  <= smp_sidx + 1;
       index     <= index + 1;
-      gap       <= GAP;
+      gap       <= gap_len;
       if (index + 1 == en_at) ctl_gi_en <= 1'b1;
       p1_det_valid <= (index + 1 == det_at);
+      if ((det_next < det_count) && (index + 1 == det_at_list[det_next])) begin
+        p1_det_valid <= 1'b1;
+        p1_det_sidx  <= det_start_list[det_next];
+        det_next     <= det_next + 1;
+      end
     end else if (gap > 0) begin
       p1_det_valid <= 1'b0;
       gap <= gap - 1;
@@ -135,7 +153,8 @@ module tb_gi_metric;
   // Sequence
   // ==========================================================================
   reg [1023:0] stim_path;
-  integer v, h;
+  reg [1023:0] det_path;
+  integer v, h, det_file, det_read;
   initial begin
     if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "no +stim");
     if (!$value$plusargs("n=%d", n_samples)) $fatal(1, "no +n");
@@ -143,6 +162,17 @@ module tb_gi_metric;
     $readmemh(stim_path, stim, 0, n_samples - 1);
     if ($value$plusargs("det_at=%d", v)) det_at = v;
     if ($value$plusargs("det_start=%d", v)) p1_det_sidx = v;
+    if ($value$plusargs("gap=%d", v)) gap_len = v;
+    if ($value$plusargs("dets=%s", det_path)) begin
+      det_file = $fopen(det_path, "r");
+      if (det_file == 0) $fatal(1, "cannot open +dets");
+      det_read = 2;
+      while (det_read == 2 && det_count < MAX_DETS) begin
+        det_read = $fscanf(det_file, "%d %d\n", det_at_list[det_count], det_start_list[det_count]);
+        if (det_read == 2) det_count = det_count + 1;
+      end
+      $fclose(det_file);
+    end
     if (!$value$plusargs("sidx0=%d", v)) v = 0;
     smp_sidx = v;
     if ($value$plusargs("gin=%d", v)) ctl_vec[CTL_GIN_LSB+:4] = v;
