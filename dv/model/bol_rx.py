@@ -358,12 +358,15 @@ def guard_detect(r, frame_start, log2n, thr=0.4, avg=3, t2=True, fractions=GI_FR
         hyp["nev"] += 1
         tol = hyp["g"] / 2 + hyp["g"] / 4
         delta = peak - hyp["pred"]
-        cons = hyp["anchored"] and abs(delta) <= tol
-        carry = (t2 and hyp["anchored"] and not cons
-                 and any(abs(delta - P1_LEN + j * hyp["ng"]) <= hyp["g"] / 4 for j in range(3)))
+        near = hyp["anchored"] and abs(delta) <= tol
+        in_carry = (t2 and hyp["anchored"]
+                    and any(abs(delta - P1_LEN + j * hyp["ng"]) <= hyp["g"] / 4 for j in range(3)))
         pend_open = hyp["pend"] is not None and not confirmed(hyp["pend"], end)
         expire = pend_open and peak - hyp["pend"] >= GI_P1_WAIT
-        carry = carry and not pend_open
+        # a confirmed carry wins over a peak also within the tolerance
+        take = in_carry and confirmed(peak, end) and not pend_open
+        cons = near and not take
+        carry = in_carry and (not near or take) and not pend_open
         hit = (cons or carry) and q >= thr and not expire
         broken = hyp["anchored"] and not hit and (hyp["missed"] == GI_MISS_MAX or expire)
         if carry:
