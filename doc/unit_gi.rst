@@ -242,6 +242,43 @@ average ``rho``           Q0.12       floor shift     none         not measured 
 
 (1) 8,192 terms of at most 2^24 fit in 37 bits.
 
+3.4 Sampling offset
+-------------------
+
+The metric correlates every guard sample with its copy exactly ``N``
+samples later. A relative sampling offset ``e`` moves the copy by ``N e``
+samples, and with ``K`` occupied carriers the aligned correlation is scaled
+by::
+
+    c(e) = |sin(pi K e) / (K sin(pi e))|
+
+At an SNR ``s`` the quality ``q`` of the true peak is about
+``c(e) s / (1 + s)``. A peak counts as a hit only with ``q >= CTL_GITHR``,
+so the guard decision accepts a sampling offset only while ``c(e)`` stays
+above ``CTL_GITHR``. Nothing corrects the offset ahead of the metric,
+because the sampling loop of bol_trk starts only after the guard is found.
+
+The limits for ``CTL_GITHR`` = 1,638 (0.4) without noise are listed below.
+They are computed from ``c(e)`` with the carrier counts of the normal and
+extended modes, not measured.
+
+========  ================  =====================  ======================
+FFT size  ``N e`` at 50     ``c(e)`` at 50 ppm,    Largest offset, normal
+          ppm (samples)     normal / extended      / extended (ppm)
+========  ================  =====================  ======================
+1K        0.05              0.997                  793
+2K        0.10              0.988                  397
+4K        0.20              0.953                  198
+8K        0.41              0.820 / 0.815          99 / 98
+16K       0.82              0.393 / 0.373          49.6 / 48.6
+32K       1.64              0.212 / 0.216          24.8 / 24.3
+========  ================  =====================  ======================
+
+The 50 ppm of the requirements is therefore not met at 16K and 32K, where
+no guard is found and acquisition stays in the guard search. A correlation
+at lags around ``N`` would restore the margin but is not part of this
+design.
+
 4 Frame Timing and Windows
 ==========================
 
@@ -617,6 +654,12 @@ Case                      Signal and hypotheses                           Result
                                                                           periods
 ``t2_echo_248_2k_seed8``  as ``t2_echo_inside_2k``, seed 8                fails, no guard found in 24
                                                                           periods
+``t2_frames_16k``         16K, 1/4, 30 dB, a burst before every six       16K 1/4 found across two
+                          symbols from the third, each detected 4,810     confirmed carries, q 0.884
+                          samples after its start, the seven guards of
+                          16K, 24 periods
+``t2_frames_32k``         32K, 1/8, as ``t2_frames_16k``, six guards of   32K 1/8 found, q 0.853
+                          32K, 20 periods
 ========================  ==============================================  ============================
 
 The five ``t2_echo_248_2k_seed*`` cases are the seeds among 1 to 8 for which
@@ -624,8 +667,16 @@ the rule without the P1 confirmation found 19/128. The stimulus holds no P1,
 so every carry in them waits and then ends its run. In seeds 6 and 8 the
 peak of the true guard wanders over more than the tolerance, and no run of
 twelve hits forms within the 24 periods that the testbench memory of 65,536
-samples allows. The same case at 8K needs more than 65,536 samples for the
-thirteen periods of section 3.1 and is not a unit case.
+samples allowed when they were written. The same case at 8K needs more than
+65,536 samples for the thirteen periods of section 3.1 and is not a unit
+case.
+
+The testbench now holds 1,048,576 samples and a list of P1 detections. The
+``t2_frames_*`` cases build the ring for the largest hypothesis, shorten the
+gap between samples to fit the longer stimulus, and carry P1 bursts at the
+frame length of ``t2_mer_noiseless_32k``. Before the carry precedence of
+section 3.1 both found no guard, in the design and in the model. They run in
+the full suite only.
 
 The burst of ``t2_p1_carry`` and ``t2_p1_undetected`` stands in for P1 and
 is random QPSK. The detection is moved off every period end by a few samples,
