@@ -109,7 +109,10 @@ evaluated as follows.
    by chance. The anchor then moves to
    ``p - k (N + N_G)``, and the carry waits for the P1 confirmation
    described below. A carry is refused while an earlier one of the run
-   still waits. A consistent peak with ``q >= CTL_GITHR`` is a hit.
+   still waits. A peak that lies in both windows is taken as a carry when a
+   P1 detection held at its evaluation confirms it and no earlier carry
+   waits, and as consistent otherwise. A consistent peak with
+   ``q >= CTL_GITHR`` is a hit.
 4. A peak that is not a hit is a miss. Up to two misses in a row are passed
    over and the run goes on, because a P1 spoils the sums of two periods. A
    third miss in a row ends the run, and the peak becomes the anchor of a new
@@ -152,6 +155,20 @@ confirmed later, rather than refused until the detection is there, because
 a refused carry costs a miss and the run would end at 1K. A carried peak
 lies at least ``2,048 + N / 2`` samples after its P1 start, so the wait
 covers an echo delay ``D`` up to ``4,062 + N / 2``.
+
+The two windows of step 3 overlap when ``N_G`` exceeds 2,048 samples, and
+from ``N_G`` = 2,731 samples ``T`` reaches 2,048, so the carry itself lies
+within the tolerance (16K 1/4, 32K 1/8 and 32K 19/128). A carry taken as
+consistent leaves the anchor on the grid before the P1, so after the next
+P1 the peaks lie 4,096 samples off and the run ends. A T2 frame of fewer
+than 12 symbols then never completes a run, and the guard is never found.
+The confirmed carry is given precedence to avoid this. Up to 8K the guard
+is at most 2,048 samples, and the windows meet at most in one boundary
+sample.
+From 16K a period is longer than ``P1_WAIT``, so an unconfirmed carry ends
+its run at the next evaluation. This costs nothing there, because the
+detection arrives before the carried peak itself for an echo delay ``D`` up
+to ``N / 2 - 4,130``.
 
 The carry is tied to a detected P1 because a wrong guard can otherwise ride
 it between P1s. At 2K the carry offset for ``j`` = 1 is ``2,048 - (N +
@@ -229,6 +246,43 @@ average ``rho``           Q0.12       floor shift     none         not measured 
 ========================  ==========  ==============  ===========  ===================================  ==========================
 
 (1) 8,192 terms of at most 2^24 fit in 37 bits.
+
+3.4 Sampling offset
+-------------------
+
+The metric correlates every guard sample with its copy exactly ``N``
+samples later. A relative sampling offset ``e`` moves the copy by ``N e``
+samples, and with ``K`` occupied carriers the aligned correlation is scaled
+by::
+
+    c(e) = |sin(pi K e) / (K sin(pi e))|
+
+At an SNR ``s`` the quality ``q`` of the true peak is about
+``c(e) s / (1 + s)``. A peak counts as a hit only with ``q >= CTL_GITHR``,
+so the guard decision accepts a sampling offset only while ``c(e)`` stays
+above ``CTL_GITHR``. Nothing corrects the offset ahead of the metric,
+because the sampling loop of bol_trk starts only after the guard is found.
+
+The limits for ``CTL_GITHR`` = 1,638 (0.4) without noise are listed below.
+They are computed from ``c(e)`` with the carrier counts of the normal and
+extended modes, not measured.
+
+========  ================  =====================  ======================
+FFT size  ``N e`` at 50     ``c(e)`` at 50 ppm,    Largest offset, normal
+          ppm (samples)     normal / extended      / extended (ppm)
+========  ================  =====================  ======================
+1K        0.05              0.997                  793
+2K        0.10              0.988                  397
+4K        0.20              0.953                  198
+8K        0.41              0.820 / 0.815          99 / 98
+16K       0.82              0.393 / 0.373          49.6 / 48.6
+32K       1.64              0.212 / 0.216          24.8 / 24.3
+========  ================  =====================  ======================
+
+The 50 ppm of the requirements is therefore not met at 16K and 32K, where
+no guard is found and acquisition stays in the guard search. A correlation
+at lags around ``N`` would restore the margin but is not part of this
+design.
 
 4 Frame Timing and Windows
 ==========================
@@ -619,6 +673,12 @@ Case                      Signal and hypotheses                           Result
                                                                           periods
 ``t2_echo_248_2k_seed8``  as ``t2_echo_inside_2k``, seed 8                fails, no guard found in 24
                                                                           periods
+``t2_frames_16k``         16K, 1/4, 30 dB, a burst before every six       16K 1/4 found across two
+                          symbols from the third, each detected 4,810     confirmed carries, q 0.884
+                          samples after its start, the seven guards of
+                          16K, 24 periods
+``t2_frames_32k``         32K, 1/8, as ``t2_frames_16k``, six guards of   32K 1/8 found, q 0.853
+                          32K, 20 periods
 ========================  ==============================================  ============================
 
 The five ``t2_echo_248_2k_seed*`` cases are the seeds among 1 to 8 for which
@@ -626,8 +686,16 @@ the rule without the P1 confirmation found 19/128. The stimulus holds no P1,
 so every carry in them waits and then ends its run. In seeds 6 and 8 the
 peak of the true guard wanders over more than the tolerance, and no run of
 twelve hits forms within the 24 periods that the testbench memory of 65,536
-samples allows. The same case at 8K needs more than 65,536 samples for the
-thirteen periods of section 3.1 and is not a unit case.
+samples allowed when they were written. The same case at 8K needs more than
+65,536 samples for the thirteen periods of section 3.1 and is not a unit
+case.
+
+The testbench now holds 1,048,576 samples and a list of P1 detections. The
+``t2_frames_*`` cases build the ring for the largest hypothesis, shorten the
+gap between samples to fit the longer stimulus, and carry P1 bursts at the
+frame length of ``t2_mer_noiseless_32k``. Before the carry precedence of
+section 3.1 both found no guard, in the design and in the model. They run in
+the full suite only.
 
 The burst of ``t2_p1_carry`` and ``t2_p1_undetected`` stands in for P1 and
 is random QPSK. The detection is moved off every period end by a few samples,
