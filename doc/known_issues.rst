@@ -9,9 +9,9 @@ The tests below fail and stay in the suite. ``dv/known_issues.txt`` names them,
 so ``make test`` runs them and reports them apart without failing.
 ``dvbt_awgn_2k_g4``, ``dvbt_echo_2k``, ``miso_awgn_32k``, ``miso_late_tx2_1k``,
 ``miso_noiseless_32k``, ``echo_inside_guard_32k``, ``echo_past_guard_32k``,
-``t2_mer_noiseless_32k``, ``sfn_pre_echo_32k``, ``t2_awgn_32k`` and
-``sync_50ppm_plus_32k`` belong to the full suite (``make test SUITE=full``),
-the others to the CI suite.
+``t2_mer_noiseless_32k``, ``sfn_pre_echo_32k``, ``t2_awgn_32k``,
+``sync_50ppm_plus_32k`` and ``sync_50ppm_minus_32k`` belong to the full suite
+(``make test SUITE=full``), the others to the CI suite.
 
 .. list-table::
    :header-rows: 1
@@ -127,9 +127,9 @@ the others to the CI suite.
        acquisition window and its alias being taken as the first path, not
        confirmed tap by tap.
    * - ``miso_noiseless_32k``
-     - No guard found at 32K: the T2 acquisition stops in the guard search, as
-       t2_mer_noiseless_32k does, so MISO is not reached (it gave 47.3, 42.9
-       and 43.5 dB on an earlier RTL).
+     - No guard found at 32K before the guard decision gave a P1-confirmed
+       carry precedence, so MISO was not reached (it gave 47.3, 42.9 and 43.5
+       dB on an earlier RTL). Not run since.
    * - ``t2_mer_echo_1k``
      - P2 and data MER 0.68 and 0.37 dB below the float receiver against 0.2 dB
        (block 7.80 and 10.28 dB, 7.93 and 10.96 dB before the midpoint window
@@ -148,22 +148,27 @@ the others to the CI suite.
        control unit stays in GI to the watchdog at 203.84 ms, no guard found
        and no timeout. The float receiver finds every P1 and guard 4096.
    * - ``sfn_pre_echo_32k``
-     - No lock: the control unit stays in GI from the first P1 to the watchdog
-       as in t2_mer_noiseless_32k. The float receiver finds no P1 under the
+     - No lock when run before the guard decision gave a P1-confirmed carry
+       precedence at 32K (the control unit stayed in GI from the first P1 to
+       the watchdog). Not run since. The float receiver finds no P1 under the
        300-sample 0 dB pre-echo.
    * - ``t2_awgn_32k``
-     - A 60 ms probe stays in GI 30 ms after the first P1, as in
-       t2_mer_noiseless_32k. The full run was not made.
+     - A 60 ms probe stayed in GI 30 ms after the first P1 before the guard
+       decision gave a P1-confirmed carry precedence at 32K. Not run since.
    * - ``sync_50ppm_plus_32k``
      - No guard confirmed: with 50 ppm the guard copy lies 1.64 samples from
-       r[n+N] at 32K, correlation about 0.21 against the 0.4 threshold. Bol_ctl
-       stays in GI to the watchdog, no lock. The float receiver finds no guard
-       either.
+       r[n+N] at 32K, correlation about 0.21 against the 0.4 threshold (the
+       guard decision takes at most 24.8 ppm at 32K and 49.6 ppm at 16K).
+       Bol_ctl stays in GI to the watchdog, no lock. The float receiver finds
+       no guard either.
    * - ``csi_awgn_1k``
      - Mean CSI +0.56 dB (P2) and +0.25 dB (data) from the receiver's channel
        SNR at 25 dB against 0.5 dB. Measured with the network's Wiener bank in
        the acquisition configuration and the first symbol after the restart
        following its own pilots, the P2 part not yet attributed.
+   * - ``sync_50ppm_minus_32k``
+     - Not run. By the guard decision's sampling-offset limit (24.8 ppm at 32K)
+       no guard is found with 50 ppm, as in sync_50ppm_plus_32k.
 
 2 Targets Not Met or Not Measured
 =================================
