@@ -787,10 +787,12 @@ The findings are listed below with their state after that.
      - ``CFG_FEFINT`` 3, lock reached with no FEF P1 decoded, the next FEF
        P1 missed. The FEF part is released as T2 data.
      - high
-     - Partly fixed. The FEF phase is now learned in acquisition from the T2
-       P1s decoded since the last FEF P1 and loaded at lock. With no FEF P1
-       seen since the restart, a missed FEF P1 is still taken for a T2 miss.
-     - ``fef_miss_1k`` (phase known); ``fef_phase_unknown_1k`` not written
+     - Fixed for data cells. The FEF phase is learned in acquisition, and
+       lock now waits for a FEF P1 decoded since the restart whenever
+       ``CFG_FEFINT`` is non-zero (control unit specification, section 5).
+       Before lock the flywheel still guesses the phase (see W1).
+     - ``fef_miss_1k``, ``ctl_sequence``; ``fef_phase_unknown_1k`` (full
+       suite, passes)
    * - S4
      - 50 ppm needs more than 2^31 steps on ``trk_tim``, and one 1K carrier
        needs 1.05e11 steps on ``trk_frq``, past a 32-bit port.
@@ -837,8 +839,10 @@ The findings are listed below with their state after that.
        1.845 MS/s it lasts 2,418 samples and runs out before a FEF P1 is
        decoded.
      - medium
-     - Not fixed. Counting the hold-off in samples was proposed.
-     - none yet (``fef_acq_1m7_1k`` proposed)
+     - Fixed. The hold-off counts 16,384 elementary-rate samples on
+       ``smp_take`` (control unit specification, section 4).
+     - ``ctl_sequence`` (one sample every three cycles); ``fef_acq_1m7_1k``
+       (full suite, not completed)
    * - S9
      - ``bol_chest`` took the delay centre from the last window request, not
        from the window of the symbol being equalized.
@@ -972,3 +976,193 @@ consistent. The findings are listed below.
        a cell equalized alone keeps it (interface section 3.2).
      - ``miso_l1_1k`` scoreboard tag check (the test fails for another
        reason, known issues)
+
+11 Review of the Window, Centre-Carrier, Restart and FEF Change
+===============================================================
+
+The change that places the window with the midpoint of the first and last
+path, builds the centre-carrier correction, takes the MISO impulse response
+per pilot class, drops the cells of an older generation at a restart, counts
+the collapse hold-off in samples, waits for a FEF P1 before lock and changes
+the equalizer's first-symbol CSI and MER period was reviewed from the
+requirements and the changed specification alone. The findings are listed
+below with their state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - W1
+     - ``CFG_FEFINT`` 3 with the first FEF P1 after the configuration load
+       missed. The T2 P1 that follows falls outside its gate, a later FEF P1
+       decoded outside a gate counts as knowing the phase, and lock is declared
+       with the flywheel out of step, so cells of misplaced windows leave as
+       data.
+     - high
+     - Not fixed. ``bol_ctl`` cannot see the gates; a flag from ``bol_gi`` that
+       the phase came from a FEF P1 decoded in a gate is needed. Listed in the
+       known issues.
+     - none yet (``fef_phase_unknown_miss_1k`` proposed)
+   * - W2
+     - The wait for a FEF P1 before lock can outlast the largest
+       ``CTL_TOUT_LOCK`` (10.7 s) at FEF intervals of 43 frames or more, and a
+       FEF part longer than the 16,384-sample hold-off with its FEF P1 missed
+       restarts a channel whose signal stayed.
+     - medium
+     - Not fixed. The cost is stated in the control unit specification, section
+       5, and in the known issues.
+     - none yet (``fef_long_interval_1k``, ``fef_long_miss_1k`` proposed)
+   * - W3
+     - The loss table of the control unit still gave the hold-off as 2^19
+       cycles, against its own text and the architecture.
+     - medium
+     - Fixed in the control unit specification, section 4 (16,384 samples
+       counted on ``smp_take``).
+     - ``ctl_sequence``; ``fef_acq_1m7_1k`` (full suite, not completed)
+   * - W4
+     - 1K, guard 1/8, ``CTL_WADV`` 64, Dx 6, a -6 dB echo at 115 samples with
+       the first job's timing on the main path. The echo is read folded, the
+       midpoint moves the window 28 samples early, and the next midpoint falls
+       in the dead band, so the echo stays 79 samples past the guard.
+     - high
+     - Not fixed. Choosing between the two readings of a folded pair on the
+       first job after acquisition, or rejecting a result that leaves a path
+       outside the guard, was proposed.
+     - none yet (``trk_win_wrap_1k``, ``echo_inside_guard_m6_1k`` proposed)
+   * - W5
+     - The verification plan had the firmware stand-in set ``C_WIN`` to a
+       quarter of the guard, against the architecture's half.
+     - high
+     - Fixed. The stand-in and the plan set half the guard (verification plan,
+       sections 2.6 and 6).
+     - every T2 and DVB-T top-level test
+   * - W6
+     - The float receiver's window was given by two contradictory rules
+       (midpoint, and a quarter of the guard early from the first path).
+     - medium
+     - Fixed. One rule stands, the midpoint placed per frame from that frame's
+       first P2 symbol.
+     - ``t2_mer_echo_1k``, ``sfn_pre_echo_1k``
+   * - W7
+     - Architecture section 6.5 kept the old MISO window rule (pre-echoes from
+       ``3 M2 / 4``, window ``CTL_WADV`` ahead of the first path), which puts a
+       second transmitter 92 samples late at 1K, Dx 3 in the pre-echo region.
+     - high
+     - Specification corrected: section 6.5 applies the midpoint rule at ``2
+       Dx`` and ``M2``. The stale text of the channel estimator specification,
+       section 8, is removed.
+     - ``trk_win_miso_1k`` (full suite); ``miso_late_tx2_1k`` (full suite,
+       fails, known issues)
+   * - W8
+     - For a MISO pair the last path and the centre tap were not defined. With
+       paths in antiphase in one class the latest tap of the pair was taken
+       from one job only.
+     - medium
+     - Fixed. ``bol_trk_win`` keeps the earliest and latest tap of each level
+       over both jobs and takes the centre tap with ``2 Dx`` and ``M2``.
+     - ``trk_win_miso_1k`` (full suite, passes)
+   * - W9
+     - DVB-T 2K, guard 1/4, echo at 461 samples, or T2 1K echo at 120 samples.
+       The twelve-point Lagrange interpolation of the centre carrier has an
+       error near 0 dB for a path beyond about ``N / (3 S)`` samples after the
+       window advance, so the average converges to a bias up to about 1.15
+       ``|H_c|``.
+     - high
+     - Not fixed. No inhibit and no measurement from data cells is built. The
+       channel estimator specification, section 3.12, gives the affected
+       channels (computed) and requires ``CTL_CCEN`` low when a path lies more
+       than ``N / (3 S)`` samples after the window advance. Listed in the known
+       issues.
+     - none yet (``dvbt_echo_guard_2k`` proposed)
+   * - W10
+     - A restart while a P2 or closing symbol is in the data delay. The old
+       symbol is measured after the clear and reloads the average, which is
+       then subtracted in acquisition.
+     - medium
+     - Fixed. A symbol is measured only when its generation is the current one
+       at the start of its pass and no restart or low enable falls before the
+       update, and the subtraction acts only on banks with ``CFG_LDATA``
+       non-zero.
+     - ``chest_line_restart`` (full suite, passes; a deliberate test bug that
+       measures every generation fails it by 337 LSB)
+   * - W11
+     - An integer carrier correction or pull-in after the centre-carrier
+       average has started (``ctl_cp_en`` is high in LOCK). No clear follows,
+       and at 32K a stale average stays for about 18 frames.
+     - medium
+     - Not fixed. The clear needs a pulse from ``bol_trk``. The limit is stated
+       (40 dB decay in 35 measurements at ``CTL_CCSH`` 3, 18 frames at 32K),
+       with writing ``CTL_CCEN`` low for one symbol as the firmware's clear.
+     - none yet (``cfo_step_lock_32k`` proposed)
+   * - W12
+     - The gear of the centre-carrier average (1, 1/2, 1/4 and on) does not
+       give a running mean: weights 0.328, 0.328, 0.219 and 0.125 after four
+       measurements with ``CTL_CCSH`` 3.
+     - low
+     - Fixed. The gear rises when the measurement count reaches ``2^g``, and
+       the specification gives the resulting weights. The float receiver
+       follows the same rule.
+     - ``chest_line_dx3_dy4``, ``chest_line_miso`` (full suite);
+       ``chest_line_gear`` not written
+   * - W13
+     - Clearing ``CTL_CCEN`` does not give at once the output of a build
+       without the correction, because up to four symbols already corrected are
+       still unloaded.
+     - low
+     - Fixed by stating the transient. ``CTL_CCEN`` is taken per symbol at its
+       first unload beat, and symbols already in the data delay keep their
+       correction.
+     - none (``chest_line_toggle`` not written)
+   * - W14
+     - ``CFG_FEFINT`` 3. While the channel waits in WAIT_L1 for the FEF phase,
+       symbols of a bank with ``CFG_LDATA`` non-zero are counted in the MER
+       period but never delivered.
+     - medium
+     - Not fixed. Counting only symbols whose cells can leave (``ctl_out_en``
+       high) was proposed.
+     - none yet (``mer_carrier_fef_1k`` proposed)
+   * - W15
+     - 8K with the L1 port held until ``EV_L1_READY``. The P2 symbols windowed
+       before the fractional step (15.2 to 15.4 dB) can be the first cells
+       firmware receives, and nothing marks them.
+     - medium
+     - Not fixed. Keeping the ring-back P2 symbols off the L1 port needs a
+       change to ``bol_gi`` or ``bol_cell``. Listed in the known issues.
+     - none yet (``t2_l1_backpressure_8k`` proposed)
+   * - W16
+     - The centre-carrier subtraction adds a compare, a 17-bit subtraction and
+       a multiplexer ahead of ``bol_chest_unload``, whose input path already
+       misses the clock after layout.
+     - medium
+     - Fixed. The unload bus passes one register with the restart and
+       generation, the correction is held per job, and the average update is
+       four stages. ``make synth-unit UNIT=chest`` shows no negative path from
+       the bus. Layout was not repeated.
+     - ``chest_*`` list; ``make synth-unit UNIT=chest``
+   * - W17
+     - Four ``csr_restart`` writes within about 1,000 cycles while old 32K
+       symbols drain for about 84,000 cycles. The 2-bit generation wraps and
+       old cells pass as current.
+     - low
+     - Not fixed. A wider generation is a shared localparam change. Listed in
+       the known issues.
+     - none yet (``cell_restart_burst`` proposed)
+   * - W18
+     - MISO with a Dx of 32 gives a spacing of 64, which the six-bit spacing
+       wraps to 0.
+     - low
+     - Not fixed. No T2 pilot pattern has a Dx above 24, so the case needs a
+       configuration outside the standard, which the registers accept.
+     - none yet (``trk_win_miso_dx32`` proposed)
+   * - W19
+     - The known issues, the channel estimator specification (two rows for
+       ``chest_switch_dy1``, MISO jobs called not built) and the fixed-point
+       account contradicted the change.
+     - low
+     - Fixed in the documents.
+     - document check
