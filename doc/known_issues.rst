@@ -131,11 +131,12 @@ so ``make test`` runs them and reports them apart without failing.
        carry precedence, so MISO was not reached (it gave 47.3, 42.9 and 43.5
        dB on an earlier RTL). Not run since.
    * - ``t2_mer_echo_1k``
-     - P2 and data MER 0.68 and 0.37 dB below the float receiver against 0.2 dB
-       (block 7.80 and 10.28 dB, 7.93 and 10.96 dB before the midpoint window
-       rule, against a float receiver then 0.78 and 2.08 dB weaker). Seed 5 is
-       within 0.18 and 0.06 dB. The loss sits mostly in frame 5 around the
-       first window move after lock, cause not found.
+     - 0 dB echo at 32 samples: P2 MER 0.26 dB below the float receiver (8.15
+       against 8.41 dB) against 0.2 dB, data 0.12 dB below meets it. The
+       first-frame P2 symbols, windowed before the fractional step, lie 1.6 dB
+       below the receiver. Before the midpoint window rule and the receiver's
+       per-frame window the test passed only because the float receiver was 2.4
+       dB the weaker.
    * - ``echo_inside_guard_32k``
      - No lock in 81.5 M cycles: guard found at 123.6 ms, EV_LOSS at 144.4 ms,
        P1s of the 0 dB echo at 4,088 samples seldom detected. Float receiver
