@@ -170,6 +170,14 @@ so ``make test`` runs them and reports them apart without failing.
    * - ``sync_50ppm_minus_32k``
      - Not run. By the guard decision's sampling-offset limit (24.8 ppm at 32K)
        no guard is found with 50 ppm, as in sync_50ppm_plus_32k.
+   * - ``loss_return_1k``
+     - No lock after the return: the first P1 of the return is decoded 487
+       samples (21,320 core cycles) later than in the run on the RTL before the
+       midpoint window rule, while the ADC still clips and the AGC steps down,
+       so the ring-back P2 symbols and every later L1 decode are uncorrelated
+       and the stand-in, with timeouts off, waits to the watchdog. Acquisition
+       does not correct a wrong first P1 timing from the later P1s, and the
+       same seed passed before only because its first P1 came earlier.
 
 2 Targets Not Met or Not Measured
 =================================
@@ -343,9 +351,10 @@ Front end and acquisition:
   (``sync_50ppm_plus_32k``). ``sync_50ppm_minus_32k`` and 50 ppm at 16K
   (0.39) fail the same way by the same reasoning and were not run.
 * The first P1 after a signal returns can come while the ADC still clips and
-  the AGC steps down, which put its coarse timing 341 samples late in a run
-  of ``loss_return_1k`` before the last P1 change (the test now passes). P1
-  decisions are not discarded during the AGC's burst mode.
+  the AGC steps down, which puts its coarse timing hundreds of samples late
+  (``loss_return_1k``). P1 decisions are not discarded during the AGC's burst
+  mode, and acquisition does not correct a wrong first P1 timing from the
+  P1s that follow, so without the lock timeout the channel stays unlocked.
 * A P1 decoded less than ``N + N_G`` samples after the previous one is
   taken for its echo and dropped (``gi_second_p1_in_gate``). At 32K a 0 dB
   echo near 4,096 samples still keeps the channel from lock
