@@ -192,33 +192,36 @@ names the test that measured it.
    * - Target
      - State
    * - MER of at least 40 dB, noiseless, every size
-     - Missed at 1K (data 35.3, P2 29.7, closing 34.7 dB,
-       ``t2_mer_noiseless_1k``) and 2K (34.0, 28.1, 34.1 dB). At 4K (45.0,
-       25.1, 43.2 dB) and 8K (41.6, 20.6, 42.3 dB) data and closing symbols
-       meet it and P2 misses. 16K and 32K were not run. The causes are
-       measured with the accuracy taps (fixed-point account, section 3.6):
-       the carrier offset left by the P1 fraction on the first frames, the
-       blind IQ loop's bias at a zero offset and the centre carrier. The
-       pilot-aided correction of the centre carrier and the image is
-       specified (architecture, section 6.4) and not built. MISO reaches
-       47.3, 42.9 and 43.5 dB at 32K (``miso_noiseless_32k``) and misses at
-       1K; DVB-T 2K reaches 37.7 dB (``dvbt_mer_noiseless_2k``).
+     - Data and closing symbols meet it at 1K (45.7 and 46.5 dB,
+       ``t2_mer_noiseless_1k``), 4K (46.2, 46.4 dB) and 8K (45.2, 45.3 dB).
+       P2 misses at 1K (35.7 dB), 4K (27.9 dB) and 8K (22.3 dB): the P2
+       symbols of the acquisition frames keep the line at DC, which the
+       centre-carrier correction removes only from the locked frames, and
+       those windowed before the fractional step keep the P1 fraction error.
+       2K misses on every type (data 34.2, P2 33.7, closing 34.6 dB), limited
+       by the image that the blind IQ loop leaves; the image measurement after
+       the transform is not built. At 32K a noiseless run delivered P2 and
+       data cells after the fix of the guard decision but did not finish, and
+       16K was not run. DVB-T 2K reaches 41.5 dB (``dvbt_mer_noiseless_2k``).
+       MISO misses at 1K (``miso_noiseless_1k``).
    * - MER within 0.2 dB of the float receiver at 25 dB SNR with a 0 dB echo
        in the guard
-     - Not shown at 1K on a 32-sample echo: the block lies 0.30 dB (P2) and
-       2.42 dB (data) above the float receiver (``t2_mer_echo_1k``), which the
-       test accepts, so the float receiver is the weaker and the figure does
-       not show a 0.2 dB match. Missed on a 0 dB pre-echo (P2 -1.10, data -0.60
-       dB, ``sfn_pre_echo_1k``) and in DVB-T 2K (-0.37 dB, ``dvbt_echo_2k``).
-       No lock with a 0 dB echo just inside or just past the guard. 32K not
-       run.
+     - Data meets it at 1K on a 32-sample echo (-0.12 dB) and P2 misses
+       (-0.26 dB, ``t2_mer_echo_1k``), against a float receiver that now
+       places every frame's window from that frame's paths. Just inside the
+       guard the block locks with data within 0.05 dB and acquisition P2 0.97
+       dB below (``echo_inside_guard_1k``). A 0 dB pre-echo passes
+       (``sfn_pre_echo_1k``). No lock just past the guard at 1K or at 32K.
+       DVB-T 2K misses by 0.37 dB (``dvbt_echo_2k``, not run again).
    * - MER within 0.2 dB of the float receiver at 25 dB SNR on AWGN (the
        top-level test plan's figure)
-     - Met at 32K (data -0.06 dB, P2 -0.12 dB, ``t2_awgn_32k``). Missed at 1K
-       (data -0.63 dB, P2 -1.70 dB), 2K (-0.61, -1.70 dB), 4K and 8K (P2 down
-       to -4.8 dB at 8K, ``t2_awgn_8k``); the T2 tests print these figures
-       and do not check them. DVB-T 2K misses by 0.25 and 0.29 dB
-       (``dvbt_awgn_2k_g32``, ``dvbt_awgn_2k_g4``).
+     - Data meets it at 1K (-0.08 dB, ``t2_awgn_1k``), 4K (-0.06 dB) and 8K
+       (-0.02 dB) and misses at 2K by 0.01 dB (-0.21 dB). P2 misses at 1K
+       (-0.30 dB), 2K (-0.30 dB) and 8K (-4.01 dB, the ring-back P2 symbols)
+       and meets it at 4K (-0.20 dB). These T2 tests print the figures and do
+       not check them. DVB-T 2K meets it at guard 1/32 (-0.12 dB,
+       ``dvbt_awgn_2k_g32``) and beside a T2 channel (``t2_dvbt_chan2``);
+       guard 1/4 was not run again.
    * - P1 in 99 of 100 frames at 0 dB, AWGN
      - Met in the P1 unit testbench (``p1_awgn``, 100 of 100; ``p1_edge_pos``
        and ``p1_edge_neg``, 100 of 100 at plus and minus 64.48 spacings). At
@@ -230,9 +233,12 @@ names the test that measured it.
        2K channel locks but its data cells go wrong (``p1_sfn_top_2k``).
    * - 50 ppm and 20 carrier spacings, MER within 0.5 dB of a genie receiver,
        first data cell within three frames
-     - Met at 1K: 0.18 and 0.35 dB below the genie receiver, first data cell
+     - Met at 1K: 0.17 and 0.38 dB below the genie receiver, first data cell
        two frames after the first P1 (``sync_50ppm_plus_1k``,
-       ``sync_50ppm_minus_1k``). 32K is in the full suite and was not run.
+       ``sync_50ppm_minus_1k``). Missed at 16K and 32K by the guard decision,
+       which correlates at a lag of exactly ``N`` and accepts at most 49.6 ppm
+       at 16K and 24.8 ppm at 32K (guard-interval unit, section 3.4).
+       ``sync_50ppm_plus_32k`` finds no guard.
    * - Transform SQNR of at least 55 dB
      - Met at every size (``fft_sqnr_*``, 60.6 dB lowest).
    * - No symbol buffer overrun with all channels at full rate
