@@ -56,14 +56,10 @@ so ``make test`` runs them and reports them apart without failing.
        moves 154 samples the 256-sample data bank (capped by the P2 bank
        pairing) cannot hold the 300-sample spread. The float receiver finds no
        P1.
-   * - ``sfn_pre_echo_1k``
-     - 0 dB pre-echo inside the guard: lock kept and window check passes. P2
-       MER 0.46 dB above and data MER 0.63 dB below the float receiver against
-       0.2 dB.
    * - ``echo_inside_guard_1k``
-     - Locks with no loss, window check passes, data within 0.05 dB. L1-port P2
-       MER 0.50 dB below the float receiver, all of it in the acquisition
-       frames (0.97 dB below), whose windows follow the P1 timing that varies
+     - Locks with no loss and the window check passes. P2 and data MER 0.51 and
+       0.27 dB below the float receiver against 0.2 dB, most of the P2 loss in
+       the acquisition frames, whose windows follow the P1 timing that varies
        by 20 samples between frames.
    * - ``echo_past_guard_1k``
      - No lock: the 144-sample 0 dB pair lies at 90 percent of the half-span of
@@ -74,7 +70,7 @@ so ``make test`` runs them and reports them apart without failing.
        implausible at an L1 port MER of 9.2 dB. The float receiver's P1
        detector finds no P1, and the requirements give no CW level.
    * - ``csi_echo_1k``
-     - Mean CSI +0.02 dB (P2) and -0.94 dB (data) from the receiver's channel
+     - Mean CSI +0.15 dB (P2) and -0.56 dB (data) from the receiver's channel
        SNR on a 0 dB echo at 32 samples against 0.5 dB. The continual-pilot
        residuals carry the interpolation error at the edge of bank 1, which the
        noise factor does not remove.
@@ -96,9 +92,6 @@ so ``make test`` runs them and reports them apart without failing.
    * - ``dvbt_echo_2k``
      - 0 dB echo at half the 1/8 guard: data MER 10.13 dB, 0.37 dB below the
        float receiver (10.50 dB) against 0.2 dB.
-   * - ``t2_dvbt_chan2``
-     - Both channels lock and are tagged correctly. The DVB-T channel's data
-       MER is 0.22 dB below the float receiver against 0.2 dB.
    * - ``miso_noiseless_1k``
      - Noiseless MISO MER P2 36.7 dB, data 29.5 dB, closing 39.2 dB against 40
        dB. The acquisition window places the first path 59 samples in, not
@@ -209,8 +202,8 @@ names the test that measured it.
      - Data meets it at 1K on a 32-sample echo (-0.12 dB) and P2 misses
        (-0.26 dB, ``t2_mer_echo_1k``), against a float receiver that now
        places every frame's window from that frame's paths. Just inside the
-       guard the block locks with data within 0.05 dB and acquisition P2 0.97
-       dB below (``echo_inside_guard_1k``). A 0 dB pre-echo passes
+       guard the block locks, with P2 and data 0.51 and 0.27 dB below the
+       float receiver (``echo_inside_guard_1k``). A 0 dB pre-echo passes
        (``sfn_pre_echo_1k``). No lock just past the guard at 1K or at 32K.
        DVB-T 2K misses by 0.37 dB (``dvbt_echo_2k``, not run again).
    * - MER within 0.2 dB of the float receiver at 25 dB SNR on AWGN (the
