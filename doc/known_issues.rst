@@ -20,10 +20,11 @@ so ``make test`` runs them and reports them apart without failing.
    * - Test
      - Reason
    * - ``t2_mer_noiseless_1k``
-     - Noiseless MER P2 35.6 dB against 40 dB (data 45.6 dB and closing 46.3 dB
-       meet it). P2 carriers 419 to 433 at 18.8 dB and the others at 43.5 dB,
-       because the centre-carrier correction acts on the locked configuration
-       only and the P2 symbols of the acquisition frames keep the line at DC.
+     - Noiseless MER P2 35.65 dB against 40 dB (data 45.69 dB and closing 46.61
+       dB meet it). P2 carriers 419 to 433 at 18.8 dB and the others at 43.5
+       dB, because the centre-carrier correction acts on the locked
+       configuration only and the P2 symbols of the acquisition frames keep the
+       line at DC.
    * - ``t2_mer_noiseless_2k``
      - Noiseless MER data 34.0 dB, P2 33.5 dB, closing 34.1 dB against 40 dB.
        The blind IQ loop converges to the signal's own improperness, and the
@@ -124,7 +125,7 @@ so ``make test`` runs them and reports them apart without failing.
        carry precedence, so MISO was not reached (it gave 47.3, 42.9 and 43.5
        dB on an earlier RTL). Not run since.
    * - ``t2_mer_echo_1k``
-     - 0 dB echo at 32 samples: P2 MER 0.26 dB below the float receiver (8.15
+     - 0 dB echo at 32 samples: P2 MER 0.27 dB below the float receiver (8.14
        against 8.41 dB) against 0.2 dB, data 0.12 dB below meets it. The
        first-frame P2 symbols, windowed before the fractional step, lie 1.6 dB
        below the receiver. Before the midpoint window rule and the receiver's
@@ -185,7 +186,7 @@ names the test that measured it.
    * - Target
      - State
    * - MER of at least 40 dB, noiseless, every size
-     - Data and closing symbols meet it at 1K (45.7 and 46.5 dB,
+     - Data and closing symbols meet it at 1K (45.7 and 46.6 dB,
        ``t2_mer_noiseless_1k``), 4K (46.2, 46.4 dB) and 8K (45.2, 45.3 dB).
        P2 misses at 1K (35.7 dB), 4K (27.9 dB) and 8K (22.3 dB): the P2
        symbols of the acquisition frames keep the line at DC, which the
@@ -200,7 +201,7 @@ names the test that measured it.
    * - MER within 0.2 dB of the float receiver at 25 dB SNR with a 0 dB echo
        in the guard
      - Data meets it at 1K on a 32-sample echo (-0.12 dB) and P2 misses
-       (-0.26 dB, ``t2_mer_echo_1k``), against a float receiver that now
+       (-0.27 dB, ``t2_mer_echo_1k``), against a float receiver that now
        places every frame's window from that frame's paths. Just inside the
        guard the block locks, with P2 and data 0.51 and 0.27 dB below the
        float receiver (``echo_inside_guard_1k``). A 0 dB pre-echo passes
@@ -208,7 +209,7 @@ names the test that measured it.
        DVB-T 2K misses by 0.37 dB (``dvbt_echo_2k``, not run again).
    * - MER within 0.2 dB of the float receiver at 25 dB SNR on AWGN (the
        top-level test plan's figure)
-     - Data meets it at 1K (-0.08 dB, ``t2_awgn_1k``), 4K (-0.06 dB) and 8K
+     - Data meets it at 1K (-0.07 dB, ``t2_awgn_1k``), 4K (-0.06 dB) and 8K
        (-0.02 dB) and misses at 2K by 0.01 dB (-0.21 dB). P2 misses at 1K
        (-0.30 dB), 2K (-0.30 dB) and 8K (-4.01 dB, the ring-back P2 symbols)
        and meets it at 4K (-0.20 dB). These T2 tests print the figures and do
