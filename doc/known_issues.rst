@@ -238,12 +238,14 @@ names the test that measured it.
    * - No symbol buffer overrun with all channels at full rate
      - Met: no overrun, no late job and every cell once, in order and
        tagged, in ``t2_chan2_1k``, ``t2_chan4_mixed_32k`` (78.2 ms) and
-       ``t2_chan4_32k`` (78.9 ms), both four-channel runs to their end. In
+       ``t2_chan4_32k`` (78.9 ms), both four-channel runs to their end on an
+       earlier RTL and not run again on this release. In
        ``t2_chan4_mixed_32k`` the 1K channels 1 and 2 lock with carrier words
        of 0.201 and 0.393 carriers for offsets of 0.1 and 0.2, and give 13.5
        and 7.6 dB data MER against 29.1 dB; that test has no MER target.
    * - CI within ten minutes
-     - Missed; see section 5.
+     - Missed, and the 45 minutes on eight cores are missed by about three
+       minutes; see section 5.
    * - Coverage of 90 % of lines and branches
      - ``make coverage`` exists; it has not been run over the whole suite,
        and it is not in CI because of its run time.
@@ -473,15 +475,18 @@ Scheduling and implementation:
 5 Continuous Integration
 ========================
 
-``.ci/run`` took 42 minutes on eight cores from a clean clone with
-``CI=true`` and an empty ``HOME`` (``make test`` 41 minutes of wall time on
-seven jobs and 279 minutes of processor time over 240 tests, lint and the
-elaboration check the rest): 215 passed, none failed, and the 25 tests of
-section 1 that belong to the CI suite failed as listed. That is within 45
-minutes on eight cores, with little to spare, and far past the ten-minute
-aim. On two cores the processor time alone is about 140 minutes, beyond the
-120-minute limit. The top-level tests take most of it: each takes two to
-eight minutes of processor time, and the longest (``t2_acq_1k_verilator``
-with its build, the 8K tests and the loss tests) take eight to thirteen.
-The 16K and 32K runs, the four-channel runs and four of the DVB-T 2K runs
-are in ``dv/top/tests_full.txt`` and run only with ``make test SUITE=full``.
+``.ci/run`` took 48 minutes on eight cores from a clean clone with
+``CI=true`` and an empty ``HOME`` (``make test`` 45 minutes of wall time on
+seven jobs, the 240 tests' own run times summing to 316 minutes, lint and the
+elaboration check the rest). 219 tests passed, ``loss_return_1k`` failed and
+has since been added to section 1, and the 20 tests of section 1 that belong
+to the CI suite failed as listed. That misses the 45 minutes on eight cores
+by about three minutes, against 42 minutes for the previous release, and is
+far past the ten-minute aim. On two cores the summed run time alone is about
+160 minutes, beyond the 120-minute limit. The top-level tests take most of
+it: each takes two to nine minutes, and the longest (``t2_acq_1k_verilator``
+with its build, 19 minutes, the loss tests and the 8K tests) take eight to
+nineteen. Which change lengthened the suite was not measured. No test was
+moved out of the CI suite to meet the limit. The 16K and 32K runs, the
+four-channel runs and four of the DVB-T 2K runs are in
+``dv/top/tests_full.txt`` and run only with ``make test SUITE=full``.
