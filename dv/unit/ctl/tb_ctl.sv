@@ -240,6 +240,24 @@ module tb_ctl;
     offset_model = prod[62:15];
   endfunction
 
+  // short T2 acquisition from a restart to WAIT_L1, with no checks on the way
+  task automatic reach_wait_l1(input string what);
+    wait_state(S_AGC, 200, $sformatf("%s restart settle", what));
+    wait_state(S_P1_SEARCH, AGC_CYC + 10, $sformatf("%s AGC settle", what));
+    tick();
+    p1_decode(1, 0, 3'd0, 4'h2, 0, 0);
+    wait_state(S_WAIT_CFG, 10, $sformatf("%s offset", what));
+    commit(0);
+    bank_cycle(1'b0);
+    tick();
+    pulse(gi_found_valid);
+    tick();
+    trk_cp_ok = 1;
+    pulse(trk_cp_valid);
+    trk_cp_ok = 0;
+    wait_state(S_WAIT_L1, TRACK_CYC + 10, $sformatf("%s track settle", what));
+  endtask
+
   // full acquisition, T2, from RESTART to LOCK
   task automatic acquire_t2(input integer ioff, input integer frac, input [3:0] s2,
                             input bit early = 1'b0);
@@ -460,20 +478,7 @@ module tb_ctl;
     // with FEF parts configured, lock waits for a FEF P1 decoded since the
     // restart, so the flywheel never starts with an unknown FEF phase
     cfg_vec[CFG_FEFINT_LSB+:CFG_FEFINT_W] = 3;
-    wait_state(S_AGC, 200, "FEF phase: restart settle");
-    wait_state(S_P1_SEARCH, AGC_CYC + 10, "FEF phase: AGC settle");
-    tick();
-    p1_decode(1, 0, 3'd0, 4'h2, 0, 0);
-    wait_state(S_WAIT_CFG, 10, "FEF phase: offset");
-    commit(0);
-    bank_cycle(1'b0);
-    tick();
-    pulse(gi_found_valid);
-    tick();
-    trk_cp_ok = 1;
-    pulse(trk_cp_valid);
-    trk_cp_ok = 0;
-    wait_state(S_WAIT_L1, TRACK_CYC + 10, "FEF phase: track settle");
+    reach_wait_l1("FEF phase");
     commit(60);
     bank_cycles(5);
     bank_cycle(1'b1);
@@ -491,20 +496,7 @@ module tb_ctl;
     // a restart forgets the phase
     pulse(csr_restart);
     tick();
-    wait_state(S_AGC, 200, "FEF phase: second restart settle");
-    wait_state(S_P1_SEARCH, AGC_CYC + 10, "FEF phase: second AGC settle");
-    tick();
-    p1_decode(1, 0, 3'd0, 4'h2, 0, 0);
-    wait_state(S_WAIT_CFG, 10, "FEF phase: second offset");
-    commit(0);
-    bank_cycle(1'b0);
-    tick();
-    pulse(gi_found_valid);
-    tick();
-    trk_cp_ok = 1;
-    pulse(trk_cp_valid);
-    trk_cp_ok = 0;
-    wait_state(S_WAIT_L1, TRACK_CYC + 10, "FEF phase: second track settle");
+    reach_wait_l1("FEF phase: second");
     commit(60);
     bank_cycles(5);
     bank_cycle(1'b1);
