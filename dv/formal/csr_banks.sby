@@ -21,6 +21,7 @@ prep -top bol_fv_csr_banks
 [files]
 ../../rtl/include/bol_defs.vh
 ../../rtl/include/bol_regs.vh
+../../rtl/include/bol_ports.vh
 ../../rtl/csr/bol_csr_cap_cir.v
 ../../rtl/csr/bol_csr_cap_con.v
 ../../rtl/csr/bol_csr_chan.v

@@ -1,6 +1,8 @@
 // ============================================================================
 // bol_cell.v : data cell selection, tags and L1 routing
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_cell #(
     parameter MAX_FFT_LOG2 = 15
 ) (
@@ -8,7 +10,7 @@ module bol_cell #(
     input wire rst_n,
 
     // configuration and control
-    input wire [2*32*12-1:0] cfg_banks,
+    input wire [`BOL_BANKS_W-1:0] cfg_banks,
     input wire               ctl_restart,
     input wire [        1:0] ctl_gen,
     input wire               ctl_out_en,
@@ -34,7 +36,7 @@ module bol_cell #(
     input  wire                eq_last,
     // only the fields needed for the output tags are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire        [183:0] eq_tag,
+    input  wire        [`BOL_TAG_W-1:0] eq_tag,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // cells to the output mux

@@ -1,6 +1,8 @@
 // ============================================================================
 // bol_cell_class.v : carrier classifier with its carrier flag table
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_cell_class #(
     parameter MAX_FFT_LOG2 = 15,
     parameter READ_PORT    = 0
@@ -28,7 +30,7 @@ module bol_cell_class #(
     // only the low symbol bits and the fields of the classifier are used
     /* verilator lint_off UNUSEDSIGNAL */
     input wire        [ 11:0] cls_in_sym,
-    input wire        [383:0] cls_in_cfg,
+    input wire        [`BOL_CFG_W-1:0] cls_in_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // class out

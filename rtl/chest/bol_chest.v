@@ -1,6 +1,8 @@
 // ============================================================================
 // bol_chest.v : channel estimator and data delay of one channel
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_chest #(
     parameter MAX_FFT_LOG2 = 15
 ) (
@@ -11,7 +13,7 @@ module bol_chest #(
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [1023:0] ctl_vec,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [ 767:0] cfg_banks,
+    input wire [`BOL_BANKS_W-1:0] cfg_banks,
     input wire          ctl_restart,
     input wire [   1:0] ctl_gen,
 
@@ -31,20 +33,20 @@ module bol_chest #(
     input  wire signed [  5:0] fo_exp,
     input  wire                fo_first,
     input  wire                fo_last,
-    input  wire        [183:0] fo_tag,
+    input  wire        [`BOL_TAG_W-1:0] fo_tag,
     input  wire                fo_drop_valid,
-    input  wire        [183:0] fo_drop_tag,
+    input  wire        [`BOL_TAG_W-1:0] fo_drop_tag,
     output wire                dat_room,
     output wire                cir_room,
 
     input wire                trk_cpe_valid,
     input wire signed [ 15:0] trk_cpe,
-    input wire        [183:0] trk_cpe_tag,
+    input wire        [`BOL_TAG_W-1:0] trk_cpe_tag,
 
     output wire                cir_job_valid,
     input  wire                cir_job_ready,
     input  wire                cl_ready,
-    output wire        [183:0] cir_job_tag,
+    output wire        [`BOL_TAG_W-1:0] cir_job_tag,
     output wire                cl_valid,
     output wire signed [ 15:0] cl_re,
     output wire signed [ 15:0] cl_im,
@@ -64,7 +66,7 @@ module bol_chest #(
     output wire signed [ 15:0] ce_k,
     output wire                ce_first,
     output wire                ce_last,
-    output wire        [183:0] ce_tag,
+    output wire        [`BOL_TAG_W-1:0] ce_tag,
     output wire        [ 63:0] chest_stat
 );
 
@@ -181,9 +183,9 @@ module bol_chest #(
   wire signed [5:0] fix_exp;
   wire fix_first;
   wire fix_last;
-  wire [183:0] fix_tag;
+  wire [JT_W-1:0] fix_tag;
   wire fix_drop_valid;
-  wire [183:0] fix_drop_tag;
+  wire [JT_W-1:0] fix_drop_tag;
   wire fix_restart;
   wire [1:0] fix_gen;
 

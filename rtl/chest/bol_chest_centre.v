@@ -1,6 +1,8 @@
 // ============================================================================
 // bol_chest_centre.v : pilot-aided centre-carrier line removal
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_chest_centre #(
     parameter DD_AW = 15
 ) (
@@ -14,7 +16,7 @@ module bol_chest_centre #(
     input wire [12:0] cc_advance,
     // only K_total of each bank is used on the unload side
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [767:0] cfg_banks,
+    input wire [`BOL_BANKS_W-1:0] cfg_banks,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input  wire                    fo_valid,
@@ -24,9 +26,9 @@ module bol_chest_centre #(
     input  wire signed [      5:0] fo_exp,
     input  wire                    fo_first,
     input  wire                    fo_last,
-    input  wire        [    183:0] fo_tag,
+    input  wire        [`BOL_TAG_W-1:0] fo_tag,
     input  wire                    fo_drop_valid,
-    input  wire        [    183:0] fo_drop_tag,
+    input  wire        [`BOL_TAG_W-1:0] fo_drop_tag,
     output reg                     fix_valid,
     output reg  signed [     15:0] fix_k,
     output reg  signed [     15:0] fix_re,
@@ -34,9 +36,9 @@ module bol_chest_centre #(
     output reg  signed [      5:0] fix_exp,
     output reg                     fix_first,
     output reg                     fix_last,
-    output reg         [    183:0] fix_tag,
+    output reg         [`BOL_TAG_W-1:0] fix_tag,
     output reg                     fix_drop_valid,
-    output reg         [    183:0] fix_drop_tag,
+    output reg         [`BOL_TAG_W-1:0] fix_drop_tag,
     output reg                     fix_restart,
     output reg         [      1:0] fix_gen,
     input  wire                    ul_dd_we,
@@ -45,8 +47,8 @@ module bol_chest_centre #(
 
     input wire                    eq_start,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire        [    383:0] eq_cfg,
-    input wire        [    183:0] eq_tag,
+    input wire        [`BOL_CFG_W-1:0] eq_cfg,
+    input wire        [`BOL_TAG_W-1:0] eq_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire        [      1:0] eq_slot,
     input wire                    col_push,

@@ -1,6 +1,8 @@
 // ============================================================================
 // bol_chest_cir.v : impulse-response job source from pilot columns
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_chest_cir #(
     parameter PM_AW = 14
 ) (
@@ -11,8 +13,8 @@ module bol_chest_cir #(
     input wire                 ctl_restart,
     input wire                 eq_start,
     input wire                 eq_done,
-    input wire        [ 383:0] eq_cfg,
-    input wire        [ 183:0] eq_tag,
+    input wire        [`BOL_CFG_W-1:0] eq_cfg,
+    input wire        [`BOL_TAG_W-1:0] eq_tag,
     input wire signed [   5:0] eq_exp,
     input wire signed [  12:0] eq_index,
     input wire signed [  12:0] eq_low,
@@ -34,7 +36,7 @@ module bol_chest_cir #(
 
     output reg                 cir_job_valid,
     input  wire                cir_job_ready,
-    output reg         [183:0] cir_job_tag,
+    output reg         [`BOL_TAG_W-1:0] cir_job_tag,
     input  wire                cl_ready,
     output wire                cl_valid,
     output wire signed [ 15:0] cl_re,

@@ -1,6 +1,8 @@
 // ============================================================================
 // bol_chest_col.v : pilot column rotation and time filter
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_chest_col #(
     parameter PM_AW = 14
 ) (
@@ -10,8 +12,8 @@ module bol_chest_col #(
     input wire                 replay,
     // only some fields of the configuration vector and tag are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire        [ 383:0] eq_cfg,
-    input wire        [ 183:0] eq_tag,
+    input wire        [`BOL_CFG_W-1:0] eq_cfg,
+    input wire        [`BOL_TAG_W-1:0] eq_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire signed [   5:0] eq_exp,
     input wire signed [  12:0] eq_index,

@@ -1,17 +1,19 @@
 // ============================================================================
 // bol_chest_ctrl.v : data-delay slots, release rules and job room
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_chest_ctrl (
     input wire         clk,
     input wire         rst_n,
     input wire [  1:0] ch_id,
     input wire [  1:0] ctl_gen,
     input wire         ctl_restart,
-    input wire [767:0] cfg_banks,
+    input wire [`BOL_BANKS_W-1:0] cfg_banks,
 
     input  wire                ul_start,
     input  wire                ul_end,
-    input  wire        [183:0] ul_tag,
+    input  wire        [`BOL_TAG_W-1:0] ul_tag,
     input  wire signed [  5:0] ul_exp,
     output wire        [  1:0] ul_slot,
 
@@ -19,9 +21,9 @@ module bol_chest_ctrl (
     input wire signed [ 15:0] trk_cpe,
     // only the channel, kind, generation, frame and symbol fields are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire        [183:0] trk_cpe_tag,
+    input wire        [`BOL_TAG_W-1:0] trk_cpe_tag,
     input wire                fo_drop_valid,
-    input wire        [183:0] fo_drop_tag,
+    input wire        [`BOL_TAG_W-1:0] fo_drop_tag,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input  wire                 eq_idle,
@@ -31,7 +33,7 @@ module bol_chest_ctrl (
     input  wire                 cir_hold,
     output reg                  eq_start,
     output reg         [   1:0] eq_slot,
-    output reg         [ 183:0] eq_tag,
+    output reg         [`BOL_TAG_W-1:0] eq_tag,
     output reg signed  [   5:0] eq_exp,
     output reg signed  [  12:0] eq_index,
     output reg signed  [  12:0] eq_low,

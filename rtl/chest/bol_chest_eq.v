@@ -1,6 +1,8 @@
 // ============================================================================
 // bol_chest_eq.v : equalization pass, Wiener interpolation and output
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_chest_eq #(
     parameter DD_AW = 15,
     parameter PM_AW = 14
@@ -10,10 +12,10 @@ module bol_chest_eq #(
     input  wire                eq_start,
     // only some fields of the configuration vector are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire        [383:0] eq_cfg,
+    input  wire        [`BOL_CFG_W-1:0] eq_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire        [ 12:0] eq_centre,
-    input  wire        [183:0] eq_tag,
+    input  wire        [`BOL_TAG_W-1:0] eq_tag,
     input  wire signed [  5:0] eq_exp,
     output wire                eq_idle,
     output reg                 eq_done,
@@ -52,7 +54,7 @@ module bol_chest_eq #(
     output wire signed [ 15:0] ce_k,
     output wire                ce_first,
     output wire                ce_last,
-    output wire        [183:0] ce_tag
+    output wire        [`BOL_TAG_W-1:0] ce_tag
 );
 
   `include "bol_defs.vh"

@@ -1,10 +1,12 @@
 // ============================================================================
 // bol_chest_recip.v : pilot amplitude reciprocals, serial divider
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_chest_recip (
     input  wire         clk,
     input  wire         rst_n,
-    input  wire [767:0] cfg_banks,
+    input  wire [`BOL_BANKS_W-1:0] cfg_banks,
     output reg  [127:0] recip,
     output reg          recip_ready
 );

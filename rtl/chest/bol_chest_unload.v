@@ -1,6 +1,8 @@
 // ============================================================================
 // bol_chest_unload.v : unload pass, pilot estimates and cell capture
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_chest_unload #(
     parameter MAX_FFT_LOG2 = 15,
     parameter DD_AW        = 15,
@@ -11,7 +13,7 @@ module bol_chest_unload #(
     input wire [  1:0] ch_id,
     input wire [  1:0] ctl_gen,
     input wire         ctl_restart,
-    input wire [767:0] cfg_banks,
+    input wire [`BOL_BANKS_W-1:0] cfg_banks,
 
     input  wire        tbl_req,
     input  wire        tbl_we,
@@ -28,7 +30,7 @@ module bol_chest_unload #(
     input wire signed [  5:0] fo_exp,
     input wire                fo_first,
     input wire                fo_last,
-    input wire        [183:0] fo_tag,
+    input wire        [`BOL_TAG_W-1:0] fo_tag,
 
     input wire [127:0] recip,
 
@@ -38,7 +40,7 @@ module bol_chest_unload #(
 
     output reg                ul_start,
     output reg                ul_end,
-    output reg        [183:0] ul_tag,
+    output reg        [`BOL_TAG_W-1:0] ul_tag,
     output reg signed [  5:0] ul_exp,
 
     output reg             dd_we,

@@ -1,6 +1,8 @@
 // ============================================================================
 // bol_csr_chan.v : channel registers, banks and events
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_csr_chan #(
     parameter MAX_FFT_LOG2 = 15
 ) (
@@ -42,7 +44,7 @@ module bol_csr_chan #(
     input wire eq_last,
 
     // configuration and control
-    output wire [2*32*12-1:0] cfg_banks,
+    output wire [`BOL_BANKS_W-1:0] cfg_banks,
     output wire               cfg_cur,
     output wire [  32*32-1:0] ctl_vec,
     output reg                restart,

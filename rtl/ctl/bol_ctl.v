@@ -1,6 +1,8 @@
 // ============================================================================
 // bol_ctl.v : channel acquisition and lock state machine
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_ctl #(
     parameter RESTART_CYC = 64,
     parameter AGC_CYC     = 65536,
@@ -9,7 +11,7 @@ module bol_ctl #(
     input  wire                    clk,
     input  wire                    rst_n,
     input  wire        [32*32-1:0] ctl_vec,
-    input  wire        [32*12-1:0] cfg_vec,
+    input  wire        [`BOL_CFG_W-1:0] cfg_vec,
     input  wire                    csr_restart,
     input  wire                    csr_cfg_loaded,
     input  wire                    adc_sig_present,

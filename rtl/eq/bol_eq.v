@@ -1,6 +1,8 @@
 // ============================================================================
 // bol_eq.v : equalizer, noise variance, CSI and MER
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_eq #(
     parameter MAX_FFT_LOG2 = 15
 ) (
@@ -10,7 +12,7 @@ module bol_eq #(
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [1023:0] ctl_vec,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [ 767:0] cfg_banks,
+    input wire [`BOL_BANKS_W-1:0] cfg_banks,
     input wire          ctl_restart,
 
     input  wire        tbl_req,
@@ -37,7 +39,7 @@ module bol_eq #(
     input  wire signed [ 15:0] ce_k,
     input  wire                ce_first,
     input  wire                ce_last,
-    input  wire        [183:0] ce_tag,
+    input  wire        [`BOL_TAG_W-1:0] ce_tag,
 
     output wire                eq_valid,
     input  wire                eq_ready,
@@ -48,7 +50,7 @@ module bol_eq #(
     output wire signed [ 15:0] eq_k,
     output wire                eq_first,
     output wire                eq_last,
-    output wire        [183:0] eq_tag,
+    output wire        [`BOL_TAG_W-1:0] eq_tag,
     output wire        [ 63:0] eq_stat
 );
 

@@ -1,6 +1,8 @@
 // ============================================================================
 // bol_gi.v : guard interval, sample ring and symbol windows
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_gi #(
     parameter MAX_FFT_LOG2 = 15
 ) (
@@ -8,7 +10,7 @@ module bol_gi #(
     input  wire                    rst_n,
     input  wire        [      1:0] ch_id,
     input  wire        [32*32-1:0] ctl_vec,
-    input  wire        [32*12-1:0] cfg_vec,
+    input  wire        [`BOL_CFG_W-1:0] cfg_vec,
     input  wire                    cfg_bank,
     input  wire                    ctl_restart,
     input  wire        [      1:0] ctl_gen,
@@ -38,11 +40,11 @@ module bol_gi #(
     input  wire signed [     15:0] fo_re,
     input  wire signed [     15:0] fo_im,
     input  wire                    fo_last,
-    input  wire        [    183:0] fo_tag,
+    input  wire        [`BOL_TAG_W-1:0] fo_tag,
     // data jobs
     output wire                    gi_job_valid,
     input  wire                    gi_job_ready,
-    output wire        [    183:0] gi_job_tag,
+    output wire        [`BOL_TAG_W-1:0] gi_job_tag,
     // ring read port
     input  wire                    rr_req,
     input  wire        [     31:0] rr_sidx,

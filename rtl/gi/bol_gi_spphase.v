@@ -1,6 +1,8 @@
 // ============================================================================
 // bol_gi_spphase.v : DVB-T scattered-pilot phase from boosted pilots
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_gi_spphase (
     input  wire                clk,
     input  wire                rst_n,
@@ -15,7 +17,7 @@ module bol_gi_spphase (
     input  wire signed [ 15:0] fo_re,
     input  wire signed [ 15:0] fo_im,
     input  wire                fo_last,
-    input  wire        [183:0] fo_tag,
+    input  wire        [`BOL_TAG_W-1:0] fo_tag,
     // decision
     output reg                 sp_valid,
     output reg         [  1:0] sp_phase

@@ -1,6 +1,8 @@
 // ============================================================================
 // bol_gi_win.v : frame flywheel, symbol windows and data jobs
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_gi_win #(
     parameter MAX_FFT_LOG2 = 15,
     parameter TAG_W        = 184
@@ -9,7 +11,7 @@ module bol_gi_win #(
     input  wire                    rst_n,
     input  wire        [      1:0] ch_id,
     input  wire        [32*32-1:0] ctl_vec,
-    input  wire        [32*12-1:0] cfg_vec,
+    input  wire        [`BOL_CFG_W-1:0] cfg_vec,
     input  wire                    cfg_bank,
     input  wire                    ctl_restart,
     input  wire        [      1:0] ctl_gen,

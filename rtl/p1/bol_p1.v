@@ -1,6 +1,8 @@
 // ============================================================================
 // bol_p1.v : P1 detection and decoding of one channel
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_p1 (
     input  wire                 clk,
     input  wire                 rst_n,
@@ -29,7 +31,7 @@ module bol_p1 (
     // P1 job and unload bus
     output wire                 p1_job_valid,
     input  wire                 p1_job_ready,
-    output wire        [ 183:0] p1_job_tag,
+    output wire        [`BOL_TAG_W-1:0] p1_job_tag,
     output wire                 p1_room,
     input  wire                 fo_valid,
     input  wire signed [  15:0] fo_k,
@@ -41,7 +43,7 @@ module bol_p1 (
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                 fo_first,
     input  wire                 fo_last,
-    input  wire        [ 183:0] fo_tag,
+    input  wire        [`BOL_TAG_W-1:0] fo_tag,
     // results
     output wire                 p1_det_valid,
     output wire        [  31:0] p1_det_sidx,

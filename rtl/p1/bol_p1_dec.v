@@ -1,6 +1,8 @@
 // ============================================================================
 // bol_p1_dec.v : P1 job, bin capture, integer offset and S1/S2
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_p1_dec (
     input  wire                clk,
     input  wire                rst_n,
@@ -16,7 +18,7 @@ module bol_p1_dec (
     input  wire signed [ 15:0] det_frac,
     output reg                 p1_job_valid,
     input  wire                p1_job_ready,
-    output wire        [183:0] p1_job_tag,
+    output wire        [`BOL_TAG_W-1:0] p1_job_tag,
     output wire                p1_room,
     input  wire                fo_valid,
     // a P1 job labels its bins -512 to 511, and the tag is read field by field
@@ -26,7 +28,7 @@ module bol_p1_dec (
     input  wire signed [ 15:0] fo_im,
     input  wire                fo_first,
     input  wire                fo_last,
-    input  wire        [183:0] fo_tag,
+    input  wire        [`BOL_TAG_W-1:0] fo_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     output reg         [  9:0] map_carrier,
     input  wire                map_bit,

@@ -1,6 +1,8 @@
 // ============================================================================
 // bol_demod.v : demodulator front end top level
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_demod #(
     parameter NCH          = 2,
     parameter MAX_FFT_LOG2 = 15,
@@ -50,6 +52,26 @@ module bol_demod #(
 
   `include "bol_defs.vh"
   `include "bol_regs.vh"
+
+  // ==========================================================================
+  // Port widths against their definitions
+  // ==========================================================================
+  // A width that differs instantiates a module that does not exist, so that
+  // every tool stops at elaboration.
+  generate
+    if (`BOL_TAG_W != JT_W) begin : g_tag_w_differs
+      bol_tag_w_differs_from_jt_w u_check ();
+    end
+    if (`BOL_CFG_W != CFG_W) begin : g_cfg_w_differs
+      bol_cfg_w_differs_from_cfg_w u_check ();
+    end
+    if (`BOL_BANKS_W != 2 * CFG_W) begin : g_banks_w_differs
+      bol_banks_w_differs_from_cfg_w u_check ();
+    end
+    if (`BOL_CTL_W != CTL_W) begin : g_ctl_w_differs
+      bol_ctl_w_differs_from_ctl_w u_check ();
+    end
+  endgenerate
 
   // ==========================================================================
   // Core reset

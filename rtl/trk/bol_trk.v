@@ -1,6 +1,8 @@
 // ============================================================================
 // bol_trk.v : CP check, common phase, FLL and sampling loop
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_trk #(
     parameter MAX_FFT_LOG2 = 15
 ) (
@@ -11,7 +13,7 @@ module bol_trk #(
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [1023:0] ctl_vec,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [ 767:0] cfg_banks,
+    input wire [`BOL_BANKS_W-1:0] cfg_banks,
     input wire          ctl_restart,
     input wire [   1:0] ctl_gen,
     input wire          ctl_cp_en,
@@ -36,7 +38,7 @@ module bol_trk #(
     input wire signed [  5:0] fo_exp,
     input wire                fo_first,
     input wire                fo_last,
-    input wire        [183:0] fo_tag,
+    input wire        [`BOL_TAG_W-1:0] fo_tag,
 
     output wire signed [ 47:0] trk_frq,
     output wire signed [ 47:0] trk_tim,
@@ -45,7 +47,7 @@ module bol_trk #(
     output wire signed [  7:0] trk_cp_off,
     output wire                trk_cpe_valid,
     output wire signed [ 15:0] trk_cpe,
-    output wire        [183:0] trk_cpe_tag,
+    output wire        [`BOL_TAG_W-1:0] trk_cpe_tag,
     output wire                trk_win_valid,
     output wire signed [ 15:0] trk_win_off,
     output wire                trk_collapse,

@@ -1,6 +1,8 @@
 // ============================================================================
 // bol_trk_hold.v : held symbol sums and sequencer operand scaling
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_trk_hold (
     input wire clk,
 
@@ -20,7 +22,7 @@ module bol_trk_hold (
     input wire                sym_pn_flip,
     input wire                sym_next,
     input wire        [ 14:0] sym_ktot,
-    input wire        [183:0] sym_tag,
+    input wire        [`BOL_TAG_W-1:0] sym_tag,
 
     // held values
     output reg         hold_ok,
@@ -31,7 +33,7 @@ module bol_trk_hold (
     output reg         hold_pn_flip,
     output reg         hold_next,
     output reg [ 14:0] hold_ktot,
-    output reg [183:0] hold_tag,
+    output reg [`BOL_TAG_W-1:0] hold_tag,
 
     // scaled operands
     output wire signed [31:0] hold_c_re,

@@ -1,6 +1,8 @@
 // ============================================================================
 // bol_trk_loop.v : symbol estimates, FLL and sampling loop
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_trk_loop (
     input wire        clk,
     input wire        rst_n,
@@ -33,7 +35,7 @@ module bol_trk_loop (
     input wire                sym_pn_flip,
     input wire                sym_next,
     input wire        [ 14:0] sym_ktot,
-    input wire        [183:0] sym_tag,
+    input wire        [`BOL_TAG_W-1:0] sym_tag,
 
     // integer offset
     input  wire              cp_valid,
@@ -47,7 +49,7 @@ module bol_trk_loop (
     output reg signed [ 47:0] trk_tim,
     output reg                trk_cpe_valid,
     output reg signed [ 15:0] trk_cpe,
-    output reg        [183:0] trk_cpe_tag,
+    output reg        [`BOL_TAG_W-1:0] trk_cpe_tag,
     output reg                trk_collapse,
     output wire       [ 63:0] trk_stat
 );
