@@ -37,5 +37,6 @@ opt -full
 
 [files]
 ../../rtl/include/bol_defs.vh
+../../rtl/include/bol_ports.vh
 ../../rtl/fft/bol_fft_sched.v
 bol_fv_fft_sched.sv

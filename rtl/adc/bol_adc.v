@@ -1,6 +1,8 @@
 // ============================================================================
 // bol_adc.v : ADC front end, crossing, corrections, AGC, half-band
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_adc #(
     parameter ADC_W = 12
 ) (
@@ -10,7 +12,7 @@ module bol_adc #(
     input  wire        [ADC_W-1:0] adc_q,
     input  wire                    clk,
     input  wire                    rst_n,
-    input  wire        [   1023:0] ctl_vec,
+    input  wire        [`BOL_CTL_W-1:0] ctl_vec,
     input  wire                    ctl_restart,
     input  wire                    ctl_agc_fast,
     input  wire                    ctl_fe_freeze,

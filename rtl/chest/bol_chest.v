@@ -11,7 +11,7 @@ module bol_chest #(
     input wire [   1:0] ch_id,
     // only CTL_WADV, CTL_CCEN and CTL_CCSH of the control vector are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [1023:0] ctl_vec,
+    input wire [`BOL_CTL_W-1:0] ctl_vec,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [`BOL_BANKS_W-1:0] cfg_banks,
     input wire          ctl_restart,

@@ -1,17 +1,19 @@
 // ============================================================================
 // bol_csr.v : APB4 registers, table bus and interrupts
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_csr #(
     parameter NCH          = 2,
     parameter MAX_FFT_LOG2 = 15,
     parameter ADC_W        = 12,
-    parameter BANK_W       = 384,
+    parameter BANK_W       = `BOL_CFG_W,
     parameter CONTROL_W    = 1024,
     parameter EVENT_W      = 16,
     parameter STATUS_W     = 512,
     parameter BIN_W        = 16,
     parameter EXPONENT_W   = 6,
-    parameter TAG_W        = 184,
+    parameter TAG_W        = `BOL_TAG_W,
     parameter CELL_PART_W  = 16,
     parameter CSI_VALUE_W  = 16,
     parameter CLASS_W      = 3,

@@ -1,12 +1,14 @@
 // ============================================================================
 // bol_csr_cap_cir.v : impulse-response capture RAM
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_csr_cap_cir #(
     parameter NCH          = 2,
     parameter MAX_FFT_LOG2 = 15,
     parameter BIN_W        = 16,
     parameter EXPONENT_W   = 6,
-    parameter TAG_W        = 184,
+    parameter TAG_W        = `BOL_TAG_W,
     parameter GENERATION_W = 2
 ) (
     input wire clk,

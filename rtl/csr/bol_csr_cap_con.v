@@ -1,6 +1,8 @@
 // ============================================================================
 // bol_csr_cap_con.v : constellation capture RAM
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_csr_cap_con #(
     parameter NCH          = 2,
     parameter MAX_FFT_LOG2 = 15,
@@ -8,7 +10,7 @@ module bol_csr_cap_con #(
     parameter CSI_VALUE_W  = 16,
     parameter CLASS_W      = 3,
     parameter CARRIER_W    = 16,
-    parameter TAG_W        = 184,
+    parameter TAG_W        = `BOL_TAG_W,
     parameter GENERATION_W = 2
 ) (
     input wire clk,

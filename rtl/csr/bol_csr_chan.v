@@ -46,7 +46,7 @@ module bol_csr_chan #(
     // configuration and control
     output wire [`BOL_BANKS_W-1:0] cfg_banks,
     output wire               cfg_cur,
-    output wire [  32*32-1:0] ctl_vec,
+    output wire [`BOL_CTL_W-1:0] ctl_vec,
     output reg                restart,
     output reg                cfg_loaded,
     output wire               run,

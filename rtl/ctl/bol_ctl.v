@@ -10,7 +10,7 @@ module bol_ctl #(
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
-    input  wire        [32*32-1:0] ctl_vec,
+    input  wire        [`BOL_CTL_W-1:0] ctl_vec,
     input  wire        [`BOL_CFG_W-1:0] cfg_vec,
     input  wire                    csr_restart,
     input  wire                    csr_cfg_loaded,

@@ -10,7 +10,7 @@ module bol_eq #(
     input wire          rst_n,
     // only CTL_NVSH and CTL_MERN are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [1023:0] ctl_vec,
+    input wire [`BOL_CTL_W-1:0] ctl_vec,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [`BOL_BANKS_W-1:0] cfg_banks,
     input wire          ctl_restart,

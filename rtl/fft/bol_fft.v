@@ -1,10 +1,12 @@
 // ============================================================================
 // bol_fft.v : shared transform engine and job scheduler
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_fft #(
     parameter NCH          = 2,
     parameter MAX_FFT_LOG2 = 15,
-    parameter TAG_W        = 184,
+    parameter TAG_W        = `BOL_TAG_W,
     parameter INDEX_W      = 32,
     parameter SAMPLE_W     = 24,
     parameter DW           = 16,

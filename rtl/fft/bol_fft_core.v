@@ -5,10 +5,12 @@
 // job of 4K or less in the small set. The engine runs one segment at a time:
 // a load of up to 1,024 samples, one pass, or an unload of up to 1,024 bins.
 // Slot 1 is served first at every segment boundary.
+`include "bol_ports.vh"
+
 module bol_fft_core #(
     parameter NCH          = 2,
     parameter MAX_FFT_LOG2 = 15,
-    parameter TAG_W        = 184,
+    parameter TAG_W        = `BOL_TAG_W,
     parameter INDEX_W      = 32,
     parameter SAMPLE_W     = 24,
     parameter DW           = 16,

@@ -1,13 +1,15 @@
 // ============================================================================
 // bol_fft_datapath.v : engine bank pipeline, butterfly and unload
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_fft_datapath #(
     parameter MAX_FFT_LOG2 = 15,
     parameter DW           = 16,
     parameter SAMPLE_W     = 24,
     parameter BIN_W        = 16,
     parameter EXPONENT_W   = 6,
-    parameter TAG_W        = 184
+    parameter TAG_W        = `BOL_TAG_W
 ) (
     input wire clk,
     input wire rst_n,

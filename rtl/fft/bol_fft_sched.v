@@ -1,9 +1,11 @@
 // ============================================================================
 // bol_fft_sched.v : job queue and earliest-deadline-first scheduler
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_fft_sched #(
     parameter NCH       = 2,
-    parameter TAG_W     = 184,
+    parameter TAG_W     = `BOL_TAG_W,
     parameter CHANNEL_W = 2,
     parameter STATUS_W  = 64
 ) (

@@ -9,7 +9,7 @@ module bol_gi #(
     input  wire                    clk,
     input  wire                    rst_n,
     input  wire        [      1:0] ch_id,
-    input  wire        [32*32-1:0] ctl_vec,
+    input  wire        [`BOL_CTL_W-1:0] ctl_vec,
     input  wire        [`BOL_CFG_W-1:0] cfg_vec,
     input  wire                    cfg_bank,
     input  wire                    ctl_restart,

@@ -1,10 +1,12 @@
 // ============================================================================
 // bol_gi_align.v : DVB-T frame position from a named tag
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_gi_align (
     input  wire               clk,
     input  wire               rst_n,
-    input  wire [32*32-1:0]   ctl_vec,
+    input  wire [`BOL_CTL_W-1:0]   ctl_vec,
     input  wire               ctl_restart,
     input  wire               cfg_dvbt,
     input  wire [       11:0] cfg_ldata,

@@ -1,10 +1,12 @@
 // ============================================================================
 // bol_gi_metric.v : guard-interval metric over host hypotheses
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_gi_metric (
     input  wire                    clk,
     input  wire                    rst_n,
-    input  wire        [32*32-1:0] ctl_vec,
+    input  wire        [`BOL_CTL_W-1:0] ctl_vec,
     input  wire                    cfg_dvbt,
     input  wire                    ctl_restart,
     input  wire                    ctl_gi_en,

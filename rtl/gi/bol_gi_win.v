@@ -5,12 +5,12 @@
 
 module bol_gi_win #(
     parameter MAX_FFT_LOG2 = 15,
-    parameter TAG_W        = 184
+    parameter TAG_W        = `BOL_TAG_W
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
     input  wire        [      1:0] ch_id,
-    input  wire        [32*32-1:0] ctl_vec,
+    input  wire        [`BOL_CTL_W-1:0] ctl_vec,
     input  wire        [`BOL_CFG_W-1:0] cfg_vec,
     input  wire                    cfg_bank,
     input  wire                    ctl_restart,

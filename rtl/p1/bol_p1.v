@@ -9,7 +9,7 @@ module bol_p1 (
     input  wire        [   1:0] ch_id,
     // the unit reads only the P1 and CPS fields of the control vector
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire        [1023:0] ctl_vec,
+    input  wire        [`BOL_CTL_W-1:0] ctl_vec,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                 ctl_restart,
     input  wire        [   1:0] ctl_gen,

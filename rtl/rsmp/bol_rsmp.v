@@ -1,12 +1,14 @@
 // ============================================================================
 // bol_rsmp.v : derotator, channel filter and Farrow resampler
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_rsmp (
     input  wire                 clk,
     input  wire                 rst_n,
     // the unit reads the NOMF and NOMT fields only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire        [1023:0] ctl_vec,
+    input  wire        [`BOL_CTL_W-1:0] ctl_vec,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                 ctl_restart,
     input  wire        [  47:0] ctl_frq_off,

@@ -11,7 +11,7 @@ module bol_trk #(
     input wire [   1:0] ch_id,
     // the loop gains, CP fields, P1SP and NOMT are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [1023:0] ctl_vec,
+    input wire [`BOL_CTL_W-1:0] ctl_vec,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [`BOL_BANKS_W-1:0] cfg_banks,
     input wire          ctl_restart,
