@@ -8,7 +8,7 @@ module bol_csr #(
     parameter MAX_FFT_LOG2 = 15,
     parameter ADC_W        = 12,
     parameter BANK_W       = `BOL_CFG_W,
-    parameter CONTROL_W    = 1024,
+    parameter CONTROL_W    = `BOL_CTL_W,
     parameter EVENT_W      = 16,
     parameter STATUS_W     = 512,
     parameter BIN_W        = 16,
