@@ -435,8 +435,10 @@ module bol_chest_centre #(
         calc_sub_re_q <= cell_sub_re_q;
         calc_sub_im_q <= cell_sub_im_q;
         for (index = 0; index < TAPS; index = index + 1) begin
-          calc_re_q[index] <= win_re_q[window_entry(index[3:0], pass_miso_q)];
-          calc_im_q[index] <= win_im_q[window_entry(index[3:0], pass_miso_q)];
+          calc_re_q[index] <= pass_miso_q ? win_re_q[window_entry(index[3:0], 1'b1)]
+                                          : win_re_q[window_entry(index[3:0], 1'b0)];
+          calc_im_q[index] <= pass_miso_q ? win_im_q[window_entry(index[3:0], 1'b1)]
+                                          : win_im_q[window_entry(index[3:0], 1'b0)];
         end
       end else if (update_done) begin
         busy_q <= 1'b0;
@@ -478,8 +480,8 @@ module bol_chest_centre #(
       issue_valid_q <= issue_on_q;
       issue_order_q <= issue_q;
       issue_angle_q <= issue_angle;
-      issue_re_q    <= calc_re_q[issue_q];
-      issue_im_q    <= calc_im_q[issue_q];
+      issue_re_q    <= (issue_q < TAPS) ? calc_re_q[issue_q] : 16'sd0;
+      issue_im_q    <= (issue_q < TAPS) ? calc_im_q[issue_q] : 16'sd0;
     end
   end
 

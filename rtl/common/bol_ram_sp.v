@@ -94,15 +94,14 @@ module bol_ram_sp #(
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_q;
 
-      // A depth that is not a power of two reads zero past its end.
-      wire in_range = ({1'b0, addr} < DEPTH[AW:0]);
-
+      // A depth that is not a power of two reads zero past its end. The
+      // bound stands in each access, where elaboration sees it.
       always @(posedge clk) begin
         if (ce) begin
           if (we) begin
-            if (in_range) mem[addr] <= wdata;
+            if ({1'b0, addr} < DEPTH[AW:0]) mem[addr] <= wdata;
           end else begin
-            rdata_q <= in_range ? mem[addr] : {WIDTH{1'b0}};
+            rdata_q <= ({1'b0, addr} < DEPTH[AW:0]) ? mem[addr] : {WIDTH{1'b0}};
           end
         end
       end

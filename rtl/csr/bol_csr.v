@@ -218,9 +218,12 @@ module bol_csr #(
   wire [   NCH-1:0] ch_tbl_open;
   wire              ch_word_ok = (adr_word[14:7] == 8'd0);
   reg  [       3:0] ch_err_all;
+  reg  [  4*32-1:0] ch_rdata_all;
   always @(*) begin
-    ch_err_all          = 4'hF;
-    ch_err_all[NCH-1:0] = ch_err;
+    ch_err_all               = 4'hF;
+    ch_err_all[NCH-1:0]      = ch_err;
+    ch_rdata_all             = {4 * 32{1'b0}};
+    ch_rdata_all[NCH*32-1:0] = ch_rdata;
   end
   wire                ch_acc_err = !ch_word_ok || ch_err_all[adr_ch];
 
@@ -463,7 +466,7 @@ module bol_csr #(
             end else begin
               state_q <= S_RESP;
               pslverr <= acc_err;
-              prdata  <= acc_err ? 32'd0 : acc_reg_global ? g_rdata : ch_rdata[adr_ch*32+:32];
+              prdata  <= acc_err ? 32'd0 : acc_reg_global ? g_rdata : ch_rdata_all[adr_ch*32+:32];
             end
             if (acc_ok_write && acc_reg_global && (adr_word == G_WORD_SCRATCH)) begin
               scratch_q <= (scratch_q & ~{{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}})

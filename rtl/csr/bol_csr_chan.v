@@ -185,7 +185,9 @@ module bol_csr_chan #(
   reg [CTL_W-1:0] ctl_q;
   reg commit_q;
 
-  wire [31:0] cfg_old = pend_q[{cfg_index, 5'd0}+:32];
+  // padded to the sixteen words a 4-bit index names
+  wire [16*32-1:0] pend_words = {{(16 * 32 - CFG_W) {1'b0}}, pend_q};
+  wire [31:0] cfg_old = pend_words[{cfg_index, 5'd0}+:32];
   wire [31:0] cfg_new = ((cfg_old & ~acc_bytes) | (acc_wdata & acc_bytes)) & cfg_mask(cfg_index);
   wire [31:0] ctl_old = ctl_q[{ctl_index, 5'd0}+:32];
   wire [31:0] ctl_new = ((ctl_old & ~acc_bytes) | (acc_wdata & acc_bytes)) & ctl_mask(ctl_index);
@@ -448,7 +450,7 @@ module bol_csr_chan #(
 
   always @(*) begin
     acc_rdata = 32'd0;
-    if (acc_cfg) acc_rdata = pend_q[{cfg_index, 5'd0}+:32];
+    if (acc_cfg) acc_rdata = pend_words[{cfg_index, 5'd0}+:32];
     else if (acc_ctl) acc_rdata = ctl_q[{ctl_index, 5'd0}+:32];
     else if (acc_word == W_COMMIT) acc_rdata = {31'd0, commit_q};
     else if (acc_word == W_IRQEN) acc_rdata = {{(32 - IRQ_W) {1'b0}}, irqen_q};

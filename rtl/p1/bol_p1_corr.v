@@ -156,6 +156,7 @@ module bol_p1_corr (
   reg signed [11:0] dly_i                                                               [0:5];
   reg signed [11:0] dly_q                                                               [0:5];
   wire       [ 2:0] dly_sel = seq_slot[2:0] - 3'd2;
+  wire       [ 7:0] dly_mask = {2'b00, seq_mask};
   wire              dly_load = seq_busy && (seq_slot >= SL_RD_A) && (seq_slot <= SL_WR);
   integer           dly_n;
 
@@ -166,8 +167,8 @@ module bol_p1_corr (
         dly_q[dly_n] <= 12'sd0;
       end
     end else if (dly_load) begin
-      dly_i[dly_sel] <= seq_mask[dly_sel] ? $signed(ring_rdata[11:0]) : 12'sd0;
-      dly_q[dly_sel] <= seq_mask[dly_sel] ? $signed(ring_rdata[23:12]) : 12'sd0;
+      dly_i[dly_sel] <= dly_mask[dly_sel] ? $signed(ring_rdata[11:0]) : 12'sd0;
+      dly_q[dly_sel] <= dly_mask[dly_sel] ? $signed(ring_rdata[23:12]) : 12'sd0;
     end
   end
 
@@ -424,8 +425,12 @@ module bol_p1_corr (
   // --------------------------------------------------------------------------
   // Energy normalization
   // --------------------------------------------------------------------------
-  reg     [4:0] norm_shift;
-  integer       norm_bit;
+  reg     [ 4:0] norm_shift;
+  integer        norm_bit;
+
+  // The shift is at most ENERGY_W - EM_W. The zero bits above the sum keep
+  // every shift a 5-bit code can name inside the vector.
+  wire    [63:0] sum_e_wide = {{(64 - ENERGY_W) {1'b0}}, sum_e};
 
   always @(*) begin
     norm_shift = 5'd0;
@@ -468,7 +473,7 @@ module bol_p1_corr (
         shf_b_im <= sum_b_im >>> (norm_shift + SM_SHIFT);
         shf_c_re <= sum_c_re >>> (norm_shift + SM_SHIFT);
         shf_c_im <= sum_c_im >>> (norm_shift + SM_SHIFT);
-        norm_em  <= sum_e[{1'b0, norm_shift}+:EM_W];
+        norm_em  <= sum_e_wide[{1'b0, norm_shift}+:EM_W];
       end
       if (seq_slot == SL_SAT) begin
         sm_b_re <= sat_op(shf_b_re);

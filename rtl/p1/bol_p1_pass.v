@@ -275,12 +275,16 @@ module bol_p1_pass (
         acc2_im[cls_n] <= {ACC_W{1'b0}};
       end
     end else if (acc_take) begin
-      pow_acc       <= pow_acc + z_re_ext;
-      acc_re[z_cls] <= acc_re[z_cls] + z_re_ext;
-      acc_im[z_cls] <= acc_im[z_cls] + z_im_ext;
+      pow_acc <= pow_acc + z_re_ext;
+      if (z_cls < CLS_N) begin
+        acc_re[z_cls] <= acc_re[z_cls] + z_re_ext;
+        acc_im[z_cls] <= acc_im[z_cls] + z_im_ext;
+      end
       if (acc2_take) begin
-        acc2_re[z2_cls] <= acc2_re[z2_cls] + z2_re_ext;
-        acc2_im[z2_cls] <= acc2_im[z2_cls] + z2_im_ext;
+        if (z2_cls < CLS2_N) begin
+          acc2_re[z2_cls] <= acc2_re[z2_cls] + z2_re_ext;
+          acc2_im[z2_cls] <= acc2_im[z2_cls] + z2_im_ext;
+        end
       end
     end
   end
@@ -295,10 +299,12 @@ module bol_p1_pass (
   reg         [     29:0] sq_im;
   wire                    sq_second = metric_step >= CLS_N;
   wire        [      3:0] sq_index = sq_second ? metric_step - CLS_N : metric_step;
-  wire        [      2:0] sq_cls = (sq_index < CLS2_N) ? sq_index[2:0] : 3'd0;
-  wire        [      2:0] sq_cls1 = (sq_index < CLS_N) ? sq_index[2:0] : 3'd0;
-  wire signed [ACC_W-1:0] sq_src_re = sq_second ? acc2_re[sq_cls] : acc_re[sq_cls1];
-  wire signed [ACC_W-1:0] sq_src_im = sq_second ? acc2_im[sq_cls] : acc_im[sq_cls1];
+  wire signed [ACC_W-1:0] sq_acc_re = acc_re[(sq_index<CLS_N)?sq_index[2:0] : 3'd0];
+  wire signed [ACC_W-1:0] sq_acc_im = acc_im[(sq_index<CLS_N)?sq_index[2:0] : 3'd0];
+  wire signed [ACC_W-1:0] sq_acc2_re = acc2_re[(sq_index<CLS2_N)?sq_index[2:0] : 3'd0];
+  wire signed [ACC_W-1:0] sq_acc2_im = acc2_im[(sq_index<CLS2_N)?sq_index[2:0] : 3'd0];
+  wire signed [ACC_W-1:0] sq_src_re = sq_second ? sq_acc2_re : sq_acc_re;
+  wire signed [ACC_W-1:0] sq_src_im = sq_second ? sq_acc2_im : sq_acc_im;
 
   // accumulators reduced to 16 bits before squaring
   function signed [15:0] reduce;

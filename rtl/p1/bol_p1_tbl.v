@@ -34,7 +34,6 @@ module bol_p1_tbl (
   wire           id_scr = tbl_id == TBL_P1_SCR;
   wire           bus_hit = tbl_req && (id_map || id_pat || id_scr) && !tbl_ack;
   wire           map_in_range = tbl_addr < MAP_WORDS;
-  wire           scr_in_range = tbl_addr < SCR_WORDS;
   wire           pat_in_range = tbl_addr < PAT_WORDS;
   reg     [31:0] reg_rdata;
   reg            ack_pat;
@@ -52,7 +51,7 @@ module bol_p1_tbl (
       for (word_n = 0; word_n < SCR_WORDS; word_n = word_n + 1) scr_word[word_n] <= 32'd0;
     end else if (bus_hit && tbl_we) begin
       if (id_map && map_in_range) map_word[tbl_addr[4:0]] <= tbl_wdata;
-      if (id_scr && scr_in_range) scr_word[tbl_addr[3:0]] <= tbl_wdata;
+      if (id_scr && (tbl_addr < SCR_WORDS)) scr_word[tbl_addr[3:0]] <= tbl_wdata;
     end
   end
 
@@ -67,7 +66,9 @@ module bol_p1_tbl (
       reg_rdata <= 32'd0;
       if (bus_hit && !tbl_we) begin
         if (id_map && map_in_range) reg_rdata <= map_word[tbl_addr[4:0]];
-        if (id_scr && scr_in_range) reg_rdata <= scr_word[tbl_addr[3:0]];
+        if (id_scr) begin
+          if (tbl_addr < SCR_WORDS) reg_rdata <= scr_word[tbl_addr[3:0]];
+        end
       end
     end
   end

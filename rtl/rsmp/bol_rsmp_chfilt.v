@@ -109,16 +109,14 @@ module bol_rsmp_chfilt (
   end
 
   // taps 2j and 2j+1 with their mirrors, the last step holds the centre
-  wire       [      5:0] tap_a = {1'b0, step_q, 1'b0};
-  wire       [      5:0] tap_b = {1'b0, step_q, 1'b1};
-  wire       [      5:0] mirror_a = 6'd62 - tap_a;
-  wire       [      5:0] mirror_b = 6'd62 - tap_b;
+  wire       [      4:0] tap_a = {step_q, 1'b0};
+  wire       [      4:0] tap_b = {step_q, 1'b1};
   wire                   centre_step = (step_q == NSTEP - 1);
 
   wire       [ 2*SW-1:0] word_a = line_q[tap_a];
-  wire       [ 2*SW-1:0] word_am = line_q[mirror_a];
+  wire       [ 2*SW-1:0] word_am = line_q[6'd62-tap_a];
   wire       [ 2*SW-1:0] word_b = line_q[tap_b];
-  wire       [ 2*SW-1:0] word_bm = centre_step ? {(2 * SW) {1'b0}} : line_q[mirror_b];
+  wire       [ 2*SW-1:0] word_bm = centre_step ? {(2 * SW) {1'b0}} : line_q[6'd62-tap_b];
 
   // ==========================================================================
   // MAC pipeline, two multipliers a part
@@ -169,8 +167,8 @@ module bol_rsmp_chfilt (
         pre_aq     <= $signed(word_a[2*SW-1:SW]) + $signed(word_am[2*SW-1:SW]);
         pre_bi     <= $signed(word_b[SW-1:0]) + $signed(word_bm[SW-1:0]);
         pre_bq     <= $signed(word_b[2*SW-1:SW]) + $signed(word_bm[2*SW-1:SW]);
-        pre_coef_a <= coef_q[tap_a[4:0]];
-        pre_coef_b <= coef_q[tap_b[4:0]];
+        pre_coef_a <= coef_q[tap_a];
+        pre_coef_b <= coef_q[tap_b];
       end
       mul_valid <= pre_valid;
       mul_first <= pre_first;
