@@ -468,9 +468,6 @@ Scheduling and implementation:
   memory set.
 * Several paths meet 400 MHz only after repair in layout (see
   ``implementation.rst``).
-* Four files still list their ports in the module header and declare them in
-  the body: ``bol_cell_class.v``, ``bol_csr.v``, ``bol_csr_cap_cir.v`` and
-  ``bol_csr_cap_con.v``. Every other file uses ANSI headers.
 
 5 Continuous Integration
 ========================
