@@ -770,7 +770,9 @@ timing at ``CTL_WADV``. It lies between the paths of a 0 dB pair when both
 parts of the split correlation reach the region threshold, and near one
 path otherwise, and it varies by about 20 samples from frame to frame at
 1K. A pair close to the guard therefore leaves part of a path outside it
-in the P2 symbols that carry L1.
+in the P2 symbols that carry L1. The acquisition windows do not place the
+centre at ``CTL_WADV + N_G / 2``, because with the P1 timing between the
+paths that would put the first path outside the P2 bank.
 
 Loss of lock is declared on ``CTL_LOSS`` consecutive P1 misses, on a collapse
 of the CP correlation or on a timeout. ``bol_ctl`` then restarts from step 1

@@ -340,13 +340,13 @@ Front end and acquisition:
 * Before lock with a guessed FEF phase, a missed FEF P1 releases the FEF
   part's windows and their P2 symbols reach the L1 port. A FEF P1 decoded
   outside a gate also counts as knowing the phase, so lock can be declared
-  with the flywheel out of step (design review W1).
+  with the flywheel out of step (Design Review, section 11, W1).
 * The wait for a FEF P1 before lock can exceed ``CTL_TOUT_LOCK`` at long FEF
   intervals, and a FEF part longer than the 16,384-sample hold-off with its
-  FEF P1 missed restarts the channel (design review W2).
+  FEF P1 missed restarts the channel (Design Review, section 11, W2).
 * The 2-bit generation can wrap after four restarts in quick succession
   while old symbols still drain at 32K, and old cells would then pass as
-  current (design review W17).
+  current (Design Review, section 11, W17).
 * With a 50 ppm sampling offset the guard copy lies ``N e`` samples from
   ``r[n + N]``, 1.64 samples at 32K, and the guard correlation falls to about
   0.21 against the 0.4 threshold, so no guard is confirmed

@@ -139,6 +139,11 @@ offered until it is accepted, as AXI4-Stream requires. It is the only cell of
 an older generation that can leave after the restart, and there is at most
 one on each port.
 
+The generation has two bits (``GEN_W``). Four restarts within about 1,000
+cycles while old 32K symbols drain for about 84,000 cycles wrap it, and old
+cells then pass as current. A wider generation is a change of the shared
+localparam.
+
 4 Fixed Point
 =============
 

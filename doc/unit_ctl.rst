@@ -197,6 +197,16 @@ a later lock when no FEF P1 was decoded during acquisition, by up to
 ``CFG_FEFINT`` T2 frames and one FEF part, which ``CTL_TOUT_LOCK`` must
 allow. The rule does not apply with ``CFG_FEFINT`` zero or to DVB-T.
 
+The rule has two known gaps. When the first FEF P1 after the configuration
+load is missed, the T2 P1 that follows falls outside its gate, and a later
+FEF P1 decoded outside a gate also counts as knowing the phase, so lock can
+be declared with the flywheel out of step. ``bol_ctl`` does not see the
+gates, so closing the gap needs a flag from ``bol_gi`` that the phase came
+from a FEF P1 decoded in a gate. The wait also outlasts the largest
+``CTL_TOUT_LOCK`` (10.7 s) at FEF intervals of 43 frames or more, and a FEF
+part longer than the 16,384-sample hold-off whose FEF P1 is missed restarts a
+channel whose signal stayed.
+
 6 Events and Status
 ===================
 

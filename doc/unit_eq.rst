@@ -618,3 +618,7 @@ the unit handles as described, not as the interface would suggest.
   Their coefficients change at once and their factor at the next symbol.
 * A factor written as a sign-extended coefficient is 0x0000 or 0xFFFF
   (section 3.6). Zero gives full-scale CSI. The factor cannot be read back.
+* While a T2 channel waits in WAIT_L1 for the FEF phase, the symbols of a
+  bank with a non-zero ``CFG_LDATA`` are counted in the MER period but never
+  delivered. Counting only symbols whose cells can leave (``ctl_out_en``
+  high) would avoid it.

@@ -193,7 +193,13 @@ the angle of ``F`` at the start of the history scan.
 
 Samples ahead of the trigger are not in ``F``. An area trigger late in a
 split peak can find no collected sample at or above half the threshold, and
-``F`` is then zero with an angle of zero (section 9).
+``F`` is then zero with an angle of zero (section 9). Float-model runs with a
+0 dB echo at 512 samples and -1 dB SNR gave area triggers up to
+``m0 + 3,100`` and triggers with an empty ``F``. Two remedies were tried in
+the float model and not taken. Collecting 2,048 samples after an area trigger
+lost P1s with a CW on an unused carrier, where the area condition holds well
+ahead of the peak, and adding the samples ahead of the trigger to ``F`` gave
+no more frames at 0 dB SNR.
 
 2.4 Job and bin capture
 -----------------------
@@ -243,6 +249,7 @@ fraction, a total offset up to 64.5 in magnitude. The search reaches one
 spacing further on each side, because a measured fraction beyond one half
 wraps to about minus one half and leaves a residual of 65 after the
 derotation. ``p1_dec_int + p1_dec_frac`` then still gives the total offset.
+The two extra passes cost 784 cycles.
 
 2.6 S1 and S2
 -------------

@@ -354,6 +354,17 @@ tap of the second job replaces a kept tap of the same level and region when
 it is earlier. The request follows the last tap of the second job, and the
 delay is ``tau = n 2^(log2 N - log2 M2) / (2 Dx)``, so the first path is the
 earliest path of either transmitter, also when the two cancel in one class.
+The spacing ``2 Dx`` is held in six bits. No T2 pilot pattern has a Dx above
+24, but the registers accept a Dx of 32, whose spacing of 64 wraps to 0.
+
+A pair of paths further apart than the span of a job is read folded, and the
+first job after acquisition cannot tell the two readings apart. At 1K with
+guard 1/8, ``CTL_WADV`` 64 and Dx 6, a -6 dB echo at 115 samples with the
+first job's timing on the main path is read folded, the midpoint moves the
+window 28 samples early, and the next midpoint falls in the dead band, so
+the echo stays 79 samples past the guard. Choosing between the two readings
+on that first job, or rejecting a result that leaves a path outside the
+guard, would avoid it. Neither is built.
 
 3.9 Sampling pull-in
 --------------------
