@@ -13,6 +13,9 @@ BUILDS       := default \
                 ADC_W=10 \
                 ADC_W=14
 
+# array reads that elaboration cannot bound, each with its reason
+ELAB_READS   := rtl/elab_reads.txt
+
 TEST  ?=
 FFT   ?=
 SEED  ?=
