@@ -6,10 +6,12 @@
 
 SIM_SCRIPT   := tools/sim
 
-# elaboration check: no latch, loop, undriven or multiply driven net
-ELAB_CMD      = gatesyn lint --top bol_demod --rules chip --no-latches \
+# elaboration check: no latch, loop, undriven or multiply driven net, and no
+# read past an array end (SV-276) that $(ELAB_READS) does not list
+ELAB_CMD      = set -o pipefail; gatesyn lint --top bol_demod --rules chip --no-latches \
                 $(foreach m,$(MACRO_MODELS),--ours $(m)) \
-                $(foreach g,$(1),-G $(g)) -f rtl/bol_demod.f
+                $(foreach g,$(1),-G $(g)) -f rtl/bol_demod.f 2>&1 \
+                | python3 tools/elab_reads.py $(ELAB_READS)
 
 # lint on the simulation-independent open tools
 LINT_VERILATOR = verilator --lint-only -Wall -Irtl/include --top-module bol_demod \
