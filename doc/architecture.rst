@@ -950,6 +950,15 @@ while the other is ready, so both take it in the same cycle. Pulse outputs
 (``*_valid`` without a ready) are one cycle long. Multi-channel vectors place
 channel ``c`` at ``[c*W +: W]``.
 
+A port list cannot see the localparams that ``bol_defs.vh`` and
+``bol_regs.vh`` define inside the module body. Ports that carry the job tag,
+a configuration bank, both banks or the control vector therefore take their
+widths from the macros of ``bol_ports.vh`` (``BOL_TAG_W``, ``BOL_CFG_W``,
+``BOL_BANKS_W`` and ``BOL_CTL_W``), which is included ahead of the module.
+The top level stops elaboration when one of them differs from ``JT_W``,
+``CFG_W``, twice ``CFG_W`` or ``CTL_W``, so a change of the tag or of the
+register count is made in the definitions and in one line of that header.
+
 11.2 Job request and unload bus
 -------------------------------
 

@@ -466,8 +466,8 @@ Scheduling and implementation:
 * A data job of a channel must not start before the previous one has
   unloaded, which the scheduler meets because a channel's data jobs share one
   memory set.
-* Several paths meet 400 MHz only after repair in layout (see
-  ``implementation.rst``).
+* Several paths meet 400 MHz only after repair in layout (Bolero-DEMOD
+  Implementation, section 4.3).
 
 5 Continuous Integration
 ========================

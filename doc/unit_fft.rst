@@ -42,9 +42,11 @@ Parameter          Range     Meaning
 
 The ports are declared in the module headers, which cannot see the
 localparams that ``bol_defs.vh`` defines inside the module body. The widths
-of the ports therefore come from the width parameters above, whose defaults
-equal the shared values. A parent sets them from ``bol_defs.vh``, and the
-lint of the shipped builds reports any width that differs at a connection.
+of the ports therefore come from the width parameters above. The default of
+``TAG_W`` is the named tag width of ``bol_ports.vh`` (architecture section
+11.1), and the other defaults equal the shared values. A parent sets them
+from ``bol_defs.vh``, and the lint of the shipped builds reports any width
+that differs at a connection.
 
 The ports follow section 11 of the architecture. Vectors place channel ``c``
 at ``[c*W +: W]``.
