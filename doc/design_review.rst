@@ -10,7 +10,7 @@ them and read only the requirements and the specification. A finding is
 reported only with a case that fails. Each table gives the case, its
 severity, the fix or the reason for none, and the test or run that covers it.
 The reasoning behind a fix is kept in the unit specification or the
-architecture, and a finding that is not fixed is also listed in the known
+architecture, and a row marked as a known issue is also listed in the known
 issues. Ids are unique within a section, and W1 to W9 of section 5 are
 distinct from W1 to W19 of section 11.
 
@@ -410,7 +410,7 @@ words and the definition of CSI.
      - First-frame P2 MER lies 3.2 to 3.5 dB below the float receiver.
      - high
      - None, needs a per-stage comparison (equalizer specification, section
-       8).
+       8). Known issue.
      - none
    * - N10
      - Mean CSI misses the mean per-cell SNR by up to 1.5 dB under an echo.
@@ -741,7 +741,7 @@ CSI and MER period.
      - 1K, a -6 dB echo at 115 samples read folded stays 79 samples past the
        guard.
      - high
-     - None (tracking specification, section 3.8.1).
+     - None (tracking specification, section 3.8.1). Known issue.
      - none (``trk_win_wrap_1k``, ``echo_inside_guard_m6_1k`` proposed)
    * - W5
      - The firmware stand-in set ``C_WIN`` to a quarter of the guard.
@@ -781,7 +781,7 @@ CSI and MER period.
        18 frames at 32K.
      - medium
      - None, firmware clears by ``CTL_CCEN`` (channel estimator
-       specification, section 3.12).
+       specification, section 3.12). Known issue.
      - none (``cfo_step_lock_32k`` proposed)
    * - W12
      - The average's gear gave no running mean.
@@ -797,7 +797,7 @@ CSI and MER period.
    * - W14
      - Symbols held in WAIT_L1 count in the MER period.
      - medium
-     - None. Known issue.
+     - None (equalizer specification, section 8). Known issue.
      - none (``mer_carrier_fef_1k`` proposed)
    * - W15
      - 8K, the ring-back P2 symbols can be the first L1 cells.
@@ -818,7 +818,7 @@ CSI and MER period.
    * - W18
      - MISO with Dx 32 wraps the six-bit spacing to 0.
      - low
-     - None, no T2 pattern has Dx above 24.
+     - None, no T2 pattern has Dx above 24. Known issue.
      - none (``trk_win_miso_dx32`` proposed)
    * - W19
      - The known issues, the estimator specification (two rows for

@@ -369,6 +369,14 @@ Front end and acquisition:
   paths of a 0 dB pair and varies by about 20 samples from frame to frame,
   so acquisition P2 symbols lose about 1 dB under a 0 dB echo near the guard
   (``echo_inside_guard_1k``).
+* A pair of paths further apart than the span of a job is read folded. At 1K
+  with guard 1/8, ``CTL_WADV`` 64 and Dx 6, a -6 dB echo at 115 samples read
+  folded on the first job after acquisition stays 79 samples past the guard
+  (Design Review, section 11, W4). No test runs the case.
+* An integer correction or pull-in at lock after the centre-carrier average
+  has started does not clear it, and the old average takes about 18 frames
+  at 32K to decay (Design Review, section 11, W11). Firmware can clear it by
+  writing ``CTL_CCEN`` low for one symbol. No test runs the case.
 * A decoded T2 P1 of another S1 or S2 restarts the acquisition in every state
   from ``P1_OFFSET`` on, except a change between T2_SISO and T2_MISO with the
   same S2. No top-level test sends another size, and the effect of wrong S2
@@ -441,6 +449,15 @@ Channel estimation, MISO and CSI:
   carrier, which limits it to about 21.5 dB with the second transmitter 24
   samples late. The MISO noise factors come from the own-class taps and were
   not checked against CSI.
+* The first-frame P2 MER of ``t2_awgn_1k`` lies 3.2 dB below the float
+  receiver, and only 0.45 dB of it is attributed (Design Review, section 7,
+  N9).
+* While a T2 channel waits in WAIT_L1 for the FEF phase, the symbols of a
+  bank with a non-zero ``CFG_LDATA`` count in the MER period but are never
+  delivered (Design Review, section 11, W14).
+* A MISO configuration with a Dx of 32, outside the standard but accepted by
+  the registers, wraps the six-bit class spacing to 0 (Design Review,
+  section 11, W18).
 * The noise factors are computed for the non-causal time filter with the Dy
   in each image's header. In causal mode CSI is about 1.15 dB high.
 * The noise factor is stored per Wiener bank but depends on the pilot
