@@ -488,8 +488,8 @@ consistent.
    * - A2
      - The damaged centre pilot spreads over the Wiener span.
      - medium
-     - None built, a repair must act before interpolation (ADC
-       specification, section 2.2).
+     - The repair acts on the centre pilot before interpolation, built in
+       ``bol_chest`` (architecture section 6.4).
      - derived from ``t2_mer_noiseless_1k``
    * - A3
      - Every acquisition restarted the DC and IQ gear, 175 ms at 32K.
