@@ -770,7 +770,9 @@ timing at ``CTL_WADV``. It lies between the paths of a 0 dB pair when both
 parts of the split correlation reach the region threshold, and near one
 path otherwise, and it varies by about 20 samples from frame to frame at
 1K. A pair close to the guard therefore leaves part of a path outside it
-in the P2 symbols that carry L1.
+in the P2 symbols that carry L1. The acquisition windows do not place the
+centre at ``CTL_WADV + N_G / 2``, because with the P1 timing between the
+paths that would put the first path outside the P2 bank.
 
 Loss of lock is declared on ``CTL_LOSS`` consecutive P1 misses, on a collapse
 of the CP correlation or on a timeout. ``bol_ctl`` then restarts from step 1
@@ -947,6 +949,15 @@ forks to ``bol_p1`` and ``bol_gi``. Each of them sees the beat as valid only
 while the other is ready, so both take it in the same cycle. Pulse outputs
 (``*_valid`` without a ready) are one cycle long. Multi-channel vectors place
 channel ``c`` at ``[c*W +: W]``.
+
+A port list cannot see the localparams that ``bol_defs.vh`` and
+``bol_regs.vh`` define inside the module body. Ports that carry the job tag,
+a configuration bank, both banks or the control vector therefore take their
+widths from the macros of ``bol_ports.vh`` (``BOL_TAG_W``, ``BOL_CFG_W``,
+``BOL_BANKS_W`` and ``BOL_CTL_W``), which is included ahead of the module.
+The top level stops elaboration when one of them differs from ``JT_W``,
+``CFG_W``, twice ``CFG_W`` or ``CTL_W``, so a change of the tag or of the
+register count is made in the definitions and in one line of that header.
 
 11.2 Job request and unload bus
 -------------------------------

@@ -340,13 +340,13 @@ Front end and acquisition:
 * Before lock with a guessed FEF phase, a missed FEF P1 releases the FEF
   part's windows and their P2 symbols reach the L1 port. A FEF P1 decoded
   outside a gate also counts as knowing the phase, so lock can be declared
-  with the flywheel out of step (design review W1).
+  with the flywheel out of step (Design Review, section 11, W1).
 * The wait for a FEF P1 before lock can exceed ``CTL_TOUT_LOCK`` at long FEF
   intervals, and a FEF part longer than the 16,384-sample hold-off with its
-  FEF P1 missed restarts the channel (design review W2).
+  FEF P1 missed restarts the channel (Design Review, section 11, W2).
 * The 2-bit generation can wrap after four restarts in quick succession
   while old symbols still drain at 32K, and old cells would then pass as
-  current (design review W17).
+  current (Design Review, section 11, W17).
 * With a 50 ppm sampling offset the guard copy lies ``N e`` samples from
   ``r[n + N]``, 1.64 samples at 32K, and the guard correlation falls to about
   0.21 against the 0.4 threshold, so no guard is confirmed
@@ -369,6 +369,14 @@ Front end and acquisition:
   paths of a 0 dB pair and varies by about 20 samples from frame to frame,
   so acquisition P2 symbols lose about 1 dB under a 0 dB echo near the guard
   (``echo_inside_guard_1k``).
+* A pair of paths further apart than the span of a job is read folded. At 1K
+  with guard 1/8, ``CTL_WADV`` 64 and Dx 6, a -6 dB echo at 115 samples read
+  folded on the first job after acquisition stays 79 samples past the guard
+  (Design Review, section 11, W4). No test runs the case.
+* An integer correction or pull-in at lock after the centre-carrier average
+  has started does not clear it, and the old average takes about 18 frames
+  at 32K to decay (Design Review, section 11, W11). Firmware can clear it by
+  writing ``CTL_CCEN`` low for one symbol. No test runs the case.
 * A decoded T2 P1 of another S1 or S2 restarts the acquisition in every state
   from ``P1_OFFSET`` on, except a change between T2_SISO and T2_MISO with the
   same S2. No top-level test sends another size, and the effect of wrong S2
@@ -441,6 +449,15 @@ Channel estimation, MISO and CSI:
   carrier, which limits it to about 21.5 dB with the second transmitter 24
   samples late. The MISO noise factors come from the own-class taps and were
   not checked against CSI.
+* The first-frame P2 MER of ``t2_awgn_1k`` lies 3.2 dB below the float
+  receiver, and only 0.45 dB of it is attributed (Design Review, section 7,
+  N9).
+* While a T2 channel waits in WAIT_L1 for the FEF phase, the symbols of a
+  bank with a non-zero ``CFG_LDATA`` count in the MER period but are never
+  delivered (Design Review, section 11, W14).
+* A MISO configuration with a Dx of 32, outside the standard but accepted by
+  the registers, wraps the six-bit class spacing to 0 (Design Review,
+  section 11, W18).
 * The noise factors are computed for the non-causal time filter with the Dy
   in each image's header. In causal mode CSI is about 1.15 dB high.
 * The noise factor is stored per Wiener bank but depends on the pilot
@@ -466,11 +483,8 @@ Scheduling and implementation:
 * A data job of a channel must not start before the previous one has
   unloaded, which the scheduler meets because a channel's data jobs share one
   memory set.
-* Several paths meet 400 MHz only after repair in layout (see
-  ``implementation.rst``).
-* Four files still list their ports in the module header and declare them in
-  the body: ``bol_cell_class.v``, ``bol_csr.v``, ``bol_csr_cap_cir.v`` and
-  ``bol_csr_cap_con.v``. Every other file uses ANSI headers.
+* Several paths meet 400 MHz only after repair in layout (Bolero-DEMOD
+  Implementation, section 4.3).
 
 5 Continuous Integration
 ========================

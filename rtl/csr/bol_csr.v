@@ -1,17 +1,19 @@
 // ============================================================================
 // bol_csr.v : APB4 registers, table bus and interrupts
 // ============================================================================
+`include "bol_ports.vh"
+
 module bol_csr #(
     parameter NCH          = 2,
     parameter MAX_FFT_LOG2 = 15,
     parameter ADC_W        = 12,
-    parameter BANK_W       = 384,
-    parameter CONTROL_W    = 1024,
+    parameter BANK_W       = `BOL_CFG_W,
+    parameter CONTROL_W    = `BOL_CTL_W,
     parameter EVENT_W      = 16,
     parameter STATUS_W     = 512,
     parameter BIN_W        = 16,
     parameter EXPONENT_W   = 6,
-    parameter TAG_W        = 184,
+    parameter TAG_W        = `BOL_TAG_W,
     parameter CELL_PART_W  = 16,
     parameter CSI_VALUE_W  = 16,
     parameter CLASS_W      = 3,
@@ -216,9 +218,12 @@ module bol_csr #(
   wire [   NCH-1:0] ch_tbl_open;
   wire              ch_word_ok = (adr_word[14:7] == 8'd0);
   reg  [       3:0] ch_err_all;
+  reg  [  4*32-1:0] ch_rdata_all;
   always @(*) begin
-    ch_err_all          = 4'hF;
-    ch_err_all[NCH-1:0] = ch_err;
+    ch_err_all               = 4'hF;
+    ch_err_all[NCH-1:0]      = ch_err;
+    ch_rdata_all             = {4 * 32{1'b0}};
+    ch_rdata_all[NCH*32-1:0] = ch_rdata;
   end
   wire                ch_acc_err = !ch_word_ok || ch_err_all[adr_ch];
 
@@ -461,7 +466,7 @@ module bol_csr #(
             end else begin
               state_q <= S_RESP;
               pslverr <= acc_err;
-              prdata  <= acc_err ? 32'd0 : acc_reg_global ? g_rdata : ch_rdata[adr_ch*32+:32];
+              prdata  <= acc_err ? 32'd0 : acc_reg_global ? g_rdata : ch_rdata_all[adr_ch*32+:32];
             end
             if (acc_ok_write && acc_reg_global && (adr_word == G_WORD_SCRATCH)) begin
               scratch_q <= (scratch_q & ~{{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}})
