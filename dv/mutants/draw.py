@@ -4,7 +4,9 @@
 # ============================================================================
 """Draws RTL lines with shuf from a fixed random source, half of them from
 control logic, and gives each the first fault of the fixed operator list that
-applies to it. The table is written once; a later draw only appends rows.
+applies to it. The table is written once. A later draw (--add) only appends
+rows, taking them from the class that is short of half of --count, among lines
+not yet in the table, with the seed raised by the id of the first new row.
 
 Mutants are deliberate test bugs. Each is applied to a copy of the tree by
 run.py, never to the product.
@@ -104,13 +106,58 @@ def mutate(line):
     return None, None
 
 
+def table_row(index, row, kind):
+    path, number = row.rsplit(":", 1)
+    with open(os.path.join(ROOT, path)) as source:
+        line = source.read().splitlines()[int(number) - 1]
+    name, new = mutate(line)
+    unit = path.split("/")[1]
+    return [f"M{index:02d}", path, number, kind, name, line.strip(), new.strip(), f"{unit}_*"]
+
+
+def add(args):
+    with open(TABLE) as handle:
+        rows = list(csv.DictReader(handle))
+    taken = {(row["file"], row["old"]) for row in rows}
+    control, datapath = candidates()
+    first = max(int(row["id"][1:]) for row in rows) + 1
+    drawn = []
+    for kind, pool in (("control", control), ("datapath", datapath)):
+        share = args.count // 2 if kind == "control" else args.count - args.count // 2
+        short = share - sum(1 for row in rows if row["class"] == kind)
+        if short <= 0:
+            continue
+        fresh = []
+        for row in pool:
+            path, number = row.rsplit(":", 1)
+            with open(os.path.join(ROOT, path)) as source:
+                line = source.read().splitlines()[int(number) - 1]
+            if (path, line.strip()) not in taken:
+                fresh.append(row)
+        drawn += [(row, kind) for row in shuf(fresh, short, args.seed + first + len(drawn))]
+    if not drawn:
+        sys.exit(f"mutants.csv already holds {args.count} rows in balance")
+    with open(TABLE, "a", newline="") as handle:
+        writer = csv.writer(handle)
+        for offset, (row, kind) in enumerate(drawn):
+            writer.writerow(table_row(first + offset, row, kind))
+    print(f"appended {len(drawn)} rows to {TABLE} from M{first:02d}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=20261220)
+    parser.add_argument("--add", action="store_true",
+                        help="append rows to the existing table up to --count")
     args = parser.parse_args()
+    if args.add:
+        if not os.path.exists(TABLE):
+            sys.exit("mutants.csv is missing: make the first draw without --add")
+        add(args)
+        return
     if os.path.exists(TABLE):
-        sys.exit("mutants.csv exists: the draw is made once; later draws only append rows")
+        sys.exit("mutants.csv exists: the draw is made once; later draws only append rows (--add)")
     control, datapath = candidates()
     half = args.count // 2
     drawn = [(row, "control") for row in shuf(control, half, args.seed)]
@@ -119,13 +166,7 @@ def main():
         writer = csv.writer(handle)
         writer.writerow(["id", "file", "line", "class", "operator", "old", "new", "test"])
         for index, (row, kind) in enumerate(drawn, 1):
-            path, number = row.rsplit(":", 1)
-            with open(os.path.join(ROOT, path)) as source:
-                line = source.read().splitlines()[int(number) - 1]
-            name, new = mutate(line)
-            unit = path.split("/")[1]
-            writer.writerow([f"M{index:02d}", path, number, kind, name, line.strip(),
-                             new.strip(), f"{unit}_*"])
+            writer.writerow(table_row(index, row, kind))
     print(f"wrote {TABLE} with {len(drawn)} rows")
 
 
