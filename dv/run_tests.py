@@ -36,6 +36,7 @@ def load_tests(suite):
     tests = []
     lists = sorted(glob.glob(os.path.join(ROOT, "dv/unit/*/tests.txt")))
     lists += sorted(glob.glob(os.path.join(ROOT, "dv/top/tests.txt")))
+    lists += sorted(glob.glob(os.path.join(ROOT, "dv/mutants/tests.txt")))
     if suite == "full":
         lists += [os.path.join(ROOT, "dv/top/tests_full.txt")]
     for path in lists:

@@ -31,6 +31,8 @@ EQUIVALENT = os.path.join(ROOT, "dv/mutants/equivalent.txt")
 PROOF_TIMEOUT = 3600
 COPY_ITEMS = ["rtl", "dv", "tools", "Makefile"]
 INNER_JOBS = int(os.environ.get("MUTANT_TEST_JOBS", "2"))
+KILL_MARKS = (r"TEST FAILED|\bERROR\b|[Aa]ssertion|\$fatal|[Ww]atchdog|"
+              r"%Fatal|\bFAIL(ED)?\b|\bmismatch")
 
 
 def load_waivers():
@@ -146,14 +148,28 @@ def make_copy(row):
 
 
 def builds(tree, row):
+    # The mutated unit is linted on its own, which takes seconds where the
+    # whole block takes a quarter of a minute.
+    unit = row["file"].split("/")[1]
     command = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "-Irtl/include", "--top-module", "bol_demod", "-f", "rtl/bol_demod.f",
-               "rtl/macros/fakeram7_2048x39.v", "rtl/macros/fakeram7_256x32.v"]
+               "-Irtl/include", "--top-module", f"bol_{unit}", "-f", "rtl/common/common.f",
+               "-f", "rtl/macros/macros.f", "-f", f"rtl/{unit}/{unit}.f"]
     result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
     return result.returncode == 0
 
 
-def run_row(row):
+def check_failed(tree, name):
+    # A failed test is a kill only when its log shows a check, an assertion or
+    # the watchdog; a testbench that stopped for another reason is not.
+    path = os.path.join(tree, "build", "tests", name + ".log")
+    if not os.path.exists(path):
+        return False
+    with open(path, errors="replace") as handle:
+        text = handle.read()
+    return re.search(KILL_MARKS, text) is not None
+
+
+def run_row(row, test=None):
     tree, problem = make_copy(row)
     if problem:
         return row, problem
@@ -163,15 +179,36 @@ def run_row(row):
     if row["id"] in proofs:
         return row, prove(tree, row, proofs[row["id"]])
     result = subprocess.run([sys.executable, "dv/run_tests.py", "--jobs", str(INNER_JOBS), "--test",
-                             row["test"]], cwd=tree, capture_output=True, text=True)
+                             test or row["test"]], cwd=tree, capture_output=True, text=True)
     output = result.stdout
-    failed = [line for line in output.splitlines() if line.startswith("FAIL")]
+    if "no test matched" in output:
+        return row, "no test matched"
+    failed = [line.split()[1] for line in output.splitlines() if line.startswith("FAIL ")]
     timed_out = "wall-clock limit" in output
-    if failed and not timed_out:
-        return row, "killed"
     if timed_out:
         return row, "time-out, no kill"
+    if failed and any(check_failed(tree, name) for name in failed):
+        return row, "killed"
+    if failed:
+        return row, "test stopped without a failed check, no kill"
     return row, "survived"
+
+
+def run_ci(rows, waived):
+    if len(rows) != 1:
+        print(f"TEST FAILED: a CI run takes exactly one row, {len(rows)} selected")
+        return 1
+    row = rows[0]
+    if row["id"] in waived:
+        print(f"TEST FAILED: {row['id']} is waived and is not run")
+        return 1
+    _, verdict = run_row(row)
+    print(f"{row['id']}  {row['file']}:{row['line']}  {row['operator']}  {row['test']}  {verdict}")
+    if verdict == "killed" or verdict.startswith("equivalent"):
+        print("TEST PASSED")
+        return 0
+    print(f"TEST FAILED: {verdict}")
+    return 1
 
 
 def main():
@@ -179,6 +216,9 @@ def main():
     parser.add_argument("--units", default="", help="comma list of units to run, default all")
     parser.add_argument("--ids", default="", help="comma list of mutant ids, default all")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) - 1))
+    parser.add_argument("--test", default="", help="glob of tests run in place of the row's")
+    parser.add_argument("--ci", action="store_true",
+                        help="one row, as a CI test: passes when it is killed or proved")
     args = parser.parse_args()
     if not os.path.exists(TABLE):
         print("mutants.csv is missing")
@@ -192,9 +232,11 @@ def main():
         wanted_ids = set(args.ids.split(","))
         rows = [r for r in rows if r["id"] in wanted_ids]
     waived = load_waivers()
+    if args.ci:
+        return run_ci(rows, waived)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict in pool.map(run_row, rows):
+        for row, verdict in pool.map(lambda row: run_row(row, args.test), rows):
             results.append((row, verdict))
             print(f"{row['id']}  {row['file']}:{row['line']}  {row['operator']:14s} {verdict}",
                   flush=True)
