@@ -134,7 +134,12 @@ def run_sim(name, jobs, nch, max_log2, plus=(), verilator=False, random_init=Non
     if not os.path.exists(log_path):
         problems.append("no log written")
         return None, problems, seconds
-    return parse_log(log_path), problems, seconds
+    try:
+        return parse_log(log_path), problems, seconds
+    except ValueError as error:
+        # an output word that is X or Z in the log fails the run
+        problems.append(f"log holds a value that is not a number: {error}")
+        return None, problems, seconds
 
 
 def parse_log(path):
@@ -345,8 +350,10 @@ def test_sqnr(log2n, args):
     errs, results = check_run(jobs, log, rings, cls, deadlines=False)
     errs = problems + errs
     for direction, kind in (("forward", KIND_DATA), ("inverse", KIND_CIR)):
+        # a job whose framing failed has no SQNR and is not counted
         vals = [(j.label, results[(j.ch, j.kind, j.sym)][0]) for j in jobs
-                if j.kind == kind and (j.ch, j.kind, j.sym) in results]
+                if j.kind == kind and (j.ch, j.kind, j.sym) in results
+                and results[(j.ch, j.kind, j.sym)][0] is not None]
         if len(vals) != 3:
             errs.append(f"{direction}: {len(vals)} of 3 jobs checked")
             continue
@@ -355,7 +362,7 @@ def test_sqnr(log2n, args):
               f"(target {SQNR_TARGET:.0f}; {detail}) [fft_{name.lower()}]")
     for job in jobs:
         key = (job.ch, job.kind, job.sym)
-        if job.kind == KIND_P1 and key in results:
+        if job.kind == KIND_P1 and key in results and results[key][0] is not None:
             print(f"FIGURE fft sqnr 1K P1 rotated {results[key][0]:.1f} dB "
                   f"(target {SQNR_TARGET:.0f}) [fft_{name.lower()}]")
     print(f"tb_fft run took {seconds:.1f} s")
@@ -456,7 +463,7 @@ def run_sched(name, jobs, nch, plus=(), lost_ok=lambda job: False, deadlines=Tru
         if deadlines and late:
             errs.append(f"{late} deadline events")
     checked = len(results)
-    worst = min((v[0] for v in results.values()), default=0)
+    worst = min((v[0] for v in results.values() if v[0] is not None), default=0)
     print(f"FIGURE fft {name} {checked} jobs checked, worst SQNR {worst:.1f} dB, "
           f"{len(log['L'])} deadline misses, end cycle {log['E'][0] if log['E'] else '-'} "
           f"[fft_{name.lower()}]")
