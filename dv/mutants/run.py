@@ -148,12 +148,12 @@ def make_copy(row):
 
 
 def builds(tree, row):
-    # The mutated unit is linted on its own, which takes seconds where the
-    # whole block takes a quarter of a minute.
+    # The mutated unit is linted as the top, which takes a few seconds where
+    # the whole block takes a quarter of a minute.
     unit = row["file"].split("/")[1]
     command = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "-Irtl/include", "--top-module", f"bol_{unit}", "-f", "rtl/common/common.f",
-               "-f", "rtl/macros/macros.f", "-f", f"rtl/{unit}/{unit}.f"]
+               "-Irtl/include", "--top-module", f"bol_{unit}", "-f", "rtl/bol_demod.f",
+               "rtl/macros/fakeram7_2048x39.v", "rtl/macros/fakeram7_256x32.v"]
     result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
     return result.returncode == 0
 
