@@ -14,6 +14,9 @@ configuration names the design @GOLD@ and the copy @GATE@, and
 @GOLD_LIST:file.f@ or @GATE_LIST:file.f@ stands for the files of a file list.
 Only a proof that passes is a verdict; a failed, undecided or timed-out proof
 leaves the row without one.
+
+With --ci one row runs as a test of the CI suite. It prints TEST PASSED when
+the mutant is killed or proved equal, and fails in every other case.
 """
 import argparse
 import concurrent.futures
