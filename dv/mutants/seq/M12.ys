@@ -2,12 +2,12 @@
 # M12.ys : reset value of the controller's room flag, by sequential proof
 # ============================================================================
 # @GOLD@ and @GATE@ stand for the design and the mutant copy. Both sides read
-# bol_chest at MAX_FFT_LOG2 = 13 with the column, equalization, CIR, spread
-# and unload modules and the RAM wrapper cut out. The inputs of those blocks
-# become outputs that must agree, and their outputs become inputs that both
-# sides share. The start state is that of a simulation that holds rst_n low
-# for all its cycles, so the mutated reset value is in it, and a register left
-# undefined starts at zero on both sides. The proof has three steps:
+# bol_chest at MAX_FFT_LOG2 = 13 with the column, equalization, CIR, spread,
+# unload and centre-carrier modules and the RAM wrapper cut out. The inputs of
+# those blocks become outputs that must agree, and their outputs become inputs
+# that both sides share. The start state is that of a simulation that holds
+# rst_n low for all its cycles, so the mutated reset value is in it, and a
+# register left undefined starts at zero on both sides. The proof has three steps:
 #   1. With rst_n held high the two sides are the same logic, so once every
 #      register agrees they agree for ever (equivalence by induction).
 #   2. From the state that reset leaves, every port agrees in the first
@@ -18,10 +18,10 @@
 read_slang --keep-hierarchy -I @GOLD@/rtl/include --top bol_chest -G MAX_FFT_LOG2=13 @GOLD_LIST:rtl/chest/chest.f@ @GOLD@/rtl/cell/bol_cell_class.v @GOLD@/rtl/common/bol_ram_sp.v @GOLD@/rtl/macros/fakeram7_2048x39.v @GOLD@/rtl/macros/fakeram7_256x32.v
 hierarchy -top bol_chest
 proc
-delete bol_chest_col*/c:* bol_chest_eq*/c:* bol_chest_cir*/c:* bol_chest_spread*/c:* bol_chest_unload*/c:* bol_ram_sp*/c:*
+delete bol_chest_col*/c:* bol_chest_eq*/c:* bol_chest_cir*/c:* bol_chest_spread*/c:* bol_chest_unload*/c:* bol_chest_centre*/c:* bol_ram_sp*/c:*
 sim -clock clk -resetn rst_n -rstlen 4 -n 3 -zinit -w
 setundef -zero -init
-blackbox bol_chest_col* bol_chest_eq* bol_chest_cir* bol_chest_spread* bol_chest_unload* bol_ram_sp*
+blackbox bol_chest_col* bol_chest_eq* bol_chest_cir* bol_chest_spread* bol_chest_unload* bol_chest_centre* bol_ram_sp*
 hierarchy -top bol_chest
 flatten
 prep -top bol_chest
@@ -37,10 +37,10 @@ design -stash gold
 read_slang --keep-hierarchy -I @GATE@/rtl/include --top bol_chest -G MAX_FFT_LOG2=13 @GATE_LIST:rtl/chest/chest.f@ @GATE@/rtl/cell/bol_cell_class.v @GATE@/rtl/common/bol_ram_sp.v @GATE@/rtl/macros/fakeram7_2048x39.v @GATE@/rtl/macros/fakeram7_256x32.v
 hierarchy -top bol_chest
 proc
-delete bol_chest_col*/c:* bol_chest_eq*/c:* bol_chest_cir*/c:* bol_chest_spread*/c:* bol_chest_unload*/c:* bol_ram_sp*/c:*
+delete bol_chest_col*/c:* bol_chest_eq*/c:* bol_chest_cir*/c:* bol_chest_spread*/c:* bol_chest_unload*/c:* bol_chest_centre*/c:* bol_ram_sp*/c:*
 sim -clock clk -resetn rst_n -rstlen 4 -n 3 -zinit -w
 setundef -zero -init
-blackbox bol_chest_col* bol_chest_eq* bol_chest_cir* bol_chest_spread* bol_chest_unload* bol_ram_sp*
+blackbox bol_chest_col* bol_chest_eq* bol_chest_cir* bol_chest_spread* bol_chest_unload* bol_chest_centre* bol_ram_sp*
 hierarchy -top bol_chest
 flatten
 prep -top bol_chest
