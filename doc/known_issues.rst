@@ -250,12 +250,18 @@ names the test that measured it.
      - ``make coverage`` exists; it has not been run over the whole suite,
        and it is not in CI because of its run time.
    * - Mutants
-     - 29 rows. M12 is proved equivalent from reset by the sequential proof
-       ``dv/mutants/seq/M12.ys`` (``python3 dv/mutants/run.py --ids M12``).
-       M13 is proved equivalent by eqy from a start state with reset still
-       applied. Its earlier proof began after reset was released and did not
-       contain the mutant. M01 and M18 are waived. Mutants are not in CI
-       because of their run time.
+     - 30 rows. Every row but the waived M01 was run alone on this release
+       against the test that the table names, or by its proof
+       (``python3 dv/mutants/run.py --ids``). 25 are killed, and M12, M13,
+       M18 and M30 are proved equivalent. M16 survives ``fft_sqnr_1k`` and
+       ``fft_sqnr_1k_random_init`` in the event simulator, because its
+       mutated bit lies past the range of a word, and is killed by
+       ``fft_sqnr_1k_verilator``. The other transform tests were not run on
+       it. The rows of the units whose own tests pass (cell, csr, ctl, fft,
+       rsmp and trk) run in CI from ``dv/mutants/tests.txt``, 12 entries in
+       97 processor-seconds. M01 does not run, and M13's proof takes 15
+       minutes, so it is not in CI. The rows of chest, eq, gi and p1 are not
+       in CI, because those units have tests listed in section 1.
    * - ``make pnr``
      - Ten units laid out with no violation and proved equal to their RTL.
        ``bol_chest`` misses setup by 93 ps at the slow corner (from

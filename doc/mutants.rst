@@ -12,16 +12,21 @@ fixed operator list that applies to it (``==`` and ``!=`` swapped, ``&&`` and
 ``||`` swapped, ``<`` to ``<=``, ``>`` to ``>=``, ``+`` and ``-`` swapped,
 ``1'b1`` and ``1'b0`` swapped, a ``!`` dropped). Bit ranges and replication
 counts are never mutated. The table ``dv/mutants/mutants.csv`` holds the old
-text, the new text and the tests that must catch each one, and it was
-committed before any run.
+text, the new text and the test that must catch each one, and every row was
+committed before any run of it. A later draw (``draw.py --add``) only appends
+rows. It takes them from the class that is short of its half, among the lines
+not yet in the table, with the seed raised by the id of the first new row.
 
 ``dv/mutants/run.py`` (``make mutants``) applies each mutant to a copy of the
-tree under ``build/mutants/``, never to the product, and runs the unit's tests
-on the copy. A mutant is killed when a test fails on a check, an assertion or
-the cycle watchdog. A copy that does not build, or a test that reaches its
-wall-clock limit, is no kill. A row leaves the table only when it does not
-build or its line is gone. ``dv/mutants/waivers.txt`` holds at most two waived
-survivors, each with its reason.
+tree under ``build/mutants/``, never to the product, lints the copy with the
+mutated unit as the top, and runs the row's test on the copy. A mutant is
+killed when the test fails and its log shows a failed check, an assertion or
+the cycle watchdog. A copy that does not build, a test that reaches its
+wall-clock limit and a test that stops for any other reason (a crash of its
+script, for example) are no kill. A row leaves the table only when it does not
+build or its line is gone, and a row whose line has moved follows it.
+``dv/mutants/waivers.txt`` holds at most two waived survivors, each with its
+reason.
 
 A mutant that no test can kill because the changed value never reaches a port
 is proved equal to the design by eqy instead, or by a Yosys script under
@@ -29,70 +34,70 @@ is proved equal to the design by eqy instead, or by a Yosys script under
 ``dv/mutants/equivalent.txt`` names the row, its configuration and the reason.
 The runner applies the mutant to the copy as for a test and runs the proof on
 the design against the copy. A script passes only when Yosys exits without
-error and its last line is logged. Only a passing proof is a verdict. A proof that
-fails, stays undecided or reaches its limit of one hour leaves the row
+error and its last line is logged. Only a passing proof is a verdict. A proof
+that fails, stays undecided or reaches its limit of one hour leaves the row
 without one. Each configuration says how the two sides are read, which
 blocks they share as black boxes and which signals are left unmatched.
 
 2 Results
 =========
 
-The verdicts, from ``make mutants`` and from the runs of single rows named
-after the table, are listed below.
+Every row was run alone on the RTL of this release with
+``python3 dv/mutants/run.py --ids`` and the row's id, against the test named
+in the table, except the waived row M01. The line numbers are those of the
+current RTL. The verdicts are listed below.
 
-======  ================================  ==============  ==========================================
-Id      Line                              Fault           Result
-======  ================================  ==============  ==========================================
-M01     ``bol_rsmp_chfilt.v``             zero-to-one     survived, waived (reset value never read)
-M02     ``bol_gi_metric_corr.v``          and-to-or       killed (metric read check)
-M03     ``bol_trk_loop.v``                one-to-zero     killed
-M04     ``bol_cell_class.v``              zero-to-one     killed
-M05     ``bol_chest_ctrl.v``              ne-to-eq        killed
-M06     ``bol_chest_ctrl.v``              minus-to-plus   killed
-M07     ``bol_ctl.v``                     eq-to-ne        killed
-M08     ``bol_trk.v``                     eq-to-ne        killed
-M09     ``bol_p1_corr.v``                 eq-to-ne        killed
-M10     ``bol_chest_ctrl.v``              zero-to-one     killed (``chest_restart_cpe``)
-M11     ``bol_chest_col.v``               zero-to-one     killed
-M12     ``bol_chest_ctrl.v``              zero-to-one     equivalent, sequential proof
-M13     ``bol_fft_core.v``                zero-to-one     equivalent, proved by eqy
-M14     ``bol_eq.v``                      and-to-or       killed
-M15     ``bol_chest.v``                   or-to-and       killed
-M16     ``bol_fft_core.v``                lt-to-le        killed
-M17     ``bol_chest_ctrl.v``              eq-to-ne        killed
-M18     ``bol_gi_metric_corr.v``          lt-to-le        survived, waived (write past the last index)
-M19     ``bol_ctl.v``                     and-to-or       killed
-M20     ``bol_chest_unload.v``            eq-to-ne        killed
-M21     ``bol_p1_dec.v``                  gt-to-ge        killed (``p1_tie``)
-M22     ``bol_csr.v``                     zero-to-one     killed
-M23     ``bol_chest_rot.v``               drop-not        killed
-M24     ``bol_fft_banks.v``               zero-to-one     killed
-M25     ``bol_csr_chan.v``                eq-to-ne        killed
-M26     ``bol_fft_datapath.v``            zero-to-one     killed
-M27     ``bol_trk_cpe.v``                 and-to-or       killed (``trk_cp_memory_full``)
-M28     ``bol_fft_core.v``                and-to-or       killed
-M29     ``bol_chest_cir.v``               minus-to-plus   killed (``chest_cir_size_2k``)
-======  ================================  ==============  ==========================================
+===  ============================  =============  ==============================  ============================
+Id   Line                          Fault          Test or proof                   Result
+===  ============================  =============  ==============================  ============================
+M01  ``bol_rsmp_chfilt.v:148``     zero-to-one    none                            survived, waived
+M02  ``bol_gi_metric_corr.v:107``  and-to-or      ``gi_metric_dvbt_awgn``         killed (assertion)
+M03  ``bol_trk_loop.v:545``        one-to-zero    ``trk_loop``                    killed (assertion)
+M04  ``bol_cell_class.v:108``      zero-to-one    ``cell_t2``                     killed (assertion)
+M05  ``bol_chest_ctrl.v:294``      ne-to-eq       ``chest_restart``               killed (check)
+M06  ``bol_chest_ctrl.v:350``      minus-to-plus  ``chest_restart``               killed (assertion)
+M07  ``bol_ctl.v:364``             eq-to-ne       ``ctl_sequence``                killed (assertion)
+M08  ``bol_trk.v:170``             eq-to-ne       ``trk_est_1k``                  killed (check)
+M09  ``bol_p1_corr.v:495``         eq-to-ne       ``p1_tie``                      killed (check)
+M10  ``bol_chest_ctrl.v:231``      zero-to-one    ``chest_restart_cpe``           killed (check)
+M11  ``bol_chest_col.v:101``       zero-to-one    ``chest_pattern_dx6_dy2_nofc``  killed (watchdog)
+M12  ``bol_chest_ctrl.v:245``      zero-to-one    ``seq/M12.ys``                  equivalent, sequential proof
+M13  ``bol_fft_core.v:385``        zero-to-one    ``eqy/M13.eqy``                 equivalent, proved by eqy
+M14  ``bol_eq.v:96``               and-to-or      ``eq_cells_64qam_1k``           killed (watchdog)
+M15  ``bol_chest.v:460``           or-to-and      ``chest_pattern_dx6_dy2_nofc``  killed (check)
+M16  ``bol_fft_core.v:92``         lt-to-le       ``fft_sqnr_1k_verilator``       killed (check)
+M17  ``bol_chest_ctrl.v:132``      eq-to-ne       ``chest_pattern_dx6_dy2_nofc``  killed (watchdog)
+M18  ``bol_gi_metric_corr.v:355``  lt-to-le       ``eqy/M18.eqy``                 equivalent, proved by eqy
+M19  ``bol_ctl.v:144``             and-to-or      ``ctl_sequence``                killed (check)
+M20  ``bol_chest_unload.v:63``     eq-to-ne       ``chest_pattern_dx6_dy2_nofc``  killed (watchdog)
+M21  ``bol_p1_dec.v:486``          gt-to-ge       ``p1_tie``                      killed (check)
+M22  ``bol_csr.v:404``             zero-to-one    ``csr_regs``                    killed (check)
+M23  ``bol_chest_rot.v:158``       drop-not       ``chest_pattern_dx6_dy2_nofc``  killed (assertion)
+M24  ``bol_fft_banks.v:68``        zero-to-one    ``fft_sqnr_1k``                 killed (check)
+M25  ``bol_csr_chan.v:452``        eq-to-ne       ``csr_regs``                    killed (check)
+M26  ``bol_fft_datapath.v:410``    zero-to-one    ``fft_sqnr_1k``                 killed (check)
+M27  ``bol_trk_cpe.v:91``          and-to-or      ``trk_cp_memory_full``          killed (check)
+M28  ``bol_fft_core.v:433``        and-to-or      ``fft_sqnr_1k``                 killed (check)
+M29  ``bol_chest_cir.v:96``        minus-to-plus  ``chest_cir_size_2k``           killed (check)
+M30  ``bol_p1_pass.v:273``         lt-to-le       ``eqy/M30.eqy``                 equivalent, proved by eqy
+===  ============================  =============  ==============================  ============================
 
-M30 left the table because its line was rewritten by a later fix. M12
-changes a reset value that never reaches a port, as the table below explains,
-and is proved equivalent from reset.
-M21 changes the winner of a tie in the P1 integer search. Its test
-``p1_tie`` sets the bin limit to zero, so all 129 candidates tie, and checks
-that the first one wins.
+The first M30 left the table because its line in the tracking loop was
+rewritten by a later fix. The present M30 was drawn with ``draw.py --add``
+from the datapath lines, which were one short of their half. M03's text
+occurs nine times in ``bol_trk_loop.v``, and the row follows the one in the
+``S_MUL_F`` state, which its earlier line numbers point to. M06, which acts
+only on a restart during an unload, survived ``chest_pattern_dx6_dy2_nofc``
+and is killed by ``chest_restart``. M26 and M28 first stopped the transform test's
+script with a Python exception (an output word of X, and jobs that had no
+SQNR because their framing failed), which is no kill. The script now reports
+both as failures, and the two rows are killed by its checks.
 
-The rows M02, M10, M13, M18, M27 and M29 were run alone after their tests
-or proofs were added or their lines moved, with
-``python3 dv/mutants/run.py --ids`` and the row's id.
-M12, whose line has moved to 245, was run alone again on the 20
-``chest_*`` tests with ``python3 dv/mutants/run.py --ids M12`` and survived.
-The other rows keep the
-results of the last full run. M16, M26 and M28 have since moved within
-``bol_fft_core.v`` and to ``bol_fft_datapath.v`` with the module split,
-which changed no behaviour, and were not run again.
+3 Tests and Proofs
+==================
 
-The tests and proofs behind the rows M10, M12, M13, M27 and M29 are listed
-below.
+The tests and proofs behind the rows M10, M12, M13, M16, M18, M27, M29 and
+M30 are described below.
 
 ======  ====================================================================
 Id      Test or proof
@@ -112,23 +117,26 @@ M12     No test. The controller's room flag reaches the port only as
         partitions, about 50 s each for the metadata ring), so the row is
         proved by ``dv/mutants/seq/M12.ys`` instead. It reads ``bol_chest``
         at ``MAX_FFT_LOG2 = 13`` on both sides, with the column,
-        equalization, CIR, spread and unload modules and the RAM wrapper cut
-        out. Their inputs become outputs that must agree and their outputs
-        become inputs shared by both sides. A register that reset leaves
-        undefined starts at zero on both sides. The script proves three
-        things. While ``rst_n``
-        is low every output agrees (SAT, one step). From the state that
-        reset leaves, every output agrees in the first cycle and every
-        register agrees after one clock with ``rst_n`` high (SAT, one and two
-        steps). With ``rst_n`` held high the two sides agree for ever once
-        every register agrees (equivalence by induction, 5,675 signals
-        proved). The start state comes from a simulation that holds
-        ``rst_n`` low for all its cycles, so the mutated value is in it.
-        ``python3 dv/mutants/run.py --ids M12`` proved the row in 1,070 s of
-        wall time (221 s of processor time on a loaded machine) and 3.2 GB.
-        As a check of the setup, the same script on a copy with the reset
-        value of ``recip_ready`` changed failed at the registers after one
-        clock.
+        equalization, CIR, spread, unload and centre-carrier modules and the
+        RAM wrapper cut out. Their inputs become outputs that must agree and
+        their outputs become inputs shared by both sides. A register that
+        reset leaves undefined starts at zero on both sides. The script
+        proves three things. While ``rst_n`` is low every output agrees
+        (SAT, one step). From the state that reset leaves, every output
+        agrees in the first cycle and every register agrees after one clock
+        with ``rst_n`` high (SAT, one and two steps). With ``rst_n`` held
+        high the two sides agree for ever once every register agrees
+        (equivalence by induction, 5,632 signals proved). The start state
+        comes from a simulation that holds ``rst_n`` low for all its cycles,
+        so the mutated value is in it. On this release the script first
+        stopped with an error at the centre-carrier correction, added to
+        ``bol_chest`` since the proof was written, because its memory has no
+        SAT model. That module is now cut out with the others, and ``python3
+        dv/mutants/run.py --ids M12`` proved the row in 573 s of wall time
+        (307 s of processor time on a loaded machine) and 3.2 GB. As a check
+        of the setup, the same script on the mutant copy with the reset
+        value of ``recip_ready`` also changed failed at the ports while
+        ``rst_n`` is low.
 M13     ``fin_valid`` is read only by the scheduler, which takes it only for
         a slot it marked busy, and no slot is busy in reset or in the first
         cycle after it. ``dv/mutants/eqy/M13.eqy`` proves ``bol_fft``
@@ -141,11 +149,28 @@ M13     ``fin_valid`` is read only by the scheduler, which takes it only for
         the last simulated cycle, which rewrote ``fin_valid`` before the
         proof began, so the mutated value was not in the start state. With
         the corrected setup ``python3 dv/mutants/run.py --ids M13`` proved
-        all 1,470 partitions in 17 minutes of wall time (5 minutes of
-        processor time on a loaded machine).
+        all 1,470 partitions on this release in 15 minutes of wall time
+        (266 s of processor time by eqy's count, on a loaded machine).
         As a check of the earlier setup, the same configuration on a copy
         with the reset value of ``slot_act`` changed found partitions that
         differ. That check was not run again.
+M16     ``bit_len`` takes a word of ``DW - 1`` bits, and the mutant's loop
+        reads one bit past that range. The event simulator returns X for
+        the bit and its ``if`` takes the else branch, so the mutant passes
+        ``fft_sqnr_1k``. It also passes ``fft_sqnr_1k_random_init``, which
+        runs the event simulator in two states. The Verilator build of the
+        same test, ``fft_sqnr_1k_verilator``, fails all seven SQNR checks on
+        the mutant. The kill therefore rests on how a simulator resolves a
+        read past the range, which synthesis may also resolve either way.
+        The other transform tests were not run on this row.
+M18     The reset loop of the metric accumulators runs to ``hi <= NHYP``
+        and writes index ``NHYP``, past the end of the arrays, which
+        changes no register. ``dv/mutants/eqy/M18.eqy`` compares
+        ``bol_gi_metric_corr``, which has no submodule, port by port and
+        register by register, with the asynchronous reset modelled by
+        async2sync. ``python3 dv/mutants/run.py --ids M18`` proved all
+        4,552 partitions in 549 s of wall time (173 s of processor time by
+        eqy's count). The row was waived before this proof.
 M27     ``trk_cp_memory_full`` loads a CP table of exactly 1,024 carriers at
         8K, as many as the CP memory holds at ``MAX_FFT_LOG2 = 15``. The
         memory is full without overflow, so every symbol must give its
@@ -156,11 +181,66 @@ M29     ``chest_cir_size_2k`` runs a 2K frame with Dx 3, whose 569 columns
         512-point minimum that every 1K test uses. The mutant turns the size
         search into a loop of 2^31 passes. The event simulator runs it only
         when the configuration changes, and the mutant's run of the test
-        took about 200 s on a loaded machine, against the test's wall-clock
+        took 252 s on a loaded machine, against the test's wall-clock
         limit of 600 s. Verilator runs the search at every clock edge and
         does not finish, so the row names the test of the event simulator
         alone. The mutant's jobs have 512 points and the size check fails.
+M30     The clear loop of the second class accumulators runs to
+        ``cls_n <= CLS2_N`` and writes index ``CLS2_N``, past the end of the
+        arrays. ``dv/mutants/eqy/M30.eqy`` compares ``bol_p1_pass``, which
+        has no submodule, in the same way as M18.
+        ``python3 dv/mutants/run.py --ids M30`` proved it in 216 s of wall
+        time (114 s of processor time by eqy's count). The row was not run
+        against the P1 tests. As a check of the setup, the same
+        configuration on a copy whose loop stops one index early, which
+        leaves the last accumulator uncleared, could not prove the
+        accumulator partitions and failed.
 ======  ====================================================================
 
-Mutants are not yet run in CI, because the unit suites behind them take about
-25 minutes on eight cores.
+4 Mutants in CI
+===============
+
+The rows of the units whose own tests all pass run in the CI suite from
+``dv/mutants/tests.txt``, which ``dv/run_tests.py`` reads with the other test
+lists. A unit's tests count as passing when none of them is listed as a known
+issue. These units are adc, cell, csr, ctl, fft, rsmp and trk, and adc has no
+row. Each entry runs ``python3 dv/mutants/run.py --ci --ids`` with the
+row's id, on a copy, against the one test that the table names. The entry
+passes when the mutant is killed. It fails when the mutant survives, does not
+build, stops without a failed check or reaches its limit.
+
+M01 of rsmp is waived and does not run. M13 of fft is proved equivalent, but
+its proof takes 15 minutes of wall time and 4.4 processor-minutes, so it does
+not run in CI. The rows of chest, eq, gi and p1 are not in CI, because each
+of these units has tests listed as known issues (``chest_miso_dx6_dy2_nofc``,
+``eq_csi_wiener_b3_rand``, ``gi_metric_t2_echo_248_2k_seed6`` and
+``_seed8``, ``p1_sfn_512_sweep`` and ``p1_sfn_1024``). Their rows join CI
+when those tests pass.
+
+The entries were run one after another under ``/usr/bin/time`` while the
+machine carried other work (load average 30 to 45 on eight cores), so their
+wall times are long against their processor times. The times are listed
+below.
+
+==============  =========================  ========  =============
+Entry           Test                       Wall (s)  Processor (s)
+==============  =========================  ========  =============
+``mutant_M03``  ``trk_loop``                     30            4.5
+``mutant_M04``  ``cell_t2``                      16            3.1
+``mutant_M07``  ``ctl_sequence``                 11            2.0
+``mutant_M08``  ``trk_est_1k``                   23            4.3
+``mutant_M16``  ``fft_sqnr_1k_verilator``       113           47.7
+``mutant_M19``  ``ctl_sequence``                 16            2.1
+``mutant_M22``  ``csr_regs``                     26            4.0
+``mutant_M24``  ``fft_sqnr_1k``                  31            4.6
+``mutant_M25``  ``csr_regs``                     25            4.3
+``mutant_M26``  ``fft_sqnr_1k``                  26            4.8
+``mutant_M27``  ``trk_cp_memory_full``           27            4.8
+``mutant_M28``  ``fft_sqnr_1k``                  40           10.6
+==============  =========================  ========  =============
+
+The twelve entries take 97 processor-seconds in all, against the budget of
+about 10 processor-minutes, and 385 s of wall time one after another. M16
+takes half of it, because its test builds the transform unit in Verilator.
+Each killing test was also run on the design itself with
+``python3 dv/run_tests.py --test`` and passed.
