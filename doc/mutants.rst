@@ -242,5 +242,8 @@ Entry           Test                       Wall (s)  Processor (s)
 The twelve entries take 97 processor-seconds in all, against the budget of
 about 10 processor-minutes, and 385 s of wall time one after another. M16
 takes half of it, because its test builds the transform unit in Verilator.
+A later run of the twelve through ``python3 dv/run_tests.py --jobs 2 --test
+'mutant_*'``, on a less loaded machine, passed all of them in 94 s of wall
+time and 95 processor-seconds.
 Each killing test was also run on the design itself with
 ``python3 dv/run_tests.py --test`` and passed.
