@@ -93,6 +93,11 @@ script with a Python exception (an output word of X, and jobs that had no
 SQNR because their framing failed), which is no kill. The script now reports
 both as failures, and the two rows are killed by its checks.
 
+M01 stays waived, with the reason given in ``dv/mutants/waivers.txt``. A
+k-induction of ``bol_rsmp_chfilt`` against the mutant, with the mutated flag
+and its copy compared only while their valid flags are set, was tried and did
+not close up to length 4, so it was not kept.
+
 3 Tests and Proofs
 ==================
 
