@@ -96,13 +96,13 @@ Port                   Dir    Width        Description
 ``cell_tvalid``        out    1            cell port valid
 ``cell_tready``        in     1            cell port ready
 ``cell_tdata``         out    48           equalized cell and CSI, see 3.1
-``cell_tuser``         out    40           cell tags, see 3.2
+``cell_tuser``         out    48           cell tags, see 3.2
 ``cell_tid``           out    2            channel
 ``cell_tlast``         out    1            last cell of a symbol
 ``l1_tvalid``          out    1            L1 port valid
 ``l1_tready``          in     1            L1 port ready
 ``l1_tdata``           out    48           as ``cell_tdata``
-``l1_tuser``           out    40           as ``cell_tuser``
+``l1_tuser``           out    48           as ``cell_tuser``
 ``l1_tid``             out    2            channel
 ``l1_tlast``           out    1            last cell of a symbol
 ``irq``                out    1            interrupt, level, active high
@@ -157,13 +157,21 @@ Bits       Field        Meaning
 [37:30]    frame        frame index, modulo 256
 [38]       discont      first symbol after lost or dropped data on this channel
 [39]       MISO         the symbol's configuration bank has ``CFG_MISO`` set
+[40]       reserved     zero
+[41]       split        MISO cell of an Alamouti pair equalized alone, value wrong
+[47:42]    reserved     zero
 =========  ===========  ================================================================
 
 The MISO flag is a property of the symbol and is the same on all its cells.
-A cell of a MISO symbol that was equalized alone (the unpaired last data cell,
-or a pair split by a full equalizer queue) keeps the flag. Its CSI is formed
-from ``|H1|^2`` alone, so a demapper that weights cells by their CSI
-needs no other mark (equalizer specification, section 3.2).
+A cell of a MISO symbol that was equalized alone keeps the flag. The
+unpaired last data cell of a symbol with an odd number of data cells is sent
+by the first transmitter alone, so its SISO value is right and it is not
+marked. Both cells of a pair whose second cell came seven or more carriers
+after the first are equalized alone, because the equalizer's queue cannot
+hold the carriers between them. Their values and CSI are wrong and both
+carry the split flag, which a demapper should treat as an erasure
+(equalizer specification, section 3.2). The pilot patterns of the standard
+never separate two data cells by that many carriers.
 
 3.3 Ordering
 ------------

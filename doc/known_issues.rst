@@ -435,8 +435,6 @@ Channel estimation, MISO and CSI:
   least two columns per class. With ``CFG_P2DX`` other than Dx a continual
   pilot changes sign class between P2 and data symbols, which the CP phase of
   ``bol_trk`` sees as a step.
-* A MISO A cell whose B arrives seven or more beats later is equalized as
-  SISO, and so is its B; both are wrong.
 * The float receiver's Alamouti combiner uses the channel of each cell's own
   carrier, which limits it to about 21.5 dB with the second transmitter 24
   samples late. The MISO noise factors come from the own-class taps and were

@@ -30,7 +30,7 @@ Port                        Dir     Width         Meaning
 ``eq_*``                    in      stream        carrier beats with ``eq_tag`` (``JT_*``)
 ``co_valid``, ``co_ready``  out/in  1, 1          cell stream to the mux
 ``co_data``                 out     48            ``{csi, q, i}`` at ``OUT_*``
-``co_user``                 out     40            tags at ``OU_*``
+``co_user``                 out     48            tags at ``OU_*``
 ``co_last``                 out     1             last cell of the symbol on its port
 ``co_l1``                   out     1             cell for the L1 port
 ``cell_frame_done``         out     1             pulse, a frame has left
@@ -53,8 +53,10 @@ a symbol leaves whole or not at all. Each port has its own cell index, which
 starts at 0 in every symbol.
 
 The tags are the cell index, the symbol index, the symbol type, the frame
-index and the discontinuity flag of the job tag, and the MISO flag of the
-symbol's bank.
+index and the discontinuity flag of the job tag, the MISO flag of the
+symbol's bank, and the split flag that the equalizer gives a cell of an
+Alamouti pair it equalized alone (``eq_split``, placed in bit 41). Bit 40 and
+bits 47 to 42 are zero.
 
 A MISO symbol is classified with the same rules as a SISO symbol of its bank
 (architecture, section 11.9). The second transmitter changes the sign of
@@ -182,7 +184,8 @@ Test             Content                                                        
                  starting in the first cycle after it, a restart in the
                  middle of a symbol with the output held and the FIFO full
                  (no old cell leaves, 200 old beats taken one a cycle),
-                 carrier flag table written and read back
+                 carrier flag table written and read back, the split flag
+                 set on every data cell with ``k mod 11 = 5``
 ``cell_dvbt``    2K DVB-T with TPS cells to the L1 port, MISO flag, same        23,870 beats, 18,142
                  pacing and restart                                             cells, 218 L1 cells,
                                                                                 3 frame ends, exact

@@ -53,6 +53,8 @@ Port                 Dir     Width   Meaning
                                      type and configuration bank are read from ``ce_tag``
 ``ce_ready``         out     1       low while the input queue is full
 ``eq_*``             out     stream  equalized beats, same order and tags
+``eq_split``         out     1       with ``eq_valid``: cell of an Alamouti pair equalized
+                                     alone as SISO (section 3.2)
 ``eq_stat``          out     64      status word, section 7
 ===================  ======  ======  =========================================================
 
@@ -90,10 +92,24 @@ combined cells are
 
 with ``H`` from ``ce_h`` and ``H2`` from ``ce_h2`` of each cell, and CSI uses
 the same denominator. The sum of the four squares is saturated to 32 bits,
-which is reached only with four full-scale parts. An A whose B does not come
-before the symbol's last beat, or with seven or more beats between it and its
-B (the queue fills), is equalized alone as SISO, and so is that B. The estimates of
-both transmitters share ``ce_exp_h``. The noise residual at a pilot uses
+which is reached only with four full-scale parts. The estimates of both
+transmitters share ``ce_exp_h``.
+
+An A whose B does not come before the symbol's last beat is the odd cell
+described below. An A with seven or more beats between it and its B cannot
+wait, because the queue is full with A at its head and B cannot be accepted.
+A then leaves alone and is equalized as SISO, and so is its B, although the
+transmitters sent them as a pair. Both cells leave with ``eq_split`` set,
+which ``bol_cell`` places in bit 41 of the cell tag (interface
+specification, section 3.2), so a demapper can discard them. The mark is
+decided when A leaves, before the rest of the symbol is known. If the symbol
+then ends without a further data cell, A was in fact the odd cell and its
+SISO result is right, but it keeps the mark. A gap of seven or more
+non-data carriers between two data cells does not occur with the pilot
+patterns and reserved tones of the standard, so the mark is expected only
+with a carrier-flag table of another layout. Combining such a pair would need
+a queue as long as the longest gap, which the carrier-flag table does not
+bound. The noise residual at a pilot uses
 ``ce_h`` as the pilot's channel, which in MISO is the channel of the pilot's
 own sign class (channel estimator specification, section 3.11).
 
@@ -101,10 +117,15 @@ When the data cells of a MISO symbol are odd in number, the last one has no
 partner. The first transmitter sends it as in SISO and the second sends
 nothing on that carrier, so it is received through ``H1`` alone and is
 equalized as SISO with ``ce_h``, and its CSI uses ``|H|^2`` as the
-denominator. An A left alone because the queue filled is a receiver limit,
-and its pair is equalized wrongly (section 8). A cell equalized alone still
-belongs to a MISO symbol and keeps the MISO flag of the cell interface, which
-follows the bank (interface specification, section 3.2).
+denominator. Its formula is right, so it is not marked. A cell equalized
+alone still belongs to a MISO symbol and keeps the MISO flag of the cell
+interface, which follows the bank (interface specification, section 3.2).
+
+The pair logic sets ``eq_split`` on the A that leaves the queue head unpaired
+and on the B accepted after it. The flag travels with the beat through the
+pipeline and the output FIFO. Only data cells of a symbol whose bank has
+``CFG_MISO`` set can carry it, and the bound checker asserts that a beat
+with the flag is a data cell.
 
 3.3 Reciprocal
 --------------
@@ -467,9 +488,12 @@ eq_cells_qpsk_low           QPSK, 10 dB
 eq_cells_16qam_8k           8K, 16QAM, 20 dB, four symbols
 eq_cells_64qam_vl           64QAM under Verilator
 eq_miso_16qam               MISO, 16QAM, 22 dB, a second channel; a run of nine
-                            pilots after a first cell (pair left as SISO) and of
-                            six (paired)
+                            pilots after a first cell (pair split and marked) and
+                            of six (paired)
 eq_miso_256qam_rand         MISO, 256QAM, 30 dB, random initial state
+eq_miso_split               MISO, 16QAM, 22 dB; runs of 7, 8, 40 and 6 pilots after
+                            the first cell of a pair, the first three split and
+                            marked, the last paired; every pair is sent as a pair
 eq_csi_wiener_8k            8K, 64QAM, 25 dB, bank 1, ``CTL_NVSH`` 8; mean CSI of
                             symbols 3 to 8 +0.09 dB from the true SNR, over 20
                             further seeds -0.01 dB (5 % to 95 %: -0.19 to +0.13)
@@ -493,7 +517,8 @@ carrier, and the longest wait measured was 4 cycles (limit ``TBL_WAIT_MAX``,
 64). The bound checker ``eq_chk`` asserts that an output beat holds until
 taken, that beats enter the pipeline at least three cycles apart, that the
 input queue and the FIFO never overflow, that a table access waits at most ``TBL_WAIT_MAX`` cycles, that
-``tbl_ack`` is one cycle long, and that ``tbl_rdata`` is zero outside an ack.
+``tbl_ack`` is one cycle long, that ``tbl_rdata`` is zero outside an ack, and
+that ``eq_split`` is set only on data cells.
 
 At the top level, ``make test TEST=mer_carrier_1k`` reads ``TBL_MER``
 right after the third period of 16 symbols has ended and
@@ -576,8 +601,8 @@ the unit handles as described, not as the interface would suggest.
   four taps, which the host must compute for the bank. No MISO factor was
   computed or run.
 * An A whose B arrives seven or more beats later (a run of non-data carriers
-  that fills the input queue) is equalized as SISO, and so is its B, although
-  the transmitter sent them as a pair. Both cells are then wrong.
+  that fills the input queue) is equalized as SISO, and so is its B. Both
+  cells are wrong and leave marked (section 3.2).
 * The first-frame P2 MER of t2_awgn_1k (20.30 dB against 23.53 dB for the
   float receiver) is attributed only in part, 0.45 dB to the acquisition
   bank (chest specification, section 3.4). The two noise-gain figures given

@@ -424,13 +424,14 @@
 #define BOL_OUT_I_LSB             0
 #define BOL_OUT_Q_LSB             16
 #define BOL_OUT_CSI_LSB           32
-#define BOL_OUT_USER_W            40
+#define BOL_OUT_USER_W            48
 #define BOL_OU_CIDX_LSB           0
 #define BOL_OU_SYM_LSB            15
 #define BOL_OU_STYPE_LSB          27
 #define BOL_OU_FRM_LSB            30
 #define BOL_OU_DISC_LSB           38
 #define BOL_OU_MISO_LSB           39
+#define BOL_OU_SPLIT_LSB          41
 
 #define BOL_STYPE_P1              0
 #define BOL_STYPE_P2              1

@@ -25,7 +25,7 @@ module bol_cell_chk (
     input wire           co_valid,
     input wire           co_ready,
     input wire [47:0]    co_data,
-    input wire [39:0]    co_user,
+    input wire [47:0]    co_user,
     input wire           co_last,
     input wire           co_l1
 );
@@ -108,13 +108,13 @@ module bol_cell_mux_chk #(
     input wire           cell_tvalid,
     input wire           cell_tready,
     input wire [47:0]    cell_tdata,
-    input wire [39:0]    cell_tuser,
+    input wire [47:0]    cell_tuser,
     input wire [1:0]     cell_tid,
     input wire           cell_tlast,
     input wire           l1_tvalid,
     input wire           l1_tready,
     input wire [47:0]    l1_tdata,
-    input wire [39:0]    l1_tuser,
+    input wire [47:0]    l1_tuser,
     input wire [1:0]     l1_tid,
     input wire           l1_tlast
 );

@@ -16,6 +16,12 @@ module eq_chk #(
     input logic [15:0] eq_k,
     input logic        eq_first,
     input logic        eq_last,
+    input logic [2:0]  eq_cls,
+    input logic        eq_split,
+    input logic        pair_take,
+    input logic        pair_head_a,
+    input logic        pair_full,
+    input logic        pair_split,
     input logic        tbl_req,
     input logic [3:0]  tbl_id,
     input logic        tbl_ack,
@@ -27,11 +33,12 @@ module eq_chk #(
 
   localparam TBL_MER = 4'd8;
   localparam TBL_WAIT_MAX = 64;
+  localparam CLS_DATA = 3'd0;
 
   // output stream holds until taken
   property p_eq_hold;
     @(posedge clk) disable iff (!rst_n)
-      eq_valid && !eq_ready |=> eq_valid && $stable({eq_re, eq_im, eq_csi, eq_k, eq_first, eq_last});
+      eq_valid && !eq_ready |=> eq_valid && $stable({eq_re, eq_im, eq_csi, eq_k, eq_first, eq_last, eq_split});
   endproperty
   a_eq_hold: assert property (p_eq_hold) else $error("eq_chk: output beat changed before accepted");
 
@@ -51,6 +58,14 @@ module eq_chk #(
   else $error("eq_chk: occupancy above the FIFO depth");
   a_fifo: assert property (@(posedge clk) disable iff (!rst_n) 4'(wr_ptr - rd_ptr) <= FIFO_DEPTH)
   else $error("eq_chk: output FIFO overflow");
+
+  // split pairs
+  a_split_data: assert property (@(posedge clk) disable iff (!rst_n)
+      eq_valid && eq_split |-> eq_cls == CLS_DATA)
+  else $error("eq_chk: split mark on a beat that is not a data cell");
+  a_split_full: assert property (@(posedge clk) disable iff (!rst_n)
+      pair_take && pair_head_a |-> pair_full && pair_split)
+  else $error("eq_chk: A left the queue unpaired without a full queue or unmarked");
 
   // table bus
   int unsigned tbl_wait;
@@ -82,6 +97,12 @@ bind bol_eq eq_chk u_eq_chk (
     .eq_k     (eq_k),
     .eq_first (eq_first),
     .eq_last  (eq_last),
+    .eq_cls   (eq_cls),
+    .eq_split (eq_split),
+    .pair_take  (u_pair.take),
+    .pair_head_a(u_pair.head_a),
+    .pair_full  (u_pair.full),
+    .pair_split (u_pair.out_split),
     .tbl_req  (tbl_req),
     .tbl_id   (tbl_id),
     .tbl_ack  (tbl_ack),

@@ -8,7 +8,7 @@ module bol_fv_cell_mux #(
     input wire              rst_n,
     input wire [   NCH-1:0] in_valid,
     input wire [NCH*48-1:0] in_data,
-    input wire [NCH*40-1:0] in_user,
+    input wire [NCH*48-1:0] in_user,
     input wire [   NCH-1:0] in_last,
     input wire [   NCH-1:0] in_l1,
     input wire              cell_tready,
@@ -16,17 +16,17 @@ module bol_fv_cell_mux #(
 );
 
   localparam CNT_W = 3;
-  localparam BEAT_W = 48 + 40 + 1 + 2;
+  localparam BEAT_W = 48 + 48 + 1 + 2;
 
   wire [NCH-1:0] in_ready;
   wire           cell_tvalid;
   wire [   47:0] cell_tdata;
-  wire [   39:0] cell_tuser;
+  wire [   47:0] cell_tuser;
   wire [    1:0] cell_tid;
   wire           cell_tlast;
   wire           l1_tvalid;
   wire [   47:0] l1_tdata;
-  wire [   39:0] l1_tuser;
+  wire [   47:0] l1_tuser;
   wire [    1:0] l1_tid;
   wire           l1_tlast;
 
@@ -72,7 +72,7 @@ module bol_fv_cell_mux #(
   // a source holds its beat, payload and port until it is taken
   reg [NCH-1:0] held_q;
   reg [NCH*48-1:0] data_q;
-  reg [NCH*40-1:0] user_q;
+  reg [NCH*48-1:0] user_q;
   reg [NCH-1:0] last_q;
   reg [NCH-1:0] l1_q;
   always @(posedge clk) begin
@@ -90,7 +90,7 @@ module bol_fv_cell_mux #(
         if (held_q[c]) begin
           assume (in_valid[c]);
           assume (in_data[c*48+:48] == data_q[c*48+:48]);
-          assume (in_user[c*40+:40] == user_q[c*40+:40]);
+          assume (in_user[c*48+:48] == user_q[c*48+:48]);
           assume (in_last[c] == last_q[c]);
           assume (in_l1[c] == l1_q[c]);
         end
@@ -138,12 +138,12 @@ module bol_fv_cell_mux #(
       for (k = 0; k < NCH; k = k + 1) begin
         if (take_cell[k]) begin
           sent_cell[k] <= sent_cell[k] + 1'b1;
-          beat_cell_q  <= {in_data[k*48+:48], in_user[k*40+:40], in_last[k], k[1:0]};
+          beat_cell_q  <= {in_data[k*48+:48], in_user[k*48+:48], in_last[k], k[1:0]};
           seq_cell_q   <= sent_cell[k];
         end
         if (take_l1[k]) begin
           sent_l1[k] <= sent_l1[k] + 1'b1;
-          beat_l1_q  <= {in_data[k*48+:48], in_user[k*40+:40], in_last[k], k[1:0]};
+          beat_l1_q  <= {in_data[k*48+:48], in_user[k*48+:48], in_last[k], k[1:0]};
           seq_l1_q   <= sent_l1[k];
         end
         if (out_cell && (cell_tid == k)) done_cell[k] <= done_cell[k] + 1'b1;

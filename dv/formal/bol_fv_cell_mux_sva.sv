@@ -9,19 +9,19 @@ module bol_fv_cell_mux_sva #(
     input wire [   NCH-1:0] in_valid,
     input wire [   NCH-1:0] in_ready,
     input wire [NCH*48-1:0] in_data,
-    input wire [NCH*40-1:0] in_user,
+    input wire [NCH*48-1:0] in_user,
     input wire [   NCH-1:0] in_last,
     input wire [   NCH-1:0] in_l1,
     input wire              cell_tvalid,
     input wire              cell_tready,
     input wire [      47:0] cell_tdata,
-    input wire [      39:0] cell_tuser,
+    input wire [      47:0] cell_tuser,
     input wire [       1:0] cell_tid,
     input wire              cell_tlast,
     input wire              l1_tvalid,
     input wire              l1_tready,
     input wire [      47:0] l1_tdata,
-    input wire [      39:0] l1_tuser,
+    input wire [      47:0] l1_tuser,
     input wire [       1:0] l1_tid,
     input wire              l1_tlast
 );
@@ -95,7 +95,7 @@ module bol_fv_cell_mux_sva #(
   genvar ch;
   generate
     for (ch = 0; ch < NCH; ch = ch + 1) begin : g_ch
-      wire [88:0] beat = {in_data[ch*48+:48], in_user[ch*40+:40], in_last[ch]};
+      wire [96:0] beat = {in_data[ch*48+:48], in_user[ch*48+:48], in_last[ch]};
 
       cell_payload : assert property (@(posedge clk) disable iff (!rst_n)
           take_cell[ch] |=> cell_tvalid && (cell_tid == ch) &&

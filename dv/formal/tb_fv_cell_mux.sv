@@ -12,7 +12,7 @@ module tb_fv_cell_mux;
 
   logic [   NCH-1:0] in_valid = '0;
   logic [NCH*48-1:0] in_data = '0;
-  logic [NCH*40-1:0] in_user = '0;
+  logic [NCH*48-1:0] in_user = '0;
   logic [   NCH-1:0] in_last = '0;
   logic [   NCH-1:0] in_l1 = '0;
   logic              cell_tready = 1'b0;
@@ -20,12 +20,12 @@ module tb_fv_cell_mux;
   wire  [   NCH-1:0] in_ready;
   wire               cell_tvalid;
   wire  [      47:0] cell_tdata;
-  wire  [      39:0] cell_tuser;
+  wire  [      47:0] cell_tuser;
   wire  [       1:0] cell_tid;
   wire               cell_tlast;
   wire               l1_tvalid;
   wire  [      47:0] l1_tdata;
-  wire  [      39:0] l1_tuser;
+  wire  [      47:0] l1_tuser;
   wire  [       1:0] l1_tid;
   wire               l1_tlast;
 
@@ -68,7 +68,7 @@ module tb_fv_cell_mux;
         if (!in_valid[c] || in_ready[c]) begin
           in_valid[c] <= ($urandom_range(99) < 60);
           in_data[c*48+:48] <= {$urandom, $urandom};
-          in_user[c*40+:40] <= {$urandom, $urandom};
+          in_user[c*48+:48] <= {$urandom, $urandom};
           in_last[c] <= $urandom_range(1);
           in_l1[c] <= ($urandom_range(99) < 30);
         end

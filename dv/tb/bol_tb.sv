@@ -52,13 +52,13 @@ module bol_tb;
   wire                  cell_tvalid;
   logic                 cell_tready;
   wire  [47:0]          cell_tdata;
-  wire  [39:0]          cell_tuser;
+  wire  [47:0]          cell_tuser;
   wire  [1:0]           cell_tid;
   wire                  cell_tlast;
   wire                  l1_tvalid;
   logic                 l1_tready;
   wire  [47:0]          l1_tdata;
-  wire  [39:0]          l1_tuser;
+  wire  [47:0]          l1_tuser;
   wire  [1:0]           l1_tid;
   wire                  l1_tlast;
   wire                  irq;
@@ -324,7 +324,7 @@ module bol_tb;
   longint    cell_beats;
   longint    l1_beats;
   bit [47:0] l1_data_q [NCH][$];
-  bit [39:0] l1_user_q [NCH][$];
+  bit [47:0] l1_user_q [NCH][$];
 
   always @(posedge clk) begin
     if (models_ready) begin

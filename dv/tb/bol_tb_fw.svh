@@ -278,7 +278,7 @@
   // the CSI of the cell, once the scrambling sign is removed.
   function automatic bit fw_take_l1(int c, ref real llr[L1_BITS]);
     bit [47:0] data;
-    bit [39:0] user;
+    bit [47:0] user;
     real       part[L1_BITS];
     real       value;
     int        got;

@@ -93,7 +93,7 @@
     real       sum;
     real       mag;
     bit [47:0] data;
-    bit [39:0] user;
+    bit [47:0] user;
     real       re;
     real       im;
     real       first_re;

@@ -89,7 +89,7 @@ package bol_tb_sb_pkg;
       if (errors <= max_report) $error("%s ch%0d: %s", name, channel, msg);
     endfunction
 
-    function void beat(bit [47:0] data, bit [39:0] user, bit last);
+    function void beat(bit [47:0] data, bit [47:0] user, bit last);
       cplx_t c;
       int    cidx;
       int    sym;

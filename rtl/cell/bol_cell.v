@@ -36,12 +36,13 @@ module bol_cell #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire        [183:0] eq_tag,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                eq_split,
 
     // cells to the output mux
     output wire        co_valid,
     input  wire        co_ready,
     output wire [47:0] co_data,
-    output wire [39:0] co_user,
+    output wire [47:0] co_user,
     output wire        co_last,
     output wire        co_l1,
 
@@ -116,6 +117,7 @@ module bol_cell #(
   reg last_s1;
   reg frame_end_s1;
   reg miso_s1;
+  reg split_s1;
   reg [CLS_W-1:0] eq_cls_s1;
   reg signed [K_W-1:0] k_s1;
   reg [OUT_DATA_W-1:0] data_s1;
@@ -131,6 +133,7 @@ module bol_cell #(
   reg last_s2;
   reg frame_end_s2;
   reg miso_s2;
+  reg split_s2;
   /* verilator lint_off UNUSEDSIGNAL */
   reg [CLS_W-1:0] eq_cls_s2;
   reg signed [K_W-1:0] k_s2;
@@ -168,6 +171,7 @@ module bol_cell #(
       last_s1      <= eq_last;
       frame_end_s1 <= eq_last && (in_sym == in_last_sym);
       miso_s1      <= in_cfg[CFG_MISO_LSB];
+      split_s1     <= eq_split;
       eq_cls_s1    <= eq_cls;
       k_s1         <= eq_k;
       data_s1      <= {eq_csi, eq_im, eq_re};
@@ -183,6 +187,7 @@ module bol_cell #(
       last_s2      <= last_s1;
       frame_end_s2 <= frame_end_s1;
       miso_s2      <= miso_s1;
+      split_s2     <= split_s1;
       eq_cls_s2    <= eq_cls_s1;
       k_s2         <= k_s1;
       data_s2      <= data_s1;
@@ -230,7 +235,17 @@ module bol_cell #(
     end
   end
 
-  wire [OUT_USER_W-1:0] user_common = {miso_s2, disc_s2, frm_s2, stype_s2, sym_s2, {CIDX_W{1'b0}}};
+  wire [OUT_USER_W-1:0] user_common = {
+    {(OUT_USER_W - OU_SPLIT_LSB - 1) {1'b0}},
+    split_s2,
+    {(OU_SPLIT_LSB - OU_MISO_LSB - 1) {1'b0}},
+    miso_s2,
+    disc_s2,
+    frm_s2,
+    stype_s2,
+    sym_s2,
+    {CIDX_W{1'b0}}
+  };
   wire [CELL_LEN_W-1:0] cell_l1 = {
     user_common | {{(OUT_USER_W - CIDX_W) {1'b0}}, cidx_l1}, data_s2
   };

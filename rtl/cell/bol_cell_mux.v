@@ -11,7 +11,7 @@ module bol_cell_mux #(
     input  wire [   NCH-1:0] in_valid,
     output wire [   NCH-1:0] in_ready,
     input  wire [NCH*48-1:0] in_data,
-    input  wire [NCH*40-1:0] in_user,
+    input  wire [NCH*48-1:0] in_user,
     input  wire [   NCH-1:0] in_last,
     input  wire [   NCH-1:0] in_l1,
 
@@ -19,7 +19,7 @@ module bol_cell_mux #(
     output wire        cell_tvalid,
     input  wire        cell_tready,
     output wire [47:0] cell_tdata,
-    output wire [39:0] cell_tuser,
+    output wire [47:0] cell_tuser,
     output wire [ 1:0] cell_tid,
     output wire        cell_tlast,
 
@@ -27,7 +27,7 @@ module bol_cell_mux #(
     output wire        l1_tvalid,
     input  wire        l1_tready,
     output wire [47:0] l1_tdata,
-    output wire [39:0] l1_tuser,
+    output wire [47:0] l1_tuser,
     output wire [ 1:0] l1_tid,
     output wire        l1_tlast
 );

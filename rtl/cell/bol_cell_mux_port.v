@@ -9,12 +9,12 @@ module bol_cell_mux_port #(
     input  wire [   NCH-1:0] in_valid,
     output wire [   NCH-1:0] in_take,
     input  wire [NCH*48-1:0] in_data,
-    input  wire [NCH*40-1:0] in_user,
+    input  wire [NCH*48-1:0] in_user,
     input  wire [   NCH-1:0] in_last,
     output reg               tvalid,
     input  wire              tready,
     output reg  [      47:0] tdata,
-    output reg  [      39:0] tuser,
+    output reg  [      47:0] tuser,
     output reg  [       1:0] tid,
     output reg               tlast
 );
@@ -27,17 +27,17 @@ module bol_cell_mux_port #(
   // inputs widened to the largest build
   reg [     3:0] valid_all;
   reg [4*48-1:0] data_all;
-  reg [4*40-1:0] user_all;
+  reg [4*48-1:0] user_all;
   reg [     3:0] last_all;
 
   always @(*) begin
     valid_all            = 4'd0;
     data_all             = {4 * 48{1'b0}};
-    user_all             = {4 * 40{1'b0}};
+    user_all             = {4 * 48{1'b0}};
     last_all             = 4'd0;
     valid_all[NCH-1:0]   = in_valid;
     data_all[NCH*48-1:0] = in_data;
-    user_all[NCH*40-1:0] = in_user;
+    user_all[NCH*48-1:0] = in_user;
     last_all[NCH-1:0]    = in_last;
   end
 
@@ -89,12 +89,12 @@ module bol_cell_mux_port #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tdata <= 48'd0;
-      tuser <= 40'd0;
+      tuser <= 48'd0;
       tid   <= 2'd0;
       tlast <= 1'b0;
     end else if (load) begin
       tdata <= data_all[grant*48+:48];
-      tuser <= user_all[grant*40+:40];
+      tuser <= user_all[grant*48+:48];
       tid   <= grant;
       tlast <= last_all[grant];
     end

@@ -49,6 +49,7 @@ module bol_eq #(
     output wire                eq_first,
     output wire                eq_last,
     output wire        [183:0] eq_tag,
+    output wire                eq_split,
     output wire        [ 63:0] eq_stat
 );
 
@@ -74,7 +75,8 @@ module bol_eq #(
   localparam IF_REF = IF_EH + EXP_W;
   localparam IF_CONST = IF_REF + FFT_W;
   localparam IF_COUNT = IF_CONST + CFG_CONST_W;
-  localparam INFO_W = IF_COUNT + 1;
+  localparam IF_SPLIT = IF_COUNT + 1;
+  localparam INFO_W = IF_SPLIT + 1;
 
   // the MER table is read only, and only the noise factors of Wiener writes
   // are taken
@@ -137,12 +139,13 @@ module bol_eq #(
   // ==========================================================================
   wire pair_valid;
   wire inject;
-  wire [INFO_W-1:0] pair_info;
+  wire [IF_SPLIT-1:0] pair_info;
+  wire pair_split;
   wire [31:0] pair_y, pair_h, pair_yp, pair_h2p;
   wire [1:0] pair_sign;
 
   bol_eq_pair #(
-      .INFO_W(INFO_W)
+      .INFO_W(IF_SPLIT)
   ) u_pair (
       .clk(clk),
       .rst_n(rst_n),
@@ -173,7 +176,8 @@ module bol_eq #(
       .out_h(pair_h),
       .out_yp(pair_yp),
       .out_h2p(pair_h2p),
-      .out_sign(pair_sign)
+      .out_sign(pair_sign),
+      .out_split(pair_split)
   );
 
   // ==========================================================================
@@ -215,7 +219,7 @@ module bol_eq #(
     else v_q <= {v_q[OUT_STAGE-1:0], inject};
   end
 
-  always @(posedge clk) info_q[0] <= pair_info;
+  always @(posedge clk) info_q[0] <= {pair_split, pair_info};
 
   genvar stage;
   generate
@@ -361,13 +365,14 @@ module bol_eq #(
   // ==========================================================================
   // Output FIFO
   // ==========================================================================
-  localparam ENTRY_W = 2 * CELL_W + CSI_W + CLS_W + K_W + 3;
+  localparam ENTRY_W = 2 * CELL_W + CSI_W + CLS_W + K_W + 4;
 
   reg [ENTRY_W-1:0] fifo_mem[0:FIFO_DEPTH-1];
   reg [FIFO_AW:0] wr_ptr_q, rd_ptr_q;
   wire [INFO_W-1:0] info_out = info_q[OUT_STAGE];
   wire fifo_push = v_q[OUT_STAGE];
   wire [ENTRY_W-1:0] fifo_in = {
+    info_out[IF_SPLIT],
     info_out[IF_PAR],
     info_out[IF_LAST],
     info_out[IF_FIRST],
@@ -401,9 +406,10 @@ module bol_eq #(
   assign eq_csi   = fifo_head[2*CELL_W+:CSI_W];
   assign eq_cls   = fifo_head[2*CELL_W+CSI_W+:CLS_W];
   assign eq_k     = fifo_head[2*CELL_W+CSI_W+CLS_W+:K_W];
-  assign eq_first = fifo_head[ENTRY_W-3];
-  assign eq_last  = fifo_head[ENTRY_W-2];
-  assign head_par = fifo_head[ENTRY_W-1];
+  assign eq_first = fifo_head[ENTRY_W-4];
+  assign eq_last  = fifo_head[ENTRY_W-3];
+  assign head_par = fifo_head[ENTRY_W-2];
+  assign eq_split = fifo_head[ENTRY_W-1];
   assign eq_tag   = tag_q[head_par];
 
 endmodule

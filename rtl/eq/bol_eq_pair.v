@@ -5,6 +5,7 @@
 // head of the queue until its B has arrived, and the beats between them keep
 // their order behind it. An A without a B (odd count, or a queue full of
 // other beats) leaves unpaired and is equalized as SISO, and so is its B.
+// A pair split by a full queue leaves both cells marked.
 module bol_eq_pair #(
     parameter INFO_W = 64
 ) (
@@ -26,7 +27,8 @@ module bol_eq_pair #(
     output wire [      31:0] out_h,
     output wire [      31:0] out_yp,
     output wire [      31:0] out_h2p,
-    output wire [       1:0] out_sign
+    output wire [       1:0] out_sign,
+    output wire              out_split
 );
 
   localparam DEPTH = 8;
@@ -46,6 +48,7 @@ module bol_eq_pair #(
   reg [31:0] h2p_q[0:DEPTH-1];
   reg [1:0] role_q[0:DEPTH-1];
   reg [DEPTH-1:0] paired_q;
+  reg [DEPTH-1:0] split_q;
   reg [AW:0] wr_q, rd_q;
 
   wire [AW:0] count = wr_q - rd_q;
@@ -72,6 +75,9 @@ module bol_eq_pair #(
                      : data_odd ? (released ? ROLE_NONE : ROLE_B)
                      : in_last ? ROLE_NONE : ROLE_A;
   wire pairs_now = accept && (role_in == ROLE_B) && open;
+
+  // a B whose A already left alone
+  wire split_in = in_pair && data_odd && released;
   wire closes_open = accept && in_last && open && !pairs_now;
 
   // the head A leaves unpaired when the queue is full without its B
@@ -117,11 +123,13 @@ module bol_eq_pair #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       paired_q <= {DEPTH{1'b0}};
+      split_q  <= {DEPTH{1'b0}};
       for (slot = 0; slot < DEPTH; slot = slot + 1) role_q[slot] <= ROLE_NONE;
     end else begin
       if (accept) begin
         role_q[wr]   <= role_in;
         paired_q[wr] <= 1'b0;
+        split_q[wr]  <= split_in;
       end
       if (pairs_now) paired_q[a_ptr_q] <= 1'b1;
       if (closes_open) role_q[a_ptr_q] <= ROLE_NONE;
@@ -162,5 +170,6 @@ module bol_eq_pair #(
   assign out_yp    = head_paired_a ? yp_q[rd] : head_b ? a_y_q : 32'd0;
   assign out_h2p   = head_paired_a ? h2p_q[rd] : head_b ? a_h2_q : 32'd0;
   assign out_sign  = head_paired_a ? SIGN_PLUS : head_b ? SIGN_MINUS : SIGN_NONE;
+  assign out_split = head_a || split_q[rd];
 
 endmodule

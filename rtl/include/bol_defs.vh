@@ -96,13 +96,14 @@ localparam OUT_DATA_W    = 48;
 localparam OUT_I_LSB     = 0;
 localparam OUT_Q_LSB     = 16;
 localparam OUT_CSI_LSB   = 32;
-localparam OUT_USER_W    = 40;
+localparam OUT_USER_W    = 48;
 localparam OU_CIDX_LSB   = 0;
 localparam OU_SYM_LSB    = OU_CIDX_LSB + CIDX_W;
 localparam OU_STYPE_LSB  = OU_SYM_LSB + SYM_W;
 localparam OU_FRM_LSB    = OU_STYPE_LSB + STYPE_W;
 localparam OU_DISC_LSB   = OU_FRM_LSB + FRM_W;
 localparam OU_MISO_LSB   = OU_DISC_LSB + 1;
+localparam OU_SPLIT_LSB  = OU_MISO_LSB + 2;   // bit 40 reserved
 
 // ---------------------------------------------------------------------------
 // Channel events, one pulse bit each

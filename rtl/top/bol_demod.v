@@ -33,7 +33,7 @@ module bol_demod #(
     output wire        cell_tvalid,
     input  wire        cell_tready,
     output wire [47:0] cell_tdata,
-    output wire [39:0] cell_tuser,
+    output wire [47:0] cell_tuser,
     output wire [ 1:0] cell_tid,
     output wire        cell_tlast,
 
@@ -41,7 +41,7 @@ module bol_demod #(
     output wire        l1_tvalid,
     input  wire        l1_tready,
     output wire [47:0] l1_tdata,
-    output wire [39:0] l1_tuser,
+    output wire [47:0] l1_tuser,
     output wire [ 1:0] l1_tid,
     output wire        l1_tlast,
 
@@ -287,6 +287,7 @@ module bol_demod #(
       wire                        eq_first;
       wire                        eq_last;
       wire        [     JT_W-1:0] eq_tag;
+      wire                        eq_split;
       wire                        cell_ev_discont;
 
       // ------------------------------------------------------------------------
@@ -609,6 +610,7 @@ module bol_demod #(
           .eq_first   (eq_first),
           .eq_last    (eq_last),
           .eq_tag     (eq_tag),
+          .eq_split   (eq_split),
           .eq_stat    (ch_stat[(ch*ST_NUNIT+ST_EQ)*STAT_W+:STAT_W])
       );
 
@@ -641,6 +643,7 @@ module bol_demod #(
           .eq_first            (eq_first),
           .eq_last             (eq_last),
           .eq_tag              (eq_tag),
+          .eq_split            (eq_split),
           .co_valid            (co_valid[ch]),
           .co_ready            (co_ready[ch]),
           .co_data             (co_data[ch*OUT_DATA_W+:OUT_DATA_W]),

@@ -32,10 +32,11 @@ module tb_cell;
   logic [2:0]         eq_cls = 0;
   logic               eq_first = 0, eq_last = 0;
   logic [JT_W-1:0]    eq_tag = '0;
+  logic               eq_split = 1'b0;
   wire                co_valid, co_last, co_l1;
   logic               co_ready = 0;
   wire  [47:0]        co_data;
-  wire  [39:0]        co_user;
+  wire  [47:0]        co_user;
   wire                cell_frame_done, cell_frame_done_bank, cell_ev_discont;
 
   bol_cell dut (
@@ -62,6 +63,7 @@ module tb_cell;
       .eq_first            (eq_first),
       .eq_last             (eq_last),
       .eq_tag              (eq_tag),
+      .eq_split            (eq_split),
       .co_valid            (co_valid),
       .co_ready            (co_ready),
       .co_data             (co_data),
@@ -107,7 +109,7 @@ module tb_cell;
 
   typedef struct {
     logic [47:0] data;
-    logic [39:0] user;
+    logic [47:0] user;
     logic last;
   } cell_t;
 
@@ -123,7 +125,7 @@ module tb_cell;
     beat_t b;
     cell_t c;
     logic [47:0] data;
-    logic [39:0] user;
+    logic [47:0] user;
     logic [31:0] k, first, last, cls, re, im, csi, sym, stype, frm, bank, disc, out_en, flag;
     fd = $fopen({dir, "/tbl.hex"}, "r");
     if (fd == 0) $fatal(1, "missing %s/tbl.hex", dir);
@@ -235,6 +237,7 @@ module tb_cell;
     eq_re    = b.re;
     eq_im    = b.im;
     eq_csi   = b.csi;
+    eq_split = (b.cls == 3'd0) && (b.k % 11 == 5);
     eq_tag   = '0;
     eq_tag[JT_SYM_LSB+:SYM_W]     = b.sym;
     eq_tag[JT_STYPE_LSB+:STYPE_W] = b.stype;

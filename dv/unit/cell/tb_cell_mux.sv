@@ -17,11 +17,11 @@ module tb_cell_mux;
   logic [NCH-1:0]    in_valid = '0, in_last = '0, in_l1 = '0;
   wire  [NCH-1:0]    in_ready;
   logic [NCH*48-1:0] in_data = '0;
-  logic [NCH*40-1:0] in_user = '0;
+  logic [NCH*48-1:0] in_user = '0;
   wire               cell_tvalid, cell_tlast, l1_tvalid, l1_tlast;
   logic              cell_tready = 0, l1_tready = 0;
   wire  [47:0]       cell_tdata, l1_tdata;
-  wire  [39:0]       cell_tuser, l1_tuser;
+  wire  [47:0]       cell_tuser, l1_tuser;
   wire  [1:0]        cell_tid, l1_tid;
 
   bol_cell_mux #(
@@ -94,7 +94,7 @@ module tb_cell_mux;
     in_l1[ch] = run_l1[ch];
     in_last[ch] = (run_left[ch] == 0);
     in_data[ch*48+:48] = payload(ch, sent[ch]);
-    in_user[ch*40+:40] = {8'd0, sent[ch]};
+    in_user[ch*48+:48] = {16'd0, sent[ch]};
   endtask
 
   // inputs change at the falling edge; handshakes are read just after it,
@@ -127,7 +127,7 @@ module tb_cell_mux;
     end
   end
 
-  task automatic port_beat(int port, logic [47:0] data, logic [39:0] user, logic [1:0] tid,
+  task automatic port_beat(int port, logic [47:0] data, logic [47:0] user, logic [1:0] tid,
                            logic last);
     int ch = data[33:32];
     int seq = data[31:0];

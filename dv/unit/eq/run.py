@@ -36,11 +36,28 @@ def decide(x, const):
     return axis(x.real) + 1j * axis(x.imag)
 
 
-def miso_pairs(cls):
-    """Data cells paired in order; a pair with seven or more other carriers
-    between its cells is left unpaired (the input queue holds eight beats)."""
+QUEUE_GAP = 7
+
+
+def sent_pairs(cls):
+    """Data cells paired in order, as the transmitters send them."""
     data = np.nonzero(cls == CLS_DATA)[0]
-    return [(a, b) for a, b in zip(data[0::2], data[1::2]) if b - a - 1 < 7]
+    return list(zip(data[0::2], data[1::2]))
+
+
+def miso_pairs(cls):
+    """Pairs that the equalizer combines: those with fewer than seven other
+    carriers between their cells (the input queue holds eight beats)."""
+    return [(a, b) for a, b in sent_pairs(cls) if b - a - 1 < QUEUE_GAP]
+
+
+def split_cells(cls):
+    """Cells of the pairs that the equalizer splits, each marked."""
+    mark = np.zeros(len(cls), dtype=bool)
+    for a, b in sent_pairs(cls):
+        if b - a - 1 >= QUEUE_GAP:
+            mark[a] = mark[b] = True
+    return mark
 
 
 def block_exp(values, target=2**14):
@@ -122,9 +139,10 @@ def make_stimulus(args, rng):
         if sym % 3 == 2 and not args.wiener:
             cls[rng.choice(ktot, 20, replace=False)] = CLS_TPS
         if args.miso and sym == 3:
-            # runs of pilots after a first cell of a pair: nine overflow the
-            # input queue, six do not
-            for start, run in ((100, 9), (200, 6)):
+            # runs of pilots after a first cell of a pair: seven and more
+            # overflow the input queue, six do not
+            runs = [int(v) for v in args.miso_gaps.split(",")]
+            for start, run in zip(range(100, 100 * (len(runs) + 1), 100), runs):
                 data = np.nonzero(cls == CLS_DATA)[0]
                 first = data[0::2][data[0::2] >= start][0]
                 cls[first + 1:first + 1 + run] = CLS_SP
@@ -141,7 +159,7 @@ def make_stimulus(args, rng):
         y = gain * (h_true * x + noise)
         h2 = np.zeros(ktot, dtype=complex)
         if args.miso:
-            for a, b in miso_pairs(cls):
+            for a, b in sent_pairs(cls):
                 y[a] = gain * (h_true[a] * x[a] - h2_true[a] * np.conj(x[b]) + noise[a])
                 y[b] = gain * (h_true[b] * x[b] + h2_true[b] * np.conj(x[a]) + noise[b])
             h2 = gain * (h2_true + np.sqrt(sigma2 / 20 / 2) * (rng.standard_normal(ktot) + 1j * rng.standard_normal(ktot)))
@@ -270,6 +288,8 @@ def main():
     parser.add_argument("--snr", type=float, default=25.0)
     parser.add_argument("--nvsh", type=int, default=6)
     parser.add_argument("--miso", action="store_true")
+    parser.add_argument("--miso-gaps", default="9,6",
+                        help="runs of pilots after the first cell of a pair in symbol 3")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--name", default="eq_cells")
     parser.add_argument("--verilator", action="store_true")
@@ -342,6 +362,15 @@ def main():
         k_rtl = rows[:, 0]
         if not np.array_equal(k_rtl, np.tile(np.arange(ktot), args.symbols)):
             failures.append(f"stream {name}: carrier order")
+        # a cell of a pair that the equalizer split must carry the mark, and
+        # no other cell may
+        mark_ref = np.concatenate([split_cells(sym["cls"]) if args.miso
+                                   else np.zeros(ktot, dtype=bool) for sym in symbols])
+        mark_rtl = rows[:, 8].astype(bool) if rows.shape[1] > 8 else np.zeros(len(rows), dtype=bool)
+        print(f"FIGURE eq split MISO cells {int(mark_ref.sum())}, marked {int(mark_rtl.sum())}, "
+              f"mismatches {int(np.sum(mark_ref != mark_rtl))} (target 0)")
+        if np.any(mark_ref != mark_rtl):
+            failures.append(f"stream {name}: split-pair marks {int(np.sum(mark_ref != mark_rtl))} wrong")
         sat = (np.abs(x_ref.real) >= 8 - 2**-12) | (np.abs(x_ref.imag) >= 8 - 2**-12)
         err = np.abs(x_rtl[~sat] - x_ref[~sat])
         rms = 10 * np.log10(np.mean(err**2))

@@ -41,6 +41,7 @@ module tb_eq;
   wire signed [15:0]     eq_k;
   wire                   eq_first, eq_last;
   wire [JT_W-1:0]        eq_tag;
+  wire                   eq_split;
   wire [63:0]            eq_stat;
 
   bol_eq #(
@@ -85,6 +86,7 @@ module tb_eq;
       .eq_first   (eq_first),
       .eq_last    (eq_last),
       .eq_tag     (eq_tag),
+      .eq_split   (eq_split),
       .eq_stat    (eq_stat)
   );
 
@@ -154,8 +156,8 @@ module tb_eq;
   always @(posedge clk) begin
     if (rst_n && eq_valid && eq_ready) begin
       if (logging)
-        $fwrite(out_fd, "O %0d %0d %0d %0d %0d %0d %0d %0d\n", eq_k, eq_re, eq_im, eq_csi,
-                eq_cls, eq_first, eq_last, eq_tag[JT_SYM_LSB+:SYM_W]);
+        $fwrite(out_fd, "O %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", eq_k, eq_re, eq_im, eq_csi,
+                eq_cls, eq_first, eq_last, eq_tag[JT_SYM_LSB+:SYM_W], eq_split);
       if (logging && eq_first) $fwrite(out_fd, "V %0d\n", stat_exp);
       n_out <= n_out + 1;
     end
