@@ -417,8 +417,6 @@ Registers and tables:
 * The constellation capture holds 8,192 cells at 32K, less than a symbol.
   Firmware captures a long symbol in parts by stepping ``G_CON_K0``.
 * ``C_CTRL.STOP_TABLES`` is writable but has no function.
-* ``TBL_MER`` has no snapshot of a complete period, so a read may span a
-  partial period; ``mer_carrier_1k`` prints its median and does not check it.
 * ``EV_SIG_LOSS``, ``EV_FIFO_OVF`` and the table timeout are not covered by
   the interrupt-line tests: the first is not provoked by them, the second
   cannot be provoked at the top level, and no stimulus keeps a table owner

@@ -379,8 +379,10 @@ Id    Name              Words             Layout
                                           write only
 7     ``TBL_CHFILT``    32                channel filter coefficients, layout in the resampler
                                           section
-8     ``TBL_MER``       2^MAX_FFT_LOG2    MER accumulators, one word per carrier, read only,
-                                          layout in the equalizer section
+8     ``TBL_MER``       2^MAX_FFT_LOG2    MER accumulators of the last complete period, one
+                                          word per carrier, and the period word in the last
+                                          word, read only, layout and reading rule in the
+                                          equalizer specification (section 3.8)
 9     ``TBL_CIR_CAP``   2^(MAX_FFT_LOG2   impulse-response capture, read only at select 4,
                         - 1)              word n = bin n of the job, Q [31:16], I [15:0]
 10    ``TBL_CON_CAP``   2^(MAX_FFT_LOG2   constellation capture, read only at select 4,
@@ -523,6 +525,12 @@ waits for its acknowledge
 Frame-done pulse in the cycle of a load        ignored; the older bank is freed by the next
                                                pulse
 ``C_IRQST`` clear and a new event on one bit   the event wins and the bit stays set
+``TBL_MER`` read and the swap of the MER sets  the read returns the word of the set that was
+                                               complete in its first RAM cycle; the period
+                                               word read before and after the carriers shows
+                                               the swap (equalizer specification, 3.8)
+``TBL_MER`` read and a channel restart         a read whose first RAM cycle follows the
+                                               restart returns zero
 Capture read and a capture that starts in its  refused with ``pslverr``, the capture runs
 first access cycle
 Capture control write (byte 0) and the first   the write wins, the beat starts no capture

@@ -43,8 +43,10 @@ Port                 Dir     Width   Meaning
 ``cfg_banks``        in      768     both configuration banks, ``CFG_CONST``, ``CFG_MISO``,
                                      ``CFG_WBANK``, ``CFG_DX``, ``CFG_P2DX``, ``CFG_KTOT`` and
                                      ``CFG_LDATA`` read
-``ctl_restart``      in      1       clears the noise estimate and the MER period
-``tbl_*``            in/out          table bus, ``TBL_MER`` read only; the address and
+``ctl_restart``      in      1       clears the noise estimate, the MER period in progress
+                                     and the complete MER set
+``tbl_*``            in/out          table bus, ``TBL_MER`` read only (complete set and
+                                     period word, section 3.8); the address and
                                      ``tbl_wdata[31:16]`` of ``TBL_WIENER`` writes are read
                                      for the noise factors (section 3.6)
 ``chest_wiener_wr``  in      1       ``bol_chest`` writes the ``TBL_WIENER`` word on the bus
@@ -390,23 +392,50 @@ point is the level times one grid step in Q3.12. A pilot's error is taken agains
 error but are still written. P2 symbols are not counted.
 
 The energy ``(e_re^2 + e_im^2) / 2^8`` (unit power = 2^16) is added to word
-``k`` of a ``K_max`` by 32-bit RAM, saturating. The first counted symbol
-after a reset or restart opens a period. The first symbol of every period of
-``CTL_MERN`` counted symbols (zero counts as one) writes instead of adding,
-and so does a carrier above the highest carrier written in the period. The
-read of carrier ``k`` and the write of the previous carrier are two cycles
-apart and beats are three cycles apart, so there is no read-after-write
-hazard and one cycle in three is free for the table bus.
+``k`` of a ``K_max`` by 32-bit accumulator set, saturating. There are two such
+sets. One accumulates the period in progress while the other holds the last
+complete period, and table reads see only the complete one, so every reading
+covers exactly one whole period. The first counted symbol after a reset or
+restart opens a period. A period closes with the last beat of its
+``CTL_MERN``-th counted symbol (zero counts as one). ``CTL_MERN`` is sampled at
+each symbol's last beat, so a new value also ends a period already longer than
+it. The first symbol of every period writes instead of adding, and so does a
+carrier above the highest carrier written in the period, so a set needs no
+clearing pass. The read of carrier ``k`` and the write of the previous
+carrier are two cycles apart and beats are three cycles apart, so there is
+no read-after-write hazard.
 
-The MER of carrier ``k`` over a complete period is
-``10 log10(CTL_MERN * 2^16 / word)`` dB against unit signal power. A table
-read of a carrier not yet written in the period returns zero. A period that
-ends while firmware reads the table is seen by the period count in
-``eq_stat``, which firmware reads before and after the table. Because the
-first symbol of a period overwrites the words, a complete period can be read
-only from the end of its last symbol to the first beat of the next counted
-symbol. A read at any other time returns the period in progress, whose words
-hold fewer than ``CTL_MERN`` symbols.
+The sets swap in the cycle after the last beat of a period is written
+(stage m5). The set that accumulated it becomes the complete set, with its
+highest written carrier and its symbol count, and the next counted symbol
+writes into the other set. The next beat reaches its read at m3 no earlier
+than one cycle after the swap, because beats are three cycles apart. The
+datapath and the table bus therefore never address the same set in one cycle,
+and a table read needs no free datapath cycle. A table read selects its set
+in its first RAM cycle, so a read that meets the swap returns the word of the
+period that was complete when it started.
+
+The period word, word ``2^MAX_FFT_LOG2 - 1`` of ``TBL_MER``, lies above every
+carrier and describes the complete set. Its fields are listed below.
+
+=========  ====================================================================
+Bits       Field
+=========  ====================================================================
+[15:0]     periods completed since reset or restart, wrapping at 65,536; zero
+           while no period has completed
+[31:16]    counted symbols in the complete period
+=========  ====================================================================
+
+The MER of carrier ``k`` is ``10 log10(n * 2^16 / word)`` dB against unit
+signal power, with ``n`` the symbol count of the period word. A carrier not
+written in the complete period reads zero, and so does every carrier while
+no period has completed. A restart clears the period in progress and the
+complete set, so readings start again with the first period that completes
+after it. Firmware reads the period word, then the carriers, then the period
+word again. When the two period words are equal every carrier word belongs to
+that period. When they differ a swap fell between the reads, and firmware
+reads the carriers again. Bits [31:24] of ``eq_stat`` carry bits [7:0] of the
+same period count, so firmware can time the reading after a swap.
 
 4 Fixed-Point Table
 ===================
@@ -510,22 +539,36 @@ eq_csi_p2_16qam             16QAM, 22 dB, symbol 2 a P2 symbol, which takes the 
                             factor of bank ``(CFG_WBANK + 1) mod 8``
 eq_factor_clamp             the data factor written as 0xFFFF, a sign-extended
                             negative coefficient, must act as 1.0
+eq_mer_snapshot             64QAM, 13 symbols, MER periods of 2 symbols, table reads
+                            back to back in traffic, each carrier read between two
+                            reads of the period word
 ==========================  ========================================================
 
-Each table read in traffic must return at most the final value of its
-carrier, and the longest wait measured was 4 cycles (limit ``TBL_WAIT_MAX``,
-64). The bound checker ``eq_chk`` asserts that an output beat holds until
+In every test each table read in traffic is placed between two reads of the
+period word. Its value must equal, exactly, the word of the period that
+either read names, computed in integers from the cells that the unit
+delivered (zero while no period has completed), and the final table must be
+the last complete period. In ``eq_mer_snapshot`` (``make test
+TEST=eq_mer_snapshot``) 3,120 reads saw periods 1 to 6, three of them
+spanned a swap and two had their RAM cycle in the swap cycle. The restart
+input is not driven by the unit testbench, so the clearing of the complete
+set by a restart is not tested there.
+
+The longest wait of a table read measured was 4 cycles (limit
+``TBL_WAIT_MAX``, 64). The bound checker ``eq_chk`` asserts that an output beat holds until
 taken, that beats enter the pipeline at least three cycles apart, that the
 input queue and the FIFO never overflow, that a table access waits at most ``TBL_WAIT_MAX`` cycles, that
-``tbl_ack`` is one cycle long, that ``tbl_rdata`` is zero outside an ack, and
-that ``eq_split`` is set only on data cells.
+``tbl_ack`` is one cycle long, that ``tbl_rdata`` is zero outside an ack,
+that ``eq_split`` is set only on data cells, that an A leaves the queue
+unpaired only from a full queue and marked, that a MER set swap never falls
+in the cycle of a beat's accumulator read, and that each swap advances the
+period count by one.
 
 At the top level, ``make test TEST=mer_carrier_1k`` reads ``TBL_MER``
 right after the third period of 16 symbols has ended and
-``make test TEST=mer_carrier_open_1k`` reads one open period after 34
-counted symbols. On the carriers that are data in every symbol, the median of
-table MER minus the MER of the cells that left in the period was +0.009 dB
-and +0.008 dB. Accumulator saturation is not tested.
+``make test TEST=mer_carrier_open_1k`` reads it inside a period of 8
+symbols. Both compare the last complete period with the cells that left in
+it. Accumulator saturation is not tested.
 
 6 Synthesis
 ===========
@@ -537,7 +580,9 @@ At the slow corner with the 2.5 ns clock (``make synth-unit UNIT=eq``,
 the leading-one position of the ``|H|^2`` reciprocal to the scaled
 ``Y conj(H)`` (``zs_re_s10``, now in ``u_cell``) at -167 ps. The product of the residual power
 and the noise factor (ending at ``u_nv.rsq_s7``) is at -72 ps before repair.
-The accumulators take 14 ``fakeram7_2048x39`` macros. The unit has not been
+The accumulators took 14 ``fakeram7_2048x39`` macros. The second accumulator
+set of section 3.8 doubles that to 28, and the unit has not been
+synthesized with it. The unit has not been
 laid out since the noise factors were added.
 
 The full-size synthesis (``make synth``) found the CSI rounding, then a
@@ -559,7 +604,7 @@ Bits       Field
            squared FFT output units, taken at the first beat of the last symbol;
            -128 with a zero mantissa when no continual pilot had been taken
            since reset or restart before that symbol
-[31:24]    MER period count, wraps
+[31:24]    MER periods completed, bits [7:0] of the period word count, wraps
 [63:32]    error energy of the last counted symbol, unit power = 2^16, saturating
 =========  ======================================================================
 

@@ -22,6 +22,10 @@ module eq_chk #(
     input logic        pair_head_a,
     input logic        pair_full,
     input logic        pair_split,
+    input logic        mer_clear,
+    input logic        mer_beat_m3,
+    input logic        mer_swap,
+    input logic [15:0] mer_periods,
     input logic        tbl_req,
     input logic [3:0]  tbl_id,
     input logic        tbl_ack,
@@ -67,6 +71,13 @@ module eq_chk #(
       pair_take && pair_head_a |-> pair_full && pair_split)
   else $error("eq_chk: A left the queue unpaired without a full queue or unmarked");
 
+  // MER sets swap only between beats, and every swap counts one period
+  a_swap_gap: assert property (@(posedge clk) disable iff (!rst_n) mer_swap |-> !mer_beat_m3)
+  else $error("eq_chk: MER set swap in the cycle of a beat's accumulator read");
+  a_swap_count: assert property (@(posedge clk) disable iff (!rst_n)
+      mer_swap && !mer_clear |=> mer_periods == 16'($past(mer_periods) + 1))
+  else $error("eq_chk: MER period count not advanced by a swap");
+
   // table bus
   int unsigned tbl_wait;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -103,6 +114,10 @@ bind bol_eq eq_chk u_eq_chk (
     .pair_head_a(u_pair.head_a),
     .pair_full  (u_pair.full),
     .pair_split (u_pair.out_split),
+    .mer_clear  (ctl_restart),
+    .mer_beat_m3(u_mer.v_m3),
+    .mer_swap   (u_mer.swap_m5),
+    .mer_periods(u_mer.done_periods_q),
     .tbl_req  (tbl_req),
     .tbl_id   (tbl_id),
     .tbl_ack  (tbl_ack),

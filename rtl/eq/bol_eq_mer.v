@@ -214,6 +214,8 @@ module bol_eq_mer #(
   wire [ACC_W:0] sym_sum_next = (first_m3 ? {(ACC_W + 1) {1'b0}} : {1'b0, sym_sum_q})
                               + {{(ACC_W + 1 - ENG_W) {1'b0}}, eng_m3};
   wire [ACC_W-1:0] sym_sum_sat = sym_sum_next[ACC_W] ? {ACC_W{1'b1}} : sym_sum_next[ACC_W-1:0];
+  wire [15:0] sym_count_next = sym_count_q + 16'd1;
+  wire period_end = v_m3 && last_m3 && (sym_count_next >= period_len);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,12 +225,10 @@ module bol_eq_mer #(
       k_max_valid_q <= 1'b0;
       sym_sum_q     <= {ACC_W{1'b0}};
       mer_sym_sum   <= {ACC_W{1'b0}};
-      mer_period    <= 8'd0;
     end else if (mer_clear) begin
       sym_count_q   <= 16'd0;
       sym_clear_q   <= 1'b0;
       k_max_valid_q <= 1'b0;
-      mer_period    <= 8'd0;
     end else if (v_m3) begin
       sym_clear_q <= sym_clear;
       sym_sum_q   <= sym_sum_sat;
@@ -238,12 +238,7 @@ module bol_eq_mer #(
       end
       if (last_m3) begin
         mer_sym_sum <= sym_sum_sat;
-        if (sym_count_q + 16'd1 >= period_len) begin
-          sym_count_q <= 16'd0;
-          mer_period  <= mer_period + 8'd1;
-        end else begin
-          sym_count_q <= sym_count_q + 16'd1;
-        end
+        sym_count_q <= period_end ? 16'd0 : sym_count_next;
       end
     end
   end
@@ -252,8 +247,7 @@ module bol_eq_mer #(
   // Accumulator read-modify-write
   // ==========================================================================
   // Beats are at least three cycles apart, so the read of one carrier (m3)
-  // and the write of the previous one (m5) never fall in the same cycle and
-  // the cycle between them is left to the table bus.
+  // and the write of the previous one (m5) never fall in the same cycle.
   reg              v_m4;
   reg              clear_m4;
   reg  [ENG_W-1:0] eng_m4;
@@ -263,8 +257,8 @@ module bol_eq_mer #(
   reg  [   AW-1:0] addr_m5;
 
   wire             dp_read = v_m3 && in_range && !beat_clear;
-  wire [ACC_W-1:0] ram_rdata;
-  wire [  ACC_W:0] acc_sum = {1'b0, ram_rdata} + {{(ACC_W + 1 - ENG_W) {1'b0}}, eng_m4};
+  wire [ACC_W-1:0] dp_rdata;
+  wire [  ACC_W:0] acc_sum = {1'b0, dp_rdata} + {{(ACC_W + 1 - ENG_W) {1'b0}}, eng_m4};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -286,44 +280,121 @@ module bol_eq_mer #(
   end
 
   // ==========================================================================
+  // Set swap
+  // ==========================================================================
+  // The swap waits for the write of the period's last beat at m5. The next
+  // beat reads at m3 three or more cycles after the last one, so it already
+  // sees the new accumulating set.
+  reg               swap_m4;
+  reg               swap_m5;
+  reg        [15:0] symbols_m4;
+  reg        [15:0] symbols_m5;
+  reg               acc_set_q;
+  reg               done_valid_q;
+  reg signed [15:0] done_k_max_q;
+  reg        [15:0] done_periods_q;
+  reg        [15:0] done_symbols_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swap_m4 <= 1'b0;
+      swap_m5 <= 1'b0;
+    end else begin
+      swap_m4 <= period_end && !mer_clear;
+      swap_m5 <= swap_m4 && !mer_clear;
+    end
+  end
+
+  always @(posedge clk) begin
+    symbols_m4 <= sym_count_next;
+    symbols_m5 <= symbols_m4;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_set_q      <= 1'b0;
+      done_valid_q   <= 1'b0;
+      done_k_max_q   <= 16'sd0;
+      done_periods_q <= 16'd0;
+      done_symbols_q <= 16'd0;
+    end else if (mer_clear) begin
+      done_valid_q   <= 1'b0;
+      done_periods_q <= 16'd0;
+      done_symbols_q <= 16'd0;
+    end else if (swap_m5) begin
+      acc_set_q      <= !acc_set_q;
+      done_valid_q   <= k_max_valid_q;
+      done_k_max_q   <= k_max_q;
+      done_periods_q <= done_periods_q + 16'd1;
+      done_symbols_q <= symbols_m5;
+    end
+  end
+
+  always @(*) mer_period = done_periods_q[7:0];
+
+  // ==========================================================================
   // Table reads
   // ==========================================================================
-  reg  tbl_busy_q;
-  wire tbl_hit = tbl_req && (tbl_id == TBL_MER) && !tbl_busy_q && !tbl_ack;
-  wire tbl_filled = k_max_valid_q && ({1'b0, tbl_addr} <= k_max_q);
-  wire port_free = !dp_read && !v_m5;
-  wire tbl_read = tbl_hit && !tbl_we && tbl_filled && port_free;
-  wire tbl_done_now = tbl_hit && (tbl_we || !tbl_filled);
+  // Reads use the complete set only, which the datapath never addresses, so
+  // a read is served in its first cycle.
+  localparam [31:0] PERIOD_ADDR = (32'd1 << MAX_FFT_LOG2) - 32'd1;
+
+  reg              tbl_busy_q;
+  reg              read_set_q;
+  wire [ACC_W-1:0] done_rdata;
+  wire             tbl_hit = tbl_req && (tbl_id == TBL_MER) && !tbl_busy_q && !tbl_ack;
+  wire             tbl_period = ({17'd0, tbl_addr} == PERIOD_ADDR);
+  wire             tbl_filled = done_valid_q && ({1'b0, tbl_addr} <= done_k_max_q);
+  wire             tbl_read = tbl_hit && !tbl_we && !tbl_period && tbl_filled;
+  wire             tbl_done_now = tbl_hit && (tbl_we || tbl_period || !tbl_filled);
+  wire [     31:0] period_word = {done_symbols_q, done_periods_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tbl_busy_q <= 1'b0;
+      read_set_q <= 1'b0;
       tbl_ack    <= 1'b0;
       tbl_rdata  <= 32'd0;
     end else begin
       tbl_busy_q <= tbl_read;
-      tbl_ack    <= tbl_busy_q || tbl_done_now;
-      tbl_rdata  <= tbl_busy_q ? ram_rdata : 32'd0;
+      if (tbl_read) read_set_q <= !acc_set_q;
+      tbl_ack <= tbl_busy_q || tbl_done_now;
+      if (tbl_busy_q) tbl_rdata <= done_rdata;
+      else if (tbl_done_now && !tbl_we && tbl_period) tbl_rdata <= period_word;
+      else tbl_rdata <= 32'd0;
     end
   end
 
   // ==========================================================================
-  // Accumulator memory
+  // Accumulator sets
   // ==========================================================================
-  wire ram_ce = dp_read || v_m5 || tbl_read;
-  wire ram_we = v_m5;
-  wire [AW-1:0] ram_addr = v_m5 ? addr_m5 : dp_read ? k_m3[AW-1:0] : tbl_addr[AW-1:0];
+  wire [ACC_W-1:0] set_rdata[0:1];
 
-  bol_ram_sp #(
-      .DEPTH(K_MAX),
-      .WIDTH(ACC_W)
-  ) u_acc (
-      .clk  (clk),
-      .ce   (ram_ce),
-      .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(acc_m5),
-      .rdata(ram_rdata)
-  );
+  genvar set;
+  generate
+    for (set = 0; set < 2; set = set + 1) begin : g_set
+      wire accumulating = (acc_set_q == set[0]);
+      wire set_ce = accumulating ? (dp_read || v_m5) : tbl_read;
+      wire set_we = accumulating && v_m5;
+      wire [AW-1:0] set_addr = !accumulating ? tbl_addr[AW-1:0]
+                             : v_m5 ? addr_m5 : k_m3[AW-1:0];
+
+      bol_ram_sp #(
+          .DEPTH(K_MAX),
+          .WIDTH(ACC_W)
+      ) u_acc (
+          .clk  (clk),
+          .ce   (set_ce),
+          .we   (set_we),
+          .addr (set_addr),
+          .wdata(acc_m5),
+          .rdata(set_rdata[set])
+      );
+    end
+  endgenerate
+
+  // the datapath reads at m3 and adds at m4, with no swap in between
+  assign dp_rdata   = set_rdata[acc_set_q];
+  assign done_rdata = set_rdata[read_set_q];
 
 endmodule

@@ -37,6 +37,44 @@ def decide(x, const):
 
 
 QUEUE_GAP = 7
+GRID_SCALE = {0: 362, 1: 810, 2: 1659, 3: 3338}
+GRID_STEP = {0: 2896, 1: 1295, 2: 632, 3: 314}
+CLS_P2P = 3
+
+
+def error_energy(re, im, cls, ref, const):
+    """Error energy of equalized Q3.12 cells as the MER accumulators form it,
+    in integers: decision on the grid, pilot reference rounded to Q3.12,
+    energy truncated to 2^-16 of unit power."""
+    limit = LEVELS[const] - 1
+    def level(x):
+        odd = 2 * ((x * GRID_SCALE[const]) >> 21) + 1
+        return np.clip(odd, -limit, limit)
+    pilot = (cls == CLS_SP) | (cls == CLS_CP) | (cls == CLS_P2P)
+    data = cls == CLS_DATA
+    ref_q12 = (ref + 2) >> 2
+    err_re = np.where(pilot, re - ref_q12, np.where(data, re - level(re) * GRID_STEP[const], 0))
+    err_im = np.where(pilot, im, np.where(data, im - level(im) * GRID_STEP[const], 0))
+    return (err_re * err_re + err_im * err_im) >> 8
+
+
+def period_words(rows, symbols, args, ktot, period):
+    """Exact accumulator words of every complete period, from the cells that
+    the equalizer delivered."""
+    sums, words, count = np.zeros(ktot, dtype=np.int64), [], 0
+    for index, sym in enumerate(symbols):
+        if index == args.p2_symbol:
+            continue
+        cells = rows[index * ktot:(index + 1) * ktot]
+        ref = np.round(sym["ref"] * 2**14).astype(np.int64)
+        energy = error_energy(cells[:, 1].astype(np.int64), cells[:, 2].astype(np.int64),
+                              cells[:, 4], ref, args.const)
+        sums = energy if count == 0 else np.minimum(sums + energy, 2**32 - 1)
+        count += 1
+        if count == period:
+            words.append(sums)
+            count = 0
+    return words
 
 
 def sent_pairs(cls):
@@ -193,7 +231,7 @@ def make_stimulus(args, rng):
 
 def float_model(args, symbols, ktot):
     """Floating-point receiver on the quantized inputs."""
-    cells, csi, mer_acc = [], [], np.zeros(ktot)
+    cells, csi, mer_syms = [], [], []
     nv, taken = 0.0, 0
     nv_sym = []
     for sym in symbols:
@@ -243,7 +281,11 @@ def float_model(args, symbols, ktot):
         pil = (cls == CLS_SP) | (cls == CLS_CP)
         err = np.where(pil, xc - sym["ref"], err)
         if not p2:
-            mer_acc += np.abs(err) ** 2
+            mer_syms.append(np.abs(err) ** 2)
+    # sums over each complete period of the counted symbols
+    period = args.mer_period if args.mer_period else len(mer_syms)
+    mer_acc = [np.sum(mer_syms[start:start + period], axis=0)
+               for start in range(0, len(mer_syms) - period + 1, period)]
     return cells, csi, mer_acc, nv_sym
 
 
@@ -273,7 +315,7 @@ def parse(path):
             current = streams.setdefault(parts[1], {"O": [], "R": [], "V": []})
             continue
         key = parts[0]
-        if key in ("M", "N", "S", "T", "W"):
+        if key in ("M", "N", "S", "T", "W", "Q", "X"):
             streams.setdefault(key, []).append([int(v) for v in parts[1:]])
         else:
             current[key].append([int(v) for v in parts[1:]])
@@ -308,6 +350,10 @@ def main():
     parser.add_argument("--factor-written", type=int, default=-1,
                         help="data factor field as written, if other than --factor")
     parser.add_argument("--p2-symbol", type=int, default=-1, help="symbol sent as a P2 symbol")
+    parser.add_argument("--read-gap", type=int, default=39,
+                        help="longest idle gap of the table reader in traffic, cycles")
+    parser.add_argument("--mer-period", type=int, default=0,
+                        help="counted symbols of a MER period, all of them if zero")
     parser.add_argument("--factor-p2", type=int, default=0x5000,
                         help="P2 noise factor of the bank above, Q1.15")
     args = parser.parse_args()
@@ -318,6 +364,7 @@ def main():
 
     written = args.factor if args.factor_written < 0 else args.factor_written
     counted = args.symbols - (1 if 0 <= args.p2_symbol < args.symbols else 0)
+    period = args.mer_period if args.mer_period else counted
     rng = np.random.default_rng(args.seed)
     build = os.path.join(ROOT, "build", "eq", args.name)
     os.makedirs(build, exist_ok=True)
@@ -331,10 +378,10 @@ def main():
            "-f", "rtl/common/common.f", "-f", "rtl/macros/macros.f", "-f", "rtl/eq/eq.f",
            "dv/checkers/eq_chk.sv", "dv/unit/eq/tb_eq.sv",
            f"+stim={stim}", f"+out={out}", f"+beats={len(beats)}", f"+ktot={ktot}",
-           f"+const={args.const}", f"+nvsh={args.nvsh}", f"+mern={counted}",
+           f"+const={args.const}", f"+nvsh={args.nvsh}", f"+mern={period}",
            f"+miso={int(args.miso)}", f"+wbank={args.wbank}", f"+factor_data={args.factor}",
            f"+factor_p2={args.factor_p2}", f"+factor_written={written}",
-           f"+p2dx={P2_SPACING}", f"+dx={WIENER_DX if args.wiener else 12}"]
+           f"+p2dx={P2_SPACING}", f"+read_gap={args.read_gap}", f"+dx={WIENER_DX if args.wiener else 12}"]
     if args.verilator:
         cmd.insert(1, "--verilator")
     env = dict(os.environ)
@@ -442,24 +489,49 @@ def main():
     print(f"FIGURE eq noise variance vs float {nv_err:+.3f} dB (target 0.1 dB)")
     if abs(nv_err) > 0.1:
         failures.append(f"noise variance {nv_err:.3f} dB")
-    # per-carrier MER
+    # per-carrier MER of the last complete period
+    complete = counted // period
     for key in ("M", "N"):
         acc = np.array([row[1] for row in res[key]], dtype=float) / 2**16
-        ok = (mer_acc > 1e-6) & (acc > 0)
-        mer_rtl = 10 * np.log10(counted / acc[ok])
-        mer_flt = 10 * np.log10(counted / mer_acc[ok])
+        ok = (mer_acc[complete - 1] > 1e-6) & (acc > 0)
+        mer_rtl = 10 * np.log10(period / acc[ok])
+        mer_flt = 10 * np.log10(period / mer_acc[complete - 1][ok])
         diff = np.abs(mer_rtl - mer_flt)
         print(f"FIGURE eq per-carrier MER vs float table {key}: mean {mer_flt.mean():.2f} dB, "
               f"max difference {diff.max():.3f} dB, median {np.median(diff):.4f} dB (target 0.1 dB)")
         if np.median(diff) > 0.1 or np.percentile(diff, 99) > 0.5:
             failures.append(f"MER table {key}: difference {diff.max():.3f} dB")
-    # reads in traffic never exceed the final value of their carrier
-    final = {row[0]: row[1] for row in res["M"]}
-    bad = [r for r in res["A"]["R"] if r[1] > final[r[0]]]
-    print(f"FIGURE eq table reads in traffic {len(res['A']['R'])}, longest wait {res['W'][0][0]} cycles "
-          f"(limit 64)")
+    # Every table word belongs to one complete period, exactly as the period
+    # word read before and after it says. A read that meets a swap may hold
+    # either period.
+    for name, key, index in (("A", "M", 0), ("C", "N", 1)):
+        exact = period_words(np.array(res[name]["O"]), symbols, args, ktot, period)
+        final = np.array([row[1] for row in res[key]])
+        word = res["Q"][index][0]
+        if word != (complete | period << 16) or not np.array_equal(final, exact[complete - 1]):
+            failures.append(f"stream {name}: final table or period word {word:#x} is not "
+                            f"period {complete} of {period} symbols")
+    exact = period_words(np.array(res["A"]["O"]), symbols, args, ktot, period)
+    bad, swaps, periods_seen = 0, 0, set()
+    for addr, data, before, after in res["A"]["R"]:
+        allowed = set()
+        for word in {before, after}:
+            number, length = word & 0xFFFF, word >> 16
+            if number == 0:
+                allowed.add(0 if length == 0 else -1)
+            elif length == period and number <= len(exact):
+                allowed.add(int(exact[number - 1][addr]))
+                periods_seen.add(number)
+            else:
+                allowed.add(-1)
+        swaps += before != after
+        bad += data not in allowed
+    print(f"FIGURE eq table reads in traffic {len(res['A']['R'])}, {swaps} across a swap, "
+          f"{res['X'][0][0]} in the swap cycle, "
+          f"periods seen {sorted(periods_seen)}, {bad} not a word of the period read beside "
+          f"them (target 0), longest wait {res['W'][0][0]} cycles (limit 64)")
     if bad or res["W"][0][0] > 64 or not res["A"]["R"]:
-        failures.append(f"table reads in traffic: {len(bad)} above final value")
+        failures.append(f"table reads in traffic: {bad} not of a complete period")
     beats_n, cycles = res["T"][0]
     print(f"FIGURE eq throughput {cycles / beats_n:.2f} cycles a cell (target 4 or fewer)")
     if cycles / beats_n > 4:

@@ -95,6 +95,7 @@ module tb_eq;
   // ==========================================================================
   reg [159:0] stim[0:MAX_BEATS-1];
   integer n_beats, k_total, constel, nvsh, mern, seed, valid_pct, ready_pct, miso;
+  integer read_gap;
   integer wbank, factor_data, factor_p2, factor_written, spacing, p2_spacing;
   integer out_fd;
   string stim_path, out_path;
@@ -187,17 +188,30 @@ module tb_eq;
     end
   endtask
 
+  // Each carrier read in traffic sits between two reads of the period word,
+  // which tell the period it belongs to.
+  localparam PERIOD_WORD = (1 << 15) - 1;
   integer max_wait = 0;
   always @(posedge clk) begin : reader
-    reg [31:0] data;
+    reg [31:0] data, period_before, period_after;
     integer addr;
     if (reader_on && !tbl_req) begin
       addr = $urandom % k_total;
+      table_read(PERIOD_WORD, period_before);
+      if (wait_cycles > max_wait) max_wait = wait_cycles;
       table_read(addr, data);
       if (wait_cycles > max_wait) max_wait = wait_cycles;
-      if (logging) $fwrite(out_fd, "R %0d %0d\n", addr, data);
-      repeat ($urandom % 40) @(posedge clk);
+      table_read(PERIOD_WORD, period_after);
+      if (wait_cycles > max_wait) max_wait = wait_cycles;
+      if (logging) $fwrite(out_fd, "R %0d %0d %0d %0d\n", addr, data, period_before, period_after);
+      repeat ($urandom % (read_gap + 1)) @(posedge clk);
     end
+  end
+
+  // carrier reads whose RAM cycle is the cycle of a set swap
+  integer swap_reads = 0;
+  always @(posedge clk) begin
+    if (logging && u_dut.u_mer.swap_m5 && u_dut.u_mer.tbl_read) swap_reads <= swap_reads + 1;
   end
 
   // ==========================================================================
@@ -276,6 +290,7 @@ module tb_eq;
     if (!$value$plusargs("valid=%d", valid_pct)) valid_pct = 70;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 60;
     if (!$value$plusargs("wbank=%d", wbank)) wbank = 0;
+    if (!$value$plusargs("read_gap=%d", read_gap)) read_gap = 39;
     if (!$value$plusargs("dx=%d", spacing)) spacing = 12;
     if (!$value$plusargs("p2dx=%d", p2_spacing)) p2_spacing = 6;
     if (!$value$plusargs("factor_data=%d", factor_data)) factor_data = 32768;
@@ -319,6 +334,8 @@ module tb_eq;
       table_read(i, word);
       $fwrite(out_fd, "M %0d %0d\n", i, word);
     end
+    table_read(PERIOD_WORD, word);
+    $fwrite(out_fd, "Q %0d\n", word);
     $fwrite(out_fd, "S %0d %0d %0d %0d\n", eq_stat[15:0], stat_exp,
             eq_stat[31:24], eq_stat[63:32]);
 
@@ -362,7 +379,10 @@ module tb_eq;
       table_read(i, word);
       $fwrite(out_fd, "N %0d %0d\n", i, word);
     end
+    table_read(PERIOD_WORD, word);
+    $fwrite(out_fd, "Q %0d\n", word);
     $fwrite(out_fd, "W %0d\n", max_wait);
+    $fwrite(out_fd, "X %0d\n", swap_reads);
     $fclose(out_fd);
     $display("tb_eq: stream done, %0d cycles", cycle);
     $finish;
