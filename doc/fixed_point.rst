@@ -101,9 +101,10 @@ Pilot residual              eq     20 bits          nearest             yes     
 Noise factor                eq     Q1.15            nearest (host)      clamp 1.0        see the CSI paragraph               eq_csi_wiener_8k
 Corrected residual power    eq     52 bits          truncation          yes              included below                      eq_cells_256qam_rand
 Noise variance              eq     52 bits          truncation          yes              included below                      eq_cells_qpsk_low
-CSI                         eq     Q12.4            nearest             yes              0.0015 % beyond output rounding     eq_csi_wiener_8k
+CSI                         eq     binary16         nearest             65,504           max relative 5.0e-4 with the        eq_csi_range_40db
+                                                                                         2^-11 rounding
 Decision scale              eq     Q4.8             truncation          none             in the MER figure                   eq_cells_256qam_rand
-Error energy                eq     2^-16            truncation          none             median 0.04 dB, max 0.40 dB per     eq_cells_256qam_rand
+Error energy                eq     2^-16            nearest             none             median 0.03 dB, max 0.22 dB per     eq_cells_256qam_rand
                                                                                          carrier (256QAM, 32 dB)
 MER word                    eq     32 bits          none                yes              not measured at saturation          none
 Cell, CSI                   cell   48               none                none             none (copy)                         cell_t2
@@ -120,7 +121,9 @@ equalizer figures were taken with 64QAM at 25 dB SNR (1K) and 16QAM at 20 dB
 SNR (8K), against a float receiver on the same quantized inputs.
 
 CSI is the cell's signal-to-noise ratio, ``|H|^2 / sigma^2`` as a linear
-ratio in Q12.4. The noise variance comes from the residuals of the continual
+ratio in IEEE 754 binary16, whose relative step of 2^-11 holds from -42.1 dB
+to 48.2 dB, so that a noiseless channel (40 dB) and the peaks of a
+frequency-selective one stay inside the range. The noise variance comes from the residuals of the continual
 pilots away from the band edges, each multiplied by the noise factor that is
 loaded with the Wiener bank. The factor is ``1 / (1 + (A_cp / A_col)^2 G)``,
 with ``G`` the mean noise gain of the estimate at a continual pilot, the sum

@@ -121,22 +121,33 @@ Bits       Field    Format
 =========  =======  ====================================================================
 [15:0]     I        equalized in-phase part, signed Q3.12, constellation units
 [31:16]    Q        equalized quadrature part, signed Q3.12
-[47:32]    CSI      ``|H|^2 / sigma^2`` of the cell, unsigned Q12.4, saturated
+[47:32]    CSI      ``|H|^2 / sigma^2`` of the cell, IEEE 754 binary16, sign bit zero
 =========  =======  ====================================================================
 
 Constellations have unit average power, so a 16QAM point of value 3 lies at
 ``3 / sqrt(10)``.
 
 CSI is the estimated signal-to-noise ratio of the cell as a linear power
-ratio, ``CSI / 16``: the power of a unit-power constellation point through
-the cell's channel estimate over the noise variance, both in the same units
+ratio: the power of a unit-power constellation point through the cell's
+channel estimate over the noise variance, both in the same units
 (``|H_k|^2 / sigma^2``). The noise variance is corrected for the noise of the
 channel estimate with the factors loaded with the Wiener banks, so that the
 mean CSI of a symbol's data cells matches the mean per-cell SNR of the channel.
-In the first symbol after a reset or restart, which finds no noise estimate,
-the CSI of a cell rests on the continual pilots of that symbol below its
-carrier, and the cells below the first of them carry full scale. The
-equalizer specification gives the rule in sections 3.5 to 3.7.
+
+The field is a half-precision floating-point number (IEEE 754 binary16) with
+the sign bit zero, so CSI is ``2^(E - 15) (1 + F / 1024)`` with the exponent
+``E`` in bits [46:42] and the fraction ``F`` in bits [41:32]. Its relative
+step is 2^-11 (0.004 dB) over the whole range, from 2^-14 (-42.1 dB) to
+65,504 (48.2 dB). A smaller CSI reads 0x0000, which is also the CSI of a zero
+channel estimate. A larger one reads 65,504 (0x7BFF) with the CSI-invalid
+flag of the tag. Subnormals, infinities and NaN never occur.
+
+A cell whose CSI rests on no noise estimate reads 0x0000 with the CSI-invalid
+flag. These are the cells of the first symbol after a reset or restart that
+come before its first continual pilot, and every cell of a symbol that
+follows no continual pilot at all (the TPS cells of a DVB-T acquisition
+configuration). The equalizer specification gives the rule in sections 3.5
+to 3.7.
 
 3.2 TUSER
 ---------
@@ -157,7 +168,7 @@ Bits       Field        Meaning
 [37:30]    frame        frame index, modulo 256
 [38]       discont      first symbol after lost or dropped data on this channel
 [39]       MISO         the symbol's configuration bank has ``CFG_MISO`` set
-[40]       reserved     zero
+[40]       CSI invalid  the CSI field is not the cell's SNR estimate (3.1)
 [41]       split        MISO cell of an Alamouti pair equalized alone, value wrong
 [47:42]    reserved     zero
 =========  ===========  ================================================================

@@ -444,16 +444,15 @@ Channel estimation, MISO and CSI:
   shape CSI is about 2.7 dB high. In DVB-T all continual pilots sit at one
   phase, which moves CSI by about 0.5 dB.
 * CSI counts the interpolation error at the continual pilots as noise, so it
-  reads low under a 0 dB echo (``csi_echo_1k``). CSI saturates at 36.1 dB,
-  below the 40 dB operating range. In the first symbol after a restart the
-  cells below its first continual pilot carry full-scale CSI and the others
-  follow that symbol's own pilots. In a CSI-weighted combine those
-  full-scale cells weigh about ten times more than later cells (found by
-  reasoning, not tested).
+  reads low under a 0 dB echo (``csi_echo_1k``). In the first symbol after a
+  restart the cells after its first continual pilot follow that symbol's own
+  pilots, so at 1K their mean CSI lies 1.55 dB above the true SNR
+  (``eq_csi_wiener_1k``); the cells before it read zero and are marked
+  invalid.
 * After a restart, symbols of the old generation may take the factor of a
   newly loaded bank. A factor written as a sign-extended coefficient becomes
-  0 or is clamped to 1.0, factors cannot be read back, and the cell tag has
-  no CSI-valid bit.
+  0 (every cell then marked CSI invalid) or is clamped to 1.0, and factors
+  cannot be read back.
 
 Scheduling and implementation:
 

@@ -387,7 +387,8 @@ Id    Name              Words             Layout
                         - 1)              word n = bin n of the job, Q [31:16], I [15:0]
 10    ``TBL_CON_CAP``   2^(MAX_FFT_LOG2   constellation capture, read only at select 4,
                         - 1)              cell n in words 2n (Q [31:16], I [15:0]) and
-                                          2n + 1 (carrier [31:16], CSI [15:0])
+                                          2n + 1 (carrier [31:16], CSI [15:0] as on the
+                                          cell port)
 ====  ================  ================  ===================================================
 
 A word address at or beyond a table's size is refused. Ids 11 to 15 are

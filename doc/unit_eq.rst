@@ -57,6 +57,8 @@ Port                 Dir     Width   Meaning
 ``eq_*``             out     stream  equalized beats, same order and tags
 ``eq_split``         out     1       with ``eq_valid``: cell of an Alamouti pair equalized
                                      alone as SISO (section 3.2)
+``eq_csi_invalid``   out     1       with ``eq_valid``: ``eq_csi`` is not the cell's SNR
+                                     estimate (section 3.7)
 ``eq_stat``          out     64      status word, section 7
 ===================  ======  ======  =========================================================
 
@@ -165,7 +167,7 @@ configuration), whose pilot pattern is not yet known, so that their
 estimates, made with the wrong pattern, do not corrupt it. Under a DVB-T
 acquisition configuration the estimate therefore stays empty until firmware
 loads a configuration with ``CFG_LDATA`` set, and the TPS cells of those
-symbols carry the full-scale CSI of section 3.7. A continual pilot below
+symbols carry zero CSI with the CSI-invalid flag (section 3.7). A continual pilot below
 carrier ``3 S`` or above ``K_total - 1 - 4 S`` is also left out, with ``S``
 the column spacing of the symbol (``CFG_P2DX`` for a P2 symbol, ``CFG_DX``
 otherwise), because the band-edge rule of the interpolator repeats edge
@@ -195,31 +197,31 @@ before that symbol's first beat.
 A symbol whose first beat finds no estimate (no continual pilot taken since
 reset or restart) instead follows the estimate as its own continual pilots
 update it. The CSI of each of its cells uses the estimate formed from the
-continual pilots of the symbol that lie below the cell's carrier, so only the
-cells below the first continual pilot taken carry full-scale CSI. This is
+continual pilots of the symbol that lie below the cell's carrier. The cells
+below the first continual pilot taken have no estimate at all. Their CSI
+reads zero with the CSI-invalid flag (section 3.7), so that a decoder that
+weights cells by CSI gives them no weight instead of full weight. This is
 normally the first P2 symbol after a restart. Its CSI rests on few pilots
 near the bottom of the band, and the mean over the symbol is biased high by
 about ``n / (n - 1)`` for a cell above ``n`` pilots, which is the price of
 giving CSI to cells that leave before the rest of the symbol's pilots have
-been seen. The table below gives the mean CSI of the data cells of such a
-symbol against the true mean SNR in the unit tests (25 dB, bank 1), and the
-share of its data cells at full scale.
+been seen. The table below gives the mean CSI of the valid data cells of
+such a symbol against the true mean SNR in the unit tests (bank 1), and the
+share of its data cells marked invalid.
 
-======================  =====  ==================  ==================
-Test                    FFT    Mean CSI error      Cells at full scale
-======================  =====  ==================  ==================
-eq_csi_wiener_8k        8K     +0.61 dB            1.2 %
-eq_csi_wiener_8k_first  8K     +0.59 dB            1.2 %
-eq_csi_wiener_1k        1K     +3.04 dB            5.4 %
-======================  =====  ==================  ==================
+======================  =====  =====  ==================  ==================
+Test                    FFT    SNR    Mean CSI error      Cells invalid
+======================  =====  =====  ==================  ==================
+eq_csi_wiener_8k        8K     25 dB  +0.04 dB            1.2 %
+eq_csi_wiener_8k_first  8K     25 dB  +0.01 dB            1.2 %
+eq_csi_range_40db       8K     40 dB  +0.22 dB            1.2 %
+eq_csi_wiener_1k        1K     25 dB  +1.55 dB            5.4 %
+======================  =====  =====  ==================  ==================
 
-The full-scale cells below the first pilot make most of the 1K figure. At
-the top level (``make test TEST=csi_awgn_1k``) the first P2 symbol after the
-restart read 0.07 dB above the receiver's per-cell SNR with 5.3 % of its
-cells at full scale, while the next P2 symbols of that first frame read 1.3
-to 2.2 dB below it. Such a symbol is marked in ``eq_stat`` by a variance
-exponent of -128 with a zero mantissa (section 7), which no estimate
-produces.
+At 1K the symbol has about 18 continual pilots, so the running estimate of
+its first cells rests on one to three of them. Such a symbol is also marked
+in ``eq_stat`` by a variance exponent of -128 with a zero mantissa
+(section 7), which no estimate produces.
 
 The residual is formed at s4, squared at s5 and summed at s6, multiplied by
 ``c`` at s7, and the update is written at s8. The first beat of a symbol
@@ -297,8 +299,8 @@ unchanged, and both keep their values through the reset.
 Because the factor shares its word with a coefficient, a host that writes
 word ``b * 256`` as a sign-extended coefficient (for example a table restored
 by read and write) writes a factor of 0x0000 for a positive tap and 0xFFFF
-for a negative one. The first gives a zero variance and full-scale CSI, the
-second is taken as 1.0, which removes no bias. The unit cannot tell these
+for a negative one. The first gives a zero variance, so zero CSI with the
+invalid flag, and the second is taken as 1.0, which removes no bias. The unit cannot tell these
 from intended values (section 8).
 
 The factors of the 6-carrier image, used at 1K and 8K, are listed below,
@@ -333,13 +335,32 @@ linear ratio, not in dB. For a cell ``Y = H x + n`` with ``E|x|^2 = 1`` and
 with ``H`` the channel estimate of the cell (in an Alamouti pair the
 combined denominator ``|H_A|^2 + |H2_B|^2``) and ``sigma^2`` the corrected
 noise variance of section 3.5, both in squared FFT output units. ``eq_csi``
-holds CSI in unsigned Q12.4, so CSI is ``eq_csi / 16``, and it saturates at
-65,535 (36.1 dB). It is formed as ``mant_H * r_sigma`` (18 by 18 bits)
-shifted right by ``14 + s_sigma - s_H - 2 (e_h - e_c)`` with rounding. The
-product is registered at s15, the rounding term is added at s16, the shift is
-taken at s17 and the result is saturated at s18, the last stage. A zero
-variance gives full scale and a zero estimate gives zero. Pilots, TPS and P2
-cells get CSI by the same formula, which does not include a pilot's boost.
+holds CSI as an IEEE 754 binary16 number with the sign bit zero (interface
+specification, section 3.1). A floating-point field is used because a
+fixed-point 16-bit field cannot hold both the resolution needed near 0 dB
+and the range above the 40 dB of a noiseless channel, where the peaks of a
+frequency-selective channel lie several dB higher.
+
+The product ``P = mant_H * r_sigma`` of the two Q1.17 mantissas (18 by 18
+bits, Q2.34) lies in (0.5, 2), so its leading one is bit 34 or bit 33 and no
+variable shift is needed. With ``L`` that position and
+``d = s_sigma - s_H - 2 (e_h - e_c)``, CSI is ``P 2^(-34)`` times
+``2^(12 - d)``, and the binary16 exponent is ``E = L - 7 - d``. The ten bits
+below the leading one are rounded to nearest (half up) into the fraction,
+and a carry out of the fraction increments ``E``. The product and ``d`` are
+registered at s15, the leading one is taken and the rounding term added at
+s16, the carry is folded into the exponent at s17, and the range is applied
+at s18, the last stage:
+
+* ``E`` of 31 or more saturates to 0x7BFF (65,504) and sets the CSI-invalid
+  flag;
+* ``E`` of 0 or less gives 0x0000, a valid CSI below 2^-14;
+* a zero estimate gives 0x0000, valid;
+* a zero variance gives 0x0000 and sets the CSI-invalid flag (section 3.5).
+
+The flag leaves with the beat as ``eq_csi_invalid``, and ``bol_cell`` places
+it in bit 40 of the cell tag. Pilots, TPS and P2 cells get CSI by the same
+formula, which does not include a pilot's boost.
 
 Averaged over the data cells of a symbol, ``10 log10`` of the mean CSI is
 the mean per-cell SNR ``|H_k|^2 / sigma^2`` of the channel, to the accuracy
@@ -391,7 +412,8 @@ point is the level times one grid step in Q3.12. A pilot's error is taken agains
 ``ce_ref`` (rounded from Q2.14 to Q3.12). TPS, RT and NULL carriers give zero
 error but are still written. P2 symbols are not counted.
 
-The energy ``(e_re^2 + e_im^2) / 2^8`` (unit power = 2^16) is added to word
+The energy ``(e_re^2 + e_im^2) / 2^8`` (unit power = 2^16), rounded to
+nearest, is added to word
 ``k`` of a ``K_max`` by 32-bit accumulator set, saturating. There are two such
 sets. One accumulates the period in progress while the other holds the last
 complete period, and table reads see only the complete one, so every reading
@@ -461,16 +483,20 @@ Noise factor           Q1.15     nearest     clamp 1.0   rounded by the host, ab
                                                          (relative 2^-14.8 at 0.4226)
 Corrected power        52 bits   truncation  yes         included in the variance figure      eq_cells_256qam_rand
 Noise variance         52 bits   truncation  yes         included above                       eq_cells_256qam_rand
-CSI                    Q12.4     nearest     yes         0.0015 % beyond output rounding      eq_csi_wiener_8k
+CSI                    binary16  nearest     65,504      max relative 5.0e-4, the rounding    eq_csi_range_40db
+                                                           of 2^-11 (4.9e-4) included
 Decision scale         Q4.8      truncation  none        in the MER figure                    eq_cells_256qam_rand
-Error energy           2^-16     truncation  none        median 0.04 dB, max 0.40 dB per      eq_cells_256qam_rand
-                                                         carrier (256QAM, 32 dB)
+Error energy           2^-16     nearest     none        median 0.03 dB, max 0.22 dB per      eq_cells_256qam_rand
+                                                         carrier (256QAM, 32 dB); median
+                                                         0.03 dB at 40 dB                     eq_csi_range_40db
 MER word               32 bits   none        yes         not measured at saturation           not measured
 =====================  ========  ==========  ==========  ===================================  ======================
 
 The figures are printed by the tests and run with ``make test TEST=<name>``.
 The test thresholds are the unit's own: cell error below -66 dB rms and
-4 LSB peak, CSI within 0.5 LSB plus 0.2 %, noise variance within 0.1 dB,
+4 LSB peak, CSI within 2^-11 plus 0.2 % relative, with zero and the invalid
+flag exactly where no estimate exists and 0x7BFF with the flag exactly above
+the range, noise variance within 0.1 dB,
 per-carrier MER median within 0.1 dB, the reciprocal within 2^-16, and the
 mean CSI of the data cells within 0.3 dB of the true mean SNR. In the tests
 with further seeds of the float receiver (``--model-seeds``) the last limit
@@ -535,6 +561,9 @@ eq_csi_wiener_8k_first      as eq_csi_wiener_8k from symbol 1, right after the
 eq_csi_wiener_1k            1K, about 18 continual pilots a symbol, otherwise as
                             eq_csi_wiener_8k; over 20 seeds +0.04 dB (-0.75 to
                             +1.02), half of the seeds beyond 0.3 dB
+eq_csi_range_40db           as eq_csi_wiener_8k at 40 dB; no data cell above the
+                            range, mean CSI of symbols 3 to 8 -0.03 dB from the
+                            true SNR, per-carrier MER median within 0.03 dB
 eq_csi_p2_16qam             16QAM, 22 dB, symbol 2 a P2 symbol, which takes the P2
                             factor of bank ``(CFG_WBANK + 1) mod 8``
 eq_factor_clamp             the data factor written as 0xFFFF, a sign-extended
@@ -669,15 +698,9 @@ the unit handles as described, not as the interface would suggest.
   computed for that difference. Such an estimate needs a store of one
   residual per continual pilot and is not built.
 * In a symbol that starts with no estimate (section 3.5) the cells below the
-  first continual pilot carry full-scale CSI and the later ones the running
-  estimate, often ten or more times lower at 25 dB. A decoder that weights
-  copies of one bit by CSI, as the L1 decoding of P2 symbol 0 does, then
-  leans on the copies among the first cells. Before this rule every cell of
-  such a symbol had full-scale CSI and all copies weighed the same. No
-  low-SNR test of the first L1 decode after a restart was run.
-* CSI saturates at 36.1 dB, below the 40 dB MER of the noiseless case, where
-  every data cell reads 65,535. With a 0 dB echo at a mean SNR of 34 dB about
-  28 % of the cells saturate and the mean CSI reads about 0.3 dB low.
+  first continual pilot carry zero CSI with the invalid flag, and the later
+  ones the running estimate of the symbol's own pilots, which rests on few
+  pilots. No low-SNR test of the first L1 decode after a restart was run.
 * The pilot-residual rounding is copied by the unit's float model, so its
   contribution is not measured against an unrounded receiver.
 * A restart frees the non-current configuration bank while symbols of the
@@ -687,4 +710,5 @@ the unit handles as described, not as the interface would suggest.
 * A stopped channel may take Wiener writes while symbols are still in flight.
   Their coefficients change at once and their factor at the next symbol.
 * A factor written as a sign-extended coefficient is 0x0000 or 0xFFFF
-  (section 3.6). Zero gives full-scale CSI. The factor cannot be read back.
+  (section 3.6). Zero gives a zero variance, so every cell then reads zero
+  CSI with the invalid flag. The factor cannot be read back.

@@ -431,6 +431,7 @@
 #define BOL_OU_FRM_LSB            30
 #define BOL_OU_DISC_LSB           38
 #define BOL_OU_MISO_LSB           39
+#define BOL_OU_INVALID_LSB        40
 #define BOL_OU_SPLIT_LSB          41
 
 #define BOL_STYPE_P1              0

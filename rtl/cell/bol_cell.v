@@ -37,6 +37,7 @@ module bol_cell #(
     input  wire        [183:0] eq_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                eq_split,
+    input  wire                eq_csi_invalid,
 
     // cells to the output mux
     output wire        co_valid,
@@ -118,6 +119,7 @@ module bol_cell #(
   reg frame_end_s1;
   reg miso_s1;
   reg split_s1;
+  reg invalid_s1;
   reg [CLS_W-1:0] eq_cls_s1;
   reg signed [K_W-1:0] k_s1;
   reg [OUT_DATA_W-1:0] data_s1;
@@ -134,6 +136,7 @@ module bol_cell #(
   reg frame_end_s2;
   reg miso_s2;
   reg split_s2;
+  reg invalid_s2;
   /* verilator lint_off UNUSEDSIGNAL */
   reg [CLS_W-1:0] eq_cls_s2;
   reg signed [K_W-1:0] k_s2;
@@ -172,6 +175,7 @@ module bol_cell #(
       frame_end_s1 <= eq_last && (in_sym == in_last_sym);
       miso_s1      <= in_cfg[CFG_MISO_LSB];
       split_s1     <= eq_split;
+      invalid_s1   <= eq_csi_invalid;
       eq_cls_s1    <= eq_cls;
       k_s1         <= eq_k;
       data_s1      <= {eq_csi, eq_im, eq_re};
@@ -188,6 +192,7 @@ module bol_cell #(
       frame_end_s2 <= frame_end_s1;
       miso_s2      <= miso_s1;
       split_s2     <= split_s1;
+      invalid_s2   <= invalid_s1;
       eq_cls_s2    <= eq_cls_s1;
       k_s2         <= k_s1;
       data_s2      <= data_s1;
@@ -238,7 +243,7 @@ module bol_cell #(
   wire [OUT_USER_W-1:0] user_common = {
     {(OUT_USER_W - OU_SPLIT_LSB - 1) {1'b0}},
     split_s2,
-    {(OU_SPLIT_LSB - OU_MISO_LSB - 1) {1'b0}},
+    invalid_s2,
     miso_s2,
     disc_s2,
     frm_s2,

@@ -50,6 +50,7 @@ module bol_eq #(
     output wire                eq_last,
     output wire        [183:0] eq_tag,
     output wire                eq_split,
+    output wire                eq_csi_invalid,
     output wire        [ 63:0] eq_stat
 );
 
@@ -284,6 +285,7 @@ module bol_eq #(
   end
 
   wire [CSI_W-1:0] csi_s18;
+  wire csi_invalid_s18;
   wire [15:0] nv_stat_mant;
   wire signed [7:0] nv_stat_exp;
 
@@ -323,6 +325,7 @@ module bol_eq #(
       .p_msb_s14     (p_msb_s14),
       .p_zero_s15    (p_zero_s15),
       .csi_s18       (csi_s18),
+      .csi_invalid_s18(csi_invalid_s18),
       .nv_stat_mant  (nv_stat_mant),
       .nv_stat_exp   (nv_stat_exp)
   );
@@ -365,13 +368,14 @@ module bol_eq #(
   // ==========================================================================
   // Output FIFO
   // ==========================================================================
-  localparam ENTRY_W = 2 * CELL_W + CSI_W + CLS_W + K_W + 4;
+  localparam ENTRY_W = 2 * CELL_W + CSI_W + CLS_W + K_W + 5;
 
   reg [ENTRY_W-1:0] fifo_mem[0:FIFO_DEPTH-1];
   reg [FIFO_AW:0] wr_ptr_q, rd_ptr_q;
   wire [INFO_W-1:0] info_out = info_q[OUT_STAGE];
   wire fifo_push = v_q[OUT_STAGE];
   wire [ENTRY_W-1:0] fifo_in = {
+    csi_invalid_s18,
     info_out[IF_SPLIT],
     info_out[IF_PAR],
     info_out[IF_LAST],
@@ -406,10 +410,11 @@ module bol_eq #(
   assign eq_csi   = fifo_head[2*CELL_W+:CSI_W];
   assign eq_cls   = fifo_head[2*CELL_W+CSI_W+:CLS_W];
   assign eq_k     = fifo_head[2*CELL_W+CSI_W+CLS_W+:K_W];
-  assign eq_first = fifo_head[ENTRY_W-4];
-  assign eq_last  = fifo_head[ENTRY_W-3];
-  assign head_par = fifo_head[ENTRY_W-2];
-  assign eq_split = fifo_head[ENTRY_W-1];
+  assign eq_first = fifo_head[ENTRY_W-5];
+  assign eq_last  = fifo_head[ENTRY_W-4];
+  assign head_par = fifo_head[ENTRY_W-3];
+  assign eq_split = fifo_head[ENTRY_W-2];
+  assign eq_csi_invalid = fifo_head[ENTRY_W-1];
   assign eq_tag   = tag_q[head_par];
 
 endmodule

@@ -175,9 +175,11 @@ module bol_eq_mer #(
   // ==========================================================================
   // m3: error energy, 1.0 = 2^16
   // ==========================================================================
-  // the energy is truncated to 2^-16 of unit power
+  // The energy is rounded to 2^-16 of unit power. Truncation would bias a
+  // 40 dB carrier, whose energy is about 6.5 LSB a symbol, by 0.3 dB. The
+  // rounding term is a third addend of the two squares.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire       [2*ERR_W:0] energy_full = err_re_m2 * err_re_m2 + err_im_m2 * err_im_m2;
+  wire       [2*ERR_W:0] energy_full = err_re_m2 * err_re_m2 + err_im_m2 * err_im_m2 + 37'sd128;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg                    v_m3;

@@ -48,6 +48,7 @@ module bol_eq_nv (
     input wire        p_zero_s15,
 
     output reg        [15:0] csi_s18,
+    output reg               csi_invalid_s18,
     output reg        [15:0] nv_stat_mant,
     output reg signed [ 7:0] nv_stat_exp
 );
@@ -297,49 +298,72 @@ module bol_eq_nv (
   );
 
   // ==========================================================================
-  // s15 to s18: CSI, unsigned Q12.4
+  // s15 to s18: CSI, binary16
   // ==========================================================================
-  reg [35:0] csi_prod_s15;
-  reg signed [8:0] csi_shift_s15;
+  // The product of the two mantissas lies in (0.5, 2), so its leading one is
+  // bit 34 or 33 and the binary16 exponent is 31 or 30 less the exponent
+  // difference.
+  localparam EXP16_W = 11;
+  localparam [4:0] EXP16_MAX = 5'd30;
+  localparam [15:0] CSI_MAX = 16'h7BFF;
+
+  // bits 34 to 22 hold the leading one, the fraction and the rounding bit
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [35:0] csi_product = p_mant_s14 * nv_recip_s14;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [12:0] csi_prod_s15;
+  reg signed [EXP16_W-1:0] csi_diff_s15;
   reg nv_zero_s15;
 
   always @(posedge clk) begin
-    csi_prod_s15 <= p_mant_s14 * nv_recip_s14;
-    csi_shift_s15 <= 9'sd14 + $signed(
-        {3'd0, nv_msb_s14}
+    csi_prod_s15 <= csi_product[34:22];
+    csi_diff_s15 <= $signed(
+        {5'd0, nv_msb_s14}
     ) - $signed(
-        {4'd0, p_msb_s14}
-    ) - 9'sd2 * ({{3{eh_s14[EXP_W-1]}}, eh_s14} - {{3{ec_s14[EXP_W-1]}}, ec_s14});
+        {6'd0, p_msb_s14}
+    ) - 11'sd2 * ({{5{eh_s14[EXP_W-1]}}, eh_s14} - {{5{ec_s14[EXP_W-1]}}, ec_s14});
     nv_zero_s15 <= nv_zero_s14;
   end
 
-  // rounding add, shift and saturation take one stage each
-  reg [36:0] csi_sum_s16;
-  reg [ 5:0] csi_shift_s16;
-  reg        csi_full_s16;
-  reg        csi_none_s16;
+  // leading one and rounding add
+  wire csi_lead_s15 = csi_prod_s15[12];
+  wire [10:0] csi_top_s15 = csi_lead_s15 ? csi_prod_s15[12:2] : csi_prod_s15[11:1];
+  wire csi_round_s15 = csi_lead_s15 ? csi_prod_s15[1] : csi_prod_s15[0];
+
+  reg [11:0] csi_sum_s16;
+  reg signed [EXP16_W-1:0] csi_exp_s16;
+  reg csi_none_s16;
+  reg csi_zero_s16;
 
   always @(posedge clk) begin
-    csi_sum_s16   <= {1'b0, csi_prod_s15} + ((37'd1 << csi_shift_s15[5:0]) >> 1);
-    csi_shift_s16 <= csi_shift_s15[5:0];
-    csi_full_s16  <= nv_zero_s15 || (csi_shift_s15 < 0);
-    csi_none_s16  <= p_zero_s15 || (csi_shift_s15 > 9'sd37);
+    csi_sum_s16  <= {1'b0, csi_top_s15} + {11'd0, csi_round_s15};
+    csi_exp_s16  <= (csi_lead_s15 ? 11'sd31 : 11'sd30) - csi_diff_s15;
+    csi_none_s16 <= nv_zero_s15;
+    csi_zero_s16 <= p_zero_s15;
   end
 
-  reg [36:0] csi_rounded_s17;
-  reg        csi_full_s17;
-  reg        csi_none_s17;
+  // carry out of the fraction
+  reg [9:0] csi_frac_s17;
+  reg signed [EXP16_W-1:0] csi_exp_s17;
+  reg csi_none_s17;
+  reg csi_zero_s17;
 
   always @(posedge clk) begin
-    csi_rounded_s17 <= csi_sum_s16 >> csi_shift_s16;
-    csi_full_s17    <= csi_full_s16;
-    csi_none_s17    <= csi_none_s16;
+    csi_frac_s17 <= csi_sum_s16[11] ? csi_sum_s16[10:1] : csi_sum_s16[9:0];
+    csi_exp_s17  <= csi_exp_s16 + {{(EXP16_W - 1) {1'b0}}, csi_sum_s16[11]};
+    csi_none_s17 <= csi_none_s16;
+    csi_zero_s17 <= csi_zero_s16;
   end
 
+  // range
+  wire csi_over_s17 = (csi_exp_s17 > $signed({{(EXP16_W - 5) {1'b0}}, EXP16_MAX}));
+  wire csi_under_s17 = (csi_exp_s17 <= 0);
+
   always @(posedge clk) begin
-    if (csi_none_s17) csi_s18 <= {CSI_W{1'b0}};
-    else if (csi_full_s17 || (|csi_rounded_s17[36:CSI_W])) csi_s18 <= {CSI_W{1'b1}};
-    else csi_s18 <= csi_rounded_s17[CSI_W-1:0];
+    csi_invalid_s18 <= csi_none_s17 || (!csi_zero_s17 && csi_over_s17);
+    if (csi_none_s17 || csi_zero_s17 || csi_under_s17) csi_s18 <= {CSI_W{1'b0}};
+    else if (csi_over_s17) csi_s18 <= CSI_MAX;
+    else csi_s18 <= {1'b0, csi_exp_s17[4:0], csi_frac_s17};
   end
 
   // ==========================================================================

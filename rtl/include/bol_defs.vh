@@ -14,7 +14,7 @@ localparam HB_W        = 16;   // 24 MS/s stream, per part
 localparam FFT_W       = 16;   // FFT mantissa, per part
 localparam EXP_W       = 6;    // block exponent, signed
 localparam CELL_W      = 16;   // equalized cell, per part, Q3.12
-localparam CSI_W       = 16;   // CSI, unsigned Q12.4
+localparam CSI_W       = 16;   // CSI, IEEE 754 binary16
 localparam SIDX_W      = 32;   // absolute sample index
 localparam GAIN_W      = 10;   // tuner gain word, 1/16 dB
 localparam FRQ_W       = 48;   // phase accumulators
@@ -103,7 +103,8 @@ localparam OU_STYPE_LSB  = OU_SYM_LSB + SYM_W;
 localparam OU_FRM_LSB    = OU_STYPE_LSB + STYPE_W;
 localparam OU_DISC_LSB   = OU_FRM_LSB + FRM_W;
 localparam OU_MISO_LSB   = OU_DISC_LSB + 1;
-localparam OU_SPLIT_LSB  = OU_MISO_LSB + 2;   // bit 40 reserved
+localparam OU_INVALID_LSB = OU_MISO_LSB + 1;
+localparam OU_SPLIT_LSB  = OU_INVALID_LSB + 1;
 
 // ---------------------------------------------------------------------------
 // Channel events, one pulse bit each

@@ -288,6 +288,7 @@ module bol_demod #(
       wire                        eq_last;
       wire        [     JT_W-1:0] eq_tag;
       wire                        eq_split;
+      wire                        eq_csi_invalid;
       wire                        cell_ev_discont;
 
       // ------------------------------------------------------------------------
@@ -611,6 +612,7 @@ module bol_demod #(
           .eq_last    (eq_last),
           .eq_tag     (eq_tag),
           .eq_split   (eq_split),
+          .eq_csi_invalid(eq_csi_invalid),
           .eq_stat    (ch_stat[(ch*ST_NUNIT+ST_EQ)*STAT_W+:STAT_W])
       );
 
@@ -644,6 +646,7 @@ module bol_demod #(
           .eq_last             (eq_last),
           .eq_tag              (eq_tag),
           .eq_split            (eq_split),
+          .eq_csi_invalid      (eq_csi_invalid),
           .co_valid            (co_valid[ch]),
           .co_ready            (co_ready[ch]),
           .co_data             (co_data[ch*OUT_DATA_W+:OUT_DATA_W]),

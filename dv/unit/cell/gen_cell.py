@@ -149,10 +149,12 @@ def main():
                     continue
                 data = (int(csi[k]) << 32) | ((int(im[k]) & 0xFFFF) << 16) | (int(re[k]) & 0xFFFF)
                 index = index_l1 if to_l1 else index_cell
-                # the testbench sets the split flag on these data cells
+                # the testbench sets the split flag on these data cells and
+                # the CSI-invalid flag on these carriers
                 split = int(cls[k] == CLS_DATA and k % 11 == 5)
+                invalid = int(k % 13 == 7)
                 user = (index | (sym << 15) | (stype << 27) | (frame << 30) | (disc << 38)
-                        | (bank["miso"] << 39) | (split << 41))
+                        | (bank["miso"] << 39) | (invalid << 40) | (split << 41))
                 (sym_l1 if to_l1 else sym_cells).append([data, user, 0])
                 if to_l1:
                     index_l1 += 1

@@ -33,6 +33,7 @@ module tb_cell;
   logic               eq_first = 0, eq_last = 0;
   logic [JT_W-1:0]    eq_tag = '0;
   logic               eq_split = 1'b0;
+  logic               eq_csi_invalid = 1'b0;
   wire                co_valid, co_last, co_l1;
   logic               co_ready = 0;
   wire  [47:0]        co_data;
@@ -64,6 +65,7 @@ module tb_cell;
       .eq_last             (eq_last),
       .eq_tag              (eq_tag),
       .eq_split            (eq_split),
+      .eq_csi_invalid      (eq_csi_invalid),
       .co_valid            (co_valid),
       .co_ready            (co_ready),
       .co_data             (co_data),
@@ -238,6 +240,7 @@ module tb_cell;
     eq_im    = b.im;
     eq_csi   = b.csi;
     eq_split = (b.cls == 3'd0) && (b.k % 11 == 5);
+    eq_csi_invalid = (b.k % 13 == 7);
     eq_tag   = '0;
     eq_tag[JT_SYM_LSB+:SYM_W]     = b.sym;
     eq_tag[JT_STYPE_LSB+:STYPE_W] = b.stype;

@@ -37,6 +37,12 @@ def decide(x, const):
 
 
 QUEUE_GAP = 7
+HALF_MAX, HALF_MIN = 65504.0, 2.0**-14
+
+
+def half_value(words):
+    """CSI words, IEEE 754 binary16, as floats."""
+    return np.asarray(words, dtype=np.uint16).view(np.float16).astype(float)
 GRID_SCALE = {0: 362, 1: 810, 2: 1659, 3: 3338}
 GRID_STEP = {0: 2896, 1: 1295, 2: 632, 3: 314}
 CLS_P2P = 3
@@ -45,7 +51,7 @@ CLS_P2P = 3
 def error_energy(re, im, cls, ref, const):
     """Error energy of equalized Q3.12 cells as the MER accumulators form it,
     in integers: decision on the grid, pilot reference rounded to Q3.12,
-    energy truncated to 2^-16 of unit power."""
+    energy rounded to 2^-16 of unit power."""
     limit = LEVELS[const] - 1
     def level(x):
         odd = 2 * ((x * GRID_SCALE[const]) >> 21) + 1
@@ -55,7 +61,7 @@ def error_energy(re, im, cls, ref, const):
     ref_q12 = (ref + 2) >> 2
     err_re = np.where(pilot, re - ref_q12, np.where(data, re - level(re) * GRID_STEP[const], 0))
     err_im = np.where(pilot, im, np.where(data, im - level(im) * GRID_STEP[const], 0))
-    return (err_re * err_re + err_im * err_im) >> 8
+    return (err_re * err_re + err_im * err_im + 128) >> 8
 
 
 def period_words(rows, symbols, args, ktot, period):
@@ -249,7 +255,7 @@ def float_model(args, symbols, ktot):
                 xb = (np.conj(hq[b]) * yq[b] - h2q[a] * np.conj(yq[a])) / pb
                 x[a], x[b], p[a], p[b] = xa, xb, pa, pb
         with np.errstate(divide="ignore", invalid="ignore"):
-            c = np.where(p == 0, 0.0, np.where(nv > 0, p / max(nv, 1e-300) * 16, np.inf))
+            c = np.where(nv > 0, np.where(p == 0, 0.0, p / max(nv, 1e-300)), np.nan)
         cells.append(x)
         csi.append(c)
         # continual pilots away from the band edges, each residual times the
@@ -273,9 +279,9 @@ def float_model(args, symbols, ktot):
             taken += 1
             if track:
                 with np.errstate(divide="ignore", invalid="ignore"):
-                    c[idx + 1:] = np.where(p[idx + 1:] == 0, 0.0,
-                                           np.where(nv > 0, p[idx + 1:] / max(nv, 1e-300) * 16,
-                                                    np.inf))
+                    c[idx + 1:] = np.where(nv > 0, np.where(p[idx + 1:] == 0, 0.0,
+                                                            p[idx + 1:] / max(nv, 1e-300)),
+                                           np.nan)
         xc = np.clip(x.real, -8, 8 - 2**-12) + 1j * np.clip(x.imag, -8, 8 - 2**-12)
         err = np.where(cls == CLS_DATA, xc - decide(xc, args.const), 0)
         pil = (cls == CLS_SP) | (cls == CLS_CP)
@@ -299,7 +305,7 @@ def model_spread(args, ktot):
         ratios = []
         for index in range(args.csi_first, args.symbols):
             data = symbols[index]["cls"] == CLS_DATA
-            ratio = np.mean(np.minimum(csi[index][data], 65535) / 16) / np.mean(symbols[index]["snr"][data])
+            ratio = np.mean(np.minimum(csi[index][data], HALF_MAX)) / np.mean(symbols[index]["snr"][data])
             ratios.append(10 * np.log10(ratio))
         errors.append(float(np.mean(ratios)))
     return np.array(errors)
@@ -427,21 +433,36 @@ def main():
               f"peak {peak:.2f} LSB (target -66 dB, 2 LSB rms, peak 4 LSB)")
         if rms > -66 or peak > 4 or not sat_ok:
             failures.append(f"stream {name}: cell error rms {rms:.1f} dB peak {peak:.2f} LSB sat {sat_ok}")
-        csi_rtl = rows[:, 3]
-        finite = np.isfinite(c_ref)
-        expect = np.minimum(c_ref[finite], 65535)
-        lsb = np.abs(csi_rtl[finite] - expect)
-        big = expect > 160
-        rel = np.maximum(lsb[big] - 0.5, 0) / expect[big]
-        print(f"FIGURE eq csi error vs float {name} max {lsb.max():.2f} LSB, "
-              f"{100 * rel.max():.4f} % beyond output rounding (target 0.5 LSB + 0.2 %)")
-        if np.any(lsb > 0.5 + 0.002 * expect):
-            failures.append(f"stream {name}: CSI error {lsb.max():.2f} LSB")
-        if not np.all(csi_rtl[~finite] == 65535):
-            failures.append(f"stream {name}: CSI saturation")
-        zero = c_ref == 0
-        if not np.all(csi_rtl[zero] == 0):
-            failures.append(f"stream {name}: CSI of a zero estimate")
+        # CSI: binary16 within its rounding of the float value, zero and
+        # marked invalid without an estimate, 0x7BFF and marked above the
+        # range, zero below it
+        csi_word = rows[:, 3]
+        csi_rtl = half_value(csi_word)
+        invalid = rows[:, 9].astype(bool) if rows.shape[1] > 9 else np.zeros(len(rows), dtype=bool)
+        none = np.isnan(c_ref)
+        value = np.nan_to_num(c_ref, nan=0.0)
+        near = lambda edge: np.abs(value / edge - 1) <= 2.0**-10
+        over = ~none & (value > HALF_MAX) & ~near(HALF_MAX)
+        tiny = ~none & (value > 0) & (value < HALF_MIN) & ~near(HALF_MIN)
+        zero = ~none & (value == 0)
+        normal = ~none & ~over & ~tiny & ~zero & ~near(HALF_MAX) & ~near(HALF_MIN)
+        rel = np.abs(csi_rtl[normal] - value[normal]) / value[normal]
+        print(f"FIGURE eq csi error vs float {name} max relative {rel.max():.2e} "
+              f"(target 2^-11 + 0.2 % = {2.0**-11 + 0.002:.2e}), no estimate {int(none.sum())}, "
+              f"above range {int(over.sum())}, below range {int(tiny.sum())}, marked invalid "
+              f"{int(invalid.sum())}")
+        if np.any(rel > 2.0**-11 + 0.002):
+            failures.append(f"stream {name}: CSI error {rel.max():.2e} relative")
+        if np.any(invalid[normal | zero | tiny]):
+            failures.append(f"stream {name}: {int(np.sum(invalid[normal | zero | tiny]))} valid CSI marked invalid")
+        if not (np.all(csi_word[none] == 0) and np.all(invalid[none])):
+            failures.append(f"stream {name}: CSI without an estimate not zero and invalid")
+        if not (np.all(csi_word[over] == 0x7BFF) and np.all(invalid[over])):
+            failures.append(f"stream {name}: CSI above the range not 0x7BFF and invalid")
+        if not (np.all(csi_word[zero | tiny] == 0)):
+            failures.append(f"stream {name}: CSI of a zero estimate or below the range not zero")
+        if np.any(csi_word >= 0x7C00):
+            failures.append(f"stream {name}: CSI sign, infinity or NaN")
         # the variance exponent reads -128 in the first symbol after a reset,
         # which rests on no estimate, and a value in every later one
         marks = [row[0] == -128 for row in res[name]["V"]]
@@ -450,7 +471,8 @@ def main():
     # CSI against the true SNR of each data cell, after the estimate has settled
     if args.wiener:
         rows = np.array(res["A"]["O"])
-        csi_rtl = rows[:, 3].reshape(args.symbols, ktot) / 16.0
+        csi_rtl = half_value(rows[:, 3]).reshape(args.symbols, ktot)
+        invalid = rows[:, 9].reshape(args.symbols, ktot).astype(bool)
         ratios = []
         for index in range(args.csi_first, args.symbols):
             data = symbols[index]["cls"] == CLS_DATA
@@ -460,10 +482,14 @@ def main():
         # the first symbol after the reset follows its own continual pilots;
         # its figure is printed, the limit applies from csi_first on
         data = symbols[0]["cls"] == CLS_DATA
-        first = 10 * np.log10(np.mean(csi_rtl[0][data]) / np.mean(symbols[0]["snr"][data]))
-        saturated = np.mean(csi_rtl[0][data] >= 65535 / 16.0)
+        valid = data & ~invalid[0]
+        first = 10 * np.log10(np.mean(csi_rtl[0][valid]) / np.mean(symbols[0]["snr"][valid]))
+        marked = np.mean(invalid[0][data])
         print(f"FIGURE eq mean CSI vs true SNR of symbol 0 (no estimate at its start) "
-              f"{first:+.3f} dB, {saturated:.1%} of its data cells at full scale")
+              f"{first:+.3f} dB over its valid data cells, {marked:.1%} of its data cells "
+              f"marked invalid")
+        later = np.mean(invalid[args.csi_first:][:, symbols[0]["cls"] == CLS_DATA])
+        print(f"FIGURE eq data cells marked invalid from symbol {args.csi_first} on {later:.2%}")
         print(f"FIGURE eq mean CSI vs true SNR {mean:+.3f} dB over symbols {args.csi_first} to "
               f"{args.symbols - 1}, "
               f"worst symbol {max(ratios, key=abs):+.3f} dB, factor {args.factor / 2**15:.4f} "

@@ -42,6 +42,7 @@ module tb_eq;
   wire                   eq_first, eq_last;
   wire [JT_W-1:0]        eq_tag;
   wire                   eq_split;
+  wire                   eq_csi_invalid;
   wire [63:0]            eq_stat;
 
   bol_eq #(
@@ -87,6 +88,7 @@ module tb_eq;
       .eq_last    (eq_last),
       .eq_tag     (eq_tag),
       .eq_split   (eq_split),
+      .eq_csi_invalid(eq_csi_invalid),
       .eq_stat    (eq_stat)
   );
 
@@ -157,8 +159,8 @@ module tb_eq;
   always @(posedge clk) begin
     if (rst_n && eq_valid && eq_ready) begin
       if (logging)
-        $fwrite(out_fd, "O %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", eq_k, eq_re, eq_im, eq_csi,
-                eq_cls, eq_first, eq_last, eq_tag[JT_SYM_LSB+:SYM_W], eq_split);
+        $fwrite(out_fd, "O %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", eq_k, eq_re, eq_im, eq_csi,
+                eq_cls, eq_first, eq_last, eq_tag[JT_SYM_LSB+:SYM_W], eq_split, eq_csi_invalid);
       if (logging && eq_first) $fwrite(out_fd, "V %0d\n", stat_exp);
       n_out <= n_out + 1;
     end
