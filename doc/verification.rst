@@ -520,19 +520,18 @@ Test                         Stimulus                                           
                                                                                    SNR
 ``csi_echo_1k``              25 dB SNR, 0 dB echo at 32 samples                    as above
 ``mer_carrier_1k``           25 dB SNR, CW at -30 dBc on carrier 601, ``TBL_MER``  the CW carrier 10 dB under the
-                             read over APB right after the last symbol of a        median; the period count matches
-                             period (``C_MERCFG`` 16) has left the port            the symbols that left; on the
+                             read over APB right after the last symbol of a        median; the period word names the
+                             period (``C_MERCFG`` 16) has left the port            last complete period of the
+                                                                                   symbols that left; on the
                                                                                    carriers that are data in every
                                                                                    symbol of the period the median of
                                                                                    table MER minus the MER of its
                                                                                    cells within 0.1 dB; median
                                                                                    difference to the decision-directed
                                                                                    receiver printed
-``mer_carrier_open_1k``      as ``mer_carrier_1k`` with one MER period longer      as ``mer_carrier_1k``, and on the
-                             than the run (``C_MERCFG`` 65,535), ``TBL_MER`` read  carriers that are data in every
-                             right after a symbol has left the port, with the      symbol the median of table MER
-                             number of counted symbols that have left              minus the MER of the cells that
-                                                                                   left within 0.1 dB
+``mer_carrier_open_1k``      as ``mer_carrier_1k`` with ``C_MERCFG`` 8, ``TBL_MER``   as ``mer_carrier_1k``, for the last
+                             read right after any counted symbol has left the      complete period before the read
+                             port, also inside a period
 ``blind_size_1k``            1K and 32K, the stand-in loads no carrier flags and   lock kept
                              no guard hypotheses before the run, and loads those
                              of the size in S2 on ``EV_P1_FOUND`` (``+fw_blind``)

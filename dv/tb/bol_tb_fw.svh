@@ -308,7 +308,7 @@
       if (l1_scramble(cidx)) value = -value;
       if (value > L1_CLIP) value = L1_CLIP;
       if (value < -L1_CLIP) value = -L1_CLIP;
-      part[cidx % L1_BITS] += value * real'(data[OUT_CSI_LSB+:16]) / 16.0;
+      part[cidx % L1_BITS] += value * csi_value(data[OUT_CSI_LSB+:16]);
       got++;
       if (got == want) break;
     end
@@ -690,8 +690,9 @@
   // Per-carrier MER accumulators
   // ==========================================================================
   // Reads TBL_MER for every active carrier and writes it to mer_ch<c>.txt.
-  // The read is taken again when the MER period count of the equalizer status
-  // changed during it, because the table then mixes two periods.
+  // The table holds the last complete period. The period word is read before
+  // and after the carriers, and the read is taken again when a swap fell in
+  // between.
   task automatic fw_mer_table(int c);
     logic [31:0] period_first;
     logic [31:0] period_last;
@@ -700,37 +701,34 @@
     int          fd;
     int          symbols;
     int          mer_period_len;
+    int          period_addr;
     longint      read_start;
     words = new[fw_cfg[c].ktot];
     mer_period_len = (arg_int("mercfg", 16) == 0) ? 1 : arg_int("mercfg", 16);
+    period_addr = (1 << MAX_FFT_LOG2) - 1;
     read_start = 0;
 
-    // Within one open period the table holds every counted symbol. It is read
-    // right after a symbol has left the port, well before the next one is
-    // equalized, and the symbols that have left are counted.
+    // The table is read right after a counted symbol has left the port, at
+    // the end of a period (mer_complete) or inside one (mer_freeze), and the
+    // counted symbols that have left are noted.
     symbols = 0;
     for (int attempt = 0; attempt < 3; attempt++) begin
-      // A complete period is readable only from its last symbol to the first
-      // beat of the next one. Every counted symbol leaves the port, so the
-      // table is read as soon as the port count reaches a multiple of the
-      // period.
-      if (arg_int("mer_complete", 0) != 0) begin
-        symbols = sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC];
-        while ((sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC] == symbols ||
-                (sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC]) %
-                mer_period_len != 0) && cycle < max_cycles)
-          repeat (64) @(posedge clk);
-        symbols = sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC];
-        read_start = cycle;
+      symbols = sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC];
+      while ((sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC] == symbols ||
+              (arg_int("mer_complete", 0) != 0 &&
+               (sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC]) %
+               mer_period_len != 0) ||
+              (arg_int("mer_freeze", 0) != 0 &&
+               (sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC]) <
+               mer_period_len)) && cycle < max_cycles)
+        repeat (64) @(posedge clk);
+      symbols = sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC];
+      read_start = cycle;
+      apb_access(1'b0, tbl_addr(c, TBL_MER, period_addr), 32'd0, period_first, err);
+      if (err) begin
+        apb_errors++;
+        $error("APB read of the TBL_MER period word refused");
       end
-      if (arg_int("mer_freeze", 0) != 0) begin
-        symbols = sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC];
-        while (sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC] == symbols &&
-               cycle < max_cycles)
-          repeat (64) @(posedge clk);
-        symbols = sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC];
-      end
-      rd(c, C_ST_UNIT + 8 * ST_EQ, period_first);
       foreach (words[k]) begin
         apb_access(1'b0, tbl_addr(c, TBL_MER, k), 32'd0, words[k], err);
         if (err) begin
@@ -738,18 +736,15 @@
           $error("APB read of TBL_MER word %0d refused", k);
         end
       end
-      rd(c, C_ST_UNIT + 8 * ST_EQ, period_last);
-      if ((arg_int("mer_freeze", 0) != 0 || arg_int("mer_complete", 0) != 0) &&
-          sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC] != symbols)
-        continue;
-      if (period_first[31:24] == period_last[31:24]) break;
+      apb_access(1'b0, tbl_addr(c, TBL_MER, period_addr), 32'd0, period_last, err);
+      if (sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC] != symbols) continue;
+      if (period_first == period_last) break;
     end
-    if (arg_int("mer_complete", 0) != 0)
-      $display("fw ch%0d: MER table of a complete period read in %0d cycles", c,
-               cycle - read_start);
+    $display("fw ch%0d: MER table read in %0d cycles, period word %08h", c, cycle - read_start,
+             period_last);
     fd = $fopen($sformatf("%s/mer_ch%0d.txt", out_dir, c), "w");
-    $fwrite(fd, "P %0d %0d %0d %0d\n", period_last[31:24], fw_cfg[c].ktot, symbols,
-            arg_int("mer_complete", 0));
+    $fwrite(fd, "P %0d %0d %0d %0d %0d\n", period_last[15:0], fw_cfg[c].ktot, symbols,
+            arg_int("mer_complete", 0), period_last[31:16]);
     foreach (words[k]) $fwrite(fd, "%0d %0d\n", k, words[k]);
     $fclose(fd);
   endtask

@@ -35,6 +35,7 @@ package bol_tb_sb_pkg;
     int        miso_mixed;
     cplx_t     cur_cells[$];
     real       cur_csi[$];
+    int        cur_flags[$];
     bit        cur_last[$];
     int        cur_cidx[$];
     // next symbol expected in time order
@@ -115,7 +116,8 @@ package bol_tb_sb_pkg;
       end
       if (user[OU_MISO_LSB] != cur_miso) miso_mixed++;
       cur_cells.push_back(c);
-      cur_csi.push_back(real'(data[OUT_CSI_LSB+:16]) / 16.0);
+      cur_csi.push_back(csi_value(data[OUT_CSI_LSB+:16]));
+      cur_flags.push_back(int'(user[OUT_USER_W-1:OU_INVALID_LSB]));
       cur_last.push_back(last);
       cur_cidx.push_back(cidx);
       if (last) close_symbol();
@@ -360,7 +362,8 @@ package bol_tb_sb_pkg;
         $fwrite(fd_dump, "S %0d %0d %0d %0d %0d %0d\n", channel, f, cur_sym, cur_stype,
                 cur_disc, cur_cells.size());
         foreach (cur_cells[i])
-          $fwrite(fd_dump, "%.6f %.6f %.4f\n", cur_cells[i].re, cur_cells[i].im, cur_csi[i]);
+          $fwrite(fd_dump, "%.6f %.6f %.6e %0d\n", cur_cells[i].re, cur_cells[i].im, cur_csi[i],
+                  cur_flags[i]);
       end
       if (frames_seen.size() == 0 || frames_seen[$] != f) frames_seen.push_back(f);
 
@@ -412,6 +415,7 @@ package bol_tb_sb_pkg;
       miso_mixed = 0;
       cur_cells.delete();
       cur_csi.delete();
+      cur_flags.delete();
       cur_last.delete();
       cur_cidx.delete();
     endfunction

@@ -298,9 +298,9 @@ TESTS = {
         "frames": 2,
         "mer_table": 601,
     },
-    # one MER period longer than the run, read right after a symbol has left
+    # a period of 8 symbols, read right after a symbol inside a period has left
     "mer_carrier_open": {
-        "args": ["+snr=25", "+mer_table=1", "+cw_hz=1562500", "+cw_db=-30", "+mercfg=65535",
+        "args": ["+snr=25", "+mer_table=1", "+cw_hz=1562500", "+cw_db=-30", "+mercfg=8",
                  "+mer_freeze=1"],
         "frames": 2,
         "mer_table": 601,
@@ -1312,6 +1312,7 @@ def build_dir(spec):
 def compare_csi(spec, build, model, figure, fail):
     """Mean CSI per symbol type against the receiver's mean per-cell SNR."""
     csi = {}
+    invalid = {}
     for name in ("cells_ch0.txt", "l1_ch0.txt"):
         path = os.path.join(build, name)
         if not os.path.exists(path):
@@ -1323,7 +1324,11 @@ def compare_csi(spec, build, model, figure, fail):
             if lines[i].startswith("S "):
                 v = [int(x) for x in lines[i].split()[1:]]
                 rows = [lines[i + 1 + c].split() for c in range(v[5])]
-                csi[(v[1], v[2])] = (v[3], np.mean([float(r[2]) for r in rows]))
+                # a cell whose tag marks its CSI invalid carries no estimate
+                valid = [float(r[2]) for r in rows if len(r) < 4 or not int(r[3]) & 1]
+                invalid[v[3]] = invalid.get(v[3], 0) + len(rows) - len(valid)
+                if valid:
+                    csi[(v[1], v[2])] = (v[3], np.mean(valid))
                 i += 1 + v[5]
             else:
                 i += 1
@@ -1344,7 +1349,8 @@ def compare_csi(spec, build, model, figure, fail):
         cell_db = 10 * np.log10(max(np.mean(cell), 1e-30))
         figure(f"CSI {label} DUT {dut_db:.2f} dB, model per-cell SNR {ref_db:.2f} dB, difference "
                f"{dut_db - ref_db:+.2f} dB over {len(dut)} symbols; SNR of the receiver's "
-               f"equalized cells {cell_db:.2f} dB")
+               f"equalized cells {cell_db:.2f} dB; {invalid.get(stype, 0)} cells marked CSI "
+               f"invalid")
         if abs(dut_db - ref_db) > spec["csi"]:
             fail(f"{label} mean CSI {dut_db - ref_db:+.2f} dB from the receiver's per-cell SNR, "
                  f"target within {spec['csi']:.1f} dB")
@@ -1364,28 +1370,25 @@ def compare_mer_table(spec, build, model, figure, fail):
         return
     period = max(int(plus_value(spec, "mercfg", 16)), 1)
     words = {}
-    frozen = 0
-    complete = 0
+    symbols = 0
     count = 0
+    length = 0
     with open(path) as handle:
         for line in handle:
             if line.startswith("P "):
                 fields = line.split()
                 count = int(fields[1])
-                frozen = int(fields[3]) if len(fields) > 3 else 0
-                complete = int(fields[4]) if len(fields) > 4 else 0
+                symbols = int(fields[3])
+                length = int(fields[5]) if len(fields) > 5 else 0
             else:
                 k, word = (int(v) for v in line.split())
                 words[k] = word
-    # read right after a symbol left, within one open period: every symbol
-    # that left is in the table
-    if frozen and not complete:
-        period = frozen
-    # read right after the last symbol of a period left: the table holds the
-    # last period of symbols that left, and the period count agrees
-    if complete and count != (frozen // period) % 256:
-        fail(f"MER period count {count} after {frozen} counted symbols, expected "
-             f"{(frozen // period) % 256}")
+    # The table holds the last complete period of the counted symbols that
+    # had left the port when it was read, and the period word names it.
+    complete = symbols // period
+    if count != complete % 65536 or length != period:
+        fail(f"MER period word: period {count} of {length} symbols after {symbols} counted "
+             f"symbols, expected period {complete} of {period}")
     ref = {k: mer for k, mer in model.get("carrier_mer", [])}
     common = [k for k in ref if words.get(k, 0) > 0]
     if not common:
@@ -1403,9 +1406,7 @@ def compare_mer_table(spec, build, model, figure, fail):
            f"{dut[worst]:.2f} dB")
     if dut[tone] > median - 10.0:
         fail(f"the CW carrier {tone} is not 10 dB under the median")
-    if frozen:
-        compare_mer_port(build, model, words, frozen, figure, fail,
-                         span=period if complete else frozen)
+    compare_mer_port(build, model, words, complete * period, figure, fail, span=period)
 
 
 def compare_mer_port(build, model, words, symbols, figure, fail, span=None):
@@ -1622,10 +1623,11 @@ def compare_cir(spec, build, truth, model, figure, fail):
 
 
 def load_cells_exact(path):
-    """Cells of the output dump as integers: I and Q in Q3.12, CSI in Q12.4."""
+    """Cells of the output dump as integers: I and Q in Q3.12, CSI as its
+    binary16 word."""
     return read_cell_dump(path, lambda r: (int(round(float(r[0]) * 4096)),
                                            int(round(float(r[1]) * 4096)),
-                                           int(round(float(r[2]) * 16))))
+                                           int(np.float16(float(r[2])).view(np.uint16))))
 
 
 def compare_con(build, truth, figure, fail):
