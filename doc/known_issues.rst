@@ -437,12 +437,16 @@ Channel estimation, MISO and CSI:
   carrier, which limits it to about 21.5 dB with the second transmitter 24
   samples late. The MISO noise factors come from the own-class taps and were
   not checked against CSI.
-* The noise factors are computed for the non-causal time filter with the Dy
-  in each image's header. In causal mode CSI is about 1.15 dB high.
+* The causal noise factor is that of the recursion's steady state, which a
+  T2 frame may not reach because every P2 restarts the time filter (found by
+  reasoning; only the steady state is tested, ``eq_csi_causal_8k``).
 * The noise factor is stored per Wiener bank but depends on the pilot
-  amplitudes, Dy and the time filter. With amplitudes of the standard's 8K
-  shape CSI is about 2.7 dB high. In DVB-T all continual pilots sit at one
-  phase, which moves CSI by about 0.5 dB.
+  amplitudes and Dy of the configuration. With amplitudes of the standard's
+  8K shape and factors computed for the table set's amplitudes CSI is about
+  2.7 dB high; the host must compute the factors of a bank for the
+  amplitudes of the configuration that uses it, and a configuration change
+  that keeps the bank cannot change them. In DVB-T all continual pilots sit
+  at one phase, which moves CSI by about 0.5 dB.
 * CSI counts the interpolation error at the continual pilots as noise, so it
   reads low under a 0 dB echo (``csi_echo_1k``). In the first symbol after a
   restart the cells after its first continual pilot follow that symbol's own

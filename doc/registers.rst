@@ -373,10 +373,10 @@ Id    Name              Words             Layout
                                           bit 2 ``CF_TPS``
 5     ``TBL_PN``        128               frame pilot signs, bit l for symbol l of the frame
 6     ``TBL_WIENER``    2,048             word b*256 + p*8 + t for bank b, phase p, tap t,
-                                          coefficient Q1.14 in [15:0]; in words b*256
-                                          and b*256 + 1, [31:16] holds the data and the
-                                          P2 noise factor of bank b, unsigned Q1.15,
-                                          write only
+                                          coefficient Q1.14 in [15:0]; in words b*256,
+                                          b*256 + 1 and b*256 + 2, [31:16] holds the
+                                          data, the P2 and the causal data noise
+                                          factor of bank b, unsigned Q1.15, write only
 7     ``TBL_CHFILT``    32                channel filter coefficients, layout in the resampler
                                           section
 8     ``TBL_MER``       2^MAX_FFT_LOG2    MER accumulators of the last complete period, one
@@ -444,8 +444,8 @@ cycle, and a refused access ends with ``pslverr`` and never reaches the
 table bus. The owner of a table performs every access that reaches it. The
 decision holds for the whole access, because no register can be written while
 it waits and a bank load only copies the pending copy, which the rule
-includes. The noise factors in bits [31:16] of Wiener words ``b * 256`` and
-``b * 256 + 1`` are written by the equalizer in the cycle in which the channel
+includes. The noise factors in bits [31:16] of Wiener words ``b * 256`` to
+``b * 256 + 2`` are written by the equalizer in the cycle in which the channel
 estimator writes the coefficient of the same word, so the two are written
 together or not at all.
 

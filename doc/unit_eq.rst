@@ -41,8 +41,8 @@ Port                 Dir     Width   Meaning
 ===================  ======  ======  =========================================================
 ``ctl_vec``          in      1024    control vector, ``CTL_NVSH`` and ``CTL_MERN`` read
 ``cfg_banks``        in      768     both configuration banks, ``CFG_CONST``, ``CFG_MISO``,
-                                     ``CFG_WBANK``, ``CFG_DX``, ``CFG_P2DX``, ``CFG_KTOT`` and
-                                     ``CFG_LDATA`` read
+                                     ``CFG_CAUSAL``, ``CFG_WBANK``, ``CFG_DX``, ``CFG_P2DX``,
+                                     ``CFG_KTOT`` and ``CFG_LDATA`` read
 ``ctl_restart``      in      1       clears the noise estimate, the MER period in progress
                                      and the complete MER set
 ``tbl_*``            in/out          table bus, ``TBL_MER`` read only (complete set and
@@ -258,24 +258,31 @@ except phase 0 at offset 0, where the carrier is a scattered pilot. In a P2
 symbol they are phases 1 to ``S - 1``. Band edges and the first symbols of a
 frame, whose columns take the P2 estimate, are not part of the model.
 
-Each bank carries two factors, unsigned Q1.15, in bits [31:16] of two of its
-``TBL_WIENER`` words. The table below gives their words and use.
+Each bank carries three factors, unsigned Q1.15, in bits [31:16] of three
+of its ``TBL_WIENER`` words, because ``G`` differs between the two time
+filters. The symbol's configuration selects the factor at the symbol's first
+beat. The table below gives the words and their use.
 
-=================  ========  =============================================================
-Word               Factor    Used by
-=================  ========  =============================================================
-``b * 256``        data      data and DVB-T symbols whose bank has ``CFG_WBANK = b``
-``b * 256 + 1``    P2        P2 symbols, which interpolate with bank
-                             ``(CFG_WBANK + 1) mod 8``
-=================  ========  =============================================================
+=================  ============  =========================================================
+Word               Factor        Used by
+=================  ============  =========================================================
+``b * 256``        data          data and DVB-T symbols whose bank has ``CFG_WBANK = b``
+                                 and ``CFG_CAUSAL = 0``
+``b * 256 + 1``    P2            P2 symbols, which interpolate with bank
+                                 ``(CFG_WBANK + 1) mod 8``, in either mode
+``b * 256 + 2``    causal data   data and DVB-T symbols whose bank has ``CFG_WBANK = b``
+                                 and ``CFG_CAUSAL = 1``
+=================  ============  =========================================================
 
 The host computes the factors with the coefficients, for the time filter and
-pilot amplitudes that the bank will serve. Because the P2 symbols of bank
-``b`` interpolate with bank ``(b + 1) mod 8``, the P2 factor in word
+pilot amplitudes that the bank will serve, the causal one with the
+``CFG_ALPHA`` that the configuration will use. Because the P2 symbols of
+bank ``b`` interpolate with bank ``(b + 1) mod 8``, the P2 factor in word
 ``b * 256 + 1`` is computed from the coefficients of that next bank. The
-project's table set (``dv/model/bol_tables.py``) computes them from the Q1.14
-coefficients for the non-causal filter with the ``Dy`` named in each image's
-header and the table set's amplitudes.
+project's table set (``dv/model/bol_tables.py``) computes them from the
+Q1.14 coefficients and the table set's amplitudes, the data factor for the
+non-causal filter with the ``Dy`` named in each image's header and the
+causal factor for the steady state of ``CFG_ALPHA`` 2.
 
 ``bol_eq`` does not acknowledge Wiener accesses and applies no rule of its
 own. It takes bits [31:16] of a write to one of these words in the cycle in
@@ -297,7 +304,7 @@ cut into a Wiener write leaves coefficient and factor both written or both
 unchanged, and both keep their values through the reset.
 
 Because the factor shares its word with a coefficient, a host that writes
-word ``b * 256`` as a sign-extended coefficient (for example a table restored
+word ``b * 256`` (or ``+ 1``, ``+ 2``) as a sign-extended coefficient (for example a table restored
 by read and write) writes a factor of 0x0000 for a positive tap and 0xFFFF
 for a negative one. The first gives a zero variance, so zero CSI with the
 invalid flag, and the second is taken as 1.0, which removes no bias. The unit cannot tell these
@@ -561,6 +568,9 @@ eq_csi_wiener_8k_first      as eq_csi_wiener_8k from symbol 1, right after the
 eq_csi_wiener_1k            1K, about 18 continual pilots a symbol, otherwise as
                             eq_csi_wiener_8k; over 20 seeds +0.04 dB (-0.75 to
                             +1.02), half of the seeds beyond 0.3 dB
+eq_csi_causal_8k            as eq_csi_wiener_8k with the causal time filter
+                            (``CFG_ALPHA`` 2, steady state) and its factor in word
+                            ``b * 256 + 2``, the non-causal factor in word ``b * 256``
 eq_csi_range_40db           as eq_csi_wiener_8k at 40 dB; no data cell above the
                             range, mean CSI of symbols 3 to 8 -0.03 dB from the
                             true SNR, per-carrier MER median within 0.03 dB
@@ -653,12 +663,14 @@ the unit handles as described, not as the interface would suggest.
   factor and eq_csi_p2_16qam describe a case that the standard does not
   contain. With the classifier corrected, no noise sample exists in
   acquisition, and the L1 cells of acquisition carry the no-estimate CSI.
-* The factors of the table set are computed for the non-causal time filter.
-  In causal mode (``CFG_CAUSAL`` 1) the factor of bank 1 is 0.7129 where the
-  steady state needs about 0.93 (CSI 1.15 dB high), and because every P2
-  restarts the time filter the steady state is not reached in T2 (at 32K,
-  ``Dy`` 16, ``CFG_ALPHA`` 3, about 1.7 dB under-corrected). No causal factor
-  is defined.
+* The causal factor is computed for the steady state of the recursion.
+  Every P2 restarts the time filter, and the first observation of a column
+  loads it with the noise of one observation, so the data symbols near the
+  start of a T2 frame have a larger ``G`` than the factor assumes and their
+  residuals raise the estimate (at 32K, ``Dy`` 16, ``CFG_ALPHA`` 3, the
+  steady state is not reached within the frame). Only the steady state is
+  tested (``eq_csi_causal_8k``). A factor for the mean over the frame would
+  need the frame length, which the bank does not know.
 * The factor depends on ``(A_cp / A_col)^2``, ``Dy``, ``CFG_CAUSAL`` and
   ``CFG_ALPHA`` of the configuration, but it is stored per Wiener bank. With
   the standard's amplitudes at 8K (``A_cp`` 8/3, ``A_sp`` 4/3) a factor
@@ -673,7 +685,8 @@ the unit handles as described, not as the interface would suggest.
   its own sign class, which ``bol_chest`` interpolates from four columns at
   twice the spacing. The noise factor ``G`` of a MISO bank is that of these
   four taps, which the host must compute for the bank. No MISO factor was
-  computed or run.
+  computed or run, and the MISO images of the table set carry the
+  non-causal factor in the causal word as well.
 * An A whose B arrives seven or more beats later (a run of non-data carriers
   that fills the input queue) is equalized as SISO, and so is its B. Both
   cells are wrong and leave marked (section 3.2).

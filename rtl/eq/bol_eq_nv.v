@@ -17,6 +17,7 @@ module bol_eq_nv (
     input wire        sym_parity,
     input wire [ 2:0] sym_wbank,
     input wire        sym_p2,
+    input wire        sym_causal,
     input wire        sym_update,
     input wire [15:0] sym_edge_low,
     input wire [15:0] sym_edge_high,
@@ -65,8 +66,8 @@ module bol_eq_nv (
   // ==========================================================================
   // Noise factors of the Wiener banks
   // ==========================================================================
-  // Bits [31:16] of words b*256 + 0 and b*256 + 1 hold the data and P2 factors
-  // of bank b. A factor is taken in the cycle in which bol_chest writes its
+  // Bits [31:16] of words b*256 + 0, 1 and 2 hold the data, P2 and causal
+  // data factors of bank b. A factor is taken in the cycle in which bol_chest writes its
   // coefficient, so the two never part. A factor above 1.0 is clamped to 1.0,
   // because a sign-extended negative coefficient would otherwise double the
   // variance.
@@ -74,16 +75,20 @@ module bol_eq_nv (
 
   reg [FACTOR_W-1:0] data_factor_q[0:NBANK-1];
   reg [FACTOR_W-1:0] p2_factor_q[0:NBANK-1];
+  reg [FACTOR_W-1:0] causal_factor_q[0:NBANK-1];
 
   wire [2:0] tbl_bank = tbl_addr[10:8];
-  wire factor_write = wiener_wr && (tbl_addr[7:1] == 7'd0);
+  wire factor_write = wiener_wr && (tbl_addr[7:2] == 6'd0) && (tbl_addr[1:0] != 2'd3);
   wire [FACTOR_W-1:0] factor_in = (tbl_wdata_high > FACTOR_ONE) ? FACTOR_ONE : tbl_wdata_high;
 
   // Table contents, so not reset, as the Wiener RAMs of bol_chest
   always @(posedge clk) begin
     if (factor_write) begin
-      if (tbl_addr[0]) p2_factor_q[tbl_bank] <= factor_in;
-      else data_factor_q[tbl_bank] <= factor_in;
+      case (tbl_addr[1:0])
+        2'd0: data_factor_q[tbl_bank] <= factor_in;
+        2'd1: p2_factor_q[tbl_bank] <= factor_in;
+        default: causal_factor_q[tbl_bank] <= factor_in;
+      endcase
     end
   end
 
@@ -104,7 +109,9 @@ module bol_eq_nv (
 
   always @(posedge clk) begin
     if (sym_start) begin
-      sym_factor_q[sym_parity]    <= sym_p2 ? p2_factor_q[sym_wbank] : data_factor_q[sym_wbank];
+      sym_factor_q[sym_parity]    <= sym_p2 ? p2_factor_q[sym_wbank]
+                                   : sym_causal ? causal_factor_q[sym_wbank]
+                                   : data_factor_q[sym_wbank];
       sym_edge_low_q[sym_parity]  <= sym_edge_low;
       sym_edge_high_q[sym_parity] <= sym_edge_high;
     end

@@ -131,7 +131,9 @@ def wiener_estimate(args, rng, ktot, h_true, sigma2, amp):
     """
     coeff = bol_tables.quantized_coefficients(
         bol_tables.wiener_banks(WIENER_DX, 1024, 256)[args.wbank])
-    first, last = -WIENER_DY, args.symbols + WIENER_DY
+    # the causal recursion starts far enough back to reach its steady state
+    first = -WIENER_DY - (64 if args.causal else 0)
+    last = args.symbols + WIENER_DY
     noise = {l: np.sqrt(sigma2 / 2) * (rng.standard_normal(ktot) + 1j * rng.standard_normal(ktot))
              for l in range(first, last)}
     columns = np.arange(0, ktot, WIENER_DX)
@@ -139,10 +141,21 @@ def wiener_estimate(args, rng, ktot, h_true, sigma2, amp):
     # changes no statistic
     obs = {l: h_true[columns] + noise[l][columns] / amp for l in range(first, last)}
     last_col = len(columns) - 1
+    # causal mode: each column updated as R + (Y - R) 2^-alpha when observed
+    recursive = {}
+    if args.causal:
+        state = np.array([obs[first + (j - first) % WIENER_DY][j] for j in range(len(columns))])
+        for d in range(first, args.symbols):
+            seen = (np.arange(len(columns)) - d) % WIENER_DY == 0
+            state = np.where(seen, state + (obs[d] - state) * 2.0**-args.causal, state)
+            recursive[d] = state.copy()
     h = []
     for d in range(args.symbols):
         col = np.zeros(len(columns), dtype=complex)
         for j in range(len(columns)):
+            if args.causal:
+                col[j] = recursive[d][j]
+                continue
             offset = (d - j) % WIENER_DY
             p1 = d - offset
             a = offset / WIENER_DY
@@ -262,7 +275,7 @@ def float_model(args, symbols, ktot):
         # data factor
         p2 = sym is symbols[args.p2_symbol] if args.p2_symbol >= 0 else False
         spacing = P2_SPACING if p2 else WIENER_DX if args.wiener else 12
-        factor = args.factor_p2 if p2 else args.factor
+        factor = args.factor_p2 if p2 else args.factor_causal if args.causal else args.factor
         k = np.arange(ktot)
         inside = (k >= 3 * spacing) & (k <= ktot - 1 - 4 * spacing)
         # a symbol that starts with no estimate takes its own continual
@@ -360,6 +373,10 @@ def main():
                         help="longest idle gap of the table reader in traffic, cycles")
     parser.add_argument("--mer-period", type=int, default=0,
                         help="counted symbols of a MER period, all of them if zero")
+    parser.add_argument("--causal", type=int, default=0,
+                        help="causal time filter with this CFG_ALPHA, 0 for the non-causal one")
+    parser.add_argument("--factor-causal", type=int, default=0x7000,
+                        help="causal data noise factor of the bank, Q1.15")
     parser.add_argument("--factor-p2", type=int, default=0x5000,
                         help="P2 noise factor of the bank above, Q1.15")
     args = parser.parse_args()
@@ -367,6 +384,9 @@ def main():
         bank = bol_tables.wiener_banks(WIENER_DX, 1024, 256)[args.wbank]
         data_factor, _ = bol_tables.wiener_noise_factors(bank, WIENER_DX, WIENER_DY)
         args.factor = bol_tables.factor_code(data_factor)
+        causal_factor, _ = bol_tables.wiener_noise_factors(bank, WIENER_DX, WIENER_DY,
+                                                           max(args.causal, 2))
+        args.factor_causal = bol_tables.factor_code(causal_factor)
 
     written = args.factor if args.factor_written < 0 else args.factor_written
     counted = args.symbols - (1 if 0 <= args.p2_symbol < args.symbols else 0)
@@ -387,6 +407,7 @@ def main():
            f"+const={args.const}", f"+nvsh={args.nvsh}", f"+mern={period}",
            f"+miso={int(args.miso)}", f"+wbank={args.wbank}", f"+factor_data={args.factor}",
            f"+factor_p2={args.factor_p2}", f"+factor_written={written}",
+           f"+causal={args.causal}", f"+factor_causal={args.factor_causal}",
            f"+p2dx={P2_SPACING}", f"+read_gap={args.read_gap}", f"+dx={WIENER_DX if args.wiener else 12}"]
     if args.verilator:
         cmd.insert(1, "--verilator")
@@ -492,7 +513,8 @@ def main():
         print(f"FIGURE eq data cells marked invalid from symbol {args.csi_first} on {later:.2%}")
         print(f"FIGURE eq mean CSI vs true SNR {mean:+.3f} dB over symbols {args.csi_first} to "
               f"{args.symbols - 1}, "
-              f"worst symbol {max(ratios, key=abs):+.3f} dB, factor {args.factor / 2**15:.4f} "
+              f"worst symbol {max(ratios, key=abs):+.3f} dB, factor "
+              f"{(args.factor_causal if args.causal else args.factor) / 2**15:.4f} "
               f"(limit {args.csi_tol} dB)")
         if args.model_seeds:
             # One draw of the estimate has about 0.15 dB of spread at 8K, so the

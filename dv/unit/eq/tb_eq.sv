@@ -97,7 +97,7 @@ module tb_eq;
   // ==========================================================================
   reg [159:0] stim[0:MAX_BEATS-1];
   integer n_beats, k_total, constel, nvsh, mern, seed, valid_pct, ready_pct, miso;
-  integer read_gap;
+  integer read_gap, causal, factor_causal;
   integer wbank, factor_data, factor_p2, factor_written, spacing, p2_spacing;
   integer out_fd;
   string stim_path, out_path;
@@ -252,11 +252,14 @@ module tb_eq;
       for (bank = 0; bank < 8; bank = bank + 1) begin
         wiener_write(bank * 256, 16'h1000 + bank, 1'b1);
         wiener_write(bank * 256 + 1, 16'h1100 + bank, 1'b1);
+        wiener_write(bank * 256 + 2, 16'h1200 + bank, 1'b1);
       end
       ctl_vec[CTL_RUN_LSB] = 1'b1;
       wiener_write(wbank * 256, factor_written, 1'b1);
       wiener_write(((wbank + 1) % 8) * 256 + 1, factor_p2, 1'b1);
+      wiener_write(wbank * 256 + 2, factor_causal, 1'b1);
       wiener_write(wbank * 256, 16'h0100, 1'b0);
+      wiener_write(wbank * 256 + 2, 16'h0100, 1'b0);
       wiener_write(((wbank + 1) % 8) * 256 + 1, 16'h0100, 1'b0);
     end
   endtask
@@ -293,6 +296,8 @@ module tb_eq;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 60;
     if (!$value$plusargs("wbank=%d", wbank)) wbank = 0;
     if (!$value$plusargs("read_gap=%d", read_gap)) read_gap = 39;
+    if (!$value$plusargs("causal=%d", causal)) causal = 0;
+    if (!$value$plusargs("factor_causal=%d", factor_causal)) factor_causal = 32768;
     if (!$value$plusargs("dx=%d", spacing)) spacing = 12;
     if (!$value$plusargs("p2dx=%d", p2_spacing)) p2_spacing = 6;
     if (!$value$plusargs("factor_data=%d", factor_data)) factor_data = 32768;
@@ -309,6 +314,10 @@ module tb_eq;
     cfg_banks[CFG_W+CFG_CONST_LSB+:CFG_CONST_W] = constel[1:0];
     cfg_banks[CFG_MISO_LSB] = miso[0];
     cfg_banks[CFG_W+CFG_MISO_LSB] = miso[0];
+    cfg_banks[CFG_CAUSAL_LSB] = (causal != 0);
+    cfg_banks[CFG_W+CFG_CAUSAL_LSB] = (causal != 0);
+    cfg_banks[CFG_ALPHA_LSB+:CFG_ALPHA_W] = causal[CFG_ALPHA_W-1:0];
+    cfg_banks[CFG_W+CFG_ALPHA_LSB+:CFG_ALPHA_W] = causal[CFG_ALPHA_W-1:0];
     cfg_banks[CFG_WBANK_LSB+:CFG_WBANK_W] = wbank[CFG_WBANK_W-1:0];
     cfg_banks[CFG_W+CFG_WBANK_LSB+:CFG_WBANK_W] = wbank[CFG_WBANK_W-1:0];
     cfg_banks[CFG_DX_LSB+:CFG_DX_W] = spacing[CFG_DX_W-1:0];
