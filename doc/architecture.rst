@@ -831,11 +831,12 @@ write raises every channel's request and completes when all have acked. The
 table ids and shapes are given in the interface specification.
 
 ``bol_eq`` also takes bits [31:16] of the ``TBL_WIENER`` words that carry the
-noise factors of each bank, under the rule by which ``bol_chest`` accepts the
-write, and does not acknowledge them. The factors correct the noise variance
-for the estimator's noise at the continual pilots, which depends on the bank
-and the time filter, so that CSI is the cell's signal-to-noise ratio (the
-equalizer specification, section 3.6).
+noise factors of each bank (data, P2 and causal data), under the rule by
+which ``bol_chest`` accepts the write, and does not acknowledge them. The
+factors correct the noise variance for the estimator's noise at the
+continual pilots, which depends on the bank and the time filter, so that CSI
+is the cell's signal-to-noise ratio (the equalizer specification, section
+3.6).
 
 A table is written only while its channel is stopped (``CTL_RUN`` low), with
 two exceptions. A Wiener bank that no configuration bank selects can be
@@ -878,9 +879,12 @@ of the signal, which L1 reports only later. This is a known limit (see the
 known issues).
 
 Writes outside these cases are refused. Writes take the RAM port at once. An
-access to a RAM that the datapath uses (a Wiener bank in use for reading, the
-MER accumulators) waits for a free cycle, at most ``TBL_WAIT_MAX`` cycles,
-because the datapath reads such a RAM at most one cycle in four.
+access to a RAM that the datapath uses (a Wiener bank in use for reading)
+waits for a free cycle, at most ``TBL_WAIT_MAX`` cycles, because the datapath
+reads such a RAM at most one cycle in four. The MER accumulators are two
+sets, one accumulating and one holding the last complete period, and table
+reads reach only the complete one, so they do not wait for the datapath
+(equalizer specification, section 3.8).
 
 9 Memories
 ==========
@@ -895,7 +899,7 @@ FFT banks, 2 x MAX_FFT x 32, shared      2,097,152            524,288
 FFT small banks, 2 x 4K x 32, shared     262,144              262,144
 Data delay, 4 x K_max x 32               3,563,648            884,864
 Pilot memory, 3 x ceil(K_max/3) x 32     890,976              221,280
-MER accumulators, K_max x 32             890,912              221,216
+MER accumulators, 2 x K_max x 32         1,781,824            442,432
 P1 delay lines and bins                  about 150,000        about 150,000
 Tables                                   about 250,000        about 250,000
 CIR capture, 2^(MAX_FFT_LOG2 - 1) x 32,  524,288              131,072
@@ -1019,8 +1023,11 @@ Both exponents are constant over a symbol.
 
 One beat per carrier, in order. ``eq_re`` and ``eq_im`` are the equalized
 cell in constellation units, signed Q3.12. ``eq_csi`` is ``|H|^2 / sigma^2``,
-the cell's estimated signal-to-noise ratio as a linear power ratio, unsigned
-Q12.4, saturated (equalizer specification, section 3.7).
+the cell's estimated signal-to-noise ratio as a linear power ratio, IEEE 754
+binary16 (equalizer specification, section 3.7). ``eq_csi_invalid`` marks a
+CSI that is not the cell's estimate, and ``eq_split`` a MISO cell equalized
+without its pair. ``bol_cell`` places both in the cell tag (bits 40 and 41,
+interface specification, section 3.2).
 
 11.8 Cell streams and output mux
 --------------------------------
