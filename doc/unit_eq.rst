@@ -579,19 +579,21 @@ eq_csi_p2_16qam             16QAM, 22 dB, symbol 2 a P2 symbol, which takes the 
 eq_factor_clamp             the data factor written as 0xFFFF, a sign-extended
                             negative coefficient, must act as 1.0
 eq_mer_snapshot             64QAM, 13 symbols, MER periods of 2 symbols, table reads
-                            back to back in traffic, each carrier read between two
-                            reads of the period word
+                            in traffic at most 3 cycles apart, each carrier read
+                            between two reads of the period word; at least one
+                            read must span a swap and one meet the swap cycle;
+                            a restart must leave every word reading zero
 ==========================  ========================================================
 
 In every test each table read in traffic is placed between two reads of the
 period word. Its value must equal, exactly, the word of the period that
 either read names, computed in integers from the cells that the unit
 delivered (zero while no period has completed), and the final table must be
-the last complete period. In ``eq_mer_snapshot`` (``make test
-TEST=eq_mer_snapshot``) 3,120 reads saw periods 1 to 6, three of them
-spanned a swap and two had their RAM cycle in the swap cycle. The restart
-input is not driven by the unit testbench, so the clearing of the complete
-set by a restart is not tested there.
+the last complete period. After the first stream the testbench pulses the
+restart input and reads the period word and every seventh carrier, which
+must all read zero. In ``eq_mer_snapshot`` (``make test
+TEST=eq_mer_snapshot``) 2,740 reads saw periods 1 to 6, four of them
+spanned a swap and two had their RAM cycle in the swap cycle.
 
 The longest wait of a table read measured was 4 cycles (limit
 ``TBL_WAIT_MAX``, 64). The bound checker ``eq_chk`` asserts that an output beat holds until

@@ -334,7 +334,7 @@ def parse(path):
             current = streams.setdefault(parts[1], {"O": [], "R": [], "V": []})
             continue
         key = parts[0]
-        if key in ("M", "N", "S", "T", "W", "Q", "X"):
+        if key in ("M", "N", "S", "T", "W", "Q", "X", "Z"):
             streams.setdefault(key, []).append([int(v) for v in parts[1:]])
         else:
             current[key].append([int(v) for v in parts[1:]])
@@ -559,6 +559,8 @@ def main():
         if word != (complete | period << 16) or not np.array_equal(final, exact[complete - 1]):
             failures.append(f"stream {name}: final table or period word {word:#x} is not "
                             f"period {complete} of {period} symbols")
+    if res["Z"][0][0] != 0:
+        failures.append(f"{res['Z'][0][0]} nonzero MER table reads after a restart")
     exact = period_words(np.array(res["A"]["O"]), symbols, args, ktot, period)
     bad, swaps, periods_seen = 0, 0, set()
     for addr, data, before, after in res["A"]["R"]:
@@ -575,11 +577,14 @@ def main():
         swaps += before != after
         bad += data not in allowed
     print(f"FIGURE eq table reads in traffic {len(res['A']['R'])}, {swaps} across a swap, "
-          f"{res['X'][0][0]} in the swap cycle, "
+          f"{res['X'][0][0]} in the swap cycle, {res['Z'][0][0]} nonzero after a restart, "
           f"periods seen {sorted(periods_seen)}, {bad} not a word of the period read beside "
           f"them (target 0), longest wait {res['W'][0][0]} cycles (limit 64)")
     if bad or res["W"][0][0] > 64 or not res["A"]["R"]:
         failures.append(f"table reads in traffic: {bad} not of a complete period")
+    # a test of short periods must meet the swap itself
+    if args.mer_period and (swaps == 0 or res["X"][0][0] == 0):
+        failures.append("no table read across a swap or in the swap cycle")
     beats_n, cycles = res["T"][0]
     print(f"FIGURE eq throughput {cycles / beats_n:.2f} cycles a cell (target 4 or fewer)")
     if cycles / beats_n > 4:

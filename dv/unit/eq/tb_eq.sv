@@ -279,7 +279,7 @@ module tb_eq;
     end
   endtask
 
-  integer start_cycle, accepted, i;
+  integer start_cycle, accepted, i, restart_nonzero;
   wire signed [7:0] stat_exp = eq_stat[23:16];
   reg [31:0] word;
 
@@ -349,6 +349,21 @@ module tb_eq;
     $fwrite(out_fd, "Q %0d\n", word);
     $fwrite(out_fd, "S %0d %0d %0d %0d\n", eq_stat[15:0], stat_exp,
             eq_stat[31:24], eq_stat[63:32]);
+
+    // a restart clears the complete MER set: the period word and every
+    // carrier read zero until the next period completes
+    @(posedge clk);
+    ctl_restart <= 1'b1;
+    @(posedge clk);
+    ctl_restart <= 1'b0;
+    @(posedge clk);
+    table_read(PERIOD_WORD, word);
+    restart_nonzero = (word != 0);
+    for (i = 0; i < k_total; i = i + 7) begin
+      table_read(i, word);
+      if (word != 0) restart_nonzero = restart_nonzero + 1;
+    end
+    $fwrite(out_fd, "Z %0d\n", restart_nonzero);
 
     // stream B, cut by a reset in mid-traffic
     driving = 1'b1;
