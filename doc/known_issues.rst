@@ -156,11 +156,6 @@ so ``make test`` runs them and reports them apart without failing.
        guard decision takes at most 24.8 ppm at 32K and 49.6 ppm at 16K).
        Bol_ctl stays in GI to the watchdog, no lock. The float receiver finds
        no guard either.
-   * - ``csi_awgn_1k``
-     - Mean CSI +0.56 dB (P2) and +0.25 dB (data) from the receiver's channel
-       SNR at 25 dB against 0.5 dB. Measured with the network's Wiener bank in
-       the acquisition configuration and the first symbol after the restart
-       following its own pilots, the P2 part not yet attributed.
    * - ``sync_50ppm_minus_32k``
      - Not run. By the guard decision's sampling-offset limit (24.8 ppm at 32K)
        no guard is found with 50 ppm, as in sync_50ppm_plus_32k.
@@ -440,13 +435,12 @@ Channel estimation, MISO and CSI:
 * The causal noise factor is that of the recursion's steady state, which a
   T2 frame may not reach because every P2 restarts the time filter (found by
   reasoning; only the steady state is tested, ``eq_csi_causal_8k``).
-* The noise factor is stored per Wiener bank but depends on the pilot
-  amplitudes and Dy of the configuration. With amplitudes of the standard's
-  8K shape and factors computed for the table set's amplitudes CSI is about
-  2.7 dB high; the host must compute the factors of a bank for the
-  amplitudes of the configuration that uses it, and a configuration change
-  that keeps the bank cannot change them. In DVB-T all continual pilots sit
-  at one phase, which moves CSI by about 0.5 dB.
+* The firmware stand-in leaves ``C_CFG_NOISE`` at zero, so the top-level
+  tests take the bank factors of the table set, which hold for its equal
+  continual and scattered pilot amplitudes only. A configuration with
+  another amplitude ratio needs its own factors in ``C_CFG_NOISE``
+  (``eq_csi_amp_ratio_8k``); no top-level test runs one. In DVB-T all
+  continual pilots sit at one phase, which moves CSI by about 0.5 dB.
 * CSI counts the interpolation error at the continual pilots as noise, so it
   reads low under a 0 dB echo (``csi_echo_1k``). In the first symbol after a
   restart the cells after its first continual pilot follow that symbol's own

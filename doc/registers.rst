@@ -157,7 +157,10 @@ Offset      Name              Access  Reset       Fields (bit position, width)
 0x024       ``C_CFG_CELLS``   RW      0x00000000  CDATA [14:0] data cells of a data symbol,
                                                   CFC [30:16] of the closing symbol
 0x028       ``C_CFG_P2``      RW      0x00000000  CP2 [14:0] data cells of a P2 symbol
-0x02C       ``C_CFG_RSV``     RW      0x00000000  reserved, no fields
+0x02C       ``C_CFG_NOISE``   RW      0x00000000  NFDATA [15:0] data noise factor, NFP2 [31:16] P2
+                                                  noise factor, unsigned Q1.15, zero takes the
+                                                  Wiener bank's factor (equalizer specification,
+                                                  section 3.6)
 ==========  ================  ======  ==========  ====================================================
 
 A write to ``C_CFG_FRAME`` is also refused when ``NP2 + LDATA`` exceeds 4,096,

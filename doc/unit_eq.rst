@@ -42,7 +42,8 @@ Port                 Dir     Width   Meaning
 ``ctl_vec``          in      1024    control vector, ``CTL_NVSH`` and ``CTL_MERN`` read
 ``cfg_banks``        in      768     both configuration banks, ``CFG_CONST``, ``CFG_MISO``,
                                      ``CFG_CAUSAL``, ``CFG_WBANK``, ``CFG_DX``, ``CFG_P2DX``,
-                                     ``CFG_KTOT`` and ``CFG_LDATA`` read
+                                     ``CFG_KTOT``, ``CFG_LDATA``, ``CFG_NFDATA`` and
+                                     ``CFG_NFP2`` read
 ``ctl_restart``      in      1       clears the noise estimate, the MER period in progress
                                      and the complete MER set
 ``tbl_*``            in/out          table bus, ``TBL_MER`` read only (complete set and
@@ -283,6 +284,23 @@ project's table set (``dv/model/bol_tables.py``) computes them from the
 Q1.14 coefficients and the table set's amplitudes, the data factor for the
 non-causal filter with the ``Dy`` named in each image's header and the
 causal factor for the steady state of ``CFG_ALPHA`` 2.
+
+The factor also depends on the pilot amplitudes and the time filter of the
+configuration, so a bank cannot hold the right factor for every
+configuration that selects it. The configuration therefore carries factors
+of its own in ``C_CFG_NOISE``: ``NFDATA`` for data and DVB-T symbols and
+``NFP2`` for P2 symbols, unsigned Q1.15, computed by the host with the
+configuration's amplitudes (``CFG_ACP`` over ``CFG_ASP`` or ``CFG_AP2``), its
+``Dy``, ``CFG_CAUSAL`` and ``CFG_ALPHA`` and the coefficients of the bank
+that it selects (of the next bank for ``NFP2``). A non-zero field takes
+precedence over the bank's factor, and a zero field takes the bank's factor
+from the table above, so a host that loads only the Wiener images keeps the
+behaviour of the table set. The field is latched with the rest of the
+symbol's configuration bank at the symbol's first beat, so it changes
+together with the amplitudes it was computed for, by the commit and bank
+load of the register specification. Each channel has its own configuration,
+so channels that share a broadcast Wiener image can still have different
+factors. A field above 1.0 is taken as 1.0.
 
 ``bol_eq`` does not acknowledge Wiener accesses and applies no rule of its
 own. It takes bits [31:16] of a write to one of these words in the cycle in
@@ -571,6 +589,10 @@ eq_csi_wiener_1k            1K, about 18 continual pilots a symbol, otherwise as
 eq_csi_causal_8k            as eq_csi_wiener_8k with the causal time filter
                             (``CFG_ALPHA`` 2, steady state) and its factor in word
                             ``b * 256 + 2``, the non-causal factor in word ``b * 256``
+eq_csi_amp_ratio_8k         as eq_csi_wiener_8k with continual pilots at twice the
+                            scattered-pilot amplitude (2/3 and 4/3) and the factor
+                            for that ratio in ``C_CFG_NOISE``; the bank holds the
+                            factor for a ratio of 1
 eq_csi_range_40db           as eq_csi_wiener_8k at 40 dB; no data cell above the
                             range, mean CSI of symbols 3 to 8 -0.03 dB from the
                             true SNR, per-carrier MER median within 0.03 dB
@@ -674,11 +696,14 @@ the unit handles as described, not as the interface would suggest.
   tested (``eq_csi_causal_8k``). A factor for the mean over the frame would
   need the frame length, which the bank does not know.
 * The factor depends on ``(A_cp / A_col)^2``, ``Dy``, ``CFG_CAUSAL`` and
-  ``CFG_ALPHA`` of the configuration, but it is stored per Wiener bank. With
-  the standard's amplitudes at 8K (``A_cp`` 8/3, ``A_sp`` 4/3) a factor
-  computed for a ratio of 1 leaves CSI about 2.7 dB high. A configuration
-  change that keeps ``CFG_WBANK`` cannot rewrite the factor of a bank in use,
-  and a broadcast write gives one factor to channels of different patterns.
+  ``CFG_ALPHA`` of the configuration. A bank's factor serves only the
+  configurations it was computed for. With continual pilots at twice the
+  scattered-pilot amplitude, the ratio of the standard's 8K shape, a factor
+  computed for a ratio of 1 leaves CSI 2.6 dB low (``eq_csi_amp_ratio_8k``
+  run with the bank factor alone). Such configurations must carry their own
+  factors in ``C_CFG_NOISE``. The firmware stand-in of the top-level
+  testbench leaves ``C_CFG_NOISE`` at zero, so the top-level tests run on the
+  bank factors.
 * ``G_mean`` averages over every phase and offset. In DVB-T 2K and 8K every
   continual pilot lies at phase 0 of a ``Dx`` 3 column, so the true ``G`` of
   a bank differs from the mean (about 0.48 dB of CSI for a bank with an

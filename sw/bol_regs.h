@@ -108,7 +108,7 @@
 #define BOL_C_CFG_SEED            0x020u
 #define BOL_C_CFG_CELLS           0x024u
 #define BOL_C_CFG_P2              0x028u
-#define BOL_C_CFG_RSV             0x02Cu
+#define BOL_C_CFG_NOISE           0x02Cu
 #define BOL_CFG_NREG              12
 
 /* Each field: _REG register, _SHIFT position in it, _W width, _MASK. */
@@ -209,6 +209,13 @@
 #define BOL_CFG_CP2_REG           BOL_C_CFG_P2
 #define BOL_CFG_CP2_SHIFT         0
 #define BOL_CFG_CP2_MASK          0x00007FFFu
+#define BOL_CFG_NF_W              16
+#define BOL_CFG_NFDATA_REG        BOL_C_CFG_NOISE
+#define BOL_CFG_NFDATA_SHIFT      0
+#define BOL_CFG_NFDATA_MASK       0x0000FFFFu
+#define BOL_CFG_NFP2_REG          BOL_C_CFG_NOISE
+#define BOL_CFG_NFP2_SHIFT        16
+#define BOL_CFG_NFP2_MASK         0xFFFF0000u
 
 /* -------------------------------------------------------------------------- */
 /* Channel control registers                                                  */

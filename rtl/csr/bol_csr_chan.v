@@ -100,6 +100,7 @@ module bol_csr_chan #(
         4'd8:    cfg_mask = 32'h0000_07FF;
         4'd9:    cfg_mask = 32'h7FFF_7FFF;
         4'd10:   cfg_mask = 32'h0000_7FFF;
+        4'd11:   cfg_mask = 32'hFFFF_FFFF;
         default: cfg_mask = 32'h0000_0000;
       endcase
     end

@@ -99,8 +99,8 @@ module bol_eq #(
   wire accept = ce_valid && ce_ready;
 
   // symbol fields from the tag and the configuration bank
-  // only CFG_CONST, CFG_MISO, CFG_CAUSAL, CFG_WBANK, CFG_DX, CFG_P2DX, CFG_KTOT and
-  // CFG_LDATA are read
+  // only CFG_CONST, CFG_MISO, CFG_CAUSAL, CFG_WBANK, CFG_DX, CFG_P2DX, CFG_KTOT,
+  // CFG_LDATA, CFG_NFDATA and CFG_NFP2 are read
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CFG_W-1:0] cfg_sym = ce_tag[JT_BANK_LSB] ? cfg_banks[CFG_W+:CFG_W] : cfg_banks[0+:CFG_W];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -302,6 +302,8 @@ module bol_eq #(
       .sym_wbank     (sym_wbank),
       .sym_p2        (sym_p2),
       .sym_causal    (cfg_sym[CFG_CAUSAL_LSB]),
+      .sym_nf_data   (cfg_sym[CFG_NFDATA_LSB+:CFG_NF_W]),
+      .sym_nf_p2     (cfg_sym[CFG_NFP2_LSB+:CFG_NF_W]),
       .sym_update    (sym_update),
       .sym_edge_low  (sym_edge_low),
       .sym_edge_high (sym_edge_high),

@@ -18,6 +18,8 @@ module bol_eq_nv (
     input wire [ 2:0] sym_wbank,
     input wire        sym_p2,
     input wire        sym_causal,
+    input wire [15:0] sym_nf_data,
+    input wire [15:0] sym_nf_p2,
     input wire        sym_update,
     input wire [15:0] sym_edge_low,
     input wire [15:0] sym_edge_high,
@@ -107,11 +109,16 @@ module bol_eq_nv (
     end
   end
 
+  // A factor of the configuration takes precedence over the bank's.
+  wire [FACTOR_W-1:0] cfg_factor = sym_p2 ? sym_nf_p2 : sym_nf_data;
+  wire [FACTOR_W-1:0] bank_factor = sym_p2 ? p2_factor_q[sym_wbank]
+                                  : sym_causal ? causal_factor_q[sym_wbank]
+                                  : data_factor_q[sym_wbank];
+  wire [FACTOR_W-1:0] cfg_factor_clamped = (cfg_factor > FACTOR_ONE) ? FACTOR_ONE : cfg_factor;
+
   always @(posedge clk) begin
     if (sym_start) begin
-      sym_factor_q[sym_parity]    <= sym_p2 ? p2_factor_q[sym_wbank]
-                                   : sym_causal ? causal_factor_q[sym_wbank]
-                                   : data_factor_q[sym_wbank];
+      sym_factor_q[sym_parity]    <= (cfg_factor != {FACTOR_W{1'b0}}) ? cfg_factor_clamped : bank_factor;
       sym_edge_low_q[sym_parity]  <= sym_edge_low;
       sym_edge_high_q[sym_parity] <= sym_edge_high;
     end

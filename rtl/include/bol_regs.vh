@@ -79,7 +79,7 @@ localparam [11:0] C_CFG_AMP1   = 12'h01C;
 localparam [11:0] C_CFG_SEED   = 12'h020;
 localparam [11:0] C_CFG_CELLS  = 12'h024;
 localparam [11:0] C_CFG_P2     = 12'h028;
-localparam [11:0] C_CFG_RSV    = 12'h02C;
+localparam [11:0] C_CFG_NOISE  = 12'h02C;
 localparam CFG_NREG = 12;
 localparam CFG_W    = 32 * CFG_NREG;
 
@@ -136,6 +136,10 @@ localparam CFG_CFC_LSB       = 32 * 9 + 16;   // data cells of the closing symbo
 // CFG_P2
 localparam CFG_CP2_LSB       = 32 * 10 + 0;   // data cells of a P2 symbol
 localparam CFG_CIDX_W        = 15;
+// CFG_NOISE, unsigned Q1.15, zero takes the Wiener bank's factor
+localparam CFG_NFDATA_LSB    = 32 * 11 + 0;   // data noise factor
+localparam CFG_NFP2_LSB      = 32 * 11 + 16;  // P2 noise factor
+localparam CFG_NF_W          = 16;
 
 // ---------------------------------------------------------------------------
 // Channel control registers, byte offsets

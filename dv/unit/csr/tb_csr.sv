@@ -309,6 +309,7 @@ module tb_csr;
         C_CFG_SEED: mask = field(CFG_SEED_LSB, CFG_SEED_W);
         C_CFG_CELLS: mask = field(CFG_CDATA_LSB, CFG_CIDX_W) | field(CFG_CFC_LSB, CFG_CIDX_W);
         C_CFG_P2: mask = field(CFG_CP2_LSB, CFG_CIDX_W);
+        C_CFG_NOISE: mask = field(CFG_NFDATA_LSB, CFG_NF_W) | field(CFG_NFP2_LSB, CFG_NF_W);
         default: mask = 0;
       endcase
       if (offset == C_CFG_MODE) reset = 10 << CFG_LOG2_LSB;

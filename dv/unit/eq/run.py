@@ -173,8 +173,11 @@ def make_stimulus(args, rng):
     log2n = args.log2n
     ktot = bol_tables.k_total(log2n)
     cps = set(bol_tables.cp_positions(log2n).tolist())
-    amp = bol_tables.amplitudes()[0]["sp"]
-    amp_code = bol_tables.amplitudes()[1]["sp"]
+    amp = bol_tables.amplitudes()[0]["sp"] if args.amp_sp is None else args.amp_sp
+    amp_code = int(round(amp * 2**14))
+    # continual pilots may have an amplitude of their own
+    amp_cp = amp if args.amp_cp is None else args.amp_cp
+    amp_cp_code = int(round(amp_cp * 2**14))
     n = 2**log2n
     k = np.arange(ktot)
     taps = [(0.0, 1.0), (0.07 * n / 8, 0.5), (0.11 * n / 8, 0.3j)]
@@ -206,8 +209,8 @@ def make_stimulus(args, rng):
         sign = rng.choice([-1, 1], ktot)
         x = points[rng.integers(0, len(points), ktot)] + 1j * points[rng.integers(0, len(points), ktot)]
         pilot = (cls == CLS_SP) | (cls == CLS_CP)
-        x[pilot] = sign[pilot] * amp
-        ref = np.where(pilot, sign * amp_code, 0)
+        x[pilot] = sign[pilot] * np.where(cls[pilot] == CLS_CP, amp_cp, amp)
+        ref = np.where(pilot, sign * np.where(cls == CLS_CP, amp_cp_code, amp_code), 0)
         noise = np.sqrt(sigma2 / 2) * (rng.standard_normal(ktot) + 1j * rng.standard_normal(ktot))
         h_est = h_true + np.sqrt(sigma2 / 20 / 2) * (rng.standard_normal(ktot) + 1j * rng.standard_normal(ktot))
         if args.wiener:
@@ -275,7 +278,8 @@ def float_model(args, symbols, ktot):
         # data factor
         p2 = sym is symbols[args.p2_symbol] if args.p2_symbol >= 0 else False
         spacing = P2_SPACING if p2 else WIENER_DX if args.wiener else 12
-        factor = args.factor_p2 if p2 else args.factor_causal if args.causal else args.factor
+        factor = (args.factor_p2 if p2 else args.nf_data if args.nf_data
+                  else args.factor_causal if args.causal else args.factor)
         k = np.arange(ktot)
         inside = (k >= 3 * spacing) & (k <= ktot - 1 - 4 * spacing)
         # a symbol that starts with no estimate takes its own continual
@@ -373,6 +377,13 @@ def main():
                         help="longest idle gap of the table reader in traffic, cycles")
     parser.add_argument("--mer-period", type=int, default=0,
                         help="counted symbols of a MER period, all of them if zero")
+    parser.add_argument("--amp-sp", type=float, default=None,
+                        help="scattered-pilot amplitude, the table set's if not given")
+    parser.add_argument("--amp-cp", type=float, default=None,
+                        help="continual-pilot amplitude, that of the scattered pilots if not given")
+    parser.add_argument("--config-factor", action="store_true",
+                        help="data factor for the amplitudes in C_CFG_NOISE, the bank's for a ratio "
+                             "of 1")
     parser.add_argument("--causal", type=int, default=0,
                         help="causal time filter with this CFG_ALPHA, 0 for the non-causal one")
     parser.add_argument("--factor-causal", type=int, default=0x7000,
@@ -387,6 +398,15 @@ def main():
         causal_factor, _ = bol_tables.wiener_noise_factors(bank, WIENER_DX, WIENER_DY,
                                                            max(args.causal, 2))
         args.factor_causal = bol_tables.factor_code(causal_factor)
+    # The bank keeps the factor of equal amplitudes, and the configuration
+    # carries the one of its own amplitude ratio.
+    args.nf_data = 0
+    if args.config_factor:
+        table = bol_tables.amplitudes()[0]
+        gain = (1.0 / (args.factor / 2**15) - 1.0) / (table["cp"] / table["sp"]) ** 2
+        amp_sp = table["sp"] if args.amp_sp is None else args.amp_sp
+        amp_cp = amp_sp if args.amp_cp is None else args.amp_cp
+        args.nf_data = bol_tables.factor_code(1.0 / (1.0 + (amp_cp / amp_sp) ** 2 * gain))
 
     written = args.factor if args.factor_written < 0 else args.factor_written
     counted = args.symbols - (1 if 0 <= args.p2_symbol < args.symbols else 0)
@@ -408,6 +428,7 @@ def main():
            f"+miso={int(args.miso)}", f"+wbank={args.wbank}", f"+factor_data={args.factor}",
            f"+factor_p2={args.factor_p2}", f"+factor_written={written}",
            f"+causal={args.causal}", f"+factor_causal={args.factor_causal}",
+           f"+nf_data={args.nf_data}",
            f"+p2dx={P2_SPACING}", f"+read_gap={args.read_gap}", f"+dx={WIENER_DX if args.wiener else 12}"]
     if args.verilator:
         cmd.insert(1, "--verilator")
@@ -514,7 +535,7 @@ def main():
         print(f"FIGURE eq mean CSI vs true SNR {mean:+.3f} dB over symbols {args.csi_first} to "
               f"{args.symbols - 1}, "
               f"worst symbol {max(ratios, key=abs):+.3f} dB, factor "
-              f"{(args.factor_causal if args.causal else args.factor) / 2**15:.4f} "
+              f"{(args.nf_data or (args.factor_causal if args.causal else args.factor)) / 2**15:.4f} "
               f"(limit {args.csi_tol} dB)")
         if args.model_seeds:
             # One draw of the estimate has about 0.15 dB of spread at 8K, so the
