@@ -290,47 +290,47 @@ module bol_eq #(
   wire signed [7:0] nv_stat_exp;
 
   bol_eq_nv u_nv (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ctl_restart   (ctl_restart),
-      .nv_shift      (nv_shift),
-      .wiener_wr     (chest_wiener_wr),
-      .tbl_addr      (tbl_addr[10:0]),
-      .tbl_wdata_high(tbl_wdata[31:16]),
-      .sym_start     (accept && ce_first),
-      .sym_parity    (par_next),
-      .sym_wbank     (sym_wbank),
-      .sym_p2        (sym_p2),
-      .sym_causal    (cfg_sym[CFG_CAUSAL_LSB]),
-      .sym_nf_data   (cfg_sym[CFG_NFDATA_LSB+:CFG_NF_W]),
-      .sym_nf_p2     (cfg_sym[CFG_NFP2_LSB+:CFG_NF_W]),
-      .sym_update    (sym_update),
-      .sym_edge_low  (sym_edge_low),
-      .sym_edge_high (sym_edge_high),
-      .y_re_s3       (y_re_s3),
-      .y_im_s3       (y_im_s3),
-      .hq_re_s3      (hq_re_s3),
-      .hq_im_s3      (hq_im_s3),
-      .cls_s3        (info_q[3][IF_CLS+:CLS_W]),
-      .parity_s3     (info_q[3][IF_PAR]),
-      .k_s3          (info_q[3][IF_K+:K_W]),
-      .parity_s6     (info_q[6][IF_PAR]),
-      .valid_s6      (v_q[6]),
-      .valid_s7      (v_q[7]),
-      .valid_s14     (v_q[14]),
-      .first_s6      (info_q[6][IF_FIRST]),
-      .first_s14     (info_q[14][IF_FIRST]),
-      .ec_s5         (info_q[5][IF_EC+:EXP_W]),
-      .ec_s6         (info_q[6][IF_EC+:EXP_W]),
-      .ec_s14        (info_q[14][IF_EC+:EXP_W]),
-      .eh_s14        (info_q[14][IF_EH+:EXP_W]),
-      .p_mant_s14    (p_mant_s14),
-      .p_msb_s14     (p_msb_s14),
-      .p_zero_s15    (p_zero_s15),
-      .csi_s18       (csi_s18),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctl_restart    (ctl_restart),
+      .nv_shift       (nv_shift),
+      .wiener_wr      (chest_wiener_wr),
+      .tbl_addr       (tbl_addr[10:0]),
+      .tbl_wdata_high (tbl_wdata[31:16]),
+      .sym_start      (accept && ce_first),
+      .sym_parity     (par_next),
+      .sym_wbank      (sym_wbank),
+      .sym_p2         (sym_p2),
+      .sym_causal     (cfg_sym[CFG_CAUSAL_LSB]),
+      .sym_nf_data    (cfg_sym[CFG_NFDATA_LSB+:CFG_NF_W]),
+      .sym_nf_p2      (cfg_sym[CFG_NFP2_LSB+:CFG_NF_W]),
+      .sym_update     (sym_update),
+      .sym_edge_low   (sym_edge_low),
+      .sym_edge_high  (sym_edge_high),
+      .y_re_s3        (y_re_s3),
+      .y_im_s3        (y_im_s3),
+      .hq_re_s3       (hq_re_s3),
+      .hq_im_s3       (hq_im_s3),
+      .cls_s3         (info_q[3][IF_CLS+:CLS_W]),
+      .parity_s3      (info_q[3][IF_PAR]),
+      .k_s3           (info_q[3][IF_K+:K_W]),
+      .parity_s6      (info_q[6][IF_PAR]),
+      .valid_s6       (v_q[6]),
+      .valid_s7       (v_q[7]),
+      .valid_s14      (v_q[14]),
+      .first_s6       (info_q[6][IF_FIRST]),
+      .first_s14      (info_q[14][IF_FIRST]),
+      .ec_s5          (info_q[5][IF_EC+:EXP_W]),
+      .ec_s6          (info_q[6][IF_EC+:EXP_W]),
+      .ec_s14         (info_q[14][IF_EC+:EXP_W]),
+      .eh_s14         (info_q[14][IF_EH+:EXP_W]),
+      .p_mant_s14     (p_mant_s14),
+      .p_msb_s14      (p_msb_s14),
+      .p_zero_s15     (p_zero_s15),
+      .csi_s18        (csi_s18),
       .csi_invalid_s18(csi_invalid_s18),
-      .nv_stat_mant  (nv_stat_mant),
-      .nv_stat_exp   (nv_stat_exp)
+      .nv_stat_mant   (nv_stat_mant),
+      .nv_stat_exp    (nv_stat_exp)
   );
 
   // ==========================================================================
@@ -408,16 +408,16 @@ module bol_eq #(
     if (fifo_push) fifo_mem[wr_ptr_q[FIFO_AW-1:0]] <= fifo_in;
   end
 
-  assign eq_re    = fifo_head[0+:CELL_W];
-  assign eq_im    = fifo_head[CELL_W+:CELL_W];
-  assign eq_csi   = fifo_head[2*CELL_W+:CSI_W];
-  assign eq_cls   = fifo_head[2*CELL_W+CSI_W+:CLS_W];
-  assign eq_k     = fifo_head[2*CELL_W+CSI_W+CLS_W+:K_W];
-  assign eq_first = fifo_head[ENTRY_W-5];
-  assign eq_last  = fifo_head[ENTRY_W-4];
-  assign head_par = fifo_head[ENTRY_W-3];
-  assign eq_split = fifo_head[ENTRY_W-2];
+  assign eq_re          = fifo_head[0+:CELL_W];
+  assign eq_im          = fifo_head[CELL_W+:CELL_W];
+  assign eq_csi         = fifo_head[2*CELL_W+:CSI_W];
+  assign eq_cls         = fifo_head[2*CELL_W+CSI_W+:CLS_W];
+  assign eq_k           = fifo_head[2*CELL_W+CSI_W+CLS_W+:K_W];
+  assign eq_first       = fifo_head[ENTRY_W-5];
+  assign eq_last        = fifo_head[ENTRY_W-4];
+  assign head_par       = fifo_head[ENTRY_W-3];
+  assign eq_split       = fifo_head[ENTRY_W-2];
   assign eq_csi_invalid = fifo_head[ENTRY_W-1];
-  assign eq_tag   = tag_q[head_par];
+  assign eq_tag         = tag_q[head_par];
 
 endmodule

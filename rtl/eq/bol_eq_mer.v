@@ -378,8 +378,7 @@ module bol_eq_mer #(
       wire accumulating = (acc_set_q == set[0]);
       wire set_ce = accumulating ? (dp_read || v_m5) : tbl_read;
       wire set_we = accumulating && v_m5;
-      wire [AW-1:0] set_addr = !accumulating ? tbl_addr[AW-1:0]
-                             : v_m5 ? addr_m5 : k_m3[AW-1:0];
+      wire [AW-1:0] set_addr = !accumulating ? tbl_addr[AW-1:0] : v_m5 ? addr_m5 : k_m3[AW-1:0];
 
       bol_ram_sp #(
           .DEPTH(K_MAX),

@@ -69,10 +69,10 @@ module bol_eq_nv (
   // Noise factors of the Wiener banks
   // ==========================================================================
   // Bits [31:16] of words b*256 + 0, 1 and 2 hold the data, P2 and causal
-  // data factors of bank b. A factor is taken in the cycle in which bol_chest writes its
-  // coefficient, so the two never part. A factor above 1.0 is clamped to 1.0,
-  // because a sign-extended negative coefficient would otherwise double the
-  // variance.
+  // data factors of bank b. A factor is taken in the cycle in which bol_chest
+  // writes its coefficient, so the two never part. A factor above 1.0 is
+  // clamped to 1.0, because a sign-extended negative coefficient would
+  // otherwise double the variance.
   localparam [FACTOR_W-1:0] FACTOR_ONE = 16'h8000;
 
   reg [FACTOR_W-1:0] data_factor_q[0:NBANK-1];
@@ -115,10 +115,11 @@ module bol_eq_nv (
                                   : sym_causal ? causal_factor_q[sym_wbank]
                                   : data_factor_q[sym_wbank];
   wire [FACTOR_W-1:0] cfg_factor_clamped = (cfg_factor > FACTOR_ONE) ? FACTOR_ONE : cfg_factor;
+  wire [FACTOR_W-1:0] sym_factor = (cfg_factor != {FACTOR_W{1'b0}}) ? cfg_factor_clamped : bank_factor;
 
   always @(posedge clk) begin
     if (sym_start) begin
-      sym_factor_q[sym_parity]    <= (cfg_factor != {FACTOR_W{1'b0}}) ? cfg_factor_clamped : bank_factor;
+      sym_factor_q[sym_parity]    <= sym_factor;
       sym_edge_low_q[sym_parity]  <= sym_edge_low;
       sym_edge_high_q[sym_parity] <= sym_edge_high;
     end
