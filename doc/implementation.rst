@@ -141,6 +141,9 @@ because the timer merges the two while both stand.
 The whole block was synthesized at full size and the slow corner with
 ``make synth`` on the RTL of this release. Its figures are given below. The
 foretold slack and the slack before repair are explained in section 4.2.
+They predate the second MER accumulator set of the equalizer (14 more
+``fakeram7_2048x39`` macros per channel at full size), its binary16 CSI
+stage and the new tag bits, which have not been synthesized.
 
 ==========================  ===================
 Quantity                    Value
