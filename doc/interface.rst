@@ -142,12 +142,14 @@ step is 2^-11 (0.004 dB) over the whole range, from 2^-14 (-42.1 dB) to
 channel estimate. A larger one reads 65,504 (0x7BFF) with the CSI-invalid
 flag of the tag. Subnormals, infinities and NaN never occur.
 
-A cell whose CSI rests on no noise estimate reads 0x0000 with the CSI-invalid
-flag. These are the cells of the first symbol after a reset or restart that
-come before its first continual pilot, and every cell of a symbol that
-follows no continual pilot at all (the TPS cells of a DVB-T acquisition
-configuration). The equalizer specification gives the rule in sections 3.5
-to 3.7.
+Every cell of the first symbol after a reset or restart carries the
+CSI-invalid flag, because its CSI rests on no more than the continual pilots
+of that symbol below its carrier. A cell before the first of them, which has
+no noise estimate at all, reads 0x0000, and so does every cell of a symbol
+that follows no continual pilot at all (the TPS cells of a DVB-T acquisition
+configuration), also with the flag. The later cells of the first symbol carry
+the running estimate, which a decoder of that symbol may still use. The
+equalizer specification gives the rule in sections 3.5 to 3.7.
 
 3.2 TUSER
 ---------

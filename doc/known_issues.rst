@@ -442,11 +442,12 @@ Channel estimation, MISO and CSI:
   (``eq_csi_amp_ratio_8k``); no top-level test runs one. In DVB-T all
   continual pilots sit at one phase, which moves CSI by about 0.5 dB.
 * CSI counts the interpolation error at the continual pilots as noise, so it
-  reads low under a 0 dB echo (``csi_echo_1k``). In the first symbol after a
-  restart the cells after its first continual pilot follow that symbol's own
-  pilots, so at 1K their mean CSI lies 1.55 dB above the true SNR
-  (``eq_csi_wiener_1k``); the cells before it read zero and are marked
-  invalid.
+  reads low under a 0 dB echo (``csi_echo_1k``).
+* At 1K a symbol has about 18 continual pilots, and the mean CSI of symbols
+  3 to 8 after a restart spreads from -0.75 to +1.02 dB over seeds of the
+  float receiver (``eq_csi_wiener_1k``). Only the first symbol after a
+  restart is marked invalid; the following ones rest on 18 to 54 pilots and
+  are not marked.
 * After a restart, symbols of the old generation may take the factor of a
   newly loaded bank. A factor written as a sign-extended coefficient becomes
   0 (every cell then marked CSI invalid) or is clamped to 1.0, and factors

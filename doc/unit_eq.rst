@@ -200,18 +200,20 @@ reset or restart) instead follows the estimate as its own continual pilots
 update it. The CSI of each of its cells uses the estimate formed from the
 continual pilots of the symbol that lie below the cell's carrier. The cells
 below the first continual pilot taken have no estimate at all. Their CSI
-reads zero with the CSI-invalid flag (section 3.7), so that a decoder that
-weights cells by CSI gives them no weight instead of full weight. This is
-normally the first P2 symbol after a restart. Its CSI rests on few pilots
+reads zero (section 3.7), so that a decoder that weights cells by CSI gives
+them no weight instead of full weight. Every cell of such a symbol carries
+the CSI-invalid flag, because its estimate rests on few pilots and lies
+outside the accuracy of section 3.7 (the table below). This is normally the
+first P2 symbol after a restart. Its CSI rests on few pilots
 near the bottom of the band, and the mean over the symbol is biased high by
 about ``n / (n - 1)`` for a cell above ``n`` pilots, which is the price of
 giving CSI to cells that leave before the rest of the symbol's pilots have
-been seen. The table below gives the mean CSI of the valid data cells of
-such a symbol against the true mean SNR in the unit tests (bank 1), and the
-share of its data cells marked invalid.
+been seen. The table below gives the mean CSI of the data cells of such a
+symbol that have an estimate against the true mean SNR in the unit tests
+(bank 1), and the share of its data cells with no estimate.
 
 ======================  =====  =====  ==================  ==================
-Test                    FFT    SNR    Mean CSI error      Cells invalid
+Test                    FFT    SNR    Mean CSI error      No estimate
 ======================  =====  =====  ==================  ==================
 eq_csi_wiener_8k        8K     25 dB  +0.04 dB            1.2 %
 eq_csi_wiener_8k_first  8K     25 dB  +0.01 dB            1.2 %
@@ -381,7 +383,12 @@ at s18, the last stage:
   flag;
 * ``E`` of 0 or less gives 0x0000, a valid CSI below 2^-14;
 * a zero estimate gives 0x0000, valid;
-* a zero variance gives 0x0000 and sets the CSI-invalid flag (section 3.5).
+* a zero variance gives 0x0000 and sets the CSI-invalid flag (section 3.5);
+* every cell of a symbol that began with no estimate sets the CSI-invalid
+  flag and keeps its value (section 3.5).
+
+The tracking flag of the symbol is sampled when the beat is at s7, where the
+reciprocal takes the estimate, and travels with it to s18.
 
 The flag leaves with the beat as ``eq_csi_invalid``, and ``bol_cell`` places
 it in bit 40 of the cell tag. Pilots, TPS and P2 cells get CSI by the same
@@ -737,10 +744,15 @@ the unit handles as described, not as the interface would suggest.
   residuals at one continual pilot in consecutive symbols, with a factor
   computed for that difference. Such an estimate needs a store of one
   residual per continual pilot and is not built.
-* In a symbol that starts with no estimate (section 3.5) the cells below the
-  first continual pilot carry zero CSI with the invalid flag, and the later
-  ones the running estimate of the symbol's own pilots, which rests on few
-  pilots. No low-SNR test of the first L1 decode after a restart was run.
+* In a symbol that starts with no estimate (section 3.5) every cell carries
+  the invalid flag, the cells below the first continual pilot with zero CSI
+  and the later ones with the running estimate of the symbol's own pilots. A
+  decoder that weights the copies of a bit by CSI, as the L1 decoding of P2
+  symbol 0 does, gives the first cells no weight. No low-SNR test of the
+  first L1 decode after a restart was run.
+* Only that first symbol is marked. The next symbols rest on the pilots of
+  one to three symbols at 1K and spread further than the accuracy of
+  section 3.7 without a mark.
 * The pilot-residual rounding is copied by the unit's float model, so its
   contribution is not measured against an unrounded receiver.
 * A restart frees the non-current configuration bank while symbols of the

@@ -330,6 +330,12 @@ module bol_eq_nv (
   reg signed [EXP16_W-1:0] csi_diff_s15;
   reg nv_zero_s15;
 
+  // tracking flag from s7, where the reciprocal takes the estimate, to s14
+  reg [6:0] track_pipe;
+  reg track_s15;
+
+  always @(posedge clk) track_pipe <= {track_pipe[5:0], nv_track_q};
+
   always @(posedge clk) begin
     csi_prod_s15 <= csi_product[34:22];
     csi_diff_s15 <= $signed(
@@ -338,6 +344,7 @@ module bol_eq_nv (
         {6'd0, p_msb_s14}
     ) - 11'sd2 * ({{5{eh_s14[EXP_W-1]}}, eh_s14} - {{5{ec_s14[EXP_W-1]}}, ec_s14});
     nv_zero_s15 <= nv_zero_s14;
+    track_s15 <= track_pipe[6];
   end
 
   // leading one and rounding add
@@ -349,12 +356,14 @@ module bol_eq_nv (
   reg signed [EXP16_W-1:0] csi_exp_s16;
   reg csi_none_s16;
   reg csi_zero_s16;
+  reg csi_track_s16;
 
   always @(posedge clk) begin
-    csi_sum_s16  <= {1'b0, csi_top_s15} + {11'd0, csi_round_s15};
-    csi_exp_s16  <= (csi_lead_s15 ? 11'sd31 : 11'sd30) - csi_diff_s15;
-    csi_none_s16 <= nv_zero_s15;
-    csi_zero_s16 <= p_zero_s15;
+    csi_sum_s16   <= {1'b0, csi_top_s15} + {11'd0, csi_round_s15};
+    csi_exp_s16   <= (csi_lead_s15 ? 11'sd31 : 11'sd30) - csi_diff_s15;
+    csi_none_s16  <= nv_zero_s15;
+    csi_zero_s16  <= p_zero_s15;
+    csi_track_s16 <= track_s15;
   end
 
   // carry out of the fraction
@@ -362,12 +371,14 @@ module bol_eq_nv (
   reg signed [EXP16_W-1:0] csi_exp_s17;
   reg csi_none_s17;
   reg csi_zero_s17;
+  reg csi_track_s17;
 
   always @(posedge clk) begin
-    csi_frac_s17 <= csi_sum_s16[11] ? csi_sum_s16[10:1] : csi_sum_s16[9:0];
-    csi_exp_s17  <= csi_exp_s16 + {{(EXP16_W - 1) {1'b0}}, csi_sum_s16[11]};
-    csi_none_s17 <= csi_none_s16;
-    csi_zero_s17 <= csi_zero_s16;
+    csi_frac_s17  <= csi_sum_s16[11] ? csi_sum_s16[10:1] : csi_sum_s16[9:0];
+    csi_exp_s17   <= csi_exp_s16 + {{(EXP16_W - 1) {1'b0}}, csi_sum_s16[11]};
+    csi_none_s17  <= csi_none_s16;
+    csi_zero_s17  <= csi_zero_s16;
+    csi_track_s17 <= csi_track_s16;
   end
 
   // range
@@ -375,7 +386,7 @@ module bol_eq_nv (
   wire csi_under_s17 = (csi_exp_s17 <= 0);
 
   always @(posedge clk) begin
-    csi_invalid_s18 <= csi_none_s17 || (!csi_zero_s17 && csi_over_s17);
+    csi_invalid_s18 <= csi_none_s17 || csi_track_s17 || (!csi_zero_s17 && csi_over_s17);
     if (csi_none_s17 || csi_zero_s17 || csi_under_s17) csi_s18 <= {CSI_W{1'b0}};
     else if (csi_over_s17) csi_s18 <= CSI_MAX;
     else csi_s18 <= {1'b0, csi_exp_s17[4:0], csi_frac_s17};

@@ -285,6 +285,7 @@ def float_model(args, symbols, ktot):
         # a symbol that starts with no estimate takes its own continual
         # pilots as they pass, each from the next carrier on
         track = taken == 0
+        sym["track"] = track
         for idx in np.nonzero((cls == CLS_CP) & inside)[0]:
             # H ref is rounded to the cell's LSB, half up, as the residual is
             # formed; with a single pilot loading the estimate this matters
@@ -495,8 +496,14 @@ def main():
               f"{int(invalid.sum())}")
         if np.any(rel > 2.0**-11 + 0.002):
             failures.append(f"stream {name}: CSI error {rel.max():.2e} relative")
-        if np.any(invalid[normal | zero | tiny]):
-            failures.append(f"stream {name}: {int(np.sum(invalid[normal | zero | tiny]))} valid CSI marked invalid")
+        # every cell of a symbol that began with no estimate is marked
+        track = np.concatenate([np.full(ktot, sym["track"]) for sym in symbols])
+        valid = (normal | zero | tiny) & ~track
+        if np.any(invalid[valid]):
+            failures.append(f"stream {name}: {int(np.sum(invalid[valid]))} valid CSI marked invalid")
+        if not np.all(invalid[track]):
+            failures.append(f"stream {name}: {int(np.sum(~invalid[track]))} cells of a symbol "
+                            f"without an estimate not marked invalid")
         if not (np.all(csi_word[none] == 0) and np.all(invalid[none])):
             failures.append(f"stream {name}: CSI without an estimate not zero and invalid")
         if not (np.all(csi_word[over] == 0x7BFF) and np.all(invalid[over])):
@@ -524,12 +531,12 @@ def main():
         # the first symbol after the reset follows its own continual pilots;
         # its figure is printed, the limit applies from csi_first on
         data = symbols[0]["cls"] == CLS_DATA
-        valid = data & ~invalid[0]
+        valid = data & (csi_rtl[0] > 0)
         first = 10 * np.log10(np.mean(csi_rtl[0][valid]) / np.mean(symbols[0]["snr"][valid]))
-        marked = np.mean(invalid[0][data])
-        print(f"FIGURE eq mean CSI vs true SNR of symbol 0 (no estimate at its start) "
-              f"{first:+.3f} dB over its valid data cells, {marked:.1%} of its data cells "
-              f"marked invalid")
+        marked = np.mean(csi_rtl[0][data] == 0)
+        print(f"FIGURE eq mean CSI vs true SNR of symbol 0 (no estimate at its start, every "
+              f"cell marked invalid) {first:+.3f} dB over its data cells with an estimate, "
+              f"{marked:.1%} of its data cells with none")
         later = np.mean(invalid[args.csi_first:][:, symbols[0]["cls"] == CLS_DATA])
         print(f"FIGURE eq data cells marked invalid from symbol {args.csi_first} on {later:.2%}")
         print(f"FIGURE eq mean CSI vs true SNR {mean:+.3f} dB over symbols {args.csi_first} to "
