@@ -547,8 +547,9 @@ symbol, a zero estimate, a deep fade and an over-range cell) three times: with
 random input gaps, random output ready and table reads in traffic; cut by a
 reset in mid-traffic; and from the first cycle after that reset with input
 always valid and output always ready. Before the first stream the testbench
-writes the noise factors of all eight banks over the table bus with the
-Wiener write strobe, each with a factor that would fail the CSI check. With
+writes the data, P2 and causal noise factors of all eight banks over the
+table bus with the Wiener write strobe, each with a factor that would fail
+the CSI check. With
 ``CTL_RUN`` set, as in the acquisition window, it then writes the factors of
 the banks in use with the test's values, which must be taken, and once more
 without the strobe, which must change nothing. The variance exponent of
