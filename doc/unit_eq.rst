@@ -639,7 +639,10 @@ At the top level, ``make test TEST=mer_carrier_1k`` reads ``TBL_MER``
 right after the third period of 16 symbols has ended and
 ``make test TEST=mer_carrier_open_1k`` reads it inside a period of 8
 symbols. Both compare the last complete period with the cells that left in
-it. Accumulator saturation is not tested.
+it. On the carriers that are data in every symbol, the median of table MER
+minus the MER of those cells was +0.000 dB (``mer_carrier_1k``) and
++0.009 dB (``mer_carrier_open_1k``, run before the error energy was
+rounded). Accumulator saturation is not tested.
 
 6 Synthesis
 ===========
