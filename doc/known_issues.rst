@@ -71,7 +71,7 @@ so ``make test`` runs them and reports them apart without failing.
        implausible at an L1 port MER of 9.2 dB. The float receiver's P1
        detector finds no P1, and the requirements give no CW level.
    * - ``csi_echo_1k``
-     - Mean CSI +0.15 dB (P2) and -0.56 dB (data) from the receiver's channel
+     - Mean CSI +0.09 dB (P2) and -0.56 dB (data) from the receiver's channel
        SNR on a 0 dB echo at 32 samples against 0.5 dB. The continual-pilot
        residuals carry the interpolation error at the edge of bank 1, which the
        noise factor does not remove.
@@ -156,6 +156,13 @@ so ``make test`` runs them and reports them apart without failing.
        guard decision takes at most 24.8 ppm at 32K and 49.6 ppm at 16K).
        Bol_ctl stays in GI to the watchdog, no lock. The float receiver finds
        no guard either.
+   * - ``csi_awgn_1k``
+     - Mean CSI +0.51 dB (P2) and +0.25 dB (data) from the receiver's channel
+       SNR at 25 dB against 0.5 dB. The first P2 symbol after the restart is
+       marked CSI invalid and left out of the mean (+0.47 dB when the cells of
+       that symbol after its first continual pilot were counted). Measured
+       with the network's Wiener bank in the acquisition configuration, the
+       P2 part not yet attributed.
    * - ``sync_50ppm_minus_32k``
      - Not run. By the guard decision's sampling-offset limit (24.8 ppm at 32K)
        no guard is found with 50 ppm, as in sync_50ppm_plus_32k.
