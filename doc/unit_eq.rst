@@ -641,8 +641,7 @@ right after the third period of 16 symbols has ended and
 symbols. Both compare the last complete period with the cells that left in
 it. On the carriers that are data in every symbol, the median of table MER
 minus the MER of those cells was +0.000 dB (``mer_carrier_1k``) and
-+0.009 dB (``mer_carrier_open_1k``, run before the error energy was
-rounded). Accumulator saturation is not tested.
+-0.000 dB (``mer_carrier_open_1k``). Accumulator saturation is not tested.
 
 6 Synthesis
 ===========
