@@ -96,13 +96,13 @@ Port                   Dir    Width        Description
 ``cell_tvalid``        out    1            cell port valid
 ``cell_tready``        in     1            cell port ready
 ``cell_tdata``         out    48           equalized cell and CSI, see 3.1
-``cell_tuser``         out    40           cell tags, see 3.2
+``cell_tuser``         out    48           cell tags, see 3.2
 ``cell_tid``           out    2            channel
 ``cell_tlast``         out    1            last cell of a symbol
 ``l1_tvalid``          out    1            L1 port valid
 ``l1_tready``          in     1            L1 port ready
 ``l1_tdata``           out    48           as ``cell_tdata``
-``l1_tuser``           out    40           as ``cell_tuser``
+``l1_tuser``           out    48           as ``cell_tuser``
 ``l1_tid``             out    2            channel
 ``l1_tlast``           out    1            last cell of a symbol
 ``irq``                out    1            interrupt, level, active high
@@ -121,21 +121,34 @@ Bits       Field    Format
 =========  =======  ====================================================================
 [15:0]     I        equalized in-phase part, signed Q3.12, constellation units
 [31:16]    Q        equalized quadrature part, signed Q3.12
-[47:32]    CSI      ``|H|^2 / sigma^2`` of the cell, unsigned Q12.4, saturated
+[47:32]    CSI      ``|H|^2 / sigma^2`` of the cell, IEEE 754 binary16, sign bit zero
 =========  =======  ====================================================================
 
 Constellations have unit average power, so a 16QAM point of value 3 lies at
 ``3 / sqrt(10)``.
 
 CSI is the estimated signal-to-noise ratio of the cell as a linear power
-ratio, ``CSI / 16``: the power of a unit-power constellation point through
-the cell's channel estimate over the noise variance, both in the same units
+ratio: the power of a unit-power constellation point through the cell's
+channel estimate over the noise variance, both in the same units
 (``|H_k|^2 / sigma^2``). The noise variance is corrected for the noise of the
 channel estimate with the factors loaded with the Wiener banks, so that the
 mean CSI of a symbol's data cells matches the mean per-cell SNR of the channel.
-In the first symbol after a reset or restart, which finds no noise estimate,
-the CSI of a cell rests on the continual pilots of that symbol below its
-carrier, and the cells below the first of them carry full scale. The
+
+The field is a half-precision floating-point number (IEEE 754 binary16) with
+the sign bit zero, so CSI is ``2^(E - 15) (1 + F / 1024)`` with the exponent
+``E`` in bits [46:42] and the fraction ``F`` in bits [41:32]. Its relative
+step is 2^-11 (0.004 dB) over the whole range, from 2^-14 (-42.1 dB) to
+65,504 (48.2 dB). A smaller CSI reads 0x0000, which is also the CSI of a zero
+channel estimate. A larger one reads 65,504 (0x7BFF) with the CSI-invalid
+flag of the tag. Subnormals, infinities and NaN never occur.
+
+Every cell of the first symbol after a reset or restart carries the
+CSI-invalid flag, because its CSI rests on no more than the continual pilots
+of that symbol below its carrier. A cell before the first of them, which has
+no noise estimate at all, reads 0x0000, and so does every cell of a symbol
+that follows no continual pilot at all (the TPS cells of a DVB-T acquisition
+configuration), also with the flag. The later cells of the first symbol carry
+the running estimate, which a decoder of that symbol may still use. The
 equalizer specification gives the rule in sections 3.5 to 3.7.
 
 3.2 TUSER
@@ -157,13 +170,21 @@ Bits       Field        Meaning
 [37:30]    frame        frame index, modulo 256
 [38]       discont      first symbol after lost or dropped data on this channel
 [39]       MISO         the symbol's configuration bank has ``CFG_MISO`` set
+[40]       CSI invalid  the CSI field is not the cell's SNR estimate (3.1)
+[41]       split        MISO cell of an Alamouti pair equalized alone, value wrong
+[47:42]    reserved     zero
 =========  ===========  ================================================================
 
 The MISO flag is a property of the symbol and is the same on all its cells.
-A cell of a MISO symbol that was equalized alone (the unpaired last data cell,
-or a pair split by a full equalizer queue) keeps the flag. Its CSI is formed
-from ``|H1|^2`` alone, so a demapper that weights cells by their CSI
-needs no other mark (equalizer specification, section 3.2).
+A cell of a MISO symbol that was equalized alone keeps the flag. The
+unpaired last data cell of a symbol with an odd number of data cells is sent
+by the first transmitter alone, so its SISO value is right and it is not
+marked. Both cells of a pair whose second cell came seven or more carriers
+after the first are equalized alone, because the equalizer's queue cannot
+hold the carriers between them. Their values and CSI are wrong and both
+carry the split flag, which a demapper should treat as an erasure
+(equalizer specification, section 3.2). The pilot patterns of the standard
+never separate two data cells by that many carriers.
 
 3.3 Ordering
 ------------

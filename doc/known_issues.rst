@@ -71,7 +71,7 @@ so ``make test`` runs them and reports them apart without failing.
        implausible at an L1 port MER of 9.2 dB. The float receiver's P1
        detector finds no P1, and the requirements give no CW level.
    * - ``csi_echo_1k``
-     - Mean CSI +0.15 dB (P2) and -0.56 dB (data) from the receiver's channel
+     - Mean CSI +0.09 dB (P2) and -0.56 dB (data) from the receiver's channel
        SNR on a 0 dB echo at 32 samples against 0.5 dB. The continual-pilot
        residuals carry the interpolation error at the edge of bank 1, which the
        noise factor does not remove.
@@ -157,10 +157,12 @@ so ``make test`` runs them and reports them apart without failing.
        Bol_ctl stays in GI to the watchdog, no lock. The float receiver finds
        no guard either.
    * - ``csi_awgn_1k``
-     - Mean CSI +0.56 dB (P2) and +0.25 dB (data) from the receiver's channel
-       SNR at 25 dB against 0.5 dB. Measured with the network's Wiener bank in
-       the acquisition configuration and the first symbol after the restart
-       following its own pilots, the P2 part not yet attributed.
+     - Mean CSI +0.51 dB (P2) and +0.25 dB (data) from the receiver's channel
+       SNR at 25 dB against 0.5 dB. The first P2 symbol after the restart is
+       marked CSI invalid and left out of the mean (+0.47 dB when the cells of
+       that symbol after its first continual pilot were counted). Measured
+       with the network's Wiener bank in the acquisition configuration, the
+       P2 part not yet attributed.
    * - ``sync_50ppm_minus_32k``
      - Not run. By the guard decision's sampling-offset limit (24.8 ppm at 32K)
        no guard is found with 50 ppm, as in sync_50ppm_plus_32k.
@@ -431,8 +433,6 @@ Registers and tables:
 * The constellation capture holds 8,192 cells at 32K, less than a symbol.
   Firmware captures a long symbol in parts by stepping ``G_CON_K0``.
 * ``C_CTRL.STOP_TABLES`` is writable but has no function.
-* ``TBL_MER`` has no snapshot of a complete period, so a read may span a
-  partial period; ``mer_carrier_1k`` prints its median and does not check it.
 * ``EV_SIG_LOSS``, ``EV_FIFO_OVF`` and the table timeout are not covered by
   the interrupt-line tests: the first is not provoked by them, the second
   cannot be provoked at the top level, and no stimulus keeps a table owner
@@ -449,8 +449,6 @@ Channel estimation, MISO and CSI:
   least two columns per class. With ``CFG_P2DX`` other than Dx a continual
   pilot changes sign class between P2 and data symbols, which the CP phase of
   ``bol_trk`` sees as a step.
-* A MISO A cell whose B arrives seven or more beats later is equalized as
-  SISO, and so is its B; both are wrong.
 * The float receiver's Alamouti combiner uses the channel of each cell's own
   carrier, which limits it to about 21.5 dB with the second transmitter 24
   samples late. The MISO noise factors come from the own-class taps and were
@@ -464,23 +462,26 @@ Channel estimation, MISO and CSI:
 * A MISO configuration with a Dx of 32, outside the standard but accepted by
   the registers, wraps the six-bit class spacing to 0 (Design Review,
   section 11, W18).
-* The noise factors are computed for the non-causal time filter with the Dy
-  in each image's header. In causal mode CSI is about 1.15 dB high.
-* The noise factor is stored per Wiener bank but depends on the pilot
-  amplitudes, Dy and the time filter. With amplitudes of the standard's 8K
-  shape CSI is about 2.7 dB high. In DVB-T all continual pilots sit at one
-  phase, which moves CSI by about 0.5 dB.
+* The causal noise factor is that of the recursion's steady state, which a
+  T2 frame may not reach because every P2 restarts the time filter (found by
+  reasoning; only the steady state is tested, ``eq_csi_causal_8k``).
+* The firmware stand-in leaves ``C_CFG_NOISE`` at zero, so the top-level
+  tests take the bank factors of the table set, which hold for its equal
+  continual and scattered pilot amplitudes only. A configuration with
+  another amplitude ratio needs its own factors in ``C_CFG_NOISE``
+  (``eq_csi_amp_ratio_8k``); no top-level test runs one. In DVB-T all
+  continual pilots sit at one phase, which moves CSI by about 0.5 dB.
 * CSI counts the interpolation error at the continual pilots as noise, so it
-  reads low under a 0 dB echo (``csi_echo_1k``). CSI saturates at 36.1 dB,
-  below the 40 dB operating range. In the first symbol after a restart the
-  cells below its first continual pilot carry full-scale CSI and the others
-  follow that symbol's own pilots. In a CSI-weighted combine those
-  full-scale cells weigh about ten times more than later cells (found by
-  reasoning, not tested).
+  reads low under a 0 dB echo (``csi_echo_1k``).
+* At 1K a symbol has about 18 continual pilots, and the mean CSI of symbols
+  3 to 8 after a restart spreads from -0.75 to +1.02 dB over seeds of the
+  float receiver (``eq_csi_wiener_1k``). Only the first symbol after a
+  restart is marked invalid; the following ones rest on 18 to 54 pilots and
+  are not marked.
 * After a restart, symbols of the old generation may take the factor of a
   newly loaded bank. A factor written as a sign-extended coefficient becomes
-  0 or is clamped to 1.0, factors cannot be read back, and the cell tag has
-  no CSI-valid bit.
+  0 (every cell then marked CSI invalid) or is clamped to 1.0, and factors
+  cannot be read back.
 
 Scheduling and implementation:
 

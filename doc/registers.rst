@@ -157,7 +157,10 @@ Offset      Name              Access  Reset       Fields (bit position, width)
 0x024       ``C_CFG_CELLS``   RW      0x00000000  CDATA [14:0] data cells of a data symbol,
                                                   CFC [30:16] of the closing symbol
 0x028       ``C_CFG_P2``      RW      0x00000000  CP2 [14:0] data cells of a P2 symbol
-0x02C       ``C_CFG_RSV``     RW      0x00000000  reserved, no fields
+0x02C       ``C_CFG_NOISE``   RW      0x00000000  NFDATA [15:0] data noise factor, NFP2 [31:16] P2
+                                                  noise factor, unsigned Q1.15, zero takes the
+                                                  Wiener bank's factor (equalizer specification,
+                                                  section 3.6)
 ==========  ================  ======  ==========  ====================================================
 
 A write to ``C_CFG_FRAME`` is also refused when ``NP2 + LDATA`` exceeds 4,096,
@@ -373,19 +376,22 @@ Id    Name              Words             Layout
                                           bit 2 ``CF_TPS``
 5     ``TBL_PN``        128               frame pilot signs, bit l for symbol l of the frame
 6     ``TBL_WIENER``    2,048             word b*256 + p*8 + t for bank b, phase p, tap t,
-                                          coefficient Q1.14 in [15:0]; in words b*256
-                                          and b*256 + 1, [31:16] holds the data and the
-                                          P2 noise factor of bank b, unsigned Q1.15,
-                                          write only
+                                          coefficient Q1.14 in [15:0]; in words b*256,
+                                          b*256 + 1 and b*256 + 2, [31:16] holds the
+                                          data, the P2 and the causal data noise
+                                          factor of bank b, unsigned Q1.15, write only
 7     ``TBL_CHFILT``    32                channel filter coefficients, layout in the resampler
                                           section
-8     ``TBL_MER``       2^MAX_FFT_LOG2    MER accumulators, one word per carrier, read only,
-                                          layout in the equalizer section
+8     ``TBL_MER``       2^MAX_FFT_LOG2    MER accumulators of the last complete period, one
+                                          word per carrier, and the period word in the last
+                                          word, read only, layout and reading rule in the
+                                          equalizer specification (section 3.8)
 9     ``TBL_CIR_CAP``   2^(MAX_FFT_LOG2   impulse-response capture, read only at select 4,
                         - 1)              word n = bin n of the job, Q [31:16], I [15:0]
 10    ``TBL_CON_CAP``   2^(MAX_FFT_LOG2   constellation capture, read only at select 4,
                         - 1)              cell n in words 2n (Q [31:16], I [15:0]) and
-                                          2n + 1 (carrier [31:16], CSI [15:0])
+                                          2n + 1 (carrier [31:16], CSI [15:0] as on the
+                                          cell port)
 ====  ================  ================  ===================================================
 
 A word address at or beyond a table's size is refused. Ids 11 to 15 are
@@ -441,8 +447,8 @@ cycle, and a refused access ends with ``pslverr`` and never reaches the
 table bus. The owner of a table performs every access that reaches it. The
 decision holds for the whole access, because no register can be written while
 it waits and a bank load only copies the pending copy, which the rule
-includes. The noise factors in bits [31:16] of Wiener words ``b * 256`` and
-``b * 256 + 1`` are written by the equalizer in the cycle in which the channel
+includes. The noise factors in bits [31:16] of Wiener words ``b * 256`` to
+``b * 256 + 2`` are written by the equalizer in the cycle in which the channel
 estimator writes the coefficient of the same word, so the two are written
 together or not at all.
 
@@ -523,6 +529,12 @@ waits for its acknowledge
 Frame-done pulse in the cycle of a load        ignored; the older bank is freed by the next
                                                pulse
 ``C_IRQST`` clear and a new event on one bit   the event wins and the bit stays set
+``TBL_MER`` read and the swap of the MER sets  the read returns the word of the set that was
+                                               complete in its first RAM cycle; the period
+                                               word read before and after the carriers shows
+                                               the swap (equalizer specification, 3.8)
+``TBL_MER`` read and a channel restart         a read whose first RAM cycle follows the
+                                               restart returns zero
 Capture read and a capture that starts in its  refused with ``pslverr``, the capture runs
 first access cycle
 Capture control write (byte 0) and the first   the write wins, the beat starts no capture

@@ -41,10 +41,13 @@ Port                 Dir     Width   Meaning
 ===================  ======  ======  =========================================================
 ``ctl_vec``          in      1024    control vector, ``CTL_NVSH`` and ``CTL_MERN`` read
 ``cfg_banks``        in      768     both configuration banks, ``CFG_CONST``, ``CFG_MISO``,
-                                     ``CFG_WBANK``, ``CFG_DX``, ``CFG_P2DX``, ``CFG_KTOT`` and
-                                     ``CFG_LDATA`` read
-``ctl_restart``      in      1       clears the noise estimate and the MER period
-``tbl_*``            in/out          table bus, ``TBL_MER`` read only; the address and
+                                     ``CFG_CAUSAL``, ``CFG_WBANK``, ``CFG_DX``, ``CFG_P2DX``,
+                                     ``CFG_KTOT``, ``CFG_LDATA``, ``CFG_NFDATA`` and
+                                     ``CFG_NFP2`` read
+``ctl_restart``      in      1       clears the noise estimate, the MER period in progress
+                                     and the complete MER set
+``tbl_*``            in/out          table bus, ``TBL_MER`` read only (complete set and
+                                     period word, section 3.8); the address and
                                      ``tbl_wdata[31:16]`` of ``TBL_WIENER`` writes are read
                                      for the noise factors (section 3.6)
 ``chest_wiener_wr``  in      1       ``bol_chest`` writes the ``TBL_WIENER`` word on the bus
@@ -53,6 +56,10 @@ Port                 Dir     Width   Meaning
                                      type and configuration bank are read from ``ce_tag``
 ``ce_ready``         out     1       low while the input queue is full
 ``eq_*``             out     stream  equalized beats, same order and tags
+``eq_split``         out     1       with ``eq_valid``: cell of an Alamouti pair equalized
+                                     alone as SISO (section 3.2)
+``eq_csi_invalid``   out     1       with ``eq_valid``: ``eq_csi`` is not the cell's SNR
+                                     estimate (section 3.7)
 ``eq_stat``          out     64      status word, section 7
 ===================  ======  ======  =========================================================
 
@@ -90,10 +97,24 @@ combined cells are
 
 with ``H`` from ``ce_h`` and ``H2`` from ``ce_h2`` of each cell, and CSI uses
 the same denominator. The sum of the four squares is saturated to 32 bits,
-which is reached only with four full-scale parts. An A whose B does not come
-before the symbol's last beat, or with seven or more beats between it and its
-B (the queue fills), is equalized alone as SISO, and so is that B. The estimates of
-both transmitters share ``ce_exp_h``. The noise residual at a pilot uses
+which is reached only with four full-scale parts. The estimates of both
+transmitters share ``ce_exp_h``.
+
+An A whose B does not come before the symbol's last beat is the odd cell
+described below. An A with seven or more beats between it and its B cannot
+wait, because the queue is full with A at its head and B cannot be accepted.
+A then leaves alone and is equalized as SISO, and so is its B, although the
+transmitters sent them as a pair. Both cells leave with ``eq_split`` set,
+which ``bol_cell`` places in bit 41 of the cell tag (interface
+specification, section 3.2), so a demapper can discard them. The mark is
+decided when A leaves, before the rest of the symbol is known. If the symbol
+then ends without a further data cell, A was in fact the odd cell and its
+SISO result is right, but it keeps the mark. A gap of seven or more
+non-data carriers between two data cells does not occur with the pilot
+patterns and reserved tones of the standard, so the mark is expected only
+with a carrier-flag table of another layout. Combining such a pair would need
+a queue as long as the longest gap, which the carrier-flag table does not
+bound. The noise residual at a pilot uses
 ``ce_h`` as the pilot's channel, which in MISO is the channel of the pilot's
 own sign class (channel estimator specification, section 3.11).
 
@@ -101,10 +122,15 @@ When the data cells of a MISO symbol are odd in number, the last one has no
 partner. The first transmitter sends it as in SISO and the second sends
 nothing on that carrier, so it is received through ``H1`` alone and is
 equalized as SISO with ``ce_h``, and its CSI uses ``|H|^2`` as the
-denominator. An A left alone because the queue filled is a receiver limit,
-and its pair is equalized wrongly (section 8). A cell equalized alone still
-belongs to a MISO symbol and keeps the MISO flag of the cell interface, which
-follows the bank (interface specification, section 3.2).
+denominator. Its formula is right, so it is not marked. A cell equalized
+alone still belongs to a MISO symbol and keeps the MISO flag of the cell
+interface, which follows the bank (interface specification, section 3.2).
+
+The pair logic sets ``eq_split`` on the A that leaves the queue head unpaired
+and on the B accepted after it. The flag travels with the beat through the
+pipeline and the output FIFO. Only data cells of a symbol whose bank has
+``CFG_MISO`` set can carry it, and the bound checker asserts that a beat
+with the flag is a data cell.
 
 3.3 Reciprocal
 --------------
@@ -142,7 +168,7 @@ configuration), whose pilot pattern is not yet known, so that their
 estimates, made with the wrong pattern, do not corrupt it. Under a DVB-T
 acquisition configuration the estimate therefore stays empty until firmware
 loads a configuration with ``CFG_LDATA`` set, and the TPS cells of those
-symbols carry the full-scale CSI of section 3.7. A continual pilot below
+symbols carry zero CSI with the CSI-invalid flag (section 3.7). A continual pilot below
 carrier ``3 S`` or above ``K_total - 1 - 4 S`` is also left out, with ``S``
 the column spacing of the symbol (``CFG_P2DX`` for a P2 symbol, ``CFG_DX``
 otherwise), because the band-edge rule of the interpolator repeats edge
@@ -172,31 +198,33 @@ before that symbol's first beat.
 A symbol whose first beat finds no estimate (no continual pilot taken since
 reset or restart) instead follows the estimate as its own continual pilots
 update it. The CSI of each of its cells uses the estimate formed from the
-continual pilots of the symbol that lie below the cell's carrier, so only the
-cells below the first continual pilot taken carry full-scale CSI. This is
-normally the first P2 symbol after a restart. Its CSI rests on few pilots
+continual pilots of the symbol that lie below the cell's carrier. The cells
+below the first continual pilot taken have no estimate at all. Their CSI
+reads zero (section 3.7), so that a decoder that weights cells by CSI gives
+them no weight instead of full weight. Every cell of such a symbol carries
+the CSI-invalid flag, because its estimate rests on few pilots and lies
+outside the accuracy of section 3.7 (the table below). This is normally the
+first P2 symbol after a restart. Its CSI rests on few pilots
 near the bottom of the band, and the mean over the symbol is biased high by
 about ``n / (n - 1)`` for a cell above ``n`` pilots, which is the price of
 giving CSI to cells that leave before the rest of the symbol's pilots have
 been seen. The table below gives the mean CSI of the data cells of such a
-symbol against the true mean SNR in the unit tests (25 dB, bank 1), and the
-share of its data cells at full scale.
+symbol that have an estimate against the true mean SNR in the unit tests
+(bank 1), and the share of its data cells with no estimate.
 
-======================  =====  ==================  ==================
-Test                    FFT    Mean CSI error      Cells at full scale
-======================  =====  ==================  ==================
-eq_csi_wiener_8k        8K     +0.61 dB            1.2 %
-eq_csi_wiener_8k_first  8K     +0.59 dB            1.2 %
-eq_csi_wiener_1k        1K     +3.04 dB            5.4 %
-======================  =====  ==================  ==================
+======================  =====  =====  ==================  ==================
+Test                    FFT    SNR    Mean CSI error      No estimate
+======================  =====  =====  ==================  ==================
+eq_csi_wiener_8k        8K     25 dB  +0.04 dB            1.2 %
+eq_csi_wiener_8k_first  8K     25 dB  +0.01 dB            1.2 %
+eq_csi_range_40db       8K     40 dB  +0.22 dB            1.2 %
+eq_csi_wiener_1k        1K     25 dB  +1.55 dB            5.4 %
+======================  =====  =====  ==================  ==================
 
-The full-scale cells below the first pilot make most of the 1K figure. At
-the top level (``make test TEST=csi_awgn_1k``) the first P2 symbol after the
-restart read 0.07 dB above the receiver's per-cell SNR with 5.3 % of its
-cells at full scale, while the next P2 symbols of that first frame read 1.3
-to 2.2 dB below it. Such a symbol is marked in ``eq_stat`` by a variance
-exponent of -128 with a zero mantissa (section 7), which no estimate
-produces.
+At 1K the symbol has about 18 continual pilots, so the running estimate of
+its first cells rests on one to three of them. Such a symbol is also marked
+in ``eq_stat`` by a variance exponent of -128 with a zero mantissa
+(section 7), which no estimate produces.
 
 The residual is formed at s4, squared at s5 and summed at s6, multiplied by
 ``c`` at s7, and the update is written at s8. The first beat of a symbol
@@ -233,24 +261,48 @@ except phase 0 at offset 0, where the carrier is a scattered pilot. In a P2
 symbol they are phases 1 to ``S - 1``. Band edges and the first symbols of a
 frame, whose columns take the P2 estimate, are not part of the model.
 
-Each bank carries two factors, unsigned Q1.15, in bits [31:16] of two of its
-``TBL_WIENER`` words. The table below gives their words and use.
+Each bank carries three factors, unsigned Q1.15, in bits [31:16] of three
+of its ``TBL_WIENER`` words, because ``G`` differs between the two time
+filters. The symbol's configuration selects the factor at the symbol's first
+beat. The table below gives the words and their use.
 
-=================  ========  =============================================================
-Word               Factor    Used by
-=================  ========  =============================================================
-``b * 256``        data      data and DVB-T symbols whose bank has ``CFG_WBANK = b``
-``b * 256 + 1``    P2        P2 symbols, which interpolate with bank
-                             ``(CFG_WBANK + 1) mod 8``
-=================  ========  =============================================================
+=================  ============  =========================================================
+Word               Factor        Used by
+=================  ============  =========================================================
+``b * 256``        data          data and DVB-T symbols whose bank has ``CFG_WBANK = b``
+                                 and ``CFG_CAUSAL = 0``
+``b * 256 + 1``    P2            P2 symbols, which interpolate with bank
+                                 ``(CFG_WBANK + 1) mod 8``, in either mode
+``b * 256 + 2``    causal data   data and DVB-T symbols whose bank has ``CFG_WBANK = b``
+                                 and ``CFG_CAUSAL = 1``
+=================  ============  =========================================================
 
 The host computes the factors with the coefficients, for the time filter and
-pilot amplitudes that the bank will serve. Because the P2 symbols of bank
-``b`` interpolate with bank ``(b + 1) mod 8``, the P2 factor in word
+pilot amplitudes that the bank will serve, the causal one with the
+``CFG_ALPHA`` that the configuration will use. Because the P2 symbols of
+bank ``b`` interpolate with bank ``(b + 1) mod 8``, the P2 factor in word
 ``b * 256 + 1`` is computed from the coefficients of that next bank. The
-project's table set (``dv/model/bol_tables.py``) computes them from the Q1.14
-coefficients for the non-causal filter with the ``Dy`` named in each image's
-header and the table set's amplitudes.
+project's table set (``dv/model/bol_tables.py``) computes them from the
+Q1.14 coefficients and the table set's amplitudes, the data factor for the
+non-causal filter with the ``Dy`` named in each image's header and the
+causal factor for the steady state of ``CFG_ALPHA`` 2.
+
+The factor also depends on the pilot amplitudes and the time filter of the
+configuration, so a bank cannot hold the right factor for every
+configuration that selects it. The configuration therefore carries factors
+of its own in ``C_CFG_NOISE``: ``NFDATA`` for data and DVB-T symbols and
+``NFP2`` for P2 symbols, unsigned Q1.15, computed by the host with the
+configuration's amplitudes (``CFG_ACP`` over ``CFG_ASP`` or ``CFG_AP2``), its
+``Dy``, ``CFG_CAUSAL`` and ``CFG_ALPHA`` and the coefficients of the bank
+that it selects (of the next bank for ``NFP2``). A non-zero field takes
+precedence over the bank's factor, and a zero field takes the bank's factor
+from the table above, so a host that loads only the Wiener images keeps the
+behaviour of the table set. The field is latched with the rest of the
+symbol's configuration bank at the symbol's first beat, so it changes
+together with the amplitudes it was computed for, by the commit and bank
+load of the register specification. Each channel has its own configuration,
+so channels that share a broadcast Wiener image can still have different
+factors. A field above 1.0 is taken as 1.0.
 
 ``bol_eq`` does not acknowledge Wiener accesses and applies no rule of its
 own. It takes bits [31:16] of a write to one of these words in the cycle in
@@ -272,10 +324,10 @@ cut into a Wiener write leaves coefficient and factor both written or both
 unchanged, and both keep their values through the reset.
 
 Because the factor shares its word with a coefficient, a host that writes
-word ``b * 256`` as a sign-extended coefficient (for example a table restored
+word ``b * 256`` (or ``+ 1``, ``+ 2``) as a sign-extended coefficient (for example a table restored
 by read and write) writes a factor of 0x0000 for a positive tap and 0xFFFF
-for a negative one. The first gives a zero variance and full-scale CSI, the
-second is taken as 1.0, which removes no bias. The unit cannot tell these
+for a negative one. The first gives a zero variance, so zero CSI with the
+invalid flag, and the second is taken as 1.0, which removes no bias. The unit cannot tell these
 from intended values (section 8).
 
 The factors of the 6-carrier image, used at 1K and 8K, are listed below,
@@ -310,13 +362,37 @@ linear ratio, not in dB. For a cell ``Y = H x + n`` with ``E|x|^2 = 1`` and
 with ``H`` the channel estimate of the cell (in an Alamouti pair the
 combined denominator ``|H_A|^2 + |H2_B|^2``) and ``sigma^2`` the corrected
 noise variance of section 3.5, both in squared FFT output units. ``eq_csi``
-holds CSI in unsigned Q12.4, so CSI is ``eq_csi / 16``, and it saturates at
-65,535 (36.1 dB). It is formed as ``mant_H * r_sigma`` (18 by 18 bits)
-shifted right by ``14 + s_sigma - s_H - 2 (e_h - e_c)`` with rounding. The
-product is registered at s15, the rounding term is added at s16, the shift is
-taken at s17 and the result is saturated at s18, the last stage. A zero
-variance gives full scale and a zero estimate gives zero. Pilots, TPS and P2
-cells get CSI by the same formula, which does not include a pilot's boost.
+holds CSI as an IEEE 754 binary16 number with the sign bit zero (interface
+specification, section 3.1). A floating-point field is used because a
+fixed-point 16-bit field cannot hold both the resolution needed near 0 dB
+and the range above the 40 dB of a noiseless channel, where the peaks of a
+frequency-selective channel lie several dB higher.
+
+The product ``P = mant_H * r_sigma`` of the two Q1.17 mantissas (18 by 18
+bits, Q2.34) lies in (0.5, 2), so its leading one is bit 34 or bit 33 and no
+variable shift is needed. With ``L`` that position and
+``d = s_sigma - s_H - 2 (e_h - e_c)``, CSI is ``P 2^(-34)`` times
+``2^(12 - d)``, and the binary16 exponent is ``E = L - 7 - d``. The ten bits
+below the leading one are rounded to nearest (half up) into the fraction,
+and a carry out of the fraction increments ``E``. The product and ``d`` are
+registered at s15, the leading one is taken and the rounding term added at
+s16, the carry is folded into the exponent at s17, and the range is applied
+at s18, the last stage:
+
+* ``E`` of 31 or more saturates to 0x7BFF (65,504) and sets the CSI-invalid
+  flag;
+* ``E`` of 0 or less gives 0x0000, a valid CSI below 2^-14;
+* a zero estimate gives 0x0000, valid;
+* a zero variance gives 0x0000 and sets the CSI-invalid flag (section 3.5);
+* every cell of a symbol that began with no estimate sets the CSI-invalid
+  flag and keeps its value (section 3.5).
+
+The tracking flag of the symbol is sampled when the beat is at s7, where the
+reciprocal takes the estimate, and travels with it to s18.
+
+The flag leaves with the beat as ``eq_csi_invalid``, and ``bol_cell`` places
+it in bit 40 of the cell tag. Pilots, TPS and P2 cells get CSI by the same
+formula, which does not include a pilot's boost.
 
 Averaged over the data cells of a symbol, ``10 log10`` of the mean CSI is
 the mean per-cell SNR ``|H_k|^2 / sigma^2`` of the channel, to the accuracy
@@ -368,24 +444,52 @@ point is the level times one grid step in Q3.12. A pilot's error is taken agains
 ``ce_ref`` (rounded from Q2.14 to Q3.12). TPS, RT and NULL carriers give zero
 error but are still written. P2 symbols are not counted.
 
-The energy ``(e_re^2 + e_im^2) / 2^8`` (unit power = 2^16) is added to word
-``k`` of a ``K_max`` by 32-bit RAM, saturating. The first counted symbol
-after a reset or restart opens a period. The first symbol of every period of
-``CTL_MERN`` counted symbols (zero counts as one) writes instead of adding,
-and so does a carrier above the highest carrier written in the period. The
-read of carrier ``k`` and the write of the previous carrier are two cycles
-apart and beats are three cycles apart, so there is no read-after-write
-hazard and one cycle in three is free for the table bus.
+The energy ``(e_re^2 + e_im^2) / 2^8`` (unit power = 2^16), rounded to
+nearest, is added to word
+``k`` of a ``K_max`` by 32-bit accumulator set, saturating. There are two such
+sets. One accumulates the period in progress while the other holds the last
+complete period, and table reads see only the complete one, so every reading
+covers exactly one whole period. The first counted symbol after a reset or
+restart opens a period. A period closes with the last beat of its
+``CTL_MERN``-th counted symbol (zero counts as one). ``CTL_MERN`` is sampled at
+each symbol's last beat, so a new value also ends a period already longer than
+it. The first symbol of every period writes instead of adding, and so does a
+carrier above the highest carrier written in the period, so a set needs no
+clearing pass. The read of carrier ``k`` and the write of the previous
+carrier are two cycles apart and beats are three cycles apart, so there is
+no read-after-write hazard.
 
-The MER of carrier ``k`` over a complete period is
-``10 log10(CTL_MERN * 2^16 / word)`` dB against unit signal power. A table
-read of a carrier not yet written in the period returns zero. A period that
-ends while firmware reads the table is seen by the period count in
-``eq_stat``, which firmware reads before and after the table. Because the
-first symbol of a period overwrites the words, a complete period can be read
-only from the end of its last symbol to the first beat of the next counted
-symbol. A read at any other time returns the period in progress, whose words
-hold fewer than ``CTL_MERN`` symbols.
+The sets swap in the cycle after the last beat of a period is written
+(stage m5). The set that accumulated it becomes the complete set, with its
+highest written carrier and its symbol count, and the next counted symbol
+writes into the other set. The next beat reaches its read at m3 no earlier
+than one cycle after the swap, because beats are three cycles apart. The
+datapath and the table bus therefore never address the same set in one cycle,
+and a table read needs no free datapath cycle. A table read selects its set
+in its first RAM cycle, so a read that meets the swap returns the word of the
+period that was complete when it started.
+
+The period word, word ``2^MAX_FFT_LOG2 - 1`` of ``TBL_MER``, lies above every
+carrier and describes the complete set. Its fields are listed below.
+
+=========  ====================================================================
+Bits       Field
+=========  ====================================================================
+[15:0]     periods completed since reset or restart, wrapping at 65,536; zero
+           while no period has completed
+[31:16]    counted symbols in the complete period
+=========  ====================================================================
+
+The MER of carrier ``k`` is ``10 log10(n * 2^16 / word)`` dB against unit
+signal power, with ``n`` the symbol count of the period word. A carrier not
+written in the complete period reads zero, and so does every carrier while
+no period has completed. A restart clears the period in progress and the
+complete set, so readings start again with the first period that completes
+after it. Firmware reads the period word, then the carriers, then the period
+word again. When the two period words are equal every carrier word belongs to
+that period. When they differ a swap fell between the reads, and firmware
+reads the carriers again. Bits [31:24] of ``eq_stat`` carry bits [7:0] of the
+same period count, so firmware can time the reading after a swap.
 
 4 Fixed-Point Table
 ===================
@@ -411,16 +515,20 @@ Noise factor           Q1.15     nearest     clamp 1.0   rounded by the host, ab
                                                          (relative 2^-14.8 at 0.4226)
 Corrected power        52 bits   truncation  yes         included in the variance figure      eq_cells_256qam_rand
 Noise variance         52 bits   truncation  yes         included above                       eq_cells_256qam_rand
-CSI                    Q12.4     nearest     yes         0.0015 % beyond output rounding      eq_csi_wiener_8k
+CSI                    binary16  nearest     65,504      max relative 5.0e-4, the rounding    eq_csi_range_40db
+                                                           of 2^-11 (4.9e-4) included
 Decision scale         Q4.8      truncation  none        in the MER figure                    eq_cells_256qam_rand
-Error energy           2^-16     truncation  none        median 0.04 dB, max 0.40 dB per      eq_cells_256qam_rand
-                                                         carrier (256QAM, 32 dB)
+Error energy           2^-16     nearest     none        median 0.03 dB, max 0.22 dB per      eq_cells_256qam_rand
+                                                         carrier (256QAM, 32 dB); median
+                                                         0.03 dB at 40 dB                     eq_csi_range_40db
 MER word               32 bits   none        yes         not measured at saturation           not measured
 =====================  ========  ==========  ==========  ===================================  ======================
 
 The figures are printed by the tests and run with ``make test TEST=<name>``.
 The test thresholds are the unit's own: cell error below -66 dB rms and
-4 LSB peak, CSI within 0.5 LSB plus 0.2 %, noise variance within 0.1 dB,
+4 LSB peak, CSI within 2^-11 plus 0.2 % relative, with zero and the invalid
+flag exactly where no estimate exists and 0x7BFF with the flag exactly above
+the range, noise variance within 0.1 dB,
 per-carrier MER median within 0.1 dB, the reciprocal within 2^-16, and the
 mean CSI of the data cells within 0.3 dB of the true mean SNR. In the tests
 with further seeds of the float receiver (``--model-seeds``) the last limit
@@ -439,8 +547,9 @@ symbol, a zero estimate, a deep fade and an over-range cell) three times: with
 random input gaps, random output ready and table reads in traffic; cut by a
 reset in mid-traffic; and from the first cycle after that reset with input
 always valid and output always ready. Before the first stream the testbench
-writes the noise factors of all eight banks over the table bus with the
-Wiener write strobe, each with a factor that would fail the CSI check. With
+writes the data, P2 and causal noise factors of all eight banks over the
+table bus with the Wiener write strobe, each with a factor that would fail
+the CSI check. With
 ``CTL_RUN`` set, as in the acquisition window, it then writes the factors of
 the banks in use with the test's values, which must be taken, and once more
 without the strobe, which must change nothing. The variance exponent of
@@ -467,9 +576,12 @@ eq_cells_qpsk_low           QPSK, 10 dB
 eq_cells_16qam_8k           8K, 16QAM, 20 dB, four symbols
 eq_cells_64qam_vl           64QAM under Verilator
 eq_miso_16qam               MISO, 16QAM, 22 dB, a second channel; a run of nine
-                            pilots after a first cell (pair left as SISO) and of
-                            six (paired)
+                            pilots after a first cell (pair split and marked) and
+                            of six (paired)
 eq_miso_256qam_rand         MISO, 256QAM, 30 dB, random initial state
+eq_miso_split               MISO, 16QAM, 22 dB; runs of 7, 8, 40 and 6 pilots after
+                            the first cell of a pair, the first three split and
+                            marked, the last paired; every pair is sent as a pair
 eq_csi_wiener_8k            8K, 64QAM, 25 dB, bank 1, ``CTL_NVSH`` 8; mean CSI of
                             symbols 3 to 8 +0.09 dB from the true SNR, over 20
                             further seeds -0.01 dB (5 % to 95 %: -0.19 to +0.13)
@@ -482,25 +594,54 @@ eq_csi_wiener_8k_first      as eq_csi_wiener_8k from symbol 1, right after the
 eq_csi_wiener_1k            1K, about 18 continual pilots a symbol, otherwise as
                             eq_csi_wiener_8k; over 20 seeds +0.04 dB (-0.75 to
                             +1.02), half of the seeds beyond 0.3 dB
+eq_csi_causal_8k            as eq_csi_wiener_8k with the causal time filter
+                            (``CFG_ALPHA`` 2, steady state) and its factor in word
+                            ``b * 256 + 2``, the non-causal factor in word ``b * 256``
+eq_csi_amp_ratio_8k         as eq_csi_wiener_8k with continual pilots at twice the
+                            scattered-pilot amplitude (2/3 and 4/3) and the factor
+                            for that ratio in ``C_CFG_NOISE``; the bank holds the
+                            factor for a ratio of 1
+eq_csi_range_40db           as eq_csi_wiener_8k at 40 dB; no data cell above the
+                            range, mean CSI of symbols 3 to 8 -0.03 dB from the
+                            true SNR, per-carrier MER median within 0.03 dB
 eq_csi_p2_16qam             16QAM, 22 dB, symbol 2 a P2 symbol, which takes the P2
                             factor of bank ``(CFG_WBANK + 1) mod 8``
 eq_factor_clamp             the data factor written as 0xFFFF, a sign-extended
                             negative coefficient, must act as 1.0
+eq_mer_snapshot             64QAM, 13 symbols, MER periods of 2 symbols, table reads
+                            in traffic at most 3 cycles apart, each carrier read
+                            between two reads of the period word; at least one
+                            read must span a swap and one meet the swap cycle;
+                            a restart must leave every word reading zero
 ==========================  ========================================================
 
-Each table read in traffic must return at most the final value of its
-carrier, and the longest wait measured was 4 cycles (limit ``TBL_WAIT_MAX``,
-64). The bound checker ``eq_chk`` asserts that an output beat holds until
+In every test each table read in traffic is placed between two reads of the
+period word. Its value must equal, exactly, the word of the period that
+either read names, computed in integers from the cells that the unit
+delivered (zero while no period has completed), and the final table must be
+the last complete period. After the first stream the testbench pulses the
+restart input and reads the period word and every seventh carrier, which
+must all read zero. In ``eq_mer_snapshot`` (``make test
+TEST=eq_mer_snapshot``) 2,740 reads saw periods 1 to 6, four of them
+spanned a swap and two had their RAM cycle in the swap cycle.
+
+The longest wait of a table read measured was 4 cycles (limit
+``TBL_WAIT_MAX``, 64). The bound checker ``eq_chk`` asserts that an output beat holds until
 taken, that beats enter the pipeline at least three cycles apart, that the
 input queue and the FIFO never overflow, that a table access waits at most ``TBL_WAIT_MAX`` cycles, that
-``tbl_ack`` is one cycle long, and that ``tbl_rdata`` is zero outside an ack.
+``tbl_ack`` is one cycle long, that ``tbl_rdata`` is zero outside an ack,
+that ``eq_split`` is set only on data cells, that an A leaves the queue
+unpaired only from a full queue and marked, that a MER set swap never falls
+in the cycle of a beat's accumulator read, and that each swap advances the
+period count by one.
 
 At the top level, ``make test TEST=mer_carrier_1k`` reads ``TBL_MER``
 right after the third period of 16 symbols has ended and
-``make test TEST=mer_carrier_open_1k`` reads one open period after 34
-counted symbols. On the carriers that are data in every symbol, the median of
-table MER minus the MER of the cells that left in the period was +0.009 dB
-and +0.008 dB. Accumulator saturation is not tested.
+``make test TEST=mer_carrier_open_1k`` reads it inside a period of 8
+symbols. Both compare the last complete period with the cells that left in
+it. On the carriers that are data in every symbol, the median of table MER
+minus the MER of those cells was +0.000 dB (``mer_carrier_1k``) and
+-0.000 dB (``mer_carrier_open_1k``). Accumulator saturation is not tested.
 
 6 Synthesis
 ===========
@@ -512,7 +653,9 @@ At the slow corner with the 2.5 ns clock (``make synth-unit UNIT=eq``,
 the leading-one position of the ``|H|^2`` reciprocal to the scaled
 ``Y conj(H)`` (``zs_re_s10``, now in ``u_cell``) at -167 ps. The product of the residual power
 and the noise factor (ending at ``u_nv.rsq_s7``) is at -72 ps before repair.
-The accumulators take 14 ``fakeram7_2048x39`` macros. The unit has not been
+The accumulators took 14 ``fakeram7_2048x39`` macros. The second accumulator
+set of section 3.8 doubles that to 28, and the unit has not been
+synthesized with it. The unit has not been
 laid out since the noise factors were added.
 
 The full-size synthesis (``make synth``) found the CSI rounding, then a
@@ -534,7 +677,7 @@ Bits       Field
            squared FFT output units, taken at the first beat of the last symbol;
            -128 with a zero mantissa when no continual pilot had been taken
            since reset or restart before that symbol
-[31:24]    MER period count, wraps
+[31:24]    MER periods completed, bits [7:0] of the period word count, wraps
 [63:32]    error energy of the last counted symbol, unit power = 2^16, saturating
 =========  ======================================================================
 
@@ -554,18 +697,23 @@ the unit handles as described, not as the interface would suggest.
   factor and eq_csi_p2_16qam describe a case that the standard does not
   contain. With the classifier corrected, no noise sample exists in
   acquisition, and the L1 cells of acquisition carry the no-estimate CSI.
-* The factors of the table set are computed for the non-causal time filter.
-  In causal mode (``CFG_CAUSAL`` 1) the factor of bank 1 is 0.7129 where the
-  steady state needs about 0.93 (CSI 1.15 dB high), and because every P2
-  restarts the time filter the steady state is not reached in T2 (at 32K,
-  ``Dy`` 16, ``CFG_ALPHA`` 3, about 1.7 dB under-corrected). No causal factor
-  is defined.
+* The causal factor is computed for the steady state of the recursion.
+  Every P2 restarts the time filter, and the first observation of a column
+  loads it with the noise of one observation, so the data symbols near the
+  start of a T2 frame have a larger ``G`` than the factor assumes and their
+  residuals raise the estimate (at 32K, ``Dy`` 16, ``CFG_ALPHA`` 3, the
+  steady state is not reached within the frame). Only the steady state is
+  tested (``eq_csi_causal_8k``). A factor for the mean over the frame would
+  need the frame length, which the bank does not know.
 * The factor depends on ``(A_cp / A_col)^2``, ``Dy``, ``CFG_CAUSAL`` and
-  ``CFG_ALPHA`` of the configuration, but it is stored per Wiener bank. With
-  the standard's amplitudes at 8K (``A_cp`` 8/3, ``A_sp`` 4/3) a factor
-  computed for a ratio of 1 leaves CSI about 2.7 dB high. A configuration
-  change that keeps ``CFG_WBANK`` cannot rewrite the factor of a bank in use,
-  and a broadcast write gives one factor to channels of different patterns.
+  ``CFG_ALPHA`` of the configuration. A bank's factor serves only the
+  configurations it was computed for. With continual pilots at twice the
+  scattered-pilot amplitude, the ratio of the standard's 8K shape, a factor
+  computed for a ratio of 1 leaves CSI 2.6 dB low (``eq_csi_amp_ratio_8k``
+  run with the bank factor alone). Such configurations must carry their own
+  factors in ``C_CFG_NOISE``. The firmware stand-in of the top-level
+  testbench leaves ``C_CFG_NOISE`` at zero, so the top-level tests run on the
+  bank factors.
 * ``G_mean`` averages over every phase and offset. In DVB-T 2K and 8K every
   continual pilot lies at phase 0 of a ``Dx`` 3 column, so the true ``G`` of
   a bank differs from the mean (about 0.48 dB of CSI for a bank with an
@@ -574,10 +722,11 @@ the unit handles as described, not as the interface would suggest.
   its own sign class, which ``bol_chest`` interpolates from four columns at
   twice the spacing. The noise factor ``G`` of a MISO bank is that of these
   four taps, which the host must compute for the bank. No MISO factor was
-  computed or run.
+  computed or run, and the MISO images of the table set carry the
+  non-causal factor in the causal word as well.
 * An A whose B arrives seven or more beats later (a run of non-data carriers
-  that fills the input queue) is equalized as SISO, and so is its B, although
-  the transmitter sent them as a pair. Both cells are then wrong.
+  that fills the input queue) is equalized as SISO, and so is its B. Both
+  cells are wrong and leave marked (section 3.2).
 * The first-frame P2 MER of t2_awgn_1k (20.30 dB against 23.53 dB for the
   float receiver) is attributed only in part, 0.45 dB to the acquisition
   bank (chest specification, section 3.4). The two noise-gain figures given
@@ -598,16 +747,15 @@ the unit handles as described, not as the interface would suggest.
   residuals at one continual pilot in consecutive symbols, with a factor
   computed for that difference. Such an estimate needs a store of one
   residual per continual pilot and is not built.
-* In a symbol that starts with no estimate (section 3.5) the cells below the
-  first continual pilot carry full-scale CSI and the later ones the running
-  estimate, often ten or more times lower at 25 dB. A decoder that weights
-  copies of one bit by CSI, as the L1 decoding of P2 symbol 0 does, then
-  leans on the copies among the first cells. Before this rule every cell of
-  such a symbol had full-scale CSI and all copies weighed the same. No
-  low-SNR test of the first L1 decode after a restart was run.
-* CSI saturates at 36.1 dB, below the 40 dB MER of the noiseless case, where
-  every data cell reads 65,535. With a 0 dB echo at a mean SNR of 34 dB about
-  28 % of the cells saturate and the mean CSI reads about 0.3 dB low.
+* In a symbol that starts with no estimate (section 3.5) every cell carries
+  the invalid flag, the cells below the first continual pilot with zero CSI
+  and the later ones with the running estimate of the symbol's own pilots. A
+  decoder that weights the copies of a bit by CSI, as the L1 decoding of P2
+  symbol 0 does, gives the first cells no weight. No low-SNR test of the
+  first L1 decode after a restart was run.
+* Only that first symbol is marked. The next symbols rest on the pilots of
+  one to three symbols at 1K and spread further than the accuracy of
+  section 3.7 without a mark.
 * The pilot-residual rounding is copied by the unit's float model, so its
   contribution is not measured against an unrounded receiver.
 * A restart frees the non-current configuration bank while symbols of the
@@ -617,7 +765,8 @@ the unit handles as described, not as the interface would suggest.
 * A stopped channel may take Wiener writes while symbols are still in flight.
   Their coefficients change at once and their factor at the next symbol.
 * A factor written as a sign-extended coefficient is 0x0000 or 0xFFFF
-  (section 3.6). Zero gives full-scale CSI. The factor cannot be read back.
+  (section 3.6). Zero gives a zero variance, so every cell then reads zero
+  CSI with the invalid flag. The factor cannot be read back.
 * While a T2 channel waits in WAIT_L1 for the FEF phase, the symbols of a
   bank with a non-zero ``CFG_LDATA`` are counted in the MER period but never
   delivered. Counting only symbols whose cells can leave (``ctl_out_en``

@@ -108,7 +108,7 @@
 #define BOL_C_CFG_SEED            0x020u
 #define BOL_C_CFG_CELLS           0x024u
 #define BOL_C_CFG_P2              0x028u
-#define BOL_C_CFG_RSV             0x02Cu
+#define BOL_C_CFG_NOISE           0x02Cu
 #define BOL_CFG_NREG              12
 
 /* Each field: _REG register, _SHIFT position in it, _W width, _MASK. */
@@ -209,6 +209,13 @@
 #define BOL_CFG_CP2_REG           BOL_C_CFG_P2
 #define BOL_CFG_CP2_SHIFT         0
 #define BOL_CFG_CP2_MASK          0x00007FFFu
+#define BOL_CFG_NF_W              16
+#define BOL_CFG_NFDATA_REG        BOL_C_CFG_NOISE
+#define BOL_CFG_NFDATA_SHIFT      0
+#define BOL_CFG_NFDATA_MASK       0x0000FFFFu
+#define BOL_CFG_NFP2_REG          BOL_C_CFG_NOISE
+#define BOL_CFG_NFP2_SHIFT        16
+#define BOL_CFG_NFP2_MASK         0xFFFF0000u
 
 /* -------------------------------------------------------------------------- */
 /* Channel control registers                                                  */
@@ -424,13 +431,15 @@
 #define BOL_OUT_I_LSB             0
 #define BOL_OUT_Q_LSB             16
 #define BOL_OUT_CSI_LSB           32
-#define BOL_OUT_USER_W            40
+#define BOL_OUT_USER_W            48
 #define BOL_OU_CIDX_LSB           0
 #define BOL_OU_SYM_LSB            15
 #define BOL_OU_STYPE_LSB          27
 #define BOL_OU_FRM_LSB            30
 #define BOL_OU_DISC_LSB           38
 #define BOL_OU_MISO_LSB           39
+#define BOL_OU_INVALID_LSB        40
+#define BOL_OU_SPLIT_LSB          41
 
 #define BOL_STYPE_P1              0
 #define BOL_STYPE_P2              1

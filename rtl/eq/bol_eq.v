@@ -51,6 +51,8 @@ module bol_eq #(
     output wire                eq_first,
     output wire                eq_last,
     output wire        [`BOL_TAG_W-1:0] eq_tag,
+    output wire                eq_split,
+    output wire                eq_csi_invalid,
     output wire        [ 63:0] eq_stat
 );
 
@@ -76,7 +78,8 @@ module bol_eq #(
   localparam IF_REF = IF_EH + EXP_W;
   localparam IF_CONST = IF_REF + FFT_W;
   localparam IF_COUNT = IF_CONST + CFG_CONST_W;
-  localparam INFO_W = IF_COUNT + 1;
+  localparam IF_SPLIT = IF_COUNT + 1;
+  localparam INFO_W = IF_SPLIT + 1;
 
   // the MER table is read only, and only the noise factors of Wiener writes
   // are taken
@@ -98,8 +101,8 @@ module bol_eq #(
   wire accept = ce_valid && ce_ready;
 
   // symbol fields from the tag and the configuration bank
-  // only CFG_CONST, CFG_MISO, CFG_WBANK, CFG_DX, CFG_P2DX, CFG_KTOT and CFG_LDATA are
-  // read
+  // only CFG_CONST, CFG_MISO, CFG_CAUSAL, CFG_WBANK, CFG_DX, CFG_P2DX, CFG_KTOT,
+  // CFG_LDATA, CFG_NFDATA and CFG_NFP2 are read
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CFG_W-1:0] cfg_sym = ce_tag[JT_BANK_LSB] ? cfg_banks[CFG_W+:CFG_W] : cfg_banks[0+:CFG_W];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -139,12 +142,13 @@ module bol_eq #(
   // ==========================================================================
   wire pair_valid;
   wire inject;
-  wire [INFO_W-1:0] pair_info;
+  wire [IF_SPLIT-1:0] pair_info;
+  wire pair_split;
   wire [31:0] pair_y, pair_h, pair_yp, pair_h2p;
   wire [1:0] pair_sign;
 
   bol_eq_pair #(
-      .INFO_W(INFO_W)
+      .INFO_W(IF_SPLIT)
   ) u_pair (
       .clk(clk),
       .rst_n(rst_n),
@@ -175,7 +179,8 @@ module bol_eq #(
       .out_h(pair_h),
       .out_yp(pair_yp),
       .out_h2p(pair_h2p),
-      .out_sign(pair_sign)
+      .out_sign(pair_sign),
+      .out_split(pair_split)
   );
 
   // ==========================================================================
@@ -217,7 +222,7 @@ module bol_eq #(
     else v_q <= {v_q[OUT_STAGE-1:0], inject};
   end
 
-  always @(posedge clk) info_q[0] <= pair_info;
+  always @(posedge clk) info_q[0] <= {pair_split, pair_info};
 
   genvar stage;
   generate
@@ -282,47 +287,52 @@ module bol_eq #(
   end
 
   wire [CSI_W-1:0] csi_s18;
+  wire csi_invalid_s18;
   wire [15:0] nv_stat_mant;
   wire signed [7:0] nv_stat_exp;
 
   bol_eq_nv u_nv (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ctl_restart   (ctl_restart),
-      .nv_shift      (nv_shift),
-      .wiener_wr     (chest_wiener_wr),
-      .tbl_addr      (tbl_addr[10:0]),
-      .tbl_wdata_high(tbl_wdata[31:16]),
-      .sym_start     (accept && ce_first),
-      .sym_parity    (par_next),
-      .sym_wbank     (sym_wbank),
-      .sym_p2        (sym_p2),
-      .sym_update    (sym_update),
-      .sym_edge_low  (sym_edge_low),
-      .sym_edge_high (sym_edge_high),
-      .y_re_s3       (y_re_s3),
-      .y_im_s3       (y_im_s3),
-      .hq_re_s3      (hq_re_s3),
-      .hq_im_s3      (hq_im_s3),
-      .cls_s3        (info_q[3][IF_CLS+:CLS_W]),
-      .parity_s3     (info_q[3][IF_PAR]),
-      .k_s3          (info_q[3][IF_K+:K_W]),
-      .parity_s6     (info_q[6][IF_PAR]),
-      .valid_s6      (v_q[6]),
-      .valid_s7      (v_q[7]),
-      .valid_s14     (v_q[14]),
-      .first_s6      (info_q[6][IF_FIRST]),
-      .first_s14     (info_q[14][IF_FIRST]),
-      .ec_s5         (info_q[5][IF_EC+:EXP_W]),
-      .ec_s6         (info_q[6][IF_EC+:EXP_W]),
-      .ec_s14        (info_q[14][IF_EC+:EXP_W]),
-      .eh_s14        (info_q[14][IF_EH+:EXP_W]),
-      .p_mant_s14    (p_mant_s14),
-      .p_msb_s14     (p_msb_s14),
-      .p_zero_s15    (p_zero_s15),
-      .csi_s18       (csi_s18),
-      .nv_stat_mant  (nv_stat_mant),
-      .nv_stat_exp   (nv_stat_exp)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctl_restart    (ctl_restart),
+      .nv_shift       (nv_shift),
+      .wiener_wr      (chest_wiener_wr),
+      .tbl_addr       (tbl_addr[10:0]),
+      .tbl_wdata_high (tbl_wdata[31:16]),
+      .sym_start      (accept && ce_first),
+      .sym_parity     (par_next),
+      .sym_wbank      (sym_wbank),
+      .sym_p2         (sym_p2),
+      .sym_causal     (cfg_sym[CFG_CAUSAL_LSB]),
+      .sym_nf_data    (cfg_sym[CFG_NFDATA_LSB+:CFG_NF_W]),
+      .sym_nf_p2      (cfg_sym[CFG_NFP2_LSB+:CFG_NF_W]),
+      .sym_update     (sym_update),
+      .sym_edge_low   (sym_edge_low),
+      .sym_edge_high  (sym_edge_high),
+      .y_re_s3        (y_re_s3),
+      .y_im_s3        (y_im_s3),
+      .hq_re_s3       (hq_re_s3),
+      .hq_im_s3       (hq_im_s3),
+      .cls_s3         (info_q[3][IF_CLS+:CLS_W]),
+      .parity_s3      (info_q[3][IF_PAR]),
+      .k_s3           (info_q[3][IF_K+:K_W]),
+      .parity_s6      (info_q[6][IF_PAR]),
+      .valid_s6       (v_q[6]),
+      .valid_s7       (v_q[7]),
+      .valid_s14      (v_q[14]),
+      .first_s6       (info_q[6][IF_FIRST]),
+      .first_s14      (info_q[14][IF_FIRST]),
+      .ec_s5          (info_q[5][IF_EC+:EXP_W]),
+      .ec_s6          (info_q[6][IF_EC+:EXP_W]),
+      .ec_s14         (info_q[14][IF_EC+:EXP_W]),
+      .eh_s14         (info_q[14][IF_EH+:EXP_W]),
+      .p_mant_s14     (p_mant_s14),
+      .p_msb_s14      (p_msb_s14),
+      .p_zero_s15     (p_zero_s15),
+      .csi_s18        (csi_s18),
+      .csi_invalid_s18(csi_invalid_s18),
+      .nv_stat_mant   (nv_stat_mant),
+      .nv_stat_exp    (nv_stat_exp)
   );
 
   // ==========================================================================
@@ -363,13 +373,15 @@ module bol_eq #(
   // ==========================================================================
   // Output FIFO
   // ==========================================================================
-  localparam ENTRY_W = 2 * CELL_W + CSI_W + CLS_W + K_W + 3;
+  localparam ENTRY_W = 2 * CELL_W + CSI_W + CLS_W + K_W + 5;
 
   reg [ENTRY_W-1:0] fifo_mem[0:FIFO_DEPTH-1];
   reg [FIFO_AW:0] wr_ptr_q, rd_ptr_q;
   wire [INFO_W-1:0] info_out = info_q[OUT_STAGE];
   wire fifo_push = v_q[OUT_STAGE];
   wire [ENTRY_W-1:0] fifo_in = {
+    csi_invalid_s18,
+    info_out[IF_SPLIT],
     info_out[IF_PAR],
     info_out[IF_LAST],
     info_out[IF_FIRST],
@@ -398,14 +410,16 @@ module bol_eq #(
     if (fifo_push) fifo_mem[wr_ptr_q[FIFO_AW-1:0]] <= fifo_in;
   end
 
-  assign eq_re    = fifo_head[0+:CELL_W];
-  assign eq_im    = fifo_head[CELL_W+:CELL_W];
-  assign eq_csi   = fifo_head[2*CELL_W+:CSI_W];
-  assign eq_cls   = fifo_head[2*CELL_W+CSI_W+:CLS_W];
-  assign eq_k     = fifo_head[2*CELL_W+CSI_W+CLS_W+:K_W];
-  assign eq_first = fifo_head[ENTRY_W-3];
-  assign eq_last  = fifo_head[ENTRY_W-2];
-  assign head_par = fifo_head[ENTRY_W-1];
-  assign eq_tag   = tag_q[head_par];
+  assign eq_re          = fifo_head[0+:CELL_W];
+  assign eq_im          = fifo_head[CELL_W+:CELL_W];
+  assign eq_csi         = fifo_head[2*CELL_W+:CSI_W];
+  assign eq_cls         = fifo_head[2*CELL_W+CSI_W+:CLS_W];
+  assign eq_k           = fifo_head[2*CELL_W+CSI_W+CLS_W+:K_W];
+  assign eq_first       = fifo_head[ENTRY_W-5];
+  assign eq_last        = fifo_head[ENTRY_W-4];
+  assign head_par       = fifo_head[ENTRY_W-3];
+  assign eq_split       = fifo_head[ENTRY_W-2];
+  assign eq_csi_invalid = fifo_head[ENTRY_W-1];
+  assign eq_tag         = tag_q[head_par];
 
 endmodule

@@ -17,6 +17,9 @@ module bol_eq_nv (
     input wire        sym_parity,
     input wire [ 2:0] sym_wbank,
     input wire        sym_p2,
+    input wire        sym_causal,
+    input wire [15:0] sym_nf_data,
+    input wire [15:0] sym_nf_p2,
     input wire        sym_update,
     input wire [15:0] sym_edge_low,
     input wire [15:0] sym_edge_high,
@@ -48,6 +51,7 @@ module bol_eq_nv (
     input wire        p_zero_s15,
 
     output reg        [15:0] csi_s18,
+    output reg               csi_invalid_s18,
     output reg        [15:0] nv_stat_mant,
     output reg signed [ 7:0] nv_stat_exp
 );
@@ -64,25 +68,29 @@ module bol_eq_nv (
   // ==========================================================================
   // Noise factors of the Wiener banks
   // ==========================================================================
-  // Bits [31:16] of words b*256 + 0 and b*256 + 1 hold the data and P2 factors
-  // of bank b. A factor is taken in the cycle in which bol_chest writes its
-  // coefficient, so the two never part. A factor above 1.0 is clamped to 1.0,
-  // because a sign-extended negative coefficient would otherwise double the
-  // variance.
+  // Bits [31:16] of words b*256 + 0, 1 and 2 hold the data, P2 and causal
+  // data factors of bank b. A factor is taken in the cycle in which bol_chest
+  // writes its coefficient, so the two never part. A factor above 1.0 is
+  // clamped to 1.0, because a sign-extended negative coefficient would
+  // otherwise double the variance.
   localparam [FACTOR_W-1:0] FACTOR_ONE = 16'h8000;
 
   reg [FACTOR_W-1:0] data_factor_q[0:NBANK-1];
   reg [FACTOR_W-1:0] p2_factor_q[0:NBANK-1];
+  reg [FACTOR_W-1:0] causal_factor_q[0:NBANK-1];
 
   wire [2:0] tbl_bank = tbl_addr[10:8];
-  wire factor_write = wiener_wr && (tbl_addr[7:1] == 7'd0);
+  wire factor_write = wiener_wr && (tbl_addr[7:2] == 6'd0) && (tbl_addr[1:0] != 2'd3);
   wire [FACTOR_W-1:0] factor_in = (tbl_wdata_high > FACTOR_ONE) ? FACTOR_ONE : tbl_wdata_high;
 
   // Table contents, so not reset, as the Wiener RAMs of bol_chest
   always @(posedge clk) begin
     if (factor_write) begin
-      if (tbl_addr[0]) p2_factor_q[tbl_bank] <= factor_in;
-      else data_factor_q[tbl_bank] <= factor_in;
+      case (tbl_addr[1:0])
+        2'd0: data_factor_q[tbl_bank] <= factor_in;
+        2'd1: p2_factor_q[tbl_bank] <= factor_in;
+        default: causal_factor_q[tbl_bank] <= factor_in;
+      endcase
     end
   end
 
@@ -101,9 +109,17 @@ module bol_eq_nv (
     end
   end
 
+  // A factor of the configuration takes precedence over the bank's.
+  wire [FACTOR_W-1:0] cfg_factor = sym_p2 ? sym_nf_p2 : sym_nf_data;
+  wire [FACTOR_W-1:0] bank_factor = sym_p2 ? p2_factor_q[sym_wbank]
+                                  : sym_causal ? causal_factor_q[sym_wbank]
+                                  : data_factor_q[sym_wbank];
+  wire [FACTOR_W-1:0] cfg_factor_clamped = (cfg_factor > FACTOR_ONE) ? FACTOR_ONE : cfg_factor;
+  wire [FACTOR_W-1:0] sym_factor = (cfg_factor != {FACTOR_W{1'b0}}) ? cfg_factor_clamped : bank_factor;
+
   always @(posedge clk) begin
     if (sym_start) begin
-      sym_factor_q[sym_parity]    <= sym_p2 ? p2_factor_q[sym_wbank] : data_factor_q[sym_wbank];
+      sym_factor_q[sym_parity]    <= sym_factor;
       sym_edge_low_q[sym_parity]  <= sym_edge_low;
       sym_edge_high_q[sym_parity] <= sym_edge_high;
     end
@@ -297,49 +313,83 @@ module bol_eq_nv (
   );
 
   // ==========================================================================
-  // s15 to s18: CSI, unsigned Q12.4
+  // s15 to s18: CSI, binary16
   // ==========================================================================
-  reg [35:0] csi_prod_s15;
-  reg signed [8:0] csi_shift_s15;
+  // The product of the two mantissas lies in (0.5, 2), so its leading one is
+  // bit 34 or 33 and the binary16 exponent is 31 or 30 less the exponent
+  // difference.
+  localparam EXP16_W = 11;
+  localparam [4:0] EXP16_MAX = 5'd30;
+  localparam [15:0] CSI_MAX = 16'h7BFF;
+
+  // bits 34 to 22 hold the leading one, the fraction and the rounding bit
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [35:0] csi_product = p_mant_s14 * nv_recip_s14;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [12:0] csi_prod_s15;
+  reg signed [EXP16_W-1:0] csi_diff_s15;
   reg nv_zero_s15;
 
+  // tracking flag from s7, where the reciprocal takes the estimate, to s14
+  reg [6:0] track_pipe;
+  reg track_s15;
+
+  always @(posedge clk) track_pipe <= {track_pipe[5:0], nv_track_q};
+
   always @(posedge clk) begin
-    csi_prod_s15 <= p_mant_s14 * nv_recip_s14;
-    csi_shift_s15 <= 9'sd14 + $signed(
-        {3'd0, nv_msb_s14}
+    csi_prod_s15 <= csi_product[34:22];
+    csi_diff_s15 <= $signed(
+        {5'd0, nv_msb_s14}
     ) - $signed(
-        {4'd0, p_msb_s14}
-    ) - 9'sd2 * ({{3{eh_s14[EXP_W-1]}}, eh_s14} - {{3{ec_s14[EXP_W-1]}}, ec_s14});
+        {6'd0, p_msb_s14}
+    ) - 11'sd2 * ({{5{eh_s14[EXP_W-1]}}, eh_s14} - {{5{ec_s14[EXP_W-1]}}, ec_s14});
     nv_zero_s15 <= nv_zero_s14;
+    track_s15 <= track_pipe[6];
   end
 
-  // rounding add, shift and saturation take one stage each
-  reg [36:0] csi_sum_s16;
-  reg [ 5:0] csi_shift_s16;
-  reg        csi_full_s16;
-  reg        csi_none_s16;
+  // leading one and rounding add
+  wire csi_lead_s15 = csi_prod_s15[12];
+  wire [10:0] csi_top_s15 = csi_lead_s15 ? csi_prod_s15[12:2] : csi_prod_s15[11:1];
+  wire csi_round_s15 = csi_lead_s15 ? csi_prod_s15[1] : csi_prod_s15[0];
+
+  reg [11:0] csi_sum_s16;
+  reg signed [EXP16_W-1:0] csi_exp_s16;
+  reg csi_none_s16;
+  reg csi_zero_s16;
+  reg csi_track_s16;
 
   always @(posedge clk) begin
-    csi_sum_s16   <= {1'b0, csi_prod_s15} + ((37'd1 << csi_shift_s15[5:0]) >> 1);
-    csi_shift_s16 <= csi_shift_s15[5:0];
-    csi_full_s16  <= nv_zero_s15 || (csi_shift_s15 < 0);
-    csi_none_s16  <= p_zero_s15 || (csi_shift_s15 > 9'sd37);
+    csi_sum_s16   <= {1'b0, csi_top_s15} + {11'd0, csi_round_s15};
+    csi_exp_s16   <= (csi_lead_s15 ? 11'sd31 : 11'sd30) - csi_diff_s15;
+    csi_none_s16  <= nv_zero_s15;
+    csi_zero_s16  <= p_zero_s15;
+    csi_track_s16 <= track_s15;
   end
 
-  reg [36:0] csi_rounded_s17;
-  reg        csi_full_s17;
-  reg        csi_none_s17;
+  // carry out of the fraction
+  reg [9:0] csi_frac_s17;
+  reg signed [EXP16_W-1:0] csi_exp_s17;
+  reg csi_none_s17;
+  reg csi_zero_s17;
+  reg csi_track_s17;
 
   always @(posedge clk) begin
-    csi_rounded_s17 <= csi_sum_s16 >> csi_shift_s16;
-    csi_full_s17    <= csi_full_s16;
-    csi_none_s17    <= csi_none_s16;
+    csi_frac_s17  <= csi_sum_s16[11] ? csi_sum_s16[10:1] : csi_sum_s16[9:0];
+    csi_exp_s17   <= csi_exp_s16 + {{(EXP16_W - 1) {1'b0}}, csi_sum_s16[11]};
+    csi_none_s17  <= csi_none_s16;
+    csi_zero_s17  <= csi_zero_s16;
+    csi_track_s17 <= csi_track_s16;
   end
 
+  // range
+  wire csi_over_s17 = (csi_exp_s17 > $signed({{(EXP16_W - 5) {1'b0}}, EXP16_MAX}));
+  wire csi_under_s17 = (csi_exp_s17 <= 0);
+
   always @(posedge clk) begin
-    if (csi_none_s17) csi_s18 <= {CSI_W{1'b0}};
-    else if (csi_full_s17 || (|csi_rounded_s17[36:CSI_W])) csi_s18 <= {CSI_W{1'b1}};
-    else csi_s18 <= csi_rounded_s17[CSI_W-1:0];
+    csi_invalid_s18 <= csi_none_s17 || csi_track_s17 || (!csi_zero_s17 && csi_over_s17);
+    if (csi_none_s17 || csi_zero_s17 || csi_under_s17) csi_s18 <= {CSI_W{1'b0}};
+    else if (csi_over_s17) csi_s18 <= CSI_MAX;
+    else csi_s18 <= {1'b0, csi_exp_s17[4:0], csi_frac_s17};
   end
 
   // ==========================================================================

@@ -36,11 +36,72 @@ def decide(x, const):
     return axis(x.real) + 1j * axis(x.imag)
 
 
-def miso_pairs(cls):
-    """Data cells paired in order; a pair with seven or more other carriers
-    between its cells is left unpaired (the input queue holds eight beats)."""
+QUEUE_GAP = 7
+HALF_MAX, HALF_MIN = 65504.0, 2.0**-14
+
+
+def half_value(words):
+    """CSI words, IEEE 754 binary16, as floats."""
+    return np.asarray(words, dtype=np.uint16).view(np.float16).astype(float)
+GRID_SCALE = {0: 362, 1: 810, 2: 1659, 3: 3338}
+GRID_STEP = {0: 2896, 1: 1295, 2: 632, 3: 314}
+CLS_P2P = 3
+
+
+def error_energy(re, im, cls, ref, const):
+    """Error energy of equalized Q3.12 cells as the MER accumulators form it,
+    in integers: decision on the grid, pilot reference rounded to Q3.12,
+    energy rounded to 2^-16 of unit power."""
+    limit = LEVELS[const] - 1
+    def level(x):
+        odd = 2 * ((x * GRID_SCALE[const]) >> 21) + 1
+        return np.clip(odd, -limit, limit)
+    pilot = (cls == CLS_SP) | (cls == CLS_CP) | (cls == CLS_P2P)
+    data = cls == CLS_DATA
+    ref_q12 = (ref + 2) >> 2
+    err_re = np.where(pilot, re - ref_q12, np.where(data, re - level(re) * GRID_STEP[const], 0))
+    err_im = np.where(pilot, im, np.where(data, im - level(im) * GRID_STEP[const], 0))
+    return (err_re * err_re + err_im * err_im + 128) >> 8
+
+
+def period_words(rows, symbols, args, ktot, period):
+    """Exact accumulator words of every complete period, from the cells that
+    the equalizer delivered."""
+    sums, words, count = np.zeros(ktot, dtype=np.int64), [], 0
+    for index, sym in enumerate(symbols):
+        if index == args.p2_symbol:
+            continue
+        cells = rows[index * ktot:(index + 1) * ktot]
+        ref = np.round(sym["ref"] * 2**14).astype(np.int64)
+        energy = error_energy(cells[:, 1].astype(np.int64), cells[:, 2].astype(np.int64),
+                              cells[:, 4], ref, args.const)
+        sums = energy if count == 0 else np.minimum(sums + energy, 2**32 - 1)
+        count += 1
+        if count == period:
+            words.append(sums)
+            count = 0
+    return words
+
+
+def sent_pairs(cls):
+    """Data cells paired in order, as the transmitters send them."""
     data = np.nonzero(cls == CLS_DATA)[0]
-    return [(a, b) for a, b in zip(data[0::2], data[1::2]) if b - a - 1 < 7]
+    return list(zip(data[0::2], data[1::2]))
+
+
+def miso_pairs(cls):
+    """Pairs that the equalizer combines: those with fewer than seven other
+    carriers between their cells (the input queue holds eight beats)."""
+    return [(a, b) for a, b in sent_pairs(cls) if b - a - 1 < QUEUE_GAP]
+
+
+def split_cells(cls):
+    """Cells of the pairs that the equalizer splits, each marked."""
+    mark = np.zeros(len(cls), dtype=bool)
+    for a, b in sent_pairs(cls):
+        if b - a - 1 >= QUEUE_GAP:
+            mark[a] = mark[b] = True
+    return mark
 
 
 def block_exp(values, target=2**14):
@@ -70,7 +131,9 @@ def wiener_estimate(args, rng, ktot, h_true, sigma2, amp):
     """
     coeff = bol_tables.quantized_coefficients(
         bol_tables.wiener_banks(WIENER_DX, 1024, 256)[args.wbank])
-    first, last = -WIENER_DY, args.symbols + WIENER_DY
+    # the causal recursion starts far enough back to reach its steady state
+    first = -WIENER_DY - (64 if args.causal else 0)
+    last = args.symbols + WIENER_DY
     noise = {l: np.sqrt(sigma2 / 2) * (rng.standard_normal(ktot) + 1j * rng.standard_normal(ktot))
              for l in range(first, last)}
     columns = np.arange(0, ktot, WIENER_DX)
@@ -78,10 +141,21 @@ def wiener_estimate(args, rng, ktot, h_true, sigma2, amp):
     # changes no statistic
     obs = {l: h_true[columns] + noise[l][columns] / amp for l in range(first, last)}
     last_col = len(columns) - 1
+    # causal mode: each column updated as R + (Y - R) 2^-alpha when observed
+    recursive = {}
+    if args.causal:
+        state = np.array([obs[first + (j - first) % WIENER_DY][j] for j in range(len(columns))])
+        for d in range(first, args.symbols):
+            seen = (np.arange(len(columns)) - d) % WIENER_DY == 0
+            state = np.where(seen, state + (obs[d] - state) * 2.0**-args.causal, state)
+            recursive[d] = state.copy()
     h = []
     for d in range(args.symbols):
         col = np.zeros(len(columns), dtype=complex)
         for j in range(len(columns)):
+            if args.causal:
+                col[j] = recursive[d][j]
+                continue
             offset = (d - j) % WIENER_DY
             p1 = d - offset
             a = offset / WIENER_DY
@@ -99,8 +173,11 @@ def make_stimulus(args, rng):
     log2n = args.log2n
     ktot = bol_tables.k_total(log2n)
     cps = set(bol_tables.cp_positions(log2n).tolist())
-    amp = bol_tables.amplitudes()[0]["sp"]
-    amp_code = bol_tables.amplitudes()[1]["sp"]
+    amp = bol_tables.amplitudes()[0]["sp"] if args.amp_sp is None else args.amp_sp
+    amp_code = int(round(amp * 2**14))
+    # continual pilots may have an amplitude of their own
+    amp_cp = amp if args.amp_cp is None else args.amp_cp
+    amp_cp_code = int(round(amp_cp * 2**14))
     n = 2**log2n
     k = np.arange(ktot)
     taps = [(0.0, 1.0), (0.07 * n / 8, 0.5), (0.11 * n / 8, 0.3j)]
@@ -122,17 +199,18 @@ def make_stimulus(args, rng):
         if sym % 3 == 2 and not args.wiener:
             cls[rng.choice(ktot, 20, replace=False)] = CLS_TPS
         if args.miso and sym == 3:
-            # runs of pilots after a first cell of a pair: nine overflow the
-            # input queue, six do not
-            for start, run in ((100, 9), (200, 6)):
+            # runs of pilots after a first cell of a pair: seven and more
+            # overflow the input queue, six do not
+            runs = [int(v) for v in args.miso_gaps.split(",")]
+            for start, run in zip(range(100, 100 * (len(runs) + 1), 100), runs):
                 data = np.nonzero(cls == CLS_DATA)[0]
                 first = data[0::2][data[0::2] >= start][0]
                 cls[first + 1:first + 1 + run] = CLS_SP
         sign = rng.choice([-1, 1], ktot)
         x = points[rng.integers(0, len(points), ktot)] + 1j * points[rng.integers(0, len(points), ktot)]
         pilot = (cls == CLS_SP) | (cls == CLS_CP)
-        x[pilot] = sign[pilot] * amp
-        ref = np.where(pilot, sign * amp_code, 0)
+        x[pilot] = sign[pilot] * np.where(cls[pilot] == CLS_CP, amp_cp, amp)
+        ref = np.where(pilot, sign * np.where(cls == CLS_CP, amp_cp_code, amp_code), 0)
         noise = np.sqrt(sigma2 / 2) * (rng.standard_normal(ktot) + 1j * rng.standard_normal(ktot))
         h_est = h_true + np.sqrt(sigma2 / 20 / 2) * (rng.standard_normal(ktot) + 1j * rng.standard_normal(ktot))
         if args.wiener:
@@ -141,7 +219,7 @@ def make_stimulus(args, rng):
         y = gain * (h_true * x + noise)
         h2 = np.zeros(ktot, dtype=complex)
         if args.miso:
-            for a, b in miso_pairs(cls):
+            for a, b in sent_pairs(cls):
                 y[a] = gain * (h_true[a] * x[a] - h2_true[a] * np.conj(x[b]) + noise[a])
                 y[b] = gain * (h_true[b] * x[b] + h2_true[b] * np.conj(x[a]) + noise[b])
             h2 = gain * (h2_true + np.sqrt(sigma2 / 20 / 2) * (rng.standard_normal(ktot) + 1j * rng.standard_normal(ktot)))
@@ -175,7 +253,7 @@ def make_stimulus(args, rng):
 
 def float_model(args, symbols, ktot):
     """Floating-point receiver on the quantized inputs."""
-    cells, csi, mer_acc = [], [], np.zeros(ktot)
+    cells, csi, mer_syms = [], [], []
     nv, taken = 0.0, 0
     nv_sym = []
     for sym in symbols:
@@ -193,19 +271,21 @@ def float_model(args, symbols, ktot):
                 xb = (np.conj(hq[b]) * yq[b] - h2q[a] * np.conj(yq[a])) / pb
                 x[a], x[b], p[a], p[b] = xa, xb, pa, pb
         with np.errstate(divide="ignore", invalid="ignore"):
-            c = np.where(p == 0, 0.0, np.where(nv > 0, p / max(nv, 1e-300) * 16, np.inf))
+            c = np.where(nv > 0, np.where(p == 0, 0.0, p / max(nv, 1e-300)), np.nan)
         cells.append(x)
         csi.append(c)
         # continual pilots away from the band edges, each residual times the
         # data factor
         p2 = sym is symbols[args.p2_symbol] if args.p2_symbol >= 0 else False
         spacing = P2_SPACING if p2 else WIENER_DX if args.wiener else 12
-        factor = args.factor_p2 if p2 else args.factor
+        factor = (args.factor_p2 if p2 else args.nf_data if args.nf_data
+                  else args.factor_causal if args.causal else args.factor)
         k = np.arange(ktot)
         inside = (k >= 3 * spacing) & (k <= ktot - 1 - 4 * spacing)
         # a symbol that starts with no estimate takes its own continual
         # pilots as they pass, each from the next carrier on
         track = taken == 0
+        sym["track"] = track
         for idx in np.nonzero((cls == CLS_CP) & inside)[0]:
             # H ref is rounded to the cell's LSB, half up, as the residual is
             # formed; with a single pilot loading the estimate this matters
@@ -217,15 +297,19 @@ def float_model(args, symbols, ktot):
             taken += 1
             if track:
                 with np.errstate(divide="ignore", invalid="ignore"):
-                    c[idx + 1:] = np.where(p[idx + 1:] == 0, 0.0,
-                                           np.where(nv > 0, p[idx + 1:] / max(nv, 1e-300) * 16,
-                                                    np.inf))
+                    c[idx + 1:] = np.where(nv > 0, np.where(p[idx + 1:] == 0, 0.0,
+                                                            p[idx + 1:] / max(nv, 1e-300)),
+                                           np.nan)
         xc = np.clip(x.real, -8, 8 - 2**-12) + 1j * np.clip(x.imag, -8, 8 - 2**-12)
         err = np.where(cls == CLS_DATA, xc - decide(xc, args.const), 0)
         pil = (cls == CLS_SP) | (cls == CLS_CP)
         err = np.where(pil, xc - sym["ref"], err)
         if not p2:
-            mer_acc += np.abs(err) ** 2
+            mer_syms.append(np.abs(err) ** 2)
+    # sums over each complete period of the counted symbols
+    period = args.mer_period if args.mer_period else len(mer_syms)
+    mer_acc = [np.sum(mer_syms[start:start + period], axis=0)
+               for start in range(0, len(mer_syms) - period + 1, period)]
     return cells, csi, mer_acc, nv_sym
 
 
@@ -239,7 +323,7 @@ def model_spread(args, ktot):
         ratios = []
         for index in range(args.csi_first, args.symbols):
             data = symbols[index]["cls"] == CLS_DATA
-            ratio = np.mean(np.minimum(csi[index][data], 65535) / 16) / np.mean(symbols[index]["snr"][data])
+            ratio = np.mean(np.minimum(csi[index][data], HALF_MAX)) / np.mean(symbols[index]["snr"][data])
             ratios.append(10 * np.log10(ratio))
         errors.append(float(np.mean(ratios)))
     return np.array(errors)
@@ -255,7 +339,7 @@ def parse(path):
             current = streams.setdefault(parts[1], {"O": [], "R": [], "V": []})
             continue
         key = parts[0]
-        if key in ("M", "N", "S", "T", "W"):
+        if key in ("M", "N", "S", "T", "W", "Q", "X", "Z"):
             streams.setdefault(key, []).append([int(v) for v in parts[1:]])
         else:
             current[key].append([int(v) for v in parts[1:]])
@@ -270,6 +354,8 @@ def main():
     parser.add_argument("--snr", type=float, default=25.0)
     parser.add_argument("--nvsh", type=int, default=6)
     parser.add_argument("--miso", action="store_true")
+    parser.add_argument("--miso-gaps", default="9,6",
+                        help="runs of pilots after the first cell of a pair in symbol 3")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--name", default="eq_cells")
     parser.add_argument("--verilator", action="store_true")
@@ -288,6 +374,21 @@ def main():
     parser.add_argument("--factor-written", type=int, default=-1,
                         help="data factor field as written, if other than --factor")
     parser.add_argument("--p2-symbol", type=int, default=-1, help="symbol sent as a P2 symbol")
+    parser.add_argument("--read-gap", type=int, default=39,
+                        help="longest idle gap of the table reader in traffic, cycles")
+    parser.add_argument("--mer-period", type=int, default=0,
+                        help="counted symbols of a MER period, all of them if zero")
+    parser.add_argument("--amp-sp", type=float, default=None,
+                        help="scattered-pilot amplitude, the table set's if not given")
+    parser.add_argument("--amp-cp", type=float, default=None,
+                        help="continual-pilot amplitude, that of the scattered pilots if not given")
+    parser.add_argument("--config-factor", action="store_true",
+                        help="data factor for the amplitudes in C_CFG_NOISE, the bank's for a ratio "
+                             "of 1")
+    parser.add_argument("--causal", type=int, default=0,
+                        help="causal time filter with this CFG_ALPHA, 0 for the non-causal one")
+    parser.add_argument("--factor-causal", type=int, default=0x7000,
+                        help="causal data noise factor of the bank, Q1.15")
     parser.add_argument("--factor-p2", type=int, default=0x5000,
                         help="P2 noise factor of the bank above, Q1.15")
     args = parser.parse_args()
@@ -295,9 +396,22 @@ def main():
         bank = bol_tables.wiener_banks(WIENER_DX, 1024, 256)[args.wbank]
         data_factor, _ = bol_tables.wiener_noise_factors(bank, WIENER_DX, WIENER_DY)
         args.factor = bol_tables.factor_code(data_factor)
+        causal_factor, _ = bol_tables.wiener_noise_factors(bank, WIENER_DX, WIENER_DY,
+                                                           max(args.causal, 2))
+        args.factor_causal = bol_tables.factor_code(causal_factor)
+    # The bank keeps the factor of equal amplitudes, and the configuration
+    # carries the one of its own amplitude ratio.
+    args.nf_data = 0
+    if args.config_factor:
+        table = bol_tables.amplitudes()[0]
+        gain = (1.0 / (args.factor / 2**15) - 1.0) / (table["cp"] / table["sp"]) ** 2
+        amp_sp = table["sp"] if args.amp_sp is None else args.amp_sp
+        amp_cp = amp_sp if args.amp_cp is None else args.amp_cp
+        args.nf_data = bol_tables.factor_code(1.0 / (1.0 + (amp_cp / amp_sp) ** 2 * gain))
 
     written = args.factor if args.factor_written < 0 else args.factor_written
     counted = args.symbols - (1 if 0 <= args.p2_symbol < args.symbols else 0)
+    period = args.mer_period if args.mer_period else counted
     rng = np.random.default_rng(args.seed)
     build = os.path.join(ROOT, "build", "eq", args.name)
     os.makedirs(build, exist_ok=True)
@@ -311,10 +425,12 @@ def main():
            "-f", "rtl/common/common.f", "-f", "rtl/macros/macros.f", "-f", "rtl/eq/eq.f",
            "dv/checkers/eq_chk.sv", "dv/unit/eq/tb_eq.sv",
            f"+stim={stim}", f"+out={out}", f"+beats={len(beats)}", f"+ktot={ktot}",
-           f"+const={args.const}", f"+nvsh={args.nvsh}", f"+mern={counted}",
+           f"+const={args.const}", f"+nvsh={args.nvsh}", f"+mern={period}",
            f"+miso={int(args.miso)}", f"+wbank={args.wbank}", f"+factor_data={args.factor}",
            f"+factor_p2={args.factor_p2}", f"+factor_written={written}",
-           f"+p2dx={P2_SPACING}", f"+dx={WIENER_DX if args.wiener else 12}"]
+           f"+causal={args.causal}", f"+factor_causal={args.factor_causal}",
+           f"+nf_data={args.nf_data}",
+           f"+p2dx={P2_SPACING}", f"+read_gap={args.read_gap}", f"+dx={WIENER_DX if args.wiener else 12}"]
     if args.verilator:
         cmd.insert(1, "--verilator")
     env = dict(os.environ)
@@ -342,6 +458,15 @@ def main():
         k_rtl = rows[:, 0]
         if not np.array_equal(k_rtl, np.tile(np.arange(ktot), args.symbols)):
             failures.append(f"stream {name}: carrier order")
+        # a cell of a pair that the equalizer split must carry the mark, and
+        # no other cell may
+        mark_ref = np.concatenate([split_cells(sym["cls"]) if args.miso
+                                   else np.zeros(ktot, dtype=bool) for sym in symbols])
+        mark_rtl = rows[:, 8].astype(bool) if rows.shape[1] > 8 else np.zeros(len(rows), dtype=bool)
+        print(f"FIGURE eq split MISO cells {int(mark_ref.sum())}, marked {int(mark_rtl.sum())}, "
+              f"mismatches {int(np.sum(mark_ref != mark_rtl))} (target 0)")
+        if np.any(mark_ref != mark_rtl):
+            failures.append(f"stream {name}: split-pair marks {int(np.sum(mark_ref != mark_rtl))} wrong")
         sat = (np.abs(x_ref.real) >= 8 - 2**-12) | (np.abs(x_ref.imag) >= 8 - 2**-12)
         err = np.abs(x_rtl[~sat] - x_ref[~sat])
         rms = 10 * np.log10(np.mean(err**2))
@@ -351,21 +476,42 @@ def main():
               f"peak {peak:.2f} LSB (target -66 dB, 2 LSB rms, peak 4 LSB)")
         if rms > -66 or peak > 4 or not sat_ok:
             failures.append(f"stream {name}: cell error rms {rms:.1f} dB peak {peak:.2f} LSB sat {sat_ok}")
-        csi_rtl = rows[:, 3]
-        finite = np.isfinite(c_ref)
-        expect = np.minimum(c_ref[finite], 65535)
-        lsb = np.abs(csi_rtl[finite] - expect)
-        big = expect > 160
-        rel = np.maximum(lsb[big] - 0.5, 0) / expect[big]
-        print(f"FIGURE eq csi error vs float {name} max {lsb.max():.2f} LSB, "
-              f"{100 * rel.max():.4f} % beyond output rounding (target 0.5 LSB + 0.2 %)")
-        if np.any(lsb > 0.5 + 0.002 * expect):
-            failures.append(f"stream {name}: CSI error {lsb.max():.2f} LSB")
-        if not np.all(csi_rtl[~finite] == 65535):
-            failures.append(f"stream {name}: CSI saturation")
-        zero = c_ref == 0
-        if not np.all(csi_rtl[zero] == 0):
-            failures.append(f"stream {name}: CSI of a zero estimate")
+        # CSI: binary16 within its rounding of the float value, zero and
+        # marked invalid without an estimate, 0x7BFF and marked above the
+        # range, zero below it
+        csi_word = rows[:, 3]
+        csi_rtl = half_value(csi_word)
+        invalid = rows[:, 9].astype(bool) if rows.shape[1] > 9 else np.zeros(len(rows), dtype=bool)
+        none = np.isnan(c_ref)
+        value = np.nan_to_num(c_ref, nan=0.0)
+        near = lambda edge: np.abs(value / edge - 1) <= 2.0**-10
+        over = ~none & (value > HALF_MAX) & ~near(HALF_MAX)
+        tiny = ~none & (value > 0) & (value < HALF_MIN) & ~near(HALF_MIN)
+        zero = ~none & (value == 0)
+        normal = ~none & ~over & ~tiny & ~zero & ~near(HALF_MAX) & ~near(HALF_MIN)
+        rel = np.abs(csi_rtl[normal] - value[normal]) / value[normal]
+        print(f"FIGURE eq csi error vs float {name} max relative {rel.max():.2e} "
+              f"(target 2^-11 + 0.2 % = {2.0**-11 + 0.002:.2e}), no estimate {int(none.sum())}, "
+              f"above range {int(over.sum())}, below range {int(tiny.sum())}, marked invalid "
+              f"{int(invalid.sum())}")
+        if np.any(rel > 2.0**-11 + 0.002):
+            failures.append(f"stream {name}: CSI error {rel.max():.2e} relative")
+        # every cell of a symbol that began with no estimate is marked
+        track = np.concatenate([np.full(ktot, sym["track"]) for sym in symbols])
+        valid = (normal | zero | tiny) & ~track
+        if np.any(invalid[valid]):
+            failures.append(f"stream {name}: {int(np.sum(invalid[valid]))} valid CSI marked invalid")
+        if not np.all(invalid[track]):
+            failures.append(f"stream {name}: {int(np.sum(~invalid[track]))} cells of a symbol "
+                            f"without an estimate not marked invalid")
+        if not (np.all(csi_word[none] == 0) and np.all(invalid[none])):
+            failures.append(f"stream {name}: CSI without an estimate not zero and invalid")
+        if not (np.all(csi_word[over] == 0x7BFF) and np.all(invalid[over])):
+            failures.append(f"stream {name}: CSI above the range not 0x7BFF and invalid")
+        if not (np.all(csi_word[zero | tiny] == 0)):
+            failures.append(f"stream {name}: CSI of a zero estimate or below the range not zero")
+        if np.any(csi_word >= 0x7C00):
+            failures.append(f"stream {name}: CSI sign, infinity or NaN")
         # the variance exponent reads -128 in the first symbol after a reset,
         # which rests on no estimate, and a value in every later one
         marks = [row[0] == -128 for row in res[name]["V"]]
@@ -374,7 +520,8 @@ def main():
     # CSI against the true SNR of each data cell, after the estimate has settled
     if args.wiener:
         rows = np.array(res["A"]["O"])
-        csi_rtl = rows[:, 3].reshape(args.symbols, ktot) / 16.0
+        csi_rtl = half_value(rows[:, 3]).reshape(args.symbols, ktot)
+        invalid = rows[:, 9].reshape(args.symbols, ktot).astype(bool)
         ratios = []
         for index in range(args.csi_first, args.symbols):
             data = symbols[index]["cls"] == CLS_DATA
@@ -384,13 +531,18 @@ def main():
         # the first symbol after the reset follows its own continual pilots;
         # its figure is printed, the limit applies from csi_first on
         data = symbols[0]["cls"] == CLS_DATA
-        first = 10 * np.log10(np.mean(csi_rtl[0][data]) / np.mean(symbols[0]["snr"][data]))
-        saturated = np.mean(csi_rtl[0][data] >= 65535 / 16.0)
-        print(f"FIGURE eq mean CSI vs true SNR of symbol 0 (no estimate at its start) "
-              f"{first:+.3f} dB, {saturated:.1%} of its data cells at full scale")
+        valid = data & (csi_rtl[0] > 0)
+        first = 10 * np.log10(np.mean(csi_rtl[0][valid]) / np.mean(symbols[0]["snr"][valid]))
+        marked = np.mean(csi_rtl[0][data] == 0)
+        print(f"FIGURE eq mean CSI vs true SNR of symbol 0 (no estimate at its start, every "
+              f"cell marked invalid) {first:+.3f} dB over its data cells with an estimate, "
+              f"{marked:.1%} of its data cells with none")
+        later = np.mean(invalid[args.csi_first:][:, symbols[0]["cls"] == CLS_DATA])
+        print(f"FIGURE eq data cells marked invalid from symbol {args.csi_first} on {later:.2%}")
         print(f"FIGURE eq mean CSI vs true SNR {mean:+.3f} dB over symbols {args.csi_first} to "
               f"{args.symbols - 1}, "
-              f"worst symbol {max(ratios, key=abs):+.3f} dB, factor {args.factor / 2**15:.4f} "
+              f"worst symbol {max(ratios, key=abs):+.3f} dB, factor "
+              f"{(args.nf_data or (args.factor_causal if args.causal else args.factor)) / 2**15:.4f} "
               f"(limit {args.csi_tol} dB)")
         if args.model_seeds:
             # One draw of the estimate has about 0.15 dB of spread at 8K, so the
@@ -413,24 +565,54 @@ def main():
     print(f"FIGURE eq noise variance vs float {nv_err:+.3f} dB (target 0.1 dB)")
     if abs(nv_err) > 0.1:
         failures.append(f"noise variance {nv_err:.3f} dB")
-    # per-carrier MER
+    # per-carrier MER of the last complete period
+    complete = counted // period
     for key in ("M", "N"):
         acc = np.array([row[1] for row in res[key]], dtype=float) / 2**16
-        ok = (mer_acc > 1e-6) & (acc > 0)
-        mer_rtl = 10 * np.log10(counted / acc[ok])
-        mer_flt = 10 * np.log10(counted / mer_acc[ok])
+        ok = (mer_acc[complete - 1] > 1e-6) & (acc > 0)
+        mer_rtl = 10 * np.log10(period / acc[ok])
+        mer_flt = 10 * np.log10(period / mer_acc[complete - 1][ok])
         diff = np.abs(mer_rtl - mer_flt)
         print(f"FIGURE eq per-carrier MER vs float table {key}: mean {mer_flt.mean():.2f} dB, "
               f"max difference {diff.max():.3f} dB, median {np.median(diff):.4f} dB (target 0.1 dB)")
         if np.median(diff) > 0.1 or np.percentile(diff, 99) > 0.5:
             failures.append(f"MER table {key}: difference {diff.max():.3f} dB")
-    # reads in traffic never exceed the final value of their carrier
-    final = {row[0]: row[1] for row in res["M"]}
-    bad = [r for r in res["A"]["R"] if r[1] > final[r[0]]]
-    print(f"FIGURE eq table reads in traffic {len(res['A']['R'])}, longest wait {res['W'][0][0]} cycles "
-          f"(limit 64)")
+    # Every table word belongs to one complete period, exactly as the period
+    # word read before and after it says. A read that meets a swap may hold
+    # either period.
+    for name, key, index in (("A", "M", 0), ("C", "N", 1)):
+        exact = period_words(np.array(res[name]["O"]), symbols, args, ktot, period)
+        final = np.array([row[1] for row in res[key]])
+        word = res["Q"][index][0]
+        if word != (complete | period << 16) or not np.array_equal(final, exact[complete - 1]):
+            failures.append(f"stream {name}: final table or period word {word:#x} is not "
+                            f"period {complete} of {period} symbols")
+    if res["Z"][0][0] != 0:
+        failures.append(f"{res['Z'][0][0]} nonzero MER table reads after a restart")
+    exact = period_words(np.array(res["A"]["O"]), symbols, args, ktot, period)
+    bad, swaps, periods_seen = 0, 0, set()
+    for addr, data, before, after in res["A"]["R"]:
+        allowed = set()
+        for word in {before, after}:
+            number, length = word & 0xFFFF, word >> 16
+            if number == 0:
+                allowed.add(0 if length == 0 else -1)
+            elif length == period and number <= len(exact):
+                allowed.add(int(exact[number - 1][addr]))
+                periods_seen.add(number)
+            else:
+                allowed.add(-1)
+        swaps += before != after
+        bad += data not in allowed
+    print(f"FIGURE eq table reads in traffic {len(res['A']['R'])}, {swaps} across a swap, "
+          f"{res['X'][0][0]} in the swap cycle, {res['Z'][0][0]} nonzero after a restart, "
+          f"periods seen {sorted(periods_seen)}, {bad} not a word of the period read beside "
+          f"them (target 0), longest wait {res['W'][0][0]} cycles (limit 64)")
     if bad or res["W"][0][0] > 64 or not res["A"]["R"]:
-        failures.append(f"table reads in traffic: {len(bad)} above final value")
+        failures.append(f"table reads in traffic: {bad} not of a complete period")
+    # a test of short periods must meet the swap itself
+    if args.mer_period and (swaps == 0 or res["X"][0][0] == 0):
+        failures.append("no table read across a swap or in the swap cycle")
     beats_n, cycles = res["T"][0]
     print(f"FIGURE eq throughput {cycles / beats_n:.2f} cycles a cell (target 4 or fewer)")
     if cycles / beats_n > 4:

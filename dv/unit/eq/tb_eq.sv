@@ -41,6 +41,8 @@ module tb_eq;
   wire signed [15:0]     eq_k;
   wire                   eq_first, eq_last;
   wire [JT_W-1:0]        eq_tag;
+  wire                   eq_split;
+  wire                   eq_csi_invalid;
   wire [63:0]            eq_stat;
 
   bol_eq #(
@@ -85,6 +87,8 @@ module tb_eq;
       .eq_first   (eq_first),
       .eq_last    (eq_last),
       .eq_tag     (eq_tag),
+      .eq_split   (eq_split),
+      .eq_csi_invalid(eq_csi_invalid),
       .eq_stat    (eq_stat)
   );
 
@@ -93,6 +97,7 @@ module tb_eq;
   // ==========================================================================
   reg [159:0] stim[0:MAX_BEATS-1];
   integer n_beats, k_total, constel, nvsh, mern, seed, valid_pct, ready_pct, miso;
+  integer read_gap, causal, factor_causal, nf_data;
   integer wbank, factor_data, factor_p2, factor_written, spacing, p2_spacing;
   integer out_fd;
   string stim_path, out_path;
@@ -154,8 +159,8 @@ module tb_eq;
   always @(posedge clk) begin
     if (rst_n && eq_valid && eq_ready) begin
       if (logging)
-        $fwrite(out_fd, "O %0d %0d %0d %0d %0d %0d %0d %0d\n", eq_k, eq_re, eq_im, eq_csi,
-                eq_cls, eq_first, eq_last, eq_tag[JT_SYM_LSB+:SYM_W]);
+        $fwrite(out_fd, "O %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", eq_k, eq_re, eq_im, eq_csi,
+                eq_cls, eq_first, eq_last, eq_tag[JT_SYM_LSB+:SYM_W], eq_split, eq_csi_invalid);
       if (logging && eq_first) $fwrite(out_fd, "V %0d\n", stat_exp);
       n_out <= n_out + 1;
     end
@@ -185,17 +190,30 @@ module tb_eq;
     end
   endtask
 
+  // Each carrier read in traffic sits between two reads of the period word,
+  // which tell the period it belongs to.
+  localparam PERIOD_WORD = (1 << 15) - 1;
   integer max_wait = 0;
   always @(posedge clk) begin : reader
-    reg [31:0] data;
+    reg [31:0] data, period_before, period_after;
     integer addr;
     if (reader_on && !tbl_req) begin
       addr = $urandom % k_total;
+      table_read(PERIOD_WORD, period_before);
+      if (wait_cycles > max_wait) max_wait = wait_cycles;
       table_read(addr, data);
       if (wait_cycles > max_wait) max_wait = wait_cycles;
-      if (logging) $fwrite(out_fd, "R %0d %0d\n", addr, data);
-      repeat ($urandom % 40) @(posedge clk);
+      table_read(PERIOD_WORD, period_after);
+      if (wait_cycles > max_wait) max_wait = wait_cycles;
+      if (logging) $fwrite(out_fd, "R %0d %0d %0d %0d\n", addr, data, period_before, period_after);
+      repeat ($urandom % (read_gap + 1)) @(posedge clk);
     end
+  end
+
+  // carrier reads whose RAM cycle is the cycle of a set swap
+  integer swap_reads = 0;
+  always @(posedge clk) begin
+    if (logging && u_dut.u_mer.swap_m5 && u_dut.u_mer.tbl_read) swap_reads <= swap_reads + 1;
   end
 
   // ==========================================================================
@@ -234,11 +252,14 @@ module tb_eq;
       for (bank = 0; bank < 8; bank = bank + 1) begin
         wiener_write(bank * 256, 16'h1000 + bank, 1'b1);
         wiener_write(bank * 256 + 1, 16'h1100 + bank, 1'b1);
+        wiener_write(bank * 256 + 2, 16'h1200 + bank, 1'b1);
       end
       ctl_vec[CTL_RUN_LSB] = 1'b1;
       wiener_write(wbank * 256, factor_written, 1'b1);
       wiener_write(((wbank + 1) % 8) * 256 + 1, factor_p2, 1'b1);
+      wiener_write(wbank * 256 + 2, factor_causal, 1'b1);
       wiener_write(wbank * 256, 16'h0100, 1'b0);
+      wiener_write(wbank * 256 + 2, 16'h0100, 1'b0);
       wiener_write(((wbank + 1) % 8) * 256 + 1, 16'h0100, 1'b0);
     end
   endtask
@@ -258,7 +279,7 @@ module tb_eq;
     end
   endtask
 
-  integer start_cycle, accepted, i;
+  integer start_cycle, accepted, i, restart_nonzero;
   wire signed [7:0] stat_exp = eq_stat[23:16];
   reg [31:0] word;
 
@@ -274,6 +295,10 @@ module tb_eq;
     if (!$value$plusargs("valid=%d", valid_pct)) valid_pct = 70;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 60;
     if (!$value$plusargs("wbank=%d", wbank)) wbank = 0;
+    if (!$value$plusargs("read_gap=%d", read_gap)) read_gap = 39;
+    if (!$value$plusargs("causal=%d", causal)) causal = 0;
+    if (!$value$plusargs("factor_causal=%d", factor_causal)) factor_causal = 32768;
+    if (!$value$plusargs("nf_data=%d", nf_data)) nf_data = 0;
     if (!$value$plusargs("dx=%d", spacing)) spacing = 12;
     if (!$value$plusargs("p2dx=%d", p2_spacing)) p2_spacing = 6;
     if (!$value$plusargs("factor_data=%d", factor_data)) factor_data = 32768;
@@ -290,6 +315,12 @@ module tb_eq;
     cfg_banks[CFG_W+CFG_CONST_LSB+:CFG_CONST_W] = constel[1:0];
     cfg_banks[CFG_MISO_LSB] = miso[0];
     cfg_banks[CFG_W+CFG_MISO_LSB] = miso[0];
+    cfg_banks[CFG_NFDATA_LSB+:CFG_NF_W] = nf_data[CFG_NF_W-1:0];
+    cfg_banks[CFG_W+CFG_NFDATA_LSB+:CFG_NF_W] = nf_data[CFG_NF_W-1:0];
+    cfg_banks[CFG_CAUSAL_LSB] = (causal != 0);
+    cfg_banks[CFG_W+CFG_CAUSAL_LSB] = (causal != 0);
+    cfg_banks[CFG_ALPHA_LSB+:CFG_ALPHA_W] = causal[CFG_ALPHA_W-1:0];
+    cfg_banks[CFG_W+CFG_ALPHA_LSB+:CFG_ALPHA_W] = causal[CFG_ALPHA_W-1:0];
     cfg_banks[CFG_WBANK_LSB+:CFG_WBANK_W] = wbank[CFG_WBANK_W-1:0];
     cfg_banks[CFG_W+CFG_WBANK_LSB+:CFG_WBANK_W] = wbank[CFG_WBANK_W-1:0];
     cfg_banks[CFG_DX_LSB+:CFG_DX_W] = spacing[CFG_DX_W-1:0];
@@ -317,8 +348,25 @@ module tb_eq;
       table_read(i, word);
       $fwrite(out_fd, "M %0d %0d\n", i, word);
     end
+    table_read(PERIOD_WORD, word);
+    $fwrite(out_fd, "Q %0d\n", word);
     $fwrite(out_fd, "S %0d %0d %0d %0d\n", eq_stat[15:0], stat_exp,
             eq_stat[31:24], eq_stat[63:32]);
+
+    // a restart clears the complete MER set: the period word and every
+    // carrier read zero until the next period completes
+    @(posedge clk);
+    ctl_restart <= 1'b1;
+    @(posedge clk);
+    ctl_restart <= 1'b0;
+    @(posedge clk);
+    table_read(PERIOD_WORD, word);
+    restart_nonzero = (word != 0);
+    for (i = 0; i < k_total; i = i + 7) begin
+      table_read(i, word);
+      if (word != 0) restart_nonzero = restart_nonzero + 1;
+    end
+    $fwrite(out_fd, "Z %0d\n", restart_nonzero);
 
     // stream B, cut by a reset in mid-traffic
     driving = 1'b1;
@@ -360,7 +408,10 @@ module tb_eq;
       table_read(i, word);
       $fwrite(out_fd, "N %0d %0d\n", i, word);
     end
+    table_read(PERIOD_WORD, word);
+    $fwrite(out_fd, "Q %0d\n", word);
     $fwrite(out_fd, "W %0d\n", max_wait);
+    $fwrite(out_fd, "X %0d\n", swap_reads);
     $fclose(out_fd);
     $display("tb_eq: stream done, %0d cycles", cycle);
     $finish;
