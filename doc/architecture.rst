@@ -737,6 +737,16 @@ high while it waits for TPS, so its full configuration loads at once, and
 guard-interval unit specification (sections 3.1, 4.4 and 4.5) gives the
 rules.
 
+A later ``C_TALIGN`` write that disagrees with the alignment ends the frame
+in progress and starts a partial frame, which is not locked. ``bol_gi`` tells
+``bol_cell`` its frame number when it starts (``gi_part_start``,
+``gi_part_frm``), and ``bol_cell`` drops its data cells, counts the dropped
+symbols and sets the discontinuity flag on the next symbol that leaves, so
+the demapper port carries only complete locked frames (interface
+specification, section 3.2.1). A tag bit was not used because the job tag
+crosses every unit and the cell tag is full, while the frame number in the
+tag already tells the partial frame apart from its neighbours.
+
 The alignment is given by a tag rather than by the time of a commit, because
 firmware cannot place an APB write on a symbol boundary. The phase detector
 belongs to ``bol_gi``, which now also reads the transform's unload bus

@@ -165,6 +165,35 @@ or a pair split by a full equalizer queue) keeps the flag. Its CSI is formed
 from ``|H1|^2`` alone, so a demapper that weights cells by their CSI
 needs no other mark (equalizer specification, section 3.2).
 
+3.2.1 DVB-T partial frame
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A ``C_TALIGN`` write that disagrees with the alignment in force ends the DVB-T
+frame in progress at the next symbol. Unless that symbol's new position is 0,
+the symbols from it up to the next symbol of position 0 form a partial frame.
+The partial frame has a frame field of its own (the previous frame's plus 1)
+and symbol fields equal to the positions of its symbols, but it is not a
+locked frame. Its cells are treated as follows.
+
+* No cell of a partial frame leaves on the demapper port. The partial frame
+  starts at a symbol that has not been requested yet, so every one of its
+  symbols is dropped whole and no symbol leaves in part.
+* The TPS cells of a partial frame leave on the L1 port as in every DVB-T
+  symbol, with the frame and symbol fields above. The first of them carries
+  the discontinuity flag.
+* The first symbol after a dropped one carries the discontinuity flag on all
+  its demapper-port cells and raises ``EV_DISCONT``. It is symbol 0 of the
+  next complete frame unless a restart comes first.
+* Every dropped symbol adds 1 to the count of dropped partial-frame symbols,
+  bits [63:56] of the control unit's status word (``C_ST_UNIT`` of the control
+  unit, high word [31:24]), which saturates at 255 and is cleared by a core
+  reset only.
+
+The demapper port therefore carries only cells of complete locked frames. A
+write that agrees with the alignment in force, or a disagreeing write whose
+next symbol falls on position 0, drops nothing. A restart ends the partial frame, and its symbols still in the
+pipeline are dropped as every symbol of an older generation.
+
 3.3 Ordering
 ------------
 

@@ -25,6 +25,8 @@ Port                        Dir     Width         Meaning
 ``ctl_gen``                 in      2             current generation of the channel
 ``ctl_out_en``              in      1             data cells enabled, taken at a symbol's first
                                                   carrier
+``gi_part_start``           in      1             pulse, a DVB-T partial frame started
+``gi_part_frm``             in      8             frame number of that partial frame
 ``tbl_*``                   in/out                table bus, answered by the classifier for
                                                   ``TBL_CFLAG``
 ``eq_*``                    in      stream        carrier beats with ``eq_tag`` (``JT_*``)
@@ -36,6 +38,7 @@ Port                        Dir     Width         Meaning
 ``cell_frame_done``         out     1             pulse, a frame has left
 ``cell_frame_done_bank``    out     1             bank of that frame
 ``cell_ev_discont``         out     1             pulse, a symbol with the discontinuity flag
+``cell_part_drop``          out     1             pulse, a symbol of a partial frame dropped
 ==========================  ======  ============  ================================================
 
 3 Operation
@@ -138,6 +141,32 @@ A cell already loaded into the output register of ``bol_cell_mux`` stays
 offered until it is accepted, as AXI4-Stream requires. It is the only cell of
 an older generation that can leave after the restart, and there is at most
 one on each port.
+
+3.7 DVB-T partial frame
+-----------------------
+
+A ``C_TALIGN`` write that disagrees with the running alignment makes
+``bol_gi`` start a partial frame, which is not locked (guard-interval unit
+specification, section 4.5). Its cells leave as the interface specification
+gives in section 3.2.1. The unit keeps a range of partial frame numbers,
+``lo`` to ``hi``. The first ``gi_part_start`` pulse opens the range at
+``gi_part_frm``, and a pulse while it is open moves ``hi`` to the new number,
+because two partial frames in a row end each other. The pulse comes from the
+window request, long before the first carrier of its frame reaches the unit.
+
+A DVB-T symbol whose frame number ``f`` lies in the range, that is
+``(f - lo) mod 256 <= (hi - lo) mod 256``, is a partial-frame symbol. Its
+output enable is forced low at its first carrier, so its data cells are
+dropped whole, while its TPS cells go to the L1 port as usual. At that first
+carrier ``cell_part_drop`` pulses once, and a flag is set that adds the
+discontinuity flag to every demapper-port cell of the next symbol that
+passes, which also raises ``cell_ev_discont``. The range closes at the first
+carrier of a symbol whose ``(f - hi) mod 256`` lies between 1 and 127, that
+is a later frame. Symbols of earlier frames still in the pipeline lie at 128
+or more and leave as before. A restart closes the range and clears the flag.
+A frame number names a partial frame only while fewer than 128 frames pass
+between its start pulse and its last carrier, which the pipeline meets by far
+(it holds at most a few symbols).
 
 4 Fixed Point
 =============

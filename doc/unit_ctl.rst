@@ -239,6 +239,8 @@ Bits        Field
 31:24       restarts since reset
 39:32       last P1 integer offset
 55:40       last P1 fractional offset
+63:56       DVB-T symbols dropped with a partial frame (``cell_part_drop``),
+            saturating at 255, cleared by a core reset only
 ==========  ================================================================
 
 7 Tests
