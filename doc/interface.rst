@@ -189,9 +189,12 @@ locked frame. Its cells are treated as follows.
   unit, high word [31:24]), which saturates at 255 and is cleared by a core
   reset only.
 
-The demapper port therefore carries only cells of complete locked frames. A
-write that agrees with the alignment in force, or a disagreeing write whose
-next symbol falls on position 0, drops nothing. A restart ends the partial frame, and its symbols still in the
+The symbols of the cut frame that were requested before the write leave as
+usual, so the demapper port carries no cell of a frame that is not locked. A
+locked frame that a second disagreeing write cuts short before its first
+carrier reaches the cell mapper is dropped with the partial frames on either
+side of it. A write that agrees with the alignment in force, or a disagreeing
+write whose next symbol falls on position 0, drops nothing. A restart ends the partial frame, and its symbols still in the
 pipeline are dropped as every symbol of an older generation.
 
 3.3 Ordering

@@ -390,10 +390,12 @@ Guard decision and DVB-T:
   2K.
 * In DVB-T, ``EV_CP_FOUND`` can repeat while the pilot phase is
   unconfirmed. ``C_TALIGN`` names a symbol only within 255 frames and 4,095
-  symbols of it. The cells of a partial frame after a disagreeing
-  ``C_TALIGN`` write leave as data of an unlocked frame, and no top-level
-  test checks how they are treated. A further write before a pending partial
-  frame starts is covered by assertions only.
+  symbols of it. The drop of a partial frame's data cells is tested in
+  ``cell_dvbt_part`` and ``gi_align``, and no top-level test checks it yet. A
+  locked frame cut short by a second disagreeing write before its first
+  carrier reaches ``bol_cell`` is dropped with the partial frames around it
+  (cell mapper specification, section 3.7). A further write before a pending
+  partial frame starts is covered by assertions only.
 * When three symbols in a row are dropped the pilot-phase reference lies
   four symbols back and that symbol casts no vote. The first symbol after a
   restart votes on raw sums.

@@ -188,7 +188,10 @@ answers every beat after two cycles with the class and label carried by the
 stream (``eq_cls``, ``eq_k``), that the FIFO stays within its depth, that
 ``co_*`` and both AXI4-Stream ports hold their payload while not accepted
 (``co_*`` except at a restart), that both ports are quiet in reset, and that
-``TID`` is a valid channel. ``a_no_old_cell`` asserts that every cell offered
+``TID`` is a valid channel. ``a_no_partial_cell`` asserts that no demapper-port cell of a DVB-T symbol
+leaves with the frame number of an announced partial frame, a number being
+struck off once a cell of the frame 128 numbers later leaves.
+``a_no_old_cell`` asserts that every cell offered
 on ``co_*`` is matched by a data or TPS beat (by ``eq_cls``) of the current
 generation taken since the last restart, which no cell of an older
 generation can satisfy before the new generation has delivered as many data
@@ -215,6 +218,12 @@ Test             Content                                                        
 ``cell_dvbt``    2K DVB-T with TPS cells to the L1 port, MISO flag, same        23,870 beats, 18,142
                  pacing and restart                                             cells, 218 L1 cells,
                                                                                 3 frame ends, exact
+cell_dvbt_part   2K DVB-T, twelve frames: a locked frame cut by a write, a      83,545 beats, 48,380
+                 partial frame, two partial frames in a row, a locked frame     cells, 760 L1 cells,
+                 of one symbol between two partial frames announced before      12 frame ends, 16
+                 its cells, a frame after the range closed with a symbol        symbols dropped, exact
+                 held by ``ctl_out_en``; data cells, L1 cells, flags, drop
+                 pulses and discontinuity pulses against ``gen_cell.py``
 ``cell_t2_vl``   ``cell_t2`` under Verilator (seed 3)                           exact
 ``cell_mux``     three channels, runs of cells for either port, random valid    longest wait 2 cells
                  and ready, each port stalled alone, reset in mid-traffic,      (bound 2), order and

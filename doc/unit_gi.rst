@@ -614,7 +614,8 @@ Test                               Content
                                    previous frame, a write that moves the position by 5, a
                                    write naming an older frame (refused), moves by -5 and by 7
                                    (partial frame numbered by position, not locked, no
-                                   frame start pulse), a
+                                   frame start pulse, one ``part_start`` pulse naming
+                                   its frame), a
                                    restart, a write waiting for ``CFG_LDATA`` across a
                                    restart (refused, no lock), a write naming a symbol three
                                    symbols before a phase correction of 2 and landing two

@@ -7,6 +7,8 @@ module bol_cell_chk (
     input wire [767:0]   cfg_banks,
     input wire           ctl_restart,
     input wire [1:0]     ctl_gen,
+    input wire           gi_part_start,
+    input wire [7:0]     gi_part_frm,
     input wire           eq_valid,
     input wire           eq_ready,
     input wire [2:0]     eq_cls,
@@ -70,6 +72,26 @@ module bol_cell_chk (
 
   a_no_old_cell : assert property (@(posedge clk) disable iff (!rst_n)
       co_valid |-> !ctl_restart && (current_cells > 0));
+
+  // ==========================================================================
+  // No demapper-port cell of an announced DVB-T partial frame
+  // ==========================================================================
+  // A frame number is struck off once a cell of the frame 128 numbers later
+  // leaves, so a locked frame that reuses the number after the wrap passes.
+  logic [255:0] part_seen;
+  wire  [  7:0] co_frm = co_user[OU_FRM_LSB+:FRM_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) part_seen <= '0;
+    else if (ctl_restart) part_seen <= '0;
+    else begin
+      if (co_valid && co_ready) part_seen[co_frm-8'd128] <= 1'b0;
+      if (gi_part_start) part_seen[gi_part_frm] <= 1'b1;
+    end
+  end
+
+  a_no_partial_cell : assert property (@(posedge clk) disable iff (!rst_n)
+      co_valid && !co_l1 && (co_user[OU_STYPE_LSB+:STYPE_W] == STYPE_TDATA) |-> !part_seen[co_frm]);
 
   // ==========================================================================
   // Data cells per symbol against the bank's count, reported only
@@ -144,6 +166,8 @@ bind bol_cell bol_cell_chk u_cell_chk (
     .cfg_banks    (cfg_banks),
     .ctl_restart  (ctl_restart),
     .ctl_gen      (ctl_gen),
+    .gi_part_start(gi_part_start),
+    .gi_part_frm  (gi_part_frm),
     .eq_valid     (eq_valid),
     .eq_ready     (eq_ready),
     .eq_cls       (eq_cls),

@@ -12,6 +12,8 @@ module bol_cell #(
     input wire               ctl_restart,
     input wire [        1:0] ctl_gen,
     input wire               ctl_out_en,
+    input wire               gi_part_start,
+    input wire [        7:0] gi_part_frm,
 
     // table bus
     input  wire        tbl_req,
@@ -48,7 +50,8 @@ module bol_cell #(
     // frame and event reports
     output reg cell_frame_done,
     output reg cell_frame_done_bank,
-    output reg cell_ev_discont
+    output reg cell_ev_discont,
+    output reg cell_part_drop
 );
 
   `include "bol_defs.vh"
@@ -203,15 +206,59 @@ module bol_cell #(
   wire to_l1 = (stype_s2 == STYPE_P2) || is_tps;
   wire keep = (cls_out_cls == CLS_DATA) || is_tps;
 
+  // DVB-T partial frames
+  reg part_open_q;
+  reg [FRM_W-1:0] part_lo_q;
+  reg [FRM_W-1:0] part_hi_q;
+  reg disc_pend_q;
+  reg disc_sym_q;
+  wire [FRM_W-1:0] part_from_lo = frm_s2 - part_lo_q;
+  wire [FRM_W-1:0] part_span = part_hi_q - part_lo_q;
+  wire [FRM_W-1:0] part_from_hi = frm_s2 - part_hi_q;
+  wire part_hit = part_open_q && is_tdata && (part_from_lo <= part_span);
+  wire part_after = part_open_q && is_tdata && (part_from_hi != {FRM_W{1'b0}})
+                    && !part_from_hi[FRM_W-1];
+
   // Output enable is taken once per symbol, so a symbol leaves whole or not
   // at all. A symbol of the acquisition configuration (no data symbols in
   // its frame) never leaves as data, even when lock is declared while it is
   // still in the pipeline.
   reg out_en_q;
-  wire out_en = first_s2 ? (ctl_out_en && full_cfg_s2) : out_en_q;
+  wire out_en_cfg = ctl_out_en && full_cfg_s2;
+  wire out_en = first_s2 ? (out_en_cfg && !part_hit) : out_en_q;
+  wire sym_start = beat_s2 && first_s2;
+  wire part_drop = sym_start && out_en_cfg && part_hit;
+  wire disc_sym = first_s2 ? (disc_pend_q && out_en) : disc_sym_q;
   wire pass = beat_s2 && keep && (to_l1 || out_en);
   wire pass_l1 = pass && to_l1;
   wire pass_data = pass && !to_l1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      part_open_q <= 1'b0;
+      part_lo_q   <= {FRM_W{1'b0}};
+      part_hi_q   <= {FRM_W{1'b0}};
+      disc_pend_q <= 1'b0;
+      disc_sym_q  <= 1'b0;
+    end else if (ctl_restart) begin
+      part_open_q <= 1'b0;
+      disc_pend_q <= 1'b0;
+      disc_sym_q  <= 1'b0;
+    end else begin
+      // a pulse while the range is open joins the frames between
+      if (gi_part_start) begin
+        part_open_q <= 1'b1;
+        part_hi_q   <= gi_part_frm;
+        if (!part_open_q || (sym_start && part_after)) part_lo_q <= gi_part_frm;
+      end else if (sym_start && part_after) begin
+        part_open_q <= 1'b0;
+      end
+
+      if (part_drop) disc_pend_q <= 1'b1;
+      else if (sym_start && out_en) disc_pend_q <= 1'b0;
+      if (sym_start) disc_sym_q <= disc_sym;
+    end
+  end
 
   reg [CIDX_W-1:0] cidx_l1_q;
   reg [CIDX_W-1:0] cidx_data_q;
@@ -234,8 +281,10 @@ module bol_cell #(
   wire [CELL_LEN_W-1:0] cell_l1 = {
     user_common | {{(OUT_USER_W - CIDX_W) {1'b0}}, cidx_l1}, data_s2
   };
+  wire [OUT_USER_W-1:0] user_disc = {{(OUT_USER_W - OU_DISC_LSB - 1) {1'b0}}, disc_sym,
+                                      {OU_DISC_LSB{1'b0}}};
   wire [CELL_LEN_W-1:0] cell_data = {
-    user_common | {{(OUT_USER_W - CIDX_W) {1'b0}}, cidx_data}, data_s2
+    user_common | user_disc | {{(OUT_USER_W - CIDX_W) {1'b0}}, cidx_data}, data_s2
   };
 
   // ==========================================================================
@@ -353,9 +402,11 @@ module bol_cell #(
       cell_frame_done      <= 1'b0;
       cell_frame_done_bank <= 1'b0;
       cell_ev_discont      <= 1'b0;
+      cell_part_drop       <= 1'b0;
     end else begin
       cell_frame_done <= newer_frame || frame_end;
-      cell_ev_discont <= beat_s2 && first_s2 && disc_s2;
+      cell_ev_discont <= sym_start && (disc_s2 || disc_sym);
+      cell_part_drop  <= part_drop;
       if (newer_frame) cell_frame_done_bank <= frame_bank_q;
       else if (frame_end) cell_frame_done_bank <= bank_s2;
       if (ctl_restart) begin

@@ -56,6 +56,8 @@ module bol_gi #(
     output wire        [      3:0] gi_found_log2,
     output wire        [     31:0] gi_found_sidx,
     output wire                    gi_frame_start,
+    output wire                    gi_part_start,
+    output wire        [      7:0] gi_part_frm,
     output wire                    gi_ev_p1_miss,
     output wire                    gi_ev_fef,
     output wire                    gi_sp_ok,
@@ -245,6 +247,7 @@ module bol_gi #(
       .job_ready    (gi_job_ready),
       .job_tag      (gi_job_tag),
       .frame_start  (gi_frame_start),
+      .part_start   (gi_part_start),
       .ev_p1_miss   (gi_ev_p1_miss),
       .ev_fef       (gi_ev_fef),
       .stat_frm     (stat_frm),
@@ -255,6 +258,8 @@ module bol_gi #(
       .stat_align   (stat_align),
       .sp_ok        (gi_sp_ok)
   );
+
+  assign gi_part_frm = stat_frm;
 
   // ==========================================================================
   // Status

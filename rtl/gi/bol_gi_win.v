@@ -35,6 +35,7 @@ module bol_gi_win #(
     input  wire                    job_ready,
     output reg         [TAG_W-1:0] job_tag,
     output reg                     frame_start,
+    output reg                     part_start,
     output reg                     ev_p1_miss,
     output reg                     ev_fef,
     output wire        [      7:0] stat_frm,
@@ -335,6 +336,7 @@ module bol_gi_win #(
       gate_closed_q <= 1'b0;
       gate_diff_q   <= 33'sd0;
       frame_start   <= 1'b0;
+      part_start    <= 1'b0;
       ev_p1_miss    <= 1'b0;
       ev_fef        <= 1'b0;
     end else if (ctl_restart) begin
@@ -347,12 +349,15 @@ module bol_gi_win #(
       gate_pipe_q   <= 2'd3;
       gate_closed_q <= 1'b0;
       frame_start   <= 1'b0;
+      part_start    <= 1'b0;
       ev_p1_miss    <= 1'b0;
       ev_fef        <= 1'b0;
     end else begin
       fs_q        <= fs_d;
       // a partial frame loads no bank and declares no lock
       frame_start <= go_start && !al_part;
+      // stat_frm holds the partial frame's number while this is high
+      part_start  <= go_start && al_part;
       ev_p1_miss  <= miss;
       ev_fef      <= fef_cancel;
 

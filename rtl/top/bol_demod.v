@@ -288,6 +288,9 @@ module bol_demod #(
       wire                        eq_last;
       wire        [     JT_W-1:0] eq_tag;
       wire                        cell_ev_discont;
+      wire                        cell_part_drop;
+      wire                        gi_part_start;
+      wire        [    FRM_W-1:0] gi_part_frm;
 
       // ------------------------------------------------------------------------
       // ADC front end
@@ -451,6 +454,8 @@ module bol_demod #(
           .gi_found_log2 (gi_found_log2),
           .gi_found_sidx (gi_found_sidx),
           .gi_frame_start(gi_frame_start[ch]),
+          .gi_part_start (gi_part_start),
+          .gi_part_frm   (gi_part_frm),
           .gi_ev_p1_miss (gi_ev_p1_miss),
           .gi_ev_fef     (gi_ev_fef),
           .gi_sp_ok      (gi_sp_ok),
@@ -624,6 +629,8 @@ module bol_demod #(
           .ctl_restart         (ctl_restart),
           .ctl_gen             (ctl_gen),
           .ctl_out_en          (ctl_out_en),
+          .gi_part_start       (gi_part_start),
+          .gi_part_frm         (gi_part_frm),
           .tbl_req             (tbl_req[ch]),
           .tbl_we              (tbl_we),
           .tbl_id              (tbl_id),
@@ -649,7 +656,8 @@ module bol_demod #(
           .co_l1               (co_l1[ch]),
           .cell_frame_done     (cell_frame_done[ch]),
           .cell_frame_done_bank(cell_frame_done_bank[ch]),
-          .cell_ev_discont     (cell_ev_discont)
+          .cell_ev_discont     (cell_ev_discont),
+          .cell_part_drop      (cell_part_drop)
       );
 
       // capture taps
@@ -699,6 +707,7 @@ module bol_demod #(
           .fft_drop       (fo_drop_valid && (fo_drop_tag[JT_CH_LSB+:CH_W] == ch)),
           .fft_late       (fft_ev_deadline && (fft_ev_ch == ch)),
           .cell_discont   (cell_ev_discont),
+          .cell_part_drop (cell_part_drop),
           .ctl_restart    (ctl_restart),
           .ctl_gen        (ctl_gen),
           .ctl_agc_fast   (ctl_agc_fast),

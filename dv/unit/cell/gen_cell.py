@@ -13,11 +13,13 @@ reserved tones (T2, when enabled) and TPS (DVB-T), edges always pilots.
 Files, one record a line, hexadecimal fields separated by spaces:
   tbl.hex    carrier flag words
   cfg.hex    24 words, bank 0 then bank 1, register n of a bank on line n
-  beats.hex  k first last cls re im csi sym stype frm bank disc out_en
+  beats.hex  k first last cls re im csi sym stype frm bank disc out_en pulse pfrm
+             (pulse: raise gi_part_start with gi_part_frm = pfrm at this beat)
   cell.hex   data user last, cells expected on the demapper port
   l1.hex     data user last, cells expected on the L1 port
   done.hex   bank of every expected frame-done pulse, in order
   disc.hex   count of expected discontinuity pulses
+  part.hex   count of expected dropped partial-frame symbols
 """
 import argparse
 import os
@@ -70,19 +72,42 @@ def bank_words(bank, log2n, ktot, dvbt):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--mode", choices=["t2", "dvbt"], default="t2")
+    parser.add_argument("--mode", choices=["t2", "dvbt", "dvbt_part"], default="t2")
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
-    dvbt = int(args.mode == "dvbt")
+    dvbt = int(args.mode != "t2")
     log2n = 11 if dvbt else 10
     ktot = tables.k_total(log2n)
     cp = tables.cp_positions(log2n)
     rt = tables.rt_positions(log2n) if not dvbt else np.array([], dtype=int)
     tps = tables.tps_positions(log2n) if dvbt else np.array([], dtype=int)
 
-    if dvbt:
+    # partial frames: frame number -> (frame, symbol index) at whose first
+    # beat the start pulse is raised
+    pulses = {}
+    if args.mode == "dvbt_part":
+        banks = [dict(dx=3, dy=4, p2dx=3, np2=0, ldata=6, rt=0, miso=0),
+                 dict(dx=3, dy=4, p2dx=3, np2=0, ldata=6, rt=0, miso=1)]
+        # A locked frame cut by a write, a partial frame, a locked frame with
+        # the flag, two partial frames in a row, a locked frame cut after one
+        # symbol between two partial frames whose second pulse comes before
+        # its cells (dropped with them), and frames after the range closed.
+        frames = [(0, 0, range(0, 6), [1] * 6, 1),
+                  (1, 0, range(0, 3), [1] * 3, 0),
+                  (2, 0, range(3, 6), [1] * 3, 1),
+                  (3, 1, range(0, 6), [1] * 6, 0),
+                  (4, 1, range(2, 6), [1] * 4, 1),
+                  (5, 1, range(4, 6), [1] * 2, 1),
+                  (6, 1, range(0, 6), [1] * 6, 0),
+                  (7, 1, range(5, 6), [1] * 1, 1),
+                  (8, 1, range(0, 1), [1] * 1, 0),
+                  (9, 1, range(1, 6), [1] * 5, 1),
+                  (10, 0, range(0, 6), [1, 1, 0, 1, 1, 1], 0),
+                  (11, 0, range(0, 6), [1] * 6, 0)]
+        pulses = {2: (1, 1), 4: (3, 5), 5: (4, 0), 7: (6, 3), 9: (7, 0)}
+    elif dvbt:
         banks = [dict(dx=3, dy=4, p2dx=3, np2=0, ldata=6, rt=0, miso=0),
                  dict(dx=3, dy=4, p2dx=3, np2=0, ldata=5, rt=0, miso=1)]
         # (frame, bank, symbols present, out_en per symbol, disc of the first)
@@ -121,7 +146,11 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     beats, cells, l1, done = [], [], [], []
     discs = 0
+    drops = 0
     open_frame = None
+    # the cell mapper's partial-frame range and pending flag, as specified
+    part_lo, part_hi, part_open, disc_pend = 0, 0, False, False
+    pulse_at = {where: number for number, where in pulses.items()}
     for frame, bank_index, symbols, out_en, disc_first in frames:
         bank = banks[bank_index]
         last_sym = bank["np2"] + bank["ldata"] - 1
@@ -129,7 +158,25 @@ def main():
             stype = stype_of(bank, sym)
             cls = classes(ktot, stype, sym, bank, cp, rt, tps)
             disc = disc_first if position == 0 else 0
-            discs += disc
+            pulse_frame = pulse_at.get((frame, position))
+            # the pulse reaches the unit before this symbol's classifier output
+            if pulse_frame is not None:
+                if not part_open:
+                    part_lo = pulse_frame
+                part_hi = pulse_frame
+                part_open = True
+            after = part_open and 0 < ((frame - part_hi) & 0xFF) < 128
+            hit = part_open and ((frame - part_lo) & 0xFF) <= ((part_hi - part_lo) & 0xFF)
+            if after:
+                part_open = False
+            passes = bool(out_en[position]) and not hit
+            if out_en[position] and hit:
+                drops += 1
+                disc_pend = True
+            disc_data = int(passes and disc_pend)
+            if passes:
+                disc_pend = False
+            discs += int(disc or disc_data)
             if open_frame is not None and open_frame[0] != frame:
                 done.append(open_frame[1])
             open_frame = (frame, bank_index)
@@ -139,17 +186,20 @@ def main():
             index_cell, index_l1 = 0, 0
             sym_cells, sym_l1 = [], []
             for k in range(ktot):
+                pulse = int(k == 0 and pulse_frame is not None)
                 beats.append(f"{k & 0xFFFF:x} {int(k == 0)} {int(k == ktot - 1)} {cls[k]:x} "
                              f"{re[k] & 0xFFFF:x} {im[k] & 0xFFFF:x} {csi[k]:x} {sym:x} "
                              f"{stype:x} {frame:x} {bank_index:x} {disc:x} "
-                             f"{out_en[position]:x}")
+                             f"{out_en[position]:x} {pulse:x} "
+                             f"{(pulse_frame or 0) & 0xFF:x}")
                 keep = cls[k] == CLS_DATA or (stype == ST_TDATA and cls[k] == CLS_TPS)
                 to_l1 = stype == ST_P2 or (stype == ST_TDATA and cls[k] == CLS_TPS)
-                if not keep or (not to_l1 and not out_en[position]):
+                if not keep or (not to_l1 and not passes):
                     continue
                 data = (int(csi[k]) << 32) | ((int(im[k]) & 0xFFFF) << 16) | (int(re[k]) & 0xFFFF)
                 index = index_l1 if to_l1 else index_cell
-                user = (index | (sym << 15) | (stype << 27) | (frame << 30) | (disc << 38)
+                flag = disc if to_l1 else (disc | disc_data)
+                user = (index | (sym << 15) | (stype << 27) | (frame << 30) | (flag << 38)
                         | (bank["miso"] << 39))
                 (sym_l1 if to_l1 else sym_cells).append([data, user, 0])
                 if to_l1:
@@ -177,7 +227,9 @@ def main():
     dump("l1.hex", [f"{d:012x} {u:010x} {t:x}" for d, u, t in l1])
     dump("done.hex", [f"{b:x}" for b in done])
     dump("disc.hex", [f"{discs:x}"])
-    print(f"beats {len(beats)}, cells {len(cells)}, L1 cells {len(l1)}, frame ends {len(done)}")
+    dump("part.hex", [f"{drops:x}"])
+    print(f"beats {len(beats)}, cells {len(cells)}, L1 cells {len(l1)}, frame ends {len(done)}, "
+          f"partial-frame symbols dropped {drops}")
 
 
 if __name__ == "__main__":

@@ -6,7 +6,6 @@ module tb_cell;
 `include "bol_defs.vh"
 `include "bol_regs.vh"
 
-  localparam WATCHDOG = 400000;
   localparam MAX_BEATS = 32768;
   localparam MAX_CELLS = 32768;
 
@@ -20,6 +19,8 @@ module tb_cell;
   logic [2*CFG_W-1:0] cfg_banks = '0;
   logic               ctl_restart = 0, ctl_out_en = 0;
   logic [1:0]         ctl_gen = 0;
+  logic               gi_part_start = 0;
+  logic [7:0]         gi_part_frm = 0;
   logic               tbl_req = 0, tbl_we = 0;
   logic [3:0]         tbl_id = 0;
   logic [14:0]        tbl_addr = 0;
@@ -36,7 +37,7 @@ module tb_cell;
   logic               co_ready = 0;
   wire  [47:0]        co_data;
   wire  [39:0]        co_user;
-  wire                cell_frame_done, cell_frame_done_bank, cell_ev_discont;
+  wire                cell_frame_done, cell_frame_done_bank, cell_ev_discont, cell_part_drop;
 
   bol_cell dut (
       .clk                 (clk),
@@ -45,6 +46,8 @@ module tb_cell;
       .ctl_restart         (ctl_restart),
       .ctl_gen             (ctl_gen),
       .ctl_out_en          (ctl_out_en),
+      .gi_part_start       (gi_part_start),
+      .gi_part_frm         (gi_part_frm),
       .tbl_req             (tbl_req),
       .tbl_we              (tbl_we),
       .tbl_id              (tbl_id),
@@ -70,7 +73,8 @@ module tb_cell;
       .co_l1               (co_l1),
       .cell_frame_done     (cell_frame_done),
       .cell_frame_done_bank(cell_frame_done_bank),
-      .cell_ev_discont     (cell_ev_discont)
+      .cell_ev_discont     (cell_ev_discont),
+      .cell_part_drop      (cell_part_drop)
   );
 
   // ==========================================================================
@@ -78,10 +82,11 @@ module tb_cell;
   // ==========================================================================
   int errors = 0;
   int cycle = 0;
+  int watchdog = 400000;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
+    if (cycle > watchdog) begin
       $error("watchdog: %0d cycles", cycle);
       $finish;
     end
@@ -99,10 +104,10 @@ module tb_cell;
   // ==========================================================================
   typedef struct {
     logic [15:0] k, re, im, csi;
-    logic first, last, bank, disc, out_en;
+    logic first, last, bank, disc, out_en, pulse;
     logic [2:0] cls, stype;
     logic [11:0] sym;
-    logic [7:0] frm;
+    logic [7:0] frm, pulse_frm;
   } beat_t;
 
   typedef struct {
@@ -116,6 +121,7 @@ module tb_cell;
   logic [31:0] tbl_words[$];
   int expect_done[$], got_done[$];
   int expect_disc, got_disc;
+  int expect_drop, got_drop;
 
   task automatic read_files(input string dir);
     int fd, n;
@@ -125,6 +131,7 @@ module tb_cell;
     logic [47:0] data;
     logic [39:0] user;
     logic [31:0] k, first, last, cls, re, im, csi, sym, stype, frm, bank, disc, out_en, flag;
+    logic [31:0] pulse, pulse_frm;
     fd = $fopen({dir, "/tbl.hex"}, "r");
     if (fd == 0) $fatal(1, "missing %s/tbl.hex", dir);
     while ($fscanf(fd, "%h", word) == 1) tbl_words.push_back(word);
@@ -136,8 +143,8 @@ module tb_cell;
     end
     $fclose(fd);
     fd = $fopen({dir, "/beats.hex"}, "r");
-    while ($fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h", k, first, last, cls, re, im, csi,
-                   sym, stype, frm, bank, disc, out_en) == 13) begin
+    while ($fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h", k, first, last, cls, re, im,
+                   csi, sym, stype, frm, bank, disc, out_en, pulse, pulse_frm) == 15) begin
       b.k = k;
       b.first = first;
       b.last = last;
@@ -151,6 +158,8 @@ module tb_cell;
       b.bank = bank;
       b.disc = disc;
       b.out_en = out_en;
+      b.pulse = pulse;
+      b.pulse_frm = pulse_frm;
       beats.push_back(b);
     end
     $fclose(fd);
@@ -175,6 +184,10 @@ module tb_cell;
     $fclose(fd);
     fd = $fopen({dir, "/disc.hex"}, "r");
     n = $fscanf(fd, "%h", expect_disc);
+    $fclose(fd);
+    fd = $fopen({dir, "/part.hex"}, "r");
+    if (fd == 0) $fatal(1, "missing %s/part.hex", dir);
+    n = $fscanf(fd, "%h", expect_drop);
     $fclose(fd);
     if (beats.size() == 0) $fatal(1, "no beats read from %s", dir);
   endtask
@@ -222,6 +235,7 @@ module tb_cell;
       end
       if (cell_frame_done) got_done.push_back(cell_frame_done_bank);
       if (cell_ev_discont) got_disc++;
+      if (cell_part_drop) got_drop++;
     end
   end
 
@@ -251,7 +265,7 @@ module tb_cell;
   // ==========================================================================
   initial begin
     string dir;
-    int seed, index, valid_percent, stall;
+    int seed, index, valid_percent, stall, pulsed;
     logic [31:0] rdata;
     bit fire;
     rst_n = 1'b0;
@@ -259,6 +273,8 @@ module tb_cell;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     read_files(dir);
+    // about 2.3 cycles a beat at the average pacing, with a wide margin
+    if (8 * beats.size() > watchdog - 200000) watchdog = 200000 + 8 * beats.size();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -325,10 +341,15 @@ module tb_cell;
     index = 0;
     valid_percent = 80;
     fire = 0;
+    pulsed = -1;
     while (index < beats.size()) begin
       if (fire) index++;
       if (index >= beats.size()) break;
       drive(beats[index]);
+      // the partial-frame pulse comes once, when its beat is first offered
+      gi_part_start = beats[index].pulse && (pulsed != index);
+      gi_part_frm   = beats[index].pulse_frm;
+      if (gi_part_start) pulsed = index;
       if (beats[index].first) ctl_out_en = beats[index].out_en;
       eq_valid = ($urandom_range(0, 99) < valid_percent);
       // change pacing now and then: long stalls of the output, bursts of input
@@ -340,6 +361,7 @@ module tb_cell;
       @(negedge clk);
     end
     eq_valid = 1'b0;
+    gi_part_start = 1'b0;
     ready_percent = 100;
     repeat (200) @(negedge clk);
 
@@ -364,8 +386,10 @@ module tb_cell;
                                              expect_done));
     check(got_disc == expect_disc, $sformatf("discontinuities %0d, expected %0d", got_disc,
                                              expect_disc));
-    $display("FIGURE cell beats %0d, cells %0d, L1 cells %0d, frame ends %0d, cycles %0d",
-             beats.size(), got_cell.size(), got_l1.size(), got_done.size(), cycle);
+    check(got_drop == expect_drop, $sformatf("partial-frame symbols dropped %0d, expected %0d",
+                                             got_drop, expect_drop));
+    $display("FIGURE cell beats %0d, cells %0d, L1 cells %0d, frame ends %0d, dropped %0d, cycles %0d",
+             beats.size(), got_cell.size(), got_l1.size(), got_done.size(), got_drop, cycle);
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
     $finish;

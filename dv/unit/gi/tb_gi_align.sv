@@ -32,6 +32,8 @@ module tb_gi_align;
   reg               job_ready = 1'b0;
   wire [  JT_W-1:0] job_tag;
   wire              frame_start;
+  wire              part_start;
+  wire [       7:0] stat_frm;
   wire              stat_locked;
   wire [       3:0] stat_align;
 
@@ -68,9 +70,10 @@ module tb_gi_align;
       .job_ready    (job_ready),
       .job_tag      (job_tag),
       .frame_start  (frame_start),
+      .part_start   (part_start),
       .ev_p1_miss   (),
       .ev_fef       (),
-      .stat_frm     (),
+      .stat_frm     (stat_frm),
       .stat_sym     (),
       .stat_off     (),
       .stat_state   (),
@@ -107,7 +110,11 @@ module tb_gi_align;
   reg [ 2:0] got_type[0:MAXJ-1];
   reg        got_lock[0:MAXJ-1];
   reg        got_fs  [0:MAXJ-1];
+  reg        got_ps  [0:MAXJ-1];
+  reg [ 7:0] got_psf [0:MAXJ-1];
   reg        fs_seen = 1'b0;
+  reg        ps_seen = 1'b0;
+  reg [ 7:0] ps_frm = 8'd0;
   integer    n_got = 0;
 
   always @(posedge clk) begin
@@ -118,10 +125,16 @@ module tb_gi_align;
       got_type[n_got] <= job_tag[JT_STYPE_LSB+:STYPE_W];
       got_lock[n_got] <= stat_locked;
       got_fs[n_got]   <= fs_seen || frame_start;
+      got_ps[n_got]   <= ps_seen || part_start;
+      got_psf[n_got]  <= part_start ? stat_frm : ps_frm;
       n_got           <= n_got + 1;
     end
     if (rst_n && job_valid && job_ready) fs_seen <= 1'b0;
     else if (rst_n && frame_start) fs_seen <= 1'b1;
+    // the partial-frame pulse names the frame it starts
+    if (rst_n && job_valid && job_ready) ps_seen <= 1'b0;
+    else if (rst_n && part_start) ps_seen <= 1'b1;
+    if (rst_n && part_start) ps_frm <= stat_frm;
   end
 
   task automatic wait_jobs(input integer count);
@@ -192,7 +205,7 @@ module tb_gi_align;
 
   // a write that moves the position of the next symbol by delta
   task automatic move(input integer delta);
-    integer am, pm, bm, jm, k;
+    integer am, pm, bm, jm, k, pulses;
     am = n_got - 1;
     pm = ((got_sym[am] + 1 + delta) % LFRAME + LFRAME) % LFRAME;
     talign(got_frm[am], got_sym[am], ((got_sym[am] + delta) % LFRAME + LFRAME) % LFRAME);
@@ -211,6 +224,15 @@ module tb_gi_align;
         if (got_fs[k] && !(got_lock[k] && got_sym[k] == 0))
           fail($sformatf("move %0d: frame start pulse at partial job %0d", delta, k));
       if (!got_fs[jm]) fail($sformatf("move %0d: no frame start pulse at job %0d", delta, jm));
+      pulses = 0;
+      for (k = bm; k <= jm; k = k + 1)
+        if (got_ps[k]) begin
+          pulses = pulses + 1;
+          if (k == jm || got_psf[k] != got_frm[k] || got_frm[k] == got_frm[k-1])
+            fail($sformatf("move %0d: partial-frame pulse for frame %0d at job %0d of frame %0d",
+                           delta, got_psf[k], k, got_frm[k]));
+        end
+      if (pulses != 1) fail($sformatf("move %0d: %0d partial-frame pulses", delta, pulses));
       $display("INFO move %0d: partial frame of %0d jobs", delta, jm - bm);
     end
   endtask
