@@ -422,6 +422,35 @@ pulse, with the output ports stalled or not. Only a cell already offered on a
 port stays there until accepted, as AXI4-Stream requires (bol_cell Cell
 Mapper and Output Mux, section 3.6).
 
+The generation ``ctl_gen`` is two bits wide, and no generation value is
+reused while a symbol of it may still be in the channel. ``bol_ctl`` keeps
+two rules for this (control unit specification, section 2):
+
+* RESTART is left only when the channel is drained, the condition that
+  ``bol_csr`` already forms for its bank release (``csr_drained``: every
+  channel-estimator slot free, no estimator output valid and no symbol
+  between the estimator and the cell mapper). The restart pulse flushes the
+  channel's FFT jobs, so nothing of an older generation is left anywhere
+  after RESTART.
+* ``ctl_gen`` steps on entry to RESTART only if RESTART was left since the
+  last step. A RESTART that is abandoned before it is left (``CTL_RUN`` low,
+  then high again) issues the restart pulse again with the same generation,
+  which has no symbol because no window, P1 or CIR job is made in RESTART.
+
+At most two generations therefore exist in a channel at any time, the
+current one and, while RESTART lasts, the one before it. A wrap needs four,
+so old cells can never pass as current, however fast restarts follow each
+other. The price is the RESTART time, which grows from ``RESTART_CYC`` to the
+drain of the symbols that the channel estimator releases at the restart. That
+drain is bounded by the equalization of four data-delay slots, about 84,000
+core cycles for 32K symbols, because ``bol_cell`` takes old beats at once
+whatever the state of the output ports. A restart requested during RESTART
+changes nothing, as before. The drain is read only after the settle time of
+RESTART (at least ``RESTART_CYC`` cycles), by which time the estimator has
+taken the restart. A drain condition that never comes would hold the
+channel in RESTART, which the control unit's bound checker flags after
+262,144 cycles.
+
 6.4 Centre carrier and image after the transform
 ------------------------------------------------
 
@@ -594,7 +623,8 @@ class.
 ``bol_ctl`` runs the acquisition sequence of a T2 channel.
 
 1. ``ctl_restart`` returns the derotator, Farrow and loop integrators to their
-   programmed nominal values and increments ``ctl_gen``. The AGC returns to
+   programmed nominal values and increments ``ctl_gen`` (section 6.3 gives
+   the rule that keeps a generation from being reused). The AGC returns to
    its nominal word and acquires with the fast loop constant. The DC and IQ
    loops of ``bol_adc`` describe the ADC, so a restart keeps their estimates
    and gear. They converge once, in about 0.35 s after a core reset or after

@@ -43,6 +43,9 @@ The ports are listed below. Vectors over channels place channel c at
 +------------------------------+--------+---------------------+--------------------------------------------+
 | ``csr_cfg_loaded``           | out    | NCH                 | one-cycle pulse after a bank load          |
 +------------------------------+--------+---------------------+--------------------------------------------+
+| ``csr_drained``              | out    | NCH                 | no symbol of the channel between the FFT   |
+|                              |        |                     | and the cell mapper (section 3.2)          |
++------------------------------+--------+---------------------+--------------------------------------------+
 | ``gi_frame_start``           | in     | NCH                 | frame start pulse                          |
 +------------------------------+--------+---------------------+--------------------------------------------+
 | ``ctl_acq``                  | in     | NCH                 | channel in acquisition                     |
@@ -123,7 +126,8 @@ decrements below zero. The channel is drained when this count is zero,
 rises marks the time after a restart in which no new symbol exists. While it
 is set, or while ``ctl_cfg_wait`` is high, a drained channel frees its
 non-current bank. The drain adds a three-bit counter and two flags per
-channel.
+channel. The drained condition also leaves the unit as ``csr_drained``, which
+``bol_ctl`` waits for before it leaves RESTART.
 
 3.3 Table bus
 -------------

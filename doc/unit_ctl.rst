@@ -31,8 +31,9 @@ whenever it is low. The states and their exits are listed below.
 State          Outputs                                      Exit
 =============  ===========================================  =================================
 IDLE           none                                         ``CTL_RUN`` high
-RESTART        ``ctl_restart`` pulse on entry, ``ctl_gen``  settle time over and
-               stepped, ``ctl_agc_fast``                    ``adc_sig_present`` high
+RESTART        ``ctl_restart`` pulse on entry, ``ctl_gen``  settle time over,
+               stepped (see below), ``ctl_agc_fast``        ``adc_sig_present`` high and
+                                                            ``csr_drained`` high
 AGC            ``ctl_agc_fast``                             settle time over, to P1_SEARCH
                                                             (T2) or GI (DVB-T)
 P1_SEARCH      ``ctl_p1_en``                                decoded T2 P1 (``p1_dec_ok``)
@@ -49,6 +50,16 @@ WAIT_L1        as TRACK                                     ``gi_frame_start`` w
                                                             FEF phase known (section 5)
 LOCK           as TRACK and ``ctl_out_en``                  loss of lock
 =============  ===========================================  =================================
+
+``ctl_gen`` steps on entry to RESTART only when RESTART has been left since
+the previous step, and RESTART is left only once ``csr_drained`` shows that no
+symbol of the channel remains between the FFT and the cell mapper. A RESTART
+abandoned through IDLE and entered again keeps the generation, which has no
+symbol yet. So at most two generations, the current one and the one before
+it, exist in the channel, and the two-bit generation cannot wrap onto a
+generation in flight (architecture, section 6.3). ``csr_drained`` is sampled
+only once the settle time is over, ``RESTART_CYC`` cycles after the pulse at
+the least, so a drain flag from before the restart is never used.
 
 Events of P1 seen in IDLE, RESTART and AGC are discarded. ``ctl_p1_en``
 stays high from P1_SEARCH on for T2, so P1 keeps feeding the frame flywheel,
@@ -248,7 +259,11 @@ Bits        Field
 
 The tests are registered in ``dv/unit/ctl/tests.txt``.
 ``dv/checkers/ctl_chk.sv`` is bound to ``bol_ctl`` and checks the state
-encoding, the restart pulse and generation step, IDLE without ``CTL_RUN``, the
+encoding, the restart pulse and generation step, that a generation is never
+stepped onto one that may still be in the channel (``a_gen_not_live``, with
+the generations in flight tracked from the steps and ``csr_drained``), that
+RESTART waits for the drain no longer than 262,144 cycles, IDLE without
+``CTL_RUN``, the
 cleared offset at restart, the consistency of the enables, ``ctl_acq`` low in
 IDLE, in T2 WAIT_L1 and while ``ctl_out_en`` is high, and entry into LOCK
 exactly three cycles after a ``gi_frame_start``.
@@ -279,6 +294,15 @@ Test                         Content
                              of signal held until it returns, both timeouts, host restart,
                              ``CTL_RUN`` low, the DVB-T sequence, reset in mid-sequence with
                              a decode in the first cycle after it
+``ctl_gen_burst``            ``bol_ctl`` with ``bol_cell``: six host restarts 70 to 300
+                             cycles apart and two ``CTL_RUN`` drops, each restart making
+                             the testbench release the previous generation's P2
+                             symbols into the cell mapper for 20,000 cycles, oldest
+                             first, with ``csr_drained`` low meanwhile; no L1 cell of
+                             an older generation may leave, no generation in flight
+                             may be reused, RESTART must last until the drain and
+                             leave within 100 cycles of it, and the channel must reach
+                             AGC at the end
 ``ctl_sequence_verilator``   the same in Verilator
 ``ctl_random_init``          the same from a random initial state of ``bol_ctl``
 ===========================  ================================================================
