@@ -1149,9 +1149,11 @@ below with their state.
        symbols drain for about 84,000 cycles. The 2-bit generation wraps and
        old cells pass as current.
      - low
-     - Not fixed. A wider generation is a shared localparam change. Listed in
-       the known issues.
-     - none yet (``cell_restart_burst`` proposed)
+     - Fixed by a restart that leaves RESTART only with the channel drained
+       and steps the generation only after RESTART was left, so at most two
+       generations exist (architecture, section 6.3). The change awaits its
+       design review.
+     - ``ctl_gen_burst``, ``a_gen_not_live``
    * - W18
      - MISO with a Dx of 32 gives a spacing of 64, which the six-bit spacing
        wraps to 0.

@@ -344,9 +344,10 @@ Front end and acquisition:
 * The wait for a FEF P1 before lock can exceed ``CTL_TOUT_LOCK`` at long FEF
   intervals, and a FEF part longer than the 16,384-sample hold-off with its
   FEF P1 missed restarts the channel (design review W2).
-* The 2-bit generation can wrap after four restarts in quick succession
-  while old symbols still drain at 32K, and old cells would then pass as
-  current (design review W17).
+* A restart now waits in RESTART until the symbols that the channel
+  estimator releases are drained, up to about 84,000 core cycles at 32K
+  (architecture, section 6.3). A drain condition that never comes would hold
+  the channel in RESTART, which only the control unit's bound checker flags.
 * With a 50 ppm sampling offset the guard copy lies ``N e`` samples from
   ``r[n + N]``, 1.64 samples at 32K, and the guard correlation falls to about
   0.21 against the 0.4 threshold, so no guard is confirmed

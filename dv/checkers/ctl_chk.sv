@@ -6,6 +6,8 @@ module ctl_chk (
     input wire        rst_n,
     input wire [ 3:0] state_q,
     input wire        run,
+    input wire        csr_drained,
+    input wire        adc_sig_present,
     input wire        ctl_restart,
     input wire [ 1:0] ctl_gen,
     input wire        ctl_acq,
@@ -22,20 +24,72 @@ module ctl_chk (
 
   localparam [3:0] S_IDLE = 4'd0;
   localparam [3:0] S_RESTART = 4'd1;
+  localparam [3:0] S_AGC = 4'd2;
+  localparam DRAIN_MAX = 262144;
   localparam [3:0] S_WAIT_L1 = 4'd9;
   localparam [3:0] S_LOCK = 4'd10;
+
+  // generation bookkeeping, section below
+  reg   [3:0] live;
+  reg         used;
+  reg  [17:0] wait_cycles;
+  reg   [1:0] gen_q;
+  reg   [3:0] state_prev;
+  wire        leave = (state_q == S_AGC) && (state_prev == S_RESTART);
+  wire        step = ctl_restart && (ctl_gen != gen_q);
 
   // legal encoding
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n) state_q <= S_LOCK);
 
-  // restart is a pulse and steps the generation
+  // restart is a pulse and steps the generation, unless the generation
+  // never left RESTART
   a_restart_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_restart |=> !ctl_restart);
   a_gen_step :
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_restart |-> ctl_gen == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_restart |-> (ctl_gen == $past(
       ctl_gen
-  ) + 2'd1);
+  ) + 2'd1) || ((ctl_gen == $past(
+      ctl_gen
+  )) && !used));
+
+  // ==========================================================================
+  // No generation reused while it may be in the channel
+  // ==========================================================================
+  // A generation is used once RESTART is left. At a step the used
+  // generation becomes live, and leaving RESTART, which needs the drain,
+  // retires every live one.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live        <= 4'd0;
+      used        <= 1'b1;
+      wait_cycles <= 18'd0;
+      gen_q       <= 2'd0;
+      state_prev  <= S_IDLE;
+    end else begin
+      gen_q      <= ctl_gen;
+      state_prev <= state_q;
+      if (step) begin
+        live[gen_q] <= used;
+        used        <= 1'b0;
+      end else if (ctl_restart) begin
+        used <= 1'b0;
+      end else if (leave) begin
+        live <= 4'd0;
+        used <= 1'b1;
+      end
+      if ((state_q == S_RESTART) && adc_sig_present && !csr_drained)
+        wait_cycles <= wait_cycles + 18'd1;
+      else wait_cycles <= 18'd0;
+    end
+  end
+
+  a_gen_not_live :
+  assert property (@(posedge clk) disable iff (!rst_n) step |-> !live[ctl_gen]);
+  a_leave_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) leave |-> $past(csr_drained));
+  a_drain_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_cycles < DRAIN_MAX - 1);
   a_gen_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !ctl_restart && $past(
       rst_n
@@ -102,6 +156,8 @@ bind bol_ctl ctl_chk u_ctl_chk (
     .rst_n         (rst_n),
     .state_q       (state_q),
     .run           (run),
+    .csr_drained   (csr_drained),
+    .adc_sig_present(adc_sig_present),
     .ctl_restart   (ctl_restart),
     .ctl_gen       (ctl_gen),
     .ctl_acq       (ctl_acq),

@@ -47,6 +47,7 @@ module bol_csr_chan #(
     output wire [  32*32-1:0] ctl_vec,
     output reg                restart,
     output reg                cfg_loaded,
+    output wire               drained,
     output wire               run,
     output wire [        7:0] wbank_used,
     output wire               tbl_open,
@@ -265,7 +266,7 @@ module bol_csr_chan #(
     else if (flight_out && !flight_in) flight_q <= flight_q - 1'b1;
   end
 
-  wire             drained = dat_room && !ce_valid && (flight_q == {FLIGHT_W{1'b0}});
+  assign drained = dat_room && !ce_valid && (flight_q == {FLIGHT_W{1'b0}});
 
   // ==========================================================================
   // Active banks

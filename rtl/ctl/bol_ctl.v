@@ -12,6 +12,7 @@ module bol_ctl #(
     input  wire        [32*12-1:0] cfg_vec,
     input  wire                    csr_restart,
     input  wire                    csr_cfg_loaded,
+    input  wire                    csr_drained,
     input  wire                    adc_sig_present,
     input  wire                    adc_ev_ovf,
     input  wire                    smp_take,
@@ -123,6 +124,7 @@ module bol_ctl #(
   reg signed [7:0] last_int_q;
   reg signed [15:0] last_frac_q;
   reg [COL_HOLD_W:0] col_hold_q;
+  reg gen_used_q;
 
   // offset multiply
   reg signed [23:0] mul_a_q;
@@ -176,7 +178,7 @@ module bol_ctl #(
     state_d = state_q;
     case (state_q)
       S_IDLE: state_d = S_IDLE;
-      S_RESTART: if (settled && adc_sig_present) state_d = S_AGC;
+      S_RESTART: if (settled && adc_sig_present && csr_drained) state_d = S_AGC;
       S_AGC: if (settled) state_d = dvbt ? S_GI : S_P1_SEARCH;
       S_P1_SEARCH: if (p1_good && !p1_dec_fef) state_d = S_P1_OFFSET;
       S_P1_OFFSET: if (!mul_busy_q) state_d = S_WAIT_CFG;
@@ -372,6 +374,22 @@ module bol_ctl #(
   // alignment. A T2 frame configuration waits for a frame start.
   wire acq_state = (state_q != S_IDLE) && (state_q != S_LOCK) && ((state_q != S_WAIT_L1) || dvbt);
 
+  // ==========================================================================
+  // Generation
+  // ==========================================================================
+  // A generation is used once RESTART has been left, because only then can
+  // it make symbols. RESTART is left only with the channel drained, so an
+  // unused generation and the one before it are all that a channel can hold,
+  // and the two-bit generation never wraps onto a live one.
+  wire restart_entry = (state_d == S_RESTART) && (state_q != S_RESTART);
+
+  // reset counts generation 0 as used, so the first restart steps to 1
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) gen_used_q <= 1'b1;
+    else if (restart_entry) gen_used_q <= 1'b0;
+    else if ((state_q == S_RESTART) && (state_d == S_AGC)) gen_used_q <= 1'b1;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl_restart    <= 1'b0;
@@ -388,8 +406,8 @@ module bol_ctl #(
       ctl_acq        <= 1'b0;
       ctl_cfg_wait   <= 1'b0;
     end else begin
-      ctl_restart <= (state_d == S_RESTART) && (state_q != S_RESTART);
-      if ((state_d == S_RESTART) && (state_q != S_RESTART)) ctl_gen <= ctl_gen + 1'b1;
+      ctl_restart <= restart_entry;
+      if (restart_entry && gen_used_q) ctl_gen <= ctl_gen + 1'b1;
       ctl_agc_fast   <= (state_q == S_RESTART) || (state_q == S_AGC);
       ctl_fe_freeze  <= (state_q == S_LOCK) && fef_q;
       ctl_p1_en      <= !dvbt && ((state_q == S_P1_SEARCH) || after_p1);

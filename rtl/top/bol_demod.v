@@ -71,6 +71,7 @@ module bol_demod #(
   wire        [          NCH*CTL_W-1:0] csr_ctl;
   wire        [                NCH-1:0] csr_restart;
   wire        [                NCH-1:0] csr_cfg_loaded;
+  wire        [                NCH-1:0] csr_drained;
 
   // table bus
   wire        [                NCH-1:0] tbl_req;
@@ -685,6 +686,7 @@ module bol_demod #(
           .cfg_vec        (cfg_cur),
           .csr_restart    (csr_restart[ch]),
           .csr_cfg_loaded (csr_cfg_loaded[ch]),
+          .csr_drained    (csr_drained[ch]),
           .adc_sig_present(adc_sig_present),
           .adc_ev_ovf     (adc_ev_ovf),
           .smp_take       (smp_valid && smp_ready),
@@ -832,6 +834,7 @@ module bol_demod #(
       .csr_ctl             (csr_ctl),
       .csr_restart         (csr_restart),
       .csr_cfg_loaded      (csr_cfg_loaded),
+      .csr_drained         (csr_drained),
       .gi_frame_start      (gi_frame_start),
       .ctl_acq             (ctl_acq),
       .ctl_cfg_wait        (ctl_cfg_wait),

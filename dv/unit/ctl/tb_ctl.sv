@@ -30,7 +30,8 @@ module tb_ctl;
   reg gi_found_valid = 0, gi_frame_start = 0, gi_ev_p1_miss = 0, gi_ev_fef = 0;
   reg trk_cp_valid = 0, trk_cp_ok = 0, trk_collapse = 0;
   reg gi_sp_ok = 1;
-  reg fft_drop = 0, fft_late = 0, cell_discont = 0;
+  reg fft_drop = 0, fft_late = 0, cell_discont = 0, cell_part_drop = 0;
+  reg csr_drained = 1;
 
   // elementary-rate sample strobe, one in smp_div cycles
   reg smp_take = 1'b1;
@@ -60,6 +61,7 @@ module tb_ctl;
       .cfg_vec        (cfg_vec),
       .csr_restart    (csr_restart),
       .csr_cfg_loaded (csr_cfg_loaded),
+      .csr_drained    (csr_drained),
       .adc_sig_present(adc_sig_present),
       .adc_ev_ovf     (adc_ev_ovf),
       .smp_take       (smp_take),
@@ -82,6 +84,7 @@ module tb_ctl;
       .fft_drop       (fft_drop),
       .fft_late       (fft_late),
       .cell_discont   (cell_discont),
+      .cell_part_drop (cell_part_drop),
       .ctl_restart    (ctl_restart),
       .ctl_gen        (ctl_gen),
       .ctl_agc_fast   (ctl_agc_fast),
@@ -644,6 +647,36 @@ module tb_ctl;
     tick(2);
     if (ev_cnt[EV_OVERRUN] + ev_cnt[EV_DEADLINE] + ev_cnt[EV_DISCONT] + ev_cnt[EV_FIFO_OVF] != k + 4)
       fail("pass-through events");
+
+    // dropped partial-frame symbols counted in the status word, then held
+    // at 255, while the generation waits in RESTART for the drain
+    if (dut.ctl_stat[63:56] != 8'd0) fail("partial-frame drops not zero after reset");
+    for (k = 0; k < 3; k = k + 1) pulse(cell_part_drop);
+    tick();
+    if (dut.ctl_stat[63:56] != 8'd3)
+      fail($sformatf("partial-frame drops %0d, expected 3", dut.ctl_stat[63:56]));
+    cell_part_drop = 1'b1;
+    tick(300);
+    cell_part_drop = 1'b0;
+    tick();
+    if (dut.ctl_stat[63:56] != 8'hFF) fail("partial-frame drops not saturated at 255");
+
+    // a restart that finds the channel busy waits for the drain and keeps
+    // its generation when abandoned through IDLE before it is left
+    csr_drained = 1'b0;
+    k = ctl_gen;
+    pulse(csr_restart);
+    tick(RESTART_CYC + 50);
+    expect_state(S_RESTART, "restart waits for the drain");
+    if (ctl_gen != 2'(k + 1)) fail("restart did not step the generation");
+    ctl_vec[CTL_RUN_LSB] = 1'b0;
+    tick(3);
+    ctl_vec[CTL_RUN_LSB] = 1'b1;
+    tick(3);
+    expect_state(S_RESTART, "restart again from IDLE");
+    if (ctl_gen != 2'(k + 1)) fail("unused generation stepped again");
+    csr_drained = 1'b1;
+    wait_state(S_AGC, RESTART_CYC + 20, "drained restart");
 
     for (k = S_IDLE; k <= S_LOCK; k = k + 1)
     if (visited[k] == 0) fail($sformatf("state %0d never visited", k));
