@@ -710,6 +710,8 @@ consistent. The findings are listed below.
      - low
      - The window is stated in core rising edges, the registers each reset
        clears are listed, and the three limits are given in the interface.
+       The drop count is now kept across an ADC reset, so no window remains
+       and a drop before an ADC reset is always counted.
      - ``adc_fifo`` (ADC reset swept 0 to 10 core cycles after a drop)
    * - A10
      - The 40 MHz phase never gave more than two drops per core cycle, and a

@@ -105,11 +105,17 @@ in_order      safety            the word offered is the oldest pushed and not ye
 no_overrun    safety            the write side never holds more than the FIFO depth, so
                                 no pushed word is overwritten
 offered       bounded liveness  a word held for three read-clock edges is offered
+drop_kept     safety            the write-side drop count equals a reference of every
+                                ``wr_drop`` that only the core reset clears, so an ADC
+                                reset neither loses nor adds a drop
 ============  ================  ==========================================================
 
 The synchronizers are modelled as plain flops. Metastability, and so a gray
-pointer sampled in the middle of a change, is not modelled. Overflow
-reporting (``rd_drops``) and ``rd_arrival`` were not checked.
+pointer sampled in the middle of a change, is not modelled. The crossing of
+the drop count to the core side (``rd_drops``) and ``rd_arrival`` were not
+proved. The cover task reaches a drop that the core side has not yet seen
+when an ADC reset is asserted (``drop_at_reset``), and the ``adc_fifo``
+simulation checks that such drops are counted.
 
 5 Configuration Banks
 =====================

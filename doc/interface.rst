@@ -46,7 +46,8 @@ therefore equals the number of drops, with the following exceptions:
 * the counter saturates at 0xFFFF, which an output stall reaches after
   1.37 ms of drops at 48 MHz;
 * a counter clear in the cycle of an event wins, and that drop is not counted;
-* drops lost to a reset, as given in section 6;
+* drops made before a core reset, which clears the counter with them
+  (section 6);
 * a core clock slower than the ADC clock, which is outside the specification
   (bol_adc ADC Front End, section 2.1).
 
@@ -350,20 +351,22 @@ capture decides on its unload beat. The rows above give both cycles.
 
 A reset of one ADC domain alone flushes that channel's FIFO. The core domain
 sees no samples until it ends, reports loss of signal, and re-acquires. The
-reset clears the drop count on both sides of the FIFO together, so it never
-adds a false drop. A drop whose ADC edge precedes the assertion of a reset of
-either domain by at least four core rising edges is in ``EV_FIFO_OVF``, one
-with two or fewer is not, and one with exactly three may be missing. The
+drop count of the FIFO is kept on both sides by an ADC reset, so every drop
+made before the reset, up to and including one at the last ADC edge before
+it, is in ``EV_FIFO_OVF``, at the third or fourth core rising edge after its
+ADC edge as at any other time, and no false drop is added. A sample that
+arrives while either domain is in reset is discarded and is not a drop. The
 core-side overflow count, the events already crossed and the tuner gain word,
 DC, IQ and AGC state of the channel are kept by an ADC reset, and crossed
-events are still raised while it lasts. The registers that each reset clears
+events are still raised while it lasts. A core reset clears the drop count on
+both sides of the FIFO together, together with the event counters. The registers that each reset clears
 in ``bol_adc`` are listed below.
 
 ======================================  ===========  ===========
 State                                   ADC reset    Core reset
 ======================================  ===========  ===========
 FIFO contents and pointers              cleared      cleared
-drop count, ADC side and core side      cleared      cleared
+drop count, ADC side and core side      kept         cleared
 pending overflow events                 kept         cleared
 overflow count ``adc_stat[63:54]``      kept         cleared
 tuner gain word and AGC blocks          kept         cleared

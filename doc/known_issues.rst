@@ -316,9 +316,6 @@ Front end and acquisition:
   at 8K and 25 dB SNR, ``t2_mer_noiseless_4k``, ``t2_mer_noiseless_8k``,
   ``t2_awgn_8k``). Keeping them off the L1 port needs a change to ``bol_gi``
   or ``bol_cell`` that has not had the architecture review.
-* Overflow drops in the last three core edges before a reset of either
-  domain may be missing from ``EV_FIFO_OVF`` (the exact window is in the
-  interface specification).
 * With an area trigger the P1 decision can arrive after the guard-interval
   unit's deadline once the last path lies more than 256 samples after the
   first (margin 256 - D samples). A late area trigger can leave the P1

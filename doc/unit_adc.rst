@@ -42,6 +42,9 @@ Port                  Dir    Width      Description
 The FIFO has eight entries held in flops of the ADC domain. Gray pointers
 cross through ``bol_sync2``. Both resets are combined, so either one asserts
 both sides at once and each side is released by its own ``bol_rst_sync``.
+The drop count is the exception. Its flops on both sides are reset by the
+core reset alone, through a ``bol_rst_sync`` in each clock domain, so that an
+ADC reset never loses a drop that has not yet crossed.
 The write side writes only after it has seen the read side out of reset
 through a synchronizer, so samples arriving while either side is in reset are
 discarded.
@@ -80,19 +83,19 @@ The resets act on the counts as listed below.
 ==============================  =============================================================
 Reset                           Drop counts
 ==============================  =============================================================
-ADC domain alone                clears the Gray count and the core-side copy of it, and the
-                                FIFO contents. A drop whose ADC edge precedes the assertion
-                                by at least four core rising edges is counted, one with two
-                                or fewer is lost, and one with exactly three is counted in
-                                simulation and may be lost in silicon. The overflow count
-                                (``adc_stat[63:54]``) and the pending events are kept, and
-                                pulses for pending events continue during the reset.
+ADC domain alone                clears the FIFO contents and keeps the Gray count of drops
+                                on both sides, so every drop made before the reset is
+                                counted, at the third or fourth core rising edge after its
+                                ADC edge. The overflow count (``adc_stat[63:54]``) and the
+                                pending events are kept, and pulses for pending events
+                                continue during the reset.
 core domain                     clears both sides of the FIFO, the overflow count and the
                                 pending events, so drops not yet pulsed are lost
 ==============================  =============================================================
 
-Because both sides of the Gray count are cleared together, a reset never adds
-false drops. The loops of sections 2.2 to 2.4 hold while no samples arrive, and
+Because both sides of the Gray count are cleared together by the core reset
+and neither by an ADC reset, a reset never adds false drops and an ADC reset
+never loses one. The loops of sections 2.2 to 2.4 hold while no samples arrive, and
 the running AGC block continues with the first sample after an ADC reset.
 
 ``adc_sig_present`` falls 512 core cycles after the last write seen on the
@@ -398,9 +401,10 @@ adc_fifo       counter stream at ADC/core ratios 48/400, 40/400, 62/400 and     
                release, presence follows a long ADC reset. Two further phases:
                four bursts of 15 ADC edges within one cycle of a 2.4 MHz core
                clock with the output held (15 drops between two core edges,
-               wrap of the Gray count), and an ADC reset 0 to 10 core cycles
-               after the first drop of a stall, with the pulses compared with
-               the rule of section 2.1
+               wrap of the Gray count), and ADC resets from just after the ADC
+               edge of the first drop of a stall (before any core edge) to 10
+               core cycles after it, at three core-clock phases, with every
+               drop required in the pulses (48 drops, 48 events)
 adc_hb         tone response against the float design, stopband rejection,         deviation 0.0007 dB,
                error against the float half-band on band-limited noise             82.8 dB, 83.8 dB
 adc_loops      tuner model with 2 us delay and 1 us settling, start 15 dB low      pass, see below

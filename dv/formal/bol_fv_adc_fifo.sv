@@ -86,6 +86,14 @@ module bol_fv_adc_fifo #(
     end
   end
 
+  // Drop reference, cleared by the core reset only
+  reg [3:0] drop_model_q;
+
+  always @(posedge wr_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) drop_model_q <= 4'd0;
+    else if (dut.wr_drop) drop_model_q <= drop_model_q + 1'b1;
+  end
+
   wire [CNT_W-1:0] held = push_count_q - pop_count_q;
   wire [DATA_W-1:0] head_data = model_data_q[pop_count_q[CNT_W-2:0]];
   wire [AGE_W-1:0] head_age = rd_edges_q - model_stamp_q[pop_count_q[CNT_W-2:0]];
@@ -104,6 +112,9 @@ module bol_fv_adc_fifo #(
         in_order : assert (rd_data == head_data);
       end
       no_overrun : assert (held <= DEPTH);
+
+      // an ADC reset neither loses nor adds a drop on the write side
+      drop_kept : assert (dut.drop_bin_q == drop_model_q);
 
       // a held sample is offered once its pointer has crossed
       if ((held != {CNT_W{1'b0}}) && (head_age >= SETTLE) && model_rst_n)
@@ -131,6 +142,11 @@ module bol_fv_adc_fifo #(
       ungray[PTR_W-1] = code[PTR_W-1];
       for (b = PTR_W - 2; b >= 0; b = b - 1) ungray[b] = ungray[b+1] ^ code[b];
     end
+  endfunction
+
+  function [3:0] gray4;
+    input [3:0] bin;
+    gray4 = bin ^ (bin >> 1);
   endfunction
 
   wire [PTR_W-1:0] wr_ptr = dut.wptr_bin_q;
@@ -181,6 +197,12 @@ module bol_fv_adc_fifo #(
       alive_source : assert (!dut.u_sync_alive.meta_q || dut.rd_side_rst_n);
       alive_sync : assert (!dut.u_sync_alive.sync_q || dut.rd_side_rst_n);
       push_alive : assert (!dut.in_valid_q || dut.rd_side_rst_n);
+      drop_gray : assert (dut.drop_gray_q == gray4(dut.drop_bin_q));
+      drop_rst_meta : assert (!dut.u_rst_wr.meta_q || dut.u_rst_wr_drop.meta_q);
+      drop_rst_sync : assert (!dut.u_rst_wr.sync_q || dut.u_rst_wr_drop.sync_q);
+      drop_rst_src : assert (!dut.u_rst_wr_drop.meta_q || rd_rst_n);
+      drop_rst_order : assert (!dut.u_rst_wr_drop.sync_q || dut.u_rst_wr_drop.meta_q);
+      if (!rd_rst_n) drop_cleared : assert (dut.drop_bin_q == 4'd0);
       if (!dut.wr_side_rst_n) wr_flushed : assert (push_count_q == {CNT_W{1'b0}});
       if (!dut.rd_side_rst_n) begin
         rd_flushed : assert (pop_count_q == {CNT_W{1'b0}});
@@ -197,6 +219,10 @@ module bol_fv_adc_fifo #(
       filled : cover (held == DEPTH);
       dropped : cover (dut.wr_drop && (pop_count_q != {CNT_W{1'b0}}));
       wrapped : cover (pop && (pop_count_q == 3'd5));
+    end
+    // a drop not yet seen by the core side when the ADC reset comes
+    if (!init_q && rd_rst_n && !wr_rst_n) begin
+      drop_at_reset : cover ((dut.drop_bin_q != 4'd0) && (dut.drop_seen_q != dut.drop_bin_q));
     end
   end
 

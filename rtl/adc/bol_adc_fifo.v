@@ -26,9 +26,13 @@ module bol_adc_fifo #(
   // ==========================================================================
   // Either reset asserts both sides at once, so a reset of one domain alone
   // flushes the whole FIFO. Each side is released in its own clock domain.
+  // The drop count is cleared by the core reset only, on both sides at once,
+  // so a drop just before an ADC reset still reaches the core.
   wire both_rst_n = wr_rst_n & rd_rst_n;
   wire wr_side_rst_n;
   wire rd_side_rst_n;
+  wire wr_drop_rst_n;
+  wire rd_drop_rst_n;
   wire rd_alive_wr;
 
   bol_rst_sync u_rst_wr (
@@ -41,6 +45,18 @@ module bol_adc_fifo #(
       .clk      (rd_clk),
       .rst_n_in (both_rst_n),
       .rst_n_out(rd_side_rst_n)
+  );
+
+  bol_rst_sync u_rst_wr_drop (
+      .clk      (wr_clk),
+      .rst_n_in (rd_rst_n),
+      .rst_n_out(wr_drop_rst_n)
+  );
+
+  bol_rst_sync u_rst_rd_drop (
+      .clk      (rd_clk),
+      .rst_n_in (rd_rst_n),
+      .rst_n_out(rd_drop_rst_n)
   );
 
   // The write side waits until the read side is out of reset. The read-side
@@ -89,19 +105,23 @@ module bol_adc_fifo #(
       in_valid_q   <= 1'b0;
       wptr_bin_q   <= {PTR_W{1'b0}};
       wptr_gray_q  <= {PTR_W{1'b0}};
-      drop_bin_q   <= {DROP_W{1'b0}};
-      drop_gray_q  <= {DROP_W{1'b0}};
     end else begin
       in_valid_q <= rd_alive_wr;
       if (wr_push) begin
         wptr_bin_q  <= wptr_bin_next;
         wptr_gray_q <= wptr_bin_next ^ (wptr_bin_next >> 1);
       end
-      // drops cross as a Gray count, so close drops are not merged
-      if (wr_drop) begin
-        drop_bin_q  <= drop_bin_next;
-        drop_gray_q <= drop_bin_next ^ (drop_bin_next >> 1);
-      end
+    end
+  end
+
+  // drops cross as a Gray count, so close drops are not merged
+  always @(posedge wr_clk or negedge wr_drop_rst_n) begin
+    if (!wr_drop_rst_n) begin
+      drop_bin_q  <= {DROP_W{1'b0}};
+      drop_gray_q <= {DROP_W{1'b0}};
+    end else if (wr_drop) begin
+      drop_bin_q  <= drop_bin_next;
+      drop_gray_q <= drop_bin_next ^ (drop_bin_next >> 1);
     end
   end
 
@@ -150,15 +170,18 @@ module bol_adc_fifo #(
       rptr_bin_q        <= {PTR_W{1'b0}};
       rptr_gray_q       <= {PTR_W{1'b0}};
       wptr_gray_seen_q  <= {PTR_W{1'b0}};
-      drop_seen_q       <= {DROP_W{1'b0}};
     end else begin
       if (rd_pop) begin
         rptr_bin_q  <= rptr_bin_next;
         rptr_gray_q <= rptr_bin_next ^ (rptr_bin_next >> 1);
       end
       wptr_gray_seen_q  <= wptr_gray_rd;
-      drop_seen_q       <= drop_bin_rd;
     end
+  end
+
+  always @(posedge rd_clk or negedge rd_drop_rst_n) begin
+    if (!rd_drop_rst_n) drop_seen_q <= {DROP_W{1'b0}};
+    else drop_seen_q <= drop_bin_rd;
   end
 
   bol_sync2 #(
@@ -176,7 +199,7 @@ module bol_adc_fifo #(
       .RESET_VALUE(0)
   ) u_sync_drop (
       .clk  (rd_clk),
-      .rst_n(rd_side_rst_n),
+      .rst_n(rd_drop_rst_n),
       .d    (drop_gray_q),
       .q    (drop_gray_rd)
   );

@@ -113,7 +113,7 @@ def test_fifo(args):
     sim("fifo_wrap", ["+MODE=fifo", "+WRAP_CORE_HALF=208333"])
     print("FIGURE adc fifo 15 drops per core cycle at a 2.4 MHz core clock passed")
     sim("fifo_sweep", ["+MODE=fifo", "+SWEEP=1"])
-    print("FIGURE adc fifo ADC reset 0 to 10 core cycles after a drop passed")
+    print("FIGURE adc fifo ADC reset up to 10 core cycles after a drop, no drop lost, passed")
     sim("fifo_w10", ["+MODE=fifo", "+READY_PCT=60"], defines=["-DTB_ADC_W=10"])
     sim("fifo_w14", ["+MODE=fifo"], defines=["-DTB_ADC_W=14"], random_init=11)
     if args.verilator:

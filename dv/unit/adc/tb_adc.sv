@@ -302,14 +302,15 @@ module tb_adc;
   end
 
   // ==========================================================================
-  // Drop model for resets near a drop
+  // Drops near an ADC reset
   // ==========================================================================
-  // A drop reaches the core-side counts at the third core edge after its ADC
-  // edge. A reset of the ADC domain before that loses it, and only then.
+  // Every drop is counted, however close an ADC reset follows it. The
+  // distance in core edges from the last drop to each reset is kept for the
+  // figure.
   integer core_edges = 0;
   integer drop_edge[$];
   integer drops_seen = 0;
-  integer drops_lost = 0;
+  integer nearest_reset = 1000;
 
   integer most_drops = 0;
 
@@ -326,10 +327,9 @@ module tb_adc;
   end
 
   task automatic account_reset();
-    integer index;
     begin
-      for (index = 0; index < drop_edge.size(); index = index + 1)
-      if (core_edges - drop_edge[index] < 3) drops_lost = drops_lost + 1;
+      if (drop_edge.size() != 0 && core_edges - drop_edge[$] < nearest_reset)
+        nearest_reset = core_edges - drop_edge[$];
       drop_edge.delete();
     end
   endtask
@@ -458,31 +458,40 @@ module tb_adc;
         block_ready = 1'b0;
         wait_adc(200);
       end
-      // ADC resets 0 to 10 core cycles after the first drop of a stall
+      // ADC resets from just after the ADC edge of the first drop of a stall
+      // (before any core edge) to 10 core cycles after it, at three phases
+      // of the core clock, each reset 5 or 1 ADC cycles long
       if (sweep != 0) begin
-        for (round = 0; round <= 10; round = round + 1) begin
-          wait_adc(100);
-          block_ready = 1'b1;
-          drop_edge.delete();
-          while (drop_edge.size() == 0) @(posedge clk);
-          repeat (round) @(posedge clk);
-          #100 adc_rst_n = 1'b0;
-          force_ready = 1'b1;
-          account_reset();
-          block_ready = 1'b0;
-          wait_adc(5);
-          adc_rst_n = 1'b1;
-          release_count = adc_count;
-          after_reset = 1'b1;
-          wait_adc(10);
-          force_ready = 1'b0;
+        for (round = -1; round <= 10; round = round + 1) begin
+          for (int phase = 0; phase < 3; phase++) begin
+            wait_adc(100);
+            block_ready = 1'b1;
+            drop_edge.delete();
+            if (round < 0) begin
+              while (drop_edge.size() == 0) @(posedge adc_clk);
+              #(100 + 500 * phase);
+            end else begin
+              while (drop_edge.size() == 0) @(posedge clk);
+              repeat (round) @(posedge clk);
+              #(100 + (2 * core_half_ps / 3) * phase);
+            end
+            adc_rst_n = 1'b0;
+            force_ready = 1'b1;
+            account_reset();
+            block_ready = 1'b0;
+            wait_adc((phase == 2) ? 1 : 5);
+            adc_rst_n = 1'b1;
+            release_count = adc_count;
+            after_reset = 1'b1;
+            wait_adc(10);
+            force_ready = 1'b0;
+          end
         end
         wait_adc(300);
-        $display("FIGURE adc fifo reset sweep drops %0d lost at resets %0d (model) events %0d",
-                 drops_seen, drops_lost, ev_total);
-        if (ev_total != drops_seen - drops_lost) begin
-          $error("overflow events %0d, drops %0d less %0d lost by the model", ev_total, drops_seen,
-                 drops_lost);
+        $display("FIGURE adc fifo reset sweep drops %0d events %0d, nearest reset %0d core edges after a drop",
+                 drops_seen, ev_total, nearest_reset);
+        if (ev_total != drops_seen) begin
+          $error("overflow events %0d, drops %0d", ev_total, drops_seen);
           errors = errors + 1;
         end
       end
