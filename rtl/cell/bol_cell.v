@@ -260,8 +260,8 @@ module bol_cell #(
     end
   end
 
-  reg [CIDX_W-1:0] cidx_l1_q;
-  reg [CIDX_W-1:0] cidx_data_q;
+  reg  [CIDX_W-1:0] cidx_l1_q;
+  reg  [CIDX_W-1:0] cidx_data_q;
   wire [CIDX_W-1:0] cidx_l1 = first_s2 ? {CIDX_W{1'b0}} : cidx_l1_q;
   wire [CIDX_W-1:0] cidx_data = first_s2 ? {CIDX_W{1'b0}} : cidx_data_q;
 
@@ -281,8 +281,9 @@ module bol_cell #(
   wire [CELL_LEN_W-1:0] cell_l1 = {
     user_common | {{(OUT_USER_W - CIDX_W) {1'b0}}, cidx_l1}, data_s2
   };
-  wire [OUT_USER_W-1:0] user_disc = {{(OUT_USER_W - OU_DISC_LSB - 1) {1'b0}}, disc_sym,
-                                      {OU_DISC_LSB{1'b0}}};
+  wire [OUT_USER_W-1:0] user_disc = {
+    {(OUT_USER_W - OU_DISC_LSB - 1) {1'b0}}, disc_sym, {OU_DISC_LSB{1'b0}}
+  };
   wire [CELL_LEN_W-1:0] cell_data = {
     user_common | user_disc | {{(OUT_USER_W - CIDX_W) {1'b0}}, cidx_data}, data_s2
   };

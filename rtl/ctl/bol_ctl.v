@@ -120,7 +120,7 @@ module bol_ctl #(
   reg fef_q;
   reg fef_seen_q;
   reg [7:0] restarts_q;
-  reg [7:0] part_drops_q;
+  reg [7:0] part_drop_q;
   reg signed [7:0] last_int_q;
   reg signed [15:0] last_frac_q;
   reg [COL_HOLD_W:0] col_hold_q;
@@ -312,7 +312,7 @@ module bol_ctl #(
       fef_q       <= 1'b0;
       fef_seen_q  <= 1'b0;
       restarts_q  <= 8'd0;
-      part_drops_q <= 8'd0;
+      part_drop_q <= 8'd0;
       last_int_q  <= 8'sd0;
       last_frac_q <= 16'sd0;
     end else begin
@@ -344,7 +344,7 @@ module bol_ctl #(
       else if (running && (state_q != S_AGC) && p1_good && p1_dec_fef) fef_seen_q <= 1'b1;
 
       if ((state_d == S_RESTART) && (state_q != S_RESTART)) restarts_q <= restarts_q + 1'b1;
-      if (cell_part_drop && (part_drops_q != 8'hFF)) part_drops_q <= part_drops_q + 1'b1;
+      if (cell_part_drop && (part_drop_q != 8'hFF)) part_drop_q <= part_drop_q + 1'b1;
     end
   end
 
@@ -457,7 +457,7 @@ module bol_ctl #(
   // Status
   // ==========================================================================
   assign ctl_stat = {
-    part_drops_q,
+    part_drop_q,
     last_frac_q,
     last_int_q,
     restarts_q,
