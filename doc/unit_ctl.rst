@@ -294,15 +294,18 @@ Test                         Content
                              of signal held until it returns, both timeouts, host restart,
                              ``CTL_RUN`` low, the DVB-T sequence, reset in mid-sequence with
                              a decode in the first cycle after it
-``ctl_gen_burst``            ``bol_ctl`` with ``bol_cell``: six host restarts 70 to 300
-                             cycles apart and two ``CTL_RUN`` drops, each restart making
-                             the testbench release the previous generation's P2
-                             symbols into the cell mapper for 20,000 cycles, oldest
-                             first, with ``csr_drained`` low meanwhile; no L1 cell of
-                             an older generation may leave, no generation in flight
-                             may be reused, RESTART must last until the drain and
-                             leave within 100 cycles of it, and the channel must reach
-                             AGC at the end
+``ctl_gen_burst``            ``bol_ctl`` with ``bol_cell``: two bursts of six host
+                             restarts 70 to 300 cycles apart, the first with two
+                             ``CTL_RUN`` drops; every generation that has left RESTART
+                             releases 24 P2 symbols of 853 carriers into the cell
+                             mapper when it ends, oldest first, with ``csr_drained``
+                             low until they are through; no cell of an older
+                             generation may leave, no generation in flight may be
+                             reused, RESTART must last until the drain and end within
+                             100 cycles of it, and AGC must follow each burst (5
+                             restart pulses, 3 generation steps, longest RESTART
+                             20,474 cycles, no old cell)
+``ctl_gen_burst_verilator``  the same in Verilator
 ``ctl_sequence_verilator``   the same in Verilator
 ``ctl_random_init``          the same from a random initial state of ``bol_ctl``
 ===========================  ================================================================

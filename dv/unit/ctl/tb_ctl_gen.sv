@@ -225,8 +225,7 @@ module tb_ctl_gen;
     end
   end
 
-  // one P2 symbol of 853 carriers per drained generation step, pilots every
-  // P2DX and at both edges
+  // one P2 symbol of 853 carriers, pilots every P2DX and at both edges
   task automatic send_symbol(input [1:0] gen, input [7:0] frm);
     integer k;
     for (k = 0; k < KTOT; k = k + 1) begin
