@@ -519,10 +519,10 @@ the frame counter, carries ``JT_DISC`` on its first job, numbers its symbols
 by their positions and is not locked. The next symbol of position 0 starts a
 complete locked frame. A partial frame gives no ``gi_frame_start`` pulse, so
 a committed configuration is loaded, and ``bol_ctl`` declares lock, only at
-the start of a complete frame. Its start pulses ``gi_part_start`` with its
-frame number on ``gi_part_frm``, one cycle after the frame counter steps, and
-``bol_cell`` drops the data cells of that frame (cell mapper specification,
-section 3.7). A frame therefore never holds more than
+the start of a complete frame. Its start raises ``gi_part_start`` for one
+cycle, in which ``gi_part_frm`` (the frame counter) already holds the number
+of the partial frame, and ``bol_cell`` drops the data cells of that frame
+(cell mapper specification, section 3.7). A frame therefore never holds more than
 ``L_data`` symbols, and no frame and symbol pair leaves twice. The frame and symbol
 fields name a symbol only while the frame counter and the symbol count have
 not wrapped since, which holds for any write made within 255 frames and
