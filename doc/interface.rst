@@ -182,13 +182,13 @@ locked frame. Its cells are treated as follows.
 * The TPS cells of a partial frame leave on the L1 port as in every DVB-T
   symbol, with the frame and symbol fields above. The first of them carries
   the discontinuity flag.
-* The first symbol after a dropped one carries the discontinuity flag on all
-  its demapper-port cells and raises ``EV_DISCONT``. It is symbol 0 of the
-  next complete frame unless a restart comes first.
+* The first symbol that leaves on the demapper port after a dropped one
+  carries the discontinuity flag on all its demapper-port cells and raises
+  ``EV_DISCONT``. It is symbol 0 of the next complete frame unless a restart
+  comes first.
 * Every dropped symbol adds 1 to the count of dropped partial-frame symbols,
-  bits [63:56] of the control unit's status word (``C_ST_UNIT`` of the control
-  unit, high word [31:24]), which saturates at 255 and is cleared by a core
-  reset only.
+  bits [63:56] of the control unit's status word (``C_ST_UNIT`` at 0x13C,
+  bits [31:24]), which saturates at 255 and is cleared by a core reset only.
 
 The symbols of the cut frame that were requested before the write leave as
 usual, so the demapper port carries no cell of a frame that is not locked. A
