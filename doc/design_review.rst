@@ -524,8 +524,11 @@ consistent.
    * - A9
      - The drop count's section, limits and reset window were incomplete.
      - low
-     - Stated in the interface specification.
-     - ``adc_fifo``
+     - The window is stated in core rising edges, the registers each reset
+       clears are listed, and the three limits are given in the interface.
+       The drop count is now kept across an ADC reset, so no window remains
+       and a drop before an ADC reset is always counted.
+     - ``adc_fifo`` (ADC reset swept 0 to 10 core cycles after a drop)
    * - A10
      - No phase gave more than two drops a core cycle.
      - low
@@ -813,8 +816,11 @@ CSI and MER period.
      - Four restarts within about 1,000 cycles, while 32K symbols drain for
        about 84,000, wrap the 2-bit generation.
      - low
-     - None. Known issue.
-     - none (``cell_restart_burst`` proposed)
+     - Fixed by a restart that leaves RESTART only with the channel drained
+       and steps the generation only after RESTART was left, so at most two
+       generations exist (architecture, section 6.3). The change awaits its
+       design review.
+     - ``ctl_gen_burst``, ``a_gen_not_live``
    * - W18
      - MISO with Dx 32 wraps the six-bit spacing to 0.
      - low

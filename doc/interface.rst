@@ -46,7 +46,8 @@ therefore equals the number of drops, with the following exceptions:
 * the counter saturates at 0xFFFF, which an output stall reaches after
   1.37 ms of drops at 48 MHz;
 * a counter clear in the cycle of an event wins, and that drop is not counted;
-* drops lost to a reset, as given in section 6;
+* drops made before a core reset, which clears the counter with them
+  (section 6);
 * a core clock slower than the ADC clock, which is outside the specification
   (bol_adc ADC Front End, section 2.1).
 
@@ -185,6 +186,38 @@ hold the carriers between them. Their values and CSI are wrong and both
 carry the split flag, which a demapper should treat as an erasure
 (equalizer specification, section 3.2). The pilot patterns of the standard
 never separate two data cells by that many carriers.
+
+3.2.1 DVB-T partial frame
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A ``C_TALIGN`` write that disagrees with the alignment in force ends the DVB-T
+frame in progress at the next symbol. Unless that symbol's new position is 0,
+the symbols from it up to the next symbol of position 0 form a partial frame.
+The partial frame has a frame field of its own (the previous frame's plus 1)
+and symbol fields equal to the positions of its symbols, but it is not a
+locked frame. Its cells are treated as follows.
+
+* No cell of a partial frame leaves on the demapper port. The partial frame
+  starts at a symbol that has not been requested yet, so every one of its
+  symbols is dropped whole and no symbol leaves in part.
+* The TPS cells of a partial frame leave on the L1 port as in every DVB-T
+  symbol, with the frame and symbol fields above. The first of them carries
+  the discontinuity flag.
+* The first symbol that leaves on the demapper port after a dropped one
+  carries the discontinuity flag on all its demapper-port cells and raises
+  ``EV_DISCONT``. It is symbol 0 of the next complete frame unless a restart
+  comes first.
+* Every dropped symbol adds 1 to the count of dropped partial-frame symbols,
+  bits [63:56] of the control unit's status word (``C_ST_UNIT`` at 0x13C,
+  bits [31:24]), which saturates at 255 and is cleared by a core reset only.
+
+The symbols of the cut frame that were requested before the write leave as
+usual, so the demapper port carries no cell of a frame that is not locked. A
+locked frame that a second disagreeing write cuts short before its first
+carrier reaches the cell mapper is dropped with the partial frames on either
+side of it. A write that agrees with the alignment in force, or a disagreeing
+write whose next symbol falls on position 0, drops nothing. A restart ends the partial frame, and its symbols still in the
+pipeline are dropped as every symbol of an older generation.
 
 3.3 Ordering
 ------------
@@ -339,20 +372,22 @@ capture decides on its unload beat. The rows above give both cycles.
 
 A reset of one ADC domain alone flushes that channel's FIFO. The core domain
 sees no samples until it ends, reports loss of signal, and re-acquires. The
-reset clears the drop count on both sides of the FIFO together, so it never
-adds a false drop. A drop whose ADC edge precedes the assertion of a reset of
-either domain by at least four core rising edges is in ``EV_FIFO_OVF``, one
-with two or fewer is not, and one with exactly three may be missing. The
+drop count of the FIFO is kept on both sides by an ADC reset, so every drop
+made before the reset, up to and including one at the last ADC edge before
+it, is in ``EV_FIFO_OVF``, at the third or fourth core rising edge after its
+ADC edge as at any other time, and no false drop is added. A sample that
+arrives while either domain is in reset is discarded and is not a drop. The
 core-side overflow count, the events already crossed and the tuner gain word,
 DC, IQ and AGC state of the channel are kept by an ADC reset, and crossed
-events are still raised while it lasts. The registers that each reset clears
+events are still raised while it lasts. A core reset clears the drop count on
+both sides of the FIFO together, together with the event counters. The registers that each reset clears
 in ``bol_adc`` are listed below.
 
 ======================================  ===========  ===========
 State                                   ADC reset    Core reset
 ======================================  ===========  ===========
 FIFO contents and pointers              cleared      cleared
-drop count, ADC side and core side      cleared      cleared
+drop count, ADC side and core side      kept         cleared
 pending overflow events                 kept         cleared
 overflow count ``adc_stat[63:54]``      kept         cleared
 tuner gain word and AGC blocks          kept         cleared

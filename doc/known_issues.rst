@@ -324,9 +324,6 @@ Front end and acquisition:
   at 8K and 25 dB SNR, ``t2_mer_noiseless_4k``, ``t2_mer_noiseless_8k``,
   ``t2_awgn_8k``). Keeping them off the L1 port needs a change to ``bol_gi``
   or ``bol_cell`` that has not had the architecture review.
-* Overflow drops in the last three core edges before a reset of either
-  domain may be missing from ``EV_FIFO_OVF`` (the exact window is in the
-  interface specification).
 * With an area trigger the P1 decision can arrive after the guard-interval
   unit's deadline once the last path lies more than 256 samples after the
   first (margin 256 - D samples). A late area trigger can leave the P1
@@ -351,10 +348,11 @@ Front end and acquisition:
   with the flywheel out of step (Design Review, section 11, W1).
 * The wait for a FEF P1 before lock can exceed ``CTL_TOUT_LOCK`` at long FEF
   intervals, and a FEF part longer than the 16,384-sample hold-off with its
-  FEF P1 missed restarts the channel (Design Review, section 11, W2).
-* The 2-bit generation can wrap after four restarts in quick succession
-  while old symbols still drain at 32K, and old cells would then pass as
-  current (Design Review, section 11, W17).
+  FEF P1 missed restarts the channel (design review W2).
+* A restart now waits in RESTART until the symbols that the channel
+  estimator releases are drained, up to about 84,000 core cycles at 32K
+  (architecture, section 6.3). A drain condition that never comes would hold
+  the channel in RESTART, which only the control unit's bound checker flags.
 * With a 50 ppm sampling offset the guard copy lies ``N e`` samples from
   ``r[n + N]``, 1.64 samples at 32K, and the guard correlation falls to about
   0.21 against the 0.4 threshold, so no guard is confirmed
@@ -406,10 +404,12 @@ Guard decision and DVB-T:
   2K.
 * In DVB-T, ``EV_CP_FOUND`` can repeat while the pilot phase is
   unconfirmed. ``C_TALIGN`` names a symbol only within 255 frames and 4,095
-  symbols of it. The cells of a partial frame after a disagreeing
-  ``C_TALIGN`` write leave as data of an unlocked frame, and no top-level
-  test checks how they are treated. A further write before a pending partial
-  frame starts is covered by assertions only.
+  symbols of it. The drop of a partial frame's data cells is tested in
+  ``cell_dvbt_part`` and ``gi_align``, and no top-level test checks it yet. A
+  locked frame cut short by a second disagreeing write before its first
+  carrier reaches ``bol_cell`` is dropped with the partial frames around it
+  (cell mapper specification, section 3.7). A further write before a pending
+  partial frame starts is covered by assertions only.
 * When three symbols in a row are dropped the pilot-phase reference lies
   four symbols back and that symbol casts no vote. The first symbol after a
   restart votes on raw sums.

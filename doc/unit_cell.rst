@@ -25,6 +25,8 @@ Port                        Dir     Width         Meaning
 ``ctl_gen``                 in      2             current generation of the channel
 ``ctl_out_en``              in      1             data cells enabled, taken at a symbol's first
                                                   carrier
+``gi_part_start``           in      1             pulse, a DVB-T partial frame started
+``gi_part_frm``             in      8             frame number of that partial frame
 ``tbl_*``                   in/out                table bus, answered by the classifier for
                                                   ``TBL_CFLAG``
 ``eq_*``                    in      stream        carrier beats with ``eq_tag`` (``JT_*``)
@@ -36,6 +38,7 @@ Port                        Dir     Width         Meaning
 ``cell_frame_done``         out     1             pulse, a frame has left
 ``cell_frame_done_bank``    out     1             bank of that frame
 ``cell_ev_discont``         out     1             pulse, a symbol with the discontinuity flag
+``cell_part_drop``          out     1             pulse, a symbol of a partial frame dropped
 ==========================  ======  ============  ================================================
 
 3 Operation
@@ -141,10 +144,31 @@ offered until it is accepted, as AXI4-Stream requires. It is the only cell of
 an older generation that can leave after the restart, and there is at most
 one on each port.
 
-The generation has two bits (``GEN_W``). Four restarts within about 1,000
-cycles while old 32K symbols drain for about 84,000 cycles wrap it, and old
-cells then pass as current. A wider generation is a change of the shared
-localparam.
+3.7 DVB-T partial frame
+-----------------------
+
+A ``C_TALIGN`` write that disagrees with the running alignment makes
+``bol_gi`` start a partial frame, which is not locked (guard-interval unit
+specification, section 4.5). Its cells leave as the interface specification
+gives in section 3.2.1. The unit keeps a range of partial frame numbers,
+``lo`` to ``hi``. The first ``gi_part_start`` pulse opens the range at
+``gi_part_frm``, and a pulse while it is open moves ``hi`` to the new number,
+because two partial frames in a row end each other. The pulse comes from the
+window request, long before the first carrier of its frame reaches the unit.
+
+A DVB-T symbol whose frame number ``f`` lies in the range, that is
+``(f - lo) mod 256 <= (hi - lo) mod 256``, is a partial-frame symbol. Its
+output enable is forced low at its first carrier, so its data cells are
+dropped whole, while its TPS cells go to the L1 port as usual. At that first
+carrier ``cell_part_drop`` pulses once, and a flag is set that adds the
+discontinuity flag to every demapper-port cell of the next symbol that
+passes, which also raises ``cell_ev_discont``. The range closes at the first
+carrier of a symbol whose ``(f - hi) mod 256`` lies between 1 and 127, that
+is a later frame. Symbols of earlier frames still in the pipeline lie at 128
+or more and leave as before. A restart closes the range and clears the flag.
+A frame number names a partial frame only while fewer than 128 frames pass
+between its start pulse and its last carrier, which the pipeline meets by far
+(it holds at most a few symbols).
 
 4 Fixed Point
 =============
@@ -166,7 +190,10 @@ answers every beat after two cycles with the class and label carried by the
 stream (``eq_cls``, ``eq_k``), that the FIFO stays within its depth, that
 ``co_*`` and both AXI4-Stream ports hold their payload while not accepted
 (``co_*`` except at a restart), that both ports are quiet in reset, and that
-``TID`` is a valid channel. ``a_no_old_cell`` asserts that every cell offered
+``TID`` is a valid channel. ``a_no_partial_cell`` asserts that no demapper-port cell of a DVB-T symbol
+leaves with the frame number of an announced partial frame, a number being
+struck off once a cell of the frame 128 numbers later leaves.
+``a_no_old_cell`` asserts that every cell offered
 on ``co_*`` is matched by a data or TPS beat (by ``eq_cls``) of the current
 generation taken since the last restart, which no cell of an older
 generation can satisfy before the new generation has delivered as many data
@@ -194,6 +221,12 @@ Test             Content                                                        
 ``cell_dvbt``    2K DVB-T with TPS cells to the L1 port, MISO flag, same        23,870 beats, 18,142
                  pacing and restart                                             cells, 218 L1 cells,
                                                                                 3 frame ends, exact
+cell_dvbt_part   2K DVB-T, twelve frames: a locked frame cut by a write, a      83,545 beats, 48,380
+                 partial frame, two partial frames in a row, a locked frame     cells, 760 L1 cells,
+                 of one symbol between two partial frames announced before      12 frame ends, 16
+                 its cells, a frame after the range closed with a symbol        symbols dropped, exact
+                 held by ``ctl_out_en``; data cells, L1 cells, flags, drop
+                 pulses and discontinuity pulses against ``gen_cell.py``
 ``cell_t2_vl``   ``cell_t2`` under Verilator (seed 3)                           exact
 ``cell_mux``     three channels, runs of cells for either port, random valid    longest wait 2 cells
                  and ready, each port stalled alone, reset in mid-traffic,      (bound 2), order and

@@ -93,6 +93,7 @@ module bol_demod #(
   wire        [          NCH*CTL_W-1:0] csr_ctl;
   wire        [                NCH-1:0] csr_restart;
   wire        [                NCH-1:0] csr_cfg_loaded;
+  wire        [                NCH-1:0] csr_drained;
 
   // table bus
   wire        [                NCH-1:0] tbl_req;
@@ -312,6 +313,9 @@ module bol_demod #(
       wire                        eq_split;
       wire                        eq_csi_invalid;
       wire                        cell_ev_discont;
+      wire                        cell_part_drop;
+      wire                        gi_part_start;
+      wire        [    FRM_W-1:0] gi_part_frm;
 
       // ------------------------------------------------------------------------
       // ADC front end
@@ -475,6 +479,8 @@ module bol_demod #(
           .gi_found_log2 (gi_found_log2),
           .gi_found_sidx (gi_found_sidx),
           .gi_frame_start(gi_frame_start[ch]),
+          .gi_part_start (gi_part_start),
+          .gi_part_frm   (gi_part_frm),
           .gi_ev_p1_miss (gi_ev_p1_miss),
           .gi_ev_fef     (gi_ev_fef),
           .gi_sp_ok      (gi_sp_ok),
@@ -650,6 +656,8 @@ module bol_demod #(
           .ctl_restart         (ctl_restart),
           .ctl_gen             (ctl_gen),
           .ctl_out_en          (ctl_out_en),
+          .gi_part_start       (gi_part_start),
+          .gi_part_frm         (gi_part_frm),
           .tbl_req             (tbl_req[ch]),
           .tbl_we              (tbl_we),
           .tbl_id              (tbl_id),
@@ -677,7 +685,8 @@ module bol_demod #(
           .co_l1               (co_l1[ch]),
           .cell_frame_done     (cell_frame_done[ch]),
           .cell_frame_done_bank(cell_frame_done_bank[ch]),
-          .cell_ev_discont     (cell_ev_discont)
+          .cell_ev_discont     (cell_ev_discont),
+          .cell_part_drop      (cell_part_drop)
       );
 
       // capture taps
@@ -705,6 +714,7 @@ module bol_demod #(
           .cfg_vec        (cfg_cur),
           .csr_restart    (csr_restart[ch]),
           .csr_cfg_loaded (csr_cfg_loaded[ch]),
+          .csr_drained    (csr_drained[ch]),
           .adc_sig_present(adc_sig_present),
           .adc_ev_ovf     (adc_ev_ovf),
           .smp_take       (smp_valid && smp_ready),
@@ -727,6 +737,7 @@ module bol_demod #(
           .fft_drop       (fo_drop_valid && (fo_drop_tag[JT_CH_LSB+:CH_W] == ch)),
           .fft_late       (fft_ev_deadline && (fft_ev_ch == ch)),
           .cell_discont   (cell_ev_discont),
+          .cell_part_drop (cell_part_drop),
           .ctl_restart    (ctl_restart),
           .ctl_gen        (ctl_gen),
           .ctl_agc_fast   (ctl_agc_fast),
@@ -851,6 +862,7 @@ module bol_demod #(
       .csr_ctl             (csr_ctl),
       .csr_restart         (csr_restart),
       .csr_cfg_loaded      (csr_cfg_loaded),
+      .csr_drained         (csr_drained),
       .gi_frame_start      (gi_frame_start),
       .ctl_acq             (ctl_acq),
       .ctl_cfg_wait        (ctl_cfg_wait),
