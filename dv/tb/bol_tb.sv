@@ -52,13 +52,13 @@ module bol_tb;
   wire                  cell_tvalid;
   logic                 cell_tready;
   wire  [47:0]          cell_tdata;
-  wire  [39:0]          cell_tuser;
+  wire  [OUT_USER_W-1:0] cell_tuser;
   wire  [1:0]           cell_tid;
   wire                  cell_tlast;
   wire                  l1_tvalid;
   logic                 l1_tready;
   wire  [47:0]          l1_tdata;
-  wire  [39:0]          l1_tuser;
+  wire  [OUT_USER_W-1:0] l1_tuser;
   wire  [1:0]           l1_tid;
   wire                  l1_tlast;
   wire                  irq;
@@ -324,7 +324,7 @@ module bol_tb;
   longint    cell_beats;
   longint    l1_beats;
   bit [47:0] l1_data_q [NCH][$];
-  bit [39:0] l1_user_q [NCH][$];
+  bit [47:0] l1_user_q [NCH][$];
 
   always @(posedge clk) begin
     if (models_ready) begin
@@ -343,15 +343,15 @@ module bol_tb;
     if (cell_tvalid && cell_tready && models_ready) begin
       cell_beats++;
       if (cell_tid >= NCH) $error("cell port TID %0d out of range", cell_tid);
-      else sb_cell[cell_tid].beat(cell_tdata, cell_tuser, cell_tlast);
+      else sb_cell[cell_tid].beat(cell_tdata, 48'(cell_tuser), cell_tlast);
     end
     if (l1_tvalid && l1_tready && models_ready) begin
       l1_beats++;
       if (l1_tid >= NCH) $error("L1 port TID %0d out of range", l1_tid);
       else begin
-        sb_l1[l1_tid].beat(l1_tdata, l1_tuser, l1_tlast);
+        sb_l1[l1_tid].beat(l1_tdata, 48'(l1_tuser), l1_tlast);
         l1_data_q[l1_tid].push_back(l1_tdata);
-        l1_user_q[l1_tid].push_back(l1_tuser);
+        l1_user_q[l1_tid].push_back(48'(l1_tuser));
       end
     end
   end
@@ -554,8 +554,20 @@ module bol_tb;
     if (!tables_by_key.exists(key)) begin
       tables_by_key[key] = new();
       tables_by_key[key].load(tables_dir, c.log2n, c.ext, c.dx, c.miso, c.dvbt);
+      add_cp_run(tables_by_key[key]);
     end
     return tables_by_key[key];
+  endfunction
+
+  // A run of continual pilots from carrier +cp_run, +cp_run_len long, added to
+  // every table set, leaves a gap of that many carriers between two data cells
+  function automatic void add_cp_run(bol_tb_tables t);
+    int first;
+    int count;
+    first = arg_int("cp_run", -1);
+    count = arg_int("cp_run_len", 8);
+    if (first < 0) return;
+    for (int k = first; k < first + count; k++) t.cflag[k / 8] |= 32'(1) << (4 * (k % 8));
   endfunction
 
   function automatic void derive_cells(bol_tb_cfg c);

@@ -157,6 +157,12 @@
     wr(c, C_TRK0, (32'd8 << 20) | (trk_sco_ki << 15) | (trk_sco_kp << 10) | (trk_fll_ki << 5) | trk_fll_kp);
     wr(c, C_TRK1, (32'd64 << 8) | 32'd255);
     wr(c, C_TOUT, 32'd0);
+    begin
+      logic [31:0] tout;
+      rd(c, C_TOUT, tout);
+      $display("FIGURE %s ch%0d timeouts P1 %0d lock %0d (65,536-cycle units, 0 is off)", test_name,
+               c, tout[15:0], tout[31:16]);
+    end
     wr(c, C_LOSS, 32'd4);
     wr(c, C_MERCFG, arg_int("mercfg", 16));
     wr(c, C_EQCFG, 32'd4);
@@ -278,7 +284,7 @@
   // the CSI of the cell, once the scrambling sign is removed.
   function automatic bit fw_take_l1(int c, ref real llr[L1_BITS]);
     bit [47:0] data;
-    bit [39:0] user;
+    bit [47:0] user;
     real       part[L1_BITS];
     real       value;
     int        got;
@@ -695,6 +701,8 @@
   task automatic fw_mer_table(int c);
     logic [31:0] period_first;
     logic [31:0] period_last;
+    logic [31:0] word_first;
+    logic [31:0] word_last;
     logic [31:0] words[];
     bit          err;
     int          fd;
@@ -731,6 +739,7 @@
         symbols = sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC];
       end
       rd(c, C_ST_UNIT + 8 * ST_EQ, period_first);
+      apb_access(1'b0, tbl_addr(c, TBL_MER, (1 << MAX_FFT_LOG2) - 1), 32'd0, word_first, err);
       foreach (words[k]) begin
         apb_access(1'b0, tbl_addr(c, TBL_MER, k), 32'd0, words[k], err);
         if (err) begin
@@ -738,6 +747,7 @@
           $error("APB read of TBL_MER word %0d refused", k);
         end
       end
+      apb_access(1'b0, tbl_addr(c, TBL_MER, (1 << MAX_FFT_LOG2) - 1), 32'd0, word_last, err);
       rd(c, C_ST_UNIT + 8 * ST_EQ, period_last);
       if ((arg_int("mer_freeze", 0) != 0 || arg_int("mer_complete", 0) != 0) &&
           sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC] != symbols)
@@ -750,6 +760,8 @@
     fd = $fopen($sformatf("%s/mer_ch%0d.txt", out_dir, c), "w");
     $fwrite(fd, "P %0d %0d %0d %0d\n", period_last[31:24], fw_cfg[c].ktot, symbols,
             arg_int("mer_complete", 0));
+    // last word of the table, read before and after the carriers
+    $fwrite(fd, "W %0d %0d\n", word_first, word_last);
     foreach (words[k]) $fwrite(fd, "%0d %0d\n", k, words[k]);
     $fclose(fd);
   endtask
@@ -822,6 +834,16 @@
       $display("FIGURE %s ch%0d symbols sent under a signal loss %0d, frame rematches %0d, symbols left unmatched %0d",
                test_name, c, sb_cell[c].faded_symbols + sb_l1[c].faded_symbols,
                sb_cell[c].resyncs + sb_l1[c].resyncs, sb_cell[c].unmatched + sb_l1[c].unmatched);
+      $display("FIGURE %s ch%0d full-scale CSI unmarked %0d cells in %0d symbols on the cell port, %0d cells in %0d symbols on the L1 port, marked invalid %0d",
+               test_name, c, sb_cell[c].csi_full_unmarked, sb_cell[c].csi_full_symbols,
+               sb_l1[c].csi_full_unmarked, sb_l1[c].csi_full_symbols,
+               sb_cell[c].csi_full_marked + sb_l1[c].csi_full_marked);
+      if (sb_cell[c].csi_full_first != "")
+        $display("FIGURE %s ch%0d first unmarked full-scale CSI on the cell port at %s", test_name,
+                 c, sb_cell[c].csi_full_first);
+      if (sb_l1[c].csi_full_first != "")
+        $display("FIGURE %s ch%0d first unmarked full-scale CSI on the L1 port at %s", test_name,
+                 c, sb_l1[c].csi_full_first);
       if (tx[c].fef_count > 0)
         $display("FIGURE %s ch%0d FEF parts sent %0d, frames sent %0d", test_name, c,
                  tx[c].fef_count, tx[c].frame);

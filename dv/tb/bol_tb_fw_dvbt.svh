@@ -25,6 +25,9 @@
   int     tps_frame_tag    [NCH];
   real    tps_quality      [NCH];
   bit     tps_trace;
+  // first alignment written this many positions late, then corrected once
+  int     talign_wrong;
+  bit     talign_fixed     [NCH];
   real    tps_value        [NCH][int];
 
   // ==========================================================================
@@ -41,6 +44,7 @@
     // offset that the data cells of the cell port give
     sb_l1[c].partner = sb_cell[c];
     tps_trace = arg_int("tps_trace", 0);
+    talign_wrong = arg_int("talign_wrong", 0);
     for (int h = 0; h < 8; h++)
       wr(c, C_GIHYP0 + 4 * h,
          (dvbt_hyp_log2[h] << 13) | ((1 << dvbt_hyp_log2[h]) / dvbt_hyp_div[h]));
@@ -93,7 +97,7 @@
     real       sum;
     real       mag;
     bit [47:0] data;
-    bit [39:0] user;
+    bit [47:0] user;
     real       re;
     real       im;
     real       first_re;
@@ -237,6 +241,7 @@
     int          tag0;
     int          last;
     int          epoch;
+    int          position;
     longint      start;
 
     ev_pending[c] = 0;
@@ -312,9 +317,10 @@
     // position in the frame, then the full configuration
     last = tag0;
     while (tps_value[c].exists(last + 1)) last++;
-    wr(c, C_TALIGN, (((last - tag0) % TPS_BITS) << 20) | (tps_frame_tag[c] << 12) | last);
+    position = ((last - tag0) + (talign_fixed[c] ? 0 : talign_wrong)) % TPS_BITS;
+    wr(c, C_TALIGN, (position << 20) | (tps_frame_tag[c] << 12) | last);
     $display("fw ch%0d: alignment written at cycle %0d, symbol %0d of tag frame %0d at position %0d",
-             c, cycle, last, tps_frame_tag[c], (last - tag0) % TPS_BITS);
+             c, cycle, last, tps_frame_tag[c], position);
     fw_write_cfg(c, full, CFG_NREG);
 
     fw_wait_event(c, EV_LOCK, max_cycles, seen);
@@ -323,6 +329,10 @@
     sb_cell[c].rematch();
     sb_l1[c].rematch();
     sb_l1[c].wait_frame = 2;
+    if (talign_wrong != 0 && !talign_fixed[c]) begin
+      sb_cell[c].wait_frame = 1;
+      sb_l1[c].wait_frame = 1;
+    end
     if (lock_cycle[c] == 0) lock_cycle[c] = cycle;
     $display("fw ch%0d: lock at cycle %0d", c, cycle);
     if (loss_seen_cycle[c] != 0 && relock_cycle[c] == 0) relock_cycle[c] = cycle;
@@ -331,6 +341,7 @@
     $display("fw ch%0d: alignment status at lock: aligned %0d, refused %0d, pilot phase %0d", c,
              gi[12], gi[13], gi[15:14]);
     if (gi[13]) $error("fw ch%0d: frame alignment write refused", c);
+    if (talign_wrong != 0 && !talign_fixed[c]) fw_dvbt_realign(c);
 
     // stay locked until a loss
     forever begin
@@ -350,6 +361,40 @@
   endtask
 
   // ==========================================================================
+  // Realignment while locked
+  // ==========================================================================
+  // The first alignment was written talign_wrong positions late, so the
+  // locked frames are numbered wrongly and are not checked. Once a symbol
+  // numbered 30 or later has left the cell port, that symbol is named at its
+  // true position, which disagrees with the running alignment. The
+  // scoreboard then drops what is left of the old alignment and checks the
+  // partial frame and the frames after it.
+  task automatic fw_dvbt_realign(int c);
+    int sym;
+    int frm;
+    int position;
+    int epoch;
+    epoch = fw_epoch;
+    sb_cell[c].wait_frame = 1;
+    sb_l1[c].wait_frame = 1;
+    while (!(sb_cell[c].last_sym >= 30 && sb_cell[c].last_sym < 40) && cycle < max_cycles &&
+           epoch == fw_epoch)
+      @(posedge clk);
+    sym = sb_cell[c].last_sym;
+    frm = sb_cell[c].last_frm;
+    position = (sym - talign_wrong % TPS_BITS + TPS_BITS) % TPS_BITS;
+    sb_cell[c].partial_state = 1;
+    sb_cell[c].wait_frame = 0;
+    sb_l1[c].offset_may_change = 1;
+    sb_l1[c].rematch();
+    sb_l1[c].wait_frame = 2;
+    wr(c, C_TALIGN, (position << 20) | (frm << 12) | sym);
+    talign_fixed[c] = 1;
+    $display("fw ch%0d: realignment written at cycle %0d, symbol %0d of tag frame %0d at position %0d",
+             c, cycle, sym, frm, position);
+  endtask
+
+  // ==========================================================================
   // Figures
   // ==========================================================================
   function automatic void dvbt_report();
@@ -364,6 +409,10 @@
                test_name, c, lock_cycle[c] * 2.5e-6, sb_l1[c].mer_db(STYPE_TDATA),
                sb_l1[c].symbols[STYPE_TDATA], sb_cell[c].mer_db(STYPE_TDATA),
                sb_cell[c].symbols[STYPE_TDATA]);
+      if (talign_wrong != 0)
+        $display("FIGURE %s ch%0d DVB-T realignment: %0d symbols of the old alignment dropped, partial frame %0d symbols, %0d cells marked, %0d unmarked",
+                 test_name, c, sb_cell[c].partial_old_dropped, sb_cell[c].partial_symbols,
+                 sb_cell[c].partial_marked, sb_cell[c].partial_unmarked);
       if (chan[c].loss_start >= 0)
         $display("FIGURE %s ch%0d DVB-T loss seen at %0.3f ms, guard found again at %0.3f ms, lock again at %0.3f ms, first data frame after the loss %0d",
                  test_name, c, loss_seen_cycle[c] * 2.5e-6, gi_return_cycle[c] * 2.5e-6,

@@ -11,6 +11,14 @@ package bol_tb_sb_pkg;
 
   typedef cplx_t cplx_da[];
 
+  // Cell marks above the 40 tag bits, read as zero while the port is 40 bits
+  // wide: CSI invalid, MISO cell equalized unpaired, cell of an unaligned
+  // DVB-T partial frame
+  localparam int MARK_CSI      = 40;
+  localparam int MARK_SPLIT = 41;
+  localparam int MARK_PARTIAL  = 42;
+  localparam bit [15:0] CSI_FULL = 16'hFFFF;
+
   // ==========================================================================
   // Per-channel, per-port scoreboard
   // ==========================================================================
@@ -35,6 +43,7 @@ package bol_tb_sb_pkg;
     int        miso_mixed;
     cplx_t     cur_cells[$];
     real       cur_csi[$];
+    bit [7:0]  cur_mark[$];
     bit        cur_last[$];
     int        cur_cidx[$];
     // next symbol expected in time order
@@ -67,6 +76,25 @@ package bol_tb_sb_pkg;
     // DVB-T acquisition: 1 drops every symbol, 2 drops symbols up to the
     // first symbol 0 after lock
     int        wait_frame;
+    // tags of the last beat, taken or dropped
+    int        last_frm;
+    int        last_sym;
+    // full-scale CSI, with and without the CSI-invalid mark
+    longint    csi_full_unmarked;
+    longint    csi_full_marked;
+    int        csi_full_symbols;
+    string     csi_full_first;
+    bit        cur_full;
+    // DVB-T realignment: 1 waits for the partial frame after a C_TALIGN
+    // write, dropping symbols of the old alignment, 2 is inside it
+    int        partial_state;
+    int        partial_symbols;
+    longint    partial_unmarked;
+    longint    partial_marked;
+    int        partial_old_dropped;
+    bit        partial_seen;
+    // the frame offset may change once at a realignment
+    bit        offset_may_change;
 
     function new(string name_in, int channel_in, bol_tb_tx tx_in);
       name = name_in;
@@ -89,7 +117,7 @@ package bol_tb_sb_pkg;
       if (errors <= max_report) $error("%s ch%0d: %s", name, channel, msg);
     endfunction
 
-    function void beat(bit [47:0] data, bit [39:0] user, bit last);
+    function void beat(bit [47:0] data, bit [47:0] user, bit last);
       cplx_t c;
       int    cidx;
       int    sym;
@@ -99,6 +127,8 @@ package bol_tb_sb_pkg;
       sym   = user[OU_SYM_LSB+:SYM_W];
       stype = user[OU_STYPE_LSB+:STYPE_W];
       frm   = user[OU_FRM_LSB+:FRM_W];
+      last_frm = frm;
+      last_sym = sym;
       c.re  = real'($signed(data[OUT_I_LSB+:16])) / 4096.0;
       c.im  = real'($signed(data[OUT_Q_LSB+:16])) / 4096.0;
       if (cur_cells.size() != 0 && (frm != cur_frm || sym != cur_sym || stype != cur_stype)) begin
@@ -116,6 +146,22 @@ package bol_tb_sb_pkg;
       if (user[OU_MISO_LSB] != cur_miso) miso_mixed++;
       cur_cells.push_back(c);
       cur_csi.push_back(real'(data[OUT_CSI_LSB+:16]) / 16.0);
+      cur_mark.push_back(user[47:40]);
+
+      // A cell at full-scale CSI must carry the CSI-invalid mark
+      if (data[OUT_CSI_LSB+:16] == CSI_FULL) begin
+        if (user[MARK_CSI]) csi_full_marked++;
+        else begin
+          csi_full_unmarked++;
+          if (!cur_full) begin
+            csi_full_symbols++;
+            if (csi_full_first == "")
+              csi_full_first = $sformatf("tag f%0d s%0d type %0d discont %0d cell %0d at cycle %0d",
+                                         frm, sym, stype, user[OU_DISC_LSB], cidx, now());
+          end
+          cur_full = 1;
+        end
+      end
       cur_last.push_back(last);
       cur_cidx.push_back(cidx);
       if (last) close_symbol();
@@ -189,6 +235,43 @@ package bol_tb_sb_pkg;
         return;
       end
 
+      // After a realignment the symbols of the old alignment still in the
+      // pipeline are dropped. The partial frame starts at the first symbol
+      // flagged as discontinuous and ends at the next symbol 0, which is
+      // matched again. Its cells may leave only with the partial-frame mark.
+      if (partial_state == 1) begin
+        if (cur_disc || cur_sym == 0) begin
+          partial_state = 2;
+          $display("%s ch%0d: %s at tag f%0d s%0d after %0d symbols of the old alignment", name,
+                   channel, (cur_sym == 0) ? "complete frame" : "partial frame", cur_frm,
+                   cur_sym, partial_old_dropped);
+        end else begin
+          partial_old_dropped++;
+          clear();
+          return;
+        end
+      end
+      if (partial_state == 2) begin
+        if (cur_sym == 0) begin
+          partial_state = 0;
+          offset_may_change = 1;
+          rematch();
+        end else begin
+          int unmarked;
+          unmarked = 0;
+          foreach (cur_mark[i]) if (!cur_mark[i][MARK_PARTIAL-40]) unmarked++;
+          partial_seen = 1;
+          partial_symbols++;
+          partial_unmarked += unmarked;
+          partial_marked += cur_mark.size() - unmarked;
+          if (unmarked != 0)
+            fail($sformatf("symbol f%0d s%0d of the partial frame left with %0d of %0d cells unmarked as data",
+                           cur_frm, cur_sym, unmarked, cur_mark.size()));
+          clear();
+          return;
+        end
+      end
+
       // The frame counter keeps running through a restart, but frames that
       // pass without a frame start are not counted, so the frame offset is
       // found again at the first symbol flagged as following lost data. That
@@ -207,7 +290,8 @@ package bol_tb_sb_pkg;
       // a new one since.
       if (partner != null && partner.have_offset &&
           (!have_offset || partner.match_count != partner_match_count)) begin
-        if (have_offset && partner.frame_offset != frame_offset && loss_cycle < 0)
+        if (have_offset && partner.frame_offset != frame_offset && loss_cycle < 0 &&
+            !offset_may_change)
           fail($sformatf("frame offset %0d became %0d on the %s port without a loss of lock",
                          frame_offset, partner.frame_offset, partner.name));
         if (have_offset) have_next = 0;
@@ -264,7 +348,7 @@ package bol_tb_sb_pkg;
         if (rematch_pending) begin
           have_next = 0;
           rematch_pending = 0;
-          if (frame_offset != offset_before && loss_cycle < 0)
+          if (frame_offset != offset_before && loss_cycle < 0 && !offset_may_change)
             fail($sformatf("frame offset %0d became %0d at a discontinuity without a loss of lock",
                            offset_before, frame_offset));
         end
@@ -360,7 +444,8 @@ package bol_tb_sb_pkg;
         $fwrite(fd_dump, "S %0d %0d %0d %0d %0d %0d\n", channel, f, cur_sym, cur_stype,
                 cur_disc, cur_cells.size());
         foreach (cur_cells[i])
-          $fwrite(fd_dump, "%.6f %.6f %.4f\n", cur_cells[i].re, cur_cells[i].im, cur_csi[i]);
+          $fwrite(fd_dump, "%.6f %.6f %.4f %0d\n", cur_cells[i].re, cur_cells[i].im, cur_csi[i],
+                  cur_mark[i]);
       end
       if (frames_seen.size() == 0 || frames_seen[$] != f) frames_seen.push_back(f);
 
@@ -410,8 +495,10 @@ package bol_tb_sb_pkg;
 
     function void clear();
       miso_mixed = 0;
+      cur_full = 0;
       cur_cells.delete();
       cur_csi.delete();
+      cur_mark.delete();
       cur_last.delete();
       cur_cidx.delete();
     endfunction
