@@ -412,6 +412,11 @@ def guard_detect(r, frame_start, log2n, thr=0.4, avg=3, t2=True, fractions=GI_FR
 # ---------------------------------------------------------------------------
 # Carrier maps
 # ---------------------------------------------------------------------------
+# Continual pilots that a test adds to the table set of every T2 size, as the
+# testbench's +cp_run does
+EXTRA_CP = []
+
+
 class Frame:
     def __init__(self, log2n, guard, dx, dy, p2dx, np2, ldata, fc, ext=False, seed=0x7FF,
                  miso=False):
@@ -424,6 +429,7 @@ class Frame:
         self.ktot = tables.k_total(log2n, ext)
         self.cp = np.zeros(self.ktot, dtype=bool)
         self.cp[tables.cp_positions(log2n, ext)] = True
+        self.cp[[k for k in EXTRA_CP if k < self.ktot]] = True
         self.w = tables.ref_prbs(self.ktot, seed)
         self.pn = tables.pn_sequence()
         amp, _ = tables.amplitudes()
@@ -969,7 +975,7 @@ def load_tx(path):
 # Whole run
 # ---------------------------------------------------------------------------
 def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, frontend=None,
-        genie_offset=None, tap_path=None, cir_symbol=None):
+        genie_offset=None, tap_path=None, cir_symbol=None, keep_cells=False):
     """Receives the dumped record.
 
     With genie_offset (carriers of the FFT size sent) the carrier offset is
@@ -978,7 +984,10 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     tap_path the conditioned input, the elementary-rate stream and the
     transform output and estimate of every received symbol are saved there.
     With cir_symbol (sent frame, symbol) the time-filtered pilot columns of that
-    data symbol are returned as cir_columns.
+    data symbol are returned as cir_columns. With keep_cells the equalized
+    cells of every symbol are returned as cells, and the decision-directed
+    error of every data and closing cell as carrier_errors, both keyed by
+    "frame:symbol", the errors in data-carrier order.
     """
     i, q, words = load_adc(adc_path)
     x = condition(i, q, words, frontend)
@@ -1065,6 +1074,8 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     sig = {}
     err = {}
     per_symbol = {}
+    kept_cells = {}
+    carrier_errors = {}
     carrier_err = np.zeros(frame.ktot)
     carrier_count = np.zeros(frame.ktot)
     for det in p1:
@@ -1117,6 +1128,11 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
             snr = float(np.mean(gain) / variance)
             per_symbol[f"{tx_frame}:{sym}"] = [int(st), float(np.sum(s)), float(np.sum(e)), snr,
                                                channel.get(sym, 0.0)]
+            if keep_cells:
+                kept_cells[f"{tx_frame}:{sym}"] = [[float(v.real), float(v.imag)] for v in cells]
+                if st in (STYPE_DATA, STYPE_FC):
+                    decided = np.abs(cells - decide(cells, l1["constel"])) ** 2
+                    carrier_errors[f"{tx_frame}:{sym}"] = [float(v) for v in decided]
             if st == STYPE_DATA:
                 carriers = np.nonzero(rx.f.classes(sym) == CLS_DATA)[0]
                 carrier_err[carriers] += np.abs(cells - decide(cells, l1["constel"])) ** 2
@@ -1126,6 +1142,9 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
         result["frames"][str(tx_frame)] = det["start"]
     result["mer"] = {str(st): 10 * np.log10(sig[st] / err[st]) for st in sig}
     result["per_symbol"] = per_symbol
+    if keep_cells:
+        result["cells"] = kept_cells
+        result["carrier_errors"] = carrier_errors
     if taps is not None:
         taps["offset"] = total
         np.savez(tap_path, **taps)
