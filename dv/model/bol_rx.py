@@ -975,7 +975,7 @@ def load_tx(path):
 # Whole run
 # ---------------------------------------------------------------------------
 def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, frontend=None,
-        genie_offset=None, tap_path=None, cir_symbol=None, keep_cells=False):
+        genie_offset=None, tap_path=None, cir_symbol=None, keep_cells=False, offset_step=None):
     """Receives the dumped record.
 
     With genie_offset (carriers of the FFT size sent) the carrier offset is
@@ -987,7 +987,9 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     data symbol are returned as cir_columns. With keep_cells the equalized
     cells of every symbol are returned as cells, and the decision-directed
     error of every data and closing cell as carrier_errors, both keyed by
-    "frame:symbol", the errors in data-carrier order.
+    "frame:symbol", the errors in data-carrier order. With offset_step (sent
+    sample, carriers) the carrier offset is known to step at that sample, and
+    the receiver removes the step from there on.
     """
     i, q, words = load_adc(adc_path)
     x = condition(i, q, words, frontend)
@@ -1029,6 +1031,10 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     result.update({"log2n": log2n, "guard": guard, "gi_metric": gi_metric,
                    "offset_carriers": float(total), "offset_p1": float(offset)})
     r = r * np.exp(-2j * np.pi * total * np.arange(len(r)) / n)
+    if offset_step is not None:
+        start = min(max(int(round(offset_step[0] - origin)), 0), len(r))
+        r[start:] = r[start:] * np.exp(-2j * np.pi * offset_step[1] *
+                                       np.arange(len(r) - start) / n)
 
     # L1 from the first P2 symbol, window placed on the first path
     advance = max(guard // advance_div, 1)

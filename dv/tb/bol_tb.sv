@@ -678,6 +678,10 @@ module bol_tb;
         chan[c].cfo_after_loss = arg_real("loss_cfo", 0.0) * ELEM_RATE / cfg0.fft_size();
         chan[c].shift_after_loss = arg_int("loss_shift", 0);
       end
+      if (arg_real("cfo_step_at_ms", -1.0) >= 0.0) begin
+        chan[c].cfo_step_at = longint'(arg_real("cfo_step_at_ms", 0.0) * 1.0e-3 * ELEM_RATE);
+        chan[c].cfo_step_hz = arg_real("cfo_step", 0.0) * ELEM_RATE / cfg0.fft_size();
+      end
       rsmp[c] = new(chan[c], sro_ppm);
       if (c == 0 && $test$plusargs("dump_elem"))
         rsmp[c].fd_elem = $fopen($sformatf("%s/elem_ch0.txt", out_dir), "w");

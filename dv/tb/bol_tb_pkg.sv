@@ -903,6 +903,9 @@ package bol_tb_pkg;
     longint    loss_len;
     real       cfo_after_loss;
     int        shift_after_loss;
+    // carrier offset step at one sample
+    longint    cfo_step_at;
+    real       cfo_step_hz;
     cplx_t     hist[];
     int        hist_len;
     int        hist_pos;
@@ -914,6 +917,7 @@ package bol_tb_pkg;
       rng = new(seed);
       snr_db = 200.0;
       loss_start = -1;
+      cfo_step_at = -1;
       hist_len = 0;
       sig_power = 1.0;
     endfunction
@@ -1024,6 +1028,7 @@ package bol_tb_pkg;
         repeat (shift_after_loss) void'(tx.next());
       end
 
+      if (n == cfo_step_at) cfo_hz += cfo_step_hz;
       phase = phase + 2.0 * PI * cfo_hz / ELEM_RATE;
       if (phase > PI) phase -= 2.0 * PI;
       if (phase < -PI) phase += 2.0 * PI;
