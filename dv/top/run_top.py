@@ -240,6 +240,7 @@ TESTS = {
         "cfo_p1": 50.0,
         "loss_cfo_p1": -40.3,
         "loss": (5.5, 5.2),
+        "timeouts_off": True,
     },
     "loss_return_hold": {
         "args": ["+snr=25", "+loss_shift=5000", "+poll_gap=256"],
@@ -281,6 +282,57 @@ TESTS = {
         "args": ["+snr=25", "+echo_delay=32", "+echo_db=0", "+echo_phase=62", "+l1_votes=3"],
         "frames": 2,
         "csi": 0.5,
+    },
+    # CSI in the causal time-filter mode, at about 45 dB SNR, and after a
+    # restart. csi_full: no cell at full-scale CSI without the CSI-invalid
+    # mark, on either port.
+    "csi_causal": {
+        "args": ["+snr=25", "+causal=1"],
+        "frames": 2,
+        "csi": 0.5,
+    },
+    # as csi_causal with Dy 4, where the causal recursion spans more symbols
+    "csi_causal_dy4": {
+        "args": ["+snr=25", "+causal=1", "+dy=4"],
+        "frames": 2,
+        "csi": 0.5,
+    },
+    "csi_high_snr": {
+        "args": ["+snr=45"],
+        "frames": 2,
+        "csi": 0.5,
+        "csi_full": True,
+    },
+    "csi_restart": {
+        "args": ["+snr=25", "+loss_shift=5000", "+poll_gap=256"],
+        "frames": 2,
+        "cfo_p1": 50.0,
+        "loss_cfo_p1": -40.3,
+        "loss": (5.5, 5.2),
+        "hold": (5.45, 1.0),
+        "csi_full": True,
+    },
+    # The fraction of the carrier offset at half a carrier, where the CP
+    # check meets its largest residual. timeouts_off: lock reached with both
+    # timeouts off, as the stand-in writes them.
+    "cp_half_carrier": {
+        "args": ["+snr=25"],
+        "cfo_p1": 10.5,
+        "frames": 2,
+        "no_loss_after_lock": True,
+        "timeouts_off": True,
+    },
+    # The carrier offset steps by half a carrier at 1.08 frames, after the P1
+    # that the first acquisition measures and before the P2 symbols that its
+    # CP check takes, so the residual at the CP check is half a carrier.
+    # cfo_step: (frames, carriers); the receiver is given the step.
+    "cp_step_half": {
+        "args": ["+snr=25"],
+        "cfo_p1": 10.0,
+        "cfo_step": (1.08, 0.5),
+        "frames": 2,
+        "no_loss_after_lock": True,
+        "timeouts_off": True,
     },
     "blind_size": {
         "args": ["+snr=25", "+fw_blind=1"],
@@ -368,6 +420,46 @@ TESTS = {
         "keep_lock": True,
         "extra_frames": 6,
     },
+    # The first FEF P1 after the configuration load is missed and no FEF P1
+    # came before it, so the next T2 P1 falls outside its gate and a later FEF
+    # P1 may be decoded outside one. Lock must come with the flywheel in step.
+    # With CFG_FEFINT 4 the frame configuration loads at the start of frame 3,
+    # the flywheel's guessed count takes the slot after it for a T2 frame,
+    # and FEF part 0 follows frame 3.
+    # port_clean: no symbol on either port that follows no sent symbol;
+    # no_loss_after_lock: no EV_LOSS after the first EV_LOCK, while a restart
+    # during acquisition is allowed.
+    "fef_phase_unknown_miss": {
+        "args": ["+snr=25", "+fef_int=4", "+fef_len=20000", "+blank_fef_p1=0"],
+        "frames": 4,
+        "fef": True,
+        "misses_at_lock": 0,
+        "no_loss_after_lock": True,
+        "port_clean": True,
+        "extra_frames": 4,
+    },
+    # A FEF part after every frame, the first two FEF P1s missed during
+    # acquisition: no FEF sample may leave on either port.
+    "fef_miss_acq": {
+        "args": ["+snr=25", "+fef_int=1", "+fef_len=20000", "+blank_fef_p1=0",
+                 "+blank_fef_p1_next=1"],
+        "frames": 4,
+        "fef": True,
+        "misses_at_lock": 0,
+        "no_loss_after_lock": True,
+        "port_clean": True,
+        "extra_frames": 2,
+    },
+    # A FEF part of 40,000 samples, past the 16,384-sample hold-off, with its
+    # P1 missed at lock: the channel rides through on the flywheel.
+    "fef_long_miss": {
+        "args": ["+snr=25", "+fef_int=2", "+fef_len=40000", "+blank_fef_p1=3"],
+        "frames": 5,
+        "fef": True,
+        "keep_lock": True,
+        "port_clean": True,
+        "extra_frames": 3,
+    },
     # FEF parts at the 1.7 MHz elementary rate, where the acquisition
     # collapse hold-off must still outlast the decode of a FEF P1.
     "fef_acq_1m7": {
@@ -428,6 +520,22 @@ MISO_TESTS = {
 # The second transmitter 92 samples late: its path lies at tap 276 of each
 # 512-tap class job at 1K and Dx 3, inside the main region, so the window
 # must stay on the first transmitter's path.
+# miso_switch with the output ports held 40 % of the time and stalled for
+# 6,000 cycles in every 16,000, so that equalizer passes stop with pairs
+# split. cell_check: every data cell against the receiver's own cell.
+MISO_TESTS["miso_backpressure"] = dict(
+    MISO_TESTS["miso_switch"],
+    args=MISO_TESTS["miso_switch"]["args"] + ["+ready_pct=60", "+stall_every=16000",
+                                              "+stall_len=6000"],
+    cell_check=True)
+# miso_switch with a run of eight continual pilots from carrier 400, so that
+# the pair around it has its cells nine or more carriers apart in every
+# symbol whose data cell before the run is an A cell
+MISO_TESTS["miso_cp_run"] = dict(
+    MISO_TESTS["miso_switch"],
+    args=MISO_TESTS["miso_switch"]["args"] + ["+cp_run=400", "+cp_run_len=8"],
+    cp_run=(400, 8),
+    cell_check=True)
 MISO_TESTS["miso_late_tx2"] = {
     "args": MISO_ARGS + ["+snr=25", "+wbank=1"],
     "tx2": (92.0 / 128.0, -2.0, 62.0),
@@ -477,6 +585,14 @@ DVBT_TESTS = {
         "echo": ("half", 0),
         "frames": 1,
         "mer_model": {"dvbt": 0.2},
+    },
+    # alignment first written five positions late, then corrected while
+    # locked; realign: the partial frame's figures
+    "dvbt_talign_move": {
+        "args": ["+snr=25", "+talign_wrong=5"],
+        "frames": 1,
+        "extra_frames": 3,
+        "realign": True,
     },
     "dvbt_loss": {
         "args": ["+snr=25", "+loss_shift=5000", "+poll_gap=256"],
@@ -565,6 +681,11 @@ def resolve(spec, log2n):
         spec["offset_p1_after"] = spec.get("loss_cfo_p1", 0.0)
         spec["args"].append(f"+loss_cfo={spec['offset_p1_after'] * n / 1024.0}")
         spec["extra_frames"] = spec.get("extra_frames", 0) + int(np.ceil(at + length))
+    if spec.get("cfo_step"):
+        at, delta = spec["cfo_step"]
+        spec["args"] += [f"+cfo_step_at_ms={at * frame_ms:.4f}", f"+cfo_step={delta}"]
+        spec["step_sample"] = at * frame_ms * 1.0e-3 * bol_rx.ELEM_RATE
+        spec["offset_p1_after_step"] = spec["offset_p1"] + delta * 1024.0 / n
     if spec.get("hold"):
         at, length = spec["hold"]
         spec["args"] += [f"+hold_at_ms={at * frame_ms:.4f}", f"+hold_ms={length * frame_ms:.4f}"]
@@ -1032,6 +1153,8 @@ def expected_p1(spec, tx_frames, fefs, tx_start):
     if spec.get("loss") and tx_start >= spec["loss_end"]:
         position += spec["loss_shift"]
         offset = spec["offset_p1_after"]
+    if spec.get("cfo_step") and tx_start >= spec["step_sample"]:
+        offset = spec["offset_p1_after_step"]
     spread = abs(spec["echo_delay"]) if spec["echo_on"] else 0
     candidates = [("frame", number, info["start"], bol_rx.S1_MISO if info.get("miso") else 0)
                   for number, info in tx_frames.items()]
@@ -1083,7 +1206,16 @@ def compare_sync(spec, sim_text, model, dut, tx_frames, fefs, per_type_dut, per_
     total = int(p1[0]) + float(p1[1])
     figure(f"P1 offset DUT int {p1[0]} frac {float(p1[1]):+.4f} = {total:+.4f} spacings, sent "
            f"{expected:+.4f}")
-    if abs(total - expected) > P1_OFFSET_TOL:
+    if spec.get("cfo_step"):
+        # The last acquisition may have measured its P1 before or after the
+        # step, so the carrier word in use is checked against the offset after it.
+        after = spec["offset_p1_after_step"]
+        figure(f"P1 offset before the step {expected:+.4f}, after it {after:+.4f} spacings; "
+               f"carrier word at the end {float(rates[0]):+.4f} carriers")
+        if abs(float(rates[0]) - after * n / 1024.0) > P1_OFFSET_TOL:
+            fail(f"carrier word {float(rates[0]):+.4f} carriers at the end, offset after the "
+                 f"step {after * n / 1024.0:+.4f}, tolerance {P1_OFFSET_TOL} carriers")
+    elif abs(total - expected) > P1_OFFSET_TOL:
         fail(f"P1 offset {total:+.4f} spacings, sent {expected:+.4f}, tolerance "
              f"{P1_OFFSET_TOL} spacings")
 
@@ -1157,6 +1289,26 @@ def compare_sync(spec, sim_text, model, dut, tx_frames, fefs, per_type_dut, per_
         compare_mer_table(spec, build_dir(spec), model, figure, fail)
     if "csi" in spec:
         compare_csi(spec, build_dir(spec), model, figure, fail)
+    if spec.get("no_loss_after_lock"):
+        events = re.findall(r"event ch0 (LOCK|LOSS) at cycle (\d+)", sim_text)
+        lock_at = next((int(c) for name, c in events if name == "LOCK"), None)
+        after = [int(c) for name, c in events if name == "LOSS" and lock_at is not None and
+                 int(c) > lock_at]
+        before = sum(1 for name, c in events if name == "LOSS" and (lock_at is None or
+                                                                    int(c) < lock_at))
+        figure(f"EV_LOSS before the first lock {before}, after it {len(after)}")
+        if lock_at is None:
+            fail("no EV_LOCK in the event trace")
+        elif after:
+            fail(f"EV_LOSS at cycle {after[0]} after the lock at cycle {lock_at}")
+    if spec.get("csi_full"):
+        compare_csi_full(sim_text, figure, fail)
+    if spec.get("timeouts_off"):
+        compare_timeouts_off(sim_text, figure, fail)
+    if spec.get("port_clean"):
+        compare_port_clean(sim_text, figure, fail)
+    if spec.get("cell_check"):
+        compare_cells(build_dir(spec), model, figure, fail)
     if spec.get("contiguous"):
         delivered = sorted({key[0] for key, (stype, _) in dut.items() if stype == 2})
         missing = [f for f in range(delivered[0], delivered[-1] + 1) if f not in delivered] \
@@ -1285,6 +1437,22 @@ def compare_dvbt(name, build, spec, ch, model, sim_text, label_ch, failures, fig
             if wrong:
                 fail(f"{len(wrong)} DVB-T symbols tagged for T2 channel {other} on the {port} port")
 
+    # realignment: the partial frame's cells marked or left out
+    if chan.get("realign"):
+        realign = find(rf"FIGURE \S+ ch{ch} DVB-T realignment: (\d+) symbols of the old "
+                       rf"alignment dropped, partial frame (\d+) symbols, (\d+) cells marked, "
+                       rf"(\d+) unmarked", sim_text)
+        if realign is None:
+            fail("realignment figures missing from the simulation log")
+        else:
+            dropped, partial, marked, unmarked = (int(v) for v in realign)
+            figure(f"realignment: {dropped} symbols of the old alignment dropped, partial frame "
+                   f"of {partial} symbols with {marked} cells marked and {unmarked} unmarked")
+            if unmarked:
+                fail(f"{unmarked} cells of the partial frame left unmarked as data")
+            if "realignment written" not in sim_text:
+                fail("the realigning C_TALIGN write was not made")
+
     # loss of signal and return at another timing and carrier offset
     if chan.get("loss"):
         loss = find(rf"FIGURE \S+ ch{ch} DVB-T loss seen at ([\d.]+) ms, guard found again at "
@@ -1364,6 +1532,7 @@ def compare_mer_table(spec, build, model, figure, fail):
         return
     period = max(int(plus_value(spec, "mercfg", 16)), 1)
     words = {}
+    last_words = []
     frozen = 0
     complete = 0
     count = 0
@@ -1374,6 +1543,8 @@ def compare_mer_table(spec, build, model, figure, fail):
                 count = int(fields[1])
                 frozen = int(fields[3]) if len(fields) > 3 else 0
                 complete = int(fields[4]) if len(fields) > 4 else 0
+            elif line.startswith("W "):
+                last_words = [int(v) for v in line.split()[1:]]
             else:
                 k, word = (int(v) for v in line.split())
                 words[k] = word
@@ -1386,6 +1557,13 @@ def compare_mer_table(spec, build, model, figure, fail):
     if complete and count != (frozen // period) % 256:
         fail(f"MER period count {count} after {frozen} counted symbols, expected "
              f"{(frozen // period) % 256}")
+    # The last word of the table, read before and after the carriers, is
+    # printed only: where it holds a period word it gives the periods
+    # completed [15:0] and the symbols of the complete period [31:16].
+    if last_words:
+        first, last = last_words
+        figure(f"last table word before and after the carriers {first:#010x} and {last:#010x} "
+               f"(as a period word: {first & 0xFFFF} periods, {first >> 16} symbols), not checked")
     ref = {k: mer for k, mer in model.get("carrier_mer", [])}
     common = [k for k in ref if words.get(k, 0) > 0]
     if not common:
@@ -1406,6 +1584,81 @@ def compare_mer_table(spec, build, model, figure, fail):
     if frozen:
         compare_mer_port(build, model, words, frozen, figure, fail,
                          span=period if complete else frozen)
+    if complete:
+        compare_mer_model(build, model, words, frozen, period, figure, fail)
+    else:
+        figure("per-carrier MER against the receiver not checked: the table was not read at the "
+               "end of a complete period")
+
+
+# Median shortfall of the per-carrier MER against the receiver allowed by
+# the requirements, as for the MER of the output cells
+MER_MODEL_DB = 0.2
+
+
+def compare_mer_model(build, model, words, symbols, period, figure, fail):
+    """Per-carrier MER of a complete period against the receiver's.
+
+    The period is the last C_MERCFG symbols that had left the port when the
+    table was read. The receiver's decision-directed errors of the same
+    symbols give its per-carrier MER. A carrier that is data in each of the
+    M symbols is averaged over M cells. With complex Gaussian noise the
+    error energy of M cells is a sum of M exponential terms, whose relative
+    spread is 1 / sqrt(M), so each MER estimate spreads by about
+    10 / ln(10) / sqrt(M) dB (1.09 dB at M = 16). A carrier fails beyond four
+    times the spread of the difference of two such estimates, which are taken
+    as independent although both see the same noise. The median over K
+    carriers spreads by 1.25 sqrt(2 / K) times that, and fails beyond the
+    requirements' 0.2 dB plus three times its own spread.
+    """
+    l1 = model.get("l1", {})
+    errors = model.get("carrier_errors", {})
+    if not l1 or not errors:
+        fail("no per-symbol errors from the receiver for the MER table")
+        return
+    frame = bol_rx.Frame(l1["log2n"], l1["guard"], l1["dx"], l1["dy"], l1["p2dx"], l1["np2"],
+                         l1["ldata"], l1["fc"], l1.get("ext", False))
+    port = load_cells(os.path.join(build, "cells_ch0.txt"))
+    order = sorted(key for key, (stype, _) in port.items() if stype in (2, 3))
+    keys = order[max(symbols - period, 0):symbols]
+    missing = [key for key in keys if f"{key[0]}:{key[1]}" not in errors]
+    if len(keys) != period or missing:
+        fail(f"receiver errors for {len(keys) - len(missing)} of the {period} symbols of the "
+             f"period (first missing {missing[:1]})")
+        return
+    error = np.zeros(frame.ktot)
+    count = np.zeros(frame.ktot)
+    for frm, sym in keys:
+        carriers = np.nonzero(frame.classes(sym) == bol_rx.CLS_DATA)[0]
+        values = np.array(errors[f"{frm}:{sym}"])
+        if len(values) != len(carriers):
+            fail(f"frame {frm} symbol {sym}: {len(values)} receiver errors for {len(carriers)} "
+                 f"carriers")
+            return
+        error[carriers] += values
+        count[carriers] += 1
+    always = [k for k in range(frame.ktot) if count[k] == period and words.get(k, 0) > 0]
+    if not always:
+        fail("no carrier that is data in every symbol of the period")
+        return
+    spread = 10.0 / np.log(10.0) / np.sqrt(period)
+    carrier_limit = 4.0 * np.sqrt(2.0) * spread
+    median_limit = MER_MODEL_DB + 3.0 * 1.2533 * np.sqrt(2.0 / len(always)) * spread
+    diff = {k: 10 * np.log10(period * 65536.0 / words[k]) -
+            10 * np.log10(period / max(error[k], 1e-30)) for k in always}
+    median = float(np.median(list(diff.values())))
+    worst = max(always, key=lambda k: abs(diff[k]))
+    outside = [k for k in always if abs(diff[k]) > carrier_limit]
+    figure(f"per-carrier MER table minus the receiver over the same {period} symbols: median "
+           f"{median:+.3f} dB (limit {median_limit:.3f} dB), largest {diff[worst]:+.2f} dB at "
+           f"carrier {worst} (limit {carrier_limit:.2f} dB), {len(outside)} of {len(always)} "
+           f"carriers outside")
+    if abs(median) > median_limit:
+        fail(f"per-carrier MER median {median:+.3f} dB from the receiver, limit "
+             f"{median_limit:.3f} dB")
+    if outside:
+        fail(f"{len(outside)} carriers' MER more than {carrier_limit:.2f} dB from the receiver's, "
+             f"first {outside[0]} at {diff[outside[0]]:+.2f} dB")
 
 
 def compare_mer_port(build, model, words, symbols, figure, fail, span=None):
@@ -1456,6 +1709,110 @@ def compare_mer_port(build, model, words, symbols, figure, fail, span=None):
            f"largest {max(diff, key=abs):+.3f} dB over {len(always)} carriers")
     if abs(median) > 0.1:
         fail(f"per-carrier MER median {median:+.3f} dB from the cells that left, limit 0.1 dB")
+
+
+def compare_csi_full(sim_text, figure, fail):
+    """No cell at full-scale CSI without the CSI-invalid mark, on either port."""
+    line = find(r"full-scale CSI unmarked (\d+) cells in (\d+) symbols on the cell port, (\d+) "
+                r"cells in (\d+) symbols on the L1 port, marked invalid (\d+)", sim_text)
+    if line is None:
+        fail("full-scale CSI figures missing from the simulation log")
+        return
+    cells, symbols, l1_cells, l1_symbols, marked = (int(v) for v in line)
+    figure(f"full-scale CSI without the invalid mark: {cells} cells in {symbols} symbols on the "
+           f"cell port, {l1_cells} cells in {l1_symbols} symbols on the L1 port; {marked} cells "
+           f"marked invalid")
+    for port in ("cell", "L1"):
+        first = find(rf"first unmarked full-scale CSI on the {port} port at (.*)", sim_text)
+        if first:
+            figure(f"first unmarked full-scale CSI on the {port} port: {first}")
+    if cells or l1_cells:
+        fail(f"{cells + l1_cells} cells left at full-scale CSI without the CSI-invalid mark")
+
+
+def compare_timeouts_off(sim_text, figure, fail):
+    """Both timeouts read back as off after every bring-up of the channel."""
+    values = re.findall(r"FIGURE \S+ ch0 timeouts P1 (\d+) lock (\d+)", sim_text)
+    if not values:
+        fail("timeout read-back missing from the simulation log")
+        return
+    figure(f"timeouts read back at {len(values)} bring-ups: "
+           f"{', '.join(f'P1 {p} lock {q}' for p, q in values)}")
+    if any(int(p) or int(q) for p, q in values):
+        fail("a timeout was on; the test needs both off")
+
+
+PORT_FAULT = re.compile(r"(cell|l1) ch0: symbol f(-?\d+) s(\d+)[^\n]*?(follows no sent symbol|"
+                        r"matches no sent symbol|do not follow the sent ones)")
+
+
+def compare_port_clean(sim_text, figure, fail):
+    """No symbol on either port whose cells follow no sent symbol.
+
+    The scoreboard reports at most 20 faults a port, so the count is a floor
+    once it reaches 20.
+    """
+    faults = PORT_FAULT.findall(sim_text)
+    by_port = {"cell": 0, "l1": 0}
+    for port, *_ in faults:
+        by_port[port] += 1
+    figure(f"symbols that follow no sent symbol: {by_port['cell']} on the cell port, "
+           f"{by_port['l1']} on the L1 port")
+    if faults:
+        port, frm, sym, what = faults[0]
+        fail(f"{len(faults)} symbols left that follow no sent symbol (FEF samples or misplaced "
+             f"windows), first on the {port} port at tag f{frm} s{sym}: {what}")
+
+
+def load_cells_marked(path):
+    """Cells of the output dump with the marks above the 40 tag bits."""
+    return read_cell_dump(path, lambda r: (complex(float(r[0]), float(r[1])),
+                                           int(r[3]) if len(r) > 3 else 0))
+
+
+MARK_SPLIT = 1 << 1
+
+
+def compare_cells(build, model, figure, fail):
+    """Every data cell against the receiver's cell of the same symbol.
+
+    A cell of a MISO pair that the block equalized alone has an error against
+    the Alamouti combine near |H2 / H1|^2 of the constellation power, while
+    the two receivers' estimates differ by their own noise. A cell is counted
+    as wrong when its distance to the receiver's cell exceeds 20 times the
+    median distance of its symbol, which noise alone passes with a
+    probability of about e^-14 a cell, and 0.05 of the unit power. Cells
+    with the unpaired mark are counted apart.
+    """
+    cells = model.get("cells", {})
+    dut = load_cells_marked(os.path.join(build, "cells_ch0.txt"))
+    compared = 0
+    symbols = 0
+    wrong = []
+    marked = 0
+    for key, (stype, rows) in sorted(dut.items()):
+        ref = cells.get(f"{key[0]}:{key[1]}")
+        if ref is None or len(ref) != len(rows):
+            continue
+        ref = np.array([complex(a, b) for a, b in ref])
+        got = np.array([c for c, _ in rows])
+        marks = np.array([m for _, m in rows])
+        dist = np.abs(got - ref) ** 2
+        limit = max(20.0 * float(np.median(dist)), 0.05)
+        unpaired = (marks & MARK_SPLIT) != 0
+        marked += int(np.sum(unpaired))
+        bad = np.nonzero((dist > limit) & ~unpaired)[0]
+        wrong += [(key, int(i), float(dist[i])) for i in bad]
+        compared += len(rows)
+        symbols += 1
+    figure(f"cells against the receiver's: {compared} cells of {symbols} symbols compared, "
+           f"{len(wrong)} wrong, {marked} marked as equalized unpaired")
+    if symbols == 0:
+        fail("no symbol common to the block's cell port and the receiver")
+    elif wrong:
+        key, index, dist = wrong[0]
+        fail(f"{len(wrong)} cells far from the receiver's Alamouti combine without a mark, first "
+             f"frame {key[0]} symbol {key[1]} cell {index} at distance {dist:.3f}")
 
 
 def compare_loss(spec, sim_text, count, figure, fail):
@@ -1743,6 +2100,9 @@ def run_model(build, ch, rate, adc_w, spec):
         return {"error": "no ADC samples dumped", "p1": []}
     default_rate = bol_rx.ELEM_RATE
     bol_rx.ELEM_RATE = rate
+    if spec.get("cp_run"):
+        first, count = spec["cp_run"]
+        bol_rx.EXTRA_CP[:] = list(range(first, first + count))
     bol_rx.DECIM = bol_rx.ADC_RATE / rate
     try:
         frontend = (FRONTEND["dc"], FRONTEND["iq_gain_db"], FRONTEND["iq_phase_deg"], adc_w)
@@ -1765,8 +2125,12 @@ def run_model(build, ch, rate, adc_w, spec):
                               frontend=frontend, sampling_ppm=spec["sro_ppm"],
                               genie_offset=spec["cfo"])
         tap_path = os.path.join(build, "taps_model.npz") if spec.get("taps") else None
+        keep = bool(spec.get("cell_check")) or "mer_table" in spec
+        step = None
+        if spec.get("cfo_step"):
+            step = (spec["step_sample"], spec["cfo_step"][1])
         return bol_rx.run(adc, os.path.join(build, f"tx_ch{ch}.txt"), advance_div=WINDOW_ADVANCE_DIV,
-                          frontend=frontend, tap_path=tap_path)
+                          frontend=frontend, tap_path=tap_path, keep_cells=keep, offset_step=step)
     except (ValueError, IndexError, KeyError, ZeroDivisionError, TypeError) as err:
         return {"error": f"the model stopped: {type(err).__name__}: {err}", "p1": []}
     finally:
