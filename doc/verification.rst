@@ -412,6 +412,34 @@ nothing of a lost frame after the loss          no symbol of a frame on air when
                                                 the loss leaves after that moment
 ==============================================  =====================================================
 
+The scoreboard reads ``TUSER`` at 48 bits, so that the marks reserved above
+the 40 tag bits are seen once the port carries them. While the port is 40
+bits wide they read as zero, that is, unmarked. The marks and the rules that
+use them are listed below.
+
+==============================================  =====================================================
+Rule                                            Check
+==============================================  =====================================================
+full-scale CSI (bit 40, CSI invalid)            every cell at CSI ``0xFFFF`` on either port is
+                                                counted apart when bit 40 is clear, with the tag of
+                                                the first such cell, whether or not its symbol
+                                                matches a sent one
+MISO cell equalized unpaired (bit 41)           written to the cell dump beside the CSI; a cell
+                                                with it set is left out of the per-cell check of
+                                                section 5.8
+DVB-T partial frame (bit 42)                    after a realigning ``C_TALIGN`` write the symbols of
+                                                the old alignment are dropped, the partial frame
+                                                runs from the first symbol flagged ``discont`` to
+                                                the next symbol 0, and each of its cells must carry
+                                                bit 42; the frame offset is then found again, once
+acquisition P2 before ``EV_L1_READY``           a P2 symbol whose first cell leaves on the L1 port
+                                                while ``ctl_acq`` is high carries the P1 fraction
+                                                error and is not usable for L1 (control unit
+                                                specification, section 2); one that follows no sent
+                                                symbol is counted, not failed, and the FEF tests
+                                                fail on the count
+==============================================  =====================================================
+
 The two configuration signals are read from nets of the top level. After a
 reset the scoreboard matches the first symbol again, because the frame
 counter restarts.
@@ -496,9 +524,9 @@ Test                         Stimulus                                           
 ``sync_50ppm_minus_1k``      1K and 32K, -50 ppm, -20 carriers                     as above
 ``doppler_1k``               -3 dB echo at 16 samples with 20 Hz Doppler           lock kept, MER printed
 ``phase_noise_1k``           Wiener phase noise of 30 Hz linewidth                 lock kept, MER printed
-``loss_return_1k``           1K and 32K, locked at +50 spacings, signal cut from   section 5.2
-                             5.5 frames for 5.2 frames, back at -40.3 spacings
-                             and 5,000 samples later
+``loss_return_1k``           1K and 32K, locked at +50 spacings, signal cut from   section 5.2; at 1K both timeouts
+                             5.5 frames for 5.2 frames, back at -40.3 spacings     read back as off after every
+                             and 5,000 samples later                               bring-up
 ``loss_return_hold_1k``      as above, both output ports held low from 5.45        section 5.2
                              frames for one frame
 ``loss_return_reset_1k``     as above, core reset 20,000 cycles after the first    section 5.2
@@ -525,9 +553,9 @@ Test                         Stimulus                                           
                                                                                    carriers that are data in every
                                                                                    symbol of the period the median of
                                                                                    table MER minus the MER of its
-                                                                                   cells within 0.1 dB; median
-                                                                                   difference to the decision-directed
-                                                                                   receiver printed
+                                                                                   cells within 0.1 dB; table MER
+                                                                                   against the receiver's over the
+                                                                                   same period (section 5.8)
 ``mer_carrier_open_1k``      as ``mer_carrier_1k`` with one MER period longer      as ``mer_carrier_1k``, and on the
                              than the run (``C_MERCFG`` 65,535), ``TBL_MER`` read  carriers that are data in every
                              right after a symbol has left the port, with the      symbol the median of table MER
@@ -893,6 +921,100 @@ Test                       Stimulus                                         Targ
 
 The TPS parity bits are not sent, so a TPS decode is checked only against the
 fields sent.
+
+5.8 Corruption and hang tests
+-----------------------------
+
+The tests below check that no cell leaves wrong without a mark and that no
+acquisition waits for the lock timeout. Each runs on the one-channel build
+(``--build NCH=1``), prints its figures beside the float receiver's, and
+applies the scoreboard rules of section 4 with the marks given there.
+
+===============================  ================================================  ====================================
+Test                             Stimulus                                          Targets beyond the invariants
+===============================  ================================================  ====================================
+``csi_causal_1k``                25 dB SNR, causal time filter (``CFG_CAUSAL``)    mean CSI per symbol type within
+                                                                                   0.5 dB of the receiver's mean
+                                                                                   per-cell SNR
+``csi_causal_dy4_1k``            as ``csi_causal_1k`` with ``Dy`` 4                as ``csi_causal_1k``
+``csi_high_snr_1k``              45 dB SNR                                         as ``csi_causal_1k``, and no cell
+                                                                                   at full-scale CSI without the
+                                                                                   CSI-invalid mark
+``csi_restart_1k``               as ``loss_return_hold_1k``, so the channel        no cell at full-scale CSI without
+                                 restarts at bring-up and after the return         the CSI-invalid mark on either port
+``cp_half_carrier_1k``           25 dB SNR, carrier offset +10.5 carriers, whose   lock with both timeouts off, no
+                                 fraction is half a carrier                        ``EV_LOSS`` after the first lock, P1
+                                                                                   offset within 0.1 spacings
+``cp_step_half_1k``              25 dB SNR, +10 carriers, stepping by +0.5         lock with both timeouts off, no
+                                 carriers at 1.08 frames, after the P1 that the    ``EV_LOSS`` after the first lock,
+                                 first acquisition measures and before the P2      carrier word within 0.1 carriers of
+                                 symbols of its CP check, so the residual there    +10.5 at the end; the receiver is
+                                 is half a carrier                                 given the step
+``fef_phase_unknown_miss_1k``    ``CFG_FEFINT`` 4, FEF parts of 20,000 samples,    section 5.3, no ``EV_LOSS`` after
+                                 the P1 of FEF part 0 blanked, so the first FEF    the first lock, no symbol on either
+                                 P1 after the configuration load (at the start     port that follows no sent symbol
+                                 of frame 3) is missed with no FEF P1 decoded
+                                 before it
+``fef_miss_acq_1k``              a FEF part of 20,000 samples after every frame,   as ``fef_phase_unknown_miss_1k``
+                                 the P1 of FEF parts 0 and 1 blanked during
+                                 acquisition
+``fef_long_miss_1k``             FEF parts of 40,000 samples after every two       section 5.3, lock kept (no
+                                 frames, the P1 of FEF part 3 blanked at lock      ``EV_LOSS`` at all), no symbol on
+                                                                                   either port that follows no sent
+                                                                                   symbol
+``dvbt_talign_move_2k``          DVB-T 2K, guard 1/32, 25 dB SNR; the first        no cell of the partial frame
+                                 ``C_TALIGN`` names its symbol five positions      unmarked, every cell from the next
+                                 late, and once a symbol numbered 30 to 39 of      frame start on exactly once and in
+                                 the wrongly aligned frame has left, the stand-in  order, lock and TPS as the other
+                                 names it at its true position                     DVB-T tests
+``miso_backpressure_1k``         ``miso_switch_1k`` with both ports ready 60 % of  as ``miso_switch_1k``, and every
+                                 cycles and held low for 6,000 cycles in every     data cell of the cell port within
+                                 16,000                                            the per-cell limit of the
+                                                                                   receiver's Alamouti combine
+``miso_cp_run_1k``               ``miso_switch_1k`` with continual pilots added    as ``miso_backpressure_1k``, cells
+                                 on carriers 400 to 407 of every table set, so     marked as split left out
+                                 the pair around them has nine or more carriers
+                                 between its cells in about half the symbols
+===============================  ================================================  ====================================
+
+The CSI tests compare the mean CSI with the receiver's per-cell channel SNR,
+as the interface specification (section 3.1) defines CSI. At 45 dB the
+block's own cells reach about 41 dB (``csi_high_snr_1k``), so a CSI that
+follows the noise the block sees at its pilots would read below the
+channel's SNR by the block's own implementation noise.
+
+The per-cell MISO check compares each cell with the receiver's cell of the
+same symbol. A cell of an Alamouti pair equalized alone lies about
+``|H2 / H1|^2`` times the power of the other cell of the pair from the
+combine, while the two receivers' estimates differ only by their own
+noise. A cell fails when its distance exceeds both 20 times the median
+distance of its symbol and 0.05 of the unit power. With exponentially
+distributed distances, noise alone passes 20 median distances (about 14
+means) with a probability near ``e^-14`` a cell.
+
+The equalizer splits a pair when seven or more carrier beats lie between its
+cells (equalizer specification, section 3.2), and a held output port delays
+whole symbols but adds no beat between two cells of one symbol. The carrier
+gap of ``miso_cp_run_1k`` therefore reaches the split, while
+``miso_backpressure_1k`` checks that backpressure alone splits none.
+
+The check of ``TBL_MER`` against the receiver uses the last complete period
+read by ``mer_carrier_1k``, the ``C_MERCFG`` symbols (M, 16 here) that had
+left the port when the table was read. The receiver's decision-directed
+errors of the same symbols give its per-carrier MER, on the carriers that are
+data in every symbol of the period. Each carrier's figure is the error energy
+of M cells. With complex Gaussian noise that energy is a sum of M
+exponential terms, whose relative spread is ``1 / sqrt(M)``, so one MER
+estimate spreads by about ``10 / ln(10) / sqrt(M)`` dB, 1.09 dB at M of 16.
+The difference of the block's and the receiver's figure is bounded as if the
+two were independent, although both see the same noise, which makes the
+limits loose rather than tight. A carrier fails beyond four times the spread
+of that difference (6.1 dB at M of 16). The median over K carriers spreads by
+about ``1.25 sqrt(2 / K)`` times the spread of one estimate, and it fails
+beyond the requirements' 0.2 dB plus three times that spread (0.42 dB at K
+near 700). A table read across two periods, or over part of one, moves every
+carrier by ``10 log10`` of the ratio of the symbols counted to the symbols
+assumed, 3 dB for half a period, which the median check catches.
 
 6 Results
 =========

@@ -1020,6 +1020,12 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     first = p1[0]
     log2n = tables.S2_LOG2[(first["s2"] >> 1) & 7]
     frame_start = first["start"]
+    # a known step is removed before the guard gives the fine offset
+    if offset_step is not None:
+        start = min(max(int(round(offset_step[0] - origin)), 0), len(r))
+        r = r.copy()
+        r[start:] = r[start:] * np.exp(-2j * np.pi * offset_step[1] *
+                                       np.arange(len(r) - start) / (1 << log2n))
     guard, gi_metric, fine = guard_detect(r, frame_start + 2048, log2n,
                                           p1_starts=[det["start"] for det in result["p1"]])
     n = 1 << log2n
@@ -1031,10 +1037,6 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     result.update({"log2n": log2n, "guard": guard, "gi_metric": gi_metric,
                    "offset_carriers": float(total), "offset_p1": float(offset)})
     r = r * np.exp(-2j * np.pi * total * np.arange(len(r)) / n)
-    if offset_step is not None:
-        start = min(max(int(round(offset_step[0] - origin)), 0), len(r))
-        r[start:] = r[start:] * np.exp(-2j * np.pi * offset_step[1] *
-                                       np.arange(len(r) - start) / n)
 
     # L1 from the first P2 symbol, window placed on the first path
     advance = max(guard // advance_div, 1)

@@ -349,6 +349,7 @@ module bol_tb;
       l1_beats++;
       if (l1_tid >= NCH) $error("L1 port TID %0d out of range", l1_tid);
       else begin
+        sb_l1[l1_tid].in_acq = (dut.ctl_acq[l1_tid] === 1'b1);
         sb_l1[l1_tid].beat(l1_tdata, 48'(l1_tuser), l1_tlast);
         l1_data_q[l1_tid].push_back(l1_tdata);
         l1_user_q[l1_tid].push_back(48'(l1_tuser));

@@ -838,6 +838,8 @@
                test_name, c, sb_cell[c].csi_full_unmarked, sb_cell[c].csi_full_symbols,
                sb_l1[c].csi_full_unmarked, sb_l1[c].csi_full_symbols,
                sb_cell[c].csi_full_marked + sb_l1[c].csi_full_marked);
+      $display("FIGURE %s ch%0d acquisition P2 symbols before EV_L1_READY that follow no sent symbol %0d",
+               test_name, c, sb_l1[c].acq_unusable);
       if (sb_cell[c].csi_full_first != "")
         $display("FIGURE %s ch%0d first unmarked full-scale CSI on the cell port at %s", test_name,
                  c, sb_cell[c].csi_full_first);

@@ -95,6 +95,12 @@ package bol_tb_sb_pkg;
     bit        partial_seen;
     // the frame offset may change once at a realignment
     bit        offset_may_change;
+    // Acquisition P2 symbols that leave before EV_L1_READY carry the P1
+    // fraction error and are not usable (bol_ctl specification, section 2),
+    // so their content is counted, not failed. in_acq is set with each beat.
+    bit        in_acq;
+    bit        cur_acq;
+    int        acq_unusable;
 
     function new(string name_in, int channel_in, bol_tb_tx tx_in);
       name = name_in;
@@ -142,6 +148,7 @@ package bol_tb_sb_pkg;
         cur_stype = stype;
         cur_disc  = user[OU_DISC_LSB];
         cur_miso  = user[OU_MISO_LSB];
+        cur_acq   = in_acq;
       end
       if (user[OU_MISO_LSB] != cur_miso) miso_mixed++;
       cur_cells.push_back(c);
@@ -324,6 +331,12 @@ package bol_tb_sb_pkg;
             end
           end
         end
+        if ((best == null || median_error(best) > content_floor(best)) && cur_acq &&
+            name == "l1") begin
+          acq_unusable++;
+          clear();
+          return;
+        end
         if (best == null || median_error(best) > content_floor(best)) begin
           fail($sformatf("symbol f%0d s%0d type %0d with %0d cells follows no sent symbol",
                          cur_frm, cur_sym, cur_stype, cur_cells.size()));
@@ -425,7 +438,8 @@ package bol_tb_sb_pkg;
         p = p / sent.size();
         e = median_error(rec);
         sym_mer = (e > 0.0) ? 10.0 * $log10(p / e) : 99.0;
-        if (e > content_floor(rec))
+        if (e > content_floor(rec) && cur_acq && name == "l1") acq_unusable++;
+        else if (e > content_floor(rec))
           fail($sformatf("symbol f%0d s%0d cells do not follow the sent ones (median MER %0.1f dB)",
                          f, cur_sym, sym_mer));
       end

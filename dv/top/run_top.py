@@ -1750,14 +1750,23 @@ def compare_port_clean(sim_text, figure, fail):
     """No symbol on either port whose cells follow no sent symbol.
 
     The scoreboard reports at most 20 faults a port, so the count is a floor
-    once it reaches 20.
+    once it reaches 20. Acquisition P2 symbols that leave before EV_L1_READY
+    are not failed by the scoreboard and are counted here.
     """
     faults = PORT_FAULT.findall(sim_text)
     by_port = {"cell": 0, "l1": 0}
     for port, *_ in faults:
         by_port[port] += 1
+    # acquisition P2 symbols before EV_L1_READY are counted apart by the
+    # scoreboard, and here they count too, since FEF samples may be among them
+    early = find(r"acquisition P2 symbols before EV_L1_READY that follow no sent symbol (\d+)",
+                 sim_text)
     figure(f"symbols that follow no sent symbol: {by_port['cell']} on the cell port, "
-           f"{by_port['l1']} on the L1 port")
+           f"{by_port['l1']} on the L1 port, {early} acquisition P2 symbols before EV_L1_READY")
+    if early is None:
+        fail("acquisition P2 figure missing from the simulation log")
+    elif int(early):
+        fail(f"{early} acquisition P2 symbols before EV_L1_READY follow no sent symbol")
     if faults:
         port, frm, sym, what = faults[0]
         fail(f"{len(faults)} symbols left that follow no sent symbol (FEF samples or misplaced "
