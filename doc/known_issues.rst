@@ -10,7 +10,8 @@ so ``make test`` runs them and reports them apart without failing.
 ``dvbt_awgn_2k_g4``, ``dvbt_echo_2k``, ``miso_awgn_32k``, ``miso_late_tx2_1k``,
 ``miso_noiseless_32k``, ``echo_inside_guard_32k``, ``echo_past_guard_32k``,
 ``t2_mer_noiseless_32k``, ``sfn_pre_echo_32k``, ``t2_awgn_32k``,
-``sync_50ppm_plus_32k`` and ``sync_50ppm_minus_32k`` belong to the full suite
+``sync_50ppm_plus_32k``, ``sync_50ppm_minus_32k``, ``csi_restart_1k``,
+``fef_phase_unknown_miss_1k`` and ``dvbt_talign_move_2k`` belong to the full suite
 (``make test SUITE=full``), the others to the CI suite.
 
 .. list-table::
@@ -172,6 +173,40 @@ so ``make test`` runs them and reports them apart without failing.
        and the stand-in, with timeouts off, waits to the watchdog. Acquisition
        does not correct a wrong first P1 timing from the later P1s, and the
        same seed passed before only because its first P1 came earlier.
+   * - ``csi_high_snr_1k``
+     - At 45 dB SNR the CSI of every cell of both ports saturates at 36.12 dB
+       (50,095 cells at full scale without a mark) against the receiver's
+       per-cell channel SNR of 45.0 dB, 8.9 dB low for P2 and data. The
+       block's own data cells reach 40.8 dB, so a CSI that follows the noise
+       seen at the pilots would still read about 4 dB below the channel SNR
+       that the test takes as its reference.
+   * - ``cp_step_half_1k``
+     - No hang: with half a carrier left at the CP check the CP is found at
+       once and lock comes at 10.43 ms. The channel then locks with the
+       carrier word at +10.613 carriers against +10.5 and keeps it to the end
+       (+10.611), so P2 and data MER are 11.0 and 12.1 dB, 12.0 dB below the
+       receiver that is given the step. The tracking loops do not pull in the
+       0.11-carrier error.
+   * - ``dvbt_talign_move_2k``
+     - After the realigning ``C_TALIGN`` write (tag frame 2, symbol 30, named
+       at position 25) the 39 symbols of the partial frame (tag frame 3,
+       symbols 29 to 67, 58,946 cells) leave the cell port as data with no
+       mark. The four symbols of the old alignment still in the pipeline and
+       the complete frame after the partial one pass every scoreboard rule.
+   * - ``fef_phase_unknown_miss_1k``
+     - The frame configuration (``CFG_FEFINT`` 4) loads before the blanked P1
+       of FEF part 0, and before lock 20 P2 symbols on the L1 port (tags
+       frame 4 to 6, 14.1 to 20.7 ms) match no sent symbol. ``EV_FEF`` fires
+       at 23.86 ms in the middle of sent frame 6, a FEF slot counted from the
+       guessed phase. Lock comes at 31.05 ms after the FEF P1 of part 1, and
+       from then on every frame and the next FEF part pass. With
+       ``CFG_FEFINT`` 3 (configuration loaded after the start of frame 2, so
+       FEF part 0 follows the slot the guess gives it) the same test passed.
+   * - ``csi_restart_1k``
+     - 37 cells of the first P2 symbol after the bring-up (tag frame 1, symbol
+       4, discontinuity flag set) leave the L1 port at full-scale CSI with no
+       mark. The first symbol after the restart that follows the loss of
+       signal gave none in this run.
 
 2 Targets Not Met or Not Measured
 =================================
@@ -325,7 +360,12 @@ Front end and acquisition:
   phasor sum empty, and the fraction is then zero.
 * Near half a carrier of residual offset, the CP check can miss its margin on
   every sweep. ``bol_ctl`` then stays in its window step until
-  ``CTL_TOUT_LOCK``, which the testbench sets to zero.
+  ``CTL_TOUT_LOCK``, which the testbench sets to zero. No top-level test has
+  shown the hang. An offset of +10.5 carriers is measured by P1 to within
+  0.002 carriers, so nothing is left for the CP check and
+  ``cp_half_carrier_1k`` passes. A step of half a carrier between the P1 and
+  the CP check (``cp_step_half_1k``) gives a lock with the carrier word 0.11
+  carriers off instead (section 1).
 * A CP pair that spans a P1 counts toward the CP collapse. At 16K and 32K
   that is one pair in five.
 * ``trk_cp_memory_full`` gives a drift error of 7,481 LSB against 129 with
@@ -340,7 +380,10 @@ Front end and acquisition:
 * Before lock with a guessed FEF phase, a missed FEF P1 releases the FEF
   part's windows and their P2 symbols reach the L1 port. A FEF P1 decoded
   outside a gate also counts as knowing the phase, so lock can be declared
-  with the flywheel out of step (design review W1).
+  with the flywheel out of step (design review W1). ``fef_phase_unknown_miss_1k``
+  shows the first part (section 1). In its run the lock still came in step,
+  after a FEF P1 decoded in a gate, and ``fef_miss_acq_1k`` (both FEF P1s of
+  the acquisition missed at ``CFG_FEFINT`` 1) passed.
 * The wait for a FEF P1 before lock can exceed ``CTL_TOUT_LOCK`` at long FEF
   intervals, and a FEF part longer than the 16,384-sample hold-off with its
   FEF P1 missed restarts the channel (design review W2).
@@ -391,8 +434,8 @@ Guard decision and DVB-T:
 * In DVB-T, ``EV_CP_FOUND`` can repeat while the pilot phase is
   unconfirmed. ``C_TALIGN`` names a symbol only within 255 frames and 4,095
   symbols of it. The cells of a partial frame after a disagreeing
-  ``C_TALIGN`` write leave as data of an unlocked frame, and no top-level
-  test checks how they are treated. A further write before a pending partial
+  ``C_TALIGN`` write leave as data of an unlocked frame with no mark
+  (``dvbt_talign_move_2k``). A further write before a pending partial
   frame starts is covered by assertions only.
 * When three symbols in a row are dropped the pilot-phase reference lies
   four symbols back and that symbol casts no vote. The first symbol after a
@@ -418,7 +461,11 @@ Registers and tables:
   Firmware captures a long symbol in parts by stepping ``G_CON_K0``.
 * ``C_CTRL.STOP_TABLES`` is writable but has no function.
 * ``TBL_MER`` has no snapshot of a complete period, so a read may span a
-  partial period; ``mer_carrier_1k`` prints its median and does not check it.
+  partial period. ``mer_carrier_1k`` reads the table between the last symbol
+  of a period and the next counted symbol, the only time a complete period
+  can be read, and there checks it against the receiver over the same 16
+  symbols (median -0.05 dB, limit 0.42 dB, no carrier beyond 6.1 dB). A read
+  at any other time is not tested against the receiver.
 * ``EV_SIG_LOSS``, ``EV_FIFO_OVF`` and the table timeout are not covered by
   the interrupt-line tests: the first is not provoked by them, the second
   cannot be provoked at the top level, and no stimulus keeps a table owner
@@ -442,18 +489,24 @@ Channel estimation, MISO and CSI:
   samples late. The MISO noise factors come from the own-class taps and were
   not checked against CSI.
 * The noise factors are computed for the non-causal time filter with the Dy
-  in each image's header. In causal mode CSI is about 1.15 dB high.
+  in each image's header. In causal mode CSI is about 1.15 dB high by that
+  reasoning. At the top level with ``Dy`` 2, 25 dB SNR and two frames,
+  ``csi_causal_1k`` measured +0.40 dB (P2) and +0.24 dB (data) against the
+  receiver's per-cell SNR, within the 0.5 dB target.
 * The noise factor is stored per Wiener bank but depends on the pilot
   amplitudes, Dy and the time filter. With amplitudes of the standard's 8K
   shape CSI is about 2.7 dB high. In DVB-T all continual pilots sit at one
   phase, which moves CSI by about 0.5 dB.
 * CSI counts the interpolation error at the continual pilots as noise, so it
   reads low under a 0 dB echo (``csi_echo_1k``). CSI saturates at 36.1 dB,
-  below the 40 dB operating range. In the first symbol after a restart the
-  cells below its first continual pilot carry full-scale CSI and the others
-  follow that symbol's own pilots. In a CSI-weighted combine those
-  full-scale cells weigh about ten times more than later cells (found by
-  reasoning, not tested).
+  below the 40 dB operating range (``csi_high_snr_1k``). In the first symbol
+  after a restart the cells below its first continual pilot carry full-scale
+  CSI and the others follow that symbol's own pilots (``csi_restart_1k``). In
+  a CSI-weighted combine those full-scale cells weigh about ten times more
+  than later cells (found by reasoning, not tested). In DVB-T,
+  ``dvbt_talign_move_2k`` counted 1,769 TPS cells in 116 symbols of the L1
+  port and 10 data cells of the first locked symbol at full-scale CSI, which
+  no DVB-T test checks.
 * After a restart, symbols of the old generation may take the factor of a
   newly loaded bank. A factor written as a sign-extended coefficient becomes
   0 or is clamped to 1.0, factors cannot be read back, and the cell tag has

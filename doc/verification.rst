@@ -962,6 +962,8 @@ Test                             Stimulus                                       
                                  frames, the P1 of FEF part 3 blanked at lock      ``EV_LOSS`` at all), no symbol on
                                                                                    either port that follows no sent
                                                                                    symbol
+``fef_long_miss_acq_1k``         as ``fef_long_miss_1k`` with the P1 of FEF part   as ``fef_long_miss_1k``
+                                 0 blanked instead, during the wait for L1
 ``dvbt_talign_move_2k``          DVB-T 2K, guard 1/32, 25 dB SNR; the first        no cell of the partial frame
                                  ``C_TALIGN`` names its symbol five positions      unmarked, every cell from the next
                                  late, and once a symbol numbered 30 to 39 of      frame start on exactly once and in

@@ -325,12 +325,15 @@ TESTS = {
     # The carrier offset steps by half a carrier at 1.08 frames, after the P1
     # that the first acquisition measures and before the P2 symbols that its
     # CP check takes, so the residual at the CP check is half a carrier.
-    # cfo_step: (frames, carriers); the receiver is given the step.
+    # cfo_step: (frames, carriers); the receiver is given the step, so its
+    # data MER is held to the synchronization target of 0.5 dB from a genie
+    # receiver.
     "cp_step_half": {
         "args": ["+snr=25"],
         "cfo_p1": 10.0,
         "cfo_step": (1.08, 0.5),
         "frames": 2,
+        "mer_model": {"data": 0.5},
         "no_loss_after_lock": True,
         "timeouts_off": True,
     },
@@ -456,6 +459,18 @@ TESTS = {
         "args": ["+snr=25", "+fef_int=2", "+fef_len=40000", "+blank_fef_p1=3"],
         "frames": 5,
         "fef": True,
+        "keep_lock": True,
+        "port_clean": True,
+        "extra_frames": 3,
+    },
+    # The same FEF parts with the P1 of FEF part 0 missed during acquisition,
+    # in the wait for L1, where the windows run on into the FEF part: the
+    # channel must not restart at all.
+    "fef_long_miss_acq": {
+        "args": ["+snr=25", "+fef_int=2", "+fef_len=40000", "+blank_fef_p1=0"],
+        "frames": 4,
+        "fef": True,
+        "misses_at_lock": 0,
         "keep_lock": True,
         "port_clean": True,
         "extra_frames": 3,
