@@ -970,7 +970,7 @@ Test                             Stimulus                                       
                                  the wrongly aligned frame has left, the stand-in  order, lock and TPS as the other
                                  names it at its true position                     DVB-T tests
 ``miso_backpressure_1k``         ``miso_switch_1k`` with both ports ready 60 % of  as ``miso_switch_1k``, and every
-                                 cycles and held low for 6,000 cycles in every     data cell of the cell port within
+                                 cycles and held low for 6,000 cycles in every     data cell of the MISO frames within
                                  16,000                                            the per-cell limit of the
                                                                                    receiver's Alamouti combine
 ``miso_cp_run_1k``               ``miso_switch_1k`` with continual pilots added    as ``miso_backpressure_1k``, cells
@@ -985,14 +985,18 @@ block's own cells reach about 41 dB (``csi_high_snr_1k``), so a CSI that
 follows the noise the block sees at its pilots would read below the
 channel's SNR by the block's own implementation noise.
 
-The per-cell MISO check compares each cell with the receiver's cell of the
-same symbol. A cell of an Alamouti pair equalized alone lies about
+The per-cell MISO check compares each data cell of a MISO frame with the
+receiver's cell of the same symbol. A cell of an Alamouti pair equalized alone lies about
 ``|H2 / H1|^2`` times the power of the other cell of the pair from the
 combine, while the two receivers' estimates differ only by their own
 noise. A cell fails when its distance exceeds both 20 times the median
 distance of its symbol and 0.05 of the unit power. With exponentially
 distributed distances, noise alone passes 20 median distances (about 14
-means) with a probability near ``e^-14`` a cell.
+means) with a probability near ``e^-14`` a cell. SISO frames are left out.
+In the first SISO frame after MISO the two receivers' band-edge cells differ
+by up to 0.14 of the unit power (``miso_backpressure_1k``, frame 6, symbols 8
+and 9, cells 749 to 756), with the receiver as often the further from the
+sent cell as the block.
 
 The equalizer splits a pair when seven or more carrier beats lie between its
 cells (equalizer specification, section 3.2), and a held output port delays

@@ -1798,7 +1798,7 @@ MARK_SPLIT = 1 << 1
 
 
 def compare_cells(build, model, figure, fail):
-    """Every data cell against the receiver's cell of the same symbol.
+    """Every data cell of a MISO frame against the receiver's cell of the same symbol.
 
     A cell of a MISO pair that the block equalized alone has an error against
     the Alamouti combine near |H2 / H1|^2 of the constellation power, while
@@ -1806,9 +1806,14 @@ def compare_cells(build, model, figure, fail):
     as wrong when its distance to the receiver's cell exceeds 20 times the
     median distance of its symbol, which noise alone passes with a
     probability of about e^-14 a cell, and 0.05 of the unit power. Cells
-    with the unpaired mark are counted apart.
+    with the split mark are counted apart. SISO frames are left out, because
+    the two receivers' estimates at the band edges differ by more than that
+    in the first SISO frames after MISO (up to 0.14 of the unit power in
+    miso_backpressure_1k, the receiver as often the further from the sent
+    cell as the block).
     """
     cells = model.get("cells", {})
+    tx_frames, _ = bol_rx.load_tx(os.path.join(build, "tx_ch0.txt"))
     dut = load_cells_marked(os.path.join(build, "cells_ch0.txt"))
     compared = 0
     symbols = 0
@@ -1816,7 +1821,7 @@ def compare_cells(build, model, figure, fail):
     marked = 0
     for key, (stype, rows) in sorted(dut.items()):
         ref = cells.get(f"{key[0]}:{key[1]}")
-        if ref is None or len(ref) != len(rows):
+        if ref is None or len(ref) != len(rows) or not tx_frames.get(key[0], {}).get("miso"):
             continue
         ref = np.array([complex(a, b) for a, b in ref])
         got = np.array([c for c, _ in rows])
@@ -1829,7 +1834,8 @@ def compare_cells(build, model, figure, fail):
         wrong += [(key, int(i), float(dist[i])) for i in bad]
         compared += len(rows)
         symbols += 1
-    figure(f"cells against the receiver's: {compared} cells of {symbols} symbols compared, "
+    figure(f"cells of MISO frames against the receiver's: {compared} cells of {symbols} symbols "
+           f"compared, "
            f"{len(wrong)} wrong, {marked} marked as equalized unpaired")
     if symbols == 0:
         fail("no symbol common to the block's cell port and the receiver")
