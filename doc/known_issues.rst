@@ -173,6 +173,12 @@ so ``make test`` runs them and reports them apart without failing.
        and the stand-in, with timeouts off, waits to the watchdog. Acquisition
        does not correct a wrong first P1 timing from the later P1s, and the
        same seed passed before only because its first P1 came earlier.
+   * - ``csi_causal_dy4_1k``
+     - Mean CSI of the P2 symbols +0.65 dB from the receiver's per-cell SNR
+       against 0.5 dB. The data symbols, which take the causal filter, meet it
+       at +0.15 dB. P2 symbols are estimated from their own pilots, so this is
+       the P2 shortfall of ``csi_awgn_1k`` (+0.56 dB) on another draw, not the
+       causal mode.
    * - ``csi_high_snr_1k``
      - At 45 dB SNR the CSI of every cell of both ports saturates at 36.12 dB
        (50,095 cells at full scale without a mark) against the receiver's
@@ -492,7 +498,8 @@ Channel estimation, MISO and CSI:
   in each image's header. In causal mode CSI is about 1.15 dB high by that
   reasoning. At the top level with ``Dy`` 2, 25 dB SNR and two frames,
   ``csi_causal_1k`` measured +0.40 dB (P2) and +0.24 dB (data) against the
-  receiver's per-cell SNR, within the 0.5 dB target.
+  receiver's per-cell SNR, within the 0.5 dB target, and with ``Dy`` 4
+  ``csi_causal_dy4_1k`` measured +0.15 dB on the data symbols.
 * The noise factor is stored per Wiener bank but depends on the pilot
   amplitudes, Dy and the time filter. With amplitudes of the standard's 8K
   shape CSI is about 2.7 dB high. In DVB-T all continual pilots sit at one

@@ -1194,6 +1194,10 @@ def compare_sync(spec, sim_text, model, dut, tx_frames, fefs, per_type_dut, per_
     advance = guard // WINDOW_ADVANCE_DIV
     guards = [n // 4, n * 19 // 128, n // 8, n * 19 // 256, n // 16, n // 32, n // 128]
 
+    # the timeouts first, since a run to the watchdog has no status figures
+    if spec.get("timeouts_off"):
+        compare_timeouts_off(sim_text, figure, fail)
+
     # estimates of the block beside the receiver's and the values sent
     end = find(r"at end guard hypothesis (\d+) found (\d+), FFT (\d+), window offset (-?\d+)",
                sim_text)
@@ -1318,8 +1322,6 @@ def compare_sync(spec, sim_text, model, dut, tx_frames, fefs, per_type_dut, per_
             fail(f"EV_LOSS at cycle {after[0]} after the lock at cycle {lock_at}")
     if spec.get("csi_full"):
         compare_csi_full(sim_text, figure, fail)
-    if spec.get("timeouts_off"):
-        compare_timeouts_off(sim_text, figure, fail)
     if spec.get("port_clean"):
         compare_port_clean(sim_text, figure, fail)
     if spec.get("cell_check"):
