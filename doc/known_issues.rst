@@ -193,6 +193,14 @@ so ``make test`` runs them and reports them apart without failing.
        (+10.611), so P2 and data MER are 11.0 and 12.1 dB, 12.0 dB below the
        receiver that is given the step. The tracking loops do not pull in the
        0.11-carrier error.
+   * - ``miso_cp_run_1k``
+     - With eight continual pilots on carriers 400 to 407, 44 data cells of the
+       MISO frames, the two cells of the pair around the run (carriers 399 and
+       408 or 409), leave without a mark and lie 0.27 to 1.45 of the unit
+       power from the sent cells, beyond the per-cell limit from the
+       receiver's combine. The receiver's own combine of that pair is 0.07 to
+       0.95 off as well, because the channels at carriers nine apart differ,
+       so such a pair can only be marked, not equalized right.
    * - ``dvbt_talign_move_2k``
      - After the realigning ``C_TALIGN`` write (tag frame 2, symbol 30, named
        at position 25) the 39 symbols of the partial frame (tag frame 3,
@@ -489,7 +497,8 @@ Channel estimation, MISO and CSI:
   pilot changes sign class between P2 and data symbols, which the CP phase of
   ``bol_trk`` sees as a step.
 * A MISO A cell whose B arrives seven or more beats later is equalized as
-  SISO, and so is its B; both are wrong.
+  SISO, and so is its B; both are wrong (``miso_cp_run_1k``). A held output
+  port does not cause it (``miso_backpressure_1k`` passes).
 * The float receiver's Alamouti combiner uses the channel of each cell's own
   carrier, which limits it to about 21.5 dB with the second transmitter 24
   samples late. The MISO noise factors come from the own-class taps and were
