@@ -400,7 +400,11 @@ Front end and acquisition:
   the acquisition missed at ``CFG_FEFINT`` 1) passed.
 * The wait for a FEF P1 before lock can exceed ``CTL_TOUT_LOCK`` at long FEF
   intervals, and a FEF part longer than the 16,384-sample hold-off with its
-  FEF P1 missed restarts the channel (design review W2).
+  FEF P1 missed restarts the channel (design review W2). No top-level run
+  has shown the restart. A FEF part of 40,000 samples with its P1 missed at
+  lock (``fef_long_miss_1k``) or in the wait for L1
+  (``fef_long_miss_acq_1k``) passed with no ``EV_LOSS``. The wait beyond
+  ``CTL_TOUT_LOCK`` is not tested.
 * The 2-bit generation can wrap after four restarts in quick succession
   while old symbols still drain at 32K, and old cells would then pass as
   current (design review W17).

@@ -1529,6 +1529,48 @@ The full-suite tests ``t2_mer_noiseless_16k``, ``t2_mer_echo_32k``,
 not run on this RTL, because each 32K run to the watchdog took 80 minutes
 of wall time on the shared machine.
 
+6.8 Corruption and hang tests
+-----------------------------
+
+The tests of section 5.8 were run once each on the RTL of this release, two
+at a time on the shared machine, ``loss_return_1k`` and ``mer_carrier_1k`` on
+the default build as registered and the others on the one-channel build.
+Processor time is the simulator's plus the receiver's, which the shared
+machine does not stretch as it does wall time. The results are listed below.
+
+=============================  ======  ==============================================================  =========
+Test                           Result  Figures                                                         Processor
+=============================  ======  ==============================================================  =========
+``csi_causal_1k``              pass    mean CSI +0.40 dB (P2) and +0.24 dB (data) from the per-cell    145 s
+                                       SNR
+``csi_causal_dy4_1k``          fail    +0.65 dB (P2) and +0.15 dB (data)                               108 s
+``csi_high_snr_1k``            fail    CSI 36.12 dB on every cell against 45.0 dB, 50,095 cells at     154 s
+                                       full scale; the block's data cells 40.8 dB
+``csi_restart_1k``             fail    37 cells of the first P2 symbol after bring-up at full scale,   356 s
+                                       none after the restart that follows the loss
+``cp_half_carrier_1k``         pass    P1 +10.5013 against +10.5, lock at 10.43 ms                     152 s
+``cp_step_half_1k``            fail    lock at 10.43 ms with the carrier word at +10.611 against       125 s
+                                       +10.5, data MER 12.1 dB, 12.0 dB below the receiver
+``fef_phase_unknown_miss_1k``  fail    20 P2 symbols on the L1 port before lock match no sent symbol;  364 s
+                                       lock at 31.05 ms in step; passed with ``CFG_FEFINT`` 3
+``fef_miss_acq_1k``            pass    lock at 17.0 ms, frames 3 to 7 delivered, no stray symbol       260 s
+``fef_long_miss_1k``           pass    the missed FEF P1 gives one ``EV_P1_MISS``, no ``EV_LOSS``,     297 s
+                                       frames 3 to 8 delivered
+``fef_long_miss_acq_1k``       pass    no ``EV_LOSS``, lock at 22.43 ms, frames 4 to 8 delivered,      318 s
+                                       no stray symbol
+``dvbt_talign_move_2k``        fail    partial frame of 39 symbols (58,946 cells) unmarked; the        599 s
+                                       complete frame after it passes
+``mer_carrier_1k``             pass    table minus receiver over the same 16 symbols: median           290 s
+                                       -0.05 dB (limit 0.42 dB), largest -3.48 dB at carrier 425
+                                       (limit 6.14 dB)
+``miso_backpressure_1k``       pass    23,974 MISO cells compared, none outside the limit              146 s
+``miso_cp_run_1k``             fail    44 cells of the pair around the run outside the limit,          142 s
+                                       none marked
+``loss_return_1k``             fail    both timeouts read back as off; no lock after the return to     502 s
+                                       the watchdog at 68.2 ms (Bolero-DEMOD Known Issues,
+                                       section 1)
+=============================  ======  ==============================================================  =========
+
 7 Not Built
 ===========
 
