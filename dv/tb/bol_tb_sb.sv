@@ -12,12 +12,12 @@ package bol_tb_sb_pkg;
   typedef cplx_t cplx_da[];
 
   // Cell marks above the 40 tag bits, read as zero while the port is 40 bits
-  // wide: CSI invalid, MISO cell equalized unpaired, cell of an unaligned
-  // DVB-T partial frame
-  localparam int MARK_CSI      = 40;
-  localparam int MARK_SPLIT = 41;
-  localparam int MARK_PARTIAL  = 42;
-  localparam bit [15:0] CSI_FULL = 16'hFFFF;
+  // wide: CSI invalid, MISO cell of a split pair, cell of an unaligned DVB-T
+  // partial frame
+  localparam int        MARK_CSI     = 40;
+  localparam int        MARK_SPLIT   = 41;
+  localparam int        MARK_PARTIAL = 42;
+  localparam bit [15:0] CSI_FULL     = 16'hFFFF;
 
   // ==========================================================================
   // Per-channel, per-port scoreboard
@@ -92,7 +92,6 @@ package bol_tb_sb_pkg;
     longint    partial_unmarked;
     longint    partial_marked;
     int        partial_old_dropped;
-    bit        partial_seen;
     // the frame offset may change once at a realignment
     bit        offset_may_change;
     // Acquisition P2 symbols that leave before EV_L1_READY carry the P1
@@ -267,7 +266,6 @@ package bol_tb_sb_pkg;
           int unmarked;
           unmarked = 0;
           foreach (cur_mark[i]) if (!cur_mark[i][MARK_PARTIAL-40]) unmarked++;
-          partial_seen = 1;
           partial_symbols++;
           partial_unmarked += unmarked;
           partial_marked += cur_mark.size() - unmarked;
