@@ -420,10 +420,11 @@ use them are listed below.
 ==============================================  =====================================================
 Rule                                            Check
 ==============================================  =====================================================
-full-scale CSI (bit 40, CSI invalid)            every cell at CSI ``0xFFFF`` on either port is
-                                                counted apart when bit 40 is clear, with the tag of
-                                                the first such cell, whether or not its symbol
-                                                matches a sent one
+full-scale CSI (bit 40, CSI invalid)            every cell at CSI ``0xFFFF`` (full scale of unsigned
+                                                Q12.4) or ``0x7BFF`` (largest binary16 value) on
+                                                either port is counted apart when bit 40 is clear,
+                                                with the tag of the first such cell, whether or not
+                                                its symbol matches a sent one
 MISO cell equalized unpaired (bit 41)           written to the cell dump beside the CSI; a cell
                                                 with it set is left out of the per-cell check of
                                                 section 5.8

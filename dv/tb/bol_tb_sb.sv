@@ -17,7 +17,10 @@ package bol_tb_sb_pkg;
   localparam int        MARK_CSI     = 40;
   localparam int        MARK_SPLIT   = 41;
   localparam int        MARK_PARTIAL = 42;
+  // Full scale of the CSI field in unsigned Q12.4, and the largest finite
+  // binary16 value, which reads as 33.0 dB in Q12.4 and never as full scale
   localparam bit [15:0] CSI_FULL     = 16'hFFFF;
+  localparam bit [15:0] CSI_FULL_F16 = 16'h7BFF;
 
   // ==========================================================================
   // Per-channel, per-port scoreboard
@@ -155,7 +158,7 @@ package bol_tb_sb_pkg;
       cur_mark.push_back(user[47:40]);
 
       // A cell at full-scale CSI must carry the CSI-invalid mark
-      if (data[OUT_CSI_LSB+:16] == CSI_FULL) begin
+      if (data[OUT_CSI_LSB+:16] == CSI_FULL || data[OUT_CSI_LSB+:16] == CSI_FULL_F16) begin
         if (user[MARK_CSI]) csi_full_marked++;
         else begin
           csi_full_unmarked++;
