@@ -536,8 +536,9 @@ MISO_TESTS = {
 # 512-tap class job at 1K and Dx 3, inside the main region, so the window
 # must stay on the first transmitter's path.
 # miso_switch with the output ports held 40 % of the time and stalled for
-# 6,000 cycles in every 16,000, so that equalizer passes stop with pairs
-# split. cell_check: every data cell against the receiver's own cell.
+# 6,000 cycles in every 16,000, so that the equalizer stops often between the
+# two cells of a pair. cell_check: every data cell of the MISO frames against
+# the receiver's own cell.
 MISO_TESTS["miso_backpressure"] = dict(
     MISO_TESTS["miso_switch"],
     args=MISO_TESTS["miso_switch"]["args"] + ["+ready_pct=60", "+stall_every=16000",
