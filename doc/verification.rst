@@ -1533,9 +1533,13 @@ of wall time on the shared machine.
 6.8 Corruption and hang tests
 -----------------------------
 
-The tests of section 5.8 were run once each on the RTL of this release, two
-at a time on the shared machine, ``loss_return_1k`` and ``mer_carrier_1k`` on
-the default build as registered and the others on the one-channel build.
+The tests of section 5.8 were run on the RTL of this release, two at a time
+on the shared machine, ``loss_return_1k`` and ``mer_carrier_1k`` on the
+default build as registered and the others on the one-channel build.
+``csi_causal_1k``, ``csi_high_snr_1k``, ``csi_restart_1k``,
+``cp_half_carrier_1k``, ``fef_long_miss_1k`` and ``fef_miss_acq_1k`` ran
+first on an earlier state of the testbench and again on the final one, with
+the same verdicts and figures.
 Processor time is the simulator's plus the receiver's, which the shared
 machine does not stretch as it does wall time. The results are listed below.
 
