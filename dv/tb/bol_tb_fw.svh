@@ -157,6 +157,12 @@
     wr(c, C_TRK0, (32'd8 << 20) | (trk_sco_ki << 15) | (trk_sco_kp << 10) | (trk_fll_ki << 5) | trk_fll_kp);
     wr(c, C_TRK1, (32'd64 << 8) | 32'd255);
     wr(c, C_TOUT, 32'd0);
+    begin
+      logic [31:0] tout;
+      rd(c, C_TOUT, tout);
+      $display("FIGURE %s ch%0d timeouts P1 %0d lock %0d (65,536-cycle units, 0 is off)", test_name,
+               c, tout[15:0], tout[31:16]);
+    end
     wr(c, C_LOSS, 32'd4);
     wr(c, C_MERCFG, arg_int("mercfg", 16));
     wr(c, C_EQCFG, 32'd4);
@@ -696,6 +702,8 @@
   task automatic fw_mer_table(int c);
     logic [31:0] period_first;
     logic [31:0] period_last;
+    logic [31:0] word_first;
+    logic [31:0] word_last;
     logic [31:0] words[];
     bit          err;
     int          fd;
@@ -817,6 +825,18 @@
       $display("FIGURE %s ch%0d symbols sent under a signal loss %0d, frame rematches %0d, symbols left unmatched %0d",
                test_name, c, sb_cell[c].faded_symbols + sb_l1[c].faded_symbols,
                sb_cell[c].resyncs + sb_l1[c].resyncs, sb_cell[c].unmatched + sb_l1[c].unmatched);
+      $display("FIGURE %s ch%0d full-scale CSI unmarked %0d cells in %0d symbols on the cell port, %0d cells in %0d symbols on the L1 port, marked invalid %0d",
+               test_name, c, sb_cell[c].csi_full_unmarked, sb_cell[c].csi_full_symbols,
+               sb_l1[c].csi_full_unmarked, sb_l1[c].csi_full_symbols,
+               sb_cell[c].csi_full_marked + sb_l1[c].csi_full_marked);
+      $display("FIGURE %s ch%0d acquisition P2 symbols before EV_L1_READY that follow no sent symbol %0d",
+               test_name, c, sb_l1[c].acq_unusable);
+      if (sb_cell[c].csi_full_first != "")
+        $display("FIGURE %s ch%0d first unmarked full-scale CSI on the cell port at %s", test_name,
+                 c, sb_cell[c].csi_full_first);
+      if (sb_l1[c].csi_full_first != "")
+        $display("FIGURE %s ch%0d first unmarked full-scale CSI on the L1 port at %s", test_name,
+                 c, sb_l1[c].csi_full_first);
       if (tx[c].fef_count > 0)
         $display("FIGURE %s ch%0d FEF parts sent %0d, frames sent %0d", test_name, c,
                  tx[c].fef_count, tx[c].frame);

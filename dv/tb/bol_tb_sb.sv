@@ -11,6 +11,17 @@ package bol_tb_sb_pkg;
 
   typedef cplx_t cplx_da[];
 
+  // Cell marks above the 40 tag bits, read as zero while the port is 40 bits
+  // wide: CSI invalid, MISO cell of a split pair, cell of an unaligned DVB-T
+  // partial frame
+  localparam int        MARK_CSI     = 40;
+  localparam int        MARK_SPLIT   = 41;
+  localparam int        MARK_PARTIAL = 42;
+  // Full scale of the CSI field in unsigned Q12.4, and the largest finite
+  // binary16 value, which reads as 33.0 dB in Q12.4 and never as full scale
+  localparam bit [15:0] CSI_FULL     = 16'hFFFF;
+  localparam bit [15:0] CSI_FULL_F16 = 16'h7BFF;
+
   // ==========================================================================
   // Per-channel, per-port scoreboard
   // ==========================================================================
@@ -68,6 +79,30 @@ package bol_tb_sb_pkg;
     // DVB-T acquisition: 1 drops every symbol, 2 drops symbols up to the
     // first symbol 0 after lock
     int        wait_frame;
+    // tags of the last beat, taken or dropped
+    int        last_frm;
+    int        last_sym;
+    // full-scale CSI, with and without the CSI-invalid mark
+    longint    csi_full_unmarked;
+    longint    csi_full_marked;
+    int        csi_full_symbols;
+    string     csi_full_first;
+    bit        cur_full;
+    // DVB-T realignment: 1 waits for the partial frame after a C_TALIGN
+    // write, dropping symbols of the old alignment, 2 is inside it
+    int        partial_state;
+    int        partial_symbols;
+    longint    partial_unmarked;
+    longint    partial_marked;
+    int        partial_old_dropped;
+    // the frame offset may change once at a realignment
+    bit        offset_may_change;
+    // Acquisition P2 symbols that leave before EV_L1_READY carry the P1
+    // fraction error and are not usable (bol_ctl specification, section 2),
+    // so their content is counted, not failed. in_acq is set with each beat.
+    bit        in_acq;
+    bit        cur_acq;
+    int        acq_unusable;
 
     function new(string name_in, int channel_in, bol_tb_tx tx_in);
       name = name_in;
@@ -100,6 +135,8 @@ package bol_tb_sb_pkg;
       sym   = user[OU_SYM_LSB+:SYM_W];
       stype = user[OU_STYPE_LSB+:STYPE_W];
       frm   = user[OU_FRM_LSB+:FRM_W];
+      last_frm = frm;
+      last_sym = sym;
       c.re  = real'($signed(data[OUT_I_LSB+:16])) / 4096.0;
       c.im  = real'($signed(data[OUT_Q_LSB+:16])) / 4096.0;
       if (cur_cells.size() != 0 && (frm != cur_frm || sym != cur_sym || stype != cur_stype)) begin
@@ -113,11 +150,27 @@ package bol_tb_sb_pkg;
         cur_stype = stype;
         cur_disc  = user[OU_DISC_LSB];
         cur_miso  = user[OU_MISO_LSB];
+        cur_acq   = in_acq;
       end
       if (user[OU_MISO_LSB] != cur_miso) miso_mixed++;
       cur_cells.push_back(c);
       cur_csi.push_back(csi_value(data[OUT_CSI_LSB+:16]));
       cur_flags.push_back(int'(user[OUT_USER_W-1:OU_INVALID_LSB]));
+
+      // A cell at full-scale CSI must carry the CSI-invalid mark
+      if (data[OUT_CSI_LSB+:16] == CSI_FULL || data[OUT_CSI_LSB+:16] == CSI_FULL_F16) begin
+        if (user[MARK_CSI]) csi_full_marked++;
+        else begin
+          csi_full_unmarked++;
+          if (!cur_full) begin
+            csi_full_symbols++;
+            if (csi_full_first == "")
+              csi_full_first = $sformatf("tag f%0d s%0d type %0d discont %0d cell %0d at cycle %0d",
+                                         frm, sym, stype, user[OU_DISC_LSB], cidx, now());
+          end
+          cur_full = 1;
+        end
+      end
       cur_last.push_back(last);
       cur_cidx.push_back(cidx);
       if (last) close_symbol();
@@ -191,6 +244,42 @@ package bol_tb_sb_pkg;
         return;
       end
 
+      // After a realignment the symbols of the old alignment still in the
+      // pipeline are dropped. The partial frame starts at the first symbol
+      // flagged as discontinuous and ends at the next symbol 0, which is
+      // matched again. Its cells may leave only with the partial-frame mark.
+      if (partial_state == 1) begin
+        if (cur_disc || cur_sym == 0) begin
+          partial_state = 2;
+          $display("%s ch%0d: %s at tag f%0d s%0d after %0d symbols of the old alignment", name,
+                   channel, (cur_sym == 0) ? "complete frame" : "partial frame", cur_frm,
+                   cur_sym, partial_old_dropped);
+        end else begin
+          partial_old_dropped++;
+          clear();
+          return;
+        end
+      end
+      if (partial_state == 2) begin
+        if (cur_sym == 0) begin
+          partial_state = 0;
+          offset_may_change = 1;
+          rematch();
+        end else begin
+          int unmarked;
+          unmarked = 0;
+          foreach (cur_mark[i]) if (!cur_mark[i][MARK_PARTIAL-40]) unmarked++;
+          partial_symbols++;
+          partial_unmarked += unmarked;
+          partial_marked += cur_mark.size() - unmarked;
+          if (unmarked != 0)
+            fail($sformatf("symbol f%0d s%0d of the partial frame left with %0d of %0d cells unmarked as data",
+                           cur_frm, cur_sym, unmarked, cur_mark.size()));
+          clear();
+          return;
+        end
+      end
+
       // The frame counter keeps running through a restart, but frames that
       // pass without a frame start are not counted, so the frame offset is
       // found again at the first symbol flagged as following lost data. That
@@ -209,7 +298,8 @@ package bol_tb_sb_pkg;
       // a new one since.
       if (partner != null && partner.have_offset &&
           (!have_offset || partner.match_count != partner_match_count)) begin
-        if (have_offset && partner.frame_offset != frame_offset && loss_cycle < 0)
+        if (have_offset && partner.frame_offset != frame_offset && loss_cycle < 0 &&
+            !offset_may_change)
           fail($sformatf("frame offset %0d became %0d on the %s port without a loss of lock",
                          frame_offset, partner.frame_offset, partner.name));
         if (have_offset) have_next = 0;
@@ -242,6 +332,12 @@ package bol_tb_sb_pkg;
             end
           end
         end
+        if ((best == null || median_error(best) > content_floor(best)) && cur_acq &&
+            name == "l1") begin
+          acq_unusable++;
+          clear();
+          return;
+        end
         if (best == null || median_error(best) > content_floor(best)) begin
           fail($sformatf("symbol f%0d s%0d type %0d with %0d cells follows no sent symbol",
                          cur_frm, cur_sym, cur_stype, cur_cells.size()));
@@ -266,7 +362,7 @@ package bol_tb_sb_pkg;
         if (rematch_pending) begin
           have_next = 0;
           rematch_pending = 0;
-          if (frame_offset != offset_before && loss_cycle < 0)
+          if (frame_offset != offset_before && loss_cycle < 0 && !offset_may_change)
             fail($sformatf("frame offset %0d became %0d at a discontinuity without a loss of lock",
                            offset_before, frame_offset));
         end
@@ -343,7 +439,8 @@ package bol_tb_sb_pkg;
         p = p / sent.size();
         e = median_error(rec);
         sym_mer = (e > 0.0) ? 10.0 * $log10(p / e) : 99.0;
-        if (e > content_floor(rec))
+        if (e > content_floor(rec) && cur_acq && name == "l1") acq_unusable++;
+        else if (e > content_floor(rec))
           fail($sformatf("symbol f%0d s%0d cells do not follow the sent ones (median MER %0.1f dB)",
                          f, cur_sym, sym_mer));
       end
@@ -413,6 +510,7 @@ package bol_tb_sb_pkg;
 
     function void clear();
       miso_mixed = 0;
+      cur_full = 0;
       cur_cells.delete();
       cur_csi.delete();
       cur_flags.delete();
