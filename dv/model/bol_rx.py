@@ -49,9 +49,15 @@ def tuner_gain(words):
     target = words / 16.0
     gain = np.empty_like(target)
     state = 20.0
-    for n in range(len(target)):
-        state += (target[n] - state) * alpha
-        gain[n] = state
+    # The word changes rarely, so each run of one word is a geometric decay
+    # towards it, taken in closed form.
+    edges = np.concatenate(([0], np.nonzero(np.diff(target))[0] + 1, [len(target)]))
+    for first, end in zip(edges[:-1], edges[1:]):
+        if end <= first:
+            continue
+        decay = (1.0 - alpha) ** np.arange(1, end - first + 1)
+        gain[first:end] = target[first] + (state - target[first]) * decay
+        state = gain[end - 1]
     return gain
 
 
@@ -96,14 +102,30 @@ def resample(x, sampling_ppm=0.0, half=168):
     taps = np.arange(-half + 1, half + 1)
     window = kaiser(2 * half + 1, 8.0)
     chunk = 8192
+
+    def kernel(frac):
+        tau = taps[None, :] - frac[:, None]
+        h = cutoff * np.sinc(cutoff * tau)
+        h *= np.interp(tau, np.arange(-half, half + 1), window)
+        return h
+
+    # Without a sampling offset the fraction takes a few values only, so the
+    # kernel of each is made once and every output row takes its own.
+    phases = None
+    if sampling_ppm == 0.0:
+        t = half + np.arange(count) * step
+        fracs = t - np.floor(t)
+        values, which = np.unique(fracs, return_inverse=True)
+        if len(values) <= 64:
+            phases = (kernel(values), which)
     for first in range(0, count, chunk):
         n = np.arange(first, min(first + chunk, count))
         t = half + n * step
         base = np.floor(t).astype(int)
-        frac = t - base
-        tau = taps[None, :] - frac[:, None]
-        h = cutoff * np.sinc(cutoff * tau)
-        h *= np.interp(tau, np.arange(-half, half + 1), window)
+        if phases is None:
+            h = kernel(t - base)
+        else:
+            h = phases[0][phases[1][n]]
         out[n] = np.sum(x[base[:, None] + taps[None, :]] * h, axis=1)
     origin = TX_ORIGIN + half / DECIM
     return out, origin
