@@ -24,7 +24,7 @@ include tools/synth.mk
 params = $(if $(filter default,$(1)),,$(subst $(comma), ,$(1)))
 comma := ,
 
-.PHONY: all lint elab test tables formal coverage mutants mutants-draw clean
+.PHONY: all lint elab test results tables formal coverage mutants mutants-draw clean
 
 all: lint elab test
 
@@ -59,6 +59,9 @@ ifneq ($(FFT)$(SEED),)
 else
 	python3 dv/run_tests.py --test '$(or $(TEST),*)' --suite $(SUITE)
 endif
+
+results:
+	python3 dv/results.py
 
 formal:
 	python3 dv/formal/run.py
