@@ -47,7 +47,8 @@ The findings are listed below.
      - Two active configuration banks. Every job carries its bank index, every
        unit reads the bank its symbol names, and a bank is freed when its last
        frame has left ``bol_cell``.
-     - ``csr_regs``, ``formal_csr_banks``, ``t2_pp_change_1k``, ``t2_fc_change_1k`` (the last fails, see the known issues)
+     - ``csr_regs``, ``formal_csr_banks``, ``t2_pp_change_1k``; ``t2_fc_change_1k``
+       (full suite)
    * - R3
      - Offset of 20.5 P1 spacings at 0 dB. Part A is transformed with its
        fractional offset, every P1 carrier splits over two bins and half the
@@ -56,8 +57,8 @@ The findings are listed below.
      - The P1 job loads part A through a rotator that removes the measured
        fractional offset.
      - ``p1_awgn`` (fractional parts near plus or minus 0.5 and the range edges);
-       ``p1_edge_hi_plus_1k``, ``p1_edge_hi_minus_1k``, ``p1_edge_lo_plus_1k``,
-       ``p1_edge_lo_minus_1k`` (top level)
+       ``p1_edge_hi_plus_1k`` (top level); ``p1_edge_hi_minus_1k``,
+       ``p1_edge_lo_plus_1k``, ``p1_edge_lo_minus_1k`` (top level, full suite)
    * - R4
      - Locked at +50 spacings, the signal is lost and returns at -40. The
        derotator keeps the old correction and part A appears at -90, outside
@@ -65,8 +66,9 @@ The findings are listed below.
      - high
      - Loss of lock restarts from step 1, which returns the derotator, Farrow
        and loop integrators to nominal. Measured offsets are added to nominal.
-     - ``ctl_sequence`` (unit); ``loss_return_1k`` (locked at +50 spacings, the signal
-       returns at -40.3), ``loss_return_32k`` (full suite)
+     - ``ctl_sequence`` (unit); ``loss_return_hold_1k`` (locked at +50 spacings, the
+       signal returns at -40.3, ports held for one frame); ``loss_return_1k``
+       (the same without the hold) and ``loss_return_32k`` (full suite)
    * - R5
      - A CW tone at signal power on an unused P1 carrier outweighs the carrier
        pattern in the integer search.
@@ -99,8 +101,8 @@ The findings are listed below.
      - The sampling offset comes from the phase difference of CP products a
        bounded number of carriers apart, and the CPE is summed after that
        slope is removed.
-     - ``trk_est_32k_50ppm``, ``trk_est_32k_m50ppm`` (unit); ``sync_50ppm_plus_1k``,
-       ``sync_50ppm_minus_1k``; at 32K ``sync_50ppm_plus_32k`` and
+     - ``trk_est_32k_50ppm``, ``trk_est_32k_m50ppm`` (unit); ``sync_50ppm_plus_1k``;
+       ``sync_50ppm_minus_1k`` and at 32K ``sync_50ppm_plus_32k`` and
        ``sync_50ppm_minus_32k`` (full suite)
    * - R9
      - 32K, Dy = 4, a frame without a closing symbol. The last three data
@@ -179,8 +181,8 @@ specification before the units were built.
      - The frame configuration holds the FEF length and interval, and the
        flywheel schedules T2 frames and FEF parts. A missed P1 cancels windows
        in a FEF slot and releases them in a T2 slot.
-     - ``gi_win`` (missed P1 in a T2 slot and in a FEF slot, unit); ``fef_1k``,
-       ``fef_miss_1k`` (a blanked FEF P1 and a blanked T2 P1 after a FEF)
+     - ``gi_win`` (missed P1 in a T2 slot and in a FEF slot, unit); ``fef_miss_1k``
+       (a blanked FEF P1 and a blanked T2 P1 after a FEF); ``fef_1k`` (full suite)
    * - R16
      - NCH = 4, one channel at 32K, three at 1K. The three 1K windows close as
        the 32K unload of 27,841 cycles starts, and the last 1K job misses its
@@ -196,7 +198,8 @@ specification before the units were built.
      - high
      - Loss of lock restarts from step 1 everywhere in the specification, and
        P1 events seen before step 1 has settled are discarded.
-     - ``ctl_sequence`` (unit); ``loss_return_1k``, ``loss_return_reset_1k``
+     - ``ctl_sequence`` (unit); ``loss_return_hold_1k``; ``loss_return_1k``,
+       ``loss_return_reset_1k`` (full suite)
 
 4 Findings in the RTL
 =====================
@@ -770,7 +773,7 @@ The findings are listed below with their state after that.
        have part of a path outside the guard at 120 samples.
      - ``echo_inside_guard_1k`` (locks, data within 0.2 dB, acquisition P2
        0.97 dB below the receiver, known issue); ``echo_past_guard_1k``
-       (fails, known issue)
+       (fails, known issue, full suite)
    * - S2
      - 1K, Dx 6, guard 1/8, echo at 120 samples. The impulse response spans
        170.7 samples and taps from 3/4 of the job on are read as pre-echoes,
@@ -801,7 +804,7 @@ The findings are listed below with their state after that.
        and the port tables of the tracking and resampler specifications now
        say so.
      - ``sync_50ppm_plus_1k`` and ``sync_50ppm_minus_1k`` (timing step -49.0
-       and +46.5 ppm)
+       and +46.5 ppm, the second in the full suite)
    * - S5
      - 32K, 0 dB echo at 4,112 samples. The echo P1 is as strong as the main
        one and is detected again, so P2 windows are issued twice in
@@ -858,7 +861,8 @@ The findings are listed below with their state after that.
      - The level was removed and ``cw_p1_band_1k`` is back at signal power.
        ``cw_p1_band_m6_1k`` at -6 dB stands beside it. No erasure of the
        carriers next to a tone is built.
-     - ``cw_p1_band_1k`` (fails, known issue), ``cw_p1_band_m6_1k`` (passes)
+     - ``cw_p1_band_1k`` (fails, known issue, full suite), ``cw_p1_band_m6_1k``
+       (passes)
    * - S11
      - The accuracy budget gave front-end and resampler rests that its own
        table contradicts, two figures for one image measurement, and 26 dB

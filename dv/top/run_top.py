@@ -46,8 +46,8 @@ CACHE_DIR = os.path.join(ROOT, "build", "simcache")
 # Simulator setting of the top-level tests: "compiled" builds a binary once
 # per build and reuses it, "default" compiles at every run, "verilator" is
 # the open simulator (coverage builds). TOP_SIM in the environment overrides
-# it for a whole suite, such as "default" on a machine of two cores, where the
-# default simulator's second thread uses the core the runner leaves free.
+# it for a whole suite. The runner keeps every core busy, so the compiled
+# binary, which needs the least processor time, is the setting on any machine.
 SIM_MODE = os.environ.get("TOP_SIM", "compiled")
 
 # build parameters of the block and the testbench macros that carry them
