@@ -654,7 +654,7 @@ class.
    CP check and the step, and they leave on the L1 port with the whole P1
    fraction error. In the tests run they left before ``EV_L1_READY``, so
    firmware that waits for that event did not decode L1 from them. In
-   ``make test TEST=t2_mer_noiseless_4k`` these symbols reached 20.8 to
+   ``make test SUITE=full TEST=t2_mer_noiseless_4k`` these symbols reached 20.8 to
    21.1 dB, with a P1 fraction error of 0.0095 spacings (0.038 carriers), and
    in ``t2_mer_noiseless_8k`` 15.2 to 15.4 dB with 0.0089 spacings (0.071
    carriers). They keep the P2 figure of both tests below 40 dB. The step is
@@ -704,7 +704,7 @@ sampling limit of a spacing of six and interpolates it with a mean DC gain
 of 0.96 over its phases, which leaves a uniform gain error of about 4 % on
 every P2 cell. With bank 3 in the acquisition configuration and bank 1 in
 the frame configuration, the P2 symbols taken after the fractional step and
-before lock reached 25.7 to 25.8 dB in ``make test TEST=t2_mer_noiseless_4k``.
+before lock reached 25.7 to 25.8 dB in ``make test SUITE=full TEST=t2_mer_noiseless_4k``.
 With bank 1 in both they reach 40.7 to 41.5 dB, and 41.5 dB or better after
 lock.
 

@@ -10,8 +10,13 @@ so ``make test`` runs them and reports them apart without failing.
 ``dvbt_awgn_2k_g4``, ``dvbt_echo_2k``, ``miso_awgn_32k``, ``miso_late_tx2_1k``,
 ``miso_noiseless_32k``, ``echo_inside_guard_32k``, ``echo_past_guard_32k``,
 ``t2_mer_noiseless_32k``, ``sfn_pre_echo_32k``, ``t2_awgn_32k``,
-``sync_50ppm_plus_32k`` and ``sync_50ppm_minus_32k`` belong to the full suite
-(``make test SUITE=full``), the others to the CI suite.
+``sync_50ppm_plus_32k``, ``sync_50ppm_minus_32k``, ``t2_mer_noiseless_2k``,
+``t2_mer_noiseless_4k``, ``t2_mer_noiseless_8k``, ``p1_sfn_top_2k``,
+``echo_past_guard_1k``, ``cw_p1_band_1k``, ``csi_echo_1k``,
+``miso_noiseless_1k``, ``miso_awgn_1k`` and ``loss_return_1k`` belong to the
+full suite (``make test SUITE=full``), the others to the CI suite. The
+verification plan (section 5.8) gives the CI test that stands for each of
+those moved out of the CI suite.
 
 .. list-table::
    :header-rows: 1

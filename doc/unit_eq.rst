@@ -497,7 +497,7 @@ input queue and the FIFO never overflow, that a table access waits at most ``TBL
 
 At the top level, ``make test TEST=mer_carrier_1k`` reads ``TBL_MER``
 right after the third period of 16 symbols has ended and
-``make test TEST=mer_carrier_open_1k`` reads one open period after 34
+``make test SUITE=full TEST=mer_carrier_open_1k`` reads one open period after 34
 counted symbols. On the carriers that are data in every symbol, the median of
 table MER minus the MER of the cells that left in the period was +0.009 dB
 and +0.008 dB. Accumulator saturation is not tested.
@@ -590,7 +590,7 @@ the unit handles as described, not as the interface would suggest.
   4/3). Under delay spread the interpolation error enters the residual and
   CSI lies below the channel SNR (23.0 to 23.9 dB against 24.5 dB with a
   0 dB echo at 32 samples, section 3.7), so it is neither figure. With
-  ``make test TEST=csi_echo_1k`` (0 dB echo at 32 samples, at the edge of the
+  ``make test SUITE=full TEST=csi_echo_1k`` (0 dB echo at 32 samples, at the edge of the
   span of bank 1, 25 dB) the mean CSI lies 1.64 dB (P2) and 0.94 dB (data)
   below the mean per-cell SNR of the channel, against the 0.5 dB of the
   verification specification. The interpolation error of a static channel is

@@ -484,7 +484,7 @@ its CPE step is not accurate and is not checked.
 
 The sampling pull-in of section 3.9 has no unit test. It is exercised at the
 top level by ``sync_50ppm_plus_1k`` and ``sync_50ppm_minus_1k``
-(``make test TEST='sync_50ppm_*_1k'``), whose timing step came to -49.0 ppm
+(``make test SUITE=full TEST='sync_50ppm_*_1k'``), whose timing step came to -49.0 ppm
 and +46.5 ppm against the applied +50 and -50 ppm (the step removes the
 offset, so its sign is opposite).
 

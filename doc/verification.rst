@@ -607,12 +607,15 @@ built once for each build of the block and kept in ``build/simcache/``,
 keyed on the build parameters, the simulator settings and the content of
 every source and include file, and every test of that build reuses the
 binary. ``TOP_SIM=default`` in the environment compiles at every run
-instead, which is faster where the runner leaves a core free (two cores).
-``tools/README.rst`` names the simulator and gives the comparison of its
-settings. The table images, which no test setting changes, are made once for
-each content of their generators in ``build/simcache/tables_KEY`` and copied
-by every test. ``dv/run_tests.py`` starts the tests longest first, from the
-durations of earlier runs in ``build/tests/durations.json``.
+instead. ``tools/README.rst`` names the simulator and gives the comparison of
+its settings. The table images, which no test setting changes, are made once
+for each content of their generators in ``build/simcache/tables_KEY`` and
+copied by every test. ``dv/run_tests.py`` runs as many tests at once as the
+processors it may use (its CPU affinity, so ``taskset`` sets it) and starts
+them longest first. The order comes from the durations of earlier runs in
+``build/tests/durations.json`` and, on a clean checkout, from the seconds of
+the last recorded run in ``dv/results.txt`` (section 6), which serve only for
+that order.
 
 ``t2_awgn`` and ``t2_mer_noiseless`` run at every FFT size, with the name
 ending in the size (``t2_awgn_8k``). Each prints lock, the frames from the
@@ -894,11 +897,183 @@ Test                       Stimulus                                         Targ
 The TPS parity bits are not sent, so a TPS decode is checked only against the
 fields sent.
 
+5.8 Suites
+----------
+
+The tests form two suites. The CI suite is what ``make test`` runs and what
+``.ci/run`` calls: every unit and formal test of ``dv/unit/*/tests.txt`` and
+the top-level tests of ``dv/top/tests.txt``. The full suite (``make test
+SUITE=full``) adds ``dv/top/tests_full.txt``, which holds the 16K and 32K
+runs, the four-channel runs, the DVB-T runs beyond ``dvbt_awgn_2k_g32``, a
+few long unit-level runs, and the top-level tests that repeat a case of the
+CI suite at another setting, seed or build. A test that leaves the CI suite
+moves to the full suite and is never deleted.
+
+The CI suite must let ``.ci/run`` finish within 60 minutes on two cores
+(known issues, section 5). Its top-level tests are chosen so that every unit
+and every feature runs at least once, T2 at 1K, 2K and 8K and DVB-T at 2K,
+and so that every design-review row that names a top-level test has one of
+them in the suite. The tests that stay are listed below with the case of the
+full suite that each stands for.
+
+=========================  ==========================================================
+CI test                    Full-suite tests of the same feature
+=========================  ==========================================================
+``t2_acq_1k``              ``t2_l1_early_1k`` (P2 cells taken as they leave, then
+                           lock), ``t2_acq_1k_verilator``
+``t2_pp_change_1k``        ``t2_fc_change_1k``
+``t2_reset_core_1k``       ``t2_reset_adc_1k``
+``hold_drop_1k``           ``t2_backpressure_1k``, ``irq_hold_1k``
+``echo_inside_guard_1k``   ``echo_past_guard_1k``, ``p1_sfn_top_2k``
+``p1_edge_hi_plus_1k``     ``p1_edge_hi_minus_1k``, ``p1_edge_lo_plus_1k``,
+                           ``p1_edge_lo_minus_1k``
+``cw_p1_band_m6_1k``       ``cw_p1_band_1k``, ``cw_dc_1k``
+``sync_50ppm_plus_1k``     ``sync_50ppm_minus_1k``, ``doppler_1k``, ``phase_noise_1k``
+``loss_return_hold_1k``    ``loss_return_1k``, ``loss_return_reset_1k``
+``fef_miss_1k``            ``fef_1k``
+``csi_awgn_1k``            ``csi_echo_1k``
+``mer_carrier_1k``         ``mer_carrier_open_1k``
+``t2_awgn_2k``             ``t2_awgn_4k``
+``t2_mer_noiseless_1k``    ``t2_mer_noiseless_2k``, ``_4k``, ``_8k``
+``t2_awgn_1k_max8k``       ``t2_awgn_1k_nch1``, ``_nch3``, ``_nch4``, ``_max16k``,
+                           ``_adc10``, ``_adc14``
+``miso_switch_1k``         ``miso_noiseless_1k``, ``miso_awgn_1k``
+``t2_chan2_1k``,           ``t2_dvbt_chan2``
+``dvbt_awgn_2k_g32``
+=========================  ==========================================================
+
+Four cases run in the full suite alone: the ADC reset of one channel
+(``t2_reset_adc_1k``), the interrupt line for ``EV_OVERRUN`` and
+``EV_DISCONT`` (``irq_hold_1k``, while ``hold_drop_1k`` provokes both events
+without the line check), 16 P2 symbols a frame (``t2_np2_16_1k``), and a T2
+and a DVB-T channel side by side (``t2_dvbt_chan2``).
+
+A test that drives one channel runs on the ``NCH=1`` build, because channel
+0 of the default build gives the same cells and figures (``t2_awgn_1k``
+printed the same figures in both builds, seed 1). The default build keeps ``t2_awgn_1k``, the two-channel tests and
+the interrupt tests, which start channel 1. The full suite should be run in
+the background whenever the RTL changes. A test that passed there and fails
+later is a regression, as in the CI suite.
+
+The unit-level tests of the full suite are ``p1_noise_long``,
+``gi_metric_t2_frames_16k``, ``gi_metric_t2_frames_32k``, ``trk_win_miso_1k``,
+``chest_miso_switch_dy1``, ``chest_line_dx3_dy4``, ``chest_line_miso``,
+``chest_line_restart`` and ``gi_second_p1_in_gate``. Every other unit and
+formal test belongs to the CI suite. The top-level tests are listed below
+with their suite and build.
+
+=========================  =====  ==========================
+Test                       Suite  Build
+=========================  =====  ==========================
+``t2_acq_1k``              CI     NCH=1
+``t2_awgn_1k``             CI     default
+``t2_mer_noiseless_1k``    CI     NCH=1
+``t2_mer_echo_1k``         CI     NCH=1
+``t2_pp_change_1k``        CI     NCH=1
+``t2_reset_core_1k``       CI     NCH=1
+``t2_random_init_1k``      CI     NCH=1
+``sfn_pre_echo_1k``        CI     NCH=1
+``echo_inside_guard_1k``   CI     NCH=1
+``p1_edge_hi_plus_1k``     CI     NCH=1
+``cw_p1_band_m6_1k``       CI     NCH=1
+``sync_50ppm_plus_1k``     CI     NCH=1
+``loss_return_hold_1k``    CI     NCH=1
+``fef_miss_1k``            CI     NCH=1
+``p1_undecodable_1k``      CI     NCH=1
+``hold_drop_1k``           CI     NCH=1
+``csi_awgn_1k``            CI     NCH=1
+``blind_size_1k``          CI     NCH=1
+``mer_carrier_1k``         CI     NCH=1
+``t2_awgn_2k``             CI     NCH=1
+``t2_awgn_8k``             CI     NCH=1
+``t2_awgn_1k_max8k``       CI     NCH=1,MAX_FFT_LOG2=13
+``t2_chan2_1k``            CI     default
+``miso_l1_1k``             CI     NCH=1
+``miso_switch_1k``         CI     NCH=1
+``cir_capture_1k``         CI     NCH=1
+``con_capture_1k``         CI     NCH=1
+``irq_1k``                 CI     default
+``dvbt_awgn_2k_g32``       CI     NCH=1
+``sfn_pre_echo_32k``       full   NCH=1
+``echo_inside_guard_32k``  full   NCH=1
+``echo_past_guard_32k``    full   NCH=1
+``sync_50ppm_plus_32k``    full   NCH=1
+``sync_50ppm_minus_32k``   full   NCH=1
+``loss_return_32k``        full   NCH=1
+``fef_phase_unknown_1k``   full   NCH=1
+``fef_acq_1m7_1k``         full   NCH=1
+``blind_size_32k``         full   NCH=1
+``t2_awgn_32k``            full   NCH=1
+``t2_awgn_16k``            full   NCH=1
+``t2_mer_noiseless_16k``   full   NCH=1
+``t2_mer_noiseless_32k``   full   NCH=1
+``t2_mer_echo_32k``        full   NCH=1
+``t2_awgn_8k_max8k``       full   NCH=1,MAX_FFT_LOG2=13
+``t2_awgn_16k_max16k``     full   MAX_FFT_LOG2=14
+``t2_awgn_32k_nch4``       full   NCH=4
+``t2_chan4_mixed_32k``     full   NCH=4
+``t2_chan4_32k``           full   NCH=4
+``t2_awgn_8k_ldata8``      full   NCH=1
+``miso_noiseless_32k``     full   NCH=1
+``miso_awgn_32k``          full   NCH=1
+``miso_late_tx2_1k``       full   NCH=1
+``cir_capture_32k``        full   NCH=1
+``dvbt_awgn_8k_g4``        full   NCH=1
+``dvbt_awgn_8k_g32``       full   NCH=1
+``dvbt_mer_noiseless_8k``  full   NCH=1
+``dvbt_echo_8k``           full   NCH=1
+``dvbt_awgn_2k_g4``        full   NCH=1
+``dvbt_mer_noiseless_2k``  full   NCH=1
+``dvbt_echo_2k``           full   NCH=1
+``dvbt_loss_2k``           full   NCH=1
+``t2_l1_early_1k``         full   NCH=1
+``t2_fc_change_1k``        full   NCH=1
+``t2_backpressure_1k``     full   NCH=1
+``t2_reset_adc_1k``        full   NCH=1
+``t2_acq_1k_verilator``    full   NCH=1, Verilator
+``echo_past_guard_1k``     full   NCH=1
+``p1_edge_hi_minus_1k``    full   NCH=1
+``p1_edge_lo_plus_1k``     full   NCH=1
+``p1_edge_lo_minus_1k``    full   NCH=1
+``p1_sfn_top_2k``          full   NCH=1
+``cw_dc_1k``               full   NCH=1
+``cw_p1_band_1k``          full   NCH=1
+``sync_50ppm_minus_1k``    full   NCH=1
+``doppler_1k``             full   NCH=1
+``phase_noise_1k``         full   NCH=1
+``loss_return_1k``         full   NCH=1
+``loss_return_reset_1k``   full   NCH=1
+``fef_1k``                 full   NCH=1
+``csi_echo_1k``            full   NCH=1
+``t2_np2_16_1k``           full   NCH=1
+``mer_carrier_open_1k``    full   NCH=1
+``t2_awgn_4k``             full   NCH=1
+``t2_mer_noiseless_2k``    full   NCH=1
+``t2_mer_noiseless_4k``    full   NCH=1
+``t2_mer_noiseless_8k``    full   NCH=1
+``t2_awgn_1k_nch1``        full   NCH=1
+``t2_awgn_1k_nch3``        full   NCH=3
+``t2_awgn_1k_nch4``        full   NCH=4
+``t2_awgn_1k_max16k``      full   MAX_FFT_LOG2=14
+``t2_awgn_1k_adc10``       full   ADC_W=10
+``t2_awgn_1k_adc14``       full   ADC_W=14
+``miso_noiseless_1k``      full   NCH=1
+``miso_awgn_1k``           full   NCH=1
+``irq_hold_1k``            full   default
+``t2_dvbt_chan2``          full   default
+=========================  =====  ==========================
+
+
 6 Results
 =========
 
-The results of the last runs are listed in section 6.1. Each figure names the
-test that measured it.
+``dv/results.txt`` gives the last recorded outcome of every test, with the
+commit it ran on, its wall and processor seconds, its suite and the date.
+``dv/run_tests.py`` writes ``build/tests/outcomes.json`` at every run, and
+``make results`` (``dv/results.py``) merges it into ``dv/results.txt`` and
+prints every test that passed before and fails now as a regression. The
+figures of earlier runs are listed in section 6.1 and on. Each figure names
+the test that measured it.
 
 6.1 Measured figures
 --------------------
