@@ -480,18 +480,54 @@ Scheduling and implementation:
 5 Continuous Integration
 ========================
 
-``.ci/run`` took 48 minutes on eight cores from a clean clone with
-``CI=true`` and an empty ``HOME`` (``make test`` 45 minutes of wall time on
-seven jobs, the 240 tests' own run times summing to 316 minutes, lint and the
-elaboration check the rest). 219 tests passed, ``loss_return_1k`` failed and
-has since been added to section 1, and the 20 tests of section 1 that belong
-to the CI suite failed as listed. That misses the 45 minutes on eight cores
-by about three minutes, against 42 minutes for the previous release, and is
-far past the ten-minute aim. On two cores the summed run time alone is about
-160 minutes, beyond the 120-minute limit. The top-level tests take most of
-it: each takes two to nine minutes, and the longest (``t2_acq_1k_verilator``
-with its build, 19 minutes, the loss tests and the 8K tests) take eight to
-nineteen. Which change lengthened the suite was not measured. No test was
-moved out of the CI suite to meet the limit. The 16K and 32K runs, the
-four-channel runs and four of the DVB-T 2K runs are in
-``dv/top/tests_full.txt`` and run only with ``make test SUITE=full``.
+``.ci/run`` must finish within 60 minutes on two cores (``taskset -c 0,1
+bash .ci/run`` with ``CI=true`` and an empty ``HOME``), with 15 minutes on
+eight cores as the aim. On the release before this one it took 48 minutes on
+eight cores, with the tests' own run times summing to 316 minutes, which is
+about 160 minutes on two cores.
+
+The runner now takes its job count from the processors it may use, so two
+cores run two tests at once, and the CI suite was made cheaper and smaller
+(verification plan, section 5.8). Single-channel tests run on the ``NCH=1``
+build, the float receiver's resampler and tuner-gain model run several
+times faster with the same figures, and 36 top-level tests that repeat a case
+of the CI suite moved to the full suite. The CI suite holds 205 tests, of
+which 29 are top-level.
+
+The two-core time of ``.ci/run`` was estimated on 2026-12-21, not measured,
+because the machine was shared at a load of about 20 on eight cores. The
+estimate is the summed processor time of the parts below divided by two,
+which assumes both cores stay busy to the end.
+
+=====================================  ===============  ==========================================
+Part                                   Processor time   Source
+=====================================  ===============  ==========================================
+lint and elaboration, five builds      1.1 min          ``make lint-one``, ``make elab-one`` on
+                                                        the default build, times five
+unit and formal tests (176)            UNITS min        the runner's processor time, two jobs
+top-level tests (29)                   TOPS min         TOPSRC
+three testbench builds                 0.3 min          compiled testbench, about 5 s each
+=====================================  ===============  ==========================================
+
+The sum is TOTAL minutes of processor time, so ``.ci/run`` is estimated at
+TWOCORE minutes on two cores, against the 60-minute limit. The target of a
+summed test time well under 100 minutes, with room for about ten processor
+minutes of mutant runs, is not met. The longest CI tests are
+``loss_return_hold_1k``, ``t2_awgn_8k``, ``fef_miss_1k`` and
+``dvbt_awgn_2k_g32`` (about 7 minutes of processor time each), and each keeps
+a design-review row or a feature in the suite. On eight cores the estimate
+is set by the longest test, about 8 minutes, and the sum over eight, about
+EIGHT minutes, so the 15-minute aim is expected to hold but was not
+measured.
+
+Three savings were found and not made. Every top-level run spends its first
+frame before a P1 can be detected, because the transmitter starts with the
+P1 of frame 0 at the first sample and the detector needs 4,095 samples of
+history. That is 3.25 ms of the 17.74 ms of ``t2_awgn_1k``, about 18 % of
+every 1K test. Removing it changes the stimulus and every figure, so it needs
+a new baseline. The unit testbenches compile at every run in the default
+simulator, for example 33 times for the ``chest_*`` tests. A side-by-side
+comparison of the simulator settings on the loaded machine gave the default
+setting 10 to 25 % less processor time than the compiled binary on ``t2_awgn_1k``
+(``tools/README.rst``), against the earlier comparison that chose the
+compiled binary. It should be repeated on a quiet two-core machine.
