@@ -502,32 +502,46 @@ which assumes both cores stay busy to the end.
 =====================================  ===============  ==========================================
 Part                                   Processor time   Source
 =====================================  ===============  ==========================================
-lint and elaboration, five builds      1.1 min          ``make lint-one``, ``make elab-one`` on
+lint and elaboration, five builds      1.1 min          ``make lint-one`` and ``make elab-one`` on
                                                         the default build, times five
-unit and formal tests (176)            UNITS min        the runner's processor time, two jobs
-top-level tests (29)                   TOPS min         TOPSRC
+unit and formal tests (176)            38 min           the runner's processor time of every unit
+                                                        and formal test, two jobs at a time
+top-level tests (29)                   81 min           six measured, listed below, and 23
+                                                        estimated from their simulated core
+                                                        cycles at 14.5 us a cycle, the rate of
+                                                        ``t2_awgn_1k`` on the ``NCH=1`` build
 three testbench builds                 0.3 min          compiled testbench, about 5 s each
 =====================================  ===============  ==========================================
 
-The sum is TOTAL minutes of processor time, so ``.ci/run`` is estimated at
-TWOCORE minutes on two cores, against the 60-minute limit. The target of a
-summed test time well under 100 minutes, with room for about ten processor
-minutes of mutant runs, is not met. The longest CI tests are
-``loss_return_hold_1k``, ``t2_awgn_8k``, ``fef_miss_1k`` and
-``dvbt_awgn_2k_g32`` (about 7 minutes of processor time each), and each keeps
-a design-review row or a feature in the suite. On eight cores the estimate
-is set by the longest test, about 8 minutes, and the sum over eight, about
-EIGHT minutes, so the 15-minute aim is expected to hold but was not
-measured.
+The measured top-level tests took ``t2_awgn_1k`` 2.5 minutes of processor
+time on the default build, ``t2_random_init_1k`` 1.2, ``miso_switch_1k``
+2.7 and ``dvbt_awgn_2k_g32`` 6.0 on the ``NCH=1`` build, and
+``loss_return_hold_1k`` 8.4 and ``t2_awgn_8k`` 8.4 on the default build in
+the baseline run of the CI suite (about 10 % less is expected on the
+``NCH=1`` build). ``fef_miss_1k`` is estimated at 6.6 minutes.
 
-Three savings were found and not made. Every top-level run spends its first
+The sum is about 120 minutes of processor time. Lint and elaboration run
+one build at a time ahead of the tests, so ``.ci/run`` is estimated at about
+61 minutes on two cores, just over the 60-minute limit, and the mutant runs
+would add about five. The target of a summed test time well under 100
+minutes is not met, and the unit and formal tests alone take 38 of it. The
+longest CI tests (``loss_return_hold_1k``, ``t2_awgn_8k``, ``fef_miss_1k``
+and ``dvbt_awgn_2k_g32``) each keep a design-review row or a feature in the
+suite. On eight cores the estimate is the sum over eight, about 15 minutes,
+plus two minutes of lint and elaboration, so the 15-minute aim is likely
+missed by about two minutes. Neither figure was measured.
+
+Four savings were found and not made. Every top-level run spends its first
 frame before a P1 can be detected, because the transmitter starts with the
 P1 of frame 0 at the first sample and the detector needs 4,095 samples of
 history. That is 3.25 ms of the 17.74 ms of ``t2_awgn_1k``, about 18 % of
 every 1K test. Removing it changes the stimulus and every figure, so it needs
 a new baseline. The unit testbenches compile at every run in the default
-simulator, for example 33 times for the ``chest_*`` tests. A side-by-side
-comparison of the simulator settings on the loaded machine gave the default
-setting 10 to 25 % less processor time than the compiled binary on ``t2_awgn_1k``
-(``tools/README.rst``), against the earlier comparison that chose the
-compiled binary. It should be repeated on a quiet two-core machine.
+simulator, for example 33 times for the ``chest_*`` tests. The 24 unit tests
+in Verilator build their testbench each time, at about one minute of
+processor time each, and four ``chest_*`` runs build the same one. A
+side-by-side comparison of the simulator settings on the loaded machine gave
+the default setting 9 to 28 % less processor time than the compiled binary
+on ``t2_awgn_1k`` (``tools/README.rst``), against the earlier comparison that
+chose the compiled binary. It should be repeated on a quiet two-core
+machine.
