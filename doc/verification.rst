@@ -913,7 +913,9 @@ The CI suite must let ``.ci/run`` finish within 60 minutes on two cores
 (known issues, section 5). Its top-level tests are chosen so that every unit
 and every feature runs at least once, apart from the four cases given after
 the table, with T2 at 1K, 2K and 8K and DVB-T at 2K, and so that every
-design-review row that names a top-level test has one of them in the suite. The tests that stay are listed below with the case of the
+design-review row that named a top-level test of the CI suite still has one
+there. The rows whose only top-level tests are long runs (R11, S5, S8, V1,
+W3 and W7) were in the full suite before. The tests that stay are listed below with the case of the
 full suite that each stands for.
 
 =========================  ==========================================================
