@@ -31,7 +31,8 @@ File list              ``dv/tb/bol_tb.f``             testbench sources
 Stimulus tables        ``dv/model/bol_tb_prep.py``    table images and channel filter image
 Reference receiver     ``dv/model/bol_rx.py``         float receiver on the dumped ADC samples
 Test runner            ``dv/top/run_top.py``          simulation, model and comparison of a test
-Test list              ``dv/top/tests.txt``           registered top-level tests
+Test lists             ``dv/top/tests.txt``,          top-level tests of the CI suite and
+                       ``dv/top/tests_full.txt``      of the full suite (section 5.8)
 =====================  =============================  ==========================================
 
 The core clock runs at 400 MHz. Each ADC clock runs at 48 MHz, built from
@@ -465,8 +466,8 @@ The tests below check acquisition, SFN timing, synchronization, loss of lock
 and FEF parts. Each prints, beside the float receiver's and the values sent,
 the P1 fields and offsets, the FFT size and guard found, the carrier word and
 timing step in use, the window offset, the event counters and the MER per
-symbol type. The 1K variants are in ``dv/top/tests.txt`` and the 32K variants
-in ``dv/top/tests_full.txt``. Sizes are given as 1K values, and at 32K the
+symbol type. The 32K variants are in the full suite, and section 5.8 gives
+the suite of each 1K variant. Sizes are given as 1K values, and at 32K the
 echo delays scale with the guard. A 0 dB echo has a phase of 62 degrees.
 
 ===========================  ====================================================  ====================================
