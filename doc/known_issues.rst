@@ -506,7 +506,7 @@ lint and elaboration, five builds      1.1 min          ``make lint-one`` and ``
                                                         the default build, times five
 unit and formal tests (176)            41 min           the runner's processor time of every unit
                                                         and formal test, two jobs at a time
-top-level tests (29)                   77 min           eight measured, listed below, and 21
+top-level tests (29)                   77 min           ten measured, listed below, and 19
                                                         estimated from their simulated core
                                                         cycles at 14.5 us a cycle, the rate of
                                                         ``t2_awgn_1k`` on the ``NCH=1`` build
@@ -514,7 +514,8 @@ three testbench builds                 0.3 min          compiled testbench, abou
 =====================================  ===============  ==========================================
 
 The measured top-level tests took ``t2_awgn_1k`` 2.5 minutes of processor
-time on the default build, and ``t2_random_init_1k`` 1.2, ``miso_switch_1k``
+time, ``t2_chan2_1k`` 3.1 and ``irq_1k`` 4.1 on the default build, and
+``t2_random_init_1k`` 1.2, ``miso_switch_1k``
 2.7, ``dvbt_awgn_2k_g32`` 6.0, ``t2_awgn_8k`` 5.4, ``loss_return_hold_1k``
 6.0 and ``fef_miss_1k`` 5.7 on the ``NCH=1`` build.
 
