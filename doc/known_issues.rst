@@ -515,9 +515,9 @@ three testbench builds                 0.3 min          compiled testbench, abou
 
 The measured top-level tests took ``t2_awgn_1k`` 2.5 minutes of processor
 time, ``t2_chan2_1k`` 3.1 and ``irq_1k`` 4.1 on the default build, and
-``t2_random_init_1k`` 1.2, ``miso_switch_1k``
-2.7, ``dvbt_awgn_2k_g32`` 6.0, ``t2_awgn_8k`` 5.4, ``loss_return_hold_1k``
-6.0 and ``fef_miss_1k`` 5.7 on the ``NCH=1`` build.
+``t2_random_init_1k`` 1.2, ``miso_switch_1k`` 2.7, ``dvbt_awgn_2k_g32`` 6.0,
+``t2_awgn_8k`` 5.4, ``loss_return_hold_1k`` 6.0 and ``fef_miss_1k`` 5.7 on
+the ``NCH=1`` build.
 
 The sum is about 119 minutes of processor time. Lint and elaboration run
 one build at a time ahead of the tests, so ``.ci/run`` is estimated at about
