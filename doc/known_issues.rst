@@ -506,7 +506,7 @@ lint and elaboration, five builds      1.1 min          ``make lint-one`` and ``
                                                         the default build, times five
 unit and formal tests (176)            41 min           the runner's processor time of every unit
                                                         and formal test, two jobs at a time
-top-level tests (29)                   77 min           ten measured, listed below, and 19
+top-level tests (29)                   75 min           twelve measured, listed below, and 17
                                                         estimated from their simulated core
                                                         cycles at 14.5 us a cycle, the rate of
                                                         ``t2_awgn_1k`` on the ``NCH=1`` build
@@ -515,13 +515,13 @@ three testbench builds                 0.3 min          compiled testbench, abou
 
 The measured top-level tests took ``t2_awgn_1k`` 2.5 minutes of processor
 time, ``t2_chan2_1k`` 3.1 and ``irq_1k`` 4.1 on the default build, and
-``t2_random_init_1k`` 1.2, ``miso_switch_1k`` 2.7, ``dvbt_awgn_2k_g32`` 6.0,
-``t2_awgn_8k`` 5.4, ``loss_return_hold_1k`` 6.0 and ``fef_miss_1k`` 5.7 on
-the ``NCH=1`` build.
+``t2_random_init_1k`` 1.2, ``t2_reset_core_1k`` 2.8, ``miso_switch_1k`` 2.7,
+``t2_awgn_2k`` 2.1, ``dvbt_awgn_2k_g32`` 6.0, ``t2_awgn_8k`` 5.4,
+``loss_return_hold_1k`` 6.0 and ``fef_miss_1k`` 5.7 on the ``NCH=1`` build.
 
-The sum is about 119 minutes of processor time. Lint and elaboration run
+The sum is about 118 minutes of processor time. Lint and elaboration run
 one build at a time ahead of the tests, so ``.ci/run`` is estimated at about
-60 minutes on two cores, at the limit with no margin, and the mutant runs
+59 minutes on two cores, at the limit with no margin, and the mutant runs
 would add about five. The target of a summed test time well under 100
 minutes is not met, and the unit and formal tests alone take 41 of it.
 ``csr_regs_vl`` reached its 300-second limit once, in its Verilator build at
