@@ -42,22 +42,28 @@ arithmetic, and found them consistent. Its findings are listed below.
      - A pilot pattern change at a frame start classifies old symbols in the
        data delay with the new pattern.
      - high
-     - Two configuration banks named by every job (architecture section 8.1).
-     - ``csr_regs``, ``formal_csr_banks``, ``t2_pp_change_1k``,
-       ``t2_fc_change_1k`` (fails, known issue)
+     - Two active configuration banks. Every job carries its bank index, every
+       unit reads the bank its symbol names, and a bank is freed when its last
+       frame has left ``bol_cell``.
+     - ``csr_regs``, ``formal_csr_banks``, ``t2_pp_change_1k``; ``t2_fc_change_1k``
+       (full suite)
    * - R3
      - A P1 offset of 20.5 spacings splits every carrier over two bins.
      - high
-     - Part A is loaded through a rotator that removes the fractional offset.
-     - ``p1_awgn``, ``p1_edge_hi_plus_1k``, ``p1_edge_hi_minus_1k``,
-       ``p1_edge_lo_plus_1k``, ``p1_edge_lo_minus_1k``
+     - The P1 job loads part A through a rotator that removes the measured
+       fractional offset.
+     - ``p1_awgn`` (fractional parts near plus or minus 0.5 and the range edges);
+       ``p1_edge_hi_plus_1k`` (top level); ``p1_edge_hi_minus_1k``,
+       ``p1_edge_lo_plus_1k``, ``p1_edge_lo_minus_1k`` (top level, full suite)
    * - R4
      - Lock at +50 spacings, loss and return at -40. The kept derotator puts
        part A outside the search.
      - high
-     - Loss of lock restarts from step 1 with nominal settings (architecture
-       section 7).
-     - ``ctl_sequence``, ``loss_return_1k``, ``loss_return_32k`` (full suite)
+     - Loss of lock restarts from step 1, which returns the derotator, Farrow
+       and loop integrators to nominal. Measured offsets are added to nominal.
+     - ``ctl_sequence`` (unit); ``loss_return_hold_1k`` (locked at +50 spacings, the
+       signal returns at -40.3, ports held for one frame); ``loss_return_1k``
+       (the same without the hold) and ``loss_return_32k`` (full suite)
    * - R5
      - A CW tone on an unused P1 carrier outweighs the carrier pattern.
      - high
@@ -82,10 +88,11 @@ arithmetic, and found them consistent. Its findings are listed below.
      - 50 ppm at 32K turns edge carriers by 5 rad a symbol, and the CPE comes
        out pi off.
      - high
-     - Sampling offset from CP products a bounded distance apart, CPE after
-       the slope is removed.
-     - ``trk_est_32k_50ppm``, ``trk_est_32k_m50ppm``, ``sync_50ppm_plus_1k``,
-       ``sync_50ppm_minus_1k``, ``sync_50ppm_plus_32k`` and
+     - The sampling offset comes from the phase difference of CP products a
+       bounded number of carriers apart, and the CPE is summed after that
+       slope is removed.
+     - ``trk_est_32k_50ppm``, ``trk_est_32k_m50ppm`` (unit); ``sync_50ppm_plus_1k``;
+       ``sync_50ppm_minus_1k`` and at 32K ``sync_50ppm_plus_32k`` and
        ``sync_50ppm_minus_32k`` (full suite)
    * - R9
      - 32K, Dy 4, a frame without a closing symbol. The last data symbols
@@ -143,9 +150,11 @@ specification before the units were built.
    * - R15
      - A missed P1 before a FEF demodulates the FEF as T2.
      - high
-     - The flywheel schedules T2 frames and FEF parts from the FEF length and
-       interval.
-     - ``gi_win``, ``fef_1k``, ``fef_miss_1k``
+     - The frame configuration holds the FEF length and interval, and the
+       flywheel schedules T2 frames and FEF parts. A missed P1 cancels windows
+       in a FEF slot and releases them in a T2 slot.
+     - ``gi_win`` (missed P1 in a T2 slot and in a FEF slot, unit); ``fef_miss_1k``
+       (a blanked FEF P1 and a blanked T2 P1 after a FEF); ``fef_1k`` (full suite)
    * - R16
      - NCH 4, one 32K and three 1K channels. The last 1K job misses its
        deadline behind the 32K unload of 27,841 cycles.
@@ -156,8 +165,10 @@ specification before the units were built.
      - A restart from step 2 keeps the old derotator, so a signal back 50 kHz
        away is acquired 100 kHz off.
      - high
-     - Loss of lock restarts from step 1, and early P1 events are discarded.
-     - ``ctl_sequence``, ``loss_return_1k``, ``loss_return_reset_1k``
+     - Loss of lock restarts from step 1 everywhere in the specification, and
+       P1 events seen before step 1 has settled are discarded.
+     - ``ctl_sequence`` (unit); ``loss_return_hold_1k``; ``loss_return_1k``,
+       ``loss_return_reset_1k`` (full suite)
 
 4 Findings in the RTL
 =====================
@@ -564,10 +575,19 @@ its centre. The rows give the state after that.
      - 1K, guard 128, 0 dB echo at 120 or 144 samples falls outside the P2
        bank and L1 is never decoded.
      - high
-     - Partly fixed, ``CTL_WADV`` at ``N_G / 2`` (architecture section 4.2).
-       Known issue.
-     - ``echo_inside_guard_1k`` (acquisition P2 0.97 dB low, known issue),
-       ``echo_past_guard_1k`` (fails, known issue)
+     - Partly fixed. ``CTL_WADV`` now gives the delay at which the window
+       places the centre of the channel, and firmware sets it to ``N_G / 2``
+       (architecture section 4.2). The acquisition P2 windows place the P1
+       timing, which lies between the paths of a 0 dB pair, there, and the
+       P2 bank is turned to the same point, so both paths of an echo inside
+       the guard fall in the bank. The proposed centre ``CTL_WADV + N_G/2``
+       was not taken, because with the P1 timing between the paths it would
+       put the first path outside the bank. The P1 timing of one frame can
+       lie 20 samples from that of another, so acquisition P2 symbols still
+       have part of a path outside the guard at 120 samples.
+     - ``echo_inside_guard_1k`` (locks, data within 0.2 dB, acquisition P2
+       0.97 dB below the receiver, known issue); ``echo_past_guard_1k``
+       (fails, known issue, full suite)
    * - S2
      - 1K, Dx 6, echo at 120 samples. The response spans 170.7 samples, the
        echo is read as a pre-echo and the window moves 50 samples early.
@@ -587,8 +607,11 @@ its centre. The rows give the state after that.
      - 50 ppm needs over 2^31 steps on ``trk_tim``, one 1K carrier 1.05e11
        steps on ``trk_frq``, past a 32-bit port.
      - high
-     - Documents only, the RTL carries 48 bits.
-     - ``sync_50ppm_plus_1k``, ``sync_50ppm_minus_1k``
+     - Documentation fault. The RTL carries both corrections on 48 bits,
+       and the port tables of the tracking and resampler specifications now
+       say so.
+     - ``sync_50ppm_plus_1k`` and ``sync_50ppm_minus_1k`` (timing step -49.0
+       and +46.5 ppm, the second in the full suite)
    * - S5
      - 32K echo at 4,112 samples detected as a second P1.
      - high
@@ -623,8 +646,11 @@ its centre. The rows give the state after that.
    * - S10
      - A CW level of -6 dB was written in from a test result.
      - medium
-     - Level removed, no erasure built. Known issue.
-     - ``cw_p1_band_1k`` (fails, known issue), ``cw_p1_band_m6_1k``
+     - The level was removed and ``cw_p1_band_1k`` is back at signal power.
+       ``cw_p1_band_m6_1k`` at -6 dB stands beside it. No erasure of the
+       carriers next to a tone is built.
+     - ``cw_p1_band_1k`` (fails, known issue, full suite), ``cw_p1_band_m6_1k``
+       (passes)
    * - S11
      - Accuracy budget figures contradicted their tables.
      - low

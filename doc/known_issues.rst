@@ -10,9 +10,14 @@ so ``make test`` runs them and reports them apart without failing.
 ``dvbt_awgn_2k_g4``, ``dvbt_echo_2k``, ``miso_awgn_32k``, ``miso_late_tx2_1k``,
 ``miso_noiseless_32k``, ``echo_inside_guard_32k``, ``echo_past_guard_32k``,
 ``t2_mer_noiseless_32k``, ``sfn_pre_echo_32k``, ``t2_awgn_32k``,
-``sync_50ppm_plus_32k``, ``sync_50ppm_minus_32k``, ``csi_restart_1k``,
-``fef_phase_unknown_miss_1k`` and ``dvbt_talign_move_2k`` belong to the full suite
-(``make test SUITE=full``), the others to the CI suite.
+``sync_50ppm_plus_32k``, ``sync_50ppm_minus_32k``, ``t2_mer_noiseless_2k``,
+``t2_mer_noiseless_4k``, ``t2_mer_noiseless_8k``, ``p1_sfn_top_2k``,
+``echo_past_guard_1k``, ``cw_p1_band_1k``, ``csi_echo_1k``,
+``miso_noiseless_1k``, ``miso_awgn_1k``, ``loss_return_1k``, ``csi_restart_1k``,
+``fef_phase_unknown_miss_1k`` and ``dvbt_talign_move_2k`` belong to the
+full suite (``make test SUITE=full``), the others to the CI suite. The
+verification plan (section 5.8) gives the CI test that stands for each of
+those moved out of the CI suite.
 
 .. list-table::
    :header-rows: 1
@@ -562,18 +567,70 @@ Scheduling and implementation:
 5 Continuous Integration
 ========================
 
-``.ci/run`` took 48 minutes on eight cores from a clean clone with
-``CI=true`` and an empty ``HOME`` (``make test`` 45 minutes of wall time on
-seven jobs, the 240 tests' own run times summing to 316 minutes, lint and the
-elaboration check the rest). 219 tests passed, ``loss_return_1k`` failed and
-has since been added to section 1, and the 20 tests of section 1 that belong
-to the CI suite failed as listed. That misses the 45 minutes on eight cores
-by about three minutes, against 42 minutes for the previous release, and is
-far past the ten-minute aim. On two cores the summed run time alone is about
-160 minutes, beyond the 120-minute limit. The top-level tests take most of
-it: each takes two to nine minutes, and the longest (``t2_acq_1k_verilator``
-with its build, 19 minutes, the loss tests and the 8K tests) take eight to
-nineteen. Which change lengthened the suite was not measured. No test was
-moved out of the CI suite to meet the limit. The 16K and 32K runs, the
-four-channel runs and four of the DVB-T 2K runs are in
-``dv/top/tests_full.txt`` and run only with ``make test SUITE=full``.
+``.ci/run`` must finish within 60 minutes on two cores (``taskset -c 0,1
+bash .ci/run`` with ``CI=true`` and an empty ``HOME``), with 15 minutes on
+eight cores as the aim. On the release before this one it took 48 minutes on
+eight cores, with the tests' own run times summing to 316 minutes, which is
+about 160 minutes on two cores.
+
+The runner now takes its job count from the processors it may use, so two
+cores run two tests at once, and the CI suite was made cheaper and smaller
+(verification plan, section 5.8). Single-channel tests run on the ``NCH=1``
+build, the float receiver's resampler and tuner-gain model run several
+times faster with the same figures, and 36 top-level tests that repeat a case
+of the CI suite moved to the full suite. The CI suite holds 205 tests, of
+which 29 are top-level.
+
+The two-core time of ``.ci/run`` was estimated on 2026-12-21, not measured,
+because the machine was shared at a load of about 20 on eight cores. The
+estimate is the summed processor time of the parts below divided by two,
+which assumes both cores stay busy to the end.
+
+=====================================  ===============  ==========================================
+Part                                   Processor time   Source
+=====================================  ===============  ==========================================
+lint and elaboration, five builds      1.1 min          ``make lint-one`` and ``make elab-one`` on
+                                                        the default build, times five
+unit and formal tests (176)            41 min           the runner's processor time of every unit
+                                                        and formal test, two jobs at a time
+top-level tests (29)                   75 min           twelve measured, listed below, and 17
+                                                        estimated from their simulated core
+                                                        cycles at 14.5 us a cycle, the rate of
+                                                        ``t2_awgn_1k`` on the ``NCH=1`` build
+three testbench builds                 0.3 min          compiled testbench, about 5 s each
+=====================================  ===============  ==========================================
+
+The measured top-level tests took ``t2_awgn_1k`` 2.5 minutes of processor
+time, ``t2_chan2_1k`` 3.1 and ``irq_1k`` 4.1 on the default build, and
+``t2_random_init_1k`` 1.2, ``t2_reset_core_1k`` 2.8, ``miso_switch_1k`` 2.7,
+``t2_awgn_2k`` 2.1, ``dvbt_awgn_2k_g32`` 6.0, ``t2_awgn_8k`` 5.4,
+``loss_return_hold_1k`` 6.0 and ``fef_miss_1k`` 5.7 on the ``NCH=1`` build.
+
+The sum is about 118 minutes of processor time. Lint and elaboration run
+one build at a time ahead of the tests, so ``.ci/run`` is estimated at about
+59 minutes on two cores, at the limit with no margin, and the mutant runs
+would add about five. The target of a summed test time well under 100
+minutes is not met, and the unit and formal tests alone take 41 of it.
+``csr_regs_vl`` reached its 300-second limit once, in its Verilator build at
+a load of 37 on eight cores, and passed in 190 seconds when run again; the
+limits of the Verilator unit tests leave little room on a slow machine. The
+longest CI tests (``loss_return_hold_1k``, ``t2_awgn_8k``, ``fef_miss_1k``
+and ``dvbt_awgn_2k_g32``) each keep a design-review row or a feature in the
+suite. On eight cores the estimate is the sum over eight, about 15 minutes,
+plus two minutes of lint and elaboration, so the 15-minute aim is likely
+missed by about two minutes. Neither figure was measured.
+
+Four savings were found and not made. Every top-level run spends its first
+frame before a P1 can be detected, because the transmitter starts with the
+P1 of frame 0 at the first sample and the detector needs 4,095 samples of
+history. That is 3.25 ms of the 17.74 ms of ``t2_awgn_1k``, about 18 % of
+every 1K test. Removing it changes the stimulus and every figure, so it needs
+a new baseline. The unit testbenches compile at every run in the default
+simulator, for example 33 times for the ``chest_*`` tests. The 24 unit tests
+in Verilator build their testbench each time, at about one minute of
+processor time each, and four ``chest_*`` runs build the same one. A
+side-by-side comparison of the simulator settings on the loaded machine gave
+the default setting 9 to 28 % less processor time than the compiled binary
+on ``t2_awgn_1k`` (``tools/README.rst``), against the earlier comparison that
+chose the compiled binary. It should be repeated on a quiet two-core
+machine.

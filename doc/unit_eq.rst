@@ -637,7 +637,7 @@ period count by one.
 
 At the top level, ``make test TEST=mer_carrier_1k`` reads ``TBL_MER``
 right after the third period of 16 symbols has ended and
-``make test TEST=mer_carrier_open_1k`` reads it inside a period of 8
+``make test SUITE=full TEST=mer_carrier_open_1k`` reads it inside a period of 8
 symbols. Both compare the last complete period with the cells that left in
 it. On the carriers that are data in every symbol, the median of table MER
 minus the MER of those cells was +0.000 dB (``mer_carrier_1k``) and
@@ -739,7 +739,7 @@ the unit handles as described, not as the interface would suggest.
   4/3). Under delay spread the interpolation error enters the residual and
   CSI lies below the channel SNR (23.0 to 23.9 dB against 24.5 dB with a
   0 dB echo at 32 samples, section 3.7), so it is neither figure. With
-  ``make test TEST=csi_echo_1k`` (0 dB echo at 32 samples, at the edge of the
+  ``make test SUITE=full TEST=csi_echo_1k`` (0 dB echo at 32 samples, at the edge of the
   span of bank 1, 25 dB) the mean CSI lies 1.64 dB (P2) and 0.94 dB (data)
   below the mean per-cell SNR of the channel, against the 0.5 dB of the
   verification specification. The interpolation error of a static channel is
