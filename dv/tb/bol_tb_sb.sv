@@ -268,13 +268,13 @@ package bol_tb_sb_pkg;
         end else begin
           int unmarked;
           unmarked = 0;
-          foreach (cur_mark[i]) if (!cur_mark[i][MARK_PARTIAL-40]) unmarked++;
+          foreach (cur_flags[i]) if (!cur_flags[i][MARK_PARTIAL-40]) unmarked++;
           partial_symbols++;
           partial_unmarked += unmarked;
-          partial_marked += cur_mark.size() - unmarked;
+          partial_marked += cur_flags.size() - unmarked;
           if (unmarked != 0)
             fail($sformatf("symbol f%0d s%0d of the partial frame left with %0d of %0d cells unmarked as data",
-                           cur_frm, cur_sym, unmarked, cur_mark.size()));
+                           cur_frm, cur_sym, unmarked, cur_flags.size()));
           clear();
           return;
         end
