@@ -118,12 +118,12 @@ Unit               Instances   Function                                        M
 
 The carrier classifier ``bol_cell_class`` belongs to ``bol_cell`` and is
 instantiated in ``bol_chest`` and ``bol_cell``, so both agree by construction.
-Each instance holds its own copy of the carrier flag table, written together
-by the table bus, so the two never contend for a read port. ``bol_trk`` needs
-the fixed set of continual-pilot positions, whereas the classifier reports a
-scattered pilot where a continual pilot coincides with one. It therefore keeps
-its own bitmap of the continual-pilot flags, filled from the same table
-writes.
+Each instance holds its own copy of the carrier flag table and of the two
+continual-pilot lists (section 8.3), written together by the table bus, so the
+two never contend for a read port. ``bol_trk`` needs the fixed set of
+continual-pilot positions, whereas the classifier reports a scattered pilot
+where a continual pilot coincides with one. It therefore keeps its own copy of
+the two lists, filled from the same table writes.
 
 Every RAM is a ``bol_ram_sp`` instance. An array over 4,096 bits is tiled onto
 the PDK's ``fakeram7_2048x39`` macros (``fakeram7_256x32`` for 256 words or
@@ -641,7 +641,12 @@ class.
 4. ``bol_gi`` confirms the guard among the host-listed hypotheses, using the
    FFT size from S1/S2.
 5. Windows start. ``bol_trk`` runs the CP integer check and corrects any
-   residual integer offset through ``trk_frq``. It then removes the
+   residual integer offset through ``trk_frq``. The acquisition windows are P2
+   symbols, which have no continual pilots, so in a P2 symbol the check and
+   the products use a fixed subset of the P2 pilots instead (section 11.9).
+   Because that subset repeats every ``CFG_P2DX`` carriers, firmware limits
+   ``CTL_CPRNG`` to ``floor((CFG_P2DX - 1) / 2)`` for a T2 channel (2 at a
+   P2 spacing of 6, 1 at 3), which covers the residual that P1 leaves. It then removes the
    fractional residual in one step, from the CPE step of one pair of
    consecutive symbols, and closes the FLL and sampling loops. The
    fractional step is needed because the P1 fractional offset is measured in
@@ -716,7 +721,9 @@ with ``EV_LOSS``, in every state from P1_OFFSET to LOCK, so the size that
 ``bol_gi`` uses always matches the configuration that firmware loaded for the
 first P1. In the
 state that waits for L1 ``ctl_acq`` is low. After decoding L1 from the P2
-cells, firmware writes the full frame configuration and commits it. It loads
+cells, firmware writes the continual-pilot list of the free configuration bank
+for the pilot pattern and carrier mode that L1 reports (section 8.3), then
+writes the full frame configuration and commits it. It loads
 at the next frame start, ``bol_ctl`` declares lock two cycles later, the
 flywheel takes over and data cells leave from that frame on.
 
@@ -858,7 +865,10 @@ which is known only after P1, whereas a channel must run to find P1. Firmware
 answers ``EV_P1_FOUND`` by waiting for the window, reading the latched S2,
 loading the carrier flag table (and the pilot signs and Wiener banks where
 they depend on the size) for that size, and then writing and committing the
-acquisition configuration. A table write accepted in the window always lands
+acquisition configuration. A T2 acquisition needs no continual-pilot list,
+because its windows are P2 symbols. A DVB-T channel also writes the list of
+the free bank for its FFT size, which the rule of section 8.3 allows in the
+window. A table write accepted in the window always lands
 before the load, because the window is closed while a commit is outstanding
 and APB serves one transfer at a time, so no commit can be written while the
 table write waits for its acknowledge. Every Wiener bank may be written in
@@ -872,15 +882,72 @@ restart to the earliest P1 decision. A window write between the two classifier
 reads of one carrier (``bol_chest`` and ``bol_cell``) would give that carrier
 two classes.
 
-The carrier flag table is not banked, so the flags loaded in the window stay
-in force after L1. They must already match the pilot pattern and carrier mode
-of the signal, which L1 reports only later. This is a known limit (see the
-known issues).
+The carrier flag table holds the reserved-tone and TPS flags, which depend
+on the FFT size and carrier mode only. The continual pilots, which also
+depend on the pilot pattern, are held apart in the lists of section 8.3.
 
 Writes outside these cases are refused. Writes take the RAM port at once. An
 access to a RAM that the datapath uses (a Wiener bank in use for reading, the
 MER accumulators) waits for a free cycle, at most ``TBL_WAIT_MAX`` cycles,
 because the datapath reads such a RAM at most one cycle in four.
+
+8.3 Continual-pilot lists
+-------------------------
+
+The continual-pilot set of a symbol comes from a list that belongs to its
+configuration bank. Each channel has two lists, one for each active bank, in
+table ``TBL_CPL``. A list holds the carriers of the continual pilots in
+increasing order, one 16-bit entry each, and ends at its first entry with the
+end bit set or at its last word. Every symbol that carries continual pilots
+(a T2 data symbol, every DVB-T symbol) takes them from the list of the bank
+named in its tag, so a new set takes effect with the configuration that
+names it, at a frame start, in the units that read it (``bol_chest``,
+``bol_trk`` and ``bol_cell``) alike.
+
+Firmware writes the list of a bank only while that bank is free and no commit
+is outstanding, and then commits the configuration, which loads into that
+bank. No symbol in flight names a free bank, so the writes never meet a read
+of the same list, and the commit cannot be written while a list write waits
+for its acknowledge. A list write whose first access cycle finds the bank
+current or busy, or a commit outstanding, is refused with ``pslverr`` and
+changes nothing. In particular a write in the cycle of a bank load is refused,
+because the load needs an outstanding commit. A load that meets a frame start
+therefore always switches the configuration and its list in one cycle.
+Firmware reads the current bank and the busy bits in ``C_ST_STATE``.
+
+A pilot-pattern change on a running channel takes these steps:
+
+1. Wait until the non-current bank is free (``C_ST_STATE`` bit 9 or 10 low),
+   which it becomes once the last frame of the older configuration has left.
+2. Write the list of that bank for the new pilot pattern and carrier mode.
+3. Write the pending configuration and commit it. It loads at the next frame
+   start.
+
+The depth of a list is ``2^(MAX_FFT_LOG2 - 5)`` entries (1,024 at 32K), the
+depth of the CP memory of ``bol_trk``. The standard's largest set at 32K has a
+few hundred pilots and the project's table set 668 at most (PP3 and PP8 in
+the 32K extended mode). The table below compares the storage of one copy with
+a second carrier flag table selected by the bank.
+
+=======================================  ===================  ===================
+Storage of one copy                      Default (32K) bits   make pnr (8K) bits
+=======================================  ===================  ===================
+Two lists, 2 x 2^(MAX_FFT_LOG2 - 5)      32,768               8,192
+x 16
+Second flag table, 2^(MAX_FFT_LOG2 - 3)  131,072              32,768
+x 32
+One CP bitmap a bank, 2 x MAX_FFT x 1    65,536               16,384
+=======================================  ===================  ===================
+
+Each of the three copies walks its list with a pointer in carrier order, so
+no search is needed. At the first beat of a symbol the pointer is set to
+entry 0 of the symbol's list and that entry is read. While the label of a
+beat is below the entry, the carrier is no continual pilot. A beat whose label
+equals the entry is one, and the pointer advances, and an entry below the
+label (a list out of order) also advances it, so a bad list cannot stop the
+walk. The next entry is read in the cycle of the advance and is ready for the
+next beat, so a carrier a cycle can be classified with continual pilots on
+adjacent carriers.
 
 9 Memories
 ==========
@@ -897,7 +964,7 @@ Data delay, 4 x K_max x 32               3,563,648            884,864
 Pilot memory, 3 x ceil(K_max/3) x 32     890,976              221,280
 MER accumulators, K_max x 32             890,912              221,216
 P1 delay lines and bins                  about 150,000        about 150,000
-Tables                                   about 250,000        about 250,000
+Tables                                   about 350,000        about 275,000
 CIR capture, 2^(MAX_FFT_LOG2 - 1) x 32,  524,288              131,072
 shared
 Constellation capture,                   524,288              131,072
@@ -1034,9 +1101,12 @@ between channels with a beat ready, for each port independently.
 
 ``bol_cell_class`` decides the class of carrier ``k`` of a symbol as listed
 below, the first matching row winning. Carriers outside ``0`` to
-``K_total - 1`` are ``CLS_NULL``. The continual-pilot, reserved-tone and TPS
-sets come from the carrier flag table. Reserved tones count only when
-``CFG_RT`` is set.
+``K_total - 1`` are ``CLS_NULL``. The continual-pilot set comes from the list
+of the symbol's configuration bank (section 8.3) and applies to T2 data
+symbols and to every DVB-T symbol. P2 and frame-closing symbols have no
+continual pilots, as in the standard. The reserved-tone and TPS sets come
+from the carrier flag table. Reserved tones count only when ``CFG_RT`` is
+set.
 
 ==================  ==============================================================  ==========
 Symbol type         Condition                                                       Class
@@ -1045,7 +1115,7 @@ P2                  ``k = 0``, ``k = K_total - 1`` or ``k mod CFG_P2DX = 0``    
 closing (FC)        ``k = 0``, ``k = K_total - 1`` or ``k mod Dx = 0``              CLS_P2P
 data, DVB-T         ``k = 0``, ``k = K_total - 1`` or
                     ``k mod (Dx * Dy) = Dx * (l mod Dy)``                            CLS_SP
-any                 continual-pilot flag                                            CLS_CP
+data, DVB-T         carrier in the list of the symbol's bank                        CLS_CP
 DVB-T               TPS flag                                                        CLS_TPS
 T2                  reserved-tone flag and ``CFG_RT``                               CLS_RT
 any                 otherwise                                                       CLS_DATA
@@ -1071,3 +1141,24 @@ different sign classes in the P2 and the data symbols of a frame, so its
 received value changes between the last P2 symbol and the first data symbol,
 and the symbol-to-symbol CP phase of ``bol_trk`` sees a step there. No test
 runs MISO with ``CFG_P2DX`` different from ``Dx``.
+
+``bol_trk`` does not use the classes. Its pilot sets for the CP check and the
+products are listed below for each symbol type.
+
+==================  ===================================  ===================================
+Symbol type         CP integer check                     Products (CPE, slope, FLL)
+==================  ===================================  ===================================
+P2                  ``k mod CFG_P2DX = 0``               the same with ``k mod 32 <
+                                                         CFG_P2DX``, about one in 32
+                                                         carriers, to fit the CP memory
+data, DVB-T         the continual-pilot list of the      the same
+                    symbol's bank
+closing (FC)        none                                 none
+==================  ===================================  ===================================
+
+Products are formed only with a previous symbol of the same kind of set (P2
+pilots or list), so the first data symbol after the P2 symbols, the closing
+symbol and the first P2 symbol after it give a zero CPE step and leave the
+loops unchanged. The equalizer's noise variance takes only ``CLS_CP``
+carriers, so P2 and closing symbols leave it unchanged (equalizer
+specification, section 3.5).

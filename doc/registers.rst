@@ -208,7 +208,7 @@ A request not yet applied when the channel restarts is dropped and refused.
 Offset      Name            Access  Fields
 ==========  ==============  ======  ===================================================================
 0x040       ``C_CTRL``      RW      RUN [0], RESTART [1] (write 1 pulses ``csr_restart``, reads 0),
-                                    STOP_TABLES [2]
+                                    bits [31:2] reserved, read as zero
 0x044       ``C_COMMIT``    W1      [0] write 1 commits the pending copy, reads 1 while the commit
                                     is outstanding
 0x048       ``C_NOMF_LO``   RW      nominal carrier word [31:0]
@@ -369,8 +369,8 @@ Id    Name              Words             Layout
 2     ``TBL_S12``       144               S1 and S2 patterns, bit sequences packed as above
 3     ``TBL_P1_SCR``    12                P1 scrambling sequence, packed as above
 4     ``TBL_CFLAG``     2^(MAX_FFT_LOG2   word w holds carriers 8w to 8w + 7, nibble j for
-                        - 3)              carrier 8w + j, bit 0 ``CF_CP``, bit 1 ``CF_RT``,
-                                          bit 2 ``CF_TPS``
+                        - 3)              carrier 8w + j, bit 1 ``CF_RT``, bit 2 ``CF_TPS``,
+                                          bits 0 and 3 ignored
 5     ``TBL_PN``        128               frame pilot signs, bit l for symbol l of the frame
 6     ``TBL_WIENER``    2,048             word b*256 + p*8 + t for bank b, phase p, tap t,
                                           coefficient Q1.14 in [15:0]; in words b*256
@@ -386,10 +386,22 @@ Id    Name              Words             Layout
 10    ``TBL_CON_CAP``   2^(MAX_FFT_LOG2   constellation capture, read only at select 4,
                         - 1)              cell n in words 2n (Q [31:16], I [15:0]) and
                                           2n + 1 (carrier [31:16], CSI [15:0])
+11    ``TBL_CPL``       2^(MAX_FFT_LOG2   continual-pilot lists, word b * 2^(MAX_FFT_LOG2 - 5)
+                        - 4)              + i is entry i of the list of configuration bank
+                                          b, carrier [14:0], END [15]
 ====  ================  ================  ===================================================
 
-A word address at or beyond a table's size is refused. Ids 11 to 15 are
+A word address at or beyond a table's size is refused. Ids 12 to 15 are
 unmapped.
+
+A list holds the carriers of its continual pilots in increasing order and ends
+at its first entry with END set, whose carrier is ignored, or at its last
+word. An empty list is a first entry with END set. A list entry is 16 bits
+wide, so bits [31:16] of a written word are ignored and read as zero. A list
+that is not in increasing order marks the entries that the walk meets in
+order and skips the others (Architecture, section 8.3). The lists are not
+reset, so a bank whose list was never written must not be used for data or
+DVB-T symbols.
 
 5.2 Access while a channel runs
 -------------------------------
@@ -405,6 +417,12 @@ channel, and one channel that refuses the write refuses it for all.
 * A read of ``TBL_MER``. A write of ``TBL_MER`` is always refused.
 * A read or write of ``TBL_CFLAG``, ``TBL_PN`` or ``TBL_WIENER`` while
   ``C_ST_STATE[13]`` reads 1.
+
+``TBL_CPL`` follows its own rule, whether the channel runs or not. A read or
+write of the list of bank ``b`` is accepted while bank ``b`` is free (it is not
+current, and its busy bit in ``C_ST_STATE`` reads 0) and no commit is
+outstanding. Every other ``TBL_CPL`` access is refused. For a broadcast write
+the rule applies to every channel.
 
 ``C_ST_STATE[13]`` is the acquisition window. It reads 1 exactly while all of
 the following hold, and a table access is checked against it in its first
@@ -446,9 +464,11 @@ includes. The noise factors in bits [31:16] of Wiener words ``b * 256`` and
 estimator writes the coefficient of the same word, so the two are written
 together or not at all.
 
-The carrier flag table is not banked. The flags loaded in the window stay in
-force through L1 and lock, so they must already fit the pilot pattern and
-carrier mode that L1 will report (see the known issues).
+The continual-pilot set changes with the configuration bank. Firmware writes
+the list of the free bank for the pilot pattern and carrier mode that L1
+reports and then commits the frame configuration, which loads into that
+bank at the next frame start (Architecture, section 8.3). A list access
+waits for no free cycle, because no symbol reads the list of a free bank.
 
 5.3 Capture reads
 -----------------
@@ -522,6 +542,14 @@ Channel restart while a window table access    the access completes; it is not w
 waits for its acknowledge
 Frame-done pulse in the cycle of a load        ignored; the older bank is freed by the next
                                                pulse
+``TBL_CPL`` access and a bank load in the      refused with ``pslverr``, no write, because the
+same first access cycle                        load needs an outstanding commit
+``TBL_CPL`` write to the current or a busy     refused with ``pslverr``, no write; the bank
+bank                                           is written once it is free
+``C_COMMIT`` write while a ``TBL_CPL`` write   cannot meet, because APB serves one transfer
+waits for its acknowledge                      at a time; the list is complete before the load
+Bank load at a frame start after a list write  the configuration and its list take effect
+                                               together for every symbol of that frame
 ``C_IRQST`` clear and a new event on one bit   the event wins and the bit stays set
 Capture read and a capture that starts in its  refused with ``pslverr``, the capture runs
 first access cycle

@@ -26,7 +26,7 @@ Port                        Dir     Width         Meaning
 ``ctl_out_en``              in      1             data cells enabled, taken at a symbol's first
                                                   carrier
 ``tbl_*``                   in/out                table bus, answered by the classifier for
-                                                  ``TBL_CFLAG``
+                                                  ``TBL_CFLAG`` and ``TBL_CPL``
 ``eq_*``                    in      stream        carrier beats with ``eq_tag`` (``JT_*``)
 ``co_valid``, ``co_ready``  out/in  1, 1          cell stream to the mux
 ``co_data``                 out     48            ``{csi, q, i}`` at ``OUT_*``
@@ -55,6 +55,16 @@ starts at 0 in every symbol.
 The tags are the cell index, the symbol index, the symbol type, the frame
 index and the discontinuity flag of the job tag, and the MISO flag of the
 symbol's bank.
+
+The classifier holds the carrier flag table and the two continual-pilot lists
+(architecture, section 8.3). It walks the list of the symbol's bank, named by
+``JT_BANK``, with a pointer that is set to entry 0 at the first beat of the
+symbol and advances when the beat's label reaches the entry. The two lists
+are separate RAMs, so a write to the list of the free bank never meets the
+walk. A list write is taken in its first request cycle in every copy, and
+this copy acknowledges it one cycle later. A list read is answered from the
+RAM of the bank that the address names. Continual pilots are marked in T2
+data symbols and DVB-T symbols only.
 
 A MISO symbol is classified with the same rules as a SISO symbol of its bank
 (architecture, section 11.9). The second transmitter changes the sign of

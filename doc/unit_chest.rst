@@ -305,8 +305,8 @@ received. The next unload starts a new epoch once every slot is free.
 3.8 Table port
 --------------
 
-The table port serves the tables below. ``TBL_CFLAG`` belongs to the
-classifier instance, which writes without an acknowledge.
+The table port serves the tables below. ``TBL_CFLAG`` and ``TBL_CPL`` belong
+to the classifier instance, which writes without an acknowledge.
 
 ==============  =========  ===========================================================
 Table           Words      Access

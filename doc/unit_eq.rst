@@ -129,8 +129,14 @@ and saturated to 21 bits, multiplied by ``r``, and shifted right by
 3.5 Noise variance
 ------------------
 
-The noise variance is taken from the continual pilots (class CP) of P2, data
-and DVB-T symbols. A continual pilot gives no column to the channel
+The noise variance is taken from the continual pilots (class CP) of T2 data
+and DVB-T symbols. P2 and frame-closing symbols have no continual pilots
+(architecture, section 11.9) and leave the estimate unchanged, so a P2 symbol
+after lock takes its CSI from the estimate of the data symbols before it.
+In a T2 acquisition no symbol updates the estimate before the first data
+symbol of the locked configuration, and the P2 cells of the acquisition
+frames carry the full-scale CSI of section 3.7, as the TPS cells of a DVB-T
+acquisition do. A continual pilot gives no column to the channel
 estimator, so its own noise does not enter its channel estimate, and its
 residual carries that noise in full. Scattered, edge, P2 and frame-closing
 pilots are not used, because the interpolator gives their own observation a
@@ -174,7 +180,9 @@ reset or restart) instead follows the estimate as its own continual pilots
 update it. The CSI of each of its cells uses the estimate formed from the
 continual pilots of the symbol that lie below the cell's carrier, so only the
 cells below the first continual pilot taken carry full-scale CSI. This is
-normally the first P2 symbol after a restart. Its CSI rests on few pilots
+normally the first data symbol of the locked configuration after a
+restart (before the table set took the standard's shape, the first P2
+symbol). Its CSI rests on few pilots
 near the bottom of the band, and the mean over the symbol is biased high by
 about ``n / (n - 1)`` for a cell above ``n`` pilots, which is the price of
 giving CSI to cells that leave before the rest of the symbol's pilots have

@@ -68,14 +68,32 @@ result is never the P1 offset seen a second time.
 Bins arrive with labels ``-R`` to ``K_total - 1 + R`` with
 ``R = CTL_CPRNG`` (limited to 64).
 
-The CP positions come from the unit's own bitmap, one bit a carrier, written
-from the CP bits of every ``TBL_CFLAG`` write on the bus. The shared carrier
+The tracking pilots of a symbol depend on its type (Bolero-DEMOD
+Architecture, section 11.9). A data or DVB-T symbol uses the continual-pilot
+list of its configuration bank. A P2 symbol has no continual pilots. Its
+integer check takes every P2 pilot (``k mod CFG_P2DX = 0``), and its products
+take those with ``k mod 32 < CFG_P2DX``, about one in every 32 carriers, so
+that their count stays within the CP memory of section 3.3 at every size. A
+frame-closing symbol has none. The shared carrier
 classifier is not used, because it reports a scattered or P2 pilot in place of
 a CP that falls on one, so its CP set changes from symbol to symbol, while the
-products and the CP memory need the fixed set. The bitmap is a ``bol_ram_sp``
-of ``2^(MAX_FFT_LOG2 - 3)`` by 8 bits, read at every beat at label ``k + R``.
-A 129-bit shift register then holds the CP bits of labels ``k + R`` down to
-``k - R`` for the beat in stage s3. The frame pilot signs are a 128 by 32-bit
+products and the CP memory need the fixed set.
+
+The unit keeps its own copy of the two lists of ``TBL_CPL``, two
+``bol_ram_sp`` of ``2^(MAX_FFT_LOG2 - 5)`` by 16 bits, written from every
+``TBL_CPL`` write on the bus. The list is walked at label ``k + R`` with the
+pointer of the classifier (section 8.3 of the architecture): entry 0 of the
+bank's list is read at the first beat, and the pointer advances in the cycle
+in which the label reaches the entry. The P2 positions come from two
+counter of label ``k + R`` modulo ``CFG_P2DX``, which starts at 0 with the
+label. A 129-bit shift register then holds the pilot bits of labels ``k + R``
+down to ``k - R`` for the beat in stage s3, and the product bit of label ``k``
+also requires ``k mod 32 < CFG_P2DX`` in a P2 symbol.
+
+Because the P2 positions repeat every ``CFG_P2DX`` carriers, the integer
+check of a T2 acquisition is unambiguous only for ``R <= floor((CFG_P2DX - 1)
+/ 2)``, and firmware sets ``CTL_CPRNG`` within that bound (2 at a P2 spacing
+of 6, 1 at 3). The residual left by P1 is below one carrier at every size. The frame pilot signs are a 128 by 32-bit
 copy of ``TBL_PN``, read once per symbol, and a sign change between two
 symbols adds pi to the CPE step (DVB-T symbols have no frame sign).
 
@@ -120,7 +138,12 @@ the last consecutive symbol. The angle comes from a quarter-wave table of
 * the CP power ``sum(|Y|^2 + |Y_prev|^2) / 2^11``.
 
 The products need a previous symbol of the same ``K_total`` and FFT size
-since the last restart or integer correction.
+since the last restart or integer correction, whose pilots are of the same
+kind (P2 positions or a list). The first data symbol after the P2 symbols,
+a frame-closing symbol and the first P2 symbol after a data or closing symbol
+therefore have no products. Their CPE step is zero, the loops do not update,
+and the CP memory starts the new set. Two DVB-T symbols of different banks
+do form products, because the DVB-T set depends on the FFT size only.
 
 3.4 Symbol estimates
 --------------------
@@ -435,8 +458,10 @@ noise is then multiplied by the distance from the CP centroid to carrier 0.
 Each test builds unload beats with NumPy: the continual pilots of the project
 table set with the frame pilot signs, QPSK data, a two-path channel, noise, a
 common phase, the timing slope of the window offset and a drift, and an
-integer offset. The testbench loads ``TBL_CFLAG`` and ``TBL_PN`` over the
-table bus before traffic. The tests are listed below.
+integer offset. The testbench writes the same continual-pilot list into both
+banks of ``TBL_CPL`` and loads ``TBL_PN`` over the table bus before traffic.
+The P2 tests send every P2 pilot at the P2 amplitude in place of the
+continual pilots. The tests are listed below.
 
 =====================  ============================================================
 Test                   Checks
@@ -449,6 +474,12 @@ trk_est_8k_rand        the same at 8K with a random initial state
 trk_est_32k_50ppm      the same at 32K, 1.88 samples a symbol
 trk_est_32k_m50ppm     the same at -50 ppm
 trk_est_8k_dvbt        DVB-T symbols at 8K, 30 ppm, no frame pilot signs
+trk_cp_p2_1k           P2 symbols, ``CFG_P2DX`` 6, offsets -2, 0, 1 and 2 at
+                       ``R = 2``, 1K, 16 dB
+trk_cp_p2_32k          P2 symbols, ``CFG_P2DX`` 3, offsets -1, 0 and 1 at
+                       ``R = 1``, 32K, 16 dB
+trk_est_p2_1k          CPE step, band-centre phase and drift of P2 symbols against
+                       the model on the product subset, 1K, ``CFG_P2DX`` 6
 trk_loop               a frequency step, loops against the PI equations, freeze
                        for three symbols, restart, reset in mid-symbol with the
                        next beat in the first cycle after reset
