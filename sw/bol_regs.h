@@ -244,7 +244,6 @@
 
 #define BOL_CTRL_RUN              0x00000001u
 #define BOL_CTRL_RESTART          0x00000002u
-#define BOL_CTRL_STOP_TABLES      0x00000004u
 #define BOL_COMMIT_GO             0x00000001u
 
 #define BOL_CTL_RUN_REG           BOL_C_CTRL
@@ -408,11 +407,13 @@
 #define BOL_TBL_MER               8u
 #define BOL_TBL_CIR_CAP           9u
 #define BOL_TBL_CON_CAP           10u
+#define BOL_TBL_CPL               11u
 #define BOL_TBL_WAIT_MAX          64
 
-#define BOL_CF_CP                 0
 #define BOL_CF_RT                 1
 #define BOL_CF_TPS                2
+#define BOL_CPL_W                 16
+#define BOL_CPL_END_BIT           15
 #define BOL_CFLAG_WORD(k)         ((unsigned)(k) / 8u)
 #define BOL_CFLAG_SHIFT(k)        (4u * ((unsigned)(k) % 8u))
 #define BOL_WIENER_WORD(b, p, t)  (256u * (unsigned)(b) + 8u * (unsigned)(p) + (unsigned)(t))

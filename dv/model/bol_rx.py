@@ -423,7 +423,8 @@ class Frame:
         self.np2, self.ldata, self.fc = np2, ldata, fc
         self.ktot = tables.k_total(log2n, ext)
         self.cp = np.zeros(self.ktot, dtype=bool)
-        self.cp[tables.cp_positions(log2n, ext)] = True
+        # continual pilots of the data symbols, by pilot pattern
+        self.cp[tables.cp_positions(log2n, ext, tables.pilot_pattern(dx, dy))] = True
         self.w = tables.ref_prbs(self.ktot, seed)
         self.pn = tables.pn_sequence()
         amp, _ = tables.amplitudes()
@@ -440,7 +441,8 @@ class Frame:
         k = np.arange(self.ktot)
         cls = np.zeros(self.ktot, dtype=int)
         st = self.stype(sym)
-        cls[self.cp] = CLS_CP
+        if st == STYPE_DATA:
+            cls[self.cp] = CLS_CP
         if st == STYPE_P2:
             pil = (k % self.p2dx) == 0
             pil[-1] = True

@@ -11,8 +11,9 @@ active-carrier counts are the usual ones, because the requirements name them.
 Packing of the hex images (one 32-bit word a line, as the table bus takes it):
   bitmaps and bit sequences: element 32*w + b is bit b of word w;
   carrier flags:             carrier 8*w + j is nibble j of word w, with
-                             bit 0 continual pilot, bit 1 reserved tone,
-                             bit 2 TPS;
+                             bit 1 reserved tone, bit 2 TPS (bit 0 is zero);
+  continual-pilot lists:     one carrier a word in increasing order, then
+                             an end word 0x8000;
   TPS synchronization word:  bit i of word 0 is sync bit i;
   Wiener banks:              word b*256 + p*8 + t, signed Q1.14 in [15:0];
                              bits [31:16] of words b*256 and b*256 + 1 hold
@@ -103,17 +104,40 @@ def _positions(seed, count, ktot, exclude=()):
     return np.sort(rng.choice(pool, count, replace=False)).astype(int)
 
 
-def cp_positions(log2n, ext=False):
-    """Continual-pilot carriers, about 2.2 % of the active carriers."""
+# T2 pilot patterns by (Dx, Dy), and the share of continual pilots in each
+PILOT_PATTERNS = {(3, 4): 1, (6, 2): 2, (6, 4): 3, (12, 2): 4, (12, 4): 5, (24, 2): 6,
+                  (24, 4): 7, (6, 16): 8}
+_CP_SHARE = {0: 0.022, 1: 0.020, 2: 0.022, 3: 0.024, 4: 0.022, 5: 0.020, 6: 0.018, 7: 0.022,
+             8: 0.024}
+CPL_END = 0x8000
+
+
+def pilot_pattern(dx, dy):
+    """Pattern number 1 to 8 of a T2 pilot spacing, 0 for any other spacing."""
+    return PILOT_PATTERNS.get((dx, dy), 0)
+
+
+def cp_positions(log2n, ext=False, pp=0):
+    """Continual-pilot carriers of a T2 data symbol of pattern pp.
+
+    The set depends on the FFT size, the carrier mode and the pilot pattern,
+    as in the standard. Pattern 0 is the DVB-T set, which depends on the size
+    only, and serves a spacing that is no T2 pattern.
+    """
     ktot = k_total(log2n, ext)
-    return _positions(0x4350_0000 + 2 * log2n + int(ext), int(round(ktot * 0.022)), ktot)
+    seed = 0x4350_0000 + 0x100 * pp + 2 * log2n + int(ext)
+    return _positions(seed, int(round(ktot * _CP_SHARE[pp])), ktot)
+
+
+def cp_union(log2n, ext=False):
+    return np.unique(np.concatenate([cp_positions(log2n, ext, pp) for pp in _CP_SHARE]))
 
 
 def rt_positions(log2n, ext=False):
-    """Reserved-tone carriers, about 1 % of the active carriers, no CP among them."""
+    """Reserved-tone carriers, about 1 % of the active carriers, no CP of any pattern."""
     ktot = k_total(log2n, ext)
     return _positions(0x5254_0000 + 2 * log2n + int(ext), int(round(ktot * 0.01)), ktot,
-                      cp_positions(log2n, ext))
+                      cp_union(log2n, ext))
 
 
 def tps_positions(log2n):
@@ -389,7 +413,6 @@ def p1_scr_words():
 def cflag_words(log2n, ext=False, dvbt=False):
     ktot = k_total(log2n, ext)
     nibble = np.zeros(ktot, dtype=int)
-    nibble[cp_positions(log2n, ext)] |= 1
     if not dvbt:
         nibble[rt_positions(log2n, ext)] |= 2
     else:
@@ -398,6 +421,11 @@ def cflag_words(log2n, ext=False, dvbt=False):
     for carrier, value in enumerate(nibble):
         words[carrier // 8] |= int(value) << (4 * (carrier % 8))
     return words
+
+
+def cpl_words(log2n, ext=False, pp=0):
+    """Continual-pilot list of one bank, ended by the end word."""
+    return [int(k) for k in cp_positions(log2n, ext, pp)] + [CPL_END]
 
 
 def pn_words():
@@ -447,6 +475,12 @@ def write_all(directory):
     for log2n in (11, 13):
         write_hex(os.path.join(directory, f"cflag_{log2n}_dvbt.hex"),
                   cflag_words(log2n, dvbt=True))
+    for log2n in range(10, 16):
+        for ext in (False, True) if log2n in _K_EXTENDED else (False,):
+            suffix = "_ext" if ext else ""
+            for pp in _CP_SHARE:
+                write_hex(os.path.join(directory, f"cpl_{log2n}{suffix}_pp{pp}.hex"),
+                          cpl_words(log2n, ext, pp))
     write_hex(os.path.join(directory, "tps_sync.hex"), pack_bits(tps_sync_word(), 1))
     for spacing in (3, 6, 12, 24, 32):
         banks = wiener_banks(spacing, 1024, 256)

@@ -126,6 +126,7 @@
     logic [47:0] p1sp;
     int          cps;
     int          n;
+    logic [31:0] cp_range;
 
     // rates and nominal steps
     nomt = word48(HB_RATE / ELEM_RATE * 17592186044416.0);
@@ -153,8 +154,11 @@
     if (!fw_blind) fw_size_controls(c, cfg.log2n, cfg.guard);
     wr(c, C_GICFG, (32'd3 << 16) | (32'd1638 << 4) | 32'd7);
 
-    // loops: FLL, sampling, CP search range 8, CP distance 255
-    wr(c, C_TRK0, (32'd8 << 20) | (trk_sco_ki << 15) | (trk_sco_kp << 10) | (trk_fll_ki << 5) | trk_fll_kp);
+    // loops: FLL, sampling, CP distance 255, CP search range 8 in DVB-T and 1
+    // in T2, where the check runs on P2 pilots that repeat every three or six
+    // carriers
+    cp_range = cfg.dvbt ? 8 : 1;
+    wr(c, C_TRK0, (cp_range << 20) | (trk_sco_ki << 15) | (trk_sco_kp << 10) | (trk_fll_ki << 5) | trk_fll_kp);
     wr(c, C_TRK1, (32'd64 << 8) | 32'd255);
     wr(c, C_TOUT, 32'd0);
     wr(c, C_LOSS, 32'd4);
@@ -215,7 +219,36 @@
   // ==========================================================================
   // Frame configuration
   // ==========================================================================
+  // The continual pilots of a configuration with data symbols go into the
+  // list of the bank that its commit will load, which must be free first. A
+  // T2 acquisition configuration has P2 symbols only and needs no list.
+  task automatic fw_write_list(int c, bol_tb_cfg cfg);
+    logic [31:0]  st;
+    longint       start;
+    int           bank;
+    int           pp;
+    bol_tb_tables t;
+    if (!cfg.dvbt && cfg.ldata == 0) return;
+    start = cycle;
+    forever begin
+      rd(c, C_ST_STATE, st);
+      bank = st[8] ? 0 : 1;
+      if (!st[9 + bank] && !st[11]) break;
+      if (cycle - start > 4000000) begin
+        $error("fw ch%0d: no free bank for the continual-pilot list by cycle %0d", c, cycle);
+        return;
+      end
+      repeat (64) @(posedge clk);
+    end
+    t  = tables_for(cfg);
+    pp = bol_tb_tables::pattern(cfg.dx, cfg.dy, cfg.dvbt);
+    foreach (t.cpl[pp][i]) wr_table(c, TBL_CPL, (bank << (MAX_FFT_LOG2 - 5)) + i, t.cpl[pp][i]);
+    $display("fw ch%0d: continual pilots of pattern %0d (%0d) in bank %0d at cycle %0d", c, pp,
+             t.cpl[pp].size() - 1, bank, cycle);
+  endtask
+
   task automatic fw_write_cfg(int c, bol_tb_cfg cfg, int nregs);
+    fw_write_list(c, cfg);
     for (int r = 0; r < nregs; r++) wr(c, C_CFG_MODE + 4 * r, cfg.reg_word(r));
     wr(c, C_COMMIT, 32'd1);
   endtask

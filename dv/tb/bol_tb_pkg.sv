@@ -210,6 +210,9 @@ package bol_tb_pkg;
     bit [31:0] chfilt[32];
     bit [31:0] tps_sync[1];
     int        cflag_words;
+    // continual-pilot lists by pilot pattern, 0 the DVB-T set, with the end word
+    bit [31:0] cpl[9][$];
+    bit        cp_map[9][];
 
     function void load(string dir, int log2n, bit ext, int wiener_dx, bit miso = 0,
                        bit dvbt = 0);
@@ -223,10 +226,48 @@ package bol_tb_pkg;
       if (dvbt) name = $sformatf("%s/cflag_%0d_dvbt.hex", dir, log2n);
       cflag_words = (k_total(log2n, ext) + 7) / 8;
       $readmemh(name, cflag);
+      for (int pp = 0; pp < 9; pp++) load_list(dir, log2n, ext && !dvbt, pp);
       $readmemh({dir, "/tps_sync.hex"}, tps_sync);
       if (miso) $readmemh($sformatf("%s/wiener_miso_dx%0d.hex", dir, wiener_dx), wiener);
       else $readmemh($sformatf("%s/wiener_dx%0d.hex", dir, wiener_dx), wiener);
       $readmemh({dir, "/chfilt.hex"}, chfilt);
+    endfunction
+
+    function void load_list(string dir, int log2n, bit ext, int pp);
+      string name;
+      int fd;
+      bit [31:0] word;
+      string suffix;
+      suffix = "";
+      if (ext) suffix = "_ext";
+      name = $sformatf("%s/cpl_%0d%s_pp%0d.hex", dir, log2n, suffix, pp);
+      fd = $fopen(name, "r");
+      if (fd == 0) $fatal(1, "cannot read %s", name);
+      cpl[pp].delete();
+      cp_map[pp] = new[k_total(log2n, ext)];
+      while ($fscanf(fd, "%h", word) == 1) begin
+        cpl[pp].push_back(word);
+        if (!word[15]) cp_map[pp][word[14:0]] = 1'b1;
+      end
+      $fclose(fd);
+      if (cpl[pp].size() == 0 || !cpl[pp][cpl[pp].size()-1][15])
+        $fatal(1, "%s has no end word", name);
+    endfunction
+
+    // pilot pattern of a T2 spacing, 0 for DVB-T and for a spacing of no pattern
+    static function int pattern(int dx, int dy, bit dvbt);
+      if (dvbt) return 0;
+      case ({dx[7:0], dy[7:0]})
+        {8'd3, 8'd4}:   return 1;
+        {8'd6, 8'd2}:   return 2;
+        {8'd6, 8'd4}:   return 3;
+        {8'd12, 8'd2}:  return 4;
+        {8'd12, 8'd4}:  return 5;
+        {8'd24, 8'd2}:  return 6;
+        {8'd24, 8'd4}:  return 7;
+        {8'd6, 8'd16}:  return 8;
+        default:        return 0;
+      endcase
     endfunction
 
     static function int k_total(int log2n, bit ext);
@@ -452,7 +493,9 @@ package bol_tb_pkg;
                ((k % (cfg.dx * cfg.dy)) == cfg.dx * (symbol % cfg.dy) ||
                 k == 0 || k == cfg.ktot - 1))
         cls[k] = CLS_SP;
-      else if (fl[CF_CP]) cls[k] = CLS_CP;
+      else if ((stype == STYPE_DATA || stype == STYPE_TDATA) &&
+               tables.cp_map[bol_tb_tables::pattern(cfg.dx, cfg.dy, cfg.dvbt)][k])
+        cls[k] = CLS_CP;
       else if (stype == STYPE_TDATA && fl[CF_TPS]) cls[k] = CLS_TPS;
       else if (cfg.rt && fl[CF_RT]) cls[k] = CLS_RT;
     end

@@ -73,6 +73,7 @@ TESTS = {
         "args": ["+snr=25"],
         "frames": 2,
         "centre_span": 7,
+        "cp_lists": [2],
     },
     "t2_acq": {
         "args": ["+snr=25", "+stop_after_l1=1", "+fw_l1_ready=0"],
@@ -100,6 +101,7 @@ TESTS = {
         "args": ["+snr=30", "+change_frame=5", "+b_dy=4", "+b_qam=3"],
         "frames": 4,
         "need_change": True,
+        "cp_lists": [2, 3],
     },
     "t2_fc_change": {
         "args": ["+snr=30", "+change_frame=5", "+b_fc=1"],
@@ -805,10 +807,51 @@ SCHED_LINE = re.compile(r"FIGURE \S+ ch(\d+) scheduler events: (\d+) overrun, (\
 FFT_STATUS_LINE = re.compile(r"FIGURE \S+ FFT status: (\d+) late jobs, (\d+) dropped jobs")
 
 
+CP_LIST_LINE = re.compile(r"fw ch0: continual pilots of pattern (\d+) \((\d+)\) in bank (\d) "
+                          r"at cycle (\d+)")
+L1_LINE = re.compile(r"fw ch0: L1 decoded at cycle (\d+)")
+LOCK_LINE = re.compile(r"fw ch0: lock at cycle (\d+)")
+
+
+def check_cp_lists(spec, sim_text):
+    """Acquisition on the P2 pilots alone, and the list of each pilot pattern.
+
+    No continual-pilot list may be written before L1 is decoded, so the lock
+    shows that acquisition ran with the P2 flags alone. Each pilot pattern in
+    cp_lists must then be loaded in order, each into a bank other than the
+    previous one, as the change at a frame start needs.
+    """
+    failures, figures = [], []
+    loads = [tuple(int(v) for v in m.groups()) for m in CP_LIST_LINE.finditer(sim_text)]
+    l1 = L1_LINE.search(sim_text)
+    lock = LOCK_LINE.search(sim_text)
+    if not l1 or not lock:
+        return ["ch0: no L1 decode or no lock in the log"], figures
+    early = [load for load in loads if load[3] < int(l1.group(1))]
+    if early:
+        failures.append(f"ch0: continual-pilot list written at cycle {early[0][3]}, before L1")
+    patterns = []
+    for pattern, _, bank, _ in loads:
+        if not patterns or patterns[-1][0] != pattern:
+            patterns.append((pattern, bank))
+    if [p for p, _ in patterns] != spec["cp_lists"]:
+        failures.append(f"ch0: lists of patterns {[p for p, _ in patterns]} loaded, "
+                        f"expected {spec['cp_lists']}")
+    if any(a[1] == b[1] for a, b in zip(patterns, patterns[1:])):
+        failures.append("ch0: a new list was written into the bank of the previous one")
+    figures.append(f"FIGURE ch0 acquisition without a continual-pilot list, lock at cycle "
+                   f"{lock.group(1)}; lists loaded (pattern, count, bank, cycle): {loads}")
+    return failures, figures
+
+
 def check_log(spec, sim_text, channels):
     """Testbench verdict, and the scheduler events where the test asks."""
     failures = []
     figures = [line for line in sim_text.splitlines() if line.startswith("FIGURE")]
+    if spec.get("cp_lists"):
+        more_failures, more_figures = check_cp_lists(spec, sim_text)
+        failures += more_failures
+        figures += more_figures
     if "TB CHECKS PASSED" not in sim_text:
         failures.append("testbench checks failed or did not finish (see sim.log)")
     errors = [ln for ln in sim_text.splitlines() if ln.startswith(("ERROR", "FATAL"))]

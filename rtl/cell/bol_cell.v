@@ -97,6 +97,7 @@ module bol_cell #(
       .cls_in_first (eq_first),
       .cls_in_k     (eq_k),
       .cls_in_stype (eq_tag[JT_STYPE_LSB+:STYPE_W]),
+      .cls_in_bank  (in_bank),
       .cls_in_sym   (eq_tag[JT_SYM_LSB+:SYM_W]),
       .cls_in_cfg   (in_cfg),
       .cls_out_valid(cls_out_valid),

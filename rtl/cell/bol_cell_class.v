@@ -25,6 +25,7 @@ module bol_cell_class #(
     input wire                cls_in_first,
     input wire signed [ 15:0] cls_in_k,
     input wire        [  2:0] cls_in_stype,
+    input wire                cls_in_bank,
     // only the low symbol bits and the fields of the classifier are used
     /* verilator lint_off UNUSEDSIGNAL */
     input wire        [ 11:0] cls_in_sym,
@@ -42,13 +43,19 @@ module bol_cell_class #(
 
   localparam FLAG_DEPTH = 1 << (MAX_FFT_LOG2 - 3);
   localparam FLAG_AW = MAX_FFT_LOG2 - 3;
+  localparam CPL_DEPTH = 1 << (MAX_FFT_LOG2 - 5);
+  localparam CPL_AW = MAX_FFT_LOG2 - 5;
   localparam PERIOD_W = CFG_DX_W + CFG_DY_W;
 
   // ==========================================================================
   // Table port
   // ==========================================================================
   wire tbl_hit = tbl_req && (tbl_id == TBL_CFLAG);
+  wire list_hit = tbl_req && (tbl_id == TBL_CPL);
+  wire list_bank = tbl_addr[CPL_AW];
   reg  tbl_ack_q;
+  reg  ack_list_q;
+  reg  ack_bank_q;
   // The answering copy waits for a cell beat that is reading the flag RAM, so
   // a beat still draining when the channel stops keeps its flags. The other
   // copies write at once because the request ends with the answering copy's
@@ -60,15 +67,33 @@ module bol_cell_class #(
   wire tbl_read = (READ_PORT != 0) && tbl_start && !tbl_we;
   wire tbl_take = tbl_write || tbl_read;
 
+  // The register block admits a list access only for a free bank, which no
+  // symbol reads, so a list access never waits for the walk.
+  wire list_start = list_hit && !tbl_ack_q;
+  wire list_write = list_start && tbl_we;
+  wire list_read = (READ_PORT != 0) && list_start && !tbl_we;
+  wire list_take = list_write || list_read;
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) tbl_ack_q <= 1'b0;
-    else tbl_ack_q <= (READ_PORT != 0) && tbl_start;
+    if (!rst_n) begin
+      tbl_ack_q  <= 1'b0;
+      ack_list_q <= 1'b0;
+      ack_bank_q <= 1'b0;
+    end else begin
+      tbl_ack_q  <= (READ_PORT != 0) && (tbl_start || list_start);
+      ack_list_q <= list_start;
+      ack_bank_q <= list_bank;
+    end
   end
 
-  wire [31:0] flag_word;
+  wire [      31:0] flag_word;
+  wire [CPL_W-1:0] list_word [0:1];
+  wire [CPL_W-1:0] list_answer = ack_bank_q ? list_word[1] : list_word[0];
 
   assign tbl_ack   = tbl_ack_q;
-  assign tbl_rdata = tbl_ack_q ? flag_word : 32'd0;
+  assign tbl_rdata = !tbl_ack_q ? 32'd0
+                   : ack_list_q ? {{(32 - CPL_W){1'b0}}, list_answer}
+                   : flag_word;
 
   // ==========================================================================
   // Carrier flag table
@@ -86,6 +111,59 @@ module bol_cell_class #(
       .wdata(tbl_wdata),
       .rdata(flag_word)
   );
+
+  // ==========================================================================
+  // Continual-pilot lists, one RAM a configuration bank
+  // ==========================================================================
+  // The walk reads entry 0 of the symbol's list at its first beat and the
+  // next entry in the cycle in which a beat in s1 reaches the current one,
+  // so the entry at the RAM output always belongs to the beat entering s1.
+  wire [CPL_AW:0] walk_index;
+  wire            walk_advance;
+  reg             walk_bank_q;
+  wire            walk_first = cls_in_valid && cls_in_first;
+  wire            walk_bank = walk_first ? cls_in_bank : walk_bank_q;
+  wire            walk_read = walk_first || walk_advance;
+  wire [CPL_AW:0] walk_addr = walk_first ? {(CPL_AW + 1) {1'b0}} : walk_index + 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) walk_bank_q <= 1'b0;
+    else if (walk_first) walk_bank_q <= cls_in_bank;
+  end
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_list
+      wire table_here = list_take && (list_bank == bank);
+      wire walk_here = walk_read && (walk_bank == bank) && !walk_addr[CPL_AW];
+
+      bol_ram_sp #(
+          .DEPTH(CPL_DEPTH),
+          .WIDTH(CPL_W)
+      ) u_list (
+          .clk  (clk),
+          .ce   (table_here || walk_here),
+          .we   (table_here && tbl_we),
+          .addr (table_here ? tbl_addr[CPL_AW-1:0] : walk_addr[CPL_AW-1:0]),
+          .wdata(tbl_wdata[CPL_W-1:0]),
+          .rdata(list_word[bank])
+      );
+    end
+  endgenerate
+
+  // pointer of the entry at the RAM output, past the end once the list ran out
+  reg [CPL_AW:0] walk_index_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) walk_index_q <= {(CPL_AW + 1) {1'b0}};
+    else if (walk_read) walk_index_q <= walk_addr;
+  end
+
+  assign walk_index = walk_index_q;
+
+  wire [CPL_W-1:0] entry = walk_bank_q ? list_word[1] : list_word[0];
+  wire entry_live = !walk_index_q[CPL_AW] && !entry[CPL_END_BIT];
+  wire signed [K_W-1:0] entry_k = $signed({{(K_W - CPL_END_BIT) {1'b0}}, entry[CPL_END_BIT-1:0]});
 
   // ==========================================================================
   // Stage 1: symbol fields and carrier position
@@ -170,7 +248,9 @@ module bol_cell_class #(
   wire [      3:0] flags = flag_word[{k_s1[2:0], 2'b00}+:4];
   wire             in_band = !k_s1[K_W-1] && (k_s1 < $signed({1'b0, ktot_s1}));
   wire             edge_carrier = (k_s1 == 0) || (k_s1 == $signed({1'b0, ktot_s1}) - 1);
-  wire             is_cp = flags[CF_CP];
+  wire             is_cp = entry_live && (k_s1 == entry_k);
+
+  assign walk_advance = valid_s1 && entry_live && (k_s1 >= entry_k);
   wire             is_rt = flags[CF_RT] && rt_en_s1;
   wire             is_tps = flags[CF_TPS];
   reg  [CLS_W-1:0] cls_s1;
@@ -181,13 +261,11 @@ module bol_cell_class #(
       case (stype_s1)
         STYPE_P2: begin
           if (edge_carrier || (p2_count == 0)) cls_s1 = CLS_P2P;
-          else if (is_cp) cls_s1 = CLS_CP;
           else if (is_rt) cls_s1 = CLS_RT;
           else cls_s1 = CLS_DATA;
         end
         STYPE_FC: begin
           if (edge_carrier || (dx_count == 0)) cls_s1 = CLS_P2P;
-          else if (is_cp) cls_s1 = CLS_CP;
           else if (is_rt) cls_s1 = CLS_RT;
           else cls_s1 = CLS_DATA;
         end

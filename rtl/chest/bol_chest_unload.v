@@ -93,6 +93,7 @@ module bol_chest_unload #(
       .cls_in_first (fo_first),
       .cls_in_k     (fo_k),
       .cls_in_stype (fo_tag[JT_STYPE_LSB+:STYPE_W]),
+      .cls_in_bank  (fo_tag[JT_BANK_LSB]),
       .cls_in_sym   (fo_sym),
       .cls_in_cfg   (fo_cfg),
       .cls_out_valid(cls_valid_s2),

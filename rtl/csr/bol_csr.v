@@ -214,6 +214,7 @@ module bol_csr #(
   wire [   NCH-1:0] ch_run;
   wire [ NCH*8-1:0] ch_wbank_used;
   wire [   NCH-1:0] ch_tbl_open;
+  wire [ NCH*2-1:0] ch_list_free;
   wire              ch_word_ok = (adr_word[14:7] == 8'd0);
   reg  [       3:0] ch_err_all;
   always @(*) begin
@@ -234,18 +235,21 @@ module bol_csr #(
       TBL_WIENER: tbl_depth = 16'd2048;
       TBL_CHFILT: tbl_depth = 16'd32;
       TBL_MER:    tbl_depth = 16'd1 << MAX_FFT_LOG2;
+      TBL_CPL:    tbl_depth = 16'd1 << (MAX_FFT_LOG2 - 4);
       default:    tbl_depth = 16'd0;
     endcase
   end
 
   wire [NCH-1:0] tbl_target = sel_bcast ? CH_ALL : ({{(NCH - 1) {1'b0}}, 1'b1} << adr_ch);
   wire [2:0] wbank_of = adr_word[10:8];
+  wire list_bank_of = adr_word[MAX_FFT_LOG2-5];
   wire tbl_post_fft = (adr_tbl == TBL_CFLAG) || (adr_tbl == TBL_PN) || (adr_tbl == TBL_WIENER);
   reg [NCH-1:0] tbl_busy;
   integer c;
   always @(*) begin
     for (c = 0; c < NCH; c = c + 1) begin
-      tbl_busy[c] = ch_run[c] &&
+      tbl_busy[c] = (adr_tbl == TBL_CPL) ? !ch_list_free[c*2+{31'd0, list_bank_of}] :
+                    ch_run[c] &&
                     !((adr_tbl == TBL_WIENER) && (!pwrite || !ch_wbank_used[c*8+{29'd0, wbank_of}])) &&
                     !((adr_tbl == TBL_MER) && !pwrite) &&
                     !(tbl_post_fft && ch_tbl_open[c]);
@@ -389,6 +393,7 @@ module bol_csr #(
           .run                 (ch_run[ch]),
           .wbank_used          (ch_wbank_used[ch*8+:8]),
           .tbl_open            (ch_tbl_open[ch]),
+          .list_free           (ch_list_free[ch*2+:2]),
           .irq_pend            (ch_irq[ch])
       );
     end

@@ -50,6 +50,7 @@ module bol_csr_chan #(
     output wire               run,
     output wire [        7:0] wbank_used,
     output wire               tbl_open,
+    output wire [        1:0] list_free,
     output wire               irq_pend
 );
 
@@ -109,7 +110,7 @@ module bol_csr_chan #(
     input [4:0] index;
     begin
       case (index)
-        5'd0:                                                   ctl_mask = 32'h0000_0005;
+        5'd0:                                                   ctl_mask = 32'h0000_0001;
         5'd3, 5'd5, 5'd7, 5'd8, 5'd12, 5'd24, 5'd27:            ctl_mask = 32'h0000_FFFF;
         5'd2, 5'd4, 5'd6, 5'd11, 5'd25:                         ctl_mask = 32'hFFFF_FFFF;
         5'd9:                                                   ctl_mask = 32'h00FF_FFFF;
@@ -439,6 +440,9 @@ module bol_csr_chan #(
   // Read data
   // ==========================================================================
   wire [1:0] bank_busy = cur_q ? {1'b1, other_busy_q} : {other_busy_q, 1'b1};
+
+  // a continual-pilot list is written only for a free bank with no commit
+  assign list_free = ~bank_busy & {2{!commit_q}};
   wire [31:0] state_word = {
     tout_cnt_q, 2'd0, tbl_open, ctl_acq, commit_q, bank_busy, cur_q, ch_stat[ST_CTL*STAT_W+:8]
   };

@@ -140,12 +140,16 @@ localparam [3:0] TBL_CHFILT   = 4'd7;   // channel filter, 32 words
 localparam [3:0] TBL_MER      = 4'd8;   // MER accumulators, read only
 localparam [3:0] TBL_CIR_CAP  = 4'd9;   // impulse response capture, reserved
 localparam [3:0] TBL_CON_CAP  = 4'd10;  // constellation capture, reserved
+localparam [3:0] TBL_CPL      = 4'd11;  // continual-pilot lists, one a bank
 localparam TBL_WAIT_MAX  = 64;          // cycles an access may wait
 
 // carrier flag bits, four per carrier
-localparam CF_CP  = 0;
 localparam CF_RT  = 1;
 localparam CF_TPS = 2;
+
+// continual-pilot list entry
+localparam CPL_W       = 16;
+localparam CPL_END_BIT = 15;
 
 // ---------------------------------------------------------------------------
 // Unit status words

@@ -140,7 +140,7 @@ localparam CFG_CIDX_W        = 15;
 // ---------------------------------------------------------------------------
 // Channel control registers, byte offsets
 // ---------------------------------------------------------------------------
-localparam [11:0] C_CTRL       = 12'h040;  // [0] run, [1] restart W1, [2] stop tables
+localparam [11:0] C_CTRL       = 12'h040;  // [0] run, [1] restart W1
 localparam [11:0] C_COMMIT     = 12'h044;  // W1 commit, reads pending flag
 localparam [11:0] C_NOMF_LO    = 12'h048;
 localparam [11:0] C_NOMF_HI    = 12'h04C;

@@ -21,7 +21,7 @@ module bol_trk #(
     input  wire        tbl_req,
     input  wire        tbl_we,
     input  wire [ 3:0] tbl_id,
-    // the CP bitmap needs the low address bits only
+    // the lists need the low address bits only
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [14:0] tbl_addr,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -55,13 +55,18 @@ module bol_trk #(
   `include "bol_defs.vh"
   `include "bol_regs.vh"
 
-  localparam FLAG_AW = MAX_FFT_LOG2 - 3;
-  localparam FLAG_DEPTH = 1 << FLAG_AW;
+  localparam CPL_AW = MAX_FFT_LOG2 - 5;
+  localparam CPL_DEPTH = 1 << CPL_AW;
   localparam PN_DEPTH = 128;
   localparam SR_W = 129;
 
-  // The CP bitmap and the pilot signs are snooped from writes to the carrier
-  // flag and pilot sign tables, so this unit never acks the table bus. The
+  // pilot sets of a symbol
+  localparam [1:0] SET_NONE = 2'd0;
+  localparam [1:0] SET_P2 = 2'd1;
+  localparam [1:0] SET_LIST = 2'd2;
+
+  // The lists and the pilot signs are snooped from writes to the list and
+  // pilot sign tables, so this unit never acks the table bus. The
   // block exponent is not needed because every estimate is a phase or a
   // ratio within one symbol.
   assign tbl_ack   = 1'b0;
@@ -117,7 +122,7 @@ module bol_trk #(
               && (fo_tag[JT_KIND_LSB+:KIND_W] == KIND_DATA)
               && (fo_tag[JT_GEN_LSB+:GEN_W] == ctl_gen) && fo_cp_type;
 
-  // only CFG_KTOT, CFG_LOG2 and CFG_DX are read
+  // only CFG_KTOT, CFG_LOG2, CFG_DX, CFG_P2DX and CFG_MISO are read
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CFG_W-1:0] fo_cfg = fo_tag[JT_BANK_LSB] ? cfg_banks[CFG_W+:CFG_W] : cfg_banks[0+:CFG_W];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -125,16 +130,23 @@ module bol_trk #(
   reg [JT_W-1:0] tag_q;
   reg [14:0] ktot_q;
   reg [3:0] log2_q;
+  reg [CFG_P2DX_W-1:0] p2dx_q;
+  reg [1:0] set_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_q  <= {JT_W{1'b0}};
       ktot_q <= 15'd0;
       log2_q <= 4'd10;
+      p2dx_q <= {CFG_P2DX_W{1'b0}};
+      set_q  <= SET_NONE;
     end else if (fo_mine && fo_first) begin
       tag_q  <= fo_tag;
       ktot_q <= fo_cfg[CFG_KTOT_LSB+:CFG_KTOT_W];
       log2_q <= fo_tag[JT_LOG2_LSB+:4];
+      p2dx_q <= fo_cfg[CFG_P2DX_LSB+:CFG_P2DX_W];
+      set_q  <= (fo_stype == STYPE_P2) ? SET_P2
+              : ((fo_stype == STYPE_DATA) || (fo_stype == STYPE_TDATA)) ? SET_LIST : SET_NONE;
     end
   end
 
@@ -164,37 +176,70 @@ module bol_trk #(
   end
 
   // ==========================================================================
-  // CP bitmap and pilot signs, copies of the host tables
+  // Continual-pilot lists and pilot signs, copies of the host tables
   // ==========================================================================
-  wire flag_write = tbl_req && tbl_we && (tbl_id == TBL_CFLAG);
+  wire list_write = tbl_req && tbl_we && (tbl_id == TBL_CPL);
+  wire list_bank = tbl_addr[CPL_AW];
   wire pn_write = tbl_req && tbl_we && (tbl_id == TBL_PN);
-  wire [7:0] flag_cp_bits = {
-    tbl_wdata[28],
-    tbl_wdata[24],
-    tbl_wdata[20],
-    tbl_wdata[16],
-    tbl_wdata[12],
-    tbl_wdata[8],
-    tbl_wdata[4],
-    tbl_wdata[0]
-  };
 
-  // the CP bit of the carrier CTL_CPRNG labels ahead of this beat
+  // the pilot bit of the carrier CTL_CPRNG labels ahead of this beat
   wire signed [K_W:0] ahead = k_s0 + $signed({10'd0, cp_range});
   wire ahead_in = !ahead[K_W] && (ahead < $signed({2'b0, ktot_q}));
-  wire [7:0] flag_byte;
 
-  bol_ram_sp #(
-      .DEPTH(FLAG_DEPTH),
-      .WIDTH(8)
-  ) u_cp_map (
-      .clk  (clk),
-      .ce   (flag_write || (v_s0 && ahead_in)),
-      .we   (flag_write),
-      .addr (flag_write ? tbl_addr[FLAG_AW-1:0] : ahead[FLAG_AW+2:3]),
-      .wdata(flag_cp_bits),
-      .rdata(flag_byte)
-  );
+  // The list of the symbol's bank is walked at the label ahead, as in the
+  // carrier classifier: entry 0 is read at the first beat and the next entry
+  // in the cycle in which the label in s1 reaches the current one.
+  wire [CPL_W-1:0] list_word[0:1];
+  wire sym_bank = tag_q[JT_BANK_LSB];
+  wire walk_first = v_s0 && first_s0;
+  wire walk_advance;
+  reg [CPL_AW:0] walk_index_q;
+  reg walk_bank_q;
+  wire walk_read = walk_first || walk_advance;
+  wire [CPL_AW:0] walk_addr = walk_first ? {(CPL_AW + 1) {1'b0}} : walk_index_q + 1'b1;
+  wire walk_bank = walk_first ? sym_bank : walk_bank_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_index_q <= {(CPL_AW + 1) {1'b0}};
+      walk_bank_q  <= 1'b0;
+    end else begin
+      if (walk_read) walk_index_q <= walk_addr;
+      if (walk_first) walk_bank_q <= sym_bank;
+    end
+  end
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_list
+      wire write_here = list_write && (list_bank == bank);
+      wire walk_here = walk_read && (walk_bank == bank) && !walk_addr[CPL_AW];
+
+      bol_ram_sp #(
+          .DEPTH(CPL_DEPTH),
+          .WIDTH(CPL_W)
+      ) u_list (
+          .clk  (clk),
+          .ce   (write_here || walk_here),
+          .we   (write_here),
+          .addr (write_here ? tbl_addr[CPL_AW-1:0] : walk_addr[CPL_AW-1:0]),
+          .wdata(tbl_wdata[CPL_W-1:0]),
+          .rdata(list_word[bank])
+      );
+    end
+  endgenerate
+
+  // P2 pilots at k mod P2DX = 0, counted from label 0
+  reg [CFG_P2DX_W-1:0] p2_count_q;
+  wire [CFG_P2DX_W-1:0] p2_count = (ahead <= 0) ? {CFG_P2DX_W{1'b0}}
+                                 : (p2_count_q == p2dx_q - 1'b1) ? {CFG_P2DX_W{1'b0}}
+                                 : p2_count_q + 1'b1;
+  wire p2_pilot = (p2_count == {CFG_P2DX_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) p2_count_q <= {CFG_P2DX_W{1'b0}};
+    else if (v_s0) p2_count_q <= p2_count;
+  end
 
   wire [31:0] pn_word;
 
@@ -213,8 +258,10 @@ module bol_trk #(
   // ==========================================================================
   // s1, s2: CP flag ahead, bin power
   // ==========================================================================
-  reg v_s1, first_s1, last_s1, ahead_in_s1;
-  reg [2:0] ahead_bit_s1;
+  reg v_s1, first_s1, last_s1, ahead_in_s1, p2_pilot_s1;
+  reg [1:0] set_s1;
+  reg [CFG_P2DX_W-1:0] p2dx_s1;
+  reg signed [K_W:0] ahead_s1;
   reg signed [K_W-1:0] k_s1;
   reg signed [FFT_W-1:0] re_s1, im_s1;
   reg [30:0] rr_s1, ii_s1;
@@ -233,7 +280,10 @@ module bol_trk #(
     first_s1     <= first_s0;
     last_s1      <= last_s0;
     ahead_in_s1  <= ahead_in;
-    ahead_bit_s1 <= ahead[2:0];
+    ahead_s1     <= ahead;
+    p2_pilot_s1  <= p2_pilot;
+    set_s1       <= set_q;
+    p2dx_s1      <= p2dx_q;
     k_s1         <= k_s0;
     re_s1        <= re_s0;
     im_s1        <= im_s0;
@@ -247,7 +297,16 @@ module bol_trk #(
     else if (v_s1 && first_s1) pn_bit_q <= !sym_dvbt && pn_word[sym_index[4:0]];
   end
 
+  wire [CPL_W-1:0] entry = walk_bank_q ? list_word[1] : list_word[0];
+  wire entry_live = !walk_index_q[CPL_AW] && !entry[CPL_END_BIT];
+  wire signed [K_W:0] entry_k = $signed({{(K_W + 1 - CPL_END_BIT) {1'b0}}, entry[CPL_END_BIT-1:0]});
+  wire list_pilot = entry_live && (ahead_s1 == entry_k);
+
+  assign walk_advance = v_s1 && entry_live && (ahead_s1 >= entry_k);
+
   reg v_s2, first_s2, last_s2, cp_ahead_s2;
+  reg [1:0] set_s2;
+  reg [CFG_P2DX_W-1:0] p2dx_s2;
   reg signed [K_W-1:0] k_s2;
   reg signed [FFT_W-1:0] re_s2, im_s2;
   reg  [16:0] pw_s2;
@@ -264,7 +323,9 @@ module bol_trk #(
   always @(posedge clk) begin
     first_s2    <= first_s1;
     last_s2     <= last_s1;
-    cp_ahead_s2 <= ahead_in_s1 && flag_byte[ahead_bit_s1];
+    cp_ahead_s2 <= ahead_in_s1 && ((set_s1 == SET_LIST) ? list_pilot : (set_s1 == SET_P2) && p2_pilot_s1);
+    set_s2      <= set_s1;
+    p2dx_s2     <= p2dx_s1;
     k_s2        <= k_s1;
     re_s2       <= re_s1;
     im_s2       <= im_s1;
@@ -278,6 +339,7 @@ module bol_trk #(
   reg [SR_W-1:0] flags_q;
   reg v_s3, first_s3, last_s3;
   reg signed [K_W-1:0] k_s3;
+  reg product_s3;
   reg signed [FFT_W-1:0] re_s3, im_s3;
   reg [16:0] pw_s3;
 
@@ -299,9 +361,12 @@ module bol_trk #(
     re_s3    <= re_s2;
     im_s3    <= im_s2;
     pw_s3    <= pw_s2;
+    // of the P2 pilots only those with k mod 32 below P2DX form products
+    product_s3 <= (set_s2 != SET_P2) || ({1'b0, k_s2[4:0]} < {2'b0, p2dx_s2});
   end
 
-  wire cp_s3 = flags_q[{1'b0, cp_range}];
+  // the integer check takes every pilot, the products fit the CP memory
+  wire cp_s3 = flags_q[{1'b0, cp_range}] && product_s3;
 
   // ==========================================================================
   // Previous CP symbol
@@ -312,6 +377,7 @@ module bol_trk #(
   reg [FRM_W-1:0] prev_frm_q;
   reg [14:0] prev_ktot_q;
   reg [3:0] prev_log2_q;
+  reg [1:0] prev_set_q;
   reg prev_pn_q;
 
   wire cp_applied;
@@ -323,7 +389,8 @@ module bol_trk #(
       {{16{prev_woff_q[15]}}, prev_woff_q}
   );
   wire signed [31:0] w_win = woff_step <<< win_shift;
-  wire sym_prev_ok = prev_valid_q && (ktot_q == prev_ktot_q) && (log2_q == prev_log2_q);
+  wire sym_prev_ok = prev_valid_q && (ktot_q == prev_ktot_q) && (log2_q == prev_log2_q)
+                  && (set_q == prev_set_q) && (set_q != SET_NONE);
   wire sym_next = (sym_index == prev_sym_q + 1'b1) && (sym_frame == prev_frm_q);
 
   // per-symbol values for the sequencer, held from the last beat
@@ -342,6 +409,7 @@ module bol_trk #(
       prev_frm_q     <= {FRM_W{1'b0}};
       prev_ktot_q    <= 15'd0;
       prev_log2_q    <= 4'd0;
+      prev_set_q     <= SET_NONE;
       prev_pn_q      <= 1'b0;
       info_w_rot_q   <= 32'd0;
       info_w_win_q   <= 32'd0;
@@ -365,6 +433,7 @@ module bol_trk #(
         prev_frm_q     <= sym_frame;
         prev_ktot_q    <= ktot_q;
         prev_log2_q    <= log2_q;
+        prev_set_q     <= set_q;
         prev_pn_q      <= pn_bit_q;
         info_w_rot_q   <= sym_w_rot_q;
         info_w_win_q   <= w_win;

@@ -7,11 +7,13 @@
 The carrier classes come from the pattern rules applied to the project's
 table set (dv/model/bol_tables.py), written here independently of the RTL
 classifier: P2 pilots every P2 spacing, closing-symbol pilots every Dx,
-scattered pilots from the scattered-pilot listing, then continual pilots,
+scattered pilots from the scattered-pilot listing, then continual pilots
+(T2 data and DVB-T symbols, from the list of the bank's pilot pattern),
 reserved tones (T2, when enabled) and TPS (DVB-T), edges always pilots.
 
 Files, one record a line, hexadecimal fields separated by spaces:
   tbl.hex    carrier flag words
+  cpl.hex    address and word of every continual-pilot list entry, both banks
   cfg.hex    24 words, bank 0 then bank 1, register n of a bank on line n
   beats.hex  k first last cls re im csi sym stype frm bank disc out_en
   cell.hex   data user last, cells expected on the demapper port
@@ -30,6 +32,7 @@ import bol_tables as tables  # noqa: E402
 
 CLS_DATA, CLS_SP, CLS_CP, CLS_P2P, CLS_TPS, CLS_RT = 0, 1, 2, 3, 4, 5
 ST_P2, ST_DATA, ST_FC, ST_TDATA = 1, 2, 3, 4
+MAX_FFT_LOG2 = 15
 
 
 def classes(ktot, stype, sym, bank, cp, rt, tps):
@@ -46,7 +49,7 @@ def classes(ktot, stype, sym, bank, cp, rt, tps):
     else:
         pilot[tables.scattered_pilots(ktot, bank["dx"], bank["dy"], sym)] = True
         pilot_cls = CLS_SP
-    is_cp = np.isin(k, cp)
+    is_cp = np.isin(k, cp[bank["pp"]]) & (stype in (ST_DATA, ST_TDATA))
     is_rt = np.isin(k, rt) if bank["rt"] else np.zeros(ktot, dtype=bool)
     is_tps = np.isin(k, tps) if stype == ST_TDATA else np.zeros(ktot, dtype=bool)
     cls[is_tps] = CLS_TPS
@@ -78,7 +81,7 @@ def main():
     dvbt = int(args.mode == "dvbt")
     log2n = 11 if dvbt else 10
     ktot = tables.k_total(log2n)
-    cp = tables.cp_positions(log2n)
+    cp = {pp: tables.cp_positions(log2n, pp=pp) for pp in range(9)}
     rt = tables.rt_positions(log2n) if not dvbt else np.array([], dtype=int)
     tps = tables.tps_positions(log2n) if dvbt else np.array([], dtype=int)
 
@@ -105,6 +108,8 @@ def main():
             return ST_P2
         return ST_FC if sym == bank["np2"] + bank["ldata"] - 1 else ST_DATA
 
+    for bank in banks:
+        bank["pp"] = 0 if dvbt else tables.pilot_pattern(bank["dx"], bank["dy"])
     for bank in banks:
         bank["cdata"], bank["cfc"], bank["cp2"] = 0, 0, 0
         counts = {}
@@ -171,6 +176,9 @@ def main():
                 handle.write(row + "\n")
 
     dump("tbl.hex", [f"{w:08x}" for w in tables.cflag_words(log2n, dvbt=bool(dvbt))])
+    depth = 1 << (MAX_FFT_LOG2 - 5)
+    dump("cpl.hex", [f"{index * depth + entry:x} {word:08x}" for index, bank in enumerate(banks)
+                     for entry, word in enumerate(tables.cpl_words(log2n, pp=bank["pp"]))])
     dump("cfg.hex", [f"{w:08x}" for b in banks for w in bank_words(b, log2n, ktot, dvbt)])
     dump("beats.hex", beats)
     dump("cell.hex", [f"{d:012x} {u:010x} {t:x}" for d, u, t in cells])

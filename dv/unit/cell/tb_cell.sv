@@ -114,6 +114,7 @@ module tb_cell;
   beat_t beats[$];
   cell_t expect_cell[$], expect_l1[$], got_cell[$], got_l1[$];
   logic [31:0] tbl_words[$];
+  logic [31:0] list_addr[$], list_words[$];
   int expect_done[$], got_done[$];
   int expect_disc, got_disc;
 
@@ -128,6 +129,13 @@ module tb_cell;
     fd = $fopen({dir, "/tbl.hex"}, "r");
     if (fd == 0) $fatal(1, "missing %s/tbl.hex", dir);
     while ($fscanf(fd, "%h", word) == 1) tbl_words.push_back(word);
+    $fclose(fd);
+    fd = $fopen({dir, "/cpl.hex"}, "r");
+    if (fd == 0) $fatal(1, "missing %s/cpl.hex", dir);
+    while ($fscanf(fd, "%h %h", k, word) == 2) begin
+      list_addr.push_back(k);
+      list_words.push_back(word);
+    end
     $fclose(fd);
     fd = $fopen({dir, "/cfg.hex"}, "r");
     for (int i = 0; i < 24; i++) begin
@@ -183,12 +191,12 @@ module tb_cell;
   // Table bus, as the register block drives it
   // ==========================================================================
   task automatic tbl_access(input bit we, input int addr, input logic [31:0] data,
-                            output logic [31:0] rdata);
+                            output logic [31:0] rdata, input logic [3:0] id = TBL_CFLAG);
     int wait_cycles = 0;
     @(negedge clk);
     tbl_req   = 1'b1;
     tbl_we    = we;
-    tbl_id    = TBL_CFLAG;
+    tbl_id    = id;
     tbl_addr  = addr[14:0];
     tbl_wdata = data;
     do begin
@@ -268,6 +276,15 @@ module tb_cell;
       automatic int w = $urandom_range(0, tbl_words.size() - 1);
       tbl_access(0, w, 0, rdata);
       check(rdata == tbl_words[w], $sformatf("flag word %0d read %08h", w, rdata));
+    end
+
+    // continual-pilot lists of both banks in and read back
+    foreach (list_words[i]) tbl_access(1, list_addr[i], list_words[i], rdata, TBL_CPL);
+    for (int i = 0; i < 16; i++) begin
+      automatic int e = $urandom_range(0, list_words.size() - 1);
+      tbl_access(0, list_addr[e], 0, rdata, TBL_CPL);
+      check(rdata == {16'd0, list_words[e][15:0]},
+            $sformatf("list word %0h read %08h", list_addr[e], rdata));
     end
 
     // traffic cut by a core reset, then the stream from the first cycle after it

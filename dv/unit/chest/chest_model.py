@@ -54,7 +54,7 @@ CLS_CP = P["CLS_CP"]
 CLS_P2P = P["CLS_P2P"]
 TBL_PN = P["TBL_PN"]
 TBL_WIENER = P["TBL_WIENER"]
-TBL_CFLAG = P["TBL_CFLAG"]
+TBL_CPL = P["TBL_CPL"]
 
 
 def pack_tag(**fields):
@@ -111,7 +111,9 @@ def make_cfg(log2n=10, dx=3, dy=4, p2dx=3, np2=1, ldata=12, fc=1, wbank=2, seed=
     return {"log2n": log2n, "dx": dx, "dy": dy, "p2dx": p2dx, "np2": np2, "ldata": ldata,
             "fc": fc, "wbank": wbank, "seed": seed, "ktot": ktot, "amp_codes": codes,
             "causal": causal, "alpha": alpha, "miso": miso,
-            "cp": cp, "cp_pos": set(bol_tables.cp_positions(log2n)) if cp else set()}
+            "cp": cp, "pp": bol_tables.pilot_pattern(dx, dy),
+            "cp_pos": set(bol_tables.cp_positions(log2n, pp=bol_tables.pilot_pattern(dx, dy)))
+            if cp else set()}
 
 
 def wiener_tables(cfg, guard_fraction=0.25, other=None):
@@ -168,12 +170,11 @@ def miso_index(index, last):
     return index
 
 
-def cflag_words(cfg):
-    ktot = cfg["ktot"]
-    words = [0] * ((ktot + 7) // 8)
-    for carrier in cfg["cp_pos"]:
-        words[carrier // 8] |= 1 << (4 * (carrier % 8))
-    return words
+def cpl_words(cfg, bank, max_fft_log2=13):
+    """Address and word of every entry of the continual-pilot list of a bank."""
+    entries = sorted(cfg["cp_pos"]) + [bol_tables.CPL_END]
+    base = bank << (max_fft_log2 - 5)
+    return [(base + index, word) for index, word in enumerate(entries)]
 
 
 # ---------------------------------------------------------------------------
@@ -185,7 +186,9 @@ def classes(cfg, stype, sym):
     cls = np.full(ktot, CLS_DATA)
     cp = np.zeros(ktot, bool)
     cp[list(cfg["cp_pos"])] = True
-    cls[cp] = CLS_CP
+    # continual pilots in data symbols only, as in the standard
+    if stype == STYPE_DATA:
+        cls[cp] = CLS_CP
     edge = (k == 0) | (k == ktot - 1)
     if stype == STYPE_P2:
         cls[edge | (k % cfg["p2dx"] == 0)] = CLS_P2P

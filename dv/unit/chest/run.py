@@ -77,8 +77,9 @@ class Scenario:
             self.emit(OP_TABLE, cm.TBL_PN, addr, 1, "%08x" % word)
         for addr, word in enumerate(self.wiener_words):
             self.emit(OP_TABLE, cm.TBL_WIENER, addr, 1, "%08x" % word)
-        for addr, word in enumerate(cm.cflag_words(self.cfg)):
-            self.emit(OP_TABLE, cm.TBL_CFLAG, addr, 1, "%08x" % word)
+        for bank, cfg in enumerate((self.cfg, self.cfg1)):
+            for addr, word in cm.cpl_words(cfg, bank):
+                self.emit(OP_TABLE, cm.TBL_CPL, addr, 1, "%08x" % word)
         if readback:
             pn = cm.bol_tables.pn_words()
             for addr in (0, 5, 127):

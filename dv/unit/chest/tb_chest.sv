@@ -280,7 +280,7 @@ module tb_chest;
       waited = 0;
       if ((id == TBL_WIENER) && we) wiener_writes = wiener_writes + 1;
       @(posedge clk);
-      if (id == TBL_CFLAG) begin
+      if ((id == TBL_CFLAG) || (id == TBL_CPL)) begin
         // the classifier copy in this unit writes without an acknowledge
         @(posedge clk);
       end else begin

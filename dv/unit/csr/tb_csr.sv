@@ -318,7 +318,7 @@ module tb_csr;
     case (offset)
       C_CTRL: begin
         acc  = RW;
-        mask = 32'h5;
+        mask = 32'h1;
       end
       C_COMMIT: acc = W1;
       C_NOMF_LO, C_NOMT_LO, C_P1SP_LO: begin
@@ -775,7 +775,7 @@ module tb_csr;
     // refused accesses
     rd_check(tbl_address(0, TBL_CIR_CAP, 0), 0, 1);
     rd_check(tbl_address(0, TBL_CON_CAP, 0), 0, 1);
-    rd_check(tbl_address(0, 4'd11, 0), 0, 1);
+    rd_check(tbl_address(0, 4'd12, 0), 0, 1);
     rd_check(tbl_address(0, TBL_P1_MAP, 32), 0, 1);
     rd_check(tbl_address(0, TBL_S12, 144), 0, 1);
     rd_check(tbl_address(0, TBL_P1_SCR, 12), 0, 1);
@@ -1841,6 +1841,29 @@ module tb_csr;
     owner_random[0] = 1;
   endtask
 
+  // Continual-pilot lists: only the list of a free bank, whether the channel
+  // runs or not. Placed after the captures, whose checks are timed to the
+  // cycle.
+  task automatic test_cp_lists();
+    logic [31:0] rd;
+    bit err;
+    int n;
+    rd_check(tbl_address(0, TBL_CPL, 1 << (MAXL - 4)), 0, 1);
+    for (int run = 0; run < 2; run++) begin
+      wr(reg_addr(0, C_CTRL), run);
+      apb(0, reg_addr(0, C_ST_STATE), 0, 0, rd, err, n);
+      wr(tbl_address(0, TBL_CPL, (rd[8] << (MAXL - 5)) + 7), 32'h0000_0123, 1);
+      rd_check(tbl_address(0, TBL_CPL, (rd[8] << (MAXL - 5)) + 7), 0, 1);
+      if (!rd[11] && !rd[9+!rd[8]]) begin
+        wr(tbl_address(0, TBL_CPL, (!rd[8] << (MAXL - 5)) + 7), 32'h0000_0123 + run);
+        rd_check(tbl_address(0, TBL_CPL, (!rd[8] << (MAXL - 5)) + 7), 32'h0000_0123 + run);
+      end else begin
+        check(0, $sformatf("no free bank for the list check, C_ST_STATE %08h", rd));
+      end
+    end
+    wr(reg_addr(0, C_CTRL), 0);
+  endtask
+
   initial begin
     int seed;
     rst_n = 1'b0;
@@ -1869,6 +1892,7 @@ module tb_csr;
     test_irq_sources();
     test_cir_capture();
     test_con_capture();
+    test_cp_lists();
     test_reset_in_access();
     test_reset_values();
 

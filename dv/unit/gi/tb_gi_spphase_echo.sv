@@ -48,15 +48,31 @@ module tb_gi_spphase_echo;
 
   integer seed = 23;
 
-  // continual pilots from the project's carrier flags
-  reg [31:0] cflag8k[0:852];
-  reg [31:0] cflag2k[0:213];
+  // continual pilots from the project's DVB-T lists, one carrier a word and
+  // an end word
+  reg [31:0] list8k[0:255];
+  reg [31:0] list2k[0:255];
+  reg cp8k[0:6816];
+  reg cp2k[0:1704];
 
   function automatic bit continual(input integer log2n, input integer k);
-    reg [31:0] word;
-    word = (log2n == 13) ? cflag8k[k/8] : cflag2k[k/8];
-    continual = word[4*(k%8)];
+    continual = (log2n == 13) ? cp8k[k] : cp2k[k];
   endfunction
+
+  task automatic read_lists;
+    integer i;
+    begin
+      for (i = 0; i < 6817; i = i + 1) cp8k[i] = 1'b0;
+      for (i = 0; i < 1705; i = i + 1) cp2k[i] = 1'b0;
+      $readmemh("build/tables/cpl_13_pp0.hex", list8k);
+      $readmemh("build/tables/cpl_11_pp0.hex", list2k);
+      if (list8k[0] === 32'bx || list2k[0] === 32'bx) fail("continual-pilot lists not read");
+      for (i = 0; i < 256 && list8k[i] !== 32'bx && !list8k[i][15]; i = i + 1)
+        cp8k[list8k[i][14:0]] = 1'b1;
+      for (i = 0; i < 256 && list2k[i] !== 32'bx && !list2k[i][15]; i = i + 1)
+        cp2k[list2k[i][14:0]] = 1'b1;
+    end
+  endtask
 
   integer n_dec = 0;
   integer dec_phase = 0;
@@ -156,9 +172,7 @@ module tb_gi_spphase_echo;
   integer c, r;
 
   initial begin
-    $readmemh("build/tables/cflag_13_dvbt.hex", cflag8k);
-    $readmemh("build/tables/cflag_11_dvbt.hex", cflag2k);
-    if (cflag8k[0] === 32'bx || cflag2k[0] === 32'bx) fail("carrier flag tables not read");
+    read_lists();
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
 

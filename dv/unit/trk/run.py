@@ -24,6 +24,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.a
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 import bol_tables  # noqa: E402
 
+STYPE_P2 = 1
 STYPE_DATA = 2
 STYPE_TDATA = 4
 TWO_PI = 2 * math.pi
@@ -50,6 +51,13 @@ def make_symbols(args, rng, plan):
     cps = bol_tables.cp_positions(log2n)
     amp = bol_tables.amplitudes()[0]["cp"]
     carriers = np.arange(ktot)
+    pilots = cps
+    if args.p2dx:
+        # P2 symbols: every P2 pilot is sent, and the unit tracks the subset
+        # with k mod 32 below the spacing
+        pilots = np.nonzero((carriers % args.p2dx == 0) | (carriers == ktot - 1))[0]
+        cps = np.nonzero((carriers % args.p2dx == 0) & (carriers % 32 < args.p2dx))[0]
+        amp = bol_tables.amplitudes()[0]["p2"]
     h = np.exp(-2j * np.pi * carriers * 3.0 / n) + 0.4 * np.exp(-2j * np.pi * carriers * 17.0 / n + 1j)
     h /= np.sqrt(np.mean(np.abs(h) ** 2))
     sigma = 10 ** (-args.snr / 20)
@@ -61,7 +69,7 @@ def make_symbols(args, rng, plan):
         else:
             signs = 1 - 2 * bol_tables.pilot_sign_bits(ktot, sym)
         x = (rng.choice([-1, 1], ktot) + 1j * rng.choice([-1, 1], ktot)) / math.sqrt(2)
-        x[cps] = amp * signs[cps]
+        x[pilots] = amp * signs[pilots]
         slope = entry["woff"] - entry["tau"]
         cell = entry.get("gain", 1.0) * h * x * np.exp(1j * (entry["alpha"] + TWO_PI * carriers * slope / n))
         labels = np.arange(-args.cprng, ktot + args.cprng)
@@ -183,9 +191,10 @@ def parse(path):
 
 def run_sim(args, symbols, ktot, build):
     stim = os.path.join(build, "stim.hex")
-    beats = write_stim(stim, symbols, args.log2n, STYPE_TDATA if args.dvbt else STYPE_DATA)
-    cflag = os.path.join(build, "cflag.hex")
-    words = bol_tables.cflag_words(args.log2n, dvbt=args.dvbt)
+    beats = write_stim(stim, symbols, args.log2n,
+                       STYPE_TDATA if args.dvbt else STYPE_P2 if args.p2dx else STYPE_DATA)
+    cflag = os.path.join(build, "cpl.hex")
+    words = bol_tables.cpl_words(args.log2n)
     bol_tables.write_hex(cflag, words)
     pn = os.path.join(build, "pn.hex")
     bol_tables.write_hex(pn, bol_tables.pn_words())
@@ -198,7 +207,7 @@ def run_sim(args, symbols, ktot, build):
            f"+cpcol={args.cpcol}", f"+fllkp={args.kp}", f"+fllki={args.ki}", f"+scokp={args.kp}",
            f"+scoki={args.ki}", f"+p1sp={args.p1sp}", f"+nomt={args.nomt}",
            f"+log2n={args.log2n}", f"+dx={args.dx}", f"+wadv={args.wadv}",
-           f"+miso={int(args.miso)}"]
+           f"+miso={int(args.miso)}", f"+p2dx={args.p2dx}"]
     env = dict(os.environ)
     if args.verilator:
         cmd.insert(1, "--verilator")
@@ -546,6 +555,7 @@ def main():
     parser.add_argument("--dx", type=int, default=3)
     parser.add_argument("--dvbt", action="store_true")
     parser.add_argument("--miso", action="store_true")
+    parser.add_argument("--p2dx", type=int, default=0, help="P2 symbols of this pilot spacing")
     parser.add_argument("--wadv", type=int, default=16)
     parser.add_argument("--log2n", type=int, default=10)
     parser.add_argument("--symbols", type=int, default=10)

@@ -24,7 +24,7 @@ CP_MEMORY = 1 << (TB_MAX_FFT_LOG2 - 5)
 
 def full_table(count):
     """CP positions drawn from a fixed seed, first and last carrier excluded."""
-    def positions(log2n, ext=False):
+    def positions(log2n, ext=False, pp=0):
         ktot = trk.bol_tables.k_total(log2n, ext)
         rng = np.random.default_rng(0x4346_0000 + log2n)
         pool = np.arange(1, ktot - 1)

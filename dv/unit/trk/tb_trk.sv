@@ -100,7 +100,7 @@ module tb_trk;
   reg [31:0] cflag[0:MAX_WORDS-1];
   reg [31:0] pn[0:127];
   integer n_beats, n_cflag, ktot, cprng, cpdist, cpcol, fll_kp, fll_ki, sco_kp, sco_ki;
-  integer log2n, dx, wadv, miso;
+  integer log2n, dx, wadv, miso, p2dx;
   longint p1sp, nomt;
   integer out_fd;
   string stim_path, cflag_path, pn_path, out_path;
@@ -200,6 +200,7 @@ module tb_trk;
     if (!$value$plusargs("dx=%d", dx)) dx = 3;
     if (!$value$plusargs("wadv=%d", wadv)) wadv = 0;
     if (!$value$plusargs("miso=%d", miso)) miso = 0;
+    if (!$value$plusargs("p2dx=%d", p2dx)) p2dx = 0;
     if (!$value$plusargs("p1sp=%d", p1sp)) p1sp = 64'd137438953472;
     if (!$value$plusargs("nomt=%d", nomt)) nomt = 64'd45812984490667;
     $readmemh(stim_path, stim);
@@ -226,12 +227,19 @@ module tb_trk;
     cfg_banks[CFG_DX_LSB+:CFG_DX_W] = dx[5:0];
     cfg_banks[CFG_W+CFG_DX_LSB+:CFG_DX_W] = dx[5:0];
     cfg_banks[CFG_MISO_LSB] = miso[0];
+    cfg_banks[CFG_P2DX_LSB+:CFG_P2DX_W] = p2dx[CFG_P2DX_W-1:0];
+    cfg_banks[CFG_W+CFG_P2DX_LSB+:CFG_P2DX_W] = p2dx[CFG_P2DX_W-1:0];
     cfg_banks[CFG_W+CFG_MISO_LSB] = miso[0];
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
-    for (i = 0; i < n_cflag; i = i + 1) table_write(TBL_CFLAG, i, cflag[i]);
+    // the same continual-pilot list in both banks, a full list without its
+    // end word
+    for (i = 0; i < n_cflag && i < (1 << 10); i = i + 1) begin
+      table_write(TBL_CPL, i, cflag[i]);
+      table_write(TBL_CPL, (1 << 10) + i, cflag[i]);
+    end
     for (i = 0; i < 128; i = i + 1) table_write(TBL_PN, i, pn[i]);
     repeat (10) @(posedge clk);
 
