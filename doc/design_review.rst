@@ -271,12 +271,14 @@ listed below with their fix and the test that covers each.
        ``TBL_CFLAG`` writes are refused from then on, so the locked frame is
        classified with the wrong CP and reserved-tone sets.
      - high
-     - Not fixed. Banking the table doubles its three copies (the
-       classifiers of ``bol_chest`` and ``bol_cell`` and the CP map of
-       ``bol_trk``), 294,912 bits more a channel at 32K, and changes all
-       three readers. The limit is stated in the register specification
-       (section 5.2) and listed as a known issue with the proposed fix.
-     - none yet
+     - Fixed for the continual pilots. They moved to a sorted list per
+       configuration bank (``TBL_CPL``), written while that bank is free and
+       taking effect with its configuration at a frame start, 32,768 bits a
+       copy at 32K against 131,072 for a second flag table (Architecture,
+       section 8.3). The reserved tones stay in the unbanked flag table and
+       are listed as a known issue.
+     - ``t2_pp_change_1k``, ``t2_pp_change_8k`` (full suite), ``cell_t2``
+       (two banks of different patterns), ``csr_regs``
    * - W2
      - A commit in IDLE loads at the restart and leaves the older bank busy,
        or a restart in GI keeps ``ctl_acq`` high, so no bank is ever freed
@@ -484,10 +486,14 @@ findings are listed below with their fix and the test that covers each.
        symbols, but the classifier marks CP carriers in every symbol type, so
        a standard table set takes L1 cells as noise samples.
      - high
-     - Not fixed. The classifier and the acquisition noise source are
-       outside this change. Stated in the equalizer specification (section
-       8) and listed as a known issue.
-     - none yet
+     - Fixed. The classifier marks continual pilots in T2 data and DVB-T
+       symbols only, and the table set takes that shape. P2 and closing
+       symbols leave the noise variance unchanged, so the L1 cells of the
+       acquisition frames carry full-scale CSI (listed as a known issue).
+       ``bol_trk`` runs its integer check and products on the P2 pilots of a
+       P2 symbol.
+     - ``cell_t2``, ``chest_*``, ``trk_cp_p2_1k``, ``trk_cp_p2_32k``,
+       ``trk_est_p2_1k``, ``t2_awgn_1k``
    * - N3
      - After a restart the estimate rested on one squared residual, so the
        CSI of the first symbols spread by several dB and the stated 0.44 dB

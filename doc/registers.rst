@@ -401,7 +401,10 @@ wide, so bits [31:16] of a written word are ignored and read as zero. A list
 that is not in increasing order marks the entries that the walk meets in
 order and skips the others (Architecture, section 8.3). The lists are not
 reset, so a bank whose list was never written must not be used for data or
-DVB-T symbols.
+DVB-T symbols. The two lists of a channel hold ``2 x 2^(MAX_FFT_LOG2 - 5)``
+entries of 16 bits, 32,768 bits at 32K and 8,192 at 8K, in each of the three
+copies that the classifiers of ``bol_chest`` and ``bol_cell`` and the
+tracking unit keep.
 
 5.2 Access while a channel runs
 -------------------------------

@@ -129,7 +129,9 @@ channel.
 -------------
 
 A table access is checked in the first access cycle (id, size, ``pstrb``,
-running channels, their Wiener banks and their acquisition window) and then
+running channels, their Wiener banks and their acquisition window, and for
+``TBL_CPL`` whether the bank that the address names is free with no commit
+outstanding) and then
 raises ``tbl_req`` for the
 addressed channel, or for every channel on a broadcast write. Each channel's
 request falls in the cycle after its acknowledge, and the transfer ends when no
@@ -217,7 +219,7 @@ job or symbol each capture takes and which words it stores.
 ==================  ==========================================================  ====================
 Test                Content                                                     Result
 ==================  ==========================================================  ====================
-``csr_regs``        reset value of every register, access type and byte         15,387 checks,
+``csr_regs``        reset value of every register, access type and byte         15,448 checks,
                     strobes of every register, control vector mirror, restart   0 errors
                     pulse, every ``pslverr`` case, P2 count and frame length
                     limits, bank load at a frame start, write in the load
@@ -245,11 +247,13 @@ Test                Content                                                     
                     symbol past the RAM, byte-0 writes one cycle before, in
                     and one cycle after the first carrier, a K0 write while a
                     capture runs, 256 captures between two status reads with
-                    the overwritten bit), core reset during a table wait with
-                    an access in the first cycle after it
-``csr_regs_vl``     the same under Verilator (seed 2)                           15,415 checks,
+                    the overwritten bit), continual-pilot lists (past the
+                    end, the current bank refused and the free bank written
+                    and read back, stopped and running), core reset during a
+                    table wait with an access in the first cycle after it
+``csr_regs_vl``     the same under Verilator (seed 2)                           15,444 checks,
                                                                                 0 errors
-``csr_regs_rinit``  the same from a random initial state of ``bol_csr``         15,399 checks,
+``csr_regs_rinit``  the same from a random initial state of ``bol_csr``         15,432 checks,
                     (seed 3)                                                    0 errors
 ``csr_header``      ``sw/bol_regs.h`` against ``bol_regs.vh`` and the table,    234 names,
                     event and field names of ``bol_defs.vh``, overlapping       0 mismatches

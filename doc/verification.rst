@@ -177,14 +177,17 @@ The stand-in programs the block over APB with the names of ``bol_regs.vh``:
    zero) and commits it.
 4. It takes the first 160 cells of a P2 symbol 0 from the L1 port, decodes the
    L1 signalling of section 2.2 (optionally summed over several frames), checks
-   it against what was sent, writes the full configuration with the data cell
-   counts it derives from the carrier flags, and commits it. Because the
+   it against what was sent, writes the continual-pilot list of the decoded
+   pilot pattern into the free bank (waiting until that bank is free), writes
+   the full configuration with the data cell counts it derives from the
+   carrier flags and that list, and commits it. Because the
    testbench's L1 has no CRC, a decode is taken only when its fields are legal
    and its FFT size is the acquired one. Rejected decodes are counted.
 5. It waits for ``EV_LOCK``, reads every unit status word and prints the
    estimates they hold (guard and size found, window offset, P1 fields,
    carrier word and timing step in use, residual drift and phase step), then
-   reads L1 every frame and commits a changed configuration. On ``EV_LOSS``
+   reads L1 every frame and commits a changed configuration, with the list
+   of its pilot pattern written into the free bank first. On ``EV_LOSS``
    or ``EV_SIG_LOSS``, at this or any earlier step, it starts again at
    step 3.
 6. At the end of the run it reads the event counters ``C_ST_EVCNT`` and the
@@ -213,7 +216,11 @@ run whose MISO tag is set.
 
 The carrier flag table depends on the FFT size, which is known only after P1,
 while tables are written only with ``RUN`` low. The stand-in therefore loads
-the flags of the size under test before it starts the channel.
+the flags of the size under test before it starts the channel. The T2
+acquisition configuration has P2 symbols only and gets no continual-pilot
+list, so acquisition runs on the P2 pilots alone. Its
+``CTL_CPRNG`` (section 2.6) stays within the bound that the P2 pilot spacing
+sets.
 
 By default the stand-in waits for ``EV_L1_READY`` before it takes P2 cells.
 The test ``t2_l1_early_1k`` takes them as soon as they arrive, which is the
@@ -239,7 +246,8 @@ Register         Value
 ``C_GIHYP``      the seven T2 guards of the size under test
 ``C_GICFG``      seven hypotheses, threshold 1638 (0.4), longest filter 8
 ``C_WIN``        half the guard, with the centre-carrier correction on
-``C_TRK0``       FLL shifts 8 and 14, sampling shifts 12 and 18, CP range 8
+``C_TRK0``       FLL shifts 8 and 14, sampling shifts 12 and 18, CP range 1 (T2)
+                 or 8 (DVB-T)
 ``C_TRK1``       CP distance 255, collapse threshold 64
 ``C_TOUT``       0 (timeouts off, the watchdog bounds the test)
 ``C_LOSS``       4
@@ -432,16 +440,21 @@ Test                       Stimulus                                            T
 ``t2_acq_1k``              1K, guard 1/8, 25 dB SNR, from reset to the L1      P1 fields, guard and L1 decoded as
                            decode of the first frame, P2 cells taken at once   sent, P2 cells checked
 ``t2_acq_1k_verilator``    the same in Verilator                               as ``t2_acq_1k``
-``t2_awgn_1k``             1K, guard 1/8, PP dx 6 dy 2, 64QAM, 25 dB SNR,      lock and two whole frames of data
-                           from reset to locked data output
+``t2_awgn_1k``             1K, guard 1/8, PP dx 6 dy 2, 64QAM, 25 dB SNR,      lock and two whole frames of data;
+                           from reset to locked data output                    no continual-pilot list written
+                                                                               before L1 (acquisition on the P2
+                                                                               pilots alone), then the PP2 list
 ``t2_l1_early_1k``         as above, P2 cells taken as soon as they leave      as above
 ``t2_mer_noiseless_1k``    no noise, no echo                                   data MER at least 40 dB
 ``t2_mer_echo_1k``         25 dB SNR, 0 dB echo at 32 samples (guard 128),     P2 and data MER within 0.2 dB of
                            L1 summed over three frames                         the reference receiver
 ``t2_awgn_32k``            as ``t2_awgn_1k`` at 32K, PP dx 3 dy 4, four data   as ``t2_awgn_1k``
                            symbols a frame
-``t2_pp_change_1k``        Dy 2 to 4 and 64QAM to 256QAM from frame 5,         data of a frame after the change
-                           non-causal filter
+``t2_pp_change_1k``        Dy 2 to 4 and 64QAM to 256QAM from frame 5,         data of a frame after the change;
+                           non-causal filter                                   no list before L1, the PP2 list and
+                                                                               then the PP3 list written into the
+                                                                               other bank while the channel runs
+``t2_pp_change_8k``        as ``t2_pp_change_1k`` at 8K (full suite)           as ``t2_pp_change_1k``
 ``t2_fc_change_1k``        frame-closing symbol added from frame 5             data of a frame after the change
 ``t2_backpressure_1k``     both ports ready 60 % of cycles, held low 3,000     as ``t2_awgn_1k``
                            cycles in every 20,000
