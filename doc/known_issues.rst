@@ -20,8 +20,8 @@ so ``make test`` runs them and reports them apart without failing.
    * - Test
      - Reason
    * - ``t2_mer_noiseless_1k``
-     - Noiseless MER P2 35.65 dB against 40 dB (data 45.69 dB and closing 46.61
-       dB meet it). P2 carriers 419 to 433 at 18.8 dB and the others at 43.5
+     - Noiseless MER P2 36.80 dB against 40 dB (data 46.17 dB and closing 46.06
+       dB meet it). P2 carriers 419 to 433 at 20.5 dB and the others at 42.2
        dB, because the centre-carrier correction acts on the locked
        configuration only and the P2 symbols of the acquisition frames keep the
        line at DC.

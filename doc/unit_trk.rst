@@ -480,6 +480,9 @@ trk_cp_p2_32k          P2 symbols, ``CFG_P2DX`` 3, offsets -1, 0 and 1 at
                        ``R = 1``, 32K, 16 dB
 trk_est_p2_1k          CPE step, band-centre phase and drift of P2 symbols against
                        the model on the product subset, 1K, ``CFG_P2DX`` 6
+trk_est_p2_data_1k     four P2 symbols then six data symbols: a zero step and no
+                       products at the first data symbol, the rest against the
+                       model, 1K
 trk_loop               a frequency step, loops against the PI equations, freeze
                        for three symbols, restart, reset in mid-symbol with the
                        next beat in the first cycle after reset

@@ -51,19 +51,22 @@ def make_symbols(args, rng, plan):
     cps = bol_tables.cp_positions(log2n)
     amp = bol_tables.amplitudes()[0]["cp"]
     carriers = np.arange(ktot)
-    pilots = cps
+    data_cps, data_amp = cps, amp
+    # P2 symbols: every P2 pilot is sent, and the unit tracks the subset with
+    # k mod 32 below the spacing
     if args.p2dx:
-        # P2 symbols: every P2 pilot is sent, and the unit tracks the subset
-        # with k mod 32 below the spacing
-        pilots = np.nonzero((carriers % args.p2dx == 0) | (carriers == ktot - 1))[0]
-        cps = np.nonzero((carriers % args.p2dx == 0) & (carriers % 32 < args.p2dx))[0]
-        amp = bol_tables.amplitudes()[0]["p2"]
+        p2_pilots = np.nonzero((carriers % args.p2dx == 0) | (carriers == ktot - 1))[0]
+        p2_cps = np.nonzero((carriers % args.p2dx == 0) & (carriers % 32 < args.p2dx))[0]
+        p2_amp = bol_tables.amplitudes()[0]["p2"]
     h = np.exp(-2j * np.pi * carriers * 3.0 / n) + 0.4 * np.exp(-2j * np.pi * carriers * 17.0 / n + 1j)
     h /= np.sqrt(np.mean(np.abs(h) ** 2))
     sigma = 10 ** (-args.snr / 20)
     out = []
     for entry in plan:
         sym = entry["sym"]
+        p2 = bool(args.p2dx) and entry.get("p2", True)
+        pilots, cps, amp = (p2_pilots, p2_cps, p2_amp) if p2 else (data_cps, data_cps, data_amp)
+        entry = dict(entry, cps=cps, p2=p2)
         if args.dvbt:
             signs = 1 - 2 * bol_tables.ref_prbs(ktot)
         else:
@@ -87,7 +90,7 @@ def make_symbols(args, rng, plan):
         scale = 6144.0
         yq = np.clip(np.round(y.real * scale), -32768, 32767) + 1j * np.clip(np.round(y.imag * scale), -32768, 32767)
         out.append(Symbol(labels=labels, y=yq, **entry))
-    return out, ktot, cps
+    return out, ktot, out[0].cps if out else data_cps
 
 
 def write_stim(path, symbols, log2n, stype=STYPE_DATA):
@@ -102,7 +105,7 @@ def write_stim(path, symbols, log2n, stype=STYPE_DATA):
             for j in range(n):
                 word = (re[j] & 0xFFFF) | (im[j] & 0xFFFF) << 16 | (labels[j] & 0xFFFF) << 32
                 word |= int(j == 0) << 48 | int(j == n - 1) << 49 | (s.sym & 0xFFF) << 50
-                word |= (s.woff & 0xFFFF) << 62 | stype << 78
+                word |= (s.woff & 0xFFFF) << 62 | (STYPE_P2 if getattr(s, "p2", False) else stype) << 78
                 word |= (s.log2m if cir else log2n) << 81 | cir << 100
                 word |= s.trk_en << 86 | s.freeze << 87 | s.cp_en << 89 | (s.frm & 0xFF) << 92
                 word |= (getattr(s, "gi", 0) & 0x1FFF) << 101
@@ -140,6 +143,10 @@ def model(args, symbols, ktot, cps, rows=None):
         if s.reset:
             prev, w_pred, cpe = None, 0.0, 0.0
             continue
+        cps = s.cps
+        if prev is not None and prev["p2"] != s.p2:
+            # no products across a change of pilot set
+            prev = None
         ycp = s.y[cps + args.cprng]
         res = dict(sym=s.sym, ok=False, phi=0.0, w_meas=None, theta=None,
                    truth=None if prev is None else wrap(
@@ -176,7 +183,7 @@ def model(args, symbols, ktot, cps, rows=None):
                        rho=abs(total) / np.sum((np.abs(ycp) ** 2 + np.abs(prev["ycp"]) ** 2) / 2))
         res["cpe"] = cpe
         results.append(res)
-        prev = dict(ycp=ycp, woff=s.woff, sym=s.sym, frm=s.frm, alpha=s.alpha, tau=s.tau)
+        prev = dict(ycp=ycp, woff=s.woff, sym=s.sym, frm=s.frm, alpha=s.alpha, tau=s.tau, p2=s.p2)
     return results
 
 
@@ -192,7 +199,7 @@ def parse(path):
 def run_sim(args, symbols, ktot, build):
     stim = os.path.join(build, "stim.hex")
     beats = write_stim(stim, symbols, args.log2n,
-                       STYPE_TDATA if args.dvbt else STYPE_P2 if args.p2dx else STYPE_DATA)
+                       STYPE_TDATA if args.dvbt else STYPE_DATA)
     cflag = os.path.join(build, "cpl.hex")
     words = bol_tables.cpl_words(args.log2n)
     bol_tables.write_hex(cflag, words)
@@ -279,7 +286,7 @@ def mode_est(args, rng):
         woff = 3 if i >= args.symbols // 2 else 0
         alpha += args.cfo_step + 0.01 * rng.standard_normal()
         plan.append(dict(sym=i + 2, frm=0, woff=woff, alpha=alpha, tau=args.drift * i, offset=0,
-                         foreign=int(i == 3)))
+                         foreign=int(i == 3), p2=(args.p2_symbols < 0 or i < args.p2_symbols)))
     symbols, ktot, cps = make_symbols(args, rng, plan)
     return symbols, ktot, cps
 
@@ -556,6 +563,8 @@ def main():
     parser.add_argument("--dvbt", action="store_true")
     parser.add_argument("--miso", action="store_true")
     parser.add_argument("--p2dx", type=int, default=0, help="P2 symbols of this pilot spacing")
+    parser.add_argument("--p2-symbols", type=int, default=-1,
+                        help="with --p2dx, only the first so many symbols are P2 symbols")
     parser.add_argument("--wadv", type=int, default=16)
     parser.add_argument("--log2n", type=int, default=10)
     parser.add_argument("--symbols", type=int, default=10)
