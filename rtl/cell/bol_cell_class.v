@@ -86,11 +86,13 @@ module bol_cell_class #(
     end
   end
 
-  wire [      31:0] flag_word;
-  wire [CPL_W-1:0] list_word [0:1];
+  wire [31:0] flag_word;
+
+  // list words of both banks, the answered one by the bank of the request
+  wire [CPL_W-1:0] list_word[0:1];
   wire [CPL_W-1:0] list_answer = ack_bank_q ? list_word[1] : list_word[0];
 
-  assign tbl_ack   = tbl_ack_q;
+  assign tbl_ack = tbl_ack_q;
   assign tbl_rdata = !tbl_ack_q ? 32'd0
                    : ack_list_q ? {{(32 - CPL_W){1'b0}}, list_answer}
                    : flag_word;
@@ -118,13 +120,13 @@ module bol_cell_class #(
   // The walk reads entry 0 of the symbol's list at its first beat and the
   // next entry in the cycle in which a beat in s1 reaches the current one,
   // so the entry at the RAM output always belongs to the beat entering s1.
-  wire [CPL_AW:0] walk_index;
+  reg  [CPL_AW:0] walk_index_q;
   wire            walk_advance;
   reg             walk_bank_q;
   wire            walk_first = cls_in_valid && cls_in_first;
   wire            walk_bank = walk_first ? cls_in_bank : walk_bank_q;
   wire            walk_read = walk_first || walk_advance;
-  wire [CPL_AW:0] walk_addr = walk_first ? {(CPL_AW + 1) {1'b0}} : walk_index + 1'b1;
+  wire [CPL_AW:0] walk_addr = walk_first ? {(CPL_AW + 1) {1'b0}} : walk_index_q + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) walk_bank_q <= 1'b0;
@@ -152,14 +154,10 @@ module bol_cell_class #(
   endgenerate
 
   // pointer of the entry at the RAM output, past the end once the list ran out
-  reg [CPL_AW:0] walk_index_q;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) walk_index_q <= {(CPL_AW + 1) {1'b0}};
     else if (walk_read) walk_index_q <= walk_addr;
   end
-
-  assign walk_index = walk_index_q;
 
   wire [CPL_W-1:0] entry = walk_bank_q ? list_word[1] : list_word[0];
   wire entry_live = !walk_index_q[CPL_AW] && !entry[CPL_END_BIT];
@@ -168,18 +166,18 @@ module bol_cell_class #(
   // ==========================================================================
   // Stage 1: symbol fields and carrier position
   // ==========================================================================
-  reg signed [       K_W-1:0] k_s1;
-  reg        [   STYPE_W-1:0] stype_s1;
-  reg        [  CFG_DX_W-1:0] dx_s1;
-  reg        [  PERIOD_W-1:0] period_s1;
-  reg        [  PERIOD_W-1:0] sp_phase_s1;
-  reg        [CFG_P2DX_W-1:0] p2dx_s1;
-  reg        [CFG_KTOT_W-1:0] ktot_s1;
-  reg                         rt_en_s1;
+  reg signed [K_W-1:0] k_s1;
+  reg [STYPE_W-1:0] stype_s1;
+  reg [CFG_DX_W-1:0] dx_s1;
+  reg [PERIOD_W-1:0] period_s1;
+  reg [PERIOD_W-1:0] sp_phase_s1;
+  reg [CFG_P2DX_W-1:0] p2dx_s1;
+  reg [CFG_KTOT_W-1:0] ktot_s1;
+  reg rt_en_s1;
 
-  wire       [  CFG_DX_W-1:0] cfg_dx = cls_in_cfg[CFG_DX_LSB+:CFG_DX_W];
-  wire       [  CFG_DY_W-1:0] cfg_dy = cls_in_cfg[CFG_DY_LSB+:CFG_DY_W];
-  wire       [  CFG_DY_W-1:0] sym_mod_dy = cls_in_sym[CFG_DY_W-1:0] & (cfg_dy - 1'b1);
+  wire [CFG_DX_W-1:0] cfg_dx = cls_in_cfg[CFG_DX_LSB+:CFG_DX_W];
+  wire [CFG_DY_W-1:0] cfg_dy = cls_in_cfg[CFG_DY_LSB+:CFG_DY_W];
+  wire [CFG_DY_W-1:0] sym_mod_dy = cls_in_sym[CFG_DY_W-1:0] & (cfg_dy - 1'b1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -249,11 +247,12 @@ module bol_cell_class #(
   wire             in_band = !k_s1[K_W-1] && (k_s1 < $signed({1'b0, ktot_s1}));
   wire             edge_carrier = (k_s1 == 0) || (k_s1 == $signed({1'b0, ktot_s1}) - 1);
   wire             is_cp = entry_live && (k_s1 == entry_k);
-
-  assign walk_advance = valid_s1 && entry_live && (k_s1 >= entry_k);
   wire             is_rt = flags[CF_RT] && rt_en_s1;
   wire             is_tps = flags[CF_TPS];
   reg  [CLS_W-1:0] cls_s1;
+
+  // an entry below the label, from a list out of order, is passed as well
+  assign walk_advance = valid_s1 && entry_live && (k_s1 >= entry_k);
 
   always @(*) begin
     cls_s1 = CLS_NULL;

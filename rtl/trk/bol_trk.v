@@ -127,6 +127,9 @@ module bol_trk #(
   wire [CFG_W-1:0] fo_cfg = fo_tag[JT_BANK_LSB] ? cfg_banks[CFG_W+:CFG_W] : cfg_banks[0+:CFG_W];
   /* verilator lint_on UNUSEDSIGNAL */
 
+  wire [1:0] fo_set = (fo_stype == STYPE_P2) ? SET_P2
+                    : ((fo_stype == STYPE_DATA) || (fo_stype == STYPE_TDATA)) ? SET_LIST : SET_NONE;
+
   reg [JT_W-1:0] tag_q;
   reg [14:0] ktot_q;
   reg [3:0] log2_q;
@@ -145,8 +148,7 @@ module bol_trk #(
       ktot_q <= fo_cfg[CFG_KTOT_LSB+:CFG_KTOT_W];
       log2_q <= fo_tag[JT_LOG2_LSB+:4];
       p2dx_q <= fo_cfg[CFG_P2DX_LSB+:CFG_P2DX_W];
-      set_q  <= (fo_stype == STYPE_P2) ? SET_P2
-              : ((fo_stype == STYPE_DATA) || (fo_stype == STYPE_TDATA)) ? SET_LIST : SET_NONE;
+      set_q  <= fo_set;
     end
   end
 
@@ -277,18 +279,18 @@ module bol_trk #(
   end
 
   always @(posedge clk) begin
-    first_s1     <= first_s0;
-    last_s1      <= last_s0;
-    ahead_in_s1  <= ahead_in;
-    ahead_s1     <= ahead;
-    p2_pilot_s1  <= p2_pilot;
-    set_s1       <= set_q;
-    p2dx_s1      <= p2dx_q;
-    k_s1         <= k_s0;
-    re_s1        <= re_s0;
-    im_s1        <= im_s0;
-    rr_s1        <= rr_full[30:0];
-    ii_s1        <= ii_full[30:0];
+    first_s1    <= first_s0;
+    last_s1     <= last_s0;
+    ahead_in_s1 <= ahead_in;
+    ahead_s1    <= ahead;
+    p2_pilot_s1 <= p2_pilot;
+    set_s1      <= set_q;
+    p2dx_s1     <= p2dx_q;
+    k_s1        <= k_s0;
+    re_s1       <= re_s0;
+    im_s1       <= im_s0;
+    rr_s1       <= rr_full[30:0];
+    ii_s1       <= ii_full[30:0];
   end
 
   reg pn_bit_q;
@@ -303,6 +305,9 @@ module bol_trk #(
   wire list_pilot = entry_live && (ahead_s1 == entry_k);
 
   assign walk_advance = v_s1 && entry_live && (ahead_s1 >= entry_k);
+
+  wire pilot_ahead_s1 = ahead_in_s1
+                     && ((set_s1 == SET_LIST) ? list_pilot : (set_s1 == SET_P2) && p2_pilot_s1);
 
   reg v_s2, first_s2, last_s2, cp_ahead_s2;
   reg [1:0] set_s2;
@@ -323,7 +328,7 @@ module bol_trk #(
   always @(posedge clk) begin
     first_s2    <= first_s1;
     last_s2     <= last_s1;
-    cp_ahead_s2 <= ahead_in_s1 && ((set_s1 == SET_LIST) ? list_pilot : (set_s1 == SET_P2) && p2_pilot_s1);
+    cp_ahead_s2 <= pilot_ahead_s1;
     set_s2      <= set_s1;
     p2dx_s2     <= p2dx_s1;
     k_s2        <= k_s1;
@@ -355,12 +360,12 @@ module bol_trk #(
   end
 
   always @(posedge clk) begin
-    first_s3 <= first_s2;
-    last_s3  <= last_s2;
-    k_s3     <= k_s2;
-    re_s3    <= re_s2;
-    im_s3    <= im_s2;
-    pw_s3    <= pw_s2;
+    first_s3   <= first_s2;
+    last_s3    <= last_s2;
+    k_s3       <= k_s2;
+    re_s3      <= re_s2;
+    im_s3      <= im_s2;
+    pw_s3      <= pw_s2;
     // of the P2 pilots only those with k mod 32 below P2DX form products
     product_s3 <= (set_s2 != SET_P2) || ({1'b0, k_s2[4:0]} < {2'b0, p2dx_s2});
   end
