@@ -293,6 +293,15 @@ the DVB-T pilot phase under a 0 dB echo (tested in ``gi_spphase_echo`` only),
 the P1 carry of the guard decision (the top-level tests find the guard
 before the second P1), and the sampling pull-in at 32K.
 
+The continual-pilot lists were run at the top level at 1K only
+(``t2_awgn_1k``, ``t2_pp_change_1k``, ``t2_fc_change_1k``,
+``t2_mer_noiseless_1k``, ``miso_switch_1k``, ``csi_awgn_1k``) and in DVB-T at
+2K (``dvbt_awgn_2k_g32``). ``t2_pp_change_8k`` was added to the full suite and
+has not been run, and no test of 16K or 32K, of the extended carrier mode or
+of a MISO acquisition on the P2 pilots (``miso_awgn_1k``) was run on this
+change, so whether the P2-pilot integer check cures the MISO failure of
+section 1 is not known.
+
 4 Limitations and Weaknesses
 ============================
 
@@ -418,7 +427,8 @@ Registers and tables:
   bank whose list was never written marks carriers from the RAM's contents.
   No bound checker asserts that a list access meets no walk of the same bank;
   the register block's rule alone keeps them apart, and the unit tests write
-  the lists only with no traffic.
+  the lists only with no traffic. No test has continual pilots on adjacent
+  carriers or a list out of order, which the walk is designed to take.
 * The drain that opens the table window and frees the older bank assumes that
   ``dat_room`` after a restart means every estimator slot is free and that
   every symbol leaving ``bol_chest`` reaches ``bol_cell``. A change that breaks
