@@ -157,10 +157,11 @@ so ``make test`` runs them and reports them apart without failing.
        Bol_ctl stays in GI to the watchdog, no lock. The float receiver finds
        no guard either.
    * - ``csi_awgn_1k``
-     - Mean CSI +0.56 dB (P2) and +0.25 dB (data) from the receiver's channel
-       SNR at 25 dB against 0.5 dB. Measured with the network's Wiener bank in
-       the acquisition configuration and the first symbol after the restart
-       following its own pilots, the P2 part not yet attributed.
+     - Mean CSI +9.78 dB (P2) and +0.12 dB (data) from the receiver's channel
+       SNR at 25 dB against 0.5 dB, +0.56 and +0.25 dB before P2 symbols lost
+       their continual pilots. The P2 cells of the acquisition frames now
+       leave with full-scale CSI, because no symbol gives a noise estimate
+       before the first data symbol of the locked configuration (section 4).
    * - ``sync_50ppm_minus_32k``
      - Not run. By the guard decision's sampling-offset limit (24.8 ppm at 32K)
        no guard is found with 50 ppm, as in sync_50ppm_plus_32k.
@@ -457,6 +458,11 @@ Channel estimation, MISO and CSI:
   ``trk_cpe``, which the time filter of ``bol_chest`` uses to align its
   observations. With the FLL locked the turn is small. Its effect on MER was
   not measured apart.
+* With the P2 symbols tracked on their own pilots, the P2 symbols of the
+  first frame lost ground against the float receiver in ``t2_fc_change_1k``
+  (26.23 against 28.06 dB, before the change 27.87 against 28.15 dB; P2 over
+  the run -0.67 dB against -0.28 dB) but not in ``t2_awgn_1k`` (-0.13 dB
+  against -0.30 dB). The cause was not investigated.
 * In T2 the integer check runs on the P2 pilots, whose pattern repeats every
   ``CFG_P2DX`` carriers, so ``CTL_CPRNG`` must stay within
   ``floor((CFG_P2DX - 1) / 2)`` (the testbench sets 1). A residual integer
