@@ -238,9 +238,14 @@ impulse-response and constellation captures.
      - 32K PP7 extended mode. Carrier flags are loaded before L1 and the
        locked frame uses the wrong CP and reserved-tone sets.
      - high
-     - None, banking costs 294,912 bits a channel (register specification,
-       section 5.2). Known issue.
-     - none
+     - Fixed for the continual pilots. They moved to a sorted list per
+       configuration bank (``TBL_CPL``), written while that bank is free and
+       taking effect with its configuration at a frame start, 32,768 bits a
+       copy at 32K against 131,072 for a second flag table (Architecture,
+       section 8.3). The reserved tones stay in the unbanked flag table and
+       are listed as a known issue.
+     - ``t2_pp_change_1k``, ``t2_pp_change_8k`` (full suite), ``cell_t2``
+       (two banks of different patterns), ``csr_regs``
    * - W2
      - A commit in IDLE or a restart in GI leaves no bank free, and WAIT_CFG
        hangs.
@@ -383,8 +388,14 @@ words and the definition of CSI.
      - CP carriers are marked in P2 and closing symbols, so L1 cells count as
        noise samples.
      - high
-     - None, outside the change. Known issue.
-     - none
+     - Fixed. The classifier marks continual pilots in T2 data and DVB-T
+       symbols only, and the table set takes that shape. P2 and closing
+       symbols leave the noise variance unchanged, so the L1 cells of the
+       acquisition frames carry full-scale CSI (listed as a known issue).
+       ``bol_trk`` runs its integer check and products on the P2 pilots of a
+       P2 symbol.
+     - ``cell_t2``, ``chest_*``, ``trk_cp_p2_1k``, ``trk_cp_p2_32k``,
+       ``trk_est_p2_1k``, ``t2_awgn_1k``
    * - N3
      - CSI after a restart rests on one residual and spreads by several dB.
      - medium

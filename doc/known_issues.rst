@@ -26,8 +26,8 @@ those moved out of the CI suite.
    * - Test
      - Reason
    * - ``t2_mer_noiseless_1k``
-     - Noiseless MER P2 35.65 dB against 40 dB (data 45.69 dB and closing 46.61
-       dB meet it). P2 carriers 419 to 433 at 18.8 dB and the others at 43.5
+     - Noiseless MER P2 36.80 dB against 40 dB (data 46.17 dB and closing 46.06
+       dB meet it). P2 carriers 419 to 433 at 20.5 dB and the others at 42.2
        dB, because the centre-carrier correction acts on the locked
        configuration only and the P2 symbols of the acquisition frames keep the
        line at DC.
@@ -163,12 +163,11 @@ those moved out of the CI suite.
        Bol_ctl stays in GI to the watchdog, no lock. The float receiver finds
        no guard either.
    * - ``csi_awgn_1k``
-     - Mean CSI +0.51 dB (P2) and +0.25 dB (data) from the receiver's channel
-       SNR at 25 dB against 0.5 dB. The first P2 symbol after the restart is
-       marked CSI invalid and left out of the mean (+0.47 dB when the cells of
-       that symbol after its first continual pilot were counted). Measured
-       with the network's Wiener bank in the acquisition configuration, the
-       P2 part not yet attributed.
+     - Mean CSI +9.78 dB (P2) and +0.12 dB (data) from the receiver's channel
+       SNR at 25 dB against 0.5 dB, +0.56 and +0.25 dB before P2 symbols lost
+       their continual pilots. The P2 cells of the acquisition frames now
+       leave with full-scale CSI, because no symbol gives a noise estimate
+       before the first data symbol of the locked configuration (section 4).
    * - ``sync_50ppm_minus_32k``
      - Not run. By the guard decision's sampling-offset limit (24.8 ppm at 32K)
        no guard is found with 50 ppm, as in sync_50ppm_plus_32k.
@@ -355,6 +354,15 @@ the DVB-T pilot phase under a 0 dB echo (tested in ``gi_spphase_echo`` only),
 the P1 carry of the guard decision (the top-level tests find the guard
 before the second P1), and the sampling pull-in at 32K.
 
+The continual-pilot lists were run at the top level at 1K only
+(``t2_awgn_1k``, ``t2_pp_change_1k``, ``t2_fc_change_1k``,
+``t2_mer_noiseless_1k``, ``miso_switch_1k``, ``csi_awgn_1k``) and in DVB-T at
+2K (``dvbt_awgn_2k_g32``). ``t2_pp_change_8k`` was added to the full suite and
+has not been run, and no test of 16K or 32K, of the extended carrier mode or
+of a MISO acquisition on the P2 pilots (``miso_awgn_1k``) was run on this
+change, so whether the P2-pilot integer check cures the MISO failure of
+section 1 is not known.
+
 4 Limitations and Weaknesses
 ============================
 
@@ -487,19 +495,28 @@ Guard decision and DVB-T:
 
 Registers and tables:
 
-* The carrier flag table is not banked. Flags loaded in the acquisition
-  window stay in force after L1, so a signal whose pilot pattern or extended
-  carrier mode differs from the loaded flags is classified with the wrong CP
-  and reserved-tone sets. Two copies selected by the configuration bank in
-  ``bol_chest``, ``bol_cell`` and ``bol_trk`` would cost 294,912 bits a
-  channel at 32K.
+* The reserved-tone flags in ``TBL_CFLAG`` are not banked. They depend on the
+  FFT size and carrier mode, which the acquisition window fixes, but a
+  signal whose extended carrier mode differs from the mode loaded in the
+  window keeps the reserved tones of that mode. The continual pilots are
+  banked (the continual-pilot lists).
+* Each continual-pilot list is its own RAM, so that a write to the list of
+  the free bank never meets the walk of the other. At 32K each list fills
+  half of a ``fakeram7_2048x39`` macro in 16 of its 39 bits, six macros a
+  channel over the three copies. Synthesis and layout were not run on this
+  change.
+* The lists are not reset. A configuration with data symbols committed to a
+  bank whose list was never written marks carriers from the RAM's contents.
+  No bound checker asserts that a list access meets no walk of the same bank;
+  the register block's rule alone keeps them apart, and the unit tests write
+  the lists only with no traffic. No test has continual pilots on adjacent
+  carriers or a list out of order, which the walk is designed to take.
 * The drain that opens the table window and frees the older bank assumes that
   ``dat_room`` after a restart means every estimator slot is free and that
   every symbol leaving ``bol_chest`` reaches ``bol_cell``. A change that breaks
   either keeps the window closed until the lock timeout.
 * The constellation capture holds 8,192 cells at 32K, less than a symbol.
   Firmware captures a long symbol in parts by stepping ``G_CON_K0``.
-* ``C_CTRL.STOP_TABLES`` is writable but has no function.
 * ``EV_SIG_LOSS``, ``EV_FIFO_OVF`` and the table timeout are not covered by
   the interrupt-line tests: the first is not provoked by them, the second
   cannot be provoked at the top level, and no stimulus keeps a table owner
@@ -507,9 +524,30 @@ Registers and tables:
 
 Channel estimation, MISO and CSI:
 
-* Real DVB-T2 has no continual pilots in P2 or frame-closing symbols. The
-  classifier marks CP-flagged carriers in every symbol type, so a table set
-  of the standard's shape would mark L1 cells as noise samples.
+* P2 and frame-closing symbols have no continual pilots, so in a T2
+  acquisition no symbol updates the noise variance before the first data
+  symbol of the locked configuration. The P2 cells of the acquisition frames,
+  which carry L1, leave with the full-scale CSI. After lock a P2 symbol takes
+  the estimate of the data symbols before it. The P2 pilots cannot serve,
+  because the interpolator gives their own observation a weight near one.
+* ``bol_trk`` forms no products between symbols of different pilot sets, so
+  the first data symbol after the P2 symbols, the closing symbol and the first
+  P2 symbol after a data or closing symbol have a zero CPE step and leave the
+  loops unchanged. The phase that such a symbol turns is missing from
+  ``trk_cpe``, which the time filter of ``bol_chest`` uses to align its
+  observations. With the FLL locked the turn is small. Its effect on MER was
+  not measured apart.
+* With the P2 symbols tracked on their own pilots, the P2 symbols of the
+  first frame lost ground against the float receiver in ``t2_fc_change_1k``
+  (26.23 against 28.06 dB, before the change 27.87 against 28.15 dB; P2 over
+  the run -0.67 dB against -0.28 dB) but not in ``t2_awgn_1k`` (-0.13 dB
+  against -0.30 dB). The cause was not investigated.
+* In T2 the integer check runs on the P2 pilots, whose pattern repeats every
+  ``CFG_P2DX`` carriers, so ``CTL_CPRNG`` must stay within
+  ``floor((CFG_P2DX - 1) / 2)`` (the testbench sets 1). A residual integer
+  offset beyond that after P1 is not corrected. The P2 power contrast is that
+  of the P2 amplitude (1.24 in power in the project's table set) against the
+  1.78 of the continual pilots.
 * MISO uses four Wiener taps per sign class at twice the spacing, and the
   table set's MISO banks share the SISO delay profiles, so only the lower
   banks are usable (``chest_miso_dx6_dy2_nofc``). A MISO symbol needs at
@@ -563,6 +601,19 @@ Scheduling and implementation:
   memory set.
 * Several paths meet 400 MHz only after repair in layout (Bolero-DEMOD
   Implementation, section 4.3).
+
+Verification:
+
+* ``csr_regs_rinit`` fails when the accesses before its constellation-capture
+  checks are shifted by a few cycles: the check that a byte-0 control write
+  one cycle before a symbol's first carrier does not cancel that capture then
+  sees the capture cancelled (``G_CON_STAT`` SEQ one short, DONE low), with
+  the random initial state only. Adding two table reads to the list of
+  refused accesses was enough to provoke it, so the list checks were placed
+  after the capture tests. The cause was not found.
+* The unit tests of the equalizer still give P2 symbols continual pilots,
+  which the classifier no longer produces, so they test the equalizer on a
+  class pattern that the block does not generate.
 
 5 Continuous Integration
 ========================

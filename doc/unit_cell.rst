@@ -28,7 +28,7 @@ Port                        Dir     Width         Meaning
 ``gi_part_start``           in      1             pulse, a DVB-T partial frame started
 ``gi_part_frm``             in      8             frame number of that partial frame
 ``tbl_*``                   in/out                table bus, answered by the classifier for
-                                                  ``TBL_CFLAG``
+                                                  ``TBL_CFLAG`` and ``TBL_CPL``
 ``eq_*``                    in      stream        carrier beats with ``eq_tag`` (``JT_*``)
 ``co_valid``, ``co_ready``  out/in  1, 1          cell stream to the mux
 ``co_data``                 out     48            ``{csi, q, i}`` at ``OUT_*``
@@ -60,6 +60,16 @@ index and the discontinuity flag of the job tag, the MISO flag of the
 symbol's bank, and the split flag that the equalizer gives a cell of an
 Alamouti pair it equalized alone (``eq_split``, placed in bit 41). Bit 40 and
 bits 47 to 42 are zero.
+
+The classifier holds the carrier flag table and the two continual-pilot lists
+(architecture, section 8.3). It walks the list of the symbol's bank, named by
+``JT_BANK``, with a pointer that is set to entry 0 at the first beat of the
+symbol and advances when the beat's label reaches the entry. The two lists
+are separate RAMs, so a write to the list of the free bank never meets the
+walk. A list write is taken in its first request cycle in every copy, and
+this copy acknowledges it one cycle later. A list read is answered from the
+RAM of the bank that the address names. Continual pilots are marked in T2
+data symbols and DVB-T symbols only.
 
 A MISO symbol is classified with the same rules as a SISO symbol of its bank
 (architecture, section 11.9). The second transmitter changes the sign of

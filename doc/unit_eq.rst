@@ -155,8 +155,14 @@ and saturated to 21 bits, multiplied by ``r``, and shifted right by
 3.5 Noise variance
 ------------------
 
-The noise variance is taken from the continual pilots (class CP) of P2, data
-and DVB-T symbols. A continual pilot gives no column to the channel
+The noise variance is taken from the continual pilots (class CP) of T2 data
+and DVB-T symbols. P2 and frame-closing symbols have no continual pilots
+(architecture, section 11.9) and leave the estimate unchanged, so a P2 symbol
+after lock takes its CSI from the estimate of the data symbols before it.
+In a T2 acquisition no symbol updates the estimate before the first data
+symbol of the locked configuration, and the P2 cells of the acquisition
+frames carry the full-scale CSI of section 3.7, as the TPS cells of a DVB-T
+acquisition do. A continual pilot gives no column to the channel
 estimator, so its own noise does not enter its channel estimate, and its
 residual carries that noise in full. Scattered, edge, P2 and frame-closing
 pilots are not used, because the interpolator gives their own observation a
@@ -204,7 +210,8 @@ reads zero (section 3.7), so that a decoder that weights cells by CSI gives
 them no weight instead of full weight. Every cell of such a symbol carries
 the CSI-invalid flag, because its estimate rests on few pilots and lies
 outside the accuracy of section 3.7 (the table below). This is normally the
-first P2 symbol after a restart. Its CSI rests on few pilots
+first data symbol of the locked configuration after a restart, because T2 P2
+and closing symbols carry no continual pilots. Its CSI rests on few pilots
 near the bottom of the band, and the mean over the symbol is biased high by
 about ``n / (n - 1)`` for a cell above ``n`` pilots, which is the price of
 giving CSI to cells that leave before the rest of the symbol's pilots have
