@@ -347,7 +347,8 @@
       if (l1_scramble(cidx)) value = -value;
       if (value > L1_CLIP) value = L1_CLIP;
       if (value < -L1_CLIP) value = -L1_CLIP;
-      part[cidx % L1_BITS] += value * csi_value(data[OUT_CSI_LSB+:16]);
+      // a cell marked CSI invalid takes unit weight
+      part[cidx % L1_BITS] += value * (user[OU_INVALID_LSB] ? 1.0 : csi_value(data[OUT_CSI_LSB+:16]));
       got++;
       if (got == want) break;
     end
