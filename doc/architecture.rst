@@ -209,25 +209,26 @@ The FEF interval and length come from the frame configuration, which
 firmware writes from L1. The phase of the FEF parts, the number of T2
 frames since the last FEF part, is learned from the FEF P1s that are
 decoded. During acquisition ``bol_gi`` counts the decoded T2 P1s since the
-last decoded FEF P1, and at lock the flywheel starts from that count, so the
-lock frame is placed correctly whenever a FEF P1 was decoded since the
-restart. The acquisition takes at least two frames, so with ``CFG_FEFINT`` of
-one or two a FEF P1 is normally seen before lock. A T2 P1 that is not
-decoded during acquisition is not counted, and the count stays one low until
-the next FEF P1 decoded in a gate corrects it. After lock a FEF P1
-decoded inside a gate sets the count to zero, and every T2 frame started at
-a gate adds one. A slot is a FEF slot when the count has reached
-``CFG_FEFINT``. Without a FEF P1 since the restart the count starts at one
-when the flywheel starts, as if a FEF part had just ended. ``bol_ctl``
-declares lock only once a FEF P1 has been decoded since the restart whenever
-``CFG_FEFINT`` is non-zero (bol_ctl Acquisition and Lock Control, section 5),
-so no data cell leaves while the phase is guessed. Until then a FEF P1 missed
-in a slot counted as a T2 slot releases the windows of the FEF part, their P2
-symbols reach the L1 port, and the next T2 P1 falls outside its gate. The
-channel then stays in WAIT_L1 until a FEF P1 is decoded, or the collapse or
-``CTL_TOUT_LOCK`` restarts it. A FEF P1 decoded outside a gate also makes the
-phase known to ``bol_ctl``, so lock can then be declared with the flywheel
-out of step, and ``CTL_LOSS`` misses end it.
+last decoded FEF P1, and at lock the flywheel starts from that count. A T2
+P1 that is not decoded during acquisition is not counted, so the count can
+be one low, and without a FEF P1 since the restart it starts at one, as if
+a FEF part had just ended. After lock a FEF P1 decoded inside a gate sets
+the count to zero, and every T2 frame started at a gate adds one. A slot is
+a FEF slot when the count has reached ``CFG_FEFINT``.
+
+The starting count is a guess, so the phase counts as confirmed only once a
+gate has taken a decoded FEF P1 (``gi_fef_ok``). A FEF P1 decoded in
+acquisition or outside a gate does not confirm it, because the flywheel can
+then be out of step with the frames. Until the phase is confirmed, a gate
+that closes with no decision releases no window, whichever slot the count
+gives, and the frame timing waits for the next decoded T2 P1. The samples of
+a FEF part whose P1 was missed are therefore never windowed as P2 or data
+symbols, and a missed T2 P1 costs one frame of acquisition. ``bol_ctl``
+declares lock only with the phase confirmed whenever ``CFG_FEFINT`` is
+non-zero (bol_ctl Acquisition and Lock Control, section 5), so at lock
+every FEF P1 that is missed falls in a slot that the flywheel knows, and it
+rides through the FEF part to the next T2 gate at ``CFG_FEFLEN``. The
+guard-interval unit specification, section 4.6, gives the rule.
 
 =====================================  ==========================================
 P1 outcome inside the gate             Action
@@ -240,6 +241,8 @@ missed or failed decode, T2 slot       releases the held window with the current
                                        configuration at gate close, P1 miss
 missed or failed decode, FEF slot      cancels windows until the next T2 gate,
                                        P1 miss
+missed or failed decode, FEF phase     no window released until the next
+not confirmed                          decoded T2 P1, P1 miss
 decoded P1 of another FFT size or      re-acquisition (``bol_ctl``)
 transmission type
 =====================================  ==========================================
@@ -777,13 +780,16 @@ of the CP correlation or on a timeout. ``bol_ctl`` then restarts from step 1
 without a reset, so a signal that returns at another offset is searched from
 the nominal setting.
 
-In T2 acquisition a collapse is a loss only after it has lasted 16,384
-elementary-rate samples with no FEF P1 decoded, because the windows run on
-into a FEF part until its P1 is decoded, up to 10,240 samples after the P1
-start. The hold-off is counted in samples so that it covers that decode at
-every elementary rate. With a non-zero ``CFG_FEFINT`` lock also waits for a
-FEF P1 decoded since the restart (section 4.2, and bol_ctl Acquisition and
-Lock Control, sections 4 and 5).
+In T2 acquisition the windows run on into a FEF part until its P1 is
+decoded, and to the next decoded T2 P1 when that P1 is missed. A collapse
+there is a loss only once it has lasted 16,384 elementary-rate samples past
+a decoded T2 P1, or 2^23 samples in all, which is longer than any FEF part
+of the standard. With a non-zero ``CFG_FEFINT`` lock also waits for the FEF
+phase confirmed in a gate (section 4.2). That wait has its own bound of
+``2 CFG_FEFINT + 3`` frame starts and restarts the lock timeout at each of
+them, so it never depends on ``CTL_TOUT_LOCK``. The CP check of the window
+step is bounded by eight failed sweeps (bol_ctl Acquisition and Lock
+Control, sections 4 and 5).
 
 All frequency corrections go to the derotator, and the FFT bin mapping is fixed
 for each size. All sampling corrections go to the Farrow accumulator.

@@ -46,7 +46,7 @@ WINDOWS        ``ctl_win_en``, ``ctl_cp_en``                ``trk_cp_valid`` wit
 TRACK          as WINDOWS and ``ctl_trk_en``                settle time over
 WAIT_L1        as TRACK                                     ``gi_frame_start`` with
                                                             ``CFG_LDATA`` non-zero and the
-                                                            FEF phase known (section 5)
+                                                            FEF phase confirmed (section 5)
 LOCK           as TRACK and ``ctl_out_en``                  loss of lock
 =============  ===========================================  =================================
 
@@ -137,19 +137,26 @@ Condition                           Events
 ``CTL_TOUT_P1`` in P1_SEARCH        ``EV_TIMEOUT``, search continues, no restart
 ``CTL_TOUT_LOCK`` from the end of   ``EV_TIMEOUT``, ``EV_LOSS``
 the P1 search (T2) or AGC (DVB-T)
-to LOCK
+to LOCK, started again at every
+frame start refused for the FEF
+phase (section 5)
 ``CTL_LOSS`` consecutive            ``EV_LOSS``; a decoded T2 P1 clears the count,
 ``gi_ev_p1_miss`` at T2 lock        zero disables
 ``trk_collapse`` in LOCK, in DVB-T   ``EV_LOSS``
-TRACK and WAIT_L1, or for 16,384
-``smp_take`` samples in T2 TRACK
-and WAIT_L1
+TRACK and WAIT_L1, or in T2 TRACK
+and WAIT_L1 as described below
 decoded T2 P1 (not FEF) whose S1    ``EV_LOSS``
 or S2[3:1] differs from the one
 latched on leaving P1_SEARCH, in
 any state from P1_OFFSET to LOCK,
 except a change of S1 between
 T2_SISO (0) and T2_MISO (1)
+eight ``trk_cp_valid`` in a row     ``EV_LOSS``
+without ``trk_cp_ok`` in WINDOWS
+(section 4.1)
+``2 CFG_FEFINT + 3`` frame starts    ``EV_LOSS``
+in WAIT_L1 refused for the FEF
+phase (section 5)
 ``adc_sig_present`` falling         ``EV_SIG_LOSS``; RESTART then waits for the signal
 ``csr_restart``                     none
 ==================================  ================================================
@@ -159,16 +166,53 @@ every loop returns to its nominal setting.
 
 During T2 acquisition there is no flywheel, so windows continue across a FEF
 part until the decode of its P1 stops them, up to 10,240 samples after the
-P1 start. The noise windows in between can raise ``trk_collapse``. A collapse
-in TRACK or WAIT_L1 of a T2 channel therefore counts as a loss only when it
-has lasted 16,384 elementary-rate samples (``smp_take`` pulses) without a FEF
-P1 decoded and without the FEF freeze of section 5, either of which clears
-the count. The hold-off is counted in samples because the P1 decode arrives up
-to 10,240 samples after the P1 start at every elementary rate. A count of core
-cycles would run out before that decode at a low rate (2^19 cycles are 2,418
-samples at 1.845 MS/s). A real loss of signal during acquisition is declared
-16,384 samples later than at lock, 1.8 ms at 9.14 MS/s and 8.9 ms at
-1.845 MS/s.
+P1 start. When that P1 is missed they continue to the next decoded T2 P1,
+after the whole FEF part. The noise windows in between raise
+``trk_collapse``, and the collapse then holds its level until a window falls
+on the signal again. In T2 TRACK and WAIT_L1 a collapse is therefore a loss
+in two cases only, both counted in elementary-rate samples (``smp_take``).
+
+1. It has lasted 16,384 samples since a decoded T2 P1 that arrived while it
+   lasted. The windows restart from that P1, so a collapse that outlasts it
+   by the hold-off has another cause than a FEF part. The count waits for
+   that P1 again after a decoded FEF P1, a ``gi_ev_fef`` and a
+   ``gi_ev_p1_miss`` with no ``gi_frame_start``, all of which stop the
+   windows.
+2. It has lasted 2^23 samples in all. This is longer than the longest FEF
+   part of the T2 standard (2^22 - 1 samples), its P1 decision and the
+   symbols after it, so a missed FEF P1 never reaches it, and it ends a
+   collapse that no T2 P1 follows without the lock timeout.
+
+Both counts return to zero when the collapse ends or the state leaves TRACK
+and WAIT_L1. The hold-off is counted in samples because the P1 decode
+arrives up to 10,240 samples after the P1 start at every elementary rate. A
+count of core cycles would run out before that decode at a low rate (2^19
+cycles are 2,418 samples at 1.845 MS/s). A real loss of signal normally ends
+the acquisition through ``adc_sig_present``. Without it, the collapse is
+declared 16,384 samples after the next decoded T2 P1, or after 2^23 samples
+(0.92 s at 9.14 MS/s and 4.5 s at 1.845 MS/s) when no P1 is decoded.
+
+4.1 CP check without a margin
+-----------------------------
+
+Near half a carrier of residual offset the CP power is shared almost equally
+by two candidates, and the CP check of ``bol_trk`` can miss its 9/8 margin
+on every sweep (bol_trk Tracking, section 3.6). The window step is therefore
+bounded by a count of sweeps rather than by ``CTL_TOUT_LOCK``. Every
+``trk_cp_valid`` without ``trk_cp_ok`` in WINDOWS adds one to a count that
+WINDOWS clears on entry and a good result clears. The eighth failed sweep in
+a row restarts the channel with ``EV_LOSS``. A sweep takes
+``ceil((2 CTL_CPRNG + 1) / 16)`` symbols, so the bound is 8 to 72 symbols.
+The restart measures the P1 offset again, and a residual that was near half
+a carrier by chance is then small. A residual that stays near half a carrier,
+for example from a bias of the P1 fraction, restarts the channel again each
+time. A half-carrier step of the derotator after the failed sweeps would
+cure that case as well, but it is not part of this design. For DVB-T the
+count covers the CP results only. A good CP result while ``gi_sp_ok`` is
+still low clears it.
+
+4.2 Mode switch
+---------------
 
 A change of S1 between T2_SISO and T2_MISO with the same S2[3:1] is a switch
 of the transmission mode within one acquisition, not a loss of lock. The mode
@@ -183,19 +227,37 @@ acquisition.
 =====
 
 ``gi_ev_fef`` sets ``ctl_trk_freeze`` until the next decoded T2 P1 or the next
-``gi_frame_start``. At lock ``ctl_fe_freeze`` follows it, so the front-end
-loops do not track the FEF part.
+``gi_frame_start``. A ``gi_ev_p1_miss`` with no ``gi_frame_start`` in the same
+cycle does the same. It comes from a gate of ``bol_gi`` that released no
+windows, a FEF slot or a gate closed while the FEF phase is not confirmed
+(guard-interval unit specification, section 4.6). At lock ``ctl_fe_freeze``
+follows the freeze, so the front-end loops do not track the FEF part.
 
-The FEF phase is known once a FEF P1 has been decoded since the restart, in
-any state from P1_SEARCH on. When the loaded frame configuration has a
-non-zero ``CFG_FEFINT``, a T2 channel leaves WAIT_L1 for LOCK only with the
-phase known, at the first ``gi_frame_start`` after the FEF P1 whose bank has a
-non-zero ``CFG_LDATA``. The flywheel of ``bol_gi`` therefore never counts FEF
-slots from a guessed phase while cells leave as data, and a FEF P1 missed at
-lock is always placed in a FEF slot (architecture, section 4.2). The cost is
-a later lock when no FEF P1 was decoded during acquisition, by up to
-``CFG_FEFINT`` T2 frames and one FEF part, which ``CTL_TOUT_LOCK`` must
-allow. The rule does not apply with ``CFG_FEFINT`` zero or to DVB-T.
+The FEF phase is confirmed while ``gi_fef_ok`` is high, that is, once a gate
+of the flywheel has taken a decoded FEF P1 since the restart. A FEF P1 decoded
+in acquisition or outside a gate does not count. When the loaded frame
+configuration has a non-zero ``CFG_FEFINT``, a T2 channel leaves WAIT_L1 for
+LOCK only with the phase confirmed, at the first ``gi_frame_start`` after that
+FEF P1 whose bank has a non-zero ``CFG_LDATA``. The flywheel of ``bol_gi``
+therefore never counts FEF slots from a guessed phase while cells leave as
+data, and a FEF P1 missed at lock is always placed in a FEF slot
+(architecture, section 4.2). Until then a gate that closes with no decision
+releases no windows, so no FEF part is windowed before lock either. The rule
+does not apply with ``CFG_FEFINT`` zero or to DVB-T.
+
+The wait for the phase lasts up to ``CFG_FEFINT`` T2 frames and one FEF part
+after the frame configuration has loaded, and longer when FEF P1s are missed.
+At long FEF intervals this exceeds the largest ``CTL_TOUT_LOCK``, so the
+timeout does not measure it. A ``gi_frame_start`` in WAIT_L1 whose bank has a
+non-zero ``CFG_LDATA`` and at which lock is refused only for the FEF phase
+restarts the count of ``CTL_TOUT_LOCK``. The timeout then needs to cover one
+T2 frame and one FEF part, the longest gap between two frame starts. The wait
+has its own bound instead. The ``2 CFG_FEFINT + 3``-th such frame start
+restarts the channel with ``EV_LOSS``. A flywheel in step passes a FEF slot
+within every ``CFG_FEFINT + 1`` frame starts, so the bound is reached only
+when two FEF P1s in a row were missed or the flywheel is out of step with the
+frames. Because the frame timing of ``bol_gi`` restarts from every decoded T2
+P1 after such a gate, every T2 frame gives one frame start.
 
 6 Events and Status
 ===================

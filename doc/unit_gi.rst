@@ -415,10 +415,15 @@ gate closes, T2 slot                       ``gi_ev_p1_miss``, frame starts at ``
                                            held windows released
 gate closes, FEF slot                      ``gi_ev_p1_miss`` and ``gi_ev_fef``, no windows until
                                            the T2 gate at ``e + CFG_FEFLEN``
+gate closes, FEF phase not confirmed       ``gi_ev_p1_miss``, no windows until the next decoded
+                                           T2 P1, from which a frame starts (section 4.6)
 =========================================  ===================================================
 
 A DVB-T locked frame restarts at every symbol whose frame position
 (section 4.5) is 0, which is every ``L_data`` symbols.
+
+The FEF phase rule of section 4.6 replaces the two outcomes of a closing gate
+while the phase is not confirmed and ``CFG_FEFINT`` of the frame is non-zero.
 
 4.4 Scattered-pilot phase
 -------------------------
@@ -537,6 +542,34 @@ A restart clears the alignment. A request that is still waiting at a
 restart, for example for a non-zero ``CFG_LDATA``, is dropped and sets the
 refused bit, because its frame and symbol fields count symbols of the timing
 that the restart abandoned. In T2, ``C_TALIGN`` has no effect.
+
+4.6 FEF phase
+-------------
+
+With ``CFG_FEFINT`` non-zero the flywheel must know which gate is a FEF slot.
+It starts from the count of decoded T2 P1s since the last FEF P1 of the
+acquisition (architecture, section 4.2). That count can be one low, and with
+no FEF P1 in the acquisition it is only a guess. ``gi_fef_ok`` tells whether
+the phase is confirmed. It rises when a gate takes a decoded FEF P1 whose
+start lies within ``e +- N_G`` of the gate, the same test as for a T2 P1, and
+falls only at a restart. The gate then sets the count to zero, so every
+later slot is placed from a FEF part that was seen where the flywheel expected
+a P1. A FEF P1 decoded in acquisition, or one that a gate drops because it
+lies outside, leaves ``gi_fef_ok`` low. The flywheel can be out of step with
+the frames in both cases, and a phase learned from such a P1 would place the
+FEF slots wrongly from then on.
+
+Until the phase is confirmed, a gate of a frame with non-zero ``CFG_FEFINT``
+that closes with no decision releases no window, whichever slot the count
+gives. It pulses ``gi_ev_p1_miss`` with no ``gi_frame_start``, marks the next
+job with ``JT_DISC``, and the frame timing waits for the next decoded T2 P1,
+as after a FEF P1 in acquisition. A frame starts from that P1 and its gate
+follows as usual. The slot can be a FEF part, and its samples must never be
+windowed as P2 or data symbols. When it was a T2 slot instead, the frame is
+lost, which costs nothing because ``bol_ctl`` does not declare lock before
+the phase is confirmed. A decoded FEF P1 that arrives while the frame timing
+waits changes nothing. Once ``gi_fef_ok`` is high the outcomes of the table in
+section 4.3 apply unchanged.
 
 5 Status
 ========

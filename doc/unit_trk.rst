@@ -238,8 +238,9 @@ a quarter carrier the lean is not used, because there it is decided by a
 small difference of the neighbouring metrics.
 
 Near half a carrier the CP power is shared almost equally by two candidates,
-and the CP check can fail its 9/8 margin on every sweep. ``bol_ctl`` then
-stays in WINDOWS until ``CTL_TOUT_LOCK`` restarts the channel.
+and the CP check can fail its 9/8 margin on every sweep. ``bol_ctl`` restarts
+the channel after eight failed sweeps in a row (bol_ctl Acquisition and Lock
+Control, section 4.1), whether or not ``CTL_TOUT_LOCK`` is set.
 
 3.7 Collapse
 ------------
