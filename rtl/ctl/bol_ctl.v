@@ -27,6 +27,7 @@ module bol_ctl #(
     input  wire                    gi_frame_start,
     input  wire                    gi_ev_p1_miss,
     input  wire                    gi_ev_fef,
+    input  wire                    gi_fef_ok,
     input  wire                    gi_sp_ok,
     input  wire                    trk_cp_valid,
     input  wire                    trk_cp_ok,
@@ -80,10 +81,21 @@ module bol_ctl #(
   localparam TOUT_W = 16;
   localparam MUL_STEPS = 3;
 
-  // Elementary-rate samples a collapse must last in TRACK or WAIT_L1 before
-  // it is a loss. It is counted in samples because the decode of a P1 arrives
-  // up to 10,240 samples after its start at every rate.
+  // Elementary-rate samples a collapse must last in T2 TRACK or WAIT_L1 after
+  // a decoded T2 P1 before it is a loss. It is counted in samples because the
+  // decode of a P1 arrives up to 10,240 samples after its start at every rate.
   localparam COL_HOLD_W = 14;
+
+  // Samples after which any collapse in T2 TRACK or WAIT_L1 is a loss, above
+  // the longest FEF part of 2^22 - 1 samples
+  localparam COL_LONG_W = 23;
+
+  // Failed CP sweeps in WINDOWS before the channel restarts
+  localparam CP_FAIL_LIMIT = 8;
+  localparam CP_FAIL_W = 4;
+
+  // frame starts refused for the FEF phase, up to 2 x 255 + 3
+  localparam PHASE_W = 10;
 
   // ==========================================================================
   // Control fields
@@ -116,7 +128,10 @@ module bol_ctl #(
   reg [2:0] lock_s1_q;
   reg [2:0] lock_s2_q;
   reg fef_q;
-  reg fef_seen_q;
+  reg [PHASE_W-1:0] phase_wait_q;
+  reg [CP_FAIL_W-1:0] cp_fail_q;
+  reg col_arm_q;
+  reg [COL_LONG_W:0] col_long_q;
   reg [7:0] restarts_q;
   reg signed [7:0] last_int_q;
   reg signed [15:0] last_frac_q;
@@ -160,9 +175,25 @@ module bol_ctl #(
   // a loss only if it outlasts the P1 decision without a FEF P1.
   wire acq_track = (state_q == S_TRACK) || (state_q == S_WAIT_L1);
   wire col_hold_done = col_hold_q[COL_HOLD_W];
-  wire collapse_loss = trk_collapse && ((state_q == S_LOCK) || (acq_track && (dvbt || col_hold_done)));
+  wire col_long_done = col_long_q[COL_LONG_W];
+  wire collapse_loss = trk_collapse && ((state_q == S_LOCK)
+                       || (acq_track && (dvbt || col_hold_done || col_long_done)));
 
-  wire lock_loss = miss_loss || collapse_loss || p1_other || tout_lock_hit;
+  // no windows until the next T2 P1: a FEF part, or a gate that kept its
+  // windows for want of the FEF phase
+  wire win_pause = gi_ev_fef || (gi_ev_p1_miss && !gi_frame_start);
+
+  // CP check without a margin on every sweep, as near half a carrier
+  wire cp_fail = (state_q == S_WINDOWS) && trk_cp_valid && !trk_cp_ok;
+  wire cp_loss = cp_fail && (cp_fail_q == CP_FAIL_LIMIT[CP_FAIL_W-1:0] - 1'b1);
+
+  // a frame start that finds the frame configuration but no FEF phase
+  wire l1_start = (state_q == S_WAIT_L1) && start_q[1] && (ldata != {CFG_LDATA_W{1'b0}});
+  wire phase_refuse = l1_start && !dvbt && fef_on && !gi_fef_ok;
+  wire [PHASE_W-1:0] phase_limit = {1'b0, cfg_vec[CFG_FEFINT_LSB+:8], 1'b0} + 10'd3;
+  wire phase_loss = phase_refuse && (phase_wait_q + 1'b1 >= phase_limit);
+
+  wire lock_loss = miss_loss || collapse_loss || p1_other || tout_lock_hit || cp_loss || phase_loss;
   wire do_restart = run && (csr_restart || (running && (sig_fall || lock_loss)));
 
   // ==========================================================================
@@ -183,7 +214,7 @@ module bol_ctl #(
       S_WINDOWS: if (trk_cp_valid && trk_cp_ok && (!dvbt || gi_sp_ok)) state_d = S_TRACK;
       S_TRACK: if (settled) state_d = S_WAIT_L1;
       S_WAIT_L1:
-      if (start_q[1] && (ldata != {CFG_LDATA_W{1'b0}}) && (dvbt || !fef_on || fef_seen_q))
+      if (l1_start && (dvbt || !fef_on || gi_fef_ok))
         state_d = S_LOCK;
       S_LOCK: state_d = S_LOCK;
       default: state_d = S_IDLE;
@@ -234,7 +265,9 @@ module bol_ctl #(
       if ((state_q != S_P1_SEARCH) || tout_p1_hit) tout_p1_q <= {TOUT_W{1'b0}};
       else if (pre_wrap && (tout_p1_q != {TOUT_W{1'b1}})) tout_p1_q <= tout_p1_q + 1'b1;
 
-      if (!lock_timing_q) tout_lock_q <= {TOUT_W{1'b0}};
+      // the wait for the FEF phase has its own bound, so each frame start
+      // refused for it starts the lock timeout again
+      if (!lock_timing_q || phase_refuse) tout_lock_q <= {TOUT_W{1'b0}};
       else if (pre_wrap && (tout_lock_q != {TOUT_W{1'b1}})) tout_lock_q <= tout_lock_q + 1'b1;
 
       if ((state_d == S_LOCK) || (state_d == S_RESTART) || (state_d == S_IDLE))
@@ -306,7 +339,8 @@ module bol_ctl #(
       lock_s1_q   <= 3'd0;
       lock_s2_q   <= 3'd0;
       fef_q       <= 1'b0;
-      fef_seen_q  <= 1'b0;
+      phase_wait_q <= {PHASE_W{1'b0}};
+      cp_fail_q   <= {CP_FAIL_W{1'b0}};
       restarts_q  <= 8'd0;
       last_int_q  <= 8'sd0;
       last_frac_q <= 16'sd0;
@@ -331,12 +365,14 @@ module bol_ctl #(
       end
 
       if ((state_d == S_RESTART) || (state_d == S_IDLE)) fef_q <= 1'b0;
-      else if (gi_ev_fef) fef_q <= 1'b1;
+      else if (win_pause) fef_q <= 1'b1;
       else if ((p1_good && !p1_dec_fef) || gi_frame_start) fef_q <= 1'b0;
 
-      // FEF phase known once a FEF P1 is decoded after the restart
-      if ((state_d == S_RESTART) || (state_d == S_IDLE)) fef_seen_q <= 1'b0;
-      else if (running && (state_q != S_AGC) && p1_good && p1_dec_fef) fef_seen_q <= 1'b1;
+      if (state_q != S_WAIT_L1) phase_wait_q <= {PHASE_W{1'b0}};
+      else if (phase_refuse) phase_wait_q <= phase_wait_q + 1'b1;
+
+      if ((state_d != S_WINDOWS) || (trk_cp_valid && trk_cp_ok)) cp_fail_q <= {CP_FAIL_W{1'b0}};
+      else if (cp_fail) cp_fail_q <= cp_fail_q + 1'b1;
 
       if ((state_d == S_RESTART) && (state_q != S_RESTART)) restarts_q <= restarts_q + 1'b1;
     end
@@ -345,13 +381,25 @@ module bol_ctl #(
   // ==========================================================================
   // Collapse hold-off in acquisition
   // ==========================================================================
+  // The hold-off starts at a decoded T2 P1, from which the windows restart,
+  // and waits for the next one whenever the windows stop.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      col_arm_q  <= 1'b0;
       col_hold_q <= {(COL_HOLD_W + 1) {1'b0}};
-    end else if (!acq_track || !trk_collapse || fef_q || (p1_good && p1_dec_fef)) begin
-      col_hold_q <= {(COL_HOLD_W + 1) {1'b0}};
-    end else if (!col_hold_done && smp_take) begin
-      col_hold_q <= col_hold_q + 1'b1;
+      col_long_q <= {(COL_LONG_W + 1) {1'b0}};
+    end else begin
+      if (!acq_track || !trk_collapse || win_pause || (p1_good && p1_dec_fef)) begin
+        col_arm_q  <= 1'b0;
+        col_hold_q <= {(COL_HOLD_W + 1) {1'b0}};
+      end else if (p1_good && !col_arm_q) begin
+        col_arm_q <= 1'b1;
+      end else if (col_arm_q && !col_hold_done && smp_take) begin
+        col_hold_q <= col_hold_q + 1'b1;
+      end
+
+      if (!acq_track || !trk_collapse) col_long_q <= {(COL_LONG_W + 1) {1'b0}};
+      else if (!col_long_done && smp_take) col_long_q <= col_long_q + 1'b1;
     end
   end
 

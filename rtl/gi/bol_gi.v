@@ -58,6 +58,7 @@ module bol_gi #(
     output wire                    gi_frame_start,
     output wire                    gi_ev_p1_miss,
     output wire                    gi_ev_fef,
+    output wire                    gi_fef_ok,
     output wire                    gi_sp_ok,
     output wire        [     63:0] gi_stat
 );
@@ -247,6 +248,7 @@ module bol_gi #(
       .frame_start  (gi_frame_start),
       .ev_p1_miss   (gi_ev_p1_miss),
       .ev_fef       (gi_ev_fef),
+      .fef_ok       (gi_fef_ok),
       .stat_frm     (stat_frm),
       .stat_sym     (stat_sym),
       .stat_off     (stat_off),

@@ -37,6 +37,7 @@ module bol_gi_win #(
     output reg                     frame_start,
     output reg                     ev_p1_miss,
     output reg                     ev_fef,
+    output reg                     fef_ok,
     output wire        [      7:0] stat_frm,
     output wire        [     11:0] stat_sym,
     output wire        [     15:0] stat_off,
@@ -216,6 +217,7 @@ module bol_gi_win #(
   wire acq_dec = !lk_locked_q && dec_pend_q;
   wire run_step = (fs_q == F_RUN) && pipe_ok && !job_valid && !al_busy;
   wire gate_step = (fs_q == F_GATE) && (gate_pipe_q == 2'd0);
+  wire phase_guess = (lk_fefint_q != 8'd0) && !fef_ok;
 
   reg [FS_W-1:0] fs_d;
   reg go_start;
@@ -225,6 +227,7 @@ module bol_gi_win #(
   reg skip;
   reg enter_gate;
   reg fef_cancel;
+  reg park;
   reg dec_take;
   reg miss;
   reg gate_t2_start;
@@ -239,6 +242,7 @@ module bol_gi_win #(
     skip          = 1'b0;
     enter_gate    = 1'b0;
     fef_cancel    = 1'b0;
+    park          = 1'b0;
     dec_take      = 1'b0;
     miss          = 1'b0;
     gate_t2_start = 1'b0;
@@ -293,7 +297,11 @@ module bol_gi_win #(
             end
           end else if (gate_closed_q) begin
             miss = 1'b1;
-            if (gate_fef_q) begin
+            // Without a confirmed FEF phase the slot may be a FEF part, so
+            // no window is released and the next decoded T2 P1 starts a frame.
+            if (phase_guess) begin
+              park = 1'b1;
+            end else if (gate_fef_q) begin
               fef_cancel = 1'b1;
             end else begin
               go_start      = 1'b1;
@@ -308,7 +316,7 @@ module bol_gi_win #(
 
     if (go_start) fs_d = F_START;
     else if (enter_gate) fs_d = F_GATE;
-    else if (fef_cancel && (fs_q == F_RUN)) fs_d = F_WAIT;
+    else if ((fef_cancel && (fs_q == F_RUN)) || park) fs_d = F_WAIT;
     else if ((fs_q == F_START) && (start_cnt_q == 3'd4)) fs_d = F_RUN;
 
     if (!ctl_win_en && (fs_q != F_IDLE) && !job_valid) fs_d = F_IDLE;
@@ -337,6 +345,7 @@ module bol_gi_win #(
       frame_start   <= 1'b0;
       ev_p1_miss    <= 1'b0;
       ev_fef        <= 1'b0;
+      fef_ok        <= 1'b0;
     end else if (ctl_restart) begin
       fs_q          <= F_IDLE;
       start_cnt_q   <= 3'd0;
@@ -349,12 +358,16 @@ module bol_gi_win #(
       frame_start   <= 1'b0;
       ev_p1_miss    <= 1'b0;
       ev_fef        <= 1'b0;
+      fef_ok        <= 1'b0;
     end else begin
       fs_q        <= fs_d;
       // a partial frame loads no bank and declares no lock
       frame_start <= go_start && !al_part;
       ev_p1_miss  <= miss;
       ev_fef      <= fef_cancel;
+
+      // FEF phase confirmed by a FEF P1 that a gate took
+      if (fef_cancel && dec_take && (fs_q == F_GATE)) fef_ok <= 1'b1;
 
       // frame start sequence
       if (go_start) begin
@@ -387,7 +400,7 @@ module bol_gi_win #(
       end
 
       // discontinuity, cleared by the first accepted job
-      if (skip || fef_cancel || (phase_take && (sp_phase_q != 2'd0)) || (go_start && al_part)) disc_q <= 1'b1;
+      if (skip || fef_cancel || park || (phase_take && (sp_phase_q != 2'd0)) || (go_start && al_part)) disc_q <= 1'b1;
       else if (job_fire) disc_q <= 1'b0;
 
       // P1 gate

@@ -239,6 +239,7 @@ module bol_demod #(
       /* verilator lint_on UNUSEDSIGNAL */
       wire                        gi_ev_p1_miss;
       wire                        gi_ev_fef;
+      wire                        gi_fef_ok;
       wire                        gi_sp_ok;
 
       // tracking
@@ -453,6 +454,7 @@ module bol_demod #(
           .gi_frame_start(gi_frame_start[ch]),
           .gi_ev_p1_miss (gi_ev_p1_miss),
           .gi_ev_fef     (gi_ev_fef),
+          .gi_fef_ok     (gi_fef_ok),
           .gi_sp_ok      (gi_sp_ok),
           .gi_stat       (ch_stat[(ch*ST_NUNIT+ST_GI)*STAT_W+:STAT_W])
       );
@@ -692,6 +694,7 @@ module bol_demod #(
           .gi_frame_start (gi_frame_start[ch]),
           .gi_ev_p1_miss  (gi_ev_p1_miss),
           .gi_ev_fef      (gi_ev_fef),
+          .gi_fef_ok      (gi_fef_ok),
           .gi_sp_ok       (gi_sp_ok),
           .trk_cp_valid   (trk_cp_valid),
           .trk_cp_ok      (trk_cp_ok),
