@@ -17,11 +17,17 @@ module ctl_chk (
     input wire        ctl_gi_en,
     input wire [47:0] ctl_frq_off,
     input wire        ctl_frq_load,
-    input wire [15:0] ctl_ev
+    input wire [15:0] ctl_ev,
+    input wire        fef_on,
+    input wire        gi_fef_ok,
+    input wire [ 3:0] cp_fail_q,
+    input wire        trk_cp_valid,
+    input wire        trk_cp_ok
 );
 
   localparam [3:0] S_IDLE = 4'd0;
   localparam [3:0] S_RESTART = 4'd1;
+  localparam [3:0] S_WINDOWS = 4'd7;
   localparam [3:0] S_WAIT_L1 = 4'd9;
   localparam [3:0] S_LOCK = 4'd10;
 
@@ -91,6 +97,21 @@ module ctl_chk (
   a_gi_not_windows :
   assert property (@(posedge clk) disable iff (!rst_n) !(ctl_gi_en && ctl_win_en));
 
+  // with FEF parts, T2 lock only with the phase confirmed by a gate
+  a_lock_fef_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state_q == S_WAIT_L1) ##1 (state_q == S_LOCK) |-> $past(
+      dvbt || !fef_on || gi_fef_ok
+  ));
+
+  // the window step ends at the eighth failed CP sweep
+  a_cp_fail_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) cp_fail_q < 4'd8);
+  a_cp_fail_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state_q == S_WINDOWS) && (cp_fail_q == 4'd7) && trk_cp_valid && !trk_cp_ok
+                   && run |=> state_q == S_RESTART);
+
   // a restart pulse leaves the RESTART state entered
   a_restart_state :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_restart |-> state_q == S_RESTART);
@@ -113,5 +134,10 @@ bind bol_ctl ctl_chk u_ctl_chk (
     .ctl_gi_en     (ctl_gi_en),
     .ctl_frq_off   (ctl_frq_off),
     .ctl_frq_load  (ctl_frq_load),
-    .ctl_ev        (ctl_ev)
+    .ctl_ev        (ctl_ev),
+    .fef_on        (fef_on),
+    .gi_fef_ok     (gi_fef_ok),
+    .cp_fail_q     (cp_fail_q),
+    .trk_cp_valid  (trk_cp_valid),
+    .trk_cp_ok     (trk_cp_ok)
 );

@@ -28,6 +28,7 @@ module tb_ctl;
   reg signed [7:0] p1_dec_int = 0;
   reg signed [15:0] p1_dec_frac = 0;
   reg gi_found_valid = 0, gi_frame_start = 0, gi_ev_p1_miss = 0, gi_ev_fef = 0;
+  reg gi_fef_ok = 0;
   reg trk_cp_valid = 0, trk_cp_ok = 0, trk_collapse = 0;
   reg gi_sp_ok = 1;
   reg fft_drop = 0, fft_late = 0, cell_discont = 0;
@@ -75,6 +76,7 @@ module tb_ctl;
       .gi_frame_start (gi_frame_start),
       .gi_ev_p1_miss  (gi_ev_p1_miss),
       .gi_ev_fef      (gi_ev_fef),
+      .gi_fef_ok      (gi_fef_ok),
       .gi_sp_ok       (gi_sp_ok),
       .trk_cp_valid   (trk_cp_valid),
       .trk_cp_ok      (trk_cp_ok),
@@ -442,8 +444,8 @@ module tb_ctl;
     tick(2);
     expect_state(S_RESTART, "restart on collapse");
 
-    // collapse in T2 acquisition: a FEF P1 clears the hold-off, a lasting
-    // collapse is a loss once the hold-off has run out
+    // collapse in T2 acquisition: a FEF P1 clears the hold-off, and a
+    // collapse that outlasts the next T2 P1 by the hold-off is a loss
     wait_state(S_AGC, 200, "collapse hold-off: restart settle");
     wait_state(S_P1_SEARCH, AGC_CYC + 10, "collapse hold-off: AGC settle");
     tick();
@@ -465,6 +467,8 @@ module tb_ctl;
     tick(1000);
     if (state() != S_TRACK && state() != S_WAIT_L1) fail("collapse in acquisition lost at once");
     p1_decode(1, 1, 3'd2, 4'h2, 0, 0);
+    tick(1000);
+    p1_decode(1, 0, 3'd0, 4'h2, 0, 0);
     tick(3 * (1 << 14) - 30);
     if (state() != S_WAIT_L1 || ev_cnt[EV_LOSS] != k)
       fail("FEF P1 did not clear the hold-off, or the hold-off counted cycles");
@@ -475,8 +479,8 @@ module tb_ctl;
     trk_collapse = 1'b0;
     smp_div = 1;
 
-    // with FEF parts configured, lock waits for a FEF P1 decoded since the
-    // restart, so the flywheel never starts with an unknown FEF phase
+    // with FEF parts configured, lock waits for the FEF phase that a gate of
+    // the flywheel confirmed, so cells never leave with a guessed phase
     cfg_vec[CFG_FEFINT_LSB+:CFG_FEFINT_W] = 3;
     reach_wait_l1("FEF phase");
     commit(60);
@@ -489,12 +493,14 @@ module tb_ctl;
     expect_state(S_WAIT_L1, "FEF phase: no lock before a FEF P1");
     if (ctl_out_en) fail("FEF phase: output before lock");
     p1_decode(1, 1, 3'd2, 4'h2, 0, 0);
+    gi_fef_ok = 1'b1;
     bank_cycles(5);
     bank_cycle(1'b1);
     tick(2);
     expect_state(S_LOCK, "FEF phase: lock at the frame start after a FEF P1");
     // a restart forgets the phase
     pulse(csr_restart);
+    gi_fef_ok = 1'b0;
     tick();
     reach_wait_l1("FEF phase: second");
     commit(60);

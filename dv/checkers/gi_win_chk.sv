@@ -1,0 +1,59 @@
+// ============================================================================
+// gi_win_chk.sv : bound assertions for the flywheel FEF phase
+// ============================================================================
+module gi_win_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       ctl_restart,
+    input wire [2:0] fs_q,
+    input wire       phase_guess,
+    input wire       park,
+    input wire       miss,
+    input wire       go_start,
+    input wire       fef_cancel,
+    input wire       dec_take,
+    input wire       job_valid,
+    input wire       fef_ok
+);
+
+  localparam [2:0] F_GATE = 3'd3;
+  localparam [2:0] F_WAIT = 3'd4;
+
+  // a gate closed without the FEF phase releases no window
+  a_park_unconfirmed :
+  assert property (@(posedge clk) disable iff (!rst_n) park |-> phase_guess && miss);
+  a_no_release_unconfirmed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (fs_q == F_GATE) && miss |-> !(go_start && phase_guess));
+  a_park_waits :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_restart) park |=> fs_q == F_WAIT);
+
+  // no job is requested while the frame timing waits for a T2 P1
+  a_wait_no_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (fs_q == F_WAIT) && $past(fs_q == F_WAIT) |-> !$rose(job_valid));
+
+  // the phase is confirmed only by a FEF P1 that a gate took, and only a
+  // restart forgets it
+  a_fef_ok_gate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $rose(fef_ok) |-> $past(fs_q == F_GATE && fef_cancel && dec_take));
+  a_fef_ok_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) fef_ok && !ctl_restart |=> fef_ok);
+
+endmodule
+
+bind bol_gi_win gi_win_chk u_gi_win_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .ctl_restart(ctl_restart),
+    .fs_q       (fs_q),
+    .phase_guess(phase_guess),
+    .park       (park),
+    .miss       (miss),
+    .go_start   (go_start),
+    .fef_cancel (fef_cancel),
+    .dec_take   (dec_take),
+    .job_valid  (job_valid),
+    .fef_ok     (fef_ok)
+);

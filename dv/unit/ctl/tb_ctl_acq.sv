@@ -1,0 +1,403 @@
+// ============================================================================
+// tb_ctl_acq.sv : acquisition bounds, collapse ride-through and FEF phase
+// ============================================================================
+`timescale 1ns / 1ps
+module tb_ctl_acq;
+
+  `include "bol_defs.vh"
+  `include "bol_regs.vh"
+
+  localparam RESTART_CYC = 8;
+  localparam AGC_CYC = 50;
+  localparam TRACK_CYC = 40;
+  localparam WATCHDOG = 12_000_000;
+
+  localparam S_IDLE = 0, S_RESTART = 1, S_AGC = 2, S_P1_SEARCH = 3, S_P1_OFFSET = 4;
+  localparam S_WAIT_CFG = 5, S_GI = 6, S_WINDOWS = 7, S_TRACK = 8, S_WAIT_L1 = 9, S_LOCK = 10;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #1.25 clk = ~clk;
+
+  reg [CTL_W-1:0] ctl_vec = '0;
+  reg [CFG_W-1:0] cfg_vec = '0;
+  reg csr_restart = 0, csr_cfg_loaded = 0, adc_sig_present = 1, adc_ev_ovf = 0;
+  reg p1_det_valid = 0, p1_dec_valid = 0, p1_dec_ok = 0, p1_dec_fef = 0;
+  reg [2:0] p1_dec_s1 = 0;
+  reg [3:0] p1_dec_s2 = 0;
+  reg signed [7:0] p1_dec_int = 0;
+  reg signed [15:0] p1_dec_frac = 0;
+  reg gi_found_valid = 0, gi_frame_start = 0, gi_ev_p1_miss = 0, gi_ev_fef = 0;
+  reg gi_fef_ok = 0;
+  reg trk_cp_valid = 0, trk_cp_ok = 0, trk_collapse = 0;
+  reg gi_sp_ok = 1;
+  reg fft_drop = 0, fft_late = 0, cell_discont = 0;
+
+  // elementary-rate sample strobe, one in smp_div cycles
+  reg smp_take = 1'b1;
+  integer smp_div = 1;
+  integer smp_phase = 0;
+  always @(posedge clk) begin
+    smp_phase <= (smp_phase + 1 >= smp_div) ? 0 : smp_phase + 1;
+    smp_take  <= (smp_phase == 0);
+  end
+
+  wire ctl_restart, ctl_agc_fast, ctl_fe_freeze, ctl_p1_en, ctl_gi_en, ctl_win_en;
+  wire ctl_cp_en, ctl_trk_en, ctl_trk_freeze, ctl_out_en, ctl_acq;
+  wire [ 1:0] ctl_gen;
+  wire [47:0] ctl_frq_off;
+  wire        ctl_frq_load;
+  wire [15:0] ctl_ev;
+  wire [63:0] ctl_stat;
+
+  bol_ctl #(
+      .RESTART_CYC(RESTART_CYC),
+      .AGC_CYC    (AGC_CYC),
+      .TRACK_CYC  (TRACK_CYC)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctl_vec        (ctl_vec),
+      .cfg_vec        (cfg_vec),
+      .csr_restart    (csr_restart),
+      .csr_cfg_loaded (csr_cfg_loaded),
+      .adc_sig_present(adc_sig_present),
+      .adc_ev_ovf     (adc_ev_ovf),
+      .smp_take       (smp_take),
+      .p1_det_valid   (p1_det_valid),
+      .p1_dec_valid   (p1_dec_valid),
+      .p1_dec_ok      (p1_dec_ok),
+      .p1_dec_s1      (p1_dec_s1),
+      .p1_dec_s2      (p1_dec_s2),
+      .p1_dec_fef     (p1_dec_fef),
+      .p1_dec_int     (p1_dec_int),
+      .p1_dec_frac    (p1_dec_frac),
+      .gi_found_valid (gi_found_valid),
+      .gi_frame_start (gi_frame_start),
+      .gi_ev_p1_miss  (gi_ev_p1_miss),
+      .gi_ev_fef      (gi_ev_fef),
+      .gi_fef_ok      (gi_fef_ok),
+      .gi_sp_ok       (gi_sp_ok),
+      .trk_cp_valid   (trk_cp_valid),
+      .trk_cp_ok      (trk_cp_ok),
+      .trk_collapse   (trk_collapse),
+      .fft_drop       (fft_drop),
+      .fft_late       (fft_late),
+      .cell_discont   (cell_discont),
+      .ctl_restart    (ctl_restart),
+      .ctl_gen        (ctl_gen),
+      .ctl_agc_fast   (ctl_agc_fast),
+      .ctl_fe_freeze  (ctl_fe_freeze),
+      .ctl_p1_en      (ctl_p1_en),
+      .ctl_gi_en      (ctl_gi_en),
+      .ctl_win_en     (ctl_win_en),
+      .ctl_cp_en      (ctl_cp_en),
+      .ctl_trk_en     (ctl_trk_en),
+      .ctl_trk_freeze (ctl_trk_freeze),
+      .ctl_out_en     (ctl_out_en),
+      .ctl_acq        (ctl_acq),
+      .ctl_frq_off    (ctl_frq_off),
+      .ctl_frq_load   (ctl_frq_load),
+      .ctl_ev         (ctl_ev),
+      .ctl_stat       (ctl_stat)
+  );
+
+  // ==========================================================================
+  // Bookkeeping
+  // ==========================================================================
+  integer errors = 0;
+  integer cycle = 0;
+  integer ev_cnt[0:EV_W-1];
+  integer restarts = 0;
+  integer visited[0:15];
+  integer k;
+  integer restarts_before;
+
+  initial begin
+    for (k = 0; k < EV_W; k = k + 1) ev_cnt[k] = 0;
+    for (k = 0; k < 16; k = k + 1) visited[k] = 0;
+  end
+
+  integer m;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $error("watchdog: no completion after %0d cycles", WATCHDOG);
+      $finish;
+    end
+    if (rst_n) begin
+      for (m = 0; m < EV_W; m = m + 1) if (ctl_ev[m]) ev_cnt[m] = ev_cnt[m] + 1;
+      if (ctl_restart) restarts = restarts + 1;
+      visited[ctl_stat[3:0]] = visited[ctl_stat[3:0]] + 1;
+    end
+  end
+
+  function automatic integer state();
+    state = ctl_stat[3:0];
+  endfunction
+
+  task automatic fail(input string what);
+    errors = errors + 1;
+    $display("ERROR t=%0d %s (state %0d)", cycle, what, state());
+  endtask
+
+  task automatic tick(input integer n = 1);
+    repeat (n) @(posedge clk);
+    #0.1;
+  endtask
+
+  task automatic expect_state(input integer st, input string what);
+    if (state() != st) fail($sformatf("%s: expected state %0d", what, st));
+  endtask
+
+  task automatic wait_state(input integer st, input integer limit, input string what);
+    integer n;
+    n = 0;
+    while (state() != st && n < limit) begin
+      tick();
+      n = n + 1;
+    end
+    if (state() != st) fail($sformatf("%s: state %0d not reached", what, st));
+  endtask
+
+  task automatic pulse(ref reg sig);
+    sig = 1'b1;
+    tick();
+    sig = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Configuration bank
+  // ==========================================================================
+  // A commit loads at the next frame start, or at once while ctl_acq is high.
+  // The load pulses csr_cfg_loaded and switches cfg_vec in the next cycle.
+  reg     commit_pend = 1'b0;
+  integer pend_ldata = 0;
+  integer n_loads = 0;
+
+  task automatic bank_cycle(input bit start);
+    gi_frame_start = start;
+    if (commit_pend && (start || ctl_acq)) begin
+      commit_pend = 1'b0;
+      tick();
+      gi_frame_start = 1'b0;
+      csr_cfg_loaded = 1'b1;
+      cfg_vec[CFG_LDATA_LSB+:CFG_LDATA_W] = pend_ldata;
+      n_loads = n_loads + 1;
+      tick();
+      csr_cfg_loaded = 1'b0;
+    end else begin
+      tick();
+      gi_frame_start = 1'b0;
+    end
+  endtask
+
+  task automatic bank_cycles(input integer n);
+    repeat (n) bank_cycle(1'b0);
+  endtask
+
+  task automatic commit(input integer ldata);
+    pend_ldata  = ldata;
+    commit_pend = 1'b1;
+  endtask
+
+  task automatic p1_decode(input bit ok, input bit fef, input [2:0] s1, input [3:0] s2,
+                           input integer ioff, input integer frac);
+    p1_dec_ok   = ok;
+    p1_dec_fef  = fef;
+    p1_dec_s1   = s1;
+    p1_dec_s2   = s2;
+    p1_dec_int  = ioff;
+    p1_dec_frac = frac;
+    pulse(p1_dec_valid);
+  endtask
+
+  task automatic t2_p1();
+    p1_decode(1, 0, 3'd0, 4'h2, 0, 0);
+  endtask
+
+  // restarted and not yet past the P1 search
+  function automatic bit restarted();
+    restarted = (state() == S_RESTART) || (state() == S_AGC) || (state() == S_P1_SEARCH);
+  endfunction
+
+  // T2 acquisition from a restart to WINDOWS
+  task automatic reach_windows(input string what);
+    wait_state(S_P1_SEARCH, AGC_CYC + 200, $sformatf("%s restart and AGC settle", what));
+    tick();
+    t2_p1();
+    wait_state(S_WAIT_CFG, 10, $sformatf("%s offset", what));
+    commit(0);
+    bank_cycle(1'b0);
+    tick();
+    pulse(gi_found_valid);
+    tick();
+    expect_state(S_WINDOWS, $sformatf("%s windows", what));
+  endtask
+
+  task automatic cp_result(input bit ok);
+    trk_cp_ok = ok;
+    pulse(trk_cp_valid);
+    trk_cp_ok = 0;
+    tick(3);
+  endtask
+
+  // T2 acquisition from a restart to WAIT_L1
+  task automatic reach_wait_l1(input string what);
+    reach_windows(what);
+    cp_result(1);
+    wait_state(S_WAIT_L1, TRACK_CYC + 10, $sformatf("%s track settle", what));
+  endtask
+
+  task automatic restart_now();
+    pulse(csr_restart);
+    tick();
+  endtask
+
+  // frame starts of the flywheel, each a frame apart
+  task automatic frame_starts(input integer count, input integer gap);
+    repeat (count) begin
+      bank_cycles(gap);
+      bank_cycle(1'b1);
+      tick(2);
+    end
+  endtask
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+  integer loss0;
+  integer tout0;
+  initial begin
+    ctl_vec[CTL_P1SP_LSB+:48] = 48'h0123_4567_89AB;
+    ctl_vec[CTL_LOSS_LSB+:8] = 3;
+    ctl_vec[CTL_TOUT_P1_LSB+:16] = 0;
+    ctl_vec[CTL_TOUT_LOCK_LSB+:16] = 0;
+    tick(3);
+    rst_n = 1'b1;
+    ctl_vec[CTL_RUN_LSB] = 1'b1;
+
+    // ------------------------------------------------------------------------
+    // CP check that fails its margin on every sweep
+    // ------------------------------------------------------------------------
+    reach_windows("CP bound");
+    loss0 = ev_cnt[EV_LOSS];
+    repeat (7) cp_result(0);
+    expect_state(S_WINDOWS, "CP bound: seven failed sweeps keep the window step");
+    cp_result(0);
+    if (!restarted()) fail("CP bound: no restart after eight failed sweeps");
+    if (ev_cnt[EV_LOSS] != loss0 + 1) fail("CP bound: no loss event");
+
+    // a good sweep clears the count
+    reach_windows("CP count");
+    repeat (5) cp_result(0);
+    cp_result(1);
+    expect_state(S_TRACK, "CP count: a good sweep after five failures");
+    restart_now();
+    reach_windows("CP count again");
+    repeat (7) cp_result(0);
+    expect_state(S_WINDOWS, "CP count: restarts from zero in a new acquisition");
+    cp_result(1);
+
+    // ------------------------------------------------------------------------
+    // Collapse in T2 acquisition
+    // ------------------------------------------------------------------------
+    // A FEF part whose P1 is missed lasts longer than the hold-off. The
+    // collapse is a loss only once it outlasts a decoded T2 P1 by 16,384
+    // samples. Samples come one in three cycles.
+    wait_state(S_WAIT_L1, TRACK_CYC + 10, "collapse: track settle");
+    loss0 = ev_cnt[EV_LOSS];
+    smp_div = 3;
+    trk_collapse = 1'b1;
+    tick(3 * 3 * (1 << 14));
+    expect_state(S_WAIT_L1, "collapse: FEF part of 49,152 samples with its P1 missed");
+    t2_p1();
+    tick(3 * ((1 << 14) - 100));
+    expect_state(S_WAIT_L1, "collapse: hold-off after the T2 P1 not yet over");
+    // a decoded FEF P1 stops the windows, and the next T2 P1 starts the count again
+    p1_decode(1, 1, 3'd0, 4'h2, 0, 0);
+    tick(3 * 2 * (1 << 14));
+    expect_state(S_WAIT_L1, "collapse: FEF P1 clears the hold-off");
+    t2_p1();
+    tick(3 * ((1 << 14) - 100));
+    expect_state(S_WAIT_L1, "collapse: hold-off restarted by the T2 P1");
+    tick(3 * 200);
+    if (!restarted()) fail("collapse: no loss after the hold-off");
+    if (ev_cnt[EV_LOSS] != loss0 + 1) fail("collapse: loss event");
+
+    // a gate that released no windows also stops the count
+    reach_wait_l1("collapse gate");
+    trk_collapse = 1'b1;
+    t2_p1();
+    tick(3 * ((1 << 14) - 200));
+    pulse(gi_ev_p1_miss);
+    tick(3 * 2 * (1 << 14));
+    expect_state(S_WAIT_L1, "collapse: a gate without windows clears the hold-off");
+    if (!ctl_trk_freeze) fail("collapse: no freeze after a gate without windows");
+    t2_p1();
+    tick(3);
+    if (ctl_trk_freeze) fail("collapse: freeze kept after the T2 P1");
+    trk_collapse = 1'b0;
+    smp_div = 1;
+    tick(5);
+
+    // with no P1 at all the collapse is a loss after 2^23 samples
+    loss0 = ev_cnt[EV_LOSS];
+    trk_collapse = 1'b1;
+    tick((1 << 23) - 1000);
+    expect_state(S_WAIT_L1, "collapse: no loss before 2^23 samples");
+    tick(1100);
+    if (!restarted()) fail("collapse: no loss after 2^23 samples");
+    if (ev_cnt[EV_LOSS] != loss0 + 1) fail("collapse: long loss event");
+    trk_collapse = 1'b0;
+
+    // ------------------------------------------------------------------------
+    // FEF phase
+    // ------------------------------------------------------------------------
+    // A FEF P1 decoded outside a gate leaves the phase unconfirmed, and
+    // lock waits for gi_fef_ok.
+    cfg_vec[CFG_FEFINT_LSB+:CFG_FEFINT_W] = 3;
+    reach_wait_l1("FEF phase");
+    commit(60);
+    frame_starts(1, 20);
+    p1_decode(1, 1, 3'd0, 4'h2, 0, 0);
+    frame_starts(2, 20);
+    expect_state(S_WAIT_L1, "FEF phase: no lock after a FEF P1 outside a gate");
+    if (ctl_out_en) fail("FEF phase: output before lock");
+    gi_fef_ok = 1'b1;
+    frame_starts(1, 20);
+    expect_state(S_LOCK, "FEF phase: lock at the frame start with the phase confirmed");
+    gi_fef_ok = 1'b0;
+    restart_now();
+
+    // The wait for the phase restarts the lock timeout at every refused
+    // frame start, and ends at its own bound, 2 x 3 + 3 frame starts.
+    ctl_vec[CTL_TOUT_LOCK_LSB+:16] = 2;
+    reach_wait_l1("FEF wait");
+    commit(60);
+    loss0 = ev_cnt[EV_LOSS];
+    tout0 = ev_cnt[EV_TIMEOUT];
+    frame_starts(8, 40000);
+    expect_state(S_WAIT_L1, "FEF wait: eight refused frame starts");
+    if (ev_cnt[EV_TIMEOUT] != tout0) fail("FEF wait: lock timeout during the wait");
+    frame_starts(1, 40000);
+    tick(2);
+    if (!restarted()) fail("FEF wait: no restart at its bound");
+    if (ev_cnt[EV_LOSS] != loss0 + 1 || ev_cnt[EV_TIMEOUT] != tout0)
+      fail($sformatf("FEF wait: %0d losses (1) and %0d timeouts (0) at the bound",
+                     ev_cnt[EV_LOSS] - loss0, ev_cnt[EV_TIMEOUT] - tout0));
+    // the timeout still ends a wait with no frame start
+    reach_wait_l1("FEF wait timeout");
+    wait_state(S_RESTART, 3 * 65536, "FEF wait: lock timeout without frame starts");
+    tick(2);
+    if (ev_cnt[EV_TIMEOUT] != tout0 + 1) fail("FEF wait: timeout event");
+    ctl_vec[CTL_TOUT_LOCK_LSB+:16] = 0;
+    cfg_vec[CFG_FEFINT_LSB+:CFG_FEFINT_W] = 0;
+
+    $display("FIGURE ctl acquisition bounds restarts %0d cycles %0d", restarts, cycle);
+    if (errors == 0) $display("TEST PASSED");
+    else $error("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
