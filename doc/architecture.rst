@@ -623,8 +623,11 @@ class.
    timing stays on the centre, which the acquisition windows place at
    ``CTL_WADV`` (section 4.2). The P2 symbols of acquisition are therefore
    interpolated around the P1 timing, which lies between the paths of a
-   0 dB pair inside the guard, instead of around its first path. The fractional offset is the angle of the
-   metric-weighted phasor sum of the combined correlator output over the
+   0 dB pair inside the guard, instead of around its first path. A P1
+   whose samples or decision fall in the burst mode of the AGC, while the
+   ADC clips after a hot return, is reported as a failed decode (bol_p1 P1
+   Detector and Decoder, section 2.8). The fractional offset is the angle of
+   the metric-weighted phasor sum of the combined correlator output over the
    samples above half the threshold, because the angle at the maximum alone
    is biased where the parts overlap. P1 events seen before step 1 has
    settled are discarded.

@@ -29,6 +29,7 @@ Port                  Dir    Width      Description
 ``adc_out_*``         out    16         24 MS/s stream, valid/ready
 ``tuner_gain``        out    10         tuner gain word, 1/16 dB per LSB
 ``adc_sig_present``   out    1          samples are arriving
+``adc_agc_burst``     out    1          AGC in burst mode, section 2.4
 ``adc_ev_ovf``        out    1          one pulse per sample lost to FIFO overflow
 ``adc_stat``          out    64         status word, section 5
 ====================  =====  =========  ==============================================
@@ -259,7 +260,9 @@ and one word is 1/16 dB. The update then applies the rules below in order.
    gain unchanged. The dead band is compared with ``e`` before any shift.
 2. While tracking, an error above 96 words (two log2 units, about 6 dB hot)
    leaves the gain unchanged and switches the loop to fast blocks for 32
-   blocks (170 us), because the ADC is then clipping.
+   blocks (170 us), because the ADC is then clipping. ``adc_agc_burst`` is
+   high for those 32 blocks, and ``bol_p1`` reports the P1 decisions that
+   meet it as failed (bol_p1 P1 Detector and Decoder, section 2.8).
 3. While tracking, an error below -96 words (about 6 dB low) is taken for a
    lost signal and leaves the gain unchanged, for at most 64 consecutive long
    blocks (87 ms). A later block in the same run is applied by rule 4, so a

@@ -34,6 +34,7 @@ Port                Dir    Width   Description
 ``ctl_restart``     in     1       discards everything in progress
 ``ctl_gen``         in     2       channel generation, written into ``JT_GEN``
 ``ctl_p1_en``       in     1       detection enable, low discards as a restart does
+``adc_agc_burst``   in     1       AGC burst mode of ``bol_adc`` (section 2.8)
 ``tbl_*``           both   \-      table bus, section 4
 ``smp_*``           both   \-      elementary-rate samples, 12 bits a part
 ``p1_job_*``        both   \-      P1 transform request with its job tag
@@ -301,6 +302,27 @@ stops the detection and decode state machines and drops a job request that
 has not been accepted. Samples are still taken, and the ring fills again from
 the next sample. A reset clears the same state.
 
+2.8 Decisions during ADC clipping
+---------------------------------
+
+When a signal returns hotter than the gain the AGC holds, the ADC clips until
+the AGC has stepped down. The coarse timing of a P1 detected then has been
+seen hundreds of samples late (``loss_return_1k``), and its offsets and
+signalling are not trusted either. ``bol_adc`` raises ``adc_agc_burst``
+while its AGC is in burst mode, the fast blocks that follow a long block
+more than 6 dB hot (bol_adc ADC Front End, section 2.4). ``bol_p1`` keeps the
+index of the last sample taken while the flag was high, and a decision is
+reported with ``p1_dec_ok`` low when the flag is high in its cycle or that
+sample lies at or after the P1 start ``p1_dec_sidx``. A P1 whose samples or
+decision met the burst mode is therefore a failed decode for every user, in
+``bol_ctl`` (``EV_P1_BAD``, no state change), in the frame timing of
+``bol_gi`` and in the status word. A restart forgets the sample.
+
+Burst mode begins only at the end of the long block that was hot, up to
+65,536 ADC samples (1.37 ms) after the clipping began. A P1 decided within
+that block is not caught by this rule. The acquisition takes its frame
+timing from every later decoded P1 (bol_gi, section 4.2), which corrects it.
+
 3 Control Fields
 ================
 
@@ -509,6 +531,12 @@ candidate, -65, as section 2.5 requires. Every decode must report
 ``p1_dec_int`` -65 and ``p1_dec_ok`` low. ``p1_edge_pos`` and
 ``p1_edge_neg`` hold the fraction near one half at the edge of the range,
 where a search over -64 to 64 fails whenever the fraction wraps.
+
+In ``p1_agc_burst`` the burst flag is high over the second half of the P1 of
+frame 4, which must give no decode with ``p1_dec_ok`` high and is left out
+of the count, while the other nine frames are found as in ``p1_awgn``. On
+the RTL before the rule of section 2.8 frame 4 decoded with ``p1_dec_ok``
+high and the test failed.
 
 In ``p1_ctl`` frame 3 is cut by a restart, frame 6 by a low ``ctl_p1_en`` and
 frame 7 follows it before the ring has refilled, and these three must give no
