@@ -20,6 +20,7 @@ module bol_adc #(
     output wire signed [     15:0] adc_out_q,
     output wire        [      9:0] tuner_gain,
     output wire                    adc_sig_present,
+    output wire                    adc_agc_burst,
     output reg                     adc_ev_ovf,
     output wire        [     63:0] adc_stat
 );
@@ -173,7 +174,8 @@ module bol_adc #(
       .in_valid  (dc_valid_s1),
       .in_i      (dc_i_s1),
       .in_q      (dc_q_s1),
-      .gain_word (tuner_gain)
+      .gain_word (tuner_gain),
+      .burst     (adc_agc_burst)
   );
 
   // ==========================================================================

@@ -13,7 +13,8 @@ module bol_adc_agc (
     input  wire               in_valid,
     input  wire signed [15:0] in_i,
     input  wire signed [15:0] in_q,
-    output wire        [ 9:0] gain_word
+    output wire        [ 9:0] gain_word,
+    output wire               burst
 );
 
   // Signed operands are extended to the width of the result on purpose.
@@ -67,7 +68,9 @@ module bol_adc_agc (
   // and both edges of freeze drop the running block, so every block is
   // measured in one mode and none mixes a FEF part with T2 samples.
   reg  [BURST_W-1:0] burst_cnt_q;
-  wire               mode_fast = fast || (burst_cnt_q != {BURST_W{1'b0}});
+  wire               mode_fast = fast || burst;
+
+  assign burst = (burst_cnt_q != {BURST_W{1'b0}});
   wire               blk_last = blk_fast_q ? (&blk_cnt_q[FAST_BLK_LOG2-1:0]) : (&blk_cnt_q);
 
   always @(posedge clk or negedge rst_n) begin

@@ -12,6 +12,7 @@ module bol_p1 (
     input  wire                 ctl_restart,
     input  wire        [   1:0] ctl_gen,
     input  wire                 ctl_p1_en,
+    input  wire                 adc_agc_burst,
     // table bus
     input  wire                 tbl_req,
     input  wire                 tbl_we,
@@ -199,6 +200,7 @@ module bol_p1 (
   // Job, bins and decoding
   // --------------------------------------------------------------------------
   wire dec_drop;
+  wire dec_ok_raw;
 
   bol_p1_dec u_dec (
       .clk         (clk),
@@ -232,7 +234,7 @@ module bol_p1 (
       .pat_addr    (pat_addr),
       .pat_word    (pat_word),
       .dec_valid   (p1_dec_valid),
-      .dec_ok      (p1_dec_ok),
+      .dec_ok      (dec_ok_raw),
       .dec_s1      (p1_dec_s1),
       .dec_s2      (p1_dec_s2),
       .dec_int     (p1_dec_int),
@@ -242,6 +244,31 @@ module bol_p1 (
   );
 
   assign p1_dec_fef = p1_dec_s1 == S1_FEF;
+
+  // --------------------------------------------------------------------------
+  // Decisions spoilt by ADC clipping
+  // --------------------------------------------------------------------------
+  // A P1 whose samples or decision meet the AGC's burst mode is reported as a
+  // failed decode. The ADC clips then, and the coarse timing of such a P1 has
+  // been seen hundreds of samples late.
+  reg        burst_seen_q;
+  reg [31:0] burst_sidx_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_seen_q <= 1'b0;
+      burst_sidx_q <= 32'd0;
+    end else if (ctl_restart) begin
+      burst_seen_q <= 1'b0;
+    end else if (adc_agc_burst && smp_valid && smp_ready) begin
+      burst_seen_q <= 1'b1;
+      burst_sidx_q <= smp_sidx;
+    end
+  end
+
+  wire burst_hit = adc_agc_burst || (burst_seen_q && ($signed(burst_sidx_q - p1_dec_sidx) >= 0));
+
+  assign p1_dec_ok = dec_ok_raw && !burst_hit;
 
   // --------------------------------------------------------------------------
   // Status word
