@@ -74,6 +74,8 @@ def make_stimulus(args, build_dir):
     p1_stim.write_samples(os.path.join(build_dir, "stim.txt"), samples)
     p1_stim.write_frames(os.path.join(build_dir, "frames.txt"), info)
     p1_stim.write_tables(build_dir)
+    with open(os.path.join(build_dir, "p1_starts.txt"), "w") as handle:
+        handle.write(" ".join(str(entry["start"]) for entry in info) + "\n")
     return info, samples
 
 
@@ -105,12 +107,22 @@ def run_sim(args, build_dir):
     if args.random_init:
         cmd[1:1] = ["--random-init", str(args.seed)]
     cmd += args.plus
+    if args.burst_frame is not None:
+        # burst mode from the middle of the P1 to its end
+        start = info_start(build_dir, args.burst_frame)
+        cmd += [f"+burst_lo={start + 1024}", f"+burst_hi={start + 2048}"]
     env = dict(os.environ, RANDOM_INIT_MODULE="bol_p1")
     result = subprocess.run(cmd, cwd=ROOT, env=env, capture_output=True, text=True)
     with open(os.path.join(build_dir, "sim.log"), "w") as handle:
         handle.write(result.stdout)
         handle.write(result.stderr)
     return result
+
+
+def info_start(build_dir, frame):
+    """Start of the P1 of one frame, from the frame file of the stimulus."""
+    with open(os.path.join(build_dir, "p1_starts.txt")) as handle:
+        return int(handle.read().split()[frame])
 
 
 def parse(output):
@@ -121,7 +133,7 @@ def parse(output):
     return detections, decodes
 
 
-def score(info, detections, decodes, args):
+def score(info, detections, decodes, args, burst=True):
     excluded = set(args.skip)
     found = 0
     timing_err = []
@@ -157,8 +169,14 @@ def score(info, detections, decodes, args):
             found += 1
         else:
             failures.append((frame, reason))
-    # frames that must stay silent
+    # frames that must stay silent, or give a failed decode in burst mode
     silent_bad = 0
+    if burst and args.burst_frame is not None:
+        entry = info[args.burst_frame]
+        if any(d[0] and entry["start"] - TIMING_TOL <= d[6] <= entry["start"] + TIMING_TOL
+               for d in decodes):
+            silent_bad += 1
+            failures.append((args.burst_frame, "decoded ok in the AGC's burst mode"))
     for frame in args.silent:
         entry = info[frame]
         if any(entry["start"] - TIMING_TOL <= d[6] <= entry["start"] + TIMING_TOL for d in decodes):
@@ -281,12 +299,16 @@ def main():
                         help="frames left out of the count")
     parser.add_argument("--silent", type=int, nargs="*", default=[],
                         help="frames that must give no decode")
+    parser.add_argument("--burst-frame", type=int, default=None,
+                        help="frame whose P1 meets the AGC's burst mode, left out of the count")
     parser.add_argument("--verilator", action="store_true")
     parser.add_argument("--random-init", action="store_true")
     parser.add_argument("--plus", nargs="*", default=[], help="plusargs for the testbench")
     parser.add_argument("--seeds", type=int, nargs="*", default=[],
                         help="a sweep, --frames frames on each seed, target on the total")
     args = parser.parse_args()
+    if args.burst_frame is not None:
+        args.skip = sorted(set(args.skip) | {args.burst_frame})
     if args.test == "noise-model":
         noise_model(args)
         return
@@ -343,8 +365,9 @@ def main():
               f"(no target)")
     if args.test != "ctl":
         # the float model, scored by the same rules beside the RTL
+        # the float model has no AGC, so its decode in the burst frame counts for nothing
         model_found, _, model_timing, model_frac, model_failures, _ = score(
-            info, *model_results(samples), args)
+            info, *model_results(samples), args, burst=False)
         print(f"FIGURE p1 {args.name} float model found {model_found} of {total} "
               f"(RTL {found} of {total})")
         if model_timing:

@@ -61,6 +61,11 @@ module tb_p1;
   logic signed [  11:0] smp_i = '0;
   logic signed [  11:0] smp_q = '0;
   logic        [  31:0] smp_sidx = '0;
+
+  // AGC burst mode over one range of sample indices, none by default
+  longint               burst_lo = -1;
+  longint               burst_hi = -1;
+  wire                  adc_agc_burst = (longint'(smp_sidx) >= burst_lo) && (longint'(smp_sidx) < burst_hi);
   wire                  p1_job_valid;
   logic                 p1_job_ready = 1'b0;
   wire         [ 183:0] p1_job_tag;
@@ -93,6 +98,7 @@ module tb_p1;
       .ctl_restart (ctl_restart),
       .ctl_gen     (ctl_gen),
       .ctl_p1_en   (ctl_p1_en),
+      .adc_agc_burst(adc_agc_burst),
       .tbl_req     (tbl_req),
       .tbl_we      (tbl_we),
       .tbl_id      (tbl_id),
@@ -399,6 +405,8 @@ module tb_p1;
     if (!$value$plusargs("job_delay=%d", job_delay_max)) job_delay_max = 40;
     if (!$value$plusargs("unload_delay=%d", unload_delay_max)) unload_delay_max = 2000;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("burst_lo=%d", burst_lo)) burst_lo = -1;
+    if (!$value$plusargs("burst_hi=%d", burst_hi)) burst_hi = -1;
     void'($urandom(seed));
 
     $readmemh({table_dir, "/p1_map.hex"}, map_words);
