@@ -1004,19 +1004,28 @@ below with their state.
        with the flywheel out of step, so cells of misplaced windows leave as
        data.
      - high
-     - Not fixed. ``bol_ctl`` cannot see the gates; a flag from ``bol_gi`` that
-       the phase came from a FEF P1 decoded in a gate is needed. Listed in the
-       known issues.
-     - none yet (``fef_phase_unknown_miss_1k`` proposed)
+     - Fixed. ``bol_gi`` confirms the phase only when a gate takes a decoded
+       FEF P1 (``gi_fef_ok``), and until then a gate that closes with no
+       decision releases no window and waits for the next decoded T2 P1.
+       ``bol_ctl`` locks only with ``gi_fef_ok`` high (guard-interval unit,
+       section 4.6; control unit, section 5). This fix has not had its own
+       review.
+     - ``gi_win_fef``, ``ctl_acq_bounds``, ``ctl_sequence``; no top-level test
+       of this case (``fef_phase_unknown_miss_1k`` proposed)
    * - W2
      - The wait for a FEF P1 before lock can outlast the largest
        ``CTL_TOUT_LOCK`` (10.7 s) at FEF intervals of 43 frames or more, and a
        FEF part longer than the 16,384-sample hold-off with its FEF P1 missed
        restarts a channel whose signal stayed.
      - medium
-     - Not fixed. The cost is stated in the control unit specification, section
-       5, and in the known issues.
-     - none yet (``fef_long_interval_1k``, ``fef_long_miss_1k`` proposed)
+     - Fixed. Each frame start refused for the phase restarts
+       ``CTL_TOUT_LOCK``, and the wait has its own bound of ``2 CFG_FEFINT +
+       3`` frame starts. In T2 acquisition a collapse is a loss only 16,384
+       samples past a decoded T2 P1, or after 2^23 samples, and a gate that
+       released no window clears the hold-off (control unit, sections 4 and
+       5). This fix has not had its own review.
+     - ``ctl_acq_bounds``, ``gi_win_fef``; no top-level test of either case
+       (``fef_long_interval_1k``, ``fef_long_miss_1k`` proposed)
    * - W3
      - The loss table of the control unit still gave the hold-off as 2^19
        cycles, against its own text and the architecture.

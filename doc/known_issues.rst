@@ -324,8 +324,10 @@ Front end and acquisition:
   first (margin 256 - D samples). A late area trigger can leave the P1
   phasor sum empty, and the fraction is then zero.
 * Near half a carrier of residual offset, the CP check can miss its margin on
-  every sweep. ``bol_ctl`` then stays in its window step until
-  ``CTL_TOUT_LOCK``, which the testbench sets to zero.
+  every sweep, and ``bol_ctl`` restarts the channel after eight such sweeps
+  (``ctl_acq_bounds``). A residual that stays near half a carrier at every
+  acquisition, for example from a bias of the P1 fraction, restarts it again
+  each time. No top-level test places the residual there.
 * A CP pair that spans a P1 counts toward the CP collapse. At 16K and 32K
   that is one pair in five.
 * ``trk_cp_memory_full`` gives a drift error of 7,481 LSB against 129 with
@@ -337,13 +339,13 @@ Front end and acquisition:
 * The sampling pull-in counts only CP pairs with a correlation of 3/4 or
   more, so at very low SNR it may never complete. At 32K it averages a
   single pair.
-* Before lock with a guessed FEF phase, a missed FEF P1 releases the FEF
-  part's windows and their P2 symbols reach the L1 port. A FEF P1 decoded
-  outside a gate also counts as knowing the phase, so lock can be declared
-  with the flywheel out of step (design review W1).
-* The wait for a FEF P1 before lock can exceed ``CTL_TOUT_LOCK`` at long FEF
-  intervals, and a FEF part longer than the 16,384-sample hold-off with its
-  FEF P1 missed restarts the channel (design review W2).
+* Before the FEF phase is confirmed, every gate that closes without a decoded
+  P1 costs the windows of one T2 frame, also when it was a T2 slot. Two FEF
+  P1s missed in a row before lock restart the channel at the bound of
+  ``2 CFG_FEFINT + 3`` frame starts. Neither is measured at the top level.
+* In T2 acquisition a collapse with no decoded P1 after it is declared only
+  after 2^23 samples (0.92 s at 9.14 MS/s), unless ``adc_sig_present`` falls
+  or ``CTL_TOUT_LOCK`` ends it first.
 * The 2-bit generation can wrap after four restarts in quick succession
   while old symbols still drain at 32K, and old cells would then pass as
   current (design review W17).

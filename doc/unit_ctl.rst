@@ -310,8 +310,9 @@ The tests are registered in ``dv/unit/ctl/tests.txt``.
 ``dv/checkers/ctl_chk.sv`` is bound to ``bol_ctl`` and checks the state
 encoding, the restart pulse and generation step, IDLE without ``CTL_RUN``, the
 cleared offset at restart, the consistency of the enables, ``ctl_acq`` low in
-IDLE, in T2 WAIT_L1 and while ``ctl_out_en`` is high, and entry into LOCK
-exactly three cycles after a ``gi_frame_start``.
+IDLE, in T2 WAIT_L1 and while ``ctl_out_en`` is high, entry into LOCK
+exactly three cycles after a ``gi_frame_start`` and, with FEF parts, only
+with ``gi_fef_ok`` high, and the restart at the eighth failed CP sweep.
 
 ===========================  ================================================================
 Test                         Content
@@ -332,13 +333,26 @@ Test                         Content
                              P1_OFFSET taken in WAIT_CFG, a FEF P1 and a P1 of the same size
                              in WAIT_CFG ignored, a P1 of another size in GI and in WAIT_CFG
                              restarting, CP collapse at lock and in T2 acquisition (held
-                             off, cleared by a FEF P1, a loss after 16,384 samples with
-                             one sample in three cycles), with ``CFG_FEFINT`` 3 no lock
-                             at two frame starts before a FEF P1 and lock at the frame
-                             start after it, the phase forgotten at a restart, loss
+                             off, cleared by a FEF P1, a loss 16,384 samples after the
+                             next T2 P1 with one sample in three cycles), with
+                             ``CFG_FEFINT`` 3 no lock at two frame starts before the
+                             phase is confirmed and lock at the frame start after it,
+                             the phase forgotten at a restart, loss
                              of signal held until it returns, both timeouts, host restart,
                              ``CTL_RUN`` low, the DVB-T sequence, reset in mid-sequence with
                              a decode in the first cycle after it
 ``ctl_sequence_verilator``   the same in Verilator
 ``ctl_random_init``          the same from a random initial state of ``bol_ctl``
+``ctl_acq_bounds``           eight failed CP sweeps restarting and seven not, a good sweep
+                             clearing the count; a T2 collapse of 49,152 samples with no
+                             P1 kept, a loss 16,384 samples after a T2 P1, the count
+                             cleared by a FEF P1 and by a ``gi_ev_p1_miss`` without a
+                             frame start (with the freeze up to the next T2 P1), a loss
+                             after 2^23 samples with no P1; with ``CFG_FEFINT`` 3 no lock
+                             after a FEF P1 while ``gi_fef_ok`` is low and lock once it
+                             is high; eight frame starts refused for the phase with a
+                             lock timeout of two units and 40,000 cycles between frame
+                             starts and no timeout, the ninth restarting with
+                             ``EV_LOSS``, and the timeout still ending a wait with no
+                             frame start
 ===========================  ================================================================

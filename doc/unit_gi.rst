@@ -600,6 +600,10 @@ The tests are registered in ``dv/unit/gi/tests.txt``. Every testbench has a
 cycle watchdog. ``dv/checkers/gi_chk.sv`` is bound to ``bol_gi`` in the ring
 and metric tests and checks the sample rate, the write priority, the read
 latency, the write index, the job hold and the pulse widths.
+``dv/checkers/gi_win_chk.sv`` is bound to ``bol_gi_win`` in the ``gi_win``
+tests and checks that a gate closed without the FEF phase releases no window
+and leaves the frame timing waiting with no job, and that ``gi_fef_ok`` rises
+only when a gate takes a FEF P1 and falls only at a restart.
 ``dv/checkers/gi_align_chk.sv`` is bound to ``bol_gi_align`` in ``gi_align``
 and checks that the symbol count holds while the position is computed, that
 a computation starts only with no job outstanding, that the position
@@ -625,6 +629,14 @@ Test                               Content
                                    it. Every tag field is checked.
 ``gi_win_verilator``               the same in Verilator (random initial state)
 ``gi_win_random_init``             the same from a random initial state of ``bol_gi_win``
+``gi_win_fef``                     ``bol_gi_win`` with FEF parts of 20,000 samples after every
+                                   second T2 frame and no FEF P1 in acquisition: the FEF P1
+                                   of the first gate missed (no window in the FEF part, one
+                                   miss, no FEF event), a FEF P1 decoded outside a gate (phase
+                                   still unconfirmed), the frame restarted from the next T2
+                                   P1, the FEF P1 taken by a gate (phase confirmed), then a
+                                   missed FEF P1 ridden through to the T2 gate
+``gi_win_fef_verilator``           the same in Verilator
 ``gi_win_p1``                      ``bol_gi_win`` at 33 cycles a sample with P1 detections
                                    4,790 samples and decodes 6,656 samples after the P1
                                    start: two acquisition frames whose last window is held
