@@ -794,6 +794,14 @@ them, so it never depends on ``CTL_TOUT_LOCK``. The CP check of the window
 step is bounded by eight failed sweeps (bol_ctl Acquisition and Lock
 Control, sections 4 and 5).
 
+After a return the first P1 can be decided while the ADC clips. ``bol_p1``
+reports a P1 that meets the AGC burst mode as a failed decode, and
+``bol_gi`` checks the P1 from which the acquisition windows were placed
+against the symbol grid of the next decoded T2 P1. A P1 off that grid by
+more than the guard restarts the channel (bol_ctl Acquisition and Lock
+Control, section 4.3), so a wrong first P1 never holds the channel without
+the lock timeout.
+
 All frequency corrections go to the derotator, and the FFT bin mapping is fixed
 for each size. All sampling corrections go to the Farrow accumulator.
 ``bol_trk`` freezes its loops through FEF parts.

@@ -157,6 +157,8 @@ without ``trk_cp_ok`` in WINDOWS
 ``2 CFG_FEFINT + 3`` frame starts    ``EV_LOSS``
 in WAIT_L1 refused for the FEF
 phase (section 5)
+``gi_p1_slip`` in T2 WINDOWS,       ``EV_LOSS``
+TRACK or WAIT_L1 (section 4.3)
 ``adc_sig_present`` falling         ``EV_SIG_LOSS``; RESTART then waits for the signal
 ``csr_restart``                     none
 ==================================  ================================================
@@ -211,7 +213,33 @@ cure that case as well, but it is not part of this design. For DVB-T the
 count covers the CP results only. A good CP result while ``gi_sp_ok`` is
 still low clears it.
 
-4.2 Mode switch
+4.2 P1 decisions after a return
+-------------------------------
+
+After a loss of signal the channel restarts, and the AGC returns to its
+nominal word. A signal that comes back hotter clips the ADC until the AGC
+has stepped down, and a P1 decided then can have a coarse timing hundreds of
+samples late. Two rules keep such a P1 from steering the acquisition, and
+neither depends on ``CTL_TOUT_LOCK``. ``bol_p1`` reports a P1 whose samples
+or decision meet the AGC burst mode as a failed decode (bol_p1 P1 Detector
+and Decoder, section 2.8). A P1 decided before the burst mode starts is
+checked by ``bol_gi`` against the next decoded T2 P1 (section 4.3).
+
+4.3 P1 timing check
+-------------------
+
+``bol_gi`` checks the P1 from which the acquisition windows were placed
+against the next decoded T2 P1, which must lie on the same symbol grid
+(guard-interval unit specification, section 4.2). When it does not, it
+pulses ``gi_p1_slip``, and in T2 WINDOWS, TRACK and WAIT_L1 the channel
+restarts with ``EV_LOSS``. The CP check, the fractional and sampling
+pull-ins and the window placement of ``bol_trk`` have then been made on
+windows at the wrong timing, and the restart is the only way back to the
+nominal loops. ``gi_p1_slip`` is ignored in the other states. A missed P1
+between the two also fails the check, and the acquisition then restarts
+without need.
+
+4.4 Mode switch
 ---------------
 
 A change of S1 between T2_SISO and T2_MISO with the same S2[3:1] is a switch

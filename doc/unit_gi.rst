@@ -354,6 +354,33 @@ window rule of the tracking unit expects. A T2 frame is longer than
 ``N + N_G``, so the P1 of the next frame is never dropped.
 A restart forgets the previous decode.
 
+The first decoded T2 P1 of an acquisition frame checks the P1 that started
+it, because a P1 decided while the ADC still clipped can lie hundreds of
+samples late (``loss_return_1k``), and every window and tracking result of
+its frame would carry that error. The next T2 P1 of an unbroken frame starts
+on the symbol grid of the previous one, since a T2 frame is 2,048 samples
+and a whole number of symbols. The check is made when the decode is taken in
+the window step, with ``d = s - t`` from the new P1 start ``s`` and the
+start ``t`` of the next symbol not yet requested. ``bol_gi_p1chk`` adds or
+subtracts ``N + N_G`` once a cycle, at most 15 times, until ``d`` lies
+within ``-N_G`` to ``N + 2 N_G``. The P1 is on the grid when ``|d| <= N_G``
+or ``|d - (N + N_G)| <= N_G``. ``N_G`` is the guard found by the metric.
+Otherwise ``gi_p1_slip`` pulses, and ``bol_ctl`` restarts the channel. A
+check that passes confirms the timing, and no later P1 is checked until a
+restart. The check is made only when the detection of the new P1 is still
+held (``p1_det_sidx`` equal to ``p1_dec_sidx``), which bounds ``d`` below by
+about ``-(D + 6,178 + N + N_G)`` samples for a last path ``D`` samples after
+the first. The 15 steps cover it for ``D`` up to 8,000 samples at every size. A
+failed or FEF decode in the frame voids the check for that frame, because a
+P1 or a FEF part in between moves the grid.
+
+A P1 that was missed entirely, a T2 P1 or the P1 of a FEF part, also moves
+the grid of the next one, by 2,048 samples or by the FEF part. The check
+cannot tell this from a late P1, so it then restarts an acquisition whose
+timing was right. The cost is one acquisition. The tolerance of ``N_G``
+covers the frame-to-frame wander of the P1 timing under an echo inside the
+guard (about 20 samples at 1K).
+
 A DVB-T channel starts its acquisition frame at the guard-interval result and
 counts symbols with no end until the frame alignment of section 4.5 is
 applied. Until then a change of configuration bank does not touch the frame
