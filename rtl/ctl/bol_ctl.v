@@ -28,6 +28,7 @@ module bol_ctl #(
     input  wire                    gi_ev_p1_miss,
     input  wire                    gi_ev_fef,
     input  wire                    gi_fef_ok,
+    input  wire                    gi_p1_slip,
     input  wire                    gi_sp_ok,
     input  wire                    trk_cp_valid,
     input  wire                    trk_cp_ok,
@@ -193,7 +194,12 @@ module bol_ctl #(
   wire [PHASE_W-1:0] phase_limit = {1'b0, cfg_vec[CFG_FEFINT_LSB+:8], 1'b0} + 10'd3;
   wire phase_loss = phase_refuse && (phase_wait_q + 1'b1 >= phase_limit);
 
-  wire lock_loss = miss_loss || collapse_loss || p1_other || tout_lock_hit || cp_loss || phase_loss;
+  // acquisition windows placed from a P1 that the next P1 contradicts
+  wire slip_loss = gi_p1_slip && !dvbt
+                   && ((state_q == S_WINDOWS) || (state_q == S_TRACK) || (state_q == S_WAIT_L1));
+
+  wire lock_loss = miss_loss || collapse_loss || p1_other || tout_lock_hit || cp_loss || phase_loss
+                   || slip_loss;
   wire do_restart = run && (csr_restart || (running && (sig_fall || lock_loss)));
 
   // ==========================================================================

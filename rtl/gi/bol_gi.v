@@ -59,6 +59,7 @@ module bol_gi #(
     output wire                    gi_ev_p1_miss,
     output wire                    gi_ev_fef,
     output wire                    gi_fef_ok,
+    output wire                    gi_p1_slip,
     output wire                    gi_sp_ok,
     output wire        [     63:0] gi_stat
 );
@@ -249,6 +250,7 @@ module bol_gi #(
       .ev_p1_miss   (gi_ev_p1_miss),
       .ev_fef       (gi_ev_fef),
       .fef_ok       (gi_fef_ok),
+      .p1_slip      (gi_p1_slip),
       .stat_frm     (stat_frm),
       .stat_sym     (stat_sym),
       .stat_off     (stat_off),

@@ -38,6 +38,7 @@ module bol_gi_win #(
     output reg                     ev_p1_miss,
     output reg                     ev_fef,
     output reg                     fef_ok,
+    output wire                    p1_slip,
     output wire        [      7:0] stat_frm,
     output wire        [     11:0] stat_sym,
     output wire        [     15:0] stat_off,
@@ -215,9 +216,19 @@ module bol_gi_win #(
   wire dvbt_align = lk_dvbt_q && al_aligned && al_zero && !here_q;
   wire phase_now = lk_dvbt_q && !al_aligned && sp_pend_q;
   wire acq_dec = !lk_locked_q && dec_pend_q;
+
   wire run_step = (fs_q == F_RUN) && pipe_ok && !job_valid && !al_busy;
   wire gate_step = (fs_q == F_GATE) && (gate_pipe_q == 2'd0);
   wire phase_guess = (lk_fefint_q != 8'd0) && !fef_ok;
+
+  // The first T2 P1 decoded in an acquisition frame is checked against the
+  // symbol grid of the P1 that started the frame, while the detection of
+  // that P1 is held. A failed or FEF decode in between voids the check.
+  reg chk_void_q;
+  wire timing_ok;
+  wire chk_go = run_step && acq_dec && !timing_ok && !frame_end_t2 && !dvbt_align && !al_part
+                && !phase_now && dec_ok_q && !dec_fef_q && !lk_dvbt_q && !chk_void_q && det_q
+                && (det_sidx_q == dec_sidx_q);
 
   reg [FS_W-1:0] fs_d;
   reg go_start;
@@ -346,6 +357,7 @@ module bol_gi_win #(
       ev_p1_miss    <= 1'b0;
       ev_fef        <= 1'b0;
       fef_ok        <= 1'b0;
+      chk_void_q    <= 1'b1;
     end else if (ctl_restart) begin
       fs_q          <= F_IDLE;
       start_cnt_q   <= 3'd0;
@@ -359,12 +371,17 @@ module bol_gi_win #(
       ev_p1_miss    <= 1'b0;
       ev_fef        <= 1'b0;
       fef_ok        <= 1'b0;
+      chk_void_q    <= 1'b1;
     end else begin
       fs_q        <= fs_d;
       // a partial frame loads no bank and declares no lock
       frame_start <= go_start && !al_part;
       ev_p1_miss  <= miss;
       ev_fef      <= fef_cancel;
+
+      // timing check voided by a failed or FEF decode in the frame
+      if (go_start) chk_void_q <= 1'b0;
+      else if (dec_take && (!dec_ok_q || dec_fef_q)) chk_void_q <= 1'b1;
 
       // FEF phase confirmed by a FEF P1 that a gate took
       if (fef_cancel && dec_take && (fs_q == F_GATE)) fef_ok <= 1'b1;
@@ -536,6 +553,21 @@ module bol_gi_win #(
       .acq_fef_seen (acq_fef_seen_q),
       .acq_t2cnt    (acq_t2cnt_q),
       .early        (early_q)
+  );
+
+  // ==========================================================================
+  // Acquisition P1 timing check
+  // ==========================================================================
+  bol_gi_p1chk u_p1chk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctl_restart(ctl_restart),
+      .start      (chk_go),
+      .diff       ($signed(dec_sidx_q - sym_start_q)),
+      .period     (ng_q),
+      .tol        (lk_gi_q),
+      .slip       (p1_slip),
+      .ok         (timing_ok)
   );
 
   // ==========================================================================

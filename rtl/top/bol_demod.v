@@ -241,6 +241,7 @@ module bol_demod #(
       wire                        gi_ev_p1_miss;
       wire                        gi_ev_fef;
       wire                        gi_fef_ok;
+      wire                        gi_p1_slip;
       wire                        gi_sp_ok;
 
       // tracking
@@ -458,6 +459,7 @@ module bol_demod #(
           .gi_ev_p1_miss (gi_ev_p1_miss),
           .gi_ev_fef     (gi_ev_fef),
           .gi_fef_ok     (gi_fef_ok),
+          .gi_p1_slip    (gi_p1_slip),
           .gi_sp_ok      (gi_sp_ok),
           .gi_stat       (ch_stat[(ch*ST_NUNIT+ST_GI)*STAT_W+:STAT_W])
       );
@@ -698,6 +700,7 @@ module bol_demod #(
           .gi_ev_p1_miss  (gi_ev_p1_miss),
           .gi_ev_fef      (gi_ev_fef),
           .gi_fef_ok      (gi_fef_ok),
+          .gi_p1_slip     (gi_p1_slip),
           .gi_sp_ok       (gi_sp_ok),
           .trk_cp_valid   (trk_cp_valid),
           .trk_cp_ok      (trk_cp_ok),

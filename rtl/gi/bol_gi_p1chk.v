@@ -1,0 +1,66 @@
+// ============================================================================
+// bol_gi_p1chk.v : acquisition P1 timing check against the next P1
+// ============================================================================
+module bol_gi_p1chk (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               ctl_restart,
+    input  wire               start,
+    input  wire signed [31:0] diff,
+    input  wire        [16:0] period,
+    input  wire        [12:0] tol,
+    output reg                slip,
+    output reg                ok
+);
+
+  localparam STEP_W = 4;
+  localparam [STEP_W-1:0] STEP_MAX = 4'd15;
+
+  // ==========================================================================
+  // Reduction to one symbol period
+  // ==========================================================================
+  // The distance is brought into -tol .. period + tol one period a cycle. A
+  // P1 on the symbol grid then lies within tol of either end.
+  reg                busy_q;
+  reg signed  [31:0] dist_q;
+  reg         [STEP_W-1:0] steps_q;
+
+  wire signed [31:0] period_s = $signed({15'd0, period});
+  wire signed [31:0] tol_s = $signed({19'd0, tol});
+  wire signed [31:0] past_end = dist_q - period_s;
+  wire               below = (dist_q < -tol_s);
+  wire               above = (past_end > tol_s);
+  wire               near_start = !below && (dist_q <= tol_s);
+  wire               near_end = !above && (past_end >= -tol_s);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q  <= 1'b0;
+      dist_q  <= 32'sd0;
+      steps_q <= {STEP_W{1'b0}};
+      slip    <= 1'b0;
+      ok      <= 1'b0;
+    end else if (ctl_restart) begin
+      busy_q <= 1'b0;
+      slip   <= 1'b0;
+      ok     <= 1'b0;
+    end else begin
+      slip <= 1'b0;
+      if (start && !busy_q && !ok) begin
+        busy_q  <= 1'b1;
+        dist_q  <= diff;
+        steps_q <= {STEP_W{1'b0}};
+      end else if (busy_q) begin
+        if ((below || above) && (steps_q != STEP_MAX)) begin
+          dist_q  <= below ? dist_q + period_s : past_end;
+          steps_q <= steps_q + 1'b1;
+        end else begin
+          busy_q <= 1'b0;
+          if (near_start || near_end) ok <= 1'b1;
+          else slip <= 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
