@@ -1,5 +1,5 @@
 // ============================================================================
-// gi_win_chk.sv : bound assertions for the flywheel FEF phase
+// gi_win_chk.sv : bound assertions for the FEF phase and P1 timing check
 // ============================================================================
 module gi_win_chk (
     input wire       clk,
@@ -13,7 +13,9 @@ module gi_win_chk (
     input wire       fef_cancel,
     input wire       dec_take,
     input wire       job_valid,
-    input wire       fef_ok
+    input wire       fef_ok,
+    input wire       p1_slip,
+    input wire       timing_ok
 );
 
   localparam [2:0] F_GATE = 3'd3;
@@ -41,6 +43,15 @@ module gi_win_chk (
   a_fef_ok_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) fef_ok && !ctl_restart |=> fef_ok);
 
+  // a timing slip is one pulse, never once the timing is confirmed, and the
+  // confirmation holds to the next restart
+  a_slip_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) p1_slip |=> !p1_slip);
+  a_slip_not_confirmed :
+  assert property (@(posedge clk) disable iff (!rst_n) p1_slip |-> !timing_ok);
+  a_timing_ok_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) timing_ok && !ctl_restart |=> timing_ok);
+
 endmodule
 
 bind bol_gi_win gi_win_chk u_gi_win_chk (
@@ -55,5 +66,7 @@ bind bol_gi_win gi_win_chk u_gi_win_chk (
     .fef_cancel (fef_cancel),
     .dec_take   (dec_take),
     .job_valid  (job_valid),
-    .fef_ok     (fef_ok)
+    .fef_ok     (fef_ok),
+    .p1_slip    (p1_slip),
+    .timing_ok  (timing_ok)
 );

@@ -29,6 +29,7 @@ module tb_ctl;
   reg signed [15:0] p1_dec_frac = 0;
   reg gi_found_valid = 0, gi_frame_start = 0, gi_ev_p1_miss = 0, gi_ev_fef = 0;
   reg gi_fef_ok = 0;
+  reg gi_p1_slip = 0;
   reg trk_cp_valid = 0, trk_cp_ok = 0, trk_collapse = 0;
   reg gi_sp_ok = 1;
   reg fft_drop = 0, fft_late = 0, cell_discont = 0;
@@ -77,6 +78,7 @@ module tb_ctl;
       .gi_ev_p1_miss  (gi_ev_p1_miss),
       .gi_ev_fef      (gi_ev_fef),
       .gi_fef_ok      (gi_fef_ok),
+      .gi_p1_slip     (gi_p1_slip),
       .gi_sp_ok       (gi_sp_ok),
       .trk_cp_valid   (trk_cp_valid),
       .trk_cp_ok      (trk_cp_ok),

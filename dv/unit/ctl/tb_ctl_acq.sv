@@ -29,6 +29,7 @@ module tb_ctl_acq;
   reg signed [15:0] p1_dec_frac = 0;
   reg gi_found_valid = 0, gi_frame_start = 0, gi_ev_p1_miss = 0, gi_ev_fef = 0;
   reg gi_fef_ok = 0;
+  reg gi_p1_slip = 0;
   reg trk_cp_valid = 0, trk_cp_ok = 0, trk_collapse = 0;
   reg gi_sp_ok = 1;
   reg fft_drop = 0, fft_late = 0, cell_discont = 0;
@@ -77,6 +78,7 @@ module tb_ctl_acq;
       .gi_ev_p1_miss  (gi_ev_p1_miss),
       .gi_ev_fef      (gi_ev_fef),
       .gi_fef_ok      (gi_fef_ok),
+      .gi_p1_slip     (gi_p1_slip),
       .gi_sp_ok       (gi_sp_ok),
       .trk_cp_valid   (trk_cp_valid),
       .trk_cp_ok      (trk_cp_ok),
@@ -297,6 +299,36 @@ module tb_ctl_acq;
     reach_windows("CP count again");
     repeat (7) cp_result(0);
     expect_state(S_WINDOWS, "CP count: restarts from zero in a new acquisition");
+    cp_result(1);
+
+    // ------------------------------------------------------------------------
+    // P1 timing contradicted by the next P1
+    // ------------------------------------------------------------------------
+    restart_now();
+    reach_wait_l1("P1 slip");
+    loss0 = ev_cnt[EV_LOSS];
+    pulse(gi_p1_slip);
+    tick(2);
+    if (!restarted()) fail("P1 slip: no restart in WAIT_L1");
+    if (ev_cnt[EV_LOSS] != loss0 + 1) fail("P1 slip: loss event");
+    reach_windows("P1 slip in WINDOWS");
+    pulse(gi_p1_slip);
+    tick(2);
+    if (!restarted()) fail("P1 slip: no restart in WINDOWS");
+    // the slip flag does not act at lock
+    reach_windows("P1 slip at lock");
+    cp_result(1);
+    wait_state(S_WAIT_L1, TRACK_CYC + 10, "P1 slip at lock: track settle");
+    commit(60);
+    frame_starts(1, 20);
+    expect_state(S_LOCK, "P1 slip at lock: lock");
+    pulse(gi_p1_slip);
+    tick(2);
+    expect_state(S_LOCK, "P1 slip at lock: lock kept");
+    commit(0);
+    restart_now();
+    cfg_vec[CFG_LDATA_LSB+:CFG_LDATA_W] = 0;
+    reach_windows("after the slip cases");
     cp_result(1);
 
     // ------------------------------------------------------------------------

@@ -1,0 +1,226 @@
+// ============================================================================
+// tb_gi_win_slip.sv : acquisition P1 timing check against the next P1
+// ============================================================================
+`timescale 1ns / 1ps
+module tb_gi_win_slip;
+
+  `include "bol_defs.vh"
+  `include "bol_regs.vh"
+
+  localparam MAX_FFT_LOG2 = 13;
+  localparam LOG2 = 10;
+  localparam N = 1 << LOG2;
+  localparam G = 128;
+  localparam NG = N + G;
+  localparam WADV = 64;
+  localparam NP2 = 2;
+  localparam P1_LEN = 2048;
+  localparam FLEN = P1_LEN + 20 * NG;
+  localparam DET_LAT = 4810;
+  localparam DEC_LAT = 6656;
+  localparam STEP_CYC = 5;
+  localparam WATCHDOG = 3_000_000;
+
+  `include "dv/unit/gi/tb_gi_common.svh"
+
+  reg [CTL_W-1:0] ctl_vec = '0;
+  reg [CFG_W-1:0] cfg_vec = '0;
+  reg             ctl_restart = 1'b0;
+  reg             ctl_win_en = 1'b0;
+  reg [     31:0] widx = 32'hFFFF_F000;
+  reg p1_det_valid = 0, p1_dec_valid = 0, p1_dec_ok = 0, p1_dec_fef = 0;
+  reg found_valid = 0;
+  reg [31:0] p1_det_sidx = 0, p1_dec_sidx = 0;
+  wire            job_valid;
+  wire [JT_W-1:0] job_tag;
+  wire            p1_slip;
+
+  bol_gi_win #(
+      .MAX_FFT_LOG2(MAX_FFT_LOG2),
+      .TAG_W       (JT_W)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ch_id        (2'd0),
+      .ctl_vec      (ctl_vec),
+      .cfg_vec      (cfg_vec),
+      .cfg_bank     (1'b0),
+      .ctl_restart  (ctl_restart),
+      .ctl_gen      (2'd1),
+      .ctl_win_en   (ctl_win_en),
+      .ctl_frq_load (1'b0),
+      .widx         (widx),
+      .p1_det_valid (p1_det_valid),
+      .p1_det_sidx  (p1_det_sidx),
+      .p1_dec_valid (p1_dec_valid),
+      .p1_dec_ok    (p1_dec_ok),
+      .p1_dec_s2    (4'b0110),
+      .p1_dec_fef   (p1_dec_fef),
+      .p1_dec_sidx  (p1_dec_sidx),
+      .found_valid  (found_valid),
+      .found_len    (13'(G)),
+      .found_log2   (4'(LOG2)),
+      .found_sidx   (32'd0),
+      .trk_win_valid(1'b0),
+      .trk_win_off  (16'sd0),
+      .sp_valid     (1'b0),
+      .sp_phase     (2'd0),
+      .job_valid    (job_valid),
+      .job_ready    (1'b1),
+      .job_tag      (job_tag),
+      .frame_start  (),
+      .ev_p1_miss   (),
+      .ev_fef       (),
+      .fef_ok       (),
+      .p1_slip      (p1_slip),
+      .stat_frm     (),
+      .stat_sym     (),
+      .stat_off     (),
+      .stat_state   (),
+      .stat_locked  (),
+      .stat_align   (),
+      .sp_ok        ()
+  );
+
+  // sample index, one step every few cycles
+  integer step = 0;
+  always @(posedge clk) begin
+    if (step == STEP_CYC - 1) begin
+      step <= 0;
+      widx <= widx + 1;
+    end else begin
+      step <= step + 1;
+    end
+  end
+
+  integer n_slip = 0;
+  integer n_jobs = 0;
+  always @(posedge clk) begin
+    if (rst_n && p1_slip) n_slip = n_slip + 1;
+    if (rst_n && job_valid) n_jobs = n_jobs + 1;
+  end
+
+  task automatic wait_widx(input [31:0] target);
+    while ($signed(widx - target) < 0) @(posedge clk);
+    #0.1;
+  endtask
+
+  task automatic pulse_det(input [31:0] sidx);
+    @(posedge clk);
+    #0.1;
+    p1_det_sidx  = sidx;
+    p1_det_valid = 1'b1;
+    @(posedge clk);
+    #0.1;
+    p1_det_valid = 1'b0;
+  endtask
+
+  task automatic pulse_dec(input [31:0] sidx, input bit ok, input bit fef);
+    @(posedge clk);
+    #0.1;
+    p1_dec_sidx  = sidx;
+    p1_dec_ok    = ok;
+    p1_dec_fef   = fef;
+    p1_dec_valid = 1'b1;
+    @(posedge clk);
+    #0.1;
+    p1_dec_valid = 1'b0;
+  endtask
+
+  // a P1 at p, detected and decoded with the latencies of a single path
+  task automatic p1_at(input [31:0] p, input bit ok = 1'b1, input bit fef = 1'b0);
+    wait_widx(p + DET_LAT);
+    pulse_det(p);
+    wait_widx(p + DEC_LAT);
+    pulse_dec(p, ok, fef);
+  endtask
+
+  task automatic restart();
+    @(posedge clk);
+    #0.1;
+    ctl_restart = 1'b1;
+    @(posedge clk);
+    #0.1;
+    ctl_restart = 1'b0;
+  endtask
+
+  task automatic expect_slips(input integer count, input string what);
+    repeat (100) @(posedge clk);
+    #0.1;
+    if (n_slip != count) fail($sformatf("%s: %0d timing slips, expected %0d", what, n_slip, count));
+  endtask
+
+  // ==========================================================================
+  // Scenario
+  // ==========================================================================
+  reg [31:0] p;
+  initial begin
+    ctl_vec[CTL_WADV_LSB+:13]  = WADV;
+    ctl_vec[CTL_CPS_LSB+:16]   = 16'h2200;
+    cfg_vec[CFG_NP2_LSB+:4]    = NP2;
+    cfg_vec[CFG_KTOT_LSB+:15]  = 853;
+    cfg_vec[CFG_LDATA_LSB+:12] = 0;
+
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    ctl_win_en = 1'b1;
+
+    // The guard is known before the first P1, as after the guard search.
+    // A next P1 on the grid passes, and later ones are not checked.
+    @(posedge clk);
+    #0.1;
+    found_valid = 1'b1;
+    @(posedge clk);
+    #0.1;
+    found_valid = 1'b0;
+    p = widx + 100;
+    p1_at(p);
+    p = p + FLEN;
+    p1_at(p);
+    expect_slips(0, "next P1 on the grid");
+    if (!dut.timing_ok) fail("next P1 on the grid: timing not confirmed");
+    p = p + FLEN + 300;
+    p1_at(p);
+    expect_slips(0, "grid confirmed once");
+
+    // a first P1 487 samples late, then the next one on time
+    restart();
+    p = p + FLEN + 487;
+    p1_at(p);
+    p = p - 487 + FLEN;
+    p1_at(p);
+    expect_slips(1, "first P1 late by 487 samples");
+
+    // a P1 within the guard of the grid passes
+    restart();
+    p = p + FLEN;
+    p1_at(p);
+    p = p + FLEN - 100;
+    p1_at(p);
+    expect_slips(1, "next P1 100 samples early");
+    if (!dut.timing_ok) fail("next P1 100 samples early: timing not confirmed");
+
+    // a failed decode in the frame voids the check
+    restart();
+    p = p + FLEN;
+    p1_at(p);
+    p = p + FLEN;
+    p1_at(p, 1'b0);
+    p = p + FLEN + 600;
+    p1_at(p);
+    expect_slips(1, "check voided by a failed decode");
+
+    // a P1 late by more than half a symbol is also caught
+    restart();
+    p = p + FLEN;
+    p1_at(p);
+    p = p + FLEN + 700;
+    p1_at(p);
+    expect_slips(2, "next P1 700 samples late");
+
+    if (n_jobs == 0) fail("no windows issued");
+    $display("FIGURE gi P1 timing check slips %0d", n_slip);
+    finish_test();
+  end
+
+endmodule
