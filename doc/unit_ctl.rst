@@ -372,7 +372,8 @@ Test                         Content
 ``ctl_sequence_verilator``   the same in Verilator
 ``ctl_random_init``          the same from a random initial state of ``bol_ctl``
 ``ctl_acq_bounds``           eight failed CP sweeps restarting and seven not, a good sweep
-                             clearing the count; a T2 collapse of 49,152 samples with no
+                             clearing the count; ``gi_p1_slip`` restarting in WAIT_L1 and
+                             WINDOWS and ignored at lock; a T2 collapse of 49,152 samples with no
                              P1 kept, a loss 16,384 samples after a T2 P1, the count
                              cleared by a FEF P1 and by a ``gi_ev_p1_miss`` without a
                              frame start (with the freeze up to the next T2 P1), a loss

@@ -629,8 +629,10 @@ and metric tests and checks the sample rate, the write priority, the read
 latency, the write index, the job hold and the pulse widths.
 ``dv/checkers/gi_win_chk.sv`` is bound to ``bol_gi_win`` in the ``gi_win``
 tests and checks that a gate closed without the FEF phase releases no window
-and leaves the frame timing waiting with no job, and that ``gi_fef_ok`` rises
-only when a gate takes a FEF P1 and falls only at a restart.
+and leaves the frame timing waiting with no job, that ``gi_fef_ok`` rises
+only when a gate takes a FEF P1 and falls only at a restart, and that
+``gi_p1_slip`` is a single pulse that never comes once the P1 timing is
+confirmed.
 ``dv/checkers/gi_align_chk.sv`` is bound to ``bol_gi_align`` in ``gi_align``
 and checks that the symbol count holds while the position is computed, that
 a computation starts only with no job outstanding, that the position
@@ -664,6 +666,13 @@ Test                               Content
                                    P1, the FEF P1 taken by a gate (phase confirmed), then a
                                    missed FEF P1 ridden through to the T2 gate
 ``gi_win_fef_verilator``           the same in Verilator
+``gi_win_slip``                    ``bol_gi_win`` in T2 acquisition with P1s detected 4,810 and
+                                   decoded 6,656 samples after their start: the next P1 on the
+                                   grid (timing confirmed, a later one 300 samples off not
+                                   checked), a first P1 487 samples late (one slip), a next P1
+                                   100 samples early (within the guard, no slip), a failed
+                                   decode voiding the check, a next P1 700 samples late (slip)
+``gi_win_slip_verilator``          the same in Verilator
 ``gi_win_p1``                      ``bol_gi_win`` at 33 cycles a sample with P1 detections
                                    4,790 samples and decodes 6,656 samples after the P1
                                    start: two acquisition frames whose last window is held

@@ -496,6 +496,7 @@ Test                    Condition                                               
 ``p1_sfn_1024``         0 dB echo at 1,024 samples, AWGN 0 dB                         77 of 100       77 of 100       95
 ``p1_reset_noise``      noise, random initial state, reset, restart and disable       0 detections    not run         0
 ``p1_noise_model``      float model only, noise, 25 streams of 4 million samples      not run         0 detections    0
+``p1_agc_burst``        AWGN 0 dB, 10 frames, burst mode over half of frame 4's P1    9 of 9          9 of 9          8
 ======================  ============================================================  ==============  ==============  ==========
 
 ``p1_noise`` runs a stream of 150 frames (872,666 samples) with filler
