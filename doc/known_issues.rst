@@ -164,14 +164,6 @@ so ``make test`` runs them and reports them apart without failing.
    * - ``sync_50ppm_minus_32k``
      - Not run. By the guard decision's sampling-offset limit (24.8 ppm at 32K)
        no guard is found with 50 ppm, as in sync_50ppm_plus_32k.
-   * - ``loss_return_1k``
-     - No lock after the return: the first P1 of the return is decoded 487
-       samples (21,320 core cycles) later than in the run on the RTL before the
-       midpoint window rule, while the ADC still clips and the AGC steps down,
-       so the ring-back P2 symbols and every later L1 decode are uncorrelated
-       and the stand-in, with timeouts off, waits to the watchdog. Acquisition
-       does not correct a wrong first P1 timing from the later P1s, and the
-       same seed passed before only because its first P1 came earlier.
 
 2 Targets Not Met or Not Measured
 =================================
@@ -354,11 +346,14 @@ Front end and acquisition:
   0.21 against the 0.4 threshold, so no guard is confirmed
   (``sync_50ppm_plus_32k``). ``sync_50ppm_minus_32k`` and 50 ppm at 16K
   (0.39) fail the same way by the same reasoning and were not run.
-* The first P1 after a signal returns can come while the ADC still clips and
-  the AGC steps down, which puts its coarse timing hundreds of samples late
-  (``loss_return_1k``). P1 decisions are not discarded during the AGC's burst
-  mode, and acquisition does not correct a wrong first P1 timing from the
-  P1s that follow, so without the lock timeout the channel stays unlocked.
+* A P1 decided while the ADC clips, before the long AGC block that shows the
+  clipping has ended, is not caught by the burst-mode rule. The P1 timing
+  check then restarts the channel at the next decoded T2 P1 if the timing
+  is off by more than the guard (``gi_win_slip``). In ``loss_return_1k`` the
+  burst-mode rule discarded the first P1 of the return, so the timing check
+  was not exercised at the top level. The check also restarts an acquisition
+  whose timing was right when a T2 P1 or a FEF P1 was missed altogether in
+  the frame before, which no top-level test measures.
 * A P1 decoded less than ``N + N_G`` samples after the previous one is
   taken for its echo and dropped (``gi_second_p1_in_gate``). At 32K a 0 dB
   echo near 4,096 samples still keeps the channel from lock
@@ -480,8 +475,9 @@ Scheduling and implementation:
 ``.ci/run`` took 48 minutes on eight cores from a clean clone with
 ``CI=true`` and an empty ``HOME`` (``make test`` 45 minutes of wall time on
 seven jobs, the 240 tests' own run times summing to 316 minutes, lint and the
-elaboration check the rest). 219 tests passed, ``loss_return_1k`` failed and
-has since been added to section 1, and the 20 tests of section 1 that belong
+elaboration check the rest). 219 tests passed, ``loss_return_1k`` failed (it
+passes since P1 decisions met by the AGC burst mode are discarded), and the
+20 tests of section 1 that belong
 to the CI suite failed as listed. That misses the 45 minutes on eight cores
 by about three minutes, against 42 minutes for the previous release, and is
 far past the ten-minute aim. On two cores the summed run time alone is about
