@@ -313,7 +313,9 @@ while its AGC is in burst mode, the fast blocks that follow a long block
 more than 6 dB hot (bol_adc ADC Front End, section 2.4). ``bol_p1`` keeps the
 index of the last sample taken while the flag was high, and a decision is
 reported with ``p1_dec_ok`` low when the flag is high in its cycle or that
-sample lies at or after the P1 start ``p1_dec_sidx``. A P1 whose samples or
+sample lies at or after the P1 start ``p1_dec_sidx``. The sample is forgotten
+16,384 samples after it was taken, longer than any decision takes, so the
+modulo compare of the indices never wraps. A P1 whose samples or
 decision met the burst mode is therefore a failed decode for every user, in
 ``bol_ctl`` (``EV_P1_BAD``, no state change), in the frame timing of
 ``bol_gi`` and in the status word. A restart forgets the sample.

@@ -172,8 +172,9 @@ module bol_ctl #(
                    && (miss_q + 1'b1 >= {1'b0, loss_misses});
 
   // During T2 acquisition the windows run on across a FEF part until its P1
-  // is decoded, so the tracking unit can see a collapse there. It counts as
-  // a loss only if it outlasts the P1 decision without a FEF P1.
+  // is decoded, or to the next T2 P1 when it is missed, so the tracking unit
+  // can see a collapse there. It counts as a loss only once it outlasts a
+  // decoded T2 P1 by the hold-off, or any FEF part of the standard.
   wire acq_track = (state_q == S_TRACK) || (state_q == S_WAIT_L1);
   wire col_hold_done = col_hold_q[COL_HOLD_W];
   wire col_long_done = col_long_q[COL_LONG_W];
@@ -338,18 +339,18 @@ module bol_ctl #(
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      miss_q      <= 8'd0;
-      sig_q       <= 1'b0;
-      loaded_q    <= 1'b0;
-      start_q     <= 2'd0;
-      lock_s1_q   <= 3'd0;
-      lock_s2_q   <= 3'd0;
-      fef_q       <= 1'b0;
+      miss_q       <= 8'd0;
+      sig_q        <= 1'b0;
+      loaded_q     <= 1'b0;
+      start_q      <= 2'd0;
+      lock_s1_q    <= 3'd0;
+      lock_s2_q    <= 3'd0;
+      fef_q        <= 1'b0;
       phase_wait_q <= {PHASE_W{1'b0}};
-      cp_fail_q   <= {CP_FAIL_W{1'b0}};
-      restarts_q  <= 8'd0;
-      last_int_q  <= 8'sd0;
-      last_frac_q <= 16'sd0;
+      cp_fail_q    <= {CP_FAIL_W{1'b0}};
+      restarts_q   <= 8'd0;
+      last_int_q   <= 8'sd0;
+      last_frac_q  <= 16'sd0;
     end else begin
       sig_q <= adc_sig_present;
       // A load that comes while the offset is still being set up is kept. One

@@ -65,6 +65,11 @@ module bol_p1 (
 
   localparam [2:0] S1_FEF = 3'b010;
 
+  // Samples after a burst sample within which a P1 that started before it
+  // can still be decided, the deadline of 10,240 with room for late area
+  // triggers
+  localparam signed [31:0] BURST_KEEP = 32'sd16384;
+
   // --------------------------------------------------------------------------
   // Control fields
   // --------------------------------------------------------------------------
@@ -254,6 +259,10 @@ module bol_p1 (
   reg        burst_seen_q;
   reg [31:0] burst_sidx_q;
 
+  // The last burst sample is forgotten once no pending decision can start
+  // before it, so the modulo compare below never sees an index 2^31 old.
+  wire burst_old = $signed(smp_sidx - burst_sidx_q) > BURST_KEEP;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       burst_seen_q <= 1'b0;
@@ -263,6 +272,8 @@ module bol_p1 (
     end else if (adc_agc_burst && smp_valid && smp_ready) begin
       burst_seen_q <= 1'b1;
       burst_sidx_q <= smp_sidx;
+    end else if (burst_old) begin
+      burst_seen_q <= 1'b0;
     end
   end
 
