@@ -331,10 +331,14 @@ Front end and acquisition:
 * The sampling pull-in counts only CP pairs with a correlation of 3/4 or
   more, so at very low SNR it may never complete. At 32K it averages a
   single pair.
-* Before the FEF phase is confirmed, every gate that closes without a decoded
-  P1 costs the windows of one T2 frame, also when it was a T2 slot. Two FEF
-  P1s missed in a row before lock restart the channel at the bound of
-  ``2 CFG_FEFINT + 3`` frame starts. Neither is measured at the top level.
+* Lock waits for a FEF P1 taken by a gate of the flywheel. With the P1s of
+  the first two FEF parts blanked and ``CFG_FEFINT`` 3 the first data cell
+  came in frame 9, 8 frames after the first P1 (lock at 36.49 ms,
+  ``make test TEST=fef_phase_unknown_1k``). Before the phase is confirmed,
+  every gate that closes without a decoded P1 costs the windows of one T2
+  frame, also when it was a T2 slot, and two FEF P1s missed in a row before
+  lock restart the channel at the bound of ``2 CFG_FEFINT + 3`` frame starts.
+  Neither of these two is measured at the top level.
 * In T2 acquisition a collapse with no decoded P1 after it is declared only
   after 2^23 samples (0.92 s at 9.14 MS/s), unless ``adc_sig_present`` falls
   or ``CTL_TOUT_LOCK`` ends it first.
