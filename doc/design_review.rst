@@ -764,14 +764,26 @@ CSI and MER period.
      - ``CFG_FEFINT`` 3, first FEF P1 missed. Lock is declared with the
        flywheel out of step.
      - high
-     - None, ``bol_ctl`` cannot see the gates. Known issue.
-     - none (``fef_phase_unknown_miss_1k`` proposed)
+     - Fixed. ``bol_gi`` confirms the phase only when a gate takes a decoded
+       FEF P1 (``gi_fef_ok``), and until then a gate that closes with no
+       decision releases no window and waits for the next decoded T2 P1.
+       ``bol_ctl`` locks only with ``gi_fef_ok`` high (guard-interval unit,
+       section 4.6; control unit, section 5). This fix has not had its own
+       review.
+     - ``gi_win_fef``, ``ctl_acq_bounds``, ``ctl_sequence``; no top-level test
+       of this case (``fef_phase_unknown_miss_1k`` proposed)
    * - W2
      - The FEF wait can outlast ``CTL_TOUT_LOCK``, and a long FEF with its P1
        missed restarts the channel.
      - medium
-     - None (control unit specification, section 5). Known issue.
-     - none (``fef_long_interval_1k``, ``fef_long_miss_1k`` proposed)
+     - Fixed. Each frame start refused for the phase restarts
+       ``CTL_TOUT_LOCK``, and the wait has its own bound of ``2 CFG_FEFINT +
+       3`` frame starts. In T2 acquisition a collapse is a loss only 16,384
+       samples past a decoded T2 P1, or after 2^23 samples, and a gate that
+       released no window clears the hold-off (control unit, sections 4 and
+       5). This fix has not had its own review.
+     - ``ctl_acq_bounds``, ``gi_win_fef``; no top-level test of either case
+       (``fef_long_interval_1k``, ``fef_long_miss_1k`` proposed)
    * - W3
      - The loss table gave the hold-off as 2^19 cycles.
      - medium

@@ -171,14 +171,6 @@ those moved out of the CI suite.
    * - ``sync_50ppm_minus_32k``
      - Not run. By the guard decision's sampling-offset limit (24.8 ppm at 32K)
        no guard is found with 50 ppm, as in sync_50ppm_plus_32k.
-   * - ``loss_return_1k``
-     - No lock after the return: the first P1 of the return is decoded 487
-       samples (21,320 core cycles) later than in the run on the RTL before the
-       midpoint window rule, while the ADC still clips and the AGC steps down,
-       so the ring-back P2 symbols and every later L1 decode are uncorrelated
-       and the stand-in, with timeouts off, waits to the watchdog. Acquisition
-       does not correct a wrong first P1 timing from the later P1s, and the
-       same seed passed before only because its first P1 came earlier.
    * - ``csi_causal_dy4_1k``
      - Mean CSI of the P2 symbols +0.65 dB from the receiver's per-cell SNR
        against 0.5 dB. The data symbols, which take the causal filter, meet it
@@ -391,13 +383,10 @@ Front end and acquisition:
   first (margin 256 - D samples). A late area trigger can leave the P1
   phasor sum empty, and the fraction is then zero.
 * Near half a carrier of residual offset, the CP check can miss its margin on
-  every sweep. ``bol_ctl`` then stays in its window step until
-  ``CTL_TOUT_LOCK``, which the testbench sets to zero. No top-level test has
-  shown the hang. An offset of +10.5 carriers is measured by P1 to within
-  0.002 carriers, so nothing is left for the CP check and
-  ``cp_half_carrier_1k`` passes. A step of half a carrier between the P1 and
-  the CP check (``cp_step_half_1k``) gives a lock with the carrier word 0.11
-  carriers off instead (section 1).
+  every sweep, and ``bol_ctl`` restarts the channel after eight such sweeps
+  (``ctl_acq_bounds``). A residual that stays near half a carrier at every
+  acquisition, for example from a bias of the P1 fraction, restarts it again
+  each time. No top-level test places the residual there.
 * A CP pair that spans a P1 counts toward the CP collapse. At 16K and 32K
   that is one pair in five.
 * ``trk_cp_memory_full`` gives a drift error of 7,481 LSB against 129 with
@@ -409,20 +398,17 @@ Front end and acquisition:
 * The sampling pull-in counts only CP pairs with a correlation of 3/4 or
   more, so at very low SNR it may never complete. At 32K it averages a
   single pair.
-* Before lock with a guessed FEF phase, a missed FEF P1 releases the FEF
-  part's windows and their P2 symbols reach the L1 port. A FEF P1 decoded
-  outside a gate also counts as knowing the phase, so lock can be declared
-  with the flywheel out of step (design review W1). ``fef_phase_unknown_miss_1k``
-  shows the first part (section 1). In its run the lock still came in step,
-  after a FEF P1 decoded in a gate, and ``fef_miss_acq_1k`` (both FEF P1s of
-  the acquisition missed at ``CFG_FEFINT`` 1) passed.
-* The wait for a FEF P1 before lock can exceed ``CTL_TOUT_LOCK`` at long FEF
-  intervals, and a FEF part longer than the 16,384-sample hold-off with its
-  FEF P1 missed restarts the channel (design review W2). No top-level run
-  has shown the restart. A FEF part of 40,000 samples with its P1 missed at
-  lock (``fef_long_miss_1k``) or in the wait for L1
-  (``fef_long_miss_acq_1k``) passed with no ``EV_LOSS``. The wait beyond
-  ``CTL_TOUT_LOCK`` is not tested.
+* Lock waits for a FEF P1 taken by a gate of the flywheel. With the P1s of
+  the first two FEF parts blanked and ``CFG_FEFINT`` 3 the first data cell
+  came in frame 9, 8 frames after the first P1 (lock at 36.49 ms,
+  ``make test TEST=fef_phase_unknown_1k``). Before the phase is confirmed,
+  every gate that closes without a decoded P1 costs the windows of one T2
+  frame, also when it was a T2 slot, and two FEF P1s missed in a row before
+  lock restart the channel at the bound of ``2 CFG_FEFINT + 3`` frame starts.
+  Neither of these two is measured at the top level.
+* In T2 acquisition a collapse with no decoded P1 after it is declared only
+  after 2^23 samples (0.92 s at 9.14 MS/s), unless ``adc_sig_present`` falls
+  or ``CTL_TOUT_LOCK`` ends it first.
 * A restart now waits in RESTART until the symbols that the channel
   estimator releases are drained, up to about 84,000 core cycles at 32K
   (architecture, section 6.3). A drain condition that never comes would hold
@@ -432,11 +418,14 @@ Front end and acquisition:
   0.21 against the 0.4 threshold, so no guard is confirmed
   (``sync_50ppm_plus_32k``). ``sync_50ppm_minus_32k`` and 50 ppm at 16K
   (0.39) fail the same way by the same reasoning and were not run.
-* The first P1 after a signal returns can come while the ADC still clips and
-  the AGC steps down, which puts its coarse timing hundreds of samples late
-  (``loss_return_1k``). P1 decisions are not discarded during the AGC's burst
-  mode, and acquisition does not correct a wrong first P1 timing from the
-  P1s that follow, so without the lock timeout the channel stays unlocked.
+* A P1 decided while the ADC clips, before the long AGC block that shows the
+  clipping has ended, is not caught by the burst-mode rule. The P1 timing
+  check then restarts the channel at the next decoded T2 P1 if the timing
+  is off by more than the guard (``gi_win_slip``). In ``loss_return_1k`` the
+  burst-mode rule discarded the first P1 of the return, so the timing check
+  was not exercised at the top level. The check also restarts an acquisition
+  whose timing was right when a T2 P1 or a FEF P1 was missed altogether in
+  the frame before, which no top-level test measures.
 * A P1 decoded less than ``N + N_G`` samples after the previous one is
   taken for its echo and dropped (``gi_second_p1_in_gate``). At 32K a 0 dB
   echo near 4,096 samples still keeps the channel from lock

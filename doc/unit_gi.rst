@@ -354,6 +354,33 @@ window rule of the tracking unit expects. A T2 frame is longer than
 ``N + N_G``, so the P1 of the next frame is never dropped.
 A restart forgets the previous decode.
 
+The first decoded T2 P1 of an acquisition frame checks the P1 that started
+it, because a P1 decided while the ADC still clipped can lie hundreds of
+samples late (``loss_return_1k``), and every window and tracking result of
+its frame would carry that error. The next T2 P1 of an unbroken frame starts
+on the symbol grid of the previous one, since a T2 frame is 2,048 samples
+and a whole number of symbols. The check is made when the decode is taken in
+the window step, with ``d = s - t`` from the new P1 start ``s`` and the
+start ``t`` of the next symbol not yet requested. ``bol_gi_p1chk`` adds or
+subtracts ``N + N_G`` once a cycle, at most 15 times, until ``d`` lies
+within ``-N_G`` to ``N + 2 N_G``. The P1 is on the grid when ``|d| <= N_G``
+or ``|d - (N + N_G)| <= N_G``. ``N_G`` is the guard found by the metric.
+Otherwise ``gi_p1_slip`` pulses, and ``bol_ctl`` restarts the channel. A
+check that passes confirms the timing, and no later P1 is checked until a
+restart. The check is made only when the detection of the new P1 is still
+held (``p1_det_sidx`` equal to ``p1_dec_sidx``), which bounds ``d`` below by
+about ``-(D + 6,178 + N + N_G)`` samples for a last path ``D`` samples after
+the first. The 15 steps cover it for ``D`` up to 8,000 samples at every size. A
+failed or FEF decode in the frame voids the check for that frame, because a
+P1 or a FEF part in between moves the grid.
+
+A P1 that was missed entirely, a T2 P1 or the P1 of a FEF part, also moves
+the grid of the next one, by 2,048 samples or by the FEF part. The check
+cannot tell this from a late P1, so it then restarts an acquisition whose
+timing was right. The cost is one acquisition. The tolerance of ``N_G``
+covers the frame-to-frame wander of the P1 timing under an echo inside the
+guard (about 20 samples at 1K).
+
 A DVB-T channel starts its acquisition frame at the guard-interval result and
 counts symbols with no end until the frame alignment of section 4.5 is
 applied. Until then a change of configuration bank does not touch the frame
@@ -415,10 +442,15 @@ gate closes, T2 slot                       ``gi_ev_p1_miss``, frame starts at ``
                                            held windows released
 gate closes, FEF slot                      ``gi_ev_p1_miss`` and ``gi_ev_fef``, no windows until
                                            the T2 gate at ``e + CFG_FEFLEN``
+gate closes, FEF phase not confirmed       ``gi_ev_p1_miss``, no windows until the next decoded
+                                           T2 P1, from which a frame starts (section 4.6)
 =========================================  ===================================================
 
 A DVB-T locked frame restarts at every symbol whose frame position
 (section 4.5) is 0, which is every ``L_data`` symbols.
+
+The FEF phase rule of section 4.6 replaces the two outcomes of a closing gate
+while the phase is not confirmed and ``CFG_FEFINT`` of the frame is non-zero.
 
 4.4 Scattered-pilot phase
 -------------------------
@@ -541,6 +573,34 @@ restart, for example for a non-zero ``CFG_LDATA``, is dropped and sets the
 refused bit, because its frame and symbol fields count symbols of the timing
 that the restart abandoned. In T2, ``C_TALIGN`` has no effect.
 
+4.6 FEF phase
+-------------
+
+With ``CFG_FEFINT`` non-zero the flywheel must know which gate is a FEF slot.
+It starts from the count of decoded T2 P1s since the last FEF P1 of the
+acquisition (architecture, section 4.2). That count can be one low, and with
+no FEF P1 in the acquisition it is only a guess. ``gi_fef_ok`` tells whether
+the phase is confirmed. It rises when a gate takes a decoded FEF P1 whose
+start lies within ``e +- N_G`` of the gate, the same test as for a T2 P1, and
+falls only at a restart. The gate then sets the count to zero, so every
+later slot is placed from a FEF part that was seen where the flywheel expected
+a P1. A FEF P1 decoded in acquisition, or one that a gate drops because it
+lies outside, leaves ``gi_fef_ok`` low. The flywheel can be out of step with
+the frames in both cases, and a phase learned from such a P1 would place the
+FEF slots wrongly from then on.
+
+Until the phase is confirmed, a gate of a frame with non-zero ``CFG_FEFINT``
+that closes with no decision releases no window, whichever slot the count
+gives. It pulses ``gi_ev_p1_miss`` with no ``gi_frame_start``, marks the next
+job with ``JT_DISC``, and the frame timing waits for the next decoded T2 P1,
+as after a FEF P1 in acquisition. A frame starts from that P1 and its gate
+follows as usual. The slot can be a FEF part, and its samples must never be
+windowed as P2 or data symbols. When it was a T2 slot instead, the frame is
+lost, which costs nothing because ``bol_ctl`` does not declare lock before
+the phase is confirmed. A decoded FEF P1 that arrives while the frame timing
+waits changes nothing. Once ``gi_fef_ok`` is high the outcomes of the table in
+section 4.3 apply unchanged.
+
 5 Status
 ========
 
@@ -570,6 +630,12 @@ The tests are registered in ``dv/unit/gi/tests.txt``. Every testbench has a
 cycle watchdog. ``dv/checkers/gi_chk.sv`` is bound to ``bol_gi`` in the ring
 and metric tests and checks the sample rate, the write priority, the read
 latency, the write index, the job hold and the pulse widths.
+``dv/checkers/gi_win_chk.sv`` is bound to ``bol_gi_win`` in the ``gi_win``
+tests and checks that a gate closed without the FEF phase releases no window
+and leaves the frame timing waiting with no job, that ``gi_fef_ok`` rises
+only when a gate takes a FEF P1 and falls only at a restart, and that
+``gi_p1_slip`` is a single pulse that never comes once the P1 timing is
+confirmed.
 ``dv/checkers/gi_align_chk.sv`` is bound to ``bol_gi_align`` in ``gi_align``
 and checks that the symbol count holds while the position is computed, that
 a computation starts only with no job outstanding, that the position
@@ -595,6 +661,21 @@ Test                               Content
                                    it. Every tag field is checked.
 ``gi_win_verilator``               the same in Verilator (random initial state)
 ``gi_win_random_init``             the same from a random initial state of ``bol_gi_win``
+``gi_win_fef``                     ``bol_gi_win`` with FEF parts of 20,000 samples after every
+                                   second T2 frame and no FEF P1 in acquisition: the FEF P1
+                                   of the first gate missed (no window in the FEF part, one
+                                   miss, no FEF event), a FEF P1 decoded outside a gate (phase
+                                   still unconfirmed), the frame restarted from the next T2
+                                   P1, the FEF P1 taken by a gate (phase confirmed), then a
+                                   missed FEF P1 ridden through to the T2 gate
+``gi_win_fef_verilator``           the same in Verilator
+``gi_win_slip``                    ``bol_gi_win`` in T2 acquisition with P1s detected 4,810 and
+                                   decoded 6,656 samples after their start: the next P1 on the
+                                   grid (timing confirmed, a later one 300 samples off not
+                                   checked), a first P1 487 samples late (one slip), a next P1
+                                   100 samples early (within the guard, no slip), a failed
+                                   decode voiding the check, a next P1 700 samples late (slip)
+``gi_win_slip_verilator``          the same in Verilator
 ``gi_win_p1``                      ``bol_gi_win`` at 33 cycles a sample with P1 detections
                                    4,790 samples and decodes 6,656 samples after the P1
                                    start: two acquisition frames whose last window is held

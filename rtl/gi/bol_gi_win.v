@@ -40,6 +40,8 @@ module bol_gi_win #(
     output reg                     part_start,
     output reg                     ev_p1_miss,
     output reg                     ev_fef,
+    output reg                     fef_ok,
+    output wire                    p1_slip,
     output wire        [      7:0] stat_frm,
     output wire        [     11:0] stat_sym,
     output wire        [     15:0] stat_off,
@@ -217,8 +219,19 @@ module bol_gi_win #(
   wire dvbt_align = lk_dvbt_q && al_aligned && al_zero && !here_q;
   wire phase_now = lk_dvbt_q && !al_aligned && sp_pend_q;
   wire acq_dec = !lk_locked_q && dec_pend_q;
+
   wire run_step = (fs_q == F_RUN) && pipe_ok && !job_valid && !al_busy;
   wire gate_step = (fs_q == F_GATE) && (gate_pipe_q == 2'd0);
+  wire phase_guess = (lk_fefint_q != 8'd0) && !fef_ok;
+
+  // The first T2 P1 decoded in an acquisition frame is checked against the
+  // symbol grid of the P1 that started the frame, while the detection of
+  // that P1 is held. A failed or FEF decode in between voids the check.
+  reg chk_void_q;
+  wire timing_ok;
+  wire chk_go = run_step && acq_dec && !timing_ok && !frame_end_t2 && !dvbt_align && !al_part
+                && !phase_now && dec_ok_q && !dec_fef_q && !lk_dvbt_q && !chk_void_q && det_q
+                && (det_sidx_q == dec_sidx_q);
 
   reg [FS_W-1:0] fs_d;
   reg go_start;
@@ -228,6 +241,7 @@ module bol_gi_win #(
   reg skip;
   reg enter_gate;
   reg fef_cancel;
+  reg park;
   reg dec_take;
   reg miss;
   reg gate_t2_start;
@@ -242,6 +256,7 @@ module bol_gi_win #(
     skip          = 1'b0;
     enter_gate    = 1'b0;
     fef_cancel    = 1'b0;
+    park          = 1'b0;
     dec_take      = 1'b0;
     miss          = 1'b0;
     gate_t2_start = 1'b0;
@@ -296,7 +311,11 @@ module bol_gi_win #(
             end
           end else if (gate_closed_q) begin
             miss = 1'b1;
-            if (gate_fef_q) begin
+            // Without a confirmed FEF phase the slot may be a FEF part, so
+            // no window is released and the next decoded T2 P1 starts a frame.
+            if (phase_guess) begin
+              park = 1'b1;
+            end else if (gate_fef_q) begin
               fef_cancel = 1'b1;
             end else begin
               go_start      = 1'b1;
@@ -311,7 +330,7 @@ module bol_gi_win #(
 
     if (go_start) fs_d = F_START;
     else if (enter_gate) fs_d = F_GATE;
-    else if (fef_cancel && (fs_q == F_RUN)) fs_d = F_WAIT;
+    else if ((fef_cancel && (fs_q == F_RUN)) || park) fs_d = F_WAIT;
     else if ((fs_q == F_START) && (start_cnt_q == 3'd4)) fs_d = F_RUN;
 
     if (!ctl_win_en && (fs_q != F_IDLE) && !job_valid) fs_d = F_IDLE;
@@ -341,6 +360,8 @@ module bol_gi_win #(
       part_start    <= 1'b0;
       ev_p1_miss    <= 1'b0;
       ev_fef        <= 1'b0;
+      fef_ok        <= 1'b0;
+      chk_void_q    <= 1'b1;
     end else if (ctl_restart) begin
       fs_q          <= F_IDLE;
       start_cnt_q   <= 3'd0;
@@ -354,6 +375,8 @@ module bol_gi_win #(
       part_start    <= 1'b0;
       ev_p1_miss    <= 1'b0;
       ev_fef        <= 1'b0;
+      fef_ok        <= 1'b0;
+      chk_void_q    <= 1'b1;
     end else begin
       fs_q        <= fs_d;
       // a partial frame loads no bank and declares no lock
@@ -362,6 +385,13 @@ module bol_gi_win #(
       part_start  <= go_start && al_part;
       ev_p1_miss  <= miss;
       ev_fef      <= fef_cancel;
+
+      // timing check voided by a failed or FEF decode in the frame
+      if (go_start) chk_void_q <= 1'b0;
+      else if (dec_take && (!dec_ok_q || dec_fef_q)) chk_void_q <= 1'b1;
+
+      // FEF phase confirmed by a FEF P1 that a gate took
+      if (fef_cancel && dec_take && (fs_q == F_GATE)) fef_ok <= 1'b1;
 
       // frame start sequence
       if (go_start) begin
@@ -394,7 +424,7 @@ module bol_gi_win #(
       end
 
       // discontinuity, cleared by the first accepted job
-      if (skip || fef_cancel || (phase_take && (sp_phase_q != 2'd0)) || (go_start && al_part)) disc_q <= 1'b1;
+      if (skip || fef_cancel || park || (phase_take && (sp_phase_q != 2'd0)) || (go_start && al_part)) disc_q <= 1'b1;
       else if (job_fire) disc_q <= 1'b0;
 
       // P1 gate
@@ -530,6 +560,21 @@ module bol_gi_win #(
       .acq_fef_seen (acq_fef_seen_q),
       .acq_t2cnt    (acq_t2cnt_q),
       .early        (early_q)
+  );
+
+  // ==========================================================================
+  // Acquisition P1 timing check
+  // ==========================================================================
+  bol_gi_p1chk u_p1chk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctl_restart(ctl_restart),
+      .start      (chk_go),
+      .diff       ($signed(dec_sidx_q - sym_start_q)),
+      .period     (ng_q),
+      .tol        (lk_gi_q),
+      .slip       (p1_slip),
+      .ok         (timing_ok)
   );
 
   // ==========================================================================

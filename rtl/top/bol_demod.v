@@ -230,6 +230,7 @@ module bol_demod #(
       wire signed [     HB_W-1:0] adc_out_i;
       wire signed [     HB_W-1:0] adc_out_q;
       wire                        adc_sig_present;
+      wire                        adc_agc_burst;
       wire                        adc_ev_ovf;
       wire                        smp_valid;
       wire                        smp_ready;
@@ -262,6 +263,8 @@ module bol_demod #(
       /* verilator lint_on UNUSEDSIGNAL */
       wire                        gi_ev_p1_miss;
       wire                        gi_ev_fef;
+      wire                        gi_fef_ok;
+      wire                        gi_p1_slip;
       wire                        gi_sp_ok;
 
       // tracking
@@ -339,6 +342,7 @@ module bol_demod #(
           .adc_out_q      (adc_out_q),
           .tuner_gain     (tuner_gain[ch*GAIN_W+:GAIN_W]),
           .adc_sig_present(adc_sig_present),
+          .adc_agc_burst  (adc_agc_burst),
           .adc_ev_ovf     (adc_ev_ovf),
           .adc_stat       (ch_stat[(ch*ST_NUNIT+ST_ADC)*STAT_W+:STAT_W])
       );
@@ -384,48 +388,49 @@ module bol_demod #(
       // P1 detection and decoding
       // ------------------------------------------------------------------------
       bol_p1 u_p1 (
-          .clk         (clk),
-          .rst_n       (rst_core_n),
-          .ch_id       (ch[CH_W-1:0]),
-          .ctl_vec     (ctl_vec),
-          .ctl_restart (ctl_restart),
-          .ctl_gen     (ctl_gen),
-          .ctl_p1_en   (ctl_p1_en),
-          .tbl_req     (tbl_req[ch]),
-          .tbl_we      (tbl_we),
-          .tbl_id      (tbl_id),
-          .tbl_addr    (tbl_addr),
-          .tbl_wdata   (tbl_wdata),
-          .tbl_ack     (p1_tbl_ack),
-          .tbl_rdata   (p1_tbl_rdata),
-          .smp_valid   (p1_smp_valid),
-          .smp_ready   (p1_smp_ready),
-          .smp_i       (smp_i),
-          .smp_q       (smp_q),
-          .smp_sidx    (smp_sidx),
-          .p1_job_valid(p1_job_valid[ch]),
-          .p1_job_ready(p1_job_ready[ch]),
-          .p1_job_tag  (p1_job_tag[ch*JT_W+:JT_W]),
-          .p1_room     (p1_room[ch]),
-          .fo_valid    (fo_valid),
-          .fo_k        (fo_k),
-          .fo_re       (fo_re),
-          .fo_im       (fo_im),
-          .fo_exp      (fo_exp),
-          .fo_first    (fo_first),
-          .fo_last     (fo_last),
-          .fo_tag      (fo_tag),
-          .p1_det_valid(p1_det_valid),
-          .p1_det_sidx (p1_det_sidx),
-          .p1_dec_valid(p1_dec_valid),
-          .p1_dec_ok   (p1_dec_ok),
-          .p1_dec_s1   (p1_dec_s1),
-          .p1_dec_s2   (p1_dec_s2),
-          .p1_dec_fef  (p1_dec_fef),
-          .p1_dec_int  (p1_dec_int),
-          .p1_dec_frac (p1_dec_frac),
-          .p1_dec_sidx (p1_dec_sidx),
-          .p1_stat     (ch_stat[(ch*ST_NUNIT+ST_P1)*STAT_W+:STAT_W])
+          .clk          (clk),
+          .rst_n        (rst_core_n),
+          .ch_id        (ch[CH_W-1:0]),
+          .ctl_vec      (ctl_vec),
+          .ctl_restart  (ctl_restart),
+          .ctl_gen      (ctl_gen),
+          .ctl_p1_en    (ctl_p1_en),
+          .adc_agc_burst(adc_agc_burst),
+          .tbl_req      (tbl_req[ch]),
+          .tbl_we       (tbl_we),
+          .tbl_id       (tbl_id),
+          .tbl_addr     (tbl_addr),
+          .tbl_wdata    (tbl_wdata),
+          .tbl_ack      (p1_tbl_ack),
+          .tbl_rdata    (p1_tbl_rdata),
+          .smp_valid    (p1_smp_valid),
+          .smp_ready    (p1_smp_ready),
+          .smp_i        (smp_i),
+          .smp_q        (smp_q),
+          .smp_sidx     (smp_sidx),
+          .p1_job_valid (p1_job_valid[ch]),
+          .p1_job_ready (p1_job_ready[ch]),
+          .p1_job_tag   (p1_job_tag[ch*JT_W+:JT_W]),
+          .p1_room      (p1_room[ch]),
+          .fo_valid     (fo_valid),
+          .fo_k         (fo_k),
+          .fo_re        (fo_re),
+          .fo_im        (fo_im),
+          .fo_exp       (fo_exp),
+          .fo_first     (fo_first),
+          .fo_last      (fo_last),
+          .fo_tag       (fo_tag),
+          .p1_det_valid (p1_det_valid),
+          .p1_det_sidx  (p1_det_sidx),
+          .p1_dec_valid (p1_dec_valid),
+          .p1_dec_ok    (p1_dec_ok),
+          .p1_dec_s1    (p1_dec_s1),
+          .p1_dec_s2    (p1_dec_s2),
+          .p1_dec_fef   (p1_dec_fef),
+          .p1_dec_int   (p1_dec_int),
+          .p1_dec_frac  (p1_dec_frac),
+          .p1_dec_sidx  (p1_dec_sidx),
+          .p1_stat      (ch_stat[(ch*ST_NUNIT+ST_P1)*STAT_W+:STAT_W])
       );
 
       // ------------------------------------------------------------------------
@@ -483,6 +488,8 @@ module bol_demod #(
           .gi_part_frm   (gi_part_frm),
           .gi_ev_p1_miss (gi_ev_p1_miss),
           .gi_ev_fef     (gi_ev_fef),
+          .gi_fef_ok     (gi_fef_ok),
+          .gi_p1_slip    (gi_p1_slip),
           .gi_sp_ok      (gi_sp_ok),
           .gi_stat       (ch_stat[(ch*ST_NUNIT+ST_GI)*STAT_W+:STAT_W])
       );
@@ -730,6 +737,8 @@ module bol_demod #(
           .gi_frame_start (gi_frame_start[ch]),
           .gi_ev_p1_miss  (gi_ev_p1_miss),
           .gi_ev_fef      (gi_ev_fef),
+          .gi_fef_ok      (gi_fef_ok),
+          .gi_p1_slip     (gi_p1_slip),
           .gi_sp_ok       (gi_sp_ok),
           .trk_cp_valid   (trk_cp_valid),
           .trk_cp_ok      (trk_cp_ok),
