@@ -30,6 +30,7 @@ module tb_ctl_acq;
   reg gi_found_valid = 0, gi_frame_start = 0, gi_ev_p1_miss = 0, gi_ev_fef = 0;
   reg gi_fef_ok = 0;
   reg gi_p1_slip = 0;
+  reg csr_drained = 1;
   reg trk_cp_valid = 0, trk_cp_ok = 0, trk_collapse = 0;
   reg gi_sp_ok = 1;
   reg fft_drop = 0, fft_late = 0, cell_discont = 0;
@@ -62,6 +63,7 @@ module tb_ctl_acq;
       .cfg_vec        (cfg_vec),
       .csr_restart    (csr_restart),
       .csr_cfg_loaded (csr_cfg_loaded),
+      .csr_drained    (csr_drained),
       .adc_sig_present(adc_sig_present),
       .adc_ev_ovf     (adc_ev_ovf),
       .smp_take       (smp_take),

@@ -58,6 +58,8 @@ module tb_ctl_gen;
       .gi_frame_start (1'b0),
       .gi_ev_p1_miss  (1'b0),
       .gi_ev_fef      (1'b0),
+      .gi_fef_ok      (1'b0),
+      .gi_p1_slip     (1'b0),
       .gi_sp_ok       (1'b0),
       .trk_cp_valid   (1'b0),
       .trk_cp_ok      (1'b0),
