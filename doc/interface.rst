@@ -143,13 +143,15 @@ step is 2^-11 (0.004 dB) over the whole range, from 2^-14 (-42.1 dB) to
 channel estimate. A larger one reads 65,504 (0x7BFF) with the CSI-invalid
 flag of the tag. Subnormals, infinities and NaN never occur.
 
-Every cell of the first symbol after a reset or restart carries the
-CSI-invalid flag, because its CSI rests on no more than the continual pilots
-of that symbol below its carrier. A cell before the first of them, which has
-no noise estimate at all, reads 0x0000, and so does every cell of a symbol
-that follows no continual pilot at all (the TPS cells of a DVB-T acquisition
-configuration), also with the flag. The later cells of the first symbol carry
-the running estimate, which a decoder of that symbol may still use. The
+A cell with no noise estimate reads the nominal CSI of 1.0 (0x3C00) with the
+CSI-invalid flag, so that a decoder that weights cells by CSI gives it equal
+weight. This holds for every cell of a symbol that follows no continual
+pilot since the reset or restart, such as the L1 cells of acquisition frames
+when P2 symbols carry no continual pilots and the TPS cells of a DVB-T
+acquisition configuration. The first symbol whose continual pilots start the
+estimate also carries the flag on every cell. Its cells before the first of
+those pilots read 1.0, and its later cells carry the running estimate of the
+pilots below them, which a decoder of that symbol may still use. The
 equalizer specification gives the rule in sections 3.5 to 3.7.
 
 3.2 TUSER
@@ -177,15 +179,18 @@ Bits       Field        Meaning
 =========  ===========  ================================================================
 
 The MISO flag is a property of the symbol and is the same on all its cells.
-A cell of a MISO symbol that was equalized alone keeps the flag. The
-unpaired last data cell of a symbol with an odd number of data cells is sent
-by the first transmitter alone, so its SISO value is right and it is not
-marked. Both cells of a pair whose second cell came seven or more carriers
-after the first are equalized alone, because the equalizer's queue cannot
-hold the carriers between them. Their values and CSI are wrong and both
-carry the split flag, which a demapper should treat as an erasure
-(equalizer specification, section 3.2). The pilot patterns of the standard
-never separate two data cells by that many carriers.
+A cell of a MISO symbol that was equalized alone keeps the flag. Both cells
+of a pair with seven or more carriers between them are equalized alone,
+because the equalizer's queue cannot hold those carriers. Their values and
+CSI are wrong and both carry the split flag, which a demapper should treat
+as an erasure (equalizer specification, section 3.2). The unpaired last data
+cell of a symbol with an odd number of data cells is sent by the first
+transmitter alone, so its SISO value is right and it is normally not marked.
+It carries the split flag when seven or more carriers lie between it and the
+symbol's last carrier, because the mark is decided before the end of the
+symbol is seen. A demapper that treats it as an erasure loses one correct
+cell. The pilot patterns of the standard never separate two data cells by
+that many carriers.
 
 3.2.1 DVB-T partial frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -307,7 +312,9 @@ generation, frame index FRAME when MFRM is set and symbol index SYM when MSYM
 is set. It stores the carriers from ``G_CON_K0`` on whose class is data, or
 every carrier when ALL is set, in carrier order. Cell n occupies words 2n
 (``{Q, I}``, signed Q3.12) and 2n + 1 (carrier index in [31:16], CSI in
-[15:0], unsigned Q12.4). The RAM holds 2^(MAX_FFT_LOG2 - 2) cells (8,192 in the
+[15:0] as the binary16 field of the cell port, section 3.1). The CSI-invalid
+and split flags are not captured, so a cell with no noise estimate reads 1.0
+(0x3C00) here like a cell at 0 dB. The RAM holds 2^(MAX_FFT_LOG2 - 2) cells (8,192 in the
 default build). Later cells of the symbol are dropped and set CUT, and the
 capture still ends at the symbol's last carrier. ``G_CON_TAG`` gives the frame
 index, symbol index and type of the symbol.

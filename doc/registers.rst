@@ -390,8 +390,8 @@ Id    Name              Words             Layout
                         - 1)              word n = bin n of the job, Q [31:16], I [15:0]
 10    ``TBL_CON_CAP``   2^(MAX_FFT_LOG2   constellation capture, read only at select 4,
                         - 1)              cell n in words 2n (Q [31:16], I [15:0]) and
-                                          2n + 1 (carrier [31:16], CSI [15:0] as on the
-                                          cell port)
+                                          2n + 1 (carrier [31:16], CSI [15:0], binary16
+                                          as on the cell port)
 ====  ================  ================  ===================================================
 
 A word address at or beyond a table's size is refused. Ids 11 to 15 are
@@ -533,6 +533,10 @@ Frame-done pulse in the cycle of a load        ignored; the older bank is freed 
                                                complete in its first RAM cycle; the period
                                                word read before and after the carriers shows
                                                the swap (equalizer specification, 3.8)
+``TBL_MER`` read whose first RAM cycle is the  the read returns the word of the period
+cycle of the swap                              complete before the swap, the one named by a
+                                               period word read before it; that set starts
+                                               accumulating only in the next cycle
 ``TBL_MER`` read and a channel restart         a read whose first RAM cycle follows the
                                                restart returns zero
 Capture read and a capture that starts in its  refused with ``pslverr``, the capture runs

@@ -46,6 +46,10 @@ Port                 Dir     Width   Meaning
                                      ``CFG_NFP2`` read
 ``ctl_restart``      in      1       clears the noise estimate, the MER period in progress
                                      and the complete MER set
+``ctl_gen``          in      2       current generation of the channel, compared with the
+                                     generation field of ``ce_tag`` (sections 3.5 and 3.8)
+``ctl_out_en``       in      1       output enable of the channel, sampled at each symbol's
+                                     first beat for the MER period (section 3.8)
 ``tbl_*``            in/out          table bus, ``TBL_MER`` read only (complete set and
                                      period word, section 3.8); the address and
                                      ``tbl_wdata[31:16]`` of ``TBL_WIENER`` writes are read
@@ -101,15 +105,17 @@ which is reached only with four full-scale parts. The estimates of both
 transmitters share ``ce_exp_h``.
 
 An A whose B does not come before the symbol's last beat is the odd cell
-described below. An A with seven or more beats between it and its B cannot
-wait, because the queue is full with A at its head and B cannot be accepted.
+described below. An A with seven or more beats between it and its B
+(``B - A >= 8`` in carriers) cannot wait, because the queue is full with A at its head and B cannot be accepted.
 A then leaves alone and is equalized as SISO, and so is its B, although the
 transmitters sent them as a pair. Both cells leave with ``eq_split`` set,
 which ``bol_cell`` places in bit 41 of the cell tag (interface
 specification, section 3.2), so a demapper can discard them. The mark is
 decided when A leaves, before the rest of the symbol is known. If the symbol
 then ends without a further data cell, A was in fact the odd cell and its
-SISO result is right, but it keeps the mark. A gap of seven or more
+SISO result is right, but it keeps the mark. This happens when seven or more
+beats lie between the odd cell and the symbol's last beat. With fewer, the
+last beat enters the queue while A waits, and A leaves unmarked. A gap of seven or more
 non-data carriers between two data cells does not occur with the pilot
 patterns and reserved tones of the standard, so the mark is expected only
 with a carrier-flag table of another layout. Combining such a pair would need
@@ -122,7 +128,8 @@ When the data cells of a MISO symbol are odd in number, the last one has no
 partner. The first transmitter sends it as in SISO and the second sends
 nothing on that carrier, so it is received through ``H1`` alone and is
 equalized as SISO with ``ce_h``, and its CSI uses ``|H|^2`` as the
-denominator. Its formula is right, so it is not marked. A cell equalized
+denominator. Its formula is right, so it is not marked, except in the case
+of seven or more following beats given above. A cell equalized
 alone still belongs to a MISO symbol and keeps the MISO flag of the cell
 interface, which follows the bank (interface specification, section 3.2).
 
@@ -168,7 +175,12 @@ configuration), whose pilot pattern is not yet known, so that their
 estimates, made with the wrong pattern, do not corrupt it. Under a DVB-T
 acquisition configuration the estimate therefore stays empty until firmware
 loads a configuration with ``CFG_LDATA`` set, and the TPS cells of those
-symbols carry zero CSI with the CSI-invalid flag (section 3.7). A continual pilot below
+symbols carry the nominal CSI of 1.0 with the CSI-invalid flag (section 3.7).
+Only beats of the channel's current generation update the estimate. A symbol
+of the old generation that the channel estimator releases in the drain after
+a restart is compared with ``ctl_gen`` at s7 and leaves the estimate as the
+restart cleared it, so the first symbol of the new generation finds no
+estimate. A continual pilot below
 carrier ``3 S`` or above ``K_total - 1 - 4 S`` is also left out, with ``S``
 the column spacing of the symbol (``CFG_P2DX`` for a P2 symbol, ``CFG_DX``
 otherwise), because the band-edge rule of the interpolator repeats edge
@@ -196,21 +208,31 @@ changes the cell exponent. The CSI of a symbol uses the estimate as it stood
 before that symbol's first beat.
 
 A symbol whose first beat finds no estimate (no continual pilot taken since
-reset or restart) instead follows the estimate as its own continual pilots
-update it. The CSI of each of its cells uses the estimate formed from the
-continual pilots of the symbol that lie below the cell's carrier. The cells
-below the first continual pilot taken have no estimate at all. Their CSI
-reads zero (section 3.7), so that a decoder that weights cells by CSI gives
-them no weight instead of full weight. Every cell of such a symbol carries
-the CSI-invalid flag, because its estimate rests on few pilots and lies
-outside the accuracy of section 3.7 (the table below). This is normally the
-first P2 symbol after a restart. Its CSI rests on few pilots
-near the bottom of the band, and the mean over the symbol is biased high by
-about ``n / (n - 1)`` for a cell above ``n`` pilots, which is the price of
-giving CSI to cells that leave before the rest of the symbol's pilots have
-been seen. The table below gives the mean CSI of the data cells of such a
-symbol that have an estimate against the true mean SNR in the unit tests
-(bank 1), and the share of its data cells with no estimate.
+reset or restart) follows the estimate as its own continual pilots update
+it. The CSI of each of its cells uses the estimate formed from the continual
+pilots of the symbol that lie below the cell's carrier, and every cell of the
+symbol carries the CSI-invalid flag, because that estimate rests on few
+pilots and lies outside the accuracy of section 3.7. A cell below the first
+continual pilot taken has no estimate, and neither has any cell of a symbol
+that takes no continual pilot. Such a cell reads the nominal CSI of 1.0
+(0x3C00) with the flag, so that a decoder that weights cells by CSI gives it
+the same weight as its neighbours rather than none.
+
+The symbol that starts the estimate depends on the carrier-flag table. With
+continual pilots in P2, as in the project's table set, it is the first P2
+symbol after a restart. Where P2 and frame-closing symbols carry no continual
+pilots, as in the standard, no symbol of an acquisition frame updates the
+estimate, because its data symbols are excluded as above. Every L1 cell of
+those frames and every P2 cell of the first locked frame then reads 1.0 with
+the flag, and the estimate starts at the first data symbol of the first
+locked frame.
+
+For a cell above ``n`` pilots of the first symbol the CSI is biased high by
+about ``n / (n - 1)``, which is the price of giving CSI to cells that leave
+before the rest of the symbol's pilots have been seen. The table below gives
+the mean CSI of the data cells of such a symbol that have an estimate against
+the true mean SNR in the unit tests (bank 1), and the share of its data cells
+with no estimate.
 
 ======================  =====  =====  ==================  ==================
 Test                    FFT    SNR    Mean CSI error      No estimate
@@ -326,8 +348,8 @@ unchanged, and both keep their values through the reset.
 Because the factor shares its word with a coefficient, a host that writes
 word ``b * 256`` (or ``+ 1``, ``+ 2``) as a sign-extended coefficient (for example a table restored
 by read and write) writes a factor of 0x0000 for a positive tap and 0xFFFF
-for a negative one. The first gives a zero variance, so zero CSI with the
-invalid flag, and the second is taken as 1.0, which removes no bias. The unit cannot tell these
+for a negative one. The first gives a zero variance, so the nominal CSI of
+1.0 with the invalid flag, and the second is taken as 1.0, which removes no bias. The unit cannot tell these
 from intended values (section 8).
 
 The factors of the 6-carrier image, used at 1K and 8K, are listed below,
@@ -379,11 +401,13 @@ registered at s15, the leading one is taken and the rounding term added at
 s16, the carry is folded into the exponent at s17, and the range is applied
 at s18, the last stage:
 
+* a zero variance, where no continual pilot has been taken or the noise
+  factor is zero, gives the nominal 1.0 (0x3C00) and sets the CSI-invalid
+  flag, ahead of the rules below (section 3.5);
 * ``E`` of 31 or more saturates to 0x7BFF (65,504) and sets the CSI-invalid
   flag;
 * ``E`` of 0 or less gives 0x0000, a valid CSI below 2^-14;
-* a zero estimate gives 0x0000, valid;
-* a zero variance gives 0x0000 and sets the CSI-invalid flag (section 3.5);
+* a zero channel estimate gives 0x0000, valid;
 * every cell of a symbol that began with no estimate sets the CSI-invalid
   flag and keeps its value (section 3.5).
 
@@ -429,13 +453,26 @@ nominal figure by the share of the boosted pilots in the signal power.
 3.8 MER
 -------
 
-Each equalized cell of a data, FC or DVB-T symbol gives an error, provided
-the symbol's configuration bank has ``CFG_LDATA`` non-zero. The symbols of
-the acquisition configuration are equalized before the pilot pattern,
-constellation and synchronization are final, and ``bol_cell`` never delivers
-them, so they neither enter the table nor count towards the period. The
-period therefore covers exactly the data, FC and DVB-T symbols that can leave
-the cell port.
+Each equalized cell of a data, FC or DVB-T symbol gives an error when three
+conditions hold. The symbol's configuration bank has ``CFG_LDATA`` non-zero,
+its generation is the channel's current one at s12, and ``ctl_out_en`` was
+high at its first beat. Other symbols neither enter the table nor count
+towards the period. The symbols of the acquisition configuration are
+equalized before the pilot pattern, constellation and synchronization are
+final, and ``bol_cell`` never delivers them. Symbols of the old generation
+that drain after a restart would otherwise fill the sets that the restart
+cleared. A T2 channel held in WAIT_L1 for the FEF phase equalizes symbols of
+a full configuration with ``ctl_out_en`` low, and ``bol_cell`` refuses them
+by the same signal, sampled at the same symbol's first beat. ``ctl_out_en``
+rises a few cycles after a frame start, long before the first symbol of that
+frame reaches the unit. A beat that is between s12 and m3 when
+``ctl_restart`` is high is dropped from the period as well.
+
+One case remains in which a counted symbol does not leave. The symbols of a
+DVB-T partial frame (interface specification, section 3.2.1) are counted,
+because the partial range is decided by ``bol_cell`` from ``gi_part_start``
+pulses that can arrive after the symbol has passed the unit. This is listed
+in the known issues.
 
 A data cell is decided on the square grid of ``CFG_CONST`` with unit average
 power, per axis, by scaling with the square root of the grid energy (Q4.8)
@@ -526,8 +563,8 @@ MER word               32 bits   none        yes         not measured at saturat
 
 The figures are printed by the tests and run with ``make test TEST=<name>``.
 The test thresholds are the unit's own: cell error below -66 dB rms and
-4 LSB peak, CSI within 2^-11 plus 0.2 % relative, with zero and the invalid
-flag exactly where no estimate exists and 0x7BFF with the flag exactly above
+4 LSB peak, CSI within 2^-11 plus 0.2 % relative, with 1.0 (0x3C00) and the
+invalid flag exactly where no estimate exists and 0x7BFF with the flag exactly above
 the range, noise variance within 0.1 dB,
 per-carrier MER median within 0.1 dB, the reciprocal within 2^-16, and the
 mean CSI of the data cells within 0.3 dB of the true mean SNR. In the tests
@@ -613,6 +650,14 @@ eq_mer_snapshot             64QAM, 13 symbols, MER periods of 2 symbols, table r
                             between two reads of the period word; at least one
                             read must span a swap and one meet the swap cycle;
                             a restart must leave every word reading zero
+eq_restart_drain            64QAM, 6 symbols, MER periods of 2 symbols; a fourth
+                            stream sends symbols 0 to 2 with the old generation,
+                            restarts in the middle of symbol 1 and lets the old
+                            generation run to the end of symbol 2, then sends the
+                            stimulus with the new generation. Every new-generation
+                            cell must equal stream A, the first new symbol must be
+                            marked invalid and read -128 in ``eq_stat``, and the
+                            MER set and period word must hold new symbols only
 ==========================  ========================================================
 
 In every test each table read in traffic is placed between two reads of the
@@ -748,11 +793,11 @@ the unit handles as described, not as the interface would suggest.
   computed for that difference. Such an estimate needs a store of one
   residual per continual pilot and is not built.
 * In a symbol that starts with no estimate (section 3.5) every cell carries
-  the invalid flag, the cells below the first continual pilot with zero CSI
-  and the later ones with the running estimate of the symbol's own pilots. A
-  decoder that weights the copies of a bit by CSI, as the L1 decoding of P2
-  symbol 0 does, gives the first cells no weight. No low-SNR test of the
-  first L1 decode after a restart was run.
+  the invalid flag, the cells below the first continual pilot with the
+  nominal CSI of 1.0 and the later ones with the running estimate of the
+  symbol's own pilots. A decoder that weights the copies of a bit by CSI
+  therefore weights the first cells as if at 0 dB, whatever the channel. No
+  low-SNR test of the first L1 decode after a restart was run.
 * Only that first symbol is marked. The next symbols rest on the pilots of
   one to three symbols at 1K and spread further than the accuracy of
   section 3.7 without a mark.
@@ -761,13 +806,16 @@ the unit handles as described, not as the interface would suggest.
 * A restart frees the non-current configuration bank while symbols of the
   old generation may still be in flight (chest specification, section 7).
   An acquisition commit can load that bank at once, and those symbols then
-  take the factor of the new bank's ``CFG_WBANK``.
+  take the factor of the new bank's ``CFG_WBANK``. They update neither the
+  estimate nor the MER sets (sections 3.5 and 3.8), and ``bol_cell`` drops
+  them, so the wrong factor reaches no output.
 * A stopped channel may take Wiener writes while symbols are still in flight.
   Their coefficients change at once and their factor at the next symbol.
 * A factor written as a sign-extended coefficient is 0x0000 or 0xFFFF
-  (section 3.6). Zero gives a zero variance, so every cell then reads zero
-  CSI with the invalid flag. The factor cannot be read back.
-* While a T2 channel waits in WAIT_L1 for the FEF phase, the symbols of a
-  bank with a non-zero ``CFG_LDATA`` are counted in the MER period but never
-  delivered. Counting only symbols whose cells can leave (``ctl_out_en``
-  high) would avoid it.
+  (section 3.6). Zero gives a zero variance, so every cell then reads the
+  nominal CSI of 1.0 with the invalid flag. The factor cannot be read back.
+* The symbols of a DVB-T partial frame are counted in the MER period and
+  update the noise estimate, but ``bol_cell`` drops them (section 3.8).
+* The noise estimate also takes the symbols held in WAIT_L1 with
+  ``ctl_out_en`` low, whose pilot pattern is that of the loaded
+  configuration, so CSI of the first locked symbols rests on them.
