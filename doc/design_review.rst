@@ -372,7 +372,9 @@ words and the definition of CSI.
      - CP carriers are marked in P2 and closing symbols, so L1 cells count as
        noise samples.
      - high
-     - None, outside the change. Known issue.
+     - None, outside the change. Known issue. Without those CPs the L1 cells
+       of acquisition frames have no estimate and read the nominal CSI 1.0
+       with the invalid flag (section 12, R7).
      - none
    * - N3
      - CSI after a restart rests on one residual and spreads by several dB.
@@ -800,7 +802,7 @@ CSI and MER period.
    * - W14
      - Symbols held in WAIT_L1 count in the MER period.
      - medium
-     - None (equalizer specification, section 8). Known issue.
+     - Fixed with section 12, R8 (equalizer specification, section 3.8).
      - none (``mer_carrier_fef_1k`` proposed)
    * - W15
      - 8K, the ring-back P2 symbols can be the first L1 cells.
@@ -833,3 +835,65 @@ CSI and MER period.
      - low
      - Corrected.
      - document check
+
+12 Review of the CSI, Pair and MER Change
+=========================================
+
+This review covered the binary16 CSI with its invalid flag, the marking of
+split Alamouti pairs, the two MER accumulator sets with the period word and
+the causal noise factor. Its findings R7 to R11 are listed below and are
+distinct from R7 to R11 of section 2. The findings of the same review on
+other units are not part of this section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 7 31 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - R7
+     - Cells with no noise estimate read CSI 0x0000, so with no continual
+       pilots in P2 every L1 cell of an acquisition frame gets zero weight in
+       a CSI-weighted decoder. Five texts disagreed.
+     - medium
+     - Such cells read the nominal 1.0 (0x3C00) with the invalid flag, in
+       the RTL and in all texts (equalizer specification, sections 3.5 and
+       3.7). Known issue for the equal weights.
+     - every ``eq_*`` test, ``eq_restart_drain``, ``csi_awgn_1k``
+   * - R8
+     - The MER period and the noise estimate took symbols that never leave:
+       old-generation symbols after a restart, which also reloaded the
+       cleared estimate, WAIT_L1 symbols and DVB-T partial frames.
+     - medium
+     - The generation is compared at s7 and s12, and the MER period takes
+       only symbols with ``ctl_out_en`` high at their first beat (equalizer
+       specification, section 3.8). Partial frames are not fixed. Known
+       issue.
+     - ``eq_restart_drain`` (fails with the generation check removed),
+       ``mer_carrier_1k``, no WAIT_L1 or partial-frame test
+   * - R9
+     - The constellation capture's CSI was described as unsigned Q12.4.
+     - medium
+     - Binary16 in the interface and register specifications, as stored by
+       the capture.
+     - document check against the capture RTL
+   * - R10
+     - The split rule was off by one between two texts, and the odd last
+       cell's mark was unstated in the interface.
+     - low
+     - Seven or more carriers between the cells, and the odd cell's
+       exception stated in both (interface specification, section 3.2).
+     - ``eq_miso_split``; the odd-cell case is modelled but not known to
+       occur in any stimulus
+   * - R11
+     - The outcome of a ``TBL_MER`` read whose first RAM cycle is the swap
+       cycle was ambiguous.
+     - medium
+     - It returns the period complete before the swap (register
+       specification, section 6). Part (a), a ``C_TALIGN`` write, belongs
+       to the guard-interval unit and is not fixed here.
+     - ``eq_mer_snapshot`` (each read in the swap cycle checked against the
+       period word read before it)

@@ -138,7 +138,8 @@ mean CSI of a symbol's data cells matches the mean per-cell SNR of the channel.
 The field is a half-precision floating-point number (IEEE 754 binary16) with
 the sign bit zero, so CSI is ``2^(E - 15) (1 + F / 1024)`` with the exponent
 ``E`` in bits [46:42] and the fraction ``F`` in bits [41:32]. Its relative
-step is 2^-11 (0.004 dB) over the whole range, from 2^-14 (-42.1 dB) to
+step is at most 2^-10 (0.004 dB), so rounding stays within 2^-11 (0.002 dB),
+over the whole range, from 2^-14 (-42.1 dB) to
 65,504 (48.2 dB). A smaller CSI reads 0x0000, which is also the CSI of a zero
 channel estimate. A larger one reads 65,504 (0x7BFF) with the CSI-invalid
 flag of the tag. Subnormals, infinities and NaN never occur.

@@ -456,9 +456,22 @@ Channel estimation, MISO and CSI:
 * The first-frame P2 MER of ``t2_awgn_1k`` lies 3.2 dB below the float
   receiver, and only 0.45 dB of it is attributed (Design Review, section 7,
   N9).
-* While a T2 channel waits in WAIT_L1 for the FEF phase, the symbols of a
-  bank with a non-zero ``CFG_LDATA`` count in the MER period but are never
-  delivered (Design Review, section 11, W14).
+* The symbols of a DVB-T partial frame count in the MER period and update
+  the noise estimate, although the cell mapper drops them, because the
+  partial range is decided after they leave the equalizer (Design Review,
+  section 12, R8). The noise estimate also takes the symbols held in WAIT_L1
+  for the FEF phase, which the MER period now leaves out. No test runs
+  either case (found by reasoning).
+* A cell with no noise estimate reads the nominal CSI of 1.0 with the invalid
+  flag. Where P2 symbols carry no continual pilots, every L1 cell of the
+  acquisition frames and every P2 cell of the first locked frame is such a
+  cell, so a decoder that weights cells by CSI decodes the first L1 with
+  equal weights whatever the channel. No low-SNR L1 decode weighted by CSI
+  was run (Design Review, section 12, R7).
+* The odd last data cell of a MISO symbol leaves marked as split when seven
+  or more carriers lie between it and the symbol's last carrier, although its
+  value is right. The unit model marks it, but no unit stimulus was checked
+  to contain the case.
 * A MISO configuration with a Dx of 32, outside the standard but accepted by
   the registers, wraps the six-bit class spacing to 0 (Design Review,
   section 11, W18).
@@ -479,9 +492,11 @@ Channel estimation, MISO and CSI:
   restart is marked invalid; the following ones rest on 18 to 54 pilots and
   are not marked.
 * After a restart, symbols of the old generation may take the factor of a
-  newly loaded bank. A factor written as a sign-extended coefficient becomes
-  0 (every cell then marked CSI invalid) or is clamped to 1.0, and factors
-  cannot be read back.
+  newly loaded bank. They no longer update the noise estimate or the MER
+  sets and are dropped by the cell mapper, so the factor reaches no output.
+  A factor written as a sign-extended coefficient becomes 0 (every cell then
+  reads 1.0 marked CSI invalid) or is clamped to 1.0, and factors cannot be
+  read back.
 
 Scheduling and implementation:
 
