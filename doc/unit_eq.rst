@@ -176,16 +176,17 @@ estimates, made with the wrong pattern, do not corrupt it. Under a DVB-T
 acquisition configuration the estimate therefore stays empty until firmware
 loads a configuration with ``CFG_LDATA`` set, and the TPS cells of those
 symbols carry the nominal CSI of 1.0 with the CSI-invalid flag (section 3.7).
+A continual pilot below carrier ``3 S`` or above ``K_total - 1 - 4 S`` is
+also left out, with ``S`` the column spacing of the symbol (``CFG_P2DX`` for
+a P2 symbol, ``CFG_DX`` otherwise), because the band-edge rule of the
+interpolator repeats edge columns there and the estimate carries an
+extrapolation error that is not noise.
+
 Only beats of the channel's current generation update the estimate. A symbol
 of the old generation that the channel estimator releases in the drain after
 a restart is compared with ``ctl_gen`` at s7 and leaves the estimate as the
 restart cleared it, so the first symbol of the new generation finds no
-estimate. A continual pilot below
-carrier ``3 S`` or above ``K_total - 1 - 4 S`` is also left out, with ``S``
-the column spacing of the symbol (``CFG_P2DX`` for a P2 symbol, ``CFG_DX``
-otherwise), because the band-edge rule of the interpolator repeats edge
-columns there and the estimate carries an extrapolation error that is not
-noise.
+estimate.
 
 At a continual pilot the residual ``Y - H ref`` is formed in cell units,
 where ``H ref`` is shifted by ``14 + e_c - e_h``, rounded half up and
