@@ -464,15 +464,17 @@ final, and ``bol_cell`` never delivers them. Symbols of the old generation
 that drain after a restart would otherwise fill the sets that the restart
 cleared. A T2 channel held in WAIT_L1 for the FEF phase equalizes symbols of
 a full configuration with ``ctl_out_en`` low, and ``bol_cell`` refuses them
-by the same signal, sampled at the same symbol's first beat. ``ctl_out_en``
-rises a few cycles after a frame start, long before the first symbol of that
-frame reaches the unit. A beat that is between s12 and m3 when
+by the same signal, which it samples at the same symbol's first beat at
+least 20 cycles later. A beat that is between s12 and m3 when
 ``ctl_restart`` is high is dropped from the period as well.
 
-One case remains in which a counted symbol does not leave. The symbols of a
+Two cases remain in which a counted symbol does not leave. ``ctl_out_en``
+rises a few cycles after a frame start, long before the first symbol of that
+frame reaches the unit, but when it falls (a loss of lock or a stop) a
+symbol between the two samples is counted and refused. The symbols of a
 DVB-T partial frame (interface specification, section 3.2.1) are counted,
 because the partial range is decided by ``bol_cell`` from ``gi_part_start``
-pulses that can arrive after the symbol has passed the unit. This is listed
+pulses that can arrive after the symbol has passed the unit. Both are listed
 in the known issues.
 
 A data cell is decided on the square grid of ``CFG_CONST`` with unit average
