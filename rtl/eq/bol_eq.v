@@ -14,6 +14,7 @@ module bol_eq #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [`BOL_BANKS_W-1:0] cfg_banks,
     input wire          ctl_restart,
+    input wire [1:0]    ctl_gen,
 
     input  wire        tbl_req,
     input  wire        tbl_we,
@@ -231,6 +232,13 @@ module bol_eq #(
     end
   endgenerate
 
+  // A beat of an older generation still drains through the pipeline after a
+  // restart. It is compared with the channel's generation where it would
+  // update the noise estimate (s7) or the MER set (s12), and left out there,
+  // so the restart's cleared state belongs to the new generation alone.
+  wire current_s7 = (tag_q[info_q[7][IF_PAR]][JT_GEN_LSB+:GEN_W] == ctl_gen);
+  wire current_s12 = (tag_q[info_q[12][IF_PAR]][JT_GEN_LSB+:GEN_W] == ctl_gen);
+
   // ==========================================================================
   // s0 to s18: cell datapath
   // ==========================================================================
@@ -319,6 +327,7 @@ module bol_eq #(
       .parity_s6      (info_q[6][IF_PAR]),
       .valid_s6       (v_q[6]),
       .valid_s7       (v_q[7]),
+      .current_s7     (current_s7),
       .valid_s14      (v_q[14]),
       .first_s6       (info_q[6][IF_FIRST]),
       .first_s14      (info_q[14][IF_FIRST]),
@@ -356,7 +365,7 @@ module bol_eq #(
       .in_k       (info_q[12][IF_K+:K_W]),
       .in_first   (info_q[12][IF_FIRST]),
       .in_last    (info_q[12][IF_LAST]),
-      .in_count   (info_q[12][IF_COUNT]),
+      .in_count   (info_q[12][IF_COUNT] && current_s12),
       .in_const   (info_q[12][IF_CONST+:CFG_CONST_W]),
       .tbl_req    (tbl_req),
       .tbl_we     (tbl_we),

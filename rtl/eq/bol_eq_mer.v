@@ -169,7 +169,7 @@ module bol_eq_mer #(
     k_m2     <= k_m1;
     first_m2 <= first_m1;
     last_m2  <= last_m1;
-    count_m2 <= count_m1;
+    count_m2 <= count_m1 && !mer_clear;
   end
 
   // ==========================================================================
@@ -190,7 +190,7 @@ module bol_eq_mer #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) v_m3 <= 1'b0;
-    else v_m3 <= v_m2 && count_m2;
+    else v_m3 <= v_m2 && count_m2 && !mer_clear;
   end
 
   always @(posedge clk) begin

@@ -37,6 +37,7 @@ module bol_eq_nv (
     // symbol boundaries and exponents
     input wire              valid_s6,
     input wire              valid_s7,
+    input wire              current_s7,
     input wire              valid_s14,
     input wire              first_s6,
     input wire              first_s14,
@@ -267,8 +268,8 @@ module bol_eq_nv (
           nv_sym_q <= nv_rescaled;
         end
       end
-      update_s8 <= valid_s7 && pilot_s7;
-      load_s8   <= valid_s7 && pilot_s7 && nv_init_q;
+      update_s8 <= valid_s7 && current_s7 && pilot_s7;
+      load_s8   <= valid_s7 && current_s7 && pilot_s7 && nv_init_q;
       if (update_s8) begin
         nv_init_q <= 1'b0;
         if (!(&nv_count_q)) nv_count_q <= nv_count_q + 1'b1;
@@ -276,7 +277,7 @@ module bol_eq_nv (
         else nv_q <= nv_q + nv_step[NV_W-1:0];
         // A symbol that began with no estimate takes its own continual
         // pilots as they pass, so only the cells ahead of its first one
-        // carry full-scale CSI.
+        // carry the nominal CSI.
         if (nv_track_q) begin
           if (load_s8) nv_sym_q <= nv_diff_s8[NV_W-1:0];
           else nv_sym_q <= nv_q + nv_step[NV_W-1:0];
@@ -321,6 +322,7 @@ module bol_eq_nv (
   localparam EXP16_W = 11;
   localparam [4:0] EXP16_MAX = 5'd30;
   localparam [15:0] CSI_MAX = 16'h7BFF;
+  localparam [15:0] CSI_NOMINAL = 16'h3C00;
 
   // bits 34 to 22 hold the leading one, the fraction and the rounding bit
   /* verilator lint_off UNUSEDSIGNAL */
@@ -387,7 +389,11 @@ module bol_eq_nv (
 
   always @(posedge clk) begin
     csi_invalid_s18 <= csi_none_s17 || csi_track_s17 || (!csi_zero_s17 && csi_over_s17);
-    if (csi_none_s17 || csi_zero_s17 || csi_under_s17) csi_s18 <= {CSI_W{1'b0}};
+    // A cell with no noise estimate reads 1.0, flagged, so that a decoder
+    // weighting by CSI still gives the L1 cells of acquisition frames equal
+    // weight rather than none.
+    if (csi_none_s17) csi_s18 <= CSI_NOMINAL;
+    else if (csi_zero_s17 || csi_under_s17) csi_s18 <= {CSI_W{1'b0}};
     else if (csi_over_s17) csi_s18 <= CSI_MAX;
     else csi_s18 <= {1'b0, csi_exp_s17[4:0], csi_frac_s17};
   end

@@ -605,6 +605,7 @@ module bol_demod #(
           .ctl_vec    (ctl_vec),
           .cfg_banks  (cfg_banks),
           .ctl_restart(ctl_restart),
+          .ctl_gen    (ctl_gen),
           .tbl_req    (tbl_req[ch]),
           .tbl_we     (tbl_we),
           .tbl_id     (tbl_id),

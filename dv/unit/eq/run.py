@@ -38,6 +38,7 @@ def decide(x, const):
 
 QUEUE_GAP = 7
 HALF_MAX, HALF_MIN = 65504.0, 2.0**-14
+CSI_NOMINAL = 0x3C00
 
 
 def half_value(words):
@@ -339,11 +340,43 @@ def parse(path):
             current = streams.setdefault(parts[1], {"O": [], "R": [], "V": []})
             continue
         key = parts[0]
-        if key in ("M", "N", "S", "T", "W", "Q", "X", "Z"):
+        if key in ("M", "N", "S", "T", "W", "Q", "X", "Z", "E", "F"):
             streams.setdefault(key, []).append([int(v) for v in parts[1:]])
         else:
             current[key].append([int(v) for v in parts[1:]])
     return streams
+
+
+def check_drain(res, symbols, args, ktot, period, complete):
+    """Stream D: symbols of the old generation equalized after a restart
+    must leave the new generation's noise estimate and MER sets as the
+    restart left them, so the new generation leaves exactly as stream A did
+    from reset."""
+    failures = []
+    if "D" not in res:
+        return ["stream D: no output"]
+    rows_a = np.array(res["A"]["O"])
+    rows_d = np.array(res["D"]["O"])
+    if rows_d.shape != rows_a.shape:
+        return [f"stream D: {len(rows_d)} new-generation cells out of {len(rows_a)}"]
+    first = rows_d[:ktot]
+    differ = int(np.sum(np.any(rows_d != rows_a, axis=1)))
+    marks = [row[0] == -128 for row in res["D"]["V"]]
+    exact = period_words(rows_d, symbols, args, ktot, period)
+    table = np.array([row[1] for row in res["E"]])
+    word = res["F"][0][0]
+    table_ok = word == (complete | period << 16) and np.array_equal(table, exact[complete - 1])
+    print(f"FIGURE eq restart drain: first new-generation symbol {int(first[:, 9].sum())} of "
+          f"{ktot} cells marked CSI invalid, no-estimate mark {marks[0]}, {differ} cells "
+          f"differing from stream A (target 0), period word {word:#x} (expected "
+          f"{complete | period << 16:#x}), MER set of new-generation symbols only {table_ok}")
+    if not np.all(first[:, 9] == 1) or not marks[0]:
+        failures.append("stream D: first new-generation symbol not marked as resting on no estimate")
+    if differ:
+        failures.append(f"stream D: {differ} new-generation cells differ from stream A")
+    if not table_ok:
+        failures.append("stream D: MER set or period word holds old-generation symbols")
+    return failures
 
 
 def main():
@@ -376,6 +409,8 @@ def main():
     parser.add_argument("--p2-symbol", type=int, default=-1, help="symbol sent as a P2 symbol")
     parser.add_argument("--read-gap", type=int, default=39,
                         help="longest idle gap of the table reader in traffic, cycles")
+    parser.add_argument("--drain", action="store_true",
+                        help="stream D: a restart while old-generation symbols are equalized")
     parser.add_argument("--mer-period", type=int, default=0,
                         help="counted symbols of a MER period, all of them if zero")
     parser.add_argument("--amp-sp", type=float, default=None,
@@ -429,7 +464,7 @@ def main():
            f"+miso={int(args.miso)}", f"+wbank={args.wbank}", f"+factor_data={args.factor}",
            f"+factor_p2={args.factor_p2}", f"+factor_written={written}",
            f"+causal={args.causal}", f"+factor_causal={args.factor_causal}",
-           f"+nf_data={args.nf_data}",
+           f"+nf_data={args.nf_data}", f"+drain={int(args.drain)}",
            f"+p2dx={P2_SPACING}", f"+read_gap={args.read_gap}", f"+dx={WIENER_DX if args.wiener else 12}"]
     if args.verilator:
         cmd.insert(1, "--verilator")
@@ -476,8 +511,8 @@ def main():
               f"peak {peak:.2f} LSB (target -66 dB, 2 LSB rms, peak 4 LSB)")
         if rms > -66 or peak > 4 or not sat_ok:
             failures.append(f"stream {name}: cell error rms {rms:.1f} dB peak {peak:.2f} LSB sat {sat_ok}")
-        # CSI: binary16 within its rounding of the float value, zero and
-        # marked invalid without an estimate, 0x7BFF and marked above the
+        # CSI: binary16 within its rounding of the float value, 1.0 (0x3C00)
+        # and marked invalid without an estimate, 0x7BFF and marked above the
         # range, zero below it
         csi_word = rows[:, 3]
         csi_rtl = half_value(csi_word)
@@ -504,8 +539,8 @@ def main():
         if not np.all(invalid[track]):
             failures.append(f"stream {name}: {int(np.sum(~invalid[track]))} cells of a symbol "
                             f"without an estimate not marked invalid")
-        if not (np.all(csi_word[none] == 0) and np.all(invalid[none])):
-            failures.append(f"stream {name}: CSI without an estimate not zero and invalid")
+        if not (np.all(csi_word[none] == CSI_NOMINAL) and np.all(invalid[none])):
+            failures.append(f"stream {name}: CSI without an estimate not 0x3C00 and invalid")
         if not (np.all(csi_word[over] == 0x7BFF) and np.all(invalid[over])):
             failures.append(f"stream {name}: CSI above the range not 0x7BFF and invalid")
         if not (np.all(csi_word[zero | tiny] == 0)):
@@ -531,9 +566,9 @@ def main():
         # the first symbol after the reset follows its own continual pilots;
         # its figure is printed, the limit applies from csi_first on
         data = symbols[0]["cls"] == CLS_DATA
-        valid = data & (csi_rtl[0] > 0)
+        valid = data & ~np.isnan(csi[0])
         first = 10 * np.log10(np.mean(csi_rtl[0][valid]) / np.mean(symbols[0]["snr"][valid]))
-        marked = np.mean(csi_rtl[0][data] == 0)
+        marked = np.mean(np.isnan(csi[0][data]))
         print(f"FIGURE eq mean CSI vs true SNR of symbol 0 (no estimate at its start, every "
               f"cell marked invalid) {first:+.3f} dB over its data cells with an estimate, "
               f"{marked:.1%} of its data cells with none")
@@ -613,6 +648,8 @@ def main():
     # a test of short periods must meet the swap itself
     if args.mer_period and (swaps == 0 or res["X"][0][0] == 0):
         failures.append("no table read across a swap or in the swap cycle")
+    if args.drain:
+        failures += check_drain(res, symbols, args, ktot, period, complete)
     beats_n, cycles = res["T"][0]
     print(f"FIGURE eq throughput {cycles / beats_n:.2f} cycles a cell (target 4 or fewer)")
     if cycles / beats_n > 4:

@@ -19,6 +19,7 @@ module tb_eq;
   reg  [CTL_W-1:0]       ctl_vec;
   reg  [2*CFG_W-1:0]     cfg_banks;
   reg                    ctl_restart = 1'b0;
+  reg  [GEN_W-1:0]       ctl_gen = '0;
   reg                    tbl_req = 1'b0;
   reg                    tbl_we = 1'b0;
   reg  [TBL_ID_W-1:0]    tbl_id = TBL_MER;
@@ -53,6 +54,7 @@ module tb_eq;
       .ctl_vec    (ctl_vec),
       .cfg_banks  (cfg_banks),
       .ctl_restart(ctl_restart),
+      .ctl_gen    (ctl_gen),
       .tbl_req    (tbl_req),
       .tbl_we     (tbl_we),
       .tbl_id     (tbl_id),
@@ -97,7 +99,7 @@ module tb_eq;
   // ==========================================================================
   reg [159:0] stim[0:MAX_BEATS-1];
   integer n_beats, k_total, constel, nvsh, mern, seed, valid_pct, ready_pct, miso;
-  integer read_gap, causal, factor_causal, nf_data;
+  integer read_gap, causal, factor_causal, nf_data, drain;
   integer wbank, factor_data, factor_p2, factor_written, spacing, p2_spacing;
   integer out_fd;
   string stim_path, out_path;
@@ -115,10 +117,12 @@ module tb_eq;
   // Drivers
   // ==========================================================================
   integer beat_index = 0;
+  integer beat_limit = 0;
+  reg [GEN_W-1:0] drive_gen = '0;
   reg driving = 1'b0;
   reg random_valid = 1'b1;
 
-  function [JT_W-1:0] make_tag(input [159:0] value);
+  function [JT_W-1:0] make_tag(input [159:0] value, input [GEN_W-1:0] gen);
     reg [JT_W-1:0] tag;
     begin
       tag = '0;
@@ -126,13 +130,14 @@ module tb_eq;
       tag[JT_STYPE_LSB+:STYPE_W] = value[116:114];
       tag[JT_SYM_LSB+:SYM_W] = value[127:117];
       tag[JT_BANK_LSB] = value[113];
+      tag[JT_GEN_LSB+:GEN_W] = gen;
       make_tag = tag;
     end
   endfunction
 
   always @(*) begin
     beat   = stim[beat_index];
-    ce_tag = make_tag(stim[beat_index]);
+    ce_tag = make_tag(stim[beat_index], drive_gen);
   end
 
   always @(posedge clk) begin
@@ -143,7 +148,7 @@ module tb_eq;
     if (!driving) ce_valid <= 1'b0;
     else if (ce_valid && !ce_ready) ce_valid <= 1'b1;
     else begin
-      if ((ce_valid && ce_ready ? beat_index + 1 : beat_index) >= n_beats) ce_valid <= 1'b0;
+      if ((ce_valid && ce_ready ? beat_index + 1 : beat_index) >= beat_limit) ce_valid <= 1'b0;
       else ce_valid <= !random_valid || ($urandom % 100 < valid_pct);
     end
   end
@@ -156,12 +161,15 @@ module tb_eq;
   // ==========================================================================
   integer n_out = 0;
   reg logging = 1'b0;
+  reg log_current = 1'b0;
+  reg [GEN_W-1:0] log_gen = '0;
+  wire log_beat = logging && (!log_current || (eq_tag[JT_GEN_LSB+:GEN_W] == log_gen));
   always @(posedge clk) begin
     if (rst_n && eq_valid && eq_ready) begin
-      if (logging)
+      if (log_beat)
         $fwrite(out_fd, "O %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", eq_k, eq_re, eq_im, eq_csi,
                 eq_cls, eq_first, eq_last, eq_tag[JT_SYM_LSB+:SYM_W], eq_split, eq_csi_invalid);
-      if (logging && eq_first) $fwrite(out_fd, "V %0d\n", stat_exp);
+      if (log_beat && eq_first) $fwrite(out_fd, "V %0d\n", stat_exp);
       n_out <= n_out + 1;
     end
   end
@@ -270,6 +278,7 @@ module tb_eq;
   task automatic run_stream(input bit log_it);
     begin
       beat_index = 0;
+      beat_limit = n_beats;
       n_out = 0;
       logging = log_it;
       driving = 1'b1;
@@ -304,6 +313,7 @@ module tb_eq;
     if (!$value$plusargs("factor_data=%d", factor_data)) factor_data = 32768;
     if (!$value$plusargs("factor_p2=%d", factor_p2)) factor_p2 = 32768;
     if (!$value$plusargs("factor_written=%d", factor_written)) factor_written = factor_data;
+    if (!$value$plusargs("drain=%d", drain)) drain = 0;
     $readmemh(stim_path, stim);
     out_fd = $fopen(out_path, "w");
 
@@ -371,6 +381,7 @@ module tb_eq;
     // stream B, cut by a reset in mid-traffic
     driving = 1'b1;
     beat_index = 0;
+    beat_limit = n_beats;
     reader_on = 1'b1;
     while (beat_index < n_beats / 2) @(posedge clk);
     reader_on = 1'b0;
@@ -412,6 +423,53 @@ module tb_eq;
     $fwrite(out_fd, "Q %0d\n", word);
     $fwrite(out_fd, "W %0d\n", max_wait);
     $fwrite(out_fd, "X %0d\n", swap_reads);
+
+    // Stream D: a restart while symbols of the old generation are still
+    // being equalized. The first symbols are sent again with the old
+    // generation, the restart comes in the middle of symbol 1, and the old
+    // generation runs on to the end of symbol 2 as the channel estimator
+    // releases it in the drain. The new generation then sends the whole
+    // stimulus and must leave as stream A did from reset.
+    if (drain != 0) begin
+      #1 rst_n = 1'b0;
+      tbl_req = 1'b0;
+      repeat (3) @(posedge clk);
+      #1 rst_n = 1'b1;
+      $fwrite(out_fd, "P D\n");
+      random_valid = 1'b1;
+      random_ready = 1'b1;
+      ctl_gen = '0;
+      log_gen = 1;
+      @(negedge clk);
+      drive_gen = '0;
+      beat_index = 0;
+      beat_limit = 3 * k_total;
+      n_out = 0;
+      logging = 1'b1;
+      log_current = 1'b1;
+      driving = 1'b1;
+      while (beat_index < k_total + k_total / 2) @(posedge clk);
+      ctl_restart <= 1'b1;
+      ctl_gen <= ctl_gen + 1'b1;
+      @(posedge clk);
+      ctl_restart <= 1'b0;
+      while (beat_index < beat_limit) @(posedge clk);
+      @(negedge clk);
+      drive_gen = ctl_gen;
+      beat_index = 0;
+      beat_limit = n_beats;
+      while (n_out < 3 * k_total + n_beats) @(posedge clk);
+      driving = 1'b0;
+      logging = 1'b0;
+      log_current = 1'b0;
+      repeat (40) @(posedge clk);
+      for (i = 0; i < k_total; i = i + 1) begin
+        table_read(i, word);
+        $fwrite(out_fd, "E %0d %0d\n", i, word);
+      end
+      table_read(PERIOD_WORD, word);
+      $fwrite(out_fd, "F %0d\n", word);
+    end
     $fclose(out_fd);
     $display("tb_eq: stream done, %0d cycles", cycle);
     $finish;
