@@ -15,6 +15,7 @@ module bol_eq #(
     input wire [`BOL_BANKS_W-1:0] cfg_banks,
     input wire          ctl_restart,
     input wire [1:0]    ctl_gen,
+    input wire          ctl_out_en,
 
     input  wire        tbl_req,
     input  wire        tbl_we,
@@ -138,6 +139,21 @@ module bol_eq #(
     if (accept && ce_first) tag_q[par_next] <= ce_tag;
   end
 
+  // Output enable is sampled at the first beat, as bol_cell samples it for
+  // the same symbol, so a symbol held back in WAIT_L1 stays out of the MER
+  // period. The noise estimate still takes it, because its pilot pattern is
+  // that of the loaded configuration.
+  reg sym_out_q[0:1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_out_q[0] <= 1'b0;
+      sym_out_q[1] <= 1'b0;
+    end else if (accept && ce_first) begin
+      sym_out_q[par_next] <= ctl_out_en;
+    end
+  end
+
   // ==========================================================================
   // Input queue and Alamouti pairs
   // ==========================================================================
@@ -238,6 +254,7 @@ module bol_eq #(
   // so the restart's cleared state belongs to the new generation alone.
   wire current_s7 = (tag_q[info_q[7][IF_PAR]][JT_GEN_LSB+:GEN_W] == ctl_gen);
   wire current_s12 = (tag_q[info_q[12][IF_PAR]][JT_GEN_LSB+:GEN_W] == ctl_gen);
+  wire count_s12 = info_q[12][IF_COUNT] && current_s12 && sym_out_q[info_q[12][IF_PAR]];
 
   // ==========================================================================
   // s0 to s18: cell datapath
@@ -365,7 +382,7 @@ module bol_eq #(
       .in_k       (info_q[12][IF_K+:K_W]),
       .in_first   (info_q[12][IF_FIRST]),
       .in_last    (info_q[12][IF_LAST]),
-      .in_count   (info_q[12][IF_COUNT] && current_s12),
+      .in_count   (count_s12),
       .in_const   (info_q[12][IF_CONST+:CFG_CONST_W]),
       .tbl_req    (tbl_req),
       .tbl_we     (tbl_we),

@@ -606,6 +606,7 @@ module bol_demod #(
           .cfg_banks  (cfg_banks),
           .ctl_restart(ctl_restart),
           .ctl_gen    (ctl_gen),
+          .ctl_out_en (ctl_out_en),
           .tbl_req    (tbl_req[ch]),
           .tbl_we     (tbl_we),
           .tbl_id     (tbl_id),

@@ -55,6 +55,7 @@ module tb_eq;
       .cfg_banks  (cfg_banks),
       .ctl_restart(ctl_restart),
       .ctl_gen    (ctl_gen),
+      .ctl_out_en (1'b1),
       .tbl_req    (tbl_req),
       .tbl_we     (tbl_we),
       .tbl_id     (tbl_id),
