@@ -102,6 +102,11 @@ def split_cells(cls):
     for a, b in sent_pairs(cls):
         if b - a - 1 >= QUEUE_GAP:
             mark[a] = mark[b] = True
+    # An odd last cell leaves marked when the queue fills before the
+    # symbol's last carrier arrives, although its SISO value is right.
+    data = np.nonzero(cls == CLS_DATA)[0]
+    if len(data) % 2 and len(cls) - 1 - data[-1] - 1 >= QUEUE_GAP:
+        mark[data[-1]] = True
     return mark
 
 
@@ -625,10 +630,12 @@ def main():
     if res["Z"][0][0] != 0:
         failures.append(f"{res['Z'][0][0]} nonzero MER table reads after a restart")
     exact = period_words(np.array(res["A"]["O"]), symbols, args, ktot, period)
-    bad, swaps, periods_seen = 0, 0, set()
-    for addr, data, before, after in res["A"]["R"]:
+    # A read whose RAM cycle is the swap cycle returns the period complete
+    # before the swap, the one that the period word read before it names.
+    bad, swaps, periods_seen, swap_cycle_bad = 0, 0, set(), 0
+    for addr, data, before, after, in_swap in res["A"]["R"]:
         allowed = set()
-        for word in {before, after}:
+        for word in ({before} if in_swap else {before, after}):
             number, length = word & 0xFFFF, word >> 16
             if number == 0:
                 allowed.add(0 if length == 0 else -1)
@@ -639,10 +646,12 @@ def main():
                 allowed.add(-1)
         swaps += before != after
         bad += data not in allowed
+        swap_cycle_bad += bool(in_swap) and data not in allowed
     print(f"FIGURE eq table reads in traffic {len(res['A']['R'])}, {swaps} across a swap, "
           f"{res['X'][0][0]} in the swap cycle, {res['Z'][0][0]} nonzero after a restart, "
           f"periods seen {sorted(periods_seen)}, {bad} not a word of the period read beside "
-          f"them (target 0), longest wait {res['W'][0][0]} cycles (limit 64)")
+          f"them (target 0), {swap_cycle_bad} reads in the swap cycle not of the period read "
+          f"before them (target 0), longest wait {res['W'][0][0]} cycles (limit 64)")
     if bad or res["W"][0][0] > 64 or not res["A"]["R"]:
         failures.append(f"table reads in traffic: {bad} not of a complete period")
     # a test of short periods must meet the swap itself

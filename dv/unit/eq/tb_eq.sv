@@ -205,16 +205,19 @@ module tb_eq;
   integer max_wait = 0;
   always @(posedge clk) begin : reader
     reg [31:0] data, period_before, period_after;
-    integer addr;
+    integer addr, swaps_before;
     if (reader_on && !tbl_req) begin
       addr = $urandom % k_total;
       table_read(PERIOD_WORD, period_before);
       if (wait_cycles > max_wait) max_wait = wait_cycles;
+      swaps_before = swap_reads;
       table_read(addr, data);
       if (wait_cycles > max_wait) max_wait = wait_cycles;
       table_read(PERIOD_WORD, period_after);
       if (wait_cycles > max_wait) max_wait = wait_cycles;
-      if (logging) $fwrite(out_fd, "R %0d %0d %0d %0d\n", addr, data, period_before, period_after);
+      if (logging)
+        $fwrite(out_fd, "R %0d %0d %0d %0d %0d\n", addr, data, period_before, period_after,
+                swap_reads != swaps_before);
       repeat ($urandom % (read_gap + 1)) @(posedge clk);
     end
   end
