@@ -390,8 +390,8 @@ Id    Name              Words             Layout
                         - 1)              word n = bin n of the job, Q [31:16], I [15:0]
 10    ``TBL_CON_CAP``   2^(MAX_FFT_LOG2   constellation capture, read only at select 4,
                         - 1)              cell n in words 2n (Q [31:16], I [15:0]) and
-                                          2n + 1 (carrier [31:16], CSI [15:0] as on the
-                                          cell port)
+                                          2n + 1 (carrier [31:16], CSI [15:0], binary16
+                                          as on the cell port)
 11    ``TBL_CPL``       2^(MAX_FFT_LOG2   continual-pilot lists, word b * 2^(MAX_FFT_LOG2 - 5)
                         - 4)              + i is entry i of the list of configuration bank
                                           b, carrier [14:0], END [15]
@@ -564,6 +564,10 @@ Bank load at a frame start after a list write  the configuration and its list ta
                                                complete in its first RAM cycle; the period
                                                word read before and after the carriers shows
                                                the swap (equalizer specification, 3.8)
+``TBL_MER`` read whose first RAM cycle is the  the read returns the word of the period
+cycle of the swap                              complete before the swap, the one named by a
+                                               period word read before it; that set starts
+                                               accumulating only in the next cycle
 ``TBL_MER`` read and a channel restart         a read whose first RAM cycle follows the
                                                restart returns zero
 Capture read and a capture that starts in its  refused with ``pslverr``, the capture runs

@@ -14,6 +14,8 @@ module bol_eq #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [`BOL_BANKS_W-1:0] cfg_banks,
     input wire          ctl_restart,
+    input wire [1:0]    ctl_gen,
+    input wire          ctl_out_en,
 
     input  wire        tbl_req,
     input  wire        tbl_we,
@@ -137,6 +139,21 @@ module bol_eq #(
     if (accept && ce_first) tag_q[par_next] <= ce_tag;
   end
 
+  // Output enable is sampled at the first beat, as bol_cell samples it for
+  // the same symbol, so a symbol held back in WAIT_L1 stays out of the MER
+  // period. The noise estimate still takes it, because its pilot pattern is
+  // that of the loaded configuration.
+  reg sym_out_q[0:1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_out_q[0] <= 1'b0;
+      sym_out_q[1] <= 1'b0;
+    end else if (accept && ce_first) begin
+      sym_out_q[par_next] <= ctl_out_en;
+    end
+  end
+
   // ==========================================================================
   // Input queue and Alamouti pairs
   // ==========================================================================
@@ -231,6 +248,14 @@ module bol_eq #(
     end
   endgenerate
 
+  // A beat of an older generation still drains through the pipeline after a
+  // restart. It is compared with the channel's generation where it would
+  // update the noise estimate (s7) or the MER set (s12), and left out there,
+  // so the restart's cleared state belongs to the new generation alone.
+  wire current_s7 = (tag_q[info_q[7][IF_PAR]][JT_GEN_LSB+:GEN_W] == ctl_gen);
+  wire current_s12 = (tag_q[info_q[12][IF_PAR]][JT_GEN_LSB+:GEN_W] == ctl_gen);
+  wire count_s12 = info_q[12][IF_COUNT] && current_s12 && sym_out_q[info_q[12][IF_PAR]];
+
   // ==========================================================================
   // s0 to s18: cell datapath
   // ==========================================================================
@@ -319,6 +344,7 @@ module bol_eq #(
       .parity_s6      (info_q[6][IF_PAR]),
       .valid_s6       (v_q[6]),
       .valid_s7       (v_q[7]),
+      .current_s7     (current_s7),
       .valid_s14      (v_q[14]),
       .first_s6       (info_q[6][IF_FIRST]),
       .first_s14      (info_q[14][IF_FIRST]),
@@ -356,7 +382,7 @@ module bol_eq #(
       .in_k       (info_q[12][IF_K+:K_W]),
       .in_first   (info_q[12][IF_FIRST]),
       .in_last    (info_q[12][IF_LAST]),
-      .in_count   (info_q[12][IF_COUNT]),
+      .in_count   (count_s12),
       .in_const   (info_q[12][IF_CONST+:CFG_CONST_W]),
       .tbl_req    (tbl_req),
       .tbl_we     (tbl_we),
