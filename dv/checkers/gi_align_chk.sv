@@ -14,7 +14,8 @@ module gi_align_chk (
     input wire [11:0] len_q,
     input wire [11:0] sym,
     input wire        frame_go,
-    input wire        part
+    input wire        part,
+    input wire        cut
 );
 
   localparam [1:0] A_IDLE = 2'd0;
@@ -44,6 +45,10 @@ module gi_align_chk (
   a_part_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) part |-> aligned && (pos_q != 12'd0));
 
+  // a cut onto position 0 starts no partial frame
+  a_cut_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) cut |-> aligned && (pos_q == 12'd0) && !part);
+
   a_part_taken :
   assert property (@(posedge clk) disable iff (!rst_n) part && frame_go |=> !part);
 
@@ -62,5 +67,6 @@ bind bol_gi_align gi_align_chk u_gi_align_chk (
     .len_q      (len_q),
     .sym        (sym),
     .frame_go   (frame_go),
-    .part       (part)
+    .part       (part),
+    .cut        (cut)
 );

@@ -21,6 +21,7 @@ module bol_gi_align (
     output reg                aligned,
     output wire               at_zero,
     output reg                part,
+    output reg                cut,
     output reg  [       11:0] pos_q,
     output reg                refused,
     input  wire               sp_valid,
@@ -121,6 +122,7 @@ module bol_gi_align (
       pos_q      <= {POS_BITS{1'b0}};
       aligned    <= 1'b0;
       refused    <= 1'b0;
+      cut        <= 1'b0;
     end else if (ctl_restart) begin
       // a request still waiting names symbols of the timing that ends here
       st_q       <= A_IDLE;
@@ -131,7 +133,10 @@ module bol_gi_align (
       pos_q      <= {POS_BITS{1'b0}};
       mark_q     <= 1'b0;
       part       <= 1'b0;
+      cut        <= 1'b0;
     end else begin
+      cut <= 1'b0;
+
       if (req_seq != seq_seen_q) begin
         seq_seen_q <= req_seq;
         pend_q     <= 1'b1;
@@ -177,6 +182,9 @@ module bol_gi_align (
           aligned <= 1'b1;
           // a position that disagrees ends the frame in progress at once
           part    <= aligned && (rem_q != {POS_BITS{1'b0}}) && (part || (rem_q != pos_q));
+          // A move onto position 0 starts a locked frame with no partial
+          // frame between, so the frame it cuts short is marked here.
+          cut     <= aligned && (rem_q == {POS_BITS{1'b0}}) && (pos_q != {POS_BITS{1'b0}});
         end
       endcase
 

@@ -213,6 +213,7 @@ module bol_gi_win #(
   wire al_zero;
   wire al_refused;
   wire al_part;
+  wire al_cut;
   wire [11:0] al_pos;
   wire dvbt_align = lk_dvbt_q && al_aligned && al_zero && !here_q;
   wire phase_now = lk_dvbt_q && !al_aligned && sp_pend_q;
@@ -394,7 +395,9 @@ module bol_gi_win #(
       end
 
       // discontinuity, cleared by the first accepted job
-      if (skip || fef_cancel || (phase_take && (sp_phase_q != 2'd0)) || (go_start && al_part)) disc_q <= 1'b1;
+      if (skip || fef_cancel || (phase_take && (sp_phase_q != 2'd0)) || (go_start && al_part)
+          || al_cut)
+        disc_q <= 1'b1;
       else if (job_fire) disc_q <= 1'b0;
 
       // P1 gate
@@ -601,6 +604,7 @@ module bol_gi_win #(
       .aligned    (al_aligned),
       .at_zero    (al_zero),
       .part       (al_part),
+      .cut        (al_cut),
       .pos_q      (al_pos),
       .refused    (al_refused),
       .sp_valid   (sp_valid),

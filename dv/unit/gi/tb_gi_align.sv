@@ -237,6 +237,65 @@ module tb_gi_align;
     end
   endtask
 
+  // a write that gives the next symbol position 0 cuts the frame short
+  // with no partial frame, and that symbol carries JT_DISC
+  task automatic move_zero();
+    integer am, jz, k;
+    if (got_sym[n_got-1] == LFRAME - 1) wait_jobs(1);
+    am = n_got - 1;
+    talign(got_frm[am], got_sym[am], LFRAME - 1);
+    wait_jobs(LFRAME + 2);
+    jz = am + 1;
+    if (got_sym[jz] != 0 || got_frm[jz] != got_frm[am] + 8'd1)
+      fail($sformatf("cut to 0: job %0d frame %0d symbol %0d after frame %0d symbol %0d", jz,
+                     got_frm[jz], got_sym[jz], got_frm[am], got_sym[am]));
+    if (!got_disc[jz]) fail("cut to 0: no JT_DISC on the first symbol of the new frame");
+    if (!got_fs[jz]) fail("cut to 0: no frame start pulse");
+    for (k = jz; k < n_got; k = k + 1) begin
+      if (got_ps[k]) fail($sformatf("cut to 0: partial-frame pulse at job %0d", k));
+      if (k > jz && got_disc[k]) fail($sformatf("cut to 0: JT_DISC on job %0d", k));
+    end
+    check_aligned(jz, n_got - 1, jz, 0, "cut to 0");
+    $display("INFO cut to 0: frame %0d left %0d symbols", got_frm[am], got_sym[am] + 1);
+  endtask
+
+  // A write whose SEQ change is seen in the cycle that starts a frame at
+  // position 0 of the old alignment, or late cycles after it, applies to
+  // that frame's first symbol. The frame start is already given, so a locked
+  // frame with no symbol comes before the partial frame.
+  task automatic move_at_start(input integer late, input integer delta);
+    integer am, jp, js, k;
+    while (got_sym[n_got-1] != LFRAME - 1) @(posedge clk);
+    am = n_got - 1;
+    do @(negedge clk); while (!(dut.go_start && dut.dvbt_align));
+    repeat (late) @(negedge clk);
+    ctl_vec[CTL_TALIGN_SYM_LSB+:12] = got_sym[am];
+    ctl_vec[CTL_TALIGN_FRM_LSB+:8]  = got_frm[am];
+    ctl_vec[CTL_TALIGN_POS_LSB+:11] = (LFRAME - 1 + delta) % LFRAME;
+    ctl_vec[CTL_TALIGN_SEQ_LSB]     = ~ctl_vec[CTL_TALIGN_SEQ_LSB];
+    wait_jobs(2 * LFRAME + 2);
+    jp = am + 1;
+    if (got_sym[jp] != delta || got_frm[jp] != got_frm[am] + 8'd2)
+      fail($sformatf("write at start +%0d: job %0d frame %0d symbol %0d after frame %0d", late,
+                     jp, got_frm[jp], got_sym[jp], got_frm[am]));
+    if (!got_fs[jp]) fail($sformatf("write at start +%0d: no frame start for the empty frame", late));
+    if (!got_ps[jp] || got_psf[jp] != got_frm[jp])
+      fail($sformatf("write at start +%0d: no partial-frame pulse for frame %0d", late,
+                     got_frm[jp]));
+    if (!got_disc[jp]) fail($sformatf("write at start +%0d: no JT_DISC on the partial frame", late));
+    js = first_start(jp + 1);
+    if (js < 0) fail($sformatf("write at start +%0d: no complete frame after", late));
+    else begin
+      if (js - jp != LFRAME - delta)
+        fail($sformatf("write at start +%0d: partial frame of %0d jobs", late, js - jp));
+      for (k = jp + 1; k < js; k = k + 1)
+        if (got_fs[k] || got_ps[k]) fail($sformatf("write at start +%0d: pulse at job %0d", late, k));
+      check_aligned(js, n_got - 1, jp, delta, $sformatf("write at start +%0d", late));
+    end
+    $display("INFO write at start +%0d: empty locked frame %0d, partial frame %0d of %0d jobs",
+             late, got_frm[am] + 8'd1, got_frm[jp], js - jp);
+  endtask
+
   // no frame and symbol pair leaves twice, no frame is longer than L_data
   task automatic check_tags();
     integer j, k, len;
@@ -340,6 +399,9 @@ module tb_gi_align;
     // moves back by 5 and on by 7: a partial frame from the next symbol
     move(-5);
     move(7);
+    move_zero();
+    move_at_start(0, 5);
+    move_at_start(1, 3);
 
     // restart clears the alignment and the lock
     restart();
