@@ -442,14 +442,16 @@ current one and, while RESTART lasts, the one before it. A wrap needs four,
 so old cells can never pass as current, however fast restarts follow each
 other. The price is the RESTART time, which grows from ``RESTART_CYC`` to the
 drain of the symbols that the channel estimator releases at the restart. That
-drain is bounded by the equalization of four data-delay slots, about 84,000
-core cycles for 32K symbols, because ``bol_cell`` takes old beats at once
-whatever the state of the output ports. A restart requested during RESTART
+drain is bounded by the equalization of four data-delay slots at one carrier
+every four cycles (section 6.1), because ``bol_cell`` takes old beats at once
+whatever the state of the output ports. For 32K symbols of 27,841 carriers
+this is at most 445,456 core cycles (1.11 ms), and the three symbols that
+wait at lock take about 334,000 cycles (0.84 ms). A restart requested during RESTART
 changes nothing, as before. The drain is read only after the settle time of
 RESTART (at least ``RESTART_CYC`` cycles), by which time the estimator has
 taken the restart. A drain condition that never comes would hold the
 channel in RESTART, which the control unit's bound checker flags after
-262,144 cycles.
+524,288 cycles.
 
 6.4 Centre carrier and image after the transform
 ------------------------------------------------

@@ -814,7 +814,7 @@ CSI and MER period.
      - ``chest_*``, ``make synth-unit UNIT=chest``
    * - W17
      - Four restarts within about 1,000 cycles, while 32K symbols drain for
-       about 84,000, wrap the 2-bit generation.
+       about 334,000, wrap the 2-bit generation.
      - low
      - Fixed by a restart that leaves RESTART only with the channel drained
        and steps the generation only after RESTART was left, so at most two

@@ -350,7 +350,8 @@ Front end and acquisition:
   intervals, and a FEF part longer than the 16,384-sample hold-off with its
   FEF P1 missed restarts the channel (design review W2).
 * A restart now waits in RESTART until the symbols that the channel
-  estimator releases are drained, up to about 84,000 core cycles at 32K
+  estimator releases are drained, about 334,000 core cycles (0.84 ms) for
+  the three symbols waiting at 32K lock and at most 445,456 for four slots
   (architecture, section 6.3). A drain condition that never comes would hold
   the channel in RESTART, which only the control unit's bound checker flags.
 * With a 50 ppm sampling offset the guard copy lies ``N e`` samples from

@@ -59,7 +59,12 @@ symbol yet. So at most two generations, the current one and the one before
 it, exist in the channel, and the two-bit generation cannot wrap onto a
 generation in flight (architecture, section 6.3). ``csr_drained`` is sampled
 only once the settle time is over, ``RESTART_CYC`` cycles after the pulse at
-the least, so a drain flag from before the restart is never used.
+the least, so a drain flag from before the restart is never used. The
+drain is bounded by the four data-delay slots that the channel estimator
+releases at a restart. At 32K each holds 27,841 carriers, equalized at one
+carrier every four cycles, so the drain takes at most 445,456 cycles
+(1.11 ms at 400 MHz). The three symbols that wait at lock take about
+334,000 cycles (0.84 ms).
 
 Events of P1 seen in IDLE, RESTART and AGC are discarded. ``ctl_p1_en``
 stays high from P1_SEARCH on for T2, so P1 keeps feeding the frame flywheel,
@@ -272,7 +277,8 @@ The tests are registered in ``dv/unit/ctl/tests.txt``.
 encoding, the restart pulse and generation step, that a generation is never
 stepped onto one that may still be in the channel (``a_gen_not_live``, with
 the generations in flight tracked from the steps and ``csr_drained``), that
-RESTART waits for the drain no longer than 262,144 cycles, IDLE without
+RESTART waits for the drain no longer than 524,288 cycles (the power of two
+above the bound of section 2), IDLE without
 ``CTL_RUN``, the
 cleared offset at restart, the consistency of the enables, ``ctl_acq`` low in
 IDLE, in T2 WAIT_L1 and while ``ctl_out_en`` is high, and entry into LOCK
@@ -307,14 +313,19 @@ Test                         Content
 ``ctl_gen_burst``            ``bol_ctl`` with ``bol_cell``: two bursts of six host
                              restarts 70 to 300 cycles apart, the first with two
                              ``CTL_RUN`` drops; every generation that has left RESTART
-                             releases 24 P2 symbols of 853 carriers into the cell
-                             mapper when it ends, oldest first, with ``csr_drained``
-                             low until they are through; no cell of an older
-                             generation may leave, no generation in flight may be
-                             reused, RESTART must last until the drain and end within
-                             100 cycles of it, and AGC must follow each burst (5
-                             restart pulses, 3 generation steps, longest RESTART
-                             20,474 cycles, no old cell)
+                             releases 6 P2 symbols of 853 carriers into the cell
+                             mapper when it ends, oldest first, one carrier every
+                             four cycles as the equalizer's slowest rate, with
+                             ``csr_drained`` low until they are through; no cell of
+                             an older generation may leave, no generation in flight
+                             may be reused, RESTART must last until the drain and end
+                             within 100 cycles of it, and AGC must follow each burst;
+                             then a restart at 32K lock drains three symbols of
+                             27,841 carriers at the same rate, and RESTART must last
+                             longer than 262,144 cycles without firing the bound
+                             checker (6 restart pulses, 4 generation steps, longest
+                             RESTART 20,456 cycles in the bursts and 334,085 cycles
+                             at 32K, no old cell)
 ``ctl_gen_burst_verilator``  the same in Verilator
 ``ctl_sequence_verilator``   the same in Verilator
 ``ctl_random_init``          the same from a random initial state of ``bol_ctl``

@@ -25,14 +25,17 @@ module ctl_chk (
   localparam [3:0] S_IDLE = 4'd0;
   localparam [3:0] S_RESTART = 4'd1;
   localparam [3:0] S_AGC = 4'd2;
-  localparam DRAIN_MAX = 262144;
+  // Four released 32K slots of 27,841 carriers at one carrier every four
+  // cycles take 445,456 cycles, so the bound is the next power of two.
+  localparam DRAIN_MAX = 524288;
+  localparam WAIT_W = 20;
   localparam [3:0] S_WAIT_L1 = 4'd9;
   localparam [3:0] S_LOCK = 4'd10;
 
   // generation bookkeeping, section below
   reg   [3:0] live;
   reg         used;
-  reg  [17:0] wait_cycles;
+  reg  [WAIT_W-1:0] wait_cycles;
   reg   [1:0] gen_q;
   reg   [3:0] state_prev;
   wire        leave = (state_q == S_AGC) && (state_prev == S_RESTART);
@@ -63,7 +66,7 @@ module ctl_chk (
     if (!rst_n) begin
       live        <= 4'd0;
       used        <= 1'b1;
-      wait_cycles <= 18'd0;
+      wait_cycles <= {WAIT_W{1'b0}};
       gen_q       <= 2'd0;
       state_prev  <= S_IDLE;
     end else begin
@@ -79,8 +82,8 @@ module ctl_chk (
         used <= 1'b1;
       end
       if ((state_q == S_RESTART) && adc_sig_present && !csr_drained)
-        wait_cycles <= wait_cycles + 18'd1;
-      else wait_cycles <= 18'd0;
+        wait_cycles <= wait_cycles + 1'b1;
+      else wait_cycles <= {WAIT_W{1'b0}};
     end
   end
 

@@ -8,11 +8,15 @@ module tb_ctl_gen;
   `include "bol_regs.vh"
 
   localparam AGC_CYC = 50;
-  localparam WATCHDOG = 1_000_000;
-  localparam MAX_FFT_LOG2 = 10;
+  localparam WATCHDOG = 2_000_000;
+  localparam MAX_FFT_LOG2 = 15;
   localparam KTOT = 853;
+  localparam KTOT_32K = 27841;
   localparam P2DX = 3;
-  localparam DRAIN_SYMBOLS = 24;
+  localparam BEAT_CYC = 4;
+  localparam DRAIN_SYMBOLS = 6;
+  localparam DRAIN_SYMBOLS_32K = 3;
+  localparam OLD_BOUND = 262144;
   localparam S_IDLE = 0, S_RESTART = 1, S_AGC = 2;
 
   reg clk = 1'b0;
@@ -166,12 +170,17 @@ module tb_ctl_gen;
   // ==========================================================================
   // Each generation gets an epoch, carried in the frame field of its beats.
   // A generation that has left RESTART may have symbols downstream, so at
-  // its end it is queued to drain DRAIN_SYMBOLS symbols, oldest first, as
-  // the channel estimator releases them at a restart.
+  // its end it is queued to drain drain_symbols symbols of drain_carriers,
+  // oldest first, as the channel estimator releases them at a restart. The
+  // beats come at the equalizer's slowest rate, one every BEAT_CYC cycles.
   reg  [7:0] epoch = 8'd0;
   reg        used = 1'b0;
   reg  [1:0] drain_gen   [$];
   reg  [7:0] drain_epoch [$];
+  integer    drain_len   [$];
+  integer    drain_kc    [$];
+  integer    drain_symbols = DRAIN_SYMBOLS;
+  integer    drain_carriers = KTOT;
   integer    draining = 0;
   integer    drained_at = -1;
   integer    restarts = 0;
@@ -191,6 +200,8 @@ module tb_ctl_gen;
         if (used) begin
           drain_gen.push_back(gen_seen);
           drain_epoch.push_back(epoch);
+          drain_len.push_back(drain_symbols);
+          drain_kc.push_back(drain_carriers);
           draining = draining + 1;
         end
         if (ctl_gen != gen_seen) begin
@@ -225,15 +236,21 @@ module tb_ctl_gen;
     end
   end
 
-  // one P2 symbol of 853 carriers, pilots every P2DX and at both edges
-  task automatic send_symbol(input [1:0] gen, input [7:0] frm);
+  // one P2 symbol, pilots every P2DX and at both edges, a beat every
+  // BEAT_CYC cycles
+  task automatic send_symbol(input [1:0] gen, input [7:0] frm, input integer carriers);
     integer k;
-    for (k = 0; k < KTOT; k = k + 1) begin
+    for (k = 0; k < carriers; k = k + 1) begin
+      if (k != 0) begin
+        eq_valid = 1'b0;
+        repeat (BEAT_CYC - 1) @(posedge clk);
+        #0.1;
+      end
       eq_valid = 1'b1;
       eq_k     = k[15:0];
       eq_first = (k == 0);
-      eq_last  = (k == KTOT - 1);
-      eq_cls   = ((k % P2DX) == 0 || k == KTOT - 1) ? CLS_P2P : CLS_DATA;
+      eq_last  = (k == carriers - 1);
+      eq_cls   = ((k % P2DX) == 0 || k == carriers - 1) ? CLS_P2P : CLS_DATA;
       eq_tag   = '0;
       eq_tag[JT_GEN_LSB+:GEN_W]     = gen;
       eq_tag[JT_FRM_LSB+:FRM_W]     = frm;
@@ -251,9 +268,12 @@ module tb_ctl_gen;
       @(posedge clk);
       #0.1;
       if (drain_gen.size() != 0) begin
-        for (s = 0; s < DRAIN_SYMBOLS; s = s + 1) send_symbol(drain_gen[0], drain_epoch[0]);
+        for (s = 0; s < drain_len[0]; s = s + 1)
+          send_symbol(drain_gen[0], drain_epoch[0], drain_kc[0]);
         void'(drain_gen.pop_front());
         void'(drain_epoch.pop_front());
+        void'(drain_len.pop_front());
+        void'(drain_kc.pop_front());
         draining = draining - 1;
         if (draining == 0) drained_at = cycle;
       end
@@ -281,10 +301,10 @@ module tb_ctl_gen;
     ctl_vec[CTL_RUN_LSB] = 1'b1;
   endtask
 
-  task automatic wait_agc(input string what);
+  task automatic wait_agc(input string what, input integer limit);
     integer n;
     n = 0;
-    while (state != S_AGC && n < 200_000) begin
+    while (state != S_AGC && n < limit) begin
       @(posedge clk);
       n = n + 1;
     end
@@ -292,7 +312,7 @@ module tb_ctl_gen;
   endtask
 
   initial begin
-    integer i, gen_before;
+    integer i, gen_before, burst_restart, long_restart;
     cfg_banks[CFG_LOG2_LSB+:CFG_LOG2_W] = MAX_FFT_LOG2;
     cfg_banks[CFG_P2DX_LSB+:CFG_P2DX_W] = P2DX;
     cfg_banks[CFG_DX_LSB+:CFG_DX_W]     = 6;
@@ -317,7 +337,7 @@ module tb_ctl_gen;
 
     // the first acquisition
     ctl_vec[CTL_RUN_LSB] = 1'b1;
-    wait_agc("start");
+    wait_agc("start", 200_000);
     repeat (20) @(posedge clk);
 
     // two bursts of restarts 70 to 300 cycles apart, with CTL_RUN dropped
@@ -333,14 +353,34 @@ module tb_ctl_gen;
         fail("RESTART held without a generation draining");
       $display("INFO burst %0d: generation %0d to %0d, %0d restarts, %0d draining", burst,
                gen_before, ctl_gen, restarts, draining);
-      wait_agc($sformatf("burst %0d", burst));
+      wait_agc($sformatf("burst %0d", burst), 200_000);
       repeat (20) @(posedge clk);
     end
 
+    // a restart at 32K lock: three symbols of 27,841 carriers drain, which
+    // holds RESTART past the old bound of the checker
+    repeat (500) @(posedge clk);
+    burst_restart   = longest_restart;
+    longest_restart = 0;
+    drain_symbols  = DRAIN_SYMBOLS_32K;
+    drain_carriers = KTOT_32K;
+    cfg_banks[CFG_KTOT_LSB+:CFG_KTOT_W] = KTOT_32K;
+    host_restart();
+    while (state != S_RESTART) @(posedge clk);
+    wait_agc("32K drain", 600_000);
+    repeat (2) @(posedge clk);
+    long_restart = longest_restart;
+    if (long_restart < DRAIN_SYMBOLS_32K * (KTOT_32K - 1) * BEAT_CYC)
+      fail($sformatf("32K drain: longest RESTART %0d cycles, shorter than the drain",
+                     long_restart));
+    if (long_restart <= OLD_BOUND)
+      fail($sformatf("32K drain: RESTART of %0d cycles does not pass %0d", long_restart,
+                     OLD_BOUND));
+
     repeat (500) @(posedge clk);
     if (old_cells != 0) fail($sformatf("%0d cells of older generations left", old_cells));
-    $display("FIGURE ctl_gen_burst restarts %0d, generation steps %0d, beats drained %0d, old cells %0d, longest RESTART %0d cycles",
-             restarts, steps, beats_sent, old_cells, longest_restart);
+    $display("FIGURE ctl_gen_burst restarts %0d, generation steps %0d, beats drained %0d, old cells %0d, longest RESTART %0d cycles in the bursts, %0d cycles at 32K",
+             restarts, steps, beats_sent, old_cells, burst_restart, long_restart);
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
     $finish;
