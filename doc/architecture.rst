@@ -774,10 +774,15 @@ in progress and starts a partial frame, which is not locked. ``bol_gi`` tells
 ``bol_cell`` its frame number when it starts (``gi_part_start``,
 ``gi_part_frm``), and ``bol_cell`` drops its data cells, counts the dropped
 symbols and sets the discontinuity flag on the next symbol that leaves, so
-the demapper port carries only complete locked frames (interface
-specification, section 3.2.1). A tag bit was not used because the job tag
-crosses every unit and the cell tag is full, while the frame number in the
-tag already tells the partial frame apart from its neighbours.
+the demapper port carries only locked frames. The frame that the write cuts
+short has left its symbols up to the write, and the flag on the next symbol
+marks the cut. A write that gives the next symbol position 0 starts a
+complete frame with no partial frame between, and ``bol_gi`` then sets
+``JT_DISC`` on that symbol, so every cut frame is followed by a flagged
+symbol (interface specification, section 3.2.1). The partial frame is told
+apart by its frame number rather than by a tag bit, because that number
+already differs from its neighbours' and a bit would have to cross every
+unit in the job tag.
 
 The alignment is given by a tag rather than by the time of a commit, because
 firmware cannot place an APB write on a symbol boundary. The phase detector

@@ -833,3 +833,47 @@ CSI and MER period.
      - low
      - Corrected.
      - document check
+
+12 Review of the changes to restart, realignment, CSI, FEF phase and carrier lists
+==================================================================================
+
+This review covered the drain that ends RESTART, the DVB-T realignment by
+``C_TALIGN``, the CSI of cells without an estimate, the FEF phase and the
+carrier lists. The rows of the restart drain and the realignment are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 7 31 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - R1
+     - A restart at 32K lock drains three symbols of 27,841 carriers at one
+       carrier every four cycles, about 334,000 cycles and not the 84,000
+       given, so the 262,144-cycle bound of the control checker fires.
+     - medium
+     - Figure corrected (architecture, section 6.3). The checker bound is
+       524,288 cycles, above the 445,456 of four released slots. The test
+       feeds the cell mapper at one carrier every four cycles and adds a
+       restart at 32K lock.
+     - ``ctl_gen_burst`` (RESTART of 334,085 cycles), ``a_drain_bound``
+   * - R11(a)
+     - A ``C_TALIGN`` write in the cycle in which a frame start at the old
+       position 0 is decided had no stated outcome.
+     - medium
+     - The write applies to that frame's first symbol, and the frame start
+       already given leaves a locked frame with no symbol (register
+       specification, section 6, and guard-interval unit specification,
+       section 4.5).
+     - ``gi_align``
+   * - R12
+     - A disagreeing write that gives the next symbol position 0 cut the frame
+       in progress with no drop and no discontinuity flag.
+     - low
+     - The symbol that starts the new frame carries ``JT_DISC``. A write that
+       disagrees with the pilot phase modulo 4 is still taken (known issue).
+     - ``gi_align``, ``a_cut_zero``

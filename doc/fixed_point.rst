@@ -121,7 +121,7 @@ equalizer figures were taken with 64QAM at 25 dB SNR (1K) and 16QAM at 20 dB
 SNR (8K), against a float receiver on the same quantized inputs.
 
 CSI is the cell's signal-to-noise ratio, ``|H|^2 / sigma^2`` as a linear
-ratio in IEEE 754 binary16, whose relative step of 2^-11 holds from -42.1 dB
+ratio in IEEE 754 binary16, whose relative step of at most 2^-10 holds from -42.1 dB
 to 48.2 dB, so that a noiseless channel (40 dB) and the peaks of a
 frequency-selective one stay inside the range. The noise variance comes from the residuals of the continual
 pilots away from the band edges, each multiplied by the noise factor that is

@@ -138,8 +138,8 @@ mean CSI of a symbol's data cells matches the mean per-cell SNR of the channel.
 The field is a half-precision floating-point number (IEEE 754 binary16) with
 the sign bit zero, so CSI is ``2^(E - 15) (1 + F / 1024)`` with the exponent
 ``E`` in bits [46:42] and the fraction ``F`` in bits [41:32]. Its relative
-step is 2^-11 (0.004 dB) over the whole range, from 2^-14 (-42.1 dB) to
-65,504 (48.2 dB). A smaller CSI reads 0x0000, which is also the CSI of a zero
+step is at most 2^-10 (0.004 dB), so rounding to nearest is within 2^-11,
+over the whole range from 2^-14 (-42.1 dB) to 65,504 (48.2 dB). A smaller CSI reads 0x0000, which is also the CSI of a zero
 channel estimate. A larger one reads 65,504 (0x7BFF) with the CSI-invalid
 flag of the tag. Subnormals, infinities and NaN never occur.
 
@@ -215,9 +215,13 @@ The symbols of the cut frame that were requested before the write leave as
 usual, so the demapper port carries no cell of a frame that is not locked. A
 locked frame that a second disagreeing write cuts short before its first
 carrier reaches the cell mapper is dropped with the partial frames on either
-side of it. A write that agrees with the alignment in force, or a disagreeing
-write whose next symbol falls on position 0, drops nothing. A restart ends the partial frame, and its symbols still in the
-pipeline are dropped as every symbol of an older generation.
+side of it. A write that agrees with the alignment in force drops nothing. A
+disagreeing write whose next symbol falls on position 0 drops nothing either,
+but the frame in progress has then left only in part, so that symbol, the
+first of the next complete frame, carries the discontinuity flag on all its
+cells and raises ``EV_DISCONT``. A restart ends the partial frame, and its
+symbols still in the pipeline are dropped as every symbol of an older
+generation.
 
 3.3 Ordering
 ------------

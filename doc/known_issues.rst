@@ -411,6 +411,14 @@ Guard decision and DVB-T:
   carrier reaches ``bol_cell`` is dropped with the partial frames around it
   (cell mapper specification, section 3.7). A further write before a pending
   partial frame starts is covered by assertions only.
+* A ``C_TALIGN`` write whose positions disagree with the confirmed
+  scattered-pilot phase modulo 4 is taken, not refused. A wrong TPS decode
+  written by firmware therefore moves the scattered-pilot positions of every
+  later symbol until the next write or restart.
+* The discontinuity flag after a frame cut onto position 0, and the locked
+  frame with no symbol left by a write in the cycle of a frame start, are
+  tested in ``gi_align`` at the job tag only. No top-level test writes
+  ``C_TALIGN`` twice.
 * When three symbols in a row are dropped the pilot-phase reference lies
   four symbols back and that symbol casts no vote. The first symbol after a
   restart votes on raw sums.

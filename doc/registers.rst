@@ -528,6 +528,18 @@ Channel restart while a window table access    the access completes; it is not w
 waits for its acknowledge
 Frame-done pulse in the cycle of a load        ignored; the older bank is freed by the next
                                                pulse
+``C_TALIGN`` write whose SEQ change is at the  applies to the frame's first symbol, which has
+input of ``bol_gi_win`` in the cycle in which  not been requested; the frame start already
+it starts a frame at position 0 of the         given stands (``gi_frame_start``, and any
+alignment in force, or later before that       committed configuration loads), so a write that
+frame's first window                           moves the symbol off position 0 leaves a locked
+                                               frame with no symbol before the partial frame;
+                                               one cycle earlier the write holds the frame
+                                               start off and the partial frame starts without
+                                               it
+Disagreeing ``C_TALIGN`` write that gives the  no partial frame; the symbol starts a complete
+next symbol position 0                         locked frame and carries the discontinuity
+                                               flag, which marks the frame that was cut short
 ``C_IRQST`` clear and a new event on one bit   the event wins and the bit stays set
 ``TBL_MER`` read and the swap of the MER sets  the read returns the word of the set that was
                                                complete in its first RAM cycle; the period

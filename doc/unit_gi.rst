@@ -523,7 +523,24 @@ the start of a complete frame. Its start raises ``gi_part_start`` for one
 cycle, in which ``gi_part_frm`` (the frame counter) already holds the number
 of the partial frame, and ``bol_cell`` drops the data cells of that frame
 (cell mapper specification, section 3.7). A frame therefore never holds more than
-``L_data`` symbols, and no frame and symbol pair leaves twice. The frame and symbol
+``L_data`` symbols, and no frame and symbol pair leaves twice.
+
+When the new position of the next symbol is 0, no partial frame starts. That
+symbol starts a complete locked frame as usual and carries ``JT_DISC``,
+because the frame in progress has left only its symbols up to the write. The
+flag reaches the cells of that symbol and raises ``EV_DISCONT`` (interface
+specification, section 3.2.1).
+
+A frame start at position 0 is decided before the frame's first window is
+requested. A write whose SEQ change is at the input of ``bol_gi_win`` in the
+cycle of that decision, or later but before the window, still applies to the
+frame's first symbol, because the remainder runs before any window request.
+The frame start has then been given already (``gi_frame_start``, and any
+committed configuration loads), so a write that moves that symbol off
+position 0 leaves a locked frame with no symbol ahead of the partial frame.
+A write whose SEQ change comes one cycle earlier holds the decision off, and
+the partial frame starts with no frame start. ``gi_align`` covers both
+cycles of the first case. The frame and symbol
 fields name a symbol only while the frame counter and the symbol count have
 not wrapped since, which holds for any write made within 255 frames and
 4,095 symbols of the named symbol.
