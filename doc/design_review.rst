@@ -818,8 +818,8 @@ CSI and MER period.
      - low
      - Fixed by a restart that leaves RESTART only with the channel drained
        and steps the generation only after RESTART was left, so at most two
-       generations exist (architecture, section 6.3). The change awaits its
-       design review.
+       generations exist (architecture, section 6.3). The drain time was
+       corrected by the review of section 12 (R1).
      - ``ctl_gen_burst``, ``a_gen_not_live``
    * - W18
      - MISO with Dx 32 wraps the six-bit spacing to 0.

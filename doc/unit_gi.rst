@@ -590,8 +590,9 @@ latency, the write index, the job hold and the pulse widths.
 ``dv/checkers/gi_align_chk.sv`` is bound to ``bol_gi_align`` in ``gi_align``
 and checks that the symbol count holds while the position is computed, that
 a computation starts only with no job outstanding, that the position
-stays below the frame length, and that a partial frame is started only from
-an aligned position other than 0.
+stays below the frame length, that a partial frame is started only from
+an aligned position other than 0, and that a cut onto position 0 starts no
+partial frame.
 
 =================================  ==========================================================
 Test                               Content
@@ -632,8 +633,13 @@ Test                               Content
                                    write naming an older frame (refused), moves by -5 and by 7
                                    (partial frame numbered by position, not locked, no
                                    frame start pulse, one ``part_start`` pulse naming
-                                   its frame), a
-                                   restart, a write waiting for ``CFG_LDATA`` across a
+                                   its frame), a move that gives the next symbol
+                                   position 0 (new frame with ``JT_DISC`` on its first
+                                   job, no partial frame), writes whose SEQ change is at
+                                   the input in the cycle of a frame start at the old
+                                   position 0 and one cycle later (a frame start with
+                                   no job, then the partial frame from that symbol with
+                                   ``JT_DISC``), a restart, a write waiting for ``CFG_LDATA`` across a
                                    restart (refused, no lock), a write naming a symbol three
                                    symbols before a phase correction of 2 and landing two
                                    symbols after it (refused, no lock), then one naming a
