@@ -445,14 +445,16 @@ current one and, while RESTART lasts, the one before it. A wrap needs four,
 so old cells can never pass as current, however fast restarts follow each
 other. The price is the RESTART time, which grows from ``RESTART_CYC`` to the
 drain of the symbols that the channel estimator releases at the restart. That
-drain is bounded by the equalization of four data-delay slots, about 84,000
-core cycles for 32K symbols, because ``bol_cell`` takes old beats at once
-whatever the state of the output ports. A restart requested during RESTART
+drain is bounded by the equalization of four data-delay slots at one carrier
+every four cycles (section 6.1), because ``bol_cell`` takes old beats at once
+whatever the state of the output ports. For 32K symbols of 27,841 carriers
+this is at most 445,456 core cycles (1.11 ms), and the three symbols that
+wait at lock take about 334,000 cycles (0.84 ms). A restart requested during RESTART
 changes nothing, as before. The drain is read only after the settle time of
 RESTART (at least ``RESTART_CYC`` cycles), by which time the estimator has
 taken the restart. A drain condition that never comes would hold the
 channel in RESTART, which the control unit's bound checker flags after
-262,144 cycles.
+524,288 cycles.
 
 6.4 Centre carrier and image after the transform
 ------------------------------------------------
@@ -785,10 +787,15 @@ in progress and starts a partial frame, which is not locked. ``bol_gi`` tells
 ``bol_cell`` its frame number when it starts (``gi_part_start``,
 ``gi_part_frm``), and ``bol_cell`` drops its data cells, counts the dropped
 symbols and sets the discontinuity flag on the next symbol that leaves, so
-the demapper port carries only complete locked frames (interface
-specification, section 3.2.1). A tag bit was not used because the job tag
-crosses every unit and the cell tag is full, while the frame number in the
-tag already tells the partial frame apart from its neighbours.
+the demapper port carries only locked frames. The frame that the write cuts
+short has left its symbols up to the write, and the flag on the next symbol
+marks the cut. A write that gives the next symbol position 0 starts a
+complete frame with no partial frame between, and ``bol_gi`` then sets
+``JT_DISC`` on that symbol, so every cut frame is followed by a flagged
+symbol (interface specification, section 3.2.1). The partial frame is told
+apart by its frame number rather than by a tag bit, because that number
+already differs from its neighbours' and a bit would have to cross every
+unit in the job tag.
 
 The alignment is given by a tag rather than by the time of a commit, because
 firmware cannot place an APB write on a symbol boundary. The phase detector

@@ -864,12 +864,12 @@ CSI and MER period.
      - ``chest_*``, ``make synth-unit UNIT=chest``
    * - W17
      - Four restarts within about 1,000 cycles, while 32K symbols drain for
-       about 84,000, wrap the 2-bit generation.
+       about 334,000, wrap the 2-bit generation.
      - low
      - Fixed by a restart that leaves RESTART only with the channel drained
        and steps the generation only after RESTART was left, so at most two
-       generations exist (architecture, section 6.3). The change awaits its
-       design review.
+       generations exist (architecture, section 6.3). The drain time was
+       corrected by the review of section 12 (R1).
      - ``ctl_gen_burst``, ``a_gen_not_live``
    * - W18
      - MISO with Dx 32 wraps the six-bit spacing to 0.
@@ -884,14 +884,16 @@ CSI and MER period.
      - Corrected.
      - document check
 
-12 Review of the CSI, Pair and MER Change
-=========================================
+12 Review of the changes to restart, realignment, CSI, FEF phase and carrier lists
+==================================================================================
 
-This review covered the binary16 CSI with its invalid flag, the marking of
-split Alamouti pairs, the two MER accumulator sets with the period word and
-the causal noise factor. Its findings R7 to R11 are listed below and are
-distinct from R7 to R11 of section 2. The findings of the same review on
-other units are not part of this section.
+One reviewer, given only the requirements and the changed specification,
+worked cases through the drain that ends RESTART, the DVB-T realignment by
+``C_TALIGN``, the binary16 CSI with its invalid flag, the marking of split
+Alamouti pairs, the two MER accumulator sets, the causal noise factor, the
+FEF phase and the acquisition checks, and the continual-pilot lists. Its
+findings R1 to R13 are listed below and are distinct from the R rows of
+section 2.
 
 .. list-table::
    :header-rows: 1
@@ -902,6 +904,32 @@ other units are not part of this section.
      - Severity
      - Fix or reason for none
      - Covered by
+   * - R1
+     - A restart at 32K lock drains three symbols of 27,841 carriers at one
+       carrier every four cycles, about 334,000 cycles and not the 84,000
+       given, so the 262,144-cycle bound of the control checker fires.
+     - medium
+     - Figure corrected (architecture, section 6.3). The checker bound is
+       524,288 cycles, above the 445,456 of four released slots. The test
+       feeds the cell mapper at one carrier every four cycles and adds a
+       restart at 32K lock.
+     - ``ctl_gen_burst`` (RESTART of 334,085 cycles), ``a_drain_bound``
+   * - R11(a)
+     - A ``C_TALIGN`` write in the cycle in which a frame start at the old
+       position 0 is decided had no stated outcome.
+     - medium
+     - The write applies to that frame's first symbol, and the frame start
+       already given leaves a locked frame with no symbol (register
+       specification, section 6, and guard-interval unit specification,
+       section 4.5).
+     - ``gi_align``
+   * - R12
+     - A disagreeing write that gives the next symbol position 0 cut the frame
+       in progress with no drop and no discontinuity flag.
+     - low
+     - The symbol that starts the new frame carries ``JT_DISC``. A write that
+       disagrees with the pilot phase modulo 4 is still taken (known issue).
+     - ``gi_align``, ``a_cut_zero``
    * - R7
      - Cells with no noise estimate read CSI 0x0000, so with no continual
        pilots in P2 every L1 cell of an acquisition frame gets zero weight in

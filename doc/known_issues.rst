@@ -410,7 +410,8 @@ Front end and acquisition:
   after 2^23 samples (0.92 s at 9.14 MS/s), unless ``adc_sig_present`` falls
   or ``CTL_TOUT_LOCK`` ends it first.
 * A restart now waits in RESTART until the symbols that the channel
-  estimator releases are drained, up to about 84,000 core cycles at 32K
+  estimator releases are drained, about 334,000 core cycles (0.84 ms) for
+  the three symbols waiting at 32K lock and at most 445,456 for four slots
   (architecture, section 6.3). A drain condition that never comes would hold
   the channel in RESTART, which only the control unit's bound checker flags.
 * With a 50 ppm sampling offset the guard copy lies ``N e`` samples from
@@ -474,6 +475,14 @@ Guard decision and DVB-T:
   carrier reaches ``bol_cell`` is dropped with the partial frames around it
   (cell mapper specification, section 3.7). A further write before a pending
   partial frame starts is covered by assertions only.
+* A ``C_TALIGN`` write whose positions disagree with the confirmed
+  scattered-pilot phase modulo 4 is taken, not refused. A wrong TPS decode
+  written by firmware therefore moves the scattered-pilot positions of every
+  later symbol until the next write or restart.
+* The discontinuity flag after a frame cut onto position 0, and the locked
+  frame with no symbol left by a write in the cycle of a frame start, are
+  tested in ``gi_align`` at the job tag only. No top-level test writes
+  ``C_TALIGN`` twice.
 * When three symbols in a row are dropped the pilot-phase reference lies
   four symbols back and that symbol casts no vote. The first symbol after a
   restart votes on raw sums.

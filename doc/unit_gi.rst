@@ -555,7 +555,24 @@ the start of a complete frame. Its start raises ``gi_part_start`` for one
 cycle, in which ``gi_part_frm`` (the frame counter) already holds the number
 of the partial frame, and ``bol_cell`` drops the data cells of that frame
 (cell mapper specification, section 3.7). A frame therefore never holds more than
-``L_data`` symbols, and no frame and symbol pair leaves twice. The frame and symbol
+``L_data`` symbols, and no frame and symbol pair leaves twice.
+
+When the new position of the next symbol is 0, no partial frame starts. That
+symbol starts a complete locked frame as usual and carries ``JT_DISC``,
+because the frame in progress has left only its symbols up to the write. The
+flag reaches the cells of that symbol and raises ``EV_DISCONT`` (interface
+specification, section 3.2.1).
+
+A frame start at position 0 is decided before the frame's first window is
+requested. A write whose SEQ change is at the input of ``bol_gi_win`` in the
+cycle of that decision, or later but before the window, still applies to the
+frame's first symbol, because the remainder runs before any window request.
+The frame start has then been given already (``gi_frame_start``, and any
+committed configuration loads), so a write that moves that symbol off
+position 0 leaves a locked frame with no symbol ahead of the partial frame.
+A write whose SEQ change comes one cycle earlier holds the decision off, and
+the partial frame starts with no frame start. ``gi_align`` covers both
+cycles of the first case. The frame and symbol
 fields name a symbol only while the frame counter and the symbol count have
 not wrapped since, which holds for any write made within 255 frames and
 4,095 symbols of the named symbol.
@@ -639,8 +656,9 @@ confirmed.
 ``dv/checkers/gi_align_chk.sv`` is bound to ``bol_gi_align`` in ``gi_align``
 and checks that the symbol count holds while the position is computed, that
 a computation starts only with no job outstanding, that the position
-stays below the frame length, and that a partial frame is started only from
-an aligned position other than 0.
+stays below the frame length, that a partial frame is started only from
+an aligned position other than 0, and that a cut onto position 0 starts no
+partial frame.
 
 =================================  ==========================================================
 Test                               Content
@@ -696,8 +714,13 @@ Test                               Content
                                    write naming an older frame (refused), moves by -5 and by 7
                                    (partial frame numbered by position, not locked, no
                                    frame start pulse, one ``part_start`` pulse naming
-                                   its frame), a
-                                   restart, a write waiting for ``CFG_LDATA`` across a
+                                   its frame), a move that gives the next symbol
+                                   position 0 (new frame with ``JT_DISC`` on its first
+                                   job, no partial frame), writes whose SEQ change is at
+                                   the input in the cycle of a frame start at the old
+                                   position 0 and one cycle later (a frame start with
+                                   no job, then the partial frame from that symbol with
+                                   ``JT_DISC``), a restart, a write waiting for ``CFG_LDATA`` across a
                                    restart (refused, no lock), a write naming a symbol three
                                    symbols before a phase correction of 2 and landing two
                                    symbols after it (refused, no lock), then one naming a
