@@ -674,11 +674,16 @@ class.
    residual integer offset through ``trk_frq``. The acquisition windows are P2
    symbols, which have no continual pilots, so in a P2 symbol the check and
    the products use a fixed subset of the P2 pilots instead (section 11.9).
+   The windows after the P2 symbols of a frame are data-type symbols of the
+   acquisition bank, whose ``CFG_LDATA`` is zero. Their pilot pattern is not
+   known before L1, so they have no pilot set in any unit. They give
+   ``bol_trk`` no products and no CP result, and the P2 symbols before and
+   after them form no pair across them.
    Because that subset repeats every ``CFG_P2DX`` carriers, firmware limits
    ``CTL_CPRNG`` to ``floor((CFG_P2DX - 1) / 2)`` for a T2 channel (2 at a
    P2 spacing of 6, 1 at 3), which covers the residual that P1 leaves. It then removes the
    fractional residual in one step, from the CPE step of one pair of
-   consecutive symbols, and closes the FLL and sampling loops. The
+   consecutive P2 symbols, and closes the FLL and sampling loops. The
    fractional step is needed because the P1 fractional offset is measured in
    P1 spacings of ``N / 1024`` carriers, so its error grows with the FFT
    size (0.013 spacings is 0.42 carriers at 32K), and the tracking gains
@@ -909,7 +914,8 @@ answers ``EV_P1_FOUND`` by waiting for the window, reading the latched S2,
 loading the carrier flag table (and the pilot signs and Wiener banks where
 they depend on the size) for that size, and then writing and committing the
 acquisition configuration. A T2 acquisition needs no continual-pilot list,
-because its windows are P2 symbols. A DVB-T channel also writes the list of
+because its P2 symbols have no continual pilots and its data-type windows
+are given none (section 7). A DVB-T channel also writes the list of
 the free bank for its FFT size, which the rule of section 8.3 allows in the
 window. A table write accepted in the window always lands
 before the load, because the window is closed while a commit is outstanding
@@ -985,9 +991,17 @@ x 32
 One CP bitmap a bank, 2 x MAX_FFT x 1    65,536               16,384
 =======================================  ===================  ===================
 
+Each list has a written bit in every copy, cleared by reset and set by a
+write of the list's entry 0. A list whose bit is clear reads as empty, so the
+RAM contents left from before a reset, or never written, are not used.
+
 Each of the three copies walks its list with a pointer in carrier order, so
-no search is needed. At the first beat of a symbol the pointer is set to
-entry 0 of the symbol's list and that entry is read. While the label of a
+no search is needed. Entry 0 of the symbol's list is read in the cycle in
+which the first beat of the symbol enters the copy, one cycle before that beat
+is compared, so it is ready for the first beat and a continual pilot at
+carrier 0 is found. The last beat of the symbol before was compared with an
+entry read a cycle earlier, so two symbols whose beats follow each other with
+no idle cycle each start from their own entry 0. While the label of a
 beat is below the entry, the carrier is no continual pilot. A beat whose label
 equals the entry is one, and the pointer advances, and an entry below the
 label (a list out of order) also advances it, so a bad list cannot stop the
@@ -1160,9 +1174,11 @@ between channels with a beat ready, for each port independently.
 ``bol_cell_class`` decides the class of carrier ``k`` of a symbol as listed
 below, the first matching row winning. Carriers outside ``0`` to
 ``K_total - 1`` are ``CLS_NULL``. The continual-pilot set comes from the list
-of the symbol's configuration bank (section 8.3) and applies to T2 data
-symbols and to every DVB-T symbol. P2 and frame-closing symbols have no
-continual pilots, as in the standard. The reserved-tone and TPS sets come
+of the symbol's configuration bank (section 8.3) and applies to every DVB-T
+symbol and to the T2 data symbols of a bank with a non-zero ``CFG_LDATA``.
+P2 and frame-closing symbols have no continual pilots, as in the standard,
+and neither have the data-type windows of a T2 acquisition bank, which come
+before the pilot pattern is known. The reserved-tone and TPS sets come
 from the carrier flag table. Reserved tones count only when ``CFG_RT`` is
 set.
 
@@ -1173,7 +1189,8 @@ P2                  ``k = 0``, ``k = K_total - 1`` or ``k mod CFG_P2DX = 0``    
 closing (FC)        ``k = 0``, ``k = K_total - 1`` or ``k mod Dx = 0``              CLS_P2P
 data, DVB-T         ``k = 0``, ``k = K_total - 1`` or
                     ``k mod (Dx * Dy) = Dx * (l mod Dy)``                            CLS_SP
-data, DVB-T         carrier in the list of the symbol's bank                        CLS_CP
+data, DVB-T         carrier in the list of the symbol's bank, ``CFG_LDATA``         CLS_CP
+                    non-zero or DVB-T
 DVB-T               TPS flag                                                        CLS_TPS
 T2                  reserved-tone flag and ``CFG_RT``                               CLS_RT
 any                 otherwise                                                       CLS_DATA
@@ -1211,6 +1228,9 @@ P2                  ``k mod CFG_P2DX = 0``               the same with ``k mod 3
                                                          carriers, to fit the CP memory
 data, DVB-T         the continual-pilot list of the      the same
                     symbol's bank
+data, T2, bank      none                                 none
+with ``CFG_LDATA``
+zero
 closing (FC)        none                                 none
 ==================  ===================================  ===================================
 

@@ -405,9 +405,12 @@ at its first entry with END set, whose carrier is ignored, or at its last
 word. An empty list is a first entry with END set. A list entry is 16 bits
 wide, so bits [31:16] of a written word are ignored and read as zero. A list
 that is not in increasing order marks the entries that the walk meets in
-order and skips the others (Architecture, section 8.3). The lists are not
-reset, so a bank whose list was never written must not be used for data or
-DVB-T symbols. The two lists of a channel hold ``2 x 2^(MAX_FFT_LOG2 - 5)``
+order and skips the others (Architecture, section 8.3). The list RAMs are not
+reset. Each list has a written bit instead, cleared by reset and set by a
+write of its entry 0, and a list whose bit is clear reads as empty in every
+copy. Firmware therefore writes the list of a bank again after every reset
+before it commits a configuration with data symbols or a DVB-T
+configuration into that bank. The two lists of a channel hold ``2 x 2^(MAX_FFT_LOG2 - 5)``
 entries of 16 bits, 32,768 bits at 32K and 8,192 at 8K, in each of the three
 copies that the classifiers of ``bol_chest`` and ``bol_cell`` and the
 tracking unit keep.

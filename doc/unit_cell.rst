@@ -63,13 +63,23 @@ bits 47 to 42 are zero.
 
 The classifier holds the carrier flag table and the two continual-pilot lists
 (architecture, section 8.3). It walks the list of the symbol's bank, named by
-``JT_BANK``, with a pointer that is set to entry 0 at the first beat of the
-symbol and advances when the beat's label reaches the entry. The two lists
-are separate RAMs, so a write to the list of the free bank never meets the
-walk. A list write is taken in its first request cycle in every copy, and
-this copy acknowledges it one cycle later. A list read is answered from the
-RAM of the bank that the address names. Continual pilots are marked in T2
-data symbols and DVB-T symbols only.
+``JT_BANK``, with a pointer that advances when the beat's label reaches the
+entry. Entry 0 is read in the cycle in which the first beat of the symbol
+enters the classifier, so it is at the RAM output when that beat is
+classified one cycle later. The entry of the last beat of a symbol was read
+a cycle earlier still, so a symbol that follows the one before with no idle
+cycle is classified from its own entry 0, and a continual pilot at carrier 0
+is found. The two lists are separate RAMs, so a write to the list of the free
+bank never meets the walk. A list write is taken in its first request cycle
+in every copy, and this copy acknowledges it one cycle later. A list read is
+answered from the RAM of the bank that the address names.
+
+Each list has a written bit, cleared by reset and set by a write of its
+entry 0. A list whose bit is clear reads as empty, so a bank whose list was
+never written since reset has no continual pilots. Continual pilots are
+marked in DVB-T symbols and in T2 data symbols of a bank with a non-zero
+``CFG_LDATA``. The data-type windows of a T2 acquisition bank have none,
+because the pilot pattern is not known before L1.
 
 A MISO symbol is classified with the same rules as a SISO symbol of its bank
 (architecture, section 11.9). The second transmitter changes the sign of
@@ -216,33 +226,41 @@ The expected cells come from ``gen_cell.py``, which classifies every carrier
 from the project's table set with the pattern rules written independently of
 the classifier. The tests are listed below.
 
-===============  =============================================================  ======================
-Test             Content                                                        Result
-===============  =============================================================  ======================
-``cell_t2``      1K T2, two banks with different pilot patterns, P2, data and   15,354 beats, 7,759
-                 closing symbols, reserved tones, ``ctl_out_en`` low for some   cells, 3,868 L1 cells,
-                 symbols, a frame ended by the next frame, random input gaps    4 frame ends, exact
-                 and output backpressure, reset in mid-traffic with the stream
-                 starting in the first cycle after it, a restart in the
-                 middle of a symbol with the output held and the FIFO full
-                 (no old cell leaves, 200 old beats taken one a cycle),
-                 carrier flag table written and read back, the split flag
-                 set on every data cell with ``k mod 11 = 5``
-``cell_dvbt``    2K DVB-T with TPS cells to the L1 port, MISO flag, same        23,870 beats, 18,142
-                 pacing and restart                                             cells, 218 L1 cells,
-                                                                                3 frame ends, exact
-cell_dvbt_part   2K DVB-T, twelve frames: a locked frame cut by a write, a      83,545 beats, 48,380
-                 partial frame, two partial frames in a row, a locked frame     cells, 760 L1 cells,
-                 of one symbol between two partial frames announced before      12 frame ends, 16
-                 its cells, a frame after the range closed with a symbol        symbols dropped, exact
-                 held by ``ctl_out_en``; data cells, L1 cells, flags, drop
-                 pulses and discontinuity pulses against ``gen_cell.py``
-``cell_t2_vl``   ``cell_t2`` under Verilator (seed 3)                           exact
-``cell_mux``     three channels, runs of cells for either port, random valid    longest wait 2 cells
-                 and ready, each port stalled alone, reset in mid-traffic,      (bound 2), order and
-                 order, ``TID``, ``TLAST`` and round-robin bound per port       tags exact
-``cell_mux_vl``  ``cell_mux`` under Verilator (seed 2)                          longest wait 2 cells
-===============  =============================================================  ======================
+================  =============================================================  ======================
+Test              Content                                                        Result
+================  =============================================================  ======================
+``cell_t2``       1K T2, two banks with different pilot patterns, P2, data and   15,354 beats, 7,759
+                  closing symbols, reserved tones, ``ctl_out_en`` low for some   cells, 3,868 L1 cells,
+                  symbols, a frame ended by the next frame, random input gaps    4 frame ends, exact
+                  and output backpressure, reset in mid-traffic with the stream
+                  starting in the first cycle after it, a restart in the
+                  middle of a symbol with the output held and the FIFO full
+                  (no old cell leaves, 200 old beats taken one a cycle),
+                  carrier flag table written and read back, the split flag
+                  set on every data cell with ``k mod 11 = 5``
+``cell_dvbt``     2K DVB-T with TPS cells to the L1 port, MISO flag, same        23,870 beats, 18,142
+                  pacing and restart                                             cells, 218 L1 cells,
+                                                                                 3 frame ends, exact
+cell_dvbt_part    2K DVB-T, twelve frames: a locked frame cut by a write, a      83,545 beats, 48,380
+                  partial frame, two partial frames in a row, a locked frame     cells, 760 L1 cells,
+                  of one symbol between two partial frames announced before      12 frame ends, 16
+                  its cells, a frame after the range closed with a symbol        symbols dropped, exact
+                  held by ``ctl_out_en``; data cells, L1 cells, flags, drop
+                  pulses and discontinuity pulses against ``gen_cell.py``
+``cell_t2_vl``    ``cell_t2`` under Verilator (seed 3)                           exact
+cell_t2_cp_low    ``cell_t2`` with continual pilots also at carriers 0, 1 and 2  15,354 beats, 7,791
+                  of every list, one beat a cycle with no output stalls, so      cells, 17 boundaries
+                  that symbols follow each other with no idle cycle, and the     back to back, exact
+                  classes after the core reset are checked with the lists
+                  empty until they are written again
+cell_dvbt_cp_low  the same in 2K DVB-T                                           23,870 beats, 18,118
+                                                                                 cells, 13 boundaries
+                                                                                 back to back, exact
+``cell_mux``      three channels, runs of cells for either port, random valid    longest wait 2 cells
+                  and ready, each port stalled alone, reset in mid-traffic,      (bound 2), order and
+                  order, ``TID``, ``TLAST`` and round-robin bound per port       tags exact
+``cell_mux_vl``   ``cell_mux`` under Verilator (seed 2)                          longest wait 2 cells
+================  =============================================================  ======================
 
 The figures are those of ``make test TEST='cell_*'``.
 

@@ -306,7 +306,10 @@ received. The next unload starts a new epoch once every slot is free.
 --------------
 
 The table port serves the tables below. ``TBL_CFLAG`` and ``TBL_CPL`` belong
-to the classifier instance, which writes without an acknowledge.
+to the classifier instance, which writes without an acknowledge. The
+classifier is that of ``bol_cell`` (bol_cell Cell Mapper and Output Mux, section 3.1),
+with its written bits and its rule for the data-type windows of a T2
+acquisition bank.
 
 ==============  =========  ===========================================================
 Table           Words      Access

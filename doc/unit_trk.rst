@@ -69,8 +69,13 @@ Bins arrive with labels ``-R`` to ``K_total - 1 + R`` with
 ``R = CTL_CPRNG`` (limited to 64).
 
 The tracking pilots of a symbol depend on its type (Bolero-DEMOD
-Architecture, section 11.9). A data or DVB-T symbol uses the continual-pilot
-list of its configuration bank. A P2 symbol has no continual pilots. Its
+Architecture, section 11.9). A DVB-T symbol, and a T2 data symbol whose bank
+has a non-zero ``CFG_LDATA``, uses the continual-pilot list of its
+configuration bank. A T2 data symbol of a bank with ``CFG_LDATA`` zero is an
+acquisition window that runs on past the P2 symbols before the pilot pattern
+is known, so it has no pilot set. It gives no products and takes no part in
+the CP check, and the symbols before and after it form no pair across it. A
+P2 symbol has no continual pilots. Its
 integer check takes every P2 pilot (``k mod CFG_P2DX = 0``), and its products
 take those with ``k mod 32 < CFG_P2DX``, about one in every 32 carriers, so
 that their count stays within the CP memory of section 3.3 at every size. A
@@ -82,10 +87,15 @@ products and the CP memory need the fixed set.
 The unit keeps its own copy of the two lists of ``TBL_CPL``, two
 ``bol_ram_sp`` of ``2^(MAX_FFT_LOG2 - 5)`` by 16 bits, written from every
 ``TBL_CPL`` write on the bus. The list is walked at label ``k + R`` with the
-pointer of the classifier (section 8.3 of the architecture): entry 0 of the
-bank's list is read at the first beat, and the pointer advances in the cycle
-in which the label reaches the entry. The P2 positions come from two
-counter of label ``k + R`` modulo ``CFG_P2DX``, which starts at 0 with the
+pointer of the classifier (section 8.3 of the architecture). Entry 0 of the
+bank's list is read when the first beat enters stage s0, so it is at the RAM
+output when that beat reaches s1, where its label ``-R + R = 0`` is compared.
+A continual pilot at carrier 0 is therefore found, also when the symbol
+follows the one before with no idle cycle. The pointer advances in the cycle
+in which the label reaches the entry. Each list has a written bit, cleared by
+reset and set by a write of its entry 0, and a list whose bit is clear reads
+as empty. The P2 positions come from a counter of label ``k + R`` modulo
+``CFG_P2DX``, which starts at 0 with the
 label. A 129-bit shift register then holds the pilot bits of labels ``k + R``
 down to ``k - R`` for the beat in stage s3, and the product bit of label ``k``
 also requires ``k mod 32 < CFG_P2DX`` in a P2 symbol.
@@ -109,7 +119,16 @@ total fits 18 bits, and the candidates are compared one every three cycles by
 cross products (``m_d E_best`` against ``m_best E_d``), which compares
 metrics normalized to their own symbol's power without a divide. The best and
 second best are kept over the sweep. ``trk_cp_ok`` requires the best to
-exceed 9/8 of the second best. The candidates next to the best are kept as
+exceed the second best by a margin, 9/8 on continual pilots and 33/32 when a
+symbol of the sweep used P2 pilots. A symbol with no pilot set neither adds
+to a sweep nor ends one.
+
+The P2 margin is lower because the P2 pilots carry 1.24 times the data power,
+against 1.78 for the continual pilots. With the fractional residual of 0.42
+carriers that P1 leaves at 32K, the expected ratio of the best candidate to
+its neighbour is about 1.06 on P2 pilots, so a margin of 9/8 would refuse
+every sweep. At a residual of zero the ratio is 1.24, and 33/32 still lies
+well below it. The candidates next to the best are kept as
 well, and the one with the larger normalized metric gives the side of the
 fractional residual (the lean) to the pull-in of section 3.6. The lean is
 unknown when either neighbour lies outside the range or the two are equal. When the result is ok, non-zero, ``ctl_cp_en``
@@ -261,7 +280,7 @@ a quarter carrier the lean is not used, because there it is decided by a
 small difference of the neighbouring metrics.
 
 Near half a carrier the CP power is shared almost equally by two candidates,
-and the CP check can fail its 9/8 margin on every sweep. ``bol_ctl`` then
+and the CP check can fail its margin on every sweep. ``bol_ctl`` then
 stays in WINDOWS until ``CTL_TOUT_LOCK`` restarts the channel.
 
 3.7 Collapse
@@ -489,6 +508,14 @@ trk_cp_p2_1k           P2 symbols, ``CFG_P2DX`` 6, offsets -2, 0, 1 and 2 at
                        ``R = 2``, 1K, 16 dB
 trk_cp_p2_32k          P2 symbols, ``CFG_P2DX`` 3, offsets -1, 0 and 1 at
                        ``R = 1``, 32K, 16 dB
+trk_cp_p2_32k_res42    the same at 25 dB with a fractional residual of 0.42
+                       carriers spread into the neighbouring bins, offsets -1, 0,
+                       1, 1, 0 and -1, every sweep ok at the right offset
+trk_cp_carrier0_b2b    DVB-T symbols back to back (no idle cycle) whose list holds
+                       carrier 0 only, offsets 0, 1 and 0 at ``R = 1``, 1K,
+                       25 dB: every sweep finds the pilot at carrier 0
+trk_cp_acq_data        T2 data symbols of a bank with ``CFG_LDATA`` zero: no CP
+                       result, 1K
 trk_est_p2_1k          CPE step, band-centre phase and drift of P2 symbols against
                        the model on the product subset, 1K, ``CFG_P2DX`` 6
 trk_est_p2_data_1k     four P2 symbols then six data symbols: a zero step and no

@@ -227,7 +227,8 @@
   // ==========================================================================
   // The continual pilots of a configuration with data symbols go into the
   // list of the bank that its commit will load, which must be free first. A
-  // T2 acquisition configuration has P2 symbols only and needs no list.
+  // T2 acquisition configuration needs no list, because its data-type
+  // windows have no continual pilots.
   task automatic fw_write_list(int c, bol_tb_cfg cfg);
     logic [31:0]  st;
     longint       start;

@@ -135,6 +135,17 @@ module bol_cell_class #(
     else if (walk_first) walk_bank_q <= cls_in_bank;
   end
 
+  // Written bits, cleared by reset only. A list whose entry 0 was never
+  // written reads as empty, because the RAM itself is not reset.
+  reg [1:0] list_valid_q;
+
+  wire list_entry0 = list_write && (tbl_addr[CPL_AW-1:0] == {CPL_AW{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) list_valid_q <= 2'b00;
+    else if (list_entry0) list_valid_q[list_bank] <= 1'b1;
+  end
+
   genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_list
@@ -162,7 +173,7 @@ module bol_cell_class #(
   end
 
   wire [CPL_W-1:0] entry = walk_bank_q ? list_word[1] : list_word[0];
-  wire entry_live = !walk_index_q[CPL_AW] && !entry[CPL_END_BIT];
+  wire entry_live = list_valid_q[walk_bank_q] && !walk_index_q[CPL_AW] && !entry[CPL_END_BIT];
   wire signed [K_W-1:0] entry_k = $signed({{(K_W - CPL_END_BIT) {1'b0}}, entry[CPL_END_BIT-1:0]});
 
   // ==========================================================================
@@ -176,10 +187,15 @@ module bol_cell_class #(
   reg [CFG_P2DX_W-1:0] p2dx_s1;
   reg [CFG_KTOT_W-1:0] ktot_s1;
   reg rt_en_s1;
+  reg list_on_s1;
 
   wire [CFG_DX_W-1:0] cfg_dx = cls_in_cfg[CFG_DX_LSB+:CFG_DX_W];
   wire [CFG_DY_W-1:0] cfg_dy = cls_in_cfg[CFG_DY_LSB+:CFG_DY_W];
   wire [CFG_DY_W-1:0] sym_mod_dy = cls_in_sym[CFG_DY_W-1:0] & (cfg_dy - 1'b1);
+
+  // The data-type windows of a T2 acquisition bank come before the pilot
+  // pattern is known, so they have no continual pilots.
+  wire cfg_ldata = (cls_in_cfg[CFG_LDATA_LSB+:CFG_LDATA_W] != {CFG_LDATA_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,6 +208,7 @@ module bol_cell_class #(
       p2dx_s1     <= {CFG_P2DX_W{1'b0}};
       ktot_s1     <= {CFG_KTOT_W{1'b0}};
       rt_en_s1    <= 1'b0;
+      list_on_s1  <= 1'b0;
     end else begin
       valid_s1 <= cls_in_valid;
       if (cls_in_valid) begin
@@ -205,6 +222,7 @@ module bol_cell_class #(
         p2dx_s1     <= cls_in_cfg[CFG_P2DX_LSB+:CFG_P2DX_W];
         ktot_s1     <= cls_in_cfg[CFG_KTOT_LSB+:CFG_KTOT_W];
         rt_en_s1    <= cls_in_cfg[CFG_RT_LSB];
+        list_on_s1  <= cfg_ldata;
       end
     end
   end
@@ -272,7 +290,7 @@ module bol_cell_class #(
         end
         STYPE_DATA: begin
           if (edge_carrier || (sp_count == sp_phase_s1)) cls_s1 = CLS_SP;
-          else if (is_cp) cls_s1 = CLS_CP;
+          else if (is_cp && list_on_s1) cls_s1 = CLS_CP;
           else if (is_rt) cls_s1 = CLS_RT;
           else cls_s1 = CLS_DATA;
         end

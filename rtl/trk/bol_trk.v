@@ -124,13 +124,18 @@ module bol_trk #(
               && (fo_tag[JT_KIND_LSB+:KIND_W] == KIND_DATA)
               && (fo_tag[JT_GEN_LSB+:GEN_W] == ctl_gen) && fo_cp_type;
 
-  // only CFG_KTOT, CFG_LOG2, CFG_DX, CFG_P2DX and CFG_MISO are read
+  // only CFG_KTOT, CFG_LDATA, CFG_LOG2, CFG_DX, CFG_P2DX and CFG_MISO are read
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CFG_W-1:0] fo_cfg = fo_tag[JT_BANK_LSB] ? cfg_banks[CFG_W+:CFG_W] : cfg_banks[0+:CFG_W];
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // T2 data symbols of a bank without data symbols are acquisition windows
+  // that run on past the P2 symbols. Their pilot pattern is not known yet, so
+  // they take no set.
+  wire fo_ldata = (fo_cfg[CFG_LDATA_LSB+:CFG_LDATA_W] != {CFG_LDATA_W{1'b0}});
   wire [1:0] fo_set = (fo_stype == STYPE_P2) ? SET_P2
-                    : ((fo_stype == STYPE_DATA) || (fo_stype == STYPE_TDATA)) ? SET_LIST : SET_NONE;
+                    : (fo_stype == STYPE_TDATA) ? SET_LIST
+                    : ((fo_stype == STYPE_DATA) && fo_ldata) ? SET_LIST : SET_NONE;
 
   reg [JT_W-1:0] tag_q;
   reg [14:0] ktot_q;
@@ -202,6 +207,17 @@ module bol_trk #(
   wire walk_read = walk_first || walk_advance;
   wire [CPL_AW:0] walk_addr = walk_first ? {(CPL_AW + 1) {1'b0}} : walk_index_q + 1'b1;
   wire walk_bank = walk_first ? sym_bank : walk_bank_q;
+
+  // Written bits, cleared by reset only. A list whose entry 0 was never
+  // written reads as empty, because the RAM itself is not reset.
+  reg [1:0] list_valid_q;
+
+  wire list_entry0 = list_write && (tbl_addr[CPL_AW-1:0] == {CPL_AW{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) list_valid_q <= 2'b00;
+    else if (list_entry0) list_valid_q[list_bank] <= 1'b1;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -302,7 +318,7 @@ module bol_trk #(
   end
 
   wire [CPL_W-1:0] entry = walk_bank_q ? list_word[1] : list_word[0];
-  wire entry_live = !walk_index_q[CPL_AW] && !entry[CPL_END_BIT];
+  wire entry_live = list_valid_q[walk_bank_q] && !walk_index_q[CPL_AW] && !entry[CPL_END_BIT];
   wire signed [K_W:0] entry_k = $signed({{(K_W + 1 - CPL_END_BIT) {1'b0}}, entry[CPL_END_BIT-1:0]});
   wire list_pilot = entry_live && (ahead_s1 == entry_k);
 
@@ -345,6 +361,7 @@ module bol_trk #(
   // flags_q[j] is the CP bit of carrier k + CTL_CPRNG - j for the beat in s3
   reg [SR_W-1:0] flags_q;
   reg v_s3, first_s3, last_s3;
+  reg [1:0] set_s3;
   reg signed [K_W-1:0] k_s3;
   reg product_s3;
   reg signed [FFT_W-1:0] re_s3, im_s3;
@@ -364,6 +381,7 @@ module bol_trk #(
   always @(posedge clk) begin
     first_s3   <= first_s2;
     last_s3    <= last_s2;
+    set_s3     <= set_s2;
     k_s3       <= k_s2;
     re_s3      <= re_s2;
     im_s3      <= im_s2;
@@ -467,6 +485,8 @@ module bol_trk #(
       .in_valid(v_s3),
       .in_first(first_s3),
       .in_last (last_s3),
+      .in_set  (set_s3 != SET_NONE),
+      .in_p2   (set_s3 == SET_P2),
       .in_power(pw_s3),
       .in_flags(flags_q),
       .cp_valid(trk_cp_valid),

@@ -13,6 +13,8 @@ module bol_trk_cpchk (
     input  wire               in_valid,
     input  wire               in_first,
     input  wire               in_last,
+    input  wire               in_set,
+    input  wire               in_p2,
     input  wire       [ 16:0] in_power,
     input  wire       [128:0] in_flags,
     output reg                cp_valid,
@@ -51,7 +53,8 @@ module bol_trk_cpchk (
   reg [ACC_W-1:0] energy_q;
   reg end_q;
 
-  wire sym_on = in_first ? (enable && (skip_q == 3'd0)) : sym_on_q;
+  // a symbol without a pilot set neither adds to a sweep nor ends one
+  wire sym_on = in_first ? (enable && in_set && (skip_q == 3'd0)) : sym_on_q;
   // candidates past the range read zero flags
   wire [16*NCAND-1:0] flags_pad = {{(16 * NCAND - 129) {1'b0}}, in_flags};
   wire [NCAND-1:0] window = flags_pad[{group_q, 4'd0}+:NCAND];
@@ -115,6 +118,14 @@ module bol_trk_cpchk (
   reg signed [7:0] lat_base_q;
   reg lat_final_q;
   reg lat_first_q;
+  reg lat_p2_q;
+  reg p2_q;
+
+  // any P2 symbol in a sweep selects the P2 margin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) p2_q <= 1'b0;
+    else if (in_valid && in_first && sym_on) p2_q <= in_p2 || ((group_q != 4'd0) && p2_q);
+  end
 
   always @(posedge clk) begin
     if (end_q) begin
@@ -125,6 +136,7 @@ module bol_trk_cpchk (
       lat_base_q  <= lat_base[7:0];
       lat_final_q <= (group_q + 4'd1 >= groups);
       lat_first_q <= (group_q == 4'd0);
+      lat_p2_q    <= p2_q;
     end
   end
 
@@ -194,8 +206,13 @@ module bol_trk_cpchk (
     endcase
   end
 
-  wire [2*NORM_W+3:0] ratio_lhs = {1'b0, prod_a_q, 3'd0};
-  wire [2*NORM_W+3:0] ratio_rhs = {1'b0, prod_b_q, 3'd0} + {4'd0, prod_b_q};
+  // Margin of the best over the second best: 9/8 on continual pilots and
+  // 33/32 on P2 pilots. The P2 pilots carry 1.24 times the data power, so a
+  // residual of 0.42 carriers leaves a ratio of about 1.06 between the best
+  // and its neighbour, which 9/8 would refuse on every sweep.
+  wire [2*NORM_W+5:0] ratio_lhs = lat_p2_q ? {1'b0, prod_a_q, 5'd0} : {3'd0, prod_a_q, 3'd0};
+  wire [2*NORM_W+5:0] ratio_rhs = lat_p2_q ? {1'b0, prod_b_q, 5'd0} + {6'd0, prod_b_q}
+                                           : {3'd0, prod_b_q, 3'd0} + {6'd0, prod_b_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -300,7 +317,7 @@ module bol_trk_cpchk (
             state_q <= E_RESULT;
           end
           E_RESULT: begin
-            // the best must exceed the second best by 9/8
+            // the best must exceed the second best by the margin
             cp_valid <= 1'b1;
             cp_ok    <= (ratio_lhs >= ratio_rhs) && (best_m_q != {NORM_W{1'b0}});
             cp_off   <= best_d_q;
