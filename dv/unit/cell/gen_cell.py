@@ -78,12 +78,18 @@ def main():
     parser.add_argument("--mode", choices=["t2", "dvbt", "dvbt_part"], default="t2")
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--cp-low", action="store_true",
+                        help="continual pilots also at carriers 0, 1 and 2 of every list")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     dvbt = int(args.mode != "t2")
     log2n = 11 if dvbt else 10
     ktot = tables.k_total(log2n)
     cp = {pp: tables.cp_positions(log2n, pp=pp) for pp in range(9)}
+    # entry 0 of every list at carrier 0, where the walk starts, and two
+    # adjacent carriers after it
+    if args.cp_low:
+        cp = {pp: np.union1d(cp[pp], [0, 1, 2]) for pp in cp}
     rt = tables.rt_positions(log2n) if not dvbt else np.array([], dtype=int)
     tps = tables.tps_positions(log2n) if dvbt else np.array([], dtype=int)
 
@@ -232,7 +238,8 @@ def main():
     dump("tbl.hex", [f"{w:08x}" for w in tables.cflag_words(log2n, dvbt=bool(dvbt))])
     depth = 1 << (MAX_FFT_LOG2 - 5)
     dump("cpl.hex", [f"{index * depth + entry:x} {word:08x}" for index, bank in enumerate(banks)
-                     for entry, word in enumerate(tables.cpl_words(log2n, pp=bank["pp"]))])
+                     for entry, word in enumerate([int(k) for k in cp[bank["pp"]]]
+                                                  + [tables.CPL_END])])
     dump("cfg.hex", [f"{w:08x}" for b in banks for w in bank_words(b, log2n, ktot, dvbt)])
     dump("beats.hex", beats)
     dump("cell.hex", [f"{d:012x} {u:010x} {t:x}" for d, u, t in cells])

@@ -253,11 +253,16 @@ module tb_cell;
 
   logic [1:0] beat_gen = 2'd0;
 
+  // Set from a core reset until the lists are written again. A continual
+  // pilot then classifies as data, because the reserved-tone and TPS sets of
+  // the table set hold no continual pilot.
+  bit lists_empty = 1'b0;
+
   task automatic drive(input beat_t b);
     eq_k     = b.k;
     eq_first = b.first;
     eq_last  = b.last;
-    eq_cls   = b.cls;
+    eq_cls   = (lists_empty && b.cls == 3'd2) ? 3'd0 : b.cls;
     eq_re    = b.re;
     eq_im    = b.im;
     eq_csi   = b.csi;
@@ -277,14 +282,24 @@ module tb_cell;
   // ==========================================================================
   // Test
   // ==========================================================================
+  // symbol boundaries crossed with no idle cycle between the last and first beat
+  int  back_to_back = 0;
+  bit  last_fired_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (eq_valid && eq_ready && eq_first && last_fired_q) back_to_back++;
+    last_fired_q <= eq_valid && eq_ready && eq_last;
+  end
+
   initial begin
     string dir;
-    int seed, index, valid_percent, stall, pulsed;
+    int seed, index, valid_percent, stall, pulsed, full_rate;
     logic [31:0] rdata;
     bit fire;
     rst_n = 1'b0;
     if (!$value$plusargs("dir=%s", dir)) $fatal(1, "+dir= is required");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("full_rate=%d", full_rate)) full_rate = 0;
     void'($urandom(seed));
     read_files(dir);
     // about 2.3 cycles a beat at the average pacing, with a wide margin
@@ -324,6 +339,8 @@ module tb_cell;
     check(!co_valid && !cell_frame_done, "outputs quiet in reset");
     rst_n = 1'b1;
     ctl_restart = 1'b0;
+    // the lists read as empty until they are written again
+    lists_empty = 1'b1;
 
     // Traffic of generation 0 with the output held, cut by a restart in the
     // middle of a symbol. Nothing of it may leave, and its later beats must be
@@ -356,6 +373,10 @@ module tb_cell;
     eq_valid = 1'b0;
     ready_percent = 100;
     repeat (50) @(negedge clk);
+
+    // lists written again, as firmware must after every reset
+    foreach (list_words[i]) tbl_access(1, list_addr[i], list_words[i], rdata, TBL_CPL);
+    lists_empty = 1'b0;
     check(!co_valid, "a cell of the old generation offered after the restart");
     ready_percent = 70;
     ctl_out_en = 1'b0;
@@ -363,6 +384,11 @@ module tb_cell;
 
     index = 0;
     valid_percent = 80;
+    // at full rate every beat follows the one before, also across symbols
+    if (full_rate != 0) begin
+      valid_percent = 100;
+      ready_percent = 100;
+    end
     fire = 0;
     pulsed = -1;
     while (index < beats.size()) begin
@@ -376,7 +402,7 @@ module tb_cell;
       if (beats[index].first) ctl_out_en = beats[index].out_en;
       eq_valid = ($urandom_range(0, 99) < valid_percent);
       // change pacing now and then: long stalls of the output, bursts of input
-      if ($urandom_range(0, 999) == 0) begin
+      if ($urandom_range(0, 999) == 0 && full_rate == 0) begin
         ready_percent = $urandom_range(5, 100);
         valid_percent = $urandom_range(30, 100);
       end
@@ -411,8 +437,11 @@ module tb_cell;
                                              expect_disc));
     check(got_drop == expect_drop, $sformatf("partial-frame symbols dropped %0d, expected %0d",
                                              got_drop, expect_drop));
+    if (full_rate != 0)
+      check(back_to_back > 0, "no symbol followed the one before without an idle cycle");
     $display("FIGURE cell beats %0d, cells %0d, L1 cells %0d, frame ends %0d, dropped %0d, cycles %0d",
              beats.size(), got_cell.size(), got_l1.size(), got_done.size(), got_drop, cycle);
+    $display("FIGURE cell back-to-back symbol boundaries %0d", back_to_back);
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
     $finish;

@@ -43,12 +43,19 @@ class Symbol:
         self.__dict__.update(kw)
 
 
+def cp_list(args):
+    """Continual pilots of the data symbols, the table set's unless given."""
+    if args.cp_list:
+        return np.array(sorted(int(k) for k in args.cp_list.split(",")), dtype=int)
+    return bol_tables.cp_positions(args.log2n)
+
+
 def make_symbols(args, rng, plan):
     """plan: list of dicts with sym, frm, woff, alpha (rad), tau (samples), offset, flags."""
     log2n = args.log2n
     n = 2**log2n
     ktot = bol_tables.k_total(log2n)
-    cps = bol_tables.cp_positions(log2n)
+    cps = cp_list(args)
     amp = bol_tables.amplitudes()[0]["cp"]
     carriers = np.arange(ktot)
     data_cps, data_amp = cps, amp
@@ -201,7 +208,7 @@ def run_sim(args, symbols, ktot, build):
     beats = write_stim(stim, symbols, args.log2n,
                        STYPE_TDATA if args.dvbt else STYPE_DATA)
     cflag = os.path.join(build, "cpl.hex")
-    words = bol_tables.cpl_words(args.log2n)
+    words = [int(k) for k in cp_list(args)] + [bol_tables.CPL_END]
     bol_tables.write_hex(cflag, words)
     pn = os.path.join(build, "pn.hex")
     bol_tables.write_hex(pn, bol_tables.pn_words())
@@ -214,7 +221,8 @@ def run_sim(args, symbols, ktot, build):
            f"+cpcol={args.cpcol}", f"+fllkp={args.kp}", f"+fllki={args.ki}", f"+scokp={args.kp}",
            f"+scoki={args.ki}", f"+p1sp={args.p1sp}", f"+nomt={args.nomt}",
            f"+log2n={args.log2n}", f"+dx={args.dx}", f"+wadv={args.wadv}",
-           f"+miso={int(args.miso)}", f"+p2dx={args.p2dx}"]
+           f"+miso={int(args.miso)}", f"+p2dx={args.p2dx}", f"+ldata={args.ldata}",
+           f"+gap={args.gap}"]
     env = dict(os.environ)
     if args.verilator:
         cmd.insert(1, "--verilator")
@@ -346,7 +354,7 @@ def mode_cp(args, rng):
     for o in offsets:
         for i in range(per):
             plan.append(dict(sym=sym, frm=0, woff=0, alpha=0.1 * sym, tau=0.0, offset=o, cp_en=1,
-                             restart=int(i == 0)))
+                             restart=int(i == 0), leak=args.residual))
             sym += 1
     return make_symbols(args, rng, plan)
 
@@ -581,6 +589,14 @@ def main():
     parser.add_argument("--nomt", type=int, default=45812984490667)
     parser.add_argument("--offsets", type=str, default="0")
     parser.add_argument("--frac", type=float, default=0.4)
+    parser.add_argument("--residual", type=float, default=0.0,
+                        help="cp mode: fractional carrier offset left by P1, in carriers")
+    parser.add_argument("--ldata", type=int, default=100,
+                        help="CFG_LDATA of both banks, 0 for an acquisition bank")
+    parser.add_argument("--cp-list", default="",
+                        help="continual-pilot carriers in place of the table set's, comma separated")
+    parser.add_argument("--gap", type=int, default=600,
+                        help="idle cycles after every symbol, 0 for symbols back to back")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--name", default="trk")
     parser.add_argument("--verilator", action="store_true")
@@ -649,7 +665,12 @@ def main():
         for ok, off in got:
             seen.append(off if ok else None)
         print(f"FIGURE trk CP check results {seen}")
-        if len(seen) < len(expect) or any(s is None for s in seen):
+        none_set = not args.dvbt and not args.p2dx and args.ldata == 0
+        if none_set:
+            # data symbols of an acquisition bank carry no pilot set
+            if seen:
+                failures.append(f"CP check results {seen} from symbols without a pilot set")
+        elif len(seen) < len(expect) or any(s is None for s in seen):
             failures.append(f"CP check results {seen} for offsets {expect}")
         else:
             for o in expect:

@@ -100,7 +100,7 @@ module tb_trk;
   reg [31:0] cflag[0:MAX_WORDS-1];
   reg [31:0] pn[0:127];
   integer n_beats, n_cflag, ktot, cprng, cpdist, cpcol, fll_kp, fll_ki, sco_kp, sco_ki;
-  integer log2n, dx, wadv, miso, p2dx;
+  integer log2n, dx, wadv, miso, p2dx, ldata, gap;
   longint p1sp, nomt;
   integer out_fd;
   string stim_path, cflag_path, pn_path, out_path;
@@ -201,6 +201,8 @@ module tb_trk;
     if (!$value$plusargs("wadv=%d", wadv)) wadv = 0;
     if (!$value$plusargs("miso=%d", miso)) miso = 0;
     if (!$value$plusargs("p2dx=%d", p2dx)) p2dx = 0;
+    if (!$value$plusargs("ldata=%d", ldata)) ldata = 100;
+    if (!$value$plusargs("gap=%d", gap)) gap = GAP;
     if (!$value$plusargs("p1sp=%d", p1sp)) p1sp = 64'd137438953472;
     if (!$value$plusargs("nomt=%d", nomt)) nomt = 64'd45812984490667;
     $readmemh(stim_path, stim);
@@ -227,6 +229,8 @@ module tb_trk;
     cfg_banks[CFG_DX_LSB+:CFG_DX_W] = dx[5:0];
     cfg_banks[CFG_W+CFG_DX_LSB+:CFG_DX_W] = dx[5:0];
     cfg_banks[CFG_MISO_LSB] = miso[0];
+    cfg_banks[CFG_LDATA_LSB+:CFG_LDATA_W] = ldata[CFG_LDATA_W-1:0];
+    cfg_banks[CFG_W+CFG_LDATA_LSB+:CFG_LDATA_W] = ldata[CFG_LDATA_W-1:0];
     cfg_banks[CFG_P2DX_LSB+:CFG_P2DX_W] = p2dx[CFG_P2DX_W-1:0];
     cfg_banks[CFG_W+CFG_P2DX_LSB+:CFG_P2DX_W] = p2dx[CFG_P2DX_W-1:0];
     cfg_banks[CFG_W+CFG_MISO_LSB] = miso[0];
@@ -273,9 +277,9 @@ module tb_trk;
       end
       drive(i);
       @(posedge clk);
-      if (w[91]) begin
+      if (w[91] && gap > 0) begin
         fo_valid <= 1'b0;
-        repeat (GAP) @(posedge clk);
+        repeat (gap) @(posedge clk);
       end
       i = i + 1;
     end
