@@ -870,3 +870,56 @@ CSI and MER period.
      - low
      - Corrected.
      - document check
+
+12 Review of the changes to restart, realignment, CSI, FEF phase and carrier lists
+==================================================================================
+
+This review covered the restart drain, the continual-pilot lists, the P2
+pilots of the CP check, the FEF phase, CSI without an estimate, the MER
+period and the realignment outcome table. The rows below are those of the
+carrier lists and the CP check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 7 31 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - R2
+     - T2 acquisition windows run on past the P2 symbols as data-type
+       symbols of the acquisition bank, whose list firmware never writes and
+       which is not reset. The CP products, FLL, timing integrator, pull-in
+       and collapse then depend on RAM contents, and at 16K and 32K
+       (``N_P2 = 1``) everything in acquisition rests on them.
+     - high
+     - Every list has a written bit, cleared by reset and set by a write of
+       its entry 0, and an unwritten list reads as empty. A T2 data symbol
+       of a bank with ``CFG_LDATA`` zero has no pilot set in any unit, so
+       ``bol_trk`` takes no products and no CP result from it (architecture,
+       sections 7, 8.3 and 11.9). A list common to every pilot pattern was
+       not chosen, because the continual pilots of the project table set
+       share no carrier between the eight patterns at any size. At 16K and
+       32K the fractional step then has no symbol pair in acquisition. Known
+       issue.
+     - ``trk_cp_acq_data``, ``cell_t2``, ``cell_t2_cp_low``
+   * - R3
+     - At 32K the CP check on P2 pilots cannot reach its 9/8 margin at the
+       0.42-carrier P1 fraction residual (expected ratio 1.057), so every
+       sweep fails and the channel never locks.
+     - high
+     - The margin is 33/32 when a symbol of the sweep used P2 pilots and
+       stays 9/8 on continual pilots (tracking specification, section 3.2).
+     - ``trk_cp_p2_32k_res42``
+   * - R13
+     - The list walk reads entry 0 at the first beat of a symbol, so a
+       continual pilot at carrier 0 may be missed in ``bol_trk``, and
+       symbols that follow each other with no idle cycle in ``bol_cell``
+       are not tested.
+     - low
+     - None needed in the RTL. Both copies already read entry 0 a cycle
+       before the first beat is compared. The architecture and unit texts
+       now say so, and unit tests cover carrier 0 and back-to-back symbols.
+     - ``trk_cp_carrier0_b2b``, ``cell_t2_cp_low``, ``cell_dvbt_cp_low``

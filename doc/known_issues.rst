@@ -390,6 +390,10 @@ Front end and acquisition:
   unit's deadline once the last path lies more than 256 samples after the
   first (margin 256 - D samples). A late area trigger can leave the P1
   phasor sum empty, and the fraction is then zero.
+* The CP check on P2 pilots uses a margin of 33/32, which
+  ``trk_cp_p2_32k_res42`` checks at 32K, 25 dB and 0.42 carriers. The lower
+  margin accepts a wrong candidate more easily where few P2 pilots are
+  summed (about 140 at 1K), and no unit test measures that rate at low SNR.
 * Near half a carrier of residual offset, the CP check can miss its margin on
   every sweep. ``bol_ctl`` then stays in its window step until
   ``CTL_TOUT_LOCK``, which the testbench sets to zero. No top-level test has
@@ -505,12 +509,24 @@ Registers and tables:
   half of a ``fakeram7_2048x39`` macro in 16 of its 39 bits, six macros a
   channel over the three copies. Synthesis and layout were not run on this
   change.
-* The lists are not reset. A configuration with data symbols committed to a
-  bank whose list was never written marks carriers from the RAM's contents.
-  No bound checker asserts that a list access meets no walk of the same bank;
-  the register block's rule alone keeps them apart, and the unit tests write
-  the lists only with no traffic. No test has continual pilots on adjacent
-  carriers or a list out of order, which the walk is designed to take.
+* The list RAMs are not reset, but every list has a written bit that reset
+  clears and a write of entry 0 sets, so a list never written since reset
+  reads as empty. A list of which only later entries were rewritten keeps the
+  older entries beyond them. No bound checker asserts that a list access
+  meets no walk of the same bank; the register block's rule alone keeps them
+  apart, and the unit tests write the lists only with no traffic.
+  ``cell_t2_cp_low`` and ``cell_dvbt_cp_low`` have continual pilots on
+  carriers 0, 1 and 2 with symbols back to back. No test has a list out of
+  order, which the walk is designed to take.
+* The data-type windows of a T2 acquisition bank (``CFG_LDATA`` zero) have no
+  pilot set, so at 16K and 32K, where ``N_P2`` is 1, acquisition has no pair
+  of consecutive symbols with products. The fractional step and the one-time
+  timing set then do not run, the FLL, sampling loop and collapse test start
+  from the first locked frame, and the P2 symbols that carry L1 keep the
+  whole P1 fraction error (0.42 carriers at 32K and 25 dB), which can keep L1
+  from being decoded. A list common to every pilot pattern of a size does not
+  exist in the project table set. No 16K or 32K top-level T2 test was run on
+  this change, and the 32K T2 tests already fail before it (section 1).
 * The drain that opens the table window and frees the older bank assumes that
   ``dat_room`` after a restart means every estimator slot is free and that
   every symbol leaving ``bol_chest`` reaches ``bol_cell``. A change that breaks
