@@ -146,6 +146,10 @@ class Scenario:
 
     def reset(self, cycles=7):
         self.emit(OP_RESET, cycles, "%08x" % cm.bol_tables.pn_words()[0])
+        # a reset empties the continual-pilot lists, which firmware writes again
+        for bank, cfg in enumerate((self.cfg, self.cfg1)):
+            for addr, word in cm.cpl_words(cfg, bank):
+                self.emit(OP_TABLE, cm.TBL_CPL, addr, 1, "%08x" % word)
         self.gen = 0
         self.ref = cm.Reference(self.cfg, self.wiener)
         self.segments.append(self.ref)
