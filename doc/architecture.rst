@@ -713,7 +713,11 @@ class.
    every size, and enough CP pairs fall that far apart even at 1K.
 6. P2 cells go to the L1 port. Firmware decodes L1, writes the frame
    configuration and commits it. The configuration takes effect at the
-   following frame start, and data cells leave from then on.
+   following frame start, and data cells leave from then on. No symbol of a
+   T2 acquisition has continual pilots, so the equalizer has no noise
+   estimate before the first data symbol of the locked configuration, and
+   every acquisition P2 cell leaves with the CSI-invalid flag. Firmware must
+   weight such cells with a nominal CSI of its own when it decodes L1.
 
 The FFT size comes from S2 bits 3 to 1 as listed below. Bit 0 of S2 is not
 used by the block.

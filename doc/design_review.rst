@@ -903,7 +903,9 @@ carrier lists and the CP check.
        not chosen, because the continual pilots of the project table set
        share no carrier between the eight patterns at any size. At 16K and
        32K the fractional step then has no symbol pair in acquisition. Known
-       issue.
+       issue. No acquisition symbol then feeds the noise estimate, so every
+       acquisition P2 cell is flagged CSI-invalid, and the firmware stand-in
+       weights such L1 cells by 1 (architecture, section 7).
      - ``trk_cp_acq_data``, ``cell_t2``, ``cell_t2_cp_low``
    * - R3
      - At 32K the CP check on P2 pilots cannot reach its 9/8 margin at the

@@ -315,7 +315,10 @@
   // of each copy of a bit to llr[], and drops everything up to the run. The
   // soft value is the real part, clipped to L1_CLIP so that a cell in a deep
   // notch cannot outvote the others when its CSI is saturated, weighted by
-  // the CSI of the cell, once the scrambling sign is removed.
+  // the CSI of the cell, once the scrambling sign is removed. A cell flagged
+  // CSI-invalid carries no estimate and takes weight 1. Every P2 cell of a T2
+  // acquisition is flagged so, because no acquisition symbol has continual
+  // pilots for the noise estimate.
   function automatic bit fw_take_l1(int c, ref real llr[L1_BITS]);
     bit [47:0] data;
     bit [47:0] user;
@@ -348,7 +351,8 @@
       if (l1_scramble(cidx)) value = -value;
       if (value > L1_CLIP) value = L1_CLIP;
       if (value < -L1_CLIP) value = -L1_CLIP;
-      part[cidx % L1_BITS] += value * csi_value(data[OUT_CSI_LSB+:16]);
+      part[cidx % L1_BITS] += value * (user[OU_INVALID_LSB] ? 1.0
+                                                            : csi_value(data[OUT_CSI_LSB+:16]));
       got++;
       if (got == want) break;
     end
