@@ -712,7 +712,8 @@ Test                                Case                                       E
 ``chest_restart``                   restarts between and inside unloads        -67.6 dB    -19.0 dB     7, 1.7
 ``chest_backpressure``              ``ce_ready`` high 40 % of cycles           -67.1 dB    -38.2 dB     10, 2.0
 ``chest_reset``                     reset in mid-traffic, table access in the  -69.0 dB    -47.4 dB     6, 1.7
-                                    first cycle after it
+                                    first cycle after it, continual-pilot
+                                    lists written again after it
 ``chest_reset_verilator``           the same, second simulator                 -69.0 dB    -47.4 dB     6, 1.7
 ``chest_miso_dx3_dy4_fc``           MISO, Dx 3, Dy 4, P2DX 3, closing symbol   -66.8 dB    -44.7 dB     30, 4.5
 ``chest_miso_dx6_dy2_nofc``         MISO, Dx 6, Dy 2, P2DX 3, fails its        -66.4 dB    -28.8 dB     30, 3.5
