@@ -162,12 +162,6 @@ those moved out of the CI suite.
        guard decision takes at most 24.8 ppm at 32K and 49.6 ppm at 16K).
        Bol_ctl stays in GI to the watchdog, no lock. The float receiver finds
        no guard either.
-   * - ``csi_awgn_1k``
-     - Mean CSI +9.78 dB (P2) and +0.12 dB (data) from the receiver's channel
-       SNR at 25 dB against 0.5 dB, +0.56 and +0.25 dB before P2 symbols lost
-       their continual pilots. The P2 cells of the acquisition frames now
-       leave with full-scale CSI, because no symbol gives a noise estimate
-       before the first data symbol of the locked configuration (section 4).
    * - ``sync_50ppm_minus_32k``
      - Not run. By the guard decision's sampling-offset limit (24.8 ppm at 32K)
        no guard is found with 50 ppm, as in sync_50ppm_plus_32k.
