@@ -954,7 +954,7 @@ moves to the full suite and is never deleted.
 The CI suite must let ``.ci/run`` finish within 60 minutes on two cores
 (known issues, section 5). Its top-level tests are chosen so that every unit
 and every feature runs at least once, apart from the four cases given after
-the table, with T2 at 1K, 2K and 8K and DVB-T at 2K, and so that every
+the table, with T2 at 1K and 2K and DVB-T at 2K, and so that every
 design-review row that named a top-level test of the CI suite still has one
 there. The rows whose only top-level tests are long runs (R11, S5, S8, V1,
 W3 and W7) were in the full suite before. The tests that stay are listed below with the case of the
@@ -977,13 +977,19 @@ CI test                    Full-suite tests of the same feature
 ``fef_miss_1k``            ``fef_1k``
 ``csi_awgn_1k``            ``csi_echo_1k``
 ``mer_carrier_1k``         ``mer_carrier_open_1k``
-``t2_awgn_2k``             ``t2_awgn_4k``
+``t2_awgn_2k``             ``t2_awgn_4k``, ``t2_awgn_8k``
 ``t2_mer_noiseless_1k``    ``t2_mer_noiseless_2k``, ``_4k``, ``_8k``
 ``t2_awgn_1k_max8k``       ``t2_awgn_1k_nch1``, ``_nch3``, ``_nch4``, ``_max16k``,
                            ``_adc10``, ``_adc14``
 ``miso_switch_1k``         ``miso_noiseless_1k``, ``miso_awgn_1k``
 ``t2_chan2_1k``,           ``t2_dvbt_chan2``
-``dvbt_awgn_2k_g32``
+``dvbt_awgn_2k_g32``       ``dvbt_talign_move_2k``
+``csi_causal_1k``          ``csi_causal_dy4_1k``
+``csi_high_snr_1k``        ``csi_restart_1k``
+``cp_step_half_1k``        ``cp_half_carrier_1k``
+``fef_miss_acq_1k``,       ``fef_long_miss_acq_1k``, ``fef_phase_unknown_miss_1k``
+``fef_long_miss_1k``
+``miso_cp_run_1k``         ``miso_backpressure_1k``
 =========================  ==========================================================
 
 Four cases run in the full suite alone: the ADC reset of one channel
@@ -1006,106 +1012,120 @@ The unit-level tests of the full suite are ``p1_noise_long``,
 formal test belongs to the CI suite. The top-level tests are listed below
 with their suite and build.
 
-=========================  =====  ==========================
-Test                       Suite  Build
-=========================  =====  ==========================
-``t2_acq_1k``              CI     NCH=1
-``t2_awgn_1k``             CI     default
-``t2_mer_noiseless_1k``    CI     NCH=1
-``t2_mer_echo_1k``         CI     NCH=1
-``t2_pp_change_1k``        CI     NCH=1
-``t2_reset_core_1k``       CI     NCH=1
-``t2_random_init_1k``      CI     NCH=1
-``sfn_pre_echo_1k``        CI     NCH=1
-``echo_inside_guard_1k``   CI     NCH=1
-``p1_edge_hi_plus_1k``     CI     NCH=1
-``cw_p1_band_m6_1k``       CI     NCH=1
-``sync_50ppm_plus_1k``     CI     NCH=1
-``loss_return_hold_1k``    CI     NCH=1
-``fef_miss_1k``            CI     NCH=1
-``p1_undecodable_1k``      CI     NCH=1
-``hold_drop_1k``           CI     NCH=1
-``csi_awgn_1k``            CI     NCH=1
-``blind_size_1k``          CI     NCH=1
-``mer_carrier_1k``         CI     NCH=1
-``t2_awgn_2k``             CI     NCH=1
-``t2_awgn_8k``             CI     NCH=1
-``t2_awgn_1k_max8k``       CI     NCH=1,MAX_FFT_LOG2=13
-``t2_chan2_1k``            CI     default
-``miso_l1_1k``             CI     NCH=1
-``miso_switch_1k``         CI     NCH=1
-``cir_capture_1k``         CI     NCH=1
-``con_capture_1k``         CI     NCH=1
-``irq_1k``                 CI     default
-``dvbt_awgn_2k_g32``       CI     NCH=1
-``sfn_pre_echo_32k``       full   NCH=1
-``echo_inside_guard_32k``  full   NCH=1
-``echo_past_guard_32k``    full   NCH=1
-``sync_50ppm_plus_32k``    full   NCH=1
-``sync_50ppm_minus_32k``   full   NCH=1
-``loss_return_32k``        full   NCH=1
-``fef_phase_unknown_1k``   full   NCH=1
-``fef_acq_1m7_1k``         full   NCH=1
-``blind_size_32k``         full   NCH=1
-``t2_awgn_32k``            full   NCH=1
-``t2_awgn_16k``            full   NCH=1
-``t2_mer_noiseless_16k``   full   NCH=1
-``t2_mer_noiseless_32k``   full   NCH=1
-``t2_mer_echo_32k``        full   NCH=1
-``t2_awgn_8k_max8k``       full   NCH=1,MAX_FFT_LOG2=13
-``t2_awgn_16k_max16k``     full   MAX_FFT_LOG2=14
-``t2_awgn_32k_nch4``       full   NCH=4
-``t2_chan4_mixed_32k``     full   NCH=4
-``t2_chan4_32k``           full   NCH=4
-``t2_awgn_8k_ldata8``      full   NCH=1
-``miso_noiseless_32k``     full   NCH=1
-``miso_awgn_32k``          full   NCH=1
-``miso_late_tx2_1k``       full   NCH=1
-``cir_capture_32k``        full   NCH=1
-``dvbt_awgn_8k_g4``        full   NCH=1
-``dvbt_awgn_8k_g32``       full   NCH=1
-``dvbt_mer_noiseless_8k``  full   NCH=1
-``dvbt_echo_8k``           full   NCH=1
-``dvbt_awgn_2k_g4``        full   NCH=1
-``dvbt_mer_noiseless_2k``  full   NCH=1
-``dvbt_echo_2k``           full   NCH=1
-``dvbt_loss_2k``           full   NCH=1
-``t2_l1_early_1k``         full   NCH=1
-``t2_fc_change_1k``        full   NCH=1
-``t2_backpressure_1k``     full   NCH=1
-``t2_reset_adc_1k``        full   NCH=1
-``t2_acq_1k_verilator``    full   NCH=1, Verilator
-``echo_past_guard_1k``     full   NCH=1
-``p1_edge_hi_minus_1k``    full   NCH=1
-``p1_edge_lo_plus_1k``     full   NCH=1
-``p1_edge_lo_minus_1k``    full   NCH=1
-``p1_sfn_top_2k``          full   NCH=1
-``cw_dc_1k``               full   NCH=1
-``cw_p1_band_1k``          full   NCH=1
-``sync_50ppm_minus_1k``    full   NCH=1
-``doppler_1k``             full   NCH=1
-``phase_noise_1k``         full   NCH=1
-``loss_return_1k``         full   NCH=1
-``loss_return_reset_1k``   full   NCH=1
-``fef_1k``                 full   NCH=1
-``csi_echo_1k``            full   NCH=1
-``t2_np2_16_1k``           full   NCH=1
-``mer_carrier_open_1k``    full   NCH=1
-``t2_awgn_4k``             full   NCH=1
-``t2_mer_noiseless_2k``    full   NCH=1
-``t2_mer_noiseless_4k``    full   NCH=1
-``t2_mer_noiseless_8k``    full   NCH=1
-``t2_awgn_1k_nch1``        full   NCH=1
-``t2_awgn_1k_nch3``        full   NCH=3
-``t2_awgn_1k_nch4``        full   NCH=4
-``t2_awgn_1k_max16k``      full   MAX_FFT_LOG2=14
-``t2_awgn_1k_adc10``       full   ADC_W=10
-``t2_awgn_1k_adc14``       full   ADC_W=14
-``miso_noiseless_1k``      full   NCH=1
-``miso_awgn_1k``           full   NCH=1
-``irq_hold_1k``            full   default
-``t2_dvbt_chan2``          full   default
-=========================  =====  ==========================
+=============================  =====  ==========================
+Test                           Suite  Build
+=============================  =====  ==========================
+``t2_acq_1k``                  CI     NCH=1
+``t2_awgn_1k``                 CI     default
+``t2_mer_noiseless_1k``        CI     NCH=1
+``t2_mer_echo_1k``             CI     NCH=1
+``t2_pp_change_1k``            CI     NCH=1
+``t2_reset_core_1k``           CI     NCH=1
+``t2_random_init_1k``          CI     NCH=1
+``sfn_pre_echo_1k``            CI     NCH=1
+``echo_inside_guard_1k``       CI     NCH=1
+``p1_edge_hi_plus_1k``         CI     NCH=1
+``cw_p1_band_m6_1k``           CI     NCH=1
+``sync_50ppm_plus_1k``         CI     NCH=1
+``loss_return_hold_1k``        CI     NCH=1
+``fef_miss_1k``                CI     NCH=1
+``p1_undecodable_1k``          CI     NCH=1
+``hold_drop_1k``               CI     NCH=1
+``csi_awgn_1k``                CI     NCH=1
+``blind_size_1k``              CI     NCH=1
+``mer_carrier_1k``             CI     NCH=1
+``t2_awgn_2k``                 CI     NCH=1
+``t2_awgn_1k_max8k``           CI     NCH=1,MAX_FFT_LOG2=13
+``t2_chan2_1k``                CI     default
+``miso_l1_1k``                 CI     NCH=1
+``miso_switch_1k``             CI     NCH=1
+``cir_capture_1k``             CI     NCH=1
+``con_capture_1k``             CI     NCH=1
+``irq_1k``                     CI     default
+``dvbt_awgn_2k_g32``           CI     NCH=1
+``csi_causal_1k``              CI     NCH=1
+``csi_high_snr_1k``            CI     NCH=1
+``cp_step_half_1k``            CI     NCH=1
+``fef_miss_acq_1k``            CI     NCH=1
+``fef_long_miss_1k``           CI     NCH=1
+``miso_cp_run_1k``             CI     NCH=1
+``sfn_pre_echo_32k``           full   NCH=1
+``echo_inside_guard_32k``      full   NCH=1
+``echo_past_guard_32k``        full   NCH=1
+``sync_50ppm_plus_32k``        full   NCH=1
+``sync_50ppm_minus_32k``       full   NCH=1
+``loss_return_32k``            full   NCH=1
+``fef_phase_unknown_1k``       full   NCH=1
+``fef_acq_1m7_1k``             full   NCH=1
+``blind_size_32k``             full   NCH=1
+``t2_awgn_32k``                full   NCH=1
+``t2_awgn_16k``                full   NCH=1
+``t2_mer_noiseless_16k``       full   NCH=1
+``t2_mer_noiseless_32k``       full   NCH=1
+``t2_mer_echo_32k``            full   NCH=1
+``t2_awgn_8k_max8k``           full   NCH=1,MAX_FFT_LOG2=13
+``t2_awgn_16k_max16k``         full   MAX_FFT_LOG2=14
+``t2_awgn_32k_nch4``           full   NCH=4
+``t2_chan4_mixed_32k``         full   NCH=4
+``t2_chan4_32k``               full   NCH=4
+``t2_awgn_8k_ldata8``          full   NCH=1
+``t2_pp_change_8k``            full   NCH=1
+``miso_noiseless_32k``         full   NCH=1
+``miso_awgn_32k``              full   NCH=1
+``miso_late_tx2_1k``           full   NCH=1
+``cir_capture_32k``            full   NCH=1
+``dvbt_awgn_8k_g4``            full   NCH=1
+``dvbt_awgn_8k_g32``           full   NCH=1
+``dvbt_mer_noiseless_8k``      full   NCH=1
+``dvbt_echo_8k``               full   NCH=1
+``dvbt_awgn_2k_g4``            full   NCH=1
+``dvbt_mer_noiseless_2k``      full   NCH=1
+``dvbt_echo_2k``               full   NCH=1
+``dvbt_loss_2k``               full   NCH=1
+``t2_l1_early_1k``             full   NCH=1
+``t2_fc_change_1k``            full   NCH=1
+``t2_backpressure_1k``         full   NCH=1
+``t2_reset_adc_1k``            full   NCH=1
+``t2_acq_1k_verilator``        full   NCH=1, Verilator
+``echo_past_guard_1k``         full   NCH=1
+``p1_edge_hi_minus_1k``        full   NCH=1
+``p1_edge_lo_plus_1k``         full   NCH=1
+``p1_edge_lo_minus_1k``        full   NCH=1
+``p1_sfn_top_2k``              full   NCH=1
+``cw_dc_1k``                   full   NCH=1
+``cw_p1_band_1k``              full   NCH=1
+``sync_50ppm_minus_1k``        full   NCH=1
+``doppler_1k``                 full   NCH=1
+``phase_noise_1k``             full   NCH=1
+``loss_return_1k``             full   NCH=1
+``loss_return_reset_1k``       full   NCH=1
+``fef_1k``                     full   NCH=1
+``csi_echo_1k``                full   NCH=1
+``t2_np2_16_1k``               full   NCH=1
+``mer_carrier_open_1k``        full   NCH=1
+``t2_awgn_4k``                 full   NCH=1
+``t2_mer_noiseless_2k``        full   NCH=1
+``t2_mer_noiseless_4k``        full   NCH=1
+``t2_mer_noiseless_8k``        full   NCH=1
+``t2_awgn_1k_nch1``            full   NCH=1
+``t2_awgn_1k_nch3``            full   NCH=3
+``t2_awgn_1k_nch4``            full   NCH=4
+``t2_awgn_1k_max16k``          full   MAX_FFT_LOG2=14
+``t2_awgn_1k_adc10``           full   ADC_W=10
+``t2_awgn_1k_adc14``           full   ADC_W=14
+``miso_noiseless_1k``          full   NCH=1
+``miso_awgn_1k``               full   NCH=1
+``irq_hold_1k``                full   default
+``t2_dvbt_chan2``              full   default
+``csi_restart_1k``             full   NCH=1
+``fef_phase_unknown_miss_1k``  full   NCH=1
+``dvbt_talign_move_2k``        full   NCH=1
+``fef_long_miss_acq_1k``       full   NCH=1
+``t2_awgn_8k``                 full   NCH=1
+``cp_half_carrier_1k``         full   NCH=1
+``csi_causal_dy4_1k``          full   NCH=1
+``miso_backpressure_1k``       full   NCH=1
+=============================  =====  ==========================
 
 
 5.9 Corruption and hang tests
