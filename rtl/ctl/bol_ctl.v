@@ -36,6 +36,7 @@ module bol_ctl #(
     input  wire                    trk_cp_valid,
     input  wire                    trk_cp_ok,
     input  wire                    trk_collapse,
+    input  wire                    trk_col_valid,
     input  wire                    fft_drop,
     input  wire                    fft_late,
     input  wire                    cell_discont,
@@ -86,10 +87,12 @@ module bol_ctl #(
   localparam TOUT_W = 16;
   localparam MUL_STEPS = 3;
 
-  // Elementary-rate samples a collapse must last in T2 TRACK or WAIT_L1 after
-  // a decoded T2 P1 before it is a loss. It is counted in samples because the
-  // decode of a P1 arrives up to 10,240 samples after its start at every rate.
-  localparam COL_HOLD_W = 14;
+  // Symbols with valid CP products that a collapse must outlast in T2 TRACK
+  // or WAIT_L1 after a decoded T2 P1 before it is a loss. It is counted in
+  // symbols because at 16K and 32K the first symbol that can clear the
+  // collapse ends more than 40,000 samples after the decode.
+  localparam COL_HOLD_SYM = 4;
+  localparam COL_HOLD_W = 3;
 
   // Samples after which any collapse in T2 TRACK or WAIT_L1 is a loss, above
   // the longest FEF part of 2^22 - 1 samples
@@ -141,7 +144,7 @@ module bol_ctl #(
   reg [7:0] part_drop_q;
   reg signed [7:0] last_int_q;
   reg signed [15:0] last_frac_q;
-  reg [COL_HOLD_W:0] col_hold_q;
+  reg [COL_HOLD_W-1:0] col_hold_q;
   reg gen_used_q;
 
   // offset multiply
@@ -182,7 +185,7 @@ module bol_ctl #(
   // can see a collapse there. It counts as a loss only once it outlasts a
   // decoded T2 P1 by the hold-off, or any FEF part of the standard.
   wire acq_track = (state_q == S_TRACK) || (state_q == S_WAIT_L1);
-  wire col_hold_done = col_hold_q[COL_HOLD_W];
+  wire col_hold_done = (col_hold_q == COL_HOLD_SYM[COL_HOLD_W-1:0]);
   wire col_long_done = col_long_q[COL_LONG_W];
   wire collapse_loss = trk_collapse && ((state_q == S_LOCK)
                        || (acq_track && (dvbt || col_hold_done || col_long_done)));
@@ -401,15 +404,15 @@ module bol_ctl #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       col_arm_q  <= 1'b0;
-      col_hold_q <= {(COL_HOLD_W + 1) {1'b0}};
+      col_hold_q <= {COL_HOLD_W{1'b0}};
       col_long_q <= {(COL_LONG_W + 1) {1'b0}};
     end else begin
       if (!acq_track || !trk_collapse || win_pause || (p1_good && p1_dec_fef)) begin
         col_arm_q  <= 1'b0;
-        col_hold_q <= {(COL_HOLD_W + 1) {1'b0}};
+        col_hold_q <= {COL_HOLD_W{1'b0}};
       end else if (p1_good && !col_arm_q) begin
         col_arm_q <= 1'b1;
-      end else if (col_arm_q && !col_hold_done && smp_take) begin
+      end else if (col_arm_q && !col_hold_done && trk_col_valid) begin
         col_hold_q <= col_hold_q + 1'b1;
       end
 

@@ -283,6 +283,7 @@ module bol_demod #(
       wire                        trk_win_valid;
       wire signed [   WOFF_W-1:0] trk_win_off;
       wire                        trk_collapse;
+      wire                        trk_col_valid;
 
       // channel estimate to equalizer
       wire                        ce_valid;
@@ -536,6 +537,7 @@ module bol_demod #(
           .trk_win_valid (trk_win_valid),
           .trk_win_off   (trk_win_off),
           .trk_collapse  (trk_collapse),
+          .trk_col_valid (trk_col_valid),
           .trk_stat      (ch_stat[(ch*ST_NUNIT+ST_TRK)*STAT_W+:STAT_W])
       );
 
@@ -743,6 +745,7 @@ module bol_demod #(
           .trk_cp_valid   (trk_cp_valid),
           .trk_cp_ok      (trk_cp_ok),
           .trk_collapse   (trk_collapse),
+          .trk_col_valid  (trk_col_valid),
           .fft_drop       (fo_drop_valid && (fo_drop_tag[JT_CH_LSB+:CH_W] == ch)),
           .fft_late       (fft_ev_deadline && (fft_ev_ch == ch)),
           .cell_discont   (cell_ev_discont),

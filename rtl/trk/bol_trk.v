@@ -51,6 +51,7 @@ module bol_trk #(
     output wire                trk_win_valid,
     output wire signed [ 15:0] trk_win_off,
     output wire                trk_collapse,
+    output wire                trk_col_valid,
     output wire        [ 63:0] trk_stat
 );
 
@@ -594,6 +595,7 @@ module bol_trk #(
       .trk_cpe      (trk_cpe),
       .trk_cpe_tag  (trk_cpe_tag),
       .trk_collapse (trk_collapse),
+      .trk_col_valid(trk_col_valid),
       .trk_stat     (trk_stat)
   );
 

@@ -51,6 +51,7 @@ module bol_trk_loop (
     output reg signed [ 15:0] trk_cpe,
     output reg        [`BOL_TAG_W-1:0] trk_cpe_tag,
     output reg                trk_collapse,
+    output reg                trk_col_valid,
     output wire       [ 63:0] trk_stat
 );
 
@@ -335,6 +336,7 @@ module bol_trk_loop (
       trk_cpe       <= 16'sd0;
       trk_cpe_tag   <= {JT_W{1'b0}};
       trk_collapse  <= 1'b0;
+      trk_col_valid <= 1'b0;
       col_count_q   <= 3'd0;
       cp_pend_q     <= 1'b0;
       cp_off_q      <= 8'sd0;
@@ -364,6 +366,7 @@ module bol_trk_loop (
       trk_cpe_valid <= 1'b0;
       trk_cpe       <= 16'sd0;
       trk_collapse  <= 1'b0;
+      trk_col_valid <= 1'b0;
       col_count_q   <= 3'd0;
       cp_pend_q     <= 1'b0;
       cp_applied    <= 1'b0;
@@ -378,6 +381,7 @@ module bol_trk_loop (
       div_start     <= 1'b0;
       mul_start     <= 1'b0;
       trk_cpe_valid <= 1'b0;
+      trk_col_valid <= 1'b0;
       cp_applied    <= 1'b0;
 
       // A zero CP result arms the pull-in for the pair that gave it. After an
@@ -615,6 +619,7 @@ module bol_trk_loop (
           trk_cpe_tag   <= hold_tag;
           trk_frq       <= sat48({{16{int_f_q[47]}}, int_f_q} + {{16{prop_f_q[47]}}, prop_f_q});
           trk_tim       <= sat48({{16{int_t_q[47]}}, int_t_q} + {{16{prop_t_q[47]}}, prop_t_q});
+          trk_col_valid <= hold_ok;
           if (hold_ok) begin
             if (rho_q < cp_col) begin
               if (col_count_q != COLLAPSE_N) col_count_q <= col_count_q + 3'd1;

@@ -30,7 +30,7 @@ module tb_ctl;
   reg gi_found_valid = 0, gi_frame_start = 0, gi_ev_p1_miss = 0, gi_ev_fef = 0;
   reg gi_fef_ok = 0;
   reg gi_p1_slip = 0;
-  reg trk_cp_valid = 0, trk_cp_ok = 0, trk_collapse = 0;
+  reg trk_cp_valid = 0, trk_cp_ok = 0, trk_collapse = 0, trk_col_valid = 0;
   reg gi_sp_ok = 1;
   reg fft_drop = 0, fft_late = 0, cell_discont = 0, cell_part_drop = 0;
   reg csr_drained = 1;
@@ -85,6 +85,7 @@ module tb_ctl;
       .trk_cp_valid   (trk_cp_valid),
       .trk_cp_ok      (trk_cp_ok),
       .trk_collapse   (trk_collapse),
+      .trk_col_valid  (trk_col_valid),
       .fft_drop       (fft_drop),
       .fft_late       (fft_late),
       .cell_discont   (cell_discont),
@@ -466,23 +467,29 @@ module tb_ctl;
     trk_cp_ok = 0;
     expect_state(S_TRACK, "collapse hold-off: track");
     k = ev_cnt[EV_LOSS];
-    // the hold-off counts samples, here one in three cycles
-    smp_div = 3;
+    // the hold-off counts symbols with valid CP products
     trk_collapse = 1'b1;
-    tick(1000);
+    repeat (6) begin
+      tick(200);
+      pulse(trk_col_valid);
+    end
     if (state() != S_TRACK && state() != S_WAIT_L1) fail("collapse in acquisition lost at once");
     p1_decode(1, 1, 3'd2, 4'h2, 0, 0);
     tick(1000);
     p1_decode(1, 0, 3'd0, 4'h2, 0, 0);
-    tick(3 * (1 << 14) - 30);
+    repeat (3) begin
+      tick(2000);
+      pulse(trk_col_valid);
+    end
+    tick(3 * (1 << 14));
     if (state() != S_WAIT_L1 || ev_cnt[EV_LOSS] != k)
-      fail("FEF P1 did not clear the hold-off, or the hold-off counted cycles");
-    tick(60);
+      fail("FEF P1 did not clear the hold-off, or the hold-off counted samples");
+    pulse(trk_col_valid);
+    tick(2);
     if (state() != S_RESTART && state() != S_AGC)
       fail("no restart on a lasting collapse in acquisition");
     if (ev_cnt[EV_LOSS] != k + 1) fail("no loss event for a lasting collapse");
     trk_collapse = 1'b0;
-    smp_div = 1;
 
     // with FEF parts configured, lock waits for the FEF phase that a gate of
     // the flywheel confirmed, so cells never leave with a guessed phase

@@ -21,7 +21,7 @@ module tb_ctl_acq;
 
   reg [CTL_W-1:0] ctl_vec = '0;
   reg [CFG_W-1:0] cfg_vec = '0;
-  reg csr_restart = 0, csr_cfg_loaded = 0, adc_sig_present = 1, adc_ev_ovf = 0;
+  reg csr_restart = 0, csr_cfg_loaded = 0, csr_drained = 1, adc_sig_present = 1, adc_ev_ovf = 0;
   reg p1_det_valid = 0, p1_dec_valid = 0, p1_dec_ok = 0, p1_dec_fef = 0;
   reg [2:0] p1_dec_s1 = 0;
   reg [3:0] p1_dec_s2 = 0;
@@ -30,7 +30,7 @@ module tb_ctl_acq;
   reg gi_found_valid = 0, gi_frame_start = 0, gi_ev_p1_miss = 0, gi_ev_fef = 0;
   reg gi_fef_ok = 0;
   reg gi_p1_slip = 0;
-  reg trk_cp_valid = 0, trk_cp_ok = 0, trk_collapse = 0;
+  reg trk_cp_valid = 0, trk_cp_ok = 0, trk_collapse = 0, trk_col_valid = 0;
   reg gi_sp_ok = 1;
   reg fft_drop = 0, fft_late = 0, cell_discont = 0;
 
@@ -62,6 +62,7 @@ module tb_ctl_acq;
       .cfg_vec        (cfg_vec),
       .csr_restart    (csr_restart),
       .csr_cfg_loaded (csr_cfg_loaded),
+      .csr_drained    (csr_drained),
       .adc_sig_present(adc_sig_present),
       .adc_ev_ovf     (adc_ev_ovf),
       .smp_take       (smp_take),
@@ -83,6 +84,7 @@ module tb_ctl_acq;
       .trk_cp_valid   (trk_cp_valid),
       .trk_cp_ok      (trk_cp_ok),
       .trk_collapse   (trk_collapse),
+      .trk_col_valid  (trk_col_valid),
       .fft_drop       (fft_drop),
       .fft_late       (fft_late),
       .cell_discont   (cell_discont),
@@ -251,6 +253,12 @@ module tb_ctl_acq;
     wait_state(S_WAIT_L1, TRACK_CYC + 10, $sformatf("%s track settle", what));
   endtask
 
+  // a symbol result with valid CP products after a gap of n cycles
+  task automatic sym_result(input integer n);
+    tick(n);
+    pulse(trk_col_valid);
+  endtask
+
   task automatic restart_now();
     pulse(csr_restart);
     tick();
@@ -335,35 +343,58 @@ module tb_ctl_acq;
     // Collapse in T2 acquisition
     // ------------------------------------------------------------------------
     // A FEF part whose P1 is missed lasts longer than the hold-off. The
-    // collapse is a loss only once it outlasts a decoded T2 P1 by 16,384
-    // samples. Samples come one in three cycles.
+    // collapse is a loss only once it outlasts a decoded T2 P1 by four
+    // symbols with valid CP products. Samples come one in three cycles.
     wait_state(S_WAIT_L1, TRACK_CYC + 10, "collapse: track settle");
     loss0 = ev_cnt[EV_LOSS];
     smp_div = 3;
     trk_collapse = 1'b1;
-    tick(3 * 3 * (1 << 14));
-    expect_state(S_WAIT_L1, "collapse: FEF part of 49,152 samples with its P1 missed");
+    repeat (8) sym_result(3 * 6000);
+    expect_state(S_WAIT_L1, "collapse: FEF part with its P1 missed");
     t2_p1();
-    tick(3 * ((1 << 14) - 100));
+    repeat (3) sym_result(3 * 1000);
     expect_state(S_WAIT_L1, "collapse: hold-off after the T2 P1 not yet over");
     // a decoded FEF P1 stops the windows, and the next T2 P1 starts the count again
     p1_decode(1, 1, 3'd0, 4'h2, 0, 0);
-    tick(3 * 2 * (1 << 14));
+    repeat (6) sym_result(3 * 1000);
     expect_state(S_WAIT_L1, "collapse: FEF P1 clears the hold-off");
     t2_p1();
-    tick(3 * ((1 << 14) - 100));
+    repeat (3) sym_result(3 * 1000);
     expect_state(S_WAIT_L1, "collapse: hold-off restarted by the T2 P1");
-    tick(3 * 200);
+    sym_result(3 * 1000);
+    tick(2);
     if (!restarted()) fail("collapse: no loss after the hold-off");
     if (ev_cnt[EV_LOSS] != loss0 + 1) fail("collapse: loss event");
+
+    // 16K schedule: the first symbol with valid products ends 41,344 samples
+    // after the decode and clears the collapse. Symbols last 16,512 samples.
+    reach_wait_l1("collapse 16K");
+    loss0 = ev_cnt[EV_LOSS];
+    trk_collapse = 1'b1;
+    t2_p1();
+    tick(3 * 41344);
+    expect_state(S_WAIT_L1, "collapse 16K: no loss before the first symbol with products");
+    trk_collapse = 1'b0;
+    sym_result(3);
+    if (ev_cnt[EV_LOSS] != loss0) fail("collapse 16K: loss on a signal that stayed");
+    // a collapse that stays for four such symbols after the decode is a loss
+    trk_collapse = 1'b1;
+    t2_p1();
+    tick(3 * 41344);
+    repeat (3) sym_result(3 * 16512);
+    expect_state(S_WAIT_L1, "collapse 16K: three symbols are inside the hold-off");
+    sym_result(3 * 16512);
+    tick(2);
+    if (!restarted()) fail("collapse 16K: no loss at the fourth symbol");
+    if (ev_cnt[EV_LOSS] != loss0 + 1) fail("collapse 16K: loss event");
 
     // a gate that released no windows also stops the count
     reach_wait_l1("collapse gate");
     trk_collapse = 1'b1;
     t2_p1();
-    tick(3 * ((1 << 14) - 200));
+    repeat (3) sym_result(3 * 1000);
     pulse(gi_ev_p1_miss);
-    tick(3 * 2 * (1 << 14));
+    repeat (6) sym_result(3 * 1000);
     expect_state(S_WAIT_L1, "collapse: a gate without windows clears the hold-off");
     if (!ctl_trk_freeze) fail("collapse: no freeze after a gate without windows");
     t2_p1();

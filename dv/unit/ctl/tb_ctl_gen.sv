@@ -62,6 +62,7 @@ module tb_ctl_gen;
       .trk_cp_valid   (1'b0),
       .trk_cp_ok      (1'b0),
       .trk_collapse   (1'b0),
+      .trk_col_valid  (1'b0),
       .fft_drop       (1'b0),
       .fft_late       (1'b0),
       .cell_discont   (cell_discont),
