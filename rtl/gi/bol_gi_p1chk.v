@@ -7,6 +7,7 @@ module bol_gi_p1chk (
     input  wire               ctl_restart,
     input  wire               start,
     input  wire signed [31:0] diff,
+    input  wire               shift,
     input  wire        [16:0] period,
     input  wire        [12:0] tol,
     output reg                slip,
@@ -15,13 +16,16 @@ module bol_gi_p1chk (
 
   localparam STEP_W = 4;
   localparam [STEP_W-1:0] STEP_MAX = 4'd15;
+  localparam P1_LEN = 2048;
 
   // ==========================================================================
   // Reduction to one symbol period
   // ==========================================================================
   // The distance is brought into -tol .. period + tol one period a cycle. A
-  // P1 on the symbol grid then lies within tol of either end.
+  // P1 on the symbol grid then lies within tol of either end. With shift set
+  // a P1 that is off the grid is tried once more, 2,048 samples earlier.
   reg                busy_q;
+  reg                shift_q;
   reg signed  [31:0] dist_q;
   reg         [STEP_W-1:0] steps_q;
 
@@ -36,28 +40,38 @@ module bol_gi_p1chk (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q  <= 1'b0;
+      shift_q <= 1'b0;
       dist_q  <= 32'sd0;
       steps_q <= {STEP_W{1'b0}};
       slip    <= 1'b0;
       ok      <= 1'b0;
     end else if (ctl_restart) begin
-      busy_q <= 1'b0;
-      slip   <= 1'b0;
-      ok     <= 1'b0;
+      busy_q  <= 1'b0;
+      shift_q <= 1'b0;
+      slip    <= 1'b0;
+      ok      <= 1'b0;
     end else begin
       slip <= 1'b0;
       if (start && !busy_q && !ok) begin
         busy_q  <= 1'b1;
+        shift_q <= shift;
         dist_q  <= diff;
         steps_q <= {STEP_W{1'b0}};
       end else if (busy_q) begin
         if ((below || above) && (steps_q != STEP_MAX)) begin
           dist_q  <= below ? dist_q + period_s : past_end;
           steps_q <= steps_q + 1'b1;
+        end else if (near_start || near_end) begin
+          busy_q <= 1'b0;
+          ok     <= 1'b1;
+        end else if (shift_q && !below && !above) begin
+          // second pass for a grid moved by one P1 that failed its decode
+          shift_q <= 1'b0;
+          dist_q  <= dist_q - P1_LEN;
+          steps_q <= {STEP_W{1'b0}};
         end else begin
           busy_q <= 1'b0;
-          if (near_start || near_end) ok <= 1'b1;
-          else slip <= 1'b1;
+          slip   <= 1'b1;
         end
       end
     end

@@ -40,6 +40,8 @@ module bol_gi_p1ev (
     output reg signed  [15:0] off,
     output reg                acq_fef_seen,
     output reg         [ 7:0] acq_t2cnt,
+    output reg         [31:0] acq_fef_sidx,
+    output reg         [31:0] acq_t2_sidx,
     output reg                early
 );
 
@@ -190,11 +192,14 @@ module bol_gi_p1ev (
   // FEF phase
   // ==========================================================================
   // T2 frames decoded since the last FEF P1, counted until lock so that the
-  // flywheel starts in phase with the FEF parts
+  // flywheel starts in phase with the FEF parts. The starts of that FEF P1
+  // and of the first T2 P1 after it are kept for the phase check at lock.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acq_fef_seen <= 1'b0;
       acq_t2cnt    <= 8'd0;
+      acq_fef_sidx <= 32'd0;
+      acq_t2_sidx  <= 32'd0;
     end else if (ctl_restart) begin
       acq_fef_seen <= 1'b0;
       acq_t2cnt    <= 8'd0;
@@ -202,8 +207,10 @@ module bol_gi_p1ev (
       if (p1_dec_fef) begin
         acq_fef_seen <= 1'b1;
         acq_t2cnt    <= 8'd0;
+        acq_fef_sidx <= p1_dec_sidx;
       end else if (acq_t2cnt != 8'hFF) begin
         acq_t2cnt <= acq_t2cnt + 1'b1;
+        if (acq_t2cnt == 8'd0) acq_t2_sidx <= p1_dec_sidx;
       end
     end
   end

@@ -150,6 +150,11 @@ module bol_gi_win #(
   // FEF phase learned during acquisition
   wire                       acq_fef_seen_q;
   wire        [         7:0] acq_t2cnt_q;
+  wire        [        31:0] acq_fef_sidx_q;
+  wire        [        31:0] acq_t2_sidx_q;
+  reg                        was_acq_q;
+  reg signed  [        32:0] fef_gap_q;
+  reg                        fef_cand_q;
 
   // P1 events
   wire                       dec_arrive;
@@ -224,13 +229,15 @@ module bol_gi_win #(
   wire gate_step = (fs_q == F_GATE) && (gate_pipe_q == 2'd0);
   wire phase_guess = (lk_fefint_q != 8'd0) && !fef_ok;
 
-  // The first T2 P1 decoded in an acquisition frame is checked against the
-  // symbol grid of the P1 that started the frame, while the detection of
-  // that P1 is held. A failed or FEF decode in between voids the check.
-  reg chk_void_q;
+  // The first P1 decoded in an acquisition frame, T2 or FEF, is checked
+  // against the symbol grid of the P1 that started the frame, while the
+  // detection of that P1 is held. A FEF part starts where the next T2 P1
+  // would, so its P1 is on the same grid. One failed decode in between also
+  // allows the grid 2,048 samples on, and a second voids the check.
+  reg [1:0] chk_fail_q;
   wire timing_ok;
   wire chk_go = run_step && acq_dec && !timing_ok && !frame_end_t2 && !dvbt_align && !al_part
-                && !phase_now && dec_ok_q && !dec_fef_q && !lk_dvbt_q && !chk_void_q && det_q
+                && !phase_now && dec_ok_q && !lk_dvbt_q && (chk_fail_q != 2'd2) && det_q
                 && (det_sidx_q == dec_sidx_q);
 
   reg [FS_W-1:0] fs_d;
@@ -361,7 +368,7 @@ module bol_gi_win #(
       ev_p1_miss    <= 1'b0;
       ev_fef        <= 1'b0;
       fef_ok        <= 1'b0;
-      chk_void_q    <= 1'b1;
+      chk_fail_q    <= 2'd2;
     end else if (ctl_restart) begin
       fs_q          <= F_IDLE;
       start_cnt_q   <= 3'd0;
@@ -376,7 +383,7 @@ module bol_gi_win #(
       ev_p1_miss    <= 1'b0;
       ev_fef        <= 1'b0;
       fef_ok        <= 1'b0;
-      chk_void_q    <= 1'b1;
+      chk_fail_q    <= 2'd2;
     end else begin
       fs_q        <= fs_d;
       // a partial frame loads no bank and declares no lock
@@ -386,12 +393,15 @@ module bol_gi_win #(
       ev_p1_miss  <= miss;
       ev_fef      <= fef_cancel;
 
-      // timing check voided by a failed or FEF decode in the frame
-      if (go_start) chk_void_q <= 1'b0;
-      else if (dec_take && (!dec_ok_q || dec_fef_q)) chk_void_q <= 1'b1;
+      // failed decodes in the frame, for the timing check
+      if (go_start) chk_fail_q <= 2'd0;
+      else if (dec_take && !dec_ok_q && (chk_fail_q != 2'd2)) chk_fail_q <= chk_fail_q + 1'b1;
 
-      // FEF phase confirmed by a FEF P1 that a gate took
+      // FEF phase confirmed by a FEF P1 that a gate took, or by a T2 P1 in
+      // the first gate after an acquisition FEF P1 that the configuration
+      // placed
       if (fef_cancel && dec_take && (fs_q == F_GATE)) fef_ok <= 1'b1;
+      if (gate_t2_start && dec_take && fef_cand_q) fef_ok <= 1'b1;
 
       // frame start sequence
       if (go_start) begin
@@ -518,6 +528,36 @@ module bol_gi_win #(
   end
 
   // ==========================================================================
+  // FEF phase from an acquisition FEF P1
+  // ==========================================================================
+  // The first locked frame can take its FEF phase from the last FEF P1 of the
+  // acquisition when it starts at the first T2 P1 after it and that P1 lies
+  // CFG_FEFLEN after the FEF P1 within the guard. The gate of the frame then
+  // confirms the frame length before gi_fef_ok rises.
+  wire signed [32:0] gap_tol = $signed({20'd0, lk_gi_q});
+  wire [31:0] start_p1 = start_f_q - P1_LEN;
+  wire [31:0] fef_span = acq_t2_sidx_q - acq_fef_sidx_q;
+  wire fef_match = was_acq_q && lk_locked_q && !lk_dvbt_q && (lk_fefint_q != 8'd0)
+                   && acq_fef_seen_q && (acq_t2cnt_q == 8'd1) && (start_p1 == acq_t2_sidx_q)
+                   && (fef_gap_q >= -gap_tol) && (fef_gap_q <= gap_tol);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      was_acq_q  <= 1'b0;
+      fef_gap_q  <= 33'sd0;
+      fef_cand_q <= 1'b0;
+    end else if (ctl_restart) begin
+      was_acq_q  <= 1'b0;
+      fef_cand_q <= 1'b0;
+    end else begin
+      if (latch_now) was_acq_q <= !lk_locked_q;
+      fef_gap_q <= $signed({fef_span[31], fef_span}) - $signed({9'd0, lk_feflen_q});
+      if (go_start) fef_cand_q <= 1'b0;
+      else if ((fs_q == F_START) && (start_cnt_q == 3'd4)) fef_cand_q <= fef_match;
+    end
+  end
+
+  // ==========================================================================
   // P1 events, acquisition reference and FEF phase
   // ==========================================================================
   bol_gi_p1ev u_p1ev (
@@ -559,6 +599,8 @@ module bol_gi_win #(
       .off          (off_q),
       .acq_fef_seen (acq_fef_seen_q),
       .acq_t2cnt    (acq_t2cnt_q),
+      .acq_fef_sidx (acq_fef_sidx_q),
+      .acq_t2_sidx  (acq_t2_sidx_q),
       .early        (early_q)
   );
 
@@ -571,6 +613,7 @@ module bol_gi_win #(
       .ctl_restart(ctl_restart),
       .start      (chk_go),
       .diff       ($signed(dec_sidx_q - sym_start_q)),
+      .shift      (chk_fail_q == 2'd1),
       .period     (ng_q),
       .tol        (lk_gi_q),
       .slip       (p1_slip),
