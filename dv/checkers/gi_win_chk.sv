@@ -11,6 +11,8 @@ module gi_win_chk (
     input wire       miss,
     input wire       go_start,
     input wire       fef_cancel,
+    input wire       gate_t2_start,
+    input wire       fef_cand,
     input wire       dec_take,
     input wire       job_valid,
     input wire       fef_ok,
@@ -32,14 +34,21 @@ module gi_win_chk (
 
   // no job is requested while the frame timing waits for a T2 P1
   a_wait_no_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (fs_q == F_WAIT) && $past(fs_q == F_WAIT) |-> !$rose(job_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) (fs_q == F_WAIT) && $past(
+      fs_q == F_WAIT
+  ) |-> !$rose(
+      job_valid
+  ));
 
-  // the phase is confirmed only by a FEF P1 that a gate took, and only a
-  // restart forgets it
+  // the phase is confirmed only by a FEF P1 that a gate took, or by a T2 P1
+  // that a gate took after an acquisition FEF P1 placed the frame, and only
+  // a restart forgets it
   a_fef_ok_gate :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   $rose(fef_ok) |-> $past(fs_q == F_GATE && fef_cancel && dec_take));
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      fef_ok
+  ) |-> $past(
+      fs_q == F_GATE && dec_take && (fef_cancel || (gate_t2_start && fef_cand))
+  ));
   a_fef_ok_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) fef_ok && !ctl_restart |=> fef_ok);
 
@@ -55,18 +64,20 @@ module gi_win_chk (
 endmodule
 
 bind bol_gi_win gi_win_chk u_gi_win_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .ctl_restart(ctl_restart),
-    .fs_q       (fs_q),
-    .phase_guess(phase_guess),
-    .park       (park),
-    .miss       (miss),
-    .go_start   (go_start),
-    .fef_cancel (fef_cancel),
-    .dec_take   (dec_take),
-    .job_valid  (job_valid),
-    .fef_ok     (fef_ok),
-    .p1_slip    (p1_slip),
-    .timing_ok  (timing_ok)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ctl_restart  (ctl_restart),
+    .fs_q         (fs_q),
+    .phase_guess  (phase_guess),
+    .park         (park),
+    .miss         (miss),
+    .go_start     (go_start),
+    .fef_cancel   (fef_cancel),
+    .gate_t2_start(gate_t2_start),
+    .fef_cand     (fef_cand_q),
+    .dec_take     (dec_take),
+    .job_valid    (job_valid),
+    .fef_ok       (fef_ok),
+    .p1_slip      (p1_slip),
+    .timing_ok    (timing_ok)
 );

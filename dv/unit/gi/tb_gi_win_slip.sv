@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_gi_win_slip.sv : acquisition P1 timing check against the next P1
+// tb_gi_win_slip.sv : acquisition P1 timing check and FEF phase
 // ============================================================================
 `timescale 1ns / 1ps
 module tb_gi_win_slip;
@@ -19,7 +19,8 @@ module tb_gi_win_slip;
   localparam DET_LAT = 4810;
   localparam DEC_LAT = 6656;
   localparam STEP_CYC = 5;
-  localparam WATCHDOG = 3_000_000;
+  localparam FEFLEN = 5000;
+  localparam WATCHDOG = 6_000_000;
 
   `include "dv/unit/gi/tb_gi_common.svh"
 
@@ -34,6 +35,7 @@ module tb_gi_win_slip;
   wire            job_valid;
   wire [JT_W-1:0] job_tag;
   wire            p1_slip;
+  wire            fef_ok;
 
   bol_gi_win #(
       .MAX_FFT_LOG2(MAX_FFT_LOG2),
@@ -71,7 +73,7 @@ module tb_gi_win_slip;
       .frame_start  (),
       .ev_p1_miss   (),
       .ev_fef       (),
-      .fef_ok       (),
+      .fef_ok       (fef_ok),
       .p1_slip      (p1_slip),
       .stat_frm     (),
       .stat_sym     (),
@@ -150,16 +152,44 @@ module tb_gi_win_slip;
     if (n_slip != count) fail($sformatf("%s: %0d timing slips, expected %0d", what, n_slip, count));
   endtask
 
+  reg [31:0] p;
+
+  task automatic fef_phase_case(input integer gap_err, input bit expect_ok, input string what);
+    cfg_vec[CFG_LDATA_LSB+:12]  = 0;
+    cfg_vec[CFG_FEFINT_LSB+:8]  = 0;
+    cfg_vec[CFG_FEFLEN_LSB+:24] = 0;
+    restart();
+    p = p + FLEN;
+    p1_at(p);
+    p = p + FLEN;
+    p1_at(p, 1'b1, 1'b1);
+    cfg_vec[CFG_LDATA_LSB+:12]  = 20 - NP2;
+    cfg_vec[CFG_FEFINT_LSB+:8]  = 2;
+    cfg_vec[CFG_FEFLEN_LSB+:24] = FEFLEN;
+    p = p + FEFLEN + gap_err;
+    p1_at(p);
+    if (fef_ok) fail($sformatf("%s: phase confirmed before the gate", what));
+    p = p + FLEN + 5;
+    p1_at(p);
+    repeat (100) @(posedge clk);
+    #0.1;
+    if (fef_ok != expect_ok) fail($sformatf("%s: gi_fef_ok %0d, expected %0d", what, fef_ok, expect_ok));
+    cfg_vec[CFG_LDATA_LSB+:12]  = 0;
+    cfg_vec[CFG_FEFINT_LSB+:8]  = 0;
+    cfg_vec[CFG_FEFLEN_LSB+:24] = 0;
+  endtask
+
   // ==========================================================================
   // Scenario
   // ==========================================================================
-  reg [31:0] p;
   initial begin
     ctl_vec[CTL_WADV_LSB+:13]  = WADV;
     ctl_vec[CTL_CPS_LSB+:16]   = 16'h2200;
     cfg_vec[CFG_NP2_LSB+:4]    = NP2;
     cfg_vec[CFG_KTOT_LSB+:15]  = 853;
     cfg_vec[CFG_LDATA_LSB+:12] = 0;
+    cfg_vec[CFG_LOG2_LSB+:4]   = LOG2;
+    cfg_vec[CFG_GI_LSB+:13]    = G;
 
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
@@ -200,7 +230,18 @@ module tb_gi_win_slip;
     expect_slips(1, "next P1 100 samples early");
     if (!dut.timing_ok) fail("next P1 100 samples early: timing not confirmed");
 
-    // a failed decode in the frame voids the check
+    // a failed decode in the frame moves the grid by the P1 it stood for
+    restart();
+    p = p + FLEN;
+    p1_at(p);
+    p = p + FLEN;
+    p1_at(p, 1'b0);
+    p = p + FLEN;
+    p1_at(p);
+    expect_slips(1, "next P1 after a failed decode");
+    if (!dut.timing_ok) fail("next P1 after a failed decode: timing not confirmed");
+
+    // a P1 off both grids after a failed decode is a slip
     restart();
     p = p + FLEN;
     p1_at(p);
@@ -208,7 +249,38 @@ module tb_gi_win_slip;
     p1_at(p, 1'b0);
     p = p + FLEN + 600;
     p1_at(p);
-    expect_slips(1, "check voided by a failed decode");
+    expect_slips(2, "next P1 600 samples late after a failed decode");
+
+    // a late first P1 with a failed decode in its frame is still caught
+    restart();
+    p = p + FLEN + 487;
+    p1_at(p);
+    p = p - 487 + FLEN;
+    p1_at(p, 1'b0);
+    p = p + FLEN;
+    p1_at(p);
+    expect_slips(3, "late first P1 and a failed decode");
+
+    // A late first P1 followed by a FEF P1: the FEF part starts on the grid
+    // of the T2 frame, so its P1 shows the slip.
+    restart();
+    p = p + FLEN + 487;
+    p1_at(p);
+    p = p - 487 + FLEN;
+    p1_at(p, 1'b1, 1'b1);
+    expect_slips(4, "late first P1 and a FEF P1");
+    p = p + FEFLEN;
+    p1_at(p);
+    expect_slips(4, "T2 P1 after the FEF part");
+
+    // a FEF P1 on the grid confirms the timing
+    restart();
+    p = p + FLEN;
+    p1_at(p);
+    p = p + FLEN;
+    p1_at(p, 1'b1, 1'b1);
+    expect_slips(4, "FEF P1 on the grid");
+    if (!dut.timing_ok) fail("FEF P1 on the grid: timing not confirmed");
 
     // a P1 late by more than half a symbol is also caught
     restart();
@@ -216,7 +288,14 @@ module tb_gi_win_slip;
     p1_at(p);
     p = p + FLEN + 700;
     p1_at(p);
-    expect_slips(2, "next P1 700 samples late");
+    expect_slips(5, "next P1 700 samples late");
+
+    // FEF phase from an acquisition FEF P1. The configuration arrives while
+    // the windows wait out the FEF part, the next T2 P1 lies CFG_FEFLEN after
+    // the FEF P1, and the gate of the first locked frame takes a T2 P1.
+    fef_phase_case(0, 1'b1, "FEF phase from an acquisition FEF P1");
+    // a T2 P1 500 samples off CFG_FEFLEN after the FEF P1 confirms nothing
+    fef_phase_case(500, 1'b0, "T2 P1 off CFG_FEFLEN");
 
     if (n_jobs == 0) fail("no windows issued");
     $display("FIGURE gi P1 timing check slips %0d", n_slip);
