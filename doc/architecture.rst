@@ -216,10 +216,17 @@ a FEF part had just ended. After lock a FEF P1 decoded inside a gate sets
 the count to zero, and every T2 frame started at a gate adds one. A slot is
 a FEF slot when the count has reached ``CFG_FEFINT``.
 
-The starting count is a guess, so the phase counts as confirmed only once a
-gate has taken a decoded FEF P1 (``gi_fef_ok``). A FEF P1 decoded in
-acquisition or outside a gate does not confirm it, because the flywheel can
-then be out of step with the frames. Until the phase is confirmed, a gate
+The starting count is a guess, so the phase counts as confirmed
+(``gi_fef_ok``) only once a gate has taken a decoded FEF P1, or once the
+loaded configuration has checked the last FEF P1 of the acquisition. The
+second holds when the first locked frame starts at the first T2 P1 after
+that FEF P1, the T2 P1 lies ``CFG_FEFLEN`` after it within the guard, and the
+gate of the frame takes the next T2 P1 one frame length on. Without it a
+signal with FEF parts would lock no earlier than its fourth T2 frame, and up
+to ``CFG_FEFINT + 3`` frames after the first P1, against the three-frame
+target. Any other FEF P1 decoded in acquisition or outside a gate does not
+confirm the phase, because the flywheel can then be out of step with the
+frames. Until the phase is confirmed, a gate
 that closes with no decision releases no window, whichever slot the count
 gives, and the frame timing waits for the next decoded T2 P1. The samples of
 a FEF part whose P1 was missed are therefore never windowed as P2 or data
@@ -834,9 +841,11 @@ the nominal setting.
 
 In T2 acquisition the windows run on into a FEF part until its P1 is
 decoded, and to the next decoded T2 P1 when that P1 is missed. A collapse
-there is a loss only once it has lasted 16,384 elementary-rate samples past
-a decoded T2 P1, or 2^23 samples in all, which is longer than any FEF part
-of the standard. With a non-zero ``CFG_FEFINT`` lock also waits for the FEF
+there is a loss only once it has lasted four symbols with valid CP products
+past a decoded T2 P1, or 2^23 samples in all, which is longer than any FEF
+part of the standard. The hold-off is counted in symbols because at 16K and
+32K the first symbol that can clear the collapse ends more than 40,000
+samples after the decode. With a non-zero ``CFG_FEFINT`` lock also waits for the FEF
 phase confirmed in a gate (section 4.2). That wait has its own bound of
 ``2 CFG_FEFINT + 3`` frame starts and restarts the lock timeout at each of
 them, so it never depends on ``CTL_TOUT_LOCK``. The CP check of the window

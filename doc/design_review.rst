@@ -882,3 +882,55 @@ CSI and MER period.
      - low
      - Corrected.
      - document check
+
+12 Review of the changes to restart, realignment, CSI, FEF phase and carrier lists
+===================================================================================
+
+This review covered the restart drain, the continual-pilot lists, the FEF
+phase, the acquisition checks, the CSI of cells without an estimate and the
+MER periods. The rows below are those of the FEF phase and the acquisition
+checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 7 31 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - R4
+     - ``CFG_FEFINT`` 1, a first P1 of a return decided while the ADC clips,
+       487 samples late. The FEF P1 after its frame voided the timing check,
+       the next T2 P1 restarted the frame unchecked, and the slip was never
+       seen. A failed decode in the frame escaped the same way.
+     - high
+     - Fixed. The first decoded P1 of an acquisition frame is checked
+       whether it is a T2 or a FEF P1, since a FEF part starts on the symbol
+       grid of the frame before it. One failed decode allows the grid 2,048
+       samples on as well, and only a second one voids the check
+       (guard-interval unit, section 4.2).
+     - ``gi_win_slip`` and its Verilator run; ``loss_return_1k`` (full
+       suite) does not reach the check
+   * - R5
+     - With FEF parts the first data cell comes four frames after the first
+       P1 in ``fef_1k`` and up to ``CFG_FEFINT + 3`` frames in general,
+       because only a gate that takes a FEF P1 confirmed the phase.
+     - high
+     - Fixed for a configuration that loads at the first T2 frame after an
+       acquisition FEF P1. The phase is confirmed when that T2 P1 lies
+       ``CFG_FEFLEN`` after the FEF P1 within the guard and the gate of the
+       first locked frame takes the next T2 P1 (guard-interval unit, section
+       4.6). A later load still waits for a FEF P1 in a gate. Known issue.
+     - ``gi_win_slip`` and its Verilator run; ``fef_1k`` (full suite)
+   * - R6
+     - 16K and 32K, FEF P1 missed in TRACK. The 16,384-sample collapse
+       hold-off expired before the first symbol with CP products, 41,344
+       samples after the decode at 16K, and declared a loss on a signal that
+       stayed.
+     - medium
+     - Fixed. The hold-off counts four symbols with valid CP products after
+       the decoded T2 P1 (``trk_col_valid``), not samples (control unit,
+       section 4).
+     - ``ctl_acq_bounds``, ``ctl_sequence``; no top-level test at 16K or 32K

@@ -420,12 +420,27 @@ Front end and acquisition:
   (0.39) fail the same way by the same reasoning and were not run.
 * A P1 decided while the ADC clips, before the long AGC block that shows the
   clipping has ended, is not caught by the burst-mode rule. The P1 timing
-  check then restarts the channel at the next decoded T2 P1 if the timing
-  is off by more than the guard (``gi_win_slip``). In ``loss_return_1k`` the
-  burst-mode rule discarded the first P1 of the return, so the timing check
-  was not exercised at the top level. The check also restarts an acquisition
-  whose timing was right when a T2 P1 or a FEF P1 was missed altogether in
-  the frame before, which no top-level test measures.
+  check then restarts the channel at the next decoded P1, T2 or FEF, if the
+  timing is off by more than the guard (``gi_win_slip``). In
+  ``loss_return_1k`` the burst-mode rule discarded the first P1 of the
+  return, so the timing check was not exercised at the top level. The check
+  also restarts an acquisition whose timing was right when a T2 P1 or a FEF
+  P1 was missed altogether in the frame before, when a FEF P1 failed its
+  decode there, or when two P1s failed their decode in the frame (the
+  check is then void), which no top-level test measures.
+* The FEF phase is taken from an acquisition FEF P1 only when the
+  configuration loads at the first T2 frame after that FEF part
+  (guard-interval unit specification, section 4.6). When it loads later,
+  lock waits for a gate to take a FEF P1 and can come ``CFG_FEFINT + 3``
+  frames after the first P1, beyond the three-frame target. No test
+  measures that case.
+* The collapse hold-off of four symbols with valid CP products after a
+  decoded T2 P1 also counts the symbols of the old timing still in the
+  transform and tracking pipeline when the decode arrives, so it waits for
+  fewer than four symbols of the restarted frame. The number in flight was
+  not measured. No top-level
+  test measures the hold-off at 16K or 32K (``ctl_acq_bounds`` runs the 16K
+  schedule on the control unit alone).
 * A P1 decoded less than ``N + N_G`` samples after the previous one is
   taken for its echo and dropped (``gi_second_p1_in_gate``). At 32K a 0 dB
   echo near 4,096 samples still keeps the channel from lock

@@ -183,27 +183,33 @@ P1 start. When that P1 is missed they continue to the next decoded T2 P1,
 after the whole FEF part. The noise windows in between raise
 ``trk_collapse``, and the collapse then holds its level until a window falls
 on the signal again. In T2 TRACK and WAIT_L1 a collapse is therefore a loss
-in two cases only, both counted in elementary-rate samples (``smp_take``).
+in two cases only.
 
-1. It has lasted 16,384 samples since a decoded T2 P1 that arrived while it
-   lasted. The windows restart from that P1, so a collapse that outlasts it
-   by the hold-off has another cause than a FEF part. The count waits for
-   that P1 again after a decoded FEF P1, a ``gi_ev_fef`` and a
-   ``gi_ev_p1_miss`` with no ``gi_frame_start``, all of which stop the
-   windows.
-2. It has lasted 2^23 samples in all. This is longer than the longest FEF
-   part of the T2 standard (2^22 - 1 samples), its P1 decision and the
-   symbols after it, so a missed FEF P1 never reaches it, and it ends a
-   collapse that no T2 P1 follows without the lock timeout.
+1. It has lasted four symbols with valid CP products (``trk_col_valid``)
+   since a decoded T2 P1 that arrived while it lasted. The windows restart
+   from that P1, so a collapse that outlasts it by the hold-off has another
+   cause than a FEF part. The count waits for that P1 again after a decoded
+   FEF P1, a ``gi_ev_fef`` and a ``gi_ev_p1_miss`` with no
+   ``gi_frame_start``, all of which stop the windows.
+2. It has lasted 2^23 elementary-rate samples (``smp_take``) in all. This is
+   longer than the longest FEF part of the T2 standard (2^22 - 1 samples),
+   its P1 decision and the symbols after it, so a missed FEF P1 never
+   reaches it, and it ends a collapse that no T2 P1 follows without the lock
+   timeout.
 
 Both counts return to zero when the collapse ends or the state leaves TRACK
-and WAIT_L1. The hold-off is counted in samples because the P1 decode
-arrives up to 10,240 samples after the P1 start at every elementary rate. A
-count of core cycles would run out before that decode at a low rate (2^19
-cycles are 2,418 samples at 1.845 MS/s). A real loss of signal normally ends
-the acquisition through ``adc_sig_present``. Without it, the collapse is
-declared 16,384 samples after the next decoded T2 P1, or after 2^23 samples
-(0.92 s at 9.14 MS/s and 4.5 s at 1.845 MS/s) when no P1 is decoded.
+and WAIT_L1. The hold-off is counted in the symbols that can clear the
+collapse, because only those can show the signal back. At 16K and 32K with
+one P2 symbol the first data symbol after P2 has no CP products, and the
+first symbol with products ends at least 41,344 samples after the decode
+(16K). A count of samples shorter than that expires on a signal that stayed,
+and at 8K guard 1/4 a count of 16,384 samples left about 140 samples. The
+symbols of the old timing still in the transform and tracking pipeline when
+the decode arrives count too, so the hold-off covers fewer than four
+symbols of the restarted frame. A real loss of signal normally ends the acquisition
+through ``adc_sig_present``. Without it, the collapse is declared at the
+fourth symbol with products after the next decoded T2 P1, or after 2^23
+samples (0.92 s at 9.14 MS/s and 4.5 s at 1.845 MS/s) when no P1 is decoded.
 
 4.1 CP check without a margin
 -----------------------------
@@ -273,8 +279,11 @@ windows, a FEF slot or a gate closed while the FEF phase is not confirmed
 follows the freeze, so the front-end loops do not track the FEF part.
 
 The FEF phase is confirmed while ``gi_fef_ok`` is high, that is, once a gate
-of the flywheel has taken a decoded FEF P1 since the restart. A FEF P1 decoded
-in acquisition or outside a gate does not count. When the loaded frame
+of the flywheel has taken a decoded FEF P1 since the restart, or has taken
+the T2 P1 that ends the first locked frame after an acquisition FEF P1 which
+the loaded configuration placed (guard-interval unit specification, section
+4.6). Any other FEF P1 decoded in acquisition or outside a gate does not
+count. When the loaded frame
 configuration has a non-zero ``CFG_FEFINT``, a T2 channel leaves WAIT_L1 for
 LOCK only with the phase confirmed, at the first ``gi_frame_start`` after that
 FEF P1 whose bank has a non-zero ``CFG_LDATA``. The flywheel of ``bol_gi``
@@ -304,9 +313,7 @@ FEF P1 decoded outside a gate also counts as knowing the phase, so lock can
 be declared with the flywheel out of step. ``bol_ctl`` does not see the
 gates, so closing the gap needs a flag from ``bol_gi`` that the phase came
 from a FEF P1 decoded in a gate. The wait also outlasts the largest
-``CTL_TOUT_LOCK`` (10.7 s) at FEF intervals of 43 frames or more, and a FEF
-part longer than the 16,384-sample hold-off whose FEF P1 is missed restarts a
-channel whose signal stayed.
+``CTL_TOUT_LOCK`` (10.7 s) at FEF intervals of 43 frames or more.
 
 6 Events and Status
 ===================
@@ -388,8 +395,8 @@ Test                         Content
                              P1_OFFSET taken in WAIT_CFG, a FEF P1 and a P1 of the same size
                              in WAIT_CFG ignored, a P1 of another size in GI and in WAIT_CFG
                              restarting, CP collapse at lock and in T2 acquisition (held
-                             off, cleared by a FEF P1, a loss 16,384 samples after the
-                             next T2 P1 with one sample in three cycles), with
+                             off, cleared by a FEF P1, a loss at the fourth symbol with
+                             valid CP products after the next T2 P1), with
                              ``CFG_FEFINT`` 3 no lock at two frame starts before the
                              phase is confirmed and lock at the frame start after it,
                              the phase forgotten at a restart, loss
@@ -412,8 +419,12 @@ Test                         Content
 ``ctl_random_init``          the same from a random initial state of ``bol_ctl``
 ``ctl_acq_bounds``           eight failed CP sweeps restarting and seven not, a good sweep
                              clearing the count; ``gi_p1_slip`` restarting in WAIT_L1 and
-                             WINDOWS and ignored at lock; a T2 collapse of 49,152 samples with no
-                             P1 kept, a loss 16,384 samples after a T2 P1, the count
+                             WINDOWS and ignored at lock; a T2 collapse over eight symbols
+                             with no P1 kept, a loss at the fourth symbol with valid CP
+                             products after a T2 P1, a 16K schedule (first symbol with
+                             products 41,344 samples after the decode clearing the
+                             collapse with no loss, a loss at the fourth 16,512-sample
+                             symbol when it stays), the count
                              cleared by a FEF P1 and by a ``gi_ev_p1_miss`` without a
                              frame start (with the freeze up to the next T2 P1), a loss
                              after 2^23 samples with no P1; with ``CFG_FEFINT`` 3 no lock

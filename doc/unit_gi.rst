@@ -354,32 +354,41 @@ window rule of the tracking unit expects. A T2 frame is longer than
 ``N + N_G``, so the P1 of the next frame is never dropped.
 A restart forgets the previous decode.
 
-The first decoded T2 P1 of an acquisition frame checks the P1 that started
-it, because a P1 decided while the ADC still clipped can lie hundreds of
-samples late (``loss_return_1k``), and every window and tracking result of
-its frame would carry that error. The next T2 P1 of an unbroken frame starts
-on the symbol grid of the previous one, since a T2 frame is 2,048 samples
-and a whole number of symbols. The check is made when the decode is taken in
-the window step, with ``d = s - t`` from the new P1 start ``s`` and the
-start ``t`` of the next symbol not yet requested. ``bol_gi_p1chk`` adds or
-subtracts ``N + N_G`` once a cycle, at most 15 times, until ``d`` lies
-within ``-N_G`` to ``N + 2 N_G``. The P1 is on the grid when ``|d| <= N_G``
-or ``|d - (N + N_G)| <= N_G``. ``N_G`` is the guard found by the metric.
+The first P1 decoded in an acquisition frame, a T2 P1 or a FEF P1, checks
+the P1 that started the frame, because a P1 decided while the ADC still
+clipped can lie hundreds of samples late (``loss_return_1k``), and every
+window and tracking result of its frame would carry that error. A T2 frame
+is 2,048 samples and a whole number of symbols, and the next frame or FEF
+part starts where it ends. The next P1 of an unbroken frame therefore starts
+on the symbol grid of the previous one, whether it opens a T2 frame or a FEF
+part. The check is made when the decode is taken in the window step, with
+``d = s - t`` from the new P1 start ``s`` and the start ``t`` of the next
+symbol not yet requested. ``bol_gi_p1chk`` adds or subtracts ``N + N_G``
+once a cycle, at most 15 times, until ``d`` lies within ``-N_G`` to
+``N + 2 N_G``. The P1 is on the grid when ``|d| <= N_G`` or
+``|d - (N + N_G)| <= N_G``. ``N_G`` is the guard found by the metric.
 Otherwise ``gi_p1_slip`` pulses, and ``bol_ctl`` restarts the channel. A
 check that passes confirms the timing, and no later P1 is checked until a
 restart. The check is made only when the detection of the new P1 is still
 held (``p1_det_sidx`` equal to ``p1_dec_sidx``), which bounds ``d`` below by
 about ``-(D + 6,178 + N + N_G)`` samples for a last path ``D`` samples after
-the first. The 15 steps cover it for ``D`` up to 8,000 samples at every size. A
-failed or FEF decode in the frame voids the check for that frame, because a
-P1 or a FEF part in between moves the grid.
+the first. The 15 steps cover it for ``D`` up to 8,000 samples at every size.
 
-A P1 that was missed entirely, a T2 P1 or the P1 of a FEF part, also moves
-the grid of the next one, by 2,048 samples or by the FEF part. The check
-cannot tell this from a late P1, so it then restarts an acquisition whose
-timing was right. The cost is one acquisition. The tolerance of ``N_G``
-covers the frame-to-frame wander of the P1 timing under an echo inside the
-guard (about 20 samples at 1K).
+A failed decode in the frame can be a T2 P1 that was not decoded, which
+moves the grid of the next P1 by 2,048 samples, or a false detection, which
+moves nothing. After one failed decode a P1 that is off the grid is tried
+again, with 2,048 subtracted from the reduced distance and up to 15 further
+steps, and it passes when either grid holds it. A second failed decode in the same frame voids the
+check for that frame. A decoded FEF P1 stops the windows after its check,
+and the frame that the next T2 P1 starts is checked as a new one.
+
+A P1 that was missed entirely, a T2 P1 without a detection or the P1 of a
+FEF part, also moves the grid of the next one, by 2,048 samples or by the
+FEF part, and so does a failed decode of a FEF P1. The check cannot tell
+this from a late P1, so it then restarts an acquisition whose timing was
+right. The cost is one acquisition. The tolerance of ``N_G`` covers the
+frame-to-frame wander of the P1 timing under an echo inside the guard (about
+20 samples at 1K).
 
 A DVB-T channel starts its acquisition frame at the guard-interval result and
 counts symbols with no end until the frame alignment of section 4.5 is
@@ -580,14 +589,32 @@ With ``CFG_FEFINT`` non-zero the flywheel must know which gate is a FEF slot.
 It starts from the count of decoded T2 P1s since the last FEF P1 of the
 acquisition (architecture, section 4.2). That count can be one low, and with
 no FEF P1 in the acquisition it is only a guess. ``gi_fef_ok`` tells whether
-the phase is confirmed. It rises when a gate takes a decoded FEF P1 whose
-start lies within ``e +- N_G`` of the gate, the same test as for a T2 P1, and
-falls only at a restart. The gate then sets the count to zero, so every
-later slot is placed from a FEF part that was seen where the flywheel expected
-a P1. A FEF P1 decoded in acquisition, or one that a gate drops because it
-lies outside, leaves ``gi_fef_ok`` low. The flywheel can be out of step with
-the frames in both cases, and a phase learned from such a P1 would place the
-FEF slots wrongly from then on.
+the phase is confirmed. It rises in two cases and falls only at a restart.
+
+1. A gate takes a decoded FEF P1 whose start lies within ``e +- N_G`` of the
+   gate, the same test as for a T2 P1. The gate then sets the count to zero,
+   so every later slot is placed from a FEF part that was seen where the
+   flywheel expected a P1.
+2. The first locked frame after acquisition starts from the first decoded T2
+   P1 after the last decoded FEF P1 of the acquisition, that T2 P1 starts
+   ``CFG_FEFLEN`` after the FEF P1 within ``N_G`` of the loaded
+   configuration, and the gate of the frame takes a decoded T2 P1. The FEF
+   part then ended where the configuration places it, no T2 P1 was missed
+   after it (the count is exactly one), and the gate shows the frame length.
+   The count stands at one when the frame starts and at two after the gate,
+   as the flywheel expects.
+
+Without this second case the phase of a signal whose configuration loads
+after the acquisition FEF P1 would wait for the first FEF slot of the
+flywheel, ``CFG_FEFINT`` frames later, and lock would miss the three-frame
+target. The second case applies only when the configuration loads at the
+first T2 frame after the FEF part. When it loads later, the count of T2 P1s
+since the FEF P1 is not checked against the frame length, and the phase
+waits for a gate to take a FEF P1 as before. A FEF P1 that a gate drops
+because it lies outside, or one decoded in acquisition whose T2 P1 does not
+follow at ``CFG_FEFLEN``, leaves ``gi_fef_ok`` low. The flywheel can be out
+of step with the frames in both cases, and a phase learned from such a P1
+would place the FEF slots wrongly from then on.
 
 Until the phase is confirmed, a gate of a frame with non-zero ``CFG_FEFINT``
 that closes with no decision releases no window, whichever slot the count
@@ -633,7 +660,8 @@ latency, the write index, the job hold and the pulse widths.
 ``dv/checkers/gi_win_chk.sv`` is bound to ``bol_gi_win`` in the ``gi_win``
 tests and checks that a gate closed without the FEF phase releases no window
 and leaves the frame timing waiting with no job, that ``gi_fef_ok`` rises
-only when a gate takes a FEF P1 and falls only at a restart, and that
+only when a gate takes a FEF P1, or a T2 P1 after an acquisition FEF P1 that
+placed the frame (section 4.6), and falls only at a restart, and that
 ``gi_p1_slip`` is a single pulse that never comes once the P1 timing is
 confirmed.
 ``dv/checkers/gi_align_chk.sv`` is bound to ``bol_gi_align`` in ``gi_align``
@@ -673,8 +701,16 @@ Test                               Content
                                    decoded 6,656 samples after their start: the next P1 on the
                                    grid (timing confirmed, a later one 300 samples off not
                                    checked), a first P1 487 samples late (one slip), a next P1
-                                   100 samples early (within the guard, no slip), a failed
-                                   decode voiding the check, a next P1 700 samples late (slip)
+                                   100 samples early (within the guard, no slip), a next P1
+                                   on the grid moved 2,048 samples by a failed decode (no
+                                   slip), one 600 samples off both grids (slip), a late first
+                                   P1 with a failed decode in its frame (slip), a late first
+                                   P1 followed by a FEF P1 (slip at the FEF P1), a FEF P1 on
+                                   the grid (timing confirmed), a next P1 700 samples late
+                                   (slip); with ``CFG_FEFINT`` 2 and ``CFG_FEFLEN`` 5,000
+                                   loaded after an acquisition FEF P1, the phase confirmed at
+                                   the first gate when the T2 P1 lies ``CFG_FEFLEN`` after
+                                   the FEF P1, and not confirmed when it lies 500 samples off
 ``gi_win_slip_verilator``          the same in Verilator
 ``gi_win_p1``                      ``bol_gi_win`` at 33 cycles a sample with P1 detections
                                    4,790 samples and decodes 6,656 samples after the P1

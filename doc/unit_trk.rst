@@ -49,6 +49,7 @@ Port                   Dir     Width   Meaning
 ``trk_win_valid``      out     1       pulse, a window offset request
 ``trk_win_off``        out     16      absolute window offset in samples, signed
 ``trk_collapse``       out     1       level, CP correlation collapsed
+``trk_col_valid``      out     1       pulse, a symbol result with valid CP products
 ``trk_stat``           out     64      status word, section 6
 =====================  ======  ======  ================================================
 
@@ -270,7 +271,9 @@ Control, section 4.1), whether or not ``CTL_TOUT_LOCK`` is set.
 
 ``trk_collapse`` rises when ``rho`` is below ``CTL_CPCOL`` (U0.8) for four
 consecutive symbols with valid products and falls at the first symbol above
-it. Without signal ``rho`` is about ``1 / sqrt(number of CPs)``, about 0.25 at
+it. ``trk_col_valid`` pulses with every such symbol result, with or without
+a change of ``trk_collapse``, so the control unit can count the symbols that
+could have cleared it. Without signal ``rho`` is about ``1 / sqrt(number of CPs)``, about 0.25 at
 1K, so ``CTL_CPCOL`` must sit above that.
 
 3.8 Window placement
