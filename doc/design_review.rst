@@ -923,7 +923,12 @@ checks.
        ``CFG_FEFLEN`` after the FEF P1 within the guard and the gate of the
        first locked frame takes the next T2 P1 (guard-interval unit, section
        4.6). A later load still waits for a FEF P1 in a gate. Known issue.
-     - ``gi_win_slip`` and its Verilator run; ``fef_1k`` (full suite)
+     - ``gi_win_slip`` and its Verilator run; ``fef_1k`` (full suite) gives
+       the first data cell in frame 4, three frames after the first P1,
+       before and after the change (``make test TEST=fef_1k``), because its
+       configuration loads at the second T2 frame after the acquisition FEF
+       P1 and the gate of that frame is a FEF slot. No top-level test has
+       the configuration load at the first T2 frame after a FEF part.
    * - R6
      - 16K and 32K, FEF P1 missed in TRACK. The 16,384-sample collapse
        hold-off expired before the first symbol with CP products, 41,344
