@@ -602,7 +602,8 @@ the phase is confirmed. It rises in two cases and falls only at a restart.
    part then ended where the configuration places it, no T2 P1 was missed
    after it (the count is exactly one), and the gate shows the frame length.
    The count stands at one when the frame starts and at two after the gate,
-   as the flywheel expects.
+   as the flywheel expects. With ``CFG_FEFINT`` 1 the gate of that frame is
+   a FEF slot, and the first case confirms the phase there.
 
 Without this second case the phase of a signal whose configuration loads
 after the acquisition FEF P1 would wait for the first FEF slot of the
@@ -610,7 +611,7 @@ flywheel, ``CFG_FEFINT`` frames later, and lock would miss the three-frame
 target. The second case applies only when the configuration loads at the
 first T2 frame after the FEF part. When it loads later, the count of T2 P1s
 since the FEF P1 is not checked against the frame length, and the phase
-waits for a gate to take a FEF P1 as before. A FEF P1 that a gate drops
+waits for a gate to take a FEF P1. A FEF P1 that a gate drops
 because it lies outside, or one decoded in acquisition whose T2 P1 does not
 follow at ``CFG_FEFLEN``, leaves ``gi_fef_ok`` low. The flywheel can be out
 of step with the frames in both cases, and a phase learned from such a P1
