@@ -963,8 +963,9 @@ full suite that each stands for.
 =========================  ==========================================================
 CI test                    Full-suite tests of the same feature
 =========================  ==========================================================
-``t2_acq_1k``              ``t2_l1_early_1k`` (P2 cells taken as they leave, then
-                           lock), ``t2_acq_1k_verilator``
+``t2_awgn_1k``             ``t2_acq_1k`` (acquisition alone), ``t2_l1_early_1k`` (P2
+                           cells taken as they leave, then lock),
+                           ``t2_acq_1k_verilator``
 ``t2_pp_change_1k``        ``t2_fc_change_1k``
 ``t2_reset_core_1k``       ``t2_reset_adc_1k``
 ``hold_drop_1k``           ``t2_backpressure_1k``, ``irq_hold_1k``
@@ -974,21 +975,18 @@ CI test                    Full-suite tests of the same feature
 ``cw_p1_band_m6_1k``       ``cw_p1_band_1k``, ``cw_dc_1k``
 ``sync_50ppm_plus_1k``     ``sync_50ppm_minus_1k``, ``doppler_1k``, ``phase_noise_1k``
 ``loss_return_hold_1k``    ``loss_return_1k``, ``loss_return_reset_1k``
-``fef_miss_1k``            ``fef_1k``
-``csi_awgn_1k``            ``csi_echo_1k``
+``fef_miss_1k``            ``fef_1k``, ``fef_miss_acq_1k``, ``fef_long_miss_1k``,
+                           ``fef_long_miss_acq_1k``, ``fef_phase_unknown_miss_1k``
+``csi_awgn_1k``            ``csi_echo_1k``, ``csi_causal_1k``, ``csi_causal_dy4_1k``
 ``mer_carrier_1k``         ``mer_carrier_open_1k``
 ``t2_awgn_2k``             ``t2_awgn_4k``, ``t2_awgn_8k``
 ``t2_mer_noiseless_1k``    ``t2_mer_noiseless_2k``, ``_4k``, ``_8k``
-``t2_awgn_1k_max8k``       ``t2_awgn_1k_nch1``, ``_nch3``, ``_nch4``, ``_max16k``,
-                           ``_adc10``, ``_adc14``
-``miso_switch_1k``         ``miso_noiseless_1k``, ``miso_awgn_1k``
-``t2_chan2_1k``,           ``t2_dvbt_chan2``
+``t2_chan2_1k``            ``t2_awgn_1k_nch1``, ``_nch3``, ``_nch4``, ``_max8k``,
+                           ``_max16k``, ``_adc10``, ``_adc14``, ``t2_dvbt_chan2``
+``miso_switch_1k``         ``miso_noiseless_1k``, ``miso_awgn_1k``, ``miso_l1_1k``
 ``dvbt_awgn_2k_g32``       ``dvbt_talign_move_2k``
-``csi_causal_1k``          ``csi_causal_dy4_1k``
 ``csi_high_snr_1k``        ``csi_restart_1k``
 ``cp_step_half_1k``        ``cp_half_carrier_1k``
-``fef_miss_acq_1k``,       ``fef_long_miss_acq_1k``, ``fef_phase_unknown_miss_1k``
-``fef_long_miss_1k``
 ``miso_cp_run_1k``         ``miso_backpressure_1k``
 =========================  ==========================================================
 
@@ -1000,7 +998,7 @@ and a DVB-T channel side by side (``t2_dvbt_chan2``).
 
 A test that drives one channel runs on the ``NCH=1`` build, because channel
 0 of the default build gives the same cells and figures (``t2_awgn_1k``
-printed the same figures in both builds, seed 1). The default build keeps ``t2_awgn_1k``, the two-channel tests and
+printed the same figures in both builds, seed 1). The default build keeps the two-channel tests and
 the interrupt tests, which start channel 1. The full suite should be run in
 the background whenever the RTL changes. A test that passed there and fails
 later is a regression, as in the CI suite.
@@ -1009,14 +1007,17 @@ The unit-level tests of the full suite are ``p1_noise_long``,
 ``gi_metric_t2_frames_16k``, ``gi_metric_t2_frames_32k``, ``trk_win_miso_1k``,
 ``chest_miso_switch_dy1``, ``chest_line_dx3_dy4``, ``chest_line_miso``,
 ``chest_line_restart`` and ``gi_second_p1_in_gate``. Every other unit and
-formal test belongs to the CI suite. The top-level tests are listed below
+formal test belongs to the CI suite, apart from the 25 repeats of unit
+tests in Verilator (names ending in ``_vl`` or ``_verilator``), which
+moved to the full suite to hold the CI time on two cores. Each of their
+cases runs in the CI suite in the default simulator, and ``make coverage``
+builds every testbench in Verilator. The top-level tests are listed below
 with their suite and build.
 
 =============================  =====  ==========================
 Test                           Suite  Build
 =============================  =====  ==========================
-``t2_acq_1k``                  CI     NCH=1
-``t2_awgn_1k``                 CI     default
+``t2_awgn_1k``                 CI     NCH=1
 ``t2_mer_noiseless_1k``        CI     NCH=1
 ``t2_mer_echo_1k``             CI     NCH=1
 ``t2_pp_change_1k``            CI     NCH=1
@@ -1035,19 +1036,14 @@ Test                           Suite  Build
 ``blind_size_1k``              CI     NCH=1
 ``mer_carrier_1k``             CI     NCH=1
 ``t2_awgn_2k``                 CI     NCH=1
-``t2_awgn_1k_max8k``           CI     NCH=1,MAX_FFT_LOG2=13
 ``t2_chan2_1k``                CI     default
-``miso_l1_1k``                 CI     NCH=1
 ``miso_switch_1k``             CI     NCH=1
 ``cir_capture_1k``             CI     NCH=1
 ``con_capture_1k``             CI     NCH=1
 ``irq_1k``                     CI     default
 ``dvbt_awgn_2k_g32``           CI     NCH=1
-``csi_causal_1k``              CI     NCH=1
 ``csi_high_snr_1k``            CI     NCH=1
 ``cp_step_half_1k``            CI     NCH=1
-``fef_miss_acq_1k``            CI     NCH=1
-``fef_long_miss_1k``           CI     NCH=1
 ``miso_cp_run_1k``             CI     NCH=1
 ``sfn_pre_echo_32k``           full   NCH=1
 ``echo_inside_guard_32k``      full   NCH=1
@@ -1125,6 +1121,12 @@ Test                           Suite  Build
 ``cp_half_carrier_1k``         full   NCH=1
 ``csi_causal_dy4_1k``          full   NCH=1
 ``miso_backpressure_1k``       full   NCH=1
+``t2_acq_1k``                  full   NCH=1
+``t2_awgn_1k_max8k``           full   NCH=1,MAX_FFT_LOG2=13
+``miso_l1_1k``                 full   NCH=1
+``csi_causal_1k``              full   NCH=1
+``fef_miss_acq_1k``            full   NCH=1
+``fef_long_miss_1k``           full   NCH=1
 =============================  =====  ==========================
 
 
