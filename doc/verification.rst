@@ -171,11 +171,16 @@ The stand-in programs the block over APB with the names of ``bol_regs.vh``:
    patterns, scrambling sequence, pilot signs, carrier flags of the size under
    test, Wiener banks for the pilot spacing and the channel filter.
 2. It writes the control registers listed in section 2.6 and sets ``RUN``.
-3. On ``EV_P1_FOUND`` it reads S1 and S2 from the control unit's status word,
-   writes the acquisition configuration for that size (``K_total`` of the
-   normal carrier mode, ``N_P2``, P2 pilot spacing, amplitudes, seed, P2 data
-   cells, the Wiener bank of the test's frame configuration, ``CFG_LDATA``
-   zero) and commits it.
+3. On ``EV_P1_FOUND`` it waits for the acquisition window (``C_ST_STATE[13]``),
+   because the event is also set by a FEF P1 that leaves the search running,
+   and a commit made then is dropped (register specification, section 5.2).
+   It stops waiting early only when the control unit has already gone past
+   WAIT_CFG on a commit that was outstanding before the P1. It then reads S1
+   and S2 from the control unit's status word, writes the acquisition
+   configuration for that size (``K_total`` of the normal carrier mode,
+   ``N_P2``, P2 pilot spacing, amplitudes, seed, P2 data cells, the Wiener
+   bank of the test's frame configuration, ``CFG_LDATA`` zero) and commits
+   it.
 4. It takes the first 160 cells of a P2 symbol 0 from the L1 port, decodes the
    L1 signalling of section 2.2 (optionally summed over several frames), checks
    it against what was sent, writes the continual-pilot list of the decoded

@@ -480,6 +480,40 @@
     end
   endtask
 
+  // acquisition window after EV_P1_FOUND
+  // A FEF P1 decoded in the search also sets EV_P1_FOUND, but the search goes
+  // on and a commit made then is dropped by the control unit. The latched S1
+  // and S2 are also those of the previous acquisition until the next T2 P1.
+  // The stand-in therefore waits for C_ST_STATE[13] as firmware must. It stops
+  // waiting when the control unit has gone past its configuration wait, which
+  // a commit outstanding before the P1 allows, and at a loss.
+  localparam int FW_ST_WAIT_CFG = 5;
+  localparam int FW_WINDOW_POLL = 64;
+
+  task automatic fw_wait_acq_window(int c, output bit open);
+    logic [31:0] st;
+    longint      start;
+    int          epoch;
+    start = cycle;
+    epoch = fw_epoch;
+    open = 0;
+    while (cycle - start < max_cycles && epoch == fw_epoch) begin
+      rd(c, C_ST_STATE, st);
+      if (st[13] || st[3:0] > FW_ST_WAIT_CFG) begin
+        open = 1;
+        return;
+      end
+      fw_poll(c);
+      if (ev_pending[c][EV_LOSS] || ev_pending[c][EV_SIG_LOSS]) begin
+        $display("fw ch%0d: loss at cycle %0d before the acquisition window, acquiring again", c,
+                 cycle);
+        losses[c]++;
+        return;
+      end
+      repeat (FW_WINDOW_POLL) @(posedge clk);
+    end
+  endtask
+
   // one acquisition, from the P1 event to lock; returns at a loss of lock
   task automatic fw_acquire(int c);
     bit          seen;
@@ -497,6 +531,8 @@
     end
     ev_pending[c] = 0;
     fw_wait_event(c, EV_P1_FOUND, max_cycles, seen);
+    if (!seen) return;
+    fw_wait_acq_window(c, seen);
     if (!seen) return;
     rd(c, C_ST_UNIT + 8 * ST_CTL, st);
     rd(c, C_ST_UNIT + 8 * ST_CTL + 4, st_hi);
