@@ -45,7 +45,7 @@ module tb_ctl;
   end
 
   wire ctl_restart, ctl_agc_fast, ctl_fe_freeze, ctl_p1_en, ctl_gi_en, ctl_win_en;
-  wire ctl_cp_en, ctl_trk_en, ctl_trk_freeze, ctl_out_en, ctl_acq;
+  wire ctl_cp_en, ctl_trk_en, ctl_trk_freeze, ctl_out_en, ctl_acq, ctl_cfg_wait;
   wire [ 1:0] ctl_gen;
   wire [47:0] ctl_frq_off;
   wire        ctl_frq_load;
@@ -101,6 +101,7 @@ module tb_ctl;
       .ctl_trk_freeze (ctl_trk_freeze),
       .ctl_out_en     (ctl_out_en),
       .ctl_acq        (ctl_acq),
+      .ctl_cfg_wait   (ctl_cfg_wait),
       .ctl_frq_off    (ctl_frq_off),
       .ctl_frq_load   (ctl_frq_load),
       .ctl_ev         (ctl_ev),
@@ -549,6 +550,29 @@ module tb_ctl;
     // a load that lands in P1_OFFSET is taken when WAIT_CFG begins
     wait_state(S_AGC, 50, "after timeout");
     wait_state(S_P1_SEARCH, AGC_CYC + 10, "search after timeout");
+
+    // a FEF P1 in the search
+    // It sets EV_P1_FOUND but moves no state, so a load that firmware makes
+    // before the window opens is dropped and the next T2 P1 waits for another.
+    k = ev_cnt[EV_P1_FOUND];
+    p1_decode(1, 1, 3'd2, 4'h2, 0, 0);
+    tick(2);
+    if (ev_cnt[EV_P1_FOUND] != k + 1) fail("FEF P1 in the search: no P1 event");
+    expect_state(S_P1_SEARCH, "FEF P1 in the search");
+    if (ctl_cfg_wait) fail("FEF P1 in the search: cfg_wait high");
+    pulse(csr_cfg_loaded);
+    tick(2);
+    expect_state(S_P1_SEARCH, "load in the search");
+    p1_decode(1, 0, 3'd0, 4'h2, 0, 0);
+    wait_state(S_WAIT_CFG, 10, "T2 P1 after a load in the search");
+    tick(2);
+    if (!ctl_cfg_wait) fail("T2 P1 after a load in the search: cfg_wait low");
+    tick(100);
+    expect_state(S_WAIT_CFG, "load in the search dropped");
+    pulse(csr_restart);
+    wait_state(S_AGC, 50, "restart after a load in the search");
+    wait_state(S_P1_SEARCH, AGC_CYC + 10, "search after a load in the search");
+
     p1_decode(1, 0, 3'd0, 4'h2, 0, 0);
     expect_state(S_P1_OFFSET, "offset step");
     pulse(csr_cfg_loaded);
