@@ -424,7 +424,16 @@ Front end and acquisition:
   burst-mode rule discarded the first P1 of the return, so the timing check
   was not exercised at the top level. The check also restarts an acquisition
   whose timing was right when a T2 P1 or a FEF P1 was missed altogether in
-  the frame before, which no top-level test measures.
+  the frame before. In ``fef_miss_acq_1k`` the blanked P1 of FEF part 1 puts
+  the next T2 P1 (11.56 ms) 20,000 samples further on, off the symbol grid,
+  and the channel restarts with ``EV_LOSS`` before it acquires again.
+* A FEF P1 decoded in P1_SEARCH sets ``EV_P1_FOUND`` while the search goes
+  on, and the control unit drops a configuration load that lands before the
+  next decoded T2 P1. Firmware that commits on the event without waiting for
+  the acquisition window (``C_ST_STATE[13]``) leaves the channel in WAIT_CFG
+  with no timeout to end it while ``CTL_TOUT_LOCK`` is zero. The testbench
+  stand-in waits for the window. Without that wait ``fef_miss_acq_1k`` hangs
+  after the restart above, whose first decoded P1 is that of FEF part 2.
 * A P1 decoded less than ``N + N_G`` samples after the previous one is
   taken for its echo and dropped (``gi_second_p1_in_gate``). At 32K a 0 dB
   echo near 4,096 samples still keeps the channel from lock
