@@ -390,9 +390,11 @@ Test                         Content
                              128-bit model for five offsets, loss on misses with a good P1
                              between, P1 of another size, T2_MISO P1 at lock and the return
                              to T2_SISO with lock kept, T2_MISO P1 of another size and P1 of
-                             an S1 outside that pair restarting, a load pulse in
-                             P1_OFFSET taken in WAIT_CFG, a FEF P1 and a P1 of the same size
-                             in WAIT_CFG ignored, a P1 of another size in GI and in WAIT_CFG
+                             an S1 outside that pair restarting, a FEF P1 in P1_SEARCH
+                             that sets ``EV_P1_FOUND`` and moves no state, with a load pulse
+                             after it dropped and the next T2 P1 left in WAIT_CFG, a load
+                             pulse in P1_OFFSET taken in WAIT_CFG, a FEF P1 and a P1 of the
+                             same size in WAIT_CFG ignored, a P1 of another size in GI and in WAIT_CFG
                              restarting, CP collapse at lock and in T2 acquisition (held
                              off, cleared by a FEF P1, a loss 16,384 samples after the
                              next T2 P1 with one sample in three cycles), with
