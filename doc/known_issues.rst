@@ -647,6 +647,11 @@ Verification:
 * The unit tests of the equalizer still give P2 symbols continual pilots,
   which the classifier no longer produces, so they test the equalizer on a
   class pattern that the block does not generate.
+* ``gi_spphase_echo`` and its Verilator variant read the continual-pilot
+  lists from ``build/tables``, which ``make tables`` writes. Run through
+  ``dv/run_tests.py`` without it, the first fails as it should, but the
+  Verilator variant passes on lists that were never read, because its
+  unread memory reads as zero rather than X and the check looks for X.
 
 5 Continuous Integration
 ========================
