@@ -426,7 +426,10 @@ Front end and acquisition:
   also restarts an acquisition whose timing was right when a T2 P1 or a FEF
   P1 was missed altogether in the frame before, when a FEF P1 failed its
   decode there, or when two P1s failed their decode in the frame (the
-  check is then void), which no top-level test measures.
+  check is then void), which no top-level test measures. In ``fef_miss_acq_1k`` the blanked P1
+  of FEF part 1 puts the next T2 P1 (11.56 ms) 20,000 samples further on,
+  off the symbol grid, and the channel restarts with ``EV_LOSS`` before it
+  acquires again.
 * The FEF phase is taken from an acquisition FEF P1 only when the
   configuration loads at the first T2 frame after that FEF part
   (guard-interval unit specification, section 4.6). When it loads later,
@@ -440,6 +443,13 @@ Front end and acquisition:
   not measured. No top-level
   test measures the hold-off at 16K or 32K (``ctl_acq_bounds`` runs the 16K
   schedule on the control unit alone).
+* A FEF P1 decoded in P1_SEARCH sets ``EV_P1_FOUND`` while the search goes
+  on, and the control unit drops a configuration load that lands before the
+  next decoded T2 P1. Firmware that commits on the event without waiting for
+  the acquisition window (``C_ST_STATE[13]``) leaves the channel in WAIT_CFG
+  with no timeout to end it while ``CTL_TOUT_LOCK`` is zero. The testbench
+  stand-in waits for the window. Without that wait ``fef_miss_acq_1k`` hangs
+  after the restart above, whose first decoded P1 is that of FEF part 2.
 * A P1 decoded less than ``N + N_G`` samples after the previous one is
   taken for its echo and dropped (``gi_second_p1_in_gate``). At 32K a 0 dB
   echo near 4,096 samples still keeps the channel from lock
@@ -653,6 +663,11 @@ Verification:
 * The unit tests of the equalizer still give P2 symbols continual pilots,
   which the classifier no longer produces, so they test the equalizer on a
   class pattern that the block does not generate.
+* ``gi_spphase_echo`` and its Verilator variant read the continual-pilot
+  lists from ``build/tables``, which ``make tables`` writes. Run through
+  ``dv/run_tests.py`` without it, the first fails as it should, but the
+  Verilator variant passes on lists that were never read, because its
+  unread memory reads as zero rather than X and the check looks for X.
 
 5 Continuous Integration
 ========================
