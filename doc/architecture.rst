@@ -709,9 +709,10 @@ class.
    unambiguous for a residual within ``N / (2 (N + N_G))`` carriers, and
    beyond that the side of the residual is taken from the CP power of the
    carriers next to the integer result. The timing integrator is then set
-   once from the mean drift of up to 32 symbols, because the sampling loop
-   gains would leave a 50 ppm offset to the window for thousands of
-   symbols (bol_trk Tracking, section 3.9).
+   from the mean drift of up to 32 symbols, after a coarse mean of a quarter
+   of that count at 1K, 2K and 4K, because the sampling loop gains would
+   leave a 50 ppm offset to the window for thousands of symbols (bol_trk
+   Tracking, section 3.9).
    ``ctl_cp_en`` is high in this step only, because later
    acquisition windows can straddle the next P1 and would give a false
    integer offset. The sampling offset is measured from the phase difference

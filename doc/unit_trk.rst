@@ -441,6 +441,18 @@ of the 50 ppm drift at 1K, 8 % at 8K and 1.3 % at 32K, so the mean is
 expected to leave about 2.5, 2 and 0.7 ppm. The multiply adds 17 cycles to
 the sequencer on that symbol only.
 
+Where ``M`` is 8 or more (1K, 2K and 4K), a coarse mean of ``M / 4``
+symbols is applied first in the same way, and the full count of ``M`` is
+then taken on the residual. The first symbol after the coarse step that
+updates the loops is not counted, because its pair can straddle the rate
+step.
+The result has the accuracy of ``M`` symbols, because the second mean
+measures what the first left. The coarse step is needed because a T2
+acquisition gives pairs only between its P2 symbols (section 3.3), seven a
+frame at 1K with eight P2 symbols. A single mean of 32 then ended in the
+first frame of data cells, which was received with the whole sampling
+offset, and ``sync_50ppm_plus_1k`` fell 0.54 dB below the genie receiver.
+
 4 Fixed-Point Table
 ===================
 

@@ -77,8 +77,10 @@ module bol_trk_loop (
   localparam [4:0] S_MUL_TIM = 5'd18;
   localparam [2:0] COLLAPSE_N = 3'd4;
 
-  // sampling pull-in averages 2^(15 - log2 N) pairs, at most 2^TIM_SH_MAX
+  // sampling pull-in averages 2^(15 - log2 N) pairs, at most 2^TIM_SH_MAX,
+  // after a coarse mean of a quarter of that count where it is 8 or more
   localparam TIM_SH_MAX = 5;
+  localparam [2:0] TIM_SH_COARSE = 3'd3;
   localparam TIM_SUM_W = 48 + TIM_SH_MAX;
   localparam [7:0] TIM_RHO_MIN = 8'd192;
 
@@ -242,6 +244,8 @@ module bol_trk_loop (
 
   // sampling pull-in
   reg tim_arm_q;
+  reg tim_coarse_q;
+  reg tim_skip_q;
   reg [TIM_SH_MAX:0] tim_cnt_q;
   reg signed [TIM_SUM_W-1:0] tim_sum_q;
 
@@ -287,13 +291,15 @@ module bol_trk_loop (
   // The sampling error of a pair is its drift over N samples, so the mean is
   // scaled by N / (N + N_G) from the frequency pull-in before it is applied.
   wire [3:0] tim_sh_raw = 4'd15 - tag_log2;
-  wire [2:0] tim_sh = (tag_log2 >= 4'd15) ? 3'd0
-                    : (tim_sh_raw > TIM_SH_MAX) ? TIM_SH_MAX[2:0] : tim_sh_raw[2:0];
+  wire [2:0] tim_sh_full = (tag_log2 >= 4'd15) ? 3'd0
+                         : (tim_sh_raw > TIM_SH_MAX) ? TIM_SH_MAX[2:0] : tim_sh_raw[2:0];
+  wire tim_coarse_now = tim_coarse_q && (tim_sh_full >= TIM_SH_COARSE);
+  wire [2:0] tim_sh = tim_coarse_now ? tim_sh_full - 3'd2 : tim_sh_full;
   // An acquisition window can overlap the next P1 before its detection
   // blocks it. Such a pair shows a low correlation and is passed over, with a
   // floor of 3/4 because CTL_CPCOL sits just above the noise level.
   wire tim_rho = (rho_q >= cp_col) && (rho_q >= TIM_RHO_MIN);
-  wire tim_take = tim_arm_q && loop_on && !pull_arm_q && !pull_now_q && tim_rho;
+  wire tim_take = tim_arm_q && !tim_skip_q && loop_on && !pull_arm_q && !pull_now_q && tim_rho;
   wire signed [TIM_SUM_W-1:0] tim_sum_next = tim_sum_q + {{TIM_SH_MAX{err_t_q[47]}}, err_t_q};
   wire tim_last = tim_take && (tim_cnt_q + 1'b1 == ({{TIM_SH_MAX{1'b0}}, 1'b1} << tim_sh));
   // the mean of 48-bit errors fits 48 bits
@@ -347,6 +353,8 @@ module bol_trk_loop (
       pull_lean_q   <= 2'd0;
       gi_fac_q      <= 17'd0;
       tim_arm_q     <= 1'b0;
+      tim_coarse_q  <= 1'b0;
+      tim_skip_q    <= 1'b0;
       tim_cnt_q     <= {(TIM_SH_MAX + 1) {1'b0}};
       tim_sum_q     <= {TIM_SUM_W{1'b0}};
     end else if (restart) begin
@@ -371,6 +379,8 @@ module bol_trk_loop (
       pull_skip_q   <= 1'b0;
       pull_now_q    <= 1'b0;
       tim_arm_q     <= 1'b0;
+      tim_coarse_q  <= 1'b0;
+      tim_skip_q    <= 1'b0;
       tim_cnt_q     <= {(TIM_SH_MAX + 1) {1'b0}};
       tim_sum_q     <= {TIM_SUM_W{1'b0}};
     end else begin
@@ -579,9 +589,13 @@ module bol_trk_loop (
 
           // sampling pull-in, armed by the frequency pull-in
           if (pull_now_q) begin
-            tim_arm_q <= 1'b1;
-            tim_cnt_q <= {(TIM_SH_MAX + 1) {1'b0}};
-            tim_sum_q <= {TIM_SUM_W{1'b0}};
+            tim_arm_q    <= 1'b1;
+            tim_coarse_q <= (tim_sh_full >= TIM_SH_COARSE);
+            tim_skip_q   <= 1'b0;
+            tim_cnt_q    <= {(TIM_SH_MAX + 1) {1'b0}};
+            tim_sum_q    <= {TIM_SUM_W{1'b0}};
+          end else if (tim_arm_q && tim_skip_q && loop_on) begin
+            tim_skip_q <= 1'b0;
           end else if (tim_take) begin
             tim_cnt_q <= tim_cnt_q + 1'b1;
             tim_sum_q <= tim_sum_next;
@@ -596,16 +610,22 @@ module bol_trk_loop (
           end
         end
 
-        // The mean replaces the slow integral path once. The slope
-        // prediction of the old rate is dropped with it, because at 32K it
-        // would turn the next pair by about 10 rad across the band.
+        // The mean replaces the slow integral path. The slope prediction of
+        // the old rate is dropped with it, because at 32K it would turn the
+        // next pair by about 10 rad across the band. A coarse mean is
+        // followed by the full count on the residual, and the pair after it
+        // is passed over because it can straddle the rate step.
         S_MUL_TIM: begin
           if (mul_done) begin
-            int_t_q   <= int_t_q + $signed(mul_prod[62:15]);
-            prop_t_q  <= 48'sd0;
-            w_pred    <= 32'sd0;
-            tim_arm_q <= 1'b0;
-            state_q   <= S_OUT;
+            int_t_q      <= int_t_q + $signed(mul_prod[62:15]);
+            prop_t_q     <= 48'sd0;
+            w_pred       <= 32'sd0;
+            tim_arm_q    <= tim_coarse_q;
+            tim_coarse_q <= 1'b0;
+            tim_skip_q   <= tim_coarse_q;
+            tim_cnt_q    <= {(TIM_SH_MAX + 1) {1'b0}};
+            tim_sum_q    <= {TIM_SUM_W{1'b0}};
+            state_q      <= S_OUT;
           end
         end
 
