@@ -268,9 +268,11 @@ names the test that measured it.
        2K channel locks but its data cells go wrong (``p1_sfn_top_2k``).
    * - 50 ppm and 20 carrier spacings, MER within 0.5 dB of a genie receiver,
        first data cell within three frames
-     - Met at 1K: 0.17 and 0.38 dB below the genie receiver, first data cell
-       two frames after the first P1 (``sync_50ppm_plus_1k``,
-       ``sync_50ppm_minus_1k``). Missed at 16K and 32K by the guard decision,
+     - Met at 1K: 0.09 dB below the genie receiver, first data cell two
+       frames after the first P1 (``sync_50ppm_plus_1k``). The negative
+       offset gave 0.38 dB on an RTL before the continual-pilot lists and the
+       coarse sampling pull-in and was not run again
+       (``sync_50ppm_minus_1k``). Missed at 16K and 32K by the guard decision,
        which correlates at a lag of exactly ``N`` and accepts at most 49.6 ppm
        at 16K and 24.8 ppm at 32K (guard-interval unit, section 3.4).
        ``sync_50ppm_plus_32k`` finds no guard.
