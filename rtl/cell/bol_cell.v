@@ -225,6 +225,7 @@ module bol_cell #(
   reg [FRM_W-1:0] part_hi_q;
   reg disc_pend_q;
   reg disc_sym_q;
+  reg data_open_q;
   wire [FRM_W-1:0] part_from_lo = frm_s2 - part_lo_q;
   wire [FRM_W-1:0] part_span = part_hi_q - part_lo_q;
   wire [FRM_W-1:0] part_from_hi = frm_s2 - part_hi_q;
@@ -241,7 +242,8 @@ module bol_cell #(
   wire out_en = first_s2 ? (out_en_cfg && !part_hit) : out_en_q;
   wire sym_start = beat_s2 && first_s2;
   wire part_drop = sym_start && out_en_cfg && part_hit;
-  wire disc_sym = first_s2 ? (disc_pend_q && out_en) : disc_sym_q;
+  wire to_data_sym = (stype_s2 != STYPE_P2);
+  wire disc_sym = first_s2 ? (disc_pend_q && out_en && to_data_sym) : disc_sym_q;
   wire pass = beat_s2 && keep && (to_l1 || out_en);
   wire pass_l1 = pass && to_l1;
   wire pass_data = pass && !to_l1;
@@ -254,8 +256,13 @@ module bol_cell #(
       disc_pend_q <= 1'b0;
       disc_sym_q  <= 1'b0;
     end else if (ctl_restart) begin
+      // A demapper-port symbol cut by the restart has left without TLAST, so
+      // the next one to pass carries the flag that tells the demapper to drop
+      // it. The estimator's flag on the first symbol of the new generation
+      // does not reach this port, because that symbol is a P2 or is dropped
+      // before lock.
       part_open_q <= 1'b0;
-      disc_pend_q <= 1'b0;
+      disc_pend_q <= data_open_q;
       disc_sym_q  <= 1'b0;
     end else begin
       // a pulse while the range is open joins the frames between
@@ -268,7 +275,7 @@ module bol_cell #(
       end
 
       if (part_drop) disc_pend_q <= 1'b1;
-      else if (sym_start && out_en) disc_pend_q <= 1'b0;
+      else if (sym_start && out_en && to_data_sym) disc_pend_q <= 1'b0;
       if (sym_start) disc_sym_q <= disc_sym;
     end
   end
@@ -408,6 +415,13 @@ module bol_cell #(
   assign co_user  = head[OUT_DATA_W+:OUT_USER_W];
   assign co_last  = head[E_LAST];
   assign co_l1    = head[E_L1];
+
+  // open demapper-port symbol
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) data_open_q <= 1'b0;
+    else if (ctl_restart) data_open_q <= 1'b0;
+    else if (pop && !co_l1) data_open_q <= !co_last;
+  end
 
   // ==========================================================================
   // Frame completion and discontinuity

@@ -232,6 +232,12 @@ module tb_cell;
   int ready_percent = 70;
   bit monitor_on = 0;
 
+  // demapper-port cells and discontinuity pulses of the cut-symbol section
+  bit data_open = 0;
+  int disc_any = 0;
+  logic [47:0] catch_user[$];
+  bit catch_on = 0;
+
   // co_ready is set for the coming rising edge, and a beat is taken when
   // co_valid is high with it
   always @(negedge clk) begin
@@ -249,6 +255,11 @@ module tb_cell;
       if (cell_ev_discont) got_disc++;
       if (cell_part_drop) got_drop++;
     end
+    if (co_valid && co_ready && !co_l1) begin
+      data_open = !co_last;
+      if (catch_on && co_user[CIDX_W-1:0] == '0) catch_user.push_back(co_user);
+    end
+    if (cell_ev_discont) disc_any++;
   end
 
   logic [1:0] beat_gen = 2'd0;
@@ -324,6 +335,64 @@ module tb_cell;
     check(!co_valid && !cell_frame_done, "outputs quiet in reset");
     rst_n = 1'b1;
     ctl_restart = 1'b0;
+
+    // Restart with a demapper-port symbol partly delivered. The estimator
+    // flags no symbol here, so the flag on the first demapper-port symbol of
+    // the new generation can come only from the cut, and the symbol after it
+    // must carry none.
+    ready_percent = 100;
+    ctl_out_en = 1'b1;
+    index = 0;
+    fire = 0;
+    for (int i = 0; i < 40000 && !data_open; i++) begin
+      if (fire) index++;
+      drive(beats[index]);
+      eq_tag[JT_DISC_LSB] = 1'b0;
+      eq_valid = 1'b1;
+      fire = eq_valid && eq_ready;
+      @(negedge clk);
+      #0;
+    end
+    check(data_open, "no demapper-port symbol was partly delivered before the cut");
+    eq_valid = 1'b0;
+    ready_percent = 0;
+    @(negedge clk);
+    ctl_restart = 1'b1;
+    ctl_gen = 2'd1;
+    beat_gen = 2'd1;
+    @(negedge clk);
+    ctl_restart = 1'b0;
+    check(!co_valid, "a cell of the old generation offered after the cut");
+    if (fire) index++;
+    while (index < beats.size() - 1 && !beats[index].first) index++;
+    disc_any = 0;
+    catch_on = 1;
+    ready_percent = 100;
+    fire = 0;
+    for (int i = 0; i < 80000 && catch_user.size() < 2 && index < beats.size() - 1; i++) begin
+      if (fire) index++;
+      drive(beats[index]);
+      eq_tag[JT_DISC_LSB] = 1'b0;
+      eq_valid = 1'b1;
+      fire = eq_valid && eq_ready;
+      @(negedge clk);
+    end
+    eq_valid = 1'b0;
+    repeat (50) @(negedge clk);
+    catch_on = 0;
+    check(catch_user.size() == 2, $sformatf("%0d demapper-port symbols after the cut, 2 needed",
+                                            catch_user.size()));
+    if (catch_user.size() == 2) begin
+      check(catch_user[0][OU_DISC_LSB], "first demapper-port symbol after the cut not flagged");
+      check(!catch_user[1][OU_DISC_LSB], "second demapper-port symbol after the cut flagged");
+    end
+    check(disc_any == 1, $sformatf("%0d discontinuity pulses after the cut, expected 1",
+                                   disc_any));
+    rst_n = 1'b0;
+    ctl_gen = 2'd0;
+    beat_gen = 2'd0;
+    @(negedge clk);
+    rst_n = 1'b1;
 
     // Traffic of generation 0 with the output held, cut by a restart in the
     // middle of a symbol. Nothing of it may leave, and its later beats must be
