@@ -66,6 +66,8 @@ package bol_tb_sb_pkg;
     bol_tb_sb  partner;
     // symbols sent while the channel cut the signal, checked for tags only
     int        faded_symbols;
+    // symbols left without TLAST and dropped at the next discontinuity flag
+    int        cut_symbols;
     // loss of lock: no symbol of frame loss_frame or earlier after loss_cycle
     longint    loss_cycle;
     int        loss_frame;
@@ -139,10 +141,19 @@ package bol_tb_sb_pkg;
       last_sym = sym;
       c.re  = real'($signed(data[OUT_I_LSB+:16])) / 4096.0;
       c.im  = real'($signed(data[OUT_Q_LSB+:16])) / 4096.0;
+      // A symbol cut by a restart ends without TLAST, and the next symbol on
+      // the port carries the discontinuity flag, which drops it here.
       if (cur_cells.size() != 0 && (frm != cur_frm || sym != cur_sym || stype != cur_stype)) begin
-        fail($sformatf("symbol f%0d s%0d ended without TLAST after %0d cells", cur_frm,
-                       cur_sym, cur_cells.size()));
-        close_symbol();
+        if (user[OU_DISC_LSB]) begin
+          cut_symbols++;
+          $display("%s ch%0d: symbol f%0d s%0d cut after %0d cells, dropped at the discontinuity",
+                   name, channel, cur_frm, cur_sym, cur_cells.size());
+          clear();
+        end else begin
+          fail($sformatf("symbol f%0d s%0d ended without TLAST after %0d cells", cur_frm,
+                         cur_sym, cur_cells.size()));
+          close_symbol();
+        end
       end
       if (cur_cells.size() == 0) begin
         cur_frm   = frm;
@@ -290,6 +301,7 @@ package bol_tb_sb_pkg;
         rematch_pending = 1;
         offset_before = frame_offset;
         have_offset = 0;
+        have_next = 0;
         resyncs++;
       end
 
