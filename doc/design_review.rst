@@ -892,7 +892,8 @@ worked cases through the drain that ends RESTART, the DVB-T realignment by
 ``C_TALIGN``, the binary16 CSI with its invalid flag, the marking of split
 Alamouti pairs, the two MER accumulator sets, the causal noise factor, the
 FEF phase and the acquisition checks, and the continual-pilot lists. Its
-findings R1 to R13 are listed below and are distinct from the R rows of
+findings R1 to R13 are listed below, with R14 from a top-level test that
+failed after these changes were merged. They are distinct from the R rows of
 section 2.
 
 .. list-table::
@@ -973,3 +974,19 @@ section 2.
        to the guard-interval unit and is not fixed here.
      - ``eq_mer_snapshot`` (each read in the swap cycle checked against the
        period word read before it)
+   * - R14
+     - A loss of lock declared while the demapper port drained the symbols
+       held back by a stalled ``TREADY`` cut a T2 data symbol after 530 of
+       its 763 cells (``loss_return_hold_1k``). The specification gave the
+       discontinuity flag to the first symbol of the new generation, which
+       is a P2 on the L1 port, so nothing on the demapper port told the
+       receiver to drop the open symbol, and the testbench failed it at the
+       next tag.
+     - medium
+     - The cell mapper records an open demapper-port symbol, and a restart
+       that finds one flags the next symbol that passes on that port
+       (bol_cell Cell Mapper and Output Mux, section 3.6, and interface
+       specification, section 3.3). The scoreboard drops a symbol left
+       without ``TLAST`` only when the next one carries the flag.
+     - ``cell_t2`` (a restart after part of a symbol has left, failing
+       without the fix), ``loss_return_hold_1k``

@@ -233,9 +233,12 @@ generation.
 ------------
 
 Within a channel and port, cells leave in carrier order and symbols in time
-order. ``TLAST`` is set on the last cell of each symbol. The two ports are
-independent. Each port interleaves the channels cell by cell, round-robin
-between the channels that have a cell for it, so the order between channels
+order. ``TLAST`` is set on the last cell of each symbol. A channel restart can
+cut a symbol that has partly left, which then ends without ``TLAST``. The next
+symbol of that channel on the same port carries the discontinuity flag, and
+the receiver must drop the open symbol when it sees the flag (bol_cell Cell
+Mapper and Output Mux, section 3.6). The two ports are independent. Each
+port interleaves the channels cell by cell, round-robin between the channels that have a cell for it, so the order between channels
 is free and a test must not rely on it. A held ``TREADY`` on one port stops
 the channels' equalization passes one by one as their buffers fill, and never
 drops a cell before the channel's ring overruns (architecture section 6.3).

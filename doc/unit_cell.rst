@@ -147,8 +147,18 @@ transfer at a restart. This is allowed on ``co_*`` only, which is internal to
 the block.
 
 A symbol that was partly delivered when the restart came ends without
-``TLAST`` on its port. The first symbol of the new generation carries the
+``TLAST`` on its port, and the next symbol on that port carries the
 discontinuity flag, which tells the downstream unit to drop the open symbol.
+On the L1 port this is the first symbol of the new generation, which the
+channel estimator flags. That flag does not reach the demapper port, because
+the first symbol is a P2 or is dropped before lock. The unit therefore records
+whether a demapper-port symbol is open, from the first cell that the FIFO
+hands to the output mux to the cell with ``TLAST``. A restart that finds one
+open sets the flag of section 3.7, which adds the discontinuity flag to every
+cell of the next symbol that passes on the demapper port and raises
+``cell_ev_discont``. A restart with no open symbol sets nothing. P2 symbols
+leave the flag pending.
+
 A cell already loaded into the output register of ``bol_cell_mux`` stays
 offered until it is accepted, as AXI4-Stream requires. It is the only cell of
 an older generation that can leave after the restart, and there is at most
@@ -175,7 +185,8 @@ discontinuity flag to every demapper-port cell of the next symbol that
 passes, which also raises ``cell_ev_discont``. The range closes at the first
 carrier of a symbol whose ``(f - hi) mod 256`` lies between 1 and 127, that
 is a later frame. Symbols of earlier frames still in the pipeline lie at 128
-or more and leave as before. A restart closes the range and clears the flag.
+or more and leave as before. A restart closes the range and leaves the flag
+set only when it cut a demapper-port symbol (section 3.6).
 A frame number names a partial frame only while fewer than 128 frames pass
 between its start pulse and its last carrier, which the pipeline meets by far
 (it holds at most a few symbols).

@@ -387,6 +387,10 @@ carrier order                                   cell index ``i`` is tagged ``i``
                                                 last cell only
 time order                                      symbols follow one another within a frame and frames
                                                 follow one another, with no gap
+symbol cut by a restart                         a symbol that ends without ``TLAST`` is dropped
+                                                unchecked only when the next symbol on its port
+                                                carries the discontinuity flag, and the cuts are
+                                                counted; otherwise it fails
 tags                                            symbol type and symbol index match the sent symbol
 MER per symbol type                             10 log10 of sent power over error power, summed over
                                                 all checked symbols
