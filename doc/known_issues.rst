@@ -6,18 +6,12 @@ Bolero-DEMOD Known Issues
 ===============
 
 The tests below fail and stay in the suite. ``dv/known_issues.txt`` names them,
-so ``make test`` runs them and reports them apart without failing.
-``dvbt_awgn_2k_g4``, ``dvbt_echo_2k``, ``miso_awgn_32k``, ``miso_late_tx2_1k``,
-``miso_noiseless_32k``, ``echo_inside_guard_32k``, ``echo_past_guard_32k``,
-``t2_mer_noiseless_32k``, ``sfn_pre_echo_32k``, ``t2_awgn_32k``,
-``sync_50ppm_plus_32k``, ``sync_50ppm_minus_32k``, ``t2_mer_noiseless_2k``,
-``t2_mer_noiseless_4k``, ``t2_mer_noiseless_8k``, ``p1_sfn_top_2k``,
-``echo_past_guard_1k``, ``cw_p1_band_1k``, ``csi_echo_1k``,
-``miso_noiseless_1k``, ``miso_awgn_1k``, ``loss_return_1k``, ``csi_restart_1k``,
-``fef_phase_unknown_miss_1k`` and ``dvbt_talign_move_2k`` belong to the
-full suite (``make test SUITE=full``), the others to the CI suite. The
-verification plan (section 5.8) gives the CI test that stands for each of
-those moved out of the CI suite.
+so ``make test`` runs them and reports them apart without failing. The
+verification plan (section 5.8) gives the suite of each, and for a test of
+the full suite (``make test SUITE=full``) the CI test that stands for it.
+Where a figure below comes from a run on an earlier commit than the
+release, the row says so, and ``dv/results.txt`` gives the commit of every
+test's last run.
 
 .. list-table::
    :header-rows: 1
@@ -93,9 +87,6 @@ those moved out of the CI suite.
      - MISO at Dx 6 (1K, Dy 2, bank 1): estimates -28.8 dB against the true
        channels, limit -35 dB, while matching the reference within 3.8 LSB.
        Four taps per sign class at 12-carrier spacing.
-   * - ``dvbt_awgn_2k_g4``
-     - Data MER 24.07 dB, 0.29 dB below the float receiver (24.36 dB) against
-       0.2 dB. Guard, TPS, lock and tags correct.
    * - ``dvbt_echo_2k``
      - 0 dB echo at half the 1/8 guard: data MER 10.13 dB, 0.37 dB below the
        float receiver (10.50 dB) against 0.2 dB.
@@ -112,9 +103,6 @@ those moved out of the CI suite.
        against 1.31 at -4). The integer correction at CP_FOUND puts the carrier
        4 spacings off and every later P2 is uncorrelated (L1 port -6.34 dB,
        model 17.14 dB).
-   * - ``miso_l1_1k``
-     - As miso_awgn_1k (CP integer check at -4 carriers): frame 1 P2 MER 17.06
-       dB (model 17.14 dB), later P2 uncorrelated, testbench checks fail.
    * - ``miso_awgn_32k``
      - The float receiver finds no P1 with the second transmitter 768 samples
        late, so no comparison. The block locks (P2, data, closing 17.16, 19.49,
@@ -154,8 +142,12 @@ those moved out of the CI suite.
        the watchdog). Not run since. The float receiver finds no P1 under the
        300-sample 0 dB pre-echo.
    * - ``t2_awgn_32k``
-     - A 60 ms probe stayed in GI 30 ms after the first P1 before the guard
-       decision gave a P1-confirmed carry precedence at 32K. Not run since.
+     - Passed in the full suite on the RTL before this release's changes
+       (data and P2 MER 0.10 and 0.04 dB below the float receiver, first data
+       cell four frames after the first P1, against the three-frame target).
+       On this release a T2 acquisition at 32K has no symbol pair for the
+       fractional step (design review, section 12, R2), and the run on its
+       RTL had not ended when the release was made.
    * - ``sync_50ppm_plus_32k``
      - No guard confirmed: with 50 ppm the guard copy lies 1.64 samples from
        r[n+N] at 32K, correlation about 0.21 against the 0.4 threshold (the
@@ -185,20 +177,6 @@ those moved out of the CI suite.
        (+10.611), so P2 and data MER are 11.0 and 12.1 dB, 12.0 dB below the
        receiver that is given the step. The tracking loops do not pull in the
        0.11-carrier error.
-   * - ``miso_cp_run_1k``
-     - With eight continual pilots on carriers 400 to 407, 44 data cells of the
-       MISO frames, the two cells of the pair around the run (carriers 399 and
-       408 or 409), leave without a mark and lie 0.27 to 1.45 of the unit
-       power from the sent cells, beyond the per-cell limit from the
-       receiver's combine. The receiver's own combine of that pair is 0.07 to
-       0.95 off as well, because the channels at carriers nine apart differ,
-       so such a pair can only be marked, not equalized right.
-   * - ``dvbt_talign_move_2k``
-     - After the realigning ``C_TALIGN`` write (tag frame 2, symbol 30, named
-       at position 25) the 39 symbols of the partial frame (tag frame 3,
-       symbols 29 to 67, 58,946 cells) leave the cell port as data with no
-       mark. The four symbols of the old alignment still in the pipeline and
-       the complete frame after the partial one pass every scoreboard rule.
    * - ``fef_phase_unknown_miss_1k``
      - The frame configuration (``CFG_FEFINT`` 4) loads before the blanked P1
        of FEF part 0, and before lock 20 P2 symbols on the L1 port (tags
@@ -213,6 +191,32 @@ those moved out of the CI suite.
        4, discontinuity flag set) leave the L1 port at full-scale CSI with no
        mark. The first symbol after the restart that follows the loss of
        signal gave none in this run.
+   * - ``csi_causal_1k``
+     - Causal time filter at 25 dB: P2 mean CSI +1.40 dB from the receiver's
+       per-cell SNR against 0.5 dB, data within it. P2 symbols carry no
+       continual pilots now and take the noise estimate of the data symbols,
+       whose noise factor is the causal one. It gave +0.40 dB before the
+       continual pilots left the P2 symbols.
+   * - ``t2_pp_change_8k``
+     - Locks at 32.05 ms, four frames after the first P1, and the run ends
+       before the change of pilot pattern, so only the list of pattern 3 is
+       loaded against the expected patterns 2 and 3. P2 MER 6.06 dB below the
+       float receiver, the first frame's P2 16.0 dB.
+   * - ``t2_awgn_16k``
+     - Run on the RTL before this release's changes: lock at 52.2 ms, data MER
+       0.20 dB below the float receiver, first data cell four frames after the
+       first P1. The float receiver decides guard 2,432 against the 2,048
+       sent, which fails the test.
+   * - ``t2_mer_noiseless_16k``
+     - Run on the RTL before this release's changes: data 42.8 dB and closing
+       43.4 dB meet 40 dB, P2 30.2 dB misses it (the first P2 28.4 dB). The
+       float receiver decides guard 2,432 against the 2,048 sent.
+   * - ``t2_awgn_16k_max16k``
+     - As ``t2_awgn_16k`` on the MAX_FFT 16K build, on the RTL before this
+       release's changes.
+   * - ``p1_noise_long``
+     - The stimulus of 2,000 frames grew to 23 GB in the generator, and the
+       kernel ended it on the 24 GB machine before the simulation ran.
 
 2 Targets Not Met or Not Measured
 =================================

@@ -581,9 +581,9 @@ Test                         Stimulus                                           
                                                                                    cells within 0.1 dB; table MER
                                                                                    against the receiver's over the
                                                                                    same period (section 5.9)
-``mer_carrier_open_1k``      as ``mer_carrier_1k`` with ``C_MERCFG`` 8, ``TBL_MER``   as ``mer_carrier_1k``, for the last
-                             read right after any counted symbol has left the      complete period before the read
-                             port, also inside a period
+``mer_carrier_open_1k``      as ``mer_carrier_1k`` with ``C_MERCFG`` 8,            as ``mer_carrier_1k``, for the last
+                             ``TBL_MER`` read right after any counted symbol has   complete period before the read
+                             left the port, also inside a period
 ``blind_size_1k``            1K and 32K, the stand-in loads no carrier flags and   lock kept
                              no guard hypotheses before the run, and loads those
                              of the size in S2 on ``EV_P1_FOUND`` (``+fw_blind``)
