@@ -915,22 +915,72 @@ section 2.
        feeds the cell mapper at one carrier every four cycles and adds a
        restart at 32K lock.
      - ``ctl_gen_burst`` (RESTART of 334,085 cycles), ``a_drain_bound``
-   * - R11(a)
-     - A ``C_TALIGN`` write in the cycle in which a frame start at the old
-       position 0 is decided had no stated outcome.
+   * - R2
+     - T2 acquisition windows run on past the P2 symbols as data-type
+       symbols of the acquisition bank, whose list firmware never writes and
+       which is not reset. The CP products, FLL, timing integrator, pull-in
+       and collapse then depend on RAM contents, and at 16K and 32K
+       (``N_P2 = 1``) everything in acquisition rests on them.
+     - high
+     - Every list has a written bit, cleared by reset and set by a write of
+       its entry 0, and an unwritten list reads as empty. A T2 data symbol
+       of a bank with ``CFG_LDATA`` zero has no pilot set in any unit, so
+       ``bol_trk`` takes no products and no CP result from it (architecture,
+       sections 7, 8.3 and 11.9). A list common to every pilot pattern was
+       not chosen, because the continual pilots of the project table set
+       share no carrier between the eight patterns at any size. At 16K and
+       32K the fractional step then has no symbol pair in acquisition. Known
+       issue. No acquisition symbol then feeds the noise estimate, so every
+       acquisition P2 cell is flagged CSI-invalid, and the firmware stand-in
+       weights such L1 cells by 1 (architecture, section 7).
+     - ``trk_cp_acq_data``, ``cell_t2``, ``cell_t2_cp_low``
+   * - R3
+     - At 32K the CP check on P2 pilots cannot reach its 9/8 margin at the
+       0.42-carrier P1 fraction residual (expected ratio 1.057), so every
+       sweep fails and the channel never locks.
+     - high
+     - The margin is 33/32 when a symbol of the sweep used P2 pilots and
+       stays 9/8 on continual pilots (tracking specification, section 3.2).
+     - ``trk_cp_p2_32k_res42``
+   * - R4
+     - ``CFG_FEFINT`` 1, a first P1 of a return decided while the ADC clips,
+       487 samples late. The FEF P1 after its frame voided the timing check,
+       the next T2 P1 restarted the frame unchecked, and the slip was never
+       seen. A failed decode in the frame escaped the same way.
+     - high
+     - Fixed. The first decoded P1 of an acquisition frame is checked
+       whether it is a T2 or a FEF P1, since a FEF part starts on the symbol
+       grid of the frame before it. One failed decode allows the grid 2,048
+       samples on as well, and only a second one voids the check
+       (guard-interval unit, section 4.2).
+     - ``gi_win_slip`` and its Verilator run; ``loss_return_1k`` (full
+       suite) does not reach the check
+   * - R5
+     - With FEF parts the first data cell comes four frames after the first
+       P1 in ``fef_1k`` and up to ``CFG_FEFINT + 3`` frames in general,
+       because only a gate that takes a FEF P1 confirmed the phase.
+     - high
+     - Fixed for a configuration that loads at the first T2 frame after an
+       acquisition FEF P1. The phase is confirmed when that T2 P1 lies
+       ``CFG_FEFLEN`` after the FEF P1 within the guard and the gate of the
+       first locked frame takes the next T2 P1 (guard-interval unit, section
+       4.6). A later load still waits for a FEF P1 in a gate. Known issue.
+     - ``gi_win_slip`` and its Verilator run; ``fef_1k`` (full suite) gives
+       the first data cell in frame 4, three frames after the first P1,
+       before and after the change (``make test TEST=fef_1k``), because its
+       configuration loads at the second T2 frame after the acquisition FEF
+       P1 and the gate of that frame is a FEF slot. No top-level test has
+       the configuration load at the first T2 frame after a FEF part.
+   * - R6
+     - 16K and 32K, FEF P1 missed in TRACK. The 16,384-sample collapse
+       hold-off expired before the first symbol with CP products, 41,344
+       samples after the decode at 16K, and declared a loss on a signal that
+       stayed.
      - medium
-     - The write applies to that frame's first symbol, and the frame start
-       already given leaves a locked frame with no symbol (register
-       specification, section 6, and guard-interval unit specification,
-       section 4.5).
-     - ``gi_align``
-   * - R12
-     - A disagreeing write that gives the next symbol position 0 cut the frame
-       in progress with no drop and no discontinuity flag.
-     - low
-     - The symbol that starts the new frame carries ``JT_DISC``. A write that
-       disagrees with the pilot phase modulo 4 is still taken (known issue).
-     - ``gi_align``, ``a_cut_zero``
+     - Fixed. The hold-off counts four symbols with valid CP products after
+       the decoded T2 P1 (``trk_col_valid``), not samples (control unit,
+       section 4).
+     - ``ctl_acq_bounds``, ``ctl_sequence``; no top-level test at 16K or 32K
    * - R7
      - Cells with no noise estimate read CSI 0x0000, so with no continual
        pilots in P2 every L1 cell of an acquisition frame gets zero weight in
@@ -974,33 +1024,22 @@ section 2.
        to the guard-interval unit and is not fixed here.
      - ``eq_mer_snapshot`` (each read in the swap cycle checked against the
        period word read before it)
-   * - R2
-     - T2 acquisition windows run on past the P2 symbols as data-type
-       symbols of the acquisition bank, whose list firmware never writes and
-       which is not reset. The CP products, FLL, timing integrator, pull-in
-       and collapse then depend on RAM contents, and at 16K and 32K
-       (``N_P2 = 1``) everything in acquisition rests on them.
-     - high
-     - Every list has a written bit, cleared by reset and set by a write of
-       its entry 0, and an unwritten list reads as empty. A T2 data symbol
-       of a bank with ``CFG_LDATA`` zero has no pilot set in any unit, so
-       ``bol_trk`` takes no products and no CP result from it (architecture,
-       sections 7, 8.3 and 11.9). A list common to every pilot pattern was
-       not chosen, because the continual pilots of the project table set
-       share no carrier between the eight patterns at any size. At 16K and
-       32K the fractional step then has no symbol pair in acquisition. Known
-       issue. No acquisition symbol then feeds the noise estimate, so every
-       acquisition P2 cell is flagged CSI-invalid, and the firmware stand-in
-       weights such L1 cells by 1 (architecture, section 7).
-     - ``trk_cp_acq_data``, ``cell_t2``, ``cell_t2_cp_low``
-   * - R3
-     - At 32K the CP check on P2 pilots cannot reach its 9/8 margin at the
-       0.42-carrier P1 fraction residual (expected ratio 1.057), so every
-       sweep fails and the channel never locks.
-     - high
-     - The margin is 33/32 when a symbol of the sweep used P2 pilots and
-       stays 9/8 on continual pilots (tracking specification, section 3.2).
-     - ``trk_cp_p2_32k_res42``
+   * - R11(a)
+     - A ``C_TALIGN`` write in the cycle in which a frame start at the old
+       position 0 is decided had no stated outcome.
+     - medium
+     - The write applies to that frame's first symbol, and the frame start
+       already given leaves a locked frame with no symbol (register
+       specification, section 6, and guard-interval unit specification,
+       section 4.5).
+     - ``gi_align``
+   * - R12
+     - A disagreeing write that gives the next symbol position 0 cut the frame
+       in progress with no drop and no discontinuity flag.
+     - low
+     - The symbol that starts the new frame carries ``JT_DISC``. A write that
+       disagrees with the pilot phase modulo 4 is still taken (known issue).
+     - ``gi_align``, ``a_cut_zero``
    * - R13
      - The list walk reads entry 0 at the first beat of a symbol, so a
        continual pilot at carrier 0 may be missed in ``bol_trk``, and
@@ -1011,45 +1050,6 @@ section 2.
        before the first beat is compared. The architecture and unit texts
        now say so, and unit tests cover carrier 0 and back-to-back symbols.
      - ``trk_cp_carrier0_b2b``, ``cell_t2_cp_low``, ``cell_dvbt_cp_low``
-   * - R4
-     - ``CFG_FEFINT`` 1, a first P1 of a return decided while the ADC clips,
-       487 samples late. The FEF P1 after its frame voided the timing check,
-       the next T2 P1 restarted the frame unchecked, and the slip was never
-       seen. A failed decode in the frame escaped the same way.
-     - high
-     - Fixed. The first decoded P1 of an acquisition frame is checked
-       whether it is a T2 or a FEF P1, since a FEF part starts on the symbol
-       grid of the frame before it. One failed decode allows the grid 2,048
-       samples on as well, and only a second one voids the check
-       (guard-interval unit, section 4.2).
-     - ``gi_win_slip`` and its Verilator run; ``loss_return_1k`` (full
-       suite) does not reach the check
-   * - R5
-     - With FEF parts the first data cell comes four frames after the first
-       P1 in ``fef_1k`` and up to ``CFG_FEFINT + 3`` frames in general,
-       because only a gate that takes a FEF P1 confirmed the phase.
-     - high
-     - Fixed for a configuration that loads at the first T2 frame after an
-       acquisition FEF P1. The phase is confirmed when that T2 P1 lies
-       ``CFG_FEFLEN`` after the FEF P1 within the guard and the gate of the
-       first locked frame takes the next T2 P1 (guard-interval unit, section
-       4.6). A later load still waits for a FEF P1 in a gate. Known issue.
-     - ``gi_win_slip`` and its Verilator run; ``fef_1k`` (full suite) gives
-       the first data cell in frame 4, three frames after the first P1,
-       before and after the change (``make test TEST=fef_1k``), because its
-       configuration loads at the second T2 frame after the acquisition FEF
-       P1 and the gate of that frame is a FEF slot. No top-level test has
-       the configuration load at the first T2 frame after a FEF part.
-   * - R6
-     - 16K and 32K, FEF P1 missed in TRACK. The 16,384-sample collapse
-       hold-off expired before the first symbol with CP products, 41,344
-       samples after the decode at 16K, and declared a loss on a signal that
-       stayed.
-     - medium
-     - Fixed. The hold-off counts four symbols with valid CP products after
-       the decoded T2 P1 (``trk_col_valid``), not samples (control unit,
-       section 4).
-     - ``ctl_acq_bounds``, ``ctl_sequence``; no top-level test at 16K or 32K
    * - R14
      - A loss of lock declared while the demapper port drained the symbols
        held back by a stalled ``TREADY`` cut a T2 data symbol after 530 of
