@@ -1015,7 +1015,7 @@ section 2.
        exception stated in both (interface specification, section 3.2).
      - ``eq_miso_split``; the odd-cell case is modelled but not known to
        occur in any stimulus
-   * - R11
+   * - R11(b)
      - The outcome of a ``TBL_MER`` read whose first RAM cycle is the swap
        cycle was ambiguous.
      - medium
