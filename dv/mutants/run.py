@@ -181,8 +181,10 @@ def run_row(row, test=None):
     proofs = load_equivalent()
     if row["id"] in proofs:
         return row, prove(tree, row, proofs[row["id"]])
-    result = subprocess.run([sys.executable, "dv/run_tests.py", "--jobs", str(INNER_JOBS), "--test",
-                             test or row["test"]], cwd=tree, capture_output=True, text=True)
+    # the killing test may stand in either suite
+    result = subprocess.run([sys.executable, "dv/run_tests.py", "--jobs", str(INNER_JOBS),
+                             "--suite", "full", "--test", test or row["test"]],
+                            cwd=tree, capture_output=True, text=True)
     output = result.stdout
     if "no test matched" in output:
         return row, "no test matched"
