@@ -164,19 +164,16 @@ test's last run.
        the P2 shortfall of ``csi_awgn_1k`` (+0.56 dB) on another draw, not the
        causal mode.
    * - ``csi_high_snr_1k``
-     - At 45 dB SNR the CSI of every cell of both ports saturates at 36.12 dB
-       (50,095 cells at full scale without a mark) against the receiver's
-       per-cell channel SNR of 45.0 dB, 8.9 dB low for P2 and data. The
-       block's own data cells reach 40.8 dB, so a CSI that follows the noise
-       seen at the pilots would still read about 4 dB below the channel SNR
-       that the test takes as its reference.
+     - At 45 dB SNR the binary16 CSI no longer saturates and no cell is at
+       full scale, but mean CSI reads 3.33 dB (P2) and 3.19 dB (data) below
+       the channel's per-cell SNR. The block's own data cells reach about
+       41 dB, so a CSI that follows the noise seen at the pilots reads below
+       the channel SNR that the test takes as its reference.
    * - ``cp_step_half_1k``
-     - No hang: with half a carrier left at the CP check the CP is found at
-       once and lock comes at 10.43 ms. The channel then locks with the
-       carrier word at +10.613 carriers against +10.5 and keeps it to the end
-       (+10.611), so P2 and data MER are 11.0 and 12.1 dB, 12.0 dB below the
-       receiver that is given the step. The tracking loops do not pull in the
-       0.11-carrier error.
+     - No hang: with half a carrier left at the CP check the channel locks,
+       but with the carrier word at +10.578 carriers against +10.5 to the end,
+       so data MER is 9.26 dB below the receiver that is given the step. The
+       tracking loops do not pull in the 0.08-carrier error.
    * - ``fef_phase_unknown_miss_1k``
      - The frame configuration (``CFG_FEFINT`` 4) loads before the blanked P1
        of FEF part 0, and before lock 20 P2 symbols on the L1 port (tags
