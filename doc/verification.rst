@@ -977,33 +977,38 @@ CI test                    Full-suite tests of the same feature
                            ``t2_acq_1k_verilator``
 ``t2_pp_change_1k``        ``t2_fc_change_1k``
 ``t2_reset_core_1k``       ``t2_reset_adc_1k``
-``hold_drop_1k``           ``t2_backpressure_1k``, ``irq_hold_1k``
+``hold_drop_1k``           ``t2_backpressure_1k``, ``irq_hold_1k``, ``irq_1k``
 ``echo_inside_guard_1k``   ``echo_past_guard_1k``, ``p1_sfn_top_2k``
 ``p1_edge_hi_plus_1k``     ``p1_edge_hi_minus_1k``, ``p1_edge_lo_plus_1k``,
                            ``p1_edge_lo_minus_1k``
 ``cw_p1_band_m6_1k``       ``cw_p1_band_1k``, ``cw_dc_1k``
-``sync_50ppm_plus_1k``     ``sync_50ppm_minus_1k``, ``doppler_1k``, ``phase_noise_1k``
+``sync_50ppm_plus_1k``     ``sync_50ppm_minus_1k``, ``doppler_1k``, ``phase_noise_1k``,
+                           ``cp_step_half_1k``, ``cp_half_carrier_1k``
 ``loss_return_hold_1k``    ``loss_return_1k``, ``loss_return_reset_1k``
 ``fef_miss_1k``            ``fef_1k``, ``fef_miss_acq_1k``, ``fef_long_miss_1k``,
                            ``fef_long_miss_acq_1k``, ``fef_phase_unknown_miss_1k``
-``csi_awgn_1k``            ``csi_echo_1k``, ``csi_causal_1k``, ``csi_causal_dy4_1k``
+``csi_awgn_1k``            ``csi_echo_1k``, ``csi_causal_1k``, ``csi_causal_dy4_1k``,
+                           ``csi_high_snr_1k``, ``csi_restart_1k``
 ``mer_carrier_1k``         ``mer_carrier_open_1k``
 ``t2_awgn_2k``             ``t2_awgn_4k``, ``t2_awgn_8k``
 ``t2_mer_noiseless_1k``    ``t2_mer_noiseless_2k``, ``_4k``, ``_8k``
 ``t2_chan2_1k``            ``t2_awgn_1k_nch1``, ``_nch3``, ``_nch4``, ``_max8k``,
                            ``_max16k``, ``_adc10``, ``_adc14``, ``t2_dvbt_chan2``
-``miso_switch_1k``         ``miso_noiseless_1k``, ``miso_awgn_1k``, ``miso_l1_1k``
+``miso_switch_1k``         ``miso_noiseless_1k``, ``miso_awgn_1k``, ``miso_l1_1k``,
+                           ``miso_cp_run_1k``, ``miso_backpressure_1k``
 ``dvbt_awgn_2k_g32``       ``dvbt_talign_move_2k``
-``csi_high_snr_1k``        ``csi_restart_1k``
-``cp_step_half_1k``        ``cp_half_carrier_1k``
-``miso_cp_run_1k``         ``miso_backpressure_1k``
 =========================  ==========================================================
 
-Four cases run in the full suite alone: the ADC reset of one channel
-(``t2_reset_adc_1k``), the interrupt line for ``EV_OVERRUN`` and
-``EV_DISCONT`` (``irq_hold_1k``, while ``hold_drop_1k`` provokes both events
-without the line check), 16 P2 symbols a frame (``t2_np2_16_1k``), and a T2
-and a DVB-T channel side by side (``t2_dvbt_chan2``).
+Six cases run in the full suite alone: the ADC reset of one channel
+(``t2_reset_adc_1k``), the interrupt line at the top level (``irq_1k`` and
+``irq_hold_1k``, while ``hold_drop_1k`` provokes ``EV_OVERRUN`` and
+``EV_DISCONT`` without the line check and ``csr_regs`` checks the line at
+the register block), 16 P2 symbols a frame (``t2_np2_16_1k``), a T2 and a
+DVB-T channel side by side (``t2_dvbt_chan2``), and the constellation
+capture (``con_capture_1k``, while ``cir_capture_1k`` reads the
+impulse-response capture over APB). The interrupt line and the
+constellation capture left the CI suite after the final CI run of the
+release measured the suite's processor time.
 
 A test that drives one channel runs on the ``NCH=1`` build, because channel
 0 of the default build gives the same cells and figures (``t2_awgn_1k``
@@ -1048,12 +1053,7 @@ Test                           Suite  Build
 ``t2_chan2_1k``                CI     default
 ``miso_switch_1k``             CI     NCH=1
 ``cir_capture_1k``             CI     NCH=1
-``con_capture_1k``             CI     NCH=1
-``irq_1k``                     CI     default
 ``dvbt_awgn_2k_g32``           CI     NCH=1
-``csi_high_snr_1k``            CI     NCH=1
-``cp_step_half_1k``            CI     NCH=1
-``miso_cp_run_1k``             CI     NCH=1
 ``sfn_pre_echo_32k``           full   NCH=1
 ``echo_inside_guard_32k``      full   NCH=1
 ``echo_past_guard_32k``        full   NCH=1
@@ -1136,6 +1136,11 @@ Test                           Suite  Build
 ``csi_causal_1k``              full   NCH=1
 ``fef_miss_acq_1k``            full   NCH=1
 ``fef_long_miss_1k``           full   NCH=1
+``con_capture_1k``             full   NCH=1
+``irq_1k``                     full   default
+``csi_high_snr_1k``            full   NCH=1
+``cp_step_half_1k``            full   NCH=1
+``miso_cp_run_1k``             full   NCH=1
 =============================  =====  ==========================
 
 
