@@ -288,8 +288,9 @@ names the test that measured it.
        of 0.201 and 0.393 carriers for offsets of 0.1 and 0.2, and give 13.5
        and 7.6 dB data MER against 29.1 dB; that test has no MER target.
    * - CI within ten minutes
-     - Missed, and the 45 minutes on eight cores are missed by about three
-       minutes; see section 5.
+     - Missed: 17 minutes 44 seconds on eight cores for ``.ci/run`` before
+       the last five tests left the CI suite, and about 56 minutes estimated
+       on two cores against the 60-minute limit, not measured (section 5).
    * - Coverage of 90 % of lines and branches
      - ``make coverage`` exists; it has not been run over the whole suite,
        and it is not in CI because of its run time.
@@ -315,12 +316,16 @@ names the test that measured it.
        RTL of this release. The gate-level top-level test and the start from
        X are not run.
    * - ``make synth`` of the full-size design
-     - Met by the estimate with 20 ps to spare (983,167 cells, 1.20 mm2,
-       ``make synth``) on the RTL before the last round of changes to the
-       channel estimator, tracking and control units. Before repair the worst
-       path is the gain multiply of ``bol_ctl`` (-293 ps), then the data-delay
-       write data of ``bol_chest`` (-251 ps), the FLL gain of ``bol_trk``
-       (-246 ps) and the evaluation of ``bol_gi_metric`` (-244 ps).
+     - Met by the estimate with 15 ps to spare (1,043,091 cells, 1.33 mm2,
+       ``make synth``) on this release's RTL before its last review fixes
+       (the P1 timing check across FEF parts, the collapse hold-off in
+       symbols, the list written bit and the coarse sampling pull-in). Before
+       repair the worst path is the FLL gain of ``bol_trk`` (-332 ps), then
+       the CPE pipeline of ``bol_trk`` (-268 ps), the data-delay write data
+       of ``bol_chest`` (-251 ps) and the correlator multiply of ``bol_p1``
+       (-246 ps). The synthesis counted 22 copies of a 256 by 16-bit array
+       in flops in ``bol_chest``, about 23 % of the gates by its own rough
+       count.
 
 3 Features Not Built or Not Tested at the Top Level
 ===================================================
@@ -678,67 +683,41 @@ Verification:
 ``.ci/run`` must finish within 60 minutes on two cores (``taskset -c 0,1
 bash .ci/run`` with ``CI=true`` and an empty ``HOME``), with 15 minutes on
 eight cores as the aim. On the release before this one it took 48 minutes on
-eight cores, with the tests' own run times summing to 316 minutes, which is
-about 160 minutes on two cores.
+eight cores, with the tests' own run times summing to 316 minutes.
 
-The runner now takes its job count from the processors it may use, so two
-cores run two tests at once, and the CI suite was made cheaper and smaller
-(verification plan, section 5.8). Single-channel tests run on the ``NCH=1``
-build, the float receiver's resampler and tuner-gain model run several
-times faster with the same figures, and 36 top-level tests that repeat a case
-of the CI suite moved to the full suite. The CI suite holds 205 tests, of
-which 29 are top-level.
+The runner takes its job count from the processors it may use, so two cores
+run two tests at once. Single-channel tests run on the ``NCH=1`` build, the
+float receiver's resampler and tuner-gain model run several times faster
+with the same figures, and the top-level tests that repeat a case of the CI
+suite, the 8K run and the 25 Verilator repeats of unit tests moved to the
+full suite (verification plan, section 5.8).
 
-The two-core time of ``.ci/run`` was estimated on 2026-12-21, not measured,
-because the machine was shared at a load of about 20 on eight cores. The
-estimate is the summed processor time of the parts below divided by two,
-which assumes both cores stay busy to the end.
+The two-core time was not measured: the hour that ``taskset -c 0,1 bash
+.ci/run`` takes was not left. On 2026-12-21 ``.ci/run`` ran from a clean
+clone with ``CI=true``, an empty ``HOME`` and no standard input on eight
+cores of a machine that was otherwise nearly idle. It took 17 minutes 44
+seconds, with 122 minutes of user and 3 minutes of system processor time,
+the tests' own processor time summing to 123.8 minutes (94.4 of it in the
+top-level tests, the longest single test 7.0 minutes). After that run five
+top-level tests left the CI suite (``irq_1k``, ``con_capture_1k``,
+``cp_step_half_1k``, ``csi_high_snr_1k`` and ``miso_cp_run_1k``, 16.5
+minutes of processor time together) and the mutant entry of M16 was mended
+(0.8 minutes more). The tests then sum to about 108 minutes. Divided over two
+cores, with lint and the elaboration check (about 1.3 minutes) run one build
+at a time ahead of them, that estimates ``.ci/run`` at about 56 minutes on
+two cores, within the 60-minute limit by about four minutes, and the
+15-minute aim on eight cores is missed by about two minutes. The estimate
+assumes both cores stay busy to the end, which longest-first ordering makes
+likely but does not ensure.
 
-=====================================  ===============  ==========================================
-Part                                   Processor time   Source
-=====================================  ===============  ==========================================
-lint and elaboration, five builds      1.1 min          ``make lint-one`` and ``make elab-one`` on
-                                                        the default build, times five
-unit and formal tests (176)            41 min           the runner's processor time of every unit
-                                                        and formal test, two jobs at a time
-top-level tests (29)                   75 min           twelve measured, listed below, and 17
-                                                        estimated from their simulated core
-                                                        cycles at 14.5 us a cycle, the rate of
-                                                        ``t2_awgn_1k`` on the ``NCH=1`` build
-three testbench builds                 0.3 min          compiled testbench, about 5 s each
-=====================================  ===============  ==========================================
-
-The measured top-level tests took ``t2_awgn_1k`` 2.5 minutes of processor
-time, ``t2_chan2_1k`` 3.1 and ``irq_1k`` 4.1 on the default build, and
-``t2_random_init_1k`` 1.2, ``t2_reset_core_1k`` 2.8, ``miso_switch_1k`` 2.7,
-``t2_awgn_2k`` 2.1, ``dvbt_awgn_2k_g32`` 6.0, ``t2_awgn_8k`` 5.4,
-``loss_return_hold_1k`` 6.0 and ``fef_miss_1k`` 5.7 on the ``NCH=1`` build.
-
-The sum is about 118 minutes of processor time. Lint and elaboration run
-one build at a time ahead of the tests, so ``.ci/run`` is estimated at about
-59 minutes on two cores, at the limit with no margin, and the mutant runs
-would add about five. The target of a summed test time well under 100
-minutes is not met, and the unit and formal tests alone take 41 of it.
-``csr_regs_vl`` reached its 300-second limit once, in its Verilator build at
-a load of 37 on eight cores, and passed in 190 seconds when run again; the
-limits of the Verilator unit tests leave little room on a slow machine. The
-longest CI tests (``loss_return_hold_1k``, ``t2_awgn_8k``, ``fef_miss_1k``
-and ``dvbt_awgn_2k_g32``) each keep a design-review row or a feature in the
-suite. On eight cores the estimate is the sum over eight, about 15 minutes,
-plus two minutes of lint and elaboration, so the 15-minute aim is likely
-missed by about two minutes. Neither figure was measured.
-
-Four savings were found and not made. Every top-level run spends its first
+Three savings were found and not made. Every top-level run spends its first
 frame before a P1 can be detected, because the transmitter starts with the
 P1 of frame 0 at the first sample and the detector needs 4,095 samples of
 history. That is 3.25 ms of the 17.74 ms of ``t2_awgn_1k``, about 18 % of
-every 1K test. Removing it changes the stimulus and every figure, so it needs
-a new baseline. The unit testbenches compile at every run in the default
-simulator, for example 33 times for the ``chest_*`` tests. The 24 unit tests
-in Verilator build their testbench each time, at about one minute of
-processor time each, and four ``chest_*`` runs build the same one. A
-side-by-side comparison of the simulator settings on the loaded machine gave
+every 1K test, and removing it changes the stimulus and every figure. The
+unit testbenches compile at every run in the default simulator. A
+side-by-side comparison of the simulator settings on a loaded machine gave
 the default setting 9 to 28 % less processor time than the compiled binary
 on ``t2_awgn_1k`` (``tools/README.rst``), against the earlier comparison that
-chose the compiled binary. It should be repeated on a quiet two-core
+chose the compiled binary; it should be repeated on a quiet two-core
 machine.
