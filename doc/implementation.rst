@@ -139,11 +139,14 @@ because the timer merges the two while both stand.
 -------------
 
 The whole block was synthesized at full size and the slow corner with
-``make synth`` on the RTL of this release. Its figures are given below. The
-foretold slack and the slack before repair are explained in section 4.2.
-They predate the second MER accumulator set of the equalizer (14 more
-``fakeram7_2048x39`` macros per channel at full size), its binary16 CSI
-stage and the new tag bits, which have not been synthesized.
+``make synth``. The table gives the figures of the run on the RTL of the
+release before this one. The foretold slack and the slack before repair are
+explained in section 4.2. A run on this release's RTL before its last review
+fixes gave 1,043,091 cells, 231,680 registers, 1,334,716 um2, a foretold
+slack of 15 ps and -332 ps before repair (the FLL gain of ``bol_trk``), with
+the second MER accumulator set, the binary16 CSI, the new tag bits and the
+continual-pilot lists included. Its per-path figures were not worked into
+the sections below.
 
 ==========================  ===================
 Quantity                    Value
