@@ -288,9 +288,9 @@ names the test that measured it.
        of 0.201 and 0.393 carriers for offsets of 0.1 and 0.2, and give 13.5
        and 7.6 dB data MER against 29.1 dB; that test has no MER target.
    * - CI within ten minutes
-     - Missed: 17 minutes 44 seconds on eight cores for ``.ci/run`` before
-       the last five tests left the CI suite, and about 56 minutes estimated
-       on two cores against the 60-minute limit, not measured (section 5).
+     - Missed: 12 minutes 41 seconds on eight cores for ``.ci/run``, and
+       about 47 minutes estimated on two cores against the 60-minute limit,
+       not measured (section 5).
    * - Coverage of 90 % of lines and branches
      - ``make coverage`` exists; it has not been run over the whole suite,
        and it is not in CI because of its run time.
@@ -695,20 +695,18 @@ full suite (verification plan, section 5.8).
 The two-core time was not measured: the hour that ``taskset -c 0,1 bash
 .ci/run`` takes was not left. On 2026-12-21 ``.ci/run`` ran from a clean
 clone with ``CI=true``, an empty ``HOME`` and no standard input on eight
-cores of a machine that was otherwise nearly idle. It took 17 minutes 44
-seconds, with 122 minutes of user and 3 minutes of system processor time,
-the tests' own processor time summing to 123.8 minutes (94.4 of it in the
-top-level tests, the longest single test 7.0 minutes). After that run five
-top-level tests left the CI suite (``irq_1k``, ``con_capture_1k``,
-``cp_step_half_1k``, ``csi_high_snr_1k`` and ``miso_cp_run_1k``, 16.5
-minutes of processor time together) and the mutant entry of M16 was mended
-(0.8 minutes more). The tests then sum to about 108 minutes. Divided over two
-cores, with lint and the elaboration check (about 1.3 minutes) run one build
-at a time ahead of them, that estimates ``.ci/run`` at about 56 minutes on
-two cores, within the 60-minute limit by about four minutes, and the
-15-minute aim on eight cores is missed by about two minutes. The estimate
-assumes both cores stay busy to the end, which longest-first ordering makes
-likely but does not ensure.
+cores. On the release's final commit it took 12 minutes 41 seconds, 201
+tests passed and none failed, and 9 known-issue tests failed as listed. It
+used 89 minutes of user and 3 minutes of system processor time, the tests'
+own processor time summing to 90.3 minutes (``dv/results.txt`` gives each).
+Divided over two cores, with lint and the elaboration check (about 1.3
+minutes) run one build at a time ahead of the tests, that estimates
+``.ci/run`` at about 47 minutes on two cores, within the 60-minute limit.
+The estimate assumes both cores stay busy to the end, which longest-first
+ordering makes likely but does not ensure. The 15-minute aim on eight cores
+is met. A run on the commit before the last five top-level tests left the
+CI suite took 17 minutes 44 seconds and 123.8 minutes of test processor
+time.
 
 Three savings were found and not made. Every top-level run spends its first
 frame before a P1 can be detected, because the transmitter starts with the
