@@ -999,7 +999,7 @@ CI test                    Full-suite tests of the same feature
 ``dvbt_awgn_2k_g32``       ``dvbt_talign_move_2k``
 =========================  ==========================================================
 
-Six cases run in the full suite alone: the ADC reset of one channel
+Five cases run in the full suite alone: the ADC reset of one channel
 (``t2_reset_adc_1k``), the interrupt line at the top level (``irq_1k`` and
 ``irq_hold_1k``, while ``hold_drop_1k`` provokes ``EV_OVERRUN`` and
 ``EV_DISCONT`` without the line check and ``csr_regs`` checks the line at
