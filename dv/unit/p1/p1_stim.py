@@ -141,10 +141,33 @@ def build(frames, seed, echo_delay=0, echo_gain_db=None, cw=None, snr_db=0.0,
     return samples, info
 
 
-def write_samples(path, samples):
-    with open(path, "w") as handle:
-        for i_value, q_value in samples:
-            handle.write(f"{int(i_value) & 0xFFF:03x} {int(q_value) & 0xFFF:03x}\n")
+def build_chunks(frames, seed, chunk, offsets=None, **kwargs):
+    """build() in pieces of at most chunk frames, for a stream too long to
+    hold at once. Yields (samples, frame list) of every piece with the sample
+    indices of the whole stream. The first piece takes seed itself, so a
+    stream of one piece equals build(); piece k takes the seed pair (seed, k).
+    Every piece opens with its own warm-up filler, which joins the first
+    frame of that piece."""
+    position = 0
+    for first in range(0, frames, chunk):
+        count = min(chunk, frames - first)
+        piece_seed = seed if first == 0 else [seed, first // chunk]
+        piece_offsets = None if offsets is None else offsets[first:first + count]
+        samples, info = build(count, piece_seed, offsets=piece_offsets, **kwargs)
+        for entry in info:
+            entry["start"] += position
+            entry["end"] += position
+        position += len(samples)
+        yield samples, info
+
+
+def write_samples(path, samples, append=False):
+    codes = samples.astype(np.int64) & 0xFFF
+    lines = np.char.add(np.char.add(np.char.zfill(np.char.mod("%x", codes[:, 0]), 3), " "),
+                        np.char.zfill(np.char.mod("%x", codes[:, 1]), 3))
+    with open(path, "a" if append else "w") as handle:
+        handle.write("\n".join(lines.tolist()))
+        handle.write("\n")
 
 
 def write_frames(path, info):

@@ -28,6 +28,8 @@ import bol_rx  # noqa: E402
 
 TIMING_TOL = 128
 FRAC_TOL = 0.1
+# frames generated at once, so a long stream is written in pieces
+CHUNK_FRAMES = 200
 
 # register settings of tb_p1, in their real values
 CTL_P1THR = 1638 / 32768.0
@@ -70,13 +72,22 @@ def make_stimulus(args, build_dir):
         kwargs["echo_gain_db"] = 0.0
     if args.test == "noise":
         kwargs["with_p1"] = False
-    samples, info = p1_stim.build(args.frames, args.seed, offsets=offsets, **kwargs)
-    p1_stim.write_samples(os.path.join(build_dir, "stim.txt"), samples)
+    # a stream longer than one piece is written piece by piece and not kept,
+    # so only the float model's tests need the samples and they stay short
+    info = []
+    samples = None
+    count = 0
+    pieces = p1_stim.build_chunks(args.frames, args.seed, CHUNK_FRAMES, offsets=offsets, **kwargs)
+    for piece, piece_info in pieces:
+        p1_stim.write_samples(os.path.join(build_dir, "stim.txt"), piece, append=count > 0)
+        samples = piece if count == 0 else None
+        count += len(piece)
+        info += piece_info
     p1_stim.write_frames(os.path.join(build_dir, "frames.txt"), info)
     p1_stim.write_tables(build_dir)
     with open(os.path.join(build_dir, "p1_starts.txt"), "w") as handle:
         handle.write(" ".join(str(entry["start"]) for entry in info) + "\n")
-    return info, samples
+    return info, samples, count
 
 
 def model_results(samples):
@@ -107,6 +118,9 @@ def run_sim(args, build_dir):
     if args.random_init:
         cmd[1:1] = ["--random-init", str(args.seed)]
     cmd += args.plus
+    if args.test == "noise":
+        # no P1 to decode, so the next frame follows at once
+        cmd += ["+frame_wait=0"]
     if args.burst_frame is not None:
         # burst mode from the middle of the P1 to its end
         start = info_start(build_dir, args.burst_frame)
@@ -249,7 +263,7 @@ def sweep(args):
         args.seed = seed
         build_dir = os.path.join(ROOT, "build", "p1", args.name, f"seed{seed}")
         os.makedirs(build_dir, exist_ok=True)
-        info, samples = make_stimulus(args, build_dir)
+        info, samples, _ = make_stimulus(args, build_dir)
         result = run_sim(args, build_dir)
         output = result.stdout + result.stderr
         if result.returncode != 0 or "TB DONE" not in output:
@@ -318,7 +332,9 @@ def main():
 
     build_dir = os.path.join(ROOT, "build", "p1", args.name)
     os.makedirs(build_dir, exist_ok=True)
-    info, samples = make_stimulus(args, build_dir)
+    info, samples, sample_count = make_stimulus(args, build_dir)
+    if samples is None and args.test not in ("noise", "ctl", "tie"):
+        sys.exit(f"ERROR {args.frames} frames need the float model, at most {CHUNK_FRAMES}")
     result = run_sim(args, build_dir)
     output = result.stdout + result.stderr
     if result.returncode != 0 or "TB DONE" not in output:
@@ -333,7 +349,7 @@ def main():
         detections = len(re.findall(r"^P1DET ", output, re.M))
         accepted = len(re.findall(r"^P1DEC 1 ", output, re.M))
         print(f"FIGURE p1 {args.name} detections {detections}, decodes ok {accepted} in "
-              f"{len(samples)} samples of noise at the signal level (target 0 detections)")
+              f"{sample_count} samples of noise at the signal level (target 0 detections)")
         for line in errors[:20]:
             print(line)
         if detections == 0 and not errors:

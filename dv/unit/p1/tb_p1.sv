@@ -15,6 +15,7 @@ module tb_p1;
   // Settings
   // --------------------------------------------------------------------------
   localparam int MAX_SAMPLES = 1 << 20;
+  localparam int MAX_FRAMES = 1 << 14;
   localparam int FFT_N = 1024;
   localparam logic [1:0] CH = 2'd1;
   localparam int WAIT_AFTER_FRAME = 160000;
@@ -23,6 +24,9 @@ module tb_p1;
   string        frame_path;
   string        table_dir;
   int           sample_count;
+  int           stim_fd;
+  int           loaded_count;
+  int           frame_wait;
   int           frame_count;
   int           sample_gap;
   int           reset_frame;
@@ -36,7 +40,7 @@ module tb_p1;
 
   logic  [11:0] stim_i           [0:MAX_SAMPLES-1];
   logic  [11:0] stim_q           [0:MAX_SAMPLES-1];
-  int           frame_end        [         0:1023];
+  int           frame_end        [0:MAX_FRAMES-1];
 
   // --------------------------------------------------------------------------
   // Clock, reset and the unit
@@ -373,10 +377,26 @@ module tb_p1;
   // --------------------------------------------------------------------------
   // Sample stream
   // --------------------------------------------------------------------------
+  // The stimulus is read as it is sent into a ring of MAX_SAMPLES words, so
+  // a stream of any length fits. A job reads part A back from the ring.
+  task automatic fetch_sample(input int index);
+    int code;
+    int value_i;
+    int value_q;
+    while (loaded_count <= index) begin
+      code = $fscanf(stim_fd, "%h %h\n", value_i, value_q);
+      if (code != 2) $fatal(1, "stimulus ends at sample %0d", loaded_count);
+      stim_i[loaded_count%MAX_SAMPLES] = value_i[11:0];
+      stim_q[loaded_count%MAX_SAMPLES] = value_q[11:0];
+      loaded_count++;
+    end
+  endtask
+
   task automatic send_sample(input int index);
+    fetch_sample(index);
     smp_valid <= 1'b1;
-    smp_i     <= stim_i[index];
-    smp_q     <= stim_q[index];
+    smp_i     <= stim_i[index%MAX_SAMPLES];
+    smp_q     <= stim_q[index%MAX_SAMPLES];
     smp_sidx  <= index;
     @(posedge clk);
     smp_valid <= 1'b0;
@@ -386,8 +406,6 @@ module tb_p1;
   initial begin
     int fd;
     int code;
-    int value_i;
-    int value_q;
     int frame;
     int next_sample;
     int mid;
@@ -407,31 +425,28 @@ module tb_p1;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("burst_lo=%d", burst_lo)) burst_lo = -1;
     if (!$value$plusargs("burst_hi=%d", burst_hi)) burst_hi = -1;
+    if (!$value$plusargs("frame_wait=%d", frame_wait)) frame_wait = WAIT_AFTER_FRAME;
     void'($urandom(seed));
 
     $readmemh({table_dir, "/p1_map.hex"}, map_words);
     $readmemh({table_dir, "/s12.hex"}, s12_words);
     $readmemh({table_dir, "/p1_scr.hex"}, scr_words);
 
-    fd = $fopen(stim_path, "r");
-    if (fd == 0) $fatal(1, "cannot open %s", stim_path);
-    sample_count = 0;
-    while (!$feof(
-        fd
-    )) begin
-      code = $fscanf(fd, "%h %h\n", value_i, value_q);
-      if (code == 2) begin
-        stim_i[sample_count] = value_i[11:0];
-        stim_q[sample_count] = value_q[11:0];
-        sample_count++;
-      end
-    end
-    $fclose(fd);
+    stim_fd = $fopen(stim_path, "r");
+    if (stim_fd == 0) $fatal(1, "cannot open %s", stim_path);
+    loaded_count = 0;
+    if (frame_count > MAX_FRAMES) $fatal(1, "%0d frames, at most %0d", frame_count, MAX_FRAMES);
     fd = $fopen(frame_path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", frame_path);
-    for (int f = 0; f < frame_count; f++) code = $fscanf(fd, "%d\n", frame_end[f]);
+    for (int f = 0; f < frame_count; f++) begin
+      code = $fscanf(fd, "%d\n", frame_end[f]);
+      if (code != 1) $fatal(1, "frame file ends at frame %0d", f);
+    end
     $fclose(fd);
-    cycle_limit = sample_count * sample_gap + frame_count * (WAIT_AFTER_FRAME + 20000) + 200000;
+
+    // the last frame ends with the stream
+    sample_count = frame_end[frame_count-1];
+    cycle_limit = sample_count * sample_gap + frame_count * (frame_wait + 20000) + 200000;
     $display("TB %0d samples, %0d frames", sample_count, frame_count);
 
     // control fields: threshold 0.05, fraction 1/2, limit 4x, quality 0.1
@@ -469,9 +484,10 @@ module tb_p1;
           rst_n <= 1'b0;
           repeat (3) @(posedge clk);
           rst_n     <= 1'b1;
+          fetch_sample(next_sample);
           smp_valid <= 1'b1;
-          smp_i     <= stim_i[next_sample];
-          smp_q     <= stim_q[next_sample];
+          smp_i     <= stim_i[next_sample%MAX_SAMPLES];
+          smp_q     <= stim_q[next_sample%MAX_SAMPLES];
           smp_sidx  <= next_sample;
           tbl_req   <= 1'b1;
           tbl_we    <= 1'b1;
@@ -494,12 +510,13 @@ module tb_p1;
         ctl_p1_en <= 1'b1;
       end
       waited = 0;
-      while (dec_count == decoded_before && waited < WAIT_AFTER_FRAME) begin
+      while (dec_count == decoded_before && waited < frame_wait) begin
         @(posedge clk);
         waited++;
       end
       $display("TB frame %0d done", frame);
     end
+    $fclose(stim_fd);
     $display("TB STAT %016h", p1_stat);
     $display("TB DONE det %0d dec %0d", det_count, dec_count);
     $finish;
