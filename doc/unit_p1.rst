@@ -105,7 +105,7 @@ metric history (section 2.3). The area sum is the sum of the last 256
 complete groups, and the guard count is the number of those groups at or
 above the guard level ``CTL_P1THR / 2 + CTL_P1THR / 4`` (each term truncated).
 The condition holds at a sample when the area sum is at least
-``80 CTL_P1THR`` (a mean group maximum of 5/16 of the threshold) and the
+``72 CTL_P1THR`` (a mean group maximum of 9/32 of the threshold) and the
 guard count is not zero. The group of the sample itself is not included.
 
 The area sum, the guard count and the group fill count are cleared at reset,
@@ -119,7 +119,7 @@ and stop during the history scan, when no group is written.
 
 The guard removes false alarms of the area sum on noise, where the metric of
 a whole window can rise with no group near the threshold. On noise at the
-signal level the float model with the rules of the unit gives 14 detections
+signal level the float model with the rules of the unit gives 49 detections
 in 99.8 million samples with the guard off and none with it
 (``make test TEST=p1_noise_model``). The false-alarm rate is therefore below
 3e-8 a sample (95 % bound for zero events), 0.27 a second at 9.14 MS/s.
@@ -128,23 +128,37 @@ in 99.8 million samples with the guard off and none with it
 -------------------------
 
 The metric history is kept as the maximum of each group of four samples in a
-1,024-entry RAM. Groups start at the first metric after a clear or a report.
-After a trigger the unit records 3,072 more samples and their maximum metric,
-so the history holds 1,024 samples ahead of the trigger. The collection ends
+1,024-entry RAM, with the angle of ``P`` at that maximum rounded to 8 bits
+(the first maximum of a tie). Groups start at the first metric after a clear
+or a report.
+After a trigger the unit records 3,072 more samples and their maximum metric
+with its angle (the peak), so the history holds 1,024 samples ahead of the
+trigger. The collection ends
 with the group that holds the last of these samples. The unit then reads the
 whole
 history once (1,024 cycles, from the oldest entry at the write pointer in
-write order) and finds the first and last groups at or above
-``CTL_P1FRAC / 256`` of the maximum. The centre of that region, less 2,338,
-is ``p1_det_sidx``. The constant is the region centre for a fraction of one
-half measured on noiseless P1 symbols of the project table set. History
-written before the scan is not reused, so the next trigger waits for 256 new
-groups.
+write order) and finds the first and last groups of the region. A group
+belongs to the region when it meets either of two conditions:
 
-The metric index of the first sample of the first group, less 1,950, is the
+* its maximum is at or above the region limit ``CTL_P1FRAC / 256`` of the
+  peak,
+* its maximum is at or above 7/8 of the region limit (each truncated) and its
+  angle lies within 16/256 of a turn of the angle of the peak, both ends
+  included.
+
+The second condition widens the region over the weaker part of a split peak
+(see below). The centre of the region, less 2,338, is ``p1_det_sidx``. The
+constant is the region centre for a fraction of one half measured on
+noiseless P1 symbols of the project table set, where the wide condition moves
+the centre by less than one sample in the float model. History written
+before the scan is not reused, so the next trigger waits for 256 new groups.
+
+The metric index of the first sample of the first group, less 1,928, is the
 start of part C for the decoder, which takes part A 542 samples after it.
-The constant is the region start measured in the same way, 388 samples ahead
-of the centre with no echo. With a 0 dB echo of delay ``D`` the region start
+The constant is the region start, 410 samples ahead of the centre with no
+echo. It is the earlier constant of 1,950, measured with the region limit
+alone, moved by the 22 samples by which the wide condition moves the region
+start of noiseless P1 symbols in the float model. With a 0 dB echo of delay ``D`` the region start
 marks the first path, and part A taken there holds all of that path and the
 last ``1024 - D`` samples of the later one, so the carriers vary between one
 half and three halves of the first path and are never nulled. A window at
@@ -170,9 +184,16 @@ advanced by ``D`` samples. Where the two trapezoids overlap they cancel in
 part, and the peak splits into a part before the overlap, from the main path
 alone, and a part after it, from the echo alone. At ``D = 512`` the turn is
 ``pi`` and the parts lie about 1,000 samples apart. When both parts reach
-``CTL_P1FRAC / 256`` of the maximum the centre lies between the paths. A part
-below it is left out, and the centre then lies on the other part, about 250
-samples outside the span of the two paths at ``D = 512`` (section 9).
+``CTL_P1FRAC / 256`` of the maximum the centre lies between the paths. With
+the limit alone a weaker part below it would be left out, and the centre
+would lie on the other part, about 250 samples outside the span of the two
+paths at ``D = 512``. The weaker part carries the angle of ``P`` of the
+stronger part (see the fractional offset below), so the wide condition takes
+it in down to 7/8 of the limit. A CW on a P1 carrier raises a shoulder of
+about a third of the peak some 1,000 samples ahead of it, whose angle is
+not that of the peak, and the angle test keeps it out. Without that test a
+lower limit (3/8 of the peak) took in the shoulder and lost 7 and 4 frames of
+100 in ``p1_cw_used`` and ``p1_cw_unused`` in the float model.
 
 The fractional offset is the angle of the phasor sum
 
@@ -215,7 +236,7 @@ Field          Value
 ``JT_KIND``    ``KIND_P1``
 ``JT_LOG2``    10
 ``JT_STYPE``   ``STYPE_P1``
-``JT_WSTART``  region start less 1,950, plus 542, first sample of part A
+``JT_WSTART``  region start less 1,928, plus 542, first sample of part A
 ``JT_FRAC``    measured fractional offset
 ``JT_BUDGET``  ``2048 * CTL_CPS``, Q8.8 fraction dropped
 ``JT_GEN``     ``ctl_gen``
@@ -379,7 +400,7 @@ The RAMs of one instance are listed below.
 RAM                        Words x bits  Bits        Implementation
 =========================  ============  ==========  ======================
 Sample ring                4096 x 24     98,304      two 2048x39 macros
-Metric history             1024 x 16     16,384      one 2048x39 macro
+Metric history             1024 x 24     24,576      one 2048x39 macro
 Bins                       1024 x 32     32,768      one 2048x39 macro
 S1 and S2 patterns         144 x 32      4,608       one 256x32 macro
 Carrier list               384 x 10      3,840       flops
@@ -427,6 +448,7 @@ Phasor sum ``F``                44 bits                exact               none 
 Sum to the second CORDIC        27 bits                truncation          none needed         frac rms 0.0198 against 0.0198
 Metric ``mu``                   U1.15                  truncation          65,535              timing rms 19.4 against 19.0
 Metric history                  16 bits, group of 4    maximum             none                included in the timing row
+Angle at the group maximum      8 bits                 nearest             wraps               included in the timing row
 Area sum                        24 bits                exact               none needed         included in the timing row
 Area guard count                9 bits                 exact               none needed         included in the timing row
 Bin limit and scale             17 bits signed         truncation          at ``L``            joint with the rows below
