@@ -163,14 +163,16 @@ def p1_correlate(r):
 P1_PRE = 1024            # metric history kept ahead of the trigger
 P1_POST = 3072           # samples collected after the trigger
 P1_CENTRE = 2331         # region centre less the start of part C, noiseless P1
-P1_LEAD = 1944           # region start less the start of part C of the first path
+P1_LEAD = 1922           # region start less the start of part C of the first path
 P1_GROUP = 4             # metric samples a history group
 P1_GROUPS = 256          # groups in the area sum
 P1_FULL = 4095           # samples written before a trigger
-P1_AREA = 80             # area limit, in thresholds
+P1_AREA = 72             # area limit, in thresholds
 P1_GUARD = 3.0 / 4.0     # one group of the area window at this part of the threshold
 P1_SEARCH = 65           # integer search, one beyond the range for a wrapped fraction
 P1_MATCH = 1024          # largest distance of a detection from the sent P1 it stands for
+P1_WIDE = 7.0 / 8.0      # wide region level, in region limits
+P1_TURN = 16             # wide region angle tolerance, in 1/256 of a turn
 
 
 def p1_area(metric, base, threshold):
@@ -200,7 +202,11 @@ def p1_detect(r, threshold=0.6, fraction=0.5, with_kind=False):
     parts below the threshold. Both need 4,095 samples and 256 groups of
     history since the start or the last detection. The start is the centre of
     the region from the first to the last sample, 1,024 before to 3,072 after
-    the trigger, at or above fraction times the maximum. Part A is decoded
+    the trigger, at or above fraction times the maximum, widened by the
+    groups of four samples whose maximum reaches 7/8 of that level with the
+    angle of P at the maximum within 1/16 turn of the angle at the peak. The
+    weaker part of a peak split by an echo carries the angle of the stronger
+    one, while the shoulder that a CW raises does not. Part A is decoded
     from "lead", the first sample of that region, which lands on the first
     path of an echo channel, where part A holds the whole first path. A
     window at the centre cuts both paths and nulls the carriers deeper. The
@@ -223,11 +229,26 @@ def p1_detect(r, threshold=0.6, fraction=0.5, with_kind=False):
         peak = float(np.max(metric[collect]))
         history = metric[n - P1_PRE:n + P1_POST]
         above = np.nonzero(history >= fraction * peak)[0] + n - P1_PRE
-        centre = 0.5 * (above[0] + above[-1])
         part = np.nonzero(metric[collect] >= threshold / 2)[0] + n
         phasors = product[part] / np.maximum(np.abs(product[part]), 1e-30) * metric[part]
         frac = np.angle(np.sum(phasors)) / (2 * np.pi)
-        entry = {"start": int(round(centre - P1_CENTRE)), "lead": int(above[0] - P1_LEAD),
+
+        # wide region, groups of the history at the lower level in angle with the peak
+        first = base + ((n - P1_PRE - base) // P1_GROUP) * P1_GROUP
+        count = (n + P1_POST - first) // P1_GROUP
+        groups = metric[first:first + count * P1_GROUP].reshape(count, P1_GROUP)
+        pick = np.argmax(groups, axis=1)
+        level = groups[np.arange(count), pick]
+        turn = np.angle(product[first + P1_GROUP * np.arange(count) + pick]) / (2 * np.pi)
+        peak_turn = np.angle(product[n + int(np.argmax(metric[collect]))]) / (2 * np.pi)
+        error = np.round(turn * 256.0) - np.round(peak_turn * 256.0)
+        error = (error + 128) % 256 - 128
+        wide = np.nonzero((level >= P1_WIDE * fraction * peak) & (np.abs(error) <= P1_TURN))[0]
+        wide = first + P1_GROUP * wide
+        low = min(above[0], wide[0]) if len(wide) else above[0]
+        high = max(above[-1], wide[-1] + P1_GROUP - 1) if len(wide) else above[-1]
+        centre = 0.5 * (low + high)
+        entry = {"start": int(round(centre - P1_CENTRE)), "lead": int(low - P1_LEAD),
                  "frac": float(frac), "metric": peak}
         if with_kind:
             entry["trigger"] = n
