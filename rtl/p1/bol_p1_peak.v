@@ -25,18 +25,23 @@ module bol_p1_peak (
   // --------------------------------------------------------------------------
   localparam HIST_AW = 10;
   localparam HIST_W = 16;
+  localparam ANG_W = 8;
+  localparam WORD_W = HIST_W + ANG_W;
+  // wide region angle tolerance, 1/16 turn either side
+  localparam [ANG_W-1:0] WIDE_TURN = 8'd16;
+  localparam [ANG_W-1:0] WIDE_SPAN = 8'd32;
   // CORDIC gain in Q1.15
   localparam [16:0] CORDIC_GAIN = 17'd53961;
   // groups before the trigger and samples after it
   localparam [8:0] PRE_GROUPS = 9'd256;
   localparam AREA_W = 24;
-  // area limit of the last PRE_GROUPS groups, 5/16 of the threshold a group
-  localparam [6:0] AREA_GAIN = 7'd80;
+  // area limit of the last PRE_GROUPS groups, 9/32 of the threshold a group
+  localparam [6:0] AREA_GAIN = 7'd72;
   localparam [11:0] POST_SAMPLES = 12'd3072;
   // metric index of the region centre, counted from the start of part C
   localparam [31:0] CENTRE_OFFSET = 32'd2338;
   // metric index of the region start, counted from part C of the first path
-  localparam [31:0] LEAD_OFFSET = 32'd1950;
+  localparam [31:0] LEAD_OFFSET = 32'd1928;
   localparam [31:0] WINDOW_SPAN = 32'd4092;
   localparam PHASOR_W = 44;
   // phasor sum bits dropped ahead of the angle CORDIC
@@ -159,12 +164,14 @@ module bol_p1_peak (
   reg [1:0] det_state;
   reg [1:0] grp_phase;
   reg [HIST_W-1:0] grp_max;
+  reg [ANG_W-1:0] grp_ang;
   reg [31:0] grp_first_sidx;
   reg [31:0] last_group_sidx;
   reg [HIST_AW-1:0] hist_widx;
   reg [8:0] pre_count;
   reg [11:0] post_count;
   reg [15:0] peak_metric;
+  reg [ANG_W-1:0] peak_ang;
   reg [HIST_W-1:0] scan_limit;
   reg [HIST_AW:0] scan_issue;
   reg scan_data_valid;
@@ -173,8 +180,16 @@ module bol_p1_peak (
   reg [HIST_AW-1:0] region_first;
   reg [HIST_AW-1:0] region_last;
   wire hist_write_en = cur_valid && (det_state == ST_SEARCH || det_state == ST_COLLECT);
-  wire [HIST_W-1:0]         grp_value = (grp_phase == 2'd0) ? cur_hist
-                                      : ((cur_hist > grp_max) ? cur_hist : grp_max);
+  wire grp_take = grp_phase == 2'd0 || cur_hist > grp_max;
+  wire [HIST_W-1:0] grp_value = grp_take ? cur_hist : grp_max;
+
+  // angle at the group maximum, rounded to ANG_W bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [15:0] cur_ang_w = cur_ang;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ANG_W-1:0] cur_ang_round = cur_ang_w[15:8] + {7'd0, cur_ang_w[7]};
+  wire [ANG_W-1:0] grp_ang_value = grp_take ? cur_ang_round : grp_ang;
+  wire [WORD_W-1:0] hist_wdata = {grp_ang_value, grp_value};
   wire hist_we = hist_write_en && grp_phase == 2'd3;
   wire scan_run = det_state == ST_SCAN && !scan_issue[HIST_AW];
   // the group leaving the area sum is read at the third sample of a group
@@ -182,7 +197,9 @@ module bol_p1_peak (
   wire [HIST_AW-1:0] area_addr = hist_widx - PRE_GROUPS;
   wire [HIST_AW-1:0] hist_addr = scan_run ? hist_widx + scan_issue[HIST_AW-1:0]
                                           : (area_rd ? area_addr : hist_widx);
-  wire [HIST_W-1:0] hist_rdata;
+  wire [WORD_W-1:0] hist_rword;
+  wire [HIST_W-1:0] hist_rdata = hist_rword[HIST_W-1:0];
+  wire [ANG_W-1:0] hist_rang = hist_rword[WORD_W-1:HIST_W];
   wire [HIST_W-1:0] peak_hist = peak_metric;
   // the low product bits are the dropped U0.8 fraction
   /* verilator lint_off UNUSEDSIGNAL */
@@ -191,14 +208,14 @@ module bol_p1_peak (
 
   bol_ram_sp #(
       .DEPTH(1 << HIST_AW),
-      .WIDTH(HIST_W)
+      .WIDTH(WORD_W)
   ) u_hist (
       .clk  (clk),
       .ce   (hist_we || scan_run || area_rd),
       .we   (hist_we),
       .addr (hist_addr),
-      .wdata(grp_value),
-      .rdata(hist_rdata)
+      .wdata(hist_wdata),
+      .rdata(hist_rword)
   );
 
   // --------------------------------------------------------------------------
@@ -350,17 +367,32 @@ module bol_p1_peak (
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [     15:0] frac_q15 = {sum_ang_w[15], sum_ang_w[15:1]};
 
+  // --------------------------------------------------------------------------
+  // Wide region
+  // --------------------------------------------------------------------------
+  // The weaker part of a peak split by an echo can stay below the region
+  // limit. A group at 7/8 of the limit also counts when the angle at its
+  // maximum lies within WIDE_TURN of the angle at the peak. Both parts of a
+  // split peak carry that angle, and the shoulder that a CW raises ahead of
+  // the peak does not.
+  wire        [ ANG_W-1:0] wide_turn = hist_rang - peak_ang + WIDE_TURN;
+  wire        [HIST_W-1:0] wide_limit = scan_limit - {3'd0, scan_limit[HIST_W-1:3]};
+  wire                     core_hit = hist_rdata >= scan_limit;
+  wire                     wide_hit = hist_rdata >= wide_limit && wide_turn <= WIDE_SPAN;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       det_state       <= ST_SEARCH;
       grp_phase       <= 2'd0;
       grp_max         <= {HIST_W{1'b0}};
+      grp_ang         <= {ANG_W{1'b0}};
       grp_first_sidx  <= 32'd0;
       last_group_sidx <= 32'd0;
       hist_widx       <= {HIST_AW{1'b0}};
       pre_count       <= 9'd0;
       post_count      <= 12'd0;
       peak_metric     <= 16'd0;
+      peak_ang        <= {ANG_W{1'b0}};
       scan_limit      <= {HIST_W{1'b0}};
       scan_issue      <= {(HIST_AW + 1) {1'b0}};
       scan_data_valid <= 1'b0;
@@ -386,6 +418,7 @@ module bol_p1_peak (
       if (hist_write_en) begin
         grp_phase <= grp_phase + 2'd1;
         grp_max   <= grp_value;
+        grp_ang   <= grp_ang_value;
         if (grp_phase == 2'd0) grp_first_sidx <= cur_sidx;
         if (grp_phase == 2'd3) begin
           hist_widx       <= hist_widx + {{(HIST_AW - 1) {1'b0}}, 1'b1};
@@ -400,13 +433,17 @@ module bol_p1_peak (
             det_state   <= ST_COLLECT;
             post_count  <= 12'd1;
             peak_metric <= cur_metric;
+            peak_ang    <= cur_ang_round;
           end
         end
 
         ST_COLLECT: begin
           if (cur_valid) begin
             if (post_count != POST_SAMPLES) post_count <= post_count + 12'd1;
-            if (cur_metric > peak_metric) peak_metric <= cur_metric;
+            if (cur_metric > peak_metric) begin
+              peak_metric <= cur_metric;
+              peak_ang    <= cur_ang_round;
+            end
             if (post_count == POST_SAMPLES && grp_phase == 2'd3) begin
               det_state    <= ST_SCAN;
               scan_issue   <= {(HIST_AW + 1) {1'b0}};
@@ -420,7 +457,7 @@ module bol_p1_peak (
           if (scan_run) scan_issue <= scan_issue + {{HIST_AW{1'b0}}, 1'b1};
           scan_data_valid <= scan_run;
           scan_data_idx   <= scan_issue[HIST_AW-1:0];
-          if (scan_data_valid && hist_rdata >= scan_limit) begin
+          if (scan_data_valid && (core_hit || wide_hit)) begin
             if (!region_found) region_first <= scan_data_idx;
             region_found <= 1'b1;
             region_last  <= scan_data_idx;
