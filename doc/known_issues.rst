@@ -41,12 +41,9 @@ test's last run.
        meet it). The two P2 symbols of the frame in which windows start keep
        the P1 fraction error (15.2 to 15.4 dB), the later P2 symbols reach 38.8
        to 41.8 dB with the centre carriers at 12.1 dB.
-   * - ``p1_sfn_512_sweep``
-     - A 0 dB echo at 512 samples splits the P1 peak. 93 of 100 found over
-       seeds 11 to 14 against 95 (float model 93).
    * - ``p1_sfn_1024``
      - A 0 dB echo at 1,024 samples spreads the frame timing and biases the
-       fraction. 77 of 100 found against 95 (float model 77).
+       fraction. 80 of 100 found against 95 (float model 79).
    * - ``eq_csi_wiener_b3_rand``
      - Mean CSI of the RTL's own seed 0.35 dB from the true SNR against 0.3 dB.
        The float receiver's mean over 20 seeds is -0.12 dB, so the miss is the
@@ -263,10 +260,13 @@ names the test that measured it.
        and ``p1_edge_neg``, 100 of 100 at plus and minus 64.48 spacings). At
        the top level the four ``p1_edge_*_1k`` tests lock and deliver data.
    * - P1 in 95 of 100 frames on the 0 dB SFN channel
-     - 98 at a 300-sample echo (``p1_sfn_300``), 96 at 512 (``p1_sfn_512``),
-       93 at 512 over four more seeds (``p1_sfn_512_sweep``), 77 at 1,024
-       (``p1_sfn_1024``), each equal to the float model. At the top level the
-       2K channel locks but its data cells go wrong (``p1_sfn_top_2k``).
+     - Met at 300 and 512 samples with a random echo phase: 98 at a
+       300-sample echo (``p1_sfn_300``), 98 at 512 (``p1_sfn_512``), 100 and
+       99 over four more seeds (``p1_sfn_300_sweep``, ``p1_sfn_512_sweep``),
+       each equal to the float model. Not met at 1,024 samples, 80 of 100
+       (``p1_sfn_1024``, float model 79). At the top level the 2K channel
+       locks but its data cells go wrong (``p1_sfn_top_2k``, not run again
+       after the wide region of the P1 detector).
    * - 50 ppm and 20 carrier spacings, MER within 0.5 dB of a genie receiver,
        first data cell within three frames
      - Met at 1K: 0.09 dB below the genie receiver, first data cell two
