@@ -446,7 +446,7 @@ CORDIC angle and magnitude      16 steps, 30 bits      truncation          none 
 Unit phasor of the angle        10-bit angle, Q1.15    nearest             none                joint with the rows below
 Phasor sum ``F``                44 bits                exact               none needed         joint with the rows below
 Sum to the second CORDIC        27 bits                truncation          none needed         frac rms 0.0198 against 0.0198
-Metric ``mu``                   U1.15                  truncation          65,535              timing rms 19.4 against 19.0
+Metric ``mu``                   U1.15                  truncation          65,535              timing rms 19.8 against 20.0
 Metric history                  16 bits, group of 4    maximum             none                included in the timing row
 Angle at the group maximum      8 bits                 nearest             wraps               included in the timing row
 Area sum                        24 bits                exact               none needed         included in the timing row
@@ -515,16 +515,16 @@ Test                    Condition                                               
 ``p1_cw_used``          CW on a map carrier at signal power, AWGN 0 dB                100 of 100      100 of 100      99
 ``p1_cw_unused``        CW on an unused carrier at signal power, AWGN 0 dB            100 of 100      100 of 100      99
 ``p1_sfn_300``          0 dB echo at 300 samples, AWGN 0 dB                           98 of 100       98 of 100       95
-``p1_sfn_512``          0 dB echo at 512 samples, AWGN 0 dB                           96 of 100       96 of 100       95
+``p1_sfn_512``          0 dB echo at 512 samples, AWGN 0 dB                           98 of 100       98 of 100       95
 ``p1_sfn_300_sweep``    as ``p1_sfn_300``, four seeds                                 100 of 100      100 of 100      95
-``p1_sfn_512_sweep``    as ``p1_sfn_512``, four seeds                                 93 of 100       93 of 100       95
+``p1_sfn_512_sweep``    as ``p1_sfn_512``, four seeds                                 99 of 100       99 of 100       95
 ``p1_ctl``              restart, disable and reset in traffic, random initial state   8 of 8          not run         8
 ``p1_ctl_verilator``    the same in the Verilator build                               8 of 8          not run         8
 ``p1_noise``            noise at the signal level in place of every P1, 150 frames    0 detections    not run         0
 ``p1_tie``              ``CTL_P1LIM`` 0, so every integer candidate sums to zero      10 of 10        not run         10
 ``p1_edge_pos``         AWGN 0 dB, total offset +64.48 in every frame                 100 of 100      100 of 100      99
 ``p1_edge_neg``         AWGN 0 dB, total offset -64.48 in every frame                 100 of 100      100 of 100      99
-``p1_sfn_1024``         0 dB echo at 1,024 samples, AWGN 0 dB                         77 of 100       77 of 100       95
+``p1_sfn_1024``         0 dB echo at 1,024 samples, AWGN 0 dB                         80 of 100       79 of 100       95
 ``p1_reset_noise``      noise, random initial state, reset, restart and disable       0 detections    not run         0
 ``p1_noise_model``      float model only, noise, 25 streams of 4 million samples      not run         0 detections    0
 ``p1_agc_burst``        AWGN 0 dB, 10 frames, burst mode over half of frame 4's P1    9 of 9          9 of 9          8
@@ -534,7 +534,12 @@ Test                    Condition                                               
 in place of every P1 and passes when no detection is reported. The
 requirements give no false-alarm figure, and a detection on noise costs a
 transform and a failed decode, so the noise tests require none.
-``p1_noise_long`` (full suite) runs 2,000 frames in the same way. At a rate
+``p1_noise_long`` (full suite) runs 2,000 frames (11.6 million samples) in
+the same way. The stimulus of a noise test is built and written 200 frames at
+a time, and the testbench reads it as it sends it, into a ring of 2^20
+samples from which the transform of a job takes part A, so the run needs no
+more memory than a short one. With no P1 to decode, the testbench of a noise
+test does not wait for a decode after each frame. At a rate
 near 3e-8 a sample a simulation cannot show the rate itself, so
 ``p1_noise_model`` counts the detections of the float model, with the unit's
 rules, over 99.8 million samples and also reports the count with the area
@@ -545,18 +550,27 @@ frame 9 and a disable in frame 14. It passes when no detection is reported
 and the area checks of ``p1_peak_chk`` hold. The CW targets are the AWGN
 target, because the requirements give none of their own for CW.
 
-``p1_sfn_512_sweep`` misses its target and is a known issue, and
-``p1_sfn_512`` meets it by one frame. The float model gives the same counts,
-so the limit is the algorithm and not the fixed point. With part A taken at
-the region centre the sweep gave 91 of 100 (float model 90), and most losses
-were decodes below the ``CTL_P1Q`` margin half-way between the paths. The
-rest are detections whose centre lies outside the span of the paths, or none
-at all, from a split peak whose weaker part lies below half of the maximum
-(section 2.3). Lowering the region limit to half the threshold
-recovered most of these frames in the float model, but took in the
-sidelobes that a CW on a P1 carrier raises next to the peak, and
-``p1_cw_used`` and ``p1_cw_unused`` fell to about 50 of 100, so it was not
-adopted.
+The echo tests at 300 and 512 samples meet their target, and
+``p1_sfn_1024`` misses it and is a known issue. The float model gives the
+same counts within one frame, so the limit is the algorithm and not the fixed
+point. Before the wide region and the area limit of 72 thresholds the 512
+sweep gave 93 of 100. Of its seven losses, three were split peaks whose
+weaker part stayed below the region limit, so the centre lay outside the
+span of the paths, and three were split peaks that met neither the threshold
+nor the area limit of 80 thresholds, with areas of 76 to 79. In the float
+model the wide region alone recovers the first kind, and the area limit
+alone the second. The losses that remain are listed below.
+
+=====================  ==========================================================
+Test                   Frames lost
+=====================  ==========================================================
+``p1_sfn_300``         2, ``int + frac`` 0.10 and 0.12 spacings from the offset
+``p1_sfn_512``         2, a weaker part at 0.29 of the peak, and a peak of 0.04
+                       that meets neither trigger
+``p1_sfn_512_sweep``   1, decode below the ``CTL_P1Q`` margin
+``p1_sfn_1024``        20, 13 offset errors, 5 decodes below the margin, 2 wrong
+                       S1 or S2
+=====================  ==========================================================
 
 ``p1_tie`` checks that a tie in the integer search goes to the first
 candidate, -65, as section 2.5 requires. Every decode must report
@@ -578,23 +592,25 @@ first cycle after it and is left out of the count.
 9 Limitations
 =============
 
-* The timing error of the centre rule is about 19 samples rms at 0 dB SNR,
-  the same as the floating-point detector. For an echo the centre lies
-  between the paths when both parts of the split peak reach the region
-  limit, and otherwise on the stronger part.
+* The timing error of the centre rule is about 20 samples rms at 0 dB SNR
+  (``p1_awgn``), the same as the floating-point detector. For an echo the
+  centre lies between the paths when both parts of the split peak join the
+  region, and otherwise on the stronger part.
 * An echo later than about 1,900 samples falls outside the 3,072 samples
   recorded after a threshold trigger.
-* At 0 dB SNR a 0 dB echo near 512 samples gives 93 to 96 frames of 100
-  (``p1_sfn_512_sweep``, ``p1_sfn_512``), short of the 95 required in the
-  sweep.
-* A 0 dB echo at 1,024 samples (the guard of 8K 1/8 and 4K 1/4) gives 77
+* At 0 dB SNR a 0 dB echo at 512 samples gives 98 and 99 frames of 100
+  (``p1_sfn_512``, ``p1_sfn_512_sweep``). A weaker part below 7/8 of the
+  region limit is still left out, and the centre then lies on the stronger
+  part.
+* A 0 dB echo at 1,024 samples (the guard of 8K 1/8 and 4K 1/4) gives 80
   frames of 100 (``p1_sfn_1024``), short of the 95 required, and the float
-  model 77. Part A is taken on the first path when its part of the split peak
-  reaches the region limit, but the C-A product carries a copy of the A-B
-  product turned by the echo phase, so ``F`` depends on that phase, and the
-  timing of the centre spreads with the split peak. The breakdown of the lost
-  frames was not repeated after the change. No fix inside the detector is
-  known.
+  model 79. The C-A product carries a copy of the A-B product turned by the
+  echo phase, so ``F`` depends on that phase, and 13 of the 20 lost frames
+  are offset errors. No fix inside the detector is known.
+* The wide region relies on the angle of ``P`` at the peak. A CW whose
+  shoulder happens to carry that angle within 1/16 turn and reaches 7/8 of
+  the region limit widens the region. ``p1_cw_used`` and ``p1_cw_unused``
+  lose no frame, and no test sweeps the CW frequency.
 * ``F`` holds only the trigger sample and the samples after it. After a late
   area trigger it can be empty, and the fraction is then zero. Float-model
   runs with a 0 dB echo at 512 samples showed this at 0 dB SNR and more often
