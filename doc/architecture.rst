@@ -1158,7 +1158,7 @@ be written.
 metric reaches ``CTL_P1THR`` or on the area condition, and is reported after
 the history scan. The area condition holds at a sample when the maxima of
 the last 256 complete groups of four metric samples, not counting the group
-of the sample, sum to at least ``80 CTL_P1THR`` and one of them is at least
+of the sample, sum to at least ``72 CTL_P1THR`` and one of them is at least
 ``CTL_P1THR / 2 + CTL_P1THR / 4`` (each term truncated). The report comes
 at most ``D + 6,178`` samples after the P1 start for a last path ``D``
 samples after the first.
