@@ -208,9 +208,6 @@ test's last run.
    * - ``t2_awgn_16k_max16k``
      - As ``t2_awgn_16k`` on the MAX_FFT 16K build, on the RTL before this
        release's changes.
-   * - ``p1_noise_long``
-     - The stimulus of 2,000 frames grew to 23 GB in the generator, and the
-       kernel ended it on the 24 GB machine before the simulation ran.
 
 2 Targets Not Met or Not Measured
 =================================

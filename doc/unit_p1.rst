@@ -539,7 +539,9 @@ the same way. The stimulus of a noise test is built and written 200 frames at
 a time, and the testbench reads it as it sends it, into a ring of 2^20
 samples from which the transform of a job takes part A, so the run needs no
 more memory than a short one. With no P1 to decode, the testbench of a noise
-test does not wait for a decode after each frame. At a rate
+test does not wait for a decode after each frame. The run gave no detection
+in 11.6 million samples, in 9 minutes and at most 313 MB in one process
+(``make test SUITE=full TEST=p1_noise_long``). At a rate
 near 3e-8 a sample a simulation cannot show the rate itself, so
 ``p1_noise_model`` counts the detections of the float model, with the unit's
 rules, over 99.8 million samples and also reports the count with the area
@@ -610,7 +612,10 @@ first cycle after it and is left out of the count.
 * The wide region relies on the angle of ``P`` at the peak. A CW whose
   shoulder happens to carry that angle within 1/16 turn and reaches 7/8 of
   the region limit widens the region. ``p1_cw_used`` and ``p1_cw_unused``
-  lose no frame, and no test sweeps the CW frequency.
+  lose no frame. A float-model probe with a CW at signal power on five map
+  carriers and three unused carriers (40 frames each, AWGN 0 dB) found 317
+  of 320 frames, against 318 with the region limit alone. No registered test
+  sweeps the CW frequency.
 * ``F`` holds only the trigger sample and the samples after it. After a late
   area trigger it can be empty, and the fraction is then zero. Float-model
   runs with a 0 dB echo at 512 samples showed this at 0 dB SNR and more often
