@@ -352,20 +352,20 @@ module bol_p1_peak (
   end
 
   // region centre, in metric index, and the start of part C
-  wire        [     31:0] window_base = last_group_sidx - WINDOW_SPAN;
-  wire        [HIST_AW:0] region_sum = {1'b0, region_first} + {1'b0, region_last};
-  wire        [     31:0] centre_sidx = window_base + {20'd0, region_sum, 1'b0} + 32'd1;
+  wire        [      31:0] window_base = last_group_sidx - WINDOW_SPAN;
+  wire        [ HIST_AW:0] region_sum = {1'b0, region_first} + {1'b0, region_last};
+  wire        [      31:0] centre_sidx = window_base + {20'd0, region_sum, 1'b0} + 32'd1;
 
   // Part A is decoded from the region start, the first path of a split peak.
   // A window at the centre of an echo region cuts both paths and nulls the
   // carriers deeper, while the frame timing stays on the centre.
-  wire        [     31:0] lead_sidx = window_base + {20'd0, region_first, 2'b00};
+  wire        [      31:0] lead_sidx = window_base + {20'd0, region_first, 2'b00};
 
   // angle in 2 pi = 2^16 to Q1.15 P1 spacings, half an LSB dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        [     15:0] sum_ang_w = sum_ang;
+  wire        [      15:0] sum_ang_w = sum_ang;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [     15:0] frac_q15 = {sum_ang_w[15], sum_ang_w[15:1]};
+  wire signed [      15:0] frac_q15 = {sum_ang_w[15], sum_ang_w[15:1]};
 
   // --------------------------------------------------------------------------
   // Wide region
