@@ -574,6 +574,11 @@ Test                   Frames lost
                        S1 or S2
 =====================  ==========================================================
 
+A float-model probe, not a registered test, ran a 0 dB echo at 100, 200,
+400, 600, 700, 800 and 900 samples (50 frames each, AWGN 0 dB, random echo
+phase). It found 345 of 350 frames, and 341 with the region limit alone and
+the area limit of 80. No delay lost more than 2 frames of 50.
+
 ``p1_tie`` checks that a tie in the integer search goes to the first
 candidate, -65, as section 2.5 requires. Every decode must report
 ``p1_dec_int`` -65 and ``p1_dec_ok`` low. ``p1_edge_pos`` and
