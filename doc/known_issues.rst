@@ -381,6 +381,11 @@ Front end and acquisition:
   unit's deadline once the last path lies more than 256 samples after the
   first (margin 256 - D samples). A late area trigger can leave the P1
   phasor sum empty, and the fraction is then zero.
+* The P1 region takes in groups at 7/8 of its limit when their angle lies
+  within 1/16 turn of the peak's. A CW whose shoulder carries that angle
+  can widen the region and move the timing. A float-model probe over eight
+  CW positions at signal power found 317 of 320 frames against 318 without
+  the wide groups, and no registered test sweeps the CW frequency.
 * The CP check on P2 pilots uses a margin of 33/32, which
   ``trk_cp_p2_32k_res42`` checks at 32K, 25 dB and 0.42 carriers. The lower
   margin accepts a wrong candidate more easily where few P2 pilots are
