@@ -613,10 +613,10 @@ first cycle after it and is left out of the count.
   frames of 100 (``p1_sfn_1024``), short of the 95 required, and the float
   model 79. The C-A product carries a copy of the A-B product turned by the
   echo phase, so ``F`` depends on that phase, and 13 of the 20 lost frames
-  are offset errors. At this delay the echo scales every bin of part A by
-  the same ``1 + exp(j phi)``, which vanishes for an echo phase ``phi`` near
-  one half turn. 19 of the 21 frames that the float model loses have an echo
-  phase between 0.41 and 0.74 turns. No fix inside the detector is known.
+  are offset errors. The losses gather near an echo phase of one half turn,
+  where 19 of the 21 frames that the float model loses lie (0.41 to 0.74
+  turns). The mechanism was not analysed further, and no fix inside the
+  detector is known.
 * The wide region relies on the angle of ``P`` at the peak. A CW whose
   shoulder happens to carry that angle within 1/16 turn and reaches 7/8 of
   the region limit widens the region. ``p1_cw_used`` and ``p1_cw_unused``
