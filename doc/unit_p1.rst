@@ -154,16 +154,17 @@ the centre by less than one sample in the float model. History written
 before the scan is not reused, so the next trigger waits for 256 new groups.
 
 The metric index of the first sample of the first group, less 1,928, is the
-start of part C for the decoder, which takes part A 542 samples after it.
-The constant is the region start, 410 samples ahead of the centre with no
-echo. It is the earlier constant of 1,950, measured with the region limit
-alone, moved by the 22 samples by which the wide condition moves the region
-start of noiseless P1 symbols in the float model. With a 0 dB echo of delay ``D`` the region start
-marks the first path, and part A taken there holds all of that path and the
-last ``1024 - D`` samples of the later one, so the carriers vary between one
-half and three halves of the first path and are never nulled. A window at
-the centre lies ``D / 2`` late and cuts both paths equally. The frame timing
-reported in ``p1_det_sidx`` and ``p1_dec_sidx`` stays on the centre.
+start of part C for the decoder, which takes part A 542 samples after it. The
+constant is the region start, 410 samples ahead of the centre with no echo.
+It is the earlier constant of 1,950, measured with the region limit alone,
+moved by the 22 samples by which the wide condition moves the region start of
+noiseless P1 symbols in the float model. With a 0 dB echo of delay ``D`` the
+region start marks the first path, and part A taken there holds all of that
+path and the last ``1024 - D`` samples of the later one, so the carriers vary
+between one half and three halves of the first path and are never nulled. A
+window at the centre lies ``D / 2`` late and cuts both paths equally. The
+frame timing reported in ``p1_det_sidx`` and ``p1_dec_sidx`` stays on the
+centre.
 
 The history RAM has one port. Group writes and leaving-group reads happen
 only while the unit searches or collects, and the scan only after the
