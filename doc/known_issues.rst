@@ -51,7 +51,7 @@ test's last run.
    * - ``p1_sfn_top_2k``
      - Locks at 24.2 ms. Cells stop following from frame 5: the lock frame is
        windowed from a P1 timing near the first path, and after the window
-       moves 154 samples the 256-sample data bank (capped by the P2 bank
+       moves 159 samples the 256-sample data bank (capped by the P2 bank
        pairing) cannot hold the 300-sample spread. The float receiver finds no
        P1.
    * - ``echo_inside_guard_1k``
@@ -262,8 +262,7 @@ names the test that measured it.
        99 over four more seeds (``p1_sfn_300_sweep``, ``p1_sfn_512_sweep``),
        each equal to the float model. Not met at 1,024 samples, 80 of 100
        (``p1_sfn_1024``, float model 79). At the top level the 2K channel
-       locks but its data cells go wrong (``p1_sfn_top_2k``, not run again
-       after the wide region of the P1 detector).
+       locks at 24.2 ms but its data cells go wrong (``p1_sfn_top_2k``).
    * - 50 ppm and 20 carrier spacings, MER within 0.5 dB of a genie receiver,
        first data cell within three frames
      - Met at 1K: 0.09 dB below the genie receiver, first data cell two
