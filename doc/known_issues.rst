@@ -41,12 +41,9 @@ test's last run.
        meet it). The two P2 symbols of the frame in which windows start keep
        the P1 fraction error (15.2 to 15.4 dB), the later P2 symbols reach 38.8
        to 41.8 dB with the centre carriers at 12.1 dB.
-   * - ``p1_sfn_512_sweep``
-     - A 0 dB echo at 512 samples splits the P1 peak. 93 of 100 found over
-       seeds 11 to 14 against 95 (float model 93).
    * - ``p1_sfn_1024``
      - A 0 dB echo at 1,024 samples spreads the frame timing and biases the
-       fraction. 77 of 100 found against 95 (float model 77).
+       fraction. 80 of 100 found against 95 (float model 79).
    * - ``eq_csi_wiener_b3_rand``
      - Mean CSI of the RTL's own seed 0.35 dB from the true SNR against 0.3 dB.
        The float receiver's mean over 20 seeds is -0.12 dB, so the miss is the
@@ -54,7 +51,7 @@ test's last run.
    * - ``p1_sfn_top_2k``
      - Locks at 24.2 ms. Cells stop following from frame 5: the lock frame is
        windowed from a P1 timing near the first path, and after the window
-       moves 154 samples the 256-sample data bank (capped by the P2 bank
+       moves 159 samples the 256-sample data bank (capped by the P2 bank
        pairing) cannot hold the 300-sample spread. The float receiver finds no
        P1.
    * - ``echo_inside_guard_1k``
@@ -211,9 +208,6 @@ test's last run.
    * - ``t2_awgn_16k_max16k``
      - As ``t2_awgn_16k`` on the MAX_FFT 16K build, on the RTL before this
        release's changes.
-   * - ``p1_noise_long``
-     - The stimulus of 2,000 frames grew to 23 GB in the generator, and the
-       kernel ended it on the 24 GB machine before the simulation ran.
 
 2 Targets Not Met or Not Measured
 =================================
@@ -263,10 +257,12 @@ names the test that measured it.
        and ``p1_edge_neg``, 100 of 100 at plus and minus 64.48 spacings). At
        the top level the four ``p1_edge_*_1k`` tests lock and deliver data.
    * - P1 in 95 of 100 frames on the 0 dB SFN channel
-     - 98 at a 300-sample echo (``p1_sfn_300``), 96 at 512 (``p1_sfn_512``),
-       93 at 512 over four more seeds (``p1_sfn_512_sweep``), 77 at 1,024
-       (``p1_sfn_1024``), each equal to the float model. At the top level the
-       2K channel locks but its data cells go wrong (``p1_sfn_top_2k``).
+     - Met at 300 and 512 samples with a random echo phase: 98 at a
+       300-sample echo (``p1_sfn_300``), 98 at 512 (``p1_sfn_512``), 100 and
+       99 over four more seeds (``p1_sfn_300_sweep``, ``p1_sfn_512_sweep``),
+       each equal to the float model. Not met at 1,024 samples, 80 of 100
+       (``p1_sfn_1024``, float model 79). At the top level the 2K channel
+       locks at 24.2 ms but its data cells go wrong (``p1_sfn_top_2k``).
    * - 50 ppm and 20 carrier spacings, MER within 0.5 dB of a genie receiver,
        first data cell within three frames
      - Met at 1K: 0.09 dB below the genie receiver, first data cell two
@@ -384,6 +380,11 @@ Front end and acquisition:
   unit's deadline once the last path lies more than 256 samples after the
   first (margin 256 - D samples). A late area trigger can leave the P1
   phasor sum empty, and the fraction is then zero.
+* The P1 region takes in groups at 7/8 of its limit when their angle lies
+  within 1/16 turn of the peak's. A CW whose shoulder carries that angle
+  can widen the region and move the timing. A float-model probe over eight
+  CW positions at signal power found 317 of 320 frames against 318 without
+  the wide groups, and no registered test sweeps the CW frequency.
 * The CP check on P2 pilots uses a margin of 33/32, which
   ``trk_cp_p2_32k_res42`` checks at 32K, 25 dB and 0.42 carriers. The lower
   margin accepts a wrong candidate more easily where few P2 pilots are

@@ -105,7 +105,7 @@ metric history (section 2.3). The area sum is the sum of the last 256
 complete groups, and the guard count is the number of those groups at or
 above the guard level ``CTL_P1THR / 2 + CTL_P1THR / 4`` (each term truncated).
 The condition holds at a sample when the area sum is at least
-``80 CTL_P1THR`` (a mean group maximum of 5/16 of the threshold) and the
+``72 CTL_P1THR`` (a mean group maximum of 9/32 of the threshold) and the
 guard count is not zero. The group of the sample itself is not included.
 
 The area sum, the guard count and the group fill count are cleared at reset,
@@ -119,7 +119,7 @@ and stop during the history scan, when no group is written.
 
 The guard removes false alarms of the area sum on noise, where the metric of
 a whole window can rise with no group near the threshold. On noise at the
-signal level the float model with the rules of the unit gives 14 detections
+signal level the float model with the rules of the unit gives 49 detections
 in 99.8 million samples with the guard off and none with it
 (``make test TEST=p1_noise_model``). The false-alarm rate is therefore below
 3e-8 a sample (95 % bound for zero events), 0.27 a second at 9.14 MS/s.
@@ -128,28 +128,43 @@ in 99.8 million samples with the guard off and none with it
 -------------------------
 
 The metric history is kept as the maximum of each group of four samples in a
-1,024-entry RAM. Groups start at the first metric after a clear or a report.
-After a trigger the unit records 3,072 more samples and their maximum metric,
-so the history holds 1,024 samples ahead of the trigger. The collection ends
+1,024-entry RAM, with the angle of ``P`` at that maximum rounded to 8 bits
+(the first maximum of a tie). Groups start at the first metric after a clear
+or a report.
+After a trigger the unit records 3,072 more samples and their maximum metric
+with its angle (the peak), so the history holds 1,024 samples ahead of the
+trigger. The collection ends
 with the group that holds the last of these samples. The unit then reads the
 whole
 history once (1,024 cycles, from the oldest entry at the write pointer in
-write order) and finds the first and last groups at or above
-``CTL_P1FRAC / 256`` of the maximum. The centre of that region, less 2,338,
-is ``p1_det_sidx``. The constant is the region centre for a fraction of one
-half measured on noiseless P1 symbols of the project table set. History
-written before the scan is not reused, so the next trigger waits for 256 new
-groups.
+write order) and finds the first and last groups of the region. A group
+belongs to the region when it meets either of two conditions:
 
-The metric index of the first sample of the first group, less 1,950, is the
-start of part C for the decoder, which takes part A 542 samples after it.
-The constant is the region start measured in the same way, 388 samples ahead
-of the centre with no echo. With a 0 dB echo of delay ``D`` the region start
-marks the first path, and part A taken there holds all of that path and the
-last ``1024 - D`` samples of the later one, so the carriers vary between one
-half and three halves of the first path and are never nulled. A window at
-the centre lies ``D / 2`` late and cuts both paths equally. The frame timing
-reported in ``p1_det_sidx`` and ``p1_dec_sidx`` stays on the centre.
+* its maximum is at or above the region limit ``CTL_P1FRAC / 256`` of the
+  peak,
+* its maximum is at or above 7/8 of the region limit (each truncated) and its
+  angle lies within 16/256 of a turn of the angle of the peak, both ends
+  included.
+
+The second condition widens the region over the weaker part of a split peak
+(see below). The centre of the region, less 2,338, is ``p1_det_sidx``. The
+constant is the region centre for a fraction of one half measured on
+noiseless P1 symbols of the project table set, where the wide condition moves
+the centre by less than one sample in the float model. History written
+before the scan is not reused, so the next trigger waits for 256 new groups.
+
+The metric index of the first sample of the first group, less 1,928, is the
+start of part C for the decoder, which takes part A 542 samples after it. The
+constant is the region start, 410 samples ahead of the centre with no echo.
+It is the earlier constant of 1,950, measured with the region limit alone,
+moved by the 22 samples by which the wide condition moves the region start of
+noiseless P1 symbols in the float model. With a 0 dB echo of delay ``D`` the
+region start marks the first path, and part A taken there holds all of that
+path and the last ``1024 - D`` samples of the later one, so the carriers vary
+between one half and three halves of the first path and are never nulled. A
+window at the centre lies ``D / 2`` late and cuts both paths equally. The
+frame timing reported in ``p1_det_sidx`` and ``p1_dec_sidx`` stays on the
+centre.
 
 The history RAM has one port. Group writes and leaving-group reads happen
 only while the unit searches or collects, and the scan only after the
@@ -170,9 +185,16 @@ advanced by ``D`` samples. Where the two trapezoids overlap they cancel in
 part, and the peak splits into a part before the overlap, from the main path
 alone, and a part after it, from the echo alone. At ``D = 512`` the turn is
 ``pi`` and the parts lie about 1,000 samples apart. When both parts reach
-``CTL_P1FRAC / 256`` of the maximum the centre lies between the paths. A part
-below it is left out, and the centre then lies on the other part, about 250
-samples outside the span of the two paths at ``D = 512`` (section 9).
+``CTL_P1FRAC / 256`` of the maximum the centre lies between the paths. With
+the limit alone a weaker part below it would be left out, and the centre
+would lie on the other part, about 250 samples outside the span of the two
+paths at ``D = 512``. The weaker part carries the angle of ``P`` of the
+stronger part (see the fractional offset below), so the wide condition takes
+it in down to 7/8 of the limit. A CW on a P1 carrier raises a shoulder of
+about a third of the peak some 1,000 samples ahead of it, whose angle is
+not that of the peak, and the angle test keeps it out. Without that test a
+lower limit (3/8 of the peak) took in the shoulder and lost 7 and 4 frames of
+100 in ``p1_cw_used`` and ``p1_cw_unused`` in the float model.
 
 The fractional offset is the angle of the phasor sum
 
@@ -215,7 +237,7 @@ Field          Value
 ``JT_KIND``    ``KIND_P1``
 ``JT_LOG2``    10
 ``JT_STYPE``   ``STYPE_P1``
-``JT_WSTART``  region start less 1,950, plus 542, first sample of part A
+``JT_WSTART``  region start less 1,928, plus 542, first sample of part A
 ``JT_FRAC``    measured fractional offset
 ``JT_BUDGET``  ``2048 * CTL_CPS``, Q8.8 fraction dropped
 ``JT_GEN``     ``ctl_gen``
@@ -379,7 +401,7 @@ The RAMs of one instance are listed below.
 RAM                        Words x bits  Bits        Implementation
 =========================  ============  ==========  ======================
 Sample ring                4096 x 24     98,304      two 2048x39 macros
-Metric history             1024 x 16     16,384      one 2048x39 macro
+Metric history             1024 x 24     24,576      one 2048x39 macro
 Bins                       1024 x 32     32,768      one 2048x39 macro
 S1 and S2 patterns         144 x 32      4,608       one 256x32 macro
 Carrier list               384 x 10      3,840       flops
@@ -425,8 +447,9 @@ CORDIC angle and magnitude      16 steps, 30 bits      truncation          none 
 Unit phasor of the angle        10-bit angle, Q1.15    nearest             none                joint with the rows below
 Phasor sum ``F``                44 bits                exact               none needed         joint with the rows below
 Sum to the second CORDIC        27 bits                truncation          none needed         frac rms 0.0198 against 0.0198
-Metric ``mu``                   U1.15                  truncation          65,535              timing rms 19.4 against 19.0
+Metric ``mu``                   U1.15                  truncation          65,535              timing rms 19.8 against 20.0
 Metric history                  16 bits, group of 4    maximum             none                included in the timing row
+Angle at the group maximum      8 bits                 nearest             wraps               included in the timing row
 Area sum                        24 bits                exact               none needed         included in the timing row
 Area guard count                9 bits                 exact               none needed         included in the timing row
 Bin limit and scale             17 bits signed         truncation          at ``L``            joint with the rows below
@@ -493,16 +516,16 @@ Test                    Condition                                               
 ``p1_cw_used``          CW on a map carrier at signal power, AWGN 0 dB                100 of 100      100 of 100      99
 ``p1_cw_unused``        CW on an unused carrier at signal power, AWGN 0 dB            100 of 100      100 of 100      99
 ``p1_sfn_300``          0 dB echo at 300 samples, AWGN 0 dB                           98 of 100       98 of 100       95
-``p1_sfn_512``          0 dB echo at 512 samples, AWGN 0 dB                           96 of 100       96 of 100       95
+``p1_sfn_512``          0 dB echo at 512 samples, AWGN 0 dB                           98 of 100       98 of 100       95
 ``p1_sfn_300_sweep``    as ``p1_sfn_300``, four seeds                                 100 of 100      100 of 100      95
-``p1_sfn_512_sweep``    as ``p1_sfn_512``, four seeds                                 93 of 100       93 of 100       95
+``p1_sfn_512_sweep``    as ``p1_sfn_512``, four seeds                                 99 of 100       99 of 100       95
 ``p1_ctl``              restart, disable and reset in traffic, random initial state   8 of 8          not run         8
 ``p1_ctl_verilator``    the same in the Verilator build                               8 of 8          not run         8
 ``p1_noise``            noise at the signal level in place of every P1, 150 frames    0 detections    not run         0
 ``p1_tie``              ``CTL_P1LIM`` 0, so every integer candidate sums to zero      10 of 10        not run         10
 ``p1_edge_pos``         AWGN 0 dB, total offset +64.48 in every frame                 100 of 100      100 of 100      99
 ``p1_edge_neg``         AWGN 0 dB, total offset -64.48 in every frame                 100 of 100      100 of 100      99
-``p1_sfn_1024``         0 dB echo at 1,024 samples, AWGN 0 dB                         77 of 100       77 of 100       95
+``p1_sfn_1024``         0 dB echo at 1,024 samples, AWGN 0 dB                         80 of 100       79 of 100       95
 ``p1_reset_noise``      noise, random initial state, reset, restart and disable       0 detections    not run         0
 ``p1_noise_model``      float model only, noise, 25 streams of 4 million samples      not run         0 detections    0
 ``p1_agc_burst``        AWGN 0 dB, 10 frames, burst mode over half of frame 4's P1    9 of 9          9 of 9          8
@@ -512,7 +535,14 @@ Test                    Condition                                               
 in place of every P1 and passes when no detection is reported. The
 requirements give no false-alarm figure, and a detection on noise costs a
 transform and a failed decode, so the noise tests require none.
-``p1_noise_long`` (full suite) runs 2,000 frames in the same way. At a rate
+``p1_noise_long`` (full suite) runs 2,000 frames (11.6 million samples) in
+the same way. The stimulus of a noise test is built and written 200 frames at
+a time, and the testbench reads it as it sends it, into a ring of 2^20
+samples from which the transform of a job takes part A, so the run needs no
+more memory than a short one. With no P1 to decode, the testbench of a noise
+test does not wait for a decode after each frame. The run gave no detection
+in 11.6 million samples, in 9 minutes and at most 313 MB in one process
+(``make test SUITE=full TEST=p1_noise_long``). At a rate
 near 3e-8 a sample a simulation cannot show the rate itself, so
 ``p1_noise_model`` counts the detections of the float model, with the unit's
 rules, over 99.8 million samples and also reports the count with the area
@@ -523,18 +553,32 @@ frame 9 and a disable in frame 14. It passes when no detection is reported
 and the area checks of ``p1_peak_chk`` hold. The CW targets are the AWGN
 target, because the requirements give none of their own for CW.
 
-``p1_sfn_512_sweep`` misses its target and is a known issue, and
-``p1_sfn_512`` meets it by one frame. The float model gives the same counts,
-so the limit is the algorithm and not the fixed point. With part A taken at
-the region centre the sweep gave 91 of 100 (float model 90), and most losses
-were decodes below the ``CTL_P1Q`` margin half-way between the paths. The
-rest are detections whose centre lies outside the span of the paths, or none
-at all, from a split peak whose weaker part lies below half of the maximum
-(section 2.3). Lowering the region limit to half the threshold
-recovered most of these frames in the float model, but took in the
-sidelobes that a CW on a P1 carrier raises next to the peak, and
-``p1_cw_used`` and ``p1_cw_unused`` fell to about 50 of 100, so it was not
-adopted.
+The echo tests at 300 and 512 samples meet their target, and
+``p1_sfn_1024`` misses it and is a known issue. The float model gives the
+same counts within one frame, so the limit is the algorithm and not the fixed
+point. Before the wide region and the area limit of 72 thresholds the 512
+sweep gave 93 of 100. Of its seven losses, three were split peaks whose
+weaker part stayed below the region limit, so the centre lay outside the
+span of the paths, and three were split peaks that met neither the threshold
+nor the area limit of 80 thresholds, with areas of 76 to 79. In the float
+model the wide region alone recovers the first kind, and the area limit
+alone the second. The losses that remain are listed below.
+
+=====================  ==========================================================
+Test                   Frames lost
+=====================  ==========================================================
+``p1_sfn_300``         2, ``int + frac`` 0.10 and 0.12 spacings from the offset
+``p1_sfn_512``         2, a weaker part at 0.29 of the peak, and a peak of 0.04
+                       that meets neither trigger
+``p1_sfn_512_sweep``   1, decode below the ``CTL_P1Q`` margin
+``p1_sfn_1024``        20, 13 offset errors, 5 decodes below the margin, 2 wrong
+                       S1 or S2
+=====================  ==========================================================
+
+A float-model probe, not a registered test, ran a 0 dB echo at 100, 200,
+400, 600, 700, 800 and 900 samples (50 frames each, AWGN 0 dB, random echo
+phase). It found 345 of 350 frames, and 341 with the region limit alone and
+the area limit of 80. No delay lost more than 2 frames of 50.
 
 ``p1_tie`` checks that a tie in the integer search goes to the first
 candidate, -65, as section 2.5 requires. Every decode must report
@@ -556,23 +600,31 @@ first cycle after it and is left out of the count.
 9 Limitations
 =============
 
-* The timing error of the centre rule is about 19 samples rms at 0 dB SNR,
-  the same as the floating-point detector. For an echo the centre lies
-  between the paths when both parts of the split peak reach the region
-  limit, and otherwise on the stronger part.
+* The timing error of the centre rule is about 20 samples rms at 0 dB SNR
+  (``p1_awgn``), the same as the floating-point detector. For an echo the
+  centre lies between the paths when both parts of the split peak join the
+  region, and otherwise on the stronger part.
 * An echo later than about 1,900 samples falls outside the 3,072 samples
   recorded after a threshold trigger.
-* At 0 dB SNR a 0 dB echo near 512 samples gives 93 to 96 frames of 100
-  (``p1_sfn_512_sweep``, ``p1_sfn_512``), short of the 95 required in the
-  sweep.
-* A 0 dB echo at 1,024 samples (the guard of 8K 1/8 and 4K 1/4) gives 77
+* At 0 dB SNR a 0 dB echo at 512 samples gives 98 and 99 frames of 100
+  (``p1_sfn_512``, ``p1_sfn_512_sweep``). A weaker part below 7/8 of the
+  region limit is still left out, and the centre then lies on the stronger
+  part.
+* A 0 dB echo at 1,024 samples (the guard of 8K 1/8 and 4K 1/4) gives 80
   frames of 100 (``p1_sfn_1024``), short of the 95 required, and the float
-  model 77. Part A is taken on the first path when its part of the split peak
-  reaches the region limit, but the C-A product carries a copy of the A-B
-  product turned by the echo phase, so ``F`` depends on that phase, and the
-  timing of the centre spreads with the split peak. The breakdown of the lost
-  frames was not repeated after the change. No fix inside the detector is
-  known.
+  model 79. The C-A product carries a copy of the A-B product turned by the
+  echo phase, so ``F`` depends on that phase, and 13 of the 20 lost frames
+  are offset errors. The losses gather near an echo phase of one half turn,
+  where 19 of the 21 frames that the float model loses lie (0.41 to 0.74
+  turns). The mechanism was not analysed further, and no fix inside the
+  detector is known.
+* The wide region relies on the angle of ``P`` at the peak. A CW whose
+  shoulder happens to carry that angle within 1/16 turn and reaches 7/8 of
+  the region limit widens the region. ``p1_cw_used`` and ``p1_cw_unused``
+  lose no frame. A float-model probe with a CW at signal power on five map
+  carriers and three unused carriers (40 frames each, AWGN 0 dB) found 317
+  of 320 frames, against 318 with the region limit alone. No registered test
+  sweeps the CW frequency.
 * ``F`` holds only the trigger sample and the samples after it. After a late
   area trigger it can be empty, and the fraction is then zero. Float-model
   runs with a 0 dB echo at 512 samples showed this at 0 dB SNR and more often
