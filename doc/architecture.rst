@@ -473,9 +473,10 @@ sections 2.2 and 2.3). The line is about 11 dB below one 1K carrier and 4 dB
 above one 32K carrier, and the image it leaves was measured 36.5 dB below the
 signal at 2K (``t2_mer_noiseless_2k``). No loop bandwidth removes either, so
 both are measured with the pilots after the transform, where the transmitted
-values are known. The centre-carrier correction below is built. The image
-measurement at the end of this section is not, and the IQ loop of
-``bol_adc`` stays blind.
+values are known. The centre-carrier correction below is built and acts on every
+frame, acquisition frames included. The image measurement at the end
+of this section is chosen over a blind estimator but not built, and the IQ
+loop of ``bol_adc`` stays blind until it is.
 
 The centre carrier ``c = (K_total - 1) / 2`` of a symbol is received as
 ``Y_c = H_c X_c + D``. ``D`` is the part of the line that the loop removed,
@@ -529,13 +530,27 @@ for the reason given:
   data symbol can take the estimate of a P2 unloaded before the average was
   valid, and that estimate carries the line through the Wiener
   interpolation.
-* Only symbols of a bank with a non-zero ``CFG_LDATA`` are measured and
-  corrected, so the acquisition frames keep the line and are never measured.
-  ``bol_chest`` does not see the carrier word, and the average is not cleared
-  on an integer correction or pull-in of ``bol_trk``. These normally lie
-  before the first measurement. One made at lock (``ctl_cp_en`` is high in
-  LOCK) leaves the old average to decay, in 35 measurements for 40 dB with
-  ``CTL_CCSH`` 3 (channel estimator specification, section 3.12).
+* The acquisition frames are measured and corrected as well. Their P2
+  symbols leave on the L1 port and count in the P2 MER, and with the locked
+  frames alone corrected their centre carriers stayed at 20.5 dB in
+  ``t2_mer_noiseless_1k``. The DC loop is still gearing in acquisition and
+  the line moves from frame to frame, so the first measurement of every
+  acquisition frame and of the first locked frame restarts the gear of the
+  average. The P2 symbols of the frame in which windows start are
+  transformed before the CP check and the fractional step of ``bol_trk``
+  (section 5), so their centre cell carries the P1 fraction error or, after
+  a wrong integer offset, another carrier. They are measured, because at the
+  sizes where P1 leaves no integer error their measurement is far better
+  than none, and the first measurement of the next frame loads the average
+  afresh, so what they left lasts one symbol into that frame. ``bol_chest``
+  does not see the carrier word and takes that frame from the job tag, where
+  the first job of a generation carries ``JT_DISC``. The average is not
+  cleared on a later integer correction or pull-in of ``bol_trk``. One made
+  at lock (``ctl_cp_en`` is high in LOCK) leaves the old average to decay, in
+  35 measurements for 40 dB with ``CTL_CCSH`` 3 (channel estimator
+  specification, section 3.12). At 16K and 32K the frame has one P2 symbol,
+  and the frame after the one in which windows start can still precede the
+  fractional step.
 
 No inhibit is built for channels with a path beyond about ``N / (3 S)``
 samples after the window advance, and ``D`` is not measured from data cells.
@@ -543,11 +558,22 @@ On such channels ``CTL_CCEN`` must be low, because the average converges to a
 bias of up to about 1.15 ``|H_c|`` (DVB-T 2K, guard 1/4, 0 dB echo at 461
 samples).
 
-The image is to be measured on the mirror pairs of pilots ``k`` and ``2c - k``
-of the same symbol, which the data delay holds together. Their residuals against
-the channel estimate give the image coefficient, and that measurement replaces
-``E[s^2]`` as the error signal of the IQ loop of ``bol_adc``, so the
-correction itself stays in the front end.
+The image is to be measured after the transform, not by a blind estimator on
+the samples. At a zero carrier offset every second-order statistic of the
+samples that a blind loop can form contains the mirror products of the
+pilots, which are fixed from frame to frame, so no blind estimator on the
+samples is unbiased for a T2 signal. After the transform the image of
+carrier ``m`` falls on carrier ``2c - m`` when the carrier offset is zero,
+the one case in which the blind loop is biased. The error is the correlation
+``Y_k Y_(2c-k)`` over the mirror pairs of data cells of T2 data symbols,
+which the data delay holds together, normalized by their power. Their QAM
+cells are independent and ``E[X^2]`` is zero, so the correlation is zero
+exactly when the image is, and no channel estimate enters it. Pilot pairs are
+left out because their products are fixed, and P2 symbols because their L1
+cells are BPSK and repeat every frame. The measurement replaces ``E[s^2]``
+as the error signal of the IQ loop of ``bol_adc``, so the correction itself
+stays in the front end. The loop integrates its error to zero, so the scale
+of the measurement sets only the loop gain.
 
 6.5 MISO
 --------

@@ -184,7 +184,10 @@ offset plus that line. The line is about 11 dB below one 1K carrier and about
 4 dB above one 32K carrier, so no loop bandwidth gives a centre carrier
 within 40 dB of its neighbours at any size. The correction after the
 transform is built in ``bol_chest`` (architecture, section 6.4), and
-``bol_adc`` keeps the loop of this section. The residual of the loop at the
+``bol_adc`` keeps the loop of this section. Because the loop is still gearing
+during acquisition, the line it leaves moves from one frame to the next, and
+the correction restarts its gear at every acquisition frame (channel
+estimator specification, section 3.12). The residual of the loop at the
 front-end tap, and the centre carriers as they were before the correction,
 are listed below. The Fixed-Point Account (section 3.4) gives the centre
 carriers with the correction.
@@ -243,9 +246,19 @@ image of a loop that drives ``E[s^2]`` to zero 38.7 dB below the signal. The
 front-end tap of that test measured the image of the block at 36.5 dB below
 the signal, worse than the 42.8 dB of the testbench's imbalance left
 uncorrected. At a carrier offset of more than a few loop bandwidths the bias
-turns at twice the offset and averages out. Like the line at DC, the image at
-a zero offset can only be measured with the pilots after the transform
-(architecture, section 6.4).
+turns at twice the offset and averages out.
+
+Of the two ways to meet the image budget of 55 dB at a zero offset, a blind
+estimator that is unbiased for a T2 signal and a measurement after the
+transform, the second is chosen. Every second-order statistic of the samples
+that a blind loop can form, at any lag and in any band, contains the mirror
+products of the pilots, and those are the same in every frame, so no blind
+estimator on the samples is unbiased for this signal. After the transform
+the image of a carrier falls on its mirror about the centre carrier at a
+zero offset, and the mirror pairs of data cells are independent, so their
+correlation measures the image alone (architecture, section 6.4). That
+measurement is not built. The loop of this section therefore stays blind,
+and at a zero offset it leaves the image given above.
 
 2.4 AGC
 -------

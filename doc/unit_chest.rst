@@ -503,8 +503,6 @@ A symbol is measured when all of the following hold:
 * its type is P2, frame-closing or DVB-T data, so its columns come from its
   own pilots or from data observations, never from a P2 estimate formed
   before the average was valid;
-* its bank has a non-zero ``CFG_LDATA``, so the integer correction and the
-  pull-in of acquisition lie before it;
 * its ``JT_GEN`` equals ``ctl_gen``, so a symbol of the old generation
   released at a restart is never measured, and no restart falls between the
   start of its measurement and the update of the average;
@@ -574,6 +572,31 @@ and 0.25, and once ``g`` has reached ``g_max`` the average decays
 exponentially with a gain of ``2^-g_max``. A measurement whose ``e - e_A``
 lies outside -7 to 8 loads the average again.
 
+The DC loop of ``bol_adc`` is still gearing during acquisition (bol_adc ADC
+Front End, section 2.2), and the line it leaves moves from one acquisition
+frame to the next. In ``make test TEST=t2_mer_noiseless_1k`` an average that
+carried the acquisition frames into lock with a gain of ``2^-3`` left data
+carriers 419 to 433 at 29.1 dB, against 40.3 dB when the average started at
+lock. The first measurement of a frame whose previous measured symbol came
+from a bank with ``CFG_LDATA`` zero is therefore taken with a gain of
+``2^-1``, as the second measurement after a clear, and the gear continues
+from there (``g`` of 2 and a count of 2, or ``g_max`` if that is lower).
+Every acquisition frame and the first locked frame thus follow the line of
+their own frame, while the earlier frames keep some weight against the noise
+of a single measurement. Later locked frames add to the average as above.
+
+The P2 symbols of the frame in which windows start are transformed before
+the CP check and the fractional step of ``bol_trk`` (architecture, section
+6.4), so their centre cell carries the P1 fraction error or another carrier.
+They are measured and corrected like the others, but the first measurement
+of the next frame loads the average as after a clear. The first job of a
+generation carries ``JT_DISC``. When a symbol of the current generation from
+a bank with ``CFG_LDATA`` zero starts its equalization pass with ``JT_DISC``
+set, its ``JT_FRM`` is kept until ``ctl_restart``, and the symbols of such a
+bank with that frame number count as that frame. A ``JT_DISC`` set later in
+acquisition (a skipped window) moves the kept frame to the frame of that
+symbol.
+
 Every beat of the unload bus (``fo_*``, with ``fo_drop_*``) passes one
 register in ``bol_chest_centre`` before it reaches ``bol_chest_unload`` and
 ``bol_chest_ctrl``. ``ctl_restart`` and ``ctl_gen`` pass the same register on
@@ -582,11 +605,11 @@ cycles as at the port. The job's centre carrier, exponent ``e`` and enable
 are taken from its first beat, and the correction ``round(A 2^(e_A - e))``,
 saturated to 16 bits, is kept in a register from the second cycle after. At the beat ``fo_k = c`` it is
 subtracted from the real and imaginary parts as the beat enters the register.
-The subtraction acts only on banks with a non-zero ``CFG_LDATA``, so the
-symbols of acquisition keep the line. Nothing is subtracted before the first
-measurement or when ``e - e_A`` lies outside -7 to 8. The carrier ``c`` must
-lie at least three beats after the first beat of the job, which holds for
-every configuration. The line does not share the CPE of the symbol, so neither the
+The subtraction acts on every bank, so the acquisition P2 symbols leave on
+the L1 port without the line once the average holds a measurement. Nothing is
+subtracted before the first measurement or when ``e - e_A`` lies outside -7
+to 8. The carrier ``c`` must lie at least three beats after the first beat of
+the job, which holds for every configuration. The line does not share the CPE of the symbol, so neither the
 measurement nor the subtraction is turned by it.
 
 The average is not cleared when ``bol_trk`` makes an integer correction or a
@@ -742,6 +765,11 @@ Test                                Case                                       E
 ``chest_line_restart``              ``chest_line_dx3_dy4`` with a restart      -66.0 dB    -46.8 dB     18, 3.1
                                     right after the P2 symbols of a frame,
                                     the line back at another phase
+``chest_line_acq``                  three acquisition frames of four P2        -66.6 dB    -47.4 dB     12, 2.4
+                                    symbols from a bank with ``CFG_LDATA``
+                                    zero, the first flagged ``JT_DISC`` with
+                                    another line, then two frames of
+                                    ``chest_line_dx3_dy4`` from bank 1
 ==================================  =========================================  ==========  ===========  =========
 
 The CIR figure counts the jobs checked, two for every MISO symbol, and
@@ -792,6 +820,15 @@ the limit of 12 LSB of the reference computed without the line. The other
 tests run with ``CTL_CCEN`` low and are unchanged bit for bit. The
 ``chest_line`` tests are listed in the full suite, because the time of the
 continuous-integration suite is used up.
+
+``chest_line_acq`` leaves its first two frames unchecked and checks the third
+acquisition frame and both later frames. Its first frame carries a line of
+amplitude 0.5 at another phase, as a frame windowed before the CP check
+would, so the average must drop it at the second frame. The worst centre cell
+was 2 LSB. The RTL before the acquisition frames were measured failed it by
+up to 517 LSB, and a copy of ``bol_chest_centre`` made under ``/tmp`` as a
+deliberate test bug, with the load at the frame after the start frame
+removed, failed it by up to 163 LSB.
 
 ``chest_switch_dy1`` follows the configuration change of an acquisition,
 whose configuration has ``Dy`` 1. The reference must take the release rule,
