@@ -104,7 +104,6 @@ module bol_chest_centre #(
   wire       [CFG_W-1:0] ul_cfg = fo_tag[JT_BANK_LSB] ? cfg_banks[CFG_W+:CFG_W] : cfg_banks[0+:CFG_W];
   /* verilator lint_on UNUSEDSIGNAL */
   wire       [K_W15-1:0] ul_ktot = ul_cfg[CFG_KTOT_LSB+:CFG_KTOT_W];
-  wire                   ul_ldata = ul_cfg[CFG_LDATA_LSB+:CFG_LDATA_W] != {CFG_LDATA_W{1'b0}};
   reg        [K_W15-1:0] ul_centre_q;
   reg signed [EXP_W-1:0] ul_exp_q;
   reg                    ul_on_q;
@@ -119,7 +118,7 @@ module bol_chest_centre #(
     end else if (fo_valid && fo_first) begin
       ul_centre_q <= (ul_ktot - 1'b1) >> 1;
       ul_exp_q    <= fo_exp;
-      ul_on_q     <= cc_en && ul_ldata;
+      ul_on_q     <= cc_en;
     end
   end
 
@@ -262,12 +261,43 @@ module bol_chest_centre #(
   wire eq_miso = eq_cfg[CFG_MISO_LSB];
   wire [4:0] eq_turn_shift = 5'd16 - {1'b0, eq_log2n};
 
+  // ==========================================================================
+  // Frame in which windows started
+  // ==========================================================================
+  // The P2 symbols of that frame come from the ring before the CP check and
+  // the fractional step, and carry their errors into the measurement. The
+  // first job of a generation carries the discontinuity flag, and its frame
+  // is remembered so that the next frame can drop what was measured in it.
+  wire [FRM_W-1:0] eq_frame = eq_tag[JT_FRM_LSB+:FRM_W];
+  wire eq_acq = eq_cfg[CFG_LDATA_LSB+:CFG_LDATA_W] == {CFG_LDATA_W{1'b0}};
+  wire eq_own_gen = eq_tag[JT_GEN_LSB+:GEN_W] == ctl_gen;
+  wire eq_disc = eq_tag[JT_DISC_LSB];
+  reg [FRM_W-1:0] start_frame_q;
+  reg start_frame_on_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_frame_q    <= {FRM_W{1'b0}};
+      start_frame_on_q <= 1'b0;
+    end else if (ctl_restart) begin
+      start_frame_on_q <= 1'b0;
+    end else if (eq_start && eq_acq && eq_own_gen && eq_disc) begin
+      start_frame_q    <= eq_frame;
+      start_frame_on_q <= 1'b1;
+    end
+  end
+
+  wire eq_start_frame = eq_acq && (eq_disc || (start_frame_on_q && (eq_frame == start_frame_q)));
+
   reg [K_W15-1:0] pass_centre_q;
   reg [K_W15-1:0] pass_target_q;
   reg [K_W15-1:0] pass_spacing_q;
   reg [15:0] pass_unit_q;
   reg pass_miso_q;
   reg pass_measure_q;
+  reg [FRM_W-1:0] pass_frame_q;
+  reg pass_acq_q;
+  reg pass_start_q;
 
   // Last column needed, six own-class columns above the centre
   wire [K_W15-1:0] spacing_wide = {{(K_W15 - CFG_DX_W) {1'b0}}, eq_spacing};
@@ -286,6 +316,9 @@ module bol_chest_centre #(
       pass_unit_q    <= 16'd0;
       pass_miso_q    <= 1'b0;
       pass_measure_q <= 1'b0;
+      pass_frame_q   <= {FRM_W{1'b0}};
+      pass_acq_q     <= 1'b0;
+      pass_start_q   <= 1'b0;
     end else begin
       pass_centre_q  <= (eq_ktot - 1'b1) >> 1;
       pass_target_q  <= ((eq_ktot - 1'b1) >> 1) + reach;
@@ -293,8 +326,10 @@ module bol_chest_centre #(
       pass_unit_q    <= eq_miso ? (column_step << 1) : column_step;
       pass_miso_q    <= eq_miso;
       pass_measure_q <= (eq_is_p2 || (eq_stype == STYPE_FC) || (eq_stype == STYPE_TDATA))
-          && (eq_cfg[CFG_LDATA_LSB+:CFG_LDATA_W] != {CFG_LDATA_W{1'b0}})
-          && (eq_tag[JT_GEN_LSB+:GEN_W] == ctl_gen);
+          && eq_own_gen;
+      pass_frame_q   <= eq_frame;
+      pass_acq_q     <= eq_acq;
+      pass_start_q   <= eq_start_frame;
     end
   end
 
@@ -336,9 +371,7 @@ module bol_chest_centre #(
   reg live_q;
   wire update_done;
   // T2 data symbols are not measured, because their columns can take the
-  // estimate of a P2 that was unloaded before the average was valid. Nor is
-  // the acquisition bank (CFG_LDATA zero), whose symbols can precede the
-  // integer correction and the pull-in.
+  // estimate of a P2 that was unloaded before the average was valid.
   wire go = cols_ready_q && cell_ready_q && cell_pilot_q && pass_measure_q && !busy_q && cc_en;
 
   always @(posedge clk or negedge rst_n) begin
@@ -390,6 +423,11 @@ module bol_chest_centre #(
   reg signed [EXP_W-1:0] calc_exp_q;
   reg signed [15:0] calc_sub_re_q;
   reg signed [15:0] calc_sub_im_q;
+  reg calc_fresh_q;
+  reg calc_flush_q;
+  reg [FRM_W-1:0] last_frame_q;
+  reg last_acq_q;
+  reg last_start_q;
   integer index;
 
   // Window entry of an issued column. The newest column sits six own-class
@@ -443,6 +481,30 @@ module bol_chest_centre #(
       end else if (update_done) begin
         busy_q <= 1'b0;
       end
+    end
+  end
+
+  // The DC loop of the front end is still gearing in acquisition, and the
+  // line it leaves moves from frame to frame. The first measurement of every
+  // frame after an acquisition frame is therefore taken with a gain of one
+  // half, and the gear starts again from there. After the frame in which
+  // windows started it loads the average instead.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      calc_fresh_q <= 1'b0;
+      calc_flush_q <= 1'b0;
+      last_frame_q <= {FRM_W{1'b0}};
+      last_acq_q   <= 1'b0;
+      last_start_q <= 1'b0;
+    end else if (ctl_restart) begin
+      last_acq_q   <= 1'b0;
+      last_start_q <= 1'b0;
+    end else if (go) begin
+      calc_fresh_q <= last_acq_q && (pass_frame_q != last_frame_q);
+      calc_flush_q <= last_start_q && (pass_frame_q != last_frame_q);
+      last_frame_q <= pass_frame_q;
+      last_acq_q   <= pass_acq_q;
+      last_start_q <= pass_start_q;
     end
   end
 
@@ -650,6 +712,8 @@ module bol_chest_centre #(
       .cc_shift  (cc_shift),
       .meas_valid(meas_valid_q),
       .meas_live (live_q),
+      .meas_fresh(calc_fresh_q),
+      .meas_flush(calc_flush_q),
       .meas_re   (meas_re_q),
       .meas_im   (meas_im_q),
       .meas_exp  (calc_exp_q),

@@ -14,6 +14,8 @@ module bol_chest_centre_avg #(
 
     input wire                     meas_valid,
     input wire                     meas_live,
+    input wire                     meas_fresh,
+    input wire                     meas_flush,
     input wire signed [MEAS_W-1:0] meas_re,
     input wire signed [MEAS_W-1:0] meas_im,
     input wire signed [ EXP_W-1:0] meas_exp,
@@ -36,7 +38,7 @@ module bol_chest_centre_avg #(
   // ==========================================================================
   wire signed [EXP_W:0] meas_shift = meas_exp - avg_exp_q;
   wire meas_shift_ok = (meas_shift >= SH_MIN) && (meas_shift <= SH_MAX);
-  wire meas_load = !avg_have_q || !meas_shift_ok;
+  wire meas_load = !avg_have_q || !meas_shift_ok || meas_flush;
   wire signed [ACC_W-1:0] meas_re_wide = {{(ACC_W - MEAS_W - FRAC) {meas_re[MEAS_W-1]}}, meas_re, {FRAC{1'b0}}};
   wire signed [ACC_W-1:0] meas_im_wide = {{(ACC_W - MEAS_W - FRAC) {meas_im[MEAS_W-1]}}, meas_im, {FRAC{1'b0}}};
 
@@ -58,6 +60,7 @@ module bol_chest_centre_avg #(
   reg signed [ACC_W-1:0] loaded_im_q;
   reg signed [EXP_W-1:0] loaded_exp_q;
   reg aligned_load_q;
+  reg aligned_fresh_q;
   reg aligned_valid_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -68,6 +71,7 @@ module bol_chest_centre_avg #(
       loaded_im_q     <= {ACC_W{1'b0}};
       loaded_exp_q    <= {EXP_W{1'b0}};
       aligned_load_q  <= 1'b0;
+      aligned_fresh_q <= 1'b0;
       aligned_valid_q <= 1'b0;
     end else begin
       aligned_re_q    <= align(meas_re_wide, meas_shift);
@@ -76,6 +80,7 @@ module bol_chest_centre_avg #(
       loaded_im_q     <= meas_im_wide;
       loaded_exp_q    <= meas_exp;
       aligned_load_q  <= meas_load;
+      aligned_fresh_q <= meas_fresh;
       aligned_valid_q <= meas_valid;
     end
   end
@@ -87,6 +92,7 @@ module bol_chest_centre_avg #(
   reg signed [ACC_W-1:0] held_im_q;
   reg signed [EXP_W-1:0] held_exp_q;
   reg diff_load_q;
+  reg diff_fresh_q;
   reg diff_valid_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -97,6 +103,7 @@ module bol_chest_centre_avg #(
       held_im_q    <= {ACC_W{1'b0}};
       held_exp_q   <= {EXP_W{1'b0}};
       diff_load_q  <= 1'b0;
+      diff_fresh_q <= 1'b0;
       diff_valid_q <= 1'b0;
     end else begin
       diff_re_q    <= aligned_re_q - avg_re_q;
@@ -105,6 +112,7 @@ module bol_chest_centre_avg #(
       held_im_q    <= loaded_im_q;
       held_exp_q   <= loaded_exp_q;
       diff_load_q  <= aligned_load_q;
+      diff_fresh_q <= aligned_fresh_q;
       diff_valid_q <= aligned_valid_q;
     end
   end
@@ -115,7 +123,13 @@ module bol_chest_centre_avg #(
   reg signed [ACC_W-1:0] step_load_im_q;
   reg signed [EXP_W-1:0] step_exp_q;
   reg step_load_q;
+  reg step_fresh_q;
   reg step_valid_q;
+
+  // A fresh measurement is taken as the second one after a load
+  wire [3:0] fresh_shift = (cc_shift != 4'd0) ? 4'd1 : 4'd0;
+  wire [3:0] fresh_gear = (cc_shift > 4'd2) ? 4'd2 : cc_shift;
+  wire [3:0] step_shift = diff_fresh_q ? fresh_shift : avg_gear_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -125,14 +139,16 @@ module bol_chest_centre_avg #(
       step_load_im_q <= {ACC_W{1'b0}};
       step_exp_q     <= {EXP_W{1'b0}};
       step_load_q    <= 1'b0;
+      step_fresh_q   <= 1'b0;
       step_valid_q   <= 1'b0;
     end else begin
-      step_re_q      <= diff_re_q >>> avg_gear_q;
-      step_im_q      <= diff_im_q >>> avg_gear_q;
+      step_re_q      <= diff_re_q >>> step_shift;
+      step_im_q      <= diff_im_q >>> step_shift;
       step_load_re_q <= held_re_q;
       step_load_im_q <= held_im_q;
       step_exp_q     <= held_exp_q;
       step_load_q    <= diff_load_q;
+      step_fresh_q   <= diff_fresh_q;
       step_valid_q   <= diff_valid_q;
     end
   end
@@ -167,6 +183,11 @@ module bol_chest_centre_avg #(
         avg_re_q    <= step_load_re_q;
         avg_im_q    <= step_load_im_q;
         avg_exp_q   <= step_exp_q;
+      end else if (step_fresh_q) begin
+        avg_gear_q  <= fresh_gear;
+        avg_count_q <= 16'd2;
+        avg_re_q    <= avg_re_q + step_re_q;
+        avg_im_q    <= avg_im_q + step_im_q;
       end else begin
         if (avg_gear_q < cc_shift) avg_count_q <= avg_count_q + 1'b1;
         if (gear_up) avg_gear_q <= avg_gear_q + 1'b1;
