@@ -1020,7 +1020,7 @@ later is a regression, as in the CI suite.
 The unit-level tests of the full suite are ``p1_noise_long``,
 ``gi_metric_t2_frames_16k``, ``gi_metric_t2_frames_32k``, ``trk_win_miso_1k``,
 ``chest_miso_switch_dy1``, ``chest_line_dx3_dy4``, ``chest_line_miso``,
-``chest_line_restart`` and ``gi_second_p1_in_gate``. Every other unit and
+``chest_line_restart``, ``chest_line_acq`` and ``gi_second_p1_in_gate``. Every other unit and
 formal test belongs to the CI suite, apart from the 25 repeats of unit
 tests in Verilator (names ending in ``_vl`` or ``_verilator``), which
 moved to the full suite to hold the CI time on two cores. Each of their

@@ -528,7 +528,7 @@ class Reference:
         new_frame = stype == STYPE_P2 and sym == 0
         continues = (self.last is not None and not self.restart_pend and not new_frame
                      and sym == self.last + 1)
-        symbol["disc"] = 1 if self.disc_pend else 0
+        symbol["disc"] = 1 if (self.disc_pend or symbol["disc"]) else 0
         if not continues:
             for other in self.waiting:
                 other["released"] = True

@@ -90,7 +90,7 @@ class Scenario:
         if run:
             self.emit(OP_RUN, 1)
 
-    def symbol(self, stype, sym, gap=40, exp=None, push=True, cut=-1):
+    def symbol(self, stype, sym, gap=40, exp=None, push=True, cut=-1, disc=False):
         if exp is None:
             exp = int(self.rng.integers(3, 5))
         self.cpe = (self.cpe + int(self.rng.integers(-3000, 3000))) % 65536
@@ -100,6 +100,10 @@ class Scenario:
                                 stype, self.frame % 256, sym, self.time, exp, self.cpe,
                                 self.woff, self.gen, bank=self.bank, channel2=self.channel2)
         self.time += 1
+        if disc:
+            # the first job after windows start, as the window unit flags it
+            symbol["tag"] |= 1 << cm.P["JT_DISC_LSB"]
+            symbol["disc"] = 1
         cells = symbol["cells"]
         if self.line is not None:
             centre = (self.cfg["ktot"] - 1) // 2
@@ -119,8 +123,8 @@ class Scenario:
             self.ref.unload(symbol)
         return symbol
 
-    def frame_symbols(self, gap=40, skip=(), fc=None):
-        cfg = self.cfg
+    def frame_symbols(self, gap=40, skip=(), fc=None, cfg=None):
+        cfg = self.cfg if cfg is None else cfg
         fc = cfg["fc"] if fc is None else fc
         for sym in range(cfg["np2"]):
             self.symbol(cm.STYPE_P2, sym, gap)
@@ -511,6 +515,34 @@ def build(name, seed):
         sc.emit(OP_TABLE, cm.TBL_PN, 9, 1, "%08x" % pn[9])
         sc.emit(OP_TABLE, cm.TBL_PN, 9, 0, "%08x" % pn[9])
         sc.frame_symbols(gap=40)
+        sc.drain()
+        return sc, []
+    if name == "line_acq":
+        # Acquisition frames of P2 symbols alone from a bank with no data
+        # symbols, then the frame configuration from bank 1. The frame in
+        # which windows start carries another line, as a centre carrier
+        # windowed before the CP check would, and the next frame must drop
+        # what was measured in it. The line must be removed from the third
+        # acquisition frame on.
+        acq = cm.make_cfg(dx=3, dy=4, p2dx=6, np2=4, ldata=0, fc=0, wbank=1)
+        full = cm.make_cfg(dx=3, dy=4, p2dx=6, np2=4, ldata=12, fc=1, wbank=1)
+        for cfg in (acq, full):
+            cfg["wadv"] = 32
+            cfg["channel"] = {"paths": ((32, 1.0), (38, 0.3)), "drift": 0.0}
+            cfg["line"] = 0.3 * np.exp(1.0j)
+            cfg["ccsh"] = 3
+        sc = Scenario(name, acq, seed, cfg1=full)
+        sc.setup()
+        sc.line = -0.5 * np.exp(0.3j)
+        for sym in range(acq["np2"]):
+            sc.symbol(cm.STYPE_P2, sym, disc=sym == 0)
+        sc.frame += 1
+        sc.line = acq["line"]
+        sc.settle_keys.update({(sc.gen, 0), (sc.gen, 1)})
+        sc.settle_frames = (0, 1)
+        for bank in (0, 0, 1, 1):
+            sc.bank = bank
+            sc.frame_symbols(gap=40, cfg=(acq, full)[bank])
         sc.drain()
         return sc, []
     if name == "line_restart":
