@@ -698,8 +698,10 @@ must be zero. A MISO symbol must give its even-class job and then its
 odd-class job, labelled from 0 and from ``M2``, unless a restart falls
 between them. The bound checker ``chest_chk`` asserts the output handshake, the
 memory port rules, the slot count, the start of a pass, the table acknowledge,
-the CIR request and sample handshakes and an output gap of at most four cycles
-while ``ce_ready`` is high. The tests run at 1K (``K_total = 853``) with
+the CIR request and sample handshakes, an output gap of at most four cycles
+while ``ce_ready`` is high, one centre-carrier measurement at a time, and a
+reload of the centre average only on a measurement that opens a frame after
+the start frame. The tests run at 1K (``K_total = 853``) with
 ``MAX_FFT_LOG2 = 13``, a three-path channel with slow path drift, random CPE
 steps, window moves and exponents of 3 and 4.
 

@@ -264,3 +264,42 @@ bind bol_chest_eq chest_miso_chk u_chest_miso_chk (
     .out_h2_re  (out_h2_re),
     .out_h2_im  (out_h2_im)
 );
+
+// ============================================================================
+// Centre-carrier measurement across acquisition frames
+// ============================================================================
+module chest_centre_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire go,
+    input wire busy_q,
+    input wire last_acq_q,
+    input wire last_start_q,
+    input wire calc_fresh_q,
+    input wire calc_flush_q
+);
+
+  a_centre_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) go |-> !busy_q)
+  else $error("centre-carrier measurement started while one is in flight");
+
+  a_centre_start_is_acq :
+  assert property (@(posedge clk) disable iff (!rst_n) last_start_q |-> last_acq_q)
+  else $error("start frame taken from a bank with a non-zero CFG_LDATA");
+
+  a_centre_flush_is_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) calc_flush_q |-> calc_fresh_q)
+  else $error("centre average reloaded on a measurement that does not open a frame");
+
+endmodule
+
+bind bol_chest_centre chest_centre_chk u_chest_centre_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .go          (go),
+    .busy_q      (busy_q),
+    .last_acq_q  (last_acq_q),
+    .last_start_q(last_start_q),
+    .calc_fresh_q(calc_fresh_q),
+    .calc_flush_q(calc_flush_q)
+);
