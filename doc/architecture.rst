@@ -472,11 +472,12 @@ because the pilots are real and repeat every frame (bol_adc ADC Front End,
 sections 2.2 and 2.3). The line is about 11 dB below one 1K carrier and 4 dB
 above one 32K carrier, and the image it leaves was measured 36.5 dB below the
 signal at 2K (``t2_mer_noiseless_2k``). No loop bandwidth removes either, so
-both are measured with the pilots after the transform, where the transmitted
-values are known. The centre-carrier correction below is built and acts on every
-frame, acquisition frames included. The image measurement at the end
-of this section is chosen over a blind estimator but not built, and the IQ
-loop of ``bol_adc`` stays blind until it is.
+both are measured after the transform, the line against the known pilots and
+the image on the mirror pairs of data cells. The centre-carrier correction
+below is built and acts on every frame, acquisition frames included. The
+image measurement at the end of this section is chosen over a blind
+estimator but not built, and the IQ loop of ``bol_adc`` stays blind until it
+is.
 
 The centre carrier ``c = (K_total - 1) / 2`` of a symbol is received as
 ``Y_c = H_c X_c + D``. ``D`` is the part of the line that the loop removed,
@@ -538,7 +539,7 @@ for the reason given:
   acquisition frame and of the first locked frame restarts the gear of the
   average. The P2 symbols of the frame in which windows start are
   transformed before the CP check and the fractional step of ``bol_trk``
-  (section 5), so their centre cell carries the P1 fraction error or, after
+  (section 7), so their centre cell carries the P1 fraction error or, after
   a wrong integer offset, another carrier. They are measured, because at the
   sizes where P1 leaves no integer error their measurement is far better
   than none, and the first measurement of the next frame loads the average

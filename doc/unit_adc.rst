@@ -256,9 +256,15 @@ products of the pilots, and those are the same in every frame, so no blind
 estimator on the samples is unbiased for this signal. After the transform
 the image of a carrier falls on its mirror about the centre carrier at a
 zero offset, and the mirror pairs of data cells are independent, so their
-correlation measures the image alone (architecture, section 6.4). That
-measurement is not built. The loop of this section therefore stays blind,
-and at a zero offset it leaves the image given above.
+correlation measures the image alone (architecture, section 6.4). The
+cells of ``t2_mer_noiseless_2k`` at the estimator tap were analysed offline
+with a script that is not part of the project. The mirror pairs of data
+cells of the data symbols gave an image 40.5 dB below the signal, against
+38.9 dB from the front-end tap of the same run, while the mirror pairs of
+pilots gave a correlation of 0.088 of their power, set by their fixed
+products. The
+measurement after the transform is not built, so the loop of this section
+stays blind and at a zero offset leaves the image given above.
 
 2.4 AGC
 -------

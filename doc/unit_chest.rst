@@ -587,7 +587,7 @@ of a single measurement. Later locked frames add to the average as above.
 
 The P2 symbols of the frame in which windows start are transformed before
 the CP check and the fractional step of ``bol_trk`` (architecture, section
-6.4), so their centre cell carries the P1 fraction error or another carrier.
+7), so their centre cell carries the P1 fraction error or another carrier.
 They are measured and corrected like the others, but the first measurement
 of the next frame loads the average as after a clear. The first job of a
 generation carries ``JT_DISC``. When a symbol of the current generation from
