@@ -300,17 +300,27 @@ the table are 419 to 433, the data carriers within seven of the centre
 carrier 426, but the damage reaches further (section 3.4).
 
 The requirement of at least 40 dB on a noiseless, echo-free channel is met
-on data and closing symbols and not on P2. The last run reaches 45.59 dB on
-data, 46.31 dB on the closing symbols and 30.80 dB on P2, run with the command
-that ``make test TEST=t2_mer_noiseless_1k`` runs. The P2 figure holds every P2
-symbol of the run, also those of the acquisition frames, which the
-centre-carrier correction does not measure or correct (architecture, section
-6.4), and the first-frame P2 symbols of section 3.5. A P2 floor of 30.80 dB
-costs 1.01 dB of MER at 25 dB SNR against 0.2 dB allowed within the float
-receiver. With the correction ``t2_awgn_1k`` lies 0.06 dB (data) and
-1.45 dB (P2) below the float receiver, and ``t2_mer_echo_1k`` lies 2.20 dB
-(data) and 0.30 dB (P2) above it, each run with the command of its ``make
-test`` entry. No test measures that requirement at 32K.
+at 1K on every symbol type. The last run reaches 45.98 dB on data, 46.01 dB
+on the closing symbols and 42.07 dB on P2, run with the command that ``make
+test TEST=t2_mer_noiseless_1k`` runs. The P2 figure holds every P2 symbol of
+the run, also those of the acquisition frames, which the centre-carrier
+correction now measures and corrects (architecture, section 6.4), and the
+first-frame P2 symbols of section 3.5. The P2 centre carriers (32.26 dB
+against 42.76 dB on the other carriers) still fall short of their
+neighbours. The P2 symbol that opens the second frame has no measurement of
+its own frame yet and takes the one of the first frame, whose symbols were
+transformed before the fractional step, and the first frame's own symbols
+are corrected only from their second on. The symbol that opens the third
+frame lags the move of the line between frames. Computed offline from the
+dumped cells, the centre carriers of these symbols read 22.6 dB (first
+symbol of the first frame), 28.2 to 31.1 dB (its later symbols), 20.9 dB and
+29.0 dB, and those of every other P2 symbol 35.2 to 48.2 dB. A P2 floor of
+42.07 dB costs 0.08 dB of MER at 25 dB SNR against 0.2 dB allowed within the
+float receiver. With the correction in the acquisition frames ``t2_awgn_1k`` lies
+0.05 dB (data) and 0.02 dB (P2) below the float receiver, and
+``t2_mer_echo_1k`` 0.57 dB (data) and 0.16 dB (P2) below it, each run with
+the command of its ``make test`` entry. No test measures that requirement
+at 32K.
 
 =====================================  ==========  ==========  =============  ============
 Chain                                  Data        P2          Data, centre   Data, other
@@ -324,6 +334,8 @@ and AGC hold, phase gain, restart      34.20 dB    27.67 dB    17.23 dB       42
 rules
 and centre-carrier correction in       45.59 dB    30.80 dB    37.24 dB       46.06 dB
 ``bol_chest``
+and the correction in acquisition      45.98 dB    42.07 dB    38.32 dB       46.34 dB
+frames
 =====================================  ==========  ==========  =============  ============
 
 The row before the last is the run after the AGC dropout and freeze rules, the doubled
@@ -488,16 +500,17 @@ choice:
   carriers of the estimate read 20.9 dB at 1K, 28.0 dB at 2K, 29.9 dB at 4K
   and 18.6 dB at 8K on data symbols (section 3.4). With the centre-carrier
   correction of ``bol_chest`` they read 39.43 dB at 1K and 35.14 dB at 2K
-  (``t2_mer_noiseless_1k`` and ``t2_mer_noiseless_2k``). 4K and 8K were not
-  run again.
+  (``t2_mer_noiseless_1k`` and ``t2_mer_noiseless_2k``), and with the
+  correction extended to the acquisition frames 40.32 dB at 1K and 38.17 dB
+  at 2K. 4K and 8K were not run again.
 
 The fixed-point rests lie at 67.7 dB and better after the front end and at
 55.6 dB and better after the resampler, whose 12-bit output dominates, so no
 stage was widened, rounded or rescaled. The end-to-end figure stays below
 40 dB until the three stages above are corrected (architecture, section 6.4,
 and the tracking specification). With the centre-carrier correction the
-requirement is met at 1K on data and closing symbols and not on P2, and it is
-not met at 2K, 4K and 8K. 16K and 32K were not measured with the taps.
+requirement is met at 1K on every symbol type, and it is not met at 2K, 4K
+and 8K. 16K and 32K were not measured with the taps.
 
 4 P1 and GI Branches
 ====================

@@ -19,17 +19,13 @@ test's last run.
 
    * - Test
      - Reason
-   * - ``t2_mer_noiseless_1k``
-     - Noiseless MER P2 36.80 dB against 40 dB (data 46.17 dB and closing 46.06
-       dB meet it). P2 carriers 419 to 433 at 20.5 dB and the others at 42.2
-       dB, because the centre-carrier correction acts on the locked
-       configuration only and the P2 symbols of the acquisition frames keep the
-       line at DC.
    * - ``t2_mer_noiseless_2k``
-     - Noiseless MER data 34.0 dB, P2 33.5 dB, closing 34.1 dB against 40 dB.
-       The blind IQ loop converges to the signal's own improperness, and the
-       centre carriers are damaged as at 1K (carriers 845 to 859: P2 24.1 dB,
-       data 25.8 dB).
+     - Noiseless MER data 36.65 dB, P2 34.85 dB, closing 37.07 dB against 40
+       dB. The blind IQ loop converges to the signal's own improperness (image
+       at the front-end tap 38.9 dB below the signal), and the image
+       measurement after the transform that the specification chooses is not
+       built. The centre carriers 845 to 859 reach 31.6 dB (P2) and 35.2 dB
+       (data) against 34.9 and 36.7 dB on the other carriers.
    * - ``t2_mer_noiseless_4k``
      - Noiseless MER P2 27.8 dB against 40 dB (data 45.0 dB and closing 43.2 dB
        meet it). The four P2 symbols of the frame in which windows start are
@@ -119,8 +115,11 @@ test's last run.
        carry precedence, so MISO was not reached (it gave 47.3, 42.9 and 43.5
        dB on an earlier RTL). Not run since.
    * - ``t2_mer_echo_1k``
-     - 0 dB echo at 32 samples: P2 MER 0.27 dB below the float receiver (8.14
-       against 8.41 dB) against 0.2 dB, data 0.12 dB below meets it. The
+     - 0 dB echo at 32 samples: data MER 0.57 dB below the float receiver
+       (10.33 against 10.89 dB) against 0.2 dB, P2 0.16 dB below meets it.
+       The RTL before the centre-carrier correction took in the acquisition
+       frames gives -0.56 and -0.16 dB in the same command, while this row
+       gave -0.12 (data) and -0.27 dB (P2) before, on a run not repeated. The
        first-frame P2 symbols, windowed before the fractional step, lie 1.6 dB
        below the receiver. Before the midpoint window rule and the receiver's
        per-frame window the test passed only because the float receiver was 2.4
@@ -228,22 +227,23 @@ names the test that measured it.
    * - Target
      - State
    * - MER of at least 40 dB, noiseless, every size
-     - Data and closing symbols meet it at 1K (45.7 and 46.6 dB,
-       ``t2_mer_noiseless_1k``), 4K (46.2, 46.4 dB) and 8K (45.2, 45.3 dB).
-       P2 misses at 1K (35.7 dB), 4K (27.9 dB) and 8K (22.3 dB): the P2
-       symbols of the acquisition frames keep the line at DC, which the
-       centre-carrier correction removes only from the locked frames, and
-       those windowed before the fractional step keep the P1 fraction error.
-       2K misses on every type (data 34.2, P2 33.7, closing 34.6 dB), limited
-       by the image that the blind IQ loop leaves; the image measurement after
-       the transform is not built. At 32K a noiseless run delivered P2 and
+     - Met at 1K on every type (data 45.98, closing 46.01, P2 42.07 dB,
+       ``t2_mer_noiseless_1k``), with the P2 centre carriers at 32.26 dB
+       (section 4). Data and closing symbols meet it at 4K (46.2, 46.4 dB)
+       and 8K (45.2, 45.3 dB). P2 misses at 4K (27.9 dB) and 8K (22.3 dB),
+       because those windowed before the fractional step keep the P1
+       fraction error. These two sizes were run before the centre-carrier
+       correction took in the acquisition frames and were not run again.
+       2K misses on every type (data 36.65, P2 34.85, closing 37.07 dB,
+       ``t2_mer_noiseless_2k``), limited by the image that the blind IQ loop
+       leaves. The image measurement after the transform is not built. At 32K a noiseless run delivered P2 and
        data cells after the fix of the guard decision but did not finish, and
        16K was not run. DVB-T 2K reaches 41.5 dB (``dvbt_mer_noiseless_2k``).
        MISO misses at 1K (``miso_noiseless_1k``).
    * - MER within 0.2 dB of the float receiver at 25 dB SNR with a 0 dB echo
        in the guard
-     - Data meets it at 1K on a 32-sample echo (-0.12 dB) and P2 misses
-       (-0.27 dB, ``t2_mer_echo_1k``), against a float receiver that now
+     - Data misses it at 1K on a 32-sample echo (-0.57 dB) and P2 meets it
+       (-0.16 dB, ``t2_mer_echo_1k``), against a float receiver that now
        places every frame's window from that frame's paths. Just inside the
        guard the block locks, with P2 and data 0.51 and 0.27 dB below the
        float receiver (``echo_inside_guard_1k``). A 0 dB pre-echo passes
@@ -368,8 +368,20 @@ Front end and acquisition:
 * At a zero carrier offset the blind DC and IQ loops converge to the
   signal's own line at DC and its own improperness (image 36.5 dB below the
   signal at 2K). No loop bandwidth removes either. The centre-carrier
-  correction after the transform removes the line from the locked frames
-  only, so the P2 symbols of the acquisition frames keep it.
+  correction after the transform removes the line from every frame, but the
+  image measurement after the transform that the specification chooses is
+  not built, so the image stays.
+* The centre carriers of acquisition P2 symbols still fall short of their
+  neighbours: 32.26 dB against 42.76 dB on P2 in ``t2_mer_noiseless_1k``,
+  where P2 as a whole reaches 42.07 dB. The first symbol of the frame in
+  which windows start has no measurement, its later symbols are corrected
+  from measurements made before the fractional step, and the first symbol of
+  the next frame takes those measurements before its own frame gives one.
+  After a wrong P1 integer offset the measurements of the start frame are
+  taken on another carrier and the first P2 symbol of the next frame is
+  corrected with them. No test sends such an offset. At 16K and 32K, with
+  one P2 symbol a frame, the frame after the start frame can still precede
+  the fractional step, and no test of those sizes was run on this change.
 * The centre-carrier measurement is biased when paths lie more than about
   ``N / (3 S)`` samples after the window advance, fully in DVB-T, whose pilot
   sign at the centre carrier is fixed. Firmware must then leave ``CTL_CCEN``
