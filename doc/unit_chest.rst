@@ -575,9 +575,9 @@ lies outside -7 to 8 loads the average again.
 The DC loop of ``bol_adc`` is still gearing during acquisition (bol_adc ADC
 Front End, section 2.2), and the line it leaves moves from one acquisition
 frame to the next. In ``make test TEST=t2_mer_noiseless_1k`` an average that
-carried the acquisition frames into lock with a gain of ``2^-3`` left data
-carriers 419 to 433 at 29.1 dB, against 40.3 dB when the average started at
-lock. The first measurement of a frame whose previous measured symbol came
+carried the acquisition frames into lock with a gain of ``2^-4`` (``CTL_CCSH``
+4) left data carriers 419 to 433 at 29.1 dB, against 40.3 dB when the average
+started at lock. The first measurement of a frame whose previous measured symbol came
 from a bank with ``CFG_LDATA`` zero is therefore taken with a gain of
 ``2^-1``, as the second measurement after a clear, and the gear continues
 from there (``g`` of 2 and a count of 2, or ``g_max`` if that is lower).
