@@ -87,8 +87,12 @@ test's last run.
      - 0 dB echo at half the 1/8 guard: data MER 10.13 dB, 0.37 dB below the
        float receiver (10.50 dB) against 0.2 dB.
    * - ``miso_noiseless_1k``
-     - Noiseless MISO MER P2 36.7 dB, data 29.5 dB, closing 39.2 dB against 40
-       dB. The acquisition window places the first path 59 samples in, not
+     - Noiseless MISO MER P2 38.75 dB against 40 dB, with data 42.31 dB and
+       closing 43.61 dB meeting it, in the run made after the centre-carrier
+       correction took in the acquisition frames (first-frame P2 32.95 dB).
+       An earlier run gave P2 36.7 dB, data 29.5 dB and closing 39.2 dB, for
+       the reason below, and which change moved the data figure was not
+       looked into. The acquisition window places the first path 59 samples in, not
        CTL_WADV (32), so data symbols 8 to 11 of the first frame of the data
        bank, unloaded before the first window move, get H1 6.6 % low from the
        narrow MISO bank (gain 1.06 to 1.07, MER 20 to 21.5 dB) and acquisition
