@@ -27,11 +27,20 @@ test's last run.
        built. The centre carriers 845 to 859 reach 31.6 dB (P2) and 35.2 dB
        (data) against 34.9 and 36.7 dB on the other carriers.
    * - ``t2_mer_noiseless_4k``
-     - Noiseless MER P2 27.8 dB against 40 dB (data 45.0 dB and closing 43.2 dB
-       meet it). The four P2 symbols of the frame in which windows start are
-       issued from the ring before the CP check and the fractional step and
-       keep the P1 fraction error (20.8 to 21.1 dB), every later P2 symbol
-       reaches 40.7 dB or better.
+     - Noiseless MER P2 31.22 dB against 40 dB (data 43.29 dB and closing
+       42.68 dB meet it), first-frame P2 24.56 dB. The centre carriers 1697 to
+       1711 reach 25.3 dB (P2) and 28.1 dB (closing) against 31.3 and 43.3 dB
+       on the other carriers. The RTL before the centre-carrier correction
+       took in the acquisition frames gives 31.22, 43.30 and 42.59 dB in the
+       same command, with its P2 centre carriers at 24.8 dB. An earlier run
+       gave P2 27.8 dB, data 45.0 dB and closing 43.2 dB, with every P2 symbol
+       after the first frame at 40.7 dB or better. The four P2 symbols of the
+       frame in which windows start are issued from the ring before the CP
+       check and the fractional step and keep the P1 fraction error (20.8 to
+       21.1 dB). Computed offline from the dumped cells of the run with the
+       change, the centre carriers of the later P2 symbols read 21.9 to 40.4
+       dB, lowest on the first P2 symbol of each frame, as the line moves
+       between frames while the DC loop gears.
    * - ``t2_mer_noiseless_8k``
      - Noiseless MER P2 22.3 dB against 40 dB (data 41.6 dB and closing 42.3 dB
        meet it). The two P2 symbols of the frame in which windows start keep
