@@ -70,7 +70,7 @@ formal:
 	python3 dv/formal/run.py
 
 coverage: tables
-	python3 dv/coverage.py
+	python3 dv/coverage.py $(if $(JOBS),--jobs $(JOBS))
 
 mutants-draw:
 	python3 dv/mutants/draw.py

@@ -5,8 +5,14 @@
 """Runs every registered test built with coverage, merges the data and
 reports line and branch coverage of the files under rtl/ (the PDK macro
 models excluded). Lines listed in dv/coverage_exclusions.txt, each with its
-reason, are left out of both counts. The run fails below 90 % of either, and
-when no coverage data was written.
+reason, are left out of both counts. The run fails below 90 % of either,
+when no coverage data was written, and when a test failed in the coverage
+build other than one listed in dv/known_issues.txt.
+
+The formal proofs run no simulation and the mutant rows simulate mutated
+copies of the RTL, so neither is part of the run. Tests run in parallel on
+as many jobs as the processors the script may use (its CPU affinity, so
+taskset limits it), or on --jobs.
 """
 import argparse
 import collections
@@ -18,6 +24,14 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 OUT = os.path.join(ROOT, "build", "coverage")
 TARGET = 90.0
+SKIPPED = ("formal_*", "mutant_*")
+
+
+def default_jobs():
+    try:
+        return max(1, len(os.sched_getaffinity(0)))
+    except AttributeError:
+        return max(1, os.cpu_count() or 1)
 
 
 def load_exclusions():
@@ -62,15 +76,20 @@ def parse_info(path, excluded):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--test", default="*")
+    parser.add_argument("--jobs", type=int, default=default_jobs())
     parser.add_argument("--no-run", action="store_true", help="merge existing data only")
     args = parser.parse_args()
     data_dir = os.path.join(OUT, "dat")
+    run_failed = False
     if not args.no_run:
         subprocess.run(["rm", "-rf", data_dir])
         os.makedirs(data_dir)
         env = dict(os.environ, SIM_COVERAGE="1", COVERAGE_DIR=data_dir)
-        subprocess.run([sys.executable, os.path.join(ROOT, "dv/run_tests.py"), "--test",
-                        args.test], env=env, cwd=ROOT)
+        command = [sys.executable, os.path.join(ROOT, "dv/run_tests.py"), "--test", args.test,
+                   "--jobs", str(args.jobs)]
+        for pattern in SKIPPED:
+            command += ["--skip", pattern]
+        run_failed = subprocess.run(command, env=env, cwd=ROOT).returncode != 0
     files = sorted(glob.glob(os.path.join(data_dir, "*.dat")))
     if not files:
         print("coverage: no coverage data was written")
@@ -93,7 +112,27 @@ def main():
         print(f"{name:44s} {line_hit:5d}/{line_total:<6d} {branch_hit:5d}/{branch_total:<6d}")
     line_pct = 100.0 * hit_lines / max(total_lines, 1)
     branch_pct = 100.0 * hit_branches / max(total_branches, 1)
+
+    # totals of each unit, the folder under rtl/
+    units = collections.defaultdict(lambda: [0, 0, 0, 0])
+    for name in set(lines) | set(branches):
+        parts = name.split("/")
+        unit = parts[1] if len(parts) > 2 else "top"
+        units[unit][0] += sum(1 for c in lines[name].values() if c > 0)
+        units[unit][1] += len(lines[name])
+        units[unit][2] += sum(1 for c in branches[name].values() if c > 0)
+        units[unit][3] += len(branches[name])
+    print()
+    print(f"{'unit':12s} {'lines':>18s} {'branches':>18s}")
+    for unit in sorted(units):
+        line_hit, line_total, branch_hit, branch_total = units[unit]
+        print(f"FIGURE coverage unit {unit:8s} lines {100.0 * line_hit / max(line_total, 1):5.1f} % "
+              f"({line_hit}/{line_total}) branches "
+              f"{100.0 * branch_hit / max(branch_total, 1):5.1f} % ({branch_hit}/{branch_total})")
     print(f"FIGURE coverage lines {line_pct:.1f} % branches {branch_pct:.1f} % (target {TARGET:.0f})")
+    if run_failed:
+        print("coverage: tests failed in the coverage build, so the figures are incomplete")
+        return 1
     return 0 if line_pct >= TARGET and branch_pct >= TARGET else 1
 
 

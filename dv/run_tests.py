@@ -178,12 +178,15 @@ def run_one(test, log_dir):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--test", default="*", help="glob of test names")
+    parser.add_argument("--skip", action="append", default=[],
+                        help="glob of test names left out, may be repeated")
     parser.add_argument("--jobs", type=int, default=default_jobs())
     parser.add_argument("--suite", choices=["ci", "full"], default="ci")
     parser.add_argument("--list", action="store_true")
     args = parser.parse_args()
 
-    tests = [t for t in load_tests(args.suite) if fnmatch.fnmatch(t[0], args.test)]
+    tests = [t for t in load_tests(args.suite) if fnmatch.fnmatch(t[0], args.test)
+             and not any(fnmatch.fnmatch(t[0], skip) for skip in args.skip)]
     known = load_known()
     log_dir = os.path.join(ROOT, "build", "tests")
     durations_path = os.path.join(log_dir, "durations.json")
