@@ -32,7 +32,7 @@ package bol_tb_pkg;
   // CSI field of a cell, IEEE 754 binary16 with the sign bit zero
   function automatic real csi_value(logic [15:0] word);
     if (word[14:10] == 5'd0) return real'(word[9:0]) * 2.0 ** (-24);
-    return (1.0 + real'(word[9:0]) / 1024.0) * 2.0 ** (int'(word[14:10]) - 15);
+    return (1.0 + real'(word[9:0]) / 1024.0) * 2.0 ** real'(int'(word[14:10]) - 15);
   endfunction
 
   // Copies of the L1 bits that the data cells of P2 symbol 0 hold. A MISO P2
