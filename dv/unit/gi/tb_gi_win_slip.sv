@@ -21,6 +21,7 @@ module tb_gi_win_slip;
   localparam STEP_CYC = 5;
   localparam FEFLEN = 5000;
   localparam WATCHDOG = 6_000_000;
+  localparam [3:0] S2_1K = 4'b0110;
 
   `include "dv/unit/gi/tb_gi_common.svh"
 
@@ -32,6 +33,7 @@ module tb_gi_win_slip;
   reg p1_det_valid = 0, p1_dec_valid = 0, p1_dec_ok = 0, p1_dec_fef = 0;
   reg found_valid = 0;
   reg [31:0] p1_det_sidx = 0, p1_dec_sidx = 0;
+  reg [3:0] p1_dec_s2 = S2_1K;
   wire            job_valid;
   wire [JT_W-1:0] job_tag;
   wire            p1_slip;
@@ -56,7 +58,7 @@ module tb_gi_win_slip;
       .p1_det_sidx  (p1_det_sidx),
       .p1_dec_valid (p1_dec_valid),
       .p1_dec_ok    (p1_dec_ok),
-      .p1_dec_s2    (4'b0110),
+      .p1_dec_s2    (p1_dec_s2),
       .p1_dec_fef   (p1_dec_fef),
       .p1_dec_sidx  (p1_dec_sidx),
       .found_valid  (found_valid),
@@ -84,16 +86,7 @@ module tb_gi_win_slip;
       .sp_ok        ()
   );
 
-  // sample index, one step every few cycles
-  integer step = 0;
-  always @(posedge clk) begin
-    if (step == STEP_CYC - 1) begin
-      step <= 0;
-      widx <= widx + 1;
-    end else begin
-      step <= step + 1;
-    end
-  end
+  `include "dv/unit/gi/tb_gi_win_common.svh"
 
   integer n_slip = 0;
   integer n_jobs = 0;
@@ -102,39 +95,12 @@ module tb_gi_win_slip;
     if (rst_n && job_valid) n_jobs = n_jobs + 1;
   end
 
-  task automatic wait_widx(input [31:0] target);
-    while ($signed(widx - target) < 0) @(posedge clk);
-    #0.1;
-  endtask
-
-  task automatic pulse_det(input [31:0] sidx);
-    @(posedge clk);
-    #0.1;
-    p1_det_sidx  = sidx;
-    p1_det_valid = 1'b1;
-    @(posedge clk);
-    #0.1;
-    p1_det_valid = 1'b0;
-  endtask
-
-  task automatic pulse_dec(input [31:0] sidx, input bit ok, input bit fef);
-    @(posedge clk);
-    #0.1;
-    p1_dec_sidx  = sidx;
-    p1_dec_ok    = ok;
-    p1_dec_fef   = fef;
-    p1_dec_valid = 1'b1;
-    @(posedge clk);
-    #0.1;
-    p1_dec_valid = 1'b0;
-  endtask
-
   // a P1 at p, detected and decoded with the latencies of a single path
   task automatic p1_at(input [31:0] p, input bit ok = 1'b1, input bit fef = 1'b0);
     wait_widx(p + DET_LAT);
-    pulse_det(p);
+    detect(p);
     wait_widx(p + DEC_LAT);
-    pulse_dec(p, ok, fef);
+    decode(p, ok, fef, S2_1K);
   endtask
 
   task automatic restart();
