@@ -6,7 +6,8 @@
 reports line and branch coverage of the files under rtl/ (the PDK macro
 models excluded). Lines listed in dv/coverage_exclusions.txt, each with its
 reason, are left out of both counts. The run fails below 90 % of either,
-when no coverage data was written, and when a test failed in the coverage
+when no coverage data was written, when a file of rtl/bol_demod.f was not
+compiled by any test of the run, and when a test failed in the coverage
 build other than one listed in dv/known_issues.txt.
 
 The formal proofs run no simulation and the mutant rows simulate mutated
@@ -47,6 +48,23 @@ def load_exclusions():
                         sys.exit(f"coverage exclusion without a reason: {line}")
                     excluded[where.strip()] = reason.strip()
     return excluded
+
+
+def design_files(path):
+    """RTL files of the design's file list, the macro models left out."""
+    files = []
+    with open(os.path.join(ROOT, path)) as handle:
+        words = handle.read().split()
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word in ("-f", "-F"):
+            files += design_files(words[index + 1])
+            index += 1
+        elif not word.startswith(("-", "+", "//")):
+            files.append(os.path.relpath(os.path.realpath(os.path.join(ROOT, word)), ROOT))
+        index += 1
+    return [name for name in files if not name.startswith("rtl/macros/")]
 
 
 def parse_info(path, excluded):
@@ -110,6 +128,10 @@ def main():
         total_branches += branch_total
         hit_branches += branch_hit
         print(f"{name:44s} {line_hit:5d}/{line_total:<6d} {branch_hit:5d}/{branch_total:<6d}")
+    # a design file that no test instrumented has no counts to add
+    unmeasured = sorted(set(design_files("rtl/bol_demod.f")) - set(lines) - set(branches))
+    for name in unmeasured:
+        print(f"{name:44s} not measured, no test of the run compiled it")
     line_pct = 100.0 * hit_lines / max(total_lines, 1)
     branch_pct = 100.0 * hit_branches / max(total_branches, 1)
 
@@ -130,8 +152,11 @@ def main():
               f"({line_hit}/{line_total}) branches "
               f"{100.0 * branch_hit / max(branch_total, 1):5.1f} % ({branch_hit}/{branch_total})")
     print(f"FIGURE coverage lines {line_pct:.1f} % branches {branch_pct:.1f} % (target {TARGET:.0f})")
+    if unmeasured:
+        print(f"coverage: {len(unmeasured)} design files not measured, so the figures are incomplete")
     if run_failed:
         print("coverage: tests failed in the coverage build, so the figures are incomplete")
+    if unmeasured or run_failed:
         return 1
     return 0 if line_pct >= TARGET and branch_pct >= TARGET else 1
 
