@@ -95,17 +95,22 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--test", default="*")
     parser.add_argument("--jobs", type=int, default=default_jobs())
+    parser.add_argument("--skip", action="append", default=[],
+                        help="glob of test names left out, may be repeated")
+    parser.add_argument("--keep", action="store_true",
+                        help="add to the data of earlier runs instead of clearing it")
     parser.add_argument("--no-run", action="store_true", help="merge existing data only")
     args = parser.parse_args()
     data_dir = os.path.join(OUT, "dat")
     run_failed = False
     if not args.no_run:
-        subprocess.run(["rm", "-rf", data_dir])
-        os.makedirs(data_dir)
+        if not args.keep:
+            subprocess.run(["rm", "-rf", data_dir])
+        os.makedirs(data_dir, exist_ok=True)
         env = dict(os.environ, SIM_COVERAGE="1", COVERAGE_DIR=data_dir)
         command = [sys.executable, os.path.join(ROOT, "dv/run_tests.py"), "--test", args.test,
                    "--jobs", str(args.jobs)]
-        for pattern in SKIPPED:
+        for pattern in SKIPPED + tuple(args.skip):
             command += ["--skip", pattern]
         run_failed = subprocess.run(command, env=env, cwd=ROOT).returncode != 0
     files = sorted(glob.glob(os.path.join(data_dir, "*.dat")))
