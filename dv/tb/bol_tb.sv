@@ -732,6 +732,31 @@ module bol_tb;
   bol_tb_cfg fw_cfg   [NCH];
   bit        fw_dvbt  [NCH];
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  // Acquisition states of channel 0 are sampled at each change of state, so
+  // that a transition bin spans the two states whatever their length.
+  wire [3:0] acq_state = dut.g_ch[0].u_ctl.state_q;
+  reg  [3:0] acq_state_q = 4'd0;
+
+  covergroup cg_acq;
+    coverpoint acq_state {
+      bins state[]     = {[0:10]};
+      bins t2_entry    = (2 => 3);
+      bins dvbt_entry  = (2 => 6);
+      bins lock        = (9 => 10);
+      bins loss        = (10 => 1);
+      bins acq_restart = ([3:9] => 1);
+    }
+  endgroup
+  cg_acq acq_cover = new();
+
+  always @(posedge clk) begin
+    acq_state_q <= acq_state;
+    if (rst_n && (acq_state != acq_state_q)) acq_cover.sample();
+  end
+
   `include "bol_tb_cap.svh"
   `include "bol_tb_fw.svh"
   `include "bol_tb_fw_dvbt.svh"

@@ -948,6 +948,11 @@
                  frames_needed + 1);
       end
     end
+    $display("FIGURE %s cover acquisition states and steps of ch0 %0.1f %%", test_name,
+             acq_cover.get_coverage());
+    for (int c = 0; c < active_ch; c++)
+      $display("FIGURE %s ch%0d cover tag fields %0.1f %% on the cell port, %0.1f %% on the L1 port",
+               test_name, c, sb_cell[c].tag_cover(), sb_l1[c].tag_cover());
     $display("FIGURE %s core cycles %0d (%0.3f ms)", test_name, cycle, cycle * 2.5e-6);
     for (int c = 0; c < active_ch; c++) begin
       $fclose(fd_adc[c]);

@@ -106,7 +106,23 @@ package bol_tb_sb_pkg;
     bit        cur_acq;
     int        acq_unusable;
 
+    // tag fields of the first beat of each symbol
+    covergroup cg_tags with function sample(bit [2:0] stype, bit disc, bit miso, bit acq);
+      option.per_instance = 1;
+      coverpoint stype {
+        bins p2    = {STYPE_P2};
+        bins data  = {STYPE_DATA};
+        bins fc    = {STYPE_FC};
+        bins tdata = {STYPE_TDATA};
+      }
+      coverpoint disc;
+      coverpoint miso;
+      coverpoint acq;
+      type_disc: cross stype, disc;
+    endgroup
+
     function new(string name_in, int channel_in, bol_tb_tx tx_in);
+      cg_tags = new();
       name = name_in;
       channel = channel_in;
       tx = tx_in;
@@ -162,6 +178,7 @@ package bol_tb_sb_pkg;
         cur_disc  = user[OU_DISC_LSB];
         cur_miso  = user[OU_MISO_LSB];
         cur_acq   = in_acq;
+        cg_tags.sample(stype[2:0], user[OU_DISC_LSB], user[OU_MISO_LSB], in_acq);
       end
       if (user[OU_MISO_LSB] != cur_miso) miso_mixed++;
       cur_cells.push_back(c);
@@ -528,6 +545,10 @@ package bol_tb_sb_pkg;
       cur_flags.delete();
       cur_last.delete();
       cur_cidx.delete();
+    endfunction
+
+    function real tag_cover();
+      return cg_tags.get_inst_coverage();
     endfunction
 
     function real mer_db(int stype);
