@@ -131,10 +131,7 @@
   // the offset in force a few cycles before the request rose
   integer rise_cyc;
   reg     job_valid_q = 1'b0;
-  always @(posedge clk) begin
-    job_valid_q <= job_valid;
-    if (job_valid && !job_valid_q) rise_cyc = cycle;
-  end
+  always @(posedge clk) job_valid_q <= job_valid;
 
   function automatic bit offset_ok(input integer woff);
     integer i;
@@ -145,8 +142,11 @@
     end
   endfunction
 
+  // The rise cycle is taken in the checker's own process, because a second
+  // process at the same edge may run after the check in some simulators.
   integer woff, k0;
   always @(posedge clk) begin
+    if (job_valid && !job_valid_q) rise_cyc = cycle;
     if (rst_n && job_valid && job_ready) begin
       woff = $signed(job_tag[JT_WOFF_LSB+:WOFF_W]);
       if (n_got >= n_exp) begin
