@@ -69,7 +69,6 @@ def design_files(path):
 
 def parse_info(path, excluded):
     lines = collections.defaultdict(dict)
-    branches = collections.defaultdict(dict)
     current = None
     with open(path) as handle:
         for raw in handle:
@@ -82,13 +81,37 @@ def parse_info(path, excluded):
                 number, count = raw[3:].split(",")[:2]
                 if f"{current}:{number}" not in excluded:
                     lines[current][number] = max(lines[current].get(number, 0), int(count))
-            elif current and raw.startswith("BRDA:"):
-                number, block, branch, count = raw[5:].split(",")
-                if f"{current}:{number}" not in excluded:
-                    key = (number, block, branch)
-                    hits = 0 if count == "-" else int(count)
-                    branches[current][key] = max(branches[current].get(key, 0), hits)
-    return lines, branches
+    return lines
+
+
+def parse_branches(files, excluded):
+    """Branch arms from the raw data, one per source place whatever the
+    instance or testbench that held it.
+
+    The merged info file numbers no arm, so the arms of one line from
+    several testbenches cannot be told apart there. Each point of the data
+    files is a quoted list of fields, each led by byte 1 and its letter or
+    name and byte 2 (f file, l line, n column, t type, o arm, h instance),
+    followed by its count.
+    """
+    branches = collections.defaultdict(dict)
+    for path in files:
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            for raw in handle:
+                if not raw.startswith("C '"):
+                    continue
+                body, _, count = raw.rstrip("\n").rpartition("' ")
+                fields = dict(item.split("\x02", 1) for item in body[3:].split("\x01") if item)
+                if fields.get("t") != "branch":
+                    continue
+                name = os.path.relpath(os.path.realpath(os.path.join(ROOT, fields["f"])), ROOT)
+                if not name.startswith("rtl/") or name.startswith("rtl/macros/"):
+                    continue
+                if f"{name}:{fields['l']}" in excluded:
+                    continue
+                key = (int(fields["l"]), int(fields.get("n", 0)), fields.get("o", ""))
+                branches[name][key] = max(branches[name].get(key, 0), int(count))
+    return branches
 
 
 def main():
@@ -120,7 +143,9 @@ def main():
     info = os.path.join(OUT, "merged.info")
     subprocess.run(["verilator_coverage", "--write-info", info] + files, check=True,
                    stdout=subprocess.DEVNULL)
-    lines, branches = parse_info(info, load_exclusions())
+    excluded = load_exclusions()
+    lines = parse_info(info, excluded)
+    branches = parse_branches(files, excluded)
     total_lines = hit_lines = total_branches = hit_branches = 0
     print(f"{'file':44s} {'lines':>12s} {'branches':>12s}")
     for name in sorted(set(lines) | set(branches)):
