@@ -158,10 +158,11 @@ def main():
         total_branches += branch_total
         hit_branches += branch_hit
         print(f"{name:44s} {line_hit:5d}/{line_total:<6d} {branch_hit:5d}/{branch_total:<6d}")
-    # a design file that no test instrumented has no counts to add
+    # A design file with no point was not compiled by the run, or holds no
+    # statement that the simulator counts (a file of instances alone).
     unmeasured = sorted(set(design_files("rtl/bol_demod.f")) - set(lines) - set(branches))
     for name in unmeasured:
-        print(f"{name:44s} not measured, no test of the run compiled it")
+        print(f"{name:44s} not measured, no coverage point from the run")
     line_pct = 100.0 * hit_lines / max(total_lines, 1)
     branch_pct = 100.0 * hit_branches / max(total_branches, 1)
 
