@@ -292,8 +292,16 @@ names the test that measured it.
        about 47 minutes estimated on two cores against the 60-minute limit,
        not measured (section 5).
    * - Coverage of 90 % of lines and branches
-     - ``make coverage`` exists; it has not been run over the whole suite,
-       and it is not in CI because of its run time.
+     - Not measured over the CI suite. Partial runs of ``make coverage``
+       (``dv/coverage.py``) on the RTL of commit ee8cccf gave 97.4 % of lines
+       and 93.7 % of branches over the files that their tests compiled
+       (verification plan, section 6.9). No top-level, CSR or transform test
+       gave data, so the top level, ``bol_csr`` and ``bol_fft`` were not
+       measured, and the ``p1``, ``adc``, ``trk``, ``eq`` and ``chest`` lists
+       ran in part. ``eq`` (84.4 %) and ``chest`` (89.6 %) were below 90 % of
+       branches because the tests that drive the missing arms did not run,
+       and the RAM wrapper (87.5 %) because no access passed its depth. The
+       run is not in CI because of its run time.
    * - Mutants
      - 30 rows. Every row but the waived M01 was run alone on this release
        against the test that the table names, or by its proof
@@ -339,7 +347,9 @@ The following are not built:
   ``bol_csr_cap_cir`` still takes one job, which is the odd-class job when
   the capture is armed between the two, and offset 0x014 is not decoded.
 * Erasure or a notch of the carriers next to a CW tone.
-* Cover points of a test plan (covergroups).
+* Cover points of a test plan (covergroups), beyond the two covergroups of
+  the top-level testbench for the acquisition states and the cell tags
+  (verification plan, section 6.9), which no test checks against a goal.
 
 The following are built but not tested at the top level: the post-FFT table
 window in acquisition beyond ``blind_size_1k``, a second P1 of another size
@@ -676,6 +686,17 @@ Verification:
   ``dv/run_tests.py`` without it, the first fails as it should, but the
   Verilator variant passes on lists that were never read, because its
   unread memory reads as zero rather than X and the check looks for X.
+* The coverage build (``SIM_COVERAGE=1``) turns every simulation into a
+  Verilator build, compiled again for each test. On the loaded machine the
+  builds of ``tb_csr`` and ``bol_tb`` and the P1 and scheduler runs passed
+  their wall-clock limits, so ``make coverage`` cannot cover the CI suite in
+  one run there. The random-initial-state tests run in it from Verilator's
+  random start values, not from the default simulator's random state.
+* ``t2_acq_1k_verilator`` of the full suite builds the top-level testbench in
+  Verilator, which stopped with an internal error on the CSI decode of the
+  testbench package until commit 638e0b2 (the error was reproduced on that
+  function alone, without coverage options). The test has not been run
+  since the change.
 
 5 Continuous Integration
 ========================

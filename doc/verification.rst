@@ -1802,6 +1802,140 @@ Test                           Result  Figures                                  
                                        section 1)
 =============================  ======  ==============================================================  =========
 
+6.9 Line and branch coverage
+----------------------------
+
+Line and branch coverage is measured by ``make coverage`` (``dv/coverage.py``).
+Every simulation of the selected tests is built in Verilator with line
+coverage, the data of all runs are merged, and the lines and branches of the
+design files are counted. The formal proofs simulate nothing and the mutant
+rows simulate mutated copies, so both are left out. A file of
+``rtl/bol_demod.f`` that no test of the run compiled is named and fails the
+run. Lines listed in ``dv/coverage_exclusions.txt``, each with its reason,
+are left out of both counts. The script takes ``--jobs`` (``make coverage
+JOBS=N``), ``--test``, ``--skip``, ``--keep``, which adds to the data of an
+earlier run, and ``--no-run``, which only merges.
+
+The coverage run of this release did not cover the CI suite, so the figures
+below are partial and do not show the 90 % target met. Every run measured the
+RTL of commit ee8cccf, which no later commit of the branch changed. The runs
+were made on the shared machine, three tests at a time, and are listed below.
+
+====  ==================================================  =======  ===============================================
+Run   Command                                             Commit   Tests
+====  ==================================================  =======  ===============================================
+1     ``make coverage JOBS=3``                            07e706b  the CI suite, stopped after 34 tests (below)
+2     ``python3 dv/coverage.py --keep --jobs 3 --test     9c90cfe  every test of the ``ctl``, ``csr``, ``cell``,
+      G``, one run per group G                                     ``rsmp`` and ``gi`` lists
+3     ``python3 dv/coverage.py --keep --jobs 3`` with     9c90cfe  the ``trk``, ``eq``, ``fft`` and ``chest``
+      every other list skipped                                     lists, stopped after 11 of 87 tests
+4     ``python3 dv/coverage.py --keep --jobs 3 --test     8f407ad  ``gi_win``, ``gi_win_fef`` and
+      'gi_win*' --skip gi_win_slip --skip gi_win_p1``              ``gi_win_random_init`` again (below)
+5     ``python3 dv/coverage.py --keep --jobs 3 --test     8f407ad  the eleven ``trk`` tests at 1K
+      'trk_*' --skip '*32k*' --skip '*8k*'``
+====  ==================================================  =======  ===============================================
+
+The figures were merged by ``python3 dv/coverage.py --no-run`` at commit
+5daa1be, which counts each branch arm once per place in the source.
+Runs 4 and 5 used the unit testbenches of commit 8f407ad.
+
+Run 1 was stopped because its order, longest first, gave the P1 sweeps most
+of the time. Every top-level test of run 1 failed at its build, because
+Verilator 5.052 stopped with an internal error on the CSI decode of the
+testbench package, which raised a real to an integer power. Commit 638e0b2
+rewrote it with a real exponent (the same value for all 32,768 words in the
+default simulator), after which the build of ``bol_tb`` with coverage passes
+elaboration. Its C++ build did not finish in 20 minutes on the loaded
+machine, so no top-level test was run with coverage. Of the ADC and P1 tests,
+run 1 completed ``adc_agc_track``, ``adc_dropout``, ``adc_fef``, ``adc_gear``
+and ``p1_noise_model``. ``adc_fifo``, ``p1_sfn_300_sweep`` and
+``p1_sfn_512_sweep`` reached their wall-clock limits and left the data of the
+simulations they had finished (two ratios and two seeds each), and
+``p1_awgn``, ``p1_cw_used`` and ``p1_cw_unused`` reached theirs with no data.
+The other ADC and P1 tests were not run, so the P1 figures come from four
+SFN simulations alone.
+
+In run 2 ``csr_regs`` and ``csr_regs_rinit`` reached their 300 s limits while
+Verilator was still building them, so ``bol_csr`` was not measured.
+``gi_win``, ``gi_win_fef`` and ``gi_win_random_init`` failed in the coverage
+build with an offset reported as not the one set. The window scoreboard took
+the rise cycle of a request in a second process at the same clock edge, and
+the coverage build ran the check first. The testbench before the shared
+include files failed the same way. Commit 8f407ad takes the rise cycle in the
+checking process, and the three tests then passed in the default simulator,
+in Verilator and in the coverage build with the figures they printed before.
+Run 4 repeated them on that testbench.
+
+Run 3 took its tests longest first. It completed ``eq_csi_wiener_8k``,
+``eq_csi_wiener_b3_rand``, ``eq_csi_wiener_8k_first``, ``eq_csi_causal_8k``,
+``eq_csi_amp_ratio_8k``, ``chest_switch_dy1``, ``chest_full_rate``,
+``chest_causal_dx6_dy16`` and ``chest_miso_full_rate``, and
+``fft_sched_4x32k`` and ``fft_sched_mixed`` reached their 600 s limits with no
+data, before it was stopped to leave time for runs 4 and 5.
+
+The figures of each unit are listed below. A unit's figures count only the
+files that the run compiled, and the files it did not compile are named
+after the table.
+
+==========  ==================  ==================  ========================================
+Unit        Lines               Branches            Tests that gave data
+==========  ==================  ==================  ========================================
+``adc``     98.0 % (433/442)    98.6 % (136/138)    ``adc_agc_track``, ``adc_dropout``,
+                                                    ``adc_fef``, ``adc_gear``, ``adc_fifo``
+                                                    in part (run 1)
+``cell``    100.0 % (277/277)   100.0 % (106/106)   every ``cell`` test, ``ctl_gen_burst``
+``chest``   93.9 % (1343/1431)  89.6 % (389/434)    four of 29 (run 3)
+``common``  100.0 % (26/26)     87.5 % (14/16)      every run
+``ctl``     100.0 % (174/174)   98.7 % (77/78)      every ``ctl`` test
+``eq``      94.6 % (600/634)    84.4 % (179/212)    five of 19, all at 8K (run 3)
+``gi``      98.5 % (1032/1048)  96.9 % (312/322)    every ``gi`` test
+``p1``      98.2 % (1177/1199)  95.5 % (273/286)    four SFN simulations (run 1)
+``rsmp``    99.0 % (287/290)    93.9 % (62/66)      every ``rsmp`` test
+``trk``     98.6 % (2117/2146)  95.3 % (345/362)    eleven of 22, those at 1K (run 5)
+``csr``     not measured        not measured        none (run 2)
+``fft``     not measured        not measured        none (run 3)
+top         not measured        not measured        none (run 1)
+all         97.4 %              93.7 %              the units above
+==========  ==================  ==================  ========================================
+
+The run left 16 files of ``rtl/bol_demod.f`` with no coverage point: the top
+level ``bol_demod.v``, the four files of ``bol_csr``, the ten files of
+``bol_fft`` and ``bol_cell_mux.v``. The last was compiled by ``cell_mux`` but
+holds instances and one continuous assignment, which the simulator does not
+count. The run therefore fails, as it must.
+
+Three units lie below 90 % of branches. In ``eq`` the unreached arms are the
+MISO pairing of ``bol_eq_pair`` and the Alamouti sums of ``bol_eq_cell``,
+the QPSK, 16QAM and 64QAM grid settings of ``bol_eq_mer`` and the P2, causal
+and clamped noise factors of ``bol_eq_nv``. The tests that drive them
+(``eq_miso_*``, ``eq_cells_*`` and ``eq_factor_clamp``) did not run. In
+``chest`` they are the centre-carrier measurement of ``bol_chest_centre`` and
+``bol_chest_centre_avg``, the restart and drop handling of the delay in
+``bol_chest_ctrl`` and the saturation of the column recursion in
+``bol_chest_col``, which ``chest_centre``, ``chest_restart``, ``chest_drop``
+and the other chest tests not run drive. In ``common`` they are the two arms
+of ``bol_ram_sp`` for an address past ``DEPTH``.
+
+No exclusion was added, and ``dv/coverage_exclusions.txt`` does not exist.
+The unreached code named above lies in cases that the tests of the run did
+not drive, and none of it was shown to be unreachable by construction. The
+arms of ``bol_ram_sp`` for an address past ``DEPTH`` are the only candidates
+seen, and they were left in because the depth of every instance was not
+checked.
+
+The top-level testbench also holds two covergroups, built in this release as
+a start on the cover points of a test plan. ``cg_acq`` samples the
+acquisition state of channel 0 at each change, with a bin per state and bins
+for the steps into T2 and DVB-T acquisition, into lock, from lock to restart
+and from an acquisition state to restart. ``cg_tags`` samples the symbol
+type, discontinuity, MISO and acquisition fields of the first beat of each
+symbol on either port. Each test prints both figures, for example
+``t2_awgn_1k`` gave 75.0 % of the acquisition bins and 37.5 % and 60.0 % of
+the tag bins on the cell and L1 ports. No goal is set for either, and the
+figures of separate tests are not merged. Verilator 5.052 built covergroups
+of the same form in a small check but counted no bin (0.0 %), and the
+top-level testbench was not built in Verilator with them.
+
 7 Not Built
 ===========
 
