@@ -312,13 +312,11 @@ when two FEF P1s in a row were missed or the flywheel is out of step with the
 frames. Because the frame timing of ``bol_gi`` restarts from every decoded T2
 P1 after such a gate, every T2 frame gives one frame start.
 
-The rule has two known gaps. When the first FEF P1 after the configuration
-load is missed, the T2 P1 that follows falls outside its gate, and a later
-FEF P1 decoded outside a gate also counts as knowing the phase, so lock can
-be declared with the flywheel out of step. ``bol_ctl`` does not see the
-gates, so closing the gap needs a flag from ``bol_gi`` that the phase came
-from a FEF P1 decoded in a gate. The wait also outlasts the largest
-``CTL_TOUT_LOCK`` (10.7 s) at FEF intervals of 43 frames or more.
+When the first FEF P1 after the configuration load is missed, its gate
+releases no windows and the frame timing waits for the next decoded T2 P1. A
+FEF P1 decoded outside a gate leaves ``gi_fef_ok`` low, so lock waits for the
+next FEF P1 that a gate takes and the flywheel is in step when it is
+declared.
 
 6 Events and Status
 ===================
