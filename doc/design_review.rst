@@ -771,8 +771,8 @@ CSI and MER period.
        ``bol_ctl`` locks only with ``gi_fef_ok`` high (guard-interval unit,
        section 4.6; control unit, section 5). This fix has not had its own
        review.
-     - ``gi_win_fef``, ``ctl_acq_bounds``, ``ctl_sequence``; no top-level test
-       of this case (``fef_phase_unknown_miss_1k`` proposed)
+     - ``gi_win_fef``, ``ctl_acq_bounds``, ``ctl_sequence``,
+       ``fef_phase_unknown_miss_1k`` (full suite)
    * - W2
      - The FEF wait can outlast ``CTL_TOUT_LOCK``, and a long FEF with its P1
        missed restarts the channel.

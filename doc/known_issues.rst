@@ -174,15 +174,6 @@ test's last run.
        but with the carrier word at +10.578 carriers against +10.5 to the end,
        so data MER is 9.26 dB below the receiver that is given the step. The
        tracking loops do not pull in the 0.08-carrier error.
-   * - ``fef_phase_unknown_miss_1k``
-     - The frame configuration (``CFG_FEFINT`` 4) loads before the blanked P1
-       of FEF part 0, and before lock 20 P2 symbols on the L1 port (tags
-       frame 4 to 6, 14.1 to 20.7 ms) match no sent symbol. ``EV_FEF`` fires
-       at 23.86 ms in the middle of sent frame 6, a FEF slot counted from the
-       guessed phase. Lock comes at 31.05 ms after the FEF P1 of part 1, and
-       from then on every frame and the next FEF part pass. With
-       ``CFG_FEFINT`` 3 (configuration loaded after the start of frame 2, so
-       FEF part 0 follows the slot the guess gives it) the same test passed.
    * - ``csi_restart_1k``
      - 37 cells of the first P2 symbol after the bring-up (tag frame 1, symbol
        4, discontinuity flag set) leave the L1 port at full-scale CSI with no
@@ -407,11 +398,15 @@ Front end and acquisition:
 * Lock waits for a FEF P1 taken by a gate of the flywheel. With the P1s of
   the first two FEF parts blanked and ``CFG_FEFINT`` 3 the first data cell
   came in frame 9, 8 frames after the first P1 (lock at 36.49 ms,
-  ``make test TEST=fef_phase_unknown_1k``). Before the phase is confirmed,
-  every gate that closes without a decoded P1 costs the windows of one T2
-  frame, also when it was a T2 slot, and two FEF P1s missed in a row before
-  lock restart the channel at the bound of ``2 CFG_FEFINT + 3`` frame starts.
-  Neither of these two is measured at the top level.
+  ``make test TEST=fef_phase_unknown_1k``). With ``CFG_FEFINT`` 4 and the P1
+  of FEF part 0 blanked after the configuration load, lock came at 31.05 ms
+  and the first data cell in frame 8, 7 frames after the first P1
+  (``make test TEST=fef_phase_unknown_miss_1k``). Before the phase is
+  confirmed, every gate that closes without a decoded P1 costs the windows of
+  one T2 frame, also when it was a T2 slot, and two FEF P1s missed in a row
+  before lock restart the channel at the bound of ``2 CFG_FEFINT + 3`` frame
+  starts. Neither the T2 slot case nor the restart is measured at the top
+  level.
 * In T2 acquisition a collapse with no decoded P1 after it is declared only
   after 2^23 samples (0.92 s at 9.14 MS/s), unless ``adc_sig_present`` falls
   or ``CTL_TOUT_LOCK`` ends it first.

@@ -1782,8 +1782,9 @@ Test                           Result  Figures                                  
 ``cp_half_carrier_1k``         pass    P1 +10.5013 against +10.5, lock at 10.43 ms                     152 s
 ``cp_step_half_1k``            fail    lock at 10.43 ms with the carrier word at +10.611 against       125 s
                                        +10.5, data MER 12.1 dB, 12.0 dB below the receiver
-``fef_phase_unknown_miss_1k``  fail    20 P2 symbols on the L1 port before lock match no sent symbol;  364 s
-                                       lock at 31.05 ms in step; passed with ``CFG_FEFINT`` 3
+``fef_phase_unknown_miss_1k``  pass    the gate of the missed FEF P1 releases no window, lock at       319 s
+                                       31.05 ms after the FEF P1 of part 1, frames 8 to 12 delivered,
+                                       no stray symbol
 ``fef_miss_acq_1k``            pass    lock at 17.0 ms, frames 3 to 7 delivered, no stray symbol       260 s
 ``fef_long_miss_1k``           pass    the missed FEF P1 gives one ``EV_P1_MISS``, no ``EV_LOSS``,     297 s
                                        frames 3 to 8 delivered
