@@ -427,12 +427,15 @@ Front end and acquisition:
   ``loss_return_1k`` the burst-mode rule discarded the first P1 of the
   return, so the timing check was not exercised at the top level. The check
   also restarts an acquisition whose timing was right when a T2 P1 or a FEF
-  P1 was missed altogether in the frame before, when a FEF P1 failed its
-  decode there, or when two P1s failed their decode in the frame (the
-  check is then void), which no top-level test measures. In ``fef_miss_acq_1k`` the blanked P1
-  of FEF part 1 puts the next T2 P1 (11.56 ms) 20,000 samples further on,
-  off the symbol grid, and the channel restarts with ``EV_LOSS`` before it
-  acquires again.
+  P1 was missed altogether in the frame before, or when a FEF P1 failed its
+  decode there. Two failed decodes in one frame void the check, so a late
+  first P1 then goes unseen. In ``fef_miss_acq_1k`` the blanked P1 of FEF
+  part 1 puts the next T2 P1 (11.56 ms) 20,000 samples further on, off the
+  symbol grid, and the channel restarts with ``EV_LOSS``. It locks at
+  33.30 ms, five frames after the first P1, against 17.0 ms on the RTL
+  before the check (``make test TEST=fef_miss_acq_1k``). Before the frame
+  configuration is loaded the FEF length is not known, so the check cannot
+  place the T2 P1 after a FEF part whose P1 was missed.
 * The FEF phase is taken from an acquisition FEF P1 only when the
   configuration loads at the first T2 frame after that FEF part
   (guard-interval unit specification, section 4.6). When it loads later,

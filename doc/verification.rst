@@ -1785,7 +1785,9 @@ Test                           Result  Figures                                  
 ``fef_phase_unknown_miss_1k``  pass    the gate of the missed FEF P1 releases no window, lock at       319 s
                                        31.05 ms after the FEF P1 of part 1, frames 8 to 12 delivered,
                                        no stray symbol
-``fef_miss_acq_1k``            pass    lock at 17.0 ms, frames 3 to 7 delivered, no stray symbol       260 s
+``fef_miss_acq_1k``            pass    ``EV_LOSS`` at 11.56 ms from the P1 timing check after the      470 s
+                                       blanked FEF P1, lock at 33.30 ms, frames 6 to 10 delivered,
+                                       no stray symbol
 ``fef_long_miss_1k``           pass    the missed FEF P1 gives one ``EV_P1_MISS``, no ``EV_LOSS``,     297 s
                                        frames 3 to 8 delivered
 ``fef_long_miss_acq_1k``       pass    no ``EV_LOSS``, lock at 22.43 ms, frames 4 to 8 delivered,      318 s
