@@ -185,11 +185,6 @@ test's last run.
        continual pilots now and take the noise estimate of the data symbols,
        whose noise factor is the causal one. It gave +0.40 dB before the
        continual pilots left the P2 symbols.
-   * - ``t2_pp_change_8k``
-     - Locks at 32.05 ms, four frames after the first P1, and the run ends
-       before the change of pilot pattern, so only the list of pattern 3 is
-       loaded against the expected patterns 2 and 3. P2 MER 6.06 dB below the
-       float receiver, the first frame's P2 16.0 dB.
    * - ``t2_awgn_16k``
      - Run on the RTL before this release's changes: lock at 52.2 ms, data MER
        0.20 dB below the float receiver, first data cell four frames after the
@@ -339,14 +334,13 @@ the DVB-T pilot phase under a 0 dB echo (tested in ``gi_spphase_echo`` only),
 the P1 carry of the guard decision (the top-level tests find the guard
 before the second P1), and the sampling pull-in at 32K.
 
-The continual-pilot lists were run at the top level at 1K only
-(``t2_awgn_1k``, ``t2_pp_change_1k``, ``t2_fc_change_1k``,
-``t2_mer_noiseless_1k``, ``miso_switch_1k``, ``csi_awgn_1k``) and in DVB-T at
-2K (``dvbt_awgn_2k_g32``). ``t2_pp_change_8k`` was added to the full suite and
-has not been run, and no test of 16K or 32K, of the extended carrier mode or
-of a MISO acquisition on the P2 pilots (``miso_awgn_1k``) was run on this
-change, so whether the P2-pilot integer check cures the MISO failure of
-section 1 is not known.
+The continual-pilot lists were run at the top level at 1K (``t2_awgn_1k``,
+``t2_pp_change_1k``, ``t2_fc_change_1k``, ``t2_mer_noiseless_1k``,
+``miso_switch_1k``, ``csi_awgn_1k``), at 8K (``t2_pp_change_8k``) and in
+DVB-T at 2K (``dvbt_awgn_2k_g32``). No test of 16K or 32K, of the extended
+carrier mode or of a MISO acquisition on the P2 pilots (``miso_awgn_1k``) was
+run on this change, so whether the P2-pilot integer check cures the MISO
+failure of section 1 is not known.
 
 4 Limitations and Weaknesses
 ============================
@@ -600,6 +594,11 @@ Channel estimation, MISO and CSI:
 * The first-frame P2 MER of ``t2_awgn_1k`` lies 3.2 dB below the float
   receiver, and only 0.45 dB of it is attributed (Design Review, section 7,
   N9).
+* At 8K and 30 dB SNR the P2 MER of ``t2_pp_change_8k`` lies 4.99 dB below
+  the float receiver (22.94 against 27.93 dB over 14 symbols), and the two P2
+  symbols of the first frame read 16.01 dB against 27.97 dB. The data symbols
+  are within 0.09 dB. The test has no P2 MER target, and the cause was not
+  investigated.
 * The symbols of a DVB-T partial frame count in the MER period and update
   the noise estimate, although the cell mapper drops them, because the
   partial range is decided after they leave the equalizer (Design Review,

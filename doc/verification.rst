@@ -493,7 +493,9 @@ Test                       Stimulus                                            T
                            non-causal filter                                   no list before L1, the PP2 list and
                                                                                then the PP3 list written into the
                                                                                other bank while the channel runs
-``t2_pp_change_8k``        as ``t2_pp_change_1k`` at 8K (full suite)           as ``t2_pp_change_1k``
+``t2_pp_change_8k``        as ``t2_pp_change_1k`` at 8K with the change from   as ``t2_pp_change_1k``
+                           frame 8, since lock comes at the start of frame 5,
+                           and ``L_data`` 4 to 16 (full suite)
 ``t2_fc_change_1k``        frame-closing symbol added from frame 5             data of a frame after the change
 ``t2_backpressure_1k``     both ports ready 60 % of cycles, held low 3,000     as ``t2_awgn_1k``
                            cycles in every 20,000
@@ -1526,6 +1528,18 @@ Three tests of section 6.1 were also run in the compiled setting:
 ``t2_reset_core_1k`` passed (252 s), ``t2_pp_change_1k`` passed (198 s) and
 ``t2_acq_1k_verilator`` passed (581 s with its Verilator build, which later
 runs reuse).
+
+``t2_pp_change_8k`` passed in the compiled setting (555 s of processor
+time). It locks at 32.05 ms, four frames after the first P1, with the list
+of pattern 2 written into bank 0 from the L1 of the acquisition. The L1 of
+frame 7 announces the change, the list of pattern 3 is written into bank 1,
+and the configuration loads at the start of frame 8 (50.86 ms). The changed
+configuration also takes ``L_data`` from 4 to 16, because the testbench gives
+it its default of 16. Data MER is 28.99 dB over 29 symbols, 0.09 dB below
+the receiver over the 12 symbols that both delivered. P2 MER is 22.94 dB
+against 27.93 dB, and the two P2 symbols of the first frame read 16.01 dB
+against 27.97 dB. The test has no MER target, so these figures do not fail
+it.
 
 6.4 Captures, interrupts and the MER table
 ------------------------------------------

@@ -97,8 +97,12 @@ TESTS = {
         "mer_model": {"p2": 0.2, "data": 0.2},
         "centre_span": 7,
     },
+    # At 8K lock comes at the start of frame 5, so the change is moved to
+    # frame 8 there. The first L1 then still reads pattern 2, and the change
+    # and its list reload fall after lock as they do at 1K.
     "t2_pp_change": {
         "args": ["+snr=30", "+change_frame=5", "+b_dy=4", "+b_qam=3"],
+        "change_frame_at": {13: 8},
         "frames": 4,
         "need_change": True,
         "cp_lists": [2, 3],
@@ -659,6 +663,11 @@ def resolve(spec, log2n):
             spec["loss_cfo_p1"] = spec["loss_cfo"] * 1024.0 / n
     guard = n // spec.get("guard_div", 8)
     spec["args"] = list(spec["args"])
+    change_at = spec.get("change_frame_at", {}).get(log2n)
+    if change_at is not None:
+        spec["args"] = [arg for arg in spec["args"] if not arg.startswith("+change_frame=")]
+        spec["args"].append(f"+change_frame={change_at}")
+        spec["change_frame"] = change_at
     if "guard_div" in spec:
         spec["args"].append(f"+guard={guard}")
     if "echo" in spec:
