@@ -783,8 +783,9 @@ CSI and MER period.
        samples past a decoded T2 P1, or after 2^23 samples, and a gate that
        released no window clears the hold-off (control unit, sections 4 and
        5). This fix has not had its own review.
-     - ``ctl_acq_bounds``, ``gi_win_fef``; no top-level test of either case
-       (``fef_long_interval_1k``, ``fef_long_miss_1k`` proposed)
+     - ``ctl_acq_bounds``, ``gi_win_fef``, ``fef_long_miss_1k`` (full suite)
+       for the long FEF part; no top-level test of the wait against
+       ``CTL_TOUT_LOCK``
    * - W3
      - The loss table gave the hold-off as 2^19 cycles.
      - medium

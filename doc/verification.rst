@@ -1802,8 +1802,8 @@ Test                           Result  Figures                                  
 ``fef_miss_acq_1k``            pass    ``EV_LOSS`` at 11.56 ms from the P1 timing check after the      470 s
                                        blanked FEF P1, lock at 33.30 ms, frames 6 to 10 delivered,
                                        no stray symbol
-``fef_long_miss_1k``           pass    the missed FEF P1 gives one ``EV_P1_MISS``, no ``EV_LOSS``,     297 s
-                                       frames 3 to 8 delivered
+``fef_long_miss_1k``           pass    the missed FEF P1 gives one ``EV_P1_MISS``, no ``EV_LOSS``,     378 s
+                                       lock at 22.43 ms, frames 4 to 9 delivered, no stray symbol
 ``fef_long_miss_acq_1k``       pass    no ``EV_LOSS``, lock at 22.43 ms, frames 4 to 8 delivered,      318 s
                                        no stray symbol
 ``dvbt_talign_move_2k``        fail    partial frame of 39 symbols (58,946 cells) unmarked; the        599 s
