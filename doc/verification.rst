@@ -1566,9 +1566,10 @@ Test                       Result  Figures                                      
                                    at every status read with an enabled bit
                                    and two cycles after 23 enabled event
                                    cycles
-``irq_hold_1k``            pass    ``EV_OVERRUN`` and ``EV_DISCONT`` seen and    218 s
+``irq_hold_1k``            pass    ``EV_OVERRUN`` and ``EV_DISCONT`` seen and    412 s
                                    cleared, the line high two cycles after 19
-                                   enabled event cycles
+                                   enabled event cycles, two jobs dropped by
+                                   the hold; rerun on this release
 ``mer_carrier_1k``         pass    CW carrier 601 at 12.63 dB, median 26.98 dB   153 s
                                    (a partial period), 2.82 dB above the
                                    receiver
