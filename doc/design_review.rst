@@ -784,8 +784,9 @@ CSI and MER period.
        released no window clears the hold-off (control unit, sections 4 and
        5). This fix has not had its own review.
      - ``ctl_acq_bounds``, ``gi_win_fef``, ``fef_long_miss_1k`` (full suite)
-       for the long FEF part; no top-level test of the wait against
-       ``CTL_TOUT_LOCK``
+       for the long FEF part at lock; ``fef_long_miss_acq_1k`` (full suite)
+       restarts at the P1 timing check in acquisition (known issue); no
+       top-level test of the wait against ``CTL_TOUT_LOCK``
    * - W3
      - The loss table gave the hold-off as 2^19 cycles.
      - medium

@@ -185,6 +185,16 @@ test's last run.
        continual pilots now and take the noise estimate of the data symbols,
        whose noise factor is the causal one. It gave +0.40 dB before the
        continual pilots left the P2 symbols.
+   * - ``fef_long_miss_acq_1k``
+     - The P1 of FEF part 0 (40,000 samples) is blanked during acquisition,
+       and the next T2 P1 (11.56 ms) lies off the symbol grid of the P1 that
+       placed the acquisition frame. The acquisition P1 timing check reports
+       a slip, and the channel restarts with ``EV_LOSS``, where the test
+       allows no restart. It locks again at 33.30 ms and delivers frames 6 to
+       10 with no stray symbol. The FEF length is not known before the frame
+       configuration loads, so the check cannot tell this P1 from a late
+       first P1 (section 4). The test passed, with lock at 22.43 ms, on the
+       RTL before the check was extended across FEF parts.
    * - ``t2_awgn_16k``
      - Run on the RTL before this release's changes: lock at 52.2 ms, data MER
        0.20 dB below the float receiver, first data cell four frames after the
@@ -427,7 +437,8 @@ Front end and acquisition:
   part 1 puts the next T2 P1 (11.56 ms) 20,000 samples further on, off the
   symbol grid, and the channel restarts with ``EV_LOSS``. It locks at
   33.30 ms, five frames after the first P1, against 17.0 ms on the RTL
-  before the check (``make test TEST=fef_miss_acq_1k``). Before the frame
+  before the check (``make test TEST=fef_miss_acq_1k``). The same restart
+  fails ``fef_long_miss_acq_1k`` (section 1). Before the frame
   configuration is loaded the FEF length is not known, so the check cannot
   place the T2 P1 after a FEF part whose P1 was missed.
 * The FEF phase is taken from an acquisition FEF P1 only when the

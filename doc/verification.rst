@@ -1777,10 +1777,12 @@ of wall time on the shared machine.
 The tests of section 5.9 were run on the RTL of this release, two at a time
 on the shared machine, ``loss_return_1k`` and ``mer_carrier_1k`` on the
 default build as registered and the others on the one-channel build.
-``csi_causal_1k``, ``csi_high_snr_1k``, ``csi_restart_1k``,
-``cp_half_carrier_1k``, ``fef_long_miss_1k`` and ``fef_miss_acq_1k`` ran
-first on an earlier state of the testbench and again on the final one, with
-the same verdicts and figures.
+``csi_causal_1k``, ``csi_high_snr_1k``, ``csi_restart_1k`` and
+``cp_half_carrier_1k`` ran first on an earlier state of the testbench and
+again on the final one, with the same verdicts and figures. The four FEF
+rows were run again on the RTL of this release. ``fef_miss_acq_1k`` and
+``fef_long_miss_acq_1k`` now restart once in acquisition at the P1 timing
+check, which fails the second (known issues, section 1).
 Processor time is the simulator's plus the receiver's, which the shared
 machine does not stretch as it does wall time. The results are listed below.
 
@@ -1805,7 +1807,8 @@ Test                           Result  Figures                                  
                                        no stray symbol
 ``fef_long_miss_1k``           pass    the missed FEF P1 gives one ``EV_P1_MISS``, no ``EV_LOSS``,     378 s
                                        lock at 22.43 ms, frames 4 to 9 delivered, no stray symbol
-``fef_long_miss_acq_1k``       pass    no ``EV_LOSS``, lock at 22.43 ms, frames 4 to 8 delivered,      318 s
+``fef_long_miss_acq_1k``       fail    ``EV_LOSS`` at 11.56 ms from the P1 timing check after the      448 s
+                                       blanked FEF P1, lock at 33.30 ms, frames 6 to 10 delivered,
                                        no stray symbol
 ``dvbt_talign_move_2k``        fail    partial frame of 39 symbols (58,946 cells) unmarked; the        599 s
                                        complete frame after it passes
