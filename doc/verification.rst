@@ -1783,6 +1783,9 @@ again on the final one, with the same verdicts and figures. The four FEF
 rows were run again on the RTL of this release. ``fef_miss_acq_1k`` and
 ``fef_long_miss_acq_1k`` now restart once in acquisition at the P1 timing
 check, which fails the second (known issues, section 1).
+``fef_acq_1m7_1k`` (section 5) was started on the same RTL and stopped in
+its third frame after 9 minutes of processor time, because at 1.85 MS/s it
+simulates about five times the core cycles of a 1K run. It has no result.
 Processor time is the simulator's plus the receiver's, which the shared
 machine does not stretch as it does wall time. The results are listed below.
 
