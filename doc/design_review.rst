@@ -771,8 +771,8 @@ CSI and MER period.
        ``bol_ctl`` locks only with ``gi_fef_ok`` high (guard-interval unit,
        section 4.6; control unit, section 5). This fix has not had its own
        review.
-     - ``gi_win_fef``, ``ctl_acq_bounds``, ``ctl_sequence``; no top-level test
-       of this case (``fef_phase_unknown_miss_1k`` proposed)
+     - ``gi_win_fef``, ``ctl_acq_bounds``, ``ctl_sequence``,
+       ``fef_phase_unknown_miss_1k`` (full suite)
    * - W2
      - The FEF wait can outlast ``CTL_TOUT_LOCK``, and a long FEF with its P1
        missed restarts the channel.
@@ -783,8 +783,10 @@ CSI and MER period.
        samples past a decoded T2 P1, or after 2^23 samples, and a gate that
        released no window clears the hold-off (control unit, sections 4 and
        5). This fix has not had its own review.
-     - ``ctl_acq_bounds``, ``gi_win_fef``; no top-level test of either case
-       (``fef_long_interval_1k``, ``fef_long_miss_1k`` proposed)
+     - ``ctl_acq_bounds``, ``gi_win_fef``, ``fef_long_miss_1k`` (full suite)
+       for the long FEF part at lock; ``fef_long_miss_acq_1k`` (full suite)
+       restarts at the P1 timing check in acquisition (known issue); no
+       top-level test of the wait against ``CTL_TOUT_LOCK``
    * - W3
      - The loss table gave the hold-off as 2^19 cycles.
      - medium

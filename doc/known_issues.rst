@@ -183,15 +183,6 @@ test's last run.
        but with the carrier word at +10.578 carriers against +10.5 to the end,
        so data MER is 9.26 dB below the receiver that is given the step. The
        tracking loops do not pull in the 0.08-carrier error.
-   * - ``fef_phase_unknown_miss_1k``
-     - The frame configuration (``CFG_FEFINT`` 4) loads before the blanked P1
-       of FEF part 0, and before lock 20 P2 symbols on the L1 port (tags
-       frame 4 to 6, 14.1 to 20.7 ms) match no sent symbol. ``EV_FEF`` fires
-       at 23.86 ms in the middle of sent frame 6, a FEF slot counted from the
-       guessed phase. Lock comes at 31.05 ms after the FEF P1 of part 1, and
-       from then on every frame and the next FEF part pass. With
-       ``CFG_FEFINT`` 3 (configuration loaded after the start of frame 2, so
-       FEF part 0 follows the slot the guess gives it) the same test passed.
    * - ``csi_restart_1k``
      - 37 cells of the first P2 symbol after the bring-up (tag frame 1, symbol
        4, discontinuity flag set) leave the L1 port at full-scale CSI with no
@@ -203,11 +194,16 @@ test's last run.
        continual pilots now and take the noise estimate of the data symbols,
        whose noise factor is the causal one. It gave +0.40 dB before the
        continual pilots left the P2 symbols.
-   * - ``t2_pp_change_8k``
-     - Locks at 32.05 ms, four frames after the first P1, and the run ends
-       before the change of pilot pattern, so only the list of pattern 3 is
-       loaded against the expected patterns 2 and 3. P2 MER 6.06 dB below the
-       float receiver, the first frame's P2 16.0 dB.
+   * - ``fef_long_miss_acq_1k``
+     - The P1 of FEF part 0 (40,000 samples) is blanked during acquisition,
+       and the next T2 P1 (11.56 ms) lies off the symbol grid of the P1 that
+       placed the acquisition frame. The acquisition P1 timing check reports
+       a slip, and the channel restarts with ``EV_LOSS``, where the test
+       allows no restart. It locks again at 33.30 ms and delivers frames 6 to
+       10 with no stray symbol. The FEF length is not known before the frame
+       configuration loads, so the check cannot tell this P1 from a late
+       first P1 (section 4). The test passed, with lock at 22.43 ms, on the
+       RTL before the check was extended across FEF parts.
    * - ``t2_awgn_16k``
      - Run on the RTL before this release's changes: lock at 52.2 ms, data MER
        0.20 dB below the float receiver, first data cell four frames after the
@@ -367,14 +363,13 @@ the DVB-T pilot phase under a 0 dB echo (tested in ``gi_spphase_echo`` only),
 the P1 carry of the guard decision (the top-level tests find the guard
 before the second P1), and the sampling pull-in at 32K.
 
-The continual-pilot lists were run at the top level at 1K only
-(``t2_awgn_1k``, ``t2_pp_change_1k``, ``t2_fc_change_1k``,
-``t2_mer_noiseless_1k``, ``miso_switch_1k``, ``csi_awgn_1k``) and in DVB-T at
-2K (``dvbt_awgn_2k_g32``). ``t2_pp_change_8k`` was added to the full suite and
-has not been run, and no test of 16K or 32K, of the extended carrier mode or
-of a MISO acquisition on the P2 pilots (``miso_awgn_1k``) was run on this
-change, so whether the P2-pilot integer check cures the MISO failure of
-section 1 is not known.
+The continual-pilot lists were run at the top level at 1K (``t2_awgn_1k``,
+``t2_pp_change_1k``, ``t2_fc_change_1k``, ``t2_mer_noiseless_1k``,
+``miso_switch_1k``, ``csi_awgn_1k``), at 8K (``t2_pp_change_8k``) and in
+DVB-T at 2K (``dvbt_awgn_2k_g32``). No test of 16K or 32K, of the extended
+carrier mode or of a MISO acquisition on the P2 pilots (``miso_awgn_1k``) was
+run on this change, so whether the P2-pilot integer check cures the MISO
+failure of section 1 is not known.
 
 4 Limitations and Weaknesses
 ============================
@@ -443,11 +438,15 @@ Front end and acquisition:
 * Lock waits for a FEF P1 taken by a gate of the flywheel. With the P1s of
   the first two FEF parts blanked and ``CFG_FEFINT`` 3 the first data cell
   came in frame 9, 8 frames after the first P1 (lock at 36.49 ms,
-  ``make test TEST=fef_phase_unknown_1k``). Before the phase is confirmed,
-  every gate that closes without a decoded P1 costs the windows of one T2
-  frame, also when it was a T2 slot, and two FEF P1s missed in a row before
-  lock restart the channel at the bound of ``2 CFG_FEFINT + 3`` frame starts.
-  Neither of these two is measured at the top level.
+  ``make test TEST=fef_phase_unknown_1k``). With ``CFG_FEFINT`` 4 and the P1
+  of FEF part 0 blanked after the configuration load, lock came at 31.05 ms
+  and the first data cell in frame 8, 7 frames after the first P1
+  (``make test TEST=fef_phase_unknown_miss_1k``). Before the phase is
+  confirmed, every gate that closes without a decoded P1 costs the windows of
+  one T2 frame, also when it was a T2 slot, and two FEF P1s missed in a row
+  before lock restart the channel at the bound of ``2 CFG_FEFINT + 3`` frame
+  starts. Neither the T2 slot case nor the restart is measured at the top
+  level.
 * In T2 acquisition a collapse with no decoded P1 after it is declared only
   after 2^23 samples (0.92 s at 9.14 MS/s), unless ``adc_sig_present`` falls
   or ``CTL_TOUT_LOCK`` ends it first.
@@ -468,12 +467,16 @@ Front end and acquisition:
   ``loss_return_1k`` the burst-mode rule discarded the first P1 of the
   return, so the timing check was not exercised at the top level. The check
   also restarts an acquisition whose timing was right when a T2 P1 or a FEF
-  P1 was missed altogether in the frame before, when a FEF P1 failed its
-  decode there, or when two P1s failed their decode in the frame (the
-  check is then void), which no top-level test measures. In ``fef_miss_acq_1k`` the blanked P1
-  of FEF part 1 puts the next T2 P1 (11.56 ms) 20,000 samples further on,
-  off the symbol grid, and the channel restarts with ``EV_LOSS`` before it
-  acquires again.
+  P1 was missed altogether in the frame before, or when a FEF P1 failed its
+  decode there. Two failed decodes in one frame void the check, so a late
+  first P1 then goes unseen. In ``fef_miss_acq_1k`` the blanked P1 of FEF
+  part 1 puts the next T2 P1 (11.56 ms) 20,000 samples further on, off the
+  symbol grid, and the channel restarts with ``EV_LOSS``. It locks at
+  33.30 ms, five frames after the first P1, against 17.0 ms on the RTL
+  before the check (``make test TEST=fef_miss_acq_1k``). The same restart
+  fails ``fef_long_miss_acq_1k`` (section 1). Before the frame
+  configuration is loaded the FEF length is not known, so the check cannot
+  place the T2 P1 after a FEF part whose P1 was missed.
 * The FEF phase is taken from an acquisition FEF P1 only when the
   configuration loads at the first T2 frame after that FEF part
   (guard-interval unit specification, section 4.6). When it loads later,
@@ -638,6 +641,11 @@ Channel estimation, MISO and CSI:
 * The first-frame P2 MER of ``t2_awgn_1k`` lies 3.2 dB below the float
   receiver, and only 0.45 dB of it is attributed (Design Review, section 7,
   N9).
+* At 8K and 30 dB SNR the P2 MER of ``t2_pp_change_8k`` lies 4.99 dB below
+  the float receiver (22.94 against 27.93 dB over 14 symbols), and the two P2
+  symbols of the first frame read 16.01 dB against 27.97 dB. The data symbols
+  are within 0.09 dB. The test has no P2 MER target, and the cause was not
+  investigated.
 * The symbols of a DVB-T partial frame count in the MER period and update
   the noise estimate, although the cell mapper drops them, because the
   partial range is decided after they leave the equalizer (Design Review,

@@ -493,7 +493,9 @@ Test                       Stimulus                                            T
                            non-causal filter                                   no list before L1, the PP2 list and
                                                                                then the PP3 list written into the
                                                                                other bank while the channel runs
-``t2_pp_change_8k``        as ``t2_pp_change_1k`` at 8K (full suite)           as ``t2_pp_change_1k``
+``t2_pp_change_8k``        as ``t2_pp_change_1k`` at 8K with the change from   as ``t2_pp_change_1k``
+                           frame 8, since lock comes at the start of frame 5,
+                           and ``L_data`` 4 to 16 (full suite)
 ``t2_fc_change_1k``        frame-closing symbol added from frame 5             data of a frame after the change
 ``t2_backpressure_1k``     both ports ready 60 % of cycles, held low 3,000     as ``t2_awgn_1k``
                            cycles in every 20,000
@@ -1527,6 +1529,18 @@ Three tests of section 6.1 were also run in the compiled setting:
 ``t2_acq_1k_verilator`` passed (581 s with its Verilator build, which later
 runs reuse).
 
+``t2_pp_change_8k`` passed in the compiled setting (555 s of processor
+time). It locks at 32.05 ms, four frames after the first P1, with the list
+of pattern 2 written into bank 0 from the L1 of the acquisition. The L1 of
+frame 7 announces the change, the list of pattern 3 is written into bank 1,
+and the configuration loads at the start of frame 8 (50.86 ms). The changed
+configuration also takes ``L_data`` from 4 to 16, because the testbench gives
+it its default of 16. Data MER is 28.99 dB over 29 symbols, 0.09 dB below
+the receiver over the 12 symbols that both delivered. P2 MER is 22.94 dB
+against 27.93 dB, and the two P2 symbols of the first frame read 16.01 dB
+against 27.97 dB. The test has no MER target, so these figures do not fail
+it.
+
 6.4 Captures, interrupts and the MER table
 ------------------------------------------
 
@@ -1552,9 +1566,10 @@ Test                       Result  Figures                                      
                                    at every status read with an enabled bit
                                    and two cycles after 23 enabled event
                                    cycles
-``irq_hold_1k``            pass    ``EV_OVERRUN`` and ``EV_DISCONT`` seen and    218 s
+``irq_hold_1k``            pass    ``EV_OVERRUN`` and ``EV_DISCONT`` seen and    412 s
                                    cleared, the line high two cycles after 19
-                                   enabled event cycles
+                                   enabled event cycles, two jobs dropped by
+                                   the hold; rerun on this release
 ``mer_carrier_1k``         pass    CW carrier 601 at 12.63 dB, median 26.98 dB   153 s
                                    (a partial period), 2.82 dB above the
                                    receiver
@@ -1762,10 +1777,15 @@ of wall time on the shared machine.
 The tests of section 5.9 were run on the RTL of this release, two at a time
 on the shared machine, ``loss_return_1k`` and ``mer_carrier_1k`` on the
 default build as registered and the others on the one-channel build.
-``csi_causal_1k``, ``csi_high_snr_1k``, ``csi_restart_1k``,
-``cp_half_carrier_1k``, ``fef_long_miss_1k`` and ``fef_miss_acq_1k`` ran
-first on an earlier state of the testbench and again on the final one, with
-the same verdicts and figures.
+``csi_causal_1k``, ``csi_high_snr_1k``, ``csi_restart_1k`` and
+``cp_half_carrier_1k`` ran first on an earlier state of the testbench and
+again on the final one, with the same verdicts and figures. The four FEF
+rows were run again on the RTL of this release. ``fef_miss_acq_1k`` and
+``fef_long_miss_acq_1k`` now restart once in acquisition at the P1 timing
+check, which fails the second (known issues, section 1).
+``fef_acq_1m7_1k`` (section 5) was started on the same RTL and stopped in
+its third frame after 9 minutes of processor time, because at 1.85 MS/s it
+simulates about five times the core cycles of a 1K run. It has no result.
 Processor time is the simulator's plus the receiver's, which the shared
 machine does not stretch as it does wall time. The results are listed below.
 
@@ -1782,12 +1802,16 @@ Test                           Result  Figures                                  
 ``cp_half_carrier_1k``         pass    P1 +10.5013 against +10.5, lock at 10.43 ms                     152 s
 ``cp_step_half_1k``            fail    lock at 10.43 ms with the carrier word at +10.611 against       125 s
                                        +10.5, data MER 12.1 dB, 12.0 dB below the receiver
-``fef_phase_unknown_miss_1k``  fail    20 P2 symbols on the L1 port before lock match no sent symbol;  364 s
-                                       lock at 31.05 ms in step; passed with ``CFG_FEFINT`` 3
-``fef_miss_acq_1k``            pass    lock at 17.0 ms, frames 3 to 7 delivered, no stray symbol       260 s
-``fef_long_miss_1k``           pass    the missed FEF P1 gives one ``EV_P1_MISS``, no ``EV_LOSS``,     297 s
-                                       frames 3 to 8 delivered
-``fef_long_miss_acq_1k``       pass    no ``EV_LOSS``, lock at 22.43 ms, frames 4 to 8 delivered,      318 s
+``fef_phase_unknown_miss_1k``  pass    the gate of the missed FEF P1 releases no window, lock at       319 s
+                                       31.05 ms after the FEF P1 of part 1, frames 8 to 12 delivered,
+                                       no stray symbol
+``fef_miss_acq_1k``            pass    ``EV_LOSS`` at 11.56 ms from the P1 timing check after the      470 s
+                                       blanked FEF P1, lock at 33.30 ms, frames 6 to 10 delivered,
+                                       no stray symbol
+``fef_long_miss_1k``           pass    the missed FEF P1 gives one ``EV_P1_MISS``, no ``EV_LOSS``,     378 s
+                                       lock at 22.43 ms, frames 4 to 9 delivered, no stray symbol
+``fef_long_miss_acq_1k``       fail    ``EV_LOSS`` at 11.56 ms from the P1 timing check after the      448 s
+                                       blanked FEF P1, lock at 33.30 ms, frames 6 to 10 delivered,
                                        no stray symbol
 ``dvbt_talign_move_2k``        fail    partial frame of 39 symbols (58,946 cells) unmarked; the        599 s
                                        complete frame after it passes
