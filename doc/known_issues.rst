@@ -58,10 +58,16 @@ test's last run.
        pairing) cannot hold the 300-sample spread. The float receiver finds no
        P1.
    * - ``echo_inside_guard_1k``
-     - Locks with no loss and the window check passes. P2 and data MER 0.51 and
-       0.27 dB below the float receiver against 0.2 dB, most of the P2 loss in
-       the acquisition frames, whose windows follow the P1 timing that varies
-       by 20 samples between frames.
+     - Locks with no loss, the window check passes and every L1 decode is
+       right. P2 and data MER 1.93 and 1.02 dB below the float receiver
+       against 0.2 dB. The first frame's P2 is 0.15 dB above the receiver,
+       and the window ends 3 samples past the first path, outside the
+       ISI-free range of -8 to 0 samples. An earlier RTL gave 0.51 and
+       0.27 dB. On the testbench before the stand-in weighted L1 cells
+       without CSI by its own estimate, the acquisition L1 was decoded with
+       ``CFG_FRAME`` one bit wrong (17 data symbols for 16), the block was
+       configured with it and the run collapsed (data MER -8.08 dB, two
+       ``EV_P1_MISS``, 35 testbench errors).
    * - ``echo_past_guard_1k``
      - No lock: the 144-sample 0 dB pair lies at 90 percent of the half-span of
        the widest P2 bank that fits P2DX 6 and outside the 128-sample data bank
@@ -119,10 +125,12 @@ test's last run.
        carry precedence, so MISO was not reached (it gave 47.3, 42.9 and 43.5
        dB on an earlier RTL). Not run since.
    * - ``t2_mer_echo_1k``
-     - 0 dB echo at 32 samples: P2 MER 0.27 dB below the float receiver (8.14
-       against 8.41 dB) against 0.2 dB, data 0.12 dB below meets it. The
-       first-frame P2 symbols, windowed before the fractional step, lie 1.6 dB
-       below the receiver. Before the midpoint window rule and the receiver's
+     - 0 dB echo at 32 samples: P2 MER 0.38 dB (8.13 against 8.50 dB) and
+       data 0.57 dB (10.33 against 10.89 dB) below the float receiver against
+       0.2 dB. The first-frame P2 symbols lie 0.38 dB below the receiver. An
+       earlier RTL gave P2 0.27 dB below and data 0.12 dB below, with the
+       first-frame P2 symbols, windowed before the fractional step, 1.6 dB
+       below. L1 decodes right in every frame. Before the midpoint window rule and the receiver's
        per-frame window the test passed only because the float receiver was 2.4
        dB the weaker.
    * - ``echo_inside_guard_32k``
@@ -242,11 +250,11 @@ names the test that measured it.
        MISO misses at 1K (``miso_noiseless_1k``).
    * - MER within 0.2 dB of the float receiver at 25 dB SNR with a 0 dB echo
        in the guard
-     - Data meets it at 1K on a 32-sample echo (-0.12 dB) and P2 misses
-       (-0.27 dB, ``t2_mer_echo_1k``), against a float receiver that now
-       places every frame's window from that frame's paths. Just inside the
-       guard the block locks, with P2 and data 0.51 and 0.27 dB below the
-       float receiver (``echo_inside_guard_1k``). A 0 dB pre-echo passes
+     - Both miss at 1K on a 32-sample echo (P2 -0.38 dB, data -0.57 dB,
+       ``t2_mer_echo_1k``), against a float receiver that places every
+       frame's window from that frame's paths. Just inside the guard the
+       block locks, with P2 and data 1.93 and 1.02 dB below the float
+       receiver (``echo_inside_guard_1k``). A 0 dB pre-echo passes
        (``sfn_pre_echo_1k``). No lock just past the guard at 1K or at 32K.
        DVB-T 2K misses by 0.37 dB (``dvbt_echo_2k``, not run again).
    * - MER within 0.2 dB of the float receiver at 25 dB SNR on AWGN (the
@@ -613,8 +621,12 @@ Channel estimation, MISO and CSI:
   flag. Where P2 symbols carry no continual pilots, every L1 cell of the
   acquisition frames and every P2 cell of the first locked frame is such a
   cell, so a decoder that weights cells by CSI decodes the first L1 with
-  equal weights whatever the channel. No low-SNR L1 decode weighted by CSI
-  was run (Design Review, section 12, R7).
+  equal weights whatever the channel. On the 0 dB echo at 120 samples of
+  ``echo_inside_guard_1k`` equal weights gave one or two wrong L1 bits in
+  every acquisition frame with the testbench's earlier bit layout, and the
+  firmware stand-in now weights such cells by its own noise estimate
+  (verification plan, section 2.2). No low-SNR L1 decode was run (Design
+  Review, section 12, R7).
 * The odd last data cell of a MISO symbol leaves marked as split when seven
   or more carriers lie between it and the symbol's last carrier, although its
   value is right. The unit model marks it, but no unit stimulus was checked

@@ -108,23 +108,35 @@ start.
 
 The bits are sent with a repetition code of the testbench's own. The first 640
 data cells of P2 symbol 0 carry four copies, copy ``r`` of bit ``b`` on cell
-``160 r + b``, so the copies of a bit lie about 200 carriers apart and rarely
-share the notch of an echo. Each cell is BPSK on the real axis, ``-1`` when
-the bit XOR a scrambling bit is 1. The scrambling bits come from the
-reference-sequence register of section 11.9 of the architecture specification
-loaded with 0x2A5. Without them the mostly positive cells would add to a peak
-at the start of the symbol that clips in the ADC. The other P2 data cells
-carry random QPSK.
+``160 r + (m_r b + a_r) mod 160`` with ``m`` = (1, 67, 113, 29) and ``a`` =
+(0, 53, 107, 31). The copies of a bit therefore lie at spacings that differ
+from bit to bit, so no echo delay puts all four copies of many bits in its
+notches. In plain order (``m_r`` = 1, ``a_r`` = 0) the copies lay 192
+carriers apart at 1K, and an echo of a multiple of 16/3 samples gave about
+1 % bit errors at 25 dB in a float simulation of the decoder. Each cell is
+BPSK on the real axis, ``-1`` when the bit XOR a scrambling bit is 1. The
+scrambling bits come from the reference-sequence register of section 11.9 of
+the architecture specification loaded with 0x2A5. Without them the mostly
+positive cells would add to a peak at the start of the symbol that clips in
+the ADC. The other P2 data cells carry random QPSK.
 
 The receiver removes the scrambling sign, clips the real part of each cell to
-plus or minus 2, weights it by the cell's CSI and sums the four copies, and
-over several frames when asked to. A bit is 1 where the sum is negative. The
-CSI weighting makes the sum a maximum-ratio combination, and the clip keeps a
+plus or minus 2, weights it by the cell's CSI and sums the copies, and over
+several frames when asked to. A bit is 1 where the sum is negative. The CSI
+weighting makes the sum a maximum-ratio combination, and the clip keeps a
 cell in a deep notch from outvoting the others when its CSI is saturated
 (the first symbol after a restart). All 1K to 32K sizes have at least 693 P2
-data cells, so every size carries the four copies. On a 0 dB echo at 25 dB
-SNR (P2 MER about 7 dB), the uncoded L1 took a bit error, and the coded L1
-decodes (``t2_mer_echo_1k``).
+data cells, so every size carries the four copies.
+
+A cell flagged CSI-invalid, as is every L1 cell of a T2 acquisition, is
+weighted by the stand-in's own estimate instead: the inverse of the mean of
+``|y - sign(Re y)|^2`` over the cell and the two cells either side of it,
+which is the noise of the equalized cell and grows as ``1 / |H|^2`` into a
+notch. With equal weights, two notch copies of a bit outvoted two good ones
+on the 0 dB echo at 120 samples of ``echo_inside_guard_1k``, one or two bits
+in each acquisition frame, and the three-frame sum decoded ``CFG_FRAME`` with
+one bit wrong, which the stand-in took because the testbench's L1 has no
+CRC. The float receiver always has CSI and does not use this estimate.
 
 2.3 Channel
 -----------
@@ -181,7 +193,7 @@ The stand-in programs the block over APB with the names of ``bol_regs.vh``:
    ``N_P2``, P2 pilot spacing, amplitudes, seed, P2 data cells, the Wiener
    bank of the test's frame configuration, ``CFG_LDATA`` zero) and commits
    it.
-4. It takes the first 160 cells of a P2 symbol 0 from the L1 port, decodes the
+4. It takes the first 640 cells of a P2 symbol 0 from the L1 port, decodes the
    L1 signalling of section 2.2 (optionally summed over several frames), checks
    it against what was sent, writes the continual-pilot list of the decoded
    pilot pattern into the free bank (waiting until that bank is free), writes
@@ -193,7 +205,9 @@ The stand-in programs the block over APB with the names of ``bol_regs.vh``:
    estimates they hold (guard and size found, window offset, P1 fields,
    carrier word and timing step in use, residual drift and phase step), then
    reads L1 every frame and commits a changed configuration, with the list
-   of its pilot pattern written into the free bank first. On ``EV_LOSS``
+   of its pilot pattern written into the free bank first. Each of these
+   single-frame decodes is compared with the configurations sent, and the
+   decodes with a wrong bit and their wrong bits are counted. On ``EV_LOSS``
    or ``EV_SIG_LOSS``, at this or any earlier step, it starts again at
    step 3.
 6. At the end of the run it reads the event counters ``C_ST_EVCNT`` and the
@@ -482,11 +496,15 @@ Test                       Stimulus                                            T
 ``t2_awgn_1k``             1K, guard 1/8, PP dx 6 dy 2, 64QAM, 25 dB SNR,      lock and two whole frames of data;
                            from reset to locked data output                    no continual-pilot list written
                                                                                before L1 (acquisition on the P2
-                                                                               pilots alone), then the PP2 list
+                                                                               pilots alone), then the PP2 list;
+                                                                               every single-frame L1 after lock
+                                                                               decoded as sent
 ``t2_l1_early_1k``         as above, P2 cells taken as soon as they leave      as above
 ``t2_mer_noiseless_1k``    no noise, no echo                                   data MER at least 40 dB
 ``t2_mer_echo_1k``         25 dB SNR, 0 dB echo at 32 samples (guard 128),     P2 and data MER within 0.2 dB of
-                           L1 summed over three frames                         the reference receiver
+                           L1 summed over three frames                         the reference receiver; every
+                                                                               single-frame L1 after lock
+                                                                               decoded as sent
 ``t2_awgn_32k``            as ``t2_awgn_1k`` at 32K, PP dx 3 dy 4, four data   as ``t2_awgn_1k``
                            symbols a frame
 ``t2_pp_change_1k``        Dy 2 to 4 and 64QAM to 256QAM from frame 5,         data of a frame after the change;
@@ -527,8 +545,9 @@ Test                         Stimulus                                           
 ``sfn_pre_echo_1k``          1K and 32K, 25 dB SNR, 0 dB pre-echo at half the      window centred on the paths (section
                              guard but at most 300 samples (64 at 1K, 300 at       5.1), P2 and data MER within 0.2 dB
                              32K), L1 summed over three frames                     of the receiver, lock kept
-``echo_inside_guard_1k``     1K and 32K, 0 dB echo at the guard less 8 samples     as ``sfn_pre_echo_1k``
-                             (120 at 1K)
+``echo_inside_guard_1k``     1K and 32K, 0 dB echo at the guard less 8 samples     as ``sfn_pre_echo_1k``, and every
+                             (120 at 1K)                                           single-frame L1 after lock decoded
+                                                                                   as sent
 ``echo_past_guard_1k``       1K and 32K, 0 dB echo at the guard plus 16 samples    window centred on the paths, lock kept,
                              (144 at 1K)                                           P2 and data MER within 0.2 dB of
                                                                                    the receiver

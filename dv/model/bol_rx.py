@@ -886,21 +886,35 @@ L1_BITS = 160
 L1_REPEAT = 4
 L1_CLIP = 2.0
 L1_SCR_SEED = 0x2A5
+L1_MULT = (1, 67, 113, 29)
+L1_ADD = (0, 53, 107, 31)
+
+
+def l1_bit_of():
+    """Bit index of every L1 cell: copy r of bit b lies on cell
+    L1_BITS r + (L1_MULT[r] b + L1_ADD[r]) mod L1_BITS."""
+    bit_of = np.zeros(L1_BITS * L1_REPEAT, dtype=int)
+    for r in range(L1_REPEAT):
+        for b in range(L1_BITS):
+            bit_of[L1_BITS * r + (L1_MULT[r] * b + L1_ADD[r]) % L1_BITS] = b
+    return bit_of
 
 
 def l1_soft(cells, csi):
     """Soft values of the L1 bits from P2 symbol 0, as the firmware stand-in forms them.
 
-    Copy r of bit b is cell r * L1_BITS + b, its sign scrambled by the
-    reference-sequence generator loaded with L1_SCR_SEED. Each real part is
-    clipped to L1_CLIP and weighted by the CSI of its cell, and the copies
-    are summed.
+    The copies of a bit lie on the cells of l1_bit_of(), each sign scrambled
+    by the reference-sequence generator loaded with L1_SCR_SEED. Each real
+    part is clipped to L1_CLIP and weighted by the CSI of its cell, and the
+    copies are summed.
     """
     copies = min(L1_REPEAT, len(cells) // L1_BITS)
     count = L1_BITS * copies
     sign = 1.0 - 2.0 * tables.ref_prbs(count, L1_SCR_SEED)
     value = np.clip(np.real(cells[:count]) * sign, -L1_CLIP, L1_CLIP) * csi[:count]
-    return value.reshape(copies, L1_BITS).sum(axis=0)
+    soft = np.zeros(L1_BITS)
+    np.add.at(soft, l1_bit_of()[:count], value)
+    return soft
 
 
 def l1_words(bits):

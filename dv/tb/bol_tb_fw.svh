@@ -315,15 +315,24 @@
   // of each copy of a bit to llr[], and drops everything up to the run. The
   // soft value is the real part, clipped to L1_CLIP so that a cell in a deep
   // notch cannot outvote the others when its CSI is saturated, weighted by
-  // the CSI of the cell, once the scrambling sign is removed. A cell flagged
-  // CSI-invalid carries no estimate and takes weight 1. Every P2 cell of a T2
-  // acquisition is flagged so, because no acquisition symbol has continual
-  // pilots for the noise estimate.
+  // the CSI of the cell, once the scrambling sign is removed.
+  //
+  // A cell flagged CSI-invalid (every P2 cell of a T2 acquisition) is
+  // weighted by the inverse of the mean decision error of the cells within
+  // L1_SPREAD of it, the noise of a BPSK cell after equalization. Equal
+  // weights let two notch copies of a bit outvote two good ones on a 0 dB
+  // echo.
   function automatic bit fw_take_l1(int c, ref real llr[L1_BITS]);
     bit [47:0] data;
     bit [47:0] user;
-    real       part[L1_BITS];
+    real       re_part[L1_CELLS];
+    real       im_part[L1_CELLS];
+    real       weight[L1_CELLS];
+    bit        own[L1_CELLS];
     real       value;
+    real       distance;
+    real       error_sum;
+    int        error_count;
     int        got;
     int        cidx;
     int        start;
@@ -332,7 +341,6 @@
     got = 0;
     start = 0;
     want = L1_CELLS;
-    part = '{default: 0.0};
     for (i = 0; i < l1_data_q[c].size(); i++) begin
       data = l1_data_q[c][i];
       user = l1_user_q[c][i];
@@ -343,17 +351,13 @@
         continue;
       if (cidx != got) begin
         got = 0;
-        part = '{default: 0.0};
         if (cidx != 0) continue;
       end
       if (got == 0) start = i;
-      value = real'($signed(data[OUT_I_LSB+:16])) / 4096.0;
-      if (l1_scramble(cidx)) value = -value;
-      if (value > L1_CLIP) value = L1_CLIP;
-      if (value < -L1_CLIP) value = -L1_CLIP;
-      // a cell marked CSI invalid takes unit weight
-      part[cidx % L1_BITS] += value * (user[OU_INVALID_LSB] ? 1.0
-                                                            : csi_value(data[OUT_CSI_LSB+:16]));
+      re_part[cidx] = real'($signed(data[OUT_I_LSB+:16])) / 4096.0;
+      im_part[cidx] = real'($signed(data[OUT_Q_LSB+:16])) / 4096.0;
+      own[cidx] = user[OU_INVALID_LSB];
+      weight[cidx] = csi_value(data[OUT_CSI_LSB+:16]);
       got++;
       if (got == want) break;
     end
@@ -361,7 +365,24 @@
     // keep a run that is still arriving, drop everything before it
     if (got == want) begin
       start = i + 1;
-      foreach (part[b]) llr[b] += part[b];
+      for (int k = 0; k < want; k++) begin
+        if (own[k]) begin
+          error_sum = 0.0;
+          error_count = 0;
+          for (int j = k - L1_SPREAD; j <= k + L1_SPREAD; j++) begin
+            if (j < 0 || j >= want) continue;
+            distance = (re_part[j] < 0.0) ? re_part[j] + 1.0 : re_part[j] - 1.0;
+            error_sum += distance * distance + im_part[j] * im_part[j];
+            error_count++;
+          end
+          weight[k] = real'(error_count) / (error_sum + L1_ERROR_FLOOR * error_count);
+        end
+        value = re_part[k];
+        if (l1_scramble(k)) value = -value;
+        if (value > L1_CLIP) value = L1_CLIP;
+        if (value < -L1_CLIP) value = -L1_CLIP;
+        llr[l1_bit_of(k)] += value * weight[k];
+      end
     end else if (got == 0) begin
       start = l1_data_q[c].size();
     end
@@ -407,6 +428,22 @@
     if (t.ktot != bol_tb_tables::k_total(t.log2n, t.ext)) return 0;
     if (t.guard == 0 || t.guard > (1 << t.log2n) / 4 || t.ldata == 0) return 0;
     return 1;
+  endfunction
+
+  // Bits by which a decoded L1 differs from the nearest configuration sent
+  function automatic int fw_l1_bit_errors(int c, bit [31:0] words[5]);
+    bol_tb_cfg sent[3];
+    int        best;
+    int        count;
+    sent = '{tx[c].cfg, tx[c].cfg_after, tx[c].cfg_back};
+    best = L1_BITS;
+    foreach (sent[k]) begin
+      if (sent[k] == null) continue;
+      count = 0;
+      for (int w = 0; w < 5; w++) count += $countones(words[w] ^ sent[k].reg_word(w));
+      if (count < best) best = count;
+    end
+    return best;
   endfunction
 
   function automatic bol_tb_cfg fw_full_cfg(bit [31:0] words[5]);
@@ -616,6 +653,7 @@
     forever begin
       bit [31:0] words[5];
       bit        changed;
+      int        errors;
       fw_read_l1_votes(c, 1, words, ok);
       if (!ok && fw_stopping) return;
       if (!ok) begin
@@ -623,6 +661,15 @@
         losses[c]++;
         return;
       end
+      // single-frame decode against what was sent
+      errors = fw_l1_bit_errors(c, words);
+      l1_frames[c]++;
+      if (errors > 0) begin
+        l1_wrong_frames[c]++;
+        l1_wrong_bits[c] += errors;
+        $display("fw ch%0d: L1 of one frame at cycle %0d has %0d wrong bits", c, cycle, errors);
+      end
+
       changed = 0;
       for (int w = 0; w < 5; w++) if (words[w] != l1_words[c][w]) changed = 1;
       if (changed && !fw_l1_plausible(words, fw_cfg[c].log2n)) begin
@@ -888,6 +935,8 @@
                test_name, c, cfg_switches[c], losses[c]);
       $display("FIGURE %s ch%0d L1 decodes rejected as implausible %0d", test_name, c,
                l1_rejected[c]);
+      $display("FIGURE %s ch%0d L1 single-frame decodes after lock %0d, %0d with wrong bits, %0d wrong bits",
+               test_name, c, l1_frames[c], l1_wrong_frames[c], l1_wrong_bits[c]);
       // The counters are read only at the normal end, never at the watchdog
       if (!ev_counts_read)
         $display("FIGURE %s ch%0d event counters not read, the run stopped at the watchdog",

@@ -27,6 +27,10 @@ package bol_tb_pkg;
   localparam int  L1_REPEAT  = 4;
   localparam int  L1_CELLS   = L1_BITS * L1_REPEAT;
   localparam real L1_CLIP    = 2.0;
+  // cells either side that give an L1 cell without CSI its weight, and the
+  // error floor of that weight (50 dB)
+  localparam int  L1_SPREAD  = 2;
+  localparam real L1_ERROR_FLOOR = 1.0e-5;
   localparam int  L1_SCR_SEED = 11'h2A5;
 
   // CSI field of a cell, IEEE 754 binary16 with the sign bit zero
@@ -67,6 +71,25 @@ package bol_tb_pkg;
     r.re = a.re + b.re;
     r.im = a.im + b.im;
     return r;
+  endfunction
+
+  // Bit carried by L1 cell index. Copy r of bit b lies on cell
+  // L1_BITS r + (L1_MULT[r] b + L1_ADD[r]) mod L1_BITS. With the copies in
+  // plain order all four lay 192 carriers apart at 1K, so an echo of a
+  // multiple of 16/3 samples put every copy of some bits in its notches.
+  localparam int L1_MULT[L1_REPEAT] = '{1, 67, 113, 29};
+  localparam int L1_ADD[L1_REPEAT]  = '{0, 53, 107, 31};
+
+  function automatic int l1_bit_of(int index);
+    static int bit_of[L1_CELLS];
+    static bit ready = 0;
+    if (!ready) begin
+      for (int r = 0; r < L1_REPEAT; r++)
+        for (int b = 0; b < L1_BITS; b++)
+          bit_of[L1_BITS * r + (L1_MULT[r] * b + L1_ADD[r]) % L1_BITS] = b;
+      ready = 1;
+    end
+    return bit_of[index];
   endfunction
 
   // L1 cell scrambling, the reference-sequence register loaded with its own
@@ -692,6 +715,7 @@ package bol_tb_pkg;
       bit        sign;
       int        constel;
       int        l1_cells;
+      int        l1_bit;
       cplx_t     tps[$];
       n = cfg.fft_size();
       carrier_classes(tables, cfg, stype, symbol, cls);
@@ -723,10 +747,10 @@ package bol_tb_pkg;
         sign = w_bits[k] ^ ((stype == STYPE_TDATA) ? 1'b0 : tables.pn_bit(symbol));
         case (cls[k])
           CLS_DATA: begin
-            // L1 repeated l1_copies times, copy r of bit b on cell r * L1_BITS + b
+            // L1 repeated l1_copies times
             if (stype == STYPE_P2 && symbol == 0 && ndata < l1_cells) begin
-              cval.re = (l1_words[(ndata % L1_BITS) / 32][ndata % 32] ^ l1_scramble(ndata)) ? -1.0
-                                                                                           : 1.0;
+              l1_bit = l1_bit_of(ndata);
+              cval.re = (l1_words[l1_bit / 32][l1_bit % 32] ^ l1_scramble(ndata)) ? -1.0 : 1.0;
             end else begin
               cval = qam(constel);
             end

@@ -67,13 +67,15 @@ FRONTEND = {"dc": 0.01, "iq_gain_db": 0.1, "iq_phase_deg": 0.5}
 # ---------------------------------------------------------------------------
 # args: plusargs of the testbench; mer_min: lowest MER per symbol type on the
 # output ports; mer_model: largest shortfall against the float receiver;
-# frames: whole data frames to check after lock.
+# frames: whole data frames to check after lock; l1_exact: every L1 decoded
+# from a single frame after lock is the one sent.
 TESTS = {
     "t2_awgn": {
         "args": ["+snr=25"],
         "frames": 2,
         "centre_span": 7,
         "cp_lists": [2],
+        "l1_exact": True,
     },
     "t2_acq": {
         "args": ["+snr=25", "+stop_after_l1=1", "+fw_l1_ready=0"],
@@ -96,6 +98,7 @@ TESTS = {
         "frames": 2,
         "mer_model": {"p2": 0.2, "data": 0.2},
         "centre_span": 7,
+        "l1_exact": True,
     },
     "t2_pp_change": {
         "args": ["+snr=30", "+change_frame=5", "+b_dy=4", "+b_qam=3"],
@@ -155,6 +158,7 @@ TESTS = {
         "mer_model": {"p2": 0.2, "data": 0.2},
         "window": True,
         "keep_lock": True,
+        "l1_exact": True,
     },
     "echo_past_guard": {
         "args": ["+snr=25", "+echo_db=0", "+echo_phase=62", "+l1_votes=3"],
@@ -1178,7 +1182,27 @@ def compare(name, build, spec, ch, model, sim_text):
         compare_con(build, truth, figure, fail)
     if ch == 0 and spec.get("irq"):
         compare_irq(spec, sim_text, figure, fail)
+    if ch == 0 and spec.get("l1_exact"):
+        compare_l1(sim_text, figure, fail)
     return failures, figures
+
+
+L1_FRAMES_LINE = re.compile(r"FIGURE \S+ ch0 L1 single-frame decodes after lock (\d+), (\d+) with "
+                            r"wrong bits, (\d+) wrong bits")
+
+
+def compare_l1(sim_text, figure, fail):
+    """Every L1 decoded from a single frame after lock is the one sent."""
+    found = L1_FRAMES_LINE.search(sim_text)
+    if found is None:
+        fail("the L1 decode figure is missing from the simulation log")
+        return
+    frames, wrong, bits = (int(v) for v in found.groups())
+    figure(f"L1 single-frame decodes after lock {frames}, {wrong} with wrong bits ({bits} bits)")
+    if frames == 0:
+        fail("no L1 decoded after lock")
+    elif wrong:
+        fail(f"{wrong} of {frames} single-frame L1 decodes after lock with wrong bits")
 
 
 # ---------------------------------------------------------------------------
