@@ -93,7 +93,9 @@ arithmetic, and found them consistent. Its findings are listed below.
        slope is removed.
      - ``trk_est_32k_50ppm``, ``trk_est_32k_m50ppm`` (unit); ``sync_50ppm_plus_1k``;
        ``sync_50ppm_minus_1k`` and at 32K ``sync_50ppm_plus_32k`` and
-       ``sync_50ppm_minus_32k`` (full suite)
+       ``sync_50ppm_minus_32k`` (full suite). Neither 32K test reaches the
+       case, because the guard decision takes at most 24.8 ppm at 32K and no
+       guard is found (known issue), so no top-level run covers it.
    * - R9
      - 32K, Dy 4, a frame without a closing symbol. The last data symbols
        never start and P2 pilots have no bank.
