@@ -63,7 +63,10 @@ arithmetic, and found them consistent. Its findings are listed below.
        and loop integrators to nominal. Measured offsets are added to nominal.
      - ``ctl_sequence`` (unit); ``loss_return_hold_1k`` (locked at +50 spacings, the
        signal returns at -40.3, ports held for one frame); ``loss_return_1k``
-       (the same without the hold) and ``loss_return_32k`` (full suite)
+       (the same without the hold) and ``loss_return_32k`` (full suite);
+       ``loss_return_sro_1k`` (full suite, the sampling clock also moves from
+       +50 to -50 ppm, which at 1K the sampling pull-in absorbs whether or not
+       the integrators were restored)
    * - R5
      - A CW tone on an unused P1 carrier outweighs the carrier pattern.
      - high
@@ -170,7 +173,7 @@ specification before the units were built.
      - Loss of lock restarts from step 1 everywhere in the specification, and
        P1 events seen before step 1 has settled are discarded.
      - ``ctl_sequence`` (unit); ``loss_return_hold_1k``; ``loss_return_1k``,
-       ``loss_return_reset_1k`` (full suite)
+       ``loss_return_reset_1k``, ``loss_return_sro_1k`` (full suite)
 
 4 Findings in the RTL
 =====================

@@ -161,8 +161,12 @@ counts in the SNR like that of an echo.
 
 A Kaiser-windowed sinc of 64 taps (beta 8), tabulated at 1,024 phases and
 interpolated linearly between them, resamples the channel output to 48 MS/s.
-The sampling offset is applied in its step. The interpolator alone leaves an
-error 52 dB below the signal at the band edge.
+The sampling offset is applied in its step. A test can move the offset to a
+new value from a set time, in one step or along a linear ramp
+(``+sro_change_at_ms``, ``+sro_change_ms``, ``+sro_to_ppm``), counted in
+channel samples so that a step at the end of a loss of signal lands in the
+silence. The interpolator alone leaves an error 52 dB below the signal at
+the band edge.
 
 2.4 Tuner and ADC
 -----------------
@@ -574,6 +578,8 @@ Test                         Stimulus                                           
                              frames for one frame
 ``loss_return_reset_1k``     as above, core reset 20,000 cycles after the first    section 5.2
                              P1 event of the re-acquisition
+``loss_return_sro_1k``       as ``loss_return_1k`` at +50 ppm sampling offset,     section 5.2, timing step at the end
+                             the signal back at -50 ppm (full suite)               within 2.5 ppm of +50 ppm
 ``p1_undecodable_1k``        the P1 of frame 5 garbled (detected, not decoded)     lock kept, every data frame
                                                                                    delivered
 ``hold_drop_1k``             Dy 4, non-causal, both ports held for 2.5 frames      lock kept
@@ -659,6 +665,19 @@ The loss tests check the points below.
   that moment.
 * The scoreboard takes a new frame offset only at a symbol flagged
   ``discont`` (section 4).
+
+In ``loss_return_sro_1k`` the sampling clock of the returned signal lies
+100 ppm from the one locked to. The timing step in use removes the offset,
+so it reads the offset negated, and at the end it must lie within 2.5 ppm
+of +50 ppm, the residual that the sampling pull-in is expected to leave at
+1K (tracking unit specification, section 3.9). The
+pull-in measures the offset afresh after every acquisition, so at 1K a
+timing integrator kept through the restart would also be pulled in, and the
+test shows that re-acquisition follows a changed sampling clock rather than
+that the integrators were returned to nominal. A kept integrator would show
+only where the offset it adds pushes the guard decision past its limit (24.8
+ppm at 32K), for example a return from +20 to -20 ppm at 32K, which is not
+built because 32K re-acquisition fails already (``loss_return_32k``).
 
 5.3 FEF checks
 --------------
@@ -1003,7 +1022,8 @@ CI test                    Full-suite tests of the same feature
 ``cw_p1_band_m6_1k``       ``cw_p1_band_1k``, ``cw_dc_1k``
 ``sync_50ppm_plus_1k``     ``sync_50ppm_minus_1k``, ``doppler_1k``, ``phase_noise_1k``,
                            ``cp_step_half_1k``, ``cp_half_carrier_1k``
-``loss_return_hold_1k``    ``loss_return_1k``, ``loss_return_reset_1k``
+``loss_return_hold_1k``    ``loss_return_1k``, ``loss_return_reset_1k``,
+                           ``loss_return_sro_1k``
 ``fef_miss_1k``            ``fef_1k``, ``fef_miss_acq_1k``, ``fef_long_miss_1k``,
                            ``fef_long_miss_acq_1k``, ``fef_phase_unknown_miss_1k``
 ``csi_awgn_1k``            ``csi_echo_1k``, ``csi_causal_1k``, ``csi_causal_dy4_1k``,
@@ -1123,6 +1143,7 @@ Test                           Suite  Build
 ``phase_noise_1k``             full   NCH=1
 ``loss_return_1k``             full   NCH=1
 ``loss_return_reset_1k``       full   NCH=1
+``loss_return_sro_1k``         full   NCH=1
 ``fef_1k``                     full   NCH=1
 ``csi_echo_1k``                full   NCH=1
 ``t2_np2_16_1k``               full   NCH=1

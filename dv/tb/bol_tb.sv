@@ -684,6 +684,10 @@ module bol_tb;
         chan[c].cfo_step_hz = arg_real("cfo_step", 0.0) * ELEM_RATE / cfg0.fft_size();
       end
       rsmp[c] = new(chan[c], sro_ppm);
+      if (arg_real("sro_change_at_ms", -1.0) >= 0.0)
+        rsmp[c].change_ppm(longint'(arg_real("sro_change_at_ms", 0.0) * 1.0e-3 * ELEM_RATE),
+                           longint'(arg_real("sro_change_ms", 0.0) * 1.0e-3 * ELEM_RATE),
+                           arg_real("sro_to_ppm", sro_ppm));
       if (c == 0 && $test$plusargs("dump_elem"))
         rsmp[c].fd_elem = $fopen($sformatf("%s/elem_ch0.txt", out_dir), "w");
       sb_cell[c] = new("cell", c, tx[c]);
@@ -703,6 +707,10 @@ module bol_tb;
     $display("TB elementary rate %0.4f MS/s, %0d active channels", ELEM_RATE / 1.0e6, active_ch);
     $display("TB channel snr %0.1f dB, echo %0d samples at %0.1f dB, cfo %0.2f carriers, sro %0.1f ppm",
              snr_db, echo_delay, echo_db, cfo_carriers, sro_ppm);
+    if (arg_real("sro_change_at_ms", -1.0) >= 0.0)
+      $display("TB sampling offset moves to %0.1f ppm from %0.3f ms over %0.3f ms",
+               arg_real("sro_to_ppm", sro_ppm), arg_real("sro_change_at_ms", 0.0),
+               arg_real("sro_change_ms", 0.0));
     if (tx[0].two_tx)
       $display("TB second transmitter at %0d samples, %0.1f dB, %0.1f degrees",
                arg_int("tx2_delay", 0), arg_real("tx2_db", 0.0), arg_real("tx2_phase", 0.0));

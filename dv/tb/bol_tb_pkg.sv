@@ -1132,6 +1132,11 @@ package bol_tb_pkg;
     real        t;
     real        step;
     int         fd_elem;
+    // sampling offset change, a ramp from one channel sample over a count
+    longint     change_at;
+    longint     change_len;
+    real        step_from;
+    real        step_to;
 
     function real bessel_i0(real x);
       real sum;
@@ -1168,6 +1173,14 @@ package bol_tb_pkg;
       buf_count = 0;
       t = TAPS;
       step = ELEM_RATE / ADC_RATE * (1.0 + sampling_ppm * 1.0e-6);
+      change_at = -1;
+    endfunction
+
+    function void change_ppm(longint at, longint len, real sampling_ppm);
+      change_at = at;
+      change_len = len;
+      step_from = step;
+      step_to = ELEM_RATE / ADC_RATE * (1.0 + sampling_ppm * 1.0e-6);
     endfunction
 
     function cplx_t at(longint index);
@@ -1183,6 +1196,15 @@ package bol_tb_pkg;
       real    c;
       cplx_t  y;
       cplx_t  x;
+      if (change_at >= 0 && buf_count >= change_at) begin
+        if (buf_count >= change_at + change_len) begin
+          step = step_to;
+          change_at = -1;
+        end else begin
+          step = step_from + (step_to - step_from) * real'(buf_count - change_at) / real'(change_len);
+        end
+      end
+
       n0 = longint'($floor(t));
       frac = t - real'(n0);
       while (buf_count <= n0 + TAPS / 2) begin

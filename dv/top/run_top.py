@@ -256,6 +256,19 @@ TESTS = {
         "loss": (5.5, 5.2),
         "hold": (5.45, 1.0),
     },
+    # as loss_return, and the sampling clock of the returned signal lies
+    # 100 ppm from the one locked to. sro_change: (frames, ramp frames, ppm)
+    # from which the sampling offset moves; sro_tol: the timing step at the
+    # end against the offset sent then.
+    "loss_return_sro": {
+        "args": ["+snr=25", "+loss_shift=5000", "+poll_gap=256", "+sro_ppm=50"],
+        "frames": 2,
+        "cfo_p1": 50.0,
+        "loss_cfo_p1": -40.3,
+        "loss": (5.5, 5.2),
+        "sro_change": (10.7, 0.0, -50.0),
+        "sro_tol": 2.5,
+    },
     "loss_return_reset": {
         "args": ["+snr=25", "+loss_shift=5000", "+poll_gap=256",
                  "+reset_mode=3"],
@@ -708,6 +721,12 @@ def resolve(spec, log2n):
         spec["args"] += [f"+cfo_step_at_ms={at * frame_ms:.4f}", f"+cfo_step={delta}"]
         spec["step_sample"] = at * frame_ms * 1.0e-3 * bol_rx.ELEM_RATE
         spec["offset_p1_after_step"] = spec["offset_p1"] + delta * 1024.0 / n
+    spec["sro_ppm_end"] = spec["sro_ppm"]
+    if spec.get("sro_change"):
+        at, length, ppm = spec["sro_change"]
+        spec["args"] += [f"+sro_change_at_ms={at * frame_ms:.4f}",
+                         f"+sro_change_ms={length * frame_ms:.4f}", f"+sro_to_ppm={ppm}"]
+        spec["sro_ppm_end"] = ppm
     if spec.get("hold"):
         at, length = spec["hold"]
         spec["args"] += [f"+hold_at_ms={at * frame_ms:.4f}", f"+hold_ms={length * frame_ms:.4f}"]
@@ -1282,7 +1301,12 @@ def compare_sync(spec, sim_text, model, dut, tx_frames, fefs, per_type_dut, per_
     figure(f"estimate carrier offset DUT {float(rates[0]):+.4f} carriers (carrier word), model "
            f"{model.get('offset_carriers', 0):+.4f}, sent {spec['cfo']:+.4f}")
     figure(f"estimate sampling offset DUT {float(rates[1]):+.2f} ppm (timing step), sent "
-           f"{spec['sro_ppm']:+.2f} ppm")
+           f"{spec['sro_ppm_end']:+.2f} ppm at the end")
+    # The timing step removes the offset, so it reads the sent offset negated.
+    if "sro_tol" in spec and abs(float(rates[1]) + spec["sro_ppm_end"]) > spec["sro_tol"]:
+        fail(f"timing step {float(rates[1]):+.2f} ppm at the end against "
+             f"{-spec['sro_ppm_end']:+.2f} ppm for the offset sent then, tolerance "
+             f"{spec['sro_tol']:.1f} ppm")
     if spec.get("acquiring_at_end"):
         figure("size and guard at the end not checked: the test ends in a re-acquisition")
     elif size != n or dut_guard != guard:
