@@ -173,10 +173,19 @@ test's last run.
        causal mode.
    * - ``csi_high_snr_1k``
      - At 45 dB SNR the binary16 CSI no longer saturates and no cell is at
-       full scale, but mean CSI reads 3.33 dB (P2) and 3.19 dB (data) below
-       the channel's per-cell SNR. The block's own data cells reach about
-       41 dB, so a CSI that follows the noise seen at the pilots reads below
-       the channel SNR that the test takes as its reference.
+       full scale, but mean CSI reads 2.94 dB (P2) and 2.98 dB (data) below
+       the channel's per-cell SNR (44.92 and 45.03 dB) against 0.5 dB. The
+       interface and equalizer specifications (sections 3.1 and 3.7) define
+       CSI as the channel's SNR, so that stays the reference. The block's
+       own implementation noise enters the continual-pilot residuals, and
+       CSI follows the SNR of the delivered cells instead, +0.33 dB (P2,
+       41.65 dB) and +0.12 dB (data, 41.94 dB) from it. At 25 dB
+       (``csi_awgn_1k``) CSI meets the channel's SNR (+0.30 and +0.05 dB) and
+       lies +2.36 and +1.04 dB above the delivered cells, so the delivered
+       cells are no reference there. Meeting the figure
+       needs either a noise estimate that leaves the block's own noise out
+       or a specification of CSI as the SNR of the delivered cell, which the
+       architecture review decides.
    * - ``cp_step_half_1k``
      - No hang: with half a carrier left at the CP check the channel locks,
        but with the carrier word at +10.578 carriers against +10.5 to the end,

@@ -1241,11 +1241,20 @@ Test                             Stimulus                                       
                                  between its cells in about half the symbols
 ===============================  ================================================  ====================================
 
-The CSI tests compare the mean CSI with the receiver's per-cell channel SNR,
-as the interface specification (section 3.1) defines CSI. At 45 dB the
-block's own cells reach about 41 dB (``csi_high_snr_1k``), so a CSI that
-follows the noise the block sees at its pilots would read below the
-channel's SNR by the block's own implementation noise.
+The CSI tests compare the mean CSI with the receiver's per-cell channel SNR.
+The interface specification (section 3.1) and the equalizer specification
+(section 3.7) define CSI as the channel's per-cell SNR ``|H_k|^2 / sigma^2``,
+with the noise of the channel estimate removed by the bank factors, so the
+reference is the channel's SNR and not that of the delivered cells. Beside
+it each CSI test prints the SNR of the block's delivered cells, from their
+error against the sent cells over the same symbols, which is not checked.
+The two references differ by the noise of the estimate. At 25 dB
+(``csi_awgn_1k``) the mean CSI lies +0.30 dB (P2) and +0.05 dB (data) from
+the channel's SNR and +2.36 dB and +1.04 dB from the delivered cells. At
+45 dB (``csi_high_snr_1k``) the block's own implementation noise enters the
+continual-pilot residuals, and the mean CSI lies -2.94 dB and -2.98 dB from
+the channel's SNR and +0.33 dB and +0.12 dB from the delivered cells, so
+that test fails against the specification. No one reference fits both.
 
 The per-cell MISO check compares each data cell of a MISO frame with the
 receiver's cell of the same symbol. A cell of an Alamouti pair equalized alone lies about
@@ -1841,6 +1850,43 @@ Test                           Result  Figures                                  
                                        the watchdog at 68.2 ms (Bolero-DEMOD Known Issues,
                                        section 1)
 =============================  ======  ==============================================================  =========
+
+6.9 L1 code, CSI reference and re-acquisition on a new sampling clock
+---------------------------------------------------------------------
+
+The tests below were run after the change of the L1 bit order and of the
+stand-in's weights for cells without CSI (section 2.2), one at a time on
+the one-channel build. Each was run once, on its listed seed.
+
+==========================  ======  ===========================================================  =========
+Test                        Result  Figures                                                      Processor
+==========================  ======  ===========================================================  =========
+``t2_awgn_1k``              pass    every L1 right (3 single-frame decodes after lock); data     112 s
+                                    MER 0.05 dB and P2 0.13 dB below the receiver
+``t2_mer_echo_1k``          fail    every L1 right (3 after lock); P2 0.38 dB and data 0.57 dB   168 s
+                                    below the receiver against 0.2 dB
+``echo_inside_guard_1k``    fail    every L1 right (3 after lock), window check met; P2 1.93     188 s
+                                    dB and data 1.02 dB below the receiver against 0.2 dB
+``miso_l1_1k``              pass    L1 decoded as sent from three MISO copies; P2 +0.02 dB       71 s
+                                    from the receiver
+``csi_awgn_1k``             pass    mean CSI +0.30 dB (P2) and +0.05 dB (data) from the          104 s
+                                    channel's SNR; +2.36 and +1.04 dB from the delivered cells
+``csi_high_snr_1k``         fail    mean CSI -2.94 dB (P2) and -2.98 dB (data) from the          137 s
+                                    channel's SNR; +0.33 and +0.12 dB from the delivered cells
+``loss_return_sro_1k``      pass    loss seen at 18.47 ms, first P1 of the return at -40.3037    388 s
+                                    spacings, data two frames after it; timing step +48.69 ppm
+                                    at the second lock and +49.74 ppm at the end for -50 ppm
+==========================  ======  ===========================================================  =========
+
+With the earlier bit order and equal weights for cells without CSI, the
+acquisition L1 of ``echo_inside_guard_1k`` was decoded over three frames
+with ``CFG_FRAME`` one bit wrong (17 data symbols for 16). The stand-in
+configured the block with it, and the run ended with data MER -8.08 dB, two
+``EV_P1_MISS`` and 35 testbench errors. The same run on the testbench
+before any change of this section gave the same figures. A replay of the
+stand-in's decoder on the L1 cells that run dumped gave one or two wrong
+bits in every acquisition frame with equal weights and none with the
+stand-in's own weights.
 
 7 Not Built
 ===========

@@ -316,6 +316,12 @@ TESTS = {
         "frames": 2,
         "csi": 0.5,
     },
+    # CSI is specified as the channel's per-cell SNR (interface
+    # specification, section 3.1, equalizer specification, section 3.7), so
+    # the reference stays the receiver's channel SNR also at 45 dB, where
+    # the block's own implementation noise in the continual-pilot residuals
+    # holds CSI near the SNR of the delivered cells instead. That SNR is
+    # printed beside and not checked.
     "csi_high_snr": {
         "args": ["+snr=45"],
         "frames": 2,
@@ -1590,6 +1596,8 @@ def compare_csi(spec, build, model, figure, fail):
     """Mean CSI per symbol type against the receiver's mean per-cell SNR."""
     csi = {}
     invalid = {}
+    delivered = {}
+    _, tx_symbols = bol_rx.load_tx(os.path.join(build, "tx_ch0.txt"))
     for name in ("cells_ch0.txt", "l1_ch0.txt"):
         path = os.path.join(build, name)
         if not os.path.exists(path):
@@ -1606,6 +1614,11 @@ def compare_csi(spec, build, model, figure, fail):
                 invalid[v[3]] = invalid.get(v[3], 0) + len(rows) - len(valid)
                 if valid:
                     csi[(v[1], v[2])] = (v[3], np.mean(valid))
+                sent = tx_symbols.get((v[1], v[2]))
+                if sent is not None and len(sent[1]) == len(rows):
+                    cells = np.array([complex(float(r[0]), float(r[1])) for r in rows])
+                    delivered[(v[1], v[2])] = (float(np.sum(np.abs(sent[1]) ** 2)),
+                                               float(np.sum(np.abs(cells - sent[1]) ** 2)))
                 i += 1 + v[5]
             else:
                 i += 1
@@ -1628,6 +1641,18 @@ def compare_csi(spec, build, model, figure, fail):
                f"{dut_db - ref_db:+.2f} dB over {len(dut)} symbols; SNR of the receiver's "
                f"equalized cells {cell_db:.2f} dB; {invalid.get(stype, 0)} cells marked CSI "
                f"invalid")
+        # The block's own cells against the sent ones, on the same symbols.
+        # This SNR holds the noise of the block's estimate and its own
+        # implementation noise, so it is printed for diagnosis only and is
+        # not the reference of the check.
+        pairs = [delivered[key] for key, (st, _) in csi.items()
+                 if st == stype and key in delivered and
+                 f"{key[0]}:{key[1]}" in model.get("per_symbol", {})]
+        if pairs:
+            own_db = mer_of(pairs)
+            figure(f"CSI {label} DUT {dut_db:.2f} dB, SNR of the block's delivered cells "
+                   f"{own_db:.2f} dB, difference {dut_db - own_db:+.2f} dB over {len(pairs)} "
+                   f"symbols (not checked)")
         if abs(dut_db - ref_db) > spec["csi"]:
             fail(f"{label} mean CSI {dut_db - ref_db:+.2f} dB from the receiver's per-cell SNR, "
                  f"target within {spec['csi']:.1f} dB")
