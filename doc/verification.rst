@@ -112,8 +112,11 @@ data cells of P2 symbol 0 carry four copies, copy ``r`` of bit ``b`` on cell
 (0, 53, 107, 31). The copies of a bit therefore lie at spacings that differ
 from bit to bit, so no echo delay puts all four copies of many bits in its
 notches. In plain order (``m_r`` = 1, ``a_r`` = 0) the copies lay 192
-carriers apart at 1K, and an echo of a multiple of 16/3 samples gave about
-1 % bit errors at 25 dB in a float simulation of the decoder. Each cell is
+carriers apart at 1K, and 0 dB echoes of 16 and 48 samples gave about 1 %
+bit errors at 25 dB in a float simulation of the decoder made for this
+change and not kept in the repository. With the present order and the
+cells' CSI it gave no bit error over 60 draws at each of 13 delays from 8 to
+126 samples. Each cell is
 BPSK on the real axis, ``-1`` when the bit XOR a scrambling bit is 1. The
 scrambling bits come from the reference-sequence register of section 11.9 of
 the architecture specification loaded with 0x2A5. Without them the mostly

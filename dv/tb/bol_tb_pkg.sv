@@ -75,8 +75,8 @@ package bol_tb_pkg;
 
   // Bit carried by L1 cell index. Copy r of bit b lies on cell
   // L1_BITS r + (L1_MULT[r] b + L1_ADD[r]) mod L1_BITS. With the copies in
-  // plain order all four lay 192 carriers apart at 1K, so an echo of a
-  // multiple of 16/3 samples put every copy of some bits in its notches.
+  // plain order all four lay 192 carriers apart at 1K, so a 0 dB echo of 16
+  // or 48 samples put every copy of some bits in a notch.
   localparam int L1_MULT[L1_REPEAT] = '{1, 67, 113, 29};
   localparam int L1_ADD[L1_REPEAT]  = '{0, 53, 107, 31};
 
