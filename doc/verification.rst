@@ -1872,6 +1872,10 @@ Test                        Result  Figures                                     
                                     dB and data 1.02 dB below the receiver against 0.2 dB
 ``miso_l1_1k``              pass    L1 decoded as sent from three MISO copies; P2 +0.02 dB       71 s
                                     from the receiver
+``t2_pp_change_1k``         pass    the change of pattern followed, every L1 right (5 after      194 s
+                                    lock); P2 0.44 dB and data 0.11 dB below the receiver
+``sfn_pre_echo_1k``         pass    every L1 right (3 after lock); P2 +1.16 dB and data +0.01    200 s
+                                    dB from the receiver
 ``csi_awgn_1k``             pass    mean CSI +0.30 dB (P2) and +0.05 dB (data) from the          104 s
                                     channel's SNR; +2.36 and +1.04 dB from the delivered cells
 ``csi_high_snr_1k``         fail    mean CSI -2.94 dB (P2) and -2.98 dB (data) from the          137 s
