@@ -1876,6 +1876,8 @@ Test                        Result  Figures                                     
                                     lock); P2 0.44 dB and data 0.11 dB below the receiver
 ``sfn_pre_echo_1k``         pass    every L1 right (3 after lock); P2 +1.16 dB and data +0.01    200 s
                                     dB from the receiver
+``fef_miss_1k``             pass    every L1 right (10 after lock); P2 0.14 dB and data 0.12     424 s
+                                    dB below the receiver
 ``csi_awgn_1k``             pass    mean CSI +0.30 dB (P2) and +0.05 dB (data) from the          104 s
                                     channel's SNR; +2.36 and +1.04 dB from the delivered cells
 ``csi_high_snr_1k``         fail    mean CSI -2.94 dB (P2) and -2.98 dB (data) from the          137 s
