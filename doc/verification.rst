@@ -108,23 +108,38 @@ start.
 
 The bits are sent with a repetition code of the testbench's own. The first 640
 data cells of P2 symbol 0 carry four copies, copy ``r`` of bit ``b`` on cell
-``160 r + b``, so the copies of a bit lie about 200 carriers apart and rarely
-share the notch of an echo. Each cell is BPSK on the real axis, ``-1`` when
-the bit XOR a scrambling bit is 1. The scrambling bits come from the
-reference-sequence register of section 11.9 of the architecture specification
-loaded with 0x2A5. Without them the mostly positive cells would add to a peak
-at the start of the symbol that clips in the ADC. The other P2 data cells
-carry random QPSK.
+``160 r + (m_r b + a_r) mod 160`` with ``m`` = (1, 67, 113, 29) and ``a`` =
+(0, 53, 107, 31). The copies of a bit therefore lie at spacings that differ
+from bit to bit, so no echo delay puts all four copies of many bits in its
+notches. In plain order (``m_r`` = 1, ``a_r`` = 0) the copies lay 192
+carriers apart at 1K, and 0 dB echoes of 16 and 48 samples gave about 1 %
+bit errors at 25 dB in a float simulation of the decoder made for this
+change and not kept in the repository. With the present order and the
+cells' CSI it gave no bit error over 60 draws at each of 13 delays from 8 to
+126 samples. Each cell is
+BPSK on the real axis, ``-1`` when the bit XOR a scrambling bit is 1. The
+scrambling bits come from the reference-sequence register of section 11.9 of
+the architecture specification loaded with 0x2A5. Without them the mostly
+positive cells would add to a peak at the start of the symbol that clips in
+the ADC. The other P2 data cells carry random QPSK.
 
 The receiver removes the scrambling sign, clips the real part of each cell to
-plus or minus 2, weights it by the cell's CSI and sums the four copies, and
-over several frames when asked to. A bit is 1 where the sum is negative. The
-CSI weighting makes the sum a maximum-ratio combination, and the clip keeps a
+plus or minus 2, weights it by the cell's CSI and sums the copies, and over
+several frames when asked to. A bit is 1 where the sum is negative. The CSI
+weighting makes the sum a maximum-ratio combination, and the clip keeps a
 cell in a deep notch from outvoting the others when its CSI is saturated
 (the first symbol after a restart). All 1K to 32K sizes have at least 693 P2
-data cells, so every size carries the four copies. On a 0 dB echo at 25 dB
-SNR (P2 MER about 7 dB), the uncoded L1 took a bit error, and the coded L1
-decodes (``t2_mer_echo_1k``).
+data cells, so every size carries the four copies.
+
+A cell flagged CSI-invalid, as is every L1 cell of a T2 acquisition, is
+weighted by the stand-in's own estimate instead: the inverse of the mean of
+``|y - sign(Re y)|^2`` over the cell and the two cells either side of it,
+which is the noise of the equalized cell and grows as ``1 / |H|^2`` into a
+notch. With equal weights, two notch copies of a bit outvoted two good ones
+on the 0 dB echo at 120 samples of ``echo_inside_guard_1k``, one or two bits
+in each acquisition frame, and the three-frame sum decoded ``CFG_FRAME`` with
+one bit wrong, which the stand-in took because the testbench's L1 has no
+CRC. The float receiver always has CSI and does not use this estimate.
 
 2.3 Channel
 -----------
@@ -149,8 +164,12 @@ counts in the SNR like that of an echo.
 
 A Kaiser-windowed sinc of 64 taps (beta 8), tabulated at 1,024 phases and
 interpolated linearly between them, resamples the channel output to 48 MS/s.
-The sampling offset is applied in its step. The interpolator alone leaves an
-error 52 dB below the signal at the band edge.
+The sampling offset is applied in its step. A test can move the offset to a
+new value from a set time, in one step or along a linear ramp
+(``+sro_change_at_ms``, ``+sro_change_ms``, ``+sro_to_ppm``), counted in
+channel samples so that a step at the end of a loss of signal lands in the
+silence. The interpolator alone leaves an error 52 dB below the signal at
+the band edge.
 
 2.4 Tuner and ADC
 -----------------
@@ -181,7 +200,7 @@ The stand-in programs the block over APB with the names of ``bol_regs.vh``:
    ``N_P2``, P2 pilot spacing, amplitudes, seed, P2 data cells, the Wiener
    bank of the test's frame configuration, ``CFG_LDATA`` zero) and commits
    it.
-4. It takes the first 160 cells of a P2 symbol 0 from the L1 port, decodes the
+4. It takes the first 640 cells of a P2 symbol 0 from the L1 port, decodes the
    L1 signalling of section 2.2 (optionally summed over several frames), checks
    it against what was sent, writes the continual-pilot list of the decoded
    pilot pattern into the free bank (waiting until that bank is free), writes
@@ -193,7 +212,9 @@ The stand-in programs the block over APB with the names of ``bol_regs.vh``:
    estimates they hold (guard and size found, window offset, P1 fields,
    carrier word and timing step in use, residual drift and phase step), then
    reads L1 every frame and commits a changed configuration, with the list
-   of its pilot pattern written into the free bank first. On ``EV_LOSS``
+   of its pilot pattern written into the free bank first. Each of these
+   single-frame decodes is compared with the configurations sent, and the
+   decodes with a wrong bit and their wrong bits are counted. On ``EV_LOSS``
    or ``EV_SIG_LOSS``, at this or any earlier step, it starts again at
    step 3.
 6. At the end of the run it reads the event counters ``C_ST_EVCNT`` and the
@@ -482,11 +503,15 @@ Test                       Stimulus                                            T
 ``t2_awgn_1k``             1K, guard 1/8, PP dx 6 dy 2, 64QAM, 25 dB SNR,      lock and two whole frames of data;
                            from reset to locked data output                    no continual-pilot list written
                                                                                before L1 (acquisition on the P2
-                                                                               pilots alone), then the PP2 list
+                                                                               pilots alone), then the PP2 list;
+                                                                               every single-frame L1 after lock
+                                                                               decoded as sent
 ``t2_l1_early_1k``         as above, P2 cells taken as soon as they leave      as above
 ``t2_mer_noiseless_1k``    no noise, no echo                                   data MER at least 40 dB
 ``t2_mer_echo_1k``         25 dB SNR, 0 dB echo at 32 samples (guard 128),     P2 and data MER within 0.2 dB of
-                           L1 summed over three frames                         the reference receiver
+                           L1 summed over three frames                         the reference receiver; every
+                                                                               single-frame L1 after lock
+                                                                               decoded as sent
 ``t2_awgn_32k``            as ``t2_awgn_1k`` at 32K, PP dx 3 dy 4, four data   as ``t2_awgn_1k``
                            symbols a frame
 ``t2_pp_change_1k``        Dy 2 to 4 and 64QAM to 256QAM from frame 5,         data of a frame after the change;
@@ -529,8 +554,9 @@ Test                         Stimulus                                           
 ``sfn_pre_echo_1k``          1K and 32K, 25 dB SNR, 0 dB pre-echo at half the      window centred on the paths (section
                              guard but at most 300 samples (64 at 1K, 300 at       5.1), P2 and data MER within 0.2 dB
                              32K), L1 summed over three frames                     of the receiver, lock kept
-``echo_inside_guard_1k``     1K and 32K, 0 dB echo at the guard less 8 samples     as ``sfn_pre_echo_1k``
-                             (120 at 1K)
+``echo_inside_guard_1k``     1K and 32K, 0 dB echo at the guard less 8 samples     as ``sfn_pre_echo_1k``, and every
+                             (120 at 1K)                                           single-frame L1 after lock decoded
+                                                                                   as sent
 ``echo_past_guard_1k``       1K and 32K, 0 dB echo at the guard plus 16 samples    window centred on the paths, lock kept,
                              (144 at 1K)                                           P2 and data MER within 0.2 dB of
                                                                                    the receiver
@@ -557,6 +583,8 @@ Test                         Stimulus                                           
                              frames for one frame
 ``loss_return_reset_1k``     as above, core reset 20,000 cycles after the first    section 5.2
                              P1 event of the re-acquisition
+``loss_return_sro_1k``       as ``loss_return_1k`` at +50 ppm sampling offset,     section 5.2, timing step at the end
+                             the signal back at -50 ppm (full suite)               within 2.5 ppm of +50 ppm
 ``p1_undecodable_1k``        the P1 of frame 5 garbled (detected, not decoded)     lock kept, every data frame
                                                                                    delivered
 ``hold_drop_1k``             Dy 4, non-causal, both ports held for 2.5 frames      lock kept
@@ -642,6 +670,19 @@ The loss tests check the points below.
   that moment.
 * The scoreboard takes a new frame offset only at a symbol flagged
   ``discont`` (section 4).
+
+In ``loss_return_sro_1k`` the sampling clock of the returned signal lies
+100 ppm from the one locked to. The timing step in use removes the offset,
+so it reads the offset negated, and at the end it must lie within 2.5 ppm
+of +50 ppm, the residual that the sampling pull-in is expected to leave at
+1K (tracking unit specification, section 3.9). The
+pull-in measures the offset afresh after every acquisition, so at 1K a
+timing integrator kept through the restart would also be pulled in, and the
+test shows that re-acquisition follows a changed sampling clock rather than
+that the integrators were returned to nominal. A kept integrator would show
+only where the offset it adds pushes the guard decision past its limit (24.8
+ppm at 32K), for example a return from +20 to -20 ppm at 32K, which is not
+built because 32K re-acquisition fails already (``loss_return_32k``).
 
 5.3 FEF checks
 --------------
@@ -986,7 +1027,8 @@ CI test                    Full-suite tests of the same feature
 ``cw_p1_band_m6_1k``       ``cw_p1_band_1k``, ``cw_dc_1k``
 ``sync_50ppm_plus_1k``     ``sync_50ppm_minus_1k``, ``doppler_1k``, ``phase_noise_1k``,
                            ``cp_step_half_1k``, ``cp_half_carrier_1k``
-``loss_return_hold_1k``    ``loss_return_1k``, ``loss_return_reset_1k``
+``loss_return_hold_1k``    ``loss_return_1k``, ``loss_return_reset_1k``,
+                           ``loss_return_sro_1k``
 ``fef_miss_1k``            ``fef_1k``, ``fef_miss_acq_1k``, ``fef_long_miss_1k``,
                            ``fef_long_miss_acq_1k``, ``fef_phase_unknown_miss_1k``
 ``csi_awgn_1k``            ``csi_echo_1k``, ``csi_causal_1k``, ``csi_causal_dy4_1k``,
@@ -1106,6 +1148,7 @@ Test                           Suite  Build
 ``phase_noise_1k``             full   NCH=1
 ``loss_return_1k``             full   NCH=1
 ``loss_return_reset_1k``       full   NCH=1
+``loss_return_sro_1k``         full   NCH=1
 ``fef_1k``                     full   NCH=1
 ``csi_echo_1k``                full   NCH=1
 ``t2_np2_16_1k``               full   NCH=1
@@ -1203,11 +1246,20 @@ Test                             Stimulus                                       
                                  between its cells in about half the symbols
 ===============================  ================================================  ====================================
 
-The CSI tests compare the mean CSI with the receiver's per-cell channel SNR,
-as the interface specification (section 3.1) defines CSI. At 45 dB the
-block's own cells reach about 41 dB (``csi_high_snr_1k``), so a CSI that
-follows the noise the block sees at its pilots would read below the
-channel's SNR by the block's own implementation noise.
+The CSI tests compare the mean CSI with the receiver's per-cell channel SNR.
+The interface specification (section 3.1) and the equalizer specification
+(section 3.7) define CSI as the channel's per-cell SNR ``|H_k|^2 / sigma^2``,
+with the noise of the channel estimate removed by the bank factors, so the
+reference is the channel's SNR and not that of the delivered cells. Beside
+it each CSI test prints the SNR of the block's delivered cells, from their
+error against the sent cells over the same symbols, which is not checked.
+The two references differ by the noise of the estimate. At 25 dB
+(``csi_awgn_1k``) the mean CSI lies +0.30 dB (P2) and +0.05 dB (data) from
+the channel's SNR and +2.36 dB and +1.04 dB from the delivered cells. At
+45 dB (``csi_high_snr_1k``) the block's own implementation noise enters the
+continual-pilot residuals, and the mean CSI lies -2.94 dB and -2.98 dB from
+the channel's SNR and +0.33 dB and +0.12 dB from the delivered cells, so
+that test fails against the specification. No one reference fits both.
 
 The per-cell MISO check compares each data cell of a MISO frame with the
 receiver's cell of the same symbol. A cell of an Alamouti pair equalized alone lies about
@@ -1845,7 +1897,7 @@ below are partial and do not show the 90 % target met. Every run measured the
 RTL of commit ee8cccf, which no later commit of the branch changed. The runs
 were made on the shared machine, three tests at a time, and are listed below.
 
-====  ==================================================  =======  ===============================================
+====  ==================================================  =======  ========================================
 Run   Command                                             Commit   Tests
 ====  ==================================================  =======  ===============================================
 1     ``make coverage JOBS=3``                            07e706b  the CI suite, stopped after 34 tests (below)
@@ -1959,6 +2011,49 @@ the tag bins on the cell and L1 ports. No goal is set for either, and the
 figures of separate tests are not merged. Verilator 5.052 built covergroups
 of the same form in a small check but counted no bin (0.0 %), and the
 top-level testbench was not built in Verilator with them.
+=======
+6.10 L1 code, CSI reference and re-acquisition on a new sampling clock
+----------------------------------------------------------------------
+
+The tests below were run after the change of the L1 bit order and of the
+stand-in's weights for cells without CSI (section 2.2), one at a time on
+the one-channel build. Each was run once, on its listed seed.
+
+==========================  ======  ===========================================================  =========
+Test                        Result  Figures                                                      Processor
+==========================  ======  ===========================================================  =========
+``t2_awgn_1k``              pass    every L1 right (3 single-frame decodes after lock); data     112 s
+                                    MER 0.05 dB and P2 0.13 dB below the receiver
+``t2_mer_echo_1k``          fail    every L1 right (3 after lock); P2 0.38 dB and data 0.57 dB   168 s
+                                    below the receiver against 0.2 dB
+``echo_inside_guard_1k``    fail    every L1 right (3 after lock), window check met; P2 1.93     188 s
+                                    dB and data 1.02 dB below the receiver against 0.2 dB
+``miso_l1_1k``              pass    L1 decoded as sent from three MISO copies; P2 +0.02 dB       71 s
+                                    from the receiver
+``t2_pp_change_1k``         pass    the change of pattern followed, every L1 right (5 after      194 s
+                                    lock); P2 0.44 dB and data 0.11 dB below the receiver
+``sfn_pre_echo_1k``         pass    every L1 right (3 after lock); P2 +1.16 dB and data +0.01    200 s
+                                    dB from the receiver
+``fef_miss_1k``             pass    every L1 right (10 after lock); P2 0.14 dB and data 0.12     424 s
+                                    dB below the receiver
+``csi_awgn_1k``             pass    mean CSI +0.30 dB (P2) and +0.05 dB (data) from the          104 s
+                                    channel's SNR; +2.36 and +1.04 dB from the delivered cells
+``csi_high_snr_1k``         fail    mean CSI -2.94 dB (P2) and -2.98 dB (data) from the          137 s
+                                    channel's SNR; +0.33 and +0.12 dB from the delivered cells
+``loss_return_sro_1k``      pass    loss seen at 18.47 ms, first P1 of the return at -40.3037    388 s
+                                    spacings, data two frames after it; timing step +48.69 ppm
+                                    at the second lock and +49.74 ppm at the end for -50 ppm
+==========================  ======  ===========================================================  =========
+
+With the earlier bit order and equal weights for cells without CSI, the
+acquisition L1 of ``echo_inside_guard_1k`` was decoded over three frames
+with ``CFG_FRAME`` one bit wrong (17 data symbols for 16). The stand-in
+configured the block with it, and the run ended with data MER -8.08 dB, two
+``EV_P1_MISS`` and 35 testbench errors. The same run on the testbench
+before any change of this section gave the same figures. A replay of the
+stand-in's decoder on the L1 cells that run dumped gave one or two wrong
+bits in every acquisition frame with equal weights and none with the
+stand-in's own weights.
 
 7 Not Built
 ===========

@@ -27,6 +27,10 @@ package bol_tb_pkg;
   localparam int  L1_REPEAT  = 4;
   localparam int  L1_CELLS   = L1_BITS * L1_REPEAT;
   localparam real L1_CLIP    = 2.0;
+  // cells either side that give an L1 cell without CSI its weight, and the
+  // error floor of that weight (50 dB)
+  localparam int  L1_SPREAD  = 2;
+  localparam real L1_ERROR_FLOOR = 1.0e-5;
   localparam int  L1_SCR_SEED = 11'h2A5;
 
   // CSI field of a cell, IEEE 754 binary16 with the sign bit zero
@@ -68,6 +72,25 @@ package bol_tb_pkg;
     r.re = a.re + b.re;
     r.im = a.im + b.im;
     return r;
+  endfunction
+
+  // Bit carried by L1 cell index. Copy r of bit b lies on cell
+  // L1_BITS r + (L1_MULT[r] b + L1_ADD[r]) mod L1_BITS. With the copies in
+  // plain order all four lay 192 carriers apart at 1K, so a 0 dB echo of 16
+  // or 48 samples put every copy of some bits in a notch.
+  localparam int L1_MULT[L1_REPEAT] = '{1, 67, 113, 29};
+  localparam int L1_ADD[L1_REPEAT]  = '{0, 53, 107, 31};
+
+  function automatic int l1_bit_of(int index);
+    static int bit_of[L1_CELLS];
+    static bit ready = 0;
+    if (!ready) begin
+      for (int r = 0; r < L1_REPEAT; r++)
+        for (int b = 0; b < L1_BITS; b++)
+          bit_of[L1_BITS * r + (L1_MULT[r] * b + L1_ADD[r]) % L1_BITS] = b;
+      ready = 1;
+    end
+    return bit_of[index];
   endfunction
 
   // L1 cell scrambling, the reference-sequence register loaded with its own
@@ -693,6 +716,7 @@ package bol_tb_pkg;
       bit        sign;
       int        constel;
       int        l1_cells;
+      int        l1_bit;
       cplx_t     tps[$];
       n = cfg.fft_size();
       carrier_classes(tables, cfg, stype, symbol, cls);
@@ -724,10 +748,10 @@ package bol_tb_pkg;
         sign = w_bits[k] ^ ((stype == STYPE_TDATA) ? 1'b0 : tables.pn_bit(symbol));
         case (cls[k])
           CLS_DATA: begin
-            // L1 repeated l1_copies times, copy r of bit b on cell r * L1_BITS + b
+            // L1 repeated l1_copies times
             if (stype == STYPE_P2 && symbol == 0 && ndata < l1_cells) begin
-              cval.re = (l1_words[(ndata % L1_BITS) / 32][ndata % 32] ^ l1_scramble(ndata)) ? -1.0
-                                                                                           : 1.0;
+              l1_bit = l1_bit_of(ndata);
+              cval.re = (l1_words[l1_bit / 32][l1_bit % 32] ^ l1_scramble(ndata)) ? -1.0 : 1.0;
             end else begin
               cval = qam(constel);
             end
@@ -1109,6 +1133,11 @@ package bol_tb_pkg;
     real        t;
     real        step;
     int         fd_elem;
+    // sampling offset change, a ramp from one channel sample over a count
+    longint     change_at;
+    longint     change_len;
+    real        step_from;
+    real        step_to;
 
     function real bessel_i0(real x);
       real sum;
@@ -1145,6 +1174,14 @@ package bol_tb_pkg;
       buf_count = 0;
       t = TAPS;
       step = ELEM_RATE / ADC_RATE * (1.0 + sampling_ppm * 1.0e-6);
+      change_at = -1;
+    endfunction
+
+    function void change_ppm(longint at, longint len, real sampling_ppm);
+      change_at = at;
+      change_len = len;
+      step_from = step;
+      step_to = ELEM_RATE / ADC_RATE * (1.0 + sampling_ppm * 1.0e-6);
     endfunction
 
     function cplx_t at(longint index);
@@ -1160,6 +1197,15 @@ package bol_tb_pkg;
       real    c;
       cplx_t  y;
       cplx_t  x;
+      if (change_at >= 0 && buf_count >= change_at) begin
+        if (buf_count >= change_at + change_len) begin
+          step = step_to;
+          change_at = -1;
+        end else begin
+          step = step_from + (step_to - step_from) * real'(buf_count - change_at) / real'(change_len);
+        end
+      end
+
       n0 = longint'($floor(t));
       frac = t - real'(n0);
       while (buf_count <= n0 + TAPS / 2) begin

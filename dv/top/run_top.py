@@ -67,13 +67,15 @@ FRONTEND = {"dc": 0.01, "iq_gain_db": 0.1, "iq_phase_deg": 0.5}
 # ---------------------------------------------------------------------------
 # args: plusargs of the testbench; mer_min: lowest MER per symbol type on the
 # output ports; mer_model: largest shortfall against the float receiver;
-# frames: whole data frames to check after lock.
+# frames: whole data frames to check after lock; l1_exact: every L1 decoded
+# from a single frame after lock is the one sent.
 TESTS = {
     "t2_awgn": {
         "args": ["+snr=25"],
         "frames": 2,
         "centre_span": 7,
         "cp_lists": [2],
+        "l1_exact": True,
     },
     "t2_acq": {
         "args": ["+snr=25", "+stop_after_l1=1", "+fw_l1_ready=0"],
@@ -96,6 +98,7 @@ TESTS = {
         "frames": 2,
         "mer_model": {"p2": 0.2, "data": 0.2},
         "centre_span": 7,
+        "l1_exact": True,
     },
     # At 8K lock comes at the start of frame 5, so the change is moved to
     # frame 8 there. The first L1 then still reads pattern 2, and the change
@@ -159,6 +162,7 @@ TESTS = {
         "mer_model": {"p2": 0.2, "data": 0.2},
         "window": True,
         "keep_lock": True,
+        "l1_exact": True,
     },
     "echo_past_guard": {
         "args": ["+snr=25", "+echo_db=0", "+echo_phase=62", "+l1_votes=3"],
@@ -256,6 +260,19 @@ TESTS = {
         "loss": (5.5, 5.2),
         "hold": (5.45, 1.0),
     },
+    # as loss_return, and the sampling clock of the returned signal lies
+    # 100 ppm from the one locked to. sro_change: (frames, ramp frames, ppm)
+    # from which the sampling offset moves; sro_tol: the timing step at the
+    # end against the offset sent then.
+    "loss_return_sro": {
+        "args": ["+snr=25", "+loss_shift=5000", "+poll_gap=256", "+sro_ppm=50"],
+        "frames": 2,
+        "cfo_p1": 50.0,
+        "loss_cfo_p1": -40.3,
+        "loss": (5.5, 5.2),
+        "sro_change": (10.7, 0.0, -50.0),
+        "sro_tol": 2.5,
+    },
     "loss_return_reset": {
         "args": ["+snr=25", "+loss_shift=5000", "+poll_gap=256",
                  "+reset_mode=3"],
@@ -303,6 +320,12 @@ TESTS = {
         "frames": 2,
         "csi": 0.5,
     },
+    # CSI is specified as the channel's per-cell SNR (interface
+    # specification, section 3.1, equalizer specification, section 3.7), so
+    # the reference stays the receiver's channel SNR also at 45 dB, where
+    # the block's own implementation noise in the continual-pilot residuals
+    # holds CSI near the SNR of the delivered cells instead. That SNR is
+    # printed beside and not checked.
     "csi_high_snr": {
         "args": ["+snr=45"],
         "frames": 2,
@@ -713,6 +736,12 @@ def resolve(spec, log2n):
         spec["args"] += [f"+cfo_step_at_ms={at * frame_ms:.4f}", f"+cfo_step={delta}"]
         spec["step_sample"] = at * frame_ms * 1.0e-3 * bol_rx.ELEM_RATE
         spec["offset_p1_after_step"] = spec["offset_p1"] + delta * 1024.0 / n
+    spec["sro_ppm_end"] = spec["sro_ppm"]
+    if spec.get("sro_change"):
+        at, length, ppm = spec["sro_change"]
+        spec["args"] += [f"+sro_change_at_ms={at * frame_ms:.4f}",
+                         f"+sro_change_ms={length * frame_ms:.4f}", f"+sro_to_ppm={ppm}"]
+        spec["sro_ppm_end"] = ppm
     if spec.get("hold"):
         at, length = spec["hold"]
         spec["args"] += [f"+hold_at_ms={at * frame_ms:.4f}", f"+hold_ms={length * frame_ms:.4f}"]
@@ -1187,7 +1216,27 @@ def compare(name, build, spec, ch, model, sim_text):
         compare_con(build, truth, figure, fail)
     if ch == 0 and spec.get("irq"):
         compare_irq(spec, sim_text, figure, fail)
+    if ch == 0 and spec.get("l1_exact"):
+        compare_l1(sim_text, figure, fail)
     return failures, figures
+
+
+L1_FRAMES_LINE = re.compile(r"FIGURE \S+ ch0 L1 single-frame decodes after lock (\d+), (\d+) with "
+                            r"wrong bits, (\d+) wrong bits")
+
+
+def compare_l1(sim_text, figure, fail):
+    """Every L1 decoded from a single frame after lock is the one sent."""
+    found = L1_FRAMES_LINE.search(sim_text)
+    if found is None:
+        fail("the L1 decode figure is missing from the simulation log")
+        return
+    frames, wrong, bits = (int(v) for v in found.groups())
+    figure(f"L1 single-frame decodes after lock {frames}, {wrong} with wrong bits ({bits} bits)")
+    if frames == 0:
+        fail("no L1 decoded after lock")
+    elif wrong:
+        fail(f"{wrong} of {frames} single-frame L1 decodes after lock with wrong bits")
 
 
 # ---------------------------------------------------------------------------
@@ -1267,7 +1316,12 @@ def compare_sync(spec, sim_text, model, dut, tx_frames, fefs, per_type_dut, per_
     figure(f"estimate carrier offset DUT {float(rates[0]):+.4f} carriers (carrier word), model "
            f"{model.get('offset_carriers', 0):+.4f}, sent {spec['cfo']:+.4f}")
     figure(f"estimate sampling offset DUT {float(rates[1]):+.2f} ppm (timing step), sent "
-           f"{spec['sro_ppm']:+.2f} ppm")
+           f"{spec['sro_ppm_end']:+.2f} ppm at the end")
+    # The timing step removes the offset, so it reads the sent offset negated.
+    if "sro_tol" in spec and abs(float(rates[1]) + spec["sro_ppm_end"]) > spec["sro_tol"]:
+        fail(f"timing step {float(rates[1]):+.2f} ppm at the end against "
+             f"{-spec['sro_ppm_end']:+.2f} ppm for the offset sent then, tolerance "
+             f"{spec['sro_tol']:.1f} ppm")
     if spec.get("acquiring_at_end"):
         figure("size and guard at the end not checked: the test ends in a re-acquisition")
     elif size != n or dut_guard != guard:
@@ -1551,6 +1605,8 @@ def compare_csi(spec, build, model, figure, fail):
     """Mean CSI per symbol type against the receiver's mean per-cell SNR."""
     csi = {}
     invalid = {}
+    delivered = {}
+    _, tx_symbols = bol_rx.load_tx(os.path.join(build, "tx_ch0.txt"))
     for name in ("cells_ch0.txt", "l1_ch0.txt"):
         path = os.path.join(build, name)
         if not os.path.exists(path):
@@ -1567,6 +1623,11 @@ def compare_csi(spec, build, model, figure, fail):
                 invalid[v[3]] = invalid.get(v[3], 0) + len(rows) - len(valid)
                 if valid:
                     csi[(v[1], v[2])] = (v[3], np.mean(valid))
+                sent = tx_symbols.get((v[1], v[2]))
+                if sent is not None and len(sent[1]) == len(rows):
+                    cells = np.array([complex(float(r[0]), float(r[1])) for r in rows])
+                    delivered[(v[1], v[2])] = (float(np.sum(np.abs(sent[1]) ** 2)),
+                                               float(np.sum(np.abs(cells - sent[1]) ** 2)))
                 i += 1 + v[5]
             else:
                 i += 1
@@ -1589,6 +1650,18 @@ def compare_csi(spec, build, model, figure, fail):
                f"{dut_db - ref_db:+.2f} dB over {len(dut)} symbols; SNR of the receiver's "
                f"equalized cells {cell_db:.2f} dB; {invalid.get(stype, 0)} cells marked CSI "
                f"invalid")
+        # The block's own cells against the sent ones, on the same symbols.
+        # This SNR holds the noise of the block's estimate and its own
+        # implementation noise, so it is printed for diagnosis only and is
+        # not the reference of the check.
+        pairs = [delivered[key] for key, (st, _) in csi.items()
+                 if st == stype and key in delivered and
+                 f"{key[0]}:{key[1]}" in model.get("per_symbol", {})]
+        if pairs:
+            own_db = mer_of(pairs)
+            figure(f"CSI {label} DUT {dut_db:.2f} dB, SNR of the block's delivered cells "
+                   f"{own_db:.2f} dB, difference {dut_db - own_db:+.2f} dB over {len(pairs)} "
+                   f"symbols (not checked)")
         if abs(dut_db - ref_db) > spec["csi"]:
             fail(f"{label} mean CSI {dut_db - ref_db:+.2f} dB from the receiver's per-cell SNR, "
                  f"target within {spec['csi']:.1f} dB")
