@@ -697,13 +697,28 @@ class.
    Because that subset repeats every ``CFG_P2DX`` carriers, firmware limits
    ``CTL_CPRNG`` to ``floor((CFG_P2DX - 1) / 2)`` for a T2 channel (2 at a
    P2 spacing of 6, 1 at 3), which covers the residual that P1 leaves. It then removes the
-   fractional residual in one step, from the CPE step of one pair of
-   consecutive P2 symbols, and closes the FLL and sampling loops. The
+   fractional residual in one step and closes the FLL and sampling loops. The
    fractional step is needed because the P1 fractional offset is measured in
    P1 spacings of ``N / 1024`` carriers, so its error grows with the FFT
    size (0.013 spacings is 0.42 carriers at 32K), and the tracking gains
-   would take hundreds of symbols to remove it. Every P2 symbol windowed
-   before the step carries that error, also on the L1 port. Windows start
+   would take hundreds of symbols to remove it. From 1K to 8K a frame has
+   two or more P2 symbols, and the step is the CPE step of one pair of
+   consecutive P2 symbols. At 16K and 32K a frame has one P2 symbol and the
+   data symbols of the acquisition bank carry no pilot set, so no pair
+   exists before lock. The step there takes the angle of the guard-interval
+   correlation at lag ``N`` that ``bol_gi`` forms during the guard search,
+   which measures the fraction directly within half a carrier, and it is made
+   as soon as the CP check has given the integer (bol_trk Tracking,
+   section 3.6). The guard search runs after the P1 offset has taken effect,
+   so the two measure the same residual.
+   After an integer correction the pair must come from windows whose
+   samples were derotated after the correction. The first windows issued
+   are P2 symbols that the ring has held since before the check, so a pair of
+   them still carries the offset that the correction has just removed. A
+   step taken from such a pair once left ``cp_step_half_1k`` 0.08 carriers
+   off for the rest of the run, because the FLL gains cannot pull that
+   error in within a few frames. Every P2 symbol windowed
+   before the step carries the P1 fraction error, also on the L1 port. Windows start
    from the last decoded P1, so the first windows issued are the P2 symbols
    of that frame that the ring still holds. They are transformed before the
    CP check and the step, and they leave on the L1 port with the whole P1
@@ -712,10 +727,11 @@ class.
    ``make test SUITE=full TEST=t2_mer_noiseless_4k`` these symbols reached 20.8 to
    21.1 dB, with a P1 fraction error of 0.0095 spacings (0.038 carriers), and
    in ``t2_mer_noiseless_8k`` 15.2 to 15.4 dB with 0.0089 spacings (0.071
-   carriers). They keep the P2 figure of both tests below 40 dB. The step is
-   unambiguous for a residual within ``N / (2 (N + N_G))`` carriers, and
-   beyond that the side of the residual is taken from the CP power of the
-   carriers next to the integer result. The timing integrator is then set
+   carriers). They keep the P2 figure of both tests below 40 dB. The pair
+   step is unambiguous for a residual within ``N / (2 (N + N_G))`` carriers,
+   and the guard-correlation step within half a carrier. Beyond that the side
+   of the residual is taken from the CP power of the carriers next to the
+   integer result. The timing integrator is then set
    from the mean drift of up to 32 symbols, after a coarse mean of a quarter
    of that count at 1K, 2K and 4K, because the sampling loop gains would
    leave a 50 ppm offset to the window for thousands of symbols (bol_trk
@@ -1177,6 +1193,12 @@ carrier and timing accumulators, added to the nominal values and to
 ``ctl_frq_off``. ``trk_cpe`` is the symbol's common phase error, 2 pi =
 2^16, with the tag of that symbol. ``trk_win_off`` is the absolute window
 offset requested.
+
+``bol_trk`` reads two outputs of ``bol_gi``. ``gi_corr`` carries every
+sliding sum of the guard metric, one beat per sample and hypothesis with its
+sample index, window energy and a full flag, while ``ctl_gi_en`` is high.
+``gi_widx`` is the index of the next sample written to the ring. The fields
+of ``gi_corr`` are the ``GIC_*`` names of the shared RTL definitions.
 
 11.6 Channel estimate to equalizer
 ----------------------------------

@@ -35,6 +35,8 @@ Port                   Dir     Width   Meaning
 ``ctl_cp_en``          in      1       CP check runs and may correct
 ``ctl_trk_en``         in      1       loop integrators update, window requests
 ``ctl_trk_freeze``     in      1       loops, CP correction and window requests held
+``gi_corr``            in      154     guard correlation beat of ``bol_gi``, section 3.6.1
+``ring_widx``          in      32      next sample index written to the ring
 ``tbl_*``              in/out          snoops ``TBL_CFLAG`` and ``TBL_PN`` writes,
                                        never acks
 ``fo_*``               in              unload bus
@@ -235,10 +237,12 @@ start, which the ring still holds (Bolero-DEMOD Architecture, section 7).
 A CP result that is ok and zero, taken while ``ctl_cp_en`` is high and the
 loops are not frozen, arms the pull-in. An integer correction arms it as
 well, and the first pair of symbols with products after that correction is
-skipped, because it can straddle the frequency step. The pull-in is taken on
-the next symbol that is consecutive to its predecessor, has valid products
-and has ``rho`` of at least ``CTL_CPCOL``. Its CPE step ``phi`` is scaled to
-one step over ``N`` samples,
+skipped, because it can straddle the frequency step. At 16K and 32K the
+step is taken from the guard correlation instead when one was measured
+(section 3.6.1). The pull-in is taken on
+the next symbol that is consecutive to its predecessor, has valid products,
+has ``rho`` of at least ``CTL_CPCOL`` and is live as defined below. Its CPE
+step ``phi`` is scaled to one step over ``N`` samples,
 
 ::
 
@@ -252,6 +256,19 @@ from the CP centroid to the band centre (232 carriers at 32K), and that noise
 is large with a short ``CTL_CPDIST``. The step at the centroid carries the
 true drift times that distance instead, 0.08 rad (0.012 carriers) at 32K and
 50 ppm, which the FLL removes.
+
+A pair is live when the window start (``JT_WSTART``) of its first symbol is
+at or after ``ring_widx + 64`` as read when the last integer correction was
+added. The margin covers the derotator, channel filter and Farrow delay
+to the ring. Only live pairs update the loops of section 3.5 and are taken
+by the pull-in, and every pair is live before the first integer correction
+after a restart. The first windows of an acquisition are P2 symbols that the
+ring held before the CP check, so after a correction their pairs still show
+the offset that it removed. In ``cp_step_half_1k`` the CP check corrected
+by one carrier from a residual of +0.50, the pull-in took a pair of these
+symbols, measured the old residual and left the carrier word at +10.578
+against +10.5 carriers. The FLL then stayed 0.08 carriers off, because its
+integral gain pulls in only a few thousandths of a carrier in a frame.
 
 The divide and the multiply add about 50 cycles to the sequencer on that
 symbol only. ``ctl_trk_en`` is not needed, so the pull-in is made in WINDOWS,
@@ -279,6 +296,63 @@ carrier or more (``|phi_c| >= 2^14``) and lies on the other side of a known
 lean, it is moved by one period toward the lean before it is applied. Below
 a quarter carrier the lean is not used, because there it is decided by a
 small difference of the neighbouring metrics.
+
+3.6.1 Step from the guard correlation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At 16K and 32K a T2 frame has one P2 symbol, and the acquisition windows
+after it carry no pilot set, so no pair exists before lock. The step there
+uses the guard-interval correlation ``sum r[n] conj(r[n - N])`` that
+``bol_gi`` forms for every guard hypothesis during the guard search. The
+guard and its copy lie ``N`` samples apart, so at a residual of ``f``
+carriers the sum turns by ``2 pi f`` and its angle gives ``f`` within half
+a carrier, whatever the channel. The guard search starts after the P1 offset
+has taken effect, as the CP check does.
+
+The unit accumulates the beats of ``gi_corr`` from a restart. A beat is
+taken when its window is full, its sample index lies at least
+``2^(MAX_FFT_LOG2 + 1)`` samples after the first beat, and the larger of
+the magnitudes of its real and imaginary parts reaches a quarter of the
+window energy (a normalized correlation of about 1/2), which only windows
+inside a guard reach. The skip removes sums whose delayed sample was
+derotated with the word of P1 search. Every hypothesis of the T2 size
+shares the lag ``N``, so all of them are summed. The sums are taken with a
+shift of 4 into 56-bit accumulators, which stop growing once either reaches
+a quarter of its range. The result is normalized below 2^30 for the CORDIC
+of section 3.4.
+
+When a CP result is ok under ``ctl_cp_en``, the symbol in the unit is 16K or
+32K and a beat has been taken, the step is made at once. An integer result
+is added first as in section 3.2. The angle ``a`` (one carrier = 2^16) is
+moved by one carrier toward a known lean when ``|a|`` is 3/8 carrier or more
+and lies on the other side, and
+
+::
+
+    I_f <- I_f + ((a_moved >>> 1) * (CTL_P1SP >> (log2 N - 10)) >>> 15)
+
+The proportional term and the slope prediction are cleared, the pair
+pull-in is disarmed and the sampling pull-in of section 3.9 is armed. The
+lean is used from 3/8 carrier only, because below that the best candidate
+is the nearest integer, while the lean of one P2 symbol at 32K and 0.30
+carriers was seen on the wrong side (``trk_gifrac_32k`` with seed 5).
+Without a taken beat the pair pull-in is armed as at the other sizes.
+
+The error of the measurement was computed with the floating-point form of
+this gate on AWGN, over the periods that a guard search of 12 runs leaves
+after the skip (8 at 16K, 10 at 32K). It is listed below in carriers, rms
+over six draws. The unit test measures the fixed-point step against the
+applied residual.
+
+======  =========  ==========  ==========  ==================================
+Size    Guard      5 dB SNR    25 dB SNR   Measured by
+======  =========  ==========  ==========  ==================================
+16K     1/128      0.0019      0.0011      computed
+16K     1/8        0.0010      0.0003      computed
+32K     1/128      0.0022      0.0011      computed
+32K     1/8        0.0006      0.0001      computed, and ``trk_gifrac_32k``
+                                           within 0.0009 at 20 dB
+======  =========  ==========  ==========  ==================================
 
 Near half a carrier the CP power is shared almost equally by two candidates,
 and the CP check can fail its margin on every sweep. ``bol_ctl`` restarts
@@ -563,6 +637,15 @@ trk_pull_8k_alias      -0.43 carriers at a guard of 1/4, past the 0.40 limit of 
                        step, resolved by the lean
 trk_pull_32k_50ppm     -0.35 carriers at 32K and 50 ppm, with the first pair passed
                        over
+trk_pull_ring_1k       +0.70 carriers on P2 symbols at 1K: a correction of one
+                       carrier, four symbols from the ring still at +0.70, then
+                       live symbols; the pull-in is taken on the first live pair
+                       and lands within 0.02 carriers of +0.70
+trk_gifrac_32k         three acquisitions at 32K of one P2 symbol and one data
+                       symbol of an acquisition bank, with guard correlation
+                       beats at 20 dB whose first samples carry another quarter
+                       carrier: +0.30, +0.60 (integer one) and -0.42 carriers,
+                       each step within 0.01 carriers
 =====================  ============================================================
 
 The comparison with the model starts at the second symbol with products after
@@ -593,6 +676,15 @@ is the worst path at -68 ps. The pilot-sign copy (4,096 bits) stays in flops,
 as ``bol_ram_sp`` maps arrays of that size, and the CP bitmap (4,096 by 8
 bits) takes two ``fakeram7_2048x39`` macros of which it uses 8 of 39 columns.
 The two CP memories take one such macro each.
+
+The figures above come from an earlier RTL. With the guard-correlation step
+of section 3.6.1 the same target gave 77,862 cells and 15,303 registers,
+24,826 um^2 without the macros, and the layout estimate meets the clock with
+3 ps to spare. The growth was not split between that step and the other
+changes since the earlier run. Before repair, with ideal clocks, the worst
+path is now in the CP check (-244 ps), and the worst path of the new logic
+runs from the hold flag through the 56-bit accumulation of
+``bol_trk_gifrac.v`` (-104 ps). The unit was not laid out again.
 
 The release build (``MAX_FFT_LOG2`` = 13) was laid out with ``make pnr-unit
 UNIT=trk`` and meets the clock at both corners, with 127 ps to spare at the
