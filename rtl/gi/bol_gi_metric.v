@@ -33,7 +33,8 @@ module bol_gi_metric (
     output reg         [     31:0] found_sidx,
     output reg         [     15:0] stat_peak,
     output reg         [      2:0] stat_hyp,
-    output reg                     stat_found
+    output reg                     stat_found,
+    output wire        [`BOL_GIC_W-1:0] gi_corr
 );
 
   // the shared include files define more names than one unit uses
@@ -179,7 +180,8 @@ module bol_gi_metric (
       .met_sidx   (met_sidx),
       .met_mag    (met_mag),
       .met_e      (met_e),
-      .met_m      (met_m)
+      .met_m      (met_m),
+      .corr_vec   (gi_corr)
   );
 
   // ==========================================================================
