@@ -65,7 +65,8 @@ module bol_gi #(
     output wire                    gi_fef_ok,
     output wire                    gi_p1_slip,
     output wire                    gi_sp_ok,
-    output wire        [     63:0] gi_stat
+    output wire        [     63:0] gi_stat,
+    output wire        [`BOL_GIC_W-1:0] gi_corr
 );
 
   // the shared include files define more names than one unit uses
@@ -181,7 +182,8 @@ module bol_gi #(
       .found_sidx  (gi_found_sidx),
       .stat_peak   (stat_peak),
       .stat_hyp    (stat_hyp),
-      .stat_found  (stat_found)
+      .stat_found  (stat_found),
+      .gi_corr     (gi_corr)
   );
 
   // ==========================================================================

@@ -71,6 +71,9 @@ module bol_demod #(
     if (`BOL_CTL_W != CTL_W) begin : g_ctl_w_differs
       bol_ctl_w_differs_from_ctl_w u_check ();
     end
+    if (`BOL_GIC_W != GIC_W) begin : g_gic_w_differs
+      bol_gic_w_differs_from_gic_w u_check ();
+    end
   endgenerate
 
   // ==========================================================================
@@ -266,6 +269,7 @@ module bol_demod #(
       wire                        gi_fef_ok;
       wire                        gi_p1_slip;
       wire                        gi_sp_ok;
+      wire        [`BOL_GIC_W-1:0] gi_corr;
 
       // tracking
       wire signed [TRK_FRQ_W-1:0] trk_frq;
@@ -492,7 +496,8 @@ module bol_demod #(
           .gi_fef_ok     (gi_fef_ok),
           .gi_p1_slip    (gi_p1_slip),
           .gi_sp_ok      (gi_sp_ok),
-          .gi_stat       (ch_stat[(ch*ST_NUNIT+ST_GI)*STAT_W+:STAT_W])
+          .gi_stat       (ch_stat[(ch*ST_NUNIT+ST_GI)*STAT_W+:STAT_W]),
+          .gi_corr       (gi_corr)
       );
 
       // ------------------------------------------------------------------------
@@ -511,6 +516,7 @@ module bol_demod #(
           .ctl_cp_en     (ctl_cp_en),
           .ctl_trk_en    (ctl_trk_en),
           .ctl_trk_freeze(ctl_trk_freeze),
+          .gi_corr       (gi_corr),
           .tbl_req       (tbl_req[ch]),
           .tbl_we        (tbl_we),
           .tbl_id        (tbl_id),
