@@ -19,6 +19,7 @@ module bol_trk #(
     input wire          ctl_cp_en,
     input wire          ctl_trk_en,
     input wire          ctl_trk_freeze,
+    input wire [`BOL_GIC_W-1:0] gi_corr,
 
     input  wire        tbl_req,
     input  wire        tbl_we,
@@ -568,6 +569,25 @@ module bol_trk #(
   );
 
   // ==========================================================================
+  // Fraction from the guard correlation
+  // ==========================================================================
+  wire gif_valid;
+  wire signed [31:0] gif_re;
+  wire signed [31:0] gif_im;
+
+  bol_trk_gifrac #(
+      .MAX_FFT_LOG2(MAX_FFT_LOG2)
+  ) u_gifrac (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .restart  (ctl_restart),
+      .gi_corr  (gi_corr),
+      .gif_valid(gif_valid),
+      .gif_re   (gif_re),
+      .gif_im   (gif_im)
+  );
+
+  // ==========================================================================
   // Estimates and loops
   // ==========================================================================
   wire [3:0] spacing_shift = (log2_q > 4'd10) ? log2_q - 4'd10 : 4'd0;
@@ -608,6 +628,9 @@ module bol_trk #(
       .cp_off       (trk_cp_off),
       .cp_lean      (cp_lean),
       .cp_applied   (cp_applied),
+      .gif_valid    (gif_valid),
+      .gif_re       (gif_re),
+      .gif_im       (gif_im),
       .w_pred       (w_pred),
       .trk_frq      (trk_frq),
       .trk_tim      (trk_tim),

@@ -44,6 +44,11 @@ module bol_trk_loop (
     input  wire        [1:0] cp_lean,
     output reg               cp_applied,
 
+    // guard correlation since the guard search began
+    input wire               gif_valid,
+    input wire signed [31:0] gif_re,
+    input wire signed [31:0] gif_im,
+
     output reg signed [ 31:0] w_pred,
     output reg signed [ 47:0] trk_frq,
     output reg signed [ 47:0] trk_tim,
@@ -76,6 +81,9 @@ module bol_trk_loop (
   localparam [4:0] S_DIV_GI = 5'd16;
   localparam [4:0] S_MUL_GI = 5'd17;
   localparam [4:0] S_MUL_TIM = 5'd18;
+  localparam [4:0] S_GIF_ATAN = 5'd19;
+  localparam [4:0] S_GIF_DIV = 5'd20;
+  localparam [4:0] S_GIF_MUL = 5'd21;
   localparam [2:0] COLLAPSE_N = 3'd4;
 
   // sampling pull-in averages 2^(15 - log2 N) pairs, at most 2^TIM_SH_MAX,
@@ -84,6 +92,7 @@ module bol_trk_loop (
   localparam [2:0] TIM_SH_COARSE = 3'd3;
   localparam TIM_SUM_W = 48 + TIM_SH_MAX;
   localparam [7:0] TIM_RHO_MIN = 8'd192;
+  localparam [3:0] GIF_LOG2_MIN = 4'd14;
 
   // ==========================================================================
   // Shared serial units
@@ -243,6 +252,10 @@ module bol_trk_loop (
   reg [1:0] pull_lean_q;
   reg [16:0] gi_fac_q;
 
+  // fractional step from the guard correlation
+  reg gif_pend_q;
+  reg signed [15:0] gif_frac_q;
+
   // sampling pull-in
   reg tim_arm_q;
   reg tim_coarse_q;
@@ -285,6 +298,24 @@ module bol_trk_loop (
 
   // N / (N + N_G) in Q0.16 for the pull-in, from the symbol's own tag
   wire [3:0] tag_log2 = hold_tag[JT_LOG2_LSB+:4];
+
+  // At 16K and 32K a T2 acquisition has a single P2 symbol a frame, so no
+  // pair exists before lock and the step takes the guard correlation.
+  wire gif_mode = gif_valid && (tag_log2 >= GIF_LOG2_MIN);
+
+  // The guard correlation gives the fraction within half a carrier. A value
+  // of a quarter carrier or more on the other side of the CP power lean
+  // belongs to the neighbouring integer, so it is moved by one carrier.
+  wire signed [17:0] gif_wide = {{2{gif_frac_q[15]}}, gif_frac_q};
+  wire gif_alias = pull_lean_q[1] && (pull_lean_q[0] ? (gif_frac_q <= -16'sd16384)
+                                                       : (gif_frac_q >= 16'sd16384));
+  wire signed [17:0] gif_moved = pull_lean_q[0] ? gif_wide + 18'sd65536 : gif_wide - 18'sd65536;
+  // the top bit is a sign copy and bit 0 lies below Q1.15
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [17:0] gif_sel = gif_alias ? gif_moved : gif_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Q1.15 carriers, so a moved value of up to 3/4 carrier fits
+  wire signed [15:0] gif_step = gif_sel[16:1];
   wire [GI_LEN_W-1:0] tag_gi = hold_tag[JT_GI_LSB+:GI_LEN_W];
   wire [47:0] gi_num = 48'd1 << (5'd16 + {1'b0, tag_log2});
   wire [31:0] gi_den = (32'd1 << tag_log2) + {{(32 - GI_LEN_W) {1'b0}}, tag_gi};
@@ -354,6 +385,8 @@ module bol_trk_loop (
       pull_now_q    <= 1'b0;
       pull_lean_q   <= 2'd0;
       gi_fac_q      <= 17'd0;
+      gif_pend_q    <= 1'b0;
+      gif_frac_q    <= 16'sd0;
       tim_arm_q     <= 1'b0;
       tim_coarse_q  <= 1'b0;
       tim_skip_q    <= 1'b0;
@@ -381,6 +414,7 @@ module bol_trk_loop (
       pull_arm_q    <= 1'b0;
       pull_skip_q   <= 1'b0;
       pull_now_q    <= 1'b0;
+      gif_pend_q    <= 1'b0;
       tim_arm_q     <= 1'b0;
       tim_coarse_q  <= 1'b0;
       tim_skip_q    <= 1'b0;
@@ -403,6 +437,8 @@ module bol_trk_loop (
         if (cp_ok && cp_off != 8'sd0 && cp_en && !freeze) begin
           cp_pend_q <= 1'b1;
           cp_off_q  <= cp_off;
+        end else if (cp_ok && cp_en && !freeze && gif_mode) begin
+          gif_pend_q <= 1'b1;
         end else if (cp_ok && cp_en && !freeze) begin
           pull_arm_q  <= 1'b1;
           pull_skip_q <= 1'b0;
@@ -419,6 +455,12 @@ module bol_trk_loop (
             mul_start <= 1'b1;
             cp_pend_q <= 1'b0;
             state_q   <= S_MUL_CP;
+          end else if (gif_pend_q) begin
+            atan_x     <= gif_re;
+            atan_y     <= gif_im;
+            atan_start <= 1'b1;
+            gif_pend_q <= 1'b0;
+            state_q    <= S_GIF_ATAN;
           end
         end
 
@@ -658,9 +700,46 @@ module bol_trk_loop (
             int_f_q     <= int_f_q + mul_prod[47:0];
             w_pred      <= 32'sd0;
             cp_applied  <= 1'b1;
-            pull_arm_q  <= 1'b1;
+            pull_arm_q  <= !gif_mode;
             pull_skip_q <= 1'b1;
+            gif_pend_q  <= gif_mode;
             state_q     <= S_CP_ADD;
+          end
+        end
+
+        // Fractional step from the guard correlation, made at once. It also
+        // arms the sampling pull-in, as the step from a pair does.
+        S_GIF_ATAN: begin
+          if (atan_done) begin
+            gif_frac_q <= atan_angle;
+            div_num    <= gi_num;
+            div_den    <= gi_den;
+            div_start  <= 1'b1;
+            state_q    <= S_GIF_DIV;
+          end
+        end
+        S_GIF_DIV: begin
+          if (div_done) begin
+            gi_fac_q  <= div_quot[16:0];
+            mul_a     <= gif_step;
+            mul_b     <= spacing;
+            mul_start <= 1'b1;
+            state_q   <= S_GIF_MUL;
+          end
+        end
+        S_GIF_MUL: begin
+          if (mul_done) begin
+            int_f_q      <= int_f_q + mul_prod[62:15];
+            prop_f_q     <= 48'sd0;
+            w_pred       <= 32'sd0;
+            pull_arm_q   <= 1'b0;
+            pull_skip_q  <= 1'b0;
+            tim_arm_q    <= 1'b1;
+            tim_coarse_q <= (tim_sh_full >= TIM_SH_COARSE);
+            tim_skip_q   <= 1'b0;
+            tim_cnt_q    <= {(TIM_SH_MAX + 1) {1'b0}};
+            tim_sum_q    <= {TIM_SUM_W{1'b0}};
+            state_q      <= S_CP_ADD;
           end
         end
         S_CP_ADD: begin

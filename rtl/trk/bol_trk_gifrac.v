@@ -1,0 +1,168 @@
+// ============================================================================
+// bol_trk_gifrac.v : fractional offset from the guard correlation
+// ============================================================================
+`include "bol_ports.vh"
+
+module bol_trk_gifrac #(
+    parameter MAX_FFT_LOG2 = 15
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    restart,
+    input  wire        [`BOL_GIC_W-1:0] gi_corr,
+    output reg                     gif_valid,
+    output reg  signed [     31:0] gif_re,
+    output reg  signed [     31:0] gif_im
+);
+
+  // the shared include files define more names than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bol_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam ACC_W = 56;
+  localparam IN_SH = 4;
+  localparam OUT_MSB = 29;
+  localparam MSB_W = 6;
+
+  // Sums whose delayed sample is older than the guard state can hold the
+  // frequency word of P1 search, so the first 2 N_max samples are left out.
+  localparam [31:0] SKIP = 32'd1 << (MAX_FFT_LOG2 + 1);
+
+  // ==========================================================================
+  // Correlator beat
+  // ==========================================================================
+  wire in_valid = gi_corr[GIC_VALID_BIT];
+  wire in_full = gi_corr[GIC_FULL_BIT];
+  wire [31:0] in_sidx = gi_corr[GIC_SIDX_LSB+:32];
+  wire [GIC_SUM_W-1:0] in_e = gi_corr[GIC_E_LSB+:GIC_SUM_W];
+  wire signed [GIC_SUM_W-1:0] in_im = gi_corr[GIC_IM_LSB+:GIC_SUM_W];
+  wire signed [GIC_SUM_W-1:0] in_re = gi_corr[GIC_RE_LSB+:GIC_SUM_W];
+
+  // ==========================================================================
+  // Stage 1: start index, skip and correlation gate
+  // ==========================================================================
+  reg base_seen_q;
+  reg [31:0] base_q;
+  reg take_q;
+  reg signed [GIC_SUM_W-1:0] take_re_q;
+  reg signed [GIC_SUM_W-1:0] take_im_q;
+
+  wire [31:0] age = in_sidx - base_q;
+  wire [GIC_SUM_W-1:0] abs_re = in_re[GIC_SUM_W-1] ? -in_re : in_re;
+  wire [GIC_SUM_W-1:0] abs_im = in_im[GIC_SUM_W-1] ? -in_im : in_im;
+  wire [GIC_SUM_W-1:0] abs_max = (abs_re > abs_im) ? abs_re : abs_im;
+
+  // A sum is taken where its normalized correlation reaches about 1/2,
+  // which only the positions whose window lies in a guard reach.
+  wire corr_high = (abs_max >= (in_e >> 2)) && (in_e != {GIC_SUM_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_seen_q <= 1'b0;
+      base_q      <= 32'd0;
+      take_q      <= 1'b0;
+    end else if (restart) begin
+      base_seen_q <= 1'b0;
+      take_q      <= 1'b0;
+    end else begin
+      if (in_valid && !base_seen_q) begin
+        base_seen_q <= 1'b1;
+        base_q      <= in_sidx;
+      end
+      take_q <= in_valid && in_full && base_seen_q && (age >= SKIP) && corr_high;
+    end
+  end
+
+  always @(posedge clk) begin
+    take_re_q <= in_re;
+    take_im_q <= in_im;
+  end
+
+  // ==========================================================================
+  // Stage 2: accumulation
+  // ==========================================================================
+  reg signed [ACC_W-1:0] acc_re_q;
+  reg signed [ACC_W-1:0] acc_im_q;
+  reg any_q;
+  reg hold_q;
+
+  wire signed [ACC_W-1:0] add_re = {{(ACC_W - GIC_SUM_W) {take_re_q[GIC_SUM_W-1]}}, take_re_q} >>> IN_SH;
+  wire signed [ACC_W-1:0] add_im = {{(ACC_W - GIC_SUM_W) {take_im_q[GIC_SUM_W-1]}}, take_im_q} >>> IN_SH;
+
+  // The sums stop growing near a quarter of the range, where the angle is
+  // long settled, so they never wrap.
+  wire near_top = (acc_re_q[ACC_W-1:ACC_W-3] != {3{acc_re_q[ACC_W-1]}})
+               || (acc_im_q[ACC_W-1:ACC_W-3] != {3{acc_im_q[ACC_W-1]}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_re_q <= {ACC_W{1'b0}};
+      acc_im_q <= {ACC_W{1'b0}};
+      any_q    <= 1'b0;
+      hold_q   <= 1'b0;
+    end else if (restart) begin
+      acc_re_q <= {ACC_W{1'b0}};
+      acc_im_q <= {ACC_W{1'b0}};
+      any_q    <= 1'b0;
+      hold_q   <= 1'b0;
+    end else if (take_q && !hold_q) begin
+      acc_re_q <= acc_re_q + add_re;
+      acc_im_q <= acc_im_q + add_im;
+      any_q    <= 1'b1;
+      hold_q   <= near_top;
+    end
+  end
+
+  // ==========================================================================
+  // Stages 3 and 4: normalization for the CORDIC
+  // ==========================================================================
+  function [MSB_W-1:0] msb_of;
+    input [ACC_W-1:0] value;
+    integer bit_index;
+    begin
+      msb_of = {MSB_W{1'b0}};
+      for (bit_index = 0; bit_index < ACC_W; bit_index = bit_index + 1)
+      if (value[bit_index]) msb_of = bit_index[MSB_W-1:0];
+    end
+  endfunction
+
+  wire [ACC_W-1:0] mag_re = acc_re_q[ACC_W-1] ? ~acc_re_q : acc_re_q;
+  wire [ACC_W-1:0] mag_im = acc_im_q[ACC_W-1] ? ~acc_im_q : acc_im_q;
+
+  reg [MSB_W-1:0] norm_sh_q;
+  reg signed [ACC_W-1:0] norm_re_q;
+  reg signed [ACC_W-1:0] norm_im_q;
+  reg norm_any_q;
+
+  wire [MSB_W-1:0] top_bit = msb_of(mag_re | mag_im);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      norm_sh_q  <= {MSB_W{1'b0}};
+      norm_any_q <= 1'b0;
+      gif_valid  <= 1'b0;
+    end else begin
+      norm_sh_q  <= (top_bit > OUT_MSB[MSB_W-1:0]) ? top_bit - OUT_MSB[MSB_W-1:0] : {MSB_W{1'b0}};
+      norm_any_q <= any_q && !restart;
+      gif_valid  <= norm_any_q && !restart;
+    end
+  end
+
+  always @(posedge clk) begin
+    norm_re_q <= acc_re_q;
+    norm_im_q <= acc_im_q;
+  end
+
+  // the shifted sums lie below 2^30, the upper bits are sign copies
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [ACC_W-1:0] out_re = norm_re_q >>> norm_sh_q;
+  wire signed [ACC_W-1:0] out_im = norm_im_q >>> norm_sh_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    gif_re <= out_re[31:0];
+    gif_im <= out_im[31:0];
+  end
+
+endmodule
