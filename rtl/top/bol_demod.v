@@ -517,6 +517,7 @@ module bol_demod #(
           .ctl_trk_en    (ctl_trk_en),
           .ctl_trk_freeze(ctl_trk_freeze),
           .gi_corr       (gi_corr),
+          .ring_widx     (ring_widx[ch*SIDX_W+:SIDX_W]),
           .tbl_req       (tbl_req[ch]),
           .tbl_we        (tbl_we),
           .tbl_id        (tbl_id),

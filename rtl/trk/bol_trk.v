@@ -20,6 +20,7 @@ module bol_trk #(
     input wire          ctl_trk_en,
     input wire          ctl_trk_freeze,
     input wire [`BOL_GIC_W-1:0] gi_corr,
+    input wire [  31:0] ring_widx,
 
     input  wire        tbl_req,
     input  wire        tbl_we,
@@ -623,6 +624,9 @@ module bol_trk #(
       .sym_next     (info_next_q),
       .sym_ktot     (info_ktot_q),
       .sym_tag      (info_tag_q),
+      .ring_widx    (ring_widx),
+      .cur_log2     (log2_q),
+      .cur_gi       (tag_q[JT_GI_LSB+:GI_LEN_W]),
       .cp_valid     (trk_cp_valid),
       .cp_ok        (trk_cp_ok),
       .cp_off       (trk_cp_off),

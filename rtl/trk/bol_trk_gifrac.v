@@ -87,8 +87,10 @@ module bol_trk_gifrac #(
   reg any_q;
   reg hold_q;
 
-  wire signed [ACC_W-1:0] add_re = {{(ACC_W - GIC_SUM_W) {take_re_q[GIC_SUM_W-1]}}, take_re_q} >>> IN_SH;
-  wire signed [ACC_W-1:0] add_im = {{(ACC_W - GIC_SUM_W) {take_im_q[GIC_SUM_W-1]}}, take_im_q} >>> IN_SH;
+  wire signed [ACC_W-1:0] wide_re = {{(ACC_W - GIC_SUM_W) {take_re_q[GIC_SUM_W-1]}}, take_re_q};
+  wire signed [ACC_W-1:0] wide_im = {{(ACC_W - GIC_SUM_W) {take_im_q[GIC_SUM_W-1]}}, take_im_q};
+  wire signed [ACC_W-1:0] add_re = wide_re >>> IN_SH;
+  wire signed [ACC_W-1:0] add_im = wide_im >>> IN_SH;
 
   // The sums stop growing near a quarter of the range, where the angle is
   // long settled, so they never wrap.

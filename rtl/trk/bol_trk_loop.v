@@ -36,6 +36,9 @@ module bol_trk_loop (
     input wire                sym_next,
     input wire        [ 14:0] sym_ktot,
     input wire        [`BOL_TAG_W-1:0] sym_tag,
+    input wire        [ 31:0] ring_widx,
+    input wire        [  3:0] cur_log2,
+    input wire        [ 12:0] cur_gi,
 
     // integer offset
     input  wire              cp_valid,
@@ -93,6 +96,11 @@ module bol_trk_loop (
   localparam TIM_SUM_W = 48 + TIM_SH_MAX;
   localparam [7:0] TIM_RHO_MIN = 8'd192;
   localparam [3:0] GIF_LOG2_MIN = 4'd14;
+  localparam signed [15:0] GIF_LEAN_MIN = 16'sd24576;
+
+  // ring samples still derotated with the old word after a correction, an
+  // upper bound on the derotator, channel filter and Farrow delay
+  localparam [31:0] LIVE_MARGIN = 32'd64;
 
   // ==========================================================================
   // Shared serial units
@@ -245,6 +253,11 @@ module bol_trk_loop (
   reg signed [15:0] drift_q;
   reg signed [7:0] cp_last_q;
 
+  // windows whose samples reached the ring before the last integer correction
+  reg live_gate_q;
+  reg [31:0] live_sidx_q;
+  reg [31:0] last_wstart_q;
+
   // fractional pull-in
   reg pull_arm_q;
   reg pull_skip_q;
@@ -278,10 +291,17 @@ module bol_trk_loop (
   wire signed [31:0] w_total = hold_w_rot + w_res_q;
   wire signed [31:0] w_meas = w_total - hold_w_win;
   wire signed [31:0] w_pred_rot = hold_w_rot - hold_w_win;
-  wire loop_on = trk_en && !freeze && hold_next && hold_ok;
+  // A symbol windowed from the ring after an integer correction can hold
+  // samples derotated before it, so its pair measures the old offset. The
+  // loops and the pull-in take only pairs whose first window starts after
+  // the correction reached the ring.
+  wire signed [31:0] live_age = $signed(last_wstart_q - live_sidx_q);
+  wire pair_live = !live_gate_q || (live_age >= 32'sd0);
+  wire loop_on = trk_en && !freeze && hold_next && hold_ok && pair_live;
   // a pair without slope prediction can turn past a lobe of the sum at 32K,
   // which shows as a low correlation, so such a pair is passed over
-  wire pull_take = pull_arm_q && !pull_skip_q && !freeze && hold_next && hold_ok && (rho_q >= cp_col);
+  wire pull_take = pull_arm_q && !pull_skip_q && !freeze && hold_next && hold_ok && pair_live
+                 && (rho_q >= cp_col);
 
   // A step of a quarter carrier or more on the other side of the CP power
   // lean is the alias of a residual near half a carrier, one step period
@@ -301,14 +321,20 @@ module bol_trk_loop (
 
   // At 16K and 32K a T2 acquisition has a single P2 symbol a frame, so no
   // pair exists before lock and the step takes the guard correlation.
-  wire gif_mode = gif_valid && (tag_log2 >= GIF_LOG2_MIN);
+  // The CP result can come before the sums of its symbol are held, so the
+  // step reads the size and guard of the symbol now in the unit.
+  wire gif_mode = gif_valid && (cur_log2 >= GIF_LOG2_MIN);
+  wire [47:0] cur_gi_num = 48'd1 << (5'd16 + {1'b0, cur_log2});
+  wire [31:0] cur_gi_den = (32'd1 << cur_log2) + {19'd0, cur_gi};
 
   // The guard correlation gives the fraction within half a carrier. A value
-  // of a quarter carrier or more on the other side of the CP power lean
-  // belongs to the neighbouring integer, so it is moved by one carrier.
+  // of 3/8 carrier or more on the other side of the CP power lean belongs to
+  // the neighbouring integer, so it is moved by one carrier. Below 3/8 the
+  // check's best candidate is the nearest integer, while the lean at 32K can
+  // still fall on the wrong side.
   wire signed [17:0] gif_wide = {{2{gif_frac_q[15]}}, gif_frac_q};
-  wire gif_alias = pull_lean_q[1] && (pull_lean_q[0] ? (gif_frac_q <= -16'sd16384)
-                                                       : (gif_frac_q >= 16'sd16384));
+  wire gif_alias = pull_lean_q[1] && (pull_lean_q[0] ? (gif_frac_q <= -GIF_LEAN_MIN)
+                                                       : (gif_frac_q >= GIF_LEAN_MIN));
   wire signed [17:0] gif_moved = pull_lean_q[0] ? gif_wide + 18'sd65536 : gif_wide - 18'sd65536;
   // the top bit is a sign copy and bit 0 lies below Q1.15
   /* verilator lint_off UNUSEDSIGNAL */
@@ -380,6 +406,9 @@ module bol_trk_loop (
       cp_applied    <= 1'b0;
       drift_q       <= 16'sd0;
       cp_last_q     <= 8'sd0;
+      live_gate_q   <= 1'b0;
+      live_sidx_q   <= 32'd0;
+      last_wstart_q <= 32'd0;
       pull_arm_q    <= 1'b0;
       pull_skip_q   <= 1'b0;
       pull_now_q    <= 1'b0;
@@ -411,6 +440,7 @@ module bol_trk_loop (
       col_count_q   <= 3'd0;
       cp_pend_q     <= 1'b0;
       cp_applied    <= 1'b0;
+      live_gate_q   <= 1'b0;
       pull_arm_q    <= 1'b0;
       pull_skip_q   <= 1'b0;
       pull_now_q    <= 1'b0;
@@ -679,6 +709,7 @@ module bol_trk_loop (
           trk_cpe_valid <= 1'b1;
           trk_cpe       <= trk_cpe + phi_q;
           trk_cpe_tag   <= hold_tag;
+          last_wstart_q <= hold_tag[JT_WSTART_LSB+:SIDX_W];
           trk_frq       <= sat48({{16{int_f_q[47]}}, int_f_q} + {{16{prop_f_q[47]}}, prop_f_q});
           trk_tim       <= sat48({{16{int_t_q[47]}}, int_t_q} + {{16{prop_t_q[47]}}, prop_t_q});
           trk_col_valid <= hold_ok;
@@ -700,6 +731,8 @@ module bol_trk_loop (
             int_f_q     <= int_f_q + mul_prod[47:0];
             w_pred      <= 32'sd0;
             cp_applied  <= 1'b1;
+            live_gate_q <= 1'b1;
+            live_sidx_q <= ring_widx + LIVE_MARGIN;
             pull_arm_q  <= !gif_mode;
             pull_skip_q <= 1'b1;
             gif_pend_q  <= gif_mode;
@@ -712,8 +745,8 @@ module bol_trk_loop (
         S_GIF_ATAN: begin
           if (atan_done) begin
             gif_frac_q <= atan_angle;
-            div_num    <= gi_num;
-            div_den    <= gi_den;
+            div_num    <= cur_gi_num;
+            div_den    <= cur_gi_den;
             div_start  <= 1'b1;
             state_q    <= S_GIF_DIV;
           end
