@@ -10,7 +10,9 @@ with a floating-point model of the estimator.
 Modes: est (estimates at one FFT size), loop (step, freeze, restart, reset),
 cp (integer offsets across the range), collapse (symbols without signal),
 pull (fractional pull-in after the CP check, with and without an integer
-correction).
+correction), pull_ring (the same with symbols taken from the ring before the
+correction), gifrac (the step from the guard correlation at 32K, where no
+pair exists).
 """
 import argparse
 import math
@@ -30,6 +32,11 @@ STYPE_TDATA = 4
 TWO_PI = 2 * math.pi
 PH = 2**16 / TWO_PI
 PULL_SYMBOLS = 6
+RING_SYMBOLS = 4
+LIVE_SYMBOLS = 4
+RING_AGE = 200
+GIC_SKIP = 2**16
+GIC_PERIODS = 2
 
 
 def wrap(x):
@@ -116,6 +123,7 @@ def write_stim(path, symbols, log2n, stype=STYPE_DATA):
                 word |= (s.log2m if cir else log2n) << 81 | cir << 100
                 word |= s.trk_en << 86 | s.freeze << 87 | s.cp_en << 89 | (s.frm & 0xFF) << 92
                 word |= (getattr(s, "gi", 0) & 0x1FFF) << 101
+                word |= (getattr(s, "age", 0) & 0x3FFF) << 114
                 if j == 0:
                     word |= s.restart << 88
                 if s.reset and j == n // 2:
@@ -195,7 +203,7 @@ def model(args, symbols, ktot, cps, rows=None):
 
 
 def parse(path):
-    rows = {"E": [], "P": [], "R": [], "Z": [], "X": [], "W": []}
+    rows = {"E": [], "P": [], "R": [], "Z": [], "X": [], "W": [], "G": []}
     for line in open(path):
         parts = line.split()
         if parts:
@@ -203,7 +211,7 @@ def parse(path):
     return rows
 
 
-def run_sim(args, symbols, ktot, build):
+def run_sim(args, symbols, ktot, build, gic=None):
     stim = os.path.join(build, "stim.hex")
     beats = write_stim(stim, symbols, args.log2n,
                        STYPE_TDATA if args.dvbt else STYPE_DATA)
@@ -223,6 +231,13 @@ def run_sim(args, symbols, ktot, build):
            f"+log2n={args.log2n}", f"+dx={args.dx}", f"+wadv={args.wadv}",
            f"+miso={int(args.miso)}", f"+p2dx={args.p2dx}", f"+ldata={args.ldata}",
            f"+gap={args.gap}"]
+    if gic:
+        path = os.path.join(build, "gic.hex")
+        with open(path, "w") as handle:
+            for block in gic:
+                for word in block:
+                    handle.write(f"{word:040x}\n")
+        cmd += [f"+gic={path}", f"+gic_block={len(gic[0])}", f"+gic_blocks={len(gic)}"]
     env = dict(os.environ)
     if args.verilator:
         cmd.insert(1, "--verilator")
@@ -533,6 +548,127 @@ def check_pull(args, rows, failures):
             failures.append(f"acquisition {run}: output moved after the pull-in")
 
 
+def mode_pull_ring(args, rng):
+    """An integer correction, then symbols taken from the ring that were
+    derotated before it, then live symbols. The residual args.frac lies past
+    half a carrier, so the check corrects by one carrier."""
+    n = 2**args.log2n
+    gi = int(round(args.guard * n))
+    integer = int(round(args.frac))
+    after = args.frac - integer
+    plan = []
+    alpha = 0.0
+    for i in range(RING_SYMBOLS + LIVE_SYMBOLS + 1):
+        live = i > RING_SYMBOLS
+        resid = after if live else args.frac
+        if i:
+            alpha += TWO_PI * resid * (n + gi) / n
+        plan.append(dict(sym=i, frm=0, woff=0, alpha=alpha, tau=0.0,
+                         offset=0 if live else integer, cp_en=int(i == 0), restart=int(i == 0),
+                         gi=gi, leak=after, age=0 if live else RING_AGE))
+    return make_symbols(args, rng, plan)
+
+
+def check_pull_ring(args, rows, failures):
+    spacing = args.p1sp >> (args.log2n - 10)
+    integer = int(round(args.frac))
+    est = rows["E"]
+    cp = [(r[1], r[2]) for r in rows["P"]]
+    print(f"FIGURE trk pull_ring CP results {cp}")
+    if not cp or cp[0] != (1, integer):
+        failures.append(f"CP result {cp}, expected an ok offset of {integer}")
+        return
+    base = integer * spacing
+    moved = [i for i, r in enumerate(est) if r[7] not in (0, base)]
+    if not moved:
+        failures.append("no pull-in")
+        return
+    i = moved[0]
+    applied = est[i][7] / spacing
+    print(f"FIGURE trk pull_ring pull-in at symbol {est[i][1]}, correction {applied:+.4f} carriers "
+          f"for {args.frac:+.4f} applied, first live symbol {RING_SYMBOLS + 1}")
+    if est[i][1] < RING_SYMBOLS + 2:
+        failures.append(f"pull-in at symbol {est[i][1]} on a pair taken from the ring")
+    if abs(applied - args.frac) > 0.02:
+        failures.append(f"correction {applied:+.4f} for {args.frac:+.4f}")
+    if any(r[7] != est[i][7] for r in est[i:]):
+        failures.append("output moved after the pull-in")
+
+
+def gic_beats(args, rng, resid):
+    """Guard correlation beats of one hypothesis, as the guard metric forms
+    them: {valid, full, sidx, e, im, re}. The samples before the first beat
+    carry another quarter carrier, as P1 search does, which the skip removes."""
+    n = 2**args.log2n
+    ng = int(round(args.guard * n))
+    first = n + ng
+    count = GIC_SKIP + GIC_PERIODS * (n + ng)
+    total = first + count
+    symbols = -(-total // (n + ng))
+    data = (rng.standard_normal((symbols, n)) + 1j * rng.standard_normal((symbols, n))) / math.sqrt(2)
+    x = np.concatenate([np.concatenate([d[-ng:], d]) for d in data])[:total]
+    t = np.arange(total)
+    early = t < first + 1000
+    x = x * np.exp(2j * np.pi * (resid + 0.25 * early) * t / n)
+    x += 10 ** (-args.snr / 20) / math.sqrt(2) * (rng.standard_normal(total) + 1j * rng.standard_normal(total))
+    x = np.clip(np.round(x.real * 300), -2047, 2047) + 1j * np.clip(np.round(x.imag * 300), -2047, 2047)
+    prod = np.zeros(total, complex)
+    prod[n:] = x[n:] * np.conj(x[:-n])
+    energy = np.zeros(total)
+    energy[n:] = np.abs(x[n:]) ** 2 + np.abs(x[:-n]) ** 2
+    cz = np.concatenate([[0], np.cumsum(prod)])
+    ce = np.concatenate([[0], np.cumsum(energy)])
+    idx = np.arange(first, total)
+    z = cz[idx + 1] - cz[idx + 1 - ng]
+    e = ce[idx + 1] - ce[idx + 1 - ng]
+    words = []
+    mask = (1 << 40) - 1
+    for sidx, zv, ev in zip(idx.tolist(), z.tolist(), e.tolist()):
+        re, im, en = int(round(zv.real)), int(round(zv.imag)), int(round(ev))
+        words.append((re & mask) | (im & mask) << 40 | (en & mask) << 80 | sidx << 120 | 3 << 152)
+    # float estimate over the beats that the unit takes
+    take = ((idx - first) >= GIC_SKIP) & (np.maximum(np.abs(z.real), np.abs(z.imag)) >= e / 4)
+    angle = np.angle(np.sum(z[take])) / TWO_PI
+    return words, angle
+
+
+def mode_gifrac(args, rng):
+    """Acquisitions at 32K with one P2 symbol and one data symbol of an
+    acquisition bank, so no pair exists. Residuals are given in carriers."""
+    plan, blocks, truth = [], [], []
+    for run, resid in enumerate(args.residuals):
+        integer = int(round(resid))
+        frac = resid - integer
+        words, angle = gic_beats(args, rng, resid)
+        blocks.append(words)
+        truth.append((resid, angle))
+        for i in range(2):
+            plan.append(dict(sym=i, frm=run, woff=0, alpha=0.3 * i, tau=0.0, offset=integer,
+                             cp_en=int(i == 0), restart=int(i == 0), leak=frac, p2=(i == 0),
+                             gi=int(round(args.guard * 2**args.log2n))))
+    symbols, ktot, cps = make_symbols(args, rng, plan)
+    return symbols, ktot, cps, blocks, truth
+
+
+def check_gifrac(args, rows, truth, failures):
+    spacing = args.p1sp >> (args.log2n - 10)
+    est = rows["E"]
+    cp = [(r[1], r[2]) for r in rows["P"]]
+    print(f"FIGURE trk gifrac CP results {cp}")
+    if len(est) != 2 * len(truth):
+        failures.append(f"{len(est)} results for {2 * len(truth)} symbols")
+        return
+    worst = 0.0
+    for run, (resid, angle) in enumerate(truth):
+        got = est[2 * run + 1][7] / spacing
+        worst = max(worst, abs(got - resid))
+        print(f"FIGURE trk gifrac acquisition {run}: correction {got:+.4f} carriers for {resid:+.4f} "
+              f"applied, guard correlation angle {angle:+.4f} carriers (float), CP result {cp[run]}")
+        if abs(got - resid) > 0.01:
+            failures.append(f"acquisition {run}: correction {got:+.4f} for {resid:+.4f}")
+    print(f"FIGURE trk gifrac largest error {worst:.4f} carriers (target 0.01)")
+
+
 def mode_collapse(args, rng):
     plan = []
     for i in range(16):
@@ -566,7 +702,7 @@ def check_collapse(args, results, rows, failures):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--mode", choices=["est", "loop", "cp", "collapse", "win", "pull"], default="est")
+    parser.add_argument("--mode", choices=["est", "loop", "cp", "collapse", "win", "pull", "pull_ring", "gifrac"], default="est")
     parser.add_argument("--dx", type=int, default=3)
     parser.add_argument("--dvbt", action="store_true")
     parser.add_argument("--miso", action="store_true")
@@ -589,6 +725,8 @@ def main():
     parser.add_argument("--nomt", type=int, default=45812984490667)
     parser.add_argument("--offsets", type=str, default="0")
     parser.add_argument("--frac", type=float, default=0.4)
+    parser.add_argument("--residuals", type=str, default="0.3,0.6,-0.42",
+                        help="gifrac mode: carrier offsets left by P1, one acquisition each")
     parser.add_argument("--residual", type=float, default=0.0,
                         help="cp mode: fractional carrier offset left by P1, in carriers")
     parser.add_argument("--ldata", type=int, default=100,
@@ -603,6 +741,7 @@ def main():
     parser.add_argument("--random-init", type=int, default=0)
     args = parser.parse_args()
     args.offsets = [int(v) for v in args.offsets.split(",")]
+    args.residuals = [float(v) for v in args.residuals.split(",")]
     n = 2**args.log2n
     args.drift = args.ppm * 1e-6 * n * (1 + args.guard)
     rng = np.random.default_rng(args.seed)
@@ -617,12 +756,16 @@ def main():
         symbols, ktot, cps = mode_collapse(args, rng)
     elif args.mode == "pull":
         symbols, ktot, cps = mode_pull(args, rng)
+    elif args.mode == "pull_ring":
+        symbols, ktot, cps = mode_pull_ring(args, rng)
+    elif args.mode == "gifrac":
+        symbols, ktot, cps, gic, truth = mode_gifrac(args, rng)
     elif args.mode == "win":
         symbols, expect, _ = (mode_win_miso if args.miso else mode_win)(args, rng)
         ktot = bol_tables.k_total(args.log2n)
     else:
         symbols, ktot, cps = mode_cp(args, rng)
-    rows = run_sim(args, symbols, ktot, build)
+    rows = run_sim(args, symbols, ktot, build, gic if args.mode == "gifrac" else None)
     if rows is None:
         print("ERROR simulation failed")
         return 1
@@ -652,6 +795,10 @@ def main():
             failures.append("CPE result from an impulse-response job")
     elif args.mode == "pull":
         check_pull(args, rows, failures)
+    elif args.mode == "pull_ring":
+        check_pull_ring(args, rows, failures)
+    elif args.mode == "gifrac":
+        check_gifrac(args, rows, truth, failures)
     elif args.mode == "collapse":
         check_collapse(args, model(args, symbols, ktot, cps, rows), rows, failures)
     else:

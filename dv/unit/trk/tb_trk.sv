@@ -8,6 +8,8 @@ module tb_trk;
 
   localparam MAX_BEATS = 400000;
   localparam MAX_WORDS = 8192;
+  localparam MAX_GIC = 600000;
+  localparam AGE_UNIT = 64;
   localparam WATCHDOG = 8000000;
   localparam GAP = 600;
 
@@ -39,6 +41,8 @@ module tb_trk;
   reg                   fo_first = 1'b0;
   reg                   fo_last = 1'b0;
   reg  [JT_W-1:0]       fo_tag = '0;
+  reg  [GIC_W-1:0]      gi_corr = '0;
+  wire [31:0]           ring_widx = cycle;
 
   wire signed [47:0]    trk_frq, trk_tim;
   wire                  trk_cp_valid, trk_cp_ok;
@@ -64,6 +68,8 @@ module tb_trk;
       .ctl_cp_en     (ctl_cp_en),
       .ctl_trk_en    (ctl_trk_en),
       .ctl_trk_freeze(ctl_trk_freeze),
+      .gi_corr       (gi_corr),
+      .ring_widx     (ring_widx),
       .tbl_req       (tbl_req),
       .tbl_we        (tbl_we),
       .tbl_id        (tbl_id),
@@ -99,6 +105,10 @@ module tb_trk;
   reg [127:0] stim[0:MAX_BEATS-1];
   reg [31:0] cflag[0:MAX_WORDS-1];
   reg [31:0] pn[0:127];
+  reg [159:0] gic[0:MAX_GIC-1];
+  integer gic_block, gic_blocks, gic_next;
+  string gic_path;
+  reg [31:0] wstart_cur;
   integer n_beats, n_cflag, ktot, cprng, cpdist, cpcol, fll_kp, fll_ki, sco_kp, sco_ki;
   integer log2n, dx, wadv, miso, p2dx, ldata, gap;
   longint p1sp, nomt;
@@ -175,6 +185,9 @@ module tb_trk;
       fo_tag[JT_LOG2_LSB+:4]        <= word[84:81];
       fo_tag[JT_FRM_LSB+:FRM_W]     <= word[99:92];
       fo_tag[JT_GI_LSB+:GI_LEN_W]   <= word[113:101];
+      // a symbol taken from the ring started age x 64 samples before its unload
+      if (word[48]) wstart_cur = cycle - AGE_UNIT * word[127:114];
+      fo_tag[JT_WSTART_LSB+:SIDX_W] <= wstart_cur;
     end
   endtask
 
@@ -204,6 +217,14 @@ module tb_trk;
     if (!$value$plusargs("ldata=%d", ldata)) ldata = 100;
     if (!$value$plusargs("gap=%d", gap)) gap = GAP;
     if (!$value$plusargs("p1sp=%d", p1sp)) p1sp = 64'd137438953472;
+    if (!$value$plusargs("gic_block=%d", gic_block)) gic_block = 0;
+    if (!$value$plusargs("gic_blocks=%d", gic_blocks)) gic_blocks = 0;
+    gic_next = 0;
+    wstart_cur = 0;
+    if (gic_blocks > 0) begin
+      if (!$value$plusargs("gic=%s", gic_path)) $fatal(1, "no +gic");
+      $readmemh(gic_path, gic);
+    end
     if (!$value$plusargs("nomt=%d", nomt)) nomt = 64'd45812984490667;
     $readmemh(stim_path, stim);
     $readmemh(cflag_path, cflag);
@@ -259,6 +280,17 @@ module tb_trk;
           @(posedge clk);
           ctl_restart <= 1'b0;
           $fwrite(out_fd, "R %0d\n", cycle);
+          // the guard correlation of this acquisition, one beat a cycle
+          if (gic_next < gic_blocks) begin
+            for (j = 0; j < gic_block; j = j + 1) begin
+              gi_corr <= gic[gic_next*gic_block+j][GIC_W-1:0];
+              @(posedge clk);
+            end
+            gi_corr <= '0;
+            gic_next = gic_next + 1;
+            repeat (8) @(posedge clk);
+            $fwrite(out_fd, "G %0d\n", cycle);
+          end
         end
       end
       if (w[90]) begin
