@@ -393,6 +393,15 @@ Front end and acquisition:
   (``ctl_acq_bounds``). A residual that stays near half a carrier at every
   acquisition, for example from a bias of the P1 fraction, restarts it again
   each time. No top-level test places the residual there.
+  At 32K a sweep is one P2 symbol a frame, and in the stimulus of
+  ``trk_gifrac_32k`` at 20 dB a residual of +0.48 carriers failed the margin
+  in all five seeds tried (3 to 7), so such an acquisition restarts after
+  eight frames. The fraction that the guard correlation already gives before
+  the CP check is not used to settle the two candidates.
+* The lean of the CP check that moves the guard-correlation step by one
+  carrier is used from 3/8 carrier only. No unit test has a CP result on the
+  far side of a residual near half a carrier at 16K or 32K, because the
+  check fails its margin there, so that move is not exercised.
 * A CP pair that spans a P1 counts toward the CP collapse. At 16K and 32K
   that is one pair in five.
 * ``trk_cp_memory_full`` gives a drift error of 7,481 LSB against 129 with
