@@ -97,6 +97,7 @@ module bol_trk_loop (
   localparam [7:0] TIM_RHO_MIN = 8'd192;
   localparam [3:0] GIF_LOG2_MIN = 4'd14;
   localparam signed [15:0] GIF_LEAN_MIN = 16'sd24576;
+  localparam [15:0] GIF_FINE_MAX = 16'd8192;
 
   // ring samples still derotated with the old word after a correction, an
   // upper bound on the derotator, channel filter and Farrow delay
@@ -267,6 +268,8 @@ module bol_trk_loop (
 
   // fractional step from the guard correlation
   reg gif_pend_q;
+  reg gif_step_q;
+  reg gif_known_q;
   reg signed [15:0] gif_frac_q;
 
   // sampling pull-in
@@ -301,7 +304,7 @@ module bol_trk_loop (
   // a pair without slope prediction can turn past a lobe of the sum at 32K,
   // which shows as a low correlation, so such a pair is passed over
   wire pull_take = pull_arm_q && !pull_skip_q && !freeze && hold_next && hold_ok && pair_live
-                 && (rho_q >= cp_col);
+                 && !gif_pend_q && (rho_q >= cp_col);
 
   // A step of a quarter carrier or more on the other side of the CP power
   // lean is the alias of a residual near half a carrier, one step period
@@ -311,10 +314,35 @@ module bol_trk_loop (
                                                         : (pull_raw >= 16'sd16384));
   wire signed [17:0] pull_moved = pull_lean_q[0] ? {{2{pull_raw[15]}}, pull_raw} + {1'b0, gi_fac_q}
                                                  : {{2{pull_raw[15]}}, pull_raw} - {1'b0, gi_fac_q};
-  wire signed [15:0] pull_step = !pull_alias ? pull_raw
+  wire signed [15:0] lean_step = !pull_alias ? pull_raw
                                : (pull_moved > 18'sd32767) ? 16'sh7FFF
                                : (pull_moved < -18'sd32768) ? 16'sh8000
                                : pull_moved[15:0];
+
+  // Where the guard correlation was measured, it settles the alias instead.
+  // The integer correction drops out modulo one carrier, so the candidate
+  // whose fraction lies nearer the guard-correlation angle is taken. The two
+  // differ by N_G / (N + N_G) carriers there, far above its error. The step
+  // is then moved onto the angle itself, which near half a carrier is far
+  // less noisy than the pair, unless the two differ by 1/8 carrier or more.
+  wire signed [17:0] pull_wide_raw = {{2{pull_raw[15]}}, pull_raw};
+  wire signed [17:0] pull_other = pull_raw[15] ? pull_wide_raw + {1'b0, gi_fac_q}
+                                               : pull_wide_raw - {1'b0, gi_fac_q};
+  wire signed [15:0] gif_err_raw = pull_raw - gif_frac_q;
+  wire signed [15:0] gif_err_other = pull_other[15:0] - gif_frac_q;
+  wire [15:0] gif_dist_raw = gif_err_raw[15] ? -gif_err_raw : gif_err_raw;
+  wire [15:0] gif_dist_other = gif_err_other[15] ? -gif_err_other : gif_err_other;
+  wire pull_wide = (pull_raw >= 16'sd16384) || (pull_raw <= -16'sd16384);
+  wire gif_side = pull_wide && (gif_dist_other < gif_dist_raw);
+  wire signed [17:0] gif_pick = gif_side ? pull_other : pull_wide_raw;
+  wire signed [15:0] gif_pick_err = gif_side ? gif_err_other : gif_err_raw;
+  wire [15:0] gif_pick_dist = gif_side ? gif_dist_other : gif_dist_raw;
+  wire signed [17:0] gif_fine = (gif_pick_dist < GIF_FINE_MAX) ? gif_pick - {{2{gif_pick_err[15]}}, gif_pick_err}
+                                                               : gif_pick;
+  wire signed [15:0] gif_fine_sat = (gif_fine > 18'sd32767) ? 16'sh7FFF
+                                  : (gif_fine < -18'sd32768) ? 16'sh8000
+                                  : gif_fine[15:0];
+  wire signed [15:0] pull_step = gif_known_q ? gif_fine_sat : lean_step;
 
   // N / (N + N_G) in Q0.16 for the pull-in, from the symbol's own tag
   wire [3:0] tag_log2 = hold_tag[JT_LOG2_LSB+:4];
@@ -415,6 +443,8 @@ module bol_trk_loop (
       pull_lean_q   <= 2'd0;
       gi_fac_q      <= 17'd0;
       gif_pend_q    <= 1'b0;
+      gif_step_q    <= 1'b0;
+      gif_known_q   <= 1'b0;
       gif_frac_q    <= 16'sd0;
       tim_arm_q     <= 1'b0;
       tim_coarse_q  <= 1'b0;
@@ -445,6 +475,8 @@ module bol_trk_loop (
       pull_skip_q   <= 1'b0;
       pull_now_q    <= 1'b0;
       gif_pend_q    <= 1'b0;
+      gif_step_q    <= 1'b0;
+      gif_known_q   <= 1'b0;
       tim_arm_q     <= 1'b0;
       tim_coarse_q  <= 1'b0;
       tim_skip_q    <= 1'b0;
@@ -467,17 +499,23 @@ module bol_trk_loop (
         if (cp_ok && cp_off != 8'sd0 && cp_en && !freeze) begin
           cp_pend_q <= 1'b1;
           cp_off_q  <= cp_off;
-        end else if (cp_ok && cp_en && !freeze && gif_mode) begin
-          gif_pend_q <= 1'b1;
         end else if (cp_ok && cp_en && !freeze) begin
-          pull_arm_q  <= 1'b1;
+          gif_pend_q  <= gif_valid;
+          gif_step_q  <= gif_mode;
+          pull_arm_q  <= !gif_mode;
           pull_skip_q <= 1'b0;
         end
       end
 
       case (state_q)
         S_IDLE: begin
-          if (pend_q) begin
+          if (gif_pend_q) begin
+            atan_x     <= gif_re;
+            atan_y     <= gif_im;
+            atan_start <= 1'b1;
+            gif_pend_q <= 1'b0;
+            state_q    <= S_GIF_ATAN;
+          end else if (pend_q) begin
             state_q <= S_PREP;
           end else if (cp_pend_q) begin
             mul_a     <= {{8{cp_off_q[7]}}, cp_off_q};
@@ -485,12 +523,6 @@ module bol_trk_loop (
             mul_start <= 1'b1;
             cp_pend_q <= 1'b0;
             state_q   <= S_MUL_CP;
-          end else if (gif_pend_q) begin
-            atan_x     <= gif_re;
-            atan_y     <= gif_im;
-            atan_start <= 1'b1;
-            gif_pend_q <= 1'b0;
-            state_q    <= S_GIF_ATAN;
           end
         end
 
@@ -735,20 +767,23 @@ module bol_trk_loop (
             live_sidx_q <= ring_widx + LIVE_MARGIN;
             pull_arm_q  <= !gif_mode;
             pull_skip_q <= 1'b1;
-            gif_pend_q  <= gif_mode;
+            gif_pend_q  <= gif_valid;
+            gif_step_q  <= gif_mode;
             state_q     <= S_CP_ADD;
           end
         end
 
-        // Fractional step from the guard correlation, made at once. It also
-        // arms the sampling pull-in, as the step from a pair does.
+        // Fractional step from the guard correlation, made at once at 16K
+        // and 32K. It also arms the sampling pull-in, as the step from a
+        // pair does. At the other sizes the angle only settles the alias.
         S_GIF_ATAN: begin
           if (atan_done) begin
-            gif_frac_q <= atan_angle;
-            div_num    <= cur_gi_num;
-            div_den    <= cur_gi_den;
-            div_start  <= 1'b1;
-            state_q    <= S_GIF_DIV;
+            gif_frac_q  <= atan_angle;
+            gif_known_q <= 1'b1;
+            div_num     <= cur_gi_num;
+            div_den     <= cur_gi_den;
+            div_start   <= gif_step_q;
+            state_q     <= gif_step_q ? S_GIF_DIV : S_IDLE;
           end
         end
         S_GIF_DIV: begin
