@@ -551,7 +551,8 @@ def check_pull(args, rows, failures):
 def mode_pull_ring(args, rng):
     """An integer correction, then symbols taken from the ring that were
     derotated before it, then live symbols. The residual args.frac lies past
-    half a carrier, so the check corrects by one carrier."""
+    half a carrier, so the check corrects by one carrier. With args.gic the
+    guard correlation of the same residual is given as well."""
     n = 2**args.log2n
     gi = int(round(args.guard * n))
     integer = int(round(args.frac))
@@ -566,7 +567,9 @@ def mode_pull_ring(args, rng):
         plan.append(dict(sym=i, frm=0, woff=0, alpha=alpha, tau=0.0,
                          offset=0 if live else integer, cp_en=int(i == 0), restart=int(i == 0),
                          gi=gi, leak=after, age=0 if live else RING_AGE))
-    return make_symbols(args, rng, plan)
+    symbols, ktot, cps = make_symbols(args, rng, plan)
+    gic = [gic_beats(args, rng, args.frac)[0]] if args.gic else None
+    return symbols, ktot, cps, gic
 
 
 def check_pull_ring(args, rows, failures):
@@ -575,10 +578,15 @@ def check_pull_ring(args, rows, failures):
     est = rows["E"]
     cp = [(r[1], r[2]) for r in rows["P"]]
     print(f"FIGURE trk pull_ring CP results {cp}")
-    if not cp or cp[0] != (1, integer):
-        failures.append(f"CP result {cp}, expected an ok offset of {integer}")
+    # with the guard correlation any integer next to the residual will do
+    allowed = (integer, integer + (1 if args.frac > integer else -1)) if args.gic else (integer,)
+    if not cp or cp[0][0] != 1 or cp[0][1] not in allowed:
+        failures.append(f"CP result {cp}, expected an ok offset in {allowed}")
         return
-    base = integer * spacing
+    # The stimulus does not follow the correction, so another integer than
+    # the one it assumed moves the expected output by the difference.
+    expect = args.frac + cp[0][1] - integer
+    base = cp[0][1] * spacing
     moved = [i for i, r in enumerate(est) if r[7] not in (0, base)]
     if not moved:
         failures.append("no pull-in")
@@ -586,11 +594,12 @@ def check_pull_ring(args, rows, failures):
     i = moved[0]
     applied = est[i][7] / spacing
     print(f"FIGURE trk pull_ring pull-in at symbol {est[i][1]}, correction {applied:+.4f} carriers "
-          f"for {args.frac:+.4f} applied, first live symbol {RING_SYMBOLS + 1}")
-    if est[i][1] < RING_SYMBOLS + 2:
+          f"for {expect:+.4f} expected ({args.frac:+.4f} applied, integer {cp[0][1]}), "
+          f"first live symbol {RING_SYMBOLS + 1}")
+    if cp[0][1] != 0 and est[i][1] < RING_SYMBOLS + 2:
         failures.append(f"pull-in at symbol {est[i][1]} on a pair taken from the ring")
-    if abs(applied - args.frac) > 0.02:
-        failures.append(f"correction {applied:+.4f} for {args.frac:+.4f}")
+    if abs(applied - expect) > 0.02:
+        failures.append(f"correction {applied:+.4f} for {expect:+.4f}")
     if any(r[7] != est[i][7] for r in est[i:]):
         failures.append("output moved after the pull-in")
 
@@ -725,6 +734,8 @@ def main():
     parser.add_argument("--nomt", type=int, default=45812984490667)
     parser.add_argument("--offsets", type=str, default="0")
     parser.add_argument("--frac", type=float, default=0.4)
+    parser.add_argument("--gic", action="store_true",
+                        help="pull_ring mode: guard correlation beats of the residual as well")
     parser.add_argument("--residuals", type=str, default="0.3,0.6,-0.42",
                         help="gifrac mode: carrier offsets left by P1, one acquisition each")
     parser.add_argument("--residual", type=float, default=0.0,
@@ -757,7 +768,7 @@ def main():
     elif args.mode == "pull":
         symbols, ktot, cps = mode_pull(args, rng)
     elif args.mode == "pull_ring":
-        symbols, ktot, cps = mode_pull_ring(args, rng)
+        symbols, ktot, cps, gic = mode_pull_ring(args, rng)
     elif args.mode == "gifrac":
         symbols, ktot, cps, gic, truth = mode_gifrac(args, rng)
     elif args.mode == "win":
@@ -765,7 +776,7 @@ def main():
         ktot = bol_tables.k_total(args.log2n)
     else:
         symbols, ktot, cps = mode_cp(args, rng)
-    rows = run_sim(args, symbols, ktot, build, gic if args.mode == "gifrac" else None)
+    rows = run_sim(args, symbols, ktot, build, gic if args.mode in ("gifrac", "pull_ring") else None)
     if rows is None:
         print("ERROR simulation failed")
         return 1
