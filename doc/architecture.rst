@@ -729,9 +729,14 @@ class.
    in ``t2_mer_noiseless_8k`` 15.2 to 15.4 dB with 0.0089 spacings (0.071
    carriers). They keep the P2 figure of both tests below 40 dB. The pair
    step is unambiguous for a residual within ``N / (2 (N + N_G))`` carriers,
-   and the guard-correlation step within half a carrier. Beyond that the side
-   of the residual is taken from the CP power of the carriers next to the
-   integer result. The timing integrator is then set
+   and the guard-correlation step within half a carrier. Beyond that the pair
+   step takes its side, and its value, from the guard correlation, which
+   gives the fraction modulo one carrier while the pair repeats every
+   ``N / (N + N_G)`` carriers. The side of a guard-correlation step near half
+   a carrier, and of a pair step when no guard correlation was measured, is
+   taken from the CP power of the carriers next to the integer result. That
+   power lean is not reliable on the P2 pilots of one symbol at 1K, where
+   near half a carrier the pilot bins exceed the others by about a tenth. The timing integrator is then set
    from the mean drift of up to 32 symbols, after a coarse mean of a quarter
    of that count at 1K, 2K and 4K, because the sampling loop gains would
    leave a 50 ppm offset to the window for thousands of symbols (bol_trk

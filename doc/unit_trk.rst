@@ -291,11 +291,32 @@ The CPE step of a pair is unambiguous for a residual within
 ``N / (2 (N + N_G))`` carriers, 0.44 carriers at a guard of 1/8 and 0.40 at
 1/4. A residual between that limit and half a carrier gives the alias of its
 step, one period of ``N / (N + N_G)`` carriers away and on the other side.
-The lean of the CP check settles it. When the scaled step is a quarter
-carrier or more (``|phi_c| >= 2^14``) and lies on the other side of a known
-lean, it is moved by one period toward the lean before it is applied. Below
-a quarter carrier the lean is not used, because there it is decided by a
-small difference of the neighbouring metrics.
+
+Where the guard correlation of section 3.6.1 was measured, it settles the
+alias. It is measured in every acquisition whose guard search takes a beat,
+T2 or DVB-T. In DVB-T the hypotheses of another FFT size find no
+correlation at their lag and pass no beat. Its angle ``a`` is the
+residual modulo one carrier, and an integer correction drops out modulo one
+carrier, so of the two candidates ``phi_c`` and ``phi_c -/+ N / (N + N_G)``
+(toward zero) the one whose fraction lies nearer ``a`` is taken. The
+candidates differ there by ``N_G / (N + N_G)`` carriers (0.11 at a guard of
+1/8), far above the error of ``a``. The second candidate is considered only
+when ``|phi_c|`` is a quarter carrier or more. The chosen value is then
+replaced by the nearest value whose fraction equals ``a``, unless the two
+differ by 1/8 carrier or more. Near half a carrier the pair is far noisier
+than the guard correlation, because every carrier shares its power with its
+neighbour (the pair of ``cp_step_half_1k`` was 0.038 carriers off), while
+the guard correlation is not affected.
+
+Without a guard correlation the lean of the CP check settles it. When the scaled step is a quarter carrier or more
+(``|phi_c| >= 2^14``) and lies on the other side of a known lean, it is
+moved by one period toward the lean before it is applied. Below a quarter
+carrier the lean is not used, because there it is decided by a small
+difference of the neighbouring metrics. At 1K on P2 pilots the lean and even
+the best candidate are close to random near half a carrier, where the pilot
+bins exceed the others by about a tenth. In ``cp_step_half_1k`` the lean was
+unknown, and the step of the live pair took the wrong alias (+0.43 against
+-0.50 carriers).
 
 3.6.1 Step from the guard correlation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -321,8 +342,10 @@ shift of 4 into 56-bit accumulators, which stop growing once either reaches
 a quarter of its range. The result is normalized below 2^30 for the CORDIC
 of section 3.4.
 
-When a CP result is ok under ``ctl_cp_en``, the symbol in the unit is 16K or
-32K and a beat has been taken, the step is made at once. An integer result
+When a CP result is ok under ``ctl_cp_en`` and a beat has been taken, the
+angle is formed with the CORDIC before any further symbol. At 1K to 8K it
+only serves the pair pull-in, which waits for it. When the symbol in the
+unit is 16K or 32K, the step is made at once. An integer result
 is added first as in section 3.2. The angle ``a`` (one carrier = 2^16) is
 moved by one carrier toward a known lean when ``|a|`` is 3/8 carrier or more
 and lies on the other side, and
@@ -641,6 +664,10 @@ trk_pull_ring_1k       +0.70 carriers on P2 symbols at 1K: a correction of one
                        carrier, four symbols from the ring still at +0.70, then
                        live symbols; the pull-in is taken on the first live pair
                        and lands within 0.02 carriers of +0.70
+trk_pull_half_gi_1k    as ``trk_pull_ring_1k`` at +0.50 carriers with the guard
+                       correlation given: a correction of one carrier, the
+                       live pair taken, the alias and the value from the guard
+                       correlation, within 0.02 carriers of +0.50
 trk_gifrac_32k         three acquisitions at 32K of one P2 symbol and one data
                        symbol of an acquisition bank, with guard correlation
                        beats at 20 dB whose first samples carry another quarter
