@@ -43,7 +43,7 @@ module bol_gi_metric_corr #(
     output wire        [     ACC_W-1:0] met_mag,
     output wire        [     ACC_W-1:0] met_e,
     output wire signed [       ACC_W:0] met_m,
-    output wire        [ 3*ACC_W+33:0] corr_vec
+    output wire        [3*ACC_W+HW+33:0] corr_vec
 );
 
   localparam M_W = ACC_W + 1;
@@ -504,7 +504,7 @@ module bol_gi_metric_corr #(
   assign met_mag   = c6_mag_q;
   assign met_e     = c6_e_q;
   assign met_m     = c6_m_q;
-  assign corr_vec  = {c3_valid_q, c3_full_q, c3_sidx_q, c3_e_q, c3_im_q, c3_re_q};
+  assign corr_vec  = {c3_valid_q, c3_full_q, c3_h_q, c3_sidx_q, c3_e_q, c3_im_q, c3_re_q};
 
   // the low product bits are the rounded-off part of the weight
   wire unused_bits = &{1'b0, rho_e5[12:0]};
