@@ -31,14 +31,16 @@ localparam GEN_W       = 2;    // acquisition generation of a channel
 localparam CH_W        = 2;    // channel number
 
 // ---------------------------------------------------------------------------
-// Guard correlation beat, {valid, full, sidx, e, im, re}
+// Guard correlation beat, {valid, full, hypothesis, sidx, e, im, re}
 // ---------------------------------------------------------------------------
 localparam GIC_SUM_W     = 40;
 localparam GIC_RE_LSB    = 0;
 localparam GIC_IM_LSB    = GIC_SUM_W;
 localparam GIC_E_LSB     = 2 * GIC_SUM_W;
 localparam GIC_SIDX_LSB  = 3 * GIC_SUM_W;
-localparam GIC_FULL_BIT  = GIC_SIDX_LSB + SIDX_W;
+localparam GIC_HYP_LSB   = GIC_SIDX_LSB + SIDX_W;
+localparam GIC_HYP_W     = 3;
+localparam GIC_FULL_BIT  = GIC_HYP_LSB + GIC_HYP_W;
 localparam GIC_VALID_BIT = GIC_FULL_BIT + 1;
 localparam GIC_W         = GIC_VALID_BIT + 1;
 

@@ -11,6 +11,6 @@
 `define BOL_CFG_W   384                  // configuration bank, CFG_W
 `define BOL_BANKS_W (2 * `BOL_CFG_W)     // both configuration banks
 `define BOL_CTL_W   1024                 // control vector, CTL_W
-`define BOL_GIC_W   154                  // guard correlation beat, GIC_W
+`define BOL_GIC_W   157                  // guard correlation beat, GIC_W
 
 `endif

@@ -576,12 +576,11 @@ module bol_trk #(
   wire signed [31:0] gif_re;
   wire signed [31:0] gif_im;
 
-  bol_trk_gifrac #(
-      .MAX_FFT_LOG2(MAX_FFT_LOG2)
-  ) u_gifrac (
+  bol_trk_gifrac u_gifrac (
       .clk      (clk),
       .rst_n    (rst_n),
       .restart  (ctl_restart),
+      .ctl_vec  (ctl_vec),
       .gi_corr  (gi_corr),
       .gif_valid(gif_valid),
       .gif_re   (gif_re),

@@ -3,12 +3,14 @@
 // ============================================================================
 `include "bol_ports.vh"
 
-module bol_trk_gifrac #(
-    parameter MAX_FFT_LOG2 = 15
-) (
+module bol_trk_gifrac (
     input  wire                    clk,
     input  wire                    rst_n,
     input  wire                    restart,
+    // the guard hypotheses are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire        [`BOL_CTL_W-1:0] ctl_vec,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire        [`BOL_GIC_W-1:0] gi_corr,
     output reg                     gif_valid,
     output reg  signed [     31:0] gif_re,
@@ -18,6 +20,7 @@ module bol_trk_gifrac #(
   // the shared include files define more names than one unit uses
   /* verilator lint_off UNUSEDPARAM */
   `include "bol_defs.vh"
+  `include "bol_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam ACC_W = 56;
@@ -25,9 +28,8 @@ module bol_trk_gifrac #(
   localparam OUT_MSB = 29;
   localparam MSB_W = 6;
 
-  // Sums whose delayed sample is older than the guard state can hold the
-  // frequency word of P1 search, so the first 2 N_max samples are left out.
-  localparam [31:0] SKIP = 32'd1 << (MAX_FFT_LOG2 + 1);
+  localparam HYP_STRIDE = 32;
+  localparam HYP_USED = GI_LEN_W + 4;
 
   // ==========================================================================
   // Correlator beat
@@ -35,6 +37,7 @@ module bol_trk_gifrac #(
   wire in_valid = gi_corr[GIC_VALID_BIT];
   wire in_full = gi_corr[GIC_FULL_BIT];
   wire [31:0] in_sidx = gi_corr[GIC_SIDX_LSB+:32];
+  wire [GIC_HYP_W-1:0] in_hyp = gi_corr[GIC_HYP_LSB+:GIC_HYP_W];
   wire [GIC_SUM_W-1:0] in_e = gi_corr[GIC_E_LSB+:GIC_SUM_W];
   wire signed [GIC_SUM_W-1:0] in_im = gi_corr[GIC_IM_LSB+:GIC_SUM_W];
   wire signed [GIC_SUM_W-1:0] in_re = gi_corr[GIC_RE_LSB+:GIC_SUM_W];
@@ -49,6 +52,13 @@ module bol_trk_gifrac #(
   reg signed [GIC_SUM_W-1:0] take_im_q;
 
   wire [31:0] age = in_sidx - base_q;
+
+  // Sums whose delayed samples are older than the guard state can hold the
+  // frequency word of P1 search, so the first N + N_G samples of the beat's
+  // own hypothesis are left out.
+  wire [HYP_USED-1:0] hyp_word = ctl_vec[CTL_GIHYP_LSB+HYP_STRIDE*in_hyp+:HYP_USED];
+  wire [3:0] hyp_log2 = hyp_word[GI_LEN_W+:4];
+  wire [31:0] hyp_skip = (32'd1 << hyp_log2) + {{(32 - GI_LEN_W) {1'b0}}, hyp_word[GI_LEN_W-1:0]};
   wire [GIC_SUM_W-1:0] abs_re = in_re[GIC_SUM_W-1] ? -in_re : in_re;
   wire [GIC_SUM_W-1:0] abs_im = in_im[GIC_SUM_W-1] ? -in_im : in_im;
   wire [GIC_SUM_W-1:0] abs_max = (abs_re > abs_im) ? abs_re : abs_im;
@@ -70,7 +80,7 @@ module bol_trk_gifrac #(
         base_seen_q <= 1'b1;
         base_q      <= in_sidx;
       end
-      take_q <= in_valid && in_full && base_seen_q && (age >= SKIP) && corr_high;
+      take_q <= in_valid && in_full && base_seen_q && (age >= hyp_skip) && corr_high;
     end
   end
 
