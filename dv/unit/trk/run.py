@@ -35,8 +35,7 @@ PULL_SYMBOLS = 6
 RING_SYMBOLS = 4
 LIVE_SYMBOLS = 4
 RING_AGE = 200
-GIC_SKIP = 2**16
-GIC_PERIODS = 2
+GIC_PERIODS = 4
 
 
 def wrap(x):
@@ -237,7 +236,8 @@ def run_sim(args, symbols, ktot, build, gic=None):
             for block in gic:
                 for word in block:
                     handle.write(f"{word:040x}\n")
-        cmd += [f"+gic={path}", f"+gic_block={len(gic[0])}", f"+gic_blocks={len(gic)}"]
+        cmd += [f"+gic={path}", f"+gic_block={len(gic[0])}", f"+gic_blocks={len(gic)}",
+                f"+gi_len={int(round(args.guard * 2**args.log2n))}"]
     env = dict(os.environ)
     if args.verilator:
         cmd.insert(1, "--verilator")
@@ -606,18 +606,19 @@ def check_pull_ring(args, rows, failures):
 
 def gic_beats(args, rng, resid):
     """Guard correlation beats of one hypothesis, as the guard metric forms
-    them: {valid, full, sidx, e, im, re}. The samples before the first beat
-    carry another quarter carrier, as P1 search does, which the skip removes."""
+    them: {valid, full, hypothesis 0, sidx, e, im, re}. The samples before
+    the first beat carry another quarter carrier, as P1 search does, which
+    the skip removes."""
     n = 2**args.log2n
     ng = int(round(args.guard * n))
     first = n + ng
-    count = GIC_SKIP + GIC_PERIODS * (n + ng)
+    count = (GIC_PERIODS + 1) * (n + ng)
     total = first + count
     symbols = -(-total // (n + ng))
     data = (rng.standard_normal((symbols, n)) + 1j * rng.standard_normal((symbols, n))) / math.sqrt(2)
     x = np.concatenate([np.concatenate([d[-ng:], d]) for d in data])[:total]
     t = np.arange(total)
-    early = t < first + 1000
+    early = t < first
     x = x * np.exp(2j * np.pi * (resid + 0.25 * early) * t / n)
     x += 10 ** (-args.snr / 20) / math.sqrt(2) * (rng.standard_normal(total) + 1j * rng.standard_normal(total))
     x = np.clip(np.round(x.real * 300), -2047, 2047) + 1j * np.clip(np.round(x.imag * 300), -2047, 2047)
@@ -634,9 +635,9 @@ def gic_beats(args, rng, resid):
     mask = (1 << 40) - 1
     for sidx, zv, ev in zip(idx.tolist(), z.tolist(), e.tolist()):
         re, im, en = int(round(zv.real)), int(round(zv.imag)), int(round(ev))
-        words.append((re & mask) | (im & mask) << 40 | (en & mask) << 80 | sidx << 120 | 3 << 152)
+        words.append((re & mask) | (im & mask) << 40 | (en & mask) << 80 | sidx << 120 | 3 << 155)
     # float estimate over the beats that the unit takes
-    take = ((idx - first) >= GIC_SKIP) & (np.maximum(np.abs(z.real), np.abs(z.imag)) >= e / 4)
+    take = ((idx - first) >= n + ng) & (np.maximum(np.abs(z.real), np.abs(z.imag)) >= e / 4)
     angle = np.angle(np.sum(z[take])) / TWO_PI
     return words, angle
 
