@@ -1200,8 +1200,9 @@ carrier and timing accumulators, added to the nominal values and to
 offset requested.
 
 ``bol_trk`` reads two outputs of ``bol_gi``. ``gi_corr`` carries every
-sliding sum of the guard metric, one beat per sample and hypothesis with its
-sample index, window energy and a full flag, while ``ctl_gi_en`` is high.
+sliding sum of the guard metric, one beat per sample and hypothesis with the
+hypothesis, its sample index, window energy and a full flag, while
+``ctl_gi_en`` is high.
 ``gi_widx`` is the index of the next sample written to the ring. The fields
 of ``gi_corr`` are the ``GIC_*`` names of the shared RTL definitions.
 

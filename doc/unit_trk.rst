@@ -35,7 +35,7 @@ Port                   Dir     Width   Meaning
 ``ctl_cp_en``          in      1       CP check runs and may correct
 ``ctl_trk_en``         in      1       loop integrators update, window requests
 ``ctl_trk_freeze``     in      1       loops, CP correction and window requests held
-``gi_corr``            in      154     guard correlation beat of ``bol_gi``, section 3.6.1
+``gi_corr``            in      157     guard correlation beat of ``bol_gi``, section 3.6.1
 ``ring_widx``          in      32      next sample index written to the ring
 ``tbl_*``              in/out          snoops ``TBL_CFLAG`` and ``TBL_PN`` writes,
                                        never acks
@@ -331,8 +331,9 @@ a carrier, whatever the channel. The guard search starts after the P1 offset
 has taken effect, as the CP check does.
 
 The unit accumulates the beats of ``gi_corr`` from a restart. A beat is
-taken when its window is full, its sample index lies at least
-``2^(MAX_FFT_LOG2 + 1)`` samples after the first beat, and the larger of
+taken when its window is full, its sample index lies at least ``N + N_G``
+samples of its own hypothesis (``CTL_GIHYP``) after the first beat, and the
+larger of
 the magnitudes of its real and imaginary parts reaches a quarter of the
 window energy (a normalized correlation of about 1/2), which only windows
 inside a guard reach. The skip removes sums whose delayed sample was
@@ -362,8 +363,8 @@ carriers was seen on the wrong side (``trk_gifrac_32k`` with seed 5).
 Without a taken beat the pair pull-in is armed as at the other sizes.
 
 The error of the measurement was computed with the floating-point form of
-this gate on AWGN, over the periods that a guard search of 12 runs leaves
-after the skip (8 at 16K, 10 at 32K). It is listed below in carriers, rms
+this gate on AWGN, over 8 periods at 16K and 10 at 32K, fewer than the 11
+that a guard search of 12 runs leaves after the skip. It is listed below in carriers, rms
 over six draws. The unit test measures the fixed-point step against the
 applied residual.
 
@@ -374,7 +375,7 @@ Size    Guard      5 dB SNR    25 dB SNR   Measured by
 16K     1/8        0.0010      0.0003      computed
 32K     1/128      0.0022      0.0011      computed
 32K     1/8        0.0006      0.0001      computed, and ``trk_gifrac_32k``
-                                           within 0.0009 at 20 dB
+                                           within 0.0006 at 20 dB
 ======  =========  ==========  ==========  ==================================
 
 Near half a carrier the CP power is shared almost equally by two candidates,
@@ -670,8 +671,8 @@ trk_pull_half_gi_1k    as ``trk_pull_ring_1k`` at +0.50 carriers with the guard
                        correlation, within 0.02 carriers of +0.50
 trk_gifrac_32k         three acquisitions at 32K of one P2 symbol and one data
                        symbol of an acquisition bank, with guard correlation
-                       beats at 20 dB whose first samples carry another quarter
-                       carrier: +0.30, +0.60 (integer one) and -0.42 carriers,
+                       beats at 20 dB whose samples before the first beat carry
+                       another quarter carrier: +0.30, +0.60 (integer one) and -0.42 carriers,
                        each step within 0.01 carriers
 =====================  ============================================================
 
