@@ -170,10 +170,17 @@ test's last run.
        41 dB, so a CSI that follows the noise seen at the pilots reads below
        the channel SNR that the test takes as its reference.
    * - ``cp_step_half_1k``
-     - No hang: with half a carrier left at the CP check the channel locks,
-       but with the carrier word at +10.578 carriers against +10.5 to the end,
-       so data MER is 9.26 dB below the receiver that is given the step. The
-       tracking loops do not pull in the 0.08-carrier error.
+     - The channel locks at the true offset, with the carrier word at
+       +10.5009 against +10.5 carriers, no loss, and data MER 0.06 dB below
+       the receiver that is given the step. The CP check corrects by one
+       carrier, and the pull-in then waits for the first pair of windows
+       derotated after that correction, the first two P2 symbols of frame 2.
+       P2 symbols 0 to 3 of frame 2 were windowed before the step, leave the
+       L1 port with the residual of half a carrier and follow no sent symbol
+       (four scoreboard errors), so L1 is decoded from frame 3 and lock comes
+       at 13.68 ms against 10.43 ms before. A pair of ring windows older than
+       the correction could be used at once with the integer taken off its
+       step. That is not built.
    * - ``fef_phase_unknown_miss_1k``
      - The frame configuration (``CFG_FEFINT`` 4) loads before the blanked P1
        of FEF part 0, and before lock 20 P2 symbols on the L1 port (tags
