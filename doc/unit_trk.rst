@@ -314,9 +314,9 @@ moved by one period toward the lean before it is applied. Below a quarter
 carrier the lean is not used, because there it is decided by a small
 difference of the neighbouring metrics. At 1K on P2 pilots the lean and even
 the best candidate are close to random near half a carrier, where the pilot
-bins exceed the others by about a tenth. In ``cp_step_half_1k`` the lean was
-unknown, and the step of the live pair took the wrong alias (+0.43 against
--0.50 carriers).
+bins exceed the others by about a tenth. With the live-pair rule and the lean
+alone, the lean of ``cp_step_half_1k`` was unknown, and the step of the live
+pair took the wrong alias (+0.43 against -0.50 carriers).
 
 3.6.1 Step from the guard correlation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

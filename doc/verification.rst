@@ -1780,8 +1780,9 @@ Test                           Result  Figures                                  
 ``csi_restart_1k``             fail    37 cells of the first P2 symbol after bring-up at full scale,   356 s
                                        none after the restart that follows the loss
 ``cp_half_carrier_1k``         pass    P1 +10.5013 against +10.5, lock at 10.43 ms                     152 s
-``cp_step_half_1k``            fail    lock at 10.43 ms with the carrier word at +10.611 against       125 s
-                                       +10.5, data MER 12.1 dB, 12.0 dB below the receiver
+``cp_step_half_1k``            fail    lock at 13.68 ms with the carrier word at +10.5009 against      179 s
+                                       +10.5, data MER 0.06 dB below the receiver; P2 symbols 0 to 3
+                                       of frame 2 follow no sent symbol (known issue)
 ``fef_phase_unknown_miss_1k``  fail    20 P2 symbols on the L1 port before lock match no sent symbol;  364 s
                                        lock at 31.05 ms in step; passed with ``CFG_FEFINT`` 3
 ``fef_miss_acq_1k``            pass    lock at 17.0 ms, frames 3 to 7 delivered, no stray symbol       260 s
