@@ -142,12 +142,19 @@ test's last run.
        the watchdog). Not run since. The float receiver finds no P1 under the
        300-sample 0 dB pre-echo.
    * - ``t2_awgn_32k``
-     - Passed in the full suite on the RTL before this release's changes
-       (data and P2 MER 0.10 and 0.04 dB below the float receiver, first data
-       cell four frames after the first P1, against the three-frame target).
-       On this release a T2 acquisition at 32K has no symbol pair for the
-       fractional step (design review, section 12, R2), and the run on its
-       RTL had not ended when the release was made.
+     - Locks, with the fractional step taken from the guard correlation: the
+       carrier word is -0.0003 carriers against 0 after a P1 fraction of
+       -0.19 carriers. Data MER 23.51 dB is 0.74 dB below the float receiver
+       (24.25 dB). P2 MER 13.27 dB against 23.56 dB over five symbols, of
+       which the first, windowed from the ring before the step, reached
+       6.62 dB. The first data cell came five frames after the first P1,
+       against four on the RTL before this release. The test fails because
+       the firmware stand-in loads the continual-pilot list of pattern 1,
+       which L1 reports at 32K, while the test expects pattern 2, and data
+       cells of the locked frames matched the sent symbols. The run was made
+       on the RTL in which the guard-correlation skip was the fixed
+       ``2^(MAX_FFT_LOG2 + 1)`` samples, equal to ``N + N_G`` rounded up at
+       32K, and was not repeated on the final RTL.
    * - ``sync_50ppm_plus_32k``
      - No guard confirmed: with 50 ppm the guard copy lies 1.64 samples from
        r[n+N] at 32K, correlation about 0.21 against the 0.4 threshold (the
