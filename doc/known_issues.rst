@@ -153,8 +153,8 @@ test's last run.
        which L1 reports at 32K, while the test expects pattern 2, and data
        cells of the locked frames matched the sent symbols. The run was made
        on the RTL in which the guard-correlation skip was the fixed
-       ``2^(MAX_FFT_LOG2 + 1)`` samples, equal to ``N + N_G`` rounded up at
-       32K, and was not repeated on the final RTL.
+       ``2^(MAX_FFT_LOG2 + 1)`` samples, which at 32K is longer than
+       ``N + N_G``, and was not repeated on the final RTL.
    * - ``sync_50ppm_plus_32k``
      - No guard confirmed: with 50 ppm the guard copy lies 1.64 samples from
        r[n+N] at 32K, correlation about 0.21 against the 0.4 threshold (the
