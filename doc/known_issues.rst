@@ -156,12 +156,19 @@ test's last run.
        the watchdog). Not run since. The float receiver finds no P1 under the
        300-sample 0 dB pre-echo.
    * - ``t2_awgn_32k``
-     - Passed in the full suite on the RTL before this release's changes
-       (data and P2 MER 0.10 and 0.04 dB below the float receiver, first data
-       cell four frames after the first P1, against the three-frame target).
-       On this release a T2 acquisition at 32K has no symbol pair for the
-       fractional step (design review, section 12, R2), and the run on its
-       RTL had not ended when the release was made.
+     - Locks, with the fractional step taken from the guard correlation: the
+       carrier word is -0.0003 carriers against 0 after a P1 fraction of
+       -0.19 carriers. Data MER 23.51 dB is 0.74 dB below the float receiver
+       (24.25 dB). P2 MER 13.27 dB against 23.56 dB over five symbols, of
+       which the first, windowed from the ring before the step, reached
+       6.62 dB. The first data cell came five frames after the first P1,
+       against four on the RTL before this release. The test fails because
+       the firmware stand-in loads the continual-pilot list of pattern 1,
+       which L1 reports at 32K, while the test expects pattern 2, and data
+       cells of the locked frames matched the sent symbols. The run was made
+       on the RTL in which the guard-correlation skip was the fixed
+       ``2^(MAX_FFT_LOG2 + 1)`` samples, which at 32K is longer than
+       ``N + N_G``, and was not repeated on the final RTL.
    * - ``sync_50ppm_plus_32k``
      - No guard confirmed: with 50 ppm the guard copy lies 1.64 samples from
        r[n+N] at 32K, correlation about 0.21 against the 0.4 threshold (the
@@ -193,10 +200,17 @@ test's last run.
        or a specification of CSI as the SNR of the delivered cell, which the
        architecture review decides.
    * - ``cp_step_half_1k``
-     - No hang: with half a carrier left at the CP check the channel locks,
-       but with the carrier word at +10.578 carriers against +10.5 to the end,
-       so data MER is 9.26 dB below the receiver that is given the step. The
-       tracking loops do not pull in the 0.08-carrier error.
+     - The channel locks at the true offset, with the carrier word at
+       +10.5009 against +10.5 carriers, no loss, and data MER 0.06 dB below
+       the receiver that is given the step. The CP check corrects by one
+       carrier, and the pull-in then waits for the first pair of windows
+       derotated after that correction, the first two P2 symbols of frame 2.
+       P2 symbols 0 to 3 of frame 2 were windowed before the step, leave the
+       L1 port with the residual of half a carrier and follow no sent symbol
+       (four scoreboard errors), so L1 is decoded from frame 3 and lock comes
+       at 13.68 ms against 10.43 ms before. A pair of ring windows older than
+       the correction could be used at once with the integer taken off its
+       step. That is not built.
    * - ``csi_restart_1k``
      - 37 cells of the first P2 symbol after the bring-up (tag frame 1, symbol
        4, discontinuity flag set) leave the L1 port at full-scale CSI with no
@@ -438,6 +452,15 @@ Front end and acquisition:
   (``ctl_acq_bounds``). A residual that stays near half a carrier at every
   acquisition, for example from a bias of the P1 fraction, restarts it again
   each time. No top-level test places the residual there.
+  At 32K a sweep is one P2 symbol a frame, and in the stimulus of
+  ``trk_gifrac_32k`` at 20 dB a residual of +0.48 carriers failed the margin
+  in all five seeds tried (3 to 7), so such an acquisition restarts after
+  eight frames. The fraction that the guard correlation already gives before
+  the CP check is not used to settle the two candidates.
+* The lean of the CP check that moves the guard-correlation step by one
+  carrier is used from 3/8 carrier only. No unit test has a CP result on the
+  far side of a residual near half a carrier at 16K or 32K, because the
+  check fails its margin there, so that move is not exercised.
 * A CP pair that spans a P1 counts toward the CP collapse. At 16K and 32K
   that is one pair in five.
 * ``trk_cp_memory_full`` gives a drift error of 7,481 LSB against 129 with

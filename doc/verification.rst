@@ -1852,8 +1852,9 @@ Test                           Result  Figures                                  
 ``csi_restart_1k``             fail    37 cells of the first P2 symbol after bring-up at full scale,   356 s
                                        none after the restart that follows the loss
 ``cp_half_carrier_1k``         pass    P1 +10.5013 against +10.5, lock at 10.43 ms                     152 s
-``cp_step_half_1k``            fail    lock at 10.43 ms with the carrier word at +10.611 against       125 s
-                                       +10.5, data MER 12.1 dB, 12.0 dB below the receiver
+``cp_step_half_1k``            fail    lock at 13.68 ms with the carrier word at +10.5009 against      179 s
+                                       +10.5, data MER 0.06 dB below the receiver; P2 symbols 0 to 3
+                                       of frame 2 follow no sent symbol (known issue)
 ``fef_phase_unknown_miss_1k``  pass    the gate of the missed FEF P1 releases no window, lock at       319 s
                                        31.05 ms after the FEF P1 of part 1, frames 8 to 12 delivered,
                                        no stray symbol

@@ -36,6 +36,9 @@ module bol_trk_loop (
     input wire                sym_next,
     input wire        [ 14:0] sym_ktot,
     input wire        [`BOL_TAG_W-1:0] sym_tag,
+    input wire        [ 31:0] ring_widx,
+    input wire        [  3:0] cur_log2,
+    input wire        [ 12:0] cur_gi,
 
     // integer offset
     input  wire              cp_valid,
@@ -43,6 +46,11 @@ module bol_trk_loop (
     input  wire signed [7:0] cp_off,
     input  wire        [1:0] cp_lean,
     output reg               cp_applied,
+
+    // guard correlation since the guard search began
+    input wire               gif_valid,
+    input wire signed [31:0] gif_re,
+    input wire signed [31:0] gif_im,
 
     output reg signed [ 31:0] w_pred,
     output reg signed [ 47:0] trk_frq,
@@ -76,6 +84,9 @@ module bol_trk_loop (
   localparam [4:0] S_DIV_GI = 5'd16;
   localparam [4:0] S_MUL_GI = 5'd17;
   localparam [4:0] S_MUL_TIM = 5'd18;
+  localparam [4:0] S_GIF_ATAN = 5'd19;
+  localparam [4:0] S_GIF_DIV = 5'd20;
+  localparam [4:0] S_GIF_MUL = 5'd21;
   localparam [2:0] COLLAPSE_N = 3'd4;
 
   // sampling pull-in averages 2^(15 - log2 N) pairs, at most 2^TIM_SH_MAX,
@@ -84,6 +95,13 @@ module bol_trk_loop (
   localparam [2:0] TIM_SH_COARSE = 3'd3;
   localparam TIM_SUM_W = 48 + TIM_SH_MAX;
   localparam [7:0] TIM_RHO_MIN = 8'd192;
+  localparam [3:0] GIF_LOG2_MIN = 4'd14;
+  localparam signed [15:0] GIF_LEAN_MIN = 16'sd24576;
+  localparam [15:0] GIF_FINE_MAX = 16'd8192;
+
+  // ring samples still derotated with the old word after a correction, an
+  // upper bound on the derotator, channel filter and Farrow delay
+  localparam [31:0] LIVE_MARGIN = 32'd64;
 
   // ==========================================================================
   // Shared serial units
@@ -236,12 +254,23 @@ module bol_trk_loop (
   reg signed [15:0] drift_q;
   reg signed [7:0] cp_last_q;
 
+  // windows whose samples reached the ring before the last integer correction
+  reg live_gate_q;
+  reg [31:0] live_sidx_q;
+  reg [31:0] last_wstart_q;
+
   // fractional pull-in
   reg pull_arm_q;
   reg pull_skip_q;
   reg pull_now_q;
   reg [1:0] pull_lean_q;
   reg [16:0] gi_fac_q;
+
+  // fractional step from the guard correlation
+  reg gif_pend_q;
+  reg gif_step_q;
+  reg gif_known_q;
+  reg signed [15:0] gif_frac_q;
 
   // sampling pull-in
   reg tim_arm_q;
@@ -265,10 +294,17 @@ module bol_trk_loop (
   wire signed [31:0] w_total = hold_w_rot + w_res_q;
   wire signed [31:0] w_meas = w_total - hold_w_win;
   wire signed [31:0] w_pred_rot = hold_w_rot - hold_w_win;
-  wire loop_on = trk_en && !freeze && hold_next && hold_ok;
+  // A symbol windowed from the ring after an integer correction can hold
+  // samples derotated before it, so its pair measures the old offset. The
+  // loops and the pull-in take only pairs whose first window starts after
+  // the correction reached the ring.
+  wire signed [31:0] live_age = $signed(last_wstart_q - live_sidx_q);
+  wire pair_live = !live_gate_q || (live_age >= 32'sd0);
+  wire loop_on = trk_en && !freeze && hold_next && hold_ok && pair_live;
   // a pair without slope prediction can turn past a lobe of the sum at 32K,
   // which shows as a low correlation, so such a pair is passed over
-  wire pull_take = pull_arm_q && !pull_skip_q && !freeze && hold_next && hold_ok && (rho_q >= cp_col);
+  wire pull_take = pull_arm_q && !pull_skip_q && !freeze && hold_next && hold_ok && pair_live
+                 && !gif_pend_q && (rho_q >= cp_col);
 
   // A step of a quarter carrier or more on the other side of the CP power
   // lean is the alias of a residual near half a carrier, one step period
@@ -278,13 +314,62 @@ module bol_trk_loop (
                                                         : (pull_raw >= 16'sd16384));
   wire signed [17:0] pull_moved = pull_lean_q[0] ? {{2{pull_raw[15]}}, pull_raw} + {1'b0, gi_fac_q}
                                                  : {{2{pull_raw[15]}}, pull_raw} - {1'b0, gi_fac_q};
-  wire signed [15:0] pull_step = !pull_alias ? pull_raw
+  wire signed [15:0] lean_step = !pull_alias ? pull_raw
                                : (pull_moved > 18'sd32767) ? 16'sh7FFF
                                : (pull_moved < -18'sd32768) ? 16'sh8000
                                : pull_moved[15:0];
 
+  // Where the guard correlation was measured, it settles the alias instead.
+  // The integer correction drops out modulo one carrier, so the candidate
+  // whose fraction lies nearer the guard-correlation angle is taken. The two
+  // differ by N_G / (N + N_G) carriers there, far above its error. The step
+  // is then moved onto the angle itself, which near half a carrier is far
+  // less noisy than the pair, unless the two differ by 1/8 carrier or more.
+  wire signed [17:0] pull_wide_raw = {{2{pull_raw[15]}}, pull_raw};
+  wire signed [17:0] pull_other = pull_raw[15] ? pull_wide_raw + {1'b0, gi_fac_q}
+                                               : pull_wide_raw - {1'b0, gi_fac_q};
+  wire signed [15:0] gif_err_raw = pull_raw - gif_frac_q;
+  wire signed [15:0] gif_err_other = pull_other[15:0] - gif_frac_q;
+  wire [15:0] gif_dist_raw = gif_err_raw[15] ? -gif_err_raw : gif_err_raw;
+  wire [15:0] gif_dist_other = gif_err_other[15] ? -gif_err_other : gif_err_other;
+  wire pull_wide = (pull_raw >= 16'sd16384) || (pull_raw <= -16'sd16384);
+  wire gif_side = pull_wide && (gif_dist_other < gif_dist_raw);
+  wire signed [17:0] gif_pick = gif_side ? pull_other : pull_wide_raw;
+  wire signed [15:0] gif_pick_err = gif_side ? gif_err_other : gif_err_raw;
+  wire [15:0] gif_pick_dist = gif_side ? gif_dist_other : gif_dist_raw;
+  wire signed [17:0] gif_fine = (gif_pick_dist < GIF_FINE_MAX) ? gif_pick - {{2{gif_pick_err[15]}}, gif_pick_err}
+                                                               : gif_pick;
+  wire signed [15:0] gif_fine_sat = (gif_fine > 18'sd32767) ? 16'sh7FFF
+                                  : (gif_fine < -18'sd32768) ? 16'sh8000
+                                  : gif_fine[15:0];
+  wire signed [15:0] pull_step = gif_known_q ? gif_fine_sat : lean_step;
+
   // N / (N + N_G) in Q0.16 for the pull-in, from the symbol's own tag
   wire [3:0] tag_log2 = hold_tag[JT_LOG2_LSB+:4];
+
+  // At 16K and 32K a T2 acquisition has a single P2 symbol a frame, so no
+  // pair exists before lock and the step takes the guard correlation.
+  // The CP result can come before the sums of its symbol are held, so the
+  // step reads the size and guard of the symbol now in the unit.
+  wire gif_mode = gif_valid && (cur_log2 >= GIF_LOG2_MIN);
+  wire [47:0] cur_gi_num = 48'd1 << (5'd16 + {1'b0, cur_log2});
+  wire [31:0] cur_gi_den = (32'd1 << cur_log2) + {19'd0, cur_gi};
+
+  // The guard correlation gives the fraction within half a carrier. A value
+  // of 3/8 carrier or more on the other side of the CP power lean belongs to
+  // the neighbouring integer, so it is moved by one carrier. Below 3/8 the
+  // check's best candidate is the nearest integer, while the lean at 32K can
+  // still fall on the wrong side.
+  wire signed [17:0] gif_wide = {{2{gif_frac_q[15]}}, gif_frac_q};
+  wire gif_alias = pull_lean_q[1] && (pull_lean_q[0] ? (gif_frac_q <= -GIF_LEAN_MIN)
+                                                       : (gif_frac_q >= GIF_LEAN_MIN));
+  wire signed [17:0] gif_moved = pull_lean_q[0] ? gif_wide + 18'sd65536 : gif_wide - 18'sd65536;
+  // the top bit is a sign copy and bit 0 lies below Q1.15
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [17:0] gif_sel = gif_alias ? gif_moved : gif_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Q1.15 carriers, so a moved value of up to 3/4 carrier fits
+  wire signed [15:0] gif_step = gif_sel[16:1];
   wire [GI_LEN_W-1:0] tag_gi = hold_tag[JT_GI_LSB+:GI_LEN_W];
   wire [47:0] gi_num = 48'd1 << (5'd16 + {1'b0, tag_log2});
   wire [31:0] gi_den = (32'd1 << tag_log2) + {{(32 - GI_LEN_W) {1'b0}}, tag_gi};
@@ -349,11 +434,18 @@ module bol_trk_loop (
       cp_applied    <= 1'b0;
       drift_q       <= 16'sd0;
       cp_last_q     <= 8'sd0;
+      live_gate_q   <= 1'b0;
+      live_sidx_q   <= 32'd0;
+      last_wstart_q <= 32'd0;
       pull_arm_q    <= 1'b0;
       pull_skip_q   <= 1'b0;
       pull_now_q    <= 1'b0;
       pull_lean_q   <= 2'd0;
       gi_fac_q      <= 17'd0;
+      gif_pend_q    <= 1'b0;
+      gif_step_q    <= 1'b0;
+      gif_known_q   <= 1'b0;
+      gif_frac_q    <= 16'sd0;
       tim_arm_q     <= 1'b0;
       tim_coarse_q  <= 1'b0;
       tim_skip_q    <= 1'b0;
@@ -378,9 +470,13 @@ module bol_trk_loop (
       col_count_q   <= 3'd0;
       cp_pend_q     <= 1'b0;
       cp_applied    <= 1'b0;
+      live_gate_q   <= 1'b0;
       pull_arm_q    <= 1'b0;
       pull_skip_q   <= 1'b0;
       pull_now_q    <= 1'b0;
+      gif_pend_q    <= 1'b0;
+      gif_step_q    <= 1'b0;
+      gif_known_q   <= 1'b0;
       tim_arm_q     <= 1'b0;
       tim_coarse_q  <= 1'b0;
       tim_skip_q    <= 1'b0;
@@ -404,14 +500,22 @@ module bol_trk_loop (
           cp_pend_q <= 1'b1;
           cp_off_q  <= cp_off;
         end else if (cp_ok && cp_en && !freeze) begin
-          pull_arm_q  <= 1'b1;
+          gif_pend_q  <= gif_valid;
+          gif_step_q  <= gif_mode;
+          pull_arm_q  <= !gif_mode;
           pull_skip_q <= 1'b0;
         end
       end
 
       case (state_q)
         S_IDLE: begin
-          if (pend_q) begin
+          if (gif_pend_q) begin
+            atan_x     <= gif_re;
+            atan_y     <= gif_im;
+            atan_start <= 1'b1;
+            gif_pend_q <= 1'b0;
+            state_q    <= S_GIF_ATAN;
+          end else if (pend_q) begin
             state_q <= S_PREP;
           end else if (cp_pend_q) begin
             mul_a     <= {{8{cp_off_q[7]}}, cp_off_q};
@@ -637,6 +741,7 @@ module bol_trk_loop (
           trk_cpe_valid <= 1'b1;
           trk_cpe       <= trk_cpe + phi_q;
           trk_cpe_tag   <= hold_tag;
+          last_wstart_q <= hold_tag[JT_WSTART_LSB+:SIDX_W];
           trk_frq       <= sat48({{16{int_f_q[47]}}, int_f_q} + {{16{prop_f_q[47]}}, prop_f_q});
           trk_tim       <= sat48({{16{int_t_q[47]}}, int_t_q} + {{16{prop_t_q[47]}}, prop_t_q});
           trk_col_valid <= hold_ok;
@@ -658,9 +763,51 @@ module bol_trk_loop (
             int_f_q     <= int_f_q + mul_prod[47:0];
             w_pred      <= 32'sd0;
             cp_applied  <= 1'b1;
-            pull_arm_q  <= 1'b1;
+            live_gate_q <= 1'b1;
+            live_sidx_q <= ring_widx + LIVE_MARGIN;
+            pull_arm_q  <= !gif_mode;
             pull_skip_q <= 1'b1;
+            gif_pend_q  <= gif_valid;
+            gif_step_q  <= gif_mode;
             state_q     <= S_CP_ADD;
+          end
+        end
+
+        // Fractional step from the guard correlation, made at once at 16K
+        // and 32K. It also arms the sampling pull-in, as the step from a
+        // pair does. At the other sizes the angle only settles the alias.
+        S_GIF_ATAN: begin
+          if (atan_done) begin
+            gif_frac_q  <= atan_angle;
+            gif_known_q <= 1'b1;
+            div_num     <= cur_gi_num;
+            div_den     <= cur_gi_den;
+            div_start   <= gif_step_q;
+            state_q     <= gif_step_q ? S_GIF_DIV : S_IDLE;
+          end
+        end
+        S_GIF_DIV: begin
+          if (div_done) begin
+            gi_fac_q  <= div_quot[16:0];
+            mul_a     <= gif_step;
+            mul_b     <= spacing;
+            mul_start <= 1'b1;
+            state_q   <= S_GIF_MUL;
+          end
+        end
+        S_GIF_MUL: begin
+          if (mul_done) begin
+            int_f_q      <= int_f_q + mul_prod[62:15];
+            prop_f_q     <= 48'sd0;
+            w_pred       <= 32'sd0;
+            pull_arm_q   <= 1'b0;
+            pull_skip_q  <= 1'b0;
+            tim_arm_q    <= 1'b1;
+            tim_coarse_q <= (tim_sh_full >= TIM_SH_COARSE);
+            tim_skip_q   <= 1'b0;
+            tim_cnt_q    <= {(TIM_SH_MAX + 1) {1'b0}};
+            tim_sum_q    <= {TIM_SUM_W{1'b0}};
+            state_q      <= S_CP_ADD;
           end
         end
         S_CP_ADD: begin
