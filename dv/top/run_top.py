@@ -686,6 +686,10 @@ def resolve(spec, log2n):
             spec["loss_cfo_p1"] = spec["loss_cfo"] * 1024.0 / n
     guard = n // spec.get("guard_div", 8)
     spec["args"] = list(spec["args"])
+    # The testbench's default spacing at 32K is Dx 3, Dy 4 (pattern 1), so a
+    # test that keeps the default expects that pattern's list there.
+    if spec.get("cp_lists") == [2] and log2n == 15:
+        spec["cp_lists"] = [1]
     change_at = spec.get("change_frame_at", {}).get(log2n)
     if change_at is not None:
         spec["args"] = [arg for arg in spec["args"] if not arg.startswith("+change_frame=")]
