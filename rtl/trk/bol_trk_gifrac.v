@@ -43,13 +43,16 @@ module bol_trk_gifrac (
   wire signed [GIC_SUM_W-1:0] in_re = gi_corr[GIC_RE_LSB+:GIC_SUM_W];
 
   // ==========================================================================
-  // Stage 1: start index, skip and correlation gate
+  // Stage 1: start index, skip and folded parts
   // ==========================================================================
   reg base_seen_q;
   reg [31:0] base_q;
-  reg take_q;
-  reg signed [GIC_SUM_W-1:0] take_re_q;
-  reg signed [GIC_SUM_W-1:0] take_im_q;
+  reg qual_q;
+  reg [GIC_SUM_W-1:0] fold_re_q;
+  reg [GIC_SUM_W-1:0] fold_im_q;
+  reg [GIC_SUM_W-1:0] quarter_q;
+  reg signed [GIC_SUM_W-1:0] pass_re_q;
+  reg signed [GIC_SUM_W-1:0] pass_im_q;
 
   wire [31:0] age = in_sidx - base_q;
 
@@ -59,34 +62,79 @@ module bol_trk_gifrac (
   wire [HYP_USED-1:0] hyp_word = ctl_vec[CTL_GIHYP_LSB+HYP_STRIDE*in_hyp+:HYP_USED];
   wire [3:0] hyp_log2 = hyp_word[GI_LEN_W+:4];
   wire [31:0] hyp_skip = (32'd1 << hyp_log2) + {{(32 - GI_LEN_W) {1'b0}}, hyp_word[GI_LEN_W-1:0]};
-  wire [GIC_SUM_W-1:0] abs_re = in_re[GIC_SUM_W-1] ? -in_re : in_re;
-  wire [GIC_SUM_W-1:0] abs_im = in_im[GIC_SUM_W-1] ? -in_im : in_im;
-  wire [GIC_SUM_W-1:0] abs_max = (abs_re > abs_im) ? abs_re : abs_im;
-
-  // A sum is taken where its normalized correlation reaches about 1/2,
-  // which only the positions whose window lies in a guard reach.
-  wire corr_high = (abs_max >= (in_e >> 2)) && (in_e != {GIC_SUM_W{1'b0}});
+  wire in_qual = in_valid && in_full && base_seen_q && (age >= hyp_skip)
+               && (in_e != {GIC_SUM_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base_seen_q <= 1'b0;
       base_q      <= 32'd0;
-      take_q      <= 1'b0;
+      qual_q      <= 1'b0;
     end else if (restart) begin
       base_seen_q <= 1'b0;
-      take_q      <= 1'b0;
+      qual_q      <= 1'b0;
     end else begin
       if (in_valid && !base_seen_q) begin
         base_seen_q <= 1'b1;
         base_q      <= in_sidx;
       end
-      take_q <= in_valid && in_full && base_seen_q && (age >= hyp_skip) && corr_high;
+      qual_q <= in_qual;
     end
   end
 
   always @(posedge clk) begin
-    take_re_q <= in_re;
-    take_im_q <= in_im;
+    fold_re_q <= in_re[GIC_SUM_W-1] ? -in_re : in_re;
+    fold_im_q <= in_im[GIC_SUM_W-1] ? -in_im : in_im;
+    quarter_q <= in_e >> 2;
+    pass_re_q <= in_re;
+    pass_im_q <= in_im;
+  end
+
+  // ==========================================================================
+  // Stage 2: larger and smaller part
+  // ==========================================================================
+  reg qual2_q;
+  reg [GIC_SUM_W-1:0] hi_q;
+  reg [GIC_SUM_W-1:0] lo_q;
+  reg [GIC_SUM_W-1:0] quarter2_q;
+  reg signed [GIC_SUM_W-1:0] pass2_re_q;
+  reg signed [GIC_SUM_W-1:0] pass2_im_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) qual2_q <= 1'b0;
+    else qual2_q <= qual_q && !restart;
+  end
+
+  always @(posedge clk) begin
+    hi_q       <= (fold_re_q > fold_im_q) ? fold_re_q : fold_im_q;
+    lo_q       <= (fold_re_q > fold_im_q) ? fold_im_q : fold_re_q;
+    quarter2_q <= quarter_q;
+    pass2_re_q <= pass_re_q;
+    pass2_im_q <= pass_im_q;
+  end
+
+  // ==========================================================================
+  // Stage 3: magnitude gate
+  // ==========================================================================
+  reg take_q;
+  reg signed [GIC_SUM_W-1:0] take_re_q;
+  reg signed [GIC_SUM_W-1:0] take_im_q;
+
+  // |P| ~ max(hi, 7/8 hi + 1/2 lo), within 3 % of the true magnitude. A sum
+  // is taken where its normalized correlation reaches about 1/2, which only
+  // windows inside a guard reach, whatever the angle of the residual.
+  wire [GIC_SUM_W-1:0] mag_alt = hi_q - (hi_q >> 3) + (lo_q >> 1);
+  wire mag_use_alt = (lo_q >> 1) > (hi_q >> 3);
+  wire [GIC_SUM_W-1:0] mag = mag_use_alt ? mag_alt : hi_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) take_q <= 1'b0;
+    else take_q <= qual2_q && !restart && (mag >= quarter2_q);
+  end
+
+  always @(posedge clk) begin
+    take_re_q <= pass2_re_q;
+    take_im_q <= pass2_im_q;
   end
 
   // ==========================================================================
