@@ -20,6 +20,9 @@ module bol_trk #(
     input wire          ctl_trk_en,
     input wire          ctl_trk_freeze,
     input wire [`BOL_GIC_W-1:0] gi_corr,
+    input wire          gi_found_valid,
+    input wire [   3:0] gi_found_log2,
+    input wire [  12:0] gi_found_len,
     input wire [  31:0] ring_widx,
 
     input  wire        tbl_req,
@@ -591,6 +594,12 @@ module bol_trk #(
   // Estimates and loops
   // ==========================================================================
   wire [3:0] spacing_shift = (log2_q > 4'd10) ? log2_q - 4'd10 : 4'd0;
+  reg  [3:0] found_shift_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) found_shift_q <= 4'd0;
+    else if (gi_found_valid) found_shift_q <= (gi_found_log2 > 4'd10) ? gi_found_log2 - 4'd10 : 4'd0;
+  end
 
   bol_trk_loop u_loop (
       .clk          (clk),
@@ -626,6 +635,7 @@ module bol_trk #(
       .ring_widx    (ring_widx),
       .cur_log2     (log2_q),
       .cur_gi       (tag_q[JT_GI_LSB+:GI_LEN_W]),
+      .cur_wstart   (tag_q[JT_WSTART_LSB+:SIDX_W]),
       .cp_valid     (trk_cp_valid),
       .cp_ok        (trk_cp_ok),
       .cp_off       (trk_cp_off),
@@ -634,6 +644,10 @@ module bol_trk #(
       .gif_valid    (gif_valid),
       .gif_re       (gif_re),
       .gif_im       (gif_im),
+      .gi_found     (gi_found_valid),
+      .gi_found_log2(gi_found_log2),
+      .gi_found_len (gi_found_len),
+      .gi_spacing   (p1_spacing >> found_shift_q),
       .w_pred       (w_pred),
       .trk_frq      (trk_frq),
       .trk_tim      (trk_tim),

@@ -39,6 +39,7 @@ module bol_trk_loop (
     input wire        [ 31:0] ring_widx,
     input wire        [  3:0] cur_log2,
     input wire        [ 12:0] cur_gi,
+    input wire        [ 31:0] cur_wstart,
 
     // integer offset
     input  wire              cp_valid,
@@ -47,10 +48,14 @@ module bol_trk_loop (
     input  wire        [1:0] cp_lean,
     output reg               cp_applied,
 
-    // guard correlation since the guard search began
+    // guard correlation since the guard search began, and the guard found
     input wire               gif_valid,
     input wire signed [31:0] gif_re,
     input wire signed [31:0] gif_im,
+    input wire               gi_found,
+    input wire        [ 3:0] gi_found_log2,
+    input wire        [12:0] gi_found_len,
+    input wire        [47:0] gi_spacing,
 
     output reg signed [ 31:0] w_pred,
     output reg signed [ 47:0] trk_frq,
@@ -98,6 +103,7 @@ module bol_trk_loop (
   localparam [3:0] GIF_LOG2_MIN = 4'd14;
   localparam signed [15:0] GIF_LEAN_MIN = 16'sd24576;
   localparam [15:0] GIF_FINE_MAX = 16'd8192;
+  localparam [16:0] GIF_SIDE_MARGIN = 17'd1024;
 
   // ring samples still derotated with the old word after a correction, an
   // upper bound on the derotator, channel filter and Farrow delay
@@ -271,6 +277,11 @@ module bol_trk_loop (
   reg gif_step_q;
   reg gif_known_q;
   reg signed [15:0] gif_frac_q;
+  reg gif_early_q;
+  reg gif_done_q;
+  reg [31:0] gif_sidx_q;
+  reg [3:0] found_log2_q;
+  reg [12:0] found_len_q;
 
   // sampling pull-in
   reg tim_arm_q;
@@ -333,7 +344,12 @@ module bol_trk_loop (
   wire [15:0] gif_dist_raw = gif_err_raw[15] ? -gif_err_raw : gif_err_raw;
   wire [15:0] gif_dist_other = gif_err_other[15] ? -gif_err_other : gif_err_other;
   wire pull_wide = (pull_raw >= 16'sd16384) || (pull_raw <= -16'sd16384);
-  wire gif_side = pull_wide && (gif_dist_other < gif_dist_raw);
+  // The second candidate must lie nearer the angle by 1/64 carrier or more.
+  // Their fractions differ by only N_G / (N + N_G) carriers (0.0078 at a
+  // guard of 1/128), so without the margin the noise of the angle would pick
+  // the side and a wrong pick steps one carrier wrong.
+  wire [16:0] gif_dist_other_m = {1'b0, gif_dist_other} + GIF_SIDE_MARGIN;
+  wire gif_side = pull_wide && (gif_dist_other_m < {1'b0, gif_dist_raw});
   wire signed [17:0] gif_pick = gif_side ? pull_other : pull_wide_raw;
   wire signed [15:0] gif_pick_err = gif_side ? gif_err_other : gif_err_raw;
   wire [15:0] gif_pick_dist = gif_side ? gif_dist_other : gif_dist_raw;
@@ -355,6 +371,12 @@ module bol_trk_loop (
   wire [47:0] cur_gi_num = 48'd1 << (5'd16 + {1'b0, cur_log2});
   wire [31:0] cur_gi_den = (32'd1 << cur_log2) + {19'd0, cur_gi};
 
+  // The step made when the guard is found reads the size and guard of that
+  // guard, because no symbol has been windowed yet.
+  wire gif_found_mode = gi_found && gif_valid && (gi_found_log2 >= GIF_LOG2_MIN) && !gif_done_q;
+  wire [47:0] found_gi_num = 48'd1 << (5'd16 + {1'b0, found_log2_q});
+  wire [31:0] found_gi_den = (32'd1 << found_log2_q) + {19'd0, found_len_q};
+
   // The guard correlation gives the fraction within half a carrier. A value
   // of 3/8 carrier or more on the other side of the CP power lean belongs to
   // the neighbouring integer, so it is moved by one carrier. Below 3/8 the
@@ -369,7 +391,21 @@ module bol_trk_loop (
   wire signed [17:0] gif_sel = gif_alias ? gif_moved : gif_wide;
   /* verilator lint_on UNUSEDSIGNAL */
   // Q1.15 carriers, so a moved value of up to 3/4 carrier fits
-  wire signed [15:0] gif_step = gif_sel[16:1];
+  wire signed [15:0] gif_step = gif_early_q ? gif_wide[16:1] : gif_sel[16:1];
+
+  // A CP result from a symbol windowed before that step saw the whole
+  // residual. Near half a carrier its best offset can be either neighbour,
+  // so the angle picks the integer on its own side of the lean, as it does
+  // for the step made after the check.
+  wire signed [31:0] gif_age = $signed(cur_wstart - gif_sidx_q);
+  wire cp_before_gif = gif_done_q && (gif_age < 32'sd0);
+  wire cp_gif_alias = cp_before_gif && cp_lean[1] && (cp_lean[0] ? (gif_frac_q <= -GIF_LEAN_MIN)
+                                                                  : (gif_frac_q >= GIF_LEAN_MIN));
+  wire signed [8:0] cp_moved = cp_lean[0] ? {cp_off[7], cp_off} + 9'sd1 : {cp_off[7], cp_off} - 9'sd1;
+  wire signed [7:0] cp_int = !cp_gif_alias ? cp_off
+                           : (cp_moved > 9'sd127) ? 8'sd127
+                           : (cp_moved < -9'sd128) ? -8'sd128
+                           : cp_moved[7:0];
   wire [GI_LEN_W-1:0] tag_gi = hold_tag[JT_GI_LSB+:GI_LEN_W];
   wire [47:0] gi_num = 48'd1 << (5'd16 + {1'b0, tag_log2});
   wire [31:0] gi_den = (32'd1 << tag_log2) + {{(32 - GI_LEN_W) {1'b0}}, tag_gi};
@@ -446,6 +482,11 @@ module bol_trk_loop (
       gif_step_q    <= 1'b0;
       gif_known_q   <= 1'b0;
       gif_frac_q    <= 16'sd0;
+      gif_early_q   <= 1'b0;
+      gif_done_q    <= 1'b0;
+      gif_sidx_q    <= 32'd0;
+      found_log2_q  <= 4'd0;
+      found_len_q   <= 13'd0;
       tim_arm_q     <= 1'b0;
       tim_coarse_q  <= 1'b0;
       tim_skip_q    <= 1'b0;
@@ -477,6 +518,8 @@ module bol_trk_loop (
       gif_pend_q    <= 1'b0;
       gif_step_q    <= 1'b0;
       gif_known_q   <= 1'b0;
+      gif_early_q   <= 1'b0;
+      gif_done_q    <= 1'b0;
       tim_arm_q     <= 1'b0;
       tim_coarse_q  <= 1'b0;
       tim_skip_q    <= 1'b0;
@@ -496,15 +539,25 @@ module bol_trk_loop (
       if (cp_valid) begin
         cp_last_q <= cp_off;
         if (cp_ok && cp_en && !freeze) pull_lean_q <= cp_lean;
-        if (cp_ok && cp_off != 8'sd0 && cp_en && !freeze) begin
+        if (cp_ok && cp_int != 8'sd0 && cp_en && !freeze) begin
           cp_pend_q <= 1'b1;
-          cp_off_q  <= cp_off;
-        end else if (cp_ok && cp_en && !freeze) begin
+          cp_off_q  <= cp_int;
+        end else if (cp_ok && cp_en && !freeze && !gif_done_q) begin
           gif_pend_q  <= gif_valid;
           gif_step_q  <= gif_mode;
           pull_arm_q  <= !gif_mode;
           pull_skip_q <= 1'b0;
         end
+      end
+
+      // At 16K and 32K the fraction is removed as soon as the guard is found,
+      // before the first window, so the CP check is left the integer only.
+      if (gif_found_mode) begin
+        gif_pend_q   <= 1'b1;
+        gif_step_q   <= 1'b1;
+        gif_early_q  <= 1'b1;
+        found_log2_q <= gi_found_log2;
+        found_len_q  <= gi_found_len;
       end
 
       case (state_q)
@@ -765,23 +818,25 @@ module bol_trk_loop (
             cp_applied  <= 1'b1;
             live_gate_q <= 1'b1;
             live_sidx_q <= ring_widx + LIVE_MARGIN;
-            pull_arm_q  <= !gif_mode;
+            pull_arm_q  <= !gif_mode && !gif_done_q;
             pull_skip_q <= 1'b1;
-            gif_pend_q  <= gif_valid;
-            gif_step_q  <= gif_mode;
+            gif_pend_q  <= gif_valid && !gif_done_q;
+            gif_step_q  <= gif_mode && !gif_done_q;
             state_q     <= S_CP_ADD;
           end
         end
 
-        // Fractional step from the guard correlation, made at once at 16K
-        // and 32K. It also arms the sampling pull-in, as the step from a
-        // pair does. At the other sizes the angle only settles the alias.
+        // Fractional step from the guard correlation at 16K and 32K, made
+        // when the guard is found, or after the CP check where no beat had
+        // been taken by then. It also arms the sampling pull-in, as the step
+        // from a pair does. At the other sizes the angle only settles the
+        // alias.
         S_GIF_ATAN: begin
           if (atan_done) begin
             gif_frac_q  <= atan_angle;
             gif_known_q <= 1'b1;
-            div_num     <= cur_gi_num;
-            div_den     <= cur_gi_den;
+            div_num     <= gif_early_q ? found_gi_num : cur_gi_num;
+            div_den     <= gif_early_q ? found_gi_den : cur_gi_den;
             div_start   <= gif_step_q;
             state_q     <= gif_step_q ? S_GIF_DIV : S_IDLE;
           end
@@ -790,7 +845,7 @@ module bol_trk_loop (
           if (div_done) begin
             gi_fac_q  <= div_quot[16:0];
             mul_a     <= gif_step;
-            mul_b     <= spacing;
+            mul_b     <= gif_early_q ? gi_spacing : spacing;
             mul_start <= 1'b1;
             state_q   <= S_GIF_MUL;
           end
@@ -807,7 +862,14 @@ module bol_trk_loop (
             tim_skip_q   <= 1'b0;
             tim_cnt_q    <= {(TIM_SH_MAX + 1) {1'b0}};
             tim_sum_q    <= {TIM_SUM_W{1'b0}};
-            state_q      <= S_CP_ADD;
+            if (gif_early_q) begin
+              gif_early_q <= 1'b0;
+              gif_done_q  <= 1'b1;
+              gif_sidx_q  <= ring_widx + LIVE_MARGIN;
+              live_gate_q <= 1'b1;
+              live_sidx_q <= ring_widx + LIVE_MARGIN;
+            end
+            state_q <= S_CP_ADD;
           end
         end
         S_CP_ADD: begin
