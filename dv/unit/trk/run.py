@@ -36,6 +36,8 @@ RING_SYMBOLS = 4
 LIVE_SYMBOLS = 4
 RING_AGE = 200
 GIC_PERIODS = 4
+GIC_OVER = 8
+GIC_SPAN = 2
 
 
 def wrap(x):
@@ -604,41 +606,87 @@ def check_pull_ring(args, rows, failures):
         failures.append("output moved after the pull-in")
 
 
+def gic_mag(z):
+    """The magnitude approximation of the guard metric and the unit's gate."""
+    hi = np.maximum(np.abs(z.real), np.abs(z.imag))
+    lo = np.minimum(np.abs(z.real), np.abs(z.imag))
+    return np.where(lo / 2 > hi / 8, hi - hi / 8 + lo / 2, hi)
+
+
+def gic_signal(args, rng, total):
+    """Baseband of CP-OFDM symbols. With a sampling offset the symbols are
+    built on K active carriers, oversampled by GIC_OVER and read at the
+    drifting sample instants by linear interpolation."""
+    n = 2**args.log2n
+    ng = int(round(args.guard * n))
+    if not args.ppm:
+        symbols = -(-total // (n + ng))
+        data = (rng.standard_normal((symbols, n)) + 1j * rng.standard_normal((symbols, n))) / math.sqrt(2)
+        return np.concatenate([np.concatenate([d[-ng:], d]) for d in data])[:total]
+    eps = args.ppm * 1e-6
+    t = np.arange(total) * (1 + eps) + rng.uniform(0, 1)
+    sym = np.floor(t / (n + ng)).astype(int)
+    pos = np.mod(t - sym * (n + ng) - ng, n) * GIC_OVER
+    k_act = bol_tables.k_total(args.log2n)
+    out = np.zeros(total, complex)
+    for s in range(sym.max() + 1):
+        spec = np.zeros(n * GIC_OVER, complex)
+        bins = np.arange(k_act) - (k_act - 1) // 2
+        spec[bins] = (rng.standard_normal(k_act) + 1j * rng.standard_normal(k_act)) / math.sqrt(2)
+        wave = np.fft.ifft(spec) * n * GIC_OVER / math.sqrt(k_act)
+        sel = sym == s
+        lo = np.floor(pos[sel]).astype(int)
+        frac = pos[sel] - lo
+        out[sel] = wave[lo % len(wave)] * (1 - frac) + wave[(lo + 1) % len(wave)] * frac
+    return out
+
+
 def gic_beats(args, rng, resid):
     """Guard correlation beats of one hypothesis, as the guard metric forms
-    them: {valid, full, hypothesis 0, sidx, e, im, re}. The samples before
-    the first beat carry another quarter carrier, as P1 search does, which
-    the skip removes."""
+    them: {valid, full, hypothesis 0, sidx, e, im, re}. Each beat carries the
+    sum at the lag of its sample (N - 2 to N + 2) whose magnitude is largest,
+    and the energy at lag N. The samples before the first beat carry another
+    quarter carrier, as P1 search does, which the skip removes."""
     n = 2**args.log2n
     ng = int(round(args.guard * n))
     first = n + ng
     count = (GIC_PERIODS + 1) * (n + ng)
     total = first + count
-    symbols = -(-total // (n + ng))
-    data = (rng.standard_normal((symbols, n)) + 1j * rng.standard_normal((symbols, n))) / math.sqrt(2)
-    x = np.concatenate([np.concatenate([d[-ng:], d]) for d in data])[:total]
+    x = gic_signal(args, rng, total)
     t = np.arange(total)
     early = t < first
     x = x * np.exp(2j * np.pi * (resid + 0.25 * early) * t / n)
     x += 10 ** (-args.snr / 20) / math.sqrt(2) * (rng.standard_normal(total) + 1j * rng.standard_normal(total))
     x = np.clip(np.round(x.real * 300), -2047, 2047) + 1j * np.clip(np.round(x.imag * 300), -2047, 2047)
-    prod = np.zeros(total, complex)
-    prod[n:] = x[n:] * np.conj(x[:-n])
+    idx = np.arange(first, total)
+
+    def window(values):
+        cum = np.concatenate([[0], np.cumsum(values)])
+        return cum[idx + 1] - cum[idx + 1 - ng]
+
     energy = np.zeros(total)
     energy[n:] = np.abs(x[n:]) ** 2 + np.abs(x[:-n]) ** 2
-    cz = np.concatenate([[0], np.cumsum(prod)])
-    ce = np.concatenate([[0], np.cumsum(energy)])
-    idx = np.arange(first, total)
-    z = cz[idx + 1] - cz[idx + 1 - ng]
-    e = ce[idx + 1] - ce[idx + 1 - ng]
+    e = window(energy)
+    # the guard metric searches around N at 16K and 32K only
+    span = GIC_SPAN if args.log2n >= 14 else 0
+    sums = []
+    for lag in range(n - span, n + span + 1):
+        prod = np.zeros(total, complex)
+        prod[lag:] = x[lag:] * np.conj(x[:-lag])
+        sums.append(window(prod))
+    sums = np.array(sums)
+    best = np.argmax(gic_mag(sums), axis=0)
+    z = sums[best, np.arange(len(idx))]
     words = []
     mask = (1 << 40) - 1
     for sidx, zv, ev in zip(idx.tolist(), z.tolist(), e.tolist()):
         re, im, en = int(round(zv.real)), int(round(zv.imag)), int(round(ev))
         words.append((re & mask) | (im & mask) << 40 | (en & mask) << 80 | sidx << 120 | 3 << 155)
     # float estimate over the beats that the unit takes
-    take = ((idx - first) >= n + ng) & (np.maximum(np.abs(z.real), np.abs(z.imag)) >= e / 4)
+    take = ((idx - first) >= n + ng) & (gic_mag(z) >= e / 4)
     angle = np.angle(np.sum(z[take])) / TWO_PI
+    print(f"FIGURE trk gifrac beats taken {int(take.sum())} of {len(idx)}, "
+          f"lags {np.bincount(best, minlength=2 * span + 1).tolist()} (N - {span} up)")
     return words, angle
 
 
@@ -655,7 +703,8 @@ def mode_gifrac(args, rng):
         for i in range(2):
             plan.append(dict(sym=i, frm=run, woff=0, alpha=0.3 * i, tau=0.0, offset=integer,
                              cp_en=int(i == 0), restart=int(i == 0), leak=frac, p2=(i == 0),
-                             gi=int(round(args.guard * 2**args.log2n))))
+                             gi=int(round(args.guard * 2**args.log2n)),
+                             age=RING_AGE if i == 0 else 0))
     symbols, ktot, cps = make_symbols(args, rng, plan)
     return symbols, ktot, cps, blocks, truth
 

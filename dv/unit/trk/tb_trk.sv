@@ -42,6 +42,9 @@ module tb_trk;
   reg                   fo_last = 1'b0;
   reg  [JT_W-1:0]       fo_tag = '0;
   reg  [GIC_W-1:0]      gi_corr = '0;
+  reg                   gi_found_valid = 1'b0;
+  reg  [3:0]            gi_found_log2 = '0;
+  reg  [12:0]           gi_found_len = '0;
   wire [31:0]           ring_widx = cycle;
 
   wire signed [47:0]    trk_frq, trk_tim;
@@ -69,6 +72,9 @@ module tb_trk;
       .ctl_trk_en    (ctl_trk_en),
       .ctl_trk_freeze(ctl_trk_freeze),
       .gi_corr       (gi_corr),
+      .gi_found_valid(gi_found_valid),
+      .gi_found_log2 (gi_found_log2),
+      .gi_found_len  (gi_found_len),
       .ring_widx     (ring_widx),
       .tbl_req       (tbl_req),
       .tbl_we        (tbl_we),
@@ -292,7 +298,14 @@ module tb_trk;
             end
             gi_corr <= '0;
             gic_next = gic_next + 1;
+            // the guard is found after its last beat, as in the guard metric
             repeat (8) @(posedge clk);
+            gi_found_valid <= 1'b1;
+            gi_found_log2  <= log2n[3:0];
+            gi_found_len   <= gi_len[12:0];
+            @(posedge clk);
+            gi_found_valid <= 1'b0;
+            repeat (200) @(posedge clk);
             $fwrite(out_fd, "G %0d\n", cycle);
           end
         end
