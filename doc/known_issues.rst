@@ -788,21 +788,20 @@ with the same figures, and the top-level tests that repeat a case of the CI
 suite, the 8K run and the 25 Verilator repeats of unit tests moved to the
 full suite (verification plan, section 5.8).
 
-The two-core time was not measured: the hour that ``taskset -c 0,1 bash
-.ci/run`` takes was not left. On 2026-12-21 ``.ci/run`` ran from a clean
-clone with ``CI=true``, an empty ``HOME`` and no standard input on eight
-cores. On the release's final commit it took 12 minutes 41 seconds, 201
-tests passed and none failed, and 9 known-issue tests failed as listed. It
-used 89 minutes of user and 3 minutes of system processor time, the tests'
-own processor time summing to 90.3 minutes (``dv/results.txt`` gives each).
-Divided over two cores, with lint and the elaboration check (about 1.3
-minutes) run one build at a time ahead of the tests, that estimates
-``.ci/run`` at about 47 minutes on two cores, within the 60-minute limit.
-The estimate assumes both cores stay busy to the end, which longest-first
-ordering makes likely but does not ensure. The 15-minute aim on eight cores
-is met. A run on the commit before the last five top-level tests left the
-CI suite took 17 minutes 44 seconds and 123.8 minutes of test processor
-time.
+The two-core time was measured on 2026-12-21 on commit ``ee8cccf``, the
+previous release. ``CI=true HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run
+</dev/null`` ran from a clean clone and took 53 minutes 13 seconds, within
+the 60-minute limit with 6 minutes 47 seconds to spare. 201 tests passed and
+none failed, and 9 known-issue tests failed as listed. The tests' own
+processor time summed to 100.0 minutes. The other six cores of the machine
+ran other simulations throughout (load average about 30), which shares the
+memory system and cache with the two measured cores, so that figure is
+above the 90.3 minutes of processor time that the same suite took on an
+otherwise idle eight-core run. The margin is small. A CI test added to the
+suite must be weighed against it, and the savings below would widen it.
+
+On eight cores ``.ci/run`` took 12 minutes 41 seconds on the previous
+release, which meets the 15-minute aim.
 
 Three savings were found and not made. Every top-level run spends its first
 frame before a P1 can be detected, because the transmitter starts with the
