@@ -768,10 +768,15 @@ Verification:
   one run there. The random-initial-state tests run in it from Verilator's
   random start values, not from the default simulator's random state.
 * ``t2_acq_1k_verilator`` of the full suite builds the top-level testbench in
-  Verilator, which stopped with an internal error on the CSI decode of the
-  testbench package until commit 638e0b2 (the error was reproduced on that
-  function alone, without coverage options). The test has not been run
-  since the change.
+  Verilator, which stopped with an internal error on the real power operator
+  in the CSI decode of the testbench package. The decode now scales by
+  shifts, and the test passed on commit ``0515468`` (``make test SUITE=full
+  TEST=t2_acq_1k_verilator``, 1,981 seconds on the loaded machine).
+* A test listed in ``dv/known_issues.txt`` can get much worse without CI
+  noticing, because a listed failure does not fail the run whatever its
+  figures. ``echo_inside_guard_1k`` collapsed while listed (a wrong
+  acquisition L1 bit, data MER -8.08 dB) and was found only by running it
+  by hand. The runner compares no figure of a listed test with its row.
 
 5 Continuous Integration
 ========================
