@@ -74,18 +74,33 @@ nothing in normal operation.
 
 For each hypothesis ``h`` (FFT size ``N``, guard ``N_G``) the metric of the
 adaptive guard-interval synchronization reference (section 3) is evaluated
-at every sample ``m``::
+at every sample ``m``, with the correlation taken at the lags ``N + d`` for
+``d`` from ``-S`` to ``S``::
 
-    P(m) = sum_{k=m-L+1}^{m} r_k conj(r_{k-N})
-    E(m) = sum_{k=m-L+1}^{m} |r_k|^2 + |r_{k-N}|^2
-    M(m) = |P(m)| - rho / 2 * E(m)
+    P_d(m) = sum_{k=m-L+1}^{m} r_k conj(r_{k-N-d})
+    E(m)   = sum_{k=m-L+1}^{m} |r_k|^2 + |r_{k-N}|^2
+    M(m)   = max_d |P_d(m)| - rho / 2 * E(m)
+
+The span ``S`` is 2 at 32K, 1 at 16K and 0 at the smaller sizes, and 0 for
+a hypothesis whose guard is below 64 samples. The lag of the largest
+magnitude is the lag of the sample, the shortest lag winning a tie, and it
+travels with the peak. Section 3.4 gives the reason for the lags. ``E`` is
+formed at the lag ``N`` only, because the energy of a few samples more or
+less changes it by far less than the magnitude approximation.
 
 ``L`` is the filter length, initially ``N_G``. The sums are kept as sliding
-sums. Each sample adds the new term from the incoming sample and
-``r[m-N]``, and subtracts the term leaving the window, recomputed from
-``r[m-L]`` and ``r[m-L-N]`` read back from the ring. After a clear the sums
-fill for ``L`` samples before anything is subtracted, and only full sums take
-part in the peak search.
+sums. Each sample adds the new terms from the incoming sample and
+``r[m-N-d]``, and subtracts the terms leaving the window, recomputed from
+``r[m-L]`` and ``r[m-L-N-d]``. Only ``r[m-N+S]``, ``r[m-L]`` and
+``r[m-L-N+S]`` are read from the ring. The copies at the longer lags are the
+reads of the previous ``2 S`` samples, kept in two short lines per
+hypothesis. The lines hold samples of another time when a hypothesis starts,
+so for its first ``2 S`` samples after ``ctl_gi_en`` rises or a restart the
+sums are held empty. After a clear the sums fill for ``L`` samples before
+anything is subtracted, and only full sums take part in the peak search.
+``L`` is at least 16 wherever ``S`` is not zero, so the lines have been
+refilled with the new ``L`` before a window that was cleared for a shorter
+length is full.
 
 The samples are cut into periods of ``N + N_G`` from the first sample the
 hypothesis processes. The first maximum of ``M`` in each period (strictly
@@ -179,8 +194,9 @@ with a 0 dB echo at 248 samples, and for the same case at 8K. The unit cases
 ``t2_echo_248_2k_seed*`` of section 6 hold such signals.
 
 The first hypothesis to be found pulses ``gi_found_valid`` with its guard,
-``log2(N)`` and ``gi_found_sidx = peak + N_G - L + 1``, the start of the
-symbol that follows the peak.
+``log2(N)``, ``gi_found_sidx = peak + N_G - L + 1``, the start of the
+symbol that follows the peak, and ``gi_found_lag``, the lag ``d`` of that
+peak.
 
 ``CTL_GIHYP`` words ``0`` to ``CTL_GIN - 1`` with a non-zero guard are used.
 For T2 only hypotheses whose size equals the size from S2 of the last decoded
@@ -193,39 +209,57 @@ restart, so the metric never reads a ring word before it is written.
 ------------
 
 The read sequencer issues the three reads of each active hypothesis in turn.
-Each read carries its hypothesis and slot to the return, and the arithmetic
-runs in eight stages.
+Each read carries its hypothesis and slot to the return. The lags cost no
+read, so the sequencer takes the same cycles as with a single lag. Every
+collected hypothesis is then worked in three passes of two lags each (lags
+``-2, -1``, then ``0, 1``, then ``2`` at 32K), and the arithmetic runs in the
+stages listed below.
 
 ======  ====================================================================
 Stage   Operation
 ======  ====================================================================
-C0      collect ``r[m-N]``, ``r[m-L]``, ``r[m-L-N]`` with the sample
-C1      eight 12 x 12 products and four squared magnitudes
-C2      new and leaving terms of ``P`` and ``E``, hypothesis entry read
-C3      sliding sums, 40 bits, hypothesis entry written
-C3A     ``|Re|``, ``|Im|``
+C0      collect ``r[m-N+S]``, ``r[m-L]``, ``r[m-L-N+S]`` with the sample,
+        and the lines of the hypothesis, which shift the new reads in
+CP      pass select: the copies of the two lags of the pass
+C1      sixteen 12 x 12 products and four squared magnitudes
+C2      new and leaving terms of the two ``P_d`` and of ``E``, entries read
+C3      sliding sums, 40 bits, entries written
+C3A     ``|Re|``, ``|Im|`` of both lags
 C4      ``|Re|`` and ``|Im|`` ordered, ``rho x E`` in two 12 x 20 products
-C5      magnitude approximation, weight ``rho E / 2``
+C5      magnitude approximation of both lags, weight ``rho E / 2``
+C6A     larger magnitude of the pass
+C6B     largest magnitude of the three passes and its lag
 C6      metric ``M``
 C7      peak and period bookkeeping, evaluation request
 ======  ====================================================================
 
 The hypothesis select, the three-input sum and the negation do not fit one
-cycle of the core clock, so they are spread over three stages. The entry of
-the hypothesis (three sums and the fill count) is registered in C2, C3 forms
-the sum with and without the leaving term and the fill picks one, and the
-absolute values have a stage of their own. ``M`` leaves C6 four cycles after
-the sums of C3 are written. The entry is read one cycle before it is written,
-which is safe because the returns that complete a hypothesis are at least
-three cycles apart (three reads each). The bound checker asserts this
-spacing. A fill clear at ``ctl_gi_en`` or restart in the cycle of the read is
-applied to the registered count. The read sequencer and stages C0 to C6, with
-the sliding sums, sit in ``bol_gi_metric_corr``. The hypothesis set, ``L``, ``rho`` and the clear
-flags are held in ``bol_gi_metric``, which also runs C7 and the evaluation,
-and they are passed down as flat vectors. Samples may overlap in the
-pipeline, because the entry of a hypothesis is read and written only in C2
-and C3. Evaluations are served one at a time, lowest hypothesis first,
-in 16 cycles each.
+cycle of the core clock, so they are spread over three stages. The entries
+of the hypothesis (the two ``P_d`` of the pass, ``E`` and the fill count)
+are registered in C2, C3 forms the sums with and without the leaving term
+and the fill picks one, and the absolute values have a stage of their own.
+The fill, the clear and the line warm-up are taken in the first pass and
+held for the other two, so that every lag of a sample sees the same window.
+``E``, the fill and the weight are updated and formed in the first pass
+only, which reads ``rho`` at the same point of the sample as a single lag
+would. An entry is read one cycle before it is written, which is safe
+because the returns that complete a hypothesis are at least three cycles
+apart (three reads each), and the three passes of one hypothesis therefore
+end before the next one is collected. The bound checker asserts this
+spacing. A fill clear at ``ctl_gi_en`` or restart in the cycle of the read
+is applied to the registered count. The read sequencer, the lines and
+stages C0 to C6, with the sliding sums, sit in ``bol_gi_metric_corr``. The
+hypothesis set, the span, ``L``, ``rho`` and the clear flags are held in
+``bol_gi_metric``, which also runs C7 and the evaluation, and they are
+passed down as flat vectors. Samples may overlap in the pipeline, because
+the entries of a hypothesis are read and written only in C2 and C3.
+Evaluations are served one at a time, lowest hypothesis first, in 16 cycles
+each.
+
+The lags add eight 12 x 12 multipliers to the eight of a single lag, 64
+correlation sums of 40 bits, 64 line words of 24 bits and five cycles from
+the collection to ``M``. The sums are held for five lags at all eight
+hypotheses, because any hypothesis word can name a 32K size.
 
 3.3 Fixed point
 ---------------
@@ -250,39 +284,51 @@ average ``rho``           Q0.12       floor shift     none         not measured 
 3.4 Sampling offset
 -------------------
 
-The metric correlates every guard sample with its copy exactly ``N``
-samples later. A relative sampling offset ``e`` moves the copy by ``N e``
-samples, and with ``K`` occupied carriers the aligned correlation is scaled
-by::
+The metric correlates every guard sample with its copy ``N + d`` samples
+later. A relative sampling offset ``e`` moves the copy to ``N (1 - e)``, and
+with ``K`` occupied carriers the correlation at a lag that misses the copy
+by ``x`` samples is scaled by::
 
-    c(e) = |sin(pi K e) / (K sin(pi e))|
+    c(x) = |sin(pi K x / N) / (K sin(pi x / N))|
 
 At an SNR ``s`` the quality ``q`` of the true peak is about
-``c(e) s / (1 + s)``. A peak counts as a hit only with ``q >= CTL_GITHR``,
-so the guard decision accepts a sampling offset only while ``c(e)`` stays
-above ``CTL_GITHR``. Nothing corrects the offset ahead of the metric,
-because the sampling loop of bol_trk starts only after the guard is found.
+``c(x) s / (1 + s)``. A peak counts as a hit only with ``q >= CTL_GITHR``,
+so the guard decision accepts an offset only while the lag nearest to the
+copy keeps ``c(x)`` above ``CTL_GITHR``. With a single lag ``N`` the copy
+lies ``N e`` samples off, which allowed at most 49.6 ppm at 16K and 24.8 ppm
+at 32K, below the 50 ppm of the requirements. The lags of section 3.1 keep
+the nearest lag within half a sample of the copy up to ``S + 0.5`` samples,
+so ``c(x)`` stays at 0.72 or more to 60 ppm at every size. Nothing corrects
+the offset ahead of the metric, because the sampling loop of bol_trk starts
+only after the guard is found.
 
-The limits for ``CTL_GITHR`` = 1,638 (0.4) without noise are listed below.
-They are computed from ``c(e)`` with the carrier counts of the normal and
-extended modes, not measured.
+The figures for ``CTL_GITHR`` = 1,638 (0.4) without noise are listed below.
+They are computed from ``c(x)`` with ``K`` of the normal and extended modes
+(6,817 and 6,913 at 8K, 13,921 and 14,173 at 16K, 27,841 and 28,225 at
+32K), not measured. Sizes up to 4K keep more margin than 8K.
 
-========  ================  =====================  ======================
-FFT size  ``N e`` at 50     ``c(e)`` at 50 ppm,    Largest offset, normal
-          ppm (samples)     normal / extended      / extended (ppm)
-========  ================  =====================  ======================
-1K        0.05              0.997                  793
-2K        0.10              0.988                  397
-4K        0.20              0.953                  198
-8K        0.41              0.820 / 0.815          99 / 98
-16K       0.82              0.393 / 0.373          49.6 / 48.6
-32K       1.64              0.212 / 0.216          24.8 / 24.3
-========  ================  =====================  ======================
+========  ====  =====================  =====================  ======================
+FFT size  S     ``N e`` at 60 ppm      Lowest ``c(x)`` to     Largest offset, normal
+                (samples)              60 ppm, normal / ext.  / extended (ppm)
+========  ====  =====================  =====================  ======================
+8K        0     0.49                   0.747 / 0.740          99.2 / 97.8
+16K       1     0.98                   0.729 / 0.720          109.6 / 108.7
+32K       2     1.97                   0.729 / 0.722          85.3 / 85.0
+========  ====  =====================  =====================  ======================
 
-The 50 ppm of the requirements is therefore not met at 16K and 32K, where
-no guard is found and acquisition stays in the guard search. A correlation
-at lags around ``N`` would restore the margin but is not part of this
-design.
+The lowest ``c(x)`` lies where the copy falls half-way between two lags. The
+largest magnitude over the lags takes the largest of ``2 S + 1`` noise
+terms where no guard correlates, so the metric of a wrong hypothesis rises a
+little above that of a single lag. The run rule of section 3.1 does not rely
+on the level of a wrong peak.
+
+The lag ``d`` of the peak that declares the guard is a coarse measure of
+the offset, ``e = -d / N``, and ``gi_found_lag`` hands it to ``bol_rsmp``,
+which starts the sampling loop from it (bol_rsmp Resampler, section 2.4).
+It is an integer number of samples, so the start lies within 15.3 ppm of
+the offset at 32K and within 30.5 ppm at 16K when the nearest lag wins. The
+sampling pull-in of bol_trk (Tracking, section 3.9) removes the rest. At
+8K and below ``d`` is 0 and the start is the nominal step.
 
 4 Frame Timing and Windows
 ==========================
