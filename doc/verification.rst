@@ -1018,7 +1018,9 @@ the background whenever the RTL changes. A test that passed there and fails
 later is a regression, as in the CI suite.
 
 The unit-level tests of the full suite are ``p1_noise_long``,
-``gi_metric_t2_frames_16k``, ``gi_metric_t2_frames_32k``, ``trk_win_miso_1k``,
+``gi_metric_t2_frames_16k``, ``gi_metric_t2_frames_32k``, the same two at
+plus and minus 60 ppm (``gi_metric_t2_frames_*_p60`` and ``*_m60``),
+``trk_win_miso_1k``,
 ``chest_miso_switch_dy1``, ``chest_line_dx3_dy4``, ``chest_line_miso``,
 ``chest_line_restart`` and ``gi_second_p1_in_gate``. Every other unit and
 formal test belongs to the CI suite, apart from the 25 repeats of unit

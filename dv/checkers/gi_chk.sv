@@ -141,19 +141,20 @@ bind bol_gi_metric_corr gi_metric_chk #(
 // ============================================================================
 // Sliding-sum entry read ahead
 // ============================================================================
-// The entry of a hypothesis is read in C1 and updated in C3, so sums must
-// arrive at least three cycles apart or the update would be missed.
+// The entries of a hypothesis are read in C2 and updated in C3, and every
+// collection is followed by three passes on its operands, so collections
+// must come at least three cycles apart.
 module gi_metric_sum_chk (
     input wire clk,
     input wire rst_n,
     input wire c0_valid_q,
-    input wire c1_valid_q,
-    input wire c2_valid_q
+    input wire pass1_q,
+    input wire pass2_q
 );
 
   a_sums_spaced :
   assert property (@(posedge clk) disable iff (!rst_n)
-    c1_valid_q |-> !c0_valid_q && !c2_valid_q);
+    c0_valid_q |-> !pass1_q && !pass2_q);
 
 endmodule
 
@@ -161,6 +162,6 @@ bind bol_gi_metric_corr gi_metric_sum_chk u_gi_metric_sum_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .c0_valid_q(c0_valid_q),
-    .c1_valid_q(c1_valid_q),
-    .c2_valid_q(c2_valid_q)
+    .pass1_q   (pass1_q),
+    .pass2_q   (pass2_q)
 );

@@ -31,6 +31,7 @@ module bol_gi_metric (
     output reg         [     12:0] found_len,
     output reg         [      3:0] found_log2,
     output reg         [     31:0] found_sidx,
+    output reg  signed [      2:0] found_lag,
     output reg         [     15:0] stat_peak,
     output reg         [      2:0] stat_hyp,
     output reg                     stat_found
@@ -55,6 +56,7 @@ module bol_gi_metric (
   localparam [1:0] MISS_MAX = 2'd2;
   localparam [31:0] P1_LEN = 32'd2048;
   localparam [31:0] P1_WAIT = 32'd8192;
+  localparam [12:0] LAG_GI_MIN = 13'd64;
 
   // ==========================================================================
   // Hypotheses
@@ -69,6 +71,7 @@ module bol_gi_metric (
   wire [CNT_W-1:0] hyp_ng                              [0:NHYP-1];
   wire [     12:0] hyp_lmin                            [0:NHYP-1];
   wire [     12:0] hyp_step                            [0:NHYP-1];
+  wire [      1:0] hyp_span                            [0:NHYP-1];
 
   genvar g;
   generate
@@ -79,6 +82,10 @@ module bol_gi_metric (
       assign hyp_ng[g]   = hyp_n[g] + {4'd0, hyp_gi[g]};
       assign hyp_lmin[g] = (hyp_gi[g] < 13'd4) ? 13'd1 : {2'd0, hyp_gi[g][12:2]};
       assign hyp_step[g] = (hyp_gi[g] < 13'd8) ? 13'd1 : {3'd0, hyp_gi[g][12:3]};
+      // lags N-2 to N+2 at 32K and N-1 to N+1 at 16K
+      assign hyp_span[g] = (hyp_gi[g] < LAG_GI_MIN) ? 2'd0
+                         : (hyp_log2[g] == 4'd15) ? 2'd2
+                         : (hyp_log2[g] == 4'd14) ? 2'd1 : 2'd0;
     end
   endgenerate
 
@@ -93,6 +100,7 @@ module bol_gi_metric (
   reg        [     ACC_W-1:0] pk_mag_q    [0:NHYP-1];
   reg        [     ACC_W-1:0] pk_e_q      [0:NHYP-1];
   reg        [          31:0] pk_sidx_q   [0:NHYP-1];
+  reg signed [           2:0] pk_lag_q    [0:NHYP-1];
   reg        [      NHYP-1:0] pk_seen_q;
   reg        [      NHYP-1:0] per_ok_q;
   reg        [      NHYP-1:0] clr_q;
@@ -100,6 +108,7 @@ module bol_gi_metric (
   reg        [     ACC_W-1:0] ev_mag_q    [0:NHYP-1];
   reg        [     ACC_W-1:0] ev_e_q      [0:NHYP-1];
   reg        [          31:0] ev_sidx_q   [0:NHYP-1];
+  reg signed [           2:0] ev_lag_q    [0:NHYP-1];
   reg        [          31:0] pred_q      [0:NHYP-1];
   reg        [      NHYP-1:0] anch_q;
   reg        [     RUN_W-1:0] hits_q      [0:NHYP-1];
@@ -122,6 +131,7 @@ module bol_gi_metric (
   wire       [NHYP*CNT_W-1:0] hyp_ng_vec;
   wire       [   NHYP*13-1:0] hyp_len_vec;
   wire       [  NHYP*Q_W-1:0] hyp_rho_vec;
+  wire       [    NHYP*2-1:0] hyp_span_vec;
 
   generate
     for (g = 0; g < NHYP; g = g + 1) begin : g_vec
@@ -129,6 +139,7 @@ module bol_gi_metric (
       assign hyp_ng_vec[CNT_W*g+:CNT_W] = hyp_ng[g];
       assign hyp_len_vec[13*g+:13]      = len_q[g];
       assign hyp_rho_vec[Q_W*g+:Q_W]    = rho_q[g];
+      assign hyp_span_vec[2*g+:2]       = hyp_span[g];
     end
   endgenerate
 
@@ -142,6 +153,7 @@ module bol_gi_metric (
   wire        [ACC_W-1:0] met_mag;
   wire        [ACC_W-1:0] met_e;
   wire signed [  M_W-1:0] met_m;
+  wire signed [      2:0] met_lag;
 
   bol_gi_metric_corr #(
       .NHYP (NHYP),
@@ -161,6 +173,7 @@ module bol_gi_metric (
       .hyp_len_vec(hyp_len_vec),
       .hyp_rho_vec(hyp_rho_vec),
       .hyp_clr    (clr_q),
+      .hyp_span_vec(hyp_span_vec),
       .in_valid   (in_valid),
       .in_i       (in_i),
       .in_q       (in_q),
@@ -179,7 +192,8 @@ module bol_gi_metric (
       .met_sidx   (met_sidx),
       .met_mag    (met_mag),
       .met_e      (met_e),
-      .met_m      (met_m)
+      .met_m      (met_m),
+      .met_lag    (met_lag)
   );
 
   // ==========================================================================
@@ -325,6 +339,7 @@ module bol_gi_metric (
       found_len    <= 13'd0;
       found_log2   <= 4'd0;
       found_sidx   <= 32'd0;
+      found_lag    <= 3'sd0;
       stat_peak    <= 16'd0;
       stat_hyp     <= 3'd0;
       stat_found   <= 1'b0;
@@ -336,9 +351,11 @@ module bol_gi_metric (
         pk_mag_q[hi]    <= {ACC_W{1'b0}};
         pk_e_q[hi]      <= {ACC_W{1'b0}};
         pk_sidx_q[hi]   <= 32'd0;
+        pk_lag_q[hi]    <= 3'sd0;
         ev_mag_q[hi]    <= {ACC_W{1'b0}};
         ev_e_q[hi]      <= {ACC_W{1'b0}};
         ev_sidx_q[hi]   <= 32'd0;
+        ev_lag_q[hi]    <= 3'sd0;
         pred_q[hi]      <= 32'd0;
         hits_q[hi]      <= {RUN_W{1'b0}};
         miss_q[hi]      <= 2'd0;
@@ -388,6 +405,7 @@ module bol_gi_metric (
             ev_mag_q[h6]  <= better6 ? met_mag : pk_mag_q[h6];
             ev_e_q[h6]    <= better6 ? met_e : pk_e_q[h6];
             ev_sidx_q[h6] <= better6 ? met_sidx : pk_sidx_q[h6];
+            ev_lag_q[h6]  <= better6 ? met_lag : pk_lag_q[h6];
           end
         end else begin
           per_q[h6] <= per_q[h6] + 1'b1;
@@ -398,6 +416,7 @@ module bol_gi_metric (
             pk_mag_q[h6]  <= met_mag;
             pk_e_q[h6]    <= met_e;
             pk_sidx_q[h6] <= met_sidx;
+            pk_lag_q[h6]  <= met_lag;
           end
         end
       end
@@ -469,6 +488,7 @@ module bol_gi_metric (
             found_len   <= hyp_gi[eh];
             found_log2  <= hyp_log2[eh];
             found_sidx  <= ev_sidx_q[eh] + {19'd0, hyp_gi[eh]} - {19'd0, len_q[eh]} + 32'd1;
+            found_lag   <= ev_lag_q[eh];
             stat_peak   <= {4'd0, ev_q_q};
             stat_hyp    <= eh;
             stat_found  <= 1'b1;

@@ -13,7 +13,9 @@ The metric of hypothesis h at sample m is
     E(m) = sum_{k=m-L+1}^{m} |r_k|^2 + |r_{k-N}|^2
 
 with the magnitude approximated and rho taken from the average normalized
-peak of earlier symbols.
+peak of earlier symbols. At 16K and 32K P is formed at the lags N + d for d
+within the span of the size, E at the lag N, and the lag of the largest
+magnitude is taken at every sample.
 """
 import numpy as np
 
@@ -22,6 +24,7 @@ RUN = 12
 MISS_MAX = 2
 P1_LEN = 2048
 P1_WAIT = 8192
+LAG_GI_MIN = 64
 MASK32 = (1 << 32) - 1
 
 
@@ -55,7 +58,11 @@ class Hypothesis:
         self.step = 1 if gi < 8 else gi >> 3
         self.length = gi
         self.rho = Q_ONE
-        self.acc = [0, 0, 0]
+        self.span = 0 if gi < LAG_GI_MIN else {15: 2, 14: 1}.get(log2n, 0)
+        self.acc_re = [0] * (2 * self.span + 1)
+        self.acc_im = [0] * (2 * self.span + 1)
+        self.acc_e = 0
+        self.warm = 0
         self.fill = 0
         self.clear = True
         self.per = 0
@@ -69,6 +76,15 @@ class Hypothesis:
         self.nev = 0
         self.pend = False
         self.pend_sidx = 0
+
+
+def lag_sums(xi, xq, n, a, b, c):
+    """New and leaving correlation terms at one lag."""
+    in_re = xi[n] * xi[a] + xq[n] * xq[a]
+    in_im = xq[n] * xi[a] - xi[n] * xq[a]
+    out_re = xi[b] * xi[c] + xq[b] * xq[c]
+    out_im = xq[b] * xi[c] - xi[b] * xq[c]
+    return in_re, in_im, out_re, out_im
 
 
 def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=()):
@@ -93,37 +109,56 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=()):
         for h, hyp in enumerate(active):
             if hyp is None or n < hyp.ng:
                 continue
-            a = n - hyp.n
+            span = hyp.span
             b = n - hyp.length
-            c = n - hyp.length - hyp.n
-            in_re = xi[n] * xi[a] + xq[n] * xq[a]
-            in_im = xq[n] * xi[a] - xi[n] * xq[a]
-            in_e = xi[n] ** 2 + xq[n] ** 2 + xi[a] ** 2 + xq[a] ** 2
-            out_re = xi[b] * xi[c] + xq[b] * xq[c]
-            out_im = xq[b] * xi[c] - xi[b] * xq[c]
-            out_e = xi[b] ** 2 + xq[b] ** 2 + xi[c] ** 2 + xq[c] ** 2
             if hyp.clear:
-                hyp.acc = [0, 0, 0]
+                hyp.acc_re = [0] * (2 * span + 1)
+                hyp.acc_im = [0] * (2 * span + 1)
+                hyp.acc_e = 0
                 hyp.fill = 0
                 hyp.clear = False
-            full = hyp.fill == hyp.length
-            if full:
-                hyp.acc[0] += int(in_re - out_re)
-                hyp.acc[1] += int(in_im - out_im)
-                hyp.acc[2] += int(in_e - out_e)
+            if hyp.warm < 2 * span:
+                # the lag lines fill, and the sums stay empty
+                hyp.warm += 1
+                hyp.acc_re = [0] * (2 * span + 1)
+                hyp.acc_im = [0] * (2 * span + 1)
+                hyp.acc_e = 0
+                hyp.fill = 0
             else:
-                hyp.acc[0] += int(in_re)
-                hyp.acc[1] += int(in_im)
-                hyp.acc[2] += int(in_e)
-                hyp.fill += 1
+                full = hyp.fill == hyp.length
+                for j in range(2 * span + 1):
+                    d = j - span
+                    a = n - hyp.n - d
+                    c = n - hyp.length - hyp.n - d
+                    in_re, in_im, out_re, out_im = lag_sums(xi, xq, n, a, b, c)
+                    if full:
+                        hyp.acc_re[j] += int(in_re - out_re)
+                        hyp.acc_im[j] += int(in_im - out_im)
+                    else:
+                        hyp.acc_re[j] += int(in_re)
+                        hyp.acc_im[j] += int(in_im)
+                a = n - hyp.n
+                c = n - hyp.length - hyp.n
+                in_e = xi[n] ** 2 + xq[n] ** 2 + xi[a] ** 2 + xq[a] ** 2
+                out_e = xi[b] ** 2 + xq[b] ** 2 + xi[c] ** 2 + xq[c] ** 2
+                if full:
+                    hyp.acc_e += int(in_e - out_e)
+                else:
+                    hyp.acc_e += int(in_e)
+                    hyp.fill += 1
             full_after = hyp.fill == hyp.length
-            mag = magnitude(hyp.acc[0], hyp.acc[1])
-            energy = hyp.acc[2]
+            # first largest magnitude over the lags, shortest lag first
+            mag, lag = -1, 0
+            for j in range(2 * span + 1):
+                m = magnitude(hyp.acc_re[j], hyp.acc_im[j])
+                if m > mag:
+                    mag, lag = m, j - span
+            energy = hyp.acc_e
             metric = mag - ((hyp.rho * energy) >> 13)
             better = full_after and (not hyp.seen or metric > hyp.pk[0])
             if hyp.per == hyp.ng - 1:
                 if hyp.per_ok and full_after:
-                    peak = (metric, mag, energy, sidx) if better else hyp.pk
+                    peak = (metric, mag, energy, sidx, lag) if better else hyp.pk
                     pending.append((h, peak))
                 hyp.per = 0
                 hyp.seen = False
@@ -134,10 +169,10 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=()):
                     hyp.per_ok = False
                 if better:
                     hyp.seen = True
-                    hyp.pk = (metric, mag, energy, sidx)
+                    hyp.pk = (metric, mag, energy, sidx, lag)
         for h, peak in sorted(pending):
             hyp = active[h]
-            _, mag, energy, pk_sidx = peak
+            _, mag, energy, pk_sidx, pk_lag = peak
             q = quality(mag, energy)
             nev = hyp.nev
             msb = nev.bit_length() - 1 if nev else 0
@@ -169,7 +204,7 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=()):
             broken = hyp.anchored and not hit and (hyp.missed == MISS_MAX or expire)
             pend_next = (not confirmed(pk_sidx)) if carry else pend_open
             shrink = (rho_new < thr or broken) and hyp.length > hyp.lmin
-            evals.append((h, q, pk_sidx, hyp.length, rho_new))
+            evals.append((h, q, pk_sidx, hyp.length, rho_new, pk_lag))
             length_before = hyp.length
             hyp.rho = rho_new
             hyp.nev = min(nev + 1, 255)
@@ -199,14 +234,15 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=()):
                 hyp.pend = False
             if not shrink and hit and hyp.hits == RUN and not pend_next and found is None:
                 found = (hyp.gi, hyp.log2n, (pk_sidx + hyp.gi - length_before + 1) & MASK32, h,
-                         q)
+                         q, pk_lag)
     return evals, found
 
 
-def float_quality(samples, n_fft, length, pk_index):
-    """Exact normalized correlation 2|P|/E at one sample, floating point."""
+def float_quality(samples, n_fft, length, pk_index, lag=0):
+    """Exact normalized correlation 2|P|/E at one sample, floating point, with
+    P at the lag N + lag and E at N."""
     x = samples.astype(np.complex128)
     k = np.arange(pk_index - length + 1, pk_index + 1)
-    p = np.sum(x[k] * np.conj(x[k - n_fft]))
+    p = np.sum(x[k] * np.conj(x[k - n_fft - lag]))
     e = np.sum(np.abs(x[k]) ** 2 + np.abs(x[k - n_fft]) ** 2)
     return 2 * abs(p) / e if e else 0.0

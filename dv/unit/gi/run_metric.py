@@ -19,7 +19,8 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(
 # (delay, gain), expected (gi, log2) or None, S2 for T2, length in periods
 # of the longest hypothesis, and for a P1 the symbol it follows and the delay
 # of its detection in samples (None, not detected), the frame length in
-# symbols when a P1 precedes every frame, and the cycles between samples
+# symbols when a P1 precedes every frame, the cycles between samples, and a
+# sampling offset in ppm with the lag it must give
 CASES = {
     "dvbt_awgn": dict(dvbt=1, true=(10, 128), snr=15.0, echo=None, thr=2458, avg=2,
                       hyps=[(10, 256), (10, 128), (10, 64), (10, 32), (11, 512), (11, 256),
@@ -87,10 +88,48 @@ CASES = {
                                 (15, 256)],
                           expect=(4096, 15), s2=0b1010, seed=12, periods=20, p1=(2, 4810),
                           frame=6, gap=23),
+    "t2_frames_16k_p60": dict(dvbt=0, true=(14, 4096), snr=30.0, echo=None, thr=1638, avg=3,
+                              hyps=[(14, 4096), (14, 2432), (14, 2048), (14, 1216), (14, 1024),
+                                    (14, 512), (14, 128)],
+                              expect=(4096, 14), s2=0b1000, seed=11, periods=24, p1=(2, 4810),
+                              frame=6, gap=26, ppm=60.0, lag=-1),
+    "t2_frames_16k_m60": dict(dvbt=0, true=(14, 4096), snr=30.0, echo=None, thr=1638, avg=3,
+                              hyps=[(14, 4096), (14, 2432), (14, 2048), (14, 1216), (14, 1024),
+                                    (14, 512), (14, 128)],
+                              expect=(4096, 14), s2=0b1000, seed=11, periods=24, p1=(2, 4810),
+                              frame=6, gap=26, ppm=-60.0, lag=1),
+    "t2_frames_32k_p60": dict(dvbt=0, true=(15, 4096), snr=30.0, echo=None, thr=1638, avg=3,
+                              hyps=[(15, 4864), (15, 4096), (15, 2432), (15, 2048), (15, 1024),
+                                    (15, 256)],
+                              expect=(4096, 15), s2=0b1010, seed=12, periods=20, p1=(2, 4810),
+                              frame=6, gap=23, ppm=60.0, lag=-2),
+    "t2_frames_32k_m60": dict(dvbt=0, true=(15, 4096), snr=30.0, echo=None, thr=1638, avg=3,
+                              hyps=[(15, 4864), (15, 4096), (15, 2432), (15, 2048), (15, 1024),
+                                    (15, 256)],
+                              expect=(4096, 15), s2=0b1010, seed=12, periods=20, p1=(2, 4810),
+                              frame=6, gap=23, ppm=-60.0, lag=2),
     "t2_confirm": dict(dvbt=0, true=(10, 256), snr=12.0, echo=None, thr=2458, avg=2,
                        hyps=[(11, 512), (11, 256), (10, 256), (10, 128), (10, 64), (11, 64)],
                        expect=(256, 10), s2=0b0110, seed=4),
 }
+
+
+def resample(x, ppm, taps=32):
+    """Samples the signal at k (1 + ppm 1e-6) with a Kaiser-windowed sinc, as
+    a receiver clock slower than the transmitter's by ppm would."""
+    ratio = 1.0 + ppm * 1e-6
+    count = int((len(x) - 2 * taps) / ratio)
+    out = np.empty(count, complex)
+    offsets = np.arange(-taps + 1, taps + 1)
+    window = np.kaiser(2 * taps, 8.0)
+    chunk = 65536
+    for first in range(0, count, chunk):
+        t = taps + np.arange(first, min(first + chunk, count)) * ratio
+        base = np.floor(t).astype(np.int64)
+        frac = t - base
+        kernel = np.sinc(frac[:, None] - offsets[None, :]) * window[None, :]
+        out[first:first + len(t)] = np.sum(x[base[:, None] + offsets[None, :]] * kernel, axis=1)
+    return out, ratio
 
 
 def make_signal(case, total):
@@ -120,6 +159,10 @@ def make_signal(case, total):
         count += n + gi
         symbols += 1
     x = np.concatenate(pieces)
+    if case.get("ppm"):
+        # the P1 starts move with the sampling clock
+        x, ratio = resample(x, case["ppm"])
+        p1_at = [(int(round((at - 32) / ratio)), sym) for at, sym in p1_at]
     offset = int(rng.integers(0, n + gi))
     x = x[offset:offset + total]
     p1_index = [at - offset for at, _ in p1_at if 0 <= at - offset < total]
@@ -221,9 +264,9 @@ def main():
         if not fields:
             continue
         if fields[0] == "EVAL":
-            rtl_evals.append(tuple(int(v) for v in fields[1:6]))
+            rtl_evals.append(tuple(int(v) for v in fields[1:7]))
         elif fields[0] == "FOUND":
-            rtl_found = tuple(int(v) for v in fields[1:6])
+            rtl_found = tuple(int(v) for v in fields[1:7])
         elif fields[0] == "START":
             start = int(fields[1])
     if start != ((sidx0 + en_at) & model.MASK32):
@@ -256,20 +299,24 @@ def main():
         if model_found is None or model_found[:2] != case["expect"]:
             print(f"ERROR model did not find the transmitted guard {case['expect']}: {model_found}")
             errors += 1
+    if "lag" in case and (rtl_found is None or rtl_found[5] != case["lag"]):
+        print(f"ERROR lag of the guard found {rtl_found and rtl_found[5]}, expected {case['lag']} "
+              f"for {case['ppm']:+.0f} ppm")
+        errors += 1
 
     # quality against a floating-point metric at the same peaks
     worst = 0.0
-    for h, q, pk_sidx, length, _ in model_evals:
+    for h, q, pk_sidx, length, _, lag in model_evals:
         log2n, _ = case["hyps"][h]
         pk_index = (pk_sidx - sidx0) & model.MASK32
-        qf = model.float_quality(samples, 1 << log2n, length, pk_index)
+        qf = model.float_quality(samples, 1 << log2n, length, pk_index, lag)
         worst = max(worst, abs(q / 4096.0 - min(qf, 4095 / 4096.0)))
     print(f"FIGURE gi metric {args.case} evaluations {len(rtl_evals)} (model {len(model_evals)})")
     print(f"FIGURE gi metric {args.case} quality error against float {worst:.4f} "
           f"(magnitude approximation bound 0.03)")
     if rtl_found:
         print(f"FIGURE gi metric {args.case} found guard {rtl_found[0]} log2 {rtl_found[1]} "
-              f"hypothesis {rtl_found[3]} quality {rtl_found[4] / 4096:.3f}")
+              f"hypothesis {rtl_found[3]} quality {rtl_found[4] / 4096:.3f} lag {rtl_found[5]:+d}")
     if errors:
         print(f"TEST FAILED with {errors} errors")
         return 1

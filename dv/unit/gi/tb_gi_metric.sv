@@ -40,6 +40,7 @@ module tb_gi_metric;
   wire [    12:0] gi_found_len;
   wire [     3:0] gi_found_log2;
   wire [    31:0] gi_found_sidx;
+  wire signed [2:0] gi_found_lag;
   wire [    63:0] gi_stat;
   integer n_samples, en_at, det_at = -1, index = 0;
   integer gap_len = 47;
@@ -98,6 +99,7 @@ module tb_gi_metric;
       .gi_found_len  (gi_found_len),
       .gi_found_log2 (gi_found_log2),
       .gi_found_sidx (gi_found_sidx),
+      .gi_found_lag  (gi_found_lag),
       .gi_frame_start(gi_frame_start),
       .gi_ev_p1_miss (gi_ev_p1_miss),
       .gi_ev_fef     (gi_ev_fef),
@@ -139,13 +141,14 @@ module tb_gi_metric;
       $display("START %0d", dut.u_metric.u_corr.x_sidx_q);
     end
     if (rst_n && dut.u_metric.ev_st_q == 2'd3) begin
-      $display("EVAL %0d %0d %0d %0d %0d", dut.u_metric.ev_h_q, dut.u_metric.ev_q_q,
+      $display("EVAL %0d %0d %0d %0d %0d %0d", dut.u_metric.ev_h_q, dut.u_metric.ev_q_q,
                dut.u_metric.ev_sidx_q[dut.u_metric.ev_h_q],
-               dut.u_metric.len_q[dut.u_metric.ev_h_q], dut.u_metric.rho_new_q);
+               dut.u_metric.len_q[dut.u_metric.ev_h_q], dut.u_metric.rho_new_q,
+               dut.u_metric.ev_lag_q[dut.u_metric.ev_h_q]);
     end
     if (rst_n && gi_found_valid) begin
-      $display("FOUND %0d %0d %0d %0d %0d", gi_found_len, gi_found_log2, gi_found_sidx,
-               gi_stat[18:16], gi_stat[11:0]);
+      $display("FOUND %0d %0d %0d %0d %0d %0d", gi_found_len, gi_found_log2, gi_found_sidx,
+               gi_stat[18:16], gi_stat[11:0], gi_found_lag);
     end
   end
 
