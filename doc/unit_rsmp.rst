@@ -22,6 +22,9 @@ Port                Dir     Width   Description
 ``ctl_frq_off``     in      48      frequency offset from acquisition
 ``trk_frq``         in      48      signed loop correction, carrier
 ``trk_tim``         in      48      signed loop correction, timing
+``gi_found_valid``  in      1       guard found, loads the starting value
+``gi_found_lag``    in      3       signed guard lag ``d``, section 2.4
+``gi_found_log2``   in      4       ``log2(N)`` of the guard found
 ``tbl_*``           in/out          table bus, ``TBL_CHFILT`` only
 ``in_*``            in      16      24 MS/s stream, valid/ready
 ``rsmp_*``          out     12      elementary-rate stream, valid/ready
@@ -77,11 +80,25 @@ The interpolator is a cubic B-spline in Farrow form,
 ``c3 = 3 (x[0] - x[1]) + x[2] - x[-1]``. The timing accumulator is unsigned
 Q4.44 in input samples and holds the position of the next output from
 ``x[0]``. For every input, if its integer part is zero an output is made with
-``mu`` the upper 16 fraction bits and the step ``CTL_NOMT + trk_tim`` is added,
+``mu`` the upper 16 fraction bits and the step of section 2.4 is added,
 and one is subtracted in every case. The step must be at least 1.0, and it is
 2.0 or more at every elementary rate. The output is ``y`` divided by 16 with
 rounding and saturation to 12 bits, so the output is the 16-bit input with
 four LSBs rounded off.
+
+2.4 Starting value of the sampling loop
+---------------------------------------
+
+The step is ``CTL_NOMT + t_0 + trk_tim``. The start ``t_0`` is zero after
+reset and restart. When the guard-interval metric finds the guard at the
+lag ``N + d`` (bol_gi Guard Interval, Ring and Windows, section 3.4), the
+received rate is off by ``-d / N``, and ``t_0`` is loaded two cycles after
+``gi_found_valid`` with ``CTL_NOMT d / N``, formed as ``CTL_NOMT`` or twice
+it, negated for a negative lag and shifted right arithmetically by
+``log2(N)``. The sampling loop of bol_trk then measures and removes only the
+residual. ``CTL_NOMT + t_0`` is registered before ``trk_tim`` is added, so a
+change of ``CTL_NOMT`` or of the start reaches the step one cycle later than
+a loop correction. ``d`` is zero below 16K.
 
 3 Fixed-Point Table
 ===================

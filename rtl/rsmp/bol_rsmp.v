@@ -14,6 +14,9 @@ module bol_rsmp (
     input  wire        [  47:0] ctl_frq_off,
     input  wire signed [  47:0] trk_frq,
     input  wire signed [  47:0] trk_tim,
+    input  wire                 gi_found_valid,
+    input  wire signed [   2:0] gi_found_lag,
+    input  wire        [   3:0] gi_found_log2,
     input  wire                 tbl_req,
     input  wire                 tbl_we,
     input  wire        [   3:0] tbl_id,
@@ -39,6 +42,54 @@ module bol_rsmp (
   localparam PH_OUT_W = 24;
 
   // ==========================================================================
+  // Starting value of the sampling loop
+  // ==========================================================================
+  // A guard found at the lag N + d means a rate error of -d / N, so the step
+  // starts at CTL_NOMT (1 + d / N) until the next restart.
+  reg                     lag_load_q;
+  reg                     lag_shift_q;
+  reg  signed [FRQ_W+1:0] lag_step_q;
+  reg         [      3:0] lag_log2_q;
+  reg  signed [FRQ_W-1:0] tim_start_q;
+  reg         [FRQ_W-1:0] tim_base_q;
+
+  wire        [FRQ_W-1:0] ctl_nomt = ctl_vec[CTL_NOMT_LSB+:FRQ_W];
+  wire signed [FRQ_W+1:0] nomt_ext = $signed({2'b00, ctl_nomt});
+  wire signed [FRQ_W+1:0] lag_start = lag_step_q >>> lag_log2_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_load_q  <= 1'b0;
+      lag_shift_q <= 1'b0;
+      lag_step_q  <= {(FRQ_W + 2) {1'b0}};
+      lag_log2_q  <= 4'd0;
+      tim_start_q <= {FRQ_W{1'b0}};
+      tim_base_q  <= {FRQ_W{1'b0}};
+    end else begin
+      tim_base_q <= ctl_nomt + tim_start_q;
+      if (ctl_restart) begin
+        lag_load_q  <= 1'b0;
+        lag_shift_q <= 1'b0;
+        tim_start_q <= {FRQ_W{1'b0}};
+      end else begin
+        lag_load_q  <= gi_found_valid;
+        lag_shift_q <= lag_load_q;
+        if (gi_found_valid) begin
+          lag_log2_q <= gi_found_log2;
+          case (gi_found_lag)
+            3'sd1:   lag_step_q <= nomt_ext;
+            3'sd2:   lag_step_q <= nomt_ext <<< 1;
+            -3'sd1:  lag_step_q <= -nomt_ext;
+            -3'sd2:  lag_step_q <= -(nomt_ext <<< 1);
+            default: lag_step_q <= {(FRQ_W + 2) {1'b0}};
+          endcase
+        end
+        if (lag_shift_q) tim_start_q <= lag_start[FRQ_W-1:0];
+      end
+    end
+  end
+
+  // ==========================================================================
   // Frequency word and timing step
   // ==========================================================================
   // Both are registered sums, so a change of a loop correction alters the
@@ -47,7 +98,6 @@ module bol_rsmp (
   reg [FRQ_W-1:0] tim_step_q;
 
   wire [FRQ_W-1:0] ctl_nomf = ctl_vec[CTL_NOMF_LSB+:FRQ_W];
-  wire [FRQ_W-1:0] ctl_nomt = ctl_vec[CTL_NOMT_LSB+:FRQ_W];
   wire signed [FRQ_W-1:0] trk_frq_ext = trk_frq;
   wire signed [FRQ_W-1:0] trk_tim_ext = trk_tim;
 
@@ -57,7 +107,7 @@ module bol_rsmp (
       tim_step_q  <= {FRQ_W{1'b0}};
     end else begin
       freq_word_q <= ctl_nomf + ctl_frq_off + trk_frq_ext;
-      tim_step_q  <= ctl_nomt + trk_tim_ext;
+      tim_step_q  <= tim_base_q + trk_tim_ext;
     end
   end
 
@@ -144,5 +194,8 @@ module bol_rsmp (
   // Status word
   // ==========================================================================
   assign rsmp_stat = {tim_step_q[FRQ_W-1:16], freq_word_q[FRQ_W-1:16]};
+
+  // the start is a small fraction of the step, so its top bits are sign copies
+  wire unused_start = &{1'b0, lag_start[FRQ_W+1:FRQ_W]};
 
 endmodule

@@ -258,9 +258,10 @@ module bol_demod #(
       // these outputs have no consumer at the top.
       /* verilator lint_off UNUSEDSIGNAL */
       wire        [ GI_LEN_W-1:0] gi_found_len;
-      wire        [          3:0] gi_found_log2;
       wire        [   SIDX_W-1:0] gi_found_sidx;
       /* verilator lint_on UNUSEDSIGNAL */
+      wire        [          3:0] gi_found_log2;
+      wire signed [          2:0] gi_found_lag;
       wire                        gi_ev_p1_miss;
       wire                        gi_ev_fef;
       wire                        gi_fef_ok;
@@ -352,30 +353,33 @@ module bol_demod #(
       // Resampler
       // ------------------------------------------------------------------------
       bol_rsmp u_rsmp (
-          .clk        (clk),
-          .rst_n      (rst_core_n),
-          .ctl_vec    (ctl_vec),
-          .ctl_restart(ctl_restart),
-          .ctl_frq_off(ctl_frq_off),
-          .trk_frq    (trk_frq),
-          .trk_tim    (trk_tim),
-          .tbl_req    (tbl_req[ch]),
-          .tbl_we     (tbl_we),
-          .tbl_id     (tbl_id),
-          .tbl_addr   (tbl_addr),
-          .tbl_wdata  (tbl_wdata),
-          .tbl_ack    (rsmp_tbl_ack),
-          .tbl_rdata  (rsmp_tbl_rdata),
-          .in_valid   (adc_valid),
-          .in_ready   (adc_ready),
-          .in_i       (adc_out_i),
-          .in_q       (adc_out_q),
-          .rsmp_valid (smp_valid),
-          .rsmp_ready (smp_ready),
-          .rsmp_i     (smp_i),
-          .rsmp_q     (smp_q),
-          .rsmp_sidx  (smp_sidx),
-          .rsmp_stat  (ch_stat[(ch*ST_NUNIT+ST_RSMP)*STAT_W+:STAT_W])
+          .clk           (clk),
+          .rst_n         (rst_core_n),
+          .ctl_vec       (ctl_vec),
+          .ctl_restart   (ctl_restart),
+          .ctl_frq_off   (ctl_frq_off),
+          .trk_frq       (trk_frq),
+          .trk_tim       (trk_tim),
+          .gi_found_valid(gi_found_valid),
+          .gi_found_lag  (gi_found_lag),
+          .gi_found_log2 (gi_found_log2),
+          .tbl_req       (tbl_req[ch]),
+          .tbl_we        (tbl_we),
+          .tbl_id        (tbl_id),
+          .tbl_addr      (tbl_addr),
+          .tbl_wdata     (tbl_wdata),
+          .tbl_ack       (rsmp_tbl_ack),
+          .tbl_rdata     (rsmp_tbl_rdata),
+          .in_valid      (adc_valid),
+          .in_ready      (adc_ready),
+          .in_i          (adc_out_i),
+          .in_q          (adc_out_q),
+          .rsmp_valid    (smp_valid),
+          .rsmp_ready    (smp_ready),
+          .rsmp_i        (smp_i),
+          .rsmp_q        (smp_q),
+          .rsmp_sidx     (smp_sidx),
+          .rsmp_stat     (ch_stat[(ch*ST_NUNIT+ST_RSMP)*STAT_W+:STAT_W])
       );
 
       // The stream forks to two consumers. Each sees a beat only while the
@@ -484,6 +488,7 @@ module bol_demod #(
           .gi_found_len  (gi_found_len),
           .gi_found_log2 (gi_found_log2),
           .gi_found_sidx (gi_found_sidx),
+          .gi_found_lag  (gi_found_lag),
           .gi_frame_start(gi_frame_start[ch]),
           .gi_part_start (gi_part_start),
           .gi_part_frm   (gi_part_frm),
