@@ -141,6 +141,10 @@ rsmp_derot           CW through the derotator, SNR, SFDR, frequency error
 rsmp_restart         ``ctl_restart`` in traffic, ``rsmp_sidx`` continues by one
 rsmp_design          channel filter stopband (65.8 dB, target 55) and B-spline
                      images of the loaded design, NumPy only
+rsmp_start           a guard found at lags -2 and +1 at 32K and -1 and +2 at 16K in
+                     traffic: the step equals ``CTL_NOMT + (CTL_NOMT d >> log2(N))``
+                     exactly (-61.04, +30.52, -61.04 and +122.07 ppm), and a
+                     restart returns it to ``CTL_NOMT``
 ===================  ==============================================================
 
 The checker ``rsmp_chk`` asserts that the elementary-rate consumer never

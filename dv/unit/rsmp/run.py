@@ -263,15 +263,46 @@ def test_restart(args):
     return ok
 
 
+def test_start(args):
+    """Starting value of the sampling loop from a guard lag, cleared by a
+    restart."""
+    rng = np.random.default_rng(11)
+    sig = band_noise(rng, 4000, 0.25 * 32768, 3.8)
+    sig = np.round(sig.real) + 1j * np.round(sig.imag)
+    stim = os.path.join(BUILD, "start_in.txt")
+    write_pairs(stim, sig)
+    nomt = int(round(FS_MHZ / OUT_MHZ * ACC_ONE))
+    ok = True
+    for lag, log2n in ((-2, 15), (1, 15), (-1, 14), (2, 14)):
+        name = f"start_{log2n}_{lag + 2}"
+        out_path = os.path.join(BUILD, name + "_out.txt")
+        output = sim(name, [f"+STIM={stim}", f"+OUT={out_path}", f"+NOMT={nomt:012x}",
+                            "+LAG_AT=1000", f"+LAG={lag}", f"+LAG_LOG2={log2n}",
+                            "+RESTART_AT=3000"])
+        steps = {}
+        for line in output.splitlines():
+            fields = line.split()
+            if len(fields) == 3 and fields[0] == "STEP":
+                steps[fields[1]] = int(fields[2])
+        expected = nomt + ((nomt * lag) >> log2n)
+        ppm = (expected / nomt - 1) * 1e6
+        got = steps.get("LAG")
+        print(f"FIGURE rsmp start lag {lag:+d} at 2^{log2n}: step {got}, expected {expected} "
+              f"({ppm:+.2f} ppm), after restart {steps.get('RESTART')} (nominal {nomt})")
+        ok &= got == expected and steps.get("RESTART") == nomt
+    return ok
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("test", choices=["chain", "backpressure", "design", "derot", "restart"])
+    parser.add_argument("test", choices=["chain", "backpressure", "design", "derot", "restart",
+                                         "start"])
     parser.add_argument("--verilator", action="store_true")
     parser.add_argument("--samples", type=int, default=12000)
     args = parser.parse_args()
     os.makedirs(BUILD, exist_ok=True)
     tests = {"chain": test_chain, "backpressure": test_backpressure, "design": test_design,
-             "derot": test_derot, "restart": test_restart}
+             "derot": test_derot, "restart": test_restart, "start": test_start}
     ok = tests[args.test](args)
     print("TEST PASSED" if ok else "TEST FAILED")
     sys.exit(0 if ok else 1)
