@@ -687,11 +687,12 @@ class.
    FFT size from S1/S2. At 16K and 32K it correlates at lags around ``N``
    as well as at ``N``, because a sampling offset of 50 ppm moves the guard
    copy by 0.8 samples at 16K and 1.6 at 32K, where the correlation at ``N``
-   alone falls below the threshold. The lag of the guard found is a coarse
-   sampling offset, and ``bol_rsmp`` starts the sampling loop from it, so
-   the sampling pull-in of step 5 begins within half a lag of the offset
-   (15.3 ppm at 32K). The guard-interval unit specification (section 3.4)
-   gives the figures.
+   alone falls below the threshold. The lag of the guard found, refined
+   from the magnitudes at its neighbours, is a coarse sampling offset, and
+   ``bol_rsmp`` starts the sampling loop from it, so the sampling pull-in
+   of step 5 begins within a few ppm of the offset at 32K (4.2 ppm up to
+   60 ppm without noise). The guard-interval unit specification (section
+   3.4) gives the figures.
 5. Windows start. ``bol_trk`` runs the CP integer check and corrects any
    residual integer offset through ``trk_frq``. The acquisition windows are P2
    symbols, which have no continual pilots, so in a P2 symbol the check and

@@ -84,7 +84,9 @@ at every sample ``m``, with the correlation taken at the lags ``N + d`` for
 The span ``S`` is 2 at 32K, 1 at 16K and 0 at the smaller sizes, and 0 for
 a hypothesis whose guard is below 64 samples. The lag of the largest
 magnitude is the lag of the sample, the shortest lag winning a tie, and it
-travels with the peak. Section 3.4 gives the reason for the lags. ``E`` is
+travels with the peak, together with the larger of the magnitudes at the
+two neighbouring lags less the smaller one and the side of the larger. A
+neighbour outside the span counts as zero. Section 3.4 gives the reason for the lags. ``E`` is
 formed at the lag ``N`` only, because the energy of a few samples more or
 less changes it by far less than the magnitude approximation.
 
@@ -195,8 +197,8 @@ with a 0 dB echo at 248 samples, and for the same case at 8K. The unit cases
 
 The first hypothesis to be found pulses ``gi_found_valid`` with its guard,
 ``log2(N)``, ``gi_found_sidx = peak + N_G - L + 1``, the start of the
-symbol that follows the peak, and ``gi_found_lag``, the lag ``d`` of that
-peak.
+symbol that follows the peak, and ``gi_found_off``, the offset of the copy
+from the lag ``N`` in 1/128 sample (section 3.4).
 
 ``CTL_GIHYP`` words ``0`` to ``CTL_GIN - 1`` with a non-zero guard are used.
 For T2 only hypotheses whose size equals the size from S2 of the last decoded
@@ -229,7 +231,8 @@ C4      ``|Re|`` and ``|Im|`` ordered, ``rho x E`` in two 12 x 20 products
 C5      magnitude approximation of both lags, weight ``rho E / 2``
 C6A     larger magnitude of the pass
 C6B     largest magnitude of the three passes and its lag
-C6      metric ``M``
+C6      metric ``M``, magnitudes of the two neighbouring lags
+C6N     larger neighbour less the smaller and its side
 C7      peak and period bookkeeping, evaluation request
 ======  ====================================================================
 
@@ -257,9 +260,13 @@ Evaluations are served one at a time, lowest hypothesis first, in 16 cycles
 each.
 
 The lags add eight 12 x 12 multipliers to the eight of a single lag, 64
-correlation sums of 40 bits, 64 line words of 24 bits and five cycles from
-the collection to ``M``. The sums are held for five lags at all eight
-hypotheses, because any hypothesis word can name a 32K size.
+correlation sums of 40 bits, 64 line words of 24 bits, the neighbour
+difference of 40 bits at the peak and at the evaluation of each hypothesis,
+a second 13-step division beside that of ``q``, and six cycles from the
+collection to ``M``. The sums are held for five lags at all eight
+hypotheses, because any hypothesis word can name a 32K size. Their arrays
+are indexed by the hypothesis and a 3-bit slot, and the three slots past
+the fifth lag are never written and hold their reset value.
 
 3.3 Fixed point
 ---------------
@@ -322,13 +329,24 @@ terms where no guard correlates, so the metric of a wrong hypothesis rises a
 little above that of a single lag. The run rule of section 3.1 does not rely
 on the level of a wrong peak.
 
-The lag ``d`` of the peak that declares the guard is a coarse measure of
-the offset, ``e = -d / N``, and ``gi_found_lag`` hands it to ``bol_rsmp``,
-which starts the sampling loop from it (bol_rsmp Resampler, section 2.4).
-It is an integer number of samples, so the start lies within 15.3 ppm of
-the offset at 32K and within 30.5 ppm at 16K when the nearest lag wins. The
-sampling pull-in of bol_trk (Tracking, section 3.9) removes the rest. At
-8K and below ``d`` is 0 and the start is the nominal step.
+The peak that declares the guard measures the offset. With ``B`` the
+magnitude at its lag ``d``, ``D`` the larger neighbour less the smaller and
+``u`` = +1 when the larger neighbour lies at ``d + 1`` (-1 otherwise), the
+copy lies at::
+
+    o = d + u f,    f = D / (B + D)
+
+from the lag ``N``, and ``e = -o / N``. ``f`` is at most 1/2 and is taken
+to 7 bits from a 13-step restoring division made at every evaluation beside
+that of ``q``. ``gi_found_off`` gives ``o`` in 1/128 sample, and
+``bol_rsmp`` starts the sampling loop from it (bol_rsmp Resampler, section
+2.4). The sampling pull-in of bol_trk (Tracking, section 3.9) removes the
+rest. For the correlation shape ``c(x)`` without noise the estimate is
+within 0.044 samples (1.3 ppm) at 32K and 0.099 samples (6.0 ppm) at 16K
+at 50 ppm, and within 0.14 samples (4.2 ppm at 32K, 8.7 ppm at 16K) up to
+60 ppm, where the copy lies next to the outermost lag and its outer
+neighbour is missing. At 8K and below ``o`` is 0 and the start is the
+nominal step.
 
 4 Frame Timing and Windows
 ==========================

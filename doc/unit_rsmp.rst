@@ -23,7 +23,7 @@ Port                Dir     Width   Description
 ``trk_frq``         in      48      signed loop correction, carrier
 ``trk_tim``         in      48      signed loop correction, timing
 ``gi_found_valid``  in      1       guard found, loads the starting value
-``gi_found_lag``    in      3       signed guard lag ``d``, section 2.4
+``gi_found_off``    in      10      signed guard offset ``o``, 1/128 sample
 ``gi_found_log2``   in      4       ``log2(N)`` of the guard found
 ``tbl_*``           in/out          table bus, ``TBL_CHFILT`` only
 ``in_*``            in      16      24 MS/s stream, valid/ready
@@ -90,15 +90,17 @@ four LSBs rounded off.
 ---------------------------------------
 
 The step is ``CTL_NOMT + t_0 + trk_tim``. The start ``t_0`` is zero after
-reset and restart. When the guard-interval metric finds the guard at the
-lag ``N + d`` (bol_gi Guard Interval, Ring and Windows, section 3.4), the
-received rate is off by ``-d / N``, and ``t_0`` is loaded two cycles after
-``gi_found_valid`` with ``CTL_NOMT d / N``, formed as ``CTL_NOMT`` or twice
-it, negated for a negative lag and shifted right arithmetically by
-``log2(N)``. The sampling loop of bol_trk then measures and removes only the
-residual. ``CTL_NOMT + t_0`` is registered before ``trk_tim`` is added, so a
+reset and restart. When the guard-interval metric finds the guard with its
+copy ``o`` samples from the lag ``N`` (bol_gi Guard Interval, Ring and
+Windows, section 3.4), the received rate is off by ``-o / N``, and ``t_0``
+is loaded with ``CTL_NOMT o / N``. ``gi_found_off`` gives ``o`` in 1/128
+sample, at most 320 in magnitude. The product of ``CTL_NOMT`` and ``|o|``
+is formed by shift and add, one bit a cycle, negated for a negative offset
+and shifted right arithmetically by ``log2(N) + 7``, so ``t_0`` is loaded
+at most eleven cycles after ``gi_found_valid``. The sampling loop of bol_trk
+then measures and removes only the residual. ``CTL_NOMT + t_0`` is registered before ``trk_tim`` is added, so a
 change of ``CTL_NOMT`` or of the start reaches the step one cycle later than
-a loop correction. ``d`` is zero below 16K.
+a loop correction. ``o`` is zero below 16K.
 
 3 Fixed-Point Table
 ===================
@@ -141,10 +143,11 @@ rsmp_derot           CW through the derotator, SNR, SFDR, frequency error
 rsmp_restart         ``ctl_restart`` in traffic, ``rsmp_sidx`` continues by one
 rsmp_design          channel filter stopband (65.8 dB, target 55) and B-spline
                      images of the loaded design, NumPy only
-rsmp_start           a guard found at lags -2 and +1 at 32K and -1 and +2 at 16K in
-                     traffic: the step equals ``CTL_NOMT + (CTL_NOMT d >> log2(N))``
-                     exactly (-61.04, +30.52, -61.04 and +122.07 ppm), and a
-                     restart returns it to ``CTL_NOMT``
+rsmp_start           a guard found in traffic at offsets of -2, -1.648 and +1.289
+                     samples at 32K and -0.984, +2.5 and 0 at 16K: the step
+                     equals ``CTL_NOMT + (CTL_NOMT o >> (log2(N) + 7))`` exactly
+                     (-61.04 to +152.59 ppm), and a restart returns it to
+                     ``CTL_NOMT``
 ===================  ==============================================================
 
 The checker ``rsmp_chk`` asserts that the elementary-rate consumer never

@@ -57,7 +57,7 @@ module bol_gi #(
     output wire        [     12:0] gi_found_len,
     output wire        [      3:0] gi_found_log2,
     output wire        [     31:0] gi_found_sidx,
-    output wire signed [      2:0] gi_found_lag,
+    output wire signed [      9:0] gi_found_off,
     output wire                    gi_frame_start,
     output wire                    gi_part_start,
     output wire        [      7:0] gi_part_frm,
@@ -180,7 +180,7 @@ module bol_gi #(
       .found_len   (gi_found_len),
       .found_log2  (gi_found_log2),
       .found_sidx  (gi_found_sidx),
-      .found_lag   (gi_found_lag),
+      .found_off   (gi_found_off),
       .stat_peak   (stat_peak),
       .stat_hyp    (stat_hyp),
       .stat_found  (stat_found)

@@ -31,7 +31,7 @@ module bol_gi_metric (
     output reg         [     12:0] found_len,
     output reg         [      3:0] found_log2,
     output reg         [     31:0] found_sidx,
-    output reg  signed [      2:0] found_lag,
+    output reg  signed [      9:0] found_off,
     output reg         [     15:0] stat_peak,
     output reg         [      2:0] stat_hyp,
     output reg                     stat_found
@@ -101,6 +101,8 @@ module bol_gi_metric (
   reg        [     ACC_W-1:0] pk_e_q      [0:NHYP-1];
   reg        [          31:0] pk_sidx_q   [0:NHYP-1];
   reg signed [           2:0] pk_lag_q    [0:NHYP-1];
+  reg        [     ACC_W-1:0] pk_nbd_q    [0:NHYP-1];
+  reg        [      NHYP-1:0] pk_up_q;
   reg        [      NHYP-1:0] pk_seen_q;
   reg        [      NHYP-1:0] per_ok_q;
   reg        [      NHYP-1:0] clr_q;
@@ -109,6 +111,8 @@ module bol_gi_metric (
   reg        [     ACC_W-1:0] ev_e_q      [0:NHYP-1];
   reg        [          31:0] ev_sidx_q   [0:NHYP-1];
   reg signed [           2:0] ev_lag_q    [0:NHYP-1];
+  reg        [     ACC_W-1:0] ev_nbd_q    [0:NHYP-1];
+  reg        [      NHYP-1:0] ev_up_q;
   reg        [          31:0] pred_q      [0:NHYP-1];
   reg        [      NHYP-1:0] anch_q;
   reg        [     RUN_W-1:0] hits_q      [0:NHYP-1];
@@ -154,6 +158,8 @@ module bol_gi_metric (
   wire        [ACC_W-1:0] met_e;
   wire signed [  M_W-1:0] met_m;
   wire signed [      2:0] met_lag;
+  wire        [  ACC_W-1:0] met_nbd;
+  wire                      met_up;
 
   bol_gi_metric_corr #(
       .NHYP (NHYP),
@@ -193,7 +199,9 @@ module bol_gi_metric (
       .met_mag    (met_mag),
       .met_e      (met_e),
       .met_m      (met_m),
-      .met_lag    (met_lag)
+      .met_lag    (met_lag),
+      .met_nbd    (met_nbd),
+      .met_up     (met_up)
   );
 
   // ==========================================================================
@@ -227,6 +235,9 @@ module bol_gi_metric (
   reg                        ev_now_ok_q;
   reg                        ev_pend_ok_q;
   reg                        ev_stale_q;
+  reg        [      ACC_W:0] ev_frem_q;
+  reg        [      ACC_W:0] ev_fden_q;
+  reg        [DIV_STEPS-1:0] ev_fquo_q;
 
   // lowest pending hypothesis
   reg        [       HW-1:0] ev_pick;
@@ -246,6 +257,10 @@ module bol_gi_metric (
   wire [ACC_W:0] ev_den = {1'b0, ev_e_q[ev_h_q]};
   wire [ACC_W:0] ev_shift = {ev_rem_q[ACC_W-1:0], 1'b0};
   wire ev_ge = (ev_shift >= ev_den);
+
+  // fine offset from the best lag, nbd / (mag + nbd) in Q0.13, at most 1/2
+  wire [ACC_W:0] ev_fshift = {ev_frem_q[ACC_W-1:0], 1'b0};
+  wire ev_fge = (ev_fden_q != {(ACC_W + 1) {1'b0}}) && (ev_fshift >= ev_fden_q);
   wire [Q_W-1:0]     ev_q = ev_zero_q ? {Q_W{1'b0}}
                           : (ev_sat_q || ev_quo_q[DIV_STEPS-1]) ? RHO_ONE : ev_quo_q[Q_W-1:0];
 
@@ -259,6 +274,11 @@ module bol_gi_metric (
   wire [Q_W-1:0] rho_new = (nev == 8'd0) ? ev_q : rho_q[ev_h_q] + rho_step[Q_W-1:0];
 
   wire [HW-1:0] eh = ev_h_q;
+
+  // lag and fine offset of the peak in 1/128 sample
+  wire [6:0] ev_frac = ev_fquo_q[DIV_STEPS-1:DIV_STEPS-7];
+  wire signed [9:0] ev_fine = ev_up_q[eh] ? $signed({3'd0, ev_frac}) : -$signed({3'd0, ev_frac});
+  wire signed [9:0] ev_off = $signed({ev_lag_q[eh], 7'd0}) + ev_fine;
 
   // distance of the peak from the run's prediction, and the same less a P1
   wire [31:0] ev_dist = ev_sidx_q[eh] - pred_q[eh];
@@ -339,7 +359,12 @@ module bol_gi_metric (
       found_len    <= 13'd0;
       found_log2   <= 4'd0;
       found_sidx   <= 32'd0;
-      found_lag    <= 3'sd0;
+      found_off    <= 10'sd0;
+      pk_up_q      <= {NHYP{1'b0}};
+      ev_up_q      <= {NHYP{1'b0}};
+      ev_frem_q    <= {(ACC_W + 1) {1'b0}};
+      ev_fden_q    <= {(ACC_W + 1) {1'b0}};
+      ev_fquo_q    <= {DIV_STEPS{1'b0}};
       stat_peak    <= 16'd0;
       stat_hyp     <= 3'd0;
       stat_found   <= 1'b0;
@@ -352,10 +377,12 @@ module bol_gi_metric (
         pk_e_q[hi]      <= {ACC_W{1'b0}};
         pk_sidx_q[hi]   <= 32'd0;
         pk_lag_q[hi]    <= 3'sd0;
+        pk_nbd_q[hi]    <= {ACC_W{1'b0}};
         ev_mag_q[hi]    <= {ACC_W{1'b0}};
         ev_e_q[hi]      <= {ACC_W{1'b0}};
         ev_sidx_q[hi]   <= 32'd0;
         ev_lag_q[hi]    <= 3'sd0;
+        ev_nbd_q[hi]    <= {ACC_W{1'b0}};
         pred_q[hi]      <= 32'd0;
         hits_q[hi]      <= {RUN_W{1'b0}};
         miss_q[hi]      <= 2'd0;
@@ -406,6 +433,8 @@ module bol_gi_metric (
             ev_e_q[h6]    <= better6 ? met_e : pk_e_q[h6];
             ev_sidx_q[h6] <= better6 ? met_sidx : pk_sidx_q[h6];
             ev_lag_q[h6]  <= better6 ? met_lag : pk_lag_q[h6];
+            ev_nbd_q[h6]  <= better6 ? met_nbd : pk_nbd_q[h6];
+            ev_up_q[h6]   <= better6 ? met_up : pk_up_q[h6];
           end
         end else begin
           per_q[h6] <= per_q[h6] + 1'b1;
@@ -417,6 +446,8 @@ module bol_gi_metric (
             pk_e_q[h6]    <= met_e;
             pk_sidx_q[h6] <= met_sidx;
             pk_lag_q[h6]  <= met_lag;
+            pk_nbd_q[h6]  <= met_nbd;
+            pk_up_q[h6]   <= met_up;
           end
         end
       end
@@ -432,11 +463,16 @@ module bol_gi_metric (
             ev_quo_q <= {DIV_STEPS{1'b0}};
             ev_sat_q <= ({ev_mag_q[ev_pick], 1'b0} >= {1'b0, ev_e_q[ev_pick]});
             ev_zero_q <= (ev_e_q[ev_pick] == {ACC_W{1'b0}});
+            ev_frem_q <= {1'b0, ev_nbd_q[ev_pick]};
+            ev_fden_q <= {1'b0, ev_mag_q[ev_pick]} + {1'b0, ev_nbd_q[ev_pick]};
+            ev_fquo_q <= {DIV_STEPS{1'b0}};
           end
         end
         EV_DIV: begin
           ev_rem_q <= ev_ge ? ev_shift - ev_den : ev_shift;
           ev_quo_q <= {ev_quo_q[DIV_STEPS-2:0], ev_ge};
+          ev_frem_q <= ev_fge ? ev_fshift - ev_fden_q : ev_fshift;
+          ev_fquo_q <= {ev_fquo_q[DIV_STEPS-2:0], ev_fge};
           ev_cnt_q <= ev_cnt_q + 1'b1;
           ev_delta_q <= ev_delta;
           ev_carry_q <= ev_carry;
@@ -488,7 +524,7 @@ module bol_gi_metric (
             found_len   <= hyp_gi[eh];
             found_log2  <= hyp_log2[eh];
             found_sidx  <= ev_sidx_q[eh] + {19'd0, hyp_gi[eh]} - {19'd0, len_q[eh]} + 32'd1;
-            found_lag   <= ev_lag_q[eh];
+            found_off   <= ev_off;
             stat_peak   <= {4'd0, ev_q_q};
             stat_hyp    <= eh;
             stat_found  <= 1'b1;
@@ -498,6 +534,7 @@ module bol_gi_metric (
     end
   end
 
-  assign unused_bits = &{1'b0, ctl_vec, ev_rem_q[ACC_W], rho_step[Q_W+1:Q_W]};
+  assign unused_bits = &{1'b0, ctl_vec, ev_rem_q[ACC_W], rho_step[Q_W+1:Q_W], ev_frem_q[ACC_W],
+                         ev_fquo_q[DIV_STEPS-8:0]};
 
 endmodule

@@ -44,13 +44,18 @@ module bol_gi_metric_corr #(
     output wire        [     ACC_W-1:0] met_mag,
     output wire        [     ACC_W-1:0] met_e,
     output wire signed [       ACC_W:0] met_m,
-    output wire signed [           2:0] met_lag
+    output wire signed [           2:0] met_lag,
+    output wire        [     ACC_W-1:0] met_nbd,
+    output wire                         met_up
 );
 
   localparam M_W = ACC_W + 1;
   localparam FILL_W = 17;
   localparam NLAG = 5;
   localparam LINE = NLAG - 1;
+  // The lag arrays hold eight slots, so that every 3-bit slot index is in
+  // range. The three beyond the fifth lag are never written.
+  localparam NSLOT = 8;
   localparam NPASS = 3;
 
   // ==========================================================================
@@ -77,18 +82,10 @@ module bol_gi_metric_corr #(
   // Sliding-sum state
   // ==========================================================================
   // one correlation sum per lag, one energy sum per hypothesis
-  reg signed [ACC_W-1:0] acc_re_q[0:NHYP*NLAG-1];
+  reg signed [ACC_W-1:0] acc_re_q[0:NHYP*NSLOT-1];
 
-  // entry of a lag, five to a hypothesis
-  function automatic [HW+2:0] entry;
-    input [HW-1:0] hyp;
-    input [2:0] slot;
-    begin
-      entry = {1'b0, hyp, 2'b00} + {3'b000, hyp} + {{HW{1'b0}}, slot};
-    end
-  endfunction
 
-  reg signed [ACC_W-1:0] acc_im_q[0:NHYP*NLAG-1];
+  reg signed [ACC_W-1:0] acc_im_q[0:NHYP*NSLOT-1];
   reg [ACC_W-1:0] acc_e_q[0:NHYP-1];
   reg [12:0] fill_q[0:NHYP-1];
   reg [2:0] warm_q[0:NHYP-1];
@@ -204,8 +201,8 @@ module bol_gi_metric_corr #(
   reg signed  [  11:0] c0_xq_q;
   reg signed  [  11:0] c0_bi_q;
   reg signed  [  11:0] c0_bq_q;
-  reg         [  23:0] c0_a_q                                [     0:NLAG-1];
-  reg         [  23:0] c0_c_q                                [     0:NLAG-1];
+  reg         [  23:0] c0_a_q                                [    0:NSLOT-1];
+  reg         [  23:0] c0_c_q                                [    0:NSLOT-1];
 
   wire        [   1:0] ret_k = tag_p2_q[1:0];
   wire        [HW-1:0] ret_h = tag_p2_q[HW+1:2];
@@ -431,8 +428,8 @@ module bol_gi_metric_corr #(
   // entries of the two lags of this pass
   wire [2:0] c1_slot0 = {c1_pass_q, 1'b0};
   wire [2:0] c1_slot1 = ({c1_pass_q, 1'b1} > NLAG - 1) ? c1_slot0 : {c1_pass_q, 1'b1};
-  wire [HW+2:0] c1_ent0 = entry(c1_h_q, c1_slot0);
-  wire [HW+2:0] c1_ent1 = entry(c1_h_q, c1_slot1);
+  wire [HW+2:0] c1_ent0 = {c1_h_q, c1_slot0};
+  wire [HW+2:0] c1_ent1 = {c1_h_q, c1_slot1};
   wire c1_first = (c1_pass_q == 2'd0);
 
   // The entries are read one stage ahead of their update. Returns that
@@ -525,8 +522,8 @@ module bol_gi_metric_corr #(
 
   wire [2:0] slot0_3 = {c2_pass_q, 1'b0};
   wire [2:0] slot1_3 = ({c2_pass_q, 1'b1} > NLAG - 1) ? slot0_3 : {c2_pass_q, 1'b1};
-  wire [HW+2:0] ent0_3 = entry(h3, slot0_3);
-  wire [HW+2:0] ent1_3 = entry(h3, slot1_3);
+  wire [HW+2:0] ent0_3 = {h3, slot0_3};
+  wire [HW+2:0] ent1_3 = {h3, slot1_3};
 
   reg c3_valid_q;
   reg c3_full_q;
@@ -552,7 +549,7 @@ module bol_gi_metric_corr #(
         fill_q[hi]  <= 13'd0;
         warm_q[hi]  <= 3'd0;
       end
-      for (hi = 0; hi < NHYP * NLAG; hi = hi + 1) begin
+      for (hi = 0; hi < NHYP * NSLOT; hi = hi + 1) begin
         acc_re_q[hi] <= {ACC_W{1'b0}};
         acc_im_q[hi] <= {ACC_W{1'b0}};
       end
@@ -724,8 +721,10 @@ module bol_gi_metric_corr #(
   reg  [   1:0] c6a_pass_q;
   reg  [   1:0] c6a_span_q;
   reg           c6a_ok_q;
+  reg           c6a_ok1_q;
   reg  [   2:0] c6a_slot_q;
   reg [ACC_W-1:0] c6a_mag_q, c6a_e_q, c6a_w_q;
+  reg [ACC_W-1:0] c6a_mag0_q, c6a_mag1_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) c6a_valid_q <= 1'b0;
@@ -739,6 +738,9 @@ module bol_gi_metric_corr #(
     c6a_pass_q <= c5_pass_q;
     c6a_span_q <= c5_span_q;
     c6a_ok_q   <= ({c5_pass_q, 1'b0} <= {c5_span_q, 1'b0});
+    c6a_ok1_q  <= c5_ok1_q;
+    c6a_mag0_q <= c5_mag0_q;
+    c6a_mag1_q <= c5_mag1_q;
     c6a_slot_q <= {c5_pass_q, take1_6a};
     c6a_mag_q  <= take1_6a ? c5_mag1_q : c5_mag0_q;
     c6a_e_q    <= c5_e_q;
@@ -755,6 +757,8 @@ module bol_gi_metric_corr #(
   reg [   1:0] c6b_span_q;
   reg [   2:0] c6b_slot_q;
   reg [ACC_W-1:0] c6b_mag_q, c6b_e_q, c6b_w_q;
+  // every lag's magnitude, zero for a lag outside the span
+  reg [ACC_W-1:0] c6b_lag_mag_q[0:NSLOT-1];
 
   wire first6b = (c6a_pass_q == 2'd0);
   wire take6b = first6b || (c6a_ok_q && (c6a_mag_q > c6b_mag_q));
@@ -777,6 +781,11 @@ module bol_gi_metric_corr #(
       c6b_mag_q  <= c6a_mag_q;
       c6b_slot_q <= c6a_slot_q;
     end
+    if (c6a_valid_q) begin
+      c6b_lag_mag_q[{c6a_pass_q, 1'b0}] <= c6a_ok_q ? c6a_mag0_q : {ACC_W{1'b0}};
+      if (c6a_pass_q != NPASS - 1)
+        c6b_lag_mag_q[{c6a_pass_q, 1'b1}] <= c6a_ok1_q ? c6a_mag1_q : {ACC_W{1'b0}};
+    end
   end
 
   // ==========================================================================
@@ -789,6 +798,7 @@ module bol_gi_metric_corr #(
   reg [ACC_W-1:0] c6_mag_q, c6_e_q;
   reg signed [M_W-1:0] c6_m_q;
   reg signed [2:0] c6_lag_q;
+  reg [ACC_W-1:0] c6_down_q, c6_upper_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) c6_valid_q <= 1'b0;
@@ -796,6 +806,10 @@ module bol_gi_metric_corr #(
   end
 
   wire signed [3:0] lag6 = $signed({1'b0, c6b_slot_q}) - $signed({2'b0, c6b_span_q});
+  wire has_dn6 = (c6b_slot_q != 3'd0);
+  wire has_up6 = (c6b_slot_q != NLAG - 1);
+  wire [2:0] slot_dn6 = has_dn6 ? c6b_slot_q - 3'd1 : 3'd0;
+  wire [2:0] slot_up6 = has_up6 ? c6b_slot_q + 3'd1 : 3'd0;
 
   always @(posedge clk) begin
     c6_full_q <= c6b_full_q;
@@ -805,6 +819,41 @@ module bol_gi_metric_corr #(
     c6_e_q    <= c6b_e_q;
     c6_m_q    <= $signed({1'b0, c6b_mag_q}) - $signed({1'b0, c6b_w_q});
     c6_lag_q  <= lag6[2:0];
+    c6_down_q <= has_dn6 ? c6b_lag_mag_q[slot_dn6] : {ACC_W{1'b0}};
+    c6_upper_q <= has_up6 ? c6b_lag_mag_q[slot_up6] : {ACC_W{1'b0}};
+  end
+
+  // ==========================================================================
+  // C6N larger neighbour
+  // ==========================================================================
+  // The larger neighbour less the smaller one gives the fine offset of the
+  // copy from the best lag, so a neighbour outside the span counts zero.
+  reg          c6n_valid_q;
+  reg          c6n_full_q;
+  reg [HW-1:0] c6n_h_q;
+  reg [  31:0] c6n_sidx_q;
+  reg [ACC_W-1:0] c6n_mag_q, c6n_e_q, c6n_nbd_q;
+  reg signed [M_W-1:0] c6n_m_q;
+  reg signed [2:0] c6n_lag_q;
+  reg c6n_up_q;
+
+  wire up6n = (c6_upper_q > c6_down_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) c6n_valid_q <= 1'b0;
+    else c6n_valid_q <= c6_valid_q && !ctl_restart && !en_rise;
+  end
+
+  always @(posedge clk) begin
+    c6n_full_q <= c6_full_q;
+    c6n_h_q    <= c6_h_q;
+    c6n_sidx_q <= c6_sidx_q;
+    c6n_mag_q  <= c6_mag_q;
+    c6n_e_q    <= c6_e_q;
+    c6n_m_q    <= c6_m_q;
+    c6n_lag_q  <= c6_lag_q;
+    c6n_up_q   <= up6n;
+    c6n_nbd_q  <= up6n ? c6_upper_q - c6_down_q : c6_down_q - c6_upper_q;
   end
 
   // ==========================================================================
@@ -813,14 +862,16 @@ module bol_gi_metric_corr #(
   assign sum_valid = c2_valid_q && first3;
   assign sum_h     = c2_h_q;
 
-  assign met_valid = c6_valid_q;
-  assign met_full  = c6_full_q;
-  assign met_h     = c6_h_q;
-  assign met_sidx  = c6_sidx_q;
-  assign met_mag   = c6_mag_q;
-  assign met_e     = c6_e_q;
-  assign met_m     = c6_m_q;
-  assign met_lag   = c6_lag_q;
+  assign met_valid = c6n_valid_q;
+  assign met_full  = c6n_full_q;
+  assign met_h     = c6n_h_q;
+  assign met_sidx  = c6n_sidx_q;
+  assign met_mag   = c6n_mag_q;
+  assign met_e     = c6n_e_q;
+  assign met_m     = c6n_m_q;
+  assign met_lag   = c6n_lag_q;
+  assign met_nbd   = c6n_nbd_q;
+  assign met_up    = c6n_up_q;
 
   // the low product bits are the rounded-off part of the weight
   wire unused_bits = &{1'b0, rho_e5[12:0], lag6[3]};

@@ -15,7 +15,7 @@ module bol_rsmp (
     input  wire signed [  47:0] trk_frq,
     input  wire signed [  47:0] trk_tim,
     input  wire                 gi_found_valid,
-    input  wire signed [   2:0] gi_found_lag,
+    input  wire signed [   9:0] gi_found_off,
     input  wire        [   3:0] gi_found_log2,
     input  wire                 tbl_req,
     input  wire                 tbl_we,
@@ -44,47 +44,59 @@ module bol_rsmp (
   // ==========================================================================
   // Starting value of the sampling loop
   // ==========================================================================
-  // A guard found at the lag N + d means a rate error of -d / N, so the step
-  // starts at CTL_NOMT (1 + d / N) until the next restart.
-  reg                     lag_load_q;
-  reg                     lag_shift_q;
-  reg  signed [FRQ_W+1:0] lag_step_q;
-  reg         [      3:0] lag_log2_q;
+  // A guard found at the offset o (in 1/128 sample) from the lag N means a
+  // rate error of -o / (128 N), so the step starts at
+  // CTL_NOMT (1 + o / (128 N)) until the next restart. The product is formed
+  // by shift and add once per acquisition.
+  localparam OFF_W = 10;
+  localparam PROD_W = FRQ_W + OFF_W;
+
+  reg                     start_busy_q;
+  reg                     start_neg_q;
+  reg  [       OFF_W-2:0] start_left_q;
+  reg  [      PROD_W-1:0] start_addend_q;
+  reg  [      PROD_W-1:0] start_acc_q;
+  reg  [             3:0] start_log2_q;
   reg  signed [FRQ_W-1:0] tim_start_q;
   reg         [FRQ_W-1:0] tim_base_q;
 
   wire        [FRQ_W-1:0] ctl_nomt = ctl_vec[CTL_NOMT_LSB+:FRQ_W];
-  wire signed [FRQ_W+1:0] nomt_ext = $signed({2'b00, ctl_nomt});
-  wire signed [FRQ_W+1:0] lag_start = lag_step_q >>> lag_log2_q;
+  wire        [OFF_W-1:0] off_mag = gi_found_off[OFF_W-1] ? -gi_found_off : gi_found_off;
+  wire signed [ PROD_W:0] start_prod = start_neg_q ? -$signed({1'b0, start_acc_q})
+                                                   : $signed({1'b0, start_acc_q});
+  wire signed [ PROD_W:0] start_value = start_prod >>> ({1'b0, start_log2_q} + 5'd7);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lag_load_q  <= 1'b0;
-      lag_shift_q <= 1'b0;
-      lag_step_q  <= {(FRQ_W + 2) {1'b0}};
-      lag_log2_q  <= 4'd0;
-      tim_start_q <= {FRQ_W{1'b0}};
-      tim_base_q  <= {FRQ_W{1'b0}};
+      start_busy_q   <= 1'b0;
+      start_neg_q    <= 1'b0;
+      start_left_q   <= {(OFF_W - 1) {1'b0}};
+      start_addend_q <= {PROD_W{1'b0}};
+      start_acc_q    <= {PROD_W{1'b0}};
+      start_log2_q   <= 4'd0;
+      tim_start_q    <= {FRQ_W{1'b0}};
+      tim_base_q     <= {FRQ_W{1'b0}};
     end else begin
       tim_base_q <= ctl_nomt + tim_start_q;
       if (ctl_restart) begin
-        lag_load_q  <= 1'b0;
-        lag_shift_q <= 1'b0;
-        tim_start_q <= {FRQ_W{1'b0}};
-      end else begin
-        lag_load_q  <= gi_found_valid;
-        lag_shift_q <= lag_load_q;
-        if (gi_found_valid) begin
-          lag_log2_q <= gi_found_log2;
-          case (gi_found_lag)
-            3'sd1:   lag_step_q <= nomt_ext;
-            3'sd2:   lag_step_q <= nomt_ext <<< 1;
-            -3'sd1:  lag_step_q <= -nomt_ext;
-            -3'sd2:  lag_step_q <= -(nomt_ext <<< 1);
-            default: lag_step_q <= {(FRQ_W + 2) {1'b0}};
-          endcase
+        start_busy_q <= 1'b0;
+        tim_start_q  <= {FRQ_W{1'b0}};
+      end else if (gi_found_valid) begin
+        start_busy_q   <= 1'b1;
+        start_neg_q    <= gi_found_off[OFF_W-1];
+        start_left_q   <= off_mag[OFF_W-2:0];
+        start_addend_q <= {{OFF_W{1'b0}}, ctl_nomt};
+        start_acc_q    <= {PROD_W{1'b0}};
+        start_log2_q   <= gi_found_log2;
+      end else if (start_busy_q) begin
+        if (start_left_q == {(OFF_W - 1) {1'b0}}) begin
+          start_busy_q <= 1'b0;
+          tim_start_q  <= start_value[FRQ_W-1:0];
+        end else begin
+          if (start_left_q[0]) start_acc_q <= start_acc_q + start_addend_q;
+          start_addend_q <= {start_addend_q[PROD_W-2:0], 1'b0};
+          start_left_q   <= {1'b0, start_left_q[OFF_W-2:1]};
         end
-        if (lag_shift_q) tim_start_q <= lag_start[FRQ_W-1:0];
       end
     end
   end
@@ -195,7 +207,8 @@ module bol_rsmp (
   // ==========================================================================
   assign rsmp_stat = {tim_step_q[FRQ_W-1:16], freq_word_q[FRQ_W-1:16]};
 
-  // the start is a small fraction of the step, so its top bits are sign copies
-  wire unused_start = &{1'b0, lag_start[FRQ_W+1:FRQ_W]};
+  // The start is a small fraction of the step, so its top bits are sign
+  // copies, and the offset stays within 2.5 samples, below 2^9 / 128.
+  wire unused_start = &{1'b0, start_value[PROD_W:FRQ_W], off_mag[OFF_W-1]};
 
 endmodule

@@ -261,7 +261,7 @@ module bol_demod #(
       wire        [   SIDX_W-1:0] gi_found_sidx;
       /* verilator lint_on UNUSEDSIGNAL */
       wire        [          3:0] gi_found_log2;
-      wire signed [          2:0] gi_found_lag;
+      wire signed [          9:0] gi_found_off;
       wire                        gi_ev_p1_miss;
       wire                        gi_ev_fef;
       wire                        gi_fef_ok;
@@ -361,7 +361,7 @@ module bol_demod #(
           .trk_frq       (trk_frq),
           .trk_tim       (trk_tim),
           .gi_found_valid(gi_found_valid),
-          .gi_found_lag  (gi_found_lag),
+          .gi_found_off  (gi_found_off),
           .gi_found_log2 (gi_found_log2),
           .tbl_req       (tbl_req[ch]),
           .tbl_we        (tbl_we),
@@ -488,7 +488,7 @@ module bol_demod #(
           .gi_found_len  (gi_found_len),
           .gi_found_log2 (gi_found_log2),
           .gi_found_sidx (gi_found_sidx),
-          .gi_found_lag  (gi_found_lag),
+          .gi_found_off  (gi_found_off),
           .gi_frame_start(gi_frame_start[ch]),
           .gi_part_start (gi_part_start),
           .gi_part_frm   (gi_part_frm),

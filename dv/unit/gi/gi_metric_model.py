@@ -15,7 +15,9 @@ The metric of hypothesis h at sample m is
 with the magnitude approximated and rho taken from the average normalized
 peak of earlier symbols. At 16K and 32K P is formed at the lags N + d for d
 within the span of the size, E at the lag N, and the lag of the largest
-magnitude is taken at every sample.
+magnitude is taken at every sample. The larger neighbour of that lag less
+the smaller one, over the best magnitude plus that difference, is the fine
+offset of the copy from the lag.
 """
 import numpy as np
 
@@ -148,17 +150,23 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=()):
                     hyp.fill += 1
             full_after = hyp.fill == hyp.length
             # first largest magnitude over the lags, shortest lag first
-            mag, lag = -1, 0
-            for j in range(2 * span + 1):
-                m = magnitude(hyp.acc_re[j], hyp.acc_im[j])
-                if m > mag:
-                    mag, lag = m, j - span
+            mags = [magnitude(hyp.acc_re[j], hyp.acc_im[j]) for j in range(2 * span + 1)]
+            mags += [0] * (5 - len(mags))
+            best = 0
+            for j in range(1, 2 * span + 1):
+                if mags[j] > mags[best]:
+                    best = j
+            mag, lag = mags[best], best - span
+            down = mags[best - 1] if best > 0 else 0
+            upper = mags[best + 1] if best < 4 else 0
+            up = upper > down
+            nbd = abs(upper - down)
             energy = hyp.acc_e
             metric = mag - ((hyp.rho * energy) >> 13)
             better = full_after and (not hyp.seen or metric > hyp.pk[0])
             if hyp.per == hyp.ng - 1:
                 if hyp.per_ok and full_after:
-                    peak = (metric, mag, energy, sidx, lag) if better else hyp.pk
+                    peak = (metric, mag, energy, sidx, lag, nbd, up) if better else hyp.pk
                     pending.append((h, peak))
                 hyp.per = 0
                 hyp.seen = False
@@ -169,10 +177,13 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=()):
                     hyp.per_ok = False
                 if better:
                     hyp.seen = True
-                    hyp.pk = (metric, mag, energy, sidx, lag)
+                    hyp.pk = (metric, mag, energy, sidx, lag, nbd, up)
         for h, peak in sorted(pending):
             hyp = active[h]
-            _, mag, energy, pk_sidx, pk_lag = peak
+            _, mag, energy, pk_sidx, pk_lag, pk_nbd, pk_up = peak
+            den = mag + pk_nbd
+            frac = ((pk_nbd << 13) // den if den else 0) >> 6
+            pk_off = pk_lag * 128 + (frac if pk_up else -frac)
             q = quality(mag, energy)
             nev = hyp.nev
             msb = nev.bit_length() - 1 if nev else 0
@@ -234,7 +245,7 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=()):
                 hyp.pend = False
             if not shrink and hit and hyp.hits == RUN and not pend_next and found is None:
                 found = (hyp.gi, hyp.log2n, (pk_sidx + hyp.gi - length_before + 1) & MASK32, h,
-                         q, pk_lag)
+                         q, pk_off)
     return evals, found
 
 

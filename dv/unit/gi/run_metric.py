@@ -108,10 +108,19 @@ CASES = {
                                     (15, 256)],
                               expect=(4096, 15), s2=0b1010, seed=12, periods=20, p1=(2, 4810),
                               frame=6, gap=23, ppm=-60.0, lag=2),
+    "t2_frames_32k_p50": dict(dvbt=0, true=(15, 4096), snr=30.0, echo=None, thr=1638, avg=3,
+                              hyps=[(15, 4864), (15, 4096), (15, 2432), (15, 2048), (15, 1024),
+                                    (15, 256)],
+                              expect=(4096, 15), s2=0b1010, seed=13, periods=20, p1=(2, 4810),
+                              frame=6, gap=23, ppm=50.0, lag=-2),
     "t2_confirm": dict(dvbt=0, true=(10, 256), snr=12.0, echo=None, thr=2458, avg=2,
                        hyps=[(11, 512), (11, 256), (10, 256), (10, 128), (10, 64), (11, 64)],
                        expect=(256, 10), s2=0b0110, seed=4),
 }
+
+
+# fine offset of the guard found against the true copy position, samples
+FINE_TOL = 0.2
 
 
 def resample(x, ppm, taps=32):
@@ -299,10 +308,18 @@ def main():
         if model_found is None or model_found[:2] != case["expect"]:
             print(f"ERROR model did not find the transmitted guard {case['expect']}: {model_found}")
             errors += 1
-    if "lag" in case and (rtl_found is None or rtl_found[5] != case["lag"]):
-        print(f"ERROR lag of the guard found {rtl_found and rtl_found[5]}, expected {case['lag']} "
-              f"for {case['ppm']:+.0f} ppm")
-        errors += 1
+    if "lag" in case:
+        # the copy lies -N e samples from the lag N
+        true_off = -(1 << case["true"][0]) * case["ppm"] * 1e-6
+        off = None if rtl_found is None else rtl_found[5] / 128.0
+        lag = None if rtl_found is None else int(np.round(off))
+        if off is not None:
+            print(f"FIGURE gi metric {args.case} offset {off:+.3f} samples, sent {true_off:+.3f}, "
+                  f"error {off - true_off:+.3f} samples ({(off - true_off) / (1 << case['true'][0]) * 1e6:+.2f} ppm)")
+        if lag != case["lag"] or abs(off - true_off) > FINE_TOL:
+            print(f"ERROR offset of the guard found {off}, expected lag {case['lag']} and "
+                  f"{true_off:+.3f} within {FINE_TOL} samples for {case['ppm']:+.0f} ppm")
+            errors += 1
 
     # quality against a floating-point metric at the same peaks
     worst = 0.0
@@ -316,7 +333,8 @@ def main():
           f"(magnitude approximation bound 0.03)")
     if rtl_found:
         print(f"FIGURE gi metric {args.case} found guard {rtl_found[0]} log2 {rtl_found[1]} "
-              f"hypothesis {rtl_found[3]} quality {rtl_found[4] / 4096:.3f} lag {rtl_found[5]:+d}")
+              f"hypothesis {rtl_found[3]} quality {rtl_found[4] / 4096:.3f} "
+              f"offset {rtl_found[5] / 128.0:+.3f}")
     if errors:
         print(f"TEST FAILED with {errors} errors")
         return 1

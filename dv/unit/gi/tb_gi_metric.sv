@@ -40,7 +40,7 @@ module tb_gi_metric;
   wire [    12:0] gi_found_len;
   wire [     3:0] gi_found_log2;
   wire [    31:0] gi_found_sidx;
-  wire signed [2:0] gi_found_lag;
+  wire signed [9:0] gi_found_off;
   wire [    63:0] gi_stat;
   integer n_samples, en_at, det_at = -1, index = 0;
   integer gap_len = 47;
@@ -99,7 +99,7 @@ module tb_gi_metric;
       .gi_found_len  (gi_found_len),
       .gi_found_log2 (gi_found_log2),
       .gi_found_sidx (gi_found_sidx),
-      .gi_found_lag  (gi_found_lag),
+      .gi_found_off  (gi_found_off),
       .gi_frame_start(gi_frame_start),
       .gi_ev_p1_miss (gi_ev_p1_miss),
       .gi_ev_fef     (gi_ev_fef),
@@ -148,7 +148,7 @@ module tb_gi_metric;
     end
     if (rst_n && gi_found_valid) begin
       $display("FOUND %0d %0d %0d %0d %0d %0d", gi_found_len, gi_found_log2, gi_found_sidx,
-               gi_stat[18:16], gi_stat[11:0], gi_found_lag);
+               gi_stat[18:16], gi_stat[11:0], gi_found_off);
     end
   end
 

@@ -30,7 +30,7 @@ module tb_gi_ring;
   wire [    12:0] gi_found_len;
   wire [     3:0] gi_found_log2;
   wire [    31:0] gi_found_sidx;
-  wire signed [2:0] gi_found_lag;
+  wire signed [9:0] gi_found_off;
   wire [    63:0] gi_stat;
 
   // sample value as a function of its index
@@ -89,7 +89,7 @@ module tb_gi_ring;
       .gi_found_len  (gi_found_len),
       .gi_found_log2 (gi_found_log2),
       .gi_found_sidx (gi_found_sidx),
-      .gi_found_lag  (gi_found_lag),
+      .gi_found_off  (gi_found_off),
       .gi_frame_start(gi_frame_start),
       .gi_ev_p1_miss (gi_ev_p1_miss),
       .gi_ev_fef     (gi_ev_fef),

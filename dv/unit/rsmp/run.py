@@ -264,8 +264,8 @@ def test_restart(args):
 
 
 def test_start(args):
-    """Starting value of the sampling loop from a guard lag, cleared by a
-    restart."""
+    """Starting value of the sampling loop from the offset of the guard found
+    in 1/128 sample, cleared by a restart."""
     rng = np.random.default_rng(11)
     sig = band_noise(rng, 4000, 0.25 * 32768, 3.8)
     sig = np.round(sig.real) + 1j * np.round(sig.imag)
@@ -273,21 +273,21 @@ def test_start(args):
     write_pairs(stim, sig)
     nomt = int(round(FS_MHZ / OUT_MHZ * ACC_ONE))
     ok = True
-    for lag, log2n in ((-2, 15), (1, 15), (-1, 14), (2, 14)):
-        name = f"start_{log2n}_{lag + 2}"
+    for off, log2n in ((-256, 15), (-211, 15), (165, 15), (-126, 14), (320, 14), (0, 14)):
+        name = f"start_{log2n}_{off + 320}"
         out_path = os.path.join(BUILD, name + "_out.txt")
         output = sim(name, [f"+STIM={stim}", f"+OUT={out_path}", f"+NOMT={nomt:012x}",
-                            "+LAG_AT=1000", f"+LAG={lag}", f"+LAG_LOG2={log2n}",
+                            "+OFF_AT=1000", f"+OFF={off}", f"+OFF_LOG2={log2n}",
                             "+RESTART_AT=3000"])
         steps = {}
         for line in output.splitlines():
             fields = line.split()
             if len(fields) == 3 and fields[0] == "STEP":
                 steps[fields[1]] = int(fields[2])
-        expected = nomt + ((nomt * lag) >> log2n)
+        expected = nomt + ((nomt * off) >> (log2n + 7))
         ppm = (expected / nomt - 1) * 1e6
-        got = steps.get("LAG")
-        print(f"FIGURE rsmp start lag {lag:+d} at 2^{log2n}: step {got}, expected {expected} "
+        got = steps.get("OFF")
+        print(f"FIGURE rsmp start offset {off / 128:+.3f} at 2^{log2n}: step {got}, expected {expected} "
               f"({ppm:+.2f} ppm), after restart {steps.get('RESTART')} (nominal {nomt})")
         ok &= got == expected and steps.get("RESTART") == nomt
     return ok

@@ -25,9 +25,9 @@ module tb_rsmp;
   integer      trk_at;
   integer      tim_at;
   integer      restart_at;
-  integer      lag_at;
-  integer      lag_value;
-  integer      lag_log2;
+  integer      off_at;
+  integer      off_value;
+  integer      off_log2;
   integer      trk_frq_new;
   integer      trk_tim_new;
   integer      n_in;
@@ -44,9 +44,9 @@ module tb_rsmp;
     if (!$value$plusargs("TRK_AT=%d", trk_at)) trk_at = -1;
     if (!$value$plusargs("TIM_AT=%d", tim_at)) tim_at = -1;
     if (!$value$plusargs("RESTART_AT=%d", restart_at)) restart_at = -1;
-    if (!$value$plusargs("LAG_AT=%d", lag_at)) lag_at = -1;
-    if (!$value$plusargs("LAG=%d", lag_value)) lag_value = 0;
-    if (!$value$plusargs("LAG_LOG2=%d", lag_log2)) lag_log2 = 15;
+    if (!$value$plusargs("OFF_AT=%d", off_at)) off_at = -1;
+    if (!$value$plusargs("OFF=%d", off_value)) off_value = 0;
+    if (!$value$plusargs("OFF_LOG2=%d", off_log2)) off_log2 = 15;
     if (!$value$plusargs("TRK_FRQ=%d", trk_frq_new)) trk_frq_new = 0;
     if (!$value$plusargs("TRK_TIM=%d", trk_tim_new)) trk_tim_new = 0;
   end
@@ -104,8 +104,8 @@ module tb_rsmp;
       .trk_frq       (trk_frq),
       .trk_tim       (trk_tim),
       .gi_found_valid(gi_found_valid),
-      .gi_found_lag  (lag_value[2:0]),
-      .gi_found_log2 (lag_log2[3:0]),
+      .gi_found_off  (off_value[9:0]),
+      .gi_found_log2 (off_log2[3:0]),
       .tbl_req       (tbl_req),
       .tbl_we        (tbl_we),
       .tbl_id        (tbl_id),
@@ -222,12 +222,12 @@ module tb_rsmp;
           repeat (8) @(posedge clk);
           $display("STEP RESTART %0d", dut.tim_step_q);
         end
-        if (index == lag_at) begin
+        if (index == off_at) begin
           gi_found_valid <= 1'b1;
           @(posedge clk);
           gi_found_valid <= 1'b0;
-          repeat (8) @(posedge clk);
-          $display("STEP LAG %0d", dut.tim_step_q);
+          repeat (16) @(posedge clk);
+          $display("STEP OFF %0d", dut.tim_step_q);
         end
         @(posedge clk);
         in_valid <= 1'b1;
