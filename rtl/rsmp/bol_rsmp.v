@@ -47,29 +47,27 @@ module bol_rsmp (
   // A guard found at the offset o (in 1/128 sample) from the lag N means a
   // rate error of -o / (128 N), so the step starts at
   // CTL_NOMT (1 + o / (128 N)) until the next restart. The product is formed
-  // by shift and add once per acquisition.
+  // by shift and add once per acquisition, with the sign taken into the
+  // addend so that the last step is only the shift.
   localparam OFF_W = 10;
-  localparam PROD_W = FRQ_W + OFF_W;
+  localparam PROD_W = FRQ_W + OFF_W + 1;
 
   reg                     start_busy_q;
-  reg                     start_neg_q;
   reg  [       OFF_W-2:0] start_left_q;
-  reg  [      PROD_W-1:0] start_addend_q;
-  reg  [      PROD_W-1:0] start_acc_q;
+  reg  signed [PROD_W-1:0] start_addend_q;
+  reg  signed [PROD_W-1:0] start_acc_q;
   reg  [             3:0] start_log2_q;
   reg  signed [FRQ_W-1:0] tim_start_q;
   reg         [FRQ_W-1:0] tim_base_q;
 
   wire        [FRQ_W-1:0] ctl_nomt = ctl_vec[CTL_NOMT_LSB+:FRQ_W];
   wire        [OFF_W-1:0] off_mag = gi_found_off[OFF_W-1] ? -gi_found_off : gi_found_off;
-  wire signed [ PROD_W:0] start_prod = start_neg_q ? -$signed({1'b0, start_acc_q})
-                                                   : $signed({1'b0, start_acc_q});
-  wire signed [ PROD_W:0] start_value = start_prod >>> ({1'b0, start_log2_q} + 5'd7);
+  wire signed [PROD_W-1:0] nomt_ext = $signed({{(OFF_W + 1) {1'b0}}, ctl_nomt});
+  wire signed [PROD_W-1:0] start_value = start_acc_q >>> ({1'b0, start_log2_q} + 5'd7);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_busy_q   <= 1'b0;
-      start_neg_q    <= 1'b0;
       start_left_q   <= {(OFF_W - 1) {1'b0}};
       start_addend_q <= {PROD_W{1'b0}};
       start_acc_q    <= {PROD_W{1'b0}};
@@ -83,9 +81,8 @@ module bol_rsmp (
         tim_start_q  <= {FRQ_W{1'b0}};
       end else if (gi_found_valid) begin
         start_busy_q   <= 1'b1;
-        start_neg_q    <= gi_found_off[OFF_W-1];
         start_left_q   <= off_mag[OFF_W-2:0];
-        start_addend_q <= {{OFF_W{1'b0}}, ctl_nomt};
+        start_addend_q <= gi_found_off[OFF_W-1] ? -nomt_ext : nomt_ext;
         start_acc_q    <= {PROD_W{1'b0}};
         start_log2_q   <= gi_found_log2;
       end else if (start_busy_q) begin
@@ -209,6 +206,6 @@ module bol_rsmp (
 
   // The start is a small fraction of the step, so its top bits are sign
   // copies, and the offset stays within 2.5 samples, below 2^9 / 128.
-  wire unused_start = &{1'b0, start_value[PROD_W:FRQ_W], off_mag[OFF_W-1]};
+  wire unused_start = &{1'b0, start_value[PROD_W-1:FRQ_W], off_mag[OFF_W-1]};
 
 endmodule
