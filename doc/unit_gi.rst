@@ -86,9 +86,10 @@ a hypothesis whose guard is below 64 samples. The lag of the largest
 magnitude is the lag of the sample, the shortest lag winning a tie, and it
 travels with the peak, together with the larger of the magnitudes at the
 two neighbouring lags less the smaller one and the side of the larger. A
-neighbour outside the span counts as zero. Section 3.4 gives the reason for the lags. ``E`` is
-formed at the lag ``N`` only, because the energy of a few samples more or
-less changes it by far less than the magnitude approximation.
+neighbour outside the span counts as zero. Section 3.4 gives the reason
+for the lags. ``E`` is formed at the lag ``N`` only, because the energy of
+a few samples more or less changes it by far less than the magnitude
+approximation.
 
 ``L`` is the filter length, initially ``N_G``. The sums are kept as sliding
 sums. Each sample adds the new terms from the incoming sample and
@@ -284,6 +285,8 @@ sliding sums              40 bits     exact           none (1)     exact        
 weight ``rho E / 2``      40 bits     floor           none         not measured                         not measured
 quality ``q``             Q0.12       floor           4,095        0.0133 (AWGN 15 dB), 0.0111 (3 dB)   ``gi_metric_dvbt_awgn``, ``gi_metric_dvbt_2k_low_snr``
 average ``rho``           Q0.12       floor shift     none         not measured                         not measured
+fine offset ``f``         Q0.7        floor           none         within 0.14 samples of the copy at   ``gi_metric_t2_frames_*``
+                                                                   60 ppm (section 3.4)
 ========================  ==========  ==============  ===========  ===================================  ==========================
 
 (1) 8,192 terms of at most 2^24 fit in 37 bits.
@@ -883,11 +886,21 @@ Case                      Signal and hypotheses                           Result
 ``t2_echo_248_2k_seed8``  as ``t2_echo_inside_2k``, seed 8                fails, no guard found in 24
                                                                           periods
 ``t2_frames_16k``         16K, 1/4, 30 dB, a burst before every six       16K 1/4 found across two
-                          symbols from the third, each detected 4,810     confirmed carries, q 0.884
-                          samples after its start, the seven guards of
+                          symbols from the third, each detected 4,810     confirmed carries, q 0.884,
+                          samples after its start, the seven guards of    offset +0.039
                           16K, 24 periods
-``t2_frames_32k``         32K, 1/8, as ``t2_frames_16k``, six guards of   32K 1/8 found, q 0.853
-                          32K, 20 periods
+``t2_frames_32k``         32K, 1/8, as ``t2_frames_16k``, six guards of   32K 1/8 found, q 0.853,
+                          32K, 20 periods                                 offset +0.008
+``t2_frames_16k_p60``     as ``t2_frames_16k``, sampled 60 ppm slow       16K 1/4 found, q 0.880,
+                                                                          offset -0.844 (sent -0.983)
+``t2_frames_16k_m60``     as ``t2_frames_16k``, sampled 60 ppm fast       16K 1/4 found, q 0.881,
+                                                                          offset +0.852 (sent +0.983)
+``t2_frames_32k_p60``     as ``t2_frames_32k``, sampled 60 ppm slow       32K 1/8 found, q 0.854,
+                                                                          offset -1.836 (sent -1.966)
+``t2_frames_32k_m60``     as ``t2_frames_32k``, sampled 60 ppm fast       32K 1/8 found, q 0.849,
+                                                                          offset +1.828 (sent +1.966)
+``t2_frames_32k_p50``     as ``t2_frames_32k``, seed 13, sampled 50 ppm   32K 1/8 found, q 0.733,
+                          slow                                            offset -1.602 (sent -1.638)
 ========================  ==============================================  ============================
 
 The five ``t2_echo_248_2k_seed*`` cases are the seeds among 1 to 8 for which
@@ -905,6 +918,15 @@ gap between samples to fit the longer stimulus, and carry P1 bursts at the
 frame length of ``t2_mer_noiseless_32k``. Before the carry precedence of
 section 3.1 both found no guard, in the design and in the model. They run in
 the full suite only.
+
+The ``_p60``, ``_m60`` and ``_p50`` cases sample the same signal at ``k (1 +
+e)`` through a windowed sinc of 64 taps, a receiver clock slow by ``e`` for
+a positive figure, and move the P1 starts with it. Each must find the guard
+of its 0 ppm case, give the lag nearest to ``-N e`` and an offset within 0.2
+samples of it, and match the model at every evaluation. The offsets and
+``q`` are those of the last run of each case. The quality error against
+float is taken at the lag of each peak. Without the lags section 3.4
+gives no guard at 60 ppm at 16K and 32K, which was not run.
 
 The burst of ``t2_p1_carry`` and ``t2_p1_undetected`` stands in for P1 and
 is random QPSK. The detection is moved off every period end by a few samples,

@@ -120,6 +120,7 @@ Farrow ``mu``              16 bits     truncation  none        included in chain
 Farrow Horner terms        24 bits     truncation  none        included in chain figure      rsmp_chain
 Output                     12 bits     nearest     yes         62.0 dB SNR, whole chain      rsmp_chain
 B-spline images            float       none        none        67.4 dB at step 2.625         rsmp_design
+Starting step ``t_0``      48 bits     floor       none        exact to section 2.4          rsmp_start
 =========================  ==========  ==========  ==========  ============================  ================
 
 The chain figure is dominated by the 12-bit output at -12 dBFS. The
