@@ -649,8 +649,7 @@ module bol_gi_metric_corr #(
     else c4_valid_q <= c3a_valid_q && !ctl_restart && !en_rise;
   end
 
-  // the weight is formed in the first pass, with rho read at the same point
-  // of the sample as before the lags were added
+  // the weight is formed in the first pass, so rho is read once a sample
   always @(posedge clk) begin
     c4_full_q <= c3a_full_q;
     c4_h_q    <= c3a_h_q;
