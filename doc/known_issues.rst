@@ -149,14 +149,24 @@ test's last run.
        fractional step (design review, section 12, R2), and the run on its
        RTL had not ended when the release was made.
    * - ``sync_50ppm_plus_32k``
-     - No guard confirmed: with 50 ppm the guard copy lies 1.64 samples from
-       r[n+N] at 32K, correlation about 0.21 against the 0.4 threshold (the
-       guard decision takes at most 24.8 ppm at 32K and 49.6 ppm at 16K).
-       Bol_ctl stays in GI to the watchdog, no lock. The float receiver finds
-       no guard either.
+     - No lock. The guard metric now
+       correlates at lags ``N - 2`` to ``N + 2`` at 32K and finds the guard
+       at 50 and 60 ppm in its unit cases (guard-interval unit, sections 3.4
+       and 6). The one top-level run since, on the RTL that started the
+       sampling loop from the integer lag, ran to the testbench watchdog at
+       203.8 ms. The guard was found (``EV_GI_FOUND`` at 77.5 ms, 56.4 ms
+       after the first P1 at 21.1 ms) and the CP check passed at 85.8 ms,
+       but the P2 symbols on the L1 port reached -5.70 dB over 6 symbols,
+       no L1 was ready, the channel never locked and lost the signal at
+       195.6 ms. The float receiver reached 23.55 dB on the same P2 symbols.
+       The cause was not looked into. The P2 symbols windowed before the
+       fractional step, which has no symbol pair in a 32K acquisition
+       (design review, section 12, R2), are one candidate. Lock, MER and the
+       three-frame target are not met.
    * - ``sync_50ppm_minus_32k``
-     - Not run. By the guard decision's sampling-offset limit (24.8 ppm at 32K)
-       no guard is found with 50 ppm, as in sync_50ppm_plus_32k.
+     - Not run. The guard search covers 85 ppm at 32K by computation and
+       found the guard at -60 ppm in its unit case, as for
+       ``sync_50ppm_plus_32k``.
    * - ``csi_causal_dy4_1k``
      - Mean CSI of the P2 symbols +0.65 dB from the receiver's per-cell SNR
        against 0.5 dB. The data symbols, which take the causal filter, meet it
@@ -273,10 +283,12 @@ names the test that measured it.
        frames after the first P1 (``sync_50ppm_plus_1k``). The negative
        offset gave 0.38 dB on an RTL before the continual-pilot lists and the
        coarse sampling pull-in and was not run again
-       (``sync_50ppm_minus_1k``). Missed at 16K and 32K by the guard decision,
-       which correlates at a lag of exactly ``N`` and accepts at most 49.6 ppm
-       at 16K and 24.8 ppm at 32K (guard-interval unit, section 3.4).
-       ``sync_50ppm_plus_32k`` finds no guard.
+       (``sync_50ppm_minus_1k``). Not measured at 16K and 32K. The guard
+       decision there now correlates at lags around ``N`` and finds the
+       guard at plus and minus 60 ppm in the unit cases
+       (``gi_metric_t2_frames_*_p60`` and ``*_m60``). The one top-level run
+       at 32K since found the guard 56.4 ms after the first P1 but never
+       locked, with its P2 symbols at -5.70 dB (``sync_50ppm_plus_32k``).
    * - Transform SQNR of at least 55 dB
      - Met at every size (``fft_sqnr_*``, 60.6 dB lowest).
    * - No symbol buffer overrun with all channels at full rate
@@ -420,11 +432,25 @@ Front end and acquisition:
   the three symbols waiting at 32K lock and at most 445,456 for four slots
   (architecture, section 6.3). A drain condition that never comes would hold
   the channel in RESTART, which only the control unit's bound checker flags.
-* With a 50 ppm sampling offset the guard copy lies ``N e`` samples from
-  ``r[n + N]``, 1.64 samples at 32K, and the guard correlation falls to about
-  0.21 against the 0.4 threshold, so no guard is confirmed
-  (``sync_50ppm_plus_32k``). ``sync_50ppm_minus_32k`` and 50 ppm at 16K
-  (0.39) fail the same way by the same reasoning and were not run.
+* The guard decision at 16K and 32K still waits for a run of twelve hits,
+  13 symbol periods, which at 32K takes more than the first three frames
+  after the first P1 for the frame lengths of the tests. Deciding the T2
+  guard within the P1's own frame is not built. A decision on the first P2
+  symbol alone was considered and not taken, because a hypothesis one guard
+  longer than the signal's keeps 84 % of the correlation at 32K (19/128
+  against 1/8), and a 0 dB echo inside the guard lowers the true one by
+  about as much.
+* The correlation at lags around ``N`` at 16K and 32K takes the largest of
+  three or five magnitudes, so the metric of a hypothesis with no
+  correlation sits a little higher than with one lag. No unit case measures
+  the guard decision with lags below 30 dB SNR or with an echo, and no case
+  counts false decisions.
+* The offset handed to the sampling loop comes from the magnitudes at the
+  best lag and its neighbours. Without noise it is within 0.14 samples up to
+  60 ppm (4.2 ppm at 32K, 8.7 ppm at 16K), worst where the copy lies next
+  to the outermost lag and its outer neighbour is missing. The top-level
+  run of this change (``sync_50ppm_plus_32k``) was made on the commit that
+  started the loop from the integer lag only.
 * A P1 decided while the ADC clips, before the long AGC block that shows the
   clipping has ended, is not caught by the burst-mode rule. The P1 timing
   check then restarts the channel at the next decoded P1, T2 or FEF, if the
