@@ -14,6 +14,9 @@ module bol_rsmp (
     input  wire        [  47:0] ctl_frq_off,
     input  wire signed [  47:0] trk_frq,
     input  wire signed [  47:0] trk_tim,
+    input  wire                 gi_found_valid,
+    input  wire signed [   9:0] gi_found_off,
+    input  wire        [   3:0] gi_found_log2,
     input  wire                 tbl_req,
     input  wire                 tbl_we,
     input  wire        [   3:0] tbl_id,
@@ -39,6 +42,63 @@ module bol_rsmp (
   localparam PH_OUT_W = 24;
 
   // ==========================================================================
+  // Starting value of the sampling loop
+  // ==========================================================================
+  // A guard found at the offset o (in 1/128 sample) from the lag N means a
+  // rate error of -o / (128 N), so the step starts at
+  // CTL_NOMT (1 + o / (128 N)) until the next restart. The product is formed
+  // by shift and add once per acquisition, with the sign taken into the
+  // addend so that the last step is only the shift.
+  localparam OFF_W = 10;
+  localparam PROD_W = FRQ_W + OFF_W + 1;
+
+  reg                     start_busy_q;
+  reg  [       OFF_W-2:0] start_left_q;
+  reg  signed [PROD_W-1:0] start_addend_q;
+  reg  signed [PROD_W-1:0] start_acc_q;
+  reg  [             3:0] start_log2_q;
+  reg  signed [FRQ_W-1:0] tim_start_q;
+  reg         [FRQ_W-1:0] tim_base_q;
+
+  wire        [FRQ_W-1:0] ctl_nomt = ctl_vec[CTL_NOMT_LSB+:FRQ_W];
+  wire        [OFF_W-1:0] off_mag = gi_found_off[OFF_W-1] ? -gi_found_off : gi_found_off;
+  wire signed [PROD_W-1:0] nomt_ext = $signed({{(OFF_W + 1) {1'b0}}, ctl_nomt});
+  wire signed [PROD_W-1:0] start_value = start_acc_q >>> ({1'b0, start_log2_q} + 5'd7);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_busy_q   <= 1'b0;
+      start_left_q   <= {(OFF_W - 1) {1'b0}};
+      start_addend_q <= {PROD_W{1'b0}};
+      start_acc_q    <= {PROD_W{1'b0}};
+      start_log2_q   <= 4'd0;
+      tim_start_q    <= {FRQ_W{1'b0}};
+      tim_base_q     <= {FRQ_W{1'b0}};
+    end else begin
+      tim_base_q <= ctl_nomt + tim_start_q;
+      if (ctl_restart) begin
+        start_busy_q <= 1'b0;
+        tim_start_q  <= {FRQ_W{1'b0}};
+      end else if (gi_found_valid) begin
+        start_busy_q   <= 1'b1;
+        start_left_q   <= off_mag[OFF_W-2:0];
+        start_addend_q <= gi_found_off[OFF_W-1] ? -nomt_ext : nomt_ext;
+        start_acc_q    <= {PROD_W{1'b0}};
+        start_log2_q   <= gi_found_log2;
+      end else if (start_busy_q) begin
+        if (start_left_q == {(OFF_W - 1) {1'b0}}) begin
+          start_busy_q <= 1'b0;
+          tim_start_q  <= start_value[FRQ_W-1:0];
+        end else begin
+          if (start_left_q[0]) start_acc_q <= start_acc_q + start_addend_q;
+          start_addend_q <= {start_addend_q[PROD_W-2:0], 1'b0};
+          start_left_q   <= {1'b0, start_left_q[OFF_W-2:1]};
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Frequency word and timing step
   // ==========================================================================
   // Both are registered sums, so a change of a loop correction alters the
@@ -47,7 +107,6 @@ module bol_rsmp (
   reg [FRQ_W-1:0] tim_step_q;
 
   wire [FRQ_W-1:0] ctl_nomf = ctl_vec[CTL_NOMF_LSB+:FRQ_W];
-  wire [FRQ_W-1:0] ctl_nomt = ctl_vec[CTL_NOMT_LSB+:FRQ_W];
   wire signed [FRQ_W-1:0] trk_frq_ext = trk_frq;
   wire signed [FRQ_W-1:0] trk_tim_ext = trk_tim;
 
@@ -57,7 +116,7 @@ module bol_rsmp (
       tim_step_q  <= {FRQ_W{1'b0}};
     end else begin
       freq_word_q <= ctl_nomf + ctl_frq_off + trk_frq_ext;
-      tim_step_q  <= ctl_nomt + trk_tim_ext;
+      tim_step_q  <= tim_base_q + trk_tim_ext;
     end
   end
 
@@ -144,5 +203,9 @@ module bol_rsmp (
   // Status word
   // ==========================================================================
   assign rsmp_stat = {tim_step_q[FRQ_W-1:16], freq_word_q[FRQ_W-1:16]};
+
+  // The start is a small fraction of the step, so its top bits are sign
+  // copies, and the offset stays within 2.5 samples, below 2^9 / 128.
+  wire unused_start = &{1'b0, start_value[PROD_W-1:FRQ_W], off_mag[OFF_W-1]};
 
 endmodule

@@ -263,15 +263,46 @@ def test_restart(args):
     return ok
 
 
+def test_start(args):
+    """Starting value of the sampling loop from the offset of the guard found
+    in 1/128 sample, cleared by a restart."""
+    rng = np.random.default_rng(11)
+    sig = band_noise(rng, 4000, 0.25 * 32768, 3.8)
+    sig = np.round(sig.real) + 1j * np.round(sig.imag)
+    stim = os.path.join(BUILD, "start_in.txt")
+    write_pairs(stim, sig)
+    nomt = int(round(FS_MHZ / OUT_MHZ * ACC_ONE))
+    ok = True
+    for off, log2n in ((-256, 15), (-211, 15), (165, 15), (-126, 14), (320, 14), (0, 14)):
+        name = f"start_{log2n}_{off + 320}"
+        out_path = os.path.join(BUILD, name + "_out.txt")
+        output = sim(name, [f"+STIM={stim}", f"+OUT={out_path}", f"+NOMT={nomt:012x}",
+                            "+OFF_AT=1000", f"+OFF={off}", f"+OFF_LOG2={log2n}",
+                            "+RESTART_AT=3000"])
+        steps = {}
+        for line in output.splitlines():
+            fields = line.split()
+            if len(fields) == 3 and fields[0] == "STEP":
+                steps[fields[1]] = int(fields[2])
+        expected = nomt + ((nomt * off) >> (log2n + 7))
+        ppm = (expected / nomt - 1) * 1e6
+        got = steps.get("OFF")
+        print(f"FIGURE rsmp start offset {off / 128:+.3f} at 2^{log2n}: step {got}, expected {expected} "
+              f"({ppm:+.2f} ppm), after restart {steps.get('RESTART')} (nominal {nomt})")
+        ok &= got == expected and steps.get("RESTART") == nomt
+    return ok
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("test", choices=["chain", "backpressure", "design", "derot", "restart"])
+    parser.add_argument("test", choices=["chain", "backpressure", "design", "derot", "restart",
+                                         "start"])
     parser.add_argument("--verilator", action="store_true")
     parser.add_argument("--samples", type=int, default=12000)
     args = parser.parse_args()
     os.makedirs(BUILD, exist_ok=True)
     tests = {"chain": test_chain, "backpressure": test_backpressure, "design": test_design,
-             "derot": test_derot, "restart": test_restart}
+             "derot": test_derot, "restart": test_restart, "start": test_start}
     ok = tests[args.test](args)
     print("TEST PASSED" if ok else "TEST FAILED")
     sys.exit(0 if ok else 1)

@@ -25,6 +25,9 @@ module tb_rsmp;
   integer      trk_at;
   integer      tim_at;
   integer      restart_at;
+  integer      off_at;
+  integer      off_value;
+  integer      off_log2;
   integer      trk_frq_new;
   integer      trk_tim_new;
   integer      n_in;
@@ -41,6 +44,9 @@ module tb_rsmp;
     if (!$value$plusargs("TRK_AT=%d", trk_at)) trk_at = -1;
     if (!$value$plusargs("TIM_AT=%d", tim_at)) tim_at = -1;
     if (!$value$plusargs("RESTART_AT=%d", restart_at)) restart_at = -1;
+    if (!$value$plusargs("OFF_AT=%d", off_at)) off_at = -1;
+    if (!$value$plusargs("OFF=%d", off_value)) off_value = 0;
+    if (!$value$plusargs("OFF_LOG2=%d", off_log2)) off_log2 = 15;
     if (!$value$plusargs("TRK_FRQ=%d", trk_frq_new)) trk_frq_new = 0;
     if (!$value$plusargs("TRK_TIM=%d", trk_tim_new)) trk_tim_new = 0;
   end
@@ -64,6 +70,7 @@ module tb_rsmp;
   reg               ctl_restart = 1'b0;
   reg signed [47:0] trk_frq = 48'sd0;
   reg signed [47:0] trk_tim = 48'sd0;
+  reg               gi_found_valid = 1'b0;
   reg               tbl_req = 1'b0;
   reg               tbl_we = 1'b0;
   reg  [3:0]        tbl_id = 4'd0;
@@ -89,30 +96,33 @@ module tb_rsmp;
   end
 
   bol_rsmp dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .ctl_vec    (ctl_vec),
-      .ctl_restart(ctl_restart),
-      .ctl_frq_off(frq_off),
-      .trk_frq    (trk_frq),
-      .trk_tim    (trk_tim),
-      .tbl_req    (tbl_req),
-      .tbl_we     (tbl_we),
-      .tbl_id     (tbl_id),
-      .tbl_addr   (tbl_addr),
-      .tbl_wdata  (tbl_wdata),
-      .tbl_ack    (tbl_ack),
-      .tbl_rdata  (tbl_rdata),
-      .in_valid   (in_valid),
-      .in_ready   (in_ready),
-      .in_i       (in_i),
-      .in_q       (in_q),
-      .rsmp_valid (out_valid),
-      .rsmp_ready (out_ready),
-      .rsmp_i     (out_i),
-      .rsmp_q     (out_q),
-      .rsmp_sidx  (out_sidx),
-      .rsmp_stat  (stat)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctl_vec       (ctl_vec),
+      .ctl_restart   (ctl_restart),
+      .ctl_frq_off   (frq_off),
+      .trk_frq       (trk_frq),
+      .trk_tim       (trk_tim),
+      .gi_found_valid(gi_found_valid),
+      .gi_found_off  (off_value[9:0]),
+      .gi_found_log2 (off_log2[3:0]),
+      .tbl_req       (tbl_req),
+      .tbl_we        (tbl_we),
+      .tbl_id        (tbl_id),
+      .tbl_addr      (tbl_addr),
+      .tbl_wdata     (tbl_wdata),
+      .tbl_ack       (tbl_ack),
+      .tbl_rdata     (tbl_rdata),
+      .in_valid      (in_valid),
+      .in_ready      (in_ready),
+      .in_i          (in_i),
+      .in_q          (in_q),
+      .rsmp_valid    (out_valid),
+      .rsmp_ready    (out_ready),
+      .rsmp_i        (out_i),
+      .rsmp_q        (out_q),
+      .rsmp_sidx     (out_sidx),
+      .rsmp_stat     (stat)
   );
 
   // ==========================================================================
@@ -209,6 +219,15 @@ module tb_rsmp;
           ctl_restart <= 1'b1;
           @(posedge clk);
           ctl_restart <= 1'b0;
+          repeat (8) @(posedge clk);
+          $display("STEP RESTART %0d", dut.tim_step_q);
+        end
+        if (index == off_at) begin
+          gi_found_valid <= 1'b1;
+          @(posedge clk);
+          gi_found_valid <= 1'b0;
+          repeat (16) @(posedge clk);
+          $display("STEP OFF %0d", dut.tim_step_q);
         end
         @(posedge clk);
         in_valid <= 1'b1;
