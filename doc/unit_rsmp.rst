@@ -22,6 +22,9 @@ Port                Dir     Width   Description
 ``ctl_frq_off``     in      48      frequency offset from acquisition
 ``trk_frq``         in      48      signed loop correction, carrier
 ``trk_tim``         in      48      signed loop correction, timing
+``gi_found_valid``  in      1       guard found, loads the starting value
+``gi_found_off``    in      10      signed guard offset ``o``, 1/128 sample
+``gi_found_log2``   in      4       ``log2(N)`` of the guard found
 ``tbl_*``           in/out          table bus, ``TBL_CHFILT`` only
 ``in_*``            in      16      24 MS/s stream, valid/ready
 ``rsmp_*``          out     12      elementary-rate stream, valid/ready
@@ -77,11 +80,27 @@ The interpolator is a cubic B-spline in Farrow form,
 ``c3 = 3 (x[0] - x[1]) + x[2] - x[-1]``. The timing accumulator is unsigned
 Q4.44 in input samples and holds the position of the next output from
 ``x[0]``. For every input, if its integer part is zero an output is made with
-``mu`` the upper 16 fraction bits and the step ``CTL_NOMT + trk_tim`` is added,
+``mu`` the upper 16 fraction bits and the step of section 2.4 is added,
 and one is subtracted in every case. The step must be at least 1.0, and it is
 2.0 or more at every elementary rate. The output is ``y`` divided by 16 with
 rounding and saturation to 12 bits, so the output is the 16-bit input with
 four LSBs rounded off.
+
+2.4 Starting value of the sampling loop
+---------------------------------------
+
+The step is ``CTL_NOMT + t_0 + trk_tim``. The start ``t_0`` is zero after
+reset and restart. When the guard-interval metric finds the guard with its
+copy ``o`` samples from the lag ``N`` (bol_gi Guard Interval, Ring and
+Windows, section 3.4), the received rate is off by ``-o / N``, and ``t_0``
+is loaded with ``CTL_NOMT o / N``. ``gi_found_off`` gives ``o`` in 1/128
+sample, at most 320 in magnitude. The product of ``CTL_NOMT`` and ``|o|``
+is formed by shift and add, one bit a cycle, negated for a negative offset
+and shifted right arithmetically by ``log2(N) + 7``, so ``t_0`` is loaded
+at most eleven cycles after ``gi_found_valid``. The sampling loop of bol_trk
+then measures and removes only the residual. ``CTL_NOMT + t_0`` is registered before ``trk_tim`` is added, so a
+change of ``CTL_NOMT`` or of the start reaches the step one cycle later than
+a loop correction. ``o`` is zero below 16K.
 
 3 Fixed-Point Table
 ===================
@@ -101,6 +120,7 @@ Farrow ``mu``              16 bits     truncation  none        included in chain
 Farrow Horner terms        24 bits     truncation  none        included in chain figure      rsmp_chain
 Output                     12 bits     nearest     yes         62.0 dB SNR, whole chain      rsmp_chain
 B-spline images            float       none        none        67.4 dB at step 2.625         rsmp_design
+Starting step ``t_0``      48 bits     floor       none        exact to section 2.4          rsmp_start
 =========================  ==========  ==========  ==========  ============================  ================
 
 The chain figure is dominated by the 12-bit output at -12 dBFS. The
@@ -124,6 +144,11 @@ rsmp_derot           CW through the derotator, SNR, SFDR, frequency error
 rsmp_restart         ``ctl_restart`` in traffic, ``rsmp_sidx`` continues by one
 rsmp_design          channel filter stopband (65.8 dB, target 55) and B-spline
                      images of the loaded design, NumPy only
+rsmp_start           a guard found in traffic at offsets of -2, -1.648 and +1.289
+                     samples at 32K and -0.984, +2.5 and 0 at 16K: the step
+                     equals ``CTL_NOMT + (CTL_NOMT o >> (log2(N) + 7))`` exactly
+                     (-61.04 to +152.59 ppm), and a restart returns it to
+                     ``CTL_NOMT``
 ===================  ==============================================================
 
 The checker ``rsmp_chk`` asserts that the elementary-rate consumer never
