@@ -609,6 +609,7 @@ module bol_gi_metric_corr #(
   reg [   1:0] c3a_span_q;
   reg          c3a_ok1_q;
   reg [ACC_W-1:0] c3a_ax0_q, c3a_ay0_q, c3a_ax1_q, c3a_ay1_q, c3a_e_q;
+  reg signed [ACC_W-1:0] c3a_re0_q, c3a_im0_q, c3a_re1_q, c3a_im1_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) c3a_valid_q <= 1'b0;
@@ -623,6 +624,10 @@ module bol_gi_metric_corr #(
     c3a_span_q <= c3_span_q;
     c3a_ok1_q  <= c3_ok1_q;
     c3a_ax0_q  <= c3_re0_q[ACC_W-1] ? -c3_re0_q : c3_re0_q;
+    c3a_re0_q  <= c3_re0_q;
+    c3a_im0_q  <= c3_im0_q;
+    c3a_re1_q  <= c3_re1_q;
+    c3a_im1_q  <= c3_im1_q;
     c3a_ay0_q  <= c3_im0_q[ACC_W-1] ? -c3_im0_q : c3_im0_q;
     c3a_ax1_q  <= c3_re1_q[ACC_W-1] ? -c3_re1_q : c3_re1_q;
     c3a_ay1_q  <= c3_im1_q[ACC_W-1] ? -c3_im1_q : c3_im1_q;
@@ -642,6 +647,7 @@ module bol_gi_metric_corr #(
   reg  [    1:0] c4_span_q;
   reg            c4_ok1_q;
   reg [ACC_W-1:0] c4_hi0_q, c4_lo0_q, c4_hi1_q, c4_lo1_q, c4_e_q;
+  reg signed [ACC_W-1:0] c4_re0_q, c4_im0_q, c4_re1_q, c4_im1_q;
   reg [Q_W+19:0] c4_wlo_q;
   reg [Q_W+19:0] c4_whi_q;
 
@@ -659,6 +665,10 @@ module bol_gi_metric_corr #(
     c4_span_q <= c3a_span_q;
     c4_ok1_q  <= c3a_ok1_q;
     c4_hi0_q  <= (c3a_ax0_q > c3a_ay0_q) ? c3a_ax0_q : c3a_ay0_q;
+    c4_re0_q  <= c3a_re0_q;
+    c4_im0_q  <= c3a_im0_q;
+    c4_re1_q  <= c3a_re1_q;
+    c4_im1_q  <= c3a_im1_q;
     c4_lo0_q  <= (c3a_ax0_q > c3a_ay0_q) ? c3a_ay0_q : c3a_ax0_q;
     c4_hi1_q  <= (c3a_ax1_q > c3a_ay1_q) ? c3a_ax1_q : c3a_ay1_q;
     c4_lo1_q  <= (c3a_ax1_q > c3a_ay1_q) ? c3a_ay1_q : c3a_ax1_q;
@@ -689,6 +699,7 @@ module bol_gi_metric_corr #(
   reg  [          1:0] c5_span_q;
   reg                  c5_ok1_q;
   reg [ACC_W-1:0] c5_mag0_q, c5_mag1_q, c5_e_q, c5_w_q;
+  reg signed [ACC_W-1:0] c5_re0_q, c5_im0_q, c5_re1_q, c5_im1_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) c5_valid_q <= 1'b0;
@@ -703,6 +714,10 @@ module bol_gi_metric_corr #(
     c5_span_q <= c4_span_q;
     c5_ok1_q  <= c4_ok1_q;
     c5_mag0_q <= use_alt0_5 ? alt0_5 : c4_hi0_q;
+    c5_re0_q  <= c4_re0_q;
+    c5_im0_q  <= c4_im0_q;
+    c5_re1_q  <= c4_re1_q;
+    c5_im1_q  <= c4_im1_q;
     c5_mag1_q <= use_alt1_5 ? alt1_5 : c4_hi1_q;
     c5_e_q    <= c4_e_q;
     c5_w_q    <= {1'b0, rho_e5[Q_W+ACC_W-1:13]};
@@ -724,6 +739,7 @@ module bol_gi_metric_corr #(
   reg           c6a_ok1_q;
   reg  [   2:0] c6a_slot_q;
   reg [ACC_W-1:0] c6a_mag_q, c6a_e_q, c6a_w_q;
+  reg signed [ACC_W-1:0] c6a_re_q, c6a_im_q;
   reg [ACC_W-1:0] c6a_mag0_q, c6a_mag1_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -743,6 +759,8 @@ module bol_gi_metric_corr #(
     c6a_mag1_q <= c5_mag1_q;
     c6a_slot_q <= {c5_pass_q, take1_6a};
     c6a_mag_q  <= take1_6a ? c5_mag1_q : c5_mag0_q;
+    c6a_re_q   <= take1_6a ? c5_re1_q : c5_re0_q;
+    c6a_im_q   <= take1_6a ? c5_im1_q : c5_im0_q;
     c6a_e_q    <= c5_e_q;
     c6a_w_q    <= c5_w_q;
   end
@@ -757,6 +775,7 @@ module bol_gi_metric_corr #(
   reg [   1:0] c6b_span_q;
   reg [   2:0] c6b_slot_q;
   reg [ACC_W-1:0] c6b_mag_q, c6b_e_q, c6b_w_q;
+  reg signed [ACC_W-1:0] c6b_re_q, c6b_im_q;
   // every lag's magnitude, zero for a lag outside the span
   reg [ACC_W-1:0] c6b_lag_mag_q[0:NSLOT-1];
 
@@ -780,6 +799,8 @@ module bol_gi_metric_corr #(
     if (c6a_valid_q && take6b) begin
       c6b_mag_q  <= c6a_mag_q;
       c6b_slot_q <= c6a_slot_q;
+      c6b_re_q   <= c6a_re_q;
+      c6b_im_q   <= c6a_im_q;
     end
     if (c6a_valid_q) begin
       c6b_lag_mag_q[{c6a_pass_q, 1'b0}] <= c6a_ok_q ? c6a_mag0_q : {ACC_W{1'b0}};
@@ -873,12 +894,10 @@ module bol_gi_metric_corr #(
   assign met_nbd   = c6n_nbd_q;
   assign met_up    = c6n_up_q;
 
-  // The tracking unit takes the lag-N sums, which sit in slot S, so in the
-  // first pass at spans 0 and 1 and the second pass at span 2.
-  wire                    corr_valid = c3_valid_q && (c3_pass_q == {1'b0, c3_span_q[1]});
-  wire signed [ACC_W-1:0] corr_re    = (c3_span_q == 2'd1) ? c3_re1_q : c3_re0_q;
-  wire signed [ACC_W-1:0] corr_im    = (c3_span_q == 2'd1) ? c3_im1_q : c3_im0_q;
-  assign corr_vec = {corr_valid, c3_full_q, c3_h_q, c3_sidx_q, c3_e_q, corr_im, corr_re};
+  // The tracking unit takes each sample's sum at its best lag, because at
+  // 50 ppm the copy at 32K lies 1.6 samples off lag N and the lag-N sum
+  // keeps about a fifth of its correlation. The energy is the lag-N one.
+  assign corr_vec = {c6b_last_q, c6b_full_q, c6b_h_q, c6b_sidx_q, c6b_e_q, c6b_im_q, c6b_re_q};
 
   // the low product bits are the rounded-off part of the weight
   wire unused_bits = &{1'b0, rho_e5[12:0], lag6[3]};
