@@ -741,11 +741,17 @@ class.
    consecutive P2 symbols. At 16K and 32K a frame has one P2 symbol and the
    data symbols of the acquisition bank carry no pilot set, so no pair
    exists before lock. The step there takes the angle of the guard-interval
-   correlation at lag ``N`` that ``bol_gi`` forms during the guard search,
-   which measures the fraction directly within half a carrier, and it is made
-   as soon as the CP check has given the integer (bol_trk Tracking,
-   section 3.6). The guard search runs after the P1 offset has taken effect,
-   so the two measure the same residual.
+   correlation that ``bol_gi`` forms during the guard search, each sample's
+   sum at its best lag around ``N``, which measures the fraction directly
+   within half a carrier. It is made through ``trk_frq`` when the guard is
+   found, in step 4, before the first window. The CP check then decides the
+   integer only. The P2 symbol it checks first was written to the ring
+   before the step, so near half a carrier its best offset can be either
+   neighbour, and the angle picks the one on its own side (bol_trk Tracking,
+   section 3.6.1). Where that check fails its margin, the P2 symbol of the
+   next frame, derotated after the step, gives the integer one frame later.
+   The guard search runs after the P1 offset has taken effect, so the two
+   measure the same residual.
    After an integer correction the pair must come from windows whose
    samples were derotated after the correction. The first windows issued
    are P2 symbols that the ring has held since before the check, so a pair of
@@ -1234,10 +1240,12 @@ carrier and timing accumulators, added to the nominal values and to
 2^16, with the tag of that symbol. ``trk_win_off`` is the absolute window
 offset requested.
 
-``bol_trk`` reads two outputs of ``bol_gi``. ``gi_corr`` carries every
-sliding sum of the guard metric, one beat per sample and hypothesis with the
-hypothesis, its sample index, window energy and a full flag, while
-``ctl_gi_en`` is high.
+``bol_trk`` reads three outputs of ``bol_gi``. ``gi_corr`` carries, for
+every sample and hypothesis, the sliding sum of the guard metric at the lag
+whose magnitude is largest for that sample, with the hypothesis, its sample
+index, the window energy at lag ``N`` and a full flag, while ``ctl_gi_en`` is
+high. At 1K to 8K that lag is ``N``. The guard found (``gi_found_valid``
+with its size and length) starts the fractional step at 16K and 32K.
 ``gi_widx`` is the index of the next sample written to the ring. The fields
 of ``gi_corr`` are the ``GIC_*`` names of the shared RTL definitions.
 

@@ -1073,3 +1073,69 @@ section 2.
        without ``TLAST`` only when the next one carries the flag.
      - ``cell_t2`` (a restart after part of a symbol has left, failing
        without the fix), ``loss_return_hold_1k``
+
+13 Review of the Acquisition and Accuracy Changes
+=================================================
+
+One reviewer, given the requirements and the changed specification, worked
+cases through the fractional carrier step from the guard correlation at 16K
+and 32K, the pair alias choice at 1K to 8K, the causal noise-factor
+correction and the restart of the sampling loop's starting value. Its
+findings on the fractional step are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 7 31 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - R1
+     - At 32K and +50 ppm the guard copy lies 1.64 samples off lag ``N``.
+       ``gi_corr`` carried the lag-``N`` sum, whose normalized correlation is
+       0.22, and the beat gate on the larger of its real and imaginary parts
+       needs 1/2, so no beat was taken and no fractional step was made in
+       acquisition. At 16K and 50 ppm the correlation is 0.37. The gate
+       also needed 3.8 dB SNR at a fraction of 1/8 carrier even at 0 ppm.
+     - high
+     - ``gi_corr`` carries each sample's sum at its best lag of ``N - 2`` to
+       ``N + 2``, and the gate uses the magnitude approximation of the guard
+       metric (tracking specification, section 3.6.1, and architecture,
+       section 11.5).
+     - ``trk_gifrac_16k_*`` and ``trk_gifrac_32k_*`` at -60 to +60 ppm,
+       ``trk_gifrac_32k_5db``; the beats are modelled, the guard metric's
+       best-lag output is not checked in a unit test
+   * - R2
+     - At 8K, a guard of 1/128 and a residual of +0.30 the two pair
+       candidates +0.30 and -0.692 have fractions 0.0078 carriers apart,
+       so the angle's noise at 5 dB picked the side in about 16 % of cases,
+       and a wrong pick stepped one carrier wrong.
+     - high
+     - The second candidate is taken only where its fraction lies nearer the
+       angle by 1/64 carrier or more. The limit
+       ``|phi_c| >= N / (N + N_G) - 1/2`` that the review proposed was not
+       used, because near half a carrier the pair is biased by up to 0.09
+       carriers and that limit then stepped ``trk_pull_half_gi_1k`` one
+       carrier wrong (tracking specification, section 3.6).
+     - ``trk_pull_8k_g128`` (the second candidate 0.008 carriers nearer the
+       angle, kept off), ``trk_pull_half_gi_1k``
+   * - R3
+     - The guard-correlation fraction is known before windows start but was
+       applied only after the CP check on the frame's single P2 symbol at
+       16K and 32K. Near half a carrier that check failed its margin on
+       every frame, so the channel restarted after eight frames, and the
+       step after a later P2 left the centre-carrier average loaded with an
+       interference-corrupted value for about 20 frames.
+     - high
+     - The step is made through ``trk_frq`` when the guard is found. The CP
+       check decides the integer only, and for a P2 symbol windowed before
+       the step the angle picks between the two integers next to the
+       residual from 3/8 carrier. A check that fails its margin on that
+       first P2 symbol is followed by the next frame's, derotated after the
+       step. The first P2 symbol keeps the residual (architecture, section
+       7, and tracking specification, section 3.6.1).
+     - ``trk_gifrac_32k``, ``trk_gifrac_16k_p50`` (a failed check on the
+       first P2 symbol, correction within 0.0012 carriers); no top-level
+       run at 16K or 32K on this RTL

@@ -182,8 +182,12 @@ test's last run.
        195.6 ms. The float receiver reached 23.55 dB on the same P2 symbols.
        The cause was not looked into. The P2 symbols windowed before the
        fractional step, which has no symbol pair in a 32K acquisition
-       (design review, section 12, R2), are one candidate. Lock, MER and the
-       three-frame target are not met.
+       (design review, section 12, R2), are one candidate. On that RTL the
+       guard-correlation step took no beat at 50 ppm, because it read the
+       lag-``N`` sum (design review, section 13, R1). It now reads each
+       sample's best-lag sum and is made when the guard is found, and this
+       test was not run again. Lock, MER and the three-frame target are not
+       met.
    * - ``sync_50ppm_minus_32k``
      - Not run. The guard search covers 85 ppm at 32K by computation and
        found the guard at -60 ppm in its unit case, as for
@@ -464,15 +468,33 @@ Front end and acquisition:
   (``ctl_acq_bounds``). A residual that stays near half a carrier at every
   acquisition, for example from a bias of the P1 fraction, restarts it again
   each time. No top-level test places the residual there.
-  At 32K a sweep is one P2 symbol a frame, and in the stimulus of
-  ``trk_gifrac_32k`` at 20 dB a residual of +0.48 carriers failed the margin
-  in all five seeds tried (3 to 7), so such an acquisition restarts after
-  eight frames. The fraction that the guard correlation already gives before
-  the CP check is not used to settle the two candidates.
-* The lean of the CP check that moves the guard-correlation step by one
-  carrier is used from 3/8 carrier only. No unit test has a CP result on the
-  far side of a residual near half a carrier at 16K or 32K, because the
-  check fails its margin there, so that move is not exercised.
+  At 16K and 32K the fraction from the guard correlation is now removed
+  when the guard is found, so only the first P2 symbol, written to the ring
+  before the step, is checked near half a carrier. When it fails the margin
+  the next frame's P2 symbol, derotated after the step, gives the integer,
+  so the acquisition locks one frame later instead of restarting. In the
+  unit stimulus that first check failed at -0.42 carriers in
+  ``trk_gifrac_16k_p50`` and ``trk_gifrac_16k_p60`` and the correction was
+  still within 0.0013 carriers. The check does not use the angle to pass
+  its margin, and the frame lost is not measured at the top level.
+* For a CP result from a P2 symbol windowed before the guard-correlation
+  step, the angle moves the integer by one toward the lean from 3/8 carrier.
+  No unit test has a CP result on the far side of a residual near half a
+  carrier at 16K or 32K, so that move is not exercised.
+* At 16K and 32K the first P2 symbol of an acquisition, and the L1 cells it
+  carries, keep the whole P1 fraction error, because it was written to the
+  ring before the guard was found. Jobs windowed before the step are not
+  tagged, so ``bol_chest`` measures that symbol for the centre-carrier
+  correction as before. No top-level run at 16K or 32K has been made on the
+  RTL with the step at the guard found.
+* The guard metric's best-lag sums on ``gi_corr`` are checked only through
+  the modelled beats of the tracking unit tests. No guard-interval unit
+  test compares ``gi_corr`` with its model.
+* At a guard of 1/128 the second candidate of the pair step is never taken,
+  because the two fractions lie only 0.0078 carriers apart, below the 1/64
+  margin. A residual between the pair's limit of 0.496 carriers and half a
+  carrier is then stepped one carrier wrong. No test places a residual
+  there.
 * A CP pair that spans a P1 counts toward the CP collapse. At 16K and 32K
   that is one pair in five.
 * ``trk_cp_memory_full`` gives a drift error of 7,481 LSB against 129 with

@@ -35,7 +35,11 @@ Port                   Dir     Width   Meaning
 ``ctl_cp_en``          in      1       CP check runs and may correct
 ``ctl_trk_en``         in      1       loop integrators update, window requests
 ``ctl_trk_freeze``     in      1       loops, CP correction and window requests held
-``gi_corr``            in      157     guard correlation beat of ``bol_gi``, section 3.6.1
+``gi_corr``            in      157     guard correlation beat of ``bol_gi`` at the
+                                       sample's best lag, section 3.6.1
+``gi_found_valid``     in      1       pulse, ``bol_gi`` found the guard
+``gi_found_log2``      in      4       FFT size of the guard found, log2
+``gi_found_len``       in      13      length of the guard found, samples
 ``ring_widx``          in      32      next sample index written to the ring
 ``tbl_*``              in/out          snoops ``TBL_CFLAG`` and ``TBL_PN`` writes,
                                        never acks
@@ -299,9 +303,18 @@ correlation at their lag and pass no beat. Its angle ``a`` is the
 residual modulo one carrier, and an integer correction drops out modulo one
 carrier, so of the two candidates ``phi_c`` and ``phi_c -/+ N / (N + N_G)``
 (toward zero) the one whose fraction lies nearer ``a`` is taken. The
-candidates differ there by ``N_G / (N + N_G)`` carriers (0.11 at a guard of
-1/8), far above the error of ``a``. The second candidate is considered only
-when ``|phi_c|`` is a quarter carrier or more. The chosen value is then
+candidates differ there by ``N_G / (N + N_G)`` carriers, 0.11 at a guard of
+1/8 but only 0.0078 at 1/128, where the error of ``a`` at 5 dB (about 0.003
+carriers) would pick the side. The second candidate is therefore taken only
+when ``|phi_c|`` is a quarter carrier or more and the fraction of the second
+candidate lies nearer ``a`` by at least 1/64 carrier (2^10). At 1/128 the
+first candidate is then always kept, and at 1/32 and longer guards the
+margin is below half the spacing of the fractions. A limit on ``|phi_c|`` of
+``N / (N + N_G) - 1/2`` was not used, because near half a carrier the pair
+is biased by far more than the error of ``a``. In ``trk_pull_half_gi_1k``
+(1K, guard 1/8, +0.50 carriers) the pair gave -0.298 carriers for an alias
+at -0.389, which that limit (0.389) would have rejected and so stepped one
+carrier wrong. The chosen value is then
 replaced by the nearest value whose fraction equals ``a``, unless the two
 differ by 1/8 carrier or more. Near half a carrier the pair is far noisier
 than the guard correlation, because every carrier shares its power with its
@@ -323,65 +336,96 @@ pair took the wrong alias (+0.43 against -0.50 carriers).
 
 At 16K and 32K a T2 frame has one P2 symbol, and the acquisition windows
 after it carry no pilot set, so no pair exists before lock. The step there
-uses the guard-interval correlation ``sum r[n] conj(r[n - N])`` that
-``bol_gi`` forms for every guard hypothesis during the guard search. The
-guard and its copy lie ``N`` samples apart, so at a residual of ``f``
-carriers the sum turns by ``2 pi f`` and its angle gives ``f`` within half
-a carrier, whatever the channel. The guard search starts after the P1 offset
-has taken effect, as the CP check does.
+uses the guard-interval correlation ``sum r[n] conj(r[n - L])`` that
+``bol_gi`` forms for every guard hypothesis during the guard search, at the
+lags ``L`` from ``N - 2`` to ``N + 2`` at these sizes (bol_gi Guard Interval,
+section 3.4). ``gi_corr`` carries, for every sample and hypothesis, the sum
+at the lag whose magnitude is largest for that sample, with the window
+energy at lag ``N``. At a residual of ``f`` carriers the sum at lag
+``N + d`` turns by ``2 pi f (N + d) / N``, so its angle gives ``f`` within
+half a carrier, whatever the channel, with an error of ``f d / N`` carriers
+(0.00003 at 32K). At 50 ppm the copy lies 1.64 samples off lag ``N`` at 32K,
+where the lag-``N`` sum keeps a normalized correlation of 0.22 and never
+passes the gate below. The guard search starts after the P1 offset has taken
+effect, so it measures the same residual as the CP check.
 
 The unit accumulates the beats of ``gi_corr`` from a restart. A beat is
 taken when its window is full, its sample index lies at least ``N + N_G``
 samples of its own hypothesis (``CTL_GIHYP``) after the first beat, and the
-larger of
-the magnitudes of its real and imaginary parts reaches a quarter of the
-window energy (a normalized correlation of about 1/2), which only windows
-inside a guard reach. The skip removes sums whose delayed sample was
-derotated with the word of P1 search. Every hypothesis of the T2 size
-shares the lag ``N``, so all of them are summed. The sums are taken with a
-shift of 4 into 56-bit accumulators, which stop growing once either reaches
-a quarter of its range. The result is normalized below 2^30 for the CORDIC
-of section 3.4.
+magnitude of its sum reaches a quarter of the window energy (a normalized
+correlation of about 1/2), which only windows inside a guard reach. The
+magnitude is ``max(h, 7/8 h + 1/2 l)`` of the larger and smaller part, as in
+the guard metric, so the gate does not depend on the angle of the residual.
+The skip removes sums whose delayed sample was derotated with the word of P1
+search. Every hypothesis of the T2 size shares the lags, so all of them are
+summed. The sums are taken with a shift of 4 into 56-bit accumulators, which
+stop growing once either reaches a quarter of its range. The result is
+normalized below 2^30 for the CORDIC of section 3.4.
 
-When a CP result is ok under ``ctl_cp_en`` and a beat has been taken, the
-angle is formed with the CORDIC before any further symbol. At 1K to 8K it
-only serves the pair pull-in, which waits for it. When the symbol in the
-unit is 16K or 32K, the step is made at once. An integer result
-is added first as in section 3.2. The angle ``a`` (one carrier = 2^16) is
-moved by one carrier toward a known lean when ``|a|`` is 3/8 carrier or more
-and lies on the other side, and
+When ``gi_found_valid`` reports a guard of 16K or 32K and a beat has been
+taken, the angle ``a`` (one carrier = 2^16) is formed with the CORDIC and
+the step is made at once, before the first window:
 
 ::
 
-    I_f <- I_f + ((a_moved >>> 1) * (CTL_P1SP >> (log2 N - 10)) >>> 15)
+    I_f <- I_f + ((a >>> 1) * (CTL_P1SP >> (log2 N - 10)) >>> 15)
 
-The proportional term and the slope prediction are cleared, the pair
-pull-in is disarmed and the sampling pull-in of section 3.9 is armed. The
-lean is used from 3/8 carrier only, because below that the best candidate
-is the nearest integer, while the lean of one P2 symbol at 32K and 0.30
-carriers was seen on the wrong side (``trk_gifrac_32k`` with seed 5).
-Without a taken beat the pair pull-in is armed as at the other sizes.
+with ``N`` and ``N_G`` of the guard found. The proportional term and the
+slope prediction are cleared, the sampling pull-in of section 3.9 is armed,
+and ``ring_widx + 64`` at the step is kept as the step index. Pairs whose
+first window starts before that index are not live (section 3.6). The step
+is made once for every restart.
+
+The CP check then decides the integer only. Windows start from the last
+decoded P1, so the first P2 symbol that it checks was written to the ring
+before the step and still carries the whole residual ``k + a``. When the CP
+result comes from a symbol whose window starts before the step index and
+``|a|`` is 3/8 carrier or more on the other side of a known lean, the
+carrier power is shared by the two integers next to the residual and the
+best offset can be either. The integer applied is then moved by one toward
+the lean, so that the total correction is ``k + a`` with ``k`` on the side
+of ``a``. Below 3/8 carrier the best offset is the nearest integer, while the
+lean of one P2 symbol at 32K and 0.30 carriers was seen on the wrong side
+(``trk_gifrac_32k`` with seed 5). ``trk_cp_off`` reports the offset of the
+check itself. A result from a symbol windowed after the step is applied as
+it is.
+
+Near half a carrier the CP power of that first P2 symbol is shared almost
+equally by two offsets, and the check can fail its margin. The P2 symbol of
+the next frame is derotated after the step and is checked at a residual
+below 0.01 carriers, so such an acquisition locks one frame later. It is
+not restarted, because ``bol_ctl`` restarts only after eight failed sweeps in
+a row (bol_ctl Acquisition and Lock Control, section 4.1). The first P2
+symbol, and the L1 cells it carries, keep the residual in every case.
+
+Where no beat was taken by the time the guard is found, the step is made
+after the CP check as at the other sizes, from the pair, or from the guard
+correlation once a beat arrives before the CP result. At 1K to 8K the angle
+only serves the pair pull-in, which waits for it. It is formed when a CP
+result is ok under ``ctl_cp_en`` and a beat has been taken.
 
 The error of the measurement was computed with the floating-point form of
-this gate on AWGN, over 8 periods at 16K and 10 at 32K, fewer than the 11
-that a guard search of 12 runs leaves after the skip. It is listed below in carriers, rms
-over six draws. The unit test measures the fixed-point step against the
-applied residual.
+the gate at lag ``N`` on AWGN at 0 ppm, over 8 periods at 16K and 10 at 32K,
+fewer than the 11 that a guard search of 12 runs leaves after the skip. It
+is listed below in carriers, rms over six draws. The unit tests measure the
+fixed-point step against the applied residual, with beats at the best lag
+of five, each over four periods after the skip.
 
 ======  =========  ==========  ==========  ==================================
 Size    Guard      5 dB SNR    25 dB SNR   Measured by
 ======  =========  ==========  ==========  ==================================
 16K     1/128      0.0019      0.0011      computed
-16K     1/8        0.0010      0.0003      computed
+16K     1/8        0.0010      0.0003      computed, and at 20 dB within
+                                           0.0013 at -60 to +60 ppm
+                                           (``trk_gifrac_16k_*``)
 32K     1/128      0.0022      0.0011      computed
-32K     1/8        0.0006      0.0001      computed, and ``trk_gifrac_32k``
-                                           within 0.0006 at 20 dB
+32K     1/8        0.0006      0.0001      computed; within 0.0006 at 20 dB
+                                           (``trk_gifrac_32k``), 0.0016 at
+                                           -60 to +60 ppm
+                                           (``trk_gifrac_32k_[pm]*``) and
+                                           0.0009 at 5 dB and +50 ppm
+                                           (``trk_gifrac_32k_5db``)
 ======  =========  ==========  ==========  ==================================
-
-Near half a carrier the CP power is shared almost equally by two candidates,
-and the CP check can fail its margin on every sweep. ``bol_ctl`` restarts
-the channel after eight failed sweeps in a row (bol_ctl Acquisition and Lock
-Control, section 4.1), whether or not ``CTL_TOUT_LOCK`` is set.
 
 3.7 Collapse
 ------------
@@ -669,11 +713,22 @@ trk_pull_half_gi_1k    as ``trk_pull_ring_1k`` at +0.50 carriers with the guard
                        correlation given: a correction of one carrier, the
                        live pair taken, the alias and the value from the guard
                        correlation, within 0.02 carriers of +0.50
-trk_gifrac_32k         three acquisitions at 32K of one P2 symbol and one data
-                       symbol of an acquisition bank, with guard correlation
-                       beats at 20 dB whose samples before the first beat carry
-                       another quarter carrier: +0.30, +0.60 (integer one) and -0.42 carriers,
-                       each step within 0.01 carriers
+trk_gifrac_32k         three acquisitions at 32K of one P2 symbol taken from the
+                       ring and one data symbol of an acquisition bank, with
+                       guard correlation beats at 20 dB whose samples before
+                       the first beat carry another quarter carrier, and the
+                       guard found before the first symbol: +0.30, +0.60
+                       (integer one) and -0.42 carriers, each correction
+                       within 0.01 carriers
+trk_gifrac_16k_p50     the same at 16K and +50 ppm, the beats at the best of
+                       lags ``N - 2`` to ``N + 2`` (also ``_m50``, ``_p60`` and
+                       ``_m60`` at -50, +60 and -60 ppm)
+trk_gifrac_32k_p50     the same at 32K (also ``_m50``, ``_p60`` and ``_m60``)
+trk_gifrac_32k_5db     32K, +50 ppm, 5 dB, +0.125, -0.125 and +1.125 carriers
+trk_pull_8k_g128       +0.30 carriers at 8K, a guard of 1/128 and 5 dB with the
+                       guard correlation given; the first candidate is kept
+                       where the second lay 0.008 carriers nearer the angle,
+                       within 0.02 carriers of +0.30
 =====================  ============================================================
 
 The comparison with the model starts at the second symbol with products after
