@@ -362,8 +362,8 @@ summed. The sums are taken with a shift of 4 into 56-bit accumulators, which
 stop growing once either reaches a quarter of its range. The result is
 normalized below 2^30 for the CORDIC of section 3.4.
 
-When ``gi_found_valid`` reports a guard of 16K or 32K and a beat has been
-taken, the angle ``a`` (one carrier = 2^16) is formed with the CORDIC and
+When ``gi_found_valid`` reports a guard of 16K or 32K, a beat has been
+taken and ``ctl_trk_freeze`` is low, the angle ``a`` (one carrier = 2^16) is formed with the CORDIC and
 the step is made at once, before the first window:
 
 ::
@@ -398,7 +398,8 @@ not restarted, because ``bol_ctl`` restarts only after eight failed sweeps in
 a row (bol_ctl Acquisition and Lock Control, section 4.1). The first P2
 symbol, and the L1 cells it carries, keep the residual in every case.
 
-Where no beat was taken by the time the guard is found, the step is made
+Where no beat was taken by the time the guard is found, or the loops were
+frozen then, the step is made
 after the CP check as at the other sizes, from the pair, or from the guard
 correlation once a beat arrives before the CP result. At 1K to 8K the angle
 only serves the pair pull-in, which waits for it. It is formed when a CP

@@ -373,7 +373,7 @@ module bol_trk_loop (
 
   // The step made when the guard is found reads the size and guard of that
   // guard, because no symbol has been windowed yet.
-  wire gif_found_mode = gi_found && gif_valid && (gi_found_log2 >= GIF_LOG2_MIN) && !gif_done_q;
+  wire gif_found_mode = gi_found && gif_valid && (gi_found_log2 >= GIF_LOG2_MIN) && !gif_done_q && !freeze;
   wire [47:0] found_gi_num = 48'd1 << (5'd16 + {1'b0, found_log2_q});
   wire [31:0] found_gi_den = (32'd1 << found_log2_q) + {19'd0, found_len_q};
 
