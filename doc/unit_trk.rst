@@ -362,9 +362,10 @@ summed. The sums are taken with a shift of 4 into 56-bit accumulators, which
 stop growing once either reaches a quarter of its range. The result is
 normalized below 2^30 for the CORDIC of section 3.4.
 
-When ``gi_found_valid`` reports a guard of 16K or 32K, a beat has been
-taken and ``ctl_trk_freeze`` is low, the angle ``a`` (one carrier = 2^16) is formed with the CORDIC and
-the step is made at once, before the first window:
+When ``gi_found_valid`` reports a guard of 16K or 32K, a beat has been taken
+and ``ctl_trk_freeze`` is low, the angle ``a`` (one carrier = 2^16) is
+formed with the CORDIC and the step is made at once, before the first
+window:
 
 ::
 
@@ -399,11 +400,12 @@ a row (bol_ctl Acquisition and Lock Control, section 4.1). The first P2
 symbol, and the L1 cells it carries, keep the residual in every case.
 
 Where no beat was taken by the time the guard is found, or the loops were
-frozen then, the step is made
-after the CP check as at the other sizes, from the pair, or from the guard
-correlation once a beat arrives before the CP result. At 1K to 8K the angle
-only serves the pair pull-in, which waits for it. It is formed when a CP
-result is ok under ``ctl_cp_en`` and a beat has been taken.
+frozen then, the step waits for the CP result. It is then made from the
+guard correlation if a beat has been taken by that time, and otherwise the
+pair pull-in is armed, which at 16K and 32K finds no pair before lock. At
+1K to 8K the angle only serves the pair pull-in, which waits for it. It is
+formed when a CP result is ok under ``ctl_cp_en`` and a beat has been
+taken.
 
 The error of the measurement was computed with the floating-point form of
 the gate at lag ``N`` on AWGN at 0 ppm, over 8 periods at 16K and 10 at 32K,
