@@ -1,5 +1,5 @@
 // ============================================================================
-// trk_chk.sv : tracking pulse, sequencer and table-bus assertions
+// trk_chk.sv : tracking pulse, sequencer, step and table-bus assertions
 // ============================================================================
 module trk_chk (
     input logic        clk,
@@ -11,7 +11,9 @@ module trk_chk (
     input logic        pend,
     input logic        tbl_ack,
     input logic [31:0] tbl_rdata,
-    input logic        trk_win_valid
+    input logic        trk_win_valid,
+    input logic        gif_early,
+    input logic        gif_done
 );
 
   // one-cycle result pulses
@@ -35,6 +37,10 @@ module trk_chk (
   a_win_pulse: assert property (@(posedge clk) disable iff (!rst_n) trk_win_valid |=> !trk_win_valid)
   else $error("trk_chk: trk_win_valid longer than one cycle");
 
+  // one guard-correlation step at the guard found per restart
+  a_gif_once: assert property (@(posedge clk) disable iff (!rst_n) gif_early |-> !gif_done)
+  else $error("trk_chk: second guard-correlation step at a guard found");
+
 endmodule
 
 bind bol_trk trk_chk u_trk_chk (
@@ -47,5 +53,7 @@ bind bol_trk trk_chk u_trk_chk (
     .pend         (u_loop.pend_q),
     .tbl_ack      (tbl_ack),
     .tbl_rdata    (tbl_rdata),
-    .trk_win_valid(trk_win_valid)
+    .trk_win_valid(trk_win_valid),
+    .gif_early    (u_loop.gif_early_q),
+    .gif_done     (u_loop.gif_done_q)
 );
