@@ -747,7 +747,9 @@ offset, so its sign is opposite).
 
 The bound checker ``trk_chk`` asserts one-cycle result pulses, that a
 symbol's sums are taken before the next ones arrive, that the sequencer
-finishes within 400 cycles, and that the unit never drives the table bus. The loop tests are open loop: the stimulus does not follow
+finishes within 400 cycles, that the guard-correlation step at the guard
+found is made once per restart, and that the unit never drives the table
+bus. The loop tests are open loop: the stimulus does not follow
 ``trk_frq`` and ``trk_tim``, so the loop filter is checked against its
 equations and not for closed-loop settling.
 
