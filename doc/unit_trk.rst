@@ -772,7 +772,9 @@ of section 3.6.1 the same target gave 77,862 cells and 15,303 registers,
 changes since the earlier run. Before repair, with ideal clocks, the worst
 path is now in the CP check (-244 ps), and the worst path of the new logic
 runs from the hold flag through the 56-bit accumulation of
-``bol_trk_gifrac.v`` (-104 ps). The unit was not laid out again.
+``bol_trk_gifrac.v`` (-104 ps). The unit was not laid out again. The
+magnitude gate, which adds two pipeline stages before that accumulation,
+and the step at the guard found were not synthesized.
 
 The release build (``MAX_FFT_LOG2`` = 13) was laid out with ``make pnr-unit
 UNIT=trk`` and meets the clock at both corners, with 127 ps to spare at the
