@@ -849,7 +849,9 @@ Test                               Content
 ``gi_spphase_echo_verilator``      the same in Verilator
 ``gi_metric_*``                    NumPy stimulus, every period evaluation (hypothesis,
                                    ``q``, peak index, ``L``, ``rho``) and the result compared
-                                   with the bit-exact model ``dv/unit/gi/gi_metric_model.py``
+                                   with the bit-exact model ``dv/unit/gi/gi_metric_model.py``,
+                                   and every full ``gi_corr`` beat whose sample index is a
+                                   multiple of 97 (best-lag sum and energy)
 =================================  ==========================================================
 
 The metric cases are listed below with the figures measured by the last run

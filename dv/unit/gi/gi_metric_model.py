@@ -89,10 +89,12 @@ def lag_sums(xi, xq, n, a, b, c):
     return in_re, in_im, out_re, out_im
 
 
-def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=()):
+def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=(), corr=None):
     """samples: complex int array from reset; start: index of the first
     sample the metric processes; dets: P1 detections as (sample index at
-    which the detection arrives, P1 start). Returns (evals, found)."""
+    which the detection arrives, P1 start); corr: a list that takes every
+    97th full beat of the guard correlation to tracking as (hypothesis,
+    sidx, re, im, e), the sums at the best lag. Returns (evals, found)."""
     xi = samples.real.astype(np.int64).tolist()
     xq = samples.imag.astype(np.int64).tolist()
     active = []
@@ -162,6 +164,8 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=()):
             up = upper > down
             nbd = abs(upper - down)
             energy = hyp.acc_e
+            if corr is not None and full_after and sidx % 97 == 0:
+                corr.append((h, sidx, hyp.acc_re[best], hyp.acc_im[best], energy))
             metric = mag - ((hyp.rho * energy) >> 13)
             better = full_after and (not hyp.seen or metric > hyp.pk[0])
             if hyp.per == hyp.ng - 1:

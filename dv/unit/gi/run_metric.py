@@ -226,8 +226,9 @@ def main():
             handle.write(f"{word:06x}\n")
 
     t2_log2 = {0b011: 10, 0b000: 11, 0b100: 14, 0b101: 15}.get((case["s2"] or 0) >> 1, 0)
+    model_corr = []
     evals, found = model.run(samples, sidx0, en_at, case["hyps"], len(case["hyps"]), case["thr"],
-                             case["avg"], case["dvbt"], t2_log2, dets)
+                             case["avg"], case["dvbt"], t2_log2, dets, corr=model_corr)
 
     plus = [f"+stim={stim}", f"+n={total}", f"+en_at={en_at}", f"+sidx0={sidx0}",
             f"+gin={len(case['hyps'])}", f"+thr={case['thr']}", f"+avg={case['avg']}",
@@ -267,12 +268,14 @@ def main():
         print(f"ERROR simulation failed, exit {result.returncode}")
         errors += 1
 
-    rtl_evals, rtl_found, start = [], None, None
+    rtl_evals, rtl_found, start, rtl_corr = [], None, None, []
     for line in log.splitlines():
         fields = line.split()
         if not fields:
             continue
-        if fields[0] == "EVAL":
+        if fields[0] == "CORR":
+            rtl_corr.append(tuple(int(v) for v in fields[1:6]))
+        elif fields[0] == "EVAL":
             rtl_evals.append(tuple(int(v) for v in fields[1:7]))
         elif fields[0] == "FOUND":
             rtl_found = tuple(int(v) for v in fields[1:7])
@@ -280,6 +283,19 @@ def main():
             start = int(fields[1])
     if start != ((sidx0 + en_at) & model.MASK32):
         print(f"ERROR first processed sample {start}, expected {(sidx0 + en_at) & model.MASK32}")
+        errors += 1
+
+    # The beats to tracking stop with the search, so the design may have
+    # fewer than the model, which runs to the end of the stimulus.
+    model_corr = [tuple(int(v) for v in c) for c in model_corr]
+    shared = min(len(rtl_corr), len(model_corr))
+    corr_bad = [i for i in range(shared) if rtl_corr[i] != model_corr[i]]
+    print(f"FIGURE gi {args.case} guard correlation to tracking: {shared} sampled beats compared, "
+          f"{len(corr_bad)} differ")
+    if shared == 0 or corr_bad:
+        first = corr_bad[0] if corr_bad else 0
+        print(f"ERROR guard correlation beat {first}: design "
+              f"{rtl_corr[first] if rtl_corr else None} model {model_corr[first] if model_corr else None}")
         errors += 1
 
     model_evals = [tuple(int(v) for v in e) for e in evals]

@@ -140,6 +140,13 @@ module tb_gi_metric;
       started = 1'b1;
       $display("START %0d", dut.u_metric.u_corr.x_sidx_q);
     end
+    // every 97th full beat of the guard correlation to tracking
+    if (rst_n && dut.gi_corr[GIC_VALID_BIT] && dut.gi_corr[GIC_FULL_BIT]
+        && (dut.gi_corr[GIC_SIDX_LSB+:SIDX_W] % 97 == 0)) begin
+      $display("CORR %0d %0d %0d %0d %0d", dut.gi_corr[GIC_HYP_LSB+:GIC_HYP_W],
+               dut.gi_corr[GIC_SIDX_LSB+:SIDX_W], $signed(dut.gi_corr[GIC_RE_LSB+:GIC_SUM_W]),
+               $signed(dut.gi_corr[GIC_IM_LSB+:GIC_SUM_W]), dut.gi_corr[GIC_E_LSB+:GIC_SUM_W]);
+    end
     if (rst_n && dut.u_metric.ev_st_q == 2'd3) begin
       $display("EVAL %0d %0d %0d %0d %0d %0d", dut.u_metric.ev_h_q, dut.u_metric.ev_q_q,
                dut.u_metric.ev_sidx_q[dut.u_metric.ev_h_q],
