@@ -1105,8 +1105,8 @@ findings on the fractional step are listed below.
        metric (tracking specification, section 3.6.1, and architecture,
        section 11.5).
      - ``trk_gifrac_16k_*`` and ``trk_gifrac_32k_*`` at -60 to +60 ppm,
-       ``trk_gifrac_32k_5db``; the beats are modelled, the guard metric's
-       best-lag output is not checked in a unit test
+       ``trk_gifrac_32k_5db``; ``gi_corr`` against the metric model in
+       ``gi_metric_*`` (35,147 sampled beats at 16K and +60 ppm)
    * - R2
      - At 8K, a guard of 1/128 and a residual of +0.30 the two pair
        candidates +0.30 and -0.692 have fractions 0.0078 carriers apart,

@@ -487,9 +487,10 @@ Front end and acquisition:
   tagged, so ``bol_chest`` measures that symbol for the centre-carrier
   correction as before. No top-level run at 16K or 32K has been made on the
   RTL with the step at the guard found.
-* The guard metric's best-lag sums on ``gi_corr`` are checked only through
-  the modelled beats of the tracking unit tests. No guard-interval unit
-  test compares ``gi_corr`` with its model.
+* The guard metric's best-lag sums on ``gi_corr`` are compared with the
+  model at every 97th sample in the metric tests. Of the cases with a lag
+  span, only ``gi_metric_t2_frames_16k_p60`` (full suite) was run with that
+  comparison, and the 32K cases were not.
 * At a guard of 1/128 the second candidate of the pair step is never taken,
   because the two fractions lie only 0.0078 carriers apart, below the 1/64
   margin. A residual between the pair's limit of 0.496 carriers and half a
