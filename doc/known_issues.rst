@@ -489,8 +489,9 @@ Front end and acquisition:
   RTL with the step at the guard found.
 * The guard metric's best-lag sums on ``gi_corr`` are compared with the
   model at every 97th sample in the metric tests. Of the cases with a lag
-  span, only ``gi_metric_t2_frames_16k_p60`` (full suite) was run with that
-  comparison, and the 32K cases were not.
+  span, ``gi_metric_t2_frames_16k_p60`` and ``gi_metric_t2_frames_32k_p60``
+  (full suite, 35,147 and 46,200 beats, none differing) were run with that
+  comparison, and the other 16K and 32K cases were not.
 * At a guard of 1/128 the second candidate of the pair step is never taken,
   because the two fractions lie only 0.0078 carriers apart, below the 1/64
   margin. A residual between the pair's limit of 0.496 carriers and half a

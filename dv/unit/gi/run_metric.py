@@ -285,17 +285,19 @@ def main():
         print(f"ERROR first processed sample {start}, expected {(sidx0 + en_at) & model.MASK32}")
         errors += 1
 
-    # The beats to tracking stop with the search, so the design may have
-    # fewer than the model, which runs to the end of the stimulus.
-    model_corr = [tuple(int(v) for v in c) for c in model_corr]
-    shared = min(len(rtl_corr), len(model_corr))
-    corr_bad = [i for i in range(shared) if rtl_corr[i] != model_corr[i]]
-    print(f"FIGURE gi {args.case} guard correlation to tracking: {shared} sampled beats compared, "
-          f"{len(corr_bad)} differ")
-    if shared == 0 or corr_bad:
-        first = corr_bad[0] if corr_bad else 0
-        print(f"ERROR guard correlation beat {first}: design "
-              f"{rtl_corr[first] if rtl_corr else None} model {model_corr[first] if model_corr else None}")
+    # Beats are matched by hypothesis and sample index. The beats to
+    # tracking stop with the search, so the model, which runs to the end of
+    # the stimulus, can hold more.
+    rtl_beats = {(c[0], c[1]): c[2:] for c in rtl_corr}
+    model_beats = {(int(c[0]), int(c[1])): tuple(int(v) for v in c[2:]) for c in model_corr}
+    shared = sorted(set(rtl_beats) & set(model_beats))
+    corr_bad = [k for k in shared if rtl_beats[k] != model_beats[k]]
+    corr_extra = sorted(set(rtl_beats) - set(model_beats))
+    print(f"FIGURE gi {args.case} guard correlation to tracking: {len(shared)} sampled beats compared, "
+          f"{len(corr_bad)} differ, {len(corr_extra)} without a model beat")
+    if not shared or corr_bad or corr_extra:
+        key = corr_bad[0] if corr_bad else (corr_extra[0] if corr_extra else None)
+        print(f"ERROR guard correlation beat {key}: design {rtl_beats.get(key)} model {model_beats.get(key)}")
         errors += 1
 
     model_evals = [tuple(int(v) for v in e) for e in evals]
