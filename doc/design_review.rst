@@ -1137,5 +1137,6 @@ findings on the fractional step are listed below.
        step. The first P2 symbol keeps the residual (architecture, section
        7, and tracking specification, section 3.6.1).
      - ``trk_gifrac_32k``, ``trk_gifrac_16k_p50`` (a failed check on the
-       first P2 symbol, correction within 0.0012 carriers); no top-level
-       run at 16K or 32K on this RTL
+       first P2 symbol, correction within 0.0012 carriers), ``t2_awgn_32k``
+       (P2 MER 23.49 dB against 23.56 dB of the float receiver); no
+       top-level run near half a carrier or at 50 ppm at 16K or 32K

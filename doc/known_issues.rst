@@ -156,19 +156,17 @@ test's last run.
        the watchdog). Not run since. The float receiver finds no P1 under the
        300-sample 0 dB pre-echo.
    * - ``t2_awgn_32k``
-     - Locks, with the fractional step taken from the guard correlation: the
+     - Passes, with the fractional step from the guard correlation made when
+       the guard is found (``make test SUITE=full TEST=t2_awgn_32k``). The
        carrier word is -0.0003 carriers against 0 after a P1 fraction of
-       -0.19 carriers. Data MER 23.51 dB is 0.74 dB below the float receiver
-       (24.25 dB). P2 MER 13.27 dB against 23.56 dB over five symbols, of
-       which the first, windowed from the ring before the step, reached
-       6.62 dB. The first data cell came five frames after the first P1,
-       against four on the RTL before this release. The test fails because
-       the firmware stand-in loads the continual-pilot list of pattern 1,
-       which L1 reports at 32K, while the test expects pattern 2, and data
-       cells of the locked frames matched the sent symbols. The run was made
-       on the RTL in which the guard-correlation skip was the fixed
-       ``2^(MAX_FFT_LOG2 + 1)`` samples, which at 32K is longer than
-       ``N + N_G``, and was not repeated on the final RTL.
+       -0.0060 spacings (-0.19 carriers). P2 MER 23.49 dB against 23.56 dB
+       of the float receiver over five symbols, the first frame checked
+       23.50 dB against 23.54 dB. Data MER 23.51 dB, 0.74 dB below the float receiver
+       (24.25 dB). The first data cell came five frames after the first P1
+       (lock at 123.0 ms), so the three-frame target of the synchronization
+       requirement is not met at 32K even without a sampling offset. The
+       previous run, with the step after the CP check, gave the first-frame
+       P2 symbol 6.62 dB and the same data figures.
    * - ``sync_50ppm_plus_32k``
      - No lock. The guard metric now
        correlates at lags ``N - 2`` to ``N + 2`` at 32K and finds the guard
@@ -485,8 +483,11 @@ Front end and acquisition:
   carries, keep the whole P1 fraction error, because it was written to the
   ring before the guard was found. Jobs windowed before the step are not
   tagged, so ``bol_chest`` measures that symbol for the centre-carrier
-  correction as before. No top-level run at 16K or 32K has been made on the
-  RTL with the step at the guard found.
+  correction as before. The one top-level run at 32K on the RTL with the
+  step at the guard found (``t2_awgn_32k``, 0.19 carriers) gave the P2
+  symbol of the first frame checked 23.50 dB. Whether a symbol windowed
+  before the step was among the five checked was not looked into, and no
+  run placed the residual near half a carrier.
 * The guard metric's best-lag sums on ``gi_corr`` are compared with the
   model at every 97th sample in the metric tests. Of the cases with a lag
   span, ``gi_metric_t2_frames_16k_p60`` and ``gi_metric_t2_frames_32k_p60``
