@@ -32,7 +32,13 @@ module eq_chk #(
     input logic [31:0] tbl_rdata,
     input logic [3:0]  occupancy,
     input logic [3:0]  wr_ptr,
-    input logic [3:0]  rd_ptr
+    input logic [3:0]  rd_ptr,
+    input logic        nf_start,
+    input logic        nf_parity,
+    input logic        nf_wr,
+    input logic        nf_wr_parity,
+    input logic        nf_pilot_s6,
+    input logic        nf_parity_s6
 );
 
   localparam TBL_MER = 4'd8;
@@ -77,6 +83,23 @@ module eq_chk #(
   a_swap_count: assert property (@(posedge clk) disable iff (!rst_n)
       mer_swap && !mer_clear |=> mer_periods == 16'($past(mer_periods) + 1))
   else $error("eq_chk: MER period count not advanced by a swap");
+
+  // The factor of a symbol is written before its first continual pilot
+  // reaches s6, and before the next symbol starts.
+  logic [1:0] nf_pending;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) nf_pending <= 2'b00;
+    else begin
+      if (nf_wr) nf_pending[nf_wr_parity] <= 1'b0;
+      if (nf_start) nf_pending[nf_parity] <= 1'b1;
+    end
+  end
+
+  a_nf_ready: assert property (@(posedge clk) disable iff (!rst_n)
+      nf_pilot_s6 |-> !nf_pending[nf_parity_s6])
+  else $error("eq_chk: continual pilot at s6 before its symbol's noise factor");
+  a_nf_start: assert property (@(posedge clk) disable iff (!rst_n) nf_start |-> nf_pending == 2'b00)
+  else $error("eq_chk: symbol start while a noise factor is pending");
 
   // table bus
   int unsigned tbl_wait;
@@ -124,5 +147,11 @@ bind bol_eq eq_chk u_eq_chk (
     .tbl_rdata(tbl_rdata),
     .occupancy(occupancy_q),
     .wr_ptr   (wr_ptr_q),
-    .rd_ptr   (rd_ptr_q)
+    .rd_ptr   (rd_ptr_q),
+    .nf_start    (u_nv.sym_start),
+    .nf_parity   (u_nv.sym_parity),
+    .nf_wr       (u_nv.factor_wr),
+    .nf_wr_parity(u_nv.factor_parity),
+    .nf_pilot_s6 (u_nv.pilot_s6),
+    .nf_parity_s6(u_nv.parity_s6)
 );

@@ -103,8 +103,8 @@ module bol_eq #(
   wire accept = ce_valid && ce_ready;
 
   // symbol fields from the tag and the configuration bank
-  // only CFG_CONST, CFG_MISO, CFG_CAUSAL, CFG_WBANK, CFG_DX, CFG_P2DX, CFG_KTOT,
-  // CFG_LDATA, CFG_NFDATA and CFG_NFP2 are read
+  // only CFG_CONST, CFG_MISO, CFG_CAUSAL, CFG_ALPHA, CFG_WBANK, CFG_DX, CFG_DY,
+  // CFG_P2DX, CFG_NP2, CFG_KTOT, CFG_LDATA, CFG_NFDATA and CFG_NFP2 are read
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CFG_W-1:0] cfg_sym = ce_tag[JT_BANK_LSB] ? cfg_banks[CFG_W+:CFG_W] : cfg_banks[0+:CFG_W];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -116,7 +116,12 @@ module bol_eq #(
   // pilot pattern is not yet known, leave the noise estimate alone.
   wire sym_p2 = (stype == STYPE_P2);
   wire sym_known = (cfg_sym[CFG_LDATA_LSB+:CFG_LDATA_W] != {CFG_LDATA_W{1'b0}});
-  wire sym_update = sym_p2 || (((stype == STYPE_DATA) || (stype == STYPE_TDATA)) && sym_known);
+  wire sym_data = (stype == STYPE_DATA) || (stype == STYPE_TDATA);
+  wire sym_update = sym_p2 || (sym_data && sym_known);
+
+  // data index within the frame, for the causal noise factor
+  wire [SYM_W-1:0] sym_index = ce_tag[JT_SYM_LSB+:SYM_W]
+                             - {{(SYM_W - CFG_NP2_W) {1'b0}}, cfg_sym[CFG_NP2_LSB+:CFG_NP2_W]};
 
   // Symbols of the acquisition configuration are never delivered by bol_cell,
   // and their cells are not yet synchronized, so they stay out of the MER
@@ -331,6 +336,10 @@ module bol_eq #(
       .sym_causal     (cfg_sym[CFG_CAUSAL_LSB]),
       .sym_nf_data    (cfg_sym[CFG_NFDATA_LSB+:CFG_NF_W]),
       .sym_nf_p2      (cfg_sym[CFG_NFP2_LSB+:CFG_NF_W]),
+      .sym_transient  (cfg_sym[CFG_CAUSAL_LSB] && sym_data),
+      .sym_alpha      (cfg_sym[CFG_ALPHA_LSB+:CFG_ALPHA_W]),
+      .sym_dy         (cfg_sym[CFG_DY_LSB+:CFG_DY_W]),
+      .sym_index      (sym_index),
       .sym_update     (sym_update),
       .sym_edge_low   (sym_edge_low),
       .sym_edge_high  (sym_edge_high),

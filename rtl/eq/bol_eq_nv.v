@@ -20,6 +20,10 @@ module bol_eq_nv (
     input wire        sym_causal,
     input wire [15:0] sym_nf_data,
     input wire [15:0] sym_nf_p2,
+    input wire        sym_transient,
+    input wire [ 3:0] sym_alpha,
+    input wire [ 4:0] sym_dy,
+    input wire [11:0] sym_index,
     input wire        sym_update,
     input wire [15:0] sym_edge_low,
     input wire [15:0] sym_edge_high,
@@ -120,10 +124,34 @@ module bol_eq_nv (
 
   always @(posedge clk) begin
     if (sym_start) begin
-      sym_factor_q[sym_parity]    <= sym_factor;
       sym_edge_low_q[sym_parity]  <= sym_edge_low;
       sym_edge_high_q[sym_parity] <= sym_edge_high;
     end
+  end
+
+  // The causal time filter restarts at every frame, so the factor of a
+  // causal data symbol is corrected for the columns' excess noise.
+  wire factor_wr;
+  wire factor_parity;
+  wire [FACTOR_W-1:0] factor_value;
+
+  bol_eq_nf u_nf (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (sym_start),
+      .parity       (sym_parity),
+      .base_factor  (sym_factor),
+      .transient    (sym_transient),
+      .alpha        (sym_alpha),
+      .dy           (sym_dy),
+      .data_index   (sym_index),
+      .factor_wr    (factor_wr),
+      .factor_parity(factor_parity),
+      .factor       (factor_value)
+  );
+
+  always @(posedge clk) begin
+    if (factor_wr) sym_factor_q[factor_parity] <= factor_value;
   end
 
   // ==========================================================================

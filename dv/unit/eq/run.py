@@ -122,24 +122,25 @@ def quant(values, exp):
     return re, im
 
 
-WIENER_DX, WIENER_DY = 6, 2
+WIENER_DX = 6
 
 
 def wiener_estimate(args, rng, ktot, h_true, sigma2, amp):
     """Channel estimates of every symbol as the estimator forms them.
 
-    Scattered pilots every WIENER_DX carriers, WIENER_DY symbols apart, give
+    Scattered pilots every WIENER_DX carriers, args.dy symbols apart, give
     least-squares column observations. A column of symbol d interpolates
     linearly between its observations at p1 <= d and p1 + Dy, and each carrier
     takes the Wiener bank's taps over the eight columns around it, the band
     edges repeating the edge columns. Observations before the first symbol and
     after the last are drawn the same way, so every symbol sees a full filter.
+    The causal recursion starts at symbol 0 as at the start of a T2 frame,
+    every column seeded with an estimate of the noise of one observation.
     """
     coeff = bol_tables.quantized_coefficients(
         bol_tables.wiener_banks(WIENER_DX, 1024, 256)[args.wbank])
-    # the causal recursion starts far enough back to reach its steady state
-    first = -WIENER_DY - (64 if args.causal else 0)
-    last = args.symbols + WIENER_DY
+    first = -args.dy
+    last = args.symbols + args.dy
     noise = {l: np.sqrt(sigma2 / 2) * (rng.standard_normal(ktot) + 1j * rng.standard_normal(ktot))
              for l in range(first, last)}
     columns = np.arange(0, ktot, WIENER_DX)
@@ -150,9 +151,9 @@ def wiener_estimate(args, rng, ktot, h_true, sigma2, amp):
     # causal mode: each column updated as R + (Y - R) 2^-alpha when observed
     recursive = {}
     if args.causal:
-        state = np.array([obs[first + (j - first) % WIENER_DY][j] for j in range(len(columns))])
-        for d in range(first, args.symbols):
-            seen = (np.arange(len(columns)) - d) % WIENER_DY == 0
+        state = obs[-1].copy()
+        for d in range(args.symbols):
+            seen = (np.arange(len(columns)) - d) % args.dy == 0
             state = np.where(seen, state + (obs[d] - state) * 2.0**-args.causal, state)
             recursive[d] = state.copy()
     h = []
@@ -162,10 +163,10 @@ def wiener_estimate(args, rng, ktot, h_true, sigma2, amp):
             if args.causal:
                 col[j] = recursive[d][j]
                 continue
-            offset = (d - j) % WIENER_DY
+            offset = (d - j) % args.dy
             p1 = d - offset
-            a = offset / WIENER_DY
-            col[j] = obs[p1][j] + (obs[p1 + WIENER_DY][j] - obs[p1][j]) * a
+            a = offset / args.dy
+            col[j] = obs[p1][j] + (obs[p1 + args.dy][j] - obs[p1][j]) * a
         k = np.arange(ktot)
         j0, phase = k // WIENER_DX, k % WIENER_DX
         est = np.zeros(ktot, dtype=complex)
@@ -195,7 +196,7 @@ def make_stimulus(args, rng):
     h2_true = sum(g * np.exp(-2j * np.pi * k * d / n) for d, g in taps2)
     h2_true /= np.sqrt(np.mean(np.abs(h2_true) ** 2))
     beats, symbols = [], []
-    dx, dy = (WIENER_DX, WIENER_DY) if args.wiener else (12, 4)
+    dx, dy = (WIENER_DX, args.dy) if args.wiener else (12, 4)
     if args.wiener:
         estimate = wiener_estimate(args, rng, ktot, h_true, sigma2, amp)
     for sym in range(args.symbols):
@@ -257,12 +258,29 @@ def make_stimulus(args, rng):
     return ktot, beats, symbols
 
 
+def causal_factor(base, index, alpha, dy):
+    """Factor of data symbol `index` of a frame in causal mode.
+
+    Every column restarts at the frame from an estimate with the noise of one
+    observation, so its noise gain exceeds the steady state beta / (2 - beta)
+    by (1 - v) q^n after n observations, q = (1 - beta)^2. Over the phases of
+    symbol `index` the excess is X = 2 (2^alpha - 1) q^m (1 - (r / Dy)(1 - q))
+    steady states, with index + 1 = m Dy + r, and the factor c / (1 + (1 - c) X).
+    """
+    beta = 2.0**-alpha
+    q = (1.0 - beta) ** 2
+    rounds, extra = divmod(index + 1, dy)
+    excess = 2.0 * (2**alpha - 1) * q**rounds * (1.0 - extra / dy * (1.0 - q))
+    c = base / 2**15
+    return base / (1.0 + (1.0 - c) * excess)
+
+
 def float_model(args, symbols, ktot):
     """Floating-point receiver on the quantized inputs."""
     cells, csi, mer_syms = [], [], []
     nv, taken = 0.0, 0
     nv_sym = []
-    for sym in symbols:
+    for index, sym in enumerate(symbols):
         yq, hq, cls = sym["yq"], sym["hq"], sym["cls"]
         nv_sym.append(nv)
         p = np.abs(hq) ** 2
@@ -286,6 +304,8 @@ def float_model(args, symbols, ktot):
         spacing = P2_SPACING if p2 else WIENER_DX if args.wiener else 12
         factor = (args.factor_p2 if p2 else args.nf_data if args.nf_data
                   else args.factor_causal if args.causal else args.factor)
+        if args.causal and not p2:
+            factor = causal_factor(factor, index, args.causal, args.dy)
         k = np.arange(ktot)
         inside = (k >= 3 * spacing) & (k <= ktot - 1 - 4 * spacing)
         # a symbol that starts with no estimate takes its own continual
@@ -427,6 +447,8 @@ def main():
                              "of 1")
     parser.add_argument("--causal", type=int, default=0,
                         help="causal time filter with this CFG_ALPHA, 0 for the non-causal one")
+    parser.add_argument("--dy", type=int, default=2,
+                        help="scattered-pilot period in symbols of the Wiener stimulus")
     parser.add_argument("--factor-causal", type=int, default=0x7000,
                         help="causal data noise factor of the bank, Q1.15")
     parser.add_argument("--factor-p2", type=int, default=0x5000,
@@ -434,9 +456,9 @@ def main():
     args = parser.parse_args()
     if args.wiener:
         bank = bol_tables.wiener_banks(WIENER_DX, 1024, 256)[args.wbank]
-        data_factor, _ = bol_tables.wiener_noise_factors(bank, WIENER_DX, WIENER_DY)
+        data_factor, _ = bol_tables.wiener_noise_factors(bank, WIENER_DX, args.dy)
         args.factor = bol_tables.factor_code(data_factor)
-        causal_factor, _ = bol_tables.wiener_noise_factors(bank, WIENER_DX, WIENER_DY,
+        causal_factor, _ = bol_tables.wiener_noise_factors(bank, WIENER_DX, args.dy,
                                                            max(args.causal, 2))
         args.factor_causal = bol_tables.factor_code(causal_factor)
     # The bank keeps the factor of equal amplitudes, and the configuration
@@ -468,7 +490,7 @@ def main():
            f"+const={args.const}", f"+nvsh={args.nvsh}", f"+mern={period}",
            f"+miso={int(args.miso)}", f"+wbank={args.wbank}", f"+factor_data={args.factor}",
            f"+factor_p2={args.factor_p2}", f"+factor_written={written}",
-           f"+causal={args.causal}", f"+factor_causal={args.factor_causal}",
+           f"+causal={args.causal}", f"+factor_causal={args.factor_causal}", f"+dy={args.dy}",
            f"+nf_data={args.nf_data}", f"+drain={int(args.drain)}",
            f"+p2dx={P2_SPACING}", f"+read_gap={args.read_gap}", f"+dx={WIENER_DX if args.wiener else 12}"]
     if args.verilator:

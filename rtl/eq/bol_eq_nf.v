@@ -1,0 +1,215 @@
+// ============================================================================
+// bol_eq_nf.v : noise factor of a symbol, causal transient
+// ============================================================================
+module bol_eq_nf (
+    input wire clk,
+    input wire rst_n,
+
+    // symbol start
+    input wire        start,
+    input wire        parity,
+    input wire [15:0] base_factor,
+    input wire        transient,
+    input wire [ 3:0] alpha,
+    input wire [ 4:0] dy,
+    input wire [11:0] data_index,
+
+    output reg        factor_wr,
+    output reg        factor_parity,
+    output reg [15:0] factor
+);
+
+  localparam FRAC = 17;
+  localparam MANT_W = FRAC + 1;
+  localparam POW_W = 13;
+  localparam X_W = MANT_W + 17;
+  localparam Y_W = 36;
+  localparam MSB_W = 6;
+  localparam [MANT_W-1:0] ONE = 18'd131072;
+  localparam [15:0] FACTOR_ONE = 16'h8000;
+
+  // ==========================================================================
+  // Recursion constants
+  // ==========================================================================
+  // q = (1 - 2^-alpha)^2 is the decay of the excess noise of a column per
+  // observation, and 1 - q = 2^(1 - alpha) - 2^(-2 alpha). Both are exact
+  // in Q1.17 up to alpha 8, and alpha 0 (no memory) gives q = 0.
+  wire [MANT_W:0] two_beta = {ONE, 1'b0} >> alpha;
+  wire [MANT_W:0] beta_square = {1'b0, ONE} >> {alpha, 1'b0};
+  wire [MANT_W:0] one_minus_q = two_beta - beta_square;
+  wire [MANT_W-1:0] decay = ONE - one_minus_q[MANT_W-1:0];
+
+  // observations per column phase since the frame start
+  reg [2:0] dy_log2;
+
+  always @(*) begin
+    case (dy)
+      5'd2:    dy_log2 = 3'd1;
+      5'd4:    dy_log2 = 3'd2;
+      5'd8:    dy_log2 = 3'd3;
+      5'd16:   dy_log2 = 3'd4;
+      default: dy_log2 = 3'd0;
+    endcase
+  end
+
+  wire [12:0] observed = {1'b0, data_index} + 13'd1;
+  wire [12:0] rounds = observed >> dy_log2;
+  wire [4:0] extra = observed[4:0] & ((5'd1 << dy_log2) - 5'd1);
+
+  // ==========================================================================
+  // q^rounds, one bit of the exponent a cycle
+  // ==========================================================================
+  reg busy_q;
+  reg [3:0] step_q;
+  reg [POW_W-1:0] exp_q;
+  reg [MANT_W-1:0] base_q;
+  reg [MANT_W-1:0] power_q;
+  reg [MANT_W-1:0] share_q;
+  reg [3:0] alpha_q;
+  reg [15:0] factor_q;
+  reg parity_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*MANT_W-1:0] power_product = power_q * base_q;
+  wire [2*MANT_W-1:0] base_square = base_q * base_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire pow_done = busy_q && (step_q == POW_W[3:0]);
+
+  // share of the phases observed once more than the rest, times (1 - q)
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MANT_W+5:0] share_full = one_minus_q * extra;
+  wire [MANT_W+5:0] share = share_full >> dy_log2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q   <= 1'b0;
+      step_q   <= 4'd0;
+      exp_q    <= {POW_W{1'b0}};
+      base_q   <= {MANT_W{1'b0}};
+      power_q  <= {MANT_W{1'b0}};
+      share_q  <= {MANT_W{1'b0}};
+      alpha_q  <= 4'd0;
+      factor_q <= 16'd0;
+      parity_q <= 1'b0;
+    end else if (start && transient) begin
+      busy_q   <= 1'b1;
+      step_q   <= 4'd0;
+      exp_q    <= rounds;
+      base_q   <= decay;
+      power_q  <= ONE;
+      share_q  <= share[MANT_W-1:0];
+      alpha_q  <= alpha;
+      factor_q <= base_factor;
+      parity_q <= parity;
+    end else if (busy_q) begin
+      if (pow_done) begin
+        busy_q <= 1'b0;
+      end else begin
+        step_q <= step_q + 4'd1;
+        exp_q  <= exp_q >> 1;
+        base_q <= base_square[FRAC+:MANT_W];
+        if (exp_q[0]) power_q <= power_product[FRAC+:MANT_W];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Excess gain and corrected factor
+  // ==========================================================================
+  // The mean noise gain of the columns exceeds the steady state by
+  // X = 2 (2^alpha - 1) q^m (1 - (r / Dy)(1 - q)) in units of the steady
+  // state, so the factor becomes c / (1 + (1 - c) X).
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MANT_W-1:0] unshared = ONE - share_q;
+  wire [2*MANT_W-1:0] weighted_full = power_q * unshared;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [MANT_W-1:0] weighted_s1;
+  reg valid_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weighted_s1 <= {MANT_W{1'b0}};
+      valid_s1    <= 1'b0;
+    end else begin
+      weighted_s1 <= weighted_full[FRAC+:MANT_W];
+      valid_s1    <= pow_done;
+    end
+  end
+
+  wire [X_W-1:0] weighted_wide = {{(X_W - MANT_W) {1'b0}}, weighted_s1};
+  wire [X_W-1:0] excess = (weighted_wide << (alpha_q + 4'd1)) - (weighted_wide << 1);
+  wire [15:0] factor_gap = FACTOR_ONE - factor_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [X_W+15:0] excess_product = excess * factor_gap;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [Y_W-1:0] denom_s2;
+  reg valid_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      denom_s2 <= {Y_W{1'b0}};
+      valid_s2 <= 1'b0;
+    end else begin
+      denom_s2 <= {{(Y_W - MANT_W) {1'b0}}, ONE} + excess_product[15+:Y_W];
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  // reciprocal of the denominator, seven stages
+  wire [MSB_W-1:0] denom_msb;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire denom_zero;
+  wire [17:0] denom_mant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [17:0] denom_recip;
+  reg [6:0] valid_recip;
+
+  bol_eq_recip #(
+      .IN_W(Y_W)
+  ) u_recip (
+      .clk  (clk),
+      .x    (denom_s2),
+      .zero (denom_zero),
+      .msb  (denom_msb),
+      .mant (denom_mant),
+      .recip(denom_recip)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_recip <= 7'd0;
+    else valid_recip <= {valid_recip[5:0], valid_s2};
+  end
+
+  // The denominator is at least 1.0, so its leading one is at bit 17 or
+  // above and the quotient c * recip * 2^-msb never exceeds c.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [33:0] scaled_full = (factor_q * denom_recip) + (34'd1 << (denom_msb - 6'd1));
+  wire [33:0] scaled = scaled_full >> denom_msb;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Factor write
+  // ==========================================================================
+  // A symbol outside the transient takes its base factor at once. A causal
+  // data symbol takes the corrected one 24 cycles after its first beat,
+  // before its first continual pilot reaches s6 (section 3.6).
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      factor_wr     <= 1'b0;
+      factor_parity <= 1'b0;
+      factor        <= 16'd0;
+    end else if (start && !transient) begin
+      factor_wr     <= 1'b1;
+      factor_parity <= parity;
+      factor        <= base_factor;
+    end else if (valid_recip[6]) begin
+      factor_wr     <= 1'b1;
+      factor_parity <= parity_q;
+      factor        <= scaled[15:0];
+    end else begin
+      factor_wr <= 1'b0;
+    end
+  end
+
+endmodule
