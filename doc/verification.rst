@@ -258,7 +258,7 @@ Register         Value
 ``C_TOUT``       0 (timeouts off, the watchdog bounds the test)
 ``C_LOSS``       4
 ``C_MERCFG``     16
-``C_EQCFG``      4
+``C_EQCFG``      8
 ``C_IRQEN``      every event
 ===============  ===========================================================
 

@@ -169,7 +169,7 @@
     end
     wr(c, C_LOSS, 32'd4);
     wr(c, C_MERCFG, arg_int("mercfg", 16));
-    wr(c, C_EQCFG, 32'd4);
+    wr(c, C_EQCFG, 32'd8);
     wr(c, C_IRQEN, fw_irq_enable);
     if (cfg.dvbt) fw_dvbt_controls(c, cfg);
   endtask
