@@ -191,9 +191,9 @@ module bol_eq_nf (
   // ==========================================================================
   // Factor write
   // ==========================================================================
-  // A symbol outside the transient takes its base factor at once. A causal
-  // data symbol takes the corrected one 24 cycles after its first beat,
-  // before its first continual pilot reaches s6 (section 3.6).
+  // A causal data symbol has its factor in place 25 cycles after its first
+  // beat. Its first continual pilot reaches s6 no earlier than 35 cycles
+  // after it, at carrier 9 with the narrowest spacing.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       factor_wr     <= 1'b0;
