@@ -48,9 +48,14 @@ test's last run.
      - A 0 dB echo at 1,024 samples spreads the frame timing and biases the
        fraction. 77 of 100 found against 95 (float model 77).
    * - ``eq_csi_wiener_b3_rand``
-     - Mean CSI of the RTL's own seed 0.35 dB from the true SNR against 0.3 dB.
-       The float receiver's mean over 20 seeds is -0.12 dB, so the miss is the
-       spread of one draw of the estimate.
+     - Mean CSI of the RTL's own seed -0.35 dB from the true SNR against
+       0.3 dB, with the RTL matching the float receiver cell by cell. Over 20
+       seeds the float receiver gives -0.12 dB (5 % point -0.25 dB), so the
+       seed lies in the low tail of the estimate's spread. The mean is lowered
+       by the interpolation error of bank 3 at the continual pilots, which the
+       noise factor does not remove. Run by hand at 45 dB with the test's
+       stimulus, the float receiver's variance reads 4.1 dB high with bank 3
+       and 0.7 dB high with bank 1.
    * - ``p1_sfn_top_2k``
      - Locks at 24.2 ms. Cells stop following from frame 5: the lock frame is
        windowed from a P1 timing near the first path, and after the window
@@ -158,11 +163,16 @@ test's last run.
      - Not run. By the guard decision's sampling-offset limit (24.8 ppm at 32K)
        no guard is found with 50 ppm, as in sync_50ppm_plus_32k.
    * - ``csi_causal_dy4_1k``
-     - Mean CSI of the P2 symbols +0.65 dB from the receiver's per-cell SNR
-       against 0.5 dB. The data symbols, which take the causal filter, meet it
-       at +0.15 dB. P2 symbols are estimated from their own pilots, so this is
-       the P2 shortfall of ``csi_awgn_1k`` (+0.56 dB) on another draw, not the
-       causal mode.
+     - Mean CSI -0.71 dB (P2) and -0.73 dB (data) from the receiver's
+       per-cell SNR against 0.5 dB. With the same RTL and the causal factor
+       left at its steady state the run gave -1.47 and -1.64 dB, so the
+       correction for the time filter's restart removes about 0.9 dB. The
+       data symbols of the first locked frame read about 1 dB low throughout
+       the frame and those of the next frame about 0.5 dB low, and the
+       256-pilot average carries the first frame into the P2 figure. The
+       residuals of the first locked frame therefore exceed the correction's
+       model. The reason was not found. It is not the noise of the P2 seed,
+       which is 1.02 observations for the bank in use.
    * - ``csi_high_snr_1k``
      - At 45 dB SNR the binary16 CSI no longer saturates and no cell is at
        full scale, but mean CSI reads 3.33 dB (P2) and 3.19 dB (data) below
@@ -183,17 +193,6 @@ test's last run.
        from then on every frame and the next FEF part pass. With
        ``CFG_FEFINT`` 3 (configuration loaded after the start of frame 2, so
        FEF part 0 follows the slot the guess gives it) the same test passed.
-   * - ``csi_restart_1k``
-     - 37 cells of the first P2 symbol after the bring-up (tag frame 1, symbol
-       4, discontinuity flag set) leave the L1 port at full-scale CSI with no
-       mark. The first symbol after the restart that follows the loss of
-       signal gave none in this run.
-   * - ``csi_causal_1k``
-     - Causal time filter at 25 dB: P2 mean CSI +1.40 dB from the receiver's
-       per-cell SNR against 0.5 dB, data within it. P2 symbols carry no
-       continual pilots now and take the noise estimate of the data symbols,
-       whose noise factor is the causal one. It gave +0.40 dB before the
-       continual pilots left the P2 symbols.
    * - ``t2_pp_change_8k``
      - Locks at 32.05 ms, four frames after the first P1, and the run ends
        before the change of pilot pattern, so only the list of pattern 3 is
@@ -622,9 +621,16 @@ Channel estimation, MISO and CSI:
 * A MISO configuration with a Dx of 32, outside the standard but accepted by
   the registers, wraps the six-bit class spacing to 0 (Design Review,
   section 11, W18).
-* The causal noise factor is that of the recursion's steady state, which a
-  T2 frame may not reach because every P2 restarts the time filter (found by
-  reasoning; only the steady state is tested, ``eq_csi_causal_8k``).
+* The causal noise factor of each data symbol is corrected for the restart
+  of the time filter at the frame, taking the restart as the noise of one
+  observation. The P2 estimate that seeds a T2 frame carries 1.02
+  observations with bank 2 of the 6-carrier image, but other banks and
+  amplitudes differ, and an epoch that starts after a dropped symbol is not
+  modelled (equalizer specification, section 8). Only ``Dy`` 2 runs in the
+  unit test.
+* CSI needs ``CTL_NVSH`` of 8 or more for its accuracy. With 4 the estimate
+  of a 1K symbol has a standard deviation of about 0.8 dB, and every P2
+  symbol of a frame takes one such draw.
 * The firmware stand-in leaves ``C_CFG_NOISE`` at zero, so the top-level
   tests take the bank factors of the table set, which hold for its equal
   continual and scattered pilot amplitudes only. A configuration with

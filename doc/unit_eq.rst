@@ -25,6 +25,7 @@ Module                   Function
 ``bol_eq_pair``          input queue and Alamouti pairs
 ``bol_eq_cell``          products, ``|H|^2`` reciprocal, equalized cell
 ``bol_eq_nv``            pilot residuals, noise variance, CSI, noise report
+``bol_eq_nf``            noise factor of a causal data symbol (section 3.6)
 ``bol_eq_recip``         Newton-Raphson reciprocal (two instances)
 ``bol_eq_recip_seed``    seed table of the reciprocal, generated
 ``bol_eq_mer``           decisions and per-carrier MER accumulators
@@ -277,15 +278,15 @@ units of the noise of one observation. In the non-causal filter a column
 whose latest observation lies ``m`` symbols back has
 ``v = (1 - m/Dy)^2 + (m/Dy)^2``, and ``v = 1`` where it is observed in the
 symbol itself or held. The causal recursion has ``v = beta / (2 - beta)``
-with ``beta = 2^-CFG_ALPHA``, in its steady state. P2 symbols have no time
-filter, so ``v = 1``.
+with ``beta = 2^-CFG_ALPHA``, in its steady state, and a larger gain after
+its restart at each frame (see the end of this section). P2 symbols have no
+time filter, so ``v = 1``.
 
 The noise factor of a bank is ``c = 1 / (1 + (A_cp / A_col)^2 G_mean)``, with
 ``G_mean`` the mean of ``G`` over the phases and column offsets at which a
 continual pilot can lie. In a data symbol these are every phase and offset
 except phase 0 at offset 0, where the carrier is a scattered pilot. In a P2
-symbol they are phases 1 to ``S - 1``. Band edges and the first symbols of a
-frame, whose columns take the P2 estimate, are not part of the model.
+symbol they are phases 1 to ``S - 1``. Band edges are not part of the model.
 
 Each bank carries three factors, unsigned Q1.15, in bits [31:16] of three
 of its ``TBL_WIENER`` words, because ``G`` differs between the two time
@@ -355,6 +356,47 @@ by read and write) writes a factor of 0x0000 for a positive tap and 0xFFFF
 for a negative one. The first gives a zero variance, so the nominal CSI of
 1.0 with the invalid flag, and the second is taken as 1.0, which removes no bias. The unit cannot tell these
 from intended values (section 8).
+
+The causal recursion restarts at every frame. Its first observation of a
+column in a T2 frame is taken against the P2 estimate, and in a DVB-T frame
+it loads the column, so the column starts with about the noise of one
+observation and reaches the steady state only after several observations.
+The noise gain of a column observed ``n`` times since the restart is taken as
+
+::
+
+    v(n) = v_s + (1 - v_s) q^n,   v_s = beta / (2 - beta),   q = (1 - beta)^2
+
+Data symbol ``d`` of the frame (``d = 0`` for the first, the symbol number
+less ``CFG_NP2``) has observed ``r`` of its ``Dy`` column phases ``m + 1``
+times and the others ``m`` times, with ``d + 1 = m Dy + r``. Averaged over
+the phases, the noise gain exceeds the steady state by ``X`` steady states,
+and the factor of the symbol is corrected from the base factor ``c`` (the
+bank's causal factor, or ``NFDATA`` where it is set) as below.
+
+::
+
+    X   = 2 (2^CFG_ALPHA - 1) q^m (1 - (r / Dy) (1 - q))
+    c_d = c / (1 + (1 - c) X)
+
+``bol_eq_nf`` forms ``q^m`` by squaring and multiplying, one bit of ``m`` a
+cycle over 13 cycles, in Q1.17 with truncation, then ``c_d`` with the
+reciprocal of section 3.3. The factor is in place 25 cycles after the
+symbol's first beat is accepted. The first continual pilot that can update
+the estimate lies at carrier ``3 S`` or above, so with ``S`` 3 it reaches
+s6 no earlier than 35 cycles after the first beat, and the bound checker
+asserts that no continual pilot reaches s6 before its symbol's factor.
+``CFG_DY`` must be a power of two, as in the channel estimator. Every other
+symbol has its base factor in place two cycles after its first beat. By the
+formula, for bank 1 and ``CFG_ALPHA`` 2 the residual of the first data
+symbol of a frame exceeds the steady state by 1.3 dB, and the mean over a
+frame of 16 data symbols by 0.34 dB with ``Dy`` 2 and 0.65 dB with ``Dy``
+4, which the steady-state factor alone leaves in the CSI.
+
+P2 symbols carry no continual pilots and take no factor. Their CSI uses the
+estimate of the data symbols before them, which the data factor has already
+reduced to the noise of the cell, and the noise of a P2 cell is that of a
+data cell, so a P2 symbol needs no factor of its own in either mode.
 
 The factors of the 6-carrier image, used at 1K and 8K, are listed below,
 with the bias in dB that each removes. The P2 factor of bank ``b`` is that of
@@ -440,7 +482,15 @@ FFT    Continual pilots    Mean CSI error, symbols 3-8   Measured by
 =====  ==================  ============================  =======================
 
 A single symbol spreads further, and most in the first symbols after a
-restart, when the estimate rests on few pilots. A symbol that follows no
+restart, when the estimate rests on few pilots. From pilot ``2^CTL_NVSH`` on
+the estimate is a running average whose weights sum as about
+``2^(CTL_NVSH + 1)`` independent pilots, so ``CTL_NVSH`` must be 8 or more
+for the accuracy above. With ``CTL_NVSH`` 4 (about one symbol at 1K) the
+standard deviation of the estimate is 0.8 dB, with 8 it is 0.2 dB, before
+the correlation of neighbouring residuals through shared columns is
+counted. Every P2 symbol of a frame takes the one estimate left by the last
+data symbol before it, so the mean CSI of the P2 symbols of a frame is one
+draw of that spread. A symbol that follows no
 continual pilot at all is marked in ``eq_stat`` (section 3.5).
 
 The noise term also holds the interpolation error of the channel estimate
@@ -556,6 +606,9 @@ Pilot residual         20 bits   nearest     yes         modelled in the float r
                                                          variance within 0.001 dB
 Noise factor           Q1.15     nearest     clamp 1.0   rounded by the host, absolute 2^-16  eq_csi_wiener_8k
                                                          (relative 2^-14.8 at 0.4226)
+Causal factor steps    Q1.17     truncation  none        CSI max relative 4.9e-4, variance    eq_csi_causal_8k
+                                                         0.000 dB from the float receiver
+Causal factor          Q1.15     nearest     none        included above                       eq_csi_causal_8k
 Corrected power        52 bits   truncation  yes         included in the variance figure      eq_cells_256qam_rand
 Noise variance         52 bits   truncation  yes         included above                       eq_cells_256qam_rand
 CSI                    binary16  nearest     65,504      max relative 5.0e-4, the rounding    eq_csi_range_40db
@@ -638,8 +691,13 @@ eq_csi_wiener_1k            1K, about 18 continual pilots a symbol, otherwise as
                             eq_csi_wiener_8k; over 20 seeds +0.04 dB (-0.75 to
                             +1.02), half of the seeds beyond 0.3 dB
 eq_csi_causal_8k            as eq_csi_wiener_8k with the causal time filter
-                            (``CFG_ALPHA`` 2, steady state) and its factor in word
-                            ``b * 256 + 2``, the non-causal factor in word ``b * 256``
+                            (``CFG_ALPHA`` 2), restarted at symbol 0 from an
+                            estimate with the noise of one observation as at a
+                            frame start, and its factor in word ``b * 256 + 2``,
+                            the non-causal factor in word ``b * 256``; each
+                            symbol's factor corrected as in section 3.6;
+                            -0.24 dB on its seed, over 20 seeds -0.08 dB (-0.27
+                            to +0.24)
 eq_csi_amp_ratio_8k         as eq_csi_wiener_8k with continual pilots at twice the
                             scattered-pilot amplitude (2/3 and 4/3) and the factor
                             for that ratio in ``C_CFG_NOISE``; the bank holds the
@@ -683,8 +741,10 @@ input queue and the FIFO never overflow, that a table access waits at most ``TBL
 ``tbl_ack`` is one cycle long, that ``tbl_rdata`` is zero outside an ack,
 that ``eq_split`` is set only on data cells, that an A leaves the queue
 unpaired only from a full queue and marked, that a MER set swap never falls
-in the cycle of a beat's accumulator read, and that each swap advances the
-period count by one.
+in the cycle of a beat's accumulator read, that each swap advances the
+period count by one, that no continual pilot reaches the noise update before
+its symbol's factor is written, and that no symbol starts while a factor is
+being computed.
 
 At the top level, ``make test TEST=mer_carrier_1k`` reads ``TBL_MER``
 right after the third period of 16 symbols has ended and
@@ -748,14 +808,15 @@ the unit handles as described, not as the interface would suggest.
   factor and eq_csi_p2_16qam describe a case that the standard does not
   contain. With the classifier corrected, no noise sample exists in
   acquisition, and the L1 cells of acquisition carry the no-estimate CSI.
-* The causal factor is computed for the steady state of the recursion.
-  Every P2 restarts the time filter, and the first observation of a column
-  loads it with the noise of one observation, so the data symbols near the
-  start of a T2 frame have a larger ``G`` than the factor assumes and their
-  residuals raise the estimate (at 32K, ``Dy`` 16, ``CFG_ALPHA`` 3, the
-  steady state is not reached within the frame). Only the steady state is
-  tested (``eq_csi_causal_8k``). A factor for the mean over the frame would
-  need the frame length, which the bank does not know.
+* The causal correction of section 3.6 takes the restart as the noise of
+  one observation. A T2 frame restarts from the P2 estimate, whose noise at
+  the columns is ``sum_t w[0][t]^2 (A_sp / A_p2)^2`` of the P2 bank (1.02
+  observations for bank 2 of the 6-carrier image with the table set's
+  amplitudes), so the correction holds only as far as that sum is near one. An epoch that starts inside a frame after
+  a dropped symbol is not modelled, and its symbols take the correction of
+  their index in the frame. The correction was run in the unit test with
+  ``Dy`` 2 only; ``Dy`` 4 and ``CFG_ALPHA`` 3 were run in the unit's float
+  receiver alone.
 * The factor depends on ``(A_cp / A_col)^2``, ``Dy``, ``CFG_CAUSAL`` and
   ``CFG_ALPHA`` of the configuration. A bank's factor serves only the
   configurations it was computed for. With continual pilots at twice the

@@ -1762,23 +1762,28 @@ of wall time on the shared machine.
 The tests of section 5.9 were run on the RTL of this release, two at a time
 on the shared machine, ``loss_return_1k`` and ``mer_carrier_1k`` on the
 default build as registered and the others on the one-channel build.
-``csi_causal_1k``, ``csi_high_snr_1k``, ``csi_restart_1k``,
+``csi_causal_1k``, ``csi_high_snr_1k``,
 ``cp_half_carrier_1k``, ``fef_long_miss_1k`` and ``fef_miss_acq_1k`` ran
 first on an earlier state of the testbench and again on the final one, with
-the same verdicts and figures.
+the same verdicts and figures. ``csi_restart_1k`` failed on an earlier RTL,
+which gave no-estimate cells full-scale CSI, and its row gives the run on
+the RTL of this release. ``csi_causal_1k`` and ``csi_causal_dy4_1k``
+were run again after the equalizer's causal factor took the time filter's
+restart at each frame and the firmware stand-in's ``C_EQCFG`` became 8, and
+their rows give that run.
 Processor time is the simulator's plus the receiver's, which the shared
 machine does not stretch as it does wall time. The results are listed below.
 
 =============================  ======  ==============================================================  =========
 Test                           Result  Figures                                                         Processor
 =============================  ======  ==============================================================  =========
-``csi_causal_1k``              pass    mean CSI +0.40 dB (P2) and +0.24 dB (data) from the per-cell    145 s
+``csi_causal_1k``              pass    mean CSI +0.08 dB (P2) and -0.01 dB (data) from the per-cell    155 s
                                        SNR
-``csi_causal_dy4_1k``          fail    +0.65 dB (P2) and +0.15 dB (data)                               108 s
+``csi_causal_dy4_1k``          fail    -0.71 dB (P2) and -0.73 dB (data)                               149 s
 ``csi_high_snr_1k``            fail    CSI 36.12 dB on every cell against 45.0 dB, 50,095 cells at     154 s
                                        full scale; the block's data cells 40.8 dB
-``csi_restart_1k``             fail    37 cells of the first P2 symbol after bring-up at full scale,   356 s
-                                       none after the restart that follows the loss
+``csi_restart_1k``             pass    no cell at full-scale CSI without the invalid mark on either    384 s
+                                       port
 ``cp_half_carrier_1k``         pass    P1 +10.5013 against +10.5, lock at 10.43 ms                     152 s
 ``cp_step_half_1k``            fail    lock at 10.43 ms with the carrier word at +10.611 against       125 s
                                        +10.5, data MER 12.1 dB, 12.0 dB below the receiver
