@@ -381,7 +381,7 @@ bank's causal factor, or ``NFDATA`` where it is set) as below.
 
 ``bol_eq_nf`` forms ``q^m`` by squaring and multiplying, one bit of ``m`` a
 cycle over 13 cycles, in Q1.17 with truncation, then ``c_d`` with the
-reciprocal of section 3.3. The factor is in place 25 cycles after the
+reciprocal of section 3.3. The factor is in place 27 cycles after the
 symbol's first beat is accepted. The first continual pilot that can update
 the estimate lies at carrier ``3 S`` or above, so with ``S`` 3 it reaches
 s6 no earlier than 35 cycles after the first beat, and the bound checker

@@ -138,21 +138,33 @@ module bol_eq_nf (
   end
 
   wire [X_W-1:0] weighted_wide = {{(X_W - MANT_W) {1'b0}}, weighted_s1};
-  wire [X_W-1:0] excess = (weighted_wide << (alpha_q + 4'd1)) - (weighted_wide << 1);
-  wire [15:0] factor_gap = FACTOR_ONE - factor_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [X_W+15:0] excess_product = excess * factor_gap;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [Y_W-1:0] denom_s2;
+  reg [X_W-1:0] excess_s2;
   reg valid_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      denom_s2 <= {Y_W{1'b0}};
-      valid_s2 <= 1'b0;
+      excess_s2 <= {X_W{1'b0}};
+      valid_s2  <= 1'b0;
     end else begin
-      denom_s2 <= {{(Y_W - MANT_W) {1'b0}}, ONE} + excess_product[15+:Y_W];
-      valid_s2 <= valid_s1;
+      excess_s2 <= (weighted_wide << (alpha_q + 4'd1)) - (weighted_wide << 1);
+      valid_s2  <= valid_s1;
+    end
+  end
+
+  wire [15:0] factor_gap = FACTOR_ONE - factor_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [X_W+15:0] excess_product = excess_s2 * factor_gap;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [Y_W-1:0] denom_s3;
+  reg valid_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      denom_s3 <= {Y_W{1'b0}};
+      valid_s3 <= 1'b0;
+    end else begin
+      denom_s3 <= {{(Y_W - MANT_W) {1'b0}}, ONE} + excess_product[15+:Y_W];
+      valid_s3 <= valid_s2;
     end
   end
 
@@ -169,7 +181,7 @@ module bol_eq_nf (
       .IN_W(Y_W)
   ) u_recip (
       .clk  (clk),
-      .x    (denom_s2),
+      .x    (denom_s3),
       .zero (denom_zero),
       .msb  (denom_msb),
       .mant (denom_mant),
@@ -178,20 +190,35 @@ module bol_eq_nf (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_recip <= 7'd0;
-    else valid_recip <= {valid_recip[5:0], valid_s2};
+    else valid_recip <= {valid_recip[5:0], valid_s3};
   end
 
   // The denominator is at least 1.0, so its leading one is at bit 17 or
   // above and the quotient c * recip * 2^-msb never exceeds c.
+  reg [33:0] quotient_s11;
+  reg [MSB_W-1:0] msb_s11;
+  reg valid_s11;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quotient_s11 <= 34'd0;
+      msb_s11      <= {MSB_W{1'b0}};
+      valid_s11    <= 1'b0;
+    end else begin
+      quotient_s11 <= factor_q * denom_recip;
+      msb_s11      <= denom_msb;
+      valid_s11    <= valid_recip[6];
+    end
+  end
+
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [33:0] scaled_full = (factor_q * denom_recip) + (34'd1 << (denom_msb - 6'd1));
-  wire [33:0] scaled = scaled_full >> denom_msb;
+  wire [33:0] scaled = (quotient_s11 + (34'd1 << (msb_s11 - 6'd1))) >> msb_s11;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Factor write
   // ==========================================================================
-  // A causal data symbol has its factor in place 25 cycles after its first
+  // A causal data symbol has its factor in place 27 cycles after its first
   // beat. Its first continual pilot reaches s6 no earlier than 35 cycles
   // after it, at carrier 9 with the narrowest spacing.
   always @(posedge clk or negedge rst_n) begin
@@ -203,7 +230,7 @@ module bol_eq_nf (
       factor_wr     <= 1'b1;
       factor_parity <= parity;
       factor        <= base_factor;
-    end else if (valid_recip[6]) begin
+    end else if (valid_s11) begin
       factor_wr     <= 1'b1;
       factor_parity <= parity_q;
       factor        <= scaled[15:0];
