@@ -769,6 +769,12 @@ set of section 3.8 doubles that to 28, and the unit has not been
 synthesized with it. The unit has not been
 laid out since the noise factors were added.
 
+With ``bol_eq_nf`` the same run took 48,002 cells and 8,066 registers, and
+the layout estimate meets the clock with 33 ps to spare. Before repair the
+worst path of ``bol_eq_nf`` runs from the symbol's tag to ``share_q`` at
+-229 ps, within the -284 ps of the unit's worst path (the noise update
+gain to ``nv_q``). The area of this run was not split by block.
+
 The full-size synthesis (``make synth``) found the CSI rounding, then a
 rounding add and a variable shift in one stage, 343 ps short of the clock
 before repair. The add and the shift now take a stage each (section 3.7),
