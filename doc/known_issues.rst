@@ -76,10 +76,17 @@ test's last run.
        implausible at an L1 port MER of 9.2 dB. The float receiver's P1
        detector finds no P1, and the requirements give no CW level.
    * - ``csi_echo_1k``
-     - Mean CSI +0.09 dB (P2) and -0.56 dB (data) from the receiver's channel
-       SNR on a 0 dB echo at 32 samples against 0.5 dB. The continual-pilot
-       residuals carry the interpolation error at the edge of bank 1, which the
-       noise factor does not remove.
+     - Mean CSI -6.25 dB (P2) and -6.29 dB (data) from the receiver's channel
+       SNR on a 0 dB echo at 32 samples against 0.5 dB. The release RTL with
+       a noise averaging shift of 4 gave +0.70 and -1.33 dB. The
+       continual-pilot residuals of the first five data symbols of the first
+       locked frame lie 13 to 2 dB above the noise (read from the CSI of the
+       run with a shift of 4), and with a shift of 8 the average of 256
+       pilots carries them to the end of the run, from -13.4 dB at the second
+       data symbol to -3.9 dB at the last. The residuals also carry the
+       interpolation error at the edge of bank 1, which the noise factor does
+       not remove. Why the first locked frame's channel estimate is poor
+       under the echo was not found.
    * - ``gi_metric_t2_echo_248_2k_seed6``
      - 2K guard 1/8 with a 0 dB echo at 248 samples: the true guard's peak
        wanders beyond the run tolerance and no guard is found within the 24

@@ -858,9 +858,12 @@ the unit handles as described, not as the interface would suggest.
   CSI lies below the channel SNR (23.0 to 23.9 dB against 24.5 dB with a
   0 dB echo at 32 samples, section 3.7), so it is neither figure. With
   ``make test SUITE=full TEST=csi_echo_1k`` (0 dB echo at 32 samples, at the edge of the
-  span of bank 1, 25 dB) the mean CSI lies 1.64 dB (P2) and 0.94 dB (data)
+  span of bank 1, 25 dB) the mean CSI lies 6.25 dB (P2) and 6.29 dB (data)
   below the mean per-cell SNR of the channel, against the 0.5 dB of the
-  verification specification. The interpolation error of a static channel is
+  verification specification. Most of it comes from the first data symbols
+  of the first locked frame, whose residuals lie up to 13 dB above the
+  noise and stay in the average of ``2^CTL_NVSH`` pilots (known issues,
+  section 1). The interpolation error of a static channel is
   the same in every symbol, so it would cancel in the difference of the
   residuals at one continual pilot in consecutive symbols, with a factor
   computed for that difference. Such an estimate needs a store of one
