@@ -341,6 +341,7 @@ module bol_eq #(
       .sym_dy         (cfg_sym[CFG_DY_LSB+:CFG_DY_W]),
       .sym_index      (sym_index),
       .sym_update     (sym_update),
+      .sym_woff       (ce_tag[JT_WOFF_LSB+:WOFF_W]),
       .sym_edge_low   (sym_edge_low),
       .sym_edge_high  (sym_edge_high),
       .y_re_s3        (y_re_s3),

@@ -25,6 +25,7 @@ module bol_eq_nv (
     input wire [ 4:0] sym_dy,
     input wire [11:0] sym_index,
     input wire        sym_update,
+    input wire [15:0] sym_woff,
     input wire [15:0] sym_edge_low,
     input wire [15:0] sym_edge_high,
 
@@ -104,13 +105,17 @@ module bol_eq_nv (
   reg [K_W-1:0] sym_edge_low_q[0:1];
   reg [K_W-1:0] sym_edge_high_q[0:1];
   reg sym_update_q[0:1];
+  reg [WOFF_W-1:0] sym_woff_q[0:1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sym_update_q[0] <= 1'b0;
       sym_update_q[1] <= 1'b0;
+      sym_woff_q[0]   <= {WOFF_W{1'b0}};
+      sym_woff_q[1]   <= {WOFF_W{1'b0}};
     end else if (sym_start) begin
       sym_update_q[sym_parity] <= sym_update;
+      sym_woff_q[sym_parity]   <= sym_woff;
     end
   end
 
@@ -220,6 +225,18 @@ module bol_eq_nv (
   wire [4:0] count_shift = bit_length(nv_count_q);
   wire [4:0] gain_shift = (count_shift < {1'b0, nv_shift}) ? count_shift : {1'b0, nv_shift};
 
+  // start-up restart at a window move
+  // A window move while the average is still filling clears the count, so
+  // the next pilot loads the estimate. The first data symbols after lock are
+  // windowed from the P1 timing, and under a strong echo their residuals lie
+  // far above the noise.
+  reg [WOFF_W-1:0] woff_last_q;
+  reg woff_seen_q;
+  wire update_first_s6 = valid_s6 && first_s6 && sym_update_q[parity_s6];
+  wire average_filling = (count_shift <= {1'b0, nv_shift});
+  wire window_moved = update_first_s6 && woff_seen_q && (sym_woff_q[parity_s6] != woff_last_q);
+  wire count_clear = window_moved && average_filling;
+
   always @(posedge clk) gain_shift_s8 <= gain_shift;
 
   // nv_q is sigma^2 in squared cell units of the symbol at s7, with NV_FRAC
@@ -277,6 +294,8 @@ module bol_eq_nv (
       ec_prev_q      <= {EXP_W{1'b0}};
       update_s8      <= 1'b0;
       load_s8        <= 1'b0;
+      woff_last_q    <= {WOFF_W{1'b0}};
+      woff_seen_q    <= 1'b0;
     end else if (ctl_restart) begin
       nv_q           <= {NV_W{1'b0}};
       nv_sym_q       <= {NV_W{1'b0}};
@@ -286,7 +305,14 @@ module bol_eq_nv (
       nv_count_q     <= {COUNT_W{1'b0}};
       update_s8      <= 1'b0;
       load_s8        <= 1'b0;
+      woff_last_q    <= {WOFF_W{1'b0}};
+      woff_seen_q    <= 1'b0;
     end else begin
+      if (update_first_s6) begin
+        woff_last_q <= sym_woff_q[parity_s6];
+        woff_seen_q <= 1'b1;
+      end
+
       if (valid_s6 && first_s6) begin
         ec_prev_q      <= ec_s6;
         nv_sym_valid_q <= !nv_init_q;
@@ -311,6 +337,8 @@ module bol_eq_nv (
           else nv_sym_q <= nv_q + nv_step[NV_W-1:0];
         end
       end
+      // a first beat and a pilot update are never in one cycle
+      if (count_clear) nv_count_q <= {COUNT_W{1'b0}};
     end
   end
 
