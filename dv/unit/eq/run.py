@@ -123,6 +123,8 @@ def quant(values, exp):
 
 
 WIENER_DX = 6
+# window move of --move-symbol, in samples
+MOVE_SAMPLES = 24
 
 
 def wiener_estimate(args, rng, ktot, h_true, sigma2, amp):
@@ -249,6 +251,7 @@ def make_stimulus(args, rng):
             stype = STYPE_P2 if sym == args.p2_symbol else STYPE_DATA
             word |= stype << 114 | (sym & 0x7FF) << 117
             word |= (gr[c] & 0xFFFF) << 128 | (gi[c] & 0xFFFF) << 144
+            word |= window_offset(args, sym) << 160
             beats.append(word)
         yr, yi, hr, hi, gr, gi = (np.array(v) for v in (yr, yi, hr, hi, gr, gi))
         symbols.append(dict(yq=(yr + 1j * yi) * 2.0**ec, hq=(hr + 1j * hi) * 2.0**eh, cls=cls,
@@ -256,6 +259,11 @@ def make_stimulus(args, rng):
                             ref=np.array(ref) / 2.0**14, ec=ec, eh=eh,
                             snr=np.abs(h_true) ** 2 / sigma2))
     return ktot, beats, symbols
+
+
+def window_offset(args, sym):
+    """Window offset of a symbol, moved by MOVE_SAMPLES from --move-symbol on."""
+    return MOVE_SAMPLES if 0 <= args.move_symbol <= sym else 0
 
 
 def causal_factor(base, index, alpha, dy):
@@ -278,9 +286,13 @@ def causal_factor(base, index, alpha, dy):
 def float_model(args, symbols, ktot):
     """Floating-point receiver on the quantized inputs."""
     cells, csi, mer_syms = [], [], []
-    nv, taken = 0.0, 0
+    nv, taken, loaded = 0.0, 0, False
     nv_sym = []
     for index, sym in enumerate(symbols):
+        # a window move while the average fills restarts its count
+        if index > 0 and window_offset(args, index) != window_offset(args, index - 1) \
+                and taken < 2**args.nvsh:
+            taken = 0
         yq, hq, cls = sym["yq"], sym["hq"], sym["cls"]
         nv_sym.append(nv)
         p = np.abs(hq) ** 2
@@ -310,7 +322,7 @@ def float_model(args, symbols, ktot):
         inside = (k >= 3 * spacing) & (k <= ktot - 1 - 4 * spacing)
         # a symbol that starts with no estimate takes its own continual
         # pilots as they pass, each from the next carrier on
-        track = taken == 0
+        track = not loaded
         sym["track"] = track
         for idx in np.nonzero((cls == CLS_CP) & inside)[0]:
             # H ref is rounded to the cell's LSB, half up, as the residual is
@@ -321,6 +333,7 @@ def float_model(args, symbols, ktot):
             # the n-th pilot after a restart has gain 2^-min(ceil(log2 n), nvsh)
             nv += (r2 - nv) / 2**min(int(taken).bit_length(), args.nvsh)
             taken += 1
+            loaded = True
             if track:
                 with np.errstate(divide="ignore", invalid="ignore"):
                     c[idx + 1:] = np.where(nv > 0, np.where(p[idx + 1:] == 0, 0.0,
@@ -432,6 +445,8 @@ def main():
     parser.add_argument("--factor-written", type=int, default=-1,
                         help="data factor field as written, if other than --factor")
     parser.add_argument("--p2-symbol", type=int, default=-1, help="symbol sent as a P2 symbol")
+    parser.add_argument("--move-symbol", type=int, default=-1,
+                        help="first symbol whose window offset is moved")
     parser.add_argument("--read-gap", type=int, default=39,
                         help="longest idle gap of the table reader in traffic, cycles")
     parser.add_argument("--drain", action="store_true",
@@ -481,7 +496,7 @@ def main():
     stim = os.path.join(build, "stim.hex")
     with open(stim, "w") as handle:
         for word in beats:
-            handle.write(f"{word:040x}\n")
+            handle.write(f"{word:044x}\n")
     out = os.path.join(build, "out.txt")
     cmd = [os.path.join(ROOT, "tools", "sim"), "--top", "tb_eq", "--build", build,
            "-f", "rtl/common/common.f", "-f", "rtl/macros/macros.f", "-f", "rtl/eq/eq.f",
