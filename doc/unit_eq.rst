@@ -211,19 +211,19 @@ restart, this one included. The first pilot (``m = 0``) loads
 and from pilot ``2^CTL_NVSH`` on the average runs over about ``2^CTL_NVSH``
 pilots. The count saturates at 65,535.
 
-A window move restarts the count while the average is still filling. When
-the first beat of a symbol that updates the estimate carries a window offset
-(``JT_WOFF`` of ``ce_tag``) other than that of the updating symbol before it,
-and fewer than ``2^CTL_NVSH`` pilots have been taken since reset or restart,
-``n`` starts again from zero. The symbol's first continual pilot then loads
-the estimate (``m = 0``), and the average restarts from there. The estimate
-is kept until that pilot, so the symbol's own CSI rests on the estimate
-before the move. The reason is the window of the first data symbols after
-lock, which follows the P1 timing until the first window request of
-``bol_trk`` takes effect (tracking specification, section 3.8). Under a 0 dB
-echo that window can leave a path outside the span of the data bank, and
-the residuals of those symbols then lie far above the noise. A move after
-the average has filled leaves it running.
+A window move restarts the estimate while the average is still filling.
+When the first beat of a symbol that updates the estimate carries a window
+offset (``JT_WOFF`` of ``ce_tag``) other than that of the updating symbol
+before it, and fewer than ``2^CTL_NVSH`` pilots have been taken since reset
+or restart, the estimate is cleared and ``n`` starts again from zero. That
+symbol then runs as a symbol with no estimate (below), its first continual
+pilot loads the estimate and its cells carry the CSI-invalid flag. The
+reason is the window of the first data symbols after lock, which follows the
+P1 timing until the first window request of ``bol_trk`` takes effect
+(tracking specification, section 3.8). Under a 0 dB echo that window can
+leave a path outside the span of the data bank, and the residuals of those
+symbols then lie far above the noise. A move after the average has filled
+leaves it running.
 The estimate is held in squared cell units of the current symbol and is
 rescaled by ``2^(-2 (e_c,new - e_c,old))`` when the first beat of a symbol
 changes the cell exponent. The CSI of a symbol uses the estimate as it stood
@@ -714,7 +714,7 @@ eq_csi_causal_8k            as eq_csi_wiener_8k with the causal time filter
                             to +0.24)
 eq_csi_window_move          as eq_csi_wiener_1k with the window offset moved by 24
                             samples from symbol 2, after 36 pilots of the 256 of
-                            ``CTL_NVSH`` 8, so the count restarts there
+                            ``CTL_NVSH`` 8, so the estimate restarts there
 eq_csi_window_move_late     as eq_csi_window_move with ``CTL_NVSH`` 5 and the move
                             at symbol 4, after the average has filled, so it runs on
 eq_csi_amp_ratio_8k         as eq_csi_wiener_8k with continual pilots at twice the

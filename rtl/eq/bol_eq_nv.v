@@ -226,10 +226,10 @@ module bol_eq_nv (
   wire [4:0] gain_shift = (count_shift < {1'b0, nv_shift}) ? count_shift : {1'b0, nv_shift};
 
   // start-up restart at a window move
-  // A window move while the average is still filling clears the count, so
-  // the next pilot loads the estimate. The first data symbols after lock are
-  // windowed from the P1 timing, and under a strong echo their residuals lie
-  // far above the noise.
+  // A window move while the average is still filling restarts the estimate
+  // at that symbol, which then runs as a symbol with no estimate. The first
+  // data symbols after lock are windowed from the P1 timing, and under a
+  // strong echo their residuals lie far above the noise.
   reg [WOFF_W-1:0] woff_last_q;
   reg woff_seen_q;
   wire update_first_s6 = valid_s6 && first_s6 && sym_update_q[parity_s6];
@@ -248,6 +248,7 @@ module bol_eq_nv (
   reg nv_sym_valid_q;
   reg nv_track_q;
   reg nv_init_q;
+  wire init_now = nv_init_q || count_clear;
   reg signed [EXP_W-1:0] ec_prev_q;
   reg signed [NV_W:0] nv_diff_s8;
   // the update wraps modulo 2^NV_W, so its sign bit is not needed
@@ -315,11 +316,13 @@ module bol_eq_nv (
 
       if (valid_s6 && first_s6) begin
         ec_prev_q      <= ec_s6;
-        nv_sym_valid_q <= !nv_init_q;
-        nv_track_q     <= nv_init_q;
-        if (!nv_init_q) begin
+        nv_sym_valid_q <= !init_now;
+        nv_track_q     <= init_now;
+        if (!init_now) begin
           nv_q     <= nv_rescaled;
           nv_sym_q <= nv_rescaled;
+        end else if (count_clear) begin
+          nv_sym_q <= {NV_W{1'b0}};
         end
       end
       update_s8 <= valid_s7 && current_s7 && pilot_s7;
@@ -338,7 +341,10 @@ module bol_eq_nv (
         end
       end
       // a first beat and a pilot update are never in one cycle
-      if (count_clear) nv_count_q <= {COUNT_W{1'b0}};
+      if (count_clear) begin
+        nv_init_q  <= 1'b1;
+        nv_count_q <= {COUNT_W{1'b0}};
+      end
     end
   end
 
