@@ -289,10 +289,10 @@ def float_model(args, symbols, ktot):
     nv, taken, loaded = 0.0, 0, False
     nv_sym = []
     for index, sym in enumerate(symbols):
-        # a window move while the average fills restarts its count
+        # a window move while the average fills restarts the estimate
         if index > 0 and window_offset(args, index) != window_offset(args, index - 1) \
                 and taken < 2**args.nvsh:
-            taken = 0
+            nv, taken, loaded = 0.0, 0, False
         yq, hq, cls = sym["yq"], sym["hq"], sym["cls"]
         nv_sym.append(nv)
         p = np.abs(hq) ** 2
@@ -589,10 +589,11 @@ def main():
             failures.append(f"stream {name}: CSI of a zero estimate or below the range not zero")
         if np.any(csi_word >= 0x7C00):
             failures.append(f"stream {name}: CSI sign, infinity or NaN")
-        # the variance exponent reads -128 in the first symbol after a reset,
-        # which rests on no estimate, and a value in every later one
+        # the variance exponent reads -128 in the first symbol after a reset
+        # or a window move that restarts the estimate, which rests on no
+        # estimate, and a value in every other one
         marks = [row[0] == -128 for row in res[name]["V"]]
-        if marks != [True] + [False] * (args.symbols - 1):
+        if marks != [bool(sym["track"]) for sym in symbols]:
             failures.append(f"stream {name}: no-estimate marks {marks}")
     # CSI against the true SNR of each data cell, after the estimate has settled
     if args.wiener:
