@@ -211,19 +211,25 @@ restart, this one included. The first pilot (``m = 0``) loads
 and from pilot ``2^CTL_NVSH`` on the average runs over about ``2^CTL_NVSH``
 pilots. The count saturates at 65,535.
 
-A window move restarts the estimate while the average is still filling.
-When the first beat of a symbol that updates the estimate carries a window
-offset (``JT_WOFF`` of ``ce_tag``) other than that of the updating symbol
-before it, and fewer than ``2^CTL_NVSH`` pilots have been taken since reset
-or restart, the estimate is cleared and ``n`` starts again from zero. That
-symbol then runs as a symbol with no estimate (below), its first continual
-pilot loads the estimate and its cells carry the CSI-invalid flag. The
-reason is the window of the first data symbols after lock, which follows the
-P1 timing until the first window request of ``bol_trk`` takes effect
-(tracking specification, section 3.8). Under a 0 dB echo that window can
-leave a path outside the span of the data bank, and the residuals of those
-symbols then lie far above the noise. A move after the average has filled
-leaves it running.
+A window move early in the estimate restarts it. When the first beat of a
+symbol that updates the estimate carries a window offset (``JT_WOFF`` of
+``ce_tag``) other than that of the updating symbol before it, and fewer than
+``a + 2`` symbols have found an estimate since reset or restart, the
+estimate is cleared and ``n`` starts again from zero. Here ``a`` is the
+look-ahead of the time filter, ``min(Dy - 1, 3)``, or 0 in causal mode
+(chest specification, section 3.2). That symbol then runs as a symbol with
+no estimate (below), its first continual pilot loads the estimate and its
+cells carry the CSI-invalid flag. The reason is the window of the first data
+symbols after lock, which follows the P1 timing until the first window
+request of ``bol_trk`` takes effect (tracking specification, section 3.8).
+That request comes from the impulse response of the first data symbol,
+whose pass waits for the look-ahead, and it took effect at the third data
+symbol in csi_echo_1k (``Dy`` 2). Under a 0 dB echo that window can leave a
+path outside the span of the data bank, and the residuals of those symbols
+then lie far above the noise. Later moves leave the average running,
+because they follow an estimate that has already been placed from an
+impulse response, and a restart costs the estimate its pilots and marks a
+symbol.
 The estimate is held in squared cell units of the current symbol and is
 rescaled by ``2^(-2 (e_c,new - e_c,old))`` when the first beat of a symbol
 changes the cell exponent. The CSI of a symbol uses the estimate as it stood
@@ -713,10 +719,11 @@ eq_csi_causal_8k            as eq_csi_wiener_8k with the causal time filter
                             -0.24 dB on its seed, over 20 seeds -0.08 dB (-0.27
                             to +0.24)
 eq_csi_window_move          as eq_csi_wiener_1k with the window offset moved by 24
-                            samples from symbol 2, after 36 pilots of the 256 of
-                            ``CTL_NVSH`` 8, so the estimate restarts there
-eq_csi_window_move_late     as eq_csi_window_move with ``CTL_NVSH`` 5 and the move
-                            at symbol 4, after the average has filled, so it runs on
+                            samples from symbol 2, after one symbol with an
+                            estimate (``Dy`` 2, limit 3), so the estimate
+                            restarts there
+eq_csi_window_move_late     as eq_csi_window_move with the move at symbol 4, after
+                            three symbols with an estimate, so the average runs on
 eq_csi_amp_ratio_8k         as eq_csi_wiener_8k with continual pilots at twice the
                             scattered-pilot amplitude (2/3 and 4/3) and the factor
                             for that ratio in ``C_CFG_NOISE``; the bank holds the
@@ -876,13 +883,16 @@ the unit handles as described, not as the interface would suggest.
   4/3). Under delay spread the interpolation error enters the residual and
   CSI lies below the channel SNR (23.0 to 23.9 dB against 24.5 dB with a
   0 dB echo at 32 samples, section 3.7), so it is neither figure. With
-  ``make test SUITE=full TEST=csi_echo_1k`` (0 dB echo at 32 samples, at the edge of the
-  span of bank 1, 25 dB) the mean CSI lies 6.25 dB (P2) and 6.29 dB (data)
-  below the mean per-cell SNR of the channel, against the 0.5 dB of the
-  verification specification. Most of it comes from the first data symbols
-  of the first locked frame, whose residuals lie up to 13 dB above the
-  noise and stay in the average of ``2^CTL_NVSH`` pilots (known issues,
-  section 1). The interpolation error of a static channel is
+  ``make test SUITE=full TEST=csi_echo_1k`` (0 dB echo at 32 samples, at the
+  edge of the span of bank 1, 25 dB) the mean CSI lies 0.43 dB (P2) and
+  0.88 dB (data) below the mean per-cell SNR of the channel, against the
+  0.5 dB of the verification specification. The data figure holds the
+  second data symbol after lock at -13.4 dB. That symbol and the first are
+  windowed from the P1 timing, whose paths lie partly outside bank 1, so
+  their own estimate and cells are poor as well, and the CSI of the second
+  rests on the residuals of the first. The restart of section 3.5 drops
+  both from the average. The rest is the interpolation error of bank 1
+  (known issues, section 1). The interpolation error of a static channel is
   the same in every symbol, so it would cancel in the difference of the
   residuals at one continual pilot in consecutive symbols, with a factor
   computed for that difference. Such an estimate needs a store of one

@@ -106,6 +106,10 @@ module bol_eq_nv (
   reg [K_W-1:0] sym_edge_high_q[0:1];
   reg sym_update_q[0:1];
   reg [WOFF_W-1:0] sym_woff_q[0:1];
+  reg [3:0] sym_reach_q[0:1];
+
+  // look-ahead of the non-causal time filter, min(Dy - 1, 3), plus two
+  wire [3:0] sym_reach = sym_causal ? 4'd2 : (sym_dy > 5'd4) ? 4'd5 : {1'b0, sym_dy[2:0]} + 4'd1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -113,9 +117,12 @@ module bol_eq_nv (
       sym_update_q[1] <= 1'b0;
       sym_woff_q[0]   <= {WOFF_W{1'b0}};
       sym_woff_q[1]   <= {WOFF_W{1'b0}};
+      sym_reach_q[0]  <= 4'd0;
+      sym_reach_q[1]  <= 4'd0;
     end else if (sym_start) begin
       sym_update_q[sym_parity] <= sym_update;
       sym_woff_q[sym_parity]   <= sym_woff;
+      sym_reach_q[sym_parity]  <= sym_reach;
     end
   end
 
@@ -226,16 +233,18 @@ module bol_eq_nv (
   wire [4:0] gain_shift = (count_shift < {1'b0, nv_shift}) ? count_shift : {1'b0, nv_shift};
 
   // start-up restart at a window move
-  // A window move while the average is still filling restarts the estimate
-  // at that symbol, which then runs as a symbol with no estimate. The first
-  // data symbols after lock are windowed from the P1 timing, and under a
-  // strong echo their residuals lie far above the noise.
+  // The first data symbols after lock are windowed from the P1 timing, and
+  // under a strong echo their residuals lie far above the noise. The first
+  // window request comes from the impulse response of the first data symbol,
+  // whose pass waits for the look-ahead of the time filter, so a move within
+  // that look-ahead plus two symbols that found an estimate restarts it.
+  // Later moves leave the average running.
+  reg [3:0] settled_symbols_q;
   reg [WOFF_W-1:0] woff_last_q;
   reg woff_seen_q;
   wire update_first_s6 = valid_s6 && first_s6 && sym_update_q[parity_s6];
-  wire average_filling = (count_shift <= {1'b0, nv_shift});
   wire window_moved = update_first_s6 && woff_seen_q && (sym_woff_q[parity_s6] != woff_last_q);
-  wire count_clear = window_moved && average_filling;
+  wire count_clear = window_moved && (settled_symbols_q < sym_reach_q[parity_s6]);
 
   always @(posedge clk) gain_shift_s8 <= gain_shift;
 
@@ -286,32 +295,35 @@ module bol_eq_nv (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      nv_q           <= {NV_W{1'b0}};
-      nv_sym_q       <= {NV_W{1'b0}};
-      nv_sym_valid_q <= 1'b0;
-      nv_track_q     <= 1'b0;
-      nv_init_q      <= 1'b1;
-      nv_count_q     <= {COUNT_W{1'b0}};
-      ec_prev_q      <= {EXP_W{1'b0}};
-      update_s8      <= 1'b0;
-      load_s8        <= 1'b0;
-      woff_last_q    <= {WOFF_W{1'b0}};
-      woff_seen_q    <= 1'b0;
+      nv_q              <= {NV_W{1'b0}};
+      nv_sym_q          <= {NV_W{1'b0}};
+      nv_sym_valid_q    <= 1'b0;
+      nv_track_q        <= 1'b0;
+      nv_init_q         <= 1'b1;
+      nv_count_q        <= {COUNT_W{1'b0}};
+      ec_prev_q         <= {EXP_W{1'b0}};
+      update_s8         <= 1'b0;
+      load_s8           <= 1'b0;
+      woff_last_q       <= {WOFF_W{1'b0}};
+      woff_seen_q       <= 1'b0;
+      settled_symbols_q <= 4'd0;
     end else if (ctl_restart) begin
-      nv_q           <= {NV_W{1'b0}};
-      nv_sym_q       <= {NV_W{1'b0}};
-      nv_sym_valid_q <= 1'b0;
-      nv_track_q     <= 1'b0;
-      nv_init_q      <= 1'b1;
-      nv_count_q     <= {COUNT_W{1'b0}};
-      update_s8      <= 1'b0;
-      load_s8        <= 1'b0;
-      woff_last_q    <= {WOFF_W{1'b0}};
-      woff_seen_q    <= 1'b0;
+      nv_q              <= {NV_W{1'b0}};
+      nv_sym_q          <= {NV_W{1'b0}};
+      nv_sym_valid_q    <= 1'b0;
+      nv_track_q        <= 1'b0;
+      nv_init_q         <= 1'b1;
+      nv_count_q        <= {COUNT_W{1'b0}};
+      update_s8         <= 1'b0;
+      load_s8           <= 1'b0;
+      woff_last_q       <= {WOFF_W{1'b0}};
+      woff_seen_q       <= 1'b0;
+      settled_symbols_q <= 4'd0;
     end else begin
       if (update_first_s6) begin
         woff_last_q <= sym_woff_q[parity_s6];
         woff_seen_q <= 1'b1;
+        if (!init_now && !(&settled_symbols_q)) settled_symbols_q <= settled_symbols_q + 4'd1;
       end
 
       if (valid_s6 && first_s6) begin

@@ -286,13 +286,17 @@ def causal_factor(base, index, alpha, dy):
 def float_model(args, symbols, ktot):
     """Floating-point receiver on the quantized inputs."""
     cells, csi, mer_syms = [], [], []
-    nv, taken, loaded = 0.0, 0, False
+    nv, taken, loaded, settled = 0.0, 0, False, 0
     nv_sym = []
     for index, sym in enumerate(symbols):
-        # a window move while the average fills restarts the estimate
+        # a window move within the time filter's look-ahead plus two symbols
+        # that found an estimate restarts it
+        reach = 2 if args.causal else min(args.dy - 1, 3) + 2
         if index > 0 and window_offset(args, index) != window_offset(args, index - 1) \
-                and taken < 2**args.nvsh:
+                and settled < reach:
             nv, taken, loaded = 0.0, 0, False
+        if loaded:
+            settled += 1
         yq, hq, cls = sym["yq"], sym["hq"], sym["cls"]
         nv_sym.append(nv)
         p = np.abs(hq) ** 2
