@@ -76,17 +76,16 @@ test's last run.
        implausible at an L1 port MER of 9.2 dB. The float receiver's P1
        detector finds no P1, and the requirements give no CW level.
    * - ``csi_echo_1k``
-     - Mean CSI -6.25 dB (P2) and -6.29 dB (data) from the receiver's channel
-       SNR on a 0 dB echo at 32 samples against 0.5 dB. The release RTL with
-       a noise averaging shift of 4 gave +0.70 and -1.33 dB. The
-       continual-pilot residuals of the first five data symbols of the first
-       locked frame lie 13 to 2 dB above the noise (read from the CSI of the
-       run with a shift of 4), and with a shift of 8 the average of 256
-       pilots carries them to the end of the run, from -13.4 dB at the second
-       data symbol to -3.9 dB at the last. The residuals also carry the
-       interpolation error at the edge of bank 1, which the noise factor does
-       not remove. Why the first locked frame's channel estimate is poor
-       under the echo was not found.
+     - Mean CSI -0.43 dB (P2) and -0.88 dB (data) from the receiver's channel
+       SNR on a 0 dB echo at 32 samples against 0.5 dB. The first two data
+       symbols after lock are windowed from the P1 timing, 29 samples from
+       the midpoint of the paths, so one path lies outside the span of bank 1.
+       Their channel estimates and cells are poor (cell MER 7.7 and 7.9 dB
+       against 11.2 and 10.9 dB for the float receiver), and the CSI of the
+       second reads -13.4 dB on the residuals of the first. The window moves
+       at the third data symbol, where the noise estimate restarts. The rest
+       of the shortfall is the interpolation error of bank 1 at the continual
+       pilots, which the noise factor does not remove.
    * - ``gi_metric_t2_echo_248_2k_seed6``
      - 2K guard 1/8 with a 0 dB echo at 248 samples: the true guard's peak
        wanders beyond the run tolerance and no guard is found within the 24
@@ -170,16 +169,13 @@ test's last run.
      - Not run. By the guard decision's sampling-offset limit (24.8 ppm at 32K)
        no guard is found with 50 ppm, as in sync_50ppm_plus_32k.
    * - ``csi_causal_dy4_1k``
-     - Mean CSI -0.71 dB (P2) and -0.73 dB (data) from the receiver's
-       per-cell SNR against 0.5 dB. With the same RTL and the causal factor
-       left at its steady state the run gave -1.47 and -1.64 dB, so the
-       correction for the time filter's restart removes about 0.9 dB. The
-       data symbols of the first locked frame read about 1 dB low throughout
-       the frame and those of the next frame about 0.5 dB low, and the
-       256-pilot average carries the first frame into the P2 figure. The
-       residuals of the first locked frame therefore exceed the correction's
-       model. The reason was not found. It is not the noise of the P2 seed,
-       which is 1.02 observations for the bank in use.
+     - Mean CSI -0.59 dB (P2) and -0.55 dB (data) from the receiver's
+       per-cell SNR against 0.5 dB. Before the noise estimate restarted at
+       the first window move after lock the run gave -0.71 and -0.73 dB, and
+       with the causal factor left at its steady state -1.47 and -1.64 dB.
+       The residuals of the first locked frame therefore still exceed the
+       correction's model. The reason was not found. It is not the noise of
+       the P2 seed, which is 1.02 observations for the bank in use.
    * - ``csi_high_snr_1k``
      - At 45 dB SNR the binary16 CSI no longer saturates and no cell is at
        full scale, but mean CSI reads 3.33 dB (P2) and 3.19 dB (data) below
@@ -646,6 +642,23 @@ Channel estimation, MISO and CSI:
   continual pilots sit at one phase, which moves CSI by about 0.5 dB.
 * CSI counts the interpolation error at the continual pilots as noise, so it
   reads low under a 0 dB echo (``csi_echo_1k``).
+* The data symbols of a locked frame are windowed at the offset of the
+  frame before, referred to their own frame's P1 timing, until the first
+  window request of the frame takes effect (at the third data symbol in
+  ``csi_echo_1k``). In the first locked frame that offset is the acquisition's, placed from the P1
+  timing. Under a 0 dB echo the P1 timing wanders by about 20 samples from
+  frame to frame, and a path of the first data symbols can then fall
+  outside the span of the data bank. In ``csi_echo_1k`` the first two data
+  symbols after lock read 12.7 dB against about 24 dB for the symbols after
+  the move, as the error of the cell against the estimate times the sent
+  cell (a run of that test with the channel-estimate tap of the testbench,
+  ``+tap=1``), while the float receiver places every frame from its own P2
+  pilots. Those cells leave with poor estimates, not only poor CSI. The
+  P2 symbols, at the wider P2 bank, are not affected. An impulse response
+  taken from a P2 symbol of the locked configuration, or a frame timing that
+  keeps the window offset from one P1 to the next, would place the window
+  before the data symbols. Neither is built, because both change the
+  tracking and frame timing units and the scheduler's budget.
 * At 1K a symbol has about 18 continual pilots, and the mean CSI of symbols
   3 to 8 after a restart spreads from -0.75 to +1.02 dB over seeds of the
   float receiver (``eq_csi_wiener_1k``). Only the first symbol after a

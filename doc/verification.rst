@@ -1770,16 +1770,17 @@ which gave no-estimate cells full-scale CSI, and its row gives the run on
 the RTL of this release. ``csi_causal_1k`` and ``csi_causal_dy4_1k``
 were run again after the equalizer's causal factor took the time filter's
 restart at each frame and the firmware stand-in's ``C_EQCFG`` became 8, and
-their rows give that run.
+again after the noise estimate restarted at the first window move after
+lock (equalizer specification, section 3.5). Their rows give the last run.
 Processor time is the simulator's plus the receiver's, which the shared
 machine does not stretch as it does wall time. The results are listed below.
 
 =============================  ======  ==============================================================  =========
 Test                           Result  Figures                                                         Processor
 =============================  ======  ==============================================================  =========
-``csi_causal_1k``              pass    mean CSI +0.08 dB (P2) and -0.01 dB (data) from the per-cell    155 s
+``csi_causal_1k``              pass    mean CSI -0.15 dB (P2) and -0.28 dB (data) from the per-cell    130 s
                                        SNR
-``csi_causal_dy4_1k``          fail    -0.71 dB (P2) and -0.73 dB (data)                               149 s
+``csi_causal_dy4_1k``          fail    -0.59 dB (P2) and -0.55 dB (data)                               150 s
 ``csi_high_snr_1k``            fail    CSI 36.12 dB on every cell against 45.0 dB, 50,095 cells at     154 s
                                        full scale; the block's data cells 40.8 dB
 ``csi_restart_1k``             pass    no cell at full-scale CSI without the invalid mark on either    384 s
