@@ -227,9 +227,9 @@ whose pass waits for the look-ahead, and it took effect at the third data
 symbol in csi_echo_1k (``Dy`` 2). Under a 0 dB echo that window can leave a
 path outside the span of the data bank, and the residuals of those symbols
 then lie far above the noise. Later moves leave the average running,
-because they follow an estimate that has already been placed from an
-impulse response, and a restart costs the estimate its pilots and marks a
-symbol.
+because by then the window has been placed from an impulse response, and a
+restart costs the estimate its pilots and marks a symbol.
+
 The estimate is held in squared cell units of the current symbol and is
 rescaled by ``2^(-2 (e_c,new - e_c,old))`` when the first beat of a symbol
 changes the cell exponent. The CSI of a symbol uses the estimate as it stood
@@ -903,6 +903,11 @@ the unit handles as described, not as the interface would suggest.
   symbol's own pilots. A decoder that weights the copies of a bit by CSI
   therefore weights the first cells as if at 0 dB, whatever the channel. No
   low-SNR test of the first L1 decode after a restart was run.
+* The restart at a window move (section 3.5) takes the first window request
+  to arrive within ``a + 2`` symbols with an estimate. A request that the
+  scheduler delays past that bound leaves the early residuals in the
+  average, and a second move within it restarts the estimate again. Only
+  ``Dy`` 2, and causal mode at ``Dy`` 2 and 4, ran at the top level.
 * Only that first symbol is marked. The next symbols rest on the pilots of
   one to three symbols at 1K and spread further than the accuracy of
   section 3.7 without a mark.
