@@ -130,9 +130,13 @@ test's last run.
        carry precedence, so MISO was not reached (it gave 47.3, 42.9 and 43.5
        dB on an earlier RTL). Not run since.
    * - ``t2_mer_echo_1k``
-     - 0 dB echo at 32 samples: P2 MER 0.27 dB below the float receiver (8.14
-       against 8.41 dB) against 0.2 dB, data 0.12 dB below meets it. The
-       first-frame P2 symbols, windowed before the fractional step, lie 1.6 dB
+     - 0 dB echo at 32 samples: data MER 0.56 dB below the float receiver
+       (10.33 against 10.89 dB) against 0.2 dB, P2 0.16 dB below meets it.
+       The first two data symbols after lock, windowed from the P1 timing
+       (section 4), read 6.6 and 6.7 dB against 12.8 and 11.1 dB for the
+       receiver, and the later symbols lie about 0.1 dB below it. An
+       earlier run gave P2 0.27 dB and data 0.12 dB below, with the
+       first-frame P2 symbols, windowed before the fractional step, 1.6 dB
        below the receiver. Before the midpoint window rule and the receiver's
        per-frame window the test passed only because the float receiver was 2.4
        dB the weaker.
