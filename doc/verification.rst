@@ -279,7 +279,7 @@ Register         Value
 ``C_TOUT``       0 (timeouts off, the watchdog bounds the test)
 ``C_LOSS``       4
 ``C_MERCFG``     16
-``C_EQCFG``      4
+``C_EQCFG``      8
 ``C_IRQEN``      every event
 ===============  ===========================================================
 
@@ -1831,28 +1831,35 @@ of wall time on the shared machine.
 The tests of section 5.9 were run on the RTL of this release, two at a time
 on the shared machine, ``loss_return_1k`` and ``mer_carrier_1k`` on the
 default build as registered and the others on the one-channel build.
-``csi_causal_1k``, ``csi_high_snr_1k``, ``csi_restart_1k`` and
-``cp_half_carrier_1k`` ran first on an earlier state of the testbench and
-again on the final one, with the same verdicts and figures. The four FEF
+``csi_causal_1k``, ``csi_high_snr_1k``, ``cp_half_carrier_1k``,
+``fef_long_miss_1k`` and ``fef_miss_acq_1k`` ran first on an earlier state
+of the testbench and again on the final one, with the same verdicts and
+figures. ``csi_restart_1k`` failed on an earlier RTL, which gave
+no-estimate cells full-scale CSI, and its row gives the run on the RTL of
+this release. ``csi_causal_1k`` and ``csi_causal_dy4_1k`` were run again
+after the equalizer's causal factor took the time filter's restart at each
+frame and the firmware stand-in's ``C_EQCFG`` became 8, and again after the
+noise estimate restarted at the first window move after lock (equalizer
+specification, section 3.5). Their rows give the last run. The four FEF
 rows were run again on the RTL of this release. ``fef_miss_acq_1k`` and
 ``fef_long_miss_acq_1k`` now restart once in acquisition at the P1 timing
 check, which fails the second (known issues, section 1).
-``fef_acq_1m7_1k`` (section 5) was started on the same RTL and stopped in
-its third frame after 9 minutes of processor time, because at 1.85 MS/s it
-simulates about five times the core cycles of a 1K run. It has no result.
+``fef_acq_1m7_1k`` (section 5) simulates about five times the core cycles
+of a 1K run at 1.85 MS/s. It passed in 2,460 seconds in the full-suite run
+on commit ``ee8cccf`` (``dv/results.txt``).
 Processor time is the simulator's plus the receiver's, which the shared
 machine does not stretch as it does wall time. The results are listed below.
 
 =============================  ======  ==============================================================  =========
 Test                           Result  Figures                                                         Processor
 =============================  ======  ==============================================================  =========
-``csi_causal_1k``              pass    mean CSI +0.40 dB (P2) and +0.24 dB (data) from the per-cell    145 s
+``csi_causal_1k``              pass    mean CSI -0.15 dB (P2) and -0.28 dB (data) from the per-cell    130 s
                                        SNR
-``csi_causal_dy4_1k``          fail    +0.65 dB (P2) and +0.15 dB (data)                               108 s
+``csi_causal_dy4_1k``          fail    -0.59 dB (P2) and -0.55 dB (data)                               150 s
 ``csi_high_snr_1k``            fail    CSI 36.12 dB on every cell against 45.0 dB, 50,095 cells at     154 s
                                        full scale; the block's data cells 40.8 dB
-``csi_restart_1k``             fail    37 cells of the first P2 symbol after bring-up at full scale,   356 s
-                                       none after the restart that follows the loss
+``csi_restart_1k``             pass    no cell at full-scale CSI without the invalid mark on either    384 s
+                                       port
 ``cp_half_carrier_1k``         pass    P1 +10.5013 against +10.5, lock at 10.43 ms                     152 s
 ``cp_step_half_1k``            fail    lock at 13.68 ms with the carrier word at +10.5009 against      179 s
                                        +10.5, data MER 0.06 dB below the receiver; P2 symbols 0 to 3

@@ -20,7 +20,12 @@ module bol_eq_nv (
     input wire        sym_causal,
     input wire [15:0] sym_nf_data,
     input wire [15:0] sym_nf_p2,
+    input wire        sym_transient,
+    input wire [ 3:0] sym_alpha,
+    input wire [ 4:0] sym_dy,
+    input wire [11:0] sym_index,
     input wire        sym_update,
+    input wire [15:0] sym_woff,
     input wire [15:0] sym_edge_low,
     input wire [15:0] sym_edge_high,
 
@@ -100,13 +105,24 @@ module bol_eq_nv (
   reg [K_W-1:0] sym_edge_low_q[0:1];
   reg [K_W-1:0] sym_edge_high_q[0:1];
   reg sym_update_q[0:1];
+  reg [WOFF_W-1:0] sym_woff_q[0:1];
+  reg [3:0] sym_reach_q[0:1];
+
+  // look-ahead of the non-causal time filter, min(Dy - 1, 3), plus two
+  wire [3:0] sym_reach = sym_causal ? 4'd2 : (sym_dy > 5'd4) ? 4'd5 : {1'b0, sym_dy[2:0]} + 4'd1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sym_update_q[0] <= 1'b0;
       sym_update_q[1] <= 1'b0;
+      sym_woff_q[0]   <= {WOFF_W{1'b0}};
+      sym_woff_q[1]   <= {WOFF_W{1'b0}};
+      sym_reach_q[0]  <= 4'd0;
+      sym_reach_q[1]  <= 4'd0;
     end else if (sym_start) begin
       sym_update_q[sym_parity] <= sym_update;
+      sym_woff_q[sym_parity]   <= sym_woff;
+      sym_reach_q[sym_parity]  <= sym_reach;
     end
   end
 
@@ -120,10 +136,34 @@ module bol_eq_nv (
 
   always @(posedge clk) begin
     if (sym_start) begin
-      sym_factor_q[sym_parity]    <= sym_factor;
       sym_edge_low_q[sym_parity]  <= sym_edge_low;
       sym_edge_high_q[sym_parity] <= sym_edge_high;
     end
+  end
+
+  // The causal time filter restarts at every frame, so the factor of a
+  // causal data symbol is corrected for the columns' excess noise.
+  wire factor_wr;
+  wire factor_parity;
+  wire [FACTOR_W-1:0] factor_value;
+
+  bol_eq_nf u_nf (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (sym_start),
+      .parity       (sym_parity),
+      .base_factor  (sym_factor),
+      .transient    (sym_transient),
+      .alpha        (sym_alpha),
+      .dy           (sym_dy),
+      .data_index   (sym_index),
+      .factor_wr    (factor_wr),
+      .factor_parity(factor_parity),
+      .factor       (factor_value)
+  );
+
+  always @(posedge clk) begin
+    if (factor_wr) sym_factor_q[factor_parity] <= factor_value;
   end
 
   // ==========================================================================
@@ -192,6 +232,20 @@ module bol_eq_nv (
   wire [4:0] count_shift = bit_length(nv_count_q);
   wire [4:0] gain_shift = (count_shift < {1'b0, nv_shift}) ? count_shift : {1'b0, nv_shift};
 
+  // start-up restart at a window move
+  // The first data symbols after lock are windowed from the P1 timing, and
+  // under a strong echo their residuals lie far above the noise. The first
+  // window request comes from the impulse response of the first data symbol,
+  // whose pass waits for the look-ahead of the time filter, so a move within
+  // that look-ahead plus two symbols that found an estimate restarts it.
+  // Later moves leave the average running.
+  reg [3:0] settled_symbols_q;
+  reg [WOFF_W-1:0] woff_last_q;
+  reg woff_seen_q;
+  wire update_first_s6 = valid_s6 && first_s6 && sym_update_q[parity_s6];
+  wire window_moved = update_first_s6 && woff_seen_q && (sym_woff_q[parity_s6] != woff_last_q);
+  wire count_clear = window_moved && (settled_symbols_q < sym_reach_q[parity_s6]);
+
   always @(posedge clk) gain_shift_s8 <= gain_shift;
 
   // nv_q is sigma^2 in squared cell units of the symbol at s7, with NV_FRAC
@@ -203,6 +257,7 @@ module bol_eq_nv (
   reg nv_sym_valid_q;
   reg nv_track_q;
   reg nv_init_q;
+  wire init_now = nv_init_q || count_clear;
   reg signed [EXP_W-1:0] ec_prev_q;
   reg signed [NV_W:0] nv_diff_s8;
   // the update wraps modulo 2^NV_W, so its sign bit is not needed
@@ -240,32 +295,46 @@ module bol_eq_nv (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      nv_q           <= {NV_W{1'b0}};
-      nv_sym_q       <= {NV_W{1'b0}};
-      nv_sym_valid_q <= 1'b0;
-      nv_track_q     <= 1'b0;
-      nv_init_q      <= 1'b1;
-      nv_count_q     <= {COUNT_W{1'b0}};
-      ec_prev_q      <= {EXP_W{1'b0}};
-      update_s8      <= 1'b0;
-      load_s8        <= 1'b0;
+      nv_q              <= {NV_W{1'b0}};
+      nv_sym_q          <= {NV_W{1'b0}};
+      nv_sym_valid_q    <= 1'b0;
+      nv_track_q        <= 1'b0;
+      nv_init_q         <= 1'b1;
+      nv_count_q        <= {COUNT_W{1'b0}};
+      ec_prev_q         <= {EXP_W{1'b0}};
+      update_s8         <= 1'b0;
+      load_s8           <= 1'b0;
+      woff_last_q       <= {WOFF_W{1'b0}};
+      woff_seen_q       <= 1'b0;
+      settled_symbols_q <= 4'd0;
     end else if (ctl_restart) begin
-      nv_q           <= {NV_W{1'b0}};
-      nv_sym_q       <= {NV_W{1'b0}};
-      nv_sym_valid_q <= 1'b0;
-      nv_track_q     <= 1'b0;
-      nv_init_q      <= 1'b1;
-      nv_count_q     <= {COUNT_W{1'b0}};
-      update_s8      <= 1'b0;
-      load_s8        <= 1'b0;
+      nv_q              <= {NV_W{1'b0}};
+      nv_sym_q          <= {NV_W{1'b0}};
+      nv_sym_valid_q    <= 1'b0;
+      nv_track_q        <= 1'b0;
+      nv_init_q         <= 1'b1;
+      nv_count_q        <= {COUNT_W{1'b0}};
+      update_s8         <= 1'b0;
+      load_s8           <= 1'b0;
+      woff_last_q       <= {WOFF_W{1'b0}};
+      woff_seen_q       <= 1'b0;
+      settled_symbols_q <= 4'd0;
     end else begin
+      if (update_first_s6) begin
+        woff_last_q <= sym_woff_q[parity_s6];
+        woff_seen_q <= 1'b1;
+        if (!init_now && !(&settled_symbols_q)) settled_symbols_q <= settled_symbols_q + 4'd1;
+      end
+
       if (valid_s6 && first_s6) begin
         ec_prev_q      <= ec_s6;
-        nv_sym_valid_q <= !nv_init_q;
-        nv_track_q     <= nv_init_q;
-        if (!nv_init_q) begin
+        nv_sym_valid_q <= !init_now;
+        nv_track_q     <= init_now;
+        if (!init_now) begin
           nv_q     <= nv_rescaled;
           nv_sym_q <= nv_rescaled;
+        end else if (count_clear) begin
+          nv_sym_q <= {NV_W{1'b0}};
         end
       end
       update_s8 <= valid_s7 && current_s7 && pilot_s7;
@@ -282,6 +351,11 @@ module bol_eq_nv (
           if (load_s8) nv_sym_q <= nv_diff_s8[NV_W-1:0];
           else nv_sym_q <= nv_q + nv_step[NV_W-1:0];
         end
+      end
+      // a first beat and a pilot update are never in one cycle
+      if (count_clear) begin
+        nv_init_q  <= 1'b1;
+        nv_count_q <= {COUNT_W{1'b0}};
       end
     end
   end

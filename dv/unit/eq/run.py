@@ -122,24 +122,27 @@ def quant(values, exp):
     return re, im
 
 
-WIENER_DX, WIENER_DY = 6, 2
+WIENER_DX = 6
+# window move of --move-symbol, in samples
+MOVE_SAMPLES = 24
 
 
 def wiener_estimate(args, rng, ktot, h_true, sigma2, amp):
     """Channel estimates of every symbol as the estimator forms them.
 
-    Scattered pilots every WIENER_DX carriers, WIENER_DY symbols apart, give
+    Scattered pilots every WIENER_DX carriers, args.dy symbols apart, give
     least-squares column observations. A column of symbol d interpolates
     linearly between its observations at p1 <= d and p1 + Dy, and each carrier
     takes the Wiener bank's taps over the eight columns around it, the band
     edges repeating the edge columns. Observations before the first symbol and
     after the last are drawn the same way, so every symbol sees a full filter.
+    The causal recursion starts at symbol 0 as at the start of a T2 frame,
+    every column seeded with an estimate of the noise of one observation.
     """
     coeff = bol_tables.quantized_coefficients(
         bol_tables.wiener_banks(WIENER_DX, 1024, 256)[args.wbank])
-    # the causal recursion starts far enough back to reach its steady state
-    first = -WIENER_DY - (64 if args.causal else 0)
-    last = args.symbols + WIENER_DY
+    first = -args.dy
+    last = args.symbols + args.dy
     noise = {l: np.sqrt(sigma2 / 2) * (rng.standard_normal(ktot) + 1j * rng.standard_normal(ktot))
              for l in range(first, last)}
     columns = np.arange(0, ktot, WIENER_DX)
@@ -150,9 +153,9 @@ def wiener_estimate(args, rng, ktot, h_true, sigma2, amp):
     # causal mode: each column updated as R + (Y - R) 2^-alpha when observed
     recursive = {}
     if args.causal:
-        state = np.array([obs[first + (j - first) % WIENER_DY][j] for j in range(len(columns))])
-        for d in range(first, args.symbols):
-            seen = (np.arange(len(columns)) - d) % WIENER_DY == 0
+        state = obs[-1].copy()
+        for d in range(args.symbols):
+            seen = (np.arange(len(columns)) - d) % args.dy == 0
             state = np.where(seen, state + (obs[d] - state) * 2.0**-args.causal, state)
             recursive[d] = state.copy()
     h = []
@@ -162,10 +165,10 @@ def wiener_estimate(args, rng, ktot, h_true, sigma2, amp):
             if args.causal:
                 col[j] = recursive[d][j]
                 continue
-            offset = (d - j) % WIENER_DY
+            offset = (d - j) % args.dy
             p1 = d - offset
-            a = offset / WIENER_DY
-            col[j] = obs[p1][j] + (obs[p1 + WIENER_DY][j] - obs[p1][j]) * a
+            a = offset / args.dy
+            col[j] = obs[p1][j] + (obs[p1 + args.dy][j] - obs[p1][j]) * a
         k = np.arange(ktot)
         j0, phase = k // WIENER_DX, k % WIENER_DX
         est = np.zeros(ktot, dtype=complex)
@@ -195,7 +198,7 @@ def make_stimulus(args, rng):
     h2_true = sum(g * np.exp(-2j * np.pi * k * d / n) for d, g in taps2)
     h2_true /= np.sqrt(np.mean(np.abs(h2_true) ** 2))
     beats, symbols = [], []
-    dx, dy = (WIENER_DX, WIENER_DY) if args.wiener else (12, 4)
+    dx, dy = (WIENER_DX, args.dy) if args.wiener else (12, 4)
     if args.wiener:
         estimate = wiener_estimate(args, rng, ktot, h_true, sigma2, amp)
     for sym in range(args.symbols):
@@ -248,6 +251,7 @@ def make_stimulus(args, rng):
             stype = STYPE_P2 if sym == args.p2_symbol else STYPE_DATA
             word |= stype << 114 | (sym & 0x7FF) << 117
             word |= (gr[c] & 0xFFFF) << 128 | (gi[c] & 0xFFFF) << 144
+            word |= window_offset(args, sym) << 160
             beats.append(word)
         yr, yi, hr, hi, gr, gi = (np.array(v) for v in (yr, yi, hr, hi, gr, gi))
         symbols.append(dict(yq=(yr + 1j * yi) * 2.0**ec, hq=(hr + 1j * hi) * 2.0**eh, cls=cls,
@@ -257,12 +261,42 @@ def make_stimulus(args, rng):
     return ktot, beats, symbols
 
 
+def window_offset(args, sym):
+    """Window offset of a symbol, moved by MOVE_SAMPLES from --move-symbol on."""
+    return MOVE_SAMPLES if 0 <= args.move_symbol <= sym else 0
+
+
+def causal_factor(base, index, alpha, dy):
+    """Factor of data symbol `index` of a frame in causal mode.
+
+    Every column restarts at the frame from an estimate with the noise of one
+    observation, so its noise gain exceeds the steady state beta / (2 - beta)
+    by (1 - v) q^n after n observations, q = (1 - beta)^2. Over the phases of
+    symbol `index` the excess is X = 2 (2^alpha - 1) q^m (1 - (r / Dy)(1 - q))
+    steady states, with index + 1 = m Dy + r, and the factor c / (1 + (1 - c) X).
+    """
+    beta = 2.0**-alpha
+    q = (1.0 - beta) ** 2
+    rounds, extra = divmod(index + 1, dy)
+    excess = 2.0 * (2**alpha - 1) * q**rounds * (1.0 - extra / dy * (1.0 - q))
+    c = base / 2**15
+    return base / (1.0 + (1.0 - c) * excess)
+
+
 def float_model(args, symbols, ktot):
     """Floating-point receiver on the quantized inputs."""
     cells, csi, mer_syms = [], [], []
-    nv, taken = 0.0, 0
+    nv, taken, loaded, settled = 0.0, 0, False, 0
     nv_sym = []
-    for sym in symbols:
+    for index, sym in enumerate(symbols):
+        # a window move within the time filter's look-ahead plus two symbols
+        # that found an estimate restarts it
+        reach = 2 if args.causal else min(args.dy - 1, 3) + 2
+        if index > 0 and window_offset(args, index) != window_offset(args, index - 1) \
+                and settled < reach:
+            nv, taken, loaded = 0.0, 0, False
+        if loaded:
+            settled += 1
         yq, hq, cls = sym["yq"], sym["hq"], sym["cls"]
         nv_sym.append(nv)
         p = np.abs(hq) ** 2
@@ -286,11 +320,13 @@ def float_model(args, symbols, ktot):
         spacing = P2_SPACING if p2 else WIENER_DX if args.wiener else 12
         factor = (args.factor_p2 if p2 else args.nf_data if args.nf_data
                   else args.factor_causal if args.causal else args.factor)
+        if args.causal and not p2:
+            factor = causal_factor(factor, index, args.causal, args.dy)
         k = np.arange(ktot)
         inside = (k >= 3 * spacing) & (k <= ktot - 1 - 4 * spacing)
         # a symbol that starts with no estimate takes its own continual
         # pilots as they pass, each from the next carrier on
-        track = taken == 0
+        track = not loaded
         sym["track"] = track
         for idx in np.nonzero((cls == CLS_CP) & inside)[0]:
             # H ref is rounded to the cell's LSB, half up, as the residual is
@@ -301,6 +337,7 @@ def float_model(args, symbols, ktot):
             # the n-th pilot after a restart has gain 2^-min(ceil(log2 n), nvsh)
             nv += (r2 - nv) / 2**min(int(taken).bit_length(), args.nvsh)
             taken += 1
+            loaded = True
             if track:
                 with np.errstate(divide="ignore", invalid="ignore"):
                     c[idx + 1:] = np.where(nv > 0, np.where(p[idx + 1:] == 0, 0.0,
@@ -412,6 +449,8 @@ def main():
     parser.add_argument("--factor-written", type=int, default=-1,
                         help="data factor field as written, if other than --factor")
     parser.add_argument("--p2-symbol", type=int, default=-1, help="symbol sent as a P2 symbol")
+    parser.add_argument("--move-symbol", type=int, default=-1,
+                        help="first symbol whose window offset is moved")
     parser.add_argument("--read-gap", type=int, default=39,
                         help="longest idle gap of the table reader in traffic, cycles")
     parser.add_argument("--drain", action="store_true",
@@ -427,6 +466,8 @@ def main():
                              "of 1")
     parser.add_argument("--causal", type=int, default=0,
                         help="causal time filter with this CFG_ALPHA, 0 for the non-causal one")
+    parser.add_argument("--dy", type=int, default=2,
+                        help="scattered-pilot period in symbols of the Wiener stimulus")
     parser.add_argument("--factor-causal", type=int, default=0x7000,
                         help="causal data noise factor of the bank, Q1.15")
     parser.add_argument("--factor-p2", type=int, default=0x5000,
@@ -434,9 +475,9 @@ def main():
     args = parser.parse_args()
     if args.wiener:
         bank = bol_tables.wiener_banks(WIENER_DX, 1024, 256)[args.wbank]
-        data_factor, _ = bol_tables.wiener_noise_factors(bank, WIENER_DX, WIENER_DY)
+        data_factor, _ = bol_tables.wiener_noise_factors(bank, WIENER_DX, args.dy)
         args.factor = bol_tables.factor_code(data_factor)
-        causal_factor, _ = bol_tables.wiener_noise_factors(bank, WIENER_DX, WIENER_DY,
+        causal_factor, _ = bol_tables.wiener_noise_factors(bank, WIENER_DX, args.dy,
                                                            max(args.causal, 2))
         args.factor_causal = bol_tables.factor_code(causal_factor)
     # The bank keeps the factor of equal amplitudes, and the configuration
@@ -459,7 +500,7 @@ def main():
     stim = os.path.join(build, "stim.hex")
     with open(stim, "w") as handle:
         for word in beats:
-            handle.write(f"{word:040x}\n")
+            handle.write(f"{word:044x}\n")
     out = os.path.join(build, "out.txt")
     cmd = [os.path.join(ROOT, "tools", "sim"), "--top", "tb_eq", "--build", build,
            "-f", "rtl/common/common.f", "-f", "rtl/macros/macros.f", "-f", "rtl/eq/eq.f",
@@ -468,7 +509,7 @@ def main():
            f"+const={args.const}", f"+nvsh={args.nvsh}", f"+mern={period}",
            f"+miso={int(args.miso)}", f"+wbank={args.wbank}", f"+factor_data={args.factor}",
            f"+factor_p2={args.factor_p2}", f"+factor_written={written}",
-           f"+causal={args.causal}", f"+factor_causal={args.factor_causal}",
+           f"+causal={args.causal}", f"+factor_causal={args.factor_causal}", f"+dy={args.dy}",
            f"+nf_data={args.nf_data}", f"+drain={int(args.drain)}",
            f"+p2dx={P2_SPACING}", f"+read_gap={args.read_gap}", f"+dx={WIENER_DX if args.wiener else 12}"]
     if args.verilator:
@@ -552,10 +593,11 @@ def main():
             failures.append(f"stream {name}: CSI of a zero estimate or below the range not zero")
         if np.any(csi_word >= 0x7C00):
             failures.append(f"stream {name}: CSI sign, infinity or NaN")
-        # the variance exponent reads -128 in the first symbol after a reset,
-        # which rests on no estimate, and a value in every later one
+        # the variance exponent reads -128 in the first symbol after a reset
+        # or a window move that restarts the estimate, which rests on no
+        # estimate, and a value in every other one
         marks = [row[0] == -128 for row in res[name]["V"]]
-        if marks != [True] + [False] * (args.symbols - 1):
+        if marks != [bool(sym["track"]) for sym in symbols]:
             failures.append(f"stream {name}: no-estimate marks {marks}")
     # CSI against the true SNR of each data cell, after the estimate has settled
     if args.wiener:
