@@ -50,9 +50,14 @@ test's last run.
      - A 0 dB echo at 1,024 samples spreads the frame timing and biases the
        fraction. 80 of 100 found against 95 (float model 79).
    * - ``eq_csi_wiener_b3_rand``
-     - Mean CSI of the RTL's own seed 0.35 dB from the true SNR against 0.3 dB.
-       The float receiver's mean over 20 seeds is -0.12 dB, so the miss is the
-       spread of one draw of the estimate.
+     - Mean CSI of the RTL's own seed -0.35 dB from the true SNR against
+       0.3 dB, with the RTL matching the float receiver cell by cell. Over 20
+       seeds the float receiver gives -0.12 dB (5 % point -0.25 dB), so the
+       seed lies in the low tail of the estimate's spread. The mean is lowered
+       by the interpolation error of bank 3 at the continual pilots, which the
+       noise factor does not remove. Run by hand at 45 dB with the test's
+       stimulus, the float receiver's variance reads 4.1 dB high with bank 3
+       and 0.7 dB high with bank 1.
    * - ``p1_sfn_top_2k``
      - Locks at 24.2 ms. Cells stop following from frame 5: the lock frame is
        windowed from a P1 timing near the first path, and after the window
@@ -79,10 +84,16 @@ test's last run.
        implausible at an L1 port MER of 9.2 dB. The float receiver's P1
        detector finds no P1, and the requirements give no CW level.
    * - ``csi_echo_1k``
-     - Mean CSI +0.09 dB (P2) and -0.56 dB (data) from the receiver's channel
-       SNR on a 0 dB echo at 32 samples against 0.5 dB. The continual-pilot
-       residuals carry the interpolation error at the edge of bank 1, which the
-       noise factor does not remove.
+     - Mean CSI -0.43 dB (P2) and -0.88 dB (data) from the receiver's channel
+       SNR on a 0 dB echo at 32 samples against 0.5 dB. The first two data
+       symbols after lock are windowed from the P1 timing, 29 samples from
+       the midpoint of the paths, so one path lies outside the span of bank 1.
+       Their channel estimates and cells are poor (cell MER 7.7 and 7.9 dB
+       against 11.2 and 10.9 dB for the float receiver), and the CSI of the
+       second reads -13.4 dB on the residuals of the first. The window moves
+       at the third data symbol, where the noise estimate restarts. The rest
+       of the shortfall is the interpolation error of bank 1 at the continual
+       pilots, which the noise factor does not remove.
    * - ``gi_metric_t2_echo_248_2k_seed6``
      - 2K guard 1/8 with a 0 dB echo at 248 samples: the true guard's peak
        wanders beyond the run tolerance and no guard is found within the 24
@@ -133,10 +144,14 @@ test's last run.
    * - ``t2_mer_echo_1k``
      - 0 dB echo at 32 samples: P2 MER 0.38 dB (8.13 against 8.50 dB) and
        data 0.57 dB (10.33 against 10.89 dB) below the float receiver against
-       0.2 dB. The first-frame P2 symbols lie 0.38 dB below the receiver. An
-       earlier RTL gave P2 0.27 dB below and data 0.12 dB below, with the
-       first-frame P2 symbols, windowed before the fractional step, 1.6 dB
-       below. L1 decodes right in every frame. Before the midpoint window rule and the receiver's
+       0.2 dB. P2 was 0.16 dB below before the firmware stand-in changed the
+       L1 bit order of P2 symbol 0. L1 decodes right in every frame. The first
+       two data symbols after lock, windowed from the P1 timing (section 4),
+       read 6.6 and 6.7 dB against 12.8 and 11.1 dB for the receiver, and the
+       later symbols lie about 0.1 dB below it. An earlier run gave P2 0.27
+       dB and data 0.12 dB below, with the first-frame P2 symbols, windowed
+       before the fractional step, 1.6 dB below the receiver. Before the
+       midpoint window rule and the receiver's
        per-frame window the test passed only because the float receiver was 2.4
        dB the weaker.
    * - ``echo_inside_guard_32k``
@@ -191,11 +206,13 @@ test's last run.
        found the guard at -60 ppm in its unit case, as for
        ``sync_50ppm_plus_32k``.
    * - ``csi_causal_dy4_1k``
-     - Mean CSI of the P2 symbols +0.65 dB from the receiver's per-cell SNR
-       against 0.5 dB. The data symbols, which take the causal filter, meet it
-       at +0.15 dB. P2 symbols are estimated from their own pilots, so this is
-       the P2 shortfall of ``csi_awgn_1k`` (+0.56 dB) on another draw, not the
-       causal mode.
+     - Mean CSI -0.59 dB (P2) and -0.55 dB (data) from the receiver's
+       per-cell SNR against 0.5 dB. Before the noise estimate restarted at
+       the first window move after lock the run gave -0.71 and -0.73 dB, and
+       with the causal factor left at its steady state -1.47 and -1.64 dB.
+       The residuals of the first locked frame therefore still exceed the
+       correction's model. The reason was not found. It is not the noise of
+       the P2 seed, which is 1.02 observations for the bank in use.
    * - ``csi_high_snr_1k``
      - At 45 dB SNR the binary16 CSI no longer saturates and no cell is at
        full scale, but mean CSI reads 2.94 dB (P2) and 2.98 dB (data) below
@@ -223,17 +240,6 @@ test's last run.
        at 13.68 ms against 10.43 ms before. A pair of ring windows older than
        the correction could be used at once with the integer taken off its
        step. That is not built.
-   * - ``csi_restart_1k``
-     - 37 cells of the first P2 symbol after the bring-up (tag frame 1, symbol
-       4, discontinuity flag set) leave the L1 port at full-scale CSI with no
-       mark. The first symbol after the restart that follows the loss of
-       signal gave none in this run.
-   * - ``csi_causal_1k``
-     - Causal time filter at 25 dB: P2 mean CSI +1.40 dB from the receiver's
-       per-cell SNR against 0.5 dB, data within it. P2 symbols carry no
-       continual pilots now and take the noise estimate of the data symbols,
-       whose noise factor is the causal one. It gave +0.40 dB before the
-       continual pilots left the P2 symbols.
    * - ``fef_long_miss_acq_1k``
      - The P1 of FEF part 0 (40,000 samples) is blanked during acquisition,
        and the next T2 P1 (11.56 ms) lies off the symbol grid of the P1 that
@@ -758,9 +764,16 @@ Channel estimation, MISO and CSI:
 * A MISO configuration with a Dx of 32, outside the standard but accepted by
   the registers, wraps the six-bit class spacing to 0 (Design Review,
   section 11, W18).
-* The causal noise factor is that of the recursion's steady state, which a
-  T2 frame may not reach because every P2 restarts the time filter (found by
-  reasoning; only the steady state is tested, ``eq_csi_causal_8k``).
+* The causal noise factor of each data symbol is corrected for the restart
+  of the time filter at the frame, taking the restart as the noise of one
+  observation. The P2 estimate that seeds a T2 frame carries 1.02
+  observations with bank 2 of the 6-carrier image, but other banks and
+  amplitudes differ, and an epoch that starts after a dropped symbol is not
+  modelled (equalizer specification, section 8). Only ``Dy`` 2 runs in the
+  unit test.
+* CSI needs ``CTL_NVSH`` of 8 or more for its accuracy. With 4 the estimate
+  of a 1K symbol has a standard deviation of about 0.8 dB, and every P2
+  symbol of a frame takes one such draw.
 * The firmware stand-in leaves ``C_CFG_NOISE`` at zero, so the top-level
   tests take the bank factors of the table set, which hold for its equal
   continual and scattered pilot amplitudes only. A configuration with
@@ -769,6 +782,23 @@ Channel estimation, MISO and CSI:
   continual pilots sit at one phase, which moves CSI by about 0.5 dB.
 * CSI counts the interpolation error at the continual pilots as noise, so it
   reads low under a 0 dB echo (``csi_echo_1k``).
+* The data symbols of a locked frame are windowed at the offset of the
+  frame before, referred to their own frame's P1 timing, until the first
+  window request of the frame takes effect (at the third data symbol in
+  ``csi_echo_1k``). In the first locked frame that offset is the acquisition's, placed from the P1
+  timing. Under a 0 dB echo the P1 timing wanders by about 20 samples from
+  frame to frame, and a path of the first data symbols can then fall
+  outside the span of the data bank. In ``csi_echo_1k`` the first two data
+  symbols after lock read 12.7 dB against about 24 dB for the symbols after
+  the move, as the error of the cell against the estimate times the sent
+  cell (a run of that test with the channel-estimate tap of the testbench,
+  ``+tap=1``), while the float receiver places every frame from its own P2
+  pilots. Those cells leave with poor estimates, not only poor CSI. The
+  P2 symbols, at the wider P2 bank, are not affected. An impulse response
+  taken from a P2 symbol of the locked configuration, or a frame timing that
+  keeps the window offset from one P1 to the next, would place the window
+  before the data symbols. Neither is built, because both change the
+  tracking and frame timing units and the scheduler's budget.
 * At 1K a symbol has about 18 continual pilots, and the mean CSI of symbols
   3 to 8 after a restart spreads from -0.75 to +1.02 dB over seeds of the
   float receiver (``eq_csi_wiener_1k``). Only the first symbol after a
