@@ -308,8 +308,9 @@ candidates differ there by ``N_G / (N + N_G)`` carriers, 0.11 at a guard of
 carriers) would pick the side. The second candidate is therefore taken only
 when ``|phi_c|`` is a quarter carrier or more and the fraction of the second
 candidate lies nearer ``a`` by at least 1/64 carrier (2^10). At 1/128 the
-first candidate is then always kept, and at 1/32 and longer guards the
-margin is below half the spacing of the fractions. A limit on ``|phi_c|`` of
+first candidate is then always kept. At 1/32 the margin is about half the
+spacing of the fractions (0.030 carriers), and at 1/16 and longer guards it
+is less than that. A limit on ``|phi_c|`` of
 ``N / (N + N_G) - 1/2`` was not used, because near half a carrier the pair
 is biased by far more than the error of ``a``. In ``trk_pull_half_gi_1k``
 (1K, guard 1/8, +0.50 carriers) the pair gave -0.298 carriers for an alias
