@@ -171,19 +171,17 @@ test's last run.
        the watchdog). Not run since. The float receiver finds no P1 under the
        300-sample 0 dB pre-echo.
    * - ``t2_awgn_32k``
-     - Locks, with the fractional step taken from the guard correlation: the
+     - Passes, with the fractional step from the guard correlation made when
+       the guard is found (``make test SUITE=full TEST=t2_awgn_32k``). The
        carrier word is -0.0003 carriers against 0 after a P1 fraction of
-       -0.19 carriers. Data MER 23.51 dB is 0.74 dB below the float receiver
-       (24.25 dB). P2 MER 13.27 dB against 23.56 dB over five symbols, of
-       which the first, windowed from the ring before the step, reached
-       6.62 dB. The first data cell came five frames after the first P1,
-       against four on the RTL before this release. The test fails because
-       the firmware stand-in loads the continual-pilot list of pattern 1,
-       which L1 reports at 32K, while the test expects pattern 2, and data
-       cells of the locked frames matched the sent symbols. The run was made
-       on the RTL in which the guard-correlation skip was the fixed
-       ``2^(MAX_FFT_LOG2 + 1)`` samples, which at 32K is longer than
-       ``N + N_G``, and was not repeated on the final RTL.
+       -0.0060 spacings (-0.19 carriers). P2 MER 23.49 dB against 23.56 dB
+       of the float receiver over five symbols, the first frame checked
+       23.50 dB against 23.54 dB. Data MER 23.51 dB, 0.74 dB below the float receiver
+       (24.25 dB). The first data cell came five frames after the first P1
+       (lock at 123.0 ms), so the three-frame target of the synchronization
+       requirement is not met at 32K even without a sampling offset. The
+       previous run, with the step after the CP check, gave the first-frame
+       P2 symbol 6.62 dB and the same data figures.
    * - ``sync_50ppm_plus_32k``
      - No lock. The guard metric now
        correlates at lags ``N - 2`` to ``N + 2`` at 32K and finds the guard
@@ -197,8 +195,12 @@ test's last run.
        195.6 ms. The float receiver reached 23.55 dB on the same P2 symbols.
        The cause was not looked into. The P2 symbols windowed before the
        fractional step, which has no symbol pair in a 32K acquisition
-       (design review, section 12, R2), are one candidate. Lock, MER and the
-       three-frame target are not met.
+       (design review, section 12, R2), are one candidate. On that RTL the
+       guard-correlation step took no beat at 50 ppm, because it read the
+       lag-``N`` sum (design review, section 13, R1). It now reads each
+       sample's best-lag sum and is made when the guard is found, and this
+       test was not run again. Lock, MER and the three-frame target are not
+       met.
    * - ``sync_50ppm_minus_32k``
      - Not run. The guard search covers 85 ppm at 32K by computation and
        found the guard at -60 ppm in its unit case, as for
@@ -470,15 +472,38 @@ Front end and acquisition:
   (``ctl_acq_bounds``). A residual that stays near half a carrier at every
   acquisition, for example from a bias of the P1 fraction, restarts it again
   each time. No top-level test places the residual there.
-  At 32K a sweep is one P2 symbol a frame, and in the stimulus of
-  ``trk_gifrac_32k`` at 20 dB a residual of +0.48 carriers failed the margin
-  in all five seeds tried (3 to 7), so such an acquisition restarts after
-  eight frames. The fraction that the guard correlation already gives before
-  the CP check is not used to settle the two candidates.
-* The lean of the CP check that moves the guard-correlation step by one
-  carrier is used from 3/8 carrier only. No unit test has a CP result on the
-  far side of a residual near half a carrier at 16K or 32K, because the
-  check fails its margin there, so that move is not exercised.
+  At 16K and 32K the fraction from the guard correlation is now removed
+  when the guard is found, so only the first P2 symbol, written to the ring
+  before the step, is checked near half a carrier. When it fails the margin
+  the next frame's P2 symbol, derotated after the step, gives the integer,
+  so the acquisition locks one frame later instead of restarting. In the
+  unit stimulus that first check failed at -0.42 carriers in
+  ``trk_gifrac_16k_p50`` and ``trk_gifrac_16k_p60`` and the correction was
+  still within 0.0013 carriers. The check does not use the angle to pass
+  its margin, and the frame lost is not measured at the top level.
+* For a CP result from a P2 symbol windowed before the guard-correlation
+  step, the angle moves the integer by one toward the lean from 3/8 carrier.
+  No unit test has a CP result on the far side of a residual near half a
+  carrier at 16K or 32K, so that move is not exercised.
+* At 16K and 32K the first P2 symbol of an acquisition, and the L1 cells it
+  carries, keep the whole P1 fraction error, because it was written to the
+  ring before the guard was found. Jobs windowed before the step are not
+  tagged, so ``bol_chest`` measures that symbol for the centre-carrier
+  correction as before. The one top-level run at 32K on the RTL with the
+  step at the guard found (``t2_awgn_32k``, 0.19 carriers) gave the P2
+  symbol of the first frame checked 23.50 dB. Whether a symbol windowed
+  before the step was among the five checked was not looked into, and no
+  run placed the residual near half a carrier.
+* The guard metric's best-lag sums on ``gi_corr`` are compared with the
+  model at every 97th sample in the metric tests. Of the cases with a lag
+  span, ``gi_metric_t2_frames_16k_p60`` and ``gi_metric_t2_frames_32k_p60``
+  (full suite, 35,147 and 46,200 beats, none differing) were run with that
+  comparison, and the other 16K and 32K cases were not.
+* At a guard of 1/128 the second candidate of the pair step is never taken,
+  because the two fractions lie only 0.0078 carriers apart, below the 1/64
+  margin. A residual between the pair's limit of 0.496 carriers and half a
+  carrier is then stepped one carrier wrong. No test places a residual
+  there.
 * A CP pair that spans a P1 counts toward the CP collapse. At 16K and 32K
   that is one pair in five.
 * ``trk_cp_memory_full`` gives a drift error of 7,481 LSB against 129 with

@@ -226,8 +226,9 @@ def main():
             handle.write(f"{word:06x}\n")
 
     t2_log2 = {0b011: 10, 0b000: 11, 0b100: 14, 0b101: 15}.get((case["s2"] or 0) >> 1, 0)
+    model_corr = []
     evals, found = model.run(samples, sidx0, en_at, case["hyps"], len(case["hyps"]), case["thr"],
-                             case["avg"], case["dvbt"], t2_log2, dets)
+                             case["avg"], case["dvbt"], t2_log2, dets, corr=model_corr)
 
     plus = [f"+stim={stim}", f"+n={total}", f"+en_at={en_at}", f"+sidx0={sidx0}",
             f"+gin={len(case['hyps'])}", f"+thr={case['thr']}", f"+avg={case['avg']}",
@@ -267,12 +268,14 @@ def main():
         print(f"ERROR simulation failed, exit {result.returncode}")
         errors += 1
 
-    rtl_evals, rtl_found, start = [], None, None
+    rtl_evals, rtl_found, start, rtl_corr = [], None, None, []
     for line in log.splitlines():
         fields = line.split()
         if not fields:
             continue
-        if fields[0] == "EVAL":
+        if fields[0] == "CORR":
+            rtl_corr.append(tuple(int(v) for v in fields[1:6]))
+        elif fields[0] == "EVAL":
             rtl_evals.append(tuple(int(v) for v in fields[1:7]))
         elif fields[0] == "FOUND":
             rtl_found = tuple(int(v) for v in fields[1:7])
@@ -280,6 +283,21 @@ def main():
             start = int(fields[1])
     if start != ((sidx0 + en_at) & model.MASK32):
         print(f"ERROR first processed sample {start}, expected {(sidx0 + en_at) & model.MASK32}")
+        errors += 1
+
+    # Beats are matched by hypothesis and sample index. The beats to
+    # tracking stop with the search, so the model, which runs to the end of
+    # the stimulus, can hold more.
+    rtl_beats = {(c[0], c[1]): c[2:] for c in rtl_corr}
+    model_beats = {(int(c[0]), int(c[1])): tuple(int(v) for v in c[2:]) for c in model_corr}
+    shared = sorted(set(rtl_beats) & set(model_beats))
+    corr_bad = [k for k in shared if rtl_beats[k] != model_beats[k]]
+    corr_extra = sorted(set(rtl_beats) - set(model_beats))
+    print(f"FIGURE gi {args.case} guard correlation to tracking: {len(shared)} sampled beats compared, "
+          f"{len(corr_bad)} differ, {len(corr_extra)} without a model beat")
+    if not shared or corr_bad or corr_extra:
+        key = corr_bad[0] if corr_bad else (corr_extra[0] if corr_extra else None)
+        print(f"ERROR guard correlation beat {key}: design {rtl_beats.get(key)} model {model_beats.get(key)}")
         errors += 1
 
     model_evals = [tuple(int(v) for v in e) for e in evals]
