@@ -93,14 +93,40 @@ The step is ``CTL_NOMT + t_0 + trk_tim``. The start ``t_0`` is zero after
 reset and restart. When the guard-interval metric finds the guard with its
 copy ``o`` samples from the lag ``N`` (bol_gi Guard Interval, Ring and
 Windows, section 3.4), the received rate is off by ``-o / N``, and ``t_0``
-is loaded with ``CTL_NOMT o / N``. ``gi_found_off`` gives ``o`` in 1/128
-sample, at most 320 in magnitude. The product of ``CTL_NOMT`` and ``|o|``
-is formed by shift and add, one bit a cycle, negated for a negative offset
-and shifted right arithmetically by ``log2(N) + 7``, so ``t_0`` is loaded
-at most eleven cycles after ``gi_found_valid``. The sampling loop of bol_trk
-then measures and removes only the residual. ``CTL_NOMT + t_0`` is registered before ``trk_tim`` is added, so a
+is loaded with ``CTL_NOMT o / N``. The sampling loop of bol_trk then
+measures and removes only the residual. ``gi_found_off`` gives ``o`` in
+1/128 sample, at most 320 in magnitude, and ``o`` is zero below 16K.
+
+The product of ``CTL_NOMT`` and ``|o|`` is formed by shift and add, one bit
+of ``|o|`` a cycle, negated for a negative offset and shifted right
+arithmetically by ``log2(N) + 7``. For a guard found in cycle ``c``, ``t_0``
+is loaded at the end of cycle ``c + b``, where ``b`` is the bit length of
+``|o|`` (at most nine), so the start is in use from cycle ``c + 11`` at the
+latest. ``CTL_NOMT + t_0`` is registered before ``trk_tim`` is added, so a
 change of ``CTL_NOMT`` or of the start reaches the step one cycle later than
-a loop correction. ``o`` is zero below 16K.
+a loop correction.
+
+A restart takes precedence over the multiply. A ``ctl_restart`` in any
+cycle from ``c`` to the cycle of the load cancels the multiply, and ``t_0``
+stays zero until the next ``gi_found_valid``. A ``gi_found_valid`` in the
+cycle of a ``ctl_restart`` is dropped, because it belongs to the acquisition
+that the restart ends. A restart after the load clears ``t_0``. In every
+case ``t_0`` is zero from the cycle after ``ctl_restart``, and the step is
+nominal two cycles later, well inside the 64 cycles that bol_ctl holds in
+RESTART. A start loaded after the restart would otherwise carry the old
+offset into the next acquisition. With 60 ppm left from the last one and a
+signal that returns at -60 ppm, the guard search at 32K would face 120 ppm,
+beyond the 85.3 ppm that its lags reach, and would find nothing until
+``CTL_TOUT_LOCK``.
+
+The product takes ``CTL_NOMT`` as it stands in the ``gi_found_valid``
+cycle, and ``t_0`` is not formed again when ``CTL_NOMT`` is written during
+the multiply or after it. The step is then the new ``CTL_NOMT`` plus a start
+formed from the old one, which differs from the wanted start by ``t_0``
+times the relative change of ``CTL_NOMT`` (0.6 ppm for a 1 % change at
+60 ppm). A larger change, such as a new channel bandwidth, must be followed
+by a restart, which clears ``t_0`` so that the next guard found starts from
+the new step.
 
 3 Fixed-Point Table
 ===================
@@ -148,12 +174,22 @@ rsmp_start           a guard found in traffic at offsets of -2, -1.648 and +1.28
                      samples at 32K and -0.984, +2.5 and 0 at 16K: the step
                      equals ``CTL_NOMT + (CTL_NOMT o >> (log2(N) + 7))`` exactly
                      (-61.04 to +152.59 ppm), and a restart returns it to
-                     ``CTL_NOMT``
+                     ``CTL_NOMT``; at -2 samples at 32K and +2.5 at 16K (nine
+                     bits) a restart in the ``gi_found_valid`` cycle and in
+                     each of the 12 cycles after it: no start reaches the
+                     step when the restart comes up to cycle ``c + 10``, the
+                     step holds the start for one and two cycles at
+                     ``c + 11`` and ``c + 12``, and is nominal 40 cycles on;
+                     a ``CTL_NOMT`` write 4 cycles into the multiply gives
+                     the new ``CTL_NOMT`` plus the start of the old one
 ===================  ==============================================================
 
 The checker ``rsmp_chk`` asserts that the elementary-rate consumer never
 refuses a beat, that a waiting beat holds, that ``rsmp_sidx`` advances by one
-per beat, and the table bus rules.
+per beat, and the table bus rules. For the start it asserts that a restart
+leaves no multiply running and ``t_0`` zero in the next cycle, and that
+``t_0`` is zero whenever no ``gi_found_valid`` has been taken outside a
+restart cycle since the last restart.
 
 5 Status Word
 =============
