@@ -76,6 +76,10 @@ module bol_rsmp (
       tim_base_q     <= {FRQ_W{1'b0}};
     end else begin
       tim_base_q <= ctl_nomt + tim_start_q;
+
+      // A restart wins over a guard found in its own cycle and cancels a
+      // multiply in progress, so no start of the old acquisition reaches
+      // the new one.
       if (ctl_restart) begin
         start_busy_q <= 1'b0;
         tim_start_q  <= {FRQ_W{1'b0}};
