@@ -5,6 +5,10 @@ module rsmp_chk (
     input wire          clk,
     input wire          rst_n,
     input wire [1023:0] ctl_vec,
+    input wire          ctl_restart,
+    input wire          gi_found_valid,
+    input wire          start_busy,
+    input wire [  47:0] tim_start,
     input wire          tbl_req,
     input wire          tbl_we,
     input wire [   3:0] tbl_id,
@@ -50,6 +54,33 @@ module rsmp_chk (
   else $error("sample index did not advance by one");
 
   // ==========================================================================
+  // Starting value of the sampling loop
+  // ==========================================================================
+  // A guard found counts only outside a restart cycle, and a restart ends it.
+  bit start_taken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) start_taken <= 1'b0;
+    else if (ctl_restart) start_taken <= 1'b0;
+    else if (gi_found_valid) start_taken <= 1'b1;
+  end
+
+  a_start_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctl_restart |=> !start_busy && tim_start == 48'd0)
+  else $error("start multiply or start value survived a restart");
+
+  a_start_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !start_taken |-> tim_start == 48'd0)
+  else $error("start value without a guard found since the restart");
+
+  c_start_restart_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) start_busy && ctl_restart);
+
+  c_start_restart_found :
+  cover property (@(posedge clk) disable iff (!rst_n) gi_found_valid && ctl_restart);
+
+  // ==========================================================================
   // Input stream and table bus
   // ==========================================================================
   a_in_known :
@@ -76,21 +107,25 @@ module rsmp_chk (
 endmodule
 
 bind bol_rsmp rsmp_chk u_rsmp_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .ctl_vec   (ctl_vec),
-    .tbl_req   (tbl_req),
-    .tbl_we    (tbl_we),
-    .tbl_id    (tbl_id),
-    .tbl_ack   (tbl_ack),
-    .tbl_rdata (tbl_rdata),
-    .in_valid  (in_valid),
-    .in_ready  (in_ready),
-    .in_i      (in_i),
-    .in_q      (in_q),
-    .rsmp_valid(rsmp_valid),
-    .rsmp_ready(rsmp_ready),
-    .rsmp_i    (rsmp_i),
-    .rsmp_q    (rsmp_q),
-    .rsmp_sidx (rsmp_sidx)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ctl_vec       (ctl_vec),
+    .ctl_restart   (ctl_restart),
+    .gi_found_valid(gi_found_valid),
+    .start_busy    (start_busy_q),
+    .tim_start     (tim_start_q),
+    .tbl_req       (tbl_req),
+    .tbl_we        (tbl_we),
+    .tbl_id        (tbl_id),
+    .tbl_ack       (tbl_ack),
+    .tbl_rdata     (tbl_rdata),
+    .in_valid      (in_valid),
+    .in_ready      (in_ready),
+    .in_i          (in_i),
+    .in_q          (in_q),
+    .rsmp_valid    (rsmp_valid),
+    .rsmp_ready    (rsmp_ready),
+    .rsmp_i        (rsmp_i),
+    .rsmp_q        (rsmp_q),
+    .rsmp_sidx     (rsmp_sidx)
 );
