@@ -273,23 +273,55 @@ def test_start(args):
     write_pairs(stim, sig)
     nomt = int(round(FS_MHZ / OUT_MHZ * ACC_ONE))
     ok = True
+    nomt_write = nomt + (nomt >> 6)
+    sweep_cases = ((-256, 15), (320, 14))
     for off, log2n in ((-256, 15), (-211, 15), (165, 15), (-126, 14), (320, 14), (0, 14)):
         name = f"start_{log2n}_{off + 320}"
         out_path = os.path.join(BUILD, name + "_out.txt")
-        output = sim(name, [f"+STIM={stim}", f"+OUT={out_path}", f"+NOMT={nomt:012x}",
-                            "+OFF_AT=1000", f"+OFF={off}", f"+OFF_LOG2={log2n}",
-                            "+RESTART_AT=3000"])
+        plus = [f"+STIM={stim}", f"+OUT={out_path}", f"+NOMT={nomt:012x}", "+OFF_AT=1000",
+                f"+OFF={off}", f"+OFF_LOG2={log2n}", "+RESTART_AT=3000"]
+        sweep = (off, log2n) in sweep_cases
+        if sweep:
+            plus += ["+SWEEP", f"+NOMT_WRITE={nomt_write:012x}"]
+        output = sim(name, plus)
         steps = {}
+        rows = []
         for line in output.splitlines():
             fields = line.split()
             if len(fields) == 3 and fields[0] == "STEP":
                 steps[fields[1]] = int(fields[2])
-        expected = nomt + ((nomt * off) >> (log2n + 7))
+            elif len(fields) == 5 and fields[0] == "SWEEP":
+                rows.append([int(field) for field in fields[1:]])
+        shift = log2n + 7
+        start = (nomt * off) >> shift
+        expected = nomt + start
         ppm = (expected / nomt - 1) * 1e6
         got = steps.get("OFF")
         print(f"FIGURE rsmp start offset {off / 128:+.3f} at 2^{log2n}: step {got}, expected {expected} "
               f"({ppm:+.2f} ppm), after restart {steps.get('RESTART')} (nominal {nomt})")
         ok &= got == expected and steps.get("RESTART") == nomt
+        if sweep:
+            ok &= sweep_check(rows, steps, abs(off).bit_length(), nomt, expected,
+                              nomt_write + start)
+    return ok
+
+
+def sweep_check(rows, steps, bits, nomt, expected, expected_write):
+    """A restart up to the cycle of the load leaves no start in the step. A
+    later one clears it, after one step cycle per cycle of delay past the
+    load."""
+    ok = len(rows) == 13
+    for delay, count, seen, final in rows:
+        want = max(0, delay - (bits + 1))
+        row_ok = count == want and final == nomt and (count == 0 or seen == expected)
+        ok &= row_ok
+        print(f"FIGURE rsmp start restart {delay} cycles after the guard found: step off nominal "
+              f"for {count} cycles (expected {want}), final {'nominal' if final == nomt else final}"
+              f"{'' if row_ok else ' WRONG'}")
+    write = steps.get("NOMT_WRITE")
+    ok &= write == expected_write and steps.get("SWEEP_END") == nomt
+    print(f"FIGURE rsmp start CTL_NOMT written during the multiply: step {write}, expected "
+          f"{expected_write}, after restart {steps.get('SWEEP_END')} (nominal {nomt})")
     return ok
 
 

@@ -28,6 +28,7 @@ module tb_rsmp;
   integer      off_at;
   integer      off_value;
   integer      off_log2;
+  reg   [47:0] nomt_write;
   integer      trk_frq_new;
   integer      trk_tim_new;
   integer      n_in;
@@ -47,6 +48,7 @@ module tb_rsmp;
     if (!$value$plusargs("OFF_AT=%d", off_at)) off_at = -1;
     if (!$value$plusargs("OFF=%d", off_value)) off_value = 0;
     if (!$value$plusargs("OFF_LOG2=%d", off_log2)) off_log2 = 15;
+    if (!$value$plusargs("NOMT_WRITE=%h", nomt_write)) nomt_write = 48'd0;
     if (!$value$plusargs("TRK_FRQ=%d", trk_frq_new)) trk_frq_new = 0;
     if (!$value$plusargs("TRK_TIM=%d", trk_tim_new)) trk_tim_new = 0;
   end
@@ -222,6 +224,7 @@ module tb_rsmp;
           repeat (8) @(posedge clk);
           $display("STEP RESTART %0d", dut.tim_step_q);
         end
+        if (index == off_at && $test$plusargs("SWEEP")) start_sweep();
         if (index == off_at) begin
           gi_found_valid <= 1'b1;
           @(posedge clk);
@@ -240,6 +243,57 @@ module tb_rsmp;
         next_cycle = base_cycle + (index * 50) / 3;
       end
       n_in = index;
+    end
+  endtask
+
+  // ==========================================================================
+  // Restart against the start multiply
+  // ==========================================================================
+  // For each delay d, a guard is found in cycle c and the channel restarts in
+  // cycle c + d. The step is sampled for 40 cycles from c. A CTL_NOMT write
+  // four cycles into a multiply follows the sweep.
+  localparam SWEEP_LAST = 12;
+  localparam SWEEP_CYCLES = 40;
+
+  task automatic start_sweep;
+    integer    delay;
+    integer    cycle;
+    integer    start_cycles;
+    reg [47:0] start_step;
+    reg [47:0] nomt_old;
+    begin
+      for (delay = 0; delay <= SWEEP_LAST; delay = delay + 1) begin
+        start_cycles = 0;
+        start_step   = nomt;
+        gi_found_valid <= 1'b1;
+        ctl_restart    <= (delay == 0);
+        for (cycle = 1; cycle <= SWEEP_CYCLES; cycle = cycle + 1) begin
+          @(posedge clk);
+          gi_found_valid <= 1'b0;
+          ctl_restart    <= (cycle == delay);
+          if (dut.tim_step_q != nomt) begin
+            start_cycles = start_cycles + 1;
+            start_step   = dut.tim_step_q;
+          end
+        end
+        $display("SWEEP %0d %0d %0d %0d", delay, start_cycles, start_step, dut.tim_step_q);
+      end
+
+      // CTL_NOMT written during the multiply
+      nomt_old = nomt;
+      gi_found_valid <= 1'b1;
+      for (cycle = 1; cycle <= SWEEP_CYCLES; cycle = cycle + 1) begin
+        @(posedge clk);
+        gi_found_valid <= 1'b0;
+        if (cycle == 4) nomt <= nomt_write;
+      end
+      $display("STEP NOMT_WRITE %0d", dut.tim_step_q);
+      ctl_restart <= 1'b1;
+      nomt        <= nomt_old;
+      @(posedge clk);
+      ctl_restart <= 1'b0;
+      repeat (8) @(posedge clk);
+      $display("STEP SWEEP_END %0d", dut.tim_step_q);
     end
   endtask
 
