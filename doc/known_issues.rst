@@ -454,7 +454,11 @@ Front end and acquisition:
   within 1/16 turn of the peak's. A CW whose shoulder carries that angle
   can widen the region and move the timing. A float-model probe over eight
   CW positions at signal power found 317 of 320 frames against 318 without
-  the wide groups, and no registered test sweeps the CW frequency.
+  the wide groups. Its shoulders, of about a third of the peak, lie below
+  7/8 of the limit at ``CTL_P1FRAC`` one half, so the probe does not test
+  the angle condition, which decides only between 0.4375 and 0.5 of the
+  peak. A sweep of the CW frequency with a shoulder above 0.44 of the peak
+  was not run, and no registered test sweeps the CW frequency.
 * The CP check on P2 pilots uses a margin of 33/32, which
   ``trk_cp_p2_32k_res42`` checks at 32K, 25 dB and 0.42 carriers. The lower
   margin accepts a wrong candidate more easily where few P2 pilots are

@@ -191,10 +191,14 @@ would lie on the other part, about 250 samples outside the span of the two
 paths at ``D = 512``. The weaker part carries the angle of ``P`` of the
 stronger part (see the fractional offset below), so the wide condition takes
 it in down to 7/8 of the limit. A CW on a P1 carrier raises a shoulder of
-about a third of the peak some 1,000 samples ahead of it, whose angle is
-not that of the peak, and the angle test keeps it out. Without that test a
-lower limit (3/8 of the peak) took in the shoulder and lost 7 and 4 frames of
-100 in ``p1_cw_used`` and ``p1_cw_unused`` in the float model.
+about a third of the peak some 1,000 samples ahead of it. With
+``CTL_P1FRAC`` at one half, 7/8 of the limit is 0.4375 of the peak, so the
+shoulder is kept out by its level alone, as it is for any limit above about
+0.38 of the peak. The angle test acts only on a group between 7/8 of the
+limit and the limit (0.4375 to 0.5 of the peak at one half), and keeps out
+such a group whose angle is not that of the peak. A plain limit of 3/8 of
+the peak, with no angle test, took in the shoulder and lost 7 and 4 frames
+of 100 in ``p1_cw_used`` and ``p1_cw_unused`` in the float model.
 
 The fractional offset is the angle of the phasor sum
 
@@ -623,8 +627,12 @@ first cycle after it and is left out of the count.
   the region limit widens the region. ``p1_cw_used`` and ``p1_cw_unused``
   lose no frame. A float-model probe with a CW at signal power on five map
   carriers and three unused carriers (40 frames each, AWGN 0 dB) found 317
-  of 320 frames, against 318 with the region limit alone. No registered test
-  sweeps the CW frequency.
+  of 320 frames, against 318 with the region limit alone. These runs are no
+  evidence for the angle test, because at ``CTL_P1FRAC`` one half a
+  shoulder of about a third of the peak lies below 7/8 of the limit and is
+  kept out by level. No run places a shoulder between 0.4375 and 0.5 of the
+  peak, where the angle test decides. A sweep of the CW frequency with a
+  shoulder above 0.44 of the peak was not run.
 * ``F`` holds only the trigger sample and the samples after it. After a late
   area trigger it can be empty, and the fraction is then zero. Float-model
   runs with a 0 dB echo at 512 samples showed this at 0 dB SNR and more often
