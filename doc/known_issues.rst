@@ -523,7 +523,7 @@ Front end and acquisition:
   counts false decisions.
 * The offset handed to the sampling loop comes from the magnitudes at the
   best lag and its neighbours. Without noise it is within 0.14 samples up to
-  60 ppm (4.2 ppm at 32K, 8.7 ppm at 16K), worst where the copy lies next
+  60 ppm (4.3 ppm at 32K, 8.5 ppm at 16K), worst where the copy lies next
   to the outermost lag and its outer neighbour is missing. The top-level
   run of this change (``sync_50ppm_plus_32k``) was made on the commit that
   started the loop from the integer lag only.

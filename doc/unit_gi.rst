@@ -346,7 +346,7 @@ that of ``q``. ``gi_found_off`` gives ``o`` in 1/128 sample, and
 2.4). The sampling pull-in of bol_trk (Tracking, section 3.9) removes the
 rest. For the correlation shape ``c(x)`` without noise the estimate is
 within 0.044 samples (1.3 ppm) at 32K and 0.099 samples (6.0 ppm) at 16K
-at 50 ppm, and within 0.14 samples (4.2 ppm at 32K, 8.7 ppm at 16K) up to
+at 50 ppm, and within 0.14 samples (4.3 ppm at 32K, 8.5 ppm at 16K) up to
 60 ppm, where the copy lies next to the outermost lag and its outer
 neighbour is missing. At 8K and below ``o`` is 0 and the start is the
 nominal step.
