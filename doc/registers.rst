@@ -240,7 +240,10 @@ Offset      Name            Access  Fields
 0x0A8       ``C_LOSS``      RW      consecutive P1 misses for loss [7:0]
 0x0AC       ``C_MERCFG``    RW      symbols to accumulate [15:0], counting data, FC and DVB-T
                                     symbols of a configuration with ``CFG_LDATA`` non-zero
-0x0B0       ``C_EQCFG``     RW      noise averaging shift [3:0]
+0x0B0       ``C_EQCFG``     RW      noise averaging shift [3:0], 8 to 15 for the CSI accuracy of the
+                                    equalizer specification (section 3.7). At the reset value of 0
+                                    each continual pilot replaces the noise estimate, so the field
+                                    must be written before ``RUN`` is set.
 0x0B4       ``C_IRQEN``     RW      [18:0] interrupt enable, one per status bit
 0x0B8       ``C_IRQST``     W1C     [15:0] sticky ``EV_*`` events, [16] table access timed out,
                                     [17] impulse-response capture done, [18] constellation
