@@ -1073,3 +1073,58 @@ section 2.
        without ``TLAST`` only when the next one carries the flag.
      - ``cell_t2`` (a restart after part of a symbol has left, failing
        without the fix), ``loss_return_hold_1k``
+
+13 Review of the Acquisition and Accuracy Changes
+=================================================
+
+An independent reviewer worked cases through the guard search at lags
+around ``N`` at 16K and 32K, the resampler's start from the winning lag, the
+widened P1 region and the equalizer's noise averaging, and its findings are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 7 31 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - R5
+     - A restart in the cycle of ``gi_found_valid`` or during the start
+       multiply that follows it had no specified outcome. A start loaded
+       after the restart (32K, guard found at -1.97 samples, 60 ppm) would
+       carry into the next acquisition, and a signal returning at -60 ppm
+       would then lie 120 ppm off, beyond the 85.3 ppm that the lags reach,
+       with no guard found until ``CTL_TOUT_LOCK``. The effect of a
+       ``CTL_NOMT`` write during the multiply was not given either.
+     - medium
+     - The RTL already gave the restart precedence, and the specification
+       now says so. A restart cancels the multiply, a ``gi_found_valid`` in
+       its cycle is dropped, and ``t_0`` is zero from the next cycle. The
+       start is formed from the ``CTL_NOMT`` of the ``gi_found_valid`` cycle
+       and is not formed again after a write, which leaves 0.6 ppm for a
+       1 % change at 60 ppm, and a larger change needs a restart (bol_rsmp
+       Resampler, section 2.4). No RTL change.
+     - ``rsmp_start`` (a restart in the cycle of the guard found and in
+       each of the 12 cycles after it, a ``CTL_NOMT`` write during the
+       multiply), ``a_start_cancel``, ``a_start_zero``
+   * - R7
+     - The P1 text said that the angle test keeps the CW shoulder (about a
+       third of the peak) out, but at ``CTL_P1FRAC`` one half 7/8 of the
+       limit is 0.4375 of the peak, so the level keeps it out, and the probe
+       of 317 against 318 frames is no evidence for the angle test. The
+       guard-interval text gave 0.14 samples as 8.7 ppm at 16K. The
+       ``C_EQCFG`` row gave no legal range, while the noise averaging shift
+       must be 8 or more for the CSI accuracy.
+     - low
+     - The P1 text says that the angle test acts only between 0.4375 and
+       0.5 of the peak, and the known issues say that the probe does not
+       test it. A sweep of the CW frequency with a shoulder above 0.44 of
+       the peak was not run (known issue). The offset is 8.5 ppm at 16K and
+       4.3 ppm at 32K, where 4.2 was given. The ``C_EQCFG`` row gives 8 to
+       15 from the equalizer specification (section 3.7) and asks for the
+       field to be written before ``RUN``. The known-issue text on the guard
+       at 50 ppm at 32K is not changed by this row.
+     - documents only
