@@ -100,9 +100,9 @@ measures and removes only the residual. ``gi_found_off`` gives ``o`` in
 The product of ``CTL_NOMT`` and ``|o|`` is formed by shift and add, one bit
 of ``|o|`` a cycle, negated for a negative offset and shifted right
 arithmetically by ``log2(N) + 7``. For a guard found in cycle ``c``, ``t_0``
-is loaded at the end of cycle ``c + b``, where ``b`` is the bit length of
-``|o|`` (at most nine), so the start is in use from cycle ``c + 11`` at the
-latest. ``CTL_NOMT + t_0`` is registered before ``trk_tim`` is added, so a
+is loaded at the end of cycle ``c + b + 1``, where ``b`` is the bit length
+of ``|o|`` (at most nine), so the start is in use from cycle ``c + 11`` at
+the latest. ``CTL_NOMT + t_0`` is registered before ``trk_tim`` is added, so a
 change of ``CTL_NOMT`` or of the start reaches the step one cycle later than
 a loop correction.
 
@@ -112,7 +112,7 @@ stays zero until the next ``gi_found_valid``. A ``gi_found_valid`` in the
 cycle of a ``ctl_restart`` is dropped, because it belongs to the acquisition
 that the restart ends. A restart after the load clears ``t_0``. In every
 case ``t_0`` is zero from the cycle after ``ctl_restart``, and the step is
-nominal two cycles later, well inside the 64 cycles that bol_ctl holds in
+nominal two cycles after that, well inside the 64 cycles that bol_ctl holds in
 RESTART. A start loaded after the restart would otherwise carry the old
 offset into the next acquisition. With 60 ppm left from the last one and a
 signal that returns at -60 ppm, the guard search at 32K would face 120 ppm,
