@@ -717,7 +717,7 @@ class.
    alone falls below the threshold. The lag of the guard found, refined
    from the magnitudes at its neighbours, is a coarse sampling offset, and
    ``bol_rsmp`` starts the sampling loop from it, so the sampling pull-in
-   of step 5 begins within a few ppm of the offset at 32K (4.2 ppm up to
+   of step 5 begins within a few ppm of the offset at 32K (4.3 ppm up to
    60 ppm without noise). The guard-interval unit specification (section
    3.4) gives the figures.
 5. Windows start. ``bol_trk`` runs the CP integer check and corrects any

@@ -1077,11 +1077,14 @@ section 2.
 13 Review of the Acquisition and Accuracy Changes
 =================================================
 
-One reviewer, given the requirements and the changed specification, worked
-cases through the fractional carrier step from the guard correlation at 16K
-and 32K, the pair alias choice at 1K to 8K, the causal noise-factor
-correction and the restart of the sampling loop's starting value. Its
-findings on the fractional step are listed below.
+Two reviewers, each given the requirements and the changed specification,
+worked cases through this round's changes. The first took the fractional
+carrier step from the guard correlation at 16K and 32K, the pair alias choice
+at 1K to 8K, the causal noise-factor correction and the restart of the
+sampling loop's starting value. The second took the guard search
+at lags around ``N`` at 16K and 32K, the resampler's start from the winning
+lag, the widened P1 region and the equalizer's noise averaging.
+Their findings are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1140,3 +1143,59 @@ findings on the fractional step are listed below.
        first P2 symbol, correction within 0.0012 carriers), ``t2_awgn_32k``
        (P2 MER 23.49 dB against 23.56 dB of the float receiver); no
        top-level run near half a carrier or at 50 ppm at 16K or 32K
+   * - R4
+     - The causal correction of the noise factor counts the observations of
+       a column since the frame's restart as in T2, where the first
+       observation is taken against the P2 estimate. In a DVB-T frame the
+       first observation loads the column, so the count that the formula
+       takes is one off there, and the factor of the first data symbols of
+       a DVB-T frame is corrected by the wrong amount.
+     - low
+     - Not fixed. Listed in the known issues; the equalizer specification
+       (section 3.6) states the T2 count only.
+     - none yet
+   * - R5
+     - A restart in the cycle of ``gi_found_valid`` or during the start
+       multiply that follows it had no specified outcome. A start loaded
+       after the restart (32K, guard found at -1.97 samples, 60 ppm) would
+       carry into the next acquisition, and a signal returning at -60 ppm
+       would then lie 120 ppm off, beyond the 85.3 ppm that the lags reach,
+       with no guard found until ``CTL_TOUT_LOCK``. The effect of a
+       ``CTL_NOMT`` write during the multiply was not given either.
+     - medium
+     - The RTL already gave the restart precedence, and the specification
+       now says so. A restart cancels the multiply, a ``gi_found_valid`` in
+       its cycle is dropped, and ``t_0`` is zero from the next cycle. The
+       start is formed from the ``CTL_NOMT`` of the ``gi_found_valid`` cycle
+       and is not formed again after a write, which leaves 0.6 ppm for a
+       1 % change at 60 ppm, and a larger change needs a restart (bol_rsmp
+       Resampler, section 2.4). No RTL change.
+     - ``rsmp_start`` (a restart in the cycle of the guard found and in
+       each of the 12 cycles after it, a ``CTL_NOMT`` write during the
+       multiply), ``a_start_cancel``, ``a_start_zero``
+   * - R6
+     - The ``gi_corr`` port of ``bol_gi`` was described in the architecture
+       and the tracking specification but not in the guard-interval unit's
+       own specification, which a designer of the unit reads.
+     - low
+     - The guard-interval specification (section 3.1) now gives the port,
+       its lags at 16K and 32K and its fields.
+     - documents only
+   * - R7
+     - The P1 text said that the angle test keeps the CW shoulder (about a
+       third of the peak) out, but at ``CTL_P1FRAC`` one half 7/8 of the
+       limit is 0.4375 of the peak, so the level keeps it out, and the probe
+       of 317 against 318 frames is no evidence for the angle test. The
+       guard-interval text gave 0.14 samples as 8.7 ppm at 16K. The
+       ``C_EQCFG`` row gave no legal range, while the noise averaging shift
+       must be 8 or more for the CSI accuracy.
+     - low
+     - The P1 text says that the angle test acts only between 0.4375 and
+       0.5 of the peak, and the known issues say that the probe does not
+       test it. A sweep of the CW frequency with a shoulder above 0.44 of
+       the peak was not run (known issue). The offset is 8.5 ppm at 16K and
+       4.3 ppm at 32K, where 4.2 was given. The ``C_EQCFG`` row gives 8 to
+       15 from the equalizer specification (section 3.7) and asks for the
+       field to be written before ``RUN``. The known-issue text on the guard
+       at 50 ppm at 32K is not changed by this row.
+     - documents only

@@ -462,7 +462,11 @@ Front end and acquisition:
   within 1/16 turn of the peak's. A CW whose shoulder carries that angle
   can widen the region and move the timing. A float-model probe over eight
   CW positions at signal power found 317 of 320 frames against 318 without
-  the wide groups, and no registered test sweeps the CW frequency.
+  the wide groups. Its shoulders, of about a third of the peak, lie below
+  7/8 of the limit at ``CTL_P1FRAC`` one half, so the probe does not test
+  the angle condition, which decides only between 0.4375 and 0.5 of the
+  peak. A sweep of the CW frequency with a shoulder above 0.44 of the peak
+  was not run, and no registered test sweeps the CW frequency.
 * The CP check on P2 pilots uses a margin of 33/32, which
   ``trk_cp_p2_32k_res42`` checks at 32K, 25 dB and 0.42 carriers. The lower
   margin accepts a wrong candidate more easily where few P2 pilots are
@@ -550,7 +554,7 @@ Front end and acquisition:
   counts false decisions.
 * The offset handed to the sampling loop comes from the magnitudes at the
   best lag and its neighbours. Without noise it is within 0.14 samples up to
-  60 ppm (4.2 ppm at 32K, 8.7 ppm at 16K), worst where the copy lies next
+  60 ppm (4.3 ppm at 32K, 8.5 ppm at 16K), worst where the copy lies next
   to the outermost lag and its outer neighbour is missing. The top-level
   run of this change (``sync_50ppm_plus_32k``) was made on the commit that
   started the loop from the integer lag only.
@@ -771,6 +775,11 @@ Channel estimation, MISO and CSI:
   amplitudes differ, and an epoch that starts after a dropped symbol is not
   modelled (equalizer specification, section 8). Only ``Dy`` 2 runs in the
   unit test.
+* The causal correction counts a DVB-T column's observations as in T2,
+  although the first observation of a DVB-T frame loads the column, so the
+  count is one off there and the first data symbols of a DVB-T frame are
+  corrected by the wrong amount (Design Review, section 13, R4). Not fixed,
+  and no test runs the case.
 * CSI needs ``CTL_NVSH`` of 8 or more for its accuracy. With 4 the estimate
   of a 1K symbol has a standard deviation of about 0.8 dB, and every P2
   symbol of a frame takes one such draw.

@@ -201,6 +201,15 @@ The first hypothesis to be found pulses ``gi_found_valid`` with its guard,
 symbol that follows the peak, and ``gi_found_off``, the offset of the copy
 from the lag ``N`` in 1/128 sample (section 3.4).
 
+``gi_corr`` carries one beat for every sample and active hypothesis while
+``ctl_gi_en`` is high: the sliding guard sum at the lag whose magnitude is
+largest for that sample (``N`` at 1K to 8K, one of ``N - 2`` to ``N + 2`` at
+32K and ``N - 1`` to ``N + 1`` at 16K), the hypothesis, the sample index,
+the window energy at lag ``N`` and a flag that is set once the sum spans a
+whole guard. Its fields are the ``GIC_*`` names of the shared RTL
+definitions, and ``bol_trk`` takes the fractional carrier step from it
+(Tracking, section 3.6.1).
+
 ``CTL_GIHYP`` words ``0`` to ``CTL_GIN - 1`` with a non-zero guard are used.
 For T2 only hypotheses whose size equals the size from S2 of the last decoded
 P1 are active. For DVB-T (``CFG_DVBT``) all are. The set is fixed when
@@ -346,7 +355,7 @@ that of ``q``. ``gi_found_off`` gives ``o`` in 1/128 sample, and
 2.4). The sampling pull-in of bol_trk (Tracking, section 3.9) removes the
 rest. For the correlation shape ``c(x)`` without noise the estimate is
 within 0.044 samples (1.3 ppm) at 32K and 0.099 samples (6.0 ppm) at 16K
-at 50 ppm, and within 0.14 samples (4.2 ppm at 32K, 8.7 ppm at 16K) up to
+at 50 ppm, and within 0.14 samples (4.3 ppm at 32K, 8.5 ppm at 16K) up to
 60 ppm, where the copy lies next to the outermost lag and its outer
 neighbour is missing. At 8K and below ``o`` is 0 and the start is the
 nominal step.
