@@ -141,12 +141,13 @@ because the timer merges the two while both stand.
 The whole block was synthesized at full size and the slow corner with
 ``make synth``. The table gives the figures of the run on the RTL of the
 release before this one. The foretold slack and the slack before repair are
-explained in section 4.2. A run on this release's RTL before its last review
-fixes gave 1,043,091 cells, 231,680 registers, 1,334,716 um2, a foretold
-slack of 15 ps and -332 ps before repair (the FLL gain of ``bol_trk``), with
-the second MER accumulator set, the binary16 CSI, the new tag bits and the
-continual-pilot lists included. Its per-path figures were not worked into
-the sections below.
+explained in section 4.2. A later run of ``make synth`` on the RTL with
+the guard search at lags around ``N`` (commit d183da6, before the
+resampler's restart test and the last documents of this release) gave
+1,114,207 cells, 248,955 registers, 1,345,935 um2, a foretold slack of 31 ps
+and -405.6 ps before repair, on the guard metric of ``bol_gi`` (``ev_h_q``
+to ``ev_now_ok_q``). Its per-path figures
+were not worked into the sections below.
 
 ==========================  ===================
 Quantity                    Value

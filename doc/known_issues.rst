@@ -377,16 +377,15 @@ names the test that measured it.
        RTL of this release. The gate-level top-level test and the start from
        X are not run.
    * - ``make synth`` of the full-size design
-     - Met by the estimate with 15 ps to spare (1,043,091 cells, 1.33 mm2,
-       ``make synth``) on this release's RTL before its last review fixes
-       (the P1 timing check across FEF parts, the collapse hold-off in
-       symbols, the list written bit and the coarse sampling pull-in). Before
-       repair the worst path is the FLL gain of ``bol_trk`` (-332 ps), then
-       the CPE pipeline of ``bol_trk`` (-268 ps), the data-delay write data
-       of ``bol_chest`` (-251 ps) and the correlator multiply of ``bol_p1``
-       (-246 ps). The synthesis counted 22 copies of a 256 by 16-bit array
-       in flops in ``bol_chest``, about 23 % of the gates by its own rough
-       count.
+     - Met by the estimate with 31 ps to spare (1,114,207 cells, 1.35 mm2,
+       ``make synth``) on the RTL with the guard search at lags around ``N``
+       (commit d183da6). Before repair the worst path is in the guard metric
+       of ``bol_gi`` (-405.6 ps, ``ev_h_q`` to ``ev_now_ok_q``). The earlier run, before the lag search, had the FLL
+       gain of ``bol_trk`` worst (-332 ps), then the CPE pipeline of
+       ``bol_trk`` (-268 ps), the data-delay write data of ``bol_chest``
+       (-251 ps) and the correlator multiply of ``bol_p1`` (-246 ps), and
+       counted 22 copies of a 256 by 16-bit array in flops in ``bol_chest``,
+       about 23 % of the gates by its own rough count.
 
 3 Features Not Built or Not Tested at the Top Level
 ===================================================
