@@ -272,7 +272,8 @@ symbol of a chosen channel with their CSI and carrier index. Both are shared
 by all channels, are controlled by the global registers of the register map
 (section 2.1) and are read as tables 9 and 10 at select 4. A capture is armed
 by writing 1 to ARM, runs from the first word of the job or symbol it takes
-to the last one, and then sets DONE, steps SEQ and raises the done bit of the
+(the even job of a MISO pair, section 5.1) to the last one (the last word of
+the odd job), and then sets DONE, steps SEQ and raises the done bit of the
 captured channel's ``C_IRQST`` (bit 17 or 18) in the cycle after its last word
 is written. A one-shot capture then disarms. A continuous capture stays armed
 and takes the next job or symbol that matches, and DONE falls when that next
@@ -282,8 +283,8 @@ capture starts. The RAM holds a complete capture exactly while DONE is 1.
 ----------------------------
 
 The capture watches the transform output bus. An armed capture takes the job
-whose first bin carries kind CIR, channel CH and the channel's current
-acquisition generation. Word n of table 9 holds the n-th bin of the job in
+whose first bin carries kind CIR, channel CH, the channel's current
+acquisition generation and the label 0 (``JT_K0``). Word n of table 9 holds the n-th bin of the job in
 unload order, as ``{Q, I}`` mantissas whose value is ``m * 2^e`` with the
 job's block exponent e (architecture section 5.2). The unload starts at the
 job's ``JT_BIN0``, so word n is tap ``(JT_BIN0 + n) mod 2^JT_LOG2``. The
@@ -309,6 +310,31 @@ tap n of the odd class is word ``M2 + n`` times ``2^G_CIR_EXP2``. A SISO
 capture leaves ``G_CIR_EXP2`` at zero. The pair fits the RAM at every FFT
 size with a pilot spacing of 3 or more. A restart of the channel between
 the two jobs abandons the capture as in the table below.
+
+The rules of a pair capture are listed below.
+
+* ``CFG_MISO`` is read from the configuration bank named in the tag of the
+  even job (``JT_BANK``) when its first bin arrives. Both jobs of a pair come
+  from one symbol and name the same bank.
+* BUSY stays 1 from the first word of the even job to the last word of the
+  odd job, the gap between them included, so a byte-0 write in the gap
+  abandons the capture (section 5.3). A read of the RAM in the gap is refused.
+* In the gap the capture takes the next CIR job of the channel and of the
+  generation it started in as the odd job, whatever its label, and no new
+  capture starts. The channel estimator sends no other CIR job of the
+  channel in that gap.
+* The odd job's words follow the even job's words in the RAM, so word
+  ``M2 + n`` is tap n of the odd class whenever the even job unloads its
+  ``M2`` taps. A pair past the RAM keeps its first words and sets CUT as a
+  single job does, and DONE still follows the last word of the odd job.
+* ``G_CIR_TAG`` and ``G_CIR_WOFF`` are taken from the even job, so the size
+  field of ``G_CIR_TAG`` is ``log2 M2``. ``G_CIR_EXP2`` is cleared when a
+  capture starts and takes the odd job's exponent at its first word. A read
+  in that cycle returns the value before it. Like the tag, it describes the
+  RAM while DONE is 1.
+* An odd job alone, as when the capture is armed between the two jobs of a
+  pair, carries the label ``M2`` and is not taken. The capture waits for the
+  next job labelled 0.
 
 5.2 Constellation capture
 -------------------------
@@ -351,12 +377,14 @@ Bytes 1 to 3 of ``G_CON_CTRL`` written         a write up to cycle t applies to 
                                                a later one to the next capture; a running
                                                capture keeps the K0 it started with
 Captured channel restarts while a capture      the capture is abandoned and stays armed, no
-runs (its generation changes)                  done bit, COUNT holds the words stored
+runs (its generation changes), the gap of a    done bit, COUNT holds the words stored
+MISO pair included                             (``M2`` after the even job of a pair)
 RUN written 0 while a capture of that channel  no effect on the capture; a job or symbol
 runs                                           already on its bus completes and the capture
                                                ends normally, and one that never reaches its
-                                               last word keeps the capture BUSY until a byte-0
-                                               write or the channel's next restart
+                                               last word (for a MISO pair, the last word of
+                                               its odd job) keeps the capture BUSY until a
+                                               byte-0 write or the channel's next restart
 Read with DONE 1 and the word below COUNT      the word; ``pready`` in the third access cycle
 (table 9) or twice COUNT (table 10)
 Read while a capture runs, before the first    ``pslverr``, ``prdata`` zero, the capture is

@@ -395,10 +395,6 @@ The following are not built:
 
 * The image measurement after the transform (architecture, section 6.4).
   The IQ loop of ``bol_adc`` stays blind.
-* The capture of both jobs of a MISO impulse-response pair and
-  ``G_CIR_EXP2`` (interface, section 5.1, and the register map, section 2).
-  ``bol_csr_cap_cir`` still takes one job, which is the odd-class job when
-  the capture is armed between the two, and offset 0x014 is not decoded.
 * Erasure or a notch of the carriers next to a CW tone.
 * Cover points of a test plan (covergroups), beyond the two covergroups of
   the top-level testbench for the acquisition states and the cell tags
@@ -695,6 +691,14 @@ Registers and tables:
   either keeps the window closed until the lock timeout.
 * The constellation capture holds 8,192 cells at 32K, less than a symbol.
   Firmware captures a long symbol in parts by stepping ``G_CON_K0``.
+* BUSY of both captures falls in the cycle after the decision on the last
+  word, and DONE and SEQ rise one cycle later. A status read whose first
+  access cycle falls in that cycle shows BUSY and DONE low, and ARMED low too
+  for a one-shot capture, as an abandoned capture would. Firmware must wait
+  for DONE or a step of SEQ, not for BUSY to fall.
+* The CIR capture takes the next CIR job of its channel after the even job
+  of a MISO pair as the odd job without checking its label. This relies on
+  the channel estimator sending the odd job next (interface, section 5.1).
 * ``EV_SIG_LOSS``, ``EV_FIFO_OVF`` and the table timeout are not covered by
   the interrupt-line tests: the first is not provoked by them, the second
   cannot be provoked at the top level, and no stimulus keeps a table owner
@@ -836,13 +840,14 @@ Scheduling and implementation:
 
 Verification:
 
-* ``csr_regs_rinit`` fails when the accesses before its constellation-capture
-  checks are shifted by a few cycles: the check that a byte-0 control write
-  one cycle before a symbol's first carrier does not cancel that capture then
-  sees the capture cancelled (``G_CON_STAT`` SEQ one short, DONE low), with
-  the random initial state only. Adding two table reads to the list of
-  refused accesses was enough to provoke it, so the list checks were placed
-  after the capture tests. The cause was not found.
+* The constellation-capture check of ``csr_regs`` after a byte-0 write one
+  cycle before a symbol's first carrier read ``G_CON_STAT`` right after the
+  symbol's last carrier. With no random gap before that read it fell in the
+  window described under registers and tables, and saw SEQ one short with
+  DONE low and the count complete, on 5 of seeds 1 to 30. The check now
+  waits four cycles, and seeds 1 to 30 pass. This was the intermittent
+  failure of ``csr_regs_rinit`` that was put down to its random initial
+  state.
 * The unit tests of the equalizer still give P2 symbols continual pilots,
   which the classifier no longer produces, so they test the equalizer on a
   class pattern that the block does not generate.

@@ -71,7 +71,7 @@ M18  ``bol_gi_metric_corr.v:355``  lt-to-le       ``eqy/M18.eqy``               
 M19  ``bol_ctl.v:144``             and-to-or      ``ctl_sequence``                killed (check)
 M20  ``bol_chest_unload.v:63``     eq-to-ne       ``chest_pattern_dx6_dy2_nofc``  killed (watchdog)
 M21  ``bol_p1_dec.v:486``          gt-to-ge       ``p1_tie``                      killed (check)
-M22  ``bol_csr.v:404``             zero-to-one    ``csr_regs``                    killed (check)
+M22  ``bol_csr.v:432``             zero-to-one    ``csr_regs``                    killed (check)
 M23  ``bol_chest_rot.v:158``       drop-not       ``chest_pattern_dx6_dy2_nofc``  killed (assertion)
 M24  ``bol_fft_banks.v:68``        zero-to-one    ``fft_sqnr_1k``                 killed (check)
 M25  ``bol_csr_chan.v:452``        eq-to-ne       ``csr_regs``                    killed (check)

@@ -117,8 +117,8 @@ Bits        Name     Meaning
 [3]         CUT      the last capture had more words than the RAM, the rest were dropped
 [4]         OVW      a capture has started since the last read of this status register
 [15:8]      SEQ      captures completed, modulo 256
-[31:16]     COUNT    taps (``G_CIR_STAT``) or cells (``G_CON_STAT``) stored by the last
-                     capture
+[31:16]     COUNT    taps (``G_CIR_STAT``, both jobs of a MISO pair) or cells
+                     (``G_CON_STAT``) stored by the last capture
 ==========  =======  ======================================================================
 
 3 Channel Registers

@@ -157,7 +157,14 @@ load.
 
 The CIR capture compares each beat of the unload bus with its channel, kind
 and generation and registers the word and its address, which are written to
-the RAM in the next cycle. The constellation capture first registers the beat
+the RAM in the next cycle. A capture starts only on a first bin whose tag
+carries the label 0. At that bin the capture takes ``CFG_MISO`` of the bank
+named in the tag from a two-bit vector per channel that ``bol_csr`` taps from
+the banks. A MISO capture sets a pair flag at the last word of the even job
+instead of ending, takes the next CIR job of the channel and generation as
+the odd job, loads ``G_CIR_EXP2`` from its first beat, stores its words
+after the even ones and ends at its last word. While the pair flag is set
+no new capture starts. The constellation capture first registers the beat
 of the selected channel through an AND-OR mux, then decides, registers and
 writes in the same way. Because the channel select of the mux changes with a
 byte-0 write, a byte-0 write registered in the cycle of the beat cancels the
@@ -211,7 +218,11 @@ cycle, and that the acquisition window is open only while the channel is
 drained and no commit is outstanding. For each capture it asserts that
 a read and a write never take the RAM port in one cycle, that no word is
 written while DONE is set, that BUSY and DONE are never set together and that
-DONE rises only after the last write.
+DONE rises only after the last write. For the CIR capture it also asserts
+that a capture starts only on the label 0 and never while the pair flag is
+set, that the pair flag is set only in a running MISO capture, that a MISO
+capture ends only from the odd job, that ``G_CIR_EXP2`` is zero after a SISO
+start and that COUNT never exceeds the RAM.
 
 The tests are listed below. All run the same testbench ``tb_csr.sv``, whose
 expected register masks are built from the field definitions of the include
@@ -223,7 +234,7 @@ job or symbol each capture takes and which words it stores.
 ==================  ==========================================================  ====================
 Test                Content                                                     Result
 ==================  ==========================================================  ====================
-``csr_regs``        reset value of every register, access type and byte         15,448 checks,
+``csr_regs``        reset value of every register, access type and byte         26,476 checks,
                     strobes of every register, control vector mirror, restart   0 errors
                     pulse, every ``pslverr`` case, P2 count and frame length
                     limits, bank load at a frame start, write in the load
@@ -246,20 +257,27 @@ Test                Content                                                     
                     type, generation, frame and symbol selection, first
                     carrier, every carrier or data cells only, one-shot and
                     continuous, preempted and gapped jobs with random
-                    ``JT_BIN0``, read while running and in the cycle a
-                    capture starts, restart and disarm in a capture, a job or
-                    symbol past the RAM, byte-0 writes one cycle before, in
-                    and one cycle after the first carrier, a K0 write while a
-                    capture runs, 256 captures between two status reads with
-                    the overwritten bit), continual-pilot lists (past the
+                    ``JT_BIN0``, MISO pairs with a job of the other channel
+                    between the two, status, RAM and ``G_CIR_EXP2`` read
+                    between them, arming, a byte-0 write and a restart
+                    between the two jobs, a restart in the odd job, an odd
+                    job alone, ``G_CIR_EXP2`` read in the cycle of the odd
+                    job's first bin and after a SISO capture, a pair that
+                    fills the RAM and one past it, read while running and in
+                    the cycle a capture starts, restart and disarm in a
+                    capture, a job or symbol past the RAM, byte-0 writes one
+                    cycle before, in and one cycle after the first carrier, a
+                    K0 write while a capture runs, 256 captures between two
+                    status reads with the overwritten bit), continual-pilot
+                    lists (past the
                     end, the current bank refused and the free bank written
                     and read back, stopped and running), core reset during a
                     table wait with an access in the first cycle after it
 ``csr_regs_vl``     the same under Verilator (seed 2)                           15,444 checks,
                                                                                 0 errors
-``csr_regs_rinit``  the same from a random initial state of ``bol_csr``         15,432 checks,
+``csr_regs_rinit``  the same from a random initial state of ``bol_csr``         26,552 checks,
                     (seed 3)                                                    0 errors
-``csr_header``      ``sw/bol_regs.h`` against ``bol_regs.vh`` and the table,    234 names,
+``csr_header``      ``sw/bol_regs.h`` against ``bol_regs.vh`` and the table,    248 names,
                     event and field names of ``bol_defs.vh``, overlapping       0 mismatches
                     fields, and every configuration width against the largest
                     value of section 3.1 of the register map

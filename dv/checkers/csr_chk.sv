@@ -1,5 +1,5 @@
 // ============================================================================
-// csr_chk.sv : APB, table bus and bank assertions
+// csr_chk.sv : APB, table bus, bank and capture assertions
 // ============================================================================
 module bol_csr_chk #(
     parameter NCH = 2
@@ -169,4 +169,58 @@ bind bol_csr_cap_con bol_csr_cap_chk u_cap_chk (
     .busy_q(busy_q),
     .done_q(done_q),
     .fin_q (fin_q)
+);
+
+// ============================================================================
+// Impulse-response capture, MISO pair
+// ============================================================================
+module bol_csr_cap_cir_chk #(
+    parameter CNT_W = 15,
+    parameter EXP_W = 6
+) (
+    input wire             clk,
+    input wire             rst_n,
+    input wire             start,
+    input wire             job_label0,
+    input wire             pair_wait,
+    input wire             busy_q,
+    input wire             miso_q,
+    input wire             odd_q,
+    input wire             fin_q,
+    input wire [EXP_W-1:0] exp2_q,
+    input wire [CNT_W-1:0] count_q
+);
+
+  localparam [CNT_W-1:0] CNT_FULL = 1 << (CNT_W - 1);
+
+  a_start_label0 : assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> job_label0);
+  a_no_start_in_pair : assert property (@(posedge clk) disable iff (!rst_n)
+      pair_wait |-> !start);
+  a_odd_in_pair : assert property (@(posedge clk) disable iff (!rst_n)
+      odd_q |-> busy_q && miso_q);
+  a_pair_done_after_odd : assert property (@(posedge clk) disable iff (!rst_n)
+      fin_q && miso_q |-> $past(odd_q));
+  a_siso_exp2_zero : assert property (@(posedge clk) disable iff (!rst_n)
+      !miso_q |-> exp2_q == '0);
+  a_count_in_ram : assert property (@(posedge clk) disable iff (!rst_n)
+      count_q <= CNT_FULL);
+
+endmodule
+
+bind bol_csr_cap_cir bol_csr_cap_cir_chk #(
+    .CNT_W(CNT_W),
+    .EXP_W(EXP_W)
+) u_cap_cir_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .start     (start),
+    .job_label0(job_label0),
+    .pair_wait (pair_wait),
+    .busy_q    (busy_q),
+    .miso_q    (miso_q),
+    .odd_q     (odd_q),
+    .fin_q     (fin_q),
+    .exp2_q    (exp2_q),
+    .count_q   (count_q)
 );

@@ -109,6 +109,7 @@ module bol_csr #(
   localparam [14:0] G_WORD_CIR_STAT = {5'd0, G_CIR_STAT[11:2]};
   localparam [14:0] G_WORD_CIR_TAG = {5'd0, G_CIR_TAG[11:2]};
   localparam [14:0] G_WORD_CIR_WOFF = {5'd0, G_CIR_WOFF[11:2]};
+  localparam [14:0] G_WORD_CIR_EXP2 = {5'd0, G_CIR_EXP2[11:2]};
   localparam [14:0] G_WORD_CON_CTRL = {5'd0, G_CON_CTRL[11:2]};
   localparam [14:0] G_WORD_CON_K0 = {5'd0, G_CON_K0[11:2]};
   localparam [14:0] G_WORD_CON_STAT = {5'd0, G_CON_STAT[11:2]};
@@ -146,6 +147,7 @@ module bol_csr #(
   wire [    31:0] cir_stat_rdata;
   wire [    31:0] cir_tag_rdata;
   wire [    31:0] cir_woff_rdata;
+  wire [    31:0] cir_exp2_rdata;
   wire [    31:0] con_ctrl_rdata;
   wire [    31:0] con_k0_rdata;
   wire [    31:0] con_stat_rdata;
@@ -178,6 +180,10 @@ module bol_csr #(
         g_err   = pwrite;
       end
       G_WORD_SCRATCH: g_rdata = scratch_q;
+      G_WORD_CIR_EXP2: begin
+        g_rdata = cir_exp2_rdata;
+        g_err   = pwrite;
+      end
       G_WORD_CIR_CTRL: begin
         g_rdata = cir_ctrl_rdata;
         g_err   = pwrite && cap_ch_bad;
@@ -296,6 +302,14 @@ module bol_csr #(
   wire acc_global_write = acc_ok_write && acc_reg_global;
   wire acc_global_read = access && !pwrite && acc_reg_global;
 
+  // CFG_MISO of both banks of every channel, for the MISO pair
+  reg [NCH*2-1:0] bank_miso;
+  always @(*) begin
+    for (c = 0; c < NCH * 2; c = c + 1) begin
+      bank_miso[c] = csr_cfg[c*CFG_W+CFG_MISO_LSB];
+    end
+  end
+
   bol_csr_cap_cir #(
       .NCH         (NCH),
       .MAX_FFT_LOG2(MAX_FFT_LOG2)
@@ -308,6 +322,7 @@ module bol_csr #(
       .stat_rdata(cir_stat_rdata),
       .tag_rdata (cir_tag_rdata),
       .woff_rdata(cir_woff_rdata),
+      .exp2_rdata(cir_exp2_rdata),
       .stat_rd   (acc_global_read && (adr_word == G_WORD_CIR_STAT)),
       .rd_word   (adr_word[CAP_AW-1:0]),
       .rd_legal  (cir_rd_legal),
@@ -321,6 +336,7 @@ module bol_csr #(
       .fo_last   (fo_last),
       .fo_tag    (fo_tag),
       .ctl_gen   (ctl_gen),
+      .bank_miso (bank_miso),
       .cap_done  (cir_done)
   );
 

@@ -21,6 +21,7 @@ module bol_csr_cap_cir #(
     output wire [31:0] stat_rdata,
     output wire [31:0] tag_rdata,
     output wire [31:0] woff_rdata,
+    output wire [31:0] exp2_rdata,
     input  wire        stat_rd,
 
     // APB read port
@@ -36,11 +37,12 @@ module bol_csr_cap_cir #(
     input wire signed [      EXPONENT_W-1:0] fo_exp,
     input wire                               fo_first,
     input wire                               fo_last,
-    // only the channel, kind, generation and symbol fields of the tag are used
+    // the capture reads only the fields that select the job and the tag register
     /* verilator lint_off UNUSEDSIGNAL */
     input wire        [           TAG_W-1:0] fo_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire        [NCH*GENERATION_W-1:0] ctl_gen,
+    input wire        [           NCH*2-1:0] bank_miso,
 
     output reg [NCH-1:0] cap_done
 );
@@ -66,15 +68,22 @@ module bol_csr_cap_cir #(
   reg     [CNT_W-1:0] count_q;
   reg     [      7:0] seq_q;
   reg     [GEN_W-1:0] gen_q;
+  reg                 miso_q;
+  reg                 odd_q;
 
   // channel mux as AND-OR, so no select reaches past NCH
   reg     [GEN_W-1:0] gen_now;
+  reg     [      1:0] miso_now;
   integer             c;
 
   always @(*) begin
-    gen_now = {GEN_W{1'b0}};
+    gen_now  = {GEN_W{1'b0}};
+    miso_now = 2'b00;
     for (c = 0; c < NCH; c = c + 1) begin
-      if (ch_q == c[CH_W-1:0]) gen_now = ctl_gen[c*GEN_W+:GEN_W];
+      if (ch_q == c[CH_W-1:0]) begin
+        gen_now  = ctl_gen[c*GEN_W+:GEN_W];
+        miso_now = bank_miso[c*2+:2];
+      end
     end
   end
 
@@ -82,16 +91,29 @@ module bol_csr_cap_cir #(
   wire          job_kind = (fo_tag[JT_KIND_LSB+:KIND_W] == KIND_CIR);
   wire          job_ch = (fo_tag[JT_CH_LSB+:CH_W] == ch_q);
   wire          job_gen = (fo_tag[JT_GEN_LSB+:GEN_W] == gen_now);
+  wire          job_label0 = (fo_tag[JT_K0_LSB+:K_W] == {K_W{1'b0}});
+  wire          job_miso = miso_now[fo_tag[JT_BANK_LSB]];
   wire          match = fo_valid && job_kind && job_ch && job_gen;
+  wire          same_gen = (gen_q == gen_now);
+
+  // Between the two jobs of a MISO pair the next CIR job of the channel is
+  // the odd one, whatever its label, so no new capture starts there.
+  wire          pair_wait = busy_q && odd_q && same_gen;
 
   // A control write wins over a beat in its cycle. The read check takes the
   // start before that term, which keeps it free of the write decode.
-  wire          start_any = armed_q && match && fo_first;
+  wire          start_any = armed_q && match && fo_first && job_label0 && !pair_wait;
   wire          start = start_any && !ctrl_wr;
-  wire          beat = (start || (busy_q && match)) && !ctrl_wr;
-  wire          abandon = busy_q && (gen_q != gen_now) && !start;
+  wire          beat = (start || (busy_q && same_gen && match)) && !ctrl_wr;
+  wire          abandon = busy_q && !same_gen && !start;
   wire          store = beat && (start || (count_q != CNT_FULL));
-  wire          finish = beat && fo_last;
+
+  // pair phase
+  wire          pair = start ? job_miso : miso_q;
+  wire          in_odd = odd_q && !start;
+  wire          even_end = beat && fo_last && pair && !in_odd;
+  wire          finish = beat && fo_last && !even_end;
+  wire          odd_first = beat && fo_first && in_odd;
 
   // ==========================================================================
   // Write stage
@@ -111,7 +133,7 @@ module bol_csr_cap_cir #(
       wr_v_q    <= store;
       wr_addr_q <= start ? {AW{1'b0}} : count_q[AW-1:0];
       wr_data_q <= {fo_im, fo_re};
-      fin_q     <= finish && !abandon;
+      fin_q     <= finish;
     end
   end
 
@@ -123,6 +145,7 @@ module bol_csr_cap_cir #(
   reg [       3:0] log2_q;
   reg [ EXP_W-1:0] exp_q;
   reg [WOFF_W-1:0] woff_q;
+  reg [ EXP_W-1:0] exp2_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,6 +163,9 @@ module bol_csr_cap_cir #(
       log2_q   <= 4'd0;
       exp_q    <= {EXP_W{1'b0}};
       woff_q   <= {WOFF_W{1'b0}};
+      miso_q   <= 1'b0;
+      odd_q    <= 1'b0;
+      exp2_q   <= {EXP_W{1'b0}};
       cap_done <= {NCH{1'b0}};
     end else begin
       cap_done <= {NCH{1'b0}};
@@ -148,6 +174,7 @@ module bol_csr_cap_cir #(
         cont_q  <= ctrl_wdata[CAP_CONT_LSB];
         ch_q    <= ctrl_wdata[CAP_CH_LSB+:CH_W];
         busy_q  <= 1'b0;
+        odd_q   <= 1'b0;
       end else begin
         if (start) begin
           busy_q  <= 1'b1;
@@ -160,15 +187,25 @@ module bol_csr_cap_cir #(
           log2_q  <= fo_tag[JT_LOG2_LSB+:4];
           exp_q   <= fo_exp;
           woff_q  <= fo_tag[JT_WOFF_LSB+:WOFF_W];
+          miso_q  <= job_miso;
+          odd_q   <= 1'b0;
+          exp2_q  <= {EXP_W{1'b0}};
         end else if (store) begin
           count_q <= count_q + 1'b1;
         end else if (beat) begin
           cut_q <= 1'b1;
         end
+        if (odd_first) begin
+          exp2_q <= fo_exp;
+        end
         if (abandon) begin
           busy_q <= 1'b0;
+          odd_q  <= 1'b0;
+        end else if (even_end) begin
+          odd_q <= 1'b1;
         end else if (finish) begin
           busy_q  <= 1'b0;
+          odd_q   <= 1'b0;
           armed_q <= cont_q;
         end
       end
@@ -220,5 +257,6 @@ module bol_csr_cap_cir #(
   };
   assign tag_rdata = {{(8 - EXP_W) {exp_q[EXP_W-1]}}, exp_q, log2_q, sym_q, frm_q};
   assign woff_rdata = {{(32 - WOFF_W) {woff_q[WOFF_W-1]}}, woff_q};
+  assign exp2_rdata = {24'd0, {(8 - EXP_W) {exp2_q[EXP_W-1]}}, exp2_q};
 
 endmodule

@@ -467,7 +467,7 @@ module tb_csr;
   // Tests
   // ==========================================================================
   logic [31:0] model_reg[NCH][logic [11:0]];
-  logic [11:0] cap_ro[5] = '{G_CIR_STAT, G_CIR_TAG, G_CIR_WOFF, G_CON_STAT, G_CON_TAG};
+  logic [11:0] cap_ro[6] = '{G_CIR_STAT, G_CIR_TAG, G_CIR_WOFF, G_CIR_EXP2, G_CON_STAT, G_CON_TAG};
   logic [31:0] scratch_model;
 
   task automatic test_reset_values();
@@ -482,6 +482,7 @@ module tb_csr;
     rd_check(reg_addr(4, G_CIR_STAT), 0);
     rd_check(reg_addr(4, G_CIR_TAG), 0);
     rd_check(reg_addr(4, G_CIR_WOFF), 0);
+    rd_check(reg_addr(4, G_CIR_EXP2), 0);
     rd_check(reg_addr(4, G_CON_CTRL), STYPE_DATA << CON_TYPE_LSB);
     rd_check(reg_addr(4, G_CON_K0), 0);
     rd_check(reg_addr(4, G_CON_STAT), 0);
@@ -563,8 +564,9 @@ module tb_csr;
     wr(reg_addr(4, G_IRQ), 0, 1);
     wr(reg_addr(4, G_FFT_STAT), 0, 1);
     rd_check(reg_addr(4, G_ID), BOL_ID);
-    rd_check(reg_addr(4, 12'h014), 0, 1);
-    wr(reg_addr(4, 12'h014), 0, 1);
+    rd_check(reg_addr(4, G_CIR_EXP2), 0);
+    rd_check(reg_addr(4, 12'h018), 0, 1);
+    wr(reg_addr(4, 12'h018), 0, 1);
     rd_check(reg_addr(4, 12'h01C), 0, 1);
     rd_check(reg_addr(4, 12'h040), 0, 1);
     // capture registers
@@ -1123,6 +1125,8 @@ module tb_csr;
     int sym;
     int woff;
     int exp;
+    int k0;
+    int bank;
   } job_t;
 
   // expected capture state
@@ -1137,12 +1141,14 @@ module tb_csr;
     bit ovw;
     logic [31:0] tag;
     logic [31:0] woff;
+    logic [31:0] exp2;
     logic [31:0] words[$];
   } cap_model_t;
 
   cap_model_t cir_m;
   cap_model_t con_m;
   bit cir_busy = 0;
+  bit cir_odd = 0;
   bit con_busy = 0;
   int con_type = STYPE_DATA;
   bit con_all = 0;
@@ -1172,10 +1178,21 @@ module tb_csr;
     t[JT_SYM_LSB+:SYM_W]   = j.sym;
     t[JT_WOFF_LSB+:WOFF_W] = j.woff;
     t[JT_STYPE_LSB+:STYPE_W] = stype;
+    t[JT_K0_LSB+:K_W]      = j.k0;
+    t[JT_BANK_LSB]         = j.bank;
     return t;
   endfunction
 
-  function automatic job_t cir_job(int ch, int log2n);
+  // the bank of channel ch whose CFG_MISO is miso
+  function automatic int mode_bank(int ch, bit miso);
+    for (int b = 0; b < 2; b++) if (bank_of(ch, b)[CFG_MISO_LSB] == miso) return b;
+    $error("channel %0d has no bank with CFG_MISO %0d", ch, miso);
+    errors++;
+    return 0;
+  endfunction
+
+  // the even job of a MISO pair when miso is set, labelled from 0
+  function automatic job_t cir_job(int ch, int log2n, bit miso = 0);
     job_t j;
     j.kind  = KIND_CIR;
     j.ch    = ch;
@@ -1185,15 +1202,29 @@ module tb_csr;
     j.sym   = $urandom_range(0, 4095);
     j.woff  = $urandom_range(0, 65535);
     j.exp   = $urandom_range(0, 63);
+    j.k0    = 0;
+    j.bank  = mode_bank(ch, miso);
     return j;
   endfunction
 
-  // Model of a CIR capture at the first beat of a job, from the register
-  // specification: the armed capture takes the next job of its channel's
-  // current generation and stores its first CIR_DEPTH taps.
+  // the odd job of a pair: same symbol, labels from M2, its own exponent
+  function automatic job_t cir_odd_job(job_t even);
+    job_t j = even;
+    j.k0  = 1 << even.log2n;
+    j.exp = $urandom_range(0, 63);
+    return j;
+  endfunction
+
+  // Model of a CIR capture at the first beat of a job, from the interface
+  // specification: the armed capture takes a job of its channel's current
+  // generation whose first label is 0, and after the even job of a MISO pair
+  // the next CIR job of the channel. It stores the first CIR_DEPTH taps.
+  function automatic bit cir_current(job_t j);
+    return j.kind == KIND_CIR && j.ch == cir_m.ch && j.gen == ctl_gen[cir_m.ch*GEN_W+:GEN_W];
+  endfunction
+
   function automatic bit cir_takes(job_t j);
-    return cir_m.armed && j.kind == KIND_CIR && j.ch == cir_m.ch &&
-           j.gen == ctl_gen[cir_m.ch*GEN_W+:GEN_W];
+    return cir_m.armed && cir_current(j) && j.k0 == 0;
   endfunction
 
   // One job on the transform output bus. A job of more than 1,024 bins
@@ -1202,10 +1233,13 @@ module tb_csr;
   task automatic send_job(job_t j, input int gap_max = 0, input bit preempt = 0,
                           input int abort_at = -1);
     int n = 1 << j.log2n;
-    bit take = cir_takes(j);
+    bit odd = cir_busy && cir_odd && cir_current(j);
+    bit take = odd || cir_takes(j);
+    bit miso = 0;
     logic [JT_W-1:0] tag = make_tag(j, STYPE_CIR);
     if (take) cir_busy = 1;
-    if (take) begin
+    if (take && !odd) begin
+      miso        = bank_of(j.ch, j.bank)[CFG_MISO_LSB];
       cir_m.ovw   = 1;
       cir_m.done  = 0;
       cir_m.cut   = 0;
@@ -1213,7 +1247,9 @@ module tb_csr;
       cir_m.words.delete();
       cir_m.tag   = {8'(signed'(6'(j.exp))), 4'(j.log2n), 12'(j.sym), 8'(j.frm)};
       cir_m.woff  = {{16{j.woff[15]}}, 16'(j.woff)};
+      cir_m.exp2  = 0;
     end
+    if (odd) cir_m.exp2 = {24'd0, 8'(signed'(6'(j.exp)))};
     for (int k = 0; k < n; k++) begin
       logic [31:0] word = $urandom();
       if (k == abort_at) begin
@@ -1222,6 +1258,7 @@ module tb_csr;
         fo_valid = 0;
         ctl_gen[j.ch*GEN_W+:GEN_W] = ctl_gen[j.ch*GEN_W+:GEN_W] + 1;
         if (take) cir_busy = 0;
+        if (take) cir_odd = 0;
         return;
       end
       if (preempt && k == 1024) begin
@@ -1259,8 +1296,11 @@ module tb_csr;
     fo_valid = 0;
     fo_first = 0;
     fo_last  = 0;
-    if (take) begin
+    if (take && miso) begin
+      cir_odd = 1;
+    end else if (take) begin
       cir_busy   = 0;
+      cir_odd    = 0;
       cir_m.done = 1;
       cir_m.seq  = (cir_m.seq + 1) % 256;
       cir_m.armed = cir_m.cont;
@@ -1273,6 +1313,7 @@ module tb_csr;
     cir_m.cont  = cont;
     cir_m.ch    = ch;
     cir_busy    = 0;
+    cir_odd     = 0;
   endtask
 
   function automatic logic [31:0] cap_stat(cap_model_t m, bit busy);
@@ -1301,6 +1342,7 @@ module tb_csr;
     end
     rd_check(reg_addr(4, G_CIR_TAG), cir_m.tag);
     rd_check(reg_addr(4, G_CIR_WOFF), cir_m.woff);
+    rd_check(reg_addr(4, G_CIR_EXP2), cir_m.exp2);
     begin
       logic [31:0] rd;
       bit err;
@@ -1319,6 +1361,184 @@ module tb_csr;
     if (n < CIR_DEPTH) rd_check(tbl_address(4, TBL_CIR_CAP, n), 0, 1);
   endtask
 
+  // Load the free bank of channel c with the other CFG_MISO, so that the
+  // channel has a SISO and a MISO bank for the capture jobs to name.
+  task automatic cir_bank_modes(input int c);
+    logic [31:0] mode;
+    if (bank_of(c, 0)[CFG_MISO_LSB] != bank_of(c, 1)[CFG_MISO_LSB]) return;
+    rd_value(reg_addr(c, C_COMMIT), mode);
+    if (mode[0]) begin
+      frame_done(c, !csr_cfg_cur[c]);
+      frame_start(c);
+    end
+    rd_value(reg_addr(c, C_CFG_MODE), mode);
+    mode[CFG_MISO_LSB] = !bank_of(c, 0)[CFG_MISO_LSB];
+    wr(reg_addr(c, C_CFG_MODE), mode);
+    model_reg[c][C_CFG_MODE] = mode;
+    wr(reg_addr(c, C_COMMIT), 1);
+    frame_done(c, !csr_cfg_cur[c]);
+    frame_start(c);
+    repeat (2) @(negedge clk);
+    frame_done(c, !csr_cfg_cur[c]);
+    check(bank_of(c, 0)[CFG_MISO_LSB] != bank_of(c, 1)[CFG_MISO_LSB],
+          $sformatf("channel %0d has a SISO and a MISO bank", c));
+  endtask
+
+  // A MISO pair: the even job, a gap with a job of the other channel and
+  // idle cycles, then the odd job.
+  task automatic send_pair(job_t even, input int gap_max = 0);
+    send_job(even, gap_max);
+    repeat ($urandom_range(1, 20)) @(negedge clk);
+    send_job(cir_job((even.ch + 1) % NCH, 9));
+    send_job(cir_odd_job(even), gap_max);
+  endtask
+
+  task automatic test_cir_miso();
+    job_t j;
+    logic [31:0] rd;
+    bit err;
+    int n;
+    int irq0;
+    for (int c = 0; c < NCH; c++) wr(reg_addr(c, C_IRQST), IRQ_ALL);
+
+    // one-shot pair on channel 1, with the interrupt after the odd job
+    irq0 = cap_irq[1][0];
+    cir_arm(1, 0, 1);
+    j = cir_job(1, 9, 1);
+    send_job(j, 2);
+    repeat (3) @(negedge clk);
+    check(cir_busy && cir_odd && cir_m.count == 512, "model waits for the odd job");
+    rd_check(reg_addr(4, G_CIR_STAT), cap_stat(cir_m, 1));
+    cir_m.ovw = 0;
+    rd_check(tbl_address(4, TBL_CIR_CAP, 0), 0, 1);
+    rd_check(reg_addr(4, G_CIR_EXP2), 0);
+    check(cap_irq[1][0] == irq0, "no done pulse after the even job");
+    send_job(cir_job(0, 9));
+    j = cir_odd_job(j);
+    j.exp = 62;
+    send_job(j, 2);
+    check(!cir_busy && cir_m.done && cir_m.count == 1024, "model took the pair");
+    cir_compare();
+    check(cap_irq[1][0] == irq0 + 1, "one done pulse for the pair");
+    rd_check(reg_addr(4, G_CIR_EXP2), 32'h0000_00FE);
+    wr(reg_addr(4, G_CIR_EXP2), 0, 1);
+    // one-shot: the next pair passes by
+    send_pair(cir_job(1, 9, 1));
+    cir_compare(24);
+
+    // continuous on channel 0: a SISO job, a pair, a SISO job, EXP2 back to 0
+    n = cir_m.seq;
+    cir_arm(1, 1, 0);
+    send_job(cir_job(0, 10));
+    cir_compare(24);
+    send_pair(cir_job(0, 10, 1), 1);
+    cir_compare();
+    send_job(cir_job(0, 9));
+    cir_compare(24);
+    rd_check(reg_addr(4, G_CIR_EXP2), 0);
+    check(cir_m.seq == (n + 3) % 256, "a pair counts as one capture");
+
+    // armed between the two jobs: the odd job, labelled from M2, is not
+    // taken and the capture waits for the next pair
+    cir_arm(0, 0, 0);
+    j = cir_job(0, 9, 1);
+    send_job(j);
+    cir_arm(1, 0, 0);
+    send_job(cir_odd_job(j));
+    check(!cir_busy && cir_m.armed, "model leaves the odd job alone");
+    cir_compare(24);
+    send_pair(cir_job(0, 9, 1));
+    cir_compare();
+
+    // a byte-0 write between the two jobs abandons the pair and re-arms
+    cir_arm(1, 0, 0);
+    j = cir_job(0, 10, 1);
+    send_job(j);
+    cir_arm(1, 0, 0);
+    cir_m.done = 0;
+    send_job(cir_odd_job(j));
+    cir_compare();
+    send_pair(cir_job(0, 10, 1));
+    cir_compare(40);
+
+    // a restart between the two jobs abandons the capture, which stays
+    // armed with the even job's words counted; the odd job of the old
+    // generation and a stray odd job of the new one pass by
+    cir_arm(1, 0, 1);
+    j = cir_job(1, 10, 1);
+    send_job(j);
+    @(negedge clk);
+    ctl_gen[1*GEN_W+:GEN_W] = ctl_gen[1*GEN_W+:GEN_W] + 1;
+    cir_busy = 0;
+    cir_odd  = 0;
+    cir_m.done = 0;
+    send_job(cir_odd_job(j));
+    j = cir_job(1, 10, 1);
+    send_job(cir_odd_job(j));
+    cir_compare();
+    check(cir_m.count == 1024 && cir_m.armed, "abandoned pair keeps its count");
+    send_pair(cir_job(1, 10, 1), 1);
+    cir_compare(40);
+    // a restart inside the odd job
+    cir_arm(1, 0, 1);
+    j = cir_job(1, 9, 1);
+    send_job(j);
+    send_job(cir_odd_job(cir_job(1, 9, 1)), 0, 0, 100);
+    cir_m.done = 0;
+    cir_m.count = 612;
+    cir_compare();
+    send_pair(cir_job(1, 9, 1));
+    cir_compare();
+
+    // a read whose first access cycle carries the first bin of the odd job
+    cir_arm(1, 0, 1);
+    j = cir_job(1, 9, 1);
+    send_job(j);
+    @(negedge clk);
+    fork
+      send_job(cir_odd_job(j));
+      begin
+        psel    = 1'b1;
+        penable = 1'b0;
+        pwrite  = 1'b0;
+        paddr   = reg_addr(4, G_CIR_EXP2);
+        pstrb   = 4'h0;
+        @(negedge clk);
+        penable = 1'b1;
+        check(fo_valid && fo_first, "first odd bin in the first access cycle");
+        @(negedge clk);
+        check(pready && !pslverr && prdata == 0, "EXP2 before the odd job's first bin");
+        @(negedge clk);
+        psel    = 1'b0;
+        penable = 1'b0;
+      end
+    join
+    cir_compare(24);
+
+    // the pair at the size that fills the RAM, then one past it: the odd
+    // job is dropped whole and sets CUT, DONE still follows its last word
+    cir_arm(1, 0, 0);
+    send_pair(cir_job(0, MAXL - 2, 1));
+    check(!cir_m.cut && cir_m.count == CIR_DEPTH, "pair fills the RAM");
+    cir_compare(64);
+    rd_check(tbl_address(4, TBL_CIR_CAP, CIR_DEPTH / 2), cir_m.words[CIR_DEPTH/2]);
+    rd_check(tbl_address(4, TBL_CIR_CAP, CIR_DEPTH - 1), cir_m.words[CIR_DEPTH-1]);
+    cir_arm(1, 0, 0);
+    irq0 = cap_irq[0][0];
+    j = cir_job(0, MAXL - 1, 1);
+    send_job(j);
+    repeat (3) @(negedge clk);
+    check(cap_irq[0][0] == irq0, "no done pulse with the RAM full after the even job");
+    rd_check(reg_addr(4, G_CIR_STAT), cap_stat(cir_m, 1));
+    cir_m.ovw = 0;
+    send_job(cir_odd_job(j));
+    check(cir_m.cut && cir_m.count == CIR_DEPTH, "model drops the odd job");
+    cir_compare(64);
+    check(cap_irq[0][0] == irq0 + 1, "done pulse after the dropped odd job");
+    rd_check(tbl_address(4, TBL_CIR_CAP, CIR_DEPTH - 1), cir_m.words[CIR_DEPTH-1]);
+    for (int c = 0; c < NCH; c++) wr(reg_addr(c, C_IRQST), IRQ_ALL);
+  endtask
+
   task automatic test_cir_capture();
     job_t j;
     logic [31:0] rd;
@@ -1326,6 +1546,7 @@ module tb_csr;
     int n;
     int irq0;
     for (int c = 0; c < NCH; c++) wr(reg_addr(c, C_IRQST), IRQ_ALL);
+    for (int c = 0; c < NCH; c++) cir_bank_modes(c);
     cir_m.seq = 0;
     cir_m.done = 0;
     cir_m.count = 0;
@@ -1714,6 +1935,8 @@ module tb_csr;
       con_m.armed = 1;
       if (off >= 0) check(con_m.seq == seq_before, "model skips the symbol");
       else check(con_m.seq == seq_before + 1, "model takes the symbol");
+      // a status read in the cycles after the last carrier shows DONE not yet set
+      repeat (4) @(negedge clk);
       con_stat_check();
     end
     send_symbols('{0}, STYPE_FC, 9, 30, 120, 0);
@@ -1892,6 +2115,7 @@ module tb_csr;
     test_interrupts();
     test_irq_sources();
     test_cir_capture();
+    test_cir_miso();
     test_con_capture();
     test_cp_lists();
     test_reset_in_access();
