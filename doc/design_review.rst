@@ -1151,9 +1151,12 @@ Their findings are listed below.
        takes is one off there, and the factor of the first data symbols of
        a DVB-T frame is corrected by the wrong amount.
      - low
-     - Not fixed. Listed in the known issues; the equalizer specification
-       (section 3.6) states the T2 count only.
-     - none yet
+     - A DVB-T symbol takes ``d + 1 - Dy``, at least 0, in place of
+       ``d + 1``, so each phase counts one observation fewer (equalizer
+       specification, section 3.6).
+     - ``eq_csi_causal_dvbt_8k`` (with the T2 count: mean CSI -0.72 dB from
+       the true SNR against the 0.3 dB limit, CSI 10.8 % from the float
+       receiver)
    * - R5
      - A restart in the cycle of ``gi_found_valid`` or during the start
        multiply that follows it had no specified outcome. A start loaded

@@ -779,11 +779,15 @@ Channel estimation, MISO and CSI:
   amplitudes differ, and an epoch that starts after a dropped symbol is not
   modelled (equalizer specification, section 8). Only ``Dy`` 2 runs in the
   unit test.
-* The causal correction counts a DVB-T column's observations as in T2,
-  although the first observation of a DVB-T frame loads the column, so the
-  count is one off there and the first data symbols of a DVB-T frame are
-  corrected by the wrong amount (Design Review, section 13, R4). Not fixed,
-  and no test runs the case.
+* In causal mode a DVB-T frame starts a new epoch of the time filter, and no
+  P2 estimate seeds it, so in the first ``Dy - 1`` symbols of every DVB-T
+  frame the columns of the phases not yet observed have a zero estimate (the
+  causal mode table of ``bol_chest_col``, read, not simulated). By that
+  reading the cells of those symbols are equalized against a wrong channel,
+  and their continual pilots feed the noise estimate with residuals of the
+  channel itself. The
+  channel estimator specification (section 3.3) does not state the case. No
+  test runs causal DVB-T through the channel estimator.
 * CSI needs ``CTL_NVSH`` of 8 or more for its accuracy. With 4 the estimate
   of a 1K symbol has a standard deviation of about 0.8 dB, and every P2
   symbol of a frame takes one such draw.

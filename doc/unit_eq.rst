@@ -377,19 +377,29 @@ for a negative one. The first gives a zero variance, so the nominal CSI of
 1.0 with the invalid flag, and the second is taken as 1.0, which removes no bias. The unit cannot tell these
 from intended values (section 8).
 
-The causal recursion restarts at every frame. Its first observation of a
-column in a T2 frame is taken against the P2 estimate, and in a DVB-T frame
-it loads the column, so the column starts with about the noise of one
-observation and reaches the steady state only after several observations.
-The noise gain of a column observed ``n`` times since the restart is taken as
+The causal recursion restarts at every frame. In a T2 frame each column
+starts from the P2 estimate, with about the noise of one observation, and its
+first observation is taken against that estimate, so the column reaches the
+steady state only after several observations. The noise gain of a T2 column
+observed ``n`` times since the restart is taken as
 
 ::
 
     v(n) = v_s + (1 - v_s) q^n,   v_s = beta / (2 - beta),   q = (1 - beta)^2
 
+In a DVB-T frame there is no P2 estimate, and the first observation loads
+the column (channel estimator specification, section 3.3). The column then
+has the noise of one observation, ``v(0)``, so a DVB-T column observed ``n``
+times has ``v(n - 1)``, one observation fewer in the formula than in T2.
+
 Data symbol ``d`` of the frame (``d = 0`` for the first, the symbol number
 less ``CFG_NP2``) has observed ``r`` of its ``Dy`` column phases ``m + 1``
-times and the others ``m`` times, with ``d + 1 = m Dy + r``. Averaged over
+times and the others ``m`` times, with ``d + 1 = m Dy + r``. A DVB-T symbol
+(type 4) takes ``d + 1 - Dy = m Dy + r`` instead, so that each phase counts
+one observation fewer. Until every phase has been observed, that is for
+``d`` below ``Dy - 1``, the phases not yet observed hold no estimate in
+causal mode, and the symbol takes the count 0 of symbol ``Dy - 1``, as if
+each phase had been observed once. Averaged over
 the phases, the noise gain exceeds the steady state by ``X`` steady states,
 and the factor of the symbol is corrected from the base factor ``c`` (the
 bank's causal factor, or ``NFDATA`` where it is set) as below.
@@ -718,6 +728,14 @@ eq_csi_causal_8k            as eq_csi_wiener_8k with the causal time filter
                             symbol's factor corrected as in section 3.6;
                             -0.24 dB on its seed, over 20 seeds -0.08 dB (-0.27
                             to +0.24)
+eq_csi_causal_dvbt_8k       as eq_csi_causal_8k with DVB-T data symbols (type 4)
+                            and ``Dy`` 4, the first observation of each column
+                            loading it; columns not yet observed keep the seed of
+                            one observation, where the estimator holds none;
+                            -0.29 dB on its seed, over 20 seeds -0.06 dB (-0.31
+                            to +0.18). With the T2 count it gave -0.72 dB, CSI
+                            10.8 % from the float receiver and the variance
+                            0.44 dB high
 eq_csi_window_move          as eq_csi_wiener_1k with the window offset moved by 24
                             samples from symbol 2, after one symbol with an
                             estimate (``Dy`` 2, limit 3), so the estimate
@@ -847,8 +865,13 @@ the unit handles as described, not as the interface would suggest.
   amplitudes), so the correction holds only as far as that sum is near one. An epoch that starts inside a frame after
   a dropped symbol is not modelled, and its symbols take the correction of
   their index in the frame. The correction was run in the unit test with
-  ``Dy`` 2 only; ``Dy`` 4 and ``CFG_ALPHA`` 3 were run in the unit's float
-  receiver alone.
+  ``Dy`` 2 in T2 and ``Dy`` 4 in DVB-T; ``CFG_ALPHA`` 3 was run in the unit's
+  float receiver alone.
+* The first ``Dy - 1`` symbols of a DVB-T frame in causal mode take the
+  factor of symbol ``Dy - 1``. Their columns of the phases not yet observed
+  hold no estimate, so no factor makes their noise estimate right, and
+  ``eq_csi_causal_dvbt_8k`` gives those columns the noise of one observation
+  instead.
 * The factor depends on ``(A_cp / A_col)^2``, ``Dy``, ``CFG_CAUSAL`` and
   ``CFG_ALPHA`` of the configuration. A bank's factor serves only the
   configurations it was computed for. With continual pilots at twice the

@@ -337,6 +337,7 @@ module bol_eq #(
       .sym_nf_data    (cfg_sym[CFG_NFDATA_LSB+:CFG_NF_W]),
       .sym_nf_p2      (cfg_sym[CFG_NFP2_LSB+:CFG_NF_W]),
       .sym_transient  (cfg_sym[CFG_CAUSAL_LSB] && sym_data),
+      .sym_dvbt       (stype == STYPE_TDATA),
       .sym_alpha      (cfg_sym[CFG_ALPHA_LSB+:CFG_ALPHA_W]),
       .sym_dy         (cfg_sym[CFG_DY_LSB+:CFG_DY_W]),
       .sym_index      (sym_index),

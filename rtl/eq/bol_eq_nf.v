@@ -10,6 +10,7 @@ module bol_eq_nf (
     input wire        parity,
     input wire [15:0] base_factor,
     input wire        transient,
+    input wire        dvbt,
     input wire [ 3:0] alpha,
     input wire [ 4:0] dy,
     input wire [11:0] data_index,
@@ -53,8 +54,14 @@ module bol_eq_nf (
   end
 
   wire [12:0] observed = {1'b0, data_index} + 13'd1;
-  wire [12:0] rounds = observed >> dy_log2;
-  wire [4:0] extra = observed[4:0] & ((5'd1 << dy_log2) - 5'd1);
+  wire [12:0] rounds_all = observed >> dy_log2;
+
+  // A DVB-T column is loaded by its first observation, not seeded from a P2
+  // estimate, so every phase counts one observation less. Before each phase
+  // has been observed once the symbol takes the count of data symbol Dy - 1.
+  wire unseen = dvbt && (rounds_all == 13'd0);
+  wire [12:0] rounds = (dvbt && !unseen) ? rounds_all - 13'd1 : rounds_all;
+  wire [4:0] extra = unseen ? 5'd0 : observed[4:0] & ((5'd1 << dy_log2) - 5'd1);
 
   // ==========================================================================
   // q^rounds, one bit of the exponent a cycle

@@ -18,7 +18,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 import bol_tables  # noqa: E402
 
 CLS_DATA, CLS_SP, CLS_CP, CLS_TPS = 0, 1, 2, 4
-STYPE_P2, STYPE_DATA = 1, 2
+STYPE_P2, STYPE_DATA, STYPE_TDATA = 1, 2, 4
 P2_SPACING = 6
 LEVELS = {0: 2, 1: 4, 2: 8, 3: 16}
 
@@ -138,6 +138,9 @@ def wiener_estimate(args, rng, ktot, h_true, sigma2, amp):
     after the last are drawn the same way, so every symbol sees a full filter.
     The causal recursion starts at symbol 0 as at the start of a T2 frame,
     every column seeded with an estimate of the noise of one observation.
+    In DVB-T the first observation of a column loads it instead, and a
+    column not yet observed keeps a seed with the noise of one observation,
+    where the estimator would hold no estimate.
     """
     coeff = bol_tables.quantized_coefficients(
         bol_tables.wiener_banks(WIENER_DX, 1024, 256)[args.wbank])
@@ -154,9 +157,12 @@ def wiener_estimate(args, rng, ktot, h_true, sigma2, amp):
     recursive = {}
     if args.causal:
         state = obs[-1].copy()
+        loaded = np.zeros(len(columns), dtype=bool) if args.dvbt else np.ones(len(columns), dtype=bool)
         for d in range(args.symbols):
             seen = (np.arange(len(columns)) - d) % args.dy == 0
-            state = np.where(seen, state + (obs[d] - state) * 2.0**-args.causal, state)
+            updated = state + (obs[d] - state) * 2.0**-args.causal
+            state = np.where(seen, np.where(loaded, updated, obs[d]), state)
+            loaded |= seen
             recursive[d] = state.copy()
     h = []
     for d in range(args.symbols):
@@ -248,7 +254,7 @@ def make_stimulus(args, rng):
             word |= (hi[c] & 0xFFFF) << 48 | (ref[c] & 0xFFFF) << 64 | (c & 0xFFFF) << 80
             word |= int(cls[c]) << 96 | int(c == 0) << 99 | int(c == ktot - 1) << 100
             word |= (ec & 0x3F) << 101 | (eh & 0x3F) << 107 | (sym & 1) << 113
-            stype = STYPE_P2 if sym == args.p2_symbol else STYPE_DATA
+            stype = STYPE_P2 if sym == args.p2_symbol else STYPE_TDATA if args.dvbt else STYPE_DATA
             word |= stype << 114 | (sym & 0x7FF) << 117
             word |= (gr[c] & 0xFFFF) << 128 | (gi[c] & 0xFFFF) << 144
             word |= window_offset(args, sym) << 160
@@ -266,7 +272,7 @@ def window_offset(args, sym):
     return MOVE_SAMPLES if 0 <= args.move_symbol <= sym else 0
 
 
-def causal_factor(base, index, alpha, dy):
+def causal_factor(base, index, alpha, dy, dvbt=False):
     """Factor of data symbol `index` of a frame in causal mode.
 
     Every column restarts at the frame from an estimate with the noise of one
@@ -274,10 +280,13 @@ def causal_factor(base, index, alpha, dy):
     by (1 - v) q^n after n observations, q = (1 - beta)^2. Over the phases of
     symbol `index` the excess is X = 2 (2^alpha - 1) q^m (1 - (r / Dy)(1 - q))
     steady states, with index + 1 = m Dy + r, and the factor c / (1 + (1 - c) X).
+    In DVB-T the first observation loads the column, so n counts one less and
+    index + 1 - Dy, at least 0, takes the place of index + 1.
     """
     beta = 2.0**-alpha
     q = (1.0 - beta) ** 2
-    rounds, extra = divmod(index + 1, dy)
+    observed = max(index + 1 - dy, 0) if dvbt else index + 1
+    rounds, extra = divmod(observed, dy)
     excess = 2.0 * (2**alpha - 1) * q**rounds * (1.0 - extra / dy * (1.0 - q))
     c = base / 2**15
     return base / (1.0 + (1.0 - c) * excess)
@@ -321,7 +330,7 @@ def float_model(args, symbols, ktot):
         factor = (args.factor_p2 if p2 else args.nf_data if args.nf_data
                   else args.factor_causal if args.causal else args.factor)
         if args.causal and not p2:
-            factor = causal_factor(factor, index, args.causal, args.dy)
+            factor = causal_factor(factor, index, args.causal, args.dy, args.dvbt)
         k = np.arange(ktot)
         inside = (k >= 3 * spacing) & (k <= ktot - 1 - 4 * spacing)
         # a symbol that starts with no estimate takes its own continual
@@ -466,6 +475,9 @@ def main():
                              "of 1")
     parser.add_argument("--causal", type=int, default=0,
                         help="causal time filter with this CFG_ALPHA, 0 for the non-causal one")
+    parser.add_argument("--dvbt", action="store_true",
+                        help="DVB-T data symbols, whose causal recursion loads a column at its "
+                             "first observation")
     parser.add_argument("--dy", type=int, default=2,
                         help="scattered-pilot period in symbols of the Wiener stimulus")
     parser.add_argument("--factor-causal", type=int, default=0x7000,
