@@ -284,9 +284,9 @@ capture starts. The RAM holds a complete capture exactly while DONE is 1.
 
 The capture watches the transform output bus. An armed capture takes the job
 whose first bin carries kind CIR, channel CH, the channel's current
-acquisition generation and the label 0 (``JT_K0``). Word n of table 9 holds the n-th bin of the job in
-unload order, as ``{Q, I}`` mantissas whose value is ``m * 2^e`` with the
-job's block exponent e (architecture section 5.2). The unload starts at the
+acquisition generation and the label 0 (``JT_K0``). Word n of table 9 holds
+the n-th bin of the job in unload order, as ``{Q, I}`` mantissas whose value
+is ``m * 2^e`` with the job's block exponent e (architecture section 5.2). The unload starts at the
 job's ``JT_BIN0``, so word n is tap ``(JT_BIN0 + n) mod 2^JT_LOG2``. The
 channel estimator issues every CIR job with ``JT_BIN0`` 0 and ``JT_NOUT``
 ``2^JT_LOG2``, so word n is tap n. The

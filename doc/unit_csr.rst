@@ -234,7 +234,7 @@ job or symbol each capture takes and which words it stores.
 ==================  ==========================================================  ====================
 Test                Content                                                     Result
 ==================  ==========================================================  ====================
-``csr_regs``        reset value of every register, access type and byte         26,476 checks,
+``csr_regs``        reset value of every register, access type and byte         26,552 checks,
                     strobes of every register, control vector mirror, restart   0 errors
                     pulse, every ``pslverr`` case, P2 count and frame length
                     limits, bank load at a frame start, write in the load
@@ -273,7 +273,7 @@ Test                Content                                                     
                     end, the current bank refused and the free bank written
                     and read back, stopped and running), core reset during a
                     table wait with an access in the first cycle after it
-``csr_regs_vl``     the same under Verilator (seed 2)                           15,444 checks,
+``csr_regs_vl``     the same under Verilator (seed 2)                           26,620 checks,
                                                                                 0 errors
 ``csr_regs_rinit``  the same from a random initial state of ``bol_csr``         26,552 checks,
                     (seed 3)                                                    0 errors

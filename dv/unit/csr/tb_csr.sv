@@ -1183,13 +1183,8 @@ module tb_csr;
     return t;
   endfunction
 
-  // the bank of channel ch whose CFG_MISO is miso
-  function automatic int mode_bank(int ch, bit miso);
-    for (int b = 0; b < 2; b++) if (bank_of(ch, b)[CFG_MISO_LSB] == miso) return b;
-    $error("channel %0d has no bank with CFG_MISO %0d", ch, miso);
-    errors++;
-    return 0;
-  endfunction
+  // the bank of each channel with CFG_MISO clear and set, from cir_bank_modes
+  int mode_bank[NCH][2];
 
   // the even job of a MISO pair when miso is set, labelled from 0
   function automatic job_t cir_job(int ch, int log2n, bit miso = 0);
@@ -1203,7 +1198,7 @@ module tb_csr;
     j.woff  = $urandom_range(0, 65535);
     j.exp   = $urandom_range(0, 63);
     j.k0    = 0;
-    j.bank  = mode_bank(ch, miso);
+    j.bank  = mode_bank[ch][miso];
     return j;
   endfunction
 
@@ -1331,41 +1326,55 @@ module tb_csr;
     con_m.ovw = 0;
   endtask
 
-  // status, tags and every listed word against the model
+  // Status, tags and every listed word against the model. Every read goes
+  // through one call, because the compiled simulator copies a task into each
+  // place that calls it.
   task automatic cir_compare(input int words_to_read = -1);
     int n = cir_m.count;
+    int reads = (words_to_read < 0 || words_to_read >= n) ? n : words_to_read;
+    logic [31:0] rd;
+    bit err;
+    int cycles;
     repeat (3) @(negedge clk);
     cir_stat_check();
-    if (!cir_m.done) begin
-      rd_check(tbl_address(4, TBL_CIR_CAP, 0), 0, 1);
-      return;
-    end
-    rd_check(reg_addr(4, G_CIR_TAG), cir_m.tag);
-    rd_check(reg_addr(4, G_CIR_WOFF), cir_m.woff);
-    rd_check(reg_addr(4, G_CIR_EXP2), cir_m.exp2);
-    begin
-      logic [31:0] rd;
-      bit err;
-      int cycles;
+    if (cir_m.done) begin
       apb(0, tbl_address(4, TBL_CIR_CAP, 0), 0, 0, rd, err, cycles);
       check(!err && cycles == 3, $sformatf("capture read took %0d access cycles", cycles));
     end
-    if (words_to_read < 0 || words_to_read >= n) begin
-      for (int w = 0; w < n; w++) rd_check(tbl_address(4, TBL_CIR_CAP, w), cir_m.words[w]);
-    end else begin
-      for (int i = 0; i < words_to_read; i++) begin
-        int w = (i < 8) ? i : (i < 16) ? n - 1 - (i - 8) : $urandom_range(0, n - 1);
-        rd_check(tbl_address(4, TBL_CIR_CAP, w), cir_m.words[w]);
+    // -3 to -1 the tag, offset and EXP2, then the words, then the one past them
+    for (int i = -3; i <= reads; i++) begin
+      logic [23:0] addr;
+      logic [31:0] want = 0;
+      bit refused = 0;
+      int w;
+      if (!cir_m.done) begin
+        if (i != 0) continue;
+        addr = tbl_address(4, TBL_CIR_CAP, 0);
+        refused = 1;
+      end else if (i < 0) begin
+        addr = reg_addr(4, (i == -3) ? G_CIR_TAG : (i == -2) ? G_CIR_WOFF : G_CIR_EXP2);
+        want = (i == -3) ? cir_m.tag : (i == -2) ? cir_m.woff : cir_m.exp2;
+      end else if (i == reads) begin
+        if (n >= CIR_DEPTH) continue;
+        addr = tbl_address(4, TBL_CIR_CAP, n);
+        refused = 1;
+      end else begin
+        w = (reads == n || i < 8) ? i : (i < 16) ? n - 1 - (i - 8) : $urandom_range(0, n - 1);
+        addr = tbl_address(4, TBL_CIR_CAP, w);
+        want = cir_m.words[w];
       end
+      rd_check(addr, want, refused);
     end
-    if (n < CIR_DEPTH) rd_check(tbl_address(4, TBL_CIR_CAP, n), 0, 1);
   endtask
 
   // Load the free bank of channel c with the other CFG_MISO, so that the
   // channel has a SISO and a MISO bank for the capture jobs to name.
   task automatic cir_bank_modes(input int c);
     logic [31:0] mode;
-    if (bank_of(c, 0)[CFG_MISO_LSB] != bank_of(c, 1)[CFG_MISO_LSB]) return;
+    if (bank_of(c, 0)[CFG_MISO_LSB] != bank_of(c, 1)[CFG_MISO_LSB]) begin
+      for (int b = 0; b < 2; b++) mode_bank[c][bank_of(c, b)[CFG_MISO_LSB]] = b;
+      return;
+    end
     rd_value(reg_addr(c, C_COMMIT), mode);
     if (mode[0]) begin
       frame_done(c, !csr_cfg_cur[c]);
@@ -1382,15 +1391,17 @@ module tb_csr;
     frame_done(c, !csr_cfg_cur[c]);
     check(bank_of(c, 0)[CFG_MISO_LSB] != bank_of(c, 1)[CFG_MISO_LSB],
           $sformatf("channel %0d has a SISO and a MISO bank", c));
+    for (int b = 0; b < 2; b++) mode_bank[c][bank_of(c, b)[CFG_MISO_LSB]] = b;
   endtask
 
   // A MISO pair: the even job, a gap with a job of the other channel and
   // idle cycles, then the odd job.
   task automatic send_pair(job_t even, input int gap_max = 0);
-    send_job(even, gap_max);
-    repeat ($urandom_range(1, 20)) @(negedge clk);
-    send_job(cir_job((even.ch + 1) % NCH, 9));
-    send_job(cir_odd_job(even), gap_max);
+    job_t jobs[3] = '{even, cir_job((even.ch + 1) % NCH, 9), cir_odd_job(even)};
+    foreach (jobs[i]) begin
+      if (i == 1) repeat ($urandom_range(1, 20)) @(negedge clk);
+      send_job(jobs[i], (i == 1) ? 0 : gap_max);
+    end
   endtask
 
   task automatic test_cir_miso();
