@@ -778,15 +778,21 @@ Channel estimation, MISO and CSI:
   amplitudes differ, and an epoch that starts after a dropped symbol is not
   modelled (equalizer specification, section 8). Only ``Dy`` 2 runs in the
   unit test.
-* In causal mode a DVB-T frame starts a new epoch of the time filter, and no
-  P2 estimate seeds it, so in the first ``Dy - 1`` symbols of every DVB-T
-  frame the columns of the phases not yet observed have a zero estimate (the
-  causal mode table of ``bol_chest_col``, read, not simulated). By that
-  reading the cells of those symbols are equalized against a wrong channel,
-  and their continual pilots feed the noise estimate with residuals of the
-  channel itself. The
-  channel estimator specification (section 3.3) does not state the case. No
-  test runs causal DVB-T through the channel estimator.
+* In causal mode the recursion restarts at every DVB-T frame, and the
+  columns not yet observed in the frame hold the previous frame's estimate
+  (channel estimator specification, section 3.3). In
+  ``chest_causal_dvbt_dy4`` (``Dx`` 3, ``Dy`` 4, 20-symbol frames, no noise)
+  the first three symbols of the second and third frames reached -14.5 dB
+  against the true channel at worst, against -12.6 dB for the worst later
+  symbol. Before the held estimates they reached -2.2 dB, with a quarter of
+  the columns zero in the first symbol. Continuing the recursion across the
+  frame would lower the noise of the first observations of each frame, but
+  the equalizer's noise count would then have to follow it. The first
+  ``Dy - 1`` symbols after a start, drop or restart still have zero columns
+  for the phases not yet observed, in T2 without a P2 and in DVB-T alike.
+  The held estimates rely on ``L_data`` being a multiple of ``Dy``, which
+  holds for DVB-T (68 symbols, ``Dy`` 4). No top-level test runs causal
+  DVB-T.
 * CSI needs ``CTL_NVSH`` of 8 or more for its accuracy. With 4 the estimate
   of a 1K symbol has a standard deviation of about 0.8 dB, and every P2
   symbol of a frame takes one such draw.

@@ -178,6 +178,31 @@ to ``d``, and written back. The first observation of an epoch loads ``R``
 directly, seeded by the P2 estimate where there is one. Other columns pass
 their rotated estimate.
 
+A DVB-T frame has no P2 estimate, but its scattered pilots continue the
+pattern of the previous frame, because a frame of 68 symbols is a whole
+number of pilot periods. A causal DVB-T data symbol with ``l = 0`` that
+follows the last data symbol of the previous frame, in the same
+configuration bank and with no drop or restart between, therefore starts an
+epoch that keeps the previous frame's estimates. In that epoch the symbols
+of the previous frame take the data indices ``-1`` and below, and ``low``
+becomes the previous epoch's ``low`` less ``L_data``, but not below ``-16``.
+A column not yet observed in the new frame passes the estimate of the
+previous frame, rotated to the symbol, where that estimate was made at or
+after ``low``. The first observation of a column in the frame still loads
+it, so the recursion restarts at every frame and the equalizer's causal
+noise factor, which counts the observations from the frame start
+(equalizer specification, section 3.6), stays exact. Without the held
+estimates the columns of the phases not yet observed would be zero in the
+first ``Dy - 1`` symbols of every DVB-T frame. The first epoch after a
+start, drop or restart has no earlier estimate, and those columns are zero
+until their first observation.
+
+The metadata ring is addressed by the data index plus a running offset,
+which grows by ``L_data`` modulo 32 at every such frame start. The entries
+of the previous frame's last symbols are therefore not overwritten by the
+first symbols of the new frame, which a ring indexed by ``d mod 32`` would
+do for ``L_data = 68``.
+
 Every observation from symbol ``m`` used in symbol ``l`` is first aligned from
 exponent ``fo_exp(m)`` to ``fo_exp(l)`` and then turned by
 ``trk_cpe(l) - trk_cpe(m) + 2 pi k (JT_WOFF(l) - JT_WOFF(m)) / N``, with

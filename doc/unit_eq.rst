@@ -397,9 +397,13 @@ less ``CFG_NP2``) has observed ``r`` of its ``Dy`` column phases ``m + 1``
 times and the others ``m`` times, with ``d + 1 = m Dy + r``. A DVB-T symbol
 (type 4) takes ``d + 1 - Dy = m Dy + r`` instead, so that each phase counts
 one observation fewer. Until every phase has been observed, that is for
-``d`` below ``Dy - 1``, the phases not yet observed hold no estimate in
-causal mode, and the symbol takes the count 0 of symbol ``Dy - 1``, as if
-each phase had been observed once. Averaged over
+``d`` below ``Dy - 1``, the phases not yet observed pass the previous
+frame's estimate (channel estimator specification, section 3.3), and the
+symbol takes the count 0 of symbol ``Dy - 1``, as if each phase had been
+observed once. The held estimate has at most the noise of one observation
+once the previous frame observed the column, so the factor of these symbols
+is conservative. In the first frame after a start, drop or restart those
+phases hold no estimate, which the count does not model. Averaged over
 the phases, the noise gain exceeds the steady state by ``X`` steady states,
 and the factor of the symbol is corrected from the base factor ``c`` (the
 bank's causal factor, or ``NFDATA`` where it is set) as below.

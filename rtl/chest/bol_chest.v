@@ -135,6 +135,8 @@ module bol_chest #(
   wire signed [EXP_W-1:0] eq_exp;
   wire signed [IDX_W-1:0] eq_index;
   wire signed [IDX_W-1:0] eq_low;
+  wire eq_wrap;
+  wire [4:0] eq_base;
   wire signed [IDX_W-1:0] eq_high;
   wire eq_p2_ok;
   wire eq_fc_ok;
@@ -277,6 +279,8 @@ module bol_chest #(
       .eq_exp       (eq_exp),
       .eq_index     (eq_index),
       .eq_low       (eq_low),
+      .eq_wrap      (eq_wrap),
+      .eq_base      (eq_base),
       .eq_high      (eq_high),
       .eq_p2_ok     (eq_p2_ok),
       .eq_fc_ok     (eq_fc_ok),
@@ -308,6 +312,8 @@ module bol_chest #(
       .eq_exp       (eq_exp),
       .eq_index     (eq_index),
       .eq_low       (eq_low),
+      .eq_wrap      (eq_wrap),
+      .eq_base      (eq_base),
       .eq_high      (eq_high),
       .eq_p2_ok     (eq_p2_ok),
       .eq_fc_ok     (eq_fc_ok),
@@ -400,6 +406,8 @@ module bol_chest #(
       .eq_exp       (eq_exp),
       .eq_index     (eq_index),
       .eq_low       (eq_low),
+      .eq_wrap      (eq_wrap),
+      .eq_base      (eq_base),
       .eq_high      (eq_high),
       .eq_p2_ok     (eq_p2_ok),
       .eq_fc_ok     (eq_fc_ok),

@@ -18,6 +18,8 @@ module bol_chest_cir #(
     input wire signed [   5:0] eq_exp,
     input wire signed [  12:0] eq_index,
     input wire signed [  12:0] eq_low,
+    input wire                 eq_wrap,
+    input wire        [   4:0] eq_base,
     input wire signed [  12:0] eq_high,
     input wire                 eq_p2_ok,
     input wire                 eq_fc_ok,
@@ -73,6 +75,8 @@ module bol_chest_cir #(
   reg [JT_W-1:0] tag_q;
   reg signed [EXP_W-1:0] exp_q;
   reg signed [IDX_W-1:0] low_q;
+  reg wrap_q;
+  reg [4:0] base_q;
   reg signed [IDX_W-1:0] high_q;
   reg p2_ok_q;
   reg fc_ok_q;
@@ -123,6 +127,8 @@ module bol_chest_cir #(
       tag_q         <= {JT_W{1'b0}};
       exp_q         <= {EXP_W{1'b0}};
       low_q         <= {IDX_W{1'b0}};
+      wrap_q        <= 1'b0;
+      base_q        <= 5'd0;
       high_q        <= {IDX_W{1'b0}};
       p2_ok_q       <= 1'b0;
       fc_ok_q       <= 1'b0;
@@ -147,6 +153,8 @@ module bol_chest_cir #(
         tag_q                            <= eq_tag;
         exp_q                            <= eq_exp;
         low_q                            <= eq_low;
+        wrap_q                           <= eq_wrap;
+        base_q                           <= eq_base;
         high_q                           <= eq_high;
         p2_ok_q                          <= eq_p2_ok;
         fc_ok_q                          <= eq_fc_ok;
@@ -223,6 +231,8 @@ module bol_chest_cir #(
       .eq_exp       (exp_q),
       .eq_index     (cir_index),
       .eq_low       (low_q),
+      .eq_wrap      (wrap_q),
+      .eq_base      (base_q),
       .eq_high      (high_q),
       .eq_p2_ok     (p2_ok_q),
       .eq_fc_ok     (fc_ok_q),

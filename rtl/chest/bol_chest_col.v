@@ -18,6 +18,8 @@ module bol_chest_col #(
     input wire signed [   5:0] eq_exp,
     input wire signed [  12:0] eq_index,
     input wire signed [  12:0] eq_low,
+    input wire                 eq_wrap,
+    input wire        [   4:0] eq_base,
     input wire signed [  12:0] eq_high,
     input wire                 eq_p2_ok,
     input wire                 eq_fc_ok,
@@ -147,9 +149,11 @@ module bol_chest_col #(
   wire second_fc = !second_obs && eq_fc_ok;
   wire first_bank = first_is_p2 ? 1'b1 : first_pos[{1'b0, log2_dy}];
   wire [META_W-1:0] own_meta = {eq_exp, eq_woff, eq_cpe};
+  wire [4:0] first_ring = first_pos[4:0] + eq_base;
+  wire [4:0] second_ring = second_pos[4:0] + eq_base;
   wire [META_W-1:0] first_meta = own_pilots ? own_meta
-      : first_is_p2 ? meta_p2 : meta_ring[first_pos[4:0]*META_W+:META_W];
-  wire [META_W-1:0] second_meta = second_fc ? meta_fc : meta_ring[second_pos[4:0]*META_W+:META_W];
+      : first_is_p2 ? meta_p2 : meta_ring[first_ring*META_W+:META_W];
+  wire [META_W-1:0] second_meta = second_fc ? meta_fc : meta_ring[second_ring*META_W+:META_W];
 
   // In causal mode bank 0 holds the recursive estimate of every column,
   // referred to the symbol that last updated it, and bank 1 the raw
@@ -160,9 +164,15 @@ module bol_chest_col #(
   wire signed [IDX_W-1:0] state_pos = observed ? eq_index - $signed(
       {{(IDX_W - CFG_DY_W) {1'b0}}, dy}
   ) : first_pos;
-  wire state_is_p2 = state_pos[IDX_W-1];
-  wire state_ok = state_is_p2 ? eq_p2_ok : (state_pos >= eq_low);
-  wire [META_W-1:0] state_meta = state_is_p2 ? meta_p2 : meta_ring[state_pos[4:0]*META_W+:META_W];
+  // After a DVB-T frame start a negative index is a symbol of the previous
+  // frame. Its estimate serves the columns not yet observed, and an
+  // observation loads the column, so the recursion still starts at the frame.
+  wire state_before = state_pos[IDX_W-1];
+  wire state_is_p2 = state_before && !eq_wrap;
+  wire state_ok = state_is_p2 ? eq_p2_ok
+                : (state_pos >= eq_low) && !(state_before && observed);
+  wire [4:0] state_ring = state_pos[4:0] + eq_base;
+  wire [META_W-1:0] state_meta = state_is_p2 ? meta_p2 : meta_ring[state_ring*META_W+:META_W];
   reg [2:0] mode_i;
   reg [1:0] first_src_i;
   reg [1:0] second_src_i;

@@ -37,6 +37,8 @@ module bol_chest_ctrl (
     output reg signed  [   5:0] eq_exp,
     output reg signed  [  12:0] eq_index,
     output reg signed  [  12:0] eq_low,
+    output reg                  eq_wrap,
+    output reg         [   4:0] eq_base,
     output reg signed  [  12:0] eq_high,
     output reg                  eq_p2_ok,
     output reg                  eq_fc_ok,
@@ -55,6 +57,9 @@ module bol_chest_ctrl (
   localparam IDX_W = SYM_W + 1;
   localparam META_W = PH_W + WOFF_W + EXP_W;
   localparam RING = 32;
+  localparam RING_AW = 5;
+  // the furthest back a column can look, Dy of 16
+  localparam signed [IDX_W-1:0] WRAP_REACH = 16;
 
   localparam [1:0] SLOT_FREE = 2'd0;
   localparam [1:0] SLOT_FILL = 2'd1;
@@ -69,6 +74,8 @@ module bol_chest_ctrl (
   reg signed [EXP_W-1:0] exp_q[0:NSLOT-1];
   reg signed [IDX_W-1:0] index_q[0:NSLOT-1];
   reg signed [IDX_W-1:0] low_q[0:NSLOT-1];
+  reg [NSLOT-1:0] wrap_q;
+  reg [RING_AW-1:0] base_q[0:NSLOT-1];
   reg [PH_W-1:0] cpe_q[0:NSLOT-1];
   reg [NSLOT-1:0] cpe_ok_q;
   reg [NSLOT-1:0] release_q;
@@ -86,6 +93,8 @@ module bol_chest_ctrl (
   reg restart_pend_q;
   reg disc_pend_q;
   reg signed [IDX_W-1:0] epoch_low_q;
+  reg epoch_wrap_q;
+  reg [RING_AW-1:0] ring_base_q;
   reg p2_ok_q;
   reg avail_ok_q;
   reg signed [IDX_W-1:0] avail_q;
@@ -170,6 +179,24 @@ module bol_chest_ctrl (
   // Room for the next data job
   // ==========================================================================
   wire [CFG_W-1:0] last_cfg = last_bank_q ? cfg_banks[CFG_W+:CFG_W] : cfg_banks[0+:CFG_W];
+
+  // DVB-T frame start in causal mode
+  // The scattered pilots of a DVB-T frame continue those of the previous one,
+  // so the columns not yet observed in the new frame keep the estimate of the
+  // previous frame. Its symbols then lie at data index -1 and below, and the
+  // ring is addressed by a running index so that they keep their entries.
+  wire signed [IDX_W-1:0] last_ldata_index = $signed(
+      {1'b0, last_cfg[CFG_LDATA_LSB+:CFG_LDATA_W]}
+  ) - 1;
+  wire ul_wrap = last_valid_q && !restart_pend_q
+               && (ul_stype == STYPE_TDATA) && (last_stype_q == STYPE_TDATA)
+               && (ul_index == 0) && (last_index_q == last_ldata_index)
+               && (ul_tag[JT_BANK_LSB] == last_bank_q) && ul_cfg[CFG_CAUSAL_LSB];
+  wire signed [IDX_W-1:0] wrap_shift = epoch_low_q - last_ldata_index - 1;
+  wire signed [IDX_W-1:0] wrap_low = (wrap_shift < -WRAP_REACH) ? -WRAP_REACH : wrap_shift;
+  wire [RING_AW-1:0] ul_base = ul_wrap ? ring_base_q + last_cfg[CFG_LDATA_LSB+:RING_AW] : ring_base_q;
+  wire [RING_AW-1:0] ul_ring = ul_index[RING_AW-1:0] + ul_base;
+
   wire [CFG_DY_W-1:0] last_dy = last_cfg[CFG_DY_LSB+:CFG_DY_W];
   wire signed [IDX_W-1:0] last_ldata = $signed({1'b0, last_cfg[CFG_LDATA_LSB+:CFG_LDATA_W]});
   wire last_has_fc = last_cfg[CFG_FC_LSB];
@@ -209,12 +236,14 @@ module bol_chest_ctrl (
         exp_q[index]   <= {EXP_W{1'b0}};
         index_q[index] <= {IDX_W{1'b0}};
         low_q[index]   <= {IDX_W{1'b0}};
+        base_q[index]  <= {RING_AW{1'b0}};
         cpe_q[index]   <= {PH_W{1'b0}};
       end
       for (index = 0; index < RING; index = index + 1) ring_q[index] <= {META_W{1'b0}};
       cpe_ok_q       <= {NSLOT{1'b0}};
       release_q      <= {NSLOT{1'b0}};
       disc_q         <= {NSLOT{1'b0}};
+      wrap_q         <= {NSLOT{1'b0}};
       wr_ptr_q       <= 2'd0;
       rd_ptr_q       <= 2'd0;
       count_q        <= 3'd0;
@@ -226,6 +255,8 @@ module bol_chest_ctrl (
       restart_pend_q <= 1'b0;
       disc_pend_q    <= 1'b0;
       epoch_low_q    <= {IDX_W{1'b0}};
+      epoch_wrap_q   <= 1'b0;
+      ring_base_q    <= {RING_AW{1'b0}};
       p2_ok_q        <= 1'b0;
       avail_ok_q     <= 1'b0;
       avail_q        <= {IDX_W{1'b0}};
@@ -239,6 +270,8 @@ module bol_chest_ctrl (
       eq_exp         <= {EXP_W{1'b0}};
       eq_index       <= {IDX_W{1'b0}};
       eq_low         <= {IDX_W{1'b0}};
+      eq_wrap        <= 1'b0;
+      eq_base        <= {RING_AW{1'b0}};
       eq_high        <= {IDX_W{1'b0}};
       eq_p2_ok       <= 1'b0;
       eq_fc_ok       <= 1'b0;
@@ -261,7 +294,7 @@ module bol_chest_ctrl (
               fc_ok_q <= 1'b1;
             end
             default: begin
-              ring_q[index_q[index][4:0]][PH_W-1:0] <= trk_cpe;
+              ring_q[index_q[index][RING_AW-1:0]+base_q[index]][PH_W-1:0] <= trk_cpe;
               avail_ok_q <= 1'b1;
               avail_q <= index_q[index];
             end
@@ -279,7 +312,10 @@ module bol_chest_ctrl (
         cpe_ok_q[wr_ptr_q]  <= 1'b0;
         release_q[wr_ptr_q] <= 1'b0;
         disc_q[wr_ptr_q]    <= disc_pend_q;
-        low_q[wr_ptr_q]     <= ul_continues ? epoch_low_q : ul_index;
+        low_q[wr_ptr_q]     <= ul_continues ? epoch_low_q : ul_wrap ? wrap_low : ul_index;
+        wrap_q[wr_ptr_q]    <= ul_continues ? epoch_wrap_q : ul_wrap;
+        base_q[wr_ptr_q]    <= ul_base;
+        ring_base_q         <= ul_base;
         last_valid_q        <= 1'b1;
         last_stype_q        <= ul_stype;
         last_sym_q          <= ul_sym;
@@ -288,7 +324,8 @@ module bol_chest_ctrl (
         restart_pend_q      <= 1'b0;
         disc_pend_q         <= 1'b0;
         if (!ul_continues) begin
-          epoch_low_q <= ul_new_frame ? {IDX_W{1'b0}} : ul_index;
+          epoch_low_q <= ul_wrap ? wrap_low : ul_new_frame ? {IDX_W{1'b0}} : ul_index;
+          epoch_wrap_q <= ul_wrap;
           p2_ok_q     <= 1'b0;
           avail_ok_q  <= 1'b0;
           fc_ok_q     <= 1'b0;
@@ -299,7 +336,7 @@ module bol_chest_ctrl (
         case (ul_stype)
           STYPE_P2: meta_p2 <= ul_meta;
           STYPE_FC: meta_fc <= ul_meta;
-          default:  ring_q[ul_index[4:0]] <= ul_meta;
+          default:  ring_q[ul_ring] <= ul_meta;
         endcase
       end
 
@@ -316,6 +353,8 @@ module bol_chest_ctrl (
         eq_exp <= exp_q[rd_ptr_q];
         eq_index <= old_index;
         eq_low <= low_q[rd_ptr_q];
+        eq_wrap <= wrap_q[rd_ptr_q];
+        eq_base <= base_q[rd_ptr_q];
         eq_high <= !avail_ok_q ? old_index : (avail_q < old_limit) ? avail_q : old_limit;
         eq_p2_ok <= p2_ok_q;
         eq_fc_ok <= fc_ok_q;

@@ -48,6 +48,7 @@ P = _read_localparams(["bol_defs.vh", "bol_regs.vh"])
 STYPE_P2 = P["STYPE_P2"]
 STYPE_DATA = P["STYPE_DATA"]
 STYPE_FC = P["STYPE_FC"]
+STYPE_TDATA = P["STYPE_TDATA"]
 CLS_DATA = P["CLS_DATA"]
 CLS_SP = P["CLS_SP"]
 CLS_CP = P["CLS_CP"]
@@ -187,7 +188,7 @@ def classes(cfg, stype, sym):
     cp = np.zeros(ktot, bool)
     cp[list(cfg["cp_pos"])] = True
     # continual pilots in data symbols only, as in the standard
-    if stype == STYPE_DATA:
+    if stype in (STYPE_DATA, STYPE_TDATA):
         cls[cp] = CLS_CP
     edge = (k == 0) | (k == ktot - 1)
     if stype == STYPE_P2:
@@ -309,6 +310,9 @@ class Reference:
         self.waiting = []
         self.out = []
         self.epoch_low = 0
+        self.epoch_wrap = False
+        self.last_stype = None
+        self.last_cfg = None
         self.p2_ok = False
         self.avail = None
         self.fc_ok = False
@@ -485,7 +489,12 @@ class Reference:
         cfg = symbol.get("cfg", self.cfg)
         d, dy = symbol["index"], cfg["dy"]
         rc_pos = d - dy if observed else d - ((d - column + cfg["np2"]) % dy)
-        state_ok = snap["p2_ok"] if rc_pos < 0 else rc_pos >= snap["low"]
+        if rc_pos < 0 and symbol.get("wrap"):
+            # a symbol of the previous DVB-T frame: its estimate is held for
+            # a column not yet observed, and an observation loads the column
+            state_ok = not observed and rc_pos >= snap["low"]
+        else:
+            state_ok = snap["p2_ok"] if rc_pos < 0 else rc_pos >= snap["low"]
         old = None
         if state_ok:
             value, ref = self.state[column]
@@ -528,19 +537,30 @@ class Reference:
         new_frame = stype == STYPE_P2 and sym == 0
         continues = (self.last is not None and not self.restart_pend and not new_frame
                      and sym == self.last + 1)
+        wrap = (self.last is not None and not self.restart_pend
+                and stype == STYPE_TDATA and self.last_stype == STYPE_TDATA and index == 0
+                and self.last - self.last_cfg["np2"] == self.last_cfg["ldata"] - 1
+                and cfg is self.last_cfg and cfg["causal"])
         symbol["disc"] = 1 if (self.disc_pend or symbol["disc"]) else 0
         if not continues:
             for other in self.waiting:
                 other["released"] = True
-            self.epoch_low = 0 if new_frame else index
+            if wrap:
+                self.epoch_low = max(self.epoch_low - self.last_cfg["ldata"], -16)
+            else:
+                self.epoch_low = 0 if new_frame else index
+            self.epoch_wrap = wrap
             self.p2_ok = False
             self.avail = None
             self.fc_ok = False
         symbol["index"] = index
         symbol["low"] = self.epoch_low
+        symbol["wrap"] = self.epoch_wrap
         symbol["released"] = False
         symbol["own_obs"] = self.observations(symbol)
         self.last = sym
+        self.last_stype = stype
+        self.last_cfg = cfg
         self.restart_pend = False
         self.disc_pend = False
         self.waiting.append(symbol)

@@ -137,6 +137,12 @@ class Scenario:
             self.symbol(cm.STYPE_FC if (last and fc) else cm.STYPE_DATA, sym, gap)
         self.frame += 1
 
+    def dvbt_frame(self, gap=40):
+        # DVB-T: no P2 and no closing symbol, pilots continue across frames
+        for sym in range(self.cfg["ldata"]):
+            self.symbol(cm.STYPE_TDATA, sym, gap)
+        self.frame += 1
+
     def drop_symbol(self, sym):
         tag = cm.pack_tag(ch=1, kind=cm.P["KIND_DATA"], log2=self.cfg["log2n"],
                           frm=self.frame % 256, sym=sym, stype=cm.STYPE_DATA, gen=self.gen)
@@ -375,6 +381,41 @@ def check(scenario, beats_by_segment, prefix_segments, settle=0, line_tol=0):
                       "line_worst": line_worst}
 
 
+def check_frame_start(scenario, beats_by_segment):
+    """Estimates of the first Dy - 1 symbols of every frame after the first
+    against the true channel. None may be worse than the worst symbol of the
+    rest of those frames, so a column left without an estimate shows."""
+    cfg = scenario.cfg
+    ktot = cfg["ktot"]
+    failures = []
+    beats = beats_by_segment[0] if beats_by_segment else []
+    start, rest = [], []
+    for number, item in enumerate(scenario.segments[0].out):
+        symbol = item["symbol"]
+        if symbol["frame"] == 0:
+            continue
+        name = "frame %d sym %d" % (symbol["frame"], symbol["sym"])
+        chunk = beats[number * ktot:(number + 1) * ktot]
+        if len(chunk) != ktot:
+            failures.append("%s: no beats" % name)
+            continue
+        beat = np.array([b[:11] for b in chunk])
+        h_rtl = beat[:, 5] + 1j * beat[:, 6]
+        h_true = symbol["h_true"] * 2.0**14 / 2.0**symbol["exp"]
+        ratio = 10 * np.log10(max(float(np.sum(np.abs(h_rtl - h_true) ** 2)), 1e-30)
+                              / float(np.sum(np.abs(h_true) ** 2)))
+        (start if symbol["sym"] < cfg["dy"] - 1 else rest).append((ratio, name))
+    if not start or not rest:
+        failures.append("no frame-start symbols to check")
+        return failures, float("nan"), float("nan")
+    limit = max(rest)[0]
+    for ratio, name in start:
+        if ratio > limit:
+            failures.append("%s: estimate against true channel %.1f dB, limit %.1f dB"
+                            % (name, ratio, limit))
+    return failures, max(start)[0], limit
+
+
 def check_spread(scenario, info):
     """Frequency correlation of the last data symbol against the reference."""
     ref = scenario.segments[-1]
@@ -482,6 +523,18 @@ def build(name, seed):
         for bank in (0, 0, 1, 1):
             sc.bank = bank
             sc.frame_symbols(gap=40)
+        sc.drain()
+        return sc, []
+    if name == "causal_dvbt_dy4":
+        cfg = cm.make_cfg(dx=3, dy=4, np2=0, ldata=20, fc=0, causal=1, alpha=2)
+        sc = Scenario(name, cfg, seed)
+        sc.setup(run=False)
+        # the carrier flags mark no TPS carrier
+        for addr in range(cfg["ktot"] // 8 + 1):
+            sc.emit(OP_TABLE, cm.P["TBL_CFLAG"], addr, 1, "%08x" % 0)
+        sc.emit(OP_RUN, 1)
+        for _ in range(3):
+            sc.dvbt_frame(gap=40)
         sc.drain()
         return sc, []
     if name.startswith("causal_"):
@@ -751,6 +804,12 @@ def main():
     print("chest %s: %d symbols checked, %s cycles, room high %s cycles, stat %s" % (
         args.test, figures["symbols"], info.get("CYCLES"), info.get("ROOM"), info.get("STAT")))
     failures += check_spread(scenario, info)
+    if args.test == "causal_dvbt_dy4":
+        start_failures, start_worst, start_limit = check_frame_start(scenario, segments)
+        failures += start_failures
+        print("FIGURE chest %s first Dy - 1 symbols of a frame against true channel, worst "
+              "%.1f dB (limit %.1f dB, the worst later symbol)" % (args.test, start_worst,
+                                                                   start_limit))
     stalled = int(info.get("STALLED", "-1"))
     print("FIGURE chest %s jobs held by dat_room %d, %s cycles" % (args.test, stalled,
                                                                    info.get("STALLCYCLES")))
