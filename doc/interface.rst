@@ -401,6 +401,14 @@ channel or broadcast select
 Done bit set and cleared in one cycle          the done bit stays set
 =============================================  ================================================
 
+BUSY reads 1 from the cycle after a capture starts until the cycle in which
+DONE reads 1, so a capture that ends with its last word never shows BUSY,
+DONE and ARMED all at 0. BUSY at 0 with DONE at 0 after a running capture
+therefore means that the capture was abandoned. The last cycle in which BUSY
+reads 1 is the one in which the last word is written, after the decision on
+that word. A byte-0 write or a restart of the channel in that cycle does not
+abandon the capture, which ends with DONE.
+
 In continuous mode firmware reads ``G_CIR_STAT`` or ``G_CON_STAT`` before and
 after reading the words. OVW at 0 with DONE set in the second read shows that
 every word belongs to the capture seen by the first read. SEQ alone does not

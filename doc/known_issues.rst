@@ -690,11 +690,6 @@ Registers and tables:
   either keeps the window closed until the lock timeout.
 * The constellation capture holds 8,192 cells at 32K, less than a symbol.
   Firmware captures a long symbol in parts by stepping ``G_CON_K0``.
-* BUSY of both captures falls in the cycle after the decision on the last
-  word, and DONE and SEQ rise one cycle later. A status read whose first
-  access cycle falls in that cycle shows BUSY and DONE low, and ARMED low too
-  for a one-shot capture, as an abandoned capture would. Firmware must wait
-  for DONE or a step of SEQ, not for BUSY to fall.
 * The CIR capture takes the next CIR job of its channel after the even job
   of a MISO pair as the odd job without checking its label. This relies on
   the channel estimator sending the odd job next (interface, section 5.1).

@@ -234,7 +234,7 @@ job or symbol each capture takes and which words it stores.
 ==================  ==========================================================  ====================
 Test                Content                                                     Result
 ==================  ==========================================================  ====================
-``csr_regs``        reset value of every register, access type and byte         26,552 checks,
+``csr_regs``        reset value of every register, access type and byte         26,553 checks,
                     strobes of every register, control vector mirror, restart   0 errors
                     pulse, every ``pslverr`` case, P2 count and frame length
                     limits, bank load at a frame start, write in the load
@@ -268,8 +268,9 @@ Test                Content                                                     
                     capture, a job or symbol past the RAM, byte-0 writes one
                     cycle before, in and one cycle after the first carrier, a
                     K0 write while a capture runs, 256 captures between two
-                    status reads with the overwritten bit), continual-pilot
-                    lists (past the
+                    status reads with the overwritten bit, and in every
+                    cycle BUSY falling only with DONE set or after a control
+                    write or a restart), continual-pilot lists (past the
                     end, the current bank refused and the free bank written
                     and read back, stopped and running), core reset during a
                     table wait with an access in the first cycle after it

@@ -252,8 +252,12 @@ module bol_csr_cap_cir #(
     else if (stat_rd) ovw_q <= 1'b0;
   end
 
+  // BUSY reads 1 until DONE is set, so a finished capture never reads as an
+  // abandoned one
+  wire busy_shown = busy_q || fin_q;
+
   assign stat_rdata = {
-    {(16 - CNT_W) {1'b0}}, count_q, seq_q, 3'd0, ovw_q, cut_q, done_q, busy_q, armed_q
+    {(16 - CNT_W) {1'b0}}, count_q, seq_q, 3'd0, ovw_q, cut_q, done_q, busy_shown, armed_q
   };
   assign tag_rdata = {{(8 - EXP_W) {exp_q[EXP_W-1]}}, exp_q, log2_q, sym_q, frm_q};
   assign woff_rdata = {{(32 - WOFF_W) {woff_q[WOFF_W-1]}}, woff_q};

@@ -143,6 +143,36 @@ module tb_csr;
     end
   end
 
+  // Capture status in every cycle: BUSY may fall with DONE low only after a
+  // control write or a restart of the captured channel, so a finished
+  // capture never reads as an abandoned one.
+  int cap_ends[2];
+  int cap_gaps[2];
+  logic [2:0] cap_stat_q[2];
+  bit cap_cause_q[2];
+
+  always @(posedge clk) begin
+    logic [2:0] stat_now[2];
+    bit cause_now[2];
+    stat_now[0]  = dut.u_cap_cir.stat_rdata[2:0];
+    stat_now[1]  = dut.u_cap_con.stat_rdata[2:0];
+    cause_now[0] = dut.u_cap_cir.ctrl_wr || dut.u_cap_cir.abandon;
+    cause_now[1] = dut.u_cap_con.ctrl_byte0 || dut.u_cap_con.abandon;
+    for (int cap = 0; cap < 2; cap++) begin
+      if (rst_n === 1'b1 && cap_stat_q[cap][1] && !stat_now[cap][1]) begin
+        if (stat_now[cap][2]) cap_ends[cap]++;
+        else if (!cap_cause_q[cap]) begin
+          cap_gaps[cap]++;
+          errors++;
+          $error("capture %0d: BUSY fell without DONE or an abandon, status %b", cap,
+                 stat_now[cap]);
+        end
+      end
+      cap_stat_q[cap]  <= (rst_n === 1'b1) ? stat_now[cap] : 3'd0;
+      cap_cause_q[cap] <= cause_now[cap];
+    end
+  end
+
   task automatic check(input bit ok, input string what);
     checks++;
     if (!ok) begin
@@ -2132,6 +2162,9 @@ module tb_csr;
     test_reset_in_access();
     test_reset_values();
 
+    $display("FIGURE csr capture ends with DONE: CIR %0d, constellation %0d; status gaps %0d, %0d",
+             cap_ends[0], cap_ends[1], cap_gaps[0], cap_gaps[1]);
+    check(cap_ends[0] > 0 && cap_ends[1] > 0, "both captures ended with DONE at least once");
     $display("FIGURE csr checks %0d, errors %0d", checks, errors);
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED");
