@@ -276,7 +276,7 @@ Test                Content                                                     
                     table wait with an access in the first cycle after it
 ``csr_regs_vl``     the same under Verilator (seed 2)                           26,620 checks,
                                                                                 0 errors
-``csr_regs_rinit``  the same from a random initial state of ``bol_csr``         26,552 checks,
+``csr_regs_rinit``  the same from a random initial state of ``bol_csr``         26,553 checks,
                     (seed 3)                                                    0 errors
 ``csr_header``      ``sw/bol_regs.h`` against ``bol_regs.vh`` and the table,    248 names,
                     event and field names of ``bol_defs.vh``, overlapping       0 mismatches
