@@ -744,6 +744,8 @@ Test                                Case                                       E
 ``chest_pattern_dx12_dy16_fc``      Dx 12, Dy 16, non-causal                   -66.5 dB    -24.9 dB     15, 2.4
 ``chest_causal_dx3_dy4``            causal, alpha 2                            -65.6 dB    -16.2 dB     38, 4.9
 ``chest_causal_dx6_dy16``           causal, Dy 16                              -65.4 dB    -13.2 dB     38, 3.3
+``chest_causal_dvbt_dy4``           causal DVB-T, Dx 3, Dy 4, three frames     -65.9 dB    -13.0 dB     59, 5.1
+                                    of 20 symbols, no closing symbol
 ``chest_wiener``                    bank 5, writes to a bank in use and the    -67.1 dB    -33.7 dB     4, 2.3
                                     sign table while running, performed, one
                                     ``chest_wiener_wr`` strobe a Wiener write
@@ -800,7 +802,11 @@ Test                                Case                                       E
 ==================================  =========================================  ==========  ===========  =========
 
 The CIR figure counts the jobs checked, two for every MISO symbol, and
-the worst column error among them. The worst estimate error of any SISO test is 4.0 LSB
+the worst column error among them. ``chest_causal_dvbt_dy4`` also compares
+the first three symbols of the second and third frames with the true
+channel and fails where one is worse than the worst later symbol of those
+frames. It reached -14.5 dB against -12.6 dB, and -2.2 dB before the
+previous frame's estimates were held (section 3.3). The worst estimate error of any SISO test is 4.0 LSB
 (``chest_causal_dx6_dy16``) and of any MISO test 5.2 LSB
 (``chest_miso_dx3_dy4_causal_fc``), against the limit of 12. The two ``chest_centre`` tests run with ``CTL_WADV`` at 32
 and the first path at 32 samples, as the window placement leaves it, and also
