@@ -784,7 +784,8 @@ Channel estimation, MISO and CSI:
   frame would lower the noise of the first observations of each frame, but
   the equalizer's noise count would then have to follow it. The first
   ``Dy - 1`` symbols after a start, drop or restart still have zero columns
-  for the phases not yet observed, in T2 without a P2 and in DVB-T alike.
+  for the phases not yet observed, in T2 without a P2 and in DVB-T alike
+  (``chest_causal_dvbt_restart`` checks the DVB-T case against the model).
   The held estimates rely on ``L_data`` being a multiple of ``Dy``, which
   holds for DVB-T (68 symbols, ``Dy`` 4). No top-level test runs causal
   DVB-T.

@@ -746,6 +746,9 @@ Test                                Case                                       E
 ``chest_causal_dx6_dy16``           causal, Dy 16                              -65.4 dB    -13.2 dB     38, 3.3
 ``chest_causal_dvbt_dy4``           causal DVB-T, Dx 3, Dy 4, three frames     -65.9 dB    -13.0 dB     59, 5.1
                                     of 20 symbols, no closing symbol
+``chest_causal_dvbt_restart``       as ``chest_causal_dvbt_dy4`` with a         -66.0 dB    -12.2 dB     55, 5.1
+                                    restart two symbols before the end of the
+                                    second frame
 ``chest_wiener``                    bank 5, writes to a bank in use and the    -67.1 dB    -33.7 dB     4, 2.3
                                     sign table while running, performed, one
                                     ``chest_wiener_wr`` strobe a Wiener write

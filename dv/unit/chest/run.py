@@ -525,7 +525,7 @@ def build(name, seed):
             sc.frame_symbols(gap=40)
         sc.drain()
         return sc, []
-    if name == "causal_dvbt_dy4":
+    if name in ("causal_dvbt_dy4", "causal_dvbt_restart"):
         cfg = cm.make_cfg(dx=3, dy=4, np2=0, ldata=20, fc=0, causal=1, alpha=2)
         sc = Scenario(name, cfg, seed)
         sc.setup(run=False)
@@ -533,7 +533,18 @@ def build(name, seed):
         for addr in range(cfg["ktot"] // 8 + 1):
             sc.emit(OP_TABLE, cm.P["TBL_CFLAG"], addr, 1, "%08x" % 0)
         sc.emit(OP_RUN, 1)
-        for _ in range(3):
+        if name == "causal_dvbt_dy4":
+            for _ in range(3):
+                sc.dvbt_frame(gap=40)
+        else:
+            # a restart two symbols before the frame end: the next frame
+            # holds only the columns observed after it
+            sc.dvbt_frame(gap=40)
+            for sym in range(cfg["ldata"]):
+                if sym == cfg["ldata"] - 2:
+                    sc.restart()
+                sc.symbol(cm.STYPE_TDATA, sym, 40)
+            sc.frame += 1
             sc.dvbt_frame(gap=40)
         sc.drain()
         return sc, []
