@@ -169,8 +169,7 @@ module bol_chest_col #(
   // observation loads the column, so the recursion still starts at the frame.
   wire state_before = state_pos[IDX_W-1];
   wire state_is_p2 = state_before && !eq_wrap;
-  wire state_ok = state_is_p2 ? eq_p2_ok
-                : (state_pos >= eq_low) && !(state_before && observed);
+  wire state_ok = state_is_p2 ? eq_p2_ok : (state_pos >= eq_low) && !(state_before && observed);
   wire [4:0] state_ring = state_pos[4:0] + eq_base;
   wire [META_W-1:0] state_meta = state_is_p2 ? meta_p2 : meta_ring[state_ring*META_W+:META_W];
   reg [2:0] mode_i;

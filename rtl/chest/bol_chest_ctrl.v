@@ -194,7 +194,8 @@ module bol_chest_ctrl (
                && (ul_tag[JT_BANK_LSB] == last_bank_q) && ul_cfg[CFG_CAUSAL_LSB];
   wire signed [IDX_W-1:0] wrap_shift = epoch_low_q - last_ldata_index - 1;
   wire signed [IDX_W-1:0] wrap_low = (wrap_shift < -WRAP_REACH) ? -WRAP_REACH : wrap_shift;
-  wire [RING_AW-1:0] ul_base = ul_wrap ? ring_base_q + last_cfg[CFG_LDATA_LSB+:RING_AW] : ring_base_q;
+  wire [RING_AW-1:0] wrap_base = ring_base_q + last_cfg[CFG_LDATA_LSB+:RING_AW];
+  wire [RING_AW-1:0] ul_base = ul_wrap ? wrap_base : ring_base_q;
   wire [RING_AW-1:0] ul_ring = ul_index[RING_AW-1:0] + ul_base;
 
   wire [CFG_DY_W-1:0] last_dy = last_cfg[CFG_DY_LSB+:CFG_DY_W];
@@ -324,7 +325,7 @@ module bol_chest_ctrl (
         restart_pend_q      <= 1'b0;
         disc_pend_q         <= 1'b0;
         if (!ul_continues) begin
-          epoch_low_q <= ul_wrap ? wrap_low : ul_new_frame ? {IDX_W{1'b0}} : ul_index;
+          epoch_low_q  <= ul_wrap ? wrap_low : ul_new_frame ? {IDX_W{1'b0}} : ul_index;
           epoch_wrap_q <= ul_wrap;
           p2_ok_q     <= 1'b0;
           avail_ok_q  <= 1'b0;
