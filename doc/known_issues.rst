@@ -690,11 +690,6 @@ Registers and tables:
   either keeps the window closed until the lock timeout.
 * The constellation capture holds 8,192 cells at 32K, less than a symbol.
   Firmware captures a long symbol in parts by stepping ``G_CON_K0``.
-* BUSY of both captures falls in the cycle after the decision on the last
-  word, and DONE and SEQ rise one cycle later. A status read whose first
-  access cycle falls in that cycle shows BUSY and DONE low, and ARMED low too
-  for a one-shot capture, as an abandoned capture would. Firmware must wait
-  for DONE or a step of SEQ, not for BUSY to fall.
 * The CIR capture takes the next CIR job of its channel after the even job
   of a MISO pair as the odd job without checking its label. This relies on
   the channel estimator sending the odd job next (interface, section 5.1).
@@ -778,15 +773,22 @@ Channel estimation, MISO and CSI:
   amplitudes differ, and an epoch that starts after a dropped symbol is not
   modelled (equalizer specification, section 8). Only ``Dy`` 2 runs in the
   unit test.
-* In causal mode a DVB-T frame starts a new epoch of the time filter, and no
-  P2 estimate seeds it, so in the first ``Dy - 1`` symbols of every DVB-T
-  frame the columns of the phases not yet observed have a zero estimate (the
-  causal mode table of ``bol_chest_col``, read, not simulated). By that
-  reading the cells of those symbols are equalized against a wrong channel,
-  and their continual pilots feed the noise estimate with residuals of the
-  channel itself. The
-  channel estimator specification (section 3.3) does not state the case. No
-  test runs causal DVB-T through the channel estimator.
+* In causal mode the recursion restarts at every DVB-T frame, and the
+  columns not yet observed in the frame hold the previous frame's estimate
+  (channel estimator specification, section 3.3). In
+  ``chest_causal_dvbt_dy4`` (``Dx`` 3, ``Dy`` 4, 20-symbol frames, no noise)
+  the first three symbols of the second and third frames reached -14.5 dB
+  against the true channel at worst, against -12.6 dB for the worst later
+  symbol. Before the held estimates they reached -2.2 dB, with a quarter of
+  the columns zero in the first symbol. Continuing the recursion across the
+  frame would lower the noise of the first observations of each frame, but
+  the equalizer's noise count would then have to follow it. The first
+  ``Dy - 1`` symbols after a start, drop or restart still have zero columns
+  for the phases not yet observed, in T2 without a P2 and in DVB-T alike
+  (``chest_causal_dvbt_restart`` checks the DVB-T case against the model).
+  The held estimates rely on ``L_data`` being a multiple of ``Dy``, which
+  holds for DVB-T (68 symbols, ``Dy`` 4). No top-level test runs causal
+  DVB-T.
 * CSI needs ``CTL_NVSH`` of 8 or more for its accuracy. With 4 the estimate
   of a 1K symbol has a standard deviation of about 0.8 dB, and every P2
   symbol of a frame takes one such draw.

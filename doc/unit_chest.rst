@@ -178,6 +178,31 @@ to ``d``, and written back. The first observation of an epoch loads ``R``
 directly, seeded by the P2 estimate where there is one. Other columns pass
 their rotated estimate.
 
+A DVB-T frame has no P2 estimate, but its scattered pilots continue the
+pattern of the previous frame, because a frame of 68 symbols is a whole
+number of pilot periods. A causal DVB-T data symbol with ``l = 0`` that
+follows the last data symbol of the previous frame, in the same
+configuration bank and with no drop or restart between, therefore starts an
+epoch that keeps the previous frame's estimates. In that epoch the symbols
+of the previous frame take the data indices ``-1`` and below, and ``low``
+becomes the previous epoch's ``low`` less ``L_data``, but not below ``-16``.
+A column not yet observed in the new frame passes the estimate of the
+previous frame, rotated to the symbol, where that estimate was made at or
+after ``low``. The first observation of a column in the frame still loads
+it, so the recursion restarts at every frame and the equalizer's causal
+noise factor, which counts the observations from the frame start
+(equalizer specification, section 3.6), stays exact. Without the held
+estimates the columns of the phases not yet observed would be zero in the
+first ``Dy - 1`` symbols of every DVB-T frame. The first epoch after a
+start, drop or restart has no earlier estimate, and those columns are zero
+until their first observation.
+
+The metadata ring is addressed by the data index plus a running offset,
+which grows by ``L_data`` modulo 32 at every such frame start. The entries
+of the previous frame's last symbols are therefore not overwritten by the
+first symbols of the new frame, which a ring indexed by ``d mod 32`` would
+do for ``L_data = 68``.
+
 Every observation from symbol ``m`` used in symbol ``l`` is first aligned from
 exponent ``fo_exp(m)`` to ``fo_exp(l)`` and then turned by
 ``trk_cpe(l) - trk_cpe(m) + 2 pi k (JT_WOFF(l) - JT_WOFF(m)) / N``, with
@@ -719,6 +744,11 @@ Test                                Case                                       E
 ``chest_pattern_dx12_dy16_fc``      Dx 12, Dy 16, non-causal                   -66.5 dB    -24.9 dB     15, 2.4
 ``chest_causal_dx3_dy4``            causal, alpha 2                            -65.6 dB    -16.2 dB     38, 4.9
 ``chest_causal_dx6_dy16``           causal, Dy 16                              -65.4 dB    -13.2 dB     38, 3.3
+``chest_causal_dvbt_dy4``           causal DVB-T, Dx 3, Dy 4, three frames     -65.9 dB    -13.0 dB     59, 5.1
+                                    of 20 symbols, no closing symbol
+``chest_causal_dvbt_restart``       as ``chest_causal_dvbt_dy4`` with a         -66.0 dB    -12.2 dB     55, 5.1
+                                    restart two symbols before the end of the
+                                    second frame
 ``chest_wiener``                    bank 5, writes to a bank in use and the    -67.1 dB    -33.7 dB     4, 2.3
                                     sign table while running, performed, one
                                     ``chest_wiener_wr`` strobe a Wiener write
@@ -775,7 +805,11 @@ Test                                Case                                       E
 ==================================  =========================================  ==========  ===========  =========
 
 The CIR figure counts the jobs checked, two for every MISO symbol, and
-the worst column error among them. The worst estimate error of any SISO test is 4.0 LSB
+the worst column error among them. ``chest_causal_dvbt_dy4`` also compares
+the first three symbols of the second and third frames with the true
+channel and fails where one is worse than the worst later symbol of those
+frames. It reached -14.5 dB against -12.6 dB, and -2.2 dB before the
+previous frame's estimates were held (section 3.3). The worst estimate error of any SISO test is 4.0 LSB
 (``chest_causal_dx6_dy16``) and of any MISO test 5.2 LSB
 (``chest_miso_dx3_dy4_causal_fc``), against the limit of 12. The two ``chest_centre`` tests run with ``CTL_WADV`` at 32
 and the first path at 32 samples, as the window placement leaves it, and also
