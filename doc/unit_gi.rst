@@ -442,8 +442,7 @@ part. The check is made when the decode is taken in the window step, with
 symbol not yet requested. ``bol_gi_p1chk`` adds or subtracts ``N + N_G``
 once a cycle, at most 15 times, until ``d`` lies within ``-N_G`` to
 ``N + 2 N_G``. The P1 is on the grid when ``|d| <= N_G`` or
-``|d - (N + N_G)| <= N_G``. ``N_G`` is the guard found by the metric.
-Otherwise ``gi_p1_slip`` pulses, and ``bol_ctl`` restarts the channel. A
+``|d - (N + N_G)| <= N_G``. ``N_G`` is the guard found by the metric. A
 check that passes confirms the timing, and no later P1 is checked until a
 restart. The check is made only when the detection of the new P1 is still
 held (``p1_det_sidx`` equal to ``p1_dec_sidx``), which bounds ``d`` below by
@@ -454,15 +453,54 @@ A failed decode in the frame can be a T2 P1 that was not decoded, which
 moves the grid of the next P1 by 2,048 samples, or a false detection, which
 moves nothing. After one failed decode a P1 that is off the grid is tried
 again, with 2,048 subtracted from the reduced distance and up to 15 further
-steps, and it passes when either grid holds it. A second failed decode in the same frame voids the
-check for that frame. A decoded FEF P1 stops the windows after its check,
-and the frame that the next T2 P1 starts is checked as a new one.
+steps, and it passes when either grid holds it. A second failed decode in
+the same frame voids the check for that frame. A decoded FEF P1 stops the
+windows after its check, and the frame that the next T2 P1 starts is checked
+as a new one.
 
-A P1 that was missed entirely, a T2 P1 without a detection or the P1 of a
-FEF part, also moves the grid of the next one, by 2,048 samples or by the
-FEF part, and so does a failed decode of a FEF P1. The check cannot tell
-this from a late P1, so it then restarts an acquisition whose timing was
-right. The cost is one acquisition. The tolerance of ``N_G`` covers the
+A P1 that fails the check is refuted. Before the frame configuration is
+loaded a refuted P1 has two explanations that the check cannot tell apart.
+Either the P1 that started the frame was late, or both P1s are right and a
+P1 between them was missed. A T2 P1 without a detection moves the grid of
+the next one by 2,048 samples, and the P1 of a FEF part that was missed or
+failed its decode moves it by the FEF part, whose length is not known in
+acquisition. In both cases the later P1 is the better reference, so it
+becomes the anchor of the acquisition frame, with no restart and no event.
+
+1. A refuted T2 P1 starts the frame, as every decoded T2 P1 of the
+   acquisition does. A refuted FEF P1 stops the windows, and the next
+   decoded T2 P1 starts the frame.
+2. The window offset returns to zero, so the windows of the new frame are
+   placed from its P1 timing, as in the first acquisition frame. An offset
+   that ``bol_trk`` measured on windows of the refuted anchor would move
+   the new frame by the error of that anchor. No window is requested from
+   the start of the check until the offset is cleared and the window
+   pipeline has run again, at most 38 cycles, which is about one sample.
+3. The check stays armed, so the first P1 decoded in the new frame checks
+   the new anchor.
+
+The first two refutations since the restart are taken in this way. The
+third pulses ``gi_p1_slip``, and ``bol_ctl`` restarts the channel. The bound
+allows a late P1 after a return followed by one missed P1, or two missed FEF
+P1s in a row (``fef_miss_acq_1k`` has a FEF part after every frame). Three
+refutations mean that the P1 timing does not repeat from frame to frame, for
+example under an echo past the guard whose P1 is decided on either path.
+Such an acquisition is ended by the restart rather than by
+``CTL_TOUT_LOCK``.
+
+The loop results taken on the windows of a late anchor are kept. Every
+window of that frame is displaced by the same amount. The CP check of
+``bol_trk`` sums bin power, which the displacement does not change, and its
+fractional step and sampling pull-in use the phase change from one symbol to
+the next, which it leaves unchanged. All three see the interference of the
+next symbol only as added noise. An integer offset decided wrongly under
+that noise shows as a collapse of the CP correlation once the windows follow
+the new anchor, and ``bol_ctl`` declares the loss four symbols with valid CP
+products after the next decoded T2 P1 (bol_ctl Acquisition and Lock
+Control, section 4). This reasoning has not been measured. No top-level test
+has a late first P1 that reaches the check, because the burst-mode rule
+discards the first P1 of ``loss_return_1k``, and the re-anchor after a late
+P1 is exercised only by ``gi_win_slip``. The tolerance of ``N_G`` covers the
 frame-to-frame wander of the P1 timing under an echo inside the guard (about
 20 samples at 1K).
 
@@ -757,7 +795,13 @@ and leaves the frame timing waiting with no job, that ``gi_fef_ok`` rises
 only when a gate takes a FEF P1, or a T2 P1 after an acquisition FEF P1 that
 placed the frame (section 4.6), and falls only at a restart, and that
 ``gi_p1_slip`` is a single pulse that never comes once the P1 timing is
-confirmed.
+confirmed, that a re-anchor never comes with a slip or once the timing is
+confirmed and clears the window offset, and that no job is requested while
+the check runs or the offset is cleared. ``dv/checkers/gi_p1chk_chk.sv`` is
+bound to ``bol_gi_p1chk`` in the same tests and checks that every check ends
+in exactly one of a pass, a re-anchor and a slip, that the first two
+refutations since a restart re-anchor and every later one is a slip, and
+that a restart clears the count.
 ``dv/checkers/gi_align_chk.sv`` is bound to ``bol_gi_align`` in ``gi_align``
 and checks that the symbol count holds while the position is computed, that
 a computation starts only with no job outstanding, that the position
@@ -795,14 +839,22 @@ Test                               Content
 ``gi_win_slip``                    ``bol_gi_win`` in T2 acquisition with P1s detected 4,810 and
                                    decoded 6,656 samples after their start: the next P1 on the
                                    grid (timing confirmed, a later one 300 samples off not
-                                   checked), a first P1 487 samples late (one slip), a next P1
-                                   100 samples early (within the guard, no slip), a next P1
-                                   on the grid moved 2,048 samples by a failed decode (no
-                                   slip), one 600 samples off both grids (slip), a late first
-                                   P1 with a failed decode in its frame (slip), a late first
-                                   P1 followed by a FEF P1 (slip at the FEF P1), a FEF P1 on
-                                   the grid (timing confirmed), a next P1 700 samples late
-                                   (slip); with ``CFG_FEFINT`` 2 and ``CFG_FEFLEN`` 5,000
+                                   checked), a first P1 487 samples late with a tracking
+                                   offset of -300 (re-anchored on the next P1 with the offset
+                                   cleared, the first job after it at offset 0, and the P1
+                                   after it confirming the new grid), a next P1 100 samples
+                                   early (within the guard), a next P1 on the grid moved 2,048
+                                   samples by a failed decode (passes), one 600 samples off
+                                   both grids (re-anchor), a late first P1 with a failed
+                                   decode in its frame (re-anchor), a late first P1 followed
+                                   by a FEF P1 (re-anchor at the FEF P1, the frame after the
+                                   FEF part confirmed), a FEF P1 on the grid (timing
+                                   confirmed), a T2 P1 after a 40,000-sample FEF part whose P1
+                                   is missed (re-anchor, confirmed by the next T2 P1), two
+                                   5,000-sample FEF parts missed in a row (two re-anchors,
+                                   confirmed by the next FEF P1), a P1 timing that moves by
+                                   700 samples at every frame (two re-anchors, a slip at the
+                                   third); with ``CFG_FEFINT`` 2 and ``CFG_FEFLEN`` 5,000
                                    loaded after an acquisition FEF P1, the phase confirmed at
                                    the first gate when the T2 P1 lies ``CFG_FEFLEN`` after
                                    the FEF P1, and not confirmed when it lies 500 samples off

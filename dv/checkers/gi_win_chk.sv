@@ -17,7 +17,10 @@ module gi_win_chk (
     input wire       job_valid,
     input wire       fef_ok,
     input wire       p1_slip,
-    input wire       timing_ok
+    input wire       timing_ok,
+    input wire       chk_hold,
+    input wire       chk_reanchor,
+    input wire [15:0] off_q
 );
 
   localparam [2:0] F_GATE = 3'd3;
@@ -61,6 +64,18 @@ module gi_win_chk (
   a_timing_ok_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) timing_ok && !ctl_restart |=> timing_ok);
 
+  // a refuted P1 re-anchors the frame at the P1 timing, and no window is
+  // requested while the check runs
+  a_reanchor_or_slip :
+  assert property (@(posedge clk) disable iff (!rst_n) !(chk_reanchor && p1_slip));
+  a_reanchor_off :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_restart)
+                   chk_reanchor |=> off_q == 16'd0);
+  a_reanchor_not_confirmed :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_reanchor |-> !timing_ok);
+  a_hold_no_job :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(job_valid) |-> !$past(chk_hold));
+
 endmodule
 
 bind bol_gi_win gi_win_chk u_gi_win_chk (
@@ -79,5 +94,8 @@ bind bol_gi_win gi_win_chk u_gi_win_chk (
     .job_valid    (job_valid),
     .fef_ok       (fef_ok),
     .p1_slip      (p1_slip),
-    .timing_ok    (timing_ok)
+    .timing_ok    (timing_ok),
+    .chk_hold     (chk_hold),
+    .chk_reanchor (chk_reanchor),
+    .off_q        (off_q)
 );

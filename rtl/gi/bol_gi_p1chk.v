@@ -10,6 +10,8 @@ module bol_gi_p1chk (
     input  wire               shift,
     input  wire        [16:0] period,
     input  wire        [12:0] tol,
+    output wire               busy,
+    output reg                reanchor,
     output reg                slip,
     output reg                ok
 );
@@ -17,6 +19,10 @@ module bol_gi_p1chk (
   localparam STEP_W = 4;
   localparam [STEP_W-1:0] STEP_MAX = 4'd15;
   localparam P1_LEN = 2048;
+
+  // refuted checks taken as a re-anchor before one is reported as a slip
+  localparam REFUTE_W = 2;
+  localparam [REFUTE_W-1:0] REFUTE_MAX = 2'd2;
 
   // ==========================================================================
   // Reduction to one symbol period
@@ -28,6 +34,7 @@ module bol_gi_p1chk (
   reg                shift_q;
   reg signed  [31:0] dist_q;
   reg         [STEP_W-1:0] steps_q;
+  reg         [REFUTE_W-1:0] refute_q;
 
   wire signed [31:0] period_s = $signed({15'd0, period});
   wire signed [31:0] tol_s = $signed({19'd0, tol});
@@ -37,21 +44,28 @@ module bol_gi_p1chk (
   wire               near_start = !below && (dist_q <= tol_s);
   wire               near_end = !above && (past_end >= -tol_s);
 
+  assign busy = busy_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q  <= 1'b0;
-      shift_q <= 1'b0;
-      dist_q  <= 32'sd0;
-      steps_q <= {STEP_W{1'b0}};
-      slip    <= 1'b0;
-      ok      <= 1'b0;
+      busy_q   <= 1'b0;
+      shift_q  <= 1'b0;
+      dist_q   <= 32'sd0;
+      steps_q  <= {STEP_W{1'b0}};
+      refute_q <= {REFUTE_W{1'b0}};
+      reanchor <= 1'b0;
+      slip     <= 1'b0;
+      ok       <= 1'b0;
     end else if (ctl_restart) begin
-      busy_q  <= 1'b0;
-      shift_q <= 1'b0;
-      slip    <= 1'b0;
-      ok      <= 1'b0;
+      busy_q   <= 1'b0;
+      shift_q  <= 1'b0;
+      refute_q <= {REFUTE_W{1'b0}};
+      reanchor <= 1'b0;
+      slip     <= 1'b0;
+      ok       <= 1'b0;
     end else begin
-      slip <= 1'b0;
+      reanchor <= 1'b0;
+      slip     <= 1'b0;
       if (start && !busy_q && !ok) begin
         busy_q  <= 1'b1;
         shift_q <= shift;
@@ -70,8 +84,16 @@ module bol_gi_p1chk (
           dist_q  <= dist_q - P1_LEN;
           steps_q <= {STEP_W{1'b0}};
         end else begin
+          // A refuted P1 can be right and its anchor late, or both right
+          // with a missed P1 between. The later P1 anchors the next check,
+          // and only the third refutation since the restart is a slip.
           busy_q <= 1'b0;
-          slip   <= 1'b1;
+          if (refute_q == REFUTE_MAX) begin
+            slip <= 1'b1;
+          end else begin
+            reanchor <= 1'b1;
+            refute_q <= refute_q + 1'b1;
+          end
         end
       end
     end

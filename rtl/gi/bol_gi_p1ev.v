@@ -21,6 +21,7 @@ module bol_gi_p1ev (
     input  wire        [31:0] found_sidx,
     input  wire               trk_win_valid,
     input  wire signed [15:0] trk_win_off,
+    input  wire               off_clear,
     input  wire               ctl_frq_load,
     input  wire        [31:0] wstart,
     input  wire               issue,
@@ -154,7 +155,9 @@ module bol_gi_p1ev (
       end
       if (found_valid) ref_gi <= found_len;
 
-      if (trk_win_valid) off <= trk_win_off;
+      // a re-anchored acquisition frame starts at the P1 timing
+      if (off_clear) off <= 16'sd0;
+      else if (trk_win_valid) off <= trk_win_off;
     end
   end
 

@@ -237,6 +237,10 @@ module bol_gi_win #(
   // allows the grid 2,048 samples on, and a second voids the check.
   reg [1:0] chk_fail_q;
   wire timing_ok;
+  wire chk_busy;
+  wire chk_reanchor;
+  // no window while a refutation could still clear the offset
+  wire chk_hold = chk_busy || chk_reanchor;
   wire chk_go = run_step && acq_dec && !timing_ok && !frame_end_t2 && !dvbt_align && !al_part
                 && !phase_now && dec_ok_q && !lk_dvbt_q && (chk_fail_q != 2'd2) && det_q
                 && (det_sidx_q == dec_sidx_q);
@@ -298,7 +302,7 @@ module bol_gi_win #(
             end else if (dec_ok_q && dec_fef_q) begin
               fef_cancel = 1'b1;
             end
-          end else if (closed_q && !blocked_q) begin
+          end else if (closed_q && !blocked_q && !chk_hold) begin
             if (stale_q || early_q) skip = 1'b1;
             else issue = 1'b1;
           end
@@ -428,7 +432,7 @@ module bol_gi_win #(
         pipe_q      <= 2'd3;
       end else if (phase_take) begin
         sym_q <= sym_q + {10'd0, sp_phase_q};
-      end else if (trk_win_valid) begin
+      end else if (trk_win_valid || chk_reanchor) begin
         pipe_q <= 2'd3;
       end else if (!pipe_ok) begin
         pipe_q <= pipe_q - 1'b1;
@@ -583,6 +587,7 @@ module bol_gi_win #(
       .found_sidx   (found_sidx),
       .trk_win_valid(trk_win_valid),
       .trk_win_off  (trk_win_off),
+      .off_clear    (chk_reanchor),
       .ctl_frq_load (ctl_frq_load),
       .wstart       (wstart_q),
       .issue        (issue),
@@ -619,6 +624,8 @@ module bol_gi_win #(
       .shift      (chk_fail_q == 2'd1),
       .period     (ng_q),
       .tol        (lk_gi_q),
+      .busy       (chk_busy),
+      .reanchor   (chk_reanchor),
       .slip       (p1_slip),
       .ok         (timing_ok)
   );
