@@ -934,10 +934,16 @@ Control, sections 4 and 5).
 After a return the first P1 can be decided while the ADC clips. ``bol_p1``
 reports a P1 that meets the AGC burst mode as a failed decode, and
 ``bol_gi`` checks the P1 from which the acquisition windows were placed
-against the symbol grid of the next decoded T2 P1. A P1 off that grid by
-more than the guard restarts the channel (bol_ctl Acquisition and Lock
-Control, section 4.3), so a wrong first P1 never holds the channel without
-the lock timeout.
+against the symbol grid of the next decoded P1. A P1 off that grid by more
+than the guard can also follow a right anchor when a P1 between them was
+missed, a FEF P1 for example, whose FEF part the acquisition cannot place.
+The later P1 then becomes the anchor of the acquisition frame with the
+window offset back at zero, and the channel is not restarted. Only the
+third such P1 since the restart restarts it, because the P1 timing then
+does not repeat from frame to frame (guard-interval unit specification,
+section 4.2, and bol_ctl Acquisition and Lock Control, section 4.3). A
+wrong first P1 therefore never holds the channel without the lock timeout,
+and a missed FEF P1 in acquisition costs no acquisition.
 
 All frequency corrections go to the derotator, and the FFT bin mapping is fixed
 for each size. All sampling corrections go to the Farrow accumulator.

@@ -173,7 +173,8 @@ without ``trk_cp_ok`` in WINDOWS
 ``2 CFG_FEFINT + 3`` frame starts    ``EV_LOSS``
 in WAIT_L1 refused for the FEF
 phase (section 5)
-``gi_p1_slip`` in T2 WINDOWS,       ``EV_LOSS``
+``gi_p1_slip``, the third refuted   ``EV_LOSS``
+acquisition P1, in T2 WINDOWS,
 TRACK or WAIT_L1 (section 4.3)
 ``adc_sig_present`` falling         ``EV_SIG_LOSS``; RESTART then waits for the signal
 ``csr_restart``                     none
@@ -245,21 +246,29 @@ samples late. Two rules keep such a P1 from steering the acquisition, and
 neither depends on ``CTL_TOUT_LOCK``. ``bol_p1`` reports a P1 whose samples
 or decision meet the AGC burst mode as a failed decode (bol_p1 P1 Detector
 and Decoder, section 2.8). A P1 decided before the burst mode starts is
-checked by ``bol_gi`` against the next decoded T2 P1 (section 4.3).
+checked by ``bol_gi`` against the next decoded P1 (section 4.3).
 
 4.3 P1 timing check
 -------------------
 
 ``bol_gi`` checks the P1 from which the acquisition windows were placed
-against the next decoded T2 P1, which must lie on the same symbol grid
-(guard-interval unit specification, section 4.2). When it does not, it
-pulses ``gi_p1_slip``, and in T2 WINDOWS, TRACK and WAIT_L1 the channel
-restarts with ``EV_LOSS``. The CP check, the fractional and sampling
-pull-ins and the window placement of ``bol_trk`` have then been made on
-windows at the wrong timing, and the restart is the only way back to the
-nominal loops. ``gi_p1_slip`` is ignored in the other states. A missed P1
-between the two also fails the check, and the acquisition then restarts
-without need.
+against the next decoded P1, which must lie on the same symbol grid
+(guard-interval unit specification, section 4.2). A P1 off that grid can
+mean that the anchor was late, as after a return while the ADC clips, or
+that a P1 between the two was missed, such as the P1 of a FEF part whose
+length is not known before the frame configuration. ``bol_gi`` therefore
+takes the first two such P1s since the restart as the new anchor of the
+acquisition frame, with the window offset back at zero, and reports nothing.
+The third pulses ``gi_p1_slip``, and in T2 WINDOWS, TRACK and WAIT_L1 the
+channel restarts with ``EV_LOSS``. The P1 timing then does not repeat from
+frame to frame, and the restart returns every loop to its nominal setting.
+``gi_p1_slip`` is ignored in the other states.
+
+The loops keep what they measured on the windows of a late anchor. A
+displacement of every window leaves the CP power and the phase change
+between consecutive symbols unchanged. An integer offset that is wrong
+nonetheless appears as a collapse after the re-anchor, which is a loss four
+symbols with valid CP products after the next decoded T2 P1 (section 4).
 
 4.4 Mode switch
 ---------------
