@@ -240,16 +240,6 @@ test's last run.
        at 13.68 ms against 10.43 ms before. A pair of ring windows older than
        the correction could be used at once with the integer taken off its
        step. That is not built.
-   * - ``fef_long_miss_acq_1k``
-     - The P1 of FEF part 0 (40,000 samples) is blanked during acquisition,
-       and the next T2 P1 (11.56 ms) lies off the symbol grid of the P1 that
-       placed the acquisition frame. The acquisition P1 timing check reports
-       a slip, and the channel restarts with ``EV_LOSS``, where the test
-       allows no restart. It locks again at 33.30 ms and delivers frames 6 to
-       10 with no stray symbol. The FEF length is not known before the frame
-       configuration loads, so the check cannot tell this P1 from a late
-       first P1 (section 4). The test passed, with lock at 22.43 ms, on the
-       RTL before the check was extended across FEF parts.
    * - ``t2_awgn_16k``
      - Run on the RTL before this release's changes: lock at 52.2 ms, data MER
        0.20 dB below the float receiver, first data cell four frames after the
@@ -560,21 +550,22 @@ Front end and acquisition:
   started the loop from the integer lag only.
 * A P1 decided while the ADC clips, before the long AGC block that shows the
   clipping has ended, is not caught by the burst-mode rule. The P1 timing
-  check then restarts the channel at the next decoded P1, T2 or FEF, if the
-  timing is off by more than the guard (``gi_win_slip``). In
+  check then re-anchors the acquisition frame on the next decoded P1, T2 or
+  FEF, with the window offset at zero, and restarts the channel only at the
+  third refuted P1 since the restart (``gi_win_slip``). In
   ``loss_return_1k`` the burst-mode rule discarded the first P1 of the
-  return, so the timing check was not exercised at the top level. The check
-  also restarts an acquisition whose timing was right when a T2 P1 or a FEF
-  P1 was missed altogether in the frame before, or when a FEF P1 failed its
-  decode there. Two failed decodes in one frame void the check, so a late
-  first P1 then goes unseen. In ``fef_miss_acq_1k`` the blanked P1 of FEF
-  part 1 puts the next T2 P1 (11.56 ms) 20,000 samples further on, off the
-  symbol grid, and the channel restarts with ``EV_LOSS``. It locks at
-  33.30 ms, five frames after the first P1, against 17.0 ms on the RTL
-  before the check (``make test TEST=fef_miss_acq_1k``). The same restart
-  fails ``fef_long_miss_acq_1k`` (section 1). Before the frame
-  configuration is loaded the FEF length is not known, so the check cannot
-  place the T2 P1 after a FEF part whose P1 was missed.
+  return, so the check did not act at the top level. No test measures the
+  loop results that a re-anchor keeps from the windows of a late anchor,
+  and the guard-interval unit specification (section 4.2) argues only by
+  reasoning that they do no harm. An offset that ``bol_trk`` delivers after
+  the re-anchor from a symbol windowed before it would move the new frame by
+  the error of the old anchor. No test has such a case. Two failed decodes
+  in one frame void the check, so a late first P1 then goes unseen. Three
+  P1s missed in a row between decoded ones, for example three FEF P1s at
+  ``CFG_FEFINT`` 1, still restart an acquisition whose timing was right.
+  With the re-anchor, ``fef_miss_acq_1k`` and ``fef_long_miss_acq_1k`` lock
+  at 22.43 ms with no ``EV_LOSS``, where the slip at the first refuted P1
+  restarted both at 11.56 ms and lock came at 33.30 ms.
 * The FEF phase is taken from an acquisition FEF P1 only when the
   configuration loads at the first T2 frame after that FEF part
   (guard-interval unit specification, section 4.6). When it loads later,
@@ -593,8 +584,9 @@ Front end and acquisition:
   next decoded T2 P1. Firmware that commits on the event without waiting for
   the acquisition window (``C_ST_STATE[13]``) leaves the channel in WAIT_CFG
   with no timeout to end it while ``CTL_TOUT_LOCK`` is zero. The testbench
-  stand-in waits for the window. Without that wait ``fef_miss_acq_1k`` hangs
-  after the restart above, whose first decoded P1 is that of FEF part 2.
+  stand-in waits for the window. Without that wait ``fef_miss_acq_1k`` hung
+  on an earlier RTL, after a restart whose first decoded P1 was that of FEF
+  part 2.
 * A P1 decoded less than ``N + N_G`` samples after the previous one is
   taken for its echo and dropped (``gi_second_p1_in_gate``). At 32K a 0 dB
   echo near 4,096 samples still keeps the channel from lock

@@ -1842,8 +1842,13 @@ frame and the firmware stand-in's ``C_EQCFG`` became 8, and again after the
 noise estimate restarted at the first window move after lock (equalizer
 specification, section 3.5). Their rows give the last run. The four FEF
 rows were run again on the RTL of this release. ``fef_miss_acq_1k`` and
-``fef_long_miss_acq_1k`` now restart once in acquisition at the P1 timing
-check, which fails the second (known issues, section 1).
+``fef_long_miss_acq_1k`` were run once more after a refuted acquisition P1
+became a re-anchor (guard-interval unit specification, section 4.2), on
+commit ``7425421``, and their rows give that run. Before it both restarted
+with ``EV_LOSS`` at 11.56 ms, when the T2 P1 after the blanked FEF P1 was
+refuted, and locked at 33.30 ms, which failed the second. The testbench
+does not log the check, so that the same P1 now re-anchors the frame is
+inferred from the same stimulus and the absence of the restart.
 ``fef_acq_1m7_1k`` (section 5) simulates about five times the core cycles
 of a 1K run at 1.85 MS/s. It passed in 2,460 seconds in the full-suite run
 on commit ``ee8cccf`` (``dv/results.txt``).
@@ -1867,14 +1872,12 @@ Test                           Result  Figures                                  
 ``fef_phase_unknown_miss_1k``  pass    the gate of the missed FEF P1 releases no window, lock at       319 s
                                        31.05 ms after the FEF P1 of part 1, frames 8 to 12 delivered,
                                        no stray symbol
-``fef_miss_acq_1k``            pass    ``EV_LOSS`` at 11.56 ms from the P1 timing check after the      470 s
-                                       blanked FEF P1, lock at 33.30 ms, frames 6 to 10 delivered,
-                                       no stray symbol
+``fef_miss_acq_1k``            pass    no ``EV_LOSS``, lock at 22.43 ms, frames 4 to 8 delivered, no   322 s
+                                       stray symbol
 ``fef_long_miss_1k``           pass    the missed FEF P1 gives one ``EV_P1_MISS``, no ``EV_LOSS``,     378 s
                                        lock at 22.43 ms, frames 4 to 9 delivered, no stray symbol
-``fef_long_miss_acq_1k``       fail    ``EV_LOSS`` at 11.56 ms from the P1 timing check after the      448 s
-                                       blanked FEF P1, lock at 33.30 ms, frames 6 to 10 delivered,
-                                       no stray symbol
+``fef_long_miss_acq_1k``       pass    no ``EV_LOSS``, lock at 22.43 ms, frames 4 to 8 delivered, no   433 s
+                                       stray symbol
 ``dvbt_talign_move_2k``        fail    partial frame of 39 symbols (58,946 cells) unmarked; the        599 s
                                        complete frame after it passes
 ``mer_carrier_1k``             pass    table minus receiver over the same 16 symbols: median           290 s
