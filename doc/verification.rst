@@ -1849,6 +1849,15 @@ with ``EV_LOSS`` at 11.56 ms, when the T2 P1 after the blanked FEF P1 was
 refuted, and locked at 33.30 ms, which failed the second. The testbench
 does not log the check, so that the same P1 now re-anchors the frame is
 inferred from the same stimulus and the absence of the restart.
+``loss_return_1k`` was run on the same commit, and its row gives that run.
+The other tests of the P1 timing check and of FEF parts passed on that
+commit as well: ``loss_return_reset_1k`` (first lock at 10.43 ms, no
+``EV_LOSS``), ``fef_1k`` (lock at 18.06 ms), ``fef_miss_1k`` (two
+``EV_P1_MISS`` at lock, no ``EV_LOSS``), ``fef_phase_unknown_1k`` (lock
+at 36.49 ms, first data cell in frame 9), ``fef_phase_unknown_miss_1k``
+(lock at 31.05 ms, frames 8 to 12 delivered) and ``fef_acq_1m7_1k`` (lock
+at 97.53 ms, first data cell in frame 4, 1,401 s of processor
+time).
 ``fef_acq_1m7_1k`` (section 5) simulates about five times the core cycles
 of a 1K run at 1.85 MS/s. It passed in 2,460 seconds in the full-suite run
 on commit ``ee8cccf`` (``dv/results.txt``).
@@ -1872,11 +1881,11 @@ Test                           Result  Figures                                  
 ``fef_phase_unknown_miss_1k``  pass    the gate of the missed FEF P1 releases no window, lock at       319 s
                                        31.05 ms after the FEF P1 of part 1, frames 8 to 12 delivered,
                                        no stray symbol
-``fef_miss_acq_1k``            pass    no ``EV_LOSS``, lock at 22.43 ms, frames 4 to 8 delivered, no   322 s
+``fef_miss_acq_1k``            pass    no ``EV_LOSS``, lock at 22.43 ms, frames 4 to 8 delivered, no   327 s
                                        stray symbol
 ``fef_long_miss_1k``           pass    the missed FEF P1 gives one ``EV_P1_MISS``, no ``EV_LOSS``,     378 s
                                        lock at 22.43 ms, frames 4 to 9 delivered, no stray symbol
-``fef_long_miss_acq_1k``       pass    no ``EV_LOSS``, lock at 22.43 ms, frames 4 to 8 delivered, no   433 s
+``fef_long_miss_acq_1k``       pass    no ``EV_LOSS``, lock at 22.43 ms, frames 4 to 8 delivered, no   443 s
                                        stray symbol
 ``dvbt_talign_move_2k``        fail    partial frame of 39 symbols (58,946 cells) unmarked; the        599 s
                                        complete frame after it passes
@@ -1886,9 +1895,8 @@ Test                           Result  Figures                                  
 ``miso_backpressure_1k``       pass    23,974 MISO cells compared, none outside the limit              146 s
 ``miso_cp_run_1k``             fail    44 cells of the pair around the run outside the limit,          142 s
                                        none marked
-``loss_return_1k``             fail    both timeouts read back as off; no lock after the return to     502 s
-                                       the watchdog at 68.2 ms (Bolero-DEMOD Known Issues,
-                                       section 1)
+``loss_return_1k``             pass    both timeouts off, one ``EV_LOSS`` after the cut, lock again    421 s
+                                       after the return at -40.30 carriers, no symbol left unmatched
 =============================  ======  ==============================================================  =========
 
 6.9 Line and branch coverage
