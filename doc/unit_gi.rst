@@ -480,7 +480,8 @@ becomes the anchor of the acquisition frame, with no restart and no event.
    the new anchor.
 
 The first two refutations since the restart are taken in this way. The
-third pulses ``gi_p1_slip``, and ``bol_ctl`` restarts the channel. The bound
+third, and any later one, pulses ``gi_p1_slip``, and ``bol_ctl`` restarts
+the channel. The bound
 allows a late P1 after a return followed by one missed P1, or two missed FEF
 P1s in a row (``fef_miss_acq_1k`` has a FEF part after every frame). Three
 refutations mean that the P1 timing does not repeat from frame to frame, for
