@@ -654,7 +654,7 @@ its centre. The rows give the state after that.
      - The collapse hold-off in core cycles is 2,418 samples at 1.845 MS/s.
      - medium
      - 16,384 samples counted on ``smp_take``.
-     - ``ctl_sequence``, ``fef_acq_1m7_1k`` (full suite, not completed)
+     - ``ctl_sequence``, ``fef_acq_1m7_1k`` (full suite)
    * - S9
      - The delay centre came from the last window request.
      - medium
@@ -790,13 +790,14 @@ CSI and MER period.
        5). This fix has not had its own review.
      - ``ctl_acq_bounds``, ``gi_win_fef``, ``fef_long_miss_1k`` (full suite)
        for the long FEF part at lock; ``fef_long_miss_acq_1k`` (full suite)
-       restarts at the P1 timing check in acquisition (known issue); no
+       for the long FEF part in acquisition, which passes since a P1 off the
+       symbol grid re-anchors the acquisition frame (section 14); no
        top-level test of the wait against ``CTL_TOUT_LOCK``
    * - W3
      - The loss table gave the hold-off as 2^19 cycles.
      - medium
      - Corrected (control unit specification, section 4).
-     - ``ctl_sequence``, ``fef_acq_1m7_1k`` (full suite, not completed)
+     - ``ctl_sequence``, ``fef_acq_1m7_1k`` (full suite)
    * - W4
      - 1K, a -6 dB echo at 115 samples read folded stays 79 samples past the
        guard.
