@@ -67,3 +67,40 @@ bind bol_adc adc_chk u_adc_chk (
     .tuner_gain   (tuner_gain),
     .ovf_pend     (ovf_pend_q)
 );
+
+// ============================================================================
+// IQ loop steps from the image measurement
+// ============================================================================
+module adc_iqimg_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       lock,
+    input wire       enable,
+    input wire       mode_q,
+    input wire       step_valid,
+    input wire [4:0] shift_q
+);
+
+  a_img_mode_lock :
+  assert property (@(posedge clk) disable iff (!rst_n) !lock || !enable |=> !mode_q)
+  else $error("image mode held out of lock or with the IQ loop disabled");
+
+  a_img_step_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> mode_q)
+  else $error("image step outside the image mode");
+
+  a_img_shift_range :
+  assert property (@(posedge clk) disable iff (!rst_n) shift_q >= 5'd3 && shift_q <= 5'd17)
+  else $error("image gear shift out of range");
+
+endmodule
+
+bind bol_adc_iqimg adc_iqimg_chk u_adc_iqimg_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .lock      (lock),
+    .enable    (enable),
+    .mode_q    (mode_q),
+    .step_valid(step_valid),
+    .shift_q   (shift_q)
+);

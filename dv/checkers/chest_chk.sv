@@ -303,3 +303,44 @@ bind bol_chest_centre chest_centre_chk u_chest_centre_chk (
     .calc_fresh_q(calc_fresh_q),
     .calc_flush_q(calc_flush_q)
 );
+
+// ============================================================================
+// Image measurement
+// ============================================================================
+module chest_image_chk (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        ctl_restart,
+    input wire        eq_done,
+    input wire        dd_rd,
+    input wire        dd_busy,
+    input wire        walk_q,
+    input wire        img_valid,
+    input wire [32:0] img_data
+);
+
+  a_img_read_free :
+  assert property (@(posedge clk) disable iff (!rst_n) dd_rd |-> !dd_busy)
+  else $error("image read in a cycle the slot is taken");
+
+  a_img_walk_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_done && !ctl_restart |-> !walk_q)
+  else $error("pair walk still running when its pass ended");
+
+  a_img_known :
+  assert property (@(posedge clk) disable iff (!rst_n) img_valid |-> !$isunknown(img_data))
+  else $error("unknown image report");
+
+endmodule
+
+bind bol_chest_image chest_image_chk u_chest_image_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .ctl_restart(ctl_restart),
+    .eq_done    (eq_done),
+    .dd_rd      (dd_rd),
+    .dd_busy    (dd_busy),
+    .walk_q     (walk_q),
+    .img_valid  (img_valid),
+    .img_data   ({img_use, img_re, img_im})
+);

@@ -16,6 +16,12 @@ module bol_adc #(
     input  wire                    ctl_restart,
     input  wire                    ctl_agc_fast,
     input  wire                    ctl_fe_freeze,
+    input  wire                    ctl_lock,
+    input  wire                    img_valid,
+    input  wire                    img_use,
+    input  wire        [      3:0] img_log2,
+    input  wire signed [     15:0] img_re,
+    input  wire signed [     15:0] img_im,
     output wire                    adc_out_valid,
     input  wire                    adc_out_ready,
     output wire signed [     15:0] adc_out_i,
@@ -37,6 +43,8 @@ module bol_adc #(
   localparam OVF_CNT_W = 10;
   localparam DROP_W = 4;
   localparam OVF_PEND_W = 6;
+  localparam IQ_ACC_W = 46;
+  localparam IQ_FRAC = 40;
 
   // ==========================================================================
   // Control fields
@@ -137,6 +145,39 @@ module bol_adc #(
   wire signed [17:0] iq_gain;
   wire signed [17:0] iq_phase;
 
+  // IQ error from the image measurement after the transform
+  wire                      img_mode;
+  wire                      img_step_valid;
+  wire signed [IQ_ACC_W-1:0] img_gain_step;
+  wire signed [IQ_ACC_W-1:0] img_phase_step;
+  // the gear shift is observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        [       4:0] img_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bol_adc_iqimg #(
+      .ACC_W(IQ_ACC_W),
+      .FRAC (IQ_FRAC)
+  ) u_iqimg (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (ctl_iq_en),
+      .freeze    (fe_freeze_q),
+      .lock      (ctl_lock),
+      .restart   (ctl_restart),
+      .shift_cfg (ctl_iq_shift),
+      .img_valid (img_valid),
+      .img_use   (img_use),
+      .img_log2  (img_log2),
+      .img_re    (img_re),
+      .img_im    (img_im),
+      .mode_q    (img_mode),
+      .step_valid(img_step_valid),
+      .gain_step (img_gain_step),
+      .phase_step(img_phase_step),
+      .shift_q   (img_shift)
+  );
+
   bol_adc_corr u_corr (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -149,6 +190,10 @@ module bol_adc #(
       .in_valid (in_valid_s0),
       .in_i     (in_i_s0),
       .in_q     (in_q_s0),
+      .img_mode      (img_mode),
+      .img_step_valid(img_step_valid),
+      .img_gain_step (img_gain_step),
+      .img_phase_step(img_phase_step),
       .dc_valid (dc_valid_s1),
       .dc_i     (dc_i_s1),
       .dc_q     (dc_q_s1),

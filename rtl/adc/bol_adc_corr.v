@@ -13,6 +13,10 @@ module bol_adc_corr (
     input  wire               in_valid,
     input  wire signed [15:0] in_i,
     input  wire signed [15:0] in_q,
+    input  wire               img_mode,
+    input  wire               img_step_valid,
+    input  wire signed [45:0] img_gain_step,
+    input  wire signed [45:0] img_phase_step,
     output reg                dc_valid,
     output reg signed  [15:0] dc_i,
     output reg signed  [15:0] dc_q,
@@ -228,7 +232,9 @@ module bol_adc_corr (
   // ==========================================================================
   // Statistics and loops
   // ==========================================================================
-  // E[I^2] - E[Q^2] drives the gain, E[IQ] drives the phase term
+  // E[I^2] - E[Q^2] drives the gain, E[IQ] drives the phase term. In the
+  // image mode the measurement after the transform replaces both, and the
+  // blind gear keeps counting so that it is current when the mode ends.
   reg               stat_valid;
   reg signed [32:0] stat_pow;
   reg signed [31:0] stat_cross;
@@ -300,6 +306,11 @@ module bol_adc_corr (
     end else if (!iq_en) begin
       gain_acc_q  <= IQ_ONE;
       phase_acc_q <= {IQ_ACC_W{1'b0}};
+    end else if (img_mode) begin
+      if (img_step_valid && !freeze) begin
+        gain_acc_q  <= gain_acc_q + img_gain_step;
+        phase_acc_q <= phase_acc_q + img_phase_step;
+      end
     end else if (iq_step_valid && !freeze) begin
       gain_acc_q  <= gain_acc_q + gain_step;
       phase_acc_q <= phase_acc_q + phase_step;

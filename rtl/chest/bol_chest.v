@@ -67,7 +67,15 @@ module bol_chest #(
     output wire                ce_first,
     output wire                ce_last,
     output wire        [`BOL_TAG_W-1:0] ce_tag,
-    output wire        [ 63:0] chest_stat
+    output wire        [ 63:0] chest_stat,
+
+    input  wire        [ 15:0] rsmp_phase,
+    input  wire        [ 31:0] rsmp_freq,
+    output wire                chest_img_valid,
+    output wire                chest_img_use,
+    output wire        [  3:0] chest_img_log2,
+    output wire signed [ 15:0] chest_img_re,
+    output wire signed [ 15:0] chest_img_im
 );
 
   `include "bol_defs.vh"
@@ -166,6 +174,8 @@ module bol_chest #(
   wire eq_dd_rd;
   wire [DD_AW-1:0] eq_dd_addr;
   wire [DD_W-1:0] dd_rdata[0:NSLOT-1];
+  wire img_dd_rd;
+  wire [DD_AW-1:0] img_dd_addr;
   wire eq_w_rd;
   wire [7:0] eq_w_addr;
   wire [TAPS*16-1:0] w_rdata;
@@ -434,19 +444,48 @@ module bol_chest #(
     for (slot = 0; slot < NSLOT; slot = slot + 1) begin : g_slot
       wire slot_write = ul_dd_we && (ul_slot == slot);
       wire slot_read = eq_dd_rd && (eq_slot == slot);
+      wire slot_image = img_dd_rd && (eq_slot == slot);
       bol_ram_sp #(
           .DEPTH(K_MAX),
           .WIDTH(DD_W)
       ) u_delay (
           .clk  (clk),
-          .ce   (slot_write || slot_read),
+          .ce   (slot_write || slot_read || slot_image),
           .we   (slot_write),
-          .addr (slot_write ? ul_dd_addr : eq_dd_addr),
+          .addr (slot_write ? ul_dd_addr : (slot_read ? eq_dd_addr : img_dd_addr)),
           .wdata(ul_dd_wdata),
           .rdata(dd_rdata[slot])
       );
     end
   endgenerate
+
+  // ==========================================================================
+  // Image measurement on the slot being equalized, in the cycles that
+  // neither the pass nor the unload takes
+  // ==========================================================================
+  bol_chest_image #(
+      .DD_AW(DD_AW)
+  ) u_image (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctl_restart(ctl_restart),
+      .ctl_gen    (ctl_gen),
+      .eq_start   (eq_start),
+      .eq_done    (eq_done),
+      .eq_cfg     (eq_cfg),
+      .eq_tag     (eq_tag),
+      .dd_busy    (eq_dd_rd || (ul_dd_we && (ul_slot == eq_slot))),
+      .dd_rd      (img_dd_rd),
+      .dd_rd_addr (img_dd_addr),
+      .dd_rdata   (dd_rdata[eq_slot]),
+      .rot_phase  (rsmp_phase),
+      .rot_freq   (rsmp_freq),
+      .img_valid  (chest_img_valid),
+      .img_use    (chest_img_use),
+      .img_log2   (chest_img_log2),
+      .img_re     (chest_img_re),
+      .img_im     (chest_img_im)
+  );
 
   // ==========================================================================
   // Pilot memory: banks 0 and 1 hold two observations a column (causal mode:

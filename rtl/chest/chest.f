@@ -10,3 +10,4 @@ rtl/chest/bol_chest_spread.v
 rtl/chest/bol_chest_cir.v
 rtl/chest/bol_chest_centre.v
 rtl/chest/bol_chest_centre_avg.v
+rtl/chest/bol_chest_image.v

@@ -33,7 +33,8 @@ module bol_rsmp (
     output wire signed [  11:0] rsmp_i,
     output wire signed [  11:0] rsmp_q,
     output wire        [  31:0] rsmp_sidx,
-    output wire        [  63:0] rsmp_stat
+    output wire        [  63:0] rsmp_stat,
+    output wire        [  15:0] rsmp_phase
 );
 
   `include "bol_defs.vh"
@@ -206,6 +207,7 @@ module bol_rsmp (
   // ==========================================================================
   // Status word
   // ==========================================================================
+  assign rsmp_phase = phase_acc_q[FRQ_W-1-:16];
   assign rsmp_stat = {tim_step_q[FRQ_W-1:16], freq_word_q[FRQ_W-1:16]};
 
   // The start is a small fraction of the step, so its top bits are sign

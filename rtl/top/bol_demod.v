@@ -224,6 +224,12 @@ module bol_demod #(
       wire                        ctl_trk_en;
       wire                        ctl_trk_freeze;
       wire                        ctl_out_en;
+      wire        [           15:0] rsmp_phase;
+      wire                        chest_img_valid;
+      wire                        chest_img_use;
+      wire        [            3:0] chest_img_log2;
+      wire signed [           15:0] chest_img_re;
+      wire signed [           15:0] chest_img_im;
       wire        [    FRQ_W-1:0] ctl_frq_off;
       wire                        ctl_frq_load;
 
@@ -342,6 +348,12 @@ module bol_demod #(
           .ctl_restart    (ctl_restart),
           .ctl_agc_fast   (ctl_agc_fast),
           .ctl_fe_freeze  (ctl_fe_freeze),
+          .ctl_lock       (ctl_out_en),
+          .img_valid      (chest_img_valid),
+          .img_use        (chest_img_use),
+          .img_log2       (chest_img_log2),
+          .img_re         (chest_img_re),
+          .img_im         (chest_img_im),
           .adc_out_valid  (adc_valid),
           .adc_out_ready  (adc_ready),
           .adc_out_i      (adc_out_i),
@@ -383,7 +395,8 @@ module bol_demod #(
           .rsmp_i        (smp_i),
           .rsmp_q        (smp_q),
           .rsmp_sidx     (smp_sidx),
-          .rsmp_stat     (ch_stat[(ch*ST_NUNIT+ST_RSMP)*STAT_W+:STAT_W])
+          .rsmp_stat     (ch_stat[(ch*ST_NUNIT+ST_RSMP)*STAT_W+:STAT_W]),
+          .rsmp_phase    (rsmp_phase)
       );
 
       // The stream forks to two consumers. Each sees a beat only while the
@@ -615,7 +628,14 @@ module bol_demod #(
           .ce_first     (ce_first),
           .ce_last      (ce_last),
           .ce_tag       (ce_tag),
-          .chest_stat   (ch_stat[(ch*ST_NUNIT+ST_CHEST)*STAT_W+:STAT_W])
+          .chest_stat   (ch_stat[(ch*ST_NUNIT+ST_CHEST)*STAT_W+:STAT_W]),
+          .rsmp_phase   (rsmp_phase),
+          .rsmp_freq    (ch_stat[(ch*ST_NUNIT+ST_RSMP)*STAT_W+:32]),
+          .chest_img_valid(chest_img_valid),
+          .chest_img_use  (chest_img_use),
+          .chest_img_log2 (chest_img_log2),
+          .chest_img_re   (chest_img_re),
+          .chest_img_im   (chest_img_im)
       );
 
       // ------------------------------------------------------------------------

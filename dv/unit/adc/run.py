@@ -16,7 +16,11 @@ BUILD = os.path.join(ROOT, "build", "adc")
 SOURCES = ["-f", "rtl/common/common.f", "-f", "rtl/macros/macros.f", "-f", "rtl/adc/adc.f",
            "dv/checkers/adc_chk.sv", "dv/unit/adc/tb_adc.sv"]
 TRACK_SOURCES = ["rtl/adc/bol_adc_gear.v", "rtl/adc/bol_adc_corr.v", "rtl/adc/bol_adc_agc.v", "dv/unit/adc/tb_adc_track.sv"]
+IMG_SOURCES = ["rtl/adc/bol_adc_gear.v", "rtl/adc/bol_adc_iqimg.v", "rtl/adc/bol_adc_corr.v",
+               "dv/checkers/adc_chk.sv", "dv/unit/adc/tb_adc_img.sv"]
 LONG_BLOCK = 65536
+# image budget of the front end, dB below the signal
+IMAGE_TARGET_DB = -55.0
 
 ADC_FS_MHZ = 48.0
 PASS_MHZ = 3.9
@@ -396,15 +400,99 @@ def test_track(args):
     return ok
 
 
+def img_model(reports, iq_sh, log2n):
+    """Mode, gear and steps of bol_adc_iqimg for each report, in order."""
+    track = max(3, iq_sh + 12 - log2n)
+    mode, shift, count = 0, 3, 0
+    out = []
+    for phase, lock, use, re, im in reports:
+        step_shift = shift
+        if lock:
+            if use and not mode:
+                shift, count, step_shift = 3, 1, 3
+            elif use:
+                if shift > track:
+                    shift, count = track, 0
+                elif shift < track:
+                    span = 1 << (shift + (2 if shift == 3 else 0))
+                    if count + 1 == span:
+                        shift, count = shift + 1, 0
+                    else:
+                        count += 1
+            mode = use
+        else:
+            mode = 0
+        out.append((mode, shift, int(lock and use), (re << 25) >> step_shift,
+                    (im << 25) >> step_shift))
+    return out
+
+
+def test_img(args):
+    """IQ loop on a stand-in of the image measurement: the blind loop on a
+    signal with a fixed real pattern, then the image mode in lock, a report
+    that fails the gate and a restart. Mode, gear and every step are compared
+    with img_model; the image left by the coefficients is compared with the
+    budget."""
+    log = os.path.join(BUILD, "img.txt")
+    iq_sh, log2n = 4, 10
+    sim("img", [f"+LOG={log}", f"+IQ_SH={iq_sh}", f"+LOG2N={log2n}"], top="tb_adc_img",
+        sources=IMG_SOURCES, verilator=args.verilator)
+    reports, rtl, blocks = [], [], []
+    restart_mode, figures = None, None
+    lines = open(log).read().split("\n")
+    for index, line in enumerate(lines):
+        field = line.split()
+        if not field:
+            continue
+        if field[0] == "R":
+            phase, lock, use, re, im, mode, shift, step = (int(v) for v in field[1:9])
+            gain, phase_step = (int(v) for v in lines[index + 1].split()[1:3])
+            reports.append((phase, lock, use, re, im))
+            rtl.append((mode, shift, step, gain, phase_step))
+        elif field[0] == "B":
+            blocks.append((int(field[1]), float(field[3]), int(field[6])))
+        elif field[0] == "M":
+            restart_mode = int(field[1])
+        elif field[0] == "FIGURES":
+            figures = [float(v) for v in field[1:3]]
+    model = img_model(reports, iq_sh, log2n)
+    ok = bool(reports) and figures is not None
+    mismatches = 0
+    for got, want in zip(rtl, model):
+        if got[0] != want[0] or got[1] != want[1] or got[2] != want[2] or (
+                want[2] and (got[3] != want[3] or got[4] != want[4])):
+            mismatches += 1
+            if mismatches <= 5:
+                print(f"ERROR report: RTL mode, shift, step {got} against model {want}")
+    ok &= mismatches == 0
+    blind = [image for phase, image, _ in blocks if phase == 0]
+    locked = [image for phase, image, _ in blocks if phase == 2]
+    tail = 10 * np.log10(np.mean([10 ** (v / 10) for v in locked[-20:]]))
+    head = 10 * np.log10(np.mean([10 ** (v / 10) for v in blind[-20:]]))
+    print(f"FIGURE adc img {len(reports)} reports, {mismatches} against the model of mode, gear "
+          f"and steps")
+    print(f"FIGURE adc img image after the correction: blind loop {head:.1f} dB, image mode "
+          f"{tail:.1f} dB over the last 20 blocks (target {IMAGE_TARGET_DB:.0f} dB)")
+    ok &= tail < IMAGE_TARGET_DB
+    ok &= all(mode == 0 for phase, _, mode in blocks if phase in (0, 1))
+    gate_modes = [m for (p, _, u, _, _), (m, _, _, _, _) in zip(reports, rtl) if p == 3]
+    ok &= bool(gate_modes) and all(m == 0 for m in gate_modes)
+    print(f"FIGURE adc img mode after the gate-failed reports {gate_modes[:1]}, after the "
+          f"restart {restart_mode}")
+    ok &= restart_mode == 0
+    return ok
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("test", choices=["fifo", "hb", "loops", "track"])
+    parser.add_argument("test", choices=["fifo", "hb", "loops", "track", "img"])
     parser.add_argument("--case", default="all")
     parser.add_argument("--verilator", action="store_true")
     parser.add_argument("--samples", type=int, default=800000)
     args = parser.parse_args()
     os.makedirs(BUILD, exist_ok=True)
-    ok = {"fifo": test_fifo, "hb": test_hb, "loops": test_loops, "track": test_track}[args.test](args)
+    ok = {"fifo": test_fifo, "hb": test_hb, "loops": test_loops, "track": test_track,
+          "img": test_img}[args.test](args)
     print("TEST PASSED" if ok else "TEST FAILED")
     sys.exit(0 if ok else 1)
 

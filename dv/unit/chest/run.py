@@ -20,6 +20,8 @@ import chest_model as cm  # noqa: E402
 ROOT = cm.ROOT
 H_TOL_LSB = 12
 LINE_TOL_LSB = 3
+# quotient truncation and the CORDIC turn of the image report
+IMG_TOL_LSB = 8
 
 OP_END, OP_CFG, OP_RUN, OP_TABLE, OP_UNLOAD = 0, 1, 2, 3, 4
 OP_DROP, OP_RESTART, OP_WAIT, OP_DRAIN, OP_RESET, OP_READY, OP_STALL = 5, 6, 7, 8, 9, 10, 11
@@ -100,6 +102,8 @@ class Scenario:
                                 stype, self.frame % 256, sym, self.time, exp, self.cpe,
                                 self.woff, self.gen, bank=self.bank, channel2=self.channel2)
         self.time += 1
+        if self.cfg.get("image") is not None and stype == cm.STYPE_DATA:
+            add_image(symbol, self.cfg["image"])
         if disc:
             # the first job after windows start, as the window unit flags it
             symbol["tag"] |= 1 << cm.P["JT_DISC_LSB"]
@@ -115,6 +119,8 @@ class Scenario:
                   cut)
         for k, re, im in cells:
             self.lines.append("%d %d %d" % (k, re, im))
+        if hasattr(self, "image_symbols") and cut < 0:
+            self.image_symbols.append(symbol)
         if cut >= 0:
             # restart in mid-unload: the symbol is lost and the generation moves on
             self.gen = (self.gen + 1) % 4
@@ -165,6 +171,68 @@ class Scenario:
     def write(self, path):
         with open(path, "w") as handle:
             handle.write("\n".join(self.lines + [str(OP_END)]) + "\n")
+
+
+def add_image(symbol, beta):
+    """Adds beta times the conjugate of the mirror cell to every data cell
+    whose mirror is a data cell, as an IQ imbalance would."""
+    data = symbol["cls"] == cm.CLS_DATA
+    pairs = data & data[::-1]
+    y = symbol["re"] + 1j * symbol["im"]
+    y = np.where(pairs, y + beta * np.conj(y[::-1]), y)
+    symbol["re"] = np.clip(np.round(y.real), -32768, 32767).astype(int)
+    symbol["im"] = np.clip(np.round(y.imag), -32768, 32767).astype(int)
+    ktot = len(y)
+    symbol["cells"] = [(k, int(symbol["re"][k]), int(symbol["im"][k])) if 0 <= k < ktot
+                       else (k, re, im) for k, re, im in symbol["cells"]]
+
+
+def image_model(symbol, phase):
+    """2 sum(Y_k Y_m) / sum(|Y_k|^2 + |Y_m|^2) over the data pairs below the
+    centre carrier, turned by twice the derotator phase, in Q1.15."""
+    y = symbol["re"].astype(float) + 1j * symbol["im"].astype(float)
+    ktot = len(y)
+    half = (ktot - 1) // 2
+    k = np.arange(half)
+    m = ktot - 1 - k
+    ok = (symbol["cls"][k] == cm.CLS_DATA) & (symbol["cls"][m] == cm.CLS_DATA)
+    cross = np.sum(y[k][ok] * y[m][ok])
+    power = np.sum(np.abs(y[k][ok]) ** 2 + np.abs(y[m][ok]) ** 2)
+    err = 2 * cross / power * np.exp(2j * np.pi * 2 * phase / 65536.0)
+    return err * 32768.0
+
+
+def check_image(scenario, path, phase, freq):
+    """One report per data symbol, in order, against the model."""
+    reports = []
+    with open(path) as handle:
+        for line in handle:
+            parts = line.split()
+            if parts and parts[0] == "IMG":
+                reports.append([int(v) for v in parts[1:6]])
+    expected = [s for s in scenario.image_symbols if s["stype"] == cm.STYPE_DATA]
+    failures = []
+    if len(reports) != len(expected):
+        failures.append("%d image reports for %d data symbols" % (len(reports), len(expected)))
+    log2n = scenario.cfg["log2n"]
+    gate = abs(freq) < (1 << (23 - log2n))
+    worst = 0.0
+    for report, symbol in zip(reports, expected):
+        use, log2, re, im, _ = report
+        want = image_model(symbol, phase)
+        err = abs(complex(re, im) - want)
+        worst = max(worst, err)
+        if err > IMG_TOL_LSB:
+            failures.append("frame %d symbol %d: image %d%+dj against %.1f%+.1fj" % (
+                symbol["frame"], symbol["sym"], re, im, want.real, want.imag))
+        if use != int(gate) or log2 != log2n:
+            failures.append("frame %d symbol %d: gate %d log2 %d against %d %d" % (
+                symbol["frame"], symbol["sym"], use, log2, int(gate), log2n))
+    mean = np.mean([complex(r[2], r[3]) for r in reports]) / 32768.0 if reports else 0
+    print("FIGURE chest %s image reports %d, worst %.1f LSB against the model (limit %d), "
+          "mean %.4f%+.4fj" % (scenario.name, len(reports), worst, IMG_TOL_LSB, mean.real,
+                               mean.imag))
+    return failures
 
 
 # ---------------------------------------------------------------------------
@@ -415,6 +483,17 @@ def check_spread(scenario, info):
 # Tests
 # ---------------------------------------------------------------------------
 def build(name, seed):
+    if name.startswith("image"):
+        # data cells with an image of 0.03 - 0.02j
+        cfg = cm.make_cfg(dx=6, dy=4, p2dx=6, fc=1, ldata=10)
+        cfg["image"] = 0.03 - 0.02j
+        sc = Scenario(name, cfg, seed)
+        sc.setup()
+        sc.image_symbols = []
+        for _ in range(3):
+            sc.frame_symbols(gap=40)
+        sc.drain()
+        return sc, []
     if name.startswith("pattern_"):
         _, dx, dy, fc = name.split("_")
         dx, dy, fc = int(dx[2:]), int(dy[2:]), int(fc == "fc")
@@ -723,6 +802,11 @@ def main():
     scenario, prefix = build(args.test, args.seed)
     run_name = args.test + ("_miso" if args.miso else "")
     plus = ("+cir_hold=100000",) if args.test == "cir_late" else ()
+    # derotator phase and frequency word seen by the image measurement
+    img_phase, img_freq = {"image": (0x2345, -5000), "image_gate": (0xC123, 9000)}.get(
+        args.test, (0, 0))
+    if args.test.startswith("image"):
+        plus = ("+img_phase=%d" % img_phase, "+img_freq=%d" % img_freq)
     out, _ = simulate(scenario, run_name, args.seed, args.verilator, args.random_init, plus=plus)
     if out is None:
         return 1
@@ -751,6 +835,8 @@ def main():
     print("chest %s: %d symbols checked, %s cycles, room high %s cycles, stat %s" % (
         args.test, figures["symbols"], info.get("CYCLES"), info.get("ROOM"), info.get("STAT")))
     failures += check_spread(scenario, info)
+    if args.test.startswith("image"):
+        failures += check_image(scenario, out, img_phase, img_freq)
     stalled = int(info.get("STALLED", "-1"))
     print("FIGURE chest %s jobs held by dat_room %d, %s cycles" % (args.test, stalled,
                                                                    info.get("STALLCYCLES")))

@@ -88,6 +88,13 @@ module tb_chest;
   wire ce_last;
   wire [JT_W-1:0] ce_tag;
   wire [STAT_W-1:0] chest_stat;
+  reg [15:0] rsmp_phase = 16'd0;
+  reg [31:0] rsmp_freq = 32'd0;
+  wire chest_img_valid;
+  wire chest_img_use;
+  wire [3:0] chest_img_log2;
+  wire signed [15:0] chest_img_re;
+  wire signed [15:0] chest_img_im;
 
   bol_chest #(
       .MAX_FFT_LOG2(MAX_FFT_LOG2)
@@ -145,7 +152,14 @@ module tb_chest;
       .ce_first     (ce_first),
       .ce_last      (ce_last),
       .ce_tag       (ce_tag),
-      .chest_stat   (chest_stat)
+      .chest_stat   (chest_stat),
+      .rsmp_phase   (rsmp_phase),
+      .rsmp_freq    (rsmp_freq),
+      .chest_img_valid(chest_img_valid),
+      .chest_img_use  (chest_img_use),
+      .chest_img_log2 (chest_img_log2),
+      .chest_img_re   (chest_img_re),
+      .chest_img_im   (chest_img_im)
   );
 
   // --------------------------------------------------------------------------
@@ -162,6 +176,16 @@ module tb_chest;
   integer errors = 0;
   integer stalled_jobs = 0;
   integer stall_cycles = 0;
+
+  // image reports of the mirror-pair measurement
+  wire signed [31:0] img_re_print = {{16{chest_img_re[15]}}, chest_img_re};
+  wire signed [31:0] img_im_print = {{16{chest_img_im[15]}}, chest_img_im};
+
+  always @(posedge clk) begin
+    if (rst_n && chest_img_valid)
+      $fdisplay(out_fd, "IMG %0d %0d %0d %0d %0d", chest_img_use, chest_img_log2, img_re_print,
+                img_im_print, cycle);
+  end
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -328,6 +352,8 @@ module tb_chest;
     if (!$value$plusargs("out=%s", out_name)) $fatal(1, "no +out");
     if ($value$plusargs("watchdog=%d", arg0)) watchdog = arg0;
     if ($value$plusargs("cir_hold=%d", arg0)) cir_hold = arg0;
+    if ($value$plusargs("img_phase=%d", arg0)) rsmp_phase = arg0[15:0];
+    if ($value$plusargs("img_freq=%d", arg0)) rsmp_freq = arg0;
     fd = $fopen(stim_name, "r");
     out_fd = $fopen(out_name, "w");
     if (fd == 0 || out_fd == 0) $fatal(1, "cannot open files");

@@ -97,6 +97,9 @@ module tb_rsmp;
     ctl_vec[CTL_NOMT_LSB+:48] = nomt;
   end
 
+  // carrier phase for the image measurement, not checked here
+  wire [15:0] phase_top;
+
   bol_rsmp dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -124,7 +127,8 @@ module tb_rsmp;
       .rsmp_i        (out_i),
       .rsmp_q        (out_q),
       .rsmp_sidx     (out_sidx),
-      .rsmp_stat     (stat)
+      .rsmp_stat     (stat),
+      .rsmp_phase    (phase_top)
   );
 
   // ==========================================================================
