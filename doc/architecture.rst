@@ -475,9 +475,8 @@ signal at 2K (``t2_mer_noiseless_2k``). No loop bandwidth removes either, so
 both are measured after the transform, the line against the known pilots and
 the image on the mirror pairs of data cells. The centre-carrier correction
 below is built and acts on every frame, acquisition frames included. The
-image measurement at the end of this section is chosen over a blind
-estimator but not built, and the IQ loop of ``bol_adc`` stays blind until it
-is.
+image measurement at the end of this section drives the IQ loop of
+``bol_adc`` in lock, while the derotator frequency is close to zero.
 
 The centre carrier ``c = (K_total - 1) / 2`` of a symbol is received as
 ``Y_c = H_c X_c + D``. ``D`` is the part of the line that the loop removed,
@@ -559,22 +558,119 @@ On such channels ``CTL_CCEN`` must be low, because the average converges to a
 bias of up to about 1.15 ``|H_c|`` (DVB-T 2K, guard 1/4, 0 dB echo at 461
 samples).
 
-The image is to be measured after the transform, not by a blind estimator on
+The image is measured after the transform, not by a blind estimator on
 the samples. At a zero carrier offset every second-order statistic of the
 samples that a blind loop can form contains the mirror products of the
 pilots, which are fixed from frame to frame, so no blind estimator on the
 samples is unbiased for a T2 signal. After the transform the image of
 carrier ``m`` falls on carrier ``2c - m`` when the carrier offset is zero,
 the one case in which the blind loop is biased. The error is the correlation
-``Y_k Y_(2c-k)`` over the mirror pairs of data cells of T2 data symbols,
-which the data delay holds together, normalized by their power. Their QAM
-cells are independent and ``E[X^2]`` is zero, so the correlation is zero
-exactly when the image is, and no channel estimate enters it. Pilot pairs are
-left out because their products are fixed, and P2 symbols because their L1
-cells are BPSK and repeat every frame. The measurement replaces ``E[s^2]``
-as the error signal of the IQ loop of ``bol_adc``, so the correction itself
-stays in the front end. The loop integrates its error to zero, so the scale
-of the measurement sets only the loop gain.
+``Y_k Y_(2c-k)`` over the mirror pairs of data cells of a data symbol,
+normalized by their power. Their QAM cells are independent and ``E[X^2]``
+is zero, so the correlation is zero exactly when the image is, and no
+channel estimate enters it. Pilot pairs are left out because their products
+are fixed, and P2 symbols because their L1 cells are BPSK and repeat every
+frame. The measurement replaces ``E[s^2]`` as the error signal of the IQ
+loop of ``bol_adc``, so the correction itself stays in the front end. The
+loop integrates its error to zero, so the scale of the measurement sets only
+the loop gain.
+
+The measurement is made by ``bol_chest_image`` in ``bol_chest`` (channel
+estimator specification, section 3.13). The data delay holds every cell of
+a symbol until its equalization pass, and the pass reads its slot at most
+once in four cycles, so the unit reads the pairs ``k`` and ``K_total - 1 - k``
+for ``k < c`` from the slot being equalized in the cycles that neither the
+pass nor an unload takes. A pair counts when both cells are of the data
+class. The sums are
+
+``E = 2 sum(Y_k Y_(2c-k)) / sum(|Y_k|^2 + |Y_(2c-k)|^2)``
+
+over the counted pairs, an estimate of ``E[r^2] / E[|r|^2]`` of the data
+part of the derotated samples ``r``, because the transform maps
+``sum(r_n^2)`` onto ``sum(Y_k Y_(-k))``. ``|E|`` is at most one, and the
+quotient is formed by restoring division, one bit a cycle, with no divide
+on signals. Cells carry the block exponent of their symbol, which cancels
+in ``E``.
+
+The derotator of ``bol_rsmp`` multiplies the front-end output ``s`` by
+``exp(-j phi)``, so ``E[r^2] = E[s^2] exp(-2 j phi)``. The report is
+therefore turned by ``+2 phi``, with ``phi`` the carrier phase of
+``bol_rsmp`` (``rsmp_phase``, section 11.10) at the end of the division.
+Between the samples of the symbol and the report lie three to five symbol
+periods, and the phase turns by ``2 pi f_d`` a second at the derotator
+frequency ``f_d``. The report is marked usable only while ``|f_d|`` is below
+``2^(23 - log2 N)`` units of 24 MHz / 2^32 (45.8 Hz at 1K, halving with every
+size to 1.43 Hz at 32K), which keeps the error of the turn below about 30
+degrees over five symbol periods. Above that frequency the image does not
+fall on the mirror carrier at a fixed phase, and the bias of the blind loop
+turns at ``2 f_d`` and is averaged out by its time constant, so the blind
+error stays in use. The frequency is that of ``rsmp_stat`` (bits 31:0, the
+upper 32 bits of the word).
+
+One report per data symbol crosses to ``bol_adc`` of the same channel on
+``chest_img_*`` (section 11.10), one core cycle long, about 40 cycles after
+the last pair has been read. Both units run on the core clock, so nothing is
+synchronized. ``bol_adc`` takes a report only while ``ctl_out_en`` is high
+(LOCK), ``CTL_IQ_EN`` is set and ``ctl_fe_freeze`` is low. A usable report
+enters the image mode, in which the IQ loop integrates the reports and no
+longer the blind error, and an unusable one returns the loop to the blind
+error. The coefficients carry over both ways. Each report adds
+``Re(E) 2^-s_i`` to ``g`` and ``Im(E) 2^-s_i`` to ``p``, the signs of the
+blind loop, with a gear of its own counted in reports. On entry to the image
+mode ``s_i`` is 3, held for 32 reports, and then grows by one after every
+``2^(s_i)`` reports up to ``CTL_IQ_SH + 12 - log2 N`` (at least 3). The cases
+are listed below.
+
+==============================  ==============================================================
+Case                            Effect on the IQ loop
+==============================  ==============================================================
+T2 data symbol, SISO or MISO    measured. In MISO the Alamouti cells on mirror carriers are
+                                different data cells and stay uncorrelated.
+DVB-T symbol                    measured, every DVB-T symbol being a data symbol. Continual
+                                and scattered pilots and TPS cells are left out.
+P2 and frame-closing symbols    not measured, no report
+before lock                     reports are made but ignored, the loop stays blind
+restart                         the image mode ends and the loop is blind until the next
+                                usable report in LOCK. A walk or division in progress is
+                                dropped, and symbols of an older generation, released at the
+                                restart, are not measured.
+``CTL_IQ_EN`` low or freeze     reports ignored, the image mode ends with the enable
+derotator frequency outside     report unusable, the loop returns to the blind error
+the gate
+==============================  ==============================================================
+
+The time constant of the image mode is ``2^(s_i)`` data symbols. At the
+tracking shift it is ``2^(CTL_IQ_SH + 12 - log2 N)`` data symbols of
+``N (1 + G)`` elementary samples, the same at every size, 0.52 s at
+``CTL_IQ_SH`` 10 and guard 1/8 on an 8 MHz channel, against 0.35 s for the
+blind loop at 48 MHz, and longer by the share of P2 and closing symbols in
+the frame. At the start shift it is eight data symbols (1.0 ms at 1K, 2.0 ms
+at 2K, 32 ms at 32K, guard 1/8). The loop delay of three to five reports
+and the start gain of ``2^-3`` keep the product of gain and delay below 0.7.
+The loop jitter is set by the noise of one report, about ``1 / sqrt(n)``
+for ``n`` data pairs of noiseless QAM cells, and by the gain. The table below
+gives it as the image that it leaves, ``20 log10(sqrt(2^-s_i / 2) / (2
+sqrt(n)))``, computed and not measured, with ``n`` the data pairs of a data
+symbol of PP1 (the fewest of any pattern) from the project's classifier
+tables.
+
+=====  ==========  ================  ================  ====================
+Size   Pairs       Image at          Tracking shift    Image at the
+       ``n``       ``s_i = 3``       (``CTL_IQ_SH``    tracking shift
+                                     10)
+=====  ==========  ================  ================  ====================
+1K     339         -43.4 dB          12                -70.5 dB
+2K     684         -46.4 dB          11                -70.5 dB
+4K     1,365       -49.4 dB          10                -70.5 dB
+8K     2,725       -52.4 dB          9                 -70.5 dB
+16K    5,454       -55.4 dB          8                 -70.5 dB
+32K    10,909      -58.4 dB          7                 -70.5 dB
+=====  ==========  ================  ================  ====================
+
+The start gain is a compromise between removing the image that the blind
+loop left at lock within the first frames and this jitter. The gear reaches
+``s_i = 7`` (image jitter -58.4 dB at 1K) after 32 + 16 + 32 + 64 = 144 data
+symbols.
 
 6.5 MISO
 --------
@@ -1349,3 +1445,23 @@ symbol and the first P2 symbol after it give a zero CPE step and leave the
 loops unchanged. The equalizer's noise variance takes only ``CLS_CP``
 carriers, so P2 and closing symbols leave it unchanged (equalizer
 specification, section 3.5).
+
+11.10 Image report
+------------------
+
+Each channel's ``bol_rsmp`` gives its carrier phase on ``rsmp_phase``, the
+upper 16 bits of the 48-bit accumulator (2 pi = 2^16), to the channel's
+``bol_chest``. ``bol_chest`` sends one report per measured symbol to the
+channel's ``bol_adc`` with the signals below (section 6.4).
+
+====================  =====  =======================================================
+Signal                Width  Meaning
+====================  =====  =======================================================
+``chest_img_valid``   1      pulse, one report
+``chest_img_use``     1      the derotator frequency was inside the gate
+``chest_img_log2``    4      ``log2 N`` of the measured symbol
+``chest_img_re``,     16     ``E = E[s^2] / E[|s|^2]`` in the front-end frame, signed
+``chest_img_im``             Q1.15
+====================  =====  =======================================================
+
+``bol_adc`` also takes ``ctl_out_en`` of its channel as ``ctl_lock``.

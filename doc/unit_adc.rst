@@ -7,7 +7,8 @@ bol_adc ADC Front End
 
 ``bol_adc`` takes one complex sample of ``ADC_W`` bits per ADC clock (48 MHz)
 into the core clock through an asynchronous FIFO, removes DC, corrects IQ
-gain and phase blindly, measures power for the tuner AGC, and decimates by two
+gain and phase blindly or, in lock, from the image measured after the
+transform, measures power for the tuner AGC, and decimates by two
 in a half-band filter. The output is a 24 MS/s stream of 16-bit samples with
 valid/ready. ADC full scale maps to 16-bit full scale: the ADC word is
 placed in the upper ``ADC_W`` bits and the lower ``16 - ADC_W`` bits are zero,
@@ -26,6 +27,12 @@ Port                  Dir    Width      Description
 ``ctl_restart``       in     1          returns the AGC to nominal, section 2.6
 ``ctl_agc_fast``      in     1          fast AGC blocks, DC and IQ gear paused
 ``ctl_fe_freeze``     in     1          holds the AGC, DC and IQ loops
+``ctl_lock``          in     1          channel in LOCK (``ctl_out_en``), section 2.3
+``img_valid``         in     1          image report of ``bol_chest``, one pulse a data symbol
+``img_use``           in     1          the report passed the derotator frequency gate
+``img_log2``          in     4          ``log2 N`` of the measured symbol
+``img_re``            in     16         ``Re E[s^2] / E[|s|^2]`` after the transform, Q1.15
+``img_im``            in     16         ``Im E[s^2] / E[|s|^2]`` after the transform, Q1.15
 ``adc_out_*``         out    16         24 MS/s stream, valid/ready
 ``tuner_gain``        out    10         tuner gain word, 1/16 dB per LSB
 ``adc_sig_present``   out    1          samples are arriving
@@ -263,8 +270,28 @@ cells of the data symbols gave an image 40.5 dB below the signal, against
 38.9 dB from the front-end tap of the same run, while the mirror pairs of
 pilots gave a correlation of 0.088 of their power, set by their fixed
 products. The
-measurement after the transform is not built, so the loop of this section
-stays blind and at a zero offset leaves the image given above.
+measurement is made by ``bol_chest`` and reaches this unit as one report per
+data symbol on ``img_*``, already turned to the front-end frame and scaled as
+``E[s^2] / E[|s|^2]`` (architecture, section 6.4).
+
+A report is taken when ``img_valid`` is high with ``ctl_lock`` high,
+``CTL_IQ_EN`` set, no freeze and no ``ctl_restart`` in the same cycle. A
+report taken with ``img_use`` high puts the loop in the image mode, and one
+with ``img_use`` low ends it. In the image mode the blind steps are not
+applied, the blind gear keeps counting samples, and each taken report adds
+``img_re 2^-s_i`` to ``g`` and ``img_im 2^-s_i`` to ``p`` in the cycle after
+it, both in the accumulators of 40 fraction bits. The mode ends with
+``ctl_lock`` low, ``CTL_IQ_EN`` low or ``ctl_restart``, and ``g`` and ``p``
+carry over in both directions. The gear of the image mode is counted in
+reports taken with ``img_use`` high. On entry ``s_i`` is 3, the entering
+report counts as the first, and after 32 reports ``s_i`` grows by one after
+every ``2^(s_i)`` reports until it reaches ``CTL_IQ_SH + 12 - img_log2``
+(at least 3). A tracking value below the present ``s_i`` sets ``s_i`` to it
+at the next report. The time constant of the image mode at the tracking
+shift is about one and a half times that of the blind loop at every size
+(architecture, section 6.4). Before lock, after a restart and while the
+derotator frequency lies outside the gate the loop is blind and at a zero
+offset leaves the image given above.
 
 2.4 AGC
 -------
@@ -351,9 +378,9 @@ core reset                  every loop, count and the FIFO return to their reset
                             the log pipeline are dropped, and the fast-block and low-block
                             counts of rules 2 and 3 are cleared. This wins over an update, a
                             freeze and a mode change in the same cycle. The DC and IQ loops
-                            are not affected.
+                            keep their estimates, and the IQ loop leaves the image mode.
 ``ctl_fe_freeze`` high      the gain word, the DC and IQ estimates and their gear counters
-                            hold. The running block is dropped at the rising edge, no block
+                            hold, and image reports are not taken. The running block is dropped at the rising edge, no block
                             is summed while freeze is high, a new block starts with the first
                             sample after the falling edge, and a block in the log pipeline is
                             dropped. This wins over ``ctl_agc_fast``.
@@ -392,6 +419,8 @@ IQ-corrected Q               16          nearest     yes         not measured al
 IQ estimates g, p            Q2.16,      truncation  yes         see section 4                 adc_loops
                              46-bit
                              sums
+Image-mode steps             46, 40      truncation  none        equal to the model            adc_img
+                             fraction
 Drop count, pending events   4, 6        exact       6 bits      exact                         adc_fifo
 Half-band coefficients       Q1.15       nearest     none        82.8 dB stopband              adc_hb
 Half-band output             16          nearest     yes         83.8 dB SNR against float     adc_hb
@@ -452,6 +481,17 @@ adc_gear       tone with 0.05 gain and 0.05 rad imbalance and DC of 40 and      
                -25 LSB; ``p`` at the end of the ``2^16`` hold, gear at its         the end of the hold;
                tracking value, estimates and gear kept across ``ctl_restart``      restart moved ``g`` by
                with 4,000 samples of fast AGC, cleared by the enables              one LSB and nothing else
+adc_img        ``bol_adc_corr`` and ``bol_adc_iqimg`` on proper noise with 0.012   no mismatch in 208
+               gain and 0.009 rad imbalance plus a fixed real pattern of period    reports; image -36.5 dB
+               64 at 0.25 of the RMS of a part, which biases ``E[s^2]`` as the     blind, -64.9 dB in the
+               pilots do. The testbench stands in for ``bol_chest`` with           image mode (target
+               ``E[s^2] / E[|s|^2]`` of the noise alone after the correction       -55 dB)
+               over blocks of 4,096 samples, reported three blocks late, at
+               ``CTL_IQ_SH`` 4 and ``log2 N`` 10: blind loop, reports out of
+               lock, image mode in lock, reports failing the gate, restart.
+               Mode, gear shift and every step against a model of this section
+               in the test script, the image of the coefficients over the last
+               20 blocks of the image mode against the budget
 =============  ==================================================================  =======================
 
 In adc_loops the AGC settles +0.10 and +0.25 dB from the target with 0.06 and

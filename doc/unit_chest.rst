@@ -35,6 +35,7 @@ Module                    Function
 ``bol_chest_cir``         CIR job requests, column replay and zero padding
 ``bol_chest_centre``      unload-bus register, centre-carrier measurement and removal
 ``bol_chest_centre_avg``  running average of the centre-carrier line
+``bol_chest_image``       image measurement on mirror pairs of data cells
 ``bol_cell_class``        carrier classifier of ``bol_cell`` (one instance)
 ========================  ===========================================================
 
@@ -73,6 +74,10 @@ Port                    Dir  Width         Function
 ``cl_*``                i/o  1, 16 x 2     CIR samples to the transform (valid/ready)
 ``ce_*``                out                equalization pass, section 11.6 of the architecture
 ``chest_stat``          out  64            frequency correlation, section 3.9
+``rsmp_phase``          in   16            carrier phase of ``bol_rsmp``, 2 pi = 2^16, section 3.13
+``rsmp_freq``           in   32            derotator word, bits 47:16 (``rsmp_stat[31:0]``)
+``chest_img_*``         out  1, 1, 4,      image report to ``bol_adc``, section 3.13
+                             16, 16
 ======================  ===  ============  ========================================================
 
 3 Operation
@@ -623,6 +628,44 @@ change can clear the average by writing ``CTL_CCEN`` low for one symbol.
 The measurement runs once a symbol, after both the cell at ``c`` and the
 column ``c + 6 S'`` have been seen. It takes about 45 cycles, far less than a
 symbol, so a single rotator serves it and no second measurement can be waiting.
+
+3.13 Image measurement
+----------------------
+
+``bol_chest_image`` measures the image of the front end on every data symbol
+of the current generation, T2 (``STYPE_DATA``) or DVB-T (``STYPE_TDATA``),
+SISO or MISO (architecture, section 6.4). It starts in the cycle after
+``eq_start`` and walks the pairs ``k`` and ``K_total - 1 - k`` for ``k`` from 0
+to ``c - 1``, reading ``k`` and then its mirror from the slot being
+equalized. A read is made only in a cycle in which the pass does not read
+the slot and no unload writes it. The pass reads once in four cycles, so the
+walk of ``K_total - 1`` reads ends after about a third of the pass, and the
+bound checker asserts that it has ended when the pass ends.
+
+Each cell is taken from the 36-bit slot word (mantissas and class). Its
+power ``|Y|^2`` is formed as it arrives, the cross product ``Y_k Y_m`` when
+the mirror arrives, and a pair counts when both classes are ``CLS_DATA``.
+The sums are kept in 48 bits, the cross sum at twice its weight, so that
+their quotient is ``E = 2 sum(Y_k Y_m) / sum(|Y_k|^2 + |Y_m|^2)``. After the
+last pair both parts of ``E`` are formed by restoring division of their
+magnitudes by the power sum, one quotient bit a cycle for 16 cycles, and the
+quotients are limited to 32,767 and signed (Q1.15). A symbol without a data
+pair gives no report.
+
+The quotient is then turned by ``+2 phi`` in a ``bol_chest_rot`` instance
+(17 cycles), ``phi`` being ``rsmp_phase`` in the cycle the division ends, and
+leaves on ``chest_img_*`` with ``chest_img_log2`` from the symbol's bank.
+``chest_img_use`` is high when ``|rsmp_freq|`` is below
+``2^(23 - log2 N)``. The report leaves about 40 cycles after the last read.
+
+A restart aborts the walk and the division, and reports leaving within 31
+cycles of it are dropped. ``eq_start`` or ``eq_done`` during a walk also
+aborts it, because the slot may then be rewritten. Symbols released at a
+restart carry the old generation and are not measured, and P2 and
+frame-closing symbols are never measured.
+
+The unit takes six 16 x 16 multipliers (two for the cell power and four for
+the cross product), three 48-bit accumulators and two 50-bit subtractors.
 
 4 Fixed Point
 =============

@@ -30,6 +30,9 @@ Port                Dir     Width   Description
 ``rsmp_*``          out     12      elementary-rate stream, valid/ready
 ``rsmp_sidx``       out     32      absolute index of the output sample
 ``rsmp_stat``       out     64      status word, section 5
+``rsmp_phase``      out     16      carrier phase, the upper 16 bits of the phase
+                                    accumulator, to the image measurement of
+                                    ``bol_chest`` (architecture, section 6.4)
 ==================  ======  ======  ============================================
 
 2 Algorithm and Pipeline
