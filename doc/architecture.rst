@@ -624,8 +624,12 @@ are listed below.
 ==============================  ==============================================================
 Case                            Effect on the IQ loop
 ==============================  ==============================================================
-T2 data symbol, SISO or MISO    measured. In MISO the Alamouti cells on mirror carriers are
-                                different data cells and stay uncorrelated.
+T2 data symbol, SISO or MISO    measured when its bank has a non-zero ``CFG_LDATA``. In MISO
+                                the Alamouti cells on mirror carriers are different data cells
+                                and stay uncorrelated.
+T2 data symbol of an            not measured, because the classes of an acquisition bank mark
+acquisition bank                no continual pilots and their fixed products would bias the
+(``CFG_LDATA`` zero)            measurement
 DVB-T symbol                    measured, every DVB-T symbol being a data symbol. Continual
                                 and scattered pilots and TPS cells are left out.
 P2 and frame-closing symbols    not measured, no report

@@ -24,9 +24,10 @@ module bol_adc_iqimg #(
     output reg         [      4:0] shift_q
 );
 
-  localparam [4:0] SHIFT_ACQ = 5'd3;
+  localparam [4:0] SHIFT_MIN = 5'd3;
   localparam [4:0] HOLD_EXTRA = 5'd2;
   localparam [4:0] TRACK_BASE = 5'd12;
+  localparam [4:0] START_BASE = 5'd16;
   localparam COUNT_W = 16;
   localparam ERR_FRAC = 15;
 
@@ -47,17 +48,20 @@ module bol_adc_iqimg #(
   // ==========================================================================
   // Gear, counted in reports
   // ==========================================================================
-  // The tracking shift is CTL_IQ_SH + 12 - log2 N, at least the start shift,
-  // which keeps the time constant of the blind loop within a factor of two
-  // at every size.
+  // The start shift 16 - log2 N, at least 3, holds the jitter that the noise
+  // of one report leaves near 52 dB below the signal at every size, because
+  // a report over fewer pairs is noisier. The tracking shift is
+  // CTL_IQ_SH + 12 - log2 N, at least the start shift, which keeps the time
+  // constant of the blind loop within a factor of two at every size.
+  wire [4:0] start_raw = START_BASE - {1'b0, img_log2};
+  wire [4:0] start = (img_log2 > 4'd13) ? SHIFT_MIN : start_raw;
   wire [5:0] track_sum = {2'b00, shift_cfg} + {1'b0, TRACK_BASE};
   // the difference is used only where it is at least the start shift
   /* verilator lint_off UNUSEDSIGNAL */
   wire [5:0] track_raw = track_sum - {2'b00, img_log2};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [4:0] track = (track_sum < {2'b00, img_log2} + {1'b0, SHIFT_ACQ}) ? SHIFT_ACQ
-      : track_raw[4:0];
-  wire [4:0] hold = (shift_q == SHIFT_ACQ) ? HOLD_EXTRA : 5'd0;
+  wire [4:0] track = (track_sum < {2'b00, img_log2} + {1'b0, start}) ? start : track_raw[4:0];
+  wire [4:0] hold = (shift_q == start) ? HOLD_EXTRA : 5'd0;
   wire [4:0] span_log2 = shift_q + hold;
   wire [COUNT_W:0] span = {{COUNT_W{1'b0}}, 1'b1} << span_log2;
 
@@ -65,10 +69,10 @@ module bol_adc_iqimg #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shift_q <= SHIFT_ACQ;
+      shift_q <= SHIFT_MIN;
       count_q <= {(COUNT_W + 1) {1'b0}};
     end else if (enter) begin
-      shift_q <= SHIFT_ACQ;
+      shift_q <= start;
       count_q <= {{COUNT_W{1'b0}}, 1'b1};
     end else if (take && img_use) begin
       if (shift_q > track) begin
@@ -90,7 +94,7 @@ module bol_adc_iqimg #(
   // ==========================================================================
   // The error is E[s^2] / E[|s|^2] in Q1.15, whose real part drives g and
   // whose imaginary part drives p, as the blind error does.
-  wire [4:0] step_shift = enter ? SHIFT_ACQ : shift_q;
+  wire [4:0] step_shift = enter ? start : shift_q;
   wire signed [ACC_W-1:0] err_re = $signed({{(ACC_W - 16) {img_re[15]}}, img_re}) <<< (FRAC - ERR_FRAC);
   wire signed [ACC_W-1:0] err_im = $signed({{(ACC_W - 16) {img_im[15]}}, img_im}) <<< (FRAC - ERR_FRAC);
 

@@ -51,8 +51,12 @@ module bol_chest_image #(
   wire [GEN_W-1:0] tag_gen = eq_tag[JT_GEN_LSB+:GEN_W];
   wire [CFG_KTOT_W-1:0] ktot = eq_cfg[CFG_KTOT_LSB+:CFG_KTOT_W];
   wire [CFG_LOG2_W-1:0] log2n = eq_cfg[CFG_LOG2_LSB+:CFG_LOG2_W];
-  wire measured = ((stype == STYPE_DATA) || (stype == STYPE_TDATA)) && (tag_gen == ctl_gen)
-      && (ktot > {{(CFG_KTOT_W - 2) {1'b0}}, 2'd2});
+  // The data-type windows of a T2 acquisition bank (CFG_LDATA zero) have no
+  // continual pilots in their classes, and the fixed products of those
+  // pilots would bias the measurement, so such symbols are not measured.
+  wire full_bank = (eq_cfg[CFG_LDATA_LSB+:CFG_LDATA_W] != {CFG_LDATA_W{1'b0}});
+  wire measured = ((stype == STYPE_DATA) && full_bank || (stype == STYPE_TDATA))
+      && (tag_gen == ctl_gen) && (ktot > {{(CFG_KTOT_W - 2) {1'b0}}, 2'd2});
 
   reg start_q;
   reg walk_q;

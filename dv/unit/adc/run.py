@@ -402,19 +402,20 @@ def test_track(args):
 
 def img_model(reports, iq_sh, log2n):
     """Mode, gear and steps of bol_adc_iqimg for each report, in order."""
-    track = max(3, iq_sh + 12 - log2n)
+    start = 3 if log2n > 13 else 16 - log2n
+    track = max(start, iq_sh + 12 - log2n)
     mode, shift, count = 0, 3, 0
     out = []
     for phase, lock, use, re, im in reports:
         step_shift = shift
         if lock:
             if use and not mode:
-                shift, count, step_shift = 3, 1, 3
+                shift, count, step_shift = start, 1, start
             elif use:
                 if shift > track:
                     shift, count = track, 0
                 elif shift < track:
-                    span = 1 << (shift + (2 if shift == 3 else 0))
+                    span = 1 << (shift + (2 if shift == start else 0))
                     if count + 1 == span:
                         shift, count = shift + 1, 0
                     else:
@@ -433,10 +434,17 @@ def test_img(args):
     that fails the gate and a restart. Mode, gear and every step are compared
     with img_model; the image left by the coefficients is compared with the
     budget."""
-    log = os.path.join(BUILD, "img.txt")
-    iq_sh, log2n = 4, 10
-    sim("img", [f"+LOG={log}", f"+IQ_SH={iq_sh}", f"+LOG2N={log2n}"], top="tb_adc_img",
-        sources=IMG_SOURCES, verilator=args.verilator)
+    ok = True
+    # 8K with a gear from 3 to 7, and 1K whose start shift is 6
+    for iq_sh, log2n in ((8, 13), (4, 10)):
+        ok &= img_case(args, iq_sh, log2n)
+    return ok
+
+
+def img_case(args, iq_sh, log2n):
+    log = os.path.join(BUILD, f"img_{log2n}.txt")
+    sim(f"img_{log2n}", [f"+LOG={log}", f"+IQ_SH={iq_sh}", f"+LOG2N={log2n}"],
+        top="tb_adc_img", sources=IMG_SOURCES, verilator=args.verilator)
     reports, rtl, blocks = [], [], []
     restart_mode, figures = None, None
     lines = open(log).read().split("\n")
@@ -469,15 +477,16 @@ def test_img(args):
     locked = [image for phase, image, _ in blocks if phase == 2]
     tail = 10 * np.log10(np.mean([10 ** (v / 10) for v in locked[-20:]]))
     head = 10 * np.log10(np.mean([10 ** (v / 10) for v in blind[-20:]]))
-    print(f"FIGURE adc img {len(reports)} reports, {mismatches} against the model of mode, gear "
-          f"and steps")
-    print(f"FIGURE adc img image after the correction: blind loop {head:.1f} dB, image mode "
+    print(f"FIGURE adc img log2 N {log2n}, CTL_IQ_SH {iq_sh}: {len(reports)} reports, "
+          f"{mismatches} against the model of mode, gear and steps, shift at the end of lock "
+          f"{[r[1] for (p, *_), r in zip(reports, rtl) if p == 2][-1]}")
+    print(f"FIGURE adc img log2 N {log2n} image after the correction: blind loop {head:.1f} dB, image mode "
           f"{tail:.1f} dB over the last 20 blocks (target {IMAGE_TARGET_DB:.0f} dB)")
     ok &= tail < IMAGE_TARGET_DB
     ok &= all(mode == 0 for phase, _, mode in blocks if phase in (0, 1))
     gate_modes = [m for (p, _, u, _, _), (m, _, _, _, _) in zip(reports, rtl) if p == 3]
     ok &= bool(gate_modes) and all(m == 0 for m in gate_modes)
-    print(f"FIGURE adc img mode after the gate-failed reports {gate_modes[:1]}, after the "
+    print(f"FIGURE adc img log2 N {log2n} mode after the gate-failed reports {gate_modes[:1]}, after the "
           f"restart {restart_mode}")
     ok &= restart_mode == 0
     return ok
