@@ -617,9 +617,10 @@ longer the blind error, and an unusable one returns the loop to the blind
 error. The coefficients carry over both ways. Each report adds
 ``Re(E) 2^-s_i`` to ``g`` and ``Im(E) 2^-s_i`` to ``p``, the signs of the
 blind loop, with a gear of its own counted in reports. On entry to the image
-mode ``s_i`` is 3, held for 32 reports, and then grows by one after every
-``2^(s_i)`` reports up to ``CTL_IQ_SH + 12 - log2 N`` (at least 3). The cases
-are listed below.
+mode ``s_i`` is ``16 - log2 N`` (at least 3), held for four time constants
+(``2^(s_i + 2)`` reports), and then grows by one after every ``2^(s_i)``
+reports up to ``CTL_IQ_SH + 12 - log2 N`` (at least the start value). The
+cases are listed below.
 
 ==============================  ==============================================================
 Case                            Effect on the IQ loop
@@ -648,9 +649,10 @@ tracking shift it is ``2^(CTL_IQ_SH + 12 - log2 N)`` data symbols of
 ``N (1 + G)`` elementary samples, the same at every size, 0.52 s at
 ``CTL_IQ_SH`` 10 and guard 1/8 on an 8 MHz channel, against 0.35 s for the
 blind loop at 48 MHz, and longer by the share of P2 and closing symbols in
-the frame. At the start shift it is eight data symbols (1.0 ms at 1K, 2.0 ms
-at 2K, 32 ms at 32K, guard 1/8). The loop delay of three to five reports
-and the start gain of ``2^-3`` keep the product of gain and delay below 0.7.
+the frame. At the start shift it is 8.1 ms from 1K to 8K, 16 ms at 16K and
+32 ms at 32K (guard 1/8). The loop delay of up to eight reports at 1K and
+three to five at the larger sizes, with the start gains of ``2^-6`` at 1K to
+``2^-3`` from 8K, keeps the product of gain and delay below 0.7.
 The loop jitter is set by the noise of one report, about ``1 / sqrt(n)``
 for ``n`` data pairs of noiseless QAM cells, and by the gain. The table below
 gives it as the image that it leaves, ``20 log10(sqrt(2^-s_i / 2) / (2
@@ -658,23 +660,25 @@ sqrt(n)))``, computed and not measured, with ``n`` the data pairs of a data
 symbol of PP1 (the fewest of any pattern) from the project's classifier
 tables.
 
-=====  ==========  ================  ================  ====================
-Size   Pairs       Image at          Tracking shift    Image at the
-       ``n``       ``s_i = 3``       (``CTL_IQ_SH``    tracking shift
-                                     10)
-=====  ==========  ================  ================  ====================
-1K     339         -43.4 dB          12                -70.5 dB
-2K     684         -46.4 dB          11                -70.5 dB
-4K     1,365       -49.4 dB          10                -70.5 dB
-8K     2,725       -52.4 dB          9                 -70.5 dB
-16K    5,454       -55.4 dB          8                 -70.5 dB
-32K    10,909      -58.4 dB          7                 -70.5 dB
-=====  ==========  ================  ================  ====================
+=====  ==========  ==========  ==========  ============  ==========  ==============
+Size   Pairs       Image at    Start       Image at      Tracking    Image at the
+       ``n``       ``s_i``     shift       the start     shift       tracking
+                   = 3                     shift         (10)        shift
+=====  ==========  ==========  ==========  ============  ==========  ==============
+1K     339         -43.4 dB    6           -52.4 dB      12          -70.5 dB
+2K     684         -46.4 dB    5           -52.4 dB      11          -70.5 dB
+4K     1,365       -49.4 dB    4           -52.4 dB      10          -70.5 dB
+8K     2,725       -52.4 dB    3           -52.4 dB      9           -70.5 dB
+16K    5,454       -55.4 dB    3           -55.4 dB      8           -70.5 dB
+32K    10,909      -58.4 dB    3           -58.4 dB      7           -70.5 dB
+=====  ==========  ==========  ==========  ============  ==========  ==============
 
-The start gain is a compromise between removing the image that the blind
-loop left at lock within the first frames and this jitter. The gear reaches
-``s_i = 7`` (image jitter -58.4 dB at 1K) after 32 + 16 + 32 + 64 = 144 data
-symbols.
+The start shift is a compromise between removing the image that the blind
+loop left at lock within the first frames and this jitter. A start shift of
+3 at every size was run first. In ``t2_mer_noiseless_1k`` it took the image
+of the front-end tap from 51 dB to 38 dB below the signal within a
+millisecond of lock, as the jitter of the table predicts, and at 2K it
+brought the image from 39 dB to about 50 dB within 5 ms of lock.
 
 6.5 MISO
 --------

@@ -283,10 +283,11 @@ applied, the blind gear keeps counting samples, and each taken report adds
 it, both in the accumulators of 40 fraction bits. The mode ends with
 ``ctl_lock`` low, ``CTL_IQ_EN`` low or ``ctl_restart``, and ``g`` and ``p``
 carry over in both directions. The gear of the image mode is counted in
-reports taken with ``img_use`` high. On entry ``s_i`` is 3, the entering
-report counts as the first, and after 32 reports ``s_i`` grows by one after
-every ``2^(s_i)`` reports until it reaches ``CTL_IQ_SH + 12 - img_log2``
-(at least 3). A tracking value below the present ``s_i`` sets ``s_i`` to it
+reports taken with ``img_use`` high. On entry ``s_i`` is
+``16 - img_log2`` (at least 3), the entering report counts as the first,
+and after ``2^(s_i + 2)`` reports ``s_i`` grows by one after every
+``2^(s_i)`` reports until it reaches ``CTL_IQ_SH + 12 - img_log2`` (at least
+the start value). A tracking value below the present ``s_i`` sets ``s_i`` to it
 at the next report. The time constant of the image mode at the tracking
 shift is about one and a half times that of the blind loop at every size
 (architecture, section 6.4). Before lock, after a restart and while the
@@ -481,17 +482,18 @@ adc_gear       tone with 0.05 gain and 0.05 rad imbalance and DC of 40 and      
                -25 LSB; ``p`` at the end of the ``2^16`` hold, gear at its         the end of the hold;
                tracking value, estimates and gear kept across ``ctl_restart``      restart moved ``g`` by
                with 4,000 samples of fast AGC, cleared by the enables              one LSB and nothing else
-adc_img        ``bol_adc_corr`` and ``bol_adc_iqimg`` on proper noise with 0.012   no mismatch in 208
+adc_img        ``bol_adc_corr`` and ``bol_adc_iqimg`` on proper noise with 0.012   no mismatch in 2 x 208
                gain and 0.009 rad imbalance plus a fixed real pattern of period    reports; image -36.5 dB
-               64 at 0.25 of the RMS of a part, which biases ``E[s^2]`` as the     blind, -64.9 dB in the
-               pilots do. The testbench stands in for ``bol_chest`` with           image mode (target
-               ``E[s^2] / E[|s|^2]`` of the noise alone after the correction       -55 dB)
-               over blocks of 4,096 samples, reported three blocks late, at
-               ``CTL_IQ_SH`` 4 and ``log2 N`` 10: blind loop, reports out of
-               lock, image mode in lock, reports failing the gate, restart.
-               Mode, gear shift and every step against a model of this section
-               in the test script, the image of the coefficients over the last
-               20 blocks of the image mode against the budget
+               64 at 0.25 of the RMS of a part, which biases ``E[s^2]`` as the     blind, -71.6 dB (8K) and
+               pilots do. The testbench stands in for ``bol_chest`` with           -61.9 dB (1K) in the
+               ``E[s^2] / E[|s|^2]`` of the noise alone after the correction       image mode (target
+               over blocks of 4,096 samples, reported three blocks late: blind     -55 dB)
+               loop, reports out of lock, image mode in lock, reports failing
+               the gate, restart. Two cases, ``log2 N`` 13 with ``CTL_IQ_SH`` 8
+               (gear from 3 to 7) and ``log2 N`` 10 with ``CTL_IQ_SH`` 4 (start
+               shift 6). Mode, gear shift and every step against a model of
+               this section in the test script, the image of the coefficients
+               over the last 20 blocks of the image mode against the budget
 =============  ==================================================================  =======================
 
 In adc_loops the AGC settles +0.10 and +0.25 dB from the target with 0.06 and

@@ -637,10 +637,7 @@ of the current generation, T2 (``STYPE_DATA``) or DVB-T (``STYPE_TDATA``),
 SISO or MISO (architecture, section 6.4). A T2 data symbol is measured only
 when its bank has a non-zero ``CFG_LDATA``, because the classifier marks no
 continual pilots in the data-type windows of an acquisition bank and their
-fixed mirror products would bias the measurement. In the first run of
-``t2_mer_noiseless_1k`` without this rule the reports taken at lock, from
-symbols of the acquisition bank, drove the image of the front-end tap from
-52 dB to 38 dB below the signal within a millisecond. It starts in the cycle after
+fixed mirror products would bias the measurement. It starts in the cycle after
 ``eq_start`` and walks the pairs ``k`` and ``K_total - 1 - k`` for ``k`` from 0
 to ``c - 1``, reading ``k`` and then its mirror from the slot being
 equalized. A read is made only in a cycle in which the pass does not read
