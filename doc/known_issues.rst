@@ -20,12 +20,28 @@ test's last run.
    * - Test
      - Reason
    * - ``t2_mer_noiseless_2k``
-     - Noiseless MER data 36.65 dB, P2 34.85 dB, closing 37.07 dB against 40
-       dB. The blind IQ loop converges to the signal's own improperness (image
-       at the front-end tap 38.9 dB below the signal), and the image
-       measurement after the transform that the specification chooses is not
-       built. The centre carriers 845 to 859 reach 31.6 dB (P2) and 35.2 dB
-       (data) against 34.9 and 36.7 dB on the other carriers.
+     - Noiseless MER data 37.36 dB, P2 36.54 dB, closing 38.46 dB against 40
+       dB, against 36.65, 34.85 and 37.07 dB with the blind IQ loop alone.
+       The image mode of the IQ loop (architecture, section 6.4) starts at
+       lock, so the acquisition P2 symbols and the first symbols after lock
+       keep the image that the blind loop leaves at a zero offset, 38.5 dB
+       below the signal at the front-end tap before lock. The start shift of
+       5 at 2K, which bounds the jitter of the loop, removes it with a time
+       constant of 32 data symbols (four frames), while the test checks two
+       frames after lock. The image at the front-end tap reaches 43.4 dB at
+       the end of the run. A start shift of 3 gave 39.01, 37.50 and 43.46
+       dB and an image of about 50 dB within 5 ms of lock, but made
+       ``t2_mer_noiseless_1k`` 1.0 dB worse on data. The centre carriers 845
+       to 859 reach 32.23 dB (P2) and 35.67 dB (data) against 36.60 and
+       37.38 dB on the other carriers.
+   * - ``t2_mer_noiseless_1k``
+     - Noiseless MER data 36.83 dB, P2 36.02 dB, closing 34.58 dB against 40
+       dB. The branch point of this release fails the same command with
+       36.86, 36.08 and 34.59 dB, so the cause lies outside the IQ loop. The
+       centre carriers 419 to 433 reach 21.66 dB (data) and 20.87 dB (P2)
+       against 40.11 and 39.46 dB on the other carriers, and the DC part of
+       the front-end tap is 37.67 dB below the signal in both runs. The
+       cause was not looked into.
    * - ``t2_mer_noiseless_4k``
      - Noiseless MER P2 31.22 dB against 40 dB (data 43.29 dB and closing
        42.68 dB meet it), first-frame P2 24.56 dB. The centre carriers 1697 to
@@ -276,16 +292,20 @@ names the test that measured it.
    * - Target
      - State
    * - MER of at least 40 dB, noiseless, every size
-     - Met at 1K on every type (data 45.98, closing 46.01, P2 42.07 dB,
-       ``t2_mer_noiseless_1k``), with the P2 centre carriers at 32.26 dB
-       (section 4). Data and closing symbols meet it at 4K (46.2, 46.4 dB)
+     - Met at 1K on every type in an earlier run (data 45.98, closing
+       46.01, P2 42.07 dB, ``t2_mer_noiseless_1k``), with the P2 centre
+       carriers at 32.26 dB (section 4), but missed in this release (section
+       1). Data and closing symbols meet it at 4K (46.2, 46.4 dB)
        and 8K (45.2, 45.3 dB). P2 misses at 4K (27.9 dB) and 8K (22.3 dB),
        because those windowed before the fractional step keep the P1
        fraction error. These two sizes were run before the centre-carrier
        correction took in the acquisition frames and were not run again.
-       2K misses on every type (data 36.65, P2 34.85, closing 37.07 dB,
+       2K misses on every type (data 37.36, P2 36.54, closing 38.46 dB,
        ``t2_mer_noiseless_2k``), limited by the image that the blind IQ loop
-       leaves. The image measurement after the transform is not built. At 32K a noiseless run delivered P2 and
+       leaves until the image mode after lock has removed it. 1K now misses
+       as well (data 36.83, P2 36.02, closing 34.58 dB,
+       ``t2_mer_noiseless_1k``), as does the branch point of this release,
+       with the centre carriers at about 21 dB (section 1). At 32K a noiseless run delivered P2 and
        data cells after the fix of the guard decision but did not finish, and
        16K was not run. DVB-T 2K reaches 41.5 dB (``dvbt_mer_noiseless_2k``).
        MISO misses at 1K (``miso_noiseless_1k``).
@@ -393,8 +413,6 @@ names the test that measured it.
 
 The following are not built:
 
-* The image measurement after the transform (architecture, section 6.4).
-  The IQ loop of ``bol_adc`` stays blind.
 * The capture of both jobs of a MISO impulse-response pair and
   ``G_CIR_EXP2`` (interface, section 5.1, and the register map, section 2).
   ``bol_csr_cap_cir`` still takes one job, which is the odd-class job when
@@ -430,9 +448,26 @@ Front end and acquisition:
 * At a zero carrier offset the blind DC and IQ loops converge to the
   signal's own line at DC and its own improperness (image 36.5 dB below the
   signal at 2K). No loop bandwidth removes either. The centre-carrier
-  correction after the transform removes the line from every frame, but the
-  image measurement after the transform that the specification chooses is
-  not built, so the image stays.
+  correction after the transform removes the line from every frame, and the
+  image mode of the IQ loop removes the image, but only from lock on. The
+  acquisition frames, and the first frames after lock at the start shift
+  that bounds the jitter, keep the image of the blind loop.
+* The image report is turned by the derotator phase at the time of the
+  report, not at the time of the symbol's samples. The frequency gate bounds
+  the error of the turn to about 30 degrees by computation. No test runs a
+  derotator frequency near the gate, where the mode can change with every
+  report and the gear restart at every entry.
+* The frequency gate reads the derotator word from bits 31:0 of the status
+  word of ``bol_rsmp``, so a change of that status layout changes the gate.
+* No unit test covers a restart during the pair walk or the release of
+  symbols at a restart in ``bol_chest_image``, and no unit test measures a
+  DVB-T symbol. The top-level tests with a restart (``t2_reset_adc_1k``) and
+  DVB-T (``dvbt_awgn_2k_g32``) run at 25 and 30 dB SNR, where the image is
+  far below the noise, so they show that nothing breaks but not the image.
+* The noise of one report grows as ``1 / sqrt(n)`` for fewer pairs, so at
+  1K the image mode leaves a jitter of about 52 dB at its start shift, no
+  better than the blind loop at a zero offset there (about 50 dB at the
+  front-end tap of ``t2_mer_noiseless_1k``).
 * The centre carriers of acquisition P2 symbols still fall short of their
   neighbours: 32.26 dB against 42.76 dB on P2 in ``t2_mer_noiseless_1k``,
   where P2 as a whole reaches 42.07 dB. The first symbol of the frame in
