@@ -487,7 +487,11 @@ choice:
 * The IQ loop of ``bol_adc`` leaves an image of 36.5 dB (2K), 47.6 dB (4K)
   and 49.4 dB (1K) below the signal. It converges to the improperness of
   the signal itself at a zero carrier offset, which depends on the pilots of
-  the frame (bol_adc ADC Front End, section 2.3).
+  the frame (bol_adc ADC Front End, section 2.3). These figures were
+  measured with the blind loop alone. The image mode of the loop, which
+  takes the image measured after the transform from lock on, brought the
+  front-end tap of ``t2_mer_noiseless_2k`` from 38.5 dB before lock to
+  43.4 dB at the end of the run (known issues, section 1).
 * The carrier offset that the P1 fraction leaves is not removed by
   ``bol_trk`` within the run (0.0151 carriers at 4K, 31.2 dB of leakage). At
   a fixed offset in Hz the leakage grows with the size. The P2 symbols of
