@@ -818,6 +818,12 @@ Test                                Case                                       E
                                     zero, the first flagged ``JT_DISC`` with
                                     another line, then two frames of
                                     ``chest_line_dx3_dy4`` from bank 1
+``chest_image``                     Dx 6, Dy 4, closing symbol, data cells     -67.8 dB    -44.8 dB     15, 4.6
+                                    with an image of 0.03 - 0.02j, carrier
+                                    phase 0x2345, frequency inside the gate
+``chest_image_gate``                the same, phase 0xC123, frequency          -67.8 dB    -44.8 dB     15, 4.6
+                                    outside the gate
+``chest_miso_image``                ``chest_image`` sent in MISO               -66.1 dB    -25.7 dB     30, 3.7
 ==================================  =========================================  ==========  ===========  =========
 
 The CIR figure counts the jobs checked, two for every MISO symbol, and
@@ -832,6 +838,14 @@ the channel's rms delay spread (6.34 samples). The simulator tests start from a 
 unit. The model-against-channel figure includes the lag of the filters behind
 the path drift and, after a restart or in causal mode, columns without a valid
 observation. It is printed for information and has no limit.
+
+The image tests also compare every report of section 3.13 with the
+formula ``2 sum(Y_k Y_m) / sum(|Y_k|^2 + |Y_m|^2)`` over the data pairs of
+the cells that the test unloaded, turned by twice the carrier phase, in the
+test script, within 8 LSB of Q1.15, and check the gate bit and ``log2 N``.
+Each gives 27 reports, one per data symbol, none for the P2 and closing
+symbols, with a worst error of 1.7 LSB (``chest_image``, ``chest_miso_image``)
+and 1.8 LSB (``chest_image_gate``).
 
 The MISO tests send the frame from two transmitters by the rules of
 section 3.11, the second through its own channel (paths at 4 and 15 samples
@@ -937,7 +951,8 @@ stream that is the next fix.
 
 Continual pilots and edge pilots away from a column position give no
 estimate. MISO with one column per class or fewer is not supported. The image
-measurement of architecture section 6.4 is not built. The centre-carrier
+measurement is not unit-tested on DVB-T symbols or across a restart (section
+3.13). The centre-carrier
 correction has no clear on a change of the carrier word and no inhibit for
 channels with a path beyond ``N / (3 S')`` samples after the window advance
 (section 3.12). The unit was not run at 32K in
