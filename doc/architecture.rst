@@ -94,8 +94,9 @@ The units and their main RAMs are listed below.
 =================  ==========  ==============================================  ===========================
 Unit               Instances   Function                                        Main RAMs
 =================  ==========  ==============================================  ===========================
-``bol_adc``        channel     async FIFO, DC removal, blind IQ correction,    FIFO
-                               AGC with tuner gain word, half-band 48 to 24
+``bol_adc``        channel     async FIFO, DC removal, IQ correction (blind,   FIFO
+                               in lock from the image report), AGC with
+                               tuner gain word, half-band 48 to 24
 ``bol_rsmp``       channel     CORDIC derotator, channel filter, cubic         none
                                Farrow, 48-bit phase accumulators
 ``bol_p1``         channel     C-A-B correlators, SFN-aware peak, P1 job,      delay lines, bin RAM
@@ -107,7 +108,8 @@ Unit               Instances   Function                                        M
 ``bol_trk``        channel     CP integer check, CPE, FLL, sampling offset,    previous CP values
                                window placement
 ``bol_chest``      channel     reference sequence, pilots, time filter,        pilot memory, data delay
-                               Wiener interpolation, delay spread, CIR source
+                               Wiener interpolation, delay spread, CIR source,
+                               centre carrier, image measurement
 ``bol_eq``         channel     Newton-Raphson reciprocal, Alamouti, noise      MER accumulators
                                variance, CSI, MER
 ``bol_cell``       channel     carrier classifier, maps, tags, L1 routing      none
