@@ -108,8 +108,8 @@ Unit               Instances   Function                                        M
 ``bol_trk``        channel     CP integer check, CPE, FLL, sampling offset,    previous CP values
                                window placement
 ``bol_chest``      channel     reference sequence, pilots, time filter,        pilot memory, data delay
-                               Wiener interpolation, delay spread, CIR source,
-                               centre carrier, image measurement
+                               Wiener interpolation, delay spread, CIR
+                               source, centre carrier, image measurement
 ``bol_eq``         channel     Newton-Raphson reciprocal, Alamouti, noise      MER accumulators
                                variance, CSI, MER
 ``bol_cell``       channel     carrier classifier, maps, tags, L1 routing      none
