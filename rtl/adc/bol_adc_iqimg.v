@@ -19,8 +19,8 @@ module bol_adc_iqimg #(
     input  wire signed [     15:0] img_im,
     output reg                     mode_q,
     output reg                     step_valid,
-    output reg  signed [ACC_W-1:0] gain_step,
-    output reg  signed [ACC_W-1:0] phase_step,
+    output reg signed  [ACC_W-1:0] gain_step,
+    output reg signed  [ACC_W-1:0] phase_step,
     output reg         [      4:0] shift_q
 );
 
@@ -95,8 +95,12 @@ module bol_adc_iqimg #(
   // The error is E[s^2] / E[|s|^2] in Q1.15, whose real part drives g and
   // whose imaginary part drives p, as the blind error does.
   wire [4:0] step_shift = enter ? start : shift_q;
-  wire signed [ACC_W-1:0] err_re = $signed({{(ACC_W - 16) {img_re[15]}}, img_re}) <<< (FRAC - ERR_FRAC);
-  wire signed [ACC_W-1:0] err_im = $signed({{(ACC_W - 16) {img_im[15]}}, img_im}) <<< (FRAC - ERR_FRAC);
+  wire signed [ACC_W-1:0] err_re = $signed(
+      {{(ACC_W - 16) {img_re[15]}}, img_re}
+  ) <<< (FRAC - ERR_FRAC);
+  wire signed [ACC_W-1:0] err_im = $signed(
+      {{(ACC_W - 16) {img_im[15]}}, img_im}
+  ) <<< (FRAC - ERR_FRAC);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -6,32 +6,32 @@
 module bol_chest_image #(
     parameter DD_AW = 15
 ) (
-    input  wire                  clk,
-    input  wire                  rst_n,
-    input  wire                  ctl_restart,
-    input  wire [           1:0] ctl_gen,
-    input  wire                  eq_start,
-    input  wire                  eq_done,
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        ctl_restart,
+    input  wire       [           1:0] ctl_gen,
+    input  wire                        eq_start,
+    input  wire                        eq_done,
     // only some fields of the configuration vector and tag are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`BOL_CFG_W-1:0] eq_cfg,
-    input  wire [`BOL_TAG_W-1:0] eq_tag,
+    input  wire       [`BOL_CFG_W-1:0] eq_cfg,
+    input  wire       [`BOL_TAG_W-1:0] eq_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                  dd_busy,
-    output wire                  dd_rd,
-    output wire [     DD_AW-1:0] dd_rd_addr,
+    input  wire                        dd_busy,
+    output wire                        dd_rd,
+    output wire       [     DD_AW-1:0] dd_rd_addr,
     // the pilot sign of a cell is not used, and twice the phase drops its
     // top bit
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [          35:0] dd_rdata,
-    input  wire [          15:0] rot_phase,
+    input  wire       [          35:0] dd_rdata,
+    input  wire       [          15:0] rot_phase,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [          31:0] rot_freq,
-    output reg                   img_valid,
-    output reg                   img_use,
-    output reg  [           3:0] img_log2,
-    output reg signed [    15:0] img_re,
-    output reg signed [    15:0] img_im
+    input  wire       [          31:0] rot_freq,
+    output reg                         img_valid,
+    output reg                         img_use,
+    output reg        [           3:0] img_log2,
+    output reg signed [          15:0] img_re,
+    output reg signed [          15:0] img_im
 );
 
   `include "bol_defs.vh"
@@ -115,23 +115,23 @@ module bol_chest_image #(
   // ==========================================================================
   // Cells back from the slot
   // ==========================================================================
-  reg rd_q;
-  reg rd_mirror_q;
-  reg rd_last_q;
+  reg                rd_q;
+  reg                rd_mirror_q;
+  reg                rd_last_q;
 
   wire signed [15:0] cell_re = dd_rdata[15:0];
   wire signed [15:0] cell_im = dd_rdata[31:16];
-  wire cell_data = (dd_rdata[34:32] == CLS_DATA);
+  wire               cell_data = (dd_rdata[34:32] == CLS_DATA);
 
-  reg signed [15:0] first_re_q;
-  reg signed [15:0] first_im_q;
-  reg first_data_q;
-  reg        [32:0] first_pow_q;
+  reg signed  [15:0] first_re_q;
+  reg signed  [15:0] first_im_q;
+  reg                first_data_q;
+  reg         [32:0] first_pow_q;
 
   // power of each cell as it arrives
   wire signed [31:0] pow_re = cell_re * cell_re;
   wire signed [31:0] pow_im = cell_im * cell_im;
-  wire [32:0] pow_cell = {1'b0, pow_re} + {1'b0, pow_im};
+  wire        [32:0] pow_cell = {1'b0, pow_re} + {1'b0, pow_im};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,13 +193,13 @@ module bol_chest_image #(
   // ==========================================================================
   // The cross products are summed at twice their weight, so that the
   // quotient of the sums is 2 C / P, the E[s^2] / E[|s|^2] of the blind loop.
-  reg signed [ACC_W-1:0] sum_re_q;
-  reg signed [ACC_W-1:0] sum_im_q;
-  reg        [ACC_W-1:0] sum_pow_q;
-  reg                    sum_end_q;
+  reg signed  [ACC_W-1:0] sum_re_q;
+  reg signed  [ACC_W-1:0] sum_im_q;
+  reg         [ACC_W-1:0] sum_pow_q;
+  reg                     sum_end_q;
 
-  wire signed [32:0] cross_re = cross_rr_q - cross_ii_q;
-  wire signed [32:0] cross_im = cross_ri_q + cross_ir_q;
+  wire signed [     32:0] cross_re = cross_rr_q - cross_ii_q;
+  wire signed [     32:0] cross_im = cross_ri_q + cross_ir_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,26 +226,26 @@ module bol_chest_image #(
   // ==========================================================================
   // The magnitude of each sum is at most the power sum, so each quotient is
   // at most one and is formed as 16 bits of Q1.15 by restoring division.
-  reg                    div_q;
-  reg [ DIV_CNT_W-1:0]   div_count_q;
-  reg [     REM_W-1:0]   rem_re_q;
-  reg [     REM_W-1:0]   rem_im_q;
-  reg [     QUO_W-1:0]   quo_re_q;
-  reg [     QUO_W-1:0]   quo_im_q;
-  reg                    neg_re_q;
-  reg                    neg_im_q;
-  reg [     REM_W-1:0]   den_q;
-  reg                    div_done_q;
+  reg                  div_q;
+  reg  [DIV_CNT_W-1:0] div_count_q;
+  reg  [    REM_W-1:0] rem_re_q;
+  reg  [    REM_W-1:0] rem_im_q;
+  reg  [    QUO_W-1:0] quo_re_q;
+  reg  [    QUO_W-1:0] quo_im_q;
+  reg                  neg_re_q;
+  reg                  neg_im_q;
+  reg  [    REM_W-1:0] den_q;
+  reg                  div_done_q;
 
-  wire [ACC_W-1:0] mag_re = sum_re_q[ACC_W-1] ? (~sum_re_q + 1'b1) : sum_re_q;
-  wire [ACC_W-1:0] mag_im = sum_im_q[ACC_W-1] ? (~sum_im_q + 1'b1) : sum_im_q;
+  wire [    ACC_W-1:0] mag_re = sum_re_q[ACC_W-1] ? (~sum_re_q + 1'b1) : sum_re_q;
+  wire [    ACC_W-1:0] mag_im = sum_im_q[ACC_W-1] ? (~sum_im_q + 1'b1) : sum_im_q;
   // the remainder stays below the divisor, so the top bit is dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [REM_W-1:0] diff_re = rem_re_q - den_q;
-  wire [REM_W-1:0] diff_im = rem_im_q - den_q;
+  wire [    REM_W-1:0] diff_re = rem_re_q - den_q;
+  wire [    REM_W-1:0] diff_im = rem_im_q - den_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire take_re = (rem_re_q >= den_q);
-  wire take_im = (rem_im_q >= den_q);
+  wire                 take_re = (rem_re_q >= den_q);
+  wire                 take_im = (rem_im_q >= den_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
