@@ -652,9 +652,10 @@ tracking shift it is ``2^(CTL_IQ_SH + 12 - log2 N)`` data symbols of
 ``CTL_IQ_SH`` 10 and guard 1/8 on an 8 MHz channel, against 0.35 s for the
 blind loop at 48 MHz, and longer by the share of P2 and closing symbols in
 the frame. At the start shift it is 8.1 ms from 1K to 8K, 16 ms at 16K and
-32 ms at 32K (guard 1/8). The loop delay of up to eight reports at 1K and
-three to five at the larger sizes, with the start gains of ``2^-6`` at 1K to
-``2^-3`` from 8K, keeps the product of gain and delay below 0.7.
+32 ms at 32K (guard 1/8). The loop delay, estimated from the data delay
+and not measured, is up to eight reports at 1K and three to five at the
+larger sizes, so the start gains of ``2^-6`` at 1K to ``2^-3`` from 8K keep
+the product of gain and delay below 0.7.
 The loop jitter is set by the noise of one report, about ``1 / sqrt(n)``
 for ``n`` data pairs of noiseless QAM cells, and by the gain. The table below
 gives it as the image that it leaves, ``20 log10(sqrt(2^-s_i / 2) / (2
