@@ -11,8 +11,10 @@ module gi_chk (
     input wire [ 31:0] wr_sidx_q,
     input wire         rr_req,
     input wire [ 31:0] rr_sidx,
+    input wire         rr_p1,
     input wire         rr_gnt,
     input wire         rr_valid,
+    input wire         trk_rot_wait,
     input wire         mr_req,
     input wire         mr_gnt,
     input wire [ 31:0] gi_widx,
@@ -24,6 +26,8 @@ module gi_chk (
     input wire         gi_ev_p1_miss,
     input wire         gi_ev_fef
 );
+
+  `include "bol_defs.vh"
 
   // elementary rate: 33.3 core cycles a sample, so a beat 32 cycles after the
   // previous one must be taken
@@ -40,7 +44,7 @@ module gi_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
                    smp_valid && (since_q >= RATE_CYC) |-> smp_ready);
 
-  // ring port: writes first, reads answered two cycles after the grant
+  // ring port: writes first, reads answered RING_RR_LAT cycles after the grant
   a_no_grant_on_write :
   assert property (@(posedge clk) disable iff (!rst_n) rr_gnt |-> !wr_valid_q && rr_req);
   a_metric_first :
@@ -48,13 +52,21 @@ module gi_chk (
   a_metric_gnt :
   assert property (@(posedge clk) disable iff (!rst_n) mr_gnt |-> !wr_valid_q && mr_req);
   a_read_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) rr_gnt |-> ##2 rr_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rr_gnt |-> ##RING_RR_LAT rr_valid);
   a_read_origin :
   assert property (@(posedge clk) disable iff (!rst_n) rr_valid |-> $past(
-      rr_gnt, 2
+      rr_gnt, RING_RR_LAT
   ) && $past(
-      rst_n, 2
+      rst_n, RING_RR_LAT
   ));
+
+  // no transform read while the carrier step at the guard found is formed,
+  // and no window read before that wait can start
+  a_rot_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) rr_gnt |-> !trk_rot_wait);
+  a_rot_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gi_found_valid |-> !(rr_gnt && !rr_p1) ##1 !(rr_gnt && !rr_p1));
   a_write_index :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid_q |=> gi_widx == $past(
       wr_sidx_q
@@ -90,8 +102,10 @@ bind bol_gi gi_chk u_gi_chk (
     .wr_sidx_q     (wr_sidx_q),
     .rr_req        (rr_req),
     .rr_sidx       (rr_sidx),
+    .rr_p1         (rr_p1),
     .rr_gnt        (rr_gnt),
     .rr_valid      (rr_valid),
+    .trk_rot_wait  (trk_rot_wait),
     .mr_req        (mr_req),
     .mr_gnt        (mr_gnt),
     .gi_widx       (gi_widx),
@@ -164,4 +178,47 @@ bind bol_gi_metric_corr gi_metric_sum_chk u_gi_metric_sum_chk (
     .c0_valid_q(c0_valid_q),
     .pass1_q   (pass1_q),
     .pass2_q   (pass2_q)
+);
+
+// ============================================================================
+// Transform read rotation
+// ============================================================================
+// One carrier step per restart, and every rotated sample lies within the
+// distance that the phase product is exact for.
+module gi_rot_chk #(
+    parameter D_W = 18
+) (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        restart,
+    input wire        step_valid,
+    input wire        on_q,
+    input wire        rd_gnt,
+    input wire        p1_r0,
+    input wire [31:0] first_q,
+    input wire [31:0] sidx_r0
+);
+
+  wire [31:0] distance = first_q - sidx_r0;
+
+  a_rot_once :
+  assert property (@(posedge clk) disable iff (!rst_n) step_valid && !restart |-> !on_q);
+  a_rot_reach :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $past(rd_gnt) && on_q && !p1_r0 && !distance[31] |-> distance < (32'd1 << D_W));
+
+endmodule
+
+bind bol_gi_rot gi_rot_chk #(
+    .D_W(D_W)
+) u_gi_rot_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .restart   (restart),
+    .step_valid(step_valid),
+    .on_q      (on_q),
+    .rd_gnt    (rd_gnt),
+    .p1_r0     (p1_r0),
+    .first_q   (first_q[0]),
+    .sidx_r0   (sidx_r0)
 );

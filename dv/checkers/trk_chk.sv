@@ -13,7 +13,11 @@ module trk_chk (
     input logic [31:0] tbl_rdata,
     input logic        trk_win_valid,
     input logic        gif_early,
-    input logic        gif_done
+    input logic        gif_done,
+    input logic        restart,
+    input logic        gi_found_valid,
+    input logic        trk_rot_wait,
+    input logic        trk_rot_valid
 );
 
   // one-cycle result pulses
@@ -41,6 +45,20 @@ module trk_chk (
   a_gif_once: assert property (@(posedge clk) disable iff (!rst_n) gif_early |-> !gif_done)
   else $error("trk_chk: second guard-correlation step at a guard found");
 
+  // The ring reads wait for the step, so the wait starts the cycle after the
+  // guard found, ends with the step or a restart, and is short.
+  a_rot_start: assert property (@(posedge clk) disable iff (!rst_n)
+    $rose(trk_rot_wait) |-> $past(gi_found_valid))
+  else $error("trk_chk: ring read wait without a guard found");
+  a_rot_bound: assert property (@(posedge clk) disable iff (!rst_n)
+    $rose(trk_rot_wait) |-> ##[1:400] !trk_rot_wait)
+  else $error("trk_chk: ring read wait longer than 400 cycles");
+  a_rot_end: assert property (@(posedge clk) disable iff (!rst_n)
+    $fell(trk_rot_wait) |-> trk_rot_valid || $past(restart) || $past(!rst_n))
+  else $error("trk_chk: ring read wait ended without a step");
+  a_rot_pulse: assert property (@(posedge clk) disable iff (!rst_n) trk_rot_valid |=> !trk_rot_valid)
+  else $error("trk_chk: trk_rot_valid longer than one cycle");
+
 endmodule
 
 bind bol_trk trk_chk u_trk_chk (
@@ -55,5 +73,9 @@ bind bol_trk trk_chk u_trk_chk (
     .tbl_rdata    (tbl_rdata),
     .trk_win_valid(trk_win_valid),
     .gif_early    (u_loop.gif_early_q),
-    .gif_done     (u_loop.gif_done_q)
+    .gif_done     (u_loop.gif_done_q),
+    .restart      (ctl_restart),
+    .gi_found_valid(gi_found_valid),
+    .trk_rot_wait (trk_rot_wait),
+    .trk_rot_valid(trk_rot_valid)
 );

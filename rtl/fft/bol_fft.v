@@ -36,6 +36,7 @@ module bol_fft #(
     // ring read
     output wire [           NCH-1:0] rr_req,
     output wire [   NCH*INDEX_W-1:0] rr_sidx,
+    output wire [           NCH-1:0] rr_p1,
     input  wire [           NCH-1:0] rr_gnt,
     input  wire [           NCH-1:0] rr_valid,
     input  wire [NCH*4*SAMPLE_W-1:0] rr_data,
@@ -138,6 +139,7 @@ module bol_fft #(
       .eng_busy     (eng_busy),
       .rr_req       (rr_req),
       .rr_sidx      (rr_sidx),
+      .rr_p1        (rr_p1),
       .rr_gnt       (rr_gnt),
       .rr_valid     (rr_valid),
       .rr_data      (rr_data),

@@ -35,6 +35,7 @@ module bol_fft_core #(
     // ring read
     output wire [           NCH-1:0] rr_req,
     output wire [   NCH*INDEX_W-1:0] rr_sidx,
+    output wire [           NCH-1:0] rr_p1,
     input  wire [           NCH-1:0] rr_gnt,
     input  wire [           NCH-1:0] rr_valid,
     input  wire [NCH*4*SAMPLE_W-1:0] rr_data,
@@ -192,6 +193,7 @@ module bol_fft_core #(
     for (c = 0; c < NCH; c = c + 1) begin : g_port
       assign rr_req[c]                 = ring_issue && (ex_ch == c);
       assign rr_sidx[c*SIDX_W+:SIDX_W] = ex_wstart + {{(SIDX_W - 16) {1'b0}}, ex_pos};
+      assign rr_p1[c]                  = load_p1;
       assign cl_ready[c]               = load_more && load_cir && (ex_ch == c);
     end
   endgenerate

@@ -34,6 +34,12 @@ module bol_gi #(
     // window offset
     input  wire                    trk_win_valid,
     input  wire signed [     15:0] trk_win_off,
+    // fractional carrier step
+    input  wire                    trk_rot_wait,
+    input  wire                    trk_rot_valid,
+    input  wire        [     31:0] trk_rot_sidx,
+    input  wire signed [     15:0] trk_rot_step,
+    input  wire        [      3:0] trk_rot_log2,
     // transform unload bus
     input  wire                    fo_valid,
     input  wire signed [     15:0] fo_k,
@@ -48,6 +54,7 @@ module bol_gi #(
     // ring read port
     input  wire                    rr_req,
     input  wire        [     31:0] rr_sidx,
+    input  wire                    rr_p1,
     output wire                    rr_gnt,
     output wire                    rr_valid,
     output wire        [     95:0] rr_data,
@@ -128,6 +135,12 @@ module bol_gi #(
   wire        mr_gnt;
   wire        mr_valid;
   wire [23:0] mr_data;
+  wire        ring_rr_valid;
+  wire [95:0] ring_rr_data;
+
+  // Transform reads wait while bol_trk forms the step at the guard found, so
+  // that no window is read before the rotation of its samples is known.
+  wire        ring_rr_req = rr_req && !trk_rot_wait;
 
   bol_gi_ring #(
       .MAX_FFT_LOG2(MAX_FFT_LOG2)
@@ -142,12 +155,34 @@ module bol_gi #(
       .mr_gnt  (mr_gnt),
       .mr_valid(mr_valid),
       .mr_data (mr_data),
-      .rr_req  (rr_req),
+      .rr_req  (ring_rr_req),
       .rr_sidx (rr_sidx),
       .rr_gnt  (rr_gnt),
-      .rr_valid(rr_valid),
-      .rr_data (rr_data),
+      .rr_valid(ring_rr_valid),
+      .rr_data (ring_rr_data),
       .widx    (gi_widx)
+  );
+
+  // ==========================================================================
+  // Rotation of samples older than the carrier step
+  // ==========================================================================
+  bol_gi_rot #(
+      .MAX_FFT_LOG2(MAX_FFT_LOG2)
+  ) u_rot (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .restart   (ctl_restart),
+      .step_valid(trk_rot_valid),
+      .step_sidx (trk_rot_sidx),
+      .step_frac (trk_rot_step),
+      .step_log2 (trk_rot_log2),
+      .rd_gnt    (rr_gnt),
+      .rd_sidx   (rr_sidx),
+      .rd_p1     (rr_p1),
+      .rd_valid  (ring_rr_valid),
+      .rd_data   (ring_rr_data),
+      .rr_valid  (rr_valid),
+      .rr_data   (rr_data)
   );
 
   // ==========================================================================

@@ -1,4 +1,6 @@
 rtl/gi/bol_gi_ring.v
+rtl/gi/bol_gi_sine.v
+rtl/gi/bol_gi_rot.v
 rtl/gi/bol_gi_metric_corr.v
 rtl/gi/bol_gi_metric.v
 rtl/gi/bol_gi_align.v

@@ -47,7 +47,8 @@ localparam GIC_W         = GIC_VALID_BIT + 1;
 // ---------------------------------------------------------------------------
 // Ring read port
 // ---------------------------------------------------------------------------
-localparam RING_RD_LAT = 2;    // grant to data, cycles
+localparam RING_RD_LAT = 2;    // ring grant to data, cycles
+localparam RING_RR_LAT = 6;    // transform grant to data at bol_gi, cycles
 localparam RING_RD_N   = 4;    // samples per read
 
 // ---------------------------------------------------------------------------

@@ -124,6 +124,7 @@ module bol_demod #(
   // ring read ports and CIR load sources
   wire        [                NCH-1:0] rr_req;
   wire        [         NCH*SIDX_W-1:0] rr_sidx;
+  wire        [                NCH-1:0] rr_p1;
   wire        [                NCH-1:0] rr_gnt;
   wire        [                NCH-1:0] rr_valid;
   wire        [       NCH*4*RING_W-1:0] rr_data;
@@ -287,6 +288,11 @@ module bol_demod #(
       wire        [     JT_W-1:0] trk_cpe_tag;
       wire                        trk_win_valid;
       wire signed [   WOFF_W-1:0] trk_win_off;
+      wire                        trk_rot_wait;
+      wire                        trk_rot_valid;
+      wire        [   SIDX_W-1:0] trk_rot_sidx;
+      wire signed [         15:0] trk_rot_step;
+      wire        [          3:0] trk_rot_log2;
       wire                        trk_collapse;
       wire                        trk_col_valid;
 
@@ -473,6 +479,11 @@ module bol_demod #(
           .p1_dec_sidx   (p1_dec_sidx),
           .trk_win_valid (trk_win_valid),
           .trk_win_off   (trk_win_off),
+          .trk_rot_wait  (trk_rot_wait),
+          .trk_rot_valid (trk_rot_valid),
+          .trk_rot_sidx  (trk_rot_sidx),
+          .trk_rot_step  (trk_rot_step),
+          .trk_rot_log2  (trk_rot_log2),
           .fo_valid      (fo_valid),
           .fo_k          (fo_k),
           .fo_re         (fo_re),
@@ -484,6 +495,7 @@ module bol_demod #(
           .gi_job_tag    (dat_job_tag[ch*JT_W+:JT_W]),
           .rr_req        (rr_req[ch]),
           .rr_sidx       (rr_sidx[ch*SIDX_W+:SIDX_W]),
+          .rr_p1         (rr_p1[ch]),
           .rr_gnt        (rr_gnt[ch]),
           .rr_valid      (rr_valid[ch]),
           .rr_data       (rr_data[ch*4*RING_W+:4*RING_W]),
@@ -551,6 +563,11 @@ module bol_demod #(
           .trk_cpe_tag   (trk_cpe_tag),
           .trk_win_valid (trk_win_valid),
           .trk_win_off   (trk_win_off),
+          .trk_rot_wait  (trk_rot_wait),
+          .trk_rot_valid (trk_rot_valid),
+          .trk_rot_sidx  (trk_rot_sidx),
+          .trk_rot_step  (trk_rot_step),
+          .trk_rot_log2  (trk_rot_log2),
           .trk_collapse  (trk_collapse),
           .trk_col_valid (trk_col_valid),
           .trk_stat      (ch_stat[(ch*ST_NUNIT+ST_TRK)*STAT_W+:STAT_W])
@@ -815,6 +832,7 @@ module bol_demod #(
       .ch_flush       (ch_flush),
       .rr_req         (rr_req),
       .rr_sidx        (rr_sidx),
+      .rr_p1          (rr_p1),
       .rr_gnt         (rr_gnt),
       .rr_valid       (rr_valid),
       .rr_data        (rr_data),

@@ -39,7 +39,6 @@ module bol_trk_loop (
     input wire        [ 31:0] ring_widx,
     input wire        [  3:0] cur_log2,
     input wire        [ 12:0] cur_gi,
-    input wire        [ 31:0] cur_wstart,
 
     // integer offset
     input  wire              cp_valid,
@@ -56,6 +55,13 @@ module bol_trk_loop (
     input wire        [ 3:0] gi_found_log2,
     input wire        [12:0] gi_found_len,
     input wire        [47:0] gi_spacing,
+
+    // fractional step at the guard found, for the ring read rotation
+    output wire               rot_wait,
+    output reg                rot_valid,
+    output reg        [ 31:0] rot_sidx,
+    output reg signed [ 15:0] rot_step,
+    output reg        [  3:0] rot_log2,
 
     output reg signed [ 31:0] w_pred,
     output reg signed [ 47:0] trk_frq,
@@ -101,6 +107,7 @@ module bol_trk_loop (
   localparam TIM_SUM_W = 48 + TIM_SH_MAX;
   localparam [7:0] TIM_RHO_MIN = 8'd192;
   localparam [3:0] GIF_LOG2_MIN = 4'd14;
+  localparam [31:0] ROT_MARGIN = 32'd64;
   localparam signed [15:0] GIF_LEAN_MIN = 16'sd24576;
   localparam [15:0] GIF_FINE_MAX = 16'd8192;
   localparam [16:0] GIF_SIDE_MARGIN = 17'd1024;
@@ -279,7 +286,6 @@ module bol_trk_loop (
   reg signed [15:0] gif_frac_q;
   reg gif_early_q;
   reg gif_done_q;
-  reg [31:0] gif_sidx_q;
   reg [3:0] found_log2_q;
   reg [12:0] found_len_q;
 
@@ -372,8 +378,9 @@ module bol_trk_loop (
   wire [31:0] cur_gi_den = (32'd1 << cur_log2) + {19'd0, cur_gi};
 
   // The step made when the guard is found reads the size and guard of that
-  // guard, because no symbol has been windowed yet.
-  wire gif_found_mode = gi_found && gif_valid && (gi_found_log2 >= GIF_LOG2_MIN) && !gif_done_q && !freeze;
+  // guard, because no symbol has been windowed yet. It is made at every size,
+  // and bol_gi rotates the samples that the ring holds from before it.
+  wire gif_found_mode = gi_found && gif_valid && !gif_done_q && !freeze;
   wire [47:0] found_gi_num = 48'd1 << (5'd16 + {1'b0, found_log2_q});
   wire [31:0] found_gi_den = (32'd1 << found_log2_q) + {19'd0, found_len_q};
 
@@ -393,19 +400,9 @@ module bol_trk_loop (
   // Q1.15 carriers, so a moved value of up to 3/4 carrier fits
   wire signed [15:0] gif_step = gif_early_q ? gif_wide[16:1] : gif_sel[16:1];
 
-  // A CP result from a symbol windowed before that step saw the whole
-  // residual. Near half a carrier its best offset can be either neighbour,
-  // so the angle picks the integer on its own side of the lean, as it does
-  // for the step made after the check.
-  wire signed [31:0] gif_age = $signed(cur_wstart - gif_sidx_q);
-  wire cp_before_gif = gif_done_q && (gif_age < 32'sd0);
-  wire cp_gif_alias = cp_before_gif && cp_lean[1] && (cp_lean[0] ? (gif_frac_q <= -GIF_LEAN_MIN)
-                                                                  : (gif_frac_q >= GIF_LEAN_MIN));
-  wire signed [8:0] cp_moved = cp_lean[0] ? {cp_off[7], cp_off} + 9'sd1 : {cp_off[7], cp_off} - 9'sd1;
-  wire signed [7:0] cp_int = !cp_gif_alias ? cp_off
-                           : (cp_moved > 9'sd127) ? 8'sd127
-                           : (cp_moved < -9'sd128) ? -8'sd128
-                           : cp_moved[7:0];
+  // Windows read after the step at the guard found are rotated by bol_gi,
+  // so the CP check sees the integer alone and its result is applied as it is.
+  wire signed [7:0] cp_int = cp_off;
   wire [GI_LEN_W-1:0] tag_gi = hold_tag[JT_GI_LSB+:GI_LEN_W];
   wire [47:0] gi_num = 48'd1 << (5'd16 + {1'b0, tag_log2});
   wire [31:0] gi_den = (32'd1 << tag_log2) + {{(32 - GI_LEN_W) {1'b0}}, tag_gi};
@@ -484,7 +481,10 @@ module bol_trk_loop (
       gif_frac_q    <= 16'sd0;
       gif_early_q   <= 1'b0;
       gif_done_q    <= 1'b0;
-      gif_sidx_q    <= 32'd0;
+      rot_valid     <= 1'b0;
+      rot_sidx      <= 32'd0;
+      rot_step      <= 16'sd0;
+      rot_log2      <= 4'd0;
       found_log2_q  <= 4'd0;
       found_len_q   <= 13'd0;
       tim_arm_q     <= 1'b0;
@@ -520,6 +520,7 @@ module bol_trk_loop (
       gif_known_q   <= 1'b0;
       gif_early_q   <= 1'b0;
       gif_done_q    <= 1'b0;
+      rot_valid     <= 1'b0;
       tim_arm_q     <= 1'b0;
       tim_coarse_q  <= 1'b0;
       tim_skip_q    <= 1'b0;
@@ -532,6 +533,7 @@ module bol_trk_loop (
       trk_cpe_valid <= 1'b0;
       trk_col_valid <= 1'b0;
       cp_applied    <= 1'b0;
+      rot_valid     <= 1'b0;
 
       // A zero CP result arms the pull-in for the pair that gave it. After an
       // integer correction the first pair may straddle the step, so it is
@@ -550,8 +552,8 @@ module bol_trk_loop (
         end
       end
 
-      // At 16K and 32K the fraction is removed as soon as the guard is found,
-      // before the first window, so the CP check is left the integer only.
+      // The fraction is removed as soon as the guard is found, before the
+      // first window, so the CP check is left the integer only.
       if (gif_found_mode) begin
         gif_pend_q   <= 1'b1;
         gif_step_q   <= 1'b1;
@@ -865,9 +867,10 @@ module bol_trk_loop (
             if (gif_early_q) begin
               gif_early_q <= 1'b0;
               gif_done_q  <= 1'b1;
-              gif_sidx_q  <= ring_widx + LIVE_MARGIN;
-              live_gate_q <= 1'b1;
-              live_sidx_q <= ring_widx + LIVE_MARGIN;
+              rot_valid   <= 1'b1;
+              rot_sidx    <= ring_widx + ROT_MARGIN;
+              rot_step    <= {gif_step[14:0], 1'b0};
+              rot_log2    <= found_log2_q;
             end
             state_q <= S_CP_ADD;
           end
@@ -882,5 +885,6 @@ module bol_trk_loop (
   end
 
   assign trk_stat = {cp_last_q, rho_q, theta_q, drift_q, phi_q};
+  assign rot_wait = gif_early_q;
 
 endmodule

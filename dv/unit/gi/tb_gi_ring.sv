@@ -70,6 +70,11 @@ module tb_gi_ring;
       .p1_dec_sidx   (32'd0),
       .trk_win_valid (1'b0),
       .trk_win_off   (16'sd0),
+      .trk_rot_wait  (1'b0),
+      .trk_rot_valid (1'b0),
+      .trk_rot_sidx  (32'd0),
+      .trk_rot_step  (16'sd0),
+      .trk_rot_log2  (4'd0),
       .fo_valid      (1'b0),
       .fo_k          (16'sd0),
       .fo_re         (16'sd0),
@@ -81,6 +86,7 @@ module tb_gi_ring;
       .gi_job_tag    (gi_job_tag),
       .rr_req        (rr_req),
       .rr_sidx       (rr_sidx),
+      .rr_p1         (1'b0),
       .rr_gnt        (rr_gnt),
       .rr_valid      (rr_valid),
       .rr_data       (rr_data),
@@ -120,9 +126,10 @@ module tb_gi_ring;
   // ==========================================================================
   // Transform reader model
   // ==========================================================================
-  // expected data, two cycles behind each grant
-  reg     [31:0] exp_sidx[0:2];
-  reg            exp_val [0:2];
+  // expected data, RING_RR_LAT cycles behind each grant
+  localparam LAT = RING_RR_LAT;
+  reg     [31:0] exp_sidx[1:LAT];
+  reg            exp_val [1:LAT];
   integer        j;
 
   always @(posedge clk) begin
@@ -131,28 +138,29 @@ module tb_gi_ring;
     if (rr_req) req_cycles <= req_cycles + 1;
     exp_val[1]  <= rr_gnt && rst_n;
     exp_sidx[1] <= rr_sidx;
-    exp_val[2]  <= exp_val[1];
-    exp_sidx[2] <= exp_sidx[1];
-    if (!rst_n) begin
-      exp_val[1] <= 1'b0;
-      exp_val[2] <= 1'b0;
+    for (j = 2; j <= LAT; j = j + 1) begin
+      exp_val[j]  <= exp_val[j-1];
+      exp_sidx[j] <= exp_sidx[j-1];
     end
-    if (rst_n && exp_val[2]) begin
+    if (!rst_n) begin
+      for (j = 1; j <= LAT; j = j + 1) exp_val[j] <= 1'b0;
+    end
+    if (rst_n && exp_val[LAT]) begin
       if (!rr_valid) begin
         errors = errors + 1;
-        $display("ERROR t=%0d no data two cycles after grant", cycle);
+        $display("ERROR t=%0d no data %0d cycles after grant", cycle, LAT);
       end else begin
         for (j = 0; j < 4; j = j + 1) begin
-          if (rr_data[24*j+:24] !== smp_val(exp_sidx[2] + j)) begin
+          if (rr_data[24*j+:24] !== smp_val(exp_sidx[LAT] + j)) begin
             errors = errors + 1;
-            $display("ERROR t=%0d sample %0d of read %h: %h expected %h", cycle, j, exp_sidx[2],
-                     rr_data[24*j+:24], smp_val(exp_sidx[2] + j));
+            $display("ERROR t=%0d sample %0d of read %h: %h expected %h", cycle, j, exp_sidx[LAT],
+                     rr_data[24*j+:24], smp_val(exp_sidx[LAT] + j));
           end
         end
         checks = checks + 1;
       end
     end
-    if (rst_n && rr_valid && !exp_val[2]) begin
+    if (rst_n && rr_valid && !exp_val[LAT]) begin
       errors = errors + 1;
       $display("ERROR t=%0d data without a grant", cycle);
     end

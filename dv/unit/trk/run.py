@@ -11,8 +11,9 @@ Modes: est (estimates at one FFT size), loop (step, freeze, restart, reset),
 cp (integer offsets across the range), collapse (symbols without signal),
 pull (fractional pull-in after the CP check, with and without an integer
 correction), pull_ring (the same with symbols taken from the ring before the
-correction), gifrac (the step from the guard correlation at 32K, where no
-pair exists).
+correction, and with --gic-late the guard correlation measured after the
+guard is found), gifrac (the step from the guard correlation when the guard
+is found, with the P2 symbol as the ring rotation leaves it).
 """
 import argparse
 import math
@@ -204,7 +205,7 @@ def model(args, symbols, ktot, cps, rows=None):
 
 
 def parse(path):
-    rows = {"E": [], "P": [], "R": [], "Z": [], "X": [], "W": [], "G": []}
+    rows = {"E": [], "P": [], "R": [], "Z": [], "X": [], "W": [], "G": [], "T": []}
     for line in open(path):
         parts = line.split()
         if parts:
@@ -239,7 +240,7 @@ def run_sim(args, symbols, ktot, build, gic=None):
                 for word in block:
                     handle.write(f"{word:040x}\n")
         cmd += [f"+gic={path}", f"+gic_block={len(gic[0])}", f"+gic_blocks={len(gic)}",
-                f"+gi_len={int(round(args.guard * 2**args.log2n))}"]
+                f"+gi_len={int(round(args.guard * 2**args.log2n))}", f"+gic_late={int(args.gic_late)}"]
     env = dict(os.environ)
     if args.verilator:
         cmd.insert(1, "--verilator")
@@ -600,6 +601,8 @@ def check_pull_ring(args, rows, failures):
           f"first live symbol {RING_SYMBOLS + 1}")
     if cp[0][1] != 0 and est[i][1] < RING_SYMBOLS + 2:
         failures.append(f"pull-in at symbol {est[i][1]} on a pair taken from the ring")
+    if rows["T"]:
+        failures.append(f"carrier step reported to the ring without a beat at the guard found: {rows['T']}")
     if abs(applied - expect) > 0.02:
         failures.append(f"correction {applied:+.4f} for {expect:+.4f}")
     if any(r[7] != est[i][7] for r in est[i:]):
@@ -691,13 +694,17 @@ def gic_beats(args, rng, resid):
 
 
 def mode_gifrac(args, rng):
-    """Acquisitions at 32K with one P2 symbol and one data symbol of an
-    acquisition bank, so no pair exists. Residuals are given in carriers."""
+    """Acquisitions with one P2 symbol and one data symbol of an acquisition
+    bank. Residuals are given in carriers. The step is made when the guard is
+    found, and bol_gi rotates the P2 symbol read from the ring by it, so the
+    symbol reaches the unit with the residual less the float angle of the
+    guard correlation, which the unit's own angle matches within 0.002."""
     plan, blocks, truth = [], [], []
     for run, resid in enumerate(args.residuals):
-        integer = int(round(resid))
-        frac = resid - integer
         words, angle = gic_beats(args, rng, resid)
+        left = resid - angle
+        integer = int(round(left))
+        frac = left - integer
         blocks.append(words)
         truth.append((resid, angle))
         for i in range(2):
@@ -717,14 +724,39 @@ def check_gifrac(args, rows, truth, failures):
     if len(est) != 2 * len(truth):
         failures.append(f"{len(est)} results for {2 * len(truth)} symbols")
         return
+    steps = rows["T"]
+    if len(steps) != len(truth):
+        failures.append(f"{len(steps)} carrier steps reported to the ring for {len(truth)} acquisitions")
+        return
+    starts = [r[0] for r in rows["R"]]
     worst = 0.0
     for run, (resid, angle) in enumerate(truth):
         got = est[2 * run + 1][7] / spacing
         worst = max(worst, abs(got - resid))
+        cycle, sidx, step, log2n = steps[run]
+        sidx = sidx - (1 << 32) if sidx >= 1 << 31 else sidx
         print(f"FIGURE trk gifrac acquisition {run}: correction {got:+.4f} carriers for {resid:+.4f} "
-              f"applied, guard correlation angle {angle:+.4f} carriers (float), CP result {cp[run]}")
+              f"applied, guard correlation angle {angle:+.4f} carriers (float), CP result {cp[run]}, "
+              f"ring step {step / 65536:+.4f} carriers from sample {sidx} at cycle {cycle}")
         if abs(got - resid) > 0.01:
             failures.append(f"acquisition {run}: correction {got:+.4f} for {resid:+.4f}")
+        # the ring step is the fraction applied, the CP check adds the integer
+        if abs(step / 65536 - angle) > 0.002:
+            failures.append(f"acquisition {run}: ring step {step / 65536:+.4f} for angle {angle:+.4f}")
+        if abs(got - cp[run][1] - step / 65536) > 0.0005:
+            failures.append(f"acquisition {run}: ring step {step / 65536:+.4f} against the correction "
+                            f"{got:+.4f} less the integer {cp[run][1]}")
+        if log2n != args.log2n:
+            failures.append(f"acquisition {run}: ring step size {log2n}")
+        # ring_widx is the cycle count in the testbench; the index is read one
+        # cycle before the pulse is logged, plus the 64-sample margin
+        if sidx - cycle != 63:
+            failures.append(f"acquisition {run}: step index {sidx} at cycle {cycle}")
+        first_sym = [r[0] for r in est if r[0] > starts[run]]
+        if run + 1 < len(starts) and not starts[run] < cycle < starts[run + 1]:
+            failures.append(f"acquisition {run}: ring step at cycle {cycle} outside its acquisition")
+        if first_sym and cycle > first_sym[0]:
+            failures.append(f"acquisition {run}: ring step after the first symbol result")
     print(f"FIGURE trk gifrac largest error {worst:.4f} carriers (target 0.01)")
 
 
@@ -786,6 +818,8 @@ def main():
     parser.add_argument("--frac", type=float, default=0.4)
     parser.add_argument("--gic", action="store_true",
                         help="pull_ring mode: guard correlation beats of the residual as well")
+    parser.add_argument("--gic-late", action="store_true",
+                        help="the guard is found before the first guard correlation beat")
     parser.add_argument("--residuals", type=str, default="0.3,0.6,-0.42",
                         help="gifrac mode: carrier offsets left by P1, one acquisition each")
     parser.add_argument("--residual", type=float, default=0.0,

@@ -55,6 +55,11 @@ module tb_trk;
   wire [JT_W-1:0]       trk_cpe_tag;
   wire                  trk_win_valid;
   wire signed [15:0]    trk_win_off;
+  wire                  trk_rot_wait;
+  wire                  trk_rot_valid;
+  wire [31:0]           trk_rot_sidx;
+  wire signed [15:0]    trk_rot_step;
+  wire [3:0]            trk_rot_log2;
   wire                  trk_collapse;
   wire [63:0]           trk_stat;
 
@@ -101,6 +106,11 @@ module tb_trk;
       .trk_cpe_tag   (trk_cpe_tag),
       .trk_win_valid (trk_win_valid),
       .trk_win_off   (trk_win_off),
+      .trk_rot_wait  (trk_rot_wait),
+      .trk_rot_valid (trk_rot_valid),
+      .trk_rot_sidx  (trk_rot_sidx),
+      .trk_rot_step  (trk_rot_step),
+      .trk_rot_log2  (trk_rot_log2),
       .trk_collapse  (trk_collapse),
       .trk_stat      (trk_stat)
   );
@@ -116,7 +126,7 @@ module tb_trk;
   string gic_path;
   reg [31:0] wstart_cur;
   integer n_beats, n_cflag, ktot, cprng, cpdist, cpcol, fll_kp, fll_ki, sco_kp, sco_ki;
-  integer log2n, dx, wadv, miso, p2dx, ldata, gap, gi_len;
+  integer log2n, dx, wadv, miso, p2dx, ldata, gap, gi_len, gic_late;
   longint p1sp, nomt;
   integer out_fd;
   string stim_path, cflag_path, pn_path, out_path;
@@ -145,6 +155,8 @@ module tb_trk;
               stat_step, stat_drift, stat_centre, stat_rho, trk_frq, trk_tim, trk_collapse);
     if (rst_n && trk_cp_valid) $fwrite(out_fd, "P %0d %0d %0d\n", cycle, trk_cp_ok, trk_cp_off);
     if (rst_n && trk_win_valid) $fwrite(out_fd, "W %0d %0d\n", cycle, trk_win_off);
+    if (rst_n && trk_rot_valid)
+      $fwrite(out_fd, "T %0d %0d %0d %0d\n", cycle, trk_rot_sidx, trk_rot_step, trk_rot_log2);
     if (rst_n && (tbl_ack || tbl_rdata != 0)) begin
       $display("ERROR unexpected table ack");
       $fwrite(out_fd, "X\n");
@@ -226,6 +238,7 @@ module tb_trk;
     if (!$value$plusargs("p1sp=%d", p1sp)) p1sp = 64'd137438953472;
     if (!$value$plusargs("gic_block=%d", gic_block)) gic_block = 0;
     if (!$value$plusargs("gic_blocks=%d", gic_blocks)) gic_blocks = 0;
+    if (!$value$plusargs("gic_late=%d", gic_late)) gic_late = 0;
     gic_next = 0;
     wstart_cur = 0;
     if (gic_blocks > 0) begin
@@ -290,8 +303,16 @@ module tb_trk;
           @(posedge clk);
           ctl_restart <= 1'b0;
           $fwrite(out_fd, "R %0d\n", cycle);
-          // the guard correlation of this acquisition, one beat a cycle
+          // the guard correlation of this acquisition, one beat a cycle; with
+          // gic_late the guard is found before the first beat
           if (gic_next < gic_blocks) begin
+            if (gic_late) begin
+              gi_found_valid <= 1'b1;
+              gi_found_log2  <= log2n[3:0];
+              gi_found_len   <= gi_len[12:0];
+              @(posedge clk);
+              gi_found_valid <= 1'b0;
+            end
             for (j = 0; j < gic_block; j = j + 1) begin
               gi_corr <= gic[gic_next*gic_block+j][GIC_W-1:0];
               @(posedge clk);
@@ -300,7 +321,7 @@ module tb_trk;
             gic_next = gic_next + 1;
             // the guard is found after its last beat, as in the guard metric
             repeat (8) @(posedge clk);
-            gi_found_valid <= 1'b1;
+            gi_found_valid <= !gic_late;
             gi_found_log2  <= log2n[3:0];
             gi_found_len   <= gi_len[12:0];
             @(posedge clk);

@@ -1,0 +1,198 @@
+// ============================================================================
+// bol_gi_rot.v : transform read rotator for the fractional carrier step
+// ============================================================================
+module bol_gi_rot #(
+    parameter MAX_FFT_LOG2 = 15
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               restart,
+    // fractional carrier step of bol_trk
+    input  wire               step_valid,
+    input  wire        [31:0] step_sidx,
+    input  wire signed [15:0] step_frac,
+    input  wire        [ 3:0] step_log2,
+    // grant and data of the ring
+    input  wire               rd_gnt,
+    input  wire        [31:0] rd_sidx,
+    input  wire               rd_p1,
+    input  wire               rd_valid,
+    input  wire        [95:0] rd_data,
+    // transform read port
+    output reg                rr_valid,
+    output reg         [95:0] rr_data
+);
+
+  localparam LANES = 4;
+  localparam SMP_W = 12;
+  localparam D_W = MAX_FFT_LOG2 + 3;
+  localparam STEP_W = 21;
+  localparam PROD_W = STEP_W + D_W + 1;
+  localparam [3:0] LOG2_MIN = 4'd10;
+  localparam [3:0] LOG2_MAX = 4'd15;
+  localparam signed [PROD_W-1:0] PH_HALF = 1 <<< 18;
+  localparam signed [28:0] ONE_HALF = 29'sd8192;
+  localparam signed [14:0] OUT_MAX = 15'sd2047;
+  localparam signed [14:0] OUT_MIN = -15'sd2048;
+
+  // ==========================================================================
+  // Step event, one per restart
+  // ==========================================================================
+  reg                     on_q;
+  reg        [      31:0] first_q  [0:LANES-1];
+  reg signed [STEP_W-1:0] step_n_q;
+
+  // The step is kept scaled to the size, so the phase of a sample is the
+  // product with its distance, in turns of 2^31, for every size.
+  wire [3:0] log2_lim = (step_log2 < LOG2_MIN) ? LOG2_MIN : step_log2;
+  wire [3:0] step_sh = LOG2_MAX - log2_lim;
+  wire signed [STEP_W-1:0] step_wide = {{(STEP_W - 16) {step_frac[15]}}, step_frac};
+
+  integer q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      on_q     <= 1'b0;
+      step_n_q <= {STEP_W{1'b0}};
+      for (q = 0; q < LANES; q = q + 1) first_q[q] <= 32'd0;
+    end else if (restart) begin
+      on_q <= 1'b0;
+    end else if (step_valid && !on_q) begin
+      on_q     <= 1'b1;
+      step_n_q <= step_wide <<< step_sh;
+      for (q = 0; q < LANES; q = q + 1) first_q[q] <= step_sidx - q;
+    end
+  end
+
+  // ==========================================================================
+  // Phase of each lane
+  // ==========================================================================
+  // r0: read index
+  reg [31:0] sidx_r0;
+  reg        p1_r0;
+
+  always @(posedge clk) begin
+    if (rd_gnt) begin
+      sidx_r0 <= rd_sidx;
+      p1_r0   <= rd_p1;
+    end
+  end
+
+  // r1: distance to the step index, lanes older than it
+  reg [ D_W-1:0] dist_r1 [0:LANES-1];
+  reg [LANES-1:0] older_r1;
+
+  // r2: phase, 4,096 steps a turn
+  reg [     11:0] ph_r2  [0:LANES-1];
+  reg [LANES-1:0] older_r2;
+
+  // r3: rotation phasor, Q1.14
+  reg signed [15:0] cos_r3[0:LANES-1];
+  reg signed [15:0] sin_r3[0:LANES-1];
+
+  // r2 and r3: ring samples beside the phase
+  reg [95:0] data_r2;
+  reg [95:0] data_r3;
+
+  // r4: products
+  reg signed [27:0] rc_r4[0:LANES-1];
+  reg signed [27:0] is_r4[0:LANES-1];
+  reg signed [27:0] rs_r4[0:LANES-1];
+  reg signed [27:0] ic_r4[0:LANES-1];
+
+  reg [2:0] valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q  <= 3'd0;
+      rr_valid <= 1'b0;
+    end else begin
+      valid_q  <= {valid_q[1:0], rd_valid};
+      rr_valid <= valid_q[2];
+    end
+  end
+
+  genvar j;
+  generate
+    for (j = 0; j < LANES; j = j + 1) begin : g_lane
+      // distances beyond D_W bits never occur, the ring holds 2 N_max samples
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [31:0] distance = first_q[j] - sidx_r0;
+      /* verilator lint_on UNUSEDSIGNAL */
+      // A P1 job removes the fraction that bol_p1 measured on the samples as
+      // they were written, so its reads are never rotated.
+      wire older = on_q && !p1_r0 && !distance[31] && (distance != 32'd0);
+
+      always @(posedge clk) begin
+        dist_r1[j]  <= distance[D_W-1:0];
+        older_r1[j] <= older;
+      end
+
+      // the product is exact below bit 31, one turn, with a rounding half
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [PROD_W-1:0] prod = step_n_q * $signed({1'b0, dist_r1[j]}) + PH_HALF;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        ph_r2[j]    <= prod[30:19];
+        older_r2[j] <= older_r1[j];
+      end
+
+      wire [11:0] cos_idx = ph_r2[j] + 12'd1024;
+      wire [14:0] sin_mag;
+      wire [14:0] cos_mag;
+
+      bol_gi_sine u_sin (
+          .sine_idx(ph_r2[j][10] ? 11'd1024 - {1'b0, ph_r2[j][9:0]} : {1'b0, ph_r2[j][9:0]}),
+          .sine    (sin_mag)
+      );
+
+      bol_gi_sine u_cos (
+          .sine_idx(cos_idx[10] ? 11'd1024 - {1'b0, cos_idx[9:0]} : {1'b0, cos_idx[9:0]}),
+          .sine    (cos_mag)
+      );
+
+      wire signed [15:0] sin_val = ph_r2[j][11] ? -$signed({1'b0, sin_mag}) : $signed({1'b0, sin_mag});
+      wire signed [15:0] cos_val = cos_idx[11] ? -$signed({1'b0, cos_mag}) : $signed({1'b0, cos_mag});
+
+      // a lane at or after the step index passes unchanged
+      always @(posedge clk) begin
+        cos_r3[j] <= older_r2[j] ? cos_val : 16'sd16384;
+        sin_r3[j] <= older_r2[j] ? sin_val : 16'sd0;
+      end
+
+      // rotation by +phase
+      wire signed [SMP_W-1:0] in_re = data_r3[24*j+:SMP_W];
+      wire signed [SMP_W-1:0] in_im = data_r3[24*j+SMP_W+:SMP_W];
+
+      always @(posedge clk) begin
+        rc_r4[j] <= in_re * cos_r3[j];
+        is_r4[j] <= in_im * sin_r3[j];
+        rs_r4[j] <= in_re * sin_r3[j];
+        ic_r4[j] <= in_im * cos_r3[j];
+      end
+
+      // rounded shift by the Q1.14 scale, then saturation to the sample width
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [28:0] re_sum = rc_r4[j] - is_r4[j] + ONE_HALF;
+      wire signed [28:0] im_sum = rs_r4[j] + ic_r4[j] + ONE_HALF;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [14:0] re_sh = re_sum[28:14];
+      wire signed [14:0] im_sh = im_sum[28:14];
+      wire signed [SMP_W-1:0] re_out = (re_sh > OUT_MAX) ? OUT_MAX[SMP_W-1:0]
+                                     : (re_sh < OUT_MIN) ? OUT_MIN[SMP_W-1:0] : re_sh[SMP_W-1:0];
+      wire signed [SMP_W-1:0] im_out = (im_sh > OUT_MAX) ? OUT_MAX[SMP_W-1:0]
+                                     : (im_sh < OUT_MIN) ? OUT_MIN[SMP_W-1:0] : im_sh[SMP_W-1:0];
+
+      always @(posedge clk) begin
+        rr_data[24*j+:24] <= {im_out, re_out};
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    data_r2 <= rd_data;
+    data_r3 <= data_r2;
+  end
+
+endmodule
