@@ -144,7 +144,10 @@ in that index, and comparisons are made modulo 2^32.
 ``sidx % 4``, word ``(sidx / 4) % (MAX_FFT / 2)``). The ring serves the
 guard-interval metric and every transform load. A read returns four
 consecutive samples from any start index. A ring write takes priority, so a
-read request is not granted in a cycle that writes.
+read request is not granted in a cycle that writes. After the fractional
+carrier step made at the guard found, the transform reads of samples written
+before the step are rotated as if derotated with the corrected word
+(section 7, step 5).
 
 4.2 Frame flywheel and windows
 ------------------------------
@@ -538,20 +541,22 @@ for the reason given:
   the line moves from frame to frame, so the first measurement of every
   acquisition frame and of the first locked frame restarts the gear of the
   average. The P2 symbols of the frame in which windows start are
-  transformed before the CP check and the fractional step of ``bol_trk``
-  (section 7), so their centre cell carries the P1 fraction error or, after
-  a wrong integer offset, another carrier. They are measured, because at the
-  sizes where P1 leaves no integer error their measurement is far better
-  than none, and the first measurement of the next frame loads the average
-  afresh, so what they left lasts one symbol into that frame. ``bol_chest``
+  transformed before the CP check of ``bol_trk`` (section 7), so after a
+  wrong integer offset their centre cell carries another carrier. They are
+  rotated by the fractional step made at the guard found, so they no longer
+  carry the P1 fraction error, unless that step waited for the CP result.
+  They are measured, because at the sizes where P1 leaves no integer error
+  their measurement is far better than none, and the first measurement of
+  the next frame loads the average afresh, so what they left lasts one
+  symbol into that frame. ``bol_chest``
   does not see the carrier word and takes that frame from the job tag, where
   the first job of a generation carries ``JT_DISC``. The average is not
   cleared on a later integer correction or pull-in of ``bol_trk``. One made
   at lock (``ctl_cp_en`` is high in LOCK) leaves the old average to decay, in
   35 measurements for 40 dB with ``CTL_CCSH`` 3 (channel estimator
-  specification, section 3.12). At 16K and 32K the frame has one P2 symbol,
-  and the frame after the one in which windows start can still precede the
-  fractional step.
+  specification, section 3.12). Where the fractional step waits for the CP
+  result at 16K and 32K, whose frames have one P2 symbol, the frame after
+  the one in which windows start can still precede it.
 
 No inhibit is built for channels with a path beyond about ``N / (3 S)``
 samples after the window advance, and ``D`` is not measured from data cells.
@@ -731,54 +736,56 @@ class.
    after them form no pair across them.
    Because that subset repeats every ``CFG_P2DX`` carriers, firmware limits
    ``CTL_CPRNG`` to ``floor((CFG_P2DX - 1) / 2)`` for a T2 channel (2 at a
-   P2 spacing of 6, 1 at 3), which covers the residual that P1 leaves. It then removes the
-   fractional residual in one step and closes the FLL and sampling loops. The
-   fractional step is needed because the P1 fractional offset is measured in
-   P1 spacings of ``N / 1024`` carriers, so its error grows with the FFT
-   size (0.013 spacings is 0.42 carriers at 32K), and the tracking gains
-   would take hundreds of symbols to remove it. From 1K to 8K a frame has
-   two or more P2 symbols, and the step is the CPE step of one pair of
-   consecutive P2 symbols. At 16K and 32K a frame has one P2 symbol and the
-   data symbols of the acquisition bank carry no pilot set, so no pair
-   exists before lock. The step there takes the angle of the guard-interval
-   correlation that ``bol_gi`` forms during the guard search, each sample's
-   sum at its best lag around ``N``, which measures the fraction directly
-   within half a carrier. It is made through ``trk_frq`` when the guard is
-   found, in step 4, before the first window. The CP check then decides the
-   integer only. The P2 symbol it checks first was written to the ring
-   before the step, so near half a carrier its best offset can be either
-   neighbour, and the angle picks the one on its own side (bol_trk Tracking,
-   section 3.6.1). Where that check fails its margin, the P2 symbol of the
-   next frame, derotated after the step, gives the integer one frame later.
-   The guard search runs after the P1 offset has taken effect, so the two
+   P2 spacing of 6, 1 at 3), which covers the residual that P1 leaves.
+   The fractional residual is removed in one step before any window is
+   transformed. The step is needed because the P1 fractional offset is
+   measured in P1 spacings of ``N / 1024`` carriers, so its error grows
+   with the FFT size (0.013 spacings is 0.42 carriers at 32K), and the
+   tracking gains would take hundreds of symbols to remove it. It takes the
+   angle of the guard-interval correlation that ``bol_gi`` forms during the
+   guard search, each sample's sum at its best lag (``N`` from 1K to 8K,
+   ``N - 2`` to ``N + 2`` at 16K and 32K), which measures the fraction
+   directly within half a carrier. ``bol_trk`` makes it through ``trk_frq``
+   when the guard is found, in step 4, at every size. The guard search runs
+   after the P1 offset has taken effect, so the angle and the CP check
    measure the same residual.
-   After an integer correction the pair must come from windows whose
-   samples were derotated after the correction. The first windows issued
-   are P2 symbols that the ring has held since before the check, so a pair of
-   them still carries the offset that the correction has just removed. A
-   step taken from such a pair once left ``cp_step_half_1k`` 0.08 carriers
-   off for the rest of the run, because the FLL gains cannot pull that
-   error in within a few frames. Every P2 symbol windowed
-   before the step carries the P1 fraction error, also on the L1 port. Windows start
-   from the last decoded P1, so the first windows issued are the P2 symbols
-   of that frame that the ring still holds. They are transformed before the
-   CP check and the step, and they leave on the L1 port with the whole P1
-   fraction error. In the tests run they left before ``EV_L1_READY``, so
-   firmware that waits for that event did not decode L1 from them. In
-   ``make test SUITE=full TEST=t2_mer_noiseless_4k`` these symbols reached 20.8 to
-   21.1 dB, with a P1 fraction error of 0.0095 spacings (0.038 carriers), and
-   in ``t2_mer_noiseless_8k`` 15.2 to 15.4 dB with 0.0089 spacings (0.071
-   carriers). They keep the P2 figure of both tests below 40 dB. The pair
-   step is unambiguous for a residual within ``N / (2 (N + N_G))`` carriers,
-   and the guard-correlation step within half a carrier. Beyond that the pair
-   step takes its side, and its value, from the guard correlation, which
-   gives the fraction modulo one carrier while the pair repeats every
-   ``N / (N + N_G)`` carriers. The side of a guard-correlation step near half
-   a carrier, and of a pair step when no guard correlation was measured, is
-   taken from the CP power of the carriers next to the integer result. That
-   power lean is not reliable on the P2 pilots of one symbol at 1K, where
-   near half a carrier the pilot bins exceed the others by about a tenth. The timing integrator is then set
-   from the mean drift of up to 32 symbols, after a coarse mean of a quarter
+   Windows start from the last decoded P1, so the first windows issued are
+   the P2 symbols of that frame that the ring still holds, written before
+   the step. These are the symbols that the L1 decoder reads first.
+   ``bol_trk`` therefore reports the step to ``bol_gi`` (section 11.5),
+   which rotates every transform read of a sample older than the step
+   index by the phase that the corrected carrier word would have given it,
+   so those windows reach the transform as if derotated with that word
+   (bol_gi Guard Interval, section 2.3). Transform reads wait while the
+   step is formed, at most 400 cycles. The rotation was chosen over
+   holding those symbols back, which would move the first L1 decode by a
+   frame. Without it those symbols leave on the L1 port with the whole P1
+   fraction error (with the step made after the CP check, 20.8 to 21.1 dB
+   in ``make test SUITE=full TEST=t2_mer_noiseless_4k`` and 15.2 to 15.4 dB
+   in ``t2_mer_noiseless_8k``, against 40 dB). The CP check then decides the
+   integer only, on windows that carry the integer part of the residual
+   alone, and the integer correction follows through ``trk_frq``. The
+   rotation covers the fractional step only, so P2 symbols transformed
+   before an integer correction still carry it, and after an integer
+   correction a pair must come from windows whose samples were derotated
+   after it. A step taken from a pair of ring windows once left
+   ``cp_step_half_1k`` 0.08 carriers off for the rest of the run, because
+   the FLL gains cannot pull that error in within a few frames.
+   Where no guard-correlation beat was taken by the guard found, or the
+   loops were frozen then, the step waits for the CP result and is not
+   reported to ``bol_gi``. At 16K and 32K it is then made from the guard
+   correlation, and from 1K to 8K, where a frame has two or more P2
+   symbols, from the CPE step of one pair of consecutive P2 symbols, with
+   the angle settling the alias where it was measured by then. The pair
+   step repeats every ``N / (N + N_G)`` carriers and is unambiguous within
+   half that, and the guard-correlation angle gives the fraction modulo one
+   carrier. The side of a guard-correlation step near half a carrier made
+   after the CP result, and of a pair step when no guard correlation was
+   measured, is taken from the CP power of the carriers next to the integer
+   result. That power lean is not reliable on the P2 pilots of one symbol
+   at 1K, where near half a carrier the pilot bins exceed the others by
+   about a tenth. The timing integrator is set from the mean drift of up to
+   32 symbols, after a coarse mean of a quarter
    of that count at 1K, 2K and 4K, because the sampling loop gains would
    leave a 50 ppm offset to the window for thousands of symbols (bol_trk
    Tracking, section 3.9).
@@ -1207,11 +1214,14 @@ channel's next job of that kind can take its whole output.
 11.3 Ring read port
 -------------------
 
-``rr_req[c]`` with ``rr_sidx`` asks for samples ``rr_sidx`` to ``rr_sidx + 3``.
-``rr_gnt[c]`` accepts the request in its cycle, and ``rr_valid[c]`` with
-``rr_data`` follows exactly ``RING_RD_LAT`` cycles later, sample ``rr_sidx + j``
-in ``rr_data[24*j +: 24]``. ``ring_widx[c]`` is the index of the next sample to
-be written.
+``rr_req[c]`` with ``rr_sidx`` asks for samples ``rr_sidx`` to ``rr_sidx + 3``,
+and ``rr_p1[c]`` marks a read of a P1 job. ``rr_gnt[c]`` accepts the request
+in its cycle, and ``rr_valid[c]`` with ``rr_data`` follows exactly
+``RING_RR_LAT`` = 6 cycles later, sample ``rr_sidx + j`` in
+``rr_data[24*j +: 24]``. The four samples of a read are those of the ring,
+rotated after a fractional carrier step when they are older than its index
+and the read is not of a P1 job (section 11.5). ``ring_widx[c]`` is the
+index of the next sample to be written.
 
 11.4 P1 results
 ---------------
@@ -1245,9 +1255,31 @@ every sample and hypothesis, the sliding sum of the guard metric at the lag
 whose magnitude is largest for that sample, with the hypothesis, its sample
 index, the window energy at lag ``N`` and a full flag, while ``ctl_gi_en`` is
 high. At 1K to 8K that lag is ``N``. The guard found (``gi_found_valid``
-with its size and length) starts the fractional step at 16K and 32K.
+with its size and length) starts the fractional step at every size.
 ``gi_widx`` is the index of the next sample written to the ring. The fields
 of ``gi_corr`` are the ``GIC_*`` names of the shared RTL definitions.
+
+``bol_trk`` reports the fractional step made at the guard found to
+``bol_gi`` on the ports listed below.
+
+==================  ======  ================================================
+Port                Width   Meaning
+==================  ======  ================================================
+``trk_rot_wait``    1       level from the cycle after ``gi_found_valid``
+                            until the step is made; ``bol_gi`` grants no
+                            transform read while it is high
+``trk_rot_valid``   1       pulse, the step is made, once per restart
+``trk_rot_sidx``    32      step index ``s_step``, ``ring_widx + 64`` at
+                            the step, the first ring sample derotated with
+                            the new word
+``trk_rot_step``    16      step ``f`` applied, signed, one carrier = 2^16
+``trk_rot_log2``    4       ``log2 N`` of the guard found
+==================  ======  ================================================
+
+``bol_gi`` multiplies every sample ``s`` of a transform read with
+``s_step - s > 0`` by ``exp(+j 2 pi f (s_step - s) / (2^16 N))``, except
+the reads of a P1 job, until ``ctl_restart``. A step made after the CP
+result is not reported.
 
 11.6 Channel estimate to equalizer
 ----------------------------------

@@ -41,11 +41,6 @@ test's last run.
        change, the centre carriers of the later P2 symbols read 21.9 to 40.4
        dB, lowest on the first P2 symbol of each frame, as the line moves
        between frames while the DC loop gears.
-   * - ``t2_mer_noiseless_8k``
-     - Noiseless MER P2 22.3 dB against 40 dB (data 41.6 dB and closing 42.3 dB
-       meet it). The two P2 symbols of the frame in which windows start keep
-       the P1 fraction error (15.2 to 15.4 dB), the later P2 symbols reach 38.8
-       to 41.8 dB with the centre carriers at 12.1 dB.
    * - ``p1_sfn_1024``
      - A 0 dB echo at 1,024 samples spreads the frame timing and biases the
        fraction. 80 of 100 found against 95 (float model 79).
@@ -228,18 +223,6 @@ test's last run.
        needs either a noise estimate that leaves the block's own noise out
        or a specification of CSI as the SNR of the delivered cell, which the
        architecture review decides.
-   * - ``cp_step_half_1k``
-     - The channel locks at the true offset, with the carrier word at
-       +10.5009 against +10.5 carriers, no loss, and data MER 0.06 dB below
-       the receiver that is given the step. The CP check corrects by one
-       carrier, and the pull-in then waits for the first pair of windows
-       derotated after that correction, the first two P2 symbols of frame 2.
-       P2 symbols 0 to 3 of frame 2 were windowed before the step, leave the
-       L1 port with the residual of half a carrier and follow no sent symbol
-       (four scoreboard errors), so L1 is decoded from frame 3 and lock comes
-       at 13.68 ms against 10.43 ms before. A pair of ring windows older than
-       the correction could be used at once with the integer taken off its
-       step. That is not built.
    * - ``fef_long_miss_acq_1k``
      - The P1 of FEF part 0 (40,000 samples) is blanked during acquisition,
        and the next T2 P1 (11.56 ms) lies off the symbol grid of the P1 that
@@ -437,23 +420,46 @@ Front end and acquisition:
   neighbours: 32.26 dB against 42.76 dB on P2 in ``t2_mer_noiseless_1k``,
   where P2 as a whole reaches 42.07 dB. The first symbol of the frame in
   which windows start has no measurement, its later symbols are corrected
-  from measurements made before the fractional step, and the first symbol of
+  from the measurements of the symbols before them, and the first symbol of
   the next frame takes those measurements before its own frame gives one.
   After a wrong P1 integer offset the measurements of the start frame are
   taken on another carrier and the first P2 symbol of the next frame is
   corrected with them. No test sends such an offset. At 16K and 32K, with
   one P2 symbol a frame, the frame after the start frame can still precede
-  the fractional step, and no test of those sizes was run on this change.
+  the fractional step where that step waits for the CP result, and no test
+  of those sizes was run on the centre-carrier correction or on the ring
+  rotation.
 * The centre-carrier measurement is biased when paths lie more than about
   ``N / (3 S)`` samples after the window advance, fully in DVB-T, whose pilot
   sign at the centre carrier is fixed. Firmware must then leave ``CTL_CCEN``
   low, and the block gives it no figure to decide by.
-* The P2 symbols of the frame in which T2 windows start are issued from the
-  ring before the CP check and the fractional step, and keep the P1 fraction
-  error (20.8 to 21.1 dB at 4K and 15.2 to 15.4 dB at 8K noiseless, 14.5 dB
-  at 8K and 25 dB SNR, ``t2_mer_noiseless_4k``, ``t2_mer_noiseless_8k``,
-  ``t2_awgn_8k``). Keeping them off the L1 port needs a change to ``bol_gi``
-  or ``bol_cell`` that has not had the architecture review.
+* The P2 symbols of the frame in which T2 windows start are read from the
+  ring after the fractional step made at the guard found and rotated by it,
+  but they are transformed before the CP check, so an integer residual
+  stays in them. Near half a carrier the guard-correlation angle takes
+  either sign, and where it takes the side away from the residual the CP
+  check corrects one carrier and those symbols follow no sent symbol: four
+  P2 symbols before ``EV_L1_READY`` in ``cp_step_half_1k``, which passes
+  because firmware waits for that event. Where no guard-correlation beat was
+  taken by the guard found, or the loops were frozen then, the step waits
+  for the CP result and those symbols keep the P1 fraction error. No test
+  runs that case at the top level.
+* The step index given to the ring rotation is ``ring_widx + 64`` at the
+  step, the bound that the tracking unit uses for the derotator, channel
+  filter and Farrow delay, which hold about 40 samples. Samples between the
+  first one that the new word reaches and that index are rotated although
+  the new word reached them in part, an error of at most ``f 64 / N`` turns
+  for a step of ``f`` carriers (0.20 rad at 1K and half a carrier). The
+  delay was not measured, and no figure isolates this error.
+* The ring rotation adds four cycles to every transform read
+  (``RING_RR_LAT`` 6 against ``RING_RD_LAT`` 2), and the transform engine's
+  three-bit count of reads in flight reaches 6 of its 7 when every cycle is
+  granted. ``bol_gi_rot`` (eight quarter-wave tables and twenty multipliers
+  a channel) was not synthesized, so its area and timing at 400 MHz are not
+  known.
+* The fractional step at the guard found is made in DVB-T as well, at 2K
+  and 8K, with the same rotation of the ring reads. No DVB-T test was run on
+  it.
 * With an area trigger the P1 decision can arrive after the guard-interval
   unit's deadline once the last path lies more than 256 samples after the
   first (margin 256 - D samples). A late area trigger can leave the P1

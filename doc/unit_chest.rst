@@ -586,8 +586,9 @@ their own frame, while the earlier frames keep some weight against the noise
 of a single measurement. Later locked frames add to the average as above.
 
 The P2 symbols of the frame in which windows start are transformed before
-the CP check and the fractional step of ``bol_trk`` (architecture, section
-7), so their centre cell carries the P1 fraction error or another carrier.
+the CP check of ``bol_trk`` (architecture, section 7), so after a wrong
+integer offset their centre cell carries another carrier, and where the
+fractional step waits for the CP result, the P1 fraction error.
 They are measured and corrected like the others, but the first measurement
 of the next frame loads the average as after a clear. The first job of a
 generation carries ``JT_DISC``. When a symbol of the current generation from

@@ -95,9 +95,11 @@ Wiener bank of the network, as the frame configuration will, so P2 symbols
 take the same bank before and after lock (Bolero-DEMOD Architecture,
 section 7). Windows start in WINDOWS from the last decoded P1, and the P2
 symbols of that frame still held in the ring are transformed before the CP
-check and the fractional pull-in of ``bol_trk``. They leave on the L1 port
-with the P1 fraction error, and ``EV_L1_READY`` marks the P2 cells that are
-usable for L1.
+check of ``bol_trk``. The fractional step made at the guard found reaches
+them through the rotation of ring reads in ``bol_gi``, but an integer
+offset that the CP check corrects, and the P1 fraction error where the step
+waits for the CP result, stay in them on the L1 port. ``EV_L1_READY`` marks
+the P2 cells that are usable for L1.
 
 A T2 frame configuration committed in WAIT_L1 loads at the next
 ``gi_frame_start``. WAIT_L1 checks ``CFG_LDATA`` two cycles after every

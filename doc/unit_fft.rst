@@ -60,8 +60,9 @@ Port                     Dir  Width                 Function
 ``p1_room`` etc.         in   NCH                   destination can take a whole job
 ``ch_flush``             in   NCH                   remove queued jobs, abort the running one
 ``rr_req``, ``rr_sidx``  out  NCH, NCH x 32         ring read of four samples
+``rr_p1``                out  NCH                   the ring read belongs to a P1 job
 ``rr_gnt``               in   NCH                   ring read accepted
-``rr_valid``, data       in   NCH, NCH x 96         ring data, ``RING_RD_LAT`` after the grant
+``rr_valid``, data       in   NCH, NCH x 96         ring data, ``RING_RR_LAT`` after the grant
 ``ring_widx``            in   NCH x 32              next ring write index
 ``cl_*``                 i/o  NCH, NCH x 16 x 2     CIR source samples (valid/ready)
 ``fo_valid``             out  1                     unload beat

@@ -13,6 +13,7 @@ requests one data job per symbol. It consists of the blocks listed below.
 Block                     Function
 ========================  ====================================================
 ``bol_gi_ring``           four-bank ring, write port, metric and transform reads
+``bol_gi_rot``            rotation of transform reads older than a carrier step
 ``bol_gi_metric``         guard-interval metric over up to eight hypotheses,
                           peak search and period evaluation
 ``bol_gi_metric_corr``    read sequencer and metric pipeline (C0 to C6),
@@ -58,13 +59,79 @@ Priority    Requester           Access
 3           transform read      four consecutive samples (``rr_*``)
 ==========  ==================  =============================================
 
-``rr_gnt`` is withheld in any cycle that writes or that carries a metric read.
-Otherwise the request is granted in its own cycle and ``rr_valid`` follows
-exactly ``RING_RD_LAT`` = 2 cycles later. A read starting at index ``s``
-addresses bank ``b`` at word ``s / 4`` plus one when ``b < s % 4``, and the
-outputs are rotated by ``s % 4`` in the register stage. The metric reads only
-while the channel has no windows enabled, so it costs the transform port
-nothing in normal operation.
+``rr_gnt`` is withheld in any cycle that writes, that carries a metric read
+or in which ``trk_rot_wait`` is high. Otherwise the request is granted in its
+own cycle. The banks answer ``RING_RD_LAT`` = 2 cycles after the grant (the
+metric read takes its sample then), and the transform read passes the
+rotator of section 2.3, so ``rr_valid`` follows exactly ``RING_RR_LAT`` = 6
+cycles after the grant. A read starting at index ``s`` addresses bank ``b``
+at word ``s / 4`` plus one when ``b < s % 4``, and the outputs are rotated
+by ``s % 4`` in the register stage. The metric reads only while the channel
+has no windows enabled, so it costs the transform port nothing in normal
+operation.
+
+2.3 Rotation after a carrier step
+---------------------------------
+
+``bol_trk`` removes the fractional carrier residual in one step when the
+guard is found (bol_trk Tracking, section 3.6.1). The ring then holds
+samples derotated with the old carrier word, among them the P2 symbols of
+the frame in which windows start. The step is reported on the ports listed
+below, and every transform read of a sample older than the step index is
+rotated so that the sample looks as if it had been derotated with the new
+word throughout.
+
+==================  ======  ======  ============================================
+Port                Dir     Width   Meaning
+==================  ======  ======  ============================================
+``trk_rot_wait``    in      1       level, no transform read is granted
+``trk_rot_valid``   in      1       pulse, a carrier step was made
+``trk_rot_sidx``    in      32      step index ``s_step``, first sample derotated
+                                    with the new word
+``trk_rot_step``    in      16      step ``f``, one carrier = 2^16, signed
+``trk_rot_log2``    in      4       ``log2 N`` of the step
+``rr_p1``           in      1       with ``rr_req``, the read belongs to a P1 job
+==================  ======  ======  ============================================
+
+The first pulse after a restart is taken and ``ctl_restart`` clears it. A
+second pulse before a restart is ignored, and the bound checker asserts that
+none comes. Sample ``s`` of a granted read (lane ``j`` of a read at ``r``
+holds ``s = r + j``) with ``d = s_step - s > 0`` is multiplied by
+``exp(+j 2 pi f d / (2^16 N))``, the phase that the new word would have
+added to it, so the rotation is continuous at the step index. Samples at or
+after the index, reads before the first pulse and reads of a P1 job pass
+unchanged. A P1 job removes the fraction that ``bol_p1`` measured on the
+samples as they were written, so its reads are never rotated.
+
+The rotator ``bol_gi_rot`` sits after the ring and handles the four lanes of
+a read in parallel, one read a cycle. Its stages are listed below, counted
+from the grant.
+
+=====  =======================================================================
+Cycle  Operation
+=====  =======================================================================
+0      the read index and ``rr_p1`` are registered
+1      ``d`` per lane from the step index less the lane (kept from the pulse),
+       the lanes with ``d > 0``
+2      phase ``f 2^(15 - log2 N) d + 2^18``, bits 30 to 19, 4,096 steps a turn
+       rounded to nearest; the bank data arrive
+3      sine and cosine from a quarter-wave table of 1,025 entries, Q1.14
+       (``rtl/gi/gen_sine.py``), 1 and 0 for a lane that passes
+4      four products a lane
+5      sums rounded by the Q1.14 scale and saturated to 12 bits
+=====  =======================================================================
+
+``d`` is kept to ``MAX_FFT_LOG2 + 3`` bits, and the bound checker asserts
+that every rotated distance fits. The ring holds ``2 MAX_FFT`` samples, so a
+read never reaches further. A lane that passes gives ``(x 2^14 + 2^13) >> 14
+= x``, so it leaves the rotator unchanged. The error of a rotated sample is
+at most half a phase step on a full-scale sample and the two roundings,
+3 LSB against a floating-point rotation in ``gi_ring_rot``.
+
+``bol_trk`` raises ``trk_rot_wait`` the cycle after ``gi_found_valid`` and
+drops it with the pulse. ``bol_ctl`` enables windows only after the guard
+found, so no window read can be granted before the wait starts, which the
+bound checker asserts for the cycle of ``gi_found_valid`` and the next.
 
 3 Guard-Interval Metric
 =======================
@@ -750,7 +817,11 @@ Bits        Field
 The tests are registered in ``dv/unit/gi/tests.txt``. Every testbench has a
 cycle watchdog. ``dv/checkers/gi_chk.sv`` is bound to ``bol_gi`` in the ring
 and metric tests and checks the sample rate, the write priority, the read
-latency, the write index, the job hold and the pulse widths.
+latency, the write index, the job hold and the pulse widths, that no
+transform read is granted while ``trk_rot_wait`` is high or in the cycle of
+``gi_found_valid`` and the next (P1 reads excepted), and, bound to
+``bol_gi_rot``, one carrier step per restart and the reach of a rotated
+distance.
 ``dv/checkers/gi_win_chk.sv`` is bound to ``bol_gi_win`` in the ``gi_win``
 tests and checks that a gate closed without the FEF phase releases no window
 and leaves the frame timing waiting with no job, that ``gi_fef_ok`` rises
@@ -773,6 +844,13 @@ Test                               Content
                                    reads with four hypotheses, reset in mid-traffic with a
                                    read request in the first cycle after it
 ``gi_ring_verilator``              the same in Verilator (random initial state)
+``gi_ring_rot``                    random transform reads, one in eight of a P1 job, against a
+                                   bit-exact model of the rotation of section 2.3 and within
+                                   3 LSB of a floating-point rotation: no grant during a wait
+                                   of 150 cycles, a step of +0.37 carrier at 8K with the step
+                                   index inside the read range, a restart, a step of -0.5
+                                   carrier at 1K with the index ahead of every read, and a
+                                   step at 32K just ahead of the writes
 ``gi_ring_random_init``            the same from a random initial state of ``bol_gi``
 ``gi_win``                         ``bol_gi_win`` with a job port ready two cycles in three:
                                    two acquisition frames (a window held by a detected P1),

@@ -54,6 +54,13 @@ Port                   Dir     Width   Meaning
 ``trk_cpe_tag``        out     184     job tag of that symbol
 ``trk_win_valid``      out     1       pulse, a window offset request
 ``trk_win_off``        out     16      absolute window offset in samples, signed
+``trk_rot_wait``       out     1       level, the step at the guard found is being
+                                       formed, section 3.6.1
+``trk_rot_valid``      out     1       pulse, the step at the guard found is made
+``trk_rot_sidx``       out     32      step index, first ring sample derotated with
+                                       the new word
+``trk_rot_step``       out     16      fractional step, one carrier = 2^16, signed
+``trk_rot_log2``       out     4       FFT size of the step, log2
 ``trk_collapse``       out     1       level, CP correlation collapsed
 ``trk_col_valid``      out     1       pulse, a symbol result with valid CP products
 ``trk_stat``           out     64      status word, section 6
@@ -141,7 +148,9 @@ fractional residual (the lean) to the pull-in of section 3.6. The lean is
 unknown when either neighbour lies outside the range or the two are equal. When the result is ok, non-zero, ``ctl_cp_en``
 is high and the loops are not frozen, ``offset * CTL_P1SP >> (log2 N - 10)``
 is added to the frequency integrator, the CP history is dropped and the next
-sweep starts after four symbols.
+sweep starts after four symbols. After the step at the guard found
+(section 3.6.1) the symbols checked were rotated by that step, and the
+result is applied as it is.
 
 3.3 CP products
 ---------------
@@ -234,15 +243,21 @@ The P1 fractional offset is measured in P1 spacings, which are ``N / 1024``
 carriers of the symbol. An error of 0.013 spacings, as seen at 25 dB, is
 0.42 carriers at 32K, and the loop gains of section 3.5 take hundreds of
 symbols to remove it. The unit therefore removes the fractional residual in
-one step before the P2 cells are used. P2 symbols transformed before the step
-keep the residual. These are the P2 symbols of the frame in which windows
-start, which the ring still holds (Bolero-DEMOD Architecture, section 7).
+one step before the P2 cells are used. The step is normally made from the
+guard correlation when the guard is found, before the first window, and
+``bol_gi`` rotates the ring samples written before it (section 3.6.1). The
+pair pull-in described here is used where that step was not made, because no
+guard correlation beat had been taken by the guard found or the loops were
+frozen then. P2 symbols transformed before a pair pull-in keep the residual.
+These are the P2 symbols of the frame in which windows start, which the ring
+still holds (Bolero-DEMOD Architecture, section 7).
 
 A CP result that is ok and zero, taken while ``ctl_cp_en`` is high and the
 loops are not frozen, arms the pull-in. An integer correction arms it as
 well, and the first pair of symbols with products after that correction is
-skipped, because it can straddle the frequency step. At 16K and 32K the
-step is taken from the guard correlation instead when one was measured
+skipped, because it can straddle the frequency step. Neither arms it once
+the step at the guard found was made, and at 16K and 32K the step is taken
+from the guard correlation instead when one was measured by the CP result
 (section 3.6.1). The pull-in is taken on
 the next symbol that is consecutive to its predecessor, has valid products,
 has ``rho`` of at least ``CTL_CPCOL`` and is live as defined below. Its CPE
@@ -266,7 +281,9 @@ at or after ``ring_widx + 64`` as read when the last integer correction was
 added. The margin covers the derotator, channel filter and Farrow delay
 to the ring. Only live pairs update the loops of section 3.5 and are taken
 by the pull-in, and every pair is live before the first integer correction
-after a restart. The first windows of an acquisition are P2 symbols that the
+after a restart. The step at the guard found sets no such index, because
+``bol_gi`` rotates the older samples of every window by that step, so their
+pairs measure the residual after it. The first windows of an acquisition are P2 symbols that the
 ring held before the CP check, so after a correction their pairs still show
 the offset that it removed. In ``cp_step_half_1k`` the CP check corrected
 by one carrier from a residual of +0.50, the pull-in took a pair of these
@@ -296,7 +313,8 @@ The CPE step of a pair is unambiguous for a residual within
 1/4. A residual between that limit and half a carrier gives the alias of its
 step, one period of ``N / (N + N_G)`` carriers away and on the other side.
 
-Where the guard correlation of section 3.6.1 was measured, it settles the
+Where the guard correlation of section 3.6.1 was measured by the CP result
+but the step was not made at the guard found (at 1K to 8K), it settles the
 alias. It is measured in every acquisition whose guard search takes a beat,
 T2 or DVB-T. In DVB-T the hypotheses of another FFT size find no
 correlation at their lag and pass no beat. Its angle ``a`` is the
@@ -335,20 +353,36 @@ pair took the wrong alias (+0.43 against -0.50 carriers).
 3.6.1 Step from the guard correlation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-At 16K and 32K a T2 frame has one P2 symbol, and the acquisition windows
-after it carry no pilot set, so no pair exists before lock. The step there
-uses the guard-interval correlation ``sum r[n] conj(r[n - L])`` that
-``bol_gi`` forms for every guard hypothesis during the guard search, at the
-lags ``L`` from ``N - 2`` to ``N + 2`` at these sizes (bol_gi Guard Interval,
-section 3.4). ``gi_corr`` carries, for every sample and hypothesis, the sum
-at the lag whose magnitude is largest for that sample, with the window
-energy at lag ``N``. At a residual of ``f`` carriers the sum at lag
-``N + d`` turns by ``2 pi f (N + d) / N``, so its angle gives ``f`` within
-half a carrier, whatever the channel, with an error of ``f d / N`` carriers
-(0.00003 at 32K). At 50 ppm the copy lies 1.64 samples off lag ``N`` at 32K,
-where the lag-``N`` sum keeps a normalized correlation of 0.22 and never
-passes the gate below. The guard search starts after the P1 offset has taken
-effect, so it measures the same residual as the CP check.
+The fractional residual is removed when the guard is found, at every FFT
+size, from the angle of the guard-interval correlation
+``sum r[n] conj(r[n - L])`` that ``bol_gi`` forms for every guard
+hypothesis during the guard search, and ``bol_gi`` rotates the samples that
+the ring holds from before the step as they are read for a transform
+(bol_gi Guard Interval, section 2.3). Windows start from the last decoded
+P1, so the first windows are the P2 symbols of that frame, which the ring
+holds from before any step and which the L1 decoder reads first. A step
+from a pair of P2 symbols (section 3.6) or from the CP result comes after
+those symbols have been transformed, and they keep the whole P1 fraction
+error (with the step made after the CP check, those symbols reached 20.8 to
+21.1 dB of noiseless MER in ``t2_mer_noiseless_4k`` and 15.2 to 15.4 dB in
+``t2_mer_noiseless_8k``). The step at the guard found
+precedes every window, and with the rotation every window reaches the
+transform as if its samples had been derotated with the corrected word. The
+rotation was chosen over holding those symbols back, because they are the
+P2 symbols of the frame in which windows start, and holding them back
+would move the first L1 decode by a frame.
+
+The lags ``L`` run from ``N - 2`` to ``N + 2`` at 16K and 32K and are ``N``
+at 1K to 8K (bol_gi Guard Interval, section 3.4). ``gi_corr`` carries, for
+every sample and hypothesis, the sum at the lag whose magnitude is largest
+for that sample, with the window energy at lag ``N``. At a residual of ``f``
+carriers the sum at lag ``N + d`` turns by ``2 pi f (N + d) / N``, so its
+angle gives ``f`` within half a carrier, whatever the channel, with an
+error of ``f d / N`` carriers (0.00003 at 32K). At 50 ppm the copy lies
+1.64 samples off lag ``N`` at 32K, where the lag-``N`` sum keeps a
+normalized correlation of 0.22 and never passes the gate below. The guard
+search starts after the P1 offset has taken effect, so it measures the same
+residual as the CP check.
 
 The unit accumulates the beats of ``gi_corr`` from a restart. A beat is
 taken when its window is full, its sample index lies at least ``N + N_G``
@@ -363,57 +397,66 @@ summed. The sums are taken with a shift of 4 into 56-bit accumulators, which
 stop growing once either reaches a quarter of its range. The result is
 normalized below 2^30 for the CORDIC of section 3.4.
 
-When ``gi_found_valid`` reports a guard of 16K or 32K, a beat has been taken
-and ``ctl_trk_freeze`` is low, the angle ``a`` (one carrier = 2^16) is
-formed with the CORDIC and the step is made at once, before the first
-window:
+When ``gi_found_valid`` pulses, a beat has been taken and
+``ctl_trk_freeze`` is low, the angle ``a`` (one carrier = 2^16) is formed
+with the CORDIC and the step is made at once:
 
 ::
 
     I_f <- I_f + ((a >>> 1) * (CTL_P1SP >> (log2 N - 10)) >>> 15)
 
 with ``N`` and ``N_G`` of the guard found. The proportional term and the
-slope prediction are cleared, the sampling pull-in of section 3.9 is armed,
-and ``ring_widx + 64`` at the step is kept as the step index. Pairs whose
-first window starts before that index are not live (section 3.6). The step
-is made once for every restart.
+slope prediction are cleared, and the sampling pull-in of section 3.9 is
+armed. The step is then reported to ``bol_gi`` with the ports listed below,
+once for every restart.
 
-The CP check then decides the integer only. Windows start from the last
-decoded P1, so the first P2 symbol that it checks was written to the ring
-before the step and still carries the whole residual ``k + a``. When the CP
-result comes from a symbol whose window starts before the step index and
-``|a|`` is 3/8 carrier or more on the other side of a known lean, the
-carrier power is shared by the two integers next to the residual and the
-best offset can be either. The integer applied is then moved by one toward
-the lean, so that the total correction is ``k + a`` with ``k`` on the side
-of ``a``. Below 3/8 carrier the best offset is the nearest integer, while the
-lean of one P2 symbol at 32K and 0.30 carriers was seen on the wrong side
-(``trk_gifrac_32k`` with seed 5). ``trk_cp_off`` reports the offset of the
-check itself. A result from a symbol windowed after the step is applied as
-it is.
+==================  ==================================================================
+Port                Value
+==================  ==================================================================
+``trk_rot_wait``    high from the cycle after ``gi_found_valid`` until the step
+                    is made, at most 400 cycles (asserted), low otherwise
+``trk_rot_valid``   one-cycle pulse in the cycle after the step is added
+``trk_rot_sidx``    ``ring_widx + 64`` when the step is added
+``trk_rot_step``    the step applied, ``a`` with its lowest bit cleared
+``trk_rot_log2``    ``log2 N`` of the guard found
+==================  ==================================================================
 
-Near half a carrier the CP power of that first P2 symbol is shared almost
-equally by two offsets, and the check can fail its margin. The P2 symbol of
-the next frame is derotated after the step and is checked at a residual
-below 0.01 carriers, so such an acquisition locks one frame later. It is
-not restarted, because ``bol_ctl`` restarts only after eight failed sweeps in
-a row (bol_ctl Acquisition and Lock Control, section 4.1). The first P2
-symbol, and the L1 cells it carries, keep the residual in every case.
+``bol_gi`` grants no transform read while ``trk_rot_wait`` is high, so no
+window is read before its rotation is known. The step index is the first
+ring sample derotated with the new word, within the bound of 64 samples that
+section 3.6 gives for the derotator, channel filter and Farrow delay. The
+samples between the first one that the new word reaches and the step index
+are rotated although the new word already reached them in part, with an
+error of at most ``a 64 / N`` turns, 0.20 rad at 1K and half a carrier and
+0.003 rad at 8K and 0.07 carriers.
+
+The CP check then decides the integer only. Every window that it checks is
+read after the step and rotated by it, so it sees the integer part of the
+residual, ``k`` with ``k + a`` the residual, and its result is applied as
+it is. Near half a carrier ``a`` can take either sign, and ``k`` then lies
+on the other side, so the total correction is the residual in both cases.
 
 Where no beat was taken by the time the guard is found, or the loops were
-frozen then, the step waits for the CP result. It is then made from the
-guard correlation if a beat has been taken by that time, and otherwise the
-pair pull-in is armed, which at 16K and 32K finds no pair before lock. At
-1K to 8K the angle only serves the pair pull-in, which waits for it. It is
-formed when a CP result is ok under ``ctl_cp_en`` and a beat has been
-taken.
+frozen then, the step waits for the CP result and is not reported, and
+``trk_rot_wait`` stays low. At 16K and 32K it is then made from the guard
+correlation if a beat has been taken by that time. The CP result then comes
+from a P2 symbol that still carries the whole residual, so a value of ``a``
+of 3/8 carrier or more on the other side of a known lean belongs to the
+neighbouring integer, and the step is moved by one carrier toward the lean.
+Below 3/8 carrier the best offset is the nearest integer, while the lean of
+one P2 symbol at 32K and 0.30 carriers was seen on the wrong side
+(``trk_gifrac_32k`` with seed 5). Otherwise, and at 1K to 8K, the pair
+pull-in of section 3.6 is armed, and the angle settles its alias where a
+beat has been taken by the CP result. At 16K and 32K the pair pull-in finds
+no pair before lock.
 
 The error of the measurement was computed with the floating-point form of
 the gate at lag ``N`` on AWGN at 0 ppm, over 8 periods at 16K and 10 at 32K,
 fewer than the 11 that a guard search of 12 runs leaves after the skip. It
 is listed below in carriers, rms over six draws. The unit tests measure the
 fixed-point step against the applied residual, with beats at the best lag
-of five, each over four periods after the skip.
+of five at 16K and 32K and at lag ``N`` at 1K and 8K, each over four
+periods after the skip.
 
 ======  =========  ==========  ==========  ==================================
 Size    Guard      5 dB SNR    25 dB SNR   Measured by
@@ -429,6 +472,12 @@ Size    Guard      5 dB SNR    25 dB SNR   Measured by
                                            (``trk_gifrac_32k_[pm]*``) and
                                            0.0009 at 5 dB and +50 ppm
                                            (``trk_gifrac_32k_5db``)
+1K      1/8        not computed            within 0.0025 at 20 dB
+                                           (``trk_gifrac_1k``)
+8K      1/8        not computed            within 0.0029 at 20 dB and
+                                           +50 ppm (``trk_gifrac_8k``)
+8K      1/128      not computed            within 0.0078 at 5 dB
+                                           (``trk_gifrac_8k_g128``)
 ======  =========  ==========  ==========  ==================================
 
 3.7 Collapse
@@ -714,23 +763,36 @@ trk_pull_ring_1k       +0.70 carriers on P2 symbols at 1K: a correction of one
                        live symbols; the pull-in is taken on the first live pair
                        and lands within 0.02 carriers of +0.70
 trk_pull_half_gi_1k    as ``trk_pull_ring_1k`` at +0.50 carriers with the guard
-                       correlation given: a correction of one carrier, the
+                       correlation given after the guard found, so that the step
+                       waits for the CP result: a correction of one carrier, the
                        live pair taken, the alias and the value from the guard
-                       correlation, within 0.02 carriers of +0.50
+                       correlation, within 0.02 carriers of +0.50, and no step
+                       reported to the ring
 trk_gifrac_32k         three acquisitions at 32K of one P2 symbol taken from the
                        ring and one data symbol of an acquisition bank, with
                        guard correlation beats at 20 dB whose samples before
                        the first beat carry another quarter carrier, and the
                        guard found before the first symbol: +0.30, +0.60
-                       (integer one) and -0.42 carriers, each correction
-                       within 0.01 carriers
+                       and -0.42 carriers, each correction within 0.01
+                       carriers. The P2 symbol carries what the ring rotation
+                       leaves, the residual less the float angle. The step
+                       reported to the ring lies within 0.002 carriers of the
+                       float angle and within 0.0005 of the correction less the
+                       CP integer, with the size and ``ring_widx + 64`` as index,
+                       once per acquisition and before the first symbol
+trk_gifrac_1k          the same at 1K, ``CFG_P2DX`` 6, guard 1/8, lag ``N``:
+                       +0.30, +0.60, -0.42 and +0.50 carriers
+trk_gifrac_8k          the same at 8K and +50 ppm: +0.07, -0.30 and +0.45
+                       carriers
+trk_gifrac_8k_g128     8K, a guard of 1/128 and 5 dB: +0.30 and -0.10 carriers
 trk_gifrac_16k_p50     the same at 16K and +50 ppm, the beats at the best of
                        lags ``N - 2`` to ``N + 2`` (also ``_m50``, ``_p60`` and
                        ``_m60`` at -50, +60 and -60 ppm)
 trk_gifrac_32k_p50     the same at 32K (also ``_m50``, ``_p60`` and ``_m60``)
 trk_gifrac_32k_5db     32K, +50 ppm, 5 dB, +0.125, -0.125 and +1.125 carriers
 trk_pull_8k_g128       +0.30 carriers at 8K, a guard of 1/128 and 5 dB with the
-                       guard correlation given; the first candidate is kept
+                       guard correlation given after the guard found; the first
+                       candidate is kept
                        where the second lay 0.008 carriers nearer the angle,
                        within 0.02 carriers of +0.30
 =====================  ============================================================
@@ -749,8 +811,10 @@ offset, so its sign is opposite).
 The bound checker ``trk_chk`` asserts one-cycle result pulses, that a
 symbol's sums are taken before the next ones arrive, that the sequencer
 finishes within 400 cycles, that the guard-correlation step at the guard
-found is made once per restart, and that the unit never drives the table
-bus. The loop tests are open loop: the stimulus does not follow
+found is made once per restart, that ``trk_rot_wait`` rises only the cycle
+after a guard found, ends within 400 cycles with ``trk_rot_valid`` or a
+restart, that ``trk_rot_valid`` is a one-cycle pulse, and that the unit
+never drives the table bus. The loop tests are open loop: the stimulus does not follow
 ``trk_frq`` and ``trk_tim``, so the loop filter is checked against its
 equations and not for closed-loop settling.
 
