@@ -26,21 +26,18 @@ test's last run.
        measurement after the transform that the specification chooses is not
        built. The centre carriers 845 to 859 reach 31.6 dB (P2) and 35.2 dB
        (data) against 34.9 and 36.7 dB on the other carriers.
-   * - ``t2_mer_noiseless_4k``
-     - Noiseless MER P2 31.22 dB against 40 dB (data 43.29 dB and closing
-       42.68 dB meet it), first-frame P2 24.56 dB. The centre carriers 1697 to
-       1711 reach 25.3 dB (P2) and 28.1 dB (closing) against 31.3 and 43.3 dB
-       on the other carriers. The RTL before the centre-carrier correction
-       took in the acquisition frames gives 31.22, 43.30 and 42.59 dB in the
-       same command, with its P2 centre carriers at 24.8 dB. An earlier run
-       gave P2 27.8 dB, data 45.0 dB and closing 43.2 dB, with every P2 symbol
-       after the first frame at 40.7 dB or better. The four P2 symbols of the
-       frame in which windows start are issued from the ring before the CP
-       check and the fractional step and keep the P1 fraction error (20.8 to
-       21.1 dB). Computed offline from the dumped cells of the run with the
-       change, the centre carriers of the later P2 symbols read 21.9 to 40.4
-       dB, lowest on the first P2 symbol of each frame, as the line moves
-       between frames while the DC loop gears.
+   * - ``t2_mer_noiseless_1k``
+     - Noiseless MER data 36.87 dB, P2 36.34 dB and closing 34.59 dB against
+       40 dB. The carrier word stays 0.0036 carriers below the sent offset
+       from the fractional step to the end of the run, with a band-centre
+       phase step of 0.024 rad a symbol that the FLL gains do not pull in
+       within it, and the centre carriers 419 to 433 read 20.9 dB. Without
+       the centre carriers every symbol reads 39.3 to 41.1 dB. The RTL
+       before the rotation of the ring reads gives the same carrier word and
+       data 36.86 dB, P2 36.08 dB in the same command, so the miss does not
+       come from the rotation, which raises the first frame's P2 from 36.26
+       to 39.30 dB. The earlier pass (data 45.98, P2 42.07 dB) was on an
+       older RTL, and which later change moved the word was not looked into.
    * - ``p1_sfn_1024``
      - A 0 dB echo at 1,024 samples spreads the frame timing and biases the
        fraction. 80 of 100 found against 95 (float model 79).
@@ -259,13 +256,15 @@ names the test that measured it.
    * - Target
      - State
    * - MER of at least 40 dB, noiseless, every size
-     - Met at 1K on every type (data 45.98, closing 46.01, P2 42.07 dB,
-       ``t2_mer_noiseless_1k``), with the P2 centre carriers at 32.26 dB
-       (section 4). Data and closing symbols meet it at 4K (46.2, 46.4 dB)
-       and 8K (45.2, 45.3 dB). P2 misses at 4K (27.9 dB) and 8K (22.3 dB),
-       because those windowed before the fractional step keep the P1
-       fraction error. These two sizes were run before the centre-carrier
-       correction took in the acquisition frames and were not run again.
+     - Missed at 1K (data 36.87, closing 34.59, P2 36.34 dB,
+       ``t2_mer_noiseless_1k``, section 1), where an older RTL met it (data
+       45.98, closing 46.01, P2 42.07 dB, with the P2 centre carriers at
+       32.26 dB, section 4). Met at 4K (data 44.02, closing 43.53, P2 41.44 dB, the
+       first frame's P2 39.07 dB, ``t2_mer_noiseless_4k``) and 8K (data
+       44.73, closing 45.81, P2 42.95 dB, the first frame's P2 39.22 dB,
+       ``t2_mer_noiseless_8k``), with the P2 symbols of the frame in which
+       windows start rotated by the fractional step. Their centre carriers
+       reach 30.51 dB (4K) and 21.43 dB (8K) on P2.
        2K misses on every type (data 36.65, P2 34.85, closing 37.07 dB,
        ``t2_mer_noiseless_2k``), limited by the image that the blind IQ loop
        leaves. The image measurement after the transform is not built. At 32K a noiseless run delivered P2 and
@@ -284,9 +283,10 @@ names the test that measured it.
    * - MER within 0.2 dB of the float receiver at 25 dB SNR on AWGN (the
        top-level test plan's figure)
      - Data meets it at 1K (-0.07 dB, ``t2_awgn_1k``), 4K (-0.06 dB) and 8K
-       (-0.02 dB) and misses at 2K by 0.01 dB (-0.21 dB). P2 misses at 1K
-       (-0.30 dB), 2K (-0.30 dB) and 8K (-4.01 dB, the ring-back P2 symbols)
-       and meets it at 4K (-0.20 dB). These T2 tests print the figures and do
+       (-0.02 dB, ``t2_awgn_8k``) and misses at 2K by 0.01 dB (-0.21 dB).
+       P2 misses at 1K (-0.30 dB) and 2K (-0.30 dB) and meets it at 4K
+       (-0.20 dB) and 8K (-0.05 dB, ``t2_awgn_8k``, with the first frame's
+       P2 symbols at 22.86 dB against 22.98 dB). These T2 tests print the figures and do
        not check them. DVB-T 2K meets it at guard 1/32 (-0.12 dB,
        ``dvbt_awgn_2k_g32``) and beside a T2 channel (``t2_dvbt_chan2``);
        guard 1/4 was not run again.
@@ -417,8 +417,9 @@ Front end and acquisition:
   image measurement after the transform that the specification chooses is
   not built, so the image stays.
 * The centre carriers of acquisition P2 symbols still fall short of their
-  neighbours: 32.26 dB against 42.76 dB on P2 in ``t2_mer_noiseless_1k``,
-  where P2 as a whole reaches 42.07 dB. The first symbol of the frame in
+  neighbours: 32.26 dB against 42.76 dB on P2 in ``t2_mer_noiseless_1k``
+  on an earlier RTL, where P2 as a whole reached 42.07 dB, and 20.9 dB in
+  the present run with the carrier word 0.0036 carriers off (section 1). The first symbol of the frame in
   which windows start has no measurement, its later symbols are corrected
   from the measurements of the symbols before them, and the first symbol of
   the next frame takes those measurements before its own frame gives one.
@@ -444,6 +445,20 @@ Front end and acquisition:
   taken by the guard found, or the loops were frozen then, the step waits
   for the CP result and those symbols keep the P1 fraction error. No test
   runs that case at the top level.
+* The P2 symbols of the frame in which windows start stay just below 40 dB
+  in the noiseless runs, while the following frames meet it. In
+  ``t2_mer_noiseless_4k`` those four symbols read 38.34 to 39.55 dB (39.38
+  to 39.59 dB without carriers 1697 to 1711), the next frame 40.22 to 40.70
+  dB and the one after 41.97 to 42.33 dB. In ``t2_mer_noiseless_8k`` they
+  read 37.49 and 42.12 dB, and 43.98 and 42.26 dB without carriers 3401 to
+  3415, the first symbol having no centre-carrier measurement. The carrier
+  word at lock was 0.0004 carriers from the sent offset at 4K, so the
+  fraction left after the step is not what limits them. The rotation makes
+  the samples equal to a derotation with the new word, the DC line and the
+  image included. The cause of the rise over the first frames was not
+  found, and the gearing of the DC and IQ loops (architecture, section 7,
+  step 1) was not separated from it. The per-symbol figures were computed
+  offline from the dumped cells of the runs.
 * The step index given to the ring rotation is ``ring_widx + 64`` at the
   step, the bound that the tracking unit uses for the derotator, channel
   filter and Farrow delay, which hold about 40 samples. Samples between the
