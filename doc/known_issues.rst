@@ -282,12 +282,14 @@ names the test that measured it.
        DVB-T 2K misses by 0.37 dB (``dvbt_echo_2k``, not run again).
    * - MER within 0.2 dB of the float receiver at 25 dB SNR on AWGN (the
        top-level test plan's figure)
-     - Data meets it at 1K (-0.07 dB, ``t2_awgn_1k``), 4K (-0.06 dB) and 8K
-       (-0.02 dB, ``t2_awgn_8k``) and misses at 2K by 0.01 dB (-0.21 dB).
-       P2 misses at 1K (-0.30 dB) and 2K (-0.30 dB) and meets it at 4K
-       (-0.20 dB) and 8K (-0.05 dB, ``t2_awgn_8k``, with the first frame's
-       P2 symbols at 22.86 dB against 22.98 dB). These T2 tests print the figures and do
-       not check them. DVB-T 2K meets it at guard 1/32 (-0.12 dB,
+     - Data meets it at 1K (-0.06 dB, ``t2_awgn_1k``), 4K (-0.06 dB, not run
+       on the ring rotation) and 8K
+       (-0.02 dB, ``t2_awgn_8k``) and misses at 2K by 0.01 dB (-0.21 dB,
+       ``t2_awgn_2k``). P2 meets it at 1K (-0.03 dB), 4K (-0.20 dB, not run
+       on the ring rotation) and 8K
+       (-0.05 dB, with the first frame's P2 symbols at 22.86 dB against
+       22.98 dB) and misses at 2K (-0.24 dB). These T2 tests print the figures and do
+       not check them. DVB-T 2K meets it at guard 1/32 (-0.11 dB,
        ``dvbt_awgn_2k_g32``) and beside a T2 channel (``t2_dvbt_chan2``);
        guard 1/4 was not run again.
    * - P1 in 99 of 100 frames at 0 dB, AWGN
@@ -473,8 +475,10 @@ Front end and acquisition:
   a channel) was not synthesized, so its area and timing at 400 MHz are not
   known.
 * The fractional step at the guard found is made in DVB-T as well, at 2K
-  and 8K, with the same rotation of the ring reads. No DVB-T test was run on
-  it.
+  and 8K, with the same rotation of the ring reads. Of the DVB-T tests only
+  ``dvbt_awgn_2k_g32`` was run on it (data MER 0.11 dB below the float
+  receiver, carrier word -0.0003 carriers at lock); 8K and the echo, loss and
+  alignment cases were not.
 * With an area trigger the P1 decision can arrive after the guard-interval
   unit's deadline once the last path lies more than 256 samples after the
   first (margin 256 - D samples). A late area trigger can leave the P1

@@ -616,7 +616,8 @@ would follow the drift meanwhile. The unit therefore sets the timing
 integrator once from a mean, in the same way as the fractional pull-in sets
 the frequency integrator.
 
-The fractional pull-in arms the sampling pull-in and clears its sum. From
+The fractional step arms the sampling pull-in and clears its sum, whether
+it is made from the guard correlation (section 3.6.1) or from a pair. From
 the next symbol on, the timing error ``e_t`` of every symbol that updates the
 loops (section 3.5) and has ``rho`` of at least both ``CTL_CPCOL`` and 3/4 is
 added to a 53-bit sum. The floor of 3/4 passes over an acquisition window
@@ -629,7 +630,7 @@ whose drift is meaningless. After ``M = 2^min(15 - log2 N, 5)`` such symbols
     I_t <- I_t + ((sum / M) * floor(gi_fac / 2) >>> 15)
 
 with ``gi_fac = floor(2^(16 + log2 N) / (N + N_G))`` from the fractional
-pull-in, because ``e_t`` is the drift over ``N`` samples and the symbols are
+step, because ``e_t`` is the drift over ``N`` samples and the symbols are
 ``N + N_G`` apart. The proportional term and the slope prediction are
 cleared with it, because the prediction still holds the old drift, which at
 32K would turn the next pair by about 10 rad across the band. The pull-in is

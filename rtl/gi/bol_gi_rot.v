@@ -38,17 +38,17 @@ module bol_gi_rot #(
   // ==========================================================================
   // Step event, one per restart
   // ==========================================================================
-  reg                     on_q;
-  reg        [      31:0] first_q  [0:LANES-1];
-  reg signed [STEP_W-1:0] step_n_q;
+  reg                      on_q;
+  reg         [      31:0] first_q                                                  [0:LANES-1];
+  reg signed  [STEP_W-1:0] step_n_q;
 
   // The step is kept scaled to the size, so the phase of a sample is the
   // product with its distance, in turns of 2^31, for every size.
-  wire [3:0] log2_lim = (step_log2 < LOG2_MIN) ? LOG2_MIN : step_log2;
-  wire [3:0] step_sh = LOG2_MAX - log2_lim;
+  wire        [       3:0] log2_lim = (step_log2 < LOG2_MIN) ? LOG2_MIN : step_log2;
+  wire        [       3:0] step_sh = LOG2_MAX - log2_lim;
   wire signed [STEP_W-1:0] step_wide = {{(STEP_W - 16) {step_frac[15]}}, step_frac};
 
-  integer q;
+  integer                  q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -79,28 +79,28 @@ module bol_gi_rot #(
   end
 
   // r1: distance to the step index, lanes older than it
-  reg [ D_W-1:0] dist_r1 [0:LANES-1];
-  reg [LANES-1:0] older_r1;
+  reg        [  D_W-1:0] dist_r1  [0:LANES-1];
+  reg        [LANES-1:0] older_r1;
 
   // r2: phase, 4,096 steps a turn
-  reg [     11:0] ph_r2  [0:LANES-1];
-  reg [LANES-1:0] older_r2;
+  reg        [     11:0] ph_r2    [0:LANES-1];
+  reg        [LANES-1:0] older_r2;
 
   // r3: rotation phasor, Q1.14
-  reg signed [15:0] cos_r3[0:LANES-1];
-  reg signed [15:0] sin_r3[0:LANES-1];
+  reg signed [     15:0] cos_r3   [0:LANES-1];
+  reg signed [     15:0] sin_r3   [0:LANES-1];
 
   // r2 and r3: ring samples beside the phase
-  reg [95:0] data_r2;
-  reg [95:0] data_r3;
+  reg        [     95:0] data_r2;
+  reg        [     95:0] data_r3;
 
   // r4: products
-  reg signed [27:0] rc_r4[0:LANES-1];
-  reg signed [27:0] is_r4[0:LANES-1];
-  reg signed [27:0] rs_r4[0:LANES-1];
-  reg signed [27:0] ic_r4[0:LANES-1];
+  reg signed [     27:0] rc_r4    [0:LANES-1];
+  reg signed [     27:0] is_r4    [0:LANES-1];
+  reg signed [     27:0] rs_r4    [0:LANES-1];
+  reg signed [     27:0] ic_r4    [0:LANES-1];
 
-  reg [2:0] valid_q;
+  reg        [      2:0] valid_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,8 +152,16 @@ module bol_gi_rot #(
           .sine    (cos_mag)
       );
 
-      wire signed [15:0] sin_val = ph_r2[j][11] ? -$signed({1'b0, sin_mag}) : $signed({1'b0, sin_mag});
-      wire signed [15:0] cos_val = cos_idx[11] ? -$signed({1'b0, cos_mag}) : $signed({1'b0, cos_mag});
+      wire signed [15:0] sin_val = ph_r2[j][11] ? -$signed(
+          {1'b0, sin_mag}
+      ) : $signed(
+          {1'b0, sin_mag}
+      );
+      wire signed [15:0] cos_val = cos_idx[11] ? -$signed(
+          {1'b0, cos_mag}
+      ) : $signed(
+          {1'b0, cos_mag}
+      );
 
       // a lane at or after the step index passes unchanged
       always @(posedge clk) begin
