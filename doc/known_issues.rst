@@ -305,8 +305,9 @@ names the test that measured it.
        locks at 24.2 ms but its data cells go wrong (``p1_sfn_top_2k``).
    * - 50 ppm and 20 carrier spacings, MER within 0.5 dB of a genie receiver,
        first data cell within three frames
-     - Met at 1K: 0.09 dB below the genie receiver, first data cell two
-       frames after the first P1 (``sync_50ppm_plus_1k``). The negative
+     - Met at 1K: 0.07 dB below the genie receiver, first data cell two
+       frames after the first P1, timing step -49.61 ppm at lock
+       (``sync_50ppm_plus_1k``). The negative
        offset gave 0.38 dB on an RTL before the continual-pilot lists and the
        coarse sampling pull-in and was not run again
        (``sync_50ppm_minus_1k``). Not measured at 16K and 32K. The guard
