@@ -112,13 +112,17 @@ Cycle  Operation
 =====  =======================================================================
 0      the read index and ``rr_p1`` are registered
 1      ``d`` per lane from the step index less the lane (kept from the pulse),
-       the lanes with ``d > 0``
-2      phase ``f 2^(15 - log2 N) d + 2^18``, bits 30 to 19, 4,096 steps a turn
-       rounded to nearest; the bank data arrive
-3      sine and cosine from a quarter-wave table of 1,025 entries, Q1.14
-       (``rtl/gi/gen_sine.py``), 1 and 0 for a lane that passes
-4      four products a lane
-5      sums rounded by the Q1.14 scale and saturated to 12 bits
+       the lanes with ``d > 0``, and the product of ``f 2^(15 - log2 N)``
+       with the low 9 bits of ``d``
+2      the product with the high bits of ``d`` added to it with ``2^18``,
+       bits 30 to 19 kept as the phase, 4,096 steps a turn rounded to
+       nearest; the bank data arrive
+3      sine and cosine magnitudes from a quarter-wave table of 1,025
+       entries, Q1.14 (``rtl/gi/gen_sine.py``), with their signs, 1 and 0
+       for a lane that passes
+4      four products a lane with the magnitudes
+5      the signs applied, sums rounded by the Q1.14 scale and saturated to
+       12 bits
 =====  =======================================================================
 
 ``d`` is kept to ``MAX_FFT_LOG2 + 3`` bits, and the bound checker asserts

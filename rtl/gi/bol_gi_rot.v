@@ -27,10 +27,12 @@ module bol_gi_rot #(
   localparam SMP_W = 12;
   localparam D_W = MAX_FFT_LOG2 + 3;
   localparam STEP_W = 21;
-  localparam PROD_W = STEP_W + D_W + 1;
+  localparam LO_W = 9;
+  localparam HI_W = D_W - LO_W;
+  localparam PH_W = 31;
   localparam [3:0] LOG2_MIN = 4'd10;
   localparam [3:0] LOG2_MAX = 4'd15;
-  localparam signed [PROD_W-1:0] PH_HALF = 1 <<< 18;
+  localparam [PH_W-1:0] PH_HALF = 31'd1 << 18;
   localparam signed [28:0] ONE_HALF = 29'sd8192;
   localparam signed [14:0] OUT_MAX = 15'sd2047;
   localparam signed [14:0] OUT_MIN = -15'sd2048;
@@ -40,7 +42,8 @@ module bol_gi_rot #(
   // ==========================================================================
   reg                      on_q;
   reg         [      31:0] first_q                                                  [0:LANES-1];
-  reg signed  [STEP_W-1:0] step_n_q;
+  // a copy of the scaled step per lane keeps each fan-out small
+  reg signed  [STEP_W-1:0] step_n_q                                                 [0:LANES-1];
 
   // The step is kept scaled to the size, so the phase of a sample is the
   // product with its distance, in turns of 2^31, for every size.
@@ -52,15 +55,19 @@ module bol_gi_rot #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      on_q     <= 1'b0;
-      step_n_q <= {STEP_W{1'b0}};
-      for (q = 0; q < LANES; q = q + 1) first_q[q] <= 32'd0;
+      on_q <= 1'b0;
+      for (q = 0; q < LANES; q = q + 1) begin
+        first_q[q]  <= 32'd0;
+        step_n_q[q] <= {STEP_W{1'b0}};
+      end
     end else if (restart) begin
       on_q <= 1'b0;
     end else if (step_valid && !on_q) begin
-      on_q     <= 1'b1;
-      step_n_q <= step_wide <<< step_sh;
-      for (q = 0; q < LANES; q = q + 1) first_q[q] <= step_sidx - q;
+      on_q <= 1'b1;
+      for (q = 0; q < LANES; q = q + 1) begin
+        first_q[q]  <= step_sidx - q;
+        step_n_q[q] <= step_wide <<< step_sh;
+      end
     end
   end
 
@@ -78,27 +85,33 @@ module bol_gi_rot #(
     end
   end
 
-  // r1: distance to the step index, lanes older than it
-  reg        [  D_W-1:0] dist_r1  [0:LANES-1];
+  // r1: lanes older than the step index, the low partial product of the
+  // phase and the high distance bits
+  reg        [ PH_W-1:0] lo_r1      [0:LANES-1];
+  reg        [ HI_W-1:0] hi_r1      [0:LANES-1];
   reg        [LANES-1:0] older_r1;
 
   // r2: phase, 4,096 steps a turn
-  reg        [     11:0] ph_r2    [0:LANES-1];
+  reg        [     11:0] ph_r2      [0:LANES-1];
   reg        [LANES-1:0] older_r2;
 
-  // r3: rotation phasor, Q1.14
-  reg signed [     15:0] cos_r3   [0:LANES-1];
-  reg signed [     15:0] sin_r3   [0:LANES-1];
+  // r3: magnitudes of the rotation phasor, Q1.14, and their signs
+  reg        [     14:0] cos_r3     [0:LANES-1];
+  reg        [     14:0] sin_r3     [0:LANES-1];
+  reg        [LANES-1:0] cos_neg_r3;
+  reg        [LANES-1:0] sin_neg_r3;
 
   // r2 and r3: ring samples beside the phase
   reg        [     95:0] data_r2;
   reg        [     95:0] data_r3;
 
-  // r4: products
-  reg signed [     27:0] rc_r4    [0:LANES-1];
-  reg signed [     27:0] is_r4    [0:LANES-1];
-  reg signed [     27:0] rs_r4    [0:LANES-1];
-  reg signed [     27:0] ic_r4    [0:LANES-1];
+  // r4: products with the magnitudes
+  reg signed [     27:0] rc_r4      [0:LANES-1];
+  reg signed [     27:0] is_r4      [0:LANES-1];
+  reg signed [     27:0] rs_r4      [0:LANES-1];
+  reg signed [     27:0] ic_r4      [0:LANES-1];
+  reg        [LANES-1:0] cos_neg_r4;
+  reg        [LANES-1:0] sin_neg_r4;
 
   reg        [      2:0] valid_q;
 
@@ -123,18 +136,27 @@ module bol_gi_rot #(
       // they were written, so its reads are never rotated.
       wire older = on_q && !p1_r0 && !distance[31] && (distance != 32'd0);
 
-      always @(posedge clk) begin
-        dist_r1[j]  <= distance[D_W-1:0];
-        older_r1[j] <= older;
-      end
-
-      // the product is exact below bit 31, one turn, with a rounding half
+      // The phase product is split over r1 and r2, so that neither holds a
+      // full multiply. Only its bits below one turn (2^31) are kept.
+      wire [D_W-1:0] dist_low = distance[D_W-1:0];
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [PROD_W-1:0] prod = step_n_q * $signed({1'b0, dist_r1[j]}) + PH_HALF;
+      wire signed [STEP_W+LO_W:0] prod_lo = step_n_q[j] * $signed({1'b0, dist_low[LO_W-1:0]});
+      wire signed [STEP_W+HI_W:0] prod_hi = step_n_q[j] * $signed({1'b0, hi_r1[j]});
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
-        ph_r2[j]    <= prod[30:19];
+        lo_r1[j]    <= prod_lo[PH_W-1:0];
+        hi_r1[j]    <= dist_low[D_W-1:LO_W];
+        older_r1[j] <= older;
+      end
+
+      // phase rounded to 4,096 steps a turn
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [PH_W-1:0] phase = {prod_hi[PH_W-LO_W-1:0], {LO_W{1'b0}}} + lo_r1[j] + PH_HALF;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        ph_r2[j]    <= phase[30:19];
         older_r2[j] <= older_r1[j];
       end
 
@@ -152,21 +174,12 @@ module bol_gi_rot #(
           .sine    (cos_mag)
       );
 
-      wire signed [15:0] sin_val = ph_r2[j][11] ? -$signed(
-          {1'b0, sin_mag}
-      ) : $signed(
-          {1'b0, sin_mag}
-      );
-      wire signed [15:0] cos_val = cos_idx[11] ? -$signed(
-          {1'b0, cos_mag}
-      ) : $signed(
-          {1'b0, cos_mag}
-      );
-
       // a lane at or after the step index passes unchanged
       always @(posedge clk) begin
-        cos_r3[j] <= older_r2[j] ? cos_val : 16'sd16384;
-        sin_r3[j] <= older_r2[j] ? sin_val : 16'sd0;
+        cos_r3[j]     <= older_r2[j] ? cos_mag : 15'd16384;
+        sin_r3[j]     <= older_r2[j] ? sin_mag : 15'd0;
+        cos_neg_r3[j] <= older_r2[j] && cos_idx[11];
+        sin_neg_r3[j] <= older_r2[j] && ph_r2[j][11];
       end
 
       // rotation by +phase
@@ -174,16 +187,23 @@ module bol_gi_rot #(
       wire signed [SMP_W-1:0] in_im = data_r3[24*j+SMP_W+:SMP_W];
 
       always @(posedge clk) begin
-        rc_r4[j] <= in_re * cos_r3[j];
-        is_r4[j] <= in_im * sin_r3[j];
-        rs_r4[j] <= in_re * sin_r3[j];
-        ic_r4[j] <= in_im * cos_r3[j];
+        rc_r4[j]      <= in_re * $signed({1'b0, cos_r3[j]});
+        is_r4[j]      <= in_im * $signed({1'b0, sin_r3[j]});
+        rs_r4[j]      <= in_re * $signed({1'b0, sin_r3[j]});
+        ic_r4[j]      <= in_im * $signed({1'b0, cos_r3[j]});
+        cos_neg_r4[j] <= cos_neg_r3[j];
+        sin_neg_r4[j] <= sin_neg_r3[j];
       end
 
-      // rounded shift by the Q1.14 scale, then saturation to the sample width
+      // signs of the phasor, rounded shift by the Q1.14 scale, then
+      // saturation to the sample width
+      wire signed [27:0] rc_s = cos_neg_r4[j] ? -rc_r4[j] : rc_r4[j];
+      wire signed [27:0] ic_s = cos_neg_r4[j] ? -ic_r4[j] : ic_r4[j];
+      wire signed [27:0] is_s = sin_neg_r4[j] ? -is_r4[j] : is_r4[j];
+      wire signed [27:0] rs_s = sin_neg_r4[j] ? -rs_r4[j] : rs_r4[j];
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [28:0] re_sum = rc_r4[j] - is_r4[j] + ONE_HALF;
-      wire signed [28:0] im_sum = rs_r4[j] + ic_r4[j] + ONE_HALF;
+      wire signed [28:0] re_sum = rc_s - is_s + ONE_HALF;
+      wire signed [28:0] im_sum = rs_s + ic_s + ONE_HALF;
       /* verilator lint_on UNUSEDSIGNAL */
       wire signed [14:0] re_sh = re_sum[28:14];
       wire signed [14:0] im_sh = im_sum[28:14];
