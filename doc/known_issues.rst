@@ -472,16 +472,21 @@ Front end and acquisition:
 * The ring rotation adds four cycles to every transform read
   (``RING_RR_LAT`` 6 against ``RING_RD_LAT`` 2), and the transform engine's
   three-bit count of reads in flight reaches 6 of its 7 when every cycle is
-  granted. ``bol_gi_rot`` (eight quarter-wave tables and twenty multipliers
-  a channel) misses the 2.5 ns clock before repair in two of its stages: the
-  phase product by 182 ps and the table stage by 131 ps
-  (``make synth-unit UNIT=gi``). The unit grows from 70,945 to 90,296 cells,
-  from 17,084 to 18,263 registers and from 118,777 to 121,135 um2 against
-  the same command on the RTL before the rotation, whose layout estimate
-  already missed the clock by 219 ps (145 ps with the rotator, on other
-  paths of ``bol_gi_spphase``). Another pipeline stage in the rotator, or a
-  split of the phase product, is needed before layout, and the first would
-  raise ``RING_RR_LAT`` to 7, the limit of that count.
+  granted. ``bol_gi_rot`` (eight quarter-wave tables and twenty-four
+  multipliers a channel) misses the 2.5 ns clock before repair in its first
+  stage, where the low partial product of the phase follows the distance
+  subtract: by 173 ps in ``make synth-unit UNIT=gi``. A form with the whole
+  phase product in one stage missed by 182 ps there and by 131 ps in the
+  table stage, and a form with a copy of the step per lane by 279 ps, so
+  these figures move by about 100 ps between forms and runs. The unit grows
+  from 70,945 to 90,420 cells, from 17,084 to 18,303 registers and from
+  118,777 to 121,195 um2 against the same command on the RTL before the
+  rotation. Its layout estimate missed the clock by 219 ps before and by 299
+  ps with the rotator, both on paths of ``bol_gi_spphase``, which vary by
+  run as well. The distance subtract can move a stage earlier, into the
+  grant cycle's register, or the rotator can take another stage, which
+  would raise ``RING_RR_LAT`` to 7, the limit of that count. Neither was
+  done.
 * The fractional step at the guard found is made in DVB-T as well, at 2K
   and 8K, with the same rotation of the ring reads. Of the DVB-T tests only
   ``dvbt_awgn_2k_g32`` was run on it (data MER 0.11 dB below the float

@@ -42,8 +42,7 @@ module bol_gi_rot #(
   // ==========================================================================
   reg                      on_q;
   reg         [      31:0] first_q                                                  [0:LANES-1];
-  // a copy of the scaled step per lane keeps each fan-out small
-  reg signed  [STEP_W-1:0] step_n_q                                                 [0:LANES-1];
+  reg signed  [STEP_W-1:0] step_n_q;
 
   // The step is kept scaled to the size, so the phase of a sample is the
   // product with its distance, in turns of 2^31, for every size.
@@ -56,18 +55,14 @@ module bol_gi_rot #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       on_q <= 1'b0;
-      for (q = 0; q < LANES; q = q + 1) begin
-        first_q[q]  <= 32'd0;
-        step_n_q[q] <= {STEP_W{1'b0}};
-      end
+      step_n_q <= {STEP_W{1'b0}};
+      for (q = 0; q < LANES; q = q + 1) first_q[q] <= 32'd0;
     end else if (restart) begin
       on_q <= 1'b0;
     end else if (step_valid && !on_q) begin
       on_q <= 1'b1;
-      for (q = 0; q < LANES; q = q + 1) begin
-        first_q[q]  <= step_sidx - q;
-        step_n_q[q] <= step_wide <<< step_sh;
-      end
+      step_n_q <= step_wide <<< step_sh;
+      for (q = 0; q < LANES; q = q + 1) first_q[q] <= step_sidx - q;
     end
   end
 
@@ -140,8 +135,8 @@ module bol_gi_rot #(
       // full multiply. Only its bits below one turn (2^31) are kept.
       wire [D_W-1:0] dist_low = distance[D_W-1:0];
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [STEP_W+LO_W:0] prod_lo = step_n_q[j] * $signed({1'b0, dist_low[LO_W-1:0]});
-      wire signed [STEP_W+HI_W:0] prod_hi = step_n_q[j] * $signed({1'b0, hi_r1[j]});
+      wire signed [STEP_W+LO_W:0] prod_lo = step_n_q * $signed({1'b0, dist_low[LO_W-1:0]});
+      wire signed [STEP_W+HI_W:0] prod_hi = step_n_q * $signed({1'b0, hi_r1[j]});
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
