@@ -35,33 +35,17 @@ test's last run.
        to 859 reach 32.23 dB (P2) and 35.67 dB (data) against 36.60 and
        37.38 dB on the other carriers.
    * - ``t2_mer_noiseless_1k``
-     - Noiseless MER data 36.83 dB, P2 36.02 dB, closing 34.58 dB against 40
-       dB. The branch point of this release fails the same command with
-       36.86, 36.08 and 34.59 dB, so the cause lies outside the IQ loop. The
-       centre carriers 419 to 433 reach 21.66 dB (data) and 20.87 dB (P2)
-       against 40.11 and 39.46 dB on the other carriers, and the DC part of
-       the front-end tap is 37.67 dB below the signal in both runs. The
-       cause was not looked into.
-   * - ``t2_mer_noiseless_4k``
-     - Noiseless MER P2 31.22 dB against 40 dB (data 43.29 dB and closing
-       42.68 dB meet it), first-frame P2 24.56 dB. The centre carriers 1697 to
-       1711 reach 25.3 dB (P2) and 28.1 dB (closing) against 31.3 and 43.3 dB
-       on the other carriers. The RTL before the centre-carrier correction
-       took in the acquisition frames gives 31.22, 43.30 and 42.59 dB in the
-       same command, with its P2 centre carriers at 24.8 dB. An earlier run
-       gave P2 27.8 dB, data 45.0 dB and closing 43.2 dB, with every P2 symbol
-       after the first frame at 40.7 dB or better. The four P2 symbols of the
-       frame in which windows start are issued from the ring before the CP
-       check and the fractional step and keep the P1 fraction error (20.8 to
-       21.1 dB). Computed offline from the dumped cells of the run with the
-       change, the centre carriers of the later P2 symbols read 21.9 to 40.4
-       dB, lowest on the first P2 symbol of each frame, as the line moves
-       between frames while the DC loop gears.
-   * - ``t2_mer_noiseless_8k``
-     - Noiseless MER P2 22.3 dB against 40 dB (data 41.6 dB and closing 42.3 dB
-       meet it). The two P2 symbols of the frame in which windows start keep
-       the P1 fraction error (15.2 to 15.4 dB), the later P2 symbols reach 38.8
-       to 41.8 dB with the centre carriers at 12.1 dB.
+     - Noiseless MER data 36.87 dB, P2 36.34 dB and closing 34.59 dB against
+       40 dB. The carrier word stays 0.0036 carriers below the sent offset
+       from the fractional step to the end of the run, with a band-centre
+       phase step of 0.024 rad a symbol that the FLL gains do not pull in
+       within it, and the centre carriers 419 to 433 read 20.9 dB. Without
+       the centre carriers every symbol reads 39.3 to 41.1 dB. The RTL
+       before the rotation of the ring reads gives the same carrier word and
+       data 36.86 dB, P2 36.08 dB in the same command, so the miss does not
+       come from the rotation, which raises the first frame's P2 from 36.26
+       to 39.30 dB. The earlier pass (data 45.98, P2 42.07 dB) was on an
+       older RTL, and which later change moved the word was not looked into.
    * - ``p1_sfn_1024``
      - A 0 dB echo at 1,024 samples spreads the frame timing and biases the
        fraction. 80 of 100 found against 95 (float model 79).
@@ -244,18 +228,6 @@ test's last run.
        needs either a noise estimate that leaves the block's own noise out
        or a specification of CSI as the SNR of the delivered cell, which the
        architecture review decides.
-   * - ``cp_step_half_1k``
-     - The channel locks at the true offset, with the carrier word at
-       +10.5009 against +10.5 carriers, no loss, and data MER 0.06 dB below
-       the receiver that is given the step. The CP check corrects by one
-       carrier, and the pull-in then waits for the first pair of windows
-       derotated after that correction, the first two P2 symbols of frame 2.
-       P2 symbols 0 to 3 of frame 2 were windowed before the step, leave the
-       L1 port with the residual of half a carrier and follow no sent symbol
-       (four scoreboard errors), so L1 is decoded from frame 3 and lock comes
-       at 13.68 ms against 10.43 ms before. A pair of ring windows older than
-       the correction could be used at once with the integer taken off its
-       step. That is not built.
    * - ``t2_awgn_16k``
      - Run on the RTL before this release's changes: lock at 52.2 ms, data MER
        0.20 dB below the float receiver, first data cell four frames after the
@@ -282,20 +254,18 @@ names the test that measured it.
    * - Target
      - State
    * - MER of at least 40 dB, noiseless, every size
-     - Met at 1K on every type in an earlier run (data 45.98, closing
-       46.01, P2 42.07 dB, ``t2_mer_noiseless_1k``), with the P2 centre
-       carriers at 32.26 dB (section 4), but missed in this release (section
-       1). Data and closing symbols meet it at 4K (46.2, 46.4 dB)
-       and 8K (45.2, 45.3 dB). P2 misses at 4K (27.9 dB) and 8K (22.3 dB),
-       because those windowed before the fractional step keep the P1
-       fraction error. These two sizes were run before the centre-carrier
-       correction took in the acquisition frames and were not run again.
+     - Missed at 1K in this release (section 1), where an older RTL met it
+       (data 45.98, closing 46.01, P2 42.07 dB, ``t2_mer_noiseless_1k``).
+       Met at 4K (data 44.02, closing 43.53, P2 41.44 dB, the first frame's
+       P2 39.07 dB, ``t2_mer_noiseless_4k``) and 8K (data 44.73, closing
+       45.81, P2 42.95 dB, the first frame's P2 39.22 dB,
+       ``t2_mer_noiseless_8k``), with the P2 symbols of the frame in which
+       windows start rotated by the fractional step, on the RTL before the
+       image mode of the IQ loop. Their centre carriers reach 30.51 dB (4K)
+       and 21.43 dB (8K) on P2.
        2K misses on every type (data 37.36, P2 36.54, closing 38.46 dB,
        ``t2_mer_noiseless_2k``), limited by the image that the blind IQ loop
-       leaves until the image mode after lock has removed it. 1K now misses
-       as well (data 36.83, P2 36.02, closing 34.58 dB,
-       ``t2_mer_noiseless_1k``), as does the branch point of this release,
-       with the centre carriers at about 21 dB (section 1). At 32K a noiseless run delivered P2 and
+       leaves until the image mode after lock has removed it. At 32K a noiseless run delivered P2 and
        data cells after the fix of the guard decision but did not finish, and
        16K was not run. DVB-T 2K reaches 41.5 dB (``dvbt_mer_noiseless_2k``).
        MISO misses at 1K (``miso_noiseless_1k``).
@@ -310,11 +280,14 @@ names the test that measured it.
        DVB-T 2K misses by 0.37 dB (``dvbt_echo_2k``, not run again).
    * - MER within 0.2 dB of the float receiver at 25 dB SNR on AWGN (the
        top-level test plan's figure)
-     - Data meets it at 1K (-0.07 dB, ``t2_awgn_1k``), 4K (-0.06 dB) and 8K
-       (-0.02 dB) and misses at 2K by 0.01 dB (-0.21 dB). P2 misses at 1K
-       (-0.30 dB), 2K (-0.30 dB) and 8K (-4.01 dB, the ring-back P2 symbols)
-       and meets it at 4K (-0.20 dB). These T2 tests print the figures and do
-       not check them. DVB-T 2K meets it at guard 1/32 (-0.12 dB,
+     - Data meets it at 1K (-0.06 dB, ``t2_awgn_1k``), 4K (-0.06 dB, not run
+       on the ring rotation) and 8K
+       (-0.02 dB, ``t2_awgn_8k``) and misses at 2K by 0.01 dB (-0.21 dB,
+       ``t2_awgn_2k``). P2 meets it at 1K (-0.03 dB), 4K (-0.20 dB, not run
+       on the ring rotation) and 8K
+       (-0.05 dB, with the first frame's P2 symbols at 22.86 dB against
+       22.98 dB) and misses at 2K (-0.24 dB). These T2 tests print the figures and do
+       not check them. DVB-T 2K meets it at guard 1/32 (-0.11 dB,
        ``dvbt_awgn_2k_g32``) and beside a T2 channel (``t2_dvbt_chan2``);
        guard 1/4 was not run again.
    * - P1 in 99 of 100 frames at 0 dB, AWGN
@@ -330,8 +303,9 @@ names the test that measured it.
        locks at 24.2 ms but its data cells go wrong (``p1_sfn_top_2k``).
    * - 50 ppm and 20 carrier spacings, MER within 0.5 dB of a genie receiver,
        first data cell within three frames
-     - Met at 1K: 0.09 dB below the genie receiver, first data cell two
-       frames after the first P1 (``sync_50ppm_plus_1k``). The negative
+     - Met at 1K: 0.07 dB below the genie receiver, first data cell two
+       frames after the first P1, timing step -49.61 ppm at lock
+       (``sync_50ppm_plus_1k``). The negative
        offset gave 0.38 dB on an RTL before the continual-pilot lists and the
        coarse sampling pull-in and was not run again
        (``sync_50ppm_minus_1k``). Not measured at 16K and 32K. The guard
@@ -454,26 +428,78 @@ Front end and acquisition:
   better than the blind loop at a zero offset there (about 50 dB at the
   front-end tap of ``t2_mer_noiseless_1k``).
 * The centre carriers of acquisition P2 symbols still fall short of their
-  neighbours: 32.26 dB against 42.76 dB on P2 in ``t2_mer_noiseless_1k``,
-  where P2 as a whole reaches 42.07 dB. The first symbol of the frame in
+  neighbours: 32.26 dB against 42.76 dB on P2 in ``t2_mer_noiseless_1k``
+  on an earlier RTL, where P2 as a whole reached 42.07 dB, and 20.9 dB in
+  the present run with the carrier word 0.0036 carriers off (section 1). The first symbol of the frame in
   which windows start has no measurement, its later symbols are corrected
-  from measurements made before the fractional step, and the first symbol of
+  from the measurements of the symbols before them, and the first symbol of
   the next frame takes those measurements before its own frame gives one.
   After a wrong P1 integer offset the measurements of the start frame are
   taken on another carrier and the first P2 symbol of the next frame is
   corrected with them. No test sends such an offset. At 16K and 32K, with
   one P2 symbol a frame, the frame after the start frame can still precede
-  the fractional step, and no test of those sizes was run on this change.
+  the fractional step where that step waits for the CP result, and no test
+  of those sizes was run on the centre-carrier correction or on the ring
+  rotation.
 * The centre-carrier measurement is biased when paths lie more than about
   ``N / (3 S)`` samples after the window advance, fully in DVB-T, whose pilot
   sign at the centre carrier is fixed. Firmware must then leave ``CTL_CCEN``
   low, and the block gives it no figure to decide by.
-* The P2 symbols of the frame in which T2 windows start are issued from the
-  ring before the CP check and the fractional step, and keep the P1 fraction
-  error (20.8 to 21.1 dB at 4K and 15.2 to 15.4 dB at 8K noiseless, 14.5 dB
-  at 8K and 25 dB SNR, ``t2_mer_noiseless_4k``, ``t2_mer_noiseless_8k``,
-  ``t2_awgn_8k``). Keeping them off the L1 port needs a change to ``bol_gi``
-  or ``bol_cell`` that has not had the architecture review.
+* The P2 symbols of the frame in which T2 windows start are read from the
+  ring after the fractional step made at the guard found and rotated by it,
+  but they are transformed before the CP check, so an integer residual
+  stays in them. Near half a carrier the guard-correlation angle takes
+  either sign, and where it takes the side away from the residual the CP
+  check corrects one carrier and those symbols follow no sent symbol: four
+  P2 symbols before ``EV_L1_READY`` in ``cp_step_half_1k``, which passes
+  because firmware waits for that event. Where no guard-correlation beat was
+  taken by the guard found, or the loops were frozen then, the step waits
+  for the CP result and those symbols keep the P1 fraction error. No test
+  runs that case at the top level.
+* The P2 symbols of the frame in which windows start stay just below 40 dB
+  in the noiseless runs, while the following frames meet it. In
+  ``t2_mer_noiseless_4k`` those four symbols read 38.34 to 39.55 dB (39.38
+  to 39.59 dB without carriers 1697 to 1711), the next frame 40.22 to 40.70
+  dB and the one after 41.97 to 42.33 dB. In ``t2_mer_noiseless_8k`` they
+  read 37.49 and 42.12 dB, and 43.98 and 42.26 dB without carriers 3401 to
+  3415, the first symbol having no centre-carrier measurement. The carrier
+  word at lock was 0.0004 carriers from the sent offset at 4K, so the
+  fraction left after the step is not what limits them. The rotation makes
+  the samples equal to a derotation with the new word, the DC line and the
+  image included. The cause of the rise over the first frames was not
+  found, and the gearing of the DC and IQ loops (architecture, section 7,
+  step 1) was not separated from it. The per-symbol figures were computed
+  offline from the dumped cells of the runs.
+* The step index given to the ring rotation is ``ring_widx + 64`` at the
+  step, the bound that the tracking unit uses for the derotator, channel
+  filter and Farrow delay, which hold about 40 samples. Samples between the
+  first one that the new word reaches and that index are rotated although
+  the new word reached them in part, an error of at most ``f 64 / N`` turns
+  for a step of ``f`` carriers (0.20 rad at 1K and half a carrier). The
+  delay was not measured, and no figure isolates this error.
+* The ring rotation adds four cycles to every transform read
+  (``RING_RR_LAT`` 6 against ``RING_RD_LAT`` 2), and the transform engine's
+  three-bit count of reads in flight reaches 6 of its 7 when every cycle is
+  granted. ``bol_gi_rot`` (eight quarter-wave tables and twenty-four
+  multipliers a channel) misses the 2.5 ns clock before repair in its first
+  stage, where the low partial product of the phase follows the distance
+  subtract: by 173 ps in ``make synth-unit UNIT=gi``. A form with the whole
+  phase product in one stage missed by 182 ps there and by 131 ps in the
+  table stage, and a form with a copy of the step per lane by 279 ps, so
+  these figures move by about 100 ps between forms and runs. The unit grows
+  from 70,945 to 90,420 cells, from 17,084 to 18,303 registers and from
+  118,777 to 121,195 um2 against the same command on the RTL before the
+  rotation. Its layout estimate missed the clock by 219 ps before and by 299
+  ps with the rotator, both on paths of ``bol_gi_spphase``, which vary by
+  run as well. The distance subtract can move a stage earlier, into the
+  grant cycle's register, or the rotator can take another stage, which
+  would raise ``RING_RR_LAT`` to 7, the limit of that count. Neither was
+  done.
+* The fractional step at the guard found is made in DVB-T as well, at 2K
+  and 8K, with the same rotation of the ring reads. Of the DVB-T tests only
+  ``dvbt_awgn_2k_g32`` was run on it (data MER 0.11 dB below the float
+  receiver, carrier word -0.0003 carriers at lock); 8K and the echo, loss and
+  alignment cases were not.
 * With an area trigger the P1 decision can arrive after the guard-interval
   unit's deadline once the last path lies more than 256 samples after the
   first (margin 256 - D samples). A late area trigger can leave the P1
