@@ -76,9 +76,15 @@ test's last run.
        configured with it and the run collapsed (data MER -8.08 dB, two
        ``EV_P1_MISS``, 35 testbench errors).
    * - ``echo_past_guard_1k``
-     - No lock: the 144-sample 0 dB pair lies at 90 percent of the half-span of
-       the widest P2 bank that fits P2DX 6 and outside the 128-sample data bank
-       paired with it. L1-port MER -8.5 dB, float receiver P2 1.9 dB.
+     - Locks late, at 26.7 ms (first data cell in frame 8, seven frames after
+       the first P1), and runs to the watchdog with two of the three frames
+       needed. The 144-sample 0 dB pair lies at 90 percent of the half-span of
+       the widest P2 bank that fits P2DX 6 and outside the 128-sample data
+       bank paired with it, and the acquisition P2 symbols of frame 6 do not
+       follow the sent ones. Data MER -0.21 dB, 0.34 dB below the float
+       receiver, P2 0.72 dB against -5.94 dB, on the RTL before the
+       rotation of the ring reads. An earlier run did not lock (L1-port MER
+       -8.5 dB, float receiver P2 1.9 dB).
    * - ``cw_p1_band_1k``
      - No lock with a CW at signal power in the P1 band: every L1 decode
        implausible at an L1 port MER of 9.2 dB. The float receiver's P1
@@ -109,9 +115,7 @@ test's last run.
        665,151 for the real part), while the metric decision matches (151
        evaluations, guard 128 found). The same case in the default
        simulator (``gi_metric_dvbt_awgn``, which stands for it in the CI
-       suite) matches every beat. The test fails in the same way on the
-       commit before the locked frames were kept on the flywheel, which
-       does not touch the metric. The cause was not looked into.
+       suite) matches every beat. The cause was not found.
    * - ``chest_miso_dx6_dy2_nofc``
      - MISO at Dx 6 (1K, Dy 2, bank 1): estimates -28.8 dB against the true
        channels, limit -35 dB, while matching the reference within 3.8 LSB.
@@ -286,7 +290,9 @@ names the test that measured it.
        frame's window from that frame's paths. Just inside the guard the
        block locks, with P2 and data 1.93 and 1.02 dB below the float
        receiver (``echo_inside_guard_1k``). A 0 dB pre-echo passes
-       (``sfn_pre_echo_1k``). No lock just past the guard at 1K or at 32K.
+       (``sfn_pre_echo_1k``). Just past the guard the block locks late at 1K
+       and misses the frame count (``echo_past_guard_1k``), and does not lock
+       at 32K.
        DVB-T 2K misses by 0.37 dB (``dvbt_echo_2k``, not run again).
    * - MER within 0.2 dB of the float receiver at 25 dB SNR on AWGN (the
        top-level test plan's figure)
