@@ -44,8 +44,13 @@ test's last run.
        before the rotation of the ring reads gives the same carrier word and
        data 36.86 dB, P2 36.08 dB in the same command, so the miss does not
        come from the rotation, which raises the first frame's P2 from 36.26
-       to 39.30 dB. The earlier pass (data 45.98, P2 42.07 dB) was on an
-       older RTL, and which later change moved the word was not looked into.
+       to 39.30 dB. The same command passes on commit 1cbfe04 (data 46.09,
+       P2 42.94 dB, carrier word 0.0000) and fails from commit 0589af3,
+       where the pair pull-in value was first replaced by the fraction of the
+       guard-correlation angle, whose error at 1K is of this size without
+       noise. Since then the centre carriers' line turns from symbol to
+       symbol with the residual offset, so the centre-carrier correction
+       cannot hold it.
    * - ``p1_sfn_1024``
      - A 0 dB echo at 1,024 samples spreads the frame timing and biases the
        fraction. 80 of 100 found against 95 (float model 79).
