@@ -247,6 +247,17 @@ test's last run.
        needs either a noise estimate that leaves the block's own noise out
        or a specification of CSI as the SNR of the delivered cell, which the
        architecture review decides.
+   * - ``loss_return_32k``
+     - 32K with a 1,600 Hz carrier offset, the signal cut at 112.1 ms for
+       106.0 ms and returning 1,289.6 Hz lower (``make test SUITE=full
+       TEST=loss_return_32k`` on commit be04f16). Before the cut the channel
+       finds the guard at 77.5 ms, passes the CP check at 85.8 ms and has L1
+       ready at 86.0 ms, but it is not yet locked at 112.1 ms, while
+       ``t2_awgn_32k`` locks at 123.0 ms, so the cut comes before lock.
+       After the return every P1 that the block decodes is refused
+       (``EV_P1_BAD`` at 224.4, 244.7 and 265.1 ms), and the run ends at the
+       testbench watchdog (171,225,600 core cycles). The cause of the
+       refusals was not looked into.
    * - ``t2_awgn_16k``
      - Run on the RTL before this release's changes: lock at 52.2 ms, data MER
        0.20 dB below the float receiver, first data cell four frames after the
