@@ -135,17 +135,26 @@ module tb_gi_metric;
   // Monitors
   // ==========================================================================
   reg started = 1'b0;
+  reg signed [GIC_SUM_W-1:0] corr_re;
+  reg signed [GIC_SUM_W-1:0] corr_im;
+  reg        [GIC_SUM_W-1:0] corr_e;
   always @(posedge clk) begin
     if (rst_n && !started && dut.u_metric.u_corr.seq_q) begin
       started = 1'b1;
       $display("START %0d", dut.u_metric.u_corr.x_sidx_q);
     end
+
     // every 97th full beat of the guard correlation to tracking
+    // Copy the sums into sized variables before printing them. Verilator
+    // hands $display a $signed() field of a wide vector with the next
+    // field's bits still above it, which corrupts every positive sum.
+    corr_re = dut.gi_corr[GIC_RE_LSB+:GIC_SUM_W];
+    corr_im = dut.gi_corr[GIC_IM_LSB+:GIC_SUM_W];
+    corr_e  = dut.gi_corr[GIC_E_LSB+:GIC_SUM_W];
     if (rst_n && dut.gi_corr[GIC_VALID_BIT] && dut.gi_corr[GIC_FULL_BIT]
         && (dut.gi_corr[GIC_SIDX_LSB+:SIDX_W] % 97 == 0)) begin
       $display("CORR %0d %0d %0d %0d %0d", dut.gi_corr[GIC_HYP_LSB+:GIC_HYP_W],
-               dut.gi_corr[GIC_SIDX_LSB+:SIDX_W], $signed(dut.gi_corr[GIC_RE_LSB+:GIC_SUM_W]),
-               $signed(dut.gi_corr[GIC_IM_LSB+:GIC_SUM_W]), dut.gi_corr[GIC_E_LSB+:GIC_SUM_W]);
+               dut.gi_corr[GIC_SIDX_LSB+:SIDX_W], corr_re, corr_im, corr_e);
     end
     if (rst_n && dut.u_metric.ev_st_q == 2'd3) begin
       $display("EVAL %0d %0d %0d %0d %0d %0d", dut.u_metric.ev_h_q, dut.u_metric.ev_q_q,
