@@ -859,6 +859,18 @@ Verification:
   ``dv/run_tests.py`` without it, the first fails as it should, but the
   Verilator variant passes on lists that were never read, because its
   unread memory reads as zero rather than X and the check looks for X.
+* Verilator 5.052 hands ``$display`` and ``$fwrite`` a ``$signed()``
+  part-select with the vector's higher bits still above the field, so a
+  field whose sign bit is clear prints wrong (seen on fields of 8, 16 and 40
+  bits, in vectors of 32 and 157 bits). The default simulator prints it
+  right, and a copy into a variable of the field's width prints right in
+  both. This was the failure of ``gi_metric_dvbt_awgn_verilator``, in which
+  every real or imaginary sum of a ``gi_corr`` beat that was not negative
+  printed with the next field's bits above it, although the beats matched the
+  model in every bit. The metric testbench now copies the sums first. The
+  CIR capture file of ``dv/tb/bol_tb_cap.svh`` and one error message of
+  ``dv/unit/gi/tb_gi_win_jobs.svh`` still print such fields directly, and
+  were not checked in a Verilator build.
 * The coverage build (``SIM_COVERAGE=1``) turns every simulation into a
   Verilator build, compiled again for each test. On the loaded machine the
   builds of ``tb_csr`` and ``bol_tb`` and the P1 and scheduler runs passed
