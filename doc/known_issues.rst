@@ -113,14 +113,6 @@ test's last run.
      - 2K guard 1/8 with a 0 dB echo at 248 samples: the true guard's peak
        wanders beyond the run tolerance and no guard is found within the 24
        periods the metric testbench holds (no wrong guard is found).
-   * - ``gi_metric_dvbt_awgn_verilator``
-     - In the Verilator build the guard-correlation beats that ``bol_gi``
-       sends to the tracking unit differ from the model in 2,255 of 2,903
-       sampled beats (the first: design 32,909,482,531,628,607 against model
-       665,151 for the real part), while the metric decision matches (151
-       evaluations, guard 128 found). The same case in the default
-       simulator (``gi_metric_dvbt_awgn``, which stands for it in the CI
-       suite) matches every beat. The cause was not found.
    * - ``chest_miso_dx6_dy2_nofc``
      - MISO at Dx 6 (1K, Dy 2, bank 1): estimates -28.8 dB against the true
        channels, limit -35 dB, while matching the reference within 3.8 LSB.
