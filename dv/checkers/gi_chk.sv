@@ -165,3 +165,78 @@ bind bol_gi_metric_corr gi_metric_sum_chk u_gi_metric_sum_chk (
     .pass1_q   (pass1_q),
     .pass2_q   (pass2_q)
 );
+
+// ============================================================================
+// Decision on the P2 guard
+// ============================================================================
+// One decision a search, on an active hypothesis, and only from a run of
+// segments that the longest hypothesis closed. While the decision holds the
+// filter length, no hypothesis of the set may have left its guard.
+module gi_metric_p2_chk #(
+    parameter NHYP = 8,
+    parameter HW   = 3
+) (
+    input wire               clk,
+    input wire               rst_n,
+    input wire               clear,
+    input wire               enable,
+    input wire [        2:0] st_q,
+    input wire               hold,
+    input wire               found_valid,
+    input wire [     HW-1:0] found_h,
+    input wire [   NHYP-1:0] hyp_act,
+    input wire [NHYP*13-1:0] hyp_gi_vec,
+    input wire [NHYP*13-1:0] hyp_len_vec,
+    input wire               cur_tail_q
+);
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_FIN = 3'd5;
+  localparam [2:0] ST_DONE = 3'd6;
+
+  reg decided_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) decided_q <= 1'b0;
+    else if (clear) decided_q <= 1'b0;
+    else if (found_valid) decided_q <= 1'b1;
+  end
+
+  a_p2_once :
+  assert property (@(posedge clk) disable iff (!rst_n) found_valid |-> !decided_q);
+  a_p2_active :
+  assert property (@(posedge clk) disable iff (!rst_n) found_valid |-> hyp_act[found_h]);
+  a_p2_from_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) (st_q == ST_FIN) |-> cur_tail_q);
+  a_p2_idle_when_off :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) !enable |-> (st_q == ST_IDLE));
+  a_p2_state :
+  assert property (@(posedge clk) disable iff (!rst_n) st_q <= ST_DONE);
+
+  genvar g;
+  generate
+    for (g = 0; g < NHYP; g = g + 1) begin : g_len
+      a_p2_len_held :
+      assert property (@(posedge clk) disable iff (!rst_n || clear)
+        hold && hyp_act[g] |-> hyp_len_vec[13*g+:13] == hyp_gi_vec[13*g+:13]);
+    end
+  endgenerate
+
+endmodule
+
+bind bol_gi_metric_p2 gi_metric_p2_chk #(
+    .NHYP(NHYP),
+    .HW  (HW)
+) u_gi_metric_p2_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .clear      (clear),
+    .enable     (enable),
+    .st_q       (st_q),
+    .hold       (hold),
+    .found_valid(found_valid),
+    .found_h    (found_h),
+    .hyp_act    (hyp_act),
+    .hyp_gi_vec (hyp_gi_vec),
+    .hyp_len_vec(hyp_len_vec),
+    .cur_tail_q (cur_tail_q)
+);

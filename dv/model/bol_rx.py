@@ -452,6 +452,50 @@ def guard_detect(r, frame_start, log2n, thr=0.4, avg=3, t2=True, fractions=GI_FR
     return hyp["g"], float(hyp["rho"]), float(fine)
 
 
+def guard_p2(r, p1_start, log2n, thr=0.4, fractions=GI_FRACTIONS):
+    """Guard from the P2 guard after the P1 at p1_start, by the segment rule
+    of the guard-interval unit specification (section 3.5): the correlation
+    of the copy from the P2 start to every listed guard at its best lag, the
+    segments between consecutive guards and one of the shortest guard past
+    the longest, the last high segment taken when every later one is low.
+    Returns the guard, or None where the rule refuses."""
+    n = 1 << log2n
+    span = {15: 2, 14: 1}.get(log2n, 0)
+    guards = sorted({n * num // den for num, den in fractions if 0 < n * num // den < 8192})
+    ends = guards + [guards[-1] + guards[0]]
+    a = p1_start + P1_LEN
+    if a + n + ends[-1] + span > len(r) or a - span < 0:
+        return None
+    k = np.arange(ends[-1])
+    late = r[a + n + k]
+    cp = [np.concatenate(([0], np.cumsum(late * np.conj(r[a + k - d])))) for d in range(-span, span + 1)]
+    ce = np.concatenate(([0.0], np.cumsum(np.abs(late) ** 2 + np.abs(r[a + k]) ** 2)))
+    # cumulative magnitude at the best lag, the tail from the longest sum shifted
+    mags = [max(abs(c[g]) for c in cp) for g in guards]
+    tail = max(abs(c[ends[-1]] - c[guards[0]]) for c in cp)
+    prev_m, prev_e = 0.0, 0.0
+    qmax, cand = 0.0, None
+    for i, g in enumerate(ends):
+        tail_seg = i == len(guards)
+        if tail_seg:
+            dm = tail - mags[-1] + mags[0]
+            de = ce[g] - ce[guards[-1]]
+        else:
+            dm = mags[i] - prev_m
+            de = ce[g] - prev_e
+        q = min(2 * dm / de, 4095 / 4096) if dm > 0 and de > 0 else 0.0
+        qmax = max(q, qmax)
+        high = not tail_seg and q >= thr and 8 * q >= 7 * qmax
+        low = cand is not None and 4 * q <= cand[1]
+        if high:
+            cand = (g, q)
+        elif not low:
+            cand = None
+        if not tail_seg:
+            prev_m, prev_e = mags[i], ce[g]
+    return cand[0] if cand is not None else None
+
+
 # ---------------------------------------------------------------------------
 # Carrier maps
 # ---------------------------------------------------------------------------
@@ -1087,6 +1131,14 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
                                        np.arange(len(r) - start) / (1 << log2n))
     guard, gi_metric, fine = guard_detect(r, frame_start + 2048, log2n,
                                           p1_starts=[det["start"] for det in result["p1"]])
+    if log2n >= 14 and len(p1) > 1:
+        # The block decides on the P2 guard of the first T2 P1 after its
+        # search begins, the second one here, and keeps the run otherwise.
+        # The run still gives the fine offset.
+        p2_guard = guard_p2(r, p1[1]["start"], log2n)
+        result["gi_p2"] = p2_guard
+        if p2_guard is not None:
+            guard = p2_guard
     n = 1 << log2n
     offset = first["int"] + first["frac"]
     total = (offset * n / 1024.0)

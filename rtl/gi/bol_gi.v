@@ -97,6 +97,8 @@ module bol_gi #(
     endcase
   end
 
+  wire       dec_t2 = p1_dec_valid && p1_dec_ok && !p1_dec_fef;
+
   reg        wr_valid_q;
   reg [31:0] wr_sidx_q;
   reg [23:0] wr_data_q;
@@ -116,7 +118,7 @@ module bol_gi #(
         wr_sidx_q <= smp_sidx;
         wr_data_q <= {smp_q, smp_i};
       end
-      if (p1_dec_valid && p1_dec_ok && !p1_dec_fef) t2_log2_q <= s2_log2;
+      if (dec_t2) t2_log2_q <= s2_log2;
     end
   end
 
@@ -167,6 +169,9 @@ module bol_gi #(
       .t2_log2     (t2_log2_q),
       .p1_det_valid(p1_det_valid),
       .p1_det_sidx (p1_det_sidx),
+      .p1_dec_valid(dec_t2),
+      .p1_dec_log2 (s2_log2),
+      .p1_dec_sidx (p1_dec_sidx),
       .in_valid    (smp_fire),
       .in_i        (smp_i),
       .in_q        (smp_q),

@@ -14,6 +14,10 @@ module bol_gi_metric (
     // P1 detections
     input  wire                    p1_det_valid,
     input  wire        [     31:0] p1_det_sidx,
+    // decoded T2 P1s
+    input  wire                    p1_dec_valid,
+    input  wire        [      3:0] p1_dec_log2,
+    input  wire        [     31:0] p1_dec_sidx,
     // samples
     input  wire                    in_valid,
     input  wire signed [     11:0] in_i,
@@ -123,6 +127,8 @@ module bol_gi_metric (
   reg        [          31:0] pend_sidx_q [0:NHYP-1];
 
   reg                         done_q;
+  reg                         p2_en_q;
+  reg        [           3:0] set_log2_q;
   reg                         det_seen_q;
   reg        [          31:0] det_sidx_q;
 
@@ -204,6 +210,61 @@ module bol_gi_metric (
       .met_nbd    (met_nbd),
       .met_up     (met_up),
       .corr_vec   (gi_corr)
+  );
+
+  // ==========================================================================
+  // Decision on the P2 guard at 16K and 32K
+  // ==========================================================================
+  wire          p2_hold;
+  wire          p2_found;
+  wire [HW-1:0] p2_h;
+  wire [ Q_W-1:0] p2_q;
+  wire [    31:0] p2_sidx;
+  wire signed [9:0] p2_off;
+  wire [NHYP*13-1:0] hyp_gi_vec;
+
+  generate
+    for (g = 0; g < NHYP; g = g + 1) begin : g_gi_vec
+      assign hyp_gi_vec[13*g+:13] = hyp_gi[g];
+    end
+  endgenerate
+
+  bol_gi_metric_p2 #(
+      .NHYP (NHYP),
+      .HW   (HW),
+      .ACC_W(ACC_W),
+      .Q_W  (Q_W)
+  ) u_p2 (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (ctl_restart || en_rise),
+      .enable     (p2_en_q),
+      .ctl_gi_en  (ctl_gi_en),
+      .githr      (githr),
+      .hyp_act    (act_q),
+      .set_log2   (set_log2_q),
+      .hyp_gi_vec (hyp_gi_vec),
+      .hyp_len_vec(hyp_len_vec),
+      .dec_valid  (p1_dec_valid),
+      .dec_log2   (p1_dec_log2),
+      .dec_sidx   (p1_dec_sidx),
+      .in_valid   (in_valid),
+      .in_sidx    (in_sidx),
+      .met_valid  (met_valid),
+      .met_full   (met_full),
+      .met_h      (met_h),
+      .met_sidx   (met_sidx),
+      .met_mag    (met_mag),
+      .met_e      (met_e),
+      .met_lag    (met_lag),
+      .met_nbd    (met_nbd),
+      .met_up     (met_up),
+      .hold       (p2_hold),
+      .found_valid(p2_found),
+      .found_h    (p2_h),
+      .found_q    (p2_q),
+      .found_sidx (p2_sidx),
+      .found_off  (p2_off)
   );
 
   // ==========================================================================
@@ -322,7 +383,8 @@ module bol_gi_metric (
   wire ev_forgive = anch_q[eh] && !ev_hit && (miss_q[eh] != MISS_MAX) && !ev_expire;
   wire ev_broken = anch_q[eh] && !ev_hit && ((miss_q[eh] == MISS_MAX) || ev_expire);
   wire pend_next = ev_jump_q ? !ev_now_ok_q : pend_open;
-  wire ev_shrink = ((rho_new_q < githr) || ev_broken) && (len_q[eh] > hyp_lmin[eh]);
+  // the filter length stays at the guard until the P2 decision is made
+  wire ev_shrink = ((rho_new_q < githr) || ev_broken) && (len_q[eh] > hyp_lmin[eh]) && !p2_hold;
   wire [12:0]        len_dn = (len_q[eh] > hyp_lmin[eh] + hyp_step[eh]) ? len_q[eh] - hyp_step[eh]
                                                                       : hyp_lmin[eh];
   wire [31:0] pred_step = (ev_jump_q ? ev_sidx_q[eh] : pred_q[eh]) + {15'd0, hyp_ng[eh]};
@@ -339,6 +401,8 @@ module bol_gi_metric (
       anch_q       <= {NHYP{1'b0}};
       pend_q       <= {NHYP{1'b0}};
       done_q       <= 1'b0;
+      p2_en_q      <= 1'b0;
+      set_log2_q   <= 4'd0;
       det_seen_q   <= 1'b0;
       det_sidx_q   <= 32'd0;
       ev_st_q      <= EV_IDLE;
@@ -399,6 +463,8 @@ module bol_gi_metric (
       anch_q      <= {NHYP{1'b0}};
       pend_q      <= {NHYP{1'b0}};
       done_q      <= 1'b0;
+      p2_en_q     <= !cfg_dvbt && (t2_log2 >= 4'd14);
+      set_log2_q  <= t2_log2;
       ev_st_q     <= EV_IDLE;
       found_valid <= 1'b0;
       stat_found  <= 1'b0;
@@ -533,6 +599,19 @@ module bol_gi_metric (
           end
         end
       endcase
+
+      // the P2 decision wins over a run found in the same cycle
+      if (p2_found && !done_q) begin
+        done_q      <= 1'b1;
+        found_valid <= 1'b1;
+        found_len   <= hyp_gi[p2_h];
+        found_log2  <= hyp_log2[p2_h];
+        found_sidx  <= p2_sidx;
+        found_off   <= p2_off;
+        stat_peak   <= {4'd0, p2_q};
+        stat_hyp    <= p2_h;
+        stat_found  <= 1'b1;
+      end
     end
   end
 

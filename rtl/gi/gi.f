@@ -1,5 +1,6 @@
 rtl/gi/bol_gi_ring.v
 rtl/gi/bol_gi_metric_corr.v
+rtl/gi/bol_gi_metric_p2.v
 rtl/gi/bol_gi_metric.v
 rtl/gi/bol_gi_align.v
 rtl/gi/bol_gi_p1ev.v

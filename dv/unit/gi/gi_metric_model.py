@@ -18,6 +18,10 @@ within the span of the size, E at the lag N, and the lag of the largest
 magnitude is taken at every sample. The larger neighbour of that lag less
 the smaller one, over the best magnitude plus that difference, is the fine
 offset of the copy from the lag.
+
+At 16K and 32K in T2 the guard is also decided on the guard of the P2 symbol
+that follows a decoded P1, from the sums of every hypothesis at the end of
+its own guard there (section 3.5 of the same description).
 """
 import numpy as np
 
@@ -80,6 +84,92 @@ class Hypothesis:
         self.pend_sidx = 0
 
 
+class P2Decision:
+    """Segment rule on the P2 guard: each hypothesis at the sample that ends
+    its guard past the P2 start gives the sum from that start, consecutive
+    guards bound the segments, and the longest hypothesis a shortest guard
+    later gives the segment past the longest guard."""
+
+    def __init__(self, enabled, active, log2n, thr, start_sidx):
+        self.enabled = enabled
+        self.active = active
+        self.log2n = log2n
+        self.thr = thr
+        self.start_sidx = start_sidx
+        self.state = "idle" if enabled else "off"
+        gis = [(hyp.gi, h) for h, hyp in enumerate(active) if hyp is not None]
+        self.long_gi = max(g for g, _ in gis) if gis else 0
+        self.long_h = min(h for g, h in gis if g == self.long_gi) if gis else 0
+        self.short_gi = min(g for g, _ in gis) if gis else 0
+        self.segments = []
+        self.found = None
+
+    @property
+    def hold(self):
+        return self.enabled and self.state != "done"
+
+    def decode(self, log2n, start):
+        ahead = s32(start + P1_LEN - self.start_sidx)
+        if self.state != "idle" or log2n != self.log2n or ahead < 0:
+            return
+        self.state = "armed"
+        self.base = (start + P1_LEN + (1 << self.log2n)) & MASK32
+        self.seen = set()
+        self.void = False
+        self.prev = (0, 0)
+        self.first = None
+        self.qmax = 0
+        self.cand = None
+        self.cur_gi = 0
+
+    def beat(self, h, sidx, ok, mag, energy, lag, nbd, up):
+        if self.state != "armed":
+            return
+        gi = self.active[h].gi
+        tail_end = (self.base + self.long_gi + self.short_gi - 1) & MASK32
+        seg = sidx == (self.base + gi - 1) & MASK32
+        tail = h == self.long_h and sidx == tail_end
+        if s32(sidx - tail_end) > 0:
+            self.state = "done"
+            return
+        if seg and gi == self.cur_gi:
+            self.seen.add(h)
+            return
+        if not (seg or tail):
+            return
+        if seg:
+            self.seen.add(h)
+            self.cur_gi = gi
+        if not ok:
+            self.void = True
+        dm = mag - self.prev[0] + (self.first[0] if tail else 0)
+        de = energy - self.prev[1] + (self.first[1] if tail else 0)
+        q = 0 if dm <= 0 or de <= 0 else quality(dm, de)
+        qmax = max(q, self.qmax)
+        high = not tail and q >= self.thr and 8 * q >= 7 * qmax
+        low = self.cand is not None and 4 * q <= self.cand[1]
+        self.segments.append((h, int(tail), q))
+        if high:
+            self.cand = (h, q, sidx, mag, lag, nbd, up)
+        elif not low:
+            self.cand = None
+        self.qmax = qmax
+        if not tail:
+            self.prev = (mag, energy)
+            if self.first is None:
+                self.first = (mag, energy)
+            return
+        self.state = "done"
+        act = {i for i, hyp in enumerate(self.active) if hyp is not None}
+        if low and self.seen == act and not self.void:
+            ch, cq, csidx, cmag, clag, cnbd, cup = self.cand
+            den = cmag + cnbd
+            frac = ((cnbd << 13) // den if den else 0) >> 6
+            off = clag * 128 + (frac if cup else -frac)
+            hyp = self.active[ch]
+            self.found = (hyp.gi, hyp.log2n, (csidx + 1) & MASK32, ch, cq, off)
+
+
 def lag_sums(xi, xq, n, a, b, c):
     """New and leaving correlation terms at one lag."""
     in_re = xi[n] * xi[a] + xq[n] * xq[a]
@@ -89,12 +179,16 @@ def lag_sums(xi, xq, n, a, b, c):
     return in_re, in_im, out_re, out_im
 
 
-def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=(), corr=None):
+def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=(), corr=None,
+        decs=(), p2=None):
     """samples: complex int array from reset; start: index of the first
     sample the metric processes; dets: P1 detections as (sample index at
     which the detection arrives, P1 start); corr: a list that takes every
     97th full beat of the guard correlation to tracking as (hypothesis,
-    sidx, re, im, e), the sums at the best lag. Returns (evals, found)."""
+    sidx, re, im, e), the sums at the best lag; decs: decoded T2 P1s as
+    (sample index at which the decode arrives, P1 start), all of the size of
+    S2; p2: a list that takes the P2 decision object. Returns (evals,
+    found)."""
     xi = samples.real.astype(np.int64).tolist()
     xq = samples.imag.astype(np.int64).tolist()
     active = []
@@ -104,11 +198,18 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=(), co
     evals = []
     found = None
     dets = sorted(dets)
+    decs = sorted(decs)
     det_start = None
+    decision = P2Decision(not dvbt and t2_log2 >= 14, active, t2_log2, thr,
+                          (sidx0 + start) & MASK32)
+    if p2 is not None:
+        p2.append(decision)
     for n in range(start, len(samples)):
         sidx = (sidx0 + n) & MASK32
         while dets and dets[0][0] <= n:
             det_start = dets.pop(0)[1] & MASK32
+        while decs and decs[0][0] <= n:
+            decision.decode(t2_log2, decs.pop(0)[1] & MASK32)
         pending = []
         for h, hyp in enumerate(active):
             if hyp is None or n < hyp.ng:
@@ -164,6 +265,9 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=(), co
             up = upper > down
             nbd = abs(upper - down)
             energy = hyp.acc_e
+            decision.beat(h, sidx, full_after and hyp.length == hyp.gi, mag, energy, lag, nbd, up)
+            if found is None and decision.found is not None:
+                found = decision.found
             if corr is not None and full_after and sidx % 97 == 0:
                 corr.append((h, sidx, hyp.acc_re[best], hyp.acc_im[best], energy))
             metric = mag - ((hyp.rho * energy) >> 13)
@@ -218,7 +322,7 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=(), co
             forgive = hyp.anchored and not hit and hyp.missed < MISS_MAX and not expire
             broken = hyp.anchored and not hit and (hyp.missed == MISS_MAX or expire)
             pend_next = (not confirmed(pk_sidx)) if carry else pend_open
-            shrink = (rho_new < thr or broken) and hyp.length > hyp.lmin
+            shrink = (rho_new < thr or broken) and hyp.length > hyp.lmin and not decision.hold
             evals.append((h, q, pk_sidx, hyp.length, rho_new, pk_lag))
             length_before = hyp.length
             hyp.rho = rho_new

@@ -20,7 +20,10 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(
 # of the longest hypothesis, and for a P1 the symbol it follows and the delay
 # of its detection in samples (None, not detected), the frame length in
 # symbols when a P1 precedes every frame, the cycles between samples, and a
-# sampling offset in ppm with the lag it must give
+# sampling offset in ppm with the lag it must give. dec is the delay of the
+# decode of every P1 in samples, p1_late the error of the decoded P1 start,
+# and p2 the expected outcome of the decision on the P2 guard ("found" with
+# the transmitted guard, or "refused").
 CASES = {
     "dvbt_awgn": dict(dvbt=1, true=(10, 128), snr=15.0, echo=None, thr=2458, avg=2,
                       hyps=[(10, 256), (10, 128), (10, 64), (10, 32), (11, 512), (11, 256),
@@ -118,6 +121,38 @@ CASES = {
                        expect=(256, 10), s2=0b0110, seed=4),
 }
 
+GUARDS_16K = [4096, 2432, 2048, 1216, 1024, 512, 128]
+GUARDS_32K = [4864, 4096, 2432, 2048, 1024, 256]
+
+
+def p2_case(log2n, gi, seed, **extra):
+    guards = GUARDS_16K if log2n == 14 else GUARDS_32K
+    case = dict(dvbt=0, true=(log2n, gi), snr=25.0, echo=None, thr=1638, avg=3,
+                hyps=[(log2n, g) for g in guards], expect=(gi, log2n),
+                s2=0b1000 if log2n == 14 else 0b1010, seed=seed, periods=5, p1=(2, 4810),
+                dec=6656, frame=2, gap=26 if log2n == 14 else 23, p2="found", p1_level=True)
+    case.update(extra)
+    return case
+
+
+for _gi in GUARDS_16K:
+    CASES[f"t2_p2_16k_g{_gi}"] = p2_case(14, _gi, 100 + _gi % 97)
+for _gi in GUARDS_32K:
+    CASES[f"t2_p2_32k_g{_gi}"] = p2_case(15, _gi, 200 + _gi % 89)
+CASES["t2_p2_16k_g2048_p60"] = p2_case(14, 2048, 31, ppm=60.0, lag=-1)
+CASES["t2_p2_16k_g2048_m60"] = p2_case(14, 2048, 32, ppm=-60.0, lag=1)
+CASES["t2_p2_32k_g4096_p60"] = p2_case(15, 4096, 33, ppm=60.0, lag=-2)
+CASES["t2_p2_32k_g4096_m60"] = p2_case(15, 4096, 34, ppm=-60.0, lag=2)
+# a 0 dB echo inside the guard, the P1 timing between the two paths
+CASES["t2_p2_32k_g4096_echo256"] = p2_case(15, 4096, 38, echo=(256, 1.0), p1_late=128)
+CASES["t2_p2_16k_g2048_echo128"] = p2_case(14, 2048, 39, echo=(128, 1.0), p1_late=64)
+CASES["t2_p2_32k_g4096_echo1024"] = p2_case(15, 4096, 35, echo=(1024, 1.0), p1_late=512,
+                                            p2="refused", expect=None)
+CASES["t2_p2_16k_g2048_echo512"] = p2_case(14, 2048, 36, echo=(512, 1.0), p1_late=256,
+                                           p2="refused", expect=None)
+CASES["t2_p2_32k_g4096_echo3000"] = p2_case(15, 4096, 37, echo=(3000, 1.0), p1_late=1500,
+                                            p2="refused", expect=None)
+
 
 # fine offset of the guard found against the true copy position, samples
 FINE_TOL = 0.2
@@ -157,7 +192,10 @@ def make_signal(case, total):
                 and (not p1_at or p1_at[-1][1] != symbols):
             p1_at.append((count, symbols))
             burst = rng.choice([-1, 1], 2048) + 1j * rng.choice([-1, 1], 2048)
-            pieces.append(burst * np.sqrt(0.5))
+            # the older cases keep a burst far above the symbols, which sets
+            # their noise and scale from the burst
+            level = np.sqrt(1.0 / n) if case.get("p1_level") else np.sqrt(0.5)
+            pieces.append(burst * level)
             count += 2048
         carriers = np.zeros(n, complex)
         active = int(n * 0.85)
@@ -219,6 +257,11 @@ def main():
             det_at += 1
         if det_at < total:
             dets.append((det_at, (sidx0 + start) & model.MASK32))
+    decs = []
+    for start in p1_index if "dec" in case else []:
+        dec_at = start + case["dec"]
+        if dec_at < total:
+            decs.append((dec_at, (sidx0 + start + case.get("p1_late", 0)) & model.MASK32))
     stim = os.path.join(build, "stim.hex")
     with open(stim, "w") as handle:
         for value in samples:
@@ -227,8 +270,10 @@ def main():
 
     t2_log2 = {0b011: 10, 0b000: 11, 0b100: 14, 0b101: 15}.get((case["s2"] or 0) >> 1, 0)
     model_corr = []
+    model_p2 = []
     evals, found = model.run(samples, sidx0, en_at, case["hyps"], len(case["hyps"]), case["thr"],
-                             case["avg"], case["dvbt"], t2_log2, dets, corr=model_corr)
+                             case["avg"], case["dvbt"], t2_log2, dets, corr=model_corr,
+                             decs=decs, p2=model_p2)
 
     plus = [f"+stim={stim}", f"+n={total}", f"+en_at={en_at}", f"+sidx0={sidx0}",
             f"+gin={len(case['hyps'])}", f"+thr={case['thr']}", f"+avg={case['avg']}",
@@ -245,6 +290,12 @@ def main():
             for det_at, det_start in dets:
                 handle.write(f"{det_at} {det_start}\n")
         plus.append(f"+dets={det_list}")
+    if decs:
+        dec_list = os.path.join(build, "decs.txt")
+        with open(dec_list, "w") as handle:
+            for dec_at, dec_start in decs:
+                handle.write(f"{dec_at} {dec_start}\n")
+        plus.append(f"+decs={dec_list}")
     if "gap" in case:
         plus.append(f"+gap={case['gap']}")
     # the ring of the testbench holds twice the largest transform
@@ -268,7 +319,7 @@ def main():
         print(f"ERROR simulation failed, exit {result.returncode}")
         errors += 1
 
-    rtl_evals, rtl_found, start, rtl_corr = [], None, None, []
+    rtl_evals, rtl_found, start, rtl_corr, rtl_segs, rtl_p2 = [], None, None, [], [], None
     for line in log.splitlines():
         fields = line.split()
         if not fields:
@@ -277,6 +328,10 @@ def main():
             rtl_corr.append(tuple(int(v) for v in fields[1:6]))
         elif fields[0] == "EVAL":
             rtl_evals.append(tuple(int(v) for v in fields[1:7]))
+        elif fields[0] == "SEG":
+            rtl_segs.append(tuple(int(v) for v in fields[1:4]))
+        elif fields[0] == "P2FOUND":
+            rtl_p2 = int(fields[1])
         elif fields[0] == "FOUND":
             rtl_found = tuple(int(v) for v in fields[1:7])
         elif fields[0] == "START":
@@ -318,9 +373,47 @@ def main():
                 print(f"ERROR hypothesis {h} evaluation {i}: design {a[i]} model {b[i]}")
                 errors += 1
                 break
+    # decision on the P2 guard, segment by segment
+    decision = model_p2[0]
+    if rtl_segs != decision.segments:
+        print(f"ERROR P2 segments: design {rtl_segs} model {decision.segments}")
+        errors += 1
+    model_p2_h = None if decision.found is None else decision.found[3]
+    if rtl_p2 != model_p2_h:
+        print(f"ERROR P2 decision: design {rtl_p2} model {model_p2_h}")
+        errors += 1
+    if decision.segments:
+        names = " ".join(("tail" if t else str(case["hyps"][h][1])) + f":{q / 4096:.3f}"
+                         for h, t, q in decision.segments)
+        print(f"FIGURE gi metric {args.case} P2 segments {names}")
+    if "p2" in case:
+        outcome = "refused" if decision.found is None else "found"
+        wrong = decision.found is not None and decision.found[:2] != case["true"][::-1]
+        print(f"FIGURE gi metric {args.case} P2 decision {outcome}"
+              + (f" guard {decision.found[0]}" if decision.found else "")
+              + f", false decisions {int(wrong)}")
+        if outcome != case["p2"] or wrong:
+            print(f"ERROR P2 decision {outcome} {decision.found}, expected {case['p2']} "
+                  f"of guard {case['true'][1]}")
+            errors += 1
+        if decision.found is not None and decs:
+            # the sum ends at the guard of the first anchored P1
+            anchors = [st for at, st in decs if model.s32(st + 2048 - ((sidx0 + en_at) & model.MASK32)) >= 0]
+            symbol_start = (anchors[0] + 2048 + (1 << case["true"][0]) + case["true"][1]) & model.MASK32
+            if decision.found[2] != symbol_start:
+                print(f"ERROR P2 decision at {decision.found[2]}, expected {symbol_start}")
+                errors += 1
+            else:
+                print(f"FIGURE gi metric {args.case} P2 decided from the P1 at stimulus sample "
+                      f"{(anchors[0] - sidx0 - case.get('p1_late', 0)) & model.MASK32}, "
+                      f"its P2 starting {model.s32(anchors[0] + 2048 - sidx0 - en_at)} samples after "
+                      f"the search began")
     model_found = None if found is None else tuple(int(v) for v in found)
     if (rtl_found is None) != (model_found is None) or (rtl_found and rtl_found != model_found):
         print(f"ERROR found: design {rtl_found} model {model_found}")
+        errors += 1
+    if "p2" in case and model_found is not None and model_found[:2] != case["true"][::-1]:
+        print(f"ERROR false decision: guard {model_found[0]} found, {case['true'][1]} sent")
         errors += 1
     if case["expect"] is not None:
         if model_found is None or model_found[:2] != case["expect"]:

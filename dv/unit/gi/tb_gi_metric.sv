@@ -30,6 +30,7 @@ module tb_gi_metric;
   reg  [     23:0] stim                [0:MAX_SAMPLES-1];
   reg              p1_dec_valid = 1'b0;
   reg  [      3:0] p1_dec_s2 = 4'd0;
+  reg  [     31:0] p1_dec_sidx = 32'd0;
   reg              p1_det_valid = 1'b0;
   reg  [     31:0] p1_det_sidx = 32'd0;
   wire rr_gnt, rr_valid;
@@ -49,6 +50,12 @@ module tb_gi_metric;
   integer det_count = 0, det_next = 0;
   integer det_at_list[0:MAX_DETS-1];
   reg [31:0] det_start_list[0:MAX_DETS-1];
+
+  // decoded P1s, in arrival order
+  integer dec_count = 0, dec_next = 0;
+  integer dec_at_list[0:MAX_DETS-1];
+  reg [31:0] dec_start_list[0:MAX_DETS-1];
+  reg dec_pulse = 1'b0;
 
   wire [23:0] smp_word = stim[index];
 
@@ -73,11 +80,11 @@ module tb_gi_metric;
       .smp_sidx      (smp_sidx),
       .p1_det_valid  (p1_det_valid),
       .p1_det_sidx   (p1_det_sidx),
-      .p1_dec_valid  (p1_dec_valid),
+      .p1_dec_valid  (p1_dec_valid || dec_pulse),
       .p1_dec_ok     (1'b1),
       .p1_dec_s2     (p1_dec_s2),
       .p1_dec_fef    (1'b0),
-      .p1_dec_sidx   (32'd0),
+      .p1_dec_sidx   (p1_dec_sidx),
       .trk_win_valid (1'b0),
       .trk_win_off   (16'sd0),
       .fo_valid      (1'b0),
@@ -123,8 +130,15 @@ module tb_gi_metric;
         p1_det_sidx  <= det_start_list[det_next];
         det_next     <= det_next + 1;
       end
+      dec_pulse <= 1'b0;
+      if ((dec_next < dec_count) && (index + 1 == dec_at_list[dec_next])) begin
+        dec_pulse   <= 1'b1;
+        p1_dec_sidx <= dec_start_list[dec_next];
+        dec_next    <= dec_next + 1;
+      end
     end else if (gap > 0) begin
       p1_det_valid <= 1'b0;
+      dec_pulse <= 1'b0;
       gap <= gap - 1;
     end else if (rst_n && index < n_samples) begin
       smp_valid <= 1'b1;
@@ -153,6 +167,13 @@ module tb_gi_metric;
                dut.u_metric.len_q[dut.u_metric.ev_h_q], dut.u_metric.rho_new_q,
                dut.u_metric.ev_lag_q[dut.u_metric.ev_h_q]);
     end
+    if (rst_n && dut.u_metric.u_p2.st_q == 3'd3) begin
+      $display("SEG %0d %0d %0d", dut.u_metric.u_p2.cur_h_q, dut.u_metric.u_p2.cur_tail_q,
+               dut.u_metric.u_p2.seg_q);
+    end
+    if (rst_n && dut.u_metric.u_p2.found_valid) begin
+      $display("P2FOUND %0d", dut.u_metric.u_p2.found_h);
+    end
     if (rst_n && gi_found_valid) begin
       $display("FOUND %0d %0d %0d %0d %0d %0d", gi_found_len, gi_found_log2, gi_found_sidx,
                gi_stat[18:16], gi_stat[11:0], gi_found_off);
@@ -180,6 +201,16 @@ module tb_gi_metric;
       while (det_read == 2 && det_count < MAX_DETS) begin
         det_read = $fscanf(det_file, "%d %d\n", det_at_list[det_count], det_start_list[det_count]);
         if (det_read == 2) det_count = det_count + 1;
+      end
+      $fclose(det_file);
+    end
+    if ($value$plusargs("decs=%s", det_path)) begin
+      det_file = $fopen(det_path, "r");
+      if (det_file == 0) $fatal(1, "cannot open +decs");
+      det_read = 2;
+      while (det_read == 2 && dec_count < MAX_DETS) begin
+        det_read = $fscanf(det_file, "%d %d\n", dec_at_list[dec_count], dec_start_list[dec_count]);
+        if (det_read == 2) dec_count = dec_count + 1;
       end
       $fclose(det_file);
     end
