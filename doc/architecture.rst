@@ -719,7 +719,20 @@ class.
    ``bol_rsmp`` starts the sampling loop from it, so the sampling pull-in
    of step 5 begins within a few ppm of the offset at 32K (4.3 ppm up to
    60 ppm without noise). The guard-interval unit specification (section
-   3.4) gives the figures.
+   3.4) gives the figures. A run of hits over 13 symbol periods decides the
+   guard at every size. At 16K and 32K that takes longer than the first
+   three frames after the first P1 allow for the first data cell, so a T2
+   guard of these sizes is also decided on the guard of one P2 symbol,
+   which starts 2,048 samples after its P1. The correlation of that guard
+   with its copy is measured from the P2 start to each listed guard, and
+   the guard found is the one after which the correlation stops. The P2
+   symbol of the first P1 was written before the P1 offset took effect, so
+   the decision is made on the P2 symbol of the next frame, 2.5 ms (16K) or
+   4.4 ms (32K) after its P1, which is also the first frame whose L1 the
+   windows deliver. Where that decision is refused, for example under a
+   0 dB echo whose half-level correlation spans a whole segment between
+   two listed guards, the run decides as before (guard-interval unit
+   specification, section 3.5).
 5. Windows start. ``bol_trk`` runs the CP integer check and corrects any
    residual integer offset through ``trk_frq``. The acquisition windows are P2
    symbols, which have no continual pilots, so in a P2 symbol the check and

@@ -171,17 +171,19 @@ test's last run.
        the watchdog). Not run since. The float receiver finds no P1 under the
        300-sample 0 dB pre-echo.
    * - ``t2_awgn_32k``
-     - Passes, with the fractional step from the guard correlation made when
-       the guard is found (``make test SUITE=full TEST=t2_awgn_32k``). The
-       carrier word is -0.0003 carriers against 0 after a P1 fraction of
-       -0.0060 spacings (-0.19 carriers). P2 MER 23.49 dB against 23.56 dB
-       of the float receiver over five symbols, the first frame checked
-       23.50 dB against 23.54 dB. Data MER 23.51 dB, 0.74 dB below the float receiver
-       (24.25 dB). The first data cell came five frames after the first P1
-       (lock at 123.0 ms), so the three-frame target of the synchronization
-       requirement is not met at 32K even without a sampling offset. The
-       previous run, with the step after the CP check, gave the first-frame
-       P2 symbol 6.62 dB and the same data figures.
+     - Passes with the guard decided on the P2 symbol of the frame after the
+       first P1 (``python3 dv/top/run_top.py --test t2_awgn_32k --fft 32K
+       --seed 1 --build NCH=1``). The first data cell came three frames after
+       the first P1, lock at 82.2 ms, where the run of twelve hits gave five
+       frames and lock at 123.0 ms. Data MER 23.29 dB, 0.98 dB below the
+       float receiver (24.27 dB), against 23.51 and 0.74 dB before. P2 MER
+       13.23 dB over five symbols against 23.56 dB of the float receiver,
+       against 23.49 dB before. The P2 symbol of frame 2, on which the guard
+       was decided, is now windowed from the ring before the fractional
+       step and keeps the whole P1 fraction error (-0.0060 spacings, 0.19
+       carriers), at 6.58 dB. Before the change the guard was found long
+       after that frame's P2 symbol had left the ring. Firmware waits for
+       ``EV_L1_READY`` and decoded L1 from the next frame's P2 symbol.
    * - ``sync_50ppm_plus_32k``
      - No lock. The guard metric now
        correlates at lags ``N - 2`` to ``N + 2`` at 32K and finds the guard
@@ -491,7 +493,12 @@ Front end and acquisition:
   carrier at 16K or 32K, so that move is not exercised.
 * At 16K and 32K the first P2 symbol of an acquisition, and the L1 cells it
   carries, keep the whole P1 fraction error, because it was written to the
-  ring before the guard was found. Jobs windowed before the step are not
+  ring before the guard was found. With the decision on the P2 guard that
+  symbol is the one the guard is decided on, still in the ring when the
+  windows start, so it now always reaches the L1 port (6.58 dB in
+  ``t2_awgn_32k``, which lowers the P2 figure over five symbols to 13.23
+  dB). Skipping windows that start before the fractional step, as those
+  before the P1 offset load are skipped, is not built. Jobs windowed before the step are not
   tagged, so ``bol_chest`` measures that symbol for the centre-carrier
   correction as before. The one top-level run at 32K on the RTL with the
   step at the guard found (``t2_awgn_32k``, 0.19 carriers) gave the P2
@@ -539,14 +546,38 @@ Front end and acquisition:
   the three symbols waiting at 32K lock and at most 445,456 for four slots
   (architecture, section 6.3). A drain condition that never comes would hold
   the channel in RESTART, which only the control unit's bound checker flags.
-* The guard decision at 16K and 32K still waits for a run of twelve hits,
-  13 symbol periods, which at 32K takes more than the first three frames
-  after the first P1 for the frame lengths of the tests. Deciding the T2
-  guard within the P1's own frame is not built. A decision on the first P2
-  symbol alone was considered and not taken, because a hypothesis one guard
-  longer than the signal's keeps 84 % of the correlation at 32K (19/128
-  against 1/8), and a 0 dB echo inside the guard lowers the true one by
-  about as much.
+* At 16K and 32K the T2 guard is decided on the P2 guard of the frame after
+  the first P1 (guard-interval unit specification, section 3.5). Under a
+  0 dB echo inside the guard that decision is refused at most delays, and
+  the run of twelve hits decides as before, which at 32K took more than
+  the first three frames after the first P1 for the frame lengths of the
+  tests (``t2_awgn_32k``, five frames on the RTL before the change). The
+  float sweep (``gi_p2_sweep``) refused every case with a 0 dB echo at a
+  quarter of the guard or more, and the unit cases decide under an echo
+  only at 256 samples (32K) and 128 samples (16K). No top-level test with
+  an echo was run on this change.
+* The decision on the P2 guard can give the next longer guard under a 0 dB
+  echo at 0.94 of the guard or more when the P1 timing lies on one path or a
+  quarter of the delay off the midpoint of the pair (computed without noise
+  for every T2 guard of both sizes at delays in steps of 8 samples). The P1
+  detector places the timing at the midpoint when both parts of the peak
+  join its region, and no test places it elsewhere. The search stops at the
+  first guard found, so the run does not correct such a decision.
+* Until the decision on the P2 guard is made or refused, the filter length
+  of the run is not shortened. If no decoded T2 P1 qualifies (every decode
+  after the first one fails), the whole search runs without the adaptive
+  filter length. Guards of one size listed less than two samples apart can
+  refuse the decision, because the division of one segment is still busy
+  when the beat of the next arrives.
+* The P1 bursts of the older metric cases (``gi_metric_t2_p1_carry``,
+  ``gi_metric_t2_p1_undetected`` and ``gi_metric_t2_frames_*``) have a power
+  of 1 against ``2 / N`` for the symbols, and the stimulus is scaled and its
+  noise set from the mean power, which the bursts dominate. The symbols of
+  those cases therefore lie far below the SNR their table gives. With a
+  burst every second symbol at 32K the guard correlation of a P2 symbol
+  measured 0.52 instead of about 1 at the 25 dB stated. The ``t2_p2_*``
+  cases scale the burst to the symbol power, and the older cases were
+  left as they were.
 * The correlation at lags around ``N`` at 16K and 32K takes the largest of
   three or five magnitudes, so the metric of a hypothesis with no
   correlation sits a little higher than with one lag. No unit case measures

@@ -17,6 +17,8 @@ Block                     Function
                           peak search and period evaluation
 ``bol_gi_metric_corr``    read sequencer and metric pipeline (C0 to C6),
                           inside ``bol_gi_metric``
+``bol_gi_metric_p2``      decision on the P2 guard at 16K and 32K, inside
+                          ``bol_gi_metric``
 ``bol_gi_win``            frame flywheel, P1 gate, windows, job tags
 ``bol_gi_p1ev``           P1 detection and decode latch, echo filter,
                           acquisition reference, offset load floor, FEF phase,
@@ -144,7 +146,8 @@ evaluated as follows.
    and the shorter filter narrows it toward the part of the guard that both
    paths share. ``L`` is never increased during an acquisition. The metric
    runs only until the first hypothesis is found, and ``ctl_gi_en`` rising
-   sets ``L`` back to ``N_G``.
+   sets ``L`` back to ``N_G``. At 16K and 32K in T2, ``L`` is not reduced
+   before the decision on the P2 guard of section 3.5 is made or refused.
 6. The hypothesis is found when its run holds ``GI_RUN`` = 12 hits and no
    carry of the run waits for confirmation.
 
@@ -359,6 +362,150 @@ at 50 ppm, and within 0.14 samples (4.3 ppm at 32K, 8.5 ppm at 16K) up to
 60 ppm, where the copy lies next to the outermost lag and its outer
 neighbour is missing. At 8K and below ``o`` is 0 and the start is the
 nominal step.
+
+3.5 Decision on the P2 guard
+----------------------------
+
+At 16K and 32K a run of section 3.1 needs 13 symbol periods, which at the
+frame lengths of the tests is more than the three frames after the first
+P1 that the synchronization requirement allows for the first data cell. A
+T2 guard of these sizes is therefore also decided on the guard of one P2
+symbol, whose start is known from the P1 timing. The run goes on beside it
+and decides when the P2 decision is refused. DVB-T and the T2 sizes up to 8K
+decide by the run alone.
+
+The P2 symbol starts at ``a = s + 2,048``, ``s`` being the start of a
+decoded T2 P1 (``p1_dec_sidx``, from a decode that is ok and not a FEF P1) of
+the size of the hypothesis set. Its guard copy begins at ``a + N``. The
+sliding sum of hypothesis ``h`` at sample ``a + N + N_G(h) - 1`` spans the
+copy from its start to the guard of ``h``, provided that its filter length
+is still ``N_G(h)``. Sorted by guard, the active hypotheses ``G_1 < G_2 <
+... < G_K`` cut the copy into segments ``[G_(i-1), G_i)`` with ``G_0 = 0``,
+and one more segment ``[G_K, G_K + G_1)`` past the longest guard is taken
+from the longest hypothesis at ``a + N + G_K + G_1 - 1``. With ``M_i`` and
+``E_i`` the best-lag magnitude and the energy of those beats, a segment has
+the quality::
+
+    q_i    = 2 (M_i - M_(i-1)) / (E_i - E_(i-1))            i = 1 .. K
+    q_tail = 2 (M_tail - M_K + M_1) / (E_tail - E_K + E_1)
+
+formed in Q0.12 by the division of section 3.1 (0 when the difference of
+magnitudes or energies is not positive). All sums of a size share the lags,
+and the phase of the guard correlation is the same over the whole guard,
+so the growth of the magnitude from one guard to the next measures the
+segment between them. Inside the guard a segment correlates with the level
+``c`` of the true peak (section 3.4), and past the guard it gives noise
+only.
+
+The segments are taken in time order, which is the order of the guards. A
+hypothesis whose guard equals that of the segment before adds an empty
+segment and is passed over.
+
+1. A segment other than the tail is high when ``q_i >= CTL_GITHR`` and
+   ``8 q_i >= 7 qmax``, ``qmax`` being the largest quality of the segments
+   so far, this one included. A high segment becomes the candidate.
+2. A segment is low when ``4 q_i`` is at most the quality of the
+   candidate. A low segment leaves the candidate standing.
+3. A segment that is neither high nor low drops the candidate.
+4. After the tail, the guard of the candidate is found if every active
+   hypothesis gave its beat at the end of its guard, every beat had a full
+   sum at the filter length ``N_G``, and, for a candidate at the longest
+   guard, the tail was low. Otherwise the decision is refused.
+
+The tail is judged only behind the longest guard. Its window, the longest
+guard moved on by the shortest, holds no part of a guard that ends at the
+shortest, and the magnitude of a sum of noise over the longest guard is not
+a projection on the phase of the guard. At 32K with 1/128 sent the tail
+read 0.181 against a low limit of 0.249 (``gi_metric_t2_p2_32k_g256``), and
+the float sweep at 16K with 1/128 sent refused five stimuli of six before
+the rule was narrowed. Behind a shorter candidate the segments up to the
+longest guard already show where the correlation stops.
+
+A found guard pulses ``gi_found_valid`` as in section 3.1, with
+``gi_found_sidx = a + N + N_G``, the quality of the candidate segment in
+``gi_stat`` and the fine offset of section 3.4 formed from the lag and the
+neighbouring magnitudes of the candidate beat. The decision made in the
+same cycle as a run found wins, and only one guard is found a search.
+
+Only the first decoded P1 whose P2 start ``a`` lies at or after the first
+sample processed since ``ctl_gi_en`` rose arms the decision, and there is
+one decision a search. The P2 symbol of the P1 that started the
+acquisition does not qualify: it was written to the ring before the P1
+offset took effect, so its guard and its copy carry different carrier
+offsets, and the guard search starts only after that P1 is decoded. The
+decision is therefore made on the P2 symbol of the next frame, which is
+also the first frame whose L1 the windows can deliver (architecture,
+section 4.2). Until
+the decision is made or refused, the filter length of every hypothesis stays
+at ``N_G`` (step 5 of section 3.1 does not shorten it), so that the sums
+span the guard from its start. A beat past the end of the tail refuses the
+decision, which bounds the hold when a hypothesis has not started.
+
+The decision time after the start ``s`` of the P1 whose P2 symbol decides
+is listed below for the seven T2 guards of the size listed, at 9.1429 MS/s.
+The division and the offset take about 30 more cycles.
+
+========  =================================  ===================  =========
+FFT size  Decision sample                    Samples after ``s``  Time (ms)
+========  =================================  ===================  =========
+16K       ``s + 2,048 + N + 4,096 + 128``    22,656               2.48
+32K       ``s + 2,048 + N + 4,864 + 256``    39,936               4.37
+========  =================================  ===================  =========
+
+Where the decision is refused, the run decides, at the earliest 13 symbol
+periods after the search starts.
+
+The guards of a T2 size lie at least 128 samples apart, and the thresholds
+come from the following margins.
+
+* Noise. Past the guard a segment of ``L`` samples gives ``q`` with an rms
+  of about ``1 / sqrt(2 L)``, which is 0.063 for the tail of 128 samples at
+  16K and 0.044 for the tail of 256 samples at 32K. The low threshold of a
+  quarter of the candidate (0.25 for ``c`` near 1, 0.18 where ``c`` is 0.72
+  at 60 ppm) lies 2.8 rms or more above it, and a noise segment that misses
+  it refuses the decision rather than changing it. A segment past the guard
+  that reached 7/8 of ``c`` would take 10 rms or more.
+* P1 timing. An error of ``e`` samples moves every segment end. A late P1
+  lowers the last segment inside the guard to ``1 - e / L`` of its level,
+  and an early one raises the first segment past it to ``e / L``. The first
+  stays high for ``e`` up to an eighth of its length and the second low for
+  ``e`` up to a quarter of its length. The tightest cases are 24 samples
+  late at 16K (the 192 samples from 1/16 to 19/256) and 32 samples early
+  (the tail of 128 samples behind 1/4), and 48 and 64 samples at 32K. The
+  timing error of the P1 detector is about 20 samples rms at 0 dB SNR
+  (bol_p1 P1 Detector and Decoder, section 9).
+* Echo inside the guard. With a 0 dB echo at delay ``D < N_G`` the P1
+  timing lies between the paths (bol_p1 P1 Detector and Decoder, section
+  2.3), and the guard correlation seen from it is at half the level over
+  ``D / 2`` before and after the guard edge and full between. A segment
+  past the guard that holds part of the half level is neither high nor
+  low unless that part is short, and the decision is then refused. The
+  rule was computed without noise for every T2 guard of both sizes at
+  delays in steps of 8 samples, with the timing at the midpoint. It finds
+  the guard sent for every delay up to the figure listed below and refuses
+  beyond, and it finds no other guard at any delay.
+
+  ========  ===================================================================
+  FFT size  Largest delay found, by guard sent (samples)
+  ========  ===================================================================
+  16K       128: 120, 512: 352, 1024: 168, 1216: 96, 2048: 344, 2432: 192,
+            4096: 120
+  32K       256: 248, 1024: 712, 2048: 344, 2432: 192, 4096: 688, 4864: 232
+  ========  ===================================================================
+
+  With the timing on one path, or a quarter of the delay off the midpoint,
+  the same computation gives the next longer guard for delays of 0.94
+  ``N_G`` or more. There the two guards overlap into one correlation at
+  half the level, which a single symbol cannot tell from a longer guard.
+* Sampling offset. The best lag of section 3.4 holds ``c`` at 0.72 or more
+  to 60 ppm at both sizes, and every segment of one decision shares it.
+
+A refused decision costs the time the run takes, which is the decision time
+before this rule (``t2_awgn_32k`` gave its first data cell five frames after
+the first P1). A wrong guard from the P2 decision is not corrected by the
+run, because the search stops at the first guard found. The P1 timing check
+of section 4.2 then compares the next P1 against a wrong symbol period and
+will in most cases report a slip, which restarts the acquisition.
 
 4 Frame Timing and Windows
 ==========================
@@ -750,7 +897,11 @@ Bits        Field
 The tests are registered in ``dv/unit/gi/tests.txt``. Every testbench has a
 cycle watchdog. ``dv/checkers/gi_chk.sv`` is bound to ``bol_gi`` in the ring
 and metric tests and checks the sample rate, the write priority, the read
-latency, the write index, the job hold and the pulse widths.
+latency, the write index, the job hold and the pulse widths. Its checker of
+``bol_gi_metric_p2`` asserts one decision on the P2 guard a search, on an
+active hypothesis and only after the tail, an idle decision where it is
+not enabled, and that no active hypothesis has a filter length other than
+its guard while the decision holds it.
 ``dv/checkers/gi_win_chk.sv`` is bound to ``bol_gi_win`` in the ``gi_win``
 tests and checks that a gate closed without the FEF phase releases no window
 and leaves the frame timing waiting with no job, that ``gi_fef_ok`` rises
@@ -946,3 +1097,61 @@ same sample differently. The metric is not tested with eight hypotheses at
 the full elementary rate, and the skipped-window rule is not exercised by
 any test. A real P1 waveform reaches the metric only in the top-level tests,
 and no test has a detection that arrives after the wait.
+
+The decision on the P2 guard of section 3.5 is tested by the ``t2_p2_*``
+cases (full suite). Each lists the seven T2 guards of 16K or the six of 32K,
+places a burst before every second symbol from the second, detects it 4,810
+and decodes it 6,656 samples after its start, and runs five periods of the
+longest hypothesis at 25 dB SNR. The burst has the power of the symbols,
+unlike that of the older cases. Every segment quality and the decision are
+compared with the model, the decision must come at the end of the guard
+sent past the first P1 that qualifies, and any guard found other than the
+one sent fails the case as a false decision. In the echo cases the decoded
+P1 start lies half the delay late, where the P1 detector places a 0 dB pair
+(bol_p1 P1 Detector and Decoder, section 2.3), and in the ``_p60`` and
+``_m60`` cases the offset of the guard found must lie within 0.2 samples of
+the copy, as for the run. The results of the last run of each case are
+listed below (``python3 dv/unit/gi/run_metric.py --case NAME``).
+
+``<G>`` stands for the guard sent in samples, and qualities are given in
+units of 1.
+
+============================  ===================================  ==============================================================
+Case                          Signal                               Result
+============================  ===================================  ==============================================================
+``t2_p2_16k_g<G>``            16K, each of the seven guards        found at every guard, segments inside the guard 0.996 to
+                                                                   0.997, past it 0.052 at most (tail 0.185 with 1/128 sent)
+``t2_p2_32k_g<G>``            32K, each of the six guards          found at every guard, segments inside the guard 0.996 to
+                                                                   0.997, past it 0.049 at most (tail 0.181 with 1/128 sent)
+``t2_p2_16k_g2048_p60``       16K 1/8, 60 ppm slow                 found, segments 0.991 to 0.998 and 0.035 at most past it,
+                                                                   offset -0.852 (sent -0.983)
+``t2_p2_16k_g2048_m60``       16K 1/8, 60 ppm fast                 found, segments 0.988 to 0.998 and 0.018 at most past it,
+                                                                   offset +0.852 (sent +0.983)
+``t2_p2_32k_g4096_p60``       32K 1/8, 60 ppm slow                 found, segments 0.992 to 0.997 and 0.000 past it, offset
+                                                                   -1.836 (sent -1.966)
+``t2_p2_32k_g4096_m60``       32K 1/8, 60 ppm fast                 found, segments 0.981 to 1.000 and 0.004 at most past it,
+                                                                   offset +1.836 (sent +1.966)
+``t2_p2_32k_g4096_echo256``   32K 1/8, 0 dB echo at 256 samples    found: 0.762 for the first segment (timing between the paths),
+                                                                   0.954 for 1/8, 0.064 for 19/128, tail 0.062
+``t2_p2_16k_g2048_echo128``   16K 1/8, 0 dB echo at 128 samples    found: 0.713 for the first segment, 0.952 for 1/8, 0.101 for
+                                                                   19/128, 0.000 for 1/4
+``t2_p2_32k_g4096_echo1024``  32K 1/8, 0 dB echo at 1,024 samples  refused: 19/256 at 0.997, then 0.833 for 1/8 (below 7/8) and
+                                                                   0.297 for 19/128
+``t2_p2_16k_g2048_echo512``   16K 1/8, 0 dB echo at 512 samples    refused: 19/256 at 0.997, then 0.854 for 1/8 and 0.362 for
+                                                                   19/128
+``t2_p2_32k_g4096_echo3000``  32K 1/8, 0 dB echo at 3,000 samples  refused: 0.452 to 0.997 inside, 0.555 for 1/8, 0.497 for
+                                                                   19/128, tail 0.522
+============================  ===================================  ==============================================================
+
+``gi_p2_sweep`` (``dv/unit/gi/p2_sweep.py``) runs the floating-point form of
+the rule in the float receiver on the same stimulus, for every T2 guard of
+both sizes over six seeds each on AWGN at 0 and plus and minus 60 ppm and
+with a 0 dB echo at a quarter, a half and nine tenths of the guard, and
+fails on any false decision. It checks the rule, not the design.
+
+The last run (``python3 dv/unit/gi/p2_sweep.py --seeds 6``) made 468
+decisions and no false one. On AWGN at 0 and plus and minus 60 ppm it found
+the guard sent in all 234 stimuli. With the echo it found the guard sent in
+every stimulus of 1/128 at both sizes and in those of 1/32 at a quarter and
+a half of the guard, and it refused all others, which the run then decides.
+

@@ -1063,8 +1063,9 @@ later is a regression, as in the CI suite.
 
 The unit-level tests of the full suite are ``p1_noise_long``,
 ``gi_metric_t2_frames_16k``, ``gi_metric_t2_frames_32k``, the same two at
-plus and minus 60 ppm (``gi_metric_t2_frames_*_p60`` and ``*_m60``),
-``trk_win_miso_1k``,
+plus and minus 60 ppm (``gi_metric_t2_frames_*_p60`` and ``*_m60``), the
+cases of the decision on the P2 guard (``gi_metric_t2_p2_*``) with the
+float sweep of its rule (``gi_p2_sweep``), ``trk_win_miso_1k``,
 ``chest_miso_switch_dy1``, ``chest_line_dx3_dy4``, ``chest_line_miso``,
 ``chest_line_restart``, ``chest_line_acq`` and ``gi_second_p1_in_gate``. Every other unit and
 formal test belongs to the CI suite, apart from the 25 repeats of unit

@@ -487,7 +487,11 @@ def guard_p2(r, p1_start, log2n, thr=0.4, fractions=GI_FRACTIONS):
         qmax = max(q, qmax)
         high = not tail_seg and q >= thr and 8 * q >= 7 * qmax
         low = cand is not None and 4 * q <= cand[1]
-        if high:
+        if tail_seg:
+            # the tail counts only behind the longest guard
+            if cand is not None and cand[0] == guards[-1] and not low:
+                cand = None
+        elif high:
             cand = (g, q)
         elif not low:
             cand = None

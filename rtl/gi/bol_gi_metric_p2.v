@@ -73,6 +73,8 @@ module bol_gi_metric_p2 #(
   reg     [  HW-1:0] long_h;
   reg     [    12:0] long_gi;
   reg     [    12:0] short_gi;
+  reg     [  HW-1:0] long_h_q;
+  reg     [    31:0] tail_end_q;
   integer            li;
   always @(*) begin
     long_h   = {HW{1'b0}};
@@ -138,15 +140,14 @@ module bol_gi_metric_p2 #(
   // h at sample base + N_G(h) - 1. The longest hypothesis is taken once more
   // a shortest guard later, for the segment past the longest guard.
   wire [31:0] seg_end = base_q + {19'd0, hyp_gi[met_h]} - 32'd1;
-  wire [31:0] tail_end = base_q + {19'd0, long_gi} + {19'd0, short_gi} - 32'd1;
   wire beat_act = met_valid && hyp_act[met_h];
   wire beat_seg = beat_act && (met_sidx == seg_end);
-  wire beat_tail = beat_act && (met_h == long_h) && (met_sidx == tail_end);
+  wire beat_tail = beat_act && (met_h == long_h_q) && (met_sidx == tail_end_q);
   wire beat_ok = met_full && (hyp_len[met_h] == hyp_gi[met_h]);
   wire beat_busy = (st_q == ST_DIV) || (st_q == ST_UPD);
   // the second of two equal guards adds an empty segment
   wire beat_twin = beat_seg && (hyp_gi[met_h] == cur_gi_q);
-  wire [31:0] past_tail = met_sidx - tail_end;
+  wire [31:0] past_tail = met_sidx - tail_end_q;
   wire beat_late = beat_act && !past_tail[31] && (past_tail != 32'd0);
 
   // anchor from a decoded P1 of the set's size whose P2 guard is still to come
@@ -179,6 +180,11 @@ module bol_gi_metric_p2 #(
   wire seg_high = !cur_tail_q && (seg_q >= githr) && (seg_q8 >= qmax_7);
   wire seg_low = cand_q && (seg_q4 <= {2'd0, cand_qual_q});
 
+  // The tail is judged only behind the longest guard. Behind a shorter one
+  // its window holds no part of the guard, and the magnitude of a noise sum
+  // over the longest guard would read as correlation.
+  wire tail_ok = cand_q && ((cand_h_q != long_h_q) || seg_low);
+
   // fine offset of the candidate, as for an evaluated peak
   wire [6:0] frac = quo_q[DIV_STEPS-1:DIV_STEPS-7];
   wire signed [9:0] fine = cand_up_q ? $signed({3'd0, frac}) : -$signed({3'd0, frac});
@@ -190,6 +196,8 @@ module bol_gi_metric_p2 #(
       started_q    <= 1'b0;
       start_sidx_q <= 32'd0;
       base_q       <= 32'd0;
+      long_h_q     <= {HW{1'b0}};
+      tail_end_q   <= 32'd0;
       seen_q       <= {NHYP{1'b0}};
       void_q       <= {NHYP{1'b0}};
       cur_gi_q     <= 13'd0;
@@ -244,6 +252,8 @@ module bol_gi_metric_p2 #(
           if (anchor) begin
             st_q        <= ST_ARMED;
             base_q      <= dec_p2 + n_set;
+            long_h_q    <= long_h;
+            tail_end_q  <= dec_p2 + n_set + {19'd0, long_gi} + {19'd0, short_gi} - 32'd1;
             seen_q      <= {NHYP{1'b0}};
             void_q      <= {NHYP{1'b0}};
             prev_mag_q  <= {ACC_W{1'b0}};
@@ -295,7 +305,7 @@ module bol_gi_metric_p2 #(
             cand_lag_q  <= cur_lag_q;
             cand_nbd_q  <= cur_nbd_q;
             cand_up_q   <= cur_up_q;
-          end else if (!seg_low) begin
+          end else if (!seg_low && !cur_tail_q) begin
             cand_q <= 1'b0;
           end
           if (!cur_tail_q) begin
@@ -307,7 +317,7 @@ module bol_gi_metric_p2 #(
               first_e_q   <= cur_e_q;
             end
             st_q <= ST_ARMED;
-          end else if (seg_low && (seen_q == hyp_act) && (void_q == {NHYP{1'b0}})) begin
+          end else if (tail_ok && (seen_q == hyp_act) && (void_q == {NHYP{1'b0}})) begin
             st_q  <= ST_FDIV;
             cnt_q <= 4'd0;
             rem_q <= {2'd0, cand_nbd_q};

@@ -151,7 +151,7 @@ class P2Decision:
         self.segments.append((h, int(tail), q))
         if high:
             self.cand = (h, q, sidx, mag, lag, nbd, up)
-        elif not low:
+        elif not low and not tail:
             self.cand = None
         self.qmax = qmax
         if not tail:
@@ -161,7 +161,9 @@ class P2Decision:
             return
         self.state = "done"
         act = {i for i, hyp in enumerate(self.active) if hyp is not None}
-        if low and self.seen == act and not self.void:
+        # the tail counts only behind the longest guard
+        tail_ok = self.cand is not None and (self.cand[0] != self.long_h or low)
+        if tail_ok and self.seen == act and not self.void:
             ch, cq, csidx, cmag, clag, cnbd, cup = self.cand
             den = cmag + cnbd
             frac = ((cnbd << 13) // den if den else 0) >> 6
