@@ -173,7 +173,9 @@ test's last run.
    * - ``t2_awgn_32k``
      - Passes with the guard decided on the P2 symbol of the frame after the
        first P1 (``python3 dv/top/run_top.py --test t2_awgn_32k --fft 32K
-       --seed 1 --build NCH=1``). The first data cell came three frames after
+       --seed 1 --build NCH=1``, on the RTL of the commit that added the
+       decision, before its tail was narrowed to the longest guard, which
+       does not change a decision whose tail is low, as at 1/8). The first data cell came three frames after
        the first P1, lock at 82.2 ms, where the run of twelve hits gave five
        frames and lock at 123.0 ms. Data MER 23.29 dB, 0.98 dB below the
        float receiver (24.27 dB), against 23.51 and 0.74 dB before. P2 MER
@@ -252,18 +254,17 @@ test's last run.
        configuration loads, so the check cannot tell this P1 from a late
        first P1 (section 4). The test passed, with lock at 22.43 ms, on the
        RTL before the check was extended across FEF parts.
-   * - ``t2_awgn_16k``
-     - Run on the RTL before this release's changes: lock at 52.2 ms, data MER
-       0.20 dB below the float receiver, first data cell four frames after the
-       first P1. The float receiver decides guard 2,432 against the 2,048
-       sent, which fails the test.
    * - ``t2_mer_noiseless_16k``
      - Run on the RTL before this release's changes: data 42.8 dB and closing
        43.4 dB meet 40 dB, P2 30.2 dB misses it (the first P2 28.4 dB). The
-       float receiver decides guard 2,432 against the 2,048 sent.
+       float receiver decides guard 2,432 against the 2,048 sent. Not run on
+       the decision on the P2 guard, with which the float receiver decides
+       2,048 in ``t2_awgn_16k``.
    * - ``t2_awgn_16k_max16k``
      - As ``t2_awgn_16k`` on the MAX_FFT 16K build, on the RTL before this
-       release's changes.
+       release's changes, where the float receiver decided guard 2,432
+       against the 2,048 sent. Not run on the decision on the P2 guard, with
+       which ``t2_awgn_16k`` passes.
 
 2 Targets Not Met or Not Measured
 =================================
@@ -331,7 +332,12 @@ names the test that measured it.
        guard at plus and minus 60 ppm in the unit cases
        (``gi_metric_t2_frames_*_p60`` and ``*_m60``). The one top-level run
        at 32K since found the guard 56.4 ms after the first P1 but never
-       locked, with its P2 symbols at -5.70 dB (``sync_50ppm_plus_32k``).
+       locked, with its P2 symbols at -5.70 dB (``sync_50ppm_plus_32k``). It
+       was not run on the decision on the P2 guard, which in
+       ``t2_awgn_32k`` brought the first data cell to three frames after
+       the first P1 without a sampling offset, and which decided the guard
+       at plus and minus 60 ppm in its unit cases
+       (``gi_metric_t2_p2_*_p60`` and ``*_m60``).
    * - Transform SQNR of at least 55 dB
      - Met at every size (``fft_sqnr_*``, 60.6 dB lowest).
    * - No symbol buffer overrun with all channels at full rate
@@ -497,8 +503,9 @@ Front end and acquisition:
   symbol is the one the guard is decided on, still in the ring when the
   windows start, so it now always reaches the L1 port (6.58 dB in
   ``t2_awgn_32k``, which lowers the P2 figure over five symbols to 13.23
-  dB). Skipping windows that start before the fractional step, as those
-  before the P1 offset load are skipped, is not built. Jobs windowed before the step are not
+  dB; 17.24 dB in ``t2_awgn_16k``, 21.02 dB over five symbols). Skipping
+  windows that start before the fractional step, as those before the P1
+  offset load are skipped, is not built. Jobs windowed before the step are not
   tagged, so ``bol_chest`` measures that symbol for the centre-carrier
   correction as before. The one top-level run at 32K on the RTL with the
   step at the guard found (``t2_awgn_32k``, 0.19 carriers) gave the P2
@@ -552,10 +559,12 @@ Front end and acquisition:
   the run of twelve hits decides as before, which at 32K took more than
   the first three frames after the first P1 for the frame lengths of the
   tests (``t2_awgn_32k``, five frames on the RTL before the change). The
-  float sweep (``gi_p2_sweep``) refused every case with a 0 dB echo at a
-  quarter of the guard or more, and the unit cases decide under an echo
-  only at 256 samples (32K) and 128 samples (16K). No top-level test with
-  an echo was run on this change.
+  float sweep (``gi_p2_sweep``) refused every stimulus with a 0 dB echo at
+  a quarter of the guard or more, apart from 1/128 at both sizes and 1/32
+  at a quarter and a half of the guard. The unit cases decided 1/8 under an
+  echo at 256 samples (32K) and 128 samples (16K) and refused it at 1,024
+  and 3,000 samples (32K) and 512 samples (16K). No top-level test with an
+  echo was run on this change.
 * The decision on the P2 guard can give the next longer guard under a 0 dB
   echo at 0.94 of the guard or more when the P1 timing lies on one path or a
   quarter of the delay off the midpoint of the pair (computed without noise
