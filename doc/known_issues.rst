@@ -265,6 +265,18 @@ test's last run.
        release's changes, where the float receiver decided guard 2,432
        against the 2,048 sent. Not run on the decision on the P2 guard, with
        which ``t2_awgn_16k`` passes.
+   * - ``gi_metric_t2_frames_16k_m60``
+     - Fails since the filter length is held until the decision on the P2
+       guard (guard-interval unit specification, section 3.5). The case has
+       no decoded P1, so the length is held to its end. The design and the
+       model differ at evaluation 23 of hypothesis 5 (1/32): the design's
+       peak is the first sample of the period and 1,321 samples before the
+       model's (``q`` 3,591 against 3,649). The evaluations are served 16
+       cycles each at a sample gap of 26 cycles, so the first samples of a
+       period may still see ``rho`` from before the previous evaluation in
+       the design while the model takes the new one at once. That cause
+       was not confirmed cycle by cycle. The guard, ``q`` and offset found
+       are those of the earlier runs (1/4, 0.881, +0.852).
 
 2 Targets Not Met or Not Measured
 =================================
