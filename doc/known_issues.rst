@@ -278,6 +278,13 @@ test's last run.
        was not confirmed cycle by cycle. The guard, ``q`` and offset found
        are those of the earlier runs (1/4, 0.881, +0.852).
 
+   * - ``gi_metric_dvbt_awgn_verilator``
+     - In Verilator the guard-correlation beat of hypothesis 0 at the
+       2,839th sample reads 32,909,482,531,628,607 + j
+       4,786,174,115,738,859 against 665,151 + j 29,931 in the model, with
+       the energy equal. The same command fails the same way on the tree
+       before the decision on the P2 guard. The cause was not looked into.
+
 2 Targets Not Met or Not Measured
 =================================
 
