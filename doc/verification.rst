@@ -544,8 +544,8 @@ The tests below check acquisition, SFN timing, synchronization, loss of lock
 and FEF parts. Each prints, beside the float receiver's and the values sent,
 the P1 fields and offsets, the FFT size and guard found, the carrier word and
 timing step in use, the window offset, the event counters and the MER per
-symbol type. The 32K variants are in the full suite, and section 5.8 gives
-the suite of each 1K variant. Sizes are given as 1K values, and at 32K the
+symbol type. The 16K and 32K variants are in the full suite, and section 5.8
+gives the suite of each 1K variant. Sizes are given as 1K values, and at 32K the
 echo delays scale with the guard. A 0 dB echo has a phase of 62 degrees.
 
 ===========================  ====================================================  ====================================
@@ -570,10 +570,10 @@ Test                         Stimulus                                           
 ``cw_dc_1k``                 CW at DC at signal power                              lock kept, MER printed
 ``cw_p1_band_1k``            CW at 1.234567 MHz at signal power                    lock kept, MER printed
 ``cw_p1_band_m6_1k``         CW at 1.234567 MHz, 6 dB below the signal power       lock kept, MER printed
-``sync_50ppm_plus_1k``       1K and 32K, +50 ppm sampling offset, +20 carriers     data MER within 0.5 dB of the genie
-                                                                                   receiver, first data cell within
+``sync_50ppm_plus_1k``       1K, 16K and 32K, +50 ppm sampling offset, +20         data MER within 0.5 dB of the genie
+                             carriers                                              receiver, first data cell within
                                                                                    three frames of the first P1
-``sync_50ppm_minus_1k``      1K and 32K, -50 ppm, -20 carriers                     as above
+``sync_50ppm_minus_1k``      1K, 16K and 32K, -50 ppm, -20 carriers                as above
 ``doppler_1k``               -3 dB echo at 16 samples with 20 Hz Doppler           lock kept, MER printed
 ``phase_noise_1k``           Wiener phase noise of 30 Hz linewidth                 lock kept, MER printed
 ``loss_return_1k``           1K and 32K, locked at +50 spacings, signal cut from   section 5.2; at 1K both timeouts
@@ -804,35 +804,54 @@ next data symbol from carrier 0, a chosen frame and symbol from carrier 100
 
 The checks are listed below.
 
-===================  =========================================================  ==============================
-Test                 Check                                                      Tolerance
-===================  =========================================================  ==============================
-``cir_capture_1k``   two paths, 0 dB and -6 dB at 20 samples, 25 dB SNR, the    spacing within 1 tap, echo
-``cir_capture_32k``  job size is the least power of two at or above the         power within 0.5 dB of the
-                     pilot columns and at least 512, the tag names a data       float receiver
-                     symbol, the two strongest taps lie 20 Dx M / N taps
-                     apart, and the echo power relative to the first path
-                     matches the float receiver's response of the same
-                     symbol
-``con_capture_1k``   the carriers stored are the data carriers from K0 (every   exact
-                     carrier with ``ALL``), and every data cell equals, in I,
-                     Q and CSI, the cell of the same frame and symbol that
-                     left on the output port; type, frame and symbol match
-                     the selection
-``irq_1k``           every source of the table below is seen in ``C_IRQST``     exact
-``irq_hold_1k``      and cleared by writing it back, the interrupt line is
-                     high two cycles after every enabled pulse on the event
-                     nets of a channel and was high between every status
-                     read with an enabled bit and its clear, and at the end
-                     the line and ``G_IRQ`` are low with every enable clear
-                     and follow ``C_IRQST`` with the enables set
-===================  =========================================================  ==============================
+=======================  =========================================================  ==============================
+Test                     Check                                                      Tolerance
+=======================  =========================================================  ==============================
+``cir_capture_1k``       two paths, 0 dB and -6 dB at 20 samples, 25 dB SNR, the    spacing within 1 tap, echo
+``cir_capture_32k``      job size is the least power of two at or above the         power within 0.5 dB of the
+                         pilot columns and at least 512, the tag names a data       float receiver
+                         symbol, the two strongest taps lie 20 Dx M / N taps
+                         apart, and the echo power relative to the first path
+                         matches the float receiver's response of the same
+                         symbol
+``cir_capture_miso_1k``  as ``miso_switch_1k`` at 25 dB, the first transmitter      as ``cir_capture_1k``, class
+                         over the two paths of ``cir_capture_1k`` and the second    by class; odd class power
+                         over its own path at delay 0, -3 dB, 120 degrees; three    relative to the even class
+                         one-shot captures, each armed once a data symbol of its    within 0.5 dB of the float
+                         mode leaves the port: SISO before the MISO frames, MISO,   receiver; the rest exact
+                         and SISO after them; the status is polled from the arm
+                         on; a MISO capture holds ``2 M2`` words, the even class
+                         in words 0 to ``M2 - 1`` at the exponent of
+                         ``G_CIR_TAG`` and the odd class after it at
+                         ``G_CIR_EXP2``, and DONE, the interrupt and SEQ come
+                         only with COUNT ``2 M2``; each class is checked as in
+                         ``cir_capture_1k`` against the receiver's response of
+                         its own columns; a SISO capture holds one job and
+                         reads ``G_CIR_EXP2`` as zero
+``con_capture_1k``       the carriers stored are the data carriers from K0 (every   exact
+                         carrier with ``ALL``), and every data cell equals, in I,
+                         Q and CSI, the cell of the same frame and symbol that
+                         left on the output port; type, frame and symbol match
+                         the selection
+``irq_1k``               every source of the table below is seen in ``C_IRQST``     exact
+``irq_hold_1k``          and cleared by writing it back, the interrupt line is
+                         high two cycles after every enabled pulse on the event
+                         nets of a channel and was high between every status
+                         read with an enabled bit and its clear, and at the end
+                         the line and ``G_IRQ`` are low with every enable clear
+                         and follow ``C_IRQST`` with the enables set
+=======================  =========================================================  ==============================
 
 The float receiver's response is the inverse transform of its time-filtered
 pilot columns of the captured symbol, zero-padded to the job size, as the
 channel estimator pads its own. A path of delay ``tau`` lies at tap
-``tau Dx M / N``. The specification states no tolerance for the capture
-against a floating-point response. The tolerances above were set from the
+``tau Dx M / N``. For a MISO symbol the columns of each class are taken
+apart, and a path lies at tap ``tau 2 Dx M2 / N`` in both classes. The
+second transmitter's path adds to the first path in the even class and
+subtracts from it in the odd class, so the echo power differs by about
+4.4 dB between the classes and a capture with the classes swapped fails.
+The specification states no tolerance for the capture against a
+floating-point response. The tolerances above were set from the
 first run, in which the echo power was within 0.04 dB of the receiver's
 and the spacing exact, and they leave room for the quantization of the
 block exponent and the 25 dB noise.
@@ -1099,12 +1118,15 @@ Test                           Suite  Build
 ``t2_chan2_1k``                CI     default
 ``miso_switch_1k``             CI     NCH=1
 ``cir_capture_1k``             CI     NCH=1
+``cir_capture_miso_1k``        CI     NCH=1
 ``dvbt_awgn_2k_g32``           CI     NCH=1
 ``sfn_pre_echo_32k``           full   NCH=1
 ``echo_inside_guard_32k``      full   NCH=1
 ``echo_past_guard_32k``        full   NCH=1
 ``sync_50ppm_plus_32k``        full   NCH=1
 ``sync_50ppm_minus_32k``       full   NCH=1
+``sync_50ppm_plus_16k``        full   NCH=1
+``sync_50ppm_minus_16k``       full   NCH=1
 ``loss_return_32k``            full   NCH=1
 ``fef_phase_unknown_1k``       full   NCH=1
 ``fef_acq_1m7_1k``             full   NCH=1

@@ -1034,7 +1034,8 @@ def load_tx(path):
 # Whole run
 # ---------------------------------------------------------------------------
 def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, frontend=None,
-        genie_offset=None, tap_path=None, cir_symbol=None, keep_cells=False, offset_step=None):
+        genie_offset=None, tap_path=None, cir_symbol=None, keep_cells=False, offset_step=None,
+        cir_symbols=()):
     """Receives the dumped record.
 
     With genie_offset (carriers of the FFT size sent) the carrier offset is
@@ -1043,7 +1044,10 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     tap_path the conditioned input, the elementary-rate stream and the
     transform output and estimate of every received symbol are saved there.
     With cir_symbol (sent frame, symbol) the time-filtered pilot columns of that
-    data symbol are returned as cir_columns. With keep_cells the equalized
+    data symbol are returned as cir_columns, and with cir_symbols, a list of
+    such pairs, those of each as cir_columns_at keyed by "frame:symbol". The
+    columns of a MISO symbol are those of both classes in carrier order. With
+    keep_cells the equalized
     cells of every symbol are returned as cells, and the decision-directed
     error of every data and closing cell as carrier_errors, both keyed by
     "frame:symbol", the errors in data-carrier order. With offset_step (sent
@@ -1183,6 +1187,10 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
         if cir_symbol is not None and tx_frame == cir_symbol[0] and cir_symbol[1] in rx.columns:
             result["cir_columns"] = [[float(v.real), float(v.imag)]
                                      for v in rx.columns[cir_symbol[1]]]
+        for cir_frame, cir_sym in cir_symbols:
+            if tx_frame == cir_frame and cir_sym in rx.columns:
+                result.setdefault("cir_columns_at", {})[f"{cir_frame}:{cir_sym}"] = \
+                    [[float(v.real), float(v.imag)] for v in rx.columns[cir_sym]]
         for sym, (st, cells, gain) in out.items():
             sent = tx_symbols.get((tx_frame, sym))
             if sent is None or len(sent[1]) != len(cells):

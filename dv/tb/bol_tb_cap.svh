@@ -7,6 +7,7 @@
   // Settings and records
   // ==========================================================================
   int          cap_cir;
+  int          cap_cir_miso;
   int          cap_con;
   bit          irq_check;
   logic [31:0] fw_irq_enable;
@@ -22,10 +23,12 @@
   // access takes the bus lock as soon as one of them runs.
   initial begin
     cap_cir   = arg_int("cir_cap", 0);
+    cap_cir_miso = arg_int("cir_miso", 0);
     cap_con   = arg_int("con_cap", 0);
     irq_check = arg_int("irq_check", 0) != 0;
-    fw_irq_enable = (irq_check || cap_cir > 0 || cap_con > 0) ? 32'h0007_FFFF : 32'h0000_FFFF;
-    if (cap_cir > 0 || cap_con > 0 || irq_check) apb_shared = 1;
+    fw_irq_enable = (irq_check || cap_cir > 0 || cap_cir_miso > 0 || cap_con > 0) ?
+                    32'h0007_FFFF : 32'h0000_FFFF;
+    if (cap_cir > 0 || cap_cir_miso > 0 || cap_con > 0 || irq_check) apb_shared = 1;
   end
 
   always @(posedge clk) if (irq === 1'b1) irq_high_cycles <= irq_high_cycles + 1;
@@ -171,6 +174,92 @@
     wr(SEL_GLOBAL, G_CIR_CTRL, c << CAP_CH_LSB);
     rd(SEL_GLOBAL, G_CIR_STAT, stat);
     if (stat[CAP_ARMED_LSB]) cap_fail($sformatf("G_CIR_STAT %08x after disarming", stat));
+  endtask
+
+  // ==========================================================================
+  // Impulse-response capture across a MISO switch
+  // ==========================================================================
+  // Three one-shot captures of channel c: a SISO symbol before the MISO
+  // frames, a MISO symbol, and a SISO symbol after them. Each is armed once
+  // a data symbol of that mode leaves the output port, and the status is
+  // polled until DONE or the done bit shows, so a capture that ends after
+  // the even job of a pair is seen. Each capture goes to cir_ch<c>.txt with
+  // G_CIR_EXP2 and the status at the first DONE and after the interrupt.
+  task automatic fw_cir_miso_capture(int c);
+    logic [31:0] v;
+    logic [31:0] stat;
+    logic [31:0] stat_first;
+    logic [31:0] st;
+    logic [31:0] tag;
+    logic [31:0] woff;
+    logic [31:0] exp2;
+    logic [31:0] words[];
+    bit          err;
+    bit          exp2_err;
+    bit          seen;
+    int          irq_count;
+    int          seq;
+    int          count;
+    int          fd;
+    longint      limit;
+
+    wait (locked[c] && sb_cell[c].symbols_checked >= 2);
+    fd = $fopen($sformatf("%s/cir_ch%0d.txt", out_dir, c), "w");
+    for (int n = 0; n < 3; n++) begin
+      // mode of the data symbols on the port: SISO, MISO, SISO
+      limit = cycle + longint'(CAP_WAIT_FRAMES) * frame_cycles(c);
+      while (!(sb_cell[c].cur_stype == STYPE_DATA && sb_cell[c].cur_miso == (n == 1)) &&
+             cycle < limit && cycle < max_cycles)
+        repeat (100) @(posedge clk);
+      if (cycle >= limit || cycle >= max_cycles) begin
+        cap_fail($sformatf("no %s data symbol left the port for CIR capture %0d",
+                           (n == 1) ? "MISO" : "SISO", n + 1));
+        break;
+      end
+
+      // DONE of the last capture stays set until the next one starts, so
+      // the end of this one is the step of SEQ
+      irq_count = irq_seen[c][17];
+      rd(SEL_GLOBAL, G_CIR_STAT, stat);
+      seq = stat[CAP_SEQ_LSB+:8];
+      wr(SEL_GLOBAL, G_CIR_CTRL, (c << CAP_CH_LSB) | (1 << CAP_ARM_LSB));
+      limit = cycle + longint'(CAP_WAIT_FRAMES) * frame_cycles(c);
+      st = 0;
+      while (stat[CAP_SEQ_LSB+:8] == seq && !st[17] && irq_seen[c][17] == irq_count &&
+             cycle < limit && cycle < max_cycles) begin
+        rd(SEL_GLOBAL, G_CIR_STAT, stat);
+        rd(c, C_IRQST, st);
+      end
+      rd(SEL_GLOBAL, G_CIR_STAT, stat_first);
+      if (stat_first[CAP_SEQ_LSB+:8] != seq + 1 || !stat_first[CAP_DONE_LSB])
+        cap_fail($sformatf("CIR capture %0d: G_CIR_STAT %08x at the done interrupt or SEQ step",
+                           n + 1, stat_first));
+      cap_wait_irq(c, 17, irq_count, seen);
+      rd(SEL_GLOBAL, G_CIR_STAT, stat);
+      if (!seen) cap_fail($sformatf("no CIR done interrupt, G_CIR_STAT %08x", stat));
+      count = stat[CAP_COUNT_LSB+:16];
+      if (stat[CAP_DONE_LSB] !== 1'b1 || stat[CAP_ARMED_LSB] || stat[CAP_BUSY_LSB] ||
+          stat[CAP_CUT_LSB] || stat[CAP_SEQ_LSB+:8] != n + 1 || count == 0)
+        cap_fail($sformatf("G_CIR_STAT %08x after one-shot capture %0d", stat, n + 1));
+      rd(SEL_GLOBAL, G_CIR_TAG, tag);
+      rd(SEL_GLOBAL, G_CIR_WOFF, woff);
+      cap_read(reg_addr(SEL_GLOBAL, G_CIR_EXP2), exp2, exp2_err);
+      if (exp2_err) cap_fail($sformatf("G_CIR_EXP2 read refused after CIR capture %0d", n + 1));
+      words = new[count];
+      foreach (words[k]) begin
+        cap_read(tbl_addr(SEL_GLOBAL, TBL_CIR_CAP, k), words[k], err);
+        if (err) cap_fail($sformatf("CIR word %0d of %0d refused", k, count));
+      end
+      $fwrite(fd, "C %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", n, tag[CAP_TAG_FRM_LSB+:8],
+              sb_cell[c].tx_frame_of(tag[CAP_TAG_FRM_LSB+:8]), tag[CAP_TAG_SYM_LSB+:12],
+              tag[CIR_TAG_LOG2_LSB+:4], $signed(tag[CIR_TAG_EXP_LSB+:8]), $signed(woff), count,
+              exp2_err ? 9999 : int'($signed(exp2[7:0])), stat_first, stat);
+      foreach (words[k]) $fwrite(fd, "%0d %0d\n", $signed(words[k][15:0]), $signed(words[k][31:16]));
+      $display("fw cir: capture %0d of ch%0d at cycle %0d, frame tag %0d symbol %0d, %0d taps, exponent %0d, odd-class exponent %0d, status %08x at DONE, %08x after",
+               n + 1, c, cycle, tag[CAP_TAG_FRM_LSB+:8], tag[CAP_TAG_SYM_LSB+:12], count,
+               $signed(tag[CIR_TAG_EXP_LSB+:8]), $signed(exp2[7:0]), stat_first, stat);
+    end
+    $fclose(fd);
   endtask
 
   // ==========================================================================
@@ -326,6 +415,15 @@
       fork
         begin
           fw_cir_capture(0);
+          cap_running--;
+        end
+      join_none
+    end
+    if (cap_cir_miso > 0) begin
+      cap_running++;
+      fork
+        begin
+          fw_cir_miso_capture(0);
           cap_running--;
         end
       join_none

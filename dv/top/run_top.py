@@ -589,6 +589,20 @@ MISO_TESTS["miso_late_tx2"] = {
     "keep_lock": True,
     "window": True,
 }
+# miso_switch at 25 dB with the first transmitter's two paths of
+# cir_capture (0 dB and -6 dB at 20 samples) and the second transmitter's own
+# path at delay 0, so the path at 0 adds in the even class and subtracts in
+# the odd one, and the two classes differ in echo power. cir_miso: one-shot
+# impulse-response captures of a SISO symbol, a MISO symbol and a SISO
+# symbol after the MISO frames, each against the receiver's response of the
+# same symbol, class by class, with the tolerances of cir_capture.
+MISO_TESTS["cir_capture_miso"] = dict(
+    MISO_TESTS["miso_switch"],
+    args=["+snr=25", "+change_frame=4", "+back_frame=6", "+b_miso=1", "+b_dx=3", "+b_dy=4",
+          "+b_p2dx=3", "+b_fc=1", "+b_wbank=5", "+miso_acq_wbank=5", "+echo_delay=20",
+          "+echo_db=-6", "+echo_phase=62", "+cir_miso=1"],
+    tx2=(0.0, -3.0, 120.0),
+    cir_miso={"taps": 1, "power_db": 0.5})
 TESTS.update(MISO_TESTS)
 
 
@@ -1216,6 +1230,8 @@ def compare(name, build, spec, ch, model, sim_text):
                      figure, fail)
     if ch == 0 and spec.get("cir"):
         compare_cir(spec, build, truth, model, figure, fail)
+    if ch == 0 and spec.get("cir_miso"):
+        compare_cir_miso(spec, build, model, tx_frames, figure, fail)
     if ch == 0 and spec.get("con"):
         compare_con(build, truth, figure, fail)
     if ch == 0 and spec.get("irq"):
@@ -2047,7 +2063,10 @@ def load_cir(path):
             rows = [lines[i + 1 + k].split() for k in range(v[7])]
             taps = np.array([complex(int(r[0]), int(r[1])) for r in rows])
             captures.append({"tag_frame": v[1], "frame": v[2], "symbol": v[3], "log2": v[4],
-                             "exp": v[5], "woff": v[6], "taps": taps})
+                             "exp": v[5], "woff": v[6], "taps": taps,
+                             "exp2": v[8] if len(v) > 8 else None,
+                             "stat_done": v[9] if len(v) > 9 else None,
+                             "stat": v[10] if len(v) > 10 else None})
             i += 1 + v[7]
         else:
             i += 1
@@ -2129,6 +2148,112 @@ def compare_cir(spec, build, truth, model, figure, fail):
             if abs((taps_at[1] - taps_at[0]) - (ref_at[1] - ref_at[0])) > tol["taps"]:
                 fail(f"{label}: path spacing {spacing} taps against the receiver's "
                      f"{ref_at[1] - ref_at[0]}")
+
+
+def compare_cir_miso(spec, build, model, tx_frames, figure, fail):
+    """Captures of a SISO, a MISO and a SISO symbol against the receiver.
+
+    A MISO capture holds the even class of columns (H1 + H2) in words 0 to
+    M2 - 1 at the exponent of G_CIR_TAG and the odd class (H1 - H2) in words
+    M2 to 2 M2 - 1 at G_CIR_EXP2 (interface specification, section 5.1). The
+    receiver's response of a class is the inverse transform of its columns
+    of that class, zero-padded to M2. Each class is held to the tolerances of
+    cir_capture, and the power of the odd class relative to the even class,
+    which carries the two exponents, to the same power tolerance.
+    """
+    captures = load_cir(os.path.join(build, "cir_ch0.txt"))
+    modes = ["SISO", "MISO", "SISO"]
+    if len(captures) != len(modes):
+        fail(f"{len(captures)} impulse-response captures read, {len(modes)} expected")
+    tol = spec["cir_miso"]
+    columns_at = model.get("cir_columns_at", {})
+    for index, cap in enumerate(captures):
+        info = tx_frames.get(cap["frame"])
+        label = f"CIR capture {index + 1} (frame {cap['frame']} symbol {cap['symbol']})"
+        if info is None:
+            fail(f"{label}: the frame tag {cap['tag_frame']} names no frame sent")
+            continue
+        miso = bool(info.get("miso"))
+        mode = "MISO" if miso else "SISO"
+        if index < len(modes) and mode != modes[index]:
+            fail(f"{label}: a {mode} frame, {modes[index]} expected")
+        frame = bol_rx.Frame(info["log2n"], info["guard"], info["dx"], info["dy"], info["p2dx"],
+                             info["np2"], info["ldata"], info["fc"])
+        n = 1 << info["log2n"]
+        columns = len(range(0, frame.ktot, info["dx"]))
+        if not info["np2"] <= cap["symbol"] < info["np2"] + info["ldata"]:
+            fail(f"{label}: symbol {cap['symbol']} is not a data symbol")
+        done = cap["stat_done"] or 0
+        stat = cap["stat"] or 0
+        taps = cap["taps"]
+        if miso:
+            class_columns = [(columns + 1) // 2, columns // 2]
+            size = max(512, 1 << int(np.ceil(np.log2(class_columns[0]))))
+            count = 2 * size
+        else:
+            class_columns = [columns]
+            size = max(512, 1 << int(np.ceil(np.log2(columns))))
+            count = size
+        figure(f"{label}: {mode}, Dx {info['dx']}, {columns} columns, {len(taps)} words of "
+               f"2^{cap['log2']}-tap jobs, exponent {cap['exp']}, G_CIR_EXP2 {cap['exp2']}, "
+               f"G_CIR_STAT {done:08x} at DONE and {stat:08x} after the interrupt")
+        if len(taps) != count or cap["log2"] != int(np.log2(size)):
+            fail(f"{label}: COUNT {len(taps)} and job size 2^{cap['log2']}, {count} words of "
+                 f"2^{int(np.log2(size))}-tap jobs expected for {mode} with {columns} columns")
+        for name, value in (("at DONE", done), ("after the interrupt", stat)):
+            if value >> 16 != count or not value >> 2 & 1 or value & 3:
+                fail(f"{label}: G_CIR_STAT {value:08x} {name}, DONE with COUNT {count} and "
+                     "neither ARMED nor BUSY expected")
+        if cap["exp2"] is None or (not miso and cap["exp2"] != 0):
+            fail(f"{label}: G_CIR_EXP2 {cap['exp2']} after a SISO capture, 0 expected")
+        if len(taps) != count:
+            continue
+        ref = columns_at.get(f"{cap['frame']}:{cap['symbol']}")
+        if not ref:
+            fail(f"{label}: the float receiver gave no columns for the captured symbol")
+            continue
+        cols = np.array([complex(a, b) for a, b in ref])
+        if miso:
+            exps = [cap["exp"], cap["exp2"] if cap["exp2"] is not None else cap["exp"]]
+            parts = [taps[:size] * 2.0 ** exps[0], taps[size:] * 2.0 ** exps[1]]
+            refs = [np.fft.ifft(cols[0::2], size) * size, np.fft.ifft(cols[1::2], size) * size]
+            names = ["even class", "odd class"]
+            per_sample = 2 * info["dx"] * size / n
+        else:
+            parts = [taps * 2.0 ** cap["exp"]]
+            refs = [np.fft.ifft(cols, size) * size]
+            names = ["response"]
+            per_sample = info["dx"] * size / n
+        delay = spec["echo_delay"] * per_sample
+        powers = []
+        for part, ref_part, name, cls_columns in zip(parts, refs, names, class_columns):
+            width = int(np.ceil(4 * size / cls_columns))
+            at, pw = two_paths(np.abs(part) ** 2, width)
+            ref_at, ref_pw = two_paths(np.abs(ref_part) ** 2, width)
+            ratio = 10 * np.log10(pw[1] / pw[0])
+            ref_ratio = 10 * np.log10(ref_pw[1] / ref_pw[0])
+            figure(f"{label} {name}: paths at taps {at[0]} and {at[1]} (receiver {ref_at[0]} and "
+                   f"{ref_at[1]}), {delay:.1f} taps apart sent; second path {ratio:+.2f} dB, "
+                   f"receiver {ref_ratio:+.2f} dB, block minus receiver "
+                   f"{ratio - ref_ratio:+.2f} dB")
+            if abs((at[1] - at[0]) - delay) > tol["taps"]:
+                fail(f"{label} {name}: paths {at[1] - at[0]} taps apart, {delay:.1f} expected, "
+                     f"tolerance {tol['taps']} tap")
+            if abs((at[1] - at[0]) - (ref_at[1] - ref_at[0])) > tol["taps"]:
+                fail(f"{label} {name}: path spacing {at[1] - at[0]} taps against the "
+                     f"receiver's {ref_at[1] - ref_at[0]}")
+            if abs(ratio - ref_ratio) > tol["power_db"]:
+                fail(f"{label} {name}: second path {ratio:+.2f} dB against the receiver's "
+                     f"{ref_ratio:+.2f} dB, tolerance {tol['power_db']} dB")
+            powers.append((float(np.sum(np.abs(part) ** 2)), float(np.sum(np.abs(ref_part) ** 2))))
+        if miso:
+            odd = 10 * np.log10(powers[1][0] / powers[0][0])
+            ref_odd = 10 * np.log10(powers[1][1] / powers[0][1])
+            figure(f"{label}: odd class power {odd:+.2f} dB from the even class at exponents "
+                   f"{exps[0]} and {exps[1]}, receiver {ref_odd:+.2f} dB")
+            if abs(odd - ref_odd) > tol["power_db"]:
+                fail(f"{label}: odd class {odd:+.2f} dB from the even class against the "
+                     f"receiver's {ref_odd:+.2f} dB, tolerance {tol['power_db']} dB")
 
 
 def load_cells_exact(path):
@@ -2268,6 +2393,13 @@ def run_model(build, ch, rate, adc_w, spec):
             return bol_rx.run_dvbt(adc, os.path.join(build, f"tx_ch{ch}.txt"),
                                    advance_div=WINDOW_ADVANCE_DIV,
                                    wbank=int(plus_value(spec, "wbank", 1)), frontend=frontend)
+        if spec.get("cir_miso"):
+            captured = [(cap["frame"], cap["symbol"])
+                        for cap in load_cir(os.path.join(build, f"cir_ch{ch}.txt"))
+                        if cap["frame"] >= 0]
+            return bol_rx.run(adc, os.path.join(build, f"tx_ch{ch}.txt"),
+                              advance_div=WINDOW_ADVANCE_DIV, frontend=frontend,
+                              cir_symbols=captured)
         if spec.get("cir"):
             first = load_cir(os.path.join(build, f"cir_ch{ch}.txt"))
             if first and first[0]["frame"] >= 0:
