@@ -262,6 +262,29 @@ test's last run.
    * - ``t2_awgn_16k_max16k``
      - As ``t2_awgn_16k`` on the MAX_FFT 16K build, on the RTL before this
        release's changes.
+   * - ``cir_capture_miso_1k``
+     - The MISO capture (frame 4, symbol 8) holds the even-class job alone.
+       COUNT reads 512 against the 1,024 (``2 M2``) of the interface
+       specification (section 5.1), and SEQ, DONE and the done interrupt
+       come with COUNT 512, after the even job. ``G_CIR_EXP2`` (offset
+       0x014 of the register map, section 2) is refused over APB after
+       every capture, so no SISO capture can show it at zero. The SISO
+       captures before and after the MISO frames match the float receiver
+       (second path -4.90 and -4.84 dB against -4.88 and -4.82 dB, 60 taps
+       apart as sent). The capture of the odd-class job and its exponent
+       register are not in this RTL.
+   * - ``sync_50ppm_plus_16k``
+     - The channel locks at 62.5 ms with the carrier word at +20.0014
+       carriers and the timing step at -50.46 ppm, and L1 is decoded right.
+       Data MER is 22.78 dB against the genie receiver's 24.05 dB (-1.27 dB
+       against 0.5 dB), P2 MER 21.19 against 22.83 dB, and the first data
+       cell leaves 5 frames after the first P1 against 3. The float
+       receiver also decides guard 2,432 against the 2,048 sent, which
+       fails the test on its own, as in ``t2_awgn_16k``. The genie's frames
+       take the guard of L1, and its window advance of 1,216 samples (half
+       the guard it decided, against 1,024) still lies inside the guard of
+       the single path, so its MER is taken as it stands. The cause of the
+       shortfall was not looked into.
 
 2 Targets Not Met or Not Measured
 =================================
@@ -324,7 +347,9 @@ names the test that measured it.
        frames after the first P1 (``sync_50ppm_plus_1k``). The negative
        offset gave 0.38 dB on an RTL before the continual-pilot lists and the
        coarse sampling pull-in and was not run again
-       (``sync_50ppm_minus_1k``). Not measured at 16K and 32K. The guard
+       (``sync_50ppm_minus_1k``). Not met at 16K: 1.27 dB below the genie
+       receiver and the first data cell 5 frames after the first P1
+       (``sync_50ppm_plus_16k``). Not measured at 32K. The guard
        decision there now correlates at lags around ``N`` and finds the
        guard at plus and minus 60 ppm in the unit cases
        (``gi_metric_t2_frames_*_p60`` and ``*_m60``). The one top-level run
@@ -894,6 +919,11 @@ memory system and cache with the two measured cores, so that figure is
 above the 90.3 minutes of processor time that the same suite took on an
 otherwise idle eight-core run. The margin is small. A CI test added to the
 suite must be weighed against it, and the savings below would widen it.
+
+``cir_capture_miso_1k`` joined the CI suite after that measurement. Its
+two runs took 204 and 179 s of processor time on the loaded machine, about
+1.6 minutes of the two-core time, which leaves an estimated margin of about
+5 minutes. The suite was not timed again with it.
 
 On eight cores ``.ci/run`` took 12 minutes 41 seconds on the previous
 release, which meets the 15-minute aim.

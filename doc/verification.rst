@@ -1635,6 +1635,13 @@ Test                       Result  Figures                                      
                                    expected), echo -5.85 dB in both captures
                                    for -6.0 dB sent, receiver -5.89 dB; lock
                                    at 61.8 ms, 122.7 ms simulated
+``cir_capture_miso_1k``    fail    SISO captures of frames 3 and 6: 512 taps,    179 s
+                                   second path -4.90 and -4.84 dB against the
+                                   receiver's -4.88 and -4.82 dB, 60 taps apart;
+                                   MISO capture of frame 4: COUNT 512 against
+                                   1,024, DONE, SEQ and the interrupt after the
+                                   even job; ``G_CIR_EXP2`` refused after every
+                                   capture (known issues, section 1)
 ``con_capture_1k``         pass    763, 676 and 853 cells stored, 763, 676 and   158 s
                                    693 data cells equal to the output port
 ``irq_1k``                 pass    14 sources seen and cleared on channel 0,     227 s
@@ -1806,6 +1813,12 @@ at 60 ms                           51 ms, no cell on either port; the receiver  
 ``sync_50ppm_plus_1k``     pass    data MER 23.92 dB against the genie's 24.11     188 s, 151 s
                                    dB (-0.18 dB, target 0.5 dB), first data cell
                                    2 frames after the first P1
+``sync_50ppm_plus_16k``    fail    lock at 62.5 ms, carrier word +20.0014          1,973 s,
+                                   carriers, timing step -50.46 ppm; data MER      687 s
+                                   22.78 dB against the genie's 24.05 dB (-1.27
+                                   dB), P2 21.19 against 22.83 dB, first data
+                                   cell 5 frames after the first P1; the
+                                   receiver decides guard 2,432 for 2,048 sent
 ``dvbt_awgn_2k_g32``       fail    data MER 24.14 against 24.39 dB (-0.25 dB),     644 s, 425 s
                                    guard, TPS and lock correct; carriers 845 to
                                    859 at 17.64 dB, the others at 24.28 dB
