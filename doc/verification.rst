@@ -1637,11 +1637,12 @@ Test                       Result  Figures                                      
                                    at 61.8 ms, 122.7 ms simulated
 ``cir_capture_miso_1k``    fail    SISO captures of frames 3 and 6: 512 taps,    179 s
                                    second path -4.90 and -4.84 dB against the
-                                   receiver's -4.88 and -4.82 dB, 60 taps apart;
-                                   MISO capture of frame 4: COUNT 512 against
-                                   1,024, DONE, SEQ and the interrupt after the
-                                   even job; ``G_CIR_EXP2`` refused after every
-                                   capture (known issues, section 1)
+                                   receiver's -4.88 and -4.82 dB, 60 taps
+                                   apart; MISO capture of frame 4: COUNT 512
+                                   against 1,024, DONE, SEQ and the interrupt
+                                   after the even job; ``G_CIR_EXP2`` refused
+                                   after every capture (known issues, section
+                                   1)
 ``con_capture_1k``         pass    763, 676 and 853 cells stored, 763, 676 and   158 s
                                    693 data cells equal to the output port
 ``irq_1k``                 pass    14 sources seen and cleared on channel 0,     227 s
@@ -1942,7 +1943,7 @@ below are partial and do not show the 90 % target met. Every run measured the
 RTL of commit ee8cccf, which no later commit of the branch changed. The runs
 were made on the shared machine, three tests at a time, and are listed below.
 
-====  ==================================================  =======  ========================================
+====  ==================================================  =======  ===============================================
 Run   Command                                             Commit   Tests
 ====  ==================================================  =======  ===============================================
 1     ``make coverage JOBS=3``                            07e706b  the CI suite, stopped after 34 tests (below)
