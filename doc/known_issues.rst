@@ -283,8 +283,13 @@ test's last run.
        fails the test on its own, as in ``t2_awgn_16k``. The genie's frames
        take the guard of L1, and its window advance of 1,216 samples (half
        the guard it decided, against 1,024) still lies inside the guard of
-       the single path, so its MER is taken as it stands. The cause of the
-       shortfall was not looked into.
+       the single path, so its MER is taken as it stands. Computed offline
+       from the cells that the test dumps, the shortfall lies in the first
+       locked frame: its data symbols (frame 6) are 2.3 dB below the genie
+       and P2 symbols of frames 4 to 6 2.1 dB below, while frame 7 is within
+       0.12 dB on every symbol. The timing step moved from -43.87 ppm at lock
+       to -50.46 ppm at the end, so the sampling loop was still pulling in
+       when the first frame was delivered. That was not confirmed further.
 
 2 Targets Not Met or Not Measured
 =================================
