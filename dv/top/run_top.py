@@ -2064,7 +2064,8 @@ def load_cir(path):
             taps = np.array([complex(int(r[0]), int(r[1])) for r in rows])
             captures.append({"tag_frame": v[1], "frame": v[2], "symbol": v[3], "log2": v[4],
                              "exp": v[5], "woff": v[6], "taps": taps,
-                             "exp2": v[8] if len(v) > 8 else None,
+                             # 9999: the register read was refused
+                             "exp2": v[8] if len(v) > 8 and v[8] != 9999 else None,
                              "stat_done": v[9] if len(v) > 9 else None,
                              "stat": v[10] if len(v) > 10 else None})
             i += 1 + v[7]
@@ -2204,9 +2205,11 @@ def compare_cir_miso(spec, build, model, tx_frames, figure, fail):
             if value >> 16 != count or not value >> 2 & 1 or value & 3:
                 fail(f"{label}: G_CIR_STAT {value:08x} {name}, DONE with COUNT {count} and "
                      "neither ARMED nor BUSY expected")
-        if cap["exp2"] is None or (not miso and cap["exp2"] != 0):
+        if cap["exp2"] is None:
+            fail(f"{label}: G_CIR_EXP2 not read, the read was refused")
+        elif not miso and cap["exp2"] != 0:
             fail(f"{label}: G_CIR_EXP2 {cap['exp2']} after a SISO capture, 0 expected")
-        if len(taps) != count:
+        if len(taps) != count or (miso and cap["exp2"] is None):
             continue
         ref = columns_at.get(f"{cap['frame']}:{cap['symbol']}")
         if not ref:
@@ -2214,7 +2217,7 @@ def compare_cir_miso(spec, build, model, tx_frames, figure, fail):
             continue
         cols = np.array([complex(a, b) for a, b in ref])
         if miso:
-            exps = [cap["exp"], cap["exp2"] if cap["exp2"] is not None else cap["exp"]]
+            exps = [cap["exp"], cap["exp2"]]
             parts = [taps[:size] * 2.0 ** exps[0], taps[size:] * 2.0 ** exps[1]]
             refs = [np.fft.ifft(cols[0::2], size) * size, np.fft.ifft(cols[1::2], size) * size]
             names = ["even class", "odd class"]
