@@ -290,6 +290,15 @@ test's last run.
        0.12 dB on every symbol. The timing step moved from -43.87 ppm at lock
        to -50.46 ppm at the end, so the sampling loop was still pulling in
        when the first frame was delivered. That was not confirmed further.
+   * - ``sync_50ppm_minus_16k``
+     - As ``sync_50ppm_plus_16k`` with the signs turned. Lock at 62.5 ms,
+       carrier word -19.9990 carriers, timing step +42.92 ppm at lock and
+       +49.49 ppm at the end. Data MER 22.43 dB against the genie's 24.08
+       dB (-1.64 dB against 0.5 dB), P2 MER 20.84 against 22.88 dB, first
+       data cell 5 frames after the first P1 against 3, and guard 2,432
+       decided by the float receiver for the 2,048 sent. Computed offline,
+       the data symbols of frame 6 are 1.9 to 3.1 dB below the genie and
+       those of frame 7 within 0.12 dB.
 
 2 Targets Not Met or Not Measured
 =================================
@@ -352,9 +361,11 @@ names the test that measured it.
        frames after the first P1 (``sync_50ppm_plus_1k``). The negative
        offset gave 0.38 dB on an RTL before the continual-pilot lists and the
        coarse sampling pull-in and was not run again
-       (``sync_50ppm_minus_1k``). Not met at 16K: 1.27 dB below the genie
-       receiver and the first data cell 5 frames after the first P1
-       (``sync_50ppm_plus_16k``). Not measured at 32K. The guard
+       (``sync_50ppm_minus_1k``). Not met at 16K: 1.27 and 1.64 dB below
+       the genie receiver, with the first locked frame 2 to 3 dB below and
+       the next within 0.12 dB, and the first data cell 5 frames after the
+       first P1 (``sync_50ppm_plus_16k``, ``sync_50ppm_minus_16k``). Not
+       measured at 32K. The guard
        decision there now correlates at lags around ``N`` and finds the
        guard at plus and minus 60 ppm in the unit cases
        (``gi_metric_t2_frames_*_p60`` and ``*_m60``). The one top-level run

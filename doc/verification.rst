@@ -1820,6 +1820,12 @@ at 60 ms                           51 ms, no cell on either port; the receiver  
                                    dB), P2 21.19 against 22.83 dB, first data
                                    cell 5 frames after the first P1; the
                                    receiver decides guard 2,432 for 2,048 sent
+``sync_50ppm_minus_16k``   fail    lock at 62.5 ms, carrier word -19.9990          2,619 s,
+                                   carriers, timing step +49.49 ppm; data MER      719 s
+                                   22.43 dB against the genie's 24.08 dB (-1.64
+                                   dB), P2 20.84 against 22.88 dB, first data
+                                   cell 5 frames after the first P1; the
+                                   receiver decides guard 2,432 for 2,048 sent
 ``dvbt_awgn_2k_g32``       fail    data MER 24.14 against 24.39 dB (-0.25 dB),     644 s, 425 s
                                    guard, TPS and lock correct; carriers 845 to
                                    859 at 17.64 dB, the others at 24.28 dB
