@@ -908,6 +908,20 @@ Verification:
   figures. ``echo_inside_guard_1k`` collapsed while listed (a wrong
   acquisition L1 bit, data MER -8.08 dB) and was found only by running it
   by hand. The runner compares no figure of a listed test with its row.
+* ``cir_capture_miso_1k`` arms its MISO capture after a data symbol has
+  left the port, so the capture normally meets the even job of a pair
+  first. It does not arm between the two jobs of a pair, where the capture
+  must wait for the next job labelled 0, and it makes no continuous MISO
+  capture, no restart between the two jobs and no MISO capture at 32K.
+  Those rules of the interface specification (section 5.1) have no
+  top-level test.
+* The MISO capture check holds each class to the two-path tolerances of
+  ``cir_capture_1k`` and the odd class's power to 0.5 dB of the float
+  receiver. An odd exponent one step off moves that power by 6 dB, so a
+  wrong ``G_CIR_EXP2`` is caught, but the taps are not compared one by one.
+  The comparison was tried offline on a capture made from the receiver's
+  own response: classes in order passed, and classes swapped (4.43 dB on the
+  second path) or an exponent one step off (6.0 dB) failed.
 
 5 Continuous Integration
 ========================
