@@ -272,7 +272,13 @@ test's last run.
        captures before and after the MISO frames match the float receiver
        (second path -4.90 and -4.84 dB against -4.88 and -4.82 dB, 60 taps
        apart as sent). The capture of the odd-class job and its exponent
-       register are not in this RTL.
+       register are not in this RTL. On the RTL of commit ``84fd892``, which
+       adds them, the same command passed: 1,024 words, second path -4.90
+       dB (even class) and -9.31 dB (odd class) against the receiver's
+       -4.89 and -9.32 dB, odd class +3.66 dB from the even class against
+       +3.65 dB, both exponents 5, and ``G_CIR_EXP2`` 0 after both SISO
+       captures. Because both exponents were equal there, that run does not
+       show the odd exponent applied on its own.
    * - ``sync_50ppm_plus_16k``
      - The channel locks at 62.5 ms with the carrier word at +20.0014
        carriers and the timing step at -50.46 ppm, and L1 is decoded right.

@@ -1642,7 +1642,7 @@ Test                       Result  Figures                                      
                                    against 1,024, DONE, SEQ and the interrupt
                                    after the even job; ``G_CIR_EXP2`` refused
                                    after every capture (known issues, section
-                                   1)
+                                   1); passed on the RTL of commit 84fd892
 ``con_capture_1k``         pass    763, 676 and 853 cells stored, 763, 676 and   158 s
                                    693 data cells equal to the output port
 ``irq_1k``                 pass    14 sources seen and cleared on channel 0,     227 s
