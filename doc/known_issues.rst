@@ -928,6 +928,15 @@ Verification:
   The comparison was tried offline on a capture made from the receiver's
   own response: classes in order passed, and classes swapped (4.43 dB on the
   second path) or an exponent one step off (6.0 dB) failed.
+* In the one run of the test on an RTL with the odd job (commit
+  ``84fd892``) both class exponents were 5, so no top-level run shows the
+  odd exponent applied on its own. A probe with the second transmitter at
+  180 degrees in place of 120, on the same RTL, gave exponents 3 and 5 and
+  class figures near the channel's (odd class +9.50 dB from the even class,
+  +9.75 dB computed from the paths sent; even-class echo +4.75 dB, +4.7 dB
+  computed), but the float receiver mis-decoded the P1 of both MISO frames
+  and gave +6.37 and +3.28 dB, so that stimulus cannot serve as a test
+  against it. The cause in the receiver was not looked into.
 
 5 Continuous Integration
 ========================
