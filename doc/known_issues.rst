@@ -966,8 +966,8 @@ otherwise idle eight-core run. The margin is small. A CI test added to the
 suite must be weighed against it, and the savings below would widen it.
 
 ``cir_capture_miso_1k`` joined the CI suite after that measurement. Its
-two runs took 204 and 179 s of processor time on the loaded machine, about
-1.6 minutes of the two-core time, which leaves an estimated margin of about
+three runs took 179 to 204 s of processor time on the loaded machine, about
+1.7 minutes of the two-core time, which leaves an estimated margin of about
 5 minutes. The suite was not timed again with it.
 
 On eight cores ``.ci/run`` took 12 minutes 41 seconds on the previous
