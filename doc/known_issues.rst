@@ -166,10 +166,13 @@ test's last run.
        control unit stays in GI to the watchdog at 203.84 ms, no guard found
        and no timeout. The float receiver finds every P1 and guard 4096.
    * - ``sfn_pre_echo_32k``
-     - No lock when run before the guard decision gave a P1-confirmed carry
-       precedence at 32K (the control unit stayed in GI from the first P1 to
-       the watchdog). Not run since. The float receiver finds no P1 under the
-       300-sample 0 dB pre-echo.
+     - Run with its stimulus on the default build by ``make test
+       TEST=sfn_pre_echo FFT=32K SEED=7`` (commit ``8f6fd1c``): guard found
+       at 77.55 ms, 56.4 ms after the first P1, lock only at 163.79 ms, one
+       frame delivered of the three needed before the watchdog at 203.84
+       ms, P2 MER 6.78 dB and data 6.27 dB, first data cell 7 frames after
+       the first P1. The float receiver finds no P1 under the 300-sample 0
+       dB pre-echo, so there is no comparison.
    * - ``t2_awgn_32k``
      - Passes, with the fractional step from the guard correlation made when
        the guard is found (``make test SUITE=full TEST=t2_awgn_32k``). The

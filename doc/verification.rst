@@ -1838,9 +1838,14 @@ at 60 ms                           51 ms, no cell on either port; the receiver  
 
 The requirements' example ``make test TEST=sfn_pre_echo FFT=32K SEED=7`` runs
 ``run_top.py --test sfn_pre_echo --fft 32K --seed 7``, the stimulus of
-``sfn_pre_echo_32k``. On this RTL it prints the block's P1 detections and P1
-offset only, because the block does not leave GI and the receiver finds no
-P1.
+``sfn_pre_echo_32k``. On this RTL (commit ``8f6fd1c``, default build) it
+ran to the watchdog at 203.84 ms in 6,149 s of wall time and printed the
+block's P1 detections (21.10, 41.49 and 61.87 ms, fraction -0.030
+spacings), the guard found at 77.55 ms, the CP check at 85.83 ms, lock at
+163.79 ms, carrier word -0.0002 carriers, timing step +0.24 ppm, and MER
+P2 6.78 dB over 5 symbols and data 6.27 dB over 4 symbols, with one frame
+delivered of the three needed. Nothing is printed beside them, because the
+float receiver finds no P1 under the 300-sample 0 dB pre-echo.
 
 Before these runs the float receiver kept the window shift of the first frame
 for the whole record, while its frame timing restarts at every P1. Under the
