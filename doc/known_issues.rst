@@ -167,7 +167,7 @@ test's last run.
        and no timeout. The float receiver finds every P1 and guard 4096.
    * - ``sfn_pre_echo_32k``
      - Run with its stimulus on the default build by ``make test
-       TEST=sfn_pre_echo FFT=32K SEED=7`` (commit ``8f6fd1c``): guard found
+       TEST=sfn_pre_echo FFT=32K SEED=7`` (RTL of commit ``be04f16``): guard found
        at 77.55 ms, 56.4 ms after the first P1, lock only at 163.79 ms, one
        frame delivered of the three needed before the watchdog at 203.84
        ms, P2 MER 6.78 dB and data 6.27 dB, first data cell 7 frames after

@@ -1838,7 +1838,7 @@ at 60 ms                           51 ms, no cell on either port; the receiver  
 
 The requirements' example ``make test TEST=sfn_pre_echo FFT=32K SEED=7`` runs
 ``run_top.py --test sfn_pre_echo --fft 32K --seed 7``, the stimulus of
-``sfn_pre_echo_32k``. On this RTL (commit ``8f6fd1c``, default build) it
+``sfn_pre_echo_32k``. On the RTL of commit ``be04f16`` (default build) it
 ran to the watchdog at 203.84 ms in 6,149 s of wall time and printed the
 block's P1 detections (21.10, 41.49 and 61.87 ms, fraction -0.030
 spacings), the guard found at 77.55 ms, the CP check at 85.83 ms, lock at
