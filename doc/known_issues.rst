@@ -177,10 +177,13 @@ test's last run.
        control unit stays in GI to the watchdog at 203.84 ms, no guard found
        and no timeout. The float receiver finds every P1 and guard 4096.
    * - ``sfn_pre_echo_32k``
-     - No lock when run before the guard decision gave a P1-confirmed carry
-       precedence at 32K (the control unit stayed in GI from the first P1 to
-       the watchdog). Not run since. The float receiver finds no P1 under the
-       300-sample 0 dB pre-echo.
+     - Run with its stimulus on the default build by ``make test
+       TEST=sfn_pre_echo FFT=32K SEED=7`` (RTL of commit ``be04f16``): guard found
+       at 77.55 ms, 56.4 ms after the first P1, lock only at 163.79 ms, one
+       frame delivered of the three needed before the watchdog at 203.84
+       ms, P2 MER 6.78 dB and data 6.27 dB, first data cell 7 frames after
+       the first P1. The float receiver finds no P1 under the 300-sample 0
+       dB pre-echo, so there is no comparison.
    * - ``t2_awgn_32k``
      - Passes with the guard decided on the P2 symbol of the frame after the
        first P1 (``python3 dv/top/run_top.py --test t2_awgn_32k --fft 32K
@@ -277,7 +280,33 @@ test's last run.
        the design while the model takes the new one at once. That cause
        was not confirmed cycle by cycle. The guard, ``q`` and offset found
        are those of the earlier runs (1/4, 0.881, +0.852).
-
+   * - ``sync_50ppm_plus_16k``
+     - Run on the RTL before the decision on the P2 guard, which makes the
+       float receiver decide 2,048 in ``t2_awgn_16k``. The channel locks at 62.5 ms with the carrier word at +20.0014
+       carriers and the timing step at -50.46 ppm, and L1 is decoded right.
+       Data MER is 22.78 dB against the genie receiver's 24.05 dB (-1.27 dB
+       against 0.5 dB), P2 MER 21.19 against 22.83 dB, and the first data
+       cell leaves 5 frames after the first P1 against 3. The float
+       receiver also decides guard 2,432 against the 2,048 sent, which
+       fails the test on its own, as in ``t2_awgn_16k``. The genie's frames
+       take the guard of L1, and its window advance of 1,216 samples (half
+       the guard it decided, against 1,024) still lies inside the guard of
+       the single path, so its MER is taken as it stands. Computed offline
+       from the cells that the test dumps, the shortfall lies in the first
+       locked frame: its data symbols (frame 6) are 2.3 dB below the genie
+       and P2 symbols of frames 4 to 6 2.1 dB below, while frame 7 is within
+       0.12 dB on every symbol. The timing step moved from -43.87 ppm at lock
+       to -50.46 ppm at the end, so the sampling loop was still pulling in
+       when the first frame was delivered. That was not confirmed further.
+   * - ``sync_50ppm_minus_16k``
+     - As ``sync_50ppm_plus_16k`` with the signs turned. Lock at 62.5 ms,
+       carrier word -19.9990 carriers, timing step +42.92 ppm at lock and
+       +49.49 ppm at the end. Data MER 22.43 dB against the genie's 24.08
+       dB (-1.64 dB against 0.5 dB), P2 MER 20.84 against 22.88 dB, first
+       data cell 5 frames after the first P1 against 3, and guard 2,432
+       decided by the float receiver for the 2,048 sent. Computed offline,
+       the data symbols of frame 6 are 1.9 to 3.1 dB below the genie and
+       those of frame 7 within 0.12 dB.
 
 2 Targets Not Met or Not Measured
 =================================
@@ -348,7 +377,11 @@ names the test that measured it.
        (``sync_50ppm_plus_1k``). The negative
        offset gave 0.38 dB on an RTL before the continual-pilot lists and the
        coarse sampling pull-in and was not run again
-       (``sync_50ppm_minus_1k``). Not measured at 16K and 32K. The guard
+       (``sync_50ppm_minus_1k``). Not met at 16K: 1.27 and 1.64 dB below
+       the genie receiver, with the first locked frame 2 to 3 dB below and
+       the next within 0.12 dB, and the first data cell 5 frames after the
+       first P1 (``sync_50ppm_plus_16k``, ``sync_50ppm_minus_16k``). Not
+       measured at 32K. The guard
        decision there now correlates at lags around ``N`` and finds the
        guard at plus and minus 60 ppm in the unit cases
        (``gi_metric_t2_frames_*_p60`` and ``*_m60``). The one top-level run
@@ -1019,6 +1052,29 @@ Verification:
   figures. ``echo_inside_guard_1k`` collapsed while listed (a wrong
   acquisition L1 bit, data MER -8.08 dB) and was found only by running it
   by hand. The runner compares no figure of a listed test with its row.
+* ``cir_capture_miso_1k`` arms its MISO capture after a data symbol has
+  left the port, so the capture normally meets the even job of a pair
+  first. It does not arm between the two jobs of a pair, where the capture
+  must wait for the next job labelled 0, and it makes no continuous MISO
+  capture, no restart between the two jobs and no MISO capture at 32K.
+  Those rules of the interface specification (section 5.1) have no
+  top-level test.
+* The MISO capture check holds each class to the two-path tolerances of
+  ``cir_capture_1k`` and the odd class's power to 0.5 dB of the float
+  receiver. An odd exponent one step off moves that power by 6 dB, so a
+  wrong ``G_CIR_EXP2`` is caught, but the taps are not compared one by one.
+  The comparison was tried offline on a capture made from the receiver's
+  own response: classes in order passed, and classes swapped (4.43 dB on the
+  second path) or an exponent one step off (6.0 dB) failed.
+* In the one run of the test on an RTL with the odd job (commit
+  ``84fd892``) both class exponents were 5, so no top-level run shows the
+  odd exponent applied on its own. A probe with the second transmitter at
+  180 degrees in place of 120, on the same RTL, gave exponents 3 and 5 and
+  class figures near the channel's (odd class +9.50 dB from the even class,
+  +9.75 dB computed from the paths sent; even-class echo +4.75 dB, +4.7 dB
+  computed), but the float receiver mis-decoded the P1 of both MISO frames
+  and gave +6.37 and +3.28 dB, so that stimulus cannot serve as a test
+  against it. The cause in the receiver was not looked into.
 
 5 Continuous Integration
 ========================
@@ -1046,6 +1102,11 @@ memory system and cache with the two measured cores, so that figure is
 above the 90.3 minutes of processor time that the same suite took on an
 otherwise idle eight-core run. The margin is small. A CI test added to the
 suite must be weighed against it, and the savings below would widen it.
+
+``cir_capture_miso_1k`` joined the CI suite after that measurement. Its
+three runs took 179 to 204 s of processor time on the loaded machine, about
+1.7 minutes of the two-core time, which leaves an estimated margin of about
+5 minutes. The suite was not timed again with it.
 
 On eight cores ``.ci/run`` took 12 minutes 41 seconds on the previous
 release, which meets the 15-minute aim.
