@@ -949,6 +949,10 @@ Channel estimation, MISO and CSI:
   ``Dy - 1`` symbols after a start, drop or restart still have zero columns
   for the phases not yet observed, in T2 without a P2 and in DVB-T alike
   (``chest_causal_dvbt_restart`` checks the DVB-T case against the model).
+  A configuration commit that changes the bank at a DVB-T frame start drops
+  the held estimates as well, so the first three symbols of that frame have
+  zero columns for the phases not yet observed (Design Review, section 14,
+  R11). No test runs it.
   The held estimates rely on ``L_data`` being a multiple of ``Dy``, which
   holds for DVB-T (68 symbols, ``Dy`` 4). No top-level test runs causal
   DVB-T.

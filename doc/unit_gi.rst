@@ -710,9 +710,10 @@ Such an acquisition is ended by the restart rather than by
 The loop results taken on the windows of a late anchor are kept. Every
 window of that frame is displaced by the same amount. The CP check of
 ``bol_trk`` sums bin power, which the displacement does not change, and its
-fractional step and sampling pull-in use the phase change from one symbol to
-the next, which it leaves unchanged. All three see the interference of the
-next symbol only as added noise. An integer offset decided wrongly under
+sampling pull-in uses the phase change from one symbol to the next, which it
+leaves unchanged. Both see the interference of the next symbol only as added
+noise. The fractional step is taken from the guard correlation when the
+guard is found, before any window (Tracking, section 3.6.1). An integer offset decided wrongly under
 that noise shows as a collapse of the CP correlation once the windows follow
 the new anchor, and ``bol_ctl`` declares the loss four symbols with valid CP
 products after the next decoded T2 P1 (bol_ctl Acquisition and Lock
