@@ -149,7 +149,11 @@ consecutive samples from any start index. A ring write takes priority, so a
 read request is not granted in a cycle that writes. After the fractional
 carrier step made at the guard found, the transform reads of samples written
 before the step are rotated as if derotated with the corrected word
-(section 7, step 5).
+(section 7, step 5). Because indices compare modulo 2^32, a read made 2^31
+samples or more after the step would again find its samples older than the
+step. The rotation is therefore disarmed once the write index is more than
+``2 MAX_FFT + 64`` samples past the step index, when the ring holds no older
+sample, and only distances below ``2^(MAX_FFT_LOG2 + 2)`` are rotated.
 
 4.2 Frame flywheel and windows
 ------------------------------
@@ -1381,7 +1385,8 @@ Port                Width   Meaning
 ``trk_rot_wait``    1       level from the cycle after ``gi_found_valid``
                             until the step is made; ``bol_gi`` grants no
                             transform read while it is high
-``trk_rot_valid``   1       pulse, the step is made, once per restart
+``trk_rot_valid``   1       pulse, the step is made, once per restart,
+                            dropped in a cycle of ``ctl_restart``
 ``trk_rot_sidx``    32      step index ``s_step``, ``ring_widx + 64`` at
                             the step, the first ring sample derotated with
                             the new word
@@ -1390,9 +1395,10 @@ Port                Width   Meaning
 ==================  ======  ================================================
 
 ``bol_gi`` multiplies every sample ``s`` of a transform read with
-``s_step - s > 0`` by ``exp(+j 2 pi f (s_step - s) / (2^16 N))``, except
-the reads of a P1 job, until ``ctl_restart``. A step made after the CP
-result is not reported.
+``0 < s_step - s < 2^(MAX_FFT_LOG2 + 2)`` (modulo 2^32) by
+``exp(+j 2 pi f (s_step - s) / (2^16 N))``, except the reads of a P1 job,
+until ``ring_widx`` passes ``s_step + 2 MAX_FFT + 64`` or ``ctl_restart``
+comes. A step made after the CP result is not reported.
 
 11.6 Channel estimate to equalizer
 ----------------------------------

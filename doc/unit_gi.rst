@@ -60,7 +60,9 @@ Priority    Requester           Access
 ==========  ==================  =============================================
 
 ``rr_gnt`` is withheld in any cycle that writes, that carries a metric read
-or in which ``trk_rot_wait`` is high. Otherwise the request is granted in its
+or in which ``trk_rot_wait`` is high. The wait holds back every transform
+read, those of a P1 job included, although P1 reads are never rotated,
+because the grant then does not depend on ``rr_p1``. Otherwise the request is granted in its
 own cycle. The banks answer ``RING_RD_LAT`` = 2 cycles after the grant (the
 metric read takes its sample then), and the transform read passes the
 rotator of section 2.3, so ``rr_valid`` follows exactly ``RING_RR_LAT`` = 6
@@ -93,15 +95,31 @@ Port                Dir     Width   Meaning
 ``rr_p1``           in      1       with ``rr_req``, the read belongs to a P1 job
 ==================  ======  ======  ============================================
 
-The first pulse after a restart is taken and ``ctl_restart`` clears it. A
-second pulse before a restart is ignored, and the bound checker asserts that
-none comes. Sample ``s`` of a granted read (lane ``j`` of a read at ``r``
-holds ``s = r + j``) with ``d = s_step - s > 0`` is multiplied by
-``exp(+j 2 pi f d / (2^16 N))``, the phase that the new word would have
-added to it, so the rotation is continuous at the step index. Samples at or
-after the index, reads before the first pulse and reads of a P1 job pass
-unchanged. A P1 job removes the fraction that ``bol_p1`` measured on the
-samples as they were written, so its reads are never rotated.
+The first pulse after a restart is taken and arms the rotation. A second
+pulse before a restart is ignored, and the bound checker asserts that none
+comes. ``ctl_restart`` clears the step and disarms the rotation. A restart
+in the cycle of a pulse wins, so that pulse is dropped and the first pulse
+after the restart is taken.
+
+Sample ``s`` of a granted read (lane ``j`` of a read at ``r`` holds
+``s = r + j``) is multiplied by ``exp(+j 2 pi f d / (2^16 N))``, the phase
+that the new word would have added to it, when the rotation is armed and
+``d = s_step - s``, taken modulo 2^32, lies in ``0 < d < 2^(MAX_FFT_LOG2 +
+2)``. The rotation is therefore continuous at the step index. Samples at or
+after the index, reads while the rotation is not armed and reads of a P1 job
+pass unchanged. A P1 job removes the fraction that ``bol_p1`` measured on
+the samples as they were written, so its reads are never rotated.
+
+The rotation is disarmed once ``ring_widx - s_step``, taken as a signed
+32-bit difference, exceeds ``2 MAX_FFT + 64``. The ring holds ``2 MAX_FFT``
+samples, so from then on no sample older than the step can be read. It stays
+disarmed until the first pulse after the next restart. Without the disarm a
+read made ``2^31 + x`` samples after the step would find ``d = 2^31 - x >
+0`` again, and every window would carry a phase ramp of the step, a
+frequency error of ``f`` (about 5 dB MER at 0.3 carriers) for the next 2^31
+samples. The bound on ``d`` excludes that read as well while the rotation is
+still armed, because a read of the ring never reaches more than ``2 MAX_FFT
++ 64`` samples before the step index.
 
 The rotator ``bol_gi_rot`` sits after the ring and handles the four lanes of
 a read in parallel, one read a cycle. Its stages are listed below, counted
@@ -112,8 +130,8 @@ Cycle  Operation
 =====  =======================================================================
 0      the read index and ``rr_p1`` are registered
 1      ``d`` per lane from the step index less the lane (kept from the pulse),
-       the lanes with ``d > 0``, and the product of ``f 2^(15 - log2 N)``
-       with the low 9 bits of ``d``
+       the lanes to rotate, and the product of ``f 2^(15 - log2 N)`` with
+       the low 9 bits of ``d``
 2      the product with the high bits of ``d`` added to it with ``2^18``,
        bits 30 to 19 kept as the phase, 4,096 steps a turn rounded to
        nearest; the bank data arrive
@@ -125,17 +143,31 @@ Cycle  Operation
        12 bits
 =====  =======================================================================
 
-``d`` is kept to ``MAX_FFT_LOG2 + 3`` bits, and the bound checker asserts
-that every rotated distance fits. The ring holds ``2 MAX_FFT`` samples, so a
-read never reaches further. A lane that passes gives ``(x 2^14 + 2^13) >> 14
+The phase product takes ``d`` to ``MAX_FFT_LOG2 + 3`` bits, one more than
+the bound needs. A lane that passes gives ``(x 2^14 + 2^13) >> 14
 = x``, so it leaves the rotator unchanged. The error of a rotated sample is
 at most half a phase step on a full-scale sample and the two roundings,
-3 LSB against a floating-point rotation in ``gi_ring_rot``.
+3 LSB against a floating-point rotation in ``gi_ring_rot``, where the
+rotated samples, uniform over the full 12-bit range, come to 66.8 dB
+signal to error.
+
+The bound checker asserts that a restart leaves the step cleared and the
+rotation disarmed, that every rotated lane has ``d`` below the bound and is
+not of a P1 read, and that no lane is rotated while the rotation is
+disarmed. ``gi_ring_rot`` raises a restart in the cycle of a pulse and
+checks that the pulse is dropped and the next one taken. It then presets the
+write index ``2^31 + 64`` samples past an 8K step with the rotation still
+armed, and later past the disarm point and on to just below the step index
+modulo 2^32, where every distance lies within the bound. Every read after
+each preset is checked unrotated.
 
 ``bol_trk`` raises ``trk_rot_wait`` the cycle after ``gi_found_valid`` and
-drops it with the pulse. ``bol_ctl`` enables windows only after the guard
-found, so no window read can be granted before the wait starts, which the
-bound checker asserts for the cycle of ``gi_found_valid`` and the next.
+drops it with the pulse. The bound checker asserts that no transform read,
+P1 reads included, is granted while the wait is high. ``bol_ctl`` enables
+windows only after the guard found, so no window read can be granted before
+the wait starts, which the bound checker asserts for the cycle of
+``gi_found_valid`` and the next. A P1 job can be loading then, so its reads
+are allowed in those two cycles.
 
 3 Guard-Interval Metric
 =======================

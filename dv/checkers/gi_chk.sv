@@ -60,8 +60,9 @@ module gi_chk (
       rst_n, RING_RR_LAT
   ));
 
-  // no transform read while the carrier step at the guard found is formed,
-  // and no window read before that wait can start
+  // No transform read, P1 reads included, while the carrier step at the
+  // guard found is formed. In the two cycles before that wait starts only a
+  // P1 job, which is never rotated, may be granted.
   a_rot_wait :
   assert property (@(posedge clk) disable iff (!rst_n) rr_gnt |-> !trk_rot_wait);
   a_rot_first :
@@ -183,42 +184,52 @@ bind bol_gi_metric_corr gi_metric_sum_chk u_gi_metric_sum_chk (
 // ============================================================================
 // Transform read rotation
 // ============================================================================
-// One carrier step per restart, and every rotated sample lies within the
-// distance that the phase product is exact for.
+// One carrier step per restart, a restart in the cycle of the step pulse
+// wins, every rotated sample lies within the ring's reach of the step index,
+// and no sample is rotated once the writes have passed the disarm point.
 module gi_rot_chk #(
-    parameter D_W = 18
+    parameter LANES      = 4,
+    parameter REACH_LOG2 = 17
 ) (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        restart,
-    input wire        step_valid,
-    input wire        on_q,
-    input wire        rd_gnt,
-    input wire        p1_r0,
-    input wire [31:0] first_q,
-    input wire [31:0] sidx_r0
+    input wire             clk,
+    input wire             rst_n,
+    input wire             restart,
+    input wire             step_valid,
+    input wire             on_q,
+    input wire             armed_q,
+    input wire             p1_r0,
+    input wire [     31:0] first_q,
+    input wire [     31:0] sidx_r0,
+    input wire [LANES-1:0] older_r1
 );
 
   wire [31:0] distance = first_q - sidx_r0;
 
   a_rot_once :
   assert property (@(posedge clk) disable iff (!rst_n) step_valid && !restart |-> !on_q);
+  a_rot_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) restart |=> !on_q && !armed_q);
   a_rot_reach :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   $past(rd_gnt) && on_q && !p1_r0 && !distance[31] |-> distance < (32'd1 << D_W));
+                   older_r1[0] |-> $past(distance < (32'd1 << REACH_LOG2)) && $past(!p1_r0));
+  a_rot_disarmed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !$past(armed_q) |-> older_r1 == {LANES{1'b0}});
 
 endmodule
 
 bind bol_gi_rot gi_rot_chk #(
-    .D_W(D_W)
+    .LANES     (LANES),
+    .REACH_LOG2(REACH_LOG2)
 ) u_gi_rot_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .restart   (restart),
     .step_valid(step_valid),
     .on_q      (on_q),
-    .rd_gnt    (rd_gnt),
+    .armed_q   (armed_q),
     .p1_r0     (p1_r0),
     .first_q   (first_q[0]),
-    .sidx_r0   (sidx_r0)
+    .sidx_r0   (sidx_r0),
+    .older_r1  (older_r1)
 );

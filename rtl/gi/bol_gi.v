@@ -176,6 +176,7 @@ module bol_gi #(
       .step_sidx (trk_rot_sidx),
       .step_frac (trk_rot_step),
       .step_log2 (trk_rot_log2),
+      .ring_widx (gi_widx),
       .rd_gnt    (rr_gnt),
       .rd_sidx   (rr_sidx),
       .rd_p1     (rr_p1),

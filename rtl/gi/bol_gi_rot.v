@@ -12,6 +12,7 @@ module bol_gi_rot #(
     input  wire        [31:0] step_sidx,
     input  wire signed [15:0] step_frac,
     input  wire        [ 3:0] step_log2,
+    input  wire        [31:0] ring_widx,
     // grant and data of the ring
     input  wire               rd_gnt,
     input  wire        [31:0] rd_sidx,
@@ -26,6 +27,8 @@ module bol_gi_rot #(
   localparam LANES = 4;
   localparam SMP_W = 12;
   localparam D_W = MAX_FFT_LOG2 + 3;
+  localparam REACH_LOG2 = MAX_FFT_LOG2 + 2;
+  localparam [31:0] DISARM = (32'd2 << MAX_FFT_LOG2) + 32'd64;
   localparam STEP_W = 21;
   localparam LO_W = 9;
   localparam HI_W = D_W - LO_W;
@@ -41,6 +44,7 @@ module bol_gi_rot #(
   // Step event, one per restart
   // ==========================================================================
   reg                      on_q;
+  reg                      armed_q;
   reg         [      31:0] first_q                                                  [0:LANES-1];
   reg signed  [STEP_W-1:0] step_n_q;
 
@@ -50,19 +54,30 @@ module bol_gi_rot #(
   wire        [       3:0] step_sh = LOG2_MAX - log2_lim;
   wire signed [STEP_W-1:0] step_wide = {{(STEP_W - 16) {step_frac[15]}}, step_frac};
 
+  // Once the writes are this far past the step index the ring holds no older
+  // sample, so the rotation is disarmed. Left armed, a read 2^31 samples on
+  // would see a positive distance again.
+  wire        [      31:0] since_step = ring_widx - first_q[0];
+  wire                     past_ring = !since_step[31] && (since_step > DISARM);
+
   integer                  q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       on_q <= 1'b0;
+      armed_q <= 1'b0;
       step_n_q <= {STEP_W{1'b0}};
       for (q = 0; q < LANES; q = q + 1) first_q[q] <= 32'd0;
     end else if (restart) begin
       on_q <= 1'b0;
+      armed_q <= 1'b0;
     end else if (step_valid && !on_q) begin
       on_q <= 1'b1;
+      armed_q <= 1'b1;
       step_n_q <= step_wide <<< step_sh;
       for (q = 0; q < LANES; q = q + 1) first_q[q] <= step_sidx - q;
+    end else if (past_ring) begin
+      armed_q <= 1'b0;
     end
   end
 
@@ -123,13 +138,11 @@ module bol_gi_rot #(
   genvar j;
   generate
     for (j = 0; j < LANES; j = j + 1) begin : g_lane
-      // distances beyond D_W bits never occur, the ring holds 2 N_max samples
-      /* verilator lint_off UNUSEDSIGNAL */
       wire [31:0] distance = first_q[j] - sidx_r0;
-      /* verilator lint_on UNUSEDSIGNAL */
       // A P1 job removes the fraction that bol_p1 measured on the samples as
-      // they were written, so its reads are never rotated.
-      wire older = on_q && !p1_r0 && !distance[31] && (distance != 32'd0);
+      // they were written, so its reads are never rotated. A read of the ring
+      // never reaches 2^REACH_LOG2 samples before the step index.
+      wire older = armed_q && !p1_r0 && (distance[31:REACH_LOG2] == 0) && (distance != 32'd0);
 
       // The phase product is split over r1 and r2, so that neither holds a
       // full multiply. Only its bits below one turn (2^31) are kept.

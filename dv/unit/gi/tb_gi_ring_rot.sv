@@ -11,6 +11,8 @@ module tb_gi_ring_rot;
   localparam RING = 2 << MAX_FFT_LOG2;
   localparam WATCHDOG = 4_000_000;
   localparam LAT = RING_RR_LAT;
+  localparam integer DISARM = RING + 64;
+  localparam integer REACH = 1 << (MAX_FFT_LOG2 + 2);
   localparam real TWO_PI = 6.283185307179586;
   // float model: half a phase step on a full-scale sample, and the roundings
   localparam integer FLOAT_TOL = 3;
@@ -115,17 +117,28 @@ module tb_gi_ring_rot;
   integer written = 0;
   integer checks = 0, rotated = 0, p1_reads = 0, wait_grants = 0, float_worst = 0;
   integer seed = 23;
+  integer wrap_reads = 0;
+  real sig_pow = 0.0, err_pow = 0.0;
 
   // ==========================================================================
   // Sample source, one beat every 33 to 40 cycles
   // ==========================================================================
+  // A preset moves the write index between beats, and a fast source refills
+  // the ring after it while the metric and the reader are off.
   integer gap = 0;
+  reg fast = 1'b0;
+  reg jump = 1'b0;
+  reg [31:0] jump_to;
+
   always @(posedge clk) begin
     if (smp_valid && smp_ready) begin
       smp_valid <= 1'b0;
       smp_sidx  <= smp_sidx + 1;
       written   <= written + 1;
-      gap       <= 32 + $unsigned($random(seed)) % 8;
+      gap       <= fast ? 0 : 32 + $unsigned($random(seed)) % 8;
+    end else if (jump && !smp_valid) begin
+      smp_sidx <= jump_to;
+      jump     <= 1'b0;
     end else if (gap > 0) begin
       gap <= gap - 1;
     end else if (rst_n) begin
@@ -134,20 +147,27 @@ module tb_gi_ring_rot;
   end
 
   // ==========================================================================
-  // Model of the step: ramp of step (s_step - s) / N turns on older samples
+  // Model of the step: ramp of step (s_step - s) / N turns on older samples,
+  // until the writes pass the disarm point
   // ==========================================================================
   reg               m_on = 1'b0;
+  reg               m_armed = 1'b0;
   reg        [31:0] m_sidx;
   reg signed [15:0] m_step;
   reg        [ 3:0] m_log2;
 
   always @(posedge clk) begin
-    if (ctl_restart) m_on <= 1'b0;
-    else if (rot_valid && !m_on) begin
-      m_on   <= 1'b1;
-      m_sidx <= rot_sidx;
-      m_step <= rot_step;
-      m_log2 <= rot_log2;
+    if (ctl_restart) begin
+      m_on    <= 1'b0;
+      m_armed <= 1'b0;
+    end else if (rot_valid && !m_on) begin
+      m_on    <= 1'b1;
+      m_armed <= 1'b1;
+      m_sidx  <= rot_sidx;
+      m_step  <= rot_step;
+      m_log2  <= rot_log2;
+    end else if ($signed(gi_widx - m_sidx) > DISARM) begin
+      m_armed <= 1'b0;
     end
   end
 
@@ -200,6 +220,8 @@ module tb_gi_ring_rot;
     yi = (yi > 2047.0) ? 2047.0 : (yi < -2048.0) ? -2048.0 : yi;
     er = $signed(got[11:0]) - yr;
     ei = $signed(got[23:12]) - yi;
+    sig_pow = sig_pow + yr * yr + yi * yi;
+    err_pow = err_pow + er * er + ei * ei;
     er = (er < 0) ? -er : er;
     ei = (ei < 0) ? -ei : ei;
     float_err = $rtoi($ceil((er > ei) ? er : ei));
@@ -227,7 +249,7 @@ module tb_gi_ring_rot;
     exp_val[2]  <= exp_val[1];
     exp_sidx[2] <= exp_sidx[1];
     exp_p1[2]   <= exp_p1[1];
-    exp_on[2]   <= m_on;
+    exp_on[2]   <= m_armed;
     exp_idx[2]  <= m_sidx;
     exp_step[2] <= m_step;
     exp_log2[2] <= m_log2;
@@ -250,7 +272,7 @@ module tb_gi_ring_rot;
         for (j = 0; j < 4; j = j + 1) begin
           v = smp_val(exp_sidx[LAT] + j);
           d = $signed(exp_idx[LAT] - (exp_sidx[LAT] + j));
-          if (exp_on[LAT] && !exp_p1[LAT] && d > 0) begin
+          if (exp_on[LAT] && !exp_p1[LAT] && d > 0 && d < REACH) begin
             want = rot_exact(v, d, exp_step[LAT], exp_log2[LAT]);
             err = float_err(v, rr_data[24*j+:24], d, exp_step[LAT], exp_log2[LAT]);
             if (err > float_worst) float_worst = err;
@@ -265,6 +287,7 @@ module tb_gi_ring_rot;
                            exp_sidx[LAT] + j, exp_sidx[LAT], rr_data[24*j+:24], want, d));
         end
         checks = checks + 1;
+        if (wrap_phase) wrap_reads = wrap_reads + 1;
       end
     end
     if (rst_n && rr_valid && !exp_val[LAT]) fail("data without a grant");
@@ -280,6 +303,7 @@ module tb_gi_ring_rot;
   endtask
 
   reg reader_on = 1'b0;
+  reg wrap_phase = 1'b0;
   always @(posedge clk) begin
     #0.1;
     if (reader_on) begin
@@ -311,10 +335,36 @@ module tb_gi_ring_rot;
     wait (written >= target);
   endtask
 
+  task automatic restart_pulse();
+    @(posedge clk);
+    #0.2;
+    ctl_restart = 1'b1;
+    @(posedge clk);
+    #0.2;
+    ctl_restart = 1'b0;
+  endtask
+
+  // move the write index to sidx and refill the ring behind it
+  task automatic preset_writes(input [31:0] sidx, input integer samples);
+    reader_on = 1'b0;
+    ctl_gi_en = 1'b0;
+    repeat (LAT + 4) @(posedge clk);
+    #0.2;
+    jump_to = sidx;
+    jump = 1'b1;
+    fast = 1'b1;
+    wait (!jump);
+    run_for(samples);
+    fast = 1'b0;
+    repeat (4) @(posedge clk);
+    #0.2;
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
-  integer h;
+  integer h, rot_before, wrap_2e31, wrap_2e32;
+  reg [31:0] step_at;
   initial begin
     smp_sidx = 32'hFFFF_E000;
     ctl_vec[CTL_GIN_LSB+:4] = 4;
@@ -349,14 +399,60 @@ module tb_gi_ring_rot;
     run_for(4000);
 
     // 32K scaling, with the step index just behind the writes
+    restart_pulse();
+    pulse_step(smp_sidx + 64, 16'sd9001, 4'd15);
+    run_for(4000);
+
+    // restart in the cycle of the pulse: the pulse is dropped, and the next
+    // acquisition's step is taken
     @(posedge clk);
     #0.2;
+    rot_wait = 1'b1;
+    repeat (150) @(posedge clk);
+    #0.2;
+    rot_wait    = 1'b0;
+    rot_valid   = 1'b1;
+    rot_sidx    = smp_sidx - 2000;
+    rot_step    = 16'sd20000;
+    rot_log2    = 4'd11;
     ctl_restart = 1'b1;
     @(posedge clk);
     #0.2;
+    rot_valid   = 1'b0;
     ctl_restart = 1'b0;
-    pulse_step(smp_sidx + 64, 16'sd9001, 4'd15);
-    run_for(4000);
+    if (dut.u_rot.on_q) fail("step taken in the cycle of a restart");
+    run_for(1500);
+    rot_before = rotated;
+    pulse_step(smp_sidx - 2000, 16'sd20000, 4'd11);
+    run_for(1500);
+    if (rotated == rot_before) fail("step after a restart in the pulse cycle not taken");
+
+    // 8K step, then the writes preset 2^31 samples past it while still
+    // armed: the reach bound alone keeps those reads unrotated
+    restart_pulse();
+    step_at = smp_sidx + 64;
+    pulse_step(step_at, 16'sd24248, 4'd13);
+    run_for(2000);
+    preset_writes(step_at + 32'h8000_0040, RING + 100);
+    if (!dut.u_rot.armed_q) fail("rotation disarmed by a preset 2^31 past the step");
+    wrap_phase = 1'b1;
+    reader_on  = 1'b1;
+    run_for(1500);
+    wrap_phase = 1'b0;
+    if (wrap_reads < 100) fail($sformatf("too few reads 2^31 past the step: %0d", wrap_reads));
+    wrap_2e31 = wrap_reads;
+
+    // writes preset past the disarm point, then to just below the step index
+    // modulo 2^32, where every distance lies within the reach
+    preset_writes(step_at + DISARM + 100, 16);
+    if (dut.u_rot.armed_q) fail("rotation still armed past the disarm point");
+    preset_writes(step_at - RING - 1000, RING + 100);
+    wrap_phase = 1'b1;
+    reader_on  = 1'b1;
+    run_for(1500);
+    wrap_phase = 1'b0;
+    wrap_2e32 = wrap_reads - wrap_2e31;
+    if (wrap_2e32 < 100) fail($sformatf("too few reads 2^32 past the step: %0d", wrap_2e32));
 
     reader_on = 1'b0;
     ctl_gi_en = 1'b0;
@@ -368,8 +464,12 @@ module tb_gi_ring_rot;
     if (p1_reads < 500) fail($sformatf("too few P1 reads checked: %0d", p1_reads));
     $display("FIGURE gi ring rotation reads checked %0d, rotated samples %0d, P1 reads %0d",
              checks, rotated, p1_reads);
+    $display("FIGURE gi ring rotation unrotated reads past the disarm point %0d near 2^31, %0d near 2^32",
+             wrap_2e31, wrap_2e32);
     $display("FIGURE gi ring rotation largest error against the float rotation %0d LSB (limit %0d)",
              float_worst, FLOAT_TOL);
+    $display("FIGURE gi ring rotation signal to error against the float rotation %.1f dB",
+             10.0 * $log10(sig_pow / err_pow));
     finish_test();
   end
 
