@@ -66,6 +66,11 @@ Farrow Horner terms         rsmp   24 bits          truncation          none    
 Resampler output            rsmp   12 bits          nearest             yes              62.0 dB SNR, whole chain            rsmp_chain
 B-spline images             rsmp   float            none                none             67.4 dB at step 2.625               rsmp_design
 Sample ring                 gi     12 x 2           none                none             exact, stored as written            gi_ring
+Ring rotation phase         gi     12 bits          nearest             wrap             included in the output figure       gi_ring_rot
+Ring rotation table         gi     Q1.14, 1,025     nearest             none             included in the output figure       gi_ring_rot
+                                   entries
+Ring rotation output        gi     12 x 2           nearest             yes, 12 bits     66.8 dB, worst 3 LSB against a      gi_ring_rot
+                                                                                         float rotation
 Ring sample into memory     fft    16 x 2           none (12-bit        none             exact                               none
                                                     integer)
 Twiddle tables              fft    17, Q1.16        nearest             none             not measured                        none
