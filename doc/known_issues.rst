@@ -496,11 +496,25 @@ Front end and acquisition:
   offline from the dumped cells of the runs.
 * The step index given to the ring rotation is ``ring_widx + 64`` at the
   step, the bound that the tracking unit uses for the derotator, channel
-  filter and Farrow delay, which hold about 40 samples. Samples between the
-  first one that the new word reaches and that index are rotated although
-  the new word reached them in part, an error of at most ``f 64 / N`` turns
-  for a step of ``f`` carriers (0.20 rad at 1K and half a carrier). The
-  delay was not measured, and no figure isolates this error.
+  filter and Farrow delay, which hold about 40 samples. It is not the exact
+  first sample of the new word, because the new word passes the channel
+  filter and the Farrow interpolator over several samples, so no single
+  sample marks it, and that delay was not measured. The window that
+  straddles the index therefore carries a constant phase offset of
+  ``2 pi f M / N`` between its samples before the true switch point and
+  those after it, for ``M`` samples between the two and a step of ``f``
+  carriers. At 1K and half a carrier that is 0.196 rad for the whole 64
+  samples and 0.074 rad for the 24 samples beyond a pipeline of about 40,
+  about 20 to 29 dB MER for that window. It falls on an L1 P2 symbol
+  whenever the guard is found during the P2 symbols of the frame in which
+  windows start. These figures were computed in the design review, not
+  measured, and no test isolates this error.
+* A CW tone biases the fractional step taken from the guard-correlation
+  angle at 1K to 8K, and only the FLL removes that bias afterwards. With the
+  tone at signal power in the P1 band (``cw_p1_band_1k``) the step is off by
+  about 0.135 carriers, and with the tone 6 dB below it
+  (``cw_p1_band_m6_1k``) by about 0.04 carriers. These figures were computed
+  in the design review, not measured.
 * The ring rotation adds four cycles to every transform read
   (``RING_RR_LAT`` 6 against ``RING_RD_LAT`` 2), and the transform engine's
   three-bit count of reads in flight reaches 6 of its 7 when every cycle is
