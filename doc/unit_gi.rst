@@ -60,17 +60,16 @@ Priority    Requester           Access
 ==========  ==================  =============================================
 
 ``rr_gnt`` is withheld in any cycle that writes, that carries a metric read
-or in which ``trk_rot_wait`` is high. The wait holds back every transform
-read, those of a P1 job included, although P1 reads are never rotated,
-because the grant then does not depend on ``rr_p1``. Otherwise the request is granted in its
-own cycle. The banks answer ``RING_RD_LAT`` = 2 cycles after the grant (the
-metric read takes its sample then), and the transform read passes the
-rotator of section 2.3, so ``rr_valid`` follows exactly ``RING_RR_LAT`` = 6
-cycles after the grant. A read starting at index ``s`` addresses bank ``b``
-at word ``s / 4`` plus one when ``b < s % 4``, and the outputs are rotated
-by ``s % 4`` in the register stage. The metric reads only while the channel
-has no windows enabled, so it costs the transform port nothing in normal
-operation.
+or in which ``trk_rot_wait`` is high. The wait holds back the reads of a P1
+job as well. They are never rotated, but holding them keeps ``rr_p1`` out of
+the grant. Otherwise the request is granted in its own cycle. The banks
+answer ``RING_RD_LAT`` = 2 cycles after the grant (the metric read takes its
+sample then), and the transform read passes the rotator of section 2.3, so
+``rr_valid`` follows exactly ``RING_RR_LAT`` = 6 cycles after the grant. A
+read starting at index ``s`` addresses bank ``b`` at word ``s / 4`` plus one
+when ``b < s % 4``, and the outputs are rotated by ``s % 4`` in the register
+stage. The metric reads only while the channel has no windows enabled, so it
+costs the transform port nothing in normal operation.
 
 2.3 Rotation after a carrier step
 ---------------------------------
