@@ -532,7 +532,10 @@ Front end and acquisition:
   run as well. The distance subtract can move a stage earlier, into the
   grant cycle's register, or the rotator can take another stage, which
   would raise ``RING_RR_LAT`` to 7, the limit of that count. Neither was
-  done.
+  done. The disarm of the rotation and the bound on the rotated distance (a
+  32-bit subtract and compare and a zero test of the distance's high bits)
+  came after these figures and were not synthesized. The zero test lies
+  beside the low partial product, not in front of it.
 * The fractional step at the guard found is made in DVB-T as well, at 2K
   and 8K, with the same rotation of the ring reads. Of the DVB-T tests only
   ``dvbt_awgn_2k_g32`` was run on it (data MER 0.11 dB below the float
