@@ -34,18 +34,6 @@ test's last run.
        ``t2_mer_noiseless_1k`` 1.0 dB worse on data. The centre carriers 845
        to 859 reach 32.23 dB (P2) and 35.67 dB (data) against 36.60 and
        37.38 dB on the other carriers.
-   * - ``t2_mer_noiseless_1k``
-     - Noiseless MER data 36.87 dB, P2 36.34 dB and closing 34.59 dB against
-       40 dB. The carrier word stays 0.0036 carriers below the sent offset
-       from the fractional step to the end of the run, with a band-centre
-       phase step of 0.024 rad a symbol that the FLL gains do not pull in
-       within it, and the centre carriers 419 to 433 read 20.9 dB. Without
-       the centre carriers every symbol reads 39.3 to 41.1 dB. The RTL
-       before the rotation of the ring reads gives the same carrier word and
-       data 36.86 dB, P2 36.08 dB in the same command, so the miss does not
-       come from the rotation, which raises the first frame's P2 from 36.26
-       to 39.30 dB. The earlier pass (data 45.98, P2 42.07 dB) was on an
-       older RTL, and which later change moved the word was not looked into.
    * - ``p1_sfn_1024``
      - A 0 dB echo at 1,024 samples spreads the frame timing and biases the
        fraction. 80 of 100 found against 95 (float model 79).
@@ -268,9 +256,8 @@ names the test that measured it.
    * - Target
      - State
    * - MER of at least 40 dB, noiseless, every size
-     - Missed at 1K in this release (section 1), where an older RTL met it
-       (data 45.98, closing 46.01, P2 42.07 dB, ``t2_mer_noiseless_1k``).
-       Met at 4K (data 44.02, closing 43.53, P2 41.44 dB, the first frame's
+     - Met at 1K (data 45.66, closing 45.77, P2 43.91 dB, the first frame's
+       P2 39.30 dB, ``t2_mer_noiseless_1k``), 4K (data 44.02, closing 43.53, P2 41.44 dB, the first frame's
        P2 39.07 dB, ``t2_mer_noiseless_4k``) and 8K (data 44.73, closing
        45.81, P2 42.95 dB, the first frame's P2 39.22 dB,
        ``t2_mer_noiseless_8k``), with the P2 symbols of the frame in which
@@ -445,8 +432,8 @@ Front end and acquisition:
   front-end tap of ``t2_mer_noiseless_1k``).
 * The centre carriers of acquisition P2 symbols still fall short of their
   neighbours: 32.26 dB against 42.76 dB on P2 in ``t2_mer_noiseless_1k``
-  on an earlier RTL, where P2 as a whole reached 42.07 dB, and 20.9 dB in
-  the present run with the carrier word 0.0036 carriers off (section 1). The first symbol of the frame in
+  on an earlier RTL, where P2 as a whole reached 42.07 dB, and 32.94 dB
+  against 44.87 dB in the present run. The first symbol of the frame in
   which windows start has no measurement, its later symbols are corrected
   from the measurements of the symbols before them, and the first symbol of
   the next frame takes those measurements before its own frame gives one.

@@ -248,17 +248,18 @@ guard correlation when the guard is found, before the first window, and
 ``bol_gi`` rotates the ring samples written before it (section 3.6.1). The
 pair pull-in described here is used where that step was not made, because no
 guard correlation beat had been taken by the guard found or the loops were
-frozen then. P2 symbols transformed before a pair pull-in keep the residual.
-These are the P2 symbols of the frame in which windows start, which the ring
+frozen then. At 1K to 8K it also refines that step once, under the bound
+given in section 3.6.1. P2 symbols transformed before a pair pull-in keep
+the residual. These are the P2 symbols of the frame in which windows start, which the ring
 still holds (Bolero-DEMOD Architecture, section 7).
 
 A CP result that is ok and zero, taken while ``ctl_cp_en`` is high and the
 loops are not frozen, arms the pull-in. An integer correction arms it as
 well, and the first pair of symbols with products after that correction is
-skipped, because it can straddle the frequency step. Neither arms it once
-the step at the guard found was made, and at 16K and 32K the step is taken
-from the guard correlation instead when one was measured by the CP result
-(section 3.6.1). The pull-in is taken on
+skipped, because it can straddle the frequency step. Once the step at the
+guard found was made, both arm only the refinement of section 3.6.1, and
+at 16K and 32K the step is taken from the guard correlation instead when
+one was measured by the CP result (section 3.6.1). The pull-in is taken on
 the next symbol that is consecutive to its predecessor, has valid products,
 has ``rho`` of at least ``CTL_CPCOL`` and is live as defined below. Its CPE
 step ``phi`` is scaled to one step over ``N`` samples,
@@ -435,6 +436,48 @@ read after the step and rotated by it, so it sees the integer part of the
 residual, ``k`` with ``k + a`` the residual, and its result is applied as
 it is. Near half a carrier ``a`` can take either sign, and ``k`` then lies
 on the other side, so the total correction is the residual in both cases.
+
+The angle at 1K to 8K is the least precise part of the step. The unit
+tests give errors of up to 0.0025 carriers at 1K and 0.0029 at 8K at 20 dB
+(table below), and without a refinement the word of ``t2_mer_noiseless_1k``
+stayed 0.0036 carriers off, without noise. That is a band-centre phase step of 0.024 rad a
+symbol, which the FLL gains do not remove within the run. The residual also
+moves the line of the centre carrier from symbol to symbol, so the
+centre-carrier correction cannot hold it, and carriers 419 to 433 read about
+21 dB. The CPE step of a pair of consecutive symbols is far more precise
+there, and the pair pull-in had left the word at 0.0000 carriers in the same
+test. At 1K to 8K the step is therefore refined once from a pair. The
+refinement is armed by a CP result that is ok, taken while ``ctl_cp_en`` is
+high and the loops are not frozen, after the step at the guard found. A zero
+result arms it for the next pair, and an integer correction arms it with the
+first pair after it skipped and the live rule of section 3.6 applied, so the
+pair is windowed after the step and after the integer. The pair must meet
+the conditions of the pull-in of section 3.6, and its scaled step ``phi_c``
+is then the residual that the angle left, far inside the alias limit.
+
+::
+
+    I_f <- I_f + (phi_c * (CTL_P1SP >> (log2 N - 10)) >>> 16)     if |phi_c| < 2^12
+    I_f <- I_f                                                     otherwise
+
+The alias rules and the move onto ``a`` of section 3.6 are not applied. A
+step of 1/16 carrier or more cannot be the residual of the angle, whose
+error is at least eight times smaller (0.0078 carriers at 8K, a guard of
+1/128 and 5 dB), and comes from a biased pair, such as a pair near half a
+carrier. It is dropped and the FLL is left to act on the residual. In both cases the proportional term and the slope prediction are
+cleared, the refinement is not armed again before a restart, and the
+sampling pull-in armed by the step at the guard found goes on without a new
+start. The sampling pull-in takes no pair while the refinement is armed.
+With the refinement, ``t2_mer_noiseless_1k`` holds the word at 0.0000
+carriers from lock to the end of the run, and its centre carriers read
+32.94 dB on P2 and 37.98 dB on data.
+
+At 16K and 32K the step is not refined. The angle there is within 0.0006 to
+0.0016 carriers at 20 dB and up to 60 ppm, and a pair would not improve on
+it, because its CPE step at 32K and 50 ppm carries 0.012 carriers of
+drift. A T2 frame also has one P2 symbol at these sizes, so no pair of
+consecutive symbols exists before lock, and a refinement would first act on the first pair of
+data symbols after the P2 cells were used.
 
 Where no beat was taken by the time the guard is found, or the loops were
 frozen then, the step waits for the CP result and is not reported, and
@@ -791,6 +834,15 @@ trk_gifrac_16k_p50     the same at 16K and +50 ppm, the beats at the best of
                        ``_m60`` at -50, +60 and -60 ppm)
 trk_gifrac_32k_p50     the same at 32K (also ``_m50``, ``_p60`` and ``_m60``)
 trk_gifrac_32k_5db     32K, +50 ppm, 5 dB, +0.125, -0.125 and +1.125 carriers
+trk_refine_1k          the step at the guard found for +0.30 carriers at 1K,
+                       ``CFG_P2DX`` 6, guard 1/8, 40 dB, followed by P2 symbols
+                       that carry a residual of +0.004, -0.004 and +0.10
+                       carriers, one acquisition each. The word less the ring
+                       step and the CP integer lies within 0.0005 carriers of
+                       the residual after one refinement, and of zero for
+                       +0.10, which the bound rejects
+trk_refine_8k          the same at 8K for -0.20 carriers, residuals +0.003
+                       and -0.08 carriers
 trk_pull_8k_g128       +0.30 carriers at 8K, a guard of 1/128 and 5 dB with the
                        guard correlation given after the guard found; the first
                        candidate is kept

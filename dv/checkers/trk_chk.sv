@@ -17,7 +17,12 @@ module trk_chk (
     input logic        restart,
     input logic        gi_found_valid,
     input logic        trk_rot_wait,
-    input logic        trk_rot_valid
+    input logic        trk_rot_valid,
+    input logic        pull_now,
+    input logic        fine,
+    input logic        fine_done,
+    input logic [3:0]  found_log2,
+    input logic signed [15:0] pull_step
 );
 
   // one-cycle result pulses
@@ -59,6 +64,18 @@ module trk_chk (
   a_rot_pulse: assert property (@(posedge clk) disable iff (!rst_n) trk_rot_valid |=> !trk_rot_valid)
   else $error("trk_chk: trk_rot_valid longer than one cycle");
 
+  // refinement of the step at the guard found: 1K to 8K only, once per
+  // restart, and never 1/16 carrier or more
+  a_fine_after_step: assert property (@(posedge clk) disable iff (!rst_n) fine |-> gif_done)
+  else $error("trk_chk: refinement armed without a step at the guard found");
+  a_fine_size: assert property (@(posedge clk) disable iff (!rst_n) fine |-> found_log2 < 4'd14)
+  else $error("trk_chk: refinement armed at 16K or 32K");
+  a_fine_once: assert property (@(posedge clk) disable iff (!rst_n) fine_done |-> !fine)
+  else $error("trk_chk: second refinement after a restart");
+  a_fine_bound: assert property (@(posedge clk) disable iff (!rst_n)
+    pull_now && fine |-> pull_step > -16'sd4096 && pull_step < 16'sd4096)
+  else $error("trk_chk: refinement of 1/16 carrier or more");
+
 endmodule
 
 bind bol_trk trk_chk u_trk_chk (
@@ -77,5 +94,10 @@ bind bol_trk trk_chk u_trk_chk (
     .restart      (ctl_restart),
     .gi_found_valid(gi_found_valid),
     .trk_rot_wait (trk_rot_wait),
-    .trk_rot_valid(trk_rot_valid)
+    .trk_rot_valid(trk_rot_valid),
+    .pull_now     (u_loop.pull_now_q),
+    .fine         (u_loop.fine_q),
+    .fine_done    (u_loop.fine_done_q),
+    .found_log2   (u_loop.found_log2_q),
+    .pull_step    (u_loop.pull_step)
 );

@@ -111,6 +111,7 @@ module bol_trk_loop (
   localparam signed [15:0] GIF_LEAN_MIN = 16'sd24576;
   localparam [15:0] GIF_FINE_MAX = 16'd8192;
   localparam [16:0] GIF_SIDE_MARGIN = 17'd1024;
+  localparam signed [15:0] FINE_MAX = 16'sd4096;
 
   // ring samples still derotated with the old word after a correction, an
   // upper bound on the derotator, channel filter and Farrow delay
@@ -289,6 +290,10 @@ module bol_trk_loop (
   reg [3:0] found_log2_q;
   reg [12:0] found_len_q;
 
+  // refinement of the step at the guard found from one pair
+  reg fine_q;
+  reg fine_done_q;
+
   // sampling pull-in
   reg tim_arm_q;
   reg tim_coarse_q;
@@ -364,7 +369,13 @@ module bol_trk_loop (
   wire signed [15:0] gif_fine_sat = (gif_fine > 18'sd32767) ? 16'sh7FFF
                                   : (gif_fine < -18'sd32768) ? 16'sh8000
                                   : gif_fine[15:0];
-  wire signed [15:0] pull_step = gif_known_q ? gif_fine_sat : lean_step;
+
+  // After the step at the guard found, the pull-in is a refinement of the
+  // residual that the angle left. A step of 1/16 carrier or more cannot be
+  // such a residual, so it is dropped and the FLL is left to act.
+  wire fine_ok = (pull_raw < FINE_MAX) && (pull_raw > -FINE_MAX);
+  wire signed [15:0] fine_step = fine_ok ? pull_raw : 16'sd0;
+  wire signed [15:0] pull_step = fine_q ? fine_step : gif_known_q ? gif_fine_sat : lean_step;
 
   // N / (N + N_G) in Q0.16 for the pull-in, from the symbol's own tag
   wire [3:0] tag_log2 = hold_tag[JT_LOG2_LSB+:4];
@@ -383,6 +394,12 @@ module bol_trk_loop (
   wire gif_found_mode = gi_found && gif_valid && !gif_done_q && !freeze;
   wire [47:0] found_gi_num = 48'd1 << (5'd16 + {1'b0, found_log2_q});
   wire [31:0] found_gi_den = (32'd1 << found_log2_q) + {19'd0, found_len_q};
+
+  // The angle at 1K to 8K is far less precise than the CPE step of a pair,
+  // so the first live pair after the CP result refines the step once. At
+  // 16K and 32K the angle is the better of the two and no pair comes before
+  // lock.
+  wire fine_arm = gif_done_q && !fine_done_q && (found_log2_q < GIF_LOG2_MIN);
 
   // The guard correlation gives the fraction within half a carrier. A value
   // of 3/8 carrier or more on the other side of the CP power lean belongs to
@@ -487,6 +504,8 @@ module bol_trk_loop (
       rot_log2      <= 4'd0;
       found_log2_q  <= 4'd0;
       found_len_q   <= 13'd0;
+      fine_q        <= 1'b0;
+      fine_done_q   <= 1'b0;
       tim_arm_q     <= 1'b0;
       tim_coarse_q  <= 1'b0;
       tim_skip_q    <= 1'b0;
@@ -521,6 +540,8 @@ module bol_trk_loop (
       gif_early_q   <= 1'b0;
       gif_done_q    <= 1'b0;
       rot_valid     <= 1'b0;
+      fine_q        <= 1'b0;
+      fine_done_q   <= 1'b0;
       tim_arm_q     <= 1'b0;
       tim_coarse_q  <= 1'b0;
       tim_skip_q    <= 1'b0;
@@ -549,6 +570,10 @@ module bol_trk_loop (
           gif_step_q  <= gif_mode;
           pull_arm_q  <= !gif_mode;
           pull_skip_q <= 1'b0;
+        end else if (cp_ok && cp_en && !freeze && fine_arm) begin
+          pull_arm_q  <= 1'b1;
+          pull_skip_q <= 1'b0;
+          fine_q      <= 1'b1;
         end
       end
 
@@ -733,8 +758,10 @@ module bol_trk_loop (
           if (pull_now_q) begin
             int_f_q    <= int_f_q + err_f_q;
             prop_f_q   <= 48'sd0;
-            pull_arm_q <= 1'b0;
-            pull_now_q <= 1'b0;
+            pull_arm_q  <= 1'b0;
+            pull_now_q  <= 1'b0;
+            fine_q      <= 1'b0;
+            fine_done_q <= fine_done_q || fine_q;
           end else if (loop_on) begin
             int_f_q  <= int_f_q + (err_f_q >>> fll_ki);
             int_t_q  <= int_t_q + (err_t_q >>> sco_ki);
@@ -750,8 +777,9 @@ module bol_trk_loop (
           if (pull_now_q) w_pred <= 32'sd0;
           else if (hold_next && hold_ok) w_pred <= {{12{drift_q[15]}}, drift_q, 4'd0};
 
-          // sampling pull-in, armed by the frequency pull-in
-          if (pull_now_q) begin
+          // sampling pull-in, armed by the frequency pull-in but not by a
+          // refinement, which leaves the timing of the step unchanged
+          if (pull_now_q && !fine_q) begin
             tim_arm_q    <= 1'b1;
             tim_coarse_q <= (tim_sh_full >= TIM_SH_COARSE);
             tim_skip_q   <= 1'b0;
@@ -820,8 +848,9 @@ module bol_trk_loop (
             cp_applied  <= 1'b1;
             live_gate_q <= 1'b1;
             live_sidx_q <= ring_widx + LIVE_MARGIN;
-            pull_arm_q  <= !gif_mode && !gif_done_q;
+            pull_arm_q  <= (!gif_mode && !gif_done_q) || fine_arm;
             pull_skip_q <= 1'b1;
+            fine_q      <= fine_arm;
             gif_pend_q  <= gif_valid && !gif_done_q;
             gif_step_q  <= gif_mode && !gif_done_q;
             state_q     <= S_CP_ADD;

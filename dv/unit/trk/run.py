@@ -13,7 +13,9 @@ pull (fractional pull-in after the CP check, with and without an integer
 correction), pull_ring (the same with symbols taken from the ring before the
 correction, and with --gic-late the guard correlation measured after the
 guard is found), gifrac (the step from the guard correlation when the guard
-is found, with the P2 symbol as the ring rotation leaves it).
+is found, with the P2 symbol as the ring rotation leaves it), refine (the
+same step followed by P2 symbols that carry a small residual, which the
+first pair after the CP result removes).
 """
 import argparse
 import math
@@ -39,6 +41,8 @@ RING_AGE = 200
 GIC_PERIODS = 4
 GIC_OVER = 8
 GIC_SPAN = 2
+REFINE_SYMBOLS = 6
+REFINE_MAX = 1 / 16
 
 
 def wrap(x):
@@ -760,6 +764,57 @@ def check_gifrac(args, rows, truth, failures):
     print(f"FIGURE trk gifrac largest error {worst:.4f} carriers (target 0.01)")
 
 
+def mode_refine(args, rng):
+    """Acquisitions with the guard correlation of args.frac carriers, after
+    whose step the P2 symbols carry the residual given in args.residuals, one
+    acquisition each, as an error of the angle would leave it."""
+    n = 2**args.log2n
+    gi = int(round(args.guard * n))
+    plan, blocks = [], []
+    for run, left in enumerate(args.residuals):
+        blocks.append(gic_beats(args, rng, args.frac)[0])
+        alpha = 0.0
+        for i in range(REFINE_SYMBOLS):
+            if i:
+                alpha += TWO_PI * left * (n + gi) / n
+            plan.append(dict(sym=i, frm=run, woff=0, alpha=alpha, tau=0.0, offset=0,
+                             cp_en=int(i == 0), restart=int(i == 0), gi=gi, leak=left))
+    symbols, ktot, cps = make_symbols(args, rng, plan)
+    return symbols, ktot, cps, blocks
+
+
+def check_refine(args, rows, failures):
+    """The word less the ring step and the integer against the residual,
+    or against zero where the residual lies beyond the bound."""
+    spacing = args.p1sp >> (args.log2n - 10)
+    est = rows["E"]
+    steps = rows["T"]
+    cp = [(r[1], r[2]) for r in rows["P"]]
+    runs = len(args.residuals)
+    print(f"FIGURE trk refine CP results {cp}")
+    if len(est) != REFINE_SYMBOLS * runs or len(steps) != runs or len(cp) < runs:
+        failures.append(f"{len(est)} results, {len(steps)} ring steps and {len(cp)} CP results "
+                        f"for {runs} acquisitions")
+        return
+    for run, left in enumerate(args.residuals):
+        part = est[REFINE_SYMBOLS * run:REFINE_SYMBOLS * (run + 1)]
+        step = steps[run][2] / 65536
+        integer = cp[run][1]
+        words = [r[7] / spacing - integer - step for r in part]
+        expect = left if abs(left) < REFINE_MAX else 0.0
+        moved = [i for i in range(1, REFINE_SYMBOLS) if part[i][7] != part[i - 1][7]]
+        got = words[-1]
+        print(f"FIGURE trk refine acquisition {run}: ring step {step:+.4f} carriers, integer {integer}, "
+              f"word less both {got:+.5f} carriers for a residual of {left:+.4f} (expected {expect:+.5f}), "
+              f"word moved at symbols {moved}")
+        if cp[run][0] != 1:
+            failures.append(f"acquisition {run}: CP result {cp[run]}")
+        if abs(got - expect) > 0.0005:
+            failures.append(f"acquisition {run}: word {got:+.5f} less step and integer for {expect:+.5f}")
+        if expect and len(moved) != 1:
+            failures.append(f"acquisition {run}: word moved at symbols {moved}, expected one refinement")
+
+
 def mode_collapse(args, rng):
     plan = []
     for i in range(16):
@@ -793,7 +848,8 @@ def check_collapse(args, results, rows, failures):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--mode", choices=["est", "loop", "cp", "collapse", "win", "pull", "pull_ring", "gifrac"], default="est")
+    parser.add_argument("--mode", choices=["est", "loop", "cp", "collapse", "win", "pull", "pull_ring", "gifrac",
+                                           "refine"], default="est")
     parser.add_argument("--dx", type=int, default=3)
     parser.add_argument("--dvbt", action="store_true")
     parser.add_argument("--miso", action="store_true")
@@ -855,12 +911,14 @@ def main():
         symbols, ktot, cps, gic = mode_pull_ring(args, rng)
     elif args.mode == "gifrac":
         symbols, ktot, cps, gic, truth = mode_gifrac(args, rng)
+    elif args.mode == "refine":
+        symbols, ktot, cps, gic = mode_refine(args, rng)
     elif args.mode == "win":
         symbols, expect, _ = (mode_win_miso if args.miso else mode_win)(args, rng)
         ktot = bol_tables.k_total(args.log2n)
     else:
         symbols, ktot, cps = mode_cp(args, rng)
-    rows = run_sim(args, symbols, ktot, build, gic if args.mode in ("gifrac", "pull_ring") else None)
+    rows = run_sim(args, symbols, ktot, build, gic if args.mode in ("gifrac", "pull_ring", "refine") else None)
     if rows is None:
         print("ERROR simulation failed")
         return 1
@@ -894,6 +952,8 @@ def main():
         check_pull_ring(args, rows, failures)
     elif args.mode == "gifrac":
         check_gifrac(args, rows, truth, failures)
+    elif args.mode == "refine":
+        check_refine(args, rows, failures)
     elif args.mode == "collapse":
         check_collapse(args, model(args, symbols, ktot, cps, rows), rows, failures)
     else:
