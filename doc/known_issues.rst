@@ -257,13 +257,16 @@ names the test that measured it.
      - State
    * - MER of at least 40 dB, noiseless, every size
      - Met at 1K (data 45.66, closing 45.77, P2 43.91 dB, the first frame's
-       P2 39.30 dB, ``t2_mer_noiseless_1k``), 4K (data 44.02, closing 43.53, P2 41.44 dB, the first frame's
-       P2 39.07 dB, ``t2_mer_noiseless_4k``) and 8K (data 44.73, closing
-       45.81, P2 42.95 dB, the first frame's P2 39.22 dB,
-       ``t2_mer_noiseless_8k``), with the P2 symbols of the frame in which
-       windows start rotated by the fractional step, on the RTL before the
-       image mode of the IQ loop. Their centre carriers reach 30.51 dB (4K)
-       and 21.43 dB (8K) on P2.
+       P2 39.30 dB, ``t2_mer_noiseless_1k``) and 8K (data 48.32, closing
+       49.15, P2 44.27 dB, the first frame's P2 39.22 dB,
+       ``t2_mer_noiseless_8k``) with the refinement of the fractional step
+       from a pair (bol_trk Tracking, section 3.6.1), and at 4K (data
+       44.02, closing 43.53, P2 41.44 dB, the first frame's P2 39.07 dB,
+       ``t2_mer_noiseless_4k``) on the RTL before the image mode of the IQ
+       loop and before that refinement. In all three the P2 symbols of the
+       frame in which windows start are rotated by the fractional step. The
+       centre carriers reach 32.94 dB (1K), 30.51 dB (4K) and 21.49 dB (8K)
+       on P2.
        2K misses on every type (data 37.36, P2 36.54, closing 38.46 dB,
        ``t2_mer_noiseless_2k``), limited by the image that the blind IQ loop
        leaves until the image mode after lock has removed it. At 32K a noiseless run delivered P2 and

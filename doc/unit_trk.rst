@@ -470,7 +470,8 @@ sampling pull-in armed by the step at the guard found goes on without a new
 start. The sampling pull-in takes no pair while the refinement is armed.
 With the refinement, ``t2_mer_noiseless_1k`` holds the word at 0.0000
 carriers from lock to the end of the run, and its centre carriers read
-32.94 dB on P2 and 37.98 dB on data.
+32.94 dB on P2 and 37.98 dB on data. ``t2_mer_noiseless_8k`` holds it at
+-0.0001 carriers.
 
 At 16K and 32K the step is not refined. The angle there is within 0.0006 to
 0.0016 carriers at 20 dB and up to 60 ppm, and a pair would not improve on
