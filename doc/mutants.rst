@@ -50,36 +50,36 @@ current RTL. The verdicts are listed below.
 ===  ============================  =============  ==============================  ============================
 Id   Line                          Fault          Test or proof                   Result
 ===  ============================  =============  ==============================  ============================
-M01  ``bol_rsmp_chfilt.v:148``     zero-to-one    none                            survived, waived
-M02  ``bol_gi_metric_corr.v:107``  and-to-or      ``gi_metric_dvbt_awgn``         killed (assertion)
-M03  ``bol_trk_loop.v:545``        one-to-zero    ``trk_loop``                    killed (assertion)
-M04  ``bol_cell_class.v:108``      zero-to-one    ``cell_t2``                     killed (assertion)
-M05  ``bol_chest_ctrl.v:294``      ne-to-eq       ``chest_restart``               killed (check)
-M06  ``bol_chest_ctrl.v:350``      minus-to-plus  ``chest_restart``               killed (assertion)
-M07  ``bol_ctl.v:364``             eq-to-ne       ``ctl_sequence``                killed (assertion)
-M08  ``bol_trk.v:170``             eq-to-ne       ``trk_est_1k``                  killed (check)
-M09  ``bol_p1_corr.v:495``         eq-to-ne       ``p1_tie``                      killed (check)
-M10  ``bol_chest_ctrl.v:231``      zero-to-one    ``chest_restart_cpe``           killed (check)
-M11  ``bol_chest_col.v:101``       zero-to-one    ``chest_pattern_dx6_dy2_nofc``  killed (watchdog)
-M12  ``bol_chest_ctrl.v:245``      zero-to-one    ``seq/M12.ys``                  equivalent, sequential proof
-M13  ``bol_fft_core.v:385``        zero-to-one    ``eqy/M13.eqy``                 equivalent, proved by eqy
-M14  ``bol_eq.v:96``               and-to-or      ``eq_cells_64qam_1k``           killed (watchdog)
-M15  ``bol_chest.v:460``           or-to-and      ``chest_pattern_dx6_dy2_nofc``  killed (check)
-M16  ``bol_fft_core.v:92``         lt-to-le       ``fft_sqnr_1k_verilator``       killed (check)
-M17  ``bol_chest_ctrl.v:132``      eq-to-ne       ``chest_pattern_dx6_dy2_nofc``  killed (watchdog)
-M18  ``bol_gi_metric_corr.v:355``  lt-to-le       ``eqy/M18.eqy``                 equivalent, proved by eqy
-M19  ``bol_ctl.v:144``             and-to-or      ``ctl_sequence``                killed (check)
-M20  ``bol_chest_unload.v:63``     eq-to-ne       ``chest_pattern_dx6_dy2_nofc``  killed (watchdog)
-M21  ``bol_p1_dec.v:486``          gt-to-ge       ``p1_tie``                      killed (check)
-M22  ``bol_csr.v:432``             zero-to-one    ``csr_regs``                    killed (check)
-M23  ``bol_chest_rot.v:158``       drop-not       ``chest_pattern_dx6_dy2_nofc``  killed (assertion)
-M24  ``bol_fft_banks.v:68``        zero-to-one    ``fft_sqnr_1k``                 killed (check)
-M25  ``bol_csr_chan.v:452``        eq-to-ne       ``csr_regs``                    killed (check)
-M26  ``bol_fft_datapath.v:410``    zero-to-one    ``fft_sqnr_1k``                 killed (check)
-M27  ``bol_trk_cpe.v:91``          and-to-or      ``trk_cp_memory_full``          killed (check)
-M28  ``bol_fft_core.v:433``        and-to-or      ``fft_sqnr_1k``                 killed (check)
-M29  ``bol_chest_cir.v:96``        minus-to-plus  ``chest_cir_size_2k``           killed (check)
-M30  ``bol_p1_pass.v:273``         lt-to-le       ``eqy/M30.eqy``                 equivalent, proved by eqy
+M01  ``bol_rsmp_chfilt.v:146``    zero-to-one    none                            survived, waived
+M02  ``bol_gi_metric_corr.v:125`` and-to-or      ``gi_metric_dvbt_awgn``         killed (assertion)
+M03  ``bol_trk_loop.v:745``       one-to-zero    ``trk_loop``                    killed (assertion)
+M04  ``bol_cell_class.v:202``     zero-to-one    ``cell_t2``                     killed (assertion)
+M05  ``bol_chest_ctrl.v:334``     ne-to-eq       ``chest_restart``               killed (check)
+M06  ``bol_chest_ctrl.v:392``     minus-to-plus  ``chest_restart``               killed (assertion)
+M07  ``bol_ctl.v:430``            eq-to-ne       ``ctl_sequence``                killed (assertion)
+M08  ``bol_trk.v:203``            eq-to-ne       ``trk_est_1k``                  killed (check)
+M09  ``bol_p1_corr.v:500``        eq-to-ne       ``p1_tie``                      killed (check)
+M10  ``bol_chest_ctrl.v:265``     zero-to-one    ``chest_restart_cpe``           killed (check)
+M11  ``bol_chest_col.v:105``      zero-to-one    ``chest_pattern_dx6_dy2_nofc``  killed (watchdog)
+M12  ``bol_chest_ctrl.v:281``     zero-to-one    ``seq/M12.ys``                  equivalent, sequential proof
+M13  ``bol_fft_core.v:389``       zero-to-one    ``eqy/M13.eqy``                 equivalent, proved by eqy
+M14  ``bol_eq.v:103``             and-to-or      ``eq_cells_64qam_1k``           killed (watchdog)
+M15  ``bol_chest.v:509``          or-to-and      ``chest_pattern_dx6_dy2_nofc``  killed (check)
+M16  ``bol_fft_core.v:95``        lt-to-le       ``fft_sqnr_1k_verilator``       killed (check)
+M17  ``bol_chest_ctrl.v:143``     eq-to-ne       ``chest_pattern_dx6_dy2_nofc``  killed (watchdog)
+M18  ``bol_gi_metric_corr.v:548`` lt-to-le       ``eqy/M18.eqy``                 equivalent, proved by eqy
+M19  ``bol_ctl.v:169``            and-to-or      ``ctl_sequence``                killed (check)
+M20  ``bol_chest_unload.v:65``    eq-to-ne       ``chest_pattern_dx6_dy2_nofc``  killed (watchdog)
+M21  ``bol_p1_dec.v:488``         gt-to-ge       ``p1_tie``                      killed (check)
+M22  ``bol_csr.v:432``            zero-to-one    ``csr_regs``                    killed (check)
+M23  ``bol_chest_rot.v:158``      drop-not       ``chest_pattern_dx6_dy2_nofc``  killed (assertion)
+M24  ``bol_fft_banks.v:68``       zero-to-one    ``fft_sqnr_1k``                 killed (check)
+M25  ``bol_csr_chan.v:462``       eq-to-ne       ``csr_regs``                    killed (check)
+M26  ``bol_fft_datapath.v:412``   zero-to-one    ``fft_sqnr_1k``                 killed (check)
+M27  ``bol_trk_cpe.v:91``         and-to-or      ``trk_cp_memory_full``          killed (check)
+M28  ``bol_fft_core.v:437``       and-to-or      ``fft_sqnr_1k``                 killed (check)
+M29  ``bol_chest_cir.v:102``      minus-to-plus  ``chest_cir_size_2k``           killed (check)
+M30  ``bol_p1_pass.v:273``        lt-to-le       ``eqy/M30.eqy``                 equivalent, proved by eqy
 ===  ============================  =============  ==============================  ============================
 
 The first M30 left the table because its line in the tracking loop was
