@@ -9,7 +9,7 @@ module bol_chest #(
     input wire          clk,
     input wire          rst_n,
     input wire [   1:0] ch_id,
-    // only CTL_WADV, CTL_CCEN and CTL_CCSH of the control vector are read here
+    // only CTL_WADV, CTL_CCEN, CTL_CCSH and CTL_NOMT of the control vector are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`BOL_CTL_W-1:0] ctl_vec,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -488,6 +488,7 @@ module bol_chest #(
       .dd_rdata   (dd_rdata[eq_slot]),
       .rot_phase  (rsmp_phase),
       .rot_freq   (rsmp_freq),
+      .rate_step  (ctl_vec[CTL_NOMT_LSB+:FRQ_W]),
       .img_valid  (chest_img_valid),
       .img_use    (chest_img_use),
       .img_log2   (chest_img_log2),

@@ -27,6 +27,7 @@ module bol_chest_image #(
     input  wire       [          15:0] rot_phase,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire       [          31:0] rot_freq,
+    input  wire       [          47:0] rate_step,
     output reg                         img_valid,
     output reg                         img_use,
     output reg        [           3:0] img_log2,
@@ -43,6 +44,13 @@ module bol_chest_image #(
   localparam DIV_CNT_W = 5;
   localparam ROT_USER_W = 5;
   localparam [4:0] GATE_BASE = 5'd23;
+  localparam [CFG_LOG2_W-1:0] LOG2_1K = 4'd10;
+  localparam RATE_SHIFT_W = 2;
+  // CTL_NOMT of the 8 MHz elementary rate (24 MHz / (64/7 MHz)) and its
+  // doublings, unsigned Q4.44
+  localparam [47:0] STEP_8MHZ = 48'h2A00_0000_0000;
+  localparam [47:0] STEP_4MHZ = 48'h5400_0000_0000;
+  localparam [47:0] STEP_2MHZ = 48'hA800_0000_0000;
 
   // ==========================================================================
   // Symbol fields, taken in the cycle after eq_start
@@ -65,6 +73,7 @@ module bol_chest_image #(
   reg [CFG_KTOT_W-1:0] half_q;
   reg [CFG_LOG2_W-1:0] log2n_q;
   reg mirror_q;
+  reg [4:0] gate_shift_q;
 
   // ==========================================================================
   // Pair walk in the cycles the pass leaves free
@@ -80,27 +89,50 @@ module bol_chest_image #(
 
   reg abort;
 
+  // ==========================================================================
+  // Gate shift of the symbol
+  // ==========================================================================
+  // The turn error over D symbol periods is 4 pi f D N (1 + G) / f_s, so the
+  // frequency gate is narrowed by one bit for every doubling of CTL_NOMT over
+  // its 8 MHz value, rounded up, and by one more bit at 1K, whose reports lag
+  // by up to eight symbols against five at the larger sizes.
+  reg [RATE_SHIFT_W-1:0] rate_shift_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rate_shift_q <= {RATE_SHIFT_W{1'b0}};
+    else if (rate_step > STEP_2MHZ) rate_shift_q <= 2'd3;
+    else if (rate_step > STEP_4MHZ) rate_shift_q <= 2'd2;
+    else if (rate_step > STEP_8MHZ) rate_shift_q <= 2'd1;
+    else rate_shift_q <= 2'd0;
+  end
+
+  wire delay_shift = (log2n == LOG2_1K);
+  wire [4:0] gate_shift = GATE_BASE - {1'b0, log2n} - {3'b000, rate_shift_q}
+      - {4'd0, delay_shift};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_q  <= 1'b0;
-      walk_q   <= 1'b0;
-      low_q    <= {CFG_KTOT_W{1'b0}};
-      high_q   <= {CFG_KTOT_W{1'b0}};
-      half_q   <= {CFG_KTOT_W{1'b0}};
-      log2n_q  <= {CFG_LOG2_W{1'b0}};
-      mirror_q <= 1'b0;
+      start_q      <= 1'b0;
+      walk_q       <= 1'b0;
+      low_q        <= {CFG_KTOT_W{1'b0}};
+      high_q       <= {CFG_KTOT_W{1'b0}};
+      half_q       <= {CFG_KTOT_W{1'b0}};
+      log2n_q      <= {CFG_LOG2_W{1'b0}};
+      mirror_q     <= 1'b0;
+      gate_shift_q <= GATE_BASE;
     end else begin
       start_q <= eq_start && !ctl_restart;
       if (abort) begin
         walk_q   <= 1'b0;
         mirror_q <= 1'b0;
       end else if (start_q) begin
-        walk_q   <= measured;
-        low_q    <= {CFG_KTOT_W{1'b0}};
-        high_q   <= ktot - 1'b1;
-        half_q   <= (ktot - 1'b1) >> 1;
-        log2n_q  <= log2n;
-        mirror_q <= 1'b0;
+        walk_q       <= measured;
+        low_q        <= {CFG_KTOT_W{1'b0}};
+        high_q       <= ktot - 1'b1;
+        half_q       <= (ktot - 1'b1) >> 1;
+        log2n_q      <= log2n;
+        mirror_q     <= 1'b0;
+        gate_shift_q <= gate_shift;
       end else if (walk_rd) begin
         mirror_q <= !mirror_q;
         if (mirror_q) begin
@@ -302,12 +334,10 @@ module bol_chest_image #(
   // ==========================================================================
   // The derotator multiplies by exp(-j phi), which turns the image by
   // exp(-j 2 phi) against the signal, so the error is turned back by
-  // +2 phi. The frequency gate keeps the turn valid over the latency of
-  // the measurement, 2^(23 - log2 N) words of 24 MHz / 2^32.
+  // +2 phi, with phi read at the end of the division.
   wire [15:0] turn_angle = {rot_phase[14:0], 1'b0};
   wire [31:0] freq_mag = rot_freq[31] ? (~rot_freq + 1'b1) : rot_freq;
-  wire [4:0] gate_shift = GATE_BASE - {1'b0, log2n_q};
-  wire [31:0] freq_over = freq_mag >> gate_shift;
+  wire [31:0] freq_over = freq_mag >> gate_shift_q;
   wire gate = (freq_over == 32'd0);
 
   wire rot_valid;
