@@ -208,7 +208,23 @@ def image_model(symbol, phase):
     return err * 32768.0
 
 
-def check_image(scenario, path, phase, freq):
+# CTL_NOMT of the 8 MHz elementary rate, 24 MHz / (64/7 MHz) in Q4.44, and of
+# the 1.7 MHz rate, 24 MHz / (131/71 MHz)
+NOMT_8MHZ = 21 << 41
+NOMT_1M7 = round(24 * 71 / 131 * 2 ** 44)
+
+
+def image_gate_log2(log2n, nomt):
+    """log2 of the derotator frequency gate in words of 24 MHz / 2^32: one bit
+    less for every doubling of CTL_NOMT over its 8 MHz value, rounded up, and
+    one bit less at 1K."""
+    rate_shift = 0
+    while rate_shift < 3 and nomt > NOMT_8MHZ << rate_shift:
+        rate_shift += 1
+    return 23 - log2n - rate_shift - (1 if log2n == 10 else 0)
+
+
+def check_image(scenario, path, phase, freq, nomt):
     """One report per data symbol, in order, against the model."""
     reports = []
     with open(path) as handle:
@@ -221,7 +237,7 @@ def check_image(scenario, path, phase, freq):
     if len(reports) != len(expected):
         failures.append("%d image reports for %d data symbols" % (len(reports), len(expected)))
     log2n = scenario.cfg["log2n"]
-    gate = abs(freq) < (1 << (23 - log2n))
+    gate = abs(freq) < (1 << image_gate_log2(log2n, nomt))
     worst = 0.0
     for report, symbol in zip(reports, expected):
         use, log2, re, im, _ = report
@@ -867,10 +883,14 @@ def main():
     run_name = args.test + ("_miso" if args.miso else "")
     plus = ("+cir_hold=100000",) if args.test == "cir_late" else ()
     # derotator phase and frequency word seen by the image measurement
-    img_phase, img_freq = {"image": (0x2345, -5000), "image_gate": (0xC123, 9000)}.get(
-        args.test, (0, 0))
+    # and CTL_NOMT; -3000 is inside the 1K gate at 8 MHz and outside it at 1.7 MHz
+    img_phase, img_freq, img_nomt = {
+        "image": (0x2345, -3000, NOMT_8MHZ),
+        "image_gate": (0xC123, 9000, NOMT_8MHZ),
+        "image_gate_1m7": (0x2345, -3000, NOMT_1M7)}.get(args.test, (0, 0, 0))
     if args.test.startswith("image"):
-        plus = ("+img_phase=%d" % img_phase, "+img_freq=%d" % img_freq)
+        plus = ("+img_phase=%d" % img_phase, "+img_freq=%d" % img_freq,
+                "+img_nomt=%x" % img_nomt)
     out, _ = simulate(scenario, run_name, args.seed, args.verilator, args.random_init, plus=plus)
     if out is None:
         return 1
@@ -906,7 +926,7 @@ def main():
               "%.1f dB (limit %.1f dB, the worst later symbol)" % (args.test, start_worst,
                                                                    start_limit))
     if args.test.startswith("image"):
-        failures += check_image(scenario, out, img_phase, img_freq)
+        failures += check_image(scenario, out, img_phase, img_freq, img_nomt)
     stalled = int(info.get("STALLED", "-1"))
     print("FIGURE chest %s jobs held by dat_room %d, %s cycles" % (args.test, stalled,
                                                                    info.get("STALLCYCLES")))
