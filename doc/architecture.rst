@@ -603,16 +603,59 @@ The derotator of ``bol_rsmp`` multiplies the front-end output ``s`` by
 ``exp(-j phi)``, so ``E[r^2] = E[s^2] exp(-2 j phi)``. The report is
 therefore turned by ``+2 phi``, with ``phi`` the carrier phase of
 ``bol_rsmp`` (``rsmp_phase``, section 11.10) at the end of the division.
-Between the samples of the symbol and the report lie three to five symbol
-periods, and the phase turns by ``2 pi f_d`` a second at the derotator
-frequency ``f_d``. The report is marked usable only while ``|f_d|`` is below
-``2^(23 - log2 N)`` units of 24 MHz / 2^32 (45.8 Hz at 1K, halving with every
-size to 1.43 Hz at 32K), which keeps the error of the turn below about 30
-degrees over five symbol periods. Above that frequency the image does not
-fall on the mirror carrier at a fixed phase, and the bias of the blind loop
-turns at ``2 f_d`` and is averaged out by its time constant, so the blind
-error stays in use. The frequency is that of ``rsmp_stat`` (bits 31:0, the
-upper 32 bits of the word).
+Between the samples of the symbol and the report lie ``D`` symbol periods,
+estimated from the data delay and not measured at up to eight at 1K and
+three to five at the larger sizes. At the derotator frequency ``f_d`` the
+turn is then wrong by
+
+``theta = 4 pi f_d D N (1 + G) / f_s``
+
+with ``f_s`` the elementary rate and ``G`` the guard fraction. The image
+mode of ``bol_adc`` is a loop with a delay of ``D`` reports whose error is
+turned by ``theta``. It is unstable at any gain once ``|theta|`` reaches 90
+degrees, and below that its gain must stay under
+``2 sin((pi/2 - |theta|) / (2 D + 1))``. The turn error grows with the
+symbol duration in seconds, not in samples, so the gate scales with the
+elementary rate as well as with the size. The report is marked usable only
+while ``|f_d|`` is below ``2^(23 - log2 N - s_r - s_d)`` units of
+24 MHz / 2^32. The rate shift ``s_r`` counts the doublings of ``CTL_NOMT``
+above its 8 MHz value of 2.625, rounded up and limited to 3 (0 for 8 MHz and
+wider channels, 1 for 7, 6 and 5 MHz, 3 for 1.7 MHz). The delay shift
+``s_d`` is 1 at 1K, whose reports lag by up to eight symbols, and 0 at the
+larger sizes. ``f_s 2^(s_r)`` is then at least 64/7 MHz for every
+``CTL_NOMT`` below 16, the largest the field holds, so at the edge of the
+gate with guard 1/4 ``theta`` is at most 23.1 degrees with five symbol
+periods and 18.5 degrees with eight at 1K. The gain limits for these are
+0.21 and 0.15, above the start gains of ``2^-3`` and ``2^-6``. The
+frequency is that of ``rsmp_stat`` (bits 31:0, the upper 32 bits of the
+word). The table below gives the gate at 8 MHz and the worst ``theta`` at
+the edge of the gate, guard 1/4, for each size and channel bandwidth, with
+the figure of the unscaled gate ``2^(23 - log2 N)`` at 8 and 1.7 MHz for
+comparison.
+
+=====  ===  =========  ======  ======  ======  ======  =======  ===============
+Size   D    Gate at    8 MHz   7 MHz   6 MHz   5 MHz   1.7 MHz  Unscaled gate,
+            8 MHz                                               8 / 1.7 MHz
+=====  ===  =========  ======  ======  ======  ======  =======  ===============
+1K     8    22.9 Hz    18.5    10.5    12.3    14.8    11.4     37 / 183
+2K     5    22.9 Hz    23.1    13.2    15.4    18.5    14.3     23 / 114
+4K     5    11.4 Hz    23.1    13.2    15.4    18.5    14.3     23 / 114
+8K     5    5.72 Hz    23.1    13.2    15.4    18.5    14.3     23 / 114
+16K    5    2.86 Hz    23.1    13.2    15.4    18.5    14.3     23 / 114
+32K    5    1.43 Hz    23.1    13.2    15.4    18.5    14.3     23 / 114
+=====  ===  =========  ======  ======  ======  ======  =======  ===============
+
+The angles are in degrees. The gate halves at 7, 6 and 5 MHz and is an
+eighth of the 8 MHz gate at 1.7 MHz (2.86 Hz at 2K). Outside the gate the
+image does not fall on the mirror carrier at a fixed phase, and the bias of
+the blind loop turns at ``2 f_d`` and is averaged out by its time constant,
+so the blind error stays in use. The unscaled gate, built first, gave 37
+degrees at 1K at 8 MHz and 114 to 183 degrees at 1.7 MHz, where the image
+mode would have grown the image while locked. Turning each report by the
+derotator phase at the centre of its symbol window would remove ``D`` from
+``theta`` and keep the wider gate, but that phase would have to travel with
+the symbol from the window through the FFT job and the unload to the data
+delay. It is not built.
 
 One report per data symbol crosses to ``bol_adc`` of the same channel on
 ``chest_img_*`` (section 11.10), one core cycle long, about 40 cycles after
@@ -660,7 +703,9 @@ the frame. At the start shift it is 8.1 ms from 1K to 8K, 16 ms at 16K and
 32 ms at 32K (guard 1/8). The loop delay, estimated from the data delay
 and not measured, is up to eight reports at 1K and three to five at the
 larger sizes, so the start gains of ``2^-6`` at 1K to ``2^-3`` from 8K keep
-the product of gain and delay below 0.7.
+the product of gain and delay below 0.7, and below the limit of the loop
+turned by the worst ``theta`` of the frequency gate above (0.15 at 1K and
+0.21 at the larger sizes).
 The loop jitter is set by the noise of one report, about ``1 / sqrt(n)``
 for ``n`` data pairs of noiseless QAM cells, and by the gain. The table below
 gives it as the image that it leaves, ``20 log10(sqrt(2^-s_i / 2) / (2
@@ -1500,8 +1545,9 @@ specification, section 3.5).
 
 Each channel's ``bol_rsmp`` gives its carrier phase on ``rsmp_phase``, the
 upper 16 bits of the 48-bit accumulator (2 pi = 2^16), to the channel's
-``bol_chest``. ``bol_chest`` sends one report per measured symbol to the
-channel's ``bol_adc`` with the signals below (section 6.4).
+``bol_chest``, which also reads ``CTL_NOMT`` of the channel's control vector
+for the frequency gate. ``bol_chest`` sends one report per measured symbol to
+the channel's ``bol_adc`` with the signals below (section 6.4).
 
 ====================  =====  =======================================================
 Signal                Width  Meaning

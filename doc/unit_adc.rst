@@ -294,6 +294,18 @@ shift is about one and a half times that of the blind loop at every size
 derotator frequency lies outside the gate the loop is blind and at a zero
 offset leaves the image given above.
 
+The reports reach the loop up to eight data symbols after the samples they
+measure, and ``bol_chest`` turns each by the derotator phase at the end of
+its measurement, so a report is turned wrongly by ``4 pi f_d D N (1 + G) /
+f_s`` at the derotator frequency ``f_d`` and a delay of ``D`` symbols. The
+image mode is stable at every gain used only while that angle stays well
+below 90 degrees. The gate of ``bol_chest`` therefore narrows with the
+elementary rate (from ``CTL_NOMT``) and by one more bit at 1K, which keeps
+the angle at most 23.1 degrees at guard 1/4 at every rate and size
+(channel estimator specification, section 3.13, and architecture, section
+6.4). ``adc_img`` feeds reports in the front-end frame and does not
+exercise a turned report.
+
 2.4 AGC
 -------
 

@@ -56,8 +56,8 @@ The ports follow section 11 of the architecture and are listed below.
 Port                    Dir  Width         Function
 ======================  ===  ============  ========================================================
 ``ch_id``               in   2             channel of this instance
-``ctl_vec``             in   CTL_W         control vector, ``CTL_WADV``, ``CTL_CCEN`` and
-                                           ``CTL_CCSH`` are used
+``ctl_vec``             in   CTL_W         control vector, ``CTL_WADV``, ``CTL_CCEN``,
+                                           ``CTL_CCSH`` and ``CTL_NOMT`` are used
 ``cfg_banks``           in   2 x CFG_W     both active configuration banks
 ``ctl_restart``         in   1             channel restart
 ``ctl_gen``             in   2             current generation of the channel
@@ -685,7 +685,15 @@ The quotient is then turned by ``+2 phi`` in a ``bol_chest_rot`` instance
 (17 cycles), ``phi`` being ``rsmp_phase`` in the cycle the division ends, and
 leaves on ``chest_img_*`` with ``chest_img_log2`` from the symbol's bank.
 ``chest_img_use`` is high when ``|rsmp_freq|`` is below
-``2^(23 - log2 N)``. The report leaves about 40 cycles after the last read.
+``2^(23 - log2 N - s_r - s_d)``. The rate shift ``s_r`` is 0 while
+``CTL_NOMT`` is at most 2.625 (the 8 MHz elementary rate), 1 up to 5.25, 2
+up to 10.5 and 3 above, and the delay shift ``s_d`` is 1 at 1K and 0 at the
+larger sizes. The gate bounds the error of the turn over the delay of the
+report, at most 23.1 degrees at guard 1/4 at every elementary rate
+(architecture, section 6.4). ``s_r`` is registered from ``CTL_NOMT`` every
+cycle, and the whole shift is taken with ``log2 N`` at the start of the
+walk, so a ``CTL_NOMT`` write reaches the symbols measured after it. The
+report leaves about 40 cycles after the last read.
 
 A restart aborts the walk and the division, and reports leaving within 31
 cycles of it are dropped. ``eq_start`` or ``eq_done`` during a walk also
@@ -854,6 +862,9 @@ Test                                Case                                       E
                                     phase 0x2345, frequency inside the gate
 ``chest_image_gate``                the same, phase 0xC123, frequency          -67.8 dB    -44.8 dB     15, 4.6
                                     outside the gate
+``chest_image_gate_1m7``            ``chest_image`` with ``CTL_NOMT`` of the   -67.8 dB    -44.8 dB     15, 4.6
+                                    1.7 MHz rate, frequency inside the 8 MHz
+                                    gate and outside the 1.7 MHz one
 ``chest_miso_image``                ``chest_image`` sent in MISO               -66.1 dB    -25.7 dB     30, 3.7
 ==================================  =========================================  ==========  ===========  =========
 
@@ -877,10 +888,17 @@ observation. It is printed for information and has no limit.
 The image tests also compare every report of section 3.13 with the
 formula ``2 sum(Y_k Y_m) / sum(|Y_k|^2 + |Y_m|^2)`` over the data pairs of
 the cells that the test unloaded, turned by twice the carrier phase, in the
-test script, within 8 LSB of Q1.15, and check the gate bit and ``log2 N``.
-Each gives 27 reports, one per data symbol, none for the P2 and closing
-symbols, with a worst error of 1.7 LSB (``chest_image``, ``chest_miso_image``)
-and 1.8 LSB (``chest_image_gate``).
+test script, within 8 LSB of Q1.15, and check the gate bit against the rule
+of section 3.13 and ``log2 N``. ``chest_image`` and ``chest_image_gate`` set
+``CTL_NOMT`` to its 8 MHz value, and ``chest_image`` runs at -3,000 words,
+inside the 1K gate of 4,096 words. ``chest_image_gate_1m7`` runs at the same
+frequency with ``CTL_NOMT`` of the 1.7 MHz rate (0xD01F44659E4A), whose 1K
+gate is 512 words, so every report must be marked unusable. With the shift
+held at ``23 - log2 N``, the unscaled gate of 8,192 words, the same test
+failed on every report. Each gives 27 reports, one per data symbol, none for
+the P2 and closing symbols, with a worst error of 1.7 LSB (``chest_image``,
+``chest_image_gate_1m7``, ``chest_miso_image``) and 1.8 LSB
+(``chest_image_gate``).
 
 The MISO tests send the frame from two transmitters by the rules of
 section 3.11, the second through its own channel (paths at 4 and 15 samples
