@@ -436,10 +436,14 @@ Front end and acquisition:
   acquisition frames, and the first frames after lock at the start shift
   that bounds the jitter, keep the image of the blind loop.
 * The image report is turned by the derotator phase at the time of the
-  report, not at the time of the symbol's samples. The frequency gate bounds
-  the error of the turn to about 30 degrees by computation. No test runs a
-  derotator frequency near the gate, where the mode can change with every
-  report and the gear restart at every entry.
+  report, not at the time of the symbol's samples. The frequency gate,
+  narrowed with the elementary rate and at 1K, bounds the error of the turn
+  to 23.1 degrees at guard 1/4 by computation, with a delay of five symbol
+  periods at 2K and above and eight at 1K that is estimated from the data
+  delay and not measured (architecture, section 6.4). ``chest_image_gate_1m7``
+  checks the gate bit at the 1.7 MHz rate, but no test runs the IQ loop on
+  turned reports, and none runs a derotator frequency near the gate, where
+  the mode can change with every report and the gear restart at every entry.
 * The frequency gate reads the derotator word from bits 31:0 of the status
   word of ``bol_rsmp``, so a change of that status layout changes the gate.
 * No unit test covers a restart during the pair walk or the release of
