@@ -315,6 +315,8 @@ module chest_image_chk (
     input wire        dd_rd,
     input wire        dd_busy,
     input wire        walk_q,
+    input wire [ 4:0] gate_shift_q,
+    input wire [ 3:0] log2n_q,
     input wire        img_valid,
     input wire [32:0] img_data
 );
@@ -327,6 +329,11 @@ module chest_image_chk (
   assert property (@(posedge clk) disable iff (!rst_n) eq_done && !ctl_restart |-> !walk_q)
   else $error("pair walk still running when its pass ended");
 
+  a_img_gate_narrow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    {1'b0, gate_shift_q} + {2'b00, log2n_q} <= 6'd23)
+  else $error("image gate wider than 2^(23 - log2 N)");
+
   a_img_known :
   assert property (@(posedge clk) disable iff (!rst_n) img_valid |-> !$isunknown(img_data))
   else $error("unknown image report");
@@ -334,13 +341,15 @@ module chest_image_chk (
 endmodule
 
 bind bol_chest_image chest_image_chk u_chest_image_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .ctl_restart(ctl_restart),
-    .eq_done    (eq_done),
-    .dd_rd      (dd_rd),
-    .dd_busy    (dd_busy),
-    .walk_q     (walk_q),
-    .img_valid  (img_valid),
-    .img_data   ({img_use, img_re, img_im})
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .ctl_restart (ctl_restart),
+    .eq_done     (eq_done),
+    .dd_rd       (dd_rd),
+    .dd_busy     (dd_busy),
+    .walk_q      (walk_q),
+    .gate_shift_q(gate_shift_q),
+    .log2n_q     (log2n_q),
+    .img_valid   (img_valid),
+    .img_data    ({img_use, img_re, img_im})
 );
