@@ -441,9 +441,11 @@ Front end and acquisition:
   to 23.1 degrees at guard 1/4 by computation, with a delay of five symbol
   periods at 2K and above and eight at 1K that is estimated from the data
   delay and not measured (architecture, section 6.4). ``chest_image_gate_1m7``
-  checks the gate bit at the 1.7 MHz rate, but no test runs the IQ loop on
-  turned reports, and none runs a derotator frequency near the gate, where
-  the mode can change with every report and the gear restart at every entry.
+  checks the gate bit at the 1.7 MHz rate, and ``adc_img_turn`` runs the IQ
+  loop on reports five blocks late turned by 23.1 and by 114 degrees. No
+  test runs eight reports late at 1K, and none runs a derotator frequency
+  near the gate, where the mode can change with every report and the gear
+  restart at every entry.
 * The frequency gate reads the derotator word from bits 31:0 of the status
   word of ``bol_rsmp``, so a change of that status layout changes the gate.
 * No unit test covers a restart during the pair walk or the release of

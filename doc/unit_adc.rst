@@ -303,8 +303,7 @@ below 90 degrees. The gate of ``bol_chest`` therefore narrows with the
 elementary rate (from ``CTL_NOMT``) and by one more bit at 1K, which keeps
 the angle at most 23.1 degrees at guard 1/4 at every rate and size
 (channel estimator specification, section 3.13, and architecture, section
-6.4). ``adc_img`` feeds reports in the front-end frame and does not
-exercise a turned report.
+6.4). ``adc_img_turn`` runs the image mode on turned reports (section 4).
 
 2.4 AGC
 -------
@@ -506,6 +505,11 @@ adc_img        ``bol_adc_corr`` and ``bol_adc_iqimg`` on proper noise with 0.012
                shift 6). Mode, gear shift and every step against a model of
                this section in the test script, the image of the coefficients
                over the last 20 blocks of the image mode against the budget
+adc_img_turn   ``adc_img`` at ``log2 N`` 13 and ``CTL_IQ_SH`` 8 with reports      23.1 degrees: -74.8 dB;
+               five blocks late and turned as a stale derotator phase turns        114 degrees: -10.3 dB
+               them: at 23.1 degrees, the bound of the frequency gate, the image   against -36.5 dB blind
+               mode must meet the budget, and at 114 degrees, the unscaled gate
+               at the 1.7 MHz rate, it must end above the blind image
 =============  ==================================================================  =======================
 
 In adc_loops the AGC settles +0.10 and +0.25 dB from the target with 0.06 and

@@ -441,9 +441,21 @@ def test_img(args):
     return ok
 
 
-def img_case(args, iq_sh, log2n):
-    log = os.path.join(BUILD, f"img_{log2n}.txt")
-    sim(f"img_{log2n}", [f"+LOG={log}", f"+IQ_SH={iq_sh}", f"+LOG2N={log2n}"],
+def test_img_turn(args):
+    """The image mode on reports five blocks late and turned as by a stale
+    derotator phase: at 23.1 degrees, the bound of the frequency gate of
+    bol_chest, the loop must still meet the image budget, and at 114 degrees,
+    the unscaled gate at the 1.7 MHz rate, it must not converge."""
+    ok = img_case(args, 8, 13, latency=5, turn_deg=23.1)
+    ok &= img_case(args, 8, 13, latency=5, turn_deg=114.0, unstable=True)
+    return ok
+
+
+def img_case(args, iq_sh, log2n, latency=3, turn_deg=0.0, unstable=False):
+    name = f"img_{log2n}" + (f"_turn{turn_deg:.0f}" if turn_deg else "")
+    log = os.path.join(BUILD, f"{name}.txt")
+    sim(name, [f"+LOG={log}", f"+IQ_SH={iq_sh}", f"+LOG2N={log2n}", f"+LATENCY={latency}",
+               f"+TURN={np.radians(turn_deg)}"],
         top="tb_adc_img", sources=IMG_SOURCES, verilator=args.verilator)
     reports, rtl, blocks = [], [], []
     restart_mode, figures = None, None
@@ -482,7 +494,13 @@ def img_case(args, iq_sh, log2n):
           f"{[r[1] for (p, *_), r in zip(reports, rtl) if p == 2][-1]}")
     print(f"FIGURE adc img log2 N {log2n} image after the correction: blind loop {head:.1f} dB, image mode "
           f"{tail:.1f} dB over the last 20 blocks (target {IMAGE_TARGET_DB:.0f} dB)")
-    ok &= tail < IMAGE_TARGET_DB
+    if unstable:
+        # the loop turned past 90 degrees grows the image it should remove
+        print(f"FIGURE adc img log2 N {log2n} turned {turn_deg:.1f} degrees, {latency} blocks late: "
+              f"image mode {tail:.1f} dB against blind {head:.1f} dB")
+        ok &= tail > head
+    else:
+        ok &= tail < IMAGE_TARGET_DB
     ok &= all(mode == 0 for phase, _, mode in blocks if phase in (0, 1))
     gate_modes = [m for (p, _, u, _, _), (m, _, _, _, _) in zip(reports, rtl) if p == 3]
     ok &= bool(gate_modes) and all(m == 0 for m in gate_modes)
@@ -494,14 +512,14 @@ def img_case(args, iq_sh, log2n):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("test", choices=["fifo", "hb", "loops", "track", "img"])
+    parser.add_argument("test", choices=["fifo", "hb", "loops", "track", "img", "img_turn"])
     parser.add_argument("--case", default="all")
     parser.add_argument("--verilator", action="store_true")
     parser.add_argument("--samples", type=int, default=800000)
     args = parser.parse_args()
     os.makedirs(BUILD, exist_ok=True)
     ok = {"fifo": test_fifo, "hb": test_hb, "loops": test_loops, "track": test_track,
-          "img": test_img}[args.test](args)
+          "img": test_img, "img_turn": test_img_turn}[args.test](args)
     print("TEST PASSED" if ok else "TEST FAILED")
     sys.exit(0 if ok else 1)
 

@@ -23,6 +23,7 @@ module tb_adc_img;
   real    imb_gain;
   real    imb_phase;
   real    pattern_amp;
+  real    turn;
 
   initial begin
     if (!$value$plusargs("LOG=%s", log_path)) log_path = "adc_img.txt";
@@ -36,6 +37,7 @@ module tb_adc_img;
     if (!$value$plusargs("IMB_GAIN=%f", imb_gain)) imb_gain = 0.012;
     if (!$value$plusargs("IMB_PHASE=%f", imb_phase)) imb_phase = 0.009;
     if (!$value$plusargs("PATTERN=%f", pattern_amp)) pattern_amp = 0.25;
+    if (!$value$plusargs("TURN=%f", turn)) turn = 0.0;
   end
 
   // ==========================================================================
@@ -236,8 +238,9 @@ module tb_adc_img;
         pend_re[k] = pend_re[k+1];
         pend_im[k] = pend_im[k+1];
       end
-      pend_re[latency-1] = cross_re / power;
-      pend_im[latency-1] = cross_im / power;
+      // a turn error of the report, in radians, as a stale derotator phase gives
+      pend_re[latency-1] = (cross_re * $cos(turn) - cross_im * $sin(turn)) / power;
+      pend_im[latency-1] = (cross_re * $sin(turn) + cross_im * $cos(turn)) / power;
       image = true_image_db();
       last_image_db = image;
       $fdisplay(fd, "B %0d %0d %f %0d %0d %0d", phase_id, blocks_done, image, iq_gain, iq_phase,
