@@ -505,7 +505,7 @@ adc_img        ``bol_adc_corr`` and ``bol_adc_iqimg`` on proper noise with 0.012
                shift 6). Mode, gear shift and every step against a model of
                this section in the test script, the image of the coefficients
                over the last 20 blocks of the image mode against the budget
-adc_img_turn   ``adc_img`` at ``log2 N`` 13 and ``CTL_IQ_SH`` 8 with reports      23.1 degrees: -74.8 dB;
+adc_img_turn   ``adc_img`` at ``log2 N`` 13 and ``CTL_IQ_SH`` 8 with reports       23.1 degrees: -74.8 dB;
                five blocks late and turned as a stale derotator phase turns        114 degrees: -10.3 dB
                them: at 23.1 degrees, the bound of the frequency gate, the image   against -36.5 dB blind
                mode must meet the budget, and at 114 degrees, the unscaled gate
