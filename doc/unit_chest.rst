@@ -687,8 +687,9 @@ leaves on ``chest_img_*`` with ``chest_img_log2`` from the symbol's bank.
 ``chest_img_use`` is high when ``|rsmp_freq|`` is below
 ``2^(23 - log2 N - s_r - s_d)``. The rate shift ``s_r`` is 0 while
 ``CTL_NOMT`` is at most 2.625 (the 8 MHz elementary rate), 1 up to 5.25, 2
-up to 10.5 and 3 above, and the delay shift ``s_d`` is 1 at 1K and 0 at the
-larger sizes. The gate bounds the error of the turn over the delay of the
+up to 10.5 and 3 above, compared on the upper 16 bits of ``CTL_NOMT``
+(Q4.12), so that a value rounded up by a few LSBs at 8 MHz keeps the full
+gate. The delay shift ``s_d`` is 1 at 1K and 0 at the larger sizes. The gate bounds the error of the turn over the delay of the
 report, at most 23.1 degrees at guard 1/4 at every elementary rate
 (architecture, section 6.4). ``s_r`` is registered from ``CTL_NOMT`` every
 cycle, and the whole shift is taken with ``log2 N`` at the start of the

@@ -27,7 +27,10 @@ module bol_chest_image #(
     input  wire       [          15:0] rot_phase,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire       [          31:0] rot_freq,
+    // only the upper 16 bits of CTL_NOMT set the rate shift
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire       [          47:0] rate_step,
+    /* verilator lint_on UNUSEDSIGNAL */
     output reg                         img_valid,
     output reg                         img_use,
     output reg        [           3:0] img_log2,
@@ -46,11 +49,11 @@ module bol_chest_image #(
   localparam [4:0] GATE_BASE = 5'd23;
   localparam [CFG_LOG2_W-1:0] LOG2_1K = 4'd10;
   localparam RATE_SHIFT_W = 2;
-  // CTL_NOMT of the 8 MHz elementary rate (24 MHz / (64/7 MHz)) and its
-  // doublings, unsigned Q4.44
-  localparam [47:0] STEP_8MHZ = 48'h2A00_0000_0000;
-  localparam [47:0] STEP_4MHZ = 48'h5400_0000_0000;
-  localparam [47:0] STEP_2MHZ = 48'hA800_0000_0000;
+  // upper 16 bits of CTL_NOMT (unsigned Q4.12) at the 8 MHz elementary rate,
+  // 24 MHz / (64/7 MHz), and at its halvings
+  localparam [15:0] STEP_8MHZ = 16'h2A00;
+  localparam [15:0] STEP_4MHZ = 16'h5400;
+  localparam [15:0] STEP_2MHZ = 16'hA800;
 
   // ==========================================================================
   // Symbol fields, taken in the cycle after eq_start
@@ -96,13 +99,16 @@ module bol_chest_image #(
   // frequency gate is narrowed by one bit for every doubling of CTL_NOMT over
   // its 8 MHz value, rounded up, and by one more bit at 1K, whose reports lag
   // by up to eight symbols against five at the larger sizes.
+  // Only the upper 16 bits are compared, so that a CTL_NOMT rounded up by a
+  // few LSBs at 8 MHz does not halve the gate. The bound grows by 0.01 %.
+  wire [15:0] rate_top = rate_step[47:32];
   reg [RATE_SHIFT_W-1:0] rate_shift_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) rate_shift_q <= {RATE_SHIFT_W{1'b0}};
-    else if (rate_step > STEP_2MHZ) rate_shift_q <= 2'd3;
-    else if (rate_step > STEP_4MHZ) rate_shift_q <= 2'd2;
-    else if (rate_step > STEP_8MHZ) rate_shift_q <= 2'd1;
+    else if (rate_top > STEP_2MHZ) rate_shift_q <= 2'd3;
+    else if (rate_top > STEP_4MHZ) rate_shift_q <= 2'd2;
+    else if (rate_top > STEP_8MHZ) rate_shift_q <= 2'd1;
     else rate_shift_q <= 2'd0;
   end
 

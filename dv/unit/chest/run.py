@@ -216,10 +216,10 @@ NOMT_1M7 = round(24 * 71 / 131 * 2 ** 44)
 
 def image_gate_log2(log2n, nomt):
     """log2 of the derotator frequency gate in words of 24 MHz / 2^32: one bit
-    less for every doubling of CTL_NOMT over its 8 MHz value, rounded up, and
-    one bit less at 1K."""
+    less for every doubling of CTL_NOMT over its 8 MHz value, rounded up on
+    the upper 16 bits of CTL_NOMT, and one bit less at 1K."""
     rate_shift = 0
-    while rate_shift < 3 and nomt > NOMT_8MHZ << rate_shift:
+    while rate_shift < 3 and nomt >> 32 > (NOMT_8MHZ >> 32) << rate_shift:
         rate_shift += 1
     return 23 - log2n - rate_shift - (1 if log2n == 10 else 0)
 
