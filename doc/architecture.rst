@@ -622,7 +622,9 @@ while ``|f_d|`` is below ``2^(23 - log2 N - s_r - s_d)`` units of
 above its 8 MHz value of 2.625, rounded up and limited to 3 (0 for 8 MHz and
 wider channels, 1 for 7, 6 and 5 MHz, 3 for 1.7 MHz). The delay shift
 ``s_d`` is 1 at 1K, whose reports lag by up to eight symbols, and 0 at the
-larger sizes. ``f_s 2^(s_r)`` is then at least 64/7 MHz for every
+larger sizes. ``s_r`` is taken from the upper 16 bits of ``CTL_NOMT``, so that a value
+rounded up at 8 MHz keeps the full gate, and ``f_s 2^(s_r)`` is then at
+least 64/7 MHz, within 0.01 %, for every
 ``CTL_NOMT`` below 16, the largest the field holds, so at the edge of the
 gate with guard 1/4 ``theta`` is at most 23.1 degrees with five symbol
 periods and 18.5 degrees with eight at 1K. The gain limits for these are
