@@ -64,7 +64,7 @@ M11  ``bol_chest_col.v:105``      zero-to-one    ``chest_pattern_dx6_dy2_nofc`` 
 M12  ``bol_chest_ctrl.v:281``     zero-to-one    ``seq/M12.ys``                  equivalent, sequential proof
 M13  ``bol_fft_core.v:389``       zero-to-one    ``eqy/M13.eqy``                 equivalent, proved by eqy
 M14  ``bol_eq.v:103``             and-to-or      ``eq_cells_64qam_1k``           killed (watchdog)
-M15  ``bol_chest.v:509``          or-to-and      ``chest_pattern_dx6_dy2_nofc``  killed (check)
+M15  ``bol_chest.v:510``          or-to-and      ``chest_pattern_dx6_dy2_nofc``  killed (check)
 M16  ``bol_fft_core.v:95``        lt-to-le       ``fft_sqnr_1k_verilator``       killed (check)
 M17  ``bol_chest_ctrl.v:143``     eq-to-ne       ``chest_pattern_dx6_dy2_nofc``  killed (watchdog)
 M18  ``bol_gi_metric_corr.v:548`` lt-to-le       ``eqy/M18.eqy``                 equivalent, proved by eqy
