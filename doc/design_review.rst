@@ -1203,3 +1203,151 @@ Their findings are listed below.
        field to be written before ``RUN``. The known-issue text on the guard
        at 50 ppm at 32K is not changed by this row.
      - documents only
+
+14 Review of the Ring Rotation, Image, Guard Decision and Frame Changes
+=======================================================================
+
+One reviewer, given the requirements and the changed specification, worked
+cases through the fractional step at the guard found with the rotation of
+older ring samples, the image measurement after the transform, the guard
+decision on the P2 guard at 16K and 32K, the re-anchor of the acquisition
+frame, the causal time filter at a DVB-T frame start and a frame timing
+that keeps the window offset on the flywheel once locked. The last of these
+was not taken into the design (R2), so its findings stand for the record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 7 31 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - R1
+     - The rotation stayed armed until a restart and compared the distance
+       to the step index modulo 2^32, so a read 2^31 + x samples after the
+       step (235 s at 9.14 MS/s) rotated every window by a ramp equal to the
+       step, a frequency error of up to half a carrier (about 5 dB MER at
+       0.3 carriers).
+     - high
+     - Fixed. The rotation is disarmed once the write index has passed
+       the step index by 2 ``MAX_FFT`` + 64, after which no older sample
+       can be read, and a lane is rotated only while armed and at a
+       distance below 2^(``MAX_FFT_LOG2`` + 2) (guard-interval unit,
+       section 2.3, and architecture, section 4.1).
+     - ``gi_ring_rot`` (write index moved 2^31 + 64 past an 8K step and
+       then past the disarm point, every later read unrotated), three
+       assertions of the rotator's checker
+   * - R2
+     - With the locked frame kept on the flywheel, a channel move inside the
+       P1 gate but beyond half an impulse-response job (1K, guard 1/8,
+       ``Dx`` 6, a move of 100 samples) is read as an alias, the window
+       moves the wrong way and stays 106.7 samples past the guard, with no
+       miss and no loss.
+     - high
+     - The flywheel frame timing was not taken. The locked frame still
+       starts at each P1 as before, and the first locked frame's windows
+       under an echo stay a known issue.
+     - none needed
+   * - R3
+     - The image report is turned by the derotator phase at the time of the
+       report, and the frequency gate is fixed in units of the ADC rate, so
+       at the 1.85 MS/s elementary rate of a 1.7 MHz channel (1K, guard 1/4,
+       a delay of 5 symbols) the turn error reaches 114 degrees at 36 to
+       45.8 Hz and the loop grows the image while locked.
+     - high
+     - Fixed by scaling the frequency gate with the elementary rate
+       (from ``CTL_NOMT``, 0 to 3 halvings) and by the longer report
+       delay at 1K, so the turn error stays below 23.1 degrees at every
+       rate and guard 1/4 (architecture, section 6.4). Turning each
+       report by the phase at its own window was not built, because the
+       phase would have to travel with the job through the transform and
+       the unload.
+     - ``chest_image_gate_1m7`` (fails with the old gate),
+       ``adc_img_turn`` (the loop at 23.1 and 114 degrees), an assertion
+       that the gate is never wider than before
+   * - R4
+     - The guard-correlation beats of the Verilator build differed from the
+       model in 2,255 of 2,903 beats, and the step at the guard found rests
+       on these beats at every size.
+     - high
+     - Not a design fault. Verilator printed a signed part-select of the
+       157-bit beat with the bits above the field, and the testbench now
+       prints sized copies. All 2,903 beats match in both simulators and
+       with random initial values 0, 1 and 2.
+     - ``gi_metric_dvbt_awgn``, ``gi_metric_dvbt_awgn_verilator``
+   * - R5
+     - A CW tone correlates at lag ``N`` in every window, so at 1K to 8K it
+       biases the step from the guard correlation (computed 0.135 carriers
+       at signal power in ``cw_p1_band_1k`` and 0.04 carriers at -6 dB),
+       and only the FLL removes the rest.
+     - medium
+     - Not fixed. Listed in the known issues with the figures computed
+       by the review. The refinement of the word from the first pair
+       after the step (tracking specification, section 3.6.1) takes out
+       a residual below 1/16 carrier, so it does not remove a bias of
+       0.135 carriers.
+     - none yet (``cw_p1_band_m6_1k`` and ``cw_p1_band_1k`` run the case
+       without measuring the step)
+   * - R6
+     - The step index is ``ring_widx + 64``, a bound on the derotator's
+       delay to the ring, so a window that straddles the true switch point
+       carries a phase step of up to 0.196 rad at 1K and half a carrier
+       (20 to 29 dB MER for that window).
+     - medium
+     - Not fixed. The change of word reaches the ring over several
+       samples through the channel filter and the resampler, so it has
+       no single first sample. Listed in the known issues with the
+       figures computed by the review.
+     - none yet
+   * - R7
+     - With the flywheel frame timing, its checker asserted that only a
+       tracking request or a restart changes the window offset, while the
+       re-anchor of the acquisition frame clears it.
+     - medium
+     - None needed, as for R2. The re-anchor clears the offset, and its
+       checker asserts it.
+     - ``gi_win_slip``, ``a_reanchor_off``
+   * - R8
+     - A 0 dB echo at 0.94 of the guard or more with the P1 timing on one
+       path lets the decision on the P2 guard give 19/128 for 1/8 at 32K,
+       and the P1 timing check passes for some frame lengths (a data length
+       of 48 symbols gives no refutation) or re-anchors twice before a
+       slip.
+     - medium
+     - Not fixed. The run does not check the decision on the P2 guard, and
+       a wrong longer guard stays a known issue.
+     - none yet
+   * - R9
+     - When ``ctl_gi_en`` rises within about ``N_G + 2,048`` samples of the
+       deciding P2, no guard-correlation beat is taken before the decision,
+       so the step waits for the CP result and the single P2 symbol of the
+       frame at 16K and 32K leaves with the P1 fraction error.
+     - medium
+     - Not fixed. Listed in the known issues.
+     - none yet
+   * - R10
+     - A ``trk_rot_valid`` pulse in the cycle of ``ctl_restart`` had no
+       specified outcome.
+     - medium
+     - The restart wins, and the RTL already gave it precedence in both
+       units. The guard-interval specification (section 2.3) and the
+       port table of the architecture (section 11.5) now say so.
+     - ``gi_ring_rot`` (a restart in the cycle of the pulse, the step
+       not taken and the next pulse taken)
+   * - R11
+     - The rotator had no rows in the fixed-point account, the
+       guard-interval text and its checker disagreed on P1 reads during the
+       wait, the P1 timing text still took the fractional step from pairs,
+       and a bank change at a DVB-T frame start drops the held estimates of
+       the causal time filter.
+     - low
+     - The fixed-point account has the rotator's rows (12-bit phase,
+       Q1.14 table of 1,025 entries, 12-bit saturation, 66.8 dB against
+       a float rotation in ``gi_ring_rot``). The wait holds every
+       transform read back, P1 reads included, as the RTL does, and the
+       text and checker say so. The P1 timing text now takes the
+       fractional step from the guard correlation. The bank change at a
+       DVB-T frame start is listed in the known issues.
+     - documents only
