@@ -696,6 +696,14 @@ Front end and acquisition:
   detector places the timing at the midpoint when both parts of the peak
   join its region, and no test places it elsewhere. The search stops at the
   first guard found, so the run does not correct such a decision.
+  With such a guard the P1 timing check can pass for some frame lengths (a
+  data length of 48 symbols at 32K gives no refutation) or re-anchor twice
+  before its slip restarts the channel (Design Review, section 14, R8).
+* When ``ctl_gi_en`` rises within about ``N_G + 2,048`` samples of the P2
+  symbol the guard is decided on, no guard-correlation beat is taken before
+  the decision. The fractional step then waits for the CP result, and the
+  single P2 symbol of that frame at 16K and 32K leaves with the P1 fraction
+  error (Design Review, section 14, R9). No test runs the case.
 * Until the decision on the P2 guard is made or refused, the filter length
   of the run is not shortened. If no decoded T2 P1 qualifies (every decode
   after the first one fails), the whole search runs without the adaptive
