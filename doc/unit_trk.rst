@@ -245,7 +245,8 @@ skipped, because it can straddle the frequency step. At 16K and 32K the
 step is taken from the guard correlation instead when one was measured
 (section 3.6.1). The pull-in is taken on
 the next symbol that is consecutive to its predecessor, has valid products,
-has ``rho`` of at least ``CTL_CPCOL`` and is live as defined below. Its CPE
+has ``rho`` of at least ``CTL_CPCOL``, is windowed at the same offset
+(``JT_WOFF``) as its predecessor and is live as defined below. Its CPE
 step ``phi`` is scaled to one step over ``N`` samples,
 
 ::
@@ -260,6 +261,20 @@ from the CP centroid to the band centre (232 carriers at 32K), and that noise
 is large with a short ``CTL_CPDIST``. The step at the centroid carries the
 true drift times that distance instead, 0.08 rad (0.012 carriers) at 32K and
 50 ppm, which the FLL removes.
+
+A window move of ``d`` samples between the two symbols turns every bin by
+``2 pi k' d / N``, with ``k'`` counted from the centre carrier. The products
+are derotated by the move about carrier 0, which leaves ``phi`` off by
+``2 pi d (K - 1) / (2 N)``. The FLL is not affected, because the band-centre
+phase ``theta`` adds the slope back at the centre. At 2K a move of -6 samples
+turns ``phi`` by 0.496 of a turn. In ``dvbt_loss_2k`` the acquisition after
+the return moved its windows by -6 samples on the first symbol after
+``EV_L1_READY``, where the last pull-in armed in WINDOWS was still waiting,
+and that pull-in stepped the carrier word from 2.001 to 2.479 carriers. The
+residual of about half a carrier turns the CPE by nearly pi a symbol, which
+the FLL cannot resolve, so the channel stayed locked with unusable cells.
+The pull-in therefore passes over a pair with a window move, as
+``trk_pull_move_2k`` checks.
 
 A pair is live when the window start (``JT_WSTART``) of its first symbol is
 at or after ``ring_widx + 64`` as read when the last integer correction was
@@ -733,6 +748,10 @@ trk_pull_8k_g128       +0.30 carriers at 8K, a guard of 1/128 and 5 dB with the
                        guard correlation given; the first candidate is kept
                        where the second lay 0.008 carriers nearer the angle,
                        within 0.02 carriers of +0.30
+trk_pull_move_2k       DVB-T 2K, guard 1/32, +0.10 carriers, the window moved by
+                       -6 samples inside the first pair, with the bins turned
+                       about the centre carrier; the pull-in is taken on the
+                       next pair, within 0.02 carriers of +0.10
 =====================  ============================================================
 
 The comparison with the model starts at the second symbol with products after

@@ -312,10 +312,15 @@ module bol_trk_loop (
   wire signed [31:0] live_age = $signed(last_wstart_q - live_sidx_q);
   wire pair_live = !live_gate_q || (live_age >= 32'sd0);
   wire loop_on = trk_en && !freeze && hold_next && hold_ok && pair_live;
+  // The pull-in waits for a pair windowed at one offset. A window move of d
+  // samples turns the step at the CP centroid by 2 pi d (K - 1) / (2 N) on
+  // top of the offset, because the products are derotated about carrier 0
+  // while the bins turn about the centre carrier.
+  wire pair_still = (hold_w_win == 32'd0);
   // a pair without slope prediction can turn past a lobe of the sum at 32K,
   // which shows as a low correlation, so such a pair is passed over
   wire pull_take = pull_arm_q && !pull_skip_q && !freeze && hold_next && hold_ok && pair_live
-                 && !gif_pend_q && (rho_q >= cp_col);
+                 && pair_still && !gif_pend_q && (rho_q >= cp_col);
 
   // A step of a quarter carrier or more on the other side of the CP power
   // lean is the alias of a residual near half a carrier, one step period

@@ -89,7 +89,10 @@ def make_symbols(args, rng, plan):
         x = (rng.choice([-1, 1], ktot) + 1j * rng.choice([-1, 1], ktot)) / math.sqrt(2)
         x[pilots] = amp * signs[pilots]
         slope = entry["woff"] - entry["tau"]
-        cell = entry.get("gain", 1.0) * h * x * np.exp(1j * (entry["alpha"] + TWO_PI * carriers * slope / n))
+        # A window move turns each bin about the centre carrier, not label 0
+        centre = TWO_PI * ((ktot - 1) // 2) * entry["woff"] / n if args.move_centre else 0.0
+        cell = entry.get("gain", 1.0) * h * x * np.exp(1j * (entry["alpha"] + TWO_PI * carriers * slope / n
+                                                             - centre))
         labels = np.arange(-args.cprng, ktot + args.cprng)
         y = np.zeros(len(labels), dtype=complex)
         idx = labels - entry["offset"]
@@ -477,7 +480,9 @@ def mode_pull(args, rng):
 
     The CP check runs on the first two symbols of each. The second
     acquisition starts two carriers off, and its later symbols are built
-    without that offset, as if the integer correction had reached them."""
+    without that offset, as if the integer correction had reached them.
+    With args.pull_move the window of the first acquisition moves by that
+    many samples at symbol 1, inside the pair that the pull-in would take."""
     n = 2**args.log2n
     gi = int(round(args.guard * n))
     step = TWO_PI * args.frac * (n + gi) / n
@@ -485,7 +490,8 @@ def mode_pull(args, rng):
     for run, first_offset in enumerate((0, 2)):
         for i in range(PULL_SYMBOLS):
             sym = PULL_SYMBOLS * run + i
-            plan.append(dict(sym=sym, frm=run, woff=0, alpha=step * i, tau=args.drift * i,
+            woff = args.pull_move if run == 0 and i >= 1 else 0
+            plan.append(dict(sym=sym, frm=run, woff=woff, alpha=step * i, tau=args.drift * i,
                              offset=first_offset if i < 2 else 0, cp_en=int(i < 2),
                              restart=int(i == 0), gi=gi, leak=args.frac))
     return make_symbols(args, rng, plan)
@@ -543,6 +549,9 @@ def check_pull(args, rows, failures):
         # second pair with products (symbol 2 may have none). A first pair
         # without slope prediction is passed over at high drift.
         first = 1 if args.drift * 2**15 / n < 0.5 else 2
+        # a pair across a window move is passed over
+        if integer == 0 and args.pull_move and first == 1:
+            first = 2
         want = (first,) if integer == 0 else (3, 4)
         if i not in want:
             failures.append(f"acquisition {run}: pull-in at symbol {i}, expected {want}")
@@ -784,6 +793,10 @@ def main():
     parser.add_argument("--nomt", type=int, default=45812984490667)
     parser.add_argument("--offsets", type=str, default="0")
     parser.add_argument("--frac", type=float, default=0.4)
+    parser.add_argument("--pull-move", type=int, default=0,
+                        help="pull mode: window move in samples at symbol 1 of the first acquisition")
+    parser.add_argument("--move-centre", action="store_true",
+                        help="window moves turn the bins about the centre carrier")
     parser.add_argument("--gic", action="store_true",
                         help="pull_ring mode: guard correlation beats of the residual as well")
     parser.add_argument("--residuals", type=str, default="0.3,0.6,-0.42",
