@@ -403,10 +403,14 @@ names the test that measured it.
        and the RAM wrapper (87.5 %) because no access passed its depth. The
        run is not in CI because of its run time.
    * - Mutants
-     - 30 rows. Every row but the waived M01 was run alone on this release
-       against the test that the table names, or by its proof
-       (``python3 dv/mutants/run.py --ids``). 25 are killed, and M12, M13,
-       M18 and M30 are proved equivalent. M16 survives ``fft_sqnr_1k`` and
+     - 30 rows. Every row but the waived M01 was run alone on an earlier
+       commit of this release line against the test that the table names,
+       or by its proof (``python3 dv/mutants/run.py --ids``). 25 are
+       killed, and M12, M13 and M30 are proved equivalent. M18 was proved
+       equivalent on an earlier commit, and its proof reached the one-hour
+       limit on commit be04f16, so it has no verdict on this RTL. Rows
+       outside CI were not run again on the last RTL changes (mutant
+       report, section 2). M16 survives ``fft_sqnr_1k`` and
        ``fft_sqnr_1k_random_init`` in the event simulator, because its
        mutated bit lies past the range of a word, and is killed by
        ``fft_sqnr_1k_verilator``. The other transform tests were not run on
