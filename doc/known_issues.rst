@@ -409,8 +409,8 @@ names the test that measured it.
        killed, and M12, M13 and M30 are proved equivalent. M18 was proved
        equivalent on an earlier commit, and its proof reached the one-hour
        limit on commit be04f16, so it has no verdict on this RTL. Rows
-       outside CI were not run again on the last RTL changes (mutant
-       report, section 2). M16 survives ``fft_sqnr_1k`` and
+       outside CI were not run again on the last RTL changes (Bolero-DEMOD
+       Mutants, section 2). M16 survives ``fft_sqnr_1k`` and
        ``fft_sqnr_1k_random_init`` in the event simulator, because its
        mutated bit lies past the range of a word, and is killed by
        ``fft_sqnr_1k_verilator``. The other transform tests were not run on
