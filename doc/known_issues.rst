@@ -103,6 +103,12 @@ test's last run.
    * - ``dvbt_echo_2k``
      - 0 dB echo at half the 1/8 guard: data MER 10.13 dB, 0.37 dB below the
        float receiver (10.50 dB) against 0.2 dB.
+   * - ``dvbt_echo_8k``
+     - The block finds FFT 8192 and guard 1,024, decodes TPS and locks at
+       137.1 ms with data MER 10.12 dB over 69 symbols, but the float
+       receiver's run rule finds no guard under the 0 dB echo, so there is
+       no comparison and the test fails (``make test SUITE=full
+       TEST=dvbt_echo_8k`` on commit 7328380).
    * - ``miso_noiseless_1k``
      - Noiseless MISO MER P2 38.75 dB against 40 dB, with data 42.31 dB and
        closing 43.61 dB meeting it, in the run made after the centre-carrier
