@@ -109,6 +109,11 @@ test's last run.
        receiver's run rule finds no guard under the 0 dB echo, so there is
        no comparison and the test fails (``make test SUITE=full
        TEST=dvbt_echo_8k`` on commit 7328380).
+   * - ``t2_chan4_mixed_32k``
+     - Reached the runner's wall-clock limit of 7,200 s on commit be04f16
+       while the machine was loaded by other runs, so the run has no
+       verdict. An earlier run ran to the end with no overrun or late job
+       and every cell once and in order.
    * - ``miso_noiseless_1k``
      - Noiseless MISO MER P2 38.75 dB against 40 dB, with data 42.31 dB and
        closing 43.61 dB meeting it, in the run made after the centre-carrier
