@@ -54,8 +54,9 @@ test's last run.
        P1.
    * - ``echo_inside_guard_1k``
      - Locks with no loss, the window check passes and every L1 decode is
-       right. P2 and data MER 1.93 and 1.02 dB below the float receiver
-       against 0.2 dB. The first frame's P2 is 0.15 dB above the receiver,
+       right. P2 and data MER 0.76 and 0.65 dB below the float receiver
+       against 0.2 dB in the CI run of commit 01313d6 (1.93 and 1.02 dB on
+       an earlier RTL). The first frame's P2 is 0.15 dB above the receiver,
        and the window ends 3 samples past the first path, outside the
        ISI-free range of -8 to 0 samples. An earlier RTL gave 0.51 and
        0.27 dB. On the testbench before the stand-in weighted L1 cells
@@ -147,9 +148,10 @@ test's last run.
        carry precedence, so MISO was not reached (it gave 47.3, 42.9 and 43.5
        dB on an earlier RTL). Not run since.
    * - ``t2_mer_echo_1k``
-     - 0 dB echo at 32 samples: P2 MER 0.38 dB (8.13 against 8.50 dB) and
-       data 0.57 dB (10.33 against 10.89 dB) below the float receiver against
-       0.2 dB. P2 was 0.16 dB below before the firmware stand-in changed the
+     - 0 dB echo at 32 samples: P2 MER 0.24 dB (8.26 against 8.50 dB) and
+       data 0.33 dB (10.56 against 10.89 dB) below the float receiver against
+       0.2 dB in the CI run of commit 01313d6, 0.38 and 0.57 dB in the run
+       that the rest of this row describes. P2 was 0.16 dB below before the firmware stand-in changed the
        L1 bit order of P2 symbol 0. L1 decodes right in every frame. The first
        two data symbols after lock, windowed from the P1 timing (section 4),
        read 6.6 and 6.7 dB against 12.8 and 11.1 dB for the receiver, and the
@@ -334,10 +336,10 @@ names the test that measured it.
        MISO misses at 1K (``miso_noiseless_1k``).
    * - MER within 0.2 dB of the float receiver at 25 dB SNR with a 0 dB echo
        in the guard
-     - Both miss at 1K on a 32-sample echo (P2 -0.38 dB, data -0.57 dB,
+     - Both miss at 1K on a 32-sample echo (P2 -0.24 dB, data -0.33 dB,
        ``t2_mer_echo_1k``), against a float receiver that places every
        frame's window from that frame's paths. Just inside the guard the
-       block locks, with P2 and data 1.93 and 1.02 dB below the float
+       block locks, with P2 and data 0.76 and 0.65 dB below the float
        receiver (``echo_inside_guard_1k``). A 0 dB pre-echo passes
        (``sfn_pre_echo_1k``). Just past the guard the block locks late at 1K
        and misses the frame count (``echo_past_guard_1k``), and does not lock
