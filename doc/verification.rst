@@ -1040,9 +1040,8 @@ CI test                    Full-suite tests of the same feature
 ``t2_pp_change_1k``        ``t2_fc_change_1k``
 ``t2_reset_core_1k``       ``t2_reset_adc_1k``
 ``hold_drop_1k``           ``t2_backpressure_1k``, ``irq_hold_1k``, ``irq_1k``
-``echo_inside_guard_1k``   ``echo_past_guard_1k``, ``p1_sfn_top_2k``
-``p1_edge_hi_plus_1k``     ``p1_edge_hi_minus_1k``, ``p1_edge_lo_plus_1k``,
-                           ``p1_edge_lo_minus_1k``
+``t2_mer_echo_1k``         ``echo_inside_guard_1k``, ``echo_past_guard_1k``,
+                           ``p1_sfn_top_2k``
 ``cw_p1_band_m6_1k``       ``cw_p1_band_1k``, ``cw_dc_1k``
 ``sync_50ppm_plus_1k``     ``sync_50ppm_minus_1k``, ``doppler_1k``, ``phase_noise_1k``,
                            ``cp_step_half_1k``, ``cp_half_carrier_1k``
@@ -1060,9 +1059,12 @@ CI test                    Full-suite tests of the same feature
 ``miso_switch_1k``         ``miso_noiseless_1k``, ``miso_awgn_1k``, ``miso_l1_1k``,
                            ``miso_cp_run_1k``, ``miso_backpressure_1k``
 ``dvbt_awgn_2k_g32``       ``dvbt_talign_move_2k``
+``cir_capture_1k``         ``cir_capture_miso_1k``, ``cir_capture_32k``
 =========================  ==========================================================
 
-Five cases run in the full suite alone: the ADC reset of one channel
+Six cases run in the full suite alone. P1 at the edges of the search
+range at the top level (``p1_edge_*_1k``) stands on the P1 unit tests
+``p1_edge_pos`` and ``p1_edge_neg`` in the CI suite. The others are the ADC reset of one channel
 (``t2_reset_adc_1k``), the interrupt line at the top level (``irq_1k`` and
 ``irq_hold_1k``, while ``hold_drop_1k`` provokes ``EV_OVERRUN`` and
 ``EV_DISCONT`` without the line check and ``csr_regs`` checks the line at
@@ -1071,7 +1073,9 @@ DVB-T channel side by side (``t2_dvbt_chan2``), and the constellation
 capture (``con_capture_1k``, while ``cir_capture_1k`` reads the
 impulse-response capture over APB). The interrupt line and the
 constellation capture left the CI suite after the final CI run of the
-release measured the suite's processor time.
+release measured the suite's processor time. ``echo_inside_guard_1k``,
+``p1_edge_hi_plus_1k`` and ``cir_capture_miso_1k`` left it after the
+two-core run of this release (known issues, section 5).
 
 A test that drives one channel runs on the ``NCH=1`` build, because channel
 0 of the default build gives the same cells and figures (``t2_awgn_1k``
@@ -1104,8 +1108,8 @@ Test                           Suite  Build
 ``t2_reset_core_1k``           CI     NCH=1
 ``t2_random_init_1k``          CI     NCH=1
 ``sfn_pre_echo_1k``            CI     NCH=1
-``echo_inside_guard_1k``       CI     NCH=1
-``p1_edge_hi_plus_1k``         CI     NCH=1
+``echo_inside_guard_1k``       full   NCH=1
+``p1_edge_hi_plus_1k``         full   NCH=1
 ``cw_p1_band_m6_1k``           CI     NCH=1
 ``sync_50ppm_plus_1k``         CI     NCH=1
 ``loss_return_hold_1k``        CI     NCH=1
@@ -1119,7 +1123,7 @@ Test                           Suite  Build
 ``t2_chan2_1k``                CI     default
 ``miso_switch_1k``             CI     NCH=1
 ``cir_capture_1k``             CI     NCH=1
-``cir_capture_miso_1k``        CI     NCH=1
+``cir_capture_miso_1k``        full   NCH=1
 ``dvbt_awgn_2k_g32``           CI     NCH=1
 ``sfn_pre_echo_32k``           full   NCH=1
 ``echo_inside_guard_32k``      full   NCH=1
