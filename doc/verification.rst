@@ -1048,7 +1048,8 @@ CI test                    Full-suite tests of the same feature
 ``loss_return_hold_1k``    ``loss_return_1k``, ``loss_return_reset_1k``,
                            ``loss_return_sro_1k``
 ``fef_miss_1k``            ``fef_1k``, ``fef_miss_acq_1k``, ``fef_long_miss_1k``,
-                           ``fef_long_miss_acq_1k``, ``fef_phase_unknown_miss_1k``
+                           ``fef_long_miss_acq_1k``, ``fef_phase_unknown_miss_1k``,
+                           ``p1_undecodable_1k``
 ``csi_awgn_1k``            ``csi_echo_1k``, ``csi_causal_1k``, ``csi_causal_dy4_1k``,
                            ``csi_high_snr_1k``, ``csi_restart_1k``
 ``mer_carrier_1k``         ``mer_carrier_open_1k``
@@ -1074,7 +1075,8 @@ capture (``con_capture_1k``, while ``cir_capture_1k`` reads the
 impulse-response capture over APB). The interrupt line and the
 constellation capture left the CI suite after the final CI run of the
 release measured the suite's processor time. ``echo_inside_guard_1k``,
-``p1_edge_hi_plus_1k`` and ``cir_capture_miso_1k`` left it after the
+``p1_edge_hi_plus_1k``, ``cir_capture_miso_1k`` and ``p1_undecodable_1k``
+left it after the
 two-core run of this release (known issues, section 5).
 
 A test that drives one channel runs on the ``NCH=1`` build, because channel
@@ -1114,7 +1116,7 @@ Test                           Suite  Build
 ``sync_50ppm_plus_1k``         CI     NCH=1
 ``loss_return_hold_1k``        CI     NCH=1
 ``fef_miss_1k``                CI     NCH=1
-``p1_undecodable_1k``          CI     NCH=1
+``p1_undecodable_1k``          full   NCH=1
 ``hold_drop_1k``               CI     NCH=1
 ``csi_awgn_1k``                CI     NCH=1
 ``blind_size_1k``              CI     NCH=1
