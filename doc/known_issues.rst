@@ -1128,25 +1128,25 @@ with the same figures, and the top-level tests that repeat a case of the CI
 suite, the 8K run and the 25 Verilator repeats of unit tests moved to the
 full suite (verification plan, section 5.8).
 
-The two-core time was measured on 2026-12-21 on commit ``ee8cccf``, the
-previous release. ``CI=true HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run
-</dev/null`` ran from a clean clone and took 53 minutes 13 seconds, within
-the 60-minute limit with 6 minutes 47 seconds to spare. 201 tests passed and
-none failed, and 9 known-issue tests failed as listed. The tests' own
-processor time summed to 100.0 minutes. The other six cores of the machine
-ran other simulations throughout (load average about 30), which shares the
-memory system and cache with the two measured cores, so that figure is
-above the 90.3 minutes of processor time that the same suite took on an
-otherwise idle eight-core run. The margin is small. A CI test added to the
-suite must be weighed against it, and the savings below would widen it.
+The two-core time was measured again on 2026-12-21 on commit ``01313d6``
+of this release. ``CI=true HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run
+</dev/null`` ran from a clean clone and took 65 minutes 5 seconds (3,905
+s), which misses the 60-minute limit. 236 tests passed and none failed, and
+7 known-issue tests failed as listed. The tests took 63.5 minutes of wall
+time and 125.6 minutes of processor time. For its first 23 minutes the
+other six cores ran the same suite from another clean clone (``taskset -c
+2-7``, 23 minutes 5 seconds, 236 passed, none failed, 115.9 minutes of
+processor time), and other simulations ran beside both, so the processor
+time of each test was 18 % above that of the six-core run. On the previous
+release the same command took 53 minutes 13 seconds with 100.0 minutes of
+processor time.
 
-``cir_capture_miso_1k`` joined the CI suite after that measurement. Its
-three runs took 179 to 204 s of processor time on the loaded machine, about
-1.7 minutes of the two-core time, which leaves an estimated margin of about
-5 minutes. The suite was not timed again with it.
-
-On eight cores ``.ci/run`` took 12 minutes 41 seconds on the previous
-release, which meets the 15-minute aim.
+After that run ``echo_inside_guard_1k``, ``p1_edge_hi_plus_1k``,
+``cir_capture_miso_1k`` and ``p1_undecodable_1k`` moved to the full suite
+(verification plan, section 5.8). They took 15.7 minutes of processor time
+in the two-core run, so the same conditions would give about 57 minutes.
+That figure is an estimate: the suite was not timed on two cores again, and
+the limit stays unmet until it is.
 
 Three savings were found and not made. Every top-level run spends its first
 frame before a P1 can be detected, because the transmitter starts with the
