@@ -137,7 +137,7 @@ Cycle  Operation
        bits 30 to 19 kept as the phase, 4,096 steps a turn rounded to
        nearest; the bank data arrive
 3      sine and cosine magnitudes from a quarter-wave table of 1,025
-       entries, Q1.14 (``rtl/gi/gen_sine.py``), with their signs, 1 and 0
+       entries, Q1.14 (``rtl/common/gen_sine.py``), with their signs, 1 and 0
        for a lane that passes
 4      four products a lane with the magnitudes
 5      the signs applied, sums rounded by the Q1.14 scale and saturated to

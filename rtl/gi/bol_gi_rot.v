@@ -172,12 +172,12 @@ module bol_gi_rot #(
       wire [14:0] sin_mag;
       wire [14:0] cos_mag;
 
-      bol_gi_sine u_sin (
+      bol_sine u_sin (
           .sine_idx(ph_r2[j][10] ? 11'd1024 - {1'b0, ph_r2[j][9:0]} : {1'b0, ph_r2[j][9:0]}),
           .sine    (sin_mag)
       );
 
-      bol_gi_sine u_cos (
+      bol_sine u_cos (
           .sine_idx(cos_idx[10] ? 11'd1024 - {1'b0, cos_idx[9:0]} : {1'b0, cos_idx[9:0]}),
           .sine    (cos_mag)
       );

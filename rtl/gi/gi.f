@@ -1,5 +1,4 @@
 rtl/gi/bol_gi_ring.v
-rtl/gi/bol_gi_sine.v
 rtl/gi/bol_gi_rot.v
 rtl/gi/bol_gi_metric_corr.v
 rtl/gi/bol_gi_metric_p2.v

@@ -146,12 +146,12 @@ module bol_trk_cpe #(
   wire [11:0] cos_idx = ph_idx + 12'd1024;
   wire [14:0] sin_mag, cos_mag;
 
-  bol_trk_sine u_sin (
+  bol_sine u_sin (
       .sine_idx(ph_idx[10] ? 11'd1024 - {1'b0, ph_idx[9:0]} : {1'b0, ph_idx[9:0]}),
       .sine    (sin_mag)
   );
 
-  bol_trk_sine u_cos (
+  bol_sine u_cos (
       .sine_idx(cos_idx[10] ? 11'd1024 - {1'b0, cos_idx[9:0]} : {1'b0, cos_idx[9:0]}),
       .sine    (cos_mag)
   );

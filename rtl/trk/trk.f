@@ -7,5 +7,4 @@ rtl/trk/bol_trk_hold.v
 rtl/trk/bol_trk_atan.v
 rtl/trk/bol_trk_sdiv.v
 rtl/trk/bol_trk_smul.v
-rtl/trk/bol_trk_sine.v
 rtl/trk/bol_trk_win.v
