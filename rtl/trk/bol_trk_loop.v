@@ -107,7 +107,6 @@ module bol_trk_loop (
   localparam TIM_SUM_W = 48 + TIM_SH_MAX;
   localparam [7:0] TIM_RHO_MIN = 8'd192;
   localparam [3:0] GIF_LOG2_MIN = 4'd14;
-  localparam [31:0] ROT_MARGIN = 32'd64;
   localparam signed [15:0] GIF_LEAN_MIN = 16'sd24576;
   localparam [15:0] GIF_FINE_MAX = 16'd8192;
   localparam [16:0] GIF_SIDE_MARGIN = 17'd1024;
@@ -902,7 +901,7 @@ module bol_trk_loop (
               gif_early_q <= 1'b0;
               gif_done_q  <= 1'b1;
               rot_valid   <= 1'b1;
-              rot_sidx    <= ring_widx + ROT_MARGIN;
+              rot_sidx    <= ring_widx + LIVE_MARGIN;
               rot_step    <= {gif_step[14:0], 1'b0};
               rot_log2    <= found_log2_q;
             end
