@@ -419,8 +419,10 @@ when the frame has one, and hold their latest observation when it has none.
 
 On a dropped job (``fo_drop_*``) or a channel restart, the waiting symbols are
 first released as at a frame end, holding their latest observations, and the
-filter history restarts only after they have been equalized. The first symbol
-after the restart carries the discontinuity flag.
+filter history restarts only after they have been equalized. The channel's
+next symbol carries the discontinuity flag on whichever port carries it, and
+a restart that cut a symbol also flags the next symbol on the port of the
+cut symbol (interface specification, section 3.2).
 
 6.3 Output
 ----------
@@ -838,7 +840,7 @@ class.
    A detection starts when the normalized metric reaches ``CTL_P1THR``, or on
    the area condition, which catches two parts that each stay below the
    threshold. The area condition holds when the maxima of the last 256
-   complete groups of four metric samples sum to at least 80 times
+   complete groups of four metric samples sum to at least 72 times
    ``CTL_P1THR`` and one of them reaches 3/4 of it. The area sum starts from
    zero at reset, at every clear and after every detection, and subtracts a
    leaving group only once 256 groups have been written, so it never uses

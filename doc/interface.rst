@@ -179,6 +179,13 @@ Bits       Field        Meaning
 [47:42]    reserved     zero
 =========  ===========  ================================================================
 
+The discontinuity flag marks a break in a channel's sequence of symbols.
+After a dropped job or a restart, the channel's next symbol carries it on
+all its cells, on whichever port carries that symbol. A restart that cuts a
+symbol which has partly left also flags the next symbol on the port of the
+cut symbol (section 3.3). The DVB-T partial frame adds the cases of section
+3.2.1.
+
 The MISO flag is a property of the symbol and is the same on all its cells.
 A cell of a MISO symbol that was equalized alone keeps the flag. Both cells
 of a pair with seven or more carriers between them are equalized alone,
@@ -441,7 +448,8 @@ FIFO contents and pointers              cleared      cleared
 drop count, ADC side and core side      kept         cleared
 pending overflow events                 kept         cleared
 overflow count ``adc_stat[63:54]``      kept         cleared
-tuner gain word and AGC blocks          kept         cleared
+tuner gain word                         kept         512
+AGC blocks                              kept         cleared
 DC and IQ estimates and gear            kept         cleared
 half-band buffer                        kept         cleared
 ======================================  ===========  ===========

@@ -23,9 +23,10 @@ broadcast.
 
 A register access completes in the second cycle of the access phase
 (``pready`` is high in that cycle and low in the first). A table access holds
-``pready`` low until every addressed channel has acknowledged it. A capture
-read completes in the third cycle of the access phase. While the core domain
-is in reset ``pready`` is low.
+``pready`` low until every addressed channel has acknowledged it. An accepted
+capture read completes in the third cycle of the access phase. A refused
+capture access ends with ``pslverr`` in the second cycle, as a refused
+register access does. While the core domain is in reset ``pready`` is low.
 
 An access ends with ``pslverr`` and changes nothing in any of these cases:
 
@@ -199,7 +200,9 @@ guard hypotheses hold the longest guard, and the timeouts reach 10.7 s in
 Control registers take effect when written. Register n of this group (offset
 0x040 + 4n) is word n of the control vector given to the channel, with
 ``C_COMMIT`` appearing as its flag and ``C_IRQEN`` and ``C_IRQST`` as their
-values. The registers are listed below. Every reset value is zero.
+values. The registers are listed below. Every reset value is zero. Bits
+outside the listed fields read as zero and ignore writes, the bits above bit
+15 of the ``*_HI`` registers among them.
 
 ``C_TALIGN`` is a request rather than a setting. ``bol_gi`` acts on it once
 for every change of SEQ, which tells two writes of the same value apart, and
@@ -323,6 +326,41 @@ Bit  Name             Source     Set by
      done
 ===  ===============  =========  ===============================================================
 
+3.5 Settings of the measured figures
+------------------------------------
+
+The figures of the README and of the unit specifications were measured with
+the control settings below, which firmware can take as a starting point. The
+P1 detection and decoding rates were measured in the P1 unit tests, and the
+acquisition, lock and MER figures in the top-level tests, where the firmware
+stand-in of the testbench writes the values of the last column unless a
+test sets its own. A guard of
+``G`` samples and the FFT size ``N`` are those of the signal under test.
+
+=============  ==================================  ======================  ==============================
+Register       Field                               P1 unit tests           Top-level tests
+=============  ==================================  ======================  ==============================
+``C_AGC``      target RMS, fast shift, slow shift  not used                8,192, 1, 4
+``C_FELOOP``   DC shift, IQ shift, IQ and DC on    not used                10, 10, 1, 1
+``C_P1DET``    threshold, split fraction, limit    1,638 (0.05), 128       8,192 (0.25), 128 (0.5),
+                                                   (0.5), 64 (4.0)         64 (4.0)
+``C_P1DEC``    decode quality threshold            3,277 (0.1)             8,192 (0.25)
+``C_GIHYP*``   guard lengths                       not used                N/4, 19N/128, N/8, 19N/256,
+                                                                           N/16, N/32, N/128 (T2), the
+                                                                           four guards of 2K and 8K
+                                                                           (DVB-T)
+``C_GICFG``    hypotheses, threshold, filter       not used                7 (T2) or 8 (DVB-T), 1,638
+                                                                           (0.4), 3 (longest filter 8)
+``C_WIN``      advance, centre on, average shift   not used                G/2, 1, 4
+``C_TRK0``     FLL KP, KI, SCO KP, KI, CP range    not used                8, 14, 12, 18, 1 (T2) or 8
+                                                                           (DVB-T)
+``C_TRK1``     CP slope distance, collapse         not used                255, 64
+``C_TOUT``     P1 and lock timeouts                not used                0, 0 (off)
+``C_LOSS``     P1 misses for loss                  not used                4
+``C_MERCFG``   symbols to accumulate               not used                16
+``C_EQCFG``    noise averaging shift               not used                8
+=============  ==================================  ======================  ==============================
+
 4 Configuration Banks
 =====================
 
@@ -371,12 +409,15 @@ write takes the whole word.
 ====  ================  ================  ===================================================
 Id    Name              Words             Layout
 ====  ================  ================  ===================================================
-1     ``TBL_P1_MAP``    32                P1 carrier bitmap, element 32w + b in bit b of word w
+1     ``TBL_P1_MAP``    32                P1 carrier bitmap, element 32w + b in bit b of word w,
+                                          bits past carrier 852 stored and read back as
+                                          written
 2     ``TBL_S12``       144               S1 and S2 patterns, bit sequences packed as above
 3     ``TBL_P1_SCR``    12                P1 scrambling sequence, packed as above
 4     ``TBL_CFLAG``     2^(MAX_FFT_LOG2   word w holds carriers 8w to 8w + 7, nibble j for
                         - 3)              carrier 8w + j, bit 1 ``CF_RT``, bit 2 ``CF_TPS``,
-                                          bits 0 and 3 ignored
+                                          bits 0 and 3 ignored by the block, stored and
+                                          read back as written
 5     ``TBL_PN``        128               frame pilot signs, bit l for symbol l of the frame
 6     ``TBL_WIENER``    2,048             word b*256 + p*8 + t for bank b, phase p, tap t,
                                           coefficient Q1.14 in [15:0]; in words b*256,

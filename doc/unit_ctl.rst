@@ -114,7 +114,9 @@ Firmware decodes TPS from the L1 port, commits the configuration and names a
 symbol's frame position in ``C_TALIGN``. ``bol_gi`` starts the first locked
 frame at the next symbol of position 0 once both are in force (the
 guard-interval unit specification, section 4.5), and the channel enters LOCK
-at that frame start. The order of the commit and the alignment write is free.
+at that frame start. The order of the commit and the alignment write is free,
+and a DVB-T configuration with ``CFG_LDATA`` set may be committed at any time
+of the acquisition, before TPS is decoded as well as after.
 Loss of lock for DVB-T comes from a CP collapse or from ``CTL_TOUT_LOCK``,
 counted from the end of AGC, and the restart clears the alignment.
 

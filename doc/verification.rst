@@ -256,8 +256,9 @@ order of the architecture specification (section 7).
 2.6 Control register values
 ---------------------------
 
-The values written are listed below. They follow the unit documents where
-these give a value.
+The stand-in writes the rate registers below and enables every interrupt
+(``C_IRQEN``). Every other control value it writes is given in the register
+map (section 3.5), as the settings with which the figures were measured.
 
 ===============  ===========================================================
 Register         Value
@@ -266,28 +267,11 @@ Register         Value
 ``C_NOMT``       24 MHz / (64/7 MHz) = 2.625 in Q4.44
 ``C_P1SP``       (64/7 MHz / 1024) / 24 MHz * 2^48
 ``C_CPS``        43.75 in Q8.8
-``C_AGC``        target 8192 (-12 dBFS), fast shift 1, slow shift 4
-``C_FELOOP``     DC shift 10, IQ shift 10, both loops on
-``C_P1DET``      threshold 0.25, split fraction 0.5, bin limit 4
-``C_P1DEC``      8192
-``C_GIHYP``      the seven T2 guards of the size under test
-``C_GICFG``      seven hypotheses, threshold 1638 (0.4), longest filter 8
-``C_WIN``        half the guard, with the centre-carrier correction on
-``C_TRK0``       FLL shifts 8 and 14, sampling shifts 12 and 18, CP range 1 (T2)
-                 or 8 (DVB-T)
-``C_TRK1``       CP distance 255, collapse threshold 64
-``C_TOUT``       0 (timeouts off, the watchdog bounds the test)
-``C_LOSS``       4
-``C_MERCFG``     16
-``C_EQCFG``      8
-``C_IRQEN``      every event
 ===============  ===========================================================
 
-The DC and IQ shifts give loop time constants of 1.4 ms and 0.3 ms. With the
-recommended DC shift of 15 the loop needs 44 ms, so the residual DC of the
-testbench's ADC lands on the centre carrier throughout a 1K test. The loop
-gains of ``C_TRK0`` and the P1 thresholds are testbench choices, because the
-tracking and P1 units give no recommended values.
+The DC and IQ shifts of 10 give loop time constants of 1.4 ms and 0.3 ms.
+With the recommended DC shift of 15 the loop needs 44 ms, so the residual DC
+of the testbench's ADC lands on the centre carrier throughout a 1K test.
 
 2.7 Stream sinks
 ----------------
