@@ -93,6 +93,17 @@ Every port other than a clock has a minimum and a maximum delay. The ADC
 samples and ADC resets are timed to their own channel's clock, and every
 other port to ``clk``. The delays are shares of the period of that clock.
 
+A core port of a unit is driven or captured by a neighbouring unit, whose
+registers are clocked one insertion delay of the block's tree after the edge
+at the ``clk`` port. The core port delays therefore count from the clock's
+arrival at one register clock pin of the unit (``-reference_pin``, the first
+register clock pin by name). While clocks are ideal that arrival is the port
+edge. Once the tree is built it is that leaf's propagated latency at each
+corner, so launch and capture at a port see the same tree, as they do in the
+assembled block. The skew between the reference leaf and the other leaves of
+the unit is not modelled beyond the clock uncertainty. The ADC ports are
+driven from outside the block and stay timed to their clock port.
+
 =============  ===========  ==============  ==============  ========================================
 Ports          Delay        Share           Core clock      Reason
 =============  ===========  ==============  ==============  ========================================

@@ -55,7 +55,7 @@ set_clock_uncertainty -hold $hold_margin [all_clocks]
 # ============================================================================
 # ADC ports
 # ============================================================================
-proc port_names {ports} {
+proc full_names {ports} {
   set names {}
   foreach port $ports {
     lappend names [get_full_name $port]
@@ -66,7 +66,7 @@ proc port_names {ports} {
 set adc_inputs {}
 for {set channel 0} {$channel < $adc_channels} {incr channel} {
   if {!$adc_bus} {
-    set names [port_names [get_ports -quiet {adc_rst_n adc_i[*] adc_q[*]}]]
+    set names [full_names [get_ports -quiet {adc_rst_n adc_i[*] adc_q[*]}]]
   } else {
     set width [expr {[llength [get_ports -quiet {adc_i[*]}]] / $adc_channels}]
     set names [list "adc_rst_n\[$channel\]"]
@@ -78,13 +78,13 @@ for {set channel 0} {$channel < $adc_channels} {incr channel} {
   set ports [get_ports $names]
   set_input_delay -clock adc_clk$channel -max [expr {$input_max_share * $adc_period}] $ports
   set_input_delay -clock adc_clk$channel -min [expr {$input_min_share * $adc_period}] $ports
-  set adc_inputs [concat $adc_inputs [port_names $ports]]
+  set adc_inputs [concat $adc_inputs [full_names $ports]]
 }
 
 # ============================================================================
 # Core ports
 # ============================================================================
-set skipped [concat $adc_inputs [port_names [get_ports -quiet {clk adc_clk adc_clk[*]}]]]
+set skipped [concat $adc_inputs [full_names [get_ports -quiet {clk adc_clk adc_clk[*]}]]]
 set core_inputs {}
 foreach port [all_inputs] {
   if {[lsearch -exact $skipped [get_full_name $port]] < 0} {
@@ -92,10 +92,21 @@ foreach port [all_inputs] {
   }
 }
 
-set_input_delay -clock clk -max [expr {$input_max_share * $core_period}] $core_inputs
-set_input_delay -clock clk -min [expr {$input_min_share * $core_period}] $core_inputs
-set_output_delay -clock clk -max [expr {$output_max_share * $core_period}] [all_outputs]
-set_output_delay -clock clk -min [expr {$output_min_share * $core_period}] [all_outputs]
+# A neighbouring unit launches and captures these signals at the leaves of
+# the core clock tree, one insertion delay after the edge at the clk port.
+# The delays therefore count from the clock's arrival at a register clock
+# pin of this unit. While clocks are ideal that is the port edge, and once
+# the tree is built it carries the tree's insertion delay at each corner.
+set core_leaves [lsort [full_names [all_registers -clock clk -clock_pins]]]
+set core_reference {}
+if {[llength $core_leaves] > 0} {
+  set core_reference [list -reference_pin [get_pins [lindex $core_leaves 0]]]
+}
+
+set_input_delay -clock clk {*}$core_reference -max [expr {$input_max_share * $core_period}] $core_inputs
+set_input_delay -clock clk {*}$core_reference -min [expr {$input_min_share * $core_period}] $core_inputs
+set_output_delay -clock clk {*}$core_reference -max [expr {$output_max_share * $core_period}] [all_outputs]
+set_output_delay -clock clk {*}$core_reference -min [expr {$output_min_share * $core_period}] [all_outputs]
 
 set_driving_cell -lib_cell $port_driver -pin Y [all_inputs -no_clocks]
 set_load $port_load [all_outputs]
