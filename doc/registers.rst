@@ -165,7 +165,10 @@ Offset      Name              Access  Reset       Fields (bit position, width)
 ==========  ================  ======  ==========  ====================================================
 
 A write to ``C_CFG_FRAME`` is also refused when ``NP2 + LDATA`` exceeds 4,096,
-because the symbol index of a frame is 12 bits wide.
+because the symbol index of a frame is 12 bits wide. Every ``LDATA`` from 1
+up is taken and equalized. With ``FC`` set, an ``LDATA`` of 1 is a frame whose
+only symbol after the P2 symbols is the closing one. An ``LDATA`` of 0 makes
+the configuration an acquisition configuration, which delivers no data cells.
 
 Each field holds the largest value that the DVB-T2 and DVB-T frame structures
 need at any FFT size and guard, at elementary rates up to 12 MS/s. The fields
