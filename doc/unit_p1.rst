@@ -60,7 +60,8 @@ shift phasor ``w[k] = exp(-j 2 pi k / 1024)`` the two correlators are
 * A-B: ``c_ab[m] = r[m] w[m] conj(r[m-482])``, summed over 1,024 samples
   (``S_AB``),
 
-and the energy ``E`` is the sum of ``|r|^2`` over the last 2,048 samples. The
+and the energy ``E_r`` is the sum of ``|r|^2`` over the last 2,590 samples
+(``r[m-2589]`` to ``r[m]``), which are every sample that the two sums use. The
 delayed C-A sum is formed directly from the ring (entering product at
 ``m - 1024``, leaving product at ``m - 2048``), so no sum history is stored.
 The combined output is ``P = conj(S_CA) S_AB``. For a P1 starting at ``m0``
@@ -83,14 +84,19 @@ is low only during the sequence, so every sample arriving at 12 MS/s or less
 2.2 Metric and detection
 ------------------------
 
-The sums are scaled by the exponent that brings ``E`` to 16 bits, and ``P``
-goes through a 16-step serial vectoring CORDIC for its magnitude and angle.
-The normalized metric
+The sums are scaled by the exponent that brings ``E_r`` to 16 bits, and
+``P`` goes through a 16-step serial vectoring CORDIC for its magnitude and
+angle. The normalized metric
 
-``mu = 16 |S_CA| |S_AB| / E^2``
+``mu = 16 |S_CA| |S_AB| / E^2``, with ``E = (2048 / 2590) E_r``,
 
-is close to 1 for a noiseless P1 at signal level and near 0 for noise. It is
-formed in U1.15 by a 16-step restoring divider and saturates at 65,535.
+is close to 1 for a noiseless P1 at signal level and near 0 for noise. The
+scale of ``E`` is folded into the divisor constant, so on a signal of
+constant power ``E`` equals the energy of 2,048 samples. Because ``E_r``
+holds every sample of both sums, a loud stretch that is still in ``S_CA``
+is also in ``E``, and a quiet stretch after it does not raise ``mu``. The
+metric is formed in U1.15 by a 16-step restoring divider and saturates at
+65,535.
 
 A detection starts on either of two conditions, provided 4,095 samples have
 been written since the last clear and 256 groups (1,024 samples) of metric
@@ -465,10 +471,13 @@ Pattern metric                  35 bits                exact               none 
 The frac and timing figures are ``total offset error rms`` and ``timing error
 rms`` of ``p1_awgn`` against its ``float model`` line (``make test
 TEST=p1_awgn``). The model forms the area condition as the unit does, from
-group maxima, and keeps the metric per sample for the region and ``F``. The
-decode path has no separate figure. Its effect shows in the
-found counts of the unit and the model in section 8, which also include the
-transform of the testbench.
+group maxima, and keeps the metric per sample for the region and ``F``. Its
+energy is the sum over the last 2,048 samples, which equals ``E`` of the unit
+where the signal power is constant, as it is around every P1 of these tests.
+Where the level changes the two differ, so the model detects in the silent
+P1 slots of ``p1_dropout`` and the unit does not. The decode path has no
+separate figure. Its effect shows in the found counts of the unit and the
+model in section 8, which also include the transform of the testbench.
 
 8 Tests
 =======
@@ -503,10 +512,11 @@ sent S1 and S2 and with ``int + frac`` within 0.1 spacings of the applied
 offset. The test settings are ``CTL_P1THR`` 0.05, ``CTL_P1FRAC`` 1/2,
 ``CTL_P1LIM`` 4 and ``CTL_P1Q`` 0.1.
 
-Every test except ``p1_ctl``, ``p1_tie`` and the noise tests also runs the float model's
-``p1_detect`` and ``p1_decode`` on the same 12-bit stream with the same
-settings and scores them by the same rules. The two counts are printed side
-by side, so a miss can be put down to the algorithm or to the unit.
+Every test except ``p1_ctl``, ``p1_tie``, ``p1_dropout`` and the noise
+tests also runs the float model's ``p1_detect`` and ``p1_decode`` on the
+same 12-bit stream with the same settings and scores them by the same rules.
+The two counts are printed side by side, so a miss can be put down to the
+algorithm or to the unit.
 
 The tests and their last measured results are listed below. Every figure was
 measured by ``make test TEST='p1_*'``. The sweeps run 25 frames on each of
@@ -533,6 +543,8 @@ Test                    Condition                                               
 ``p1_reset_noise``      noise, random initial state, reset, restart and disable       0 detections    not run         0
 ``p1_noise_model``      float model only, noise, 25 streams of 4 million samples      not run         0 detections    0
 ``p1_agc_burst``        AWGN 0 dB, 10 frames, burst mode over half of frame 4's P1    9 of 9          9 of 9          8
+``p1_dropout``          AWGN 40 dB, every other P1 of 40 silent                       0 detections,   18 detections   0 detections,
+                                                                                      20 of 20                        20
 ======================  ============================================================  ==============  ==============  ==========
 
 ``p1_noise`` runs a stream of 150 frames (872,666 samples) with filler
@@ -595,6 +607,11 @@ frame 4, which must give no decode with ``p1_dec_ok`` high and is left out
 of the count, while the other nine frames are found as in ``p1_awgn``. On
 the RTL before the rule of section 2.8 frame 4 decoded with ``p1_dec_ok``
 high and the test failed.
+
+In ``p1_dropout`` the P1 of every other frame of 40 is silent, so only the
+channel noise, 40 dB below the signal, is received for its 2,048 samples.
+The test passes when none of these frames gives a detection and the 20
+frames with a P1 meet the AWGN target.
 
 In ``p1_ctl`` frame 3 is cut by a restart, frame 6 by a low ``ctl_p1_en`` and
 frame 7 follows it before the ring has refilled, and these three must give no

@@ -280,12 +280,6 @@ module bol_p1_corr (
         op_b_re = sx12(dly_i[1]);
         op_b_im = sx12(dly_q[1]);
       end
-      5'd7: begin
-        op_a_re = sx12(dly_i[4]);
-        op_a_im = sx12(dly_q[4]);
-        op_b_re = sx12(dly_i[4]);
-        op_b_im = sx12(dly_q[4]);
-      end
       5'd8: begin
         op_a_re = sx12(dly_i[5]);
         op_a_im = sx12(dly_q[5]);
@@ -297,6 +291,12 @@ module bol_p1_corr (
         op_a_im = diff_b_im;
         op_b_re = sx16(wb_cos);
         op_b_im = sx16(wb_sin);
+      end
+      5'd10: begin
+        op_a_re = sx12(dly_i[5]);
+        op_a_im = sx12(dly_q[5]);
+        op_b_re = sx12(dly_i[5]);
+        op_b_im = sx12(dly_q[5]);
       end
       SL_ROT_C: begin
         op_a_re = diff_c_re;
@@ -373,11 +373,11 @@ module bol_p1_corr (
           diff_b_re <= {q_new_re[QP_W-1], q_new_re} - {cm_q_re[QP_W-1], cm_q_re};
           diff_b_im <= {q_new_im[QP_W-1], q_new_im} - {cm_q_im[QP_W-1], cm_q_im};
         end
-        5'd10: energy_old <= cm_re[24:0];
         5'd11: begin
           diff_c_re <= {q_new_re[QP_W-1], q_new_re} - {cm_q_re[QP_W-1], cm_q_re};
           diff_c_im <= {q_new_im[QP_W-1], q_new_im} - {cm_q_im[QP_W-1], cm_q_im};
         end
+        5'd13: energy_old <= cm_re[24:0];
         default: ;
       endcase
     end
@@ -386,6 +386,9 @@ module bol_p1_corr (
   // --------------------------------------------------------------------------
   // Running sums
   // --------------------------------------------------------------------------
+  // The energy spans the 2,590 samples back to the oldest sample of the
+  // delayed C-A sum. A window of 2,048 would let a loud stretch that has left
+  // the energy still drive S_CA, which saturates mu after a quiet stretch.
   reg signed [   ACC_W-1:0] sum_b_re;
   reg signed [   ACC_W-1:0] sum_b_im;
   reg signed [   ACC_W-1:0] sum_c_re;
@@ -408,11 +411,11 @@ module bol_p1_corr (
       sum_e    <= {ENERGY_W{1'b0}};
     end else if (acc_en) begin
       case (seq_slot)
-        5'd11:   sum_e <= sum_e + {11'd0, energy_new} - {11'd0, energy_old};
         5'd12: begin
           sum_b_re <= sum_b_re + {{(ACC_W - PROD_W) {cm_re[PROD_W-1]}}, cm_re};
           sum_b_im <= sum_b_im + {{(ACC_W - PROD_W) {cm_im[PROD_W-1]}}, cm_im};
         end
+        5'd14:   sum_e <= sum_e + {11'd0, energy_new} - {11'd0, energy_old};
         5'd15: begin
           sum_c_re <= sum_c_re + {{(ACC_W - PROD_W) {cm_re[PROD_W-1]}}, cm_re};
           sum_c_im <= sum_c_im + {{(ACC_W - PROD_W) {cm_im[PROD_W-1]}}, cm_im};

@@ -30,8 +30,9 @@ module bol_p1_peak (
   // wide region angle tolerance, 1/16 turn either side
   localparam [ANG_W-1:0] WIDE_TURN = 8'd16;
   localparam [ANG_W-1:0] WIDE_SPAN = 8'd32;
-  // CORDIC gain in Q1.15
-  localparam [16:0] CORDIC_GAIN = 17'd53961;
+  // CORDIC gain times (2048 / 2590)^2 in Q1.15, the energy window of the
+  // correlator scaled to the 2,048 samples of the metric
+  localparam [16:0] DEN_GAIN = 17'd33740;
   // groups before the trigger and samples after it
   localparam [8:0] PRE_GROUPS = 9'd256;
   localparam AREA_W = 24;
@@ -55,11 +56,12 @@ module bol_p1_peak (
   localparam [1:0] ST_REPORT = 2'd3;
 
   // --------------------------------------------------------------------------
-  // Normalized metric, mu = 16 |P| / Em^2 in U1.15
+  // Normalized metric, mu = 16 |P| / E^2 in U1.15
   // --------------------------------------------------------------------------
   // The CORDIC magnitude carries its gain and the 2^-10 output scaling of the
-  // correlator, so mu = 2^29 mag / (gain Em^2). A serial restoring divider
-  // forms it once per sample and saturates at 65,535.
+  // correlator, and Em is the energy of 2,590 samples, so
+  // mu = 2^29 mag / (DEN_GAIN Em^2). A serial restoring divider forms it once
+  // per sample and saturates at 65,535.
   reg  [31:0] em_sq;
   reg  [33:0] den_hi;
   reg  [33:0] den_lo;
@@ -120,8 +122,8 @@ module bol_p1_peak (
         front_full <= met_full;
       end
       if (front_valid[0]) begin
-        den_hi <= em_sq[31:16] * CORDIC_GAIN;
-        den_lo <= em_sq[15:0] * CORDIC_GAIN;
+        den_hi <= em_sq[31:16] * DEN_GAIN;
+        den_lo <= em_sq[15:0] * DEN_GAIN;
       end
       if (front_valid[1]) begin
         cur_ang  <= front_ang;

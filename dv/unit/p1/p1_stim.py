@@ -54,12 +54,13 @@ def filler(rng, count):
 
 
 def build(frames, seed, echo_delay=0, echo_gain_db=None, cw=None, snr_db=0.0,
-          offsets=None, with_p1=True):
+          offsets=None, with_p1=True, dropout=()):
     """Returns (samples int16 [N, 2], frame list).
 
     Every frame entry holds the P1 start index, S1, S2, the integer and the
     fractional offset in P1 spacings and the echo delay. offsets is a list of
-    (integer, fraction) pairs, one a frame.
+    (integer, fraction) pairs, one a frame. The P1 of every frame in dropout
+    is left silent, so only the channel noise is received there.
     """
     rng = np.random.default_rng(seed)
     pieces = [filler(rng, WARMUP)]
@@ -72,12 +73,15 @@ def build(frames, seed, echo_delay=0, echo_gain_db=None, cw=None, snr_db=0.0,
         integer, fraction = offsets[frame]
         pieces.append(filler(rng, lead))
         start = position + lead
-        pieces.append(p1_symbol(s1, s2) if with_p1 else filler(rng, P1_LEN))
+        if frame in dropout:
+            pieces.append(np.zeros(P1_LEN, dtype=complex))
+        else:
+            pieces.append(p1_symbol(s1, s2) if with_p1 else filler(rng, P1_LEN))
         pieces.append(filler(rng, TAIL))
         position = start + P1_LEN + TAIL
         info.append({"start": start, "s1": s1, "s2": s2, "int": integer,
                      "frac": fraction, "offset": integer + fraction, "echo": echo_delay,
-                     "end": position})
+                     "end": position, "dropout": frame in dropout})
     # a closing stretch lets the last detection window end with an echo
     pieces.append(filler(rng, TAIL))
     info[-1]["end"] = position + TAIL

@@ -72,6 +72,10 @@ def make_stimulus(args, build_dir):
         kwargs["echo_gain_db"] = 0.0
     if args.test == "noise":
         kwargs["with_p1"] = False
+    if args.test == "dropout":
+        kwargs["dropout"] = set(range(1, args.frames, 2))
+    if args.snr is not None:
+        kwargs["snr_db"] = args.snr
     # a stream longer than one piece is written piece by piece and not kept,
     # so only the float model's tests need the samples and they stay short
     info = []
@@ -199,6 +203,41 @@ def score(info, detections, decodes, args, burst=True):
     return found, len(info) - len(excluded), timing_err, frac_err, failures, silent_bad
 
 
+def dropout_check(info, samples, output, args, errors):
+    """The P1 of every other frame is silent. Those frames must give no
+    detection, and the frames between are scored as usual."""
+    detections, decodes = parse(output)
+    silent = [frame for frame, entry in enumerate(info) if entry["dropout"]]
+    args.skip = sorted(set(args.skip) | set(silent))
+    found, total, _, _, failures, _ = score(info, detections, decodes, args)
+    for frame, reason in failures:
+        print(f"frame {frame}: {reason}")
+
+    begins = [p1_stim.WARMUP] + [entry["end"] for entry in info[:-1]]
+
+    def in_dropout(sidx):
+        return any(begins[frame] <= sidx < info[frame]["end"] for frame in silent)
+
+    false_det = [sidx for sidx in detections if in_dropout(sidx)]
+    false_ok = [d for d in decodes if d[0] and in_dropout(d[6])]
+    required = int(np.ceil(args.target * total))
+    print(f"FIGURE p1 {args.name} detections {len(false_det)}, decodes ok {len(false_ok)} in "
+          f"{len(silent)} frames with a silent P1, AWGN {args.snr:g} dB (target 0 detections)")
+    print(f"FIGURE p1 {args.name} found {found} of {total} frames with a P1 "
+          f"(target {required} of {total})")
+    model_det, _ = model_results(samples)
+    print(f"FIGURE p1 {args.name} float model detections "
+          f"{len([sidx for sidx in model_det if in_dropout(sidx)])} in the frames with a silent "
+          f"P1 (no target)")
+    for line in errors[:20]:
+        print(line)
+    if not false_det and found >= required and not errors:
+        print("TEST PASSED")
+        return
+    print("TEST FAILED")
+    sys.exit(1)
+
+
 def tie_check(info, output, args, errors):
     """With a zero bin limit every integer candidate sums to zero, and the
     first candidate (-65) must win the tie. No decode may be ok."""
@@ -298,7 +337,8 @@ def sweep(args):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--test", choices=("awgn", "cw", "sfn", "ctl", "noise", "tie", "noise-model"),
+    parser.add_argument("--test", choices=("awgn", "cw", "sfn", "ctl", "noise", "tie", "noise-model",
+                                           "dropout"),
                         required=True)
     parser.add_argument("--name", required=True)
     parser.add_argument("--frames", type=int, default=50)
@@ -315,6 +355,7 @@ def main():
                         help="frames that must give no decode")
     parser.add_argument("--burst-frame", type=int, default=None,
                         help="frame whose P1 meets the AGC's burst mode, left out of the count")
+    parser.add_argument("--snr", type=float, default=None, help="AWGN against the P1, dB")
     parser.add_argument("--verilator", action="store_true")
     parser.add_argument("--random-init", action="store_true")
     parser.add_argument("--plus", nargs="*", default=[], help="plusargs for the testbench")
@@ -344,6 +385,9 @@ def main():
     errors = [line for line in output.splitlines() if "ERROR" in line or "Assertion" in line]
     if args.test == "tie":
         tie_check(info, output, args, errors)
+        return
+    if args.test == "dropout":
+        dropout_check(info, samples, output, args, errors)
         return
     if args.test == "noise":
         detections = len(re.findall(r"^P1DET ", output, re.M))
