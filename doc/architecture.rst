@@ -858,8 +858,10 @@ class.
    Detector and Decoder, section 2.8). The fractional offset is the angle of
    the metric-weighted phasor sum of the combined correlator output over the
    samples above half the threshold, because the angle at the maximum alone
-   is biased where the parts overlap. P1 events seen before step 1 has
-   settled are discarded.
+   is biased where the parts overlap. A detection that collects no such
+   sample, as after an area trigger that comes once the peak has passed, is
+   dropped without a report. P1 events seen before step 1 has settled are
+   discarded.
 3. The 1K transform of part A gives the integer offset and S1/S2. The
    range is plus or minus 64 P1 spacings of integer part with any fraction,
    and the search runs over plus or minus 65, because a fraction near one

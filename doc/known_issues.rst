@@ -606,7 +606,7 @@ Front end and acquisition:
 * With an area trigger the P1 decision can arrive after the guard-interval
   unit's deadline once the last path lies more than 256 samples after the
   first (margin 256 - D samples). A late area trigger can leave the P1
-  phasor sum empty, and the fraction is then zero.
+  phasor sum empty, and that detection is then dropped, so the P1 is lost.
 * The P1 region takes in groups at 7/8 of its limit when their angle lies
   within 1/16 turn of the peak's. A CW whose shoulder carries that angle
   can widen the region and move the timing. A float-model probe over eight

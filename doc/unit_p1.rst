@@ -224,15 +224,28 @@ products of ``mu`` with the phasor have their own logic in the peak stage, so
 they take no slot of the correlator sequence. A second serial CORDIC takes
 the angle of ``F`` at the start of the history scan.
 
-Samples ahead of the trigger are not in ``F``. An area trigger late in a
-split peak can find no collected sample at or above half the threshold, and
-``F`` is then zero with an angle of zero (section 9). Float-model runs with a
-0 dB echo at 512 samples and -1 dB SNR gave area triggers up to
-``m0 + 3,100`` and triggers with an empty ``F``. Two remedies were tried in
-the float model and not taken. Collecting 2,048 samples after an area trigger
-lost P1s with a CW on an unused carrier, where the area condition holds well
-ahead of the peak, and adding the samples ahead of the trigger to ``F`` gave
-no more frames at 0 dB SNR.
+Samples ahead of the trigger are not in ``F``. An area trigger that comes
+after the peak has passed finds no collected sample at or above half the
+threshold, so ``F`` is empty and its angle carries no offset. A detection
+whose collection holds no such sample (its peak below half of
+``CTL_P1THR``) is therefore dropped at the end of the scan. Nothing is
+reported, no job is requested, and the search starts again with new history
+as after a report. That P1 is lost, and the next one follows a frame later.
+This happens in two cases:
+
+* An area trigger late in a split peak. Float-model runs with a 0 dB echo at
+  512 samples and -1 dB SNR gave area triggers up to ``m0 + 3,100``.
+* A P1 that starts less than about 1,100 samples after a clear (1,200 at
+  0 dB SNR in the float model). The history and the area sum fill from the
+  first metric after the clear, but no trigger is allowed before 4,095
+  samples, so the peak of such a P1 lies in the history and only its tail
+  follows.
+
+Two ways to keep the fraction of a late area trigger were tried in the float
+model and not taken. Collecting 2,048 samples after an area trigger lost P1s
+with a CW on an unused carrier, where the area condition holds well ahead of
+the peak, and adding the samples ahead of the trigger to ``F`` gave no more
+frames at 0 dB SNR.
 
 2.4 Job and bin capture
 -----------------------
@@ -475,9 +488,10 @@ group maxima, and keeps the metric per sample for the region and ``F``. Its
 energy is the sum over the last 2,048 samples, which equals ``E`` of the unit
 where the signal power is constant, as it is around every P1 of these tests.
 Where the level changes the two differ, so the model detects in the silent
-P1 slots of ``p1_dropout`` and the unit does not. The decode path has no
-separate figure. Its effect shows in the found counts of the unit and the
-model in section 8, which also include the transform of the testbench.
+P1 slots of ``p1_dropout`` and the unit does not. The model also reports a
+detection with an empty ``F``. The decode path has no separate figure. Its
+effect shows in the found counts of the unit and the model in section 8,
+which also include the transform of the testbench.
 
 8 Tests
 =======
@@ -512,11 +526,11 @@ sent S1 and S2 and with ``int + frac`` within 0.1 spacings of the applied
 offset. The test settings are ``CTL_P1THR`` 0.05, ``CTL_P1FRAC`` 1/2,
 ``CTL_P1LIM`` 4 and ``CTL_P1Q`` 0.1.
 
-Every test except ``p1_ctl``, ``p1_tie``, ``p1_dropout`` and the noise
-tests also runs the float model's ``p1_detect`` and ``p1_decode`` on the
-same 12-bit stream with the same settings and scores them by the same rules.
-The two counts are printed side by side, so a miss can be put down to the
-algorithm or to the unit.
+Every test except ``p1_ctl``, ``p1_tie``, ``p1_early``, ``p1_dropout`` and
+the noise tests also runs the float model's ``p1_detect`` and ``p1_decode``
+on the same 12-bit stream with the same settings and scores them by the same
+rules. The two counts are printed side by side, so a miss can be put down
+to the algorithm or to the unit.
 
 The tests and their last measured results are listed below. Every figure was
 measured by ``make test TEST='p1_*'``. The sweeps run 25 frames on each of
@@ -543,6 +557,7 @@ Test                    Condition                                               
 ``p1_reset_noise``      noise, random initial state, reset, restart and disable       0 detections    not run         0
 ``p1_noise_model``      float model only, noise, 25 streams of 4 million samples      not run         0 detections    0
 ``p1_agc_burst``        AWGN 0 dB, 10 frames, burst mode over half of frame 4's P1    9 of 9          9 of 9          8
+``p1_early``            AWGN 30 dB, a restart 253 to 649 samples ahead of 20 P1s      0 wrong ok      not run         0 wrong ok
 ``p1_dropout``          AWGN 40 dB, every other P1 of 40 silent                       0 detections,   18 detections   0 detections,
                                                                                       20 of 20                        20
 ======================  ============================================================  ==============  ==============  ==========
@@ -608,6 +623,15 @@ of the count, while the other nine frames are found as in ``p1_awgn``. On
 the RTL before the rule of section 2.8 frame 4 decoded with ``p1_dec_ok``
 high and the test failed.
 
+In ``p1_early`` every other P1 of 40 frames follows a restart, by a lead
+drawn from 200 to 767 samples and never before the frame begins (253 to 649
+with seed 21), at 30 dB SNR. Each of these P1s leaves ``F`` empty (section
+2.3). The test passes when no decode reported ok carries an S1, an S2 or a
+total offset, within 0.1 spacings, other than those of the nearest P1. A
+detection after a restart runs into the next frame, and the next restart can
+cut the detection of that frame in turn, so the frames found (17 of 40) have
+no target.
+
 In ``p1_dropout`` the P1 of every other frame of 40 is silent, so only the
 channel noise, 40 dB below the signal, is received for its 2,048 samples.
 The test passes when none of these frames gives a detection and the 20
@@ -650,10 +674,12 @@ first cycle after it and is left out of the count.
   kept out by level. No run places a shoulder between 0.4375 and 0.5 of the
   peak, where the angle test decides. A sweep of the CW frequency with a
   shoulder above 0.44 of the peak was not run.
-* ``F`` holds only the trigger sample and the samples after it. After a late
-  area trigger it can be empty, and the fraction is then zero. Float-model
-  runs with a 0 dB echo at 512 samples showed this at 0 dB SNR and more often
-  at -1 dB SNR. No registered test measures it.
+* ``F`` holds only the trigger sample and the samples after it. A detection
+  whose ``F`` is empty is dropped (section 2.3), which loses a P1 that starts
+  less than about 1,100 samples after a clear (``p1_early``) and a split
+  peak whose area trigger comes late. Float-model runs with a 0 dB echo at
+  512 samples gave such triggers at 0 dB SNR and more often at -1 dB SNR. No
+  registered test counts them under an echo.
 * With a CW on an unused carrier at signal power the area condition can hold
   about 2,000 samples ahead of the P1 peak, so the region there depends on
   the full 3,072 samples collected after the trigger. Collecting fewer after

@@ -195,7 +195,9 @@ module p1_peak_chk (
     input logic [ 8:0] area_high,
     input logic        scan_data_valid,
     input logic [ 9:0] scan_data_idx,
-    input logic [15:0] hist_rdata
+    input logic [15:0] hist_rdata,
+    input logic        phasor_valid,
+    input logic        det_valid
 );
 
   localparam logic [1:0] ST_REPORT = 2'd3;
@@ -287,6 +289,26 @@ module p1_peak_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !(hist_we && scan_run))
   else $error("ERROR p1_peak_chk: history written during its scan");
 
+  // a phasor entered the sum since the last clear or report
+  logic phasor_seen;
+  logic report_kept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phasor_seen <= 1'b0;
+      report_kept <= 1'b0;
+    end else begin
+      report_kept <= det_state == ST_REPORT && !peak_clear && phasor_seen;
+      if (peak_clear || det_state == ST_REPORT) phasor_seen <= 1'b0;
+      else if (phasor_valid) phasor_seen <= 1'b1;
+    end
+  end
+
+  // a detection is reported exactly when its phasor sum holds a sample
+  a_det_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) det_valid == report_kept)
+  else $error("ERROR p1_peak_chk: detection report disagrees with its phasor sum");
+
   // a new metric never arrives while the divider still works on the last one
   a_div_rate :
   assert property (@(posedge clk) disable iff (!rst_n) met_valid |-> !div_busy)
@@ -310,5 +332,7 @@ bind bol_p1_peak p1_peak_chk u_p1_peak_chk (
     .area_high      (area_high),
     .scan_data_valid(scan_data_valid),
     .scan_data_idx  (scan_data_idx),
-    .hist_rdata     (hist_rdata)
+    .hist_rdata     (hist_rdata),
+    .phasor_valid   (phasor_valid),
+    .det_valid      (det_valid)
 );

@@ -291,6 +291,8 @@ module bol_p1_peak (
   reg signed [PHASOR_W-1:0] sum_im;
   reg [15:0] sum_ang;
   wire sum_start = det_state == ST_SCAN && scan_issue == SUM_START_ISSUE;
+  // the sum holds a sample exactly when the peak reaches half the threshold
+  wire sum_held = peak_metric >= half_thr;
   wire signed [26:0] sum_re_top = sum_re[PHASOR_W-1:PHASOR_SHIFT];
   wire signed [26:0] sum_im_top = sum_im[PHASOR_W-1:PHASOR_SHIFT];
   wire sum_done;
@@ -471,11 +473,17 @@ module bol_p1_peak (
           det_state <= ST_SEARCH;
           pre_count <= 9'd0;
           grp_phase <= 2'd0;
-          det_valid <= 1'b1;
-          det_sidx  <= centre_sidx - CENTRE_OFFSET;
-          det_lead  <= lead_sidx - LEAD_OFFSET;
-          det_frac  <= frac_q15;
-          det_peak  <= peak_hist;
+
+          // An area trigger after the peak has passed collects no sample at
+          // half the threshold, so the phasor sum is empty and its angle is
+          // meaningless. Such a detection is dropped and the search restarts.
+          if (sum_held) begin
+            det_valid <= 1'b1;
+            det_sidx  <= centre_sidx - CENTRE_OFFSET;
+            det_lead  <= lead_sidx - LEAD_OFFSET;
+            det_frac  <= frac_q15;
+            det_peak  <= peak_hist;
+          end
         end
       endcase
     end

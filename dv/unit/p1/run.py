@@ -91,7 +91,25 @@ def make_stimulus(args, build_dir):
     p1_stim.write_tables(build_dir)
     with open(os.path.join(build_dir, "p1_starts.txt"), "w") as handle:
         handle.write(" ".join(str(entry["start"]) for entry in info) + "\n")
+    if args.test == "early":
+        write_restarts(args, info, rng, os.path.join(build_dir, "restarts.txt"))
     return info, samples, count
+
+
+def write_restarts(args, info, rng, path):
+    """A restart ahead of the P1 of every other frame, a random lead from
+    --restart-lead samples before its start and never before the frame
+    begins. The detection that follows a restart ends in the next frame, so
+    the frames between have no restart."""
+    low, high = args.restart_lead
+    begin = p1_stim.WARMUP
+    with open(path, "w") as handle:
+        for frame, entry in enumerate(info):
+            if frame % 2:
+                lead = min(int(rng.integers(low, high + 1)), entry["start"] - begin)
+                entry["restart"] = entry["start"] - lead
+                handle.write(f"{entry['restart']}\n")
+            begin = entry["end"]
 
 
 def model_results(samples):
@@ -125,6 +143,8 @@ def run_sim(args, build_dir):
     if args.test == "noise":
         # no P1 to decode, so the next frame follows at once
         cmd += ["+frame_wait=0"]
+    if args.test == "early":
+        cmd += [f"+restarts={build_dir}/restarts.txt"]
     if args.burst_frame is not None:
         # burst mode from the middle of the P1 to its end
         start = info_start(build_dir, args.burst_frame)
@@ -201,6 +221,43 @@ def score(info, detections, decodes, args, burst=True):
             silent_bad += 1
             failures.append((frame, "decoded while it had to be discarded"))
     return found, len(info) - len(excluded), timing_err, frac_err, failures, silent_bad
+
+
+def nearest_frame(info, sidx):
+    return min(range(len(info)), key=lambda frame: abs(info[frame]["start"] - sidx))
+
+
+def early_check(info, output, args, errors):
+    """Every other P1 follows a restart by fewer samples than the ring takes
+    to fill. A decode reported ok must carry the S1, S2 and offset of the P1
+    nearest to it, while a P1 that is not decoded counts for nothing."""
+    detections, decodes = parse(output)
+    found, total, _, frac_err, _, _ = score(info, detections, decodes, args)
+    wrong = []
+    for ok, s1, s2, _, integer, frac, sidx in decodes:
+        if not ok:
+            continue
+        frame = nearest_frame(info, sidx)
+        entry = info[frame]
+        total_offset = integer + frac / 32768.0
+        if s1 != entry["s1"] or s2 != entry["s2"] or abs(total_offset - entry["offset"]) > FRAC_TOL:
+            wrong.append(f"frame {frame}: decoded ok with S1/S2 {s1}/{s2} offset "
+                         f"{total_offset:.4f} against {entry['s1']}/{entry['s2']} "
+                         f"{entry['offset']:.4f}")
+    leads = [entry["start"] - entry["restart"] for entry in info if "restart" in entry]
+    for line in wrong:
+        print(line)
+    print(f"FIGURE p1 {args.name} wrong decodes ok {len(wrong)} of {len(decodes)} decodes, "
+          f"P1 {min(leads)} to {max(leads)} samples after a restart, AWGN {args.snr:g} dB "
+          f"(target 0)")
+    print(f"FIGURE p1 {args.name} found {found} of {total} (no target)")
+    for line in errors[:20]:
+        print(line)
+    if not wrong and not errors:
+        print("TEST PASSED")
+        return
+    print("TEST FAILED")
+    sys.exit(1)
 
 
 def dropout_check(info, samples, output, args, errors):
@@ -338,7 +395,7 @@ def sweep(args):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--test", choices=("awgn", "cw", "sfn", "ctl", "noise", "tie", "noise-model",
-                                           "dropout"),
+                                           "early", "dropout"),
                         required=True)
     parser.add_argument("--name", required=True)
     parser.add_argument("--frames", type=int, default=50)
@@ -356,6 +413,8 @@ def main():
     parser.add_argument("--burst-frame", type=int, default=None,
                         help="frame whose P1 meets the AGC's burst mode, left out of the count")
     parser.add_argument("--snr", type=float, default=None, help="AWGN against the P1, dB")
+    parser.add_argument("--restart-lead", type=int, nargs=2, default=(400, 550),
+                        help="range of restart leads ahead of each P1, samples")
     parser.add_argument("--verilator", action="store_true")
     parser.add_argument("--random-init", action="store_true")
     parser.add_argument("--plus", nargs="*", default=[], help="plusargs for the testbench")
@@ -374,7 +433,7 @@ def main():
     build_dir = os.path.join(ROOT, "build", "p1", args.name)
     os.makedirs(build_dir, exist_ok=True)
     info, samples, sample_count = make_stimulus(args, build_dir)
-    if samples is None and args.test not in ("noise", "ctl", "tie"):
+    if samples is None and args.test not in ("noise", "ctl", "tie", "early"):
         sys.exit(f"ERROR {args.frames} frames need the float model, at most {CHUNK_FRAMES}")
     result = run_sim(args, build_dir)
     output = result.stdout + result.stderr
@@ -385,6 +444,9 @@ def main():
     errors = [line for line in output.splitlines() if "ERROR" in line or "Assertion" in line]
     if args.test == "tie":
         tie_check(info, output, args, errors)
+        return
+    if args.test == "early":
+        early_check(info, output, args, errors)
         return
     if args.test == "dropout":
         dropout_check(info, samples, output, args, errors)

@@ -23,6 +23,7 @@ module tb_p1;
   string        stim_path;
   string        frame_path;
   string        table_dir;
+  string        restart_path;
   int           sample_count;
   int           stim_fd;
   int           loaded_count;
@@ -41,6 +42,9 @@ module tb_p1;
   logic  [11:0] stim_i           [0:MAX_SAMPLES-1];
   logic  [11:0] stim_q           [0:MAX_SAMPLES-1];
   int           frame_end        [0:MAX_FRAMES-1];
+  int           restart_at       [0:MAX_FRAMES-1];
+  int           restart_total;
+  int           restart_next;
 
   // --------------------------------------------------------------------------
   // Clock, reset and the unit
@@ -444,6 +448,17 @@ module tb_p1;
     end
     $fclose(fd);
 
+    // restarts at listed sample indices, in increasing order
+    restart_total = 0;
+    restart_next  = 0;
+    if ($value$plusargs("restarts=%s", restart_path)) begin
+      fd = $fopen(restart_path, "r");
+      if (fd == 0) $fatal(1, "cannot open %s", restart_path);
+      while (restart_total < MAX_FRAMES && $fscanf(fd, "%d\n", restart_at[restart_total]) == 1)
+        restart_total++;
+      $fclose(fd);
+    end
+
     // the last frame ends with the stream
     sample_count = frame_end[frame_count-1];
     cycle_limit = sample_count * sample_gap + frame_count * (frame_wait + 20000) + 200000;
@@ -473,6 +488,14 @@ module tb_p1;
           ctl_gen     <= ctl_gen + 2'd1;
           @(posedge clk);
           ctl_restart <= 1'b0;
+          $display("TB restart at sample %0d", next_sample);
+        end
+        if (restart_next < restart_total && next_sample == restart_at[restart_next]) begin
+          ctl_restart <= 1'b1;
+          ctl_gen     <= ctl_gen + 2'd1;
+          @(posedge clk);
+          ctl_restart <= 1'b0;
+          restart_next++;
           $display("TB restart at sample %0d", next_sample);
         end
         if (frame == disable_frame && next_sample == mid) begin
