@@ -36,7 +36,7 @@ test's last run.
        37.38 dB on the other carriers.
    * - ``p1_sfn_1024``
      - A 0 dB echo at 1,024 samples spreads the frame timing and biases the
-       fraction. 80 of 100 found against 95 (float model 79).
+       fraction. 81 of 100 found against 95 (float model 79).
    * - ``eq_csi_wiener_b3_rand``
      - Mean CSI of the RTL's own seed -0.35 dB from the true SNR against
        0.3 dB, with the RTL matching the float receiver cell by cell. Over 20
@@ -364,10 +364,11 @@ names the test that measured it.
    * - P1 in 95 of 100 frames on the 0 dB SFN channel
      - Met at 300 and 512 samples with a random echo phase: 98 at a
        300-sample echo (``p1_sfn_300``), 98 at 512 (``p1_sfn_512``), 100 and
-       99 over four more seeds (``p1_sfn_300_sweep``, ``p1_sfn_512_sweep``),
-       each equal to the float model. Not met at 1,024 samples, 80 of 100
-       (``p1_sfn_1024``, float model 79). At the top level the 2K channel
-       locks at 24.2 ms but its data cells go wrong (``p1_sfn_top_2k``).
+       98 over four more seeds (``p1_sfn_300_sweep``, ``p1_sfn_512_sweep``),
+       against 100 and 99 in the float model. Not met at 1,024 samples, 81
+       of 100 (``p1_sfn_1024``, float model 79). At the top level the 2K
+       channel locks at 24.2 ms but its data cells go wrong
+       (``p1_sfn_top_2k``).
    * - 50 ppm and 20 carrier spacings, MER within 0.5 dB of a genie receiver,
        first data cell within three frames
      - Met at 1K: 0.07 dB below the genie receiver, first data cell two

@@ -470,7 +470,7 @@ CORDIC angle and magnitude      16 steps, 30 bits      truncation          none 
 Unit phasor of the angle        10-bit angle, Q1.15    nearest             none                joint with the rows below
 Phasor sum ``F``                44 bits                exact               none needed         joint with the rows below
 Sum to the second CORDIC        27 bits                truncation          none needed         frac rms 0.0198 against 0.0198
-Metric ``mu``                   U1.15                  truncation          65,535              timing rms 19.8 against 20.0
+Metric ``mu``                   U1.15                  truncation          65,535              timing rms 20.0 against 20.0
 Metric history                  16 bits, group of 4    maximum             none                included in the timing row
 Angle at the group maximum      8 bits                 nearest             wraps               included in the timing row
 Area sum                        24 bits                exact               none needed         included in the timing row
@@ -541,19 +541,19 @@ Test                    Condition                                               
 ======================  ============================================================  ==============  ==============  ==========
 ``p1_awgn``             AWGN 0 dB                                                     100 of 100      100 of 100      99
 ``p1_cw_dc``            CW at DC at signal power, AWGN 0 dB                           100 of 100      100 of 100      99
-``p1_cw_used``          CW on a map carrier at signal power, AWGN 0 dB                100 of 100      100 of 100      99
+``p1_cw_used``          CW on a map carrier at signal power, AWGN 0 dB                99 of 100       100 of 100      99
 ``p1_cw_unused``        CW on an unused carrier at signal power, AWGN 0 dB            100 of 100      100 of 100      99
 ``p1_sfn_300``          0 dB echo at 300 samples, AWGN 0 dB                           98 of 100       98 of 100       95
 ``p1_sfn_512``          0 dB echo at 512 samples, AWGN 0 dB                           98 of 100       98 of 100       95
 ``p1_sfn_300_sweep``    as ``p1_sfn_300``, four seeds                                 100 of 100      100 of 100      95
-``p1_sfn_512_sweep``    as ``p1_sfn_512``, four seeds                                 99 of 100       99 of 100       95
+``p1_sfn_512_sweep``    as ``p1_sfn_512``, four seeds                                 98 of 100       99 of 100       95
 ``p1_ctl``              restart, disable and reset in traffic, random initial state   8 of 8          not run         8
 ``p1_ctl_verilator``    the same in the Verilator build                               8 of 8          not run         8
 ``p1_noise``            noise at the signal level in place of every P1, 150 frames    0 detections    not run         0
 ``p1_tie``              ``CTL_P1LIM`` 0, so every integer candidate sums to zero      10 of 10        not run         10
 ``p1_edge_pos``         AWGN 0 dB, total offset +64.48 in every frame                 100 of 100      100 of 100      99
 ``p1_edge_neg``         AWGN 0 dB, total offset -64.48 in every frame                 100 of 100      100 of 100      99
-``p1_sfn_1024``         0 dB echo at 1,024 samples, AWGN 0 dB                         80 of 100       79 of 100       95
+``p1_sfn_1024``         0 dB echo at 1,024 samples, AWGN 0 dB                         81 of 100       79 of 100       95
 ``p1_reset_noise``      noise, random initial state, reset, restart and disable       0 detections    not run         0
 ``p1_noise_model``      float model only, noise, 25 streams of 4 million samples      not run         0 detections    0
 ``p1_agc_burst``        AWGN 0 dB, 10 frames, burst mode over half of frame 4's P1    9 of 9          9 of 9          8
@@ -601,8 +601,9 @@ Test                   Frames lost
 ``p1_sfn_300``         2, ``int + frac`` 0.10 and 0.12 spacings from the offset
 ``p1_sfn_512``         2, a weaker part at 0.29 of the peak, and a peak of 0.04
                        that meets neither trigger
-``p1_sfn_512_sweep``   1, decode below the ``CTL_P1Q`` margin
-``p1_sfn_1024``        20, 13 offset errors, 5 decodes below the margin, 2 wrong
+``p1_sfn_512_sweep``   2, a decode below the ``CTL_P1Q`` margin, and an area
+                       trigger after the peak, dropped with an empty ``F``
+``p1_sfn_1024``        19, 11 offset errors, 6 decodes below the margin, 2 wrong
                        S1 or S2
 =====================  ==========================================================
 
@@ -651,24 +652,25 @@ first cycle after it and is left out of the count.
   region, and otherwise on the stronger part.
 * An echo later than about 1,900 samples falls outside the 3,072 samples
   recorded after a threshold trigger.
-* At 0 dB SNR a 0 dB echo at 512 samples gives 98 and 99 frames of 100
+* At 0 dB SNR a 0 dB echo at 512 samples gives 98 and 98 frames of 100
   (``p1_sfn_512``, ``p1_sfn_512_sweep``). A weaker part below 7/8 of the
   region limit is still left out, and the centre then lies on the stronger
   part.
-* A 0 dB echo at 1,024 samples (the guard of 8K 1/8 and 4K 1/4) gives 80
+* A 0 dB echo at 1,024 samples (the guard of 8K 1/8 and 4K 1/4) gives 81
   frames of 100 (``p1_sfn_1024``), short of the 95 required, and the float
   model 79. The C-A product carries a copy of the A-B product turned by the
-  echo phase, so ``F`` depends on that phase, and 13 of the 20 lost frames
+  echo phase, so ``F`` depends on that phase, and 11 of the 19 lost frames
   are offset errors. The losses gather near an echo phase of one half turn,
   where 19 of the 21 frames that the float model loses lie (0.41 to 0.74
   turns). The mechanism was not analysed further, and no fix inside the
   detector is known.
 * The wide region relies on the angle of ``P`` at the peak. A CW whose
   shoulder happens to carry that angle within 1/16 turn and reaches 7/8 of
-  the region limit widens the region. ``p1_cw_used`` and ``p1_cw_unused``
-  lose no frame. A float-model probe with a CW at signal power on five map
-  carriers and three unused carriers (40 frames each, AWGN 0 dB) found 317
-  of 320 frames, against 318 with the region limit alone. These runs are no
+  the region limit widens the region. ``p1_cw_unused`` loses no frame, and
+  ``p1_cw_used`` loses one, detected 449 samples ahead of its P1. A
+  float-model probe with a CW at signal power on five map carriers and three
+  unused carriers (40 frames each, AWGN 0 dB) found 317 of 320 frames,
+  against 318 with the region limit alone. These runs are no
   evidence for the angle test, because at ``CTL_P1FRAC`` one half a
   shoulder of about a third of the peak lies below 7/8 of the limit and is
   kept out by level. No run places a shoulder between 0.4375 and 0.5 of the
@@ -678,8 +680,8 @@ first cycle after it and is left out of the count.
   whose ``F`` is empty is dropped (section 2.3), which loses a P1 that starts
   less than about 1,100 samples after a clear (``p1_early``) and a split
   peak whose area trigger comes late. Float-model runs with a 0 dB echo at
-  512 samples gave such triggers at 0 dB SNR and more often at -1 dB SNR. No
-  registered test counts them under an echo.
+  512 samples gave such triggers at 0 dB SNR and more often at -1 dB SNR,
+  and ``p1_sfn_512_sweep`` loses one frame this way.
 * With a CW on an unused carrier at signal power the area condition can hold
   about 2,000 samples ahead of the P1 peak, so the region there depends on
   the full 3,072 samples collected after the trigger. Collecting fewer after
