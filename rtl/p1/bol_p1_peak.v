@@ -174,6 +174,7 @@ module bol_p1_peak (
   reg [11:0] post_count;
   reg [15:0] peak_metric;
   reg [ANG_W-1:0] peak_ang;
+  reg sum_held;
   reg [HIST_W-1:0] scan_limit;
   reg [HIST_AW:0] scan_issue;
   reg scan_data_valid;
@@ -291,8 +292,6 @@ module bol_p1_peak (
   reg signed [PHASOR_W-1:0] sum_im;
   reg [15:0] sum_ang;
   wire sum_start = det_state == ST_SCAN && scan_issue == SUM_START_ISSUE;
-  // the sum holds a sample exactly when the peak reaches half the threshold
-  wire sum_held = peak_metric >= half_thr;
   wire signed [26:0] sum_re_top = sum_re[PHASOR_W-1:PHASOR_SHIFT];
   wire signed [26:0] sum_im_top = sum_im[PHASOR_W-1:PHASOR_SHIFT];
   wire sum_done;
@@ -397,6 +396,7 @@ module bol_p1_peak (
       post_count      <= 12'd0;
       peak_metric     <= 16'd0;
       peak_ang        <= {ANG_W{1'b0}};
+      sum_held        <= 1'b0;
       scan_limit      <= {HIST_W{1'b0}};
       scan_issue      <= {(HIST_AW + 1) {1'b0}};
       scan_data_valid <= 1'b0;
@@ -438,12 +438,14 @@ module bol_p1_peak (
             post_count  <= 12'd1;
             peak_metric <= cur_metric;
             peak_ang    <= cur_ang_round;
+            sum_held    <= met_part;
           end
         end
 
         ST_COLLECT: begin
           if (cur_valid) begin
             if (post_count != POST_SAMPLES) post_count <= post_count + 12'd1;
+            if (met_part) sum_held <= 1'b1;
             if (cur_metric > peak_metric) begin
               peak_metric <= cur_metric;
               peak_ang    <= cur_ang_round;
