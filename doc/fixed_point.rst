@@ -539,7 +539,7 @@ Point                           Unit   Width, format        Rounding        Satu
 Delayed product                 p1     25 bits to 17        truncation      none needed   joint with the rows below           p1_awgn
 Shift phasor                    p1     Q1.15, 16 bits       nearest         none          joint with the rows below           p1_awgn
 Running sums ``S``              p1     44 bits              exact           none needed   joint with the rows below           p1_awgn
-Energy ``E``                    p1     36 bits              exact           none needed   joint with the rows below           p1_awgn
+Energy ``E_r``                  p1     36 bits              exact           none needed   joint with the rows below           p1_awgn
 Normalized sums                 p1     18 bits              truncation      yes           joint with the rows below           p1_awgn
 Combined product to CORDIC      p1     27 bits              truncation      none needed   joint with the rows below           p1_awgn
 CORDIC angle and magnitude      p1     16 steps, 30 bits    truncation      none          frac rms 0.0198 against 0.0198      p1_awgn

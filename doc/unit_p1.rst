@@ -463,7 +463,7 @@ Point                           Width                  Rounding            Satur
 Delayed product                 25 bits to 17          truncation          none needed         joint with the rows below
 Shift phasor                    Q1.15, 16 bits         nearest             none                joint with the rows below
 Running sums ``S``              44 bits                exact               none needed         joint with the rows below
-Energy ``E``                    36 bits                exact               none needed         joint with the rows below
+Energy ``E_r``                  36 bits                exact               none needed         joint with the rows below
 Normalized sums                 18 bits                truncation          yes                 joint with the rows below
 Combined product to CORDIC      27 bits                truncation          none needed         joint with the rows below
 CORDIC angle and magnitude      16 steps, 30 bits      truncation          none                joint with the rows below

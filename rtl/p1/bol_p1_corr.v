@@ -388,7 +388,8 @@ module bol_p1_corr (
   // --------------------------------------------------------------------------
   // The energy spans the 2,590 samples back to the oldest sample of the
   // delayed C-A sum. A window of 2,048 would let a loud stretch that has left
-  // the energy still drive S_CA, which saturates mu after a quiet stretch.
+  // the energy still drive S_CA and raise mu far above any threshold once the
+  // stretch after it is quiet.
   reg signed [   ACC_W-1:0] sum_b_re;
   reg signed [   ACC_W-1:0] sum_b_im;
   reg signed [   ACC_W-1:0] sum_c_re;
