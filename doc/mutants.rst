@@ -67,7 +67,7 @@ M05  ``bol_chest_ctrl.v:334``      ne-to-eq       ``chest_restart``             
 M06  ``bol_chest_ctrl.v:392``      minus-to-plus  ``chest_restart``               killed (assertion)
 M07  ``bol_ctl.v:430``             eq-to-ne       ``ctl_sequence``                killed (assertion)
 M08  ``bol_trk.v:203``             eq-to-ne       ``trk_est_1k``                  killed (check)
-M09  ``bol_p1_corr.v:500``         eq-to-ne       ``p1_tie``                      killed (check)
+M09  ``bol_p1_corr.v:504``         eq-to-ne       ``p1_tie``                      killed (check)
 M10  ``bol_chest_ctrl.v:265``      zero-to-one    ``chest_restart_cpe``           killed (check)
 M11  ``bol_chest_col.v:105``       zero-to-one    ``chest_pattern_dx6_dy2_nofc``  killed (watchdog)
 M12  ``bol_chest_ctrl.v:281``      zero-to-one    ``seq/M12.ys``                  equivalent, sequential proof
