@@ -60,7 +60,8 @@ shift phasor ``w[k] = exp(-j 2 pi k / 1024)`` the two correlators are
 * A-B: ``c_ab[m] = r[m] w[m] conj(r[m-482])``, summed over 1,024 samples
   (``S_AB``),
 
-and the energy ``E`` is the sum of ``|r|^2`` over the last 2,048 samples. The
+and the energy ``E_r`` is the sum of ``|r|^2`` over the last 2,590 samples
+(``r[m-2589]`` to ``r[m]``), which are every sample that the two sums use. The
 delayed C-A sum is formed directly from the ring (entering product at
 ``m - 1024``, leaving product at ``m - 2048``), so no sum history is stored.
 The combined output is ``P = conj(S_CA) S_AB``. For a P1 starting at ``m0``
@@ -83,14 +84,19 @@ is low only during the sequence, so every sample arriving at 12 MS/s or less
 2.2 Metric and detection
 ------------------------
 
-The sums are scaled by the exponent that brings ``E`` to 16 bits, and ``P``
-goes through a 16-step serial vectoring CORDIC for its magnitude and angle.
-The normalized metric
+The sums are scaled by the exponent that brings ``E_r`` to 16 bits, and
+``P`` goes through a 16-step serial vectoring CORDIC for its magnitude and
+angle. The normalized metric
 
-``mu = 16 |S_CA| |S_AB| / E^2``
+``mu = 16 |S_CA| |S_AB| / E^2``, with ``E = (2048 / 2590) E_r``,
 
-is close to 1 for a noiseless P1 at signal level and near 0 for noise. It is
-formed in U1.15 by a 16-step restoring divider and saturates at 65,535.
+is close to 1 for a noiseless P1 at signal level and near 0 for noise. The
+scale of ``E`` is folded into the divisor constant, so on a signal of
+constant power ``E`` equals the energy of 2,048 samples. Because ``E_r``
+holds every sample of both sums, a loud stretch that is still in ``S_CA``
+is also in ``E``, and a quiet stretch after it does not raise ``mu``. The
+metric is formed in U1.15 by a 16-step restoring divider and saturates at
+65,535.
 
 A detection starts on either of two conditions, provided 4,095 samples have
 been written since the last clear and 256 groups (1,024 samples) of metric
@@ -218,15 +224,28 @@ products of ``mu`` with the phasor have their own logic in the peak stage, so
 they take no slot of the correlator sequence. A second serial CORDIC takes
 the angle of ``F`` at the start of the history scan.
 
-Samples ahead of the trigger are not in ``F``. An area trigger late in a
-split peak can find no collected sample at or above half the threshold, and
-``F`` is then zero with an angle of zero (section 9). Float-model runs with a
-0 dB echo at 512 samples and -1 dB SNR gave area triggers up to
-``m0 + 3,100`` and triggers with an empty ``F``. Two remedies were tried in
-the float model and not taken. Collecting 2,048 samples after an area trigger
-lost P1s with a CW on an unused carrier, where the area condition holds well
-ahead of the peak, and adding the samples ahead of the trigger to ``F`` gave
-no more frames at 0 dB SNR.
+Samples ahead of the trigger are not in ``F``. An area trigger that comes
+after the peak has passed finds no collected sample at or above half the
+threshold, so ``F`` is empty and its angle carries no offset. A detection
+whose collection holds no such sample (its peak below half of
+``CTL_P1THR``) is therefore dropped at the end of the scan. Nothing is
+reported, no job is requested, and the search starts again with new history
+as after a report. That P1 is lost, and the next one follows a frame later.
+This happens in two cases:
+
+* An area trigger late in a split peak. Float-model runs with a 0 dB echo at
+  512 samples and -1 dB SNR gave area triggers up to ``m0 + 3,100``.
+* A P1 that starts less than about 1,100 samples after a clear (1,200 at
+  0 dB SNR in the float model). The history and the area sum fill from the
+  first metric after the clear, but no trigger is allowed before 4,095
+  samples, so the peak of such a P1 lies in the history and only its tail
+  follows.
+
+Two ways to keep the fraction of a late area trigger were tried in the float
+model and not taken. Collecting 2,048 samples after an area trigger lost P1s
+with a CW on an unused carrier, where the area condition holds well ahead of
+the peak, and adding the samples ahead of the trigger to ``F`` gave no more
+frames at 0 dB SNR.
 
 2.4 Job and bin capture
 -----------------------
@@ -444,14 +463,14 @@ Point                           Width                  Rounding            Satur
 Delayed product                 25 bits to 17          truncation          none needed         joint with the rows below
 Shift phasor                    Q1.15, 16 bits         nearest             none                joint with the rows below
 Running sums ``S``              44 bits                exact               none needed         joint with the rows below
-Energy ``E``                    36 bits                exact               none needed         joint with the rows below
+Energy ``E_r``                  36 bits                exact               none needed         joint with the rows below
 Normalized sums                 18 bits                truncation          yes                 joint with the rows below
 Combined product to CORDIC      27 bits                truncation          none needed         joint with the rows below
 CORDIC angle and magnitude      16 steps, 30 bits      truncation          none                joint with the rows below
 Unit phasor of the angle        10-bit angle, Q1.15    nearest             none                joint with the rows below
 Phasor sum ``F``                44 bits                exact               none needed         joint with the rows below
 Sum to the second CORDIC        27 bits                truncation          none needed         frac rms 0.0198 against 0.0198
-Metric ``mu``                   U1.15                  truncation          65,535              timing rms 19.8 against 20.0
+Metric ``mu``                   U1.15                  truncation          65,535              timing rms 20.0 against 20.0
 Metric history                  16 bits, group of 4    maximum             none                included in the timing row
 Angle at the group maximum      8 bits                 nearest             wraps               included in the timing row
 Area sum                        24 bits                exact               none needed         included in the timing row
@@ -465,10 +484,14 @@ Pattern metric                  35 bits                exact               none 
 The frac and timing figures are ``total offset error rms`` and ``timing error
 rms`` of ``p1_awgn`` against its ``float model`` line (``make test
 TEST=p1_awgn``). The model forms the area condition as the unit does, from
-group maxima, and keeps the metric per sample for the region and ``F``. The
-decode path has no separate figure. Its effect shows in the
-found counts of the unit and the model in section 8, which also include the
-transform of the testbench.
+group maxima, and keeps the metric per sample for the region and ``F``. Its
+energy is the sum over the last 2,048 samples, which equals ``E`` of the unit
+where the signal power is constant, as it is around every P1 of these tests.
+Where the level changes the two differ, so the model detects in the silent
+P1 slots of ``p1_dropout`` and the unit does not. The model also reports a
+detection with an empty ``F``. The decode path has no separate figure. Its
+effect shows in the found counts of the unit and the model in section 8,
+which also include the transform of the testbench.
 
 8 Tests
 =======
@@ -503,10 +526,11 @@ sent S1 and S2 and with ``int + frac`` within 0.1 spacings of the applied
 offset. The test settings are ``CTL_P1THR`` 0.05, ``CTL_P1FRAC`` 1/2,
 ``CTL_P1LIM`` 4 and ``CTL_P1Q`` 0.1.
 
-Every test except ``p1_ctl``, ``p1_tie`` and the noise tests also runs the float model's
-``p1_detect`` and ``p1_decode`` on the same 12-bit stream with the same
-settings and scores them by the same rules. The two counts are printed side
-by side, so a miss can be put down to the algorithm or to the unit.
+Every test except ``p1_ctl``, ``p1_tie``, ``p1_early``, ``p1_dropout`` and
+the noise tests also runs the float model's ``p1_detect`` and ``p1_decode``
+on the same 12-bit stream with the same settings and scores them by the same
+rules. The two counts are printed side by side, so a miss can be put down
+to the algorithm or to the unit.
 
 The tests and their last measured results are listed below. Every figure was
 measured by ``make test TEST='p1_*'``. The sweeps run 25 frames on each of
@@ -517,22 +541,25 @@ Test                    Condition                                               
 ======================  ============================================================  ==============  ==============  ==========
 ``p1_awgn``             AWGN 0 dB                                                     100 of 100      100 of 100      99
 ``p1_cw_dc``            CW at DC at signal power, AWGN 0 dB                           100 of 100      100 of 100      99
-``p1_cw_used``          CW on a map carrier at signal power, AWGN 0 dB                100 of 100      100 of 100      99
+``p1_cw_used``          CW on a map carrier at signal power, AWGN 0 dB                99 of 100       100 of 100      99
 ``p1_cw_unused``        CW on an unused carrier at signal power, AWGN 0 dB            100 of 100      100 of 100      99
 ``p1_sfn_300``          0 dB echo at 300 samples, AWGN 0 dB                           98 of 100       98 of 100       95
 ``p1_sfn_512``          0 dB echo at 512 samples, AWGN 0 dB                           98 of 100       98 of 100       95
 ``p1_sfn_300_sweep``    as ``p1_sfn_300``, four seeds                                 100 of 100      100 of 100      95
-``p1_sfn_512_sweep``    as ``p1_sfn_512``, four seeds                                 99 of 100       99 of 100       95
+``p1_sfn_512_sweep``    as ``p1_sfn_512``, four seeds                                 98 of 100       99 of 100       95
 ``p1_ctl``              restart, disable and reset in traffic, random initial state   8 of 8          not run         8
 ``p1_ctl_verilator``    the same in the Verilator build                               8 of 8          not run         8
 ``p1_noise``            noise at the signal level in place of every P1, 150 frames    0 detections    not run         0
 ``p1_tie``              ``CTL_P1LIM`` 0, so every integer candidate sums to zero      10 of 10        not run         10
 ``p1_edge_pos``         AWGN 0 dB, total offset +64.48 in every frame                 100 of 100      100 of 100      99
 ``p1_edge_neg``         AWGN 0 dB, total offset -64.48 in every frame                 100 of 100      100 of 100      99
-``p1_sfn_1024``         0 dB echo at 1,024 samples, AWGN 0 dB                         80 of 100       79 of 100       95
+``p1_sfn_1024``         0 dB echo at 1,024 samples, AWGN 0 dB                         81 of 100       79 of 100       95
 ``p1_reset_noise``      noise, random initial state, reset, restart and disable       0 detections    not run         0
 ``p1_noise_model``      float model only, noise, 25 streams of 4 million samples      not run         0 detections    0
 ``p1_agc_burst``        AWGN 0 dB, 10 frames, burst mode over half of frame 4's P1    9 of 9          9 of 9          8
+``p1_early``            AWGN 30 dB, a restart 253 to 649 samples ahead of 20 P1s      0 wrong ok      not run         0 wrong ok
+``p1_dropout``          AWGN 40 dB, every other P1 of 40 silent                       0 detections,   18 detections   0 detections,
+                                                                                      20 of 20                        20
 ======================  ============================================================  ==============  ==============  ==========
 
 ``p1_noise`` runs a stream of 150 frames (872,666 samples) with filler
@@ -574,8 +601,9 @@ Test                   Frames lost
 ``p1_sfn_300``         2, ``int + frac`` 0.10 and 0.12 spacings from the offset
 ``p1_sfn_512``         2, a weaker part at 0.29 of the peak, and a peak of 0.04
                        that meets neither trigger
-``p1_sfn_512_sweep``   1, decode below the ``CTL_P1Q`` margin
-``p1_sfn_1024``        20, 13 offset errors, 5 decodes below the margin, 2 wrong
+``p1_sfn_512_sweep``   2, a decode below the ``CTL_P1Q`` margin, and an area
+                       trigger after the peak, dropped with an empty ``F``
+``p1_sfn_1024``        19, 11 offset errors, 6 decodes below the margin, 2 wrong
                        S1 or S2
 =====================  ==========================================================
 
@@ -596,6 +624,20 @@ of the count, while the other nine frames are found as in ``p1_awgn``. On
 the RTL before the rule of section 2.8 frame 4 decoded with ``p1_dec_ok``
 high and the test failed.
 
+In ``p1_early`` every other P1 of 40 frames follows a restart, by a lead
+drawn from 200 to 767 samples and never before the frame begins (253 to 649
+with seed 21), at 30 dB SNR. Each of these P1s leaves ``F`` empty (section
+2.3). The test passes when no decode reported ok carries an S1, an S2 or a
+total offset, within 0.1 spacings, other than those of the nearest P1. A
+detection after a restart runs into the next frame, and the next restart can
+cut the detection of that frame in turn, so the frames found (17 of 40) have
+no target.
+
+In ``p1_dropout`` the P1 of every other frame of 40 is silent, so only the
+channel noise, 40 dB below the signal, is received for its 2,048 samples.
+The test passes when none of these frames gives a detection and the 20
+frames with a P1 meet the AWGN target.
+
 In ``p1_ctl`` frame 3 is cut by a restart, frame 6 by a low ``ctl_p1_en`` and
 frame 7 follows it before the ring has refilled, and these three must give no
 decode. Frame 9 holds a core reset with a sample and a table write in the
@@ -610,33 +652,36 @@ first cycle after it and is left out of the count.
   region, and otherwise on the stronger part.
 * An echo later than about 1,900 samples falls outside the 3,072 samples
   recorded after a threshold trigger.
-* At 0 dB SNR a 0 dB echo at 512 samples gives 98 and 99 frames of 100
+* At 0 dB SNR a 0 dB echo at 512 samples gives 98 and 98 frames of 100
   (``p1_sfn_512``, ``p1_sfn_512_sweep``). A weaker part below 7/8 of the
   region limit is still left out, and the centre then lies on the stronger
   part.
-* A 0 dB echo at 1,024 samples (the guard of 8K 1/8 and 4K 1/4) gives 80
+* A 0 dB echo at 1,024 samples (the guard of 8K 1/8 and 4K 1/4) gives 81
   frames of 100 (``p1_sfn_1024``), short of the 95 required, and the float
   model 79. The C-A product carries a copy of the A-B product turned by the
-  echo phase, so ``F`` depends on that phase, and 13 of the 20 lost frames
+  echo phase, so ``F`` depends on that phase, and 11 of the 19 lost frames
   are offset errors. The losses gather near an echo phase of one half turn,
   where 19 of the 21 frames that the float model loses lie (0.41 to 0.74
   turns). The mechanism was not analysed further, and no fix inside the
   detector is known.
 * The wide region relies on the angle of ``P`` at the peak. A CW whose
   shoulder happens to carry that angle within 1/16 turn and reaches 7/8 of
-  the region limit widens the region. ``p1_cw_used`` and ``p1_cw_unused``
-  lose no frame. A float-model probe with a CW at signal power on five map
-  carriers and three unused carriers (40 frames each, AWGN 0 dB) found 317
-  of 320 frames, against 318 with the region limit alone. These runs are no
+  the region limit widens the region. ``p1_cw_unused`` loses no frame, and
+  ``p1_cw_used`` loses one, detected 449 samples ahead of its P1. A
+  float-model probe with a CW at signal power on five map carriers and three
+  unused carriers (40 frames each, AWGN 0 dB) found 317 of 320 frames,
+  against 318 with the region limit alone. These runs are no
   evidence for the angle test, because at ``CTL_P1FRAC`` one half a
   shoulder of about a third of the peak lies below 7/8 of the limit and is
   kept out by level. No run places a shoulder between 0.4375 and 0.5 of the
   peak, where the angle test decides. A sweep of the CW frequency with a
   shoulder above 0.44 of the peak was not run.
-* ``F`` holds only the trigger sample and the samples after it. After a late
-  area trigger it can be empty, and the fraction is then zero. Float-model
-  runs with a 0 dB echo at 512 samples showed this at 0 dB SNR and more often
-  at -1 dB SNR. No registered test measures it.
+* ``F`` holds only the trigger sample and the samples after it. A detection
+  whose ``F`` is empty is dropped (section 2.3), which loses a P1 that starts
+  less than about 1,100 samples after a clear (``p1_early``) and a split
+  peak whose area trigger comes late. Float-model runs with a 0 dB echo at
+  512 samples gave such triggers at 0 dB SNR and more often at -1 dB SNR,
+  and ``p1_sfn_512_sweep`` loses one frame this way.
 * With a CW on an unused carrier at signal power the area condition can hold
   about 2,000 samples ahead of the P1 peak, so the region there depends on
   the full 3,072 samples collected after the trigger. Collecting fewer after

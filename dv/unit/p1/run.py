@@ -72,6 +72,10 @@ def make_stimulus(args, build_dir):
         kwargs["echo_gain_db"] = 0.0
     if args.test == "noise":
         kwargs["with_p1"] = False
+    if args.test == "dropout":
+        kwargs["dropout"] = set(range(1, args.frames, 2))
+    if args.snr is not None:
+        kwargs["snr_db"] = args.snr
     # a stream longer than one piece is written piece by piece and not kept,
     # so only the float model's tests need the samples and they stay short
     info = []
@@ -87,7 +91,25 @@ def make_stimulus(args, build_dir):
     p1_stim.write_tables(build_dir)
     with open(os.path.join(build_dir, "p1_starts.txt"), "w") as handle:
         handle.write(" ".join(str(entry["start"]) for entry in info) + "\n")
+    if args.test == "early":
+        write_restarts(args, info, rng, os.path.join(build_dir, "restarts.txt"))
     return info, samples, count
+
+
+def write_restarts(args, info, rng, path):
+    """A restart ahead of the P1 of every other frame, a random lead from
+    --restart-lead samples before its start and never before the frame
+    begins. The detection that follows a restart ends in the next frame, so
+    the frames between have no restart."""
+    low, high = args.restart_lead
+    begin = p1_stim.WARMUP
+    with open(path, "w") as handle:
+        for frame, entry in enumerate(info):
+            if frame % 2:
+                lead = min(int(rng.integers(low, high + 1)), entry["start"] - begin)
+                entry["restart"] = entry["start"] - lead
+                handle.write(f"{entry['restart']}\n")
+            begin = entry["end"]
 
 
 def model_results(samples):
@@ -121,6 +143,8 @@ def run_sim(args, build_dir):
     if args.test == "noise":
         # no P1 to decode, so the next frame follows at once
         cmd += ["+frame_wait=0"]
+    if args.test == "early":
+        cmd += [f"+restarts={build_dir}/restarts.txt"]
     if args.burst_frame is not None:
         # burst mode from the middle of the P1 to its end
         start = info_start(build_dir, args.burst_frame)
@@ -197,6 +221,78 @@ def score(info, detections, decodes, args, burst=True):
             silent_bad += 1
             failures.append((frame, "decoded while it had to be discarded"))
     return found, len(info) - len(excluded), timing_err, frac_err, failures, silent_bad
+
+
+def nearest_frame(info, sidx):
+    return min(range(len(info)), key=lambda frame: abs(info[frame]["start"] - sidx))
+
+
+def early_check(info, output, args, errors):
+    """Every other P1 follows a restart by fewer samples than the ring takes
+    to fill. A decode reported ok must carry the S1, S2 and offset of the P1
+    nearest to it, while a P1 that is not decoded counts for nothing."""
+    detections, decodes = parse(output)
+    found, total, _, frac_err, _, _ = score(info, detections, decodes, args)
+    wrong = []
+    for ok, s1, s2, _, integer, frac, sidx in decodes:
+        if not ok:
+            continue
+        frame = nearest_frame(info, sidx)
+        entry = info[frame]
+        total_offset = integer + frac / 32768.0
+        if s1 != entry["s1"] or s2 != entry["s2"] or abs(total_offset - entry["offset"]) > FRAC_TOL:
+            wrong.append(f"frame {frame}: decoded ok with S1/S2 {s1}/{s2} offset "
+                         f"{total_offset:.4f} against {entry['s1']}/{entry['s2']} "
+                         f"{entry['offset']:.4f}")
+    leads = [entry["start"] - entry["restart"] for entry in info if "restart" in entry]
+    for line in wrong:
+        print(line)
+    print(f"FIGURE p1 {args.name} wrong decodes ok {len(wrong)} of {len(decodes)} decodes, "
+          f"P1 {min(leads)} to {max(leads)} samples after a restart, AWGN {args.snr:g} dB "
+          f"(target 0)")
+    print(f"FIGURE p1 {args.name} found {found} of {total} (no target)")
+    for line in errors[:20]:
+        print(line)
+    if not wrong and not errors:
+        print("TEST PASSED")
+        return
+    print("TEST FAILED")
+    sys.exit(1)
+
+
+def dropout_check(info, samples, output, args, errors):
+    """The P1 of every other frame is silent. Those frames must give no
+    detection, and the frames between are scored as usual."""
+    detections, decodes = parse(output)
+    silent = [frame for frame, entry in enumerate(info) if entry["dropout"]]
+    args.skip = sorted(set(args.skip) | set(silent))
+    found, total, _, _, failures, _ = score(info, detections, decodes, args)
+    for frame, reason in failures:
+        print(f"frame {frame}: {reason}")
+
+    begins = [p1_stim.WARMUP] + [entry["end"] for entry in info[:-1]]
+
+    def in_dropout(sidx):
+        return any(begins[frame] <= sidx < info[frame]["end"] for frame in silent)
+
+    false_det = [sidx for sidx in detections if in_dropout(sidx)]
+    false_ok = [d for d in decodes if d[0] and in_dropout(d[6])]
+    required = int(np.ceil(args.target * total))
+    print(f"FIGURE p1 {args.name} detections {len(false_det)}, decodes ok {len(false_ok)} in "
+          f"{len(silent)} frames with a silent P1, AWGN {args.snr:g} dB (target 0 detections)")
+    print(f"FIGURE p1 {args.name} found {found} of {total} frames with a P1 "
+          f"(target {required} of {total})")
+    model_det, _ = model_results(samples)
+    print(f"FIGURE p1 {args.name} float model detections "
+          f"{len([sidx for sidx in model_det if in_dropout(sidx)])} in the frames with a silent "
+          f"P1 (no target)")
+    for line in errors[:20]:
+        print(line)
+    if not false_det and found >= required and not errors:
+        print("TEST PASSED")
+        return
+    print("TEST FAILED")
+    sys.exit(1)
 
 
 def tie_check(info, output, args, errors):
@@ -298,7 +394,8 @@ def sweep(args):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--test", choices=("awgn", "cw", "sfn", "ctl", "noise", "tie", "noise-model"),
+    parser.add_argument("--test", choices=("awgn", "cw", "sfn", "ctl", "noise", "tie", "noise-model",
+                                           "early", "dropout"),
                         required=True)
     parser.add_argument("--name", required=True)
     parser.add_argument("--frames", type=int, default=50)
@@ -315,6 +412,9 @@ def main():
                         help="frames that must give no decode")
     parser.add_argument("--burst-frame", type=int, default=None,
                         help="frame whose P1 meets the AGC's burst mode, left out of the count")
+    parser.add_argument("--snr", type=float, default=None, help="AWGN against the P1, dB")
+    parser.add_argument("--restart-lead", type=int, nargs=2, default=(400, 550),
+                        help="range of restart leads ahead of each P1, samples")
     parser.add_argument("--verilator", action="store_true")
     parser.add_argument("--random-init", action="store_true")
     parser.add_argument("--plus", nargs="*", default=[], help="plusargs for the testbench")
@@ -333,7 +433,7 @@ def main():
     build_dir = os.path.join(ROOT, "build", "p1", args.name)
     os.makedirs(build_dir, exist_ok=True)
     info, samples, sample_count = make_stimulus(args, build_dir)
-    if samples is None and args.test not in ("noise", "ctl", "tie"):
+    if samples is None and args.test not in ("noise", "ctl", "tie", "early"):
         sys.exit(f"ERROR {args.frames} frames need the float model, at most {CHUNK_FRAMES}")
     result = run_sim(args, build_dir)
     output = result.stdout + result.stderr
@@ -344,6 +444,12 @@ def main():
     errors = [line for line in output.splitlines() if "ERROR" in line or "Assertion" in line]
     if args.test == "tie":
         tie_check(info, output, args, errors)
+        return
+    if args.test == "early":
+        early_check(info, output, args, errors)
+        return
+    if args.test == "dropout":
+        dropout_check(info, samples, output, args, errors)
         return
     if args.test == "noise":
         detections = len(re.findall(r"^P1DET ", output, re.M))
