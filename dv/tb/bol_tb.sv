@@ -769,6 +769,7 @@ module bol_tb;
   end
 
   `include "bol_tb_cap.svh"
+  `include "bol_tb_topvera.svh"
   `include "bol_tb_fw.svh"
   `include "bol_tb_fw_dvbt.svh"
 

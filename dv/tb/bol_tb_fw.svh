@@ -167,7 +167,7 @@
       $display("FIGURE %s ch%0d timeouts P1 %0d lock %0d (65,536-cycle units, 0 is off)", test_name,
                c, tout[15:0], tout[31:16]);
     end
-    wr(c, C_LOSS, 32'd4);
+    wr(c, C_LOSS, arg_int("ctl_loss", 4));
     wr(c, C_MERCFG, arg_int("mercfg", 16));
     wr(c, C_EQCFG, 32'd8);
     wr(c, C_IRQEN, fw_irq_enable);
@@ -794,7 +794,7 @@
         end
       end
       if (reset_mode != 0 && resets_done == 0) done = 0;
-      if (cap_running > 0 || irq_running > 0) done = 0;
+      if (cap_running > 0 || irq_running > 0 || probe_running > 0) done = 0;
     end
     // The channel threads are stopped first, because the APB master takes
     // one access at a time and their polls would interleave with the reads.

@@ -604,6 +604,12 @@ package bol_tb_pkg;
     int           blank_t2_p1[$];
     int           blank_fef_p1[$];
     int           garble_t2_p1[$];
+    // T2 P1s sent as silence from a frame, every so many frames, and the S2
+    // of a FEF P1 where it is not the size's
+    int           quiet_t2_p1_from;
+    int           quiet_t2_p1_every;
+    int           quiet_t2_p1_count;
+    int           fef_s2;
     // transmitted samples that the channel cut, set by the channel
     longint       fade_first;
     longint       fade_last;
@@ -622,6 +628,16 @@ package bol_tb_pkg;
       back_frame = -1;
       fade_first = -1;
       fade_last = -1;
+      quiet_t2_p1_from = -1;
+      quiet_t2_p1_every = 1;
+      quiet_t2_p1_count = 0;
+      fef_s2 = -1;
+    endfunction
+
+    function bit quiet_p1(int number);
+      if (quiet_t2_p1_from < 0 || number < quiet_t2_p1_from) return 0;
+      if ((number - quiet_t2_p1_from) % quiet_t2_p1_every != 0) return 0;
+      return (number - quiet_t2_p1_from) / quiet_t2_p1_every < quiet_t2_p1_count;
     endfunction
 
     // reference sequence, 11-bit register loaded with the seed
@@ -659,7 +675,8 @@ package bol_tb_pkg;
     // ------------------------------------------------------------------------
     // A garbled P1 keeps the C-A-B structure but carries random carrier
     // signs, so it is detected and fails to decode.
-    function void emit_p1(int s1, int s2, bit blank = 0, bit garble = 0);
+    // A quiet P1 sends nothing in its slot, so the channel's noise alone is received.
+    function void emit_p1(int s1, int s2, bit blank = 0, bit garble = 0, bit quiet = 0);
       cplx_t a[];
       cplx_t s;
       int    i;
@@ -693,6 +710,7 @@ package bol_tb_pkg;
         else if (n < P1_C_LEN) s = cmul(a[n], cexp(2.0 * PI * n / 1024.0));
         else if (n < P1_C_LEN + 1024) s = a[n - P1_C_LEN];
         else s = cmul(a[n - 1024], cexp(2.0 * PI * n / 1024.0));
+        if (quiet) s = cscale(s, 0.0);
         out.push_back(cscale(s, scale));
         if (two_tx) out2.push_back(cscale(s, scale));
       end
@@ -854,7 +872,7 @@ package bol_tb_pkg;
                 sample_count, cfg.miso);
       p1_starts.push_back(sample_count);
       emit_p1(cfg.miso ? S1_MISO : cfg.s1, bol_tb_tables::s2_for_log2(cfg.log2n),
-              frame inside {blank_t2_p1}, frame inside {garble_t2_p1});
+              frame inside {blank_t2_p1}, frame inside {garble_t2_p1}, quiet_p1(frame));
       for (int l = 0; l < cfg.np2; l++) emit_symbol(STYPE_P2, l, words);
       last = cfg.np2 + cfg.ldata - 1;
       for (int l = cfg.np2; l <= last; l++)
@@ -924,7 +942,8 @@ package bol_tb_pkg;
       if (fd_cells != 0)
         $fwrite(fd_cells, "E %0d %0d %0d %0d\n", fef_count, frame, sample_count, cfg.feflen);
       fef_starts.push_back(sample_count);
-      emit_p1(S1_FEF, bol_tb_tables::s2_for_log2(cfg.log2n), fef_count inside {blank_fef_p1});
+      emit_p1(S1_FEF, (fef_s2 >= 0) ? fef_s2 : bol_tb_tables::s2_for_log2(cfg.log2n),
+              fef_count inside {blank_fef_p1});
       for (int n = P1_LEN; n < cfg.feflen; n++) begin
         out.push_back(rng.cgauss(1.0));
         if (two_tx) out2.push_back(out[$]);

@@ -517,6 +517,119 @@ TESTS = {
 }
 
 # ---------------------------------------------------------------------------
+# P1 decisions and the sampling pull-in
+# ---------------------------------------------------------------------------
+# probes: verdicts of the testbench probes (PROBE lines), each of which must
+# report its end; max_p1_miss: the most EV_P1_MISS counted at lock; fef_s2:
+# the S2 of every FEF P1 sent; genie_frames: the first delivered frames whose
+# data MER is held, frame by frame, to the genie receiver within mer_genie.
+PROBE_TESTS = {
+    # The locked channel is restarted so that P1_SEARCH begins 450 samples on
+    # air ahead of a P1. The first decision after it must be a failed decode
+    # or carry the offset sent (Architecture, section 7; bol_ctl, section 3).
+    "p1_early_search": {
+        "args": ["+snr=30", "+early_p1=450", "+p1_watch=1"],
+        "cfo_p1": -39.11,
+        "frames": 2,
+        "extra_frames": 6,
+        "acquiring_at_end": True,
+        "probes": ["early_p1"],
+    },
+    # The P1 of four frames, every other one from frame 7, is sent as
+    # silence, so the channel's noise alone is received in its slot. Each
+    # must count one miss and give no good decode, and lock must hold with
+    # CTL_LOSS 2 (bol_ctl, section 4).
+    "p1_quiet_slot": {
+        "args": ["+snr=40", "+ctl_loss=2", "+quiet_p1_from=7", "+quiet_p1_every=2",
+                 "+quiet_p1_count=4", "+p1_watch=1"],
+        "frames": 2,
+        "extra_frames": 8,
+        "keep_lock": True,
+        "probes": ["quiet_p1"],
+    },
+    # Short 1K frames (two P2 symbols, five data symbols with the closing
+    # symbol, guard 1/16) and a FEF part of 8,940 samples after every two
+    # frames, whose P1 carries S2 15. The T2 P1s that follow it must be
+    # taken (Architecture, section 4.2; bol_p1, section 2.6).
+    "fef_s2_size": {
+        "args": ["+snr=25", "+fef_int=2", "+fef_len=8940", "+fef_s2=15", "+ctl_loss=3",
+                 "+np2=2", "+fc=1", "+p1_watch=1"],
+        "guard_div": 16,
+        "ldata": {10: 5},
+        "fef_s2": 15,
+        "frames": 5,
+        "fef": True,
+        "keep_lock": True,
+        "max_p1_miss": 0,
+        "extra_frames": 4,
+    },
+    # 50 ppm and 20.3 carriers on short frames at 30 dB, where the noise
+    # does not hide the inter-carrier interference of an uncorrected
+    # sampling offset. Every data cell counts from the first one.
+    "sync_50ppm_first": {
+        "args": ["+snr=30", "+sro_ppm=50", "+cfo=20.3", "+np2=2", "+fc=1"],
+        "ldata": {10: 5},
+        "frames": 2,
+        "genie": True,
+        "mer_genie": {"data": 0.5, "fc": 0.5},
+        "genie_frames": 2,
+        "keep_lock": True,
+    },
+}
+# the same with a small offset, 1.64 spacings
+PROBE_TESTS["p1_early_search_near"] = dict(PROBE_TESTS["p1_early_search"], cfo_p1=1.64)
+TESTS.update(PROBE_TESTS)
+PROBE_LINE = re.compile(r"^PROBE (FAIL|DONE) (.*)$", re.M)
+
+
+def probe_checks(spec, sim_text, model, dut, tx_symbols, figure, fail):
+    """Probe verdicts, the miss count at lock and the genie receiver frame by frame."""
+    done = set()
+    for kind, text in PROBE_LINE.findall(sim_text):
+        if kind == "FAIL":
+            fail(f"probe: {text}")
+        else:
+            done.add(text.strip())
+    for name in spec.get("probes", []):
+        if name not in done:
+            fail(f"probe {name} did not report its end")
+    if "max_p1_miss" in spec:
+        events = find(r"events P1_FOUND (\d+) P1_MISS (\d+) LOSS (\d+)", sim_text)
+        if events is None:
+            fail("event counters missing from the simulation log")
+        else:
+            figure(f"EV_P1_FOUND {events[0]}, EV_P1_MISS {events[1]}, EV_LOSS {events[2]}")
+            if int(events[1]) > spec["max_p1_miss"]:
+                fail(f"{events[1]} EV_P1_MISS counted, at most {spec['max_p1_miss']} "
+                     f"(no P1 was withheld)")
+    if spec.get("genie_frames"):
+        frames = sorted({key[0] for key, (stype, _) in dut.items() if stype == 2})
+        tol = spec["mer_genie"]["data"]
+        if len(frames) < spec["genie_frames"]:
+            fail(f"{len(frames)} data frames delivered, {spec['genie_frames']} to check")
+        for frame in frames[:spec["genie_frames"]]:
+            pairs_dut, pairs_model = [], []
+            for key, (stype, cells) in dut.items():
+                sent = tx_symbols.get(key)
+                ref = model.get("per_symbol", {}).get(f"{key[0]}:{key[1]}")
+                if key[0] != frame or stype != 2 or sent is None or ref is None or \
+                        len(sent[1]) != len(cells):
+                    continue
+                pairs_dut.append((float(np.sum(np.abs(sent[1]) ** 2)),
+                                  float(np.sum(np.abs(np.array(cells) - sent[1]) ** 2))))
+                pairs_model.append((ref[1], ref[2]))
+            if not pairs_dut:
+                fail(f"frame {frame}: no data symbol common to the DUT and the genie receiver")
+                continue
+            got, want = mer_of(pairs_dut), mer_of(pairs_model)
+            figure(f"frame {frame} data MER DUT {got:.2f} dB, genie {want:.2f} dB over "
+                   f"{len(pairs_dut)} symbols")
+            if got < want - tol:
+                fail(f"frame {frame}: data MER {want - got:.2f} dB below the genie receiver, "
+                     f"target within {tol:.1f} dB")
+
+
+# ---------------------------------------------------------------------------
 # MISO
 # ---------------------------------------------------------------------------
 # PP1 (Dx 3, Dy 4) with P2 pilots three carriers apart, so each transmitter's
@@ -1104,7 +1217,8 @@ def compare(name, build, spec, ch, model, sim_text):
             sent["number"] == int(plus_value(spec, "garble_t2_p1", -1))
         if garbled:
             figure(f"model P1 of frame {sent['number']} is the garbled one, not checked")
-        elif sent is None or det["s1"] != sent["s1"] or (det["s2"] >> 1) != (s2 >> 1) or \
+        elif sent is None or det["s1"] != sent["s1"] or \
+                (det["s2"] >> 1) != (sent.get("s2", s2) >> 1) or \
                 abs(det["int"] + det["frac"] - sent["offset"]) > P1_OFFSET_TOL:
             fail(f"model P1 decode at {det['tx_start']:.0f} disagrees with the transmitter")
         elif sent["kind"] == "frame":
@@ -1238,6 +1352,8 @@ def compare(name, build, spec, ch, model, sim_text):
         compare_irq(spec, sim_text, figure, fail)
     if ch == 0 and spec.get("l1_exact"):
         compare_l1(sim_text, figure, fail)
+    if ch == 0 and base_name(spec["name"], TESTS) in PROBE_TESTS:
+        probe_checks(spec, sim_text, model, dut, tx_symbols, figure, fail)
     return failures, figures
 
 
@@ -1299,8 +1415,11 @@ def expected_p1(spec, tx_frames, fefs, tx_start):
     for kind, number, start, s1 in candidates:
         error = position - start
         if -128 <= error <= spread + 128:
-            return {"kind": kind, "number": number, "s1": s1, "offset": offset,
-                    "error": float(error)}
+            found = {"kind": kind, "number": number, "s1": s1, "offset": offset,
+                     "error": float(error)}
+            if kind == "fef" and "fef_s2" in spec:
+                found["s2"] = spec["fef_s2"]
+            return found
     return None
 
 
