@@ -303,6 +303,41 @@ test's last run.
        decided by the float receiver for the 2,048 sent. Computed offline,
        the data symbols of frame 6 are 1.9 to 3.1 dB below the genie and
        those of frame 7 within 0.12 dB.
+   * - ``p1_early_search_1k``
+     - The locked channel is restarted so that P1_SEARCH begins 450 samples
+       on air ahead of a P1. The first decision is a good decode with S1 0,
+       S2 6, integer offset -39 and fraction 0.2774 (9,091) at a peak metric
+       of 558, so -38.7226 spacings are loaded for the -39.1100 sent (float
+       receiver -39.111), and every later P1 reads a residual of -0.39
+       spacings. The P1 unit specification (section 2.3) gives an angle of
+       zero for an empty phasor sum. With the entry 5,000 samples ahead of
+       the P1 the same seed decodes -39.1096 and passes.
+   * - ``p1_early_search_near_1k``
+     - As ``p1_early_search_1k`` at +1.64 spacings. The first decision is a
+       good decode with integer offset 2 and fraction 0.2774 at a peak
+       metric of 191, so +2.2774 spacings are loaded.
+   * - ``p1_quiet_slot_1k``
+     - The P1 of frames 7, 9, 11 and 13 is sent as silence at 40 dB SNR with
+       ``C_LOSS`` 2. Frame 7 gives one miss. The silent slot of frame 9 gives
+       a detection with a peak metric of 26,096 and a failed decode, and the
+       P1 of frame 10 is then decoded good but still counted as a miss, so
+       with the miss of frame 11 the channel declares ``EV_LOSS`` at
+       36.86 ms after single dropouts. The re-acquisition then windows the
+       P2 symbols of frame 13 from its silent slot, which the scoreboard
+       reports. This seed gave no good decode of noise.
+   * - ``fef_s2_size_1k``
+     - With S2 15 in every FEF P1, the two T2 P1s that follow a FEF P1 are
+       decoded good and each counts ``EV_P1_MISS`` (four misses, no P1
+       withheld). Lock comes only at 16.58 ms, with the first data in frame
+       10, nine frames after the first P1, and the P2 symbols of frames 6 and
+       7 on the L1 port do not follow the sent cells. The same seed with the
+       size's S2 in the FEF P1 passes, locking at 13.06 ms with no miss.
+   * - ``sync_50ppm_first_1k``
+     - At +50 ppm and 30 dB SNR the timing step reads -0.01 ppm at lock
+       (6.22 ms) and -48.18 ppm at the end, and the data MER of frames 5 and
+       6 is 2.10 and 1.46 dB below the genie receiver (27.20 and 27.70 dB
+       against 29.29 and 29.16 dB) against 0.5 dB, the closing symbol 1.01 dB
+       below. The same seed without the sampling offset is within 0.1 dB.
 
 2 Targets Not Met or Not Measured
 =================================

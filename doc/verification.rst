@@ -619,6 +619,23 @@ Test                         Stimulus                                           
                              of the size in S2 on ``EV_P1_FOUND`` (``+fw_blind``)
 ``t2_np2_16_1k``             16 P2 symbols a frame, written through the header's   lock and data
                              ``CFG_NP2`` field
+``p1_early_search_1k``       30 dB SNR, -39.11 spacings; once locked, restarted    the first P1 decision after that
+                             with ``C_CTRL`` RESTART so that P1_SEARCH begins      entry is a failed decode, or carries
+                             450 samples on air ahead of a P1                      the S1, S2 and offset sent (within
+                                                                                   0.1 spacings)
+``p1_early_search_near_1k``  as above at +1.64 spacings (full suite)               as above
+``p1_quiet_slot_1k``         40 dB SNR, ``C_LOSS`` 2, the P1 of frames 7, 9, 11    one ``EV_P1_MISS`` in each silent
+                             and 13 sent as silence, so the slot holds the         slot and none in another slot after
+                             channel's noise alone                                 lock, no good decode in a silent
+                                                                                   slot, lock kept
+``fef_s2_size_1k``           1K, guard 1/16, two P2 and five data symbols with     section 5.3, lock kept, no
+                             the closing symbol, a FEF part of 8,940 samples       ``EV_P1_MISS`` (no P1 is withheld)
+                             after every two frames whose P1 carries S2 15,
+                             ``C_LOSS`` 3
+``sync_50ppm_first_1k``      30 dB SNR, +50 ppm, +20.3 carriers, frames as in      data and closing-symbol MER within
+                             ``fef_s2_size_1k`` without FEF parts                  0.5 dB of the genie receiver, and
+                                                                                   the data of each of the first two
+                                                                                   delivered frames as well
 ===========================  ====================================================  ====================================
 
 The echo tests select the widest Wiener bank whose span the pilot grid can
@@ -638,6 +655,22 @@ signal power, and ``cw_p1_band_m6_1k`` repeats it 6 dB lower beside it as a
 measurement, not as a target. For an echo past the guard the MER is held to
 the 0.2 dB of the echo inside the guard, with the receiver's window placed
 as the block's.
+
+The P1 probes answer every ``EV_P1_FOUND`` and ``EV_P1_BAD`` of channel 0
+with a read of the P1 unit's status word and name the slot on air that the
+decision belongs to, the latest P1 sent within 15,000 samples. A good
+decode must carry the S1 and S2 sent in that slot. Because the P1 unit
+sees the derotated stream, its offset is checked only for the first
+decision after a restart, while the derotator is at zero.
+``p1_early_search_1k`` places the entry with a second restart from
+P1_SEARCH, which measures the settle time of RESTART and AGC (65,608
+cycles), and takes the on-air sample at a core cycle as 64 plus the cycle
+times the elementary rate over 400 MHz, so the entry lies a few samples of
+front-end delay further ahead of the P1 at the block.
+``sync_50ppm_first_1k`` runs at 30 dB, where the inter-carrier interference
+of an uncorrected 50 ppm offset shows above the noise and the block's own
+implementation noise does not. With no sampling offset, the same stimulus
+and seed gave data MER within 0.1 dB of the genie receiver in both frames.
 
 5.1 Window check
 ----------------
@@ -1061,6 +1094,7 @@ CI test                    Full-suite tests of the same feature
                            ``miso_cp_run_1k``, ``miso_backpressure_1k``
 ``dvbt_awgn_2k_g32``       ``dvbt_talign_move_2k``
 ``cir_capture_1k``         ``cir_capture_miso_1k``, ``cir_capture_32k``
+``p1_early_search_1k``     ``p1_early_search_near_1k``
 =========================  ==========================================================
 
 Six cases run in the full suite alone. P1 at the edges of the search
@@ -1183,6 +1217,11 @@ Test                           Suite  Build
 ``fef_1k``                     full   NCH=1
 ``csi_echo_1k``                full   NCH=1
 ``t2_np2_16_1k``               full   NCH=1
+``p1_early_search_1k``         CI     NCH=1
+``p1_early_search_near_1k``    full   NCH=1
+``p1_quiet_slot_1k``           CI     NCH=1
+``fef_s2_size_1k``             CI     NCH=1
+``sync_50ppm_first_1k``        CI     NCH=1
 ``mer_carrier_open_1k``        full   NCH=1
 ``t2_awgn_4k``                 full   NCH=1
 ``t2_mer_noiseless_2k``        full   NCH=1
