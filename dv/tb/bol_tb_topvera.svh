@@ -135,7 +135,7 @@
     else slot = $sformatf("T2 P1 of frame %0d, %0.0f samples before", number,
                           probe_sample_at(at) - start);
     probe_decisions++;
-    $display("FIGURE %s P1 decision %0d at %0.3f ms %s ok %0d S1 %0d S2 %0d int %0d frac %0.4f = %+0.4f spacings, peak mu %0d; %s",
+    $display("FIGURE %s P1 decision %0d at %0.3f ms %s ok %0d S1 %0d S2 %0d int %0d frac %0.4f = %0.4f spacings, peak mu %0d; %s",
              test_name, probe_decisions, at * 2.5e-6, good ? "EV_P1_FOUND" : "EV_P1_BAD",
              probe_p1_lo[7], s1, s2, $signed(probe_p1_lo[15:8]),
              $signed(probe_p1_lo[31:16]) / 32768.0, total, probe_p1_hi[15:0], slot);
@@ -264,7 +264,7 @@
     end
     repeat (400) @(posedge clk);
     probe_read_p1();
-    $display("FIGURE %s early P1 first decision: ok %0d S1 %0d S2 %0d int %0d frac %0.4f (%0d), peak mu %0d, sent %+0.4f spacings",
+    $display("FIGURE %s early P1 first decision: ok %0d S1 %0d S2 %0d int %0d frac %0.4f (%0d), peak mu %0d, sent %0.4f spacings",
              test_name, probe_p1_lo[7], probe_p1_lo[2:0], probe_p1_lo[6:3],
              $signed(probe_p1_lo[15:8]), $signed(probe_p1_lo[31:16]) / 32768.0,
              $signed(probe_p1_lo[31:16]), probe_p1_hi[15:0], probe_offset_sent());
@@ -273,7 +273,7 @@
     total = $signed(probe_p1_lo[15:8]) + $signed(probe_p1_lo[31:16]) / 32768.0;
     if (probe_p1_lo[7] && (total - probe_offset_sent() > PROBE_OFFSET_TOL ||
                            probe_offset_sent() - total > PROBE_OFFSET_TOL))
-      $display("PROBE FAIL early_p1: first decision after P1_SEARCH decoded good with offset %+0.4f spacings, sent %+0.4f, tolerance %0.1f",
+      $display("PROBE FAIL early_p1: first decision after P1_SEARCH decoded good with offset %0.4f spacings, sent %0.4f, tolerance %0.1f",
                total, probe_offset_sent(), PROBE_OFFSET_TOL);
     if (probe_p1_lo[7] && (probe_p1_lo[2:0] != (tx[0].cfg.miso ? S1_MISO : tx[0].cfg.s1) ||
                            probe_p1_lo[6:4] != bol_tb_tables::s2_for_log2(tx[0].cfg.log2n) >> 1))
