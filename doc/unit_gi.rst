@@ -673,10 +673,12 @@ and decoded as a P1 of its own. A decoded P1 whose start lies less than
 ``N + N_G`` samples after the start of the previous decoded P1 is therefore
 taken for its echo and dropped: it neither restarts the frame nor replaces a
 decode that waits, in acquisition and at lock alike. ``N`` is the FFT size
-from S2 of the previous decode and ``N_G`` the guard found by the metric
-(zero before it). The rule keeps the frame on the first path, which the
+from S2 of the last decoded T2 P1 (1K after a restart) and ``N_G`` the
+guard found by the metric (zero before it). A FEF P1 leaves ``N`` as it
+is, because its S2 gives no T2 size. The rule keeps the frame on the first path, which the
 window rule of the tracking unit expects. A T2 frame is longer than
-``N + N_G``, so the P1 of the next frame is never dropped.
+``N + N_G``, so the P1 of the next frame is never dropped, and neither is
+the T2 P1 after a FEF part longer than ``N + N_G``.
 A restart forgets the previous decode.
 
 The first P1 decoded in an acquisition frame, a T2 P1 or a FEF P1, checks
@@ -1102,6 +1104,12 @@ Test                               Content
                                    P1, the FEF P1 taken by a gate (phase confirmed), then a
                                    missed FEF P1 ridden through to the T2 gate
 ``gi_win_fef_verilator``           the same in Verilator
+``gi_win_fef_s2``                  ``bol_gi_win`` with 1K frames (guard 64, two P2 and five
+                                   data symbols) and FEF parts of 8,940 samples after every
+                                   second frame, whose P1 has S2 1111: the T2 P1 after the
+                                   acquisition FEF P1 starts a frame, and the locked gates
+                                   take the T2 P1s 8,940 and 18,604 samples after a FEF P1
+                                   with no miss
 ``gi_win_slip``                    ``bol_gi_win`` in T2 acquisition with P1s detected 4,810 and
                                    decoded 6,656 samples after their start: the next P1 on the
                                    grid (timing confirmed, a later one 300 samples off not

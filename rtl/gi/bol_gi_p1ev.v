@@ -78,7 +78,10 @@ module bol_gi_p1ev (
   // ==========================================================================
   // A 0 dB echo past the guard can be detected and decoded as a P1 of its
   // own. A decode that starts less than N + N_G samples after the previous
-  // one is dropped, so the frame keeps the timing of the first path.
+  // one is dropped, so the frame keeps the timing of the first path. N is
+  // the size of the last decoded T2 P1 (1K after a restart), because the S2
+  // of a FEF P1 gives no T2 size and a FEF part can be shorter than N + N_G
+  // of the size it reads.
   reg        last_valid_q;
   reg [31:0] last_sidx_q;
   reg [ 3:0] last_log2_q;
@@ -96,10 +99,11 @@ module bol_gi_p1ev (
       last_log2_q  <= 4'd10;
     end else if (ctl_restart) begin
       last_valid_q <= 1'b0;
+      last_log2_q  <= 4'd10;
     end else if (dec_arrive) begin
       last_valid_q <= 1'b1;
       last_sidx_q  <= p1_dec_sidx;
-      last_log2_q  <= s2_log2;
+      if (!p1_dec_fef) last_log2_q <= s2_log2;
     end
   end
 

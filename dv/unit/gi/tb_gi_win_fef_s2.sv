@@ -1,0 +1,124 @@
+// ============================================================================
+// tb_gi_win_fef_s2.sv : T2 P1s after a FEF P1 whose S2 reads 32K
+// ============================================================================
+`timescale 1ns / 1ps
+module tb_gi_win_fef_s2;
+
+  `include "bol_defs.vh"
+  `include "bol_regs.vh"
+
+  localparam MAX_FFT_LOG2 = 13;
+  localparam LOG2 = 10;
+  localparam N = 1 << LOG2;
+  localparam G = 64;
+  localparam NG = N + G;
+  localparam WADV = 16;
+  localparam CPS = 16'h2200;
+  localparam CPRNG = 8;
+  localparam KTOT = 853;
+  localparam NP2 = 2;
+  localparam LDATA = 5;
+  localparam NSYM = NP2 + LDATA;
+  localparam FEFLEN = 8940;
+  localparam P1_LEN = 2048;
+  localparam GATE_CLOSE = 10240;
+  localparam STEP_CYC = 5;
+  localparam WATCHDOG = 3_000_000;
+  localparam MAXJ = 256;
+
+  integer seed = 11;
+
+  `include "dv/unit/gi/tb_gi_common.svh"
+  `include "dv/unit/gi/tb_gi_win_jobs.svh"
+  `include "dv/unit/gi/tb_gi_win_common.svh"
+
+  // ==========================================================================
+  // Scenario
+  // ==========================================================================
+  // A FEF part follows every second T2 frame. Its P1 has S1 = 010 and S2 =
+  // 1111, which would read 32K for a T2 P1, and the next T2 P1 comes 8,940
+  // samples later, well inside 32K + N_G.
+  localparam [3:0] S2_1K = 4'b0110;
+  localparam [3:0] S2_FEF = 4'b1111;
+  reg [31:0] p, f, e;
+
+  task automatic acq_p1(input [31:0] frame, input bit fef);
+    wait_widx(frame + (NSYM - 1) * NG + G - WADV + N + 50);
+    p = frame + NSYM * NG;
+    detect(p);
+    wait_widx(frame + NSYM * NG + G - WADV + N + 200);
+    decode(p, 1, fef, fef ? S2_FEF : S2_1K);
+  endtask
+
+  initial begin
+    start_windows();
+
+    // acquisition frame 1
+    p = widx + 100;
+    decode(p, 1, 0, S2_1K);
+    f = p + P1_LEN;
+    add_frame(f, NSYM, 1, 0, 0, 1);
+    acq_p1(f, 0);
+
+    // acquisition frame 2 ends in a FEF P1, which stops the windows
+    f = p + P1_LEN;
+    add_frame(f, NSYM, 2, 0, 0, 0);
+    acq_p1(f, 1);
+
+    // the T2 P1 after the FEF part starts acquisition frame 3
+    p = p + FEFLEN;
+    wait_widx(p + P1_LEN + 100);
+    detect(p);
+    decode(p, 1, 0, S2_1K);
+    f = p + P1_LEN;
+    add_frame(f, NSYM, 3, 0, 0, 1);
+    wait_widx(f + NG);
+    cfg_vec[CFG_LDATA_LSB+:12]  = LDATA;
+    cfg_vec[CFG_FC_LSB]         = 1'b1;
+    cfg_vec[CFG_FEFINT_LSB+:8]  = 2;
+    cfg_vec[CFG_FEFLEN_LSB+:24] = FEFLEN;
+    cfg_bank                    = 1'b1;
+    acq_p1(f, 0);
+
+    // frame 4, locked, ends in the FEF slot whose P1 the gate takes
+    f = p + P1_LEN;
+    add_frame(f, NSYM, 4, 1, 1, 0);
+    e = f + NSYM * NG;
+    wait_widx(e + P1_LEN + 100);
+    decode(e + 3, 1, 1, S2_FEF);
+
+    // the T2 P1 after the FEF part is taken by its gate
+    p = e + 3 + FEFLEN;
+    wait_widx(p + P1_LEN + 100);
+    decode(p, 1, 0, S2_1K);
+    f = p + P1_LEN;
+    add_frame(f, NSYM, 5, 1, 1, 1);
+
+    // frame 5 ends in a T2 slot
+    e = f + NSYM * NG;
+    wait_widx(e + P1_LEN + 100);
+    decode(e - 5, 1, 0, S2_1K);
+    f = e - 5 + P1_LEN;
+    add_frame(f, NSYM, 6, 1, 1, 0);
+
+    // frame 6 ends in the next FEF slot
+    e = f + NSYM * NG;
+    wait_widx(e + P1_LEN + 100);
+    decode(e + 2, 1, 1, S2_FEF);
+    p = e + 2 + FEFLEN;
+    wait_widx(p + P1_LEN + 100);
+    decode(p, 1, 0, S2_1K);
+    f = p + P1_LEN;
+    add_frame(f, NSYM, 7, 1, 1, 1);
+    wait_jobs(n_exp, 400000);
+
+    if (n_miss != 0 || n_fef != 3)
+      fail($sformatf("events: %0d misses (0) %0d FEF (3)", n_miss, n_fef));
+    if (!fef_ok) fail("FEF phase not confirmed");
+    if (n_got != n_exp) fail($sformatf("%0d jobs, expected %0d", n_got, n_exp));
+    $display("FIGURE gi FEF S2 jobs checked %0d frame starts %0d misses %0d FEF %0d", n_got,
+             n_start, n_miss, n_fef);
+    finish_test();
+  end
+
+endmodule
