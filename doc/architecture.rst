@@ -196,7 +196,7 @@ them do not correlate with the sent ones. ``bol_ctl`` therefore pulses
 keeps the ring write index at that pulse plus 64 samples as a floor. The 64
 samples cover the derotator, channel filter and Farrow pipeline, which hold
 about 40 elementary-rate samples. During acquisition a window that starts
-before the floor is skipped like a stale one and never issued, so no symbol
+before the floor is skipped and never issued, so no symbol
 with the old offset reaches the FFT, the CP check or the L1 port. The floor
 is dropped at the first window issued after it and at every restart. L1 is
 then read from the first frame whose P2 symbol 0 lies wholly after the load,
@@ -271,6 +271,12 @@ dropped. ``bol_fft`` checks this when a job starts its load, from the job's
 window start and the channel's ring write index ``ring_widx``, and announces
 the drop on ``fo_drop_*``. The drop is counted, raises ``EV_OVERRUN`` and is
 reported to ``bol_chest``.
+
+``bol_gi`` requests the window of every symbol however late, so a job that
+a stalled port has held back is either loaded or dropped by this check.
+``bol_gi`` skips windows itself only while a frame that starts from an old
+reference, when windows are enabled, catches up (guard-interval unit
+specification, section 4.1).
 
 5 FFT Engine and Scheduler
 ==========================

@@ -648,10 +648,17 @@ Field            Value
 ``trk_win_valid`` replaces the offset. The window of the next symbol not yet
 requested is recomputed with it, so a job carries the offset that placed it.
 
-A window that ended more than ``MAX_FFT`` samples before ``gi_widx`` is
-skipped and the next job carries ``JT_DISC``. This happens only when the
-frame timing starts from an old reference or the job port has been held for
-a long time.
+Every window is requested, however long the job port has held it back.
+``bol_fft`` drops a job whose samples have been overwritten in the ring when
+it starts its load, and the drop is counted, raises ``EV_OVERRUN`` and
+releases the waiting symbols of ``bol_chest`` (Architecture, section 4.3).
+No symbol is therefore lost before the ring overruns.
+
+A frame that starts from the idle state, from the last reference when
+windows are enabled, can begin long before ``gi_widx``. Until its first job is
+requested, a window that ended more than ``MAX_FFT`` samples before
+``gi_widx`` is skipped, and the next job carries ``JT_DISC``. No port held
+these windows, so their skip is not counted as a drop.
 
 4.2 Acquisition
 ---------------
@@ -792,10 +799,7 @@ margin against the deadline of 10,240                            ``256 - D``
 A threshold trigger on a single path comes about 1,707 samples after the P1
 start, which leaves a margin of 1,624 samples. For an area trigger the
 decision can arrive after the gate has closed once the last path lies more
-than 256 samples after the first. The deadline is not raised to cover it,
-because the first held window of a 1K symbol would then end more than
-``MAX_FFT`` samples before a missed gate closes in the 8K builds, and would
-be skipped.
+than 256 samples after the first. The deadline is not raised to cover it.
 
 A decode that arrives after its gate has closed, for a P1 that started
 inside the gate, finds the slot already counted as a miss (T2 slot) and the
@@ -803,9 +807,9 @@ frame restarted at ``e + 2,048``. It is held until the next gate, where its
 P1 start lies before the gate, and is then dropped with no action.
 
 At a slower sample rate the same cycles span fewer samples. When a missed
-gate closes, the first held window of a 1K symbol ended
-``7,168 + CTL_WADV`` samples earlier, below the skip limit of section 4.1
-for every ``MAX_FFT`` while ``CTL_WADV`` stays below 1,024.
+gate closes, the first held window of a 1K symbol started
+``8,192 + CTL_WADV`` samples earlier, so its samples are still in the ring
+of every build while ``CTL_WADV`` stays below 8,128.
 
 =========================================  ===================================================
 P1 outcome inside the gate                 Action
@@ -1057,8 +1061,10 @@ only when a gate takes a FEF P1, or a T2 P1 after an acquisition FEF P1 that
 placed the frame (section 4.6), and falls only at a restart, and that
 ``gi_p1_slip`` is a single pulse that never comes once the P1 timing is
 confirmed, that a re-anchor never comes with a slip or once the timing is
-confirmed and clears the window offset, and that no job is requested while
-the check runs or the offset is cleared. ``dv/checkers/gi_p1chk_chk.sv`` is
+confirmed and clears the window offset, that no job is requested while
+the check runs or the offset is cleared, and that a window is skipped only
+when it starts before the offset load floor or before the first job of a
+frame started from the idle state. ``dv/checkers/gi_p1chk_chk.sv`` is
 bound to ``bol_gi_p1chk`` in the same tests and checks that every check ends
 in exactly one of a pass, a re-anchor and a slip, that the first two
 refutations since a restart re-anchor and every later one is a slip, and
@@ -1110,6 +1116,13 @@ Test                               Content
                                    acquisition FEF P1 starts a frame, and the locked gates
                                    take the T2 P1s 8,940 and 18,604 samples after a FEF P1
                                    with no miss
+``gi_win_hold``                    ``bol_gi_win`` on an 8K build with locked 1K frames and the
+                                   job port held for 17 symbol times from the middle of a
+                                   symbol: every window requested in order with no
+                                   ``JT_DISC``; then windows enabled from a reference whose
+                                   first three windows ended more than ``MAX_FFT`` samples
+                                   before: those skipped, the fourth requested with
+                                   ``JT_DISC``
 ``gi_win_slip``                    ``bol_gi_win`` in T2 acquisition with P1s detected 4,810 and
                                    decoded 6,656 samples after their start: the next P1 on the
                                    grid (timing confirmed, a later one 300 samples off not
@@ -1269,8 +1282,7 @@ The burst of ``t2_p1_carry`` and ``t2_p1_undetected`` stands in for P1 and
 is random QPSK. The detection is moved off every period end by a few samples,
 because the design and the model order a detection and an evaluation of the
 same sample differently. The metric is not tested with eight hypotheses at
-the full elementary rate, and the skipped-window rule is not exercised by
-any test. A real P1 waveform reaches the metric only in the top-level tests,
+the full elementary rate. A real P1 waveform reaches the metric only in the top-level tests,
 and no test has a detection that arrives after the wait.
 
 The decision on the P2 guard of section 3.5 is tested by the ``t2_p2_*``

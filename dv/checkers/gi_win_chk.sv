@@ -20,9 +20,13 @@ module gi_win_chk (
     input wire       timing_ok,
     input wire       chk_hold,
     input wire       chk_reanchor,
-    input wire [15:0] off_q
+    input wire [15:0] off_q,
+    input wire       issue,
+    input wire       skip,
+    input wire       early
 );
 
+  localparam [2:0] F_IDLE = 3'd0;
   localparam [2:0] F_GATE = 3'd3;
   localparam [2:0] F_WAIT = 3'd4;
 
@@ -76,6 +80,19 @@ module gi_win_chk (
   a_hold_no_job :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(job_valid) |-> !$past(chk_hold));
 
+  // a late window is skipped only before the first job of a frame started
+  // from idle, and otherwise left to the transform's overrun check
+  reg catch_up_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) catch_up_q <= 1'b0;
+    else if (ctl_restart) catch_up_q <= 1'b0;
+    else if (go_start) catch_up_q <= (fs_q == F_IDLE);
+    else if (issue) catch_up_q <= 1'b0;
+  end
+
+  a_skip_catch_up :
+  assert property (@(posedge clk) disable iff (!rst_n) skip |-> early || catch_up_q);
+
 endmodule
 
 bind bol_gi_win gi_win_chk u_gi_win_chk (
@@ -97,5 +114,8 @@ bind bol_gi_win gi_win_chk u_gi_win_chk (
     .timing_ok    (timing_ok),
     .chk_hold     (chk_hold),
     .chk_reanchor (chk_reanchor),
-    .off_q        (off_q)
+    .off_q        (off_q),
+    .issue        (issue),
+    .skip         (skip),
+    .early        (early_q)
 );

@@ -72,8 +72,8 @@ module bol_gi_win #(
   // Samples from a P1 start by which its decode has arrived: detection 4,810,
   // FFT job at its 2,048-sample budget and decode 57,023 cycles at 33 cycles
   // a sample, with 1,654 samples of margin. When the gate closes, the held
-  // window of a 1K symbol ended 7,168 + CTL_WADV samples ago, so it is not
-  // skipped even with an 8K MAX_FFT.
+  // window of a 1K symbol started 8,192 + CTL_WADV samples ago, so its
+  // samples are still in the ring even with an 8K MAX_FFT.
   localparam P1_DECIDE = 10240;
   localparam MAX_FFT = 1 << MAX_FFT_LOG2;
   localparam BUDGET_MAX = (1 << BUDGET_W) - 1;
@@ -134,6 +134,9 @@ module bol_gi_win #(
   reg                        stale_q;
   reg                        blocked_q;
   reg                        disc_q;
+
+  // windows of a frame started from an old reference, not yet caught up
+  reg                        catch_q;
 
   // window before the offset from P1 took effect
   wire                       early_q;
@@ -303,7 +306,10 @@ module bol_gi_win #(
               fef_cancel = 1'b1;
             end
           end else if (closed_q && !blocked_q && !chk_hold) begin
-            if (stale_q || early_q) skip = 1'b1;
+            // A late window is still requested, so that bol_fft drops it as
+            // an overrun if its samples are gone. Only the catch-up after an
+            // old reference is skipped, because no port held those windows.
+            if ((stale_q && catch_q) || early_q) skip = 1'b1;
             else issue = 1'b1;
           end
         end
@@ -361,6 +367,7 @@ module bol_gi_win #(
       frm_q         <= 8'd0;
       pipe_q        <= 2'd3;
       disc_q        <= 1'b1;
+      catch_q       <= 1'b0;
       gate_e_q      <= 32'd0;
       gate_end_q    <= 32'd0;
       gate_fef_q    <= 1'b0;
@@ -380,6 +387,7 @@ module bol_gi_win #(
       sym_q         <= 12'd0;
       pipe_q        <= 2'd3;
       disc_q        <= 1'b1;
+      catch_q       <= 1'b0;
       t2cnt_q       <= 8'd0;
       gate_pipe_q   <= 2'd3;
       gate_closed_q <= 1'b0;
@@ -443,6 +451,10 @@ module bol_gi_win #(
           || al_cut)
         disc_q <= 1'b1;
       else if (job_fire) disc_q <= 1'b0;
+
+      // catch-up from the reference that a start from idle takes
+      if (go_start) catch_q <= (fs_q == F_IDLE);
+      else if (issue) catch_q <= 1'b0;
 
       // P1 gate
       if (enter_gate) begin

@@ -77,8 +77,9 @@
       job_tag
   ));
 
-  // backpressure, ready about two cycles in three
-  always @(posedge clk) job_ready <= ($unsigned($random(seed)) % 3) != 0;
+  // backpressure, ready about two cycles in three, none while the port is held
+  reg port_held = 1'b0;
+  always @(posedge clk) job_ready <= (($unsigned($random(seed)) % 3) != 0) && !port_held;
 
   // ==========================================================================
   // Expected jobs
