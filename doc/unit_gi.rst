@@ -681,8 +681,8 @@ and decoded as a P1 of its own. A decoded P1 whose start lies less than
 taken for its echo and dropped: it neither restarts the frame nor replaces a
 decode that waits, in acquisition and at lock alike. ``N`` is the FFT size
 from S2 of the last decoded T2 P1 (1K after a restart) and ``N_G`` the
-guard found by the metric (zero before it). A FEF P1 leaves ``N`` as it
-is, because its S2 gives no T2 size. The rule keeps the frame on the first path, which the
+guard found by the metric (zero before it). A FEF P1 or a failed decode
+leaves ``N`` as it is, because its S2 gives no T2 size. The rule keeps the frame on the first path, which the
 window rule of the tracking unit expects. A T2 frame is longer than
 ``N + N_G``, so the P1 of the next frame is never dropped, and neither is
 the T2 P1 after a FEF part longer than ``N + N_G``.
@@ -1115,7 +1115,8 @@ Test                               Content
                                    second frame, whose P1 has S2 1111: the T2 P1 after the
                                    acquisition FEF P1 starts a frame, and the locked gates
                                    take the T2 P1s 8,940 and 18,604 samples after a FEF P1
-                                   with no miss
+                                   with no miss, and a T2 P1 3,000 samples after a failed
+                                   decode with S2 1111
 ``gi_win_hold``                    ``bol_gi_win`` on an 8K build with locked 1K frames and the
                                    job port held for 17 symbol times from the middle of a
                                    symbol: every window requested in order with no

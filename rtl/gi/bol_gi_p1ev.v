@@ -80,8 +80,8 @@ module bol_gi_p1ev (
   // own. A decode that starts less than N + N_G samples after the previous
   // one is dropped, so the frame keeps the timing of the first path. N is
   // the size of the last decoded T2 P1 (1K after a restart), because the S2
-  // of a FEF P1 gives no T2 size and a FEF part can be shorter than N + N_G
-  // of the size it reads.
+  // of a FEF P1 or a failed decode gives no T2 size, and a FEF part can be
+  // shorter than N + N_G of the size it reads.
   reg        last_valid_q;
   reg [31:0] last_sidx_q;
   reg [ 3:0] last_log2_q;
@@ -103,7 +103,7 @@ module bol_gi_p1ev (
     end else if (dec_arrive) begin
       last_valid_q <= 1'b1;
       last_sidx_q  <= p1_dec_sidx;
-      if (!p1_dec_fef) last_log2_q <= s2_log2;
+      if (p1_dec_ok && !p1_dec_fef) last_log2_q <= s2_log2;
     end
   end
 

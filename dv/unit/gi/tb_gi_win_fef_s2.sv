@@ -110,6 +110,15 @@ module tb_gi_win_fef_s2;
     decode(p, 1, 0, S2_1K);
     f = p + P1_LEN;
     add_frame(f, NSYM, 7, 1, 1, 1);
+
+    // a failed decode 3,000 samples before the next T2 P1, with the same S2
+    e = f + NSYM * NG;
+    wait_widx(e - 3000 + P1_LEN + 100);
+    decode(e - 3000, 0, 0, S2_FEF);
+    wait_widx(e + P1_LEN + 100);
+    decode(e, 1, 0, S2_1K);
+    f = e + P1_LEN;
+    add_frame(f, NSYM, 8, 1, 1, 0);
     wait_jobs(n_exp, 400000);
 
     if (n_miss != 0 || n_fef != 3)
