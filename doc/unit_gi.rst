@@ -682,8 +682,9 @@ taken for its echo and dropped: it neither restarts the frame nor replaces a
 decode that waits, in acquisition and at lock alike. ``N`` is the FFT size
 from S2 of the last decoded T2 P1 (1K after a restart) and ``N_G`` the
 guard found by the metric (zero before it). A FEF P1 or a failed decode
-leaves ``N`` as it is, because its S2 gives no T2 size. The rule keeps the frame on the first path, which the
-window rule of the tracking unit expects. A T2 frame is longer than
+leaves ``N`` as it is, because its S2 gives no T2 size. The rule keeps the
+frame on the first path, which the window rule of the tracking unit
+expects. A T2 frame is longer than
 ``N + N_G``, so the P1 of the next frame is never dropped, and neither is
 the T2 P1 after a FEF part longer than ``N + N_G``.
 A restart forgets the previous decode.
