@@ -809,8 +809,8 @@ P1 start lies before the gate, and is then dropped with no action.
 
 At a slower sample rate the same cycles span fewer samples. When a missed
 gate closes, the first held window of a 1K symbol started
-``8,192 + CTL_WADV`` samples earlier, so its samples are still in the ring
-of every build while ``CTL_WADV`` stays below 8,128.
+``8,192 + CTL_WADV`` samples earlier, well within the reach of the overrun
+check of ``bol_fft`` (``2 MAX_FFT - 64`` samples) in the 8K builds.
 
 =========================================  ===================================================
 P1 outcome inside the gate                 Action
