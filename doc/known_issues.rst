@@ -34,6 +34,19 @@ test's last run.
        ``t2_mer_noiseless_1k`` 1.0 dB worse on data. The centre carriers 845
        to 859 reach 32.23 dB (P2) and 35.67 dB (data) against 36.60 and
        37.38 dB on the other carriers.
+   * - ``hold_drop_1k``
+     - After the 2.5-frame hold the 8 data symbols whose samples have left
+       the ring are dropped and counted, and the symbols still in the ring
+       are delivered from symbol 22 of frame 4 on. Symbols 22 and 23 follow
+       the drops and end their frame, and they leave with wrong cells
+       (median MER -0.3 dB, mean magnitude 4.2, cells saturated at 11.3),
+       which gives two scoreboard errors and a data MER of -1.98 dB over 42
+       symbols (``make test TEST=hold_drop_1k``). Their epoch holds two
+       symbols at ``Dy`` 4 with no closing symbol, so two of the four column
+       phases have no observation and are used as zero (channel estimator
+       specification, section 3.3). The columns were not inspected one by
+       one. Unlike the other rows, this test is not named in
+       ``dv/known_issues.txt``, so ``make test`` fails on it.
    * - ``p1_sfn_1024``
      - A 0 dB echo at 1,024 samples spreads the frame timing and biases the
        fraction. 80 of 100 found against 95 (float model 79).
@@ -1042,18 +1055,6 @@ Scheduling and implementation:
   memory set.
 * Several paths meet 400 MHz only after repair in layout (Bolero-DEMOD
   Implementation, section 4.3).
-* ``hold_drop_1k`` fails since ``bol_gi`` requests every late window. After
-  the 2.5-frame hold the 8 data symbols whose samples had left the ring are
-  dropped and counted (2 drops before), and symbols 22 and 23 of frame 4 and
-  all of frame 5, which were skipped before, are delivered. Symbols 22 and
-  23 follow the drops and end their frame, and they leave with wrong cells
-  (median MER -0.3 dB, mean magnitude 4.2, cells saturated at 11.3), which
-  gives two scoreboard errors and a data MER of -1.98 dB over 42 symbols.
-  Their epoch holds two symbols at ``Dy`` 4 with no closing symbol, so two
-  of the four column phases have no observation and are used as zero
-  (channel estimator specification, section 3.3). The columns were not
-  inspected one by one. The test is left in the CI list and is not named in
-  ``dv/known_issues.txt``.
 * A window that ended 2^31 samples or more before ``gi_widx``, after a job
   port held for about 235 s at 9.14 MS/s, compares as a future window in
   ``bol_gi_win`` and in the overrun check of ``bol_fft``. No test holds a

@@ -1472,8 +1472,10 @@ Test                       Result  Figures
                                    (counted from the return in this run)
 ``p1_undecodable_1k``      fail    the garbled P1 of frame 5 gave EV_LOSS with no EV_P1_BAD or
                                    EV_P1_MISS; frames 5 to 7 lost
-``hold_drop_1k``           pass    ports held 2.5 frames at lock: one EV_P1_MISS, a second
-                                   EV_DISCONT, lock kept, data MER 23.51 against 24.19 dB
+``hold_drop_1k``           fail    ports held 2.5 frames at lock: 8 drops for the 8 symbols
+                                   lost, two EV_P1_MISS, a second EV_DISCONT, lock kept;
+                                   symbols 22 and 23 of frame 4 with wrong cells (known
+                                   issues, section 1), data MER -1.98 dB over 42 symbols
 ``fef_1k``                 pass    EV_FEF 4 of 4, frames 3 to 8 delivered, data MER 23.26
                                    against 24.09 dB
 ``fef_miss_1k``            fail    EV_LOSS 7 us after each of the first two EV_LOCK (18.05 and
