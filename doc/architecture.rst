@@ -1556,8 +1556,9 @@ closing (FC)        none                                 none
 
 Products are formed only with a previous symbol of the same kind of set (P2
 pilots or list), so the first data symbol after the P2 symbols, the closing
-symbol and the first P2 symbol after it give a zero CPE step and leave the
-loops unchanged. The equalizer's noise variance takes only ``CLS_CP``
+symbol and the first P2 symbol after it give a CPE step that holds only their
+window move (bol_trk Tracking, section 3.4) and leave the loops
+unchanged. The equalizer's noise variance takes only ``CLS_CP``
 carriers, so P2 and closing symbols leave it unchanged (equalizer
 specification, section 3.5).
 

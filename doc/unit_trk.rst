@@ -176,8 +176,8 @@ The products need a previous symbol of the same ``K_total`` and FFT size
 since the last restart or integer correction, whose pilots are of the same
 kind (P2 positions or a list). The first data symbol after the P2 symbols,
 a frame-closing symbol and the first P2 symbol after a data or closing symbol
-therefore have no products. Their CPE step is zero, the loops do not update,
-and the CP memory starts the new set. Two DVB-T symbols of different banks
+therefore have no products. Their CPE step holds only the window move, the
+loops do not update, and the CP memory starts the new set. Two DVB-T symbols of different banks
 do form products, because the DVB-T set depends on the FFT size only.
 
 3.4 Symbol estimates
@@ -208,8 +208,15 @@ a short ``CTL_CPDIST`` is about 0.6 rad rms at 25 dB. Referred to the
 centroid, the step is only the noise of ``arg(S)``, and the drift left by
 the closed sampling loop adds ``(k - c)`` times that drift at carrier ``k``.
 
-A symbol without valid products gives a zero step. ``trk_cpe_valid`` then
-pulses with the new sum and the symbol's tag. With ``CTL_CPDIST`` near 255 the
+A symbol without valid products gives the step ``-2 pi kc D / N``, where
+``D`` is its window offset less that of the symbol before it in the same
+generation (zero for the first symbol after a restart or reset). A window
+move turns the bins about the band centre, and ``bol_chest`` turns an
+observation about carrier 0, so this step keeps the two in agreement when a
+move lands on a symbol without products. Without it the frame-closing
+pilots of a 1K frame reach the data symbols before them 92 degrees off after
+a move of -9 samples. ``trk_cpe_valid`` then pulses with the new sum and the
+symbol's tag. With ``CTL_CPDIST`` near 255 the
 slope over one block stays unambiguous up to about 64 samples of drift a
 symbol at 32K, far beyond the 1.88 samples of 50 ppm.
 
@@ -792,6 +799,11 @@ trk_est_p2_1k          CPE step, band-centre phase and drift of P2 symbols again
 trk_est_p2_data_1k     four P2 symbols then six data symbols: a zero step and no
                        products at the first data symbol, the rest against the
                        model, 1K
+trk_est_fc_move_1k     two P2 symbols, data symbols with a move of 5 samples,
+                       a closing symbol with a move of -9 and two P2 symbols
+                       with a move of 4 at the first: every step without
+                       products within 2 mrad of ``-2 pi kc D / N``, the rest
+                       against the model, 1K
 trk_loop               a frequency step, loops against the PI equations, freeze
                        for three symbols, restart, reset in mid-symbol with the
                        next beat in the first cycle after reset

@@ -424,7 +424,15 @@ module bol_trk #(
   ) - $signed(
       {{16{prev_woff_q[15]}}, prev_woff_q}
   );
-  wire signed [31:0] w_win = woff_step <<< win_shift;
+  // A window move is only known against a symbol of this generation.
+  reg prev_seen_q;
+  wire signed [31:0] w_win = prev_seen_q ? (woff_step <<< win_shift) : 32'sd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) prev_seen_q <= 1'b0;
+    else if (ctl_restart) prev_seen_q <= 1'b0;
+    else if (v_s0 && last_s0) prev_seen_q <= 1'b1;
+  end
   wire sym_prev_ok = prev_valid_q && (ktot_q == prev_ktot_q) && (log2_q == prev_log2_q)
                   && (set_q == prev_set_q) && (set_q != SET_NONE);
   wire sym_next = (sym_index == prev_sym_q + 1'b1) && (sym_frame == prev_frm_q);

@@ -98,6 +98,7 @@ module bol_trk_loop (
   localparam [4:0] S_GIF_ATAN = 5'd19;
   localparam [4:0] S_GIF_DIV = 5'd20;
   localparam [4:0] S_GIF_MUL = 5'd21;
+  localparam [4:0] S_MUL_MOVE = 5'd22;
   localparam [2:0] COLLAPSE_N = 3'd4;
 
   // sampling pull-in averages 2^(15 - log2 N) pairs, at most 2^TIM_SH_MAX,
@@ -618,7 +619,19 @@ module bol_trk_loop (
             atan_start <= 1'b1;
             state_q    <= S_ATAN_C;
           end else begin
-            phi_q   <= 16'sd0;
+            mul_a     <= {1'b0, (hold_ktot - 15'd1) >> 1};
+            mul_b     <= {{16{hold_w_win[31]}}, hold_w_win};
+            mul_start <= 1'b1;
+            state_q   <= S_MUL_MOVE;
+          end
+        end
+
+        // Without products the step is the window move alone. The bins turn
+        // about the band centre, while bol_chest turns observations about
+        // carrier 0, so the step carries -2 pi kc D / N for a move of D.
+        S_MUL_MOVE: begin
+          if (mul_done) begin
+            phi_q   <= -mul_prod[31:16];
             state_q <= S_OUT;
           end
         end

@@ -31,6 +31,7 @@ import bol_tables  # noqa: E402
 
 STYPE_P2 = 1
 STYPE_DATA = 2
+STYPE_FC = 3
 STYPE_TDATA = 4
 TWO_PI = 2 * math.pi
 PH = 2**16 / TWO_PI
@@ -128,7 +129,8 @@ def write_stim(path, symbols, log2n, stype=STYPE_DATA):
             for j in range(n):
                 word = (re[j] & 0xFFFF) | (im[j] & 0xFFFF) << 16 | (labels[j] & 0xFFFF) << 32
                 word |= int(j == 0) << 48 | int(j == n - 1) << 49 | (s.sym & 0xFFF) << 50
-                word |= (s.woff & 0xFFFF) << 62 | (STYPE_P2 if getattr(s, "p2", False) else stype) << 78
+                kind = STYPE_FC if getattr(s, "closing", False) else STYPE_P2 if getattr(s, "p2", False) else stype
+                word |= (s.woff & 0xFFFF) << 62 | kind << 78
                 word |= (s.log2m if cir else log2n) << 81 | cir << 100
                 word |= s.trk_en << 86 | s.freeze << 87 | s.cp_en << 89 | (s.frm & 0xFF) << 92
                 word |= (getattr(s, "gi", 0) & 0x1FFF) << 101
@@ -161,18 +163,26 @@ def model(args, symbols, ktot, cps, rows=None):
     prev = None
     w_pred = 0.0
     cpe = 0.0
+    # window offset of the last symbol since the restart, which a step
+    # without products still carries
+    last_woff = None
     for s in symbols:
         if s.restart:
-            prev, w_pred, cpe = None, 0.0, 0.0
+            prev, w_pred, cpe, last_woff = None, 0.0, 0.0, None
         if s.reset:
-            prev, w_pred, cpe = None, 0.0, 0.0
+            # the reset clears the tag, so the rest of the cut symbol reads offset 0
+            prev, w_pred, cpe, last_woff = None, 0.0, 0.0, 0
             continue
         cps = s.cps
-        if prev is not None and prev["p2"] != s.p2:
-            # no products across a change of pilot set
+        closing = getattr(s, "closing", False)
+        if prev is not None and (prev["p2"] != s.p2 or prev["closing"] or closing):
+            # no products across a change of pilot set, and none in a closing symbol
             prev = None
         ycp = s.y[cps + args.cprng]
-        res = dict(sym=s.sym, ok=False, phi=0.0, w_meas=None, theta=None,
+        move = 0 if last_woff is None else s.woff - last_woff
+        last_woff = s.woff
+        phi_move = wrap(-kc * TWO_PI * move / n)
+        res = dict(sym=s.sym, ok=False, phi=phi_move, w_meas=None, theta=None,
                    truth=None if prev is None else wrap(
                        s.alpha - prev["alpha"]
                        - TWO_PI * (int(cps.sum()) // len(cps)) * (s.tau - prev["tau"]) / n))
@@ -205,9 +215,12 @@ def model(args, symbols, ktot, cps, rows=None):
             cpe = wrap(cpe + phi)
             res.update(ok=True, phi=phi, w_meas=w_meas, theta=theta, consecutive=consecutive,
                        rho=abs(total) / np.sum((np.abs(ycp) ** 2 + np.abs(prev["ycp"]) ** 2) / 2))
+        else:
+            cpe = wrap(cpe + phi_move)
         res["cpe"] = cpe
         results.append(res)
-        prev = dict(ycp=ycp, woff=s.woff, sym=s.sym, frm=s.frm, alpha=s.alpha, tau=s.tau, p2=s.p2)
+        prev = dict(ycp=ycp, woff=s.woff, sym=s.sym, frm=s.frm, alpha=s.alpha, tau=s.tau, p2=s.p2,
+                    closing=closing)
     return results
 
 
@@ -270,14 +283,19 @@ def check_estimates(args, results, rows, failures, first_valid=1):
         return
     n = 2**args.log2n
     phi_err, drift_err, theta_err, drift_true_err, phi_true_err = [], [], [], [], []
+    moves = []
     skip = 0
     for i, (m, r) in enumerate(zip(results, est)):
         if r[1] != m["sym"]:
             failures.append(f"CPE tag symbol {r[1]} for {m['sym']}")
         if not m["ok"]:
             skip = first_valid
-            if r[3] != 0:
-                failures.append(f"symbol {m['sym']}: step {r[3]} without a previous symbol")
+            # without products the step is the window move about the band centre
+            move_err = abs(wrap(r[3] / PH - m["phi"]))
+            moves.append(move_err)
+            if move_err > 0.002:
+                failures.append(f"symbol {m['sym']}: step {r[3]} without products, "
+                                f"expected {m['phi'] * PH:.0f}")
             continue
         if skip:
             skip -= 1
@@ -291,6 +309,9 @@ def check_estimates(args, results, rows, failures, first_valid=1):
     if not phi_err:
         failures.append("no symbol compared")
         return
+    if any(not m["ok"] and m["phi"] != 0.0 for m in results):
+        print(f"FIGURE trk {args.name} step without products vs window move max "
+              f"{max(moves) * 1e3:.2f} mrad over {len(moves)} symbols (target 2 mrad)")
     phi_err, theta_err = np.abs(phi_err), np.abs(theta_err)
     drift_est = np.array(drift_true_err)
     drift_err = np.abs(drift_err)
@@ -315,11 +336,18 @@ def mode_est(args, rng):
     n = 2**args.log2n
     plan = []
     alpha = 0.3
+    moves = dict((int(a), int(b)) for a, b in (v.split(":") for v in args.moves.split(",") if v))
+    p2_at = [int(v) for v in args.p2_at.split(",") if v]
+    woff = 0
     for i in range(args.symbols):
-        woff = 3 if i >= args.symbols // 2 else 0
+        if moves:
+            woff += moves.get(i, 0)
+        else:
+            woff = 3 if i >= args.symbols // 2 else 0
         alpha += args.cfo_step + 0.01 * rng.standard_normal()
+        p2 = (i in p2_at) if p2_at else (args.p2_symbols < 0 or i < args.p2_symbols)
         plan.append(dict(sym=i + 2, frm=0, woff=woff, alpha=alpha, tau=args.drift * i, offset=0,
-                         foreign=int(i == 3), p2=(args.p2_symbols < 0 or i < args.p2_symbols)))
+                         foreign=int(i == 3), p2=p2, closing=(i == args.closing)))
     symbols, ktot, cps = make_symbols(args, rng, plan)
     return symbols, ktot, cps
 
@@ -899,6 +927,12 @@ def main():
                         help="continual-pilot carriers in place of the table set's, comma separated")
     parser.add_argument("--gap", type=int, default=600,
                         help="idle cycles after every symbol, 0 for symbols back to back")
+    parser.add_argument("--moves", default="",
+                        help="est mode: window moves as index:samples, in place of the move at half")
+    parser.add_argument("--p2-at", default="",
+                        help="est mode with --p2dx: indices of the P2 symbols, in place of --p2-symbols")
+    parser.add_argument("--closing", type=int, default=-1,
+                        help="est mode: index of a frame-closing symbol, which has no pilot set")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--name", default="trk")
     parser.add_argument("--verilator", action="store_true")
