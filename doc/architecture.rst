@@ -422,6 +422,16 @@ first released as at a frame end, holding their latest observations, and the
 filter history restarts only after they have been equalized. The first symbol
 after the restart carries the discontinuity flag.
 
+Whatever ends the epoch of a waiting symbol (a frame end, a drop, a restart,
+an unload that does not follow the last one, or a DVB-T partial frame), the
+symbol keeps for its pass the P2 estimate, the later observations and the
+closing estimate that its own epoch gave it, and takes nothing from the
+epoch that follows. A column for which the epoch holds no observation is
+zero. A data symbol with such a column gives no impulse response, so no
+window request follows from it, and it leaves with ``ce_gap`` set. Its cells
+then carry the CSI-invalid flag, and it leaves the noise estimate of
+``bol_eq`` unchanged.
+
 6.3 Output
 ----------
 
@@ -1468,7 +1478,9 @@ One beat per carrier from ``k = 0`` to ``K_total - 1`` of a symbol, in order.
 channel estimate with exponent ``ce_exp_h`` (``ce_h2`` the second
 transmitter's in MISO), ``ce_cls`` the carrier class, ``ce_ref`` the
 transmitted pilot value (signed Q2.14, real) for pilots and zero for data.
-Both exponents are constant over a symbol.
+Both exponents are constant over a symbol. ``ce_gap`` is constant over a
+symbol and set when a column of its time filter had no observation (section
+6.2).
 
 11.7 Equalizer to cell mapper
 -----------------------------

@@ -152,7 +152,12 @@ when P2 symbols carry no continual pilots and the TPS cells of a DVB-T
 acquisition configuration. The first symbol whose continual pilots start the
 estimate also carries the flag on every cell. Its cells before the first of
 those pilots read 1.0, and its later cells carry the running estimate of the
-pilots below them, which a decoder of that symbol may still use. The
+pilots below them, which a decoder of that symbol may still use. Every cell of a symbol whose channel estimate had a pilot column without any
+observation also carries the flag, with its CSI kept. Such a column is zero,
+so the cell values of that symbol are not reliable. This happens to the
+symbols of a DVB-T partial frame, to a symbol that a cut DVB-T frame leaves
+without its later observations, and to the first ``Dy - 1`` symbols after a
+restart or a dropped job in causal mode. The
 equalizer specification gives the rule in sections 3.5 to 3.7.
 
 3.2 TUSER

@@ -73,6 +73,8 @@ Port                    Dir  Width         Function
 ``cir_job_*``           i/o  1, JT_W       CIR job request (valid/ready)
 ``cl_*``                i/o  1, 16 x 2     CIR samples to the transform (valid/ready)
 ``ce_*``                out                equalization pass, section 11.6 of the architecture
+``ce_gap``              out  1             the symbol has a column without observation
+                                           (``eq_gap``, section 3.3), held over the pass
 ``chest_stat``          out  64            frequency correlation, section 3.9
 ``rsmp_phase``          in   16            carrier phase of ``bol_rsmp``, 2 pi = 2^16, section 3.13
 ``rsmp_freq``           in   32            derotator word, bits 47:16 (``rsmp_stat[31:0]``)
@@ -127,8 +129,12 @@ symbol and frame index.
 A symbol whose unload follows the previous one (``l`` one higher, same epoch)
 continues the epoch. A P2 with ``l = 0``, any other break in the sequence, and
 the first symbol after a dropped job or a restart start a new epoch, and the
-symbols still waiting are released. The oldest slot starts its equalization
-pass under the first rule that holds in the table below.
+symbols still waiting are released. A released symbol keeps the state of its
+own epoch for its pass, as it stood when the new epoch started: whether the
+epoch began at a P2 symbol, the latest data symbol with a known CPE and
+whether the closing symbol's CPE was known. A CPE that arrives later for a
+released symbol changes none of these. The oldest slot starts its
+equalization pass under the first rule that holds in the table below.
 
 ====================================  ==============================================
 Symbol                                Ready when
@@ -161,12 +167,24 @@ Case                                         Column estimate
 ``p1 >= low``, ``p2`` missing, closing       interpolation with the closing pilot as ``p2``
 symbol known
 ``p1 >= low``, ``p2`` missing                ``H1`` held
-``p1 < 0``                                   the P2 estimate stands for ``p1``, valid once
-                                             the P2 has been equalized in this epoch
+``p1 < 0``                                   the P2 estimate stands for ``p1``, valid when
+                                             the symbol's epoch began at a P2 symbol
 ``p1`` not valid, ``p2`` valid               ``H2``
-neither valid                                zero
+neither valid                                zero, and the symbol is marked
 ===========================================  ==============================================
 
+The P2 symbol of an epoch is equalized before every data symbol of it,
+because the slots are used in order, so its estimate is in the pilot memory
+when a data symbol that needs it starts.
+
+A data symbol with a column that has neither observation is marked
+(``eq_gap``) in the cycle after the start of its pass. The first observations
+of its columns lie at ``d - Dy + 1`` to ``d``. The mark is set when one of
+them at or after ``f`` is not valid, with ``f = d - Dy + 1`` in causal mode
+and ``f = max(d - Dy + 1, high - Dy + 1)`` in non-causal mode, where the
+columns before ``f`` have their ``p2``. A closing symbol that is known clears
+the mark in non-causal mode. A marked symbol gives no impulse response
+(section 3.10).
 The P2 and closing pilots take the position that the missing observation
 would have had (``p1`` or ``p2``), so the weights stay multiples of
 ``1/Dy``. The P2 estimate is the P2's own Wiener output at the carriers
@@ -200,7 +218,7 @@ noise factor, which counts the observations from the frame start
 estimates the columns of the phases not yet observed would be zero in the
 first ``Dy - 1`` symbols of every DVB-T frame. The first epoch after a
 start, drop or restart has no earlier estimate, and those columns are zero
-until their first observation.
+until their first observation, so its first ``Dy - 1`` symbols are marked.
 
 The metadata ring is addressed by the data index plus a running offset,
 which grows by ``L_data`` modulo 32 at every such frame start. The entries
@@ -400,7 +418,12 @@ two equal paths in antiphase, are still seen in the other. The separation is
 The first data symbol of the current generation whose pass starts while no
 CIR job is pending is taken. A T2 data symbol of a bank with ``CFG_LDATA``
 zero is never taken, because the acquisition configuration does not give
-the scattered-pilot pattern and its impulse response would move the window. When its pass ends the unit requests a CIR job
+the scattered-pilot pattern and its impulse response would move the window.
+A symbol marked with a column without observation (section 3.3) is never
+taken either. Its zero columns put an alias of every path ``N / (Dx Dy)``
+samples away, and ``bol_trk`` would place the window at the midpoint of a
+path and its alias. The choice is made in the cycle after the start of the
+pass, when the mark is known. When its pass ends the unit requests a CIR job
 with the fields below and a second column producer computes the symbol's
 time-filtered columns again. They leave on ``cl_*`` in column order, followed
 by zeros up to ``M`` samples.
@@ -773,14 +796,17 @@ compares the beats with the NumPy reference ``dv/unit/chest/chest_model.py``,
 written from the description above. Cells, classes, pilot references,
 exponents, carrier order and the tag fields must match exactly, every symbol
 must appear exactly once, and the estimate must lie within 12 LSB of the
-reference. Every CIR job must carry the fields of section 3.10, its columns
+reference. ``ce_gap`` must be set on every beat of a symbol in which the
+reference has a column with neither observation, and on no other beat.
+Every CIR job must carry the fields of section 3.10, its columns
 must lie within 12 LSB of the reference columns of its symbol and its padding
-must be zero. A MISO symbol must give its even-class job and then its
+must be zero, and no job may come from a symbol that ``ce_gap`` marks. A MISO symbol must give its even-class job and then its
 odd-class job, labelled from 0 and from ``M2``, unless a restart falls
 between them. The bound checker ``chest_chk`` asserts the output handshake, the
 memory port rules, the slot count, the start of a pass, the table acknowledge,
 the CIR request and sample handshakes, an output gap of at most four cycles
-while ``ce_ready`` is high, one centre-carrier measurement at a time, and a
+while ``ce_ready`` is high, a zero column only in a pass marked ``eq_gap``,
+``ce_gap`` constant over a symbol, one centre-carrier measurement at a time, and a
 reload of the centre average only on a measurement that opens a frame after
 the start frame. The tests run at 1K (``K_total = 853``) with
 ``MAX_FFT_LOG2 = 13``, a three-path channel with slow path drift, random CPE
@@ -800,9 +826,9 @@ Test                                Case                                       E
 ``chest_pattern_dx12_dy16_fc``      Dx 12, Dy 16, non-causal                   -66.5 dB    -24.9 dB     15, 2.4
 ``chest_causal_dx3_dy4``            causal, alpha 2                            -65.6 dB    -16.2 dB     38, 4.9
 ``chest_causal_dx6_dy16``           causal, Dy 16                              -65.4 dB    -13.2 dB     38, 3.3
-``chest_causal_dvbt_dy4``           causal DVB-T, Dx 3, Dy 4, three frames     -65.9 dB    -13.0 dB     59, 5.1
+``chest_causal_dvbt_dy4``           causal DVB-T, Dx 3, Dy 4, three frames     -65.9 dB    -13.0 dB     56, 5.1
                                     of 20 symbols, no closing symbol
-``chest_causal_dvbt_restart``       as ``chest_causal_dvbt_dy4`` with a         -66.0 dB    -12.2 dB     55, 5.1
+``chest_causal_dvbt_restart``       as ``chest_causal_dvbt_dy4`` with a         -66.0 dB    -12.2 dB     49, 5.1
                                     restart two symbols before the end of the
                                     second frame
 ``chest_wiener``                    bank 5, writes to a bank in use and the    -67.1 dB    -33.7 dB     4, 2.3
@@ -820,7 +846,17 @@ Test                                Case                                       E
                                     100,000 cycles after its request, 15
                                     jobs held
 ``chest_drop``                      job dropped in mid-frame                   -68.8 dB    -38.7 dB     13, 1.8
-``chest_restart``                   restarts between and inside unloads        -67.6 dB    -19.0 dB     7, 1.7
+``chest_restart``                   restarts between and inside unloads        -67.6 dB    -19.0 dB     6, 1.8
+``chest_epoch_p2``                  N_P2 2, Dy 2, L_data 5 with closing        -69.5 dB    -45.1 dB     6, 2.7
+                                    symbol, data symbols 3 to 5 lost without
+                                    a drop in one frame and through drops in
+                                    the next, every data symbol within
+                                    -15 dB of the true channel
+``chest_dvbt_partial``              DVB-T, Dy 4, frames of 8 symbols, a frame  -68.5 dB    -16.3 dB     13, 2.0
+                                    cut after its symbol 0, then a partial
+                                    frame at 5 to 7, four symbols marked
+``chest_causal_dvbt_partial``       the same in causal mode, six symbols       -67.1 dB    -9.4 dB      21, 3.6
+                                    marked
 ``chest_backpressure``              ``ce_ready`` high 40 % of cycles           -67.1 dB    -38.2 dB     10, 2.0
 ``chest_reset``                     reset in mid-traffic, table access in the  -69.0 dB    -47.4 dB     6, 1.7
                                     first cycle after it, continual-pilot
@@ -837,7 +873,7 @@ Test                                Case                                       E
                                     held by ``dat_room``
 ``chest_miso_stall_dy2``            ``chest_stall_dy2`` sent in MISO           -65.8 dB    -25.8 dB     24, 2.1
 ``chest_miso_drop``                 ``chest_drop`` sent in MISO                -66.3 dB    -35.7 dB     26, 2.2
-``chest_miso_restart``              ``chest_restart`` sent in MISO             -65.7 dB    -12.6 dB     14, 2.2
+``chest_miso_restart``              ``chest_restart`` sent in MISO             -65.7 dB    -12.6 dB     12, 2.2
 ``chest_miso_backpressure``         ``chest_backpressure`` sent in MISO        -63.9 dB    -2.8 dB      20, 1.9
 ``chest_miso_reset_verilator``      ``chest_reset`` sent in MISO, second       -66.2 dB    -37.7 dB     12, 2.4
                                     simulator

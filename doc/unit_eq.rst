@@ -59,6 +59,8 @@ Port                 Dir     Width   Meaning
                                      in this cycle
 ``ce_*``             in      stream  carrier beats, k = 0 to ``K_total - 1``; the symbol
                                      type and configuration bank are read from ``ce_tag``
+``ce_gap``           in      1       the symbol's channel estimate has a column without
+                                     observation, constant over the symbol (section 3.7)
 ``ce_ready``         out     1       low while the input queue is full
 ``eq_*``             out     stream  equalized beats, same order and tags
 ``eq_split``         out     1       with ``eq_valid``: cell of an Alamouti pair equalized
@@ -179,7 +181,10 @@ project's 6-carrier image), where their residual holds almost no noise.
 Frame-closing symbols leave the estimate unchanged, and so do the data
 and DVB-T symbols of a configuration with ``CFG_LDATA`` zero (the acquisition
 configuration), whose pilot pattern is not yet known, so that their
-estimates, made with the wrong pattern, do not corrupt it. Under a DVB-T
+estimates, made with the wrong pattern, do not corrupt it. A symbol that
+arrives with ``ce_gap`` set leaves it unchanged too, because a column of its
+channel estimate had no observation and its residuals hold the estimate's
+error rather than noise. Under a DVB-T
 acquisition configuration the estimate therefore stays empty until firmware
 loads a configuration with ``CFG_LDATA`` set, and the TPS cells of those
 symbols carry the nominal CSI of 1.0 with the CSI-invalid flag (section 3.7).
@@ -489,7 +494,10 @@ at s18, the last stage:
 * ``E`` of 0 or less gives 0x0000, a valid CSI below 2^-14;
 * a zero channel estimate gives 0x0000, valid;
 * every cell of a symbol that began with no estimate sets the CSI-invalid
-  flag and keeps its value (section 3.5).
+  flag and keeps its value (section 3.5);
+* every cell of a symbol that arrives with ``ce_gap`` sets the CSI-invalid
+  flag and keeps its value. ``ce_gap`` is taken at the first beat and kept
+  per symbol parity beside the tag.
 
 The tracking flag of the symbol is sampled when the beat is at s7, where the
 reciprocal takes the estimate, and travels with it to s18.
@@ -746,6 +754,9 @@ eq_csi_window_move          as eq_csi_wiener_1k with the window offset moved by 
                             restarts there
 eq_csi_window_move_late     as eq_csi_window_move with the move at symbol 4, after
                             three symbols with an estimate, so the average runs on
+eq_csi_gap_1k               as eq_csi_wiener_1k with ``ce_gap`` set on symbol 4:
+                            all 853 of its cells marked CSI-invalid, the noise
+                            estimate left to the other symbols
 eq_csi_amp_ratio_8k         as eq_csi_wiener_8k with continual pilots at twice the
                             scattered-pilot amplitude (2/3 and 4/3) and the factor
                             for that ratio in ``C_CFG_NOISE``; the bank holds the

@@ -30,7 +30,10 @@ module chest_chk #(
     input wire [   JT_W_P-1:0] cir_job_tag,
     input wire                 cl_valid,
     input wire                 cl_ready,
-    input wire [         31:0] cl_data
+    input wire [         31:0] cl_data,
+    input wire                 col_zero,
+    input wire                 eq_gap,
+    input wire                 ce_gap
 );
 
   // --------------------------------------------------------------------------
@@ -116,6 +119,20 @@ module chest_chk #(
   c_room_low :
   cover property (@(posedge clk) disable iff (!rst_n) $fell(dat_room));
 
+  // --------------------------------------------------------------------------
+  // Columns without observation
+  // --------------------------------------------------------------------------
+  a_zero_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) col_zero |-> eq_gap)
+  else $error("zero column in a pass not marked eq_gap");
+
+  a_gap_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ce_valid |-> $stable(ce_gap) || ce_first)
+  else $error("ce_gap changed within a symbol");
+
+  c_gap_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) col_zero);
+
 endmodule
 
 bind bol_chest chest_chk #(
@@ -162,7 +179,10 @@ bind bol_chest chest_chk #(
     .cir_job_tag(cir_job_tag),
     .cl_valid(cl_valid),
     .cl_ready(cl_ready),
-    .cl_data({cl_im, cl_re})
+    .cl_data({cl_im, cl_re}),
+    .col_zero(u_col.issue && (u_col.mode_i == 3'd0)),
+    .eq_gap(eq_gap),
+    .ce_gap(ce_gap)
 );
 
 // ============================================================================

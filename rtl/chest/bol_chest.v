@@ -67,6 +67,7 @@ module bol_chest #(
     output wire                ce_first,
     output wire                ce_last,
     output wire        [`BOL_TAG_W-1:0] ce_tag,
+    output wire                ce_gap,
     output wire        [ 63:0] chest_stat,
 
     input  wire        [ 15:0] rsmp_phase,
@@ -148,6 +149,10 @@ module bol_chest #(
   wire signed [IDX_W-1:0] eq_high;
   wire eq_p2_ok;
   wire eq_fc_ok;
+  wire eq_gap;
+
+  // held over the pass, so it is valid from the first beat of the symbol
+  assign ce_gap = eq_gap;
   wire [PH_W-1:0] eq_cpe;
   wire [WOFF_W-1:0] eq_woff;
   wire [RING*META_W-1:0] meta_ring;
@@ -294,6 +299,7 @@ module bol_chest #(
       .eq_high      (eq_high),
       .eq_p2_ok     (eq_p2_ok),
       .eq_fc_ok     (eq_fc_ok),
+      .eq_gap       (eq_gap),
       .eq_cpe       (eq_cpe),
       .eq_woff      (eq_woff),
       .meta_ring    (meta_ring),
@@ -421,6 +427,7 @@ module bol_chest #(
       .eq_high      (eq_high),
       .eq_p2_ok     (eq_p2_ok),
       .eq_fc_ok     (eq_fc_ok),
+      .eq_gap       (eq_gap),
       .eq_cpe       (eq_cpe),
       .eq_woff      (eq_woff),
       .meta_ring    (meta_ring),

@@ -23,6 +23,7 @@ module bol_chest_cir #(
     input wire signed [  12:0] eq_high,
     input wire                 eq_p2_ok,
     input wire                 eq_fc_ok,
+    input wire                 eq_gap,
     input wire        [  15:0] eq_cpe,
     input wire        [  15:0] eq_woff,
     input wire        [1215:0] meta_ring,
@@ -68,6 +69,16 @@ module bol_chest_cir #(
   wire eq_is_data = ((eq_stype == STYPE_DATA) && !eq_acq) || (eq_stype == STYPE_TDATA);
   // a symbol unloaded before a restart gives no impulse response
   wire eq_current = (eq_tag[JT_GEN_LSB+:GEN_W] == ctl_gen);
+
+  // A symbol with a column that has no observation is passed over, because
+  // the zero column gives its impulse response an alias that would move the
+  // window. The choice waits one cycle after the start for eq_gap.
+  reg eq_started_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) eq_started_q <= 1'b0;
+    else eq_started_q <= eq_start && !ctl_restart;
+  end
 
   reg taken_q;
   reg running_q;
@@ -145,7 +156,7 @@ module bol_chest_cir #(
       cir_job_valid <= 1'b0;
       second_q      <= 1'b0;
     end else begin
-      if (eq_start && eq_is_data && eq_current && !cir_pending) begin
+      if (eq_started_q && eq_is_data && eq_current && !eq_gap && !cir_pending) begin
         taken_q                          <= 1'b1;
         cir_pending                      <= 1'b1;
         cir_index                        <= eq_index;

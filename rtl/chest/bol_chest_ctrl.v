@@ -42,6 +42,7 @@ module bol_chest_ctrl (
     output reg signed  [  12:0] eq_high,
     output reg                  eq_p2_ok,
     output reg                  eq_fc_ok,
+    output reg                  eq_gap,
     output reg         [  15:0] eq_cpe,
     output reg         [  15:0] eq_woff,
     output wire        [1215:0] meta_ring,
@@ -80,6 +81,12 @@ module bol_chest_ctrl (
   reg [NSLOT-1:0] cpe_ok_q;
   reg [NSLOT-1:0] release_q;
   reg [NSLOT-1:0] disc_q;
+  // epoch state of a slot whose epoch has ended, held for its pass
+  reg [NSLOT-1:0] p2_seen_q;
+  reg [NSLOT-1:0] closed_q;
+  reg [NSLOT-1:0] closed_fc_q;
+  reg [NSLOT-1:0] closed_avail_ok_q;
+  reg signed [IDX_W-1:0] closed_avail_q[0:NSLOT-1];
   reg [1:0] wr_ptr_q;
   reg [1:0] rd_ptr_q;
   reg [2:0] count_q;
@@ -92,10 +99,10 @@ module bol_chest_ctrl (
   reg last_bank_q;
   reg restart_pend_q;
   reg disc_pend_q;
+  reg epoch_p2_q;
   reg signed [IDX_W-1:0] epoch_low_q;
   reg epoch_wrap_q;
   reg [RING_AW-1:0] ring_base_q;
-  reg p2_ok_q;
   reg avail_ok_q;
   reg signed [IDX_W-1:0] avail_q;
   reg fc_ok_q;
@@ -128,7 +135,8 @@ module bol_chest_ctrl (
   );
   // an unload that starts in the cycle of a restart belongs to the old generation
   wire ul_take = ul_start && !ctl_restart;
-  wire ul_new_frame = (ul_stype == STYPE_P2) && (ul_sym == {SYM_W{1'b0}});
+  wire ul_is_p2 = (ul_stype == STYPE_P2);
+  wire ul_new_frame = ul_is_p2 && (ul_sym == {SYM_W{1'b0}});
   wire ul_continues = last_valid_q && !restart_pend_q && !ul_new_frame
                     && (ul_sym == last_sym_q + 1'b1);
   wire [META_W-1:0] ul_meta = {ul_exp, ul_tag[JT_WOFF_LSB+:WOFF_W], {PH_W{1'b0}}};
@@ -170,9 +178,13 @@ module bol_chest_ctrl (
   wire signed [IDX_W-1:0] old_limit = old_index + $signed({{(IDX_W - 3) {1'b0}}, old_ahead});
   wire old_is_pilot_symbol = (old_stype == STYPE_P2) || (old_stype == STYPE_FC);
   wire old_causal = old_cfg[CFG_CAUSAL_LSB];
-  wire old_later_ok = avail_ok_q && ((avail_q >= old_limit) || (avail_q >= old_ldata - 1));
+  wire old_closed = closed_q[rd_ptr_q];
+  wire old_avail_ok = old_closed ? closed_avail_ok_q[rd_ptr_q] : avail_ok_q;
+  wire signed [IDX_W-1:0] old_avail = old_closed ? closed_avail_q[rd_ptr_q] : avail_q;
+  wire old_fc_ok = old_closed ? closed_fc_q[rd_ptr_q] : fc_ok_q;
+  wire old_later_ok = old_avail_ok && ((old_avail >= old_limit) || (old_avail >= old_ldata - 1));
   wire old_ready = (old_state == SLOT_WAIT) && cpe_ok_q[rd_ptr_q]
-                 && (old_is_pilot_symbol || old_causal || release_q[rd_ptr_q] || fc_ok_q || old_later_ok);
+                 && (old_is_pilot_symbol || old_causal || release_q[rd_ptr_q] || old_fc_ok || old_later_ok);
   wire start_now = old_ready && eq_idle && !eq_start && !cir_hold;
 
   // ==========================================================================
@@ -226,6 +238,33 @@ module bol_chest_ctrl (
   end
 
   // ==========================================================================
+  // Columns without an observation
+  // ==========================================================================
+  // The pass parameters registered at the start give, one cycle later,
+  // whether any column of a data symbol has neither observation, so that the
+  // time filter can only give it zero. The earliest first observation of a
+  // column lies Dy - 1 symbols back. In non-causal mode only the columns whose
+  // second observation is missing count, those whose first lies after
+  // high - Dy, and none when the closing pilots stand in.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CFG_W-1:0] eq_cfg = eq_tag[JT_BANK_LSB] ? cfg_banks[CFG_W+:CFG_W] : cfg_banks[0+:CFG_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [STYPE_W-1:0] eq_stype = eq_tag[JT_STYPE_LSB+:STYPE_W];
+  wire eq_is_data = (eq_stype == STYPE_DATA) || (eq_stype == STYPE_TDATA);
+  wire eq_causal = eq_cfg[CFG_CAUSAL_LSB];
+  wire signed [IDX_W-1:0] eq_dy = $signed({{(IDX_W - CFG_DY_W) {1'b0}}, eq_cfg[CFG_DY_LSB+:CFG_DY_W]});
+  wire signed [IDX_W-1:0] oldest_first = eq_index - eq_dy + 1;
+  wire signed [IDX_W-1:0] unseen_first = eq_high - eq_dy + 1;
+  wire signed [IDX_W-1:0] gap_from = (eq_causal || (oldest_first > unseen_first)) ? oldest_first : unseen_first;
+  wire signed [IDX_W-1:0] gap_from_data = gap_from[IDX_W-1] ? {IDX_W{1'b0}} : gap_from;
+  wire signed [IDX_W-1:0] low_data = eq_low[IDX_W-1] ? {IDX_W{1'b0}} : eq_low;
+  // Before data index 0 the P2 estimate serves, or in a DVB-T epoch that
+  // keeps the previous frame the estimates from low on.
+  wire gap_before = eq_wrap ? (gap_from < eq_low)
+                  : eq_p2_ok ? (gap_from_data < eq_low) : (gap_from < low_data);
+  wire gap_next = eq_is_data && gap_before && (eq_causal || !eq_fc_ok);
+
+  // ==========================================================================
   // State update
   // ==========================================================================
   integer index;
@@ -239,11 +278,16 @@ module bol_chest_ctrl (
         low_q[index]   <= {IDX_W{1'b0}};
         base_q[index]  <= {RING_AW{1'b0}};
         cpe_q[index]   <= {PH_W{1'b0}};
+        closed_avail_q[index] <= {IDX_W{1'b0}};
       end
       for (index = 0; index < RING; index = index + 1) ring_q[index] <= {META_W{1'b0}};
       cpe_ok_q       <= {NSLOT{1'b0}};
       release_q      <= {NSLOT{1'b0}};
       disc_q         <= {NSLOT{1'b0}};
+      p2_seen_q      <= {NSLOT{1'b0}};
+      closed_q       <= {NSLOT{1'b0}};
+      closed_fc_q    <= {NSLOT{1'b0}};
+      closed_avail_ok_q <= {NSLOT{1'b0}};
       wrap_q         <= {NSLOT{1'b0}};
       wr_ptr_q       <= 2'd0;
       rd_ptr_q       <= 2'd0;
@@ -255,10 +299,10 @@ module bol_chest_ctrl (
       last_bank_q    <= 1'b0;
       restart_pend_q <= 1'b0;
       disc_pend_q    <= 1'b0;
+      epoch_p2_q     <= 1'b0;
       epoch_low_q    <= {IDX_W{1'b0}};
       epoch_wrap_q   <= 1'b0;
       ring_base_q    <= {RING_AW{1'b0}};
-      p2_ok_q        <= 1'b0;
       avail_ok_q     <= 1'b0;
       avail_q        <= {IDX_W{1'b0}};
       fc_ok_q        <= 1'b0;
@@ -276,12 +320,14 @@ module bol_chest_ctrl (
       eq_high        <= {IDX_W{1'b0}};
       eq_p2_ok       <= 1'b0;
       eq_fc_ok       <= 1'b0;
+      eq_gap         <= 1'b0;
       eq_cpe         <= {PH_W{1'b0}};
       eq_woff        <= {WOFF_W{1'b0}};
       dat_room       <= 1'b0;
     end else begin
       dat_room <= room_next && !ctl_restart && !drop_hit;
       eq_start <= start_now;
+      if (eq_start) eq_gap <= gap_next;
 
       // CPE from the tracking
       for (index = 0; index < NSLOT; index = index + 1) begin
@@ -292,12 +338,14 @@ module bol_chest_ctrl (
             STYPE_P2: meta_p2[PH_W-1:0] <= trk_cpe;
             STYPE_FC: begin
               meta_fc[PH_W-1:0] <= trk_cpe;
-              fc_ok_q <= 1'b1;
+              if (!closed_q[index]) fc_ok_q <= 1'b1;
             end
             default: begin
               ring_q[index_q[index][RING_AW-1:0]+base_q[index]][PH_W-1:0] <= trk_cpe;
-              avail_ok_q <= 1'b1;
-              avail_q <= index_q[index];
+              if (!closed_q[index]) begin
+                avail_ok_q <= 1'b1;
+                avail_q <= index_q[index];
+              end
             end
           endcase
         end
@@ -313,6 +361,8 @@ module bol_chest_ctrl (
         cpe_ok_q[wr_ptr_q]  <= 1'b0;
         release_q[wr_ptr_q] <= 1'b0;
         disc_q[wr_ptr_q]    <= disc_pend_q;
+        p2_seen_q[wr_ptr_q] <= (ul_continues && epoch_p2_q) || ul_is_p2;
+        closed_q[wr_ptr_q]  <= 1'b0;
         low_q[wr_ptr_q]     <= ul_continues ? epoch_low_q : ul_wrap ? wrap_low : ul_index;
         wrap_q[wr_ptr_q]    <= ul_continues ? epoch_wrap_q : ul_wrap;
         base_q[wr_ptr_q]    <= ul_base;
@@ -324,14 +374,24 @@ module bol_chest_ctrl (
         last_bank_q         <= ul_tag[JT_BANK_LSB];
         restart_pend_q      <= 1'b0;
         disc_pend_q         <= 1'b0;
+        // A new epoch releases the waiting slots. Each keeps the epoch state
+        // it was released with, because the new epoch clears the shared one.
         if (!ul_continues) begin
           epoch_low_q  <= ul_wrap ? wrap_low : ul_new_frame ? {IDX_W{1'b0}} : ul_index;
           epoch_wrap_q <= ul_wrap;
-          p2_ok_q     <= 1'b0;
-          avail_ok_q  <= 1'b0;
-          fc_ok_q     <= 1'b0;
+          epoch_p2_q   <= ul_is_p2;
+          avail_ok_q   <= 1'b0;
+          fc_ok_q      <= 1'b0;
           for (index = 0; index < NSLOT; index = index + 1) begin
-            if (state_q[index] != SLOT_FREE) release_q[index] <= 1'b1;
+            if (state_q[index] != SLOT_FREE) begin
+              release_q[index] <= 1'b1;
+              if (!closed_q[index]) begin
+                closed_q[index]          <= 1'b1;
+                closed_fc_q[index]       <= fc_ok_q;
+                closed_avail_ok_q[index] <= avail_ok_q;
+                closed_avail_q[index]    <= avail_q;
+              end
+            end
           end
         end
         case (ul_stype)
@@ -356,9 +416,9 @@ module bol_chest_ctrl (
         eq_low <= low_q[rd_ptr_q];
         eq_wrap <= wrap_q[rd_ptr_q];
         eq_base <= base_q[rd_ptr_q];
-        eq_high <= !avail_ok_q ? old_index : (avail_q < old_limit) ? avail_q : old_limit;
-        eq_p2_ok <= p2_ok_q;
-        eq_fc_ok <= fc_ok_q;
+        eq_high <= !old_avail_ok ? old_index : (old_avail < old_limit) ? old_avail : old_limit;
+        eq_p2_ok <= p2_seen_q[rd_ptr_q];
+        eq_fc_ok <= old_fc_ok;
         eq_cpe <= cpe_q[rd_ptr_q];
         eq_woff <= old_tag[JT_WOFF_LSB+:WOFF_W];
         eq_tag[JT_DISC_LSB] <= disc_q[rd_ptr_q] | old_tag[JT_DISC_LSB];
@@ -367,7 +427,6 @@ module bol_chest_ctrl (
       if (eq_done) begin
         state_q[rd_ptr_q] <= SLOT_FREE;
         rd_ptr_q <= rd_ptr_q + 2'd1;
-        if (eq_tag[JT_STYPE_LSB+:STYPE_W] == STYPE_P2) p2_ok_q <= 1'b1;
       end
 
       if (ul_take && !eq_done) count_q <= count_q + 3'd1;

@@ -42,6 +42,7 @@ module bol_eq #(
     input  wire                ce_first,
     input  wire                ce_last,
     input  wire        [`BOL_TAG_W-1:0] ce_tag,
+    input  wire                ce_gap,
 
     output wire                eq_valid,
     input  wire                eq_ready,
@@ -142,6 +143,15 @@ module bol_eq #(
 
   always @(posedge clk) begin
     if (accept && ce_first) tag_q[par_next] <= ce_tag;
+  end
+
+  // Every cell of a symbol whose channel estimate has a column without
+  // observation is marked CSI-invalid.
+  reg [1:0] sym_gap_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sym_gap_q <= 2'b00;
+    else if (accept && ce_first) sym_gap_q[par_next] <= ce_gap;
   end
 
   // Output enable is sampled at the first beat, as bol_cell samples it for
@@ -342,6 +352,7 @@ module bol_eq #(
       .sym_dy         (cfg_sym[CFG_DY_LSB+:CFG_DY_W]),
       .sym_index      (sym_index),
       .sym_update     (sym_update),
+      .sym_gap        (sym_gap_q),
       .sym_woff       (ce_tag[JT_WOFF_LSB+:WOFF_W]),
       .sym_edge_low   (sym_edge_low),
       .sym_edge_high  (sym_edge_high),
@@ -417,7 +428,7 @@ module bol_eq #(
   wire [INFO_W-1:0] info_out = info_q[OUT_STAGE];
   wire fifo_push = v_q[OUT_STAGE];
   wire [ENTRY_W-1:0] fifo_in = {
-    csi_invalid_s18,
+    csi_invalid_s18 || sym_gap_q[info_out[IF_PAR]],
     info_out[IF_SPLIT],
     info_out[IF_PAR],
     info_out[IF_LAST],

@@ -26,6 +26,8 @@ module bol_eq_nv (
     input wire [ 4:0] sym_dy,
     input wire [11:0] sym_index,
     input wire        sym_update,
+    // per parity: the symbol's channel estimate has a column without observation
+    input wire [ 1:0] sym_gap,
     input wire [15:0] sym_woff,
     input wire [15:0] sym_edge_low,
     input wire [15:0] sym_edge_high,
@@ -178,7 +180,9 @@ module bol_eq_nv (
   )) && (k_s3 <= $signed(
       sym_edge_high_q[parity_s3]
   ));
-  wire pilot_s3 = (cls_s3 == CLS_CP) && sym_update_q[parity_s3] && inside_s3;
+  // A symbol whose estimate has a column without observation leaves the
+  // estimate alone, because its residuals hold the estimate's error.
+  wire pilot_s3 = (cls_s3 == CLS_CP) && sym_update_q[parity_s3] && !sym_gap[parity_s3] && inside_s3;
   reg signed [RES_W:0] res_re_s4, res_im_s4;
   reg pilot_s4;
   reg [2*RES_W+1:0] rr_s5, ri_s5;
@@ -244,7 +248,7 @@ module bol_eq_nv (
   reg [3:0] settled_symbols_q;
   reg [WOFF_W-1:0] woff_last_q;
   reg woff_seen_q;
-  wire update_first_s6 = valid_s6 && first_s6 && sym_update_q[parity_s6];
+  wire update_first_s6 = valid_s6 && first_s6 && sym_update_q[parity_s6] && !sym_gap[parity_s6];
   wire window_moved = update_first_s6 && woff_seen_q && (sym_woff_q[parity_s6] != woff_last_q);
   wire count_clear = window_moved && (settled_symbols_q < sym_reach_q[parity_s6]);
 

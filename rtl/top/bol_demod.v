@@ -319,6 +319,7 @@ module bol_demod #(
       wire                        ce_first;
       wire                        ce_last;
       wire        [     JT_W-1:0] ce_tag;
+      wire                        ce_gap;
 
       // equalizer to cell mapper
       wire                        eq_valid;
@@ -645,6 +646,7 @@ module bol_demod #(
           .ce_first     (ce_first),
           .ce_last      (ce_last),
           .ce_tag       (ce_tag),
+          .ce_gap       (ce_gap),
           .chest_stat   (ch_stat[(ch*ST_NUNIT+ST_CHEST)*STAT_W+:STAT_W]),
           .rsmp_phase   (rsmp_phase),
           .rsmp_freq    (ch_stat[(ch*ST_NUNIT+ST_RSMP)*STAT_W+:32]),
@@ -692,6 +694,7 @@ module bol_demod #(
           .ce_first   (ce_first),
           .ce_last    (ce_last),
           .ce_tag     (ce_tag),
+          .ce_gap     (ce_gap),
           .eq_valid   (eq_valid),
           .eq_ready   (eq_ready),
           .eq_re      (eq_re),

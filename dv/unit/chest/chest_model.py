@@ -313,7 +313,7 @@ class Reference:
         self.epoch_wrap = False
         self.last_stype = None
         self.last_cfg = None
-        self.p2_ok = False
+        self.epoch_p2 = False
         self.avail = None
         self.fc_ok = False
         self.last = None
@@ -439,7 +439,10 @@ class Reference:
                 f2 = (not v2) and snap["fc_ok"]
                 carrier = c * dx
                 if cfg["causal"]:
-                    columns.append(self.recursive(symbol, snap, c, carrier, rc == dm))
+                    value_c, seen = self.recursive(symbol, snap, c, carrier, rc == dm)
+                    if not seen:
+                        symbol["gap"] = True
+                    columns.append(value_c)
                     continue
 
                 def value(pos, use_fc=False):
@@ -452,6 +455,8 @@ class Reference:
                     src = self.obs[pos]
                     return src["own_obs"][c] * self.turn(symbol, src, carrier)
 
+                if not v1 and not (v2 or f2):
+                    symbol["gap"] = True
                 if v1 and (v2 or f2):
                     h1 = value(p1)
                     h2 = value(p2, f2)
@@ -503,8 +508,8 @@ class Reference:
             obs = symbol["own_obs"][column]
             new = obs if old is None else old + (obs - old) / 2.0**cfg["alpha"]
             self.state[column] = (new, symbol)
-            return new
-        return 0.0 if old is None else old
+            return new, True
+        return (0.0, False) if old is None else (old, True)
 
     def ahead(self, cfg):
         return min(cfg["dy"] - 1, 3)
@@ -515,20 +520,22 @@ class Reference:
             symbol = self.waiting[0]
             cfg = symbol.get("cfg", self.cfg)
             stype = symbol["stype"]
-            ready = (stype in (STYPE_P2, STYPE_FC) or symbol["released"] or self.fc_ok
+            # a symbol whose epoch has ended keeps the state it was released with
+            closed = symbol.get("closed")
+            fc_ok = closed["fc_ok"] if closed else self.fc_ok
+            avail = closed["avail"] if closed else self.avail
+            ready = (stype in (STYPE_P2, STYPE_FC) or symbol["released"] or fc_ok
                      or cfg["causal"])
             d = symbol.get("index", 0)
-            if not ready and self.avail is not None:
-                ready = self.avail >= d + self.ahead(cfg) or self.avail >= cfg["ldata"] - 1
+            if not ready and avail is not None:
+                ready = avail >= d + self.ahead(cfg) or avail >= cfg["ldata"] - 1
             if not ready:
                 return
-            high = d if self.avail is None else min(self.avail, d + self.ahead(cfg))
-            snap = {"low": symbol["low"], "high": high, "p2_ok": self.p2_ok,
-                    "fc_ok": self.fc_ok}
+            high = d if avail is None else min(avail, d + self.ahead(cfg))
+            snap = {"low": symbol["low"], "high": high, "p2_ok": symbol["p2_seen"],
+                    "fc_ok": fc_ok}
             self.waiting.pop(0)
             self.equalize(symbol, snap)
-            if stype == STYPE_P2:
-                self.p2_ok = True
 
     def unload(self, symbol):
         cfg = symbol.get("cfg", self.cfg)
@@ -545,14 +552,18 @@ class Reference:
         if not continues:
             for other in self.waiting:
                 other["released"] = True
+                if "closed" not in other:
+                    other["closed"] = {"fc_ok": self.fc_ok, "avail": self.avail}
             if wrap:
                 self.epoch_low = max(self.epoch_low - self.last_cfg["ldata"], -16)
             else:
                 self.epoch_low = 0 if new_frame else index
             self.epoch_wrap = wrap
-            self.p2_ok = False
+            self.epoch_p2 = stype == STYPE_P2
             self.avail = None
             self.fc_ok = False
+        # the P2 estimate serves the epoch that a P2 symbol starts or continues
+        symbol["p2_seen"] = (continues and self.epoch_p2) or stype == STYPE_P2
         symbol["index"] = index
         symbol["low"] = self.epoch_low
         symbol["wrap"] = self.epoch_wrap

@@ -22,6 +22,9 @@ H_TOL_LSB = 12
 LINE_TOL_LSB = 3
 # quotient truncation and the CORDIC turn of the image report
 IMG_TOL_LSB = 8
+# A data symbol against the true channel. The causal filter lags the drifting
+# test channel by about -19 dB, and a zero column leaves -6 dB or worse.
+EPOCH_LIMIT_DB = -15.0
 
 OP_END, OP_CFG, OP_RUN, OP_TABLE, OP_UNLOAD = 0, 1, 2, 3, 4
 OP_DROP, OP_RESTART, OP_WAIT, OP_DRAIN, OP_RESET, OP_READY, OP_STALL = 5, 6, 7, 8, 9, 10, 11
@@ -129,7 +132,8 @@ class Scenario:
             self.ref.unload(symbol)
         return symbol
 
-    def frame_symbols(self, gap=40, skip=(), fc=None, cfg=None):
+    def frame_symbols(self, gap=40, skip=(), fc=None, cfg=None, silent=False):
+        """silent: the skipped symbols are lost without a drop."""
         cfg = self.cfg if cfg is None else cfg
         fc = cfg["fc"] if fc is None else fc
         for sym in range(cfg["np2"]):
@@ -137,7 +141,8 @@ class Scenario:
         for index in range(cfg["ldata"]):
             sym = cfg["np2"] + index
             if sym in skip:
-                self.drop_symbol(sym)
+                if not silent:
+                    self.drop_symbol(sym)
                 continue
             last = index == cfg["ldata"] - 1
             self.symbol(cm.STYPE_FC if (last and fc) else cm.STYPE_DATA, sym, gap)
@@ -271,7 +276,7 @@ def parse_output(path):
                 continue
             if parts[0] == "B":
                 segments[-1].append([int(v) for v in parts[1:12]] + [int(parts[12], 16)]
-                                    + [int(v) for v in parts[13:15]])
+                                    + [int(v) for v in parts[13:16]])
             elif parts[0] == "CIR":
                 cirs[-1].append((int(parts[1], 16), []))
             elif parts[0] == "CABORT":
@@ -309,6 +314,9 @@ def check_cir(scenario, cirs, prefix_segments, skip_frames=()):
                 failures.append("%s: no such data symbol" % name)
                 expect_next = None
                 continue
+            if symbol.get("gap"):
+                failures.append("%s: impulse response of a symbol with a column without "
+                                "observation" % name)
             jobs = symbol["columns"]
             size = 1 << cm.tag_field(tag, "LOG2", 4)
             label = cm.tag_field(tag, "K0", 16)
@@ -406,6 +414,11 @@ def check(scenario, beats_by_segment, prefix_segments, settle=0, line_tol=0):
                 got = cm.tag_field(tag, field, width)
                 if got != want:
                     failures.append("%s: tag %s %d, expected %d" % (name, field, got, want))
+            # the mark of a column without observation, on every beat
+            gap_want = int(bool(symbol.get("gap")))
+            if any(b[14] != gap_want for b in chunk):
+                failures.append("%s: ce_gap %d on %d beats, expected on every beat"
+                                % (name, 1 - gap_want, sum(b[14] != gap_want for b in chunk)))
             if not np.array_equal(beat[:, 1], symbol["cls"]):
                 failures.append("%s: classes differ at %d carriers" % (
                     name, int(np.sum(beat[:, 1] != symbol["cls"]))))
@@ -498,6 +511,41 @@ def check_frame_start(scenario, beats_by_segment):
             failures.append("%s: estimate against true channel %.1f dB, limit %.1f dB"
                             % (name, ratio, limit))
     return failures, max(start)[0], limit
+
+
+def check_epochs(scenario, beats_by_segment, limit_db):
+    """Every data symbol against the true channel, except those whose time
+    filter has a column without observation."""
+    ktot = scenario.cfg["ktot"]
+    failures = []
+    beats = beats_by_segment[0] if beats_by_segment else []
+    worst, gaps, checked = -200.0, [], 0
+    for number, item in enumerate(scenario.segments[0].out):
+        symbol = item["symbol"]
+        if symbol["stype"] not in (cm.STYPE_DATA, cm.STYPE_TDATA):
+            continue
+        name = "frame %d sym %d" % (symbol["frame"], symbol["sym"])
+        if symbol.get("gap"):
+            gaps.append(name)
+            continue
+        chunk = beats[number * ktot:(number + 1) * ktot]
+        if len(chunk) != ktot:
+            failures.append("%s: no beats" % name)
+            continue
+        beat = np.array([b[:11] for b in chunk])
+        h_rtl = beat[:, 5] + 1j * beat[:, 6]
+        h_true = symbol["h_true"] * 2.0**14 / 2.0**symbol["exp"]
+        ratio = 10 * np.log10(max(float(np.sum(np.abs(h_rtl - h_true) ** 2)), 1e-30)
+                              / float(np.sum(np.abs(h_true) ** 2)))
+        worst = max(worst, ratio)
+        checked += 1
+        if ratio > limit_db:
+            failures.append("%s: estimate against true channel %.1f dB, limit %.0f dB"
+                            % (name, ratio, limit_db))
+    print("FIGURE chest %s data symbols against true channel worst %.1f dB over %d symbols "
+          "(limit %.0f dB), left out with a column without observation: %s"
+          % (scenario.name, worst, checked, limit_db, ", ".join(gaps) or "none"))
+    return failures, gaps
 
 
 def check_spread(scenario, info):
@@ -618,6 +666,38 @@ def build(name, seed):
         for bank in (0, 0, 1, 1):
             sc.bank = bank
             sc.frame_symbols(gap=40)
+        sc.drain()
+        return sc, []
+    if name == "epoch_p2":
+        # Frame 1 loses data symbols 3 to 5 unannounced and frame 2 loses
+        # them through drops, so the closing symbol starts a new epoch while
+        # data symbol 2 still waits for its later observation.
+        cfg = cm.make_cfg(dx=3, dy=2, p2dx=3, np2=2, ldata=5, fc=1)
+        sc = Scenario(name, cfg, seed)
+        sc.setup()
+        sc.frame_symbols(gap=40)
+        sc.frame_symbols(gap=40, skip=(3, 4, 5), silent=True)
+        sc.frame_symbols(gap=40, skip=(3, 4, 5))
+        sc.frame_symbols(gap=40)
+        sc.drain()
+        return sc, []
+    if name in ("dvbt_partial", "causal_dvbt_partial"):
+        # A frame cut after its symbol 0, then a partial frame at positions
+        # 5 to 7, which observes no phase-0 column
+        cfg = cm.make_cfg(dx=3, dy=4, np2=0, ldata=8, fc=0, causal=int(name.startswith("causal")))
+        sc = Scenario(name, cfg, seed)
+        sc.setup(run=False)
+        for addr in range(cfg["ktot"] // 8 + 1):
+            sc.emit(OP_TABLE, cm.P["TBL_CFLAG"], addr, 1, "%08x" % 0)
+        sc.emit(OP_RUN, 1)
+        sc.dvbt_frame(gap=40)
+        sc.symbol(cm.STYPE_TDATA, 0, 40)
+        sc.frame += 1
+        for sym in range(5, 8):
+            sc.symbol(cm.STYPE_TDATA, sym, 40)
+        sc.frame += 1
+        for _ in range(2):
+            sc.dvbt_frame(gap=40)
         sc.drain()
         return sc, []
     if name in ("causal_dvbt_dy4", "causal_dvbt_restart"):
@@ -927,6 +1007,13 @@ def main():
                                                                    start_limit))
     if args.test.startswith("image"):
         failures += check_image(scenario, out, img_phase, img_freq, img_nomt)
+    if args.test in ("epoch_p2", "dvbt_partial", "causal_dvbt_partial"):
+        epoch_failures, gaps = check_epochs(scenario, segments, EPOCH_LIMIT_DB)
+        failures += epoch_failures
+        want = {"epoch_p2": 0, "dvbt_partial": 4, "causal_dvbt_partial": 6}[args.test]
+        if len(gaps) != want:
+            failures.append("%d symbols with a column without observation, expected %d"
+                            % (len(gaps), want))
     stalled = int(info.get("STALLED", "-1"))
     print("FIGURE chest %s jobs held by dat_room %d, %s cycles" % (args.test, stalled,
                                                                    info.get("STALLCYCLES")))

@@ -87,6 +87,7 @@ module tb_chest;
   wire ce_first;
   wire ce_last;
   wire [JT_W-1:0] ce_tag;
+  wire ce_gap;
   wire [STAT_W-1:0] chest_stat;
   reg [15:0] rsmp_phase = 16'd0;
   reg [31:0] rsmp_freq = 32'd0;
@@ -152,6 +153,7 @@ module tb_chest;
       .ce_first     (ce_first),
       .ce_last      (ce_last),
       .ce_tag       (ce_tag),
+      .ce_gap       (ce_gap),
       .chest_stat   (chest_stat),
       .rsmp_phase   (rsmp_phase),
       .rsmp_freq    (rsmp_freq),
@@ -209,9 +211,10 @@ module tb_chest;
 
   always @(posedge clk) begin
     if (rst_n && ce_valid && ce_ready) begin
-      $fdisplay(out_fd, "B %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %h %0d %0d", k_print,
+      $fdisplay(out_fd, "B %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %h %0d %0d %0d", k_print,
                 ce_cls, ref_print, cell_re_print, cell_im_print, h_re_print, h_im_print,
-                exp_cell_print, exp_h_print, ce_first, ce_last, ce_tag, h2_re_print, h2_im_print);
+                exp_cell_print, exp_h_print, ce_first, ce_last, ce_tag, h2_re_print, h2_im_print,
+                ce_gap);
       beats <= beats + 1;
     end
     if (dat_room) room_cycles <= room_cycles + 1;

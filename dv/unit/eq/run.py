@@ -304,7 +304,11 @@ def float_model(args, symbols, ktot):
         if index > 0 and window_offset(args, index) != window_offset(args, index - 1) \
                 and settled < reach:
             nv, taken, loaded = 0.0, 0, False
-        if loaded:
+        # a symbol whose estimate has a column without observation leaves
+        # the noise estimate alone and has every cell marked
+        gap = index == args.gap_symbol
+        sym["gap"] = gap
+        if loaded and not gap:
             settled += 1
         yq, hq, cls = sym["yq"], sym["hq"], sym["cls"]
         nv_sym.append(nv)
@@ -337,7 +341,7 @@ def float_model(args, symbols, ktot):
         # pilots as they pass, each from the next carrier on
         track = not loaded
         sym["track"] = track
-        for idx in np.nonzero((cls == CLS_CP) & inside)[0]:
+        for idx in np.nonzero((cls == CLS_CP) & inside & (not gap))[0]:
             # H ref is rounded to the cell's LSB, half up, as the residual is
             # formed; with a single pilot loading the estimate this matters
             href = hq[idx] * sym["ref"][idx] / 2.0**sym["ec"]
@@ -460,6 +464,8 @@ def main():
     parser.add_argument("--p2-symbol", type=int, default=-1, help="symbol sent as a P2 symbol")
     parser.add_argument("--move-symbol", type=int, default=-1,
                         help="first symbol whose window offset is moved")
+    parser.add_argument("--gap-symbol", type=int, default=-1,
+                        help="symbol whose estimate has a column without observation")
     parser.add_argument("--read-gap", type=int, default=39,
                         help="longest idle gap of the table reader in traffic, cycles")
     parser.add_argument("--drain", action="store_true",
@@ -523,7 +529,8 @@ def main():
            f"+factor_p2={args.factor_p2}", f"+factor_written={written}",
            f"+causal={args.causal}", f"+factor_causal={args.factor_causal}", f"+dy={args.dy}",
            f"+nf_data={args.nf_data}", f"+drain={int(args.drain)}",
-           f"+p2dx={P2_SPACING}", f"+read_gap={args.read_gap}", f"+dx={WIENER_DX if args.wiener else 12}"]
+           f"+p2dx={P2_SPACING}", f"+read_gap={args.read_gap}", f"+dx={WIENER_DX if args.wiener else 12}",
+           f"+gap_sym={args.gap_symbol}"]
     if args.verilator:
         cmd.insert(1, "--verilator")
     env = dict(os.environ)
@@ -591,7 +598,14 @@ def main():
             failures.append(f"stream {name}: CSI error {rel.max():.2e} relative")
         # every cell of a symbol that began with no estimate is marked
         track = np.concatenate([np.full(ktot, sym["track"]) for sym in symbols])
-        valid = (normal | zero | tiny) & ~track
+        gapped = np.concatenate([np.full(ktot, sym["gap"]) for sym in symbols])
+        valid = (normal | zero | tiny) & ~track & ~gapped
+        if args.gap_symbol >= 0:
+            print(f"FIGURE eq cells of the symbol with a column without observation marked "
+                  f"invalid {int(np.sum(invalid[gapped]))} of {int(gapped.sum())}")
+        if not np.all(invalid[gapped]):
+            failures.append(f"stream {name}: {int(np.sum(~invalid[gapped]))} cells of a symbol "
+                            f"with a column without observation not marked invalid")
         if np.any(invalid[valid]):
             failures.append(f"stream {name}: {int(np.sum(invalid[valid]))} valid CSI marked invalid")
         if not np.all(invalid[track]):

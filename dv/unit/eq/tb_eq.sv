@@ -33,6 +33,7 @@ module tb_eq;
   wire                   ce_ready;
   reg  [175:0]           beat;
   reg  [JT_W-1:0]        ce_tag;
+  reg                    ce_gap;
 
   wire                   eq_valid;
   reg                    eq_ready = 1'b0;
@@ -80,6 +81,7 @@ module tb_eq;
       .ce_first   (beat[99]),
       .ce_last    (beat[100]),
       .ce_tag     (ce_tag),
+      .ce_gap     (ce_gap),
       .eq_valid   (eq_valid),
       .eq_ready   (eq_ready),
       .eq_re      (eq_re),
@@ -100,7 +102,7 @@ module tb_eq;
   // ==========================================================================
   reg [175:0] stim[0:MAX_BEATS-1];
   integer n_beats, k_total, constel, nvsh, mern, seed, valid_pct, ready_pct, miso;
-  integer read_gap, causal, factor_causal, nf_data, drain, dy;
+  integer read_gap, causal, factor_causal, nf_data, drain, dy, gap_sym;
   integer wbank, factor_data, factor_p2, factor_written, spacing, p2_spacing;
   integer out_fd;
   string stim_path, out_path;
@@ -140,6 +142,8 @@ module tb_eq;
   always @(*) begin
     beat   = stim[beat_index];
     ce_tag = make_tag(stim[beat_index], drive_gen);
+    // the estimator's mark of a column without observation, for one symbol
+    ce_gap = (gap_sym >= 0) && (stim[beat_index][127:117] == gap_sym[10:0]);
   end
 
   always @(posedge clk) begin
@@ -320,6 +324,7 @@ module tb_eq;
     if (!$value$plusargs("factor_p2=%d", factor_p2)) factor_p2 = 32768;
     if (!$value$plusargs("factor_written=%d", factor_written)) factor_written = factor_data;
     if (!$value$plusargs("drain=%d", drain)) drain = 0;
+    if (!$value$plusargs("gap_sym=%d", gap_sym)) gap_sym = -1;
     $readmemh(stim_path, stim);
     out_fd = $fopen(out_path, "w");
 
