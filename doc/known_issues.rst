@@ -904,11 +904,11 @@ Channel estimation, MISO and CSI:
   because the interpolator gives their own observation a weight near one.
 * ``bol_trk`` forms no products between symbols of different pilot sets, so
   the first data symbol after the P2 symbols, the closing symbol and the first
-  P2 symbol after a data or closing symbol have a zero CPE step and leave the
-  loops unchanged. The phase that such a symbol turns is missing from
-  ``trk_cpe``, which the time filter of ``bol_chest`` uses to align its
-  observations. With the FLL locked the turn is small. Its effect on MER was
-  not measured apart.
+  P2 symbol after a data or closing symbol take only their window move as
+  CPE step and leave the loops unchanged. The common phase that such a symbol
+  turns is missing from ``trk_cpe``, which the time filter of ``bol_chest``
+  uses to align its observations. With the FLL locked the turn is small. Its
+  effect on MER was not measured apart.
 * With the P2 symbols tracked on their own pilots, the P2 symbols of the
   first frame lost ground against the float receiver in ``t2_fc_change_1k``
   (26.23 against 28.06 dB, before the change 27.87 against 28.15 dB; P2 over
