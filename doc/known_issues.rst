@@ -902,6 +902,19 @@ Channel estimation, MISO and CSI:
   which carry L1, leave with the full-scale CSI. After lock a P2 symbol takes
   the estimate of the data symbols before it. The P2 pilots cannot serve,
   because the interpolator gives their own observation a weight near one.
+* ``dat_room`` is decided for the symbol that follows the last one unloaded.
+  An unload that it did not predict, such as a closing or P2 symbol after a
+  window skipped without a drop, still writes the third pilot bank and the
+  P2 or closing metadata while a symbol that needs them may wait. A released
+  symbol keeps its epoch's flags (chest specification, section 3.2), but not
+  those pilots. Where the skip is reported as a dropped job, the room rule
+  holds the next unload until every slot is free, and the case does not
+  arise. It was found by reading the control logic and was not simulated.
+* A CPE that arrives for a released symbol after the next epoch has started
+  is not counted as a later observation for the other released symbols,
+  which then hold their earlier observation. The CPE follows the last beat
+  of its unload by about 252 cycles (bol_trk Tracking, section 3.4), so only
+  an unload that starts within that time is exposed. No test checks the case.
 * ``bol_trk`` forms no products between symbols of different pilot sets, so
   the first data symbol after the P2 symbols, the closing symbol and the first
   P2 symbol after a data or closing symbol take only their window move as
