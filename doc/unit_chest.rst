@@ -185,6 +185,7 @@ and ``f = max(d - Dy + 1, high - Dy + 1)`` in non-causal mode, where the
 columns before ``f`` have their ``p2``. A closing symbol that is known clears
 the mark in non-causal mode. A marked symbol gives no impulse response
 (section 3.10).
+
 The P2 and closing pilots take the position that the missing observation
 would have had (``p1`` or ``p2``), so the weights stay multiples of
 ``1/Dy``. The P2 estimate is the P2's own Wiener output at the carriers
@@ -798,16 +799,16 @@ exponents, carrier order and the tag fields must match exactly, every symbol
 must appear exactly once, and the estimate must lie within 12 LSB of the
 reference. ``ce_gap`` must be set on every beat of a symbol in which the
 reference has a column with neither observation, and on no other beat.
-Every CIR job must carry the fields of section 3.10, its columns
-must lie within 12 LSB of the reference columns of its symbol and its padding
-must be zero, and no job may come from a symbol that ``ce_gap`` marks. A MISO symbol must give its even-class job and then its
-odd-class job, labelled from 0 and from ``M2``, unless a restart falls
-between them. The bound checker ``chest_chk`` asserts the output handshake, the
+Every CIR job must carry the fields of section 3.10, its columns must lie
+within 12 LSB of the reference columns of its symbol and its padding must be
+zero, and no job may come from a symbol that ``ce_gap`` marks. A MISO symbol
+must give its even-class job and then its odd-class job, labelled from 0 and
+from ``M2``, unless a restart falls between them. The bound checker ``chest_chk`` asserts the output handshake, the
 memory port rules, the slot count, the start of a pass, the table acknowledge,
 the CIR request and sample handshakes, an output gap of at most four cycles
 while ``ce_ready`` is high, a zero column only in a pass marked ``eq_gap``,
-``ce_gap`` constant over a symbol, one centre-carrier measurement at a time, and a
-reload of the centre average only on a measurement that opens a frame after
+``ce_gap`` constant over a symbol, one centre-carrier measurement at a time,
+and a reload of the centre average only on a measurement that opens a frame after
 the start frame. The tests run at 1K (``K_total = 853``) with
 ``MAX_FFT_LOG2 = 13``, a three-path channel with slow path drift, random CPE
 steps, window moves and exponents of 3 and 4.
