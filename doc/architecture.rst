@@ -54,14 +54,19 @@ pointers pass through ``bol_sync2``.
 2.2 Resets
 ----------
 
-Every reset is active low, asserted asynchronously and released through
-``bol_rst_sync`` in its own domain. Control state is reset. RAM contents are
-not, and no logic reads a RAM word before writing it.
+Every reset is active low and asserted asynchronously at its port. The core
+reset is released through ``bol_rst_sync`` in each clock domain. Control state
+is reset. RAM contents are not, and no logic reads a RAM word before writing
+it.
 
-A reset of one ADC domain alone flushes both sides of that channel's FIFO. The
-core side sees no samples while it lasts, ``adc_sig_present`` falls, and
-``bol_ctl`` reports loss of signal and restarts acquisition once samples
-return.
+A reset of one ADC domain alone flushes that channel's FIFO but clears no
+flop. The core side takes it on core edges through a synchronizer and
+discards the FIFO contents, and the ADC side stops writing through a
+handshake on ADC edges, so no flop that outlives the reset sees it change
+between two edges of its clock. The core side sees no samples from the third
+core edge after the reset asserts until it has ended, ``adc_sig_present``
+falls, and ``bol_ctl`` reports loss of signal and restarts acquisition once
+samples return.
 
 A core reset alone resets everything in the core domain. The write side of
 every ADC FIFO discards samples until the core side is out of reset. While the

@@ -422,11 +422,15 @@ capture decides on its unload beat. The rows above give both cycles.
 ========
 
 A reset of one ADC domain alone flushes that channel's FIFO. The core domain
-sees no samples until it ends, reports loss of signal, and re-acquires. The
-drop count of the FIFO is kept on both sides by an ADC reset, so every drop
-made before the reset, up to and including one at the last ADC edge before
-it, is in ``EV_FIFO_OVF``, at the third or fourth core rising edge after its
-ADC edge as at any other time, and no false drop is added. A sample that
+takes it on its own clock edges. It pops no sample from the third core
+rising edge after the reset asserts (the fourth if the first synchronizer
+flop resolves late) until it has ended and the ADC side has restarted,
+reports loss of signal, and re-acquires. The ADC side stops writing two or
+three ADC edges after the core side has taken the reset, and the samples it
+wrote or dropped until then are discarded by the flush. The drop count of the FIFO is kept on both sides
+by an ADC reset, so every drop made before the ADC side stops is in
+``EV_FIFO_OVF``, at the third or fourth core rising edge after its ADC edge
+as at any other time, and no false drop is added. Any other sample that
 arrives while either domain is in reset is discarded and is not a drop. The
 core-side overflow count, the events already crossed and the tuner gain word,
 DC, IQ and AGC state of the channel are kept by an ADC reset, and crossed
@@ -437,7 +441,8 @@ in ``bol_adc`` are listed below.
 ======================================  ===========  ===========
 State                                   ADC reset    Core reset
 ======================================  ===========  ===========
-FIFO contents and pointers              cleared      cleared
+FIFO contents                           discarded    cleared
+FIFO pointers                           kept         cleared
 drop count, ADC side and core side      kept         cleared
 pending overflow events                 kept         cleared
 overflow count ``adc_stat[63:54]``      kept         cleared

@@ -10,6 +10,8 @@ module adc_chk (
     input wire [15:0] adc_out_q,
     input wire        fifo_pop,
     input wire        fifo_valid,
+    input wire        in_valid_s0,
+    input wire        hb_job_done,
     input wire [ 2:0] hb_pend,
     input wire [ 1:0] hb_pairs,
     input wire [ 9:0] tuner_gain,
@@ -39,6 +41,21 @@ module adc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) hb_pend <= 3'd6)
   else $error("half-band credit above six samples");
 
+  // The credit takes a pop in its own cycle and the first stage one cycle
+  // later, so the credit is a count kept from that stage plus the pop the
+  // stage holds. A pop seen by one of them alone breaks the equality.
+  reg [2:0] stage_credit_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stage_credit_q <= 3'd0;
+    else stage_credit_q <= stage_credit_q + {2'b00, in_valid_s0} - {hb_job_done, 1'b0};
+  end
+
+  a_credit_stage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    {1'b0, hb_pend} == {1'b0, stage_credit_q} + {3'b000, in_valid_s0})
+  else $error("half-band credit and first stage disagree on a pop");
+
   a_pairs_bound :
   assert property (@(posedge clk) disable iff (!rst_n) hb_pairs <= 2'd3)
   else $error("half-band pair count out of range");
@@ -62,6 +79,8 @@ bind bol_adc adc_chk u_adc_chk (
     .adc_out_q    (adc_out_q),
     .fifo_pop     (fifo_pop),
     .fifo_valid   (fifo_valid),
+    .in_valid_s0  (in_valid_s0),
+    .hb_job_done  (u_hb.job_done),
     .hb_pend      (u_hb.pend_q),
     .hb_pairs     (u_hb.pairs_q),
     .tuner_gain   (tuner_gain),

@@ -50,14 +50,17 @@ module bol_fv_adc_fifo #(
   end
 
   // ==========================================================================
-  // Reference queue, flushed by either reset
+  // Reference queue
   // ==========================================================================
   // The queue is twice the FIFO depth, so a push into a full FIFO would show
-  // up as an extra entry instead of overwriting the reference.
-  wire model_rst_n = wr_rst_n & rd_rst_n;
+  // up as an extra entry instead of overwriting the reference. The core reset
+  // clears it, and a closed read side discards up to the write pointer seen.
+  wire model_rst_n = rd_rst_n;
   wire push = dut.wr_push;
   wire pop = rd_en && rd_valid;
 
+  localparam PTR_W_M = ADDR_W + 1;
+  wire [PTR_W_M-1:0] flushed;
   reg [CNT_W-1:0] push_count_q;
   reg [CNT_W-1:0] pop_count_q;
   reg [DATA_W-1:0] model_data_q[0:2*DEPTH-1];
@@ -81,7 +84,8 @@ module bol_fv_adc_fifo #(
       pop_count_q <= {CNT_W{1'b0}};
       rd_edges_q  <= {AGE_W{1'b0}};
     end else begin
-      if (pop) pop_count_q <= pop_count_q + 1'b1;
+      if (!dut.rd_open_q) pop_count_q <= pop_count_q + {1'b0, flushed};
+      else if (pop) pop_count_q <= pop_count_q + 1'b1;
       rd_edges_q <= rd_edges_q + 1'b1;
     end
   end
@@ -103,8 +107,8 @@ module bol_fv_adc_fifo #(
   // ==========================================================================
   always @(*) begin
     if (!init_q) begin
-      // flush: no sample is offered while either side is in reset
-      if (!model_rst_n) reset_quiet : assert (!rd_valid);
+      // flush: no sample is offered in a core reset or while closed
+      if (!model_rst_n || !dut.rd_open_q) reset_quiet : assert (!rd_valid);
 
       // nothing duplicated, reordered or lost
       if (rd_valid) begin
@@ -117,7 +121,7 @@ module bol_fv_adc_fifo #(
       drop_kept : assert (dut.drop_bin_q == drop_model_q);
 
       // a held sample is offered once its pointer has crossed
-      if ((held != {CNT_W{1'b0}}) && (head_age >= SETTLE) && model_rst_n)
+      if ((held != {CNT_W{1'b0}}) && (head_age >= SETTLE) && model_rst_n && dut.rd_open_q && dut.rd_adc_up)
         offered : assert (rd_valid);
     end
   end
@@ -191,25 +195,23 @@ module bol_fv_adc_fifo #(
       w_sync_order : assert (ahead_w_sync <= ahead_w_meta);
       r_meta_order : assert (behind_r_meta <= behind_r_sync);
       r_sync_room : assert (fill + behind_r_sync <= DEPTH);
-      wr_release : assert (!dut.u_rst_wr.sync_q || dut.u_rst_wr.meta_q);
-      rd_release : assert (!dut.u_rst_rd.sync_q || dut.u_rst_rd.meta_q);
-      alive_order : assert (!dut.u_sync_alive.sync_q || dut.u_sync_alive.meta_q);
-      alive_source : assert (!dut.u_sync_alive.meta_q || dut.rd_side_rst_n);
-      alive_sync : assert (!dut.u_sync_alive.sync_q || dut.rd_side_rst_n);
-      push_alive : assert (!dut.in_valid_q || dut.rd_side_rst_n);
+      wr_release : assert (!dut.u_rst_wr_core.sync_q || dut.u_rst_wr_core.meta_q);
+      rd_release : assert (!dut.u_rst_rd_core.sync_q || dut.u_rst_rd_core.meta_q);
+      if (!dut.rd_core_rst_n)
+        core_stop : assert (!dut.in_valid_q && !dut.u_sync_alive.meta_q && !dut.u_sync_alive.sync_q);
       drop_gray : assert (dut.drop_gray_q == gray4(dut.drop_bin_q));
-      drop_rst_meta : assert (!dut.u_rst_wr.meta_q || dut.u_rst_wr_drop.meta_q);
-      drop_rst_sync : assert (!dut.u_rst_wr.sync_q || dut.u_rst_wr_drop.sync_q);
-      drop_rst_src : assert (!dut.u_rst_wr_drop.meta_q || rd_rst_n);
-      drop_rst_order : assert (!dut.u_rst_wr_drop.sync_q || dut.u_rst_wr_drop.meta_q);
+      wr_core_src : assert (!dut.u_rst_wr_core.meta_q || rd_rst_n);
+      rd_core_src : assert (!dut.u_rst_rd_core.meta_q || rd_rst_n);
       if (!rd_rst_n) drop_cleared : assert (dut.drop_bin_q == 4'd0);
-      if (!dut.wr_side_rst_n) wr_flushed : assert (push_count_q == {CNT_W{1'b0}});
-      if (!dut.rd_side_rst_n) begin
+      if (!dut.wr_core_rst_n) wr_flushed : assert (push_count_q == {CNT_W{1'b0}});
+      if (!dut.rd_core_rst_n) begin
         rd_flushed : assert (pop_count_q == {CNT_W{1'b0}});
         rd_empty : assert (push_count_q == {CNT_W{1'b0}});
       end
     end
   end
+
+  assign flushed = ungray(dut.wptr_gray_rd) - dut.rptr_bin_q;
 
   // ==========================================================================
   // Reachability

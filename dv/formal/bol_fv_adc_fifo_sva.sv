@@ -13,7 +13,11 @@ module bol_fv_adc_fifo_sva #(
     input wire              rd_valid,
     input wire [DATA_W-1:0] rd_data,
     input wire              wr_push,
-    input wire [DATA_W-1:0] in_data_q
+    input wire [DATA_W-1:0] in_data_q,
+    input wire              rd_open_q,
+    input wire              rd_adc_up,
+    input wire [ADDR_W:0]   rptr_bin_q,
+    input wire [ADDR_W:0]   wptr_gray_rd
 );
 
   localparam DEPTH = 1 << ADDR_W;
@@ -22,10 +26,20 @@ module bol_fv_adc_fifo_sva #(
   localparam SETTLE = 3;
 
   // ==========================================================================
-  // Reference queue, flushed by either reset
+  // Reference queue
   // ==========================================================================
-  wire model_rst_n = wr_rst_n & rd_rst_n;
+  // The core reset clears it. While the read side is closed for an ADC
+  // reset, every sample up to the write pointer it has seen is discarded.
+  localparam PTR_W = ADDR_W + 1;
+  wire model_rst_n = rd_rst_n;
   wire pop = rd_en && rd_valid;
+
+  function automatic [PTR_W-1:0] ungray(input [PTR_W-1:0] code);
+    ungray[PTR_W-1] = code[PTR_W-1];
+    for (int b = PTR_W - 2; b >= 0; b--) ungray[b] = ungray[b+1] ^ code[b];
+  endfunction
+
+  wire [PTR_W-1:0] flushed = ungray(wptr_gray_rd) - rptr_bin_q;
 
   logic [CNT_W-1:0] push_count_q;
   logic [CNT_W-1:0] pop_count_q;
@@ -50,7 +64,8 @@ module bol_fv_adc_fifo_sva #(
       pop_count_q <= '0;
       rd_edges_q  <= '0;
     end else begin
-      if (pop) pop_count_q <= pop_count_q + 1'b1;
+      if (!rd_open_q) pop_count_q <= pop_count_q + flushed;
+      else if (pop) pop_count_q <= pop_count_q + 1'b1;
       rd_edges_q <= rd_edges_q + 1'b1;
     end
   end
@@ -63,13 +78,16 @@ module bol_fv_adc_fifo_sva #(
   // Properties
   // ==========================================================================
   reset_quiet : assert property (@(posedge rd_clk) !model_rst_n |-> !rd_valid);
+  closed_quiet : assert property (@(posedge rd_clk) !rd_open_q |-> !rd_valid);
+  adc_reset_taken : assert property (@(posedge rd_clk) disable iff (!model_rst_n)
+      !wr_rst_n ##1 !wr_rst_n ##1 !wr_rst_n |-> !rd_valid);
   no_extra : assert property (@(posedge rd_clk) disable iff (!model_rst_n)
       rd_valid |-> held != '0);
   in_order : assert property (@(posedge rd_clk) disable iff (!model_rst_n)
       rd_valid |-> rd_data == head_data);
   no_overrun : assert property (@(posedge wr_clk) disable iff (!model_rst_n) held <= DEPTH);
   offered : assert property (@(posedge rd_clk) disable iff (!model_rst_n)
-      held != '0 && head_age >= SETTLE |-> rd_valid);
+      held != '0 && head_age >= SETTLE && rd_open_q && rd_adc_up |-> rd_valid);
 
 endmodule
 
@@ -84,6 +102,10 @@ bind bol_adc_fifo bol_fv_adc_fifo_sva #(
     .rd_en    (rd_en),
     .rd_valid (rd_valid),
     .rd_data  (rd_data),
-    .wr_push  (wr_push),
-    .in_data_q(in_data_q)
+    .wr_push     (wr_push),
+    .in_data_q   (in_data_q),
+    .rd_open_q   (rd_open_q),
+    .rd_adc_up   (rd_adc_up),
+    .rptr_bin_q  (rptr_bin_q),
+    .wptr_gray_rd(wptr_gray_rd)
 );

@@ -125,6 +125,14 @@ def test_fifo(args):
     return True
 
 
+def test_fifo_rst_edge(args):
+    """ADC resets placed just before core and ADC edges, with the capture
+    windows of the flops behind the crossing checked."""
+    sim("fifo_rst_edge", ["+MODE=fifo", "+RST_EDGE=1"])
+    print("FIGURE adc fifo ADC resets 5 to 40 ps before core and ADC edges act on edges only, passed")
+    return True
+
+
 def test_hb(args):
     adc_w = 12
     full = 2 ** (adc_w - 1)
@@ -512,13 +520,13 @@ def img_case(args, iq_sh, log2n, latency=3, turn_deg=0.0, unstable=False):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("test", choices=["fifo", "hb", "loops", "track", "img", "img_turn"])
+    parser.add_argument("test", choices=["fifo", "fifo_rst_edge", "hb", "loops", "track", "img", "img_turn"])
     parser.add_argument("--case", default="all")
     parser.add_argument("--verilator", action="store_true")
     parser.add_argument("--samples", type=int, default=800000)
     args = parser.parse_args()
     os.makedirs(BUILD, exist_ok=True)
-    ok = {"fifo": test_fifo, "hb": test_hb, "loops": test_loops, "track": test_track,
+    ok = {"fifo": test_fifo, "fifo_rst_edge": test_fifo_rst_edge, "hb": test_hb, "loops": test_loops, "track": test_track,
           "img": test_img, "img_turn": test_img_turn}[args.test](args)
     print("TEST PASSED" if ok else "TEST FAILED")
     sys.exit(0 if ok else 1)

@@ -46,6 +46,7 @@ module tb_adc;
   real    dc_off_q;
   real    start_db;
   integer slow_core_half_ps;
+  integer rst_edge;
   integer fast_core_half_ps;
   integer wrap_core_half_ps;
   integer sweep;
@@ -76,6 +77,7 @@ module tb_adc;
     if (!$value$plusargs("SLOW_CORE_HALF=%d", slow_core_half_ps)) slow_core_half_ps = 0;
     if (!$value$plusargs("WRAP_CORE_HALF=%d", wrap_core_half_ps)) wrap_core_half_ps = 0;
     if (!$value$plusargs("SWEEP=%d", sweep)) sweep = 0;
+    if (!$value$plusargs("RST_EDGE=%d", rst_edge)) rst_edge = 0;
   end
 
   // ==========================================================================
@@ -264,7 +266,16 @@ module tb_adc;
   // Every popped sample must follow the previous one. A gap is allowed only
   // after a reset, where the first sample must come from after the release,
   // or after overflows. The samples lost in gaps must equal the overflow
-  // events on the port, one event per sample, so merged drops show up.
+  // events on the port, one event per sample, so merged drops show up. The
+  // core side takes an ADC reset at its second core edge, so samples popped
+  // at the first two edges after it asserts still follow the previous one.
+  localparam RESET_TAKE_EDGES = 2;
+  integer core_count = 0;
+  integer adc_rst_edge = -1000;
+
+  always @(posedge clk) core_count <= core_count + 1;
+  always @(negedge adc_rst_n) adc_rst_edge = core_count;
+
   reg     seen_any = 1'b0;
   reg     after_reset = 1'b1;
   integer last_value = 0;
@@ -290,7 +301,7 @@ module tb_adc;
           $error("FIFO data corrupt: %h", dut.fifo_data);
           errors = errors + 1;
         end
-        if (after_reset) begin
+        if (after_reset && (core_count - adc_rst_edge >= RESET_TAKE_EDGES)) begin
           gap = (pop_value - release_count + (1 << ADC_W)) % (1 << ADC_W);
           if (gap > 16) begin
             $error("first sample after reset is stale: %0d, release at %0d", pop_value,
@@ -301,8 +312,8 @@ module tb_adc;
           gap = (pop_value - last_value - 1 + (1 << ADC_W)) % (1 << ADC_W);
           lost_total = lost_total + gap;
         end
-        after_reset = 1'b0;
-        last_value  = pop_value;
+        if (core_count - adc_rst_edge >= RESET_TAKE_EDGES) after_reset = 1'b0;
+        last_value = pop_value;
       end
     end
   end
@@ -339,6 +350,37 @@ module tb_adc;
       drop_edge.delete();
     end
   endtask
+
+  // ==========================================================================
+  // Capture windows
+  // ==========================================================================
+  // A flop takes its input only if it has been stable for the setup time
+  // before the edge. The core flops behind the FIFO and the ADC-side drop
+  // count must therefore see no change in that window, so an ADC reset
+  // placed just before an edge must act on a later edge.
+  localparam realtime SETUP_PS = 50;
+  reg      window_check = 1'b0;
+  realtime core_in_change = 0;
+  realtime drop_in_change = 0;
+  integer  window_errors = 0;
+
+  always @(dut.fifo_valid or dut.fifo_pop or dut.fifo_arrival or dut.fifo_drops)
+    core_in_change = $realtime;
+  always @(dut.u_fifo.wr_drop) drop_in_change = $realtime;
+
+  always @(posedge clk) begin
+    if (window_check && (core_in_change != $realtime) && ($realtime - core_in_change < SETUP_PS)) begin
+      $error("FIFO output to the core changed %0t ps before a core edge", $realtime - core_in_change);
+      window_errors = window_errors + 1;
+    end
+  end
+
+  always @(posedge adc_clk) begin
+    if (window_check && (drop_in_change != $realtime) && ($realtime - drop_in_change < SETUP_PS)) begin
+      $error("drop enable changed %0t ps before an ADC edge", $realtime - drop_in_change);
+      window_errors = window_errors + 1;
+    end
+  end
 
   // ==========================================================================
   // Watchdog
@@ -395,6 +437,7 @@ module tb_adc;
 
   integer round;
   integer present_low;
+  integer ev_before;
 
   initial begin
     ctl_restart   = 1'b0;
@@ -463,6 +506,39 @@ module tb_adc;
         wait_adc(50);
         block_ready = 1'b0;
         wait_adc(200);
+      end
+      // ADC resets placed 5, 20 and 40 ps before a core edge and before an
+      // ADC edge, each in a stall with the FIFO full and dropping
+      if (rst_edge != 0) begin
+        ev_before = ev_total;
+        window_check = 1'b1;
+        for (round = 0; round < 6; round = round + 1) begin
+          wait_adc(100);
+          block_ready = 1'b1;
+          wait_adc(30);
+          if (round < 3) begin
+            @(posedge clk);
+            #(2 * core_half_ps - ((round == 0) ? 5 : (round == 1) ? 20 : 40));
+          end else begin
+            @(posedge adc_clk);
+            #(2 * adc_half_ps - ((round == 3) ? 5 : (round == 4) ? 20 : 40));
+          end
+          adc_rst_n = 1'b0;
+          force_ready = 1'b1;
+          block_ready = 1'b0;
+          wait_adc(5);
+          adc_rst_n = 1'b1;
+          release_count = adc_count;
+          after_reset = 1'b1;
+          wait_adc(20);
+          force_ready = 1'b0;
+        end
+        window_check = 1'b0;
+        wait_adc(100);
+        // drops of a stall that a reset ends leave no gap
+        lost_total = lost_total + (ev_total - ev_before);
+        $display("FIGURE adc fifo resets at edges, capture-window errors %0d", window_errors);
+        if (window_errors != 0) errors = errors + window_errors;
       end
       // ADC resets from just after the ADC edge of the first drop of a stall
       // (before any core edge) to 10 core cycles after it, at three phases
