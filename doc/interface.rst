@@ -148,8 +148,9 @@ A cell with no noise estimate reads the nominal CSI of 1.0 (0x3C00) with the
 CSI-invalid flag, so that a decoder that weights cells by CSI gives it equal
 weight. This holds for every cell of a symbol that follows no continual
 pilot since the reset or restart, such as the L1 cells of acquisition frames
-when P2 symbols carry no continual pilots and the TPS cells of a DVB-T
-acquisition configuration. The first symbol whose continual pilots start the
+when P2 symbols carry no continual pilots and the TPS cells of DVB-T symbols
+of an acquisition configuration or windowed before the scattered-pilot phase
+is confirmed. The first symbol whose continual pilots start the
 estimate also carries the flag on every cell. Its cells before the first of
 those pilots read 1.0, and its later cells carry the running estimate of the
 pilots below them, which a decoder of that symbol may still use. The

@@ -942,9 +942,13 @@ Channel estimation, MISO and CSI:
   the noise estimate, although the cell mapper drops them, because the
   partial range is decided after they leave the equalizer (Design Review,
   section 12, R8). A symbol between the equalizer and the cell mapper when
-  ``ctl_out_en`` falls is counted and not delivered. The noise estimate also
-  takes the symbols held in WAIT_L1 for the FEF phase, which the MER period
-  now leaves out. No test runs these cases (found by reasoning).
+  ``ctl_out_en`` falls is counted and not delivered. So is a symbol of a
+  frame before the first locked frame whose bank already holds the full
+  configuration and which reaches the equalizer after ``ctl_out_en`` rose,
+  because only the cell mapper knows the number of the first locked frame.
+  The noise estimate also takes the symbols held in WAIT_L1 for the FEF
+  phase, which the MER period now leaves out. No test runs these cases
+  (found by reasoning).
 * A cell with no noise estimate reads the nominal CSI of 1.0 with the invalid
   flag. Where P2 symbols carry no continual pilots, every L1 cell of the
   acquisition frames and every P2 cell of the first locked frame is such a

@@ -26,7 +26,8 @@ Port                        Dir     Width         Meaning
 ``ctl_out_en``              in      1             data cells enabled, taken at a symbol's first
                                                   carrier
 ``gi_part_start``           in      1             pulse, a DVB-T partial frame started
-``gi_part_frm``             in      8             frame number of that partial frame
+``gi_part_frm``             in      8             frame counter of ``bol_gi``, the number of
+                                                  that partial frame at the pulse
 ``tbl_*``                   in/out                table bus, answered by the classifier for
                                                   ``TBL_CFLAG`` and ``TBL_CPL``
 ``eq_*``                    in      stream        carrier beats with ``eq_tag`` (``JT_*``)
@@ -52,7 +53,14 @@ latency. At the classifier output a cell is kept when its class is
 ``CLS_DATA``, or ``CLS_TPS`` in a DVB-T symbol. It goes to the L1 port when
 the symbol is a P2 symbol or the cell is a TPS cell. A cell for the demapper
 port is dropped when ``ctl_out_en`` was low at the symbol's first carrier, so
-a symbol leaves whole or not at all. Each port has its own cell index, which
+a symbol leaves whole or not at all. It is also dropped when its frame lies
+before the first locked frame. Lock is declared at the start of that frame,
+when ``gi_part_frm`` already holds its number, so the unit takes the number
+when ``ctl_out_en`` rises. Until the first carrier of a symbol whose frame
+number ``f`` has ``(f - n) mod 256`` below 128, ``n`` being that number, the
+symbols of earlier frames still in the pipeline are dropped whatever their
+bank. A full configuration committed during acquisition is already in the
+bank of those symbols, which in DVB-T carry the running count. Each port has its own cell index, which
 starts at 0 in every symbol.
 
 The tags are the cell index, the symbol index, the symbol type, the frame
@@ -258,6 +266,11 @@ cell_dvbt_part    2K DVB-T, twelve frames: a locked frame cut by a write, a     
                   its cells, a frame after the range closed with a symbol        symbols dropped, exact
                   held by ``ctl_out_en``; data cells, L1 cells, flags, drop
                   pulses and discontinuity pulses against ``gen_cell.py``
+cell_dvbt_lock    2K DVB-T with the full configuration in the bank from the      28,985 beats, 16,625
+                  start: three symbols of the running count in frame 1 pass      cells, 260 L1 cells,
+                  the unit after ``ctl_out_en`` rose with the frame counter at   exact
+                  2, then frames 2 and 3; no data cell of frame 1 leaves, its
+                  TPS cells do
 ``cell_t2_vl``    ``cell_t2`` under Verilator (seed 3)                           exact
 cell_t2_cp_low    ``cell_t2`` with continual pilots also at carriers 0, 1 and 2  15,354 beats, 7,791
                   of every list, one beat a cycle with no output stalls, so      cells, 17 boundaries

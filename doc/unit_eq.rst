@@ -179,7 +179,11 @@ project's 6-carrier image), where their residual holds almost no noise.
 Frame-closing symbols leave the estimate unchanged, and so do the data
 and DVB-T symbols of a configuration with ``CFG_LDATA`` zero (the acquisition
 configuration), whose pilot pattern is not yet known, so that their
-estimates, made with the wrong pattern, do not corrupt it. Under a DVB-T
+estimates, made with the wrong pattern, do not corrupt it. A DVB-T symbol
+windowed before the scattered-pilot phase was confirmed (``JT_NOPHASE`` set,
+guard-interval unit specification, section 4.4) leaves it unchanged as well,
+whatever its bank, because its symbol index may place the scattered pilots
+of its channel estimate at the wrong carriers. Under a DVB-T
 acquisition configuration the estimate therefore stays empty until firmware
 loads a configuration with ``CFG_LDATA`` set, and the TPS cells of those
 symbols carry the nominal CSI of 1.0 with the CSI-invalid flag (section 3.7).
@@ -542,9 +546,9 @@ nominal figure by the share of the boosted pilots in the signal power.
 -------
 
 Each equalized cell of a data, FC or DVB-T symbol gives an error when three
-conditions hold. The symbol's configuration bank has ``CFG_LDATA`` non-zero,
-its generation is the channel's current one at s12, and ``ctl_out_en`` was
-high at its first beat. Other symbols neither enter the table nor count
+conditions hold. The symbol's configuration bank has ``CFG_LDATA`` non-zero
+(and, for a DVB-T symbol, ``JT_NOPHASE`` is clear), its generation is the
+channel's current one at s12, and ``ctl_out_en`` was high at its first beat. Other symbols neither enter the table nor count
 towards the period. The symbols of the acquisition configuration are
 equalized before the pilot pattern, constellation and synchronization are
 final, and ``bol_cell`` never delivers them. Symbols of the old generation
@@ -555,14 +559,17 @@ by the same signal, which it samples at the same symbol's first beat at
 least 20 cycles later. A beat that is between s12 and m3 when
 ``ctl_restart`` is high is dropped from the period as well.
 
-Two cases remain in which a counted symbol does not leave. ``ctl_out_en``
+Three cases remain in which a counted symbol does not leave. ``ctl_out_en``
 rises a few cycles after a frame start, long before the first symbol of that
 frame reaches the unit, but when it falls (a loss of lock or a stop) a
 symbol between the two samples is counted and refused. The symbols of a
 DVB-T partial frame (interface specification, section 3.2.1) are counted,
 because the partial range is decided by ``bol_cell`` from ``gi_part_start``
-pulses that can arrive after the symbol has passed the unit. Both are listed
-in the known issues.
+pulses that can arrive after the symbol has passed the unit. A symbol of a
+frame before the first locked frame whose bank already holds the full
+configuration, and which reaches the unit after ``ctl_out_en`` rose, is
+counted, and ``bol_cell`` refuses it by its frame number (cell mapper
+specification, section 3.1). All three are listed in the known issues.
 
 A data cell is decided on the square grid of ``CFG_CONST`` with unit average
 power, per axis, by scaling with the square root of the grid energy (Q4.8)
@@ -770,6 +777,12 @@ eq_restart_drain            64QAM, 6 symbols, MER periods of 2 symbols; a fourth
                             cell must equal stream A, the first new symbol must be
                             marked invalid and read -128 in ``eq_stat``, and the
                             MER set and period word must hold new symbols only
+eq_dvbt_unconfirmed         1K DVB-T, 64QAM, 25 dB, 8 symbols; the first three carry
+                            ``JT_NOPHASE`` and channel estimates turned by 60
+                            degrees, as estimates made with the wrong pilots; they
+                            must leave the noise estimate and the MER table alone
+                            (variance -0.000 dB from the float receiver, against
+                            +23.4 dB when they update it)
 ==========================  ========================================================
 
 In every test each table read in traffic is placed between two reads of the

@@ -874,7 +874,9 @@ ignored by the TPS decoder, which can tell them by the ``JT_DISC`` flag of
 the symbol that follows. At least four symbols pass between two decisions.
 ``gi_sp_ok`` goes high with a decision of 0, which confirms the count, and
 low with any other decision and at a restart. ``bol_ctl`` holds the channel
-in its window step until it is high. The detector stops once the frame is
+in its window step until it is high. Every DVB-T job requested while it is
+low carries ``JT_NOPHASE``, and the equalizer keeps those symbols out of its
+noise estimate (equalizer specification, section 3.5). The detector stops once the frame is
 aligned, because a frame position of 0 gives ``l mod 4`` directly
 (``L_data`` is a multiple of 4 in DVB-T).
 
@@ -1139,7 +1141,8 @@ Test                               Content
 ``gi_align``                       ``bol_gi_win`` in DVB-T with a job port ready two cycles
                                    in three: acquisition frame from the guard result, a
                                    pilot phase of 3 (symbol index moved by four, ``JT_DISC``),
-                                   an alignment written while ``CFG_LDATA`` is 0 and applied
+                                   a decision of 0 (``JT_NOPHASE`` set on every job before
+                                   it, clear on the jobs after it), an alignment written while ``CFG_LDATA`` is 0 and applied
                                    once it is 12, a late write naming a symbol of the
                                    previous frame, a write that moves the position by 5, a
                                    write naming an older frame (refused), moves by -5 and by 7

@@ -233,12 +233,40 @@ module bol_cell #(
   wire part_after = part_open_q && is_tdata && (part_from_hi != {FRM_W{1'b0}})
                     && !part_from_hi[FRM_W-1];
 
+  // first locked frame
+  // Lock is declared at the start of the first locked frame, while the frame
+  // counter already holds its number. Until a symbol of that frame or a later
+  // one arrives, the symbols of earlier frames still in the pipeline are
+  // dropped, whatever their bank, because a full configuration committed
+  // during acquisition is already in their bank.
+  reg out_en_seen_q;
+  reg lock_wait_q;
+  reg [FRM_W-1:0] lock_frm_q;
+  wire [FRM_W-1:0] from_lock = frm_s2 - lock_frm_q;
+  wire lock_reached = !lock_wait_q || !from_lock[FRM_W-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_en_seen_q <= 1'b0;
+      lock_wait_q   <= 1'b0;
+      lock_frm_q    <= {FRM_W{1'b0}};
+    end else begin
+      out_en_seen_q <= ctl_out_en;
+      if (ctl_out_en && !out_en_seen_q) begin
+        lock_wait_q <= 1'b1;
+        lock_frm_q  <= gi_part_frm;
+      end else if (beat_s2 && first_s2 && lock_reached) begin
+        lock_wait_q <= 1'b0;
+      end
+    end
+  end
+
   // Output enable is taken once per symbol, so a symbol leaves whole or not
   // at all. A symbol of the acquisition configuration (no data symbols in
   // its frame) never leaves as data, even when lock is declared while it is
   // still in the pipeline.
   reg out_en_q;
-  wire out_en_cfg = ctl_out_en && full_cfg_s2;
+  wire out_en_cfg = ctl_out_en && full_cfg_s2 && lock_reached;
   wire out_en = first_s2 ? (out_en_cfg && !part_hit) : out_en_q;
   wire sym_start = beat_s2 && first_s2;
   wire part_drop = sym_start && out_en_cfg && part_hit;

@@ -199,9 +199,9 @@ module bol_chest_centre #(
       fix_exp        <= 6'sd0;
       fix_first      <= 1'b0;
       fix_last       <= 1'b0;
-      fix_tag        <= 184'd0;
+      fix_tag        <= {`BOL_TAG_W{1'b0}};
       fix_drop_valid <= 1'b0;
-      fix_drop_tag   <= 184'd0;
+      fix_drop_tag   <= {`BOL_TAG_W{1'b0}};
       fix_restart    <= 1'b0;
       fix_gen        <= 2'd0;
     end else begin

@@ -111,11 +111,14 @@ module bol_eq #(
   wire [STYPE_W-1:0] stype = ce_tag[JT_STYPE_LSB+:STYPE_W];
   wire miso_pair = cfg_sym[CFG_MISO_LSB] && (ce_cls == CLS_DATA);
 
-  // P2 symbols use the Wiener bank above CFG_WBANK. Frame-closing symbols and
+  // P2 symbols use the Wiener bank above CFG_WBANK. Frame-closing symbols,
   // the data symbols of the acquisition configuration (CFG_LDATA zero), whose
-  // pilot pattern is not yet known, leave the noise estimate alone.
+  // pilot pattern is not yet known, and DVB-T symbols windowed before the
+  // scattered-pilot phase was confirmed, whose estimates may rest on the
+  // wrong pilots, leave the noise estimate alone.
   wire sym_p2 = (stype == STYPE_P2);
-  wire sym_known = (cfg_sym[CFG_LDATA_LSB+:CFG_LDATA_W] != {CFG_LDATA_W{1'b0}});
+  wire sym_phase = (stype != STYPE_TDATA) || !ce_tag[JT_NOPHASE_LSB];
+  wire sym_known = (cfg_sym[CFG_LDATA_LSB+:CFG_LDATA_W] != {CFG_LDATA_W{1'b0}}) && sym_phase;
   wire sym_data = (stype == STYPE_DATA) || (stype == STYPE_TDATA);
   wire sym_update = sym_p2 || (sym_data && sym_known);
 
@@ -125,7 +128,8 @@ module bol_eq #(
 
   // Symbols of the acquisition configuration are never delivered by bol_cell,
   // and their cells are not yet synchronized, so they stay out of the MER
-  // table and do not advance its period.
+  // table and do not advance its period, as do DVB-T symbols of an
+  // unconfirmed pilot phase.
   wire mer_count = ((stype == STYPE_DATA) || (stype == STYPE_FC) || (stype == STYPE_TDATA))
                  && sym_known;
   wire [CFG_WBANK_W-1:0] sym_wbank = cfg_sym[CFG_WBANK_LSB+:CFG_WBANK_W] + {{(CFG_WBANK_W - 1) {1'b0}}, sym_p2};

@@ -663,6 +663,7 @@ module bol_gi_win #(
       job_tag[JT_BIN0_LSB+:16]         <= bin0_q;
       job_tag[JT_NOUT_LSB+:16]         <= nout_q;
       job_tag[JT_K0_LSB+:K_W]          <= k0_q;
+      job_tag[JT_NOPHASE_LSB]          <= lk_dvbt_q && !sp_ok;
     end else if (job_fire) begin
       job_valid <= 1'b0;
     end

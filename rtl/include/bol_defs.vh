@@ -102,7 +102,8 @@ localparam JT_GEN_LSB    = JT_BUDGET_LSB + BUDGET_W;
 localparam JT_BIN0_LSB   = JT_GEN_LSB + GEN_W;    // first bin to unload, mod N
 localparam JT_NOUT_LSB   = JT_BIN0_LSB + 16;      // bins to unload
 localparam JT_K0_LSB     = JT_NOUT_LSB + 16;      // signed label of the first bin
-localparam JT_W          = JT_K0_LSB + K_W;
+localparam JT_NOPHASE_LSB = JT_K0_LSB + K_W;      // DVB-T pilot phase not confirmed
+localparam JT_W          = JT_NOPHASE_LSB + 1;
 
 // ---------------------------------------------------------------------------
 // Output stream fields

@@ -7,7 +7,7 @@
 `ifndef BOL_PORTS_VH
 `define BOL_PORTS_VH
 
-`define BOL_TAG_W   184                  // job tag, JT_W
+`define BOL_TAG_W   185                  // job tag, JT_W
 `define BOL_CFG_W   384                  // configuration bank, CFG_W
 `define BOL_BANKS_W (2 * `BOL_CFG_W)     // both configuration banks
 `define BOL_CTL_W   1024                 // control vector, CTL_W

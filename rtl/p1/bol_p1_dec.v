@@ -121,6 +121,7 @@ module bol_p1_dec (
   assign p1_job_tag[JT_BIN0_LSB+:16] = P1_BIN0;
   assign p1_job_tag[JT_NOUT_LSB+:16] = P1_NOUT;
   assign p1_job_tag[JT_K0_LSB+:K_W] = P1_K0;
+  assign p1_job_tag[JT_NOPHASE_LSB] = 1'b0;
 
   assign p1_room = dec_state == ST_IDLE || dec_state == ST_REQ || dec_state == ST_WAIT;
 

@@ -16,7 +16,8 @@ Files, one record a line, hexadecimal fields separated by spaces:
   cpl.hex    address and word of every continual-pilot list entry, both banks
   cfg.hex    24 words, bank 0 then bank 1, register n of a bank on line n
   beats.hex  k first last cls re im csi sym stype frm bank disc out_en pulse pfrm
-             (pulse: raise gi_part_start with gi_part_frm = pfrm at this beat)
+             (gi_part_frm = pfrm at this beat, and gi_part_start when pulse is
+             set)
   cell.hex   data user last, cells expected on the demapper port
   l1.hex     data user last, cells expected on the L1 port
   done.hex   bank of every expected frame-done pulse, in order
@@ -75,7 +76,7 @@ def bank_words(bank, log2n, ktot, dvbt):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--mode", choices=["t2", "dvbt", "dvbt_part"], default="t2")
+    parser.add_argument("--mode", choices=["t2", "dvbt", "dvbt_part", "dvbt_lock"], default="t2")
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--cp-low", action="store_true",
@@ -116,6 +117,17 @@ def main():
                   (10, 0, range(0, 6), [1, 1, 0, 1, 1, 1], 0),
                   (11, 0, range(0, 6), [1] * 6, 0)]
         pulses = {2: (1, 1), 4: (3, 5), 5: (4, 0), 7: (6, 3), 9: (7, 0)}
+    elif args.mode == "dvbt_lock":
+        # The full configuration is in bank 0 from the start. Frame 1 holds
+        # symbols of the running count, and lock comes at the start of frame
+        # 2 while symbols 13 to 15 of frame 1 are still ahead of the unit, so
+        # the frame counter already reads 2 when the enable rises.
+        banks = [dict(dx=3, dy=4, p2dx=3, np2=0, ldata=8, rt=0, miso=0),
+                 dict(dx=3, dy=4, p2dx=3, np2=0, ldata=8, rt=0, miso=1)]
+        frames = [(1, 0, range(10, 16), [0, 0, 0, 1, 1, 1], 1),
+                  (2, 0, range(0, 8), [1] * 8, 0),
+                  (3, 0, range(0, 3), [1] * 3, 0)]
+        counter_from = {(1, 3): 2}
     elif dvbt:
         banks = [dict(dx=3, dy=4, p2dx=3, np2=0, ldata=6, rt=0, miso=0),
                  dict(dx=3, dy=4, p2dx=3, np2=0, ldata=5, rt=0, miso=1)]
@@ -162,6 +174,10 @@ def main():
     # the cell mapper's partial-frame range and pending flag, as specified
     part_lo, part_hi, part_open, disc_pend = 0, 0, False, False
     pulse_at = {where: number for number, where in pulses.items()}
+    # the frame counter on gi_part_frm, where the mode gives it, and the
+    # first locked frame taken from it when the output enable rises
+    counter = None
+    lock_frame, lock_wait, out_en_before = 0, False, 0
     for frame, bank_index, symbols, out_en, disc_first in frames:
         bank = banks[bank_index]
         last_sym = bank["np2"] + bank["ldata"] - 1
@@ -180,8 +196,18 @@ def main():
             hit = part_open and ((frame - part_lo) & 0xFF) <= ((part_hi - part_lo) & 0xFF)
             if after:
                 part_open = False
-            passes = bool(out_en[position]) and not hit
-            if out_en[position] and hit:
+            if args.mode == "dvbt_lock":
+                counter = counter_from.get((frame, position), counter if counter is not None
+                                           else frame)
+            pfrm = pulse_frame if pulse_frame is not None else (counter or 0)
+            if out_en[position] and not out_en_before:
+                lock_frame, lock_wait = pfrm, True
+            out_en_before = out_en[position]
+            reached = not lock_wait or ((frame - lock_frame) & 0xFF) < 128
+            if reached:
+                lock_wait = False
+            passes = bool(out_en[position]) and not hit and reached
+            if out_en[position] and hit and reached:
                 drops += 1
                 disc_pend = True
             disc_data = int(passes and disc_pend)
@@ -202,7 +228,7 @@ def main():
                              f"{re[k] & 0xFFFF:x} {im[k] & 0xFFFF:x} {csi[k]:x} {sym:x} "
                              f"{stype:x} {frame:x} {bank_index:x} {disc:x} "
                              f"{out_en[position]:x} {pulse:x} "
-                             f"{(pulse_frame or 0) & 0xFF:x}")
+                             f"{pfrm & 0xFF:x}")
                 keep = cls[k] == CLS_DATA or (stype == ST_TDATA and cls[k] == CLS_TPS)
                 to_l1 = stype == ST_P2 or (stype == ST_TDATA and cls[k] == CLS_TPS)
                 if not keep or (not to_l1 and not passes):

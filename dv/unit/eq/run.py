@@ -70,7 +70,7 @@ def period_words(rows, symbols, args, ktot, period):
     the equalizer delivered."""
     sums, words, count = np.zeros(ktot, dtype=np.int64), [], 0
     for index, sym in enumerate(symbols):
-        if index == args.p2_symbol:
+        if index == args.p2_symbol or sym["unconfirmed"]:
             continue
         cells = rows[index * ktot:(index + 1) * ktot]
         ref = np.round(sym["ref"] * 2**14).astype(np.int64)
@@ -231,6 +231,11 @@ def make_stimulus(args, rng):
         if args.wiener:
             noise = estimate["noise"][sym]
             h_est = estimate["h"][sym]
+        # a DVB-T symbol windowed before the pilot phase was confirmed, whose
+        # estimate rests on pilots at the wrong carriers
+        unconfirmed = sym < args.unconfirmed
+        if unconfirmed:
+            h_est = h_est * np.exp(1j * np.pi / 3)
         y = gain * (h_true * x + noise)
         h2 = np.zeros(ktot, dtype=complex)
         if args.miso:
@@ -257,12 +262,12 @@ def make_stimulus(args, rng):
             stype = STYPE_P2 if sym == args.p2_symbol else STYPE_TDATA if args.dvbt else STYPE_DATA
             word |= stype << 114 | (sym & 0x7FF) << 117
             word |= (gr[c] & 0xFFFF) << 128 | (gi[c] & 0xFFFF) << 144
-            word |= window_offset(args, sym) << 160
+            word |= window_offset(args, sym) << 160 | int(unconfirmed) << 176
             beats.append(word)
         yr, yi, hr, hi, gr, gi = (np.array(v) for v in (yr, yi, hr, hi, gr, gi))
         symbols.append(dict(yq=(yr + 1j * yi) * 2.0**ec, hq=(hr + 1j * hi) * 2.0**eh, cls=cls,
                             h2q=(gr + 1j * gi) * 2.0**eh,
-                            ref=np.array(ref) / 2.0**14, ec=ec, eh=eh,
+                            ref=np.array(ref) / 2.0**14, ec=ec, eh=eh, unconfirmed=unconfirmed,
                             snr=np.abs(h_true) ** 2 / sigma2))
     return ktot, beats, symbols
 
@@ -337,7 +342,9 @@ def float_model(args, symbols, ktot):
         # pilots as they pass, each from the next carrier on
         track = not loaded
         sym["track"] = track
-        for idx in np.nonzero((cls == CLS_CP) & inside)[0]:
+        # a symbol of an unconfirmed pilot phase leaves the estimate alone
+        taken_cp = np.zeros(0, dtype=int) if sym["unconfirmed"] else np.nonzero((cls == CLS_CP) & inside)[0]
+        for idx in taken_cp:
             # H ref is rounded to the cell's LSB, half up, as the residual is
             # formed; with a single pilot loading the estimate this matters
             href = hq[idx] * sym["ref"][idx] / 2.0**sym["ec"]
@@ -356,7 +363,7 @@ def float_model(args, symbols, ktot):
         err = np.where(cls == CLS_DATA, xc - decide(xc, args.const), 0)
         pil = (cls == CLS_SP) | (cls == CLS_CP)
         err = np.where(pil, xc - sym["ref"], err)
-        if not p2:
+        if not p2 and not sym["unconfirmed"]:
             mer_syms.append(np.abs(err) ** 2)
     # sums over each complete period of the counted symbols
     period = args.mer_period if args.mer_period else len(mer_syms)
@@ -478,6 +485,8 @@ def main():
     parser.add_argument("--dvbt", action="store_true",
                         help="DVB-T data symbols, whose causal recursion loads a column at its "
                              "first observation")
+    parser.add_argument("--unconfirmed", type=int, default=0,
+                        help="first DVB-T symbols windowed before the pilot phase was confirmed")
     parser.add_argument("--dy", type=int, default=2,
                         help="scattered-pilot period in symbols of the Wiener stimulus")
     parser.add_argument("--factor-causal", type=int, default=0x7000,
@@ -503,7 +512,7 @@ def main():
         args.nf_data = bol_tables.factor_code(1.0 / (1.0 + (amp_cp / amp_sp) ** 2 * gain))
 
     written = args.factor if args.factor_written < 0 else args.factor_written
-    counted = args.symbols - (1 if 0 <= args.p2_symbol < args.symbols else 0)
+    counted = args.symbols - (1 if 0 <= args.p2_symbol < args.symbols else 0) - args.unconfirmed
     period = args.mer_period if args.mer_period else counted
     rng = np.random.default_rng(args.seed)
     build = os.path.join(ROOT, "build", "eq", args.name)
@@ -512,7 +521,7 @@ def main():
     stim = os.path.join(build, "stim.hex")
     with open(stim, "w") as handle:
         for word in beats:
-            handle.write(f"{word:044x}\n")
+            handle.write(f"{word:045x}\n")
     out = os.path.join(build, "out.txt")
     cmd = [os.path.join(ROOT, "tools", "sim"), "--top", "tb_eq", "--build", build,
            "-f", "rtl/common/common.f", "-f", "rtl/macros/macros.f", "-f", "rtl/eq/eq.f",

@@ -31,7 +31,7 @@ module tb_eq;
 
   reg                    ce_valid = 1'b0;
   wire                   ce_ready;
-  reg  [175:0]           beat;
+  reg  [176:0]           beat;
   reg  [JT_W-1:0]        ce_tag;
 
   wire                   eq_valid;
@@ -98,7 +98,7 @@ module tb_eq;
   // ==========================================================================
   // Settings
   // ==========================================================================
-  reg [175:0] stim[0:MAX_BEATS-1];
+  reg [176:0] stim[0:MAX_BEATS-1];
   integer n_beats, k_total, constel, nvsh, mern, seed, valid_pct, ready_pct, miso;
   integer read_gap, causal, factor_causal, nf_data, drain, dy;
   integer wbank, factor_data, factor_p2, factor_written, spacing, p2_spacing;
@@ -123,7 +123,7 @@ module tb_eq;
   reg driving = 1'b0;
   reg random_valid = 1'b1;
 
-  function [JT_W-1:0] make_tag(input [175:0] value, input [GEN_W-1:0] gen);
+  function [JT_W-1:0] make_tag(input [176:0] value, input [GEN_W-1:0] gen);
     reg [JT_W-1:0] tag;
     begin
       tag = '0;
@@ -132,6 +132,7 @@ module tb_eq;
       tag[JT_SYM_LSB+:SYM_W] = value[127:117];
       tag[JT_BANK_LSB] = value[113];
       tag[JT_WOFF_LSB+:WOFF_W] = value[175:160];
+      tag[JT_NOPHASE_LSB] = value[176];
       tag[JT_GEN_LSB+:GEN_W] = gen;
       make_tag = tag;
     end

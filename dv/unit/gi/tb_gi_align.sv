@@ -107,6 +107,7 @@ module tb_gi_align;
   reg [ 7:0] got_frm [0:MAXJ-1];
   reg [11:0] got_sym [0:MAXJ-1];
   reg        got_disc[0:MAXJ-1];
+  reg        got_noph[0:MAXJ-1];
   reg [ 2:0] got_type[0:MAXJ-1];
   reg        got_lock[0:MAXJ-1];
   reg        got_fs  [0:MAXJ-1];
@@ -122,6 +123,7 @@ module tb_gi_align;
       got_frm[n_got]  <= job_tag[JT_FRM_LSB+:FRM_W];
       got_sym[n_got]  <= job_tag[JT_SYM_LSB+:SYM_W];
       got_disc[n_got] <= job_tag[JT_DISC_LSB];
+      got_noph[n_got] <= job_tag[JT_NOPHASE_LSB];
       got_type[n_got] <= job_tag[JT_STYPE_LSB+:STYPE_W];
       got_lock[n_got] <= stat_locked;
       got_fs[n_got]   <= fs_seen || frame_start;
@@ -353,6 +355,22 @@ module tb_gi_align;
     if (got_lock[base+2]) fail("phase: locked without alignment");
     $display("INFO phase applied, symbols %0d %0d %0d", got_sym[base-1], got_sym[base],
              got_sym[base+1]);
+
+    // a decision of 0 confirms the phase, and the jobs requested after it
+    // no longer carry JT_NOPHASE
+    @(posedge clk);
+    #0.1;
+    sp_valid = 1'b1;
+    sp_phase = 2'd0;
+    @(posedge clk);
+    #0.1;
+    sp_valid = 1'b0;
+    base = n_got;
+    wait_jobs(3);
+    if (!got_noph[base-1] || !got_noph[0])
+      fail("phase: a job requested before the confirmation without JT_NOPHASE");
+    if (got_noph[base+1] || got_noph[base+2])
+      fail("phase: a job requested after the confirmation with JT_NOPHASE");
 
     // an alignment written before the frame length is known waits for it
     a0 = n_got - 2;

@@ -97,7 +97,7 @@ module tb_gi_metric;
       .fo_re         (16'sd0),
       .fo_im         (16'sd0),
       .fo_last       (1'b0),
-      .fo_tag        (184'd0),
+      .fo_tag        ('0),
       .gi_job_valid  (gi_job_valid),
       .gi_job_ready  (1'b1),
       .gi_job_tag    (gi_job_tag),
