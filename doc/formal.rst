@@ -46,7 +46,8 @@ formal_sby                     every proof, through ``dv/formal/run.py``
 formal_sva_cell_mux            mux checker, ``NCH`` = 4, 20,000 cycles, one mid-run reset
 formal_sva_cell_mux_nch2       mux checker, ``NCH`` = 2
 formal_sva_adc_fifo            FIFO checker, 48 and 400 MHz clocks with jitter, resets of
-                               either side, reader speeds from 1 % to 100 %
+                               either side, reader speeds from 1 % to 100 %, nothing
+                               offered once an ADC reset has been low at three core edges
 formal_sva_csr_banks           bank checkers, ``NCH`` = 2, 6,000 APB writes and commits
 formal_sva_fft_sched           scheduler checker, room bits steady while an entry is queued
 formal_sva_fft_sched_toggle    scheduler checker, room bits changing every cycle
@@ -91,20 +92,24 @@ the cycle-level form of the count property.
 ``bol_adc_fifo`` is proved with ``DATA_W`` = 4 and ``ADDR_W`` = 2 (four words)
 in ``adc_fifo.sby``. Both clocks and both resets are free inputs in a
 multiclock model, so any order and spacing of edges is covered. The reference
-queue records every write-side push (``wr_push``) and is cleared when either
-reset is asserted. The properties below were proved by k-induction at depth 8
-with smtbmc and yices.
+queue records every write-side push (``wr_push``) and is cleared by the core
+reset. While the read side is closed for an ADC reset, the reference discards
+every word up to the write pointer that the read side sees, the same jump its
+read pointer makes, so the flush itself is taken from the design. The
+properties below were proved by k-induction at depth 8 with smtbmc and yices.
 
 ============  ================  ==========================================================
 Property      Kind              Statement
 ============  ================  ==========================================================
-reset_quiet   safety            ``rd_valid`` is low while either reset is asserted
+reset_quiet   safety            ``rd_valid`` is low while the core reset is asserted or
+                                the read side is closed
 no_extra      safety            a word is offered only when the reference holds one
                                 (nothing duplicated, nothing from before a reset)
 in_order      safety            the word offered is the oldest pushed and not yet read
 no_overrun    safety            the write side never holds more than the FIFO depth, so
                                 no pushed word is overwritten
-offered       bounded liveness  a word held for three read-clock edges is offered
+offered       bounded liveness  a word held for three read-clock edges is offered while
+                                the read side is open and has not taken an ADC reset
 drop_kept     safety            the write-side drop count equals a reference of every
                                 ``wr_drop`` that only the core reset clears, so an ADC
                                 reset neither loses nor adds a drop
@@ -273,7 +278,11 @@ unit is ``bol_fft_sched``.
 The following were not proved, for the reasons given:
 
 * The ADC FIFO was not proved at its shipped depth or width, and
-  metastability was not modelled (section 4).
+  metastability was not modelled (section 4). That no word written before
+  an ADC reset is offered after the read side opens again, and that the ADC
+  reset changes no output to the core side and no drop enable between two
+  edges of their clocks, were not proved. The ``adc_fifo`` and
+  ``adc_fifo_rst_edge`` simulations check them.
 * The bank busy flag was taken from the design, not derived from frames in
   flight (section 5).
 * The scheduler tags were narrowed to the size, budget and a job number, and
