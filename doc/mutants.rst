@@ -79,7 +79,7 @@ M17  ``bol_chest_ctrl.v:143``      eq-to-ne       ``chest_pattern_dx6_dy2_nofc``
 M18  ``bol_gi_metric_corr.v:548``  lt-to-le       ``eqy/M18.eqy``                 no verdict (proof time-out)
 M19  ``bol_ctl.v:169``             and-to-or      ``ctl_sequence``                killed (check)
 M20  ``bol_chest_unload.v:65``     eq-to-ne       ``chest_pattern_dx6_dy2_nofc``  killed (watchdog)
-M21  ``bol_p1_dec.v:488``          gt-to-ge       ``p1_tie``                      killed (check)
+M21  ``bol_p1_dec.v:489``          gt-to-ge       ``p1_tie``                      killed (check)
 M22  ``bol_csr.v:432``             zero-to-one    ``csr_regs``                    killed (check)
 M23  ``bol_chest_rot.v:158``       drop-not       ``chest_pattern_dx6_dy2_nofc``  killed (assertion)
 M24  ``bol_fft_banks.v:68``        zero-to-one    ``fft_sqnr_1k``                 killed (check)
