@@ -60,7 +60,6 @@ module bol_adc_fifo #(
       .rst_n_out(rd_adc_rst_n)
   );
 
-  /* verilator lint_off SYNCASYNCNET */
   bol_sync2 #(
       .WIDTH      (1),
       .RESET_VALUE(0)
@@ -70,7 +69,6 @@ module bol_adc_fifo #(
       .d    (rd_adc_rst_n),
       .q    (rd_adc_up)
   );
-  /* verilator lint_on SYNCASYNCNET */
 
   // ==========================================================================
   // Write side
