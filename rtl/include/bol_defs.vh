@@ -85,25 +85,25 @@ localparam [2:0] CLS_NULL  = 3'd6;   // outside the active carriers
 // ---------------------------------------------------------------------------
 // Job tag, FFT request to unload
 // ---------------------------------------------------------------------------
-localparam JT_CH_LSB     = 0;
-localparam JT_KIND_LSB   = JT_CH_LSB + CH_W;
-localparam JT_LOG2_LSB   = JT_KIND_LSB + KIND_W;
-localparam JT_FRM_LSB    = JT_LOG2_LSB + 4;
-localparam JT_SYM_LSB    = JT_FRM_LSB + FRM_W;
-localparam JT_STYPE_LSB  = JT_SYM_LSB + SYM_W;
-localparam JT_BANK_LSB   = JT_STYPE_LSB + STYPE_W;
-localparam JT_WSTART_LSB = JT_BANK_LSB + 1;
-localparam JT_WOFF_LSB   = JT_WSTART_LSB + SIDX_W;
-localparam JT_GI_LSB     = JT_WOFF_LSB + WOFF_W;
-localparam JT_DISC_LSB   = JT_GI_LSB + GI_LEN_W;
-localparam JT_FRAC_LSB   = JT_DISC_LSB + 1;
-localparam JT_BUDGET_LSB = JT_FRAC_LSB + PH_W;
-localparam JT_GEN_LSB    = JT_BUDGET_LSB + BUDGET_W;
-localparam JT_BIN0_LSB   = JT_GEN_LSB + GEN_W;    // first bin to unload, mod N
-localparam JT_NOUT_LSB   = JT_BIN0_LSB + 16;      // bins to unload
-localparam JT_K0_LSB     = JT_NOUT_LSB + 16;      // signed label of the first bin
-localparam JT_NOPHASE_LSB = JT_K0_LSB + K_W;      // DVB-T pilot phase not confirmed
-localparam JT_W          = JT_NOPHASE_LSB + 1;
+localparam JT_CH_LSB      = 0;
+localparam JT_KIND_LSB    = JT_CH_LSB + CH_W;
+localparam JT_LOG2_LSB    = JT_KIND_LSB + KIND_W;
+localparam JT_FRM_LSB     = JT_LOG2_LSB + 4;
+localparam JT_SYM_LSB     = JT_FRM_LSB + FRM_W;
+localparam JT_STYPE_LSB   = JT_SYM_LSB + SYM_W;
+localparam JT_BANK_LSB    = JT_STYPE_LSB + STYPE_W;
+localparam JT_WSTART_LSB  = JT_BANK_LSB + 1;
+localparam JT_WOFF_LSB    = JT_WSTART_LSB + SIDX_W;
+localparam JT_GI_LSB      = JT_WOFF_LSB + WOFF_W;
+localparam JT_DISC_LSB    = JT_GI_LSB + GI_LEN_W;
+localparam JT_FRAC_LSB    = JT_DISC_LSB + 1;
+localparam JT_BUDGET_LSB  = JT_FRAC_LSB + PH_W;
+localparam JT_GEN_LSB     = JT_BUDGET_LSB + BUDGET_W;
+localparam JT_BIN0_LSB    = JT_GEN_LSB + GEN_W;        // first bin to unload, mod N
+localparam JT_NOUT_LSB    = JT_BIN0_LSB + 16;          // bins to unload
+localparam JT_K0_LSB      = JT_NOUT_LSB + 16;          // signed label of the first bin
+localparam JT_NOPHASE_LSB = JT_K0_LSB + K_W;           // DVB-T pilot phase not confirmed
+localparam JT_W           = JT_NOPHASE_LSB + 1;
 
 // ---------------------------------------------------------------------------
 // Output stream fields
