@@ -148,8 +148,9 @@ A cell with no noise estimate reads the nominal CSI of 1.0 (0x3C00) with the
 CSI-invalid flag, so that a decoder that weights cells by CSI gives it equal
 weight. This holds for every cell of a symbol that follows no continual
 pilot since the reset or restart, such as the L1 cells of acquisition frames
-when P2 symbols carry no continual pilots and the TPS cells of a DVB-T
-acquisition configuration. The first symbol whose continual pilots start the
+when P2 symbols carry no continual pilots and the TPS cells of DVB-T symbols
+of an acquisition configuration or windowed before the scattered-pilot phase
+is confirmed. The first symbol whose continual pilots start the
 estimate also carries the flag on every cell. Its cells before the first of
 those pilots read 1.0, and its later cells carry the running estimate of the
 pilots below them, which a decoder of that symbol may still use. Every cell of a symbol whose channel estimate had a pilot column without any
@@ -434,11 +435,15 @@ capture decides on its unload beat. The rows above give both cycles.
 ========
 
 A reset of one ADC domain alone flushes that channel's FIFO. The core domain
-sees no samples until it ends, reports loss of signal, and re-acquires. The
-drop count of the FIFO is kept on both sides by an ADC reset, so every drop
-made before the reset, up to and including one at the last ADC edge before
-it, is in ``EV_FIFO_OVF``, at the third or fourth core rising edge after its
-ADC edge as at any other time, and no false drop is added. A sample that
+takes it on its own clock edges. It pops no sample from the third core
+rising edge after the reset asserts (the fourth if the first synchronizer
+flop resolves late) until it has ended and the ADC side has restarted,
+reports loss of signal, and re-acquires. The ADC side stops writing two or
+three ADC edges after the core side has taken the reset, and the samples it
+wrote or dropped until then are discarded by the flush. The drop count of the FIFO is kept on both sides
+by an ADC reset, so every drop made before the ADC side stops is in
+``EV_FIFO_OVF``, at the third or fourth core rising edge after its ADC edge
+as at any other time, and no false drop is added. Any other sample that
 arrives while either domain is in reset is discarded and is not a drop. The
 core-side overflow count, the events already crossed and the tuner gain word,
 DC, IQ and AGC state of the channel are kept by an ADC reset, and crossed
@@ -449,7 +454,8 @@ in ``bol_adc`` are listed below.
 ======================================  ===========  ===========
 State                                   ADC reset    Core reset
 ======================================  ===========  ===========
-FIFO contents and pointers              cleared      cleared
+FIFO contents                           discarded    cleared
+FIFO pointers                           kept         cleared
 drop count, ADC side and core side      kept         cleared
 pending overflow events                 kept         cleared
 overflow count ``adc_stat[63:54]``      kept         cleared
