@@ -161,9 +161,10 @@ sample, and only distances below ``2^(MAX_FFT_LOG2 + 2)`` are rotated.
 A window is a start index and a length ``N``. The symbol logic counts symbols
 of ``N + N_G`` samples from the frame start given by P1 (T2) or by the
 guard-interval peak (DVB-T), places each FFT window at
-``symbol start + N_G - advance + offset``, and issues one data job per symbol
-with its tags. ``advance`` is ``CTL_WADV``. ``offset`` is the window offset set
-by ``bol_trk``. The P1 itself occupies 2,048 samples ahead of the first P2
+``symbol start + N_G - advance + offset - base``, and issues one data job per
+symbol with its tags. ``advance`` is ``CTL_WADV``. ``offset`` is the window
+offset set by ``bol_trk``. ``base`` is the window base, which keeps the
+windows of a locked frame in place across its P1 (below). The P1 itself occupies 2,048 samples ahead of the first P2
 symbol.
 
 ``CTL_WADV`` is the delay from the window start at which the window places the
@@ -212,7 +213,13 @@ and FEF parts from the frame configuration. A T2 frame lasts
 frames (zero means never) a FEF part of ``CFG_FEFLEN`` samples follows. A P1 is
 accepted only inside a gate of plus or minus ``N_G`` samples around its
 expected position. The windows of the first symbol after the gate are held
-until the P1 decision.
+until the P1 decision. Every locked frame starts at its own P1, and the
+window base takes up the distance of that P1 from its expected position, so
+the windows stay where ``bol_trk`` placed them while the P1 timing wanders
+with the level and the paths. Where the windows would then lie more than
+``N_G`` from the P1 timing of the frame, they are placed from that timing
+instead, which corrects a channel move that ``bol_trk`` read as its alias.
+The guard-interval unit specification, section 4.3.1, gives the rule.
 
 The FEF interval and length come from the frame configuration, which
 firmware writes from L1. The phase of the FEF parts, the number of T2

@@ -1246,10 +1246,12 @@ was not taken into the design (R2), so its findings stand for the record.
        moves the wrong way and stays 106.7 samples past the guard, with no
        miss and no loss.
      - high
-     - The flywheel frame timing was not taken. The locked frame still
-       starts at each P1 as before, and the first locked frame's windows
-       under an echo stay a known issue.
-     - none needed
+     - The flywheel frame timing was not taken. The locked frame starts at
+       each P1, and a window base keeps its windows in place across the P1
+       unless they would lie more than ``N_G`` from its timing, where the P1
+       is taken (guard-interval unit, section 4.3.1). A move read folded
+       within a frame is therefore corrected at the next P1.
+     - ``gi_win_lock`` (a move of 60 samples read folded at 1K, guard 64)
    * - R3
      - The image report is turned by the derotator phase at the time of the
        report, and the frequency gate is fixed in units of the ADC rate, so

@@ -26,6 +26,7 @@ Block                     Function
                           inside ``bol_gi_win``
 ``bol_gi_align``          DVB-T frame alignment and pilot-phase latch, inside
                           ``bol_gi_win``
+``bol_gi_base``           window base across locked P1s, inside ``bol_gi_win``
 ========================  ====================================================
 
 The ports follow the ``u_gi`` instance of ``bol_demod``. The only parameter is
@@ -617,8 +618,9 @@ will in most cases report a slip, which restarts the acquisition.
 
 A frame starts at a sample ``f`` (T2: decoded P1 plus 2,048; DVB-T: the
 guard-interval result). Symbol ``k`` starts at ``f + k (N + N_G)`` and its
-window at ``f + k (N + N_G) + N_G - CTL_WADV + offset``. Once ``gi_widx`` has
-passed the window end, the job is requested with the tag fields below.
+window at ``f + k (N + N_G) + N_G - CTL_WADV + offset - b``, where ``b`` is
+the window base of section 4.3.1. Once ``gi_widx`` has passed the window end,
+the job is requested with the tag fields below.
 
 ===============  ==============================================================
 Field            Value
@@ -719,8 +721,9 @@ becomes the anchor of the acquisition frame, with no restart and no event.
 1. A refuted T2 P1 starts the frame, as every decoded T2 P1 of the
    acquisition does. A refuted FEF P1 stops the windows, and the next
    decoded T2 P1 starts the frame.
-2. The window offset returns to zero, so the windows of the new frame are
-   placed from its P1 timing, as in the first acquisition frame. An offset
+2. The window offset and the window base of section 4.3.1 return to zero,
+   so the windows of the new frame are placed from its P1 timing, as in the
+   first acquisition frame. An offset
    that ``bol_trk`` measured on windows of the refuted anchor would move
    the new frame by the error of that anchor. No window is requested from
    the start of the check until the offset is cleared and the window
@@ -825,6 +828,50 @@ A DVB-T locked frame restarts at every symbol whose frame position
 
 The FEF phase rule of section 4.6 replaces the two outcomes of a closing gate
 while the phase is not confirmed and ``CFG_FEFINT`` of the frame is non-zero.
+
+4.3.1 Window base
+~~~~~~~~~~~~~~~~~
+
+A locked frame starts at its own P1, but its windows keep the place that
+the frame before gave them. The P1 timing moves by tens of samples from
+frame to frame with the signal level and the path structure while the
+channel stays where it was, and the tracking unit measures a move only from
+the windows of the new frame. The unit therefore holds a
+window base ``b``, which section 4.1 subtracts from the offset, and moves
+it by the distance ``d`` of each taken P1 from the start that the old grid
+gives it. The cases are listed below.
+
+==============================================  ===================================
+Frame start or gate outcome                     ``d``
+==============================================  ===================================
+T2 or FEF P1 taken by a gate at ``e``           P1 start less ``e``
+first locked frame, from an acquisition P1      P1 start less the nearest symbol
+                                                start of the acquisition frame
+gate closes (``e + 2,048``)                     0, ``b`` unchanged
+frame from the wait for a T2 P1 (section 4.6)   none, ``b`` unchanged
+acquisition frame, DVB-T                        none, ``b`` unchanged
+==============================================  ===================================
+
+For the first locked frame ``d`` is reduced as in the timing check of
+section 4.2, by ``N + N_G`` once a cycle and at most 15 times, until it lies
+within ``N_G`` of a symbol start. A P1 that lies further than ``N_G`` from
+every symbol start of the acquisition frame leaves ``b`` unchanged.
+
+The new base ``b + d`` is taken when the window stays within ``N_G`` of the
+P1 timing of the new frame, ``|offset - b - d| <= N_G``. Otherwise ``b`` is
+set to the offset, and the windows of the frame are placed from its P1
+timing as in acquisition. A window that far from the P1 timing cannot hold
+a channel of span up to ``N_G`` in the guard around that timing. It arises
+when the tracking unit has read a channel move beyond half an
+impulse-response job as its alias (bol_trk Tracking, section 3.8), so the
+P1 is taken and the tracking unit measures the channel afresh from it.
+
+The tracking requests, ``JT_WOFF`` and the status keep the offset without
+the base. A request computed from a symbol of the previous frame therefore
+moves the window by exactly the move that it measured. The base is computed
+in at most 20 cycles after the frame start or the FEF P1, and no window is
+requested until it has passed the window pipeline. A restart and a
+re-anchor of section 4.2 clear it.
 
 4.4 Scattered-pilot phase
 -------------------------
@@ -1055,8 +1102,10 @@ only when a gate takes a FEF P1, or a T2 P1 after an acquisition FEF P1 that
 placed the frame (section 4.6), and falls only at a restart, and that
 ``gi_p1_slip`` is a single pulse that never comes once the P1 timing is
 confirmed, that a re-anchor never comes with a slip or once the timing is
-confirmed and clears the window offset, and that no job is requested while
-the check runs or the offset is cleared. ``dv/checkers/gi_p1chk_chk.sv`` is
+confirmed and clears the window offset, that the window base changes only
+when a locked P1 is taken and is cleared by a restart and a re-anchor, and
+that no job is requested while the check runs, the offset is cleared or the
+base is computed. ``dv/checkers/gi_p1chk_chk.sv`` is
 bound to ``bol_gi_p1chk`` in the same tests and checks that every check ends
 in exactly one of a pass, a re-anchor and a slip, that the first two
 refutations since a restart re-anchor and every later one is a slip, and
@@ -1130,9 +1179,22 @@ Test                               Content
                                    start: two acquisition frames whose last window is held
                                    by the detection and dropped by the decode, five locked
                                    1K frames (guard 128, one P2 and two data symbols) with
-                                   P1 on time, 40 late and 60 early, all accepted, then a
-                                   missed P1 whose gate closes at ``e + N_G + 10,240``
+                                   P1 on time, 40 late and 60 early, all accepted with the
+                                   windows kept on the grid of the first locked frame, then
+                                   a missed P1 whose gate closes at ``e + N_G + 10,240``
 ``gi_win_p1_verilator``            the same in Verilator
+``gi_win_lock``                    ``bol_gi_win`` at 1K, guard 64, ``CTL_WADV`` 32, with P1s
+                                   detected 4,790 and decoded 6,657 samples after their
+                                   start and a tracking model setting offsets: the first
+                                   locked frame from a P1 30 samples early on the acquisition
+                                   grid, P1s stepping by +35, -37, +36 and 0 samples, a
+                                   channel move of 50 samples followed by the offset and by
+                                   the next P1, all with the windows on the grid continued
+                                   from the acquisition; a move of 60 more read folded (offset
+                                   -25) and the next P1 taken, with windows from its timing;
+                                   a missed P1 and a P1 20 samples early after it, windows
+                                   kept
+``gi_win_lock_verilator``          the same in Verilator (full suite)
 ``gi_second_p1_in_gate``           ``gi_win_p1`` with every P1 detected and decoded a second
                                    time 144 samples later (a 0 dB echo 16 samples past the
                                    guard); jobs and misses as without the echo (full suite)

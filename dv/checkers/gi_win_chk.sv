@@ -1,5 +1,5 @@
 // ============================================================================
-// gi_win_chk.sv : bound assertions for the FEF phase and P1 timing check
+// gi_win_chk.sv : bound assertions for FEF phase, P1 check and base
 // ============================================================================
 module gi_win_chk (
     input wire       clk,
@@ -20,7 +20,10 @@ module gi_win_chk (
     input wire       timing_ok,
     input wire       chk_hold,
     input wire       chk_reanchor,
-    input wire [15:0] off_q
+    input wire [15:0] off_q,
+    input wire       base_hold,
+    input wire       base_moved,
+    input wire [16:0] base_q
 );
 
   localparam [2:0] F_GATE = 3'd3;
@@ -76,6 +79,17 @@ module gi_win_chk (
   a_hold_no_job :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(job_valid) |-> !$past(chk_hold));
 
+  // the window base changes only at a locked P1, and no window is requested
+  // until the change has passed the window pipeline
+  a_base_no_job :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(job_valid) |-> !$past(base_hold));
+  a_base_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $changed(base_q) |-> base_moved || $past(ctl_restart) || $past(chk_reanchor));
+  a_base_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ctl_restart || chk_reanchor |=> base_q == 17'd0);
+
 endmodule
 
 bind bol_gi_win gi_win_chk u_gi_win_chk (
@@ -97,5 +111,8 @@ bind bol_gi_win gi_win_chk u_gi_win_chk (
     .timing_ok    (timing_ok),
     .chk_hold     (chk_hold),
     .chk_reanchor (chk_reanchor),
-    .off_q        (off_q)
+    .off_q        (off_q),
+    .base_hold    (base_hold),
+    .base_moved   (base_moved),
+    .base_q       (base_q)
 );

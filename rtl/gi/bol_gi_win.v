@@ -127,6 +127,8 @@ module bol_gi_win #(
   reg         [         7:0] frm_q;
   reg         [         1:0] pipe_q;
   wire signed [        15:0] off_q;
+  reg signed  [        17:0] place_q;
+  reg signed  [        15:0] place_off_q;
   reg         [        31:0] wstart_q;
   reg         [        31:0] wend_q;
   reg signed  [        15:0] woff_q;
@@ -166,6 +168,12 @@ module bol_gi_win #(
   wire                       det_q;
   wire        [        31:0] det_sidx_q;
 
+  // window base across locked P1s
+  wire                       base_busy;
+  wire                       base_moved;
+  wire signed [        16:0] base_q;
+  wire                       base_hold = base_busy || base_moved;
+
   // pilot phase
   wire                       sp_pend_q;
   wire        [         1:0] sp_phase_q;
@@ -188,19 +196,23 @@ module bol_gi_win #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wstart_q  <= 32'd0;
-      wend_q    <= 32'd0;
-      woff_q    <= 16'sd0;
-      closed_q  <= 1'b0;
-      stale_q   <= 1'b0;
-      blocked_q <= 1'b0;
+      place_q     <= 18'sd0;
+      place_off_q <= 16'sd0;
+      wstart_q    <= 32'd0;
+      wend_q      <= 32'd0;
+      woff_q      <= 16'sd0;
+      closed_q    <= 1'b0;
+      stale_q     <= 1'b0;
+      blocked_q   <= 1'b0;
     end else begin
-      wstart_q  <= sym_lead + {{16{off_q[15]}}, off_q};
-      wend_q    <= sym_lead_end + {{16{off_q[15]}}, off_q};
-      woff_q    <= off_q;
-      closed_q  <= (close_diff >= 0);
-      stale_q   <= (close_diff > MAX_FFT);
-      blocked_q <= det_q && !lk_locked_q && (det_diff > 0);
+      place_q     <= {{2{off_q[15]}}, off_q} - {base_q[16], base_q};
+      place_off_q <= off_q;
+      wstart_q    <= sym_lead + {{14{place_q[17]}}, place_q};
+      wend_q      <= sym_lead_end + {{14{place_q[17]}}, place_q};
+      woff_q      <= place_off_q;
+      closed_q    <= (close_diff >= 0);
+      stale_q     <= (close_diff > MAX_FFT);
+      blocked_q   <= det_q && !lk_locked_q && (det_diff > 0);
     end
   end
 
@@ -302,7 +314,7 @@ module bol_gi_win #(
             end else if (dec_ok_q && dec_fef_q) begin
               fef_cancel = 1'b1;
             end
-          end else if (closed_q && !blocked_q && !chk_hold) begin
+          end else if (closed_q && !blocked_q && !chk_hold && !base_hold) begin
             if (stale_q || early_q) skip = 1'b1;
             else issue = 1'b1;
           end
@@ -432,7 +444,7 @@ module bol_gi_win #(
         pipe_q      <= 2'd3;
       end else if (phase_take) begin
         sym_q <= sym_q + {10'd0, sp_phase_q};
-      end else if (trk_win_valid || chk_reanchor) begin
+      end else if (trk_win_valid || chk_reanchor || base_moved) begin
         pipe_q <= 2'd3;
       end else if (!pipe_ok) begin
         pipe_q <= pipe_q - 1'b1;
@@ -628,6 +640,37 @@ module bol_gi_win #(
       .reanchor   (chk_reanchor),
       .slip       (p1_slip),
       .ok         (timing_ok)
+  );
+
+  // ==========================================================================
+  // Window base across locked P1s
+  // ==========================================================================
+  // A locked frame starts at its own P1, and the base takes up the distance
+  // of that P1 from the grid of the frame before, so the window stays where
+  // the tracking unit placed it. A gate gives that distance directly, and the
+  // first locked frame reduces it on the acquisition grid.
+  wire base_start = dec_take && (((fs_q == F_RUN) && go_start)
+                                 || ((fs_q == F_GATE) && (gate_t2_start || fef_cancel)));
+  wire signed [31:0] base_diff = (fs_q == F_GATE) ? gate_diff_q[31:0] : $signed(
+      dec_sidx_q - sym_start_q
+  );
+
+  bol_gi_base u_base (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctl_restart(ctl_restart),
+      .clear      (chk_reanchor),
+      .abort      (go_start || fef_cancel || park || (fs_q == F_IDLE)),
+      .start      (base_start),
+      .diff       (base_diff),
+      .period     (ng_q),
+      .tol        (lk_gi_q),
+      .take       ((fs_q == F_RUN) || (fs_q == F_GATE)),
+      .locked     (lk_locked_q),
+      .off        (off_q),
+      .busy       (base_busy),
+      .moved      (base_moved),
+      .base       (base_q)
   );
 
   // ==========================================================================

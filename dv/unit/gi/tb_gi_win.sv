@@ -38,6 +38,10 @@ module tb_gi_win;
   localparam [3:0] S2_2K = 4'b0000;
   reg [31:0] p, f, e;
   integer frm;
+
+  // A locked P1 inside its gate moves the window base by its distance from
+  // the gate centre, so the windows keep their place across the P1.
+  integer win_base = 0;
   initial begin
     start_windows();
 
@@ -77,8 +81,9 @@ module tb_gi_win;
     decode(e + 7, 1, 0, S2_1K);
 
     // frame 4: the next gate is a FEF slot with a decoded FEF P1
+    win_base = win_base + 7;
     f = e + 7 + P1_LEN;
-    add_frame(f, 5, 4, 1, 1, 0);
+    add_frame(f - win_base, 5, 4, 1, 1, 0);
     wait_widx(f + 2 * NG);
     set_offset(5);
     e = f + 5 * NG;
@@ -86,9 +91,10 @@ module tb_gi_win;
     decode(e + 3, 1, 1, S2_1K);
 
     // T2 slot after the FEF part: missed, held windows released at gate close
+    win_base = win_base + 3;
     e = e + 3 + FEFLEN;
     f = e + P1_LEN;
-    add_frame(f, 5, 5, 1, 1, 1);
+    add_frame(f - win_base, 5, 5, 1, 1, 1);
     wait_widx(e + G + GATE_CLOSE + 10);
 
     // frame 5 ends in a T2 slot with a P1 of another size: a miss
@@ -96,7 +102,7 @@ module tb_gi_win;
     wait_widx(e + P1_LEN + 100);
     decode(e + 10, 1, 0, S2_2K);
     f = e + P1_LEN;
-    add_frame(f, 5, 6, 1, 1, 0);
+    add_frame(f - win_base, 5, 6, 1, 1, 0);
     wait_widx(f + NG);
     set_offset(-3);
 
@@ -106,8 +112,9 @@ module tb_gi_win;
     e = e + FEFLEN;
     wait_widx(e + P1_LEN + 100);
     decode(e - 20, 1, 0, S2_1K);
+    win_base = win_base - 20;
     f = e - 20 + P1_LEN;
-    add_frame(f, 5, 7, 1, 1, 1);
+    add_frame(f - win_base, 5, 7, 1, 1, 1);
     wait_jobs(n_exp, 200000);
 
     if (n_miss != 3 || n_fef != 2) begin

@@ -40,6 +40,10 @@ module tb_gi_win_fef;
   localparam FLEN = P1_LEN + (NP2 + LDATA) * NG;
   reg [31:0] p, f, e;
   integer starts;
+
+  // window base moved by every P1 that a gate takes, by its distance from
+  // the gate centre
+  integer win_base = 0;
   initial begin
     start_windows();
 
@@ -89,8 +93,9 @@ module tb_gi_win_fef;
     e = f + 5 * NG;
     wait_widx(e + P1_LEN + 100);
     decode(e + 4, 1, 0, S2_1K);
+    win_base = win_base + 4;
     f = e + 4 + P1_LEN;
-    add_frame(f, 5, 4, 1, 1, 0);
+    add_frame(f - win_base, 5, 4, 1, 1, 0);
 
     // frame 4 ends in the FEF slot, whose P1 the gate takes: phase confirmed
     e = f + 5 * NG;
@@ -102,15 +107,16 @@ module tb_gi_win_fef;
     e = e - 6 + FEFLEN;
     wait_widx(e + P1_LEN + 100);
     decode(e + 2, 1, 0, S2_1K);
+    win_base = win_base - 6 + 2;
     f = e + 2 + P1_LEN;
-    add_frame(f, 5, 5, 1, 1, 1);
+    add_frame(f - win_base, 5, 5, 1, 1, 1);
 
     // frame 5 ends in a T2 slot with its P1 in the gate
     e = f + 5 * NG;
     wait_widx(e + P1_LEN + 100);
     decode(e, 1, 0, S2_1K);
     f = e + P1_LEN;
-    add_frame(f, 5, 6, 1, 1, 0);
+    add_frame(f - win_base, 5, 6, 1, 1, 0);
 
     // frame 6 ends in the FEF slot with its P1 missed: the flywheel rides
     // through the FEF part to the T2 gate at e + CFG_FEFLEN
@@ -120,8 +126,9 @@ module tb_gi_win_fef;
     e = e + FEFLEN;
     wait_widx(e + P1_LEN + 100);
     decode(e + 9, 1, 0, S2_1K);
+    win_base = win_base + 9;
     f = e + 9 + P1_LEN;
-    add_frame(f, 5, 7, 1, 1, 1);
+    add_frame(f - win_base, 5, 7, 1, 1, 1);
     wait_jobs(n_exp, 400000);
     if (!fef_ok) fail("phase lost without a restart");
 

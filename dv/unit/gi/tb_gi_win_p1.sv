@@ -307,8 +307,10 @@ module tb_gi_win_p1;
     cfg_vec[CFG_LDATA_LSB+:12] = LDATA;
     cfg_bank                   = 1'b1;
 
-    // lock: frames from p[2] to p[6], each P1 inside its gate
-    for (i = 2; i <= 6; i = i + 1) add_frame(p[i] + P1_LEN, 0, NP2 + LDATA, i + 1, 1'b1, 1'b0);
+    // lock: frames from p[2] to p[6], each P1 inside its gate, with the
+    // windows kept on the grid of p[2]
+    for (i = 2; i <= 6; i = i + 1)
+      add_frame(p[2] + P1_LEN + (i - 2) * FRAME, 0, NP2 + LDATA, i + 1, 1'b1, 1'b0);
     wait_widx(p[6] + DEC_LAT + 10);
     wait_jobs(n_exp, 400000);
     if (n_miss != 0) begin
@@ -319,7 +321,7 @@ module tb_gi_win_p1;
     // no P1 in the next slot: the gate closes at its deadline and the held
     // windows follow the flywheel
     e = p[6] + FRAME;
-    add_frame(e + P1_LEN, 0, NP2 + LDATA, 8, 1'b1, 1'b0);
+    add_frame(p[2] + P1_LEN + 5 * FRAME, 0, NP2 + LDATA, 8, 1'b1, 1'b0);
     wait_widx(e + G + P1_DECIDE + 20);
     wait_jobs(n_exp, 400000);
     if (n_miss != 1 || $signed(

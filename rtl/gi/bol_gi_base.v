@@ -1,0 +1,131 @@
+// ============================================================================
+// bol_gi_base.v : window base carried across locked P1s
+// ============================================================================
+module bol_gi_base (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               ctl_restart,
+    input  wire               clear,
+    input  wire               abort,
+    input  wire               start,
+    input  wire signed [31:0] diff,
+    input  wire        [16:0] period,
+    input  wire        [12:0] tol,
+    input  wire               take,
+    input  wire               locked,
+    input  wire signed [15:0] off,
+    output wire               busy,
+    output reg                moved,
+    output reg signed  [16:0] base
+);
+
+  localparam STEP_W = 4;
+  localparam [STEP_W-1:0] STEP_MAX = 4'd15;
+
+  localparam BS_W = 3;
+  localparam [BS_W-1:0] B_IDLE = 3'd0;
+  localparam [BS_W-1:0] B_REDUCE = 3'd1;
+  localparam [BS_W-1:0] B_SUM = 3'd2;
+  localparam [BS_W-1:0] B_JUDGE = 3'd3;
+  localparam [BS_W-1:0] B_APPLY = 3'd4;
+
+  reg         [  BS_W-1:0] bs_q;
+  reg signed  [      31:0] dist_q;
+  reg         [STEP_W-1:0] steps_q;
+  reg signed  [      13:0] dev_q;
+  reg signed  [      16:0] cand_q;
+  reg signed  [      17:0] place_q;
+  reg signed  [      15:0] off_cap_q;
+
+  // ==========================================================================
+  // Reduction to the nearest symbol of the old grid
+  // ==========================================================================
+  // As in the P1 timing check, one period a cycle. A P1 that lies more than
+  // the guard from every symbol start has no place on the old grid, and the
+  // base is kept.
+  wire signed [      31:0] period_s = $signed({15'd0, period});
+  wire signed [      31:0] tol_s = $signed({19'd0, tol});
+  wire signed [      31:0] past_end = dist_q - period_s;
+  wire                     below = (dist_q < -tol_s);
+  wire                     above = (past_end > tol_s);
+  wire                     near_start = !below && (dist_q <= tol_s);
+  wire                     near_end = !above && (past_end >= -tol_s);
+
+  // ==========================================================================
+  // Place of the window against the new P1 timing
+  // ==========================================================================
+  wire signed [      17:0] place_mag = place_q[17] ? -place_q : place_q;
+  wire signed [      17:0] tol_wide = $signed({5'd0, tol});
+
+  assign busy = (bs_q != B_IDLE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bs_q      <= B_IDLE;
+      dist_q    <= 32'sd0;
+      steps_q   <= {STEP_W{1'b0}};
+      dev_q     <= 14'sd0;
+      cand_q    <= 17'sd0;
+      place_q   <= 18'sd0;
+      off_cap_q <= 16'sd0;
+      moved     <= 1'b0;
+      base      <= 17'sd0;
+    end else if (ctl_restart || clear) begin
+      bs_q  <= B_IDLE;
+      moved <= 1'b0;
+      base  <= 17'sd0;
+    end else begin
+      moved <= 1'b0;
+      if (start) begin
+        bs_q    <= B_REDUCE;
+        dist_q  <= diff;
+        steps_q <= {STEP_W{1'b0}};
+      end else if (abort) begin
+        bs_q <= B_IDLE;
+      end else begin
+        case (bs_q)
+          B_REDUCE: begin
+            if ((below || above) && (steps_q != STEP_MAX)) begin
+              dist_q  <= below ? dist_q + period_s : past_end;
+              steps_q <= steps_q + 1'b1;
+            end else if (near_start) begin
+              dev_q <= dist_q[13:0];
+              bs_q  <= B_SUM;
+            end else if (near_end) begin
+              dev_q <= past_end[13:0];
+              bs_q  <= B_SUM;
+            end else begin
+              bs_q <= B_IDLE;
+            end
+          end
+          B_SUM: begin
+            cand_q <= base + {{3{dev_q[13]}}, dev_q};
+            bs_q   <= B_JUDGE;
+          end
+          B_JUDGE: begin
+            place_q   <= {{2{off[15]}}, off} - {cand_q[16], cand_q};
+            off_cap_q <= off;
+            bs_q      <= B_APPLY;
+          end
+          B_APPLY: begin
+            if (take) begin
+              bs_q <= B_IDLE;
+              if (locked) begin
+                moved <= 1'b1;
+                // A window more than the guard from its P1 timing was not
+                // placed on a channel inside the guard, so the P1 is taken.
+                if (place_mag > tol_wide) begin
+                  base <= {off_cap_q[15], off_cap_q};
+                end else begin
+                  base <= cand_q;
+                end
+              end
+            end
+          end
+          default: bs_q <= B_IDLE;
+        endcase
+      end
+    end
+  end
+
+endmodule
