@@ -52,18 +52,6 @@ test's last run.
        moves 159 samples the 256-sample data bank (capped by the P2 bank
        pairing) cannot hold the 300-sample spread. The float receiver finds no
        P1.
-   * - ``echo_inside_guard_1k``
-     - Locks with no loss, the window check passes and every L1 decode is
-       right. P2 and data MER 0.76 and 0.65 dB below the float receiver
-       against 0.2 dB in the CI run of commit 01313d6 (1.93 and 1.02 dB on
-       an earlier RTL). The first frame's P2 is 0.15 dB above the receiver,
-       and the window ends 3 samples past the first path, outside the
-       ISI-free range of -8 to 0 samples. An earlier RTL gave 0.51 and
-       0.27 dB. On the testbench before the stand-in weighted L1 cells
-       without CSI by its own estimate, the acquisition L1 was decoded with
-       ``CFG_FRAME`` one bit wrong (17 data symbols for 16), the block was
-       configured with it and the run collapsed (data MER -8.08 dB, two
-       ``EV_P1_MISS``, 35 testbench errors).
    * - ``echo_past_guard_1k``
      - Locks late, at 26.7 ms (first data cell in frame 8, seven frames after
        the first P1), and runs to the watchdog with two of the three frames
@@ -79,16 +67,21 @@ test's last run.
        implausible at an L1 port MER of 9.2 dB. The float receiver's P1
        detector finds no P1, and the requirements give no CW level.
    * - ``csi_echo_1k``
-     - Mean CSI -0.43 dB (P2) and -0.88 dB (data) from the receiver's channel
-       SNR on a 0 dB echo at 32 samples against 0.5 dB. The first two data
-       symbols after lock are windowed from the P1 timing, 29 samples from
-       the midpoint of the paths, so one path lies outside the span of bank 1.
-       Their channel estimates and cells are poor (cell MER 7.7 and 7.9 dB
-       against 11.2 and 10.9 dB for the float receiver), and the CSI of the
-       second reads -13.4 dB on the residuals of the first. The window moves
-       at the third data symbol, where the noise estimate restarts. The rest
-       of the shortfall is the interpolation error of bank 1 at the continual
-       pilots, which the noise factor does not remove.
+     - Mean CSI -0.41 dB (P2) and -0.66 dB (data) from the receiver's channel
+       SNR on a 0 dB echo at 32 samples against 0.5 dB (``make test
+       SUITE=full TEST=csi_echo_1k``), against -0.37 and -0.77 dB on the RTL
+       before the window base of the guard-interval unit (section 4.3.1).
+       The first locked frame keeps the window of the last acquisition
+       frame, which is placed from that frame's P1 timing, because no window
+       request comes before the first impulse response of the locked
+       configuration. On an earlier RTL that timing lay 29 samples from the
+       midpoint of the paths, one path lay outside the span of bank 1, the
+       first two data symbols after lock had poor estimates and cells (cell
+       MER 7.7 and 7.9 dB against 11.2 and 10.9 dB for the float receiver),
+       and the CSI of the second read -13.4 dB on the residuals of the first.
+       The window moves at the third data symbol, where the noise estimate
+       restarts. The rest of the shortfall is the interpolation error of bank
+       1 at the continual pilots, which the noise factor does not remove.
    * - ``gi_metric_t2_echo_248_2k_seed6``
      - 2K guard 1/8 with a 0 dB echo at 248 samples: the true guard's peak
        wanders beyond the run tolerance and no guard is found within the 24
@@ -147,20 +140,6 @@ test's last run.
      - No guard found at 32K before the guard decision gave a P1-confirmed
        carry precedence, so MISO was not reached (it gave 47.3, 42.9 and 43.5
        dB on an earlier RTL). Not run since.
-   * - ``t2_mer_echo_1k``
-     - 0 dB echo at 32 samples: P2 MER 0.24 dB (8.26 against 8.50 dB) and
-       data 0.33 dB (10.56 against 10.89 dB) below the float receiver against
-       0.2 dB in the CI run of commit 01313d6, 0.38 and 0.57 dB in the run
-       that the rest of this row describes. P2 was 0.16 dB below before the firmware stand-in changed the
-       L1 bit order of P2 symbol 0. L1 decodes right in every frame. The first
-       two data symbols after lock, windowed from the P1 timing (section 4),
-       read 6.6 and 6.7 dB against 12.8 and 11.1 dB for the receiver, and the
-       later symbols lie about 0.1 dB below it. An earlier run gave P2 0.27
-       dB and data 0.12 dB below, with the first-frame P2 symbols, windowed
-       before the fractional step, 1.6 dB below the receiver. Before the
-       midpoint window rule and the receiver's
-       per-frame window the test passed only because the float receiver was 2.4
-       dB the weaker.
    * - ``echo_inside_guard_32k``
      - No lock in 81.5 M cycles: guard found at 123.6 ms, EV_LOSS at 144.4 ms,
        P1s of the 0 dB echo at 4,088 samples seldom detected. Float receiver
@@ -336,11 +315,11 @@ names the test that measured it.
        MISO misses at 1K (``miso_noiseless_1k``).
    * - MER within 0.2 dB of the float receiver at 25 dB SNR with a 0 dB echo
        in the guard
-     - Both miss at 1K on a 32-sample echo (P2 -0.24 dB, data -0.33 dB,
-       ``t2_mer_echo_1k``), against a float receiver that places every
-       frame's window from that frame's paths. Just inside the guard the
-       block locks, with P2 and data 0.76 and 0.65 dB below the float
-       receiver (``echo_inside_guard_1k``). A 0 dB pre-echo passes
+     - Both met at 1K on a 32-sample echo (P2 -0.11 dB, data -0.17 dB,
+       ``make test TEST=t2_mer_echo_1k``), against a float receiver that
+       places every frame's window from that frame's paths. Just inside the
+       guard both are met (P2 and data +0.07 dB, ``make test SUITE=full
+       TEST=echo_inside_guard_1k``). A 0 dB pre-echo passes
        (``sfn_pre_echo_1k``). Just past the guard the block locks late at 1K
        and misses the frame count (``echo_past_guard_1k``), and does not lock
        at 32K.
@@ -1000,23 +979,26 @@ Channel estimation, MISO and CSI:
   continual pilots sit at one phase, which moves CSI by about 0.5 dB.
 * CSI counts the interpolation error at the continual pilots as noise, so it
   reads low under a 0 dB echo (``csi_echo_1k``).
-* The data symbols of a locked frame are windowed at the offset of the
-  frame before, referred to their own frame's P1 timing, until the first
-  window request of the frame takes effect (at the third data symbol in
-  ``csi_echo_1k``). In the first locked frame that offset is the acquisition's, placed from the P1
-  timing. Under a 0 dB echo the P1 timing wanders by about 20 samples from
-  frame to frame, and a path of the first data symbols can then fall
-  outside the span of the data bank. In ``csi_echo_1k`` the first two data
-  symbols after lock read 12.7 dB against about 24 dB for the symbols after
-  the move, as the error of the cell against the estimate times the sent
-  cell (a run of that test with the channel-estimate tap of the testbench,
-  ``+tap=1``), while the float receiver places every frame from its own P2
-  pilots. Those cells leave with poor estimates, not only poor CSI. The
-  P2 symbols, at the wider P2 bank, are not affected. An impulse response
-  taken from a P2 symbol of the locked configuration, or a frame timing that
-  keeps the window offset from one P1 to the next, would place the window
-  before the data symbols. Neither is built, because both change the
-  tracking and frame timing units and the scheduler's budget.
+* The first locked frame keeps the window of the last acquisition frame,
+  which is placed from the P1 timing, until the first window request of the
+  frame takes effect (at the third data symbol in ``csi_echo_1k``). Under a
+  0 dB echo a path of the first data symbols after lock can then fall
+  outside the span of the data bank. An impulse response taken from a P2
+  symbol of the locked configuration would place the window before the data
+  symbols. It is not built, because it changes the tracking unit and the
+  scheduler's budget.
+* A channel move that a locked P1 shows first, at a frame start, is not
+  taken from the P1 while the window stays within ``N_G`` of the new P1
+  timing (guard-interval unit, section 4.3.1). The windows keep their old
+  place until the first window request of the frame takes effect, and a
+  move beyond half an impulse-response job is read folded and corrected
+  only at the next P1, one frame later. ``gi_win_lock`` runs the rule with
+  a tracking model. No top-level test moves the channel after lock.
+* The window base and the offset both take up a channel delay that drifts
+  one way for as long as the channel stays locked, where the sampling loop
+  does not absorb it. The tracking unit saturates the offset at 32,767
+  samples, beyond which the windows would stop following the drift. This
+  was found by reasoning, and no test runs such a drift.
 * At 1K a symbol has about 18 continual pilots, and the mean CSI of symbols
   3 to 8 after a restart spreads from -0.75 to +1.02 dB over seeds of the
   float receiver (``eq_csi_wiener_1k``). Only the first symbol after a

@@ -911,13 +911,13 @@ the unit handles as described, not as the interface would suggest.
   CSI lies below the channel SNR (23.0 to 23.9 dB against 24.5 dB with a
   0 dB echo at 32 samples, section 3.7), so it is neither figure. With
   ``make test SUITE=full TEST=csi_echo_1k`` (0 dB echo at 32 samples, at the
-  edge of the span of bank 1, 25 dB) the mean CSI lies 0.43 dB (P2) and
-  0.88 dB (data) below the mean per-cell SNR of the channel, against the
-  0.5 dB of the verification specification. The data figure holds the
-  second data symbol after lock at -13.4 dB. That symbol and the first are
-  windowed from the P1 timing, whose paths lie partly outside bank 1, so
-  their own estimate and cells are poor as well, and the CSI of the second
-  rests on the residuals of the first. The restart of section 3.5 drops
+  edge of the span of bank 1, 25 dB) the mean CSI lies 0.41 dB (P2) and
+  0.66 dB (data) below the mean per-cell SNR of the channel, against the
+  0.5 dB of the verification specification. On an earlier RTL the data
+  figure held the second data symbol after lock at -13.4 dB. That symbol
+  and the first are windowed from the P1 timing, whose paths lie partly
+  outside bank 1, so their own estimate and cells are poor as well, and the
+  CSI of the second rests on the residuals of the first. The restart of section 3.5 drops
   both from the average. The rest is the interpolation error of bank 1
   (known issues, section 1). The interpolation error of a static channel is
   the same in every symbol, so it would cancel in the difference of the
