@@ -58,10 +58,18 @@ test's last run.
        needed. The 144-sample 0 dB pair lies at 90 percent of the half-span of
        the widest P2 bank that fits P2DX 6 and outside the 128-sample data
        bank paired with it, and the acquisition P2 symbols of frame 6 do not
-       follow the sent ones. Data MER -0.21 dB, 0.34 dB below the float
-       receiver, P2 0.72 dB against -5.94 dB, on the RTL before the
-       rotation of the ring reads. An earlier run did not lock (L1-port MER
-       -8.5 dB, float receiver P2 1.9 dB).
+       follow the sent ones. Data MER -0.53 dB, 0.66 dB below the float
+       receiver, P2 0.75 dB against -5.94 dB (``make test SUITE=full
+       TEST=echo_past_guard_1k``). The same run on the RTL before the window
+       base of the guard-interval unit (section 4.3.1) gave data -0.17 dB,
+       0.30 dB below the receiver. The windows of the first locked frame lie
+       3 samples earlier and those of the next frame's P2 and first two data
+       symbols 8 samples earlier than on that RTL, at the place that both
+       reach after the first window request. The data cells of both runs lie
+       near 0 dB and differ by up to 4 dB from symbol to symbol, so the change
+       over 16 symbols was not told apart from that spread, and it was not
+       looked into further. An earlier run did not lock (L1-port MER -8.5 dB,
+       float receiver P2 1.9 dB).
    * - ``cw_p1_band_1k``
      - No lock with a CW at signal power in the P1 band: every L1 decode
        implausible at an L1 port MER of 9.2 dB. The float receiver's P1
