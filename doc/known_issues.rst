@@ -1002,6 +1002,11 @@ Channel estimation, MISO and CSI:
   move beyond half an impulse-response job is read folded and corrected
   only at the next P1, one frame later. ``gi_win_lock`` runs the rule with
   a tracking model. No top-level test moves the channel after lock.
+* The impulse-response capture gives the offset of its symbol
+  (``G_CIR_WOFF``) without the window base, and no register gives the base,
+  so firmware cannot place the captured taps against the P1 timing of their
+  frame once the base is not zero. The unit status gives the window's place
+  against the P1 timing of the current frame only.
 * The window base and the offset both take up a channel delay that drifts
   one way for as long as the channel stays locked, where the sampling loop
   does not absorb it. The tracking unit saturates the offset at 32,767

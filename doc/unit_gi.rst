@@ -866,9 +866,11 @@ when the tracking unit has read a channel move beyond half an
 impulse-response job as its alias (bol_trk Tracking, section 3.8), so the
 P1 is taken and the tracking unit measures the channel afresh from it.
 
-The tracking requests, ``JT_WOFF`` and the status keep the offset without
-the base. A request computed from a symbol of the previous frame therefore
-moves the window by exactly the move that it measured. The base is computed
+The tracking requests and ``JT_WOFF`` keep the offset without the base. A
+request computed from a symbol of the previous frame therefore moves the
+window by exactly the move that it measured. ``G_CIR_WOFF`` is taken from
+``JT_WOFF`` and gives the offset as well. The status gives the window's
+place against the frame's own P1 timing, ``offset - b``. The base is computed
 in at most 20 cycles after the frame start or the FEF P1, and no window is
 requested until it has passed the window pipeline. A restart and a
 re-anchor of section 4.2 clear it.
@@ -1076,7 +1078,8 @@ Bits        Field
 23:21       frame state (0 idle, 1 start, 2 run, 3 gate, 4 wait for T2 P1)
 31:24       frame counter
 43:32       symbol counter
-59:44       window offset
+59:44       window place against the frame's P1 timing, ``offset - b``
+            (section 4.3.1), saturated to 16 bits
 63:60       ``log2(N)`` of the guard found
 ==========  ================================================================
 

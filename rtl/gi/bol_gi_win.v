@@ -129,6 +129,7 @@ module bol_gi_win #(
   wire signed [        15:0] off_q;
   reg signed  [        17:0] place_q;
   reg signed  [        15:0] place_off_q;
+  reg signed  [        15:0] stat_place_q;
   reg         [        31:0] wstart_q;
   reg         [        31:0] wend_q;
   reg signed  [        15:0] woff_q;
@@ -214,6 +215,14 @@ module bol_gi_win #(
       stale_q     <= (close_diff > MAX_FFT);
       blocked_q   <= det_q && !lk_locked_q && (det_diff > 0);
     end
+  end
+
+  // window place for the status, saturated
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stat_place_q <= 16'sd0;
+    else if (place_q > 18'sd32767) stat_place_q <= 16'sh7FFF;
+    else if (place_q < -18'sd32768) stat_place_q <= 16'sh8000;
+    else stat_place_q <= place_q[15:0];
   end
 
   // ==========================================================================
@@ -716,7 +725,8 @@ module bol_gi_win #(
   // ==========================================================================
   assign stat_frm    = frm_q;
   assign stat_sym    = sym_q;
-  assign stat_off    = off_q;
+  // the window's place against the frame's own P1 timing, not the offset
+  assign stat_off    = stat_place_q;
   assign stat_state  = fs_q;
   assign stat_locked = lk_locked_q;
   assign stat_align  = {sp_phase_q, al_refused, al_aligned};

@@ -74,7 +74,9 @@ module tb_gi_win_lock;
   function automatic integer ended(input [31:0] f, input integer off, input [31:0] s);
     integer k;
     ended = 0;
-    for (k = 0; k < 64; k = k + 1) if ($signed(s - (f + k * NG + G - WADV + N + off)) > 0) ended = k + 1;
+    for (k = 0; k < 64; k = k + 1) begin
+      if ($signed(s - (f + k * NG + G - WADV + N + off)) > 0) ended = k + 1;
+    end
   endfunction
 
   // ==========================================================================
@@ -84,7 +86,8 @@ module tb_gi_win_lock;
   // detector does when the level steps by 6 dB. Every window must stay on
   // the grid continued from the acquisition, with the offset that the
   // tracking model set. A channel move that the tracking follows keeps that
-  // grid, and one that it reads folded is taken from the P1.
+  // grid, and one that it reads folded is taken from the P1. The status
+  // gives the window's place against the frame's own P1 timing.
   reg [31:0] p[0:11];
   reg [31:0] grid, e;
   integer i;
@@ -113,7 +116,7 @@ module tb_gi_win_lock;
     wait_widx(p[1] + DET_LAT + 10);
     cfg_vec[CFG_LDATA_LSB+:12] = LDATA;
     cfg_bank                   = 1'b1;
-    grid = p[0] + FRAME + P1_LEN;
+    grid                       = p[0] + FRAME + P1_LEN;
     for (i = 1; i <= 5; i = i + 1) add_frame(grid + (i - 1) * FRAME, NP2 + LDATA, i + 1, 1, 1, 0);
     wait_widx(p[2] + P1_LEN + 3 * NG);
     set_offset(7);
@@ -131,6 +134,9 @@ module tb_gi_win_lock;
     set_offset(32);
     add_frame(p[7] + P1_LEN - 32, NP2 + LDATA, 8, 1, 1, 0);
     add_frame(p[8] + P1_LEN - 32, NP2 + LDATA, 9, 1, 1, 0);
+    wait_widx(p[7] + DEC_LAT + 100);
+    if ($signed(stat_off) != 0)
+      fail($sformatf("window place %0d after the P1 taken, 0 expected", $signed(stat_off)));
 
     // a missed P1 keeps the flywheel, and the next one 20 samples early
     // keeps the window
@@ -141,6 +147,8 @@ module tb_gi_win_lock;
     add_frame(e + FRAME + P1_LEN - 32, NP2 + LDATA, 11, 1, 1, 0);
     wait_widx(e + FRAME + DEC_LAT + 10);
     wait_jobs(n_exp, 400000);
+    if ($signed(stat_off) != 20)
+      fail($sformatf("window place %0d at the end, 20 expected", $signed(stat_off)));
 
     if (n_miss != 1 || n_fef != 0) fail($sformatf("%0d misses (1) %0d FEF (0)", n_miss, n_fef));
     if (n_got != n_exp) fail($sformatf("%0d jobs, expected %0d", n_got, n_exp));
