@@ -1,5 +1,5 @@
 // ============================================================================
-// gi_win_chk.sv : bound assertions for the FEF phase and P1 timing check
+// gi_win_chk.sv : bound assertions for FEF phase, P1 check and base
 // ============================================================================
 module gi_win_chk (
     input wire       clk,
@@ -23,7 +23,10 @@ module gi_win_chk (
     input wire [15:0] off_q,
     input wire       issue,
     input wire       skip,
-    input wire       early
+    input wire       early,
+    input wire       base_hold,
+    input wire       base_moved,
+    input wire [16:0] base_q
 );
 
   localparam [2:0] F_IDLE = 3'd0;
@@ -93,6 +96,17 @@ module gi_win_chk (
   a_skip_catch_up :
   assert property (@(posedge clk) disable iff (!rst_n) skip |-> early || catch_up_q);
 
+  // the window base changes only at a locked P1, and no window is requested
+  // until the change has passed the window pipeline
+  a_base_no_job :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(job_valid) |-> !$past(base_hold));
+  a_base_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $changed(base_q) |-> base_moved || $past(ctl_restart) || $past(chk_reanchor));
+  a_base_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ctl_restart || chk_reanchor |=> base_q == 17'd0);
+
 endmodule
 
 bind bol_gi_win gi_win_chk u_gi_win_chk (
@@ -117,5 +131,8 @@ bind bol_gi_win gi_win_chk u_gi_win_chk (
     .off_q        (off_q),
     .issue        (issue),
     .skip         (skip),
-    .early        (early_q)
+    .early        (early_q),
+    .base_hold    (base_hold),
+    .base_moved   (base_moved),
+    .base_q       (base_q)
 );
