@@ -154,8 +154,9 @@ is confirmed. The first symbol whose continual pilots start the
 estimate also carries the flag on every cell. Its cells before the first of
 those pilots read 1.0, and its later cells carry the running estimate of the
 pilots below them, which a decoder of that symbol may still use. Every cell of a symbol whose channel estimate had a pilot column without any
-observation also carries the flag, with its CSI kept. Such a column is zero,
-so the cell values of that symbol are not reliable. This happens to the
+observation also carries the flag, with a CSI of zero, so a decoder that
+weights cells by CSI erases them. Such a column is zero, so the cell values
+of that symbol are not reliable. This happens to the
 symbols of a DVB-T partial frame, to a symbol that a cut DVB-T frame leaves
 without its later observations, and to the first ``Dy - 1`` symbols after a
 restart or a dropped job in causal mode. The

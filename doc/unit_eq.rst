@@ -500,8 +500,8 @@ at s18, the last stage:
 * every cell of a symbol that began with no estimate sets the CSI-invalid
   flag and keeps its value (section 3.5);
 * every cell of a symbol that arrives with ``ce_gap`` sets the CSI-invalid
-  flag and keeps its value. ``ce_gap`` is taken at the first beat and kept
-  per symbol parity beside the tag.
+  flag and reads 0x0000. ``ce_gap`` is taken at the first beat and kept per
+  symbol parity beside the tag.
 
 The tracking flag of the symbol is sampled when the beat is at s7, where the
 reciprocal takes the estimate, and travels with it to s18.
@@ -762,7 +762,8 @@ eq_csi_window_move          as eq_csi_wiener_1k with the window offset moved by 
 eq_csi_window_move_late     as eq_csi_window_move with the move at symbol 4, after
                             three symbols with an estimate, so the average runs on
 eq_csi_gap_1k               as eq_csi_wiener_1k with ``ce_gap`` set on symbol 4:
-                            all 853 of its cells marked CSI-invalid, the noise
+                            all 853 of its cells marked CSI-invalid with a CSI
+                            of zero, the noise
                             estimate left to the other symbols
 eq_csi_amp_ratio_8k         as eq_csi_wiener_8k with continual pilots at twice the
                             scattered-pilot amplitude (2/3 and 4/3) and the factor

@@ -431,6 +431,11 @@ frame tags after a loss of lock                 the frame counter keeps running 
                                                 port
 symbols under a signal loss                     symbols whose samples overlap the cut signal are
                                                 checked for tags, order and count only
+erased symbol                                   a symbol whose every cell carries the CSI-invalid
+                                                mark with a CSI of zero (a column of its channel
+                                                estimate had no observation) is checked for tags,
+                                                order and count only, and the erased symbols are
+                                                counted
 nothing of a lost frame after the loss          no symbol of a frame on air when the stand-in saw
                                                 the loss leaves after that moment
 ==============================================  =====================================================

@@ -951,6 +951,8 @@
                sb_cell[c].resyncs + sb_l1[c].resyncs, sb_cell[c].unmatched + sb_l1[c].unmatched);
       $display("FIGURE %s ch%0d symbols cut by a restart %0d on the cell port, %0d on the L1 port",
                test_name, c, sb_cell[c].cut_symbols, sb_l1[c].cut_symbols);
+      $display("FIGURE %s ch%0d symbols erased %0d on the cell port, %0d on the L1 port",
+               test_name, c, sb_cell[c].erased_symbols, sb_l1[c].erased_symbols);
       $display("FIGURE %s ch%0d full-scale CSI unmarked %0d cells in %0d symbols on the cell port, %0d cells in %0d symbols on the L1 port, marked invalid %0d",
                test_name, c, sb_cell[c].csi_full_unmarked, sb_cell[c].csi_full_symbols,
                sb_l1[c].csi_full_unmarked, sb_l1[c].csi_full_symbols,

@@ -68,6 +68,8 @@ package bol_tb_sb_pkg;
     int        faded_symbols;
     // symbols left without TLAST and dropped at the next discontinuity flag
     int        cut_symbols;
+    // symbols whose every cell is marked CSI-invalid with a CSI of zero
+    int        erased_symbols;
     // loss of lock: no symbol of frame loss_frame or earlier after loss_cycle
     longint    loss_cycle;
     int        loss_frame;
@@ -202,6 +204,11 @@ package bol_tb_sb_pkg;
       cur_last.push_back(last);
       cur_cidx.push_back(cidx);
       if (last) close_symbol();
+    endfunction
+
+    function bit erased();
+      foreach (cur_flags[i]) if (!cur_flags[i][0] || cur_csi[i] != 0.0) return 0;
+      return cur_flags.size() != 0;
     endfunction
 
     // position of a frame tag in the transmitter's history
@@ -456,6 +463,17 @@ package bol_tb_sb_pkg;
         faded_symbols++;
         if (fd_dump != 0)
           $fwrite(fd_dump, "X %0d %0d %0d\n", channel, f, cur_sym);
+        next_after(rec, f);
+        clear();
+        return;
+      end
+      // A symbol whose every cell carries the CSI-invalid mark with a CSI of
+      // zero is erased (a column of its channel estimate had no observation),
+      // so its values are not compared.
+      if (erased()) begin
+        erased_symbols++;
+        $display("%s ch%0d: symbol f%0d s%0d erased, values not compared", name, channel, f,
+                 cur_sym);
         next_after(rec, f);
         clear();
         return;

@@ -150,7 +150,8 @@ module bol_eq #(
   end
 
   // Every cell of a symbol whose channel estimate has a column without
-  // observation is marked CSI-invalid.
+  // observation is marked CSI-invalid and leaves with a CSI of zero, so a
+  // decoder that weights cells by CSI erases it.
   reg [1:0] sym_gap_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -439,7 +440,7 @@ module bol_eq #(
     info_out[IF_FIRST],
     info_out[IF_K+:K_W],
     info_out[IF_CLS+:CLS_W],
-    csi_s18,
+    sym_gap_q[info_out[IF_PAR]] ? {CSI_W{1'b0}} : csi_s18,
     x_im_out,
     x_re_out
   };

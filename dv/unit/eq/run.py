@@ -387,6 +387,9 @@ def model_spread(args, ktot):
         _, csi, _, _ = float_model(args, symbols, ktot)
         ratios = []
         for index in range(args.csi_first, args.symbols):
+            # an erased symbol carries no SNR estimate
+            if symbols[index]["gap"]:
+                continue
             data = symbols[index]["cls"] == CLS_DATA
             ratio = np.mean(np.minimum(csi[index][data], HALF_MAX)) / np.mean(symbols[index]["snr"][data])
             ratios.append(10 * np.log10(ratio))
@@ -565,6 +568,8 @@ def main():
             continue
         x_ref = np.concatenate(cells)
         c_ref = np.concatenate(csi)
+        # a symbol with a column without observation leaves with a CSI of zero
+        c_ref[np.concatenate([np.full(ktot, sym["gap"]) for sym in symbols])] = 0.0
         x_rtl = (rows[:, 1] + 1j * rows[:, 2]) / 4096.0
         k_rtl = rows[:, 0]
         if not np.array_equal(k_rtl, np.tile(np.arange(ktot), args.symbols)):
@@ -643,6 +648,9 @@ def main():
         invalid = rows[:, 9].reshape(args.symbols, ktot).astype(bool)
         ratios = []
         for index in range(args.csi_first, args.symbols):
+            # an erased symbol carries no SNR estimate
+            if symbols[index]["gap"]:
+                continue
             data = symbols[index]["cls"] == CLS_DATA
             ratio = np.mean(csi_rtl[index][data]) / np.mean(symbols[index]["snr"][data])
             ratios.append(10 * np.log10(ratio))
