@@ -40,6 +40,10 @@ module tb_gi_win_fef_s2;
   // samples later, well inside 32K + N_G.
   localparam [3:0] S2_1K = 4'b0110;
   localparam [3:0] S2_FEF = 4'b1111;
+
+  // window base moved by every P1 that a gate takes, by its distance from
+  // the gate centre
+  integer win_base = 0;
   reg [31:0] p, f, e;
 
   task automatic acq_p1(input [31:0] frame, input bit fef);
@@ -86,30 +90,33 @@ module tb_gi_win_fef_s2;
     e = f + NSYM * NG;
     wait_widx(e + P1_LEN + 100);
     decode(e + 3, 1, 1, S2_FEF);
+    win_base = win_base + 3;
 
     // the T2 P1 after the FEF part is taken by its gate
     p = e + 3 + FEFLEN;
     wait_widx(p + P1_LEN + 100);
     decode(p, 1, 0, S2_1K);
     f = p + P1_LEN;
-    add_frame(f, NSYM, 5, 1, 1, 1);
+    add_frame(f - win_base, NSYM, 5, 1, 1, 1);
 
     // frame 5 ends in a T2 slot
     e = f + NSYM * NG;
     wait_widx(e + P1_LEN + 100);
     decode(e - 5, 1, 0, S2_1K);
+    win_base = win_base - 5;
     f = e - 5 + P1_LEN;
-    add_frame(f, NSYM, 6, 1, 1, 0);
+    add_frame(f - win_base, NSYM, 6, 1, 1, 0);
 
     // frame 6 ends in the next FEF slot
     e = f + NSYM * NG;
     wait_widx(e + P1_LEN + 100);
     decode(e + 2, 1, 1, S2_FEF);
+    win_base = win_base + 2;
     p = e + 2 + FEFLEN;
     wait_widx(p + P1_LEN + 100);
     decode(p, 1, 0, S2_1K);
     f = p + P1_LEN;
-    add_frame(f, NSYM, 7, 1, 1, 1);
+    add_frame(f - win_base, NSYM, 7, 1, 1, 1);
 
     // a failed decode 3,000 samples before the next T2 P1, with the same S2
     e = f + NSYM * NG;
@@ -118,7 +125,7 @@ module tb_gi_win_fef_s2;
     wait_widx(e + P1_LEN + 100);
     decode(e, 1, 0, S2_1K);
     f = e + P1_LEN;
-    add_frame(f, NSYM, 8, 1, 1, 0);
+    add_frame(f - win_base, NSYM, 8, 1, 1, 0);
     wait_jobs(n_exp, 400000);
 
     if (n_miss != 0 || n_fef != 3)
