@@ -155,6 +155,8 @@ module bol_tb;
   bit              models_ready;
   longint          adc_count[NCH];
 
+  `include "bol_tb_topverb.svh"
+
   // ==========================================================================
   // Clocks
   // ==========================================================================
@@ -217,7 +219,7 @@ module bol_tb;
         int    cq;
         if (models_ready) begin
           target = real'(tuner_gain[gc*10+:10]) / 16.0;
-          if ($isunknown(tuner_gain[gc*10+:10])) target = gain_db[gc];
+          if ($isunknown(tuner_gain[gc*10+:10]) || vt_tuner_fixed) target = gain_db[gc];
           gain_db[gc] += (target - gain_db[gc]) * (1.0 - $exp(-1.0 / (ADC_RATE * 2.0e-6)));
           if (gc < active_ch) x = rsmp[gc].next();
           else begin
@@ -333,8 +335,8 @@ module bol_tb;
         cell_tready <= 1'b0;
         l1_tready   <= 1'b0;
       end else begin
-        cell_tready <= (ready_rng.below(100) < ready_pct);
-        l1_tready   <= (ready_rng.below(100) < ready_pct);
+        cell_tready <= (ready_rng.below(100) < ready_pct) && !vt_hold_cell;
+        l1_tready   <= (ready_rng.below(100) < ready_pct) && !vt_hold_l1;
       end
     end
   end

@@ -810,6 +810,7 @@
     tb_sched_events();
     fw_irq_final();
     dvbt_report();
+    vt_report();
     report();
     $finish;
   endtask

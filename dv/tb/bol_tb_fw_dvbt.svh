@@ -50,7 +50,7 @@
          (dvbt_hyp_log2[h] << 13) | ((1 << dvbt_hyp_log2[h]) / dvbt_hyp_div[h]));
     wr(c, C_GICFG, (32'd3 << 16) | (32'd1638 << 4) | 32'd8);
     for (int w = 0; w < 128; w++) wr_table(c, TBL_PN, w, 32'd0);
-    start = fw_dvbt_cfg(11, 2048 / 4, 0, cfg.constel);
+    start = vt_dvbt_cfg(c, fw_dvbt_cfg(11, 2048 / 4, 0, cfg.constel));
     fw_write_cfg(c, start, CFG_NREG);
   endtask
 
@@ -273,7 +273,7 @@
       $display("fw ch%0d: acquisition table window not open at cycle %0d", c, cycle);
       return;
     end
-    acq = fw_dvbt_cfg(gi_found_log2[c], gi_found_guard[c], 0, 0);
+    acq = vt_dvbt_cfg(c, fw_dvbt_cfg(gi_found_log2[c], gi_found_guard[c], 0, 0));
     for (int w = 0; w < tables_for(acq).cflag_words; w++)
       wr_table(c, TBL_CFLAG, w, tables_for(acq).cflag[w]);
     wr(c, C_WIN, gi_found_guard[c] / WINDOW_ADVANCE_DIV | WINDOW_CENTRE_BITS);
@@ -377,7 +377,8 @@
     epoch = fw_epoch;
     sb_cell[c].wait_frame = 1;
     sb_l1[c].wait_frame = 1;
-    while (!(sb_cell[c].last_sym >= 30 && sb_cell[c].last_sym < 40) && cycle < max_cycles &&
+    while (!(sb_cell[c].last_sym >= vt_realign_lo && sb_cell[c].last_sym < vt_realign_hi) &&
+           cycle < max_cycles &&
            epoch == fw_epoch)
       @(posedge clk);
     sym = sb_cell[c].last_sym;

@@ -666,6 +666,277 @@ for _spec in DVBT_TESTS.values():
     _spec["args"] = _spec["args"] + ["+dvbt=1"]
 TESTS.update(DVBT_TESTS)
 
+# ---------------------------------------------------------------------------
+# Port holds, P1 level steps and DVB-T alignment
+# ---------------------------------------------------------------------------
+# A port held from a chosen cell: vt_hold_port 1 (cell) or 2 (L1), the sent
+# frame and symbol of the cell, the hold in symbol times and the ready
+# percentage after it. Checks: hold_check, sent symbols that never left
+# either port against the dropped jobs of the FFT status and the EV_OVERRUN
+# count, with the discontinuity flag on the first symbol after each gap;
+# decisions, every data cell without the CSI-invalid mark decides to the cell
+# sent; symbol_mer, the least MER of every P2, data and closing symbol of the
+# frames after the first delivered one; first_cell, the first cell-port symbol
+# leaves after EV_LOCK as symbol 0 of a frame, and no cell-port symbol field
+# lies past the frame; csi_snr, the mean CSI of the data cells within the
+# tolerance of the channel SNR (a flat channel, where they are the same).
+# The checked frames run from the one after the first with data on the cell
+# port to the one before the last delivered, or from the first with
+# check_first.
+VT_MAX_FFT_8K = "NCH=1,MAX_FFT_LOG2=13"
+VT_SHORT = {10: 5}
+VT_TESTS = {
+    # cell port held 17 symbol times from the middle of data symbol 12 of
+    # frame 6, longer than the 16,384-sample ring of the 8K build
+    "hold_ring_skip": {
+        "args": ["+snr=40", "+vt_hold_port=1", "+vt_hold_frame=6", "+vt_hold_sym=20",
+                 "+vt_hold_syms=17", "+vt_after_pct=50"],
+        "guard_div": 16,
+        "frames": 6,
+        "hold_check": True,
+    },
+    # as hold_ring_skip with a hold of 15 symbol times (16,320 samples), a
+    # little less than the ring
+    "hold_ring_skip_short": {
+        "args": ["+snr=40", "+vt_hold_port=1", "+vt_hold_frame=6", "+vt_hold_sym=20",
+                 "+vt_hold_syms=15", "+vt_after_pct=50"],
+        "guard_div": 16,
+        "frames": 6,
+        "hold_check": True,
+    },
+    # L1 port held 10 symbol times from the middle of P2 symbol 0
+    "hold_p2_epoch": {
+        "args": ["+snr=40", "+np2=2", "+fc=1", "+dy=2", "+vt_hold_port=2", "+vt_hold_frame=8",
+                 "+vt_hold_sym=0", "+vt_hold_syms=10"],
+        "guard_div": 16,
+        "ldata": VT_SHORT,
+        "frames": 8,
+        "decisions": True,
+    },
+    # 6 dB level steps at the P1 of frames 8, 10 and 12 with the tuner gain
+    # fixed, one path
+    "p1_level_step": {
+        "args": ["+snr=80", "+np2=2", "+vt_tuner_db=28", "+vt_level_db=-6",
+                 "+vt_level_frame=8", "+vt_level_frames=2", "+vt_level_steps=3"],
+        "guard_div": 16,
+        "ldata": VT_SHORT,
+        "frames": 10,
+        "symbol_mer": 40.0,
+    },
+    # alignment written four positions late, then corrected at the first beat
+    # of symbol 65 of the old numbering, so that the symbols requested next
+    # (old 2 on) form a partial frame from position 66, which holds no
+    # scattered pilot of phase 0; the frames are checked from the first
+    # delivered one, the complete frame after the partial one
+    "dvbt_partial_epoch": {
+        "args": ["+snr=45", "+talign_wrong=4", "+vt_realign_lo=65", "+vt_realign_hi=66",
+                 "+dvbt=1"],
+        "dvbt": True,
+        "ldata": DVBT_LDATA,
+        "frames": 2,
+        "extra_frames": 3,
+        "realign": True,
+        "decisions": True,
+        "check_first": True,
+    },
+    # full configuration, CFG_LDATA 68, committed before RUN and again in the
+    # acquisition table window
+    "dvbt_early_cfg": {
+        "args": ["+snr=25", "+vt_dvbt_early=1", "+dvbt=1"],
+        "dvbt": True,
+        "ldata": DVBT_LDATA,
+        "frames": 2,
+        "first_cell": True,
+        "csi_snr": 0.5,
+    },
+}
+TESTS.update(VT_TESTS)
+
+
+def vt_load_dump(path):
+    """Symbols of a port dump, (frame, symbol) -> (type, discont, cells, CSI, flags)."""
+    symbols = {}
+    if not os.path.exists(path):
+        return symbols
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    i = 0
+    while i < len(lines):
+        if lines[i].startswith("S "):
+            v = [int(x) for x in lines[i].split()[1:]]
+            rows = [lines[i + 1 + c].split() for c in range(v[5])]
+            cells = np.array([complex(float(r[0]), float(r[1])) for r in rows])
+            csi = np.array([float(r[2]) for r in rows])
+            flags = np.array([int(r[3]) if len(r) > 3 else 0 for r in rows], dtype=int)
+            symbols[(v[1], v[2])] = (v[3], v[4], cells, csi, flags)
+            i += 1 + v[5]
+        else:
+            i += 1
+    return symbols
+
+
+def vt_checks(spec, build, sim_text, figure, fail, model=None):
+    """Checks of the port-hold, level-step and DVB-T alignment tests."""
+    _, tx_symbols = bol_rx.load_tx(os.path.join(build, "tx_ch0.txt"))
+    cells = vt_load_dump(os.path.join(build, "cells_ch0.txt"))
+    l1 = vt_load_dump(os.path.join(build, "l1_ch0.txt"))
+    dvbt = spec.get("dvbt")
+    delivered = dict(cells)
+    if not dvbt:
+        delivered.update(l1)
+    data_types = (bol_rx.STYPE_TDATA,) if dvbt else (2, 3)
+    data_frames = sorted({key[0] for key, value in cells.items() if value[0] in data_types})
+    if not data_frames:
+        fail("no data symbol left the cell port")
+        return
+    # the first delivered frame may have started before lock, and the last
+    # one may still be in the pipeline at the end
+    first, last = data_frames[0], max(key[0] for key in delivered)
+    if spec.get("check_first"):
+        first -= 1
+    figure(f"data frames delivered {data_frames[0]} to {data_frames[-1]}, frames {first + 1} to "
+           f"{last - 1} checked")
+
+    if spec.get("hold_check"):
+        sent = sorted(key for key, (stype, _) in tx_symbols.items()
+                      if first < key[0] < last and stype in (1, 2, 3))
+        lost = [key for key in sent if key not in delivered]
+        status = FFT_STATUS_LINE.search(sim_text)
+        sched = SCHED_LINE.search(sim_text)
+        if status is None or sched is None:
+            fail("FFT status or scheduler event figures missing from the simulation log")
+            return
+        dropped = int(status.group(2))
+        overrun, overrun_nets = int(sched.group(2)), int(sched.group(4))
+        figure(f"sent symbols that never left {len(lost)} {lost[:12]}, dropped jobs {dropped}, "
+               f"EV_OVERRUN {overrun} (counter) and {overrun_nets} (event net)")
+        if len(lost) != dropped:
+            fail(f"{len(lost)} sent symbols never left either port, {dropped} dropped jobs "
+                 f"counted; every lost symbol must be a counted drop")
+        if overrun != dropped or overrun_nets != dropped:
+            fail(f"EV_OVERRUN counted {overrun} times ({overrun_nets} on the event net) for "
+                 f"{dropped} dropped jobs and {len(lost)} lost symbols")
+        unflagged = []
+        for index, key in enumerate(sent):
+            if key in delivered and index > 0 and sent[index - 1] not in delivered and \
+                    not delivered[key][1]:
+                unflagged.append(key)
+        figure(f"first symbols after a gap without the discontinuity flag {unflagged}")
+        if unflagged:
+            fail(f"{len(unflagged)} symbols after a gap carry no discontinuity flag, first "
+                 f"{unflagged[0]}")
+
+    if spec.get("decisions"):
+        points = {}
+        for key, (stype, sent_cells) in tx_symbols.items():
+            if stype in data_types and len(sent_cells):
+                points.setdefault(stype, set()).update(np.round(sent_cells, 6).tolist())
+        wrong_symbols = []
+        checked = 0
+        for key in sorted(cells):
+            stype, _, got, csi, flags = cells[key]
+            sent = tx_symbols.get(key)
+            if stype not in data_types or not first < key[0] < last or sent is None or \
+                    len(sent[1]) != len(got):
+                continue
+            valid = (flags & 1) == 0
+            grid = np.array(sorted(points[stype], key=lambda z: (z.real, z.imag)))
+            near = grid[np.argmin(np.abs(got[valid, None] - grid[None, :]), axis=1)]
+            wrong = int(np.sum(np.abs(near - sent[1][valid]) > 1e-4))
+            checked += 1
+            if wrong:
+                power = float(np.sum(np.abs(sent[1]) ** 2))
+                error = float(np.sum(np.abs(got - sent[1]) ** 2))
+                wrong_symbols.append((key, wrong, int(np.sum(valid)), mer_of([(power, error)]),
+                                      10 * np.log10(max(float(np.mean(csi[valid])), 1e-30))
+                                      if np.any(valid) else None))
+        figure(f"data symbols checked cell by cell {checked}, with wrong unmarked cells "
+               f"{len(wrong_symbols)}")
+        for key, wrong, valid, mer, csi_db in wrong_symbols[:8]:
+            figure(f"symbol f{key[0]} s{key[1]}: {wrong} of {valid} unmarked cells decide wrong, "
+                   f"MER {mer:.2f} dB, mean CSI {csi_db if csi_db is None else round(csi_db, 2)} dB")
+        if not checked:
+            fail("no data symbol to check cell by cell")
+        elif wrong_symbols:
+            fail(f"{len(wrong_symbols)} data symbols carry unmarked cells that decide wrong, "
+                 f"first f{wrong_symbols[0][0][0]} s{wrong_symbols[0][0][1]}")
+
+    if spec.get("symbol_mer") is not None:
+        floor = spec["symbol_mer"]
+        worst = []
+        for key in sorted(delivered):
+            stype, _, got, _, _ = delivered[key]
+            sent = tx_symbols.get(key)
+            if not first < key[0] < last or sent is None or len(sent[1]) != len(got):
+                continue
+            power = float(np.sum(np.abs(sent[1]) ** 2))
+            error = float(np.sum(np.abs(got - sent[1]) ** 2))
+            worst.append((mer_of([(power, error)]), key, stype))
+        # lowest symbol of each frame beside the receiver's P1 timing error
+        # of that frame, where a frame timing step shows
+        if model is not None:
+            tx_frames, _ = bol_rx.load_tx(os.path.join(build, "tx_ch0.txt"))
+            fefs = bol_rx.load_fef(os.path.join(build, "tx_ch0.txt"))
+            timing = {}
+            for det in model.get("p1", []):
+                sent = expected_p1(spec, tx_frames, fefs, det["tx_start"])
+                if sent is not None and sent["kind"] == "frame":
+                    timing[sent["number"]] = sent["error"]
+            for frame in sorted({w[1][0] for w in worst}):
+                lowest = min(w for w in worst if w[1][0] == frame)
+                figure(f"frame {frame}: receiver P1 timing error {timing.get(frame)}, lowest "
+                       f"symbol s{lowest[1][1]} {lowest[0]:.2f} dB")
+        worst.sort()
+        low = [w for w in worst if w[0] < floor]
+        figure(f"symbols checked {len(worst)}, below {floor:.1f} dB {len(low)}, lowest "
+               + ", ".join(f"f{k[0]} s{k[1]} type {t} {m:.2f} dB" for m, k, t in worst[:6]))
+        if not worst:
+            fail("no symbol to measure")
+        elif low:
+            fail(f"{len(low)} symbols below the {floor:.1f} dB MER target, lowest "
+                 f"{low[0][0]:.2f} dB at f{low[0][1][0]} s{low[0][1][1]}")
+
+    if spec.get("first_cell"):
+        found = find(r"FIGURE \S+ ch0 first cell-port symbol f(\d+) s(\d+) type (\d+) discont "
+                     r"(\d+) at cycle (\d+), first EV_LOCK at cycle (-?\d+)", sim_text)
+        outside = find(r"FIGURE \S+ ch0 cell-port symbols with a symbol field past the frame "
+                       r"(\d+)", sim_text)
+        if found is None or outside is None:
+            fail("first cell-port symbol figures missing from the simulation log")
+        else:
+            frm, sym, stype, disc, at, lock = (int(v) for v in found)
+            figure(f"first cell-port symbol f{frm} s{sym} type {stype} discont {disc} at cycle "
+                   f"{at}, EV_LOCK at cycle {lock}; symbol fields past the frame {outside}")
+            if lock < 0 or at < lock:
+                fail(f"a cell left the cell port at cycle {at}, before EV_LOCK (cycle {lock})")
+            if sym != 0:
+                fail(f"the first cell-port symbol is f{frm} s{sym}, not symbol 0 of an aligned "
+                     f"frame")
+            if int(outside):
+                fail(f"{outside} cell-port symbols carry a symbol field past the frame")
+
+    if spec.get("csi_snr") is not None:
+        snr = plus_value(spec, "snr")
+        values = [csi[(flags & 1) == 0] for key, (stype, _, _, csi, flags) in cells.items()
+                  if stype in data_types and first < key[0] < last]
+        values = np.concatenate(values) if values else np.zeros(0)
+        pairs = []
+        for key, (stype, _, got, _, _) in cells.items():
+            sent = tx_symbols.get(key)
+            if stype in data_types and first < key[0] < last and sent is not None and \
+                    len(sent[1]) == len(got):
+                pairs.append((float(np.sum(np.abs(sent[1]) ** 2)),
+                              float(np.sum(np.abs(got - sent[1]) ** 2))))
+        if not len(values):
+            fail("no data cell with a valid CSI")
+        else:
+            csi_db = 10 * np.log10(max(float(np.mean(values)), 1e-30))
+            figure(f"mean CSI of the data cells {csi_db:.2f} dB over {len(values)} cells, channel "
+                   f"SNR {snr:.1f} dB, MER of the same symbols {mer_of(pairs):.2f} dB")
+            if abs(csi_db - snr) > spec["csi_snr"]:
+                fail(f"mean CSI {csi_db - snr:+.2f} dB from the channel SNR, target within "
+                     f"{spec['csi_snr']:.1f} dB")
+
 # The window check takes the P1 timing of the block to be that of the float
 # receiver, whose detector follows the same centre rule. It adds the spread of
 # the receiver's P1 timing over the frames and one sample of impulse-response
@@ -1238,6 +1509,8 @@ def compare(name, build, spec, ch, model, sim_text):
         compare_irq(spec, sim_text, figure, fail)
     if ch == 0 and spec.get("l1_exact"):
         compare_l1(sim_text, figure, fail)
+    if ch == 0 and base_name(spec["name"], TESTS) in VT_TESTS:
+        vt_checks(spec, build, sim_text, figure, fail, model)
     return failures, figures
 
 
@@ -1615,6 +1888,9 @@ def compare_dvbt(name, build, spec, ch, model, sim_text, label_ch, failures, fig
             fail("no guard result and lock after the signal returned")
         if int(loss[3]) < 0:
             fail("no data frame delivered after the return")
+
+    if ch == 0 and base_name(spec["name"], TESTS) in VT_TESTS:
+        vt_checks(spec, build, sim_text, figure, fail)
 
 
 def build_dir(spec):
