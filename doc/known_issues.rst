@@ -303,6 +303,43 @@ test's last run.
        decided by the float receiver for the 2,048 sent. Computed offline,
        the data symbols of frame 6 are 1.9 to 3.1 dB below the genie and
        those of frame 7 within 0.12 dB.
+   * - ``hold_ring_skip_short_1k``
+     - The cell port is held for 15 symbol times (16,320 samples) on the 8K
+       build, less than its 16,384-sample ring. P2 symbols 1 and 2 of frame
+       7 never leave either port, while ``G_FFT_STAT`` counts no dropped job
+       and ``EV_OVERRUN`` stays clear, so symbols are lost before the ring
+       overruns (architecture specification, section 6.3).
+   * - ``hold_ring_skip_1k``
+     - The cell port is held for 17 symbol times on the 8K build, whose ring
+       holds 16,384 samples. Five sent symbols never leave either port (data
+       symbol 23 of frame 6 and P2 symbols 1 to 4 of frame 7), while
+       ``G_FFT_STAT`` counts one dropped job and ``EV_OVERRUN`` is raised
+       once. Windows are skipped with no counted drop, against the
+       architecture specification (sections 4.3, 6.3 and 10).
+   * - ``hold_p2_epoch_1k``
+     - The L1 port is held for 10 symbol times from P2 symbol 0 of frame 8 on
+       the 8K build (``N_P2`` 2, ``L_data`` 5 with a closing symbol, ``Dy``
+       2, 40 dB SNR). Symbols 3 to 5 of the frame are skipped with no drop,
+       and data symbol 2 leaves unmarked with 630 of its 763 cells deciding
+       wrong (MER -0.12 dB, mean CSI 32.75 dB). Symbol 5 of frame 9 leaves
+       the same way (664 of 761 cells, 3.62 dB, CSI 14.37 dB). The waiting
+       symbol loses its P2 estimate when the next epoch starts
+       (architecture specification, section 6.2).
+   * - ``p1_level_step_1k``
+     - At 80 dB SNR with the tuner gain fixed and the level stepped by 6 dB
+       at three P1s, 23 of the 63 symbols of the checked frames lie below the
+       40 dB noiseless MER. The lowest is 34.84 dB (frame 13, symbol 2),
+       after the receiver's P1 timing moved from 24 to 6 samples between
+       frames 12 and 13. Every locked frame restarts from the coarse timing
+       of its own P1 (architecture specification, section 4.2).
+   * - ``dvbt_early_cfg_2k_g32``
+     - With the full configuration committed before ``RUN`` and in the
+       acquisition table window, the first cell-port symbol after
+       ``EV_LOCK`` is symbol 123 of frame 1 of the running count (type 4,
+       no flag), which follows no sent symbol. The interface specification
+       (section 3.2.1) allows no cell of a frame that is not locked. The
+       mean CSI of the checked data cells was 24.91 dB against 25 dB in this
+       run.
 
 2 Targets Not Met or Not Measured
 =================================

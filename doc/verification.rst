@@ -1217,6 +1217,12 @@ Test                           Suite  Build
 ``csi_high_snr_1k``            full   NCH=1
 ``cp_step_half_1k``            full   NCH=1
 ``miso_cp_run_1k``             full   NCH=1
+``hold_ring_skip_short_1k``    CI     NCH=1,MAX_FFT_LOG2=13
+``hold_ring_skip_1k``          CI     NCH=1,MAX_FFT_LOG2=13
+``hold_p2_epoch_1k``           CI     NCH=1,MAX_FFT_LOG2=13
+``p1_level_step_1k``           CI     NCH=1
+``dvbt_partial_epoch_2k_g32``  full   NCH=1
+``dvbt_early_cfg_2k_g32``      full   NCH=1
 =============================  =====  ==========================
 
 
@@ -1328,6 +1334,71 @@ beyond the requirements' 0.2 dB plus three times that spread (0.42 dB at K
 near 700). A table read across two periods, or over part of one, moves every
 carrier by ``10 log10`` of the ratio of the symbols counted to the symbols
 assumed, 3 dB for half a period, which the median check catches.
+
+5.10 Port holds, level steps and early DVB-T commits
+----------------------------------------------------
+
+The tests below drive cases in which symbols can be lost, estimates made
+from missing observations, or cells delivered from unaligned frames. Each runs
+on the one-channel build, with the 16,384-sample ring of the 8K build
+(``--build NCH=1,MAX_FFT_LOG2=13``) where the table says so, and its checks
+read the port dumps.
+
+A port hold (``+vt_hold_port``) starts at a chosen cell of channel 0, named by
+its sent frame, symbol and cell index (the middle cell by default), and lasts
+a number of symbol times of ``N + N_G`` samples. After it, both ports can be
+made ready a given share of cycles. With ``+vt_tuner_db`` the tuner ignores
+``tuner_gain`` and keeps the given gain, and ``+vt_level_*`` steps the signal
+level at the first sample of the P1 of chosen frames. With ``+vt_dvbt_early``
+the DVB-T stand-in commits the full configuration of the sent signal, its
+``CFG_LDATA`` included, before ``RUN`` and again in the acquisition table
+window, an order that the control unit specification (section 2) leaves
+free. The checks are listed below the table.
+
+===============================  ================================================  ====================================
+Test                             Stimulus                                          Targets beyond the invariants
+===============================  ================================================  ====================================
+``hold_ring_skip_1k``            8K build, guard 1/16, 40 dB SNR, cell port held   lost symbols counted as drops
+                                 17 symbol times from the middle of data symbol
+                                 12 of frame 6, then both ports ready half the
+                                 time
+``hold_ring_skip_short_1k``      as ``hold_ring_skip_1k``, held 15 symbol times    as ``hold_ring_skip_1k``
+                                 (16,320 samples, less than the ring)
+``hold_p2_epoch_1k``             8K build, guard 1/16, 40 dB SNR, ``N_P2`` 2,      every unmarked data cell right
+                                 ``L_data`` 5 with a closing symbol, ``Dy`` 2,
+                                 L1 port held 10 symbol times from the middle
+                                 of P2 symbol 0 of frame 8
+``p1_level_step_1k``             guard 1/16, 80 dB SNR, ``N_P2`` 2, ``L_data`` 5,  every P2, data and closing symbol
+                                 tuner gain fixed at 28 dB, level 6 dB down from   at 40 dB MER or more
+                                 the P1 of frame 8, up from frame 10 and down
+                                 again from frame 12
+``dvbt_partial_epoch_2k_g32``    DVB-T 2K, guard 1/32, 45 dB SNR, alignment        every unmarked data cell right
+                                 written 4 positions late, then corrected so
+                                 that the cut frame leaves a partial frame at
+                                 positions 65 to 67
+``dvbt_early_cfg_2k_g32``        DVB-T 2K, guard 1/32, 25 dB SNR, full             first cell-port symbol after
+                                 configuration committed before ``RUN`` and in     ``EV_LOCK`` at symbol 0, no symbol
+                                 the acquisition table window                      field past the frame, mean CSI
+                                                                                   within 0.5 dB of the channel SNR
+===============================  ================================================  ====================================
+
+The checked frames run from the frame after the first one with data on the
+cell port to the frame before the last one delivered. A lost symbol is a
+sent P2, data or closing symbol of those frames that left neither port. Their
+number must equal the dropped jobs of ``G_FFT_STAT``, the ``EV_OVERRUN``
+counter and the event net must each count every dropped job, and the first
+symbol delivered after a gap must carry the discontinuity flag (architecture
+specification, sections 4.3, 6.2 and 6.3). A data cell is right when the
+nearest point of the constellation sent is the cell sent. Cells with the
+CSI-invalid mark are left out. The 40 dB floor is the noiseless MER of the
+requirements, applied to every symbol because each window must hold every
+path (architecture specification, section 4.2). The CSI reference is the
+SNR of the flat channel, which equals its per-cell SNR.
+
+The defect report gives the DVB-T cases with 1K frames of 8 symbols. The
+testbench sends DVB-T at 2K and 8K with frames of 68 symbols only, so the
+tests run at 2K. Positions 65 to 67 hold no scattered pilot of phase 0, as
+positions 5 to 7 do not in a frame of 8 symbols.
 
 6 Results
 =========

@@ -384,6 +384,7 @@
     sym = sb_cell[c].last_sym;
     frm = sb_cell[c].last_frm;
     position = (sym - talign_wrong % TPS_BITS + TPS_BITS) % TPS_BITS;
+    repeat (vt_realign_delay) @(posedge clk);
     sb_cell[c].partial_state = 1;
     sb_cell[c].wait_frame = 0;
     sb_l1[c].offset_may_change = 1;

@@ -30,6 +30,7 @@
   bit     vt_dvbt_early;
   int     vt_realign_lo;
   int     vt_realign_hi;
+  int     vt_realign_delay;
 
   longint vt_cell_first_cycle;
   int     vt_cell_first_frm;
@@ -51,6 +52,7 @@
     vt_dvbt_early   = 1'b0;
     vt_realign_lo   = 30;
     vt_realign_hi   = 40;
+    vt_realign_delay = 0;
     vt_cell_first_cycle = -1;
     vt_lock_seen    = -1;
     vt_sym_outside  = 0;
@@ -69,6 +71,7 @@
     vt_dvbt_early   = arg_int("vt_dvbt_early", 0) != 0;
     vt_realign_lo   = arg_int("vt_realign_lo", 30);
     vt_realign_hi   = arg_int("vt_realign_hi", 40);
+    vt_realign_delay = arg_int("vt_realign_delay", 0);
 
     // The tuner ignores the gain word and stays at the set gain
     if (vt_tuner_db > -200.0) begin

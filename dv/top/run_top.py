@@ -723,13 +723,16 @@ VT_TESTS = {
         "frames": 10,
         "symbol_mer": 40.0,
     },
-    # alignment written four positions late, then corrected at the first beat
-    # of symbol 65 of the old numbering, so that the symbols requested next
-    # (old 2 on) form a partial frame from position 66, which holds no
-    # scattered pilot of phase 0; the frames are checked from the first
-    # delivered one, the complete frame after the partial one
+    # alignment written four positions late, then corrected 118,000 cycles
+    # after the first cell of symbol 66 of the old numbering, which falls
+    # between the requests of the first two symbols of the next old frame, so
+    # that the frame cut after its first symbol leaves a partial frame at
+    # positions 65 to 67, which holds no scattered pilot of phase 0; the
+    # frames are checked from the first delivered one, the complete frame
+    # after the partial one
     "dvbt_partial_epoch": {
-        "args": ["+snr=45", "+talign_wrong=4", "+vt_realign_lo=65", "+vt_realign_hi=66",
+        "args": ["+snr=45", "+talign_wrong=4", "+vt_realign_lo=66", "+vt_realign_hi=67",
+                 "+vt_realign_delay=118000",
                  "+dvbt=1"],
         "dvbt": True,
         "ldata": DVBT_LDATA,
