@@ -332,6 +332,15 @@ test's last run.
        after the receiver's P1 timing moved from 24 to 6 samples between
        frames 12 and 13. Every locked frame restarts from the coarse timing
        of its own P1 (architecture specification, section 4.2).
+   * - ``dvbt_partial_epoch_2k_g32``
+     - DVB-T 2K at 45 dB SNR. A disagreeing ``C_TALIGN`` write cuts a frame
+       after its first symbol and leaves a partial frame at positions 65 to
+       67, which holds no scattered pilot of phase 0. Symbols 0 to 3 of the
+       next complete frame then leave without a flag with 825 to 934 of about
+       1,510 cells deciding wrong (MER 9.96 to 11.13 dB, mean CSI 9.04 to
+       9.84 dB), and symbol 4 is right again. The defect report gives the
+       case at 1K with frames of 8 symbols, which the testbench does not
+       send.
    * - ``dvbt_early_cfg_2k_g32``
      - With the full configuration committed before ``RUN`` and in the
        acquisition table window, the first cell-port symbol after

@@ -1353,7 +1353,10 @@ level at the first sample of the P1 of chosen frames. With ``+vt_dvbt_early``
 the DVB-T stand-in commits the full configuration of the sent signal, its
 ``CFG_LDATA`` included, before ``RUN`` and again in the acquisition table
 window, an order that the control unit specification (section 2) leaves
-free. The checks are listed below the table.
+free. The correcting ``C_TALIGN`` write of the realignment test (section 5.9)
+is made a set number of cycles (``+vt_realign_delay``) after a cell of an
+old-numbered symbol between ``+vt_realign_lo`` and ``+vt_realign_hi`` has
+left the cell port. The checks are listed below the table.
 
 ===============================  ================================================  ====================================
 Test                             Stimulus                                          Targets beyond the invariants
