@@ -338,6 +338,52 @@ test's last run.
        6 is 2.10 and 1.46 dB below the genie receiver (27.20 and 27.70 dB
        against 29.29 and 29.16 dB) against 0.5 dB, the closing symbol 1.01 dB
        below. The same seed without the sampling offset is within 0.1 dB.
+   * - ``hold_ring_skip_short_1k``
+     - The cell port is held for 15 symbol times (16,320 samples) on the 8K
+       build, less than its 16,384-sample ring. P2 symbols 1 and 2 of frame
+       7 never leave either port, while ``G_FFT_STAT`` counts no dropped job
+       and ``EV_OVERRUN`` stays clear, so symbols are lost before the ring
+       overruns (architecture specification, section 6.3).
+   * - ``hold_ring_skip_1k``
+     - The cell port is held for 17 symbol times on the 8K build, whose ring
+       holds 16,384 samples. Five sent symbols never leave either port (data
+       symbol 23 of frame 6 and P2 symbols 1 to 4 of frame 7), while
+       ``G_FFT_STAT`` counts one dropped job and ``EV_OVERRUN`` is raised
+       once. Windows are skipped with no counted drop, against the
+       architecture specification (sections 4.3, 6.3 and 10).
+   * - ``hold_p2_epoch_1k``
+     - The L1 port is held for 10 symbol times from P2 symbol 0 of frame 8 on
+       the 8K build (``N_P2`` 2, ``L_data`` 5 with a closing symbol, ``Dy``
+       2, 40 dB SNR). Symbols 3 to 5 of the frame are skipped with no drop,
+       and data symbol 2 leaves unmarked with 630 of its 763 cells deciding
+       wrong (MER -0.12 dB, mean CSI 32.75 dB). Symbol 5 of frame 9 leaves
+       the same way (664 of 761 cells, 3.62 dB, CSI 14.37 dB). The waiting
+       symbol loses its P2 estimate when the next epoch starts
+       (architecture specification, section 6.2).
+   * - ``p1_level_step_1k``
+     - At 80 dB SNR with the tuner gain fixed and the level stepped by 6 dB
+       at three P1s, 23 of the 63 symbols of the checked frames lie below the
+       40 dB noiseless MER. The lowest is 34.84 dB (frame 13, symbol 2),
+       after the receiver's P1 timing moved from 24 to 6 samples between
+       frames 12 and 13. Every locked frame restarts from the coarse timing
+       of its own P1 (architecture specification, section 4.2).
+   * - ``dvbt_partial_epoch_2k_g32``
+     - DVB-T 2K at 45 dB SNR. A disagreeing ``C_TALIGN`` write cuts a frame
+       after its first symbol and leaves a partial frame at positions 65 to
+       67, which holds no scattered pilot of phase 0. Symbols 0 to 3 of the
+       next complete frame then leave without a flag with 825 to 934 of about
+       1,510 cells deciding wrong (MER 9.96 to 11.13 dB, mean CSI 9.04 to
+       9.84 dB), and symbol 4 is right again. The defect report gives the
+       case at 1K with frames of 8 symbols, which the testbench does not
+       send.
+   * - ``dvbt_early_cfg_2k_g32``
+     - With the full configuration committed before ``RUN`` and in the
+       acquisition table window, the first cell-port symbol after
+       ``EV_LOCK`` is symbol 123 of frame 1 of the running count (type 4,
+       no flag), which follows no sent symbol. The interface specification
+       (section 3.2.1) allows no cell of a frame that is not locked. The
+       mean CSI of the checked data cells was 24.91 dB against 25 dB in this
+       run.
 
 2 Targets Not Met or Not Measured
 =================================
