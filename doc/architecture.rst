@@ -955,11 +955,11 @@ class.
    measured, is taken from the CP power of the carriers next to the integer
    result. That power lean is not reliable on the P2 pilots of one symbol
    at 1K, where near half a carrier the pilot bins exceed the others by
-   about a tenth. The timing integrator is set from the mean drift of up to
-   32 symbols, after a coarse mean of a quarter
-   of that count at 1K, 2K and 4K, because the sampling loop gains would
-   leave a 50 ppm offset to the window for thousands of symbols (bol_trk
-   Tracking, section 3.9).
+   about a tenth. The timing integrator is set from the drift of one pair,
+   then from that of the next pair windowed at the new rate, and then from
+   the mean drift of up to 32 symbols, because the sampling loop gains would
+   leave a 50 ppm offset to the window for thousands of symbols and a T2
+   acquisition frame can give a single pair (bol_trk Tracking, section 3.9).
    ``ctl_cp_en`` is high in this step only, because later
    acquisition windows can straddle the next P1 and would give a false
    integer offset. The sampling offset is measured from the phase difference

@@ -672,8 +672,21 @@ Front end and acquisition:
   skipped, so L1 is read from the frame after the first P1. The floor covers
   the P1 offset load only, not the corrections of the CP check.
 * The sampling pull-in counts only CP pairs with a correlation of 3/4 or
-  more, so at very low SNR it may never complete. At 32K it averages a
-  single pair.
+  more, so at very low SNR it may never complete. At 32K its last step
+  also takes a single pair.
+* Without noise, the drift estimate of one pair at 1K came to 47.45 and
+  -47.07 ppm for +50 and -50 ppm (``trk_timpull_1k_p50`` and ``_m50``),
+  about 5 % short, and the second step of the sampling pull-in removes
+  most of the rest. The cause was not confirmed. The last block of
+  ``CTL_CPDIST`` carriers at 1K is partial, so the products in it lie
+  nearer the sum of the block before than ``CTL_CPDIST``, which would
+  shorten the slope by about that much.
+* In T2 at 16K and 32K a frame has a single P2 symbol, so no pair exists
+  before the first data pair of the first locked frame, and its first data
+  symbols keep the offset that the start of the sampling loop from the
+  guard lag leaves (architecture, section 7, step 4). The steps from a
+  single pair make the first correction on that first data pair. The
+  16K and 32K runs of ``sync_50ppm_*`` were not repeated with them.
 * Lock waits for a FEF P1 taken by a gate of the flywheel. With the P1s of
   the first two FEF parts blanked and ``CFG_FEFINT`` 3 the first data cell
   came in frame 9, 8 frames after the first P1 (lock at 36.49 ms,

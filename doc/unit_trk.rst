@@ -482,7 +482,7 @@ error is at least eight times smaller (0.0078 carriers at 8K, a guard of
 carrier. It is dropped and the FLL is left to act on the residual. In both cases the proportional term and the slope prediction are
 cleared, the refinement is not armed again before a restart, and the
 sampling pull-in armed by the step at the guard found goes on without a new
-start. The sampling pull-in takes no pair while the refinement is armed.
+start.
 With the refinement, ``t2_mer_noiseless_1k`` holds the word at 0.0000
 carriers from lock to the end of the run, and its centre carriers read
 32.94 dB on P2 and 37.98 dB on data. ``t2_mer_noiseless_8k`` holds it at
@@ -672,44 +672,62 @@ guard, would avoid it. Neither is built.
 The sampling loop of section 3.5 runs with gains of 2^-12 and less, so alone
 it would take thousands of symbols to remove a 50 ppm offset, and the window
 would follow the drift meanwhile. The unit therefore sets the timing
-integrator once from a mean, in the same way as the fractional pull-in sets
-the frequency integrator.
+integrator in three steps from the mean timing error of a few symbols, in
+the same way as the fractional pull-in sets the frequency integrator.
 
 The fractional step arms the sampling pull-in and clears its sum, whether
-it is made from the guard correlation (section 3.6.1) or from a pair. From
-the next symbol on, the timing error ``e_t`` of every symbol that updates the
-loops (section 3.5) and has ``rho`` of at least both ``CTL_CPCOL`` and 3/4 is
+it is made from the guard correlation (section 3.6.1) or from a pair. The
+refinement of section 3.6.1 leaves the timing alone, so it does not arm the
+pull-in, and its own pair and the pairs taken while it is armed are
+counted. The timing error ``e_t`` of every symbol that updates the loops
+(section 3.5) and has ``rho`` of at least both ``CTL_CPCOL`` and 3/4 is
 added to a 53-bit sum. The floor of 3/4 passes over an acquisition window
 that overlaps the next P1, which the P1 detection does not yet block and
-whose drift is meaningless. After ``M = 2^min(15 - log2 N, 5)`` such symbols
-(32 at 1K, 1 at 32K)
+whose drift is meaningless. When the sum holds the count ``C`` of the step
 
 ::
 
-    I_t <- I_t + ((sum / M) * floor(gi_fac / 2) >>> 15)
+    I_t <- I_t + ((sum / C) * floor(gi_fac / 2) >>> 15)
 
 with ``gi_fac = floor(2^(16 + log2 N) / (N + N_G))`` from the fractional
 step, because ``e_t`` is the drift over ``N`` samples and the symbols are
 ``N + N_G`` apart. The proportional term and the slope prediction are
 cleared with it, because the prediction still holds the old drift, which at
-32K would turn the next pair by about 10 rad across the band. The pull-in is
-made once for every arming, and ``ctl_restart`` disarms it. The count
-follows the noise of one symbol's drift estimate at 20 dB (section 4), 28 %
-of the 50 ppm drift at 1K, 8 % at 8K and 1.3 % at 32K, so the mean is
-expected to leave about 2.5, 2 and 0.7 ppm. The multiply adds 17 cycles to
-the sequencer on that symbol only.
+32K would turn the next pair by about 10 rad across the band. The multiply
+adds 17 cycles to the sequencer on that symbol only.
 
-Where ``M`` is 8 or more (1K, 2K and 4K), a coarse mean of ``M / 4``
-symbols is applied first in the same way, and the full count of ``M`` is
-then taken on the residual. The first symbol after the coarse step that
-updates the loops is not counted, because its pair can straddle the rate
-step.
-The result has the accuracy of ``M`` symbols, because the second mean
-measures what the first left. The coarse step is needed because a T2
-acquisition gives pairs only between its P2 symbols (section 3.3), seven a
-frame at 1K with eight P2 symbols. A single mean of 32 then ended in the
-first frame of data cells, which was received with the whole sampling
-offset, and ``sync_50ppm_plus_1k`` fell 0.54 dB below the genie receiver.
+The steps are listed below, with ``M = 2^min(15 - log2 N, 5)``.
+
+======  ==============  ==============================================
+Step    Count ``C``     Purpose
+======  ==============  ==============================================
+1       1               removes the offset on the first counted pair
+2       1               removes what the estimate of one pair left
+3       ``M`` (32 at    averages the noise of the estimate
+        1K, 1 at 32K)
+======  ==============  ==============================================
+
+After each step the sum is cleared, and a pair is counted only when the
+window start (``JT_WSTART``) of its first symbol is at or after
+``ring_widx + 64`` as read when the step was added, because an earlier pair
+straddles the rate step (the margin is that of the live rule of section
+3.6). The pull-in ends with step 3. It is made once for every arming, and
+``ctl_restart`` disarms it.
+
+The steps from a single pair are needed because a T2 acquisition gives
+pairs only between its P2 symbols (section 3.3), one a frame with two P2
+symbols, and the data of the first locked frame must arrive at the
+corrected rate. With two P2 symbols a frame at 1K, step 1 is taken on the
+P2 pair of the frame of the CP result and step 2 on that of the next
+acquisition frame. Without noise, step 1 left about 5 % of a 50 ppm offset
+and step 2 left 0.32 and 0.06 ppm of +50 and -50 ppm on every data symbol
+of the first locked frame (``trk_timpull_1k_p50``,
+``trk_timpull_1k_m50``). The estimate of one pair has the noise of one
+symbol's drift estimate (section 4), 28 % of the 50 ppm drift at 1K, 8 %
+at 8K and 1.3 % at 32K at 20 dB, and the carrier interference of that
+error lies, by computation, 17 dB (8K) to 24 dB (1K) below the noise at
+every SNR at these sizes, because both scale with the noise. Step 3 is expected to leave
+about 2.5, 2 and 0.7 ppm at 20 dB at these sizes.
 
 4 Fixed-Point Table
 ===================
@@ -868,6 +886,15 @@ trk_pull_move_2k       DVB-T 2K, guard 1/32, +0.10 carriers, the window moved by
                        -6 samples inside the first pair, with the bins turned
                        about the centre carrier; the pull-in is taken on the
                        next pair, within 0.02 carriers of +0.10
+trk_timpull_1k_p50     sampling pull-in at 1K, +50 ppm, 80 dB, ``CFG_P2DX`` 6:
+                       the step at the guard found, two acquisition frames of
+                       two P2 symbols and a locked frame of two P2 and four
+                       data symbols, the loops closed as described below; the
+                       sampling offset left on every data symbol of the locked
+                       frame is within 2 ppm, whose carrier interference (-61 dB
+                       by computation) costs at most 0.14 dB of the noiseless
+                       data MER of 45.7 dB at 1K (``t2_mer_noiseless_1k``)
+trk_timpull_1k_m50     the same at -50 ppm
 =====================  ============================================================
 
 The comparison with the model starts at the second symbol with products after
@@ -875,19 +902,23 @@ a restart, because the first has no slope prediction. At 32K and 50 ppm that
 symbol's products turn by about 10 rad across the band before derotation, so
 its CPE step is not accurate and is not checked.
 
-The sampling pull-in of section 3.9 has no unit test. It is exercised at the
-top level by ``sync_50ppm_plus_1k`` and ``sync_50ppm_minus_1k``
-(``make test SUITE=full TEST='sync_50ppm_*_1k'``), whose timing step came to -49.0 ppm
-and +46.5 ppm against the applied +50 and -50 ppm (the step removes the
-offset, so its sign is opposite).
+The sampling pull-in tests close the loops around the testbench. Each is
+run again with a stimulus that follows the words of the run before, a
+result taking effect two symbol periods after the start of its symbol, until
+the words repeat. Their timing slope turns the carriers about the centre
+carrier, as a sampling offset does, and not about label 0. The pull-in is
+also exercised at the top level by ``sync_50ppm_plus_1k`` and
+``sync_50ppm_minus_1k`` (``make test SUITE=full TEST='sync_50ppm_*_1k'``).
 
 The bound checker ``trk_chk`` asserts one-cycle result pulses, that a
 symbol's sums are taken before the next ones arrive, that the sequencer
 finishes within 400 cycles, that the guard-correlation step at the guard
 found is made once per restart, that ``trk_rot_wait`` rises only the cycle
 after a guard found, ends within 400 cycles with ``trk_rot_valid`` or a
-restart, that ``trk_rot_valid`` is a one-cycle pulse, and that the unit
-never drives the table bus. The loop tests are open loop: the stimulus does not follow
+restart, that ``trk_rot_valid`` is a one-cycle pulse, that the count of
+the sampling pull-in never passes that of its step and its steps from a
+single pair take one pair each, and that the unit never drives the table
+bus. The loop tests are open loop: the stimulus does not follow
 ``trk_frq`` and ``trk_tim``, so the loop filter is checked against its
 equations and not for closed-loop settling.
 

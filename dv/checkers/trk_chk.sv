@@ -22,7 +22,11 @@ module trk_chk (
     input logic        fine,
     input logic        fine_done,
     input logic [3:0]  found_log2,
-    input logic signed [15:0] pull_step
+    input logic signed [15:0] pull_step,
+    input logic        tim_arm,
+    input logic [5:0]  tim_cnt,
+    input logic [2:0]  tim_sh,
+    input logic [1:0]  tim_single
 );
 
   // one-cycle result pulses
@@ -76,6 +80,15 @@ module trk_chk (
     pull_now && fine |-> pull_step > -16'sd4096 && pull_step < 16'sd4096)
   else $error("trk_chk: refinement of 1/16 carrier or more");
 
+  // sampling pull-in: the count never passes that of its step, and the
+  // steps from a single pair take one pair each
+  a_tim_count: assert property (@(posedge clk) disable iff (!rst_n)
+    tim_arm |-> tim_cnt <= (6'd1 << tim_sh))
+  else $error("trk_chk: sampling pull-in count past its step");
+  a_tim_single: assert property (@(posedge clk) disable iff (!rst_n)
+    tim_single != 2'd0 |-> tim_sh == 3'd0 && tim_single <= 2'd2)
+  else $error("trk_chk: step from a single pair over more than one pair");
+
 endmodule
 
 bind bol_trk trk_chk u_trk_chk (
@@ -99,5 +112,9 @@ bind bol_trk trk_chk u_trk_chk (
     .fine         (u_loop.fine_q),
     .fine_done    (u_loop.fine_done_q),
     .found_log2   (u_loop.found_log2_q),
-    .pull_step    (u_loop.pull_step)
+    .pull_step    (u_loop.pull_step),
+    .tim_arm      (u_loop.tim_arm_q),
+    .tim_cnt      (u_loop.tim_cnt_q),
+    .tim_sh       (u_loop.tim_sh),
+    .tim_single   (u_loop.tim_single_q)
 );

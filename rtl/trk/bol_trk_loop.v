@@ -101,9 +101,9 @@ module bol_trk_loop (
   localparam [2:0] COLLAPSE_N = 3'd4;
 
   // sampling pull-in averages 2^(15 - log2 N) pairs, at most 2^TIM_SH_MAX,
-  // after a coarse mean of a quarter of that count where it is 8 or more
+  // after TIM_SINGLE steps from a single pair each
   localparam TIM_SH_MAX = 5;
-  localparam [2:0] TIM_SH_COARSE = 3'd3;
+  localparam [1:0] TIM_SINGLE = 2'd2;
   localparam TIM_SUM_W = 48 + TIM_SH_MAX;
   localparam [7:0] TIM_RHO_MIN = 8'd192;
   localparam [3:0] GIF_LOG2_MIN = 4'd14;
@@ -295,8 +295,10 @@ module bol_trk_loop (
 
   // sampling pull-in
   reg tim_arm_q;
-  reg tim_coarse_q;
-  reg tim_skip_q;
+  reg [1:0] tim_single_q;
+  reg tim_gate_q;
+  reg [31:0] tim_sidx_q;
+  reg tim_after_q;
   reg [TIM_SH_MAX:0] tim_cnt_q;
   reg signed [TIM_SUM_W-1:0] tim_sum_q;
 
@@ -433,19 +435,36 @@ module bol_trk_loop (
   wire [3:0] tim_sh_raw = 4'd15 - tag_log2;
   wire [2:0] tim_sh_full = (tag_log2 >= 4'd15) ? 3'd0
                          : (tim_sh_raw > TIM_SH_MAX) ? TIM_SH_MAX[2:0] : tim_sh_raw[2:0];
-  wire tim_coarse_now = tim_coarse_q && (tim_sh_full >= TIM_SH_COARSE);
-  wire [2:0] tim_sh = tim_coarse_now ? tim_sh_full - 3'd2 : tim_sh_full;
+  wire [2:0] tim_sh = (tim_single_q != 2'd0) ? 3'd0 : tim_sh_full;
   // An acquisition window can overlap the next P1 before its detection
   // blocks it. Such a pair shows a low correlation and is passed over, with a
   // floor of 3/4 because CTL_CPCOL sits just above the noise level.
   wire tim_rho = (rho_q >= cp_col) && (rho_q >= TIM_RHO_MIN);
-  wire tim_take = tim_arm_q && !tim_skip_q && loop_on && !pull_arm_q && !pull_now_q && tim_rho;
+  // A refinement leaves the timing alone, so its pair and the pairs while it
+  // is armed are counted. A pair pull-in rearms the mean, so none are.
+  wire tim_pull_free = fine_q || (!pull_arm_q && !pull_now_q);
+  // After a step only pairs windowed at the new rate are counted.
+  wire tim_live = !tim_gate_q || tim_after_q;
+  wire tim_take = tim_arm_q && tim_live && loop_on && tim_pull_free && tim_rho;
   wire signed [TIM_SUM_W-1:0] tim_sum_next = tim_sum_q + {{TIM_SH_MAX{err_t_q[47]}}, err_t_q};
   wire tim_last = tim_take && (tim_cnt_q + 1'b1 == ({{TIM_SH_MAX{1'b0}}, 1'b1} << tim_sh));
   // the mean of 48-bit errors fits 48 bits
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [TIM_SUM_W-1:0] tim_mean = tim_sum_next >>> tim_sh;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Window start against the ring index at the rate step, with the margin
+  // of the live rule, compared a cycle ahead of the update. Both indices
+  // hold for the whole sequencer run of a symbol.
+  wire signed [31:0] tim_age = $signed(last_wstart_q - tim_sidx_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_after_q <= 1'b0;
+    end else begin
+      tim_after_q <= (tim_age >= $signed(LIVE_MARGIN));
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -511,8 +530,9 @@ module bol_trk_loop (
       fine_q        <= 1'b0;
       fine_done_q   <= 1'b0;
       tim_arm_q     <= 1'b0;
-      tim_coarse_q  <= 1'b0;
-      tim_skip_q    <= 1'b0;
+      tim_single_q  <= 2'd0;
+      tim_gate_q    <= 1'b0;
+      tim_sidx_q    <= 32'd0;
       tim_cnt_q     <= {(TIM_SH_MAX + 1) {1'b0}};
       tim_sum_q     <= {TIM_SUM_W{1'b0}};
     end else if (restart) begin
@@ -547,8 +567,8 @@ module bol_trk_loop (
       fine_q        <= 1'b0;
       fine_done_q   <= 1'b0;
       tim_arm_q     <= 1'b0;
-      tim_coarse_q  <= 1'b0;
-      tim_skip_q    <= 1'b0;
+      tim_single_q  <= 2'd0;
+      tim_gate_q    <= 1'b0;
       tim_cnt_q     <= {(TIM_SH_MAX + 1) {1'b0}};
       tim_sum_q     <= {TIM_SUM_W{1'b0}};
     end else begin
@@ -785,12 +805,10 @@ module bol_trk_loop (
           // refinement, which leaves the timing of the step unchanged
           if (pull_now_q && !fine_q) begin
             tim_arm_q    <= 1'b1;
-            tim_coarse_q <= (tim_sh_full >= TIM_SH_COARSE);
-            tim_skip_q   <= 1'b0;
+            tim_single_q <= TIM_SINGLE;
+            tim_gate_q   <= 1'b0;
             tim_cnt_q    <= {(TIM_SH_MAX + 1) {1'b0}};
             tim_sum_q    <= {TIM_SUM_W{1'b0}};
-          end else if (tim_arm_q && tim_skip_q && loop_on) begin
-            tim_skip_q <= 1'b0;
           end else if (tim_take) begin
             tim_cnt_q <= tim_cnt_q + 1'b1;
             tim_sum_q <= tim_sum_next;
@@ -807,17 +825,19 @@ module bol_trk_loop (
 
         // The mean replaces the slow integral path. The slope prediction of
         // the old rate is dropped with it, because at 32K it would turn the
-        // next pair by about 10 rad across the band. A coarse mean is
-        // followed by the full count on the residual, and the pair after it
-        // is passed over because it can straddle the rate step.
+        // next pair by about 10 rad across the band. The steps from one pair
+        // are followed by the full count on the residual. A pair whose first
+        // window started before the new rate reached the ring straddles the
+        // step and is passed over.
         S_MUL_TIM: begin
           if (mul_done) begin
             int_t_q      <= int_t_q + $signed(mul_prod[62:15]);
             prop_t_q     <= 48'sd0;
             w_pred       <= 32'sd0;
-            tim_arm_q    <= tim_coarse_q;
-            tim_coarse_q <= 1'b0;
-            tim_skip_q   <= tim_coarse_q;
+            tim_arm_q    <= (tim_single_q != 2'd0);
+            tim_single_q <= tim_single_q - {1'b0, (tim_single_q != 2'd0)};
+            tim_gate_q   <= 1'b1;
+            tim_sidx_q   <= ring_widx;
             tim_cnt_q    <= {(TIM_SH_MAX + 1) {1'b0}};
             tim_sum_q    <= {TIM_SUM_W{1'b0}};
             state_q      <= S_OUT;
@@ -893,8 +913,8 @@ module bol_trk_loop (
             pull_arm_q   <= 1'b0;
             pull_skip_q  <= 1'b0;
             tim_arm_q    <= 1'b1;
-            tim_coarse_q <= (tim_sh_full >= TIM_SH_COARSE);
-            tim_skip_q   <= 1'b0;
+            tim_single_q <= TIM_SINGLE;
+            tim_gate_q   <= 1'b0;
             tim_cnt_q    <= {(TIM_SH_MAX + 1) {1'b0}};
             tim_sum_q    <= {TIM_SUM_W{1'b0}};
             if (gif_early_q) begin

@@ -15,7 +15,8 @@ correction, and with --gic-late the guard correlation measured after the
 guard is found), gifrac (the step from the guard correlation when the guard
 is found, with the P2 symbol as the ring rotation leaves it), refine (the
 same step followed by P2 symbols that carry a small residual, which the
-first pair after the CP result removes).
+first pair after the CP result removes), timpull (the sampling pull-in over
+the acquisition frames of a T2 1K signal with a sampling offset).
 """
 import argparse
 import math
@@ -43,6 +44,12 @@ GIC_OVER = 8
 GIC_SPAN = 2
 REFINE_SYMBOLS = 6
 REFINE_MAX = 1 / 16
+TIM_ACQ_FRAMES = 2
+TIM_NP2 = 2
+TIM_LDATA = 5
+TIM_P1_SAMPLES = 2048
+TIM_PPM_MAX = 2.0
+TIM_PASSES = 8
 
 
 def wrap(x):
@@ -52,7 +59,7 @@ def wrap(x):
 class Symbol:
     def __init__(self, **kw):
         self.__dict__.update(dict(trk_en=0, freeze=0, cp_en=0, restart=0, reset=0,
-                                  frm=0, woff=0, offset=0, foreign=0))
+                                  frm=0, woff=0, offset=0, foreign=0, other=0))
         self.__dict__.update(kw)
 
 
@@ -96,6 +103,9 @@ def make_symbols(args, rng, plan):
         slope = entry["woff"] - entry["tau"]
         # A window move turns each bin about the centre carrier, not label 0
         centre = TWO_PI * ((ktot - 1) // 2) * entry["woff"] / n if args.move_centre else 0.0
+        # a sampling offset delays every carrier about the centre carrier
+        if entry.get("tau_centre"):
+            centre -= TWO_PI * ((ktot - 1) // 2) * entry["tau"] / n
         cell = entry.get("gain", 1.0) * h * x * np.exp(1j * (entry["alpha"] + TWO_PI * carriers * slope / n
                                                              - centre))
         labels = np.arange(-args.cprng, ktot + args.cprng)
@@ -130,7 +140,7 @@ def write_stim(path, symbols, log2n, stype=STYPE_DATA):
                 word |= int(j == 0) << 48 | int(j == n - 1) << 49 | (s.sym & 0xFFF) << 50
                 word |= (s.woff & 0xFFFF) << 62 | (STYPE_P2 if getattr(s, "p2", False) else stype) << 78
                 word |= (s.log2m if cir else log2n) << 81 | cir << 100
-                word |= s.trk_en << 86 | s.freeze << 87 | s.cp_en << 89 | (s.frm & 0xFF) << 92
+                word |= s.trk_en << 86 | s.freeze << 87 | s.cp_en << 89 | (s.frm & 0xFF) << 92 | s.other << 85
                 word |= (getattr(s, "gi", 0) & 0x1FFF) << 101
                 word |= (getattr(s, "age", 0) & 0x3FFF) << 114
                 if j == 0:
@@ -235,8 +245,8 @@ def run_sim(args, symbols, ktot, build, gic=None):
            "dv/checkers/trk_chk.sv", "dv/unit/trk/tb_trk.sv",
            f"+stim={stim}", f"+cflag={cflag}", f"+pn={pn}", f"+out={out}", f"+beats={beats}",
            f"+words={len(words)}", f"+ktot={ktot}", f"+cprng={args.cprng}", f"+cpdist={args.cpdist}",
-           f"+cpcol={args.cpcol}", f"+fllkp={args.kp}", f"+fllki={args.ki}", f"+scokp={args.kp}",
-           f"+scoki={args.ki}", f"+p1sp={args.p1sp}", f"+nomt={args.nomt}",
+           f"+cpcol={args.cpcol}", f"+fllkp={args.kp}", f"+fllki={args.ki}", f"+scokp={args.sco_kp}",
+           f"+scoki={args.sco_ki}", f"+p1sp={args.p1sp}", f"+nomt={args.nomt}",
            f"+log2n={args.log2n}", f"+dx={args.dx}", f"+wadv={args.wadv}",
            f"+miso={int(args.miso)}", f"+p2dx={args.p2dx}", f"+ldata={args.ldata}",
            f"+gap={args.gap}"]
@@ -824,6 +834,108 @@ def check_refine(args, rows, failures):
             failures.append(f"acquisition {run}: word moved at symbols {moved}, expected one refinement")
 
 
+def timpull_plan(args, angle, rows):
+    """The frames of a T2 1K acquisition with two P2 symbols a frame: the
+    step at the guard found, the frame of the CP result, one more
+    acquisition frame, then the first locked frame with four data symbols
+    and its closing symbol. Acquisition data symbols carry no pilot set, and
+    they and the closing symbol are sent on another channel's tag, so they
+    take the time of their unload and give no products.
+
+    The sampling offset and the carrier residual follow the words of the
+    previous pass: a symbol result takes effect two symbol periods after the
+    start of its symbol, when that symbol has been sampled and unloaded."""
+    n = 2**args.log2n
+    gi = int(round(args.guard * n))
+    spacing = args.p1sp >> (args.log2n - 10)
+    period = TIM_NP2 + TIM_LDATA + TIM_P1_SAMPLES / (n + gi)
+    # every window started one symbol period before its unload
+    age = -(-(n + gi) // 64)
+    places = []
+    for frame in range(TIM_ACQ_FRAMES + 1):
+        for i in range(TIM_NP2 + TIM_LDATA):
+            real = i < TIM_NP2 or (frame == TIM_ACQ_FRAMES and i < TIM_NP2 + TIM_LDATA - 1)
+            places.append((frame, i, frame * period + i, real))
+    real_pos = [pos for _, _, pos, real in places if real]
+    if rows:
+        frq0 = rows[0][7]
+        changes = [(pos + 2, r[7], r[8]) for pos, r in zip(real_pos, rows)]
+    else:
+        frq0 = int(round(angle * spacing))
+        changes = []
+
+    def word_at(t):
+        frq, tim = frq0, 0
+        for start, f, w in changes:
+            if start <= t:
+                frq, tim = f, w
+        return frq, tim
+
+    def rates(t):
+        frq, tim = word_at(t)
+        return args.frac - frq / spacing, args.ppm - tim / args.nomt * 1e6
+
+    def integral(t):
+        cuts = sorted({0.0, t} | {c[0] for c in changes if c[0] < t})
+        carrier = sampling = 0.0
+        for lo, hi in zip(cuts, cuts[1:]):
+            resid, ppm = rates(lo)
+            carrier += resid * (hi - lo)
+            sampling += ppm * (hi - lo)
+        return carrier, sampling
+
+    plan = []
+    for frame, i, pos, real in places:
+        carrier, sampling = integral(pos)
+        first = frame == 0 and i == 0
+        plan.append(dict(sym=i, frm=frame, woff=0, alpha=TWO_PI * carrier * (n + gi) / n,
+                         tau=sampling * 1e-6 * (n + gi), offset=0, cp_en=int(first), restart=int(first),
+                         trk_en=int(not first), gi=gi, leak=rates(pos)[0], p2=(i < TIM_NP2),
+                         other=int(not real), age=age, pos=pos, tau_centre=True))
+    return plan, rates
+
+
+def run_timpull(args, build):
+    """Runs the acquisition again with the words of the last run until the
+    words repeat, so the stimulus follows the loops as the front end would."""
+    rows, history = None, []
+    for _ in range(TIM_PASSES):
+        rng = np.random.default_rng(args.seed)
+        words, angle = gic_beats(args, rng, args.frac)
+        plan, rates = timpull_plan(args, angle, rows["E"] if rows else None)
+        symbols, ktot, _ = make_symbols(args, rng, plan)
+        rows = run_sim(args, symbols, ktot, build, [words])
+        if rows is None:
+            return None, None, None
+        key = [(r[7], r[8]) for r in rows["E"]]
+        if history and key == history[-1]:
+            return rows, [s for s in symbols if not s.other], rates
+        history.append(key)
+    print(f"ERROR words still moving after {TIM_PASSES} passes")
+    return None, None, None
+
+
+def check_timpull(args, rows, symbols, rates, failures):
+    """The sampling offset left by the timing word on every data symbol of
+    the first locked frame. At the limit the carrier interference is -61 dB
+    at 1K, 15 dB below the noiseless data MER of t2_mer_noiseless_1k."""
+    est = rows["E"]
+    if len(est) != len(symbols):
+        failures.append(f"{len(est)} results for {len(symbols)} symbols")
+        return
+    print("FIGURE trk timpull timing word after each symbol, ppm: "
+          + ", ".join(f"{'P2' if s.p2 else 'D'}{s.sym}/{s.frm} {r[8] / args.nomt * 1e6:+.2f}"
+                      for s, r in zip(symbols, est)))
+    data = [s for s in symbols if s.frm == TIM_ACQ_FRAMES and not s.p2]
+    left = [rates(s.pos + t)[1] for s in data for t in (0.0, 0.999)]
+    worst = max(abs(v) for v in left)
+    print(f"FIGURE trk timpull sampling offset left on the data symbols of the first locked frame "
+          f"at most {worst:.2f} ppm of {args.ppm:+.1f} ppm (target {TIM_PPM_MAX:.1f} ppm, "
+          f"SNR {args.snr:.0f} dB)")
+    if worst > TIM_PPM_MAX:
+        failures.append(f"sampling offset of {worst:.2f} ppm left on a data symbol of the first locked frame")
+
+
 def mode_collapse(args, rng):
     plan = []
     for i in range(16):
@@ -858,7 +970,7 @@ def check_collapse(args, results, rows, failures):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--mode", choices=["est", "loop", "cp", "collapse", "win", "pull", "pull_ring", "gifrac",
-                                           "refine"], default="est")
+                                           "refine", "timpull"], default="est")
     parser.add_argument("--dx", type=int, default=3)
     parser.add_argument("--dvbt", action="store_true")
     parser.add_argument("--miso", action="store_true")
@@ -877,6 +989,8 @@ def main():
     parser.add_argument("--cpcol", type=int, default=64)
     parser.add_argument("--kp", type=int, default=2)
     parser.add_argument("--ki", type=int, default=4)
+    parser.add_argument("--sco-kp", type=int, help="sampling loop gain shift, --kp unless given")
+    parser.add_argument("--sco-ki", type=int, help="sampling loop gain shift, --ki unless given")
     parser.add_argument("--p1sp", type=int, default=2**36)
     parser.add_argument("--nomt", type=int, default=45812984490667)
     parser.add_argument("--offsets", type=str, default="0")
@@ -906,6 +1020,8 @@ def main():
     args = parser.parse_args()
     args.offsets = [int(v) for v in args.offsets.split(",")]
     args.residuals = [float(v) for v in args.residuals.split(",")]
+    args.sco_kp = args.kp if args.sco_kp is None else args.sco_kp
+    args.sco_ki = args.ki if args.sco_ki is None else args.sco_ki
     n = 2**args.log2n
     args.drift = args.ppm * 1e-6 * n * (1 + args.guard)
     rng = np.random.default_rng(args.seed)
@@ -926,12 +1042,17 @@ def main():
         symbols, ktot, cps, gic, truth = mode_gifrac(args, rng)
     elif args.mode == "refine":
         symbols, ktot, cps, gic = mode_refine(args, rng)
+    elif args.mode == "timpull":
+        symbols = rates = None
     elif args.mode == "win":
         symbols, expect, _ = (mode_win_miso if args.miso else mode_win)(args, rng)
         ktot = bol_tables.k_total(args.log2n)
     else:
         symbols, ktot, cps = mode_cp(args, rng)
-    rows = run_sim(args, symbols, ktot, build, gic if args.mode in ("gifrac", "pull_ring", "refine") else None)
+    if args.mode == "timpull":
+        rows, symbols, rates = run_timpull(args, build)
+    else:
+        rows = run_sim(args, symbols, ktot, build, gic if args.mode in ("gifrac", "pull_ring", "refine") else None)
     if rows is None:
         print("ERROR simulation failed")
         return 1
@@ -967,6 +1088,8 @@ def main():
         check_gifrac(args, rows, truth, failures)
     elif args.mode == "refine":
         check_refine(args, rows, failures)
+    elif args.mode == "timpull":
+        check_timpull(args, rows, symbols, rates, failures)
     elif args.mode == "collapse":
         check_collapse(args, model(args, symbols, ktot, cps, rows), rows, failures)
     else:
