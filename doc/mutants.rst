@@ -61,7 +61,7 @@ Id   Line                          Fault          Test or proof                 
 ===  ============================  =============  ==============================  ============================
 M01  ``bol_rsmp_chfilt.v:146``     zero-to-one    none                            survived, waived
 M02  ``bol_gi_metric_corr.v:125``  and-to-or      ``gi_metric_dvbt_awgn``         killed (assertion)
-M03  ``bol_trk_loop.v:749``        one-to-zero    ``trk_loop``                    killed (assertion)
+M03  ``bol_trk_loop.v:769``        one-to-zero    ``trk_loop``                    killed (assertion)
 M04  ``bol_cell_class.v:202``      zero-to-one    ``cell_t2``                     killed (assertion)
 M05  ``bol_chest_ctrl.v:334``      ne-to-eq       ``chest_restart``               killed (check)
 M06  ``bol_chest_ctrl.v:392``      minus-to-plus  ``chest_restart``               killed (assertion)
