@@ -370,12 +370,14 @@ names the test that measured it.
        locks at 24.2 ms but its data cells go wrong (``p1_sfn_top_2k``).
    * - 50 ppm and 20 carrier spacings, MER within 0.5 dB of a genie receiver,
        first data cell within three frames
-     - Met at 1K: 0.07 dB below the genie receiver, first data cell two
-       frames after the first P1, timing step -49.61 ppm at lock
-       (``sync_50ppm_plus_1k``). The negative
-       offset gave 0.38 dB on an RTL before the continual-pilot lists and the
-       coarse sampling pull-in and was not run again
-       (``sync_50ppm_minus_1k``). Not met at 16K: 1.27 and 1.64 dB below
+     - Met at 1K at 25 dB SNR: 0.10 and 0.08 dB below the genie receiver
+       at +50 and -50 ppm, first data cell two frames after the first P1,
+       timing step -61.26 and +49.69 ppm at lock and -50.76 and +50.35 ppm
+       at the end (``sync_50ppm_plus_1k``, ``sync_50ppm_minus_1k``). These
+       tests have eight P2 symbols a frame. With two, the sampling offset
+       left on the data of the first locked frame was 0.32 and 0.06 ppm
+       without noise in the unit tests (``trk_timpull_1k_p50`` and
+       ``_m50``), and no top-level test measures that case. Not met at 16K: 1.27 and 1.64 dB below
        the genie receiver, with the first locked frame 2 to 3 dB below and
        the next within 0.12 dB, and the first data cell 5 frames after the
        first P1 (``sync_50ppm_plus_16k``, ``sync_50ppm_minus_16k``). Not
