@@ -934,16 +934,16 @@ as ``bol_ram_sp`` maps arrays of that size, and the CP bitmap (4,096 by 8
 bits) takes two ``fakeram7_2048x39`` macros of which it uses 8 of 39 columns.
 The two CP memories take one such macro each.
 
-The figures above come from an earlier RTL. With the guard-correlation step
-of section 3.6.1 the same target gave 77,862 cells and 15,303 registers,
-24,826 um^2 without the macros, and the layout estimate meets the clock with
-3 ps to spare. The growth was not split between that step and the other
-changes since the earlier run. Before repair, with ideal clocks, the worst
-path is now in the CP check (-244 ps), and the worst path of the new logic
-runs from the hold flag through the 56-bit accumulation of
-``bol_trk_gifrac.v`` (-104 ps). The unit was not laid out again. The
-magnitude gate, which adds two pipeline stages before that accumulation,
-and the step at the guard found were not synthesized.
+The figures above come from an earlier RTL. On the present RTL the same
+target gave 80,475 cells and 15,796 registers, 25,183 um^2 without the
+macros, and the layout estimate meets the clock with 45 ps to spare. Before
+repair, with ideal clocks, the worst path runs from the sequencer state
+through the operand select and the 48-bit add of the frequency integrator
+(-253 ps), and no register of the sampling pull-in ends a path with
+negative slack. The RTL before the steps from a single pair gave 80,105
+cells, 25,145 um^2, 7 ps to spare in the estimate and -132 ps on that
+path, whose logic the steps do not change. The difference was not looked
+into. The unit was not laid out again.
 
 The release build (``MAX_FFT_LOG2`` = 13) was laid out with ``make pnr-unit
 UNIT=trk`` and meets the clock at both corners, with 127 ps to spare at the
