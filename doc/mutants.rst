@@ -47,7 +47,8 @@ row's id, against the test named in the table, except the waived row M01.
 The verdicts below come from those runs, made on earlier commits of this
 release line. The line numbers are those of the current RTL, and the table
 file follows every moved line. M02, M03 and M08 were run again on commit
-be04f16 after their lines moved and were killed. The proof of M18 was run
+be04f16 after their lines moved and were killed, and M03 again on commit
+2d9dc82 after its line moved once more, and was killed. The proof of M18 was run
 again on that commit and reached its limit of one hour on the loaded
 machine, so M18 has no verdict on this RTL, and the proof listed for it is
 that of an earlier commit. The twelve rows of the CI suite run in every CI

@@ -679,7 +679,8 @@ The fractional step arms the sampling pull-in and clears its sum, whether
 it is made from the guard correlation (section 3.6.1) or from a pair. The
 refinement of section 3.6.1 leaves the timing alone, so it does not arm the
 pull-in, and its own pair and the pairs taken while it is armed are
-counted. The timing error ``e_t`` of every symbol that updates the loops
+counted. While a pair pull-in is armed no pair is counted, because its
+step clears the sum. The timing error ``e_t`` of every symbol that updates the loops
 (section 3.5) and has ``rho`` of at least both ``CTL_CPCOL`` and 3/4 is
 added to a 53-bit sum. The floor of 3/4 passes over an acquisition window
 that overlaps the next P1, which the P1 detection does not yet block and
@@ -726,8 +727,8 @@ of the first locked frame (``trk_timpull_1k_p50``,
 symbol's drift estimate (section 4), 28 % of the 50 ppm drift at 1K, 8 %
 at 8K and 1.3 % at 32K at 20 dB, and the carrier interference of that
 error lies, by computation, 17 dB (8K) to 24 dB (1K) below the noise at
-every SNR at these sizes, because both scale with the noise. Step 3 is expected to leave
-about 2.5, 2 and 0.7 ppm at 20 dB at these sizes.
+every SNR at these sizes, because both scale with the noise. Step 3 is
+expected to leave about 2.5, 2 and 0.7 ppm at 20 dB at these sizes.
 
 4 Fixed-Point Table
 ===================
