@@ -277,32 +277,24 @@ test's last run.
        was not confirmed cycle by cycle. The guard, ``q`` and offset found
        are those of the earlier runs (1/4, 0.881, +0.852).
    * - ``sync_50ppm_plus_16k``
-     - Run on the RTL before the decision on the P2 guard, which makes the
-       float receiver decide 2,048 in ``t2_awgn_16k``. The channel locks at 62.5 ms with the carrier word at +20.0014
-       carriers and the timing step at -50.46 ppm, and L1 is decoded right.
-       Data MER is 22.78 dB against the genie receiver's 24.05 dB (-1.27 dB
-       against 0.5 dB), P2 MER 21.19 against 22.83 dB, and the first data
-       cell leaves 5 frames after the first P1 against 3. The float
-       receiver also decides guard 2,432 against the 2,048 sent, which
-       fails the test on its own, as in ``t2_awgn_16k``. The genie's frames
-       take the guard of L1, and its window advance of 1,216 samples (half
-       the guard it decided, against 1,024) still lies inside the guard of
-       the single path, so its MER is taken as it stands. Computed offline
-       from the cells that the test dumps, the shortfall lies in the first
-       locked frame: its data symbols (frame 6) are 2.3 dB below the genie
-       and P2 symbols of frames 4 to 6 2.1 dB below, while frame 7 is within
-       0.12 dB on every symbol. The timing step moved from -43.87 ppm at lock
-       to -50.46 ppm at the end, so the sampling loop was still pulling in
-       when the first frame was delivered. That was not confirmed further.
+     - The channel locks at 41.9 ms, the first data cell leaves 3 frames
+       after the first P1, and every L1 decode is right. Data MER is 23.21
+       dB against the genie receiver's 24.04 dB over 8 symbols (-0.83 dB
+       against 0.5 dB). The same run on the commit before the steps of the
+       sampling pull-in from single pairs gave 22.76 dB (-1.28 dB). The
+       timing step is -43.87 ppm at lock, where the start of the sampling
+       loop from the guard lag left it, and -50.43 ppm at the end. A frame
+       has one P2 symbol, so the first pair is the first pair of data
+       symbols of the locked frame, and the data symbols before its step
+       keep about 6 ppm. P2 MER on the L1 port is 10.32 dB against 22.95
+       dB over 4 symbols, the first at 4.56 dB, on both commits. Neither
+       shortfall was split further by symbol.
    * - ``sync_50ppm_minus_16k``
-     - As ``sync_50ppm_plus_16k`` with the signs turned. Lock at 62.5 ms,
-       carrier word -19.9990 carriers, timing step +42.92 ppm at lock and
-       +49.49 ppm at the end. Data MER 22.43 dB against the genie's 24.08
-       dB (-1.64 dB against 0.5 dB), P2 MER 20.84 against 22.88 dB, first
-       data cell 5 frames after the first P1 against 3, and guard 2,432
-       decided by the float receiver for the 2,048 sent. Computed offline,
-       the data symbols of frame 6 are 1.9 to 3.1 dB below the genie and
-       those of frame 7 within 0.12 dB.
+     - As ``sync_50ppm_plus_16k`` with the signs turned. Data MER 23.15 dB
+       against 24.04 dB (-0.88 dB), and 22.77 dB (-1.27 dB) on the commit
+       before the steps from single pairs. Timing step +43.87 ppm at lock
+       and +49.94 ppm at the end. P2 MER 9.32 dB against 22.95 dB, the
+       first at 3.51 dB.
 
 2 Targets Not Met or Not Measured
 =================================
@@ -377,10 +369,10 @@ names the test that measured it.
        tests have eight P2 symbols a frame. With two, the sampling offset
        left on the data of the first locked frame was 0.32 and 0.06 ppm
        without noise in the unit tests (``trk_timpull_1k_p50`` and
-       ``_m50``), and no top-level test measures that case. Not met at 16K: 1.27 and 1.64 dB below
-       the genie receiver, with the first locked frame 2 to 3 dB below and
-       the next within 0.12 dB, and the first data cell 5 frames after the
-       first P1 (``sync_50ppm_plus_16k``, ``sync_50ppm_minus_16k``). Not
+       ``_m50``), and no top-level test measures that case. Not met at
+       16K: 0.83 and 0.88 dB below the genie receiver, first data cell 3
+       frames after the first P1 (``sync_50ppm_plus_16k``,
+       ``sync_50ppm_minus_16k``). Not
        measured at 32K. The guard
        decision there now correlates at lags around ``N`` and finds the
        guard at plus and minus 60 ppm in the unit cases
@@ -687,8 +679,10 @@ Front end and acquisition:
   before the first data pair of the first locked frame, and its first data
   symbols keep the offset that the start of the sampling loop from the
   guard lag leaves (architecture, section 7, step 4). The steps from a
-  single pair make the first correction on that first data pair. The
-  16K and 32K runs of ``sync_50ppm_*`` were not repeated with them.
+  single pair make the first correction on that first data pair, which
+  at 16K brought the data MER from 1.28 and 1.27 dB to 0.83 and 0.88 dB
+  below the genie receiver (``sync_50ppm_plus_16k``,
+  ``sync_50ppm_minus_16k``). The 32K runs were not repeated.
 * Lock waits for a FEF P1 taken by a gate of the flywheel. With the P1s of
   the first two FEF parts blanked and ``CFG_FEFINT`` 3 the first data cell
   came in frame 9, 8 frames after the first P1 (lock at 36.49 ms,
