@@ -48,11 +48,12 @@ The verdicts below come from those runs, made on earlier commits of this
 release line. The line numbers are those of the current RTL, and the table
 file follows every moved line. M02, M03 and M08 were run again on commit
 be04f16 after their lines moved and were killed. After the epoch state of
-the channel estimator and the CPE step of a symbol without products moved
-their lines, M03, M05, M06, M10, M14, M15, M17 and M29 were run again with
-``python3 dv/mutants/run.py --ids`` and were killed, and the sequential
-proof of M12 was run again and closed. M05 now acts on the line that
-releases and closes the waiting slots at a new epoch. The proof of M18 was run
+the channel estimator, the CPE step of a symbol without products and the
+sampling pull-in moved their lines, M03, M05, M06, M10, M14, M15, M17 and
+M29 were run again with ``python3 dv/mutants/run.py --ids`` and were killed,
+and the sequential proof of M12 was run again and closed. M05 now acts on
+the line that releases and closes the waiting slots at a new epoch. The
+proof of M18 was run
 again on that commit and reached its limit of one hour on the loaded
 machine, so M18 has no verdict on this RTL, and the proof listed for it is
 that of an earlier commit. The twelve rows of the CI suite run in every CI
@@ -66,7 +67,7 @@ Id   Line                          Fault          Test or proof                 
 ===  ============================  =============  ==============================  ============================
 M01  ``bol_rsmp_chfilt.v:146``     zero-to-one    none                            survived, waived
 M02  ``bol_gi_metric_corr.v:125``  and-to-or      ``gi_metric_dvbt_awgn``         killed (assertion)
-M03  ``bol_trk_loop.v:762``        one-to-zero    ``trk_loop``                    killed (assertion)
+M03  ``bol_trk_loop.v:782``        one-to-zero    ``trk_loop``                    killed (assertion)
 M04  ``bol_cell_class.v:202``      zero-to-one    ``cell_t2``                     killed (assertion)
 M05  ``bol_chest_ctrl.v:386``      ne-to-eq       ``chest_restart``               killed (check)
 M06  ``bol_chest_ctrl.v:451``      minus-to-plus  ``chest_restart``               killed (assertion)
