@@ -144,7 +144,8 @@ def moving_sum(x, length):
 
 def p1_correlate(r):
     """Combined C-A-B product P and normalized metric mu = 16 |P| / E^2,
-    indexed by the newest sample of the A-B sum."""
+    indexed by the newest sample of the A-B sum. E is the energy of the 2,590
+    samples that the two sums span, scaled by 2048/2590."""
     total = len(r)
     shifted = r * np.exp(-2j * np.pi * np.arange(total) / 1024.0)
     c_ca = np.zeros(total, dtype=complex)
@@ -154,12 +155,14 @@ def p1_correlate(r):
     s_ca = np.zeros(total, dtype=complex)
     s_ca[1024:] = moving_sum(c_ca, 1024)[:-1024]
     s_ab = moving_sum(c_ab, 1024)
-    energy = moving_sum(np.abs(r) ** 2, 2048)
+    energy = P1_SPAN_SCALE * moving_sum(np.abs(r) ** 2, P1_SPAN)
     product = np.conj(s_ca) * s_ab
     metric = 16.0 * np.abs(product) / np.maximum(energy, 1e-30) ** 2
     return product, metric
 
 
+P1_SPAN = 2590           # energy span, r[m-2589] to r[m], every sample of both sums
+P1_SPAN_SCALE = 2048.0 / 2590.0   # energy scale, mu at constant power as over 2,048 samples
 P1_PRE = 1024            # metric history kept ahead of the trigger
 P1_POST = 3072           # samples collected after the trigger
 P1_CENTRE = 2331         # region centre less the start of part C, noiseless P1
