@@ -216,7 +216,9 @@ def p1_detect(r, threshold=0.6, fraction=0.5, with_kind=False):
     fraction is the
     angle of the sum of mu-weighted unit phasors of P over the collected
     samples at or above half the threshold, so both parts of a split peak
-    contribute."""
+    contribute. A detection with no such sample, as after an area trigger
+    that comes once the peak has passed, is dropped, and the search starts
+    again after its collection as after a report."""
     product, metric = p1_correlate(r)
     found = []
     base = 0
@@ -233,6 +235,9 @@ def p1_detect(r, threshold=0.6, fraction=0.5, with_kind=False):
         history = metric[n - P1_PRE:n + P1_POST]
         above = np.nonzero(history >= fraction * peak)[0] + n - P1_PRE
         part = np.nonzero(metric[collect] >= threshold / 2)[0] + n
+        if len(part) == 0:
+            base = n + P1_POST + 32
+            continue
         phasors = product[part] / np.maximum(np.abs(product[part]), 1e-30) * metric[part]
         frac = np.angle(np.sum(phasors)) / (2 * np.pi)
 
