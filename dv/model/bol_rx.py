@@ -183,7 +183,7 @@ def p1_area(metric, base, threshold):
 
     Groups of four samples start at base. At a sample the area sum holds the
     maxima of the last 256 complete groups, not the group of the sample
-    itself, and needs at least 80 thresholds and one group at or above 3/4 of
+    itself, and needs at least 72 thresholds and one group at or above 3/4 of
     the threshold. The condition is false until 256 groups are complete."""
     count = (len(metric) - base) // P1_GROUP
     groups = metric[base:base + count * P1_GROUP].reshape(count, P1_GROUP).max(axis=1)
