@@ -125,7 +125,7 @@ and stop during the history scan, when no group is written.
 
 The guard removes false alarms of the area sum on noise, where the metric of
 a whole window can rise with no group near the threshold. On noise at the
-signal level the float model with the rules of the unit gives 49 detections
+signal level the float model with the rules of the unit gives 4 detections
 in 99.8 million samples with the guard off and none with it
 (``make test TEST=p1_noise_model``). The false-alarm rate is therefore below
 3e-8 a sample (95 % bound for zero events), 0.27 a second at 9.14 MS/s.
@@ -469,8 +469,8 @@ Combined product to CORDIC      27 bits                truncation          none 
 CORDIC angle and magnitude      16 steps, 30 bits      truncation          none                joint with the rows below
 Unit phasor of the angle        10-bit angle, Q1.15    nearest             none                joint with the rows below
 Phasor sum ``F``                44 bits                exact               none needed         joint with the rows below
-Sum to the second CORDIC        27 bits                truncation          none needed         frac rms 0.0198 against 0.0198
-Metric ``mu``                   U1.15                  truncation          65,535              timing rms 20.0 against 20.0
+Sum to the second CORDIC        27 bits                truncation          none needed         frac rms 0.0198 against 0.0199
+Metric ``mu``                   U1.15                  truncation          65,535              timing rms 20.0 against 20.3
 Metric history                  16 bits, group of 4    maximum             none                included in the timing row
 Angle at the group maximum      8 bits                 nearest             wraps               included in the timing row
 Area sum                        24 bits                exact               none needed         included in the timing row
@@ -485,13 +485,10 @@ The frac and timing figures are ``total offset error rms`` and ``timing error
 rms`` of ``p1_awgn`` against its ``float model`` line (``make test
 TEST=p1_awgn``). The model forms the area condition as the unit does, from
 group maxima, and keeps the metric per sample for the region and ``F``. Its
-energy is the sum over the last 2,048 samples, which equals ``E`` of the unit
-where the signal power is constant, as it is around every P1 of these tests.
-Where the level changes the two differ, so the model detects in the silent
-P1 slots of ``p1_dropout`` and the unit does not. The model also reports a
-detection with an empty ``F``. The decode path has no separate figure. Its
-effect shows in the found counts of the unit and the model in section 8,
-which also include the transform of the testbench.
+energy spans the same 2,590 samples as ``E_r`` with the same scale, and it
+drops a detection with an empty ``F`` (section 2.3). The decode path has no
+separate figure. Its effect shows in the found counts of the unit and the
+model in section 8, which also include the transform of the testbench.
 
 8 Tests
 =======
@@ -546,7 +543,7 @@ Test                    Condition                                               
 ``p1_sfn_300``          0 dB echo at 300 samples, AWGN 0 dB                           98 of 100       98 of 100       95
 ``p1_sfn_512``          0 dB echo at 512 samples, AWGN 0 dB                           98 of 100       98 of 100       95
 ``p1_sfn_300_sweep``    as ``p1_sfn_300``, four seeds                                 100 of 100      100 of 100      95
-``p1_sfn_512_sweep``    as ``p1_sfn_512``, four seeds                                 98 of 100       99 of 100       95
+``p1_sfn_512_sweep``    as ``p1_sfn_512``, four seeds                                 98 of 100       98 of 100       95
 ``p1_ctl``              restart, disable and reset in traffic, random initial state   8 of 8          not run         8
 ``p1_ctl_verilator``    the same in the Verilator build                               8 of 8          not run         8
 ``p1_noise``            noise at the signal level in place of every P1, 150 frames    0 detections    not run         0
@@ -558,7 +555,7 @@ Test                    Condition                                               
 ``p1_noise_model``      float model only, noise, 25 streams of 4 million samples      not run         0 detections    0
 ``p1_agc_burst``        AWGN 0 dB, 10 frames, burst mode over half of frame 4's P1    9 of 9          9 of 9          8
 ``p1_early``            AWGN 30 dB, a restart 253 to 649 samples ahead of 20 P1s      0 wrong ok      not run         0 wrong ok
-``p1_dropout``          AWGN 40 dB, every other P1 of 40 silent                       0 detections,   18 detections   0 detections,
+``p1_dropout``          AWGN 40 dB, every other P1 of 40 silent                       0 detections,   0 detections    0 detections,
                                                                                       20 of 20                        20
 ======================  ============================================================  ==============  ==============  ==========
 
