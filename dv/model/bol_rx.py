@@ -204,10 +204,12 @@ def p1_detect(r, threshold=0.6, fraction=0.5, with_kind=False):
     condition of p1_area holds, which catches a peak split by an echo into two
     parts below the threshold. Both need 4,095 samples and 256 groups of
     history since the start or the last detection. The start is the centre of
-    the region from the first to the last sample, 1,024 before to 3,072 after
-    the trigger, at or above fraction times the maximum, widened by the
-    groups of four samples whose maximum reaches 7/8 of that level with the
-    angle of P at the maximum within 1/16 turn of the angle at the peak. The
+    the region from the first sample of its first group of four to the last
+    sample of its last group, in the history of 1,024 samples before the
+    trigger to the group that holds the 3,072nd sample after it. A group
+    belongs to the region when its maximum reaches fraction times the peak, or
+    7/8 of that level with the angle of P at the maximum within 1/16 turn of
+    the angle at the peak. The
     weaker part of a peak split by an echo carries the angle of the stronger
     one, while the shoulder that a CW raises does not. Part A is decoded
     from "lead", the first sample of that region, which lands on the first
@@ -232,8 +234,6 @@ def p1_detect(r, threshold=0.6, fraction=0.5, with_kind=False):
         n = int(hit[0]) + base
         collect = slice(n, n + P1_POST + 1)
         peak = float(np.max(metric[collect]))
-        history = metric[n - P1_PRE:n + P1_POST]
-        above = np.nonzero(history >= fraction * peak)[0] + n - P1_PRE
         part = np.nonzero(metric[collect] >= threshold / 2)[0] + n
         if len(part) == 0:
             base = n + P1_POST + 32
@@ -241,20 +241,22 @@ def p1_detect(r, threshold=0.6, fraction=0.5, with_kind=False):
         phasors = product[part] / np.maximum(np.abs(product[part]), 1e-30) * metric[part]
         frac = np.angle(np.sum(phasors)) / (2 * np.pi)
 
-        # wide region, groups of the history at the lower level in angle with the peak
+        # region, groups of the history at the limit, or at the wide level in angle with the peak
         first = base + ((n - P1_PRE - base) // P1_GROUP) * P1_GROUP
-        count = (n + P1_POST - first) // P1_GROUP
-        groups = metric[first:first + count * P1_GROUP].reshape(count, P1_GROUP)
+        count = (n + P1_POST - first) // P1_GROUP + 1
+        span = metric[first:first + count * P1_GROUP]
+        groups = np.pad(span, (0, count * P1_GROUP - len(span))).reshape(count, P1_GROUP)
         pick = np.argmax(groups, axis=1)
         level = groups[np.arange(count), pick]
-        turn = np.angle(product[first + P1_GROUP * np.arange(count) + pick]) / (2 * np.pi)
+        turn = np.angle(product[np.minimum(first + P1_GROUP * np.arange(count) + pick,
+                                           len(r) - 1)]) / (2 * np.pi)
         peak_turn = np.angle(product[n + int(np.argmax(metric[collect]))]) / (2 * np.pi)
         error = np.round(turn * 256.0) - np.round(peak_turn * 256.0)
         error = (error + 128) % 256 - 128
-        wide = np.nonzero((level >= P1_WIDE * fraction * peak) & (np.abs(error) <= P1_TURN))[0]
-        wide = first + P1_GROUP * wide
-        low = min(above[0], wide[0]) if len(wide) else above[0]
-        high = max(above[-1], wide[-1] + P1_GROUP - 1) if len(wide) else above[-1]
+        wide = (level >= P1_WIDE * fraction * peak) & (np.abs(error) <= P1_TURN)
+        region = first + P1_GROUP * np.nonzero((level >= fraction * peak) | wide)[0]
+        low = region[0]
+        high = region[-1] + P1_GROUP - 1
         centre = 0.5 * (low + high)
         entry = {"start": int(round(centre - P1_CENTRE)), "lead": int(low - P1_LEAD),
                  "frac": float(frac), "metric": peak}
