@@ -543,7 +543,7 @@ Energy ``E_r``                  p1     36 bits              exact           none
 Normalized sums                 p1     18 bits              truncation      yes           joint with the rows below           p1_awgn
 Combined product to CORDIC      p1     27 bits              truncation      none needed   joint with the rows below           p1_awgn
 CORDIC angle and magnitude      p1     16 steps, 30 bits    truncation      none          frac rms 0.0198 against 0.0199      p1_awgn
-Metric ``mu``                   p1     U1.15                truncation      65,535        timing rms 20.0 against 20.3        p1_awgn
+Metric ``mu``                   p1     U1.15                truncation      65,535        timing rms 20.0 against 20.0        p1_awgn
 Metric history                  p1     16 bits, group of 4  maximum         none          included in the timing row          p1_awgn
 Angle at the group maximum      p1     8 bits               nearest         wraps         included in the timing row          p1_awgn
 P1 phase                        fft    15 bits              round to 2^-15  wraps         67.4 dB, with the P1 rotator        fft_sqnr_1k
@@ -559,8 +559,8 @@ Offset to derotator word        ctl    48 bits              floor           none
 
 The frac figure is the rms total offset error in P1 spacings and the timing
 figure the rms timing error in samples, each for the unit against the float
-detector. The offset and timing errors of the fixed-point detector lie
-within 0.0001 spacings and 0.3 samples of the float ones. The decode path
+detector. The fixed-point detector matches the float timing error and lies
+within 0.0001 spacings of the float offset error. The decode path
 has no floating-point reference in the tests. ctl_sequence checks the
 derotator word against an independent 128-bit model for five offsets.
 

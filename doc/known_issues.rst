@@ -49,7 +49,7 @@ test's last run.
        ``dv/known_issues.txt``, so ``make test`` fails on it.
    * - ``p1_sfn_1024``
      - A 0 dB echo at 1,024 samples spreads the frame timing and biases the
-       fraction. 81 of 100 found against 95 (float model 79).
+       fraction. 81 of 100 found against 95 (float model 81).
    * - ``eq_csi_wiener_b3_rand``
      - Mean CSI of the RTL's own seed -0.35 dB from the true SNR against
        0.3 dB, with the RTL matching the float receiver cell by cell. Over 20
@@ -413,8 +413,8 @@ names the test that measured it.
      - Met at 300 and 512 samples with a random echo phase: 98 at a
        300-sample echo (``p1_sfn_300``), 98 at 512 (``p1_sfn_512``), 100 and
        98 over four more seeds (``p1_sfn_300_sweep``, ``p1_sfn_512_sweep``),
-       against 100 and 99 in the float model. Not met at 1,024 samples, 81
-       of 100 (``p1_sfn_1024``, float model 79). At the top level the 2K
+       against 100 and 98 in the float model. Not met at 1,024 samples, 81
+       of 100 (``p1_sfn_1024``, float model 81). At the top level the 2K
        channel locks at 24.2 ms but its data cells go wrong
        (``p1_sfn_top_2k``).
    * - 50 ppm and 20 carrier spacings, MER within 0.5 dB of a genie receiver,

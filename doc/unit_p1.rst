@@ -470,7 +470,7 @@ CORDIC angle and magnitude      16 steps, 30 bits      truncation          none 
 Unit phasor of the angle        10-bit angle, Q1.15    nearest             none                joint with the rows below
 Phasor sum ``F``                44 bits                exact               none needed         joint with the rows below
 Sum to the second CORDIC        27 bits                truncation          none needed         frac rms 0.0198 against 0.0199
-Metric ``mu``                   U1.15                  truncation          65,535              timing rms 20.0 against 20.3
+Metric ``mu``                   U1.15                  truncation          65,535              timing rms 20.0 against 20.0
 Metric history                  16 bits, group of 4    maximum             none                included in the timing row
 Angle at the group maximum      8 bits                 nearest             wraps               included in the timing row
 Area sum                        24 bits                exact               none needed         included in the timing row
@@ -483,8 +483,8 @@ Pattern metric                  35 bits                exact               none 
 
 The frac and timing figures are ``total offset error rms`` and ``timing error
 rms`` of ``p1_awgn`` against its ``float model`` line (``make test
-TEST=p1_awgn``). The model forms the area condition as the unit does, from
-group maxima, and keeps the metric per sample for the region and ``F``. Its
+TEST=p1_awgn``). The model forms the area condition and the region as the
+unit does, from group maxima, and keeps the metric per sample for ``F``. Its
 energy spans the same 2,590 samples as ``E_r`` with the same scale, and it
 drops a detection with an empty ``F`` (section 2.3). The decode path has no
 separate figure. Its effect shows in the found counts of the unit and the
@@ -550,7 +550,7 @@ Test                    Condition                                               
 ``p1_tie``              ``CTL_P1LIM`` 0, so every integer candidate sums to zero      10 of 10        not run         10
 ``p1_edge_pos``         AWGN 0 dB, total offset +64.48 in every frame                 100 of 100      100 of 100      99
 ``p1_edge_neg``         AWGN 0 dB, total offset -64.48 in every frame                 100 of 100      100 of 100      99
-``p1_sfn_1024``         0 dB echo at 1,024 samples, AWGN 0 dB                         81 of 100       79 of 100       95
+``p1_sfn_1024``         0 dB echo at 1,024 samples, AWGN 0 dB                         81 of 100       81 of 100       95
 ``p1_reset_noise``      noise, random initial state, reset, restart and disable       0 detections    not run         0
 ``p1_noise_model``      float model only, noise, 25 streams of 4 million samples      not run         0 detections    0
 ``p1_agc_burst``        AWGN 0 dB, 10 frames, burst mode over half of frame 4's P1    9 of 9          9 of 9          8
@@ -655,10 +655,10 @@ first cycle after it and is left out of the count.
   part.
 * A 0 dB echo at 1,024 samples (the guard of 8K 1/8 and 4K 1/4) gives 81
   frames of 100 (``p1_sfn_1024``), short of the 95 required, and the float
-  model 79. The C-A product carries a copy of the A-B product turned by the
+  model 81. The C-A product carries a copy of the A-B product turned by the
   echo phase, so ``F`` depends on that phase, and 11 of the 19 lost frames
   are offset errors. The losses gather near an echo phase of one half turn,
-  where 19 of the 21 frames that the float model loses lie (0.41 to 0.74
+  where 17 of the 19 frames that the float model loses lie (0.42 to 0.74
   turns). The mechanism was not analysed further, and no fix inside the
   detector is known.
 * The wide region relies on the angle of ``P`` at the peak. A CW whose
