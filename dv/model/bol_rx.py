@@ -144,7 +144,8 @@ def moving_sum(x, length):
 
 def p1_correlate(r):
     """Combined C-A-B product P and normalized metric mu = 16 |P| / E^2,
-    indexed by the newest sample of the A-B sum."""
+    indexed by the newest sample of the A-B sum. E is the energy of the 2,590
+    samples that the two sums span, scaled by 2048/2590."""
     total = len(r)
     shifted = r * np.exp(-2j * np.pi * np.arange(total) / 1024.0)
     c_ca = np.zeros(total, dtype=complex)
@@ -154,16 +155,18 @@ def p1_correlate(r):
     s_ca = np.zeros(total, dtype=complex)
     s_ca[1024:] = moving_sum(c_ca, 1024)[:-1024]
     s_ab = moving_sum(c_ab, 1024)
-    energy = moving_sum(np.abs(r) ** 2, 2048)
+    energy = P1_SPAN_SCALE * moving_sum(np.abs(r) ** 2, P1_SPAN)
     product = np.conj(s_ca) * s_ab
     metric = 16.0 * np.abs(product) / np.maximum(energy, 1e-30) ** 2
     return product, metric
 
 
+P1_SPAN = 2590           # energy span, r[m-2589] to r[m], every sample of both sums
+P1_SPAN_SCALE = 2048.0 / 2590.0   # energy scale, mu at constant power as over 2,048 samples
 P1_PRE = 1024            # metric history kept ahead of the trigger
 P1_POST = 3072           # samples collected after the trigger
-P1_CENTRE = 2331         # region centre less the start of part C, noiseless P1
-P1_LEAD = 1922           # region start less the start of part C of the first path
+P1_CENTRE = 2338         # region centre less the start of part C, noiseless P1
+P1_LEAD = 1928           # region start less the start of part C of the first path
 P1_GROUP = 4             # metric samples a history group
 P1_GROUPS = 256          # groups in the area sum
 P1_FULL = 4095           # samples written before a trigger
@@ -180,7 +183,7 @@ def p1_area(metric, base, threshold):
 
     Groups of four samples start at base. At a sample the area sum holds the
     maxima of the last 256 complete groups, not the group of the sample
-    itself, and needs at least 80 thresholds and one group at or above 3/4 of
+    itself, and needs at least 72 thresholds and one group at or above 3/4 of
     the threshold. The condition is false until 256 groups are complete."""
     count = (len(metric) - base) // P1_GROUP
     groups = metric[base:base + count * P1_GROUP].reshape(count, P1_GROUP).max(axis=1)
@@ -201,10 +204,12 @@ def p1_detect(r, threshold=0.6, fraction=0.5, with_kind=False):
     condition of p1_area holds, which catches a peak split by an echo into two
     parts below the threshold. Both need 4,095 samples and 256 groups of
     history since the start or the last detection. The start is the centre of
-    the region from the first to the last sample, 1,024 before to 3,072 after
-    the trigger, at or above fraction times the maximum, widened by the
-    groups of four samples whose maximum reaches 7/8 of that level with the
-    angle of P at the maximum within 1/16 turn of the angle at the peak. The
+    the region from the first sample of its first group of four to the last
+    sample of its last group, in the history of 1,024 samples before the
+    trigger to the group that holds the 3,072nd sample after it. A group
+    belongs to the region when its maximum reaches fraction times the peak, or
+    7/8 of that level with the angle of P at the maximum within 1/16 turn of
+    the angle at the peak. The
     weaker part of a peak split by an echo carries the angle of the stronger
     one, while the shoulder that a CW raises does not. Part A is decoded
     from "lead", the first sample of that region, which lands on the first
@@ -213,7 +218,9 @@ def p1_detect(r, threshold=0.6, fraction=0.5, with_kind=False):
     fraction is the
     angle of the sum of mu-weighted unit phasors of P over the collected
     samples at or above half the threshold, so both parts of a split peak
-    contribute."""
+    contribute. A detection with no such sample, as after an area trigger
+    that comes once the peak has passed, is dropped, and the search starts
+    again after its collection as after a report."""
     product, metric = p1_correlate(r)
     found = []
     base = 0
@@ -227,26 +234,29 @@ def p1_detect(r, threshold=0.6, fraction=0.5, with_kind=False):
         n = int(hit[0]) + base
         collect = slice(n, n + P1_POST + 1)
         peak = float(np.max(metric[collect]))
-        history = metric[n - P1_PRE:n + P1_POST]
-        above = np.nonzero(history >= fraction * peak)[0] + n - P1_PRE
         part = np.nonzero(metric[collect] >= threshold / 2)[0] + n
+        if len(part) == 0:
+            base = n + P1_POST + 32
+            continue
         phasors = product[part] / np.maximum(np.abs(product[part]), 1e-30) * metric[part]
         frac = np.angle(np.sum(phasors)) / (2 * np.pi)
 
-        # wide region, groups of the history at the lower level in angle with the peak
+        # region, groups of the history at the limit, or at the wide level in angle with the peak
         first = base + ((n - P1_PRE - base) // P1_GROUP) * P1_GROUP
-        count = (n + P1_POST - first) // P1_GROUP
-        groups = metric[first:first + count * P1_GROUP].reshape(count, P1_GROUP)
+        count = (n + P1_POST - first) // P1_GROUP + 1
+        span = metric[first:first + count * P1_GROUP]
+        groups = np.pad(span, (0, count * P1_GROUP - len(span))).reshape(count, P1_GROUP)
         pick = np.argmax(groups, axis=1)
         level = groups[np.arange(count), pick]
-        turn = np.angle(product[first + P1_GROUP * np.arange(count) + pick]) / (2 * np.pi)
+        turn = np.angle(product[np.minimum(first + P1_GROUP * np.arange(count) + pick,
+                                           len(r) - 1)]) / (2 * np.pi)
         peak_turn = np.angle(product[n + int(np.argmax(metric[collect]))]) / (2 * np.pi)
         error = np.round(turn * 256.0) - np.round(peak_turn * 256.0)
         error = (error + 128) % 256 - 128
-        wide = np.nonzero((level >= P1_WIDE * fraction * peak) & (np.abs(error) <= P1_TURN))[0]
-        wide = first + P1_GROUP * wide
-        low = min(above[0], wide[0]) if len(wide) else above[0]
-        high = max(above[-1], wide[-1] + P1_GROUP - 1) if len(wide) else above[-1]
+        wide = (level >= P1_WIDE * fraction * peak) & (np.abs(error) <= P1_TURN)
+        region = first + P1_GROUP * np.nonzero((level >= fraction * peak) | wide)[0]
+        low = region[0]
+        high = region[-1] + P1_GROUP - 1
         centre = 0.5 * (low + high)
         entry = {"start": int(round(centre - P1_CENTRE)), "lead": int(low - P1_LEAD),
                  "frac": float(frac), "metric": peak}
