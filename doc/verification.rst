@@ -1083,7 +1083,11 @@ CI test                    Full-suite tests of the same feature
                            ``miso_cp_run_1k``, ``miso_backpressure_1k``
 ``dvbt_awgn_2k_g32``       ``dvbt_talign_move_2k``
 ``cir_capture_1k``         ``cir_capture_miso_1k``, ``cir_capture_32k``
-``p1_early_search_1k``     ``p1_early_search_near_1k``
+``sync_50ppm_first_1k``    ``sync_50ppm_plus_1k`` (first locked frames at 50 ppm)
+``hold_p2_epoch_1k``       ``hold_ring_skip_1k``, ``hold_ring_skip_short_1k``
+``fef_miss_1k``            ``fef_s2_size_1k``
+``sfn_pre_echo_1k``        ``p1_early_search_1k``, ``p1_early_search_near_1k``,
+                           ``p1_quiet_slot_1k``
 =========================  ==========================================================
 
 Six cases run in the full suite alone. P1 at the edges of the search
@@ -1100,7 +1104,13 @@ constellation capture left the CI suite after the final CI run of the
 release measured the suite's processor time. ``echo_inside_guard_1k``,
 ``p1_edge_hi_plus_1k``, ``cir_capture_miso_1k`` and ``p1_undecodable_1k``
 left it after the
-two-core run of this release (known issues, section 5).
+two-core run of an earlier release (known issues, section 5).
+``p1_early_search_1k``, ``p1_quiet_slot_1k``, ``fef_s2_size_1k``,
+``hold_ring_skip_1k`` and ``hold_ring_skip_short_1k`` were written for the
+CI suite and placed in the full suite before their first CI run, to hold the
+two-core time. The unit tests of the same rules stay in the CI suite:
+``p1_early`` and ``p1_dropout`` (P1 unit), ``gi_win_fef_s2`` and
+``gi_win_hold`` (guard-interval unit).
 
 A test that drives one channel runs on the ``NCH=1`` build, because channel
 0 of the default build gives the same cells and figures (``t2_awgn_1k``
@@ -1206,10 +1216,10 @@ Test                           Suite  Build
 ``fef_1k``                     full   NCH=1
 ``csi_echo_1k``                full   NCH=1
 ``t2_np2_16_1k``               full   NCH=1
-``p1_early_search_1k``         CI     NCH=1
+``p1_early_search_1k``         full   NCH=1
 ``p1_early_search_near_1k``    full   NCH=1
-``p1_quiet_slot_1k``           CI     NCH=1
-``fef_s2_size_1k``             CI     NCH=1
+``p1_quiet_slot_1k``           full   NCH=1
+``fef_s2_size_1k``             full   NCH=1
 ``sync_50ppm_first_1k``        CI     NCH=1
 ``mer_carrier_open_1k``        full   NCH=1
 ``t2_awgn_4k``                 full   NCH=1
@@ -1245,8 +1255,8 @@ Test                           Suite  Build
 ``csi_high_snr_1k``            full   NCH=1
 ``cp_step_half_1k``            full   NCH=1
 ``miso_cp_run_1k``             full   NCH=1
-``hold_ring_skip_short_1k``    CI     NCH=1,MAX_FFT_LOG2=13
-``hold_ring_skip_1k``          CI     NCH=1,MAX_FFT_LOG2=13
+``hold_ring_skip_short_1k``    full   NCH=1,MAX_FFT_LOG2=13
+``hold_ring_skip_1k``          full   NCH=1,MAX_FFT_LOG2=13
 ``hold_p2_epoch_1k``           CI     NCH=1,MAX_FFT_LOG2=13
 ``p1_level_step_1k``           CI     NCH=1
 ``dvbt_partial_epoch_2k_g32``  full   NCH=1
