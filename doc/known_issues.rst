@@ -34,19 +34,6 @@ test's last run.
        ``t2_mer_noiseless_1k`` 1.0 dB worse on data. The centre carriers 845
        to 859 reach 32.23 dB (P2) and 35.67 dB (data) against 36.60 and
        37.38 dB on the other carriers.
-   * - ``hold_drop_1k``
-     - After the 2.5-frame hold the 8 data symbols whose samples have left
-       the ring are dropped and counted, and the symbols still in the ring
-       are delivered from symbol 22 of frame 4 on. Symbols 22 and 23 follow
-       the drops and end their frame, and they leave with wrong cells
-       (median MER -0.3 dB, mean magnitude 4.2, cells saturated at 11.3),
-       which gives two scoreboard errors and a data MER of -1.98 dB over 42
-       symbols (``make test TEST=hold_drop_1k``). Their epoch holds two
-       symbols at ``Dy`` 4 with no closing symbol, so two of the four column
-       phases have no observation and are used as zero (channel estimator
-       specification, section 3.3). The columns were not inspected one by
-       one. Unlike the other rows, this test is not named in
-       ``dv/known_issues.txt``, so ``make test`` fails on it.
    * - ``p1_sfn_1024``
      - A 0 dB echo at 1,024 samples spreads the frame timing and biases the
        fraction. 81 of 100 found against 95 (float model 81).
@@ -295,70 +282,21 @@ test's last run.
        before the steps from single pairs. Timing step +43.87 ppm at lock
        and +49.94 ppm at the end. P2 MER 9.32 dB against 22.95 dB, the
        first at 3.51 dB.
-   * - ``p1_early_search_1k``
-     - The locked channel is restarted so that P1_SEARCH begins 450 samples
-       on air ahead of a P1. The first decision is a good decode with S1 0,
-       S2 6, integer offset -39 and fraction 0.2774 (9,091) at a peak metric
-       of 558, so -38.7226 spacings are loaded for the -39.1100 sent (float
-       receiver -39.111), and every later P1 reads a residual of -0.39
-       spacings. The P1 unit specification (section 2.3) gives an angle of
-       zero for an empty phasor sum. With the entry 5,000 samples ahead of
-       the P1 the same seed decodes -39.1096 and passes.
-   * - ``p1_early_search_near_1k``
-     - As ``p1_early_search_1k`` at +1.64 spacings. The first decision is a
-       good decode with integer offset 2 and fraction 0.2774 at a peak
-       metric of 191, so +2.2774 spacings are loaded.
-   * - ``p1_quiet_slot_1k``
-     - The P1 of frames 7, 9, 11 and 13 is sent as silence at 40 dB SNR with
-       ``C_LOSS`` 2. Frame 7 gives one miss. The silent slot of frame 9 gives
-       a detection with a peak metric of 26,096 and a failed decode, and the
-       P1 of frame 10 is then decoded good but still counted as a miss, so
-       with the miss of frame 11 the channel declares ``EV_LOSS`` at
-       36.86 ms after single dropouts. The re-acquisition then windows the
-       P2 symbols of frame 13 from its silent slot, which the scoreboard
-       reports. This seed gave no good decode of noise.
-   * - ``fef_s2_size_1k``
-     - With S2 15 in every FEF P1, the two T2 P1s that follow a FEF P1 are
-       decoded good and each counts ``EV_P1_MISS`` (four misses, no P1
-       withheld). Lock comes only at 16.58 ms, with the first data in frame
-       10, nine frames after the first P1, and the P2 symbols of frames 6 and
-       7 on the L1 port do not follow the sent cells. The same seed with the
-       size's S2 in the FEF P1 passes, locking at 13.06 ms with no miss.
    * - ``sync_50ppm_first_1k``
      - At +50 ppm and 30 dB SNR the timing step reads -0.01 ppm at lock
        (6.22 ms) and -48.18 ppm at the end, and the data MER of frames 5 and
        6 is 2.10 and 1.46 dB below the genie receiver (27.20 and 27.70 dB
        against 29.29 and 29.16 dB) against 0.5 dB, the closing symbol 1.01 dB
        below. The same seed without the sampling offset is within 0.1 dB.
-   * - ``hold_ring_skip_short_1k``
-     - The cell port is held for 15 symbol times (16,320 samples) on the 8K
-       build, less than its 16,384-sample ring. P2 symbols 1 and 2 of frame
-       7 never leave either port, while ``G_FFT_STAT`` counts no dropped job
-       and ``EV_OVERRUN`` stays clear, so symbols are lost before the ring
-       overruns (architecture specification, section 6.3).
-   * - ``hold_ring_skip_1k``
-     - The cell port is held for 17 symbol times on the 8K build, whose ring
-       holds 16,384 samples. Five sent symbols never leave either port (data
-       symbol 23 of frame 6 and P2 symbols 1 to 4 of frame 7), while
-       ``G_FFT_STAT`` counts one dropped job and ``EV_OVERRUN`` is raised
-       once. Windows are skipped with no counted drop, against the
-       architecture specification (sections 4.3, 6.3 and 10).
-   * - ``hold_p2_epoch_1k``
-     - The L1 port is held for 10 symbol times from P2 symbol 0 of frame 8 on
-       the 8K build (``N_P2`` 2, ``L_data`` 5 with a closing symbol, ``Dy``
-       2, 40 dB SNR). Symbols 3 to 5 of the frame are skipped with no drop,
-       and data symbol 2 leaves unmarked with 630 of its 763 cells deciding
-       wrong (MER -0.12 dB, mean CSI 32.75 dB). Symbol 5 of frame 9 leaves
-       the same way (664 of 761 cells, 3.62 dB, CSI 14.37 dB). The waiting
-       symbol loses its P2 estimate when the next epoch starts
-       (architecture specification, section 6.2).
    * - ``p1_level_step_1k``
      - At 80 dB SNR with the tuner gain fixed and the level stepped by 6 dB
-       at three P1s, 23 of the 63 symbols of the checked frames lie below the
-       40 dB noiseless MER. The lowest is 34.84 dB (frame 13, symbol 2),
-       after the receiver's P1 timing moved from 24 to 6 samples between
-       frames 12 and 13. Every locked frame restarts from the coarse timing
-       of its own P1 (architecture specification, section 4.2).
+       at three P1s, 20 of the 63 symbols of the checked frames lie below the
+       40 dB noiseless MER, the lowest 36.67 dB (P2 symbol 0 of frame 13).
+       The window base now keeps the windows in place across the P1s, which
+       raised the lowest symbol from 34.84 dB and cut the count from 23. The
+       P2 symbols read 38.77 dB against 43.04 dB of the float receiver and the
+       data 41.42 dB, with the lowest symbols in the frames after the steps.
+       What still holds them below 40 dB was not looked into.
    * - ``dvbt_partial_epoch_2k_g32``
      - DVB-T 2K at 45 dB SNR. A disagreeing ``C_TALIGN`` write cuts a frame
        after its first symbol and leaves a partial frame at positions 65 to
