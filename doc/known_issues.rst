@@ -282,12 +282,6 @@ test's last run.
        before the steps from single pairs. Timing step +43.87 ppm at lock
        and +49.94 ppm at the end. P2 MER 9.32 dB against 22.95 dB, the
        first at 3.51 dB.
-   * - ``sync_50ppm_first_1k``
-     - At +50 ppm and 30 dB SNR the timing step reads -0.01 ppm at lock
-       (6.22 ms) and -48.18 ppm at the end, and the data MER of frames 5 and
-       6 is 2.10 and 1.46 dB below the genie receiver (27.20 and 27.70 dB
-       against 29.29 and 29.16 dB) against 0.5 dB, the closing symbol 1.01 dB
-       below. The same seed without the sampling offset is within 0.1 dB.
    * - ``p1_level_step_1k``
      - At 80 dB SNR with the tuner gain fixed and the level stepped by 6 dB
        at three P1s, 20 of the 63 symbols of the checked frames lie below the
@@ -298,22 +292,17 @@ test's last run.
        data 41.42 dB, with the lowest symbols in the frames after the steps.
        What still holds them below 40 dB was not looked into.
    * - ``dvbt_partial_epoch_2k_g32``
-     - DVB-T 2K at 45 dB SNR. A disagreeing ``C_TALIGN`` write cuts a frame
-       after its first symbol and leaves a partial frame at positions 65 to
-       67, which holds no scattered pilot of phase 0. Symbols 0 to 3 of the
-       next complete frame then leave without a flag with 825 to 934 of about
-       1,510 cells deciding wrong (MER 9.96 to 11.13 dB, mean CSI 9.04 to
-       9.84 dB), and symbol 4 is right again. The defect report gives the
-       case at 1K with frames of 8 symbols, which the testbench does not
-       send.
-   * - ``dvbt_early_cfg_2k_g32``
-     - With the full configuration committed before ``RUN`` and in the
-       acquisition table window, the first cell-port symbol after
-       ``EV_LOCK`` is symbol 123 of frame 1 of the running count (type 4,
-       no flag), which follows no sent symbol. The interface specification
-       (section 3.2.1) allows no cell of a frame that is not locked. The
-       mean CSI of the checked data cells was 24.91 dB against 25 dB in this
-       run.
+     - DVB-T 2K at 45 dB SNR, first alignment 4 positions off, corrected by
+       a ``C_TALIGN`` write that names symbol 66 of the running frame as
+       position 62. On the RTL of the time-filter epoch mend no partial frame
+       forms and no symbol is dropped. The next symbol leaves on both ports
+       as symbol 0 of a complete frame (tag frame 3) and matches no sent
+       symbol, and two data symbols later in that frame hold one wrong
+       unmarked cell each at 40.2 dB MER. On the RTL before that mend the
+       partial frame held positions 65 to 67 and symbols 0 to 3 of the next
+       frame left unmarked with 825 to 934 of about 1,510 cells wrong. The
+       cause of the missing partial frame was not looked into, so this row
+       is a possible corruption of the realignment path.
 
 2 Targets Not Met or Not Measured
 =================================
