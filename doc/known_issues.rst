@@ -815,10 +815,19 @@ Front end and acquisition:
   stand-in waits for the window. Without that wait ``fef_miss_acq_1k`` hung
   on an earlier RTL, after a restart whose first decoded P1 was that of FEF
   part 2.
-* A P1 decoded less than ``N + N_G`` samples after the previous one is
-  taken for its echo and dropped (``gi_second_p1_in_gate``). At 32K a 0 dB
+* A P1 decoded less than ``N + N_G`` samples after the last decoded T2 P1
+  is taken for its echo and dropped (``gi_second_p1_in_gate``). At 32K a 0 dB
   echo near 4,096 samples still keeps the channel from lock
   (``echo_inside_guard_32k``, ``echo_past_guard_32k``).
+* FEF P1s and failed decodes do not become the reference of the echo
+  filter, so the echo of a FEF P1, or the decoded echo of a T2 P1 whose own
+  decode failed, is not dropped. In acquisition an echoed FEF P1 becomes
+  the FEF P1 of the FEF phase, so the T2 P1 that follows lies ``CFG_FEFLEN``
+  less the echo delay after it, and the phase is not confirmed at the first
+  locked frame (guard-interval unit specification, section 4.6). An echoed
+  T2 P1 restarts the acquisition frame on the later path. This was found by
+  reasoning and was not traced further in the RTL, and no test runs either
+  case.
 * The P2 bank must be the data bank plus one and fit the P2 grid, so at
   ``P2DX`` 6 the data span is capped at ``N / 8``. A 0 dB pair wider than the
   data bank (300 samples at 2K, 144 samples at 1K) is not equalized

@@ -679,17 +679,18 @@ A decoded FEF P1 stops the windows until the next decoded T2 P1.
 
 A 0 dB echo past the reach of the P1 collection (at 16K and 32K) is detected
 and decoded as a P1 of its own. A decoded P1 whose start lies less than
-``N + N_G`` samples after the start of the previous decoded P1 is therefore
-taken for its echo and dropped: it neither restarts the frame nor replaces a
+``N + N_G`` samples after the start of the last decoded T2 P1 is therefore
+taken for its echo and dropped. It neither restarts the frame nor replaces a
 decode that waits, in acquisition and at lock alike. ``N`` is the FFT size
-from S2 of the last decoded T2 P1 (1K after a restart) and ``N_G`` the
-guard found by the metric (zero before it). A FEF P1 or a failed decode
-leaves ``N`` as it is, because its S2 gives no T2 size. The rule keeps the
-frame on the first path, which the window rule of the tracking unit
-expects. A T2 frame is longer than
-``N + N_G``, so the P1 of the next frame is never dropped, and neither is
-the T2 P1 after a FEF part longer than ``N + N_G``.
-A restart forgets the previous decode.
+from S2 of that T2 P1 and ``N_G`` the guard found by the metric (zero before
+it). The rule keeps the frame on the first path, which the window rule of
+the tracking unit expects. A FEF P1 and a failed decode are filtered in the
+same way but never become the reference. A FEF part can be far shorter
+than ``N + N_G`` (``CFG_FEFLEN`` has no lower bound), and a failed decode
+can be a false detection just before a T2 P1, so either would otherwise
+drop the T2 P1 that follows it (``gi_win_fef_32k``). A T2 frame is longer
+than ``N + N_G``, so no P1 after the end of a T2 frame is dropped. A
+restart forgets the reference.
 
 The first P1 decoded in an acquisition frame, a T2 P1 or a FEF P1, checks
 the P1 that started the frame, because a P1 decided while the ADC still
@@ -1179,6 +1180,12 @@ Test                               Content
                                    first three windows ended more than ``MAX_FFT`` samples
                                    before: those skipped, the fourth requested with
                                    ``JT_DISC``
+``gi_win_fef_32k``                 ``bol_gi_win`` with 32K frames (guard 256, one P2 and two
+                                   data symbols) and FEF parts of 8,940 samples: the T2 P1
+                                   after the acquisition FEF P1 starts a frame, the locked
+                                   gate takes the T2 P1 8,940 samples after a FEF P1 taken by
+                                   the gate before, and a T2 P1 3,000 samples after a failed
+                                   decode, with no miss
 ``gi_win_slip``                    ``bol_gi_win`` in T2 acquisition with P1s detected 4,810 and
                                    decoded 6,656 samples after their start: the next P1 on the
                                    grid (timing confirmed, a later one 300 samples off not

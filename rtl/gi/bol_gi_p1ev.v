@@ -77,11 +77,10 @@ module bol_gi_p1ev (
   // Echo filter
   // ==========================================================================
   // A 0 dB echo past the guard can be detected and decoded as a P1 of its
-  // own. A decode that starts less than N + N_G samples after the previous
-  // one is dropped, so the frame keeps the timing of the first path. N is
-  // the size of the last decoded T2 P1 (1K after a restart), because the S2
-  // of a FEF P1 or a failed decode gives no T2 size, and a FEF part can be
-  // shorter than N + N_G of the size it reads.
+  // own. A decode that starts less than N + N_G samples after the last
+  // decoded T2 P1 is dropped, so the frame keeps the timing of the first
+  // path. FEF P1s and failed decodes never set the reference, because a FEF
+  // part can be shorter than N + N_G and the T2 P1 after it must pass.
   reg        last_valid_q;
   reg [31:0] last_sidx_q;
   reg [ 3:0] last_log2_q;
@@ -100,10 +99,10 @@ module bol_gi_p1ev (
     end else if (ctl_restart) begin
       last_valid_q <= 1'b0;
       last_log2_q  <= 4'd10;
-    end else if (dec_arrive) begin
+    end else if (dec_arrive && p1_dec_ok && !p1_dec_fef) begin
       last_valid_q <= 1'b1;
       last_sidx_q  <= p1_dec_sidx;
-      if (p1_dec_ok && !p1_dec_fef) last_log2_q <= s2_log2;
+      last_log2_q  <= s2_log2;
     end
   end
 
