@@ -658,9 +658,14 @@ No symbol is therefore lost before the ring overruns.
 
 A frame that starts from the idle state, from the last reference when
 windows are enabled, can begin long before ``gi_widx``. Until its first job is
-requested, a window that ended more than ``MAX_FFT`` samples before
+requested, a window that started more than ``MAX_FFT`` samples before
 ``gi_widx`` is skipped, and the next job carries ``JT_DISC``. No port held
-these windows, so their skip is not counted as a drop.
+these windows, so their skip is not counted as a drop. The rule is taken on
+the window start because the overrun check of ``bol_fft`` measures from it.
+The first window kept leaves ``MAX_FFT - 64`` samples of the check's reach
+of ``2 MAX_FFT - 64`` for the job port and the transform scheduler, where a
+rule on the window end would leave none for a window of ``MAX_FFT`` samples
+(``gi_win_catch_32k``).
 
 4.2 Acquisition
 ---------------
@@ -1177,9 +1182,15 @@ Test                               Content
                                    job port held for 17 symbol times from the middle of a
                                    symbol: every window requested in order with no
                                    ``JT_DISC``; then windows enabled from a reference whose
-                                   first three windows ended more than ``MAX_FFT`` samples
-                                   before: those skipped, the fourth requested with
-                                   ``JT_DISC``
+                                   first four windows started more than ``MAX_FFT`` samples
+                                   before (the fourth ended 300 samples short of it): those
+                                   skipped, the fifth requested with ``JT_DISC``
+``gi_win_catch_32k``               ``bol_gi_win`` on a 32K build with 32K frames (guard 256),
+                                   windows enabled when window 1 of the frame from the
+                                   reference ended 40 samples short of ``MAX_FFT`` before:
+                                   windows 0 and 1 skipped, window 2 requested with
+                                   ``JT_DISC``, and every job taken with its window start
+                                   within ``2 MAX_FFT - 64`` samples of the write index
 ``gi_win_fef_32k``                 ``bol_gi_win`` with 32K frames (guard 256, one P2 and two
                                    data symbols) and FEF parts of 8,940 samples: the T2 P1
                                    after the acquisition FEF P1 starts a frame, the locked

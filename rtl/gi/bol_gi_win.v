@@ -195,6 +195,7 @@ module bol_gi_win #(
   wire        [        31:0] sym_lead = sym_start_q + {{15{lead_q[16]}}, lead_q};
   wire        [        31:0] sym_lead_end = sym_start_q + {{14{lead_end_q[17]}}, lead_end_q};
   wire signed [        31:0] close_diff = $signed(widx - wend_q);
+  wire signed [        31:0] start_age = $signed(widx - wstart_q);
   wire signed [        31:0] det_diff = $signed(wend_q - det_sidx_q);
   wire                       pipe_ok = (pipe_q == 2'd0);
 
@@ -215,7 +216,10 @@ module bol_gi_win #(
       wend_q      <= sym_lead_end + {{14{place_q[17]}}, place_q};
       woff_q      <= place_off_q;
       closed_q    <= (close_diff >= 0);
-      stale_q     <= (close_diff > MAX_FFT);
+      // Stale is judged on the window start, because the overrun check of
+      // bol_fft reaches 2 MAX_FFT - 64 back from the start, and a kept 32K
+      // window measured from its end could already lie beyond it.
+      stale_q     <= (start_age > MAX_FFT);
       blocked_q   <= det_q && !lk_locked_q && (det_diff > 0);
     end
   end

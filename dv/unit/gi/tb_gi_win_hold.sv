@@ -72,8 +72,9 @@ module tb_gi_win_hold;
              n_miss);
 
     // Windows off, then on with a reference decoded 8,192 samples and more
-    // before: the windows that ended more than MAX_FFT samples back are
-    // skipped, and the first one requested carries JT_DISC.
+    // before: the windows that started more than MAX_FFT samples back are
+    // skipped, and the first one requested carries JT_DISC. Window 3 ended
+    // 300 samples short of MAX_FFT back but started 724 samples beyond it.
     ctl_win_en = 1'b0;
     wait (stat_state == 3'd0);
     p = widx + 100;
@@ -81,7 +82,7 @@ module tb_gi_win_hold;
     stale_f = p + P1_LEN;
     wait_widx(stale_f + G - WADV + N + MAX_FFT + 3 * NG - 300);
     ctl_win_en  = 1'b1;
-    first_fresh = 3;
+    first_fresh = 4;
     for (k = first_fresh; k < NSYM; k = k + 1) begin
       exp_base[n_exp] = stale_f + k * NG + G - WADV;
       exp_frm[n_exp]  = 7;

@@ -1,0 +1,92 @@
+// ============================================================================
+// tb_gi_win_catch_32k.sv : catch-up from an old reference on a 32K build
+// ============================================================================
+`timescale 1ns / 1ps
+module tb_gi_win_catch_32k;
+
+  `include "bol_defs.vh"
+  `include "bol_regs.vh"
+
+  localparam MAX_FFT_LOG2 = 15;
+  localparam MAX_FFT = 1 << MAX_FFT_LOG2;
+  localparam LOG2 = 15;
+  localparam N = 1 << LOG2;
+  localparam G = 256;
+  localparam NG = N + G;
+  localparam WADV = 16;
+  localparam CPS = 16'h2200;
+  localparam CPRNG = 8;
+  localparam KTOT = 27841;
+  localparam NP2 = 1;
+  localparam LDATA = 3;
+  localparam NSYM = NP2 + LDATA;
+  localparam P1_LEN = 2048;
+  localparam GATE_CLOSE = 10240;
+  localparam STEP_CYC = 2;
+  localparam WATCHDOG = 2_000_000;
+  localparam MAXJ = 16;
+
+  // samples behind the write index that the overrun check of the transform
+  // still loads
+  localparam REACH = 2 * MAX_FFT - 64;
+
+  integer seed = 19;
+
+  `include "dv/unit/gi/tb_gi_common.svh"
+  `include "dv/unit/gi/tb_gi_win_jobs.svh"
+  `include "dv/unit/gi/tb_gi_win_common.svh"
+
+  // ==========================================================================
+  // Scenario
+  // ==========================================================================
+  // Windows are enabled long after the reference P1, when window 1 of the
+  // frame ended 40 samples short of MAX_FFT before the write index, so it
+  // started beyond the reach of the overrun check. Every window requested
+  // must start within that reach when its job is taken. Windows that
+  // started more than MAX_FFT back are skipped, so window 2 is the first
+  // one requested and carries JT_DISC.
+  localparam [3:0] S2_32K = 4'b1010;
+  reg [31:0] p, f;
+  integer k, first_fresh, age, max_age;
+
+  initial max_age = 0;
+  always @(posedge clk) begin
+    if (rst_n && job_valid && job_ready) begin
+      age = $signed(widx - job_tag[JT_WSTART_LSB+:SIDX_W]);
+      if (age > max_age) max_age = age;
+      if (age > REACH)
+        fail($sformatf("job symbol %0d starts %0d samples back, beyond %0d",
+                       job_tag[JT_SYM_LSB+:SYM_W], age, REACH));
+    end
+  end
+
+  initial begin
+    start_windows();
+    ctl_win_en = 1'b0;
+    cfg_vec[CFG_LDATA_LSB+:12] = LDATA;
+    cfg_vec[CFG_FC_LSB]        = 1'b1;
+
+    p = widx + 100;
+    decode(p, 1, 0, S2_32K);
+    f = p + P1_LEN;
+    wait_widx(f + NG + G - WADV + N + MAX_FFT - 40);
+    ctl_win_en  = 1'b1;
+    first_fresh = 2;
+    for (k = first_fresh; k < NSYM; k = k + 1) begin
+      exp_base[n_exp] = f + k * NG + G - WADV;
+      exp_frm[n_exp]  = 1;
+      exp_sym[n_exp]  = k;
+      exp_type[n_exp] = (k < NP2) ? STYPE_P2 : (k == NSYM - 1) ? STYPE_FC : STYPE_DATA;
+      exp_bank[n_exp] = 1'b0;
+      exp_disc[n_exp] = (k == first_fresh);
+      n_exp           = n_exp + 1;
+    end
+    wait_jobs(n_exp, 200_000);
+
+    if (n_got != n_exp) fail($sformatf("%0d jobs, expected %0d", n_got, n_exp));
+    $display("FIGURE gi catch-up 32K jobs checked %0d oldest start %0d samples back", n_got,
+             max_age);
+    finish_test();
+  end
+
+endmodule
