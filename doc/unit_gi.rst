@@ -658,9 +658,14 @@ No symbol is therefore lost before the ring overruns.
 
 A frame that starts from the idle state, from the last reference when
 windows are enabled, can begin long before ``gi_widx``. Until its first job is
-requested, a window that ended more than ``MAX_FFT`` samples before
+requested, a window that started more than ``MAX_FFT`` samples before
 ``gi_widx`` is skipped, and the next job carries ``JT_DISC``. No port held
-these windows, so their skip is not counted as a drop.
+these windows, so their skip is not counted as a drop. The rule is taken on
+the window start because the overrun check of ``bol_fft`` measures from it.
+The first window kept leaves ``MAX_FFT - 64`` samples of the check's reach
+of ``2 MAX_FFT - 64`` for the job port and the transform scheduler, where a
+rule on the window end would leave none for a window of ``MAX_FFT`` samples
+(``gi_win_catch_32k``).
 
 4.2 Acquisition
 ---------------
@@ -679,17 +684,18 @@ A decoded FEF P1 stops the windows until the next decoded T2 P1.
 
 A 0 dB echo past the reach of the P1 collection (at 16K and 32K) is detected
 and decoded as a P1 of its own. A decoded P1 whose start lies less than
-``N + N_G`` samples after the start of the previous decoded P1 is therefore
-taken for its echo and dropped: it neither restarts the frame nor replaces a
+``N + N_G`` samples after the start of the last decoded T2 P1 is therefore
+taken for its echo and dropped. It neither restarts the frame nor replaces a
 decode that waits, in acquisition and at lock alike. ``N`` is the FFT size
-from S2 of the last decoded T2 P1 (1K after a restart) and ``N_G`` the
-guard found by the metric (zero before it). A FEF P1 or a failed decode
-leaves ``N`` as it is, because its S2 gives no T2 size. The rule keeps the
-frame on the first path, which the window rule of the tracking unit
-expects. A T2 frame is longer than
-``N + N_G``, so the P1 of the next frame is never dropped, and neither is
-the T2 P1 after a FEF part longer than ``N + N_G``.
-A restart forgets the previous decode.
+from S2 of that T2 P1 and ``N_G`` the guard found by the metric (zero before
+it). The rule keeps the frame on the first path, which the window rule of
+the tracking unit expects. A FEF P1 and a failed decode are filtered in the
+same way but never become the reference. A FEF part can be far shorter
+than ``N + N_G`` (``CFG_FEFLEN`` has no lower bound), and a failed decode
+can be a false detection just before a T2 P1, so either would otherwise
+drop the T2 P1 that follows it (``gi_win_fef_32k``). A T2 frame is longer
+than ``N + N_G``, so no P1 after the end of a T2 frame is dropped. A
+restart forgets the reference.
 
 The first P1 decoded in an acquisition frame, a T2 P1 or a FEF P1, checks
 the P1 that started the frame, because a P1 decided while the ADC still
@@ -1176,9 +1182,21 @@ Test                               Content
                                    job port held for 17 symbol times from the middle of a
                                    symbol: every window requested in order with no
                                    ``JT_DISC``; then windows enabled from a reference whose
-                                   first three windows ended more than ``MAX_FFT`` samples
-                                   before: those skipped, the fourth requested with
-                                   ``JT_DISC``
+                                   first four windows started more than ``MAX_FFT`` samples
+                                   before (the fourth ended 300 samples short of it): those
+                                   skipped, the fifth requested with ``JT_DISC``
+``gi_win_catch_32k``               ``bol_gi_win`` on a 32K build with 32K frames (guard 256),
+                                   windows enabled when window 1 of the frame from the
+                                   reference ended 40 samples short of ``MAX_FFT`` before:
+                                   windows 0 and 1 skipped, window 2 requested with
+                                   ``JT_DISC``, and every job taken with its window start
+                                   within ``2 MAX_FFT - 64`` samples of the write index
+``gi_win_fef_32k``                 ``bol_gi_win`` with 32K frames (guard 256, one P2 and two
+                                   data symbols) and FEF parts of 8,940 samples: the T2 P1
+                                   after the acquisition FEF P1 starts a frame, the locked
+                                   gate takes the T2 P1 8,940 samples after a FEF P1 taken by
+                                   the gate before, and a T2 P1 3,000 samples after a failed
+                                   decode, with no miss
 ``gi_win_slip``                    ``bol_gi_win`` in T2 acquisition with P1s detected 4,810 and
                                    decoded 6,656 samples after their start: the next P1 on the
                                    grid (timing confirmed, a later one 300 samples off not
