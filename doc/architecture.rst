@@ -450,8 +450,8 @@ epoch that follows. A column for which the epoch holds no observation is
 zero. A data symbol with such a column gives no impulse response, so no
 window request follows from it, and it leaves with ``ce_gap`` set. Its cells
 then carry the CSI-invalid flag with a CSI of zero, so a decoder that weights
-cells by CSI erases them, and it leaves the noise estimate of ``bol_eq``
-unchanged.
+cells by CSI erases them, and it leaves the noise estimate and the MER table
+of ``bol_eq`` unchanged.
 
 6.3 Output
 ----------

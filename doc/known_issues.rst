@@ -980,10 +980,10 @@ Channel estimation, MISO and CSI:
   symbols of the first frame read 16.01 dB against 27.97 dB. The data symbols
   are within 0.09 dB. The test has no P2 MER target, and the cause was not
   investigated.
-* The symbols of a DVB-T partial frame count in the MER period and update
-  the noise estimate, although the cell mapper drops them, because the
-  partial range is decided after they leave the equalizer (Design Review,
-  section 12, R8). A symbol between the equalizer and the cell mapper when
+* The symbols of a DVB-T partial frame that arrive with ``ce_gap`` low count
+  in the MER period and update the noise estimate, although the cell mapper
+  drops them, because the partial range is decided after they leave the
+  equalizer (Design Review, section 12, R8). A symbol between the equalizer and the cell mapper when
   ``ctl_out_en`` falls is counted and not delivered. So is a symbol of a
   frame before the first locked frame whose bank already holds the full
   configuration and which reaches the equalizer after ``ctl_out_en`` rose,

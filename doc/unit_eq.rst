@@ -553,11 +553,15 @@ nominal figure by the share of the boosted pilots in the signal power.
 3.8 MER
 -------
 
-Each equalized cell of a data, FC or DVB-T symbol gives an error when three
+Each equalized cell of a data, FC or DVB-T symbol gives an error when four
 conditions hold. The symbol's configuration bank has ``CFG_LDATA`` non-zero
 (and, for a DVB-T symbol, ``JT_NOPHASE`` is clear), its generation is the
-channel's current one at s12, and ``ctl_out_en`` was high at its first beat. Other symbols neither enter the table nor count
-towards the period. The symbols of the acquisition configuration are
+channel's current one at s12, ``ctl_out_en`` was high at its first beat, and
+``ce_gap`` was low at its first beat. Other symbols neither enter the table
+nor count towards the period. A symbol marked by ``ce_gap`` is equalized with
+a zero column, so its errors would read near unit power on every carrier of
+that column. Its ``ce_gap`` is kept per symbol parity (section 3.7) and
+compared at s12. The symbols of the acquisition configuration are
 equalized before the pilot pattern, constellation and synchronization are
 final, and ``bol_cell`` never delivers them. Symbols of the old generation
 that drain after a restart would otherwise fill the sets that the restart
@@ -571,8 +575,8 @@ Three cases remain in which a counted symbol does not leave. ``ctl_out_en``
 rises a few cycles after a frame start, long before the first symbol of that
 frame reaches the unit, but when it falls (a loss of lock or a stop) a
 symbol between the two samples is counted and refused. The symbols of a
-DVB-T partial frame (interface specification, section 3.2.1) are counted,
-because the partial range is decided by ``bol_cell`` from ``gi_part_start``
+DVB-T partial frame (interface specification, section 3.2.1) that arrive
+with ``ce_gap`` low are counted, because the partial range is decided by ``bol_cell`` from ``gi_part_start``
 pulses that can arrive after the symbol has passed the unit. A symbol of a
 frame before the first locked frame whose bank already holds the full
 configuration, and which reaches the unit after ``ctl_out_en`` rose, is
@@ -763,8 +767,9 @@ eq_csi_window_move_late     as eq_csi_window_move with the move at symbol 4, aft
                             three symbols with an estimate, so the average runs on
 eq_csi_gap_1k               as eq_csi_wiener_1k with ``ce_gap`` set on symbol 4:
                             all 853 of its cells marked CSI-invalid with a CSI
-                            of zero, the noise
-                            estimate left to the other symbols
+                            of zero, the noise estimate left to the other
+                            symbols, and the MER table and period word those of
+                            the other eight symbols alone
 eq_csi_amp_ratio_8k         as eq_csi_wiener_8k with continual pilots at twice the
                             scattered-pilot amplitude (2/3 and 4/3) and the factor
                             for that ratio in ``C_CFG_NOISE``; the bank holds the
@@ -976,8 +981,9 @@ the unit handles as described, not as the interface would suggest.
 * A factor written as a sign-extended coefficient is 0x0000 or 0xFFFF
   (section 3.6). Zero gives a zero variance, so every cell then reads the
   nominal CSI of 1.0 with the invalid flag. The factor cannot be read back.
-* The symbols of a DVB-T partial frame are counted in the MER period and
-  update the noise estimate, but ``bol_cell`` drops them (section 3.8).
+* The symbols of a DVB-T partial frame that arrive with ``ce_gap`` low are
+  counted in the MER period and update the noise estimate, but ``bol_cell``
+  drops them (section 3.8).
 * The noise estimate also takes the symbols held in WAIT_L1 with
   ``ctl_out_en`` low, whose pilot pattern is that of the loaded
   configuration, so CSI of the first locked symbols rests on them.

@@ -151,7 +151,8 @@ module bol_eq #(
 
   // Every cell of a symbol whose channel estimate has a column without
   // observation is marked CSI-invalid and leaves with a CSI of zero, so a
-  // decoder that weights cells by CSI erases it.
+  // decoder that weights cells by CSI erases it. The symbol also stays out
+  // of the MER table and its period, because its cells rest on a zero column.
   reg [1:0] sym_gap_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -274,7 +275,8 @@ module bol_eq #(
   // so the restart's cleared state belongs to the new generation alone.
   wire current_s7 = (tag_q[info_q[7][IF_PAR]][JT_GEN_LSB+:GEN_W] == ctl_gen);
   wire current_s12 = (tag_q[info_q[12][IF_PAR]][JT_GEN_LSB+:GEN_W] == ctl_gen);
-  wire count_s12 = info_q[12][IF_COUNT] && current_s12 && sym_out_q[info_q[12][IF_PAR]];
+  wire count_s12 = info_q[12][IF_COUNT] && current_s12 && sym_out_q[info_q[12][IF_PAR]]
+                 && !sym_gap_q[info_q[12][IF_PAR]];
 
   // ==========================================================================
   // s0 to s18: cell datapath

@@ -70,7 +70,7 @@ def period_words(rows, symbols, args, ktot, period):
     the equalizer delivered."""
     sums, words, count = np.zeros(ktot, dtype=np.int64), [], 0
     for index, sym in enumerate(symbols):
-        if index == args.p2_symbol or sym["unconfirmed"]:
+        if index == args.p2_symbol or sym["unconfirmed"] or sym.get("gap"):
             continue
         cells = rows[index * ktot:(index + 1) * ktot]
         ref = np.round(sym["ref"] * 2**14).astype(np.int64)
@@ -369,7 +369,8 @@ def float_model(args, symbols, ktot):
         err = np.where(cls == CLS_DATA, xc - decide(xc, args.const), 0)
         pil = (cls == CLS_SP) | (cls == CLS_CP)
         err = np.where(pil, xc - sym["ref"], err)
-        if not p2 and not sym["unconfirmed"]:
+        # a symbol with a column without observation stays out of the MER table
+        if not p2 and not sym["unconfirmed"] and not gap:
             mer_syms.append(np.abs(err) ** 2)
     # sums over each complete period of the counted symbols
     period = args.mer_period if args.mer_period else len(mer_syms)
@@ -523,7 +524,8 @@ def main():
         args.nf_data = bol_tables.factor_code(1.0 / (1.0 + (amp_cp / amp_sp) ** 2 * gain))
 
     written = args.factor if args.factor_written < 0 else args.factor_written
-    counted = args.symbols - (1 if 0 <= args.p2_symbol < args.symbols else 0) - args.unconfirmed
+    counted = args.symbols - (1 if 0 <= args.p2_symbol < args.symbols else 0) - args.unconfirmed \
+        - (1 if 0 <= args.gap_symbol < args.symbols else 0)
     period = args.mer_period if args.mer_period else counted
     rng = np.random.default_rng(args.seed)
     build = os.path.join(ROOT, "build", "eq", args.name)
