@@ -820,7 +820,8 @@ input queue and the FIFO never overflow, that a table access waits at most ``TBL
 that ``eq_split`` is set only on data cells, that an A leaves the queue
 unpaired only from a full queue and marked, that a MER set swap never falls
 in the cycle of a beat's accumulator read, that each swap advances the
-period count by one, that no continual pilot reaches the noise update before
+period count by one, that no beat of a symbol marked by ``ce_gap`` is counted
+for MER, that no continual pilot reaches the noise update before
 its symbol's factor is written, and that no symbol starts while a factor is
 being computed.
 

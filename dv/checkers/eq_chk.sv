@@ -26,6 +26,9 @@ module eq_chk #(
     input logic        mer_beat_m3,
     input logic        mer_swap,
     input logic [15:0] mer_periods,
+    input logic        mer_valid_s12,
+    input logic        mer_count_s12,
+    input logic        mer_gap_s12,
     input logic        tbl_req,
     input logic [3:0]  tbl_id,
     input logic        tbl_ack,
@@ -84,6 +87,11 @@ module eq_chk #(
       mer_swap && !mer_clear |=> mer_periods == 16'($past(mer_periods) + 1))
   else $error("eq_chk: MER period count not advanced by a swap");
 
+  // a symbol marked by ce_gap never enters the MER table
+  a_gap_mer: assert property (@(posedge clk) disable iff (!rst_n)
+      mer_valid_s12 && mer_gap_s12 |-> !mer_count_s12)
+  else $error("eq_chk: beat of a ce_gap symbol counted for MER");
+
   // The factor of a symbol is written before its first continual pilot
   // reaches s6, and before the next symbol starts.
   logic [1:0] nf_pending;
@@ -141,6 +149,9 @@ bind bol_eq eq_chk u_eq_chk (
     .mer_beat_m3(u_mer.v_m3),
     .mer_swap   (u_mer.swap_m5),
     .mer_periods(u_mer.done_periods_q),
+    .mer_valid_s12(v_q[12]),
+    .mer_count_s12(count_s12),
+    .mer_gap_s12  (sym_gap_q[info_q[12][IF_PAR]]),
     .tbl_req  (tbl_req),
     .tbl_id   (tbl_id),
     .tbl_ack  (tbl_ack),
