@@ -170,7 +170,11 @@ the DVB-T frame once the frame is aligned. Before that it is a running count
 from the guard-interval result, corrected so that its value modulo 4 is the
 scattered-pilot phase (guard-interval unit specification, section 4.4).
 Firmware names a TPS symbol to ``C_TALIGN`` by the symbol and frame fields of
-its tag.
+its tag. The job tag's ``JT_NOPHASE`` flag, which marks a DVB-T symbol windowed
+before the scattered-pilot phase was confirmed, is not carried in TUSER. A
+TPS decoder tells the symbols estimated with a wrong phase by the discontinuity
+flag of the symbol that follows them (guard-interval unit specification,
+section 4.4).
 
 =========  ===========  ================================================================
 Bits       Field        Meaning

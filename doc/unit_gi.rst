@@ -639,13 +639,19 @@ Field            Value
 ``JT_GI``        guard in use
 ``JT_DISC``      first job after reset, restart, a skipped window or a
                  cancelled stretch
+``JT_FRAC``      0
 ``JT_BUDGET``    ``(N + N_G) * CTL_CPS >> 8``, saturated to 24 bits
 ``JT_GEN``       ``ctl_gen``
 ``JT_BIN0``      ``(-(K_total - 1)/2 - CTL_CPRNG) mod N``
 ``JT_NOUT``      ``K_total + 2 CTL_CPRNG``
 ``JT_K0``        ``-CTL_CPRNG``
-``JT_FRAC``      0
+``JT_NOPHASE``   one bit, set on a DVB-T job requested while ``gi_sp_ok`` is
+                 low (section 4.4), clear on a T2 job
 ===============  ==============================================================
+
+The fields are packed from bit 0 in the order of the table, with the widths
+of ``bol_defs.vh``. ``JT_NOPHASE`` is the top bit (``JT_W - 1``, bit 184 of
+the 185-bit tag). P1 jobs carry it clear.
 
 ``trk_win_valid`` replaces the offset. The window of the next symbol not yet
 requested is recomputed with it, so a job carries the offset that placed it.
@@ -932,7 +938,10 @@ the symbol that follows. At least four symbols pass between two decisions.
 low with any other decision and at a restart. ``bol_ctl`` holds the channel
 in its window step until it is high. Every DVB-T job requested while it is
 low carries ``JT_NOPHASE``, and the equalizer keeps those symbols out of its
-noise estimate (equalizer specification, section 3.5). The detector stops once the frame is
+noise estimate and its MER table (equalizer specification, sections 3.5 and
+3.8). The flag does not reach TUSER. The TPS cells of those symbols leave on
+the L1 port with the tags of every other symbol (interface specification,
+section 3.2). The detector stops once the frame is
 aligned, because a frame position of 0 gives ``l mod 4`` directly
 (``L_data`` is a multiple of 4 in DVB-T).
 
