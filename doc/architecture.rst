@@ -64,9 +64,10 @@ flop. The core side takes it on core edges through a synchronizer and
 discards the FIFO contents, and the ADC side stops writing through a
 handshake on ADC edges, so no flop that outlives the reset sees it change
 between two edges of its clock. The core side sees no samples from the third
-core edge after the reset asserts until it has ended, ``adc_sig_present``
-falls, and ``bol_ctl`` reports loss of signal and restarts acquisition once
-samples return.
+core edge after the reset asserts until it has ended. ``adc_sig_present``
+falls at every ADC reset that the core side takes, however short, and
+``bol_ctl`` reports loss of signal and restarts acquisition once samples
+return (ADC front-end unit specification, section 2.1).
 
 A core reset alone resets everything in the core domain. The write side of
 every ADC FIFO discards samples until the core side is out of reset. While the

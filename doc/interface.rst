@@ -438,8 +438,9 @@ capture decides on its unload beat. The rows above give both cycles.
 A reset of one ADC domain alone flushes that channel's FIFO. The core domain
 takes it on its own clock edges. It pops no sample from the third core
 rising edge after the reset asserts (the fourth if the first synchronizer
-flop resolves late) until it has ended and the ADC side has restarted,
-reports loss of signal, and re-acquires. The ADC side stops writing two or
+flop resolves late) until it has ended and the ADC side has restarted.
+Every such reset, however short, is reported as a loss of signal and is
+followed by re-acquisition (bol_adc ADC Front End, section 2.1). The ADC side stops writing two or
 three ADC edges after the core side has taken the reset, and the samples it
 wrote or dropped until then are discarded by the flush. The drop count of the FIFO is kept on both sides
 by an ADC reset, so every drop made before the ADC side stops is in

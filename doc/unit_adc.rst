@@ -35,7 +35,7 @@ Port                  Dir    Width      Description
 ``img_im``            in     16         ``Im E[s^2] / E[|s|^2]`` after the transform, Q1.15
 ``adc_out_*``         out    16         24 MS/s stream, valid/ready
 ``tuner_gain``        out    10         tuner gain word, 1/16 dB per LSB
-``adc_sig_present``   out    1          samples are arriving
+``adc_sig_present``   out    1          samples are arriving, section 2.1
 ``adc_agc_burst``     out    1          AGC in burst mode, section 2.4
 ``adc_ev_ovf``        out    1          one pulse per sample lost to FIFO overflow
 ``adc_stat``          out    64         status word, section 5
@@ -65,13 +65,21 @@ request that crosses to the write side. The write side stops writing two or
 three ADC edges later and returns the toggle as its acknowledge at the first
 ADC edge with no write, so its write and drop enables change only on ADC
 edges. Samples of those edges are discarded by the flush, and a drop among
-them is counted, because it lost a sample. The core side opens again once
-the ADC reset has ended and the acknowledge matches its request, one cycle
-later still, because the last write pointer can cross one edge after the
-acknowledge. A request toggles only after the previous one was acknowledged,
-so a second ADC reset soon after the first never takes the acknowledge of
-the first. The write side resumes with the first sample after it sees the
-core side open.
+them is counted, because it lost a sample. A request toggles only after the
+previous one was acknowledged, so a second ADC reset soon after the first
+never takes the acknowledge of the first.
+
+Whether the core side is open is held in one core-domain flop (``rd_open_q``
+of ``bol_adc_fifo``, brought out as ``rd_open``). The core reset clears it,
+and an ADC reset clears it at the edge from which no sample is popped. It is
+set again once the ADC reset has ended and the acknowledge matches the
+request, one cycle later still, because the last write pointer can cross one
+edge after the acknowledge. The core side offers a sample only while it is
+open. The flop crosses to the ADC domain through ``bol_sync2``, and the write
+side takes a sample into its input register only while that copy is high and
+no stop request is pending. The first sample after the core side opens is
+therefore taken at the third ADC rising edge after it opens (the fourth if
+the first synchronizer flop resolves late).
 
 A sample that finds the FIFO full is dropped and advances a four-bit Gray
 count of drops in the ADC domain, which crosses to the core domain through
@@ -123,9 +131,13 @@ and an ADC reset never loses one. The loops of sections 2.2 to 2.4 hold while no
 the running AGC block continues with the first sample after an ADC reset.
 
 ``adc_sig_present`` falls 512 core cycles after the last write seen on the
-core side, and is held low for 512 cycles after an overflow, so firmware sees
-a loss of signal. The core side must have at least six core cycles per ADC
-sample for the half-band to keep up.
+core side, and is held low for 512 cycles after an overflow. It is also low
+while the core side is closed and until the first write seen after it opens.
+Every ADC reset that the core side takes, however short, therefore lowers
+``adc_sig_present`` from the fourth core rising edge after the reset asserts
+(the fifth if the first synchronizer flop resolves late), and ``bol_ctl``
+reports a loss of signal and restarts acquisition. The core side must have
+at least six core cycles per ADC sample for the half-band to keep up.
 
 2.2 DC removal
 --------------
@@ -467,71 +479,74 @@ adc_agc_track to adc_gear run ``bol_adc_corr`` and ``bol_adc_agc`` alone with
 one sample per core cycle in Verilator, with a tuner model of 96 samples of
 delay, so that hundreds of long blocks can be simulated.
 
-=================  ==================================================================  =======================
-Test               Checks                                                              Result
-=================  ==================================================================  =======================
-adc_fifo           counter stream at ADC/core ratios 48/400, 40/400, 62/400 and        pass
-                   48/300 MHz, ADC_W 10, 12 and 14, random initial state, Verilator;
-                   six ADC and six core resets alone in traffic, output stalls that
-                   overflow, and a phase with a 40 MHz core clock (at most two drops
-                   per core cycle); every popped sample follows the previous one,
-                   the samples lost in gaps equal the ``adc_ev_ovf`` pulses and the
-                   status count, the first sample popped after a reset has been
-                   taken is newer than the release, presence follows a long ADC
-                   reset. Two further phases:
-                   four bursts of 15 ADC edges within one cycle of a 2.4 MHz core
-                   clock with the output held (15 drops between two core edges,
-                   wrap of the Gray count), and ADC resets from just after the ADC
-                   edge of the first drop of a stall (before any core edge) to 10
-                   core cycles after it, at three core-clock phases, with every
-                   drop required in the pulses (48 drops, 48 events)
-adc_fifo_rst_edge  ADC resets placed 5, 20 and 40 ps before a core edge and before     pass, no change in a
-                   an ADC edge, in a stall with the FIFO full; no FIFO output to the   capture window
-                   core side and no drop enable may change within 50 ps before an
-                   edge of its clock
-adc_hb             tone response against the float design, stopband rejection,         deviation 0.0007 dB,
-                   error against the float half-band on band-limited noise             82.8 dB, 83.8 dB
-adc_loops          tuner model with 2 us delay and 1 us settling, start 15 dB low      pass, see below
-                   and 10 dB high, 0.05 gain and 0.05 rad phase imbalance, DC of
-                   40 and -25 LSB, 800,000 ADC samples, ``CTL_AGC_SLOW`` of 1
-adc_agc_track      420 long blocks at ``CTL_AGC_SLOW`` 4 on a constant-envelope        121 word steps, model
-                   tone, level steps of +-0.2, +-0.5, +1 and -3 dB; the word at        121; every segment
-                   the end of every segment against a model of section 2.4 written     equal to the model
-                   in the test script, the level against the dead band
-adc_agc_prec       restart in the cycle of a gain update, ``ctl_agc_fast`` falling     pass
-                   in the cycle a fast block completes, freeze at a block end
-adc_dropout        noise at the target, a 60 ms dropout, return at 0 dB and +10 dB     0 dB: no clipping,
-                   at ``CTL_AGC_SLOW`` 4; word within six words through the            +0.25 dB after six
-                   dropout, clipping over within three long blocks, level within       blocks; +10 dB: 6,038
-                   1 dB six long blocks after the return. A lasting 10 dB fade is      samples clipped within
-                   held for 64 long blocks and then followed to within 1 dB            0.82 ms, +0.38 dB;
-                                                                                       fade -0.06 dB after
-                                                                                       130 blocks
-adc_fef            two FEF parts at -10 and -17 dB and two silent ones, under          no word step in the
-                   ``ctl_fe_freeze`` with edges inside blocks; AGC, DC and IQ          40 long blocks after
-                   state and gear unchanged through each part                          any FEF part
-adc_gear           tone with 0.05 gain and 0.05 rad imbalance and DC of 40 and         ``p`` error -1.9 % at
-                   -25 LSB; ``p`` at the end of the ``2^16`` hold, gear at its         the end of the hold;
-                   tracking value, estimates and gear kept across ``ctl_restart``      restart moved ``g`` by
-                   with 4,000 samples of fast AGC, cleared by the enables              one LSB and nothing else
-adc_img            ``bol_adc_corr`` and ``bol_adc_iqimg`` on proper noise with 0.012   no mismatch in 2 x 208
-                   gain and 0.009 rad imbalance plus a fixed real pattern of period    reports; image -36.5 dB
-                   64 at 0.25 of the RMS of a part, which biases ``E[s^2]`` as the     blind, -71.6 dB (8K) and
-                   pilots do. The testbench stands in for ``bol_chest`` with           -61.9 dB (1K) in the
-                   ``E[s^2] / E[|s|^2]`` of the noise alone after the correction       image mode (target
-                   over blocks of 4,096 samples, reported three blocks late: blind     -55 dB)
-                   loop, reports out of lock, image mode in lock, reports failing
-                   the gate, restart. Two cases, ``log2 N`` 13 with ``CTL_IQ_SH`` 8
-                   (gear from 3 to 7) and ``log2 N`` 10 with ``CTL_IQ_SH`` 4 (start
-                   shift 6). Mode, gear shift and every step against a model of
-                   this section in the test script, the image of the coefficients
-                   over the last 20 blocks of the image mode against the budget
-adc_img_turn       ``adc_img`` at ``log2 N`` 13 and ``CTL_IQ_SH`` 8 with reports       23.1 degrees: -74.8 dB;
-                   five blocks late and turned as a stale derotator phase turns        114 degrees: -10.3 dB
-                   them: at 23.1 degrees, the bound of the frequency gate, the image   against -36.5 dB blind
-                   mode must meet the budget, and at 114 degrees, the unscaled gate
-                   at the 1.7 MHz rate, it must end above the blind image
-=================  ==================================================================  =======================
+==================  ==================================================================  =======================
+Test                Checks                                                              Result
+==================  ==================================================================  =======================
+adc_fifo            counter stream at ADC/core ratios 48/400, 40/400, 62/400 and        pass
+                    48/300 MHz, ADC_W 10, 12 and 14, random initial state, Verilator;
+                    six ADC and six core resets alone in traffic, output stalls that
+                    overflow, and a phase with a 40 MHz core clock (at most two drops
+                    per core cycle); every popped sample follows the previous one,
+                    the samples lost in gaps equal the ``adc_ev_ovf`` pulses and the
+                    status count, the first sample popped after a reset has been
+                    taken is newer than the release, presence follows a long ADC
+                    reset. Two further phases:
+                    four bursts of 15 ADC edges within one cycle of a 2.4 MHz core
+                    clock with the output held (15 drops between two core edges,
+                    wrap of the Gray count), and ADC resets from just after the ADC
+                    edge of the first drop of a stall (before any core edge) to 10
+                    core cycles after it, at three core-clock phases, with every
+                    drop required in the pulses (48 drops, 48 events)
+adc_fifo_rst_edge   ADC resets placed 5, 20 and 40 ps before a core edge and before     pass, no change in a
+                    an ADC edge, in a stall with the FIFO full; no FIFO output to the   capture window
+                    core side and no drop enable may change within 50 ps before an
+                    edge of its clock
+adc_fifo_short_rst  a 40 ns ADC reset in a counter stream at 48/400 MHz; presence must  pass, low from the
+                    fall at the fourth or fifth core edge after the reset asserts and   fourth core edge
+                    be high again 150 ADC cycles after it ends
+adc_hb              tone response against the float design, stopband rejection,         deviation 0.0007 dB,
+                    error against the float half-band on band-limited noise             82.8 dB, 83.8 dB
+adc_loops           tuner model with 2 us delay and 1 us settling, start 15 dB low      pass, see below
+                    and 10 dB high, 0.05 gain and 0.05 rad phase imbalance, DC of
+                    40 and -25 LSB, 800,000 ADC samples, ``CTL_AGC_SLOW`` of 1
+adc_agc_track       420 long blocks at ``CTL_AGC_SLOW`` 4 on a constant-envelope        121 word steps, model
+                    tone, level steps of +-0.2, +-0.5, +1 and -3 dB; the word at        121; every segment
+                    the end of every segment against a model of section 2.4 written     equal to the model
+                    in the test script, the level against the dead band
+adc_agc_prec        restart in the cycle of a gain update, ``ctl_agc_fast`` falling     pass
+                    in the cycle a fast block completes, freeze at a block end
+adc_dropout         noise at the target, a 60 ms dropout, return at 0 dB and +10 dB     0 dB: no clipping,
+                    at ``CTL_AGC_SLOW`` 4; word within six words through the            +0.25 dB after six
+                    dropout, clipping over within three long blocks, level within       blocks; +10 dB: 6,038
+                    1 dB six long blocks after the return. A lasting 10 dB fade is      samples clipped within
+                    held for 64 long blocks and then followed to within 1 dB            0.82 ms, +0.38 dB;
+                                                                                        fade -0.06 dB after
+                                                                                        130 blocks
+adc_fef             two FEF parts at -10 and -17 dB and two silent ones, under          no word step in the
+                    ``ctl_fe_freeze`` with edges inside blocks; AGC, DC and IQ          40 long blocks after
+                    state and gear unchanged through each part                          any FEF part
+adc_gear            tone with 0.05 gain and 0.05 rad imbalance and DC of 40 and         ``p`` error -1.9 % at
+                    -25 LSB; ``p`` at the end of the ``2^16`` hold, gear at its         the end of the hold;
+                    tracking value, estimates and gear kept across ``ctl_restart``      restart moved ``g`` by
+                    with 4,000 samples of fast AGC, cleared by the enables              one LSB and nothing else
+adc_img             ``bol_adc_corr`` and ``bol_adc_iqimg`` on proper noise with 0.012   no mismatch in 2 x 208
+                    gain and 0.009 rad imbalance plus a fixed real pattern of period    reports; image -36.5 dB
+                    64 at 0.25 of the RMS of a part, which biases ``E[s^2]`` as the     blind, -71.6 dB (8K) and
+                    pilots do. The testbench stands in for ``bol_chest`` with           -61.9 dB (1K) in the
+                    ``E[s^2] / E[|s|^2]`` of the noise alone after the correction       image mode (target
+                    over blocks of 4,096 samples, reported three blocks late: blind     -55 dB)
+                    loop, reports out of lock, image mode in lock, reports failing
+                    the gate, restart. Two cases, ``log2 N`` 13 with ``CTL_IQ_SH`` 8
+                    (gear from 3 to 7) and ``log2 N`` 10 with ``CTL_IQ_SH`` 4 (start
+                    shift 6). Mode, gear shift and every step against a model of
+                    this section in the test script, the image of the coefficients
+                    over the last 20 blocks of the image mode against the budget
+adc_img_turn        ``adc_img`` at ``log2 N`` 13 and ``CTL_IQ_SH`` 8 with reports       23.1 degrees: -74.8 dB;
+                    five blocks late and turned as a stale derotator phase turns        114 degrees: -10.3 dB
+                    them: at 23.1 degrees, the bound of the frequency gate, the image   against -36.5 dB blind
+                    mode must meet the budget, and at 114 degrees, the unscaled gate
+                    at the 1.7 MHz rate, it must end above the blind image
+==================  ==================================================================  =======================
 
 In adc_loops the AGC settles +0.10 and +0.25 dB from the target with 0.06 and
 0.12 dB of gain swing while tracking (target 0.5 dB each). The mean DC

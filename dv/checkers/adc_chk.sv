@@ -10,6 +10,8 @@ module adc_chk (
     input wire [15:0] adc_out_q,
     input wire        fifo_pop,
     input wire        fifo_valid,
+    input wire        fifo_open,
+    input wire        sig_present,
     input wire        in_valid_s0,
     input wire        hb_job_done,
     input wire [ 2:0] hb_pend,
@@ -36,6 +38,15 @@ module adc_chk (
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> fifo_valid)
   else $error("FIFO popped while empty");
+
+  a_closed_no_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) !fifo_open |-> !fifo_valid)
+  else $error("FIFO offered a sample while closed");
+
+  // an ADC reset taken by the core side is a loss of signal
+  a_closed_absent :
+  assert property (@(posedge clk) disable iff (!rst_n) !fifo_open |=> !sig_present)
+  else $error("signal presence high while the FIFO is closed");
 
   a_pend_bound :
   assert property (@(posedge clk) disable iff (!rst_n) hb_pend <= 3'd6)
@@ -79,6 +90,8 @@ bind bol_adc adc_chk u_adc_chk (
     .adc_out_q    (adc_out_q),
     .fifo_pop     (fifo_pop),
     .fifo_valid   (fifo_valid),
+    .fifo_open    (fifo_open),
+    .sig_present  (adc_sig_present),
     .in_valid_s0  (in_valid_s0),
     .hb_job_done  (u_hb.job_done),
     .hb_pend      (u_hb.pend_q),

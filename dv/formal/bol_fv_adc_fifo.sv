@@ -21,6 +21,7 @@ module bol_fv_adc_fifo #(
   wire              rd_valid;
   wire [DATA_W-1:0] rd_data;
   wire              rd_arrival;
+  wire              rd_open;
   wire [       3:0] rd_drops;
 
   bol_adc_fifo #(
@@ -36,6 +37,7 @@ module bol_fv_adc_fifo #(
       .rd_valid  (rd_valid),
       .rd_data   (rd_data),
       .rd_arrival(rd_arrival),
+      .rd_open   (rd_open),
       .rd_drops  (rd_drops)
   );
 

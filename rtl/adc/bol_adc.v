@@ -88,6 +88,7 @@ module bol_adc #(
   wire               fifo_valid;
   wire [2*ADC_W-1:0] fifo_data;
   wire               fifo_arrival;
+  wire               fifo_open;
   wire [ DROP_W-1:0] fifo_drops;
   wire               hb_room;
   wire               fifo_pop = fifo_valid & hb_room;
@@ -106,6 +107,7 @@ module bol_adc #(
       .rd_valid  (fifo_valid),
       .rd_data   (fifo_data),
       .rd_arrival(fifo_arrival),
+      .rd_open   (fifo_open),
       .rd_drops  (fifo_drops)
   );
 
@@ -246,7 +248,9 @@ module bol_adc #(
   // Signal presence and overflow
   // ==========================================================================
   // Presence falls after SIG_TIMEOUT core cycles without an arrival, and an
-  // overflow holds it low for the same time because samples were lost.
+  // overflow holds it low for the same time because samples were lost. It
+  // also falls while the FIFO is closed, because an ADC reset shorter than
+  // the timeout still slips the sample stream.
   reg [SIG_CNT_W-1:0] quiet_cnt_q;
   reg [SIG_CNT_W-1:0] ovf_hold_q;
   reg [OVF_CNT_W-1:0] ovf_cnt_q;
@@ -264,7 +268,8 @@ module bol_adc #(
       ovf_pend_q  <= {OVF_PEND_W{1'b0}};
       adc_ev_ovf  <= 1'b0;
     end else begin
-      if (fifo_arrival) quiet_cnt_q <= {SIG_CNT_W{1'b0}};
+      if (!fifo_open) quiet_cnt_q <= SIG_TIMEOUT[SIG_CNT_W-1:0];
+      else if (fifo_arrival) quiet_cnt_q <= {SIG_CNT_W{1'b0}};
       else if (quiet_cnt_q != SIG_TIMEOUT[SIG_CNT_W-1:0]) quiet_cnt_q <= quiet_cnt_q + 1'b1;
       if (fifo_ovf) ovf_hold_q <= SIG_TIMEOUT[SIG_CNT_W-1:0];
       else if (ovf_hold_q != {SIG_CNT_W{1'b0}}) ovf_hold_q <= ovf_hold_q - 1'b1;

@@ -15,6 +15,7 @@ module bol_adc_fifo #(
     output wire              rd_valid,
     output wire [DATA_W-1:0] rd_data,
     output wire              rd_arrival,
+    output wire              rd_open,
     output wire [DROP_W-1:0] rd_drops
 );
 
@@ -198,6 +199,7 @@ module bol_adc_fifo #(
   assign rd_valid   = rd_open_q & rd_adc_up & (rptr_gray_q != wptr_gray_rd);
   assign rd_data    = mem_q[rptr_bin_q[ADDR_W-1:0]];
   assign rd_arrival = (wptr_gray_rd != wptr_gray_seen_q);
+  assign rd_open    = rd_open_q;
   assign rd_drops   = drop_bin_rd - drop_seen_q;
 
   // ==========================================================================

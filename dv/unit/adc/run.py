@@ -133,6 +133,13 @@ def test_fifo_rst_edge(args):
     return True
 
 
+def test_fifo_short_rst(args):
+    """A 40 ns ADC reset with samples arriving drops signal presence."""
+    sim("fifo_short_rst", ["+MODE=fifo", "+SHORT_RST=1"])
+    print("FIGURE adc fifo 40 ns ADC reset drops presence, passed")
+    return True
+
+
 def test_hb(args):
     adc_w = 12
     full = 2 ** (adc_w - 1)
@@ -520,13 +527,14 @@ def img_case(args, iq_sh, log2n, latency=3, turn_deg=0.0, unstable=False):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("test", choices=["fifo", "fifo_rst_edge", "hb", "loops", "track", "img", "img_turn"])
+    parser.add_argument("test", choices=["fifo", "fifo_rst_edge", "fifo_short_rst", "hb", "loops", "track", "img", "img_turn"])
     parser.add_argument("--case", default="all")
     parser.add_argument("--verilator", action="store_true")
     parser.add_argument("--samples", type=int, default=800000)
     args = parser.parse_args()
     os.makedirs(BUILD, exist_ok=True)
-    ok = {"fifo": test_fifo, "fifo_rst_edge": test_fifo_rst_edge, "hb": test_hb, "loops": test_loops, "track": test_track,
+    ok = {"fifo": test_fifo, "fifo_rst_edge": test_fifo_rst_edge,
+          "fifo_short_rst": test_fifo_short_rst, "hb": test_hb, "loops": test_loops, "track": test_track,
           "img": test_img, "img_turn": test_img_turn}[args.test](args)
     print("TEST PASSED" if ok else "TEST FAILED")
     sys.exit(0 if ok else 1)

@@ -50,6 +50,7 @@ module tb_adc;
   integer fast_core_half_ps;
   integer wrap_core_half_ps;
   integer sweep;
+  integer short_rst;
 
   initial begin
     if (!$value$plusargs("MODE=%s", mode)) mode = "fifo";
@@ -78,6 +79,7 @@ module tb_adc;
     if (!$value$plusargs("WRAP_CORE_HALF=%d", wrap_core_half_ps)) wrap_core_half_ps = 0;
     if (!$value$plusargs("SWEEP=%d", sweep)) sweep = 0;
     if (!$value$plusargs("RST_EDGE=%d", rst_edge)) rst_edge = 0;
+    if (!$value$plusargs("SHORT_RST=%d", short_rst)) short_rst = 0;
   end
 
   // ==========================================================================
@@ -439,6 +441,18 @@ module tb_adc;
   integer present_low;
   integer ev_before;
 
+  // presence seen low while a short ADC reset is watched
+  reg     short_watch = 1'b0;
+  reg     short_low = 1'b0;
+  integer short_edge = 0;
+
+  always @(posedge clk) begin
+    if (short_watch && !sig_present && !short_low) begin
+      short_low  <= 1'b1;
+      short_edge <= core_count - adc_rst_edge;
+    end
+  end
+
   initial begin
     ctl_restart   = 1'b0;
     ctl_agc_fast  = 1'b0;
@@ -466,6 +480,35 @@ module tb_adc;
       if (!sig_present) begin
         $error("signal presence low with samples arriving");
         errors = errors + 1;
+      end
+      // A 40 ns ADC reset with samples arriving. The core side takes it, so
+      // presence must fall within the watch and be high again at its end.
+      if (short_rst != 0) begin
+        @(negedge adc_clk);
+        #(adc_half_ps / 3);
+        short_watch = 1'b1;
+        adc_rst_n = 1'b0;
+        force_ready = 1'b1;
+        #40000;
+        adc_rst_n = 1'b1;
+        release_count = adc_count;
+        after_reset = 1'b1;
+        wait_adc(150);
+        short_watch = 1'b0;
+        force_ready = 1'b0;
+        $display("FIGURE adc fifo 40 ns ADC reset, presence low from core edge %0d after it, present after %0d",
+                 short_edge, sig_present);
+        if (!short_low) begin
+          $error("signal presence stayed high across a 40 ns ADC reset");
+          errors = errors + 1;
+        end else if (short_edge < 4 || short_edge > 5) begin
+          $error("signal presence fell at core edge %0d after the ADC reset, expected 4 or 5", short_edge);
+          errors = errors + 1;
+        end
+        if (!sig_present) begin
+          $error("signal presence low 150 ADC cycles after a 40 ns ADC reset");
+          errors = errors + 1;
+        end
       end
       // A core clock slower than the ADC clock overflows the FIFO on most ADC
       // cycles, so several drops can cross within one core cycle.
