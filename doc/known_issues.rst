@@ -498,6 +498,11 @@ failing test of their own.
 
 Front end and acquisition:
 
+* An ADC reset shorter than the presence timeout is simulated at the unit
+  level only (``adc_fifo_short_rst``), where ``adc_sig_present`` is checked.
+  The top-level ADC reset test (``t2_reset_adc_1k``) holds the reset for
+  4,000 core cycles, so ``EV_SIG_LOSS`` and re-acquisition after a short
+  reset are not simulated through ``bol_ctl``.
 * At a zero carrier offset the blind DC and IQ loops converge to the
   signal's own line at DC and its own improperness (image 36.5 dB below the
   signal at 2K). No loop bandwidth removes either. The centre-carrier
