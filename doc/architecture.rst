@@ -1458,7 +1458,8 @@ Q1.15 P1 spacings). The total offset in derotator units is
 carrier and timing accumulators, added to the nominal values and to
 ``ctl_frq_off``. ``trk_cpe`` is the symbol's common phase error, 2 pi =
 2^16, with the tag of that symbol. ``trk_win_off`` is the absolute window
-offset requested.
+offset requested, and ``trk_win_frame`` the ``JT_FRM`` of the job it was
+measured from.
 
 ``bol_trk`` reads three outputs of ``bol_gi``. ``gi_corr`` carries, for
 every sample and hypothesis, the sliding sum of the guard metric at the lag

@@ -647,8 +647,9 @@ Field            Value
 ``JT_FRAC``      0
 ===============  ==============================================================
 
-``trk_win_valid`` replaces the offset. The window of the next symbol not yet
-requested is recomputed with it, so a job carries the offset that placed it.
+A request of ``bol_trk`` replaces the offset as section 4.3.1 gives. The
+window of the next symbol not yet requested is recomputed with it, so a job
+carries the offset that placed it.
 
 Every window is requested, however long the job port has held it back.
 ``bol_fft`` drops a job whose samples have been overwritten in the ring when
@@ -875,12 +876,34 @@ P1 is taken and the tracking unit measures the channel afresh from it.
 
 The tracking requests and ``JT_WOFF`` keep the offset without the base. A
 request computed from a symbol of the previous frame therefore moves the
-window by exactly the move that it measured. ``G_CIR_WOFF`` is taken from
-``JT_WOFF`` and gives the offset as well. The status gives the window's
-place against the frame's own P1 timing, ``offset - b``. The base is computed
-in at most 20 cycles after the frame start or the FEF P1, and no window is
-requested until it has passed the window pipeline. A restart and a
-re-anchor of section 4.2 clear it.
+window by the move that it measured when ``b + d`` is taken. When ``b`` is
+set to the offset, such a request measured a window that the new frame no
+longer uses, so it is discarded. ``G_CIR_WOFF`` is taken from ``JT_WOFF``
+and gives the offset as well. The status gives the window's place against
+the frame's own P1 timing, ``offset - b``.
+
+The base is computed in at most 20 cycles after the frame start or the FEF
+P1, from the offset held at that start, and no window is requested until it
+has passed the window pipeline. A restart and a re-anchor of section 4.2
+clear the base and end a computation in progress, which then writes
+nothing. The offset is not changed while the base is computed. The rules
+for a request (``trk_win_valid``, with ``trk_win_frame`` the ``JT_FRM`` of
+the job it was measured from) are listed below.
+
+=========================================  ======================================
+Request                                    Outcome
+=========================================  ======================================
+arrives while the base is computed         held, then taken as below, a later
+                                           request replacing a held one
+``trk_win_frame`` before the frame that    discarded
+started with ``b`` set to the offset
+any other                                  replaces the offset at the second
+                                           clock edge after the pulse
+restart or re-anchor                       a held request is discarded
+=========================================  ======================================
+
+The frame comparison is made modulo 256 and stops 64 frames after the frame
+that set ``b``, when no job of an earlier frame can still be in flight.
 
 4.4 Scattered-pilot phase
 -------------------------
@@ -1179,6 +1202,17 @@ Test                               Content
                                    first three windows ended more than ``MAX_FFT`` samples
                                    before: those skipped, the fourth requested with
                                    ``JT_DISC``
+``gi_base_order``                  ``bol_gi_base`` at 1K (guard 64): a P1 10 samples from the
+                                   grid with offsets of 90 (base set to the offset) and 30
+                                   (base 10), the offset changed in each cycle 0 to 8 of the
+                                   computation with the same base every time, and a restart
+                                   or re-anchor in each cycle 0 to 8 leaving the base at 0
+``gi_base_epoch``                  ``bol_gi_base`` at 1K (guard 64): a request of the previous
+                                   frame landing in cycles 0 to 36 after a frame start that
+                                   sets the base to the offset (discarded, window at the P1
+                                   timing), then a request of the new frame (taken), the same
+                                   request after a start that takes ``b + d`` (taken), and a
+                                   request 294 frames after a reset (taken across the wrap)
 ``gi_win_slip``                    ``bol_gi_win`` in T2 acquisition with P1s detected 4,810 and
                                    decoded 6,656 samples after their start: the next P1 on the
                                    grid (timing confirmed, a later one 300 samples off not

@@ -54,6 +54,7 @@ Port                   Dir     Width   Meaning
 ``trk_cpe_tag``        out     184     job tag of that symbol
 ``trk_win_valid``      out     1       pulse, a window offset request
 ``trk_win_off``        out     16      absolute window offset in samples, signed
+``trk_win_frame``      out     8       ``JT_FRM`` of the job the request was measured from
 ``trk_rot_wait``       out     1       level, the step at the guard found is being
                                        formed, section 3.6.1
 ``trk_rot_valid``      out     1       pulse, the step at the guard found is made
@@ -600,7 +601,8 @@ late tap, or the latest early tap when no late tap reaches the level. With
     mid         = ((|f + l| << (log2 N - log2 M)) + Dx) / (2 Dx)    serial divider
     trk_win_off = JT_WOFF of the job + sign(f + l) mid - CTL_WADV
 
-pulses on ``trk_win_valid``, saturated to 16 bits, while ``ctl_trk_en`` is
+pulses on ``trk_win_valid``, saturated to 16 bits, with the job's ``JT_FRM``
+on ``trk_win_frame``, while ``ctl_trk_en`` is
 high and ``ctl_trk_freeze`` low, unless it would move the window by one
 sample or less (``|sign(f + l) mid - CTL_WADV| <= 1``). The midpoint is
 rounded half away from zero. The dead band keeps the window still on a

@@ -26,6 +26,7 @@ module gi_win_chk (
     input wire       early,
     input wire       base_hold,
     input wire       base_moved,
+    input wire       base_apply,
     input wire [16:0] base_q
 );
 
@@ -107,6 +108,13 @@ module gi_win_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
                    ctl_restart || chk_reanchor |=> base_q == 17'd0);
 
+  // the offset never changes while the base is computed
+  a_base_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n) base_apply |-> !base_hold);
+  a_base_off_still :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $changed(off_q) |-> !$past(base_hold) || $past(chk_reanchor) || $past(ctl_restart));
+
 endmodule
 
 bind bol_gi_win gi_win_chk u_gi_win_chk (
@@ -134,5 +142,6 @@ bind bol_gi_win gi_win_chk u_gi_win_chk (
     .early        (early_q),
     .base_hold    (base_hold),
     .base_moved   (base_moved),
+    .base_apply   (base_apply),
     .base_q       (base_q)
 );

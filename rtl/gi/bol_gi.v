@@ -34,6 +34,7 @@ module bol_gi #(
     // window offset
     input  wire                    trk_win_valid,
     input  wire signed [     15:0] trk_win_off,
+    input  wire        [      7:0] trk_win_frame,
     // fractional carrier step
     input  wire                    trk_rot_wait,
     input  wire                    trk_rot_valid,
@@ -290,6 +291,7 @@ module bol_gi #(
       .found_sidx   (gi_found_sidx),
       .trk_win_valid(trk_win_valid),
       .trk_win_off  (trk_win_off),
+      .trk_win_frame(trk_win_frame),
       .sp_valid     (sp_valid),
       .sp_phase     (sp_phase),
       .job_valid    (gi_job_valid),

@@ -14,6 +14,12 @@ module bol_gi_base (
     input  wire               take,
     input  wire               locked,
     input  wire signed [15:0] off,
+    input  wire        [ 7:0] frame,
+    input  wire               req_valid,
+    input  wire signed [15:0] req_off,
+    input  wire        [ 7:0] req_frame,
+    output wire               apply,
+    output wire signed [15:0] apply_off,
     output wire               busy,
     output reg                moved,
     output reg signed  [16:0] base
@@ -36,6 +42,13 @@ module bol_gi_base (
   reg signed  [      16:0] cand_q;
   reg signed  [      17:0] place_q;
   reg signed  [      15:0] off_cap_q;
+  reg                      req_q;
+  reg signed  [      15:0] req_off_q;
+  reg         [       7:0] req_frame_q;
+  reg         [       7:0] epoch_next_q;
+  reg         [       7:0] epoch_q;
+  reg                      fresh_q;
+  reg                      rebased_q;
 
   // ==========================================================================
   // Reduction to the nearest symbol of the old grid
@@ -59,6 +72,56 @@ module bol_gi_base (
 
   assign busy = (bs_q != B_IDLE);
 
+  // ==========================================================================
+  // Window requests against the base
+  // ==========================================================================
+  // A request waits while the base is computed, then passes unless the base
+  // was reset after the frame of its job. Such a request measured a window
+  // that the reset discarded. Jobs of a frame 64 frames before the reset
+  // can no longer be in flight, so the comparison then stops.
+  wire         [       7:0] req_age = req_frame_q - epoch_q;
+  wire                      req_before = (req_age >= 8'd128);
+  wire         [       7:0] frame_age = frame - epoch_q;
+  wire                      req_out = req_q && !busy && !moved;
+
+  assign apply     = req_out && !(fresh_q && req_before);
+  assign apply_off = req_off_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_q       <= 1'b0;
+      req_off_q   <= 16'sd0;
+      req_frame_q <= 8'd0;
+    end else if (ctl_restart || clear) begin
+      req_q <= 1'b0;
+    end else if (req_valid) begin
+      req_q       <= 1'b1;
+      req_off_q   <= req_off;
+      req_frame_q <= req_frame;
+    end else if (req_out) begin
+      req_q <= 1'b0;
+    end
+  end
+
+  // epoch of the last reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_next_q <= 8'd0;
+      epoch_q      <= 8'd0;
+      fresh_q      <= 1'b0;
+    end else if (ctl_restart || clear) begin
+      fresh_q <= 1'b0;
+    end else begin
+      if (start) epoch_next_q <= frame + 1'b1;
+      if (rebased_q) begin
+        epoch_q <= epoch_next_q;
+        fresh_q <= 1'b1;
+      end else if (fresh_q && (frame_age == 8'd64)) begin
+        fresh_q <= 1'b0;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bs_q      <= B_IDLE;
@@ -69,17 +132,23 @@ module bol_gi_base (
       place_q   <= 18'sd0;
       off_cap_q <= 16'sd0;
       moved     <= 1'b0;
+      rebased_q <= 1'b0;
       base      <= 17'sd0;
     end else if (ctl_restart || clear) begin
-      bs_q  <= B_IDLE;
-      moved <= 1'b0;
-      base  <= 17'sd0;
+      bs_q      <= B_IDLE;
+      moved     <= 1'b0;
+      rebased_q <= 1'b0;
+      base      <= 17'sd0;
     end else begin
-      moved <= 1'b0;
+      moved     <= 1'b0;
+      rebased_q <= 1'b0;
+      // The offset is sampled at the start, so a request that lands in the
+      // computation takes effect after it, whichever cycle it lands in.
       if (start) begin
-        bs_q    <= B_REDUCE;
-        dist_q  <= diff;
-        steps_q <= {STEP_W{1'b0}};
+        bs_q      <= B_REDUCE;
+        dist_q    <= diff;
+        steps_q   <= {STEP_W{1'b0}};
+        off_cap_q <= off;
       end else if (abort) begin
         bs_q <= B_IDLE;
       end else begin
@@ -103,9 +172,8 @@ module bol_gi_base (
             bs_q   <= B_JUDGE;
           end
           B_JUDGE: begin
-            place_q   <= {{2{off[15]}}, off} - {cand_q[16], cand_q};
-            off_cap_q <= off;
-            bs_q      <= B_APPLY;
+            place_q <= {{2{off_cap_q[15]}}, off_cap_q} - {cand_q[16], cand_q};
+            bs_q    <= B_APPLY;
           end
           B_APPLY: begin
             if (take) begin
@@ -115,7 +183,8 @@ module bol_gi_base (
                 // A window more than the guard from its P1 timing was not
                 // placed on a channel inside the guard, so the P1 is taken.
                 if (place_mag > tol_wide) begin
-                  base <= {off_cap_q[15], off_cap_q};
+                  base      <= {off_cap_q[15], off_cap_q};
+                  rebased_q <= 1'b1;
                 end else begin
                   base <= cand_q;
                 end

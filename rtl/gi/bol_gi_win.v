@@ -31,6 +31,7 @@ module bol_gi_win #(
     input  wire        [     31:0] found_sidx,
     input  wire                    trk_win_valid,
     input  wire signed [     15:0] trk_win_off,
+    input  wire        [      7:0] trk_win_frame,
     input  wire                    sp_valid,
     input  wire        [      1:0] sp_phase,
     output reg                     job_valid,
@@ -177,6 +178,8 @@ module bol_gi_win #(
   wire                       base_moved;
   wire signed [        16:0] base_q;
   wire                       base_hold = base_busy || base_moved;
+  wire                       base_apply;
+  wire signed [        15:0] base_apply_off;
 
   // pilot phase
   wire                       sp_pend_q;
@@ -461,7 +464,7 @@ module bol_gi_win #(
         pipe_q      <= 2'd3;
       end else if (phase_take) begin
         sym_q <= sym_q + {10'd0, sp_phase_q};
-      end else if (trk_win_valid || chk_reanchor || base_moved) begin
+      end else if (base_apply || chk_reanchor || base_moved) begin
         pipe_q <= 2'd3;
       end else if (!pipe_ok) begin
         pipe_q <= pipe_q - 1'b1;
@@ -618,8 +621,8 @@ module bol_gi_win #(
       .found_len    (found_len),
       .found_log2   (found_log2),
       .found_sidx   (found_sidx),
-      .trk_win_valid(trk_win_valid),
-      .trk_win_off  (trk_win_off),
+      .trk_win_valid(base_apply),
+      .trk_win_off  (base_apply_off),
       .off_clear    (chk_reanchor),
       .ctl_frq_load (ctl_frq_load),
       .wstart       (wstart_q),
@@ -689,6 +692,12 @@ module bol_gi_win #(
       .take       ((fs_q == F_RUN) || (fs_q == F_GATE)),
       .locked     (lk_locked_q),
       .off        (off_q),
+      .frame      (frm_q),
+      .req_valid  (trk_win_valid),
+      .req_off    (trk_win_off),
+      .req_frame  (trk_win_frame),
+      .apply      (base_apply),
+      .apply_off  (base_apply_off),
       .busy       (base_busy),
       .moved      (base_moved),
       .base       (base_q)

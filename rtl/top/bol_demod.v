@@ -294,6 +294,7 @@ module bol_demod #(
       wire        [     JT_W-1:0] trk_cpe_tag;
       wire                        trk_win_valid;
       wire signed [   WOFF_W-1:0] trk_win_off;
+      wire        [    FRM_W-1:0] trk_win_frame;
       wire                        trk_rot_wait;
       wire                        trk_rot_valid;
       wire        [   SIDX_W-1:0] trk_rot_sidx;
@@ -493,6 +494,7 @@ module bol_demod #(
           .p1_dec_sidx   (p1_dec_sidx),
           .trk_win_valid (trk_win_valid),
           .trk_win_off   (trk_win_off),
+          .trk_win_frame (trk_win_frame),
           .trk_rot_wait  (trk_rot_wait),
           .trk_rot_valid (trk_rot_valid),
           .trk_rot_sidx  (trk_rot_sidx),
@@ -577,6 +579,7 @@ module bol_demod #(
           .trk_cpe_tag   (trk_cpe_tag),
           .trk_win_valid (trk_win_valid),
           .trk_win_off   (trk_win_off),
+          .trk_win_frame (trk_win_frame),
           .trk_rot_wait  (trk_rot_wait),
           .trk_rot_valid (trk_rot_valid),
           .trk_rot_sidx  (trk_rot_sidx),

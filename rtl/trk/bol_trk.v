@@ -55,6 +55,7 @@ module bol_trk #(
     output wire        [`BOL_TAG_W-1:0] trk_cpe_tag,
     output wire                trk_win_valid,
     output wire signed [ 15:0] trk_win_off,
+    output wire        [  7:0] trk_win_frame,
     output wire                trk_rot_wait,
     output wire                trk_rot_valid,
     output wire        [ 31:0] trk_rot_sidx,
@@ -581,8 +582,10 @@ module bol_trk #(
       .in_dx    (win_spacing),
       .in_miso  (fo_cfg[CFG_MISO_LSB]),
       .in_woff  (fo_tag[JT_WOFF_LSB+:WOFF_W]),
+      .in_frame (fo_tag[JT_FRM_LSB+:FRM_W]),
       .win_valid(trk_win_valid),
-      .win_off  (trk_win_off)
+      .win_off  (trk_win_off),
+      .win_frame(trk_win_frame)
   );
 
   // ==========================================================================

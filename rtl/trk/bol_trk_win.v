@@ -22,8 +22,10 @@ module bol_trk_win (
     input  wire        [ 5:0] in_dx,
     input  wire               in_miso,
     input  wire signed [15:0] in_woff,
+    input  wire        [ 7:0] in_frame,
     output reg                win_valid,
-    output reg signed  [15:0] win_off
+    output reg signed  [15:0] win_off,
+    output reg         [ 7:0] win_frame
 );
 
   localparam LEVELS = 64;
@@ -118,6 +120,7 @@ module bol_trk_win (
   reg [3:0] log2m_q, log2n_q;
   reg [5:0] dx_q;
   reg signed [15:0] woff_q;
+  reg [7:0] frame_q;
   reg [18:0] centre_prod_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -126,12 +129,14 @@ module bol_trk_win (
       log2n_q       <= 4'd10;
       dx_q          <= 6'd3;
       woff_q        <= 16'sd0;
+      frame_q       <= 8'd0;
       centre_prod_q <= 19'd0;
     end else if (in_valid && in_first) begin
       log2m_q       <= in_log2m;
       log2n_q       <= in_log2n;
       dx_q          <= in_dx;
       woff_q        <= in_woff;
+      frame_q       <= in_frame;
       centre_prod_q <= advance * in_dx;
     end
   end
@@ -293,6 +298,7 @@ module bol_trk_win (
       busy_q      <= 1'b0;
       win_valid   <= 1'b0;
       win_off     <= 16'sd0;
+      win_frame   <= 8'd0;
     end else begin
       sum_ready_q <= 1'b0;
       div_start   <= 1'b0;
@@ -310,6 +316,7 @@ module bol_trk_win (
       end else if (busy_q && div_done) begin
         busy_q    <= 1'b0;
         win_valid <= !hold_move;
+        win_frame <= frame_q;
         if (offset_full > 18'sd32767) win_off <= 16'sh7FFF;
         else if (offset_full < -18'sd32768) win_off <= 16'sh8000;
         else win_off <= offset_full[15:0];
