@@ -418,7 +418,10 @@ per-pilot recursive estimate with coefficient ``2^-CFG_ALPHA``.
 next unload overwrites no observation or estimate that a symbol waiting for
 its equalization pass, or a CIR job not yet loaded, still needs. The rule is
 derived from ``Dy``, the filter mode and the third bank, so a stalled output
-port holds jobs back instead of corrupting a waiting symbol.
+port holds jobs back instead of corrupting a waiting symbol. A data job that
+carries ``JT_DISC`` breaks the symbol sequence, so ``bol_fft`` starts it only
+when the data delay is empty (``dat_empty``) and releases the waiting symbols
+meanwhile (``dat_break``).
 
 The data delay has four slots of ``K_max`` cells per channel, three symbols
 waiting and one being written. The requirements give a three-symbol delay.
@@ -1419,7 +1422,10 @@ beats by ``JT_CH``, ``JT_KIND`` and ``JT_GEN``. Beats of two jobs never
 interleave inside a 1,024-bin block.
 
 ``p1_room``, ``dat_room`` and ``cir_room`` say that the destination of the
-channel's next job of that kind can take its whole output.
+channel's next job of that kind can take its whole output. A data job that
+carries ``JT_DISC`` takes ``dat_empty`` as its room bit, and ``dat_break``
+from ``bol_fft`` releases the symbols waiting in ``bol_chest`` while it waits
+(section 6.2).
 
 11.3 Ring read port
 -------------------

@@ -932,13 +932,16 @@ Channel estimation, MISO and CSI:
   the estimate of the data symbols before it. The P2 pilots cannot serve,
   because the interpolator gives their own observation a weight near one.
 * ``dat_room`` is decided for the symbol that follows the last one unloaded.
-  An unload that it did not predict, such as a closing or P2 symbol after a
-  window skipped without a drop, still writes the third pilot bank and the
-  P2 or closing metadata while a symbol that needs them may wait. A released
-  symbol keeps its epoch's flags (chest specification, section 3.2), but not
-  those pilots. Where the skip is reported as a dropped job, the room rule
-  holds the next unload until every slot is free, and the case does not
-  arise. It was found by reading the control logic and was not simulated.
+  A job after a window skip, a partial DVB-T frame or a cut onto position 0
+  carries ``JT_DISC`` and waits for an empty delay (chest specification,
+  section 3.6). An unload that breaks the sequence without ``JT_DISC`` would
+  still write the pilot memory and the P2 or closing metadata while a symbol
+  that needs them may wait. The window unit sets ``JT_DISC`` at a skip, a
+  FEF cancel, a park, a pilot-phase correction, a partial frame and a cut,
+  but not at a T2 frame that a decoded P1 starts before lock, which was not
+  ruled out as such a case. It was found by reading the control logic and
+  was not simulated. The DVB-T partial frame is simulated by
+  ``chest_dvbt_realign``.
 * A CPE that arrives for a released symbol after the next epoch has started
   is not counted as a later observation for the other released symbols,
   which then hold their earlier observation. The CPE follows the last beat

@@ -68,6 +68,8 @@ Port                    Dir  Width         Function
                                            ``JT_GEN = ctl_gen``
 ``fo_drop_valid``/tag   in   1, JT_W       dropped job
 ``dat_room``            out  1             the next data job of the channel can unload
+``dat_empty``           out  1             every data-delay slot is free, section 3.6
+``dat_break``           in   1             a data job with ``JT_DISC`` waits, section 3.6
 ``cir_room``            out  1             held high, section 3.10
 ``trk_cpe_*``           in   1, 16, JT_W   accumulated CPE of a symbol and its tag
 ``cir_job_*``           i/o  1, JT_W       CIR job request (valid/ready)
@@ -141,13 +143,13 @@ Symbol                                Ready when
 ====================================  ==============================================
 P2 or frame-closing                   its own CPE is known
 data, causal mode                     its own CPE is known
-data, released by drop or restart     its own CPE is known, latest observations held
+data, released                        its own CPE is known, latest observations held
 data, frame with a closing symbol     the closing symbol's CPE is known
 data, non-causal                      the CPE of data symbol ``min(d + a, L_data - 1)``
                                       is known, ``a = min(Dy - 1, 3)``
 ====================================  ==============================================
 
-A release by a drop or restart holds the latest observations. After a drop or
+A released symbol holds its latest observations, whatever released it. After a drop or
 restart the next unloaded symbol carries ``JT_DISC`` in ``ce_tag``, and the
 filter history restarts with it.
 
@@ -342,6 +344,17 @@ keep every observation a waiting symbol still needs. A stalled ``ce_ready``
 therefore holds jobs back. ``dat_room`` refers to the job after the last one
 unloaded, so the scheduler must not start a second data job of the channel
 before the first has unloaded.
+
+A data job whose tag carries ``JT_DISC`` does not follow the last one (a
+partial DVB-T frame after a ``C_TALIGN`` write, a frame cut onto position 0,
+or a window skip), so no prediction covers it. ``bol_fft`` starts such a job
+only when ``dat_empty`` is high, which needs every slot free and no CIR job
+pending, as for a P2. While the job waits and no data job of the channel
+runs, ``bol_fft`` holds ``dat_break`` high, and every symbol in the delay is
+released (section 3.2). Without the hold, a partial frame that starts at
+position 28 while data symbols 20 to 22 wait (Dy 4) would overwrite the
+observation of symbol 20 in the same bank and phase. ``dat_empty`` implies
+``dat_room``.
 
 3.7 Drops and restarts
 ----------------------
@@ -807,6 +820,7 @@ from ``M2``, unless a restart falls between them. The bound checker ``chest_chk`
 memory port rules, the slot count, the start of a pass, the table acknowledge,
 the CIR request and sample handshakes, an output gap of at most four cycles
 while ``ce_ready`` is high, a zero column only in a pass marked ``eq_gap``,
+``dat_empty`` only with ``dat_room`` high and no slot in use,
 ``ce_gap`` constant over a symbol, one centre-carrier measurement at a time,
 and a reload of the centre average only on a measurement that opens a frame after
 the start frame. The tests run at 1K (``K_total = 853``) with
@@ -858,6 +872,10 @@ Test                                Case                                       E
                                     frame at 5 to 7, four symbols marked
 ``chest_causal_dvbt_partial``       the same in causal mode, six symbols       -67.1 dB    -9.4 dB      21, 3.6
                                     marked
+``chest_dvbt_realign``              DVB-T, Dy 4, frames of 16 symbols, a       -68.7 dB    -34.5 dB     30, 2.2
+                                    frame cut after symbol 6 while 4 to 6
+                                    wait, a partial frame from 12 with
+                                    ``JT_DISC``, no drop
 ``chest_backpressure``              ``ce_ready`` high 40 % of cycles           -67.1 dB    -38.2 dB     10, 2.0
 ``chest_reset``                     reset in mid-traffic, table access in the  -69.0 dB    -47.4 dB     6, 1.7
                                     first cycle after it, continual-pilot

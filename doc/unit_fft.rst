@@ -58,6 +58,8 @@ Port                     Dir  Width                 Function
 ``dat_job_*``            in   NCH, NCH x JT_W       data requests
 ``cir_job_*``            in   NCH, NCH x JT_W       CIR requests
 ``p1_room`` etc.         in   NCH                   destination can take a whole job
+``dat_empty``            in   NCH                   channel estimator delay empty
+``dat_break``            out  NCH                   a data job with ``JT_DISC`` waits for ``dat_empty``
 ``ch_flush``             in   NCH                   remove queued jobs, abort the running one
 ``rr_req``, ``rr_sidx``  out  NCH, NCH x 32         ring read of four samples
 ``rr_p1``                out  NCH                   the ring read belongs to a P1 job
@@ -212,6 +214,10 @@ earliest deadline among the eligible entries of the slot's class that it has
 seen. An entry is eligible when the room bit of its destination is high, its
 channel is not being flushed, and no job of the same channel and kind
 occupies a slot, so jobs of one channel and kind never overtake each other.
+The room bit of a data job whose tag carries ``JT_DISC`` is ``dat_empty``
+instead of ``dat_room``. While such a job is queued and no data job of its
+channel occupies a slot, the registered ``dat_break`` of the channel is high
+(bol_chest Channel Estimator and Data Delay, section 3.6).
 Jobs of 4K points or less (P1 jobs always) form the small class and go to the
 small slot, larger jobs go to the large slot.
 

@@ -980,8 +980,9 @@ in force changes nothing. One that disagrees, whether it moves the position
 forwards or backwards, ends the frame in progress at the next symbol. Unless
 the new position of that symbol is 0, it starts a partial frame, which steps
 the frame counter, carries ``JT_DISC`` on its first job, numbers its symbols
-by their positions and is not locked. The next symbol of position 0 starts a
-complete locked frame. A partial frame gives no ``gi_frame_start`` pulse, so
+by their positions and is not locked. Its first job therefore waits for an
+empty channel-estimator delay (bol_chest Channel Estimator and Data Delay,
+section 3.6). The next symbol of position 0 starts a complete locked frame. A partial frame gives no ``gi_frame_start`` pulse, so
 a committed configuration is loaded, and ``bol_ctl`` declares lock, only at
 the start of a complete frame. Its start raises ``gi_part_start`` for one
 cycle, in which ``gi_part_frm`` (the frame counter) already holds the number

@@ -25,6 +25,7 @@ module chest_chk #(
     input wire [          2:0] slot_count,
     input wire                 own_tbl_ack,
     input wire                 dat_room,
+    input wire                 dat_empty,
     input wire                 cir_job_valid,
     input wire                 cir_job_ready,
     input wire [   JT_W_P-1:0] cir_job_tag,
@@ -119,6 +120,15 @@ module chest_chk #(
   c_room_low :
   cover property (@(posedge clk) disable iff (!rst_n) $fell(dat_room));
 
+  // an empty delay has room for any next data job
+  a_empty_room :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_empty |-> dat_room)
+  else $error("empty data delay without dat_room");
+
+  a_empty_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_empty |-> ($past(slot_count) == 3'd0))
+  else $error("dat_empty with a slot in use");
+
   // --------------------------------------------------------------------------
   // Columns without observation
   // --------------------------------------------------------------------------
@@ -174,6 +184,7 @@ bind bol_chest chest_chk #(
     .slot_count(u_ctrl.count_q),
     .own_tbl_ack(tbl_ack_q),
     .dat_room(dat_room),
+    .dat_empty(dat_empty),
     .cir_job_valid(cir_job_valid),
     .cir_job_ready(cir_job_ready),
     .cir_job_tag(cir_job_tag),

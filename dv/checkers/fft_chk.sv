@@ -25,6 +25,8 @@ module fft_chk #(
     input logic [       3:0] launch_log2,
     input logic [   NCH-1:0] p1_room,
     input logic [   NCH-1:0] dat_room,
+    input logic [   NCH-1:0] dat_empty,
+    input logic              launch_disc,
     input logic [   NCH-1:0] cir_room,
     input logic              fft_ev_deadline,
     input logic              fo_valid,
@@ -73,10 +75,12 @@ module fft_chk #(
   // The launch is registered in the scheduler, so room is taken one cycle back.
   logic [NCH-1:0] p1_room_d;
   logic [NCH-1:0] dat_room_d;
+  logic [NCH-1:0] dat_empty_d;
   logic [NCH-1:0] cir_room_d;
   always @(posedge clk) begin
     p1_room_d  <= p1_room;
     dat_room_d <= dat_room;
+    dat_empty_d <= dat_empty;
     cir_room_d <= cir_room;
   end
 
@@ -92,6 +96,11 @@ module fft_chk #(
   a_launch_room :
   assert property (@(posedge clk) disable iff (!rst_n) launch_valid |-> room_of_launch)
   else $error("fft_chk: job started without room");
+
+  a_launch_break :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (launch_valid && (launch_kind == 2'd1) && launch_disc) |-> dat_empty_d[launch_ch])
+  else $error("fft_chk: data job with a discontinuity started before the delay was empty");
 
   a_deadline :
   assert property (@(posedge clk) disable iff (!rst_n) !(fft_ev_deadline && all_ready))
@@ -150,6 +159,8 @@ bind bol_fft fft_chk #(
     .launch_log2    (launch_tag[7:4]),
     .p1_room        (p1_room),
     .dat_room       (dat_room),
+    .dat_empty      (dat_empty),
+    .launch_disc    (launch_tag[JT_DISC_LSB]),
     .cir_room       (cir_room),
     .fft_ev_deadline(fft_ev_deadline),
     .fo_valid       (fo_valid),

@@ -91,6 +91,8 @@ module bol_fv_fft_sched #(
       .cir_job_tag    (cir_job_tag),
       .p1_room        (p1_room),
       .dat_room       (dat_room),
+      .dat_empty      (dat_room),
+      .dat_break      (),
       .cir_room       (cir_room),
       .ch_flush       (ch_flush),
       .slot_act       (slot_act),

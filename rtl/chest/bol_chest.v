@@ -37,6 +37,8 @@ module bol_chest #(
     input  wire                fo_drop_valid,
     input  wire        [`BOL_TAG_W-1:0] fo_drop_tag,
     output wire                dat_room,
+    output wire                dat_empty,
+    input  wire                dat_break,
     output wire                cir_room,
 
     input wire                trk_cpe_valid,
@@ -118,6 +120,7 @@ module bol_chest #(
   wire [8*16-1:0] recip;
   wire recip_ready;
   wire ctrl_room;
+  wire ctrl_empty;
   wire cls_tbl_ack;
   wire [31:0] cls_tbl_rdata;
   wire pn_rd;
@@ -305,11 +308,14 @@ module bol_chest #(
       .meta_ring    (meta_ring),
       .meta_p2      (meta_p2),
       .meta_fc      (meta_fc),
-      .dat_room     (ctrl_room)
+      .dat_room     (ctrl_room),
+      .dat_empty    (ctrl_empty),
+      .dat_break    (dat_break)
   );
 
   // no data job until the amplitude reciprocals are valid after a reset
-  assign dat_room = ctrl_room && recip_ready;
+  assign dat_room  = ctrl_room && recip_ready;
+  assign dat_empty = ctrl_empty && recip_ready;
 
   // ==========================================================================
   // Column producer and equalization pass

@@ -48,7 +48,9 @@ module bol_chest_ctrl (
     output wire        [1215:0] meta_ring,
     output reg         [  37:0] meta_p2,
     output reg         [  37:0] meta_fc,
-    output reg                  dat_room
+    output reg                  dat_room,
+    output reg                  dat_empty,
+    input  wire                 dat_break
 );
 
   `include "bol_defs.vh"
@@ -324,8 +326,10 @@ module bol_chest_ctrl (
       eq_cpe         <= {PH_W{1'b0}};
       eq_woff        <= {WOFF_W{1'b0}};
       dat_room       <= 1'b0;
+      dat_empty      <= 1'b0;
     end else begin
       dat_room <= room_next && !ctl_restart && !drop_hit;
+      dat_empty <= slots_empty && !cir_pending && !ctl_restart && !drop_hit;
       eq_start <= start_now;
       if (eq_start) eq_gap <= gap_next;
 
@@ -351,6 +355,14 @@ module bol_chest_ctrl (
         end
       end
       if (cpe_hit) last_cpe_q <= trk_cpe;
+
+      // A data job that breaks the sequence waits for every slot to be free,
+      // so the waiting symbols go without the CPE of later ones.
+      if (dat_break) begin
+        for (index = 0; index < NSLOT; index = index + 1) begin
+          if (state_q[index] != SLOT_FREE) release_q[index] <= 1'b1;
+        end
+      end
 
       // start of an unload
       if (ul_take) begin

@@ -30,8 +30,10 @@ module bol_fft #(
     input  wire [NCH*TAG_W-1:0] cir_job_tag,
     input  wire [      NCH-1:0] p1_room,
     input  wire [      NCH-1:0] dat_room,
+    input  wire [      NCH-1:0] dat_empty,
     input  wire [      NCH-1:0] cir_room,
     input  wire [      NCH-1:0] ch_flush,
+    output wire [      NCH-1:0] dat_break,
 
     // ring read
     output wire [           NCH-1:0] rr_req,
@@ -98,8 +100,10 @@ module bol_fft #(
       .cir_job_tag    (cir_job_tag),
       .p1_room        (p1_room),
       .dat_room       (dat_room),
+      .dat_empty      (dat_empty),
       .cir_room       (cir_room),
       .ch_flush       (ch_flush),
+      .dat_break      (dat_break),
       .slot_act       (slot_act),
       .fin_valid      (fin_valid),
       .fin_slot       (fin_slot),

@@ -24,8 +24,10 @@ module bol_fft_sched #(
     input  wire [NCH*TAG_W-1:0] cir_job_tag,
     input  wire [      NCH-1:0] p1_room,
     input  wire [      NCH-1:0] dat_room,
+    input  wire [      NCH-1:0] dat_empty,
     input  wire [      NCH-1:0] cir_room,
     input  wire [      NCH-1:0] ch_flush,
+    output reg  [      NCH-1:0] dat_break,
 
     // engine slots
     input  wire [      1:0] slot_act,
@@ -71,10 +73,12 @@ module bol_fft_sched #(
   wire [     NE-1:0] ent_room;
   wire [     NE-1:0] ent_flush;
   wire [     NE-1:0] ent_ready;
+  wire [    NCH-1:0] dat_break_room;
+  wire [    NCH-1:0] dat_break_wait;
 
   assign req_valid = {cir_job_valid, dat_job_valid, p1_job_valid};
   assign req_tag = {cir_job_tag, dat_job_tag, p1_job_tag};
-  assign ent_room = {cir_room, dat_room, p1_room};
+  assign ent_room = {cir_room, dat_break_room, p1_room};
   assign ent_flush = {ch_flush, ch_flush, ch_flush};
   assign ent_ready = ~q_valid & ~ent_flush;
 
@@ -107,6 +111,33 @@ module bol_fft_sched #(
   assign abort[1] = (slot_act[1] || (launch_q && launch_slot)) && flush_of(ch_flush, sr_ch[1]);
 
   wire [1:0] slot_free = ~slot_act & ~sr_busy;
+
+  // ==========================================================================
+  // Data job after a break
+  // ==========================================================================
+  // A data job that carries JT_DISC breaks the symbol sequence, so it waits
+  // for an empty data delay, and the symbols still waiting there are
+  // released meanwhile. Otherwise its pilots could overwrite an observation
+  // that a waiting symbol still reads.
+  genvar gb;
+  generate
+    for (gb = 0; gb < NCH; gb = gb + 1) begin : g_break
+      localparam integer E = NCH + gb;
+      localparam [CH_W-1:0] CH = gb;
+
+      wire dat_running = (sr_busy[0] && (sr_ch[0] == CH) && (sr_kind[0] == KIND_DATA)) ||
+          (sr_busy[1] && (sr_ch[1] == CH) && (sr_kind[1] == KIND_DATA));
+
+      assign dat_break_room[gb] = q_tag[E][JT_DISC_LSB] ? dat_empty[gb] : dat_room[gb];
+      assign dat_break_wait[gb] = q_valid[E] && q_tag[E][JT_DISC_LSB] && !ent_flush[E]
+          && !dat_running;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dat_break <= {NCH{1'b0}};
+    else dat_break <= dat_break_wait;
+  end
 
   // eligibility: room, no flush, no job of the same channel and kind running
   wire [NE-1:0] ent_ok;

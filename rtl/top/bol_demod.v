@@ -119,6 +119,8 @@ module bol_demod #(
   wire        [           NCH*JT_W-1:0] cir_job_tag;
   wire        [                NCH-1:0] p1_room;
   wire        [                NCH-1:0] dat_room;
+  wire        [                NCH-1:0] dat_empty;
+  wire        [                NCH-1:0] dat_break;
   wire        [                NCH-1:0] cir_room;
 
   // ring read ports and CIR load sources
@@ -619,6 +621,8 @@ module bol_demod #(
           .fo_drop_valid(fo_drop_valid),
           .fo_drop_tag  (fo_drop_tag),
           .dat_room     (dat_room[ch]),
+          .dat_empty    (dat_empty[ch]),
+          .dat_break    (dat_break[ch]),
           .cir_room     (cir_room[ch]),
           .trk_cpe_valid(trk_cpe_valid),
           .trk_cpe      (trk_cpe),
@@ -851,8 +855,10 @@ module bol_demod #(
       .cir_job_tag    (cir_job_tag),
       .p1_room        (p1_room),
       .dat_room       (dat_room),
+      .dat_empty      (dat_empty),
       .cir_room       (cir_room),
       .ch_flush       (ch_flush),
+      .dat_break      (dat_break),
       .rr_req         (rr_req),
       .rr_sidx        (rr_sidx),
       .rr_p1          (rr_p1),

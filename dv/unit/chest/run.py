@@ -700,6 +700,27 @@ def build(name, seed):
             sc.dvbt_frame(gap=40)
         sc.drain()
         return sc, []
+    if name == "dvbt_realign":
+        # A realignment cuts a frame after its symbol 6 while symbols 4 to 6
+        # still wait, and a partial frame starts at position 12, which shares
+        # the bank and phase of symbol 4. No job is dropped.
+        cfg = cm.make_cfg(dx=3, dy=4, np2=0, ldata=16, fc=0, causal=0)
+        sc = Scenario(name, cfg, seed)
+        sc.setup(run=False)
+        for addr in range(cfg["ktot"] // 8 + 1):
+            sc.emit(OP_TABLE, cm.P["TBL_CFLAG"], addr, 1, "%08x" % 0)
+        sc.emit(OP_RUN, 1)
+        sc.dvbt_frame(gap=40)
+        for sym in range(7):
+            sc.symbol(cm.STYPE_TDATA, sym, 40)
+        sc.frame += 1
+        for sym in range(12, 16):
+            sc.symbol(cm.STYPE_TDATA, sym, 40, disc=(sym == 12))
+        sc.frame += 1
+        for _ in range(2):
+            sc.dvbt_frame(gap=40)
+        sc.drain()
+        return sc, []
     if name in ("causal_dvbt_dy4", "causal_dvbt_restart"):
         cfg = cm.make_cfg(dx=3, dy=4, np2=0, ldata=20, fc=0, causal=1, alpha=2)
         sc = Scenario(name, cfg, seed)
@@ -1007,10 +1028,11 @@ def main():
                                                                    start_limit))
     if args.test.startswith("image"):
         failures += check_image(scenario, out, img_phase, img_freq, img_nomt)
-    if args.test in ("epoch_p2", "dvbt_partial", "causal_dvbt_partial"):
+    if args.test in ("epoch_p2", "dvbt_partial", "causal_dvbt_partial", "dvbt_realign"):
         epoch_failures, gaps = check_epochs(scenario, segments, EPOCH_LIMIT_DB)
         failures += epoch_failures
-        want = {"epoch_p2": 0, "dvbt_partial": 4, "causal_dvbt_partial": 6}[args.test]
+        want = {"epoch_p2": 0, "dvbt_partial": 4, "causal_dvbt_partial": 6,
+                "dvbt_realign": 0}[args.test]
         if len(gaps) != want:
             failures.append("%d symbols with a column without observation, expected %d"
                             % (len(gaps), want))

@@ -60,6 +60,8 @@ module tb_chest;
   reg fo_drop_valid = 1'b0;
   reg [JT_W-1:0] fo_drop_tag = {JT_W{1'b0}};
   wire dat_room;
+  wire dat_empty;
+  reg dat_break = 1'b0;
   wire cir_room;
   reg cir_job_ready = 1'b0;
   reg cl_ready = 1'b0;
@@ -126,6 +128,8 @@ module tb_chest;
       .fo_drop_valid(fo_drop_valid),
       .fo_drop_tag  (fo_drop_tag),
       .dat_room     (dat_room),
+      .dat_empty    (dat_empty),
+      .dat_break    (dat_break),
       .cir_room     (cir_room),
       .trk_cpe_valid(trk_cpe_valid),
       .trk_cpe      (trk_cpe),
@@ -392,10 +396,23 @@ module tb_chest;
         OP_UNLOAD: begin
           status = $fscanf(fd, "%h %d %d %d %d %d", tag, arg0, ncells, cpe_value, gap, cut);
           repeat (gap) @(posedge clk);
-          if (!dat_room) stalled_jobs = stalled_jobs + 1;
-          while (!dat_room) begin
-            stall_cycles = stall_cycles + 1;
+          // as the scheduler does, a job with JT_DISC waits for an empty
+          // delay and releases the waiting symbols meanwhile
+          if (tag[JT_DISC_LSB]) begin
+            if (!dat_empty) stalled_jobs = stalled_jobs + 1;
+            dat_break <= 1'b1;
             @(posedge clk);
+            while (!dat_empty) begin
+              stall_cycles = stall_cycles + 1;
+              @(posedge clk);
+            end
+            dat_break <= 1'b0;
+          end else begin
+            if (!dat_room) stalled_jobs = stalled_jobs + 1;
+            while (!dat_room) begin
+              stall_cycles = stall_cycles + 1;
+              @(posedge clk);
+            end
           end
           for (beat_index = 0; beat_index < ncells; beat_index = beat_index + 1) begin
             status = $fscanf(fd, "%d %d %d", cell_k, cell_re, cell_im);

@@ -157,6 +157,8 @@ module tb_fft;
       .cir_job_tag    (cir_job_tag),
       .p1_room        (p1_room),
       .dat_room       (dat_room),
+      .dat_empty      (dat_room),
+      .dat_break      (),
       .cir_room       (cir_room),
       .ch_flush       (ch_flush),
       .rr_req         (rr_req),
