@@ -64,8 +64,8 @@ module bol_fft_sched #(
   // entry keeps its accept cycle, and its deadline is that cycle plus the
   // budget of its stored tag, so no sum starts at a port.
   reg  [     NE-1:0] q_valid;
-  reg  [   JT_W-1:0] q_tag     [0:NE-1];
-  reg  [       31:0] q_stamp   [0:NE-1];
+  reg  [   JT_W-1:0] q_tag          [0:NE-1];
+  reg  [       31:0] q_stamp        [0:NE-1];
   reg  [       31:0] now;
 
   wire [     NE-1:0] req_valid;
@@ -144,8 +144,8 @@ module bol_fft_sched #(
   wire [NE-1:0] ent_small;
 
   // deadline of each entry, summed from registers
-  wire [31:0] ent_budget[0:NE-1];
-  wire [31:0] ent_deadline[0:NE-1];
+  wire [  31:0] ent_budget  [0:NE-1];
+  wire [  31:0] ent_deadline[0:NE-1];
 
   genvar gk;
   genvar gc;
