@@ -1353,3 +1353,115 @@ was not taken into the design (R2), so its findings stand for the record.
        fractional step from the guard correlation. The bank change at a
        DVB-T frame start is listed in the known issues.
      - documents only
+
+15 Review of the Port-Defect Mends
+==================================
+
+One reviewer, given the requirements and the changed specification, worked
+cases through the mends of this release: the P1 detection that drops an
+empty phasor sum over a longer energy window, the echo filter of the P1
+events, the request of every late window, the time-filter epochs with the
+gap mark, the CPE step of a window move on a symbol without products, the
+window base of locked frames, the sampling pull-in from single pairs, the
+DVB-T lock frame and phase mark, and the ADC reset taken on clock edges.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 7 31 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - C1
+     - Non-causal DVB-T at ``Dy`` 4 with symbols 20 to 22 waiting and 20
+       waiting for the CPE of 23. A disagreeing ``C_TALIGN`` write starts a
+       partial frame at position 28 with no dropped job, and ``dat_room``
+       lets symbol 28 unload into the phase-0 columns that hold the
+       observation of 20. Symbols 20 to 22 then take 28's pilots as their
+       own, or wait for a CPE that never comes.
+     - high
+     - A data job whose tag carries ``JT_DISC``, as the first job of a
+       partial frame does, waits in the scheduler until the estimator delay
+       is empty (``dat_empty``), and meanwhile the waiting symbols are
+       released (``dat_break``). A released symbol starts on its own CPE,
+       so the hang of the case cannot happen (channel estimator
+       specification, sections 3.2 and 3.6, architecture, section 6.2).
+     - ``chest_dvbt_realign``, checkers ``a_launch_break``,
+       ``a_empty_room`` and ``a_empty_slots``; the scheduler's new path is
+       not in its proof
+   * - C2
+     - An ADC reset of 40 ns closes and reopens the FIFO within about
+       100 ns, so about 16 ADC samples are lost while ``adc_sig_present``
+       stays high: no ``EV_SIG_LOSS``, no flag and no restart, and the cells
+       after the slip are wrong with valid CSI.
+     - high
+     - Every ADC reset that the core side takes holds the presence counter
+       at its timeout while the FIFO is closed, so presence falls at the
+       fourth core edge and the channel reports loss of signal and
+       re-acquires. The open indication is specified (ADC front end,
+       section 2.1).
+     - ``adc_fifo_short_rst``, checker ``a_closed_absent``; a short reset
+       through ``bol_ctl`` at the top level is not run (known issues)
+   * - C3
+     - Causal T2 at ``Dy`` 16 after a dropped job: the 15 data symbols marked
+       ``ce_gap`` still enter the per-carrier MER table, whose period then
+       reads about 12 dB on a 25 dB channel.
+     - high
+     - A symbol with ``ce_gap`` set stays out of the MER table and does not
+       advance its period (equalizer specification, section 3.8).
+     - ``eq_csi_gap_1k``, checker ``a_gap_mer``
+   * - C4
+     - 32K, guard 1/128, FEF parts of 8,940 samples: the FEF P1 becomes the
+       echo filter's reference, and the T2 P1 8,940 samples later lies
+       inside ``N + N_G`` of 32K and is dropped as its echo. A failed decode
+       3,000 samples before a 32K T2 P1 does the same.
+     - high
+     - The reference start and size of the echo filter are set by decoded
+       T2 P1s only (guard-interval unit specification, section 4.2).
+     - ``gi_win_fef_32k``
+   * - C5
+     - A window offset request that lands in the first cycles of the base
+       computation changes its decision (offset 90 and ``d`` = 10 give a
+       base of 10 or 90 by the cycle), and the order against a restart was
+       not given.
+     - medium
+     - The offset is sampled at the start of the computation and a request
+       is applied after it. A restart or re-anchor aborts the computation
+       and clears the base, as the RTL already did (guard-interval unit
+       specification, section 4.3.1).
+     - ``gi_base_order``
+   * - C6
+     - After the base is set to the offset, a request measured on the
+       previous frame's last symbol moves the new frame's windows 30 samples
+       off the P1 timing.
+     - medium
+     - Each request carries the frame of the job it was measured on
+       (``trk_win_frame``), and a request from a frame before the one that
+       reset the base is dropped.
+     - ``gi_base_epoch``
+   * - C7
+     - The float receiver's P1 detector kept the energy of 2,048 samples and
+       reported empty-sum detections, so it no longer implemented the
+       specified algorithm (18 model detections against 0 in
+       ``p1_dropout``).
+     - medium
+     - The model follows the P1 unit specification, sections 2.1 to 2.3.
+     - ``p1_dropout`` (0 model detections), ``p1_*``
+   * - C8
+     - 32K build, a frame started from an old reference: a kept window can
+       start 65,473 to 65,536 samples back, past the transform's overrun
+       reach of 65,472, so a catch-up window can be dropped and counted.
+     - low
+     - The catch-up skip is judged on the window start (guard-interval unit
+       specification, section 4.1).
+     - ``gi_win_catch_32k``
+   * - C9
+     - ``JT_NOPHASE`` was used but not defined in the job-tag table, and
+       whether it reaches ``TUSER`` was not said.
+     - low
+     - The tag table of the guard-interval unit specification (section 4.1)
+       gives it, and the interface specification (section 3.2) says it does
+       not reach ``TUSER``.
+     - documents only
