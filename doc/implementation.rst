@@ -308,136 +308,48 @@ bol_csr    ``paddr[5]``                ``g_ch[0].u_chan.evcnt_q[191]``      -70 
 ----------
 
 The units of the release build were laid out with ``make pnr-unit
-UNIT=<unit>``. The results are given below. Setup and hold are the worst
-slacks at each corner after routing, with extracted wires.
+UNIT=<unit>`` on commit ``6e24815``, with the core port delays counted from a
+register clock pin (section 3.2). The results are given below. Setup and
+hold are the worst slacks at each corner after routing, with extracted
+wires, and the cell count is that of synthesis.
 
 =========  ========  =========  ========  =========  ========  ========  =====  ==========
 Unit       Cells     Setup WC   Hold WC   Setup BC   Hold BC   Unrouted  DRC    Equivalent
 =========  ========  =========  ========  =========  ========  ========  =====  ==========
-bol_ctl    2,963     170 ps     23 ps     900 ps     25 ps     0         0      yes
-bol_adc    15,145    230 ps     50 ps     995 ps     17 ps     0         0      yes
-bol_csr    10,824    541 ps     44 ps     1,151 ps   23 ps     0         0      yes
-bol_rsmp   29,463    34 ps      69 ps     913 ps     26 ps     0         0      yes
-bol_cell   10,043    612 ps     67 ps     1,187 ps   17 ps     0         0      yes
-bol_eq     49,857    205 ps     40 ps     774 ps     9 ps      0         0      yes
-bol_gi     52,389    42 ps      36 ps     517 ps     12 ps     0         0      yes
-bol_fft    54,834    398 ps     45 ps     734 ps     13 ps     0         0      yes
-bol_p1     60,321    157 ps     38 ps     894 ps     14 ps     0         0      yes
-bol_trk    82,120    127 ps     40 ps     964 ps     9 ps      0         0      yes
-bol_chest  314,062   -93 ps     19 ps     916 ps     -2 ps     0         0      yes
+bol_ctl       2,483     132 ps     35 ps     907 ps      1 ps  0         0      yes
+bol_adc      15,857     275 ps     24 ps   1,138 ps     18 ps  0         0      yes
+bol_csr       9,789     364 ps     31 ps     875 ps      6 ps  0         0      yes
+bol_rsmp     26,332     113 ps     41 ps   1,069 ps     26 ps  0         0      yes
+bol_cell     35,328     634 ps     30 ps     830 ps     21 ps  0         0      yes
+bol_eq       48,353     163 ps     25 ps     841 ps     12 ps  0         0      no verdict
+bol_gi       97,129      70 ps     26 ps     543 ps     14 ps  0         0      yes
+bol_fft      35,056     274 ps     33 ps     850 ps     13 ps  0         0      yes
+bol_p1       56,163     204 ps     46 ps     857 ps     14 ps  0         0      yes
+bol_trk     110,004     144 ps     18 ps     950 ps      9 ps  0         0      yes
+bol_chest   277,224     168 ps     18 ps     657 ps     13 ps  0         0      yes
 =========  ========  =========  ========  =========  ========  ========  =====  ==========
 
-Every unit in the table passes except ``bol_chest``. The ``bol_eq`` row is
-that of its RTL before the noise factors were added, and that unit has not
-been laid out since. In the first four the worst ends at the slow
-corner are among those of section 4.3 (``mul_part_q``,
-``u_corr.gain_acc_q``, ``u_chan.evcnt_q`` and ``freq_word_q``). Paths from
-ports gain the clock tree's latency at the capturing register, and repair
-sizes the drivers of the control fields, so these close although synthesis
-showed them negative before repair. In ``bol_rsmp`` the paths to
-``freq_word_q`` and ``tim_step_q`` keep only 34 ps at the slow corner. The
-worst path of ``bol_eq`` runs from ``nv_q`` to ``nv_diff_s7`` with 205 ps to
-spare. ``bol_cell`` holds one ``fakeram7_2048x39`` in little logic, so its
-core is sized at 12 % utilization to be taller than the macro.
+Every unit meets setup and hold at both corners with every net routed and no
+router DRC violation. Every routed netlist but that of ``bol_eq`` was proved
+equal to its RTL. The check of ``bol_eq`` reached the 1,800 s budget of
+``make pnr-unit`` with no answer, so its equivalence is not shown.
 
-``bol_gi`` meets the clock by 42 ps, on the path from ``ctl_vec[584]`` to
-``u_metric.found_log2[1]`` (``bol_gi_metric.v`` line 383). An earlier layout,
-made before a change to ``bol_gi_win.v``, met by only 4 ps, on the path from
-``ctl_vec[491]`` to ``u_metric.len_q[7][10]`` (45 cells, ``bol_gi_metric.v``,
-the guard length update). Both paths start at a control field. The metric
-pipeline has since moved to ``bol_gi_metric_corr.v`` with no change of logic,
-and the lines above name its present place.
-
-``bol_fft`` meets the clock by 398 ps, on the path to
-``u_core.u_bfly.g_mul[3].u_cmul.im_s2[35]`` in the complex multiply. Two
-earlier layouts formed each deadline as ``now`` plus the budget field of
-the incoming job tag in the accept cycle, so a ripple of 24 full adders
-started at the tag port. One missed setup at the slow corner by 6 ps on
-the path from ``dat_job_tag[110]`` to ``u_sched.q_deadline[1][24]`` (45
-cells), and the next met it by 89 ps. Each queue entry now stores its
-accept cycle, and the deadline is summed from that register and the budget
-of the stored tag (``bol_fft_sched.v`` lines 162 to 163 and 306), so no
-adder starts at a port. The launches, offers and status are unchanged: the
-unit and scheduler tests pass with the same figures, and a k-induction
-proof at ``NCH`` = 2 showed the outputs of the two versions equal. The
-scheduler's worst register input now keeps 612 ps, on ``sr_deadline``.
-
-``bol_p1`` meets the clock by 157 ps, on the path from ``ctl_vec[385]``
-to ``u_dec.qual_part1[32]`` (41 cells, the product of ``CTL_P1Q`` and the
-best S1 metric, ``bol_p1_dec.v`` line 544). The paths to ``qual_rhs1``,
-``qual_rhs2`` and ``lim_value``, the worst before repair, keep 162 ps or
-more. ``bol_trk`` meets the clock by 127 ps, on the path from
-``ctl_trk_freeze`` to ``u_loop.int_f_q[46]`` (46 cells, a ripple of 19 full
-adders after the operand select, ``bol_trk_loop.v`` lines 519 and 551).
-Both worst paths start at a control field, and neither unit needed a change
-to its RTL.
-
-``bol_chest`` does not pass. Its first layout missed setup at the slow
-corner by 0.4 ps, on the path from ``cfg_banks[458]`` to
-``u_ctrl.eq_high[0]`` (the look-ahead limit of the unload control), and
-hold at the fast corner by 0.7 ps, on the path from ``tbl_addr[7]`` to the
-address of the flag RAM in ``u_unload.u_class``. The control then took a
-registered copy of ``cfg_banks``. The second layout met hold at both
-corners but missed setup at the slow corner by 56 ps, on the path from
-``cfg_banks[454]`` to ``u_col.mode_a[1]`` (56 cells), and other ends that
-start at ``cfg_banks`` missed by up to 50 ps (``u_unload.sp_phase_q``,
-``u_cir.cfg_q``, ``u_ctrl.meta_p2``). On these paths the clock tree of the
-unit, about 426 ps deep at the slow corner, makes repair insert hold
-buffers after the minimum input delay of 50 ps, and the buffers then take
-up to 400 ps of the setup budget.
-
-``cfg_banks`` is now registered once at the unit's input (``bol_chest.v``,
-``cfg_banks_q``), and the column, unload, CIR, control and reciprocal
-blocks take that copy, so no path from the port reaches their logic. The
-chest unit tests pass with the same figures. The third layout, given in the
-table, has no path from ``cfg_banks`` among its failing ends, and after
-setup repair at global routing its worst setup slack was +169 ps. Hold
-repair then inserted 64,240 hold buffers, most of them on paths from the
-input ports, and the routed layout misses setup at the slow corner by
-93 ps and hold at the fast corner by 2 ps. The worst setup ends all start
-at ``fo_tag`` and end in the unload pass: ``u_unload.period_q[10]``
-(-93 ps, ``fo_dx * fo_dy`` of the bank named by the tag,
-``bol_chest_unload.v`` line 164), ``u_unload.u_class.sp_phase_s1[9]``
-(-91 ps, inside ``bol_cell_class``), ``u_unload.sp_phase_q[9]`` (-88 ps),
-``u_unload.group_odd_q`` (-84 ps) and ``u_unload.ul_tag[110]`` (-57 ps).
-On the worst of them about 1,000 ps of the 2,222 ps from the port are hold
-buffers. The worst hold ends are internal registers of the turn-back
-rotator, ``u_eq.u_back.user_q`` (-2.0 ps at the fast corner).
-
-The fix that follows is a register on every input of the unload stream
-(``fo_*``) at the unit's input, so that hold padding lands on paths without
-logic, as for ``cfg_banks``. The drop and CPE events (``fo_drop_*``,
-``trk_cpe_*``) and ``ctl_restart`` and ``ctl_gen`` then need the same
-register to keep their order with the stream, and ``dat_room`` moves one
-cycle later, which the scheduler's use of it must allow. That change is
-not made, and a fourth layout is open.
-
-The equivalence check of the third layout proves the routed netlist equal
-to its RTL (1,866 compare points, 23 macros compared at their pins), in
-522 s of the 1,800 s budget of ``make pnr-unit``. The same check of the
-synthesized netlist of that run, made by hand beforehand with a budget of
-3,000 s, also found them equal, in 1,100 s on a loaded machine. The check of
-the second layout, stopped before it answered, was not repeated, because its
-netlist is superseded.
-
-The equivalence checks of the two earlier layouts do not count: that of
-``bol_fft`` found a difference in ``u_sched``, and that of ``bol_gi`` gave
-no answer. In both runs a source file of the unit changed between
-synthesis and the writing of the reference, and the registers that differ
-are those of the change. ``make pnr-unit`` now copies the RTL before
-synthesis, so both read the same text, and both reruns in the table are
-equivalent.
+``bol_chest`` had missed setup at the slow corner by 93 ps and hold at the
+fast corner by 2 ps while its port delays counted from the clock port. Hold
+repair then inserted 64,240 buffers behind the input ports, which a
+neighbouring unit clocked from the same tree does not need. With the delays
+counted from a register clock pin, its layout on the RTL before this
+release's changes inserted 1,668 hold buffers and met setup by 176 ps, and
+the layout in the table meets it by 168 ps. The scripts of the earlier
+layouts are the flow of ``make pnr-unit`` and need no patch.
 
 5 Not Run
 =========
 
 The steps below were not run, and their requirements are open.
 
-- A passing layout of ``bol_chest`` (section 4.4), so ``make pnr`` has not
-  passed as a whole. The register on the unload stream that should close it
-  is not made.
-- A layout of ``bol_eq`` with the noise factors (section 4.2 gives its
-  synthesis).
+- An equivalence verdict for the routed netlist of ``bol_eq`` (section
+  4.4), so ``make pnr`` has not passed as a whole.
 - A rerun of the unit syntheses on the RTL as it stands now.
 - The top-level test on the synthesized netlist, and the check that every
   control output is known after reset from unknown start values. The
