@@ -1180,46 +1180,16 @@ Verification:
 5 Continuous Integration
 ========================
 
-``.ci/run`` must finish within 60 minutes on two cores (``taskset -c 0,1
-bash .ci/run`` with ``CI=true`` and an empty ``HOME``), with 15 minutes on
-eight cores as the aim. On the release before this one it took 48 minutes on
-eight cores, with the tests' own run times summing to 316 minutes.
+``.ci/run`` from a clean clone of commit ``6e24815`` (CI=true, an empty
+HOME, no standard input) under ``taskset -c 0,1`` took 1,518 s (25.3
+minutes): 257 passed, 0 failed, and 6 known-issue tests failed as listed.
+Other runs shared cores 2 to 7 of the machine meanwhile. Only documents, the
+layout log and the results record changed after that run.
 
-The runner takes its job count from the processors it may use, so two cores
-run two tests at once. Single-channel tests run on the ``NCH=1`` build, the
-float receiver's resampler and tuner-gain model run several times faster
-with the same figures, and the top-level tests that repeat a case of the CI
-suite, the 8K run and the 25 Verilator repeats of unit tests moved to the
-full suite (verification plan, section 5.8).
+6 Layout
+========
 
-The two-core time was measured again on 2026-12-21 on commit ``01313d6``
-of this release. ``CI=true HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run
-</dev/null`` ran from a clean clone and took 65 minutes 5 seconds (3,905
-s), which misses the 60-minute limit. 236 tests passed and none failed, and
-7 known-issue tests failed as listed. The tests took 63.5 minutes of wall
-time and 125.6 minutes of processor time. For its first 23 minutes the
-other six cores ran the same suite from another clean clone (``taskset -c
-2-7``, 23 minutes 5 seconds, 236 passed, none failed, 115.9 minutes of
-processor time), and other simulations ran beside both, so the processor
-time of each test was 18 % above that of the six-core run. On the previous
-release the same command took 53 minutes 13 seconds with 100.0 minutes of
-processor time.
-
-After that run ``echo_inside_guard_1k``, ``p1_edge_hi_plus_1k``,
-``cir_capture_miso_1k`` and ``p1_undecodable_1k`` moved to the full suite
-(verification plan, section 5.8). They took 15.7 minutes of processor time
-in the two-core run, so the same conditions would give about 57 minutes.
-That figure is an estimate: the suite was not timed on two cores again, and
-the limit stays unmet until it is.
-
-Three savings were found and not made. Every top-level run spends its first
-frame before a P1 can be detected, because the transmitter starts with the
-P1 of frame 0 at the first sample and the detector needs 4,095 samples of
-history. That is 3.25 ms of the 17.74 ms of ``t2_awgn_1k``, about 18 % of
-every 1K test, and removing it changes the stimulus and every figure. The
-unit testbenches compile at every run in the default simulator. A
-side-by-side comparison of the simulator settings on a loaded machine gave
-the default setting 9 to 28 % less processor time than the compiled binary
-on ``t2_awgn_1k`` (``tools/README.rst``), against the earlier comparison that
-chose the compiled binary; it should be repeated on a quiet two-core
-machine.
+The routed netlist of ``bol_eq`` has no equivalence verdict: the check of
+``make pnr-unit UNIT=eq`` reached its 1,800 s budget with no answer on
+commit ``6e24815`` (implementation document, section 4.4). Every unit meets
+setup and hold at both corners.
