@@ -487,6 +487,11 @@ failing test of their own.
 
 Front end and acquisition:
 
+* A noiseless 1K T2 channel with ``CFG_FC`` set and ``CFG_LDATA`` 1 (the
+  closing symbol alone) gave P2 MER 39.84 dB against 40 dB, with the closing
+  symbol at 41.28 dB, in one run by hand (``python3 dv/top/run_top.py --test
+  t2_mer_noiseless_1k --fft 1K --seed 1 --build NCH=1 --ldata 1``). No test
+  of the suites runs this frame length, and the cause was not looked into.
 * An ADC reset shorter than the presence timeout is simulated at the unit
   level only (``adc_fifo_short_rst``), where ``adc_sig_present`` is checked.
   The top-level ADC reset test (``t2_reset_adc_1k``) holds the reset for
