@@ -9,18 +9,13 @@ module tb_gi_win;
 
   localparam MAX_FFT_LOG2 = 13;
   localparam LOG2 = 10;
-  localparam N = 1 << LOG2;
   localparam G = 128;
-  localparam NG = N + G;
   localparam WADV = 16;
   localparam CPS = 16'h2200;
-  localparam CPRNG = 8;
   localparam KTOT = 853;
   localparam NP2 = 2;
   localparam LDATA = 3;
   localparam FEFLEN = 5000;
-  localparam P1_LEN = 2048;
-  localparam GATE_CLOSE = 10240;
   localparam STEP_CYC = 5;
   localparam WATCHDOG = 3_000_000;
   localparam MAXJ = 256;
@@ -28,14 +23,13 @@ module tb_gi_win;
   integer seed = 5;
 
   `include "dv/unit/gi/tb_gi_common.svh"
-  `include "dv/unit/gi/tb_gi_win_jobs.svh"
+  `include "dv/unit/gi/tb_gi_win_harness.svh"
   `include "dv/unit/gi/tb_gi_win_common.svh"
+  `include "dv/unit/gi/tb_gi_win_jobs.svh"
 
   // ==========================================================================
   // Scenario
   // ==========================================================================
-  localparam [3:0] S2_1K = 4'b0110;
-  localparam [3:0] S2_2K = 4'b0000;
   reg [31:0] p, f, e;
   integer frm;
 
@@ -60,11 +54,7 @@ module tb_gi_win;
     f = p + P1_LEN;
     add_frame(f, 3, 2, 0, 0, 0);
     wait_widx(f + NG);
-    cfg_vec[CFG_LDATA_LSB+:12]  = LDATA;
-    cfg_vec[CFG_FC_LSB]         = 1'b1;
-    cfg_vec[CFG_FEFINT_LSB+:8]  = 2;
-    cfg_vec[CFG_FEFLEN_LSB+:24] = FEFLEN;
-    cfg_bank                    = 1'b1;
+    load_config(2, FEFLEN);
     wait_widx(f + 2 * NG + G - WADV + N + 50);
     p = f + 3 * NG + 600;
     detect(p);

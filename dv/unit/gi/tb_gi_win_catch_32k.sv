@@ -8,33 +8,27 @@ module tb_gi_win_catch_32k;
   `include "bol_regs.vh"
 
   localparam MAX_FFT_LOG2 = 15;
-  localparam MAX_FFT = 1 << MAX_FFT_LOG2;
   localparam LOG2 = 15;
-  localparam N = 1 << LOG2;
   localparam G = 256;
-  localparam NG = N + G;
   localparam WADV = 16;
   localparam CPS = 16'h2200;
-  localparam CPRNG = 8;
   localparam KTOT = 27841;
   localparam NP2 = 1;
   localparam LDATA = 3;
-  localparam NSYM = NP2 + LDATA;
-  localparam P1_LEN = 2048;
-  localparam GATE_CLOSE = 10240;
   localparam STEP_CYC = 2;
   localparam WATCHDOG = 2_000_000;
   localparam MAXJ = 16;
 
-  // samples behind the write index that the overrun check of the transform
-  // still loads
-  localparam REACH = 2 * MAX_FFT - 64;
-
   integer seed = 19;
 
   `include "dv/unit/gi/tb_gi_common.svh"
-  `include "dv/unit/gi/tb_gi_win_jobs.svh"
+  `include "dv/unit/gi/tb_gi_win_harness.svh"
   `include "dv/unit/gi/tb_gi_win_common.svh"
+  `include "dv/unit/gi/tb_gi_win_jobs.svh"
+
+  // samples behind the write index that the overrun check of the transform
+  // still loads
+  localparam REACH = 2 * MAX_FFT - 64;
 
   // ==========================================================================
   // Scenario
@@ -45,9 +39,8 @@ module tb_gi_win_catch_32k;
   // must start within that reach when its job is taken. Windows that
   // started more than MAX_FFT back are skipped, so window 2 is the first
   // one requested and carries JT_DISC.
-  localparam [3:0] S2_32K = 4'b1010;
   reg [31:0] p, f;
-  integer k, first_fresh, age, max_age;
+  integer first_fresh, age, max_age;
 
   initial max_age = 0;
   always @(posedge clk) begin
@@ -72,15 +65,7 @@ module tb_gi_win_catch_32k;
     wait_widx(f + NG + G - WADV + N + MAX_FFT - 40);
     ctl_win_en  = 1'b1;
     first_fresh = 2;
-    for (k = first_fresh; k < NSYM; k = k + 1) begin
-      exp_base[n_exp] = f + k * NG + G - WADV;
-      exp_frm[n_exp]  = 1;
-      exp_sym[n_exp]  = k;
-      exp_type[n_exp] = (k < NP2) ? STYPE_P2 : (k == NSYM - 1) ? STYPE_FC : STYPE_DATA;
-      exp_bank[n_exp] = 1'b0;
-      exp_disc[n_exp] = (k == first_fresh);
-      n_exp           = n_exp + 1;
-    end
+    add_symbols(f, first_fresh, NSYM - first_fresh, 1, 1'b0, 1'b1, 1'b1);
     wait_jobs(n_exp, 200_000);
 
     if (n_got != n_exp) fail($sformatf("%0d jobs, expected %0d", n_got, n_exp));

@@ -9,18 +9,13 @@ module tb_gi_win_fef;
 
   localparam MAX_FFT_LOG2 = 13;
   localparam LOG2 = 10;
-  localparam N = 1 << LOG2;
   localparam G = 128;
-  localparam NG = N + G;
   localparam WADV = 16;
   localparam CPS = 16'h2200;
-  localparam CPRNG = 8;
   localparam KTOT = 853;
   localparam NP2 = 2;
   localparam LDATA = 3;
   localparam FEFLEN = 20000;
-  localparam P1_LEN = 2048;
-  localparam GATE_CLOSE = 10240;
   localparam STEP_CYC = 5;
   localparam WATCHDOG = 3_000_000;
   localparam MAXJ = 256;
@@ -28,16 +23,15 @@ module tb_gi_win_fef;
   integer seed = 5;
 
   `include "dv/unit/gi/tb_gi_common.svh"
-  `include "dv/unit/gi/tb_gi_win_jobs.svh"
+  `include "dv/unit/gi/tb_gi_win_harness.svh"
   `include "dv/unit/gi/tb_gi_win_common.svh"
+  `include "dv/unit/gi/tb_gi_win_jobs.svh"
 
   // ==========================================================================
   // Scenario
   // ==========================================================================
   // FEF parts follow every second T2 frame. The acquisition sees no FEF P1, so
   // the flywheel starts from a guessed phase that is one frame late.
-  localparam [3:0] S2_1K = 4'b0110;
-  localparam FLEN = P1_LEN + (NP2 + LDATA) * NG;
   reg [31:0] p, f, e;
   integer starts;
 
@@ -53,11 +47,7 @@ module tb_gi_win_fef;
     f = p + P1_LEN;
     add_frame(f, 3, 1, 0, 0, 1);
     wait_widx(f + NG);
-    cfg_vec[CFG_LDATA_LSB+:12]  = LDATA;
-    cfg_vec[CFG_FC_LSB]         = 1'b1;
-    cfg_vec[CFG_FEFINT_LSB+:8]  = 2;
-    cfg_vec[CFG_FEFLEN_LSB+:24] = FEFLEN;
-    cfg_bank                    = 1'b1;
+    load_config(2, FEFLEN);
     wait_widx(f + 2 * NG + G - WADV + N + 50);
     p = f + 3 * NG + 600;
     detect(p);

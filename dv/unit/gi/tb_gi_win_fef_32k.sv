@@ -9,19 +9,13 @@ module tb_gi_win_fef_32k;
 
   localparam MAX_FFT_LOG2 = 15;
   localparam LOG2 = 15;
-  localparam N = 1 << LOG2;
   localparam G = 256;
-  localparam NG = N + G;
   localparam WADV = 16;
   localparam CPS = 16'h2200;
-  localparam CPRNG = 8;
   localparam KTOT = 27841;
   localparam NP2 = 1;
   localparam LDATA = 2;
-  localparam NSYM = NP2 + LDATA;
   localparam FEFLEN = 8940;
-  localparam P1_LEN = 2048;
-  localparam GATE_CLOSE = 10240;
   localparam STEP_CYC = 2;
   localparam WATCHDOG = 3_000_000;
   localparam MAXJ = 64;
@@ -29,8 +23,9 @@ module tb_gi_win_fef_32k;
   integer seed = 17;
 
   `include "dv/unit/gi/tb_gi_common.svh"
-  `include "dv/unit/gi/tb_gi_win_jobs.svh"
+  `include "dv/unit/gi/tb_gi_win_harness.svh"
   `include "dv/unit/gi/tb_gi_win_common.svh"
+  `include "dv/unit/gi/tb_gi_win_jobs.svh"
 
   // ==========================================================================
   // Scenario
@@ -39,9 +34,6 @@ module tb_gi_win_fef_32k;
   // second T2 frame, far shorter than N + N_G. The T2 P1 after each FEF part
   // must start a frame, in acquisition and at the gate alike. A failed
   // decode 3,000 samples before a T2 P1 must not drop that P1 either.
-  localparam [3:0] S2_32K = 4'b1010;
-  localparam [3:0] S2_FEF = 4'b1111;
-
   integer win_base = 0;
   reg [31:0] p, f, e;
 
@@ -70,11 +62,7 @@ module tb_gi_win_fef_32k;
     f = p + P1_LEN;
     add_frame(f, NSYM, 2, 0, 0, 1);
     wait_widx(f + NG);
-    cfg_vec[CFG_LDATA_LSB+:12]  = LDATA;
-    cfg_vec[CFG_FC_LSB]         = 1'b1;
-    cfg_vec[CFG_FEFINT_LSB+:8]  = 2;
-    cfg_vec[CFG_FEFLEN_LSB+:24] = FEFLEN;
-    cfg_bank                    = 1'b1;
+    load_config(2, FEFLEN);
 
     // frame 3, locked
     p = f + NSYM * NG;

@@ -9,19 +9,13 @@ module tb_gi_win_fef_s2;
 
   localparam MAX_FFT_LOG2 = 13;
   localparam LOG2 = 10;
-  localparam N = 1 << LOG2;
   localparam G = 64;
-  localparam NG = N + G;
   localparam WADV = 16;
   localparam CPS = 16'h2200;
-  localparam CPRNG = 8;
   localparam KTOT = 853;
   localparam NP2 = 2;
   localparam LDATA = 5;
-  localparam NSYM = NP2 + LDATA;
   localparam FEFLEN = 8940;
-  localparam P1_LEN = 2048;
-  localparam GATE_CLOSE = 10240;
   localparam STEP_CYC = 5;
   localparam WATCHDOG = 3_000_000;
   localparam MAXJ = 256;
@@ -29,8 +23,9 @@ module tb_gi_win_fef_s2;
   integer seed = 11;
 
   `include "dv/unit/gi/tb_gi_common.svh"
-  `include "dv/unit/gi/tb_gi_win_jobs.svh"
+  `include "dv/unit/gi/tb_gi_win_harness.svh"
   `include "dv/unit/gi/tb_gi_win_common.svh"
+  `include "dv/unit/gi/tb_gi_win_jobs.svh"
 
   // ==========================================================================
   // Scenario
@@ -38,8 +33,6 @@ module tb_gi_win_fef_s2;
   // A FEF part follows every second T2 frame. Its P1 has S1 = 010 and S2 =
   // 1111, which would read 32K for a T2 P1, and the next T2 P1 comes 8,940
   // samples later, well inside 32K + N_G.
-  localparam [3:0] S2_1K = 4'b0110;
-  localparam [3:0] S2_FEF = 4'b1111;
 
   // window base moved by every P1 that a gate takes, by its distance from
   // the gate centre
@@ -77,11 +70,7 @@ module tb_gi_win_fef_s2;
     f = p + P1_LEN;
     add_frame(f, NSYM, 3, 0, 0, 1);
     wait_widx(f + NG);
-    cfg_vec[CFG_LDATA_LSB+:12]  = LDATA;
-    cfg_vec[CFG_FC_LSB]         = 1'b1;
-    cfg_vec[CFG_FEFINT_LSB+:8]  = 2;
-    cfg_vec[CFG_FEFLEN_LSB+:24] = FEFLEN;
-    cfg_bank                    = 1'b1;
+    load_config(2, FEFLEN);
     acq_p1(f, 0);
 
     // frame 4, locked, ends in the FEF slot whose P1 the gate takes

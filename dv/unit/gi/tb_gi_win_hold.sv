@@ -8,20 +8,13 @@ module tb_gi_win_hold;
   `include "bol_regs.vh"
 
   localparam MAX_FFT_LOG2 = 13;
-  localparam MAX_FFT = 1 << MAX_FFT_LOG2;
   localparam LOG2 = 10;
-  localparam N = 1 << LOG2;
   localparam G = 64;
-  localparam NG = N + G;
   localparam WADV = 16;
   localparam CPS = 16'h2200;
-  localparam CPRNG = 8;
   localparam KTOT = 853;
   localparam NP2 = 2;
   localparam LDATA = 5;
-  localparam NSYM = NP2 + LDATA;
-  localparam P1_LEN = 2048;
-  localparam GATE_CLOSE = 10240;
   localparam STEP_CYC = 5;
   localparam WATCHDOG = 4_000_000;
   localparam MAXJ = 256;
@@ -32,8 +25,9 @@ module tb_gi_win_hold;
   integer seed = 13;
 
   `include "dv/unit/gi/tb_gi_common.svh"
-  `include "dv/unit/gi/tb_gi_win_jobs.svh"
+  `include "dv/unit/gi/tb_gi_win_harness.svh"
   `include "dv/unit/gi/tb_gi_win_common.svh"
+  `include "dv/unit/gi/tb_gi_win_jobs.svh"
 
   // ==========================================================================
   // Scenario
@@ -43,9 +37,8 @@ module tb_gi_win_hold;
   // end up to 18,500 samples before the write index, past MAX_FFT and past
   // the ring. Every one of them must still be requested, in order and with
   // no discontinuity, for the transform to load or drop.
-  localparam [3:0] S2_1K = 4'b0110;
   reg [31:0] p, f, e, hold_at, stale_f;
-  integer frm, k, first_fresh;
+  integer frm, first_fresh;
 
   initial begin
     start_windows();
@@ -83,15 +76,7 @@ module tb_gi_win_hold;
     wait_widx(stale_f + G - WADV + N + MAX_FFT + 3 * NG - 300);
     ctl_win_en  = 1'b1;
     first_fresh = 4;
-    for (k = first_fresh; k < NSYM; k = k + 1) begin
-      exp_base[n_exp] = stale_f + k * NG + G - WADV;
-      exp_frm[n_exp]  = 7;
-      exp_sym[n_exp]  = k;
-      exp_type[n_exp] = (k < NP2) ? STYPE_P2 : (k == NSYM - 1) ? STYPE_FC : STYPE_DATA;
-      exp_bank[n_exp] = 1'b0;
-      exp_disc[n_exp] = (k == first_fresh);
-      n_exp           = n_exp + 1;
-    end
+    add_symbols(stale_f, first_fresh, NSYM - first_fresh, 7, 1'b0, 1'b1, 1'b1);
     wait_jobs(n_exp, 200_000);
 
     if (n_got != n_exp) fail($sformatf("%0d jobs, expected %0d", n_got, n_exp));

@@ -1,85 +1,7 @@
 // ============================================================================
-// tb_gi_win_jobs.svh : window unit harness and job scoreboard
+// tb_gi_win_jobs.svh : job scoreboard of the window testbenches
 // ============================================================================
-// Included after tb_gi_common.svh. The testbench sets the frame localparams
-// and the backpressure seed.
-
-  reg [CTL_W-1:0] ctl_vec = '0;
-  reg [CFG_W-1:0] cfg_vec = '0;
-  reg             cfg_bank = 1'b0;
-  reg             ctl_win_en = 1'b0;
-  reg [     31:0] widx = 32'hFFFF_8000;
-  reg p1_det_valid = 0, p1_dec_valid = 0, p1_dec_ok = 0, p1_dec_fef = 0;
-  reg [31:0] p1_det_sidx = 0, p1_dec_sidx = 0;
-  reg        [     3:0] p1_dec_s2 = 0;
-  reg                   found_valid = 0;
-  reg                   trk_win_valid = 0;
-  reg signed [    15:0] trk_win_off = 0;
-  wire                  job_valid;
-  reg                   job_ready = 1'b0;
-  wire       [JT_W-1:0] job_tag;
-  wire frame_start, ev_p1_miss, ev_fef, fef_ok;
-  wire [7:0] stat_frm;
-  wire [11:0] stat_sym;
-  wire [15:0] stat_off;
-  wire [2:0] stat_state;
-  wire stat_locked;
-
-  bol_gi_win #(
-      .MAX_FFT_LOG2(MAX_FFT_LOG2),
-      .TAG_W       (JT_W)
-  ) dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .ch_id        (2'd2),
-      .ctl_vec      (ctl_vec),
-      .cfg_vec      (cfg_vec),
-      .cfg_bank     (cfg_bank),
-      .ctl_restart  (1'b0),
-      .ctl_gen      (2'd3),
-      .ctl_win_en   (ctl_win_en),
-      .ctl_frq_load (1'b0),
-      .widx         (widx),
-      .p1_det_valid (p1_det_valid),
-      .p1_det_sidx  (p1_det_sidx),
-      .p1_dec_valid (p1_dec_valid),
-      .p1_dec_ok    (p1_dec_ok),
-      .p1_dec_s2    (p1_dec_s2),
-      .p1_dec_fef   (p1_dec_fef),
-      .p1_dec_sidx  (p1_dec_sidx),
-      .found_valid  (found_valid),
-      .found_len    (13'(G)),
-      .found_log2   (4'(LOG2)),
-      .found_sidx   (32'd0),
-      .trk_win_valid(trk_win_valid),
-      .trk_win_off  (trk_win_off),
-      .sp_valid     (1'b0),
-      .sp_phase     (2'd0),
-      .job_valid    (job_valid),
-      .job_ready    (job_ready),
-      .job_tag      (job_tag),
-      .frame_start  (frame_start),
-      .ev_p1_miss   (ev_p1_miss),
-      .ev_fef       (ev_fef),
-      .fef_ok       (fef_ok),
-      .stat_frm     (stat_frm),
-      .stat_sym     (stat_sym),
-      .stat_off     (stat_off),
-      .stat_state   (stat_state),
-      .stat_locked  (stat_locked),
-      .stat_align   ()
-  );
-
-  // job request holds with its tag until taken
-  a_job_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   job_valid && !job_ready |=> job_valid && $stable(
-      job_tag
-  ));
-
-  // backpressure, ready about two cycles in three, none while the port is held
-  reg port_held = 1'b0;
-  always @(posedge clk) job_ready <= (($unsigned($random(seed)) % 3) != 0) && !port_held;
+// Included after tb_gi_win_harness.svh. The testbench sets MAXJ.
 
   // ==========================================================================
   // Expected jobs
@@ -90,21 +12,26 @@
   reg [ 2:0] exp_type[0:MAXJ-1];
   reg        exp_bank[0:MAXJ-1];
   reg        exp_disc[0:MAXJ-1];
-  integer n_exp = 0, n_got = 0;
 
-  task automatic add_frame(input [31:0] f, input integer count, input integer frm, input bit bank,
-                           input bit locked, input bit disc);
+  // symbols first to first + count - 1 of a frame at f
+  task automatic add_symbols(input [31:0] f, input integer first, input integer count,
+                             input integer frm, input bit bank, input bit locked, input bit disc);
     integer k;
-    for (k = 0; k < count; k = k + 1) begin
+    for (k = first; k < first + count; k = k + 1) begin
       exp_base[n_exp] = f + k * NG + G - WADV;
       exp_frm[n_exp] = frm;
       exp_sym[n_exp] = k;
       exp_type[n_exp] = (k < NP2) ? STYPE_P2
                       : (locked && k == NP2 + LDATA - 1) ? STYPE_FC : STYPE_DATA;
       exp_bank[n_exp] = bank;
-      exp_disc[n_exp] = disc && (k == 0);
+      exp_disc[n_exp] = disc && (k == first);
       n_exp = n_exp + 1;
     end
+  endtask
+
+  task automatic add_frame(input [31:0] f, input integer count, input integer frm, input bit bank,
+                           input bit locked, input bit disc);
+    add_symbols(f, 0, count, frm, bank, locked, disc);
   endtask
 
   // offsets as set, with the cycle they were set
@@ -176,9 +103,9 @@
       end
       // fields fixed by the configuration
       k0 = -CPRNG;
-      if (job_tag[JT_CH_LSB+:CH_W] != 2 || job_tag[JT_KIND_LSB+:KIND_W] != KIND_DATA
+      if (job_tag[JT_CH_LSB+:CH_W] != ch_id || job_tag[JT_KIND_LSB+:KIND_W] != KIND_DATA
           || job_tag[JT_LOG2_LSB+:4] != LOG2 || job_tag[JT_GI_LSB+:GI_LEN_W] != G
-          || job_tag[JT_GEN_LSB+:GEN_W] != 3
+          || job_tag[JT_GEN_LSB+:GEN_W] != ctl_gen
           || job_tag[JT_BUDGET_LSB+:BUDGET_W] != (NG * CPS) >> 8
           || job_tag[JT_BIN0_LSB+:16] != ((-(KTOT - 1) / 2 - CPRNG) & (N - 1))
           || job_tag[JT_NOUT_LSB+:16] != KTOT + 2 * CPRNG
@@ -208,42 +135,3 @@
     end
   end
 
-
-  // ==========================================================================
-  // Job count
-  // ==========================================================================
-  task automatic wait_jobs(input integer count, input integer limit);
-    integer n;
-    n = 0;
-    while (n_got < count && n < limit) begin
-      @(posedge clk);
-      n = n + 1;
-    end
-    #0.1;
-    if (n_got < count) begin
-      errors = errors + 1;
-      $display("ERROR t=%0d only %0d of %0d jobs", cycle, n_got, count);
-    end
-  endtask
-
-  // acquisition configuration, reset, guard found and windows on
-  task automatic start_windows();
-    ctl_vec[CTL_WADV_LSB+:13]  = WADV;
-    ctl_vec[CTL_CPS_LSB+:16]   = CPS;
-    ctl_vec[CTL_CPRNG_LSB+:7]  = CPRNG;
-    cfg_vec[CFG_NP2_LSB+:4]    = NP2;
-    cfg_vec[CFG_KTOT_LSB+:15]  = KTOT;
-    cfg_vec[CFG_LDATA_LSB+:12] = 0;
-    cfg_vec[CFG_LOG2_LSB+:4]   = LOG2;
-    cfg_vec[CFG_GI_LSB+:13]    = G;
-
-    repeat (3) @(posedge clk);
-    rst_n = 1'b1;
-    @(posedge clk);
-    #0.1;
-    found_valid = 1'b1;
-    @(posedge clk);
-    #0.1;
-    found_valid = 1'b0;
-    ctl_win_en = 1'b1;
-  endtask

@@ -12,18 +12,12 @@ module tb_gi_win_lock;
   // ==========================================================================
   localparam MAX_FFT_LOG2 = 13;
   localparam LOG2 = 10;
-  localparam N = 1 << LOG2;
   localparam G = 64;
-  localparam NG = N + G;
   localparam WADV = 32;
   localparam CPS = 16'h2200;
-  localparam CPRNG = 8;
   localparam KTOT = 853;
   localparam NP2 = 2;
   localparam LDATA = 6;
-  localparam P1_LEN = 2048;
-  localparam FRAME = P1_LEN + (NP2 + LDATA) * NG;
-  localparam GATE_CLOSE = 10240;
   localparam STEP_CYC = 5;
   localparam WATCHDOG = 3_000_000;
   localparam MAXJ = 256;
@@ -35,49 +29,10 @@ module tb_gi_win_lock;
   integer seed = 7;
 
   `include "dv/unit/gi/tb_gi_common.svh"
-  `include "dv/unit/gi/tb_gi_win_jobs.svh"
+  `include "dv/unit/gi/tb_gi_win_harness.svh"
   `include "dv/unit/gi/tb_gi_win_common.svh"
-
-  // ==========================================================================
-  // P1 detector model
-  // ==========================================================================
-  // Every queued P1 is detected and decoded at the latencies above, in
-  // position order.
-  localparam [3:0] S2_1K = 4'b0110;
-  reg [31:0] p1_pos[0:15];
-  integer n_p1 = 0, n_det = 0, n_dec = 0;
-
-  always @(posedge clk) begin
-    p1_det_valid <= 1'b0;
-    p1_dec_valid <= 1'b0;
-    if (n_det < n_p1 && $signed(widx - (p1_pos[n_det] + DET_LAT)) >= 0) begin
-      p1_det_valid <= 1'b1;
-      p1_det_sidx  <= p1_pos[n_det];
-      n_det = n_det + 1;
-    end else if (n_dec < n_det && $signed(widx - (p1_pos[n_dec] + DEC_LAT)) >= 0) begin
-      p1_dec_valid <= 1'b1;
-      p1_dec_ok    <= 1'b1;
-      p1_dec_fef   <= 1'b0;
-      p1_dec_s2    <= S2_1K;
-      p1_dec_sidx  <= p1_pos[n_dec];
-      n_dec = n_dec + 1;
-    end
-  end
-
-  task automatic send_p1(input [31:0] sidx);
-    p1_pos[n_p1] = sidx;
-    n_p1 = n_p1 + 1;
-  endtask
-
-  // acquisition symbols of a frame at f whose window, at offset off, ends
-  // before sample s
-  function automatic integer ended(input [31:0] f, input integer off, input [31:0] s);
-    integer k;
-    ended = 0;
-    for (k = 0; k < 64; k = k + 1) begin
-      if ($signed(s - (f + k * NG + G - WADV + N + off)) > 0) ended = k + 1;
-    end
-  endfunction
+  `include "dv/unit/gi/tb_gi_win_jobs.svh"
+  `include "dv/unit/gi/tb_gi_win_p1det.svh"
 
   // ==========================================================================
   // Scenario
@@ -114,9 +69,8 @@ module tb_gi_win_lock;
     // configuration loaded before the decode of p[1], so its frame is the
     // first locked one, 30 samples early on the acquisition grid
     wait_widx(p[1] + DET_LAT + 10);
-    cfg_vec[CFG_LDATA_LSB+:12] = LDATA;
-    cfg_bank                   = 1'b1;
-    grid                       = p[0] + FRAME + P1_LEN;
+    load_config(0, 0);
+    grid = p[0] + FRAME + P1_LEN;
     for (i = 1; i <= 5; i = i + 1) add_frame(grid + (i - 1) * FRAME, NP2 + LDATA, i + 1, 1, 1, 0);
     wait_widx(p[2] + P1_LEN + 3 * NG);
     set_offset(7);
