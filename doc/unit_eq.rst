@@ -826,7 +826,8 @@ its symbol's factor is written, and that no symbol starts while a factor is
 being computed.
 
 At the top level, ``make test TEST=mer_carrier_1k`` reads ``TBL_MER``
-right after the third period of 16 symbols has ended and
+right after the third period of 16 symbols has ended, and again after the
+first symbol of the fourth, which must return the same words.
 ``make test SUITE=full TEST=mer_carrier_open_1k`` reads it inside a period of 8
 symbols. Both compare the last complete period with the cells that left in
 it. On the carriers that are data in every symbol, the median of table MER

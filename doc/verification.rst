@@ -592,14 +592,16 @@ Test                         Stimulus                                           
 ``csi_echo_1k``              25 dB SNR, 0 dB echo at 32 samples                    as above
 ``mer_carrier_1k``           25 dB SNR, CW at -30 dBc on carrier 601, ``TBL_MER``  the CW carrier 10 dB under the
                              read over APB right after the last symbol of a        median; the period word names the
-                             period (``C_MERCFG`` 16) has left the port            last complete period of the
-                                                                                   symbols that left; on the
+                             period (``C_MERCFG`` 16) has left the port, and       last complete period of the
+                             again right after the next counted symbol has left    symbols that left; on the
                                                                                    carriers that are data in every
                                                                                    symbol of the period the median of
                                                                                    table MER minus the MER of its
                                                                                    cells within 0.1 dB; table MER
                                                                                    against the receiver's over the
-                                                                                   same period (section 5.9)
+                                                                                   same period (section 5.9); the
+                                                                                   second read equal to the first in
+                                                                                   every word
 ``mer_carrier_open_1k``      as ``mer_carrier_1k`` with ``C_MERCFG`` 8,            as ``mer_carrier_1k``, for the last
                              ``TBL_MER`` read right after any counted symbol has   complete period before the read
                              left the port, also inside a period
@@ -1372,6 +1374,15 @@ beyond the requirements' 0.2 dB plus three times that spread (0.42 dB at K
 near 700). A table read across two periods, or over part of one, moves every
 carrier by ``10 log10`` of the ratio of the symbols counted to the symbols
 assumed, 3 dB for half a period, which the median check catches.
+
+The first read of ``mer_carrier_1k`` ends a period at the last counted symbol
+of a frame, so no counted symbol reaches the equalizer while it runs, and a
+table without a complete-period set would return the same words. The second
+read follows the first counted symbol of the next frame, which opens the next
+period. It must return the words of the first read exactly, with the same
+period word. A table that showed the open period would hold one symbol on
+every carrier the open period has reached, 12 dB above the complete period
+at M of 16.
 
 5.10 Port holds, level steps and early DVB-T commits
 ----------------------------------------------------

@@ -821,8 +821,14 @@
   // Reads TBL_MER for every active carrier and writes it to mer_ch<c>.txt.
   // The table holds the last complete period. The period word is read before
   // and after the carriers, and the read is taken again when a swap fell in
-  // between.
+  // between. A read at the end of a period (mer_complete) is followed by a
+  // second one after the next counted symbol, written to mer_ch<c>_next.txt.
   task automatic fw_mer_table(int c);
+    fw_mer_read(c, arg_int("mer_complete", 0) != 0, "");
+    if (arg_int("mer_complete", 0) != 0) fw_mer_read(c, 1'b0, "_next");
+  endtask
+
+  task automatic fw_mer_read(int c, bit boundary, string suffix);
     logic [31:0] period_first;
     logic [31:0] period_last;
     logic [31:0] word_first;
@@ -846,7 +852,7 @@
     for (int attempt = 0; attempt < 3; attempt++) begin
       symbols = sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC];
       while ((sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC] == symbols ||
-              (arg_int("mer_complete", 0) != 0 &&
+              (boundary &&
                (sb_cell[c].symbols[STYPE_DATA] + sb_cell[c].symbols[STYPE_FC]) %
                mer_period_len != 0) ||
               (arg_int("mer_freeze", 0) != 0 &&
@@ -873,9 +879,9 @@
     end
     $display("fw ch%0d: MER table read in %0d cycles, period word %08h", c, cycle - read_start,
              period_last);
-    fd = $fopen($sformatf("%s/mer_ch%0d.txt", out_dir, c), "w");
+    fd = $fopen($sformatf("%s/mer_ch%0d%s.txt", out_dir, c, suffix), "w");
     $fwrite(fd, "P %0d %0d %0d %0d %0d\n", period_last[15:0], fw_cfg[c].ktot, symbols,
-            arg_int("mer_complete", 0), period_last[31:16]);
+            boundary, period_last[31:16]);
     foreach (words[k]) $fwrite(fd, "%0d %0d\n", k, words[k]);
     $fclose(fd);
   endtask

@@ -2098,20 +2098,7 @@ def compare_mer_table(spec, build, model, figure, fail):
         fail("no MER table read")
         return
     period = max(int(plus_value(spec, "mercfg", 16)), 1)
-    words = {}
-    symbols = 0
-    count = 0
-    length = 0
-    with open(path) as handle:
-        for line in handle:
-            if line.startswith("P "):
-                fields = line.split()
-                count = int(fields[1])
-                symbols = int(fields[3])
-                length = int(fields[5]) if len(fields) > 5 else 0
-            else:
-                k, word = (int(v) for v in line.split())
-                words[k] = word
+    words, count, symbols, length = load_mer_table(path)
     # The table holds the last complete period of the counted symbols that
     # had left the port when it was read, and the period word names it.
     complete = symbols // period
@@ -2136,11 +2123,61 @@ def compare_mer_table(spec, build, model, figure, fail):
     if dut[tone] > median - 10.0:
         fail(f"the CW carrier {tone} is not 10 dB under the median")
     compare_mer_port(build, model, words, complete * period, figure, fail, span=period)
+    if plus_value(spec, "mer_complete"):
+        compare_mer_next(build, words, count, symbols, period, figure, fail)
     if complete:
         compare_mer_model(build, model, words, complete * period, period, figure, fail)
     else:
         figure("per-carrier MER against the receiver not checked: no complete period had left "
                "the port when the table was read")
+
+
+def load_mer_table(path):
+    """Words, period count, counted symbols and period length of a table read."""
+    words = {}
+    count = 0
+    symbols = 0
+    length = 0
+    with open(path) as handle:
+        for line in handle:
+            if line.startswith("P "):
+                fields = line.split()
+                count = int(fields[1])
+                symbols = int(fields[3])
+                length = int(fields[5]) if len(fields) > 5 else 0
+            else:
+                k, word = (int(v) for v in line.split())
+                words[k] = word
+    return words, count, symbols, length
+
+
+def compare_mer_next(build, words, count, symbols, period, figure, fail):
+    """Second table read, after the first counted symbol of the next period.
+
+    The period is still open, so the table must return the complete period of
+    the first read word for word. A table without a complete-period set would
+    hold the open period's first symbol alone on every carrier it has reached.
+    """
+    path = os.path.join(build, "mer_ch0_next.txt")
+    if not os.path.exists(path):
+        fail("no second MER table read after the next counted symbol")
+        return
+    after, after_count, after_symbols, after_length = load_mer_table(path)
+    keys = sorted(set(words) | set(after))
+    changed = [k for k in keys if words.get(k, 0) != after.get(k, 0)]
+    figure(f"MER table read again after {after_symbols} counted symbols: period {after_count} "
+           f"of {after_length} symbols, {len(changed)} of {len(keys)} words changed since the "
+           f"read after {symbols}")
+    if after_symbols <= symbols or after_symbols // period != symbols // period:
+        fail(f"second MER table read after {after_symbols} counted symbols, not inside the "
+             f"period after the {symbols} of the first read")
+        return
+    if (after_count, after_length) != (count, period):
+        fail(f"MER period word changed inside a period: period {after_count} of "
+             f"{after_length} symbols against {count} of {period}")
+    if changed:
+        fail(f"{len(changed)} MER table words changed inside a period, first carrier "
+             f"{changed[0]}: {words.get(changed[0], 0)} then {after.get(changed[0], 0)}")
 
 
 # Median shortfall of the per-carrier MER against the receiver allowed by
