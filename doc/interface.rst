@@ -161,6 +161,8 @@ symbols of a DVB-T partial frame, to a symbol that a cut DVB-T frame leaves
 without its later observations, and to the first ``Dy - 1`` symbols after a
 restart or a dropped job in causal mode. The
 equalizer specification gives the rule in sections 3.5 to 3.7.
+Both cells of an Alamouti pair equalized alone are erased in the same way
+(section 3.2).
 
 3.2 TUSER
 ---------
@@ -186,7 +188,7 @@ Bits       Field        Meaning
 [38]       discont      first symbol after lost or dropped data on this channel
 [39]       MISO         the symbol's configuration bank has ``CFG_MISO`` set
 [40]       CSI invalid  the CSI field is not the cell's SNR estimate (3.1)
-[41]       split        MISO cell of an Alamouti pair equalized alone, value wrong
+[41]       split        MISO cell of an Alamouti pair equalized alone and erased
 [47:42]    reserved     zero
 =========  ===========  ================================================================
 
@@ -200,15 +202,14 @@ cut symbol (section 3.3). The DVB-T partial frame adds the cases of section
 The MISO flag is a property of the symbol and is the same on all its cells.
 A cell of a MISO symbol that was equalized alone keeps the flag. Both cells
 of a pair with seven or more carriers between them are equalized alone,
-because the equalizer's queue cannot hold those carriers. Their values and
-CSI are wrong and both carry the split flag, which a demapper should treat
-as an erasure (equalizer specification, section 3.2). The unpaired last data
+because the equalizer's queue cannot hold those carriers. Their values are
+wrong, and both leave erased, with the split flag, the CSI-invalid flag and
+a CSI of zero (section 3.1, equalizer specification, section 3.2). The unpaired last data
 cell of a symbol with an odd number of data cells is sent by the first
 transmitter alone, so its SISO value is right and it is normally not marked.
-It carries the split flag when seven or more carriers lie between it and the
-symbol's last carrier, because the mark is decided before the end of the
-symbol is seen. A demapper that treats it as an erasure loses one correct
-cell. The pilot patterns of the standard never separate two data cells by
+It is erased in the same way when seven or more carriers lie between it and
+the symbol's last carrier, because the mark is decided before the end of the
+symbol is seen, so one correct cell is lost. The pilot patterns of the standard never separate two data cells by
 that many carriers.
 
 3.2.1 DVB-T partial frame

@@ -64,7 +64,7 @@ Port                 Dir     Width   Meaning
 ``ce_ready``         out     1       low while the input queue is full
 ``eq_*``             out     stream  equalized beats, same order and tags
 ``eq_split``         out     1       with ``eq_valid``: cell of an Alamouti pair equalized
-                                     alone as SISO (section 3.2)
+                                     alone as SISO and erased (section 3.2)
 ``eq_csi_invalid``   out     1       with ``eq_valid``: ``eq_csi`` is not the cell's SNR
                                      estimate (section 3.7)
 ``eq_stat``          out     64      status word, section 7
@@ -111,12 +111,15 @@ An A whose B does not come before the symbol's last beat is the odd cell
 described below. An A with seven or more beats between it and its B
 (``B - A >= 8`` in carriers) cannot wait, because the queue is full with A at its head and B cannot be accepted.
 A then leaves alone and is equalized as SISO, and so is its B, although the
-transmitters sent them as a pair. Both cells leave with ``eq_split`` set,
-which ``bol_cell`` places in bit 41 of the cell tag (interface
-specification, section 3.2), so a demapper can discard them. The mark is
+transmitters sent them as a pair. Both cells are erased. They leave with
+``eq_split`` set, which ``bol_cell`` places in bit 41 of the cell tag
+(interface specification, section 3.2), and with the CSI-invalid flag and a
+CSI of zero (section 3.7), so a decoder that weights cells by CSI discards
+them. Holding A at the head until B arrives is not possible, because B
+waits upstream behind the beats that fill the queue. The mark is
 decided when A leaves, before the rest of the symbol is known. If the symbol
 then ends without a further data cell, A was in fact the odd cell and its
-SISO result is right, but it keeps the mark. This happens when seven or more
+SISO result is right, but it is still erased. This happens when seven or more
 beats lie between the odd cell and the symbol's last beat. With fewer, the
 last beat enters the queue while A waits, and A leaves unmarked. A gap of seven or more
 non-data carriers between two data cells does not occur with the pilot
@@ -132,13 +135,14 @@ partner. The first transmitter sends it as in SISO and the second sends
 nothing on that carrier, so it is received through ``H1`` alone and is
 equalized as SISO with ``ce_h``, and its CSI uses ``|H|^2`` as the
 denominator. Its formula is right, so it is not marked, except in the case
-of seven or more following beats given above. A cell equalized
+of seven or more following beats given above, where it is erased. A cell equalized
 alone still belongs to a MISO symbol and keeps the MISO flag of the cell
 interface, which follows the bank (interface specification, section 3.2).
 
 The pair logic sets ``eq_split`` on the A that leaves the queue head unpaired
 and on the B accepted after it. The flag travels with the beat through the
-pipeline and the output FIFO. Only data cells of a symbol whose bank has
+pipeline, and at the output FIFO it sets the CSI-invalid flag and replaces
+the CSI by zero. Only data cells of a symbol whose bank has
 ``CFG_MISO`` set can carry it, and the bound checker asserts that a beat
 with the flag is a data cell.
 
@@ -501,7 +505,9 @@ at s18, the last stage:
   flag and keeps its value (section 3.5);
 * every cell of a symbol that arrives with ``ce_gap`` sets the CSI-invalid
   flag and reads 0x0000. ``ce_gap`` is taken at the first beat and kept per
-  symbol parity beside the tag.
+  symbol parity beside the tag;
+* every cell with ``eq_split`` (section 3.2) sets the CSI-invalid flag and
+  reads 0x0000.
 
 The tracking flag of the symbol is sampled when the beat is at s7, where the
 reciprocal takes the estimate, and travels with it to s18.
@@ -730,7 +736,11 @@ eq_miso_16qam               MISO, 16QAM, 22 dB, a second channel; a run of nine
 eq_miso_256qam_rand         MISO, 256QAM, 30 dB, random initial state
 eq_miso_split               MISO, 16QAM, 22 dB; runs of 7, 8, 40 and 6 pilots after
                             the first cell of a pair, the first three split and
-                            marked, the last paired; every pair is sent as a pair
+                            erased, the last paired; every pair is sent as a pair
+eq_miso_gap_limit           MISO, 16QAM, 22 dB; runs of 5, 6, 7, 8, 6, 7 and 12
+                            pilots after the first cell of a pair, with and
+                            without output backpressure; the runs of 5 and 6
+                            combined, the others erased
 eq_csi_wiener_8k            8K, 64QAM, 25 dB, bank 1, ``CTL_NVSH`` 8; mean CSI of
                             symbols 3 to 8 +0.09 dB from the true SNR, over 20
                             further seeds -0.01 dB (5 % to 95 %: -0.19 to +0.13)
@@ -802,6 +812,12 @@ eq_dvbt_unconfirmed         1K DVB-T, 64QAM, 25 dB, 8 symbols; the first three c
                             +23.4 dB when they update it)
 ==========================  ========================================================
 
+In every MISO test each pair as the transmitters sent it must leave either
+combined, within 4 LSB of the formula of section 3.2 on the unit's inputs,
+or with both cells erased (split and CSI-invalid flags, CSI of zero). In
+``eq_miso_gap_limit`` 2,394 pairs of each stream were combined and 4 were
+erased.
+
 In every test each table read in traffic is placed between two reads of the
 period word. Its value must equal, exactly, the word of the period that
 either read names, computed in integers from the cells that the unit
@@ -817,7 +833,8 @@ The longest wait of a table read measured was 4 cycles (limit
 taken, that beats enter the pipeline at least three cycles apart, that the
 input queue and the FIFO never overflow, that a table access waits at most ``TBL_WAIT_MAX`` cycles, that
 ``tbl_ack`` is one cycle long, that ``tbl_rdata`` is zero outside an ack,
-that ``eq_split`` is set only on data cells, that an A leaves the queue
+that ``eq_split`` is set only on data cells and only with the CSI-invalid
+flag and a CSI of zero, that an A leaves the queue
 unpaired only from a full queue and marked, that a MER set swap never falls
 in the cycle of a beat's accumulator read, that each swap advances the
 period count by one, that no beat of a symbol marked by ``ce_gap`` is counted
@@ -928,7 +945,8 @@ the unit handles as described, not as the interface would suggest.
   non-causal factor in the causal word as well.
 * An A whose B arrives seven or more beats later (a run of non-data carriers
   that fills the input queue) is equalized as SISO, and so is its B. Both
-  cells are wrong and leave marked (section 3.2).
+  cells are wrong and leave erased (section 3.2). Their SISO error still
+  enters the MER table.
 * The first-frame P2 MER of t2_awgn_1k (20.30 dB against 23.53 dB for the
   float receiver) is attributed only in part, 0.45 dB to the acquisition
   bank (chest specification, section 3.4). The two noise-gain figures given

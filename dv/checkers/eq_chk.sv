@@ -18,6 +18,7 @@ module eq_chk #(
     input logic        eq_last,
     input logic [2:0]  eq_cls,
     input logic        eq_split,
+    input logic        eq_csi_invalid,
     input logic        pair_take,
     input logic        pair_head_a,
     input logic        pair_full,
@@ -76,6 +77,9 @@ module eq_chk #(
   a_split_data: assert property (@(posedge clk) disable iff (!rst_n)
       eq_valid && eq_split |-> eq_cls == CLS_DATA)
   else $error("eq_chk: split mark on a beat that is not a data cell");
+  a_split_erased: assert property (@(posedge clk) disable iff (!rst_n)
+      eq_valid && eq_split |-> eq_csi_invalid && eq_csi == 16'd0)
+  else $error("eq_chk: split cell not erased (CSI-invalid with a CSI of zero)");
   a_split_full: assert property (@(posedge clk) disable iff (!rst_n)
       pair_take && pair_head_a |-> pair_full && pair_split)
   else $error("eq_chk: A left the queue unpaired without a full queue or unmarked");
@@ -141,6 +145,7 @@ bind bol_eq eq_chk u_eq_chk (
     .eq_last  (eq_last),
     .eq_cls   (eq_cls),
     .eq_split (eq_split),
+    .eq_csi_invalid(eq_csi_invalid),
     .pair_take  (u_pair.take),
     .pair_head_a(u_pair.head_a),
     .pair_full  (u_pair.full),

@@ -434,15 +434,19 @@ module bol_eq #(
   reg [FIFO_AW:0] wr_ptr_q, rd_ptr_q;
   wire [INFO_W-1:0] info_out = info_q[OUT_STAGE];
   wire fifo_push = v_q[OUT_STAGE];
+
+  // A cell of a split pair carries the wrong formula, so it is erased like
+  // the cells of a symbol with a column without observation.
+  wire erase_out = sym_gap_q[info_out[IF_PAR]] || info_out[IF_SPLIT];
   wire [ENTRY_W-1:0] fifo_in = {
-    csi_invalid_s18 || sym_gap_q[info_out[IF_PAR]],
+    csi_invalid_s18 || erase_out,
     info_out[IF_SPLIT],
     info_out[IF_PAR],
     info_out[IF_LAST],
     info_out[IF_FIRST],
     info_out[IF_K+:K_W],
     info_out[IF_CLS+:CLS_W],
-    sym_gap_q[info_out[IF_PAR]] ? {CSI_W{1'b0}} : csi_s18,
+    erase_out ? {CSI_W{1'b0}} : csi_s18,
     x_im_out,
     x_re_out
   };

@@ -110,6 +110,48 @@ def split_cells(cls):
     return mark
 
 
+def pair_formula(sym):
+    """Alamouti cells of every pair as sent, whatever the gap between them,
+    from the quantized inputs."""
+    yq, hq, h2q = sym["yq"], sym["hq"], sym["h2q"]
+    pairs = sent_pairs(sym["cls"])
+    x = np.zeros(2 * len(pairs), dtype=complex)
+    for index, (a, b) in enumerate(pairs):
+        pa = abs(hq[a]) ** 2 + abs(h2q[b]) ** 2
+        pb = abs(hq[b]) ** 2 + abs(h2q[a]) ** 2
+        x[2 * index] = (np.conj(hq[a]) * yq[a] + h2q[b] * np.conj(yq[b])) / pa if pa else 0
+        x[2 * index + 1] = (np.conj(hq[b]) * yq[b] - h2q[a] * np.conj(yq[a])) / pb if pb else 0
+    return pairs, x
+
+
+def check_pairs(rows, symbols, ktot, name):
+    """Every pair must leave combined by the formula, or with both cells
+    erased: split flag, CSI-invalid flag and a CSI of zero."""
+    combined, erased, wrong = 0, 0, []
+    for index, sym in enumerate(symbols):
+        cells = rows[index * ktot:(index + 1) * ktot]
+        pairs, x_ref = pair_formula(sym)
+        for number, (a, b) in enumerate(pairs):
+            both = cells[[a, b]]
+            x_rtl = (both[:, 1] + 1j * both[:, 2]) / 4096.0
+            ref = x_ref[2 * number:2 * number + 2]
+            sat = (np.abs(ref.real) >= 8 - 2**-12) | (np.abs(ref.imag) >= 8 - 2**-12)
+            match = np.all(sat | (np.abs(x_rtl - ref) * 4096 <= 4))
+            mark = np.all(both[:, 8] == 1) and np.all(both[:, 9] == 1) and np.all(both[:, 3] == 0)
+            if mark:
+                erased += 1
+            elif match:
+                combined += 1
+            else:
+                wrong.append((index, int(a), int(b)))
+    print(f"FIGURE eq MISO pairs {name}: combined by the formula {combined}, erased {erased}, "
+          f"neither {len(wrong)} (target 0)")
+    if wrong:
+        shown = ", ".join(f"symbol {s} carriers {a}/{b}" for s, a, b in wrong[:6])
+        return [f"stream {name}: {len(wrong)} pairs neither combined nor erased ({shown})"]
+    return []
+
+
 def block_exp(values, target=2**14):
     peak = max(np.max(np.abs(values.real)), np.max(np.abs(values.imag)), 1e-30)
     return int(np.ceil(np.log2(peak / target)))
@@ -572,19 +614,22 @@ def main():
         c_ref = np.concatenate(csi)
         # a symbol with a column without observation leaves with a CSI of zero
         c_ref[np.concatenate([np.full(ktot, sym["gap"]) for sym in symbols])] = 0.0
+        # a cell of a pair that the equalizer split must carry the mark and
+        # leave erased, and no other cell may
+        mark_ref = np.concatenate([split_cells(sym["cls"]) if args.miso
+                                   else np.zeros(ktot, dtype=bool) for sym in symbols])
+        c_ref[mark_ref] = 0.0
         x_rtl = (rows[:, 1] + 1j * rows[:, 2]) / 4096.0
         k_rtl = rows[:, 0]
         if not np.array_equal(k_rtl, np.tile(np.arange(ktot), args.symbols)):
             failures.append(f"stream {name}: carrier order")
-        # a cell of a pair that the equalizer split must carry the mark, and
-        # no other cell may
-        mark_ref = np.concatenate([split_cells(sym["cls"]) if args.miso
-                                   else np.zeros(ktot, dtype=bool) for sym in symbols])
         mark_rtl = rows[:, 8].astype(bool) if rows.shape[1] > 8 else np.zeros(len(rows), dtype=bool)
         print(f"FIGURE eq split MISO cells {int(mark_ref.sum())}, marked {int(mark_rtl.sum())}, "
               f"mismatches {int(np.sum(mark_ref != mark_rtl))} (target 0)")
         if np.any(mark_ref != mark_rtl):
             failures.append(f"stream {name}: split-pair marks {int(np.sum(mark_ref != mark_rtl))} wrong")
+        if args.miso:
+            failures += check_pairs(rows, symbols, ktot, name)
         sat = (np.abs(x_ref.real) >= 8 - 2**-12) | (np.abs(x_ref.imag) >= 8 - 2**-12)
         err = np.abs(x_rtl[~sat] - x_ref[~sat])
         rms = 10 * np.log10(np.mean(err**2))
@@ -617,7 +662,10 @@ def main():
         # every cell of a symbol that began with no estimate is marked
         track = np.concatenate([np.full(ktot, sym["track"]) for sym in symbols])
         gapped = np.concatenate([np.full(ktot, sym["gap"]) for sym in symbols])
-        valid = (normal | zero | tiny) & ~track & ~gapped
+        valid = (normal | zero | tiny) & ~track & ~gapped & ~mark_ref
+        if not (np.all(invalid[mark_ref]) and np.all(csi_word[mark_ref] == 0)):
+            failures.append(f"stream {name}: {int(np.sum(~invalid[mark_ref]))} cells of a split "
+                            f"pair not marked invalid or CSI not zero")
         if args.gap_symbol >= 0:
             print(f"FIGURE eq cells of the symbol with a column without observation marked "
                   f"invalid {int(np.sum(invalid[gapped]))} of {int(gapped.sum())}")
