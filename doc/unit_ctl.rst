@@ -174,6 +174,9 @@ T2_SISO (0) and T2_MISO (1)
 eight ``trk_cp_valid`` in a row     ``EV_LOSS``
 without ``trk_cp_ok`` in WINDOWS
 (section 4.1)
+2^23 samples (``smp_take``) in      ``EV_LOSS``
+WINDOWS without ``trk_cp_valid``
+(section 4.1)
 ``2 CFG_FEFINT + 3`` frame starts    ``EV_LOSS``
 in WAIT_L1 refused for the FEF
 phase (section 5)
@@ -239,6 +242,13 @@ time. A half-carrier step of the derotator after the failed sweeps would
 cure that case as well, but it is not part of this design. For DVB-T the
 count covers the CP results only. A good CP result while ``gi_sp_ok`` is
 still low clears it.
+
+Windows that end no sweep at all, as when no T2 P1 is decoded after a FEF
+P1 has stopped them, restart the channel with ``EV_LOSS`` after 2^23
+elementary-rate samples without a ``trk_cp_valid``. Every CP result starts
+this count again. The bound lies above one T2 frame and the longest FEF part
+of the standard together, the widest gap between two acquisition P2
+symbols.
 
 4.2 P1 decisions after a return
 -------------------------------
@@ -391,7 +401,8 @@ above the bound of section 2), IDLE without
 cleared offset at restart, the consistency of the enables, ``ctl_acq`` low in
 IDLE, in T2 WAIT_L1 and while ``ctl_out_en`` is high, entry into LOCK
 exactly three cycles after a ``gi_frame_start`` and, with FEF parts, only
-with ``gi_fef_ok`` high, and the restart at the eighth failed CP sweep.
+with ``gi_fef_ok`` high, and the restart at the eighth failed CP sweep and after
+2^23 samples in WINDOWS without a CP result.
 
 ===========================  ================================================================
 Test                         Content
@@ -442,7 +453,8 @@ Test                         Content
 ``ctl_sequence_verilator``   the same in Verilator
 ``ctl_random_init``          the same from a random initial state of ``bol_ctl``
 ``ctl_acq_bounds``           eight failed CP sweeps restarting and seven not, a good sweep
-                             clearing the count; ``gi_p1_slip`` restarting in WAIT_L1 and
+                             clearing the count; windows with no CP result restarting
+                             after 2^23 samples, a result starting the count again; ``gi_p1_slip`` restarting in WAIT_L1 and
                              WINDOWS and ignored at lock; a T2 collapse over eight symbols
                              with no P1 kept, a loss at the fourth symbol with valid CP
                              products after a T2 P1, a 16K schedule (first symbol with

@@ -23,6 +23,7 @@ module ctl_chk (
     input wire        fef_on,
     input wire        gi_fef_ok,
     input wire [ 3:0] cp_fail_q,
+    input wire [23:0] cp_wait_q,
     input wire        trk_cp_valid,
     input wire        trk_cp_ok
 );
@@ -169,6 +170,13 @@ module ctl_chk (
                    (state_q == S_WINDOWS) && (cp_fail_q == 4'd7) && trk_cp_valid && !trk_cp_ok
                    && run |=> state_q == S_RESTART);
 
+  // and after 2^23 samples without a CP result
+  a_cp_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) cp_wait_q <= 24'h80_0000);
+  a_cp_wait_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state_q == S_WINDOWS) && cp_wait_q[23] && run |=> state_q == S_RESTART);
+
   // a restart pulse leaves the RESTART state entered
   a_restart_state :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_restart |-> state_q == S_RESTART);
@@ -197,6 +205,7 @@ bind bol_ctl ctl_chk u_ctl_chk (
     .fef_on        (fef_on),
     .gi_fef_ok     (gi_fef_ok),
     .cp_fail_q     (cp_fail_q),
+    .cp_wait_q     (cp_wait_q),
     .trk_cp_valid  (trk_cp_valid),
     .trk_cp_ok     (trk_cp_ok)
 );

@@ -102,6 +102,11 @@ module bol_ctl #(
   localparam CP_FAIL_LIMIT = 8;
   localparam CP_FAIL_W = 4;
 
+  // Samples in WINDOWS without a CP result before the channel restarts,
+  // above one T2 frame and the longest FEF part, the widest gap between
+  // two acquisition P2 symbols
+  localparam CP_WAIT_W = 23;
+
   // frame starts refused for the FEF phase, up to 2 x 255 + 3
   localparam PHASE_W = 10;
 
@@ -138,6 +143,7 @@ module bol_ctl #(
   reg fef_q;
   reg [PHASE_W-1:0] phase_wait_q;
   reg [CP_FAIL_W-1:0] cp_fail_q;
+  reg [CP_WAIT_W:0] cp_wait_q;
   reg col_arm_q;
   reg [COL_LONG_W:0] col_long_q;
   reg [7:0] restarts_q;
@@ -198,6 +204,10 @@ module bol_ctl #(
   wire cp_fail = (state_q == S_WINDOWS) && trk_cp_valid && !trk_cp_ok;
   wire cp_loss = cp_fail && (cp_fail_q == CP_FAIL_LIMIT[CP_FAIL_W-1:0] - 1'b1);
 
+  // windows that end no sweep, as when no T2 P1 follows a FEF P1
+  wire cp_wait_done = cp_wait_q[CP_WAIT_W];
+  wire cp_wait_loss = (state_q == S_WINDOWS) && cp_wait_done;
+
   // a frame start that finds the frame configuration but no FEF phase
   wire l1_start = (state_q == S_WAIT_L1) && start_q[1] && (ldata != {CFG_LDATA_W{1'b0}});
   wire phase_refuse = l1_start && !dvbt && fef_on && !gi_fef_ok;
@@ -208,8 +218,8 @@ module bol_ctl #(
   wire slip_loss = gi_p1_slip && !dvbt
                    && ((state_q == S_WINDOWS) || (state_q == S_TRACK) || (state_q == S_WAIT_L1));
 
-  wire lock_loss = miss_loss || collapse_loss || p1_other || tout_lock_hit || cp_loss || phase_loss
-                   || slip_loss;
+  wire lock_loss = miss_loss || collapse_loss || p1_other || tout_lock_hit || cp_loss
+                   || cp_wait_loss || phase_loss || slip_loss;
   wire do_restart = run && (csr_restart || (running && (sig_fall || lock_loss)));
 
   // ==========================================================================
@@ -357,6 +367,7 @@ module bol_ctl #(
       fef_q        <= 1'b0;
       phase_wait_q <= {PHASE_W{1'b0}};
       cp_fail_q    <= {CP_FAIL_W{1'b0}};
+      cp_wait_q    <= {(CP_WAIT_W + 1) {1'b0}};
       restarts_q   <= 8'd0;
       part_drop_q  <= 8'd0;
       last_int_q   <= 8'sd0;
@@ -390,6 +401,9 @@ module bol_ctl #(
 
       if ((state_d != S_WINDOWS) || (trk_cp_valid && trk_cp_ok)) cp_fail_q <= {CP_FAIL_W{1'b0}};
       else if (cp_fail) cp_fail_q <= cp_fail_q + 1'b1;
+
+      if ((state_d != S_WINDOWS) || trk_cp_valid) cp_wait_q <= {(CP_WAIT_W + 1) {1'b0}};
+      else if (!cp_wait_done && smp_take) cp_wait_q <= cp_wait_q + 1'b1;
 
       if ((state_d == S_RESTART) && (state_q != S_RESTART)) restarts_q <= restarts_q + 1'b1;
       if (cell_part_drop && (part_drop_q != 8'hFF)) part_drop_q <= part_drop_q + 1'b1;

@@ -10,7 +10,7 @@ module tb_ctl_acq;
   localparam RESTART_CYC = 8;
   localparam AGC_CYC = 50;
   localparam TRACK_CYC = 40;
-  localparam WATCHDOG = 12_000_000;
+  localparam WATCHDOG = 30_000_000;
 
   `include "dv/unit/ctl/tb_ctl_common.svh"
 
@@ -106,6 +106,18 @@ module tb_ctl_acq;
     repeat (7) cp_result(0);
     expect_state(S_WINDOWS, "CP count: restarts from zero in a new acquisition");
     cp_result(1);
+
+    // windows with no CP result for 2^23 samples, one a cycle here
+    restart_now();
+    reach_windows("CP wait");
+    loss0 = ev_cnt[EV_LOSS];
+    tick((1 << 22) - 1000);
+    cp_result(0);
+    tick((1 << 23) - 1000);
+    expect_state(S_WINDOWS, "CP wait: a result starts the count again");
+    tick(1100);
+    if (!restarted()) fail("CP wait: no restart after 2^23 samples without a result");
+    if (ev_cnt[EV_LOSS] != loss0 + 1) fail("CP wait: loss event");
 
     // ------------------------------------------------------------------------
     // P1 timing contradicted by the next P1
