@@ -341,6 +341,18 @@ TESTS = {
         "hold": (5.45, 1.0),
         "csi_full": True,
     },
+    # The CSI of the first symbols after the bring-up and after the return,
+    # cell by cell on both ports, against the receiver's per-cell channel
+    # SNR within the 0.5 dB CSI target of the verification plan.
+    "csi_restart_first": {
+        "args": ["+snr=25", "+loss_shift=5000", "+poll_gap=256"],
+        "frames": 2,
+        "cfo_p1": 50.0,
+        "loss_cfo_p1": -40.3,
+        "loss": (5.5, 5.2),
+        "csi_full": True,
+        "csi_restart": 0.5,
+    },
     # The fraction of the carrier offset at half a carrier, where the CP
     # check meets its largest residual. timeouts_off: lock reached with both
     # timeouts off, as the stand-in writes them.
@@ -502,6 +514,47 @@ TESTS = {
         "misses_at_lock": 0,
         "keep_lock": True,
         "port_clean": True,
+        "extra_frames": 3,
+    },
+    # Missed FEF P1s against the FEF phase rule (architecture, sections 4.2
+    # and 7): lock only with the phase confirmed, no symbol of a FEF part on
+    # either port, a ride through on the flywheel and no restart at all.
+    # p1_frames is the bound of CFG_FEFINT + 3 frames from the first P1 to
+    # the first data cell; no_restart: no EV_LOSS, EV_TIMEOUT or EV_SIG_LOSS
+    # and no acquisition after a loss in the whole run.
+    "fef_blank_acq": {
+        "args": ["+snr=25", "+fef_int=2", "+fef_len=20000", "+blank_fef_p1=0"],
+        "frames": 4,
+        "fef": True,
+        "misses_at_lock": 0,
+        "keep_lock": True,
+        "no_restart": True,
+        "port_clean": True,
+        "p1_frames": 5,
+        "extra_frames": 3,
+    },
+    # 40,000 samples, past the 16,384-sample hold-off, with the P1 of FEF
+    # part 0 missed before lock and that of FEF part 3 after it
+    "fef_blank_long": {
+        "args": ["+snr=25", "+fef_int=2", "+fef_len=40000", "+blank_fef_p1=0",
+                 "+blank_fef_p1_next=3"],
+        "frames": 5,
+        "fef": True,
+        "misses_at_lock": 1,
+        "keep_lock": True,
+        "no_restart": True,
+        "port_clean": True,
+        "p1_frames": 5,
+        "extra_frames": 3,
+    },
+    "fef_blank_lock": {
+        "args": ["+snr=25", "+fef_int=2", "+fef_len=20000", "+blank_fef_p1=3"],
+        "frames": 5,
+        "fef": True,
+        "keep_lock": True,
+        "no_restart": True,
+        "port_clean": True,
+        "p1_frames": 5,
         "extra_frames": 3,
     },
     # FEF parts at the 1.7 MHz elementary rate, where the acquisition
@@ -1798,6 +1851,11 @@ def compare_sync(spec, sim_text, model, dut, tx_frames, fefs, per_type_dut, per_
     reacq = int(find(r"acquisitions after a loss (\d+)", sim_text, "-1"))
     if spec.get("keep_lock") and (count["LOSS"] != 0 or reacq != 0):
         fail(f"lock not kept: {count['LOSS']} EV_LOSS, {reacq} acquisitions after a loss")
+    if spec.get("no_restart"):
+        figure(f"restarts: EV_LOSS {count['LOSS']}, EV_TIMEOUT {count['TIMEOUT']}, "
+               f"EV_SIG_LOSS {count['SIG_LOSS']}, acquisitions after a loss {reacq}")
+        if count["LOSS"] or count["TIMEOUT"] or count["SIG_LOSS"] or reacq != 0:
+            fail("the channel restarted")
 
     # first data cell after the first P1
     frames = find(r"first data cell in frame (-?\d+), (-?\d+) frames after the first P1", sim_text)
@@ -1844,6 +1902,8 @@ def compare_sync(spec, sim_text, model, dut, tx_frames, fefs, per_type_dut, per_
             fail(f"EV_LOSS at cycle {after[0]} after the lock at cycle {lock_at}")
     if spec.get("csi_full"):
         compare_csi_full(sim_text, figure, fail)
+    if "csi_restart" in spec:
+        compare_csi_restart(spec, build_dir(spec), model, figure, fail)
     if spec.get("port_clean"):
         compare_port_clean(sim_text, figure, fail)
     if spec.get("cell_check"):
@@ -2280,6 +2340,116 @@ def compare_csi_full(sim_text, figure, fail):
             figure(f"first unmarked full-scale CSI on the {port} port: {first}")
     if cells or l1_cells:
         fail(f"{cells + l1_cells} cells left at full-scale CSI without the CSI-invalid mark")
+
+
+def load_dump_order(path):
+    """Symbols of an output dump in the order they left, with CSI and marks."""
+    symbols = []
+    if not os.path.exists(path):
+        return symbols
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    i = 0
+    while i < len(lines):
+        if lines[i].startswith("S "):
+            v = [int(x) for x in lines[i].split()[1:]]
+            rows = [lines[i + 1 + c].split() for c in range(v[5])]
+            csi = np.array([float(r[2]) for r in rows])
+            marked = np.array([len(r) > 3 and bool(int(r[3]) & 1) for r in rows], dtype=bool)
+            symbols.append(((v[1], v[2]), v[3], csi, marked))
+            i += 1 + v[5]
+        else:
+            i += 1
+    return symbols
+
+
+CSI_FULL_SCALE = 65504.0
+
+
+def compare_csi_restart(spec, build, model, figure, fail):
+    """CSI of the first symbols after each restart, cell by cell.
+
+    The restarts are the bring-up and the return after the signal loss. On
+    each port the symbols of each epoch are taken from the first one up to
+    and including the first that has a cell without the CSI-invalid mark.
+    No cell may read full scale without the mark, and the mean CSI of the
+    unmarked cells of that first symbol must lie within the tolerance of the
+    receiver's per-cell channel SNR of the symbol, which is how the interface
+    specification (section 3.1) states the accuracy. The channel is static
+    AWGN, so that SNR is flat across the carriers. The cells beyond the
+    tolerance are counted and not checked one by one, because each cell's
+    CSI also holds the noise of its own channel estimate, which the dumps do
+    not give. Where the receiver has no row for the symbol, the median over
+    its symbols of the same type stands for it.
+    """
+    tol = spec["csi_restart"]
+    tx_frames, _ = bol_rx.load_tx(os.path.join(build, "tx_ch0.txt"))
+    rows = model.get("per_symbol", {})
+    median = {}
+    for st in STYPE_NAME:
+        values = [row[4] for row in rows.values() if row[0] == st and len(row) > 4 and row[4] > 0]
+        if values:
+            median[st] = float(np.median(values))
+
+    def epoch(frame):
+        start = tx_frames.get(frame, {}).get("start")
+        if start is None:
+            return None
+        if not spec.get("loss") or start < spec["loss_start"]:
+            return 0
+        return 1 if start >= spec["loss_end"] else None
+
+    checked = 0
+    for port, name in (("cell", "cells_ch0.txt"), ("L1", "l1_ch0.txt")):
+        done = set()
+        all_marked = {}
+        for key, stype, csi, marked in load_dump_order(os.path.join(build, name)):
+            number = epoch(key[0])
+            if number is None or number in done:
+                continue
+            if np.all(marked):
+                count, cells, first = all_marked.get(number, (0, 0, key))
+                all_marked[number] = (count + 1, cells + len(csi), first)
+                continue
+            row = rows.get(f"{key[0]}:{key[1]}")
+            if row is not None and len(row) > 4 and row[4] > 0:
+                ref, source = float(row[4]), "receiver's symbol"
+            elif stype in median:
+                ref, source = median[stype], "receiver's median"
+            else:
+                fail(f"no receiver SNR for {port} port symbol f{key[0]} s{key[1]}")
+                done.add(number)
+                continue
+            ref_db = 10 * np.log10(ref)
+            unmarked = csi[~marked]
+            full = int(np.sum(unmarked >= CSI_FULL_SCALE))
+            text = (f"CSI after restart {number} on the {port} port, symbol f{key[0]} s{key[1]} "
+                    f"type {STYPE_NAME.get(stype, stype)}: {len(csi)} cells, {int(np.sum(marked))} "
+                    f"marked invalid, {full} unmarked at full scale")
+            count, cells, first = all_marked.get(number, (0, 0, None))
+            if count:
+                figure(f"CSI after restart {number} on the {port} port: {count} symbols from "
+                       f"f{first[0]} s{first[1]} with every cell marked invalid ({cells} cells)")
+            got_db = 10 * np.log10(np.maximum(unmarked, 1e-30))
+            mean_db = 10 * np.log10(max(float(np.mean(unmarked)), 1e-30))
+            out = int(np.sum(np.abs(got_db - ref_db) > tol))
+            figure(text + f", unmarked mean {mean_db:.2f} dB against {ref_db:.2f} dB ({source}), "
+                   f"difference {mean_db - ref_db:+.2f} dB; cells {np.min(got_db):.2f} to "
+                   f"{np.max(got_db):.2f} dB, {out} beyond {tol:.1f} dB (not checked)")
+            if abs(mean_db - ref_db) > tol:
+                fail(f"mean CSI of the first unmarked {port} port symbol f{key[0]} s{key[1]} "
+                     f"after restart {number} {mean_db - ref_db:+.2f} dB from the per-cell SNR, "
+                     f"target within {tol:.1f} dB")
+            done.add(number)
+            checked += 1
+            if full:
+                fail(f"{full} cells of {port} port symbol f{key[0]} s{key[1]} after restart "
+                     f"{number} at full-scale CSI without the CSI-invalid mark")
+        expected = {0, 1} if spec.get("loss") else {0}
+        if port == "cell" and done != expected:
+            fail(f"no unmarked cell-port symbol after restart {sorted(expected - done)}")
+    if not checked:
+        fail("no symbol with an unmarked cell after a restart")
 
 
 def compare_timeouts_off(sim_text, figure, fail):
