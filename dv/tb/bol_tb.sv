@@ -772,6 +772,7 @@ module bol_tb;
 
   `include "bol_tb_cap.svh"
   `include "bol_tb_topvera.svh"
+  `include "bol_tb_topgen.svh"
   `include "bol_tb_fw.svh"
   `include "bol_tb_fw_dvbt.svh"
 

@@ -575,6 +575,18 @@ PROBE_TESTS = {
         "genie_frames": 2,
         "keep_lock": True,
     },
+    # The locked channel is held at its ports until its delays are full and
+    # restarted six times by the host, each restart as soon as the previous
+    # RESTART is left. The generation must step at every restart and never
+    # onto one still in the channel, and only the cells already offered may
+    # leave after the release (Architecture, section 6.3).
+    "restart_burst_hold": {
+        "args": ["+snr=25", "+restart_burst=6"],
+        "frames": 2,
+        "extra_frames": 2,
+        "acquiring_at_end": True,
+        "probes": ["restart_burst"],
+    },
 }
 # the same with a small offset, 1.64 spacings
 PROBE_TESTS["p1_early_search_near"] = dict(PROBE_TESTS["p1_early_search"], cfo_p1=1.64)
