@@ -494,7 +494,11 @@ two rules for this (control unit specification, section 2):
 At most two generations therefore exist in a channel at any time, the
 current one and, while RESTART lasts, the one before it. A wrap needs four,
 so old cells can never pass as current, however fast restarts follow each
-other. The price is the RESTART time, which grows from ``RESTART_CYC`` to the
+other. A checker bound to ``bol_demod`` asserts this on the datapath of
+every channel in the top-level tests. A transform unload beat or an
+equalized cell whose generation is not the current one must carry the
+generation before it, and may appear only between the step and the end of
+RESTART. The price is the RESTART time, which grows from ``RESTART_CYC`` to the
 drain of the symbols that the channel estimator releases at the restart. That
 drain is bounded by the equalization of four data-delay slots at one carrier
 every four cycles (section 6.1), because ``bol_cell`` takes old beats at once

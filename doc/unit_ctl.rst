@@ -393,6 +393,19 @@ IDLE, in T2 WAIT_L1 and while ``ctl_out_en`` is high, entry into LOCK
 exactly three cycles after a ``gi_frame_start`` and, with FEF parts, only
 with ``gi_fef_ok`` high, and the restart at the eighth failed CP sweep.
 
+The unit tests model ``csr_drained``. The drain that the other units form is
+checked at the top level, where ``dv/checkers/gen_chk.sv`` is bound to
+``bol_demod`` in every top-level test. For each channel it asserts that the
+generation steps by one and never while a beat of the previous generation is
+still allowed, and that every transform unload beat and every equalized cell
+carries the current generation or, from the step until RESTART is left, the
+one before it. ``restart_burst_hold_1k`` holds both output ports of a
+locked 1K channel for 300,000 cycles and then writes six host restarts, each
+as soon as the previous RESTART is left and the first repeated within it.
+Every restart must step the generation by one, the first RESTART must last
+longer than the repeat, and after the release at most the two cells already
+offered may leave the cell port.
+
 ===========================  ================================================================
 Test                         Content
 ===========================  ================================================================
