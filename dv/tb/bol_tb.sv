@@ -253,12 +253,15 @@ module bol_tb;
   // The firmware threads of several channels share the bus, one access at a
   // time. A single channel keeps the bus free of the lock, so that the reset
   // tests can start their access in the first cycle after a reset.
-  semaphore apb_lock = new(1);
-  bit       apb_shared;
+  bit apb_held;
+  bit apb_shared;
 
   task automatic apb_access(input bit write, input logic [23:0] addr, input logic [31:0] wdata,
                             output logic [31:0] rdata, output bit err);
-    if (active_ch > 1 || apb_shared) apb_lock.get(1);
+    if (active_ch > 1 || apb_shared) begin
+      wait (!apb_held);
+      apb_held = 1'b1;
+    end
     @(posedge clk);
     psel    <= 1'b1;
     penable <= 1'b0;
@@ -277,7 +280,7 @@ module bol_tb;
     psel    <= 1'b0;
     penable <= 1'b0;
     pwrite  <= 1'b0;
-    if (active_ch > 1 || apb_shared) apb_lock.put(1);
+    if (active_ch > 1 || apb_shared) apb_held = 1'b0;
   endtask
 
   function automatic logic [23:0] reg_addr(int sel, int offset);
@@ -760,7 +763,7 @@ module bol_tb;
       bins dvbt_entry  = (2 => 6);
       bins lock        = (9 => 10);
       bins loss        = (10 => 1);
-      bins acq_restart = ([3:9] => 1);
+      bins acq_restart = (3, 4, 5, 6, 7, 8, 9 => 1);
     }
   endgroup
   cg_acq acq_cover = new();
