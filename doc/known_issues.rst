@@ -111,11 +111,6 @@ test's last run.
        receiver's run rule finds no guard under the 0 dB echo, so there is
        no comparison and the test fails (``make test SUITE=full
        TEST=dvbt_echo_8k`` on commit 7328380).
-   * - ``t2_chan4_mixed_32k``
-     - Reached the runner's wall-clock limit of 7,200 s on commit be04f16
-       while the machine was loaded by other runs, so the run has no
-       verdict. An earlier run ran to the end with no overrun or late job
-       and every cell once and in order.
    * - ``miso_noiseless_1k``
      - Noiseless MISO MER P2 38.75 dB against 40 dB, with data 42.31 dB and
        closing 43.61 dB meeting it, in the run made after the centre-carrier
@@ -127,12 +122,6 @@ test's last run.
        bank, unloaded before the first window move, get H1 6.6 % low from the
        narrow MISO bank (gain 1.06 to 1.07, MER 20 to 21.5 dB) and acquisition
        P2 loses 4 to 6 dB in the band-edge eighths.
-   * - ``miso_awgn_1k``
-     - No lock: the CP integer check finds -4 carriers in MISO (19 CPs at 1K
-       carry H1 + H2 or H1 - H2 of their class, metric 1.11 at the true offset
-       against 1.31 at -4). The integer correction at CP_FOUND puts the carrier
-       4 spacings off and every later P2 is uncorrelated (L1 port -6.34 dB,
-       model 17.14 dB).
    * - ``miso_awgn_32k``
      - The float receiver finds no P1 with the second transmitter 768 samples
        late, so no comparison. The block locks (P2, data, closing 17.16, 19.49,
@@ -144,10 +133,6 @@ test's last run.
        transmitter lying past the 170-sample span of a class job from the
        acquisition window and its alias being taken as the first path, not
        confirmed tap by tap.
-   * - ``miso_noiseless_32k``
-     - No guard found at 32K before the guard decision gave a P1-confirmed
-       carry precedence, so MISO was not reached (it gave 47.3, 42.9 and 43.5
-       dB on an earlier RTL). Not run since.
    * - ``echo_inside_guard_32k``
      - No lock in 81.5 M cycles: guard found at 123.6 ms, EV_LOSS at 144.4 ms,
        P1s of the 0 dB echo at 4,088 samples seldom detected. Float receiver
@@ -155,10 +140,6 @@ test's last run.
    * - ``echo_past_guard_32k``
      - No lock in 81.5 M cycles: guard found at 135.9 ms, EV_LOSS at 156.6 ms.
        Float receiver finds no P1.
-   * - ``t2_mer_noiseless_32k``
-     - No lock: after the first P1 (21.07 ms) and the configuration load the
-       control unit stays in GI to the watchdog at 203.84 ms, no guard found
-       and no timeout. The float receiver finds every P1 and guard 4096.
    * - ``sfn_pre_echo_32k``
      - Run with its stimulus on the default build by ``make test
        TEST=sfn_pre_echo FFT=32K SEED=7`` (RTL of commit ``be04f16``): guard found
@@ -229,17 +210,6 @@ test's last run.
        needs either a noise estimate that leaves the block's own noise out
        or a specification of CSI as the SNR of the delivered cell, which the
        architecture review decides.
-   * - ``loss_return_32k``
-     - 32K with a 1,600 Hz carrier offset, the signal cut at 112.1 ms for
-       106.0 ms and returning 1,289.6 Hz lower (``make test SUITE=full
-       TEST=loss_return_32k`` on commit be04f16). Before the cut the channel
-       finds the guard at 77.5 ms, passes the CP check at 85.8 ms and has L1
-       ready at 86.0 ms, but it is not yet locked at 112.1 ms, while
-       ``t2_awgn_32k`` locks at 123.0 ms, so the cut comes before lock.
-       After the return every P1 that the block decodes is refused
-       (``EV_P1_BAD`` at 224.4, 244.7 and 265.1 ms), and the run ends at the
-       testbench watchdog (171,225,600 core cycles). The cause of the
-       refusals was not looked into.
    * - ``t2_mer_noiseless_16k``
      - Run on the RTL before this release's changes: data 42.8 dB and closing
        43.4 dB meet 40 dB, P2 30.2 dB misses it (the first P2 28.4 dB). The
@@ -290,7 +260,13 @@ test's last run.
        raised the lowest symbol from 34.84 dB and cut the count from 23. The
        P2 symbols read 38.77 dB against 43.04 dB of the float receiver and the
        data 41.42 dB, with the lowest symbols in the frames after the steps.
-       What still holds them below 40 dB was not looked into.
+       The error lies at the data carriers within seven of the centre
+       carrier, at 19 to 25 dB in the frames after the steps while the other
+       carriers stay at 42 to 46 dB. Window offset, common phase, gain and
+       image were ruled out. The centre carrier keeps a line that the
+       centre-carrier correction does not remove after the first step. The
+       gearing DC loop together with the slow centre-carrier average is the
+       likely cause, not confirmed.
    * - ``dvbt_partial_epoch_2k_g32``
      - DVB-T 2K at 45 dB SNR, first alignment 4 positions off, corrected by
        a ``C_TALIGN`` write that names symbol 66 of the running frame as
@@ -302,7 +278,39 @@ test's last run.
        partial frame held positions 65 to 67 and symbols 0 to 3 of the next
        frame left unmarked with 825 to 934 of about 1,510 cells wrong. The
        cause of the missing partial frame was not looked into, so this row
-       is a possible corruption of the realignment path.
+       is a possible corruption of the realignment path. A later reading of
+       the same run found the partial frame formed at positions 65 to 67 (its
+       TPS cells on the L1 port, no data cells, the discontinuity flag on the
+       next symbol 0), and that the failing symbol is symbol 0 of the cut
+       frame, requested before the write. The scoreboard opens the partial
+       frame at any symbol 0, not only at a flagged one, so the test itself
+       may be at fault. The two wrong cells lie at the centre carrier.
+   * - ``t2_mer_echo_32k``
+     - Passed on the base of this release and fails since the merge of the
+       echo reference from decoded T2 P1s only and the catch-up skip judged
+       on the window start (commit ``a36c83a``); the merge before it
+       (``fced837``) passes (``make test SUITE=full TEST=t2_mer_echo_32k`` on
+       each merge). At 25 dB under a 0 dB echo at 32 samples the channel
+       locks at 143.4 ms and delivers 2 of the 3 frames needed before the
+       watchdog, P2 MER 6.56 dB and data 5.91 dB. The cause was not looked
+       into.
+   * - ``loss_return_32k``
+     - Passed on the base of this release. With the signal cut at 112.1 ms
+       and returning 1,289.6 Hz lower, the channel locks again at 305.9 ms
+       with L1 decoded, but every later symbol on both ports matches no sent
+       symbol (29 scoreboard errors, ``make test SUITE=full
+       TEST=loss_return_32k``). The cause was not looked into, so this row is
+       a possible data corruption.
+   * - ``csi_causal_1k``
+     - First run of the test: mean CSI -1.54 dB (P2) and -1.26 dB (data) from
+       the receiver's per-cell SNR in causal time-filter mode, against 0.5 dB,
+       with MER within 0.1 dB of the float receiver (``make test SUITE=full
+       TEST=csi_causal_1k``).
+   * - ``t2_acq_1k_verilator``
+     - The top-level testbench now builds in the open simulator, but the run
+       stops at once with a null handle in the silent-P1 probe of the
+       testbench, which no other simulator reports. The cause was not looked
+       into, so no top-level test runs in the open simulator.
 
 2 Targets Not Met or Not Measured
 =================================
