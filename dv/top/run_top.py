@@ -934,26 +934,47 @@ VT_TESTS = {
 TESTS.update(VT_TESTS)
 
 
-def vt_load_dump(path):
-    """Symbols of a port dump, (frame, symbol) -> (type, discont, cells, CSI, flags)."""
-    symbols = {}
+def read_blocks(path, prefix, count_index):
+    """Header values and row fields of every block of a dump, in file order.
+
+    A block is a header line that starts with prefix and holds integers, one
+    of which (count_index) gives the number of rows that follow it.
+    """
+    blocks = []
     if not os.path.exists(path):
-        return symbols
+        return blocks
     with open(path) as handle:
         lines = handle.read().split("\n")
     i = 0
     while i < len(lines):
-        if lines[i].startswith("S "):
+        if lines[i].startswith(prefix):
             v = [int(x) for x in lines[i].split()[1:]]
-            rows = [lines[i + 1 + c].split() for c in range(v[5])]
-            cells = np.array([complex(float(r[0]), float(r[1])) for r in rows])
-            csi = np.array([float(r[2]) for r in rows])
-            flags = np.array([int(r[3]) if len(r) > 3 else 0 for r in rows], dtype=int)
-            symbols[(v[1], v[2])] = (v[3], v[4], cells, csi, flags)
-            i += 1 + v[5]
+            rows = [lines[i + 1 + c].split() for c in range(v[count_index])]
+            blocks.append((v, rows))
+            i += 1 + v[count_index]
         else:
             i += 1
+    return blocks
+
+
+def load_dump_order(path):
+    """Symbols of a port dump in the order they left.
+
+    Each is ((frame, symbol), type, discont, cells, CSI, flags).
+    """
+    symbols = []
+    for v, rows in read_blocks(path, "S ", 5):
+        cells = np.array([complex(float(r[0]), float(r[1])) for r in rows])
+        csi = np.array([float(r[2]) for r in rows])
+        flags = np.array([int(r[3]) if len(r) > 3 else 0 for r in rows], dtype=int)
+        symbols.append(((v[1], v[2]), v[3], v[4], cells, csi, flags))
     return symbols
+
+
+def vt_load_dump(path):
+    """Symbols of a port dump, (frame, symbol) -> (type, discont, cells, CSI, flags)."""
+    return {key: (stype, discont, cells, csi, flags)
+            for key, stype, discont, cells, csi, flags in load_dump_order(path)}
 
 
 def vt_checks(spec, build, sim_text, figure, fail, model=None):
@@ -2391,27 +2412,6 @@ def compare_csi_full(sim_text, figure, fail):
         fail(f"{cells + l1_cells} cells left at full-scale CSI without the CSI-invalid mark")
 
 
-def load_dump_order(path):
-    """Symbols of an output dump in the order they left, with CSI and marks."""
-    symbols = []
-    if not os.path.exists(path):
-        return symbols
-    with open(path) as handle:
-        lines = handle.read().split("\n")
-    i = 0
-    while i < len(lines):
-        if lines[i].startswith("S "):
-            v = [int(x) for x in lines[i].split()[1:]]
-            rows = [lines[i + 1 + c].split() for c in range(v[5])]
-            csi = np.array([float(r[2]) for r in rows])
-            marked = np.array([len(r) > 3 and bool(int(r[3]) & 1) for r in rows], dtype=bool)
-            symbols.append(((v[1], v[2]), v[3], csi, marked))
-            i += 1 + v[5]
-        else:
-            i += 1
-    return symbols
-
-
 CSI_FULL_SCALE = 65504.0
 
 
@@ -2452,7 +2452,8 @@ def compare_csi_restart(spec, build, model, figure, fail):
     for port, name in (("cell", "cells_ch0.txt"), ("L1", "l1_ch0.txt")):
         done = set()
         all_marked = {}
-        for key, stype, csi, marked in load_dump_order(os.path.join(build, name)):
+        for key, stype, _, _, csi, flags in load_dump_order(os.path.join(build, name)):
+            marked = (flags & 1).astype(bool)
             number = epoch(key[0])
             if number is None or number in done:
                 continue
@@ -2669,25 +2670,14 @@ def compare_fef(spec, dut, tx_frames, fefs, count, figure, fail):
 def load_cir(path):
     """Impulse-response captures: tags and the {I, Q} mantissa of every tap."""
     captures = []
-    if not os.path.exists(path):
-        return captures
-    with open(path) as handle:
-        lines = handle.read().split("\n")
-    i = 0
-    while i < len(lines):
-        if lines[i].startswith("C "):
-            v = [int(x) for x in lines[i].split()[1:]]
-            rows = [lines[i + 1 + k].split() for k in range(v[7])]
-            taps = np.array([complex(int(r[0]), int(r[1])) for r in rows])
-            captures.append({"tag_frame": v[1], "frame": v[2], "symbol": v[3], "log2": v[4],
-                             "exp": v[5], "woff": v[6], "taps": taps,
-                             # 9999: the register read was refused
-                             "exp2": v[8] if len(v) > 8 and v[8] != 9999 else None,
-                             "stat_done": v[9] if len(v) > 9 else None,
-                             "stat": v[10] if len(v) > 10 else None})
-            i += 1 + v[7]
-        else:
-            i += 1
+    for v, rows in read_blocks(path, "C ", 7):
+        taps = np.array([complex(int(r[0]), int(r[1])) for r in rows])
+        captures.append({"tag_frame": v[1], "frame": v[2], "symbol": v[3], "log2": v[4],
+                         "exp": v[5], "woff": v[6], "taps": taps,
+                         # 9999: the register read was refused
+                         "exp2": v[8] if len(v) > 8 and v[8] != 9999 else None,
+                         "stat_done": v[9] if len(v) > 9 else None,
+                         "stat": v[10] if len(v) > 10 else None})
     return captures
 
 
