@@ -34,8 +34,15 @@ unit_params     = $(foreach p,$(2),$(if $(shell grep -qE '^\s*parameter\s+$(firs
 unit_files      = printf -- '%s\n' '+incdir+rtl/include' '-f rtl/common/common.f' '-f rtl/$(1)/$(1).f' \
                   $(foreach u,$(filter-out $(1),$(SYN_UNITS)),'-y rtl/$(u)')
 
+# Options of synthesize for one unit, used by both unit targets. The
+# equivalence check of bol_eq ran out of time on the squarer of the noise
+# factor (base_q * base_q) until synthesis left out the rewrites that are
+# hardest to prove. tools/README.rst gives the runs.
+SYN_OPTIONS_eq := -provable
+
 SYN_ENV         = TMPDIR=/tmp LIB_FILES="$(SYN_LIBS)" MACRO_LIB_FILES="$(SYN_MACRO_LIBS)" \
-                  DONT_USE_CELLS="$(SYN_DONT_USE)" SYNTH_THREADS=$(SYN_THREADS)
+                  DONT_USE_CELLS="$(SYN_DONT_USE)" SYNTH_THREADS=$(SYN_THREADS) \
+                  SYNTH_OPTIONS="$(SYN_OPTIONS_$(UNIT))"
 
 # one synthesis: $(1) top, $(2) folder, $(3) file list, $(4) parameters
 SYN_RUN         = mkdir -p $(2) && \

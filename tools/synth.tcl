@@ -108,7 +108,12 @@ read_rtl {*}$rtl_options {*}$sources
 link_design $top
 read_sdc $sdc_file
 
-synthesize -stages $out_dir/stages
+# Options of synthesize for this unit, from tools/synth.mk
+set synth_options {}
+if {[info exists ::env(SYNTH_OPTIONS)]} {
+  set synth_options $::env(SYNTH_OPTIONS)
+}
+synthesize {*}$synth_options -stages $out_dir/stages
 
 # ============================================================================
 # Results
