@@ -223,7 +223,12 @@ bol_csr    15,062    3,213      2,221        1 ps        -70 ps         17
 =========  ========  =========  ===========  ==========  =============  ========
 
 The ``bol_eq`` row was measured again after the noise factors were added
-(section 4.3 gives its worst paths). The ``bol_gi`` and ``bol_chest`` rows were
+(section 4.3 gives its worst paths). ``bol_eq`` has since been synthesized
+without the rewrites that are hardest to prove (section 4.4). On commit
+``54ca3fe`` the same target gave 48,692 cells, 8,129 registers, an area of
+101,006 um2 in its summary, a foretold slack of 62 ps and -282 ps before
+repair at 382 ends. With those rewrites (``make synth-unit UNIT=eq
+SYN_OPTIONS_eq=``) it gave 48,784 cells, 54 ps and -282 ps at 304 ends. The ``bol_gi`` and ``bol_chest`` rows were
 measured again after the sliding sums of the guard-interval correlator and the
 products of the delay spread were pipelined. ``bol_gi`` had grown since its
 older row, and the same target on it before that pipelining foretold -166 ps,
@@ -308,31 +313,44 @@ bol_csr    ``paddr[5]``                ``g_ch[0].u_chan.evcnt_q[191]``      -70 
 ----------
 
 The units of the release build were laid out with ``make pnr-unit
-UNIT=<unit>`` on commit ``6e24815``, with the core port delays counted from a
-register clock pin (section 3.2). The results are given below. Setup and
-hold are the worst slacks at each corner after routing, with extracted
-wires, and the cell count is that of synthesis.
+UNIT=<unit>``, with the core port delays counted from a register clock pin
+(section 3.2). ``bol_ctl`` and ``bol_eq`` changed after commit ``6e24815``
+and were laid out again on commit ``54ca3fe``, whose RTL is that of the
+release. The results are given below. Setup and hold are the worst slacks
+at each corner after routing, with extracted wires, and the cell count is
+that of synthesis.
 
-=========  ========  =========  ========  =========  ========  ========  =====  ==========
-Unit       Cells     Setup WC   Hold WC   Setup BC   Hold BC   Unrouted  DRC    Equivalent
-=========  ========  =========  ========  =========  ========  ========  =====  ==========
-bol_ctl       2,483     132 ps     35 ps     907 ps      1 ps  0         0      yes
-bol_adc      15,857     275 ps     24 ps   1,138 ps     18 ps  0         0      yes
-bol_csr       9,789     364 ps     31 ps     875 ps      6 ps  0         0      yes
-bol_rsmp     26,332     113 ps     41 ps   1,069 ps     26 ps  0         0      yes
-bol_cell     35,328     634 ps     30 ps     830 ps     21 ps  0         0      yes
-bol_eq       48,353     163 ps     25 ps     841 ps     12 ps  0         0      no verdict
-bol_gi       97,129      70 ps     26 ps     543 ps     14 ps  0         0      yes
-bol_fft      35,056     274 ps     33 ps     850 ps     13 ps  0         0      yes
-bol_p1       56,163     204 ps     46 ps     857 ps     14 ps  0         0      yes
-bol_trk     110,004     144 ps     18 ps     950 ps      9 ps  0         0      yes
-bol_chest   277,224     168 ps     18 ps     657 ps     13 ps  0         0      yes
-=========  ========  =========  ========  =========  ========  ========  =====  ==========
+=========  ===========  ========  =========  ========  =========  ========  ========  =====  ==========
+Unit       Commit       Cells     Setup WC   Hold WC   Setup BC   Hold BC   Unrouted  DRC    Equivalent
+=========  ===========  ========  =========  ========  =========  ========  ========  =====  ==========
+bol_ctl    ``54ca3fe``     2,610     107 ps     32 ps     911 ps    2.5 ps  0         0      yes
+bol_adc    ``6e24815``    15,857     275 ps     24 ps   1,138 ps     18 ps  0         0      yes
+bol_csr    ``6e24815``     9,789     364 ps     31 ps     875 ps      6 ps  0         0      yes
+bol_rsmp   ``6e24815``    26,332     113 ps     41 ps   1,069 ps     26 ps  0         0      yes
+bol_cell   ``6e24815``    35,328     634 ps     30 ps     830 ps     21 ps  0         0      yes
+bol_eq     ``54ca3fe``    48,158     156 ps     31 ps     863 ps     11 ps  0         0      yes
+bol_gi     ``6e24815``    97,129      70 ps     26 ps     543 ps     14 ps  0         0      yes
+bol_fft    ``6e24815``    35,056     274 ps     33 ps     850 ps     13 ps  0         0      yes
+bol_p1     ``6e24815``    56,163     204 ps     46 ps     857 ps     14 ps  0         0      yes
+bol_trk    ``6e24815``   110,004     144 ps     18 ps     950 ps      9 ps  0         0      yes
+bol_chest  ``6e24815``   277,224     168 ps     18 ps     657 ps     13 ps  0         0      yes
+=========  ===========  ========  =========  ========  =========  ========  ========  =====  ==========
 
-Every unit meets setup and hold at both corners with every net routed and no
-router DRC violation. Every routed netlist but that of ``bol_eq`` was proved
-equal to its RTL. The check of ``bol_eq`` reached the 1,800 s budget of
-``make pnr-unit`` with no answer, so its equivalence is not shown.
+Every unit meets setup and hold at both corners with every net routed and
+no router DRC violation, and every routed netlist was proved equal to its
+RTL. The check of ``bol_eq`` took 169 s of its 1,800 s budget and the
+whole target 797 s. For ``bol_ctl`` these were 12.5 s and 152 s.
+
+On commit ``6e24815`` the check of ``bol_eq`` reached the budget with 714
+points undecided. On a synthesized netlist of the present RTL the points
+left after 900 s were the inputs of ``u_nv.u_nf.base_q``, which the noise
+factor loads with its own square. ``bol_eq`` is therefore synthesized
+without the rewrites that are hardest to prove, in ``make synth-unit`` and
+``make pnr-unit`` alike. The reference, the hints and the budget of the
+check are those of every unit, so the claim is unchanged. The setting and
+the runs behind it are given in ``tools/README.rst``. It raised the
+foretold slack of the release build from 15 ps to 50 ps and lowered the
+slack before repair from -211 ps to -347 ps.
 
 ``bol_chest`` had missed setup at the slow corner by 93 ps and hold at the
 fast corner by 2 ps while its port delays counted from the clock port. Hold
@@ -348,8 +366,8 @@ layouts are the flow of ``make pnr-unit`` and need no patch.
 
 The steps below were not run, and their requirements are open.
 
-- An equivalence verdict for the routed netlist of ``bol_eq`` (section
-  4.4), so ``make pnr`` has not passed as a whole.
+- ``make pnr`` as a whole on one commit. Nine units were laid out on
+  commit ``6e24815`` and two on ``54ca3fe`` (section 4.4).
 - A rerun of the unit syntheses on the RTL as it stands now.
 - The top-level test on the synthesized netlist, and the check that every
   control output is known after reset from unknown start values. The

@@ -444,13 +444,12 @@ names the test that measured it.
        minutes, so it is not in CI. The rows of chest, eq, gi and p1 are not
        in CI, because those units have tests listed in section 1.
    * - ``make pnr``
-     - Ten units laid out with no violation and proved equal to their RTL.
-       ``bol_chest`` misses setup by 93 ps at the slow corner (from
-       ``fo_tag`` into the unload pass, through hold buffering) and hold by
-       2 ps at the fast corner after two attempts at the path, and its routed
-       netlist is proved equal to its RTL. Layout was not run again on the
-       RTL of this release. The gate-level top-level test and the start from
-       X are not run.
+     - Every unit laid out with no violation and proved equal to its RTL,
+       but not on one commit: ``bol_ctl`` and ``bol_eq`` on ``54ca3fe``,
+       whose RTL is that of this release, and the other nine on
+       ``6e24815``, before the last RTL changes of this release. The target
+       as a whole was not run. The gate-level top-level test and the start
+       from X are not run.
    * - ``make synth`` of the full-size design
      - Met by the estimate with 31 ps to spare (1,114,207 cells, 1.35 mm2,
        ``make synth``) on the RTL with the guard search at lags around ``N``
@@ -1202,7 +1201,17 @@ layout log and the results record changed after that run.
 6 Layout
 ========
 
-The routed netlist of ``bol_eq`` has no equivalence verdict: the check of
-``make pnr-unit UNIT=eq`` reached its 1,800 s budget with no answer on
-commit ``6e24815`` (implementation document, section 4.4). Every unit meets
-setup and hold at both corners.
+``bol_eq`` is proved equal to its RTL only because its synthesis leaves out
+the rewrites that are hardest to prove (implementation document, section
+4.4). Built with them, its check reached the 1,800 s budget of ``make
+pnr-unit UNIT=eq`` with 714 points undecided on commit ``6e24815``, and a
+synthesized netlist of the present RTL still had the squarer of the noise
+factor (``u_nv.u_nf.base_q``) undecided after 900 s. The setting costs
+slack before repair (-347 ps against -211 ps in the release build), though
+the routed unit meets timing at both corners. A later change to the
+unit's products can bring the check back to its budget, and then the
+target fails with no verdict.
+
+The nine units other than ``bol_ctl`` and ``bol_eq`` were last laid out on
+commit ``6e24815``, so a unit whose RTL has changed since must be laid out
+again with ``make pnr-unit`` before its row counts for this release.

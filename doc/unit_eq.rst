@@ -863,8 +863,7 @@ the leading-one position of the ``|H|^2`` reciprocal to the scaled
 and the noise factor (ending at ``u_nv.rsq_s7``) is at -72 ps before repair.
 The accumulators took 14 ``fakeram7_2048x39`` macros. The second accumulator
 set of section 3.8 doubles that to 28, and the unit has not been
-synthesized with it. The unit has not been
-laid out since the noise factors were added.
+synthesized with it.
 
 With ``bol_eq_nf`` the same run took 48,002 cells and 8,066 registers, and
 the layout estimate meets the clock with 33 ps to spare. Before repair the
@@ -875,8 +874,20 @@ gain to ``nv_q``). The area of this run was not split by block.
 The full-size synthesis (``make synth``) found the CSI rounding, then a
 rounding add and a variable shift in one stage, 343 ps short of the clock
 before repair. The add and the shift now take a stage each (section 3.7),
-which adds one stage to the pipeline. The unit has not been synthesized
-since that change.
+which adds one stage to the pipeline. ``make synth-unit UNIT=eq`` on commit
+``54ca3fe``, after that change, gave 48,692 cells and 8,129 registers, and
+the layout estimate meets the clock with 62 ps to spare. Before repair the
+worst path runs from the noise update gain (``gain_shift_s8``) to
+``nv_sym_q`` at -282 ps. The full-size synthesis was not run again.
+
+The release build (``MAX_FFT_LOG2`` = 13) was laid out with ``make pnr-unit
+UNIT=eq`` on commit ``54ca3fe``. It took 48,158 cells, met setup by 156 ps
+and hold by 31 ps at the slow corner and by 863 ps and 11 ps at the fast
+corner, with every net routed and no router DRC violation, and its routed
+netlist was proved equal to the RTL. The unit is synthesized without the
+rewrites that are hardest to prove, because the squarer of the noise
+factor (``base_q``) kept the check from ending within its budget
+(implementation document, section 4.4).
 
 7 Status Word
 =============
