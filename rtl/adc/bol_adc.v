@@ -185,6 +185,7 @@ module bol_adc #(
       .rst_n    (rst_n),
       .freeze   (fe_freeze_q),
       .acquire  (ctl_agc_fast),
+      .lock     (ctl_lock),
       .dc_en    (ctl_dc_en),
       .dc_shift (ctl_dc_shift),
       .iq_en    (ctl_iq_en),

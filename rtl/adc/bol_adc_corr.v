@@ -6,6 +6,7 @@ module bol_adc_corr (
     input  wire               rst_n,
     input  wire               freeze,
     input  wire               acquire,
+    input  wire               lock,
     input  wire               dc_en,
     input  wire        [ 3:0] dc_shift,
     input  wire               iq_en,
@@ -109,6 +110,11 @@ module bol_adc_corr (
   // mean would keep it with a weight that falls only as 1/t. The estimate
   // and the gear describe the ADC, so a restart keeps them, and only a reset
   // or a cleared enable returns them to the start.
+  //
+  // Lock moves the gear straight to the tracking constant. A running mean
+  // also takes the mean of the pilots on the centre carrier, which scales with
+  // the signal level, so a level step would move the line at the centre
+  // carrier faster than the centre-carrier average of bol_chest can follow.
   wire [DC_SH_W-1:0] dc_shift_q;
 
   bol_adc_gear #(
@@ -124,6 +130,7 @@ module bol_adc_corr (
       .enable   (dc_en),
       .freeze   (freeze),
       .acquire  (acquire),
+      .settle   (lock),
       .shift_cfg(dc_shift),
       .step     (dc_valid),
       .shift_q  (dc_shift_q)
@@ -274,6 +281,7 @@ module bol_adc_corr (
       .enable   (iq_en),
       .freeze   (freeze),
       .acquire  (acquire),
+      .settle   (1'b0),
       .shift_cfg(iq_shift),
       .step     (stat_valid),
       .shift_q  (iq_shift_q)

@@ -14,6 +14,7 @@ module bol_adc_gear #(
     input  wire               enable,
     input  wire               freeze,
     input  wire               acquire,
+    input  wire               settle,
     input  wire [        3:0] shift_cfg,
     input  wire               step,
     output reg  [SHIFT_W-1:0] shift_q
@@ -38,6 +39,9 @@ module bol_adc_gear #(
       shift_q <= ACQ;
       count_q <= {COUNT_W{1'b0}};
     end else if (shift_q > shift_track) begin
+      shift_q <= shift_track;
+      count_q <= {COUNT_W{1'b0}};
+    end else if (settle && !freeze && (shift_q != shift_track)) begin
       shift_q <= shift_track;
       count_q <= {COUNT_W{1'b0}};
     end else if (step && !freeze && !acquire) begin

@@ -412,6 +412,9 @@ def test_track(args):
     if args.case in ("all", "gear"):
         track_sim("gear", ["+MODE=gear", "+AGC_SLOW=4", "+DC_SH=2", "+IQ_SH=2", "+IMB_GAIN=0.05",
                            "+IMB_PHASE=0.05", "+DC_I=40", "+DC_Q=-25"])
+    if args.case in ("all", "lock"):
+        track_sim("lock", ["+MODE=lock", "+AGC_SLOW=4", "+DC_SH=10", "+DC_I=40", "+DC_Q=-25",
+                           "+LINE=0.01"])
     return ok
 
 

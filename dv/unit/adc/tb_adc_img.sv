@@ -101,6 +101,7 @@ module tb_adc_img;
       .rst_n         (rst_n),
       .freeze        (1'b0),
       .acquire       (1'b0),
+      .lock          (lock),
       .dc_en         (1'b0),
       .dc_shift      (4'd0),
       .iq_en         (1'b1),

@@ -25,6 +25,7 @@ module tb_adc_track;
   real    imb_phase;
   real    dc_off_i;
   real    dc_off_q;
+  real    line_ratio;
 
   initial begin
     if (!$value$plusargs("MODE=%s", mode)) mode = "steps";
@@ -38,6 +39,7 @@ module tb_adc_track;
     if (!$value$plusargs("IMB_PHASE=%f", imb_phase)) imb_phase = 0.0;
     if (!$value$plusargs("DC_I=%f", dc_off_i)) dc_off_i = 0.0;
     if (!$value$plusargs("DC_Q=%f", dc_off_q)) dc_off_q = 0.0;
+    if (!$value$plusargs("LINE=%f", line_ratio)) line_ratio = 0.0;
   end
 
   // ==========================================================================
@@ -51,6 +53,7 @@ module tb_adc_track;
   reg                restart = 1'b0;
   reg                freeze = 1'b0;
   reg                fast = 1'b0;
+  reg                lock = 1'b0;
   reg                dc_en = 1'b0;
   reg                iq_en = 1'b0;
   reg                in_valid = 1'b0;
@@ -73,6 +76,7 @@ module tb_adc_track;
       .rst_n    (rst_n),
       .freeze   (freeze),
       .acquire  (fast),
+      .lock     (lock),
       .dc_en    (dc_en),
       .dc_shift (dc_sh[3:0]),
       .iq_en    (iq_en),
@@ -117,6 +121,8 @@ module tb_adc_track;
   // One sample per core cycle. The source is a complex tone of constant
   // envelope, so that block powers are exact, or noise when clipping must be
   // seen. Its RMS is the AGC target at the nominal word and level_db of 0.
+  // A line of line_ratio times the amplitude stands for the mean of the
+  // pilots on the centre carrier, which follows the level as the signal does.
   real    level_db = 0.0;
   reg     use_noise = 1'b0;
   real    tuner_amp = 1.0;
@@ -184,6 +190,7 @@ module tb_adc_track;
         src_q = amp * $sin(TWO_PI * phase / PHASES);
         phase = (phase + 7) % PHASES;
       end
+      src_i = src_i + line_ratio * amp;
       adc_real_i = (1.0 + imb_gain) * src_i + dc_off_i * 16.0;
       adc_real_q = (1.0 - imb_gain) * ($cos(imb_phase) * src_q + $sin(imb_phase) * src_i) +
                    dc_off_q * 16.0;
@@ -224,6 +231,10 @@ module tb_adc_track;
   integer index;
   real    level_error;
   real    p_error;
+  real    line_move;
+  real    move_bound;
+  integer shift_frozen;
+  integer shift_locked;
 
   localparam LONG = 65536;
 
@@ -414,6 +425,38 @@ module tb_adc_track;
       check(dc_est_i == 0 && dc_est_q == 0 && iq_gain == 18'sd65536 && iq_phase == 0,
             "cleared enable kept an estimate");
       check(u_corr.dc_shift_q == 10 && u_corr.iq_shift_q == 10, "cleared enable kept the gear");
+    end else if (mode == "lock") begin
+      // DC gear still gearing at lock, then a level step of -6 dB in lock
+      dc_en = 1'b1;
+      run_samples(300000);
+      dc_shift_before = u_corr.dc_shift_q;
+      freeze = 1'b1;
+      lock = 1'b1;
+      run_samples(100);
+      shift_frozen = u_corr.dc_shift_q;
+      freeze = 1'b0;
+      run_samples(4);
+      shift_locked = u_corr.dc_shift_q;
+      $display("FIGURE adc dc lock: gear %0d before lock, %0d at lock while frozen, %0d after, tracking value %0d",
+               dc_shift_before, shift_frozen, shift_locked, dc_sh + 14);
+      run_samples(LONG);
+      dc_i_before = dc_est_i;
+      level_db = -6.0;
+      run_samples(4 * LONG);
+      // The line falls by half, and the tracking loop may follow it by
+      // 1 - (1 - 2^-s)^n of that after n samples, plus one LSB of truncation.
+      line_move = line_ratio * 8192.0 * (1.0 - $pow(10.0, -6.0 / 20.0));
+      move_bound = line_move * (1.0 - $pow(1.0 - $pow(2.0, -(dc_sh + 14)), 4.0 * LONG)) + 1.0;
+      $display("FIGURE adc dc lock: level step -6 dB moved the DC estimate from %0d to %0d in %0d samples, line step %.1f, bound %.2f",
+               dc_i_before, dc_est_i, 4 * LONG, line_move, move_bound);
+      check(dc_shift_before < dc_sh + 14, "DC gear at its tracking value before lock");
+      check(shift_frozen == dc_shift_before, "gear moved at lock while frozen");
+      check(shift_locked == dc_sh + 14, "lock did not move the DC gear to its tracking value");
+      check($itor(dc_est_i - dc_i_before) <= move_bound && $itor(dc_i_before - dc_est_i) <= move_bound,
+            "DC estimate followed the level step faster than the tracking constant");
+      lock = 1'b0;
+      run_samples(LONG);
+      check(u_corr.dc_shift_q == dc_sh + 14, "loss of lock returned the DC gear to acquisition");
     end else begin
       $fatal(1, "unknown mode %s", mode);
     end
