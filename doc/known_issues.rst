@@ -254,19 +254,17 @@ test's last run.
        first at 3.51 dB.
    * - ``p1_level_step_1k``
      - At 80 dB SNR with the tuner gain fixed and the level stepped by 6 dB
-       at three P1s, 20 of the 63 symbols of the checked frames lie below the
-       40 dB noiseless MER, the lowest 36.67 dB (P2 symbol 0 of frame 13).
-       The window base now keeps the windows in place across the P1s, which
-       raised the lowest symbol from 34.84 dB and cut the count from 23. The
-       P2 symbols read 38.77 dB against 43.04 dB of the float receiver and the
-       data 41.42 dB, with the lowest symbols in the frames after the steps.
-       The error lies at the data carriers within seven of the centre
-       carrier, at 19 to 25 dB in the frames after the steps while the other
-       carriers stay at 42 to 46 dB. Window offset, common phase, gain and
-       image were ruled out. The centre carrier keeps a line that the
-       centre-carrier correction does not remove after the first step. The
-       gearing DC loop together with the slow centre-carrier average is the
-       likely cause, not confirmed.
+       at three P1s, no locked symbol lies below the 40 dB noiseless MER
+       since the DC gear of the front end ends at lock (bol_adc ADC Front
+       End, section 2.2). The lowest symbol is 43.06 dB, P2 41.41 dB and
+       data 44.85 dB, against 20 of 63 symbols below 40 dB and the lowest at
+       36.57 dB before (``make test TEST=p1_level_step_1k``). The test still
+       fails on the float receiver. Its P1 detections at frames 8 and 12,
+       where the level falls, lie more than 128 samples from any sent P1,
+       and its MER over the common symbols is 2.32 dB (P2) and 2.69 dB
+       (data), so the comparison against it says nothing. Both failures also
+       show on the commit before the change. The cause in the float receiver
+       was not looked into.
    * - ``dvbt_partial_epoch_2k_g32``
      - DVB-T 2K at 45 dB SNR, first alignment 4 positions off, corrected by
        a ``C_TALIGN`` write that names symbol 66 of the running frame as
@@ -284,7 +282,12 @@ test's last run.
        next symbol 0), and that the failing symbol is symbol 0 of the cut
        frame, requested before the write. The scoreboard opens the partial
        frame at any symbol 0, not only at a flagged one, so the test itself
-       may be at fault. The two wrong cells lie at the centre carrier.
+       may be at fault. The two wrong cells lie at the centre carrier. They
+       came from the DC loop of the front end, which was still gearing after
+       lock, and with the gear ended at lock (bol_adc ADC Front End, section
+       2.2) the same run has no wrong unmarked cell (``make test SUITE=full
+       TEST=dvbt_partial_epoch_2k_g32``). The symbol that follows no sent
+       symbol is unchanged.
    * - ``t2_mer_echo_32k``
      - Passed on the base of this release and fails since the merge of the
        echo reference from decoded T2 P1s only and the catch-up skip judged

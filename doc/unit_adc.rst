@@ -27,7 +27,7 @@ Port                  Dir    Width      Description
 ``ctl_restart``       in     1          returns the AGC to nominal, section 2.6
 ``ctl_agc_fast``      in     1          fast AGC blocks, DC and IQ gear paused
 ``ctl_fe_freeze``     in     1          holds the AGC, DC and IQ loops
-``ctl_lock``          in     1          channel in LOCK (``ctl_out_en``), section 2.3
+``ctl_lock``          in     1          channel in LOCK (``ctl_out_en``), sections 2.2, 2.3
 ``img_valid``         in     1          image report of ``bol_chest``, one pulse a data symbol
 ``img_use``           in     1          the report passed the derotator frequency gate
 ``img_log2``          in     4          ``log2 N`` of the measured symbol
@@ -162,6 +162,27 @@ that retunes the tuner or changes the ADC clears ``CTL_DC_EN`` for at least
 one core cycle and sets it again, which starts the loop as after reset. While
 the enable is low the estimate is zero and no correction is applied.
 
+The gear ends at lock. In the first cycle with ``ctl_lock`` high and
+``ctl_fe_freeze`` low, ``s`` is set to ``CTL_DC_SH + 14`` and stays there
+when lock is lost. The running mean also takes in the mean of the pilots on
+the centre carrier (see below), which follows the signal level while the ADC
+offset does not. During the gear a level step therefore moves the line left
+at the centre carrier with the time constant of the present ``s``, which is
+``2^18`` samples (5.5 ms) for a lock 6 ms after the start, as at 1K. The
+centre-carrier average of ``bol_chest`` (channel estimator specification,
+section 3.12) lags such a move by several frames. At the tracking value the
+same step moves the line with a time constant of 0.35 s (``CTL_DC_SH`` 10),
+and the error that the running mean holds at lock stays as a constant line,
+which the centre-carrier correction removes. In ``make test
+TEST=p1_level_step_1k`` the two -6 dB steps put 20 of the 63 checked symbols
+below 40 dB while the gear still ran after lock, the lowest at 36.57 dB,
+with data carriers within five of the centre at 17 to 25 dB. With the gear
+set at lock no symbol lies below 40 dB and the lowest is 43.06 dB. ``make
+test TEST=adc_dc_lock`` steps a line of 1 % of the amplitude by -6 dB after
+lock and requires the estimate to move by no more than the tracking constant
+allows plus one LSB. It moved by 1 LSB of a 40.9 LSB step, and by 22 LSB
+on the RTL before the change, whose gear stayed at 18.
+
 The loop also removes the signal within its noise bandwidth around DC, which
 is ``B = 48 MHz * 2^-s / 2`` (two-sided). With OFDM that error lands on the
 centre carrier, and its power relative to that carrier is about ``B / df`` for
@@ -182,12 +203,13 @@ Size   ``df``      ``CTL_DC_SH`` = 10, ``B`` = 1.43 Hz    ``CTL_DC_SH`` = 15, ``
 
 During the gear the residual is ``B / df`` at the present ``s``, which is
 ``2^(s + 1)`` samples (``2^s / 24`` us) after the start. P2 and data cells
-measured within ``2^(CTL_DC_SH + 14)`` samples of a core reset or of a set
-enable (0.35 s at the firmware value) therefore carry a larger centre-carrier
-error. At 32K the centre carrier is wiped out until ``s = 17`` (2.7 ms) and
-stays within 20 dB of its own power until ``s = 23`` (175 ms). After
-``ctl_restart`` the loop is already at its tracking value and the first P2 is
-measured as well as any later one.
+measured before the first lock after a core reset or a set enable therefore
+carry a larger centre-carrier error, and so do all cells within
+``2^(CTL_DC_SH + 14)`` samples (0.35 s at the firmware value) if the channel
+does not lock. At 32K the centre carrier is wiped out until ``s = 17``
+(2.7 ms) and stays within 20 dB of its own power until ``s = 23`` (175 ms)
+unless lock comes first. After ``ctl_restart`` the loop is already at its
+tracking value and the first P2 is measured as well as any later one.
 
 These residuals hold for a signal with a continuous spectrum at DC. A T2
 signal received without a carrier offset also carries a spectral line at DC.
