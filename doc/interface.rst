@@ -153,8 +153,14 @@ of an acquisition configuration or windowed before the scattered-pilot phase
 is confirmed. The first symbol whose continual pilots start the
 estimate also carries the flag on every cell. Its cells before the first of
 those pilots read 1.0, and its later cells carry the running estimate of the
-pilots below them, which a decoder of that symbol may still use. Every cell of a symbol whose channel estimate had a pilot column without any
-observation also carries the flag, with a CSI of zero, so a decoder that
+pilots below them, which a decoder of that symbol may still use. The
+following symbols carry the flag on every cell until the estimate rests on
+``2^CTL_NVSH`` continual pilots (256 at the reset value of ``C_EQCFG``), with
+the CSI of that estimate, because an average of fewer pilots spreads beyond
+the CSI accuracy. This covers the first 15 or 16 data symbols after a restart
+at 1K and at most the first two at 8K and above. Every cell of a symbol whose
+channel estimate had a pilot column without any observation also carries the
+flag, with a CSI of zero, so a decoder that
 weights cells by CSI erases them. Such a column is zero, so the cell values
 of that symbol are not reliable. This happens to the
 symbols of a DVB-T partial frame, to a symbol that a cut DVB-T frame leaves

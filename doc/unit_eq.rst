@@ -259,6 +259,20 @@ that takes no continual pilot. Such a cell reads the nominal CSI of 1.0
 (0x3C00) with the flag, so that a decoder that weights cells by CSI gives it
 the same weight as its neighbours rather than none.
 
+The flag stays on every cell of the symbols that follow until the estimate
+rests on ``2^CTL_NVSH`` continual pilots. A symbol whose first beat finds
+fewer pilots taken since reset or restart (``n < 2^CTL_NVSH``) sets the flag on
+every cell and keeps the CSI values of its estimate. An average of ``n``
+residuals has a standard deviation of about ``4.3 / sqrt(n)`` dB, which is
+1.1 dB on the 18 pilots of one 1K symbol, so that the CSI of such a symbol
+misses the accuracy of section 3.7 more often than not. With ``CTL_NVSH`` 8
+the first unmarked symbol rests on 256 pilots or more, whose average has a
+standard deviation of about 0.3 dB. At 1K
+the flag therefore covers the first 15 or 16 data symbols after a restart,
+and at most the first two at 8K and above. The count is the one that
+sets the update gain, so a window move that restarts the estimate also
+restarts the marking.
+
 T2 P2 and frame-closing symbols carry no continual pilots, so no symbol of an acquisition frame updates the
 estimate, because its data symbols are excluded as above. Every L1 cell of
 those frames and every P2 cell of the first locked frame then reads 1.0 with
@@ -501,8 +515,9 @@ at s18, the last stage:
   flag;
 * ``E`` of 0 or less gives 0x0000, a valid CSI below 2^-14;
 * a zero channel estimate gives 0x0000, valid;
-* every cell of a symbol that began with no estimate sets the CSI-invalid
-  flag and keeps its value (section 3.5);
+* every cell of a symbol that began with no estimate, or with an estimate of
+  fewer than ``2^CTL_NVSH`` continual pilots, sets the CSI-invalid flag and
+  keeps its value (section 3.5);
 * every cell of a symbol that arrives with ``ce_gap`` sets the CSI-invalid
   flag and reads 0x0000. ``ce_gap`` is taken at the first beat and kept per
   symbol parity beside the tag;
@@ -534,7 +549,8 @@ FFT    Continual pilots    Mean CSI error, symbols 3-8   Measured by
 =====  ==================  ============================  =======================
 
 A single symbol spreads further, and most in the first symbols after a
-restart, when the estimate rests on few pilots. From pilot ``2^CTL_NVSH`` on
+restart, when the estimate rests on few pilots and its cells are marked
+(section 3.5). From pilot ``2^CTL_NVSH`` on
 the estimate is a running average whose weights sum as about
 ``2^(CTL_NVSH + 1)`` independent pilots, so ``CTL_NVSH`` must be 8 or more
 for the accuracy above. With ``CTL_NVSH`` 4 (about one symbol at 1K) the
@@ -555,6 +571,20 @@ CSI of the data cells of a whole frame is 24.5 dB in AWGN
 (``make test TEST=t2_mer_echo_1k``, frames 5 and 6), read from the cell
 files of those runs. The mean per-cell SNR of the data cells lies below the
 nominal figure by the share of the boosted pilots in the signal power.
+
+The causal recursion adds a lag error of its own. A column follows a drift
+of the channel about ``(2^CFG_ALPHA - 1) Dy`` symbols late, so a residual
+sampling drift turns into a phase slope of the estimate across the band,
+which the continual-pilot residuals count as noise. In ``make test
+TEST=csi_causal_1k FFT=1K SEED=61`` the timing loop started 3 ppm off at
+lock. Read from the cell and transmit files of that run, the slope error of
+the delivered data cells grew to 55 mrad at the band edge over the first
+locked frame. At the end of that frame their estimate error was about 0.4 of
+the noise, against 0.07 with the fitted slope removed. The residual of a continual pilot holds
+that error times ``A_cp^2``, so the mean CSI of that frame lay 1.3 to 2.0 dB
+low, and the running average carried the error into the next frame and its
+P2 symbols. The non-causal filter interpolates between observations on both
+sides of the symbol and follows a linear drift without lag.
 
 3.8 MER
 -------
@@ -769,6 +799,12 @@ eq_csi_causal_dvbt_8k       as eq_csi_causal_8k with DVB-T data symbols (type 4)
                             to +0.18). With the T2 count it gave -0.72 dB, CSI
                             10.8 % from the float receiver and the variance
                             0.44 dB high
+eq_csi_settle_1k            as eq_csi_wiener_1k with 20 symbols; every cell of a
+                            symbol whose first beat finds fewer than 256
+                            continual pilots must carry the CSI-invalid flag
+                            (symbols 0 to 15), and the mean CSI of symbols 15 to
+                            19 must lie within 0.5 dB of the true SNR, on its
+                            seed and over 20 further seeds of the float receiver
 eq_csi_window_move          as eq_csi_wiener_1k with the window offset moved by 24
                             samples from symbol 2, after one symbol with an
                             estimate (``Dy`` 2, limit 3), so the estimate

@@ -238,6 +238,11 @@ module bol_eq_nv (
   wire [4:0] count_shift = bit_length(nv_count_q);
   wire [4:0] gain_shift = (count_shift < {1'b0, nv_shift}) ? count_shift : {1'b0, nv_shift};
 
+  // The CSI of a symbol stays marked until its estimate rests on 2^CTL_NVSH
+  // pilots, because an average of fewer pilots spreads beyond the CSI accuracy
+  // (about 1 dB standard deviation on the 18 pilots of one 1K symbol).
+  wire nv_few_pilots = (count_shift <= {1'b0, nv_shift});
+
   // start-up restart at a window move
   // The first data symbols after lock are windowed from the P1 timing, and
   // under a strong echo their residuals lie far above the noise. The first
@@ -262,6 +267,7 @@ module bol_eq_nv (
   reg [NV_W-1:0] nv_sym_q;
   reg nv_sym_valid_q;
   reg nv_track_q;
+  reg nv_few_q;
   reg nv_init_q;
   wire init_now = nv_init_q || count_clear;
   reg signed [EXP_W-1:0] ec_prev_q;
@@ -305,6 +311,7 @@ module bol_eq_nv (
       nv_sym_q          <= {NV_W{1'b0}};
       nv_sym_valid_q    <= 1'b0;
       nv_track_q        <= 1'b0;
+      nv_few_q          <= 1'b1;
       nv_init_q         <= 1'b1;
       nv_count_q        <= {COUNT_W{1'b0}};
       ec_prev_q         <= {EXP_W{1'b0}};
@@ -318,6 +325,7 @@ module bol_eq_nv (
       nv_sym_q          <= {NV_W{1'b0}};
       nv_sym_valid_q    <= 1'b0;
       nv_track_q        <= 1'b0;
+      nv_few_q          <= 1'b1;
       nv_init_q         <= 1'b1;
       nv_count_q        <= {COUNT_W{1'b0}};
       update_s8         <= 1'b0;
@@ -336,6 +344,7 @@ module bol_eq_nv (
         ec_prev_q      <= ec_s6;
         nv_sym_valid_q <= !init_now;
         nv_track_q     <= init_now;
+        nv_few_q       <= init_now || nv_few_pilots;
         if (!init_now) begin
           nv_q     <= nv_rescaled;
           nv_sym_q <= nv_rescaled;
@@ -412,11 +421,11 @@ module bol_eq_nv (
   reg signed [EXP16_W-1:0] csi_diff_s15;
   reg nv_zero_s15;
 
-  // tracking flag from s7, where the reciprocal takes the estimate, to s14
+  // marking flag from s7, where the reciprocal takes the estimate, to s14
   reg [6:0] track_pipe;
   reg track_s15;
 
-  always @(posedge clk) track_pipe <= {track_pipe[5:0], nv_track_q};
+  always @(posedge clk) track_pipe <= {track_pipe[5:0], nv_track_q || nv_few_q};
 
   always @(posedge clk) begin
     csi_prod_s15 <= csi_product[34:22];

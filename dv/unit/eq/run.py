@@ -388,6 +388,8 @@ def float_model(args, symbols, ktot):
         # pilots as they pass, each from the next carrier on
         track = not loaded
         sym["track"] = track
+        # every cell stays marked until the estimate rests on 2^nvsh pilots
+        sym["few"] = taken < 2**args.nvsh
         # a symbol of an unconfirmed pilot phase, or one with a column that had
         # no observation, leaves the estimate alone
         taken_cp = (np.zeros(0, dtype=int) if (sym["unconfirmed"] or gap)
@@ -662,7 +664,8 @@ def main():
         # every cell of a symbol that began with no estimate is marked
         track = np.concatenate([np.full(ktot, sym["track"]) for sym in symbols])
         gapped = np.concatenate([np.full(ktot, sym["gap"]) for sym in symbols])
-        valid = (normal | zero | tiny) & ~track & ~gapped & ~mark_ref
+        few = np.concatenate([np.full(ktot, sym["few"]) for sym in symbols])
+        valid = (normal | zero | tiny) & ~track & ~few & ~gapped & ~mark_ref
         if not (np.all(invalid[mark_ref]) and np.all(csi_word[mark_ref] == 0)):
             failures.append(f"stream {name}: {int(np.sum(~invalid[mark_ref]))} cells of a split "
                             f"pair not marked invalid or CSI not zero")
@@ -677,6 +680,10 @@ def main():
         if not np.all(invalid[track]):
             failures.append(f"stream {name}: {int(np.sum(~invalid[track]))} cells of a symbol "
                             f"without an estimate not marked invalid")
+        if not np.all(invalid[few]):
+            failures.append(f"stream {name}: {int(np.sum(~invalid[few]))} cells of a symbol "
+                            f"whose estimate rests on fewer than 2^{args.nvsh} pilots not "
+                            f"marked invalid")
         if not (np.all(csi_word[none] == CSI_NOMINAL) and np.all(invalid[none])):
             failures.append(f"stream {name}: CSI without an estimate not 0x3C00 and invalid")
         if not (np.all(csi_word[over] == 0x7BFF) and np.all(invalid[over])):
