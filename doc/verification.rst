@@ -1239,6 +1239,7 @@ Test                           Suite  Build
 ``irq_hold_1k``                full   default
 ``t2_dvbt_chan2``              full   default
 ``csi_restart_1k``             full   NCH=1
+``csi_restart_first_1k``       full   NCH=1
 ``fef_phase_unknown_miss_1k``  full   NCH=1
 ``dvbt_talign_move_2k``        full   NCH=1
 ``fef_long_miss_acq_1k``       full   NCH=1
@@ -1286,6 +1287,11 @@ Test                             Stimulus                                       
                                                                                    CSI-invalid mark
 ``csi_restart_1k``               as ``loss_return_hold_1k``, so the channel        no cell at full-scale CSI without
                                  restarts at bring-up and after the return         the CSI-invalid mark on either port
+``csi_restart_first_1k``         as ``csi_restart_1k``                             as ``csi_restart_1k``, and on each
+                                                                                   port the mean CSI of the first
+                                                                                   symbol with an unmarked cell after
+                                                                                   each restart within 0.5 dB of the
+                                                                                   receiver's per-cell SNR
 ``cp_half_carrier_1k``           25 dB SNR, carrier offset +10.5 carriers, whose   lock with both timeouts off, no
                                  fraction is half a carrier                        ``EV_LOSS`` after the first lock, P1
                                                                                    offset within 0.1 spacings
