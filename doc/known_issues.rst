@@ -75,21 +75,25 @@ test's last run.
        implausible at an L1 port MER of 9.2 dB. The float receiver's P1
        detector finds no P1, and the requirements give no CW level.
    * - ``csi_echo_1k``
-     - Mean CSI -0.41 dB (P2) and -0.66 dB (data) from the receiver's channel
+     - Mean CSI -0.39 dB (P2) and -0.51 dB (data) from the receiver's channel
        SNR on a 0 dB echo at 32 samples against 0.5 dB (``make test
-       SUITE=full TEST=csi_echo_1k``), against -0.37 and -0.77 dB on the RTL
-       before the window base of the guard-interval unit (section 4.3.1).
-       The first locked frame keeps the window of the last acquisition
-       frame, which is placed from that frame's P1 timing, because no window
-       request comes before the first impulse response of the locked
-       configuration. On an earlier RTL that timing lay 29 samples from the
-       midpoint of the paths, one path lay outside the span of bank 1, the
-       first two data symbols after lock had poor estimates and cells (cell
-       MER 7.7 and 7.9 dB against 11.2 and 10.9 dB for the float receiver),
-       and the CSI of the second read -13.4 dB on the residuals of the first.
-       The window moves at the third data symbol, where the noise estimate
-       restarts. The rest of the shortfall is the interpolation error of bank
-       1 at the continual pilots, which the noise factor does not remove.
+       SUITE=full TEST=csi_echo_1k``). The base of this release gave -0.39
+       and -0.58 dB before the cells of estimates of fewer than
+       ``2^CTL_NVSH`` pilots were marked, which leaves the data of the first
+       locked frame out of the figure, and an earlier commit -0.41 and
+       -0.66 dB. The first locked frame keeps the window of the last
+       acquisition frame, which is placed from that frame's P1 timing,
+       because no window request comes before the first impulse response of
+       the locked configuration. On an earlier RTL that timing lay 29 samples
+       from the midpoint of the paths, one path lay outside the span of bank
+       1, the first two data symbols after lock had poor estimates and cells
+       (cell MER 7.7 and 7.9 dB against 11.2 and 10.9 dB for the float
+       receiver), and the CSI of the second read -13.4 dB on the residuals of
+       the first. The window moves at the third data symbol, where the noise
+       estimate restarts. The residuals of the first locked frame stay in the
+       running average, and the rest of the shortfall is the interpolation
+       error of bank 1 at the continual pilots, which the noise factor does
+       not remove.
    * - ``gi_metric_t2_echo_248_2k_seed6``
      - 2K guard 1/8 with a 0 dB echo at 248 samples: the true guard's peak
        wanders beyond the run tolerance and no guard is found within the 24
@@ -188,13 +192,18 @@ test's last run.
        found the guard at -60 ppm in its unit case, as for
        ``sync_50ppm_plus_32k``.
    * - ``csi_causal_dy4_1k``
-     - Mean CSI -0.59 dB (P2) and -0.55 dB (data) from the receiver's
-       per-cell SNR against 0.5 dB. Before the noise estimate restarted at
-       the first window move after lock the run gave -0.71 and -0.73 dB, and
-       with the causal factor left at its steady state -1.47 and -1.64 dB.
-       The residuals of the first locked frame therefore still exceed the
-       correction's model. The reason was not found. It is not the noise of
-       the P2 seed, which is 1.02 observations for the bank in use.
+     - Mean CSI -1.64 dB (P2) and -1.09 dB (data) from the receiver's
+       per-cell SNR against 0.5 dB (``make test SUITE=full
+       TEST=csi_causal_dy4_1k``). The base of this release gave -1.64 and
+       -1.03 dB before the cells of estimates of fewer than ``2^CTL_NVSH``
+       pilots were marked, against -0.59 and -0.55 dB on an earlier commit.
+       That regression was not traced to its commit. The cause is that of
+       ``csi_causal_1k``. The timing loop starts 3.4 ppm off at lock, and at
+       ``Dy`` 4 the causal recursion follows the drift 12 symbols late, so
+       the slope error of the estimate grows to 99 mrad at the band edge over
+       the first locked frame. At its end the estimate error of the delivered
+       data cells is -21.6 dB of unit power, -24.3 dB with the fitted slope
+       removed, at a per-cell SNR of 25 dB.
    * - ``csi_high_snr_1k``
      - At 45 dB SNR the binary16 CSI no longer saturates and no cell is at
        full scale, but mean CSI reads 2.94 dB (P2) and 2.98 dB (data) below
@@ -302,10 +311,37 @@ test's last run.
        TEST=loss_return_32k``). The cause was not looked into, so this row is
        a possible data corruption.
    * - ``csi_causal_1k``
-     - First run of the test: mean CSI -1.54 dB (P2) and -1.26 dB (data) from
-       the receiver's per-cell SNR in causal time-filter mode, against 0.5 dB,
-       with MER within 0.1 dB of the float receiver (``make test SUITE=full
-       TEST=csi_causal_1k``).
+     - Mean CSI -1.54 dB (P2) and -1.01 dB (data) from the receiver's
+       per-cell SNR in causal time-filter mode, against 0.5 dB, with MER
+       within 0.1 dB of the float receiver (``make test SUITE=full
+       TEST=csi_causal_1k``). The data figure was -1.26 dB before the cells
+       of estimates of fewer than ``2^CTL_NVSH`` pilots were marked. The
+       timing loop starts 3 ppm off at lock, and the causal recursion follows
+       the drift ``(2^CFG_ALPHA - 1) Dy`` symbols late. Read from the cell and
+       transmit files, the estimate of the first locked frame carried a phase
+       slope that grew to 55 mrad at the band edge, and its error reached 0.4
+       of the noise, against 0.07 with the slope removed. The continual-pilot
+       residuals count that error as noise, and the running average carries
+       it into the next frame and its P2 symbols (equalizer specification,
+       section 3.7). The noise factors are not at fault. The equalizer cannot
+       tell the lag from noise in its residuals. A causal recursion that is
+       turned by the timing drift the tracking unit measures, or a noise
+       estimate that removes a fitted slope from the residuals of each
+       symbol, would remove it. Neither is built.
+   * - ``csi_restart_first_1k``
+     - Mean CSI of the first unmarked cell-port symbol after the bring-up
+       (f4 s8) -0.71 dB from the receiver's per-cell SNR, against 0.5 dB
+       (``make test SUITE=full TEST=csi_restart_first_1k``). After the
+       return it read -0.19 dB, and on the L1 port -0.46 and -0.26 dB. The
+       symbol rests on the 256 continual pilots of the first locked frame.
+       Its CSI rises by 0.8 dB over the frame, to within 0.1 dB at the end,
+       so the residuals of the first locked frame read high. The delivered
+       cells of that frame show no slope error, and the cause was not looked
+       into. Before the cells of estimates of fewer than ``2^CTL_NVSH``
+       pilots were marked, the first unmarked symbol (f3 s9) rested on the
+       18 pilots of one symbol and read +1.17 dB. The full-scale CSI below
+       the first continual pilot of a restarted symbol that was once reported
+       did not occur in either run.
    * - ``t2_acq_1k_verilator``
      - The top-level testbench now builds in the open simulator, but the run
        stops at once with a null handle in the silent-P1 probe of the
@@ -1057,6 +1093,10 @@ Channel estimation, MISO and CSI:
 * CSI needs ``CTL_NVSH`` of 8 or more for its accuracy. With 4 the estimate
   of a 1K symbol has a standard deviation of about 0.8 dB, and every P2
   symbol of a frame takes one such draw.
+* CSI carries the CSI-invalid mark until the noise estimate rests on
+  ``2^CTL_NVSH`` continual pilots. At 1K with ``CTL_NVSH`` 8 that is every
+  data symbol of the first locked frame, so a decoder has no valid CSI for
+  that frame. The cells keep the CSI of the running estimate.
 * The firmware stand-in leaves ``C_CFG_NOISE`` at zero, so the top-level
   tests take the bank factors of the table set, which hold for its equal
   continual and scattered pilot amplitudes only. A configuration with
@@ -1065,6 +1105,10 @@ Channel estimation, MISO and CSI:
   continual pilots sit at one phase, which moves CSI by about 0.5 dB.
 * CSI counts the interpolation error at the continual pilots as noise, so it
   reads low under a 0 dB echo (``csi_echo_1k``).
+* CSI counts the lag of the causal recursion behind a residual sampling
+  drift as noise, so it reads low in causal mode while the timing loop
+  settles after lock and for about a frame after it (``csi_causal_1k``,
+  ``csi_causal_dy4_1k``).
 * The first locked frame keeps the window of the last acquisition frame,
   which is placed from the P1 timing, until the first window request of the
   frame takes effect (at the third data symbol in ``csi_echo_1k``). Under a

@@ -911,8 +911,15 @@ gain to ``nv_q``). The area of this run was not split by block.
 The full-size synthesis (``make synth``) found the CSI rounding, then a
 rounding add and a variable shift in one stage, 343 ps short of the clock
 before repair. The add and the shift now take a stage each (section 3.7),
-which adds one stage to the pipeline. The unit has not been synthesized
-since that change.
+which adds one stage to the pipeline.
+
+With the CSI mark of estimates of fewer than ``2^CTL_NVSH`` pilots (section
+3.5) ``make synth-unit UNIT=eq`` took 49,041 cells, 8,130 registers and
+101,037 um^2 with the macros, and the layout estimate meets the clock with
+63 ps to spare. The same run without the mark took 48,784 cells, 8,129
+registers and 101,011 um^2, with 54 ps to spare. Before repair the worst
+path of both runs is the noise update gain to ``nv_q`` (-300 and -282 ps).
+The unit has not been laid out with these changes.
 
 7 Status Word
 =============
