@@ -1337,8 +1337,12 @@ reference is the channel's SNR and not that of the delivered cells. Beside
 it each CSI test prints the SNR of the block's delivered cells, from their
 error against the sent cells over the same symbols, which is not checked.
 The two references differ by the noise of the estimate. At 25 dB
-(``csi_awgn_1k``) the mean CSI lies +0.30 dB (P2) and +0.05 dB (data) from
-the channel's SNR and +2.36 dB and +1.04 dB from the delivered cells. At
+(``make test TEST=csi_awgn_1k FFT=1K SEED=31``) the mean CSI lies -0.36 dB
+(P2) and -0.15 dB (data) from the channel's SNR and +1.73 dB and +0.85 dB
+from the delivered cells, with the cells of estimates of fewer than
+``2^CTL_NVSH`` pilots marked and left out. Without that mark the base of
+the release gave -0.36 and -0.22 dB, and an earlier commit +0.30 and
++0.05 dB. At
 45 dB (``csi_high_snr_1k``) the block's own implementation noise enters the
 continual-pilot residuals, and the mean CSI lies -2.94 dB and -2.98 dB from
 the channel's SNR and +0.33 dB and +0.12 dB from the delivered cells, so
