@@ -1239,6 +1239,7 @@ Test                           Suite  Build
 ``irq_hold_1k``                full   default
 ``t2_dvbt_chan2``              full   default
 ``csi_restart_1k``             full   NCH=1
+``csi_restart_first_1k``       full   NCH=1
 ``fef_phase_unknown_miss_1k``  full   NCH=1
 ``dvbt_talign_move_2k``        full   NCH=1
 ``fef_long_miss_acq_1k``       full   NCH=1
@@ -1286,6 +1287,11 @@ Test                             Stimulus                                       
                                                                                    CSI-invalid mark
 ``csi_restart_1k``               as ``loss_return_hold_1k``, so the channel        no cell at full-scale CSI without
                                  restarts at bring-up and after the return         the CSI-invalid mark on either port
+``csi_restart_first_1k``         as ``csi_restart_1k``                             as ``csi_restart_1k``, and on each
+                                                                                   port the mean CSI of the first
+                                                                                   symbol with an unmarked cell after
+                                                                                   each restart within 0.5 dB of the
+                                                                                   receiver's per-cell SNR
 ``cp_half_carrier_1k``           25 dB SNR, carrier offset +10.5 carriers, whose   lock with both timeouts off, no
                                  fraction is half a carrier                        ``EV_LOSS`` after the first lock, P1
                                                                                    offset within 0.1 spacings
@@ -1331,8 +1337,12 @@ reference is the channel's SNR and not that of the delivered cells. Beside
 it each CSI test prints the SNR of the block's delivered cells, from their
 error against the sent cells over the same symbols, which is not checked.
 The two references differ by the noise of the estimate. At 25 dB
-(``csi_awgn_1k``) the mean CSI lies +0.30 dB (P2) and +0.05 dB (data) from
-the channel's SNR and +2.36 dB and +1.04 dB from the delivered cells. At
+(``make test TEST=csi_awgn_1k FFT=1K SEED=31``) the mean CSI lies -0.36 dB
+(P2) and -0.15 dB (data) from the channel's SNR and +1.73 dB and +0.85 dB
+from the delivered cells, with the cells of estimates of fewer than
+``2^CTL_NVSH`` pilots marked and left out. Without that mark the base of
+the release gave -0.36 and -0.22 dB, and an earlier commit +0.30 and
++0.05 dB. At
 45 dB (``csi_high_snr_1k``) the block's own implementation noise enters the
 continual-pilot residuals, and the mean CSI lies -2.94 dB and -2.98 dB from
 the channel's SNR and +0.33 dB and +0.12 dB from the delivered cells, so
