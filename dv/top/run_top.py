@@ -547,6 +547,8 @@ TESTS = {
         "p1_frames": 5,
         "extra_frames": 3,
     },
+    # the P1 of FEF part 3 blanked after lock, where the flywheel must ride
+    # through it with no restart and no FEF symbol on either port
     "fef_blank_lock": {
         "args": ["+snr=25", "+fef_int=2", "+fef_len=20000", "+blank_fef_p1=3"],
         "frames": 5,
