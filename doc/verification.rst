@@ -191,10 +191,10 @@ The stand-in programs the block over APB with the names of ``bol_regs.vh``:
    test, Wiener banks for the pilot spacing and the channel filter.
 2. It writes the control registers listed in section 2.6 and sets ``RUN``.
 3. On ``EV_P1_FOUND`` it waits for the acquisition window (``C_ST_STATE[13]``),
-   because the event is also set by a FEF P1 that leaves the search running,
-   and a commit made then is dropped (register specification, section 5.2).
-   It stops waiting early only when the control unit has already gone past
-   WAIT_CFG on a commit that was outstanding before the P1. It then reads S1
+   as the register specification (section 5.2) asks of firmware that loads
+   tables for the size. It stops waiting early only when the control unit has
+   already gone past WAIT_CFG on a commit that was outstanding before the P1.
+   With ``+fw_skip_window`` it commits on the event itself. It then reads S1
    and S2 from the control unit's status word, writes the acquisition
    configuration for that size (``K_total`` of the normal carrier mode,
    ``N_P2``, P2 pilot spacing, amplitudes, seed, P2 data cells, the Wiener
@@ -1251,6 +1251,8 @@ Test                           Suite  Build
 ``miso_l1_1k``                 full   NCH=1
 ``csi_causal_1k``              full   NCH=1
 ``fef_miss_acq_1k``            full   NCH=1
+``fef_blank_lock_1k``          CI     NCH=1
+``fef_event_commit_1k``        CI     NCH=1
 ``fef_long_miss_1k``           full   NCH=1
 ``con_capture_1k``             full   NCH=1
 ``irq_1k``                     full   default
@@ -1302,6 +1304,17 @@ Test                             Stimulus                                       
 ``fef_miss_acq_1k``              a FEF part of 20,000 samples after every frame,   as ``fef_phase_unknown_miss_1k``
                                  the P1 of FEF parts 0 and 1 blanked during
                                  acquisition
+``fef_blank_lock_1k``            FEF parts of 20,000 samples after every two       no ``EV_LOSS``, ``EV_TIMEOUT`` or
+                                 frames, the P1 of FEF part 3 blanked at lock      ``EV_SIG_LOSS``, one ``EV_P1_MISS``
+                                                                                   at least, the first data cell
+                                                                                   within ``CFG_FEFINT + 3`` frames of
+                                                                                   the first P1, no symbol on either
+                                                                                   port that follows no sent symbol
+``fef_event_commit_1k``          a FEF part of 20,000 samples after every frame,   lock with both timeouts off, no
+                                 the P1 of frame 0 blanked, so the search decodes  ``EV_LOSS`` or ``EV_TIMEOUT`` at
+                                 the P1 of FEF part 0 first; the stand-in commits  all, no symbol on either port that
+                                 on ``EV_P1_FOUND`` without waiting for the table  follows no sent symbol
+                                 window (``+fw_skip_window``)
 ``fef_long_miss_1k``             FEF parts of 40,000 samples after every two       section 5.3, lock kept (no
                                  frames, the P1 of FEF part 3 blanked at lock      ``EV_LOSS`` at all), no symbol on
                                                                                    either port that follows no sent

@@ -18,6 +18,7 @@
   int          fw_poll_gap;
   bit          fw_stopping;
   bit          fw_blind;
+  bit          fw_skip_window;
   int          fw_np2;
   int          fw_fef_len;
   longint      loss_seen_cycle [NCH];
@@ -36,6 +37,7 @@
     wait (models_ready);
     fw_poll_gap = arg_int("poll_gap", 2000);
     fw_blind = arg_int("fw_blind", 0);
+    fw_skip_window = arg_int("fw_skip_window", 0);
     fw_fef_len = arg_int("fef_len", 0);
     fef_interval = arg_int("fef_int", 0);
     for (int c = 0; c < NCH; c++) begin
@@ -518,12 +520,10 @@
   endtask
 
   // acquisition window after EV_P1_FOUND
-  // A FEF P1 decoded in the search also sets EV_P1_FOUND, but the search goes
-  // on and a commit made then is dropped by the control unit. The latched S1
-  // and S2 are also those of the previous acquisition until the next T2 P1.
-  // The stand-in therefore waits for C_ST_STATE[13] as firmware must. It stops
-  // waiting when the control unit has gone past its configuration wait, which
-  // a commit outstanding before the P1 allows, and at a loss.
+  // Firmware that loads tables for the size waits for C_ST_STATE[13], and so
+  // does the stand-in unless +fw_skip_window is given. It stops waiting when
+  // the control unit has gone past its configuration wait, which a commit
+  // outstanding before the P1 allows, and at a loss.
   localparam int FW_ST_WAIT_CFG = 5;
   localparam int FW_WINDOW_POLL = 64;
 
@@ -569,8 +569,11 @@
     ev_pending[c] = 0;
     fw_wait_event(c, EV_P1_FOUND, max_cycles, seen);
     if (!seen) return;
-    fw_wait_acq_window(c, seen);
-    if (!seen) return;
+    // firmware that commits on the event itself, without the window
+    if (!fw_skip_window) begin
+      fw_wait_acq_window(c, seen);
+      if (!seen) return;
+    end
     rd(c, C_ST_UNIT + 8 * ST_CTL, st);
     rd(c, C_ST_UNIT + 8 * ST_CTL + 4, st_hi);
     s2 = {st[13:11], 1'b0};

@@ -559,6 +559,22 @@ TESTS = {
         "p1_frames": 5,
         "extra_frames": 3,
     },
+    # A FEF part after every frame and the P1 of frame 0 blanked, so the
+    # first P1 that the search decodes is that of FEF part 0. The stand-in
+    # commits its acquisition configuration on EV_P1_FOUND without waiting
+    # for the table window, and the channel must still lock with no restart
+    # while both timeouts are off.
+    "fef_event_commit": {
+        "args": ["+snr=25", "+fef_int=1", "+fef_len=20000", "+blank_t2_p1=0",
+                 "+fw_skip_window=1"],
+        "frames": 4,
+        "fef": True,
+        "misses_at_lock": 0,
+        "keep_lock": True,
+        "no_restart": True,
+        "port_clean": True,
+        "extra_frames": 2,
+    },
     # FEF parts at the 1.7 MHz elementary rate, where the acquisition
     # collapse hold-off must still outlast the decode of a FEF P1.
     "fef_acq_1m7": {
