@@ -281,6 +281,21 @@ Bits       Field
 [16:2]     word address
 =========  ==============================================================================
 
+4.1 Acquisition configuration
+-----------------------------
+
+A T2 channel reports the end of its P1 search with ``EV_P1_FOUND``
+(``C_IRQST`` bit 0). In the search only the decoded T2 P1 that ends it sets
+the event, and a FEF P1 decoded there sets none. Every decoded P1 after the
+search sets it, FEF P1s included. When firmware reads the event, S1 and S2
+are already latched in the control unit's status word, and a configuration
+committed from then on is taken as the acquisition configuration, whether or
+not firmware has waited for the table window (``C_ST_STATE[13]``). A commit
+that loads while the search still runs is dropped, so firmware clears
+``EV_P1_FOUND`` after a host restart before it waits for the event. The rule
+is given in full in the bol_ctl Acquisition and Lock Control specification,
+section 2.
+
 5 Captures
 ==========
 

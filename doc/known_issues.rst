@@ -814,14 +814,14 @@ Front end and acquisition:
   not measured. No top-level
   test measures the hold-off at 16K or 32K (``ctl_acq_bounds`` runs the 16K
   schedule on the control unit alone).
-* A FEF P1 decoded in P1_SEARCH sets ``EV_P1_FOUND`` while the search goes
-  on, and the control unit drops a configuration load that lands before the
-  next decoded T2 P1. Firmware that commits on the event without waiting for
-  the acquisition window (``C_ST_STATE[13]``) leaves the channel in WAIT_CFG
-  with no timeout to end it while ``CTL_TOUT_LOCK`` is zero. The testbench
-  stand-in waits for the window. Without that wait ``fef_miss_acq_1k`` hung
-  on an earlier RTL, after a restart whose first decoded P1 was that of FEF
-  part 2.
+* The control unit still drops a configuration load that lands in
+  P1_SEARCH. A FEF P1 decoded there no longer sets ``EV_P1_FOUND``, so a
+  commit made on the event is kept (``fef_event_commit_1k``), but firmware
+  that answers an ``EV_P1_FOUND`` left from before a host restart commits in
+  the search and leaves the channel in WAIT_CFG with no timeout to end it
+  while ``CTL_TOUT_LOCK`` is zero. The interface specification (section 4.1)
+  asks firmware to clear the event after the restart. This was found by
+  reasoning, and no test runs that case.
 * A P1 decoded less than ``N + N_G`` samples after the last decoded T2 P1
   is taken for its echo and dropped (``gi_second_p1_in_gate``). At 32K a 0 dB
   echo near 4,096 samples still keeps the channel from lock

@@ -79,9 +79,11 @@ P1_OFFSET and WAIT_CFG, where ``bol_csr`` lets firmware load the post-FFT
 tables for the FFT size just found.
 
 S1 and S2[3:1] are latched on leaving P1_SEARCH and shown in the status word.
-Every decoded P1 from the end of AGC on sets ``EV_P1_FOUND``, in P1_OFFSET and
-WAIT_CFG as well, but only the one that ends P1_SEARCH moves the state. A FEF
-P1 or a T2 P1 with the latched S1 and S2 changes nothing else there. A T2 P1
+In P1_SEARCH only the decoded T2 P1 that ends the search sets
+``EV_P1_FOUND``. A FEF P1 decoded there sets no event and moves no state.
+From P1_OFFSET on every decoded P1 sets ``EV_P1_FOUND``, FEF P1s included,
+and none of them moves the state. A FEF P1 or a T2 P1 with the latched S1
+and S2 changes nothing else there. A T2 P1
 with another S2 or another mode restarts the acquisition (section 4), so the
 FFT size that ``bol_gi`` takes from the last decoded non-FEF P1 always equals
 the latched one. The latched S1 stays that of the acquired P1 while the
@@ -89,6 +91,15 @@ channel switches between T2_SISO and T2_MISO. A ``csr_cfg_loaded`` pulse that ar
 ends WAIT_CFG in its first cycle, which is how a commit that was outstanding
 before the P1 decision becomes the acquisition configuration. A pulse that
 arrives in P1_SEARCH is dropped, as the table window of ``bol_csr`` assumes.
+
+Firmware that commits on ``EV_P1_FOUND`` without waiting for the table window
+therefore commits after S1 and S2 are latched, and its load lands in
+P1_OFFSET or later and ends WAIT_CFG with no timeout. Raising the event for
+a FEF P1 in the search would let such a commit land in P1_SEARCH, where it is
+dropped, and would leave the channel in WAIT_CFG until ``CTL_TOUT_LOCK``
+(``fef_event_commit_1k``). After a host restart firmware must clear
+``EV_P1_FOUND`` before it waits for the event, because an event left from
+the previous acquisition leads to the same drop.
 
 The acquisition configuration that firmware commits for WAIT_CFG selects the
 Wiener bank of the network, as the frame configuration will, so P2 symbols
@@ -349,7 +360,7 @@ declared.
 =================  ==============================================================
 Event              Cause
 =================  ==============================================================
-``EV_P1_FOUND``    decoded P1 after AGC
+``EV_P1_FOUND``    decoded T2 P1 that ends P1_SEARCH, and every decoded P1 after it
 ``EV_P1_MISS``     ``gi_ev_p1_miss`` at lock
 ``EV_GI_FOUND``    ``gi_found_valid`` in GI
 ``EV_LOCK``        entry into LOCK
@@ -433,8 +444,9 @@ Test                         Content
                              between, P1 of another size, T2_MISO P1 at lock and the return
                              to T2_SISO with lock kept, T2_MISO P1 of another size and P1 of
                              an S1 outside that pair restarting, a FEF P1 in P1_SEARCH
-                             that sets ``EV_P1_FOUND`` and moves no state, with a load pulse
-                             after it dropped and the next T2 P1 left in WAIT_CFG, a load
+                             that sets no event and moves no state, with a load pulse
+                             after it dropped, the next T2 P1 setting ``EV_P1_FOUND`` and
+                             left in WAIT_CFG, and a load after that event ending it, a load
                              pulse in P1_OFFSET taken in WAIT_CFG, a FEF P1 and a P1 of the
                              same size in WAIT_CFG ignored, a P1 of another size in GI and in WAIT_CFG
                              restarting, CP collapse at lock and in T2 acquisition (held

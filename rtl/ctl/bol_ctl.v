@@ -505,7 +505,12 @@ module bol_ctl #(
   // ==========================================================================
   wire [EV_W-1:0] ev_d;
 
-  assign ev_d[EV_P1_FOUND] = running && (state_q != S_AGC) && p1_good;
+  // A FEF P1 decoded in the search raises no event. Firmware that commits
+  // on the event then commits only after S1 and S2 are latched, and its load
+  // lands in P1_OFFSET or later, where it is kept.
+  wire search_fef = (state_q == S_P1_SEARCH) && p1_dec_fef;
+
+  assign ev_d[EV_P1_FOUND] = running && (state_q != S_AGC) && p1_good && !search_fef;
   assign ev_d[EV_P1_MISS]  = gi_ev_p1_miss && (state_q == S_LOCK);
   assign ev_d[EV_GI_FOUND] = (state_q == S_GI) && gi_found_valid;
   assign ev_d[EV_LOCK]     = (state_q == S_WAIT_L1) && (state_d == S_LOCK);

@@ -354,12 +354,12 @@ module tb_ctl;
     wait_state(S_P1_SEARCH, AGC_CYC + 10, "search after timeout");
 
     // a FEF P1 in the search
-    // It sets EV_P1_FOUND but moves no state, so a load that firmware makes
-    // before the window opens is dropped and the next T2 P1 waits for another.
+    // It raises no event and moves no state. A load that lands in the search
+    // is dropped, and the next T2 P1 raises the event and waits for another.
     k = ev_cnt[EV_P1_FOUND];
     p1_decode(1, 1, 3'd2, 4'h2, 0, 0);
     tick(2);
-    if (ev_cnt[EV_P1_FOUND] != k + 1) fail("FEF P1 in the search: no P1 event");
+    if (ev_cnt[EV_P1_FOUND] != k) fail("FEF P1 in the search: P1 event");
     expect_state(S_P1_SEARCH, "FEF P1 in the search");
     if (ctl_cfg_wait) fail("FEF P1 in the search: cfg_wait high");
     pulse(csr_cfg_loaded);
@@ -368,9 +368,15 @@ module tb_ctl;
     p1_decode(1, 0, 3'd0, 4'h2, 0, 0);
     wait_state(S_WAIT_CFG, 10, "T2 P1 after a load in the search");
     tick(2);
+    if (ev_cnt[EV_P1_FOUND] != k + 1) fail("T2 P1 after a FEF P1 in the search: no P1 event");
     if (!ctl_cfg_wait) fail("T2 P1 after a load in the search: cfg_wait low");
     tick(100);
     expect_state(S_WAIT_CFG, "load in the search dropped");
+
+    // a load made on the event of that T2 P1 ends the wait
+    pulse(csr_cfg_loaded);
+    tick();
+    expect_state(S_GI, "load on the P1 event");
     pulse(csr_restart);
     wait_state(S_AGC, 50, "restart after a load in the search");
     wait_state(S_P1_SEARCH, AGC_CYC + 10, "search after a load in the search");
