@@ -186,7 +186,9 @@ eight ``trk_cp_valid`` in a row     ``EV_LOSS``
 without ``trk_cp_ok`` in WINDOWS
 (section 4.1)
 2^23 samples (``smp_take``) in      ``EV_LOSS``
-WINDOWS without ``trk_cp_valid``
+T2 WINDOWS without
+``trk_cp_valid``, or in DVB-T
+WINDOWS from its entry
 (section 4.1)
 ``2 CFG_FEFINT + 3`` frame starts    ``EV_LOSS``
 in WAIT_L1 refused for the FEF
@@ -260,6 +262,15 @@ elementary-rate samples without a ``trk_cp_valid``. Every CP result starts
 this count again. The bound lies above one T2 frame and the longest FEF part
 of the standard together, the widest gap between two acquisition P2
 symbols.
+
+A DVB-T channel also needs the scattered-pilot phase (``gi_sp_ok``) to leave
+WINDOWS, and good CP results can keep coming while the phase is never
+confirmed. For DVB-T the same count therefore starts at the entry to WINDOWS
+and no CP result starts it again, so WINDOWS ends with ``EV_LOSS`` 2^23
+samples after its entry whatever the CP results and the phase. The phase is
+normally confirmed with the fourth to seventh windowed symbol, and eight
+failed sweeps take at most 72 symbols, whereas 2^23 samples are 819 symbols
+at 8K with guard 1/4.
 
 4.2 P1 decisions after a return
 -------------------------------
@@ -413,7 +424,8 @@ cleared offset at restart, the consistency of the enables, ``ctl_acq`` low in
 IDLE, in T2 WAIT_L1 and while ``ctl_out_en`` is high, entry into LOCK
 exactly three cycles after a ``gi_frame_start`` and, with FEF parts, only
 with ``gi_fef_ok`` high, and the restart at the eighth failed CP sweep and after
-2^23 samples in WINDOWS without a CP result.
+2^23 samples in WINDOWS without a CP result, counted in DVB-T from the entry
+to WINDOWS whatever the CP results (``a_cp_wait_dvbt``).
 
 The unit tests model ``csr_drained``. The drain that the other units form is
 checked at the top level, where ``dv/checkers/gen_chk.sv`` is bound to
@@ -494,5 +506,9 @@ Test                         Content
                              lock timeout of two units and 40,000 cycles between frame
                              starts and no timeout, the ninth restarting with
                              ``EV_LOSS``, and the timeout still ending a wait with no
-                             frame start
+                             frame start; DVB-T WINDOWS with a good CP result every
+                             100,000 cycles and ``gi_sp_ok`` low restarting with
+                             ``EV_LOSS`` 2^23 samples after its entry and not 1,000
+                             before, and leaving at a good CP result once ``gi_sp_ok``
+                             is high
 ===========================  ================================================================

@@ -177,6 +177,15 @@ module ctl_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
                    (state_q == S_WINDOWS) && cp_wait_q[23] && run |=> state_q == S_RESTART);
 
+  // in DVB-T the count runs from the entry, whatever the CP results
+  a_cp_wait_dvbt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dvbt && (state_q == S_WINDOWS) && $past(
+      dvbt && (state_q == S_WINDOWS)
+  ) |-> cp_wait_q >= $past(
+      cp_wait_q
+  ));
+
   // a restart pulse leaves the RESTART state entered
   a_restart_state :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_restart |-> state_q == S_RESTART);

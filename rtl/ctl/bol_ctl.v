@@ -102,9 +102,10 @@ module bol_ctl #(
   localparam CP_FAIL_LIMIT = 8;
   localparam CP_FAIL_W = 4;
 
-  // Samples in WINDOWS without a CP result before the channel restarts,
-  // above one T2 frame and the longest FEF part, the widest gap between
-  // two acquisition P2 symbols
+  // Samples in WINDOWS before the channel restarts, counted in T2 from the
+  // last CP result and in DVB-T from the entry. The bound lies above one T2
+  // frame and the longest FEF part, the widest gap between two acquisition
+  // P2 symbols.
   localparam CP_WAIT_W = 23;
 
   // frame starts refused for the FEF phase, up to 2 x 255 + 3
@@ -204,8 +205,10 @@ module bol_ctl #(
   wire cp_fail = (state_q == S_WINDOWS) && trk_cp_valid && !trk_cp_ok;
   wire cp_loss = cp_fail && (cp_fail_q == CP_FAIL_LIMIT[CP_FAIL_W-1:0] - 1'b1);
 
-  // windows that end no sweep, as when no T2 P1 follows a FEF P1
+  // windows that end no sweep, as when no T2 P1 follows a FEF P1, or in
+  // DVB-T a pilot phase that is never confirmed
   wire cp_wait_done = cp_wait_q[CP_WAIT_W];
+  wire cp_wait_clear = trk_cp_valid && !dvbt;
   wire cp_wait_loss = (state_q == S_WINDOWS) && cp_wait_done;
 
   // a frame start that finds the frame configuration but no FEF phase
@@ -402,7 +405,7 @@ module bol_ctl #(
       if ((state_d != S_WINDOWS) || (trk_cp_valid && trk_cp_ok)) cp_fail_q <= {CP_FAIL_W{1'b0}};
       else if (cp_fail) cp_fail_q <= cp_fail_q + 1'b1;
 
-      if ((state_d != S_WINDOWS) || trk_cp_valid) cp_wait_q <= {(CP_WAIT_W + 1) {1'b0}};
+      if ((state_d != S_WINDOWS) || cp_wait_clear) cp_wait_q <= {(CP_WAIT_W + 1) {1'b0}};
       else if (!cp_wait_done && smp_take) cp_wait_q <= cp_wait_q + 1'b1;
 
       if ((state_d == S_RESTART) && (state_q != S_RESTART)) restarts_q <= restarts_q + 1'b1;

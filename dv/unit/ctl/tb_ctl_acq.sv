@@ -10,7 +10,7 @@ module tb_ctl_acq;
   localparam RESTART_CYC = 8;
   localparam AGC_CYC = 50;
   localparam TRACK_CYC = 40;
-  localparam WATCHDOG = 30_000_000;
+  localparam WATCHDOG = 45_000_000;
 
   `include "dv/unit/ctl/tb_ctl_common.svh"
 
@@ -33,6 +33,18 @@ module tb_ctl_acq;
     bank_cycle(1'b0);
     tick();
     pulse(gi_found_valid);
+    tick();
+    expect_state(S_WINDOWS, $sformatf("%s windows", what));
+  endtask
+
+  // DVB-T acquisition from a restart to WINDOWS
+  task automatic reach_dvbt_windows(input string what);
+    wait_state(S_GI, RESTART_CYC + AGC_CYC + 200, $sformatf("%s restart and AGC settle", what));
+    tick();
+    pulse(gi_found_valid);
+    tick();
+    expect_state(S_WAIT_CFG, $sformatf("%s guard found", what));
+    pulse(csr_cfg_loaded);
     tick();
     expect_state(S_WINDOWS, $sformatf("%s windows", what));
   endtask
@@ -76,6 +88,8 @@ module tb_ctl_acq;
   // ==========================================================================
   integer loss0;
   integer tout0;
+  integer restarts0;
+  integer entry;
   initial begin
     ctl_vec[CTL_P1SP_LSB+:48] = 48'h0123_4567_89AB;
     ctl_vec[CTL_LOSS_LSB+:8] = 3;
@@ -266,6 +280,41 @@ module tb_ctl_acq;
     if (ev_cnt[EV_TIMEOUT] != tout0 + 1) fail("FEF wait: timeout event");
     ctl_vec[CTL_TOUT_LOCK_LSB+:16] = 0;
     cfg_vec[CFG_FEFINT_LSB+:CFG_FEFINT_W] = 0;
+
+    // ------------------------------------------------------------------------
+    // DVB-T pilot phase never confirmed
+    // ------------------------------------------------------------------------
+    // Good CP results keep coming while gi_sp_ok stays low. They do not
+    // start the count again, and WINDOWS ends 2^23 samples after its entry.
+    cfg_vec[CFG_DVBT_LSB] = 1'b1;
+    gi_sp_ok = 1'b0;
+    restart_now();
+    reach_dvbt_windows("DVB-T pilot phase");
+    entry = cycle;
+    loss0 = ev_cnt[EV_LOSS];
+    tout0 = ev_cnt[EV_TIMEOUT];
+    restarts0 = restarts;
+    while (cycle - entry < (1 << 23) - 200_000) begin
+      tick(100_000);
+      cp_result(1);
+    end
+    tick((1 << 23) - 1000 - (cycle - entry));
+    expect_state(S_WINDOWS, "DVB-T pilot phase: no restart before 2^23 samples");
+    if (restarts != restarts0) fail("DVB-T pilot phase: early restart");
+    tick(1100);
+    if (restarts != restarts0 + 1) fail("DVB-T pilot phase: no restart after 2^23 samples");
+    if (ev_cnt[EV_LOSS] != loss0 + 1 || ev_cnt[EV_TIMEOUT] != tout0)
+      fail($sformatf("DVB-T pilot phase: %0d losses (1) and %0d timeouts (0)",
+                     ev_cnt[EV_LOSS] - loss0, ev_cnt[EV_TIMEOUT] - tout0));
+
+    // a confirmed phase still leaves WINDOWS at the next good CP result
+    reach_dvbt_windows("DVB-T pilot phase confirmed");
+    cp_result(1);
+    expect_state(S_WINDOWS, "DVB-T pilot phase confirmed: no exit without the phase");
+    gi_sp_ok = 1'b1;
+    cp_result(1);
+    expect_state(S_TRACK, "DVB-T pilot phase confirmed: exit at the good CP result");
+    cfg_vec[CFG_DVBT_LSB] = 1'b0;
 
     $display("FIGURE ctl acquisition bounds restarts %0d cycles %0d", restarts, cycle);
     if (errors == 0) $display("TEST PASSED");
