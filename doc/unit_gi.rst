@@ -665,14 +665,21 @@ No symbol is therefore lost before the ring overruns.
 
 A frame that starts from the idle state, from the last reference when
 windows are enabled, can begin long before ``gi_widx``. Until its first job is
-requested, a window that started more than ``MAX_FFT`` samples before
-``gi_widx`` is skipped, and the next job carries ``JT_DISC``. No port held
-these windows, so their skip is not counted as a drop. The rule is taken on
-the window start because the overrun check of ``bol_fft`` measures from it.
-The first window kept leaves ``MAX_FFT - 64`` samples of the check's reach
-of ``2 MAX_FFT - 64`` for the job port and the transform scheduler, where a
-rule on the window end would leave none for a window of ``MAX_FFT`` samples
-(``gi_win_catch_32k``).
+requested, a window that ended more than ``MAX_FFT`` samples or started more
+than ``3 MAX_FFT / 2 - 64`` samples before ``gi_widx`` is skipped, and the
+next job carries ``JT_DISC``. No port held these windows, so their skip is
+not counted as a drop. The bound on the start is the reach of the overrun
+check of ``bol_fft``, ``2 MAX_FFT - 64`` samples behind the write index,
+less ``MAX_FFT / 2`` for the wait of the load. Behind the data and CIR jobs
+of three other channels at 32K and 12 MS/s that wait is about 15,000
+samples (Architecture, section 5.4). The bound on the start acts only on
+sizes above ``MAX_FFT / 2``, and a window of ``MAX_FFT`` samples that
+started beyond the reach of the check is skipped (``gi_win_catch_32k``).
+
+A guard of ``MAX_FFT`` points decided on the P2 symbol (section 3.5)
+enables the windows after the P2 window of the deciding frame has closed.
+That window started more than ``MAX_FFT`` samples back and is requested,
+so the L1 signalling of that frame is not lost (``gi_win_catch_p2_32k``).
 
 4.2 Acquisition
 ---------------
@@ -1215,15 +1222,22 @@ Test                               Content
                                    job port held for 17 symbol times from the middle of a
                                    symbol: every window requested in order with no
                                    ``JT_DISC``; then windows enabled from a reference whose
-                                   first four windows started more than ``MAX_FFT`` samples
-                                   before (the fourth ended 300 samples short of it): those
-                                   skipped, the fifth requested with ``JT_DISC``
+                                   first three windows ended more than ``MAX_FFT`` samples
+                                   before: those skipped, the fourth (ended 300 samples short
+                                   of ``MAX_FFT``, started 724 samples beyond it) requested
+                                   with ``JT_DISC``
 ``gi_win_catch_32k``               ``bol_gi_win`` on a 32K build with 32K frames (guard 256),
                                    windows enabled when window 1 of the frame from the
                                    reference ended 40 samples short of ``MAX_FFT`` before:
                                    windows 0 and 1 skipped, window 2 requested with
                                    ``JT_DISC``, and every job taken with its window start
                                    within ``2 MAX_FFT - 64`` samples of the write index
+``gi_win_catch_p2_32k``            ``bol_gi_win`` on a 32K build with acquisition 32K frames
+                                   (guard 4,096), windows enabled 8,000 samples after the P2
+                                   window of the frame from the reference closed: the P2
+                                   window requested with ``JT_DISC`` and the data windows
+                                   after it, every job taken with its window start within
+                                   ``2 MAX_FFT - 64`` samples of the write index
 ``gi_win_fef_32k``                 ``bol_gi_win`` with 32K frames (guard 256, one P2 and two
                                    data symbols) and FEF parts of 8,940 samples: the T2 P1
                                    after the acquisition FEF P1 starts a frame, the locked

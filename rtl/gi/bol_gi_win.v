@@ -77,6 +77,13 @@ module bol_gi_win #(
   // samples are still in the ring even with an 8K MAX_FFT.
   localparam P1_DECIDE = 10240;
   localparam MAX_FFT = 1 << MAX_FFT_LOG2;
+
+  // Oldest window start that a catch-up still requests: the reach of the
+  // overrun check in bol_fft (2 MAX_FFT less its margin of 64) less MAX_FFT / 2
+  // for the wait of the load behind the data and CIR jobs of three other
+  // channels, about 15,000 samples at 32K and 12 MS/s.
+  localparam DROP_REACH = 2 * MAX_FFT - 64;
+  localparam CATCH_REACH = DROP_REACH - MAX_FFT / 2;
   localparam BUDGET_MAX = (1 << BUDGET_W) - 1;
 
   // ==========================================================================
@@ -219,10 +226,10 @@ module bol_gi_win #(
       wend_q      <= sym_lead_end + {{14{place_q[17]}}, place_q};
       woff_q      <= place_off_q;
       closed_q    <= (close_diff >= 0);
-      // Stale is judged on the window start, because the overrun check of
-      // bol_fft reaches 2 MAX_FFT - 64 back from the start, and a kept 32K
-      // window measured from its end could already lie beyond it.
-      stale_q     <= (start_age > MAX_FFT);
+      // The start bound binds only above MAX_FFT / 2 points. It keeps the P2
+      // window that a P2 guard decision at MAX_FFT has just passed, and drops
+      // a window that the overrun check could no longer load.
+      stale_q     <= (close_diff > MAX_FFT) || (start_age > CATCH_REACH);
       blocked_q   <= det_q && !lk_locked_q && (det_diff > 0);
     end
   end

@@ -65,9 +65,10 @@ module tb_gi_win_hold;
              n_miss);
 
     // Windows off, then on with a reference decoded 8,192 samples and more
-    // before: the windows that started more than MAX_FFT samples back are
+    // before: the windows that ended more than MAX_FFT samples back are
     // skipped, and the first one requested carries JT_DISC. Window 3 ended
-    // 300 samples short of MAX_FFT back but started 724 samples beyond it.
+    // 300 samples short of MAX_FFT back and started 724 samples beyond it,
+    // inside the reach of the overrun check, so it is requested.
     ctl_win_en = 1'b0;
     wait (stat_state == 3'd0);
     p = widx + 100;
@@ -75,7 +76,7 @@ module tb_gi_win_hold;
     stale_f = p + P1_LEN;
     wait_widx(stale_f + G - WADV + N + MAX_FFT + 3 * NG - 300);
     ctl_win_en  = 1'b1;
-    first_fresh = 4;
+    first_fresh = 3;
     add_symbols(stale_f, first_fresh, NSYM - first_fresh, 7, 1'b0, 1'b1, 1'b1);
     wait_jobs(n_exp, 200_000);
 
