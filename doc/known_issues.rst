@@ -285,15 +285,6 @@ test's last run.
        frame, requested before the write. The scoreboard opens the partial
        frame at any symbol 0, not only at a flagged one, so the test itself
        may be at fault. The two wrong cells lie at the centre carrier.
-   * - ``t2_mer_echo_32k``
-     - Passed on the base of this release and fails since the merge of the
-       echo reference from decoded T2 P1s only and the catch-up skip judged
-       on the window start (commit ``a36c83a``); the merge before it
-       (``fced837``) passes (``make test SUITE=full TEST=t2_mer_echo_32k`` on
-       each merge). At 25 dB under a 0 dB echo at 32 samples the channel
-       locks at 143.4 ms and delivers 2 of the 3 frames needed before the
-       watchdog, P2 MER 6.56 dB and data 5.91 dB. The cause was not looked
-       into.
    * - ``loss_return_32k``
      - Passed on the base of this release. With the signal cut at 112.1 ms
        and returning 1,289.6 Hz lower, the channel locks again at 305.9 ms
@@ -835,6 +826,13 @@ Front end and acquisition:
   T2 P1 restarts the acquisition frame on the later path. This was found by
   reasoning and was not traced further in the RTL, and no test runs either
   case.
+* A catch-up window of ``MAX_FFT`` points is requested when it started up
+  to ``3 MAX_FFT / 2 - 64`` samples back, which leaves ``MAX_FFT / 2``
+  samples for the wait of its load (guard-interval unit specification,
+  section 4.1). The wait of about 15,000 samples behind three other 32K
+  channels was computed from the scheduler budget and not simulated with a
+  P2 guard decision on several channels at once. A longer wait drops the
+  window in the overrun check, which counts the drop.
 * The P2 bank must be the data bank plus one and fit the P2 grid, so at
   ``P2DX`` 6 the data span is capped at ``N / 8``. A 0 dB pair wider than the
   data bank (300 samples at 2K, 144 samples at 1K) is not equalized
