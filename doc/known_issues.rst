@@ -306,11 +306,6 @@ test's last run.
        the receiver's per-cell SNR in causal time-filter mode, against 0.5 dB,
        with MER within 0.1 dB of the float receiver (``make test SUITE=full
        TEST=csi_causal_1k``).
-   * - ``t2_acq_1k_verilator``
-     - The top-level testbench now builds in the open simulator, but the run
-       stops at once with a null handle in the silent-P1 probe of the
-       testbench, which no other simulator reports. The cause was not looked
-       into, so no top-level test runs in the open simulator.
 
 2 Targets Not Met or Not Measured
 =================================
@@ -1161,6 +1156,14 @@ Verification:
   in the CSI decode of the testbench package. The decode now scales by
   shifts, and the test passed on commit ``0515468`` (``make test SUITE=full
   TEST=t2_acq_1k_verilator``, 1,981 seconds on the loaded machine).
+* Verilator 5.052 evaluates the condition of every ``wait`` in a static
+  process at each time step from time zero, whether or not a process waits
+  on it. A condition that reads through a class handle made later (the
+  transmitter or scoreboard of a channel) therefore stopped every top-level
+  run at once with a null handle, in the silent-P1 probe. The top-level
+  testbench now polls such conditions at the core clock edge, at most one
+  cycle later than the ``wait`` resumed, and ``t2_acq_1k_verilator`` passes
+  again (2,733 s of wall time with its build on the loaded machine).
 * A test listed in ``dv/known_issues.txt`` can get much worse without CI
   noticing, because a listed failure does not fail the run whatever its
   figures. ``echo_inside_guard_1k`` collapsed while listed (a wrong

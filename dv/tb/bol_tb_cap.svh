@@ -113,7 +113,7 @@
     cap_read(tbl_addr(SEL_GLOBAL, TBL_CIR_CAP, 0), v, err);
     if (!err || v != 0) cap_fail($sformatf("CIR read before the first capture gave %08x", v));
 
-    wait (locked[c] && sb_cell[c].symbols_checked >= 2);
+    while (!(locked[c] && sb_cell[c].symbols_checked >= 2)) @(posedge clk);
     fd = $fopen($sformatf("%s/cir_ch%0d.txt", out_dir, c), "w");
     for (int n = 0; n < cap_cir; n++) begin
       wr(SEL_GLOBAL, G_CIR_CTRL, (c << CAP_CH_LSB) | (1 << CAP_ARM_LSB));
@@ -203,7 +203,7 @@
     int          fd;
     longint      limit;
 
-    wait (locked[c] && sb_cell[c].symbols_checked >= 2);
+    while (!(locked[c] && sb_cell[c].symbols_checked >= 2)) @(posedge clk);
     fd = $fopen($sformatf("%s/cir_ch%0d.txt", out_dir, c), "w");
     for (int n = 0; n < 3; n++) begin
       // mode of the data symbols on the port: SISO, MISO, SISO
@@ -284,7 +284,7 @@
     cap_read(tbl_addr(SEL_GLOBAL, TBL_CON_CAP, 0), v, err);
     if (!err || v != 0) cap_fail($sformatf("constellation read before the first capture gave %08x", v));
 
-    wait (locked[c] && sb_cell[c].symbols_checked >= 2);
+    while (!(locked[c] && sb_cell[c].symbols_checked >= 2)) @(posedge clk);
     fd = $fopen($sformatf("%s/con_ch%0d.txt", out_dir, c), "w");
     frame_tag = 0;
     for (int n = 0; n < 3; n++) begin

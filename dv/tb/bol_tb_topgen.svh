@@ -56,7 +56,7 @@
     int          steps;
     bit          failed;
 
-    wait (locked[0] && sb_cell[0].frames_seen.size() > frames_needed);
+    while (!(locked[0] && sb_cell[0].frames_seen.size() > frames_needed)) @(posedge clk);
     hold_ports = 1;
     $display("TB restart burst: ports held at cycle %0d", cycle);
     repeat (GENB_FILL_CYCLES) @(posedge clk);

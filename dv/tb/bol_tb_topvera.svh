@@ -215,8 +215,9 @@
     int     decisions;
     bit     placed;
     // after the frames that the run needs, so that it ends with the probe
-    wait (locked[0] && sb_cell[0].frames_seen.size() > frames_needed &&
-          tx[0].p1_starts.size() >= 2);
+    while (!(locked[0] && sb_cell[0].frames_seen.size() > frames_needed &&
+             tx[0].p1_starts.size() >= 2))
+      @(posedge clk);
     probe_restart(written, entered);
     if (entered < 0) begin
       $display("PROBE FAIL early_p1: no P1_SEARCH within 4,000,000 cycles of the restart at lock");
@@ -298,7 +299,7 @@
     int     wrong;
     string  text;
     last = tx[0].quiet_t2_p1_from + tx[0].quiet_t2_p1_every * (tx[0].quiet_t2_p1_count - 1);
-    wait (tx[0].p1_starts.size() > last + 1);
+    while (tx[0].p1_starts.size() <= last + 1) @(posedge clk);
     while (probe_sample_at(cycle) < tx[0].p1_starts[last + 1] + PROBE_DECIDE_REACH)
       @(posedge clk);
     if (lock_cycle[0] == 0) begin
