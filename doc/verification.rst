@@ -440,6 +440,46 @@ nothing of a lost frame after the loss          no symbol of a frame on air when
                                                 the loss leaves after that moment
 ==============================================  =====================================================
 
+The rules below cover ``C_TALIGN`` writes while a DVB-T channel is locked
+(interface specification, section 3.2.1). The symbols before the write are
+numbered by the old alignment and are not checked.
+
+==============================================  =====================================================
+Rule                                            Check
+==============================================  =====================================================
+cut frame                                       on both ports the symbols after a disagreeing write
+                                                continue the numbering of the frame in progress,
+                                                unflagged, until the first symbol that does not;
+                                                both ports end it at the same symbol, and when the
+                                                old numbering keeps the scattered-pilot phase
+                                                (shift a multiple of 4) each of its symbols has the
+                                                carrier order, ``TLAST`` and content of the sent
+                                                symbol at its true position
+partial frame, cell port                        no symbol other than those of the cut frame leaves
+                                                before the next complete frame; its first symbol is
+                                                symbol 0, flagged ``discont`` on every cell, and
+                                                raises ``EV_DISCONT`` (``C_ST_EVCNT``, read after the
+                                                L1 port's first flagged symbol and again after it)
+partial frame, L1 port                          the first symbol after the cut frame is flagged;
+                                                when it is not symbol 0, it and the symbols after it
+                                                carry frame field cut frame plus 1, run without a gap
+                                                from the position after the cut frame's last symbol
+                                                to position 67, follow the sent symbols at those
+                                                positions, and are followed by symbol 0 of frame
+                                                field plus 2, which is also that of the flagged
+                                                cell-port symbol
+write onto position 0                           when the first symbol after the cut frame is symbol
+                                                0, it is flagged on every cell of both ports, and
+                                                the cut frame ended at position 67
+dropped-symbol count                            ``C_ST_UNIT`` at 0x13C bits [31:24] rises by the
+                                                symbols of the partial frame (saturating at 255)
+                                                from before the write to after the flagged symbol
+write that agrees                               no symbol on either port carries ``discont`` after
+                                                it, the time order holds, and over the next frame
+                                                the dropped-symbol count and ``EV_DISCONT`` do not
+                                                change
+==============================================  =====================================================
+
 The scoreboard reads ``TUSER`` at 48 bits, so that the marks reserved above
 the 40 tag bits are seen once the port carries them. While the port is 40
 bits wide they read as zero, that is, unmarked. The marks and the rules that
@@ -456,11 +496,6 @@ full-scale CSI (bit 40, CSI invalid)            every cell at CSI ``0xFFFF`` (fu
 MISO cell equalized unpaired (bit 41)           written to the cell dump beside the CSI; a cell
                                                 with it set is left out of the per-cell check of
                                                 section 5.9
-DVB-T partial frame (bit 42)                    after a realigning ``C_TALIGN`` write the symbols of
-                                                the old alignment are dropped, the partial frame
-                                                runs from the first symbol flagged ``discont`` to
-                                                the next symbol 0, and each of its cells must carry
-                                                bit 42; the frame offset is then found again, once
 acquisition P2 before ``EV_L1_READY``           a P2 symbol whose first cell leaves on the L1 port
                                                 while ``ctl_acq`` is high carries the P1 fraction
                                                 error and is not usable for L1 (control unit
@@ -1308,11 +1343,11 @@ Test                             Stimulus                                       
                                                                                    symbol
 ``fef_long_miss_acq_1k``         as ``fef_long_miss_1k`` with the P1 of FEF part   as ``fef_long_miss_1k``
                                  0 blanked instead, during the wait for L1
-``dvbt_talign_move_2k``          DVB-T 2K, guard 1/32, 25 dB SNR; the first        no cell of the partial frame
-                                 ``C_TALIGN`` names its symbol five positions      unmarked, every cell from the next
-                                 late, and once a symbol numbered 30 to 39 of      frame start on exactly once and in
-                                 the wrongly aligned frame has left, the stand-in  order, lock and TPS as the other
-                                 names it at its true position                     DVB-T tests
+``dvbt_talign_move_2k``          DVB-T 2K, guard 1/32, 25 dB SNR; the first        the realignment rules of section 4,
+                                 ``C_TALIGN`` names its symbol five positions      every cell from the next frame start
+                                 late, and once a symbol numbered 30 to 39 of      on exactly once and in order, lock
+                                 the wrongly aligned frame has left, the stand-in  and TPS as the other DVB-T tests
+                                 names it at its true position
 ``miso_backpressure_1k``         ``miso_switch_1k`` with both ports ready 60 % of  as ``miso_switch_1k``, and every
                                  cycles and held low for 6,000 cycles in every     data cell of the MISO frames within
                                  16,000                                            the per-cell limit of the
@@ -1424,8 +1459,8 @@ Test                             Stimulus                                       
                                  tuner gain fixed at 28 dB, level 6 dB down from   at 40 dB MER or more
                                  the P1 of frame 8, up from frame 10 and down
                                  again from frame 12
-``dvbt_partial_epoch_2k_g32``    DVB-T 2K, guard 1/32, 45 dB SNR, alignment        every unmarked data cell right
-                                 written 4 positions late, then corrected so
+``dvbt_partial_epoch_2k_g32``    DVB-T 2K, guard 1/32, 45 dB SNR, alignment        every unmarked data cell right,
+                                 written 4 positions late, then corrected so       the realignment rules of section 4
                                  that the cut frame leaves a partial frame at
                                  positions 65 to 67
 ``dvbt_early_cfg_2k_g32``        DVB-T 2K, guard 1/32, 25 dB SNR, full             first cell-port symbol after

@@ -8,6 +8,7 @@
   // ==========================================================================
   localparam int TPS_BITS        = 68;
   localparam int TPS_SYNC_BITS   = 16;
+  localparam real CORE_HZ        = 400.0e6;
 
   // guard hypotheses in C_GIHYP order: 2K and 8K, guards 1/4 to 1/32
   int     dvbt_hyp_log2 [8] = '{11, 11, 11, 11, 13, 13, 13, 13};
@@ -28,6 +29,9 @@
   // first alignment written this many positions late, then corrected once
   int     talign_wrong;
   bit     talign_fixed     [NCH];
+  // a write that agrees with the alignment, made once after lock
+  bit     talign_agree;
+  bit     talign_agreed    [NCH];
   real    tps_value        [NCH][int];
 
   // ==========================================================================
@@ -45,6 +49,7 @@
     sb_l1[c].partner = sb_cell[c];
     tps_trace = arg_int("tps_trace", 0);
     talign_wrong = arg_int("talign_wrong", 0);
+    talign_agree = arg_int("talign_agree", 0) != 0;
     for (int h = 0; h < 8; h++)
       wr(c, C_GIHYP0 + 4 * h,
          (dvbt_hyp_log2[h] << 13) | ((1 << dvbt_hyp_log2[h]) / dvbt_hyp_div[h]));
@@ -342,8 +347,9 @@
              gi[12], gi[13], gi[15:14]);
     if (gi[13]) $error("fw ch%0d: frame alignment write refused", c);
     if (talign_wrong != 0 && !talign_fixed[c]) fw_dvbt_realign(c);
+    if (talign_agree && !talign_agreed[c]) fw_dvbt_agree(c);
 
-    // stay locked until a loss
+    // stay locked stop_at a loss
     forever begin
       if (epoch != fw_epoch) return;
       fw_poll(c);
@@ -365,15 +371,50 @@
   // ==========================================================================
   // The first alignment was written talign_wrong positions late, so the
   // locked frames are numbered wrongly and are not checked. Once a symbol
-  // numbered 30 or later has left the cell port, that symbol is named at its
-  // true position, which disagrees with the running alignment. The
-  // scoreboard then drops what is left of the old alignment and checks the
-  // partial frame and the frames after it.
+  // numbered vt_realign_lo to vt_realign_hi - 1 has left the cell port, and
+  // vt_realign_delay cycles later, that symbol is named at its true
+  // position, which disagrees with the running alignment. The scoreboards
+  // then check the cut frame, the partial frame and the frames after it, and
+  // this task checks the dropped-symbol count and EV_DISCONT.
+  int     realign_dropped  [NCH];
+  int     realign_discont  [NCH];
+  int     realign_discont_cell [NCH];
+  longint realign_cycle    [NCH];
+
+  task automatic fw_read_drops(int c, output int drops);
+    logic [31:0] word;
+    rd(c, C_ST_UNIT + 8 * ST_CTL + 4, word);
+    drops = word[31:24];
+  endtask
+
+  task automatic fw_read_discont(int c, output int count);
+    logic [31:0] word;
+    rd(c, C_ST_EVCNT + 4 * (EV_DISCONT / 2), word);
+    count = word[31:16];
+  endtask
+
+  // one turn of the locked loop
+  task automatic fw_dvbt_idle(int c);
+    fw_poll(c);
+    l1_data_q[c].delete();
+    l1_user_q[c].delete();
+    repeat (fw_poll_gap) @(posedge clk);
+  endtask
+
   task automatic fw_dvbt_realign(int c);
-    int sym;
-    int frm;
-    int position;
-    int epoch;
+    int     sym;
+    int     frm;
+    int     position;
+    int     epoch;
+    int     drops_before;
+    int     drops_after;
+    int     disc_before;
+    int     disc_l1;
+    int     disc_after;
+    int     l1_flagged;
+    int     dropped_want;
+    int     last_true;
+    bit     l1_first;
     epoch = fw_epoch;
     sb_cell[c].wait_frame = 1;
     sb_l1[c].wait_frame = 1;
@@ -384,16 +425,155 @@
     sym = sb_cell[c].last_sym;
     frm = sb_cell[c].last_frm;
     position = (sym - talign_wrong % TPS_BITS + TPS_BITS) % TPS_BITS;
+    fw_read_drops(c, drops_before);
+    fw_read_discont(c, disc_before);
     repeat (vt_realign_delay) @(posedge clk);
-    sb_cell[c].partial_state = 1;
-    sb_cell[c].wait_frame = 0;
-    sb_l1[c].offset_may_change = 1;
-    sb_l1[c].rematch();
-    sb_l1[c].wait_frame = 2;
+
+    // both ports from the write on
+    realign_start(sb_cell[c]);
+    realign_start(sb_l1[c]);
     wr(c, C_TALIGN, (position << 20) | (frm << 12) | sym);
     talign_fixed[c] = 1;
+    realign_cycle[c] = cycle;
     $display("fw ch%0d: realignment written at cycle %0d, symbol %0d of tag frame %0d at position %0d",
              c, cycle, sym, frm, position);
+
+    // EV_DISCONT of the L1 port's first symbol after the cut is counted
+    // apart, so that the cell port's flagged symbol must raise its own
+    while (sb_l1[c].partial_state == 1 && cycle < max_cycles && epoch == fw_epoch)
+      fw_dvbt_idle(c);
+    repeat (2000) @(posedge clk);
+    l1_first = sb_cell[c].partial_state == 1;
+    fw_read_discont(c, disc_l1);
+    l1_flagged = sb_l1[c].flagged_symbols;
+    while (sb_cell[c].partial_state == 1 && cycle < max_cycles && epoch == fw_epoch)
+      fw_dvbt_idle(c);
+    repeat (2000) @(posedge clk);
+    fw_read_discont(c, disc_after);
+    fw_read_drops(c, drops_after);
+    l1_flagged = sb_l1[c].flagged_symbols - l1_flagged;
+    if (epoch != fw_epoch || sb_cell[c].partial_state != 0 || sb_l1[c].partial_state != 0) begin
+      $error("fw ch%0d: realignment did not complete, cell-port state %0d, L1-port state %0d", c,
+             sb_cell[c].partial_state, sb_l1[c].partial_state);
+      return;
+    end
+    realign_dropped[c] = (drops_after - drops_before + 256) % 256;
+    realign_discont[c] = (disc_after - disc_before + 65536) % 65536;
+    realign_discont_cell[c] = l1_first ? (disc_after - disc_l1 + 65536) % 65536 : -1;
+
+    // Both ports carry the same symbols of the cut frame, and the partial
+    // frame takes the symbols from the next one to the end of the frame.
+    last_true = ((sb_cell[c].old_last_sym - talign_wrong) % TPS_BITS + TPS_BITS) % TPS_BITS;
+    if (sb_cell[c].old_symbols != sb_l1[c].old_symbols ||
+        sb_cell[c].old_symbols != 0 && (sb_cell[c].old_last_frm != sb_l1[c].old_last_frm ||
+                                         sb_cell[c].old_last_sym != sb_l1[c].old_last_sym))
+      $error("fw ch%0d: the cut frame left %0d symbols to f%0d s%0d on the cell port and %0d to f%0d s%0d on the L1 port",
+             c, sb_cell[c].old_symbols, sb_cell[c].old_last_frm, sb_cell[c].old_last_sym,
+             sb_l1[c].old_symbols, sb_l1[c].old_last_frm, sb_l1[c].old_last_sym);
+    if (sb_l1[c].partial_symbols != 0) begin
+      if (sb_l1[c].part_first != (last_true + 1) % TPS_BITS)
+        $error("fw ch%0d: the partial frame starts at position %0d, the cut frame's last symbol was at position %0d",
+               c, sb_l1[c].part_first, last_true);
+      if (sb_cell[c].flag_frm != (sb_l1[c].part_frm + 1) % 256)
+        $error("fw ch%0d: the flagged cell-port symbol is tagged frame %0d after partial frame %0d",
+               c, sb_cell[c].flag_frm, sb_l1[c].part_frm);
+    end else if (last_true != TPS_BITS - 1) begin
+      $error("fw ch%0d: no partial frame, but the cut frame's last symbol was at position %0d",
+             c, last_true);
+    end
+
+    // dropped-symbol count and EV_DISCONT
+    dropped_want = sb_l1[c].partial_symbols;
+    if (drops_before + dropped_want > 255) dropped_want = 255 - drops_before;
+    if (realign_dropped[c] != dropped_want)
+      $error("fw ch%0d: dropped partial-frame symbols counted %0d (from %0d), %0d symbols dropped",
+             c, realign_dropped[c], drops_before, sb_l1[c].partial_symbols);
+    if (l1_first && realign_discont_cell[c] == 0)
+      $error("fw ch%0d: the flagged cell-port symbol f%0d s%0d raised no EV_DISCONT", c,
+             sb_cell[c].flag_frm, sb_cell[c].flag_sym);
+    if (!l1_first && realign_discont[c] == 0)
+      $error("fw ch%0d: no EV_DISCONT after the realignment", c);
+    $display("fw ch%0d: realignment done: cut frame %0d symbols to f%0d s%0d (position %0d), partial frame f%0d of %0d symbols, flagged f%0d s%0d at cycle %0d, dropped count %0d to %0d, EV_DISCONT %0d (%0d after the L1 port's first, %0d L1 flagged symbols in between)",
+             c, sb_cell[c].old_symbols, sb_cell[c].old_last_frm, sb_cell[c].old_last_sym,
+             last_true, sb_l1[c].part_frm, sb_l1[c].partial_symbols, sb_cell[c].flag_frm,
+             sb_cell[c].flag_sym, sb_cell[c].flag_cycle, drops_before, drops_after,
+             realign_discont[c], realign_discont_cell[c], l1_flagged);
+  endtask
+
+  function automatic void realign_start(bol_tb_sb sb);
+    sb.partial_state = 1;
+    sb.old_shift = talign_wrong;
+    sb.old_symbols = 0;
+    sb.old_last_frm = sb.closed_frm;
+    sb.old_last_sym = sb.closed_sym;
+    sb.partial_symbols = 0;
+    sb.partial_cells = 0;
+    sb.flag_seen = 0;
+    sb.wait_frame = 0;
+    sb.offset_may_change = 1;
+  endfunction
+
+  // ==========================================================================
+  // Agreeing write while locked
+  // ==========================================================================
+  // Names a symbol of the running frame at the position its tag already
+  // gives. Nothing may be dropped: the scoreboards keep checking the order,
+  // no symbol may carry the discontinuity flag, and the dropped-symbol count
+  // and EV_DISCONT stay put over the next frame.
+  task automatic fw_dvbt_agree(int c);
+    int     sym;
+    int     frm;
+    int     epoch;
+    int     drops_before;
+    int     drops_after;
+    int     disc_before;
+    int     disc_after;
+    int     checked;
+    longint stop_at;
+    epoch = fw_epoch;
+    while (!(sb_cell[c].last_sym >= vt_realign_lo && sb_cell[c].last_sym < vt_realign_hi &&
+             sb_cell[c].symbols_checked > 0) &&
+           cycle < max_cycles && epoch == fw_epoch)
+      @(posedge clk);
+    sym = sb_cell[c].last_sym;
+    frm = sb_cell[c].last_frm;
+    fw_read_drops(c, drops_before);
+    fw_read_discont(c, disc_before);
+    repeat (vt_realign_delay) @(posedge clk);
+    sb_cell[c].no_disc = 1;
+    sb_cell[c].no_disc_from_frm = frm;
+    sb_cell[c].no_disc_from_sym = sym;
+    sb_l1[c].no_disc = 1;
+    sb_l1[c].no_disc_from_frm = frm;
+    sb_l1[c].no_disc_from_sym = sym;
+    checked = sb_cell[c].symbols_checked;
+    wr(c, C_TALIGN, (sym << 20) | (frm << 12) | sym);
+    talign_agreed[c] = 1;
+    realign_cycle[c] = cycle;
+    $display("fw ch%0d: agreeing alignment written at cycle %0d, symbol %0d of tag frame %0d at position %0d",
+             c, cycle, sym, frm, sym);
+
+    // one frame and a little more
+    stop_at = cycle + longint'(1.1 * TPS_BITS * (tx[c].cfg.fft_size() + tx[c].cfg.guard) *
+                             CORE_HZ / ELEM_RATE);
+    while (cycle < stop_at && cycle < max_cycles && epoch == fw_epoch) fw_dvbt_idle(c);
+    fw_read_discont(c, disc_after);
+    fw_read_drops(c, drops_after);
+    checked = sb_cell[c].symbols_checked - checked;
+    realign_dropped[c] = (drops_after - drops_before + 256) % 256;
+    realign_discont[c] = (disc_after - disc_before + 65536) % 65536;
+    if (epoch != fw_epoch) return;
+    if (realign_dropped[c] != 0)
+      $error("fw ch%0d: %0d partial-frame symbols counted after a write that agrees", c,
+             realign_dropped[c]);
+    if (realign_discont[c] != 0)
+      $error("fw ch%0d: EV_DISCONT raised %0d times after a write that agrees", c,
+             realign_discont[c]);
+    if (checked < TPS_BITS)
+      $error("fw ch%0d: %0d cell-port symbols checked in the frame after the agreeing write", c,
+             checked);
+    $display("fw ch%0d: agreeing write done: %0d cell-port symbols checked after it, dropped count %0d to %0d, EV_DISCONT %0d",
+             c, checked, drops_before, drops_after, realign_discont[c]);
   endtask
 
   // ==========================================================================
@@ -412,9 +592,14 @@
                sb_l1[c].symbols[STYPE_TDATA], sb_cell[c].mer_db(STYPE_TDATA),
                sb_cell[c].symbols[STYPE_TDATA]);
       if (talign_wrong != 0)
-        $display("FIGURE %s ch%0d DVB-T realignment: %0d symbols of the old alignment dropped, partial frame %0d symbols, %0d cells marked, %0d unmarked",
-                 test_name, c, sb_cell[c].partial_old_dropped, sb_cell[c].partial_symbols,
-                 sb_cell[c].partial_marked, sb_cell[c].partial_unmarked);
+        $display("FIGURE %s ch%0d DVB-T realignment: cut frame %0d symbols after the write, partial frame %0d symbols from position %0d, %0d partial-frame cells on the cell port, flagged symbol s%0d, dropped count %0d, EV_DISCONT %0d",
+                 test_name, c, sb_cell[c].old_symbols, sb_l1[c].partial_symbols,
+                 sb_l1[c].partial_symbols ? sb_l1[c].part_first : -1, sb_cell[c].partial_cells,
+                 sb_cell[c].flag_seen ? sb_cell[c].flag_sym : -1, realign_dropped[c],
+                 realign_discont[c]);
+      if (talign_agree)
+        $display("FIGURE %s ch%0d DVB-T agreeing write: dropped count %0d, EV_DISCONT %0d",
+                 test_name, c, realign_dropped[c], realign_discont[c]);
       if (chan[c].loss_start >= 0)
         $display("FIGURE %s ch%0d DVB-T loss seen at %0.3f ms, guard found again at %0.3f ms, lock again at %0.3f ms, first data frame after the loss %0d",
                  test_name, c, loss_seen_cycle[c] * 2.5e-6, gi_return_cycle[c] * 2.5e-6,

@@ -12,11 +12,10 @@ package bol_tb_sb_pkg;
   typedef cplx_t cplx_da[];
 
   // Cell marks above the 40 tag bits, read as zero while the port is 40 bits
-  // wide: CSI invalid, MISO cell of a split pair, cell of an unaligned DVB-T
-  // partial frame
+  // wide: CSI invalid, MISO cell of a split pair
   localparam int        MARK_CSI     = 40;
   localparam int        MARK_SPLIT   = 41;
-  localparam int        MARK_PARTIAL = 42;
+  localparam int        DVBT_SYMBOLS = 68;
   // Full scale of the CSI field in unsigned Q12.4, and the largest finite
   // binary16 value, which reads as 33.0 dB in Q12.4 and never as full scale
   localparam bit [15:0] CSI_FULL     = 16'hFFFF;
@@ -92,13 +91,38 @@ package bol_tb_sb_pkg;
     int        csi_full_symbols;
     string     csi_full_first;
     bit        cur_full;
-    // DVB-T realignment: 1 waits for the partial frame after a C_TALIGN
-    // write, dropping symbols of the old alignment, 2 is inside it
+    // DVB-T realignment by a disagreeing C_TALIGN write. State 1 runs from
+    // the write through the symbols of the cut frame, 2 is inside the partial
+    // frame (L1 port only), 0 again from the first symbol of the next
+    // complete frame. old_shift is the number of positions by which the old
+    // numbering runs ahead of the sent positions.
     int        partial_state;
+    int        old_shift;
+    int        old_symbols;
+    int        old_first_frm;
+    int        old_first_sym;
+    int        old_last_frm;
+    int        old_last_sym;
+    int        part_frm;
+    int        part_first;
+    int        part_last;
     int        partial_symbols;
-    longint    partial_unmarked;
-    longint    partial_marked;
-    int        partial_old_dropped;
+    longint    partial_cells;
+    int        flag_frm;
+    int        flag_sym;
+    bit        flag_seen;
+    longint    flag_cycle;
+    int        flagged_symbols;
+    // no symbol may carry the discontinuity flag after an agreeing write
+    bit        no_disc;
+    int        no_disc_from_frm;
+    int        no_disc_from_sym;
+    // tags of the last symbol closed, and of the one before it
+    int        closed_frm;
+    int        closed_sym;
+    int        before_frm;
+    int        before_sym;
+    int        cur_disc_cells;
     // the frame offset may change once at a realignment
     bit        offset_may_change;
     // Acquisition P2 symbols that leave before EV_L1_READY carry the P1
@@ -183,6 +207,7 @@ package bol_tb_sb_pkg;
         cg_tags.sample(stype[2:0], user[OU_DISC_LSB], user[OU_MISO_LSB], in_acq);
       end
       if (user[OU_MISO_LSB] != cur_miso) miso_mixed++;
+      if (user[OU_DISC_LSB]) cur_disc_cells++;
       cur_cells.push_back(c);
       cur_csi.push_back(csi_value(data[OUT_CSI_LSB+:16]));
       cur_flags.push_back(int'(user[OUT_USER_W-1:OU_INVALID_LSB]));
@@ -273,46 +298,74 @@ package bol_tb_sb_pkg;
       real       second_e;
       cplx_t     sent[];
       if (cur_cells.size() == 0) return;
+      before_frm = closed_frm;
+      before_sym = closed_sym;
+      closed_frm = cur_frm;
+      closed_sym = cur_sym;
+      flagged_symbols += cur_disc;
       if (wait_frame == 2 && cur_sym == 0) wait_frame = 0;
       if (wait_frame != 0) begin
         clear();
         return;
       end
 
-      // After a realignment the symbols of the old alignment still in the
-      // pipeline are dropped. The partial frame starts at the first symbol
-      // flagged as discontinuous and ends at the next symbol 0, which is
-      // matched again. Its cells may leave only with the partial-frame mark.
-      if (partial_state == 1) begin
-        if (cur_disc || cur_sym == 0) begin
-          partial_state = 2;
-          $display("%s ch%0d: %s at tag f%0d s%0d after %0d symbols of the old alignment", name,
-                   channel, (cur_sym == 0) ? "complete frame" : "partial frame", cur_frm,
-                   cur_sym, partial_old_dropped);
-        end else begin
-          partial_old_dropped++;
-          clear();
-          return;
-        end
+      if (no_disc && cur_disc)
+        fail($sformatf("symbol f%0d s%0d carries the discontinuity flag after a C_TALIGN write that agrees with the alignment (written at tag f%0d s%0d)",
+                       cur_frm, cur_sym, no_disc_from_frm, no_disc_from_sym));
+
+      // DVB-T realignment (interface specification, section 3.2.1)
+      if (partial_state == 1 && !cur_disc && continues(before_frm, before_sym)) begin
+        old_symbol();
+        return;
       end
-      if (partial_state == 2) begin
+      if (partial_state == 1 && name == "l1") begin
+        if (!cur_disc)
+          fail($sformatf("first symbol f%0d s%0d after the cut of frame %0d carries no discontinuity flag",
+                         cur_frm, cur_sym, old_last_frm));
         if (cur_sym == 0) begin
-          partial_state = 0;
-          offset_may_change = 1;
-          rematch();
+          position0_symbol();
         end else begin
-          int unmarked;
-          unmarked = 0;
-          foreach (cur_flags[i]) if (!cur_flags[i][MARK_PARTIAL-40]) unmarked++;
-          partial_symbols++;
-          partial_unmarked += unmarked;
-          partial_marked += cur_flags.size() - unmarked;
-          if (unmarked != 0)
-            fail($sformatf("symbol f%0d s%0d of the partial frame left with %0d of %0d cells unmarked as data",
-                           cur_frm, cur_sym, unmarked, cur_flags.size()));
+          part_frm = cur_frm;
+          part_first = cur_sym;
+          partial_state = 2;
+          $display("%s ch%0d: partial frame at tag f%0d s%0d after %0d symbols of the cut frame",
+                   name, channel, cur_frm, cur_sym, old_symbols);
+          if (cur_frm != (old_last_frm + 1) % 256)
+            fail($sformatf("partial frame tagged frame %0d, cut frame %0d", cur_frm,
+                           old_last_frm));
+          partial_symbol();
+          return;
+        end
+      end else if (partial_state == 1) begin
+        if (cur_disc || cur_sym == 0) begin
+          if (cur_sym != 0)
+            fail($sformatf("first cell-port symbol f%0d s%0d after the cut of frame %0d is not symbol 0",
+                           cur_frm, cur_sym, old_last_frm));
+          if (!cur_disc)
+            fail($sformatf("first cell-port symbol f%0d s%0d after the cut of frame %0d carries no discontinuity flag",
+                           cur_frm, cur_sym, old_last_frm));
+          position0_symbol();
+        end else begin
+          partial_cells += cur_cells.size();
+          fail($sformatf("symbol f%0d s%0d with %0d cells left the cell port after the cut of frame %0d; it neither continues that frame nor starts the next complete one",
+                         cur_frm, cur_sym, cur_cells.size(), old_last_frm));
           clear();
           return;
         end
+      end else if (partial_state == 2) begin
+        if (cur_frm == part_frm && cur_sym == before_sym + 1 && !cur_disc) begin
+          partial_symbol();
+          return;
+        end
+        if (before_sym != DVBT_SYMBOLS - 1)
+          fail($sformatf("partial frame %0d ends at symbol %0d, not at the end of the frame",
+                         part_frm, before_sym));
+        if (cur_sym != 0 || cur_frm != (part_frm + 1) % 256)
+          fail($sformatf("symbol f%0d s%0d follows partial frame %0d, symbol 0 of frame %0d expected",
+                         cur_frm, cur_sym, part_frm, (part_frm + 1) % 256));
+        partial_state = 0;
+        offset_may_change = 1;
+        rematch();
       end
 
       // The frame counter keeps running through a restart, but frames that
@@ -515,6 +568,95 @@ package bol_tb_sb_pkg;
       clear();
     endfunction
 
+    // symbol that follows the one with the given tags in frame order
+    function bit continues(int frm, int sym);
+      if (sym == DVBT_SYMBOLS - 1) return cur_sym == 0 && cur_frm == (frm + 1) % 256;
+      return cur_frm == frm && cur_sym == sym + 1;
+    endfunction
+
+    // Sent symbol at a frame position whose cells the received ones follow
+    // best, null when none lies within the content floor
+    function bol_tb_sym sent_at(int position);
+      bol_tb_sym best;
+      real       best_e;
+      real       e;
+      best = null;
+      best_e = 1.0e30;
+      foreach (tx.history[i]) begin
+        if (tx.history[i].symbol != position || tx.history[i].stype != STYPE_TDATA ||
+            ref_cells(tx.history[i]).size() != cur_cells.size())
+          continue;
+        e = symbol_error(tx.history[i]);
+        if (e < best_e) begin
+          best_e = e;
+          best = tx.history[i];
+        end
+      end
+      if (best != null && median_error(best) > content_floor(best)) return null;
+      return best;
+    endfunction
+
+    // tags, order, TLAST and cell count of a symbol checked at its position
+    function void check_shape(int position, string what);
+      bol_tb_sym rec;
+      foreach (cur_cidx[i])
+        if (cur_cidx[i] != i) begin
+          fail($sformatf("%s f%0d s%0d cell %0d tagged index %0d", what, cur_frm, cur_sym, i,
+                         cur_cidx[i]));
+          break;
+        end
+      foreach (cur_last[i])
+        if (cur_last[i] != (i == cur_cells.size() - 1))
+          fail($sformatf("%s f%0d s%0d TLAST on cell %0d", what, cur_frm, cur_sym, i));
+      rec = sent_at(position);
+      if (rec == null)
+        fail($sformatf("%s f%0d s%0d with %0d cells follows no sent symbol at position %0d",
+                       what, cur_frm, cur_sym, cur_cells.size(), position));
+    endfunction
+
+    // A symbol of the cut frame requested before the write leaves as usual,
+    // numbered by the old alignment. Its content is compared only when the
+    // old numbering kept the scattered-pilot phase.
+    function void old_symbol();
+      if (old_symbols == 0) begin
+        old_first_frm = cur_frm;
+        old_first_sym = cur_sym;
+      end
+      old_symbols++;
+      old_last_frm = cur_frm;
+      old_last_sym = cur_sym;
+      if (old_shift % 4 == 0)
+        check_shape(((cur_sym - old_shift) % DVBT_SYMBOLS + DVBT_SYMBOLS) % DVBT_SYMBOLS,
+                    "symbol of the cut frame");
+      clear();
+    endfunction
+
+    // TPS symbol of the partial frame on the L1 port, at its own position
+    function void partial_symbol();
+      partial_symbols++;
+      partial_cells += cur_cells.size();
+      part_last = cur_sym;
+      check_shape(cur_sym, "symbol of the partial frame");
+      clear();
+    endfunction
+
+    // First symbol of the next complete frame: every cell on this port
+    // flagged, then matched again, because the frame offset moves
+    function void position0_symbol();
+      flag_seen = 1;
+      flag_frm = cur_frm;
+      flag_sym = cur_sym;
+      flag_cycle = now();
+      if (cur_disc_cells != cur_cells.size())
+        fail($sformatf("symbol f%0d s%0d after the cut carries the discontinuity flag on %0d of %0d cells",
+                       cur_frm, cur_sym, cur_disc_cells, cur_cells.size()));
+      $display("%s ch%0d: complete frame at tag f%0d s%0d after %0d symbols of the cut frame and %0d of the partial frame",
+               name, channel, cur_frm, cur_sym, old_symbols, partial_symbols);
+      partial_state = 0;
+      offset_may_change = 1;
+      rematch();
+    endfunction
+
     // next expected symbol
     function void next_after(bol_tb_sym rec, int f);
       bol_tb_sym following;
@@ -557,6 +699,7 @@ package bol_tb_sb_pkg;
 
     function void clear();
       miso_mixed = 0;
+      cur_disc_cells = 0;
       cur_full = 0;
       cur_cells.delete();
       cur_csi.delete();

@@ -2048,21 +2048,40 @@ def compare_dvbt(name, build, spec, ch, model, sim_text, label_ch, failures, fig
             if wrong:
                 fail(f"{len(wrong)} DVB-T symbols tagged for T2 channel {other} on the {port} port")
 
-    # realignment: the partial frame's cells marked or left out
+    # realignment: the testbench checks the cut frame, the partial frame, the
+    # flagged symbol, the dropped-symbol count and EV_DISCONT; the figures
+    # must be there
     if chan.get("realign"):
-        realign = find(rf"FIGURE \S+ ch{ch} DVB-T realignment: (\d+) symbols of the old "
-                       rf"alignment dropped, partial frame (\d+) symbols, (\d+) cells marked, "
-                       rf"(\d+) unmarked", sim_text)
-        if realign is None:
+        realign = find(rf"FIGURE \S+ ch{ch} DVB-T realignment: cut frame (\d+) symbols after the "
+                       rf"write, partial frame (\d+) symbols from position (-?\d+), (\d+) "
+                       rf"partial-frame cells on the cell port, flagged symbol s(-?\d+), dropped "
+                       rf"count (\d+), EV_DISCONT (\d+)", sim_text)
+        if realign is None or "realignment written" not in sim_text:
             fail("realignment figures missing from the simulation log")
         else:
-            dropped, partial, marked, unmarked = (int(v) for v in realign)
-            figure(f"realignment: {dropped} symbols of the old alignment dropped, partial frame "
-                   f"of {partial} symbols with {marked} cells marked and {unmarked} unmarked")
-            if unmarked:
-                fail(f"{unmarked} cells of the partial frame left unmarked as data")
-            if "realignment written" not in sim_text:
-                fail("the realigning C_TALIGN write was not made")
+            old, partial, first, leaked, flagged, dropped, discont = (int(v) for v in realign)
+            figure(f"realignment: {old} symbols of the cut frame after the write, partial frame "
+                   f"of {partial} symbols from position {first}, {leaked} of its cells on the "
+                   f"cell port, flagged symbol s{flagged}, {dropped} symbols counted dropped, "
+                   f"EV_DISCONT {discont}")
+            want = chan.get("realign_partial")
+            if want is not None and (partial != 0) != want:
+                fail(f"partial frame of {partial} symbols, the stimulus places the write "
+                     f"{'before' if want else 'after'} the last symbol of the frame")
+            if leaked:
+                fail(f"{leaked} cells of the partial frame left on the cell port")
+            if flagged != 0:
+                fail("no flagged symbol 0 on the cell port after the realignment")
+    if chan.get("agree"):
+        agree = find(rf"FIGURE \S+ ch{ch} DVB-T agreeing write: dropped count (\d+), "
+                     rf"EV_DISCONT (\d+)", sim_text)
+        if agree is None or "agreeing write done" not in sim_text:
+            fail("figures of the agreeing write missing from the simulation log")
+        else:
+            figure(f"agreeing write: dropped count {agree[0]}, EV_DISCONT {agree[1]}")
+            if int(agree[0]) or int(agree[1]):
+                fail(f"a write that agrees dropped {agree[0]} symbols and raised EV_DISCONT "
+                     f"{agree[1]} times")
 
     # loss of signal and return at another timing and carrier offset
     if chan.get("loss"):
