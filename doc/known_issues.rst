@@ -1163,7 +1163,11 @@ Verification:
   run at once with a null handle, in the silent-P1 probe. The top-level
   testbench now polls such conditions at the core clock edge, at most one
   cycle later than the ``wait`` resumed, and ``t2_acq_1k_verilator`` passes
-  again (2,733 s of wall time with its build on the loaded machine).
+  again (2,733 s of wall time with its build on the loaded machine). Its
+  figures equal those of ``t2_acq_1k`` except the window offset and the P1
+  integer offset of the status figures at lock and at the end (``bol_tb_fw.svh``),
+  which print 655,365 and 872,357,632 for 5 and 0 by the part-select fault
+  above. The checks of ``t2_acq_1k_verilator`` do not read them.
 * A test listed in ``dv/known_issues.txt`` can get much worse without CI
   noticing, because a listed failure does not fail the run whatever its
   figures. ``echo_inside_guard_1k`` collapsed while listed (a wrong
