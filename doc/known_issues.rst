@@ -869,7 +869,7 @@ Guard decision and DVB-T:
   unconfirmed. ``C_TALIGN`` names a symbol only within 255 frames and 4,095
   symbols of it. The drop of a partial frame's data cells is tested in
   ``cell_dvbt_part``, ``gi_align`` and at the top level in
-  ``dvbt_talign_move_2k``. A
+  ``dvbt_talign_move_2k`` and ``dvbt_partial_epoch_2k_g32``. A
   locked frame cut short by a second disagreeing write before its first
   carrier reaches ``bol_cell`` is dropped with the partial frames around it
   (cell mapper specification, section 3.7). A further write before a pending
@@ -878,10 +878,13 @@ Guard decision and DVB-T:
   scattered-pilot phase modulo 4 is taken, not refused. A wrong TPS decode
   written by firmware therefore moves the scattered-pilot positions of every
   later symbol until the next write or restart.
-* The discontinuity flag after a frame cut onto position 0, and the locked
-  frame with no symbol left by a write in the cycle of a frame start, are
-  tested in ``gi_align`` at the job tag only. No top-level test writes
-  ``C_TALIGN`` twice.
+* The discontinuity flag after a frame cut onto position 0 is tested at the
+  top level in ``dvbt_talign_pos0_2k_g32``, and a write that agrees with the
+  alignment in ``dvbt_talign_agree_2k_g32``. The locked frame with no symbol
+  left by a write in the cycle of a frame start is tested in ``gi_align`` at
+  the job tag only. No top-level test makes a second disagreeing write, so
+  the locked frame dropped between two partial frames is not tested there.
+  The saturation of the dropped-symbol count at 255 is reached by no test.
 * When three symbols in a row are dropped the pilot-phase reference lies
   four symbols back and that symbol casts no vote. The first symbol after a
   restart votes on raw sums.

@@ -1298,6 +1298,8 @@ Test                           Suite  Build
 ``p1_level_step_1k``           CI     NCH=1
 ``dvbt_partial_epoch_2k_g32``  full   NCH=1
 ``dvbt_early_cfg_2k_g32``      full   NCH=1
+``dvbt_talign_agree_2k_g32``   CI     NCH=1
+``dvbt_talign_pos0_2k_g32``    CI     NCH=1
 =============================  =====  ==========================
 
 
@@ -1467,6 +1469,15 @@ Test                             Stimulus                                       
                                  configuration committed before ``RUN`` and in     ``EV_LOCK`` at symbol 0, no symbol
                                  the acquisition table window                      field past the frame, mean CSI
                                                                                    within 0.5 dB of the channel SNR
+``dvbt_talign_agree_2k_g32``     DVB-T 2K, guard 1/32, 25 dB SNR, aligned at       the rule of section 4 for a write
+                                 lock; once a symbol numbered 30 to 39 has left,   that agrees, lock and TPS as the
+                                 ``C_TALIGN`` names it at the position its tag     other DVB-T tests
+                                 gives
+``dvbt_talign_pos0_2k_g32``      DVB-T 2K, guard 1/32, 25 dB SNR, as               the realignment rules of section 4
+                                 ``dvbt_partial_epoch_2k_g32`` with the write      with no partial frame
+                                 three symbol times (277,200 cycles) later, so
+                                 that it lands between the requests of positions
+                                 67 and 0
 ===============================  ================================================  ====================================
 
 The checked frames run from the frame after the first one with data on the

@@ -933,6 +933,38 @@ VT_TESTS = {
 }
 TESTS.update(VT_TESTS)
 
+# ---------------------------------------------------------------------------
+# DVB-T alignment writes while locked
+# ---------------------------------------------------------------------------
+# agree: a C_TALIGN write that names a symbol numbered 30 to 39 at the
+# position its tag gives, after which nothing may be dropped or flagged and
+# the dropped-symbol count and EV_DISCONT stay put for a frame.
+# realign_partial: whether the realigning write must leave a partial frame,
+# so that a stimulus that lands elsewhere fails.
+DVBT_ALIGN_TESTS = {
+    "dvbt_talign_agree": {
+        "args": ["+snr=25", "+talign_agree=1", "+dvbt=1"],
+        "frames": 2,
+        "extra_frames": 2,
+        "agree": True,
+    },
+    # as dvbt_partial_epoch with the write three symbol times (277,200
+    # cycles) later, between the requests of positions 67 and 0, so that the
+    # next symbol starts a complete frame with no partial frame
+    "dvbt_talign_pos0": {
+        "args": ["+snr=25", "+talign_wrong=4", "+vt_realign_lo=66", "+vt_realign_hi=67",
+                 "+vt_realign_delay=395200", "+dvbt=1"],
+        "frames": 2,
+        "extra_frames": 3,
+        "realign": True,
+        "realign_partial": False,
+    },
+}
+for _spec in DVBT_ALIGN_TESTS.values():
+    _spec["dvbt"] = True
+    _spec["ldata"] = DVBT_LDATA
+TESTS.update(DVBT_ALIGN_TESTS)
+
 
 def vt_load_dump(path):
     """Symbols of a port dump, (frame, symbol) -> (type, discont, cells, CSI, flags)."""
