@@ -454,7 +454,8 @@ cut frame                                       on both ports the symbols after 
                                                 old numbering keeps the scattered-pilot phase
                                                 (shift a multiple of 4) each of its symbols has the
                                                 carrier order, ``TLAST`` and content of the sent
-                                                symbol at its true position
+                                                symbol at its true position (an erased one its
+                                                cell count only)
 partial frame, cell port                        no symbol other than those of the cut frame leaves
                                                 before the next complete frame; its first symbol is
                                                 symbol 0, flagged ``discont`` on every cell, and
@@ -1298,8 +1299,8 @@ Test                           Suite  Build
 ``p1_level_step_1k``           CI     NCH=1
 ``dvbt_partial_epoch_2k_g32``  full   NCH=1
 ``dvbt_early_cfg_2k_g32``      full   NCH=1
-``dvbt_talign_agree_2k_g32``   CI     NCH=1
-``dvbt_talign_pos0_2k_g32``    CI     NCH=1
+``dvbt_talign_agree_2k_g32``   full   NCH=1
+``dvbt_talign_pos0_2k_g32``    full   NCH=1
 =============================  =====  ==========================
 
 

@@ -608,10 +608,29 @@ package bol_tb_sb_pkg;
       foreach (cur_last[i])
         if (cur_last[i] != (i == cur_cells.size() - 1))
           fail($sformatf("%s f%0d s%0d TLAST on cell %0d", what, cur_frm, cur_sym, i));
+      // an erased symbol is checked for its cell count only
+      if (erased()) begin
+        erased_symbols++;
+        rec = null;
+        foreach (tx.history[i])
+          if (tx.history[i].symbol == position && tx.history[i].stype == STYPE_TDATA)
+            rec = tx.history[i];
+        $display("%s ch%0d: %s f%0d s%0d erased, values not compared", name, channel, what,
+                 cur_frm, cur_sym);
+        if (rec == null || ref_cells(rec).size() != cur_cells.size())
+          fail($sformatf("%s f%0d s%0d has %0d cells, position %0d holds %0d", what, cur_frm,
+                         cur_sym, cur_cells.size(), position,
+                         (rec == null) ? -1 : ref_cells(rec).size()));
+        return;
+      end
       rec = sent_at(position);
-      if (rec == null)
-        fail($sformatf("%s f%0d s%0d with %0d cells follows no sent symbol at position %0d",
-                       what, cur_frm, cur_sym, cur_cells.size(), position));
+      if (rec == null) begin
+        int invalid;
+        invalid = 0;
+        foreach (cur_flags[i]) invalid += cur_flags[i][0];
+        fail($sformatf("%s f%0d s%0d with %0d cells (%0d marked CSI invalid) follows no sent symbol at position %0d",
+                       what, cur_frm, cur_sym, cur_cells.size(), invalid, position));
+      end
     endfunction
 
     // A symbol of the cut frame requested before the write leaves as usual,
