@@ -270,21 +270,18 @@ test's last run.
    * - ``dvbt_partial_epoch_2k_g32``
      - DVB-T 2K at 45 dB SNR, first alignment 4 positions off, corrected by
        a ``C_TALIGN`` write that names symbol 66 of the running frame as
-       position 62. On the RTL of the time-filter epoch mend no partial frame
-       forms and no symbol is dropped. The next symbol leaves on both ports
-       as symbol 0 of a complete frame (tag frame 3) and matches no sent
-       symbol, and two data symbols later in that frame hold one wrong
-       unmarked cell each at 40.2 dB MER. On the RTL before that mend the
-       partial frame held positions 65 to 67 and symbols 0 to 3 of the next
-       frame left unmarked with 825 to 934 of about 1,510 cells wrong. The
-       cause of the missing partial frame was not looked into, so this row
-       is a possible corruption of the realignment path. A later reading of
-       the same run found the partial frame formed at positions 65 to 67 (its
-       TPS cells on the L1 port, no data cells, the discontinuity flag on the
-       next symbol 0), and that the failing symbol is symbol 0 of the cut
-       frame, requested before the write. The scoreboard opens the partial
-       frame at any symbol 0, not only at a flagged one, so the test itself
-       may be at fault. The two wrong cells lie at the centre carrier.
+       position 62. The realignment now meets the interface specification
+       (section 3.2.1): the cut frame leaves its symbol 0 (position 64),
+       erased on both ports because its later observations were dropped, the
+       partial frame at positions 65 to 67 leaves on the L1 port only with
+       the flag on its first symbol, the dropped-symbol count rises by 3, and
+       the next symbol 0 leaves flagged on every cell-port cell and raises
+       ``EV_DISCONT``. The earlier failure on that symbol 0 was a fault of
+       the scoreboard, which opened the partial frame at any symbol 0 and
+       compared an erased symbol. Two data cells at the centre carrier (852)
+       still decide wrong without a mark, in sent frame 3, symbol 7 (CSI 40.7
+       dB) and symbol 22 (CSI 41.0 dB), at symbol MERs of 40.30 and 40.17 dB.
+       The cause was not looked into.
    * - ``t2_mer_echo_32k``
      - Passed on the base of this release and fails since the merge of the
        echo reference from decoded T2 P1s only and the catch-up skip judged
