@@ -277,26 +277,21 @@ test's last run.
    * - ``dvbt_partial_epoch_2k_g32``
      - DVB-T 2K at 45 dB SNR, first alignment 4 positions off, corrected by
        a ``C_TALIGN`` write that names symbol 66 of the running frame as
-       position 62. On the RTL of the time-filter epoch mend no partial frame
-       forms and no symbol is dropped. The next symbol leaves on both ports
-       as symbol 0 of a complete frame (tag frame 3) and matches no sent
-       symbol, and two data symbols later in that frame hold one wrong
-       unmarked cell each at 40.2 dB MER. On the RTL before that mend the
-       partial frame held positions 65 to 67 and symbols 0 to 3 of the next
-       frame left unmarked with 825 to 934 of about 1,510 cells wrong. The
-       cause of the missing partial frame was not looked into, so this row
-       is a possible corruption of the realignment path. A later reading of
-       the same run found the partial frame formed at positions 65 to 67 (its
-       TPS cells on the L1 port, no data cells, the discontinuity flag on the
-       next symbol 0), and that the failing symbol is symbol 0 of the cut
-       frame, requested before the write. The scoreboard opens the partial
-       frame at any symbol 0, not only at a flagged one, so the test itself
-       may be at fault. The two wrong cells lie at the centre carrier. They
-       came from the DC loop of the front end, which was still gearing after
-       lock, and with the gear ended at lock (bol_adc ADC Front End, section
-       2.2) the same run has no wrong unmarked cell (``make test SUITE=full
-       TEST=dvbt_partial_epoch_2k_g32``). The symbol that follows no sent
-       symbol is unchanged.
+       position 62. The realignment now meets the interface specification
+       (section 3.2.1): the cut frame leaves its symbol 0 (position 64),
+       erased on both ports because its later observations were dropped, the
+       partial frame at positions 65 to 67 leaves on the L1 port only with
+       the flag on its first symbol, the dropped-symbol count rises by 3, and
+       the next symbol 0 leaves flagged on every cell-port cell and raises
+       ``EV_DISCONT``. The earlier failure on that symbol 0 was a fault of
+       the scoreboard, which opened the partial frame at any symbol 0 and
+       compared an erased symbol. Two data cells at the centre carrier (852)
+       still decide wrong without a mark, in sent frame 3, symbol 7 (CSI 40.7
+       dB) and symbol 22 (CSI 41.0 dB), at symbol MERs of 40.30 and 40.17 dB.
+       They came from the DC loop of the front end, which was still gearing
+       after lock. With the gear ended at lock (bol_adc ADC Front End, section
+       2.2) a run of the same test with the old scoreboard had no wrong
+       unmarked cell.
    * - ``loss_return_32k``
      - Passed on the base of this release. With the signal cut at 112.1 ms
        and returning 1,289.6 Hz lower, the channel locks again at 305.9 ms
@@ -336,11 +331,6 @@ test's last run.
        18 pilots of one symbol and read +1.17 dB. The full-scale CSI below
        the first continual pilot of a restarted symbol that was once reported
        did not occur in either run.
-   * - ``t2_acq_1k_verilator``
-     - The top-level testbench now builds in the open simulator, but the run
-       stops at once with a null handle in the silent-P1 probe of the
-       testbench, which no other simulator reports. The cause was not looked
-       into, so no top-level test runs in the open simulator.
 
 2 Targets Not Met or Not Measured
 =================================
@@ -910,7 +900,7 @@ Guard decision and DVB-T:
   unconfirmed. ``C_TALIGN`` names a symbol only within 255 frames and 4,095
   symbols of it. The drop of a partial frame's data cells is tested in
   ``cell_dvbt_part``, ``gi_align`` and at the top level in
-  ``dvbt_talign_move_2k``. A
+  ``dvbt_talign_move_2k`` and ``dvbt_partial_epoch_2k_g32``. A
   locked frame cut short by a second disagreeing write before its first
   carrier reaches ``bol_cell`` is dropped with the partial frames around it
   (cell mapper specification, section 3.7). A further write before a pending
@@ -919,10 +909,13 @@ Guard decision and DVB-T:
   scattered-pilot phase modulo 4 is taken, not refused. A wrong TPS decode
   written by firmware therefore moves the scattered-pilot positions of every
   later symbol until the next write or restart.
-* The discontinuity flag after a frame cut onto position 0, and the locked
-  frame with no symbol left by a write in the cycle of a frame start, are
-  tested in ``gi_align`` at the job tag only. No top-level test writes
-  ``C_TALIGN`` twice.
+* The discontinuity flag after a frame cut onto position 0 is tested at the
+  top level in ``dvbt_talign_pos0_2k_g32``, and a write that agrees with the
+  alignment in ``dvbt_talign_agree_2k_g32``. The locked frame with no symbol
+  left by a write in the cycle of a frame start is tested in ``gi_align`` at
+  the job tag only. No top-level test makes a second disagreeing write, so
+  the locked frame dropped between two partial frames is not tested there.
+  The saturation of the dropped-symbol count at 255 is reached by no test.
 * When three symbols in a row are dropped the pilot-phase reference lies
   four symbols back and that symbol casts no vote. The first symbol after a
   restart votes on raw sums.
@@ -1205,6 +1198,18 @@ Verification:
   in the CSI decode of the testbench package. The decode now scales by
   shifts, and the test passed on commit ``0515468`` (``make test SUITE=full
   TEST=t2_acq_1k_verilator``, 1,981 seconds on the loaded machine).
+* Verilator 5.052 evaluates the condition of every ``wait`` in a static
+  process at each time step from time zero, whether or not a process waits
+  on it. A condition that reads through a class handle made later (the
+  transmitter or scoreboard of a channel) therefore stopped every top-level
+  run at once with a null handle, in the silent-P1 probe. The top-level
+  testbench now polls such conditions at the core clock edge, at most one
+  cycle later than the ``wait`` resumed, and ``t2_acq_1k_verilator`` passes
+  again (2,733 s of wall time with its build on the loaded machine). Its
+  figures equal those of ``t2_acq_1k`` except the window offset and the P1
+  integer offset of the status figures at lock and at the end (``bol_tb_fw.svh``),
+  which print 655,365 and 872,357,632 for 5 and 0 by the part-select fault
+  above. The checks of ``t2_acq_1k_verilator`` do not read them.
 * A test listed in ``dv/known_issues.txt`` can get much worse without CI
   noticing, because a listed failure does not fail the run whatever its
   figures. ``echo_inside_guard_1k`` collapsed while listed (a wrong
