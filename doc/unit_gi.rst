@@ -1238,6 +1238,11 @@ Test                               Content
                                    window requested with ``JT_DISC`` and the data windows
                                    after it, every job taken with its window start within
                                    ``2 MAX_FFT - 64`` samples of the write index
+``gi_win_catch_late_32k``          ``bol_gi_win`` on a 32K build with 32K frames (guard 256,
+                                   one P2), windows enabled 4,096 samples after the P2 window
+                                   of the reference frame closed (its start 36,864 samples
+                                   back): the P2 requested with ``JT_DISC`` and every window
+                                   after it, as after a return of the signal
 ``gi_win_fef_32k``                 ``bol_gi_win`` with 32K frames (guard 256, one P2 and two
                                    data symbols) and FEF parts of 8,940 samples: the T2 P1
                                    after the acquisition FEF P1 starts a frame, the locked
