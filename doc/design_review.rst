@@ -1465,3 +1465,138 @@ DVB-T lock frame and phase mark, and the ADC reset taken on clock edges.
        gives it, and the interface specification (section 3.2) says it does
        not reach ``TUSER``.
      - documents only
+
+16 Review of the P1 Event, CSI Mark, DVB-T Bound, DC Gear and Catch-up Changes
+==============================================================================
+
+One reviewer, given the requirements and the changed specification, worked
+cases through the P1 event rule of the control unit, the CSI mark of the
+first symbols after a restart, the bound on WINDOWS in DVB-T, the DC gear
+set at lock and the catch-up skip of the guard-interval unit. Its findings
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 7 31 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - E1
+     - 1K T2, locked, ``CTL_TOUT_LOCK`` zero. Every P1 at lock sets
+       ``EV_P1_FOUND``, so the bit is still set when ``EV_SIG_LOSS``
+       restarts the channel. Firmware that follows the interface
+       specification (section 4.1) commits during RESTART, the load is
+       dropped because only a pulse in P1_OFFSET is held, and the next T2
+       P1 leaves the channel in WAIT_CFG for good with the old S2. A T2 P1
+       of another S2 at lock does the same, since it raises
+       ``EV_P1_FOUND`` and ``EV_LOSS`` in one cycle.
+     - high
+     - Not mended. The proposed fix is that the P1 that restarts the
+       channel sets no event, and that firmware clears ``EV_P1_FOUND``
+       after every restart (``EV_LOSS``, ``EV_SIG_LOSS`` or a host restart)
+       or commits only while ``C_ST_STATE[13]`` is set. Known issue.
+     - none
+   * - E2
+     - The register table set ``EV_P1_FOUND`` on every decoded P1 after the
+       search with no end, which includes FEF P1s of a later P1_SEARCH. The
+       control unit text said that no such P1 moves the state, and then
+       that a P1 of another S2 restarts the channel.
+     - low
+     - The event is set from P1_OFFSET to LOCK of the same acquisition, and
+       a T2 P1 of another S1 or S2 that restarts the channel sets it with
+       ``EV_LOSS`` (register specification, section 3.4, control unit
+       specification, sections 2 and 6, interface specification, section
+       4.1).
+     - documents only
+   * - E3
+     - The interface gave 256 pilots for the CSI mark at the reset value of
+       ``C_EQCFG``, which is 0. At 0 only the first symbol is marked, and
+       every later one is unmarked with a noise estimate from one pilot.
+     - medium
+     - The count is ``2^CTL_NVSH``, 256 at the firmware value 8, and the
+       reset value marks only the first symbol (interface specification,
+       section 3.1).
+     - documents only
+   * - E4
+     - With 18 continual pilots per 1K symbol (equalizer specification,
+       section 3.5) symbol 15 starts on 270 pilots and is unmarked, while
+       ``eq_csi_settle_1k`` requires the mark on symbols 0 to 15, which
+       holds only at 17 pilots or fewer.
+     - medium
+     - ``eq_csi_settle_1k`` passes on the RTL, so the pilot count per 1K
+       symbol of the project's table set must differ from 18. The exact
+       count and the marked range derived from it are still to be checked
+       and stated.
+     - ``eq_csi_settle_1k``
+   * - E5
+     - The interface counted only data symbols. A first locked frame of 10
+       data symbols at 1K (180 pilots) leaves the P2 cells of the second
+       frame marked too, by the rule of the equalizer specification
+       (section 3.7).
+     - low
+     - The interface specification (section 3.1) says that P2 symbols are
+       flagged by the same rule, so their cells in the second frame carry
+       the flag when the first locked frame holds fewer pilots.
+     - documents only
+   * - E6
+     - DVB-T. No CP result restarts the count of WINDOWS, so its 2^23-th
+       sample can fall in the cycle of a good CP result with ``gi_sp_ok``
+       high. Whether the channel enters TRACK or restarts with ``EV_LOSS``
+       is not stated, and ``a_cp_wait_dvbt`` depends on it.
+     - medium
+     - Not mended. The proposed fix is to state which of the two wins and
+       to add a ``ctl_acq_bounds`` case with the CP result in that cycle.
+       Known issue.
+     - none
+   * - E7
+     - ``CTL_DC_EN`` cleared and set while the channel is locked. If the
+       set-at-lock rule acts while lock is high, the estimate starts from
+       zero with the 0.35 s constant, and a 1 % ADC offset stays for about
+       1 s at about 1 dB above a 1K carrier. If it acts only when lock
+       rises, the gear runs from ``s = 10`` during lock and the level-step
+       error returns for 0.35 s. The specification states neither.
+     - medium
+     - Not mended. The proposed fix is that a set enable during lock
+       restarts the gear and runs it to the tracking value, or holds a
+       short start constant and then sets the tracking value, with an
+       ``adc_dc_lock`` variant that toggles the enable during lock. Known
+       issue.
+     - none
+   * - E8
+     - The front-end text reached ``s`` ``2^(s + 1)`` samples after the
+       start, while the gear law (a hold of ``2^12`` samples at ``s = 10``,
+       then ``2^s`` samples a step) reaches it after ``2^s + 3,072``.
+     - low
+     - The ADC front end specification (section 2.2) gives ``2^s + 3,072``
+       samples. The time to ``s = 17`` is 2.8 ms, where 2.7 ms was given.
+       The 5.5 ms constant at 6 ms and the 175 ms to ``s = 23`` already
+       followed the law.
+     - documents only
+   * - E9
+     - 32K build. A 16K window that ended 32,740 samples back started
+       49,124 back, past the bound of 49,088, so the start bound skips it,
+       while the text said the bound acts only on sizes above
+       ``MAX_FFT / 2``.
+     - low
+     - The bound acts on sizes of ``MAX_FFT / 2`` and above (guard-interval
+       unit specification, section 4.1). The proposed ``gi_win_catch``
+       case with that window was not added.
+     - none
+
+The review found no fault in the spread of the weighted noise average (16.3
+effective pilots at 18 pilots, 1.08 dB, and 221 at 256, 0.29 dB), the two
+marked symbols at 8K (137 pilots), the bound of 15 on ``CTL_NVSH`` against
+the saturation of the count at 65,535, and the early window move. For the
+DVB-T bound it confirmed 819.2 symbols at 8K with guard 1/4, 72 symbols for
+eight sweeps at a CP range of 64, and failed and good sweeps alternating.
+For the DC gear it confirmed ``s = 18`` at 6 ms after the AGC pause, the
+0.35 s constant and the move of 1 LSB against 22 LSB in ``adc_dc_lock``.
+For the catch-up skip it confirmed a wait of about 502,500 cycles (15,075
+samples, against 16,384) behind the data, CIR and P1 jobs of three other
+32K channels, about the same with MISO, about 3,860 samples against 4,096
+on an 8K build, the start of the deciding P2 window at most about 40,060
+samples back against 49,088 at 32K and 20,540 against 24,512 at 16K, and a
+``trk_rot_wait`` hold of at most 400 cycles.

@@ -155,10 +155,16 @@ estimate also carries the flag on every cell. Its cells before the first of
 those pilots read 1.0, and its later cells carry the running estimate of the
 pilots below them, which a decoder of that symbol may still use. The
 following symbols carry the flag on every cell until the estimate rests on
-``2^CTL_NVSH`` continual pilots (256 at the reset value of ``C_EQCFG``), with
-the CSI of that estimate, because an average of fewer pilots spreads beyond
-the CSI accuracy. This covers the first 15 or 16 data symbols after a restart
-at 1K and at most the first two at 8K and above. Every cell of a symbol whose
+``2^CTL_NVSH`` continual pilots (256 at the firmware value 8), with the CSI
+of that estimate, because an average of fewer pilots spreads beyond the CSI
+accuracy. At the reset value of 0 one pilot is enough, so no symbol after
+the first carries the flag. At the firmware value the flag covers the first
+15 or 16 data symbols after a restart at 1K and at most the first two at 8K
+and above. P2 symbols add no continual pilots but are flagged by the same
+rule. When the data symbols of the first locked frame hold fewer than
+``2^CTL_NVSH`` continual pilots (10 data symbols at 1K, for example), the P2
+cells of the second frame therefore carry the flag too (equalizer
+specification, section 3.7). Every cell of a symbol whose
 channel estimate had a pilot column without any observation also carries the
 flag, with a CSI of zero, so a decoder that
 weights cells by CSI erases them. Such a column is zero, so the cell values
@@ -292,9 +298,10 @@ Bits       Field
 
 A T2 channel reports the end of its P1 search with ``EV_P1_FOUND``
 (``C_IRQST`` bit 0). In the search only the decoded T2 P1 that ends it sets
-the event, and a FEF P1 decoded there sets none. Every decoded P1 after the
-search sets it, FEF P1s included. When firmware reads the event, S1 and S2
-are already latched in the control unit's status word, and a configuration
+the event, and a FEF P1 decoded there sets none. Every decoded P1 from then
+to lock of the same acquisition sets it, FEF P1s included. When firmware
+reads the event, S1 and S2 are already latched in the control unit's status
+word, and a configuration
 committed from then on is taken as the acquisition configuration, whether or
 not firmware has waited for the table window (``C_ST_STATE[13]``). A commit
 that loads while the search still runs is dropped, so firmware clears

@@ -833,14 +833,25 @@ Front end and acquisition:
   not measured. No top-level
   test measures the hold-off at 16K or 32K (``ctl_acq_bounds`` runs the 16K
   schedule on the control unit alone).
-* The control unit still drops a configuration load that lands in
-  P1_SEARCH. A FEF P1 decoded there no longer sets ``EV_P1_FOUND``, so a
-  commit made on the event is kept (``fef_event_commit_1k``), but firmware
-  that answers an ``EV_P1_FOUND`` left from before a host restart commits in
-  the search and leaves the channel in WAIT_CFG with no timeout to end it
-  while ``CTL_TOUT_LOCK`` is zero. The interface specification (section 4.1)
-  asks firmware to clear the event after the restart. This was found by
-  reasoning, and no test runs that case.
+* The control unit drops a configuration load that arrives in RESTART or
+  P1_SEARCH, because ``ctl_acq`` is high from RESTART on and only a load
+  pulse that arrives in P1_OFFSET is held. ``EV_P1_FOUND`` can be left set
+  across a restart of every kind. Every decoded P1 at lock sets it, so it is
+  still set when a loss of lock or ``EV_SIG_LOSS`` restarts the channel, and
+  a T2 P1 of another S2 sets it in the cycle in which it raises ``EV_LOSS``.
+  Firmware that answers the left event commits during the restart, the load
+  is lost and carries the configuration of the old S2, and the next T2 P1
+  leaves the channel in WAIT_CFG with no timeout to end it while
+  ``CTL_TOUT_LOCK`` is zero. The interface specification (section 4.1) asks
+  firmware to clear the event only after a host restart, and its statement
+  that a commit made after the event is taken does not hold in these cases.
+  A FEF P1 decoded in the search sets no event, so a commit made on the
+  event that ends the search is kept (``fef_event_commit_1k``). The proposed
+  mend is that the P1 that restarts the channel sets no event, and that
+  firmware clears ``EV_P1_FOUND`` after every restart (``EV_LOSS``,
+  ``EV_SIG_LOSS`` or a host restart) or commits only while
+  ``C_ST_STATE[13]`` is set. It is not built in this release. The case was
+  found by reasoning (Design Review, section 16, E1), and no test runs it.
 * A P1 decoded less than ``N + N_G`` samples after the last decoded T2 P1
   is taken for its echo and dropped (``gi_second_p1_in_gate``). At 32K a 0 dB
   echo near 4,096 samples still keeps the channel from lock
@@ -861,6 +872,19 @@ Front end and acquisition:
   channels was computed from the scheduler budget and not simulated with a
   P2 guard decision on several channels at once. A longer wait drops the
   window in the overrun check, which counts the drop.
+* The ADC front end specification (section 2.2) does not say what a
+  ``CTL_DC_EN`` cleared and set again while the channel is locked does to
+  the DC gear. The RTL, read for this case and not simulated, clears the
+  estimate while the enable is low and, with lock high, sets the tracking
+  value in the next cycle, so the estimate starts from zero with the time
+  constant of 0.35 s. A 1 % ADC offset then stays for about 1 s, about 1 dB
+  above a 1K carrier, and spoils the centre carriers. A rule that acted only
+  when lock rises would instead run the gear from ``s = 10`` during lock and
+  bring back the level-step error for 0.35 s. The proposed mend is that a
+  set enable during lock restarts the gear and runs it to the tracking
+  value, or holds a short start constant and then sets the tracking value.
+  It is not built in this release (Design Review, section 16, E7), and no
+  test toggles the enable during lock.
 * The P2 bank must be the data bank plus one and fit the P2 grid, so at
   ``P2DX`` 6 the data span is capped at ``N / 8``. A 0 dB pair wider than the
   data bank (300 samples at 2K, 144 samples at 1K) is not equalized
@@ -896,6 +920,15 @@ Guard decision and DVB-T:
 * A 0 dB echo near the guard length can keep the true guard's peak wandering
   beyond the run tolerance, so no guard is found for more than 24 periods at
   2K.
+* In DVB-T the count that ends WINDOWS after 2^23 samples is not restarted
+  by CP results, so its last sample can fall in the cycle of a good CP
+  result with ``gi_sp_ok`` high. The control unit specification (section 2)
+  does not say whether the channel then enters TRACK or restarts with
+  ``EV_LOSS``, and ``a_cp_wait_dvbt`` depends on it. The end of the count is
+  registered in the RTL, which was read for this case and not simulated, so
+  a result in the cycle of the last sample appears to enter TRACK. No
+  ``ctl_acq_bounds`` case places the result in that cycle (Design Review,
+  section 16, E6).
 * In DVB-T, ``EV_CP_FOUND`` can repeat while the pilot phase is
   unconfirmed. ``C_TALIGN`` names a symbol only within 255 frames and 4,095
   symbols of it. The drop of a partial frame's data cells is tested in

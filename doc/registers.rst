@@ -302,7 +302,8 @@ rises two cycles after the source pulse.
 Bit  Name             Source     Set by
 ===  ===============  =========  ===============================================================
 0    ``EV_P1_FOUND``  bol_ctl    the decoded T2 P1 that ends the P1 search, and every decoded P1
-                                 (FEF P1s included) after it
+                                 (FEF P1s included) from P1_OFFSET to LOCK of the same
+                                 acquisition, also a T2 P1 of another S1 or S2 that restarts it
 1    ``EV_P1_MISS``   bol_ctl    no decoded P1 inside the gate of a T2 frame at lock
 2    ``EV_GI_FOUND``  bol_ctl    the guard confirmed in the GI state
 3    ``EV_LOCK``      bol_ctl    lock declared

@@ -202,12 +202,12 @@ Size   ``df``      ``CTL_DC_SH`` = 10, ``B`` = 1.43 Hz    ``CTL_DC_SH`` = 15, ``
 =====  ==========  =====================================  =====================================
 
 During the gear the residual is ``B / df`` at the present ``s``, which is
-``2^(s + 1)`` samples (``2^s / 24`` us) after the start. P2 and data cells
+reached ``2^s + 3,072`` samples (``(2^s + 3,072) / 48`` us) after the start. P2 and data cells
 measured before the first lock after a core reset or a set enable therefore
 carry a larger centre-carrier error, and so do all cells within
 ``2^(CTL_DC_SH + 14)`` samples (0.35 s at the firmware value) if the channel
 does not lock. At 32K the centre carrier is wiped out until ``s = 17``
-(2.7 ms) and stays within 20 dB of its own power until ``s = 23`` (175 ms)
+(2.8 ms) and stays within 20 dB of its own power until ``s = 23`` (175 ms)
 unless lock comes first. After ``ctl_restart`` the loop is already at its
 tracking value and the first P2 is measured as well as any later one.
 

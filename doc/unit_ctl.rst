@@ -81,11 +81,12 @@ tables for the FFT size just found.
 S1 and S2[3:1] are latched on leaving P1_SEARCH and shown in the status word.
 In P1_SEARCH only the decoded T2 P1 that ends the search sets
 ``EV_P1_FOUND``. A FEF P1 decoded there sets no event and moves no state.
-From P1_OFFSET on every decoded P1 sets ``EV_P1_FOUND``, FEF P1s included,
-and none of them moves the state. A FEF P1 or a T2 P1 with the latched S1
-and S2 changes nothing else there. A T2 P1
-with another S2 or another mode restarts the acquisition (section 4), so the
-FFT size that ``bol_gi`` takes from the last decoded non-FEF P1 always equals
+Every decoded P1 from P1_OFFSET to LOCK of the same acquisition sets
+``EV_P1_FOUND``, FEF P1s included. A FEF P1 or a T2 P1 with the latched S1
+and S2 moves no state and changes nothing else there. A T2 P1 with another
+S2 or another mode restarts the acquisition (section 4) and raises
+``EV_LOSS`` in the cycle in which it sets ``EV_P1_FOUND``. The FFT size that
+``bol_gi`` takes from the last decoded non-FEF P1 therefore always equals
 the latched one. The latched S1 stays that of the acquired P1 while the
 channel switches between T2_SISO and T2_MISO. A ``csr_cfg_loaded`` pulse that arrives in P1_OFFSET is held and
 ends WAIT_CFG in its first cycle, which is how a commit that was outstanding
@@ -371,7 +372,7 @@ declared.
 =================  ==============================================================
 Event              Cause
 =================  ==============================================================
-``EV_P1_FOUND``    decoded T2 P1 that ends P1_SEARCH, and every decoded P1 after it
+``EV_P1_FOUND``    decoded T2 P1 that ends P1_SEARCH, and every decoded P1 up to LOCK
 ``EV_P1_MISS``     ``gi_ev_p1_miss`` at lock
 ``EV_GI_FOUND``    ``gi_found_valid`` in GI
 ``EV_LOCK``        entry into LOCK

@@ -673,7 +673,7 @@ check of ``bol_fft``, ``2 MAX_FFT - 64`` samples behind the write index,
 less ``MAX_FFT / 2`` for the wait of the load. Behind the data and CIR jobs
 of three other channels at 32K and 12 MS/s that wait is about 15,000
 samples (Architecture, section 5.4). The bound on the start acts only on
-sizes above ``MAX_FFT / 2``, and a window of ``MAX_FFT`` samples that
+sizes of ``MAX_FFT / 2`` and above, and a window of ``MAX_FFT`` samples that
 started beyond the reach of the check is skipped (``gi_win_catch_32k``).
 
 A guard of ``MAX_FFT`` points decided on the P2 symbol (section 3.5)
