@@ -274,24 +274,6 @@ test's last run.
        (data), so the comparison against it says nothing. Both failures also
        show on the commit before the change. The cause in the float receiver
        was not looked into.
-   * - ``dvbt_partial_epoch_2k_g32``
-     - DVB-T 2K at 45 dB SNR, first alignment 4 positions off, corrected by
-       a ``C_TALIGN`` write that names symbol 66 of the running frame as
-       position 62. The realignment now meets the interface specification
-       (section 3.2.1): the cut frame leaves its symbol 0 (position 64),
-       erased on both ports because its later observations were dropped, the
-       partial frame at positions 65 to 67 leaves on the L1 port only with
-       the flag on its first symbol, the dropped-symbol count rises by 3, and
-       the next symbol 0 leaves flagged on every cell-port cell and raises
-       ``EV_DISCONT``. The earlier failure on that symbol 0 was a fault of
-       the scoreboard, which opened the partial frame at any symbol 0 and
-       compared an erased symbol. Two data cells at the centre carrier (852)
-       still decide wrong without a mark, in sent frame 3, symbol 7 (CSI 40.7
-       dB) and symbol 22 (CSI 41.0 dB), at symbol MERs of 40.30 and 40.17 dB.
-       They came from the DC loop of the front end, which was still gearing
-       after lock. With the gear ended at lock (bol_adc ADC Front End, section
-       2.2) a run of the same test with the old scoreboard had no wrong
-       unmarked cell.
    * - ``loss_return_32k``
      - Passed on the base of this release. With the signal cut at 112.1 ms
        and returning 1,289.6 Hz lower, the channel locks again at 305.9 ms
