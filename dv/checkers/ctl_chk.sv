@@ -25,7 +25,9 @@ module ctl_chk (
     input wire [ 3:0] cp_fail_q,
     input wire [23:0] cp_wait_q,
     input wire        trk_cp_valid,
-    input wire        trk_cp_ok
+    input wire        trk_cp_ok,
+    input wire        smp_take,
+    input wire        loaded_q
 );
 
   localparam [3:0] S_IDLE = 4'd0;
@@ -35,6 +37,8 @@ module ctl_chk (
   // cycles take 445,456 cycles, so the bound is the next power of two.
   localparam DRAIN_MAX = 524288;
   localparam WAIT_W = 20;
+  localparam [3:0] S_WAIT_CFG = 4'd5;
+  localparam EV_LOSS_BIT = 4;
   localparam [3:0] S_WINDOWS = 4'd7;
   localparam [3:0] S_WAIT_L1 = 4'd9;
   localparam [3:0] S_LOCK = 4'd10;
@@ -45,6 +49,7 @@ module ctl_chk (
   reg  [WAIT_W-1:0] wait_cycles;
   reg   [1:0] gen_q;
   reg   [3:0] state_prev;
+  reg  [23:0] cfg_samples;
   wire        leave = (state_q == S_AGC) && (state_prev == S_RESTART);
   wire        step = ctl_restart && (ctl_gen != gen_q);
 
@@ -76,6 +81,7 @@ module ctl_chk (
       wait_cycles <= {WAIT_W{1'b0}};
       gen_q       <= 2'd0;
       state_prev  <= S_IDLE;
+      cfg_samples <= 24'd0;
     end else begin
       gen_q      <= ctl_gen;
       state_prev <= state_q;
@@ -91,6 +97,8 @@ module ctl_chk (
       if ((state_q == S_RESTART) && adc_sig_present && !csr_drained)
         wait_cycles <= wait_cycles + 1'b1;
       else wait_cycles <= {WAIT_W{1'b0}};
+      if (state_q != S_WAIT_CFG) cfg_samples <= 24'd0;
+      else if (smp_take && !cfg_samples[23]) cfg_samples <= cfg_samples + 1'b1;
     end
   end
 
@@ -186,6 +194,16 @@ module ctl_chk (
       cp_wait_q
   ));
 
+  // WAIT_CFG is left in the cycle after its 2^23-th sample, counted here
+  // apart from the design
+  a_cfg_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state_q == S_WAIT_CFG) && cfg_samples[23] |=> state_q != S_WAIT_CFG);
+  a_cfg_wait_loss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state_q == S_WAIT_CFG) && cfg_samples[23] && run && !loaded_q
+                   |=> (state_q == S_RESTART) && ctl_ev[EV_LOSS_BIT]);
+
   // a restart pulse leaves the RESTART state entered
   a_restart_state :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_restart |-> state_q == S_RESTART);
@@ -216,5 +234,7 @@ bind bol_ctl ctl_chk u_ctl_chk (
     .cp_fail_q     (cp_fail_q),
     .cp_wait_q     (cp_wait_q),
     .trk_cp_valid  (trk_cp_valid),
-    .trk_cp_ok     (trk_cp_ok)
+    .trk_cp_ok     (trk_cp_ok),
+    .smp_take      (smp_take),
+    .loaded_q      (loaded_q)
 );

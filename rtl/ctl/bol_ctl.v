@@ -108,6 +108,12 @@ module bol_ctl #(
   // P2 symbols.
   localparam CP_WAIT_W = 23;
 
+  // Samples in WAIT_CFG without a load before the channel restarts. A load
+  // that lands before P1_OFFSET is dropped, and with the lock timeout off
+  // nothing else would end the wait. The bound lies far above the drain that
+  // opens the table window and the table writes of a 32K acquisition.
+  localparam CFG_WAIT_W = 23;
+
   // frame starts refused for the FEF phase, up to 2 x 255 + 3
   localparam PHASE_W = 10;
 
@@ -145,6 +151,7 @@ module bol_ctl #(
   reg [PHASE_W-1:0] phase_wait_q;
   reg [CP_FAIL_W-1:0] cp_fail_q;
   reg [CP_WAIT_W:0] cp_wait_q;
+  reg [CFG_WAIT_W:0] cfg_wait_q;
   reg col_arm_q;
   reg [COL_LONG_W:0] col_long_q;
   reg [7:0] restarts_q;
@@ -211,6 +218,10 @@ module bol_ctl #(
   wire cp_wait_clear = trk_cp_valid && !dvbt;
   wire cp_wait_loss = (state_q == S_WINDOWS) && cp_wait_done;
 
+  // WAIT_CFG with no load, a load in the last cycle winning
+  wire cfg_wait_done = cfg_wait_q[CFG_WAIT_W];
+  wire cfg_wait_loss = (state_q == S_WAIT_CFG) && cfg_wait_done && !loaded_q;
+
   // a frame start that finds the frame configuration but no FEF phase
   wire l1_start = (state_q == S_WAIT_L1) && start_q[1] && (ldata != {CFG_LDATA_W{1'b0}});
   wire phase_refuse = l1_start && !dvbt && fef_on && !gi_fef_ok;
@@ -222,7 +233,7 @@ module bol_ctl #(
                    && ((state_q == S_WINDOWS) || (state_q == S_TRACK) || (state_q == S_WAIT_L1));
 
   wire lock_loss = miss_loss || collapse_loss || p1_other || tout_lock_hit || cp_loss
-                   || cp_wait_loss || phase_loss || slip_loss;
+                   || cp_wait_loss || cfg_wait_loss || phase_loss || slip_loss;
   wire do_restart = run && (csr_restart || (running && (sig_fall || lock_loss)));
 
   // ==========================================================================
@@ -371,6 +382,7 @@ module bol_ctl #(
       phase_wait_q <= {PHASE_W{1'b0}};
       cp_fail_q    <= {CP_FAIL_W{1'b0}};
       cp_wait_q    <= {(CP_WAIT_W + 1) {1'b0}};
+      cfg_wait_q   <= {(CFG_WAIT_W + 1) {1'b0}};
       restarts_q   <= 8'd0;
       part_drop_q  <= 8'd0;
       last_int_q   <= 8'sd0;
@@ -407,6 +419,9 @@ module bol_ctl #(
 
       if ((state_d != S_WINDOWS) || cp_wait_clear) cp_wait_q <= {(CP_WAIT_W + 1) {1'b0}};
       else if (!cp_wait_done && smp_take) cp_wait_q <= cp_wait_q + 1'b1;
+
+      if (state_q != S_WAIT_CFG) cfg_wait_q <= {(CFG_WAIT_W + 1) {1'b0}};
+      else if (!cfg_wait_done && smp_take) cfg_wait_q <= cfg_wait_q + 1'b1;
 
       if ((state_d == S_RESTART) && (state_q != S_RESTART)) restarts_q <= restarts_q + 1'b1;
       if (cell_part_drop && (part_drop_q != 8'hFF)) part_drop_q <= part_drop_q + 1'b1;

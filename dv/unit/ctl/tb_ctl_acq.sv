@@ -10,7 +10,7 @@ module tb_ctl_acq;
   localparam RESTART_CYC = 8;
   localparam AGC_CYC = 50;
   localparam TRACK_CYC = 40;
-  localparam WATCHDOG = 45_000_000;
+  localparam WATCHDOG = 65_000_000;
 
   `include "dv/unit/ctl/tb_ctl_common.svh"
 
@@ -90,6 +90,7 @@ module tb_ctl_acq;
   integer tout0;
   integer restarts0;
   integer entry;
+  integer loads0;
   initial begin
     ctl_vec[CTL_P1SP_LSB+:48] = 48'h0123_4567_89AB;
     ctl_vec[CTL_LOSS_LSB+:8] = 3;
@@ -282,6 +283,43 @@ module tb_ctl_acq;
     cfg_vec[CFG_FEFINT_LSB+:CFG_FEFINT_W] = 0;
 
     // ------------------------------------------------------------------------
+    // Acquisition configuration loaded before the P1 search ends
+    // ------------------------------------------------------------------------
+    // EV_P1_FOUND from the lock is still set when the signal goes. Firmware
+    // that sees it commits in RESTART, where the load lands at once and is
+    // dropped, and no lock timeout ends WAIT_CFG after the next T2 P1.
+    reach_wait_l1("early load");
+    commit(60);
+    frame_starts(1, 20);
+    expect_state(S_LOCK, "early load: lock");
+    loss0 = ev_cnt[EV_LOSS];
+    tout0 = ev_cnt[EV_TIMEOUT];
+    loads0 = n_loads;
+    adc_sig_present = 1'b0;
+    tick(2);
+    expect_state(S_RESTART, "early load: restart on the loss of signal");
+    commit(0);
+    bank_cycle(1'b0);
+    if (n_loads != loads0 + 1) fail("early load: commit in RESTART not loaded at once");
+    adc_sig_present = 1'b1;
+    wait_state(S_P1_SEARCH, RESTART_CYC + AGC_CYC + 200, "early load: restart and AGC settle");
+    tick();
+    t2_p1();
+    wait_state(S_WAIT_CFG, 10, "early load: offset");
+    tick((1 << 23) - 1000);
+    expect_state(S_WAIT_CFG, "early load: no restart before 2^23 samples");
+    tick(1100);
+    if (!restarted()) fail("early load: WAIT_CFG not left after 2^23 samples");
+    if (ev_cnt[EV_LOSS] != loss0 + 1 || ev_cnt[EV_TIMEOUT] != tout0)
+      fail($sformatf("early load: %0d losses (1) and %0d timeouts (0)",
+                     ev_cnt[EV_LOSS] - loss0, ev_cnt[EV_TIMEOUT] - tout0));
+
+    // a load in WAIT_CFG still ends the wait after the bound restart
+    reach_windows("early load, next acquisition");
+    cp_result(1);
+    restart_now();
+
+    // ------------------------------------------------------------------------
     // DVB-T pilot phase never confirmed
     // ------------------------------------------------------------------------
     // Good CP results keep coming while gi_sp_ok stays low. They do not
@@ -314,6 +352,24 @@ module tb_ctl_acq;
     gi_sp_ok = 1'b1;
     cp_result(1);
     expect_state(S_TRACK, "DVB-T pilot phase confirmed: exit at the good CP result");
+
+    // a DVB-T commit that loads in AGC is dropped as well
+    restart_now();
+    wait_state(S_AGC, RESTART_CYC + 20, "DVB-T early load: restart");
+    commit(0);
+    bank_cycle(1'b0);
+    wait_state(S_GI, AGC_CYC + 200, "DVB-T early load: AGC settle");
+    tick();
+    pulse(gi_found_valid);
+    tick();
+    expect_state(S_WAIT_CFG, "DVB-T early load: guard found");
+    loss0 = ev_cnt[EV_LOSS];
+    restarts0 = restarts;
+    tick((1 << 23) - 1000);
+    expect_state(S_WAIT_CFG, "DVB-T early load: no restart before 2^23 samples");
+    tick(1100);
+    if (restarts != restarts0 + 1 || ev_cnt[EV_LOSS] != loss0 + 1)
+      fail("DVB-T early load: WAIT_CFG not left with a loss after 2^23 samples");
     cfg_vec[CFG_DVBT_LSB] = 1'b0;
 
     $display("FIGURE ctl acquisition bounds restarts %0d cycles %0d", restarts, cycle);
