@@ -298,7 +298,9 @@ are already latched in the control unit's status word, and a configuration
 committed from then on is taken as the acquisition configuration, whether or
 not firmware has waited for the table window (``C_ST_STATE[13]``). A commit
 that loads while the search still runs is dropped, so firmware clears
-``EV_P1_FOUND`` after a host restart before it waits for the event. The rule
+``EV_P1_FOUND`` after a host restart before it waits for the event. A
+channel whose commit was dropped in this way restarts with ``EV_LOSS`` after
+2^23 samples in WAIT_CFG without a load. The rule
 is given in full in the bol_ctl Acquisition and Lock Control specification,
 section 2.
 

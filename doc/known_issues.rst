@@ -833,14 +833,18 @@ Front end and acquisition:
   not measured. No top-level
   test measures the hold-off at 16K or 32K (``ctl_acq_bounds`` runs the 16K
   schedule on the control unit alone).
-* The control unit still drops a configuration load that lands in
-  P1_SEARCH. A FEF P1 decoded there no longer sets ``EV_P1_FOUND``, so a
-  commit made on the event is kept (``fef_event_commit_1k``), but firmware
-  that answers an ``EV_P1_FOUND`` left from before a host restart commits in
-  the search and leaves the channel in WAIT_CFG with no timeout to end it
-  while ``CTL_TOUT_LOCK`` is zero. The interface specification (section 4.1)
-  asks firmware to clear the event after the restart. This was found by
-  reasoning, and no test runs that case.
+* The control unit still drops a configuration load that lands before
+  P1_OFFSET. A FEF P1 decoded in the search no longer sets ``EV_P1_FOUND``,
+  so a commit made on the event is kept (``fef_event_commit_1k``), but
+  firmware that answers an ``EV_P1_FOUND`` left from before a restart
+  commits in RESTART, AGC or the search, and the commit is lost. WAIT_CFG
+  then ends after 2^23 samples with ``EV_LOSS`` (bol_ctl Acquisition and
+  Lock Control, section 4.5), so the channel no longer hangs while
+  ``CTL_TOUT_LOCK`` is zero, but the acquisition costs that wait (0.92 s to
+  4.5 s) and a new start. The interface specification (section 4.1) asks
+  firmware to clear the event after a restart. The bound is run on the
+  control unit alone (``ctl_acq_bounds``), and no top-level test runs the
+  stale event.
 * A P1 decoded less than ``N + N_G`` samples after the last decoded T2 P1
   is taken for its echo and dropped (``gi_second_p1_in_gate``). At 32K a 0 dB
   echo near 4,096 samples still keeps the channel from lock

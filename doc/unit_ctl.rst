@@ -190,6 +190,9 @@ T2 WINDOWS without
 ``trk_cp_valid``, or in DVB-T
 WINDOWS from its entry
 (section 4.1)
+2^23 samples (``smp_take``) in      ``EV_LOSS``
+WAIT_CFG without a load
+(section 4.5)
 ``2 CFG_FEFINT + 3`` frame starts    ``EV_LOSS``
 in WAIT_L1 refused for the FEF
 phase (section 5)
@@ -272,6 +275,13 @@ normally confirmed with the fourth to seventh windowed symbol, and eight
 failed sweeps take at most 72 symbols, whereas 2^23 samples are 819 symbols
 at 8K with guard 1/4.
 
+A good CP result with ``gi_sp_ok`` high that meets the end of the DVB-T count
+loses to the restart. The count is complete in the cycle after its 2^23-th
+sample. A good result in that cycle still raises ``EV_CP_FOUND``, but the
+channel enters RESTART with ``EV_LOSS`` instead of TRACK. A good result in the
+cycle of the 2^23-th sample itself comes before the count is complete and
+moves the channel to TRACK.
+
 4.2 P1 decisions after a return
 -------------------------------
 
@@ -317,6 +327,33 @@ that bank at a frame start (architecture specification, section 6.5). Any
 other change of S1, and every change of S2[3:1], still restarts the channel,
 because the frame structure or the FFT size then no longer matches the
 acquisition.
+
+4.5 Configuration wait
+----------------------
+
+WAIT_CFG normally ends at the load of the acquisition configuration
+(section 2). A load that lands before P1_OFFSET is dropped, and with
+``CTL_TOUT_LOCK`` at zero nothing else would end the wait. Firmware can meet
+this after a restart from lock. Every decoded P1 at lock raises
+``EV_P1_FOUND``, so the event is usually still set when a loss of signal
+restarts the channel, and a T2 P1 of another S2 at lock raises
+``EV_P1_FOUND`` and ``EV_LOSS`` in the same cycle. Firmware that sees the
+event then commits at once, and the commit loads in RESTART or AGC, where
+``ctl_acq`` is already high. A DVB-T commit that loads before the guard is
+found is dropped in the same way.
+
+WAIT_CFG therefore has its own bound. When 2^23 elementary-rate samples
+(``smp_take``) have passed in WAIT_CFG without a load, the channel restarts
+with ``EV_LOSS`` in the next cycle, for T2 and DVB-T alike. A load in that
+cycle wins and the channel goes on to GI or WINDOWS. The bound is counted in
+samples rather than in decoded T2 P1s because a DVB-T channel has neither P1
+nor frame starts in acquisition, and because a count of samples also ends a
+wait in which no P1 is decoded. It lasts 0.92 s at 9.14 MS/s and 4.5 s at
+1.845 MS/s. Firmware that answers the event waits for the table window,
+which opens once the channel has drained, within 1.11 ms (section 2), and
+then writes the 4,096 words of ``TBL_CFLAG`` for 32K and the configuration.
+At the highest sample rate the bound leaves more than 200 us for each of
+these writes, so a slow host is not taken for a lost load.
 
 5 FEF
 =====
@@ -425,7 +462,10 @@ IDLE, in T2 WAIT_L1 and while ``ctl_out_en`` is high, entry into LOCK
 exactly three cycles after a ``gi_frame_start`` and, with FEF parts, only
 with ``gi_fef_ok`` high, and the restart at the eighth failed CP sweep and after
 2^23 samples in WINDOWS without a CP result, counted in DVB-T from the entry
-to WINDOWS whatever the CP results (``a_cp_wait_dvbt``).
+to WINDOWS whatever the CP results (``a_cp_wait_dvbt``). The checker counts
+the samples of WAIT_CFG itself and requires the state to leave WAIT_CFG in
+the cycle after the 2^23-th one, into RESTART with ``EV_LOSS`` when no load
+came (``a_cfg_wait_bound``, ``a_cfg_wait_loss``).
 
 The unit tests model ``csr_drained``. The drain that the other units form is
 checked at the top level, where ``dv/checkers/gen_chk.sv`` is bound to
@@ -510,5 +550,8 @@ Test                         Content
                              100,000 cycles and ``gi_sp_ok`` low restarting with
                              ``EV_LOSS`` 2^23 samples after its entry and not 1,000
                              before, and leaving at a good CP result once ``gi_sp_ok``
-                             is high
+                             is high; a locked T2 channel that loses the signal and
+                             takes a commit in RESTART, and a DVB-T commit loaded in
+                             AGC, each left in WAIT_CFG and restarting with
+                             ``EV_LOSS`` 2^23 samples later and not 1,000 before
 ===========================  ================================================================
