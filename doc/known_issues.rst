@@ -815,25 +815,22 @@ Front end and acquisition:
   not measured. No top-level
   test measures the hold-off at 16K or 32K (``ctl_acq_bounds`` runs the 16K
   schedule on the control unit alone).
-* The control unit drops a configuration load that arrives in RESTART or
-  P1_SEARCH, because ``ctl_acq`` is high from RESTART on and only a load
+* The control unit drops a configuration load that arrives in RESTART, AGC
+  or P1_SEARCH, because ``ctl_acq`` is high from RESTART on and only a load
   pulse that arrives in P1_OFFSET is held. ``EV_P1_FOUND`` can be left set
   across a restart of every kind. Every decoded P1 at lock sets it, so it is
   still set when a loss of lock or ``EV_SIG_LOSS`` restarts the channel, and
   a T2 P1 of another S2 sets it in the cycle in which it raises ``EV_LOSS``.
-  Firmware that answers the left event commits during the restart, the load
-  is lost and carries the configuration of the old S2, and the next T2 P1
-  leaves the channel in WAIT_CFG with no timeout to end it while
-  ``CTL_TOUT_LOCK`` is zero. The interface specification (section 4.1) asks
-  firmware to clear the event only after a host restart, and its statement
-  that a commit made after the event is taken does not hold in these cases.
-  A FEF P1 decoded in the search sets no event, so a commit made on the
-  event that ends the search is kept (``fef_event_commit_1k``). The proposed
-  mend is that the P1 that restarts the channel sets no event, and that
-  firmware clears ``EV_P1_FOUND`` after every restart (``EV_LOSS``,
-  ``EV_SIG_LOSS`` or a host restart) or commits only while
-  ``C_ST_STATE[13]`` is set. It is not built in this release. The case was
-  found by reasoning (Design Review, section 16, E1), and no test runs it.
+  Firmware that answers the left event commits during the restart, and the
+  load is lost. WAIT_CFG then ends after 2^23 samples with ``EV_LOSS``
+  (bol_ctl Acquisition and Lock Control, section 4.5), so the channel no
+  longer hangs while ``CTL_TOUT_LOCK`` is zero, but the acquisition costs
+  that wait (0.92 s to 4.5 s) and a new start. A FEF P1 decoded in the
+  search sets no event, so a commit made on the event that ends the search
+  is kept (``fef_event_commit_1k``). The interface specification (section
+  4.1) asks firmware to clear the event after a restart. The bound is run on
+  the control unit alone (``ctl_acq_bounds``), and no top-level test runs
+  the left event (Design Review, section 16, E1).
 * A P1 decoded less than ``N + N_G`` samples after the last decoded T2 P1
   is taken for its echo and dropped (``gi_second_p1_in_gate``). At 32K a 0 dB
   echo near 4,096 samples still keeps the channel from lock
