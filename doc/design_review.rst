@@ -1494,11 +1494,13 @@ are listed below.
        of another S2 at lock does the same, since it raises
        ``EV_P1_FOUND`` and ``EV_LOSS`` in one cycle.
      - high
-     - Not mended. The proposed fix is that the P1 that restarts the
-       channel sets no event, and that firmware clears ``EV_P1_FOUND``
-       after every restart (``EV_LOSS``, ``EV_SIG_LOSS`` or a host restart)
-       or commits only while ``C_ST_STATE[13]`` is set. Known issue.
-     - none
+     - WAIT_CFG ends with ``EV_LOSS`` after 2^23 samples without a load
+       (control unit specification, section 4.5), so a lost commit costs a
+       new acquisition and no longer hangs the channel. The drop of a load
+       before P1_OFFSET stays, and firmware must clear the event after
+       every restart. Known issue.
+     - ``ctl_acq_bounds`` (commit lost in RESTART in T2 and in AGC in
+       DVB-T), ``a_cfg_wait_bound``
    * - E2
      - The register table set ``EV_P1_FOUND`` on every decoded P1 after the
        search with no end, which includes FEF P1s of a later P1_SEARCH. The

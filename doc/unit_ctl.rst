@@ -39,7 +39,8 @@ AGC            ``ctl_agc_fast``                             settle time over, to
 P1_SEARCH      ``ctl_p1_en``                                decoded T2 P1 (``p1_dec_ok``)
 P1_OFFSET      ``ctl_p1_en``, offset multiply               offset loaded, to WAIT_CFG
 WAIT_CFG       ``ctl_p1_en``                                ``csr_cfg_loaded``, to GI (T2)
-                                                            or WINDOWS (DVB-T)
+                                                            or WINDOWS (DVB-T); 2^23
+                                                            samples without it, to RESTART
 GI             ``ctl_gi_en``                                ``gi_found_valid``, to WINDOWS
                                                             (T2) or WAIT_CFG (DVB-T)
 WINDOWS        ``ctl_win_en``, ``ctl_cp_en``                ``trk_cp_valid`` with ``trk_cp_ok``,
