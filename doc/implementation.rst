@@ -314,22 +314,22 @@ bol_csr    ``paddr[5]``                ``g_ch[0].u_chan.evcnt_q[191]``      -70 
 
 The units of the release build were laid out with ``make pnr-unit
 UNIT=<unit>``, with the core port delays counted from a register clock pin
-(section 3.2). ``bol_ctl`` and ``bol_eq`` changed after commit ``6e24815``
-and were laid out again on commit ``54ca3fe``, whose RTL is that of the
-release. The results are given below. Setup and hold are the worst slacks
-at each corner after routing, with extracted wires, and the cell count is
-that of synthesis.
+(section 3.2). ``bol_adc``, ``bol_ctl``, ``bol_eq`` and ``bol_gi`` changed
+after commit ``6e24815`` and were laid out again on the commits in the
+table, each of which holds the unit's RTL of this release. The results are
+given below. Setup and hold are the worst slacks at each corner after
+routing, with extracted wires, and the cell count is that of synthesis.
 
 =========  ===========  ========  =========  ========  =========  ========  ========  =====  ==========
 Unit       Commit       Cells     Setup WC   Hold WC   Setup BC   Hold BC   Unrouted  DRC    Equivalent
 =========  ===========  ========  =========  ========  =========  ========  ========  =====  ==========
-bol_ctl    ``54ca3fe``     2,610     107 ps     32 ps     911 ps    2.5 ps  0         0      yes
-bol_adc    ``6e24815``    15,857     275 ps     24 ps   1,138 ps     18 ps  0         0      yes
+bol_ctl    ``7b147e0``     2,691     109 ps     34 ps     906 ps    0.9 ps  0         0      yes
+bol_adc    ``735551a``    15,871     292 ps     23 ps   1,047 ps     17 ps  0         0      yes
 bol_csr    ``6e24815``     9,789     364 ps     31 ps     875 ps      6 ps  0         0      yes
 bol_rsmp   ``6e24815``    26,332     113 ps     41 ps   1,069 ps     26 ps  0         0      yes
 bol_cell   ``6e24815``    35,328     634 ps     30 ps     830 ps     21 ps  0         0      yes
-bol_eq     ``54ca3fe``    48,158     156 ps     31 ps     863 ps     11 ps  0         0      yes
-bol_gi     ``6e24815``    97,129      70 ps     26 ps     543 ps     14 ps  0         0      yes
+bol_eq     ``735551a``    48,334     194 ps     28 ps     865 ps     11 ps  0         0      yes
+bol_gi     ``589c312``    97,075     100 ps     45 ps     535 ps     14 ps  0         0      yes
 bol_fft    ``6e24815``    35,056     274 ps     33 ps     850 ps     13 ps  0         0      yes
 bol_p1     ``6e24815``    56,163     204 ps     46 ps     857 ps     14 ps  0         0      yes
 bol_trk    ``6e24815``   110,004     144 ps     18 ps     950 ps      9 ps  0         0      yes
@@ -338,8 +338,8 @@ bol_chest  ``6e24815``   277,224     168 ps     18 ps     657 ps     13 ps  0   
 
 Every unit meets setup and hold at both corners with every net routed and
 no router DRC violation, and every routed netlist was proved equal to its
-RTL. The check of ``bol_eq`` took 169 s of its 1,800 s budget and the
-whole target 797 s. For ``bol_ctl`` these were 12.5 s and 152 s.
+RTL. The check of ``bol_eq`` took 51 s of its 1,800 s budget on commit
+``735551a`` (169 s on ``54ca3fe``, whose whole target took 797 s).
 
 On commit ``6e24815`` the check of ``bol_eq`` reached the budget with 714
 points undecided. On a synthesized netlist of the present RTL the points

@@ -927,7 +927,9 @@ With the CSI mark of estimates of fewer than ``2^CTL_NVSH`` pilots (section
 63 ps to spare. The same run without the mark took 48,784 cells, 8,129
 registers and 101,011 um^2, with 54 ps to spare. Before repair the worst
 path of both runs is the noise update gain to ``nv_q`` (-300 and -282 ps).
-The unit has not been laid out with the mark.
+The release build with the mark was laid out on commit ``735551a``
+(implementation document, section 4.4), where it took 48,334 cells, met
+setup by 194 ps at the slow corner and was proved equal to its RTL.
 
 7 Status Word
 =============
