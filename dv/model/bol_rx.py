@@ -1117,7 +1117,7 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     r, origin = resample(x, sampling_ppm)
     taps = {"fe": x, "smp": r, "origin": origin} if tap_path else None
     tx_frames, tx_symbols = load_tx(tx_path)
-    result = {"p1": [], "frames": {}, "mer": {}, "frame_shifts": {}}
+    result = {"p1": [], "frames": {}, "mer": {}, "frame_shifts": {}, "gate_misses": []}
 
     # P1 search over the whole record. Detections in the first SETTLE samples
     # are dropped, as the block discards P1 events while its AGC settles.
@@ -1215,13 +1215,29 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     carrier_errors = {}
     carrier_err = np.zeros(frame.ktot)
     carrier_count = np.zeros(frame.ktot)
+    expected = None
+    length = frame.frame_length()
     for det in p1:
+        # P1 gate at lock
+        # A detection more than the guard from the start that the frame before
+        # predicts, but within half a P1 of it, misses the gate, and the frame
+        # runs from the prediction as the block's flywheel does. A level step
+        # at the P1 moves the detector's timing that far. A detection further
+        # off starts the frame timing anew.
+        start = det["start"]
+        det["gate"] = "taken"
+        if expected is not None and frame.guard < abs(start - expected) < P1_MATCH:
+            start = expected
+            det["gate"] = "missed"
+            result["gate_misses"].append({"detected": det["start"], "used": start})
+        expected = start + length
+
         tx_frame = None
         # The P1 timing of a 0 dB pair lies near the midpoint of the paths,
         # which is 72 samples from the sent P1 at 1K past the guard, so the
         # match allows half a P1.
         for number, info in tx_frames.items():
-            if abs(info["start"] - det["tx_start"]) < P1_MATCH:
+            if abs(info["start"] - (start + origin)) < P1_MATCH:
                 tx_frame = number
         if tx_frame is None:
             continue
@@ -1235,9 +1251,11 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
                                    miso=det["s1"] == S1_MISO),
                           announced["wbank"] if wbank is None else wbank, advance)
         rx.taps = {}
-        shift = frame_shift(det["start"])
+        length = rx.f.frame_length()
+        expected = start + length
+        shift = frame_shift(start)
         result["frame_shifts"][str(tx_frame)] = shift
-        out = rx.run_frame(det["start"], shift)
+        out = rx.run_frame(start, shift)
         if out is None:
             continue
         if out[0][0] == STYPE_P2 and len(out[0][1]) >= L1_BITS:
@@ -1280,7 +1298,7 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
                 carrier_count[carriers] += 1
             sig[st] = sig.get(st, 0.0) + float(np.sum(s))
             err[st] = err.get(st, 0.0) + float(np.sum(e))
-        result["frames"][str(tx_frame)] = det["start"]
+        result["frames"][str(tx_frame)] = start
     result["mer"] = {str(st): 10 * np.log10(sig[st] / err[st]) for st in sig}
     result["per_symbol"] = per_symbol
     if keep_cells:

@@ -1573,6 +1573,9 @@ def compare(name, build, spec, ch, model, sim_text):
         err = None if sent is None else sent["error"]
         figure(f"model P1 {label} timing error {err} samples, "
                f"S1 {det['s1']} S2 {det['s2']} int {det['int']} frac {det['frac']:+.4f}")
+        if det.get("gate") == "missed":
+            figure(f"model P1 at {det['tx_start']:.0f} lies outside the lock gate, the frame "
+                   f"runs from the flywheel")
         garbled = sent is not None and sent["kind"] == "frame" and \
             sent["number"] == int(plus_value(spec, "garble_t2_p1", -1))
         if garbled:
