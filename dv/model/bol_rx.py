@@ -61,14 +61,18 @@ def tuner_gain(words):
     return gain
 
 
-def condition(i, q, words, frontend=None):
+def condition(i, q, words, frontend=None, tuner_db=None):
     """DC, IQ and tuner gain removal.
 
     With frontend (dc, gain_db, phase_deg, adc_w) the testbench's own analog
     errors are inverted exactly; otherwise DC is the record mean and the IQ
-    correction is blind.
+    correction is blind. With tuner_db the testbench holds the tuner at that
+    gain and ignores the words that the block writes.
     """
-    amp = 10 ** (tuner_gain(words) / 20.0)
+    if tuner_db is None:
+        amp = 10 ** (tuner_gain(words) / 20.0)
+    else:
+        amp = 10 ** (tuner_db / 20.0)
     if frontend is not None:
         dc, gain_db, phase_deg, adc_w = frontend
         full = 2.0 ** (adc_w - 1)
@@ -1093,7 +1097,7 @@ def load_tx(path):
 # ---------------------------------------------------------------------------
 def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, frontend=None,
         genie_offset=None, tap_path=None, cir_symbol=None, keep_cells=False, offset_step=None,
-        cir_symbols=()):
+        cir_symbols=(), tuner_db=None):
     """Receives the dumped record.
 
     With genie_offset (carriers of the FFT size sent) the carrier offset is
@@ -1110,10 +1114,11 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     error of every data and closing cell as carrier_errors, both keyed by
     "frame:symbol", the errors in data-carrier order. With offset_step (sent
     sample, carriers) the carrier offset is known to step at that sample, and
-    the receiver removes the step from there on.
+    the receiver removes the step from there on. With tuner_db the tuner gain
+    of the testbench is fixed at that value.
     """
     i, q, words = load_adc(adc_path)
-    x = condition(i, q, words, frontend)
+    x = condition(i, q, words, frontend, tuner_db)
     r, origin = resample(x, sampling_ppm)
     taps = {"fe": x, "smp": r, "origin": origin} if tap_path else None
     tx_frames, tx_symbols = load_tx(tx_path)
