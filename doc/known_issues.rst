@@ -257,14 +257,20 @@ test's last run.
        at three P1s, no locked symbol lies below the 40 dB noiseless MER
        since the DC gear of the front end ends at lock (bol_adc ADC Front
        End, section 2.2). The lowest symbol is 43.06 dB, P2 41.41 dB and
-       data 44.85 dB, against 20 of 63 symbols below 40 dB and the lowest at
-       36.57 dB before (``make test TEST=p1_level_step_1k``). The test still
-       fails on the float receiver. Its P1 detections at frames 8 and 12,
-       where the level falls, lie more than 128 samples from any sent P1,
-       and its MER over the common symbols is 2.32 dB (P2) and 2.69 dB
-       (data), so the comparison against it says nothing. Both failures also
-       show on the commit before the change. The cause in the float receiver
-       was not looked into.
+       data 44.85 dB (``make test TEST=p1_level_step_1k``). The test fails
+       because the float receiver's P1 detections at frames 8 and 12, where
+       the level falls, lie 136 and 144 samples after the sent P1, beyond
+       the 128 samples allowed. Its detector follows bol_p1 P1 Detector and
+       Decoder (section 2.2), whose metric is divided by the energy
+       of the last 2,590 samples. The louder samples ahead of the P1 stay in
+       that energy over the rising edge and the start of the plateau, so the
+       region above half the peak starts 259 and 276 samples late and its
+       centre 136 and 144 samples late. The block counts ``EV_P1_MISS`` at the
+       same two frames and keeps lock. Its own P1 timing there was not read. The float receiver now gates its
+       detections at lock as the flywheel does and runs these two frames
+       from the prediction, so its MER over the common symbols is 54.65 dB
+       (P2) and 55.12 dB (data) against 2.32 and 2.69 dB before. The
+       tolerance of 128 samples was left as it is.
    * - ``dvbt_partial_epoch_2k_g32``
      - DVB-T 2K at 45 dB SNR, first alignment 4 positions off, corrected by
        a ``C_TALIGN`` write that names symbol 66 of the running frame as
@@ -630,6 +636,18 @@ Front end and acquisition:
   unit's deadline once the last path lies more than 256 samples after the
   first (margin 256 - D samples). A late area trigger can leave the P1
   phasor sum empty, and that detection is then dropped, so the P1 is lost.
+* A level fall at a P1 moves its timing late, because the metric of the P1
+  detector is divided by the energy of the last 2,590 samples, which holds
+  the louder samples ahead of the P1 over the rising edge and the start of
+  the plateau. At a 6 dB fall the float model places the P1 136 and 144
+  samples late at the threshold of the model (0.6) and at that of the
+  testbench firmware (0.25), and the block counts ``EV_P1_MISS``
+  (``p1_level_step_1k``).
+  A rise moves it early by less (36 samples in the same run). In a
+  float-model probe on the same stream, dividing each correlator sum by the
+  energy of its own samples instead left the two falls 88 and 94 samples
+  late, still outside the 64-sample gate, so that change alone does not
+  remove the miss. No other normalization was tried.
 * The P1 region takes in groups at 7/8 of its limit when their angle lies
   within 1/16 turn of the peak's. A CW whose shoulder carries that angle
   can widen the region and move the timing. A float-model probe over eight

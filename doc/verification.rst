@@ -284,8 +284,9 @@ of every ``stall_every``.
 ====================
 
 ``bol_rx.py`` runs on the dumped ADC samples of channel 0. It removes the
-testbench's DC, IQ and tuner gain exactly (its front end is a genie) and
-resamples to the elementary rate with a Kaiser-windowed sinc of 337 taps at
+testbench's DC, IQ and tuner gain exactly (its front end is a genie, and a
+tuner that the testbench holds fixed is taken at that gain, whatever words
+the block writes) and resamples to the elementary rate with a Kaiser-windowed sinc of 337 taps at
 48 MS/s. It then follows the algorithms of the specification:
 
 * the C-A-B correlators of the P1 thesis (section 5.3.1.4), with running
@@ -304,8 +305,16 @@ resamples to the elementary rate with a Kaiser-windowed sinc of 337 taps at
   path half the guard after its start, from the impulse response measured on
   the pilots of that frame's first P2 symbol, the paths being the taps within
   12 dB of the strongest, read as delays within half its span of the advance
-  (the frame timing restarts at every P1, and a P1 peak split by an echo
-  moves it by up to 20 samples from one frame to the next);
+  (the frame timing restarts at every P1 that the gate below takes, and a
+  P1 peak split by an echo moves it by up to 20 samples from one frame to
+  the next);
+* after L1 a gate on every P1 detection, as the flywheel applies at lock
+  (guard-interval unit specification, section 4.3). A detection within the
+  guard of the start that the frame before predicts restarts the frame
+  timing. One further off but within 1,024 samples misses the gate, and its
+  frame runs from the prediction. One further away starts the timing anew.
+  Each missed gate is printed, and the detection is still checked against
+  the sent P1;
 * least-squares estimates at the pilots, turned by the window advance as the
   block does (section 6.1 of the architecture specification), interpolated in
   frequency with the Wiener bank of the configuration for data and closing
