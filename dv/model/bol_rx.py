@@ -180,6 +180,8 @@ P1_SEARCH = 65           # integer search, one beyond the range for a wrapped fr
 P1_MATCH = 1024          # largest distance of a detection from the sent P1 it stands for
 P1_WIDE = 7.0 / 8.0      # wide region level, in region limits
 P1_TURN = 16             # wide region angle tolerance, in 1/256 of a turn
+TOP_P1THR = 0.25         # C_P1DET threshold written by the top-level firmware
+TOP_P1FRAC = 0.5         # C_P1DET split fraction written by the top-level firmware
 
 
 def p1_area(metric, base, threshold):
@@ -1126,7 +1128,7 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
 
     # P1 search over the whole record. Detections in the first SETTLE samples
     # are dropped, as the block discards P1 events while its AGC settles.
-    p1 = [det for det in p1_detect(r)
+    p1 = [det for det in p1_detect(r, threshold=TOP_P1THR, fraction=TOP_P1FRAC)
           if min(det["start"], det["lead"]) >= 0 and det["start"] + origin >= SETTLE]
     if not p1:
         result["error"] = "no P1 found"
