@@ -50,8 +50,10 @@ test's last run.
      - Locks at 24.2 ms. Cells stop following from frame 5: the lock frame is
        windowed from a P1 timing near the first path, and after the window
        moves 159 samples the 256-sample data bank (capped by the P2 bank
-       pairing) cannot hold the 300-sample spread. The float receiver finds no
-       P1.
+       pairing) cannot hold the 300-sample spread. The float receiver finds
+       every P1, 158 to 190 samples after the sent one, since it runs at the
+       firmware's detection threshold, but its MER over the common symbols is
+       -6.79 dB (P2) and -8.41 dB (data), so there is no useful comparison.
    * - ``echo_past_guard_1k``
      - Locks late, at 26.7 ms (first data cell in frame 8, seven frames after
        the first P1), and runs to the watchdog with two of the three frames
@@ -125,7 +127,8 @@ test's last run.
    * - ``miso_awgn_32k``
      - The float receiver finds no P1 with the second transmitter 768 samples
        late, so no comparison. The block locks (P2, data, closing 17.16, 19.49,
-       17.22 dB).
+       17.22 dB). The float receiver then searched at a threshold of 0.6, not
+       the firmware's 0.25, and the run was not repeated since.
    * - ``miso_late_tx2_1k``
      - Second transmitter 92 samples late: window ends at -108 samples against
        -42 and MER P2, data, closing 3.2, 2.5, 1.5 dB (float receiver 1.3, 1.5,
@@ -136,10 +139,12 @@ test's last run.
    * - ``echo_inside_guard_32k``
      - No lock in 81.5 M cycles: guard found at 123.6 ms, EV_LOSS at 144.4 ms,
        P1s of the 0 dB echo at 4,088 samples seldom detected. Float receiver
-       finds no P1.
+       finds no P1. It then searched at a threshold of 0.6, not the
+       firmware's 0.25, and the run was not repeated since.
    * - ``echo_past_guard_32k``
      - No lock in 81.5 M cycles: guard found at 135.9 ms, EV_LOSS at 156.6 ms.
-       Float receiver finds no P1.
+       Float receiver finds no P1. It then searched at a threshold of 0.6,
+       not the firmware's 0.25, and the run was not repeated since.
    * - ``sfn_pre_echo_32k``
      - Run with its stimulus on the default build by ``make test
        TEST=sfn_pre_echo FFT=32K SEED=7`` (RTL of commit ``be04f16``): guard found
@@ -147,7 +152,9 @@ test's last run.
        frame delivered of the three needed before the watchdog at 203.84
        ms, P2 MER 6.78 dB and data 6.27 dB, first data cell 7 frames after
        the first P1. The float receiver finds no P1 under the 300-sample 0
-       dB pre-echo, so there is no comparison.
+       dB pre-echo, so there is no comparison. It then searched at a
+       threshold of 0.6, not the firmware's 0.25, and the run was not
+       repeated since.
    * - ``t2_awgn_32k``
      - Passes with the guard decided on the P2 symbol of the frame after the
        first P1 (``python3 dv/top/run_top.py --test t2_awgn_32k --fft 32K
@@ -640,8 +647,8 @@ Front end and acquisition:
   detector is divided by the energy of the last 2,590 samples, which holds
   the louder samples ahead of the P1 over the rising edge and the start of
   the plateau. At a 6 dB fall the float model places the P1 136 and 144
-  samples late at the threshold of the model (0.6) and at that of the
-  testbench firmware (0.25), and the block counts ``EV_P1_MISS``
+  samples late at a threshold of 0.25 (the firmware's) and of 0.6, and the
+  block counts ``EV_P1_MISS``
   (``p1_level_step_1k``).
   A rise moves it early by less (36 samples in the same run). In a
   float-model probe on the same stream, dividing each correlator sum by the

@@ -290,8 +290,10 @@ the block writes) and resamples to the elementary rate with a Kaiser-windowed si
 48 MS/s. It then follows the algorithms of the specification:
 
 * the C-A-B correlators of the P1 thesis (section 5.3.1.4), with running
-  averages of 1,024 samples, and the start of P1 from the centre of the region
-  above half of the peak;
+  averages of 1,024 samples, the detection and region rules of the P1 unit
+  at the threshold (0.25) and split fraction (0.5) that the firmware
+  stand-in writes to ``C_P1DET``, and the start of P1 from the centre of the
+  region;
 * the fractional offset from the argument of the combined correlator output,
   part A transformed after removing it, bin powers limited to four times their
   mean, the integer offset over -65 to 65 spacings and S1/S2 by
