@@ -74,9 +74,8 @@ test's last run.
        float receiver P2 1.9 dB).
    * - ``cw_p1_band_1k``
      - No lock with a CW at signal power in the P1 band: every L1 decode
-       implausible at an L1 port MER of 9.2 dB. The run with the float
-       receiver's P1 gate (seed 19) locked at 13.71 ms instead, but its cells
-       do not follow the sent ones (median 2.9 dB, P2 on the L1 port 2.77
+       implausible at an L1 port MER of 9.2 dB. A later run of the same seed
+       (19) locked at 13.71 ms, but its cells do not follow the sent ones (median 2.9 dB, P2 on the L1 port 2.77
        dB). The requirements give no CW level. At the firmware's detection threshold the float receiver finds
        and decodes all six P1s, but decodes L1 with a guard of 384 samples
        against 128, so its MER (-7.78 dB P2, -11.12 dB data) gives no
