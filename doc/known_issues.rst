@@ -50,8 +50,10 @@ test's last run.
      - Locks at 24.2 ms. Cells stop following from frame 5: the lock frame is
        windowed from a P1 timing near the first path, and after the window
        moves 159 samples the 256-sample data bank (capped by the P2 bank
-       pairing) cannot hold the 300-sample spread. The float receiver finds no
-       P1.
+       pairing) cannot hold the 300-sample spread. The float receiver finds
+       every P1, 158 to 190 samples after the sent one, since it runs at the
+       firmware's detection threshold, but its MER over the common symbols is
+       -6.79 dB (P2) and -8.41 dB (data), so there is no useful comparison.
    * - ``echo_past_guard_1k``
      - Locks late, at 26.7 ms (first data cell in frame 8, seven frames after
        the first P1), and runs to the watchdog with two of the three frames
@@ -72,8 +74,12 @@ test's last run.
        float receiver P2 1.9 dB).
    * - ``cw_p1_band_1k``
      - No lock with a CW at signal power in the P1 band: every L1 decode
-       implausible at an L1 port MER of 9.2 dB. The float receiver's P1
-       detector finds no P1, and the requirements give no CW level.
+       implausible at an L1 port MER of 9.2 dB. A later run of the same seed
+       (19) locked at 13.71 ms, but its cells do not follow the sent ones (median 2.9 dB, P2 on the L1 port 2.77
+       dB). The requirements give no CW level. At the firmware's detection threshold the float receiver finds
+       and decodes all six P1s, but decodes L1 with a guard of 384 samples
+       against 128, so its MER (-7.78 dB P2, -11.12 dB data) gives no
+       comparison.
    * - ``csi_echo_1k``
      - Mean CSI -0.39 dB (P2) and -0.51 dB (data) from the receiver's channel
        SNR on a 0 dB echo at 32 samples against 0.5 dB (``make test
@@ -129,7 +135,8 @@ test's last run.
    * - ``miso_awgn_32k``
      - The float receiver finds no P1 with the second transmitter 768 samples
        late, so no comparison. The block locks (P2, data, closing 17.16, 19.49,
-       17.22 dB).
+       17.22 dB). The float receiver then searched at a threshold of 0.6, not
+       the firmware's 0.25, and the run was not repeated since.
    * - ``miso_late_tx2_1k``
      - Second transmitter 92 samples late: window ends at -108 samples against
        -42 and MER P2, data, closing 3.2, 2.5, 1.5 dB (float receiver 1.3, 1.5,
@@ -140,10 +147,12 @@ test's last run.
    * - ``echo_inside_guard_32k``
      - No lock in 81.5 M cycles: guard found at 123.6 ms, EV_LOSS at 144.4 ms,
        P1s of the 0 dB echo at 4,088 samples seldom detected. Float receiver
-       finds no P1.
+       finds no P1. It then searched at a threshold of 0.6, not the
+       firmware's 0.25, and the run was not repeated since.
    * - ``echo_past_guard_32k``
      - No lock in 81.5 M cycles: guard found at 135.9 ms, EV_LOSS at 156.6 ms.
-       Float receiver finds no P1.
+       Float receiver finds no P1. It then searched at a threshold of 0.6,
+       not the firmware's 0.25, and the run was not repeated since.
    * - ``sfn_pre_echo_32k``
      - Run with its stimulus on the default build by ``make test
        TEST=sfn_pre_echo FFT=32K SEED=7`` (RTL of commit ``be04f16``): guard found
@@ -151,7 +160,9 @@ test's last run.
        frame delivered of the three needed before the watchdog at 203.84
        ms, P2 MER 6.78 dB and data 6.27 dB, first data cell 7 frames after
        the first P1. The float receiver finds no P1 under the 300-sample 0
-       dB pre-echo, so there is no comparison.
+       dB pre-echo, so there is no comparison. It then searched at a
+       threshold of 0.6, not the firmware's 0.25, and the run was not
+       repeated since.
    * - ``t2_awgn_32k``
      - Passes with the guard decided on the P2 symbol of the frame after the
        first P1 (``python3 dv/top/run_top.py --test t2_awgn_32k --fft 32K
@@ -266,14 +277,20 @@ test's last run.
        at three P1s, no locked symbol lies below the 40 dB noiseless MER
        since the DC gear of the front end ends at lock (bol_adc ADC Front
        End, section 2.2). The lowest symbol is 43.06 dB, P2 41.41 dB and
-       data 44.85 dB, against 20 of 63 symbols below 40 dB and the lowest at
-       36.57 dB before (``make test TEST=p1_level_step_1k``). The test still
-       fails on the float receiver. Its P1 detections at frames 8 and 12,
-       where the level falls, lie more than 128 samples from any sent P1,
-       and its MER over the common symbols is 2.32 dB (P2) and 2.69 dB
-       (data), so the comparison against it says nothing. Both failures also
-       show on the commit before the change. The cause in the float receiver
-       was not looked into.
+       data 44.85 dB (``make test TEST=p1_level_step_1k``). The test fails
+       because the float receiver's P1 detections at frames 8 and 12, where
+       the level falls, lie 136 and 144 samples after the sent P1, beyond
+       the 128 samples allowed. Its detector follows bol_p1 P1 Detector and
+       Decoder (section 2.2), whose metric is divided by the energy
+       of the last 2,590 samples. The louder samples ahead of the P1 stay in
+       that energy over the rising edge and the start of the plateau, so the
+       region above half the peak starts 259 and 276 samples late and its
+       centre 136 and 144 samples late. The block counts ``EV_P1_MISS`` at the
+       same two frames and keeps lock. Its own P1 timing there was not read. The float receiver now gates its
+       detections at lock as the flywheel does and runs these two frames
+       from the prediction, so its MER over the common symbols is 54.65 dB
+       (P2) and 55.12 dB (data) against 2.32 and 2.69 dB before. The
+       tolerance of 128 samples was left as it is.
    * - ``loss_return_32k``
      - Passed on the base of this release. With the signal cut at 112.1 ms
        and returning 1,289.6 Hz lower, the channel locks again at 305.9 ms
@@ -629,6 +646,18 @@ Front end and acquisition:
   unit's deadline once the last path lies more than 256 samples after the
   first (margin 256 - D samples). A late area trigger can leave the P1
   phasor sum empty, and that detection is then dropped, so the P1 is lost.
+* A level fall at a P1 moves its timing late, because the metric of the P1
+  detector is divided by the energy of the last 2,590 samples, which holds
+  the louder samples ahead of the P1 over the rising edge and the start of
+  the plateau. At a 6 dB fall the float model places the P1 136 and 144
+  samples late at a threshold of 0.25 (the firmware's) and of 0.6, and the
+  block counts ``EV_P1_MISS``
+  (``p1_level_step_1k``).
+  A rise moves it early by less (36 samples in the same run). In a
+  float-model probe on the same stream, dividing each correlator sum by the
+  energy of its own samples instead left the two falls 88 and 94 samples
+  late, still outside the 64-sample gate, so that change alone does not
+  remove the miss. No other normalization was tried.
 * The P1 region takes in groups at 7/8 of its limit when their angle lies
   within 1/16 turn of the peak's. A CW whose shoulder carries that angle
   can widen the region and move the timing. A float-model probe over eight

@@ -61,14 +61,18 @@ def tuner_gain(words):
     return gain
 
 
-def condition(i, q, words, frontend=None):
+def condition(i, q, words, frontend=None, tuner_db=None):
     """DC, IQ and tuner gain removal.
 
     With frontend (dc, gain_db, phase_deg, adc_w) the testbench's own analog
     errors are inverted exactly; otherwise DC is the record mean and the IQ
-    correction is blind.
+    correction is blind. With tuner_db the testbench holds the tuner at that
+    gain and ignores the words that the block writes.
     """
-    amp = 10 ** (tuner_gain(words) / 20.0)
+    if tuner_db is None:
+        amp = 10 ** (tuner_gain(words) / 20.0)
+    else:
+        amp = 10 ** (tuner_db / 20.0)
     if frontend is not None:
         dc, gain_db, phase_deg, adc_w = frontend
         full = 2.0 ** (adc_w - 1)
@@ -176,6 +180,8 @@ P1_SEARCH = 65           # integer search, one beyond the range for a wrapped fr
 P1_MATCH = 1024          # largest distance of a detection from the sent P1 it stands for
 P1_WIDE = 7.0 / 8.0      # wide region level, in region limits
 P1_TURN = 16             # wide region angle tolerance, in 1/256 of a turn
+TOP_P1THR = 0.25         # C_P1DET threshold written by the top-level firmware
+TOP_P1FRAC = 0.5         # C_P1DET split fraction written by the top-level firmware
 
 
 def p1_area(metric, base, threshold):
@@ -1093,7 +1099,7 @@ def load_tx(path):
 # ---------------------------------------------------------------------------
 def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, frontend=None,
         genie_offset=None, tap_path=None, cir_symbol=None, keep_cells=False, offset_step=None,
-        cir_symbols=()):
+        cir_symbols=(), tuner_db=None):
     """Receives the dumped record.
 
     With genie_offset (carriers of the FFT size sent) the carrier offset is
@@ -1110,18 +1116,19 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     error of every data and closing cell as carrier_errors, both keyed by
     "frame:symbol", the errors in data-carrier order. With offset_step (sent
     sample, carriers) the carrier offset is known to step at that sample, and
-    the receiver removes the step from there on.
+    the receiver removes the step from there on. With tuner_db the tuner gain
+    of the testbench is fixed at that value.
     """
     i, q, words = load_adc(adc_path)
-    x = condition(i, q, words, frontend)
+    x = condition(i, q, words, frontend, tuner_db)
     r, origin = resample(x, sampling_ppm)
     taps = {"fe": x, "smp": r, "origin": origin} if tap_path else None
     tx_frames, tx_symbols = load_tx(tx_path)
-    result = {"p1": [], "frames": {}, "mer": {}, "frame_shifts": {}}
+    result = {"p1": [], "frames": {}, "mer": {}, "frame_shifts": {}, "gate_misses": []}
 
     # P1 search over the whole record. Detections in the first SETTLE samples
     # are dropped, as the block discards P1 events while its AGC settles.
-    p1 = [det for det in p1_detect(r)
+    p1 = [det for det in p1_detect(r, threshold=TOP_P1THR, fraction=TOP_P1FRAC)
           if min(det["start"], det["lead"]) >= 0 and det["start"] + origin >= SETTLE]
     if not p1:
         result["error"] = "no P1 found"
@@ -1215,13 +1222,29 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     carrier_errors = {}
     carrier_err = np.zeros(frame.ktot)
     carrier_count = np.zeros(frame.ktot)
+    expected = None
+    length = frame.frame_length()
     for det in p1:
+        # P1 gate at lock
+        # A detection more than the guard from the start that the frame before
+        # predicts, but within half a P1 of it, misses the gate, and the frame
+        # runs from the prediction as the block's flywheel does. A level step
+        # at the P1 moves the detector's timing that far. A detection further
+        # off starts the frame timing anew.
+        start = det["start"]
+        det["gate"] = "taken"
+        if expected is not None and frame.guard < abs(start - expected) < P1_MATCH:
+            start = expected
+            det["gate"] = "missed"
+            result["gate_misses"].append({"detected": det["start"], "used": start})
+        expected = start + length
+
         tx_frame = None
         # The P1 timing of a 0 dB pair lies near the midpoint of the paths,
         # which is 72 samples from the sent P1 at 1K past the guard, so the
         # match allows half a P1.
         for number, info in tx_frames.items():
-            if abs(info["start"] - det["tx_start"]) < P1_MATCH:
+            if abs(info["start"] - (start + origin)) < P1_MATCH:
                 tx_frame = number
         if tx_frame is None:
             continue
@@ -1235,9 +1258,11 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
                                    miso=det["s1"] == S1_MISO),
                           announced["wbank"] if wbank is None else wbank, advance)
         rx.taps = {}
-        shift = frame_shift(det["start"])
+        length = rx.f.frame_length()
+        expected = start + length
+        shift = frame_shift(start)
         result["frame_shifts"][str(tx_frame)] = shift
-        out = rx.run_frame(det["start"], shift)
+        out = rx.run_frame(start, shift)
         if out is None:
             continue
         if out[0][0] == STYPE_P2 and len(out[0][1]) >= L1_BITS:
@@ -1280,7 +1305,7 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
                 carrier_count[carriers] += 1
             sig[st] = sig.get(st, 0.0) + float(np.sum(s))
             err[st] = err.get(st, 0.0) + float(np.sum(e))
-        result["frames"][str(tx_frame)] = det["start"]
+        result["frames"][str(tx_frame)] = start
     result["mer"] = {str(st): 10 * np.log10(sig[st] / err[st]) for st in sig}
     result["per_symbol"] = per_symbol
     if keep_cells:

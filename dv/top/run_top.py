@@ -1623,6 +1623,9 @@ def compare(name, build, spec, ch, model, sim_text):
         err = None if sent is None else sent["error"]
         figure(f"model P1 {label} timing error {err} samples, "
                f"S1 {det['s1']} S2 {det['s2']} int {det['int']} frac {det['frac']:+.4f}")
+        if det.get("gate") == "missed":
+            figure(f"model P1 at {det['tx_start']:.0f} lies outside the lock gate, the frame "
+                   f"runs from the flywheel")
         garbled = sent is not None and sent["kind"] == "frame" and \
             sent["number"] == int(plus_value(spec, "garble_t2_p1", -1))
         if garbled:
@@ -3094,8 +3097,11 @@ def run_model(build, ch, rate, adc_w, spec):
         step = None
         if spec.get("cfo_step"):
             step = (spec["step_sample"], spec["cfo_step"][1])
+        # the testbench holds a fixed tuner whatever the block writes
+        tuner = plus_value(spec, "vt_tuner_db", None) if spec.get("args") else None
         return bol_rx.run(adc, os.path.join(build, f"tx_ch{ch}.txt"), advance_div=WINDOW_ADVANCE_DIV,
-                          frontend=frontend, tap_path=tap_path, keep_cells=keep, offset_step=step)
+                          frontend=frontend, tap_path=tap_path, keep_cells=keep, offset_step=step,
+                          tuner_db=tuner)
     except (ValueError, IndexError, KeyError, ZeroDivisionError, TypeError) as err:
         return {"error": f"the model stopped: {type(err).__name__}: {err}", "p1": []}
     finally:
