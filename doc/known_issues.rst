@@ -270,13 +270,13 @@ test's last run.
        End, section 2.2). The lowest symbol is 43.06 dB, P2 41.41 dB and
        data 44.85 dB (``make test TEST=p1_level_step_1k``). The test fails
        because the float receiver's P1 detections at frames 8 and 12, where
-       the level falls, lie 136 and 144 samples after the sent P1, beyond
+       the level falls, lie 138 and 144 samples after the sent P1, beyond
        the 128 samples allowed. Its detector follows bol_p1 P1 Detector and
        Decoder (section 2.2), whose metric is divided by the energy
        of the last 2,590 samples. The louder samples ahead of the P1 stay in
        that energy over the rising edge and the start of the plateau, so the
-       region above half the peak starts 259 and 276 samples late and its
-       centre 136 and 144 samples late. The block counts ``EV_P1_MISS`` at the
+       region above half the peak starts 260 and 276 samples late and its
+       centre 138 and 144 samples late. The block counts ``EV_P1_MISS`` at the
        same two frames and keeps lock. Its own P1 timing there was not read. The float receiver now gates its
        detections at lock as the flywheel does and runs these two frames
        from the prediction, so its MER over the common symbols is 54.65 dB
@@ -650,14 +650,14 @@ Front end and acquisition:
 * A level fall at a P1 moves its timing late, because the metric of the P1
   detector is divided by the energy of the last 2,590 samples, which holds
   the louder samples ahead of the P1 over the rising edge and the start of
-  the plateau. At a 6 dB fall the float model places the P1 136 and 144
-  samples late at a threshold of 0.25 (the firmware's) and of 0.6, and the
-  block counts ``EV_P1_MISS``
+  the plateau. At a 6 dB fall the float model places the P1 138 and 144
+  samples late at a threshold of 0.25 (the firmware's), 136 and 144 at 0.6,
+  and the block counts ``EV_P1_MISS``
   (``p1_level_step_1k``).
   A rise moves it early by less (36 samples in the same run). In a
   float-model probe on the same stream, dividing each correlator sum by the
-  energy of its own samples instead left the two falls 88 and 94 samples
-  late, still outside the 64-sample gate, so that change alone does not
+  energy of its own samples instead left the two falls 88 to 94 samples
+  late at either threshold, still outside the 64-sample gate, so that change alone does not
   remove the miss. No other normalization was tried.
 * The P1 region takes in groups at 7/8 of its limit when their angle lies
   within 1/16 turn of the peak's. A CW whose shoulder carries that angle
