@@ -1284,11 +1284,14 @@ Verification:
 5 Continuous Integration
 ========================
 
-``.ci/run`` from a clean clone of commit ``6e24815`` (CI=true, an empty
-HOME, no standard input) under ``taskset -c 0,1`` took 1,518 s (25.3
-minutes): 257 passed, 0 failed, and 6 known-issue tests failed as listed.
-Other runs shared cores 2 to 7 of the machine meanwhile. Only documents, the
-layout log and the results record changed after that run.
+``.ci/run`` from a clean clone of commit ``14fdc7d`` (CI=true, an empty
+HOME, no standard input, all eight cores shared with other runs) took 990 s:
+267 passed, 0 failed, and 6 known-issue tests failed as listed. Only
+documents, the known-issue reasons and the results record changed after that
+run. The run under ``taskset -c 0,1`` was not repeated for this release. On
+commit ``6e24815`` it took 1,518 s (25.3 minutes), and the tests added since
+then take about 600 s of processor time more, so about 1,800 s is expected
+on two cores.
 
 6 Layout
 ========
@@ -1304,6 +1307,6 @@ the routed unit meets timing at both corners. A later change to the
 unit's products can bring the check back to its budget, and then the
 target fails with no verdict.
 
-The nine units other than ``bol_ctl`` and ``bol_eq`` were last laid out on
-commit ``6e24815``, so a unit whose RTL has changed since must be laid out
-again with ``make pnr-unit`` before its row counts for this release.
+``bol_adc``, ``bol_ctl``, ``bol_eq`` and ``bol_gi`` were laid out on this
+release's RTL, and the seven other units on commit ``6e24815``, whose RTL of
+those units is unchanged. ``make pnr`` has not run on a single commit.
