@@ -753,7 +753,7 @@ test shows that re-acquisition follows a changed sampling clock rather than
 that the integrators were returned to nominal. A kept integrator would show
 only where the offset it adds pushes the guard decision past its limit (24.8
 ppm at 32K), for example a return from +20 to -20 ppm at 32K, which is not
-built because 32K re-acquisition fails already (``loss_return_32k``).
+built.
 
 5.3 FEF checks
 --------------
