@@ -25,10 +25,7 @@ module tb_gi_win_catch_p2_32k;
   `include "dv/unit/gi/tb_gi_win_harness.svh"
   `include "dv/unit/gi/tb_gi_win_common.svh"
   `include "dv/unit/gi/tb_gi_win_jobs.svh"
-
-  // samples behind the write index that the overrun check of the transform
-  // still loads
-  localparam REACH = 2 * MAX_FFT - 64;
+  `include "dv/unit/gi/tb_gi_win_reach.svh"
 
   // windows on this many samples after the P2 window ended
   localparam ENABLE_LATE = 8000;
@@ -43,18 +40,6 @@ module tb_gi_win_catch_p2_32k;
   // the overrun check, and must be requested with JT_DISC, followed by the
   // data windows.
   reg [31:0] p, f;
-  integer age, max_age;
-
-  initial max_age = 0;
-  always @(posedge clk) begin
-    if (rst_n && job_valid && job_ready) begin
-      age = $signed(widx - job_tag[JT_WSTART_LSB+:SIDX_W]);
-      if (age > max_age) max_age = age;
-      if (age > REACH)
-        fail($sformatf("job symbol %0d starts %0d samples back, beyond %0d",
-                       job_tag[JT_SYM_LSB+:SYM_W], age, REACH));
-    end
-  end
 
   initial begin
     start_windows();
