@@ -226,7 +226,7 @@ module bol_gi_win #(
       wend_q      <= sym_lead_end + {{14{place_q[17]}}, place_q};
       woff_q      <= place_off_q;
       closed_q    <= (close_diff >= 0);
-      // The start bound binds only above MAX_FFT / 2 points. It keeps the P2
+      // The start bound binds only from MAX_FFT / 2 points on. It keeps the P2
       // window that a P2 guard decision at MAX_FFT has just passed, and drops
       // a window that the overrun check could no longer load.
       stale_q     <= (close_diff > MAX_FFT) || (start_age > CATCH_REACH);
