@@ -1549,10 +1549,15 @@ are listed below.
        high. Whether the channel enters TRACK or restarts with ``EV_LOSS``
        is not stated, and ``a_cp_wait_dvbt`` depends on it.
      - medium
-     - Not mended. The proposed fix is to state which of the two wins and
-       to add a ``ctl_acq_bounds`` case with the CP result in that cycle.
-       Known issue.
-     - none
+     - A good CP result (with ``gi_sp_ok`` high in DVB-T) enters TRACK in
+       every cycle of WINDOWS, the last one, in which the bound is seen,
+       included, and the bound restarts the channel only when no such
+       result came (control unit specification, section 4.1). The RTL let
+       the bound win in the last cycle and was changed. The bounds of
+       WINDOWS and WAIT_CFG now share one count.
+     - ``ctl_acq_bounds`` (result in the cycle before the 2^23-th sample,
+       in that of the 2^23-th sample, in the last cycle of WINDOWS and one
+       cycle later), ``a_cp_wait_restart``, ``a_cp_wait_last``
    * - E7
      - ``CTL_DC_EN`` cleared and set while the channel is locked. If the
        set-at-lock rule acts while lock is high, the estimate starts from

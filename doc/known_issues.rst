@@ -929,15 +929,6 @@ Guard decision and DVB-T:
 * A 0 dB echo near the guard length can keep the true guard's peak wandering
   beyond the run tolerance, so no guard is found for more than 24 periods at
   2K.
-* In DVB-T the count that ends WINDOWS after 2^23 samples is not restarted
-  by CP results, so its last sample can fall in the cycle of a good CP
-  result with ``gi_sp_ok`` high. The control unit specification (section 2)
-  does not say whether the channel then enters TRACK or restarts with
-  ``EV_LOSS``, and ``a_cp_wait_dvbt`` depends on it. The end of the count is
-  registered in the RTL, which was read for this case and not simulated, so
-  a result in the cycle of the last sample appears to enter TRACK. No
-  ``ctl_acq_bounds`` case places the result in that cycle (Design Review,
-  section 16, E6).
 * In DVB-T, ``EV_CP_FOUND`` can repeat while the pilot phase is
   unconfirmed. ``C_TALIGN`` names a symbol only within 255 frames and 4,095
   symbols of it. The drop of a partial frame's data cells is tested in

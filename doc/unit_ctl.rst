@@ -44,7 +44,8 @@ WAIT_CFG       ``ctl_p1_en``                                ``csr_cfg_loaded``, 
 GI             ``ctl_gi_en``                                ``gi_found_valid``, to WINDOWS
                                                             (T2) or WAIT_CFG (DVB-T)
 WINDOWS        ``ctl_win_en``, ``ctl_cp_en``                ``trk_cp_valid`` with ``trk_cp_ok``,
-                                                            for DVB-T also ``gi_sp_ok``
+                                                            for DVB-T also ``gi_sp_ok``; 2^23
+                                                            samples without it, to RESTART
 TRACK          as WINDOWS and ``ctl_trk_en``                settle time over
 WAIT_L1        as TRACK                                     ``gi_frame_start`` with
                                                             ``CFG_LDATA`` non-zero and the
@@ -277,12 +278,15 @@ normally confirmed with the fourth to seventh windowed symbol, and eight
 failed sweeps take at most 72 symbols, whereas 2^23 samples are 819 symbols
 at 8K with guard 1/4.
 
-A good CP result with ``gi_sp_ok`` high that meets the end of the DVB-T count
-loses to the restart. The count is complete in the cycle after its 2^23-th
-sample. A good result in that cycle still raises ``EV_CP_FOUND``, but the
-channel enters RESTART with ``EV_LOSS`` instead of TRACK. A good result in the
-cycle of the 2^23-th sample itself comes before the count is complete and
-moves the channel to TRACK.
+The sample of the cycle that enters WINDOWS is the first one counted, and
+the count is complete in the cycle after the 2^23-th sample, which is the
+last cycle of WINDOWS. A good CP result (with ``gi_sp_ok`` high in DVB-T)
+moves the channel to TRACK in every cycle of WINDOWS, the last one
+included. The bound restarts the channel with ``EV_LOSS`` only when no such
+result came, in T2 and DVB-T alike, as a load in the last cycle of WAIT_CFG
+wins over its bound (section 4.5). A result one cycle later finds the
+channel in RESTART. WINDOWS and WAIT_CFG exclude each other, so their two
+bounds share one count of 24 bits.
 
 4.2 P1 decisions after a return
 -------------------------------
@@ -464,7 +468,10 @@ IDLE, in T2 WAIT_L1 and while ``ctl_out_en`` is high, entry into LOCK
 exactly three cycles after a ``gi_frame_start`` and, with FEF parts, only
 with ``gi_fef_ok`` high, and the restart at the eighth failed CP sweep and after
 2^23 samples in WINDOWS without a CP result, counted in DVB-T from the entry
-to WINDOWS whatever the CP results (``a_cp_wait_dvbt``). The checker counts
+to WINDOWS whatever the CP results (``a_cp_wait_dvbt``). A good CP result in
+the last cycle of WINDOWS stops that restart (``a_cp_wait_restart``), and in
+DVB-T it enters TRACK unless a timeout, a loss of signal or a host restart
+comes in the same cycle (``a_cp_wait_last``). The checker counts
 the samples of WAIT_CFG itself and requires the state to leave WAIT_CFG in
 the cycle after the 2^23-th one, into RESTART with ``EV_LOSS`` when no load
 came (``a_cfg_wait_bound``, ``a_cfg_wait_loss``).
@@ -550,9 +557,15 @@ Test                         Content
                              ``EV_LOSS``, and the timeout still ending a wait with no
                              frame start; DVB-T WINDOWS with a good CP result every
                              100,000 cycles and ``gi_sp_ok`` low restarting with
-                             ``EV_LOSS`` 2^23 samples after its entry and not 1,000
-                             before, and leaving at a good CP result once ``gi_sp_ok``
-                             is high; a locked T2 channel that loses the signal and
+                             ``EV_LOSS`` 2^23 samples after its entry, in the cycle
+                             after the last one of WINDOWS and not before, where a
+                             good CP result with ``gi_sp_ok`` high no longer stops
+                             the restart; a good CP result with ``gi_sp_ok`` high
+                             in the cycle before the 2^23-th sample, in that of the
+                             2^23-th sample and in the last cycle of WINDOWS, each
+                             entering TRACK with one ``EV_CP_FOUND`` and no
+                             ``EV_LOSS``; WINDOWS left at a good CP result once
+                             ``gi_sp_ok`` is high; a locked T2 channel that loses the signal and
                              takes a commit in RESTART, and a DVB-T commit loaded in
                              AGC, each left in WAIT_CFG and restarting with
                              ``EV_LOSS`` 2^23 samples later and not 1,000 before

@@ -23,9 +23,10 @@ module ctl_chk (
     input wire        fef_on,
     input wire        gi_fef_ok,
     input wire [ 3:0] cp_fail_q,
-    input wire [23:0] cp_wait_q,
+    input wire [23:0] wait_q,
     input wire        trk_cp_valid,
     input wire        trk_cp_ok,
+    input wire        gi_sp_ok,
     input wire        smp_take,
     input wire        loaded_q
 );
@@ -39,7 +40,10 @@ module ctl_chk (
   localparam WAIT_W = 20;
   localparam [3:0] S_WAIT_CFG = 4'd5;
   localparam EV_LOSS_BIT = 4;
+  localparam EV_TIMEOUT_BIT = 5;
+  localparam EV_SIG_LOSS_BIT = 15;
   localparam [3:0] S_WINDOWS = 4'd7;
+  localparam [3:0] S_TRACK = 4'd8;
   localparam [3:0] S_WAIT_L1 = 4'd9;
   localparam [3:0] S_LOCK = 4'd10;
 
@@ -178,20 +182,33 @@ module ctl_chk (
                    (state_q == S_WINDOWS) && (cp_fail_q == 4'd7) && trk_cp_valid && !trk_cp_ok
                    && run |=> state_q == S_RESTART);
 
-  // and after 2^23 samples without a CP result
+  // and after 2^23 samples without a CP result, unless a good one comes in
+  // the last cycle
+  wire cp_enter = trk_cp_valid && trk_cp_ok && (!dvbt || gi_sp_ok);
+
   a_cp_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) cp_wait_q <= 24'h80_0000);
+  assert property (@(posedge clk) disable iff (!rst_n) wait_q <= 24'h80_0000);
   a_cp_wait_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (state_q == S_WINDOWS) && cp_wait_q[23] && run |=> state_q == S_RESTART);
+                   (state_q == S_WINDOWS) && wait_q[23] && run && !cp_enter
+                   |=> state_q == S_RESTART);
+
+  // In DVB-T a good result with the phase known in the last cycle enters
+  // TRACK. Only a timeout, a loss of signal or a host restart can still
+  // restart the channel in that cycle.
+  a_cp_wait_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dvbt && (state_q == S_WINDOWS) && wait_q[23] && run && cp_enter
+                   |=> (state_q == S_TRACK) || ctl_ev[EV_TIMEOUT_BIT] || ctl_ev[EV_SIG_LOSS_BIT]
+                   || (ctl_restart && !ctl_ev[EV_LOSS_BIT]));
 
   // in DVB-T the count runs from the entry, whatever the CP results
   a_cp_wait_dvbt :
   assert property (@(posedge clk) disable iff (!rst_n)
                    dvbt && (state_q == S_WINDOWS) && $past(
       dvbt && (state_q == S_WINDOWS)
-  ) |-> cp_wait_q >= $past(
-      cp_wait_q
+  ) |-> wait_q >= $past(
+      wait_q
   ));
 
   // WAIT_CFG is left in the cycle after its 2^23-th sample, counted here
@@ -232,9 +249,10 @@ bind bol_ctl ctl_chk u_ctl_chk (
     .fef_on        (fef_on),
     .gi_fef_ok     (gi_fef_ok),
     .cp_fail_q     (cp_fail_q),
-    .cp_wait_q     (cp_wait_q),
+    .wait_q        (wait_q),
     .trk_cp_valid  (trk_cp_valid),
     .trk_cp_ok     (trk_cp_ok),
+    .gi_sp_ok      (gi_sp_ok),
     .smp_take      (smp_take),
     .loaded_q      (loaded_q)
 );

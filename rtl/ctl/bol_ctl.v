@@ -102,17 +102,14 @@ module bol_ctl #(
   localparam CP_FAIL_LIMIT = 8;
   localparam CP_FAIL_W = 4;
 
-  // Samples in WINDOWS before the channel restarts, counted in T2 from the
-  // last CP result and in DVB-T from the entry. The bound lies above one T2
-  // frame and the longest FEF part, the widest gap between two acquisition
-  // P2 symbols.
-  localparam CP_WAIT_W = 23;
-
-  // Samples in WAIT_CFG without a load before the channel restarts. A load
-  // that lands before P1_OFFSET is dropped, and with the lock timeout off
-  // nothing else would end the wait. The bound lies far above the drain that
-  // opens the table window and the table writes of a 32K acquisition.
-  localparam CFG_WAIT_W = 23;
+  // Samples in WINDOWS or WAIT_CFG before the channel restarts, one count for
+  // both states. WINDOWS counts in T2 from the last CP result and in DVB-T
+  // from the entry. That bound lies above one T2 frame and the longest FEF
+  // part, the widest gap between two acquisition P2 symbols. In WAIT_CFG a
+  // load that lands before P1_OFFSET is dropped, and with the lock timeout
+  // off nothing else would end the wait. That bound lies far above the drain
+  // that opens the table window and the table writes of a 32K acquisition.
+  localparam WAIT_W = 23;
 
   // frame starts refused for the FEF phase, up to 2 x 255 + 3
   localparam PHASE_W = 10;
@@ -150,8 +147,7 @@ module bol_ctl #(
   reg fef_q;
   reg [PHASE_W-1:0] phase_wait_q;
   reg [CP_FAIL_W-1:0] cp_fail_q;
-  reg [CP_WAIT_W:0] cp_wait_q;
-  reg [CFG_WAIT_W:0] cfg_wait_q;
+  reg [WAIT_W:0] wait_q;
   reg col_arm_q;
   reg [COL_LONG_W:0] col_long_q;
   reg [7:0] restarts_q;
@@ -212,15 +208,18 @@ module bol_ctl #(
   wire cp_fail = (state_q == S_WINDOWS) && trk_cp_valid && !trk_cp_ok;
   wire cp_loss = cp_fail && (cp_fail_q == CP_FAIL_LIMIT[CP_FAIL_W-1:0] - 1'b1);
 
+  // good CP result, in DVB-T with the pilot phase known
+  wire cp_enter = trk_cp_valid && trk_cp_ok && (!dvbt || gi_sp_ok);
+
+  wire wait_done = wait_q[WAIT_W];
+
   // windows that end no sweep, as when no T2 P1 follows a FEF P1, or in
-  // DVB-T a pilot phase that is never confirmed
-  wire cp_wait_done = cp_wait_q[CP_WAIT_W];
-  wire cp_wait_clear = trk_cp_valid && !dvbt;
-  wire cp_wait_loss = (state_q == S_WINDOWS) && cp_wait_done;
+  // DVB-T a pilot phase that is never confirmed, a good result in the last
+  // cycle winning
+  wire cp_wait_loss = (state_q == S_WINDOWS) && wait_done && !cp_enter;
 
   // WAIT_CFG with no load, a load in the last cycle winning
-  wire cfg_wait_done = cfg_wait_q[CFG_WAIT_W];
-  wire cfg_wait_loss = (state_q == S_WAIT_CFG) && cfg_wait_done && !loaded_q;
+  wire cfg_wait_loss = (state_q == S_WAIT_CFG) && wait_done && !loaded_q;
 
   // a frame start that finds the frame configuration but no FEF phase
   wire l1_start = (state_q == S_WAIT_L1) && start_q[1] && (ldata != {CFG_LDATA_W{1'b0}});
@@ -251,7 +250,7 @@ module bol_ctl #(
       S_P1_OFFSET: if (!mul_busy_q) state_d = S_WAIT_CFG;
       S_WAIT_CFG: if (loaded_q) state_d = dvbt ? S_WINDOWS : S_GI;
       S_GI: if (gi_found_valid) state_d = dvbt ? S_WAIT_CFG : S_WINDOWS;
-      S_WINDOWS: if (trk_cp_valid && trk_cp_ok && (!dvbt || gi_sp_ok)) state_d = S_TRACK;
+      S_WINDOWS: if (cp_enter) state_d = S_TRACK;
       S_TRACK: if (settled) state_d = S_WAIT_L1;
       S_WAIT_L1:
       if (l1_start && (dvbt || !fef_on || gi_fef_ok))
@@ -370,6 +369,11 @@ module bol_ctl #(
   // ==========================================================================
   // Lock bookkeeping
   // ==========================================================================
+  // One bound count serves WAIT_CFG and WINDOWS, which exclude each other. It
+  // starts at every state change, and in T2 WINDOWS at every CP result.
+  wire wait_run = ((state_d == S_WINDOWS) && !(trk_cp_valid && !dvbt))
+                  || ((state_q == S_WAIT_CFG) && (state_d == S_WAIT_CFG));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       miss_q       <= 8'd0;
@@ -381,8 +385,7 @@ module bol_ctl #(
       fef_q        <= 1'b0;
       phase_wait_q <= {PHASE_W{1'b0}};
       cp_fail_q    <= {CP_FAIL_W{1'b0}};
-      cp_wait_q    <= {(CP_WAIT_W + 1) {1'b0}};
-      cfg_wait_q   <= {(CFG_WAIT_W + 1) {1'b0}};
+      wait_q       <= {(WAIT_W + 1) {1'b0}};
       restarts_q   <= 8'd0;
       part_drop_q  <= 8'd0;
       last_int_q   <= 8'sd0;
@@ -417,11 +420,10 @@ module bol_ctl #(
       if ((state_d != S_WINDOWS) || (trk_cp_valid && trk_cp_ok)) cp_fail_q <= {CP_FAIL_W{1'b0}};
       else if (cp_fail) cp_fail_q <= cp_fail_q + 1'b1;
 
-      if ((state_d != S_WINDOWS) || cp_wait_clear) cp_wait_q <= {(CP_WAIT_W + 1) {1'b0}};
-      else if (!cp_wait_done && smp_take) cp_wait_q <= cp_wait_q + 1'b1;
-
-      if (state_q != S_WAIT_CFG) cfg_wait_q <= {(CFG_WAIT_W + 1) {1'b0}};
-      else if (!cfg_wait_done && smp_take) cfg_wait_q <= cfg_wait_q + 1'b1;
+      // the sample of the cycle that enters WINDOWS is its first
+      if (!wait_run) wait_q <= {(WAIT_W + 1) {1'b0}};
+      else if (state_d != state_q) wait_q <= {{WAIT_W{1'b0}}, smp_take};
+      else if (!wait_done && smp_take) wait_q <= wait_q + 1'b1;
 
       if ((state_d == S_RESTART) && (state_q != S_RESTART)) restarts_q <= restarts_q + 1'b1;
       if (cell_part_drop && (part_drop_q != 8'hFF)) part_drop_q <= part_drop_q + 1'b1;

@@ -10,7 +10,7 @@ module tb_ctl_acq;
   localparam RESTART_CYC = 8;
   localparam AGC_CYC = 50;
   localparam TRACK_CYC = 40;
-  localparam WATCHDOG = 65_000_000;
+  localparam WATCHDOG = 90_000_000;
 
   `include "dv/unit/ctl/tb_ctl_common.svh"
 
@@ -54,6 +54,40 @@ module tb_ctl_acq;
     pulse(trk_cp_valid);
     trk_cp_ok = 0;
     tick(3);
+  endtask
+
+  // good CP result with gi_sp_ok high in the present cycle only
+  task automatic good_cp_phase();
+    gi_sp_ok = 1'b1;
+    trk_cp_ok = 1'b1;
+    pulse(trk_cp_valid);
+    trk_cp_ok = 1'b0;
+    gi_sp_ok = 1'b0;
+  endtask
+
+  // DVB-T WINDOWS with one good CP result, the phase known, in the cycle
+  // 2^23 - 1 + offset after the first WINDOWS cycle. Samples come one a
+  // cycle and the cycle that enters WINDOWS takes the first, so the 2^23-th
+  // sample falls in cycle 2^23 - 2 and the last cycle of WINDOWS, in which
+  // the count is complete, is 2^23 - 1.
+  task automatic dvbt_bound_result(input integer offset, input string what);
+    integer loss_start;
+    integer restart_start;
+    integer found_start;
+    restart_now();
+    reach_dvbt_windows(what);
+    loss_start = ev_cnt[EV_LOSS];
+    restart_start = restarts;
+    found_start = ev_cnt[EV_CP_FOUND];
+    tick((1 << 23) - 1 + offset);
+    expect_state(S_WINDOWS, $sformatf("%s: WINDOWS until the result", what));
+    good_cp_phase();
+    expect_state(S_TRACK, $sformatf("%s: TRACK", what));
+    tick(2);
+    if (restarts != restart_start || ev_cnt[EV_LOSS] != loss_start)
+      fail($sformatf("%s: %0d restarts and %0d losses (0)", what, restarts - restart_start,
+                     ev_cnt[EV_LOSS] - loss_start));
+    if (ev_cnt[EV_CP_FOUND] != found_start + 1) fail($sformatf("%s: no EV_CP_FOUND", what));
   endtask
 
   // T2 acquisition from a restart to WAIT_L1
@@ -339,11 +373,23 @@ module tb_ctl_acq;
     tick((1 << 23) - 1000 - (cycle - entry));
     expect_state(S_WINDOWS, "DVB-T pilot phase: no restart before 2^23 samples");
     if (restarts != restarts0) fail("DVB-T pilot phase: early restart");
-    tick(1100);
+    tick(999);
+    expect_state(S_WINDOWS, "DVB-T pilot phase: last cycle of the bound");
+    tick();
+    if (!restarted()) fail("DVB-T pilot phase: WINDOWS not left in the cycle after the bound");
+    // a good result with the phase one cycle too late finds the restart
+    good_cp_phase();
+    tick(100);
     if (restarts != restarts0 + 1) fail("DVB-T pilot phase: no restart after 2^23 samples");
     if (ev_cnt[EV_LOSS] != loss0 + 1 || ev_cnt[EV_TIMEOUT] != tout0)
       fail($sformatf("DVB-T pilot phase: %0d losses (1) and %0d timeouts (0)",
                      ev_cnt[EV_LOSS] - loss0, ev_cnt[EV_TIMEOUT] - tout0));
+
+    // a good result with the phase known around the end of the bound
+    dvbt_bound_result(-2, "DVB-T bound, result before the 2^23-th sample");
+    dvbt_bound_result(-1, "DVB-T bound, result with the 2^23-th sample");
+    dvbt_bound_result(0, "DVB-T bound, result in the last cycle");
+    restart_now();
 
     // a confirmed phase still leaves WINDOWS at the next good CP result
     reach_dvbt_windows("DVB-T pilot phase confirmed");
