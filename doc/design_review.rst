@@ -1566,22 +1566,27 @@ are listed below.
        rises, the gear runs from ``s = 10`` during lock and the level-step
        error returns for 0.35 s. The specification states neither.
      - medium
-     - Not mended. The proposed fix is that a set enable during lock
-       restarts the gear and runs it to the tracking value, or holds a
-       short start constant and then sets the tracking value, with an
-       ``adc_dc_lock`` variant that toggles the enable during lock. Known
-       issue.
-     - none
+     - An enable set during lock restarts the gear, which runs the law of
+       a reset and takes the tracking value at its end or at the next rise
+       of lock (ADC front end specification, section 2.2). A 1 % offset
+       left 0.5 LSB 1 ms after the set enable, against 402.5 LSB before.
+       During the run of the gear (0.35 s at ``CTL_DC_SH`` 10) a level step
+       still moves the line faster than the tracking constant, which is a
+       known issue.
+     - ``adc_dc_lock_toggle``
    * - E8
      - The front-end text reached ``s`` ``2^(s + 1)`` samples after the
        start, while the gear law (a hold of ``2^12`` samples at ``s = 10``,
        then ``2^s`` samples a step) reaches it after ``2^s + 3,072``.
      - low
-     - The ADC front end specification (section 2.2) gives ``2^s + 3,072``
-       samples. The time to ``s = 17`` is 2.8 ms, where 2.7 ms was given.
-       The 5.5 ms constant at 6 ms and the 175 ms to ``s = 23`` already
-       followed the law.
-     - documents only
+     - The ADC front end specification (section 2.2) gives ``2^s + 2,048``
+       samples plus one for each step, which ``adc_dc_lock_toggle`` checks
+       at ``s = 16``. The hold of ``2^12`` samples at ``s = 10`` includes
+       the ``2^10`` of that step, so the ``2^s + 3,072`` first written here
+       was 1,024 samples long. The time to ``s = 17`` is 2.8 ms, where
+       2.7 ms was given. The 5.5 ms constant at 6 ms and the 175 ms to
+       ``s = 23`` already followed the law.
+     - documents only, ``adc_dc_lock_toggle``
    * - E9
      - 32K build. A 16K window that ended 32,740 samples back started
        49,124 back, past the bound of 49,088, so the start bound skips it,

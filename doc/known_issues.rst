@@ -881,19 +881,13 @@ Front end and acquisition:
   (``gi_win_catch_late_32k``), and an overrun drop of the P2 would do the
   same. Holding the flag in the cell mapper until the next L1-port symbol
   would close the case. It is not built, and no test drops a P2 by overrun.
-* The ADC front end specification (section 2.2) does not say what a
-  ``CTL_DC_EN`` cleared and set again while the channel is locked does to
-  the DC gear. The RTL, read for this case and not simulated, clears the
-  estimate while the enable is low and, with lock high, sets the tracking
-  value in the next cycle, so the estimate starts from zero with the time
-  constant of 0.35 s. A 1 % ADC offset then stays for about 1 s, about 1 dB
-  above a 1K carrier, and spoils the centre carriers. A rule that acted only
-  when lock rises would instead run the gear from ``s = 10`` during lock and
-  bring back the level-step error for 0.35 s. The proposed mend is that a
-  set enable during lock restarts the gear and runs it to the tracking
-  value, or holds a short start constant and then sets the tracking value.
-  It is not built in this release (Design Review, section 16, E7), and no
-  test toggles the enable during lock.
+* After ``CTL_DC_EN`` is cleared and set again in lock, the DC gear runs its
+  law from ``s = 10`` up to the tracking value, which takes 0.35 s at
+  ``CTL_DC_SH`` 10 (ADC front end specification, section 2.2). A level step
+  in that time moves the line left at the centre carrier faster than the
+  centre-carrier average of the channel estimator follows, as the gear did
+  after lock before it was set there. No test runs a level step during that
+  run of the gear.
 * The P2 bank must be the data bank plus one and fit the P2 grid, so at
   ``P2DX`` 6 the data span is capped at ``N / 8``. A 0 dB pair wider than the
   data bank (300 samples at 2K, 144 samples at 1K) is not equalized

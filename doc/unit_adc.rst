@@ -164,7 +164,12 @@ the enable is low the estimate is zero and no correction is applied.
 
 The gear ends at lock. In the first cycle with ``ctl_lock`` high and
 ``ctl_fe_freeze`` low, ``s`` is set to ``CTL_DC_SH + 14`` and stays there
-when lock is lost. The running mean also takes in the mean of the pilots on
+when lock is lost. An enable that is low at any time during the present lock
+is the exception. When it is set again the loop starts from zero and
+the gear runs the law above, as after a reset, and takes the tracking value
+at the end of the law or at the next rise of ``ctl_lock``, whichever comes
+first. The tracking value set at once would leave a 1 % ADC offset in the
+output for about 1 s, whereas the law removes it within 1 ms. The running mean also takes in the mean of the pilots on
 the centre carrier (see below), which follows the signal level while the ADC
 offset does not. During the gear a level step therefore moves the line left
 at the centre carrier with the time constant of the present ``s``, which is
@@ -181,7 +186,22 @@ set at lock no symbol lies below 40 dB and the lowest is 43.06 dB. ``make
 test TEST=adc_dc_lock`` steps a line of 1 % of the amplitude by -6 dB after
 lock and requires the estimate to move by no more than the tracking constant
 allows plus one LSB. It moved by 1 LSB of a 40.9 LSB step, and by 22 LSB
-on the RTL before the change, whose gear stayed at 18.
+on the RTL before the change, whose gear stayed at 18. After an enable set
+in lock the same level-step error returns until the gear reaches its
+tracking value (0.35 s at ``CTL_DC_SH`` 10), so firmware toggles the enable
+in lock only after a retune or an ADC change, which leaves the estimate wrong
+in any case.
+
+``make test TEST=adc_dc_lock_toggle`` clears and sets the enable in lock with
+an offset of 1 % of full scale on both parts (327 output LSBs) and the line
+above on I. After 48,000 samples (1 ms) the gear must be at the value of the
+law (15), and the residual DC must lie within the decay that the law gives
+(a factor of 2.2e-4) plus one LSB of truncation and the ripple of the test
+tone at that shift. The residual was 0.50 and 0.00 LSB of 410.5 and -327.0,
+against 402.5 and -321.0 on the RTL before the change, whose gear went to 24
+at once. With ``CTL_DC_SH`` 2 the gear reached 16 at the end of the law,
+67,590 samples after the set enable, and with ``CTL_DC_SH`` 10 it took 24 at
+the next rise of lock.
 
 The loop also removes the signal within its noise bandwidth around DC, which
 is ``B = 48 MHz * 2^-s / 2`` (two-sided). With OFDM that error lands on the
@@ -202,7 +222,8 @@ Size   ``df``      ``CTL_DC_SH`` = 10, ``B`` = 1.43 Hz    ``CTL_DC_SH`` = 15, ``
 =====  ==========  =====================================  =====================================
 
 During the gear the residual is ``B / df`` at the present ``s``, which is
-reached ``2^s + 3,072`` samples (``(2^s + 3,072) / 48`` us) after the start. P2 and data cells
+reached ``2^s + 2,048`` samples (``(2^s + 2,048) / 48`` us) after the start, plus one sample for
+each step of the gear (``adc_dc_lock_toggle``). P2 and data cells
 measured before the first lock after a core reset or a set enable therefore
 carry a larger centre-carrier error, and so do all cells within
 ``2^(CTL_DC_SH + 14)`` samples (0.35 s at the firmware value) if the channel
@@ -551,6 +572,14 @@ adc_gear            tone with 0.05 gain and 0.05 rad imbalance and DC of 40 and 
                     -25 LSB; ``p`` at the end of the ``2^16`` hold, gear at its         the end of the hold;
                     tracking value, estimates and gear kept across ``ctl_restart``      restart moved ``g`` by
                     with 4,000 samples of fast AGC, cleared by the enables              one LSB and nothing else
+adc_dc_lock         DC gear at 18 when lock comes during a freeze, held through the     gear 18, then 24; the
+                    freeze and set to the tracking value after it; a -6 dB level step   estimate moved 1 LSB
+                    of a line of 1 % of the amplitude in lock, with the move of the     of a 40.9 LSB step
+                    estimate bounded by the tracking constant
+adc_dc_lock_toggle  offset of 1 % of full scale, enable cleared and set in lock; gear   residual 0.50 and 0.00
+                    and residual DC 48,000 samples later against the law of section     LSB (bound 1.46 and
+                    2.2; with ``CTL_DC_SH`` 2 the tracking value at the end of the      1.44); tracking value
+                    law, with ``CTL_DC_SH`` 10 at the next rise of lock                 at both ends
 adc_img             ``bol_adc_corr`` and ``bol_adc_iqimg`` on proper noise with 0.012   no mismatch in 2 x 208
                     gain and 0.009 rad imbalance plus a fixed real pattern of period    reports; image -36.5 dB
                     64 at 0.25 of the RMS of a part, which biases ``E[s^2]`` as the     blind, -71.6 dB (8K) and

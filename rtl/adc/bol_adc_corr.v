@@ -115,6 +115,10 @@ module bol_adc_corr (
   // also takes the mean of the pilots on the centre carrier, which scales with
   // the signal level, so a level step would move the line at the centre
   // carrier faster than the centre-carrier average of bol_chest can follow.
+  // An enable set while lock is high is the exception. The estimate then
+  // starts from zero, and the tracking constant would leave the ADC offset
+  // in place for about a second, so the gear runs its law as after reset and
+  // takes the tracking value at its end or at the next rise of lock.
   wire [DC_SH_W-1:0] dc_shift_q;
 
   bol_adc_gear #(

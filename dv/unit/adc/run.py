@@ -415,6 +415,10 @@ def test_track(args):
     if args.case in ("all", "lock"):
         track_sim("lock", ["+MODE=lock", "+AGC_SLOW=4", "+DC_SH=10", "+DC_I=40", "+DC_Q=-25",
                            "+LINE=0.01"])
+    if args.case in ("all", "lock_toggle"):
+        for dc_sh in (10, 2):
+            track_sim(f"lock_toggle_{dc_sh}", ["+MODE=lock_toggle", "+AGC_SLOW=4", f"+DC_SH={dc_sh}",
+                                               "+DC_I=20.47", "+DC_Q=-20.47", "+LINE=0.01"])
     return ok
 
 

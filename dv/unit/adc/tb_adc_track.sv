@@ -143,6 +143,10 @@ module tb_adc_track;
   real    adc_real_q;
   integer adc_int_i;
   integer adc_int_q;
+  reg     measure = 1'b0;
+  real    sum_i = 0.0;
+  real    sum_q = 0.0;
+  integer sum_n = 0;
 
   function automatic real uniform_sum();
     integer draw;
@@ -202,6 +206,11 @@ module tb_adc_track;
         if (first_clip < 0) first_clip = sample_count;
         last_clip = sample_count;
       end
+      if (measure) begin
+        sum_i = sum_i + adc_int_i;
+        sum_q = sum_q + adc_int_q;
+        sum_n = sum_n + 1;
+      end
       in_valid <= 1'b1;
       in_i     <= adc_int_i[15:0];
       in_q     <= adc_int_q[15:0];
@@ -235,6 +244,15 @@ module tb_adc_track;
   real    move_bound;
   integer shift_frozen;
   integer shift_locked;
+  real    mean_i;
+  real    mean_q;
+  real    ripple;
+  real    bound_i;
+  real    bound_q;
+  real    residual_i;
+  real    residual_q;
+
+  localparam TOGGLE_CHECK = 48000;
 
   localparam LONG = 65536;
 
@@ -259,6 +277,32 @@ module tb_adc_track;
 
   real    step_levels[0:12];
   integer step_blocks[0:12];
+
+  // Gear law after a start, n samples later: the shift and the factor by
+  // which a constant error has decayed. The start shift of 10 lasts
+  // 2^12 + 1 samples and every later one 2^s + 1, the last of them the step
+  // that moves the gear.
+  integer law_shift;
+  real    law_factor;
+  integer law_end;
+
+  task automatic gear_law(input integer samples, input integer track);
+    integer left;
+    integer span;
+    integer shift;
+    left = samples;
+    law_shift = track;
+    law_factor = 1.0;
+    law_end = 0;
+    for (shift = 10; shift < track; shift = shift + 1) begin
+      span = (shift == 10) ? 4097 : (1 << shift) + 1;
+      if (left > 0 && left < span) law_shift = shift;
+      law_factor = law_factor * $pow(1.0 - $pow(2.0, -shift), (left < span) ? left : span);
+      left = (left < span) ? 0 : left - span;
+      law_end = law_end + span;
+    end
+    law_factor = law_factor * $pow(1.0 - $pow(2.0, -track), left);
+  endtask
 
   initial begin
     step_levels = '{0.0, 0.2, 0.0, -0.2, 0.0, 0.5, 0.0, -0.5, 0.0, 1.0, 0.0, -3.0, 0.0};
@@ -457,6 +501,64 @@ module tb_adc_track;
       lock = 1'b0;
       run_samples(LONG);
       check(u_corr.dc_shift_q == dc_sh + 14, "loss of lock returned the DC gear to acquisition");
+    end else if (mode == "lock_toggle") begin
+      // DC enable cleared and set again in lock
+      dc_en = 1'b1;
+      run_samples(300000);
+      lock = 1'b1;
+      measure = 1'b1;
+      run_samples(LONG);
+      measure = 1'b0;
+      check(u_corr.dc_shift_q == dc_sh + 14, "lock did not move the DC gear to its tracking value");
+      dc_en = 1'b0;
+      run_samples(16);
+      check(dc_est_i == 0 && dc_est_q == 0 && u_corr.dc_shift_q == 10,
+            "cleared enable kept the estimate or the gear");
+      dc_en = 1'b1;
+
+      // 1 ms at 48 MHz after the set enable. The mean of the ADC samples over
+      // the long block before the toggle holds the offset and the line, and
+      // the estimate may lag the law by one LSB of truncation and the ripple
+      // of the tone at the present shift.
+      run_samples(TOGGLE_CHECK);
+      gear_law(TOGGLE_CHECK, dc_sh + 14);
+      mean_i = sum_i / sum_n;
+      mean_q = sum_q / sum_n;
+      ripple = 8192.0 * $pow(2.0, -law_shift) / (2.0 * $sin(TWO_PI * 7.0 / PHASES / 2.0));
+      bound_i = ((mean_i < 0.0) ? -mean_i : mean_i) * law_factor + 1.0 + ripple;
+      bound_q = ((mean_q < 0.0) ? -mean_q : mean_q) * law_factor + 1.0 + ripple;
+      residual_i = mean_i - dc_est_i;
+      residual_q = mean_q - dc_est_q;
+      $display("FIGURE adc dc lock toggle CTL_DC_SH %0d: %0d samples after the set enable gear %0d (law %0d), residual DC %.2f %.2f LSB of %.1f %.1f, bound %.2f %.2f (law factor %.2e)",
+               dc_sh, TOGGLE_CHECK, u_corr.dc_shift_q, law_shift, residual_i, residual_q, mean_i, mean_q,
+               bound_i, bound_q, law_factor);
+      check(u_corr.dc_shift_q == law_shift, "DC gear off its law after the set enable in lock");
+      check(residual_i <= bound_i && -residual_i <= bound_i && residual_q <= bound_q &&
+            -residual_q <= bound_q, "residual DC above the gear law after the set enable in lock");
+
+      // the gear takes the tracking value at the end of its law, or at the
+      // next rise of lock
+      if (law_end < 4 * LONG) begin
+        run_samples(law_end - TOGGLE_CHECK - 50);
+        check(u_corr.dc_shift_q == dc_sh + 13, "DC gear at its tracking value before the law ends");
+        run_samples(100);
+        $display("FIGURE adc dc lock toggle: gear %0d at %0d samples, law ends at %0d",
+                 u_corr.dc_shift_q, law_end + 50, law_end);
+        check(u_corr.dc_shift_q == dc_sh + 14, "DC gear not at its tracking value when the law ends");
+        run_samples(LONG);
+        check(u_corr.dc_shift_q == dc_sh + 14, "DC gear left its tracking value");
+      end else begin
+        lock = 1'b0;
+        run_samples(LONG);
+        shift_frozen = u_corr.dc_shift_q;
+        gear_law(TOGGLE_CHECK + 16 + LONG, dc_sh + 14);
+        lock = 1'b1;
+        run_samples(4);
+        $display("FIGURE adc dc lock toggle: gear %0d with lock low (law %0d), %0d at the next rise of lock",
+                 shift_frozen, law_shift, u_corr.dc_shift_q);
+        check(shift_frozen == law_shift, "DC gear off its law with lock low");
+        check(u_corr.dc_shift_q == dc_sh + 14, "next rise of lock did not set the tracking value");
+      end
     end else begin
       $fatal(1, "unknown mode %s", mode);
     end
