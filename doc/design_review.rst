@@ -1528,10 +1528,14 @@ are listed below.
        ``eq_csi_settle_1k`` requires the mark on symbols 0 to 15, which
        holds only at 17 pilots or fewer.
      - medium
-     - ``eq_csi_settle_1k`` passes on the RTL, so the pilot count per 1K
-       symbol of the project's table set must differ from 18. The exact
-       count and the marked range derived from it are still to be checked
-       and stated.
+     - The default set of the project's tables, which the unit tests use
+       with ``Dx`` 6 and ``Dy`` 2, holds 19 continual pilots per 1K symbol,
+       of which 16 are taken (two lie outside the band-edge limits and one
+       is a scattered pilot in every symbol). Symbol 15 starts on 240
+       pilots and symbol 16 on 256, so symbols 0 to 15 are marked. The
+       equalizer specification (section 3.5) gives these counts and, for
+       the eight T2 patterns, 13 to 19 pilots per symbol and the first 14
+       to 20 data symbols marked. Documents only.
      - ``eq_csi_settle_1k``
    * - E5
      - The interface counted only data symbols. A first locked frame of 10

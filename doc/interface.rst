@@ -159,8 +159,8 @@ following symbols carry the flag on every cell until the estimate rests on
 of that estimate, because an average of fewer pilots spreads beyond the CSI
 accuracy. At the reset value of 0 one pilot is enough, so no symbol after
 the first carries the flag. At the firmware value the flag covers the first
-15 or 16 data symbols after a restart at 1K and at most the first two at 8K
-and above. P2 symbols add no continual pilots but are flagged by the same
+14 to 20 data symbols after a restart at 1K, by pilot pattern (equalizer
+specification, section 3.5), and at most the first two at 8K and above. P2 symbols add no continual pilots but are flagged by the same
 rule. When the data symbols of the first locked frame hold fewer than
 ``2^CTL_NVSH`` continual pilots (10 data symbols at 1K, for example), the P2
 cells of the second frame therefore carry the flag too (equalizer

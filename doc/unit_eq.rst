@@ -264,14 +264,42 @@ rests on ``2^CTL_NVSH`` continual pilots. A symbol whose first beat finds
 fewer pilots taken since reset or restart (``n < 2^CTL_NVSH``) sets the flag on
 every cell and keeps the CSI values of its estimate. An average of ``n``
 residuals has a standard deviation of about ``4.3 / sqrt(n)`` dB, which is
-1.1 dB on the 18 pilots of one 1K symbol, so that the CSI of such a symbol
+1.1 dB on the 16 pilots of one 1K symbol, so that the CSI of such a symbol
 misses the accuracy of section 3.7 more often than not. With ``CTL_NVSH`` 8
 the first unmarked symbol rests on 256 pilots or more, whose average has a
-standard deviation of about 0.3 dB. At 1K
-the flag therefore covers the first 15 or 16 data symbols after a restart,
-and at most the first two at 8K and above. The count is the one that
-sets the update gain, so a window move that restarts the estimate also
-restarts the marking.
+standard deviation of about 0.3 dB. The count is the one that sets the
+update gain, so a window move that restarts the estimate also restarts the
+marking. At 8K and above the flag covers at most the first two data symbols
+after a restart.
+
+At 1K the number of pilots taken from a data symbol depends on the pilot
+pattern. A continual pilot is taken only inside the band-edge limits above
+and when it is not a scattered pilot of that symbol, which takes precedence.
+The table below gives the counts of the project's table set and the data
+symbols after a restart that carry the flag with ``CTL_NVSH`` 8, counted
+from 0, over every scattered-pilot phase of the first one. They were
+computed from the table generator of ``make tables``.
+
+=======  ===========  ==============  ================  ===============
+Pattern  ``Dx, Dy``   Pilots in the   Taken per symbol  Flagged symbols
+                      table
+=======  ===========  ==============  ================  ===============
+PP1      3, 4         17              14 to 16          0 to 16 or 17
+PP2      6, 2         19              18 or 19          0 to 13
+PP3      6, 4         20              18 or 19          0 to 13 or 14
+PP4      12, 2        19              17                0 to 15
+PP5      12, 4        17              15 or 16          0 to 16
+PP6      24, 2        15              13                0 to 19
+PP7      24, 4        19              18 or 19          0 to 13
+PP8      6, 16        20              18 or 19          0 to 13
+=======  ===========  ==============  ================  ===============
+
+The unit tests use the default set (bank 0) with ``Dx`` 6 and ``Dy`` 2. Of
+its 19 continual pilots, carriers 10 and 841 lie outside the band-edge
+limits, and carrier 504 (even symbols) or 762 (odd symbols) is a scattered
+pilot, so every symbol gives 16. Symbol 15 then starts on 240 pilots and
+symbol 16 on 256, and symbols 0 to 15 carry the flag, as
+``eq_csi_settle_1k`` requires.
 
 T2 P2 and frame-closing symbols carry no continual pilots, so no symbol of an acquisition frame updates the
 estimate, because its data symbols are excluded as above. Every L1 cell of
@@ -295,7 +323,7 @@ eq_csi_range_40db       8K     40 dB  +0.22 dB            1.2 %
 eq_csi_wiener_1k        1K     25 dB  +1.55 dB            5.4 %
 ======================  =====  =====  ==================  ==================
 
-At 1K the symbol has about 18 continual pilots, so the running estimate of
+At 1K a symbol gives 13 to 19 continual pilots, so the running estimate of
 its first cells rests on one to three of them. Such a symbol is also marked
 in ``eq_stat`` by a variance exponent of -128 with a zero mantissa
 (section 7), which no estimate produces.
@@ -545,7 +573,7 @@ by cell within the CSI bound of section 4.
 FFT    Continual pilots    Mean CSI error, symbols 3-8   Measured by
 =====  ==================  ============================  =======================
 8K     about 137           -0.19 to +0.13 dB             eq_csi_wiener_8k
-1K     about 18            -0.75 to +1.02 dB             eq_csi_wiener_1k
+1K     16                  -0.75 to +1.02 dB             eq_csi_wiener_1k
 =====  ==================  ============================  =======================
 
 A single symbol spreads further, and most in the first symbols after a
@@ -780,7 +808,7 @@ eq_csi_wiener_b3_rand       as above with bank 3 and a random initial state;
 eq_csi_wiener_8k_first      as eq_csi_wiener_8k from symbol 1, right after the
                             reset; -0.20 dB, over 20 seeds +0.00 dB (-0.22 to
                             +0.20)
-eq_csi_wiener_1k            1K, about 18 continual pilots a symbol, otherwise as
+eq_csi_wiener_1k            1K, 16 continual pilots a symbol, otherwise as
                             eq_csi_wiener_8k; over 20 seeds +0.04 dB (-0.75 to
                             +1.02), half of the seeds beyond 0.3 dB
 eq_csi_causal_8k            as eq_csi_wiener_8k with the causal time filter
