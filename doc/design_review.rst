@@ -1559,9 +1559,10 @@ are listed below.
        result came (control unit specification, section 4.1). The RTL let
        the bound win in the last cycle and was changed. The bounds of
        WINDOWS and WAIT_CFG now share one count.
-     - ``ctl_acq_bounds`` (result in the cycle before the 2^23-th sample,
-       in that of the 2^23-th sample, in the last cycle of WINDOWS and one
-       cycle later), ``a_cp_wait_restart``, ``a_cp_wait_last``
+     - ``ctl_acq_bounds`` (DVB-T result in the cycle before the 2^23-th
+       sample, in that of the 2^23-th sample, in the last cycle of WINDOWS
+       and one cycle later, T2 result in the last cycle),
+       ``a_cp_wait_restart``, ``a_cp_wait_last``
    * - E7
      - ``CTL_DC_EN`` cleared and set while the channel is locked. If the
        set-at-lock rule acts while lock is high, the estimate starts from

@@ -540,7 +540,9 @@ Test                         Content
 ``ctl_random_init``          the same from a random initial state of ``bol_ctl``
 ``ctl_acq_bounds``           eight failed CP sweeps restarting and seven not, a good sweep
                              clearing the count; windows with no CP result restarting
-                             after 2^23 samples, a result starting the count again; ``gi_p1_slip`` restarting in WAIT_L1 and
+                             after 2^23 samples, a result starting the count again,
+                             a good result in the last cycle of T2 WINDOWS entering
+                             TRACK with no ``EV_LOSS``; ``gi_p1_slip`` restarting in WAIT_L1 and
                              WINDOWS and ignored at lock; a T2 collapse over eight symbols
                              with no P1 kept, a loss at the fourth symbol with valid CP
                              products after a T2 P1, a 16K schedule (first symbol with

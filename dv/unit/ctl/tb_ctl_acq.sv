@@ -10,7 +10,7 @@ module tb_ctl_acq;
   localparam RESTART_CYC = 8;
   localparam AGC_CYC = 50;
   localparam TRACK_CYC = 40;
-  localparam WATCHDOG = 90_000_000;
+  localparam WATCHDOG = 100_000_000;
 
   `include "dv/unit/ctl/tb_ctl_common.svh"
 
@@ -167,6 +167,21 @@ module tb_ctl_acq;
     tick(1100);
     if (!restarted()) fail("CP wait: no restart after 2^23 samples without a result");
     if (ev_cnt[EV_LOSS] != loss0 + 1) fail("CP wait: loss event");
+
+    // a good result in the last cycle of WINDOWS, where the count is complete;
+    // reach_windows returns in the second cycle of WINDOWS
+    reach_windows("CP wait, last cycle");
+    loss0 = ev_cnt[EV_LOSS];
+    restarts0 = restarts;
+    tick((1 << 23) - 2);
+    expect_state(S_WINDOWS, "CP wait, last cycle: WINDOWS until the result");
+    trk_cp_ok = 1'b1;
+    pulse(trk_cp_valid);
+    trk_cp_ok = 1'b0;
+    expect_state(S_TRACK, "CP wait, last cycle: TRACK");
+    tick(2);
+    if (restarts != restarts0 || ev_cnt[EV_LOSS] != loss0)
+      fail("CP wait, last cycle: restart or loss event");
 
     // ------------------------------------------------------------------------
     // P1 timing contradicted by the next P1
