@@ -1154,11 +1154,6 @@ Channel estimation, MISO and CSI:
   does not absorb it. The tracking unit saturates the offset at 32,767
   samples, beyond which the windows would stop following the drift. This
   was found by reasoning, and no test runs such a drift.
-* At 1K a symbol has about 18 continual pilots, and the mean CSI of symbols
-  3 to 8 after a restart spreads from -0.75 to +1.02 dB over seeds of the
-  float receiver (``eq_csi_wiener_1k``). Only the first symbol after a
-  restart is marked invalid; the following ones rest on 18 to 54 pilots and
-  are not marked.
 * In DVB-T, ``dvbt_talign_move_2k`` counted 1,769 TPS cells in 116 symbols
   of the L1 port and 10 data cells of the first locked symbol at full-scale
   CSI before CSI became binary16 with its invalid flag; no DVB-T test checks

@@ -572,7 +572,7 @@ by cell within the CSI bound of section 4.
 =====  ==================  ============================  =======================
 FFT    Continual pilots    Mean CSI error, symbols 3-8   Measured by
 =====  ==================  ============================  =======================
-8K     about 137           -0.19 to +0.13 dB             eq_csi_wiener_8k
+8K     134 or 135          -0.19 to +0.13 dB             eq_csi_wiener_8k
 1K     16                  -0.75 to +1.02 dB             eq_csi_wiener_1k
 =====  ==================  ============================  =======================
 
