@@ -17,8 +17,14 @@ module bol_cell_chk (
     input wire [2:0]     cls_out_cls,
     input wire [15:0]    cls_out_k,
     input wire           valid_s2,
+    input wire           beat_s2,
     input wire           first_s2,
     input wire           last_s2,
+    input wire           disc_s2,
+    input wire           pass_l1,
+    input wire           pass_data,
+    input wire [95:0]    cell_l1,
+    input wire [95:0]    cell_data,
     input wire [2:0]     eq_cls_s2,
     input wire [15:0]    k_s2,
     input wire [2:0]     stype_s2,
@@ -92,6 +98,58 @@ module bol_cell_chk (
 
   a_no_partial_cell : assert property (@(posedge clk) disable iff (!rst_n)
       co_valid && !co_l1 && (co_user[OU_STYPE_LSB+:STYPE_W] == STYPE_TDATA) |-> !part_seen[co_frm]);
+
+  // ==========================================================================
+  // Discontinuity flag of each port
+  // ==========================================================================
+  // A break is owed to a port from a flagged symbol or a restart, and to the
+  // demapper port also from a data or closing symbol (any type but P2) that
+  // put no cell on it, until a symbol puts cells on that port. Those cells,
+  // and no others, carry the flag.
+  localparam CELL_DISC = OUT_DATA_W + OU_DISC_LSB;
+  logic owe_l1, owe_data;
+  logic sym_owe_l1, sym_owe_data;
+  logic put_l1, put_data;
+  logic sym_p2;
+  wire  owe_l1_now = first_s2 ? (owe_l1 || disc_s2) : sym_owe_l1;
+  wire  owe_data_now = first_s2 ? (owe_data || disc_s2) : sym_owe_data;
+  wire  put_l1_now = pass_l1 || (!first_s2 && put_l1);
+  wire  put_data_now = pass_data || (!first_s2 && put_data);
+  wire  p2_now = first_s2 ? (stype_s2 == STYPE_P2) : sym_p2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owe_l1       <= 1'b0;
+      owe_data     <= 1'b0;
+      sym_owe_l1   <= 1'b0;
+      sym_owe_data <= 1'b0;
+      put_l1       <= 1'b0;
+      put_data     <= 1'b0;
+      sym_p2       <= 1'b0;
+    end else if (ctl_restart) begin
+      owe_l1   <= 1'b1;
+      owe_data <= 1'b1;
+    end else if (beat_s2) begin
+      sym_owe_l1   <= owe_l1_now;
+      sym_owe_data <= owe_data_now;
+      put_l1       <= put_l1_now;
+      put_data     <= put_data_now;
+      sym_p2       <= p2_now;
+      if (first_s2) begin
+        owe_l1   <= owe_l1 || disc_s2;
+        owe_data <= owe_data || disc_s2;
+      end
+      if (last_s2) begin
+        owe_l1   <= owe_l1_now && !put_l1_now;
+        owe_data <= p2_now ? owe_data_now : !put_data_now;
+      end
+    end
+  end
+
+  a_disc_l1 : assert property (@(posedge clk) disable iff (!rst_n)
+      beat_s2 && pass_l1 |-> cell_l1[CELL_DISC] == owe_l1_now);
+  a_disc_data : assert property (@(posedge clk) disable iff (!rst_n)
+      beat_s2 && pass_data |-> cell_data[CELL_DISC] == owe_data_now);
 
   // ==========================================================================
   // Data cells per symbol against the bank's count, reported only
@@ -176,8 +234,14 @@ bind bol_cell bol_cell_chk u_cell_chk (
     .cls_out_cls  (cls_out_cls),
     .cls_out_k    (cls_out_k),
     .valid_s2     (valid_s2),
+    .beat_s2      (beat_s2),
     .first_s2     (first_s2),
     .last_s2      (last_s2),
+    .disc_s2      (disc_s2),
+    .pass_l1      (pass_l1),
+    .pass_data    (pass_data),
+    .cell_l1      (cell_l1),
+    .cell_data    (cell_data),
     .eq_cls_s2    (eq_cls_s2),
     .k_s2         (k_s2),
     .stype_s2     (stype_s2),

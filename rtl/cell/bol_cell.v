@@ -223,9 +223,6 @@ module bol_cell #(
   reg part_open_q;
   reg [FRM_W-1:0] part_lo_q;
   reg [FRM_W-1:0] part_hi_q;
-  reg disc_pend_q;
-  reg disc_sym_q;
-  reg data_open_q;
   wire [FRM_W-1:0] part_from_lo = frm_s2 - part_lo_q;
   wire [FRM_W-1:0] part_span = part_hi_q - part_lo_q;
   wire [FRM_W-1:0] part_from_hi = frm_s2 - part_hi_q;
@@ -271,7 +268,7 @@ module bol_cell #(
   wire sym_start = beat_s2 && first_s2;
   wire part_drop = sym_start && out_en_cfg && part_hit;
   wire to_data_sym = (stype_s2 != STYPE_P2);
-  wire disc_sym = first_s2 ? (disc_pend_q && out_en && to_data_sym) : disc_sym_q;
+  wire to_l1_sym = (stype_s2 == STYPE_P2) || is_tdata;
   wire pass = beat_s2 && keep && (to_l1 || out_en);
   wire pass_l1 = pass && to_l1;
   wire pass_data = pass && !to_l1;
@@ -281,30 +278,51 @@ module bol_cell #(
       part_open_q <= 1'b0;
       part_lo_q   <= {FRM_W{1'b0}};
       part_hi_q   <= {FRM_W{1'b0}};
-      disc_pend_q <= 1'b0;
-      disc_sym_q  <= 1'b0;
     end else if (ctl_restart) begin
-      // A demapper-port symbol cut by the restart has left without TLAST, so
-      // the next one to pass carries the flag that tells the demapper to drop
-      // it. The estimator's flag on the first symbol of the new generation
-      // does not reach this port, because that symbol is a P2 or is dropped
-      // before lock.
       part_open_q <= 1'b0;
-      disc_pend_q <= data_open_q;
-      disc_sym_q  <= 1'b0;
-    end else begin
+    end else if (gi_part_start) begin
       // a pulse while the range is open joins the frames between
-      if (gi_part_start) begin
-        part_open_q <= 1'b1;
-        part_hi_q   <= gi_part_frm;
-        if (!part_open_q || (sym_start && part_after)) part_lo_q <= gi_part_frm;
-      end else if (sym_start && part_after) begin
-        part_open_q <= 1'b0;
-      end
+      part_open_q <= 1'b1;
+      part_hi_q   <= gi_part_frm;
+      if (!part_open_q || (sym_start && part_after)) part_lo_q <= gi_part_frm;
+    end else if (sym_start && part_after) begin
+      part_open_q <= 1'b0;
+    end
+  end
 
-      if (part_drop) disc_pend_q <= 1'b1;
-      else if (sym_start && out_en && to_data_sym) disc_pend_q <= 1'b0;
-      if (sym_start) disc_sym_q <= disc_sym;
+  // discontinuity flag of each port
+  // A flag whose symbol puts no cell on a port is held for the next symbol
+  // that leaves on that port, so that no break is lost. A demapper-port
+  // symbol dropped here is itself a break on that port.
+  reg  disc_l1_pend_q;
+  reg  disc_data_pend_q;
+  reg  disc_l1_sym_q;
+  reg  disc_data_sym_q;
+  wire disc_l1_now = disc_l1_pend_q || disc_s2;
+  wire disc_data_now = disc_data_pend_q || disc_s2;
+  wire disc_l1 = first_s2 ? disc_l1_now : disc_l1_sym_q;
+  wire disc_data = first_s2 ? disc_data_now : disc_data_sym_q;
+  wire data_leaves = out_en && to_data_sym;
+  wire disc_leaves = (disc_l1_now && to_l1_sym) || (disc_data_now && data_leaves);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disc_l1_pend_q   <= 1'b0;
+      disc_data_pend_q <= 1'b0;
+      disc_l1_sym_q    <= 1'b0;
+      disc_data_sym_q  <= 1'b0;
+    end else if (ctl_restart) begin
+      // Set both, because the restart drops the symbols in flight on either
+      // port and can cut one that has partly left.
+      disc_l1_pend_q   <= 1'b1;
+      disc_data_pend_q <= 1'b1;
+      disc_l1_sym_q    <= 1'b0;
+      disc_data_sym_q  <= 1'b0;
+    end else if (sym_start) begin
+      disc_l1_pend_q   <= disc_l1_now && !to_l1_sym;
+      disc_data_pend_q <= to_data_sym ? !out_en : disc_data_now;
+      disc_l1_sym_q    <= disc_l1_now;
+      disc_data_sym_q  <= disc_data_now;
     end
   end
 
@@ -330,20 +348,23 @@ module bol_cell #(
     split_s2,
     invalid_s2,
     miso_s2,
-    disc_s2,
+    1'b0,
     frm_s2,
     stype_s2,
     sym_s2,
     {CIDX_W{1'b0}}
   };
-  wire [CELL_LEN_W-1:0] cell_l1 = {
-    user_common | {{(OUT_USER_W - CIDX_W) {1'b0}}, cidx_l1}, data_s2
+  wire [OUT_USER_W-1:0] user_disc_l1 = {
+    {(OUT_USER_W - OU_DISC_LSB - 1) {1'b0}}, disc_l1, {OU_DISC_LSB{1'b0}}
   };
-  wire [OUT_USER_W-1:0] user_disc = {
-    {(OUT_USER_W - OU_DISC_LSB - 1) {1'b0}}, disc_sym, {OU_DISC_LSB{1'b0}}
+  wire [OUT_USER_W-1:0] user_disc_data = {
+    {(OUT_USER_W - OU_DISC_LSB - 1) {1'b0}}, disc_data, {OU_DISC_LSB{1'b0}}
+  };
+  wire [CELL_LEN_W-1:0] cell_l1 = {
+    user_common | user_disc_l1 | {{(OUT_USER_W - CIDX_W) {1'b0}}, cidx_l1}, data_s2
   };
   wire [CELL_LEN_W-1:0] cell_data = {
-    user_common | user_disc | {{(OUT_USER_W - CIDX_W) {1'b0}}, cidx_data}, data_s2
+    user_common | user_disc_data | {{(OUT_USER_W - CIDX_W) {1'b0}}, cidx_data}, data_s2
   };
 
   // ==========================================================================
@@ -444,13 +465,6 @@ module bol_cell #(
   assign co_last  = head[E_LAST];
   assign co_l1    = head[E_L1];
 
-  // open demapper-port symbol
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) data_open_q <= 1'b0;
-    else if (ctl_restart) data_open_q <= 1'b0;
-    else if (pop && !co_l1) data_open_q <= !co_last;
-  end
-
   // ==========================================================================
   // Frame completion and discontinuity
   // ==========================================================================
@@ -471,7 +485,7 @@ module bol_cell #(
       cell_part_drop       <= 1'b0;
     end else begin
       cell_frame_done <= newer_frame || frame_end;
-      cell_ev_discont <= sym_start && (disc_s2 || disc_sym);
+      cell_ev_discont <= sym_start && disc_leaves;
       cell_part_drop  <= part_drop;
       if (newer_frame) cell_frame_done_bank <= frame_bank_q;
       else if (frame_end) cell_frame_done_bank <= bank_s2;

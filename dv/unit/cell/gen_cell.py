@@ -16,8 +16,9 @@ Files, one record a line, hexadecimal fields separated by spaces:
   cpl.hex    address and word of every continual-pilot list entry, both banks
   cfg.hex    24 words, bank 0 then bank 1, register n of a bank on line n
   beats.hex  k first last cls re im csi sym stype frm bank disc out_en pulse pfrm
-             (gi_part_frm = pfrm at this beat, and gi_part_start when pulse is
-             set)
+             restart (gi_part_frm = pfrm at this beat, gi_part_start when pulse
+             is set, and a restart of the channel before the beat when restart
+             is set)
   cell.hex   data user last, cells expected on the demapper port
   l1.hex     data user last, cells expected on the L1 port
   done.hex   bank of every expected frame-done pulse, in order
@@ -52,7 +53,7 @@ def classes(ktot, stype, sym, bank, cp, rt, tps):
     else:
         pilot[tables.scattered_pilots(ktot, bank["dx"], bank["dy"], sym)] = True
         pilot_cls = CLS_SP
-    is_cp = np.isin(k, cp[bank["pp"]]) & (stype in (ST_DATA, ST_TDATA))
+    is_cp = np.isin(k, cp[bank["pp"]]) & (stype in (ST_DATA, ST_TDATA)) & (bank["ldata"] != 0)
     is_rt = np.isin(k, rt) if bank["rt"] else np.zeros(ktot, dtype=bool)
     is_tps = np.isin(k, tps) if stype == ST_TDATA else np.zeros(ktot, dtype=bool)
     cls[is_tps] = CLS_TPS
@@ -76,14 +77,15 @@ def bank_words(bank, log2n, ktot, dvbt):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--mode", choices=["t2", "dvbt", "dvbt_part", "dvbt_lock"], default="t2")
+    parser.add_argument("--mode", choices=["t2", "dvbt", "dvbt_part", "dvbt_lock", "disc"],
+                        default="t2")
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--cp-low", action="store_true",
                         help="continual pilots also at carriers 0, 1 and 2 of every list")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
-    dvbt = int(args.mode != "t2")
+    dvbt = int(args.mode not in ("t2", "disc"))
     log2n = 11 if dvbt else 10
     ktot = tables.k_total(log2n)
     cp = {pp: tables.cp_positions(log2n, pp=pp) for pp in range(9)}
@@ -97,7 +99,35 @@ def main():
     # partial frames: frame number -> (frame, symbol index) at whose first
     # beat the start pulse is raised
     pulses = {}
-    if args.mode == "dvbt_part":
+    restarts = set()
+    if args.mode == "disc":
+        # Bank 0 is an acquisition configuration (CFG_LDATA zero), bank 1 a
+        # full one. The discontinuity flag is given per symbol. Flagged
+        # acquisition data symbols leave on no port, so the next P2 takes the
+        # flag to the L1 port and the first data symbol after lock to the
+        # demapper port. A flagged data symbol leaves the flag pending for the
+        # L1 port and a flagged P2 for the demapper port. Frame 6 drops an
+        # unflagged data symbol by the output enable, frame 7 has two flagged
+        # data symbols in a row, and the channel restarts before frames 10
+        # and 13, the first time with a flag pending on both ports.
+        banks = [dict(dx=6, dy=4, p2dx=3, np2=1, ldata=0, rt=1, miso=0),
+                 dict(dx=6, dy=4, p2dx=3, np2=1, ldata=4, rt=1, miso=0)]
+        frames = [(0, 1, range(0, 5), [1] * 5, [0] * 5),
+                  (1, 0, range(0, 3), [0] * 3, [0, 1, 1]),
+                  (2, 0, range(0, 3), [0] * 3, [0] * 3),
+                  (3, 1, range(0, 5), [1] * 5, [0] * 5),
+                  (4, 1, range(0, 5), [1] * 5, [0, 0, 1, 0, 0]),
+                  (5, 1, range(0, 5), [1] * 5, [1, 0, 0, 0, 0]),
+                  (6, 1, range(0, 5), [1, 1, 0, 1, 1], [0] * 5),
+                  (7, 1, range(0, 5), [1] * 5, [0, 1, 1, 0, 0]),
+                  (8, 1, range(0, 5), [1] * 5, [0] * 5),
+                  (9, 0, range(0, 3), [0] * 3, [0, 1, 0]),
+                  (10, 0, range(0, 3), [0] * 3, [1, 0, 0]),
+                  (11, 1, range(0, 5), [1] * 5, [0] * 5),
+                  (12, 1, range(0, 3), [1] * 3, [0] * 3),
+                  (13, 1, range(0, 5), [1] * 5, [0] * 5)]
+        restarts = {(10, 0), (13, 0)}
+    elif args.mode == "dvbt_part":
         banks = [dict(dx=3, dy=4, p2dx=3, np2=0, ldata=6, rt=0, miso=0),
                  dict(dx=3, dy=4, p2dx=3, np2=0, ldata=6, rt=0, miso=1)]
         # A locked frame cut by a write, a partial frame, a locked frame with
@@ -171,20 +201,31 @@ def main():
     discs = 0
     drops = 0
     open_frame = None
-    # the cell mapper's partial-frame range and pending flag, as specified
-    part_lo, part_hi, part_open, disc_pend = 0, 0, False, False
+    # the cell mapper's partial-frame range, as specified
+    part_lo, part_hi, part_open = 0, 0, False
+    # The discontinuity flag pending for each port. The stream follows a
+    # restart, which leaves it pending on both.
+    pend_l1, pend_data = True, True
     pulse_at = {where: number for number, where in pulses.items()}
     # the frame counter on gi_part_frm, where the mode gives it, and the
     # first locked frame taken from it when the output enable rises
     counter = None
     lock_frame, lock_wait, out_en_before = 0, False, 0
-    for frame, bank_index, symbols, out_en, disc_first in frames:
+    for frame, bank_index, symbols, out_en, disc_given in frames:
         bank = banks[bank_index]
         last_sym = bank["np2"] + bank["ldata"] - 1
         for position, sym in enumerate(symbols):
             stype = stype_of(bank, sym)
             cls = classes(ktot, stype, sym, bank, cp, rt, tps)
-            disc = disc_first if position == 0 else 0
+            if isinstance(disc_given, list):
+                disc = disc_given[position]
+            else:
+                disc = disc_given if position == 0 else 0
+            restart = int((frame, position) in restarts)
+            if restart:
+                pend_l1, pend_data = True, True
+                part_open = False
+                open_frame = None
             pulse_frame = pulse_at.get((frame, position))
             # the pulse reaches the unit before this symbol's classifier output
             if pulse_frame is not None:
@@ -209,11 +250,15 @@ def main():
             passes = bool(out_en[position]) and not hit and reached
             if out_en[position] and hit and reached:
                 drops += 1
-                disc_pend = True
-            disc_data = int(passes and disc_pend)
-            if passes:
-                disc_pend = False
-            discs += int(disc or disc_data)
+            # each port takes the flag on the first symbol that leaves on it
+            to_l1_sym = stype in (ST_P2, ST_TDATA)
+            data_kind = stype != ST_P2
+            leaves_data = data_kind and passes
+            flag_l1 = int(pend_l1 or bool(disc))
+            flag_data = int(pend_data or bool(disc))
+            discs += int((flag_l1 and to_l1_sym) or (flag_data and leaves_data))
+            pend_l1 = bool(flag_l1) and not to_l1_sym
+            pend_data = (not leaves_data) if data_kind else bool(flag_data)
             if open_frame is not None and open_frame[0] != frame:
                 done.append(open_frame[1])
             open_frame = (frame, bank_index)
@@ -228,7 +273,7 @@ def main():
                              f"{re[k] & 0xFFFF:x} {im[k] & 0xFFFF:x} {csi[k]:x} {sym:x} "
                              f"{stype:x} {frame:x} {bank_index:x} {disc:x} "
                              f"{out_en[position]:x} {pulse:x} "
-                             f"{pfrm & 0xFF:x}")
+                             f"{pfrm & 0xFF:x} {int(k == 0 and restart)}")
                 keep = cls[k] == CLS_DATA or (stype == ST_TDATA and cls[k] == CLS_TPS)
                 to_l1 = stype == ST_P2 or (stype == ST_TDATA and cls[k] == CLS_TPS)
                 if not keep or (not to_l1 and not passes):
@@ -239,7 +284,7 @@ def main():
                 # the CSI-invalid flag on these carriers
                 split = int(cls[k] == CLS_DATA and k % 11 == 5)
                 invalid = int(k % 13 == 7)
-                flag = disc if to_l1 else (disc | disc_data)
+                flag = flag_l1 if to_l1 else flag_data
                 user = (index | (sym << 15) | (stype << 27) | (frame << 30) | (flag << 38)
                         | (bank["miso"] << 39) | (invalid << 40) | (split << 41))
                 (sym_l1 if to_l1 else sym_cells).append([data, user, 0])

@@ -108,7 +108,7 @@ module tb_cell;
   // ==========================================================================
   typedef struct {
     logic [15:0] k, re, im, csi;
-    logic first, last, bank, disc, out_en, pulse;
+    logic first, last, bank, disc, out_en, pulse, restart;
     logic [2:0] cls, stype;
     logic [11:0] sym;
     logic [7:0] frm, pulse_frm;
@@ -136,7 +136,7 @@ module tb_cell;
     logic [47:0] data;
     logic [47:0] user;
     logic [31:0] k, first, last, cls, re, im, csi, sym, stype, frm, bank, disc, out_en, flag;
-    logic [31:0] pulse, pulse_frm;
+    logic [31:0] pulse, pulse_frm, restart;
     fd = $fopen({dir, "/tbl.hex"}, "r");
     if (fd == 0) $fatal(1, "missing %s/tbl.hex", dir);
     while ($fscanf(fd, "%h", word) == 1) tbl_words.push_back(word);
@@ -155,8 +155,9 @@ module tb_cell;
     end
     $fclose(fd);
     fd = $fopen({dir, "/beats.hex"}, "r");
-    while ($fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h", k, first, last, cls, re, im,
-                   csi, sym, stype, frm, bank, disc, out_en, pulse, pulse_frm) == 15) begin
+    while ($fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h", k, first, last, cls, re,
+                   im, csi, sym, stype, frm, bank, disc, out_en, pulse, pulse_frm, restart) == 16)
+    begin
       b.k = k;
       b.first = first;
       b.last = last;
@@ -172,6 +173,7 @@ module tb_cell;
       b.out_en = out_en;
       b.pulse = pulse;
       b.pulse_frm = pulse_frm;
+      b.restart = restart;
       beats.push_back(b);
     end
     $fclose(fd);
@@ -304,7 +306,7 @@ module tb_cell;
 
   initial begin
     string dir;
-    int seed, index, valid_percent, stall, pulsed, full_rate;
+    int seed, index, valid_percent, stall, pulsed, restarted, full_rate, restarts, ready_before;
     logic [31:0] rdata;
     bit fire;
     rst_n = 1'b0;
@@ -355,8 +357,8 @@ module tb_cell;
 
     // Restart with a demapper-port symbol partly delivered. The estimator
     // flags no symbol here, so the flag on the first demapper-port symbol of
-    // the new generation can come only from the cut, and the symbol after it
-    // must carry none.
+    // the new generation can come only from the restart, and the symbol after
+    // it must carry none.
     ready_percent = 100;
     ctl_out_en = 1'b1;
     index = 0;
@@ -460,9 +462,28 @@ module tb_cell;
     end
     fire = 0;
     pulsed = -1;
+    restarted = -1;
+    restarts = 0;
     while (index < beats.size()) begin
       if (fire) index++;
       if (index >= beats.size()) break;
+      // A restart between two symbols, once every cell before it has left,
+      // so that the expected cells do not depend on the pacing.
+      if (beats[index].restart && restarted != index) begin
+        eq_valid = 1'b0;
+        ready_before = ready_percent;
+        ready_percent = 100;
+        repeat (20) @(negedge clk);
+        while (co_valid) @(negedge clk);
+        ctl_restart = 1'b1;
+        ctl_gen = ctl_gen + 2'd1;
+        beat_gen = ctl_gen;
+        @(negedge clk);
+        ctl_restart = 1'b0;
+        ready_percent = ready_before;
+        restarted = index;
+        restarts++;
+      end
       drive(beats[index]);
       // the partial-frame pulse comes once, when its beat is first offered
       gi_part_start = beats[index].pulse && (pulsed != index);
@@ -500,6 +521,19 @@ module tb_cell;
               $sformatf("L1 cell %0d: %012h %010h %0d, expected %012h %010h %0d", i,
                         got_l1[i].data, got_l1[i].user, got_l1[i].last,
                         expect_l1[i].data, expect_l1[i].user, expect_l1[i].last));
+    // flags per symbol, so that a wrong flag is named by its tag
+    foreach (expect_cell[i])
+      if (i < got_cell.size() && expect_cell[i].user[CIDX_W-1:0] == '0 &&
+          got_cell[i].user[OU_DISC_LSB] != expect_cell[i].user[OU_DISC_LSB])
+        $display("demapper-port symbol f%0d s%0d: discontinuity flag %0d, expected %0d",
+                 expect_cell[i].user[OU_FRM_LSB+:FRM_W], expect_cell[i].user[OU_SYM_LSB+:SYM_W],
+                 got_cell[i].user[OU_DISC_LSB], expect_cell[i].user[OU_DISC_LSB]);
+    foreach (expect_l1[i])
+      if (i < got_l1.size() && expect_l1[i].user[CIDX_W-1:0] == '0 &&
+          got_l1[i].user[OU_DISC_LSB] != expect_l1[i].user[OU_DISC_LSB])
+        $display("L1-port symbol f%0d s%0d: discontinuity flag %0d, expected %0d",
+                 expect_l1[i].user[OU_FRM_LSB+:FRM_W], expect_l1[i].user[OU_SYM_LSB+:SYM_W],
+                 got_l1[i].user[OU_DISC_LSB], expect_l1[i].user[OU_DISC_LSB]);
     check(got_done == expect_done, $sformatf("frame done banks %p, expected %p", got_done,
                                              expect_done));
     check(got_disc == expect_disc, $sformatf("discontinuities %0d, expected %0d", got_disc,
@@ -511,6 +545,8 @@ module tb_cell;
     $display("FIGURE cell beats %0d, cells %0d, L1 cells %0d, frame ends %0d, dropped %0d, cycles %0d",
              beats.size(), got_cell.size(), got_l1.size(), got_done.size(), got_drop, cycle);
     $display("FIGURE cell back-to-back symbol boundaries %0d", back_to_back);
+    $display("FIGURE cell discontinuity pulses %0d, restarts in the stream %0d", got_disc,
+             restarts);
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
     $finish;
