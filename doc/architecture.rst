@@ -442,9 +442,8 @@ when the frame has one, and hold their latest observation when it has none.
 On a dropped job (``fo_drop_*``) or a channel restart, the waiting symbols are
 first released as at a frame end, holding their latest observations, and the
 filter history restarts only after they have been equalized. The channel's
-next symbol carries the discontinuity flag on whichever port carries it, and
-a restart that cut a symbol also flags the next symbol on the port of the
-cut symbol (interface specification, section 3.2).
+next symbol carries ``JT_DISC``, and the cell mapper puts the discontinuity
+flag on the next symbol of each port (interface specification, section 3.2).
 
 Whatever ends the epoch of a waiting symbol (a frame end, a drop, a restart,
 an unload that does not follow the last one, or a DVB-T partial frame), the

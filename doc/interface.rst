@@ -197,19 +197,40 @@ Bits       Field        Meaning
 [26:15]    symbol       symbol index within the frame, first P2 symbol is 0
 [29:27]    type         1 P2, 2 data, 3 frame closing, 4 DVB-T
 [37:30]    frame        frame index, modulo 256
-[38]       discont      first symbol after lost or dropped data on this channel
+[38]       discont      first symbol on this port after a break on the channel
 [39]       MISO         the symbol's configuration bank has ``CFG_MISO`` set
 [40]       CSI invalid  the CSI field is not the cell's SNR estimate (3.1)
 [41]       split        MISO cell of an Alamouti pair equalized alone and erased
 [47:42]    reserved     zero
 =========  ===========  ================================================================
 
-The discontinuity flag marks a break in a channel's sequence of symbols.
-After a dropped job or a restart, the channel's next symbol carries it on
-all its cells, on whichever port carries that symbol. A restart that cuts a
-symbol which has partly left also flags the next symbol on the port of the
-cut symbol (section 3.3). The DVB-T partial frame adds the cases of section
-3.2.1.
+The discontinuity flag marks a break in a channel's sequence of symbols on
+a port. Each port carries it on every cell of its first symbol after a
+break, so that a receiver of either port sees every break whatever kind of
+symbol was lost. A break is any of the following:
+
+* a symbol whose job tag carries ``JT_DISC``, which the guard-interval unit
+  and the channel estimator set on the first symbol after symbols were lost
+  or dropped (a dropped job, a catch-up skip, a restart or a DVB-T frame
+  cut);
+* a restart of the channel, which can also cut a symbol that has partly
+  left (section 3.3);
+* on the demapper port only, a symbol other than a P2 whose data cells the
+  cell mapper drops because the channel is not locked, the bank is an
+  acquisition configuration, the frame lies before the first locked frame
+  or the symbol belongs to a DVB-T partial frame (section 3.2.1).
+
+A P2 symbol leaves on the L1 port, a T2 data or frame-closing symbol on the
+demapper port, and a DVB-T symbol on both, with its TPS cells on the L1
+port. When a flagged symbol does not leave on a port, the flag is held for
+the next symbol of that port. A flagged acquisition data symbol of a
+bank with ``CFG_LDATA`` zero leaves on no port, so the next P2 symbol
+carries its flag on the L1 port and the first data symbol after lock
+carries it on the demapper port. Several breaks before the same symbol of a
+port, a restart among them, give that symbol one flag. The first
+demapper-port symbol after every lock therefore carries the flag.
+``EV_DISCONT`` is raised once for every symbol that leaves with the flag on
+either port.
 
 The MISO flag is a property of the symbol and is the same on all its cells.
 A cell of a MISO symbol that was equalized alone keeps the flag. Both cells
@@ -240,10 +261,10 @@ locked frame. Its cells are treated as follows.
 * The TPS cells of a partial frame leave on the L1 port as in every DVB-T
   symbol, with the frame and symbol fields above. The first of them carries
   the discontinuity flag.
-* The first symbol that leaves on the demapper port after a dropped one
-  carries the discontinuity flag on all its demapper-port cells and raises
-  ``EV_DISCONT``. It is symbol 0 of the next complete frame unless a restart
-  comes first.
+* The dropped symbols are a break on the demapper port (section 3.2), so
+  the first symbol that leaves there after them carries the discontinuity
+  flag. It is symbol 0 of the next complete frame unless a restart comes
+  first.
 * Every dropped symbol adds 1 to the count of dropped partial-frame symbols,
   bits [63:56] of the control unit's status word (``C_ST_UNIT`` at 0x13C,
   bits [31:24]), which saturates at 255 and is cleared by a core reset only.

@@ -873,14 +873,6 @@ Front end and acquisition:
   channels was computed from the scheduler budget and not simulated with a
   P2 guard decision on several channels at once. A longer wait drops the
   window in the overrun check, which counts the drop.
-* A discontinuity flag carried by a symbol that leaves on no port is lost.
-  When a catch-up skip or the overrun check drops the only P2 of a 32K
-  frame, the flag moves to an acquisition data symbol, and the L1 port keeps
-  the frame offset it had before. This made ``loss_return_32k`` lock on
-  wrong symbols until the catch-up bound above kept that P2
-  (``gi_win_catch_late_32k``), and an overrun drop of the P2 would do the
-  same. Holding the flag in the cell mapper until the next L1-port symbol
-  would close the case. It is not built, and no test drops a P2 by overrun.
 * The ADC front end specification (section 2.2) does not say what a
   ``CTL_DC_EN`` cleared and set again while the channel is locked does to
   the DC gear. The RTL, read for this case and not simulated, clears the

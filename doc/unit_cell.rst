@@ -64,7 +64,7 @@ bank of those symbols, which in DVB-T carry the running count. Each port has its
 starts at 0 in every symbol.
 
 The tags are the cell index, the symbol index, the symbol type, the frame
-index and the discontinuity flag of the job tag, the MISO flag of the
+index, the discontinuity flag of the port (section 3.8), the MISO flag of the
 symbol's bank, and the split flag that the equalizer gives a cell of an
 Alamouti pair it equalized alone (``eq_split``, placed in bit 41). Bit 40 and
 bits 47 to 42 are zero.
@@ -165,17 +165,9 @@ transfer at a restart. This is allowed on ``co_*`` only, which is internal to
 the block.
 
 A symbol that was partly delivered when the restart came ends without
-``TLAST`` on its port, and the next symbol on that port carries the
-discontinuity flag, which tells the downstream unit to drop the open symbol.
-On the L1 port this is the first symbol of the new generation, which the
-channel estimator flags. That flag does not reach the demapper port, because
-the first symbol is a P2 or is dropped before lock. The unit therefore records
-whether a demapper-port symbol is open, from the first cell that the FIFO
-hands to the output mux to the cell with ``TLAST``. A restart that finds one
-open sets the flag of section 3.7, which adds the discontinuity flag to every
-cell of the next symbol that passes on the demapper port and raises
-``cell_ev_discont``. A restart with no open symbol sets nothing. P2 symbols
-leave the flag pending.
+``TLAST`` on its port. The restart sets the discontinuity flag of both ports
+(section 3.8), so the next symbol on that port carries it, which tells the
+downstream unit to drop the open symbol.
 
 A cell already loaded into the output register of ``bol_cell_mux`` stays
 offered until it is accepted, as AXI4-Stream requires. It is the only cell of
@@ -198,16 +190,41 @@ A DVB-T symbol whose frame number ``f`` lies in the range, that is
 ``(f - lo) mod 256 <= (hi - lo) mod 256``, is a partial-frame symbol. Its
 output enable is forced low at its first carrier, so its data cells are
 dropped whole, while its TPS cells go to the L1 port as usual. At that first
-carrier ``cell_part_drop`` pulses once, and a flag is set that adds the
-discontinuity flag to every demapper-port cell of the next symbol that
-passes, which also raises ``cell_ev_discont``. The range closes at the first
+carrier ``cell_part_drop`` pulses once, and the dropped symbol sets the
+demapper-port flag of section 3.8. The range closes at the first
 carrier of a symbol whose ``(f - hi) mod 256`` lies between 1 and 127, that
 is a later frame. Symbols of earlier frames still in the pipeline lie at 128
-or more and leave as before. A restart closes the range and leaves the flag
-set only when it cut a demapper-port symbol (section 3.6).
+or more and leave as before. A restart closes the range.
 A frame number names a partial frame only while fewer than 128 frames pass
 between its start pulse and its last carrier, which the pipeline meets by far
 (it holds at most a few symbols).
+
+3.8 Discontinuity flag
+----------------------
+
+The flag follows the rule of the interface specification (section 3.2).
+Each port has a pending bit, and the unit decides both at the first carrier
+of every symbol at the classifier output. A port's cells of that symbol
+carry the flag when the port's bit is set or the job tag carries
+``JT_DISC``, and the decision holds for the whole symbol. P2 and DVB-T
+symbols are taken as L1-port symbols, because every DVB-T carrier map has
+TPS cells. Every other symbol is a demapper-port symbol, which leaves when
+its output enable of section 3.1 is high. The bits change at the first
+carrier as listed below.
+
+=============  ==========================================  =====================================
+Bit            Set                                         Cleared
+=============  ==========================================  =====================================
+L1 port        ``JT_DISC`` on a T2 data or closing symbol  a P2 or DVB-T symbol starts
+Demapper port  ``JT_DISC`` on a P2 symbol, or a            a demapper-port symbol starts with
+               demapper-port symbol with its output        its output enable high
+               enable low
+=============  ==========================================  =====================================
+
+A restart sets both bits, and a core reset clears them, because the first
+job after a core reset already carries ``JT_DISC``. ``cell_ev_discont``
+pulses in the cycle after the first carrier of a symbol that carries the
+flag on a port it leaves on.
 
 4 Fixed Point
 =============
@@ -236,20 +253,26 @@ struck off once a cell of the frame 128 numbers later leaves.
 on ``co_*`` is matched by a data or TPS beat (by ``eq_cls``) of the current
 generation taken since the last restart, which no cell of an older
 generation can satisfy before the new generation has delivered as many data
-beats. It
+beats. ``a_disc_l1`` and ``a_disc_data`` assert the rule of section 3.8 on
+every cell that passes to a port. The checker owes a port the flag from a
+flagged symbol or a restart, and owes it to the demapper port also from a
+symbol other than a P2 that put no cell there, until a symbol puts cells on
+that port, and those cells must carry the flag exactly while it is owed. It
 reports, without stalling, a symbol whose count of ``CLS_DATA`` carriers
 differs from ``CFG_CDATA``, ``CFG_CFC`` or ``CFG_CP2`` of its bank when that
 count is not zero.
 
 The expected cells come from ``gen_cell.py``, which classifies every carrier
 from the project's table set with the pattern rules written independently of
-the classifier. The tests are listed below.
+the classifier and sets the discontinuity flags by the rule of section 3.8.
+The stream of every ``tb_cell`` test follows a restart, so the first symbol
+on each port carries the flag. The tests are listed below.
 
 ================  =============================================================  ======================
 Test              Content                                                        Result
 ================  =============================================================  ======================
-``cell_t2``       1K T2, two banks with different pilot patterns, P2, data and   15,354 beats, 7,759
-                  closing symbols, reserved tones, ``ctl_out_en`` low for some   cells, 3,868 L1 cells,
+``cell_t2``       1K T2, two banks with different pilot patterns, P2, data and   15,354 beats, 7,805
+                  closing symbols, reserved tones, ``ctl_out_en`` low for some   cells, 3,964 L1 cells,
                   symbols, a frame ended by the next frame, random input gaps    4 frame ends, exact
                   and output backpressure, reset in mid-traffic with the stream
                   starting in the first cycle after it, a restart in the
@@ -273,13 +296,21 @@ cell_dvbt_lock    2K DVB-T with the full configuration in the bank from the     
                   TPS cells do
 ``cell_t2_vl``    ``cell_t2`` under Verilator (seed 3)                           exact
 cell_t2_cp_low    ``cell_t2`` with continual pilots also at carriers 0, 1 and 2  15,354 beats, 7,791
-                  of every list, one beat a cycle with no output stalls, so      cells, 17 boundaries
+                  of every list, one beat a cycle with no output stalls, so      cells, 19 boundaries
                   that symbols follow each other with no idle cycle, and the     back to back, exact
                   classes after the core reset are checked with the lists
                   empty until they are written again
 cell_dvbt_cp_low  the same in 2K DVB-T                                           23,870 beats, 18,118
-                                                                                 cells, 13 boundaries
+                                                                                 cells, 14 boundaries
                                                                                  back to back, exact
+cell_disc         1K T2, an acquisition bank (``CFG_LDATA`` zero) and a full     51,180 beats, 28,372
+                  bank, fourteen frames: two flagged acquisition data symbols    cells, 7,868 L1 cells,
+                  in a row and then a P2, which must carry the flag on the L1    16 frame ends, 15
+                  port, a flagged data symbol, a flagged P2, an unflagged data   discontinuity pulses,
+                  symbol dropped by ``ctl_out_en``, two flagged data symbols in  exact
+                  a row, and restarts between two symbols with a flag pending
+                  and without; cells, flags and discontinuity pulses against
+                  ``gen_cell.py``
 ``cell_mux``      three channels, runs of cells for either port, random valid    longest wait 2 cells
                   and ready, each port stalled alone, reset in mid-traffic,      (bound 2), order and
                   order, ``TID``, ``TLAST`` and round-robin bound per port       tags exact
@@ -291,3 +322,6 @@ The figures are those of ``make test TEST='cell_*'``.
 Not covered: ``bol_cell`` behind ``bol_cell_mux`` in one testbench, so the
 cell left in the mux output register at a restart is not exercised in a unit
 test, and line and branch coverage figures, which have not been collected.
+No top-level test drops the only P2 of a frame, so the flag held for the L1
+port past a symbol that leaves on no port is exercised in ``cell_disc``
+only.

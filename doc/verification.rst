@@ -1030,8 +1030,8 @@ ones. It leaves out the symbols of the acquisition and every symbol up to
 the first symbol 0 after lock, and it takes the frame offset that the data
 cells of the cell port give, because TPS symbols repeat from frame to frame.
 At every lock both scoreboards find the frame offset and the symbol order
-again, since the symbol flagged ``discont`` after a restart belongs to the
-acquisition and never reaches them.
+again, since the L1 port's symbol flagged ``discont`` after a restart
+belongs to the acquisition, which the L1 scoreboard leaves out.
 
 The float receiver's DVB-T path runs on the same ADC samples. It folds the
 guard-interval correlation of each of the eight hypotheses over 24 symbol
