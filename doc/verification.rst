@@ -674,6 +674,14 @@ Test                         Stimulus                                           
                              ``fef_s2_size_1k`` without FEF parts                  0.5 dB of the genie receiver, and
                                                                                    the data of each of the first two
                                                                                    delivered frames as well
+``echo0db_first_lock_1k``    40 dB SNR, frames as in ``sync_50ppm_first_1k``       every data and closing symbol of
+                             with Dx 3, Dy 2 and Wiener bank 4, a static 0 dB      the first two delivered frames and
+                             pair from the start, the second path 30 samples       every P2 symbol on the L1 port up
+                             late at 0.46 rad                                      to them within 6 dB of the float
+                                                                                   receiver in weighted MER, lock
+                                                                                   kept
+``echo0db_first_lock_b_1k``  as above, the second path 46 samples late at          as above
+                             -3.12 rad
 ===========================  ====================================================  ====================================
 
 The echo tests select the widest Wiener bank whose span the pilot grid can
@@ -709,6 +717,27 @@ front-end delay further ahead of the P1 at the block.
 of an uncorrected 50 ppm offset shows above the noise and the block's own
 implementation noise does not. With no sampling offset, the same stimulus
 and seed gave data MER within 0.1 dB of the genie receiver in both frames.
+
+The ``echo0db_first_lock`` tests hold each symbol to the float receiver, which
+places every window, acquisition frames included, with the midpoint of the
+paths at ``CTL_WADV``. On a 0 dB pair at 40 dB SNR the plain MER of a symbol
+is set by the few cells beside the notches and moves by 10 dB from symbol to
+symbol with the window in place. The check therefore weights the error and
+the power of each cell by the power of the sent channel at its carrier,
+which gives the MER at the channel output. There a path outside the guard
+shows as interference across the band. Moved 24 samples, so that a path
+lies 7 samples outside the guard, the float receiver loses 15 to 20 dB of
+weighted MER, and with both paths at the edges of the guard 1 to 2.5 dB.
+The margin of 6 dB lies between the two. A path one sample outside the
+guard can stay within it. The plain MER of both receivers is printed beside
+each symbol. The window start itself is not checked, because neither the
+ports nor the status give the P1 timing that the window offset is taken
+from.
+
+The testbench's Wiener image of a spacing holds the phases up to that
+spacing only. With Dx 3 and P2 pilots six carriers apart, the stand-in
+therefore loads the P2 bank, and the P2 noise factor of the data bank, from
+the image of spacing 6, as the float receiver assumes.
 
 5.1 Window check
 ----------------
@@ -1270,6 +1299,8 @@ Test                           Suite  Build
 ``p1_quiet_slot_1k``           full   NCH=1
 ``fef_s2_size_1k``             full   NCH=1
 ``sync_50ppm_first_1k``        CI     NCH=1
+``echo0db_first_lock_1k``      CI     NCH=1
+``echo0db_first_lock_b_1k``    CI     NCH=1
 ``mer_carrier_open_1k``        full   NCH=1
 ``t2_awgn_4k``                 full   NCH=1
 ``t2_mer_noiseless_2k``        full   NCH=1

@@ -203,8 +203,31 @@
       for (int w = 0; w < tables.cflag_words; w++)
         wr_table(SEL_BCAST, TBL_CFLAG, w, tables.cflag[w]);
     for (int w = 0; w < 2048; w++) wr_table(SEL_BCAST, TBL_WIENER, w, tables.wiener[w]);
+    fw_p2_bank();
     fw_miso_banks();
     for (int w = 0; w < 32; w++) wr_table(SEL_BCAST, TBL_CHFILT, w, tables.chfilt[w]);
+  endtask
+
+  // The image of the data spacing holds phases up to that spacing only, so a
+  // SISO configuration whose P2 pilots lie further apart than its scattered
+  // pilots takes its P2 bank from the image of the P2 spacing.
+  task automatic fw_p2_bank();
+    bol_tb_cfg    p2_cfg;
+    bol_tb_tables p2_tables;
+    int           bank;
+    if (cfg0.miso || cfg0.dvbt || cfg0.p2dx == cfg0.dx) return;
+    p2_cfg = cfg0.copy();
+    p2_cfg.dx = cfg0.p2dx;
+    p2_tables = tables_for(p2_cfg);
+    bank = (cfg0.wbank + 1) % 8;
+    for (int w = 0; w < 256; w++)
+      wr_table(SEL_BCAST, TBL_WIENER, 256 * bank + w, p2_tables.wiener[256 * bank + w]);
+
+    // P2 noise factor of the data bank, computed from the bank just written
+    bank = cfg0.wbank;
+    wr_table(SEL_BCAST, TBL_WIENER, 256 * bank + 1,
+             {p2_tables.wiener[256 * bank + 1][31:16], tables.wiener[256 * bank + 1][15:0]});
+    $display("TB P2 Wiener bank %0d from the image of spacing %0d", bank, cfg0.p2dx);
   endtask
 
   // A SISO start with a later MISO configuration keeps the SISO banks and

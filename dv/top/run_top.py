@@ -58,6 +58,7 @@ BUILD_PARAMS = {"NCH": "TB_NCH", "MAX_FFT_LOG2": "TB_MAX_FFT_LOG2", "ADC_W": "TB
 LDATA = {10: 16, 11: 8, 12: 4, 13: 4, 14: 4, 15: 4}
 CORE_RATE = 400.0e6
 STYPE_NAME = {1: "p2", 2: "data", 3: "fc"}
+STYPE_P2, STYPE_DATA, STYPE_FC = bol_rx.STYPE_P2, bol_rx.STYPE_DATA, bol_rx.STYPE_FC
 
 # Front-end errors of the testbench tuner and ADC, also given to the model.
 FRONTEND = {"dc": 0.01, "iq_gain_db": 0.1, "iq_phase_deg": 0.5}
@@ -663,6 +664,48 @@ PROBE_TESTS = {
 PROBE_TESTS["p1_early_search_near"] = dict(PROBE_TESTS["p1_early_search"], cfo_p1=1.64)
 TESTS.update(PROBE_TESTS)
 PROBE_LINE = re.compile(r"^PROBE (FAIL|DONE) (.*)$", re.M)
+
+# ---------------------------------------------------------------------------
+# First locked frames, symbol by symbol
+# ---------------------------------------------------------------------------
+# Short 1K frames: guard 1/16, two P2 symbols, five data symbols with the
+# closing one. symbol_check: the MER of every symbol that must leave against
+# the float receiver's MER of the same symbol, within tol dB. It takes every
+# data and closing symbol of the first delivered frames, each of which must
+# have left, and with l1_p2 every P2 symbol on the L1 port as well.
+FIRST_ARGS = ["+np2=2", "+fc=1"]
+FIRST_TESTS = {
+    # A static 0 dB pair inside the guard from the start, Dx 3, Dy 2 and the
+    # data bank of a +-80-sample profile (bank 4). The float receiver places
+    # every window from the path midpoint at CTL_WADV (bol_trk Tracking,
+    # section 3.8), acquisition frames included. The MER is weighted by the
+    # channel power at each carrier (path_weights). Moved 24 samples, which
+    # puts a path 7 samples outside the guard, the float receiver loses 15 to
+    # 20 dB of it (its plain MER falls to 3 to 7 dB), and with both paths at
+    # the edges of the guard 1 to 2.5 dB. The 6 dB margin lies between the two
+    # and covers the block's own loss at 40 dB. A path one sample outside
+    # the guard can stay within it.
+    "echo0db_first_lock": {
+        "args": FIRST_ARGS + ["+snr=40", "+dx=3", "+dy=2", "+wbank=4", "+echo_delay=30",
+                              "+echo_db=0", "+echo_phase=26.356", "+l1_votes=3"],
+        "guard_div": 16,
+        "ldata": {10: 5},
+        "frames": 2,
+        "symbol_check": {"frames": 2, "tol": 6.0, "l1_p2": True, "reference": "float receiver"},
+        "keep_lock": True,
+    },
+    # the second path at 46 samples, phase -3.12 rad
+    "echo0db_first_lock_b": {
+        "args": FIRST_ARGS + ["+snr=40", "+dx=3", "+dy=2", "+wbank=4", "+echo_delay=46",
+                              "+echo_db=0", "+echo_phase=-178.763", "+l1_votes=3"],
+        "guard_div": 16,
+        "ldata": {10: 5},
+        "frames": 2,
+        "symbol_check": {"frames": 2, "tol": 6.0, "l1_p2": True, "reference": "float receiver"},
+        "keep_lock": True,
+    },
+}
+TESTS.update(FIRST_TESTS)
 
 
 def probe_checks(spec, sim_text, model, dut, tx_symbols, figure, fail):
@@ -1769,7 +1812,117 @@ def compare(name, build, spec, ch, model, sim_text):
         probe_checks(spec, sim_text, model, dut, tx_symbols, figure, fail)
     if ch == 0 and base_name(spec["name"], TESTS) in VT_TESTS:
         vt_checks(spec, build, sim_text, figure, fail, model)
+    if ch == 0 and spec.get("symbol_check"):
+        compare_symbols(spec, build, model, tx_symbols, tx_frames, figure, fail)
     return failures, figures
+
+
+def path_weights(spec, info, symbol):
+    """Power of the sent two-path channel at the data carriers of a symbol.
+
+    The error of an equalized cell is the error at the channel output divided
+    by this power, so on a 0 dB pair the few cells beside a notch hold most of
+    a symbol's error whatever the window. Weighted by it, the MER is that of
+    the channel output, where a path outside the guard shows as interference
+    across the band.
+    """
+    frame = bol_rx.Frame(info["log2n"], info["guard"], info["dx"], info["dy"], info["p2dx"],
+                         info["np2"], info["ldata"], info["fc"])
+    carriers = np.nonzero(frame.classes(symbol) == bol_rx.CLS_DATA)[0]
+    centre = (frame.ktot - 1) // 2
+    gain = 10.0 ** (plus_value(spec, "echo_db") / 20.0)
+    phase = np.radians(plus_value(spec, "echo_phase", 62.0))
+    response = 1.0 + gain * np.exp(1j * (phase - 2.0 * np.pi * (carriers - centre) *
+                                         spec["echo_delay"] / frame.n))
+    return np.abs(response) ** 2
+
+
+def compare_symbols(spec, build, model, tx_symbols, tx_frames, figure, fail):
+    """MER of every symbol that must leave against the receiver's, symbol by symbol.
+
+    On an echo the MER checked is weighted by the power of the sent channel
+    at each carrier (path_weights), and the plain MER is printed beside it.
+    """
+    rule = spec["symbol_check"]
+    reference = rule["reference"]
+    per_symbol = model.get("per_symbol", {})
+    model_cells = model.get("cells", {})
+    weighted = spec.get("echo_on", False)
+    cell_port = load_dump_order(os.path.join(build, "cells_ch0.txt"))
+    l1_port = load_dump_order(os.path.join(build, "l1_ch0.txt"))
+
+    # data and closing symbols of the first delivered frames, every one sent
+    left = {key: (stype, cells) for key, stype, _, cells, _, _ in cell_port}
+    frames = sorted({key[0] for key, (stype, _) in left.items()
+                     if stype in (STYPE_DATA, STYPE_FC)})[:rule["frames"]]
+    if len(frames) < rule["frames"]:
+        fail(f"{len(frames)} frames with data symbols on the cell port, {rule['frames']} to check")
+    todo = []
+    for frame in frames:
+        sent = sorted(key for key, (stype, _) in tx_symbols.items()
+                      if key[0] == frame and stype in (STYPE_DATA, STYPE_FC))
+        for key in sent:
+            if key not in left:
+                fail(f"sent symbol f{key[0]} s{key[1]} of a checked frame did not leave the "
+                     f"cell port")
+            else:
+                todo.append(("cell", key) + left[key])
+    # P2 symbols of every frame up to the last one checked
+    if rule.get("l1_p2"):
+        last = frames[-1] if frames else -1
+        p2 = [("L1", key, stype, cells) for key, stype, _, cells, _, _ in l1_port
+              if stype == STYPE_P2 and key[0] <= last]
+        if not p2:
+            fail("no P2 symbol left the L1 port")
+        todo += p2
+
+    worst = None
+    for port, key, stype, cells in todo:
+        label = STYPE_NAME.get(stype, str(stype))
+        sent = tx_symbols.get(key)
+        ref = per_symbol.get(f"{key[0]}:{key[1]}")
+        if sent is None or len(sent[1]) != len(cells):
+            fail(f"{label} symbol f{key[0]} s{key[1]} on the {port} port matches no sent symbol")
+            continue
+        power = np.abs(sent[1]) ** 2
+        error = np.abs(np.array(cells) - sent[1]) ** 2
+        plain = mer_of([(float(np.sum(power)), float(np.sum(error)))])
+        if ref is None:
+            figure(f"{label} symbol f{key[0]} s{key[1]} on the {port} port: DUT {plain:.2f} dB, "
+                   f"no {reference} figure")
+            fail(f"{label} symbol f{key[0]} s{key[1]}: the {reference} did not receive it")
+            continue
+        plain_ref = mer_of([(ref[1], ref[2])])
+        got, want = plain, plain_ref
+        text = ""
+        if weighted:
+            own = model_cells.get(f"{key[0]}:{key[1]}")
+            if own is None or len(own) != len(cells) or key[0] not in tx_frames:
+                fail(f"{label} symbol f{key[0]} s{key[1]}: no {reference} cells to weight")
+                continue
+            weight = path_weights(spec, tx_frames[key[0]], key[1])
+            if len(weight) != len(cells):
+                fail(f"{label} symbol f{key[0]} s{key[1]}: {len(cells)} cells, "
+                     f"{len(weight)} data carriers")
+                continue
+            own = np.array([complex(v[0], v[1]) for v in own])
+            got = mer_of([(float(np.sum(weight * power)), float(np.sum(weight * error)))])
+            want = mer_of([(float(np.sum(weight * power)),
+                            float(np.sum(weight * np.abs(own - sent[1]) ** 2)))])
+            text = f" (plain MER DUT {plain:.2f} dB, {reference} {plain_ref:.2f} dB)"
+        kind = "weighted MER" if weighted else "MER"
+        figure(f"{label} symbol f{key[0]} s{key[1]} on the {port} port: {kind} DUT {got:.2f} dB, "
+               f"{reference} {want:.2f} dB, difference {got - want:+.2f} dB{text}")
+        if worst is None or got - want < worst[0]:
+            worst = (got - want, key, port)
+        if got < want - rule["tol"]:
+            fail(f"{label} symbol f{key[0]} s{key[1]} on the {port} port: {kind} {got:.2f} dB, "
+                 f"{want - got:.2f} dB below the {reference} ({want:.2f} dB), target within "
+                 f"{rule['tol']:.1f} dB")
+    if worst is not None:
+        figure(f"{len(todo)} symbols checked against the {reference}, frames {frames}; largest "
+               f"shortfall {-worst[0]:+.2f} dB at f{worst[1][0]} s{worst[1][1]} "
+               f"({worst[2]} port), target within {rule['tol']:.1f} dB")
 
 
 L1_FRAMES_LINE = re.compile(r"FIGURE \S+ ch0 L1 single-frame decodes after lock (\d+), (\d+) with "
@@ -3093,7 +3246,8 @@ def run_model(build, ch, rate, adc_w, spec):
                               frontend=frontend, sampling_ppm=spec["sro_ppm"],
                               genie_offset=spec["cfo"])
         tap_path = os.path.join(build, "taps_model.npz") if spec.get("taps") else None
-        keep = bool(spec.get("cell_check")) or "mer_table" in spec
+        keep = bool(spec.get("cell_check")) or "mer_table" in spec or \
+            bool(spec.get("symbol_check") and spec.get("echo_on"))
         step = None
         if spec.get("cfo_step"):
             step = (spec["step_sample"], spec["cfo_step"][1])
