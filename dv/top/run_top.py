@@ -704,6 +704,25 @@ FIRST_TESTS = {
         "symbol_check": {"frames": 2, "tol": 6.0, "l1_p2": True, "reference": "float receiver"},
         "keep_lock": True,
     },
+    # 50 ppm fast and 20.354 spacings at 80 dB, where nothing hides the
+    # inter-carrier interference of a residual sampling offset, with the
+    # loop shifts FLL 2, 6 and SCO 2, 6. The synchronization requirement
+    # holds every data cell to 0.5 dB of the genie receiver, so each data and
+    # closing symbol of the first two delivered frames is held to it. The
+    # genie receiver reaches about 55 dB here and the block's cells stay 12 dB
+    # or more below it, also where the timing step at lock lies within 0.5 ppm
+    # of the offset. The requirement names no SNR and does not allow for the
+    # block's own implementation noise.
+    "sync_50ppm_first_frames": {
+        "args": FIRST_ARGS + ["+snr=80", "+sro_ppm=50", "+cfo=20.354", "+fll_kp=2",
+                              "+fll_ki=6", "+sco_kp=2", "+sco_ki=6"],
+        "guard_div": 16,
+        "ldata": {10: 5},
+        "frames": 2,
+        "genie": True,
+        "symbol_check": {"frames": 2, "tol": 0.5, "reference": "genie receiver"},
+        "keep_lock": True,
+    },
 }
 TESTS.update(FIRST_TESTS)
 
