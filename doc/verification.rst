@@ -269,6 +269,10 @@ Register         Value
 ``C_CPS``        43.75 in Q8.8
 ===============  ===========================================================
 
+A test can set the guard search instead: ``+gi_own`` writes the sent guard
+as the only hypothesis, and ``+gi_hyps``, ``+gi_thr`` and ``+gi_filter`` give
+the fields of ``C_GICFG``.
+
 The DC and IQ shifts of 10 give loop time constants of 1.4 ms and 0.3 ms.
 With the recommended DC shift of 15 the loop needs 44 ms, so the residual DC
 of the testbench's ADC lands on the centre carrier throughout a 1K test.
@@ -686,6 +690,11 @@ Test                            Stimulus                                        
                                 ``sync_50ppm_first_1k`` with guard 1/16, ``C_TRK0``   the first two delivered frames
                                 FLL and SCO shifts 2, 6, 2, 6                         within 0.5 dB of the genie
                                                                                       receiver, lock kept
+``gi_fef_carry_1k``             40 dB SNR, frames as in ``sync_50ppm_first_1k``       guard found before the P1 that
+                                with guard 1/16, a FEF part of 7,812 samples after    follows the first pair of T2 frames
+                                every two frames, its P1 with S2 10; the sent guard   after the first P1, first data cell
+                                the only hypothesis, ``C_GICFG`` threshold 0x800 and  at most ``CFG_FEFINT`` + 2 frames
+                                filter 4                                              after that pair (section 5.3)
 ==============================  ====================================================  ====================================
 
 The echo tests select the widest Wiener bank whose span the pilot grid can
@@ -804,6 +813,18 @@ FEF part is processed), and that a FEF part falls between delivered frames. A
 cell taken from a FEF part would fail the scoreboard's tag, order or content
 rules. With a blanked FEF P1 the flywheel must cancel its windows, and with a
 blanked T2 P1 it must release them.
+
+``gi_fef_carry_1k`` bounds the guard search on frames too short for a run of
+12 hits between two P1s. A FEF part ends a run, so with seven symbols a frame
+and a FEF part after every two frames the run must cross the one T2 P1 of a
+pair (guard-interval unit specification, section 3.1). The first pair that
+starts after the acquisition configuration is loaded gives the search every
+period of both frames, so the guard must be found before the next P1 after
+that pair. The three-frame target leaves two frames from the guard to the
+first data cell, and the FEF phase rule of the architecture (section 4.2)
+up to ``CFG_FEFINT`` frames more, so the first data cell may come at most
+``CFG_FEFINT`` + 2 frames after the pair. The testbench prints the sent
+frame on air at the first ``EV_GI_FOUND`` and at the first P1 event.
 5.4 Sizes, builds and channels
 ------------------------------
 
@@ -1313,6 +1334,7 @@ Test                             Suite  Build
 ``echo0db_first_lock_1k``        CI     NCH=1
 ``echo0db_first_lock_b_1k``      CI     NCH=1
 ``sync_50ppm_first_frames_1k``   CI     NCH=1
+``gi_fef_carry_1k``               CI     NCH=1
 ``mer_carrier_open_1k``          full   NCH=1
 ``t2_awgn_4k``                   full   NCH=1
 ``t2_mer_noiseless_2k``          full   NCH=1

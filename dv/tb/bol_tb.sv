@@ -419,6 +419,7 @@ module bol_tb;
                                     "SIG_LOSS"};
   int ev_count[NCH][16];
   bit trace_events;
+  longint gi_event_cycle[NCH];
 
   generate
     for (gc = 0; gc < NCH; gc++) begin : g_ev_trace
@@ -427,6 +428,7 @@ module bol_tb;
           for (int e = 0; e < 16; e++) begin
             if (dut.ch_ev[gc*EV_W+e] === 1'b1) begin
               ev_count[gc][e]++;
+              if (e == EV_GI_FOUND && gi_event_cycle[gc] == 0) gi_event_cycle[gc] = cycle;
               if (trace_events && (ev_count[gc][e] <= 3 || e == EV_LOCK || e == EV_LOSS))
                 $display("event ch%0d %s at cycle %0d (%0.3f ms)", gc, EV_NAME[e], cycle,
                          cycle * 2.5e-6);

@@ -154,7 +154,8 @@
     // guard hypotheses and window advance for the size under test, or from
     // the P1 event when the stand-in does not know the size
     if (!fw_blind) fw_size_controls(c, cfg.log2n, cfg.guard);
-    wr(c, C_GICFG, (32'd3 << 16) | (32'd1638 << 4) | 32'd7);
+    wr(c, C_GICFG, (arg_int("gi_filter", 3) << 16) | (arg_int("gi_thr", 1638) << 4) |
+                   arg_int("gi_hyps", 7));
 
     // loops: FLL, sampling, CP distance 255, CP search range 8 in DVB-T and 1
     // in T2, where the check runs on P2 pilots that repeat every three or six
@@ -180,6 +181,13 @@
   task automatic fw_size_controls(int c, int log2n, int guard);
     int n;
     n = 1 << log2n;
+    // the guard sent as the only hypothesis
+    if (arg_int("gi_own", 0) != 0) begin
+      wr(c, C_GIHYP0, (log2n << 13) | guard);
+      for (int h = 1; h < 8; h++) wr(c, C_GIHYP0 + 4 * h, 32'd0);
+      wr(c, C_WIN, guard / WINDOW_ADVANCE_DIV | WINDOW_CENTRE_BITS);
+      return;
+    end
     wr(c, C_GIHYP0 + 0, (log2n << 13) | (n / 4));
     wr(c, C_GIHYP0 + 4, (log2n << 13) | (n * 19 / 128));
     wr(c, C_GIHYP0 + 8, (log2n << 13) | (n / 8));
@@ -958,6 +966,13 @@
                ((chan[c].loss_start >= 0 && p1_return_cycle[c] != 0) ? chan[c].cfo_after_loss :
                                                                        cfo_carriers * ELEM_RATE / cfg0.fft_size())
                * 1024.0 / ELEM_RATE);
+      if (gi_event_cycle[c] != 0)
+        $display("FIGURE %s ch%0d first EV_GI_FOUND at %0.3f ms in sent frame %0d, first P1 event in sent frame %0d",
+                 test_name, c, gi_event_cycle[c] * 2.5e-6, tx_frame_at(c, gi_event_cycle[c]),
+                 tx_frame_at(c, first_p1_cycle[c]));
+      else
+        $display("FIGURE %s ch%0d no EV_GI_FOUND, first P1 event in sent frame %0d", test_name, c,
+                 tx_frame_at(c, first_p1_cycle[c]));
       if (sb_cell[c].first_tx_frame >= 0)
         $display("FIGURE %s ch%0d first data cell in frame %0d, %0d frames after the first P1 event",
                  test_name, c, sb_cell[c].first_tx_frame,

@@ -723,6 +723,22 @@ FIRST_TESTS = {
         "symbol_check": {"frames": 2, "tol": 0.5, "reference": "genie receiver"},
         "keep_lock": True,
     },
+    # A FEF part of 7,812 samples after every two frames, its P1 with S2 10
+    # and noise at signal level after it, the sent guard as the only
+    # hypothesis, threshold 0x800 and longest filter 2^4. gi_bound: the
+    # guard and the first data cell within the bounds of compare_gi_bound.
+    "gi_fef_carry": {
+        "args": FIRST_ARGS + ["+snr=40", "+fef_int=2", "+fef_len=7812", "+fef_s2=10",
+                              "+gi_own=1", "+gi_hyps=1", "+gi_thr=2048", "+gi_filter=4"],
+        "guard_div": 16,
+        "ldata": {10: 5},
+        "fef_s2": 10,
+        "gi_own": True,
+        "frames": 2,
+        "fef": True,
+        "gi_bound": True,
+        "timeouts_off": True,
+    },
 }
 TESTS.update(FIRST_TESTS)
 
@@ -1833,6 +1849,8 @@ def compare(name, build, spec, ch, model, sim_text):
         vt_checks(spec, build, sim_text, figure, fail, model)
     if ch == 0 and spec.get("symbol_check"):
         compare_symbols(spec, build, model, tx_symbols, tx_frames, figure, fail)
+    if ch == 0 and spec.get("gi_bound"):
+        compare_gi_bound(spec, sim_text, fefs, figure, fail)
     return failures, figures
 
 
@@ -1944,6 +1962,53 @@ def compare_symbols(spec, build, model, tx_symbols, tx_frames, figure, fail):
                f"({worst[2]} port), target within {rule['tol']:.1f} dB")
 
 
+GI_FOUND_LINE = re.compile(r"FIGURE \S+ ch0 first EV_GI_FOUND at ([\d.]+) ms in sent frame "
+                           r"(-?\d+), first P1 event in sent frame (-?\d+)")
+FIRST_DATA_LINE = re.compile(r"FIGURE \S+ ch0 first data cell in frame (-?\d+)")
+
+
+def compare_gi_bound(spec, sim_text, fefs, figure, fail):
+    """Guard and first data cell within the bounds of a signal with FEF parts.
+
+    A run needs 12 hits (guard-interval unit specification, section 3.1) and
+    a FEF part ends it, so with seven symbols a frame it must lie within one
+    run of CFG_FEFINT T2 frames between FEF parts. The first such run of
+    frames that starts after the acquisition configuration is loaded gives
+    the search all of its periods, so the guard must be found before the P1
+    of the T2 frame after it. The three-frame target leaves two frames from
+    the guard to the first data cell, and the FEF phase rule (architecture,
+    section 4.2) up to CFG_FEFINT more, so the first data cell may come at
+    most CFG_FEFINT + 2 frames after the last frame of that run.
+    """
+    interval = int(plus_value(spec, "fef_int"))
+    found = GI_FOUND_LINE.search(sim_text)
+    first_p1 = find(r"no EV_GI_FOUND, first P1 event in sent frame (-?\d+)", sim_text)
+    if found is None:
+        fail(f"no EV_GI_FOUND in the run (first P1 event in sent frame "
+             f"{first_p1 if first_p1 is not None else '-'})")
+        return
+    at_ms, gi_frame, p1_frame = float(found.group(1)), int(found.group(2)), int(found.group(3))
+    after = sorted(part["after"] for part in fefs if part["after"] > p1_frame)
+    if not after:
+        fail("no FEF part sent after the first P1 event")
+        return
+    last = after[0] + interval - 1
+    figure(f"first P1 event in sent frame {p1_frame}, first whole run of T2 frames after it "
+           f"{after[0]} to {last}; EV_GI_FOUND at {at_ms:.3f} ms in sent frame {gi_frame}, "
+           f"bound frame {last}")
+    if gi_frame > last:
+        fail(f"guard found in sent frame {gi_frame}, bound frame {last} (the first whole run "
+             f"of {interval} T2 frames between FEF parts after the first P1 in frame {p1_frame})")
+    data = FIRST_DATA_LINE.search(sim_text)
+    bound = last + interval + 2
+    if data is None:
+        fail(f"no data cell delivered, bound frame {bound}")
+        return
+    figure(f"first data cell in sent frame {data.group(1)}, bound frame {bound}")
+    if int(data.group(1)) > bound:
+        fail(f"first data cell in sent frame {data.group(1)}, bound frame {bound}")
+
+
 L1_FRAMES_LINE = re.compile(r"FIGURE \S+ ch0 L1 single-frame decodes after lock (\d+), (\d+) with "
                             r"wrong bits, (\d+) wrong bits")
 
@@ -2021,6 +2086,8 @@ def compare_sync(spec, sim_text, model, dut, tx_frames, fefs, per_type_dut, per_
     guard = spec["guard"]
     advance = guard // WINDOW_ADVANCE_DIV
     guards = [n // 4, n * 19 // 128, n // 8, n * 19 // 256, n // 16, n // 32, n // 128]
+    if spec.get("gi_own"):
+        guards = [guard]
 
     # the timeouts first, since a run to the watchdog has no status figures
     if spec.get("timeouts_off"):
