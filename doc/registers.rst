@@ -235,7 +235,7 @@ Offset      Name            Access  Fields
 0x074       ``C_GIHYP0``    RW      eight registers to 0x090, each guard length [12:0] and
                                     FFT log2 [16:13]
 0x094       ``C_GICFG``     RW      hypotheses in use [3:0] 0 to 8, threshold [15:4],
-                                    longest filter [19:16]
+                                    quality average length [19:16] log2 symbols
 0x098       ``C_WIN``       RW      window advance [12:0] (delay of the channel centre from the
                                     window start, normally half the guard), centre-carrier
                                     correction enable [16], centre-carrier average shift [23:20]
@@ -354,7 +354,7 @@ Register       Field                               P1 unit tests           Top-l
                                                                            four guards of 2K and 8K
                                                                            (DVB-T)
 ``C_GICFG``    hypotheses, threshold, filter       not used                7 (T2) or 8 (DVB-T), 1,638
-                                                                           (0.4), 3 (longest filter 8)
+                                                                           (0.4), 3 (average of 8)
 ``C_WIN``      advance, centre on, average shift   not used                G/2, 1, 4
 ``C_TRK0``     FLL KP, KI, SCO KP, KI, CP range    not used                8, 14, 12, 18, 1 (T2) or 8
                                                                            (DVB-T)

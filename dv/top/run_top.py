@@ -725,7 +725,7 @@ FIRST_TESTS = {
     },
     # A FEF part of 7,812 samples after every two frames, its P1 with S2 10
     # and noise at signal level after it, the sent guard as the only
-    # hypothesis, threshold 0x800 and longest filter 2^4. gi_bound: the
+    # hypothesis, threshold 0x800 and a quality average of 2^4. gi_bound: the
     # guard and the first data cell within the bounds of compare_gi_bound.
     "gi_fef_carry": {
         "args": FIRST_ARGS + ["+snr=40", "+fef_int=2", "+fef_len=7812", "+fef_s2=10",
