@@ -222,24 +222,30 @@ evaluated as follows.
    ``floor(log2(n))`` and ``CTL_GIAVG``, ``n`` being the number of earlier
    evaluations. The average therefore grows to ``2^CTL_GIAVG`` symbols.
 3. The peak is tested against the run of the hypothesis. A run starts at a
-   peak with ``q >= CTL_GITHR``, its anchor ``a``. The ``k``-th evaluated
-   period after the anchor is consistent when its peak ``p`` lies within
-   ``T = N_G / 2 + N_G / 4`` of ``a + k (N + N_G)``. For T2 a peak that is
-   not consistent is taken as one when ``p - a - k (N + N_G) - 2,048 +
-   j (N + N_G)`` lies within ``N_G / 4`` for ``j`` = 0, 1 or 2, because a P1
-   of 2,048 samples between the two moves every later symbol by its length.
-   The narrower window keeps a drifting wrong guard from being carried on
-   by chance. The anchor then moves to
-   ``p - k (N + N_G)``, and the carry waits for the P1 confirmation
-   described below. A carry is refused while an earlier one of the run
-   still waits. A peak that lies in both windows is taken as a carry when a
-   P1 detection held at its evaluation confirms it and no earlier carry
-   waits, and as consistent otherwise. A consistent peak with
-   ``q >= CTL_GITHR`` is a hit.
-4. A peak that is not a hit is a miss. Up to two misses in a row are passed
-   over and the run goes on, because a P1 spoils the sums of two periods. A
-   third miss in a row ends the run, and the peak becomes the anchor of a new
-   run if ``q >= CTL_GITHR``.
+   peak with ``q >= CTL_GITHR``, its anchor ``a``, and counts symbol
+   positions from it. Position ``k`` lies at ``a + k (N + N_G)``, and ``k``
+   is the position expected next, one past the last position counted.
+   The peak ``p`` is consistent when it lies within ``T = N_G / 2 + N_G /
+   4`` of position ``k``, or of position ``k + 1``, which then becomes the
+   last position counted. A peak within ``T`` of position ``k - 1`` is the
+   symbol already counted, seen again because its peak reached across the
+   period boundary. It is ignored, neither hit nor miss, and ``k`` stays.
+   For T2 a peak in none of the three windows is taken as a carry when
+   ``p - a - k (N + N_G) - 2,048 + j (N + N_G)`` lies within ``N_G / 4``
+   for ``j`` = 0, 1 or 2, because a P1 of 2,048 samples between the two
+   moves every later symbol by its length. The narrower window keeps a
+   drifting wrong guard from being carried on by chance. The anchor then
+   moves to ``p - k (N + N_G)``, and the carry waits for the P1
+   confirmation described below. A carry is refused while an earlier one of
+   the run still waits. A peak that lies in a carry window and in one of the
+   three others is taken as a carry when a P1 detection held at its
+   evaluation confirms it and no earlier carry waits, and by its position
+   otherwise. A consistent peak with ``q >= CTL_GITHR`` is a hit.
+4. A peak that is neither a hit nor ignored is a miss, and ``k`` advances by
+   one. Up to two misses in a row are passed over and the run goes on,
+   because a P1 spoils the sums of two periods. A third miss in a row ends
+   the run, and the peak becomes the anchor of a new run if ``q >=
+   CTL_GITHR``.
 5. If ``rho`` is below ``CTL_GITHR``, or a run has just ended, and ``L`` is
    above ``N_G / 4``, ``L`` is reduced by ``N_G / 8`` (at least 1, never below
    ``N_G / 4``), the sums are cleared and the run is dropped. This is the
@@ -254,8 +260,27 @@ evaluated as follows.
 6. The hypothesis is found when its run holds ``GI_RUN`` = 12 hits and no
    carry of the run waits for confirmation.
 
+A peak on the last sample of its period was still rising there, so the
+period boundary cut it, and the true peak of that symbol lies in the next
+period. When the anchor of a run or a carry is such a peak, and the next
+peak is ignored as the symbol already counted with ``q >= CTL_GITHR``, the
+anchor moves to that peak, so that position ``k - 1`` lies at it. A grid
+left on the rising edge would put the carry at the next P1 outside its
+window of ``N_G / 4``. Counting positions rather than periods keeps the
+place of a peak against the period boundaries from turning into misses. A
+peak cut at the end of a period, or a metric plateau that spans the
+boundary, gives two evaluations of one symbol in adjacent periods, and the
+period after them can hold the peak of the symbol after next. Counted by
+periods, the repeated symbol put every later peak one period off, so a run
+carried onto a cut peak ended after three misses. Each period still gives
+one peak, so where a plateau spans the boundary some symbols go uncounted
+and a run needs more periods to reach 12 hits.
+
 The run length and the tolerance are chosen so that a hypothesis whose period
-differs from the signal's drifts out of its run before it is found. Two
+differs from the signal's drifts out of its run before it is found. A
+position is counted once at most, and the anchor moves only at a run start,
+a carry or a cut peak of the same symbol, so the drift bound below holds for
+positions as it held for periods. Two
 listed guards of one FFT size differ by at least ``3 N / 256`` (1/16 and
 19/256). Twelve periods of that drift exceed the tolerance of either guard
 plus the wander of the true peak on a 0 dB echo inside the guard once ``L``

@@ -118,8 +118,10 @@ module bol_gi_metric (
   reg signed [           2:0] ev_lag_q    [0:NHYP-1];
   reg        [     ACC_W-1:0] ev_nbd_q    [0:NHYP-1];
   reg        [      NHYP-1:0] ev_up_q;
+  reg        [      NHYP-1:0] ev_cut_q;
   reg        [          31:0] pred_q      [0:NHYP-1];
   reg        [      NHYP-1:0] anch_q;
+  reg        [      NHYP-1:0] cut_q;
   reg        [     RUN_W-1:0] hits_q      [0:NHYP-1];
   reg        [           1:0] miss_q      [0:NHYP-1];
   reg        [           7:0] nev_q       [0:NHYP-1];
@@ -291,10 +293,14 @@ module bol_gi_metric (
   reg                        ev_zero_q;
   reg signed [         32:0] ev_delta_q;
   reg signed [         32:0] ev_carry_q;
+  reg signed [         32:0] ev_back_q;
+  reg signed [         32:0] ev_ahead_q;
   reg        [      Q_W-1:0] ev_q_q;
   reg        [      Q_W-1:0] rho_new_q;
   reg                        ev_cons_q;
   reg                        ev_jump_q;
+  reg                        ev_same_q;
+  reg                        ev_skip_q;
   reg                        ev_now_ok_q;
   reg                        ev_pend_ok_q;
   reg                        ev_stale_q;
@@ -356,6 +362,8 @@ module bol_gi_metric (
   wire signed [32:0] jump1 = ev_carry_q + ev_ng;
   wire signed [32:0] jump2 = ev_carry_q + (ev_ng <<< 1);
   wire ev_near = anch_q[eh] && (ev_delta_q <= tol_s) && (ev_delta_q >= -tol_s);
+  wire ev_back = anch_q[eh] && (ev_back_q <= tol_s) && (ev_back_q >= -tol_s);
+  wire ev_ahead = anch_q[eh] && (ev_ahead_q <= tol_s) && (ev_ahead_q >= -tol_s);
   wire ev_in_carry = !cfg_dvbt && anch_q[eh] && (
       ((jump0 <= ctol_s) && (jump0 >= -ctol_s)) ||
       ((jump1 <= ctol_s) && (jump1 >= -ctol_s)) ||
@@ -376,19 +384,28 @@ module bol_gi_metric (
   // is 4,096 samples off after the next P1 and breaks every run.
   wire ev_take = ev_in_carry && ev_now_ok_q && !pend_open;
   wire ev_cons = ev_near && !ev_take;
-  wire ev_jump = ev_in_carry && (!ev_near || ev_take);
+  wire ev_same = ev_back && !ev_take;
+  wire ev_skip = ev_ahead && !ev_take;
+  wire ev_jump = ev_in_carry && (!(ev_near || ev_back || ev_ahead) || ev_take);
 
+  // A peak at the position already counted is the same symbol seen again
+  // across a period boundary, and it is ignored. If the grid was set on the
+  // last sample of a period, that peak was still rising and cut, so the
+  // anchor moves to the later one.
   wire ev_expire = pend_open && ev_stale_q;
-  wire ev_hit = (ev_cons_q || ev_jump_q) && (ev_q_q >= githr) && !ev_expire;
-  wire ev_forgive = anch_q[eh] && !ev_hit && (miss_q[eh] != MISS_MAX) && !ev_expire;
-  wire ev_broken = anch_q[eh] && !ev_hit && ((miss_q[eh] == MISS_MAX) || ev_expire);
+  wire ev_hit = (ev_cons_q || ev_jump_q || ev_skip_q) && (ev_q_q >= githr) && !ev_expire;
+  wire ev_pass = ev_same_q && !ev_expire;
+  wire ev_regrid = ev_pass && cut_q[eh] && (ev_q_q >= githr);
+  wire ev_forgive = anch_q[eh] && !ev_hit && !ev_pass && (miss_q[eh] != MISS_MAX) && !ev_expire;
+  wire ev_broken = anch_q[eh] && !ev_hit && !ev_pass && ((miss_q[eh] == MISS_MAX) || ev_expire);
   wire pend_next = ev_jump_q ? !ev_now_ok_q : pend_open;
   // the filter length stays at the guard until the P2 decision is made
   wire ev_shrink = ((rho_new_q < githr) || ev_broken) && (len_q[eh] > hyp_lmin[eh]) && !p2_hold;
   wire [12:0]        len_dn = (len_q[eh] > hyp_lmin[eh] + hyp_step[eh]) ? len_q[eh] - hyp_step[eh]
                                                                       : hyp_lmin[eh];
-  wire [31:0] pred_step = (ev_jump_q ? ev_sidx_q[eh] : pred_q[eh]) + {15'd0, hyp_ng[eh]};
   wire [31:0] pred_anchor = ev_sidx_q[eh] + {15'd0, hyp_ng[eh]};
+  wire [CNT_W:0] pred_adv = ev_skip_q ? {hyp_ng[eh], 1'b0} : {1'b0, hyp_ng[eh]};
+  wire [31:0] pred_step = ev_jump_q ? pred_anchor : pred_q[eh] + {14'd0, pred_adv};
 
   integer hi;
   always @(posedge clk or negedge rst_n) begin
@@ -399,6 +416,7 @@ module bol_gi_metric (
       clr_q        <= {NHYP{1'b0}};
       ev_req_q     <= {NHYP{1'b0}};
       anch_q       <= {NHYP{1'b0}};
+      cut_q        <= {NHYP{1'b0}};
       pend_q       <= {NHYP{1'b0}};
       done_q       <= 1'b0;
       p2_en_q      <= 1'b0;
@@ -414,10 +432,14 @@ module bol_gi_metric (
       ev_zero_q    <= 1'b0;
       ev_delta_q   <= 33'sd0;
       ev_carry_q   <= 33'sd0;
+      ev_back_q    <= 33'sd0;
+      ev_ahead_q   <= 33'sd0;
       ev_q_q       <= {Q_W{1'b0}};
       rho_new_q    <= {Q_W{1'b0}};
       ev_cons_q    <= 1'b0;
       ev_jump_q    <= 1'b0;
+      ev_same_q    <= 1'b0;
+      ev_skip_q    <= 1'b0;
       ev_now_ok_q  <= 1'b0;
       ev_pend_ok_q <= 1'b0;
       ev_stale_q   <= 1'b0;
@@ -428,6 +450,7 @@ module bol_gi_metric (
       found_off    <= 10'sd0;
       pk_up_q      <= {NHYP{1'b0}};
       ev_up_q      <= {NHYP{1'b0}};
+      ev_cut_q     <= {NHYP{1'b0}};
       ev_frem_q    <= {(ACC_W + 1) {1'b0}};
       ev_fden_q    <= {(ACC_W + 1) {1'b0}};
       ev_fquo_q    <= {DIV_STEPS{1'b0}};
@@ -461,6 +484,7 @@ module bol_gi_metric (
       clr_q       <= {NHYP{1'b1}};
       ev_req_q    <= {NHYP{1'b0}};
       anch_q      <= {NHYP{1'b0}};
+      cut_q       <= {NHYP{1'b0}};
       pend_q      <= {NHYP{1'b0}};
       done_q      <= 1'b0;
       p2_en_q     <= !cfg_dvbt && (t2_log2 >= 4'd14);
@@ -503,6 +527,7 @@ module bol_gi_metric (
             ev_lag_q[h6]  <= better6 ? met_lag : pk_lag_q[h6];
             ev_nbd_q[h6]  <= better6 ? met_nbd : pk_nbd_q[h6];
             ev_up_q[h6]   <= better6 ? met_up : pk_up_q[h6];
+            ev_cut_q[h6]  <= better6;
           end
         end else begin
           per_q[h6] <= per_q[h6] + 1'b1;
@@ -544,6 +569,9 @@ module bol_gi_metric (
           ev_cnt_q <= ev_cnt_q + 1'b1;
           ev_delta_q <= ev_delta;
           ev_carry_q <= ev_carry;
+          // valid from the second step, when the distance has settled
+          ev_back_q <= ev_delta_q + ev_ng;
+          ev_ahead_q <= ev_delta_q - ev_ng;
           ev_now_ok_q <= now_ok;
           ev_pend_ok_q <= pend_ok;
           ev_stale_q <= (pend_age >= P1_WAIT);
@@ -555,6 +583,8 @@ module bol_gi_metric (
           rho_new_q <= rho_new;
           ev_cons_q <= ev_cons;
           ev_jump_q <= ev_jump && !pend_open;
+          ev_same_q <= ev_same;
+          ev_skip_q <= ev_skip;
         end
         default: begin
           ev_st_q      <= EV_IDLE;
@@ -562,6 +592,7 @@ module bol_gi_metric (
           rho_q[eh]    <= rho_new_q;
           nev_q[eh]    <= (nev == 8'hFF) ? nev : nev + 1'b1;
           pend_q[eh]   <= pend_open;
+          cut_q[eh]    <= 1'b0;
           if (ev_shrink) begin
             len_q[eh]  <= len_dn;
             clr_q[eh]  <= 1'b1;
@@ -569,20 +600,24 @@ module bol_gi_metric (
             hits_q[eh] <= {RUN_W{1'b0}};
             pend_q[eh] <= 1'b0;
           end else if (ev_hit) begin
-            pred_q[eh] <= pred_step;
-            hits_q[eh] <= (hits_q[eh] == GI_RUN) ? GI_RUN : hits_q[eh] + 1'b1;
-            miss_q[eh] <= 2'd0;
-            pend_q[eh] <= pend_next;
+            pred_q[eh]  <= pred_step;
+            hits_q[eh]  <= (hits_q[eh] == GI_RUN) ? GI_RUN : hits_q[eh] + 1'b1;
+            miss_q[eh]  <= 2'd0;
+            pend_q[eh]  <= pend_next;
+            cut_q[eh]   <= ev_jump_q && ev_cut_q[eh];
             if (ev_jump_q) pend_sidx_q[eh] <= ev_sidx_q[eh];
+          end else if (ev_pass) begin
+            if (ev_regrid) pred_q[eh] <= pred_anchor;
           end else if (ev_forgive) begin
             pred_q[eh] <= pred_q[eh] + {15'd0, hyp_ng[eh]};
             miss_q[eh] <= miss_q[eh] + 1'b1;
           end else begin
-            anch_q[eh] <= (ev_q_q >= githr);
-            pred_q[eh] <= pred_anchor;
-            hits_q[eh] <= {RUN_W{1'b0}};
-            miss_q[eh] <= 2'd0;
-            pend_q[eh] <= 1'b0;
+            anch_q[eh]  <= (ev_q_q >= githr);
+            cut_q[eh]   <= (ev_q_q >= githr) && ev_cut_q[eh];
+            pred_q[eh]  <= pred_anchor;
+            hits_q[eh]  <= {RUN_W{1'b0}};
+            miss_q[eh]  <= 2'd0;
+            pend_q[eh]  <= 1'b0;
           end
 
           // a run whose carry no P1 has confirmed yet is not found

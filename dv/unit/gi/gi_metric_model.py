@@ -77,6 +77,7 @@ class Hypothesis:
         self.pk = None
         self.pred = 0
         self.anchored = False
+        self.cut = False
         self.hits = 0
         self.missed = 0
         self.nev = 0
@@ -277,7 +278,8 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=(), co
             if hyp.per == hyp.ng - 1:
                 if hyp.per_ok and full_after:
                     peak = (metric, mag, energy, sidx, lag, nbd, up) if better else hyp.pk
-                    pending.append((h, peak))
+                    # a peak on the last sample of its period was still rising
+                    pending.append((h, peak, better))
                 hyp.per = 0
                 hyp.seen = False
                 hyp.per_ok = True
@@ -288,7 +290,7 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=(), co
                 if better:
                     hyp.seen = True
                     hyp.pk = (metric, mag, energy, sidx, lag, nbd, up)
-        for h, peak in sorted(pending):
+        for h, peak, cut in sorted(pending):
             hyp = active[h]
             _, mag, energy, pk_sidx, pk_lag, pk_nbd, pk_up = peak
             den = mag + pk_nbd
@@ -302,6 +304,9 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=(), co
             delta = s32(pk_sidx - hyp.pred)
             tol = (hyp.gi >> 1) + (hyp.gi >> 2)
             near = hyp.anchored and -tol <= delta <= tol
+            # the position already counted, and the one after the expected one
+            back = hyp.anchored and -tol <= delta + hyp.ng <= tol
+            ahead = hyp.anchored and -tol <= delta - hyp.ng <= tol
             carry_d = delta - P1_LEN
             ctol = hyp.gi >> 2
             in_carry = (not dvbt and hyp.anchored
@@ -319,10 +324,13 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=(), co
             # a confirmed carry wins over a peak also within the tolerance
             take = in_carry and confirmed(pk_sidx) and not pend_open
             cons = near and not take
-            carry = in_carry and (not near or take) and not pend_open
-            hit = (cons or carry) and q >= thr and not expire
-            forgive = hyp.anchored and not hit and hyp.missed < MISS_MAX and not expire
-            broken = hyp.anchored and not hit and (hyp.missed == MISS_MAX or expire)
+            skip = ahead and not take
+            carry = in_carry and (not (near or back or ahead) or take) and not pend_open
+            hit = (cons or skip or carry) and q >= thr and not expire
+            passed = back and not take and not expire
+            forgive = (hyp.anchored and not hit and not passed and hyp.missed < MISS_MAX
+                       and not expire)
+            broken = hyp.anchored and not hit and not passed and (hyp.missed == MISS_MAX or expire)
             pend_next = (not confirmed(pk_sidx)) if carry else pend_open
             shrink = (rho_new < thr or broken) and hyp.length > hyp.lmin and not decision.hold
             evals.append((h, q, pk_sidx, hyp.length, rho_new, pk_lag))
@@ -330,6 +338,8 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=(), co
             hyp.rho = rho_new
             hyp.nev = min(nev + 1, 255)
             hyp.pend = pend_open
+            regrid = hyp.cut and q >= thr
+            hyp.cut = False
             if shrink:
                 hyp.length = (hyp.length - hyp.step if hyp.length > hyp.lmin + hyp.step
                               else hyp.lmin)
@@ -338,17 +348,26 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=(), co
                 hyp.hits = 0
                 hyp.pend = False
             elif hit:
-                hyp.pred = ((pk_sidx if carry else hyp.pred) + hyp.ng) & MASK32
+                if carry:
+                    hyp.pred = (pk_sidx + hyp.ng) & MASK32
+                else:
+                    hyp.pred = (hyp.pred + (2 if skip else 1) * hyp.ng) & MASK32
                 hyp.hits = min(hyp.hits + 1, RUN)
                 hyp.missed = 0
                 hyp.pend = pend_next
+                hyp.cut = carry and cut
                 if carry:
                     hyp.pend_sidx = pk_sidx
+            elif passed:
+                # the grid was set on a peak that the period boundary cut
+                if regrid:
+                    hyp.pred = (pk_sidx + hyp.ng) & MASK32
             elif forgive:
                 hyp.pred = (hyp.pred + hyp.ng) & MASK32
                 hyp.missed += 1
             else:
                 hyp.anchored = q >= thr
+                hyp.cut = q >= thr and cut
                 hyp.pred = (pk_sidx + hyp.ng) & MASK32
                 hyp.hits = 0
                 hyp.missed = 0
