@@ -1409,8 +1409,14 @@ Case                      Signal and hypotheses                           Result
 ``t2_echo_248_2k_seed5``  as ``t2_echo_inside_2k``, seed 5                2K 1/8 found, q 0.587
 ``t2_echo_248_2k_seed6``  as ``t2_echo_inside_2k``, seed 6                fails, no guard found in 24
                                                                           periods
-``t2_echo_248_2k_seed8``  as ``t2_echo_inside_2k``, seed 8                fails, no guard found in 24
-                                                                          periods
+``t2_echo_248_2k_seed8``  as ``t2_echo_inside_2k``, seed 8                2K 1/8 found, q 0.579
+``t2_fef_carry_1k``       1K, 1/16, 40 dB, ``N_P2`` 2 and seven symbols   1K 1/16 found in the second
+                          a frame, a burst before every frame and a       T2 frame of the first whole
+                          FEF part of 7,812 samples (a burst, then        pair, at stimulus sample
+                          noise at the level of the symbols) after        37,039, q 1.000
+                          every two frames, each burst detected 4,810
+                          samples after its start, one hypothesis,
+                          threshold 0x800, ``CTL_GIAVG`` 4, 140 periods
 ``t2_frames_16k``         16K, 1/4, 30 dB, a burst before every six       16K 1/4 found across two
                           symbols from the third, each detected 4,810     confirmed carries, q 0.884,
                           samples after its start, the seven guards of    offset +0.039
@@ -1431,10 +1437,11 @@ Case                      Signal and hypotheses                           Result
 
 The five ``t2_echo_248_2k_seed*`` cases are the seeds among 1 to 8 for which
 the rule without the P1 confirmation found 19/128. The stimulus holds no P1,
-so every carry in them waits and then ends its run. In seeds 6 and 8 the
-peak of the true guard wanders over more than the tolerance, and no run of
-twelve hits forms within the 24 periods that the testbench memory of 65,536
-samples allowed when they were written. The same case at 8K needs more than
+so every carry in them waits and then ends its run. In seed 6 the peak of
+the true guard wanders over more than the tolerance, and no run of twelve
+hits forms within the 24 periods that the testbench memory of 65,536
+samples allowed when they were written. Seed 8 failed in the same way while
+a run was counted in periods. The same case at 8K needs more than
 65,536 samples for the thirteen periods of section 3.1 and is not a unit
 case.
 
@@ -1453,6 +1460,40 @@ samples of it, and match the model at every evaluation. The offsets and
 ``q`` are those of the last run of each case. The quality error against
 float is taken at the lag of each peak. Without the lags section 3.4
 gives no guard at 60 ppm at 16K and 32K, which was not run.
+
+``t2_fef_carry_1k`` puts a FEF part after every two T2 frames. The search
+starts in the frame before the first FEF part, so a FEF part ends every run
+and a run must cross the P1 inside a pair of frames. Its bursts have the
+power of the symbols. In this signal the P1 puts the first symbol of the
+second frame of the first pair just past a period end, and the carry lies
+on the last sample of a period, on the rising edge of the true peak.
+Counted in periods, the run met that symbol again one period later and
+ended after three misses, and the design found the guard in the fourth T2
+frame, at stimulus sample 64,166. ``python3 dv/unit/gi/run_metric.py --case
+t2_fef_carry_1k --fef LEN`` runs the case with a FEF part of ``LEN``
+samples. The design matched the model with FEF parts of 7,708, 8,084,
+8,244, 8,284, 8,564 and 8,780 samples, run once each.
+
+``python3 dv/unit/gi/fef_sweep.py`` runs the model on the signal of this
+case for seeds 1 to 10 and FEF parts of 7,700 to 8,788 samples in steps of
+32, 350 signals in all, and gives the T2 frame in which the guard is found.
+The results are listed below. The column for the run counted in periods
+comes from the model of that rule on the same signals, run before the
+change.
+
+=====================  ====================  ========================
+Guard found            Counted in positions  Counted in periods
+=====================  ====================  ========================
+frame 2 (first pair)   320                   313
+frame 4                18                    19
+frame 6                5                     6
+frame 8                2                     2
+frame 10               0                     3
+not in 140 periods     5                     7
+=====================  ====================  ========================
+
+The late finds that remain have other causes, listed with the weaknesses
+of the known issues (section 4).
 
 The burst of ``t2_p1_carry`` and ``t2_p1_undetected`` stands in for P1 and
 is random QPSK. The detection is moved off every period end by a few samples,

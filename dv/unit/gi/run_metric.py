@@ -23,7 +23,9 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(
 # sampling offset in ppm with the lag it must give. dec is the delay of the
 # decode of every P1 in samples, p1_late the error of the decoded P1 start,
 # and p2 the expected outcome of the decision on the P2 guard ("found" with
-# the transmitted guard, or "refused").
+# the transmitted guard, or "refused"). fef is (frames, length, first): a FEF
+# part of length samples, a burst and then noise, before the P1 of every
+# frame whose number modulo frames is first.
 CASES = {
     "dvbt_awgn": dict(dvbt=1, true=(10, 128), snr=15.0, echo=None, thr=2458, avg=2,
                       hyps=[(10, 256), (10, 128), (10, 64), (10, 32), (11, 512), (11, 256),
@@ -116,6 +118,9 @@ CASES = {
                                     (15, 256)],
                               expect=(4096, 15), s2=0b1010, seed=13, periods=20, p1=(2, 4810),
                               frame=6, gap=23, ppm=50.0, lag=-2),
+    "t2_fef_carry_1k": dict(dvbt=0, true=(10, 64), snr=40.0, echo=None, thr=0x800, avg=4,
+                            hyps=[(10, 64)], expect=(64, 10), s2=0b0110, seed=41, periods=140,
+                            p1=(1, 4810), frame=7, fef=(2, 7812, 1), p1_level=True),
     "t2_confirm": dict(dvbt=0, true=(10, 256), snr=12.0, echo=None, thr=2458, avg=2,
                        hyps=[(11, 512), (11, 256), (10, 256), (10, 128), (10, 64), (11, 64)],
                        expect=(256, 10), s2=0b0110, seed=4),
@@ -176,7 +181,7 @@ def resample(x, ppm, taps=32):
     return out, ratio
 
 
-def make_signal(case, total):
+def make_signal(case, total, kinds=None):
     rng = np.random.default_rng(case["seed"])
     log2n, gi = case["true"]
     n = 1 << log2n
@@ -190,6 +195,17 @@ def make_signal(case, total):
         if "p1" in case and symbols >= case["p1"][0] and (
                 (frame and (symbols - case["p1"][0]) % frame == 0) or symbols == case["p1"][0]) \
                 and (not p1_at or p1_at[-1][1] != symbols):
+            frames = (symbols - case["p1"][0]) // frame if frame else 0
+            if "fef" in case and frames and frames % case["fef"][0] == case["fef"][2]:
+                # FEF part, its own P1 and noise at the level of the symbols
+                p1_at.append((count, -1))
+                fef_len = case["fef"][1]
+                fill = rng.standard_normal((2, fef_len)) * np.sqrt(1.0 / n)
+                burst = rng.choice([-1, 1], 2048) + 1j * rng.choice([-1, 1], 2048)
+                fill[0, :2048] = burst.real * np.sqrt(1.0 / n)
+                fill[1, :2048] = burst.imag * np.sqrt(1.0 / n)
+                pieces.append(fill[0] + 1j * fill[1])
+                count += fef_len
             p1_at.append((count, symbols))
             burst = rng.choice([-1, 1], 2048) + 1j * rng.choice([-1, 1], 2048)
             # the older cases keep a burst far above the symbols, which sets
@@ -213,6 +229,8 @@ def make_signal(case, total):
     offset = int(rng.integers(0, n + gi))
     x = x[offset:offset + total]
     p1_index = [at - offset for at, _ in p1_at if 0 <= at - offset < total]
+    if kinds is not None:
+        kinds.extend("fef" if sym < 0 else "t2" for at, sym in p1_at if 0 <= at - offset < total)
     if case["echo"]:
         delay, gain = case["echo"]
         x = x + gain * np.concatenate([np.zeros(delay), x[:-delay]])
@@ -225,28 +243,10 @@ def make_signal(case, total):
     return xi + 1j * xq, p1_index
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--case", required=True, choices=sorted(CASES))
-    parser.add_argument("--verilator", action="store_true")
-    args = parser.parse_args()
-    case = CASES[args.case]
-    build = os.path.join(ROOT, "build", "gi", "metric_" + args.case + ("_v" if args.verilator
-                                                                         else ""))
-    os.makedirs(build, exist_ok=True)
-
-    longest = max((1 << l) + g for l, g in case["hyps"])
-    en_at = longest + 16
-    total = en_at + case.get("periods", 16) * longest
-    if total > 1 << 20:
-        print(f"ERROR stimulus of {total} samples exceeds the testbench's 1,048,576")
-        print("TEST FAILED with 1 errors")
-        return 1
-    samples, p1_index = make_signal(case, total)
-    sidx0 = 0xFFFF0000
-
-    # the detection is placed clear of every period end, where the order of
-    # detection and evaluation would differ between design and model
+def detections(case, p1_index, en_at, total, sidx0):
+    """P1 detections as (sample at which it arrives, P1 start). The detection
+    is placed clear of every period end, where the order of detection and
+    evaluation would differ between design and model."""
     dets = []
     for start in p1_index:
         if case["p1"][1] is None:
@@ -257,6 +257,37 @@ def main():
             det_at += 1
         if det_at < total:
             dets.append((det_at, (sidx0 + start) & model.MASK32))
+    return dets
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--case", required=True, choices=sorted(CASES))
+    parser.add_argument("--verilator", action="store_true")
+    parser.add_argument("--fef", type=int, help="FEF part length in samples, for a sweep")
+    args = parser.parse_args()
+    case = dict(CASES[args.case])
+    suffix = "_v" if args.verilator else ""
+    if args.fef is not None:
+        if "fef" not in case:
+            parser.error(f"case {args.case} has no FEF part")
+        case["fef"] = (case["fef"][0], args.fef, case["fef"][2])
+        suffix += f"_fef{args.fef}"
+    build = os.path.join(ROOT, "build", "gi", "metric_" + args.case + suffix)
+    os.makedirs(build, exist_ok=True)
+
+    longest = max((1 << l) + g for l, g in case["hyps"])
+    en_at = longest + 16
+    total = en_at + case.get("periods", 16) * longest
+    if total > 1 << 20:
+        print(f"ERROR stimulus of {total} samples exceeds the testbench's 1,048,576")
+        print("TEST FAILED with 1 errors")
+        return 1
+    kinds = []
+    samples, p1_index = make_signal(case, total, kinds)
+    sidx0 = 0xFFFF0000
+
+    dets = detections(case, p1_index, en_at, total, sidx0)
     decs = []
     for start in p1_index if "dec" in case else []:
         dec_at = start + case["dec"]
@@ -442,6 +473,19 @@ def main():
     print(f"FIGURE gi metric {args.case} evaluations {len(rtl_evals)} (model {len(model_evals)})")
     print(f"FIGURE gi metric {args.case} quality error against float {worst:.4f} "
           f"(magnitude approximation bound 0.03)")
+    if "fef" in case:
+        # the frame of the find, counted in T2 P1s from the start of the search
+        t2_starts = [at for at, kind in zip(p1_index, kinds) if kind == "t2" and at >= en_at]
+        for name, result in (("design", rtl_found), ("model", model_found)):
+            if result is None:
+                print(f"FIGURE gi metric {args.case} FEF {case['fef'][1]} {name} no guard found "
+                      f"in {len(t2_starts)} T2 frames")
+                continue
+            at = (result[2] - sidx0) & model.MASK32
+            frame = sum(1 for start in t2_starts if start <= at)
+            print(f"FIGURE gi metric {args.case} FEF {case['fef'][1]} {name} guard found at "
+                  f"stimulus sample {at}, {at - en_at} after the search began, in T2 frame "
+                  f"{frame} of {len(t2_starts)}")
     if rtl_found:
         print(f"FIGURE gi metric {args.case} found guard {rtl_found[0]} log2 {rtl_found[1]} "
               f"hypothesis {rtl_found[3]} quality {rtl_found[4] / 4096:.3f} "
