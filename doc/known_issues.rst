@@ -104,10 +104,6 @@ test's last run.
      - 2K guard 1/8 with a 0 dB echo at 248 samples: the true guard's peak
        wanders beyond the run tolerance and no guard is found within the 24
        periods the metric testbench holds (no wrong guard is found).
-   * - ``gi_metric_t2_echo_248_2k_seed8``
-     - 2K guard 1/8 with a 0 dB echo at 248 samples: the true guard's peak
-       wanders beyond the run tolerance and no guard is found within the 24
-       periods the metric testbench holds (no wrong guard is found).
    * - ``chest_miso_dx6_dy2_nofc``
      - MISO at Dx 6 (1K, Dy 2, bank 1): estimates -28.8 dB against the true
        channels, limit -35 dB, while matching the reference within 3.8 LSB.
@@ -506,6 +502,23 @@ failing test of their own.
 
 Front end and acquisition:
 
+* With a FEF part after every two T2 frames (1K, guard 1/16, seven symbols a
+  frame, one hypothesis) the guard is found in the first pair of frames for
+  320 of the 350 signals of ``python3 dv/unit/gi/fef_sweep.py`` and later
+  for the rest, 5 of them not within 140 periods (guard-interval unit
+  specification, section 6). Four causes were seen in the runs looked into.
+  A FEF part ends every run, so ``L`` shrinks and the sums are cleared, and
+  the first symbol after the FEF part can go unevaluated. Once ``L`` is
+  below ``N_G`` the metric has a plateau of ``N_G - L + 1`` samples over
+  which its peak wanders, and a plateau that spans a period boundary gives
+  one peak for two symbols, so a symbol goes uncounted. The carry window of
+  ``N_G / 4`` (16 samples) is narrower than the plateau (25 samples at ``L``
+  = 40), so a carry between peaks at opposite ends of it is refused and the
+  run ends. At ``L = N_G / 4`` a noise peak inside a P1 can pass the
+  threshold of 0x800 and be carried, and no detection confirms it because
+  it lies less than ``2,048 + N / 2`` samples after the P1 start. Periods
+  cut around the predicted peak after a carry, and a carry window as wide as
+  the plateau, were not tried.
 * A noiseless 1K T2 channel with ``CFG_FC`` set and ``CFG_LDATA`` 1 (the
   closing symbol alone) gave P2 MER 39.84 dB against 40 dB, with the closing
   symbol at 41.28 dB, in one run by hand (``python3 dv/top/run_top.py --test

@@ -233,8 +233,8 @@ M01 of rsmp is waived and does not run. M13 of fft is proved equivalent, but
 its proof takes 15 minutes of wall time and 4.4 processor-minutes, so it does
 not run in CI. The rows of chest, eq, gi and p1 are not in CI, because each
 of these units has tests listed as known issues (``chest_miso_dx6_dy2_nofc``,
-``eq_csi_wiener_b3_rand``, ``gi_metric_t2_echo_248_2k_seed6`` with
-``_seed8``, and ``p1_sfn_1024``). Their rows join CI
+``eq_csi_wiener_b3_rand``, ``gi_metric_t2_echo_248_2k_seed6`` and
+``p1_sfn_1024``). Their rows join CI
 when those tests pass.
 
 The entries were run one after another under ``/usr/bin/time`` while the
