@@ -301,6 +301,10 @@ module bol_gi_metric (
   reg                        ev_jump_q;
   reg                        ev_same_q;
   reg                        ev_skip_q;
+  reg                        ev_near_q;
+  reg                        ev_in_back_q;
+  reg                        ev_in_ahead_q;
+  reg                        ev_in_carry_q;
   reg                        ev_now_ok_q;
   reg                        ev_pend_ok_q;
   reg                        ev_stale_q;
@@ -382,11 +386,13 @@ module bol_gi_metric (
   // From a guard of 2,731 samples the tolerance reaches the carry window. A
   // carry that a P1 confirms then wins, because a peak kept on the old grid
   // is 4,096 samples off after the next P1 and breaks every run.
-  wire ev_take = ev_in_carry && ev_now_ok_q && !pend_open;
-  wire ev_cons = ev_near && !ev_take;
-  wire ev_same = ev_back && !ev_take;
-  wire ev_skip = ev_ahead && !ev_take;
-  wire ev_jump = ev_in_carry && (!(ev_near || ev_back || ev_ahead) || ev_take);
+  // The window tests are registered during the division, two steps after
+  // the distances they compare, to keep them off the decision path.
+  wire ev_take = ev_in_carry_q && ev_now_ok_q && !pend_open;
+  wire ev_cons = ev_near_q && !ev_take;
+  wire ev_same = ev_in_back_q && !ev_take;
+  wire ev_skip = ev_in_ahead_q && !ev_take;
+  wire ev_jump = ev_in_carry_q && (!(ev_near_q || ev_in_back_q || ev_in_ahead_q) || ev_take);
 
   // A peak at the position already counted is the same symbol seen again
   // across a period boundary, and it is ignored. If the grid was set on the
@@ -440,6 +446,10 @@ module bol_gi_metric (
       ev_jump_q    <= 1'b0;
       ev_same_q    <= 1'b0;
       ev_skip_q    <= 1'b0;
+      ev_near_q     <= 1'b0;
+      ev_in_back_q  <= 1'b0;
+      ev_in_ahead_q <= 1'b0;
+      ev_in_carry_q <= 1'b0;
       ev_now_ok_q  <= 1'b0;
       ev_pend_ok_q <= 1'b0;
       ev_stale_q   <= 1'b0;
@@ -572,6 +582,10 @@ module bol_gi_metric (
           // valid from the second step, when the distance has settled
           ev_back_q <= ev_delta_q + ev_ng;
           ev_ahead_q <= ev_delta_q - ev_ng;
+          ev_near_q <= ev_near;
+          ev_in_back_q <= ev_back;
+          ev_in_ahead_q <= ev_ahead;
+          ev_in_carry_q <= ev_in_carry;
           ev_now_ok_q <= now_ok;
           ev_pend_ok_q <= pend_ok;
           ev_stale_q <= (pend_age >= P1_WAIT);
