@@ -222,24 +222,30 @@ evaluated as follows.
    ``floor(log2(n))`` and ``CTL_GIAVG``, ``n`` being the number of earlier
    evaluations. The average therefore grows to ``2^CTL_GIAVG`` symbols.
 3. The peak is tested against the run of the hypothesis. A run starts at a
-   peak with ``q >= CTL_GITHR``, its anchor ``a``. The ``k``-th evaluated
-   period after the anchor is consistent when its peak ``p`` lies within
-   ``T = N_G / 2 + N_G / 4`` of ``a + k (N + N_G)``. For T2 a peak that is
-   not consistent is taken as one when ``p - a - k (N + N_G) - 2,048 +
-   j (N + N_G)`` lies within ``N_G / 4`` for ``j`` = 0, 1 or 2, because a P1
-   of 2,048 samples between the two moves every later symbol by its length.
-   The narrower window keeps a drifting wrong guard from being carried on
-   by chance. The anchor then moves to
-   ``p - k (N + N_G)``, and the carry waits for the P1 confirmation
-   described below. A carry is refused while an earlier one of the run
-   still waits. A peak that lies in both windows is taken as a carry when a
-   P1 detection held at its evaluation confirms it and no earlier carry
-   waits, and as consistent otherwise. A consistent peak with
-   ``q >= CTL_GITHR`` is a hit.
-4. A peak that is not a hit is a miss. Up to two misses in a row are passed
-   over and the run goes on, because a P1 spoils the sums of two periods. A
-   third miss in a row ends the run, and the peak becomes the anchor of a new
-   run if ``q >= CTL_GITHR``.
+   peak with ``q >= CTL_GITHR``, its anchor ``a``, and counts symbol
+   positions from it. Position ``k`` lies at ``a + k (N + N_G)``, and ``k``
+   is the position expected next, one past the last position counted.
+   The peak ``p`` is consistent when it lies within ``T = N_G / 2 + N_G /
+   4`` of position ``k``, or of position ``k + 1``, which then becomes the
+   last position counted. A peak within ``T`` of position ``k - 1`` is the
+   symbol already counted, seen again because its peak reached across the
+   period boundary. It is ignored, neither hit nor miss, and ``k`` stays.
+   For T2 a peak in none of the three windows is taken as a carry when
+   ``p - a - k (N + N_G) - 2,048 + j (N + N_G)`` lies within ``N_G / 4``
+   for ``j`` = 0, 1 or 2, because a P1 of 2,048 samples between the two
+   moves every later symbol by its length. The narrower window keeps a
+   drifting wrong guard from being carried on by chance. The anchor then
+   moves to ``p - k (N + N_G)``, and the carry waits for the P1
+   confirmation described below. A carry is refused while an earlier one of
+   the run still waits. A peak that lies in a carry window and in one of the
+   three others is taken as a carry when a P1 detection held at its
+   evaluation confirms it and no earlier carry waits, and by its position
+   otherwise. A consistent peak with ``q >= CTL_GITHR`` is a hit.
+4. A peak that is neither a hit nor ignored is a miss, and ``k`` advances by
+   one. Up to two misses in a row are passed over and the run goes on,
+   because a P1 spoils the sums of two periods. A third miss in a row ends
+   the run, and the peak becomes the anchor of a new run if ``q >=
+   CTL_GITHR``.
 5. If ``rho`` is below ``CTL_GITHR``, or a run has just ended, and ``L`` is
    above ``N_G / 4``, ``L`` is reduced by ``N_G / 8`` (at least 1, never below
    ``N_G / 4``), the sums are cleared and the run is dropped. This is the
@@ -254,8 +260,27 @@ evaluated as follows.
 6. The hypothesis is found when its run holds ``GI_RUN`` = 12 hits and no
    carry of the run waits for confirmation.
 
+A peak on the last sample of its period was still rising there, so the
+period boundary cut it, and the true peak of that symbol lies in the next
+period. When the anchor of a run or a carry is such a peak, and the next
+peak is ignored as the symbol already counted with ``q >= CTL_GITHR``, the
+anchor moves to that peak, so that position ``k - 1`` lies at it. A grid
+left on the rising edge would put the carry at the next P1 outside its
+window of ``N_G / 4``. Counting positions rather than periods keeps the
+place of a peak against the period boundaries from turning into misses. A
+peak cut at the end of a period, or a metric plateau that spans the
+boundary, gives two evaluations of one symbol in adjacent periods, and the
+period after them can hold the peak of the symbol after next. Counted by
+periods, the repeated symbol put every later peak one period off, so a run
+carried onto a cut peak ended after three misses. Each period still gives
+one peak, so where a plateau spans the boundary some symbols go uncounted
+and a run needs more periods to reach 12 hits.
+
 The run length and the tolerance are chosen so that a hypothesis whose period
-differs from the signal's drifts out of its run before it is found. Two
+differs from the signal's drifts out of its run before it is found. A
+position is counted once at most, and the anchor moves only at a run start,
+a carry or a cut peak of the same symbol, so the drift bound below holds for
+positions as it held for periods. Two
 listed guards of one FFT size differ by at least ``3 N / 256`` (1/16 and
 19/256). Twelve periods of that drift exceed the tolerance of either guard
 plus the wander of the true peak on a 0 dB echo inside the guard once ``L``
@@ -1384,8 +1409,14 @@ Case                      Signal and hypotheses                           Result
 ``t2_echo_248_2k_seed5``  as ``t2_echo_inside_2k``, seed 5                2K 1/8 found, q 0.587
 ``t2_echo_248_2k_seed6``  as ``t2_echo_inside_2k``, seed 6                fails, no guard found in 24
                                                                           periods
-``t2_echo_248_2k_seed8``  as ``t2_echo_inside_2k``, seed 8                fails, no guard found in 24
-                                                                          periods
+``t2_echo_248_2k_seed8``  as ``t2_echo_inside_2k``, seed 8                2K 1/8 found, q 0.579
+``t2_fef_carry_1k``       1K, 1/16, 40 dB, ``N_P2`` 2 and seven symbols   1K 1/16 found in the second
+                          a frame, a burst before every frame and a       T2 frame of the first whole
+                          FEF part of 7,812 samples (a burst, then        pair, at stimulus sample
+                          noise at the level of the symbols) after        37,039, q 1.000
+                          every two frames, each burst detected 4,810
+                          samples after its start, one hypothesis,
+                          threshold 0x800, ``CTL_GIAVG`` 4, 140 periods
 ``t2_frames_16k``         16K, 1/4, 30 dB, a burst before every six       16K 1/4 found across two
                           symbols from the third, each detected 4,810     confirmed carries, q 0.884,
                           samples after its start, the seven guards of    offset +0.039
@@ -1406,10 +1437,11 @@ Case                      Signal and hypotheses                           Result
 
 The five ``t2_echo_248_2k_seed*`` cases are the seeds among 1 to 8 for which
 the rule without the P1 confirmation found 19/128. The stimulus holds no P1,
-so every carry in them waits and then ends its run. In seeds 6 and 8 the
-peak of the true guard wanders over more than the tolerance, and no run of
-twelve hits forms within the 24 periods that the testbench memory of 65,536
-samples allowed when they were written. The same case at 8K needs more than
+so every carry in them waits and then ends its run. In seed 6 the peak of
+the true guard wanders over more than the tolerance, and no run of twelve
+hits forms within the 24 periods that the testbench memory of 65,536
+samples allowed when they were written. Seed 8 failed in the same way while
+a run was counted in periods. The same case at 8K needs more than
 65,536 samples for the thirteen periods of section 3.1 and is not a unit
 case.
 
@@ -1428,6 +1460,40 @@ samples of it, and match the model at every evaluation. The offsets and
 ``q`` are those of the last run of each case. The quality error against
 float is taken at the lag of each peak. Without the lags section 3.4
 gives no guard at 60 ppm at 16K and 32K, which was not run.
+
+``t2_fef_carry_1k`` puts a FEF part after every two T2 frames. The search
+starts in the frame before the first FEF part, so a FEF part ends every run
+and a run must cross the P1 inside a pair of frames. Its bursts have the
+power of the symbols. In this signal the P1 puts the first symbol of the
+second frame of the first pair just past a period end, and the carry lies
+on the last sample of a period, on the rising edge of the true peak.
+Counted in periods, the run met that symbol again one period later and
+ended after three misses, and the design found the guard in the fourth T2
+frame, at stimulus sample 64,166. ``python3 dv/unit/gi/run_metric.py --case
+t2_fef_carry_1k --fef LEN`` runs the case with a FEF part of ``LEN``
+samples. The design matched the model with FEF parts of 7,708, 8,084,
+8,244, 8,284, 8,564 and 8,780 samples, run once each.
+
+``python3 dv/unit/gi/fef_sweep.py`` runs the model on the signal of this
+case for seeds 1 to 10 and FEF parts of 7,700 to 8,788 samples in steps of
+32, 350 signals in all, and gives the T2 frame in which the guard is found.
+The results are listed below. The column for the run counted in periods
+comes from the model of that rule on the same signals, run before the
+change.
+
+=====================  ====================  ========================
+Guard found            Counted in positions  Counted in periods
+=====================  ====================  ========================
+frame 2 (first pair)   320                   313
+frame 4                18                    19
+frame 6                5                     6
+frame 8                2                     2
+frame 10               0                     3
+not in 140 periods     5                     7
+=====================  ====================  ========================
+
+The late finds that remain have other causes, listed with the weaknesses
+of the known issues (section 4).
 
 The burst of ``t2_p1_carry`` and ``t2_p1_undetected`` stands in for P1 and
 is random QPSK. The detection is moved off every period end by a few samples,
