@@ -36,6 +36,9 @@ module bol_gi_metric (
     output reg         [      3:0] found_log2,
     output reg         [     31:0] found_sidx,
     output reg  signed [      9:0] found_off,
+    output reg  signed [     15:0] found_moff,
+    output reg                     found_p1_ok,
+    output reg         [     31:0] found_p1,
     output reg         [     15:0] stat_peak,
     output reg         [      2:0] stat_hyp,
     output reg                     stat_found,
@@ -62,6 +65,8 @@ module bol_gi_metric (
   localparam [31:0] P1_LEN = 32'd2048;
   localparam [31:0] P1_WAIT = 32'd8192;
   localparam [12:0] LAG_GI_MIN = 13'd64;
+
+  localparam DRIFT_W = 18;
 
   // ==========================================================================
   // Hypotheses
@@ -125,6 +130,9 @@ module bol_gi_metric (
   reg        [           7:0] nev_q       [0:NHYP-1];
   reg        [      NHYP-1:0] pend_q;
   reg        [          31:0] pend_sidx_q [0:NHYP-1];
+  reg signed [   DRIFT_W-1:0] run_lo_q    [0:NHYP-1];
+  reg signed [   DRIFT_W-1:0] run_hi_q    [0:NHYP-1];
+  reg signed [   DRIFT_W-1:0] drift_q     [0:NHYP-1];
 
   reg                         done_q;
   reg                         p2_en_q;
@@ -390,6 +398,52 @@ module bol_gi_metric (
   wire [31:0] pred_step = (ev_jump_q ? ev_sidx_q[eh] : pred_q[eh]) + {15'd0, hyp_ng[eh]};
   wire [31:0] pred_anchor = ev_sidx_q[eh] + {15'd0, hyp_ng[eh]};
 
+  // ==========================================================================
+  // Middle timing of the run
+  // ==========================================================================
+  // Each peak is placed on the nominal grid of the anchor, which a carry
+  // moves by 2,048 less whole periods. The prediction follows the carried
+  // peak instead, so the drift keeps the distance between the two grids.
+  // Under an echo the peak wanders over the plateau between the paths, and
+  // the middle of the earliest and latest peak of the anchor and the first
+  // 12 hits lies near their midpoint.
+  wire in_jump0 = (jump0 <= ctol_s) && (jump0 >= -ctol_s);
+  wire in_jump1 = (jump1 <= ctol_s) && (jump1 >= -ctol_s);
+  wire signed [DRIFT_W-1:0] jump_sel = in_jump0 ? jump0[DRIFT_W-1:0]
+                                     : in_jump1 ? jump1[DRIFT_W-1:0] : jump2[DRIFT_W-1:0];
+  wire signed [DRIFT_W-1:0] drift_next = ev_jump_q ? drift_q[eh] + jump_sel : drift_q[eh];
+  wire signed [DRIFT_W-1:0] ev_dev = ev_jump_q ? drift_next : ev_delta_q[DRIFT_W-1:0] + drift_q[eh];
+  wire signed [DRIFT_W-1:0] run_lo_next = (ev_dev < run_lo_q[eh]) ? ev_dev : run_lo_q[eh];
+  wire signed [DRIFT_W-1:0] run_hi_next = (ev_dev > run_hi_q[eh]) ? ev_dev : run_hi_q[eh];
+  wire [12:0] len_short = hyp_gi[eh] - len_q[eh];
+
+  reg                      moff_go_q;
+  reg signed [DRIFT_W-1:0] mid_lo_q;
+  reg signed [DRIFT_W-1:0] mid_hi_q;
+  reg signed [DRIFT_W-1:0] last_dev_q;
+  reg        [       12:0] trim_q;
+
+  // The peaks of a shortened filter spread over the part of the guard that
+  // it does not fill, so the grid is taken at the middle of that spread
+  // rather than at its start as gi_found_sidx is.
+  wire signed [DRIFT_W+1:0] mid_sum = {{2{mid_lo_q[DRIFT_W-1]}}, mid_lo_q}
+                                    + {{2{mid_hi_q[DRIFT_W-1]}}, mid_hi_q} + 20'sd1;
+  wire signed [DRIFT_W+1:0] moff_full = {mid_sum[DRIFT_W+1], mid_sum[DRIFT_W+1:1]}
+                                      - {{2{last_dev_q[DRIFT_W-1]}}, last_dev_q}
+                                      - $signed({{(DRIFT_W - 11) {1'b0}}, trim_q});
+  wire moff_high = (moff_full > $signed(20'sd32767));
+  wire moff_low = (moff_full < -$signed(20'sd32768));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      found_moff <= 16'sd0;
+    end else if (ctl_restart || en_rise) begin
+      found_moff <= 16'sd0;
+    end else if (moff_go_q) begin
+      found_moff <= moff_high ? 16'sh7FFF : moff_low ? 16'sh8000 : moff_full[15:0];
+    end
+  end
+
   integer hi;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -400,6 +454,13 @@ module bol_gi_metric (
       ev_req_q     <= {NHYP{1'b0}};
       anch_q       <= {NHYP{1'b0}};
       pend_q       <= {NHYP{1'b0}};
+      moff_go_q    <= 1'b0;
+      mid_lo_q     <= {DRIFT_W{1'b0}};
+      mid_hi_q     <= {DRIFT_W{1'b0}};
+      last_dev_q   <= {DRIFT_W{1'b0}};
+      trim_q       <= 13'd0;
+      found_p1_ok  <= 1'b0;
+      found_p1     <= 32'd0;
       done_q       <= 1'b0;
       p2_en_q      <= 1'b0;
       set_log2_q   <= 4'd0;
@@ -454,8 +515,13 @@ module bol_gi_metric (
         miss_q[hi]      <= 2'd0;
         nev_q[hi]       <= 8'd0;
         pend_sidx_q[hi] <= 32'd0;
+        run_lo_q[hi]    <= {DRIFT_W{1'b0}};
+        run_hi_q[hi]    <= {DRIFT_W{1'b0}};
+        drift_q[hi]     <= {DRIFT_W{1'b0}};
       end
     end else if (ctl_restart || en_rise) begin
+      moff_go_q   <= 1'b0;
+      found_p1_ok <= 1'b0;
       pk_seen_q   <= {NHYP{1'b0}};
       per_ok_q    <= {NHYP{1'b1}};
       clr_q       <= {NHYP{1'b1}};
@@ -479,6 +545,7 @@ module bol_gi_metric (
       end
     end else begin
       found_valid <= 1'b0;
+      moff_go_q   <= 1'b0;
 
       // last P1 detection
       if (p1_det_valid) begin
@@ -569,7 +636,12 @@ module bol_gi_metric (
             hits_q[eh] <= {RUN_W{1'b0}};
             pend_q[eh] <= 1'b0;
           end else if (ev_hit) begin
-            pred_q[eh] <= pred_step;
+            pred_q[eh]  <= pred_step;
+            drift_q[eh] <= drift_next;
+            if (hits_q[eh] != GI_RUN) begin
+              run_lo_q[eh] <= run_lo_next;
+              run_hi_q[eh] <= run_hi_next;
+            end
             hits_q[eh] <= (hits_q[eh] == GI_RUN) ? GI_RUN : hits_q[eh] + 1'b1;
             miss_q[eh] <= 2'd0;
             pend_q[eh] <= pend_next;
@@ -578,8 +650,11 @@ module bol_gi_metric (
             pred_q[eh] <= pred_q[eh] + {15'd0, hyp_ng[eh]};
             miss_q[eh] <= miss_q[eh] + 1'b1;
           end else begin
-            anch_q[eh] <= (ev_q_q >= githr);
-            pred_q[eh] <= pred_anchor;
+            anch_q[eh]    <= (ev_q_q >= githr);
+            pred_q[eh]    <= pred_anchor;
+            run_lo_q[eh]  <= {DRIFT_W{1'b0}};
+            run_hi_q[eh]  <= {DRIFT_W{1'b0}};
+            drift_q[eh]   <= {DRIFT_W{1'b0}};
             hits_q[eh] <= {RUN_W{1'b0}};
             miss_q[eh] <= 2'd0;
             pend_q[eh] <= 1'b0;
@@ -593,6 +668,13 @@ module bol_gi_metric (
             found_log2  <= hyp_log2[eh];
             found_sidx  <= ev_sidx_q[eh] + {19'd0, hyp_gi[eh]} - {19'd0, len_q[eh]} + 32'd1;
             found_off   <= ev_off;
+            found_p1_ok <= det_seen_q;
+            found_p1    <= det_sidx_q;
+            moff_go_q   <= 1'b1;
+            mid_lo_q    <= (hits_q[eh] != GI_RUN) ? run_lo_next : run_lo_q[eh];
+            mid_hi_q    <= (hits_q[eh] != GI_RUN) ? run_hi_next : run_hi_q[eh];
+            last_dev_q  <= ev_dev;
+            trim_q      <= len_short - {1'b0, len_short[12:1]};
             stat_peak   <= {4'd0, ev_q_q};
             stat_hyp    <= eh;
             stat_found  <= 1'b1;
@@ -608,6 +690,9 @@ module bol_gi_metric (
         found_log2  <= hyp_log2[p2_h];
         found_sidx  <= p2_sidx;
         found_off   <= p2_off;
+        found_p1_ok <= det_seen_q;
+        found_p1    <= det_sidx_q;
+        moff_go_q   <= 1'b0;
         stat_peak   <= {4'd0, p2_q};
         stat_hyp    <= p2_h;
         stat_found  <= 1'b1;

@@ -82,6 +82,9 @@ class Hypothesis:
         self.nev = 0
         self.pend = False
         self.pend_sidx = 0
+        self.run_lo = 0
+        self.run_hi = 0
+        self.drift = 0
 
 
 class P2Decision:
@@ -181,16 +184,27 @@ def lag_sums(xi, xq, n, a, b, c):
     return in_re, in_im, out_re, out_im
 
 
+def middle_offset(low, high, dev, gi, length):
+    """Middle grid of a run less the grid of its last peak: the middle of the
+    earliest and latest peak of the anchor and the first 12 hits on the
+    nominal grid, the last peak taken back to that grid, and the middle of
+    the spread of a shortened filter."""
+    short = gi - length
+    moff = ((low + high + 1) >> 1) - dev - (short - (short >> 1))
+    return max(-32768, min(32767, moff))
+
+
 def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=(), corr=None,
-        decs=(), p2=None):
+        decs=(), p2=None, grid=None):
     """samples: complex int array from reset; start: index of the first
     sample the metric processes; dets: P1 detections as (sample index at
     which the detection arrives, P1 start); corr: a list that takes every
     97th full beat of the guard correlation to tracking as (hypothesis,
     sidx, re, im, e), the sums at the best lag; decs: decoded T2 P1s as
     (sample index at which the decode arrives, P1 start), all of the size of
-    S2; p2: a list that takes the P2 decision object. Returns (evals,
-    found)."""
+    S2; p2: a list that takes the P2 decision object; grid: a list that
+    takes (middle offset, P1 detected, P1 start) of the guard found. Returns
+    (evals, found)."""
     xi = samples.real.astype(np.int64).tolist()
     xq = samples.imag.astype(np.int64).tolist()
     active = []
@@ -270,6 +284,8 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=(), co
             decision.beat(h, sidx, full_after and hyp.length == hyp.gi, mag, energy, lag, nbd, up)
             if found is None and decision.found is not None:
                 found = decision.found
+                if grid is not None:
+                    grid.append((0, int(det_start is not None), det_start or 0))
             if corr is not None and full_after and sidx % 97 == 0:
                 corr.append((h, sidx, hyp.acc_re[best], hyp.acc_im[best], energy))
             metric = mag - ((hyp.rho * energy) >> 13)
@@ -338,6 +354,15 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=(), co
                 hyp.hits = 0
                 hyp.pend = False
             elif hit:
+                if carry:
+                    hyp.drift += next(carry_d + j * hyp.ng for j in range(3)
+                                      if -ctol <= carry_d + j * hyp.ng <= ctol)
+                    dev = hyp.drift
+                else:
+                    dev = delta + hyp.drift
+                if hyp.hits != RUN:
+                    hyp.run_lo = min(hyp.run_lo, dev)
+                    hyp.run_hi = max(hyp.run_hi, dev)
                 hyp.pred = ((pk_sidx if carry else hyp.pred) + hyp.ng) & MASK32
                 hyp.hits = min(hyp.hits + 1, RUN)
                 hyp.missed = 0
@@ -349,6 +374,9 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=(), co
                 hyp.missed += 1
             else:
                 hyp.anchored = q >= thr
+                hyp.run_lo = 0
+                hyp.run_hi = 0
+                hyp.drift = 0
                 hyp.pred = (pk_sidx + hyp.ng) & MASK32
                 hyp.hits = 0
                 hyp.missed = 0
@@ -356,6 +384,10 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=(), co
             if not shrink and hit and hyp.hits == RUN and not pend_next and found is None:
                 found = (hyp.gi, hyp.log2n, (pk_sidx + hyp.gi - length_before + 1) & MASK32, h,
                          q, pk_off)
+                if grid is not None:
+                    grid.append((middle_offset(hyp.run_lo, hyp.run_hi, dev, hyp.gi,
+                                               length_before),
+                                 int(det_start is not None), det_start or 0))
     return evals, found
 
 

@@ -271,9 +271,10 @@ def main():
     t2_log2 = {0b011: 10, 0b000: 11, 0b100: 14, 0b101: 15}.get((case["s2"] or 0) >> 1, 0)
     model_corr = []
     model_p2 = []
+    model_grid = []
     evals, found = model.run(samples, sidx0, en_at, case["hyps"], len(case["hyps"]), case["thr"],
                              case["avg"], case["dvbt"], t2_log2, dets, corr=model_corr,
-                             decs=decs, p2=model_p2)
+                             decs=decs, p2=model_p2, grid=model_grid)
 
     plus = [f"+stim={stim}", f"+n={total}", f"+en_at={en_at}", f"+sidx0={sidx0}",
             f"+gin={len(case['hyps'])}", f"+thr={case['thr']}", f"+avg={case['avg']}",
@@ -320,6 +321,7 @@ def main():
         errors += 1
 
     rtl_evals, rtl_found, start, rtl_corr, rtl_segs, rtl_p2 = [], None, None, [], [], None
+    rtl_grid = None
     for line in log.splitlines():
         fields = line.split()
         if not fields:
@@ -334,6 +336,8 @@ def main():
             rtl_p2 = int(fields[1])
         elif fields[0] == "FOUND":
             rtl_found = tuple(int(v) for v in fields[1:7])
+        elif fields[0] == "GRID":
+            rtl_grid = tuple(int(v) for v in fields[1:4])
         elif fields[0] == "START":
             start = int(fields[1])
     if start != ((sidx0 + en_at) & model.MASK32):
@@ -412,6 +416,12 @@ def main():
     if (rtl_found is None) != (model_found is None) or (rtl_found and rtl_found != model_found):
         print(f"ERROR found: design {rtl_found} model {model_found}")
         errors += 1
+    model_grid = tuple(model_grid[0]) if model_grid else None
+    if rtl_found and rtl_grid != model_grid:
+        print(f"ERROR middle grid (offset, P1 detected, P1 start): design {rtl_grid} model {model_grid}")
+        errors += 1
+    elif rtl_grid:
+        print(f"FIGURE gi metric {args.case} middle grid {rtl_grid[0]:+d} samples from the guard found")
     if "p2" in case and model_found is not None and model_found[:2] != case["true"][::-1]:
         print(f"ERROR false decision: guard {model_found[0]} found, {case['true'][1]} sent")
         errors += 1

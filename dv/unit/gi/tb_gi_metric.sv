@@ -193,7 +193,15 @@ module tb_gi_metric;
       $display("FOUND %0d %0d %0d %0d %0d %0d", gi_found_len, gi_found_log2, gi_found_sidx,
                gi_stat[18:16], gi_stat[11:0], gi_found_off);
     end
+    // the middle grid settles the cycle after the guard is found
+    if (rst_n && found_late[1]) begin
+      $display("GRID %0d %0d %0d", $signed(dut.u_metric.found_moff), dut.u_metric.found_p1_ok,
+               dut.u_metric.found_p1);
+    end
   end
+
+  reg [1:0] found_late = 2'd0;
+  always @(posedge clk) found_late <= {found_late[0], rst_n && gi_found_valid};
 
   // ==========================================================================
   // Sequence
