@@ -196,6 +196,11 @@ module bol_gi #(
   wire [ 2:0] stat_hyp;
   wire        stat_found;
 
+  // middle grid of the run that found the guard, and the P1 it follows
+  wire signed [15:0] found_moff;
+  wire               found_p1_ok;
+  wire        [31:0] found_p1;
+
   bol_gi_metric u_metric (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -224,6 +229,9 @@ module bol_gi #(
       .found_log2  (gi_found_log2),
       .found_sidx  (gi_found_sidx),
       .found_off   (gi_found_off),
+      .found_moff  (found_moff),
+      .found_p1_ok (found_p1_ok),
+      .found_p1    (found_p1),
       .stat_peak   (stat_peak),
       .stat_hyp    (stat_hyp),
       .stat_found  (stat_found),
@@ -289,6 +297,9 @@ module bol_gi #(
       .found_len    (gi_found_len),
       .found_log2   (gi_found_log2),
       .found_sidx   (gi_found_sidx),
+      .found_moff   (found_moff),
+      .found_p1_ok  (found_p1_ok),
+      .found_p1     (found_p1),
       .trk_win_valid(trk_win_valid),
       .trk_win_off  (trk_win_off),
       .trk_win_frame(trk_win_frame),

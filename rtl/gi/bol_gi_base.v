@@ -9,6 +9,8 @@ module bol_gi_base (
     input  wire               abort,
     input  wire               start,
     input  wire signed [31:0] diff,
+    input  wire               link,
+    input  wire signed [15:0] link_base,
     input  wire        [16:0] period,
     input  wire        [12:0] tol,
     input  wire               take,
@@ -49,6 +51,9 @@ module bol_gi_base (
   reg         [       7:0] epoch_q;
   reg                      fresh_q;
   reg                      rebased_q;
+  reg                      link_q;
+  reg                      far_q;
+  reg                      carry_q;
 
   // ==========================================================================
   // Reduction to the nearest symbol of the old grid
@@ -133,11 +138,15 @@ module bol_gi_base (
       off_cap_q <= 16'sd0;
       moved     <= 1'b0;
       rebased_q <= 1'b0;
+      link_q    <= 1'b0;
+      far_q     <= 1'b0;
+      carry_q   <= 1'b0;
       base      <= 17'sd0;
     end else if (ctl_restart || clear) begin
       bs_q      <= B_IDLE;
       moved     <= 1'b0;
       rebased_q <= 1'b0;
+      carry_q   <= 1'b0;
       base      <= 17'sd0;
     end else begin
       moved     <= 1'b0;
@@ -145,10 +154,14 @@ module bol_gi_base (
       // The offset is sampled at the start, so a request that lands in the
       // computation takes effect after it, whichever cycle it lands in.
       if (start) begin
-        bs_q      <= B_REDUCE;
+        // a frame from the P1 that the guard-interval grid was linked to
+        // takes the linked base as it stands
+        bs_q      <= link ? B_SUM : B_REDUCE;
         dist_q    <= diff;
         steps_q   <= {STEP_W{1'b0}};
         off_cap_q <= off;
+        link_q    <= link;
+        far_q     <= 1'b0;
       end else if (abort) begin
         bs_q <= B_IDLE;
       end else begin
@@ -164,11 +177,12 @@ module bol_gi_base (
               dev_q <= past_end[13:0];
               bs_q  <= B_SUM;
             end else begin
-              bs_q <= B_IDLE;
+              far_q <= 1'b1;
+              bs_q  <= B_APPLY;
             end
           end
           B_SUM: begin
-            cand_q <= base + {{3{dev_q[13]}}, dev_q};
+            cand_q <= link_q ? {link_base[15], link_base} : base + {{3{dev_q[13]}}, dev_q};
             bs_q   <= B_JUDGE;
           end
           B_JUDGE: begin
@@ -178,8 +192,17 @@ module bol_gi_base (
           B_APPLY: begin
             if (take) begin
               bs_q <= B_IDLE;
-              if (locked) begin
+              if (far_q) begin
+                // An acquisition grid does not reach a P1 off every symbol
+                // start, so that frame is placed from its P1 timing.
+                if (carry_q) begin
+                  moved     <= 1'b1;
+                  base      <= {off_cap_q[15], off_cap_q};
+                  rebased_q <= 1'b1;
+                end
+              end else if (locked || carry_q || link_q) begin
                 moved <= 1'b1;
+                if (link_q) carry_q <= 1'b1;
                 // A window more than the guard from its P1 timing was not
                 // placed on a channel inside the guard, so the P1 is taken.
                 if (place_mag > tol_wide) begin

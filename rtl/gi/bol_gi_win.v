@@ -29,6 +29,9 @@ module bol_gi_win #(
     input  wire        [     12:0] found_len,
     input  wire        [      3:0] found_log2,
     input  wire        [     31:0] found_sidx,
+    input  wire signed [     15:0] found_moff,
+    input  wire                    found_p1_ok,
+    input  wire        [     31:0] found_p1,
     input  wire                    trk_win_valid,
     input  wire signed [     15:0] trk_win_off,
     input  wire        [      7:0] trk_win_frame,
@@ -188,6 +191,12 @@ module bol_gi_win #(
   wire                       base_apply;
   wire signed [        15:0] base_apply_off;
 
+  // guard-interval grid linked to the frame timing of one P1
+  wire                       link_busy;
+  wire                       link_valid;
+  wire        [        31:0] link_sidx;
+  wire signed [        15:0] link_base;
+
   // pilot phase
   wire                       sp_pend_q;
   wire        [         1:0] sp_phase_q;
@@ -264,7 +273,7 @@ module bol_gi_win #(
   wire phase_now = lk_dvbt_q && !al_aligned && sp_pend_q;
   wire acq_dec = !lk_locked_q && dec_pend_q;
 
-  wire run_step = (fs_q == F_RUN) && pipe_ok && !job_valid && !al_busy;
+  wire run_step = (fs_q == F_RUN) && pipe_ok && !job_valid && !al_busy && !link_busy;
   wire gate_step = (fs_q == F_GATE) && (gate_pipe_q == 2'd0);
   wire phase_guess = (lk_fefint_q != 8'd0) && !fef_ok;
 
@@ -313,13 +322,14 @@ module bol_gi_win #(
     phase_take    = 1'b0;
     case (fs_q)
       F_IDLE, F_WAIT: begin
-        if (dec_pend_q) begin
+        // no frame starts before its place on the grid is known
+        if (dec_pend_q && !link_busy) begin
           dec_take = 1'b1;
           if (dec_ok_q && !dec_fef_q && ctl_win_en && !cfg_dvbt) begin
             go_start = 1'b1;
             go_f     = dec_sidx_q + P1_LEN;
           end
-        end else if ((fs_q == F_IDLE) && ctl_win_en && ref_valid_q) begin
+        end else if ((fs_q == F_IDLE) && ctl_win_en && ref_valid_q && !link_busy) begin
           go_start = 1'b1;
           go_f     = ref_sidx_q;
         end
@@ -678,14 +688,46 @@ module bol_gi_win #(
   );
 
   // ==========================================================================
+  // Guard-interval grid in T2 acquisition
+  // ==========================================================================
+  // The P1 timing lies anywhere between the paths of an echo, while the middle
+  // guard-interval timing lies near their midpoint. The grid is linked to
+  // the P1 detected last before it, and the frame of that P1 takes the link
+  // as its base. The base rule then carries it across the later P1s.
+  reg found_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) found_q <= 1'b0;
+    else found_q <= found_valid && !ctl_restart;
+  end
+
+  wire [16:0] found_period = ({16'd0, 1'b1} << found_log2) + {4'd0, found_len};
+
+  bol_gi_link u_link (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctl_restart(ctl_restart),
+      .start      (found_q && found_p1_ok && !cfg_dvbt),
+      .grid       (found_sidx + {{16{found_moff[15]}}, found_moff}),
+      .p1_sidx    (found_p1),
+      .period     (found_period),
+      .busy       (link_busy),
+      .valid      (link_valid),
+      .sidx       (link_sidx),
+      .base       (link_base)
+  );
+
+  // ==========================================================================
   // Window base across locked P1s
   // ==========================================================================
   // A locked frame starts at its own P1, and the base takes up the distance
   // of that P1 from the grid of the frame before, so the window stays where
   // the tracking unit placed it. A gate gives that distance directly, and the
   // first locked frame reduces it on the acquisition grid.
-  wire base_start = dec_take && (((fs_q == F_RUN) && go_start)
-                                 || ((fs_q == F_GATE) && (gate_t2_start || fef_cancel)));
+  wire link_hit = link_valid && !cfg_dvbt && (go_f == link_sidx + P1_LEN)
+                  && ((fs_q == F_IDLE) || (fs_q == F_WAIT) || (fs_q == F_RUN));
+  wire base_start = (dec_take && (((fs_q == F_RUN) && go_start)
+                                  || ((fs_q == F_GATE) && (gate_t2_start || fef_cancel))))
+                    || (go_start && link_hit);
   wire signed [31:0] base_diff = (fs_q == F_GATE) ? gate_diff_q[31:0] : $signed(
       dec_sidx_q - sym_start_q
   );
@@ -698,6 +740,8 @@ module bol_gi_win #(
       .abort      (go_start || fef_cancel || park || (fs_q == F_IDLE)),
       .start      (base_start),
       .diff       (base_diff),
+      .link       (link_hit),
+      .link_base  (link_base),
       .period     (ng_q),
       .tol        (lk_gi_q),
       .take       ((fs_q == F_RUN) || (fs_q == F_GATE)),

@@ -7,6 +7,7 @@ rtl/gi/bol_gi_align.v
 rtl/gi/bol_gi_p1ev.v
 rtl/gi/bol_gi_p1chk.v
 rtl/gi/bol_gi_base.v
+rtl/gi/bol_gi_link.v
 rtl/gi/bol_gi_spphase.v
 rtl/gi/bol_gi_win.v
 rtl/gi/bol_gi.v

@@ -36,6 +36,8 @@ module tb_gi_base;
       .abort      (abort),
       .start      (start),
       .diff       (diff),
+      .link       (1'b0),
+      .link_base  (16'sd0),
       .period     (17'(NG)),
       .tol        (13'(G)),
       .take       (1'b1),

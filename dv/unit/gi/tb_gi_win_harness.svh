@@ -37,6 +37,11 @@
   reg [31:0] p1_det_sidx = 0, p1_dec_sidx = 0;
   reg        [      3:0] p1_dec_s2 = 0;
   reg                    found_valid = 0;
+  // guard-interval grid, unused unless a testbench links it to a P1
+  reg        [     31:0] found_sidx = 32'd0;
+  reg signed [     15:0] found_moff = 16'sd0;
+  reg                    found_p1_ok = 1'b0;
+  reg        [     31:0] found_p1 = 32'd0;
   reg                    trk_win_valid = 0;
   reg signed [     15:0] trk_win_off = 0;
   wire                   job_valid;
@@ -74,7 +79,10 @@
       .found_valid  (found_valid),
       .found_len    (13'(G)),
       .found_log2   (4'(LOG2)),
-      .found_sidx   (32'd0),
+      .found_sidx   (found_sidx),
+      .found_moff   (found_moff),
+      .found_p1_ok  (found_p1_ok),
+      .found_p1     (found_p1),
       .trk_win_valid(trk_win_valid),
       .trk_win_off  (trk_win_off),
       .sp_valid     (1'b0),
