@@ -1528,10 +1528,14 @@ are listed below.
        ``eq_csi_settle_1k`` requires the mark on symbols 0 to 15, which
        holds only at 17 pilots or fewer.
      - medium
-     - ``eq_csi_settle_1k`` passes on the RTL, so the pilot count per 1K
-       symbol of the project's table set must differ from 18. The exact
-       count and the marked range derived from it are still to be checked
-       and stated.
+     - The default set of the project's tables, which the unit tests use
+       with ``Dx`` 6 and ``Dy`` 2, holds 19 continual pilots per 1K symbol,
+       of which 16 are taken (two lie outside the band-edge limits and one
+       is a scattered pilot in every symbol). Symbol 15 starts on 240
+       pilots and symbol 16 on 256, so symbols 0 to 15 are marked. The
+       equalizer specification (section 3.5) gives these counts and, for
+       the eight T2 patterns, 13 to 19 pilots per symbol and the first 14
+       to 20 data symbols marked. Documents only.
      - ``eq_csi_settle_1k``
    * - E5
      - The interface counted only data symbols. A first locked frame of 10
@@ -1549,10 +1553,16 @@ are listed below.
        high. Whether the channel enters TRACK or restarts with ``EV_LOSS``
        is not stated, and ``a_cp_wait_dvbt`` depends on it.
      - medium
-     - Not mended. The proposed fix is to state which of the two wins and
-       to add a ``ctl_acq_bounds`` case with the CP result in that cycle.
-       Known issue.
-     - none
+     - A good CP result (with ``gi_sp_ok`` high in DVB-T) enters TRACK in
+       every cycle of WINDOWS, the last one, in which the bound is seen,
+       included, and the bound restarts the channel only when no such
+       result came (control unit specification, section 4.1). The RTL let
+       the bound win in the last cycle and was changed. The bounds of
+       WINDOWS and WAIT_CFG now share one count.
+     - ``ctl_acq_bounds`` (DVB-T result in the cycle before the 2^23-th
+       sample, in that of the 2^23-th sample, in the last cycle of WINDOWS
+       and one cycle later, T2 result in the last cycle),
+       ``a_cp_wait_restart``, ``a_cp_wait_last``
    * - E7
      - ``CTL_DC_EN`` cleared and set while the channel is locked. If the
        set-at-lock rule acts while lock is high, the estimate starts from
@@ -1561,22 +1571,27 @@ are listed below.
        rises, the gear runs from ``s = 10`` during lock and the level-step
        error returns for 0.35 s. The specification states neither.
      - medium
-     - Not mended. The proposed fix is that a set enable during lock
-       restarts the gear and runs it to the tracking value, or holds a
-       short start constant and then sets the tracking value, with an
-       ``adc_dc_lock`` variant that toggles the enable during lock. Known
-       issue.
-     - none
+     - An enable set during lock restarts the gear, which runs the law of
+       a reset and takes the tracking value at its end or at the next rise
+       of lock (ADC front end specification, section 2.2). A 1 % offset
+       left 0.5 LSB 1 ms after the set enable, against 402.5 LSB before.
+       During the run of the gear (0.35 s at ``CTL_DC_SH`` 10) a level step
+       still moves the line faster than the tracking constant, which is a
+       known issue.
+     - ``adc_dc_lock_toggle``
    * - E8
      - The front-end text reached ``s`` ``2^(s + 1)`` samples after the
        start, while the gear law (a hold of ``2^12`` samples at ``s = 10``,
        then ``2^s`` samples a step) reaches it after ``2^s + 3,072``.
      - low
-     - The ADC front end specification (section 2.2) gives ``2^s + 3,072``
-       samples. The time to ``s = 17`` is 2.8 ms, where 2.7 ms was given.
-       The 5.5 ms constant at 6 ms and the 175 ms to ``s = 23`` already
-       followed the law.
-     - documents only
+     - The ADC front end specification (section 2.2) gives ``2^s + 2,048``
+       samples plus one for each step, which ``adc_dc_lock_toggle`` checks
+       at ``s = 16``. The hold of ``2^12`` samples at ``s = 10`` includes
+       the ``2^10`` of that step, so the ``2^s + 3,072`` first written here
+       was 1,024 samples long. The time to ``s = 17`` is 2.8 ms, where
+       2.7 ms was given. The 5.5 ms constant at 6 ms and the 175 ms to
+       ``s = 23`` already followed the law.
+     - documents only, ``adc_dc_lock_toggle``
    * - E9
      - 32K build. A 16K window that ended 32,740 samples back started
        49,124 back, past the bound of 49,088, so the start bound skips it,

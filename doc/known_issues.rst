@@ -873,27 +873,13 @@ Front end and acquisition:
   channels was computed from the scheduler budget and not simulated with a
   P2 guard decision on several channels at once. A longer wait drops the
   window in the overrun check, which counts the drop.
-* A discontinuity flag carried by a symbol that leaves on no port is lost.
-  When a catch-up skip or the overrun check drops the only P2 of a 32K
-  frame, the flag moves to an acquisition data symbol, and the L1 port keeps
-  the frame offset it had before. This made ``loss_return_32k`` lock on
-  wrong symbols until the catch-up bound above kept that P2
-  (``gi_win_catch_late_32k``), and an overrun drop of the P2 would do the
-  same. Holding the flag in the cell mapper until the next L1-port symbol
-  would close the case. It is not built, and no test drops a P2 by overrun.
-* The ADC front end specification (section 2.2) does not say what a
-  ``CTL_DC_EN`` cleared and set again while the channel is locked does to
-  the DC gear. The RTL, read for this case and not simulated, clears the
-  estimate while the enable is low and, with lock high, sets the tracking
-  value in the next cycle, so the estimate starts from zero with the time
-  constant of 0.35 s. A 1 % ADC offset then stays for about 1 s, about 1 dB
-  above a 1K carrier, and spoils the centre carriers. A rule that acted only
-  when lock rises would instead run the gear from ``s = 10`` during lock and
-  bring back the level-step error for 0.35 s. The proposed mend is that a
-  set enable during lock restarts the gear and runs it to the tracking
-  value, or holds a short start constant and then sets the tracking value.
-  It is not built in this release (Design Review, section 16, E7), and no
-  test toggles the enable during lock.
+* After ``CTL_DC_EN`` is cleared and set again in lock, the DC gear runs its
+  law from ``s = 10`` up to the tracking value, which takes 0.35 s at
+  ``CTL_DC_SH`` 10 (ADC front end specification, section 2.2). A level step
+  in that time moves the line left at the centre carrier faster than the
+  centre-carrier average of the channel estimator follows, as the gear did
+  after lock before it was set there. No test runs a level step during that
+  run of the gear.
 * The P2 bank must be the data bank plus one and fit the P2 grid, so at
   ``P2DX`` 6 the data span is capped at ``N / 8``. A 0 dB pair wider than the
   data bank (300 samples at 2K, 144 samples at 1K) is not equalized
@@ -929,15 +915,6 @@ Guard decision and DVB-T:
 * A 0 dB echo near the guard length can keep the true guard's peak wandering
   beyond the run tolerance, so no guard is found for more than 24 periods at
   2K.
-* In DVB-T the count that ends WINDOWS after 2^23 samples is not restarted
-  by CP results, so its last sample can fall in the cycle of a good CP
-  result with ``gi_sp_ok`` high. The control unit specification (section 2)
-  does not say whether the channel then enters TRACK or restarts with
-  ``EV_LOSS``, and ``a_cp_wait_dvbt`` depends on it. The end of the count is
-  registered in the RTL, which was read for this case and not simulated, so
-  a result in the cycle of the last sample appears to enter TRACK. No
-  ``ctl_acq_bounds`` case places the result in that cycle (Design Review,
-  section 16, E6).
 * In DVB-T, ``EV_CP_FOUND`` can repeat while the pilot phase is
   unconfirmed. ``C_TALIGN`` names a symbol only within 255 frames and 4,095
   symbols of it. The drop of a partial frame's data cells is tested in
@@ -1169,11 +1146,6 @@ Channel estimation, MISO and CSI:
   does not absorb it. The tracking unit saturates the offset at 32,767
   samples, beyond which the windows would stop following the drift. This
   was found by reasoning, and no test runs such a drift.
-* At 1K a symbol has about 18 continual pilots, and the mean CSI of symbols
-  3 to 8 after a restart spreads from -0.75 to +1.02 dB over seeds of the
-  float receiver (``eq_csi_wiener_1k``). Only the first symbol after a
-  restart is marked invalid; the following ones rest on 18 to 54 pilots and
-  are not marked.
 * In DVB-T, ``dvbt_talign_move_2k`` counted 1,769 TPS cells in 116 symbols
   of the L1 port and 10 data cells of the first locked symbol at full-scale
   CSI before CSI became binary16 with its invalid flag; no DVB-T test checks
