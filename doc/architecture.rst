@@ -174,9 +174,13 @@ windows of a locked frame in place across its P1 (below). The P1 itself occupies
 symbol.
 
 ``CTL_WADV`` is the delay from the window start at which the window places the
-centre of the channel. In acquisition that centre is the frame timing from
-P1 (T2) or the guard-interval peak (DVB-T). Once ``bol_trk`` requests
-offsets it is the midpoint of the first and last path of the impulse
+centre of the channel. In acquisition that centre is the middle grid of the
+guard-interval run that found the guard (T2) or the guard-interval peak
+(DVB-T). A T2 frame keeps its start at P1, and the window base places its
+windows on that grid and carries it across the later P1s of the
+acquisition into the first locked frame (guard-interval unit
+specification, sections 3.1 and 4.2). Once ``bol_trk`` requests
+offsets the centre is the midpoint of the first and last path of the impulse
 response (bol_trk Tracking, section 3.8). Firmware sets ``CTL_WADV`` to
 ``N_G / 2``, so that every path of a span up to ``N_G`` lies in the guard
 with equal margins at both ends, and the Wiener banks, which are turned to
@@ -887,10 +891,9 @@ class.
    instead, which lies on the first path when its part reaches it. A window
    there holds all of the first path and never nulls a carrier, whereas a
    window half-way between the paths of a 0 dB echo cuts both. The frame
-   timing stays on the centre, which the acquisition windows place at
-   ``CTL_WADV`` (section 4.2). The P2 symbols of acquisition are therefore
-   interpolated around the P1 timing, which lies between the paths of a
-   0 dB pair inside the guard, instead of around its first path. A P1
+   timing stays on the centre and gives the frame start, while the
+   acquisition windows are placed on the guard-interval grid of step 4
+   (section 4.2). A P1
    whose samples or decision fall in the burst mode of the AGC, while the
    ADC clips after a hot return, is reported as a failed decode (bol_p1 P1
    Detector and Decoder, section 2.8). The fractional offset is the angle of
@@ -1122,14 +1125,29 @@ next one, must fit the P2 pilot grid. At ``P2DX = 6`` this limits the data
 bank to ``N / 8`` samples (bol_trk Tracking, section 3.8.1). Lock, once
 reached, does not depend on the channel estimate.
 
-Before the first impulse response, the acquisition windows place the P1
-timing at ``CTL_WADV``. It lies between the paths of a 0 dB pair when both
-parts of the split correlation reach the region threshold, and near one
-path otherwise, and it varies by about 20 samples from frame to frame at
-1K. A pair close to the guard therefore leaves part of a path outside it
-in the P2 symbols that carry L1. The acquisition windows do not place the
-centre at ``CTL_WADV + N_G / 2``, because with the P1 timing between the
-paths that would put the first path outside the P2 bank.
+Before the first impulse response, the acquisition windows of a T2 channel
+place the middle grid of the guard-interval run at ``CTL_WADV``, and the
+first locked frame inherits that place (section 4.2). The P1 timing is not
+used for it, because it lies between the paths of a 0 dB pair only when
+both parts of the split correlation reach the region threshold, near one
+path otherwise, and varies by about 20 samples from frame to frame at 1K.
+The per-period peak of the guard-interval metric wanders over the plateau
+between the two paths, and the middle of the earliest and latest peak of
+the run lies near their midpoint. Run on the bit-exact metric model at 1K
+with guard 64 and 25 dB SNR (``python3 dv/unit/gi/grid_sweep.py``), it lay
+-1 to +2 samples from the midpoint of a 0 dB pair 46 samples apart, whose
+margin in the guard is 9 samples, where the last peak of the run lay -15 to
++23 samples from it. The grid does not mend every channel. The metric of an
+unequal pair is dominated by the stronger path, so a -6 dB echo 40 samples
+after the first path is placed 17 to 19 samples early, as a single path,
+and the echo lies 5 to 7 samples past the guard. A 0 dB pair close to the guard
+spreads the peaks over most of the period, and at 120 samples in a guard of
+128 the grid lay -26 to +43 samples from the midpoint against a margin of
+4. In both cases part of a path lies outside the guard in the P2 symbols
+that carry L1 and in the first locked frame until the first window request.
+The acquisition windows do not place the centre at
+``CTL_WADV + N_G / 2``, because with the centre between the paths that
+would put the first path outside the P2 bank.
 
 Loss of lock is declared on ``CTL_LOSS`` consecutive P1 misses, on a collapse
 of the CP correlation or on a timeout. ``bol_ctl`` then restarts from step 1

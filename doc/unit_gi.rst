@@ -26,7 +26,10 @@ Block                     Function
                           inside ``bol_gi_win``
 ``bol_gi_align``          DVB-T frame alignment and pilot-phase latch, inside
                           ``bol_gi_win``
-``bol_gi_base``           window base across locked P1s, inside ``bol_gi_win``
+``bol_gi_base``           window base across locked P1s and the P1s of a T2
+                          acquisition, inside ``bol_gi_win``
+``bol_gi_link``           guard-interval grid against the frame timing of a
+                          P1, inside ``bol_gi_win``
 ========================  ====================================================
 
 The ports follow the ``u_gi`` instance of ``bol_demod``. The only parameter is
@@ -306,6 +309,24 @@ The first hypothesis to be found pulses ``gi_found_valid`` with its guard,
 ``log2(N)``, ``gi_found_sidx = peak + N_G - L + 1``, the start of the
 symbol that follows the peak, and ``gi_found_off``, the offset of the copy
 from the lag ``N`` in 1/128 sample (section 3.4).
+
+The run also gives the middle grid of the guard found, which the window
+unit uses in T2 acquisition (section 4.2). Every peak of the run is placed
+on the run's nominal grid, which starts at the anchor, steps by
+``N + N_G`` and moves by exactly 2,048 less whole periods at a carry. Of
+the anchor and the first 12 hits, the earliest and the latest peak on that
+grid are kept. Their middle, rounded up, is mapped to a symbol start by
+``peak + (N_G - L) / 2 + 1`` and passed on as an offset from
+``gi_found_sidx`` in the cycle after ``gi_found_valid``, together with the
+start of the last P1 detection. Under a 0 dB pair inside the guard the
+per-period peak wanders over the plateau between the two paths, and a
+filter shortened by step 5 spreads it further over the part of the guard
+that it does not fill, so the last peak can lie anywhere on that plateau
+while the middle lies near the midpoint of the paths. The mapping of
+``gi_found_sidx`` puts the peak at the start of that spread and the middle
+grid at its centre. Of an unequal pair the plateau is dominated by the
+stronger path, and the middle lies near it. A guard decided on the P2
+guard (section 3.5) gives an offset of zero.
 
 ``gi_corr`` carries one beat for every sample and active hypothesis while
 ``ctl_gi_en`` is high: the sliding guard sum at the lag whose magnitude is
@@ -788,6 +809,40 @@ P1 is exercised only by ``gi_win_slip``. The tolerance of ``N_G`` covers the
 frame-to-frame wander of the P1 timing under an echo inside the guard (about
 20 samples at 1K).
 
+In T2 acquisition the windows are placed on the middle grid of section 3.1
+rather than on the P1 timing. The P1 timing is the centre of the P1
+correlation region, which under a 0 dB pair inside the guard lies anywhere
+between the paths and moves by tens of samples from frame to frame, while
+the middle grid lies near the midpoint of the paths, which the window rule
+of the tracking unit places at ``CTL_WADV``. The frame keeps its start at
+the P1, so symbol 0 stays the first P2 symbol, and the grid enters through
+the window base ``b`` of section 4.3.1.
+
+1. When the guard is found, ``bol_gi_link`` reduces the distance from the
+   frame start of the last P1 detection (its start plus 2,048) to the middle
+   grid modulo ``N + N_G``, one bit a cycle over 32 cycles, to within half a
+   period. The link is the negated remainder. No frame starts while it is
+   computed.
+2. The frame that starts from that P1, from the idle state or as an
+   acquisition restart, takes the link as ``b``. A frame from an earlier P1
+   is placed from its P1 timing.
+3. Once a frame has taken the link, every later decoded T2 P1 of the
+   acquisition moves ``b`` by its distance from the nearest symbol start of
+   the acquisition frame, as the first locked frame does, so the grid is
+   carried across the P1s and into the first locked frame.
+4. A P1 further than ``N_G`` from every symbol start, and a link or carry
+   that would place the window more than ``N_G`` from the P1 timing of the
+   frame, place that frame from its P1 timing. A re-anchor and a restart
+   clear ``b`` and end the carry.
+
+The link is right when no P1 starts between the last detection and the
+middle grid. The carry confirmation of section 3.1 holds the detection of
+every P1 that a run crosses, and a P1 after the grid is detected only about
+4,810 samples after its start, after the guard is found. A last detection
+that is never decoded as a T2 P1 starts no frame, and the windows then stay
+on the P1 timing. A frame from the wait after a FEF P1 keeps ``b``, so the
+grid is carried across a FEF part with the wander of the two P1s.
+
 A DVB-T channel starts its acquisition frame at the guard-interval result and
 counts symbols with no end until the frame alignment of section 4.5 is
 applied. Until then a change of configuration bank does not touch the frame
@@ -874,15 +929,22 @@ Frame start or gate outcome                     ``d``
 T2 or FEF P1 taken by a gate at ``e``           P1 start less ``e``
 first locked frame, from an acquisition P1      P1 start less the nearest symbol
                                                 start of the acquisition frame
+T2 acquisition frame from the P1 that the       none, ``b`` set to the link
+guard-interval grid is linked to (section 4.2)
+later T2 acquisition frame, grid linked         P1 start less the nearest symbol
+                                                start of the acquisition frame
+T2 acquisition frame, grid not linked           none, ``b`` unchanged
 gate closes (``e + 2,048``)                     0, ``b`` unchanged
 frame from the wait for a T2 P1 (section 4.6)   none, ``b`` unchanged
 acquisition frame, DVB-T                        none, ``b`` unchanged
 ==============================================  ===================================
 
-For the first locked frame ``d`` is reduced as in the timing check of
-section 4.2, by ``N + N_G`` once a cycle and at most 15 times, until it lies
-within ``N_G`` of a symbol start. A P1 that lies further than ``N_G`` from
-every symbol start of the acquisition frame leaves ``b`` unchanged.
+For a frame started from an acquisition P1 ``d`` is reduced as in the
+timing check of section 4.2, by ``N + N_G`` once a cycle and at most 15
+times, until it lies within ``N_G`` of a symbol start. A P1 that lies
+further than ``N_G`` from every symbol start of the acquisition frame sets
+``b`` to the offset once the grid is linked, which places the frame from its
+P1 timing, and leaves ``b`` unchanged otherwise.
 
 The new base ``b + d`` is taken when the window stays within ``N_G`` of the
 P1 timing of the new frame, ``|offset - b - d| <= N_G``. Otherwise ``b`` is
@@ -1161,7 +1223,7 @@ placed the frame (section 4.6), and falls only at a restart, and that
 ``gi_p1_slip`` is a single pulse that never comes once the P1 timing is
 confirmed, that a re-anchor never comes with a slip or once the timing is
 confirmed and clears the window offset, that the window base changes only
-when a locked P1 is taken and is cleared by a restart and a re-anchor, that
+when a base computation ends and is cleared by a restart and a re-anchor, that
 no job is requested while the check runs, the offset is cleared or the base
 is computed, and that a window is skipped only when it starts before the
 offset load floor or before the first job of a frame started from the idle
@@ -1304,6 +1366,14 @@ Test                               Content
                                    a missed P1 and a P1 20 samples early after it, windows
                                    kept
 ``gi_win_lock_verilator``          the same in Verilator (full suite)
+``gi_win_acqgrid``                 ``bol_gi_win`` at 1K, guard 64, ``CTL_WADV`` 32, with P1s
+                                   detected 4,790 and decoded 6,657 samples after their
+                                   start: the guard found with its middle grid 20 samples
+                                   after the P1 timing of the last detection, two
+                                   acquisition frames and four locked ones with P1s stepping
+                                   by -30, +35, -10, +24 and -18 samples, every window on
+                                   the grid and the status giving its place against each
+                                   frame's P1 timing
 ``gi_second_p1_in_gate``           ``gi_win_p1`` with every P1 detected and decoded a second
                                    time 144 samples later (a 0 dB echo 16 samples past the
                                    guard); jobs and misses as without the echo (full suite)
@@ -1349,8 +1419,9 @@ Test                               Content
 ``gi_metric_*``                    NumPy stimulus, every period evaluation (hypothesis,
                                    ``q``, peak index, ``L``, ``rho``) and the result compared
                                    with the bit-exact model ``dv/unit/gi/gi_metric_model.py``,
-                                   and every full ``gi_corr`` beat whose sample index is a
-                                   multiple of 97 (best-lag sum and energy)
+                                   every full ``gi_corr`` beat whose sample index is a
+                                   multiple of 97 (best-lag sum and energy), and the middle
+                                   grid with its P1 detection
 =================================  ==========================================================
 
 The metric cases are listed below with the figures measured by the last run

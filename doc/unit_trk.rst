@@ -616,9 +616,10 @@ The reading of taps around the advance assumes that the paths of the job lie
 within ``N / (2 Dx)`` samples of it. Once a request has taken effect this
 holds for every channel whose span is below ``N / Dx`` less twice the largest
 move between two jobs. The first job after acquisition comes from a window
-placed from the P1 timing, which is the centre of the P1 correlation region
-and lies between the paths of a 0 dB echo (Bolero-DEMOD Architecture,
-section 7), so the paths of that job lie around the advance as well. A path
+placed on the middle grid of the guard-interval run, which lies near the
+midpoint of a 0 dB pair inside the guard and near the stronger path of an
+unequal pair (Bolero-DEMOD Architecture, section 7), so the paths of that
+job lie around the advance as well. A path
 beyond half a job from the advance is read on the wrong side and moves the
 window by ``N / Dx`` samples less its delay.
 
@@ -648,9 +649,11 @@ symbols use bank ``b + 1`` at the P2 pilot spacing, so at ``P2DX = 6`` the
 data bank can be no wider than ``N / 8`` samples and the P2 bank no wider
 than ``5 N / 32``. A 0 dB pair 144 samples apart at 1K then lies outside
 the data bank and at 90 percent of the half-span of the P2 bank, and the
-data estimate misses both paths. Before lock the P2 symbols that carry L1
-are placed from the P1 timing, whose spread between frames is about 20
-samples at 1K, so part of a path also falls outside the guard.
+data estimate misses both paths. Before the first request the P2 symbols
+that carry L1 and the first locked frame are placed on the guard-interval
+grid, which for a pair close to the guard can lie tens of samples from the
+midpoint (Bolero-DEMOD Architecture, section 7), so part of a path also
+falls outside the guard.
 ``echo_past_guard_1k`` and ``echo_past_guard_32k`` measure the figures
 against the float receiver, which places its window by the same rule.
 

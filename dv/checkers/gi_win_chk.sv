@@ -97,8 +97,8 @@ module gi_win_chk (
   a_skip_catch_up :
   assert property (@(posedge clk) disable iff (!rst_n) skip |-> early || catch_up_q);
 
-  // the window base changes only at a locked P1, and no window is requested
-  // until the change has passed the window pipeline
+  // the window base changes only where a base computation ends, and no window
+  // is requested until the change has passed the window pipeline
   a_base_no_job :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(job_valid) |-> !$past(base_hold));
   a_base_moves :
