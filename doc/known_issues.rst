@@ -88,9 +88,11 @@ test's last run.
        ``2^CTL_NVSH`` pilots were marked, which leaves the data of the first
        locked frame out of the figure, and an earlier commit -0.41 and
        -0.66 dB. The first locked frame keeps the window of the last
-       acquisition frame, which is placed from that frame's P1 timing,
-       because no window request comes before the first impulse response of
-       the locked configuration. On an earlier RTL that timing lay 29 samples
+       acquisition frame, which on the RTL measured was placed from that
+       frame's P1 timing, because no window request comes before the first
+       impulse response of the locked configuration. The acquisition windows
+       now follow the guard-interval grid, and the test was not rerun on
+       that change. On an earlier RTL that timing lay 29 samples
        from the midpoint of the paths, one path lay outside the span of bank
        1, the first two data symbols after lock had poor estimates and cells
        (cell MER 7.7 and 7.9 dB against 11.2 and 10.9 dB for the float
@@ -884,10 +886,29 @@ Front end and acquisition:
   ``P2DX`` 6 the data span is capped at ``N / 8``. A 0 dB pair wider than the
   data bank (300 samples at 2K, 144 samples at 1K) is not equalized
   (``p1_sfn_top_2k``, ``echo_past_guard_1k``).
-* In acquisition the P2 windows follow the P1 timing, which lies between the
-  paths of a 0 dB pair and varies by about 20 samples from frame to frame,
-  so acquisition P2 symbols lose about 1 dB under a 0 dB echo near the guard
-  (``echo_inside_guard_1k``).
+* In T2 acquisition the windows follow the middle grid of the
+  guard-interval run (guard-interval unit specification, section 4.2),
+  which does not centre every channel. An unequal pair is placed on its
+  stronger path, so a -6 dB echo 40 samples after the first path at guard
+  64 lies 5 to 7 samples past the guard in the acquisition P2 symbols and
+  the first locked frame until the first window request. A 0 dB pair close
+  to the guard spreads the metric's peaks over most of the period, and at
+  120 samples in a guard of 128 the grid lay up to 43 samples from the path
+  midpoint (``python3 dv/unit/gi/grid_sweep.py``). No top-level test runs
+  the unequal pair.
+* The frames of the acquisition that start from a P1 before the one that the
+  guard-interval grid is linked to are placed from their P1 timing, and so
+  are all acquisition frames when the last P1 detection before the guard
+  is found is not decoded as a T2 P1. A frame that starts from the wait
+  after a FEF P1 keeps the base of the frame before the FEF part, so the
+  grid is carried with the wander of the two P1 timings. Neither case was
+  measured.
+* The middle grid is not used for DVB-T, whose acquisition frame starts at
+  the last peak of the run, nor for a guard decided on the P2 guard at 16K
+  and 32K, which gives the P1 timing. At 16K and 32K a run spans hundreds of
+  thousands of samples, and a sampling offset moves the peaks along it (about
+  12 samples over 13 periods at 32K and 50 ppm), which the middle does not
+  remove.
 * A pair of paths further apart than the span of a job is read folded. At 1K
   with guard 1/8, ``CTL_WADV`` 64 and Dx 6, a -6 dB echo at 115 samples read
   folded on the first job after acquisition stays 79 samples past the guard
