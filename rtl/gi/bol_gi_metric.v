@@ -435,8 +435,8 @@ module bol_gi_metric (
   wire signed [DRIFT_W-1:0] jump_sel = in_jump0 ? jump0[DRIFT_W-1:0]
                                      : in_jump1 ? jump1[DRIFT_W-1:0] : jump2[DRIFT_W-1:0];
   wire signed [DRIFT_W-1:0] drift_next = ev_jump_q ? drift_q[eh] + jump_sel : drift_q[eh];
-  wire signed [DRIFT_W-1:0] ev_dist = ev_skip_q ? ev_ahead_q[DRIFT_W-1:0] : ev_delta_q[DRIFT_W-1:0];
-  wire signed [DRIFT_W-1:0] ev_dev = ev_jump_q ? drift_next : ev_dist + drift_q[eh];
+  wire signed [DRIFT_W-1:0] hit_dist = ev_skip_q ? ev_ahead_q[DRIFT_W-1:0] : ev_delta_q[DRIFT_W-1:0];
+  wire signed [DRIFT_W-1:0] ev_dev = ev_jump_q ? drift_next : hit_dist + drift_q[eh];
 
   // A peak moved to its uncut position carries the grid with it. On a run
   // start it becomes the anchor, and after a carry the drift takes up the move.
