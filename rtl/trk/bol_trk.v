@@ -523,6 +523,8 @@ module bol_trk #(
   wire [26:0] sum_ksum;
   wire signed [39:0] sum_s_re, sum_s_im;
   wire signed [55:0] sum_c_re, sum_c_im;
+  wire [31:0] sum_dist;
+  wire [23:0] sum_weight;
   wire [39:0] sum_pden;
 
   bol_trk_cpe #(
@@ -550,6 +552,8 @@ module bol_trk #(
       .fin_s_im   (sum_s_im),
       .fin_c_re   (sum_c_re),
       .fin_c_im   (sum_c_im),
+      .fin_dist   (sum_dist),
+      .fin_weight (sum_weight),
       .fin_pden   (sum_pden)
   );
 
@@ -624,7 +628,6 @@ module bol_trk #(
       .trk_en       (ctl_trk_en),
       .freeze       (ctl_trk_freeze),
       .cp_en        (ctl_cp_en),
-      .cp_dist      (cp_dist),
       .cp_col       (cp_col),
       .fll_kp       (fll_kp),
       .fll_ki       (fll_ki),
@@ -641,6 +644,8 @@ module bol_trk #(
       .sum_s_im     (sum_s_im),
       .sum_c_re     (sum_c_re),
       .sum_c_im     (sum_c_im),
+      .sum_dist     (sum_dist),
+      .sum_weight   (sum_weight),
       .sum_pden     (sum_pden),
       .sym_w_rot    (info_w_rot_q),
       .sym_w_win    (info_w_win_q),

@@ -26,6 +26,8 @@ module bol_trk_cpe #(
     output reg signed  [39:0] fin_s_im,
     output reg signed  [55:0] fin_c_re,
     output reg signed  [55:0] fin_c_im,
+    output reg         [31:0] fin_dist,
+    output reg         [23:0] fin_weight,
     output reg         [39:0] fin_pden
 );
 
@@ -36,6 +38,11 @@ module bol_trk_cpe #(
   localparam ROT_W = 25;
   localparam BLK_W = 18;
   localparam BLK_SH = 4;
+  localparam POS_W = 8;
+  localparam CNT_W = CP_AW + 1;
+  localparam PSUM_W = CNT_W + POS_W;
+  localparam WSUM_W = 2 * CNT_W;
+  localparam DIST_W = WSUM_W + POS_W + 1;
 
   // ==========================================================================
   // c0: CP value memory, previous symbol in the other bank
@@ -331,7 +338,9 @@ module bol_trk_cpe #(
   reg signed [39:0] blk_re_q, blk_im_q;
   reg signed [BLK_W-1:0] prev_re_q, prev_im_q;
   reg [39:0] pden_q;
-  reg [7:0] blk_pos_q;
+  reg [ 7:0] blk_pos_q;
+  reg [CNT_W-1:0] blk_cnt_q, prev_cnt_q;
+  reg [PSUM_W-1:0] blk_psum_q, prev_psum_q;
 
   wire signed [ROT_W-1:0] con_re = cp_c6 ? rot_re_c6 : {ROT_W{1'b0}};
   wire signed [ROT_W-1:0] con_im = cp_c6 ? rot_im_c6 : {ROT_W{1'b0}};
@@ -354,35 +363,53 @@ module bol_trk_cpe #(
       blk_im_q
   ) : prev_im_q;
 
-  reg v_c7, first_c7, last_c7;
+  // product count and position sum of the block, and of the block before
+  wire [CNT_W-1:0] blk_cnt_base = (first_c6 || boundary) ? {CNT_W{1'b0}} : blk_cnt_q;
+  wire [PSUM_W-1:0] blk_psum_base = (first_c6 || boundary) ? {PSUM_W{1'b0}} : blk_psum_q;
+  wire [CNT_W-1:0] prev_cnt_next = first_c6 ? {CNT_W{1'b0}} : boundary ? blk_cnt_q : prev_cnt_q;
+  wire [PSUM_W-1:0] prev_psum_next = first_c6 ? {PSUM_W{1'b0}} : boundary ? blk_psum_q : prev_psum_q;
+  wire [POS_W:0] blk_len = (cp_dist <= 8'd1) ? 9'd1 : {1'b0, cp_dist};
+
+  reg v_c7, first_c7, last_c7, cp_c7;
   reg signed [ROT_W-1:0] con_re_c7, con_im_c7;
   reg signed [BLK_W-1:0] prev_re_c7, prev_im_c7;
+  reg [CNT_W-1:0] prev_cnt_c7;
+  reg [PSUM_W-1:0] prev_psum_c7;
+  reg [POS_W:0] lead_c7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      v_c7      <= 1'b0;
-      s_re_q    <= 40'sd0;
-      s_im_q    <= 40'sd0;
-      blk_re_q  <= 40'sd0;
-      blk_im_q  <= 40'sd0;
-      prev_re_q <= {BLK_W{1'b0}};
-      prev_im_q <= {BLK_W{1'b0}};
-      pden_q    <= 40'd0;
-      blk_pos_q <= 8'd0;
-      fin_s_re  <= 40'sd0;
-      fin_s_im  <= 40'sd0;
-      fin_pden  <= 40'd0;
+      v_c7        <= 1'b0;
+      s_re_q      <= 40'sd0;
+      s_im_q      <= 40'sd0;
+      blk_re_q    <= 40'sd0;
+      blk_im_q    <= 40'sd0;
+      prev_re_q   <= {BLK_W{1'b0}};
+      prev_im_q   <= {BLK_W{1'b0}};
+      pden_q      <= 40'd0;
+      blk_pos_q   <= 8'd0;
+      blk_cnt_q   <= {CNT_W{1'b0}};
+      blk_psum_q  <= {PSUM_W{1'b0}};
+      prev_cnt_q  <= {CNT_W{1'b0}};
+      prev_psum_q <= {PSUM_W{1'b0}};
+      fin_s_re    <= 40'sd0;
+      fin_s_im    <= 40'sd0;
+      fin_pden    <= 40'd0;
     end else begin
       v_c7 <= v_c6 && !clear;
       if (v_c6) begin
-        s_re_q    <= s_re_next;
-        s_im_q    <= s_im_next;
-        blk_re_q  <= blk_re_base + con_re_ext;
-        blk_im_q  <= blk_im_base + con_im_ext;
-        prev_re_q <= prev_re_next;
-        prev_im_q <= prev_im_next;
-        pden_q    <= pden_next;
-        blk_pos_q <= blk_pos;
+        s_re_q      <= s_re_next;
+        s_im_q      <= s_im_next;
+        blk_re_q    <= blk_re_base + con_re_ext;
+        blk_im_q    <= blk_im_base + con_im_ext;
+        prev_re_q   <= prev_re_next;
+        prev_im_q   <= prev_im_next;
+        pden_q      <= pden_next;
+        blk_pos_q   <= blk_pos;
+        blk_cnt_q   <= blk_cnt_base + {{(CNT_W - 1) {1'b0}}, cp_c6};
+        blk_psum_q  <= blk_psum_base + (cp_c6 ? {{CNT_W{1'b0}}, blk_pos} : {PSUM_W{1'b0}});
+        prev_cnt_q  <= prev_cnt_next;
+        prev_psum_q <= prev_psum_next;
         if (last_c6) begin
           fin_s_re <= s_re_next;
           fin_s_im <= s_im_next;
@@ -393,12 +420,16 @@ module bol_trk_cpe #(
   end
 
   always @(posedge clk) begin
-    first_c7   <= first_c6;
-    last_c7    <= last_c6;
-    con_re_c7  <= con_re;
-    con_im_c7  <= con_im;
-    prev_re_c7 <= prev_re_next;
-    prev_im_c7 <= prev_im_next;
+    first_c7     <= first_c6;
+    last_c7      <= last_c6;
+    cp_c7        <= cp_c6;
+    con_re_c7    <= con_re;
+    con_im_c7    <= con_im;
+    prev_re_c7   <= prev_re_next;
+    prev_im_c7   <= prev_im_next;
+    prev_cnt_c7  <= prev_cnt_next;
+    prev_psum_c7 <= prev_psum_next;
+    lead_c7      <= {1'b0, blk_pos} + blk_len;
   end
 
   // ==========================================================================
@@ -406,6 +437,9 @@ module bol_trk_cpe #(
   // ==========================================================================
   reg v_c8, first_c8, last_c8;
   reg signed [ROT_W+BLK_W-1:0] pp_c8, qq_c8, qp_c8, pq_c8;
+  reg [CNT_W+POS_W:0] lead_sum_c8;
+  reg [PSUM_W-1:0] lag_sum_c8;
+  reg [CNT_W-1:0] weight_c8;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) v_c8 <= 1'b0;
@@ -413,13 +447,29 @@ module bol_trk_cpe #(
   end
 
   always @(posedge clk) begin
-    first_c8 <= first_c7;
-    last_c8  <= last_c7;
-    pp_c8    <= con_re_c7 * prev_re_c7;
-    qq_c8    <= con_im_c7 * prev_im_c7;
-    qp_c8    <= con_im_c7 * prev_re_c7;
-    pq_c8    <= con_re_c7 * prev_im_c7;
+    first_c8    <= first_c7;
+    last_c8     <= last_c7;
+    pp_c8       <= con_re_c7 * prev_re_c7;
+    qq_c8       <= con_im_c7 * prev_im_c7;
+    qp_c8       <= con_im_c7 * prev_re_c7;
+    pq_c8       <= con_re_c7 * prev_im_c7;
+    lead_sum_c8 <= cp_c7 ? prev_cnt_c7 * lead_c7 : {(CNT_W + POS_W + 1) {1'b0}};
+    lag_sum_c8  <= cp_c7 ? prev_psum_c7 : {PSUM_W{1'b0}};
+    weight_c8   <= cp_c7 ? prev_cnt_c7 : {CNT_W{1'b0}};
   end
+
+  // Each product is weighted in C by the sum of the block before it, so the
+  // slope arg(C) spans the mean distance from a product to the CP centroid of
+  // the block before, weighted by that block's count. A partial last block
+  // or an uneven list leaves this mean off CTL_CPDIST (243 carriers on the
+  // P2 pilots at 1K), so it is summed here and the slope divided by it.
+  reg [DIST_W-1:0] dist_q;
+  reg [WSUM_W-1:0] weight_sum_q;
+  wire [DIST_W-1:0] dist_next = (first_c8 ? {DIST_W{1'b0}} : dist_q)
+                              + {{(DIST_W - CNT_W - POS_W - 1) {1'b0}}, lead_sum_c8}
+                              - {{(DIST_W - PSUM_W) {1'b0}}, lag_sum_c8};
+  wire [WSUM_W-1:0] weight_sum_next = (first_c8 ? {WSUM_W{1'b0}} : weight_sum_q)
+                                    + {{(WSUM_W - CNT_W) {1'b0}}, weight_c8};
 
   reg signed [55:0] c_re_q, c_im_q;
   localparam PROD_W = ROT_W + BLK_W;
@@ -440,15 +490,23 @@ module bol_trk_cpe #(
       done          <= 1'b0;
       fin_prev_ok   <= 1'b0;
       prev_ok_fin_q <= 1'b0;
+      dist_q        <= {DIST_W{1'b0}};
+      weight_sum_q  <= {WSUM_W{1'b0}};
+      fin_dist      <= 32'd0;
+      fin_weight    <= 24'd0;
     end else begin
       done <= v_c8 && last_c8 && !clear;
       if (in_valid && in_last) prev_ok_fin_q <= prev_ok;
       if (v_c8) begin
-        c_re_q <= c_re_next;
-        c_im_q <= c_im_next;
+        c_re_q       <= c_re_next;
+        c_im_q       <= c_im_next;
+        dist_q       <= dist_next;
+        weight_sum_q <= weight_sum_next;
         if (last_c8) begin
           fin_c_re    <= c_re_next;
           fin_c_im    <= c_im_next;
+          fin_dist    <= {{(32 - DIST_W) {1'b0}}, dist_next};
+          fin_weight  <= {{(24 - WSUM_W) {1'b0}}, weight_sum_next};
           fin_prev_ok <= prev_ok_fin_q;
         end
       end

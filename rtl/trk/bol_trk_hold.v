@@ -16,6 +16,8 @@ module bol_trk_hold (
     input wire signed [ 39:0] sum_s_im,
     input wire signed [ 55:0] sum_c_re,
     input wire signed [ 55:0] sum_c_im,
+    input wire        [ 31:0] sum_dist,
+    input wire        [ 23:0] sum_weight,
     input wire        [ 39:0] sum_pden,
     input wire        [ 31:0] sym_w_rot,
     input wire        [ 31:0] sym_w_win,
@@ -34,6 +36,8 @@ module bol_trk_hold (
     output reg         hold_next,
     output reg [ 14:0] hold_ktot,
     output reg [`BOL_TAG_W-1:0] hold_tag,
+    output reg [ 31:0] hold_dist,
+    output reg [ 23:0] hold_weight,
 
     // scaled operands
     output wire signed [31:0] hold_c_re,
@@ -77,6 +81,8 @@ module bol_trk_hold (
       hold_next    <= sym_next;
       hold_ktot    <= sym_ktot;
       hold_tag     <= sym_tag;
+      hold_dist    <= sum_dist;
+      hold_weight  <= sum_weight;
     end
   end
 

@@ -10,7 +10,6 @@ module bol_trk_loop (
     input wire        trk_en,
     input wire        freeze,
     input wire        cp_en,
-    input wire [ 7:0] cp_dist,
     input wire [ 7:0] cp_col,
     input wire [ 4:0] fll_kp,
     input wire [ 4:0] fll_ki,
@@ -29,6 +28,8 @@ module bol_trk_loop (
     input wire signed [ 39:0] sum_s_im,
     input wire signed [ 55:0] sum_c_re,
     input wire signed [ 55:0] sum_c_im,
+    input wire        [ 31:0] sum_dist,
+    input wire        [ 23:0] sum_weight,
     input wire        [ 39:0] sum_pden,
     input wire        [ 31:0] sym_w_rot,
     input wire        [ 31:0] sym_w_win,
@@ -99,6 +100,7 @@ module bol_trk_loop (
   localparam [4:0] S_GIF_DIV = 5'd20;
   localparam [4:0] S_GIF_MUL = 5'd21;
   localparam [4:0] S_MUL_MOVE = 5'd22;
+  localparam [4:0] S_DIV_DIST = 5'd23;
   localparam [2:0] COLLAPSE_N = 3'd4;
 
   // sampling pull-in averages 2^(15 - log2 N) pairs, at most 2^TIM_SH_MAX,
@@ -202,6 +204,8 @@ module bol_trk_loop (
   wire hold_next;
   wire [14:0] hold_ktot;
   wire [JT_W-1:0] hold_tag;
+  wire [31:0] hold_dist;
+  wire [23:0] hold_weight;
   wire signed [31:0] hold_c_re;
   wire signed [31:0] hold_c_im;
   wire signed [31:0] hold_s_re;
@@ -220,6 +224,8 @@ module bol_trk_loop (
       .sum_s_im    (sum_s_im),
       .sum_c_re    (sum_c_re),
       .sum_c_im    (sum_c_im),
+      .sum_dist    (sum_dist),
+      .sum_weight  (sum_weight),
       .sum_pden    (sum_pden),
       .sym_w_rot   (sym_w_rot),
       .sym_w_win   (sym_w_win),
@@ -236,6 +242,8 @@ module bol_trk_loop (
       .hold_next   (hold_next),
       .hold_ktot   (hold_ktot),
       .hold_tag    (hold_tag),
+      .hold_dist   (hold_dist),
+      .hold_weight (hold_weight),
       .hold_c_re   (hold_c_re),
       .hold_c_im   (hold_c_im),
       .hold_s_re   (hold_s_re),
@@ -250,6 +258,8 @@ module bol_trk_loop (
   reg pend_q;
   reg [4:0] state_q;
   reg arg_c_neg_q;
+  reg [15:0] arg_c_mag_q;
+  reg dist_ready_q;
   reg signed [31:0] w_res_q;
   reg signed [15:0] corr_q;
   reg [15:0] cent_q;
@@ -325,6 +335,12 @@ module bol_trk_loop (
   wire signed [31:0] live_age = $signed(last_wstart_q - live_sidx_q);
   wire pair_live = !live_gate_q || (live_age >= 32'sd0);
   wire loop_on = trk_en && !freeze && hold_next && hold_ok && pair_live;
+  // A pair whose first window started before a step of the timing
+  // integrator reached the ring measures the old rate. It is kept from the
+  // sampling loop and the slope prediction, which the step cleared, because
+  // with a short CTL_SCO_KP its proportional term would put most of the old
+  // offset back until the next step.
+  wire rate_live = !tim_gate_q || tim_after_q;
   // The pull-in waits for a pair windowed at one offset. A window move of d
   // samples turns the step at the CP centroid by 2 pi d (K - 1) / (2 N) on
   // top of the offset, because the products are derotated about carrier 0
@@ -444,9 +460,7 @@ module bol_trk_loop (
   // A refinement leaves the timing alone, so its pair and the pairs while it
   // is armed are counted. A pair pull-in rearms the mean, so none are.
   wire tim_pull_free = fine_q || (!pull_arm_q && !pull_now_q);
-  // After a step only pairs windowed at the new rate are counted.
-  wire tim_live = !tim_gate_q || tim_after_q;
-  wire tim_take = tim_arm_q && tim_live && loop_on && tim_pull_free && tim_rho;
+  wire tim_take = tim_arm_q && rate_live && loop_on && tim_pull_free && tim_rho;
   wire signed [TIM_SUM_W-1:0] tim_sum_next = tim_sum_q + {{TIM_SH_MAX{err_t_q[47]}}, err_t_q};
   wire tim_last = tim_take && (tim_cnt_q + 1'b1 == ({{TIM_SH_MAX{1'b0}}, 1'b1} << tim_sh));
   // the mean of 48-bit errors fits 48 bits
@@ -480,6 +494,8 @@ module bol_trk_loop (
       mul_a         <= 16'sd0;
       mul_b         <= 48'sd0;
       arg_c_neg_q   <= 1'b0;
+      arg_c_mag_q   <= 16'd0;
+      dist_ready_q  <= 1'b0;
       w_res_q       <= 32'sd0;
       corr_q        <= 16'sd0;
       cent_q        <= 16'd0;
@@ -631,13 +647,18 @@ module bol_trk_loop (
           end
         end
 
-        // one cycle for the registered shift of the new sums
+        // One cycle for the registered shift of the new sums. The mean slope
+        // distance of the products in Q16 is divided out alongside the CORDIC.
         S_PREP: begin
           if (hold_ok) begin
-            atan_x     <= hold_c_re;
-            atan_y     <= hold_c_im;
-            atan_start <= 1'b1;
-            state_q    <= S_ATAN_C;
+            atan_x       <= hold_c_re;
+            atan_y       <= hold_c_im;
+            atan_start   <= 1'b1;
+            div_num      <= {hold_dist, 16'd0};
+            div_den      <= {8'd0, hold_weight};
+            div_start    <= 1'b1;
+            dist_ready_q <= 1'b0;
+            state_q      <= S_ATAN_C;
           end else begin
             mul_a     <= {1'b0, (hold_ktot - 15'd1) >> 1};
             mul_b     <= {{16{hold_w_win[31]}}, hold_w_win};
@@ -656,14 +677,21 @@ module bol_trk_loop (
           end
         end
 
-        // slope: argument of the block-product sum over CTL_CPDIST carriers
+        // slope: argument of the block-product sum over the mean distance
         S_ATAN_C: begin
+          if (div_done) dist_ready_q <= 1'b1;
           if (atan_done) begin
             arg_c_neg_q <= atan_angle[15];
-            div_num <= {16'd0, (atan_angle[15] ? -atan_angle : atan_angle), 16'd0};
-            div_den <= (cp_dist == 8'd0) ? 32'd1 : {24'd0, cp_dist};
+            arg_c_mag_q <= atan_angle[15] ? -atan_angle : atan_angle;
+            state_q     <= S_DIV_DIST;
+          end
+        end
+        S_DIV_DIST: begin
+          if (div_done || dist_ready_q) begin
+            div_num   <= (hold_weight == 24'd0) ? 48'd0 : {arg_c_mag_q, 32'd0};
+            div_den   <= div_quot;
             div_start <= 1'b1;
-            state_q <= S_DIV_W;
+            state_q   <= S_DIV_W;
           end
         end
         S_DIV_W: begin
@@ -801,9 +829,10 @@ module bol_trk_loop (
             fine_done_q <= fine_done_q || fine_q;
           end else if (loop_on) begin
             int_f_q  <= int_f_q + (err_f_q >>> fll_ki);
-            int_t_q  <= int_t_q + (err_t_q >>> sco_ki);
             prop_f_q <= err_f_q >>> fll_kp;
-            prop_t_q <= err_t_q >>> sco_kp;
+            if (rate_live) prop_t_q <= err_t_q >>> sco_kp;
+            // the step that this pair ends takes its error in full
+            if (rate_live && !tim_last) int_t_q <= int_t_q + (err_t_q >>> sco_ki);
           end
           if (pull_arm_q && pull_skip_q && hold_next && hold_ok) pull_skip_q <= 1'b0;
           // The prediction keeps the drift range of the status word, about
@@ -812,7 +841,7 @@ module bol_trk_loop (
           // slope is not kept, because at 0.4 carriers the CP products of a
           // 32K pair saturate it.
           if (pull_now_q) w_pred <= 32'sd0;
-          else if (hold_next && hold_ok) w_pred <= {{12{drift_q[15]}}, drift_q, 4'd0};
+          else if (hold_next && hold_ok && rate_live) w_pred <= {{12{drift_q[15]}}, drift_q, 4'd0};
 
           // sampling pull-in, armed by the frequency pull-in but not by a
           // refinement, which leaves the timing of the step unchanged
