@@ -160,6 +160,17 @@ def write_stim(path, symbols, log2n, stype=STYPE_DATA):
     return count
 
 
+def slope_distance(cps, cpdist):
+    """Mean distance from each CP to the CP centroid of the block before it,
+    weighted by the count of that block, as arg C spans it."""
+    block = cps // max(cpdist, 1)
+    count = np.bincount(block)
+    total = np.bincount(block, weights=cps)
+    num = sum(count[b - 1] * total[b] - count[b] * total[b - 1] for b in range(1, len(count)))
+    den = sum(count[b - 1] * count[b] for b in range(1, len(count)))
+    return num / den if den else 1.0
+
+
 def model(args, symbols, ktot, cps, rows=None):
     """Floating-point model of the estimator, one result per completed symbol.
 
@@ -207,7 +218,7 @@ def model(args, symbols, ktot, cps, rows=None):
             for b, r in zip(block, rot):
                 sums[b] = sums.get(b, 0) + r
             corr = sum(r * np.conj(sums.get(b - 1, 0)) for b, r in zip(block, rot))
-            eps = np.angle(corr) / max(args.cpdist, 1)
+            eps = np.angle(corr) / slope_distance(cps, args.cpdist)
             cent = int(cps.sum()) // len(cps)
             flip = 0 if args.dvbt else pn[s.sym] ^ pn[prev["sym"]]
             # the step is referred to the CP centroid for the predicted drift,
@@ -954,6 +965,28 @@ def check_timpull(args, rows, symbols, rates, failures):
     print("FIGURE trk timpull timing word after each symbol, ppm: "
           + ", ".join(f"{'P2' if s.p2 else 'D'}{s.sym}/{s.frm} {r[8] / args.nomt * 1e6:+.2f}"
                       for s, r in zip(symbols, est)))
+    # The first step alone, from the first pair, against the applied offset
+    # and against the float estimator on the same bins. In a T2 1K
+    # acquisition the first locked frame's data can be windowed before the
+    # second step takes effect, so this step must meet the target by itself.
+    n = 2**args.log2n
+    gi = int(round(args.guard * n))
+    ktot = bol_tables.k_total(args.log2n)
+    first = est[1][8] / args.nomt * 1e6
+    pair = model(args, symbols[:2], ktot, symbols[0].cps)[1]
+    floated = -pair["w_meas"] * n / TWO_PI / (n + gi) * 1e6
+    # the unit's drift threshold of 8 LSB of the slope argument, in ppm
+    allowance = 8 * 2**16 / max(args.cpdist, 1) / 16 * 2**-28 * n / (n + gi) * 1e6
+    print(f"FIGURE trk timpull first step from one pair {first:+.2f} ppm, float estimator {floated:+.2f} ppm, "
+          f"leaving {abs(args.ppm - first):.2f} ppm of {args.ppm:+.1f} ppm (target {TIM_PPM_MAX:.1f} ppm, "
+          f"within {allowance:.2f} ppm of the float estimator)")
+    if any(r[8] != 0 for r in est[:1]) or est[1][8] == 0:
+        failures.append("the first step was not made on the first pair")
+    if abs(args.ppm - first) > TIM_PPM_MAX:
+        failures.append(f"first step from one pair leaves {abs(args.ppm - first):.2f} ppm")
+    if abs(first - floated) > allowance:
+        failures.append(f"first step {first:+.2f} ppm against {floated:+.2f} ppm of the float estimator")
+
     data = [s for s in symbols if s.frm == TIM_ACQ_FRAMES and not s.p2]
     left = [rates(s.pos + t)[1] for s in data for t in (0.0, 0.999)]
     worst = max(abs(v) for v in left)

@@ -141,6 +141,18 @@ module tb_trk;
   end
 
   // ==========================================================================
+  // Sequencer run length
+  // ==========================================================================
+  integer seq_run = 0;
+  integer seq_longest = 0;
+
+  always @(posedge clk) begin
+    if (u_dut.u_loop.state_q != 5'd0) seq_run <= seq_run + 1;
+    else seq_run <= 0;
+    if (seq_run > seq_longest) seq_longest <= seq_run;
+  end
+
+  // ==========================================================================
   // Result log
   // ==========================================================================
   wire signed [15:0] stat_step = trk_stat[15:0];
@@ -356,6 +368,7 @@ module tb_trk;
     fo_valid <= 1'b0;
     repeat (GAP) @(posedge clk);
     $fclose(out_fd);
+    $display("FIGURE trk sequencer longest run %0d cycles (bound 400)", seq_longest);
     $display("tb_trk: stream done, %0d cycles", cycle);
     $finish;
   end
