@@ -718,13 +718,30 @@ Front end and acquisition:
 * The sampling pull-in counts only CP pairs with a correlation of 3/4 or
   more, so at very low SNR it may never complete. At 32K its last step
   also takes a single pair.
-* Without noise, the drift estimate of one pair at 1K came to 47.45 and
-  -47.07 ppm for +50 and -50 ppm (``trk_timpull_1k_p50`` and ``_m50``),
-  about 5 % short, and the second step of the sampling pull-in removes
-  most of the rest. The cause was not confirmed. The last block of
-  ``CTL_CPDIST`` carriers at 1K is partial, so the products in it lie
-  nearer the sum of the block before than ``CTL_CPDIST``, which would
-  shorten the slope by about that much.
+* At the top level the drift of the single pair that makes step 1 of the
+  sampling pull-in at 1K carries the inter-carrier interference of the
+  uncorrected 50 ppm and of the carrier residual that the guard-correlation
+  angle leaves, because the same pair also makes the frequency refinement.
+  Step 1 landed between 47.45 and 53.99 ppm of 50 ppm in magnitude over
+  eight runs of the case of ``sync_50ppm_first_frames_1k`` at 80 dB (+50
+  ppm at 20.354 spacings and -50 ppm at 20.171, seeds 1, 4, 54 and 55), and
+  in two of them the phase residual of that pair was 18 and 22 mrad rms
+  against 3 to 5 mrad on the pairs after the steps. These runs used a local
+  copy of that case with a tracking trace, not a registered test. Step 2,
+  on the P2 pair of the last acquisition frame in all eight, left at most
+  1.1 ppm, but where it comes from the P2 pair of the first locked frame,
+  the first two data symbols of that frame keep the error of step 1.
+* A pair windowed before a frequency step of the pull-in or of the
+  refinement still updates the FLL, as one windowed before a timing step
+  no longer updates the sampling loop. With ``CTL_FLL_KP`` 2 its
+  proportional term puts a quarter of the corrected residual back until
+  the next pair. This was found by reasoning and was not measured.
+* During step 3 of the sampling pull-in the sampling loop keeps updating,
+  so the mean that step 3 adds also holds what the loop corrected while it
+  was summed, and the proportional term in effect during its pairs is
+  cleared without being taken into the integrator. With ``CTL_SCO_KI`` 6
+  and 32 pairs at 1K this can repeat about half of the residual left by
+  step 2. This was found by reasoning and was not measured.
 * In T2 at 16K and 32K a frame has a single P2 symbol, so no pair exists
   before the first data pair of the first locked frame, and its first data
   symbols keep the offset that the start of the sampling loop from the

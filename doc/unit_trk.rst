@@ -171,7 +171,19 @@ the last consecutive symbol. The angle comes from a quarter-wave table of
   saturated to 18 bits), so ``arg C`` is the slope over ``CTL_CPDIST``
   carriers;
 * the sum and the count of CP carrier indices;
+* the slope distance: for every product, the count of products in the
+  previous block times the distance from the product to the CP centroid of
+  that block, summed, and the sum of those counts;
 * the CP power ``sum(|Y|^2 + |Y_prev|^2) / 2^11``.
+
+Each product enters ``C`` weighted by the sum of the previous block, so
+``arg C`` spans the mean of those distances weighted by the block counts,
+which is the quotient ``D`` of the two slope-distance sums. ``D`` equals
+``CTL_CPDIST`` only for evenly spread pilots in whole blocks. On the P2
+product subset at 1K the last block holds 3 of 27 products and ``D`` is 243
+carriers, and on the continual pilots of the project table at 1K it is 318.
+The counts and the positions within the block are exact integers, so the
+sums carry no rounding.
 
 The products need a previous symbol of the same ``K_total`` and FFT size
 since the last restart or integer correction, whose pilots are of the same
@@ -185,10 +197,12 @@ do form products, because the DVB-T set depends on the FFT size only.
 --------------------
 
 After the last beat a sequencer with one serial CORDIC (18 iterations), one
-serial divider and one serial 16 by 48-bit multiplier computes, in about 252
-cycles (400 at most, asserted):
+serial divider and one serial 16 by 48-bit multiplier computes, in 250
+cycles, or 320 on a symbol that makes a step of the sampling pull-in (400 at
+most, asserted):
 
-* the residual slope ``e = arg(C) / CTL_CPDIST``;
+* the slope distance ``D`` in Q16, divided while the CORDIC runs;
+* the residual slope ``e = arg(C) / D``;
 * the centroid ``c`` of the CP indices;
 * the CPE step ``phi = arg(S) + c P`` (plus pi on a sign change), where
   ``P`` is the predicted drift contained in ``W``;
@@ -219,7 +233,9 @@ pilots of a 1K frame reach the data symbols before them 92 degrees off after
 a move of -9 samples. ``trk_cpe_valid`` then pulses with the new sum and the
 symbol's tag. With ``CTL_CPDIST`` near 255 the
 slope over one block stays unambiguous up to about 64 samples of drift a
-symbol at 32K, far beyond the 1.88 samples of 50 ppm.
+symbol at 32K, far beyond the 1.88 samples of 50 ppm. The cycle counts
+are the longest sequencer runs that ``tb_trk`` prints, in
+``trk_est_32k_50ppm`` and ``trk_timpull_1k_p50``.
 
 3.5 Loops
 ---------
@@ -720,19 +736,30 @@ Step    Count ``C``     Purpose
 After each step the sum is cleared, and a pair is counted only when the
 window start (``JT_WSTART``) of its first symbol is at or after
 ``ring_widx + 64`` as read when the step was added, because an earlier pair
-straddles the rate step (the margin is that of the live rule of section
-3.6). The pull-in ends with step 3. It is made once for every arming, and
-``ctl_restart`` disarms it.
+straddles the rate step or lies wholly before it (the margin is that of the
+live rule of section 3.6). Such a pair measures the old rate, so it also
+leaves the sampling loop of section 3.5 and the slope prediction alone, and
+only the FLL takes it. Without this rule a pair that a T2 acquisition at 1K
+windows from the ring after the pair of step 1 put the old drift back into
+the prediction and, with ``CTL_SCO_KP`` 2, a quarter of the old offset into
+the proportional term, which step 2 then left in the integrator. The pair
+that completes a step adds its error through the step only, not also
+through the integral path. The pull-in ends with step 3. It is made once
+for every arming, and ``ctl_restart`` disarms it.
 
 The steps from a single pair are needed because a T2 acquisition gives
 pairs only between its P2 symbols (section 3.3), one a frame with two P2
 symbols, and the data of the first locked frame must arrive at the
 corrected rate. With two P2 symbols a frame at 1K, step 1 is taken on the
-P2 pair of the frame of the CP result and step 2 on that of the next
-acquisition frame. Without noise, step 1 left about 5 % of a 50 ppm offset
-and step 2 left 0.32 and 0.06 ppm of +50 and -50 ppm on every data symbol
-of the first locked frame (``trk_timpull_1k_p50``,
-``trk_timpull_1k_m50``). The estimate of one pair has the noise of one
+P2 pair of the frame of the CP result and step 2 on the next pair windowed
+after step 1, which can be that of the first locked frame, too late for its
+first data symbols. Step 1 must therefore meet the target by itself. Without
+noise, step 1 left 0.30 and 0.69 ppm of +50 and -50 ppm, within 0.02 ppm of
+the float estimator on the same pair, and step 2 left 0.24 and 0.08 ppm on
+every data symbol of the first locked frame (``trk_timpull_1k_p50``,
+``trk_timpull_1k_m50``). At the guard of 1/16, carrier fractions and loop
+shifts of ``trk_timpull_1k_p50_f354`` and ``trk_timpull_1k_m50_f171``, step
+1 left 0.15 and 0.33 ppm. The estimate of one pair has the noise of one
 symbol's drift estimate (section 4), 28 % of the 50 ppm drift at 1K, 8 %
 at 8K and 1.3 % at 32K at 20 dB, and the carrier interference of that
 error lies, by computation, 17 dB (8K) to 24 dB (1K) below the noise at
@@ -756,7 +783,9 @@ Derotated product       25 bits   nearest     none        included below        
 Block sum               18 bits   truncation  yes         included below                         trk_est_1k
 CORDIC angle            16 bits   nearest     wrap        CPE step within 0.59 mrad (1K),        trk_est_1k
                                                           3.1 mrad (32K) of the model            trk_est_32k_50ppm
-Slope ``e``             32 bits   truncation  yes         drift within 53 LSB (1K), 9.9 LSB      trk_est_1k
+Slope distance sums     31, 22    exact       none        exact integers                         trk_est_1k
+Slope distance ``D``    32 bits   truncation  none        Q16, included below                    trk_est_1k
+Slope ``e``             32 bits   truncation  yes         drift within 38 LSB (1K), 15 LSB       trk_est_1k
                                                           (32K) of the model                     trk_est_32k_50ppm
 Centroid                16 bits   truncation  none        included in the CPE step               trk_est_1k
 Band-centre phase       16 bits   truncation  wrap        within 0.23 mrad of the model          trk_loop
@@ -792,125 +821,131 @@ banks of ``TBL_CPL`` and loads ``TBL_PN`` over the table bus before traffic.
 The P2 tests send every P2 pilot at the P2 amplitude in place of the
 continual pilots. The tests are listed below.
 
-=====================  ============================================================
-Test                   Checks
-=====================  ============================================================
-trk_cp_1k_r64          offsets -57, 0, 23, 64 and -64 at ``R = 64``, 1K, 16 dB
-trk_cp_8k_r8           offsets -8, 3, 0 and 8 at ``R = 8``, 8K
-trk_est_1k             CPE step, band-centre phase and drift against the model,
-                       1K, 50 ppm, a window move, a beat of another channel
-trk_est_8k_rand        the same at 8K with a random initial state
-trk_est_32k_50ppm      the same at 32K, 1.88 samples a symbol
-trk_est_32k_m50ppm     the same at -50 ppm
-trk_est_8k_dvbt        DVB-T symbols at 8K, 30 ppm, no frame pilot signs
-trk_cp_p2_1k           P2 symbols, ``CFG_P2DX`` 6, offsets -2, 0, 1 and 2 at
-                       ``R = 2``, 1K, 16 dB
-trk_cp_p2_32k          P2 symbols, ``CFG_P2DX`` 3, offsets -1, 0 and 1 at
-                       ``R = 1``, 32K, 16 dB
-trk_cp_p2_32k_res42    the same at 25 dB with a fractional residual of 0.42
-                       carriers spread into the neighbouring bins, offsets -1, 0,
-                       1, 1, 0 and -1, every sweep ok at the right offset
-trk_cp_carrier0_b2b    DVB-T symbols back to back (no idle cycle) whose list holds
-                       carrier 0 only, offsets 0, 1 and 0 at ``R = 1``, 1K,
-                       25 dB: every sweep finds the pilot at carrier 0
-trk_cp_acq_data        T2 data symbols of a bank with ``CFG_LDATA`` zero: no CP
-                       result, 1K
-trk_est_p2_1k          CPE step, band-centre phase and drift of P2 symbols against
-                       the model on the product subset, 1K, ``CFG_P2DX`` 6
-trk_est_p2_data_1k     four P2 symbols then six data symbols: a zero step and no
-                       products at the first data symbol, the rest against the
-                       model, 1K
-trk_est_fc_move_1k     two P2 symbols, data symbols with a move of 5 samples,
-                       a closing symbol with a move of -9 and two P2 symbols
-                       with a move of 4 at the first: every step without
-                       products within 2 mrad of ``-2 pi kc D / N``, the rest
-                       against the model, 1K
-trk_loop               a frequency step, loops against the PI equations, freeze
-                       for three symbols, restart, reset in mid-symbol with the
-                       next beat in the first cycle after reset
-trk_loop_vl            trk_loop under Verilator
-trk_collapse           four symbols without signal raise ``trk_collapse``, the
-                       correlation against the model
-trk_win_1k             eight impulse responses with early paths, echoes below the
-                       threshold, a late echo, a 0 dB pair read across the
-                       early boundary, ``ctl_trk_en`` low and freeze; offsets
-                       exact against the midpoint rule, 1K, ``Dx = 3``
-trk_win_32k            the same at 32K, ``M = 16384``
-trk_win_8k_vl          8K, ``Dx = 12``, ``CTL_WADV`` 400 (centre tap past half the
-                       job), under Verilator
-trk_win_miso_1k        six MISO pairs at 1K, ``Dx = 3``: equal paths in antiphase,
-                       a second transmitter at 92 samples, a pre-echo in one class,
-                       the first path in the odd job after a later one in the even
-                       job, ``ctl_trk_en`` low and freeze; offsets exact (full suite)
-trk_pull_8k            pull-in of 0.35 carriers after a zero CP result, and after an
-                       integer correction of two carriers, at 8K, with the leakage
-                       of the offset into neighbouring bins; output exact against
-                       the pull-in arithmetic on the reported CPE step, and within
-                       0.02 carriers of the applied offset
-trk_pull_8k_alias      -0.43 carriers at a guard of 1/4, past the 0.40 limit of the
-                       step, resolved by the lean
-trk_pull_32k_50ppm     -0.35 carriers at 32K and 50 ppm, with the first pair passed
-                       over
-trk_pull_ring_1k       +0.70 carriers on P2 symbols at 1K: a correction of one
-                       carrier, four symbols from the ring still at +0.70, then
-                       live symbols; the pull-in is taken on the first live pair
-                       and lands within 0.02 carriers of +0.70
-trk_pull_half_gi_1k    as ``trk_pull_ring_1k`` at +0.50 carriers with the guard
-                       correlation given after the guard found, so that the step
-                       waits for the CP result: a correction of one carrier, the
-                       live pair taken, the alias and the value from the guard
-                       correlation, within 0.02 carriers of +0.50, and no step
-                       reported to the ring
-trk_gifrac_32k         three acquisitions at 32K of one P2 symbol taken from the
-                       ring and one data symbol of an acquisition bank, with
-                       guard correlation beats at 20 dB whose samples before
-                       the first beat carry another quarter carrier, and the
-                       guard found before the first symbol: +0.30, +0.60
-                       and -0.42 carriers, each correction within 0.01
-                       carriers. The P2 symbol carries what the ring rotation
-                       leaves, the residual less the float angle. The step
-                       reported to the ring lies within 0.002 carriers of the
-                       float angle and within 0.0005 of the correction less the
-                       CP integer, with the size and ``ring_widx + 64`` as index,
-                       once per acquisition and before the first symbol
-trk_gifrac_1k          the same at 1K, ``CFG_P2DX`` 6, guard 1/8, lag ``N``:
-                       +0.30, +0.60, -0.42 and +0.50 carriers
-trk_gifrac_8k          the same at 8K and +50 ppm: +0.07, -0.30 and +0.45
-                       carriers
-trk_gifrac_8k_g128     8K, a guard of 1/128 and 5 dB: +0.30 and -0.10 carriers
-trk_gifrac_16k_p50     the same at 16K and +50 ppm, the beats at the best of
-                       lags ``N - 2`` to ``N + 2`` (also ``_m50``, ``_p60`` and
-                       ``_m60`` at -50, +60 and -60 ppm)
-trk_gifrac_32k_p50     the same at 32K (also ``_m50``, ``_p60`` and ``_m60``)
-trk_gifrac_32k_5db     32K, +50 ppm, 5 dB, +0.125, -0.125 and +1.125 carriers
-trk_refine_1k          the step at the guard found for +0.30 carriers at 1K,
-                       ``CFG_P2DX`` 6, guard 1/8, 40 dB, followed by P2 symbols
-                       that carry a residual of +0.004, -0.004 and +0.10
-                       carriers, one acquisition each. The word less the ring
-                       step and the CP integer lies within 0.0005 carriers of
-                       the residual after one refinement, and of zero for
-                       +0.10, which the bound rejects
-trk_refine_8k          the same at 8K for -0.20 carriers, residuals +0.003
-                       and -0.08 carriers
-trk_pull_8k_g128       +0.30 carriers at 8K, a guard of 1/128 and 5 dB with the
-                       guard correlation given after the guard found; the first
-                       candidate is kept
-                       where the second lay 0.008 carriers nearer the angle,
-                       within 0.02 carriers of +0.30
-trk_pull_move_2k       DVB-T 2K, guard 1/32, +0.10 carriers, the window moved by
-                       -6 samples inside the first pair, with the bins turned
-                       about the centre carrier; the pull-in is taken on the
-                       next pair, within 0.02 carriers of +0.10
-trk_timpull_1k_p50     sampling pull-in at 1K, +50 ppm, 80 dB, ``CFG_P2DX`` 6:
-                       the step at the guard found, two acquisition frames of
-                       two P2 symbols and a locked frame of two P2 and four
-                       data symbols, the loops closed as described below; the
-                       sampling offset left on every data symbol of the locked
-                       frame is within 2 ppm, whose carrier interference (-61 dB
-                       by computation) costs at most 0.14 dB of the noiseless
-                       data MER of 45.7 dB at 1K (``t2_mer_noiseless_1k``)
-trk_timpull_1k_m50     the same at -50 ppm
-=====================  ============================================================
+=========================  ============================================================
+Test                       Checks
+=========================  ============================================================
+trk_cp_1k_r64              offsets -57, 0, 23, 64 and -64 at ``R = 64``, 1K, 16 dB
+trk_cp_8k_r8               offsets -8, 3, 0 and 8 at ``R = 8``, 8K
+trk_est_1k                 CPE step, band-centre phase and drift against the model,
+                           1K, 50 ppm, a window move, a beat of another channel
+trk_est_8k_rand            the same at 8K with a random initial state
+trk_est_32k_50ppm          the same at 32K, 1.88 samples a symbol
+trk_est_32k_m50ppm         the same at -50 ppm
+trk_est_8k_dvbt            DVB-T symbols at 8K, 30 ppm, no frame pilot signs
+trk_cp_p2_1k               P2 symbols, ``CFG_P2DX`` 6, offsets -2, 0, 1 and 2 at
+                           ``R = 2``, 1K, 16 dB
+trk_cp_p2_32k              P2 symbols, ``CFG_P2DX`` 3, offsets -1, 0 and 1 at
+                           ``R = 1``, 32K, 16 dB
+trk_cp_p2_32k_res42        the same at 25 dB with a fractional residual of 0.42
+                           carriers spread into the neighbouring bins, offsets -1, 0,
+                           1, 1, 0 and -1, every sweep ok at the right offset
+trk_cp_carrier0_b2b        DVB-T symbols back to back (no idle cycle) whose list holds
+                           carrier 0 only, offsets 0, 1 and 0 at ``R = 1``, 1K,
+                           25 dB: every sweep finds the pilot at carrier 0
+trk_cp_acq_data            T2 data symbols of a bank with ``CFG_LDATA`` zero: no CP
+                           result, 1K
+trk_est_p2_1k              CPE step, band-centre phase and drift of P2 symbols against
+                           the model on the product subset, 1K, ``CFG_P2DX`` 6
+trk_est_p2_data_1k         four P2 symbols then six data symbols: a zero step and no
+                           products at the first data symbol, the rest against the
+                           model, 1K
+trk_est_fc_move_1k         two P2 symbols, data symbols with a move of 5 samples,
+                           a closing symbol with a move of -9 and two P2 symbols
+                           with a move of 4 at the first: every step without
+                           products within 2 mrad of ``-2 pi kc D / N``, the rest
+                           against the model, 1K
+trk_loop                   a frequency step, loops against the PI equations, freeze
+                           for three symbols, restart, reset in mid-symbol with the
+                           next beat in the first cycle after reset
+trk_loop_vl                trk_loop under Verilator
+trk_collapse               four symbols without signal raise ``trk_collapse``, the
+                           correlation against the model
+trk_win_1k                 eight impulse responses with early paths, echoes below the
+                           threshold, a late echo, a 0 dB pair read across the
+                           early boundary, ``ctl_trk_en`` low and freeze; offsets
+                           exact against the midpoint rule, 1K, ``Dx = 3``
+trk_win_32k                the same at 32K, ``M = 16384``
+trk_win_8k_vl              8K, ``Dx = 12``, ``CTL_WADV`` 400 (centre tap past half the
+                           job), under Verilator
+trk_win_miso_1k            six MISO pairs at 1K, ``Dx = 3``: equal paths in antiphase,
+                           a second transmitter at 92 samples, a pre-echo in one class,
+                           the first path in the odd job after a later one in the even
+                           job, ``ctl_trk_en`` low and freeze; offsets exact (full suite)
+trk_pull_8k                pull-in of 0.35 carriers after a zero CP result, and after an
+                           integer correction of two carriers, at 8K, with the leakage
+                           of the offset into neighbouring bins; output exact against
+                           the pull-in arithmetic on the reported CPE step, and within
+                           0.02 carriers of the applied offset
+trk_pull_8k_alias          -0.43 carriers at a guard of 1/4, past the 0.40 limit of the
+                           step, resolved by the lean
+trk_pull_32k_50ppm         -0.35 carriers at 32K and 50 ppm, with the first pair passed
+                           over
+trk_pull_ring_1k           +0.70 carriers on P2 symbols at 1K: a correction of one
+                           carrier, four symbols from the ring still at +0.70, then
+                           live symbols; the pull-in is taken on the first live pair
+                           and lands within 0.02 carriers of +0.70
+trk_pull_half_gi_1k        as ``trk_pull_ring_1k`` at +0.50 carriers with the guard
+                           correlation given after the guard found, so that the step
+                           waits for the CP result: a correction of one carrier, the
+                           live pair taken, the alias and the value from the guard
+                           correlation, within 0.02 carriers of +0.50, and no step
+                           reported to the ring
+trk_gifrac_32k             three acquisitions at 32K of one P2 symbol taken from the
+                           ring and one data symbol of an acquisition bank, with
+                           guard correlation beats at 20 dB whose samples before
+                           the first beat carry another quarter carrier, and the
+                           guard found before the first symbol: +0.30, +0.60
+                           and -0.42 carriers, each correction within 0.01
+                           carriers. The P2 symbol carries what the ring rotation
+                           leaves, the residual less the float angle. The step
+                           reported to the ring lies within 0.002 carriers of the
+                           float angle and within 0.0005 of the correction less the
+                           CP integer, with the size and ``ring_widx + 64`` as index,
+                           once per acquisition and before the first symbol
+trk_gifrac_1k              the same at 1K, ``CFG_P2DX`` 6, guard 1/8, lag ``N``:
+                           +0.30, +0.60, -0.42 and +0.50 carriers
+trk_gifrac_8k              the same at 8K and +50 ppm: +0.07, -0.30 and +0.45
+                           carriers
+trk_gifrac_8k_g128         8K, a guard of 1/128 and 5 dB: +0.30 and -0.10 carriers
+trk_gifrac_16k_p50         the same at 16K and +50 ppm, the beats at the best of
+                           lags ``N - 2`` to ``N + 2`` (also ``_m50``, ``_p60`` and
+                           ``_m60`` at -50, +60 and -60 ppm)
+trk_gifrac_32k_p50         the same at 32K (also ``_m50``, ``_p60`` and ``_m60``)
+trk_gifrac_32k_5db         32K, +50 ppm, 5 dB, +0.125, -0.125 and +1.125 carriers
+trk_refine_1k              the step at the guard found for +0.30 carriers at 1K,
+                           ``CFG_P2DX`` 6, guard 1/8, 40 dB, followed by P2 symbols
+                           that carry a residual of +0.004, -0.004 and +0.10
+                           carriers, one acquisition each. The word less the ring
+                           step and the CP integer lies within 0.0005 carriers of
+                           the residual after one refinement, and of zero for
+                           +0.10, which the bound rejects
+trk_refine_8k              the same at 8K for -0.20 carriers, residuals +0.003
+                           and -0.08 carriers
+trk_pull_8k_g128           +0.30 carriers at 8K, a guard of 1/128 and 5 dB with the
+                           guard correlation given after the guard found; the first
+                           candidate is kept
+                           where the second lay 0.008 carriers nearer the angle,
+                           within 0.02 carriers of +0.30
+trk_pull_move_2k           DVB-T 2K, guard 1/32, +0.10 carriers, the window moved by
+                           -6 samples inside the first pair, with the bins turned
+                           about the centre carrier; the pull-in is taken on the
+                           next pair, within 0.02 carriers of +0.10
+trk_timpull_1k_p50         sampling pull-in at 1K, +50 ppm, 80 dB, ``CFG_P2DX`` 6:
+                           the step at the guard found, two acquisition frames of
+                           two P2 symbols and a locked frame of two P2 and four
+                           data symbols, the loops closed as described below; the
+                           sampling offset left on every data symbol of the locked
+                           frame is within 2 ppm, whose carrier interference (-61 dB
+                           by computation) costs at most 0.14 dB of the noiseless
+                           data MER of 45.7 dB at 1K (``t2_mer_noiseless_1k``). The
+                           first step alone, from the first pair, must also leave
+                           at most 2 ppm and lie within 8 LSB of the slope
+                           argument of the float estimator on that pair
+trk_timpull_1k_m50         the same at -50 ppm
+trk_timpull_1k_p50_f354    the same at a guard of 1/16, +0.354 carriers and the
+                           loop shifts 2, 6, 2 and 6 of ``C_TRK0``
+trk_timpull_1k_m50_f171    the same at -50 ppm and +0.171 carriers
+=========================  ============================================================
 
 The comparison with the model starts at the second symbol with products after
 a restart, because the first has no slope prediction. At 32K and 50 ppm that
