@@ -748,8 +748,11 @@ Front end and acquisition:
   guard lag leaves (architecture, section 7, step 4). The steps from a
   single pair make the first correction on that first data pair, which
   at 16K brought the data MER from 1.28 and 1.27 dB to 0.83 and 0.88 dB
-  below the genie receiver (``sync_50ppm_plus_16k``,
-  ``sync_50ppm_minus_16k``). The 32K runs were not repeated.
+  below the genie receiver. With the slope divided by the mean product
+  distance it was 0.95 and 0.89 dB below (``make test SUITE=full
+  TEST='sync_50ppm_*_16k'``), so that change does not mend this case,
+  whose error lies in the offset left before the first pair. The 32K runs
+  were not repeated.
 * Lock waits for a FEF P1 taken by a gate of the flywheel. With the P1s of
   the first two FEF parts blanked and ``CFG_FEFINT`` 3 the first data cell
   came in frame 9, 8 frames after the first P1 (lock at 36.49 ms,
