@@ -60,8 +60,10 @@ when ``ctl_out_en`` rises. Until the first carrier of a symbol whose frame
 number ``f`` has ``(f - n) mod 256`` below 128, ``n`` being that number, the
 symbols of earlier frames still in the pipeline are dropped whatever their
 bank. A full configuration committed during acquisition is already in the
-bank of those symbols, which in DVB-T carry the running count. Each port has its own cell index, which
-starts at 0 in every symbol.
+bank of those symbols, which in DVB-T carry the running count. A symbol whose
+first carrier is at the classifier output in the cycle in which
+``ctl_out_en`` rises is compared with the number on ``gi_part_frm`` in that
+cycle. Each port has its own cell index, which starts at 0 in every symbol.
 
 The tags are the cell index, the symbol index, the symbol type, the frame
 index, the discontinuity flag of the port (section 3.8), the MISO flag of the
@@ -207,10 +209,13 @@ Each port has a pending bit, and the unit decides both at the first carrier
 of every symbol at the classifier output. A port's cells of that symbol
 carry the flag when the port's bit is set or the job tag carries
 ``JT_DISC``, and the decision holds for the whole symbol. P2 and DVB-T
-symbols are taken as L1-port symbols, because every DVB-T carrier map has
-TPS cells. Every other symbol is a demapper-port symbol, which leaves when
-its output enable of section 3.1 is high. The bits change at the first
-carrier as listed below.
+symbols are L1-port symbols, because every DVB-T carrier map has TPS cells.
+Every symbol other than a P2, DVB-T symbols included, is a demapper-port
+symbol. Its output enable is high when section 3.1 keeps its data cells,
+that is when ``ctl_out_en`` was high at its first carrier, its bank has a
+non-zero ``CFG_LDATA``, its frame is not before the first locked frame and
+it is not a partial-frame symbol (section 3.7). The bits change at the
+first carrier as listed below.
 
 =============  ==========================================  =====================================
 Bit            Set                                         Cleared
@@ -225,6 +230,11 @@ A restart sets both bits, and a core reset clears them, because the first
 job after a core reset already carries ``JT_DISC``. ``cell_ev_discont``
 pulses in the cycle after the first carrier of a symbol that carries the
 flag on a port it leaves on.
+
+A DVB-T symbol therefore clears both bits when its output enable is high,
+and the symbols of a frame before the first locked frame that reach the unit
+after ``ctl_out_en`` rose set the demapper-port bit, so the first data
+symbol after every lock carries the flag.
 
 4 Fixed Point
 =============
@@ -268,54 +278,61 @@ the classifier and sets the discontinuity flags by the rule of section 3.8.
 The stream of every ``tb_cell`` test follows a restart, so the first symbol
 on each port carries the flag. The tests are listed below.
 
-================  =============================================================  ======================
-Test              Content                                                        Result
-================  =============================================================  ======================
-``cell_t2``       1K T2, two banks with different pilot patterns, P2, data and   15,354 beats, 7,805
-                  closing symbols, reserved tones, ``ctl_out_en`` low for some   cells, 3,964 L1 cells,
-                  symbols, a frame ended by the next frame, random input gaps    4 frame ends, exact
-                  and output backpressure, reset in mid-traffic with the stream
-                  starting in the first cycle after it, a restart in the
-                  middle of a symbol with the output held and the FIFO full
-                  (no old cell leaves, 200 old beats taken one a cycle),
-                  carrier flag table written and read back, the split flag
-                  set on every data cell with ``k mod 11 = 5``
-``cell_dvbt``     2K DVB-T with TPS cells to the L1 port, MISO flag, same        23,870 beats, 18,142
-                  pacing and restart                                             cells, 218 L1 cells,
-                                                                                 3 frame ends, exact
-cell_dvbt_part    2K DVB-T, twelve frames: a locked frame cut by a write, a      83,545 beats, 48,380
-                  partial frame, two partial frames in a row, a locked frame     cells, 760 L1 cells,
-                  of one symbol between two partial frames announced before      12 frame ends, 16
-                  its cells, a frame after the range closed with a symbol        symbols dropped, exact
-                  held by ``ctl_out_en``; data cells, L1 cells, flags, drop
-                  pulses and discontinuity pulses against ``gen_cell.py``
-cell_dvbt_lock    2K DVB-T with the full configuration in the bank from the      28,985 beats, 16,625
-                  start: three symbols of the running count in frame 1 pass      cells, 260 L1 cells,
-                  the unit after ``ctl_out_en`` rose with the frame counter at   exact
-                  2, then frames 2 and 3; no data cell of frame 1 leaves, its
-                  TPS cells do
-``cell_t2_vl``    ``cell_t2`` under Verilator (seed 3)                           exact
-cell_t2_cp_low    ``cell_t2`` with continual pilots also at carriers 0, 1 and 2  15,354 beats, 7,791
-                  of every list, one beat a cycle with no output stalls, so      cells, 19 boundaries
-                  that symbols follow each other with no idle cycle, and the     back to back, exact
-                  classes after the core reset are checked with the lists
-                  empty until they are written again
-cell_dvbt_cp_low  the same in 2K DVB-T                                           23,870 beats, 18,118
-                                                                                 cells, 14 boundaries
-                                                                                 back to back, exact
-cell_disc         1K T2, an acquisition bank (``CFG_LDATA`` zero) and a full     51,180 beats, 28,372
-                  bank, fourteen frames: two flagged acquisition data symbols    cells, 7,868 L1 cells,
-                  in a row and then a P2, which must carry the flag on the L1    16 frame ends, 15
-                  port, a flagged data symbol, a flagged P2, an unflagged data   discontinuity pulses,
-                  symbol dropped by ``ctl_out_en``, two flagged data symbols in  exact
-                  a row, and restarts between two symbols with a flag pending
-                  and without; cells, flags and discontinuity pulses against
-                  ``gen_cell.py``
-``cell_mux``      three channels, runs of cells for either port, random valid    longest wait 2 cells
-                  and ready, each port stalled alone, reset in mid-traffic,      (bound 2), order and
-                  order, ``TID``, ``TLAST`` and round-robin bound per port       tags exact
-``cell_mux_vl``   ``cell_mux`` under Verilator (seed 2)                          longest wait 2 cells
-================  =============================================================  ======================
+====================  =============================================================  ======================
+Test                  Content                                                        Result
+====================  =============================================================  ======================
+``cell_t2``           1K T2, two banks with different pilot patterns, P2, data and   15,354 beats, 7,805
+                      closing symbols, reserved tones, ``ctl_out_en`` low for some   cells, 3,964 L1 cells,
+                      symbols, a frame ended by the next frame, random input gaps    4 frame ends, exact
+                      and output backpressure, reset in mid-traffic with the stream
+                      starting in the first cycle after it, a restart in the
+                      middle of a symbol with the output held and the FIFO full
+                      (no old cell leaves, 200 old beats taken one a cycle),
+                      carrier flag table written and read back, the split flag
+                      set on every data cell with ``k mod 11 = 5``
+``cell_dvbt``         2K DVB-T with TPS cells to the L1 port, MISO flag, same        23,870 beats, 18,142
+                      pacing and restart                                             cells, 218 L1 cells,
+                                                                                     3 frame ends, exact
+cell_dvbt_part        2K DVB-T, twelve frames: a locked frame cut by a write, a      83,545 beats, 48,380
+                      partial frame, two partial frames in a row, a locked frame     cells, 760 L1 cells,
+                      of one symbol between two partial frames announced before      12 frame ends, 16
+                      its cells, a frame after the range closed with a symbol        symbols dropped, exact
+                      held by ``ctl_out_en``; data cells, L1 cells, flags, drop
+                      pulses and discontinuity pulses against ``gen_cell.py``
+cell_dvbt_lock        2K DVB-T with the full configuration in the bank from the      28,985 beats, 16,625
+                      start: three symbols of the running count in frame 1 pass      cells, 260 L1 cells,
+                      the unit after ``ctl_out_en`` rose with the frame counter at   exact
+                      2, then frames 2 and 3; no data cell of frame 1 leaves, its
+                      TPS cells do, and of frame 2 only symbol 0 carries the
+                      demapper-port flag
+cell_dvbt_lock_edge   ``cell_dvbt_lock`` with ``ctl_out_en`` rising in the cycle     28,985 beats, 16,625
+                      in which the first carrier of symbol 13 of frame 1 is at the   cells, 1 rise at a
+                      classifier output                                              first carrier, exact
+``cell_t2_vl``        ``cell_t2`` under Verilator (seed 3)                           exact
+cell_t2_cp_low        ``cell_t2`` with continual pilots also at carriers 0, 1 and 2  15,354 beats, 7,791
+                      of every list, one beat a cycle with no output stalls, so      cells, 19 boundaries
+                      that symbols follow each other with no idle cycle, and the     back to back, exact
+                      classes after the core reset are checked with the lists
+                      empty until they are written again
+cell_dvbt_cp_low      the same in 2K DVB-T                                           23,870 beats, 18,118
+                                                                                     cells, 14 boundaries
+                                                                                     back to back, exact
+cell_disc             1K T2, an acquisition bank (``CFG_LDATA`` zero) and a full     59,710 beats, 31,437
+                      bank, sixteen frames: two flagged acquisition data symbols     cells, 8,992 L1 cells,
+                      in a row and then a P2, which must carry the flag on the L1    18 frame ends, 16
+                      port, a flagged data symbol, a flagged P2, an unflagged data   discontinuity pulses,
+                      symbol dropped by ``ctl_out_en``, two flagged data symbols in  exact
+                      a row, restarts between two symbols with a flag pending
+                      and without, and a lock whose ``ctl_out_en`` rises at symbol
+                      1 of frame 14 with the frame counter at 15, so the symbols
+                      of frame 14 leave no data cell and symbol 1 of frame 15 alone
+                      carries the flag; cells, flags and discontinuity pulses
+                      against ``gen_cell.py``
+``cell_mux``          three channels, runs of cells for either port, random valid    longest wait 2 cells
+                      and ready, each port stalled alone, reset in mid-traffic,      (bound 2), order and
+                      order, ``TID``, ``TLAST`` and round-robin bound per port       tags exact
+``cell_mux_vl``       ``cell_mux`` under Verilator (seed 2)                          longest wait 2 cells
+====================  =============================================================  ======================
 
 The figures are those of ``make test TEST='cell_*'``.
 

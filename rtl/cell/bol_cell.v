@@ -236,11 +236,17 @@ module bol_cell #(
   // one arrives, the symbols of earlier frames still in the pipeline are
   // dropped, whatever their bank, because a full configuration committed
   // during acquisition is already in their bank.
+  //
+  // In the cycle of the rise the number is taken from gi_part_frm directly,
+  // because a symbol whose first carrier is at the classifier output in
+  // that cycle would otherwise see the wait still clear and leave.
   reg out_en_seen_q;
   reg lock_wait_q;
   reg [FRM_W-1:0] lock_frm_q;
-  wire [FRM_W-1:0] from_lock = frm_s2 - lock_frm_q;
-  wire lock_reached = !lock_wait_q || !from_lock[FRM_W-1];
+  wire lock_rise = ctl_out_en && !out_en_seen_q;
+  wire [FRM_W-1:0] lock_frm = lock_rise ? gi_part_frm : lock_frm_q;
+  wire [FRM_W-1:0] from_lock = frm_s2 - lock_frm;
+  wire lock_reached = !(lock_wait_q || lock_rise) || !from_lock[FRM_W-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -249,7 +255,7 @@ module bol_cell #(
       lock_frm_q    <= {FRM_W{1'b0}};
     end else begin
       out_en_seen_q <= ctl_out_en;
-      if (ctl_out_en && !out_en_seen_q) begin
+      if (lock_rise) begin
         lock_wait_q <= 1'b1;
         lock_frm_q  <= gi_part_frm;
       end else if (beat_s2 && first_s2 && lock_reached) begin

@@ -77,7 +77,7 @@ def bank_words(bank, log2n, ktot, dvbt):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--mode", choices=["t2", "dvbt", "dvbt_part", "dvbt_lock", "disc"],
+    parser.add_argument("--mode", choices=["t2", "dvbt", "dvbt_part", "dvbt_lock", "dvbt_lock_edge", "disc"],
                         default="t2")
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
@@ -125,8 +125,14 @@ def main():
                   (10, 0, range(0, 3), [0] * 3, [1, 0, 0]),
                   (11, 1, range(0, 5), [1] * 5, [0] * 5),
                   (12, 1, range(0, 3), [1] * 3, [0] * 3),
-                  (13, 1, range(0, 5), [1] * 5, [0] * 5)]
+                  (13, 1, range(0, 5), [1] * 5, [0] * 5),
+                  (14, 1, range(0, 5), [0, 1, 1, 1, 1], [0] * 5),
+                  (15, 1, range(0, 5), [1] * 5, [0] * 5)]
         restarts = {(10, 0), (13, 0)}
+        # The enable rises at symbol 1 of frame 14 with the frame counter at
+        # 15, so symbols 1 to 4 of frame 14 are dropped as before the first
+        # locked frame and the first data symbol of frame 15 takes the flag.
+        counter_from = {(14, 1): 15}
     elif args.mode == "dvbt_part":
         banks = [dict(dx=3, dy=4, p2dx=3, np2=0, ldata=6, rt=0, miso=0),
                  dict(dx=3, dy=4, p2dx=3, np2=0, ldata=6, rt=0, miso=1)]
@@ -147,14 +153,17 @@ def main():
                   (10, 0, range(0, 6), [1, 1, 0, 1, 1, 1], 0),
                   (11, 0, range(0, 6), [1] * 6, 0)]
         pulses = {2: (1, 1), 4: (3, 5), 5: (4, 0), 7: (6, 3), 9: (7, 0)}
-    elif args.mode == "dvbt_lock":
+    elif args.mode in ("dvbt_lock", "dvbt_lock_edge"):
         # The full configuration is in bank 0 from the start. Frame 1 holds
         # symbols of the running count, and lock comes at the start of frame
         # 2 while symbols 13 to 15 of frame 1 are still ahead of the unit, so
         # the frame counter already reads 2 when the enable rises.
         banks = [dict(dx=3, dy=4, p2dx=3, np2=0, ldata=8, rt=0, miso=0),
                  dict(dx=3, dy=4, p2dx=3, np2=0, ldata=8, rt=0, miso=1)]
-        frames = [(1, 0, range(10, 16), [0, 0, 0, 1, 1, 1], 1),
+        # In dvbt_lock_edge the enable rises in the cycle in which the first
+        # carrier of symbol 13 is at the classifier output (code 2).
+        rise = 2 if args.mode == "dvbt_lock_edge" else 1
+        frames = [(1, 0, range(10, 16), [0, 0, 0, rise, 1, 1], 1),
                   (2, 0, range(0, 8), [1] * 8, 0),
                   (3, 0, range(0, 3), [1] * 3, 0)]
         counter_from = {(1, 3): 2}
@@ -237,7 +246,7 @@ def main():
             hit = part_open and ((frame - part_lo) & 0xFF) <= ((part_hi - part_lo) & 0xFF)
             if after:
                 part_open = False
-            if args.mode == "dvbt_lock":
+            if args.mode in ("dvbt_lock", "dvbt_lock_edge", "disc"):
                 counter = counter_from.get((frame, position), counter if counter is not None
                                            else frame)
             pfrm = pulse_frame if pulse_frame is not None else (counter or 0)

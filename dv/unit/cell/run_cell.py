@@ -12,7 +12,8 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.a
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--mode", choices=["t2", "dvbt", "dvbt_part", "dvbt_lock", "disc"],
+    parser.add_argument("--mode", choices=["t2", "dvbt", "dvbt_part", "dvbt_lock", "dvbt_lock_edge",
+                                           "disc"],
                         default="t2")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--verilator", action="store_true")

@@ -108,7 +108,7 @@ module tb_cell;
   // ==========================================================================
   typedef struct {
     logic [15:0] k, re, im, csi;
-    logic first, last, bank, disc, out_en, pulse, restart;
+    logic first, last, bank, disc, out_en, late_rise, pulse, restart;
     logic [2:0] cls, stype;
     logic [11:0] sym;
     logic [7:0] frm, pulse_frm;
@@ -170,7 +170,9 @@ module tb_cell;
       b.frm = frm;
       b.bank = bank;
       b.disc = disc;
-      b.out_en = out_en;
+      // 2 raises the enable only when the symbol reaches the classifier output
+      b.out_en = |out_en[1:0];
+      b.late_rise = out_en[1];
       b.pulse = pulse;
       b.pulse_frm = pulse_frm;
       b.restart = restart;
@@ -239,6 +241,17 @@ module tb_cell;
   int disc_any = 0;
   logic [47:0] catch_user[$];
   bit catch_on = 0;
+
+  // enable raised in the cycle of a first carrier at the classifier output
+  bit late_rise_armed = 0;
+  int late_rises = 0;
+  always @(negedge clk) begin
+    if (late_rise_armed && dut.sym_start) begin
+      ctl_out_en = 1'b1;
+      late_rise_armed = 1'b0;
+      late_rises++;
+    end
+  end
 
   // co_ready is set for the coming rising edge, and a beat is taken when
   // co_valid is high with it
@@ -489,7 +502,8 @@ module tb_cell;
       gi_part_start = beats[index].pulse && (pulsed != index);
       gi_part_frm   = beats[index].pulse_frm;
       if (gi_part_start) pulsed = index;
-      if (beats[index].first) ctl_out_en = beats[index].out_en;
+      if (beats[index].first && beats[index].late_rise && !ctl_out_en) late_rise_armed = 1'b1;
+      else if (beats[index].first) ctl_out_en = beats[index].out_en;
       eq_valid = ($urandom_range(0, 99) < valid_percent);
       // change pacing now and then: long stalls of the output, bursts of input
       if ($urandom_range(0, 999) == 0 && full_rate == 0) begin
@@ -545,6 +559,7 @@ module tb_cell;
     $display("FIGURE cell beats %0d, cells %0d, L1 cells %0d, frame ends %0d, dropped %0d, cycles %0d",
              beats.size(), got_cell.size(), got_l1.size(), got_done.size(), got_drop, cycle);
     $display("FIGURE cell back-to-back symbol boundaries %0d", back_to_back);
+    $display("FIGURE cell enable rises at a first carrier %0d", late_rises);
     $display("FIGURE cell discontinuity pulses %0d, restarts in the stream %0d", got_disc,
              restarts);
     if (errors == 0) $display("TEST PASSED");
