@@ -284,8 +284,9 @@ last cycle of WINDOWS. A good CP result (with ``gi_sp_ok`` high in DVB-T)
 moves the channel to TRACK in every cycle of WINDOWS, the last one
 included. The bound restarts the channel with ``EV_LOSS`` only when no such
 result came, in T2 and DVB-T alike, as a load in the last cycle of WAIT_CFG
-wins over its bound (section 4.5). A result one cycle later finds the
-channel in RESTART. WINDOWS and WAIT_CFG exclude each other, so their two
+wins over its bound (section 4.5). A failed CP result in the last cycle does
+not start the count again, and the channel restarts with ``EV_LOSS``. A
+result one cycle later finds the channel in RESTART. WINDOWS and WAIT_CFG exclude each other, so their two
 bounds share one count of 24 bits.
 
 4.2 P1 decisions after a return
@@ -542,7 +543,8 @@ Test                         Content
                              clearing the count; windows with no CP result restarting
                              after 2^23 samples, a result starting the count again,
                              a good result in the last cycle of T2 WINDOWS entering
-                             TRACK with no ``EV_LOSS``; ``gi_p1_slip`` restarting in WAIT_L1 and
+                             TRACK with no ``EV_LOSS`` and a failed one there restarting
+                             with ``EV_LOSS``; ``gi_p1_slip`` restarting in WAIT_L1 and
                              WINDOWS and ignored at lock; a T2 collapse over eight symbols
                              with no P1 kept, a loss at the fourth symbol with valid CP
                              products after a T2 P1, a 16K schedule (first symbol with

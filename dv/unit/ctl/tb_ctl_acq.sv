@@ -183,6 +183,21 @@ module tb_ctl_acq;
     if (restarts != restarts0 || ev_cnt[EV_LOSS] != loss0)
       fail("CP wait, last cycle: restart or loss event");
 
+    // a failed result in the last cycle of WINDOWS does not start the count
+    // again, and the bound restarts the channel
+    restart_now();
+    reach_windows("CP wait, last cycle failed");
+    loss0 = ev_cnt[EV_LOSS];
+    restarts0 = restarts;
+    tick((1 << 23) - 2);
+    expect_state(S_WINDOWS, "CP wait, last cycle failed: WINDOWS until the result");
+    trk_cp_ok = 1'b0;
+    pulse(trk_cp_valid);
+    tick(2);
+    if (!restarted()) fail("CP wait, last cycle failed: no restart");
+    if (restarts != restarts0 + 1 || ev_cnt[EV_LOSS] != loss0 + 1)
+      fail("CP wait, last cycle failed: one restart with a loss event expected");
+
     // ------------------------------------------------------------------------
     // P1 timing contradicted by the next P1
     // ------------------------------------------------------------------------
