@@ -167,7 +167,8 @@ The gear ends at lock. In the first cycle with ``ctl_lock`` high and
 when lock is lost. An enable that is low at any time during the present lock
 is the exception. When it is set again the loop starts from zero and
 the gear runs the law above, as after a reset, and takes the tracking value
-at the end of the law or at the next rise of ``ctl_lock``, whichever comes
+at the end of the law or in the first cycle with ``ctl_lock`` high and
+``ctl_fe_freeze`` low after ``ctl_lock`` has been low, whichever comes
 first. The tracking value set at once would leave a 1 % ADC offset in the
 output for about 1 s, whereas the law removes it within 1 ms. The running mean also takes in the mean of the pilots on
 the centre carrier (see below), which follows the signal level while the ADC
@@ -579,7 +580,8 @@ adc_dc_lock         DC gear at 18 when lock comes during a freeze, held through 
 adc_dc_lock_toggle  offset of 1 % of full scale, enable cleared and set in lock; gear   residual 0.50 and 0.00
                     and residual DC 48,000 samples later against the law of section     LSB (bound 1.46 and
                     2.2; with ``CTL_DC_SH`` 2 the tracking value at the end of the      1.44); tracking value
-                    law, with ``CTL_DC_SH`` 10 at the next rise of lock                 at both ends
+                    law, with ``CTL_DC_SH`` 10 lock lost and back under a freeze, the   at both ends, gear 16
+                    gear held at its law value until the freeze falls                   under the freeze
 adc_img             ``bol_adc_corr`` and ``bol_adc_iqimg`` on proper noise with 0.012   no mismatch in 2 x 208
                     gain and 0.009 rad imbalance plus a fixed real pattern of period    reports; image -36.5 dB
                     64 at 0.25 of the RMS of a part, which biases ``E[s^2]`` as the     blind, -71.6 dB (8K) and

@@ -243,6 +243,7 @@ module tb_adc_track;
   real    line_move;
   real    move_bound;
   integer shift_frozen;
+  integer shift_held;
   integer shift_locked;
   real    mean_i;
   real    mean_q;
@@ -552,12 +553,20 @@ module tb_adc_track;
         run_samples(LONG);
         shift_frozen = u_corr.dc_shift_q;
         gear_law(TOGGLE_CHECK + 16 + LONG, dc_sh + 14);
-        lock = 1'b1;
+
+        // lock returns during a freeze, so the gear holds until it falls
+        freeze = 1'b1;
         run_samples(4);
-        $display("FIGURE adc dc lock toggle: gear %0d with lock low (law %0d), %0d at the next rise of lock",
-                 shift_frozen, law_shift, u_corr.dc_shift_q);
+        lock = 1'b1;
+        run_samples(64);
+        shift_held = u_corr.dc_shift_q;
+        freeze = 1'b0;
+        run_samples(4);
+        $display("FIGURE adc dc lock toggle: gear %0d with lock low (law %0d), %0d with lock back under a freeze, %0d after the freeze",
+                 shift_frozen, law_shift, shift_held, u_corr.dc_shift_q);
         check(shift_frozen == law_shift, "DC gear off its law with lock low");
-        check(u_corr.dc_shift_q == dc_sh + 14, "next rise of lock did not set the tracking value");
+        check(shift_held == law_shift, "DC gear left its law while the freeze was high");
+        check(u_corr.dc_shift_q == dc_sh + 14, "end of the freeze in lock did not set the tracking value");
       end
     end else begin
       $fatal(1, "unknown mode %s", mode);
