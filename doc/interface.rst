@@ -158,10 +158,12 @@ following symbols carry the flag on every cell until the estimate rests on
 ``2^CTL_NVSH`` continual pilots (256 at the firmware value 8), with the CSI
 of that estimate, because an average of fewer pilots spreads beyond the CSI
 accuracy. At the reset value of 0 one pilot is enough, so no symbol after
-the first carries the flag. At the firmware value the flag covers the first
-14 to 20 data symbols after a restart at 1K, by pilot pattern (equalizer
-specification, section 3.5), and at most the first two at 8K and above. P2 symbols add no continual pilots but are flagged by the same
-rule. When the data symbols of the first locked frame hold fewer than
+the first carries the flag. At the firmware value the flag covers 14 to 20
+data symbols at 1K, by pilot pattern, and at most two at 8K and above. These
+spans count from the restart, or from a later restart of the noise estimate
+by an early window move, which can come up to five data symbols after it
+(equalizer specification, section 3.5). P2 symbols add no continual pilots
+but are flagged by the same rule. When the data symbols of the first locked frame hold fewer than
 ``2^CTL_NVSH`` continual pilots (10 data symbols at 1K, for example), the P2
 cells of the second frame therefore carry the flag too (equalizer
 specification, section 3.7). Every cell of a symbol whose

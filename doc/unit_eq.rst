@@ -269,16 +269,23 @@ misses the accuracy of section 3.7 more often than not. With ``CTL_NVSH`` 8
 the first unmarked symbol rests on 256 pilots or more, whose average has a
 standard deviation of about 0.3 dB. The count is the one that sets the
 update gain, so a window move that restarts the estimate also restarts the
-marking. At 8K and above the flag covers at most the first two data symbols
-after a restart.
+marking. A flagged span therefore counts from the restart or from the last
+symbol at which a window move restarted the estimate, whichever is later. A
+move restarts it only while fewer than ``a + 2`` symbols have found an
+estimate, so one move, such as the first window request after lock, adds at
+most ``a + 2`` symbols to the span (``eq_csi_settle_1k_move`` flags symbols 0
+to 17 for a move at symbol 2, against 0 to 15 without it). At 8K and above
+the flag covers at most two data symbols of such a span.
 
 At 1K the number of pilots taken from a data symbol depends on the pilot
 pattern. A continual pilot is taken only inside the band-edge limits above
 and when it is not a scattered pilot of that symbol, which takes precedence.
-The table below gives the counts of the project's table set and the data
-symbols after a restart that carry the flag with ``CTL_NVSH`` 8, counted
-from 0, over every scattered-pilot phase of the first one. They were
-computed from the table generator of ``make tables``.
+Each pattern has its own continual-pilot list in the project's table set,
+and the default set of the unit tests is another list again. The table
+below gives, for each list, the counts and the data symbols after a restart
+that carry the flag with ``CTL_NVSH`` 8, counted from 0, over every
+scattered-pilot phase of the first one. They were computed from the table
+generator of ``make tables``.
 
 =======  ===========  ==============  ================  ===============
 Pattern  ``Dx, Dy``   Pilots in the   Taken per symbol  Flagged symbols
@@ -292,11 +299,13 @@ PP5      12, 4        17              15 or 16          0 to 16
 PP6      24, 2        15              13                0 to 19
 PP7      24, 4        19              18 or 19          0 to 13
 PP8      6, 16        20              18 or 19          0 to 13
+Default  6, 2         19              16                0 to 15
 =======  ===========  ==============  ================  ===============
 
-The unit tests use the default set (bank 0) with ``Dx`` 6 and ``Dy`` 2. Of
-its 19 continual pilots, carriers 10 and 841 lie outside the band-edge
-limits, and carrier 504 (even symbols) or 762 (odd symbols) is a scattered
+The unit tests use the default set (bank 0, list 0 of the table set, which
+belongs to no T2 pattern) with ``Dx`` 6 and ``Dy`` 2, so the PP2 row does not
+apply to them. Of its 19 continual pilots, carriers 10 and 841 lie outside
+the band-edge limits, and carrier 504 (even symbols) or 762 (odd symbols) is a scattered
 pilot, so every symbol gives 16. Symbol 15 then starts on 240 pilots and
 symbol 16 on 256, and symbols 0 to 15 carry the flag, as
 ``eq_csi_settle_1k`` requires.
@@ -833,6 +842,12 @@ eq_csi_settle_1k            as eq_csi_wiener_1k with 20 symbols; every cell of a
                             (symbols 0 to 15), and the mean CSI of symbols 15 to
                             19 must lie within 0.5 dB of the true SNR, on its
                             seed and over 20 further seeds of the float receiver
+eq_csi_settle_1k_move       as eq_csi_settle_1k with 22 symbols and the window
+                            offset moved from symbol 2, which restarts the
+                            estimate; symbols 0 to 17 must carry the flag and
+                            no later one, and the mean CSI of symbols 17 to 21
+                            must lie within 0.5 dB of the true SNR; +0.08 dB on
+                            its seed, over 20 seeds +0.09 dB
 eq_csi_window_move          as eq_csi_wiener_1k with the window offset moved by 24
                             samples from symbol 2, after one symbol with an
                             estimate (``Dy`` 2, limit 3), so the estimate

@@ -721,6 +721,8 @@ def main():
         print(f"FIGURE eq mean CSI vs true SNR of symbol 0 (no estimate at its start, every "
               f"cell marked invalid) {first:+.3f} dB over its data cells with an estimate, "
               f"{marked:.1%} of its data cells with none")
+        flagged = [index for index, sym in enumerate(symbols) if sym["few"] or sym["track"]]
+        print(f"FIGURE eq symbols flagged for no estimate or few pilots {flagged}")
         later = np.mean(invalid[args.csi_first:][:, symbols[0]["cls"] == CLS_DATA])
         print(f"FIGURE eq data cells marked invalid from symbol {args.csi_first} on {later:.2%}")
         print(f"FIGURE eq mean CSI vs true SNR {mean:+.3f} dB over symbols {args.csi_first} to "
