@@ -1617,3 +1617,146 @@ samples, against 16,384) behind the data, CIR and P1 jobs of three other
 on an 8K build, the start of the deciding P2 window at most about 40,060
 samples back against 49,088 at 32K and 20,540 against 24,512 at 16K, and a
 ``trk_rot_wait`` hold of at most 400 cycles.
+
+17 Review of the Guard Search, Acquisition Grid, Discontinuity Flag, WINDOWS Bound and DC Gear Changes
+=======================================================================================================
+
+One reviewer, given the requirements and the changed specification, worked
+cases through the guard search and acquisition grid of the guard-interval
+unit, the discontinuity flag of the cell mapper, the bound on WINDOWS, the
+CSI mark of the first symbols and the pilot counts of the equalizer, and the
+DC gear of the ADC front end. Its findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 7 31 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - F1
+     - Guard search. As written a taken carry is a miss, because step 3
+       places it in none of the three windows and step 4 makes every
+       other peak a miss. After the two misses of a P1 the carry is the
+       third, so a frame of fewer than 13 symbols never completes a run.
+     - high
+     - See the guard-interval unit specification, section 3.1. To be
+       completed.
+     - to be completed
+   * - F2
+     - 8K, guard 1/4, period 10,240. The 12th hit is the last symbol
+       before P1 #3, which is detected about 4,811 samples after its
+       start and so before the hit is evaluated. The middle grid is linked
+       to that later P1, rule 4 accepts ``b = 2,048 - delta``, and every
+       window of frame #3 and the first locked frame starts 1,024 samples
+       into the previous symbol. 16K and 32K fail the same way.
+     - high
+     - See the guard-interval unit specification, sections 3.1 and 4.2.
+       To be completed.
+     - to be completed
+   * - F3
+     - 16K, guard 1/4. An undetected T2 P1 between acquisition frames
+       puts the next P1 ``2,048 + w`` from the nearest symbol start,
+       within ``N_G``, so ``b`` moves by the P1 length and the windows of
+       later frames are 2,048 samples early. At 2K they are ``N_G`` late
+       for every guard, and 8K 1/4 and 32K fail as well.
+     - high
+     - See the guard-interval unit specification, section 4.2. To be
+       completed.
+     - to be completed
+   * - F4
+     - The frame after a decoded FEF P1 keeps ``b`` by the text, but the
+       acquisition table has no row for it. 1K, guard 1/8, with a FEF part
+       of ``7 P + 100`` samples moves ``b`` by ``100 + w``, and the windows
+       of the L1 P2 symbols lie 100 samples early (about 12.6 dB SIR).
+     - medium
+     - See the guard-interval unit specification, section 4.2. To be
+       completed.
+     - to be completed
+   * - F5
+     - The middle grid keeps the first 12 hits, one of which can be a cut
+       carry, while the true peak of that symbol is passed over. In
+       ``t2_fef_carry_1k`` the middle is up to ``N_G/8`` early, and up to
+       ``3 N_G/8`` if the anchor is read as the cut one, which can push a
+       path of a 0 dB pair out of the guard.
+     - medium
+     - See the guard-interval unit specification, section 3.1. To be
+       completed.
+     - to be completed
+   * - F6
+     - After a miss, position ``k - 1`` is the missed one, and the text
+       does not say whether an ignored late peak of that symbol breaks two
+       misses in a row (a hit at 5, a miss, an ignored peak near 6, two
+       misses).
+     - medium
+     - See the guard-interval unit specification, section 3.1. To be
+       completed.
+     - to be completed
+   * - F7
+     - The cell mapper counted DVB-T symbols as L1-port symbols only, so
+       the demapper-port flag of a DVB-T channel would never clear. The
+       output enable was undefined, so the symbols of the frame before the
+       first locked one that arrive after ``ctl_out_en`` rose could clear
+       the flag before the first data symbol of the locked frame.
+     - medium
+     - Text, and RTL for one cycle. The RTL already took every symbol but
+       a P2 as a demapper-port symbol, dropped the symbols before the
+       first locked frame and set the flag for them, and the cell mapper
+       specification (sections 3.1 and 3.8) now defines the output enable
+       by the drops of section 3.1. A symbol whose first carrier met the
+       rise of ``ctl_out_en`` in the same cycle still saw the lock wait
+       clear and left as data. The RTL now takes the frame number on
+       ``gi_part_frm`` in that cycle.
+     - ``cell_dvbt_lock_edge`` (1,511 data cells of frame 1 left on the
+       RTL before the change), ``cell_dvbt_lock``, ``cell_disc`` (T2 lock
+       with symbols of the previous frame after the rise), ``a_disc_data``
+   * - F8
+     - T2. No ``trk_cp_valid`` for 2^23 samples, then a failed CP result
+       in the last cycle of WINDOWS. One paragraph lets every CP result
+       start the count again, another restarts the channel when no good
+       result came.
+     - medium
+     - Text. The RTL restarts the channel with ``EV_LOSS``, because only a
+       good result stops the bound and a failed one in that cycle does
+       not start the count again (control unit specification, section
+       4.1). ``a_cp_wait_restart`` already required the restart for every
+       result that is not good.
+     - ``ctl_acq_bounds`` (failed result in the last cycle),
+       ``a_cp_wait_restart``
+   * - F9
+     - A window move within the first ``a + 2`` symbols restarts the noise
+       estimate and its mark. 8K, ``Dy`` 4, a move at data symbol 2 flags
+       symbols 0 to 3, and 1K PP6 flags 0 to 21, against "at most the
+       first two" and "14 to 20" in the interface specification.
+     - medium
+     - Text. The spans count from the restart or from the last restart of
+       the estimate, and one move adds at most ``a + 2`` symbols
+       (equalizer specification, section 3.5, interface specification,
+       section 3.1). The RTL and the float model already followed this.
+     - ``eq_csi_settle_1k_move`` (move at symbol 2, symbols 0 to 17
+       flagged)
+   * - F10
+     - ``CTL_DC_EN`` toggled in lock, then lock lost and back while
+       ``ctl_fe_freeze`` is high. The exception set the tracking value at
+       the rise of lock, while the freeze rule holds the gear until the
+       freeze falls.
+     - low
+     - Text. The RTL clears its in-lock mark whenever lock is low and sets
+       the tracking value in the first cycle with ``ctl_lock`` high and
+       ``ctl_fe_freeze`` low after that, as the ADC front end
+       specification (section 2.2) now says.
+     - ``adc_dc_lock_toggle`` (lock back under a freeze, gear held at 16
+       and 24 after it), ``adc_dc_lock``
+   * - F11
+     - The 1K pilot table gives PP2 (``Dx`` 6, ``Dy`` 2) 18 or 19 pilots
+       taken and symbols 0 to 13 flagged, while the default set of the
+       unit tests, with the same spacing, takes 16 and flags 0 to 15. The
+       text did not say that these are different lists.
+     - medium
+     - Text. Each T2 pattern has its own list, and the default set is list
+       0 of the table set, which belongs to no pattern. The table gains a
+       row for it, and the text says that the PP2 row does not apply to
+       the unit tests (equalizer specification, section 3.5).
+     - documents only, ``eq_csi_settle_1k``
