@@ -936,6 +936,12 @@ Front end and acquisition:
   after a FEF P1 keeps the base of the frame before the FEF part, so the
   grid is carried with the wander of the two P1 timings. Neither case was
   measured.
+* The noise estimate restarts at every window move within the first
+  ``a + 2`` symbols after a restart (equalizer specification, section 3.5),
+  and the CSI-invalid span counts from the last such restart. A window that
+  kept moving early would therefore keep the cells marked for as long, and
+  no bound on that span is given. This was found by reading the
+  specification, and no test moves the window more than once.
 * The middle grid is not used for DVB-T, whose acquisition frame starts at
   the last peak of the run, nor for a guard decided on the P2 guard at 16K
   and 32K, which gives the P1 timing. At 16K and 32K a run spans hundreds of
@@ -959,7 +965,8 @@ Guard decision and DVB-T:
 
 * The run of twelve hits needs 13 symbol periods. With the testbench's short
   8K frames the first data cell comes four frames after the first P1
-  (``t2_awgn_8k``), and at 32K the three-frame target would be missed.
+  (``t2_awgn_8k``), and so does it with the seven-symbol 1K frames of
+  ``sync_50ppm_first_1k``. At 32K the three-frame target would be missed.
 * A P1 carry of the guard decision is confirmed by the channel's last P1
   detection. A false detection, or a FEF P1, placed 2,048 + N/2 to 2,048 +
   4N samples before a wrong guard's carried peak confirms that carry too. A
