@@ -451,6 +451,32 @@ module bol_tb;
                cycle * 2.5e-6);
   end
 
+  // guard-metric trace of channel 0, one line per evaluation and P1 detection
+  bit trace_gi;
+  always @(posedge clk) begin
+    if (trace_gi && dut.rst_core_n === 1'b1) begin
+      if (dut.g_ch[0].u_gi.u_metric.ev_st_q == dut.g_ch[0].u_gi.u_metric.EV_FIN)
+        $display("gim ev h%0d sidx %0d q %0d pred %0d hits %0d miss %0d len %0d rho %0d cons %0d jump %0d same %0d skip %0d hit %0d pass %0d shrink %0d pend %0d cut %0d",
+                 dut.g_ch[0].u_gi.u_metric.ev_h_q,
+                 dut.g_ch[0].u_gi.u_metric.ev_sidx_q[dut.g_ch[0].u_gi.u_metric.ev_h_q],
+                 dut.g_ch[0].u_gi.u_metric.ev_q_q,
+                 dut.g_ch[0].u_gi.u_metric.pred_q[dut.g_ch[0].u_gi.u_metric.ev_h_q],
+                 dut.g_ch[0].u_gi.u_metric.hits_q[dut.g_ch[0].u_gi.u_metric.ev_h_q],
+                 dut.g_ch[0].u_gi.u_metric.miss_q[dut.g_ch[0].u_gi.u_metric.ev_h_q],
+                 dut.g_ch[0].u_gi.u_metric.len_q[dut.g_ch[0].u_gi.u_metric.ev_h_q],
+                 dut.g_ch[0].u_gi.u_metric.rho_new_q,
+                 dut.g_ch[0].u_gi.u_metric.ev_cons_q, dut.g_ch[0].u_gi.u_metric.ev_jump_q,
+                 dut.g_ch[0].u_gi.u_metric.ev_same_q, dut.g_ch[0].u_gi.u_metric.ev_skip_q,
+                 dut.g_ch[0].u_gi.u_metric.ev_hit, dut.g_ch[0].u_gi.u_metric.ev_pass,
+                 dut.g_ch[0].u_gi.u_metric.ev_shrink, dut.g_ch[0].u_gi.u_metric.pend_q[dut.g_ch[0].u_gi.u_metric.ev_h_q],
+                 dut.g_ch[0].u_gi.u_metric.ev_cut_q[dut.g_ch[0].u_gi.u_metric.ev_h_q]);
+      if (dut.g_ch[0].u_gi.u_metric.p1_det_valid === 1'b1)
+        $display("gim det sidx %0d", dut.g_ch[0].u_gi.u_metric.p1_det_sidx);
+      if (dut.g_ch[0].u_gi.u_metric.en_rise === 1'b1)
+        $display("gim en at sidx %0d", dut.g_ch[0].u_gi.u_metric.in_sidx);
+    end
+  end
+
   // ==========================================================================
   // Accuracy taps of channel 0
   // ==========================================================================
@@ -631,6 +657,7 @@ module bol_tb;
     reset_mode    = arg_int("reset_mode", 0);
     trace_events  = arg_int("trace", 1);
     trace_trk     = arg_int("trace_trk", 0);
+    trace_gi      = arg_int("trace_gi", 0);
     fw_wait_l1_ready = arg_int("fw_l1_ready", 0);
     l1_votes      = arg_int("l1_votes", 1);
     stop_after_l1 = arg_int("stop_after_l1", 0);

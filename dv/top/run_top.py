@@ -3361,6 +3361,8 @@ def main():
     parser.add_argument("--ldata", type=int, help="data symbols a frame, in place of the size's")
     parser.add_argument("--max-cycles", type=int,
                         help="stop a long run early at the watchdog; the test then fails")
+    parser.add_argument("--trace-gi", action="store_true",
+                        help="log every guard-metric evaluation of channel 0 to sim.log")
     parser.add_argument("--compare-only", action="store_true",
                         help="compare the results of the last simulation again")
     args = parser.parse_args()
@@ -3375,6 +3377,8 @@ def main():
     spec = dict(table[base], name=args.test, seed=args.seed)
     if args.max_cycles:
         spec["max_cycles"] = args.max_cycles
+    if args.trace_gi:
+        spec["args"] = list(spec["args"]) + ["+trace_gi=1"]
     if args.ldata:
         spec["ldata"] = {parse_fft(args.fft): args.ldata}
     for arg in spec["args"]:
