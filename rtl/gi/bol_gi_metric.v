@@ -319,6 +319,14 @@ module bol_gi_metric (
   reg        [      ACC_W:0] ev_frem_q;
   reg        [      ACC_W:0] ev_fden_q;
   reg        [DIV_STEPS-1:0] ev_fquo_q;
+  reg        [         12:0] ev_ctol_q;
+
+  // The peak of a shortened filter can lie anywhere on a plateau of N_G - L
+  // samples, so the carry window widens by that much, up to N_G / 2. It is
+  // formed when the evaluation starts to keep the subtraction off the window
+  // tests.
+  wire [  12:0] pick_plat;
+  wire [  12:0] pick_ctol;
 
   // lowest pending hypothesis
   reg        [       HW-1:0] ev_pick;
@@ -334,6 +342,11 @@ module bol_gi_metric (
       end
     end
   end
+
+  assign pick_plat = hyp_gi[ev_pick] - len_q[ev_pick];
+  assign pick_ctol = (pick_plat > {2'd0, hyp_gi[ev_pick][12:2]})
+                   ? {1'd0, hyp_gi[ev_pick][12:1]}
+                   : {2'd0, hyp_gi[ev_pick][12:2]} + pick_plat;
 
   wire [ACC_W:0] ev_den = {1'b0, ev_e_q[ev_h_q]};
   wire [ACC_W:0] ev_shift = {ev_rem_q[ACC_W-1:0], 1'b0};
@@ -367,9 +380,8 @@ module bol_gi_metric (
   wire signed [32:0] ev_ng = $signed({16'd0, hyp_ng[eh]});
   wire signed [32:0] ev_carry = ev_delta - $signed(P1_LEN);
   wire [12:0] ev_tol = {2'd0, hyp_gi[eh][12:2]} + {1'd0, hyp_gi[eh][12:1]};
-  wire [12:0] ev_ctol = {2'd0, hyp_gi[eh][12:2]};
   wire signed [32:0] tol_s = $signed({20'd0, ev_tol});
-  wire signed [32:0] ctol_s = $signed({20'd0, ev_ctol});
+  wire signed [32:0] ctol_s = $signed({20'd0, ev_ctol_q});
   wire signed [32:0] jump0 = ev_carry_q;
   wire signed [32:0] jump1 = ev_carry_q + ev_ng;
   wire signed [32:0] jump2 = ev_carry_q + (ev_ng <<< 1);
@@ -413,8 +425,11 @@ module bol_gi_metric (
   wire ev_forgive = anch_q[eh] && !ev_hit && !ev_pass && (miss_q[eh] != MISS_MAX) && !ev_expire;
   wire ev_broken = anch_q[eh] && !ev_hit && !ev_pass && ((miss_q[eh] == MISS_MAX) || ev_expire);
   wire pend_next = ev_jump_q ? !ev_now_ok_q : pend_open;
-  // the filter length stays at the guard until the P2 decision is made
-  wire ev_shrink = ((rho_new_q < githr) || ev_broken) && (len_q[eh] > hyp_lmin[eh]) && !p2_hold;
+  // The filter length stays at the guard until the P2 decision is made. A
+  // high peak holds it against a low average, because after a FEF part the
+  // average trails the returning symbols and a clear there loses them.
+  wire ev_low = (rho_new_q < githr) && (ev_q_q < githr);
+  wire ev_shrink = (ev_low || ev_broken) && (len_q[eh] > hyp_lmin[eh]) && !p2_hold;
   wire [12:0]        len_dn = (len_q[eh] > hyp_lmin[eh] + hyp_step[eh]) ? len_q[eh] - hyp_step[eh]
                                                                       : hyp_lmin[eh];
   wire [31:0] pred_anchor = ev_sidx_q[eh] + {15'd0, hyp_ng[eh]};
@@ -533,6 +548,7 @@ module bol_gi_metric (
       ev_frem_q    <= {(ACC_W + 1) {1'b0}};
       ev_fden_q    <= {(ACC_W + 1) {1'b0}};
       ev_fquo_q    <= {DIV_STEPS{1'b0}};
+      ev_ctol_q    <= 13'd0;
       stat_peak    <= 16'd0;
       stat_hyp     <= 3'd0;
       stat_found   <= 1'b0;
@@ -644,6 +660,7 @@ module bol_gi_metric (
             ev_frem_q <= {1'b0, ev_nbd_q[ev_pick]};
             ev_fden_q <= {1'b0, ev_mag_q[ev_pick]} + {1'b0, ev_nbd_q[ev_pick]};
             ev_fquo_q <= {DIV_STEPS{1'b0}};
+            ev_ctol_q <= pick_ctol;
           end
         end
         EV_DIV: begin

@@ -324,7 +324,8 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=(), co
             back = hyp.anchored and -tol <= delta + hyp.ng <= tol
             ahead = hyp.anchored and -tol <= delta - hyp.ng <= tol
             carry_d = delta - P1_LEN
-            ctol = hyp.gi >> 2
+            # the peak may lie anywhere on the plateau of a shortened filter
+            ctol = (hyp.gi >> 2) + min(hyp.gi - hyp.length, hyp.gi >> 2)
             in_carry = (not dvbt and hyp.anchored
                         and any(-ctol <= carry_d + j * hyp.ng <= ctol for j in range(3)))
 
@@ -348,7 +349,8 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=(), co
                        and not expire)
             broken = hyp.anchored and not hit and not passed and (hyp.missed == MISS_MAX or expire)
             pend_next = (not confirmed(pk_sidx)) if carry else pend_open
-            shrink = (rho_new < thr or broken) and hyp.length > hyp.lmin and not decision.hold
+            low = rho_new < thr and q < thr
+            shrink = (low or broken) and hyp.length > hyp.lmin and not decision.hold
             evals.append((h, q, pk_sidx, hyp.length, rho_new, pk_lag))
             length_before = hyp.length
             hyp.rho = rho_new

@@ -25,7 +25,9 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(
 # and p2 the expected outcome of the decision on the P2 guard ("found" with
 # the transmitted guard, or "refused"). fef is (frames, length, first): a FEF
 # part of length samples, a burst and then noise, before the P1 of every
-# frame whose number modulo frames is first.
+# frame whose number modulo frames is first. lead starts the search that many
+# samples before the first FEF part, as the configuration load does at the
+# top level, and bound is the last T2 frame in which the guard may be found.
 CASES = {
     "dvbt_awgn": dict(dvbt=1, true=(10, 128), snr=15.0, echo=None, thr=2458, avg=2,
                       hyps=[(10, 256), (10, 128), (10, 64), (10, 32), (11, 512), (11, 256),
@@ -121,6 +123,10 @@ CASES = {
     "t2_fef_carry_1k": dict(dvbt=0, true=(10, 64), snr=40.0, echo=None, thr=0x800, avg=4,
                             hyps=[(10, 64)], expect=(64, 10), s2=0b0110, seed=41, periods=140,
                             p1=(1, 4810), frame=7, fef=(2, 7812, 1), p1_level=True),
+    "t2_fef_lead_1k": dict(dvbt=0, true=(10, 64), snr=40.0, echo=None, thr=0x800, avg=4,
+                           hyps=[(10, 64)], expect=(64, 10), s2=0b0110, seed=4, periods=140,
+                           p1=(1, 4810), frame=7, fef=(2, 7812, 1), p1_level=True, lead=3269,
+                           bound=2),
     "t2_confirm": dict(dvbt=0, true=(10, 256), snr=12.0, echo=None, thr=2458, avg=2,
                        hyps=[(11, 512), (11, 256), (10, 256), (10, 128), (10, 64), (11, 64)],
                        expect=(256, 10), s2=0b0110, seed=4),
@@ -286,6 +292,10 @@ def main():
     kinds = []
     samples, p1_index = make_signal(case, total, kinds)
     sidx0 = 0xFFFF0000
+    if "lead" in case:
+        fef_starts = [at for at, kind in zip(p1_index, kinds)
+                      if kind == "fef" and at >= en_at + case["lead"]]
+        en_at = fef_starts[0] - case["lead"]
 
     dets = detections(case, p1_index, en_at, total, sidx0)
     decs = []
@@ -496,6 +506,12 @@ def main():
             print(f"FIGURE gi metric {args.case} FEF {case['fef'][1]} {name} guard found at "
                   f"stimulus sample {at}, {at - en_at} after the search began, in T2 frame "
                   f"{frame} of {len(t2_starts)}")
+            if name == "design" and frame > case.get("bound", frame):
+                print(f"ERROR guard found in T2 frame {frame}, bound {case['bound']}")
+                errors += 1
+        if "bound" in case and rtl_found is None:
+            print(f"ERROR no guard found, bound T2 frame {case['bound']}")
+            errors += 1
     if rtl_found:
         print(f"FIGURE gi metric {args.case} found guard {rtl_found[0]} log2 {rtl_found[1]} "
               f"hypothesis {rtl_found[3]} quality {rtl_found[4] / 4096:.3f} "
