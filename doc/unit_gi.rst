@@ -234,10 +234,14 @@ evaluated as follows.
    symbol already counted, seen again because its peak reached across the
    period boundary. It is ignored, neither hit nor miss, and ``k`` stays.
    For T2 a peak in none of the three windows is taken as a carry when
-   ``p - a - k (N + N_G) - 2,048 + j (N + N_G)`` lies within ``N_G / 4``
-   for ``j`` = 0, 1 or 2, because a P1 of 2,048 samples between the two
-   moves every later symbol by its length. The narrower window keeps a
-   drifting wrong guard from being carried on by chance. The anchor then
+   ``p - a - k (N + N_G) - 2,048 + j (N + N_G)`` lies within ``N_G / 4 +
+   min(N_G - L, N_G / 4)`` for ``j`` = 0, 1 or 2, because a P1 of 2,048
+   samples between the two moves every later symbol by its length. The
+   narrower window keeps a drifting wrong guard from being carried on by
+   chance. ``N_G - L`` is the width of the plateau of a shortened filter,
+   on which the anchor and the carried peak can lie at opposite ends, and
+   the bound of ``N_G / 2`` keeps the window clear of the next symbol at
+   2K, whose carry offset for ``j`` = 1 is ``N_G``. The anchor then
    moves to ``p - k (N + N_G)``, and the carry waits for the P1
    confirmation described below. A carry is refused while an earlier one of
    the run still waits. A peak that lies in a carry window and in one of the
@@ -249,11 +253,14 @@ evaluated as follows.
    because a P1 spoils the sums of two periods. A third miss in a row ends
    the run, and the peak becomes the anchor of a new run if ``q >=
    CTL_GITHR``.
-5. If ``rho`` is below ``CTL_GITHR``, or a run has just ended, and ``L`` is
-   above ``N_G / 4``, ``L`` is reduced by ``N_G / 8`` (at least 1, never below
-   ``N_G / 4``), the sums are cleared and the run is dropped. This is the
-   adaptive filter length of the reference. A low peak and a peak that
-   wanders from symbol to symbol both show ISI. Under a strong echo inside
+5. If ``rho`` and ``q`` are both below ``CTL_GITHR``, or a run has just
+   ended, and ``L`` is above ``N_G / 4``, ``L`` is reduced by ``N_G / 8``
+   (at least 1, never below ``N_G / 4``), the sums are cleared and the run
+   is dropped. This is the adaptive filter length of the reference. A low peak and a peak that
+   wanders from symbol to symbol both show ISI. A FEF part pulls ``rho``
+   below the threshold, and it recovers only over several symbols after the
+   FEF part, so a peak at or above the threshold holds ``L``. A clear there
+   would lose the first symbols of the frame. Under a strong echo inside
    the guard the full-length metric has a plateau as wide as the echo delay,
    and the shorter filter narrows it toward the part of the guard that both
    paths share. ``L`` is never increased during an acquisition. The metric
@@ -269,7 +276,7 @@ period. When the anchor of a run or a carry is such a peak, and the next
 peak is ignored as the symbol already counted with ``q >= CTL_GITHR``, the
 anchor moves to that peak, so that position ``k - 1`` lies at it. A grid
 left on the rising edge would put the carry at the next P1 outside its
-window of ``N_G / 4``. Counting positions rather than periods keeps the
+window. Counting positions rather than periods keeps the
 place of a peak against the period boundaries from turning into misses. A
 peak cut at the end of a period, or a metric plateau that spans the
 boundary, gives two evaluations of one symbol in adjacent periods, and the
@@ -315,8 +322,10 @@ consistent leaves the anchor on the grid before the P1, so after the next
 P1 the peaks lie 4,096 samples off and the run ends. A T2 frame of fewer
 than 12 symbols then never completes a run, and the guard is never found.
 The confirmed carry is given precedence to avoid this. Up to 8K the guard
-is at most 2,048 samples, and the windows meet at most in one boundary
-sample.
+is at most 2,048 samples, and at the full filter length the windows meet at
+most in one boundary sample. A shortened filter widens the carry window, and
+from a guard of 1,639 samples (8K 1/4) the windows then overlap, where the
+same precedence decides.
 From 16K a period is longer than ``P1_WAIT``, so an unconfirmed carry ends
 its run at the next evaluation. This costs nothing there, because the
 detection arrives before the carried peak itself for an echo delay ``D`` up
@@ -1488,6 +1497,9 @@ Case                      Signal and hypotheses                           Result
                           every two frames, each burst detected 4,810
                           samples after its start, one hypothesis,
                           threshold 0x800, ``CTL_GIAVG`` 4, 140 periods
+``t2_fef_lead_1k``        as ``t2_fef_carry_1k``, seed 4, the search      1K 1/16 found in T2 frame 2
+                          starting 3,269 samples before the first FEF     (bound 2), at stimulus sample
+                          part                                            37,645, q 1.000
 ``t2_frames_16k``         16K, 1/4, 30 dB, a burst before every six       16K 1/4 found across two
                           symbols from the third, each detected 4,810     confirmed carries, q 0.884,
                           samples after its start, the seven guards of    offset +0.039
@@ -1544,6 +1556,17 @@ frame, at stimulus sample 64,166. ``python3 dv/unit/gi/run_metric.py --case
 t2_fef_carry_1k --fef LEN`` runs the case with a FEF part of ``LEN``
 samples. The design matched the model with FEF parts of 7,708, 8,084,
 8,244, 8,284, 8,564 and 8,780 samples, run once each.
+
+``t2_fef_lead_1k`` starts the search 3,269 samples before the first FEF
+part, as the configuration load starts it in the top-level test
+``gi_fef_carry_1k``, and fails when the guard is found after the second T2
+frame. The evaluations of the FEF part pull ``rho`` below the threshold,
+and with ``CTL_GIAVG`` 4 it is still below at the first symbols of the next
+frame. Under the rule that shrank ``L`` on a low ``rho`` alone, each of
+those high peaks cleared the sums and lost the next period too, and the
+shortened filter put the carried peak at the other end of its plateau,
+outside the carry window of ``N_G / 4``. The design and the model of that
+rule found the guard of this signal in T2 frame 6.
 
 ``python3 dv/unit/gi/fef_sweep.py`` runs the model on the signal of this
 case for seeds 1 to 10 and FEF parts of 7,700 to 8,788 samples in steps of

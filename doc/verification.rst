@@ -824,7 +824,10 @@ that pair. The three-frame target leaves two frames from the guard to the
 first data cell, and the FEF phase rule of the architecture (section 4.2)
 up to ``CFG_FEFINT`` frames more, so the first data cell may come at most
 ``CFG_FEFINT`` + 2 frames after the pair. The testbench prints the sent
-frame on air at the first ``EV_GI_FOUND`` and at the first P1 event.
+frame on air at the first ``EV_GI_FOUND`` and at the first P1 event. With
+``--trace-gi``, ``run_top.py`` has the testbench log every evaluation of the
+guard metric of channel 0, its decision and the P1 detections to
+``sim.log`` (lines ``gim``).
 5.4 Sizes, builds and channels
 ------------------------------
 
