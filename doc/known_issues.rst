@@ -506,21 +506,22 @@ Front end and acquisition:
 
 * With a FEF part after every two T2 frames (1K, guard 1/16, seven symbols a
   frame, one hypothesis) the guard is found in the first pair of frames for
-  320 of the 350 signals of ``python3 dv/unit/gi/fef_sweep.py`` and later
-  for the rest, 5 of them not within 140 periods (guard-interval unit
-  specification, section 6). Four causes were seen in the runs looked into.
-  A FEF part ends every run, so ``L`` shrinks and the sums are cleared, and
-  the first symbol after the FEF part can go unevaluated. Once ``L`` is
-  below ``N_G`` the metric has a plateau of ``N_G - L + 1`` samples over
-  which its peak wanders, and a plateau that spans a period boundary gives
-  one peak for two symbols, so a symbol goes uncounted. The carry window of
-  ``N_G / 4`` (16 samples) is narrower than the plateau (25 samples at ``L``
-  = 40), so a carry between peaks at opposite ends of it is refused and the
-  run ends. At ``L = N_G / 4`` a noise peak inside a P1 can pass the
-  threshold of 0x800 and be carried, and no detection confirms it because
-  it lies less than ``2,048 + N / 2`` samples after the P1 start. Periods
-  cut around the predicted peak after a carry, and a carry window as wide as
-  the plateau, were not tried.
+  344 of the 350 signals of ``python3 dv/unit/gi/fef_sweep.py`` and in the
+  second pair for the other 6 (guard-interval unit specification, section
+  6), which were not looked into. Every FEF part still ends the run, and
+  ``L`` shrinks at that and at each low evaluation inside the FEF part. In
+  the top-level test ``gi_fef_carry_1k`` ``L`` was 32 when the guard was
+  found in the first pair. Before the change ``L`` reached 16 at the second
+  FEF part of that test. There the plateau (49 samples) is wider than the
+  carry window of ``N_G / 2`` (32 samples), a plateau that spans a period
+  boundary gives one peak for two symbols, and noise peaks inside a P1
+  reached ``q`` 0.51 to 0.62, above the threshold of 0x800. A signal whose
+  first pair is lost can meet these in the pairs after it.
+* A shortened filter widens the carry window of the guard metric, so at 8K
+  1/4 it overlaps the window of the expected position, and a peak there is
+  taken as a carry when a P1 detection confirms it. No metric unit case
+  runs an 8K signal across a P1, and whether a top-level test does so with
+  a shortened filter was not checked.
 * A noiseless 1K T2 channel with ``CFG_FC`` set and ``CFG_LDATA`` 1 (the
   closing symbol alone) gave P2 MER 39.84 dB against 40 dB, with the closing
   symbol at 41.28 dB, in one run by hand (``python3 dv/top/run_top.py --test

@@ -1571,23 +1571,25 @@ rule found the guard of this signal in T2 frame 6.
 ``python3 dv/unit/gi/fef_sweep.py`` runs the model on the signal of this
 case for seeds 1 to 10 and FEF parts of 7,700 to 8,788 samples in steps of
 32, 350 signals in all, and gives the T2 frame in which the guard is found.
-The results are listed below. The column for the run counted in periods
-comes from the model of that rule on the same signals, run before the
-change.
+The results are listed below. The first column is the rule of section 3.1.
+The other two come from the models of earlier rules on the same signals,
+each run before the next change. The middle one shrank ``L`` on a low
+``rho`` alone and had a carry window of ``N_G / 4``, and the last one also
+counted the run in periods.
 
-=====================  ====================  ========================
-Guard found            Counted in positions  Counted in periods
-=====================  ====================  ========================
-frame 2 (first pair)   320                   313
-frame 4                18                    19
-frame 6                5                     6
-frame 8                2                     2
-frame 10               0                     3
-not in 140 periods     5                     7
-=====================  ====================  ========================
+=====================  ==============  ====================  ==================
+Guard found            Section 3.1     Low ``rho`` alone     Counted in periods
+=====================  ==============  ====================  ==================
+frame 2 (first pair)   344             320                   313
+frame 4                6               18                    19
+frame 6                0               5                     6
+frame 8                0               2                     2
+frame 10               0               0                     3
+not in 140 periods     0               5                     7
+=====================  ==============  ====================  ==================
 
-The late finds that remain have other causes, listed with the weaknesses
-of the known issues (section 4).
+The six late finds that remain were not looked into. They are listed with
+the weaknesses of the known issues (section 4).
 
 The burst of ``t2_p1_carry`` and ``t2_p1_undetected`` stands in for P1 and
 is random QPSK. The detection is moved off every period end by a few samples,
