@@ -10,6 +10,7 @@ module bol_gi_base (
     input  wire               start,
     input  wire signed [31:0] diff,
     input  wire               link,
+    input  wire               acq,
     input  wire signed [15:0] link_base,
     input  wire        [16:0] period,
     input  wire        [12:0] tol,
@@ -52,6 +53,7 @@ module bol_gi_base (
   reg                      fresh_q;
   reg                      rebased_q;
   reg                      link_q;
+  reg                      acq_q;
   reg                      far_q;
   reg                      carry_q;
 
@@ -68,6 +70,14 @@ module bol_gi_base (
   wire                     above = (past_end > tol_s);
   wire                     near_start = !below && (dist_q <= tol_s);
   wire                     near_end = !above && (past_end >= -tol_s);
+
+  // An acquisition P1 after an undetected one lies 2,048 samples off the old
+  // grid, which the reduction can fold to within the guard. A grid is
+  // carried only for a distance below half the guard and 1,024 samples.
+  wire        [      11:0] tol_half = tol[12:1];
+  wire        [      11:0] alias_lim = (tol_half > 12'd1024) ? 12'd1024 : tol_half;
+  wire        [      13:0] dev_mag = dev_q[13] ? 14'd0 - dev_q : dev_q;
+  wire                     dev_alias = acq_q && !link_q && (dev_mag >= {2'd0, alias_lim});
 
   // ==========================================================================
   // Place of the window against the new P1 timing
@@ -139,6 +149,7 @@ module bol_gi_base (
       moved     <= 1'b0;
       rebased_q <= 1'b0;
       link_q    <= 1'b0;
+      acq_q     <= 1'b0;
       far_q     <= 1'b0;
       carry_q   <= 1'b0;
       base      <= 17'sd0;
@@ -161,6 +172,7 @@ module bol_gi_base (
         steps_q   <= {STEP_W{1'b0}};
         off_cap_q <= off;
         link_q    <= link;
+        acq_q     <= acq;
         far_q     <= 1'b0;
       end else if (abort) begin
         bs_q <= B_IDLE;
@@ -183,6 +195,7 @@ module bol_gi_base (
           end
           B_SUM: begin
             cand_q <= link_q ? {link_base[15], link_base} : base + {{3{dev_q[13]}}, dev_q};
+            if (dev_alias) far_q <= 1'b1;
             bs_q   <= B_JUDGE;
           end
           B_JUDGE: begin

@@ -741,6 +741,7 @@ module bol_gi_win #(
       .start      (base_start),
       .diff       (base_diff),
       .link       (link_hit),
+      .acq        (fs_q == F_RUN),
       .link_base  (link_base),
       .period     (ng_q),
       .tol        (lk_gi_q),

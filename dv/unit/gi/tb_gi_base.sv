@@ -37,6 +37,7 @@ module tb_gi_base;
       .start      (start),
       .diff       (diff),
       .link       (1'b0),
+      .acq        (1'b0),
       .link_base  (16'sd0),
       .period     (17'(NG)),
       .tol        (13'(G)),
