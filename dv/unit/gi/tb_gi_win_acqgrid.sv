@@ -52,7 +52,7 @@ module tb_gi_win_acqgrid;
   initial begin
     p[0] = widx + 100;
     p[1] = p[0] + FRAME - 30;
-    p[2] = p[1] + FRAME + 35;
+    p[2] = p[1] + FRAME + 25;
     p[3] = p[2] + FRAME - 10;
     p[4] = p[3] + FRAME + 24;
     p[5] = p[4] + FRAME - 18;
@@ -73,13 +73,14 @@ module tb_gi_win_acqgrid;
     add_frame(grid + FRAME, ended(grid + FRAME, 0, p[2] + DET_LAT), 2, 0, 0, 0);
 
     // configuration loaded before the decode of p[2], whose frame is the
-    // first locked one, 35 samples late on the acquisition grid
+    // first locked one, 25 samples late on the acquisition grid, which is
+    // within the carry bound of half the guard
     wait_widx(p[2] + DET_LAT + 10);
     load_config(0, 0);
     for (i = 2; i <= 4; i = i + 1) add_frame(grid + i * FRAME, NP2 + LDATA, i + 1, 1, 1, 0);
 
     wait_widx(p[2] + DEC_LAT + 100);
-    place = GRID + 30 - 35;
+    place = GRID + 30 - 25;
     if ($signed(stat_off) != place)
       fail($sformatf("window place %0d in the first locked frame, %0d expected", $signed(stat_off),
                      place));
@@ -87,7 +88,7 @@ module tb_gi_win_acqgrid;
     wait_widx(p[5] + DEC_LAT + 100);
     count = n_exp;
     wait_jobs(count, 400000);
-    place = GRID + 30 - 35 + 10 - 24 + 18;
+    place = GRID + 30 - 25 + 10 - 24 + 18;
     if ($signed(stat_off) != place)
       fail($sformatf("window place %0d at the end, %0d expected", $signed(stat_off), place));
 
