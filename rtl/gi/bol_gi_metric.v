@@ -127,6 +127,7 @@ module bol_gi_metric (
   reg        [          31:0] pred_q      [0:NHYP-1];
   reg        [      NHYP-1:0] anch_q;
   reg        [      NHYP-1:0] cut_q;
+  reg        [      NHYP-1:0] defer_q;
   reg        [     RUN_W-1:0] hits_q      [0:NHYP-1];
   reg        [           1:0] miss_q      [0:NHYP-1];
   reg        [           7:0] nev_q       [0:NHYP-1];
@@ -135,12 +136,15 @@ module bol_gi_metric (
   reg signed [   DRIFT_W-1:0] run_lo_q    [0:NHYP-1];
   reg signed [   DRIFT_W-1:0] run_hi_q    [0:NHYP-1];
   reg signed [   DRIFT_W-1:0] drift_q     [0:NHYP-1];
+  reg signed [   DRIFT_W-1:0] defer_dev_q [0:NHYP-1];
 
   reg                         done_q;
   reg                         p2_en_q;
   reg        [           3:0] set_log2_q;
   reg                         det_seen_q;
   reg        [          31:0] det_sidx_q;
+  reg                         det_prev_seen_q;
+  reg        [          31:0] det_prev_sidx_q;
 
   // fields of other units; the top bits of the differences are sign copies
   wire                        unused_bits;
@@ -441,11 +445,28 @@ module bol_gi_metric (
   // A peak moved to its uncut position carries the grid with it. On a run
   // start it becomes the anchor, and after a carry the drift takes up the move.
   wire signed [DRIFT_W-1:0] regrid_dev = ev_back_q[DRIFT_W-1:0] + drift_q[eh];
-  wire signed [DRIFT_W-1:0] regrid_lo = (regrid_dev < run_lo_q[eh]) ? regrid_dev : run_lo_q[eh];
-  wire signed [DRIFT_W-1:0] regrid_hi = (regrid_dev > run_hi_q[eh]) ? regrid_dev : run_hi_q[eh];
   wire regrid_start = (hits_q[eh] == {RUN_W{1'b0}});
-  wire signed [DRIFT_W-1:0] run_lo_next = (ev_dev < run_lo_q[eh]) ? ev_dev : run_lo_q[eh];
-  wire signed [DRIFT_W-1:0] run_hi_next = (ev_dev > run_hi_q[eh]) ? ev_dev : run_hi_q[eh];
+
+  // A hit cut at the period end enters the set only at the next evaluation,
+  // as itself or as the uncut peak of the same symbol that replaces it. The
+  // set is registered with that entry before the evaluation ends.
+  wire fold_same = ev_same && !(pend_open && ev_stale_q) && (ev_q >= githr);
+  wire signed [DRIFT_W-1:0] fold_dev = fold_same ? regrid_dev : defer_dev_q[eh];
+  wire signed [DRIFT_W-1:0] fold_lo = (defer_q[eh] && (fold_dev < run_lo_q[eh])) ? fold_dev
+                                    : run_lo_q[eh];
+  wire signed [DRIFT_W-1:0] fold_hi = (defer_q[eh] && (fold_dev > run_hi_q[eh])) ? fold_dev
+                                    : run_hi_q[eh];
+  reg signed  [DRIFT_W-1:0] set_lo_q;
+  reg signed  [DRIFT_W-1:0] set_hi_q;
+  wire signed [DRIFT_W-1:0] run_lo_next = (ev_dev < set_lo_q) ? ev_dev : set_lo_q;
+  wire signed [DRIFT_W-1:0] run_hi_next = (ev_dev > set_hi_q) ? ev_dev : set_hi_q;
+  wire cut_carry = ev_jump_q && ev_cut_q[eh];
+  wire cut_hit = ev_cut_q[eh];
+
+  // The grid is linked to the last P1 that starts before the run's last
+  // peak. One that starts after it is detected before a long period ends.
+  wire [31:0] det_lead = ev_sidx_q[eh] - det_sidx_q;
+  wire link_prev = det_lead[31];
   wire [12:0] len_short = hyp_gi[eh] - len_q[eh];
 
   reg                      moff_go_q;
@@ -485,8 +506,11 @@ module bol_gi_metric (
       ev_req_q     <= {NHYP{1'b0}};
       anch_q       <= {NHYP{1'b0}};
       cut_q        <= {NHYP{1'b0}};
+      defer_q      <= {NHYP{1'b0}};
       pend_q       <= {NHYP{1'b0}};
       moff_go_q    <= 1'b0;
+      set_lo_q     <= {DRIFT_W{1'b0}};
+      set_hi_q     <= {DRIFT_W{1'b0}};
       mid_lo_q     <= {DRIFT_W{1'b0}};
       mid_hi_q     <= {DRIFT_W{1'b0}};
       last_dev_q   <= {DRIFT_W{1'b0}};
@@ -498,6 +522,8 @@ module bol_gi_metric (
       set_log2_q   <= 4'd0;
       det_seen_q   <= 1'b0;
       det_sidx_q   <= 32'd0;
+      det_prev_seen_q <= 1'b0;
+      det_prev_sidx_q <= 32'd0;
       ev_st_q      <= EV_IDLE;
       ev_h_q       <= {HW{1'b0}};
       ev_cnt_q     <= 4'd0;
@@ -559,6 +585,7 @@ module bol_gi_metric (
         run_lo_q[hi]    <= {DRIFT_W{1'b0}};
         run_hi_q[hi]    <= {DRIFT_W{1'b0}};
         drift_q[hi]     <= {DRIFT_W{1'b0}};
+        defer_dev_q[hi] <= {DRIFT_W{1'b0}};
       end
     end else if (ctl_restart || en_rise) begin
       moff_go_q   <= 1'b0;
@@ -569,6 +596,7 @@ module bol_gi_metric (
       ev_req_q    <= {NHYP{1'b0}};
       anch_q      <= {NHYP{1'b0}};
       cut_q       <= {NHYP{1'b0}};
+      defer_q     <= {NHYP{1'b0}};
       pend_q      <= {NHYP{1'b0}};
       done_q      <= 1'b0;
       p2_en_q     <= !cfg_dvbt && (t2_log2 >= 4'd14);
@@ -591,8 +619,10 @@ module bol_gi_metric (
 
       // last P1 detection
       if (p1_det_valid) begin
-        det_seen_q <= 1'b1;
-        det_sidx_q <= p1_det_sidx;
+        det_seen_q      <= 1'b1;
+        det_sidx_q      <= p1_det_sidx;
+        det_prev_seen_q <= det_seen_q;
+        det_prev_sidx_q <= det_sidx_q;
       end
 
       // clear taken by the sums
@@ -674,6 +704,8 @@ module bol_gi_metric (
           ev_jump_q <= ev_jump && !pend_open;
           ev_same_q <= ev_same;
           ev_skip_q <= ev_skip;
+          set_lo_q  <= fold_lo;
+          set_hi_q  <= fold_hi;
         end
         default: begin
           ev_st_q      <= EV_IDLE;
@@ -682,6 +714,7 @@ module bol_gi_metric (
           nev_q[eh]    <= (nev == 8'hFF) ? nev : nev + 1'b1;
           pend_q[eh]   <= pend_open;
           cut_q[eh]    <= 1'b0;
+          defer_q[eh]  <= 1'b0;
           if (ev_shrink) begin
             len_q[eh]  <= len_dn;
             clr_q[eh]  <= 1'b1;
@@ -691,14 +724,19 @@ module bol_gi_metric (
           end else if (ev_hit) begin
             pred_q[eh]  <= pred_step;
             drift_q[eh] <= drift_next;
-            if (hits_q[eh] != GI_RUN) begin
+            if ((hits_q[eh] != GI_RUN) && !cut_hit) begin
               run_lo_q[eh] <= run_lo_next;
               run_hi_q[eh] <= run_hi_next;
+            end else begin
+              run_lo_q[eh] <= set_lo_q;
+              run_hi_q[eh] <= set_hi_q;
             end
             hits_q[eh]  <= (hits_q[eh] == GI_RUN) ? GI_RUN : hits_q[eh] + 1'b1;
             miss_q[eh]  <= 2'd0;
             pend_q[eh]  <= pend_next;
-            cut_q[eh]   <= ev_jump_q && ev_cut_q[eh];
+            cut_q[eh]   <= cut_carry;
+            defer_q[eh] <= cut_hit && (hits_q[eh] != GI_RUN);
+            defer_dev_q[eh] <= ev_dev;
             if (ev_jump_q) pend_sidx_q[eh] <= ev_sidx_q[eh];
           end else if (ev_pass) begin
             if (ev_regrid) begin
@@ -708,16 +746,19 @@ module bol_gi_metric (
                 run_lo_q[eh] <= {DRIFT_W{1'b0}};
                 run_hi_q[eh] <= {DRIFT_W{1'b0}};
               end else begin
-                drift_q[eh] <= regrid_dev;
-                if (hits_q[eh] != GI_RUN) begin
-                  run_lo_q[eh] <= regrid_lo;
-                  run_hi_q[eh] <= regrid_hi;
-                end
+                drift_q[eh]  <= regrid_dev;
+                run_lo_q[eh] <= set_lo_q;
+                run_hi_q[eh] <= set_hi_q;
               end
+            end else begin
+              run_lo_q[eh] <= set_lo_q;
+              run_hi_q[eh] <= set_hi_q;
             end
           end else if (ev_forgive) begin
-            pred_q[eh] <= pred_q[eh] + {15'd0, hyp_ng[eh]};
-            miss_q[eh] <= miss_q[eh] + 1'b1;
+            pred_q[eh]   <= pred_q[eh] + {15'd0, hyp_ng[eh]};
+            miss_q[eh]   <= miss_q[eh] + 1'b1;
+            run_lo_q[eh] <= set_lo_q;
+            run_hi_q[eh] <= set_hi_q;
           end else begin
             anch_q[eh]   <= (ev_q_q >= githr);
             cut_q[eh]    <= (ev_q_q >= githr) && ev_cut_q[eh];
@@ -738,11 +779,11 @@ module bol_gi_metric (
             found_log2  <= hyp_log2[eh];
             found_sidx  <= ev_sidx_q[eh] + {19'd0, hyp_gi[eh]} - {19'd0, len_q[eh]} + 32'd1;
             found_off   <= ev_off;
-            found_p1_ok <= det_seen_q;
-            found_p1    <= det_sidx_q;
+            found_p1_ok <= link_prev ? det_prev_seen_q : det_seen_q;
+            found_p1    <= link_prev ? det_prev_sidx_q : det_sidx_q;
             moff_go_q   <= 1'b1;
-            mid_lo_q    <= (hits_q[eh] != GI_RUN) ? run_lo_next : run_lo_q[eh];
-            mid_hi_q    <= (hits_q[eh] != GI_RUN) ? run_hi_next : run_hi_q[eh];
+            mid_lo_q    <= (hits_q[eh] != GI_RUN) ? run_lo_next : set_lo_q;
+            mid_hi_q    <= (hits_q[eh] != GI_RUN) ? run_hi_next : set_hi_q;
             last_dev_q  <= ev_dev;
             trim_q      <= len_short - {1'b0, len_short[12:1]};
             stat_peak   <= {4'd0, ev_q_q};
@@ -771,6 +812,7 @@ module bol_gi_metric (
   end
 
   assign unused_bits = &{1'b0, ctl_vec, ev_rem_q[ACC_W], rho_step[Q_W+1:Q_W], ev_frem_q[ACC_W],
+                         det_lead[30:0],
                          ev_fquo_q[DIV_STEPS-8:0]};
 
 endmodule

@@ -78,6 +78,8 @@ class Hypothesis:
         self.pred = 0
         self.anchored = False
         self.cut = False
+        self.defer = False
+        self.defer_dev = 0
         self.hits = 0
         self.missed = 0
         self.nev = 0
@@ -217,6 +219,7 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=(), co
     dets = sorted(dets)
     decs = sorted(decs)
     det_start = None
+    det_prev = None
     decision = P2Decision(not dvbt and t2_log2 >= 14, active, t2_log2, thr,
                           (sidx0 + start) & MASK32)
     if p2 is not None:
@@ -224,6 +227,7 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=(), co
     for n in range(start, len(samples)):
         sidx = (sidx0 + n) & MASK32
         while dets and dets[0][0] <= n:
+            det_prev = det_start
             det_start = dets.pop(0)[1] & MASK32
         while decs and decs[0][0] <= n:
             decision.decode(t2_log2, decs.pop(0)[1] & MASK32)
@@ -356,6 +360,14 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=(), co
             hyp.pend = pend_open
             regrid = hyp.cut and q >= thr
             hyp.cut = False
+            # a cut hit enters the set now, or the uncut peak in its place
+            set_lo, set_hi = hyp.run_lo, hyp.run_hi
+            if hyp.defer:
+                fold = (hyp.drift + delta + hyp.ng if passed and q >= thr
+                        else hyp.defer_dev)
+                set_lo, set_hi = min(set_lo, fold), max(set_hi, fold)
+            hyp.defer = False
+            mid_lo, mid_hi = set_lo, set_hi
             if shrink:
                 hyp.length = (hyp.length - hyp.step if hyp.length > hyp.lmin + hyp.step
                               else hyp.lmin)
@@ -373,8 +385,13 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=(), co
                     dev = (delta - hyp.ng if skip else delta) + hyp.drift
                     hyp.pred = (hyp.pred + (2 if skip else 1) * hyp.ng) & MASK32
                 if hyp.hits != RUN:
-                    hyp.run_lo = min(hyp.run_lo, dev)
-                    hyp.run_hi = max(hyp.run_hi, dev)
+                    mid_lo, mid_hi = min(set_lo, dev), max(set_hi, dev)
+                if hyp.hits != RUN and not cut:
+                    hyp.run_lo, hyp.run_hi = mid_lo, mid_hi
+                else:
+                    hyp.run_lo, hyp.run_hi = set_lo, set_hi
+                hyp.defer = cut and hyp.hits != RUN
+                hyp.defer_dev = dev
                 hyp.hits = min(hyp.hits + 1, RUN)
                 hyp.missed = 0
                 hyp.pend = pend_next
@@ -389,12 +406,13 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=(), co
                         hyp.drift = hyp.run_lo = hyp.run_hi = 0
                     else:
                         hyp.drift += delta + hyp.ng
-                        if hyp.hits != RUN:
-                            hyp.run_lo = min(hyp.run_lo, hyp.drift)
-                            hyp.run_hi = max(hyp.run_hi, hyp.drift)
+                        hyp.run_lo, hyp.run_hi = set_lo, set_hi
+                else:
+                    hyp.run_lo, hyp.run_hi = set_lo, set_hi
             elif forgive:
                 hyp.pred = (hyp.pred + hyp.ng) & MASK32
                 hyp.missed += 1
+                hyp.run_lo, hyp.run_hi = set_lo, set_hi
             else:
                 hyp.anchored = q >= thr
                 hyp.cut = q >= thr and cut
@@ -408,10 +426,13 @@ def run(samples, sidx0, start, hyps, gin, thr, giavg, dvbt, t2_log2, dets=(), co
             if not shrink and hit and hyp.hits == RUN and not pend_next and found is None:
                 found = (hyp.gi, hyp.log2n, (pk_sidx + hyp.gi - length_before + 1) & MASK32, h,
                          q, pk_off)
+                # the grid is linked to the last P1 that starts before the peak
+                link = det_start
+                if det_start is not None and s32(pk_sidx - det_start) < 0:
+                    link = det_prev
                 if grid is not None:
-                    grid.append((middle_offset(hyp.run_lo, hyp.run_hi, dev, hyp.gi,
-                                               length_before),
-                                 int(det_start is not None), det_start or 0))
+                    grid.append((middle_offset(mid_lo, mid_hi, dev, hyp.gi, length_before),
+                                 int(link is not None), link or 0))
     return evals, found
 
 

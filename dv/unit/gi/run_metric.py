@@ -25,7 +25,9 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(
 # and p2 the expected outcome of the decision on the P2 guard ("found" with
 # the transmitted guard, or "refused"). fef is (frames, length, first): a FEF
 # part of length samples, a burst and then noise, before the P1 of every
-# frame whose number modulo frames is first.
+# frame whose number modulo frames is first. grid_tol is the largest distance
+# in samples of the middle grid from a true symbol start, and link_tol the
+# same from the symbol grid of the P1 that the middle grid is linked to.
 CASES = {
     "dvbt_awgn": dict(dvbt=1, true=(10, 128), snr=15.0, echo=None, thr=2458, avg=2,
                       hyps=[(10, 256), (10, 128), (10, 64), (10, 32), (11, 512), (11, 256),
@@ -120,7 +122,11 @@ CASES = {
                               frame=6, gap=23, ppm=50.0, lag=-2),
     "t2_fef_carry_1k": dict(dvbt=0, true=(10, 64), snr=40.0, echo=None, thr=0x800, avg=4,
                             hyps=[(10, 64)], expect=(64, 10), s2=0b0110, seed=41, periods=140,
-                            p1=(1, 4810), frame=7, fef=(2, 7812, 1), p1_level=True),
+                            p1=(1, 4810), frame=7, fef=(2, 7812, 1), p1_level=True,
+                            grid_tol=1),
+    "t2_link_8k": dict(dvbt=0, true=(13, 2048), snr=30.0, echo=None, thr=1638, avg=3,
+                       hyps=[(13, 2048)], expect=(2048, 13), s2=0b0010, seed=19, periods=16, gap=20,
+                       p1=(7, 4810), frame=8, grid_tol=1, link_tol=256),
     "t2_confirm": dict(dvbt=0, true=(10, 256), snr=12.0, echo=None, thr=2458, avg=2,
                        hyps=[(11, 512), (11, 256), (10, 256), (10, 128), (10, 64), (11, 64)],
                        expect=(256, 10), s2=0b0110, seed=4),
@@ -227,6 +233,7 @@ def make_signal(case, total, kinds=None):
         x, ratio = resample(x, case["ppm"])
         p1_at = [(int(round((at - 32) / ratio)), sym) for at, sym in p1_at]
     offset = int(rng.integers(0, n + gi))
+    offset = case.get("offset", offset)
     x = x[offset:offset + total]
     p1_index = [at - offset for at, _ in p1_at if 0 <= at - offset < total]
     if kinds is not None:
@@ -299,7 +306,7 @@ def main():
             word = ((int(value.imag) & 0xFFF) << 12) | (int(value.real) & 0xFFF)
             handle.write(f"{word:06x}\n")
 
-    t2_log2 = {0b011: 10, 0b000: 11, 0b100: 14, 0b101: 15}.get((case["s2"] or 0) >> 1, 0)
+    t2_log2 = {0b011: 10, 0b000: 11, 0b001: 13, 0b100: 14, 0b101: 15}.get((case["s2"] or 0) >> 1, 0)
     model_corr = []
     model_p2 = []
     model_grid = []
@@ -453,6 +460,28 @@ def main():
         errors += 1
     elif rtl_grid:
         print(f"FIGURE gi metric {args.case} middle grid {rtl_grid[0]:+d} samples from the guard found")
+    if rtl_found and rtl_grid and ("grid_tol" in case or "link_tol" in case):
+        period = (1 << case["true"][0]) + case["true"][1]
+        at = (rtl_found[2] + rtl_grid[0] - sidx0) & model.MASK32
+        t2_starts = [st for st, kind in zip(p1_index, kinds) if kind == "t2" and st + 2048 <= at]
+        checks = []
+        if "grid_tol" in case:
+            checks.append(("a true symbol start", t2_starts[-1] if t2_starts else None,
+                           case["grid_tol"]))
+        if "link_tol" in case:
+            linked = (rtl_grid[2] - sidx0) & model.MASK32 if rtl_grid[1] else None
+            checks.append(("the symbol grid of the linked P1", linked, case["link_tol"]))
+        for what, p1_start, tol in checks:
+            if p1_start is None:
+                print(f"ERROR middle grid at stimulus sample {at}: no P1 for {what}")
+                errors += 1
+                continue
+            dist = (at - p1_start - 2048) % period
+            dist = dist - period if dist >= period // 2 else dist
+            print(f"FIGURE gi metric {args.case} middle grid {dist:+d} samples from {what}")
+            if abs(dist) > tol:
+                print(f"ERROR middle grid {dist:+d} samples from {what}, at most {tol} allowed")
+                errors += 1
     if "p2" in case and model_found is not None and model_found[:2] != case["true"][::-1]:
         print(f"ERROR false decision: guard {model_found[0]} found, {case['true'][1]} sent")
         errors += 1
