@@ -821,6 +821,20 @@ Front end and acquisition:
   filter length. Guards of one size listed less than two samples apart can
   refuse the decision, because the division of one segment is still busy
   when the beat of the next arrives.
+* An acquisition T2 P1 carries the guard-interval grid only when its
+  distance from the old grid is below ``min(N_G / 2, 1,024)`` (Guard
+  Interval, section 4.2). At the shortest guards this bound is below the
+  frame-to-frame wander of the P1 timing under an echo inside the guard
+  (about 20 samples at 1K), so such a frame, the first locked frame
+  included, is placed from its P1 timing and its windows move by that
+  wander. No top-level test has been run at those guards with an echo.
+* A middle grid off a true symbol start by 2 samples or more was seen in
+  the model of ``t2_fef_carry_1k`` for some FEF lengths (2 samples at
+  7,784 to 7,816), and by 18 samples for seed 42, with the same result
+  before and after the rule for hits cut at the period end. The cause has
+  not been traced. A carry cut at the period end was not found in a seed or
+  FEF-length sweep of that case to be the earliest peak of a run, so no
+  unit case shows the error that the rule for cut hits removes.
 * The P1 bursts of the older metric cases (``gi_metric_t2_p1_carry``,
   ``gi_metric_t2_p1_undetected`` and ``gi_metric_t2_frames_*``) have a power
   of 1 against ``2 / N`` for the symbols, and the stimulus is scaled and its

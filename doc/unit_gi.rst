@@ -227,10 +227,10 @@ evaluated as follows.
 3. The peak is tested against the run of the hypothesis. A run starts at a
    peak with ``q >= CTL_GITHR``, its anchor ``a``, and counts symbol
    positions from it. Position ``k`` lies at ``a + k (N + N_G)``, and ``k``
-   is the position expected next, one past the last position counted.
-   The peak ``p`` is consistent when it lies within ``T = N_G / 2 + N_G /
-   4`` of position ``k``, or of position ``k + 1``, which then becomes the
-   last position counted. A peak within ``T`` of position ``k - 1`` is the
+   is the position expected next. Position ``k - 1`` is the previous
+   position, counted or missed. The peak ``p`` is consistent when it lies
+   within ``T = N_G / 2 + N_G / 4`` of position ``k``, or of position
+   ``k + 1``, which is then the position counted. A peak within ``T`` of position ``k - 1`` is the
    symbol already counted, seen again because its peak reached across the
    period boundary. It is ignored, neither hit nor miss, and ``k`` stays.
    For T2 a peak in none of the three windows is taken as a carry when
@@ -243,12 +243,17 @@ evaluated as follows.
    the run still waits. A peak that lies in a carry window and in one of the
    three others is taken as a carry when a P1 detection held at its
    evaluation confirms it and no earlier carry waits, and by its position
-   otherwise. A consistent peak with ``q >= CTL_GITHR`` is a hit.
+   otherwise. A consistent peak with ``q >= CTL_GITHR`` is a hit. A taken
+   carry with ``q >= CTL_GITHR`` is a hit at position ``k`` of the moved
+   anchor, and ``k`` then advances by one. A carry below the threshold is a
+   miss and leaves the anchor where it was.
 4. A peak that is neither a hit nor ignored is a miss, and ``k`` advances by
    one. Up to two misses in a row are passed over and the run goes on,
    because a P1 spoils the sums of two periods. A third miss in a row ends
    the run, and the peak becomes the anchor of a new run if ``q >=
-   CTL_GITHR``.
+   CTL_GITHR``. A hit clears the count of misses. An ignored peak leaves it
+   as it is, so misses on either side of it are in a row (a hit, a miss, a
+   late peak of the missed symbol and two more misses end the run).
 5. If ``rho`` is below ``CTL_GITHR``, or a run has just ended, and ``L`` is
    above ``N_G / 4``, ``L`` is reduced by ``N_G / 8`` (at least 1, never below
    ``N_G / 4``), the sums are cleared and the run is dropped. This is the
@@ -340,10 +345,21 @@ unit uses in T2 acquisition (section 4.2). Every peak of the run is placed
 on the run's nominal grid, which starts at the anchor, steps by
 ``N + N_G`` and moves by exactly 2,048 less whole periods at a carry. Of
 the anchor and the first 12 hits, the earliest and the latest peak on that
-grid are kept. Their middle, rounded up, is mapped to a symbol start by
-``peak + (N_G - L) / 2 + 1`` and passed on as an offset from
-``gi_found_sidx`` in the cycle after ``gi_found_valid``, together with the
-start of the last P1 detection. Under a 0 dB pair inside the guard the
+grid are kept. The anchor is the one after a move to an uncut peak. A hit
+on the last sample of its period, a carry included, enters this set only at
+the next evaluation. It enters in its own place, or in the place of the next
+peak when that peak is ignored as the same symbol with ``q >= CTL_GITHR``.
+Otherwise the rising edge of a cut carry, up to ``N_G / 4`` before the true
+peak, would pull the middle early. The middle of the two, rounded up, is
+mapped to a symbol start by ``peak + (N_G - L) / 2 + 1`` and passed on as an
+offset from ``gi_found_sidx`` in the cycle after ``gi_found_valid``,
+together with the start of the P1 detection that the grid is linked to.
+That is the last detection whose start precedes the peak of the run's last
+hit. The hit is evaluated at the end of its period, up to ``N + N_G - 1``
+samples after its peak, so where a period is longer than about 4,811
+samples (4K 1/4 and every guard from 8K) a P1 that starts just after the
+peak can be detected before the evaluation. The detection before the last
+one is kept for that case. Under a 0 dB pair inside the guard the
 per-period peak wanders over the plateau between the two paths, and a
 filter shortened by step 5 spreads it further over the part of the guard
 that it does not fill, so the last peak can lie anywhere on that plateau
@@ -844,29 +860,48 @@ the P1, so symbol 0 stays the first P2 symbol, and the grid enters through
 the window base ``b`` of section 4.3.1.
 
 1. When the guard is found, ``bol_gi_link`` reduces the distance from the
-   frame start of the last P1 detection (its start plus 2,048) to the middle
-   grid modulo ``N + N_G``, one bit a cycle over 32 cycles, to within half a
-   period. The link is the negated remainder. No frame starts while it is
+   frame start of the P1 detection passed with the middle grid (its start
+   plus 2,048, section 3.1) to the middle grid modulo ``N + N_G``, one bit a
+   cycle over 32 cycles, to within half a period. The link is the negated remainder. No frame starts while it is
    computed.
 2. The frame that starts from that P1, from the idle state or as an
    acquisition restart, takes the link as ``b``. A frame from an earlier P1
    is placed from its P1 timing.
-3. Once a frame has taken the link, every later decoded T2 P1 of the
-   acquisition moves ``b`` by its distance from the nearest symbol start of
-   the acquisition frame, as the first locked frame does, so the grid is
-   carried across the P1s and into the first locked frame.
-4. A P1 further than ``N_G`` from every symbol start, and a link or carry
-   that would place the window more than ``N_G`` from the P1 timing of the
-   frame, place that frame from its P1 timing. A re-anchor and a restart
-   clear ``b`` and end the carry.
+3. Once a frame has taken the link, every later decoded T2 P1 that starts a
+   frame while an acquisition frame runs moves ``b`` by its distance ``d``
+   from the nearest symbol start of that frame, as the first locked frame
+   does, so the grid is carried across the P1s and into the first locked
+   frame. The carry is taken only when ``|d| < min(N_G / 2, 1,024)``.
+4. A P1 with a larger ``|d|``, a P1 further than ``N_G`` from every symbol
+   start, and a link or carry that would place the window more than ``N_G``
+   from the P1 timing of the frame, place that frame from its P1 timing. A
+   re-anchor and a restart clear ``b`` and end the carry.
 
-The link is right when no P1 starts between the last detection and the
+The bound of rule 3 covers a T2 P1 that was not detected. The frame before
+it then counts on, and the next P1 lies 2,048 samples plus its wander from
+that frame's symbol grid. The reduction folds this to within ``N_G`` of a
+symbol start at every guard of 2K (``-N_G``), at 8K 1/4, at 16K from 1/8 and
+at 32K from 1/16, and a carry of it would place every later window of the
+acquisition and the first locked frame that far from the grid. The frame
+wander of the P1 timing under an echo inside the guard (about 20 samples at
+1K) stays well inside the bound, except at the shortest guards, whose frames
+are then placed from their P1 timing.
+
+The link is right when no P1 starts between the linked detection and the
 middle grid. The carry confirmation of section 3.1 holds the detection of
-every P1 that a run crosses, and a P1 after the grid is detected only about
-4,810 samples after its start, after the guard is found. A last detection
-that is never decoded as a T2 P1 starts no frame, and the windows then stay
-on the P1 timing. A frame from the wait after a FEF P1 keeps ``b``, so the
-grid is carried across a FEF part with the wander of the two P1s.
+every P1 that a run crosses, and the metric passes the last detection that
+starts before the run's last peak. A linked detection that is never decoded
+as a T2 P1 starts no frame, and the windows then stay on the P1 timing.
+
+A T2 frame that starts from the wait after a decoded FEF P1 keeps ``b``
+unchanged and takes no distance. A FEF part need not be a whole number of
+symbols, and its length is not known in acquisition, so the next T2 P1 has
+no place on the old grid (a FEF part of ``7 (N + N_G) + 100`` samples would
+move ``b`` by 100 samples). The frame is placed from its P1 timing plus
+``b``, and the grid is carried across the FEF part with the wander of the two
+P1s. Keeping ``b`` needs no logic, because a frame from the wait starts no
+base computation, and it keeps the windows nearer the middle of a pair of
+paths than the P1 timing alone would.
 
 A DVB-T channel starts its acquisition frame at the guard-interval result and
 counts symbols with no end until the frame alignment of section 4.5 is
@@ -953,11 +988,14 @@ Frame start or gate outcome                     ``d``
 ==============================================  ===================================
 T2 or FEF P1 taken by a gate at ``e``           P1 start less ``e``
 first locked frame, from an acquisition P1      P1 start less the nearest symbol
-                                                start of the acquisition frame
+                                                start of the acquisition frame,
+                                                within ``min(N_G / 2, 1,024)``
 T2 acquisition frame from the P1 that the       none, ``b`` set to the link
 guard-interval grid is linked to (section 4.2)
 later T2 acquisition frame, grid linked         P1 start less the nearest symbol
-                                                start of the acquisition frame
+                                                start of the acquisition frame,
+                                                within ``min(N_G / 2, 1,024)``
+T2 acquisition frame after a decoded FEF P1     none, ``b`` unchanged
 T2 acquisition frame, grid not linked           none, ``b`` unchanged
 gate closes (``e + 2,048``)                     0, ``b`` unchanged
 frame from the wait for a T2 P1 (section 4.6)   none, ``b`` unchanged
@@ -967,9 +1005,12 @@ acquisition frame, DVB-T                        none, ``b`` unchanged
 For a frame started from an acquisition P1 ``d`` is reduced as in the
 timing check of section 4.2, by ``N + N_G`` once a cycle and at most 15
 times, until it lies within ``N_G`` of a symbol start. A P1 that lies
-further than ``N_G`` from every symbol start of the acquisition frame sets
-``b`` to the offset once the grid is linked, which places the frame from its
-P1 timing, and leaves ``b`` unchanged otherwise.
+further than ``N_G`` from every symbol start of the acquisition frame, or
+whose ``|d|`` is at least ``min(N_G / 2, 1,024)``, sets ``b`` to the offset
+once the grid is linked, which places the frame from its P1 timing, and
+leaves ``b`` unchanged otherwise. The bound holds for the first locked frame
+too, because a T2 P1 missed in the last acquisition frame moves the P1 that
+starts it by 2,048 samples on the acquisition grid, as in section 4.2.
 
 The new base ``b + d`` is taken when the window stays within ``N_G`` of the
 P1 timing of the new frame, ``|offset - b - d| <= N_G``. Otherwise ``b`` is
@@ -1396,9 +1437,24 @@ Test                               Content
                                    start: the guard found with its middle grid 20 samples
                                    after the P1 timing of the last detection, two
                                    acquisition frames and four locked ones with P1s stepping
-                                   by -30, +35, -10, +24 and -18 samples, every window on
+                                   by -30, +25, -10, +24 and -18 samples, every window on
                                    the grid and the status giving its place against each
                                    frame's P1 timing
+``gi_win_acqmiss_2k``              ``bol_gi_win`` at 2K 1/8 with the middle grid 20 samples
+                                   before the P1 timing of the first frame: the P1 of the
+                                   fourth frame not detected, so the fifth lies
+                                   ``2,048 + 30`` samples off the grid of the third, which
+                                   is within ``N_G`` once reduced; every window of the first
+                                   ``N_P2 + L_data`` symbols of five frames within ``N_G / 4``
+                                   of the true grid or of its frame's P1 timing
+``gi_win_acqmiss_16k``             the same at 16K 1/4
+``gi_win_acqmiss_lock_2k``         ``gi_win_acqmiss_2k`` with the configuration loaded before
+                                   the decode after the missed P1, which then starts the
+                                   first locked frame
+``gi_win_acqmiss_fef_1k``          ``bol_gi_win`` at 1K 1/8 with a FEF part of
+                                   ``7 (N + N_G) + 100`` samples after the second frame and
+                                   the next T2 frame started from the wait, windows checked
+                                   as in ``gi_win_acqmiss_2k``
 ``gi_second_p1_in_gate``           ``gi_win_p1`` with every P1 detected and decoded a second
                                    time 144 samples later (a 0 dB echo 16 samples past the
                                    guard); jobs and misses as without the echo (full suite)
@@ -1487,7 +1543,15 @@ Case                      Signal and hypotheses                           Result
                           noise at the level of the symbols) after        37,039, q 1.000
                           every two frames, each burst detected 4,810
                           samples after its start, one hypothesis,
-                          threshold 0x800, ``CTL_GIAVG`` 4, 140 periods
+                          threshold 0x800, ``CTL_GIAVG`` 4, 140 periods,
+                          middle grid within one sample of a true
+                          symbol start
+``t2_link_8k``            8K, 1/4, 30 dB, a burst before every eight      8K 1/4 found on the last
+                          symbols from the eighth, each detected 4,810    symbol before a P1 that is
+                          samples after its start, one hypothesis, 16     detected before the hit is
+                          periods; the middle grid within one sample of   evaluated, grid linked to
+                          a true symbol start and within ``N_G / 8`` of   the P1 before it
+                          the symbol grid of the linked P1
 ``t2_frames_16k``         16K, 1/4, 30 dB, a burst before every six       16K 1/4 found across two
                           symbols from the third, each detected 4,810     confirmed carries, q 0.884,
                           samples after its start, the seven guards of    offset +0.039
