@@ -829,8 +829,8 @@ Front end and acquisition:
   included, is placed from its P1 timing and its windows move by that
   wander. No top-level test has been run at those guards with an echo.
 * A middle grid off a true symbol start by 2 samples or more was seen in
-  the model of ``t2_fef_carry_1k`` for some FEF lengths (2 samples at
-  7,784 to 7,816), and by 18 samples for seed 42, with the same result
+  the model of ``t2_fef_carry_1k`` for some FEF lengths (2 samples at most
+  lengths from 7,784 to 7,816), and by 18 samples for seed 42, with the same result
   before and after the rule for hits cut at the period end. The cause has
   not been traced. A carry cut at the period end was not found in a seed or
   FEF-length sweep of that case to be the earliest peak of a run, so no

@@ -862,8 +862,8 @@ the window base ``b`` of section 4.3.1.
 1. When the guard is found, ``bol_gi_link`` reduces the distance from the
    frame start of the P1 detection passed with the middle grid (its start
    plus 2,048, section 3.1) to the middle grid modulo ``N + N_G``, one bit a
-   cycle over 32 cycles, to within half a period. The link is the negated remainder. No frame starts while it is
-   computed.
+   cycle over 32 cycles, to within half a period. The link is the negated
+   remainder. No frame starts while it is computed.
 2. The frame that starts from that P1, from the idle state or as an
    acquisition restart, takes the link as ``b``. A frame from an earlier P1
    is placed from its P1 timing.
@@ -884,8 +884,8 @@ symbol start at every guard of 2K (``-N_G``), at 8K 1/4, at 16K from 1/8 and
 at 32K from 1/16, and a carry of it would place every later window of the
 acquisition and the first locked frame that far from the grid. The frame
 wander of the P1 timing under an echo inside the guard (about 20 samples at
-1K) stays well inside the bound, except at the shortest guards, whose frames
-are then placed from their P1 timing.
+1K) stays inside the bound for a guard of 64 samples or more. A frame with a
+shorter guard can then be placed from its P1 timing.
 
 The link is right when no P1 starts between the linked detection and the
 middle grid. The carry confirmation of section 3.1 holds the detection of
@@ -900,8 +900,8 @@ no place on the old grid (a FEF part of ``7 (N + N_G) + 100`` samples would
 move ``b`` by 100 samples). The frame is placed from its P1 timing plus
 ``b``, and the grid is carried across the FEF part with the wander of the two
 P1s. Keeping ``b`` needs no logic, because a frame from the wait starts no
-base computation, and it keeps the windows nearer the middle of a pair of
-paths than the P1 timing alone would.
+base computation, and the base is expected to keep the windows nearer the
+middle of a pair of paths than the P1 timing alone would.
 
 A DVB-T channel starts its acquisition frame at the guard-interval result and
 counts symbols with no end until the frame alignment of section 4.5 is
@@ -1502,7 +1502,10 @@ Test                               Content
                                    with the bit-exact model ``dv/unit/gi/gi_metric_model.py``,
                                    every full ``gi_corr`` beat whose sample index is a
                                    multiple of 97 (best-lag sum and energy), and the middle
-                                   grid with its P1 detection
+                                   grid with its P1 detection; from the design's run state,
+                                   every taken carry that is a hit counted at its own
+                                   position with the misses cleared, and every ignored peak
+                                   leaving the hits and misses as they were
 =================================  ==========================================================
 
 The metric cases are listed below with the figures measured by the last run

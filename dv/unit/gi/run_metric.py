@@ -80,7 +80,8 @@ CASES = {
     "t2_p1_carry": dict(dvbt=0, true=(10, 128), snr=20.0, echo=None, thr=1638, avg=3,
                         hyps=[(10, 256), (10, 152), (10, 128), (10, 76), (10, 64), (10, 32),
                               (10, 8)],
-                        expect=(128, 10), s2=0b0110, seed=9, periods=30, p1=(8, 4810)),
+                        expect=(128, 10), s2=0b0110, seed=9, periods=30, p1=(8, 4810),
+                        carries=1),
     "t2_p1_undetected": dict(dvbt=0, true=(10, 128), snr=20.0, echo=None, thr=1638, avg=3,
                              hyps=[(10, 256), (10, 152), (10, 128), (10, 76), (10, 64),
                                    (10, 32), (10, 8)],
@@ -360,6 +361,7 @@ def main():
 
     rtl_evals, rtl_found, start, rtl_corr, rtl_segs, rtl_p2 = [], None, None, [], [], None
     rtl_grid = None
+    run_events = []
     for line in log.splitlines():
         fields = line.split()
         if not fields:
@@ -376,6 +378,10 @@ def main():
             rtl_found = tuple(int(v) for v in fields[1:7])
         elif fields[0] == "GRID":
             rtl_grid = tuple(int(v) for v in fields[1:4])
+        elif fields[0] == "RUNEV":
+            run_events.append([int(v) for v in fields[1:9]])
+        elif fields[0] == "RUNAFTER" and run_events:
+            run_events[-1] += [int(v) for v in fields[2:5]]
         elif fields[0] == "START":
             start = int(fields[1])
     if start != ((sidx0 + en_at) & model.MASK32):
@@ -395,6 +401,42 @@ def main():
     if not shared or corr_bad or corr_extra:
         key = corr_bad[0] if corr_bad else (corr_extra[0] if corr_extra else None)
         print(f"ERROR guard correlation beat {key}: design {rtl_beats.get(key)} model {model_beats.get(key)}")
+        errors += 1
+
+    # run rules of the specification: a taken carry that is a hit counts at
+    # its own position and clears the misses, and an ignored peak leaves the
+    # hits and misses as they were
+    carries = passes = passes_after_miss = 0
+    sidx_of = {}
+    for e in rtl_evals:
+        sidx_of.setdefault(e[0], []).append(e[2])
+    seen = {}
+    for ev in run_events:
+        if len(ev) != 11:
+            continue
+        h, jump, hit, passed, shrink, hits, miss, pred, hits_a, miss_a, pred_a = ev
+        index = seen.get(h, 0)
+        seen[h] = index + 1
+        peak = sidx_of.get(h, [None] * (index + 1))[index] if index < len(sidx_of.get(h, [])) else None
+        log2n, gi = case["hyps"][h]
+        if jump and hit and not shrink:
+            carries += 1
+            if (hits_a != min(hits + 1, 12) or miss_a != 0 or peak is None
+                    or pred_a != (peak + (1 << log2n) + gi) & model.MASK32):
+                print(f"ERROR taken carry of hypothesis {h} at {peak}: hits {hits} to {hits_a}, "
+                      f"misses {miss} to {miss_a}, next position {pred_a}")
+                errors += 1
+        if passed and not shrink:
+            passes += 1
+            passes_after_miss += int(miss > 0)
+            if miss_a != miss or hits_a != hits:
+                print(f"ERROR ignored peak of hypothesis {h} at {peak}: misses {miss} to {miss_a}, "
+                      f"hits {hits} to {hits_a}")
+                errors += 1
+    print(f"FIGURE gi metric {args.case} run rules: {carries} taken carries counted as hits, "
+          f"{passes} ignored peaks ({passes_after_miss} after a miss) leaving the misses")
+    if case.get("carries") and carries < case["carries"]:
+        print(f"ERROR {carries} taken carries, at least {case['carries']} expected")
         errors += 1
 
     model_evals = [tuple(int(v) for v in e) for e in evals]

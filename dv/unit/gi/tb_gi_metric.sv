@@ -155,6 +155,8 @@ module tb_gi_metric;
   // Monitors
   // ==========================================================================
   reg started = 1'b0;
+  reg run_late = 1'b0;
+  reg [2:0] run_h = 3'd0;
   reg signed [GIC_SUM_W-1:0] corr_re;
   reg signed [GIC_SUM_W-1:0] corr_im;
   reg        [GIC_SUM_W-1:0] corr_e;
@@ -181,6 +183,19 @@ module tb_gi_metric;
                dut.u_metric.ev_sidx_q[dut.u_metric.ev_h_q],
                dut.u_metric.len_q[dut.u_metric.ev_h_q], dut.u_metric.rho_new_q,
                dut.u_metric.ev_lag_q[dut.u_metric.ev_h_q]);
+    end
+    // run state before and after each evaluation
+    if (rst_n && run_late) begin
+      $display("RUNAFTER %0d %0d %0d %0d", run_h, dut.u_metric.hits_q[run_h],
+               dut.u_metric.miss_q[run_h], dut.u_metric.pred_q[run_h]);
+    end
+    run_late = 1'b0;
+    if (rst_n && dut.u_metric.ev_st_q == 2'd3) begin
+      run_h = dut.u_metric.ev_h_q;
+      run_late = 1'b1;
+      $display("RUNEV %0d %0d %0d %0d %0d %0d %0d %0d", run_h, dut.u_metric.ev_jump_q,
+               dut.u_metric.ev_hit, dut.u_metric.ev_pass, dut.u_metric.ev_shrink,
+               dut.u_metric.hits_q[run_h], dut.u_metric.miss_q[run_h], dut.u_metric.pred_q[run_h]);
     end
     if (rst_n && dut.u_metric.u_p2.st_q == 3'd3) begin
       $display("SEG %0d %0d %0d", dut.u_metric.u_p2.cur_h_q, dut.u_metric.u_p2.cur_tail_q,
