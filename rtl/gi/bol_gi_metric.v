@@ -438,9 +438,16 @@ module bol_gi_metric (
   wire in_jump1 = (jump1 <= ctol_s) && (jump1 >= -ctol_s);
   wire signed [DRIFT_W-1:0] jump_sel = in_jump0 ? jump0[DRIFT_W-1:0]
                                      : in_jump1 ? jump1[DRIFT_W-1:0] : jump2[DRIFT_W-1:0];
-  wire signed [DRIFT_W-1:0] drift_next = ev_jump_q ? drift_q[eh] + jump_sel : drift_q[eh];
-  wire signed [DRIFT_W-1:0] hit_dist = ev_skip_q ? ev_ahead_q[DRIFT_W-1:0] : ev_delta_q[DRIFT_W-1:0];
-  wire signed [DRIFT_W-1:0] ev_dev = ev_jump_q ? drift_next : hit_dist + drift_q[eh];
+  // The place of the peak on the nominal grid is registered in the step
+  // before the decision, which keeps the host guard off the set update.
+  wire signed [DRIFT_W-1:0] drift_jump = drift_q[eh] + jump_sel;
+  wire signed [DRIFT_W-1:0] hit_dist = ev_skip ? ev_ahead_q[DRIFT_W-1:0] : ev_delta_q[DRIFT_W-1:0];
+  wire signed [DRIFT_W-1:0] dev_post = (ev_jump && !pend_open) ? drift_jump
+                                                                : hit_dist + drift_q[eh];
+  reg signed  [DRIFT_W-1:0] drift_jump_q;
+  reg signed  [DRIFT_W-1:0] ev_dev_q;
+  wire signed [DRIFT_W-1:0] ev_dev = ev_dev_q;
+  wire signed [DRIFT_W-1:0] drift_next = ev_jump_q ? drift_jump_q : drift_q[eh];
 
   // A peak moved to its uncut position carries the grid with it. On a run
   // start it becomes the anchor, and after a carry the drift takes up the move.
@@ -511,6 +518,8 @@ module bol_gi_metric (
       moff_go_q    <= 1'b0;
       set_lo_q     <= {DRIFT_W{1'b0}};
       set_hi_q     <= {DRIFT_W{1'b0}};
+      drift_jump_q <= {DRIFT_W{1'b0}};
+      ev_dev_q     <= {DRIFT_W{1'b0}};
       mid_lo_q     <= {DRIFT_W{1'b0}};
       mid_hi_q     <= {DRIFT_W{1'b0}};
       last_dev_q   <= {DRIFT_W{1'b0}};
@@ -706,6 +715,8 @@ module bol_gi_metric (
           ev_skip_q <= ev_skip;
           set_lo_q  <= fold_lo;
           set_hi_q  <= fold_hi;
+          drift_jump_q <= drift_jump;
+          ev_dev_q  <= dev_post;
         end
         default: begin
           ev_st_q      <= EV_IDLE;
