@@ -28,6 +28,9 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(
 # frame whose number modulo frames is first. lead starts the search that many
 # samples before the first FEF part, as the configuration load does at the
 # top level, and bound is the last T2 frame in which the guard may be found.
+# grid_tol is the largest distance in samples of the middle grid from a true
+# symbol start, and link_tol the same from the symbol grid of the P1 that the
+# middle grid is linked to.
 CASES = {
     "dvbt_awgn": dict(dvbt=1, true=(10, 128), snr=15.0, echo=None, thr=2458, avg=2,
                       hyps=[(10, 256), (10, 128), (10, 64), (10, 32), (11, 512), (11, 256),
@@ -80,7 +83,8 @@ CASES = {
     "t2_p1_carry": dict(dvbt=0, true=(10, 128), snr=20.0, echo=None, thr=1638, avg=3,
                         hyps=[(10, 256), (10, 152), (10, 128), (10, 76), (10, 64), (10, 32),
                               (10, 8)],
-                        expect=(128, 10), s2=0b0110, seed=9, periods=30, p1=(8, 4810)),
+                        expect=(128, 10), s2=0b0110, seed=9, periods=30, p1=(8, 4810),
+                        carries=1),
     "t2_p1_undetected": dict(dvbt=0, true=(10, 128), snr=20.0, echo=None, thr=1638, avg=3,
                              hyps=[(10, 256), (10, 152), (10, 128), (10, 76), (10, 64),
                                    (10, 32), (10, 8)],
@@ -122,11 +126,15 @@ CASES = {
                               frame=6, gap=23, ppm=50.0, lag=-2),
     "t2_fef_carry_1k": dict(dvbt=0, true=(10, 64), snr=40.0, echo=None, thr=0x800, avg=4,
                             hyps=[(10, 64)], expect=(64, 10), s2=0b0110, seed=41, periods=140,
-                            p1=(1, 4810), frame=7, fef=(2, 7812, 1), p1_level=True),
+                            p1=(1, 4810), frame=7, fef=(2, 7812, 1), p1_level=True,
+                            grid_tol=1),
     "t2_fef_lead_1k": dict(dvbt=0, true=(10, 64), snr=40.0, echo=None, thr=0x800, avg=4,
                            hyps=[(10, 64)], expect=(64, 10), s2=0b0110, seed=4, periods=140,
                            p1=(1, 4810), frame=7, fef=(2, 7812, 1), p1_level=True, lead=3269,
                            bound=2),
+    "t2_link_8k": dict(dvbt=0, true=(13, 2048), snr=30.0, echo=None, thr=1638, avg=3,
+                       hyps=[(13, 2048)], expect=(2048, 13), s2=0b0010, seed=19, periods=16, gap=20,
+                       p1=(7, 4810), frame=8, grid_tol=1, link_tol=256),
     "t2_confirm": dict(dvbt=0, true=(10, 256), snr=12.0, echo=None, thr=2458, avg=2,
                        hyps=[(11, 512), (11, 256), (10, 256), (10, 128), (10, 64), (11, 64)],
                        expect=(256, 10), s2=0b0110, seed=4),
@@ -233,6 +241,7 @@ def make_signal(case, total, kinds=None):
         x, ratio = resample(x, case["ppm"])
         p1_at = [(int(round((at - 32) / ratio)), sym) for at, sym in p1_at]
     offset = int(rng.integers(0, n + gi))
+    offset = case.get("offset", offset)
     x = x[offset:offset + total]
     p1_index = [at - offset for at, _ in p1_at if 0 <= at - offset < total]
     if kinds is not None:
@@ -309,7 +318,7 @@ def main():
             word = ((int(value.imag) & 0xFFF) << 12) | (int(value.real) & 0xFFF)
             handle.write(f"{word:06x}\n")
 
-    t2_log2 = {0b011: 10, 0b000: 11, 0b100: 14, 0b101: 15}.get((case["s2"] or 0) >> 1, 0)
+    t2_log2 = {0b011: 10, 0b000: 11, 0b001: 13, 0b100: 14, 0b101: 15}.get((case["s2"] or 0) >> 1, 0)
     model_corr = []
     model_p2 = []
     model_grid = []
@@ -363,6 +372,7 @@ def main():
 
     rtl_evals, rtl_found, start, rtl_corr, rtl_segs, rtl_p2 = [], None, None, [], [], None
     rtl_grid = None
+    run_events = []
     for line in log.splitlines():
         fields = line.split()
         if not fields:
@@ -379,6 +389,10 @@ def main():
             rtl_found = tuple(int(v) for v in fields[1:7])
         elif fields[0] == "GRID":
             rtl_grid = tuple(int(v) for v in fields[1:4])
+        elif fields[0] == "RUNEV":
+            run_events.append([int(v) for v in fields[1:9]])
+        elif fields[0] == "RUNAFTER" and run_events:
+            run_events[-1] += [int(v) for v in fields[2:5]]
         elif fields[0] == "START":
             start = int(fields[1])
     if start != ((sidx0 + en_at) & model.MASK32):
@@ -398,6 +412,42 @@ def main():
     if not shared or corr_bad or corr_extra:
         key = corr_bad[0] if corr_bad else (corr_extra[0] if corr_extra else None)
         print(f"ERROR guard correlation beat {key}: design {rtl_beats.get(key)} model {model_beats.get(key)}")
+        errors += 1
+
+    # run rules of the specification: a taken carry that is a hit counts at
+    # its own position and clears the misses, and an ignored peak leaves the
+    # hits and misses as they were
+    carries = passes = passes_after_miss = 0
+    sidx_of = {}
+    for e in rtl_evals:
+        sidx_of.setdefault(e[0], []).append(e[2])
+    seen = {}
+    for ev in run_events:
+        if len(ev) != 11:
+            continue
+        h, jump, hit, passed, shrink, hits, miss, pred, hits_a, miss_a, pred_a = ev
+        index = seen.get(h, 0)
+        seen[h] = index + 1
+        peak = sidx_of.get(h, [None] * (index + 1))[index] if index < len(sidx_of.get(h, [])) else None
+        log2n, gi = case["hyps"][h]
+        if jump and hit and not shrink:
+            carries += 1
+            if (hits_a != min(hits + 1, 12) or miss_a != 0 or peak is None
+                    or pred_a != (peak + (1 << log2n) + gi) & model.MASK32):
+                print(f"ERROR taken carry of hypothesis {h} at {peak}: hits {hits} to {hits_a}, "
+                      f"misses {miss} to {miss_a}, next position {pred_a}")
+                errors += 1
+        if passed and not shrink:
+            passes += 1
+            passes_after_miss += int(miss > 0)
+            if miss_a != miss or hits_a != hits:
+                print(f"ERROR ignored peak of hypothesis {h} at {peak}: misses {miss} to {miss_a}, "
+                      f"hits {hits} to {hits_a}")
+                errors += 1
+    print(f"FIGURE gi metric {args.case} run rules: {carries} taken carries counted as hits, "
+          f"{passes} ignored peaks ({passes_after_miss} after a miss) leaving the misses")
+    if case.get("carries") and carries < case["carries"]:
+        print(f"ERROR {carries} taken carries, at least {case['carries']} expected")
         errors += 1
 
     model_evals = [tuple(int(v) for v in e) for e in evals]
@@ -463,6 +513,28 @@ def main():
         errors += 1
     elif rtl_grid:
         print(f"FIGURE gi metric {args.case} middle grid {rtl_grid[0]:+d} samples from the guard found")
+    if rtl_found and rtl_grid and ("grid_tol" in case or "link_tol" in case):
+        period = (1 << case["true"][0]) + case["true"][1]
+        at = (rtl_found[2] + rtl_grid[0] - sidx0) & model.MASK32
+        t2_starts = [st for st, kind in zip(p1_index, kinds) if kind == "t2" and st + 2048 <= at]
+        checks = []
+        if "grid_tol" in case:
+            checks.append(("a true symbol start", t2_starts[-1] if t2_starts else None,
+                           case["grid_tol"]))
+        if "link_tol" in case:
+            linked = (rtl_grid[2] - sidx0) & model.MASK32 if rtl_grid[1] else None
+            checks.append(("the symbol grid of the linked P1", linked, case["link_tol"]))
+        for what, p1_start, tol in checks:
+            if p1_start is None:
+                print(f"ERROR middle grid at stimulus sample {at}: no P1 for {what}")
+                errors += 1
+                continue
+            dist = (at - p1_start - 2048) % period
+            dist = dist - period if dist >= period // 2 else dist
+            print(f"FIGURE gi metric {args.case} middle grid {dist:+d} samples from {what}")
+            if abs(dist) > tol:
+                print(f"ERROR middle grid {dist:+d} samples from {what}, at most {tol} allowed")
+                errors += 1
     if "p2" in case and model_found is not None and model_found[:2] != case["true"][::-1]:
         print(f"ERROR false decision: guard {model_found[0]} found, {case['true'][1]} sent")
         errors += 1
