@@ -1642,9 +1642,11 @@ DC gear of the ADC front end. Its findings are listed below.
        other peak a miss. After the two misses of a P1 the carry is the
        third, so a frame of fewer than 13 symbols never completes a run.
      - high
-     - See the guard-interval unit specification, section 3.1. To be
-       completed.
-     - to be completed
+     - The RTL already counted a taken carry at or above the threshold as
+       a hit at position ``k`` of the moved anchor, and a carry below it as
+       a miss. Section 3.1, steps 3 and 4, now says so.
+     - ``gi_metric_*`` check the run state at every evaluation
+       (``gi_metric_t2_p1_carry`` takes 4 carries)
    * - F2
      - 8K, guard 1/4, period 10,240. The 12th hit is the last symbol
        before P1 #3, which is detected about 4,811 samples after its
@@ -1653,9 +1655,11 @@ DC gear of the ADC front end. Its findings are listed below.
        window of frame #3 and the first locked frame starts 1,024 samples
        into the previous symbol. 16K and 32K fail the same way.
      - high
-     - See the guard-interval unit specification, sections 3.1 and 4.2.
-       To be completed.
-     - to be completed
+     - The metric keeps the detection before the last one and links the
+       grid to the last detection whose start precedes the peak of the
+       run's last hit (section 3.1).
+     - ``gi_metric_t2_link_8k`` (grid 2,048 samples off before the
+       mend, 0 after)
    * - F3
      - 16K, guard 1/4. An undetected T2 P1 between acquisition frames
        puts the next P1 ``2,048 + w`` from the nearest symbol start,
@@ -1663,18 +1667,24 @@ DC gear of the ADC front end. Its findings are listed below.
        later frames are 2,048 samples early. At 2K they are ``N_G`` late
        for every guard, and 8K 1/4 and 32K fail as well.
      - high
-     - See the guard-interval unit specification, section 4.2. To be
-       completed.
-     - to be completed
+     - An acquisition T2 P1, and the first locked frame from an
+       acquisition P1, carry the base only when ``|d| < min(N_G / 2,
+       1,024)``, and the frame is placed from its P1 timing otherwise
+       (sections 4.2 and 4.3.1).
+     - ``gi_win_acqmiss_2k``, ``gi_win_acqmiss_16k``,
+       ``gi_win_acqmiss_lock_2k`` (worst window 216, 2,048 and 216
+       samples off before the mend, 10 after)
    * - F4
      - The frame after a decoded FEF P1 keeps ``b`` by the text, but the
        acquisition table has no row for it. 1K, guard 1/8, with a FEF part
        of ``7 P + 100`` samples moves ``b`` by ``100 + w``, and the windows
        of the L1 P2 symbols lie 100 samples early (about 12.6 dB SIR).
      - medium
-     - See the guard-interval unit specification, section 4.2. To be
-       completed.
-     - to be completed
+     - The RTL starts no base computation for a frame from the wait after
+       a FEF P1, so that frame keeps ``b``. Rule 3 now excludes it, and
+       the table of section 4.3.1 has its row.
+     - ``gi_win_acqmiss_fef_1k`` (FEF part of ``7 P + 100``, worst
+       window 10 samples off, passes before and after)
    * - F5
      - The middle grid keeps the first 12 hits, one of which can be a cut
        carry, while the true peak of that symbol is passed over. In
@@ -1682,18 +1692,24 @@ DC gear of the ADC front end. Its findings are listed below.
        ``3 N_G/8`` if the anchor is read as the cut one, which can push a
        path of a 0 dB pair out of the guard.
      - medium
-     - See the guard-interval unit specification, section 3.1. To be
-       completed.
-     - to be completed
+     - A hit on the last sample of its period enters the earliest and
+       latest set only at the next evaluation, replaced there by the uncut
+       peak of the same symbol when that peak is passed over (section
+       3.1).
+     - ``gi_metric_t2_fef_carry_1k`` holds the middle grid within one
+       sample. No stimulus was found that shows the fault before the mend,
+       and this is listed in the known issues
    * - F6
      - After a miss, position ``k - 1`` is the missed one, and the text
        does not say whether an ignored late peak of that symbol breaks two
        misses in a row (a hit at 5, a miss, an ignored peak near 6, two
        misses).
      - medium
-     - See the guard-interval unit specification, section 3.1. To be
-       completed.
-     - to be completed
+     - The RTL leaves both counts alone at an ignored peak. Section 3.1
+       now defines ``k - 1`` as the previous position, counted or missed,
+       and says that the case given ends the run.
+     - the run-state check of every ``gi_metric_*`` case. The directed
+       sequence of the case is not run
    * - F7
      - The cell mapper counted DVB-T symbols as L1-port symbols only, so
        the demapper-port flag of a DVB-T channel would never clear. The
