@@ -235,9 +235,14 @@ older row, and the same target on it before that pipelining foretold -166 ps,
 with the sliding-sum update at -372 ps before repair. The same target run on ``bol_chest`` without MISO gave 214,909 cells,
 55,660 registers, 277,789 um2 and a foretold slack of 6 ps, so MISO adds
 8,086 cells, 2,042 registers and 1,405 um2 (0.5 %) and no RAM. The other
-rows are older. Every unit
-meets the clock by the foretold slack, but most by less than 50
-ps, and the foretold slack is no guarantee: an earlier release build of
+rows are older. On the RTL of this release ``bol_gi`` was synthesized
+again with the same target in five runs on commits of its guard-search and
+grid changes, and its foretold slack missed the clock by 186 to 291 ps, the
+worst paths starting at the hypothesis words of the control vector, while
+its layout meets setup at both corners (section 4.4). ``bol_cell`` gave a
+foretold slack of 58 ps and -45 ps before repair at 184 ends, all on the
+restart fan-out. Every other unit meets the clock by the foretold slack of
+its row, most by less than 50 ps, and the foretold slack is no guarantee: an earlier release build of
 ``bol_fft`` was foretold to meet by 5 ps and missed by 6 ps after layout
 (section 4.4). Several units changed after their run (the row select of the
 RAM wrapper among them), so the figures are those of the RTL at the time of
@@ -314,9 +319,10 @@ bol_csr    ``paddr[5]``                ``g_ch[0].u_chan.evcnt_q[191]``      -70 
 
 The units of the release build were laid out with ``make pnr-unit
 UNIT=<unit>``, with the core port delays counted from a register clock pin
-(section 3.2). ``bol_adc``, ``bol_ctl``, ``bol_eq`` and ``bol_gi`` changed
-after commit ``6e24815`` and were laid out again on the commits in the
-table, each of which holds the unit's RTL of this release. The results are
+(section 3.2). ``bol_adc``, ``bol_cell``, ``bol_ctl``, ``bol_eq``,
+``bol_gi`` and ``bol_trk`` changed after commit ``6e24815`` and were laid
+out again on the commits in the table, each of which holds the unit's RTL of
+this release. The results are
 given below. Setup and hold are the worst slacks at each corner after
 routing, with extracted wires, and the cell count is that of synthesis.
 
