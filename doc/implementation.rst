@@ -236,7 +236,7 @@ with the sliding-sum update at -372 ps before repair. The same target run on ``b
 55,660 registers, 277,789 um2 and a foretold slack of 6 ps, so MISO adds
 8,086 cells, 2,042 registers and 1,405 um2 (0.5 %) and no RAM. The other
 rows are older. On the RTL of this release ``bol_gi`` was synthesized
-again with the same target in five runs on commits of its guard-search and
+again with the same target in five runs, before and after its guard-search and
 grid changes, and its foretold slack missed the clock by 186 to 291 ps, the
 worst paths starting at the hypothesis words of the control vector, while
 its layout meets setup at both corners (section 4.4). ``bol_cell`` gave a
