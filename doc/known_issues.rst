@@ -455,11 +455,12 @@ names the test that measured it.
        in CI, because those units have tests listed in section 1.
    * - ``make pnr``
      - Every unit laid out with no violation and proved equal to its RTL,
-       but not on one commit: ``bol_ctl`` and ``bol_eq`` on ``54ca3fe``,
-       whose RTL is that of this release, and the other nine on
-       ``6e24815``, before the last RTL changes of this release. The target
-       as a whole was not run. The gate-level top-level test and the start
-       from X are not run.
+       but not on one commit: the six units changed in this release on the
+       commits of the implementation document (section 4.4), each holding
+       the unit's RTL of this release, and the other five on ``6e24815``,
+       whose RTL of those units is unchanged. The target as a whole was not
+       run. The gate-level top-level test and the start from X are not
+       run.
    * - ``make synth`` of the full-size design
      - Met by the estimate with 31 ps to spare (1,114,207 cells, 1.35 mm2,
        ``make synth``) on the RTL with the guard search at lags around ``N``
@@ -469,7 +470,11 @@ names the test that measured it.
        ``bol_trk`` (-268 ps), the data-delay write data of ``bol_chest``
        (-251 ps) and the correlator multiply of ``bol_p1`` (-246 ps), and
        counted 22 copies of a 256 by 16-bit array in flops in ``bol_chest``,
-       about 23 % of the gates by its own rough count.
+       about 23 % of the gates by its own rough count. Not run on this
+       release's RTL. ``make synth-unit UNIT=gi`` on it foretells a miss of
+       186 to 291 ps (implementation document, section 4.3), so the
+       full-size estimate is expected to miss too, although the unit's
+       layout meets setup at both corners.
 
 3 Features Not Built or Not Tested at the Top Level
 ===================================================
