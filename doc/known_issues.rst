@@ -472,7 +472,7 @@ names the test that measured it.
        counted 22 copies of a 256 by 16-bit array in flops in ``bol_chest``,
        about 23 % of the gates by its own rough count. Not run on this
        release's RTL. ``make synth-unit UNIT=gi`` on it foretells a miss of
-       186 to 291 ps (implementation document, section 4.3), so the
+       186 to 291 ps (implementation document, section 4.2), so the
        full-size estimate is expected to miss too, although the unit's
        layout meets setup at both corners.
 
