@@ -321,6 +321,26 @@ test's last run.
        18 pilots of one symbol and read +1.17 dB. The full-scale CSI below
        the first continual pilot of a restarted symbol that was once reported
        did not occur in either run.
+   * - ``echo0db_first_lock_1k``
+     - T2 1K, guard 64, a static 0 dB pair 30 samples apart at 40 dB. The
+       P2 symbols of acquisition frames 2 and 3 leave the L1 port 5.91 to
+       7.12 dB below the float receiver in MER weighted by the channel
+       power, against 6 dB, and frames 4 to 8 1.9 to 3.3 dB below. Frames
+       2 and 3 start from P1s before the one that the guard-interval grid is
+       linked to, so they are placed from their P1 timing (guard-interval
+       unit specification, section 4.2), and the RTL before the grid gave
+       the same figures within 0.2 dB for them. The cause of their
+       shortfall was not looked into. The data symbols of the first two
+       locked frames keep within 4.0 dB, and seeds 1, 3 to 8 and 101 keep
+       every symbol within the margin.
+   * - ``sync_50ppm_first_frames_1k``
+     - T2 1K at 80 dB, 50 ppm and 20.354 carrier spacings, loop shifts 2, 6,
+       2, 6. Every data and closing symbol of the first two locked frames
+       leaves 13.1 to 15.1 dB below the genie receiver (40.1 to 41.6 dB
+       against 54.6 to 55.9 dB), against 0.5 dB. The timing step is -49.44
+       ppm at lock, and the first symbols are no lower than the later ones,
+       so the shortfall is the block's own error floor in this setting,
+       whose cause was not investigated. The requirement names no SNR.
 
 2 Targets Not Met or Not Measured
 =================================
