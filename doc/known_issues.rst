@@ -413,10 +413,12 @@ names the test that measured it.
        at +50 and -50 ppm, first data cell two frames after the first P1,
        timing step -61.26 and +49.69 ppm at lock and -50.76 and +50.35 ppm
        at the end (``sync_50ppm_plus_1k``, ``sync_50ppm_minus_1k``). These
-       tests have eight P2 symbols a frame. With two, the sampling offset
-       left on the data of the first locked frame was 0.32 and 0.06 ppm
-       without noise in the unit tests (``trk_timpull_1k_p50`` and
-       ``_m50``), and no top-level test measures that case. Not met at
+       tests have eight P2 symbols a frame. With two, at 30 dB, the data
+       reached 29.10 dB against 29.22 dB (``sync_50ppm_first_1k``), and at
+       80 dB every data symbol of the first two locked frames lay 13.1 to
+       15.1 dB below the genie receiver, with a timing step of -49.44 ppm at
+       lock, the block's error floor in that setting
+       (``sync_50ppm_first_frames_1k``, section 1). Not met at
        16K: 0.83 and 0.88 dB below the genie receiver, first data cell 3
        frames after the first P1 (``sync_50ppm_plus_16k``,
        ``sync_50ppm_minus_16k``). Not
