@@ -322,23 +322,24 @@ UNIT=<unit>``, with the core port delays counted from a register clock pin
 (section 3.2). ``bol_adc``, ``bol_cell``, ``bol_ctl``, ``bol_eq``,
 ``bol_gi`` and ``bol_trk`` changed after commit ``6e24815`` and were laid
 out again on the commits in the table, each of which holds the unit's RTL of
-this release. The results are
+this release. Since ``dcabd39`` only a comment of the register include file
+has changed. The results are
 given below. Setup and hold are the worst slacks at each corner after
 routing, with extracted wires, and the cell count is that of synthesis.
 
 =========  ===========  ========  =========  ========  =========  ========  ========  =====  ==========
 Unit       Commit       Cells     Setup WC   Hold WC   Setup BC   Hold BC   Unrouted  DRC    Equivalent
 =========  ===========  ========  =========  ========  =========  ========  ========  =====  ==========
-bol_ctl    ``7b147e0``     2,691     109 ps     34 ps     906 ps    0.9 ps  0         0      yes
-bol_adc    ``735551a``    15,871     292 ps     23 ps   1,047 ps     17 ps  0         0      yes
+bol_ctl    ``dcabd39``     2,596      91 ps     33 ps     902 ps    0.6 ps  0         0      yes
+bol_adc    ``dcabd39``    15,841     322 ps     22 ps   1,164 ps     20 ps  0         0      yes
 bol_csr    ``6e24815``     9,789     364 ps     31 ps     875 ps      6 ps  0         0      yes
 bol_rsmp   ``6e24815``    26,332     113 ps     41 ps   1,069 ps     26 ps  0         0      yes
-bol_cell   ``6e24815``    35,328     634 ps     30 ps     830 ps     21 ps  0         0      yes
+bol_cell   ``d214688``    35,315     388 ps     33 ps     788 ps     21 ps  0         0      yes
 bol_eq     ``735551a``    48,334     194 ps     28 ps     865 ps     11 ps  0         0      yes
-bol_gi     ``589c312``    97,075     100 ps     45 ps     535 ps     14 ps  0         0      yes
+bol_gi     ``a9eb3bf``   102,286     111 ps     44 ps     553 ps     14 ps  0         0      yes
 bol_fft    ``6e24815``    35,056     274 ps     33 ps     850 ps     13 ps  0         0      yes
 bol_p1     ``6e24815``    56,163     204 ps     46 ps     857 ps     14 ps  0         0      yes
-bol_trk    ``6e24815``   110,004     144 ps     18 ps     950 ps      9 ps  0         0      yes
+bol_trk    ``29fd2d4``   111,564     122 ps     20 ps     949 ps     12 ps  0         0      yes
 bol_chest  ``6e24815``   277,224     168 ps     18 ps     657 ps     13 ps  0         0      yes
 =========  ===========  ========  =========  ========  =========  ========  ========  =====  ==========
 
