@@ -307,20 +307,6 @@ test's last run.
        turned by the timing drift the tracking unit measures, or a noise
        estimate that removes a fitted slope from the residuals of each
        symbol, would remove it. Neither is built.
-   * - ``csi_restart_first_1k``
-     - Mean CSI of the first unmarked cell-port symbol after the bring-up
-       (f4 s8) -0.71 dB from the receiver's per-cell SNR, against 0.5 dB
-       (``make test SUITE=full TEST=csi_restart_first_1k``). After the
-       return it read -0.19 dB, and on the L1 port -0.46 and -0.26 dB. The
-       symbol rests on the 256 continual pilots of the first locked frame.
-       Its CSI rises by 0.8 dB over the frame, to within 0.1 dB at the end,
-       so the residuals of the first locked frame read high. The delivered
-       cells of that frame show no slope error, and the cause was not looked
-       into. Before the cells of estimates of fewer than ``2^CTL_NVSH``
-       pilots were marked, the first unmarked symbol (f3 s9) rested on the
-       18 pilots of one symbol and read +1.17 dB. The full-scale CSI below
-       the first continual pilot of a restarted symbol that was once reported
-       did not occur in either run.
    * - ``echo0db_first_lock_1k``
      - T2 1K, guard 64, a static 0 dB pair 30 samples apart at 40 dB. The
        P2 symbols of acquisition frames 2 and 3 leave the L1 port 5.91 to
