@@ -694,16 +694,6 @@ FIRST_TESTS = {
         "symbol_check": {"frames": 2, "tol": 6.0, "l1_p2": True, "reference": "float receiver"},
         "keep_lock": True,
     },
-    # the second path at 46 samples, phase -3.12 rad
-    "echo0db_first_lock_b": {
-        "args": FIRST_ARGS + ["+snr=40", "+dx=3", "+dy=2", "+wbank=4", "+echo_delay=46",
-                              "+echo_db=0", "+echo_phase=-178.763", "+l1_votes=3"],
-        "guard_div": 16,
-        "ldata": {10: 5},
-        "frames": 2,
-        "symbol_check": {"frames": 2, "tol": 6.0, "l1_p2": True, "reference": "float receiver"},
-        "keep_lock": True,
-    },
     # 50 ppm fast and 20.354 spacings at 80 dB, where nothing hides the
     # inter-carrier interference of a residual sampling offset, with the
     # loop shifts FLL 2, 6 and SCO 2, 6. The synchronization requirement
@@ -740,6 +730,11 @@ FIRST_TESTS = {
         "timeouts_off": True,
     },
 }
+# the second path at 46 samples, phase -3.12 rad
+FIRST_TESTS["echo0db_first_lock_b"] = dict(
+    FIRST_TESTS["echo0db_first_lock"],
+    args=FIRST_ARGS + ["+snr=40", "+dx=3", "+dy=2", "+wbank=4", "+echo_delay=46", "+echo_db=0",
+                       "+echo_phase=-178.763", "+l1_votes=3"])
 TESTS.update(FIRST_TESTS)
 
 
