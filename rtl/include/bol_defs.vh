@@ -61,6 +61,7 @@ localparam [2:0] STYPE_DATA = 3'd2;
 localparam [2:0] STYPE_FC   = 3'd3;
 localparam [2:0] STYPE_TDATA = 3'd4;   // DVB-T symbol
 localparam [2:0] STYPE_CIR  = 3'd5;
+localparam [2:0] STYPE_PROBE = 3'd6;  // P2 window transformed for its impulse response only
 
 // ---------------------------------------------------------------------------
 // Job kinds
