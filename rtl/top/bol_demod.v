@@ -297,6 +297,7 @@ module bol_demod #(
       wire                        trk_win_valid;
       wire signed [   WOFF_W-1:0] trk_win_off;
       wire        [    FRM_W-1:0] trk_win_frame;
+      wire                        trk_probe_done;
       wire                        trk_rot_wait;
       wire                        trk_rot_valid;
       wire        [   SIDX_W-1:0] trk_rot_sidx;
@@ -497,6 +498,7 @@ module bol_demod #(
           .trk_win_valid (trk_win_valid),
           .trk_win_off   (trk_win_off),
           .trk_win_frame (trk_win_frame),
+          .trk_probe_done(trk_probe_done),
           .trk_rot_wait  (trk_rot_wait),
           .trk_rot_valid (trk_rot_valid),
           .trk_rot_sidx  (trk_rot_sidx),
@@ -582,6 +584,7 @@ module bol_demod #(
           .trk_win_valid (trk_win_valid),
           .trk_win_off   (trk_win_off),
           .trk_win_frame (trk_win_frame),
+          .trk_probe_done(trk_probe_done),
           .trk_rot_wait  (trk_rot_wait),
           .trk_rot_valid (trk_rot_valid),
           .trk_rot_sidx  (trk_rot_sidx),
