@@ -1099,7 +1099,7 @@ def load_tx(path):
 # ---------------------------------------------------------------------------
 def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, frontend=None,
         genie_offset=None, tap_path=None, cir_symbol=None, keep_cells=False, offset_step=None,
-        cir_symbols=(), tuner_db=None):
+        cir_symbols=(), tuner_db=None, p2_spacing=None):
     """Receives the dumped record.
 
     With genie_offset (carriers of the FFT size sent) the carrier offset is
@@ -1117,7 +1117,9 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     "frame:symbol", the errors in data-carrier order. With offset_step (sent
     sample, carriers) the carrier offset is known to step at that sample, and
     the receiver removes the step from there on. With tuner_db the tuner gain
-    of the testbench is fixed at that value.
+    of the testbench is fixed at that value. p2_spacing is the SISO P2 pilot
+    spacing of the first frames, before L1 gives it, when the testbench sends
+    another than its usual one.
     """
     i, q, words = load_adc(adc_path)
     x = condition(i, q, words, frontend, tuner_db)
@@ -1179,6 +1181,8 @@ def run(adc_path, tx_path, advance_div=16, wbank=None, sampling_ppm=0.0, fronten
     np2 = {10: 8, 11: 8, 12: 4, 13: 2, 14: 1, 15: 1}[log2n]
     first_miso = first["s1"] == S1_MISO
     p2dx = MISO_P2DX if first_miso or log2n == 15 else 6
+    if p2_spacing and not first_miso:
+        p2dx = p2_spacing
     probe = Frame(log2n, guard, 6, 1, p2dx, np2, 0, 0, miso=first_miso)
     rx = Receiver(r, probe, 0 if first_miso else 3, advance)
     y0 = rx.spectrum(frame_start + 2048 + guard - advance)

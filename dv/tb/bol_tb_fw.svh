@@ -20,6 +20,7 @@
   bit          fw_blind;
   bit          fw_skip_window;
   int          fw_np2;
+  int          fw_p2dx;
   int          fw_fef_len;
   longint      loss_seen_cycle [NCH];
   longint      p1_return_cycle [NCH];
@@ -59,6 +60,11 @@
       for (int c = 0; c < NCH; c++) tx[c].cfg.np2 = fw_np2;
       $display("TB %0d P2 symbols a frame", fw_np2);
     end
+    // A SISO P2 spacing set for the transmitter is also the one that the
+    // stand-in's acquisition configuration uses, as firmware takes it from
+    // S1 and S2 by the standard's rule.
+    fw_p2dx = arg_int("p2dx", 0);
+    if (fw_p2dx > 0) $display("TB SISO P2 pilots %0d carriers apart in acquisition", fw_p2dx);
     if (fef_interval > 0)
       $display("TB FEF part of %0d samples after every %0d frames", fw_fef_len, fef_interval);
   end
@@ -310,7 +316,7 @@
     a.ext   = 0;
     a.ktot  = bol_tb_tables::k_total(a.log2n, 0);
     a.np2   = (fw_np2 > 0) ? fw_np2 : bol_tb_tables::n_p2(a.log2n);
-    a.p2dx  = (a.log2n == 15) ? 3 : 6;
+    a.p2dx  = (fw_p2dx > 0) ? fw_p2dx : ((a.log2n == 15) ? 3 : 6);
     a.guard = 0;
     a.dx    = a.p2dx;
     a.dy    = 1;

@@ -3336,7 +3336,7 @@ def run_model(build, ch, rate, adc_w, spec):
         tuner = plus_value(spec, "vt_tuner_db", None) if spec.get("args") else None
         return bol_rx.run(adc, os.path.join(build, f"tx_ch{ch}.txt"), advance_div=WINDOW_ADVANCE_DIV,
                           frontend=frontend, tap_path=tap_path, keep_cells=keep, offset_step=step,
-                          tuner_db=tuner)
+                          tuner_db=tuner, p2_spacing=int(plus_value(spec, "p2dx")) or None)
     except (ValueError, IndexError, KeyError, ZeroDivisionError, TypeError) as err:
         return {"error": f"the model stopped: {type(err).__name__}: {err}", "p1": []}
     finally:
