@@ -417,6 +417,10 @@ symbol cut by a restart                         a symbol that ends without ``TLA
                                                 carries the discontinuity flag, and the cuts are
                                                 counted; otherwise it fails
 tags                                            symbol type and symbol index match the sent symbol
+no window probe leaves                          no cell tagged with symbol type 6 (a window probe)
+                                                leaves either port; each such symbol fails, and
+                                                the comparison fails on a non-zero count of probe
+                                                cells or a missing count
 MER per symbol type                             10 log10 of sent power over error power, summed over
                                                 all checked symbols
 configuration at a frame start only             ``csr_cfg_cur`` of a channel changes within four

@@ -1011,6 +1011,9 @@
                test_name, c, sb_cell[c].csi_full_unmarked, sb_cell[c].csi_full_symbols,
                sb_l1[c].csi_full_unmarked, sb_l1[c].csi_full_symbols,
                sb_cell[c].csi_full_marked + sb_l1[c].csi_full_marked);
+      $display("FIGURE %s ch%0d window probe cells %0d in %0d symbols on the cell port, %0d in %0d symbols on the L1 port",
+               test_name, c, sb_cell[c].probe_cells, sb_cell[c].probe_symbols,
+               sb_l1[c].probe_cells, sb_l1[c].probe_symbols);
       $display("FIGURE %s ch%0d acquisition P2 symbols before EV_L1_READY that follow no sent symbol %0d",
                test_name, c, sb_l1[c].acq_unusable);
       if (sb_cell[c].csi_full_first != "")

@@ -131,6 +131,9 @@ package bol_tb_sb_pkg;
     bit        in_acq;
     bit        cur_acq;
     int        acq_unusable;
+    // cells tagged as a window probe, which no port may carry
+    longint    probe_cells;
+    int        probe_symbols;
 
     // tag fields of the first beat of each symbol
     covergroup cg_tags with function sample(bit [2:0] stype, bit disc, bit miso, bit acq);
@@ -205,7 +208,12 @@ package bol_tb_sb_pkg;
         cur_miso  = user[OU_MISO_LSB];
         cur_acq   = in_acq;
         cg_tags.sample(stype[2:0], user[OU_DISC_LSB], user[OU_MISO_LSB], in_acq);
+        if (stype == STYPE_PROBE) begin
+          probe_symbols++;
+          fail($sformatf("window probe f%0d s%0d left the port at cycle %0d", frm, sym, now()));
+        end
       end
+      if (stype == STYPE_PROBE) probe_cells++;
       if (user[OU_MISO_LSB] != cur_miso) miso_mixed++;
       if (user[OU_DISC_LSB]) cur_disc_cells++;
       cur_cells.push_back(c);

@@ -1633,6 +1633,10 @@ def check_cp_lists(spec, sim_text):
     return failures, figures
 
 
+PROBE_CELLS_LINE = re.compile(r"^FIGURE \S+ ch(\d+) window probe cells (\d+) in (\d+) symbols on "
+                              r"the cell port, (\d+) in (\d+) symbols on the L1 port$", re.M)
+
+
 def check_log(spec, sim_text, channels):
     """Testbench verdict, and the scheduler events where the test asks."""
     failures = []
@@ -1643,6 +1647,15 @@ def check_log(spec, sim_text, channels):
         figures += more_figures
     if "TB CHECKS PASSED" not in sim_text:
         failures.append("testbench checks failed or did not finish (see sim.log)")
+    # A window probe is transformed for its impulse response only, and none of
+    # its cells may leave a port. The scoreboard fails them as well.
+    probes = PROBE_CELLS_LINE.findall(sim_text)
+    if "TB CHECKS" in sim_text and not plus_value(spec, "tx_only") and len(probes) < channels:
+        failures.append(f"window probe counts for {len(probes)} of {channels} channels in the log")
+    for ch, cell_count, _, l1_count, _ in probes:
+        if int(cell_count) or int(l1_count):
+            failures.append(f"ch{ch}: window probe cells left the ports, {cell_count} on the cell "
+                            f"port and {l1_count} on the L1 port")
     errors = [ln for ln in sim_text.splitlines() if ln.startswith(("ERROR", "FATAL"))]
     if errors:
         failures.append(f"{len(errors)} error lines in the simulation log, first: "
