@@ -327,6 +327,38 @@ test's last run.
        ppm at lock, and the first symbols are no lower than the later ones,
        so the shortfall is the block's own error floor in this setting,
        whose cause was not investigated. The requirement names no SNR.
+   * - ``echo6db_first_lock_1k``
+     - T2 1K, guard 64, P2 pilots three carriers apart, ``CTL_WADV`` 32, a
+       static path at -6 dB 40 samples after the first at 40 dB, on the 8K
+       build. Every P2 symbol on the L1 port up to the first locked frame
+       (frames 3 to 7) leaves 11.85 to 15.26 dB below the float receiver in
+       MER weighted by the channel power, and data symbols 2 and 3 of the
+       first locked frame 13.92 and 12.62 dB below, against 6 dB. The
+       window offset is 2 samples at lock and 25 at the end, and the
+       symbols that follow the first window request keep within 2.5 dB.
+       The figures fit the acquisition rule of the architecture (section
+       4.2), which places the windows before the first window request on
+       the middle grid of the guard-interval run, near the stronger path,
+       so the weaker path lies past the guard. The RTL was not read.
+   * - ``echo6db_first_lock_35_1k``, ``_38_``, ``_41_``, ``_44_``
+     - As ``echo6db_first_lock_1k`` with the path at 35, 38, 41 and 44
+       samples. The P2 symbols of frames 3 to 7 leave 6.06 to 9.75, 7.56 to
+       10.69, 11.20 to 14.98 and 12.94 to 16.94 dB below the float
+       receiver, and the first data symbols of frame 7 up to 7.47, 7.77,
+       13.44 and 18.02 dB below, against 6 dB.
+   * - ``echo_late_strong_first_lock_1k``
+     - As ``echo6db_first_lock_1k`` with the first path 6 dB below the
+       second, sent 40 samples ahead of it. The P2 symbols of frames 3 to 7
+       leave 11.70 to 15.92 dB below the float receiver and data symbols 2
+       and 3 of frame 7 13.23 and 11.22 dB below, against 6 dB. The window
+       offset is 22 samples at lock and -4 at the end.
+   * - ``echo6db_first_lock_320_8k``
+     - As ``echo6db_first_lock_1k`` at 8K with guard 512, ``CTL_WADV`` 256
+       and the path at 320 samples. The P2 symbols of frames 3 to 7 leave
+       13.68 to 15.22 dB below the float receiver and data symbols 2 and 3
+       of frame 7 15.77 and 14.18 dB below, against 6 dB. The window offset
+       is 5 samples at lock and 166 at the end, and the symbols of frame 8
+       keep within 0.2 dB.
 
 2 Targets Not Met or Not Measured
 =================================
@@ -1270,6 +1302,15 @@ Verification:
   waits four cycles, and seeds 1 to 30 pass. This was the intermittent
   failure of ``csr_regs_rinit`` that was put down to its random initial
   state.
+* The testbench sends SISO P2 pilots six carriers apart below 32K and
+  three apart at 32K unless a test sets ``+p2dx``, and the stand-in's
+  acquisition configuration and the float receiver's L1 read assume the
+  same. EN 302 755 places them the other way round (every third carrier,
+  every sixth in 32K SISO). Only the ``echo6db_first_lock`` tests send the
+  standard's spacing below 32K. Before the stand-in and the receiver took
+  ``+p2dx``, such a signal on ``echo6db_first_lock_1k`` gave the float
+  receiver an L1 of 32K and guard 4,971, and the stand-in rejected four L1
+  decodes as implausible and never locked.
 * The unit tests of the equalizer still give P2 symbols continual pilots,
   which the classifier no longer produces, so they test the equalizer on a
   class pattern that the block does not generate.

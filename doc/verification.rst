@@ -592,114 +592,125 @@ symbol type. The 16K and 32K variants are in the full suite, and section 5.8
 gives the suite of each 1K variant. Sizes are given as 1K values, and at 32K the
 echo delays scale with the guard. A 0 dB echo has a phase of 62 degrees.
 
-==============================  ====================================================  ====================================
-Test                            Stimulus                                              Targets beyond the invariants
-==============================  ====================================================  ====================================
-``sfn_pre_echo_1k``             1K and 32K, 25 dB SNR, 0 dB pre-echo at half the      window centred on the paths (section
-                                guard but at most 300 samples (64 at 1K, 300 at       5.1), P2 and data MER within 0.2 dB
-                                32K), L1 summed over three frames                     of the receiver, lock kept
-``echo_inside_guard_1k``        1K and 32K, 0 dB echo at the guard less 8 samples     as ``sfn_pre_echo_1k``, and every
-                                (120 at 1K)                                           single-frame L1 after lock decoded
-                                                                                      as sent
-``echo_past_guard_1k``          1K and 32K, 0 dB echo at the guard plus 16 samples    window centred on the paths, lock kept,
-                                (144 at 1K)                                           P2 and data MER within 0.2 dB of
-                                                                                      the receiver
-``p1_edge_hi_plus_1k``          carrier offset +64.45 P1 spacings                     P1 offset within 0.1 spacings, lock
-                                                                                      and data
-``p1_edge_hi_minus_1k``         +63.55 spacings                                       as above
-``p1_edge_lo_plus_1k``          -63.55 spacings                                       as above
-``p1_edge_lo_minus_1k``         -64.45 spacings                                       as above
-``p1_sfn_top_2k``               2K, guard 1/4, 0 dB echo at 300 samples               acquisition and lock kept, window
-                                                                                      centred on the paths
-``cw_dc_1k``                    CW at DC at signal power                              lock kept, MER printed
-``cw_p1_band_1k``               CW at 1.234567 MHz at signal power                    lock kept, MER printed
-``cw_p1_band_m6_1k``            CW at 1.234567 MHz, 6 dB below the signal power       lock kept, MER printed
-``sync_50ppm_plus_1k``          1K, 16K and 32K, +50 ppm sampling offset, +20         data MER within 0.5 dB of the genie
-                                carriers                                              receiver, first data cell within
-                                                                                      three frames of the first P1
-``sync_50ppm_minus_1k``         1K, 16K and 32K, -50 ppm, -20 carriers                as above
-``doppler_1k``                  -3 dB echo at 16 samples with 20 Hz Doppler           lock kept, MER printed
-``phase_noise_1k``              Wiener phase noise of 30 Hz linewidth                 lock kept, MER printed
-``loss_return_1k``              1K and 32K, locked at +50 spacings, signal cut from   section 5.2; at 1K both timeouts
-                                5.5 frames for 5.2 frames, back at -40.3 spacings     read back as off after every
-                                and 5,000 samples later                               bring-up
-``loss_return_hold_1k``         as above, both output ports held low from 5.45        section 5.2
-                                frames for one frame
-``loss_return_reset_1k``        as above, core reset 20,000 cycles after the first    section 5.2
-                                P1 event of the re-acquisition
-``loss_return_sro_1k``          as ``loss_return_1k`` at +50 ppm sampling offset,     section 5.2, timing step at the end
-                                the signal back at -50 ppm (full suite)               within 2.5 ppm of +50 ppm
-``p1_undecodable_1k``           the P1 of frame 5 garbled (detected, not decoded)     lock kept, every data frame
-                                                                                      delivered
-``hold_drop_1k``                Dy 4, non-causal, both ports held for 2.5 frames      lock kept
-                                from 4.6 frames, longer than the sample ring lasts
-``fef_1k``                      a FEF part of 20,000 samples after every two frames   section 5.3
-``fef_miss_1k``                 as above, the P1 of FEF part 5 and of frame 14 (the   section 5.3
-                                first after FEF part 6) blanked, well after lock
-``fef_phase_unknown_1k``        ``CFG_FEFINT`` 3, the P1 of FEF parts 0 and 1         section 5.3, no ``EV_P1_MISS``
-                                blanked, so no FEF P1 is decoded before the full      required (both blanks fall before
-                                configuration loads (full suite)                      lock)
-``fef_acq_1m7_1k``              a FEF part of 14,000 samples after every frame, at    section 5.3, no ``EV_LOSS``
-                                the 1.845 MS/s elementary rate (full suite)
-``csi_awgn_1k``                 25 dB SNR                                             mean CSI per symbol type within 0.5
-                                                                                      dB of the receiver's mean per-cell
-                                                                                      SNR
-``csi_echo_1k``                 25 dB SNR, 0 dB echo at 32 samples                    as above
-``mer_carrier_1k``              25 dB SNR, CW at -30 dBc on carrier 601, ``TBL_MER``  the CW carrier 10 dB under the
-                                read over APB right after the last symbol of a        median; the period word names the
-                                period (``C_MERCFG`` 16) has left the port, and       last complete period of the
-                                again right after the next counted symbol has left    symbols that left; on the
-                                                                                      carriers that are data in every
-                                                                                      symbol of the period the median of
-                                                                                      table MER minus the MER of its
-                                                                                      cells within 0.1 dB; table MER
-                                                                                      against the receiver's over the
-                                                                                      same period (section 5.9); the
-                                                                                      second read equal to the first in
-                                                                                      every word
-``mer_carrier_open_1k``         as ``mer_carrier_1k`` with ``C_MERCFG`` 8,            as ``mer_carrier_1k``, for the last
-                                ``TBL_MER`` read right after any counted symbol has   complete period before the read
-                                left the port, also inside a period
-``blind_size_1k``               1K and 32K, the stand-in loads no carrier flags and   lock kept
-                                no guard hypotheses before the run, and loads those
-                                of the size in S2 on ``EV_P1_FOUND`` (``+fw_blind``)
-``t2_np2_16_1k``                16 P2 symbols a frame, written through the header's   lock and data
-                                ``CFG_NP2`` field
-``p1_early_search_1k``          30 dB SNR, -39.11 spacings; once locked, restarted    the first P1 decision after that
-                                with ``C_CTRL`` RESTART so that P1_SEARCH begins      entry is a failed decode, or carries
-                                450 samples on air ahead of a P1                      the S1, S2 and offset sent (within
-                                                                                      0.1 spacings)
-``p1_early_search_near_1k``     as above at +1.64 spacings (full suite)               as above
-``p1_quiet_slot_1k``            40 dB SNR, ``C_LOSS`` 2, the P1 of frames 7, 9, 11    one ``EV_P1_MISS`` in each silent
-                                and 13 sent as silence, so the slot holds the         slot and none in another slot after
-                                channel's noise alone                                 lock, no good decode in a silent
-                                                                                      slot, lock kept
-``fef_s2_size_1k``              1K, guard 1/16, two P2 and five data symbols with     section 5.3, lock kept, no
-                                the closing symbol, a FEF part of 8,940 samples       ``EV_P1_MISS`` (no P1 is withheld)
-                                after every two frames whose P1 carries S2 15,
-                                ``C_LOSS`` 3
-``sync_50ppm_first_1k``         30 dB SNR, +50 ppm, +20.3 carriers, frames as in      data and closing-symbol MER within
-                                ``fef_s2_size_1k`` without FEF parts                  0.5 dB of the genie receiver, and
-                                                                                      the data of each of the first two
-                                                                                      delivered frames as well
-``echo0db_first_lock_1k``       40 dB SNR, frames as in ``sync_50ppm_first_1k``       every data and closing symbol of
-                                with Dx 3, Dy 2 and Wiener bank 4, a static 0 dB      the first two delivered frames and
-                                pair from the start, the second path 30 samples       every P2 symbol on the L1 port up
-                                late at 0.46 rad                                      to them within 6 dB of the float
-                                                                                      receiver in weighted MER, lock
-                                                                                      kept
-``echo0db_first_lock_b_1k``     as above, the second path 46 samples late at          as above
-                                -3.12 rad
-``sync_50ppm_first_frames_1k``  80 dB SNR, +50 ppm, +20.354 carriers, frames as in    every data and closing symbol of
-                                ``sync_50ppm_first_1k`` with guard 1/16, ``C_TRK0``   the first two delivered frames
-                                FLL and SCO shifts 2, 6, 2, 6                         within 0.5 dB of the genie
-                                                                                      receiver, lock kept
-``gi_fef_carry_1k``             40 dB SNR, frames as in ``sync_50ppm_first_1k``       guard found before the P1 that
-                                with guard 1/16, a FEF part of 7,812 samples after    follows the first pair of T2 frames
-                                every two frames, its P1 with S2 10; the sent guard   after the first P1, first data cell
-                                the only hypothesis, ``C_GICFG`` threshold 0x800 and  at most ``CFG_FEFINT`` + 2 frames
-                                filter 4                                              after that pair (section 5.3)
-==============================  ====================================================  ====================================
+==================================  ====================================================  ====================================
+Test                                Stimulus                                              Targets beyond the invariants
+==================================  ====================================================  ====================================
+``sfn_pre_echo_1k``                 1K and 32K, 25 dB SNR, 0 dB pre-echo at half the      window centred on the paths (section
+                                    guard but at most 300 samples (64 at 1K, 300 at       5.1), P2 and data MER within 0.2 dB
+                                    32K), L1 summed over three frames                     of the receiver, lock kept
+``echo_inside_guard_1k``            1K and 32K, 0 dB echo at the guard less 8 samples     as ``sfn_pre_echo_1k``, and every
+                                    (120 at 1K)                                           single-frame L1 after lock decoded
+                                                                                          as sent
+``echo_past_guard_1k``              1K and 32K, 0 dB echo at the guard plus 16 samples    window centred on the paths, lock kept,
+                                    (144 at 1K)                                           P2 and data MER within 0.2 dB of
+                                                                                          the receiver
+``p1_edge_hi_plus_1k``              carrier offset +64.45 P1 spacings                     P1 offset within 0.1 spacings, lock
+                                                                                          and data
+``p1_edge_hi_minus_1k``             +63.55 spacings                                       as above
+``p1_edge_lo_plus_1k``              -63.55 spacings                                       as above
+``p1_edge_lo_minus_1k``             -64.45 spacings                                       as above
+``p1_sfn_top_2k``                   2K, guard 1/4, 0 dB echo at 300 samples               acquisition and lock kept, window
+                                                                                          centred on the paths
+``cw_dc_1k``                        CW at DC at signal power                              lock kept, MER printed
+``cw_p1_band_1k``                   CW at 1.234567 MHz at signal power                    lock kept, MER printed
+``cw_p1_band_m6_1k``                CW at 1.234567 MHz, 6 dB below the signal power       lock kept, MER printed
+``sync_50ppm_plus_1k``              1K, 16K and 32K, +50 ppm sampling offset, +20         data MER within 0.5 dB of the genie
+                                    carriers                                              receiver, first data cell within
+                                                                                          three frames of the first P1
+``sync_50ppm_minus_1k``             1K, 16K and 32K, -50 ppm, -20 carriers                as above
+``doppler_1k``                      -3 dB echo at 16 samples with 20 Hz Doppler           lock kept, MER printed
+``phase_noise_1k``                  Wiener phase noise of 30 Hz linewidth                 lock kept, MER printed
+``loss_return_1k``                  1K and 32K, locked at +50 spacings, signal cut from   section 5.2; at 1K both timeouts
+                                    5.5 frames for 5.2 frames, back at -40.3 spacings     read back as off after every
+                                    and 5,000 samples later                               bring-up
+``loss_return_hold_1k``             as above, both output ports held low from 5.45        section 5.2
+                                    frames for one frame
+``loss_return_reset_1k``            as above, core reset 20,000 cycles after the first    section 5.2
+                                    P1 event of the re-acquisition
+``loss_return_sro_1k``              as ``loss_return_1k`` at +50 ppm sampling offset,     section 5.2, timing step at the end
+                                    the signal back at -50 ppm (full suite)               within 2.5 ppm of +50 ppm
+``p1_undecodable_1k``               the P1 of frame 5 garbled (detected, not decoded)     lock kept, every data frame
+                                                                                          delivered
+``hold_drop_1k``                    Dy 4, non-causal, both ports held for 2.5 frames      lock kept
+                                    from 4.6 frames, longer than the sample ring lasts
+``fef_1k``                          a FEF part of 20,000 samples after every two frames   section 5.3
+``fef_miss_1k``                     as above, the P1 of FEF part 5 and of frame 14 (the   section 5.3
+                                    first after FEF part 6) blanked, well after lock
+``fef_phase_unknown_1k``            ``CFG_FEFINT`` 3, the P1 of FEF parts 0 and 1         section 5.3, no ``EV_P1_MISS``
+                                    blanked, so no FEF P1 is decoded before the full      required (both blanks fall before
+                                    configuration loads (full suite)                      lock)
+``fef_acq_1m7_1k``                  a FEF part of 14,000 samples after every frame, at    section 5.3, no ``EV_LOSS``
+                                    the 1.845 MS/s elementary rate (full suite)
+``csi_awgn_1k``                     25 dB SNR                                             mean CSI per symbol type within 0.5
+                                                                                          dB of the receiver's mean per-cell
+                                                                                          SNR
+``csi_echo_1k``                     25 dB SNR, 0 dB echo at 32 samples                    as above
+``mer_carrier_1k``                  25 dB SNR, CW at -30 dBc on carrier 601, ``TBL_MER``  the CW carrier 10 dB under the
+                                    read over APB right after the last symbol of a        median; the period word names the
+                                    period (``C_MERCFG`` 16) has left the port, and       last complete period of the
+                                    again right after the next counted symbol has left    symbols that left; on the
+                                                                                          carriers that are data in every
+                                                                                          symbol of the period the median of
+                                                                                          table MER minus the MER of its
+                                                                                          cells within 0.1 dB; table MER
+                                                                                          against the receiver's over the
+                                                                                          same period (section 5.9); the
+                                                                                          second read equal to the first in
+                                                                                          every word
+``mer_carrier_open_1k``             as ``mer_carrier_1k`` with ``C_MERCFG`` 8,            as ``mer_carrier_1k``, for the last
+                                    ``TBL_MER`` read right after any counted symbol has   complete period before the read
+                                    left the port, also inside a period
+``blind_size_1k``                   1K and 32K, the stand-in loads no carrier flags and   lock kept
+                                    no guard hypotheses before the run, and loads those
+                                    of the size in S2 on ``EV_P1_FOUND`` (``+fw_blind``)
+``t2_np2_16_1k``                    16 P2 symbols a frame, written through the header's   lock and data
+                                    ``CFG_NP2`` field
+``p1_early_search_1k``              30 dB SNR, -39.11 spacings; once locked, restarted    the first P1 decision after that
+                                    with ``C_CTRL`` RESTART so that P1_SEARCH begins      entry is a failed decode, or carries
+                                    450 samples on air ahead of a P1                      the S1, S2 and offset sent (within
+                                                                                          0.1 spacings)
+``p1_early_search_near_1k``         as above at +1.64 spacings (full suite)               as above
+``p1_quiet_slot_1k``                40 dB SNR, ``C_LOSS`` 2, the P1 of frames 7, 9, 11    one ``EV_P1_MISS`` in each silent
+                                    and 13 sent as silence, so the slot holds the         slot and none in another slot after
+                                    channel's noise alone                                 lock, no good decode in a silent
+                                                                                          slot, lock kept
+``fef_s2_size_1k``                  1K, guard 1/16, two P2 and five data symbols with     section 5.3, lock kept, no
+                                    the closing symbol, a FEF part of 8,940 samples       ``EV_P1_MISS`` (no P1 is withheld)
+                                    after every two frames whose P1 carries S2 15,
+                                    ``C_LOSS`` 3
+``sync_50ppm_first_1k``             30 dB SNR, +50 ppm, +20.3 carriers, frames as in      data and closing-symbol MER within
+                                    ``fef_s2_size_1k`` without FEF parts                  0.5 dB of the genie receiver, and
+                                                                                          the data of each of the first two
+                                                                                          delivered frames as well
+``echo0db_first_lock_1k``           40 dB SNR, frames as in ``sync_50ppm_first_1k``       every data and closing symbol of
+                                    with Dx 3, Dy 2 and Wiener bank 4, a static 0 dB      the first two delivered frames and
+                                    pair from the start, the second path 30 samples       every P2 symbol on the L1 port up
+                                    late at 0.46 rad                                      to them within 6 dB of the float
+                                                                                          receiver in weighted MER, lock
+                                                                                          kept
+``echo0db_first_lock_b_1k``         as above, the second path 46 samples late at          as above
+                                    -3.12 rad
+``echo6db_first_lock_1k``           8K build, frames and bank as in                       as ``echo0db_first_lock_1k``
+                                    ``echo0db_first_lock_1k`` with P2 pilots three
+                                    carriers apart, a static second path at -6 dB
+                                    (amplitude 0.5) 40 samples late at 2.54 rad
+``echo6db_first_lock_35_1k``        as above, the second path 35, 38, 41 or 44 samples    as above
+                                    late at 0.61, -2.27, 1.48 or -0.93 rad (also
+                                    ``_38_``, ``_41_``, ``_44_``)
+``echo_late_strong_first_lock_1k``  as above, the first path 6 dB below the second,       as above
+                                    sent as a pre-echo 40 samples ahead at -1.2 rad
+``echo6db_first_lock_320_8k``       as ``echo6db_first_lock_1k`` at 8K, guard 512, the    as above
+                                    second path 320 samples late at 2.54 rad
+``sync_50ppm_first_frames_1k``      80 dB SNR, +50 ppm, +20.354 carriers, frames as in    every data and closing symbol of
+                                    ``sync_50ppm_first_1k`` with guard 1/16, ``C_TRK0``   the first two delivered frames
+                                    FLL and SCO shifts 2, 6, 2, 6                         within 0.5 dB of the genie
+                                                                                          receiver, lock kept
+``gi_fef_carry_1k``                 40 dB SNR, frames as in ``sync_50ppm_first_1k``       guard found before the P1 that
+                                    with guard 1/16, a FEF part of 7,812 samples after    follows the first pair of T2 frames
+                                    every two frames, its P1 with S2 10; the sent guard   after the first P1, first data cell
+                                    the only hypothesis, ``C_GICFG`` threshold 0x800 and  at most ``CFG_FEFINT`` + 2 frames
+                                    filter 4                                              after that pair (section 5.3)
+==================================  ====================================================  ====================================
 
 The echo tests select the widest Wiener bank whose span the pilot grid can
 resolve, as firmware would for a long echo. Bank ``b`` of the table set fits a
@@ -757,6 +768,14 @@ guard can stay within it. The plain MER of both receivers is printed beside
 each symbol. The window start itself is not checked, because neither the
 ports nor the status give the P1 timing that the window offset is taken
 from.
+
+The ``echo6db_first_lock`` tests run the same check on an unequal pair whose
+span lies below ``N_G``. A window placed on the stronger path instead of the
+midpoint leaves the other path past one end of the guard, so these tests
+show whether the acquisition windows already follow the midpoint rule. They
+send P2 pilots three carriers apart, the standard's SISO spacing below 32K,
+and the same ``+p2dx`` sets the stand-in's acquisition configuration and the
+spacing that the float receiver reads L1 and places its first windows with.
 
 The testbench's Wiener image of a spacing holds the phases up to that
 spacing only. With Dx 3 and P2 pilots six carriers apart, the stand-in
@@ -1250,144 +1269,151 @@ cases runs in the CI suite in the default simulator, and ``make coverage``
 builds every testbench in Verilator. The top-level tests are listed below
 with their suite and build.
 
-===============================  =====  ==========================
-Test                             Suite  Build
-===============================  =====  ==========================
-``t2_awgn_1k``                   CI     NCH=1
-``t2_mer_noiseless_1k``          CI     NCH=1
-``t2_mer_echo_1k``               CI     NCH=1
-``t2_pp_change_1k``              CI     NCH=1
-``t2_reset_core_1k``             CI     NCH=1
-``t2_random_init_1k``            CI     NCH=1
-``sfn_pre_echo_1k``              CI     NCH=1
-``echo_inside_guard_1k``         full   NCH=1
-``p1_edge_hi_plus_1k``           full   NCH=1
-``cw_p1_band_m6_1k``             CI     NCH=1
-``sync_50ppm_plus_1k``           CI     NCH=1
-``loss_return_hold_1k``          CI     NCH=1
-``fef_miss_1k``                  CI     NCH=1
-``p1_undecodable_1k``            full   NCH=1
-``hold_drop_1k``                 CI     NCH=1
-``csi_awgn_1k``                  CI     NCH=1
-``blind_size_1k``                CI     NCH=1
-``mer_carrier_1k``               CI     NCH=1
-``t2_awgn_2k``                   CI     NCH=1
-``t2_chan2_1k``                  CI     default
-``miso_switch_1k``               CI     NCH=1
-``cir_capture_1k``               CI     NCH=1
-``cir_capture_miso_1k``          full   NCH=1
-``dvbt_awgn_2k_g32``             CI     NCH=1
-``sfn_pre_echo_32k``             full   NCH=1
-``echo_inside_guard_32k``        full   NCH=1
-``echo_past_guard_32k``          full   NCH=1
-``sync_50ppm_plus_32k``          full   NCH=1
-``sync_50ppm_minus_32k``         full   NCH=1
-``sync_50ppm_plus_16k``          full   NCH=1
-``sync_50ppm_minus_16k``         full   NCH=1
-``loss_return_32k``              full   NCH=1
-``fef_phase_unknown_1k``         full   NCH=1
-``fef_acq_1m7_1k``               full   NCH=1
-``blind_size_32k``               full   NCH=1
-``t2_awgn_32k``                  full   NCH=1
-``t2_awgn_16k``                  full   NCH=1
-``t2_mer_noiseless_16k``         full   NCH=1
-``t2_mer_noiseless_32k``         full   NCH=1
-``t2_mer_echo_32k``              full   NCH=1
-``t2_awgn_8k_max8k``             full   NCH=1,MAX_FFT_LOG2=13
-``t2_awgn_16k_max16k``           full   MAX_FFT_LOG2=14
-``t2_awgn_32k_nch4``             full   NCH=4
-``t2_chan4_mixed_32k``           full   NCH=4
-``t2_chan4_32k``                 full   NCH=4
-``t2_awgn_8k_ldata8``            full   NCH=1
-``t2_pp_change_8k``              full   NCH=1
-``miso_noiseless_32k``           full   NCH=1
-``miso_awgn_32k``                full   NCH=1
-``miso_late_tx2_1k``             full   NCH=1
-``cir_capture_32k``              full   NCH=1
-``dvbt_awgn_8k_g4``              full   NCH=1
-``dvbt_awgn_8k_g32``             full   NCH=1
-``dvbt_mer_noiseless_8k``        full   NCH=1
-``dvbt_echo_8k``                 full   NCH=1
-``dvbt_awgn_2k_g4``              full   NCH=1
-``dvbt_mer_noiseless_2k``        full   NCH=1
-``dvbt_echo_2k``                 full   NCH=1
-``dvbt_loss_2k``                 full   NCH=1
-``t2_l1_early_1k``               full   NCH=1
-``t2_fc_change_1k``              full   NCH=1
-``t2_backpressure_1k``           full   NCH=1
-``t2_reset_adc_1k``              full   NCH=1
-``t2_acq_1k_verilator``          full   NCH=1, Verilator
-``echo_past_guard_1k``           full   NCH=1
-``p1_edge_hi_minus_1k``          full   NCH=1
-``p1_edge_lo_plus_1k``           full   NCH=1
-``p1_edge_lo_minus_1k``          full   NCH=1
-``p1_sfn_top_2k``                full   NCH=1
-``cw_dc_1k``                     full   NCH=1
-``cw_p1_band_1k``                full   NCH=1
-``sync_50ppm_minus_1k``          full   NCH=1
-``doppler_1k``                   full   NCH=1
-``phase_noise_1k``               full   NCH=1
-``loss_return_1k``               full   NCH=1
-``loss_return_reset_1k``         full   NCH=1
-``loss_return_sro_1k``           full   NCH=1
-``fef_1k``                       full   NCH=1
-``csi_echo_1k``                  full   NCH=1
-``t2_np2_16_1k``                 full   NCH=1
-``p1_early_search_1k``           full   NCH=1
-``p1_early_search_near_1k``      full   NCH=1
-``p1_quiet_slot_1k``             full   NCH=1
-``fef_s2_size_1k``               full   NCH=1
-``sync_50ppm_first_1k``          CI     NCH=1
-``echo0db_first_lock_1k``        CI     NCH=1
-``echo0db_first_lock_b_1k``      CI     NCH=1
-``sync_50ppm_first_frames_1k``   CI     NCH=1
-``gi_fef_carry_1k``               CI     NCH=1
-``mer_carrier_open_1k``          full   NCH=1
-``t2_awgn_4k``                   full   NCH=1
-``t2_mer_noiseless_2k``          full   NCH=1
-``t2_mer_noiseless_4k``          full   NCH=1
-``t2_mer_noiseless_8k``          full   NCH=1
-``t2_awgn_1k_nch1``              full   NCH=1
-``t2_awgn_1k_nch3``              full   NCH=3
-``t2_awgn_1k_nch4``              full   NCH=4
-``t2_awgn_1k_max16k``            full   MAX_FFT_LOG2=14
-``t2_awgn_1k_adc10``             full   ADC_W=10
-``t2_awgn_1k_adc14``             full   ADC_W=14
-``miso_noiseless_1k``            full   NCH=1
-``miso_awgn_1k``                 full   NCH=1
-``irq_hold_1k``                  full   default
-``t2_dvbt_chan2``                full   default
-``csi_restart_1k``               full   NCH=1
-``csi_restart_first_1k``         full   NCH=1
-``fef_phase_unknown_miss_1k``    full   NCH=1
-``dvbt_talign_move_2k``          full   NCH=1
-``fef_long_miss_acq_1k``         full   NCH=1
-``t2_awgn_8k``                   full   NCH=1
-``cp_half_carrier_1k``           full   NCH=1
-``csi_causal_dy4_1k``            full   NCH=1
-``miso_backpressure_1k``         full   NCH=1
-``t2_acq_1k``                    full   NCH=1
-``t2_awgn_1k_max8k``             full   NCH=1,MAX_FFT_LOG2=13
-``miso_l1_1k``                   full   NCH=1
-``csi_causal_1k``                full   NCH=1
-``fef_miss_acq_1k``              full   NCH=1
-``fef_blank_lock_1k``            CI     NCH=1
-``fef_event_commit_1k``          CI     NCH=1
-``fef_long_miss_1k``             full   NCH=1
-``con_capture_1k``               full   NCH=1
-``irq_1k``                       full   default
-``csi_high_snr_1k``              full   NCH=1
-``cp_step_half_1k``              full   NCH=1
-``miso_cp_run_1k``               full   NCH=1
-``hold_ring_skip_short_1k``      full   NCH=1,MAX_FFT_LOG2=13
-``hold_ring_skip_1k``            full   NCH=1,MAX_FFT_LOG2=13
-``hold_p2_epoch_1k``             CI     NCH=1,MAX_FFT_LOG2=13
-``p1_level_step_1k``             CI     NCH=1
-``dvbt_partial_epoch_2k_g32``    full   NCH=1
-``dvbt_early_cfg_2k_g32``        full   NCH=1
-``dvbt_talign_agree_2k_g32``     full   NCH=1
-``dvbt_talign_pos0_2k_g32``      full   NCH=1
-===============================  =====  ==========================
+===================================  =====  ==========================
+Test                                 Suite  Build
+===================================  =====  ==========================
+``t2_awgn_1k``                       CI     NCH=1
+``t2_mer_noiseless_1k``              CI     NCH=1
+``t2_mer_echo_1k``                   CI     NCH=1
+``t2_pp_change_1k``                  CI     NCH=1
+``t2_reset_core_1k``                 CI     NCH=1
+``t2_random_init_1k``                CI     NCH=1
+``sfn_pre_echo_1k``                  CI     NCH=1
+``echo_inside_guard_1k``             full   NCH=1
+``p1_edge_hi_plus_1k``               full   NCH=1
+``cw_p1_band_m6_1k``                 CI     NCH=1
+``sync_50ppm_plus_1k``               CI     NCH=1
+``loss_return_hold_1k``              CI     NCH=1
+``fef_miss_1k``                      CI     NCH=1
+``p1_undecodable_1k``                full   NCH=1
+``hold_drop_1k``                     CI     NCH=1
+``csi_awgn_1k``                      CI     NCH=1
+``blind_size_1k``                    CI     NCH=1
+``mer_carrier_1k``                   CI     NCH=1
+``t2_awgn_2k``                       CI     NCH=1
+``t2_chan2_1k``                      CI     default
+``miso_switch_1k``                   CI     NCH=1
+``cir_capture_1k``                   CI     NCH=1
+``cir_capture_miso_1k``              full   NCH=1
+``dvbt_awgn_2k_g32``                 CI     NCH=1
+``sfn_pre_echo_32k``                 full   NCH=1
+``echo_inside_guard_32k``            full   NCH=1
+``echo_past_guard_32k``              full   NCH=1
+``sync_50ppm_plus_32k``              full   NCH=1
+``sync_50ppm_minus_32k``             full   NCH=1
+``sync_50ppm_plus_16k``              full   NCH=1
+``sync_50ppm_minus_16k``             full   NCH=1
+``loss_return_32k``                  full   NCH=1
+``fef_phase_unknown_1k``             full   NCH=1
+``fef_acq_1m7_1k``                   full   NCH=1
+``blind_size_32k``                   full   NCH=1
+``t2_awgn_32k``                      full   NCH=1
+``t2_awgn_16k``                      full   NCH=1
+``t2_mer_noiseless_16k``             full   NCH=1
+``t2_mer_noiseless_32k``             full   NCH=1
+``t2_mer_echo_32k``                  full   NCH=1
+``t2_awgn_8k_max8k``                 full   NCH=1,MAX_FFT_LOG2=13
+``t2_awgn_16k_max16k``               full   MAX_FFT_LOG2=14
+``t2_awgn_32k_nch4``                 full   NCH=4
+``t2_chan4_mixed_32k``               full   NCH=4
+``t2_chan4_32k``                     full   NCH=4
+``t2_awgn_8k_ldata8``                full   NCH=1
+``t2_pp_change_8k``                  full   NCH=1
+``miso_noiseless_32k``               full   NCH=1
+``miso_awgn_32k``                    full   NCH=1
+``miso_late_tx2_1k``                 full   NCH=1
+``cir_capture_32k``                  full   NCH=1
+``dvbt_awgn_8k_g4``                  full   NCH=1
+``dvbt_awgn_8k_g32``                 full   NCH=1
+``dvbt_mer_noiseless_8k``            full   NCH=1
+``dvbt_echo_8k``                     full   NCH=1
+``dvbt_awgn_2k_g4``                  full   NCH=1
+``dvbt_mer_noiseless_2k``            full   NCH=1
+``dvbt_echo_2k``                     full   NCH=1
+``dvbt_loss_2k``                     full   NCH=1
+``t2_l1_early_1k``                   full   NCH=1
+``t2_fc_change_1k``                  full   NCH=1
+``t2_backpressure_1k``               full   NCH=1
+``t2_reset_adc_1k``                  full   NCH=1
+``t2_acq_1k_verilator``              full   NCH=1, Verilator
+``echo_past_guard_1k``               full   NCH=1
+``p1_edge_hi_minus_1k``              full   NCH=1
+``p1_edge_lo_plus_1k``               full   NCH=1
+``p1_edge_lo_minus_1k``              full   NCH=1
+``p1_sfn_top_2k``                    full   NCH=1
+``cw_dc_1k``                         full   NCH=1
+``cw_p1_band_1k``                    full   NCH=1
+``sync_50ppm_minus_1k``              full   NCH=1
+``doppler_1k``                       full   NCH=1
+``phase_noise_1k``                   full   NCH=1
+``loss_return_1k``                   full   NCH=1
+``loss_return_reset_1k``             full   NCH=1
+``loss_return_sro_1k``               full   NCH=1
+``fef_1k``                           full   NCH=1
+``csi_echo_1k``                      full   NCH=1
+``t2_np2_16_1k``                     full   NCH=1
+``p1_early_search_1k``               full   NCH=1
+``p1_early_search_near_1k``          full   NCH=1
+``p1_quiet_slot_1k``                 full   NCH=1
+``fef_s2_size_1k``                   full   NCH=1
+``sync_50ppm_first_1k``              CI     NCH=1
+``echo0db_first_lock_1k``            CI     NCH=1
+``echo0db_first_lock_b_1k``          CI     NCH=1
+``sync_50ppm_first_frames_1k``       CI     NCH=1
+``gi_fef_carry_1k``                   CI     NCH=1
+``echo6db_first_lock_1k``            CI     NCH=1,MAX_FFT_LOG2=13
+``echo6db_first_lock_35_1k``         full   NCH=1,MAX_FFT_LOG2=13
+``echo6db_first_lock_38_1k``         full   NCH=1,MAX_FFT_LOG2=13
+``echo6db_first_lock_41_1k``         full   NCH=1,MAX_FFT_LOG2=13
+``echo6db_first_lock_44_1k``         full   NCH=1,MAX_FFT_LOG2=13
+``echo_late_strong_first_lock_1k``   full   NCH=1,MAX_FFT_LOG2=13
+``echo6db_first_lock_320_8k``        full   NCH=1,MAX_FFT_LOG2=13
+``mer_carrier_open_1k``              full   NCH=1
+``t2_awgn_4k``                       full   NCH=1
+``t2_mer_noiseless_2k``              full   NCH=1
+``t2_mer_noiseless_4k``              full   NCH=1
+``t2_mer_noiseless_8k``              full   NCH=1
+``t2_awgn_1k_nch1``                  full   NCH=1
+``t2_awgn_1k_nch3``                  full   NCH=3
+``t2_awgn_1k_nch4``                  full   NCH=4
+``t2_awgn_1k_max16k``                full   MAX_FFT_LOG2=14
+``t2_awgn_1k_adc10``                 full   ADC_W=10
+``t2_awgn_1k_adc14``                 full   ADC_W=14
+``miso_noiseless_1k``                full   NCH=1
+``miso_awgn_1k``                     full   NCH=1
+``irq_hold_1k``                      full   default
+``t2_dvbt_chan2``                    full   default
+``csi_restart_1k``                   full   NCH=1
+``csi_restart_first_1k``             full   NCH=1
+``fef_phase_unknown_miss_1k``        full   NCH=1
+``dvbt_talign_move_2k``              full   NCH=1
+``fef_long_miss_acq_1k``             full   NCH=1
+``t2_awgn_8k``                       full   NCH=1
+``cp_half_carrier_1k``               full   NCH=1
+``csi_causal_dy4_1k``                full   NCH=1
+``miso_backpressure_1k``             full   NCH=1
+``t2_acq_1k``                        full   NCH=1
+``t2_awgn_1k_max8k``                 full   NCH=1,MAX_FFT_LOG2=13
+``miso_l1_1k``                       full   NCH=1
+``csi_causal_1k``                    full   NCH=1
+``fef_miss_acq_1k``                  full   NCH=1
+``fef_blank_lock_1k``                CI     NCH=1
+``fef_event_commit_1k``              CI     NCH=1
+``fef_long_miss_1k``                 full   NCH=1
+``con_capture_1k``                   full   NCH=1
+``irq_1k``                           full   default
+``csi_high_snr_1k``                  full   NCH=1
+``cp_step_half_1k``                  full   NCH=1
+``miso_cp_run_1k``                   full   NCH=1
+``hold_ring_skip_short_1k``          full   NCH=1,MAX_FFT_LOG2=13
+``hold_ring_skip_1k``                full   NCH=1,MAX_FFT_LOG2=13
+``hold_p2_epoch_1k``                 CI     NCH=1,MAX_FFT_LOG2=13
+``p1_level_step_1k``                 CI     NCH=1
+``dvbt_partial_epoch_2k_g32``        full   NCH=1
+``dvbt_early_cfg_2k_g32``            full   NCH=1
+``dvbt_talign_agree_2k_g32``         full   NCH=1
+``dvbt_talign_pos0_2k_g32``          full   NCH=1
+===================================  =====  ==========================
 
 
 5.9 Corruption and hang tests

@@ -735,6 +735,36 @@ FIRST_TESTS["echo0db_first_lock_b"] = dict(
     FIRST_TESTS["echo0db_first_lock"],
     args=FIRST_ARGS + ["+snr=40", "+dx=3", "+dy=2", "+wbank=4", "+echo_delay=46", "+echo_db=0",
                        "+echo_phase=-178.763", "+l1_votes=3"])
+
+# The -6 dB cases: P2 pilots every 3 carriers, the sent and the acquisition
+# configuration alike, and the echo amplitude 0.5 (-6.0206 dB). Before the
+# first impulse response every path of a span below N_G must already lie in
+# the guard, so the P2 symbols on the L1 port from the first one on and the
+# symbols of the first locked frame leave at the channel's quality.
+
+
+def first_echo_args(delay, gain_db, phase_deg):
+    return FIRST_ARGS + ["+snr=40", "+dx=3", "+dy=2", "+p2dx=3", "+wbank=4",
+                         f"+echo_delay={delay}", f"+echo_db={gain_db}",
+                         f"+echo_phase={phase_deg}", "+l1_votes=3"]
+
+
+# second path 40 samples late, phase 2.54 rad
+FIRST_TESTS["echo6db_first_lock"] = dict(
+    FIRST_TESTS["echo0db_first_lock"], args=first_echo_args(40, -6.0206, 145.531))
+# 35, 38, 41 and 44 samples, phases 0.61, -2.27, 1.48 and -0.93 rad
+for first_delay, first_phase in ((35, 34.95), (38, -130.061), (41, 84.798), (44, -53.285)):
+    FIRST_TESTS[f"echo6db_first_lock_{first_delay}"] = dict(
+        FIRST_TESTS["echo6db_first_lock"], args=first_echo_args(first_delay, -6.0206, first_phase))
+# The first path 6 dB below the second, sent as a pre-echo 40 samples ahead
+# of the main path, phase -1.2 rad.
+FIRST_TESTS["echo_late_strong_first_lock"] = dict(
+    FIRST_TESTS["echo6db_first_lock"], args=first_echo_args(-40, -6.0206, -68.755))
+# 8K, guard 512, the echo scaled to 320 samples; bank 4 and CTL_WADV scale
+# with the size
+FIRST_TESTS["echo6db_first_lock_320"] = dict(
+    FIRST_TESTS["echo6db_first_lock"], args=first_echo_args(320, -6.0206, 145.531),
+    ldata={10: 5, 13: 5})
 TESTS.update(FIRST_TESTS)
 
 
