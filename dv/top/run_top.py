@@ -735,6 +735,36 @@ FIRST_TESTS["echo0db_first_lock_b"] = dict(
     FIRST_TESTS["echo0db_first_lock"],
     args=FIRST_ARGS + ["+snr=40", "+dx=3", "+dy=2", "+wbank=4", "+echo_delay=46", "+echo_db=0",
                        "+echo_phase=-178.763", "+l1_votes=3"])
+
+# The -6 dB cases: P2 pilots every 3 carriers, the sent and the acquisition
+# configuration alike, and the echo amplitude 0.5 (-6.0206 dB). Before the
+# first impulse response every path of a span below N_G must already lie in
+# the guard, so the P2 symbols on the L1 port from the first one on and the
+# symbols of the first locked frame leave at the channel's quality.
+
+
+def first_echo_args(delay, gain_db, phase_deg):
+    return FIRST_ARGS + ["+snr=40", "+dx=3", "+dy=2", "+p2dx=3", "+wbank=4",
+                         f"+echo_delay={delay}", f"+echo_db={gain_db}",
+                         f"+echo_phase={phase_deg}", "+l1_votes=3"]
+
+
+# second path 40 samples late, phase 2.54 rad
+FIRST_TESTS["echo6db_first_lock"] = dict(
+    FIRST_TESTS["echo0db_first_lock"], args=first_echo_args(40, -6.0206, 145.531))
+# 35, 38, 41 and 44 samples, phases 0.61, -2.27, 1.48 and -0.93 rad
+for first_delay, first_phase in ((35, 34.95), (38, -130.061), (41, 84.798), (44, -53.285)):
+    FIRST_TESTS[f"echo6db_first_lock_{first_delay}"] = dict(
+        FIRST_TESTS["echo6db_first_lock"], args=first_echo_args(first_delay, -6.0206, first_phase))
+# The first path 6 dB below the second, sent as a pre-echo 40 samples ahead
+# of the main path, phase -1.2 rad.
+FIRST_TESTS["echo_late_strong_first_lock"] = dict(
+    FIRST_TESTS["echo6db_first_lock"], args=first_echo_args(-40, -6.0206, -68.755))
+# 8K, guard 512, the echo scaled to 320 samples; bank 4 and CTL_WADV scale
+# with the size
+FIRST_TESTS["echo6db_first_lock_320"] = dict(
+    FIRST_TESTS["echo6db_first_lock"], args=first_echo_args(320, -6.0206, 145.531),
+    ldata={10: 5, 13: 5})
 TESTS.update(FIRST_TESTS)
 
 
@@ -1633,6 +1663,10 @@ def check_cp_lists(spec, sim_text):
     return failures, figures
 
 
+PROBE_CELLS_LINE = re.compile(r"^FIGURE \S+ ch(\d+) window probe cells (\d+) in (\d+) symbols on "
+                              r"the cell port, (\d+) in (\d+) symbols on the L1 port$", re.M)
+
+
 def check_log(spec, sim_text, channels):
     """Testbench verdict, and the scheduler events where the test asks."""
     failures = []
@@ -1643,6 +1677,15 @@ def check_log(spec, sim_text, channels):
         figures += more_figures
     if "TB CHECKS PASSED" not in sim_text:
         failures.append("testbench checks failed or did not finish (see sim.log)")
+    # A window probe is transformed for its impulse response only, and none of
+    # its cells may leave a port. The scoreboard fails them as well.
+    probes = PROBE_CELLS_LINE.findall(sim_text)
+    if "TB CHECKS" in sim_text and not plus_value(spec, "tx_only") and len(probes) < channels:
+        failures.append(f"window probe counts for {len(probes)} of {channels} channels in the log")
+    for ch, cell_count, _, l1_count, _ in probes:
+        if int(cell_count) or int(l1_count):
+            failures.append(f"ch{ch}: window probe cells left the ports, {cell_count} on the cell "
+                            f"port and {l1_count} on the L1 port")
     errors = [ln for ln in sim_text.splitlines() if ln.startswith(("ERROR", "FATAL"))]
     if errors:
         failures.append(f"{len(errors)} error lines in the simulation log, first: "
@@ -3336,7 +3379,7 @@ def run_model(build, ch, rate, adc_w, spec):
         tuner = plus_value(spec, "vt_tuner_db", None) if spec.get("args") else None
         return bol_rx.run(adc, os.path.join(build, f"tx_ch{ch}.txt"), advance_div=WINDOW_ADVANCE_DIV,
                           frontend=frontend, tap_path=tap_path, keep_cells=keep, offset_step=step,
-                          tuner_db=tuner)
+                          tuner_db=tuner, p2_spacing=int(plus_value(spec, "p2dx")) or None)
     except (ValueError, IndexError, KeyError, ZeroDivisionError, TypeError) as err:
         return {"error": f"the model stopped: {type(err).__name__}: {err}", "p1": []}
     finally:
