@@ -17,6 +17,9 @@ and hands cell, estimate, class and pilot reference to ``bol_eq`` on ``ce_*``.
 The unit also measures the frequency correlation of the channel estimate, from
 which the host derives the delay spread, and it feeds the pilot columns of one
 data symbol at a time to the transform engine as impulse-response (CIR) jobs.
+A window probe, the first P2 window of a T2 acquisition frame transformed once
+for its impulse response alone, gives a CIR job of its own P2 pilots and no
+cells.
 
 The unit consists of the modules below.
 
@@ -119,6 +122,13 @@ pilots away from a column position and continual pilots are classified and
 carried to ``ce_ref`` but give no column. The divisions above are counters
 that step with ``k``.
 
+A window probe (``JT_STYPE`` of ``STYPE_PROBE``) is unloaded as the P2 symbol
+of its window. The classifier takes it as a P2 symbol, and its P2 pilots are
+written to bank 2 at ``k / P2DX``. Its cells are not written to the data
+delay, it takes no slot and it has no equalization pass. It therefore gives no
+``ce_*`` beat, writes no P2 estimate and enters none of the measurements of
+sections 3.9, 3.12 and 3.13. Its pilots serve only its CIR job (section 3.10).
+
 3.2 Symbol metadata and release
 -------------------------------
 
@@ -126,7 +136,10 @@ Each slot keeps the symbol's tag, ``fo_exp``, data index and CPE. A ring of 32
 entries indexed by ``d mod 32`` keeps the window offset ``JT_WOFF``, the
 exponent and the CPE of every data symbol, and two registers keep those of the
 latest P2 and frame-closing symbol. ``trk_cpe`` is matched to its slot by
-symbol and frame index.
+symbol and frame index. The CPE that ``bol_trk`` reports for a window probe is
+ignored, because it names the same symbol and frame as the P2 job of its
+window. A probe therefore changes neither the epoch, the metadata nor the
+slots.
 
 A symbol whose unload follows the previous one (``l`` one higher, same epoch)
 continues the epoch. A P2 with ``l = 0``, any other break in the sequence, and
@@ -360,7 +373,8 @@ observation of symbol 20 in the same bank and phase. ``dat_empty`` implies
 ----------------------
 
 ``fo_drop_valid`` for this channel, data kind and generation, or
-``ctl_restart``, marks every slot released. A restart also frees a slot that
+``ctl_restart``, marks every slot released. The drop of a window probe is
+ignored, because the probe is not part of the symbol sequence. A restart also frees a slot that
 was being written and gives a slot still waiting for its CPE the last CPE
 received. The next unload starts a new epoch once every slot is free.
 
@@ -464,6 +478,25 @@ estimates that the replay reads. ``cir_room`` is held high, because the taps
 go to ``bol_trk`` and the capture, which take every unload beat. A restart
 abandons a pending job.
 
+A window probe (section 3.1) is always taken, unless a CIR job is pending when
+its unload starts. It is taken in the cycle after its first beat, and its job
+counts as pending from then on, so the P2 job of the same window, which needs
+no CIR job pending (section 3.6), cannot overwrite the probe's pilots in bank
+2 before the replay has read them. The replay starts when the probe's unload
+ends and reads the probe's own P2 columns in column order, with no time
+filter, followed by zeros up to ``M``. The job carries the fields of the table
+above with ``M`` the least power of two for which ``(K_total - 1) < M P2DX``,
+and at least 512. Its ``JT_STYPE`` stays ``STYPE_PROBE``, as the tag of the
+symbol, and its taps cover ``N / P2DX`` samples. A MISO probe gives the two
+class jobs below from its P2 columns.
+
+A probe whose unload starts while a CIR job is pending gives no CIR job, so
+``bol_trk`` gives no done pulse for it and the window unit ends its wait at
+the bound. In T2 acquisition no other CIR job can be pending, because
+acquisition data symbols and P2 symbols are never taken, every job after a
+P2 or acquisition symbol needs no CIR job pending (section 3.6), and the P2
+job that follows a probe waits for the probe's job.
+
 In MISO the symbol gives two jobs, one per class (architecture, section
 6.5). The first carries the columns of even index (``H1 + H2``) and the
 second those of odd index (``H1 - H2``), each packed in column order and
@@ -471,7 +504,8 @@ followed by zeros up to ``M2``, the least power of two at or above the
 number of columns of the class and at least 512. ``JT_LOG2`` and
 ``JT_NOUT`` give ``M2``. The first job has ``JT_K0`` 0 and the second
 ``JT_K0 = M2``, and the other fields are those of the table above. Each
-job's taps cover ``N / (2 Dx)`` samples with no copy, half the SISO span,
+job's taps cover ``N / (2 S)`` samples with no copy (``S`` = ``Dx``, or
+``P2DX`` for a probe), half the SISO span,
 as the pilot grid of each class allows. The MISO flag is that of the
 symbol's bank.
 
@@ -922,6 +956,14 @@ Test                                Case                                       E
                                     1.7 MHz rate, frequency inside the 8 MHz
                                     gate and outside the 1.7 MHz one
 ``chest_miso_image``                ``chest_image`` sent in MISO               -66.1 dB    -25.7 dB     30, 3.7
+``chest_probe``                     three T2 acquisition frames (N_P2 2,       -69.1 dB    -33.8 dB     4, 2.4
+                                    ``CFG_LDATA`` zero, four data-type
+                                    windows) each led by a probe of P2 0,
+                                    the second probe dropped, then a locked
+                                    frame from bank 1
+``chest_miso_probe``                ``chest_probe`` sent in MISO               -66.6 dB    -30.5 dB     8, 2.2
+``chest_probe_busy``                ``chest_cir_late`` with a probe sent in    -67.5 dB    -35.5 dB     7, 2.0
+                                    mid-frame while a CIR job is pending
 ==================================  =========================================  ==========  ===========  =========
 
 The CIR figure counts the jobs checked, two for every MISO symbol, and
@@ -955,6 +997,20 @@ failed on every report. Each gives 27 reports, one per data symbol, none for
 the P2 and closing symbols, with a worst error of 1.7 LSB (``chest_image``,
 ``chest_image_gate_1m7``, ``chest_miso_image``) and 1.8 LSB
 (``chest_image_gate``).
+
+The three probe tests run their stimulus twice, with and without the probes,
+and require the beats and the data CIR jobs of the two runs to be identical
+bit for bit, and no beat to carry ``STYPE_PROBE``. Each probe that is not
+dropped must give exactly one CIR job (two in MISO) with the tag of the probe
+and the fields of section 3.10, and its columns must lie within 2 LSB of the
+least-squares estimates of its own P2 pilots, which the test script computes
+from the samples it sent. The limit covers the rounding of the estimate and
+the residual angle of the rotator at zero angle. The worst column was 1.3 LSB
+(``chest_probe``) and 1.5 LSB (``chest_miso_probe``). The probe of
+``chest_probe_busy`` must give no job, because a CIR job is pending when it
+starts. On the RTL before the window probe was built, all three tests ran to
+the testbench watchdog, and in the first two the checker reported zero columns
+in passes not marked ``eq_gap``.
 
 The MISO tests send the frame from two transmitters by the rules of
 section 3.11, the second through its own channel (paths at 4 and 15 samples

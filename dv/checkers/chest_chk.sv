@@ -2,8 +2,9 @@
 // chest_chk.sv : bound assertions for bol_chest
 // ============================================================================
 module chest_chk #(
-    parameter PAYLOAD_W = 300,
-    parameter JT_W_P    = 204
+    parameter PAYLOAD_W      = 300,
+    parameter JT_W_P         = 204,
+    parameter JT_STYPE_LSB_P = 28
 ) (
     input wire                 clk,
     input wire                 rst_n,
@@ -34,7 +35,9 @@ module chest_chk #(
     input wire [         31:0] cl_data,
     input wire                 col_zero,
     input wire                 eq_gap,
-    input wire                 ce_gap
+    input wire                 ce_gap,
+    input wire                 ce_probe,
+    input wire                 probe_unload
 );
 
   // --------------------------------------------------------------------------
@@ -143,11 +146,27 @@ module chest_chk #(
   c_gap_pass :
   cover property (@(posedge clk) disable iff (!rst_n) col_zero);
 
+  // --------------------------------------------------------------------------
+  // Window probes: no cell leaves and no slot is written
+  // --------------------------------------------------------------------------
+  a_probe_no_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) ce_valid |-> !ce_probe)
+  else $error("a window probe reached the ce port");
+
+  a_probe_no_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ul_dd_we && probe_unload))
+  else $error("a window probe wrote the data delay");
+
+  c_probe_job :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cir_job_valid && cir_job_ready && (cir_job_tag[JT_STYPE_LSB_P+:3] == 3'd6));
+
 endmodule
 
 bind bol_chest chest_chk #(
-    .PAYLOAD_W(7 * FFT_W + 2 * EXP_W + CLS_W + K_W + 2 + JT_W),
-    .JT_W_P   (JT_W)
+    .PAYLOAD_W     (7 * FFT_W + 2 * EXP_W + CLS_W + K_W + 2 + JT_W),
+    .JT_W_P        (JT_W),
+    .JT_STYPE_LSB_P(JT_STYPE_LSB)
 ) u_chest_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -193,7 +212,9 @@ bind bol_chest chest_chk #(
     .cl_data({cl_im, cl_re}),
     .col_zero(u_col.issue && (u_col.mode_i == 3'd0)),
     .eq_gap(eq_gap),
-    .ce_gap(ce_gap)
+    .ce_gap(ce_gap),
+    .ce_probe(ce_tag[JT_STYPE_LSB+:STYPE_W] == STYPE_PROBE),
+    .probe_unload(u_unload.probe_q)
 );
 
 // ============================================================================

@@ -128,6 +128,8 @@ module bol_chest #(
   wire [31:0] pn_word;
   wire ul_start;
   wire ul_end;
+  wire ul_probe_start;
+  wire ul_probe_end;
   wire [JT_W-1:0] ul_tag;
   wire signed [EXP_W-1:0] ul_exp;
   wire [1:0] ul_slot;
@@ -162,6 +164,7 @@ module bol_chest #(
   wire [META_W-1:0] meta_p2;
   wire [META_W-1:0] meta_fc;
   wire [CFG_W-1:0] eq_cfg = eq_tag[JT_BANK_LSB] ? cfg_banks_q[CFG_W+:CFG_W] : cfg_banks_q[0+:CFG_W];
+  wire [CFG_W-1:0] ul_cfg = ul_tag[JT_BANK_LSB] ? cfg_banks_q[CFG_W+:CFG_W] : cfg_banks_q[0+:CFG_W];
 
   wire col_rd;
   wire cir_rd;
@@ -255,6 +258,8 @@ module bol_chest #(
       .pn_word      (pn_word),
       .ul_start     (ul_start),
       .ul_end       (ul_end),
+      .ul_probe_start(ul_probe_start),
+      .ul_probe_end (ul_probe_end),
       .ul_tag       (ul_tag),
       .ul_exp       (ul_exp),
       .dd_we        (ul_dd_we),
@@ -439,6 +444,10 @@ module bol_chest #(
       .meta_ring    (meta_ring),
       .meta_p2      (meta_p2),
       .meta_fc      (meta_fc),
+      .ul_probe_start(ul_probe_start),
+      .ul_probe_end (ul_probe_end),
+      .ul_tag       (ul_tag),
+      .ul_cfg       (ul_cfg),
       .pm_busy      (pm_busy || col_rd),
       .pm_rd        (cir_rd),
       .pm_rd_addr   (cir_rd_addr),

@@ -29,6 +29,13 @@ module bol_chest_cir #(
     input wire        [1215:0] meta_ring,
     input wire        [  37:0] meta_p2,
     input wire        [  37:0] meta_fc,
+    input wire                 ul_probe_start,
+    input wire                 ul_probe_end,
+    input wire        [`BOL_TAG_W-1:0] ul_tag,
+    // only some fields of the probe's configuration vector are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire        [`BOL_CFG_W-1:0] ul_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input  wire             pm_busy,
     output wire             pm_rd,
@@ -80,6 +87,22 @@ module bol_chest_cir #(
     else eq_started_q <= eq_start && !ctl_restart;
   end
 
+  // A window probe is always taken unless a job is pending, and it is taken
+  // at the start of its unload. The P2 job of its window needs no job pending,
+  // so it cannot overwrite the probe's pilots before the replay has read them.
+  // The replay starts when the unload ends and reads the P2 columns alone.
+  wire probe_current = (ul_tag[JT_GEN_LSB+:GEN_W] == ctl_gen);
+  wire probe_take = ul_probe_start && probe_current && !cir_pending;
+  wire data_take = eq_started_q && eq_is_data && eq_current && !eq_gap && !cir_pending
+                 && !ul_probe_start;
+  reg [JT_W-1:0] probe_replay_tag;
+
+  always @(*) begin
+    probe_replay_tag = ul_tag;
+    probe_replay_tag[JT_STYPE_LSB+:STYPE_W] = STYPE_P2;
+  end
+
+  reg probe_wait_q;
   reg taken_q;
   reg running_q;
   reg [CFG_W-1:0] cfg_q;
@@ -99,11 +122,15 @@ module bol_chest_cir #(
   reg miso_q;
   reg second_q;
 
-  // transform size: the least power of two with (K_total - 1) < 2^j Dx,
-  // halved in MISO, where each class holds half the columns
-  wire [CFG_KTOT_W-1:0] ktot = eq_cfg[CFG_KTOT_LSB+:CFG_KTOT_W];
-  wire [CFG_DX_W-1:0] dx = eq_cfg[CFG_DX_LSB+:CFG_DX_W];
-  wire eq_miso = eq_cfg[CFG_MISO_LSB];
+  // transform size: the least power of two with (K_total - 1) < 2^j S, S the
+  // column spacing (Dx, or P2DX for a probe), halved in MISO, where each
+  // class holds half the columns
+  wire [CFG_W-1:0] src_cfg = ul_probe_start ? ul_cfg : eq_cfg;
+  wire [CFG_KTOT_W-1:0] ktot = src_cfg[CFG_KTOT_LSB+:CFG_KTOT_W];
+  wire [CFG_DX_W-1:0] spacing = ul_probe_start
+      ? {{(CFG_DX_W - CFG_P2DX_W) {1'b0}}, src_cfg[CFG_P2DX_LSB+:CFG_P2DX_W]}
+      : src_cfg[CFG_DX_LSB+:CFG_DX_W];
+  wire src_miso = src_cfg[CFG_MISO_LSB];
   wire [CFG_KTOT_W-1:0] k_last = ktot - 1'b1;
   reg [3:0] size_log2;
   integer j;
@@ -111,9 +138,9 @@ module bol_chest_cir #(
   always @(*) begin
     size_log2 = 4'd15;
     for (j = 15; j >= 0; j = j - 1) begin
-      if ({6'd0, k_last} < ({15'd0, dx} << j)) size_log2 = j[3:0];
+      if ({6'd0, k_last} < ({15'd0, spacing} << j)) size_log2 = j[3:0];
     end
-    if (eq_miso && (size_log2 != 4'd0)) size_log2 = size_log2 - 4'd1;
+    if (src_miso && (size_log2 != 4'd0)) size_log2 = size_log2 - 4'd1;
     if (size_log2 < MIN_LOG2) size_log2 = MIN_LOG2;
   end
 
@@ -121,6 +148,7 @@ module bol_chest_cir #(
   // cleared before the samples are offered. A MISO symbol replays its columns
   // a second time for the job of the odd class once the first job has loaded.
   wire replay_launch = taken_q && eq_done && !ctl_restart;
+  wire probe_launch = probe_wait_q && ul_probe_end && !ctl_restart;
   wire cl_fire = cl_valid && cl_ready;
   wire all_sent = (sent_q == size_q);
   wire job_end = running_q && all_sent && columns_done_q;
@@ -129,6 +157,7 @@ module bol_chest_cir #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       taken_q       <= 1'b0;
+      probe_wait_q  <= 1'b0;
       running_q     <= 1'b0;
       cir_pending   <= 1'b0;
       cir_index     <= {IDX_W{1'b0}};
@@ -151,17 +180,23 @@ module bol_chest_cir #(
       second_q      <= 1'b0;
     end else if (ctl_restart) begin
       taken_q       <= 1'b0;
+      probe_wait_q  <= 1'b0;
       running_q     <= 1'b0;
       cir_pending   <= 1'b0;
       cir_job_valid <= 1'b0;
       second_q      <= 1'b0;
     end else begin
-      if (eq_started_q && eq_is_data && eq_current && !eq_gap && !cir_pending) begin
-        taken_q                          <= 1'b1;
+      if (data_take) begin
+        taken_q   <= 1'b1;
+        cir_index <= eq_index;
+      end
+      if (probe_take) probe_wait_q <= 1'b1;
+      // The replay of a probe turns each column by its own metadata, so the
+      // pass fields loaded with it are not used.
+      if (data_take || probe_take) begin
         cir_pending                      <= 1'b1;
-        cir_index                        <= eq_index;
-        cfg_q                            <= eq_cfg;
-        tag_q                            <= eq_tag;
+        cfg_q                            <= src_cfg;
+        tag_q                            <= probe_take ? probe_replay_tag : eq_tag;
         exp_q                            <= eq_exp;
         low_q                            <= eq_low;
         wrap_q                           <= eq_wrap;
@@ -172,9 +207,9 @@ module bol_chest_cir #(
         cpe_q                            <= eq_cpe;
         woff_q                           <= eq_woff;
         size_q                           <= 16'd1 << size_log2;
-        miso_q                           <= eq_miso;
+        miso_q                           <= src_miso;
         second_q                         <= 1'b0;
-        cir_job_tag                      <= eq_tag;
+        cir_job_tag                      <= probe_take ? ul_tag : eq_tag;
         cir_job_tag[JT_CH_LSB+:CH_W]     <= ch_id;
         cir_job_tag[JT_KIND_LSB+:KIND_W] <= KIND_CIR;
         cir_job_tag[JT_LOG2_LSB+:4]      <= size_log2;
@@ -183,8 +218,9 @@ module bol_chest_cir #(
         cir_job_tag[JT_NOUT_LSB+:16]     <= 16'd1 << size_log2;
         cir_job_tag[JT_K0_LSB+:K_W]      <= {K_W{1'b0}};
       end
-      if (replay_launch) begin
+      if (replay_launch || probe_launch) begin
         taken_q       <= 1'b0;
+        probe_wait_q  <= 1'b0;
         running_q     <= 1'b1;
         cir_job_valid <= 1'b1;
         sent_q        <= 16'd0;
@@ -235,7 +271,7 @@ module bol_chest_cir #(
   ) u_replay (
       .clk          (clk),
       .rst_n        (rst_n),
-      .eq_start     (replay_launch || pair_launch),
+      .eq_start     (replay_launch || probe_launch || pair_launch),
       .replay       (1'b1),
       .eq_cfg       (cfg_q),
       .eq_tag       (tag_q),
@@ -287,7 +323,7 @@ module bol_chest_cir #(
     if (!rst_n) begin
       columns_done_q <= 1'b0;
       odd_col_q      <= 1'b0;
-    end else if (ctl_restart || replay_launch || pair_launch) begin
+    end else if (ctl_restart || replay_launch || probe_launch || pair_launch) begin
       columns_done_q <= 1'b0;
       odd_col_q      <= 1'b0;
     end else if (col_pop) begin

@@ -19,7 +19,7 @@ module bol_chest_ctrl (
 
     input wire                trk_cpe_valid,
     input wire signed [ 15:0] trk_cpe,
-    // only the channel, kind, generation, frame and symbol fields are used
+    // only the channel, kind, type, generation, frame and symbol fields are used
     /* verilator lint_off UNUSEDSIGNAL */
     input wire        [`BOL_TAG_W-1:0] trk_cpe_tag,
     input wire                fo_drop_valid,
@@ -146,10 +146,14 @@ module bol_chest_ctrl (
   // ==========================================================================
   // Events
   // ==========================================================================
+  // A window probe takes no slot, so its drop and its CPE are not seen here.
+  // Its CPE would otherwise match the P2 job of the same window.
   wire drop_hit = fo_drop_valid && (fo_drop_tag[JT_CH_LSB+:CH_W] == ch_id)
                 && (fo_drop_tag[JT_KIND_LSB+:KIND_W] == KIND_DATA)
+                && (fo_drop_tag[JT_STYPE_LSB+:STYPE_W] != STYPE_PROBE)
                 && (fo_drop_tag[JT_GEN_LSB+:GEN_W] == ctl_gen);
   wire cpe_hit = trk_cpe_valid && (trk_cpe_tag[JT_CH_LSB+:CH_W] == ch_id)
+               && (trk_cpe_tag[JT_STYPE_LSB+:STYPE_W] != STYPE_PROBE)
                && (trk_cpe_tag[JT_GEN_LSB+:GEN_W] == ctl_gen);
 
   reg [NSLOT-1:0] cpe_match;

@@ -40,6 +40,8 @@ module bol_chest_unload #(
 
     output reg                ul_start,
     output reg                ul_end,
+    output reg                ul_probe_start,
+    output reg                ul_probe_end,
     output reg        [`BOL_TAG_W-1:0] ul_tag,
     output reg signed [  5:0] ul_exp,
 
@@ -67,6 +69,9 @@ module bol_chest_unload #(
   wire unload_first = unload_hit && fo_first;
   wire [CFG_W-1:0] fo_cfg = fo_tag[JT_BANK_LSB] ? cfg_banks[CFG_W+:CFG_W] : cfg_banks[0+:CFG_W];
   wire [SYM_W-1:0] fo_sym = fo_tag[JT_SYM_LSB+:SYM_W];
+  // A window probe is unloaded as the P2 symbol of its window
+  wire fo_probe = (fo_tag[JT_STYPE_LSB+:STYPE_W] == STYPE_PROBE);
+  wire [STYPE_W-1:0] fo_stype = fo_probe ? STYPE_P2 : fo_tag[JT_STYPE_LSB+:STYPE_W];
 
   assign pn_rd   = unload_first;
   assign pn_addr = fo_sym[11:5];
@@ -94,7 +99,7 @@ module bol_chest_unload #(
       .cls_in_valid (unload_hit),
       .cls_in_first (fo_first),
       .cls_in_k     (fo_k),
-      .cls_in_stype (fo_tag[JT_STYPE_LSB+:STYPE_W]),
+      .cls_in_stype (fo_stype),
       .cls_in_bank  (fo_tag[JT_BANK_LSB]),
       .cls_in_sym   (fo_sym),
       .cls_in_cfg   (fo_cfg),
@@ -107,6 +112,7 @@ module bol_chest_unload #(
   // Symbol fields
   // ==========================================================================
   reg                          active_q;
+  reg                          probe_q;
   reg  [          STYPE_W-1:0] stype_q;
   reg  [         CFG_DX_W-1:0] dx_q;
   reg  [       CFG_P2DX_W-1:0] p2dx_q;
@@ -140,6 +146,7 @@ module bol_chest_unload #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q     <= 1'b0;
+      probe_q      <= 1'b0;
       stype_q      <= STYPE_P1;
       dx_q         <= {CFG_DX_W{1'b0}};
       p2dx_q       <= {CFG_P2DX_W{1'b0}};
@@ -155,13 +162,18 @@ module bol_chest_unload #(
       ul_tag       <= {JT_W{1'b0}};
       ul_exp       <= {EXP_W{1'b0}};
       ul_start     <= 1'b0;
+
+      ul_probe_start <= 1'b0;
     end else begin
-      ul_start     <= unload_first;
+      ul_start       <= unload_first && !fo_probe;
+      ul_probe_start <= unload_first && fo_probe;
+
       pn_pending_q <= unload_first;
       if (pn_pending_q) pn_bit_q <= pn_word[pn_bit_sel_q];
       if (unload_first) begin
         active_q     <= 1'b1;
-        stype_q      <= fo_tag[JT_STYPE_LSB+:STYPE_W];
+        probe_q      <= fo_probe;
+        stype_q      <= fo_stype;
         dx_q         <= fo_dx;
         p2dx_q       <= fo_cfg[CFG_P2DX_LSB+:CFG_P2DX_W];
         period_q     <= fo_dx * fo_dy;
@@ -175,7 +187,7 @@ module bol_chest_unload #(
         pn_bit_sel_q <= fo_sym[4:0];
         ul_tag       <= fo_tag;
         ul_exp       <= fo_exp;
-      end else if (ctl_restart || ul_end) begin
+      end else if (ctl_restart || ul_end || ul_probe_end) begin
         active_q <= 1'b0;
       end
     end
@@ -319,7 +331,8 @@ module bol_chest_unload #(
       re_prod_s3 <= {(FFT_W + 17) {1'b0}};
       im_prod_s3 <= {(FFT_W + 17) {1'b0}};
     end else begin
-      dd_we   <= valid_s2 && in_band;
+      // a probe leaves the data delay alone
+      dd_we   <= valid_s2 && in_band && !probe_q;
       obs_s3  <= valid_s2 && in_band && obs_s2;
       last_s3 <= last_s2 && active_q;
       if (valid_s2 && in_band) begin
@@ -397,9 +410,12 @@ module bol_chest_unload #(
       pm_addr  <= {PM_AW{1'b0}};
       pm_wdata <= 32'd0;
       ul_end   <= 1'b0;
+
+      ul_probe_end <= 1'b0;
     end else begin
-      pm_we  <= obs_s4;
-      ul_end <= last_s4 && !ctl_restart;
+      pm_we        <= obs_s4;
+      ul_end       <= last_s4 && !ctl_restart && !probe_q;
+      ul_probe_end <= last_s4 && !ctl_restart && probe_q;
       if (obs_s4) begin
         pm_bank  <= bank_s4;
         pm_addr  <= col_s4;

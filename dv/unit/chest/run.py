@@ -19,6 +19,8 @@ import chest_model as cm  # noqa: E402
 
 ROOT = cm.ROOT
 H_TOL_LSB = 12
+# LS rounding of a probe pilot and the rotator at zero angle
+PROBE_TOL_LSB = 2
 LINE_TOL_LSB = 3
 # quotient truncation and the CORDIC turn of the image report
 IMG_TOL_LSB = 8
@@ -67,6 +69,10 @@ class Scenario:
         self.line = cfg.get("line")
         # (generation, frame) pairs left to the centre-carrier average
         self.settle_keys = set()
+        # window probes: the run without them gives the cells they must leave
+        self.with_probes = True
+        self.probes = []
+        self.probe_rng = np.random.default_rng(seed + 7919)
 
     def emit(self, *fields):
         self.lines.append(" ".join(str(f) for f in fields))
@@ -95,7 +101,9 @@ class Scenario:
         if run:
             self.emit(OP_RUN, 1)
 
-    def symbol(self, stype, sym, gap=40, exp=None, push=True, cut=-1, disc=False):
+    def symbol(self, stype, sym, gap=40, exp=None, push=True, cut=-1, disc=False, probe=None):
+        """probe: "unload" sends the symbol first as a window probe with the
+        same samples, "drop" drops that probe."""
         if exp is None:
             exp = int(self.rng.integers(3, 5))
         self.cpe = (self.cpe + int(self.rng.integers(-3000, 3000))) % 65536
@@ -118,6 +126,8 @@ class Scenario:
             cells = [(k, int(np.clip(re + round(line.real), -32768, 32767)),
                       int(np.clip(im + round(line.imag), -32768, 32767)))
                      if k == centre else (k, re, im) for k, re, im in cells]
+        if probe is not None and self.with_probes:
+            self.send_probe(symbol, gap, cells, drop=probe == "drop")
         self.emit(OP_UNLOAD, "%x" % symbol["tag"], exp, len(symbol["cells"]), symbol["cpe"], gap,
                   cut)
         for k, re, im in cells:
@@ -131,6 +141,39 @@ class Scenario:
         elif push:
             self.ref.unload(symbol)
         return symbol
+
+    def send_probe(self, symbol, gap, cells, drop=False, busy=False):
+        """The probe of a P2 window: the same samples, JT_STYPE_PROBE and
+        JT_DISC clear. Its CIR job must carry the LS estimates of its own P2
+        pilots, none when a job was pending at its start (busy)."""
+        stype_mask = ((1 << cm.P["STYPE_W"]) - 1) << cm.P["JT_STYPE_LSB"]
+        tag = symbol["tag"] & ~stype_mask & ~(1 << cm.P["JT_DISC_LSB"])
+        tag |= cm.STYPE_PROBE << cm.P["JT_STYPE_LSB"]
+        if drop:
+            self.emit(OP_DROP, "%x" % tag)
+        else:
+            self.emit(OP_UNLOAD, "%x" % tag, symbol["exp"], len(cells), symbol["cpe"], gap, -1)
+            for k, re, im in cells:
+                self.lines.append("%d %d %d" % (k, re, im))
+        cfg = symbol["cfg"]
+        own = self.ref.observations(symbol)
+        count = (cfg["ktot"] - 1) // cfg["p2dx"] + 1
+        cols = np.array([own.get(c, 0.0) for c in range(count)]) / 2.0**symbol["exp"]
+        jobs = [cols[0::2], cols[1::2]] if cfg.get("miso") else [cols]
+        self.probes.append({"tag": tag, "frame": symbol["frame"], "sym": symbol["sym"],
+                            "gen": symbol["gen"], "cfg": cfg, "columns": jobs,
+                            "jobs": 0 if (drop or busy) else len(jobs)})
+
+    def probe_window(self, sym, gap=40):
+        """A probe alone, from samples of its own that leave the rest of the
+        scenario unchanged, sent while a CIR job is pending."""
+        if not self.with_probes:
+            return
+        cfg = self.cfg1 if self.bank else self.cfg
+        symbol = cm.make_symbol(self.probe_rng, cfg, self.channel, cm.STYPE_P2, self.frame % 256,
+                                sym, self.time, 4, self.cpe, self.woff, self.gen, bank=self.bank,
+                                channel2=self.channel2)
+        self.send_probe(symbol, gap, symbol["cells"], busy=True)
 
     def frame_symbols(self, gap=40, skip=(), fc=None, cfg=None, silent=False):
         """silent: the skipped symbols are lost without a drop."""
@@ -307,6 +350,9 @@ def check_cir(scenario, cirs, prefix_segments, skip_frames=()):
             frame = cm.tag_field(tag, "FRM", 8)
             sym = cm.tag_field(tag, "SYM", 12)
             name = "CIR segment %d frame %d sym %d" % (seg_index, frame, sym)
+            # window probes are checked by check_probe_cir
+            if cm.tag_field(tag, "STYPE", 3) == cm.STYPE_PROBE:
+                continue
             if seg_index == 0 and frame in skip_frames:
                 continue
             symbol = symbols.get((frame, sym))
@@ -360,6 +406,108 @@ def check_cir(scenario, cirs, prefix_segments, skip_frames=()):
         failures.append("no CIR job checked")
     print("FIGURE chest %s CIR jobs checked %d, worst column error %.1f LSB (limit %d)" % (
         scenario.name, checked, worst, H_TOL_LSB))
+    return failures
+
+
+def probe_size(cfg):
+    """Least power of two M with (K_total - 1) < M P2DX, halved in MISO, and
+    at least 512."""
+    size = 1
+    while not cfg["ktot"] - 1 < size * cfg["p2dx"]:
+        size *= 2
+    if cfg.get("miso"):
+        size //= 2
+    return max(size, 512)
+
+
+def check_probe_cir(scenario, cirs):
+    """The CIR jobs of the window probes: one per probe (two in MISO), none
+    for a dropped probe or one that started while a job was pending. The tag
+    is the probe's with the CIR fields, the samples are the LS estimates of
+    its own P2 pilots in column order, then zeros."""
+    failures = []
+    worst = 0.0
+    seen = {}
+    records = [(tag, samples) for segment in cirs for tag, samples in segment
+               if cm.tag_field(tag, "STYPE", 3) == cm.STYPE_PROBE]
+    for tag, samples in records:
+        key = (cm.tag_field(tag, "FRM", 8), cm.tag_field(tag, "SYM", 12),
+               cm.tag_field(tag, "GEN", 2))
+        name = "probe CIR frame %d sym %d gen %d" % key
+        probe = next((p for p in scenario.probes
+                      if (p["frame"], p["sym"], p["gen"]) == key), None)
+        if probe is None:
+            failures.append("%s: no such probe" % name)
+            continue
+        part = seen.get(key, 0)
+        seen[key] = part + 1
+        if part >= probe["jobs"]:
+            failures.append("%s: job %d, expected %d" % (name, part + 1, probe["jobs"]))
+            continue
+        size = probe_size(probe["cfg"])
+        want = probe["tag"]
+        for field, width in (("KIND", 2), ("LOG2", 4), ("BIN0", 16), ("NOUT", 16), ("K0", 16)):
+            want &= ~(((1 << width) - 1) << cm.P["JT_%s_LSB" % field])
+        want |= cm.pack_tag(kind=cm.P["KIND_CIR"], log2=size.bit_length() - 1, bin0=0,
+                            nout=size, k0=part * size)
+        fields = ("CH", "KIND", "LOG2", "FRM", "SYM", "STYPE", "BANK", "WSTART", "WOFF", "GI",
+                  "DISC", "FRAC", "BUDGET", "GEN", "BIN0", "NOUT", "K0")
+        widths = {"CH": 2, "KIND": 2, "LOG2": 4, "FRM": 8, "SYM": 12, "STYPE": 3, "BANK": 1,
+                  "WSTART": 32, "WOFF": 16, "GI": 13, "DISC": 1, "FRAC": 16, "BUDGET": 24,
+                  "GEN": 2, "BIN0": 16, "NOUT": 16, "K0": 16}
+        for field in fields:
+            got = cm.tag_field(tag, field, widths[field])
+            expect = cm.tag_field(want, field, widths[field])
+            if got != expect:
+                failures.append("%s: tag %s %d, expected %d" % (name, field, got, expect))
+        if len(samples) != size:
+            failures.append("%s: %d samples, expected %d" % (name, len(samples), size))
+            continue
+        cols = probe["columns"][part]
+        got = np.array(samples)
+        err = np.abs(np.concatenate(((got[:len(cols)] - cols).real,
+                                     (got[:len(cols)] - cols).imag)))
+        worst = max(worst, float(np.max(err)))
+        if np.max(err) > PROBE_TOL_LSB:
+            failures.append("%s: column off by %.1f LSB" % (name, float(np.max(err))))
+        if np.any(got[len(cols):] != 0):
+            failures.append("%s: padding not zero" % name)
+    for probe in scenario.probes:
+        key = (probe["frame"], probe["sym"], probe["gen"])
+        if seen.get(key, 0) != probe["jobs"]:
+            failures.append("probe frame %d sym %d gen %d: %d CIR jobs, expected %d"
+                            % (key + (seen.get(key, 0), probe["jobs"])))
+    print("FIGURE chest %s probe CIR jobs %d for %d probes, worst column error %.1f LSB "
+          "(limit %d)" % (scenario.name, len(records), len(scenario.probes), worst,
+                          PROBE_TOL_LSB))
+    return failures
+
+
+def compare_runs(probe_run, plain_run):
+    """The run with the probes against the run without them: the same beats,
+    bit for bit, and the same data CIR jobs."""
+    failures = []
+    beats, cirs = probe_run
+    plain_beats, plain_cirs = plain_run
+    carried = sum(1 for segment in beats for beat in segment
+                  if cm.tag_field(beat[11], "STYPE", 3) == cm.STYPE_PROBE)
+    if carried:
+        failures.append("%d beats carry a probe" % carried)
+    if beats != plain_beats:
+        total = sum(len(segment) for segment in beats)
+        plain_total = sum(len(segment) for segment in plain_beats)
+        differ = sum(1 for a, b in zip((x for s in beats for x in s),
+                                       (x for s in plain_beats for x in s)) if a != b)
+        failures.append("beats differ from the run without probes: %d against %d beats, %d "
+                        "differ" % (total, plain_total, differ))
+    data_cirs = [[job for job in segment if cm.tag_field(job[0], "STYPE", 3) != cm.STYPE_PROBE]
+                 for segment in cirs]
+    if data_cirs != plain_cirs:
+        failures.append("data CIR jobs differ from the run without probes")
+    print("FIGURE chest compare %d beats and %d data CIR jobs with the run without probes: %s"
+          % (sum(len(segment) for segment in beats),
+             sum(len(segment) for segment in data_cirs),
+             "identical" if not failures else "differ"))
     return failures
 
 
@@ -587,7 +735,48 @@ def check_spread(scenario, info):
 # ---------------------------------------------------------------------------
 # Tests
 # ---------------------------------------------------------------------------
-def build(name, seed):
+def build(name, seed, probes=True):
+    if name == "probe":
+        # T2 acquisition frames (bank 0, CFG_LDATA zero): the first window of
+        # each is sent first as a probe with the samples of P2 0, then P2 0
+        # itself, P2 1 and four data-type windows. The first frame's P2 0
+        # carries JT_DISC, the second frame's probe is dropped. A locked frame
+        # from bank 1 follows, which is not probed.
+        acq = cm.make_cfg(dx=3, dy=4, p2dx=3, np2=2, ldata=0, fc=0, wbank=1, cp=False)
+        full = cm.make_cfg(dx=3, dy=4, p2dx=3, np2=2, ldata=8, fc=1, wbank=3,
+                           miso=int(FORCE_MISO))
+        sc = Scenario(name, acq, seed, cfg1=full)
+        sc.with_probes = probes
+        sc.setup()
+        for mode in ("unload", "drop", "unload"):
+            sc.symbol(cm.STYPE_P2, 0, disc=sc.frame == 0, probe=mode)
+            sc.symbol(cm.STYPE_P2, 1)
+            for sym in range(2, 6):
+                sc.symbol(cm.STYPE_DATA, sym)
+            sc.frame += 1
+        sc.bank = 1
+        sc.frame_symbols(gap=40, cfg=full)
+        sc.drain()
+        return sc, []
+    if name == "probe_busy":
+        # a probe that starts while a CIR job is pending, which every CIR job
+        # is for 100,000 cycles, in the middle of a frame: it gives no CIR job
+        # and changes nothing
+        cfg = cm.make_cfg(dx=6, dy=4, p2dx=3, fc=0, ldata=10)
+        sc = Scenario(name, cfg, seed)
+        sc.with_probes = probes
+        sc.setup()
+        sc.symbol(cm.STYPE_P2, 0)
+        for sym in range(1, 5):
+            sc.symbol(cm.STYPE_DATA, sym)
+        sc.emit(OP_WAIT, 300)
+        sc.probe_window(0)
+        for sym in range(5, 11):
+            sc.symbol(cm.STYPE_DATA, sym)
+        sc.frame += 1
+        sc.frame_symbols(gap=40)
+        sc.drain()
+        return sc, []
     if name.startswith("image"):
         # data cells with an image of 0.03 - 0.02j
         cfg = cm.make_cfg(dx=6, dy=4, p2dx=6, fc=1, ldata=10)
@@ -982,7 +1171,7 @@ def main():
 
     scenario, prefix = build(args.test, args.seed)
     run_name = args.test + ("_miso" if args.miso else "")
-    plus = ("+cir_hold=100000",) if args.test == "cir_late" else ()
+    plus = ("+cir_hold=100000",) if args.test in ("cir_late", "probe_busy") else ()
     # derotator phase and frequency word seen by the image measurement
     # and CTL_NOMT; -3000 is inside the 1K gate at 8 MHz and outside it at 1.7 MHz
     img_phase, img_freq, img_nomt = {
@@ -1020,6 +1209,16 @@ def main():
     print("chest %s: %d symbols checked, %s cycles, room high %s cycles, stat %s" % (
         args.test, figures["symbols"], info.get("CYCLES"), info.get("ROOM"), info.get("STAT")))
     failures += check_spread(scenario, info)
+    if args.test.startswith("probe"):
+        failures += check_probe_cir(scenario, cirs)
+        plain = build(args.test, args.seed, probes=False)[0]
+        plain_out, _ = simulate(plain, run_name + "_plain", args.seed, args.verilator,
+                                args.random_init, plus=plus)
+        if plain_out is None:
+            failures.append("the run without probes failed")
+        else:
+            plain_segments, plain_cirs, _ = parse_output(plain_out)
+            failures += compare_runs((segments, cirs), (plain_segments, plain_cirs))
     if args.test == "causal_dvbt_dy4":
         start_failures, start_worst, start_limit = check_frame_start(scenario, segments)
         failures += start_failures
