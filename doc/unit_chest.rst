@@ -374,9 +374,9 @@ observation of symbol 20 in the same bank and phase. ``dat_empty`` implies
 
 ``fo_drop_valid`` for this channel, data kind and generation, or
 ``ctl_restart``, marks every slot released. The drop of a window probe is
-ignored, because the probe is not part of the symbol sequence. A restart also frees a slot that
-was being written and gives a slot still waiting for its CPE the last CPE
-received. The next unload starts a new epoch once every slot is free.
+ignored, because the probe is not part of the symbol sequence. A restart also
+frees a slot that was being written and gives a slot still waiting for its CPE
+the last CPE received. The next unload starts a new epoch once every slot is free.
 
 3.8 Table port
 --------------
@@ -856,8 +856,9 @@ the CIR request and sample handshakes, an output gap of at most four cycles
 while ``ce_ready`` is high, a zero column only in a pass marked ``eq_gap``,
 ``dat_empty`` only with ``dat_room`` high and no slot in use,
 ``ce_gap`` constant over a symbol, one centre-carrier measurement at a time,
-and a reload of the centre average only on a measurement that opens a frame after
-the start frame. The tests run at 1K (``K_total = 853``) with
+a reload of the centre average only on a measurement that opens a frame after
+the start frame, no ``ce_*`` beat of a window probe and no data-delay write
+from a probe's unload. The tests run at 1K (``K_total = 853``) with
 ``MAX_FFT_LOG2 = 13``, a three-path channel with slow path drift, random CPE
 steps, window moves and exponents of 3 and 4.
 
@@ -1099,8 +1100,12 @@ shift, add), because a measurement comes at most once a symbol.
 ``make synth-unit UNIT=chest`` at full size lists no path from the unload
 bus or the beat register among its negative ends (ideal clocks, before
 repair). Its worst path is the data-delay write data of ``bol_chest_unload``
-(-251 ps), and the worst of ``bol_chest_centre`` is the tap-weight multiply
-(-157 ps). Its layout estimate meets the clock with 44 ps to spare. The layout
+(-250 ps), and the worst of ``bol_chest_centre`` is the tap-weight multiply
+(-186 ps). Its layout estimate meets the clock with 70 ps to spare. The same
+target on the RTL before the window probe gave -250 ps, -85 ps and 43 ps. No
+path of the probe logic (the probe's unload, its CPE and drop filter and its
+CIR take) is among the negative ends of either run, and the ends that moved
+lie in datapaths that the probe does not change. The layout
 figures below were taken before the register was added and have not been
 repeated.
 
