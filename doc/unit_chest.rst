@@ -1104,7 +1104,7 @@ repair). Its worst path is the data-delay write data of ``bol_chest_unload``
 (-186 ps). Its layout estimate meets the clock with 70 ps to spare. The same
 target on the RTL before the window probe gave -250 ps, -85 ps and 43 ps. No
 path of the probe logic (the probe's unload, its CPE and drop filter and its
-CIR take) is among the negative ends of either run, and the ends that moved
+CIR take) is among the negative ends of the run with it, and the ends that moved
 lie in datapaths that the probe does not change. The layout
 figures below were taken before the register was added and have not been
 repeated.
