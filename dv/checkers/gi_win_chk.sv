@@ -1,5 +1,5 @@
 // ============================================================================
-// gi_win_chk.sv : bound assertions for FEF phase, P1 check and base
+// gi_win_chk.sv : bound assertions for FEF phase, P1 check, base and probe
 // ============================================================================
 module gi_win_chk (
     input wire       clk,
@@ -27,8 +27,19 @@ module gi_win_chk (
     input wire       base_hold,
     input wire       base_moved,
     input wire       base_apply,
-    input wire [16:0] base_q
+    input wire [16:0] base_q,
+    input wire       job_ready,
+    input wire       job_probe,
+    input wire       job_disc,
+    input wire [2:0] job_stype,
+    input wire [7:0] job_frm,
+    input wire [11:0] job_sym,
+    input wire       locked,
+    input wire       dvbt,
+    input wire       probe_wait
 );
+
+  `include "bol_defs.vh"
 
   localparam [2:0] F_IDLE = 3'd0;
   localparam [2:0] F_GATE = 3'd3;
@@ -115,6 +126,43 @@ module gi_win_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
                    $changed(off_q) |-> !$past(base_hold) || $past(chk_reanchor) || $past(ctl_restart));
 
+  // a probe is a T2 acquisition job with no discontinuity, and no job is
+  // requested from its acceptance to the end of its wait
+  wire job_fire = job_valid && job_ready;
+
+  a_probe_acq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   job_valid && job_probe |-> !locked && !dvbt && !job_disc);
+  a_probe_wait_starts :
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_restart)
+                   job_fire && job_probe |=> probe_wait);
+  a_probe_wait_no_job :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(job_valid) |-> !$past(probe_wait));
+
+  // the job after a probe is the P2 job of the same symbol, unless a restart,
+  // a frame start or the idle state comes first
+  reg        probe_open_q;
+  reg [ 7:0] probe_frm_q;
+  reg [11:0] probe_sym_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_open_q <= 1'b0;
+      probe_frm_q  <= 8'd0;
+      probe_sym_q  <= 12'd0;
+    end else if (ctl_restart || go_start || (fs_q == F_IDLE)) begin
+      probe_open_q <= 1'b0;
+    end else if (job_fire) begin
+      probe_open_q <= job_probe;
+      probe_frm_q  <= job_frm;
+      probe_sym_q  <= job_sym;
+    end
+  end
+
+  a_probe_then_p2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   job_fire && probe_open_q |-> !job_probe && (job_stype == STYPE_P2)
+                   && (job_frm == probe_frm_q) && (job_sym == probe_sym_q));
+
 endmodule
 
 bind bol_gi_win gi_win_chk u_gi_win_chk (
@@ -143,5 +191,14 @@ bind bol_gi_win gi_win_chk u_gi_win_chk (
     .base_hold    (base_hold),
     .base_moved   (base_moved),
     .base_apply   (base_apply),
-    .base_q       (base_q)
+    .base_q       (base_q),
+    .job_ready    (job_ready),
+    .job_probe    (job_probe),
+    .job_disc     (job_tag[JT_DISC_LSB]),
+    .job_stype    (job_tag[JT_STYPE_LSB+:STYPE_W]),
+    .job_frm      (job_tag[JT_FRM_LSB+:FRM_W]),
+    .job_sym      (job_tag[JT_SYM_LSB+:SYM_W]),
+    .locked       (lk_locked_q),
+    .dvbt         (lk_dvbt_q),
+    .probe_wait   (probe_wait_q)
 );

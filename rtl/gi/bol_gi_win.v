@@ -35,6 +35,7 @@ module bol_gi_win #(
     input  wire                    trk_win_valid,
     input  wire signed [     15:0] trk_win_off,
     input  wire        [      7:0] trk_win_frame,
+    input  wire                    trk_probe_done,
     input  wire                    sp_valid,
     input  wire        [      1:0] sp_phase,
     output reg                     job_valid,
@@ -155,6 +156,12 @@ module bol_gi_win #(
   // window before the offset from P1 took effect
   wire                       early_q;
 
+  // window probe of a T2 acquisition frame
+  reg                        probe_arm_q;
+  reg                        probe_wait_q;
+  reg                        probe_late_q;
+  wire                       probe_release;
+
   // P1 gate
   reg         [        31:0] gate_e_q;
   reg         [        31:0] gate_end_q;
@@ -204,6 +211,7 @@ module bol_gi_win #(
   wire                       part_q;
 
   wire                       job_fire = job_valid && job_ready;
+  wire                       job_probe = (job_tag[JT_STYPE_LSB+:STYPE_W] == STYPE_PROBE);
 
   // fields of other units, S2 bit 0 and the rounded-off budget bits
   wire                       unused_inputs = &{1'b0, ctl_vec, p1_dec_s2[0], budget_prod_q[7:0]};
@@ -350,7 +358,7 @@ module bol_gi_win #(
             end else if (dec_ok_q && dec_fef_q) begin
               fef_cancel = 1'b1;
             end
-          end else if (closed_q && !blocked_q && !chk_hold && !base_hold) begin
+          end else if (closed_q && !blocked_q && !chk_hold && !base_hold && !probe_wait_q) begin
             // A late window is still requested, so that bol_fft drops it as
             // an overrun if its samples are gone. Only the catch-up after an
             // old reference is skipped, because no port held those windows.
@@ -358,7 +366,8 @@ module bol_gi_win #(
             else issue = 1'b1;
           end
         end
-        if (job_fire) advance = 1'b1;
+        // a probe leaves the symbol to be requested again
+        if (job_fire && !job_probe) advance = 1'b1;
       end
       F_GATE: begin
         // a decode of a P1 beyond the gate waits for the gate that follows
@@ -485,17 +494,17 @@ module bol_gi_win #(
         pipe_q      <= 2'd3;
       end else if (phase_take) begin
         sym_q <= sym_q + {10'd0, sp_phase_q};
-      end else if (base_apply || chk_reanchor || base_moved) begin
+      end else if (base_apply || chk_reanchor || base_moved || probe_release) begin
         pipe_q <= 2'd3;
       end else if (!pipe_ok) begin
         pipe_q <= pipe_q - 1'b1;
       end
 
-      // discontinuity, cleared by the first accepted job
+      // discontinuity, cleared by the first accepted job that is not a probe
       if (skip || fef_cancel || park || (phase_take && (sp_phase_q != 2'd0)) || (go_start && al_part)
           || al_cut)
         disc_q <= 1'b1;
-      else if (job_fire) disc_q <= 1'b0;
+      else if (job_fire && !job_probe) disc_q <= 1'b0;
 
       // catch-up from the reference that a start from idle takes
       if (go_start) catch_q <= (fs_q == F_IDLE);
@@ -760,9 +769,45 @@ module bol_gi_win #(
   );
 
   // ==========================================================================
+  // Window probe
+  // ==========================================================================
+  // The first window requested in a T2 acquisition frame, when it is a P2
+  // symbol, goes out as a probe for its impulse response and is requested
+  // again once the tracking unit has placed the window from it. The wait
+  // also ends where the window start nears the reach of the overrun check,
+  // so that the real job can still be loaded.
+  wire        [31:0] probe_wstart = job_tag[JT_WSTART_LSB+:SIDX_W];
+  wire signed [31:0] probe_age = $signed(widx - probe_wstart);
+  wire probe_now = probe_arm_q && !lk_locked_q && !lk_dvbt_q && (sym_q < {7'd0, lk_np2_q});
+  wire probe_done = trk_probe_done && (trk_win_frame == job_tag[JT_FRM_LSB+:FRM_W]);
+  assign probe_release = probe_wait_q && (probe_done || probe_late_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_arm_q  <= 1'b0;
+      probe_wait_q <= 1'b0;
+      probe_late_q <= 1'b0;
+    end else if (ctl_restart) begin
+      probe_arm_q  <= 1'b0;
+      probe_wait_q <= 1'b0;
+      probe_late_q <= 1'b0;
+    end else begin
+      // a frame that a gate starts is never probed
+      if (go_start) probe_arm_q <= (fs_q != F_GATE);
+      else if (issue) probe_arm_q <= 1'b0;
+
+      if ((fs_d != F_RUN) || chk_reanchor || probe_release) probe_wait_q <= 1'b0;
+      else if (job_fire && job_probe) probe_wait_q <= 1'b1;
+
+      probe_late_q <= (probe_age > CATCH_REACH);
+    end
+  end
+
+  // ==========================================================================
   // Job
   // ==========================================================================
-  wire [2:0] stype = lk_dvbt_q ? STYPE_TDATA
+  wire [2:0] stype = probe_now ? STYPE_PROBE
+                   : lk_dvbt_q ? STYPE_TDATA
                    : (sym_q < {7'd0, lk_np2_q}) ? STYPE_P2
                    : (lk_locked_q && lk_fc_q && ({1'b0, sym_q} == nsym_q - 1'b1)) ? STYPE_FC
                    : STYPE_DATA;
@@ -785,7 +830,7 @@ module bol_gi_win #(
       job_tag[JT_WSTART_LSB+:SIDX_W]   <= wstart_q;
       job_tag[JT_WOFF_LSB+:WOFF_W]     <= woff_q;
       job_tag[JT_GI_LSB+:GI_LEN_W]     <= lk_gi_q;
-      job_tag[JT_DISC_LSB]             <= disc_q;
+      job_tag[JT_DISC_LSB]             <= disc_q && !probe_now;
       job_tag[JT_FRAC_LSB+:PH_W]       <= {PH_W{1'b0}};
       job_tag[JT_BUDGET_LSB+:BUDGET_W] <= budget_q;
       job_tag[JT_GEN_LSB+:GEN_W]       <= ctl_gen;
