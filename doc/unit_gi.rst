@@ -703,13 +703,14 @@ Field            Value
 ``JT_FRM``       frame counter, stepped at every frame start
 ``JT_SYM``       ``k``, 0 for the first P2 symbol
 ``JT_STYPE``     P2 for ``k < N_P2``, FC for the last symbol of a locked frame
-                 with ``CFG_FC``, DATA otherwise, TDATA for DVB-T
+                 with ``CFG_FC``, DATA otherwise, TDATA for DVB-T, PROBE for
+                 the window probe of section 4.2.1
 ``JT_BANK``      ``cfg_bank`` latched two cycles after the frame start pulse
 ``JT_WSTART``    window start
 ``JT_WOFF``      offset in force when the window was computed
 ``JT_GI``        guard in use
 ``JT_DISC``      first job after reset, restart, a skipped window or a
-                 cancelled stretch
+                 cancelled stretch, never on a probe
 ``JT_FRAC``      0
 ``JT_BUDGET``    ``(N + N_G) * CTL_CPS >> 8``, saturated to 24 bits
 ``JT_GEN``       ``ctl_gen``
@@ -736,10 +737,10 @@ No symbol is therefore lost before the ring overruns.
 
 A frame that starts from the idle state, from the last reference when
 windows are enabled, can begin long before ``gi_widx``. Until its first job is
-requested, a window that ended more than ``MAX_FFT`` samples or started more
-than ``3 MAX_FFT / 2 - 64`` samples before ``gi_widx`` is skipped, and the
-next job carries ``JT_DISC``. No port held these windows, so their skip is
-not counted as a drop. The bound on the start is the reach of the overrun
+requested (a probe counts as that job), a window that ended more than
+``MAX_FFT`` samples or started more than ``3 MAX_FFT / 2 - 64`` samples
+before ``gi_widx`` is skipped, and the next job carries ``JT_DISC``. No
+port held these windows, so their skip is not counted as a drop. The bound on the start is the reach of the overrun
 check of ``bol_fft``, ``2 MAX_FFT - 64`` samples behind the write index,
 less ``MAX_FFT / 2`` for the wait of the load. Behind the data and CIR jobs
 of three other channels at 32K and 12 MS/s that wait is about 15,000
@@ -916,6 +917,63 @@ A DVB-T channel starts its acquisition frame at the guard-interval result and
 counts symbols with no end until the frame alignment of section 4.5 is
 applied. Until then a change of configuration bank does not touch the frame
 timing.
+
+4.2.1 Window probe
+~~~~~~~~~~~~~~~~~~
+
+Neither the middle grid nor the P1 timing is the midpoint of the first and
+last path, and ``bol_trk`` places the window only from an impulse response.
+The first window requested in a T2 acquisition frame is therefore requested
+first as a probe when it is a P2 symbol (``k < N_P2``). The probe carries the
+tag of the P2 job of that window, with ``JT_STYPE`` PROBE and ``JT_DISC``
+clear, and a pending discontinuity stays pending for the P2 job. ``bol_trk``
+requests the window offset from the impulse response of the probe and then
+pulses ``trk_probe_done`` (bol_trk Tracking). The cells of a probe leave no
+port.
+
+A T2 acquisition frame is a frame with ``CFG_LDATA`` zero in its bank that a
+decoded T2 P1, or the reference of one, starts while windows are enabled. A
+DVB-T frame, a locked frame and a frame that a gate starts are never probed.
+
+Once the probe is accepted, no job of the channel is requested and the
+symbol counter holds until the wait ends. The wait ends at the first of the
+events listed below.
+
+=============================================  ===================================
+Event                                          Outcome
+=============================================  ===================================
+``trk_probe_done`` with ``trk_win_frame``      the P2 job of the same symbol is
+equal to the ``JT_FRM`` of the probe           requested
+``gi_widx`` more than ``3 MAX_FFT / 2 - 64``   the P2 job of the same symbol is
+samples past the window start of the probe     requested
+restart, frame start (decoded T2 P1,           the wait is abandoned, and the
+re-anchor) or windows disabled                 P2 job is not requested
+=============================================  ===================================
+
+A ``trk_probe_done`` of another frame is ignored. The window of the P2 job
+is recomputed after the wait ends, with the offset then in force. A request
+that arrives in the wait, up to the cycle before ``trk_probe_done``,
+therefore places that job. The bound is the reach on a window start of
+section 4.1, within which the overrun check of ``bol_fft`` still loads the
+P2 job. The probe counts as the first job of its frame for the catch-up skip
+of section 4.1, and the P2 job after it is never skipped.
+
+An unanswered probe holds the windows of its frame until the bound. A frame
+that the next decoded T2 P1 restarts before then, such as a short 1K or 2K
+frame in a 32K build, requests no window at all.
+
+The tracking unit drives the ports listed below.
+
+==================  ======  ======  ============================================
+Port                Dir     Width   Meaning
+==================  ======  ======  ============================================
+``trk_win_valid``   in      1       pulse, window offset request (section 4.3.1)
+``trk_win_off``     in      16      absolute window offset in samples, signed
+``trk_win_frame``   in      8       ``JT_FRM`` of the job measured, with
+                                    ``trk_win_valid`` and ``trk_probe_done``
+``trk_probe_done``  in      1       pulse, the probe of ``trk_win_frame`` is
+                                    done
+==================  ======  ======  ============================================
 
 4.3 Flywheel at lock
 --------------------
@@ -1300,9 +1358,12 @@ confirmed, that a re-anchor never comes with a slip or once the timing is
 confirmed and clears the window offset, that the window base changes only
 when a base computation ends and is cleared by a restart and a re-anchor, that
 no job is requested while the check runs, the offset is cleared or the base
-is computed, and that a window is skipped only when it starts before the
+is computed, that a window is skipped only when it starts before the
 offset load floor or before the first job of a frame started from the idle
-state. ``dv/checkers/gi_p1chk_chk.sv`` is
+state, that a probe is requested only in a T2 acquisition frame and without
+``JT_DISC``, that no job is requested in its wait, and that the job after it
+is the P2 job of the same symbol unless a restart or a frame start comes
+first. ``dv/checkers/gi_p1chk_chk.sv`` is
 bound to ``bol_gi_p1chk`` in the same tests and checks that every check ends
 in exactly one of a pass, a re-anchor and a slip, that the first two
 refutations since a restart re-anchor and every later one is a slip, and
@@ -1313,6 +1374,13 @@ a computation starts only with no job outstanding, that the position
 stays below the frame length, that a partial frame is started only from
 an aligned position other than 0, and that a cut onto position 0 starts no
 partial frame.
+
+The testbenches on the shared window harness answer every probe 400 cycles
+after it is taken unless the test answers it itself, check that the job
+after a probe is the P2 job of the same symbol, and count the probes against
+the T2 acquisition frames. ``gi_win_slip`` leaves its probes unanswered, and
+their wait ends at the bound or at the next frame start. The tests are
+listed below.
 
 =================================  ==========================================================
 Test                               Content
@@ -1464,6 +1532,18 @@ Test                               Content
                                    ``7 (N + N_G) + 100`` samples after the second frame and
                                    the next T2 frame started from the wait, windows checked
                                    as in ``gi_win_acqmiss_2k``
+``gi_win_probe``                   ``bol_gi_win`` at 1K, guard 64, ``CTL_WADV`` 32: the first
+                                   acquisition frame probed at symbol 0 without the pending
+                                   ``JT_DISC``, no job for 3,000 cycles, then a request of
+                                   offset 5 one cycle before ``trk_probe_done`` and symbol
+                                   0 at offset 5 with ``JT_DISC``; an answer naming another
+                                   frame ignored and a request in the wait taken by symbol
+                                   0; an unanswered probe whose symbol 0 is requested 1 to
+                                   4 samples past the bound with the offset in force; two
+                                   locked frames with no probe; a restart and a
+                                   frame start in the wait, the job never requested and the
+                                   next frame probed; a DVB-T frame with no probe
+``gi_win_probe_verilator``         the same in Verilator (full suite)
 ``gi_second_p1_in_gate``           ``gi_win_p1`` with every P1 detected and decoded a second
                                    time 144 samples later (a 0 dB echo 16 samples past the
                                    guard); jobs and misses as without the echo (full suite)

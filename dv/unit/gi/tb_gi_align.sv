@@ -67,6 +67,7 @@ module tb_gi_align;
       .found_p1     (32'd0),
       .trk_win_valid(1'b0),
       .trk_win_off  (16'sd0),
+      .trk_probe_done(1'b0),
       .sp_valid     (sp_valid),
       .sp_phase     (sp_phase),
       .job_valid    (job_valid),

@@ -87,6 +87,7 @@ module tb_gi_metric;
       .p1_dec_sidx   (p1_dec_sidx),
       .trk_win_valid (1'b0),
       .trk_win_off   (16'sd0),
+      .trk_probe_done(1'b0),
       .trk_rot_wait  (1'b0),
       .trk_rot_valid (1'b0),
       .trk_rot_sidx  (32'd0),

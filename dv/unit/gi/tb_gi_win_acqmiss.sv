@@ -105,7 +105,7 @@ module tb_gi_win_acqmiss;
 
   always @(posedge clk) begin
     if (rst_n && frame_start) frame_p1[dut.frm_q] = last_dec;
-    if (rst_n && job_valid && job_ready) begin
+    if (rst_n && job_valid && job_ready && !job_is_probe) begin
       i_p1   = frame_p1[job_tag[JT_FRM_LSB+:FRM_W]];
       k_sym  = job_tag[JT_SYM_LSB+:SYM_W];
       wstart = job_tag[JT_WSTART_LSB+:SIDX_W];
@@ -135,12 +135,18 @@ module tb_gi_win_acqmiss;
   // the frames before. That frame starts from the wait after the FEF P1.
   localparam FEFLEN = 7 * NG + 100;
   localparam NFRAME = 5;
+  localparam NPROBE = 5;
 `else
   // The P1 of the fourth frame is not detected, so the third frame counts
   // on, and the P1 of the fifth frame lies 2,048 samples plus its wander
   // from that frame's symbol grid. With TB_LOCK that P1 starts the first
-  // locked frame.
+  // locked frame, and neither it nor the frame after it is probed.
   localparam NFRAME = 5;
+`ifdef TB_LOCK
+  localparam NPROBE = 3;
+`else
+  localparam NPROBE = 5;
+`endif
 `endif
   reg [31:0] t0;
   integer done_at;
@@ -181,6 +187,7 @@ module tb_gi_win_acqmiss;
 
     if (n_checked != NFRAME * NSYM)
       fail($sformatf("%0d windows checked, %0d expected", n_checked, NFRAME * NSYM));
+    if (n_probe != NPROBE) fail($sformatf("%0d probes, %0d expected", n_probe, NPROBE));
     $display("FIGURE gi acquisition grid across a %s: %0d windows checked, worst %0d samples (%0d allowed), %0d past a frame end",
 `ifdef TB_FEF
              "FEF part",

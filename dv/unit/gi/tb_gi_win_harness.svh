@@ -32,6 +32,7 @@
   reg        [CFG_W-1:0] cfg_vec = '0;
   reg                    cfg_bank = 1'b0;
   reg                    ctl_win_en = 1'b0;
+  reg                    ctl_restart = 1'b0;
   reg        [     31:0] widx = 32'hFFFF_8000;
   reg p1_det_valid = 0, p1_dec_valid = 0, p1_dec_ok = 0, p1_dec_fef = 0;
   reg [31:0] p1_det_sidx = 0, p1_dec_sidx = 0;
@@ -44,6 +45,8 @@
   reg        [     31:0] found_p1 = 32'd0;
   reg                    trk_win_valid = 0;
   reg signed [     15:0] trk_win_off = 0;
+  reg        [      7:0] trk_win_frame = 8'd0;
+  reg                    trk_probe_done = 1'b0;
   wire                   job_valid;
   reg                    job_ready = 1'b0;
   wire       [ JT_W-1:0] job_tag;
@@ -64,7 +67,7 @@
       .ctl_vec      (ctl_vec),
       .cfg_vec      (cfg_vec),
       .cfg_bank     (cfg_bank),
-      .ctl_restart  (1'b0),
+      .ctl_restart  (ctl_restart),
       .ctl_gen      (ctl_gen),
       .ctl_win_en   (ctl_win_en),
       .ctl_frq_load (1'b0),
@@ -85,6 +88,8 @@
       .found_p1     (found_p1),
       .trk_win_valid(trk_win_valid),
       .trk_win_off  (trk_win_off),
+      .trk_win_frame(trk_win_frame),
+      .trk_probe_done(trk_probe_done),
       .sp_valid     (1'b0),
       .sp_phase     (2'd0),
       .job_valid    (job_valid),
@@ -112,6 +117,56 @@
   // backpressure, ready about two cycles in three, none while the port is held
   reg port_held = 1'b0;
   always @(posedge clk) job_ready <= (($unsigned($random(seed)) % 3) != 0) && !port_held;
+
+  // ==========================================================================
+  // Window probes
+  // ==========================================================================
+  // The tracking model answers every probe probe_lat cycles after it is
+  // taken, unless probe_answer is low. The next job after a probe must be
+  // the P2 job of the same frame and symbol, unless a restart or a frame
+  // start comes first.
+  wire           job_is_probe = (job_tag[JT_STYPE_LSB+:STYPE_W] == STYPE_PROBE);
+  reg            probe_answer = 1'b1;
+  integer        probe_lat = 400;
+  integer        probe_due = -1;
+  integer        n_probe = 0;
+  reg            probe_open = 1'b0;
+  reg            probe_auto = 1'b0;
+  reg     [ 7:0] probe_frm = 8'd0;
+  reg     [11:0] probe_sym = 12'd0;
+
+  always @(posedge clk) begin
+    if (probe_auto) begin
+      trk_probe_done <= 1'b0;
+      probe_auto = 1'b0;
+    end
+    if (rst_n && (ctl_restart || frame_start)) begin
+      probe_open = 1'b0;
+      probe_due  = -1;
+    end
+    if (rst_n && job_valid && job_ready && job_is_probe) begin
+      if (probe_open) fail("second probe before the job of the first");
+      if (job_tag[JT_DISC_LSB]) fail("probe carries JT_DISC");
+      n_probe   = n_probe + 1;
+      probe_open = 1'b1;
+      probe_frm = job_tag[JT_FRM_LSB+:FRM_W];
+      probe_sym = job_tag[JT_SYM_LSB+:SYM_W];
+      if (probe_answer) probe_due = cycle + probe_lat;
+    end else if (rst_n && job_valid && job_ready && probe_open) begin
+      if (job_tag[JT_FRM_LSB+:FRM_W] != probe_frm || job_tag[JT_SYM_LSB+:SYM_W] != probe_sym
+          || job_tag[JT_STYPE_LSB+:STYPE_W] != STYPE_P2)
+        fail($sformatf("job frame %0d symbol %0d type %0d after the probe of frame %0d symbol %0d",
+                       job_tag[JT_FRM_LSB+:FRM_W], job_tag[JT_SYM_LSB+:SYM_W],
+                       job_tag[JT_STYPE_LSB+:STYPE_W], probe_frm, probe_sym));
+      probe_open = 1'b0;
+    end
+    if (cycle == probe_due) begin
+      trk_probe_done <= 1'b1;
+      trk_win_frame  <= probe_frm;
+      probe_auto = 1'b1;
+      probe_due  = -1;
+    end
+  end
 
   // ==========================================================================
   // Start and job count

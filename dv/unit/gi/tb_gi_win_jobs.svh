@@ -12,6 +12,10 @@
   reg [ 2:0] exp_type[0:MAXJ-1];
   reg        exp_bank[0:MAXJ-1];
   reg        exp_disc[0:MAXJ-1];
+  reg        exp_probe[0:MAXJ-1];
+
+  // expected jobs are DVB-T symbols while this is set
+  reg        exp_dvbt = 1'b0;
 
   // symbols first to first + count - 1 of a frame at f
   task automatic add_symbols(input [31:0] f, input integer first, input integer count,
@@ -21,10 +25,14 @@
       exp_base[n_exp] = f + k * NG + G - WADV;
       exp_frm[n_exp] = frm;
       exp_sym[n_exp] = k;
-      exp_type[n_exp] = (k < NP2) ? STYPE_P2
+      exp_type[n_exp] = exp_dvbt ? STYPE_TDATA
+                      : (k < NP2) ? STYPE_P2
                       : (locked && k == NP2 + LDATA - 1) ? STYPE_FC : STYPE_DATA;
       exp_bank[n_exp] = bank;
       exp_disc[n_exp] = disc && (k == first);
+      // the first job of a T2 acquisition frame is probed when it is a P2 job
+      exp_probe[n_exp] = !exp_dvbt && !locked && (k == first) && (k < NP2)
+                         && ((n_exp == 0) || (exp_frm[n_exp-1] != frm));
       n_exp = n_exp + 1;
     end
   endtask
@@ -33,6 +41,9 @@
                            input bit locked, input bit disc);
     add_symbols(f, 0, count, frm, bank, locked, disc);
   endtask
+
+  // frame of the last job taken, for the requests of the tracking model
+  reg [7:0] last_frm = 8'd0;
 
   // offsets as set, with the cycle they were set
   integer off_val[0:15];
@@ -47,6 +58,7 @@
     @(posedge clk);
     #0.1;
     trk_win_off = value;
+    trk_win_frame = last_frm;
     trk_win_valid = 1'b1;
     off_val[n_off] = value;
     off_cyc[n_off] = cycle;
@@ -72,19 +84,36 @@
 
   // The rise cycle is taken in the checker's own process, because a second
   // process at the same edge may run after the check in some simulators.
+  // A probe is checked against the job that it stands before, with its own
+  // type and no JT_DISC, and does not advance the list.
   integer woff, k0;
+  reg [2:0] exp_st;
+  reg exp_d;
+  reg probe_seen = 1'b0;
   always @(posedge clk) begin
     if (job_valid && !job_valid_q) rise_cyc = cycle;
     if (rst_n && job_valid && job_ready) begin
       woff = $signed(job_tag[JT_WOFF_LSB+:WOFF_W]);
+      last_frm = job_tag[JT_FRM_LSB+:FRM_W];
       if (n_got >= n_exp) begin
         errors = errors + 1;
-        $display("ERROR t=%0d unexpected job frame %0d symbol %0d", cycle,
+        $display("ERROR t=%0d unexpected job frame %0d symbol %0d type %0d", cycle,
+                 job_tag[JT_FRM_LSB+:FRM_W], job_tag[JT_SYM_LSB+:SYM_W],
+                 job_tag[JT_STYPE_LSB+:STYPE_W]);
+      end else if (job_is_probe && (!exp_probe[n_got] || probe_seen)) begin
+        errors = errors + 1;
+        $display("ERROR t=%0d job %0d: unexpected probe frame %0d symbol %0d", cycle, n_got,
+                 job_tag[JT_FRM_LSB+:FRM_W], job_tag[JT_SYM_LSB+:SYM_W]);
+      end else if (!job_is_probe && exp_probe[n_got] && !probe_seen) begin
+        errors = errors + 1;
+        $display("ERROR t=%0d job %0d: frame %0d symbol %0d with no probe before it", cycle, n_got,
                  job_tag[JT_FRM_LSB+:FRM_W], job_tag[JT_SYM_LSB+:SYM_W]);
       end else begin
+        exp_st = job_is_probe ? STYPE_PROBE : exp_type[n_got];
+        exp_d  = exp_disc[n_got] && !job_is_probe;
         if (job_tag[JT_FRM_LSB+:FRM_W] != exp_frm[n_got] || job_tag[JT_SYM_LSB+:SYM_W] != exp_sym[n_got]
-            || job_tag[JT_STYPE_LSB+:STYPE_W] != exp_type[n_got]
-            || job_tag[JT_BANK_LSB] != exp_bank[n_got] || job_tag[JT_DISC_LSB] != exp_disc[n_got]
+            || job_tag[JT_STYPE_LSB+:STYPE_W] != exp_st
+            || job_tag[JT_BANK_LSB] != exp_bank[n_got] || job_tag[JT_DISC_LSB] != exp_d
             || job_tag[JT_WSTART_LSB+:SIDX_W] != exp_base[n_got] + woff) begin
           errors = errors + 1;
           $display(
@@ -93,8 +122,8 @@
               job_tag[JT_STYPE_LSB+:STYPE_W], job_tag[JT_BANK_LSB], job_tag[JT_DISC_LSB],
               job_tag[JT_WSTART_LSB+:SIDX_W], woff);
           $display("      expected frm %0d sym %0d type %0d bank %0d disc %0d wstart %h + woff",
-                   exp_frm[n_got], exp_sym[n_got], exp_type[n_got], exp_bank[n_got],
-                   exp_disc[n_got], exp_base[n_got]);
+                   exp_frm[n_got], exp_sym[n_got], exp_st, exp_bank[n_got], exp_d,
+                   exp_base[n_got]);
         end
         if (!offset_ok(woff)) begin
           errors = errors + 1;
@@ -115,7 +144,12 @@
                  n_got, job_tag[JT_BUDGET_LSB+:BUDGET_W], job_tag[JT_BIN0_LSB+:16],
                  job_tag[JT_NOUT_LSB+:16], $signed(job_tag[JT_K0_LSB+:K_W]));
       end
-      n_got = n_got + 1;
+      if (job_is_probe) begin
+        probe_seen = 1'b1;
+      end else begin
+        probe_seen = 1'b0;
+        n_got = n_got + 1;
+      end
     end
   end
 

@@ -54,8 +54,9 @@ module tb_gi_win_p1;
     end
   endtask
 
+  // probes are paired with their jobs by the harness and counted at the end
   always @(posedge clk) begin
-    if (rst_n && job_valid && job_ready) begin
+    if (rst_n && job_valid && job_ready && !job_is_probe) begin
       if (n_got >= n_exp) begin
         errors = errors + 1;
         $display("ERROR t=%0d unexpected job frame %0d symbol %0d wstart %h", cycle,
@@ -179,6 +180,8 @@ module tb_gi_win_p1;
       errors = errors + 1;
       $display("ERROR %0d jobs, expected %0d", n_got, n_exp);
     end
+    // one probe in each of the two acquisition frames
+    if (n_probe != 2) fail($sformatf("%0d probes, expected 2", n_probe));
     $display("FIGURE gi P1 latency jobs checked %0d misses %0d, echo P1s at %0d samples", n_got,
              n_miss, echo_delay);
     finish_test();

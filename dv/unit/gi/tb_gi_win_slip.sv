@@ -73,6 +73,7 @@ module tb_gi_win_slip;
       .found_p1     (32'd0),
       .trk_win_valid(trk_win_valid),
       .trk_win_off  (trk_win_off),
+      .trk_probe_done(1'b0),
       .sp_valid     (1'b0),
       .sp_phase     (2'd0),
       .job_valid    (job_valid),
