@@ -14,7 +14,9 @@ Farrow accumulator. ``trk_cpe`` is the running sum of the CPE steps since the
 last restart, so the phase rotation between two symbols' observations is the
 difference of their ``trk_cpe`` values plus ``2 pi k D / N`` for a window move
 of ``D`` samples. From the impulse-response jobs of ``bol_chest`` the unit
-finds the first and last path and requests an absolute window offset.
+finds the first and last path and requests an absolute window offset, also
+for the window probe that opens each T2 acquisition frame, whose decision
+it reports on ``trk_probe_done``.
 
 2 Ports
 =======
@@ -28,8 +30,8 @@ Port                   Dir     Width   Meaning
 ``ctl_vec``            in      1024    loop gains, ``CTL_CPRNG``, ``CTL_CPDIST``,
                                        ``CTL_CPCOL``, ``CTL_P1SP``, ``CTL_NOMT``,
                                        ``CTL_WADV``
-``cfg_banks``          in      768     ``CFG_KTOT``, ``CFG_LOG2``, ``CFG_DX`` of the
-                                       symbol's bank
+``cfg_banks``          in      768     ``CFG_KTOT``, ``CFG_LOG2``, ``CFG_DX``,
+                                       ``CFG_P2DX`` of the symbol's bank
 ``ctl_restart``        in      1       clears loops, CPE sum, CP sweep and history
 ``ctl_gen``            in      2       beats of another generation are ignored
 ``ctl_cp_en``          in      1       CP check runs and may correct
@@ -54,7 +56,9 @@ Port                   Dir     Width   Meaning
 ``trk_cpe_tag``        out     184     job tag of that symbol
 ``trk_win_valid``      out     1       pulse, a window offset request
 ``trk_win_off``        out     16      absolute window offset in samples, signed
-``trk_win_frame``      out     8       ``JT_FRM`` of the job the request was measured from
+``trk_win_frame``      out     8       ``JT_FRM`` of the job the request was measured
+                                       from, and of the probe with ``trk_probe_done``
+``trk_probe_done``     out     1       pulse, a window probe is decided, section 3.8
 ``trk_rot_wait``       out     1       level, the step at the guard found is being
                                        formed, section 3.6.1
 ``trk_rot_valid``      out     1       pulse, the step at the guard found is made
@@ -74,7 +78,10 @@ Port                   Dir     Width   Meaning
 --------------------------
 
 A beat is taken when ``fo_valid`` is high and the tag names this channel,
-``KIND_DATA`` and the current generation, for P2, data, FC and DVB-T symbols.
+``KIND_DATA`` and the current generation, for P2, data, FC, DVB-T and probe
+symbols. A probe (``STYPE_PROBE``) is the first P2 window of a T2
+acquisition frame, transformed once for its impulse response before the
+same window is requested again as the P2 symbol (section 3.8).
 During T2 acquisition the first symbol that reaches the unit starts after
 the P1 offset took effect in the derotator, because earlier windows are not
 issued (Bolero-DEMOD Architecture, section 4.2). The CP check and the first
@@ -90,10 +97,10 @@ configuration bank. A T2 data symbol of a bank with ``CFG_LDATA`` zero is an
 acquisition window that runs on past the P2 symbols before the pilot pattern
 is known, so it has no pilot set. It gives no products and takes no part in
 the CP check, and the symbols before and after it form no pair across it. A
-P2 symbol has no continual pilots. Its
-integer check takes every P2 pilot (``k mod CFG_P2DX = 0``), and its products
-take those with ``k mod 32 < CFG_P2DX``, about one in every 32 carriers, so
-that their count stays within the CP memory of section 3.3 at every size. A
+P2 symbol has no continual pilots, and a probe is treated as a P2 symbol.
+The integer check of a P2 symbol takes every P2 pilot
+(``k mod CFG_P2DX = 0``), and its products take those with
+``k mod 32 < CFG_P2DX``, about one in every 32 carriers, so that their count stays within the CP memory of section 3.3 at every size. A
 frame-closing symbol has none. The shared carrier
 classifier is not used, because it reports a scattered or P2 pilot in place of
 a CP that falls on one, so its CP set changes from symbol to symbol, while the
@@ -185,6 +192,12 @@ carriers, and on the continual pilots of the project table at 1K it is 318.
 The counts and the positions within the block are exact integers, so the
 sums carry no rounding.
 
+A probe takes part in the integer check as a P2 symbol but gives no
+products. It writes nothing to the CP memories, does not switch them, and
+does not become the previous symbol, so the P2 symbol of the same window
+that follows pairs with the symbol before the probe exactly as it would
+without it.
+
 The products need a previous symbol of the same ``K_total`` and FFT size
 since the last restart or integer correction, whose pilots are of the same
 kind (P2 positions or a list). The first data symbol after the P2 symbols,
@@ -231,8 +244,11 @@ observation about carrier 0, so this step keeps the two in agreement when a
 move lands on a symbol without products. Without it the frame-closing
 pilots of a 1K frame reach the data symbols before them 92 degrees off after
 a move of -9 samples. ``trk_cpe_valid`` then pulses with the new sum and the
-symbol's tag. With ``CTL_CPDIST`` near 255 the
-slope over one block stays unambiguous up to about 64 samples of drift a
+symbol's tag. A probe makes no step and no estimate. The sequencer only
+pulses ``trk_cpe_valid`` with the probe's tag and the sum unchanged, so
+``bol_chest`` receives a result for every data job, and the status word,
+the loops and ``trk_col_valid`` are left alone. With ``CTL_CPDIST`` near
+255 the slope over one block stays unambiguous up to about 64 samples of drift a
 symbol at 32K, far beyond the 1.88 samples of 50 ppm. The cycle counts
 are the longest sequencer runs that ``tb_trk`` prints, in
 ``trk_est_32k_50ppm`` and ``trk_timpull_1k_p50``.
@@ -588,20 +604,22 @@ widens the measured span by the same amount at both ends, so the midpoint
 is not biased by it.
 
 An impulse-response job (``KIND_CIR``) of this channel unloads ``M`` taps
-``n = 0`` to ``M - 1``, which cover ``N / Dx`` samples. A path of delay
-``tau`` samples from the window start lies at tap ``n = tau Dx M / N``. Taps
-are read as delays within half a job either side of the advance. With the
-centre tap
+``n = 0`` to ``M - 1`` at a pilot spacing of ``S`` carriers, which cover
+``N / S`` samples. ``S`` is ``CFG_DX`` of the job's bank for a data job and
+``CFG_P2DX`` for the job of a probe (``JT_STYPE = STYPE_PROBE``). A path of
+delay ``tau`` samples from the window start lies at tap ``n = tau S M / N``.
+Taps are read as delays within half a job either side of the advance. With
+the centre tap
 
 ::
 
-    c = (CTL_WADV * Dx) >> (log2 N - log2 M)
+    c = (CTL_WADV * S) >> (log2 N - log2 M)
 
 the taps are read within ``c - M/2`` to ``c + M/2``. With ``L = c - M/2``,
 ``r = L mod M`` and ``B = L - r``, a tap ``n >= r`` is early and stands for
 ``B + n``, and a tap ``n < r`` is late and stands for ``B + M + n``. The
-centre tap can lie beyond half the job (``CTL_WADV`` above ``N / (2 Dx)``,
-for instance a guard of 1/4 at ``Dx = 6``), and the late region then holds
+centre tap can lie beyond half the job (``CTL_WADV`` above ``N / (2 S)``,
+for instance a guard of 1/4 at ``S = 6``), and the late region then holds
 the taps that wrapped past the end of the job. The power of every tap is
 reduced to its level in half-octaves (1.5 dB), and for each of the 64
 levels and for the early and late regions separately the earliest and the
@@ -614,7 +632,7 @@ late tap, or the latest early tap when no late tap reaches the level. With
 
 ::
 
-    mid         = ((|f + l| << (log2 N - log2 M)) + Dx) / (2 Dx)    serial divider
+    mid         = ((|f + l| << (log2 N - log2 M)) + S) / (2 S)      serial divider
     trk_win_off = JT_WOFF of the job + sign(f + l) mid - CTL_WADV
 
 pulses on ``trk_win_valid``, saturated to 16 bits, with the job's ``JT_FRM``
@@ -628,16 +646,38 @@ forth by a sample. The threshold is fixed in the unit, because the control vecto
 field for it, and its 1.5 dB granularity decides paths that lie within 1.5
 dB of 12 dB below the peak either way.
 
+A window probe is the first P2 window of a T2 acquisition frame,
+transformed once so that its P2 pilots give an impulse response before the
+window is requested again as the P2 symbol (``bol_gi`` holds the channel's
+windows until the probe is decided). Its job is searched as above at
+``S = CFG_P2DX``, and its request is made under the same enable and dead
+band, and only if no integer carrier correction (section 3.2) was made
+from the probe's own sweep or since its data job began, because its pilots
+would then lie on the wrong bins. The job of a probe is formed from its
+data job and holds at least 512 taps, so its last tap comes at least 512
+cycles after the last beat of the data job, and ``trk_chk`` asserts that
+the CP result of that symbol and any correction from it are made by then.
+
+``trk_probe_done`` pulses once per probe, in the cycle after its decision.
+When a request is made this is the cycle after ``trk_win_valid``. A move
+in the dead band is decided at the end of the search, and a refused
+request (enable low, freeze, a correction) at the last tap of the job, or
+of the pair in MISO. ``trk_win_frame`` holds the probe's ``JT_FRM`` in the
+cycle of ``trk_probe_done``. A probe job that ends while the search of an
+earlier job is still running makes no request and is reported done. Data
+jobs never pulse ``trk_probe_done``.
+
 The reading of taps around the advance assumes that the paths of the job lie
-within ``N / (2 Dx)`` samples of it. Once a request has taken effect this
-holds for every channel whose span is below ``N / Dx`` less twice the largest
-move between two jobs. The first job after acquisition comes from a window
+within ``N / (2 S)`` samples of it. Once a request has taken effect this
+holds for every channel whose span is below ``N / S`` less twice the largest
+move between two jobs. The first job of an acquisition is the probe of its
+first P2 window, or the first data job in DVB-T, and comes from a window
 placed on the middle grid of the guard-interval run, which lies near the
 midpoint of a 0 dB pair inside the guard and near the stronger path of an
 unequal pair (Bolero-DEMOD Architecture, section 7), so the paths of that
 job lie around the advance as well. A path
 beyond half a job from the advance is read on the wrong side and moves the
-window by ``N / Dx`` samples less its delay.
+window by ``N / S`` samples less its delay.
 
 3.8.1 Echoes at the guard
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -665,11 +705,12 @@ symbols use bank ``b + 1`` at the P2 pilot spacing, so at ``P2DX = 6`` the
 data bank can be no wider than ``N / 8`` samples and the P2 bank no wider
 than ``5 N / 32``. A 0 dB pair 144 samples apart at 1K then lies outside
 the data bank and at 90 percent of the half-span of the P2 bank, and the
-data estimate misses both paths. Before the first request the P2 symbols
-that carry L1 and the first locked frame are placed on the guard-interval
-grid, which for a pair close to the guard can lie tens of samples from the
-midpoint (Bolero-DEMOD Architecture, section 7), so part of a path also
-falls outside the guard.
+data estimate misses both paths. The P2 symbols that carry L1 are placed
+from the probe of their frame, and the first locked frame keeps the offset
+of the last acquisition frame, so from the first P2 symbol on they follow
+the midpoint rule rather than the guard-interval grid, which for a pair
+close to the guard can lie tens of samples from the midpoint
+(Bolero-DEMOD Architecture, section 7).
 ``echo_past_guard_1k`` and ``echo_past_guard_32k`` measure the figures
 against the float receiver, which places its window by the same rule.
 
@@ -680,9 +721,9 @@ first label has bit ``log2 M2`` set continues the search of the job before
 it. Its taps are taken modulo ``M2``, the peak and the levels run on, and a
 tap of the second job replaces a kept tap of the same level and region when
 it is earlier. The request follows the last tap of the second job, and the
-delay is ``tau = n 2^(log2 N - log2 M2) / (2 Dx)``, so the first path is the
+delay is ``tau = n 2^(log2 N - log2 M2) / (2 S)``, so the first path is the
 earliest path of either transmitter, also when the two cancel in one class.
-The spacing ``2 Dx`` is held in six bits. No T2 pilot pattern has a Dx above
+The spacing ``2 S`` is held in six bits (12 at most for a probe). No T2 pilot pattern has a Dx above
 24, but the registers accept a Dx of 32, whose spacing of 64 wraps to 0.
 
 A pair of paths further apart than the span of a job is read folded, and the
@@ -751,9 +792,9 @@ through the integral path. The pull-in ends with step 3. It is made once
 for every arming, and ``ctl_restart`` disarms it.
 
 The steps from a single pair are needed because a T2 acquisition gives
-pairs only between its P2 symbols (section 3.3), one a frame with two P2
-symbols, and the data of the first locked frame must arrive at the
-corrected rate. With two P2 symbols a frame at 1K, step 1 is taken on the
+pairs only between its P2 symbols (section 3.3, a probe forms none), one
+a frame with two P2 symbols, and the data of the first locked frame must
+arrive at the corrected rate. With two P2 symbols a frame at 1K, step 1 is taken on the
 P2 pair of the frame of the CP result and step 2 on the next pair windowed
 after step 1, which can be that of the first locked frame, too late for its
 first data symbols. Step 1 must therefore meet the target by itself. Without
@@ -874,6 +915,23 @@ trk_win_miso_1k            six MISO pairs at 1K, ``Dx = 3``: equal paths in anti
                            a second transmitter at 92 samples, a pre-echo in one class,
                            the first path in the odd job after a later one in the even
                            job, ``ctl_trk_en`` low and freeze; offsets exact (full suite)
+trk_probe_1k               window probes at 1K, ``CFG_P2DX`` 3, Dx 6, ``CTL_WADV`` 32,
+                           each a probe data job and its job of a first path and a
+                           -6 dB path 40 samples later: the request at the midpoint
+                           with P2DX spacing and done the cycle after, no request
+                           with ``ctl_trk_en`` low, with freeze, after an integer
+                           correction from the probe's sweep, a request after a
+                           correction made before the probe, a data job at Dx with
+                           no done, a probe in the dead band with done; offsets and
+                           frames exact against the midpoint rule, every probe in
+                           the CP check, a CPE result for every probe with the sum
+                           and status unchanged and no ``trk_col_valid``
+trk_probe_32k              the same at 32K, ``CFG_P2DX`` 6, Dx 12, ``CTL_WADV`` 256
+trk_probe_32k_miso         the same with MISO pairs, spacing ``2 CFG_P2DX``
+trk_probe_pair_1k          three P2 symbols, the second preceded by its probe, then
+                           data symbols, with the loops on: every result equal to
+                           a run of the same symbols without the probe, and
+                           against the model, 1K, ``CFG_P2DX`` 6
 trk_pull_8k                pull-in of 0.35 carriers after a zero CP result, and after an
                            integer correction of two carriers, at 8K, with the leakage
                            of the offset into neighbouring bins; output exact against
@@ -970,8 +1028,9 @@ found is made once per restart, that ``trk_rot_wait`` rises only the cycle
 after a guard found, ends within 400 cycles with ``trk_rot_valid`` or a
 restart, that ``trk_rot_valid`` is a one-cycle pulse, that the count of
 the sampling pull-in never passes that of its step and its steps from a
-single pair take one pair each, and that the unit never drives the table
-bus. The loop tests are open loop: the stimulus does not follow
+single pair take one pair each, that ``trk_probe_done`` is a one-cycle
+pulse, that no CP result or correction is pending when a probe is decided,
+and that the unit never drives the table bus. The loop tests are open loop: the stimulus does not follow
 ``trk_frq`` and ``trk_tim``, so the loop filter is checked against its
 equations and not for closed-loop settling.
 
@@ -988,15 +1047,12 @@ bits) takes two ``fakeram7_2048x39`` macros of which it uses 8 of 39 columns.
 The two CP memories take one such macro each.
 
 The figures above come from an earlier RTL. On the present RTL the same
-target gave 80,475 cells and 15,796 registers, 25,183 um^2 without the
-macros, and the layout estimate meets the clock with 45 ps to spare. Before
-repair, with ideal clocks, the worst path runs from the sequencer state
-through the operand select and the 48-bit add of the frequency integrator
-(-253 ps), and no register of the sampling pull-in ends a path with
-negative slack. The RTL before the steps from a single pair gave 80,105
-cells, 25,145 um^2, 7 ps to spare in the estimate and -132 ps on that
-path, whose logic the steps do not change. The difference was not looked
-into. The unit was not laid out again.
+target gave 81,673 cells and 16,159 registers, 25,391 um^2 without the
+macros, and the layout estimate meets the clock with 25 ps to spare. Before
+repair, with ideal clocks, the worst path runs from ``ctl_trk_freeze``
+through the operand select of the loop integrator to ``u_loop.int_f_q``
+(-146 ps), and 56 ends have negative slack. The unit was not laid out
+again.
 
 The release build (``MAX_FFT_LOG2`` = 13) was laid out with ``make pnr-unit
 UNIT=trk`` and meets the clock at both corners, with 127 ps to spare at the

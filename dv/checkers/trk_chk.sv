@@ -26,7 +26,10 @@ module trk_chk (
     input logic        tim_arm,
     input logic [5:0]  tim_cnt,
     input logic [2:0]  tim_sh,
-    input logic [1:0]  tim_single
+    input logic [1:0]  tim_single,
+    input logic        trk_probe_done,
+    input logic        probe_decide,
+    input logic        cp_busy
 );
 
   // one-cycle result pulses
@@ -89,6 +92,13 @@ module trk_chk (
     tim_single != 2'd0 |-> tim_sh == 3'd0 && tim_single <= 2'd2)
   else $error("trk_chk: step from a single pair over more than one pair");
 
+  // A window probe is reported done once, and its decision comes after the
+  // CP check of its own sweep and any correction from it.
+  a_probe_pulse: assert property (@(posedge clk) disable iff (!rst_n) trk_probe_done |=> !trk_probe_done)
+  else $error("trk_chk: trk_probe_done longer than one cycle");
+  a_probe_after_cp: assert property (@(posedge clk) disable iff (!rst_n) probe_decide |-> !cp_busy)
+  else $error("trk_chk: probe decided while a CP result or correction was pending");
+
 endmodule
 
 bind bol_trk trk_chk u_trk_chk (
@@ -116,5 +126,9 @@ bind bol_trk trk_chk u_trk_chk (
     .tim_arm      (u_loop.tim_arm_q),
     .tim_cnt      (u_loop.tim_cnt_q),
     .tim_sh       (u_loop.tim_sh),
-    .tim_single   (u_loop.tim_single_q)
+    .tim_single   (u_loop.tim_single_q),
+    .trk_probe_done(trk_probe_done),
+    .probe_decide (u_win.done_q && u_win.probe_q),
+    .cp_busy      (trk_cp_valid || (u_cpchk.state_q != 3'd0) || u_cpchk.end_q || u_loop.cp_pend_q
+                   || (u_loop.state_q == 5'd12))
 );

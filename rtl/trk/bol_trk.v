@@ -56,6 +56,7 @@ module bol_trk #(
     output wire                trk_win_valid,
     output wire signed [ 15:0] trk_win_off,
     output wire        [  7:0] trk_win_frame,
+    output wire                trk_probe_done,
     output wire                trk_rot_wait,
     output wire                trk_rot_valid,
     output wire        [ 31:0] trk_rot_sidx,
@@ -131,7 +132,8 @@ module bol_trk #(
   // ==========================================================================
   wire [STYPE_W-1:0] fo_stype = fo_tag[JT_STYPE_LSB+:STYPE_W];
   wire fo_cp_type = (fo_stype == STYPE_P2) || (fo_stype == STYPE_DATA)
-                 || (fo_stype == STYPE_FC) || (fo_stype == STYPE_TDATA);
+                 || (fo_stype == STYPE_FC) || (fo_stype == STYPE_TDATA)
+                 || (fo_stype == STYPE_PROBE);
   wire fo_mine = fo_valid && (fo_tag[JT_CH_LSB+:CH_W] == ch_id)
               && (fo_tag[JT_KIND_LSB+:KIND_W] == KIND_DATA)
               && (fo_tag[JT_GEN_LSB+:GEN_W] == ctl_gen) && fo_cp_type;
@@ -145,7 +147,7 @@ module bol_trk #(
   // that run on past the P2 symbols. Their pilot pattern is not known yet, so
   // they take no set.
   wire fo_ldata = (fo_cfg[CFG_LDATA_LSB+:CFG_LDATA_W] != {CFG_LDATA_W{1'b0}});
-  wire [1:0] fo_set = (fo_stype == STYPE_P2) ? SET_P2
+  wire [1:0] fo_set = ((fo_stype == STYPE_P2) || (fo_stype == STYPE_PROBE)) ? SET_P2
                     : (fo_stype == STYPE_TDATA) ? SET_LIST
                     : ((fo_stype == STYPE_DATA) && fo_ldata) ? SET_LIST : SET_NONE;
 
@@ -175,6 +177,10 @@ module bol_trk #(
   wire [FRM_W-1:0] sym_frame = tag_q[JT_FRM_LSB+:FRM_W];
   wire signed [WOFF_W-1:0] sym_woff = tag_q[JT_WOFF_LSB+:WOFF_W];
   wire sym_dvbt = (tag_q[JT_STYPE_LSB+:STYPE_W] == STYPE_TDATA);
+
+  // A window probe joins the integer check as a P2 symbol but forms no
+  // products and leaves the previous CP symbol in place for the next pair.
+  wire sym_probe = (tag_q[JT_STYPE_LSB+:STYPE_W] == STYPE_PROBE);
 
   // ==========================================================================
   // s0: beat register
@@ -290,7 +296,7 @@ module bol_trk #(
   // ==========================================================================
   // s1, s2: CP flag ahead, bin power
   // ==========================================================================
-  reg v_s1, first_s1, last_s1, ahead_in_s1, p2_pilot_s1;
+  reg v_s1, first_s1, last_s1, ahead_in_s1, p2_pilot_s1, probe_s1;
   reg [1:0] set_s1;
   reg [CFG_P2DX_W-1:0] p2dx_s1;
   reg signed [K_W:0] ahead_s1;
@@ -315,6 +321,7 @@ module bol_trk #(
     ahead_s1    <= ahead;
     p2_pilot_s1 <= p2_pilot;
     set_s1      <= set_q;
+    probe_s1    <= sym_probe;
     p2dx_s1     <= p2dx_q;
     k_s1        <= k_s0;
     re_s1       <= re_s0;
@@ -339,7 +346,7 @@ module bol_trk #(
   wire pilot_ahead_s1 = ahead_in_s1
                      && ((set_s1 == SET_LIST) ? list_pilot : (set_s1 == SET_P2) && p2_pilot_s1);
 
-  reg v_s2, first_s2, last_s2, cp_ahead_s2;
+  reg v_s2, first_s2, last_s2, cp_ahead_s2, probe_s2;
   reg [1:0] set_s2;
   reg [CFG_P2DX_W-1:0] p2dx_s2;
   reg signed [K_W-1:0] k_s2;
@@ -360,6 +367,7 @@ module bol_trk #(
     last_s2     <= last_s1;
     cp_ahead_s2 <= pilot_ahead_s1;
     set_s2      <= set_s1;
+    probe_s2    <= probe_s1;
     p2dx_s2     <= p2dx_s1;
     k_s2        <= k_s1;
     re_s2       <= re_s1;
@@ -372,7 +380,7 @@ module bol_trk #(
   // ==========================================================================
   // flags_q[j] is the CP bit of carrier k + CTL_CPRNG - j for the beat in s3
   reg [SR_W-1:0] flags_q;
-  reg v_s3, first_s3, last_s3;
+  reg v_s3, first_s3, last_s3, probe_s3;
   reg [1:0] set_s3;
   reg signed [K_W-1:0] k_s3;
   reg product_s3;
@@ -394,12 +402,13 @@ module bol_trk #(
     first_s3   <= first_s2;
     last_s3    <= last_s2;
     set_s3     <= set_s2;
+    probe_s3   <= probe_s2;
     k_s3       <= k_s2;
     re_s3      <= re_s2;
     im_s3      <= im_s2;
     pw_s3      <= pw_s2;
     // of the P2 pilots only those with k mod 32 below P2DX form products
-    product_s3 <= (set_s2 != SET_P2) || ({1'b0, k_s2[4:0]} < {2'b0, p2dx_s2});
+    product_s3 <= !probe_s2 && ((set_s2 != SET_P2) || ({1'b0, k_s2[4:0]} < {2'b0, p2dx_s2}));
   end
 
   // the integer check takes every pilot, the products fit the CP memory
@@ -432,7 +441,7 @@ module bol_trk #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) prev_seen_q <= 1'b0;
     else if (ctl_restart) prev_seen_q <= 1'b0;
-    else if (v_s0 && last_s0) prev_seen_q <= 1'b1;
+    else if (v_s0 && last_s0 && !sym_probe) prev_seen_q <= 1'b1;
   end
   wire sym_prev_ok = prev_valid_q && (ktot_q == prev_ktot_q) && (log2_q == prev_log2_q)
                   && (set_q == prev_set_q) && (set_q != SET_NONE);
@@ -469,17 +478,20 @@ module bol_trk #(
     end else begin
       if (v_s1 && first_s1) begin
         sym_w_rot_q   <= w_win + w_pred;
-        sym_prev_ok_q <= sym_prev_ok;
+        sym_prev_ok_q <= sym_prev_ok && !sym_probe;
       end
+      if (v_s0 && last_s0 && !sym_probe) begin
+        prev_valid_q <= 1'b1;
+        prev_woff_q  <= sym_woff;
+        prev_sym_q   <= sym_index;
+        prev_frm_q   <= sym_frame;
+        prev_ktot_q  <= ktot_q;
+        prev_log2_q  <= log2_q;
+        prev_set_q   <= set_q;
+        prev_pn_q    <= pn_bit_q;
+      end
+      // the sequencer reads only the tag of a probe
       if (v_s0 && last_s0) begin
-        prev_valid_q   <= 1'b1;
-        prev_woff_q    <= sym_woff;
-        prev_sym_q     <= sym_index;
-        prev_frm_q     <= sym_frame;
-        prev_ktot_q    <= ktot_q;
-        prev_log2_q    <= log2_q;
-        prev_set_q     <= set_q;
-        prev_pn_q      <= pn_bit_q;
         info_w_rot_q   <= sym_w_rot_q;
         info_w_win_q   <= w_win;
         info_pn_flip_q <= pn_bit_q ^ prev_pn_q;
@@ -543,6 +555,7 @@ module bol_trk #(
       .in_cp      (cp_s3),
       .in_w_rot   (sym_w_rot_q),
       .in_prev_ok (sym_prev_ok_q),
+      .in_keep    (probe_s3),
       .done       (sum_valid),
       .fin_prev_ok(sum_prev_ok),
       .fin_over   (sum_over),
@@ -564,32 +577,53 @@ module bol_trk #(
              && (fo_tag[JT_KIND_LSB+:KIND_W] == KIND_CIR)
              && (fo_tag[JT_GEN_LSB+:GEN_W] == ctl_gen);
 
-  // each MISO pilot class is sampled at 2 Dx, which fits six bits for the
-  // T2 spacings of 24 and below
-  wire [5:0] win_spacing = fo_cfg[CFG_MISO_LSB] ? {fo_cfg[CFG_DX_LSB+:CFG_DX_W-1], 1'b0}
-                                                : fo_cfg[CFG_DX_LSB+:CFG_DX_W];
+  wire fo_probe = (fo_stype == STYPE_PROBE);
+
+  // Each MISO pilot class is sampled at 2 Dx, which fits six bits for the
+  // T2 spacings of 24 and below. A probe response is sampled at the P2
+  // pilot spacing.
+  wire [5:0] data_spacing = fo_cfg[CFG_MISO_LSB] ? {fo_cfg[CFG_DX_LSB+:CFG_DX_W-1], 1'b0}
+                                                 : fo_cfg[CFG_DX_LSB+:CFG_DX_W];
+  wire [5:0] p2_spacing = fo_cfg[CFG_MISO_LSB] ? {1'b0, fo_cfg[CFG_P2DX_LSB+:CFG_P2DX_W], 1'b0}
+                                               : {2'b0, fo_cfg[CFG_P2DX_LSB+:CFG_P2DX_W]};
+  wire [5:0] win_spacing = fo_probe ? p2_spacing : data_spacing;
+
+  // An integer correction from the probe's own sweep, or made while its
+  // response was formed, puts its pilots on the wrong bins, so its request
+  // is dropped.
+  reg probe_moved_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) probe_moved_q <= 1'b0;
+    else if (ctl_restart) probe_moved_q <= 1'b0;
+    else if (cp_applied) probe_moved_q <= 1'b1;
+    else if (fo_mine && fo_first && fo_probe) probe_moved_q <= 1'b0;
+  end
 
   bol_trk_win u_win (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (ctl_restart),
-      .enable   (ctl_trk_en && !ctl_trk_freeze),
-      .advance  (win_advance),
-      .in_valid (fo_cir),
-      .in_first (fo_first),
-      .in_last  (fo_last),
-      .in_k     (fo_k),
-      .in_re    (fo_re),
-      .in_im    (fo_im),
-      .in_log2m (fo_tag[JT_LOG2_LSB+:4]),
-      .in_log2n (fo_cfg[CFG_LOG2_LSB+:CFG_LOG2_W]),
-      .in_dx    (win_spacing),
-      .in_miso  (fo_cfg[CFG_MISO_LSB]),
-      .in_woff  (fo_tag[JT_WOFF_LSB+:WOFF_W]),
-      .in_frame (fo_tag[JT_FRM_LSB+:FRM_W]),
-      .win_valid(trk_win_valid),
-      .win_off  (trk_win_off),
-      .win_frame(trk_win_frame)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (ctl_restart),
+      .enable    (ctl_trk_en && !ctl_trk_freeze),
+      .advance   (win_advance),
+      .in_valid  (fo_cir),
+      .in_first  (fo_first),
+      .in_last   (fo_last),
+      .in_k      (fo_k),
+      .in_re     (fo_re),
+      .in_im     (fo_im),
+      .in_log2m  (fo_tag[JT_LOG2_LSB+:4]),
+      .in_log2n  (fo_cfg[CFG_LOG2_LSB+:CFG_LOG2_W]),
+      .in_dx     (win_spacing),
+      .in_miso   (fo_cfg[CFG_MISO_LSB]),
+      .in_woff   (fo_tag[JT_WOFF_LSB+:WOFF_W]),
+      .in_frame  (fo_tag[JT_FRM_LSB+:FRM_W]),
+      .in_probe  (fo_probe),
+      .probe_off (probe_moved_q),
+      .win_valid (trk_win_valid),
+      .win_off   (trk_win_off),
+      .win_frame (trk_win_frame),
+      .probe_done(trk_probe_done)
   );
 
   // ==========================================================================

@@ -17,6 +17,7 @@ module bol_trk_cpe #(
     input  wire               in_cp,
     input  wire        [31:0] in_w_rot,
     input  wire               in_prev_ok,
+    input  wire               in_keep,
     output reg                done,
     output reg                fin_prev_ok,
     output reg                fin_over,
@@ -57,7 +58,8 @@ module bol_trk_cpe #(
   reg over_q;
 
   wire [CP_AW:0] idx_cur = in_first ? {(CP_AW + 1) {1'b0}} : idx_q;
-  wire wr_bank = in_first ? ~wr_bank_q : wr_bank_q;
+  // a kept symbol writes nothing and leaves both banks for the next pair
+  wire wr_bank = (in_first && !in_keep) ? ~wr_bank_q : wr_bank_q;
   wire [31:0] w_rot = in_first ? in_w_rot : w_rot_q;
   wire prev_ok = in_first ? in_prev_ok : prev_ok_q;
   wire [31:0] ph_cur = (in_k <= 0) ? 32'd0 : ph_q + w_rot;
@@ -92,10 +94,10 @@ module bol_trk_cpe #(
       ksum_q    <= ksum_cur + (cp_take ? {11'd0, in_k} : 27'd0);
       over_q    <= over_cur || (in_cp && idx_cur[CP_AW]);
       if (in_last) begin
-        prev_ncp_q <= idx_next;
-        fin_ncp    <= {{(10 - CP_AW) {1'b0}}, idx_next};
-        fin_ksum   <= ksum_cur + (cp_take ? {11'd0, in_k} : 27'd0);
-        fin_over   <= over_cur || (in_cp && idx_cur[CP_AW]);
+        if (!in_keep) prev_ncp_q <= idx_next;
+        fin_ncp  <= {{(10 - CP_AW) {1'b0}}, idx_next};
+        fin_ksum <= ksum_cur + (cp_take ? {11'd0, in_k} : 27'd0);
+        fin_over <= over_cur || (in_cp && idx_cur[CP_AW]);
       end
     end
   end

@@ -402,6 +402,7 @@ module bol_trk_loop (
 
   // N / (N + N_G) in Q0.16 for the pull-in, from the symbol's own tag
   wire [3:0] tag_log2 = hold_tag[JT_LOG2_LSB+:4];
+  wire hold_probe = (hold_tag[JT_STYPE_LSB+:STYPE_W] == STYPE_PROBE);
 
   // At 16K and 32K a T2 acquisition has a single P2 symbol a frame, so no
   // pair exists before lock and the step takes the guard correlation.
@@ -649,8 +650,14 @@ module bol_trk_loop (
 
         // One cycle for the registered shift of the new sums. The mean slope
         // distance of the products in Q16 is divided out alongside the CORDIC.
+        // A window probe reports its tag with the sum unchanged and touches
+        // nothing else, so bol_chest sees a result for every data job.
         S_PREP: begin
-          if (hold_ok) begin
+          if (hold_probe) begin
+            trk_cpe_valid <= 1'b1;
+            trk_cpe_tag   <= hold_tag;
+            state_q       <= S_IDLE;
+          end else if (hold_ok) begin
             atan_x       <= hold_c_re;
             atan_y       <= hold_c_im;
             atan_start   <= 1'b1;

@@ -23,9 +23,12 @@ module bol_trk_win (
     input  wire               in_miso,
     input  wire signed [15:0] in_woff,
     input  wire        [ 7:0] in_frame,
+    input  wire               in_probe,
+    input  wire               probe_off,
     output reg                win_valid,
     output reg signed  [15:0] win_off,
-    output reg         [ 7:0] win_frame
+    output reg         [ 7:0] win_frame,
+    output reg                probe_done
 );
 
   localparam LEVELS = 64;
@@ -121,6 +124,7 @@ module bol_trk_win (
   reg [5:0] dx_q;
   reg signed [15:0] woff_q;
   reg [7:0] frame_q;
+  reg probe_q;
   reg [18:0] centre_prod_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -130,6 +134,7 @@ module bol_trk_win (
       dx_q          <= 6'd3;
       woff_q        <= 16'sd0;
       frame_q       <= 8'd0;
+      probe_q       <= 1'b0;
       centre_prod_q <= 19'd0;
     end else if (in_valid && in_first) begin
       log2m_q       <= in_log2m;
@@ -137,6 +142,7 @@ module bol_trk_win (
       dx_q          <= in_dx;
       woff_q        <= in_woff;
       frame_q       <= in_frame;
+      probe_q       <= in_probe;
       centre_prod_q <= advance * in_dx;
     end
   end
@@ -265,7 +271,8 @@ module bol_trk_win (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [5:0] dx_safe = (dx_q == 6'd0) ? 6'd1 : dx_q;
 
-  // delay = (first + last) * N / (2 Dx M), rounded half away from zero
+  // delay = (first + last) * N / (2 S M) for a tap spacing of S carriers,
+  // rounded half away from zero
   bol_trk_sdiv u_div (
       .clk  (clk),
       .rst_n(rst_n),
@@ -288,38 +295,61 @@ module bol_trk_win (
   wire signed [17:0] move = delay - $signed({5'd0, advance});
   wire hold_move = (move >= -18'sd1) && (move <= 18'sd1);
 
+  // A probe that makes no request is decided at the end of its taps. Either
+  // way its decision is reported the cycle after it is made.
+  reg busy_probe_q;
+  reg probe_decided_q;
+  wire search_start = done_q && enable && !busy_q && !(probe_q && probe_off);
+  wire probe_skip = done_q && probe_q && !search_start;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      first_tap_q <= {BASE_W{1'b0}};
-      last_tap_q  <= {BASE_W{1'b0}};
-      sum_ready_q <= 1'b0;
-      div_start   <= 1'b0;
-      neg_q       <= 1'b0;
-      busy_q      <= 1'b0;
-      win_valid   <= 1'b0;
-      win_off     <= 16'sd0;
-      win_frame   <= 8'd0;
+      first_tap_q     <= {BASE_W{1'b0}};
+      last_tap_q      <= {BASE_W{1'b0}};
+      sum_ready_q     <= 1'b0;
+      div_start       <= 1'b0;
+      neg_q           <= 1'b0;
+      busy_q          <= 1'b0;
+      busy_probe_q    <= 1'b0;
+      probe_decided_q <= 1'b0;
+      probe_done      <= 1'b0;
+      win_valid       <= 1'b0;
+      win_off         <= 16'sd0;
+      win_frame       <= 8'd0;
     end else begin
-      sum_ready_q <= 1'b0;
-      div_start   <= 1'b0;
-      win_valid   <= 1'b0;
+      sum_ready_q     <= 1'b0;
+      div_start       <= 1'b0;
+      win_valid       <= 1'b0;
+      probe_decided_q <= 1'b0;
+      probe_done      <= probe_decided_q && !clear;
       if (clear) begin
-        busy_q <= 1'b0;
-      end else if (done_q && enable && !busy_q) begin
-        first_tap_q <= first_tap;
-        last_tap_q  <= last_tap;
-        sum_ready_q <= 1'b1;
-        busy_q      <= 1'b1;
-      end else if (sum_ready_q) begin
-        neg_q     <= tap_sum[BASE_W];
-        div_start <= 1'b1;
-      end else if (busy_q && div_done) begin
-        busy_q    <= 1'b0;
-        win_valid <= !hold_move;
-        win_frame <= frame_q;
-        if (offset_full > 18'sd32767) win_off <= 16'sh7FFF;
-        else if (offset_full < -18'sd32768) win_off <= 16'sh8000;
-        else win_off <= offset_full[15:0];
+        busy_q          <= 1'b0;
+        busy_probe_q    <= 1'b0;
+        probe_decided_q <= 1'b0;
+      end else begin
+        if (search_start) begin
+          first_tap_q  <= first_tap;
+          last_tap_q   <= last_tap;
+          sum_ready_q  <= 1'b1;
+          busy_q       <= 1'b1;
+          busy_probe_q <= probe_q;
+        end else if (sum_ready_q) begin
+          neg_q     <= tap_sum[BASE_W];
+          div_start <= 1'b1;
+        end else if (busy_q && div_done) begin
+          busy_q          <= 1'b0;
+          busy_probe_q    <= 1'b0;
+          probe_decided_q <= busy_probe_q;
+          win_valid       <= !hold_move;
+          win_frame       <= frame_q;
+          if (offset_full > 18'sd32767) win_off <= 16'sh7FFF;
+          else if (offset_full < -18'sd32768) win_off <= 16'sh8000;
+          else win_off <= offset_full[15:0];
+        end
+        if (probe_skip) begin
+          probe_decided_q <= 1'b1;
+          win_frame       <= frame_q;
+        end
       end
     end
   end
