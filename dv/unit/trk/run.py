@@ -16,7 +16,9 @@ guard is found), gifrac (the step from the guard correlation when the guard
 is found, with the P2 symbol as the ring rotation leaves it), refine (the
 same step followed by P2 symbols that carry a small residual, which the
 first pair after the CP result removes), timpull (the sampling pull-in over
-the acquisition frames of a T2 1K signal with a sampling offset).
+the acquisition frames of a T2 1K signal with a sampling offset), probe
+(window probes: the probe data job in the CP check, the probe impulse
+response at the P2 pilot spacing, its gating and done pulse).
 """
 import argparse
 import math
@@ -34,6 +36,7 @@ STYPE_P2 = 1
 STYPE_DATA = 2
 STYPE_FC = 3
 STYPE_TDATA = 4
+STYPE_PROBE = 6
 TWO_PI = 2 * math.pi
 PH = 2**16 / TWO_PI
 PULL_SYMBOLS = 6
@@ -140,6 +143,7 @@ def write_stim(path, symbols, log2n, stype=STYPE_DATA):
                 word = (re[j] & 0xFFFF) | (im[j] & 0xFFFF) << 16 | (labels[j] & 0xFFFF) << 32
                 word |= int(j == 0) << 48 | int(j == n - 1) << 49 | (s.sym & 0xFFF) << 50
                 kind = STYPE_FC if getattr(s, "closing", False) else STYPE_P2 if getattr(s, "p2", False) else stype
+                kind = STYPE_PROBE if getattr(s, "probe", False) else kind
                 word |= (s.woff & 0xFFFF) << 62 | kind << 78
                 word |= (s.log2m if cir else log2n) << 81 | cir << 100
                 word |= s.trk_en << 86 | s.freeze << 87 | s.cp_en << 89 | (s.frm & 0xFF) << 92 | s.other << 85
@@ -246,7 +250,7 @@ def model(args, symbols, ktot, cps, rows=None):
 
 
 def parse(path):
-    rows = {"E": [], "P": [], "R": [], "Z": [], "X": [], "W": [], "G": [], "T": []}
+    rows = {"E": [], "P": [], "R": [], "Z": [], "X": [], "W": [], "G": [], "T": [], "D": []}
     for line in open(path):
         parts = line.split()
         if parts:
@@ -367,8 +371,12 @@ def mode_est(args, rng):
             woff = 3 if i >= args.symbols // 2 else 0
         alpha += args.cfo_step + 0.01 * rng.standard_normal()
         p2 = (i in p2_at) if p2_at else (args.p2_symbols < 0 or i < args.p2_symbols)
-        plan.append(dict(sym=i + 2, frm=0, woff=woff, alpha=alpha, tau=args.drift * i, offset=0,
-                         foreign=int(i == 3), p2=p2, closing=(i == args.closing)))
+        entry = dict(sym=i + 2, frm=0, woff=woff, alpha=alpha, tau=args.drift * i, offset=0,
+                     foreign=int(i == 3), p2=p2, closing=(i == args.closing), trk_en=int(args.probe_at >= 0))
+        if i == args.probe_at:
+            # the probe of the same window, with noise of its own
+            plan.append(dict(entry, foreign=0, p2=True, probe=True))
+        plan.append(entry)
     symbols, ktot, cps = make_symbols(args, rng, plan)
     return symbols, ktot, cps
 
@@ -527,6 +535,175 @@ def mode_win_miso(args, rng):
             symbols.append(Symbol(labels=np.arange(m) + part * m, y=y, sym=len(symbols) // 2,
                                   woff=woff, cir=1, log2m=log2m, trk_en=trk_en, freeze=freeze))
     return symbols, expect, n
+
+
+def midpoint_delay(args, ys, m, log2m, spacing):
+    """Section 3.8 on the taps of one job or of a MISO pair: the first and
+    last tap within 12 dB of the peak, read from half a job before the
+    centre tap, and their midpoint in samples at a tap spacing of
+    `spacing` carriers."""
+    power = np.max([np.abs(y) ** 2 for y in ys], axis=0)
+    strong = [t for t in range(m) if power[t] >= power.max() * 10 ** (-12 / 10)]
+    shift = args.log2n - log2m
+    lower = ((args.wadv * spacing) >> shift) - m // 2
+    base = (lower // m) * m
+    signed = [t + base if t >= lower - base else t + base + m for t in strong]
+    total = min(signed) + max(signed)
+    mag = ((abs(total) << shift) + spacing) // (2 * spacing)
+    return -mag if total < 0 else mag
+
+
+def cir_taps(args, rng, m, paths, spacing, other=None):
+    """Impulse-response jobs for paths given as (delay in samples, power dB),
+    at M taps of `spacing` carriers. With other (the second transmitter's
+    paths) a MISO pair: the even class h1 + h2, then the odd class h1 - h2."""
+    n = 2**args.log2n
+
+    def response(entries):
+        h = np.zeros(m, complex)
+        for delay, db in entries:
+            h[int(round(delay * spacing * m / n)) % m] += 10 ** (db / 20) * np.exp(2j * math.pi * rng.random())
+        return h
+
+    h1 = response(paths)
+    if other is None:
+        jobs = [h1]
+    else:
+        h2 = response(other)
+        jobs = [h1 + h2, h1 - h2]
+    floor = 10 ** (-35 / 20) / math.sqrt(2)
+    jobs = [j + floor * (rng.standard_normal(m) + 1j * rng.standard_normal(m)) for j in jobs]
+    scale = 2**14 / max(np.max(np.abs(j)) for j in jobs)
+    return [np.round(j.real * scale) + 1j * np.round(j.imag * scale) for j in jobs]
+
+
+def mode_probe(args, rng):
+    """Window probes of T2 acquisition frames. Each probe is a P2 data job
+    tagged as a probe followed by its impulse-response job, whose taps lie
+    at the P2 pilot spacing. A data impulse-response job at Dx is included,
+    which must be placed as before and report no probe."""
+    ktot = bol_tables.k_total(args.log2n)
+    pairs = 2 if args.miso else 1
+    p2_spacing = pairs * args.p2dx
+    dx_spacing = pairs * args.dx
+
+    def job_log2(spacing):
+        columns = -(-ktot // spacing)
+        return max(9, (-(-columns // pairs) - 1).bit_length())
+
+    log2m_p2 = job_log2(args.p2dx)
+    log2m_dx = job_log2(args.dx)
+    echo = [(args.wadv + 2, 0.0), (args.wadv + 42, -6.0)]
+    # (frame, restart, offset of the probe data job, P2 job before it, CIR kind,
+    #  paths, trk_en, freeze, woff)
+    cases = [
+        (1, 1, 0, None, "probe", echo, 1, 0, 0),
+        (2, 0, 0, None, "probe", echo, 0, 0, 5),
+        (3, 0, 0, None, "probe", echo, 1, 1, 5),
+        (4, 1, 1, None, "probe", echo, 1, 0, -3),
+        (6, 1, 0, 1, "probe", echo, 1, 0, 7),
+        (7, 0, None, None, "data", echo, 1, 0, -4),
+        (8, 1, 0, None, "probe", [(args.wadv - 20, 0.0), (args.wadv + 20, -6.0)], 1, 0, 2),
+    ]
+    plan_all, cirs = [], []
+    expect_w, expect_d, expect_p = [], [], []
+    for frame, restart, offset, before, kind, paths, trk_en, freeze, woff in cases:
+        data = []
+        if before is not None:
+            # a P2 job of the frame before, whose integer correction precedes the probe
+            data.append(dict(sym=0, frm=frame - 1, woff=woff, alpha=0.2, tau=0.0, offset=before, cp_en=1,
+                             restart=restart, trk_en=1))
+            expect_p.append((1, before))
+            restart = 0
+        if offset is not None:
+            data.append(dict(sym=0, frm=frame, woff=woff, alpha=0.5, tau=0.0, offset=offset, cp_en=1,
+                             restart=restart, trk_en=trk_en, freeze=freeze, probe=True))
+            if before is None:
+                expect_p.append((1, offset))
+        probe = kind == "probe"
+        log2m = log2m_p2 if probe else log2m_dx
+        spacing = p2_spacing if probe else dx_spacing
+        m = 2**log2m
+        other = [(paths[0][0], -3.0)] if args.miso else None
+        ys = cir_taps(args, rng, m, paths, spacing, other)
+        delay = midpoint_delay(args, ys, m, log2m, spacing)
+        moved = offset not in (None, 0)
+        if trk_en and not freeze and not moved and abs(delay - args.wadv) > 1:
+            expect_w.append((woff + delay - args.wadv, frame))
+        if probe:
+            expect_d.append(frame)
+        jobs = [Symbol(labels=np.arange(m) + part * m, y=y, sym=0, frm=frame, woff=woff, cir=1, log2m=log2m,
+                       trk_en=trk_en, freeze=freeze, probe=probe) for part, y in enumerate(ys)]
+        plan_all.append((data, jobs))
+    symbols = []
+    for data, jobs in plan_all:
+        if data:
+            built, _, _ = make_symbols(args, rng, [dict(d, p2=True) for d in data])
+            symbols += built
+        symbols += jobs
+    jobs_in = sum(len(data) for data, _ in plan_all)
+    probes_in = sum(1 for data, _ in plan_all for d in data if d.get("probe"))
+    return symbols, ktot, dict(w=expect_w, d=expect_d, p=expect_p, e=jobs_in, e_probe=probes_in)
+
+
+def check_probe(args, rows, expect, failures):
+    got_w = [(r[1], r[2]) for r in rows["W"]]
+    got_d = [r[1] for r in rows["D"]]
+    got_p = [(r[1], r[2]) for r in rows["P"]]
+    print(f"FIGURE trk {args.name} window requests (offset, frame) {got_w}, expected {expect['w']}")
+    print(f"FIGURE trk {args.name} probe done frames {got_d}, expected {expect['d']}")
+    print(f"FIGURE trk {args.name} CP results (ok, offset) {got_p}, expected {expect['p']}")
+    if got_w != expect["w"]:
+        failures.append(f"window requests {got_w}, expected {expect['w']}")
+    if got_d != expect["d"]:
+        failures.append(f"probe done frames {got_d}, expected {expect['d']}")
+    if got_p != expect["p"]:
+        failures.append(f"CP results {got_p}, expected {expect['p']}")
+    # a probe's request is followed by its done pulse in the next cycle
+    done_at = dict((r[0], r[1]) for r in rows["D"])
+    for cycle, _, frame in rows["W"]:
+        if frame in expect["d"] and done_at.get(cycle + 1) != frame:
+            failures.append(f"request of probe frame {frame} at cycle {cycle} without done the cycle after")
+    # every data job reports its CPE, a probe with the sum unchanged and no CP products
+    est = rows["E"]
+    restarts = [r[0] for r in rows["R"]]
+    previous = None
+    for r in est:
+        if previous is not None and any(previous[0] < c < r[0] for c in restarts):
+            previous = None
+        if r[11] == STYPE_PROBE:
+            if r[10] != 0:
+                failures.append(f"probe at cycle {r[0]} gave trk_col_valid")
+            if previous is None and r[2] != 0:
+                failures.append(f"probe at cycle {r[0]} moved the sum to {r[2]} after a restart")
+            if previous is not None and (r[2] != previous[2] or r[3:7] != previous[3:7]):
+                failures.append(f"probe result {r[2:7]} moved the sum or status from {previous[2:7]}")
+        previous = r
+    probes = sum(1 for r in est if r[11] == STYPE_PROBE)
+    print(f"FIGURE trk {args.name} CPE results {len(est)}, of probes {probes}, "
+          f"expected {expect['e']} and {expect['e_probe']}")
+    if len(est) != expect["e"] or probes != expect["e_probe"]:
+        failures.append(f"{len(est)} CPE results, {probes} of probes, expected {expect['e']} and "
+                        f"{expect['e_probe']}")
+
+
+def check_probe_pair(args, rows, plain, failures):
+    """The run with a probe against the run of the same symbols without it."""
+    probe_rows = [r for r in rows["E"] if r[11] == STYPE_PROBE]
+    rest = [r for r in rows["E"] if r[11] != STYPE_PROBE]
+    if len(probe_rows) != 1:
+        failures.append(f"{len(probe_rows)} CPE results of the probe, expected 1")
+    else:
+        index = rows["E"].index(probe_rows[0])
+        before = rows["E"][index - 1] if index else None
+        if probe_rows[0][10] != 0:
+            failures.append("probe gave trk_col_valid")
+        if before is not None and probe_rows[0][2:10] != before[2:10]:
+            failures.append(f"probe result {probe_rows[0][2:10]} differs from the one before {before[2:10]}")
+    same = [a[1:] == b[1:] for a, b in zip(rest, plain["E"])]
+    print(f"FIGURE trk {args.name} results equal to the run without the probe: {sum(same)} of {len(plain['E'])}")
+    if len(rest) != len(plain["E"]) or not all(same):
+        failures.append("results with the probe differ from those without it")
 
 
 def mode_pull(args, rng):
@@ -1030,8 +1207,10 @@ def check_collapse(args, results, rows, failures):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--mode", choices=["est", "loop", "cp", "collapse", "win", "pull", "pull_ring", "gifrac",
-                                           "refine", "timpull"], default="est")
+    parser.add_argument("--probe-at", type=int, default=-1,
+                        help="est mode: index of a P2 symbol whose probe data job comes before it")
+    parser.add_argument("--mode", choices=["est", "loop", "cp", "collapse", "win", "probe", "pull", "pull_ring",
+                                           "gifrac", "refine", "timpull"], default="est")
     parser.add_argument("--dx", type=int, default=3)
     parser.add_argument("--dvbt", action="store_true")
     parser.add_argument("--miso", action="store_true")
@@ -1114,6 +1293,8 @@ def main():
     elif args.mode == "win":
         symbols, expect, _ = (mode_win_miso if args.miso else mode_win)(args, rng)
         ktot = bol_tables.k_total(args.log2n)
+    elif args.mode == "probe":
+        symbols, ktot, expect = mode_probe(args, rng)
     else:
         symbols, ktot, cps = mode_cp(args, rng)
     if args.mode == "timpull":
@@ -1126,8 +1307,21 @@ def main():
     failures = []
     if rows["X"]:
         failures.append("window request or table ack seen")
-    if args.mode == "est":
+    if args.mode == "est" and args.probe_at >= 0:
+        plain_symbols = [s for s in symbols if not getattr(s, "probe", False)]
+        plain_build = os.path.join(build, "plain")
+        os.makedirs(plain_build, exist_ok=True)
+        plain = run_sim(args, plain_symbols, ktot, plain_build)
+        if plain is None:
+            print("ERROR simulation without the probe failed")
+            return 1
+        check_probe_pair(args, rows, plain, failures)
+        rows = dict(rows, E=[r for r in rows["E"] if r[11] != STYPE_PROBE])
+        check_estimates(args, model(args, plain_symbols, ktot, cps, rows), rows, failures)
+    elif args.mode == "est":
         check_estimates(args, model(args, symbols, ktot, cps, rows), rows, failures)
+    elif args.mode == "probe":
+        check_probe(args, rows, expect, failures)
     elif args.mode == "loop":
         results = model(args, symbols, ktot, cps, rows)
         args.flags = [dict(trk_en=s.trk_en, freeze=s.freeze, restart=s.restart,

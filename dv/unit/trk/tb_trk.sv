@@ -55,6 +55,9 @@ module tb_trk;
   wire [JT_W-1:0]       trk_cpe_tag;
   wire                  trk_win_valid;
   wire signed [15:0]    trk_win_off;
+  wire [7:0]            trk_win_frame;
+  wire                  trk_probe_done;
+  wire                  trk_col_valid;
   wire                  trk_rot_wait;
   wire                  trk_rot_valid;
   wire [31:0]           trk_rot_sidx;
@@ -106,12 +109,15 @@ module tb_trk;
       .trk_cpe_tag   (trk_cpe_tag),
       .trk_win_valid (trk_win_valid),
       .trk_win_off   (trk_win_off),
+      .trk_win_frame (trk_win_frame),
+      .trk_probe_done(trk_probe_done),
       .trk_rot_wait  (trk_rot_wait),
       .trk_rot_valid (trk_rot_valid),
       .trk_rot_sidx  (trk_rot_sidx),
       .trk_rot_step  (trk_rot_step),
       .trk_rot_log2  (trk_rot_log2),
       .trk_collapse  (trk_collapse),
+      .trk_col_valid (trk_col_valid),
       .trk_stat      (trk_stat)
   );
 
@@ -161,12 +167,18 @@ module tb_trk;
   wire [7:0] stat_rho = trk_stat[55:48];
   wire [SYM_W-1:0] cpe_sym = trk_cpe_tag[JT_SYM_LSB+:SYM_W];
 
+  wire [STYPE_W-1:0] cpe_stype = trk_cpe_tag[JT_STYPE_LSB+:STYPE_W];
+
+  // trk_col_valid comes with trk_cpe_valid, and its E line records it
   always @(posedge clk) begin
+    if (rst_n && trk_col_valid && !trk_cpe_valid) $fwrite(out_fd, "X\n");
     if (rst_n && trk_cpe_valid)
-      $fwrite(out_fd, "E %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle, cpe_sym, trk_cpe,
-              stat_step, stat_drift, stat_centre, stat_rho, trk_frq, trk_tim, trk_collapse);
+      $fwrite(out_fd, "E %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle, cpe_sym, trk_cpe,
+              stat_step, stat_drift, stat_centre, stat_rho, trk_frq, trk_tim, trk_collapse,
+              trk_col_valid, cpe_stype);
+    if (rst_n && trk_probe_done) $fwrite(out_fd, "D %0d %0d\n", cycle, trk_win_frame);
     if (rst_n && trk_cp_valid) $fwrite(out_fd, "P %0d %0d %0d\n", cycle, trk_cp_ok, trk_cp_off);
-    if (rst_n && trk_win_valid) $fwrite(out_fd, "W %0d %0d\n", cycle, trk_win_off);
+    if (rst_n && trk_win_valid) $fwrite(out_fd, "W %0d %0d %0d\n", cycle, trk_win_off, trk_win_frame);
     if (rst_n && trk_rot_valid)
       $fwrite(out_fd, "T %0d %0d %0d %0d\n", cycle, trk_rot_sidx, trk_rot_step, trk_rot_log2);
     if (rst_n && (tbl_ack || tbl_rdata != 0)) begin
