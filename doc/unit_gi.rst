@@ -712,7 +712,8 @@ Field            Value
 ``JT_DISC``      first job after reset, restart, a skipped window or a
                  cancelled stretch, never on a probe
 ``JT_FRAC``      0
-``JT_BUDGET``    ``(N + N_G) * CTL_CPS >> 8``, saturated to 24 bits
+``JT_BUDGET``    ``(N + N_G) * CTL_CPS >> 8``, saturated to 24 bits, shifted
+                 right by 2 more on a probe
 ``JT_GEN``       ``ctl_gen``
 ``JT_BIN0``      ``(-(K_total - 1)/2 - CTL_CPRNG) mod N``
 ``JT_NOUT``      ``K_total + 2 CTL_CPRNG``
@@ -923,17 +924,20 @@ timing.
 
 Neither the middle grid nor the P1 timing is the midpoint of the first and
 last path, and ``bol_trk`` places the window only from an impulse response.
-The first window requested in a T2 acquisition frame is therefore requested
-first as a probe when it is a P2 symbol (``k < N_P2``). The probe carries the
-tag of the P2 job of that window, with ``JT_STYPE`` PROBE and ``JT_DISC``
-clear, and a pending discontinuity stays pending for the P2 job. ``bol_trk``
-requests the window offset from the impulse response of the probe and then
-pulses ``trk_probe_done`` (bol_trk Tracking). The cells of a probe leave no
-port.
+The first window requested in a probed frame is therefore requested first
+as a probe when it is a P2 symbol (``k < N_P2``). The probe carries the tag
+of the P2 job of that window, with ``JT_STYPE`` PROBE, ``JT_DISC`` clear and
+a quarter of the budget (``JT_BUDGET`` shifted right by 2). A pending
+discontinuity stays pending for the P2 job. The short budget makes the
+scheduler serve the probe, and the impulse-response job that inherits its
+tag, ahead of symbol jobs queued a symbol time away. ``bol_trk`` requests
+the window offset from the impulse response of the probe and then pulses
+``trk_probe_done`` (bol_trk Tracking). The cells of a probe leave no port.
 
-A T2 acquisition frame is a frame with ``CFG_LDATA`` zero in its bank that a
-decoded T2 P1, or the reference of one, starts while windows are enabled. A
-DVB-T frame, a locked frame and a frame that a gate starts are never probed.
+The probed frames are the first T2 frame that starts from the idle state
+once windows are enabled, whatever ``CFG_LDATA`` its bank holds, and every
+later T2 frame with ``CFG_LDATA`` zero in its bank. A DVB-T frame, a frame
+that a gate starts and every other locked frame are never probed.
 
 Once the probe is accepted, no job of the channel is requested and the
 symbol counter holds until the wait ends. The wait ends at the first of the
@@ -946,21 +950,29 @@ Event                                          Outcome
 equal to the ``JT_FRM`` of the probe           requested
 ``gi_widx`` more than ``3 MAX_FFT / 2 - 64``   the P2 job of the same symbol is
 samples past the window start of the probe     requested
-restart, frame start (decoded T2 P1,           the wait is abandoned, and the
-re-anchor) or windows disabled                 P2 job is not requested
+restart or windows disabled                    the wait is abandoned, and the
+                                               P2 job is not requested
 =============================================  ===================================
 
-A ``trk_probe_done`` of another frame is ignored. The window of the P2 job
-is recomputed after the wait ends, with the offset then in force. A request
-that arrives in the wait, up to the cycle before ``trk_probe_done``,
-therefore places that job. The bound is the reach on a window start of
+A ``trk_probe_done`` of another frame, or one that arrives outside a wait,
+is ignored. The window of the P2 job is recomputed after the wait ends, with
+the offset then in force. A request that arrives in the wait, up to the
+cycle before ``trk_probe_done``, therefore places that job. The P2 job
+carries the full budget. The bound is the reach on a window start of
 section 4.1, within which the overrun check of ``bol_fft`` still loads the
 P2 job. The probe counts as the first job of its frame for the catch-up skip
 of section 4.1, and the P2 job after it is never skipped.
 
-An unanswered probe holds the windows of its frame until the bound. A frame
-that the next decoded T2 P1 restarts before then, such as a short 1K or 2K
-frame in a 32K build, requests no window at all.
+A decoded P1 that arrives during the wait does not restart the frame in it.
+The decode is held, and the first one held marks the end of the probed
+frame. After the wait the P2 job and every later window of the probed frame
+that ends before that P1 start are requested in order, and the held decode
+is then taken as in section 4.2, so the frame restart, the timing check and
+a re-anchor follow it. Windows that reach past the P1 start are held and
+dropped with the frame, as for a detection. A failed decode is taken at
+once. A second P1 decoded in the same wait replaces the held decode, and the
+frame between the two P1s then requests no window. An unanswered probe holds
+the windows of its frame until the bound.
 
 The tracking unit drives the ports listed below.
 
@@ -1111,13 +1123,18 @@ arrives while the base is computed         held, then taken as below, a later
                                            request replacing a held one
 ``trk_win_frame`` before the frame that    discarded
 started with ``b`` set to the offset
+``trk_win_frame`` before the frame that    discarded
+a re-anchor placed (section 4.2)
 any other                                  replaces the offset at the second
                                            clock edge after the pulse
 restart or re-anchor                       a held request is discarded
 =========================================  ======================================
 
-The frame comparison is made modulo 256 and stops 64 frames after the frame
-that set ``b``, when no job of an earlier frame can still be in flight.
+The frame placed by a re-anchor is the frame that the refuted T2 P1
+started, or the frame that the next decoded T2 P1 starts after a refuted
+FEF P1. The frame comparison is made modulo 256 and stops 64 frames after
+the frame that set ``b`` or the re-anchor, when no job of an earlier frame
+can still be in flight.
 
 4.4 Scattered-pilot phase
 -------------------------
@@ -1360,10 +1377,10 @@ when a base computation ends and is cleared by a restart and a re-anchor, that
 no job is requested while the check runs, the offset is cleared or the base
 is computed, that a window is skipped only when it starts before the
 offset load floor or before the first job of a frame started from the idle
-state, that a probe is requested only in a T2 acquisition frame and without
-``JT_DISC``, that no job is requested in its wait, and that the job after it
-is the P2 job of the same symbol unless a restart or a frame start comes
-first. ``dv/checkers/gi_p1chk_chk.sv`` is
+state, that a probe is requested only in a T2 acquisition frame or the
+first frame from the idle state and without ``JT_DISC``, that no job is
+requested and no frame starts in its wait, and that the job after it is the
+P2 job of the same symbol unless a restart or the idle state comes first. ``dv/checkers/gi_p1chk_chk.sv`` is
 bound to ``bol_gi_p1chk`` in the same tests and checks that every check ends
 in exactly one of a pass, a re-anchor and a slip, that the first two
 refutations since a restart re-anchor and every later one is a slip, and
@@ -1533,16 +1550,22 @@ Test                               Content
                                    the next T2 frame started from the wait, windows checked
                                    as in ``gi_win_acqmiss_2k``
 ``gi_win_probe``                   ``bol_gi_win`` at 1K, guard 64, ``CTL_WADV`` 32: the first
-                                   acquisition frame probed at symbol 0 without the pending
-                                   ``JT_DISC``, no job for 3,000 cycles, then a request of
-                                   offset 5 one cycle before ``trk_probe_done`` and symbol
-                                   0 at offset 5 with ``JT_DISC``; an answer naming another
-                                   frame ignored and a request in the wait taken by symbol
-                                   0; an unanswered probe whose symbol 0 is requested 1 to
-                                   4 samples past the bound with the offset in force; two
-                                   locked frames with no probe; a restart and a
-                                   frame start in the wait, the job never requested and the
-                                   next frame probed; a DVB-T frame with no probe
+                                   acquisition frame probed at symbol 0 with a quarter of the
+                                   budget and without the pending ``JT_DISC``, no job for
+                                   3,000 cycles, then a request of offset 5 one cycle before
+                                   ``trk_probe_done`` and symbol 0 at offset 5 with
+                                   ``JT_DISC``; an answer naming another frame ignored and a
+                                   request in the wait taken by symbol 0; an answer before
+                                   the probe is taken ignored and the unanswered probe's
+                                   symbol 0 requested 1 to 4 samples past the bound with the
+                                   offset in force; two locked frames with no probe; a
+                                   restart in the wait, the job never requested and the next
+                                   frame probed; a T2 P1 decoded in an unanswered wait, the
+                                   frame kept until symbol 0 and the three later windows
+                                   before that P1 are requested; a request of the frame
+                                   before a re-anchor discarded; the first frame from the
+                                   idle state probed with a locked bank and its gated frame
+                                   not; a DVB-T frame with no probe
 ``gi_win_probe_verilator``         the same in Verilator (full suite)
 ``gi_second_p1_in_gate``           ``gi_win_p1`` with every P1 detected and decoded a second
                                    time 144 samples later (a 0 dB echo 16 samples past the

@@ -36,6 +36,7 @@ module gi_win_chk (
     input wire [11:0] job_sym,
     input wire       locked,
     input wire       dvbt,
+    input wire       probe_first,
     input wire       probe_wait
 );
 
@@ -126,18 +127,23 @@ module gi_win_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
                    $changed(off_q) |-> !$past(base_hold) || $past(chk_reanchor) || $past(ctl_restart));
 
-  // a probe is a T2 acquisition job with no discontinuity, and no job is
-  // requested from its acceptance to the end of its wait
+  // a probe is a T2 job of an acquisition frame or of the first frame from
+  // the idle state, with no discontinuity, and no job is requested from its
+  // acceptance to the end of its wait
   wire job_fire = job_valid && job_ready;
 
   a_probe_acq :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   job_valid && job_probe |-> !locked && !dvbt && !job_disc);
+                   job_valid && job_probe |-> (!locked || probe_first) && !dvbt && !job_disc);
   a_probe_wait_starts :
   assert property (@(posedge clk) disable iff (!rst_n || ctl_restart)
                    job_fire && job_probe |=> probe_wait);
   a_probe_wait_no_job :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(job_valid) |-> !$past(probe_wait));
+
+  // no frame starts while a probe waits
+  a_probe_wait_no_start :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_wait |-> !go_start);
 
   // the job after a probe is the P2 job of the same symbol, unless a restart,
   // a frame start or the idle state comes first
@@ -200,5 +206,6 @@ bind bol_gi_win gi_win_chk u_gi_win_chk (
     .job_sym      (job_tag[JT_SYM_LSB+:SYM_W]),
     .locked       (lk_locked_q),
     .dvbt         (lk_dvbt_q),
+    .probe_first  (probe_first_q),
     .probe_wait   (probe_wait_q)
 );

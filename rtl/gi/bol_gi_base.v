@@ -6,6 +6,7 @@ module bol_gi_base (
     input  wire               rst_n,
     input  wire               ctl_restart,
     input  wire               clear,
+    input  wire        [ 7:0] clear_frame,
     input  wire               abort,
     input  wire               start,
     input  wire signed [31:0] diff,
@@ -91,9 +92,10 @@ module bol_gi_base (
   // Window requests against the base
   // ==========================================================================
   // A request waits while the base is computed, then passes unless the base
-  // was reset after the frame of its job. Such a request measured a window
-  // that the reset discarded. Jobs of a frame 64 frames before the reset
-  // can no longer be in flight, so the comparison then stops.
+  // was reset or cleared by a re-anchor after the frame of its job. Such a
+  // request measured a window that the reset discarded. Jobs of a frame 64
+  // frames before the reset can no longer be in flight, so the comparison
+  // then stops.
   wire         [       7:0] req_age = req_frame_q - epoch_q;
   wire                      req_before = (req_age >= 8'd128);
   wire         [       7:0] frame_age = frame - epoch_q;
@@ -124,8 +126,11 @@ module bol_gi_base (
       epoch_next_q <= 8'd0;
       epoch_q      <= 8'd0;
       fresh_q      <= 1'b0;
-    end else if (ctl_restart || clear) begin
+    end else if (ctl_restart) begin
       fresh_q <= 1'b0;
+    end else if (clear) begin
+      epoch_q <= clear_frame;
+      fresh_q <= 1'b1;
     end else begin
       if (start) epoch_next_q <= frame + 1'b1;
       if (rebased_q) begin

@@ -158,9 +158,14 @@ module bol_gi_win #(
 
   // window probe of a T2 acquisition frame
   reg                        probe_arm_q;
+  reg                        probe_first_q;
   reg                        probe_wait_q;
   reg                        probe_late_q;
   wire                       probe_release;
+
+  // decoded P1 held back until the probed frame's closed windows are out
+  reg                        defer_q;
+  reg         [        31:0] defer_sidx_q;
 
   // P1 gate
   reg         [        31:0] gate_e_q;
@@ -224,6 +229,7 @@ module bol_gi_win #(
   wire signed [        31:0] close_diff = $signed(widx - wend_q);
   wire signed [        31:0] start_age = $signed(widx - wstart_q);
   wire signed [        31:0] det_diff = $signed(wend_q - det_sidx_q);
+  wire signed [        31:0] defer_diff = $signed(wend_q - defer_sidx_q);
   wire                       pipe_ok = (pipe_q == 2'd0);
 
   always @(posedge clk or negedge rst_n) begin
@@ -247,7 +253,7 @@ module bol_gi_win #(
       // window that a P2 guard decision at MAX_FFT has just passed, and drops
       // a window that the overrun check could no longer load.
       stale_q     <= (close_diff > MAX_FFT) || (start_age > CATCH_REACH);
-      blocked_q   <= det_q && !lk_locked_q && (det_diff > 0);
+      blocked_q   <= !lk_locked_q && ((det_q && (det_diff > 0)) || (defer_q && (defer_diff > 0)));
     end
   end
 
@@ -279,7 +285,10 @@ module bol_gi_win #(
   wire [11:0] al_pos;
   wire dvbt_align = lk_dvbt_q && al_aligned && al_zero && !here_q;
   wire phase_now = lk_dvbt_q && !al_aligned && sp_pend_q;
-  wire acq_dec = !lk_locked_q && dec_pend_q;
+  // A decoded P1 that arrives while a probe waits starts its frame only once
+  // the windows of the probed frame that end before it have been requested.
+  wire dec_defer = dec_ok_q && (probe_wait_q || (defer_q && closed_q && !blocked_q));
+  wire acq_dec = !lk_locked_q && dec_pend_q && !dec_defer;
 
   wire run_step = (fs_q == F_RUN) && pipe_ok && !job_valid && !al_busy && !link_busy;
   wire gate_step = (fs_q == F_GATE) && (gate_pipe_q == 2'd0);
@@ -746,6 +755,7 @@ module bol_gi_win #(
       .rst_n      (rst_n),
       .ctl_restart(ctl_restart),
       .clear      (chk_reanchor),
+      .clear_frame(frm_q + {7'd0, (fs_q == F_IDLE) || (fs_q == F_WAIT)}),
       .abort      (go_start || fef_cancel || park || (fs_q == F_IDLE)),
       .start      (base_start),
       .diff       (base_diff),
@@ -771,35 +781,55 @@ module bol_gi_win #(
   // ==========================================================================
   // Window probe
   // ==========================================================================
-  // The first window requested in a T2 acquisition frame, when it is a P2
+  // The first window requested in a probed T2 frame, when it is a P2
   // symbol, goes out as a probe for its impulse response and is requested
   // again once the tracking unit has placed the window from it. The wait
   // also ends where the window start nears the reach of the overrun check,
   // so that the real job can still be loaded.
   wire        [31:0] probe_wstart = job_tag[JT_WSTART_LSB+:SIDX_W];
   wire signed [31:0] probe_age = $signed(widx - probe_wstart);
-  wire probe_now = probe_arm_q && !lk_locked_q && !lk_dvbt_q && (sym_q < {7'd0, lk_np2_q});
+  wire probe_now = probe_arm_q && (probe_first_q || !lk_locked_q) && !lk_dvbt_q
+                   && (sym_q < {7'd0, lk_np2_q});
   wire probe_done = trk_probe_done && (trk_win_frame == job_tag[JT_FRM_LSB+:FRM_W]);
   assign probe_release = probe_wait_q && (probe_done || probe_late_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      probe_arm_q  <= 1'b0;
-      probe_wait_q <= 1'b0;
-      probe_late_q <= 1'b0;
+      probe_arm_q   <= 1'b0;
+      probe_first_q <= 1'b0;
+      probe_wait_q  <= 1'b0;
+      probe_late_q  <= 1'b0;
+      defer_q       <= 1'b0;
+      defer_sidx_q  <= 32'd0;
     end else if (ctl_restart) begin
-      probe_arm_q  <= 1'b0;
-      probe_wait_q <= 1'b0;
-      probe_late_q <= 1'b0;
+      probe_arm_q   <= 1'b0;
+      probe_first_q <= 1'b0;
+      probe_wait_q  <= 1'b0;
+      probe_late_q  <= 1'b0;
+      defer_q       <= 1'b0;
     end else begin
-      // a frame that a gate starts is never probed
-      if (go_start) probe_arm_q <= (fs_q != F_GATE);
-      else if (issue) probe_arm_q <= 1'b0;
+      // a frame that a gate starts is never probed, and the first frame from
+      // the idle state is probed whatever its bank
+      if (go_start) begin
+        probe_arm_q   <= (fs_q != F_GATE);
+        probe_first_q <= (fs_q == F_IDLE);
+      end else if (issue) begin
+        probe_arm_q <= 1'b0;
+      end
 
-      if ((fs_d != F_RUN) || chk_reanchor || probe_release) probe_wait_q <= 1'b0;
+      // only the idle state ends a wait early, since decodes are deferred
+      if ((fs_d != F_RUN) || probe_release) probe_wait_q <= 1'b0;
       else if (job_fire && job_probe) probe_wait_q <= 1'b1;
 
       probe_late_q <= (probe_age > CATCH_REACH);
+
+      // the first deferred P1 bounds the windows still requested
+      if (dec_take || (fs_q == F_IDLE)) begin
+        defer_q <= 1'b0;
+      end else if (probe_wait_q && dec_pend_q && dec_ok_q && !lk_locked_q && !defer_q) begin
+        defer_q      <= 1'b1;
+        defer_sidx_q <= dec_sidx_q;
+      end
     end
   end
 
@@ -832,7 +862,7 @@ module bol_gi_win #(
       job_tag[JT_GI_LSB+:GI_LEN_W]     <= lk_gi_q;
       job_tag[JT_DISC_LSB]             <= disc_q && !probe_now;
       job_tag[JT_FRAC_LSB+:PH_W]       <= {PH_W{1'b0}};
-      job_tag[JT_BUDGET_LSB+:BUDGET_W] <= budget_q;
+      job_tag[JT_BUDGET_LSB+:BUDGET_W] <= probe_now ? {2'b00, budget_q[BUDGET_W-1:2]} : budget_q;
       job_tag[JT_GEN_LSB+:GEN_W]       <= ctl_gen;
       job_tag[JT_BIN0_LSB+:16]         <= bin0_q;
       job_tag[JT_NOUT_LSB+:16]         <= nout_q;

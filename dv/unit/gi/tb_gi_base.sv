@@ -33,6 +33,7 @@ module tb_gi_base;
       .rst_n      (rst_n),
       .ctl_restart(ctl_restart),
       .clear      (clear),
+      .clear_frame(frame),
       .abort      (abort),
       .start      (start),
       .diff       (diff),

@@ -133,6 +133,7 @@ module tb_gi_win;
     p1_dec_valid = 1'b0;
     n_off = 1;
     f = p + P1_LEN;
+    exp_idle = 1'b1;
     add_frame(f, 5, 1, 1, 1, 1);
     wait_jobs(n_exp, 200000);
 

@@ -77,6 +77,7 @@ module tb_gi_win_hold;
     wait_widx(stale_f + G - WADV + N + MAX_FFT + 3 * NG - 300);
     ctl_win_en  = 1'b1;
     first_fresh = 3;
+    exp_idle    = 1'b1;
     add_symbols(stale_f, first_fresh, NSYM - first_fresh, 7, 1'b0, 1'b1, 1'b1);
     wait_jobs(n_exp, 200_000);
 

@@ -17,6 +17,11 @@
   // expected jobs are DVB-T symbols while this is set
   reg        exp_dvbt = 1'b0;
 
+  // the next frame added starts from the idle state, and is probed whatever
+  // its bank; set again by a testbench that resets, restarts or disables the
+  // windows
+  reg        exp_idle = 1'b1;
+
   // symbols first to first + count - 1 of a frame at f
   task automatic add_symbols(input [31:0] f, input integer first, input integer count,
                              input integer frm, input bit bank, input bit locked, input bit disc);
@@ -30,11 +35,13 @@
                       : (locked && k == NP2 + LDATA - 1) ? STYPE_FC : STYPE_DATA;
       exp_bank[n_exp] = bank;
       exp_disc[n_exp] = disc && (k == first);
-      // the first job of a T2 acquisition frame is probed when it is a P2 job
-      exp_probe[n_exp] = !exp_dvbt && !locked && (k == first) && (k < NP2)
+      // the first job of a T2 acquisition frame, or of the first frame from
+      // the idle state, is probed when it is a P2 job
+      exp_probe[n_exp] = !exp_dvbt && (!locked || exp_idle) && (k == first) && (k < NP2)
                          && ((n_exp == 0) || (exp_frm[n_exp-1] != frm));
       n_exp = n_exp + 1;
     end
+    exp_idle = 1'b0;
   endtask
 
   task automatic add_frame(input [31:0] f, input integer count, input integer frm, input bit bank,
@@ -135,7 +142,7 @@
       if (job_tag[JT_CH_LSB+:CH_W] != ch_id || job_tag[JT_KIND_LSB+:KIND_W] != KIND_DATA
           || job_tag[JT_LOG2_LSB+:4] != LOG2 || job_tag[JT_GI_LSB+:GI_LEN_W] != G
           || job_tag[JT_GEN_LSB+:GEN_W] != ctl_gen
-          || job_tag[JT_BUDGET_LSB+:BUDGET_W] != (NG * CPS) >> 8
+          || job_tag[JT_BUDGET_LSB+:BUDGET_W] != (job_is_probe ? (NG * CPS) >> 10 : (NG * CPS) >> 8)
           || job_tag[JT_BIN0_LSB+:16] != ((-(KTOT - 1) / 2 - CPRNG) & (N - 1))
           || job_tag[JT_NOUT_LSB+:16] != KTOT + 2 * CPRNG
           || job_tag[JT_K0_LSB+:K_W] != k0[15:0]) begin

@@ -119,10 +119,11 @@ module tb_gi_win_probe;
     if (n_got != got) fail($sformatf("%s: %0d jobs taken", what, n_got - got));
   endtask
 
-  // a restart clears the window offset
+  // a restart clears the window offset, and the next frame starts from idle
   task automatic restart();
     @(posedge clk);
     #0.1;
+    exp_idle       = 1'b1;
     ctl_restart    = 1'b1;
     off_val[n_off] = 0;
     off_cyc[n_off] = cycle;
@@ -135,7 +136,7 @@ module tb_gi_win_probe;
   // ==========================================================================
   // Scenario
   // ==========================================================================
-  reg [31:0] p[0:7];
+  reg [31:0] p[0:11];
   reg [31:0] f;
   integer i, first;
   initial begin
@@ -184,9 +185,18 @@ module tb_gi_win_probe;
 
     // (c) An unanswered probe waits until the write index has passed its
     // window start by the bound, and symbol 0 then goes out with the offset
-    // in force.
+    // in force. An answer naming the frame before its probe is taken is
+    // ignored.
     first = n_exp;
     add_frame(p[2] + P1_LEN, ended(p[2] + P1_LEN, -4, p[3] + DET_LAT), 3, 0, 0, 0);
+    while (stat_frm != 8'd3) @(posedge clk);
+    #0.1;
+    trk_win_frame  = 8'd3;
+    trk_probe_done = 1'b1;
+    @(posedge clk);
+    #0.1;
+    trk_probe_done = 1'b0;
+    if (n_probe != 2) fail("answer before the probe: the probe was already taken");
     wait_probe(3);
     f = p[2] + P1_LEN + G - WADV - 4;
     quiet($signed(f + PROBE_BOUND - 20 - widx) * STEP_CYC, "unanswered probe");
@@ -219,23 +229,60 @@ module tb_gi_win_probe;
     n_got      = n_got + 1;
     probe_seen = 1'b0;
 
-    // (f) A decoded T2 P1 that starts a frame during the wait ends it as
-    // well, and the new frame is probed at once.
-    add_symbols(p[6] + P1_LEN, 0, 1, 7, 0, 0, 1);
+    // (f) A T2 P1 decoded during the wait starts its frame only after the
+    // wait. Symbol 0 goes out at the bound, then every window of the old
+    // frame that ends before that P1, and the new frame is probed.
+    f = p[6] + P1_LEN;
+    first = n_exp;
+    add_symbols(f, 0, ended(f, 0, p[7]), 7, 0, 0, 1);
     wait_probe(5);
-    while (stat_frm != 8'd8) begin
-      @(posedge clk);
-      if (job_valid) fail("job requested before the frame restart");
-    end
+    while (n_got == first && stat_frm == 8'd7) @(posedge clk);
+    if (stat_frm != 8'd7) fail("frame restarted in the wait");
+    wait (n_got > first);
     #0.1;
-    n_got        = n_got + 1;
-    probe_seen   = 1'b0;
+    if (post_age <= PROBE_BOUND || post_age > PROBE_BOUND + 4)
+      fail($sformatf("deferred P1: symbol 0 requested %0d samples after its start", post_age));
     probe_answer = 1'b1;
-    add_symbols(p[7] + P1_LEN, 0, 6, 8, 0, 0, 1);
-    repeat (2000) @(posedge clk);
-    #0.1;
-    if (n_probe != 6) fail($sformatf("%0d probes after the frame restart, 6 expected", n_probe));
+    add_symbols(p[7] + P1_LEN, 0, 6, 8, 0, 0, 0);
     wait_jobs(n_exp, 200000);
+    if (n_probe != 6) fail($sformatf("%0d probes after the frame restart, 6 expected", n_probe));
+
+    // (g) A request measured on the frame before a re-anchor is discarded.
+    // The second P1 lies 500 samples off the grid of the first.
+    restart();
+    p[8] = widx + 100;
+    p[9] = p[8] + P1_LEN + 3 * NG + 500;
+    send_p1(p[8]);
+    send_p1(p[9]);
+    add_symbols(p[8] + P1_LEN, 0, ended(p[8] + P1_LEN, 0, p[9] + DET_LAT), 9, 0, 0, 1);
+    add_symbols(p[9] + P1_LEN, 0, 6, 10, 0, 0, 0);
+    wait_probe(8);
+    @(posedge clk);
+    #0.1;
+    trk_win_off   = 9;
+    trk_win_frame = 8'd9;
+    trk_win_valid = 1'b1;
+    @(posedge clk);
+    #0.1;
+    trk_win_valid = 1'b0;
+    wait_jobs(n_exp, 200000);
+    if (post_woff != 0)
+      fail($sformatf("re-anchor: symbol 0 at offset %0d, the request of frame 9 taken", post_woff));
+
+    // (h) The first frame from the idle state is probed with a locked bank,
+    // and the frame that its gate starts is not.
+    load_config(0, 0);
+    restart();
+    p[10] = widx + 100;
+    p[11] = p[10] + FRAME;
+    send_p1(p[10]);
+    send_p1(p[11]);
+    add_frame(p[10] + P1_LEN, NSYM, 11, 1, 1, 1);
+    add_frame(p[11] + P1_LEN, NSYM, 12, 1, 1, 0);
+    wait_jobs(n_exp, 400000);
+    if (n_probe != 9) fail($sformatf("%0d probes after the locked frames, 9 expected", n_probe));
+    cfg_vec[CFG_LDATA_LSB+:12] = 0;
+    cfg_bank = 1'b0;
 
     // (d) DVB-T acquisition is never probed.
     cfg_vec[CFG_DVBT_LSB] = 1'b1;
@@ -249,9 +296,9 @@ module tb_gi_win_probe;
     @(posedge clk);
     #0.1;
     found_valid = 1'b0;
-    add_symbols(f, 0, 6, 9, 0, 0, 1);
+    add_symbols(f, 0, 6, 13, 0, 0, 1);
     wait_jobs(n_exp, 60000);
-    if (n_probe != 6) fail($sformatf("%0d probes after DVB-T, 6 expected", n_probe));
+    if (n_probe != 9) fail($sformatf("%0d probes after DVB-T, 9 expected", n_probe));
 
     if (n_got != n_exp) fail($sformatf("%0d jobs, expected %0d", n_got, n_exp));
     $display("FIGURE gi window probe jobs checked %0d probes %0d frame starts %0d", n_got, n_probe,
