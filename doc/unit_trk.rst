@@ -557,27 +557,27 @@ fixed-point step against the applied residual, with beats at the best lag
 of five at 16K and 32K and at lag ``N`` at 1K and 8K, each over four
 periods after the skip.
 
-======  =========  ==========  ==========  ==================================
-Size    Guard      5 dB SNR    25 dB SNR   Measured by
-======  =========  ==========  ==========  ==================================
-16K     1/128      0.0019      0.0011      computed
-16K     1/8        0.0010      0.0003      computed, and at 20 dB within
-                                           0.0013 at -60 to +60 ppm
-                                           (``trk_gifrac_16k_*``)
-32K     1/128      0.0022      0.0011      computed
-32K     1/8        0.0006      0.0001      computed; within 0.0006 at 20 dB
-                                           (``trk_gifrac_32k``), 0.0016 at
-                                           -60 to +60 ppm
-                                           (``trk_gifrac_32k_[pm]*``) and
-                                           0.0009 at 5 dB and +50 ppm
-                                           (``trk_gifrac_32k_5db``)
-1K      1/8        not computed            within 0.0025 at 20 dB
-                                           (``trk_gifrac_1k``)
-8K      1/8        not computed            within 0.0029 at 20 dB and
-                                           +50 ppm (``trk_gifrac_8k``)
-8K      1/128      not computed            within 0.0078 at 5 dB
-                                           (``trk_gifrac_8k_g128``)
-======  =========  ==========  ==========  ==================================
+======  =========  ============  ============  ==================================
+Size    Guard      5 dB SNR      25 dB SNR     Measured by
+======  =========  ============  ============  ==================================
+16K     1/128      0.0019        0.0011        computed
+16K     1/8        0.0010        0.0003        computed, and at 20 dB within
+                                               0.0013 at -60 to +60 ppm
+                                               (``trk_gifrac_16k_*``)
+32K     1/128      0.0022        0.0011        computed
+32K     1/8        0.0006        0.0001        computed; within 0.0006 at 20 dB
+                                               (``trk_gifrac_32k``), 0.0016 at
+                                               -60 to +60 ppm
+                                               (``trk_gifrac_32k_[pm]*``) and
+                                               0.0009 at 5 dB and +50 ppm
+                                               (``trk_gifrac_32k_5db``)
+1K      1/8        not computed  not computed  within 0.0025 at 20 dB
+                                               (``trk_gifrac_1k``)
+8K      1/8        not computed  not computed  within 0.0029 at 20 dB and
+                                               +50 ppm (``trk_gifrac_8k``)
+8K      1/128      not computed  not computed  within 0.0078 at 5 dB
+                                               (``trk_gifrac_8k_g128``)
+======  =========  ============  ============  ==================================
 
 3.7 Collapse
 ------------
