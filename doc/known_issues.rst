@@ -1112,6 +1112,12 @@ Channel estimation, MISO and CSI:
   (26.23 against 28.06 dB, before the change 27.87 against 28.15 dB; P2 over
   the run -0.67 dB against -0.28 dB) but not in ``t2_awgn_1k`` (-0.13 dB
   against -0.30 dB). The cause was not investigated.
+* The window search of ``bol_trk`` latches ``JT_WOFF``, ``JT_FRM``, the tap
+  spacing and the job size at the first tap of every impulse-response job of
+  the channel and reads them when its divider ends, about 40 cycles after
+  the last tap. A job that starts within that time, such as a probe job
+  queued behind a data job, would give the earlier request the later job's
+  offset and frame. It was found by reading the RTL and was not simulated.
 * In T2 the integer check runs on the P2 pilots, whose pattern repeats every
   ``CFG_P2DX`` carriers, so ``CTL_CPRNG`` must stay within
   ``floor((CFG_P2DX - 1) / 2)`` (the testbench sets 1). A residual integer

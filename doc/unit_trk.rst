@@ -41,7 +41,8 @@ Port                   Dir     Width   Meaning
                                        sample's best lag, section 3.6.1
 ``gi_found_valid``     in      1       pulse, ``bol_gi`` found the guard
 ``gi_found_log2``      in      4       FFT size of the guard found, log2
-``gi_found_len``       in      13      length of the guard found, samples
+``gi_found_len``       in      13      length of the guard found, samples, held
+                                       until a restart for the probe bound (3.8)
 ``ring_widx``          in      32      next sample index written to the ring
 ``tbl_*``              in/out          snoops ``TBL_CFLAG`` and ``TBL_PN`` writes,
                                        never acks
@@ -145,6 +146,14 @@ exceed the second best by a margin, 9/8 on continual pilots and 33/32 when a
 symbol of the sweep used P2 pilots. A symbol with no pilot set neither adds
 to a sweep nor ends one.
 
+A probe takes part in the check as a P2 symbol. The P2 job that follows its
+probe, which is the next data job of the channel, with ``STYPE_P2`` and the
+probe's ``JT_FRM`` and ``JT_SYM``, holds the same bins, and it is left out of
+the check when the probe took part. It then neither adds to a sweep nor
+ends one, so a failed probe sweep is counted once by ``bol_ctl``. When the
+probe took no part (``ctl_cp_en`` low, or within the four symbols after a
+correction), that P2 job is checked as any other.
+
 The P2 margin is lower because the P2 pilots carry 1.24 times the data power,
 against 1.78 for the continual pilots. With the fractional residual of 0.42
 carriers that P1 leaves at 32K, the expected ratio of the best candidate to
@@ -196,7 +205,8 @@ A probe takes part in the integer check as a P2 symbol but gives no
 products. It writes nothing to the CP memories, does not switch them, and
 does not become the previous symbol, so the P2 symbol of the same window
 that follows pairs with the symbol before the probe exactly as it would
-without it.
+without it. That P2 symbol gives products, a CPE step and pairs as any P2
+symbol, whether or not it took part in the integer check.
 
 The products need a previous symbol of the same ``K_total`` and FFT size
 since the last restart or integer correction, whose pilots are of the same
@@ -653,31 +663,53 @@ windows until the probe is decided). Its job is searched as above at
 ``S = CFG_P2DX``, and its request is made under the same enable and dead
 band, and only if no integer carrier correction (section 3.2) was made
 from the probe's own sweep or since its data job began, because its pilots
-would then lie on the wrong bins. The job of a probe is formed from its
-data job and holds at least 512 taps, so its last tap comes at least 512
-cycles after the last beat of the data job, and ``trk_chk`` asserts that
-the CP result of that symbol and any correction from it are made by then.
+would then lie on the wrong bins. A probe also makes no request that moves
+the window by more than ``N / (2 S) - N_G / 2`` samples. With
+``move = sign(f + l) mid - CTL_WADV`` it requests only when
+
+::
+
+    S (2 |move| + N_G) <= N
+
+with ``N_G`` the guard length of the last ``gi_found_valid``, held until
+``ctl_restart`` and zero before it. The bound takes two pipeline cycles
+after the divider, a six-bit by 19-bit product and its compare, and data
+requests pass through the same stages.
+
+The job of a probe is formed from its data job and holds at least 512
+taps, so its last tap comes at least 512 cycles after the last beat of the
+data job, and ``trk_chk`` asserts that the CP result of that symbol and any
+correction from it are made by then.
 
 ``trk_probe_done`` pulses once per probe, in the cycle after its decision.
 When a request is made this is the cycle after ``trk_win_valid``. A move
-in the dead band is decided at the end of the search, and a refused
-request (enable low, freeze, a correction) at the last tap of the job, or
-of the pair in MISO. ``trk_win_frame`` holds the probe's ``JT_FRM`` in the
-cycle of ``trk_probe_done``. A probe job that ends while the search of an
+in the dead band or beyond the bound is decided at the end of the search,
+and a refused request (enable low, freeze, a correction) at the last tap of
+the job, or of the pair in MISO. ``trk_win_frame`` holds the probe's
+``JT_FRM`` in the cycle of ``trk_probe_done``. A probe job that ends while the search of an
 earlier job is still running makes no request and is reported done. Data
 jobs never pulse ``trk_probe_done``.
 
 The reading of taps around the advance assumes that the paths of the job lie
 within ``N / (2 S)`` samples of it. Once a request has taken effect this
 holds for every channel whose span is below ``N / S`` less twice the largest
-move between two jobs. The first job of an acquisition is the probe of its
-first P2 window, or the first data job in DVB-T, and comes from a window
-placed on the middle grid of the guard-interval run, which lies near the
-midpoint of a 0 dB pair inside the guard and near the stronger path of an
-unequal pair (Bolero-DEMOD Architecture, section 7), so the paths of that
-job lie around the advance as well. A path
-beyond half a job from the advance is read on the wrong side and moves the
-window by ``N / S`` samples less its delay.
+move between two jobs. A path beyond half a job from the advance is read on
+the wrong side and moves the window by ``N / S`` samples less its delay.
+The first job of an acquisition is the probe of its first P2 window, or the
+first data job in DVB-T, and comes from a window placed on the middle grid
+of the guard-interval run (Bolero-DEMOD Architecture, section 7), which can
+lie up to about ``N_G / 2`` from the midpoint of the paths. A path of a probe
+can then be read folded. At 1K with a guard of 128, ``CTL_WADV`` 64 and
+``P2DX`` 6, a 0 dB pair 120 samples apart with the window 43 samples late
+has paths at -39 and +81 samples. The first is read at +131.7, and a request
+would move the window 42 samples later and leave a path 81 samples outside
+the guard, where the grid left 39. A folded reading is off by ``N / (2 S)``
+samples, and for a grid error below ``N_G / 2`` its move exceeds the bound,
+so it is always refused. A probe is therefore never placed worse than the
+grid. The bound is 21 samples at ``P2DX`` 6 in that example and 106 samples
+at ``P2DX`` 3, where the same pair is read unfolded and centred, and no
+probe request is made at ``S = 6`` with a guard of ``N / 4``. Data jobs have
+no such bound.
 
 3.8.1 Echoes at the guard
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -731,7 +763,9 @@ first job after acquisition cannot tell the two readings apart. At 1K with
 guard 1/8, ``CTL_WADV`` 64 and Dx 6, a -6 dB echo at 115 samples with the
 first job's timing on the main path is read folded, the midpoint moves the
 window 28 samples early, and the next midpoint falls in the dead band, so
-the echo stays 79 samples past the guard. Choosing between the two readings
+the echo stays 79 samples past the guard. A probe refuses that move, whose
+bound at ``P2DX`` 6 is 21 samples, but the first data job at Dx 6 reads
+the pair from the same window in the same way. Choosing between the two readings
 on that first job, or rejecting a result that leaves a path outside the
 guard, would avoid it. Neither is built.
 
@@ -928,6 +962,23 @@ trk_probe_1k               window probes at 1K, ``CFG_P2DX`` 3, Dx 6, ``CTL_WADV
                            and status unchanged and no ``trk_col_valid``
 trk_probe_32k              the same at 32K, ``CFG_P2DX`` 6, Dx 12, ``CTL_WADV`` 256
 trk_probe_32k_miso         the same with MISO pairs, spacing ``2 CFG_P2DX``
+trk_probe_fold_1k          the fold bound at 1K, guard found 128, ``CFG_P2DX`` 6, Dx 6,
+                           ``CTL_WADV`` 64: a 0 dB pair at -39 and +81 samples read
+                           folded, no request and done; probe moves of 20 (request),
+                           23 and -23 samples (none) about the bound of 21, and a
+                           data job moving 40 samples, requested; offsets and frames
+                           exact against the midpoint rule and the bound
+trk_probe_fold_1k_p2dx3    the same at ``CFG_P2DX`` 3 (bound 106): the pair read
+                           unfolded and centred by a request of -43 samples, every
+                           probe requested
+trk_probe_sweep_1k         probes and their P2 jobs at 1K, ``CFG_P2DX`` 3, each data
+                           job with two equal best candidates, so every sweep fails:
+                           the P2 job after a probe that took part gives no CP
+                           result, after a probe with ``ctl_cp_en`` low it gives one,
+                           and a P2 job of the next symbol after a probe gives one
+                           (five failed sweeps, not six); a CPE result for every
+                           data job, and the P2 job after the probe pairs with the
+                           next P2 symbol
 trk_probe_pair_1k          three P2 symbols, the second preceded by its probe, then
                            data symbols, with the loops on: every result equal to
                            a run of the same symbols without the probe, and
@@ -1047,12 +1098,14 @@ bits) takes two ``fakeram7_2048x39`` macros of which it uses 8 of 39 columns.
 The two CP memories take one such macro each.
 
 The figures above come from an earlier RTL. On the present RTL the same
-target gave 81,673 cells and 16,159 registers, 25,391 um^2 without the
-macros, and the layout estimate meets the clock with 25 ps to spare. Before
-repair, with ideal clocks, the worst path runs from ``ctl_trk_freeze``
-through the operand select of the loop integrator to ``u_loop.int_f_q``
-(-146 ps), and 56 ends have negative slack. The unit was not laid out
-again.
+target gave 82,185 cells and 16,272 registers, 25,494 um^2 without the
+macros, and the layout estimate meets the clock with 46 ps to spare. Before
+repair, with ideal clocks, the worst path runs from ``gi_corr`` to the
+correlation gate ``u_gifrac.qual_q`` (-173 ps), the next from the bank bit
+of ``fo_tag`` through the spacing select to the centre-tap product
+``u_win.centre_prod_q`` (-56 ps), and 67 ends have negative slack. No path
+into the fold bound of section 3.8 has negative slack. The unit was not
+laid out again.
 
 The release build (``MAX_FFT_LOG2`` = 13) was laid out with ``make pnr-unit
 UNIT=trk`` and meets the clock at both corners, with 127 ps to spare at the

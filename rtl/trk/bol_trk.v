@@ -134,6 +134,7 @@ module bol_trk #(
   wire fo_cp_type = (fo_stype == STYPE_P2) || (fo_stype == STYPE_DATA)
                  || (fo_stype == STYPE_FC) || (fo_stype == STYPE_TDATA)
                  || (fo_stype == STYPE_PROBE);
+  wire fo_probe = (fo_stype == STYPE_PROBE);
   wire fo_mine = fo_valid && (fo_tag[JT_CH_LSB+:CH_W] == ch_id)
               && (fo_tag[JT_KIND_LSB+:KIND_W] == KIND_DATA)
               && (fo_tag[JT_GEN_LSB+:GEN_W] == ctl_gen) && fo_cp_type;
@@ -147,7 +148,7 @@ module bol_trk #(
   // that run on past the P2 symbols. Their pilot pattern is not known yet, so
   // they take no set.
   wire fo_ldata = (fo_cfg[CFG_LDATA_LSB+:CFG_LDATA_W] != {CFG_LDATA_W{1'b0}});
-  wire [1:0] fo_set = ((fo_stype == STYPE_P2) || (fo_stype == STYPE_PROBE)) ? SET_P2
+  wire [1:0] fo_set = ((fo_stype == STYPE_P2) || fo_probe) ? SET_P2
                     : (fo_stype == STYPE_TDATA) ? SET_LIST
                     : ((fo_stype == STYPE_DATA) && fo_ldata) ? SET_LIST : SET_NONE;
 
@@ -181,6 +182,33 @@ module bol_trk #(
   // A window probe joins the integer check as a P2 symbol but forms no
   // products and leaves the previous CP symbol in place for the next pair.
   wire sym_probe = (tag_q[JT_STYPE_LSB+:STYPE_W] == STYPE_PROBE);
+
+  // The P2 job of the same symbol that follows a probe repeats its bins, so
+  // it is marked for the integer check.
+  reg probe_last_q;
+  reg [FRM_W-1:0] probe_frm_q;
+  reg [SYM_W-1:0] probe_sym_q;
+  reg repeat_q;
+  wire fo_repeat = probe_last_q && (fo_stype == STYPE_P2)
+                && (fo_tag[JT_FRM_LSB+:FRM_W] == probe_frm_q)
+                && (fo_tag[JT_SYM_LSB+:SYM_W] == probe_sym_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_last_q <= 1'b0;
+      probe_frm_q  <= {FRM_W{1'b0}};
+      probe_sym_q  <= {SYM_W{1'b0}};
+      repeat_q     <= 1'b0;
+    end else if (ctl_restart) begin
+      probe_last_q <= 1'b0;
+      repeat_q     <= 1'b0;
+    end else if (fo_mine && fo_first) begin
+      probe_last_q <= fo_probe;
+      probe_frm_q  <= fo_tag[JT_FRM_LSB+:FRM_W];
+      probe_sym_q  <= fo_tag[JT_SYM_LSB+:SYM_W];
+      repeat_q     <= fo_repeat;
+    end
+  end
 
   // ==========================================================================
   // s0: beat register
@@ -296,7 +324,7 @@ module bol_trk #(
   // ==========================================================================
   // s1, s2: CP flag ahead, bin power
   // ==========================================================================
-  reg v_s1, first_s1, last_s1, ahead_in_s1, p2_pilot_s1, probe_s1;
+  reg v_s1, first_s1, last_s1, ahead_in_s1, p2_pilot_s1, probe_s1, repeat_s1;
   reg [1:0] set_s1;
   reg [CFG_P2DX_W-1:0] p2dx_s1;
   reg signed [K_W:0] ahead_s1;
@@ -322,6 +350,7 @@ module bol_trk #(
     p2_pilot_s1 <= p2_pilot;
     set_s1      <= set_q;
     probe_s1    <= sym_probe;
+    repeat_s1   <= repeat_q;
     p2dx_s1     <= p2dx_q;
     k_s1        <= k_s0;
     re_s1       <= re_s0;
@@ -346,7 +375,7 @@ module bol_trk #(
   wire pilot_ahead_s1 = ahead_in_s1
                      && ((set_s1 == SET_LIST) ? list_pilot : (set_s1 == SET_P2) && p2_pilot_s1);
 
-  reg v_s2, first_s2, last_s2, cp_ahead_s2, probe_s2;
+  reg v_s2, first_s2, last_s2, cp_ahead_s2, probe_s2, repeat_s2;
   reg [1:0] set_s2;
   reg [CFG_P2DX_W-1:0] p2dx_s2;
   reg signed [K_W-1:0] k_s2;
@@ -368,6 +397,7 @@ module bol_trk #(
     cp_ahead_s2 <= pilot_ahead_s1;
     set_s2      <= set_s1;
     probe_s2    <= probe_s1;
+    repeat_s2   <= repeat_s1;
     p2dx_s2     <= p2dx_s1;
     k_s2        <= k_s1;
     re_s2       <= re_s1;
@@ -380,7 +410,7 @@ module bol_trk #(
   // ==========================================================================
   // flags_q[j] is the CP bit of carrier k + CTL_CPRNG - j for the beat in s3
   reg [SR_W-1:0] flags_q;
-  reg v_s3, first_s3, last_s3, probe_s3;
+  reg v_s3, first_s3, last_s3, probe_s3, repeat_s3;
   reg [1:0] set_s3;
   reg signed [K_W-1:0] k_s3;
   reg product_s3;
@@ -403,6 +433,7 @@ module bol_trk #(
     last_s3    <= last_s2;
     set_s3     <= set_s2;
     probe_s3   <= probe_s2;
+    repeat_s3  <= repeat_s2;
     k_s3       <= k_s2;
     re_s3      <= re_s2;
     im_s3      <= im_s2;
@@ -508,23 +539,25 @@ module bol_trk #(
   wire [1:0] cp_lean;
 
   bol_trk_cpchk u_cpchk (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .clear   (ctl_restart),
-      .enable  (ctl_cp_en),
-      .resweep (cp_applied),
-      .range_in(cp_range),
-      .in_valid(v_s3),
-      .in_first(first_s3),
-      .in_last (last_s3),
-      .in_set  (set_s3 != SET_NONE),
-      .in_p2   (set_s3 == SET_P2),
-      .in_power(pw_s3),
-      .in_flags(flags_q),
-      .cp_valid(trk_cp_valid),
-      .cp_ok   (trk_cp_ok),
-      .cp_off  (trk_cp_off),
-      .cp_lean (cp_lean)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctl_restart),
+      .enable   (ctl_cp_en),
+      .resweep  (cp_applied),
+      .range_in (cp_range),
+      .in_valid (v_s3),
+      .in_first (first_s3),
+      .in_last  (last_s3),
+      .in_set   (set_s3 != SET_NONE),
+      .in_p2    (set_s3 == SET_P2),
+      .in_probe (probe_s3),
+      .in_repeat(repeat_s3),
+      .in_power (pw_s3),
+      .in_flags (flags_q),
+      .cp_valid (trk_cp_valid),
+      .cp_ok    (trk_cp_ok),
+      .cp_off   (trk_cp_off),
+      .cp_lean  (cp_lean)
   );
 
   // ==========================================================================
@@ -577,8 +610,6 @@ module bol_trk #(
              && (fo_tag[JT_KIND_LSB+:KIND_W] == KIND_CIR)
              && (fo_tag[JT_GEN_LSB+:GEN_W] == ctl_gen);
 
-  wire fo_probe = (fo_stype == STYPE_PROBE);
-
   // Each MISO pilot class is sampled at 2 Dx, which fits six bits for the
   // T2 spacings of 24 and below. A probe response is sampled at the P2
   // pilot spacing.
@@ -598,6 +629,15 @@ module bol_trk #(
     else if (ctl_restart) probe_moved_q <= 1'b0;
     else if (cp_applied) probe_moved_q <= 1'b1;
     else if (fo_mine && fo_first && fo_probe) probe_moved_q <= 1'b0;
+  end
+
+  // guard length for the fold bound of a probe, from the guard found
+  reg [12:0] guard_len_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) guard_len_q <= 13'd0;
+    else if (ctl_restart) guard_len_q <= 13'd0;
+    else if (gi_found_valid) guard_len_q <= gi_found_len;
   end
 
   bol_trk_win u_win (
@@ -620,6 +660,7 @@ module bol_trk #(
       .in_frame  (fo_tag[JT_FRM_LSB+:FRM_W]),
       .in_probe  (fo_probe),
       .probe_off (probe_moved_q),
+      .guard_len (guard_len_q),
       .win_valid (trk_win_valid),
       .win_off   (trk_win_off),
       .win_frame (trk_win_frame),

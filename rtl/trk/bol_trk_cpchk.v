@@ -15,6 +15,8 @@ module bol_trk_cpchk (
     input  wire               in_last,
     input  wire               in_set,
     input  wire               in_p2,
+    input  wire               in_probe,
+    input  wire               in_repeat,
     input  wire       [ 16:0] in_power,
     input  wire       [128:0] in_flags,
     output reg                cp_valid,
@@ -53,19 +55,26 @@ module bol_trk_cpchk (
   reg [ACC_W-1:0] energy_q;
   reg end_q;
 
-  // a symbol without a pilot set neither adds to a sweep nor ends one
-  wire sym_on = in_first ? (enable && in_set && (skip_q == 3'd0)) : sym_on_q;
+  // A symbol without a pilot set neither adds to a sweep nor ends one. The
+  // P2 job after its probe reads the same bins, so it is left out when the
+  // probe took part, and a failed sweep is not counted twice.
+  reg probe_on_q;
+  wire sym_take = enable && in_set && (skip_q == 3'd0);
+  wire sym_on = in_first ? (sym_take && !(in_repeat && probe_on_q)) : sym_on_q;
   // candidates past the range read zero flags
   wire [16*NCAND-1:0] flags_pad = {{(16 * NCAND - 129) {1'b0}}, in_flags};
   wire [NCAND-1:0] window = flags_pad[{group_q, 4'd0}+:NCAND];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sym_on_q <= 1'b0;
-      end_q    <= 1'b0;
+      sym_on_q   <= 1'b0;
+      probe_on_q <= 1'b0;
+      end_q      <= 1'b0;
     end else begin
       end_q <= in_valid && in_last && sym_on && !clear;
       if (in_valid) sym_on_q <= sym_on;
+      if (clear) probe_on_q <= 1'b0;
+      else if (in_valid && in_first) probe_on_q <= in_probe && sym_take;
     end
   end
 

@@ -25,6 +25,7 @@ module bol_trk_win (
     input  wire        [ 7:0] in_frame,
     input  wire               in_probe,
     input  wire               probe_off,
+    input  wire        [12:0] guard_len,
     output reg                win_valid,
     output reg signed  [15:0] win_off,
     output reg         [ 7:0] win_frame,
@@ -302,6 +303,23 @@ module bol_trk_win (
   wire search_start = done_q && enable && !busy_q && !(probe_q && probe_off);
   wire probe_skip = done_q && probe_q && !search_start;
 
+  // Fold bound of a probe: S (2 |move| + N_G) <= N. The result waits two
+  // cycles for it, so that neither the magnitude nor the product follows the
+  // divider output in the same cycle.
+  reg check_q, bound_q;
+  reg signed [17:0] move_q;
+  reg [18:0] span_q;
+  reg hold_q;
+  reg signed [15:0] off_q;
+  reg [7:0] result_frame_q;
+  reg [5:0] result_dx_q;
+  reg [3:0] result_log2n_q;
+
+  wire [17:0] move_mag = move_q[17] ? -move_q : move_q;
+  wire [24:0] fold_prod = result_dx_q * span_q;
+  wire [15:0] n_size = 16'd1 << result_log2n_q;
+  wire fold_ok = (fold_prod <= {9'd0, n_size});
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_tap_q     <= {BASE_W{1'b0}};
@@ -313,6 +331,15 @@ module bol_trk_win (
       busy_probe_q    <= 1'b0;
       probe_decided_q <= 1'b0;
       probe_done      <= 1'b0;
+      check_q         <= 1'b0;
+      bound_q         <= 1'b0;
+      move_q          <= 18'sd0;
+      span_q          <= 19'd0;
+      hold_q          <= 1'b0;
+      off_q           <= 16'sd0;
+      result_frame_q  <= 8'd0;
+      result_dx_q     <= 6'd1;
+      result_log2n_q  <= 4'd10;
       win_valid       <= 1'b0;
       win_off         <= 16'sd0;
       win_frame       <= 8'd0;
@@ -320,6 +347,8 @@ module bol_trk_win (
       sum_ready_q     <= 1'b0;
       div_start       <= 1'b0;
       win_valid       <= 1'b0;
+      check_q         <= 1'b0;
+      bound_q         <= 1'b0;
       probe_decided_q <= 1'b0;
       probe_done      <= probe_decided_q && !clear;
       if (clear) begin
@@ -337,14 +366,25 @@ module bol_trk_win (
           neg_q     <= tap_sum[BASE_W];
           div_start <= 1'b1;
         end else if (busy_q && div_done) begin
+          check_q        <= 1'b1;
+          move_q         <= move;
+          hold_q         <= hold_move;
+          result_frame_q <= frame_q;
+          result_dx_q    <= dx_safe;
+          result_log2n_q <= log2n_q;
+          if (offset_full > 18'sd32767) off_q <= 16'sh7FFF;
+          else if (offset_full < -18'sd32768) off_q <= 16'sh8000;
+          else off_q <= offset_full[15:0];
+        end else if (check_q) begin
+          bound_q <= 1'b1;
+          span_q  <= {move_mag, 1'b0} + {6'd0, guard_len};
+        end else if (bound_q) begin
           busy_q          <= 1'b0;
           busy_probe_q    <= 1'b0;
           probe_decided_q <= busy_probe_q;
-          win_valid       <= !hold_move;
-          win_frame       <= frame_q;
-          if (offset_full > 18'sd32767) win_off <= 16'sh7FFF;
-          else if (offset_full < -18'sd32768) win_off <= 16'sh8000;
-          else win_off <= offset_full[15:0];
+          win_valid       <= !hold_q && (!busy_probe_q || fold_ok);
+          win_frame       <= result_frame_q;
+          win_off         <= off_q;
         end
         if (probe_skip) begin
           probe_decided_q <= 1'b1;
