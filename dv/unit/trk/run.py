@@ -18,7 +18,8 @@ same step followed by P2 symbols that carry a small residual, which the
 first pair after the CP result removes), timpull (the sampling pull-in over
 the acquisition frames of a T2 1K signal with a sampling offset), probe
 (window probes: the probe data job in the CP check, the probe impulse
-response at the P2 pilot spacing, its gating and done pulse).
+response at the P2 pilot spacing, its gating, fold bound and done pulse),
+probe_sweep (a probe and its P2 job counted once in the CP check).
 """
 import argparse
 import math
@@ -277,7 +278,7 @@ def run_sim(args, symbols, ktot, build, gic=None):
            f"+scoki={args.sco_ki}", f"+p1sp={args.p1sp}", f"+nomt={args.nomt}",
            f"+log2n={args.log2n}", f"+dx={args.dx}", f"+wadv={args.wadv}",
            f"+miso={int(args.miso)}", f"+p2dx={args.p2dx}", f"+ldata={args.ldata}",
-           f"+gap={args.gap}"]
+           f"+gap={args.gap}", f"+found_len={args.found_len}"]
     if gic:
         path = os.path.join(build, "gic.hex")
         with open(path, "w") as handle:
@@ -594,17 +595,33 @@ def mode_probe(args, rng):
     log2m_p2 = job_log2(args.p2dx)
     log2m_dx = job_log2(args.dx)
     echo = [(args.wadv + 2, 0.0), (args.wadv + 42, -6.0)]
+
+    def pair(move, half, db=0.0):
+        return [(args.wadv + move - half, 0.0), (args.wadv + move + half, db)]
+
     # (frame, restart, offset of the probe data job, P2 job before it, CIR kind,
     #  paths, trk_en, freeze, woff)
-    cases = [
-        (1, 1, 0, None, "probe", echo, 1, 0, 0),
-        (2, 0, 0, None, "probe", echo, 0, 0, 5),
-        (3, 0, 0, None, "probe", echo, 1, 1, 5),
-        (4, 1, 1, None, "probe", echo, 1, 0, -3),
-        (6, 1, 0, 1, "probe", echo, 1, 0, 7),
-        (7, 0, None, None, "data", echo, 1, 0, -4),
-        (8, 1, 0, None, "probe", [(args.wadv - 20, 0.0), (args.wadv + 20, -6.0)], 1, 0, 2),
-    ]
+    if args.fold:
+        # A 0 dB pair 120 samples apart with the window 43 samples late, whose
+        # first path lies beyond half a P2DX 6 job, then moves about the fold
+        # bound, and a data job whose move exceeds it.
+        cases = [
+            (1, 1, 0, None, "probe", [(-39, 0.0), (81, 0.0)], 1, 0, 0),
+            (2, 1, 0, None, "probe", pair(20, 60), 1, 0, 3),
+            (3, 1, 0, None, "probe", pair(23, 60), 1, 0, -2),
+            (4, 1, 0, None, "probe", pair(-23, 40, -6.0), 1, 0, 1),
+            (5, 0, None, None, "data", pair(40, 30), 1, 0, 4),
+        ]
+    else:
+        cases = [
+            (1, 1, 0, None, "probe", echo, 1, 0, 0),
+            (2, 0, 0, None, "probe", echo, 0, 0, 5),
+            (3, 0, 0, None, "probe", echo, 1, 1, 5),
+            (4, 1, 1, None, "probe", echo, 1, 0, -3),
+            (6, 1, 0, 1, "probe", echo, 1, 0, 7),
+            (7, 0, None, None, "data", echo, 1, 0, -4),
+            (8, 1, 0, None, "probe", [(args.wadv - 20, 0.0), (args.wadv + 20, -6.0)], 1, 0, 2),
+        ]
     plan_all, cirs = [], []
     expect_w, expect_d, expect_p = [], [], []
     for frame, restart, offset, before, kind, paths, trk_en, freeze, woff in cases:
@@ -628,7 +645,11 @@ def mode_probe(args, rng):
         ys = cir_taps(args, rng, m, paths, spacing, other)
         delay = midpoint_delay(args, ys, m, log2m, spacing)
         moved = offset not in (None, 0)
-        if trk_en and not freeze and not moved and abs(delay - args.wadv) > 1:
+        # a probe moves the window by no more than N / (2 S) - N_G / 2
+        folded = probe and spacing * (2 * abs(delay - args.wadv) + args.found_len) > 2**args.log2n
+        bound = ("beyond the probe bound" if folded else "within the probe bound") if probe else "no bound"
+        print(f"FIGURE trk {args.name} frame {frame} {kind} move {delay - args.wadv}, {bound}")
+        if trk_en and not freeze and not moved and not folded and abs(delay - args.wadv) > 1:
             expect_w.append((woff + delay - args.wadv, frame))
         if probe:
             expect_d.append(frame)
@@ -644,6 +665,60 @@ def mode_probe(args, rng):
     jobs_in = sum(len(data) for data, _ in plan_all)
     probes_in = sum(1 for data, _ in plan_all for d in data if d.get("probe"))
     return symbols, ktot, dict(w=expect_w, d=expect_d, p=expect_p, e=jobs_in, e_probe=probes_in)
+
+
+def mode_probe_sweep(args, rng):
+    """Probes followed by their P2 jobs, every data job with a CP check that
+    fails: two candidates of equal metric, as bins of labels 0 and 1 modulo
+    P2DX carry the same power. The P2 job of a probe that took part in the
+    check takes none, other P2 jobs do."""
+    ktot = bol_tables.k_total(args.log2n)
+    log2m = max(9, (-(-ktot // args.p2dx) - 1).bit_length())
+    m = 2**log2m
+    echo = [(args.wadv + 2, 0.0), (args.wadv + 30, -6.0)]
+    # (frame, restart, data jobs as (symbol, probe, cp_en), result expected of each)
+    groups = [
+        (1, 1, [(0, True, 1), (0, False, 1), (1, False, 1)], [True, False, True]),
+        (2, 1, [(0, True, 0), (0, False, 1)], [False, True]),
+        (3, 1, [(0, True, 1), (1, False, 1)], [True, True]),
+    ]
+    symbols, expect_results, kinds = [], 0, []
+    for frame, restart, jobs, results in groups:
+        for index, (sym, probe, cp_en) in enumerate(jobs):
+            built, _, _ = make_symbols(args, rng, [dict(sym=sym, frm=frame, woff=0, alpha=0.3, tau=0.0, offset=0,
+                                                        cp_en=cp_en, trk_en=1, restart=int(restart and index == 0),
+                                                        probe=probe, p2=True)])
+            s = built[0]
+            s.y = np.where(s.labels % args.p2dx == args.p2dx - 1, 1000.0, 3000.0) + 0j
+            symbols.append(s)
+            kinds.append((frame, sym, probe))
+            if probe:
+                ys = cir_taps(args, rng, m, echo, args.p2dx)
+                symbols += [Symbol(labels=np.arange(m), y=y, sym=sym, frm=frame, woff=0, cir=1, log2m=log2m,
+                                   trk_en=1, cp_en=1, probe=True) for y in ys]
+        expect_results += sum(results)
+    return symbols, ktot, dict(results=expect_results, kinds=kinds, frames=[g[0] for g in groups])
+
+
+def check_probe_sweep(args, rows, expect, failures):
+    got = [(r[1], r[2]) for r in rows["P"]]
+    print(f"FIGURE trk {args.name} CP results (ok, offset) {got}, expected {expect['results']} failed sweeps")
+    if len(got) != expect["results"] or any(ok for ok, _ in got):
+        failures.append(f"CP results {got}, expected {expect['results']} failed sweeps")
+    done = [r[1] for r in rows["D"]]
+    if done != expect["frames"]:
+        failures.append(f"probe done frames {done}, expected {expect['frames']}")
+    est = rows["E"]
+    print(f"FIGURE trk {args.name} CPE results {len(est)}, expected {len(expect['kinds'])}")
+    if len(est) != len(expect["kinds"]):
+        failures.append(f"{len(est)} CPE results, expected {len(expect['kinds'])}")
+        return
+    # the P2 job after the probe is the previous symbol of the next pair
+    kinds = expect["kinds"]
+    for r, (frame, sym, probe), before in zip(est, kinds, [None] + kinds[:-1]):
+        paired = before is not None and before[0] == frame and not before[2] and not probe
+        if r[10] != int(paired):
+            failures.append(f"frame {frame} symbol {sym}: trk_col_valid {r[10]}, expected {int(paired)}")
 
 
 def check_probe(args, rows, expect, failures):
@@ -1209,8 +1284,12 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--probe-at", type=int, default=-1,
                         help="est mode: index of a P2 symbol whose probe data job comes before it")
-    parser.add_argument("--mode", choices=["est", "loop", "cp", "collapse", "win", "probe", "pull", "pull_ring",
-                                           "gifrac", "refine", "timpull"], default="est")
+    parser.add_argument("--mode", choices=["est", "loop", "cp", "collapse", "win", "probe", "probe_sweep", "pull",
+                                           "pull_ring", "gifrac", "refine", "timpull"], default="est")
+    parser.add_argument("--fold", action="store_true",
+                        help="probe mode: the cases of the fold bound")
+    parser.add_argument("--found-len", type=int, default=0,
+                        help="guard length reported found after every restart without a guard correlation")
     parser.add_argument("--dx", type=int, default=3)
     parser.add_argument("--dvbt", action="store_true")
     parser.add_argument("--miso", action="store_true")
@@ -1295,6 +1374,8 @@ def main():
         ktot = bol_tables.k_total(args.log2n)
     elif args.mode == "probe":
         symbols, ktot, expect = mode_probe(args, rng)
+    elif args.mode == "probe_sweep":
+        symbols, ktot, expect = mode_probe_sweep(args, rng)
     else:
         symbols, ktot, cps = mode_cp(args, rng)
     if args.mode == "timpull":
@@ -1322,6 +1403,8 @@ def main():
         check_estimates(args, model(args, symbols, ktot, cps, rows), rows, failures)
     elif args.mode == "probe":
         check_probe(args, rows, expect, failures)
+    elif args.mode == "probe_sweep":
+        check_probe_sweep(args, rows, expect, failures)
     elif args.mode == "loop":
         results = model(args, symbols, ktot, cps, rows)
         args.flags = [dict(trk_en=s.trk_en, freeze=s.freeze, restart=s.restart,

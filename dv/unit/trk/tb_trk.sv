@@ -132,7 +132,7 @@ module tb_trk;
   string gic_path;
   reg [31:0] wstart_cur;
   integer n_beats, n_cflag, ktot, cprng, cpdist, cpcol, fll_kp, fll_ki, sco_kp, sco_ki;
-  integer log2n, dx, wadv, miso, p2dx, ldata, gap, gi_len, gic_late;
+  integer log2n, dx, wadv, miso, p2dx, ldata, gap, gi_len, gic_late, found_len;
   longint p1sp, nomt;
   integer out_fd;
   string stim_path, cflag_path, pn_path, out_path;
@@ -263,6 +263,7 @@ module tb_trk;
     if (!$value$plusargs("gic_block=%d", gic_block)) gic_block = 0;
     if (!$value$plusargs("gic_blocks=%d", gic_blocks)) gic_blocks = 0;
     if (!$value$plusargs("gic_late=%d", gic_late)) gic_late = 0;
+    if (!$value$plusargs("found_len=%d", found_len)) found_len = 0;
     gic_next = 0;
     wstart_cur = 0;
     if (gic_blocks > 0) begin
@@ -352,6 +353,13 @@ module tb_trk;
             gi_found_valid <= 1'b0;
             repeat (200) @(posedge clk);
             $fwrite(out_fd, "G %0d\n", cycle);
+          end else if (found_len > 0) begin
+            // a guard found without its correlation, for the probe bound
+            gi_found_valid <= 1'b1;
+            gi_found_log2  <= log2n[3:0];
+            gi_found_len   <= found_len[12:0];
+            @(posedge clk);
+            gi_found_valid <= 1'b0;
           end
         end
       end
