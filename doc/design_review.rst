@@ -1776,3 +1776,105 @@ DC gear of the ADC front end. Its findings are listed below.
        row for it, and the text says that the PP2 row does not apply to
        the unit tests (equalizer specification, section 3.5).
      - documents only, ``eq_csi_settle_1k``
+
+18 Review of the Window Probe
+=============================
+
+One reviewer, given the requirements and the changed specification, worked
+the window probe of the T2 acquisition frames (architecture, section 4.2.1)
+through the customer's -6 dB echo, a stronger later path, a 0 dB pair near
+the guard, 32K with one to four channels, and the operations that meet a
+probe wait. The findings are listed below. The 32K round trips are the
+reviewer's computation from the job lengths of the scheduler section and
+were not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 7 31 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - W1
+     - 1K, guard 128, ``CTL_WADV`` 64, ``P2DX`` 6, 0 dB pair 120 samples
+       apart with the grid 43 samples late. The probe's job spans 170.7
+       samples, the first path is read folded at 131.7, and the request
+       of +42 leaves a path 81 samples outside the guard, where the grid
+       alone left 39. The next probe falls in the dead band.
+     - high
+     - A probe makes no request that moves the window by more than
+       ``N / (2 S) - N_G / 2`` samples, so a folded reading is always
+       refused (architecture, section 4.2.1, Tracking, section 3.8).
+     - ``trk_probe_fold_1k`` (request +42 before the mend, none after),
+       ``trk_probe_fold_1k_p2dx3``
+   * - W2
+     - 32K, guard decided on the P2 symbol of the second frame, four
+       channels at 12 MS/s. The probe's round trip behind the other
+       channels' symbol jobs takes about 19,600 samples against 11,328
+       left before the wait bound, so the only P2 symbol before lock
+       leaves on the grid.
+     - medium
+     - The probe carries a quarter of the symbol's budget, and its
+       impulse-response job inherits it, so the scheduler serves both
+       first. The reviewer's computed worst case is then 11,313 samples,
+       at the bound. Not run at four channels.
+     - ``gi_win_probe`` (budget of every probe); the four-channel 32K
+       round trip is not run
+   * - W3
+     - The unit rule named only frames of a bank with ``CFG_LDATA`` zero
+       started from a decoded P1, while the first frame that starts at the
+       windows' enable comes from the idle state. Built as written, that
+       frame, which carries the first L1 cells, is not probed.
+     - medium
+     - The first frame after the windows' enable is probed whatever its
+       bank, and every later frame of a bank with ``CFG_LDATA`` zero
+       (guard-interval unit specification, section 4.2.1).
+     - ``gi_win_probe``, ``echo6db_first_lock_1k``
+   * - W4
+     - 1K acquisition with the L1 port held for more than a frame. The
+       probe cannot start, the next decoded T2 P1 ends the wait and the
+       probed symbol and the rest of its frame are never requested, with
+       no overrun event and no discontinuity flag.
+     - high
+     - A decoded T2 P1 during the wait is held until the wait ends. The
+       probed symbol and the later windows of its frame that end before
+       that P1 are then requested, and only then does the P1 start the
+       next frame. Only a restart and the windows' disable end the wait
+       without a request.
+     - ``gi_win_probe`` (P1 decoded during the wait)
+   * - W5
+     - The P2 job after its probe reads the same bins, so it repeats the
+       probe's CP sweep. At 32K the eight-failed-sweep bound of the
+       acquisition then restarts after four frames where it took eight.
+     - low
+     - The P2 job that follows its probe takes no part in the CP check
+       when the probe did (Tracking, section 3.2).
+     - ``trk_probe_sweep_1k`` (five failed sweeps where six were
+       counted)
+   * - W6
+     - A probe's request that arrives after a re-anchor of its frame (a
+       refuted P1) replaces the offset of the re-anchored frame, measured
+       against the old base.
+     - low
+     - A request of a frame before the re-anchored one is discarded
+       (guard-interval unit specification, section 4.3.1).
+     - ``gi_win_probe`` (stale request after a re-anchor)
+   * - W7
+     - A frame configuration committed before L1 loads at once, so no
+       frame of the acquisition would be probed and the first P2 symbols
+       on the L1 port stay on the grid.
+     - low
+     - Covered by the mend of W3: the first frame after the windows'
+       enable is probed whatever its bank.
+     - ``gi_win_probe`` (locked first frame from the idle state)
+   * - W8
+     - The text said that a probe without a request leaves its frame on
+       the grid, true only of the first frame, and gave the P2 pilot
+       spacing as six below 32K and three at 32K.
+     - low
+     - Text. A frame without a request stays where the offset in force
+       places it, and the P2 pilots lie three carriers apart, six in 32K
+       SISO (architecture, sections 4.2.1 and 7).
+     - documents only
