@@ -174,14 +174,16 @@ windows of a locked frame in place across its P1 (below). The P1 itself occupies
 symbol.
 
 ``CTL_WADV`` is the delay from the window start at which the window places the
-centre of the channel. In acquisition that centre is the middle grid of the
-guard-interval run that found the guard (T2) or the guard-interval peak
+centre of the channel. That centre is the midpoint of the first and last path
+of the impulse response (bol_trk Tracking, section 3.8). In a T2 channel every
+acquisition frame measures it on a probe of its first P2 symbol before any of
+its symbols leaves (section 4.2.1). Before that measurement, and in a DVB-T
+channel until the first request of ``bol_trk``, the centre is the middle grid
+of the guard-interval run that found the guard (T2) or the guard-interval peak
 (DVB-T). A T2 frame keeps its start at P1, and the window base places its
 windows on that grid and carries it across the later P1s of the
 acquisition into the first locked frame (guard-interval unit
-specification, sections 3.1 and 4.2). Once ``bol_trk`` requests
-offsets the centre is the midpoint of the first and last path of the impulse
-response (bol_trk Tracking, section 3.8). Firmware sets ``CTL_WADV`` to
+specification, sections 3.1 and 4.2). Firmware sets ``CTL_WADV`` to
 ``N_G / 2``, so that every path of a span up to ``N_G`` lies in the guard
 with equal margins at both ends, and the Wiener banks, which are turned to
 ``CTL_WADV`` (section 6.1), see the paths centred. The earlier rule placed
@@ -279,6 +281,54 @@ not confirmed                          decoded T2 P1, P1 miss
 decoded P1 of another FFT size or      re-acquisition (``bol_ctl``)
 transmission type
 =====================================  ==========================================
+
+4.2.1 Window probe
+~~~~~~~~~~~~~~~~~~
+
+The guard-interval grid is not the midpoint of the paths. The metric of an
+unequal pair is dominated by the stronger path, so the grid lies near it, and
+a -6 dB echo 40 samples after the first path at 1K with a guard of 64 lies
+5 to 7 samples past the guard. The first impulse response of the data
+symbols comes only after lock. Every T2 acquisition frame is therefore
+placed from its own impulse response, measured on its first P2 symbol before
+that symbol leaves.
+
+The first window that ``bol_gi`` requests in a T2 acquisition frame, when it
+is a P2 symbol, is requested first as a probe, the same window and tag with
+symbol type ``STYPE_PROBE``. ``bol_chest`` estimates the probe as a P2
+symbol but sends none of its cells on, and always takes it as the source of
+an impulse-response job whose columns are its own P2 pilots. ``bol_trk``
+reads the first and last path from the job at the P2 pilot spacing, requests
+the window offset as for any impulse response, and pulses
+``trk_probe_done``. ``bol_gi`` requests no other window of the channel until
+then, and then requests the same symbol again as a P2 symbol, placed with
+the offset in force. The wait is bounded by the ring: once the write index
+has passed the probe's window start by ``3 MAX_FFT / 2 - 64`` samples, the
+symbol is requested with the offset as it is, so that the transform can
+still load it (section 4.3). A locked frame is never probed, because it
+keeps the offset and base of the frame before it and the data symbols give
+impulse responses of their own.
+
+The P2 pilots lie three or six carriers apart, so the probe's impulse
+response covers ``N / 3`` or ``N / 6`` samples without an alias, twice the
+span of a data job at ``Dx = 6``, and needs no time filter. A probe costs one
+more transform and impulse-response job in each acquisition frame, and it
+delays the P2 symbols of that frame by its round trip (transform, estimator
+pass, impulse-response job and path search). No L1 decode moves to a later
+frame, so the three-frame target of the first data cell is kept.
+
+The request of a probe is made only while ``ctl_trk_en`` is high, once the CP
+check has passed, and only when no integer carrier correction was made from
+the probe's own sweep or after it, because its pilots would then lie on the
+wrong bins. A probe that gives no request leaves the windows of its frame on
+the grid. This is the case for the first probe of an acquisition whose CP
+check fails on it, and for a probe that the transform drops.
+
+Two other cures were rejected. Holding back the P2 symbols of the first
+frame placed from an impulse response would move the first L1 decode, and
+the first data cell, by a frame. A path profile read from the guard-interval
+metric needs of the order of a hundred symbol periods to see a -6 dB path,
+because the product of two noisy samples has a spread as large as its mean.
 
 4.3 Ring overrun
 ----------------
@@ -1010,6 +1060,10 @@ class.
    that slope is removed. Firmware sets ``CTL_CPDIST`` to 255 at every FFT
    size. At 50 ppm the phase difference it measures then stays near 0.1 rad at
    every size, and enough CP pairs fall that far apart even at 1K.
+   The first P2 window of every acquisition frame is a probe (section
+   4.2.1). In the first frame whose windows start the probe is also the
+   first symbol of the CP check, and its impulse response places the frame
+   once that check has passed on it.
 6. P2 cells go to the L1 port. Firmware decodes L1, writes the frame
    configuration and commits it. The configuration takes effect at the
    following frame start, and data cells leave from then on. No symbol of a
@@ -1125,29 +1179,33 @@ next one, must fit the P2 pilot grid. At ``P2DX = 6`` this limits the data
 bank to ``N / 8`` samples (bol_trk Tracking, section 3.8.1). Lock, once
 reached, does not depend on the channel estimate.
 
-Before the first impulse response, the acquisition windows of a T2 channel
-place the middle grid of the guard-interval run at ``CTL_WADV``, and the
-first locked frame inherits that place (section 4.2). The P1 timing is not
-used for it, because it lies between the paths of a 0 dB pair only when
-both parts of the split correlation reach the region threshold, near one
-path otherwise, and varies by about 20 samples from frame to frame at 1K.
-The per-period peak of the guard-interval metric wanders over the plateau
-between the two paths, and the middle of the earliest and latest peak of
-the run lies near their midpoint. Run on the bit-exact metric model at 1K
-with guard 64 and 25 dB SNR (``python3 dv/unit/gi/grid_sweep.py``), it lay
--1 to +2 samples from the midpoint of a 0 dB pair 46 samples apart, whose
-margin in the guard is 9 samples, where the last peak of the run lay -15 to
-+23 samples from it. The grid does not mend every channel. The metric of an
-unequal pair is dominated by the stronger path, so a -6 dB echo 40 samples
-after the first path is placed 17 to 19 samples early, as a single path,
-and the echo lies 5 to 7 samples past the guard. A 0 dB pair close to the guard
-spreads the peaks over most of the period, and at 120 samples in a guard of
-128 the grid lay -26 to +43 samples from the midpoint against a margin of
-4. In both cases part of a path lies outside the guard in the P2 symbols
-that carry L1 and in the first locked frame until the first window request.
-The acquisition windows do not place the centre at
-``CTL_WADV + N_G / 2``, because with the centre between the paths that
-would put the first path outside the P2 bank.
+Every T2 acquisition frame is placed from the impulse response of a probe of
+its first P2 symbol (section 4.2.1), and the first locked frame inherits the
+place of the last one. Before the probe's request, and where a probe gives
+none, the windows place the middle grid of the guard-interval run at
+``CTL_WADV``. The P1 timing is not used for it, because it lies between the
+paths of a 0 dB pair only when both parts of the split correlation reach the
+region threshold, near one path otherwise, and varies by about 20 samples
+from frame to frame at 1K. The per-period peak of the guard-interval metric
+wanders over the plateau between the two paths, and the middle of the
+earliest and latest peak of the run lies near their midpoint. Run on the
+bit-exact metric model at 1K with guard 64 and 25 dB SNR
+(``python3 dv/unit/gi/grid_sweep.py``), it lay -1 to +2 samples from the
+midpoint of a 0 dB pair 46 samples apart, whose margin in the guard is 9
+samples, where the last peak of the run lay -15 to +23 samples from it. The
+metric of an unequal pair is dominated by the stronger path, so the grid
+places a -6 dB echo 40 samples after the first path 17 to 19 samples early,
+as a single path, and a 0 dB pair close to the guard spreads the peaks over
+most of the period (at 120 samples in a guard of 128 the grid lay -26 to +43
+samples from the midpoint against a margin of 4). The probe corrects both
+before any symbol of the frame leaves. The grid does not place the centre at
+``CTL_WADV + N_G / 2``, because with the centre between the paths that would
+put the first path outside the P2 bank.
+
+A DVB-T channel has no probe. Its windows stay on the guard-interval peak
+until the first request of ``bol_trk``, which comes from the first symbol
+taken for an impulse response once the scattered-pilot phase is found, so
+the TPS cells of the symbols before it are placed on that peak.
 
 Loss of lock is declared on ``CTL_LOSS`` consecutive P1 misses, on a collapse
 of the CP correlation or on a timeout. ``bol_ctl`` then restarts from step 1
@@ -1487,7 +1545,10 @@ carrier and timing accumulators, added to the nominal values and to
 ``ctl_frq_off``. ``trk_cpe`` is the symbol's common phase error, 2 pi =
 2^16, with the tag of that symbol. ``trk_win_off`` is the absolute window
 offset requested, and ``trk_win_frame`` the ``JT_FRM`` of the job it was
-measured from.
+measured from. ``trk_probe_done`` pulses once for every probe whose
+impulse-response job ends (section 4.2.1), one cycle after the probe's
+``trk_win_valid`` or without one, with the probe's ``JT_FRM`` on
+``trk_win_frame``.
 
 ``bol_trk`` reads three outputs of ``bol_gi``. ``gi_corr`` carries, for
 every sample and hypothesis, the sliding sum of the guard metric at the lag

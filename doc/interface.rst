@@ -367,7 +367,10 @@ the largest CIR job of a pilot spacing of 3 or more at ``MAX_FFT``. A larger
 job (``CFG_DX`` of 1 at 32K) keeps its first words and sets CUT.
 ``G_CIR_TAG`` and ``G_CIR_WOFF`` give the frame and symbol index of the data
 symbol whose pilots gave the response, the job size, the block exponent and
-the window offset of that symbol.
+the window offset of that symbol. In T2 acquisition the job can be that of a
+window probe (architecture, section 4.2.1). Its taps are the P2 pilots of the
+frame's first P2 symbol, tap n stands for ``n N / (P2DX M)`` samples, and
+``G_CIR_TAG`` names that P2 symbol.
 
 A MISO symbol gives a pair of CIR jobs of ``M2 = 2^JT_LOG2`` taps each, the
 even pilot class labelled 0 to ``M2 - 1`` and then the odd class labelled
