@@ -293,36 +293,61 @@ symbols comes only after lock. Every T2 acquisition frame is therefore
 placed from its own impulse response, measured on its first P2 symbol before
 that symbol leaves.
 
-The first window that ``bol_gi`` requests in a T2 acquisition frame, when it
-is a P2 symbol, is requested first as a probe, the same window and tag with
-symbol type ``STYPE_PROBE``. ``bol_chest`` estimates the probe as a P2
-symbol but sends none of its cells on, and always takes it as the source of
-an impulse-response job whose columns are its own P2 pilots. ``bol_trk``
-reads the first and last path from the job at the P2 pilot spacing, requests
-the window offset as for any impulse response, and pulses
-``trk_probe_done``. ``bol_gi`` requests no other window of the channel until
-then, and then requests the same symbol again as a P2 symbol, placed with
-the offset in force. The wait is bounded by the ring: once the write index
-has passed the probe's window start by ``3 MAX_FFT / 2 - 64`` samples, the
-symbol is requested with the offset as it is, so that the transform can
-still load it (section 4.3). A locked frame is never probed, because it
-keeps the offset and base of the frame before it and the data symbols give
-impulse responses of their own.
+The first P2 window that ``bol_gi`` requests in a probed frame is requested
+first as a probe, the same window and tag with symbol type ``STYPE_PROBE``
+and a quarter of the symbol's budget. The probed frames are the first frame
+that starts once windows are enabled, whatever its bank, and every later
+frame whose bank has ``CFG_LDATA`` zero. ``bol_chest`` estimates the probe as
+a P2 symbol but sends none of its cells on, and always takes it as the
+source of an impulse-response job whose columns are its own P2 pilots. The
+job inherits the probe's budget, so the scheduler serves both ahead of the
+symbol jobs of other channels. ``bol_trk`` reads the first and last path
+from the job at the P2 pilot spacing, requests the window offset as for any
+impulse response, and pulses ``trk_probe_done``. ``bol_gi`` requests no other
+window of the channel until then, and then requests the same symbol again as
+a P2 symbol with the offset in force and the full budget. A ``bol_trk``
+request of the probe's frame that arrives after a re-anchor of the frame is
+discarded.
 
-The P2 pilots lie three or six carriers apart, so the probe's impulse
-response covers ``N / 3`` or ``N / 6`` samples without an alias, twice the
-span of a data job at ``Dx = 6``, and needs no time filter. A probe costs one
-more transform and impulse-response job in each acquisition frame, and it
-delays the P2 symbols of that frame by its round trip (transform, estimator
-pass, impulse-response job and path search). No L1 decode moves to a later
-frame, so the three-frame target of the first data cell is kept.
+The wait ends at ``trk_probe_done`` of the probe's frame, or once the write
+index has passed the probe's window start by ``3 MAX_FFT / 2 - 64`` samples,
+when the symbol is requested with the offset as it is, so that the transform
+can still load it (section 4.3). A frame start during the wait does not drop
+the probed symbol or the rest of its frame, which are requested as without
+the probe. Only a restart and the windows' disable abandon the wait. The
+later frames of the acquisition keep the offset and base of the frame before
+them and are probed again, and a locked frame is never probed, because the
+data symbols give impulse responses of their own.
+
+The P2 pilots lie three carriers apart, and six in 32K SISO. The probe's
+impulse response covers ``N / S`` samples, ``S = P2DX`` (``2 P2DX`` for each
+class of a MISO pair), and needs no time filter. Before the probe the
+window can lie up to about ``N_G / 2`` from the midpoint of the paths, and a
+path beyond ``N / (2 S)`` from the advance is read folded, which would move
+the window the wrong way. A probe therefore makes no request that moves the
+window by more than ``N / (2 S) - N_G / 2`` samples. A folded reading is off
+by ``N / (2 S)`` and is always refused, and a probe is never worse than the
+grid. At ``S = 3`` the bound is 106 samples at 1K with a guard of 128. At
+``S = 6`` and a guard of ``N / 4`` no probe request is made.
+
+A probe costs one more transform and impulse-response job in each probed
+frame, and it delays the P2 symbols of that frame by its round trip
+(transform, estimator pass, impulse-response job and path search). No L1
+decode moves to a later frame, so the three-frame target of the first data
+cell is kept. The round trip of a 32K probe is about 200,000 cycles with one
+channel and, served ahead of the other channels, at most about 380,000 with
+four, against a wait bound of about 11,300 samples (376,000 cycles at
+12 MS/s) after the P2 symbol of the deciding frame closes.
 
 The request of a probe is made only while ``ctl_trk_en`` is high, once the CP
 check has passed, and only when no integer carrier correction was made from
 the probe's own sweep or after it, because its pilots would then lie on the
-wrong bins. A probe that gives no request leaves the windows of its frame on
-the grid. This is the case for the first probe of an acquisition whose CP
-check fails on it, and for a probe that the transform drops.
+wrong bins. The P2 job that follows its probe reads the same bins and takes
+no part in the CP check when the probe did, so every sweep is made on a
+distinct window. A probe that gives no request leaves its frame where the
+offset in force places it, on the grid in the first frame. This is the case
+for the first probe of an acquisition whose CP check fails on it, and for a
+probe that the transform drops.
 
 Two other cures were rejected. Holding back the P2 symbols of the first
 frame placed from an impulse response would move the first L1 decode, and
@@ -1095,8 +1120,8 @@ windows, and a load that lands while it is still in P1_OFFSET counts as well.
 The acquisition configuration selects the Wiener bank that the host has
 chosen for the network, the ``CFG_WBANK`` that the frame configuration will
 carry, so P2 symbols are interpolated with bank ``CFG_WBANK + 1`` both
-before and after lock. The choice matters for P2 because its pilots are six
-carriers apart (three at 32K). In the project table set bank 4 lies at the
+before and after lock. The choice matters for P2 because its pilots are three
+carriers apart, and six in 32K SISO. In the project table set bank 4 lies at the
 sampling limit of a spacing of six and interpolates it with a mean DC gain
 of 0.96 over its phases, which leaves a uniform gain error of about 4 % on
 every P2 cell. With bank 3 in the acquisition configuration and bank 1 in
