@@ -334,10 +334,14 @@ A probe costs one more transform and impulse-response job in each probed
 frame, and it delays the P2 symbols of that frame by its round trip
 (transform, estimator pass, impulse-response job and path search). No L1
 decode moves to a later frame, so the three-frame target of the first data
-cell is kept. The round trip of a 32K probe is about 200,000 cycles with one
-channel and, served ahead of the other channels, at most about 380,000 with
-four, against a wait bound of about 11,300 samples (376,000 cycles at
-12 MS/s) after the P2 symbol of the deciding frame closes.
+cell is kept. At 32K the probe of the frame whose P2 symbol decided the
+guard has the least time, 11,328 samples from the guard decision to the
+wait bound at a guard of 1/128. Computed from the job lengths of section
+5.4, the round trip takes about 200,000 cycles (6,000 samples at 12 MS/s)
+with one channel, and with four channels, served ahead of the others behind
+one running 32K job, up to 11,313 samples with the slowest estimator pass.
+That case lies at the bound, and a probe that reaches it leaves its symbol
+where the offset in force places it. It has not been run.
 
 The request of a probe is made only while ``ctl_trk_en`` is high, once the CP
 check has passed, and only when no integer carrier correction was made from
