@@ -1311,8 +1311,9 @@ Verification:
 * The testbench sends SISO P2 pilots six carriers apart below 32K and
   three apart at 32K unless a test sets ``+p2dx``, and the stand-in's
   acquisition configuration and the float receiver's L1 read assume the
-  same. EN 302 755 places them the other way round (every third carrier,
-  every sixth in 32K SISO). Only the ``echo6db_first_lock`` tests send the
+  same. The DVB-T2 frame-structure standard places them the other way
+  round, on every third carrier and on every sixth in 32K SISO only, as the
+  team reads it (its text was not at hand to check). Only the ``echo6db_first_lock`` tests send the
   standard's spacing below 32K. Before the stand-in and the receiver took
   ``+p2dx``, such a signal on ``echo6db_first_lock_1k`` gave the float
   receiver an L1 of 32K and guard 4,971, and the stand-in rejected four L1
