@@ -1474,13 +1474,14 @@ def dvbt_tps_fields(bits, start):
     return values
 
 
-def dvbt_equalize(ys, frame, phase, wbank, advance, centre_line=True):
+def dvbt_equalize(ys, frame, phase, wbank, advance, centre_line=True, with_tps=False):
     """Zero-forcing cells of every received symbol, the estimate from the scattered pilots.
 
     Each pilot column (every third carrier) is observed every fourth symbol,
     interpolated linearly in time between observations and held before the
     first and after the last, then interpolated in frequency by the Wiener
     bank of spacing 3, turned so that the window advance sits at zero delay.
+    With with_tps the TPS cells and their channel power follow the data ones.
     """
     count = len(ys)
     cols = np.arange(0, frame.ktot, DVBT_DX)
@@ -1525,7 +1526,11 @@ def dvbt_equalize(ys, frame, phase, wbank, advance, centre_line=True):
     for j in range(count):
         h = freq_interp(cols, hcol[j] * rot[cols], DVBT_DX, frame.ktot, coeff) / rot
         data = frame.classes(j + phase) == CLS_DATA
-        out.append((saturate(ys[j][data] / h[data]), np.abs(h[data]) ** 2))
+        cells = (saturate(ys[j][data] / h[data]), np.abs(h[data]) ** 2)
+        if with_tps:
+            tps = frame.classes(j + phase) == CLS_TPS
+            cells += (saturate(ys[j][tps] / h[tps]), np.abs(h[tps]) ** 2)
+        out.append(cells)
     return out
 
 
@@ -1542,8 +1547,13 @@ def dvbt_first_path(ys, frame, phase, advance):
     return window_move(taps, frame.n / (DVBT_DX * span), advance)
 
 
-def run_dvbt(adc_path, tx_path, advance_div=2, wbank=1, frontend=None):
-    """Receives a dumped DVB-T record: size and guard, offsets, pilot phase, TPS and cells."""
+def run_dvbt(adc_path, tx_path, advance_div=2, wbank=1, frontend=None, keep_cells=False):
+    """Receives a dumped DVB-T record: size and guard, offsets, pilot phase, TPS and cells.
+
+    With keep_cells the data and TPS cells of every symbol tied to a sent one
+    are kept, with the signal and error power of its TPS cells against the
+    sent TPS cells.
+    """
     i, q, words = load_adc(adc_path)
     x = condition(i, q, words, frontend)
     r, origin = resample(x)
@@ -1611,10 +1621,14 @@ def run_dvbt(adc_path, tx_path, advance_div=2, wbank=1, frontend=None):
         return result
 
     # symbols tied to the sent frames by the position of their frame start
-    cells = dvbt_equalize(ys, frame, phase, wbank, advance)
+    cells = dvbt_equalize(ys, frame, phase, wbank, advance, with_tps=keep_cells)
+    tx_tps = load_tx_tps(tx_path) if keep_cells else {}
     sig = {}
     err = {}
     per_symbol = {}
+    kept = {}
+    kept_tps = {}
+    per_tps = {}
     start_of = {number: info["start"] for number, info in tx_frames.items()}
     for j in range(len(ys)):
         sym = (j - base) % DVBT_SYMBOLS
@@ -1627,9 +1641,18 @@ def run_dvbt(adc_path, tx_path, advance_div=2, wbank=1, frontend=None):
         if tx_frame is None:
             continue
         sent = tx_symbols.get((tx_frame, sym))
-        values, gain = cells[j]
+        values, gain = cells[j][:2]
         if sent is None or len(sent[1]) != len(values):
             continue
+        if keep_cells:
+            key = f"{tx_frame}:{sym}"
+            kept[key] = [[float(v.real), float(v.imag)] for v in values]
+            tps_values = cells[j][2]
+            kept_tps[key] = [[float(v.real), float(v.imag)] for v in tps_values]
+            tps_sent = tx_tps.get((tx_frame, sym))
+            if tps_sent is not None and len(tps_sent) == len(tps_values):
+                per_tps[key] = [float(np.sum(np.abs(tps_sent) ** 2)),
+                                float(np.sum(np.abs(tps_values - tps_sent) ** 2))]
         e = np.abs(values - sent[1]) ** 2
         p = np.abs(sent[1]) ** 2
         variance = max(float(np.mean(gain * e)), 1e-30)
@@ -1640,7 +1663,28 @@ def run_dvbt(adc_path, tx_path, advance_div=2, wbank=1, frontend=None):
         result["frames"][str(tx_frame)] = int(frame_first)
     result["mer"] = {str(st): 10 * np.log10(sig[st] / err[st]) for st in sig}
     result["per_symbol"] = per_symbol
+    if keep_cells:
+        result["cells"] = kept
+        result["tps_cells"] = kept_tps
+        result["per_tps"] = per_tps
     return result
+
+
+def load_tx_tps(path):
+    """Sent TPS cells of every DVB-T symbol of the record, (frame, symbol) -> cells."""
+    tps = {}
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    i = 0
+    while i < len(lines):
+        if lines[i].startswith("T "):
+            frame, symbol, count = (int(x) for x in lines[i].split()[1:4])
+            values = [lines[i + 1 + c].split() for c in range(count)]
+            tps[(frame, symbol)] = np.array([complex(float(v[0]), float(v[1])) for v in values])
+            i += 1 + count
+        else:
+            i += 1
+    return tps
 
 
 def main():

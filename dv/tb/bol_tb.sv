@@ -451,6 +451,18 @@ module bol_tb;
                cycle * 2.5e-6);
   end
 
+  // window of every symbol of channel 0 at the channel-estimator output
+  bit trace_woff;
+  always @(posedge clk) begin
+    if (trace_woff && dut.rst_core_n === 1'b1 && dut.g_ch[0].ce_valid === 1'b1 &&
+        dut.g_ch[0].ce_ready === 1'b1 && dut.g_ch[0].ce_first === 1'b1)
+      $display("woff ch0 f%0d s%0d type %0d disc %0d nophase %0d wstart %0d woff %0d at cycle %0d",
+               dut.g_ch[0].ce_tag[JT_FRM_LSB+:FRM_W], dut.g_ch[0].ce_tag[JT_SYM_LSB+:SYM_W],
+               dut.g_ch[0].ce_tag[JT_STYPE_LSB+:STYPE_W], dut.g_ch[0].ce_tag[JT_DISC_LSB],
+               dut.g_ch[0].ce_tag[JT_NOPHASE_LSB], dut.g_ch[0].ce_tag[JT_WSTART_LSB+:SIDX_W],
+               $signed(dut.g_ch[0].ce_tag[JT_WOFF_LSB+:WOFF_W]), cycle);
+  end
+
   // guard-metric trace of channel 0, one line per evaluation and P1 detection
   bit trace_gi;
   always @(posedge clk) begin
@@ -658,6 +670,7 @@ module bol_tb;
     trace_events  = arg_int("trace", 1);
     trace_trk     = arg_int("trace_trk", 0);
     trace_gi      = arg_int("trace_gi", 0);
+    trace_woff    = arg_int("trace_woff", 0);
     fw_wait_l1_ready = arg_int("fw_l1_ready", 0);
     l1_votes      = arg_int("l1_votes", 1);
     stop_after_l1 = arg_int("stop_after_l1", 0);
@@ -732,6 +745,7 @@ module bol_tb;
       tx[c].fd_cells = (c < active_ch) ? $fopen($sformatf("%s/tx_ch%0d.txt", out_dir, c), "w") : 0;
       sb_cell[c].fd_dump = (c < active_ch) ? $fopen($sformatf("%s/cells_ch%0d.txt", out_dir, c), "w") : 0;
       sb_l1[c].fd_dump = (c < active_ch) ? $fopen($sformatf("%s/l1_ch%0d.txt", out_dir, c), "w") : 0;
+      sb_l1[c].dump_wait = arg_int("dump_acq", 0) != 0;
     end
     $display("TB config %s", cfg0.describe());
     for (int c = 1; c < active_ch; c++)

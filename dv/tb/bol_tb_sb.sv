@@ -82,6 +82,8 @@ package bol_tb_sb_pkg;
     // DVB-T acquisition: 1 drops every symbol, 2 drops symbols up to the
     // first symbol 0 after lock
     int        wait_frame;
+    // dump the symbols dropped while waiting, with their own tags
+    bit        dump_wait;
     // tags of the last beat, taken or dropped
     int        last_frm;
     int        last_sym;
@@ -305,6 +307,13 @@ package bol_tb_sb_pkg;
       flagged_symbols += cur_disc;
       if (wait_frame == 2 && cur_sym == 0) wait_frame = 0;
       if (wait_frame != 0) begin
+        if (dump_wait && fd_dump != 0) begin
+          $fwrite(fd_dump, "Q %0d %0d %0d %0d %0d %0d\n", channel, cur_frm, cur_sym, cur_stype,
+                  cur_disc, cur_cells.size());
+          foreach (cur_cells[i])
+            $fwrite(fd_dump, "%.6f %.6f %.6e %0d\n", cur_cells[i].re, cur_cells[i].im,
+                    cur_csi[i], cur_flags[i]);
+        end
         clear();
         return;
       end
