@@ -1095,7 +1095,12 @@ the first symbol 0 after lock, and it takes the frame offset that the data
 cells of the cell port give, because TPS symbols repeat from frame to frame.
 At every lock both scoreboards find the frame offset and the symbol order
 again, since the L1 port's symbol flagged ``discont`` after a restart
-belongs to the acquisition, which the L1 scoreboard leaves out.
+belongs to the acquisition, which the L1 scoreboard leaves out. With
+``+dump_acq=1`` the symbols it leaves out are still written to the L1 dump,
+as ``Q`` blocks with their own frame and symbol tags, and with
+``+trace_woff=1`` the testbench prints the tags, ``JT_DISC``,
+``JT_NOPHASE``, ``JT_WSTART`` and ``JT_WOFF`` of every symbol of channel 0
+at the channel-estimator output.
 
 The float receiver's DVB-T path runs on the same ADC samples. It folds the
 guard-interval correlation of each of the eight hypotheses over 24 symbol
@@ -1114,7 +1119,9 @@ with the pilot phase. The channel is estimated from the scattered pilots,
 linearly interpolated in time between the observations of each column, and
 interpolated in frequency with the Wiener bank of spacing 3 that the
 configuration names. Cells are equalized by zero forcing. Symbols are tied to
-the sent frames by the position of their frame start.
+the sent frames by the position of their frame start. For a test that
+checks symbols one by one the receiver also keeps the data and TPS cells of
+every symbol and the MER of its TPS cells against the sent ones.
 
 The DVB-T tests are listed below. The guard of ``dvbt_awgn`` comes from the
 end of its name (``_g4`` for 1/4), and the others run at 1/32 unless the
@@ -1135,6 +1142,10 @@ Test                       Stimulus                                         Targ
 ``dvbt_loss_2k``           2K, guard 1/32, signal cut for half a frame      loss seen after the cut, guard
                            after four frames, back 5,000 samples later      found and lock after the return,
                            and 2 carriers off                               data delivered after it
+``dvbt_echo6db_first_2k``  2K, guard 1/32, 40 dB SNR, static -6 dB echo     each TPS symbol up to the end of
+                           40 samples after the first path, Wiener bank 2   the first locked frame and each
+                                                                            data symbol of that frame within
+                                                                            6 dB of the receiver
 ``t2_dvbt_chan2_1k``       default build, channel 0 as ``t2_awgn_1k``,      both locked, every symbol of
                            channel 1 DVB-T 2K at guard 1/32                 either channel tagged with its
                                                                             own type on both ports, no
@@ -1143,7 +1154,25 @@ Test                       Stimulus                                         Targ
 =========================  ===============================================  ==================================
 
 The TPS parity bits are not sent, so a TPS decode is checked only against the
-fields sent.
+fields sent. The TPS carriers of the table set are drawn at random from the
+carriers that hold no continual pilot, unlike those of the standard, and
+some fall on scattered-pilot carriers, which take precedence. A 2K symbol
+therefore carries 16 TPS cells, or 13 when its index is 3 modulo 4.
+
+``dvbt_echo6db_first_2k`` holds the symbols that leave before the first
+window request as the ``echo0db_first_lock`` tests do in T2 (section 5),
+with the same weighting by the power of the sent channel and the same 6 dB
+margin. Until ``bol_trk`` requests an offset the windows lie on the
+guard-interval peak, which this unequal pair places near the stronger path,
+so the echo can lie past the guard. Each symbol is tied to the sent one by
+its window start in the trace, counted in symbol periods from symbol 0 of
+the first locked frame, because the tags of the acquisition move with each
+pilot-phase correction. The check takes the data symbols of the first
+locked frame from the cell port and every TPS symbol up to the end of that
+frame from the L1 port, acquisition included. A TPS symbol marked
+``JT_NOPHASE`` is printed and not checked, because its pilots were taken at
+the wrong carriers by design. The figures give the window offset of every
+symbol and the range of the shortfall at each offset.
 
 5.8 Suites
 ----------
@@ -1308,6 +1337,8 @@ Test                             Suite  Build
 ``dvbt_mer_noiseless_2k``        full   NCH=1
 ``dvbt_echo_2k``                 full   NCH=1
 ``dvbt_loss_2k``                 full   NCH=1
+``dvbt_echo6db_first_2k``        full   NCH=1
+``dvbt_echo6db_first_2k_seed49`` full   NCH=1
 ``t2_l1_early_1k``               full   NCH=1
 ``t2_fc_change_1k``              full   NCH=1
 ``t2_backpressure_1k``           full   NCH=1
@@ -1991,6 +2022,35 @@ a CI test should take alone, because the first locked frame starts after
 the guard search, a TPS decode that waits for the synchronization word, and
 up to one frame for the alignment. The 8K tests of the full suite were not
 run.
+
+The first-window runs below were made in the compiled mode on the RTL of
+commit 5a7051b, each with ``python3 dv/top/run_top.py --test
+dvbt_echo6db_first_2k --fft 2K --build NCH=1`` and the seed given. In all of
+them the guard was found at 3.51 ms, TPS was decoded, lock came at 31.41 ms,
+and the pilot phase was confirmed with sent symbol 24 of frame 0, the first
+TPS symbol checked. The window offset column gives the offset of the first
+request, which takes effect at the next symbol, so exactly one checked TPS
+symbol leaves with the window on the guard-interval peak. Shortfalls are
+in weighted MER against the float receiver, with a margin of 6 dB.
+
+======  ======  ======  ===============================  ===========================  =====================
+Seed    Result  Offset  TPS symbol before the request    TPS symbols after it         Data, first locked
+                                                                                      frame
+======  ======  ======  ===============================  ===========================  =====================
+48      pass    +16     5.58 dB (31.72 against 37.30     up to 3.96 dB, mean 0.78 dB  up to 2.39 dB, mean
+                        dB)                                                           0.75 dB
+49      fail    +20     10.42 dB (26.83 against 37.25    6.02 and 6.16 dB on the      up to 2.06 dB, mean
+                        dB)                              next two, mean 0.77 dB       0.61 dB
+50      fail    +20     10.39 dB (25.34 against 35.72    5.86 dB on the next one,     up to 1.44 dB, mean
+                        dB)                              mean 0.86 dB                 0.71 dB
+======  ======  ======  ===============================  ===========================  =====================
+
+The same stimulus without the echo, run by hand from a copy of the test
+entry without its echo arguments, left the window where the guard-interval
+peak put it and gave the same symbol 5.47 dB below the float receiver
+(seed 48) and 0.82 dB above it (seed 49), the following TPS symbols up to
+6.02 and 5.51 dB below, and the data up to 3.72 and 2.20 dB below. Seed 48 runs as
+``dvbt_echo6db_first_2k`` and seed 49 as ``dvbt_echo6db_first_2k_seed49``.
 
 6.6 MISO
 --------

@@ -933,6 +933,20 @@ for _spec in DVBT_TESTS.values():
     _spec["dvbt"] = True
     _spec["ldata"] = DVBT_LDATA
     _spec["args"] = _spec["args"] + ["+dvbt=1"]
+# A static -6 dB echo 40 samples after the first path from the start, guard
+# 64 at 2K, 40 dB. Until the first window request the window lies on the
+# guard-interval peak, which an unequal pair places near the stronger path.
+# symbol_check: every data symbol of the first locked frame on the cell port
+# and every TPS symbol up to the end of that frame on the L1 port, those of
+# the acquisition included (dump_acq), each against the float receiver's
+# figure of the same sent symbol as in the T2 first-frame tests. The window
+# offset of each symbol is read from the window trace (trace_woff).
+DVBT_TESTS["dvbt_echo6db_first"] = dict(
+    DVBT_TESTS["dvbt_awgn"],
+    args=["+snr=40", "+echo_delay=40", "+echo_db=-6", "+echo_phase=62", "+wbank=2",
+          "+trace_woff=1", "+dump_acq=1", "+dvbt=1"],
+    mer_model={},
+    symbol_check={"frames": 1, "tol": 6.0, "tps": True, "reference": "float receiver"})
 TESTS.update(DVBT_TESTS)
 
 # ---------------------------------------------------------------------------
@@ -2412,6 +2426,226 @@ def compare_dvbt(name, build, spec, ch, model, sim_text, label_ch, failures, fig
 
     if ch == 0 and base_name(spec["name"], TESTS) in VT_TESTS:
         vt_checks(spec, build, sim_text, figure, fail)
+    if ch == 0 and chan.get("symbol_check"):
+        compare_symbols_dvbt(spec, build, model, sim_text, tx_frames, tx_symbols, figure, fail)
+
+
+WOFF_LINE = re.compile(r"^woff ch0 f(\d+) s(\d+) type (\d+) disc (\d) nophase (\d) wstart (\d+) "
+                       r"woff (-?\d+) at cycle (\d+)$", re.M)
+CELL_TAG_LINE = re.compile(r"^cell ch0: frame tag (\d+) is sent frame (-?\d+)$", re.M)
+
+
+def dvbt_path_weights(spec, frame, carriers):
+    """Power of the sent two-path channel at the given carriers of a DVB-T symbol."""
+    centre = (frame.ktot - 1) // 2
+    gain = 10.0 ** (plus_value(spec, "echo_db") / 20.0)
+    phase = np.radians(plus_value(spec, "echo_phase", 62.0))
+    response = 1.0 + gain * np.exp(1j * (phase - 2.0 * np.pi * (carriers - centre) *
+                                         spec["echo_delay"] / frame.n))
+    return np.abs(response) ** 2
+
+
+def compare_symbols_dvbt(spec, build, model, sim_text, tx_frames, tx_symbols, figure, fail):
+    """TPS and data symbols of a DVB-T channel against the float receiver, symbol by symbol.
+
+    The data symbols of the first locked frames come from the cell port. The
+    TPS symbols come from the L1 port, those that left before the first
+    locked frame with their own tags (dump_acq). Every symbol is tied to a
+    sent one by its window start in the window trace (trace_woff), counted in
+    symbol periods from symbol 0 of the first locked frame, so that a tag
+    moved by a pilot-phase correction cannot misplace it. A TPS symbol
+    estimated before the pilot phase was confirmed (JT_NOPHASE) is printed
+    and not checked, because its pilots were taken at the wrong carriers by
+    design and the float receiver finds the phase from the whole record.
+    """
+    rule = spec["symbol_check"]
+    reference = rule["reference"]
+    weighted = spec.get("echo_on", False)
+    log2n, guard = tx_frames[min(tx_frames)]["log2n"], tx_frames[min(tx_frames)]["guard"]
+    frame = bol_rx.DvbtFrame(log2n, guard)
+    period = frame.n + guard
+    numbers = sorted(tx_frames)
+    if numbers != list(range(numbers[0], numbers[0] + len(numbers))) or any(
+            tx_frames[b]["start"] - tx_frames[a]["start"] != bol_rx.DVBT_SYMBOLS * period
+            for a, b in zip(numbers, numbers[1:])):
+        fail("sent DVB-T frames are not numbered and spaced one frame apart")
+        return
+
+    # window trace and the frame tags of the cell port
+    trace = {}
+    repeated = 0
+    for match in WOFF_LINE.finditer(sim_text):
+        frm, sym, stype, disc, nophase, wstart, woff, cycle = (int(v) for v in match.groups())
+        if (frm, sym) in trace:
+            repeated += 1
+        trace[(frm, sym)] = {"disc": disc, "nophase": nophase, "wstart": wstart, "woff": woff,
+                             "cycle": cycle}
+    if not trace:
+        fail("no window trace in the simulation log (trace_woff)")
+        return
+    if repeated:
+        figure(f"window trace: {repeated} tags seen twice, the later window taken")
+    tag = CELL_TAG_LINE.search(sim_text)
+    if tag is None:
+        fail("no frame tag of the cell port matched to a sent frame")
+        return
+    offset = int(tag.group(2)) - int(tag.group(1))
+
+    cell_port = load_dump_order(os.path.join(build, "cells_ch0.txt"))
+    l1_port = []
+    path = os.path.join(build, "l1_ch0.txt")
+    if os.path.exists(path):
+        with open(path) as handle:
+            lines = handle.read().split("\n")
+        i = 0
+        while i < len(lines):
+            if lines[i].startswith(("S ", "Q ")):
+                v = [int(x) for x in lines[i].split()[1:]]
+                rows = [lines[i + 1 + c].split() for c in range(v[5])]
+                cells = np.array([complex(float(r[0]), float(r[1])) for r in rows])
+                l1_port.append((lines[i][0], (v[1], v[2]), v[3], v[4], cells))
+                i += 1 + v[5]
+            else:
+                i += 1
+
+    # first locked frames on the cell port, and the anchor of the time count
+    left = {key: (stype, cells) for key, stype, _, cells, _, _ in cell_port}
+    frames = sorted({key[0] for key, (stype, _) in left.items()
+                     if stype == bol_rx.STYPE_TDATA})[:rule["frames"]]
+    if len(frames) < rule["frames"]:
+        fail(f"{len(frames)} frames with data symbols on the cell port, {rule['frames']} to check")
+        if not frames:
+            return
+    anchor = trace.get(((frames[0] - offset) % 256, 0))
+    if anchor is None:
+        fail(f"no window trace of symbol 0 of the first locked frame {frames[0]}")
+        return
+    anchor_start = anchor["wstart"] - anchor["woff"]
+    anchor_index = frames[0] * bol_rx.DVBT_SYMBOLS
+
+    def place(entry):
+        """Sent (frame, symbol) of a traced window and its distance from the symbol grid."""
+        distance = (entry["wstart"] - entry["woff"] - anchor_start) % (1 << 32)
+        if distance >= 1 << 31:
+            distance -= 1 << 32
+        steps = int(np.floor(distance / period + 0.5))
+        index = anchor_index + steps
+        return divmod(index, bol_rx.DVBT_SYMBOLS), distance - steps * period
+
+    todo = []
+    for kind, key, stype, disc, cells in l1_port:
+        raw = key if kind == "Q" else ((key[0] - offset) % 256, key[1])
+        entry = trace.get(raw)
+        if entry is None:
+            fail(f"L1 symbol tag f{raw[0]} s{raw[1]} has no window in the trace")
+            continue
+        sent_key, residue = place(entry)
+        if kind == "S" and sent_key != key:
+            fail(f"L1 symbol of sent f{key[0]} s{key[1]} lies at f{sent_key[0]} s{sent_key[1]} "
+                 f"by its window start")
+        if sent_key[0] > frames[-1]:
+            continue
+        todo.append(("L1", "tps", sent_key, raw, entry, residue, cells))
+    for key, stype, _, cells, _, _ in cell_port:
+        if key[0] not in frames:
+            continue
+        raw = ((key[0] - offset) % 256, key[1])
+        entry = trace.get(raw)
+        if entry is None:
+            fail(f"cell-port symbol f{key[0]} s{key[1]} has no window in the trace")
+            continue
+        sent_key, residue = place(entry)
+        if sent_key != key:
+            fail(f"cell-port symbol of sent f{key[0]} s{key[1]} lies at f{sent_key[0]} "
+                 f"s{sent_key[1]} by its window start")
+        todo.append(("cell", "data", key, raw, entry, residue, cells))
+    for number in frames:
+        for sym in range(bol_rx.DVBT_SYMBOLS):
+            if (number, sym) not in left:
+                fail(f"sent symbol f{number} s{sym} of a checked frame did not leave the cell port")
+
+    tx_tps = bol_rx.load_tx_tps(os.path.join(build, "tx_ch0.txt"))
+    moves = []
+    for _, what, key, _, entry, _, _ in todo:
+        if what == "tps" and (not moves or moves[-1][1] != entry["woff"]):
+            moves.append((key, entry["woff"]))
+    figure("window offset of the L1-port symbols: " + ", ".join(
+        f"{woff:+d} from f{key[0]} s{key[1]}" for key, woff in moves))
+
+    per_symbol = model.get("per_symbol", {})
+    per_tps = model.get("per_tps", {})
+    worst = {}
+    groups = {}
+    unchecked = 0
+    for port, what, key, raw, entry, residue, cells in todo:
+        name = f"{what} symbol f{key[0]} s{key[1]} on the {port} port (tag f{raw[0]} s{raw[1]}, " \
+            f"window offset {entry['woff']:+d}"
+        name += f", {residue:+d} samples off the grid)" if residue else ")"
+        if what == "tps":
+            sent = tx_tps.get(key)
+            ref = per_tps.get(f"{key[0]}:{key[1]}")
+            own = model.get("tps_cells", {}).get(f"{key[0]}:{key[1]}")
+            carriers = np.nonzero(frame.classes(key[1]) == bol_rx.CLS_TPS)[0]
+        else:
+            sent = tx_symbols.get(key)
+            sent = None if sent is None else sent[1]
+            ref = per_symbol.get(f"{key[0]}:{key[1]}")
+            ref = None if ref is None else ref[1:3]
+            own = model.get("cells", {}).get(f"{key[0]}:{key[1]}")
+            carriers = np.nonzero(frame.classes(key[1]) == bol_rx.CLS_DATA)[0]
+        if sent is None or len(sent) != len(cells):
+            if entry["nophase"]:
+                unchecked += 1
+                figure(f"{name}: {len(cells)} cells, not checked: pilot phase not confirmed, "
+                       f"and the symbol sent has {'no' if sent is None else len(sent)} cells")
+            else:
+                fail(f"{name}: matches no sent symbol")
+            continue
+        power = np.abs(sent) ** 2
+        error = np.abs(cells - sent) ** 2
+        plain = mer_of([(float(np.sum(power)), float(np.sum(error)))])
+        if ref is None or own is None or len(own) != len(cells):
+            figure(f"{name}: DUT {plain:.2f} dB, no {reference} figure")
+            if not entry["nophase"]:
+                fail(f"{name}: the {reference} did not receive it")
+            continue
+        own = np.array([complex(v[0], v[1]) for v in own])
+        plain_ref = mer_of([(ref[0], ref[1])])
+        got, want, text = plain, plain_ref, ""
+        if weighted:
+            weight = dvbt_path_weights(spec, frame, carriers)
+            got = mer_of([(float(np.sum(weight * power)), float(np.sum(weight * error)))])
+            want = mer_of([(float(np.sum(weight * power)),
+                            float(np.sum(weight * np.abs(own - sent) ** 2)))])
+            text = f" (plain MER DUT {plain:.2f} dB, {reference} {plain_ref:.2f} dB)"
+        kind = "weighted MER" if weighted else "MER"
+        checked = not entry["nophase"]
+        note = "" if checked else ", not checked: pilot phase not confirmed"
+        figure(f"{name}: {kind} DUT {got:.2f} dB, {reference} {want:.2f} dB, difference "
+               f"{got - want:+.2f} dB{text}{note}")
+        if not checked:
+            unchecked += 1
+            continue
+        group = groups.setdefault((what, entry["woff"]), [])
+        group.append((got - want, key))
+        if what not in worst or got - want < worst[what][0]:
+            worst[what] = (got - want, key, port)
+        if got < want - rule["tol"]:
+            fail(f"{name}: {kind} {got:.2f} dB, {want - got:.2f} dB below the {reference} "
+                 f"({want:.2f} dB), target within {rule['tol']:.1f} dB")
+    for (what, woff), items in sorted(groups.items()):
+        diffs = [d for d, _ in items]
+        figure(f"{what} symbols at window offset {woff:+d}: {len(items)}, from f{items[0][1][0]} "
+               f"s{items[0][1][1]} to f{items[-1][1][0]} s{items[-1][1][1]}, difference to the "
+               f"{reference} {min(diffs):+.2f} to {max(diffs):+.2f} dB, "
+               f"mean {np.mean(diffs):+.2f} dB")
+    for what, (diff, key, port) in sorted(worst.items()):
+        figure(f"{what}: largest shortfall {-diff:+.2f} dB at f{key[0]} s{key[1]} ({port} port), "
+               f"target within {rule['tol']:.1f} dB")
+    figure(f"{len(todo)} symbols up to the end of frame {frames[-1]}, {unchecked} TPS symbols "
+           f"before the pilot phase was confirmed not checked")
+    if "tps" not in worst and rule.get("tps"):
+        fail("no TPS symbol with a confirmed pilot phase to check")
 
 
 def build_dir(spec):
@@ -3308,7 +3542,8 @@ def run_model(build, ch, rate, adc_w, spec):
         if spec.get("dvbt"):
             return bol_rx.run_dvbt(adc, os.path.join(build, f"tx_ch{ch}.txt"),
                                    advance_div=WINDOW_ADVANCE_DIV,
-                                   wbank=int(plus_value(spec, "wbank", 1)), frontend=frontend)
+                                   wbank=int(plus_value(spec, "wbank", 1)), frontend=frontend,
+                                   keep_cells=bool(spec.get("symbol_check")))
         if spec.get("cir_miso"):
             captured = [(cap["frame"], cap["symbol"])
                         for cap in load_cir(os.path.join(build, f"cir_ch{ch}.txt"))
