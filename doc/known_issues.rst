@@ -319,6 +319,20 @@ test's last run.
        shortfall was not looked into. The data symbols of the first two
        locked frames keep within 4.0 dB, and seeds 1, 3 to 8 and 101 keep
        every symbol within the margin.
+   * - ``dvbt_echo6db_first_2k_seed49``
+     - DVB-T 2K, guard 64, a static -6 dB echo 40 samples after the first
+       path at 40 dB. The TPS symbol between the confirmation of the pilot
+       phase and the first window request (sent symbol 24 of frame 0) keeps
+       the window on the guard-interval peak, 20 samples before the place
+       that the request gives, so the echo lies about 8 samples past the
+       guard. It leaves the L1 port 10.42 dB below the float receiver in
+       weighted MER, against 6 dB, and the next two 6.02 and 6.16 dB below.
+       Seed 50 gave 10.39 dB, and seed 48 (``dvbt_echo6db_first_2k``, window
+       16 samples early) 5.58 dB. The data symbols of the first locked frame
+       carry the requested offset and keep within 2.1 dB. Without the echo
+       the TPS symbols after the confirmation still fell up to 6.02 dB (seed
+       48) and 5.51 dB (seed 49) short, so the margin also holds a start-up
+       shortfall of the block's own, whose cause was not looked into.
    * - ``sync_50ppm_first_frames_1k``
      - T2 1K at 80 dB, 50 ppm and 20.354 carrier spacings, loop shifts 2, 6,
        2, 6. Every data and closing symbol of the first two locked frames
@@ -970,6 +984,16 @@ Front end and acquisition:
   kept moving early would therefore keep the cells marked for as long, and
   no bound on that span is given. This was found by reading the
   specification, and no test moves the window more than once.
+* In DVB-T the windows lie on the guard-interval peak until the first
+  window request, which takes effect at the symbol after the one that
+  confirms the pilot phase. Under a -6 dB echo 40 samples after the first
+  path at guard 64 the peak placed the window 16 to 20 samples before the
+  requested place, the echo about 4 to 8 samples past the guard. The TPS
+  symbols up to the request, one with a confirmed phase and those marked
+  ``JT_NOPHASE`` before it, leave the L1 port with that window, and the
+  checked one fell 5.6 to 10.4 dB below the float receiver
+  (``dvbt_echo6db_first_2k``, section 1). The data cells, which leave from
+  the first locked frame, all carry the requested offset.
 * The middle grid is not used for DVB-T, whose acquisition frame starts at
   the last peak of the run, nor for a guard decided on the P2 guard at 16K
   and 32K, which gives the P1 timing. At 16K and 32K a run spans hundreds of
