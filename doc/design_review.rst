@@ -1797,7 +1797,7 @@ were not run.
      - Severity
      - Fix or reason for none
      - Covered by
-   * - W1
+   * - G1
      - 1K, guard 128, ``CTL_WADV`` 64, ``P2DX`` 6, 0 dB pair 120 samples
        apart with the grid 43 samples late. The probe's job spans 170.7
        samples, the first path is read folded at 131.7, and the request
@@ -1809,7 +1809,7 @@ were not run.
        refused (architecture, section 4.2.1, Tracking, section 3.8).
      - ``trk_probe_fold_1k`` (request +42 before the mend, none after),
        ``trk_probe_fold_1k_p2dx3``
-   * - W2
+   * - G2
      - 32K, guard decided on the P2 symbol of the second frame, four
        channels at 12 MS/s. The probe's round trip behind the other
        channels' symbol jobs takes about 19,600 samples against 11,328
@@ -1822,7 +1822,7 @@ were not run.
        at the bound. Not run at four channels.
      - ``gi_win_probe`` (budget of every probe); the four-channel 32K
        round trip is not run
-   * - W3
+   * - G3
      - The unit rule named only frames of a bank with ``CFG_LDATA`` zero
        started from a decoded P1, while the first frame that starts at the
        windows' enable comes from the idle state. Built as written, that
@@ -1832,7 +1832,7 @@ were not run.
        bank, and every later frame of a bank with ``CFG_LDATA`` zero
        (guard-interval unit specification, section 4.2.1).
      - ``gi_win_probe``, ``echo6db_first_lock_1k``
-   * - W4
+   * - G4
      - 1K acquisition with the L1 port held for more than a frame. The
        probe cannot start, the next decoded T2 P1 ends the wait and the
        probed symbol and the rest of its frame are never requested, with
@@ -1844,7 +1844,7 @@ were not run.
        next frame. Only a restart and the windows' disable end the wait
        without a request.
      - ``gi_win_probe`` (P1 decoded during the wait)
-   * - W5
+   * - G5
      - The P2 job after its probe reads the same bins, so it repeats the
        probe's CP sweep. At 32K the eight-failed-sweep bound of the
        acquisition then restarts after four frames where it took eight.
@@ -1853,7 +1853,7 @@ were not run.
        when the probe did (Tracking, section 3.2).
      - ``trk_probe_sweep_1k`` (five failed sweeps where six were
        counted)
-   * - W6
+   * - G6
      - A probe's request that arrives after a re-anchor of its frame (a
        refuted P1) replaces the offset of the re-anchored frame, measured
        against the old base.
@@ -1861,15 +1861,15 @@ were not run.
      - A request of a frame before the re-anchored one is discarded
        (guard-interval unit specification, section 4.3.1).
      - ``gi_win_probe`` (stale request after a re-anchor)
-   * - W7
+   * - G7
      - A frame configuration committed before L1 loads at once, so no
        frame of the acquisition would be probed and the first P2 symbols
        on the L1 port stay on the grid.
      - low
-     - Covered by the mend of W3: the first frame after the windows'
+     - Covered by the mend of G3: the first frame after the windows'
        enable is probed whatever its bank.
      - ``gi_win_probe`` (locked first frame from the idle state)
-   * - W8
+   * - G8
      - The text said that a probe without a request leaves its frame on
        the grid, true only of the first frame, and gave the P2 pilot
        spacing as six below 32K and three at 32K.

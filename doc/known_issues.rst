@@ -310,15 +310,20 @@ test's last run.
    * - ``echo0db_first_lock_1k``
      - T2 1K, guard 64, a static 0 dB pair 30 samples apart at 40 dB. The
        P2 symbols of acquisition frames 2 and 3 leave the L1 port 5.91 to
-       7.12 dB below the float receiver in MER weighted by the channel
-       power, against 6 dB, and frames 4 to 8 1.9 to 3.3 dB below. Frames
-       2 and 3 start from P1s before the one that the guard-interval grid is
-       linked to, so they are placed from their P1 timing (guard-interval
-       unit specification, section 4.2), and the RTL before the grid gave
-       the same figures within 0.2 dB for them. The cause of their
-       shortfall was not looked into. The data symbols of the first two
-       locked frames keep within 4.0 dB, and seeds 1, 3 to 8 and 101 keep
-       every symbol within the margin.
+       6.97 dB below the float receiver in MER weighted by the channel
+       power, against 6 dB, and frames 4 to 8 1.9 to 3.3 dB below. Their
+       windows are placed by the window probe (offset -2 samples in frame
+       2 and 0 after it, against -3 from the data impulse responses, in
+       ``run_top.py --trace-woff``), so both paths lie in the guard and
+       the shortfall is not the window's. The first probed frame of
+       ``echo6db_first_lock_38_1k`` falls 5.90 dB short with its window 2
+       samples from the path midpoint, and the DVB-T TPS symbols after the
+       pilot-phase confirmation fell up to 6.0 dB short with no echo
+       (``dvbt_echo6db_first_2k``), so the first symbols of an acquisition
+       carry a shortfall of the block's own, whose cause was not looked
+       into. The data symbols of the first two locked frames keep within
+       4.0 dB, and seeds 1, 3 to 8 and 101 keep every symbol within the
+       margin.
    * - ``dvbt_echo6db_first_2k_seed49``
      - DVB-T 2K, guard 64, a static -6 dB echo 40 samples after the first
        path at 40 dB. The TPS symbol between the confirmation of the pilot
@@ -341,38 +346,6 @@ test's last run.
        ppm at lock, and the first symbols are no lower than the later ones,
        so the shortfall is the block's own error floor in this setting,
        whose cause was not investigated. The requirement names no SNR.
-   * - ``echo6db_first_lock_1k``
-     - T2 1K, guard 64, P2 pilots three carriers apart, ``CTL_WADV`` 32, a
-       static path at -6 dB 40 samples after the first at 40 dB, on the 8K
-       build. Every P2 symbol on the L1 port up to the first locked frame
-       (frames 3 to 7) leaves 11.85 to 15.26 dB below the float receiver in
-       MER weighted by the channel power, and data symbols 2 and 3 of the
-       first locked frame 13.92 and 12.62 dB below, against 6 dB. The
-       window offset is 2 samples at lock and 25 at the end, and the
-       symbols that follow the first window request keep within 2.5 dB.
-       The figures fit the acquisition rule of the architecture (section
-       4.2), which places the windows before the first window request on
-       the middle grid of the guard-interval run, near the stronger path,
-       so the weaker path lies past the guard. The RTL was not read.
-   * - ``echo6db_first_lock_35_1k``, ``_38_``, ``_41_``, ``_44_``
-     - As ``echo6db_first_lock_1k`` with the path at 35, 38, 41 and 44
-       samples. The P2 symbols of frames 3 to 7 leave 6.06 to 9.75, 7.56 to
-       10.69, 11.20 to 14.98 and 12.94 to 16.94 dB below the float
-       receiver, and the first data symbols of frame 7 up to 7.47, 7.77,
-       13.44 and 18.02 dB below, against 6 dB.
-   * - ``echo_late_strong_first_lock_1k``
-     - As ``echo6db_first_lock_1k`` with the first path 6 dB below the
-       second, sent 40 samples ahead of it. The P2 symbols of frames 3 to 7
-       leave 11.70 to 15.92 dB below the float receiver and data symbols 2
-       and 3 of frame 7 13.23 and 11.22 dB below, against 6 dB. The window
-       offset is 22 samples at lock and -4 at the end.
-   * - ``echo6db_first_lock_320_8k``
-     - As ``echo6db_first_lock_1k`` at 8K with guard 512, ``CTL_WADV`` 256
-       and the path at 320 samples. The P2 symbols of frames 3 to 7 leave
-       13.68 to 15.22 dB below the float receiver and data symbols 2 and 3
-       of frame 7 15.77 and 14.18 dB below, against 6 dB. The window offset
-       is 5 samples at lock and 166 at the end, and the symbols of frame 8
-       keep within 0.2 dB.
 
 2 Targets Not Met or Not Measured
 =================================
@@ -1026,6 +999,34 @@ Front end and acquisition:
   checked one fell 5.6 to 10.4 dB below the float receiver
   (``dvbt_echo6db_first_2k``, section 1). The data cells, which leave from
   the first locked frame, all carry the requested offset.
+* The window probe (architecture, section 4.2.1) is T2 only. A DVB-T
+  channel has no P2 symbol whose pilots give an impulse response on their
+  own, and its first impulse response needs the time filter of several
+  symbols, so the case above has no mend yet.
+* A probe that gets no answer holds the channel's windows until the wait
+  bound, ``3 MAX_FFT / 2 - 64`` samples after its window start, about five
+  1K frames in a 32K build. That happens only when the transform drops the
+  probe or a CIR job is pending when it arrives, neither of which occurs in
+  an acquisition whose ports are ready. A P1 decoded during the wait is
+  held. A window of the probed frame that reaches past the start of that P1
+  is then dropped with the frame, a second P1 decoded in the same wait
+  replaces the first and the frame between them requests no window, and a
+  held decode whose detection has timed out skips the P1 timing check (the
+  check stays armed for the next P1). No test runs an unanswered probe
+  across two P1s.
+* The round trip of a 32K probe with four channels was computed (Design
+  Review, section 18, G2), not run. The worst case lies at the wait bound,
+  and a probe that reaches it leaves its P2 symbol where the offset in
+  force places it.
+* A probe unloads as a P2 symbol and writes its pilots to bank 2 of the
+  pilot memory, admitted on the data room alone. In acquisition the room
+  needs an empty data delay, so no waiting P2 or closing symbol can lose its
+  pilots. A bank with ``CFG_LDATA`` zero committed during lock without a
+  restart would start probed frames while such symbols wait. This was found
+  by reading the design and is not run.
+* The P2 job after its probe waits until the probe's impulse-response job
+  has loaded, because a P2 symbol needs no CIR job pending. The wait is part
+  of the probe's round trip.
 * The middle grid is not used for DVB-T, whose acquisition frame starts at
   the last peak of the run, nor for a guard decided on the P2 guard at 16K
   and 32K, which gives the P1 timing. At 16K and 32K a run spans hundreds of

@@ -3634,6 +3634,9 @@ def main():
     parser.add_argument("--ldata", type=int, help="data symbols a frame, in place of the size's")
     parser.add_argument("--max-cycles", type=int,
                         help="stop a long run early at the watchdog; the test then fails")
+    parser.add_argument("--trace-woff", action="store_true",
+                        help="log the tags and window offset of every symbol of channel 0 at "
+                             "the channel-estimator output to sim.log")
     parser.add_argument("--trace-gi", action="store_true",
                         help="log every guard-metric evaluation of channel 0 to sim.log")
     parser.add_argument("--compare-only", action="store_true",
@@ -3652,6 +3655,8 @@ def main():
         spec["max_cycles"] = args.max_cycles
     if args.trace_gi:
         spec["args"] = list(spec["args"]) + ["+trace_gi=1"]
+    if args.trace_woff:
+        spec["args"] = list(spec["args"]) + ["+trace_woff=1"]
     if args.ldata:
         spec["ldata"] = {parse_fft(args.fft): args.ldata}
     for arg in spec["args"]:
