@@ -1311,6 +1311,12 @@ Channel estimation, MISO and CSI:
 
 Scheduling and implementation:
 
+* Six modules hold more than the house limit of about 600 lines of logic
+  (counted without comments and blank lines): ``bol_gi_win`` 728,
+  ``bol_gi_metric_corr`` 736, ``bol_gi_metric`` 719, ``bol_trk_loop`` 798,
+  ``bol_trk`` 614 and ``bol_chest_centre`` 605. The top level (861) is
+  port wiring, and ``bol_sine`` is a constant table. They were not split,
+  because each split needs a new layout and equivalence run of its unit.
 * The FFT scheduler applies earliest-deadline-first within each memory set. A
   small job preempts a large one whatever their deadlines.
 * A data job of a channel must not start before the previous one has
