@@ -67,33 +67,33 @@ Id   Line                          Fault          Test or proof                 
 ===  ============================  =============  ==============================  ============================
 M01  ``bol_rsmp_chfilt.v:146``     zero-to-one    none                            survived, waived
 M02  ``bol_gi_metric_corr.v:125``  and-to-or      ``gi_metric_dvbt_awgn``         killed (assertion)
-M03  ``bol_trk_loop.v:810``        one-to-zero    ``trk_loop``                    killed (assertion)
+M03  ``bol_trk_loop.v:817``        one-to-zero    ``trk_loop``                    killed (assertion)
 M04  ``bol_cell_class.v:202``      zero-to-one    ``cell_t2``                     killed (assertion)
-M05  ``bol_chest_ctrl.v:398``      ne-to-eq       ``chest_restart``               killed (check)
-M06  ``bol_chest_ctrl.v:463``      minus-to-plus  ``chest_restart``               killed (assertion)
+M05  ``bol_chest_ctrl.v:402``      ne-to-eq       ``chest_restart``               killed (check)
+M06  ``bol_chest_ctrl.v:467``      minus-to-plus  ``chest_restart``               killed (assertion)
 M07  ``bol_ctl.v:464``             eq-to-ne       ``ctl_sequence``                killed (assertion)
-M08  ``bol_trk.v:204``             eq-to-ne       ``trk_est_1k``                  killed (check)
+M08  ``bol_trk.v:238``             eq-to-ne       ``trk_est_1k``                  killed (check)
 M09  ``bol_p1_corr.v:504``         eq-to-ne       ``p1_tie``                      killed (check)
-M10  ``bol_chest_ctrl.v:311``      zero-to-one    ``chest_restart_cpe``           killed (check)
+M10  ``bol_chest_ctrl.v:315``      zero-to-one    ``chest_restart_cpe``           killed (check)
 M11  ``bol_chest_col.v:105``       zero-to-one    ``chest_pattern_dx6_dy2_nofc``  killed (watchdog)
-M12  ``bol_chest_ctrl.v:328``      zero-to-one    ``seq/M12.ys``                  equivalent, sequential proof
+M12  ``bol_chest_ctrl.v:332``      zero-to-one    ``seq/M12.ys``                  equivalent, sequential proof
 M13  ``bol_fft_core.v:389``        zero-to-one    ``eqy/M13.eqy``                 equivalent, proved by eqy
 M14  ``bol_eq.v:104``              and-to-or      ``eq_cells_64qam_1k``           killed (watchdog)
-M15  ``bol_chest.v:523``           or-to-and      ``chest_pattern_dx6_dy2_nofc``  killed (check)
+M15  ``bol_chest.v:532``           or-to-and      ``chest_pattern_dx6_dy2_nofc``  killed (check)
 M16  ``bol_fft_core.v:95``         lt-to-le       ``fft_sqnr_1k_verilator``       killed (check)
-M17  ``bol_chest_ctrl.v:153``      eq-to-ne       ``chest_pattern_dx6_dy2_nofc``  killed (watchdog)
+M17  ``bol_chest_ctrl.v:157``      eq-to-ne       ``chest_pattern_dx6_dy2_nofc``  killed (watchdog)
 M18  ``bol_gi_metric_corr.v:548``  lt-to-le       ``eqy/M18.eqy``                 no verdict (proof time-out)
 M19  ``bol_ctl.v:179``             and-to-or      ``ctl_sequence``                killed (check)
-M20  ``bol_chest_unload.v:65``     eq-to-ne       ``chest_pattern_dx6_dy2_nofc``  killed (watchdog)
+M20  ``bol_chest_unload.v:67``     eq-to-ne       ``chest_pattern_dx6_dy2_nofc``  killed (watchdog)
 M21  ``bol_p1_dec.v:489``          gt-to-ge       ``p1_tie``                      killed (check)
 M22  ``bol_csr.v:432``             zero-to-one    ``csr_regs``                    killed (check)
 M23  ``bol_chest_rot.v:158``       drop-not       ``chest_pattern_dx6_dy2_nofc``  killed (assertion)
 M24  ``bol_fft_banks.v:68``        zero-to-one    ``fft_sqnr_1k``                 killed (check)
 M25  ``bol_csr_chan.v:462``        eq-to-ne       ``csr_regs``                    killed (check)
 M26  ``bol_fft_datapath.v:412``    zero-to-one    ``fft_sqnr_1k``                 killed (check)
-M27  ``bol_trk_cpe.v:98``          and-to-or      ``trk_cp_memory_full``          killed (check)
+M27  ``bol_trk_cpe.v:100``         and-to-or      ``trk_cp_memory_full``          killed (check)
 M28  ``bol_fft_core.v:437``        and-to-or      ``fft_sqnr_1k``                 killed (check)
-M29  ``bol_chest_cir.v:113``       minus-to-plus  ``chest_cir_size_2k``           killed (check)
+M29  ``bol_chest_cir.v:140``       minus-to-plus  ``chest_cir_size_2k``           killed (check)
 M30  ``bol_p1_pass.v:273``         lt-to-le       ``eqy/M30.eqy``                 equivalent, proved by eqy
 ===  ============================  =============  ==============================  ============================
 
