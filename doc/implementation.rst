@@ -336,10 +336,10 @@ bol_csr    ``6e24815``     9,789     364 ps     31 ps     875 ps      6 ps  0   
 bol_rsmp   ``6e24815``    26,332     113 ps     41 ps   1,069 ps     26 ps  0         0      yes
 bol_cell   ``d214688``    35,315     388 ps     33 ps     788 ps     21 ps  0         0      yes
 bol_eq     ``735551a``    48,334     194 ps     28 ps     865 ps     11 ps  0         0      yes
-bol_gi     ``a9eb3bf``   102,286     111 ps     44 ps     553 ps     14 ps  0         0      yes
+bol_gi     ``4586a8a``   102,728      72 ps     35 ps     523 ps     15 ps  0         0      yes
 bol_fft    ``6e24815``    35,056     274 ps     33 ps     850 ps     13 ps  0         0      yes
 bol_p1     ``6e24815``    56,163     204 ps     46 ps     857 ps     14 ps  0         0      yes
-bol_trk    ``29fd2d4``   111,564     122 ps     20 ps     949 ps     12 ps  0         0      yes
+bol_trk    ``4586a8a``   111,541     170 ps     24 ps     964 ps     15 ps  0         0      yes
 bol_chest  ``6e24815``   277,224     168 ps     18 ps     657 ps     13 ps  0         0      yes
 =========  ===========  ========  =========  ========  =========  ========  ========  =====  ==========
 

@@ -51,7 +51,10 @@ be04f16 after their lines moved and were killed. After the epoch state of
 the channel estimator, the CPE step of a symbol without products and the
 sampling pull-in moved their lines, M03, M05, M06, M10, M14, M15, M17 and
 M29 were run again with ``python3 dv/mutants/run.py --ids`` and were killed,
-and the sequential proof of M12 was run again and closed. M05 now acts on
+and the sequential proof of M12 was run again and closed. After the window
+probe moved their lines, M03, M05, M06, M08, M10, M15, M17, M20, M27 and
+M29 were run again in the same way and were killed (M27's text lost two
+aligning spaces). M05 now acts on
 the line that releases and closes the waiting slots at a new epoch. The
 proof of M18 was run
 again on that commit and reached its limit of one hour on the loaded
