@@ -320,10 +320,11 @@ bol_csr    ``paddr[5]``                ``g_ch[0].u_chan.evcnt_q[191]``      -70 
 The units of the release build were laid out with ``make pnr-unit
 UNIT=<unit>``, with the core port delays counted from a register clock pin
 (section 3.2). ``bol_adc``, ``bol_cell``, ``bol_ctl``, ``bol_eq``,
-``bol_gi`` and ``bol_trk`` changed after commit ``6e24815`` and were laid
-out again on the commits in the table, each of which holds the unit's RTL of
-this release. Since ``dcabd39`` only a comment of the register include file
-has changed. The results are
+``bol_gi``, ``bol_trk`` and ``bol_chest`` changed after commit ``6e24815``
+and were laid out again on the commits in the table, each of which holds
+the unit's RTL of this release. The shared include files changed after
+``dcabd39`` by a comment and by the symbol type of the window probe, which
+none of ``bol_adc``, ``bol_cell`` and ``bol_ctl`` uses. The results are
 given below. Setup and hold are the worst slacks at each corner after
 routing, with extracted wires, and the cell count is that of synthesis.
 
@@ -340,7 +341,7 @@ bol_gi     ``4586a8a``   102,728      72 ps     35 ps     523 ps     15 ps  0   
 bol_fft    ``6e24815``    35,056     274 ps     33 ps     850 ps     13 ps  0         0      yes
 bol_p1     ``6e24815``    56,163     204 ps     46 ps     857 ps     14 ps  0         0      yes
 bol_trk    ``4586a8a``   111,541     170 ps     24 ps     964 ps     15 ps  0         0      yes
-bol_chest  ``6e24815``   277,224     168 ps     18 ps     657 ps     13 ps  0         0      yes
+bol_chest  ``4586a8a``   277,988     179 ps     18 ps     698 ps     12 ps  0         0      yes
 =========  ===========  ========  =========  ========  =========  ========  ========  =====  ==========
 
 Every unit meets setup and hold at both corners with every net routed and
