@@ -303,6 +303,11 @@ module bol_trk_win (
   wire search_start = done_q && enable && !busy_q && !(probe_q && probe_off);
   wire probe_skip = done_q && probe_q && !search_start;
 
+  // A probe moves the window only by more than N_G / 16. Its response comes
+  // from the P2 pilots of one symbol, whose midpoint wanders by a few samples
+  // against the data responses, and a smaller move brings no path into the
+  // guard.
+  //
   // Fold bound of a probe: S (2 |move| + N_G) <= N. The result waits two
   // cycles for it, so that neither the magnitude nor the product follows the
   // divider output in the same cycle.
@@ -310,6 +315,7 @@ module bol_trk_win (
   reg signed [17:0] move_q;
   reg [18:0] span_q;
   reg hold_q;
+  reg small_q;
   reg signed [15:0] off_q;
   reg [7:0] result_frame_q;
   reg [5:0] result_dx_q;
@@ -336,6 +342,7 @@ module bol_trk_win (
       move_q          <= 18'sd0;
       span_q          <= 19'd0;
       hold_q          <= 1'b0;
+      small_q         <= 1'b0;
       off_q           <= 16'sd0;
       result_frame_q  <= 8'd0;
       result_dx_q     <= 6'd1;
@@ -378,11 +385,12 @@ module bol_trk_win (
         end else if (check_q) begin
           bound_q <= 1'b1;
           span_q  <= {move_mag, 1'b0} + {6'd0, guard_len};
+          small_q <= ({move_mag, 4'd0} <= {9'd0, guard_len});
         end else if (bound_q) begin
           busy_q          <= 1'b0;
           busy_probe_q    <= 1'b0;
           probe_decided_q <= busy_probe_q;
-          win_valid       <= !hold_q && (!busy_probe_q || fold_ok);
+          win_valid       <= !hold_q && (!busy_probe_q || (fold_ok && !small_q));
           win_frame       <= result_frame_q;
           win_off         <= off_q;
         end

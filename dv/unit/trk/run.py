@@ -604,13 +604,16 @@ def mode_probe(args, rng):
     if args.fold:
         # A 0 dB pair 120 samples apart with the window 43 samples late, whose
         # first path lies beyond half a P2DX 6 job, then moves about the fold
-        # bound, and a data job whose move exceeds it.
+        # bound, a data job whose move exceeds it, and probe moves either side
+        # of N_G / 16.
         cases = [
             (1, 1, 0, None, "probe", [(-39, 0.0), (81, 0.0)], 1, 0, 0),
             (2, 1, 0, None, "probe", pair(20, 60), 1, 0, 3),
             (3, 1, 0, None, "probe", pair(23, 60), 1, 0, -2),
             (4, 1, 0, None, "probe", pair(-23, 40, -6.0), 1, 0, 1),
             (5, 0, None, None, "data", pair(40, 30), 1, 0, 4),
+            (6, 1, 0, None, "probe", pair(6, 40), 1, 0, 2),
+            (7, 1, 0, None, "probe", pair(-12, 40), 1, 0, 0),
         ]
     else:
         cases = [
@@ -648,8 +651,11 @@ def mode_probe(args, rng):
         # a probe moves the window by no more than N / (2 S) - N_G / 2
         folded = probe and spacing * (2 * abs(delay - args.wadv) + args.found_len) > 2**args.log2n
         bound = ("beyond the probe bound" if folded else "within the probe bound") if probe else "no bound"
-        print(f"FIGURE trk {args.name} frame {frame} {kind} move {delay - args.wadv}, {bound}")
-        if trk_en and not freeze and not moved and not folded and abs(delay - args.wadv) > 1:
+        # and only by more than N_G / 16
+        small = probe and 16 * abs(delay - args.wadv) <= args.found_len
+        print(f"FIGURE trk {args.name} frame {frame} {kind} move {delay - args.wadv}, {bound}"
+              f"{', within N_G / 16' if small else ''}")
+        if trk_en and not freeze and not moved and not folded and not small and abs(delay - args.wadv) > 1:
             expect_w.append((woff + delay - args.wadv, frame))
         if probe:
             expect_d.append(frame)
