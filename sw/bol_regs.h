@@ -448,5 +448,6 @@
 #define BOL_STYPE_FC              3
 #define BOL_STYPE_TDATA           4
 #define BOL_STYPE_CIR             5
+#define BOL_STYPE_PROBE           6  /* window probe, never on a port */
 
 #endif
