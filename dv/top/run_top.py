@@ -3612,9 +3612,10 @@ def run_model(build, ch, rate, adc_w, spec):
             step = (spec["step_sample"], spec["cfo_step"][1])
         # the testbench holds a fixed tuner whatever the block writes
         tuner = plus_value(spec, "vt_tuner_db", None) if spec.get("args") else None
+        p2_spacing = int(plus_value(spec, "p2dx")) or None if spec.get("args") else None
         return bol_rx.run(adc, os.path.join(build, f"tx_ch{ch}.txt"), advance_div=WINDOW_ADVANCE_DIV,
                           frontend=frontend, tap_path=tap_path, keep_cells=keep, offset_step=step,
-                          tuner_db=tuner, p2_spacing=int(plus_value(spec, "p2dx")) or None)
+                          tuner_db=tuner, p2_spacing=p2_spacing)
     except (ValueError, IndexError, KeyError, ZeroDivisionError, TypeError) as err:
         return {"error": f"the model stopped: {type(err).__name__}: {err}", "p1": []}
     finally:
