@@ -328,7 +328,12 @@ the window the wrong way. A probe therefore makes no request that moves the
 window by more than ``N / (2 S) - N_G / 2`` samples. A folded reading is off
 by ``N / (2 S)`` and is always refused, and a probe is never worse than the
 grid. At ``S = 3`` the bound is 106 samples at 1K with a guard of 128. At
-``S = 6`` and a guard of ``N / 4`` no probe request is made.
+``S = 6`` and a guard of ``N / 4`` no probe request is made. A probe also
+makes no move of ``N_G / 16`` samples or less. Its response comes from the
+P2 pilots of one symbol, whose path midpoint wanders by a few samples
+against the time-filtered responses of the data symbols, and so small a
+move brings no path of a span below ``7 N_G / 8`` into the guard. The data
+responses place the window to a sample after lock.
 
 A probe costs one more transform and impulse-response job in each probed
 frame, and it delays the P2 symbols of that frame by its round trip

@@ -672,7 +672,12 @@ the window by more than ``N / (2 S) - N_G / 2`` samples. With
     S (2 |move| + N_G) <= N
 
 with ``N_G`` the guard length of the last ``gi_found_valid``, held until
-``ctl_restart`` and zero before it. The bound takes two pipeline cycles
+``ctl_restart`` and zero before it. A probe also requests only a move of
+more than ``N_G / 16`` samples (``16 |move| > N_G``). Its response comes
+from the P2 pilots of one symbol, whose midpoint wanders by a few samples
+against the time-filtered data responses (2 to 4 samples on a 0 dB pair in
+``t2_mer_echo_1k``), and a smaller move brings no path into the guard. The
+bound takes two pipeline cycles
 after the divider, a six-bit by 19-bit product and its compare, and data
 requests pass through the same stages.
 
@@ -683,7 +688,7 @@ correction from it are made by then.
 
 ``trk_probe_done`` pulses once per probe, in the cycle after its decision.
 When a request is made this is the cycle after ``trk_win_valid``. A move
-in the dead band or beyond the bound is decided at the end of the search,
+in either dead band or beyond the bound is decided at the end of the search,
 and a refused request (enable low, freeze, a correction) at the last tap of
 the job, or of the pair in MISO. ``trk_win_frame`` holds the probe's
 ``JT_FRM`` in the cycle of ``trk_probe_done``. A probe job that ends while the search of an
