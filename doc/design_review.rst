@@ -1878,3 +1878,12 @@ were not run.
        places it, and the P2 pilots lie three carriers apart, six in 32K
        SISO (architecture, sections 4.2.1 and 7).
      - documents only
+
+After the review, ``t2_mer_echo_1k`` (0 dB pair at 32 samples, guard 128,
+P2 pilots six carriers apart) showed that the probe read the path midpoint
+2 samples from the grid where the data responses read 3 to 4 samples the
+other way, and the P2 MER of the run fell from 0.17 to 0.22 dB below the
+float receiver against 0.2 dB. A probe now moves the window only by more
+than ``N_G / 16`` samples (Tracking, section 3.8), which
+``trk_probe_fold_1k`` checks on both sides of the band. This rule was added
+after the review and was not given to a reviewer.
