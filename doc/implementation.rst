@@ -340,7 +340,7 @@ bol_eq     ``735551a``    48,334     194 ps     28 ps     865 ps     11 ps  0   
 bol_gi     ``4586a8a``   102,728      72 ps     35 ps     523 ps     15 ps  0         0      yes
 bol_fft    ``6e24815``    35,056     274 ps     33 ps     850 ps     13 ps  0         0      yes
 bol_p1     ``6e24815``    56,163     204 ps     46 ps     857 ps     14 ps  0         0      yes
-bol_trk    ``4586a8a``   111,541     170 ps     24 ps     964 ps     15 ps  0         0      yes
+bol_trk    ``117a3b7``   111,799     172 ps     26 ps     956 ps     13 ps  0         0      yes
 bol_chest  ``4586a8a``   277,988     179 ps     18 ps     698 ps     12 ps  0         0      yes
 =========  ===========  ========  =========  ========  =========  ========  ========  =====  ==========
 
