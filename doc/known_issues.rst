@@ -310,12 +310,13 @@ test's last run.
    * - ``echo0db_first_lock_1k``
      - T2 1K, guard 64, a static 0 dB pair 30 samples apart at 40 dB. The
        P2 symbols of acquisition frames 2 and 3 leave the L1 port 5.91 to
-       6.97 dB below the float receiver in MER weighted by the channel
+       7.12 dB below the float receiver in MER weighted by the channel
        power, against 6 dB, and frames 4 to 8 1.9 to 3.3 dB below. Their
-       windows are placed by the window probe (offset -2 samples in frame
-       2 and 0 after it, against -3 from the data impulse responses, in
-       ``run_top.py --trace-woff``), so both paths lie in the guard and
-       the shortfall is not the window's. The first probed frame of
+       windows lie on the grid, which the probe leaves within its dead band
+       of ``N_G / 16`` (offset 0 in the acquisition frames against -3 from
+       the data impulse responses, in ``run_top.py --trace-woff``), so both
+       paths lie in the guard with 14 samples to spare and the shortfall is
+       not the window's. The first probed frame of
        ``echo6db_first_lock_38_1k`` falls 5.90 dB short with its window 2
        samples from the path midpoint, and the DVB-T TPS symbols after the
        pilot-phase confirmation fell up to 6.0 dB short with no echo
