@@ -346,7 +346,11 @@ wait bound at a guard of 1/128. Computed from the job lengths of section
 with one channel, and with four channels, served ahead of the others behind
 one running 32K job, up to 11,313 samples with the slowest estimator pass.
 That case lies at the bound, and a probe that reaches it leaves its symbol
-where the offset in force places it. It has not been run.
+where the offset in force places it. In ``make test SUITE=full
+TEST=t2_awgn_32k_nch4`` four channels acquire 32K together with no overrun
+or deadline event and the first data cell in the third frame, but the run
+does not show whether a probe reached the bound, and the slowest alignment
+was not built.
 
 The request of a probe is made only while ``ctl_trk_en`` is high, once the CP
 check has passed, and only when no integer carrier correction was made from

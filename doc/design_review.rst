@@ -1820,8 +1820,9 @@ were not run.
        impulse-response job inherits it, so the scheduler serves both
        first. The reviewer's computed worst case is then 11,313 samples,
        at the bound. Not run at four channels.
-     - ``gi_win_probe`` (budget of every probe); the four-channel 32K
-       round trip is not run
+     - ``gi_win_probe`` (budget of every probe); ``t2_awgn_32k_nch4``
+       (four channels, no overrun or deadline event); the worst alignment
+       is not built
    * - G3
      - The unit rule named only frames of a bank with ``CFG_LDATA`` zero
        started from a decoded P1, while the first frame that starts at the

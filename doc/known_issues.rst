@@ -1015,10 +1015,11 @@ Front end and acquisition:
   held decode whose detection has timed out skips the P1 timing check (the
   check stays armed for the next P1). No test runs an unanswered probe
   across two P1s.
-* The round trip of a 32K probe with four channels was computed (Design
-  Review, section 18, G2), not run. The worst case lies at the wait bound,
-  and a probe that reaches it leaves its P2 symbol where the offset in
-  force places it.
+* The worst round trip of a 32K probe with four channels was computed
+  (Design Review, section 18, G2), not run. It lies at the wait bound, and
+  a probe that reaches it leaves its P2 symbol where the offset in force
+  places it. ``t2_awgn_32k_nch4`` ran with four channels acquiring together
+  and gave no overrun or deadline event, but it does not trace the probes.
 * A probe unloads as a P2 symbol and writes its pilots to bank 2 of the
   pilot memory, admitted on the data room alone. In acquisition the room
   needs an empty data delay, so no waiting P2 or closing symbol can lose its
