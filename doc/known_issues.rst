@@ -1426,14 +1426,13 @@ Verification:
 5 Continuous Integration
 ========================
 
-``.ci/run`` from a clean clone of commit ``14fdc7d`` (CI=true, an empty
-HOME, no standard input, all eight cores shared with other runs) took 990 s:
-267 passed, 0 failed, and 6 known-issue tests failed as listed. Only
-documents, the known-issue reasons and the results record changed after that
-run. The run under ``taskset -c 0,1`` was not repeated for this release. On
-commit ``6e24815`` it took 1,518 s (25.3 minutes), and the tests added since
-then take about 600 s of processor time more, so about 1,800 s is expected
-on two cores.
+``.ci/run`` from a clean clone of commit ``0fe8bea`` (CI=true, an empty
+HOME, no standard input, eight cores shared with full-suite runs) took
+757 s: 296 passed, 0 failed, and 7 known-issue tests failed as listed. The
+same run under ``taskset -c 0,1``, with every other process kept off those
+two cores, took 2,412 s (40.2 minutes) with the same outcome. Only
+documents, the known-issue reasons and the results record changed after
+these runs.
 
 6 Layout
 ========
